@@ -1,0 +1,319 @@
+Unit interfaces
+===============
+
+This page fixes every interface between the units of ``nh_npu_top``: names,
+widths, handshakes and timing. Field encodings are in ``rtl/include/nh_defs.vh``
+and ``rtl/include/nh_regs.vh``; the descriptor formats are in
+:doc:`descriptors`. A unit may add ports only by changing this page first.
+
+Conventions
+-----------
+
+* One core clock ``clk`` and one register clock ``clk_reg``. The top-level
+  resets ``rst_n`` and ``rst_reg_n`` are asynchronous active-low inputs; each
+  is synchronized in its own domain by ``nh_reset_sync`` and every flop below
+  uses the resulting synchronous active-high ``rst`` (``rst_reg`` in the
+  register domain).
+* Valid/ready: a transfer happens in a cycle where both are high. Once valid
+  is high, it and the payload stay stable until the transfer. Ready may
+  depend on valid only through registered state; valid never depends on
+  ready.
+* Pulse: a signal high for one cycle per event, with no handshake; the
+  receiver always accepts it.
+* Every unit output that leaves the unit is driven from a flop, except
+  ``ready`` signals that come from a skid buffer or FIFO state register.
+* Multi-lane buses are packed: lane ``l`` of a bus of element width ``W`` is
+  bits ``[l*W +: W]``.
+* Widths derived from parameters (``$clog2``) are computed in the module, and
+  each module checks its parameters at elaboration (an illegal combination
+  calls ``$fatal`` inside a generate ``if``; Yosys and Verilator stop there).
+
+Parameters of ``nh_npu_top``
+----------------------------
+
+============== ========= ========= =================================================
+Parameter      macrocell smallcell Meaning
+============== ========= ========= =================================================
+ARRAY_ROWS     32        4         MAC array rows (M, output pixels or tokens)
+ARRAY_COLS     16        4         MAC array columns (N, output channels)
+AXI_DATA_W     256       64        AXI4 data width, bits
+AXI_ID_W       5         3         AXI4 ID width; at least clog2(RD_BURSTS+1) and
+                                   clog2(WR_BURSTS+1)
+SPAD_KB        512       16        scratchpad size, KiB
+SPAD_BANKS     16        4         scratchpad banks, a power of two
+RD_BURSTS      16        4         read bursts in flight
+WR_BURSTS      8         2         write bursts in flight
+SEL_CMPS       8         2         selector comparators
+VEC_LANES      32        4         vector lanes, a multiple of ARRAY_COLS
+MAX_TOKENS     4096      256       tokens
+MAX_HEADS      16        4         heads
+============== ========= ========= =================================================
+
+Derived: ``SPAD_WORDS = SPAD_KB*128`` (64-bit words), ``SPAD_WADDR_W =
+clog2(SPAD_WORDS)``, ``SPAD_BADDR_W = SPAD_WADDR_W + 3`` (byte address),
+``DMA_LANES = AXI_DATA_W/64``, ``OPA_LANES = max(1, ARRAY_ROWS/8)``,
+``OPB_LANES = max(1, ARRAY_COLS/8)``, ``VEC_SP_LANES = max(1, VEC_LANES/8)``.
+The address width of the AXI4 port is ``NH_AXI_ADDR_W`` (40).
+
+Top-level ports
+---------------
+
+================== ===== ============== =========================================
+Port               Dir   Domain         Meaning
+================== ===== ============== =========================================
+clk                in                   core clock, 400 MHz
+rst_n              in    async          core reset, active low
+clk_reg            in                   register clock, 100 MHz
+rst_reg_n          in    async          register reset, active low
+m_axi_aw*          out   clk            AWID, AWADDR, AWLEN, AWSIZE, AWBURST,
+                                        AWLOCK, AWCACHE, AWPROT, AWQOS, AWVALID;
+                                        AWREADY in
+m_axi_w*           out   clk            WDATA, WSTRB, WLAST, WVALID; WREADY in
+m_axi_b*           in    clk            BID, BRESP, BVALID; BREADY out
+m_axi_ar*          out   clk            as AW
+m_axi_r*           in    clk            RID, RDATA, RRESP, RLAST, RVALID; RREADY out
+s_axil_aw*         in    clk_reg        AWADDR, AWPROT, AWVALID; AWREADY out
+s_axil_w*          in    clk_reg        WDATA (32), WSTRB, WVALID; WREADY out
+s_axil_b*          out   clk_reg        BRESP, BVALID; BREADY in
+s_axil_ar*         in    clk_reg        ARADDR, ARPROT, ARVALID; ARREADY out
+s_axil_r*          out   clk_reg        RDATA, RRESP, RVALID; RREADY in
+irq_done           out   clk            level: IRQ_STATUS.done and IRQ_MASK.done
+irq_fault          out   clk            level: IRQ_STATUS.fault and IRQ_MASK.fault
+fault_fatal        out   clk            level: a fatal fault occurred; held until reset
+================== ===== ============== =========================================
+
+Port names are lower case with the ``m_axi_`` and ``s_axil_`` prefixes
+(``m_axi_awaddr``, ``s_axil_rdata``). AXI4-Lite addresses are 12 bits wide.
+AxSIZE is always the full data width, AxBURST is INCR, AxLOCK, AxCACHE,
+AxPROT and AxQOS are driven to 0, 4'b0011, 3'b000 and 4'b0000.
+
+Register access bridge (clk_reg to clk)
+---------------------------------------
+
+``nh_axil_slave`` (clk_reg) accepts one access at a time: AW and W in either
+order, then one B; or AR, then one R. It launches the access through
+``nh_cdc_req_ack`` (toggle request, address, data and strobes held stable
+until the acknowledge toggles back) and the core-domain side presents it to
+the register file as:
+
+=================== ===== ==================================================
+Signal              Width Meaning
+=================== ===== ==================================================
+reg_req_valid       1     pulse: one access
+reg_req_write       1     1 write, 0 read
+reg_req_addr        12    byte offset, bits 1:0 ignored
+reg_req_wdata       32
+reg_req_wstrb       4
+reg_rsp_valid       1     pulse, 1 to 4 cycles after reg_req_valid
+reg_rsp_rdata       32
+reg_rsp_err         1     1: unmapped offset (answers SLVERR)
+=================== ===== ==================================================
+
+Engine issue ports (command processor to engines)
+-------------------------------------------------
+
+One port per engine ``e`` of ``NH_ENG_*`` except CTRL, packed as vectors of
+``NH_ENG_NUM - 1`` entries at the top level. The DMA takes DMA0..DMA3, the
+operand sequencer ARRAY, the vector unit VECTOR (and the ARRAY completions,
+see below), the selector SELECT and the attention sequencer ATTN.
+
+==================== ====== ======= ===========================================
+Signal               Width  Dir     Meaning
+==================== ====== ======= ===========================================
+cmd_valid            1      to e    a descriptor for this engine
+cmd_ready            1      from e  the engine accepts it
+cmd_desc             512    to e    the whole descriptor, word n in [32n+31:32n]
+cmd_tag              4      to e    queue slot of the descriptor
+cpl_valid            1      from e  pulse: the oldest accepted command completed
+cpl_status           8      from e  NH_ST_*, with cpl_valid
+busy                 1      from e  level: holds an accepted, uncompleted command
+progress             1      from e  pulse: the engine moved data (watchdog)
+abort_req            1      to all  level: drop all work (shared by all engines)
+quiesced             1      from e  level: abort_req seen, no work and no
+                                    transaction outstanding
+==================== ====== ======= ===========================================
+
+Rules:
+
+* An engine completes its commands in the order it accepted them, one
+  ``cpl_valid`` pulse each, and only when the results are visible: every
+  scratchpad write accepted by the scratchpad and every AXI write answered
+  by its B response.
+* The ARRAY engine's commands are accepted by the operand sequencer and
+  completed by the vector unit (``array_cpl_valid``, ``array_cpl_status``)
+  when the last output row of the command's last tile is accepted by the
+  scratchpad.
+* ``abort_req`` rises at most once per abort and stays high until every
+  engine shows ``quiesced``. While it is high an engine accepts no command
+  (``cmd_ready`` low), starts no new transaction, drops what it holds,
+  writes nothing more to the scratchpad or to memory, and raises
+  ``quiesced`` when nothing is outstanding. Completions during the abort are
+  ignored by the command processor. When ``abort_req`` falls the engine is
+  idle with empty queues and drops ``quiesced``.
+* ``busy`` and ``progress`` feed the watchdog and the busy-cycle counters.
+
+Fault event ports (units to the fault manager)
+----------------------------------------------
+
+One port per unit: command processor, DMA, scratchpad, operand sequencer,
+vector unit (and later selector, attention sequencer, importance tables).
+
+============ ====== ============================================================
+Signal       Width  Meaning
+============ ====== ============================================================
+flt_valid    1      pulse: one event; the fault manager accepts every cycle
+flt_src      5      NH_FLT_* source
+flt_job      8      job id of the command, or of the job running
+flt_info     40     address (memory or scratchpad byte address) or detail
+============ ====== ============================================================
+
+A unit with two events in one cycle reports the first and holds the second
+for the next cycle (a small event FIFO); none is lost. The fault manager
+returns to the command processor ``flt_abort`` (pulse: an accepted event has
+severity abort or fatal) and ``flt_fatal`` (level, held until reset).
+
+Scratchpad client ports
+-----------------------
+
+Each client has ``L`` independent lanes. A lane issues one word access per
+cycle. The ports of client ``c`` (``dma``, ``opa``, ``opb``, ``vec``,
+``sel``) are:
+
+=================== ============ ========= ====================================
+Signal              Width        Dir       Meaning
+=================== ============ ========= ====================================
+c_req_valid         L            to spad   request per lane
+c_req_ready         L            from spad granted this cycle
+c_req_write         L            to spad   1 write, 0 read
+c_req_addr          L*WADDR      to spad   word address (byte address >> 3)
+c_req_wdata         L*64         to spad   write data
+c_req_wmask         L*8          to spad   byte enables; 8'hFF is a full write,
+                                           anything else a read-modify-write
+c_rsp_valid         L            from spad read data, exactly NH_SPAD_RD_LAT
+                                           cycles after the read was accepted
+c_rsp_rdata         L*64         from spad corrected read data
+c_rsp_poison        L            from spad the word had a double-bit error
+=================== ============ ========= ====================================
+
+Rules:
+
+* ``c_req_ready`` is the bank arbiter's grant for that lane's bank this
+  cycle; a lane may change its request when not granted (a request is not a
+  promise), but a client that keeps a request pending keeps it stable.
+* Responses have no back-pressure: a client issues a read only when it has
+  room for the data ``NH_SPAD_RD_LAT`` cycles later.
+* Ordering: accesses to one bank are served in grant order. A write is
+  visible to every access granted after it, including the read-modify-write
+  of a partial write in flight (forwarding); no update is lost when two
+  partial writes to one word are granted back to back.
+* Bank of word address ``a``: ``a[B-1:0] ^ a[2B-1:B]`` with ``B =
+  log2(SPAD_BANKS)``; row within the bank: ``a >> B``.
+* Arbitration per bank: the highest programmed client priority wins
+  (``SPAD_PRIO`` register, 2 bits per client, higher wins, reset: DMA 2,
+  OPA 3, OPB 3, VEC 2, SEL 1); equal priorities rotate round robin over
+  requesting lanes; the scrubber takes only cycles with no request.
+* Lane counts: DMA ``DMA_LANES``, OPA ``OPA_LANES``, OPB ``OPB_LANES``,
+  VEC ``VEC_SP_LANES``, SEL 1.
+* The scratchpad raises ``spad_init_done`` once the zero sweep after reset
+  has written every word; no grant is given before.
+
+Scratchpad control (register file to scratchpad)
+------------------------------------------------
+
+``scrub_en``, ``scrub_interval`` (24 bits), ``inj_arm`` (pulse), ``inj_bank_mode``,
+``inj_double``, ``inj_bit0`` (7), ``inj_bit1`` (7), ``inj_addr`` (32),
+``spad_prio`` (12, 2 bits per client in NH_SC_* order); back: ``inj_done``
+(pulse, the armed injection happened), ``ecc_sbe`` and ``ecc_dbe`` (pulses,
+counted by the register file). Each corrected or uncorrectable error is also a
+fault event (NH_FLT_SPAD_SBE or NH_FLT_SPAD_DBE) whose info field is
+``{client[2:0] in bits 39:37, word address in the low bits}``.
+
+Command processor memory port (on the DMA's AXI manager)
+--------------------------------------------------------
+
+The command processor reads descriptors and writes completion records through
+a client port of ``nh_dma`` that shares the AXI manager with the four channels
+(round robin on AR and on AW). Its read bursts use ID ``RD_BURSTS`` and its
+writes ID ``WR_BURSTS``; at most one read and one write of this port are
+outstanding.
+
+================== =========== ======= =========================================
+Signal             Width       Dir     Meaning
+================== =========== ======= =========================================
+cp_rd_valid        1           to dma  read request
+cp_rd_ready        1           to cp
+cp_rd_addr         40          to dma  byte address, AXI_DATA_W/8 aligned
+cp_rd_len          8           to dma  beats - 1; never crosses 4 KiB
+cp_rd_data_valid   1           to cp   one R beat, no back-pressure
+cp_rd_data         AXI_DATA_W  to cp
+cp_rd_data_last    1           to cp
+cp_rd_data_resp    2           to cp   RRESP of the beat
+cp_wr_valid        1           to dma  write request (AW with its data)
+cp_wr_ready        1           to cp
+cp_wr_addr         40          to dma  byte address, AXI_DATA_W/8 aligned
+cp_wr_len          8           to dma  beats - 1 (0 or 1)
+cp_wr_data         2*AXI_DATA_W to dma beat n in [n*AXI_DATA_W +: AXI_DATA_W]
+cp_wr_strb         2*AXI_DATA_W/8 to dma
+cp_wr_resp_valid   1           to cp   pulse: the B response
+cp_wr_resp         2           to cp   BRESP
+================== =========== ======= =========================================
+
+The per-burst response timer (``AXI_TIMEOUT``) covers this port too; a timed
+out read or write answers with ``cp_rd_data_resp`` or ``cp_wr_resp`` SLVERR
+and a fault event is raised by the command processor.
+
+Register file to command processor
+----------------------------------
+
+``ctrl_enable``, ``sw_abort`` (pulse), ``ring_base`` (2 x 40), ``ring_size``
+(2 x 16), ``ring_prod`` (2 x 16), ``ring_enable`` (2), ``ring_restart`` (2,
+pulses), ``cmdq_inj_arm`` (pulse), ``cmdq_inj_word`` (4), ``cmdq_inj_bit`` (5),
+``quiesce_limit`` (32). Back: ``ring_cons`` (2 x 16), ``ring_state`` (2 x 2),
+``cp_busy``, ``cp_job_active``, ``cp_job_id`` (8), ``cp_aborting``,
+``cp_irq_done`` (pulse: a JOB_END with IRQ_EN retired), ``cmdq_inj_done``
+(pulse). The register file also gives ``axi_timeout`` (32) to the DMA and
+``wdog_limit`` (32) to the fault manager, and counts the performance pulses
+``axi_rd_beat``, ``axi_wr_beat`` and ``axi_ar_stall`` from the DMA and the
+``busy`` levels of every engine and of the command processor.
+
+Compute path
+------------
+
+Operand sequencer to vector unit: tile information, one per output tile, in
+tile order, through a FIFO of at least four entries (valid/ready):
+
+============== =============== ================================================
+Signal         Width           Meaning
+============== =============== ================================================
+ti_c_addr      SPAD_BADDR_W    byte address of output row 0, column 0 of the tile
+ti_c_stride    SPAD_BADDR_W    bytes between output rows
+ti_p_addr      SPAD_BADDR_W    parameter record of the tile's column 0
+ti_rows        clog2(ROWS+1)   valid rows, 1..ARRAY_ROWS
+ti_cols        clog2(COLS+1)   valid columns, 1..ARRAY_COLS
+ti_out_fmt     2               NH_OUT_*
+ti_out_signed  1
+ti_bias_en     1
+ti_clip_en     1
+ti_out_zp      8
+ti_clip_lo     8
+ti_clip_hi     8
+ti_last        1               last tile of the command
+ti_poison      1               an operand of this command had a double-bit error
+ti_job         8               job id
+============== =============== ================================================
+
+Accumulator drain to vector unit (valid/ready; the drain waits, the array
+never does):
+
+============== ================ ==============================================
+Signal         Width            Meaning
+============== ================ ==============================================
+dr_data        VEC_LANES*32     INT32 sums; lane l is row r0 + l / COLS,
+                                column l % COLS
+dr_row0        clog2(ROWS)      first row of this vector
+dr_last        1                last vector of the tile
+============== ================ ==============================================
+
+A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
+The vector unit pairs the drained tiles with tile information entries in
+order.

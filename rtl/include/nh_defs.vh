@@ -1,0 +1,254 @@
+// nh_defs.vh: shared definitions of Nuthatch-NPU.
+// Opcodes, descriptor field positions, engine classes, fault sources and
+// severities, completion status codes, and fixed latencies. The register
+// offsets are in nh_regs.vh. The specification (doc/descriptors.rst,
+// doc/interfaces.rst, doc/faults.rst) describes every definition here; a
+// change here is a change of the specification.
+`ifndef NH_DEFS_VH
+`define NH_DEFS_VH
+
+// ---------------------------------------------------------------------------
+// Descriptor geometry: 64 bytes = 16 words of 32 bits, little endian.
+// ---------------------------------------------------------------------------
+`define NH_DESC_BYTES 64
+`define NH_DESC_WORDS 16
+`define NH_DESC_W 512
+// Bit range of 32-bit word n of a descriptor vector.
+`define NH_DW(n) ((n)*32+31):((n)*32)
+
+// ---------------------------------------------------------------------------
+// Common header, word 0
+// ---------------------------------------------------------------------------
+`define NH_HDR_OPCODE 7:0
+`define NH_HDR_JOB 15:8
+`define NH_HDR_WAIT_SEM 19:16
+`define NH_HDR_WAIT_EN 20
+`define NH_HDR_SIG_SEM 24:21
+`define NH_HDR_SIG_EN 25
+`define NH_HDR_IRQ_EN 26
+`define NH_HDR_FENCE 27
+// Common header, word 1: keep-list slot named by the command (read slot for
+// gather, matmul and attention; written slot for select).
+`define NH_HDR_KL_SLOT 3:0
+`define NH_HDR_KL_EN 4
+
+// ---------------------------------------------------------------------------
+// Opcodes
+// ---------------------------------------------------------------------------
+`define NH_OP_W 8
+`define NH_OP_NOP 8'h00
+`define NH_OP_JOB_BEGIN 8'h01
+`define NH_OP_JOB_END 8'h02
+`define NH_OP_FENCE 8'h03
+`define NH_OP_DMA 8'h10
+`define NH_OP_MATMUL 8'h20
+`define NH_OP_CONV 8'h21
+`define NH_OP_DWCONV 8'h22
+`define NH_OP_VEC 8'h30
+`define NH_OP_FTAB_LOAD 8'h31
+`define NH_OP_SELECT 8'h40
+`define NH_OP_IMP_CLEAR 8'h41
+`define NH_OP_ATTN 8'h50
+
+// ---------------------------------------------------------------------------
+// Engines (issue classes); index into per-engine vectors.
+// ---------------------------------------------------------------------------
+`define NH_ENG_W 4
+`define NH_ENG_NUM 9
+`define NH_ENG_DMA0 4'd0
+`define NH_ENG_DMA1 4'd1
+`define NH_ENG_DMA2 4'd2
+`define NH_ENG_DMA3 4'd3
+`define NH_ENG_ARRAY 4'd4
+`define NH_ENG_VECTOR 4'd5
+`define NH_ENG_SELECT 4'd6
+`define NH_ENG_ATTN 4'd7
+`define NH_ENG_CTRL 4'd8
+
+// ---------------------------------------------------------------------------
+// JOB_BEGIN body
+// ---------------------------------------------------------------------------
+`define NH_JB_DEADLINE_WORD 2    // core cycles, 0 = no deadline
+
+// JOB_END body
+`define NH_JE_REC_LO_WORD 2    // completion record address [31:0]
+`define NH_JE_REC_HI_WORD 3    // completion record address [63:32]
+
+// Completion record: 16 bytes at a 16-byte aligned address.
+//   bytes 0..3  job id (bits 7:0), zero above
+//   bytes 4..7  status (NH_ST_*)
+//   bytes 8..15 cycle count from JOB_BEGIN issue to JOB_END issue
+`define NH_REC_BYTES 16
+
+// ---------------------------------------------------------------------------
+// DMA body
+// ---------------------------------------------------------------------------
+`define NH_DMA_CTRL_WORD 2
+`define NH_DMA_CHAN 1:0
+`define NH_DMA_DIR 3:2
+`define NH_DMA_GATHER 4
+`define NH_DMA_SCATTER 5
+`define NH_DMA_PAD_BYTE 15:8
+`define NH_DMA_MAX_LEN 23:16   // maximum AXI burst length - 1
+`define NH_DMA_MEM_LO_WORD 3       // memory byte address [31:0]
+`define NH_DMA_MEM_HI_WORD 4       // memory byte address [63:32]
+`define NH_DMA_SPAD_WORD 5       // scratchpad byte address
+`define NH_DMA_SIZE_WORD 6
+`define NH_DMA_ROW_BYTES 15:0    // bytes per row, 1..65535
+`define NH_DMA_ROWS 31:16   // rows per plane, 1..65535
+`define NH_DMA_PLANE_WORD 7
+`define NH_DMA_PLANES 15:0    // planes, 1..65535
+`define NH_DMA_MEM_RS_WORD 8       // memory row stride, bytes
+`define NH_DMA_MEM_PS_WORD 9       // memory plane stride, bytes
+`define NH_DMA_SPAD_RS_WORD 10      // scratchpad row stride, bytes
+`define NH_DMA_SPAD_PS_WORD 11      // scratchpad plane stride, bytes
+`define NH_DMA_HALO_TB_WORD 12
+`define NH_DMA_PAD_TOP 15:0    // rows
+`define NH_DMA_PAD_BOTTOM 31:16   // rows
+`define NH_DMA_HALO_LR_WORD 13
+`define NH_DMA_PAD_LEFT 15:0    // bytes
+`define NH_DMA_PAD_RIGHT 31:16   // bytes
+// Directions
+`define NH_DIR_RD 2'd0    // memory to scratchpad
+`define NH_DIR_WR 2'd1    // scratchpad to memory
+`define NH_DIR_S2S 2'd2    // scratchpad to scratchpad
+
+// ---------------------------------------------------------------------------
+// ARRAY body (MATMUL, CONV, DWCONV)
+// ---------------------------------------------------------------------------
+`define NH_AR_FLAGS_WORD 2
+`define NH_AR_A_SIGNED 0
+`define NH_AR_B_SIGNED 1
+`define NH_AR_B_KMAJOR 2       // B stored [K][N] (else [N][K])
+`define NH_AR_A_KMAJOR 3       // A stored [K][M] (MATMUL only)
+`define NH_AR_OUT_FMT 5:4
+`define NH_AR_BIAS_EN 6
+`define NH_AR_CLIP_EN 7
+`define NH_AR_IN_FMT 11:8
+`define NH_AR_SPARSE 12      // reserved: 2:4 sparsity
+`define NH_AR_OUT_SIGNED 13
+`define NH_AR_A_ZP 23:16
+`define NH_AR_OUT_ZP 31:24
+`define NH_AR_CLIP_WORD 3
+`define NH_AR_CLIP_LO 7:0
+`define NH_AR_CLIP_HI 15:8
+`define NH_AR_A_ADDR_WORD 4
+`define NH_AR_B_ADDR_WORD 5
+`define NH_AR_C_ADDR_WORD 6
+`define NH_AR_P_ADDR_WORD 7       // per-channel parameter table
+`define NH_AR_A_STRIDE_WORD 8
+`define NH_AR_B_STRIDE_WORD 9
+`define NH_AR_C_STRIDE_WORD 10
+`define NH_AR_DIM0_WORD 11
+`define NH_AR_M 15:0    // MATMUL: rows of A and C
+`define NH_AR_N 31:16   // all: output channels / columns
+`define NH_AR_DIM1_WORD 12
+`define NH_AR_K 15:0    // MATMUL: K; CONV/DWCONV: C
+`define NH_AR_BATCH 31:16   // CONV/DWCONV: images
+`define NH_AR_KERN_WORD 13
+`define NH_AR_KH 3:0
+`define NH_AR_KW 7:4
+`define NH_AR_SH 11:8
+`define NH_AR_SW 15:12
+`define NH_AR_DH 19:16
+`define NH_AR_DW 23:20
+`define NH_AR_OUT_WORD 14
+`define NH_AR_OH 15:0
+`define NH_AR_OW 31:16
+`define NH_AR_IMG_WORD 15      // CONV/DWCONV: image stride, bytes
+// Conv A_STRIDE word holds the input row stride (bytes between padded input
+// rows); the pixel stride is the C_PITCH field below.
+`define NH_AR_PITCH_WORD 3
+`define NH_AR_C_PITCH 31:16   // CONV/DWCONV: bytes per pixel, mult. of 8
+
+// Formats
+`define NH_FMT_INT8 4'd0
+`define NH_FMT_BF16 4'd1
+`define NH_FMT_INT4 4'd2    // reserved, next release
+`define NH_FMT_FP8E4M3 4'd3    // reserved, next release
+`define NH_FMT_FP8E5M2 4'd4    // reserved, next release
+`define NH_OUT_INT8 2'd0
+`define NH_OUT_INT32 2'd1
+`define NH_OUT_BF16 2'd2
+
+// Per-channel parameter record: 16 bytes per output channel.
+//   bytes 0..3 bias (INT32), 4..7 multiplier (Q31, signed INT32),
+//   byte 8 right shift (0..31), byte 9 B zero point, bytes 10..15 reserved
+`define NH_PREC_BYTES 16
+
+// ---------------------------------------------------------------------------
+// Completion status of a command (engine completion and completion record)
+// ---------------------------------------------------------------------------
+`define NH_ST_W 8
+`define NH_ST_OK 8'h00
+`define NH_ST_DESC_ERR 8'h01   // unknown opcode or illegal field
+`define NH_ST_NO_ENGINE 8'h02   // engine not present in this release
+`define NH_ST_AXI_SLVERR 8'h03
+`define NH_ST_AXI_DECERR 8'h04
+`define NH_ST_AXI_TIMEOUT 8'h05
+`define NH_ST_POISON 8'h06   // consumed data with a double-bit error
+`define NH_ST_ABORTED 8'h07
+
+// ---------------------------------------------------------------------------
+// Fault sources (bit index in the fault status register) and severities
+// ---------------------------------------------------------------------------
+`define NH_FLT_W 5
+`define NH_FLT_NUM 32
+`define NH_FLT_CMDQ_PARITY 5'd0
+`define NH_FLT_DESC 5'd1
+`define NH_FLT_FETCH 5'd2
+`define NH_FLT_CPL_WRITE 5'd3
+`define NH_FLT_DEADLINE 5'd4
+`define NH_FLT_DMA_RD 5'd5
+`define NH_FLT_DMA_WR 5'd6
+`define NH_FLT_DMA_TIMEOUT 5'd7
+`define NH_FLT_SPAD_SBE 5'd8
+`define NH_FLT_SPAD_DBE 5'd9
+`define NH_FLT_POISON 5'd10
+`define NH_FLT_WATCHDOG 5'd11
+`define NH_FLT_CHECKSUM 5'd12
+`define NH_FLT_FTAB 5'd13
+`define NH_FLT_QUIESCE 5'd14
+`define NH_FLT_REFETCH 5'd15
+`define NH_FLT_SW_ABORT 5'd16
+
+`define NH_SEV_W 2
+`define NH_SEV_LOG 2'd0
+`define NH_SEV_ABORT 2'd1
+`define NH_SEV_FATAL 2'd2
+// Reset values of the severity registers, 2 bits per source, source 0 in
+// bits 1:0. Sources 0..15 and 16..31.
+`define NH_SEV0_RESET 32'h6554_5555
+`define NH_SEV1_RESET 32'h0000_0001
+
+// Fault event detail: 40-bit address or detail field.
+`define NH_FLT_INFO_W 40
+
+// ---------------------------------------------------------------------------
+// Scratchpad
+// ---------------------------------------------------------------------------
+`define NH_SPAD_WORD_W 64
+`define NH_SPAD_CODE_W 72
+`define NH_SPAD_MASK_W 8
+// Read latency: a read accepted in cycle t returns its data in cycle
+// t + NH_SPAD_RD_LAT, with no back-pressure on the response.
+`define NH_SPAD_RD_LAT 5
+// Scratchpad clients (priority register fields, fault detail)
+`define NH_SC_DMA 3'd0
+`define NH_SC_OPA 3'd1
+`define NH_SC_OPB 3'd2
+`define NH_SC_VEC 3'd3
+`define NH_SC_SEL 3'd4
+`define NH_SC_SCRUB 3'd5
+
+// ---------------------------------------------------------------------------
+// AXI encodings
+// ---------------------------------------------------------------------------
+`define NH_AXI_ADDR_W 40
+`define NH_RESP_OKAY 2'b00
+`define NH_RESP_EXOKAY 2'b01
+`define NH_RESP_SLVERR 2'b10
+`define NH_RESP_DECERR 2'b11
+`define NH_BURST_INCR 2'b01
+
+`endif
