@@ -317,3 +317,49 @@ dr_last        1                last vector of the tile
 A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
 The vector unit pairs the drained tiles with tile information entries in
 order.
+
+Common cells
+------------
+
+Every unit builds on these cells of ``rtl/common`` (parameters in
+parentheses; all have ``clk`` and synchronous active-high ``rst`` unless
+marked combinational):
+
+==================== ============================================================
+Cell                 Ports
+==================== ============================================================
+nh_sync2 (W)         ``d`` (W, foreign domain), ``q`` (W): two-flop synchronizer
+nh_reset_sync        ``rst_n_async`` in, ``rst`` out: asynchronous assert is not
+                     used; the reset leaves the synchronizer after two edges
+nh_cdc_req_ack (W)   source side ``s_clk``, ``s_rst``, ``s_valid``, ``s_ready``,
+                     ``s_data`` (W); destination side ``d_clk``, ``d_rst``,
+                     ``d_valid`` (pulse), ``d_data``; response path ``d_ack``
+                     (pulse), ``d_ack_data`` (W), back to ``s_ack`` (pulse),
+                     ``s_ack_data``. One transfer in flight; toggles cross
+                     through nh_sync2; data is held stable while it crosses.
+nh_fifo_flop         (W, DEPTH) ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``,
+                     ``m_ready``, ``m_data``, ``count``
+nh_fifo_ram          (W, DEPTH) same ports as nh_fifo_flop, storage in
+                     nh_ram_1r1w, output registered
+nh_skid_buf (W)      ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``,
+                     ``m_data``; full throughput, ``s_ready`` from a flop
+nh_clock_gate        ``clk``, ``en``, ``test_en``, ``gclk`` (latch-based model)
+nh_arb_rr (N)        ``req`` (N), ``grant`` (N, one-hot, combinational from req
+                     and the pointer), ``advance`` (move the pointer past the
+                     granted requester)
+nh_arb_prio_rr       (N, PW) ``req`` (N), ``prio`` (N*PW), ``grant`` (N, one-hot),
+                     ``advance``: highest priority wins, round robin within it
+nh_parity (W)        combinational ``data`` (W) to ``parity`` (even: XOR of bits)
+nh_prefix_sum (N, W) combinational ``in`` (N*W) to ``out`` (N*W), inclusive sum,
+                     log-depth
+nh_lzc (W)           combinational ``in`` (W) to ``count``, ``all_zero``
+nh_ram_sp (WORDS, W) ``ce``, ``we``, ``addr``, ``wdata``, ``rdata``: one port,
+                     ``rdata`` valid the cycle after a read, held otherwise
+nh_ram_1r1w          (WORDS, W) ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``,
+                     ``rd_addr``, ``rd_data`` (next cycle)
+nh_secded_enc        combinational ``data`` (64) to ``code`` (72), Hsiao (72,64):
+                     data in bits 63:0, check bits in 71:64
+nh_secded_dec        combinational ``code`` (72) to ``data`` (64, corrected),
+                     ``sbe`` (single-bit error corrected), ``dbe`` (uncorrectable),
+                     ``syndrome`` (8)
+==================== ============================================================
