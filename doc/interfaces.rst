@@ -300,6 +300,9 @@ ti_clip_hi     8
 ti_last        1               last tile of the command
 ti_poison      1               an operand of this command had a double-bit error
 ti_job         8               job id
+ti_desc_err    1               the command's descriptor is illegal: no data
+                               follows; the vector unit completes the command
+                               with DESC_ERR (ti_last is 1)
 ============== =============== ================================================
 
 Accumulator drain to vector unit (valid/ready; the drain waits, the array
@@ -316,7 +319,11 @@ dr_last        1                last vector of the tile
 
 A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
 The vector unit pairs the drained tiles with tile information entries in
-order.
+order (an entry with ti_desc_err has no drained tile).
+
+Quiesce of the ARRAY engine: ``quiesced`` of ARRAY is the AND of the operand
+sequencer's, the accumulator's and the vector unit's ``quiesced``; the VECTOR
+engine's is the vector unit's.
 
 Common cells
 ------------
