@@ -137,8 +137,19 @@ z*spad_plane_stride + (PAD_TOP + y)*spad_row_stride + PAD_LEFT``, and every
 pad byte is written with PAD_BYTE without a memory read. Any byte alignment
 of every address and length is legal on both sides. Memory bursts never cross
 a 4 KiB boundary and never exceed ``MAX_LEN + 1`` beats. Scratchpad addresses
-wrap modulo the scratchpad size. Status: OK, SLVERR, DECERR or TIMEOUT of the
-first failing burst; a failed read burst writes none of its data.
+wrap modulo the scratchpad size.
+
+Burst split rule (the same for reads and writes): each row of the memory side
+is split on its own (a burst never spans two rows). A row's first burst starts
+at the row's first byte address rounded down to a beat (``AXI_DATA_W/8``
+bytes); every burst ends at the first of: the end of the row, ``MAX_LEN + 1``
+beats, or a 4 KiB boundary; the next burst starts at the next beat. AxADDR is
+the burst's beat-aligned start address.
+
+Status: OK, or SLVERR, DECERR or TIMEOUT of the first failing burst in
+descriptor order; a failed read burst writes none of its data, and the fault
+event's info field is the failing burst's AxADDR. Bursts after a failing one
+may or may not have been issued and written.
 
 ARRAY: MATMUL, CONV, DWCONV
 --------------------------
