@@ -1,0 +1,806 @@
+"""Descriptor encoders and shared constants of Nuthatch-NPU.
+
+The constants are parsed from ``rtl/include/nh_defs.vh`` and
+``rtl/include/nh_regs.vh`` at import, so the Verilog headers stay the one
+source of truth.  Each ``NH_<NAME>`` definition is exported here as ``<NAME>``
+(``OP_MATMUL``, ``ST_OK``, ``FLT_DESC``, ``REG_RING0`` ...): a sized or plain
+number becomes an ``int`` and a bit range ``H:L`` becomes the tuple
+``(H, L)``.  The dictionary ``DEFS`` holds every definition under its full
+name.  A definition that this package needs and the headers lack raises
+``ImportError``.
+
+Encoders return the 64 bytes of one descriptor (sixteen little-endian 32-bit
+words).  Every encoder checks only that each value fits its field; it does not
+check the legality rules of the specification, so tests can build
+descriptors that the hardware must reject.  ``raw(words)`` builds a
+descriptor from explicit words.
+
+Common keyword arguments of every encoder (``**hdr``):
+
+* ``wait``: ``None`` or a semaphore index 0..15 (sets WAIT_SEM and WAIT_EN)
+* ``signal``: ``None`` or a semaphore index 0..15 (sets SIG_SEM and SIG_EN)
+* ``fence``: ``True`` sets FENCE
+* ``kl``: ``None`` or a keep-list slot 0..15 (sets KL_SLOT and KL_EN)
+"""
+
+import os
+import re
+import struct
+from pathlib import Path
+
+# ---------------------------------------------------------------------------
+# Definitions parsed from the Verilog headers
+# ---------------------------------------------------------------------------
+
+_REQUIRED = (
+    "NH_DESC_BYTES NH_DESC_WORDS "
+    "NH_HDR_OPCODE NH_HDR_JOB NH_HDR_WAIT_SEM NH_HDR_WAIT_EN NH_HDR_SIG_SEM "
+    "NH_HDR_SIG_EN NH_HDR_IRQ_EN NH_HDR_FENCE NH_HDR_KL_SLOT NH_HDR_KL_EN "
+    "NH_OP_NOP NH_OP_JOB_BEGIN NH_OP_JOB_END NH_OP_FENCE NH_OP_DMA NH_OP_MATMUL "
+    "NH_OP_CONV NH_OP_DWCONV NH_OP_VEC NH_OP_FTAB_LOAD NH_OP_SELECT "
+    "NH_OP_IMP_CLEAR NH_OP_ATTN "
+    "NH_JB_DEADLINE_WORD NH_JE_REC_LO_WORD NH_JE_REC_HI_WORD NH_REC_BYTES "
+    "NH_DMA_CTRL_WORD NH_DMA_CHAN NH_DMA_DIR NH_DMA_GATHER NH_DMA_SCATTER "
+    "NH_DMA_PAD_BYTE NH_DMA_MAX_LEN NH_DMA_MEM_LO_WORD NH_DMA_MEM_HI_WORD "
+    "NH_DMA_SPAD_WORD NH_DMA_SIZE_WORD NH_DMA_ROW_BYTES NH_DMA_ROWS "
+    "NH_DMA_PLANE_WORD NH_DMA_PLANES NH_DMA_MEM_RS_WORD NH_DMA_MEM_PS_WORD "
+    "NH_DMA_SPAD_RS_WORD NH_DMA_SPAD_PS_WORD NH_DMA_HALO_TB_WORD NH_DMA_PAD_TOP "
+    "NH_DMA_PAD_BOTTOM NH_DMA_HALO_LR_WORD NH_DMA_PAD_LEFT NH_DMA_PAD_RIGHT "
+    "NH_DIR_RD NH_DIR_WR NH_DIR_S2S "
+    "NH_AR_FLAGS_WORD NH_AR_A_SIGNED NH_AR_B_SIGNED NH_AR_B_KMAJOR NH_AR_A_KMAJOR "
+    "NH_AR_OUT_FMT NH_AR_BIAS_EN NH_AR_CLIP_EN NH_AR_IN_FMT NH_AR_SPARSE "
+    "NH_AR_OUT_SIGNED NH_AR_A_ZP NH_AR_OUT_ZP NH_AR_CLIP_WORD NH_AR_CLIP_LO "
+    "NH_AR_CLIP_HI NH_AR_A_ADDR_WORD NH_AR_B_ADDR_WORD NH_AR_C_ADDR_WORD "
+    "NH_AR_P_ADDR_WORD NH_AR_A_STRIDE_WORD NH_AR_B_STRIDE_WORD NH_AR_C_STRIDE_WORD "
+    "NH_AR_DIM0_WORD NH_AR_M NH_AR_N NH_AR_DIM1_WORD NH_AR_K NH_AR_BATCH "
+    "NH_AR_KERN_WORD NH_AR_KH NH_AR_KW NH_AR_SH NH_AR_SW NH_AR_DH NH_AR_DW "
+    "NH_AR_OUT_WORD NH_AR_OH NH_AR_OW NH_AR_IMG_WORD NH_AR_PITCH_WORD "
+    "NH_AR_C_PITCH "
+    "NH_FMT_INT8 NH_FMT_BF16 NH_OUT_INT8 NH_OUT_INT32 NH_OUT_BF16 NH_PREC_BYTES "
+    "NH_ST_OK NH_ST_DESC_ERR NH_ST_NO_ENGINE NH_ST_AXI_SLVERR NH_ST_AXI_DECERR "
+    "NH_ST_AXI_TIMEOUT NH_ST_POISON NH_ST_ABORTED "
+    "NH_FLT_NUM NH_FLT_CMDQ_PARITY NH_FLT_DESC NH_FLT_FETCH NH_FLT_CPL_WRITE "
+    "NH_FLT_DEADLINE NH_FLT_DMA_RD NH_FLT_DMA_WR NH_FLT_DMA_TIMEOUT "
+    "NH_FLT_SPAD_SBE NH_FLT_SPAD_DBE NH_FLT_POISON NH_FLT_WATCHDOG "
+    "NH_FLT_CHECKSUM NH_FLT_FTAB NH_FLT_QUIESCE NH_FLT_REFETCH NH_FLT_SW_ABORT "
+    "NH_SEV_W NH_SEV_LOG NH_SEV_ABORT NH_SEV_FATAL NH_SEV0_RESET NH_SEV1_RESET "
+    "NH_FLT_INFO_W NH_AXI_ADDR_W "
+    "NH_REG_ID NH_REG_VERSION NH_REG_CFG0 NH_REG_CFG1 NH_REG_CFG2 NH_REG_CFG3 "
+    "NH_REG_CTRL NH_REG_STATUS NH_REG_RING0 NH_REG_RING_STRIDE NH_RING_BASE_LO "
+    "NH_RING_BASE_HI NH_RING_SIZE NH_RING_PROD NH_RING_CONS NH_RING_STATE "
+    "NH_RING_CTRL NH_RING_ST_IDLE NH_RING_ST_RUNNING NH_RING_ST_HALTED "
+    "NH_REG_IRQ_STATUS NH_REG_IRQ_MASK NH_REG_IRQ_RAW NH_REG_FLT_STATUS "
+    "NH_REG_FLT_MASK NH_REG_FLT_SEV0 NH_REG_FLT_SEV1 NH_REG_FLT_FIRST_SRC "
+    "NH_REG_FLT_FIRST_JOB NH_REG_FLT_FIRST_LO NH_REG_FLT_FIRST_HI "
+    "NH_REG_FLT_CLEAR NH_REG_FLT_COUNT0 NH_ID_VALUE NH_VERSION_VALUE"
+).split()
+
+_DEFINE_RE = re.compile(r"^\s*`define\s+(NH_\w+)\s+(.*)$")
+_RANGE_RE = re.compile(r"^(\d+)\s*:\s*(\d+)$")
+_SIZED_RE = re.compile(r"^(\d+)\s*'\s*([hdbHDB])\s*([0-9a-fA-F_]+)$")
+
+
+def _include_dir():
+    """Directory of the Verilog headers: NH_INCLUDE_DIR or the repository's."""
+    env = os.environ.get("NH_INCLUDE_DIR")
+    if env:
+        return Path(env)
+    return Path(__file__).resolve().parents[2] / "rtl" / "include"
+
+
+def _parse_value(text):
+    """Value of one definition: int, (hi, lo) tuple, or None if not a constant."""
+    text = text.split("//", 1)[0].strip()
+    match = _RANGE_RE.match(text)
+    if match:
+        return (int(match.group(1)), int(match.group(2)))
+    match = _SIZED_RE.match(text)
+    if match:
+        base = {"h": 16, "d": 10, "b": 2}[match.group(2).lower()]
+        return int(match.group(3).replace("_", ""), base)
+    if re.fullmatch(r"\d+", text):
+        return int(text)
+    return None
+
+
+def parse_header(path):
+    """Parse one Verilog header into {full name: value} (constants only)."""
+    defs = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = _DEFINE_RE.match(line)
+            if not match:
+                continue
+            value = _parse_value(match.group(2))
+            if value is not None:
+                defs[match.group(1)] = value
+    return defs
+
+
+def _load_defs():
+    inc = _include_dir()
+    defs = {}
+    for name in ("nh_defs.vh", "nh_regs.vh"):
+        path = inc / name
+        if not path.is_file():
+            raise ImportError(f"nh_desc: header {name} not found in {inc}")
+        defs.update(parse_header(path))
+    missing = [n for n in _REQUIRED if n not in defs]
+    if missing:
+        raise ImportError("nh_desc: definitions missing from the headers: " + ", ".join(missing))
+    return defs
+
+
+DEFS = _load_defs()
+globals().update({name[3:]: value for name, value in DEFS.items()})
+
+OPCODE_NAMES = {
+    DEFS[n]: n[len("NH_OP_"):] for n in DEFS if n.startswith("NH_OP_") and n != "NH_OP_W"
+}
+STATUS_NAMES = {
+    DEFS[n]: n[len("NH_ST_"):] for n in DEFS if n.startswith("NH_ST_") and n != "NH_ST_W"
+}
+FAULT_NAMES = {
+    DEFS[n]: n[len("NH_FLT_"):]
+    for n in DEFS
+    if n.startswith("NH_FLT_") and n not in ("NH_FLT_W", "NH_FLT_NUM", "NH_FLT_INFO_W")
+}
+
+MEM_HI_BITS = AXI_ADDR_W - 32  # memory address bits held in the high word
+
+# ---------------------------------------------------------------------------
+# Field access
+# ---------------------------------------------------------------------------
+
+
+def field_bits(rng):
+    """(lo, width) of a bit range (H, L) or a single bit index."""
+    if isinstance(rng, tuple):
+        return rng[1], rng[0] - rng[1] + 1
+    return rng, 1
+
+
+def get_field(words, word, rng):
+    """Read field ``rng`` of word ``word``."""
+    lo, width = field_bits(rng)
+    return (words[word] >> lo) & ((1 << width) - 1)
+
+
+def set_field(words, word, rng, value, name="field"):
+    """Write ``value`` into field ``rng`` of word ``word``; it must fit."""
+    lo, width = field_bits(rng)
+    value = int(value)
+    if value < 0 or value >= (1 << width):
+        raise ValueError(f"{name}={value} does not fit {width} bits")
+    mask = ((1 << width) - 1) << lo
+    words[word] = (words[word] & ~mask) | (value << lo)
+
+
+def _byte(value, signed, name):
+    """One byte of a value given in a signedness (raw bytes are accepted too)."""
+    value = int(value)
+    low = -128 if signed else 0
+    if value < low or value > 255:
+        raise ValueError(f"{name}={value} is not a {'signed' if signed else 'unsigned'} byte")
+    return value & 0xFF
+
+
+def _flag(value):
+    return 1 if value else 0
+
+
+def _words_to_bytes(words):
+    return struct.pack("<16I", *[w & 0xFFFFFFFF for w in words])
+
+
+def raw(words):
+    """Descriptor from up to 16 explicit 32-bit words (the rest zero)."""
+    words = [int(w) for w in words]
+    if len(words) > DESC_WORDS:
+        raise ValueError("a descriptor has 16 words")
+    for w in words:
+        if w < 0 or w > 0xFFFFFFFF:
+            raise ValueError(f"word {w:#x} is not 32 bits")
+    return _words_to_bytes(words + [0] * (DESC_WORDS - len(words)))
+
+
+def words_of(desc):
+    """The sixteen words of a 64-byte descriptor."""
+    if len(desc) != DESC_BYTES:
+        raise ValueError("a descriptor is 64 bytes")
+    return list(struct.unpack("<16I", bytes(desc)))
+
+
+def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False):
+    words = [0] * DESC_WORDS
+    set_field(words, 0, HDR_OPCODE, opcode, "opcode")
+    set_field(words, 0, HDR_JOB, job, "job")
+    if wait is not None:
+        set_field(words, 0, HDR_WAIT_SEM, wait, "wait")
+        set_field(words, 0, HDR_WAIT_EN, 1)
+    if signal is not None:
+        set_field(words, 0, HDR_SIG_SEM, signal, "signal")
+        set_field(words, 0, HDR_SIG_EN, 1)
+    set_field(words, 0, HDR_IRQ_EN, _flag(irq))
+    set_field(words, 0, HDR_FENCE, _flag(fence))
+    if kl is not None:
+        set_field(words, 1, HDR_KL_SLOT, kl, "kl")
+        set_field(words, 1, HDR_KL_EN, 1)
+    return words
+
+
+# ---------------------------------------------------------------------------
+# Control descriptors
+# ---------------------------------------------------------------------------
+
+
+def nop(job, **hdr):
+    """NOP: waits and signals only."""
+    return _words_to_bytes(_header(OP_NOP, job, **hdr))
+
+
+def job_begin(job, deadline=0, **hdr):
+    """JOB_BEGIN of job ``job``; ``deadline`` in core cycles, 0 for none."""
+    words = _header(OP_JOB_BEGIN, job, **hdr)
+    set_field(words, JB_DEADLINE_WORD, (31, 0), deadline, "deadline")
+    return _words_to_bytes(words)
+
+
+def job_end(job, rec_addr, irq=True, **hdr):
+    """JOB_END writing the 16-byte completion record at ``rec_addr``."""
+    words = _header(OP_JOB_END, job, irq=irq, **hdr)
+    rec_addr = int(rec_addr)
+    if rec_addr < 0 or rec_addr >= (1 << 64):
+        raise ValueError("rec_addr does not fit 64 bits")
+    words[JE_REC_LO_WORD] = rec_addr & 0xFFFFFFFF
+    words[JE_REC_HI_WORD] = rec_addr >> 32
+    return _words_to_bytes(words)
+
+
+def fence(job, **hdr):
+    """FENCE: issues when every older command of the job has completed."""
+    return _words_to_bytes(_header(OP_FENCE, job, **hdr))
+
+
+def opcode_only(opcode, job, **hdr):
+    """Descriptor with only a header (VEC, SELECT, ATTN ... of a later release)."""
+    return _words_to_bytes(_header(opcode, job, **hdr))
+
+
+# ---------------------------------------------------------------------------
+# DMA
+# ---------------------------------------------------------------------------
+
+_DIR_NAMES = {"rd": DIR_RD, "m2s": DIR_RD, "wr": DIR_WR, "s2m": DIR_WR, "s2s": DIR_S2S}
+
+
+def dir_code(direction):
+    """Direction code from an int or one of 'rd'/'m2s', 'wr'/'s2m', 's2s'."""
+    if isinstance(direction, str):
+        return _DIR_NAMES[direction.lower()]
+    return int(direction)
+
+
+def dma(
+    job,
+    chan,
+    dir,  # noqa: A002 - the specification's field name
+    mem,
+    spad,
+    row_bytes,
+    rows=1,
+    planes=1,
+    mem_rs=0,
+    mem_ps=0,
+    spad_rs=0,
+    spad_ps=0,
+    pad=(0, 0, 0, 0),
+    pad_byte=0,
+    max_len=255,
+    gather=False,
+    scatter=False,
+    **hdr,
+):
+    """DMA 3-D transfer.
+
+    ``dir``: 0/'rd' memory to scratchpad, 1/'wr' scratchpad to memory,
+    2/'s2s' scratchpad to scratchpad (``mem`` is then the source scratchpad
+    address).  ``pad`` is (top rows, bottom rows, left bytes, right bytes).
+    ``*_rs`` and ``*_ps`` are the row and plane strides in bytes.
+    """
+    words = _header(OP_DMA, job, **hdr)
+    w = DMA_CTRL_WORD
+    set_field(words, w, DMA_CHAN, chan, "chan")
+    set_field(words, w, DMA_DIR, dir_code(dir), "dir")
+    set_field(words, w, DMA_GATHER, _flag(gather))
+    set_field(words, w, DMA_SCATTER, _flag(scatter))
+    set_field(words, w, DMA_PAD_BYTE, _byte(pad_byte, True, "pad_byte"))
+    set_field(words, w, DMA_MAX_LEN, max_len, "max_len")
+    mem = int(mem)
+    if mem < 0 or mem >= (1 << AXI_ADDR_W):
+        raise ValueError(f"mem={mem:#x} does not fit {AXI_ADDR_W} bits")
+    words[DMA_MEM_LO_WORD] = mem & 0xFFFFFFFF
+    words[DMA_MEM_HI_WORD] = mem >> 32
+    set_field(words, DMA_SPAD_WORD, (31, 0), spad, "spad")
+    set_field(words, DMA_SIZE_WORD, DMA_ROW_BYTES, row_bytes, "row_bytes")
+    set_field(words, DMA_SIZE_WORD, DMA_ROWS, rows, "rows")
+    set_field(words, DMA_PLANE_WORD, DMA_PLANES, planes, "planes")
+    set_field(words, DMA_MEM_RS_WORD, (31, 0), mem_rs, "mem_rs")
+    set_field(words, DMA_MEM_PS_WORD, (31, 0), mem_ps, "mem_ps")
+    set_field(words, DMA_SPAD_RS_WORD, (31, 0), spad_rs, "spad_rs")
+    set_field(words, DMA_SPAD_PS_WORD, (31, 0), spad_ps, "spad_ps")
+    top, bottom, left, right = pad
+    set_field(words, DMA_HALO_TB_WORD, DMA_PAD_TOP, top, "pad_top")
+    set_field(words, DMA_HALO_TB_WORD, DMA_PAD_BOTTOM, bottom, "pad_bottom")
+    set_field(words, DMA_HALO_LR_WORD, DMA_PAD_LEFT, left, "pad_left")
+    set_field(words, DMA_HALO_LR_WORD, DMA_PAD_RIGHT, right, "pad_right")
+    return _words_to_bytes(words)
+
+
+# ---------------------------------------------------------------------------
+# ARRAY: MATMUL, CONV, DWCONV
+# ---------------------------------------------------------------------------
+
+_OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16}
+_IN_FMT_NAMES = {"int8": FMT_INT8, "bf16": FMT_BF16}
+
+
+def out_fmt_code(fmt):
+    """OUT_FMT code from an int or 'int8' / 'int32' / 'bf16'."""
+    if isinstance(fmt, str):
+        return _OUT_FMT_NAMES[fmt.lower()]
+    return int(fmt)
+
+
+def _array_common(
+    words,
+    a,
+    b,
+    c,
+    p,
+    a_stride,
+    b_stride,
+    c_stride,
+    a_signed,
+    b_signed,
+    a_kmajor,
+    b_kmajor,
+    out_fmt,
+    out_signed,
+    bias,
+    clip,
+    a_zp,
+    out_zp,
+    in_fmt,
+    sparse,
+):
+    w = AR_FLAGS_WORD
+    set_field(words, w, AR_A_SIGNED, _flag(a_signed))
+    set_field(words, w, AR_B_SIGNED, _flag(b_signed))
+    set_field(words, w, AR_B_KMAJOR, _flag(b_kmajor))
+    set_field(words, w, AR_A_KMAJOR, _flag(a_kmajor))
+    set_field(words, w, AR_OUT_FMT, out_fmt_code(out_fmt), "out_fmt")
+    set_field(words, w, AR_BIAS_EN, _flag(bias))
+    set_field(words, w, AR_CLIP_EN, _flag(clip is not None))
+    if isinstance(in_fmt, str):
+        in_fmt = _IN_FMT_NAMES[in_fmt.lower()]
+    set_field(words, w, AR_IN_FMT, in_fmt, "in_fmt")
+    set_field(words, w, AR_SPARSE, _flag(sparse))
+    set_field(words, w, AR_OUT_SIGNED, _flag(out_signed))
+    set_field(words, w, AR_A_ZP, _byte(a_zp, a_signed, "a_zp"), "a_zp")
+    set_field(words, w, AR_OUT_ZP, _byte(out_zp, out_signed, "out_zp"), "out_zp")
+    if clip is not None:
+        lo, hi = clip
+        set_field(words, AR_CLIP_WORD, AR_CLIP_LO, _byte(lo, out_signed, "clip_lo"))
+        set_field(words, AR_CLIP_WORD, AR_CLIP_HI, _byte(hi, out_signed, "clip_hi"))
+    set_field(words, AR_A_ADDR_WORD, (31, 0), a, "a")
+    set_field(words, AR_B_ADDR_WORD, (31, 0), b, "b")
+    set_field(words, AR_C_ADDR_WORD, (31, 0), c, "c")
+    set_field(words, AR_P_ADDR_WORD, (31, 0), p, "p")
+    set_field(words, AR_A_STRIDE_WORD, (31, 0), a_stride, "a_stride")
+    set_field(words, AR_B_STRIDE_WORD, (31, 0), b_stride, "b_stride")
+    set_field(words, AR_C_STRIDE_WORD, (31, 0), c_stride, "c_stride")
+
+
+def matmul(
+    job,
+    a,
+    b,
+    c,
+    p,
+    m,
+    n,
+    k,
+    a_stride,
+    b_stride,
+    c_stride,
+    a_signed=False,
+    b_signed=True,
+    a_kmajor=False,
+    b_kmajor=False,
+    out_fmt="int8",
+    out_signed=True,
+    bias=True,
+    clip=None,
+    a_zp=0,
+    out_zp=0,
+    in_fmt=0,
+    sparse=False,
+    **hdr,
+):
+    """MATMUL C[m][n] = sum_k (a(m,k) - a_zp) * (b(k,n) - zb(n)), post-processed.
+
+    ``a``, ``b``, ``c``, ``p``: scratchpad byte addresses of A, B, C and the
+    parameter records.  ``clip``: ``None`` or (lo, hi) in the output's
+    signedness.  ``out_fmt``: 'int8', 'int32' or a code.
+    """
+    words = _header(OP_MATMUL, job, **hdr)
+    _array_common(
+        words, a, b, c, p, a_stride, b_stride, c_stride, a_signed, b_signed, a_kmajor,
+        b_kmajor, out_fmt, out_signed, bias, clip, a_zp, out_zp, in_fmt, sparse,
+    )
+    set_field(words, AR_DIM0_WORD, AR_M, m, "m")
+    set_field(words, AR_DIM0_WORD, AR_N, n, "n")
+    set_field(words, AR_DIM1_WORD, AR_K, k, "k")
+    return _words_to_bytes(words)
+
+
+def _conv_like(
+    opcode,
+    job,
+    a,
+    b,
+    c,
+    p,
+    n,
+    cin,
+    batch,
+    oh,
+    ow,
+    kh,
+    kw,
+    a_stride,
+    b_stride,
+    c_stride,
+    img_stride,
+    c_pitch,
+    sh,
+    sw,
+    dh,
+    dw,
+    a_signed,
+    b_signed,
+    a_kmajor,
+    b_kmajor,
+    out_fmt,
+    out_signed,
+    bias,
+    clip,
+    a_zp,
+    out_zp,
+    in_fmt,
+    sparse,
+    hdr,
+):
+    words = _header(opcode, job, **hdr)
+    _array_common(
+        words, a, b, c, p, a_stride, b_stride, c_stride, a_signed, b_signed, a_kmajor,
+        b_kmajor, out_fmt, out_signed, bias, clip, a_zp, out_zp, in_fmt, sparse,
+    )
+    set_field(words, AR_PITCH_WORD, AR_C_PITCH, c_pitch, "c_pitch")
+    set_field(words, AR_DIM0_WORD, AR_N, n, "n")
+    set_field(words, AR_DIM1_WORD, AR_K, cin, "c")
+    set_field(words, AR_DIM1_WORD, AR_BATCH, batch, "batch")
+    for rng, value, name in (
+        (AR_KH, kh, "kh"),
+        (AR_KW, kw, "kw"),
+        (AR_SH, sh, "sh"),
+        (AR_SW, sw, "sw"),
+        (AR_DH, dh, "dh"),
+        (AR_DW, dw, "dw"),
+    ):
+        set_field(words, AR_KERN_WORD, rng, value, name)
+    set_field(words, AR_OUT_WORD, AR_OH, oh, "oh")
+    set_field(words, AR_OUT_WORD, AR_OW, ow, "ow")
+    set_field(words, AR_IMG_WORD, (31, 0), img_stride, "img_stride")
+    return _words_to_bytes(words)
+
+
+def conv(
+    job,
+    a,
+    b,
+    c,
+    p,
+    n,
+    cin,
+    batch,
+    oh,
+    ow,
+    kh,
+    kw,
+    a_stride,
+    b_stride,
+    c_stride,
+    img_stride,
+    c_pitch,
+    sh=1,
+    sw=1,
+    dh=1,
+    dw=1,
+    a_signed=False,
+    b_signed=True,
+    b_kmajor=False,
+    out_fmt="int8",
+    out_signed=True,
+    bias=True,
+    clip=None,
+    a_zp=0,
+    out_zp=0,
+    a_kmajor=False,
+    in_fmt=0,
+    sparse=False,
+    **hdr,
+):
+    """CONV over a padded NHWC input.
+
+    ``n`` output channels, ``cin`` input channels, ``batch`` images of
+    ``oh`` x ``ow`` output pixels, kernel ``kh`` x ``kw``, strides ``sh``,
+    ``sw``, dilations ``dh``, ``dw``.  ``a_stride`` is the padded input row
+    pitch, ``c_pitch`` the bytes per input pixel, ``img_stride`` the bytes
+    between input images, ``b_stride`` the bytes between weight rows as
+    stored (per output channel, or per k with ``b_kmajor``).
+    """
+    return _conv_like(
+        OP_CONV, job, a, b, c, p, n, cin, batch, oh, ow, kh, kw, a_stride, b_stride,
+        c_stride, img_stride, c_pitch, sh, sw, dh, dw, a_signed, b_signed, a_kmajor,
+        b_kmajor, out_fmt, out_signed, bias, clip, a_zp, out_zp, in_fmt, sparse, hdr,
+    )
+
+
+def dwconv(
+    job,
+    a,
+    b,
+    c,
+    p,
+    ch,
+    batch,
+    oh,
+    ow,
+    kh,
+    kw,
+    a_stride,
+    b_stride,
+    c_stride,
+    img_stride,
+    c_pitch,
+    sh=1,
+    sw=1,
+    dh=1,
+    dw=1,
+    a_signed=False,
+    b_signed=True,
+    out_fmt="int8",
+    out_signed=True,
+    bias=True,
+    clip=None,
+    a_zp=0,
+    out_zp=0,
+    n=None,
+    a_kmajor=False,
+    b_kmajor=False,
+    in_fmt=0,
+    sparse=False,
+    **hdr,
+):
+    """DWCONV: ``ch`` channels (N = C = ``ch`` unless ``n`` is given).
+
+    Weights ``w(ky,kx,n)`` at ``b + (ky*kw + kx)*b_stride + n``; the input is
+    addressed as for ``conv``.
+    """
+    return _conv_like(
+        OP_DWCONV, job, a, b, c, p, ch if n is None else n, ch, batch, oh, ow, kh, kw,
+        a_stride, b_stride, c_stride, img_stride, c_pitch, sh, sw, dh, dw, a_signed,
+        b_signed, a_kmajor, b_kmajor, out_fmt, out_signed, bias, clip, a_zp, out_zp,
+        in_fmt, sparse, hdr,
+    )
+
+
+# ---------------------------------------------------------------------------
+# Parameter records
+# ---------------------------------------------------------------------------
+
+
+def param_records(bias, mult, shift, b_zp):
+    """Bytes of the per-channel parameter table (16 bytes per channel).
+
+    ``bias`` int32, ``mult`` int32 (Q31), ``shift`` 0..31, ``b_zp`` the B zero
+    point in B's signedness (-128..255 accepted, stored as its low byte).
+    Scalars are broadcast to the longest sequence.
+    """
+    seqs = [bias, mult, shift, b_zp]
+    length = max((len(s) for s in seqs if hasattr(s, "__len__")), default=1)
+    cols = [list(s) if hasattr(s, "__len__") else [s] * length for s in seqs]
+    if any(len(col) != length for col in cols):
+        raise ValueError("parameter sequences differ in length")
+    out = bytearray()
+    for bias_n, mult_n, shift_n, zp_n in zip(*cols):
+        bias_n, mult_n, shift_n, zp_n = int(bias_n), int(mult_n), int(shift_n), int(zp_n)
+        if not -(1 << 31) <= bias_n < (1 << 31):
+            raise ValueError(f"bias {bias_n} is not int32")
+        if not -(1 << 31) <= mult_n < (1 << 31):
+            raise ValueError(f"mult {mult_n} is not int32")
+        if not 0 <= shift_n <= 255:
+            raise ValueError(f"shift {shift_n} is not a byte")
+        if not -128 <= zp_n <= 255:
+            raise ValueError(f"b_zp {zp_n} is not a byte")
+        out += struct.pack("<iiBB6x", bias_n, mult_n, shift_n, zp_n & 0xFF)
+    return bytes(out)
+
+
+# ---------------------------------------------------------------------------
+# Decoding (debug aid)
+# ---------------------------------------------------------------------------
+
+
+def decode(desc):
+    """Dictionary of the fields of a descriptor (for debug messages)."""
+    words = words_of(desc)
+    opcode = get_field(words, 0, HDR_OPCODE)
+    out = {
+        "opcode": opcode,
+        "op": OPCODE_NAMES.get(opcode, f"ILLEGAL_{opcode:#04x}"),
+        "job": get_field(words, 0, HDR_JOB),
+        "wait": get_field(words, 0, HDR_WAIT_SEM) if get_field(words, 0, HDR_WAIT_EN) else None,
+        "signal": get_field(words, 0, HDR_SIG_SEM) if get_field(words, 0, HDR_SIG_EN) else None,
+        "irq": bool(get_field(words, 0, HDR_IRQ_EN)),
+        "fence": bool(get_field(words, 0, HDR_FENCE)),
+        "kl": get_field(words, 1, HDR_KL_SLOT) if get_field(words, 1, HDR_KL_EN) else None,
+        "words": words,
+    }
+    if opcode == OP_JOB_BEGIN:
+        out["deadline"] = words[JB_DEADLINE_WORD]
+    elif opcode == OP_JOB_END:
+        out["rec_addr"] = words[JE_REC_LO_WORD] | (words[JE_REC_HI_WORD] << 32)
+    elif opcode == OP_DMA:
+        w = DMA_CTRL_WORD
+        out.update(
+            chan=get_field(words, w, DMA_CHAN),
+            dir=get_field(words, w, DMA_DIR),
+            gather=get_field(words, w, DMA_GATHER),
+            scatter=get_field(words, w, DMA_SCATTER),
+            pad_byte=get_field(words, w, DMA_PAD_BYTE),
+            max_len=get_field(words, w, DMA_MAX_LEN),
+            mem=words[DMA_MEM_LO_WORD] | (words[DMA_MEM_HI_WORD] << 32),
+            spad=words[DMA_SPAD_WORD],
+            row_bytes=get_field(words, DMA_SIZE_WORD, DMA_ROW_BYTES),
+            rows=get_field(words, DMA_SIZE_WORD, DMA_ROWS),
+            planes=get_field(words, DMA_PLANE_WORD, DMA_PLANES),
+            mem_rs=words[DMA_MEM_RS_WORD],
+            mem_ps=words[DMA_MEM_PS_WORD],
+            spad_rs=words[DMA_SPAD_RS_WORD],
+            spad_ps=words[DMA_SPAD_PS_WORD],
+            pad=(
+                get_field(words, DMA_HALO_TB_WORD, DMA_PAD_TOP),
+                get_field(words, DMA_HALO_TB_WORD, DMA_PAD_BOTTOM),
+                get_field(words, DMA_HALO_LR_WORD, DMA_PAD_LEFT),
+                get_field(words, DMA_HALO_LR_WORD, DMA_PAD_RIGHT),
+            ),
+        )
+    elif opcode in (OP_MATMUL, OP_CONV, OP_DWCONV):
+        w = AR_FLAGS_WORD
+        out.update(
+            a_signed=get_field(words, w, AR_A_SIGNED),
+            b_signed=get_field(words, w, AR_B_SIGNED),
+            b_kmajor=get_field(words, w, AR_B_KMAJOR),
+            a_kmajor=get_field(words, w, AR_A_KMAJOR),
+            out_fmt=get_field(words, w, AR_OUT_FMT),
+            bias_en=get_field(words, w, AR_BIAS_EN),
+            clip_en=get_field(words, w, AR_CLIP_EN),
+            in_fmt=get_field(words, w, AR_IN_FMT),
+            sparse=get_field(words, w, AR_SPARSE),
+            out_signed=get_field(words, w, AR_OUT_SIGNED),
+            a_zp=get_field(words, w, AR_A_ZP),
+            out_zp=get_field(words, w, AR_OUT_ZP),
+            clip_lo=get_field(words, AR_CLIP_WORD, AR_CLIP_LO),
+            clip_hi=get_field(words, AR_CLIP_WORD, AR_CLIP_HI),
+            c_pitch=get_field(words, AR_PITCH_WORD, AR_C_PITCH),
+            a=words[AR_A_ADDR_WORD],
+            b=words[AR_B_ADDR_WORD],
+            c=words[AR_C_ADDR_WORD],
+            p=words[AR_P_ADDR_WORD],
+            a_stride=words[AR_A_STRIDE_WORD],
+            b_stride=words[AR_B_STRIDE_WORD],
+            c_stride=words[AR_C_STRIDE_WORD],
+            m=get_field(words, AR_DIM0_WORD, AR_M),
+            n=get_field(words, AR_DIM0_WORD, AR_N),
+            k=get_field(words, AR_DIM1_WORD, AR_K),
+            batch=get_field(words, AR_DIM1_WORD, AR_BATCH),
+            kh=get_field(words, AR_KERN_WORD, AR_KH),
+            kw=get_field(words, AR_KERN_WORD, AR_KW),
+            sh=get_field(words, AR_KERN_WORD, AR_SH),
+            sw=get_field(words, AR_KERN_WORD, AR_SW),
+            dh=get_field(words, AR_KERN_WORD, AR_DH),
+            dw=get_field(words, AR_KERN_WORD, AR_DW),
+            oh=get_field(words, AR_OUT_WORD, AR_OH),
+            ow=get_field(words, AR_OUT_WORD, AR_OW),
+            img_stride=words[AR_IMG_WORD],
+        )
+    return out
+
+
+# ---------------------------------------------------------------------------
+# Descriptor ring placement
+# ---------------------------------------------------------------------------
+
+
+def mem_write(mem, addr, data):
+    """Write ``data`` at ``addr`` of a bytearray, a uint8 NumPy array, or any
+    object with a ``write(addr, data)`` method (the model, a memory agent)."""
+    data = bytes(data)
+    if isinstance(mem, (bytearray, memoryview)):
+        mem[addr:addr + len(data)] = data
+    elif hasattr(mem, "dtype"):
+        mem[addr:addr + len(data)] = list(data)
+    elif hasattr(mem, "write"):
+        mem.write(addr, data)
+    else:
+        raise TypeError("memory must be a bytearray, a NumPy array or have write(addr, data)")
+
+
+class RingFull(Exception):
+    """More descriptors than free ring slots."""
+
+
+class Ring:
+    """Software view of one descriptor ring.
+
+    ``push(mem, descs)`` writes one descriptor or a sequence of them at the
+    producer index (wrapping at ``size``) and returns the new producer index,
+    which the caller writes to RING_PROD.  ``cons`` is this view of the
+    consumer index: set it (or call ``retire``) from the RING_CONS register.
+    At most ``size - 1`` descriptors are pending.
+    """
+
+    def __init__(self, base, size):
+        if base % DESC_BYTES:
+            raise ValueError("ring base must be 64-byte aligned")
+        if not 1 <= size <= 0xFFFF:
+            raise ValueError("ring size is 1..65535 entries")
+        self.base = base
+        self.size = size
+        self.prod = 0
+        self.cons = 0
+
+    def slot_addr(self, index):
+        """Memory address of ring slot ``index``."""
+        return self.base + (index % self.size) * DESC_BYTES
+
+    def pending(self):
+        """Descriptors written and not yet retired."""
+        return (self.prod - self.cons) % self.size
+
+    def free(self):
+        """Descriptors that can be pushed before the ring is full."""
+        return self.size - 1 - self.pending()
+
+    def push(self, mem, descs):
+        """Place descriptors at the producer index; return the new index."""
+        if isinstance(descs, (bytes, bytearray)):
+            descs = [descs]
+        descs = list(descs)
+        if len(descs) > self.free():
+            raise RingFull(f"{len(descs)} descriptors, {self.free()} free slots")
+        for desc in descs:
+            if len(desc) != DESC_BYTES:
+                raise ValueError("a descriptor is 64 bytes")
+            mem_write(mem, self.slot_addr(self.prod), desc)
+            self.prod = (self.prod + 1) % self.size
+        return self.prod
+
+    place = push
+
+    def retire(self, cons):
+        """Update the consumer view from the RING_CONS register."""
+        self.cons = cons % self.size

@@ -1,0 +1,221 @@
+"""DMA 3-D transfers of Nuthatch-NPU (Descriptors, jobs and numerics, section
+DMA): row and plane walks, halo padding, scratchpad wrap, the burst split
+rule and error responses per burst.
+
+``transfer`` runs one legal DMA descriptor against a memory image and a
+scratchpad image (uint8 NumPy arrays) with their not-determined masks, and
+returns its status and the failing burst's AxADDR.
+"""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import nh_desc as d
+
+PAGE_BYTES = 4096
+
+
+@dataclass
+class Burst:
+    """One AXI burst of a memory row: beat-aligned AxADDR, beats, and the
+    row bytes [lo, hi) it carries."""
+
+    axaddr: int
+    beats: int
+    lo: int
+    hi: int
+
+    def span(self, beat_bytes):
+        """Address range [AxADDR, AxADDR + beats * beat) of the burst."""
+        return self.axaddr, self.axaddr + self.beats * beat_bytes
+
+
+def split_row(addr, nbytes, beat_bytes, max_len):
+    """Bursts of one memory row under the burst split rule.
+
+    The first burst starts at the row's first byte rounded down to a beat;
+    each burst ends at the first of the row end, MAX_LEN + 1 beats, or a 4 KiB
+    boundary; the next starts at the next beat.
+    """
+    end = addr + nbytes
+    cur = addr - addr % beat_bytes
+    bursts = []
+    while True:
+        page_end = (cur // PAGE_BYTES + 1) * PAGE_BYTES
+        limit = min(end, cur + (max_len + 1) * beat_bytes, page_end)
+        beats = -(-(limit - cur) // beat_bytes)
+        bursts.append(Burst(cur, beats, max(cur, addr), limit))
+        if limit >= end:
+            return bursts
+        cur = limit
+
+
+@dataclass
+class DmaResult:
+    """Outcome of one DMA descriptor."""
+
+    status: int = d.ST_OK
+    fault_src: int = None
+    info: int = 0
+
+
+_ERR_STATUS = {
+    "slverr": (d.ST_AXI_SLVERR, None),
+    "decerr": (d.ST_AXI_DECERR, None),
+    "timeout": (d.ST_AXI_TIMEOUT, d.FLT_DMA_TIMEOUT),
+}
+
+
+def spad_rows(f):
+    """(address, length) of every scratchpad row a DMA descriptor touches, in
+    descriptor order, and for DIR 0 the data offset within each row.
+
+    Returns a list of (address, length, data_row) where data_row is the data
+    row index y or None for a pad row.
+    """
+    pt, pb, pl, pr = f["pad"] if f["dir"] == d.DIR_RD else (0, 0, 0, 0)
+    width = pl + f["row_bytes"] + pr
+    out = []
+    for z in range(f["planes"]):
+        for r in range(pt + f["rows"] + pb):
+            y = r - pt
+            addr = f["spad"] + z * f["spad_ps"] + r * f["spad_rs"]
+            out.append((addr, width, y if 0 <= y < f["rows"] else None, z))
+    return out
+
+
+def footprint(f, spad_bytes):
+    """Bytes a legal DMA descriptor may write: (spad ranges, mem ranges)."""
+    if f["dir"] == d.DIR_WR:
+        mem = [
+            (f["mem"] + z * f["mem_ps"] + y * f["mem_rs"], f["row_bytes"])
+            for z in range(f["planes"])
+            for y in range(f["rows"])
+        ]
+        return [], mem
+    return [(addr, width) for addr, width, _, _ in spad_rows(f)], []
+
+
+class _Spad:
+    """Scratchpad image and its not-determined mask; byte addresses wrap
+    modulo the scratchpad size."""
+
+    def __init__(self, array, undet):
+        self.array = array
+        self.undet = undet
+        self.size = array.size
+
+    def _index(self, addr, length):
+        return (addr + np.arange(length, dtype=np.int64)) % self.size
+
+    def read(self, addr, length):
+        index = self._index(addr, length)
+        return self.array[index], self.undet[index]
+
+    def write(self, addr, data, undet):
+        index = self._index(addr, len(data))
+        self.array[index] = data
+        self.undet[index] = undet
+
+    def mark(self, addr, length):
+        self.undet[self._index(addr, length)] = True
+
+
+def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of):
+    """Run one legal DMA descriptor ``f`` (decoded fields).
+
+    ``mem``, ``spad``: uint8 NumPy arrays, changed in place; ``mem_undet``,
+    ``spad_undet``: boolean arrays of the same sizes marking bytes whose
+    content is not determined, updated as data moves (a copied byte carries
+    its mark, a pad byte is determined).  ``error_of(lo, hi, is_write)``
+    returns None or the error kind ('slverr', 'decerr', 'timeout') of a
+    burst spanning [lo, hi).  A failing read burst writes none of its data.
+    Bursts after the first failing one are not performed by the model: their
+    destination bytes, and every pad byte of the descriptor, are marked not
+    determined, and so are the bytes of a failing write burst.
+    """
+    result = DmaResult()
+    sp = _Spad(spad, spad_undet)
+    direction = f["dir"]
+    failed = False
+
+    def fail(burst, kind, is_write):
+        status, src = _ERR_STATUS[kind]
+        result.status = status
+        result.fault_src = src if src is not None else (d.FLT_DMA_WR if is_write else d.FLT_DMA_RD)
+        result.info = burst.axaddr
+
+    if direction == d.DIR_S2S:
+        for z in range(f["planes"]):
+            for y in range(f["rows"]):
+                src = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
+                dst = f["spad"] + z * f["spad_ps"] + y * f["spad_rs"]
+                sp.write(dst, *sp.read(src, f["row_bytes"]))
+        return result
+
+    if direction == d.DIR_WR:
+        for z in range(f["planes"]):
+            for y in range(f["rows"]):
+                src = f["spad"] + z * f["spad_ps"] + y * f["spad_rs"]
+                dst = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
+                data, undet = sp.read(src, f["row_bytes"])
+                for burst in split_row(dst, f["row_bytes"], beat_bytes, f["max_len"]):
+                    if failed:
+                        mem_undet[burst.lo:burst.hi] = True
+                        continue
+                    kind = error_of(*burst.span(beat_bytes), True)
+                    if kind is not None:
+                        # A write answered with an error may or may not have
+                        # updated memory.
+                        fail(burst, kind, True)
+                        failed = True
+                        mem_undet[burst.lo:burst.hi] = True
+                        continue
+                    off = burst.lo - dst
+                    length = burst.hi - burst.lo
+                    mem[burst.lo:burst.hi] = data[off:off + length]
+                    mem_undet[burst.lo:burst.hi] = undet[off:off + length]
+        return result
+
+    # DIR_RD: memory to scratchpad with halo padding.
+    pt, pb, pl, pr = f["pad"]
+    pad_byte = f["pad_byte"]
+    rows = spad_rows(f)
+
+    def pad(addr, length):
+        sp.write(addr, np.full(length, pad_byte, dtype=np.uint8), False)
+
+    for addr, width, y, z in rows:
+        if y is None:
+            pad(addr, width)
+            continue
+        if pl:
+            pad(addr, pl)
+        if pr:
+            pad(addr + pl + f["row_bytes"], pr)
+        src = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
+        dst = addr + pl
+        for burst in split_row(src, f["row_bytes"], beat_bytes, f["max_len"]):
+            off = burst.lo - src
+            length = burst.hi - burst.lo
+            if failed:
+                sp.mark(dst + off, length)
+                continue
+            kind = error_of(*burst.span(beat_bytes), False)
+            if kind is not None:
+                fail(burst, kind, False)
+                failed = True
+                continue
+            sp.write(dst + off, mem[burst.lo:burst.hi], mem_undet[burst.lo:burst.hi])
+    if failed and (pt or pb or pl or pr):
+        # The order of pad writes relative to the bursts is not specified.
+        for addr, width, y, _ in rows:
+            if y is None:
+                sp.mark(addr, width)
+            else:
+                if pl:
+                    sp.mark(addr, pl)
+                if pr:
+                    sp.mark(addr + pl + f["row_bytes"], pr)
+    return result

@@ -1,0 +1,70 @@
+"""Fault manager state of Nuthatch-NPU (Fault sources): per-source
+severity, mask, sticky status, saturating counters and the first-error
+capture."""
+
+from dataclasses import dataclass
+
+from . import nh_desc as d
+
+
+@dataclass
+class FaultEvent:
+    """One fault event as the fault manager receives it.  ``info_specified``
+    is False where the hardware's info may legally differ from the model's
+    (FETCH: the burst may start at an earlier descriptor)."""
+
+    src: int
+    job: int
+    info: int
+    severity: int
+    info_specified: bool = True
+
+    @property
+    def name(self):
+        return d.FAULT_NAMES.get(self.src, str(self.src))
+
+
+class FaultManager:
+    """Fault status, mask, severities, first-error capture and counters."""
+
+    def __init__(self):
+        self.sev = [0] * d.FLT_NUM
+        self.set_sev_words(d.SEV0_RESET, d.SEV1_RESET)
+        self.mask = 0xFFFFFFFF
+        self.status = 0
+        self.first_valid = False
+        self.first_src = 0
+        self.first_job = 0
+        self.first_info = 0
+        self.counts = [0] * d.FLT_NUM
+        self.fatal = False
+        self.events = []
+
+    def set_sev_words(self, sev0, sev1):
+        for src in range(d.FLT_NUM):
+            word = sev0 if src < 16 else sev1
+            self.sev[src] = (word >> (2 * (src % 16))) & 3
+
+    def sev_words(self):
+        words = [0, 0]
+        for src in range(d.FLT_NUM):
+            words[src // 16] |= (self.sev[src] & 3) << (2 * (src % 16))
+        return words
+
+    def event(self, src, job, info, info_specified=True):
+        """Record one event; return its severity."""
+        severity = self.sev[src]
+        self.events.append(FaultEvent(src, job, info, severity, info_specified))
+        self.status |= 1 << src
+        self.counts[src] = min(self.counts[src] + 1, 0xFFFF)
+        if not self.first_valid:
+            self.first_valid = True
+            self.first_src = src
+            self.first_job = job
+            self.first_info = info & ((1 << d.FLT_INFO_W) - 1)
+        if severity == d.SEV_FATAL:
+            self.fatal = True
+        return severity
+
+    def raises_irq(self, src):
+        return bool((self.mask >> src) & 1)

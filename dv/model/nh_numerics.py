@@ -1,0 +1,196 @@
+"""ARRAY numerics of Nuthatch-NPU: operand addressing, INT32 accumulation and
+the post-processing of Descriptors, jobs and numerics, section Numerics.
+
+All functions work on a scratchpad image given as a uint8 NumPy array;
+scratchpad byte addresses wrap modulo its size.  Accumulators are exact and
+wrap modulo 2^32 (returned as int64 holding int32 values).
+"""
+
+import numpy as np
+
+from . import nh_desc as d
+
+INT32_MOD = 1 << 32
+
+
+def wrap32(values):
+    """Two's-complement wrap of integers to int32 (as int64)."""
+    values = np.asarray(values, dtype=np.int64)
+    return ((values + (1 << 31)) & (INT32_MOD - 1)) - (1 << 31)
+
+
+def as_signed8(values, signed):
+    """Byte values (uint8) interpreted in a signedness, as int64."""
+    values = np.asarray(values, dtype=np.int64)
+    if signed:
+        return np.where(values >= 128, values - 256, values)
+    return values
+
+
+def byte_value(byte, signed):
+    """One byte interpreted in a signedness (Python int)."""
+    byte &= 0xFF
+    return byte - 256 if signed and byte >= 128 else byte
+
+
+def _gather(spad, index):
+    return spad[np.asarray(index, dtype=np.int64) % spad.size].astype(np.int64)
+
+
+def params(spad, p_addr, n_count, b_signed):
+    """Per-channel (bias, mult, shift, b_zp) arrays from the parameter records."""
+    base = p_addr + 16 * np.arange(n_count, dtype=np.int64)
+    raw = _gather(spad, base[:, None] + np.arange(16, dtype=np.int64)[None, :])
+    bias = raw[:, 0] | (raw[:, 1] << 8) | (raw[:, 2] << 16) | (raw[:, 3] << 24)
+    mult = raw[:, 4] | (raw[:, 5] << 8) | (raw[:, 6] << 16) | (raw[:, 7] << 24)
+    bias = np.where(bias >= (1 << 31), bias - INT32_MOD, bias)
+    mult = np.where(mult >= (1 << 31), mult - INT32_MOD, mult)
+    shift = raw[:, 8]
+    b_zp = as_signed8(raw[:, 9], b_signed)
+    return bias, mult, shift, b_zp
+
+
+def _exact_matmul(a_diff, b_diff):
+    """Exact integer product of 9-bit difference matrices.
+
+    Every product is below 2^16 in magnitude and K is below 2^16, so every
+    partial sum is an integer below 2^32 and float64 (53-bit mantissa) is
+    exact whatever the summation order.
+    """
+    prod = a_diff.astype(np.float64) @ b_diff.astype(np.float64)
+    return prod.astype(np.int64)
+
+
+def matmul_index(f):
+    """Scratchpad byte addresses (unwrapped) of a(m,k) [M, K] and b(k,n) [K, N]."""
+    m_idx = np.arange(f["m"], dtype=np.int64)
+    k_idx = np.arange(f["k"], dtype=np.int64)
+    n_idx = np.arange(f["n"], dtype=np.int64)
+    if f["a_kmajor"]:
+        a_index = f["a"] + k_idx[None, :] * f["a_stride"] + m_idx[:, None]
+    else:
+        a_index = f["a"] + m_idx[:, None] * f["a_stride"] + k_idx[None, :]
+    if f["b_kmajor"]:
+        b_index = f["b"] + k_idx[:, None] * f["b_stride"] + n_idx[None, :]
+    else:
+        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_idx[:, None]
+    return a_index, b_index
+
+
+def _pixel_base(f):
+    """Input offset of the kernel origin of every output pixel m (BATCH x OH x OW)."""
+    img = np.arange(f["batch"], dtype=np.int64)
+    oy = np.arange(f["oh"], dtype=np.int64)
+    ox = np.arange(f["ow"], dtype=np.int64)
+    base = (
+        img[:, None, None] * f["img_stride"]
+        + (oy * f["sh"])[None, :, None] * f["a_stride"]
+        + (ox * f["sw"])[None, None, :] * f["c_pitch"]
+    )
+    return base.reshape(-1)
+
+
+def _tap_offsets(f):
+    """(input offset, weight pixel index) of every kernel tap (ky, kx), row-major."""
+    ky = np.arange(f["kh"], dtype=np.int64)
+    kx = np.arange(f["kw"], dtype=np.int64)
+    offset = (ky * f["dh"])[:, None] * f["a_stride"] + (kx * f["dw"])[None, :] * f["c_pitch"]
+    tap = ky[:, None] * f["kw"] + kx[None, :]
+    return offset.reshape(-1), tap.reshape(-1)
+
+
+def conv_index(f):
+    """Addresses of a(m,k) [M, K] and b(k,n) [K, N] for CONV, k = (ky, kx, c)."""
+    chans = np.arange(f["k"], dtype=np.int64)
+    offset, tap = _tap_offsets(f)
+    k_in = (offset[:, None] + chans[None, :]).reshape(-1)
+    k_w = (tap[:, None] * f["c_pitch"] + chans[None, :]).reshape(-1)
+    a_index = f["a"] + _pixel_base(f)[:, None] + k_in[None, :]
+    n_idx = np.arange(f["n"], dtype=np.int64)
+    if f["b_kmajor"]:
+        b_index = f["b"] + k_w[:, None] * f["b_stride"] + n_idx[None, :]
+    else:
+        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_w[:, None]
+    return a_index, b_index
+
+
+def dwconv_index(f):
+    """Addresses of a(m,t,n) [M, T, N] and w(t,n) [T, N] for DWCONV, t = (ky, kx)."""
+    chans = np.arange(f["n"], dtype=np.int64)
+    offset, tap = _tap_offsets(f)
+    a_index = (
+        f["a"] + _pixel_base(f)[:, None, None] + offset[None, :, None] + chans[None, None, :]
+    )
+    w_index = f["b"] + tap[:, None] * f["b_stride"] + chans[None, :]
+    return a_index, w_index
+
+
+_INDEX = {"matmul": matmul_index, "conv": conv_index, "dwconv": dwconv_index}
+
+
+def accumulate(spad, f, opcode_kind, b_zp):
+    """INT32 accumulators acc(m, n) (int64 array holding int32 values).
+
+    ``opcode_kind``: 'matmul', 'conv' or 'dwconv'; ``f`` the decoded fields
+    with ``m`` the number of output rows.
+    """
+    a_zp = byte_value(f["a_zp"], f["a_signed"])
+    a_index, b_index = _INDEX[opcode_kind](f)
+    a_val = as_signed8(_gather(spad, a_index), f["a_signed"])
+    b_val = as_signed8(_gather(spad, b_index), f["b_signed"])
+    if opcode_kind == "dwconv":
+        acc = np.einsum("mtn,tn->mn", a_val - a_zp, b_val - b_zp[None, :])
+    else:
+        acc = _exact_matmul(a_val - a_zp, b_val - b_zp[None, :])
+    return wrap32(acc)
+
+
+def output_undetermined(undet, f, opcode_kind):
+    """Boolean [M, N]: output elements that depend on a not-determined
+    operand byte or parameter byte (``undet``: the scratchpad's mask)."""
+    a_index, b_index = _INDEX[opcode_kind](f)
+    size = undet.size
+    a_bad = undet[a_index % size]
+    b_bad = undet[b_index % size]
+    if opcode_kind == "dwconv":
+        out = a_bad.any(axis=1) | b_bad.any(axis=0)[None, :]
+    else:
+        out = a_bad.any(axis=1)[:, None] | b_bad.any(axis=0)[None, :]
+    used = [9]  # B zero point
+    if f["bias_en"]:
+        used += [0, 1, 2, 3]
+    if f["out_fmt"] != d.OUT_INT32:
+        used += [4, 5, 6, 7, 8]
+    p_index = f["p"] + 16 * np.arange(f["n"], dtype=np.int64)[:, None] + np.array(used)[None, :]
+    return out | undet[p_index % size].any(axis=1)[None, :]
+
+
+def requantize(v, mult, shift, out_zp, out_signed, clip_en, clip_lo, clip_hi):
+    """INT8 output bytes from int32 values ``v`` (M x N) and per-column parameters.
+
+    p = v * mult (exact, |p| < 2^62); s = 31 + shift;
+    q = (p + 2^(s-1)) >> s (arithmetic); r = q + out_zp; saturate to the
+    output range; clip if enabled; the low byte is stored.
+    """
+    v = np.asarray(v, dtype=np.int64)
+    mult = np.asarray(mult, dtype=np.int64)
+    s = 31 + np.asarray(shift, dtype=np.int64)
+    # A shift byte above 31 lies outside the specification; shifts of 63 or
+    # more are evaluated with Python integers so that NumPy never overflows.
+    if np.any(s >= 63):
+        q = np.empty(v.shape, dtype=np.int64)
+        for (row, col), value in np.ndenumerate(v):
+            sh = int(s[col])
+            exact = (int(value) * int(mult[col]) + (1 << (sh - 1))) >> sh
+            q[row, col] = max(-(1 << 40), min(1 << 40, exact))
+    else:
+        p = v * mult[None, :]
+        q = (p + (np.int64(1) << (s - 1))[None, :]) >> s[None, :]
+    zp = byte_value(out_zp, out_signed)
+    r = q + zp
+    lo, hi = (-128, 127) if out_signed else (0, 255)
+    r = np.clip(r, lo, hi)
+    if clip_en:
+        r = np.maximum(r, byte_value(clip_lo, out_signed))
+        r = np.minimum(r, byte_value(clip_hi, out_signed))
+    return (r & 0xFF).astype(np.uint8)
