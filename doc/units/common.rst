@@ -1,0 +1,139 @@
+Common cells
+============
+
+The cells of ``rtl/common`` that every unit builds on. Ports are those of
+the "Common cells" table of :doc:`../interfaces`; every sequential cell has
+``clk`` and a synchronous active-high ``rst`` (control state only; storage
+is not reset). The RAM wrappers and the SECDED cells are described with
+the scratchpad (:doc:`spad`).
+
+Checkers in ``dv/assertions`` (``nh_<cell>_chk.sv``) hold the concurrent
+assertions and are attached to every instance of their cell by
+``nh_common_binds.sv`` (bind by module name).
+
+Synchronization
+---------------
+
+``nh_sync2`` (W)
+   Two flops per bit, reset to 0. ``q`` follows ``d`` after two ``clk``
+   edges. Bits are synchronized independently: a multi-bit ``d`` must be a
+   toggle, a Gray code or a value held stable while it crosses. A library
+   synchronizer cell replaces the two flops in implementation.
+
+``nh_reset_sync``
+   ``rst`` is the inverted ``rst_n_async`` through ``nh_sync2`` (the
+   synchronizer's own reset tied off). Assertion and release both take two
+   ``clk`` edges; asynchronous assertion is not used, so the clock must run
+   during reset.
+
+``nh_cdc_req_ack`` (W, ACK_W)
+   One transfer in flight between unrelated clocks. The source registers
+   ``s_data`` on ``s_valid`` and ``s_ready`` and flips a request toggle;
+   ``s_ready`` stays low until the ``s_ack`` pulse. The destination detects
+   the synchronized toggle edge, registers the held data as ``d_data`` and
+   pulses ``d_valid`` three ``d_clk`` edges after the toggle flips. A
+   ``d_ack`` pulse registers ``d_ack_data`` and flips the acknowledge
+   toggle; ``s_ack`` pulses three ``s_clk`` edges later with
+   ``s_ack_data``. ``ACK_W`` (default ``W``) is the width of the response
+   word, a parameter added to the specified ports. Both domains must be
+   reset together.
+   Checker: request stable while ``s_ready`` is low; no second request in
+   flight; ``s_ack`` only for a request in flight; ``d_valid`` is a pulse;
+   no ``d_valid`` before the previous request's ``d_ack``; ``d_ack`` only for
+   a delivered request; ``d_data`` equals the accepted ``s_data`` and
+   ``s_ack_data`` the ``d_ack_data`` of the answer.
+
+Queues and buffers
+------------------
+
+``nh_fifo_flop`` (W, DEPTH)
+   Flop storage, any ``DEPTH`` >= 1 (pointers wrap at DEPTH). Latency one
+   cycle from push to ``m_data``. ``s_ready`` and ``m_valid`` are the
+   inverted full and empty registers; a full FIFO refuses a push even when
+   it pops in the same cycle. ``count`` is a register.
+
+``nh_fifo_ram`` (W, DEPTH)
+   Storage in ``nh_ram_1r1w`` (DEPTH words, DEPTH >= 2). The RAM read data
+   is registered into a three-entry flop output queue (``nh_fifo_flop``);
+   a read is issued only when the queue has room counting the read in
+   flight, so ``m_ready`` does not reach the RAM address. Latency three
+   cycles from a push into an empty FIFO to ``m_data``; one push and one
+   pop per cycle at full throughput. ``count`` covers the RAM, the read in
+   flight and the output queue and never exceeds DEPTH. A read is issued
+   only for a word written in an earlier cycle, so read and write never
+   collide on one address.
+
+``nh_skid_buf`` (W)
+   Output register plus skid register: one cycle of latency, full
+   throughput, ``s_ready`` is the inverted skid-valid register.
+
+Checkers of the three: no push when full (count at DEPTH implies
+``s_ready`` low) and no pop when empty; ``s_ready`` and ``m_valid`` follow
+the count; count moves by push minus pop and stays within DEPTH; an
+offered entry is held stable until taken, on both sides; the popped data
+equals the head of a reference queue kept in the checker; for
+``nh_fifo_ram`` also that RAM data never enters a full output queue, and
+for ``nh_skid_buf`` that at most two entries are held.
+
+Arbiters
+--------
+
+``nh_arb_rr`` (N)
+   Round robin. ``grant`` is combinational from ``req`` and a mask register
+   of the requesters after the last grant: the lowest masked requester
+   wins, else the lowest requester. ``advance`` in a cycle with a grant
+   moves the mask past the granted requester at the clock edge. A
+   requester held high is granted within N advancing grants.
+
+``nh_arb_prio_rr`` (N, PW)
+   The highest priority among the requesters wins (``prio`` holds PW bits
+   per requester, higher wins, PW <= 4); among the requesters at that level
+   ``nh_arb_rr`` picks round robin with one pointer shared by all levels.
+
+Checkers: ``grant`` one-hot or zero, only to a requester, never zero while
+a request is pending; for ``nh_arb_prio_rr`` the granted requester has the
+highest requested priority; no starvation: a requester held high (for
+``nh_arb_prio_rr``: held at the highest requested level) sees fewer than N
+advancing grants to others before its own.
+
+Combinational cells
+-------------------
+
+``nh_parity`` (W)
+   Even parity: ``parity`` is the XOR of ``data``.
+
+``nh_prefix_sum`` (N, W)
+   Inclusive prefix sum modulo 2^W, Kogge-Stone: clog2(N) levels of W-bit
+   adders. The caller registers the output; one level is one adder delay.
+
+``nh_lzc`` (W)
+   Leading zeros from bit W-1: a log-depth tree over the word padded to a
+   power of two with ones below bit 0. ``count`` (clog2(W+1) bits) is W and
+   ``all_zero`` is 1 for a zero word.
+
+Clock gate
+----------
+
+``nh_clock_gate``
+   Technology wrapper; this file is its behavioral model: a latch
+   transparent while ``clk`` is low holds ``en | test_en``, and ``gclk`` is
+   ``clk`` AND the latched enable, so no clock pulse is cut short. The
+   latch is the only intended latch of the design; the Verilator lint
+   waiver for it is in the file. A library clock-gating cell replaces the
+   model in implementation.
+
+Verification status
+-------------------
+
+What has been run so far is a designer's smoke bench outside the committed
+test suite: random traffic with
+back-pressure through ``nh_fifo_flop``, ``nh_fifo_ram`` and
+``nh_skid_buf`` against a reference queue, a full-throughput phase (1000
+pops in 1000 cycles each), both arbiters with held requests and random
+priorities, ``nh_cdc_req_ack`` between clocks of 3.3 ns and 1.7 ns half
+period with random answer delay, and ``nh_lzc``, ``nh_prefix_sum`` and
+``nh_parity`` against bench references, all with the checkers bound. Two
+deliberately broken copies (an arbiter that never moves its pointer, a FIFO
+that never reports full) were caught by the starvation and full
+assertions. Committed unit tests and the formal proofs of the arbiters and
+FIFOs are not written yet.

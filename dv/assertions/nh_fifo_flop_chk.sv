@@ -1,0 +1,79 @@
+// nh_fifo_flop_chk: concurrent assertions for nh_fifo_flop, attached with
+// bind. Checks the push and pop handshakes against the fill level, the
+// stability of an offered entry, the fill-level bookkeeping, and the data
+// order against a reference queue kept in this checker.
+module nh_fifo_flop_chk #(
+    parameter int W     = 8,
+    parameter int DEPTH = 4
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       s_valid,
+    input logic                       s_ready,
+    input logic [              W-1:0] s_data,
+    input logic                       m_valid,
+    input logic                       m_ready,
+    input logic [              W-1:0] m_data,
+    input logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam logic [CNT_W-1:0] FULL = CNT_W'(DEPTH);
+
+  logic push;
+  logic pop;
+
+  assign push = s_valid && s_ready;
+  assign pop  = m_valid && m_ready;
+
+  // No push when full, no pop when empty.
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (rst) (count == FULL) |-> !s_ready);
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (rst) (count == '0) |-> !m_valid);
+  a_ready_level :
+  assert property (@(posedge clk) disable iff (rst) s_ready == (count != FULL));
+  a_valid_level :
+  assert property (@(posedge clk) disable iff (rst) m_valid == (count != '0));
+  // The bound can only be broken when the count field holds values above it.
+  if ((1 << CNT_W) - 1 > DEPTH) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (rst) count <= FULL);
+  end
+  a_count_step :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> count == CNT_W'($past(
+      count
+  ) + CNT_W'($past(
+      push
+  )) - CNT_W'($past(
+      pop
+  ))));
+
+  // An offered entry stays until it is taken, on both sides.
+  a_m_stable :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+  a_s_stable :
+  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+      s_data
+  ));
+
+  // Reference queue: the popped entry is the oldest pushed one.
+  logic [W-1:0] ref_q[$];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ref_q.delete();
+    end else begin
+      if (pop && ref_q.size() > 0) begin
+        a_data_order : assert (m_data == ref_q[0]);
+        void'(ref_q.pop_front());
+      end
+      if (push) begin
+        ref_q.push_back(s_data);
+      end
+    end
+  end
+
+endmodule
