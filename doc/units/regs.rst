@@ -1,0 +1,162 @@
+Register port and register file
+===============================
+
+The register block connects the AXI4-Lite port on ``clk_reg`` to the
+registers in the core domain. ``nh_regs`` (``rtl/regs``) instantiates:
+
+============== ========= ===================================================
+Module         Domain    Function
+============== ========= ===================================================
+nh_axil_slave  clk_reg   AXI4-Lite subordinate: channel holding registers,
+                         read/write alternation, B and R responses
+nh_reg_bridge  both      request and response across ``nh_cdc_req_ack``
+nh_regfile     clk       registers of :doc:`../registers` except the fault
+                         block; read mux; fault register sub-port
+nh_perf_cnt    clk       performance counters (inside nh_regfile)
+nh_reg_inj     clk       SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC counters,
+                         SPAD_PRIO, CMDQ_INJ (inside nh_regfile)
+nh_fault_mgr   clk       fault block registers, event ports, watchdogs
+                         (see :doc:`fault`)
+============== ========= ===================================================
+
+Parameters of ``nh_regs``: the configuration parameters of ``nh_npu_top``
+(``ARRAY_ROWS``, ``ARRAY_COLS``, ``AXI_DATA_W``, ``SPAD_KB``,
+``SPAD_BANKS``, ``RD_BURSTS``, ``WR_BURSTS``, ``SEL_CMPS``, ``VEC_LANES``,
+``MAX_TOKENS``, ``MAX_HEADS``), read back through CFG0..CFG3 and checked at
+elaboration against their field widths, and ``FLT_PORTS``, the number of
+fault event ports.
+
+Ports
+-----
+
+``nh_regs`` has the AXI4-Lite port ``s_axil_*`` (12-bit addresses), the
+core-domain signals of "Register file to command processor", "Scratchpad
+control" and the performance pulses of :doc:`../interfaces`, and:
+
+=================== ============================ ==========================
+Signal              Width                        Meaning
+=================== ============================ ==========================
+clk, rst            1                            core clock and its reset
+clk_reg, rst_reg    1                            register clock and reset
+spad_init_done      1                            STATUS.init_done
+eng_busy            NH_ENG_NUM                   busy level per engine, CTRL
+                                                 (bit 8) is the command
+                                                 processor's ``cp_busy``
+eng_progress        NH_ENG_NUM                   progress pulse per engine;
+                                                 CTRL's is the OR of the
+                                                 other engines' pulses and
+                                                 the command processor's
+                                                 issue and retire events
+flt_valid/src/job/  FLT_PORTS x (1, 5, 8, 40)    fault event ports, port p
+info                                             at ``[p*width +: width]``
+flt_abort           1                            pulse to the command
+                                                 processor
+flt_fatal           1                            level to the command
+                                                 processor
+irq_done, irq_fault 1                            registered level outputs
+fault_fatal         1                            ``flt_fatal`` registered
+                                                 once more
+=================== ============================ ==========================
+
+The busy levels feed both the PERF_BUSY counters and the watchdogs. With
+CTRL's progress formed as above, the CTRL watchdog expires when the
+command processor holds work while nothing moves anywhere (for example a
+semaphore wait that no command will signal), and not merely because one
+long command keeps it busy. The
+integrator assigns the fault event ports; the first-error capture prefers
+the lowest port index, so the command processor's port is best placed at
+index 0.
+
+AXI4-Lite subordinate
+---------------------
+
+The subordinate serves one access at a time, as the unit interface
+specification requires: AW and W in either order, then one B; or AR, then
+one R. Each of AW, W and AR has a one-entry holding register with a full
+flag. While nothing is held, an offer register decides whether AW and W
+or AR are ready; it turns to the other kind in the cycle after only that
+kind shows a valid, and after each access to the other kind if it is
+waiting, so a stream of reads cannot lock out writes or the reverse. Once
+AW (or W) is held, only the other half of the write is ready; once AR is
+held, nothing is ready. All three readies are functions of registers only.
+
+A write is launched toward the bridge when both its AW and W are held; a
+read when its AR is held. The B or R handshake frees the holding registers
+and closes the access. ``BVALID`` and ``RVALID`` with their payloads come
+from registers and stay until the handshake; an error response is SLVERR
+with read data 0. AWPROT and ARPROT are ignored.
+
+Clock-domain crossing
+---------------------
+
+``nh_reg_bridge`` packs {write, address, write data, strobes} (49 bits)
+into ``nh_cdc_req_ack``. The source side captures the word and flips a
+request toggle; the toggle crosses through ``nh_sync2``; the destination
+edge detector captures the held word into a core-domain register and
+pulses ``reg_req_valid``. The register file answers with one
+``reg_rsp_valid`` pulse carrying {error, read data} (33 bits), which
+crosses back the same way as an acknowledge toggle. Both data words are
+held stable by their source registers from before the toggle flips until
+the other side has captured them, so every bit arrives settled; only the
+two toggles pass through synchronizers. One access is in flight; nothing
+else crosses between the domains.
+
+Both resets must be asserted together: a reset of one domain alone would
+lose the toggle state of an access in flight.
+
+Register file pipeline
+----------------------
+
+======== ====================================================================
+Stage    Work
+======== ====================================================================
+1        request registered; write decode; every register write takes
+         effect at the end of this cycle; fault block requests go to
+         ``nh_fault_mgr`` on the sub-port
+2        local read mux registered; ``nh_fault_mgr`` registers its read data
+3        response registered (local or fault data) and ``reg_rsp_valid``
+======== ====================================================================
+
+``reg_rsp_valid`` follows ``reg_req_valid`` by exactly three core cycles.
+The read mux is a case over the 12-bit word offset with the ring and
+PERF_BUSY register groups decoded first; the fault block (0x100..0x200)
+is decoded inside ``nh_fault_mgr``, which also answers its own unmapped
+offsets with an error.
+
+Latency of one access, measured in the smoke bench with ``clk_reg`` at
+about 103 MHz and ``clk`` at 400 MHz: 8 ``clk_reg`` cycles from the AR
+handshake to RVALID (one to launch, one to flip the toggle, about one
+``clk_reg`` cycle for three core cycles of synchronizer and edge detect,
+three core cycles in the register file, one to flip the acknowledge, three
+``clk_reg`` cycles back, one for RVALID). A write takes the same from its
+last AW or W handshake to BVALID; an access that finds the offer on the
+other kind waits one more ``clk_reg`` cycle.
+
+Control outputs
+---------------
+
+Every output to the other units is a register. ``sw_abort``,
+``ring_restart``, ``inj_arm`` and ``cmdq_inj_arm`` are one-cycle pulses in
+the cycle after the stage-1 write. ``irq_done`` and ``irq_fault`` are
+registered from the next state of the IRQ_STATUS and IRQ_MASK bits, so they rise one
+cycle after ``cp_irq_done`` or ``flt_irq``. The performance events and
+busy levels are registered once before counting.
+
+Smoke test
+----------
+
+The register port was exercised with a designer's Verilator smoke bench,
+outside the committed test suite (two
+unrelated clocks, the common-cell assertions bound): identification and
+configuration readback, reset values, RW fields with byte strobes, RO
+writes ignored, SLVERR on unmapped offsets for reads and writes, W1C of
+IRQ and fault status, control pulses, AW before W, W before AW, B and R
+back-pressure, reads and writes issued together in random order (300
+rounds, with the AXI4-Lite protocol checker of the test bench bound),
+fault events on two
+ports in one cycle, counter saturation, the watchdog (5 core cycles from
+the count reaching the limit to ``irq_fault``) and the fatal path; and the
+driver of ``sw/`` was run against the block with a behavioural stand-in for
+the command processor (init, ring setup, doorbell, completion by polling,
+abort, fault readout and clear, ring restart). The committed tests of the
+block are written from :doc:`../registers`.

@@ -1,0 +1,229 @@
+// nh_reg_inj: scratchpad ECC, scrubber, error injection and arbitration
+// registers and the command queue parity injection register (SCRUB_CTRL,
+// INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO, CMDQ_INJ), a
+// register group of nh_regfile.
+// Writes come from stage 1 of nh_regfile (word address, byte-lane mask and
+// masked data) and take effect at the end of that cycle; rd_hit and rd_data
+// are combinational from the word address for the register file's read mux.
+// Arm bits: a write of 1 sends one pulse (inj_arm, cmdq_inj_arm) in the
+// next cycle and sets the bit; the done pulse of the target clears it; an
+// arm in the same cycle as a done stays armed. The ECC counters count the
+// ecc_sbe and ecc_dbe pulses and saturate at all ones.
+// Handshakes: none (pulses and levels).
+`include "nh_defs.vh"
+`include "nh_regs.vh"
+
+module nh_reg_inj (
+    // Clock and reset
+    input  wire                      clk,
+    input  wire                      rst,
+    // Register access from nh_regfile stage 1
+    input  wire                      wr,
+    input  wire [`NH_REG_ADDR_W-1:0] word_addr,
+    input  wire [              31:0] wmask,
+    input  wire [              31:0] wbits,
+    output reg                       rd_hit,
+    output reg  [              31:0] rd_data,
+    // Scratchpad control and status
+    output wire                      scrub_en,
+    output wire [              23:0] scrub_interval,
+    output wire                      inj_arm,
+    output wire                      inj_bank_mode,
+    output wire                      inj_double,
+    output wire [               6:0] inj_bit0,
+    output wire [               6:0] inj_bit1,
+    output wire [              31:0] inj_addr,
+    output wire [              11:0] spad_prio,
+    input  wire                      inj_done,
+    input  wire                      ecc_sbe,
+    input  wire                      ecc_dbe,
+    // Command queue parity injection
+    output wire                      cmdq_inj_arm,
+    output wire [               3:0] cmdq_inj_word,
+    output wire [               4:0] cmdq_inj_bit,
+    input  wire                      cmdq_inj_done
+);
+
+  // Field positions
+  localparam integer INJ_ARM = 0;
+  localparam integer INJ_BANK = 1;
+  localparam integer INJ_DOUBLE = 2;
+  localparam integer INJ_BIT0_LSB = 8;
+  localparam integer INJ_BIT1_LSB = 16;
+  localparam integer INJ_BIT_W = 7;
+  localparam integer SCRUB_EN = 0;
+  localparam integer SCRUB_INT_LSB = 8;
+  localparam integer SCRUB_INT_W = 24;
+  localparam integer CMDQ_ARM = 0;
+  localparam integer CMDQ_BIT_LSB = 8;
+  localparam integer CMDQ_BIT_W = 5;
+  localparam integer CMDQ_WORD_LSB = 16;
+  localparam integer CMDQ_WORD_W = 4;
+  localparam integer PRIO_W = 12;
+  localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
+  // Scratchpad client priority reset: DMA 2, OPA 3, OPB 3, VEC 2, SEL 1
+  localparam [PRIO_W-1:0] PRIO_RESET = (12'd2 << (2 * `NH_SC_DMA)) |
+      (12'd3 << (2 * `NH_SC_OPA)) | (12'd3 << (2 * `NH_SC_OPB)) |
+      (12'd2 << (2 * `NH_SC_VEC)) | (12'd1 << (2 * `NH_SC_SEL));
+
+  wire wr_scrub;
+  wire wr_inj_ctrl;
+  wire wr_inj_addr;
+  wire wr_spad_prio;
+  wire wr_cmdq_inj;
+
+  assign wr_scrub     = wr && (word_addr == `NH_REG_SCRUB_CTRL);
+  assign wr_inj_ctrl  = wr && (word_addr == `NH_REG_INJ_CTRL);
+  assign wr_inj_addr  = wr && (word_addr == `NH_REG_INJ_ADDR);
+  assign wr_spad_prio = wr && (word_addr == `NH_REG_SPAD_PRIO);
+  assign wr_cmdq_inj  = wr && (word_addr == `NH_REG_CMDQ_INJ);
+
+  reg                   scrub_en_reg;
+  reg [SCRUB_INT_W-1:0] scrub_interval_reg;
+  reg                   inj_armed_reg;
+  reg                   inj_arm_reg;
+  reg                   inj_bank_reg;
+  reg                   inj_double_reg;
+  reg [  INJ_BIT_W-1:0] inj_bit0_reg;
+  reg [  INJ_BIT_W-1:0] inj_bit1_reg;
+  reg [           31:0] inj_addr_reg;
+  reg [     PRIO_W-1:0] spad_prio_reg;
+  reg [           31:0] ecc_sbe_cnt_reg;
+  reg [           31:0] ecc_dbe_cnt_reg;
+  reg                   cmdq_armed_reg;
+  reg                   cmdq_arm_reg;
+  reg [ CMDQ_BIT_W-1:0] cmdq_bit_reg;
+  reg [CMDQ_WORD_W-1:0] cmdq_word_reg;
+  wire                  inj_arm_set;
+  wire                  cmdq_arm_set;
+
+  assign inj_arm_set  = wr_inj_ctrl && wbits[INJ_ARM];
+  assign cmdq_arm_set = wr_cmdq_inj && wbits[CMDQ_ARM];
+
+  // Fields: each byte lane is written only with its strobe.
+  always @(posedge clk) begin
+    if (rst) begin
+      scrub_en_reg       <= 1'b0;
+      scrub_interval_reg <= {SCRUB_INT_W{1'b0}};
+      inj_bank_reg       <= 1'b0;
+      inj_double_reg     <= 1'b0;
+      inj_bit0_reg       <= {INJ_BIT_W{1'b0}};
+      inj_bit1_reg       <= {INJ_BIT_W{1'b0}};
+      inj_addr_reg       <= 32'd0;
+      spad_prio_reg      <= PRIO_RESET;
+      cmdq_bit_reg       <= {CMDQ_BIT_W{1'b0}};
+      cmdq_word_reg      <= {CMDQ_WORD_W{1'b0}};
+    end else begin
+      if (wr_scrub) begin
+        if (wmask[SCRUB_EN]) begin
+          scrub_en_reg <= wbits[SCRUB_EN];
+        end
+        scrub_interval_reg <= (scrub_interval_reg & ~wmask[SCRUB_INT_LSB+:SCRUB_INT_W]) |
+            wbits[SCRUB_INT_LSB+:SCRUB_INT_W];
+      end
+      if (wr_inj_ctrl && wmask[INJ_BANK]) begin
+        inj_bank_reg   <= wbits[INJ_BANK];
+        inj_double_reg <= wbits[INJ_DOUBLE];
+      end
+      if (wr_inj_ctrl && wmask[INJ_BIT0_LSB]) begin
+        inj_bit0_reg <= wbits[INJ_BIT0_LSB+:INJ_BIT_W];
+      end
+      if (wr_inj_ctrl && wmask[INJ_BIT1_LSB]) begin
+        inj_bit1_reg <= wbits[INJ_BIT1_LSB+:INJ_BIT_W];
+      end
+      if (wr_inj_addr) begin
+        inj_addr_reg <= (inj_addr_reg & ~wmask) | wbits;
+      end
+      if (wr_spad_prio) begin
+        spad_prio_reg <= (spad_prio_reg & ~wmask[PRIO_W-1:0]) | wbits[PRIO_W-1:0];
+      end
+      if (wr_cmdq_inj && wmask[CMDQ_BIT_LSB]) begin
+        cmdq_bit_reg <= wbits[CMDQ_BIT_LSB+:CMDQ_BIT_W];
+      end
+      if (wr_cmdq_inj && wmask[CMDQ_WORD_LSB]) begin
+        cmdq_word_reg <= wbits[CMDQ_WORD_LSB+:CMDQ_WORD_W];
+      end
+    end
+  end
+
+  // Arm flags and pulses
+  always @(posedge clk) begin
+    if (rst) begin
+      inj_armed_reg  <= 1'b0;
+      inj_arm_reg    <= 1'b0;
+      cmdq_armed_reg <= 1'b0;
+      cmdq_arm_reg   <= 1'b0;
+    end else begin
+      inj_arm_reg  <= inj_arm_set;
+      cmdq_arm_reg <= cmdq_arm_set;
+      if (inj_arm_set) begin
+        inj_armed_reg <= 1'b1;
+      end else if (inj_done) begin
+        inj_armed_reg <= 1'b0;
+      end
+      if (cmdq_arm_set) begin
+        cmdq_armed_reg <= 1'b1;
+      end else if (cmdq_inj_done) begin
+        cmdq_armed_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ECC error counters
+  always @(posedge clk) begin
+    if (rst) begin
+      ecc_sbe_cnt_reg <= 32'd0;
+      ecc_dbe_cnt_reg <= 32'd0;
+    end else begin
+      if (ecc_sbe && ecc_sbe_cnt_reg != CNT_MAX) begin
+        ecc_sbe_cnt_reg <= ecc_sbe_cnt_reg + 32'd1;
+      end
+      if (ecc_dbe && ecc_dbe_cnt_reg != CNT_MAX) begin
+        ecc_dbe_cnt_reg <= ecc_dbe_cnt_reg + 32'd1;
+      end
+    end
+  end
+
+  // Read values
+  always @* begin
+    rd_hit  = 1'b1;
+    rd_data = 32'd0;
+    case (word_addr)
+      `NH_REG_SCRUB_CTRL: begin
+        rd_data[SCRUB_EN]                   = scrub_en_reg;
+        rd_data[SCRUB_INT_LSB+:SCRUB_INT_W] = scrub_interval_reg;
+      end
+      `NH_REG_INJ_CTRL: begin
+        rd_data[INJ_ARM]                 = inj_armed_reg;
+        rd_data[INJ_BANK]                = inj_bank_reg;
+        rd_data[INJ_DOUBLE]              = inj_double_reg;
+        rd_data[INJ_BIT0_LSB+:INJ_BIT_W] = inj_bit0_reg;
+        rd_data[INJ_BIT1_LSB+:INJ_BIT_W] = inj_bit1_reg;
+      end
+      `NH_REG_INJ_ADDR:      rd_data = inj_addr_reg;
+      `NH_REG_ECC_SBE_COUNT: rd_data = ecc_sbe_cnt_reg;
+      `NH_REG_ECC_DBE_COUNT: rd_data = ecc_dbe_cnt_reg;
+      `NH_REG_SPAD_PRIO:     rd_data[PRIO_W-1:0] = spad_prio_reg;
+      `NH_REG_CMDQ_INJ: begin
+        rd_data[CMDQ_ARM]                   = cmdq_armed_reg;
+        rd_data[CMDQ_BIT_LSB+:CMDQ_BIT_W]   = cmdq_bit_reg;
+        rd_data[CMDQ_WORD_LSB+:CMDQ_WORD_W] = cmdq_word_reg;
+      end
+      default:               rd_hit = 1'b0;
+    endcase
+  end
+
+  assign scrub_en       = scrub_en_reg;
+  assign scrub_interval = scrub_interval_reg;
+  assign inj_arm        = inj_arm_reg;
+  assign inj_bank_mode  = inj_bank_reg;
+  assign inj_double     = inj_double_reg;
+  assign inj_bit0       = inj_bit0_reg;
+  assign inj_bit1       = inj_bit1_reg;
+  assign inj_addr       = inj_addr_reg;
+  assign spad_prio      = spad_prio_reg;
+  assign cmdq_inj_arm   = cmdq_arm_reg;
+  assign cmdq_inj_word  = cmdq_word_reg;
+  assign cmdq_inj_bit   = cmdq_bit_reg;
+
+endmodule
