@@ -198,8 +198,12 @@ c_rsp_poison        L            from spad the word had a double-bit error
 Rules:
 
 * ``c_req_ready`` is the bank arbiter's grant for that lane's bank this
-  cycle; a lane may change its request when not granted (a request is not a
-  promise), but a client that keeps a request pending keeps it stable.
+  cycle. It is the one ready in the block that depends combinationally on the
+  requests of the same cycle (every client's ``c_req_valid``); every client
+  therefore drives its requests from flops and captures ``c_req_ready`` into
+  flops, so no combinational path runs from one client through the arbiter
+  into another. A lane may change its request when not granted (a request is
+  not a promise), but a client that keeps a request pending keeps it stable.
 * Responses have no back-pressure: a client issues a read only when it has
   room for the data ``NH_SPAD_RD_LAT`` cycles later.
 * Ordering: accesses to one bank are served in grant order. A write is
@@ -324,6 +328,12 @@ order (an entry with ti_desc_err has no drained tile).
 Quiesce of the ARRAY engine: ``quiesced`` of ARRAY is the AND of the operand
 sequencer's, the accumulator's and the vector unit's ``quiesced``; the VECTOR
 engine's is the vector unit's.
+
+Busy and progress of the ARRAY engine: the vector unit also drives
+``array_busy`` (level: it holds tile information, drain vectors or output
+writes of an ARRAY command) and ``array_progress`` (pulse: a drain vector was
+accepted or an output word was granted); ARRAY's ``busy`` and ``progress`` are
+the OR of these with the operand sequencer's.
 
 Common cells
 ------------

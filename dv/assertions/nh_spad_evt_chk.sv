@@ -1,0 +1,31 @@
+// nh_spad_evt_chk: concurrent assertions on the ECC event queues of
+// nh_spad_evt (bound to every nh_spad_evt instance).
+// Checked: a bank's event push always finds room in its queue (no event is
+// lost), at most one queue drains per cycle, and a fault event follows
+// every drain one cycle later.
+`include "nh_defs.vh"
+
+module nh_spad_evt_chk #(
+    parameter integer BANKS = 16
+) (
+    input wire             clk,
+    input wire             rst,
+    input wire [BANKS-1:0] bank_ev_valid,
+    input wire [BANKS-1:0] evq_push_ready,
+    input wire [BANKS-1:0] drain,
+    input wire             flt_valid
+);
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (rst) (bank_ev_valid & ~evq_push_ready) == '0);
+
+  a_one_drain :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(drain));
+
+  a_drain_to_port :
+  assert property (@(posedge clk) disable iff (rst) (|drain) |=> flt_valid);
+
+  c_two_events :
+  cover property (@(posedge clk) disable iff (rst) $countones(bank_ev_valid) > 1);
+
+endmodule
