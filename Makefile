@@ -1,0 +1,54 @@
+# Nuthatch-NPU build entry points.
+#   make lint   Verilator -Wall and slang on each configuration, Verible format check
+#   make elab   Yosys (read_slang) elaboration checks on each configuration
+#   make test   the self-checking test suite (dv/run_tests.py)
+#   make ci     lint, elab and test, as continuous integration runs them
+
+CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
+FILELIST   := rtl/nh_npu.f
+BUILD      ?= build
+VERIBLE_FLAGS := lint/verible_format.flags
+FORMAT_SRCS = $(shell find rtl dv/assertions -name '*.v' -o -name '*.vh' -o -name '*.sv' | sort)
+JOBS       ?= 2
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for top in $(CONFIGS); do \
+	  echo "verilator -Wall: $$top"; \
+	  verilator --lint-only -Wall --top-module $$top lint/verilator_waivers.vlt \
+	    -f $(FILELIST) || exit 1; \
+	done
+
+lint-slang:
+	@for top in $(CONFIGS); do \
+	  echo "slang: $$top"; \
+	  slang --quiet --top $$top -f $(FILELIST) || exit 1; \
+	done
+
+lint-format:
+	@echo "verible format check"
+	@verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify $(FORMAT_SRCS)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(CONFIGS); do \
+	  echo "yosys elaboration: $$top"; \
+	  TOP=$$top FILELIST=$(FILELIST) yosys -q -l $(BUILD)/elab/$$top.log \
+	    -c lint/elab.tcl || exit 1; \
+	done
+
+model-test:
+	python3 -m pytest -q dv/model/test_model.py
+
+test:
+	python3 dv/run_tests.py --config all --jobs $(JOBS)
+
+ci: lint elab test
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,24 @@
+Nuthatch-NPU
+============
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   descriptors
+   registers
+   faults
+   integration
+   model
+   testplan
+   units/common
+   units/regs
+   units/fault
+   units/cmdproc
+   units/dma
+   units/spad
+   units/opseq
+   units/array
+   units/accum
+   units/vector
