@@ -2,14 +2,17 @@
 #   make lint   Verilator -Wall and slang on each configuration, Verible format check
 #   make elab   Yosys (read_slang) elaboration checks on each configuration
 #   make test   the self-checking test suite (dv/run_tests.py)
+#   make formal SymbiYosys proofs of the FIFO, skid buffer, arbiter and CDC cells
 #   make ci     lint, elab and test, as continuous integration runs them
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
 FILELIST   := rtl/nh_npu.f
 BUILD      ?= build
 VERIBLE_FLAGS := lint/verible_format.flags
-FORMAT_SRCS = $(shell find rtl dv/assertions -name '*.v' -o -name '*.vh' -o -name '*.sv' | sort)
+FORMAT_SRCS = $(shell find rtl dv/assertions dv/formal -name '*.v' -o -name '*.vh' -o -name '*.sv' | sort)
 JOBS       ?= 2
+
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
 
@@ -30,9 +33,10 @@ lint-slang:
 	  slang --quiet --top $$top -f $(FILELIST) || exit 1; \
 	done
 
+# --verify with --inplace checks every file and rewrites none.
 lint-format:
 	@echo "verible format check"
-	@verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify $(FORMAT_SRCS)
+	@verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify --inplace $(FORMAT_SRCS)
 
 elab:
 	@mkdir -p $(BUILD)/elab

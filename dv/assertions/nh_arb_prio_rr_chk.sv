@@ -2,7 +2,8 @@
 // with bind. The grant is one-hot (or zero), only to a requester, never zero
 // while a request is pending, goes to a requester of the highest requested
 // priority, and a requester held at the highest requested level sees at
-// most N-1 advancing grants to others before its own.
+// most N-1 advancing grants to others before its own grant, and before its
+// own advancing grant.
 module nh_arb_prio_rr_chk #(
     parameter int N  = 4,
     parameter int PW = 2
@@ -44,6 +45,20 @@ module nh_arb_prio_rr_chk #(
   assert property (@(posedge clk) disable iff (rst) (grant != '0) |-> grant_prio == top_prio);
 
   logic [WAIT_W-1:0] wait_cnt[N];
+  // As wait_cnt, but a grant to i ends the wait only when it advances. Its
+  // check starts at the first reset, before which serve_cnt is arbitrary.
+  logic [WAIT_W-1:0] serve_cnt[N];
+  logic              reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   for (genvar i = 0; i < N; i++) begin : g_req
     logic top;
@@ -55,8 +70,17 @@ module nh_arb_prio_rr_chk #(
         wait_cnt[i] <= wait_cnt[i] + 1'b1;
       end
     end
+    always_ff @(posedge clk) begin
+      if (rst || !top || (grant[i] && advance)) begin
+        serve_cnt[i] <= '0;
+      end else if (advance && grant != '0) begin
+        serve_cnt[i] <= serve_cnt[i] + 1'b1;
+      end
+    end
     a_no_starvation :
     assert property (@(posedge clk) disable iff (rst) wait_cnt[i] < WAIT_W'(N));
+    a_served_in_n :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) serve_cnt[i] < WAIT_W'(N));
   end
 
 endmodule

@@ -1,7 +1,8 @@
 // nh_fifo_flop_chk: concurrent assertions for nh_fifo_flop, attached with
 // bind. Checks the push and pop handshakes against the fill level, the
-// stability of an offered entry, the fill-level bookkeeping, and the data
-// order against a reference queue kept in this checker.
+// stability of an offered entry, the fill-level bookkeeping and its reset,
+// and the fill level and data order against a reference queue kept in this
+// checker.
 module nh_fifo_flop_chk #(
     parameter int W     = 8,
     parameter int DEPTH = 4
@@ -59,6 +60,29 @@ module nh_fifo_flop_chk #(
       s_data
   ));
 
+  // a_reset_empty and a_count_queue start at the first reset: before it, the
+  // cell's registers hold arbitrary values and rst_last is unknown.
+  logic reset_seen;
+  logic rst_last;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+    rst_last <= rst;
+  end
+
+  // A reset empties the FIFO.
+  always @(posedge clk) begin
+    if (reset_seen && rst_last && !rst) begin
+      a_reset_empty : assert (count == '0);
+    end
+  end
+
   // Reference queue: the popped entry is the oldest pushed one.
   logic [W-1:0] ref_q[$];
 
@@ -66,6 +90,10 @@ module nh_fifo_flop_chk #(
     if (rst) begin
       ref_q.delete();
     end else begin
+      // Every entry pushed and not yet popped is counted.
+      if (reset_seen) begin
+        a_count_queue : assert (count == CNT_W'(ref_q.size()));
+      end
       if (pop && ref_q.size() > 0) begin
         a_data_order : assert (m_data == ref_q[0]);
         void'(ref_q.pop_front());

@@ -1,6 +1,8 @@
 // nh_skid_buf_chk: concurrent assertions for nh_skid_buf, attached with
 // bind. Checks the stability of offered data on both sides, that at most
-// two entries are held, and the data order against a reference queue.
+// two entries are held, that m_valid and s_ready follow the entries held,
+// that a reset empties the buffer, and the data order against a reference
+// queue.
 module nh_skid_buf_chk #(
     parameter int W = 8
 ) (
@@ -32,12 +34,41 @@ module nh_skid_buf_chk #(
   a_ready_low_means_full :
   assert property (@(posedge clk) disable iff (rst) !s_ready |-> m_valid);
 
+  // The checks marked "from the first reset" start there: before it, the
+  // cell's registers hold arbitrary values and rst_last is unknown.
+  logic reset_seen;
+  logic rst_last;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+    rst_last <= rst;
+  end
+
+  // A reset empties the buffer (from the first reset).
+  always @(posedge clk) begin
+    if (reset_seen && rst_last && !rst) begin
+      a_reset_empty : assert (!m_valid);
+    end
+  end
+
   logic [W-1:0] ref_q[$];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       ref_q.delete();
     end else begin
+      // An entry held is offered; s_ready is low only with two entries held
+      // (from the first reset).
+      if (reset_seen) begin
+        a_valid_level : assert (m_valid == (ref_q.size() != 0));
+        a_ready_level : assert (s_ready == (ref_q.size() < 2));
+      end
       if (pop) begin
         a_pop_has_entry : assert (ref_q.size() > 0);
         if (ref_q.size() > 0) begin
