@@ -1,0 +1,469 @@
+DMA engine (``rtl/dma``)
+========================
+
+The DMA moves 3-D strided tiles between memory and the scratchpad and
+inside the scratchpad for the four DMA engines (DMA0 to DMA3), with halo
+padding on reads, over one AXI4 manager that it shares with the command
+processor's memory port. Descriptor fields and statuses are those of
+:doc:`../descriptors` ("DMA", "Statuses"); the ports are those of
+:doc:`../interfaces` ("Top-level ports", "Engine issue ports", "Fault event
+ports", "Scratchpad client ports", "Command processor memory port").
+
+Blocks
+------
+
+=============== ===============================================================
+Module          Function
+=============== ===============================================================
+nh_dma          Top of the unit: four channels, AR arbitration and read ID
+                pool, builder input arbitration, response timers, fault event
+                arbitration, quiesce, performance pulses, fixed AXI
+                attributes.
+nh_dma_chan     One channel: two-entry command queue, descriptor checks, 3-D
+                walk of the destination rows, burst split, fill operations,
+                outstanding counters, first error in burst order, in-order
+                completion and the channel's fault event.
+nh_dma_axi_arb  Round-robin arbiter with a registered output (AR requests;
+                channel bursts into the builder; AW requests inside
+                nh_dma_wr).
+nh_dma_rd       R register, burst contexts and per-ID state, routing by RID,
+                byte masks, realignment to scratchpad words, carry words,
+                pushes into the lane issuer, command processor read data,
+                read error and timeout reports.
+nh_dma_wbld     Scratchpad reads of DIR 1 and DIR 2 bursts: read groups, tag
+                FIFO, in-order data collection, beat assembly and strobes,
+                W buffer writes (DIR 1), beats to the R path (DIR 2), poison
+                reports.
+nh_dma_wr       W buffer (``nh_ram_1r1w``), queue of filled bursts, write ID
+                pool, AW arbitration with the command processor, W sender,
+                B handling, write error and timeout reports.
+nh_dma_fill     Halo pad writer: fill operations from the channels into word
+                groups with byte masks.
+nh_dma_lanes    Scratchpad lane issuer: data and tail FIFOs of the R path,
+                the issue register on the DMA client port, per-channel
+                pending-write counters, reads in flight.
+nh_dma_tmr      Per-burst response timer of one ID pool (one instance for
+                read IDs, one for write IDs).
+=============== ===============================================================
+
+Parameters
+----------
+
+``AXI_DATA_W`` (64 to 1024, a power of two), ``AXI_ID_W`` (at least
+``clog2(RD_BURSTS+1)`` and ``clog2(WR_BURSTS+1)``), ``RD_BURSTS`` and
+``WR_BURSTS`` (1 to 64), ``SPAD_KB`` (a power of two). Derived:
+``BB = AXI_DATA_W/8`` bytes per beat, ``DMA_LANES = AXI_DATA_W/64``,
+``SPAD_WADDR_W = clog2(SPAD_KB*128)``, the largest burst
+``MAXB = min(256, 4096/BB)`` beats and the W buffer depth
+``WB_DEPTH = max(256, 2*MAXB)`` beats. Illegal values stop elaboration.
+
+Channels
+--------
+
+Command queue and checks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a two-entry queue. ``cmd_ready`` is a flop: high while the
+queue has room after the cycle's push and pop, low from the cycle after
+``abort_req`` is seen. The descriptor is checked when it enters the queue;
+``DESC_ERR`` is the result of any of:
+
+* ``ROW_BYTES``, ``ROWS`` or ``PLANES`` zero;
+* ``DIR`` 3, ``GATHER`` or ``SCATTER`` set (reserved in this release);
+* any halo field (``w12``, ``w13``) nonzero with ``DIR`` other than 0;
+* a nonzero reserved field: ``w2[7:6]``, ``w2[31:24]``, ``w4[31:8]``,
+  ``w7[31:16]``, ``w14``, ``w15``.
+
+A descriptor with ``DESC_ERR`` moves nothing; it completes in order with
+status ``DESC_ERR`` and one ``NH_FLT_DESC`` event whose info field is the
+40-bit ``MEM`` field. ``CHAN`` is not checked (the command processor routes
+by it), and neither are the header words. Scratchpad addresses and
+scratchpad strides are taken modulo the scratchpad size; memory addresses
+are 40 bits and the memory strides are unsigned 32-bit values, sums taken
+modulo 2^40.
+
+Walk order
+~~~~~~~~~~
+
+For each plane ``z`` in order, the channel visits the destination rows of
+the plane in order: ``PAD_TOP`` pad rows, ``ROWS`` data rows, ``PAD_BOTTOM``
+pad rows (the pads exist only for DIR 0). For a pad row it issues one fill
+operation of ``PAD_LEFT + ROW_BYTES + PAD_RIGHT`` bytes at the row's first
+byte. For a data row it issues, in this order, a fill of ``PAD_LEFT`` bytes
+(if nonzero), the row's bursts, and a fill of ``PAD_RIGHT`` bytes (if
+nonzero). Addresses follow :doc:`../descriptors`: the data of row ``y`` of
+plane ``z`` lands at ``SPAD + z*spad_plane_stride + (PAD_TOP +
+y)*spad_row_stride + PAD_LEFT``, and each pad row starts at ``SPAD +
+z*spad_plane_stride + r*spad_row_stride`` for its destination row ``r``.
+The walk keeps the next row's and the next plane's start addresses in
+registers, so a data row without pads follows the previous one without a
+gap: one burst per cycle across row and plane boundaries.
+
+Burst split
+~~~~~~~~~~~
+
+The memory side of each data row (for DIR 2 the source scratchpad side) is
+split on its own, as :doc:`../descriptors` states: the row's first burst
+starts at the row's first byte rounded down to a beat; every burst ends at
+the first of the row's end, ``MAX_LEN + 1`` beats and the next 4 KiB
+boundary; the next burst starts at the next beat. Every burst carries:
+
+* ``AxADDR``: the beat-aligned start (AxLEN = beats - 1);
+* the first valid byte of its first beat (the row's start offset in the
+  row's first burst, else 0) and the last valid byte of its last beat (the
+  row's end offset in the row's last burst, else ``BB - 1``);
+* the scratchpad byte address of byte 0 of its first beat (on the
+  scratchpad side of the transfer), from which every beat's scratchpad
+  address follows by adding ``BB`` per beat;
+* its sequence number in the descriptor (12 bits, counting bursts in walk
+  order).
+
+DIR 0 bursts go to the AR arbiter; DIR 1 and DIR 2 bursts go through a
+round-robin arbiter over the channels to the builder.
+
+Retirement and status
+~~~~~~~~~~~~~~~~~~~~~
+
+A channel works on one descriptor at a time and counts what it has
+outstanding: bursts (from the hand-over of the burst until its last R beat
+has been pushed to the lane issuer, its B, or its timeout), fill operations
+(until the last word group of the operation is granted) and read-path
+writes of the channel still in the lane issuer's FIFOs or issue register.
+When the walk is done and all three counts are zero the descriptor
+completes: ``cpl_valid`` pulses with the status two cycles after the counts
+reach zero (three cycles after the last burst event). A
+completion therefore means that every scratchpad write of the descriptor
+has been granted by the scratchpad and every AXI write has its B.
+
+Failures are reported to the channel with the failing burst's sequence
+number. The channel keeps the one that comes first in burst order (the
+lowest sequence number, compared modulo 2^12); once it holds a failure it
+issues no further burst or fill of the descriptor, waits for what is
+outstanding, and completes with that status. Bursts after the failing one
+may therefore have been issued and written, as :doc:`../descriptors` allows.
+
+======================= ================================= ====================
+Status                  Cause                             Fault source
+======================= ================================= ====================
+``AXI_SLVERR``          RRESP or BRESP SLVERR             ``DMA_RD`` (DIR 0),
+                                                          ``DMA_WR`` (DIR 1)
+``AXI_DECERR``          RRESP or BRESP DECERR             as SLVERR
+``AXI_TIMEOUT``         response timer expired            ``DMA_TIMEOUT``
+``POISON``              a scratchpad read of the          ``POISON``
+                        descriptor returned poisoned data
+``DESC_ERR``            descriptor check                  ``DESC``
+======================= ================================= ====================
+
+Each failed descriptor raises exactly one fault event, when it completes,
+with ``flt_job`` the header JOB field and ``flt_info`` the ``AxADDR`` of the
+first failing burst in burst order (for DIR 2 the beat-aligned source
+scratchpad address of that burst; for ``DESC_ERR`` the ``MEM`` field). The
+four channels' events leave one per cycle through a round-robin arbiter and
+an output register; a channel with an event waiting does not complete its
+next failing descriptor until the event has left.
+
+``busy`` is high while the queue holds a descriptor or one is active;
+``progress`` pulses when a burst or fill operation is handed over or a
+burst or fill operation completes.
+
+Halo padding
+------------
+
+Fill operations (scratchpad byte address, byte count up to 3 x 65535, pad
+byte) go from the channels, round robin, to ``nh_dma_fill``. It writes the
+range as groups of up to ``DMA_LANES`` consecutive words per cycle, the
+first and last words with byte masks; every byte is written with
+``PAD_BYTE`` and nothing is read from memory. Pad bytes and data bytes of
+one word are disjoint, so the scratchpad's read-modify-write merges them in
+any order. A pad write is granted like any DMA write.
+
+Read path (DIR 0)
+-----------------
+
+AR arbitration and read IDs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AR arbiter serves the four channels and the command processor port
+round robin, one grant per cycle, into the AR output register. A channel's
+request is eligible while a read ID is free: the lowest free of
+``0..RD_BURSTS-1``. The command processor's reads use ID ``RD_BURSTS``. At
+the grant the ID is marked busy and its context written (channel, first
+and last valid byte, scratchpad address, sequence number, ``AxADDR``). An
+ID is free again only when its last R beat has been received, also after a
+timeout. No new AR is loaded while ``abort_req`` is high; an AR already in
+the output register stays valid until accepted, as AXI requires.
+
+R routing and realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``RREADY`` is a flop. An accepted beat is registered (stage 0), looked up
+by RID (stage A: context, beat index, byte-valid mask from the first and
+last valid bytes, drop decision, destination address ``p`` of the beat's
+byte 0), and realigned (stage B):
+
+* The beat is shifted left by ``o = p mod 8`` bytes into ``DMA_LANES + 1``
+  word slots; slot ``i`` is scratchpad word ``floor(p/8) + i``. Its byte
+  mask is shifted the same way.
+* Slot 0 is merged with the burst's carry word: the bytes of the previous
+  beat of the same burst that fell into this word.
+* Slots ``0..DMA_LANES-1`` form one group of up to ``DMA_LANES`` word
+  writes; a lane whose mask is zero is left out. A mask other than
+  ``8'hFF`` is a partial write (read-modify-write in the scratchpad).
+* Slot ``DMA_LANES`` becomes the burst's new carry word, or, on the
+  burst's last beat, a tail word that goes to the tail FIFO.
+
+There is one carry word per read ID and one for DIR 2 beats, so beats of
+different bursts may arrive in any order and interleaved. Beats of one
+burst are written in arrival order. There is no reorder buffer; a beat is
+written as soon as it arrives.
+
+Lane issue
+~~~~~~~~~~
+
+``nh_dma_lanes`` presents one registered group on the DMA client port. Each
+lane drops its request when granted; the next group loads in the cycle the
+last pending lane is granted. A lane that waits keeps its request stable.
+Sources, round robin: the R path (the head of the data FIFO, with the head
+of the tail FIFO placed in the lowest lane the group leaves free, or the
+tail word alone when the data FIFO is empty), fill groups, and read groups
+of the builder. Both FIFOs hold eight entries. ``RREADY`` stays high while
+both FIFOs have more free entries than beats that can still reach them
+(the beat in stage 0, the beat in stage A, the beat accepted in this cycle
+and a DIR 2 beat taken in this cycle), so no push is ever refused; this is
+the only case in which ``RREADY`` is low.
+
+Read errors
+~~~~~~~~~~~
+
+A beat with RRESP SLVERR or DECERR, every later beat of the same burst, all
+beats of a burst that has timed out, and every beat during an abort are
+dropped in stage A: they write nothing, and the carry word of the burst is
+discarded. The first errored beat of a burst reports the error with the
+burst's sequence number.
+
+Limitation of this release: beats of a failed burst that arrived *before*
+its first errored beat have already been written. The rule of
+:doc:`../descriptors` that a failed read burst writes none of its data
+therefore holds only when the subordinate reports the error on the first
+beat of the burst (as a decode error of an interconnect does, on every
+beat). Holding every beat until its burst's last beat would need a buffer
+of ``RD_BURSTS`` whole bursts.
+
+Scratchpad to scratchpad (DIR 2)
+--------------------------------
+
+A DIR 2 burst is read from the source by the builder as if it were a
+memory burst (beats aligned to ``BB`` on the source address) and each
+assembled beat is handed to the R path with its destination address and
+byte mask. The R path takes a DIR 2 beat only in a cycle without an R beat
+in stage 0, so DIR 2 copies yield to AXI read data. A beat that holds a
+byte of a poisoned word writes nothing (its mask is cleared) and the
+descriptor completes with ``POISON``.
+
+Write path (DIR 1)
+------------------
+
+Builder
+~~~~~~~
+
+``nh_dma_wbld`` takes one burst at a time. A DIR 1 burst is taken only when
+the W buffer has room for all its beats and the queue of filled bursts has
+a slot; both are reserved at intake. For each beat it reads the scratchpad
+words that hold the beat's valid bytes: lane ``i`` reads word ``i`` of the
+beat's ``DMA_LANES + 1`` word slots, and lane 0 reads slot ``DMA_LANES``
+when slot 0 is not needed; a beat that needs all ``DMA_LANES + 1`` words
+(a full beat at a misaligned scratchpad address) takes a second read group.
+Read groups complete in issue order, so the data returns in order
+(``NH_SPAD_RD_LAT`` after each grant, no back-pressure) and a tag FIFO of
+eight entries names the beat and slots of each group. The assembled slots
+are shifted right by the scratchpad offset to the beat's memory alignment;
+``WSTRB`` is the beat's byte-valid mask. The builder delivers at most one
+beat per cycle and, for misaligned full beats, one beat per two cycles.
+
+Poison: a beat that takes any byte from a word returned with
+``rsp_poison`` is written to the W buffer with ``WSTRB`` all zero (its data
+is sent but not written to memory), the rest of the burst is sent
+normally, and the descriptor completes with ``POISON``.
+
+W buffer
+~~~~~~~~
+
+``WB_DEPTH`` beats of ``AXI_DATA_W + BB`` bits in ``nh_ram_1r1w`` (256 x 288
+bits in macrocell, 512 x 72 bits in smallcell), written in burst order and
+read in the same order. It holds two bursts of the largest size, so one
+burst can be sent while the next is read from the scratchpad. A burst's
+AW is requested only when its last beat is in the buffer, so W never waits
+inside a burst.
+
+AW, W and B
+~~~~~~~~~~~
+
+The AW arbiter alternates round robin between the head of the filled-burst
+queue (needing a free write ID, the lowest of ``0..WR_BURSTS-1``) and the
+command processor's write (ID ``WR_BURSTS``). Channels are arbitrated round
+robin at the builder input, so the AW order of DMA bursts is the order in
+which their data was built. At the AW handshake the burst's beat count
+enters the W order FIFO; the W sender reads beats in that order from the W
+buffer, or from the command processor's two-beat hold register, through a
+one-cycle read stage into the W output register with one skid entry (one
+beat per cycle while ``WREADY`` is high). ``BREADY`` is always high. A B
+frees its ID and, for a DMA burst, completes the burst; BRESP SLVERR or
+DECERR reports an error for the burst's descriptor.
+
+Response timers
+---------------
+
+``nh_dma_tmr`` stamps each ID with a free-running cycle count at its AR or
+AW handshake and scans one ID per cycle; an ID still waiting for its last
+R beat or its B whose age has reached ``axi_timeout`` is reported (0
+disables the timers). The report comes at most ``RD_BURSTS + 4`` (reads) or
+``WR_BURSTS + 4`` (writes) cycles after the limit. The burst fails with
+``AXI_TIMEOUT``, its channel no longer waits for it, and its ID stays
+allocated until the response arrives; late beats or the late B of the burst
+are dropped. A report is ignored in a cycle in which a beat or B of the
+same ID is being processed and repeats on the next scan.
+
+Command processor port
+----------------------
+
+``cp_rd_ready`` and ``cp_wr_ready`` are flops, high when the port has no
+request held and no burst outstanding (one read and one write at most).
+An accepted read is held until the AR arbiter grants it; its R beats
+appear on ``cp_rd_data_*`` one cycle after the R handshake (stage 0), with
+their RRESP. An accepted write is held with its data until the AW arbiter
+grants it and its beats are sent; the B appears on ``cp_wr_resp_*``. A
+timed-out read is answered with one ``cp_rd_data_valid`` beat with
+``cp_rd_data_last`` and SLVERR, a timed-out write with ``cp_wr_resp``
+SLVERR; late responses of that ID are dropped. While ``abort_req`` is high
+the port accepts nothing; a request accepted but not yet granted when
+``abort_req`` rises is dropped without an answer, and responses of issued
+requests are delivered.
+
+Abort
+-----
+
+While ``abort_req`` is high:
+
+* no command is accepted (``cmd_ready`` low from the next cycle); queues,
+  walks, fill operations, builder state and the lane issuer's FIFOs are
+  emptied; no new AR or AW is loaded;
+* from the cycle after ``abort_req`` is seen no scratchpad write is
+  presented (a write granted in the first cycle of the abort may land);
+* every W beat still owed for an accepted AW is sent; every beat loaded
+  into the W output register from the first abort cycle on has ``WSTRB``
+  zero (a beat already presented on W keeps its payload until accepted, as
+  AXI requires);
+* R beats and B responses are accepted and dropped (DMA bursts), read
+  responses of the scratchpad that are still due are ignored;
+* once every W beat owed has been sent, the W buffer and the filled-burst
+  queue are emptied; a burst waiting at the builder input is dropped.
+
+``quiesced`` (the same value on all four engine bits) rises when the
+channels are idle, no read or write ID is allocated (every burst has its
+last R beat or its B, the command processor port included), no W beat is
+owed, the W buffer, the filled-burst queue, the builder, the fill writer
+and the lane issuer's FIFOs are empty, and no scratchpad read is in
+flight. A timed-out
+burst whose response never comes keeps ``quiesced`` low; the command
+processor's quiesce limit handles that case. Completions are not raised
+during an abort. When ``abort_req`` falls the unit is idle with empty
+queues and ``quiesced`` falls one cycle later.
+
+Latency
+-------
+
+Descriptor handshake to the first ``ARVALID``: 7 cycles (queue, two setup
+cycles, first row, burst register, AR arbiter register). R handshake to the scratchpad request: 4
+cycles (R register, stage A, stage B into the FIFO, issue register). A
+burst's last R beat to the channel's count: 3 cycles. DIR 1: burst intake
+to the first read group 2 cycles; a burst's AW follows its last beat in the
+W buffer by 2 cycles; the first W beat follows the AW handshake by 3
+cycles.
+
+Throughput analysis (macrocell target)
+--------------------------------------
+
+The target (:doc:`../interfaces` configuration macrocell: 256-bit AXI,
+``RD_BURSTS`` 16) is one channel reading at least 64 KiB in 256-byte rows
+at a non-contiguous stride from an unaligned start, with a 100-cycle
+memory latency and no R back-pressure, measured as R beats over the cycles
+from the first AR to the last R beat; it must reach 90%.
+
+* Bursts: a 256-byte row from an unaligned start covers 9 beats (8 when
+  aligned). With ``MAX_LEN`` at least 8 a row is one burst, or two when it
+  crosses a 4 KiB boundary. The walk produces one burst per cycle across
+  rows and planes, and the AR arbiter issues one AR per cycle.
+* IDs: a read ID is held from its grant to its last beat, about 100 + 9
+  cycles. At one beat per cycle the bursts in flight needed are
+  (100 + 9) / 9, about 12.1, below the 16 IDs, so once the first data
+  returns the R channel never waits for an AR.
+* Scratchpad writes: a row of 256 bytes touches 32 or 33 destination
+  words. With 9 beats per row there are 36 lane slots, so the data groups
+  and the one tail word per burst fit in the lanes at one beat per cycle.
+  With 8 beats per row and an unaligned destination, 33 words meet 32 slots:
+  the tail FIFO absorbs the excess and ``RREADY`` falls about once per 33
+  beats (above 96%). Rare bank conflicts between the lanes of one group
+  (the bank mapping spreads consecutive words) hold one group for a cycle;
+  the eight-entry FIFOs absorb them.
+* Result: the only loss is the first latency, so the ratio is
+  ``N / (N + 100 + c)`` for ``N`` beats, with ``c`` a few cycles of pipeline
+  fill. For 64 KiB from an unaligned start (``N`` = 2,304 beats) this is
+  about 95.8%.
+
+Measured on a development bench of the unit (not the committed test), 100-cycle
+latency, bursts answered in order, no back-pressure:
+
+* 2 planes x 128 rows of 256 bytes, memory start ``0x1_0003``, row stride
+  320, destination offset 5 modulo 8, ``MAX_LEN`` 15: 2,304 R beats in
+  2,405 cycles, 95.8%;
+* 17 planes x 16 rows of 256 bytes (68 KiB, the test plan's geometry),
+  start ``0x2_0005``, row stride 320, plane stride 16 x 320 + 96,
+  ``MAX_LEN`` 255: 2,448 R beats in 2,549 cycles, 96.0%;
+* the same with the memory model interleaving beats of the ready bursts at
+  random: 92.2% (bursts finish later, so read IDs are held longer).
+
+Other throughput: DIR 1 is limited by the builder to one beat per cycle
+(aligned scratchpad source) or one beat per two cycles (misaligned full
+beats); DIR 2 likewise, and it yields to AXI read data in the R path. A
+descriptor's setup and drain cost a few cycles plus the last response, so
+short descriptors on one channel do not overlap.
+
+Checker
+-------
+
+``nh_dma_chk`` (bound by ``nh_dma_binds`` together with the AXI4 protocol
+checker on the ``m_axi_*`` port) asserts: no command accepted, no new AR or
+AW, no scratchpad write and zero ``WSTRB`` on newly presented W beats once
+``abort_req`` has been seen; ``quiesced`` only during abort and equal on all
+engines; no completion after abort is seen; AR and AW payload stable while
+waiting, within 4 KiB, beat aligned and with IDs inside their pools;
+one-hot grants of the AR, builder and fault-event arbiters; a read ID
+allocated only when free; no push into a full data or tail FIFO; a pending
+lane request stable until granted and never a write with an empty mask;
+legal completion statuses and fault sources.
+
+What was run
+------------
+
+Lint (Verilator ``-Wall`` and slang) of the unit in the macrocell and the
+smallcell configurations, with the checkers; Yosys (``read_slang``,
+``proc``, ``check``) of the unit in both configurations: no latch, no
+multiple driver, no combinational loop. A development bench (memory model
+with 100-cycle latency, random interleaving and stalls of R, random
+AR/AW/W back-pressure, random grants on the scratchpad lanes, scratchpad
+stub with ``NH_SPAD_RD_LAT`` read latency; both checkers bound) ran in both
+configurations, with the data compared against loops over the descriptor
+definition: the target reads above; halo reads over two planes; rows
+across 4 KiB; one-byte rows; a 20,000-byte row wrapping past the end of
+the scratchpad; unaligned and long writes; DIR 2; two descriptors back to
+back on one channel; three descriptor errors; SLVERR on a read and on a
+write, DECERR on a write, two failing read bursts answered out of burst
+order (the status and the fault address are those of the earlier one);
+read and write timeouts; poison on a write and on a DIR 2 copy; the
+command processor's read and write during channel traffic and its read
+timeout; four channels at once; aborts with reads and with writes in
+flight (no scratchpad or memory byte changes from the second abort cycle
+on, quiesce, then a clean transfer); and 150 random descriptors of all
+three directions with random back-pressure, over nine seeds. The
+committed DMA tests are those of the test plan; synthesis and timing of
+the unit were not run.

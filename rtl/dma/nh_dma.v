@@ -1,0 +1,955 @@
+// nh_dma: DMA engine of Nuthatch-NPU. Four channels (engines DMA0..DMA3)
+// move 3-D strided tiles between memory and the scratchpad (DIR 0 and 1)
+// and within the scratchpad (DIR 2), with halo padding on DIR 0, over one
+// AXI4 manager shared with the command processor's memory port.
+// Structure: nh_dma_chan (queue, checks, 3-D walk, burst split, retirement)
+// x4; nh_dma_axi_arb on AR (channels and command processor, round robin,
+// read ID pool) and on the builder input; nh_dma_rd (R routing by ID,
+// realignment, scratchpad writes); nh_dma_wbld (scratchpad reads for DIR 1
+// and 2); nh_dma_wr (W buffer, AW, W, B); nh_dma_fill (halo pads);
+// nh_dma_lanes (scratchpad lane issue); nh_dma_tmr (response timers).
+// Latency: descriptor handshake to the first ARVALID 7 cycles; AR issue up
+// to one per cycle; R handshake to scratchpad request 4 cycles.
+// Handshakes: engine, scratchpad and command processor ports as the unit
+// interface specification; every output from a flop, RREADY and BREADY
+// high except while the read data FIFOs are short of room. abort_req stops
+// all new work; quiesced rises when no burst and no scratchpad read is
+// outstanding.
+`include "nh_defs.vh"
+module nh_dma #(
+    parameter integer AXI_DATA_W = 256,
+    parameter integer AXI_ID_W   = 5,
+    parameter integer RD_BURSTS  = 16,
+    parameter integer WR_BURSTS  = 8,
+    parameter integer SPAD_KB    = 512
+) (
+    // Clock and reset
+    input  wire                                        clk,
+    input  wire                                        rst,
+    // Engine issue ports DMA0..DMA3
+    input  wire [                                 3:0] cmd_valid,
+    output wire [                                 3:0] cmd_ready,
+    input  wire [                    4*`NH_DESC_W-1:0] cmd_desc,
+    input  wire [                              4*4-1:0] cmd_tag,
+    output wire [                                 3:0] cpl_valid,
+    output wire [                      4*`NH_ST_W-1:0] cpl_status,
+    output wire [                                 3:0] busy,
+    output wire [                                 3:0] progress,
+    input  wire                                        abort_req,
+    output wire [                                 3:0] quiesced,
+    // Fault event port
+    output wire                                        flt_valid,
+    output wire [                        `NH_FLT_W-1:0] flt_src,
+    output wire [                                 7:0] flt_job,
+    output wire [                   `NH_FLT_INFO_W-1:0] flt_info,
+    // Scratchpad DMA client port
+    output wire [                   AXI_DATA_W/64-1:0] dma_req_valid,
+    input  wire [                   AXI_DATA_W/64-1:0] dma_req_ready,
+    output wire [                   AXI_DATA_W/64-1:0] dma_req_write,
+    output wire [(AXI_DATA_W/64)*$clog2(SPAD_KB*128)-1:0] dma_req_addr,
+    output wire [                      AXI_DATA_W-1:0] dma_req_wdata,
+    output wire [                    AXI_DATA_W/8-1:0] dma_req_wmask,
+    input  wire [                   AXI_DATA_W/64-1:0] dma_rsp_valid,
+    input  wire [                      AXI_DATA_W-1:0] dma_rsp_rdata,
+    input  wire [                   AXI_DATA_W/64-1:0] dma_rsp_poison,
+    // Command processor memory port
+    input  wire                                        cp_rd_valid,
+    output wire                                        cp_rd_ready,
+    input  wire [                  `NH_AXI_ADDR_W-1:0] cp_rd_addr,
+    input  wire [                                 7:0] cp_rd_len,
+    output wire                                        cp_rd_data_valid,
+    output wire [                      AXI_DATA_W-1:0] cp_rd_data,
+    output wire                                        cp_rd_data_last,
+    output wire [                                 1:0] cp_rd_data_resp,
+    input  wire                                        cp_wr_valid,
+    output wire                                        cp_wr_ready,
+    input  wire [                  `NH_AXI_ADDR_W-1:0] cp_wr_addr,
+    input  wire [                                 7:0] cp_wr_len,
+    input  wire [                    2*AXI_DATA_W-1:0] cp_wr_data,
+    input  wire [                  2*AXI_DATA_W/8-1:0] cp_wr_strb,
+    output wire                                        cp_wr_resp_valid,
+    output wire [                                 1:0] cp_wr_resp,
+    // Register file: response timer limit and performance pulses
+    input  wire [                                31:0] axi_timeout,
+    output wire                                        axi_rd_beat,
+    output wire                                        axi_wr_beat,
+    output wire                                        axi_ar_stall,
+    // AXI4 manager
+    output wire [                        AXI_ID_W-1:0] m_axi_awid,
+    output wire [                  `NH_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                                 7:0] m_axi_awlen,
+    output wire [                                 2:0] m_axi_awsize,
+    output wire [                                 1:0] m_axi_awburst,
+    output wire                                        m_axi_awlock,
+    output wire [                                 3:0] m_axi_awcache,
+    output wire [                                 2:0] m_axi_awprot,
+    output wire [                                 3:0] m_axi_awqos,
+    output wire                                        m_axi_awvalid,
+    input  wire                                        m_axi_awready,
+    output wire [                      AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [                    AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                                        m_axi_wlast,
+    output wire                                        m_axi_wvalid,
+    input  wire                                        m_axi_wready,
+    input  wire [                        AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                                 1:0] m_axi_bresp,
+    input  wire                                        m_axi_bvalid,
+    output wire                                        m_axi_bready,
+    output wire [                        AXI_ID_W-1:0] m_axi_arid,
+    output wire [                  `NH_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                                 7:0] m_axi_arlen,
+    output wire [                                 2:0] m_axi_arsize,
+    output wire [                                 1:0] m_axi_arburst,
+    output wire                                        m_axi_arlock,
+    output wire [                                 3:0] m_axi_arcache,
+    output wire [                                 2:0] m_axi_arprot,
+    output wire [                                 3:0] m_axi_arqos,
+    output wire                                        m_axi_arvalid,
+    input  wire                                        m_axi_arready,
+    input  wire [                        AXI_ID_W-1:0] m_axi_rid,
+    input  wire [                      AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                                 1:0] m_axi_rresp,
+    input  wire                                        m_axi_rlast,
+    input  wire                                        m_axi_rvalid,
+    output wire                                        m_axi_rready
+);
+  localparam integer NCH = 4;
+  localparam integer SPAD_WADDR_W = $clog2(SPAD_KB * 128);
+  localparam integer SBA_W = SPAD_WADDR_W + 3;
+  localparam integer WA_W = SPAD_WADDR_W;
+  localparam integer DMA_LANES = AXI_DATA_W / 64;
+  localparam integer BB = AXI_DATA_W / 8;
+  localparam integer BB_W = $clog2(BB);
+  localparam integer AW = `NH_AXI_ADDR_W;
+  localparam integer ST_W = `NH_ST_W;
+  localparam integer SEQ_W = 12;
+  localparam integer CNT_W = 10;
+  localparam integer NERR = 5;
+  localparam integer MAIN_DEPTH = 8;
+  localparam integer TAIL_DEPTH = 8;
+  localparam integer MAXB = (4096 / BB < 256) ? 4096 / BB : 256;
+  localparam integer WB_DEPTH = (2 * MAXB < 256) ? 256 : 2 * MAXB;
+  localparam integer WB_CNT_W = $clog2(WB_DEPTH + 1);
+  localparam integer RID_W = $clog2(RD_BURSTS + 1);
+  localparam integer WID_W = $clog2(WR_BURSTS + 1);
+  localparam integer ARP_W = AXI_ID_W + AW + 8;
+  localparam integer BLD_W = 1 + AW + 8 + BB_W * 2 + SBA_W + SEQ_W + 2;
+  localparam integer CP_RD_I = RD_BURSTS;
+  localparam [RID_W-1:0] CP_RD_ID = CP_RD_I[RID_W-1:0];
+  localparam [AXI_ID_W-1:0] CP_RD_AXI_ID = CP_RD_I[AXI_ID_W-1:0];
+  localparam [2:0] AX_SIZE = BB_W[2:0];
+  localparam [3:0] AX_CACHE = 4'b0011;
+  generate
+    if (AXI_DATA_W < 64 || AXI_DATA_W > 1024 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0) begin :
+        g_check_data_w
+      $fatal(1, "nh_dma: AXI_DATA_W must be a power of two from 64 to 1024");
+    end
+    if (RD_BURSTS < 1 || RD_BURSTS > 64 || WR_BURSTS < 1 || WR_BURSTS > 64) begin : g_check_bursts
+      $fatal(1, "nh_dma: RD_BURSTS and WR_BURSTS must be 1..64");
+    end
+    if (AXI_ID_W < RID_W || AXI_ID_W < WID_W) begin : g_check_id_w
+      $fatal(1, "nh_dma: AXI_ID_W below clog2(RD_BURSTS+1) or clog2(WR_BURSTS+1)");
+    end
+    if (SPAD_KB < 1 || (SPAD_KB & (SPAD_KB - 1)) != 0 || SBA_W > 32) begin : g_check_spad
+      $fatal(1, "nh_dma: SPAD_KB must be a power of two with byte addresses of 32 bits at most");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+  wire [     NCH-1:0] ch_bst_valid;
+  wire [     NCH-1:0] ch_bst_ready;
+  wire [   NCH*2-1:0] ch_bst_dir;
+  wire [  NCH*AW-1:0] ch_bst_addr;
+  wire [   NCH*8-1:0] ch_bst_len;
+  wire [NCH*BB_W-1:0] ch_bst_first;
+  wire [NCH*BB_W-1:0] ch_bst_last;
+  wire [NCH*SBA_W-1:0] ch_bst_sbase;
+  wire [NCH*SEQ_W-1:0] ch_bst_seq;
+  wire [     NCH-1:0] ch_fill_valid;
+  wire [     NCH-1:0] ch_fill_ready;
+  wire [NCH*SBA_W-1:0] ch_fill_addr;
+  wire [  NCH*18-1:0] ch_fill_bytes;
+  wire [   NCH*8-1:0] ch_fill_byte;
+  wire [     NCH-1:0] ch_flt_valid;
+  wire [     NCH-1:0] ch_flt_ready;
+  wire [NCH*`NH_FLT_W-1:0] ch_flt_src;
+  wire [   NCH*8-1:0] ch_flt_job;
+  wire [  NCH*AW-1:0] ch_flt_info;
+  wire [     NCH-1:0] ch_idle;
+
+  // Reports from the data paths
+  wire              rd_done_valid;
+  wire [       1:0] rd_done_chan;
+  wire              rd_err_valid;
+  wire [       1:0] rd_err_chan;
+  wire [ SEQ_W-1:0] rd_err_seq;
+  wire [  ST_W-1:0] rd_err_status;
+  wire [    AW-1:0] rd_err_addr;
+  wire              rd_tmo_valid;
+  wire [       1:0] rd_tmo_chan;
+  wire [ SEQ_W-1:0] rd_tmo_seq;
+  wire [    AW-1:0] rd_tmo_addr;
+  wire              wr_done_valid;
+  wire [       1:0] wr_done_chan;
+  wire              wr_err_valid;
+  wire [       1:0] wr_err_chan;
+  wire [ SEQ_W-1:0] wr_err_seq;
+  wire [  ST_W-1:0] wr_err_status;
+  wire [    AW-1:0] wr_err_addr;
+  wire              wr_tmo_valid;
+  wire [       1:0] wr_tmo_chan;
+  wire [ SEQ_W-1:0] wr_tmo_seq;
+  wire [    AW-1:0] wr_tmo_addr;
+  wire              ps_err_valid;
+  wire [       1:0] ps_err_chan;
+  wire [ SEQ_W-1:0] ps_err_seq;
+  wire [    AW-1:0] ps_err_addr;
+  wire              fill_done;
+  wire [       1:0] fill_done_chan;
+  wire [   NCH-1:0] lanes_wr_idle;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_chan
+      wire [     NERR-1:0] err_v;
+      wire [NERR*SEQ_W-1:0] err_s;
+      wire [ NERR*ST_W-1:0] err_st;
+      wire [   NERR*AW-1:0] err_a;
+
+      assign err_v = {
+        ps_err_valid && (ps_err_chan == gc),
+        wr_tmo_valid && (wr_tmo_chan == gc),
+        wr_err_valid && (wr_err_chan == gc),
+        rd_tmo_valid && (rd_tmo_chan == gc),
+        rd_err_valid && (rd_err_chan == gc)
+      };
+      assign err_s = {ps_err_seq, wr_tmo_seq, wr_err_seq, rd_tmo_seq, rd_err_seq};
+      assign err_st = {
+        `NH_ST_POISON, `NH_ST_AXI_TIMEOUT, wr_err_status, `NH_ST_AXI_TIMEOUT, rd_err_status
+      };
+      assign err_a = {ps_err_addr, wr_tmo_addr, wr_err_addr, rd_tmo_addr, rd_err_addr};
+
+      nh_dma_chan #(
+          .AXI_DATA_W  (AXI_DATA_W),
+          .SPAD_WADDR_W(SPAD_WADDR_W),
+          .SEQ_W       (SEQ_W),
+          .CNT_W       (CNT_W),
+          .NERR        (NERR)
+      ) u_chan (
+          .clk         (clk),
+          .rst         (rst),
+          .abort_req   (abort_req),
+          .s_cmd_valid (cmd_valid[gc]),
+          .s_cmd_ready (cmd_ready[gc]),
+          .s_cmd_desc  (cmd_desc[gc*`NH_DESC_W+:`NH_DESC_W]),
+          .cpl_valid   (cpl_valid[gc]),
+          .cpl_status  (cpl_status[gc*ST_W+:ST_W]),
+          .busy        (busy[gc]),
+          .progress    (progress[gc]),
+          .m_bst_valid (ch_bst_valid[gc]),
+          .m_bst_ready (ch_bst_ready[gc]),
+          .m_bst_dir   (ch_bst_dir[gc*2+:2]),
+          .m_bst_addr  (ch_bst_addr[gc*AW+:AW]),
+          .m_bst_len   (ch_bst_len[gc*8+:8]),
+          .m_bst_first (ch_bst_first[gc*BB_W+:BB_W]),
+          .m_bst_last  (ch_bst_last[gc*BB_W+:BB_W]),
+          .m_bst_sbase (ch_bst_sbase[gc*SBA_W+:SBA_W]),
+          .m_bst_seq   (ch_bst_seq[gc*SEQ_W+:SEQ_W]),
+          .m_fill_valid(ch_fill_valid[gc]),
+          .m_fill_ready(ch_fill_ready[gc]),
+          .m_fill_addr (ch_fill_addr[gc*SBA_W+:SBA_W]),
+          .m_fill_bytes(ch_fill_bytes[gc*18+:18]),
+          .m_fill_byte (ch_fill_byte[gc*8+:8]),
+          .rd_done     (rd_done_valid && (rd_done_chan == gc)),
+          .rd_tmo      (rd_tmo_valid && (rd_tmo_chan == gc)),
+          .wr_done     (wr_done_valid && (wr_done_chan == gc)),
+          .wr_tmo      (wr_tmo_valid && (wr_tmo_chan == gc)),
+          .fill_done   (fill_done && (fill_done_chan == gc)),
+          .wr_idle     (lanes_wr_idle[gc]),
+          .err_valid   (err_v),
+          .err_seq     (err_s),
+          .err_status  (err_st),
+          .err_addr    (err_a),
+          .flt_valid   (ch_flt_valid[gc]),
+          .flt_ready   (ch_flt_ready[gc]),
+          .flt_src     (ch_flt_src[gc*`NH_FLT_W+:`NH_FLT_W]),
+          .flt_job     (ch_flt_job[gc*8+:8]),
+          .flt_info    (ch_flt_info[gc*AW+:AW]),
+          .idle        (ch_idle[gc])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // AR arbitration: channels 0..3 and the command processor (requester 4)
+  // ---------------------------------------------------------------------------
+  wire [  RD_BURSTS:0] rd_id_busy;
+  wire [  RD_BURSTS:0] rd_tmr_eligible;
+  reg  [   RID_W-1:0] rd_free_id;
+  reg                 rd_free_any;
+  wire [       NCH:0] ar_req;
+  wire [       NCH:0] ar_req_ready;
+  wire [(NCH+1)*ARP_W-1:0] ar_req_data;
+  wire                ar_load;
+  wire [       NCH:0] ar_grant;
+  wire                ar_valid;
+  wire [   ARP_W-1:0] ar_data;
+  wire                ar_hs;
+  wire [AXI_ID_W-1:0] ar_id_full;
+  wire [AXI_ID_W-1:0] rd_free_axi_id;
+  reg                 cp_rd_hold_reg;
+  reg                 cp_rd_hold_next;
+  reg  [      AW-1:0] cp_rd_addr_reg;
+  reg  [         7:0] cp_rd_len_reg;
+  reg                 cp_rd_ready_reg;
+  reg                 cp_rd_ready_next;
+  reg  [       1:0] iss_chan;
+  reg  [  SBA_W-1:0] iss_sbase;
+  reg  [   BB_W-1:0] iss_first;
+  reg  [   BB_W-1:0] iss_last;
+  reg  [  SEQ_W-1:0] iss_seq;
+  reg  [     AW-1:0] iss_addr;
+  integer            i;
+  integer            c;
+  integer            c1;
+
+  // Lowest free read ID.
+  always @* begin
+    rd_free_id  = {RID_W{1'b0}};
+    rd_free_any = 1'b0;
+    for (i = RD_BURSTS - 1; i >= 0; i = i - 1) begin
+      if (!rd_id_busy[i]) begin
+        rd_free_id  = i[RID_W-1:0];
+        rd_free_any = 1'b1;
+      end
+    end
+  end
+
+  assign rd_free_axi_id = {{(AXI_ID_W - RID_W) {1'b0}}, rd_free_id};
+
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_ar_req
+      assign ar_req[gc] = ch_bst_valid[gc] && (ch_bst_dir[gc*2+:2] == `NH_DIR_RD) && rd_free_any;
+      assign ar_req_data[gc*ARP_W+:ARP_W] = {
+        rd_free_axi_id, ch_bst_addr[gc*AW+:AW], ch_bst_len[gc*8+:8]
+      };
+    end
+  endgenerate
+  assign ar_req[NCH] = cp_rd_hold_reg && !rd_id_busy[CP_RD_ID];
+  assign ar_req_data[NCH*ARP_W+:ARP_W] = {CP_RD_AXI_ID, cp_rd_addr_reg, cp_rd_len_reg};
+
+  nh_dma_axi_arb #(
+      .N (NCH + 1),
+      .PW(ARP_W)
+  ) u_ar_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req_valid(ar_req),
+      .req_ready(ar_req_ready),
+      .req_data (ar_req_data),
+      .block    (abort_req),
+      .drop     (1'b0),
+      .load     (ar_load),
+      .grant    (ar_grant),
+      .m_valid  (ar_valid),
+      .m_ready  (m_axi_arready),
+      .m_data   (ar_data)
+  );
+
+  assign ar_hs      = ar_valid & m_axi_arready;
+  assign ar_id_full = ar_data[ARP_W-1-:AXI_ID_W];
+
+  // Context of the granted channel burst.
+  always @* begin
+    iss_chan  = 2'd0;
+    iss_sbase = {SBA_W{1'b0}};
+    iss_first = {BB_W{1'b0}};
+    iss_last  = {BB_W{1'b0}};
+    iss_seq   = {SEQ_W{1'b0}};
+    iss_addr  = {AW{1'b0}};
+    for (c = 0; c < NCH; c = c + 1) begin
+      iss_chan  = iss_chan | (c[1:0] & {2{ar_grant[c]}});
+      iss_sbase = iss_sbase | (ch_bst_sbase[c*SBA_W+:SBA_W] & {SBA_W{ar_grant[c]}});
+      iss_first = iss_first | (ch_bst_first[c*BB_W+:BB_W] & {BB_W{ar_grant[c]}});
+      iss_last  = iss_last | (ch_bst_last[c*BB_W+:BB_W] & {BB_W{ar_grant[c]}});
+      iss_seq   = iss_seq | (ch_bst_seq[c*SEQ_W+:SEQ_W] & {SEQ_W{ar_grant[c]}});
+      iss_addr  = iss_addr | (ch_bst_addr[c*AW+:AW] & {AW{ar_grant[c]}});
+    end
+  end
+
+  // Command processor read request: one outstanding, held until granted.
+  always @* begin
+    cp_rd_hold_next = cp_rd_hold_reg;
+    if (abort_req) begin
+      cp_rd_hold_next = 1'b0;
+    end else if (cp_rd_valid && cp_rd_ready_reg) begin
+      cp_rd_hold_next = 1'b1;
+    end else if (ar_req_ready[NCH]) begin
+      cp_rd_hold_next = 1'b0;
+    end
+    cp_rd_ready_next = !abort_req && !cp_rd_hold_next && !rd_id_busy[CP_RD_ID] &&
+        !ar_req_ready[NCH];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cp_rd_hold_reg  <= 1'b0;
+      cp_rd_ready_reg <= 1'b0;
+    end else begin
+      cp_rd_hold_reg  <= cp_rd_hold_next;
+      cp_rd_ready_reg <= cp_rd_ready_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cp_rd_valid && cp_rd_ready_reg) begin
+      cp_rd_addr_reg <= cp_rd_addr;
+      cp_rd_len_reg  <= cp_rd_len;
+    end
+  end
+
+  assign cp_rd_ready = cp_rd_ready_reg;
+
+  // ---------------------------------------------------------------------------
+  // Builder input arbitration (DIR 1 and DIR 2 bursts)
+  // ---------------------------------------------------------------------------
+  wire [     NCH-1:0] bl_req;
+  wire [     NCH-1:0] bl_req_ready;
+  wire [ NCH*BLD_W-1:0] bl_req_data;
+  wire                bl_load;
+  wire [     NCH-1:0] bl_grant;
+  wire                bl_valid;
+  wire                bl_ready;
+  wire [   BLD_W-1:0] bl_data;
+  wire                bl_s2s;
+  wire [      AW-1:0] bl_addr;
+  wire [         7:0] bl_len;
+  wire [    BB_W-1:0] bl_first;
+  wire [    BB_W-1:0] bl_last;
+  wire [   SBA_W-1:0] bl_sbase;
+  wire [   SEQ_W-1:0] bl_seq;
+  wire [         1:0] bl_chan;
+
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_bl_req
+      wire [1:0] chan_id;
+      assign chan_id = gc;
+      assign bl_req[gc] = ch_bst_valid[gc] && (ch_bst_dir[gc*2+:2] != `NH_DIR_RD);
+      assign bl_req_data[gc*BLD_W+:BLD_W] = {
+        ch_bst_dir[gc*2+:2] == `NH_DIR_S2S,
+        ch_bst_addr[gc*AW+:AW],
+        ch_bst_len[gc*8+:8],
+        ch_bst_first[gc*BB_W+:BB_W],
+        ch_bst_last[gc*BB_W+:BB_W],
+        ch_bst_sbase[gc*SBA_W+:SBA_W],
+        ch_bst_seq[gc*SEQ_W+:SEQ_W],
+        chan_id
+      };
+      assign ch_bst_ready[gc] = ar_req_ready[gc] | bl_req_ready[gc];
+    end
+  endgenerate
+
+  nh_dma_axi_arb #(
+      .N (NCH),
+      .PW(BLD_W)
+  ) u_bl_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req_valid(bl_req),
+      .req_ready(bl_req_ready),
+      .req_data (bl_req_data),
+      .block    (abort_req),
+      .drop     (abort_req),
+      .load     (bl_load),
+      .grant    (bl_grant),
+      .m_valid  (bl_valid),
+      .m_ready  (bl_ready),
+      .m_data   (bl_data)
+  );
+
+  assign {bl_s2s, bl_addr, bl_len, bl_first, bl_last, bl_sbase, bl_seq, bl_chan} = bl_data;
+
+  // ---------------------------------------------------------------------------
+  // Response timers
+  // ---------------------------------------------------------------------------
+  reg  [        31:0] now_reg;
+  wire                rd_exp_valid;
+  wire [   RID_W-1:0] rd_exp_id;
+  wire                wr_exp_valid;
+  wire [   WID_W-1:0] wr_exp_id;
+  wire                aw_hs;
+  wire [   WID_W-1:0] aw_hs_id;
+  wire [  WR_BURSTS:0] wr_tmr_eligible;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      now_reg <= 32'd0;
+    end else begin
+      now_reg <= now_reg + 32'd1;
+    end
+  end
+
+  nh_dma_tmr #(
+      .N   (RD_BURSTS + 1),
+      .ID_W(RID_W)
+  ) u_rd_tmr (
+      .clk        (clk),
+      .rst        (rst),
+      .now        (now_reg),
+      .timeout    (axi_timeout),
+      .stamp_valid(ar_hs),
+      .stamp_id   (ar_id_full[RID_W-1:0]),
+      .eligible   (rd_tmr_eligible),
+      .exp_valid  (rd_exp_valid),
+      .exp_id     (rd_exp_id)
+  );
+
+  nh_dma_tmr #(
+      .N   (WR_BURSTS + 1),
+      .ID_W(WID_W)
+  ) u_wr_tmr (
+      .clk        (clk),
+      .rst        (rst),
+      .now        (now_reg),
+      .timeout    (axi_timeout),
+      .stamp_valid(aw_hs),
+      .stamp_id   (aw_hs_id),
+      .eligible   (wr_tmr_eligible),
+      .exp_valid  (wr_exp_valid),
+      .exp_id     (wr_exp_id)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read data path, builder, write side, fill and lanes
+  // ---------------------------------------------------------------------------
+  wire                 s2s_valid;
+  wire                 s2s_ready;
+  wire [ AXI_DATA_W-1:0] s2s_data;
+  wire [         BB-1:0] s2s_mask;
+  wire [      SBA_W-1:0] s2s_dst;
+  wire                 s2s_last;
+  wire [            1:0] s2s_chan;
+  wire                 main_valid;
+  wire [            1:0] main_chan;
+  wire [  DMA_LANES-1:0] main_lane;
+  wire [DMA_LANES*WA_W-1:0] main_addr;
+  wire [ AXI_DATA_W-1:0] main_data;
+  wire [         BB-1:0] main_mask;
+  wire                 tail_valid;
+  wire [            1:0] tail_chan;
+  wire [       WA_W-1:0] tail_addr;
+  wire [           63:0] tail_data;
+  wire [            7:0] tail_mask;
+  wire [$clog2(MAIN_DEPTH+1)-1:0] main_free;
+  wire [$clog2(TAIL_DEPTH+1)-1:0] tail_free;
+  wire                 rd_idle;
+  wire                 wr_idle;
+  wire                 bld_idle;
+  wire                 reads_busy;
+  wire                 lanes_idle;
+  wire [   WB_CNT_W-1:0] wb_free;
+  wire                 rq_room;
+  wire                 wb_alloc;
+  wire [            8:0] wb_alloc_beats;
+  wire                 rq_push;
+  wire [         AW-1:0] rq_addr;
+  wire [            7:0] rq_len;
+  wire [            1:0] rq_chan;
+  wire [      SEQ_W-1:0] rq_seq;
+  wire                 wb_we;
+  wire [ AXI_DATA_W-1:0] wb_data;
+  wire [         BB-1:0] wb_strb;
+  wire                 rq_done;
+  wire                 rdg_valid;
+  wire                 rdg_ready;
+  wire [  DMA_LANES-1:0] rdg_lane;
+  wire [DMA_LANES*WA_W-1:0] rdg_addr;
+  wire                 fl_valid;
+  wire                 fl_ready;
+  wire [  DMA_LANES-1:0] fl_lane;
+  wire [DMA_LANES*WA_W-1:0] fl_addr;
+  wire [DMA_LANES*8-1:0] fl_mask;
+  wire [            7:0] fl_byte;
+  wire [            1:0] fl_chan;
+  wire                 fl_op_last;
+  wire                 main_done;
+  wire [            1:0] main_done_chan;
+  wire                 tail_done;
+  wire [            1:0] tail_done_chan;
+
+  nh_dma_rd #(
+      .AXI_DATA_W  (AXI_DATA_W),
+      .AXI_ID_W    (AXI_ID_W),
+      .RD_BURSTS   (RD_BURSTS),
+      .SPAD_WADDR_W(SPAD_WADDR_W),
+      .SEQ_W       (SEQ_W),
+      .MAIN_DEPTH  (MAIN_DEPTH),
+      .TAIL_DEPTH  (TAIL_DEPTH)
+  ) u_rd (
+      .clk             (clk),
+      .rst             (rst),
+      .abort_req       (abort_req),
+      .iss_valid       (ar_load),
+      .iss_id          (ar_grant[NCH] ? CP_RD_ID : rd_free_id),
+      .iss_chan        (iss_chan),
+      .iss_sbase       (iss_sbase),
+      .iss_first       (iss_first),
+      .iss_last        (iss_last),
+      .iss_seq         (iss_seq),
+      .iss_addr        (iss_addr),
+      .ar_hs           (ar_hs),
+      .ar_hs_id        (ar_id_full[RID_W-1:0]),
+      .id_busy         (rd_id_busy),
+      .tmr_eligible    (rd_tmr_eligible),
+      .tmo_valid       (rd_exp_valid),
+      .tmo_id          (rd_exp_id),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .s_s2s_valid     (s2s_valid),
+      .s_s2s_ready     (s2s_ready),
+      .s_s2s_data      (s2s_data),
+      .s_s2s_mask      (s2s_mask),
+      .s_s2s_dst       (s2s_dst),
+      .s_s2s_last      (s2s_last),
+      .s_s2s_chan      (s2s_chan),
+      .m_main_valid    (main_valid),
+      .m_main_chan     (main_chan),
+      .m_main_lane     (main_lane),
+      .m_main_addr     (main_addr),
+      .m_main_data     (main_data),
+      .m_main_mask     (main_mask),
+      .m_tail_valid    (tail_valid),
+      .m_tail_chan     (tail_chan),
+      .m_tail_addr     (tail_addr),
+      .m_tail_data     (tail_data),
+      .m_tail_mask     (tail_mask),
+      .main_free       (main_free),
+      .tail_free       (tail_free),
+      .done_valid      (rd_done_valid),
+      .done_chan       (rd_done_chan),
+      .err_valid       (rd_err_valid),
+      .err_chan        (rd_err_chan),
+      .err_seq         (rd_err_seq),
+      .err_status      (rd_err_status),
+      .err_addr        (rd_err_addr),
+      .tmo_err_valid   (rd_tmo_valid),
+      .tmo_err_chan    (rd_tmo_chan),
+      .tmo_err_seq     (rd_tmo_seq),
+      .tmo_err_addr    (rd_tmo_addr),
+      .cp_rd_data_valid(cp_rd_data_valid),
+      .cp_rd_data      (cp_rd_data),
+      .cp_rd_data_last (cp_rd_data_last),
+      .cp_rd_data_resp (cp_rd_data_resp),
+      .idle            (rd_idle)
+  );
+
+  nh_dma_wbld #(
+      .AXI_DATA_W  (AXI_DATA_W),
+      .SPAD_WADDR_W(SPAD_WADDR_W),
+      .SEQ_W       (SEQ_W),
+      .WB_CNT_W    (WB_CNT_W),
+      .TAG_DEPTH   (8),
+      .S2S_DEPTH   (4)
+  ) u_wbld (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .s_bst_valid   (bl_valid),
+      .s_bst_ready   (bl_ready),
+      .s_bst_s2s     (bl_s2s),
+      .s_bst_addr    (bl_addr),
+      .s_bst_len     (bl_len),
+      .s_bst_first   (bl_first),
+      .s_bst_last    (bl_last),
+      .s_bst_sbase   (bl_sbase),
+      .s_bst_seq     (bl_seq),
+      .s_bst_chan    (bl_chan),
+      .wb_free       (wb_free),
+      .rq_room       (rq_room),
+      .wb_alloc      (wb_alloc),
+      .wb_alloc_beats(wb_alloc_beats),
+      .rq_push       (rq_push),
+      .rq_addr       (rq_addr),
+      .rq_len        (rq_len),
+      .rq_chan       (rq_chan),
+      .rq_seq        (rq_seq),
+      .wb_we         (wb_we),
+      .wb_data       (wb_data),
+      .wb_strb       (wb_strb),
+      .rq_done       (rq_done),
+      .m_rdg_valid   (rdg_valid),
+      .m_rdg_ready   (rdg_ready),
+      .m_rdg_lane    (rdg_lane),
+      .m_rdg_addr    (rdg_addr),
+      .rsp_valid     (dma_rsp_valid),
+      .rsp_rdata     (dma_rsp_rdata),
+      .rsp_poison    (dma_rsp_poison),
+      .m_s2s_valid   (s2s_valid),
+      .m_s2s_ready   (s2s_ready),
+      .m_s2s_data    (s2s_data),
+      .m_s2s_mask    (s2s_mask),
+      .m_s2s_dst     (s2s_dst),
+      .m_s2s_last    (s2s_last),
+      .m_s2s_chan    (s2s_chan),
+      .err_valid     (ps_err_valid),
+      .err_chan      (ps_err_chan),
+      .err_seq       (ps_err_seq),
+      .err_addr      (ps_err_addr),
+      .idle          (bld_idle)
+  );
+
+  nh_dma_wr #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ID_W  (AXI_ID_W),
+      .WR_BURSTS (WR_BURSTS),
+      .SEQ_W     (SEQ_W),
+      .WB_DEPTH  (WB_DEPTH),
+      .RQ_DEPTH  (4)
+  ) u_wr (
+      .clk             (clk),
+      .rst             (rst),
+      .abort_req       (abort_req),
+      .wb_free         (wb_free),
+      .rq_room         (rq_room),
+      .wb_alloc        (wb_alloc),
+      .wb_alloc_beats  (wb_alloc_beats),
+      .rq_push         (rq_push),
+      .rq_addr         (rq_addr),
+      .rq_len          (rq_len),
+      .rq_chan         (rq_chan),
+      .rq_seq          (rq_seq),
+      .wb_we           (wb_we),
+      .wb_data         (wb_data),
+      .wb_strb         (wb_strb),
+      .rq_done         (rq_done),
+      .cp_wr_valid     (cp_wr_valid),
+      .cp_wr_ready     (cp_wr_ready),
+      .cp_wr_addr      (cp_wr_addr),
+      .cp_wr_len       (cp_wr_len),
+      .cp_wr_data      (cp_wr_data),
+      .cp_wr_strb      (cp_wr_strb),
+      .cp_wr_resp_valid(cp_wr_resp_valid),
+      .cp_wr_resp      (cp_wr_resp),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .aw_hs           (aw_hs),
+      .aw_hs_id        (aw_hs_id),
+      .tmr_eligible    (wr_tmr_eligible),
+      .tmo_valid       (wr_exp_valid),
+      .tmo_id          (wr_exp_id),
+      .done_valid      (wr_done_valid),
+      .done_chan       (wr_done_chan),
+      .err_valid       (wr_err_valid),
+      .err_chan        (wr_err_chan),
+      .err_seq         (wr_err_seq),
+      .err_status      (wr_err_status),
+      .err_addr        (wr_err_addr),
+      .tmo_err_valid   (wr_tmo_valid),
+      .tmo_err_chan    (wr_tmo_chan),
+      .tmo_err_seq     (wr_tmo_seq),
+      .tmo_err_addr    (wr_tmo_addr),
+      .idle            (wr_idle)
+  );
+
+  nh_dma_fill #(
+      .NCH         (NCH),
+      .LANES       (DMA_LANES),
+      .SPAD_WADDR_W(SPAD_WADDR_W),
+      .FB_W        (18)
+  ) u_fill (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .s_valid  (ch_fill_valid),
+      .s_ready  (ch_fill_ready),
+      .s_addr   (ch_fill_addr),
+      .s_bytes  (ch_fill_bytes),
+      .s_byte   (ch_fill_byte),
+      .m_valid  (fl_valid),
+      .m_ready  (fl_ready),
+      .m_lane   (fl_lane),
+      .m_addr   (fl_addr),
+      .m_mask   (fl_mask),
+      .m_byte   (fl_byte),
+      .m_chan   (fl_chan),
+      .m_op_last(fl_op_last)
+  );
+
+  nh_dma_lanes #(
+      .NCH         (NCH),
+      .LANES       (DMA_LANES),
+      .SPAD_WADDR_W(SPAD_WADDR_W),
+      .MAIN_DEPTH  (MAIN_DEPTH),
+      .TAIL_DEPTH  (TAIL_DEPTH)
+  ) u_lanes (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .s_main_valid  (main_valid),
+      .s_main_chan   (main_chan),
+      .s_main_lane   (main_lane),
+      .s_main_addr   (main_addr),
+      .s_main_data   (main_data),
+      .s_main_mask   (main_mask),
+      .s_tail_valid  (tail_valid),
+      .s_tail_chan   (tail_chan),
+      .s_tail_addr   (tail_addr),
+      .s_tail_data   (tail_data),
+      .s_tail_mask   (tail_mask),
+      .main_free     (main_free),
+      .tail_free     (tail_free),
+      .s_fill_valid  (fl_valid),
+      .s_fill_ready  (fl_ready),
+      .s_fill_lane   (fl_lane),
+      .s_fill_addr   (fl_addr),
+      .s_fill_mask   (fl_mask),
+      .s_fill_byte   (fl_byte),
+      .s_fill_chan   (fl_chan),
+      .s_fill_op_last(fl_op_last),
+      .s_rdg_valid   (rdg_valid),
+      .s_rdg_ready   (rdg_ready),
+      .s_rdg_lane    (rdg_lane),
+      .s_rdg_addr    (rdg_addr),
+      .dma_req_valid (dma_req_valid),
+      .dma_req_ready (dma_req_ready),
+      .dma_req_write (dma_req_write),
+      .dma_req_addr  (dma_req_addr),
+      .dma_req_wdata (dma_req_wdata),
+      .dma_req_wmask (dma_req_wmask),
+      .main_done     (main_done),
+      .main_done_chan(main_done_chan),
+      .tail_done     (tail_done),
+      .tail_done_chan(tail_done_chan),
+      .fill_done     (fill_done),
+      .fill_done_chan(fill_done_chan),
+      .wr_idle       (lanes_wr_idle),
+      .reads_busy    (reads_busy),
+      .idle          (lanes_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fault events: one per cycle, round robin over the channels
+  // ---------------------------------------------------------------------------
+  wire [     NCH-1:0] flt_grant;
+  reg                 flt_valid_reg;
+  reg  [`NH_FLT_W-1:0] flt_src_reg;
+  reg  [         7:0] flt_job_reg;
+  reg  [      AW-1:0] flt_info_reg;
+  reg  [`NH_FLT_W-1:0] flt_src_sel;
+  reg  [         7:0] flt_job_sel;
+  reg  [      AW-1:0] flt_info_sel;
+
+  nh_arb_rr #(
+      .N(NCH)
+  ) u_flt_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .req    (ch_flt_valid),
+      .grant  (flt_grant),
+      .advance(1'b1)
+  );
+
+  assign ch_flt_ready = flt_grant;
+
+  always @* begin
+    flt_src_sel  = {`NH_FLT_W{1'b0}};
+    flt_job_sel  = 8'd0;
+    flt_info_sel = {AW{1'b0}};
+    for (c1 = 0; c1 < NCH; c1 = c1 + 1) begin
+      flt_src_sel = flt_src_sel |
+          (ch_flt_src[c1*`NH_FLT_W+:`NH_FLT_W] & {`NH_FLT_W{flt_grant[c1]}});
+      flt_job_sel  = flt_job_sel | (ch_flt_job[c1*8+:8] & {8{flt_grant[c1]}});
+      flt_info_sel = flt_info_sel | (ch_flt_info[c1*AW+:AW] & {AW{flt_grant[c1]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= (ch_flt_valid != {NCH{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    flt_src_reg  <= flt_src_sel;
+    flt_job_reg  <= flt_job_sel;
+    flt_info_reg <= flt_info_sel;
+  end
+
+  assign flt_valid = flt_valid_reg;
+  assign flt_src   = flt_src_reg;
+  assign flt_job   = flt_job_reg;
+  assign flt_info  = flt_info_reg;
+
+  // ---------------------------------------------------------------------------
+  // Quiesce and performance pulses
+  // ---------------------------------------------------------------------------
+  reg quiesced_reg;
+  reg rd_beat_reg;
+  reg wr_beat_reg;
+  reg ar_stall_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiesced_reg <= 1'b0;
+      rd_beat_reg  <= 1'b0;
+      wr_beat_reg  <= 1'b0;
+      ar_stall_reg <= 1'b0;
+    end else begin
+      quiesced_reg <= abort_req && rd_idle && wr_idle && bld_idle && !reads_busy && !ar_valid &&
+          lanes_idle && !bl_valid && !fl_valid &&
+          (ch_idle == {NCH{1'b1}});
+      rd_beat_reg  <= m_axi_rvalid & m_axi_rready;
+      wr_beat_reg  <= m_axi_wvalid & m_axi_wready;
+      ar_stall_reg <= m_axi_arvalid & ~m_axi_arready;
+    end
+  end
+
+  assign quiesced      = {NCH{quiesced_reg}};
+  assign axi_rd_beat   = rd_beat_reg;
+  assign axi_wr_beat   = wr_beat_reg;
+  assign axi_ar_stall  = ar_stall_reg;
+
+  // AXI address channel attributes and payload.
+  assign m_axi_arvalid = ar_valid;
+  assign m_axi_arid    = ar_id_full;
+  assign m_axi_araddr  = ar_data[8+:AW];
+  assign m_axi_arlen   = ar_data[7:0];
+  assign m_axi_arsize  = AX_SIZE;
+  assign m_axi_arburst = `NH_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AX_CACHE;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arqos   = 4'b0000;
+  assign m_axi_awsize  = AX_SIZE;
+  assign m_axi_awburst = `NH_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AX_CACHE;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awqos   = 4'b0000;
+
+  // The queue slot tag is not needed: completions are returned in order.
+  // Grant vectors and lane completions are observed by the bound checker.
+  wire unused_top;
+  assign unused_top = ^{cmd_tag, bl_load, bl_grant, main_done, main_done_chan, tail_done,
+                        tail_done_chan};
+endmodule
