@@ -13,7 +13,7 @@ Bit    Source         Default    Raised by                                     I
 0      CMDQ_PARITY    abort      command processor: queue parity mismatch      descriptor address
                                  at issue
 1      DESC           abort      command processor or engine: unknown opcode,  descriptor address
-                                 illegal field, engine not present
+                                 illegal field, engine not present             (engine: see below)
 2      FETCH          abort      command processor: descriptor read error      burst address
 3      CPL_WRITE      abort      command processor: completion record write    record address
                                  error
@@ -23,7 +23,7 @@ Bit    Source         Default    Raised by                                     I
 7      DMA_TIMEOUT    abort      DMA: per-burst response timer expired         burst address
 8      SPAD_SBE       log        scratchpad: corrected single-bit error        client, word address
 9      SPAD_DBE       abort      scratchpad: double-bit error                  client, word address
-10     POISON         abort      consuming engine: data with a double-bit      scratchpad address
+10     POISON         abort      consuming engine: data with a double-bit      see below
                                  error was consumed
 11     WATCHDOG       abort      fault manager: engine busy without progress   engine index
 12     CHECKSUM       abort      reserved: checksum unit (next release)
@@ -33,6 +33,14 @@ Bit    Source         Default    Raised by                                     I
 15     REFETCH        abort      reserved: attention low-plane refetch error
 16     SW_ABORT       abort      command processor: software abort request     0
 ====== ============== ========== ============================================= ===================
+
+Info of events raised by engines, which never see the descriptor's own
+address: a DESC event of the DMA carries the descriptor's memory address
+field (MEM), one of the operand sequencer the A address field. A POISON event
+of the DMA carries the AXI burst address that the poisoned word was bound for
+(the scratchpad's own SPAD_DBE event already names the word); one of the
+operand sequencer or the vector unit carries the scratchpad byte address of
+the poisoned word.
 
 An event of severity abort or fatal aborts the running job (see
 :doc:`architecture`, "Errors and abort"). A fatal event also sets

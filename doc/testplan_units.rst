@@ -1,0 +1,276 @@
+Unit test plan: scratchpad and DMA
+==================================
+
+The scratchpad (``nh_spad``) and the DMA (``nh_dma``) have unit test benches
+of their own in ``dv/tests/unit/spad`` and ``dv/tests/unit/dma``. Each
+folder holds a ``unit.toml`` (top-level module, source list with the bound
+checkers, include path, one parameter table per configuration), the
+environment classes (one class per file) and one pyuvm test per
+``test_*.py``. A test names the configurations it runs in with a
+module-level ``CONFIGS`` tuple and its fixed seed with a named ``SEED_*``
+constant. The benches are written from the specification (Unit interfaces,
+Descriptors, the scratchpad unit page and the architecture of the block);
+the RTL is read only for port and parameter names.
+
+Build and run
+-------------
+
+Each configuration of a unit is built once with Verilator through cocotb's
+Python runner from the ``unit.toml`` source list, with ``--assert``,
+``--x-assign unique --x-initial unique`` and two build jobs, and each test
+runs with ``+verilator+rand+reset+2`` and a fixed Verilator seed per
+configuration (1711 smallcell, 2903 macrocell), so every run starts from
+the same random initial state. A failing concurrent assertion of a bound
+checker stops the simulation and fails the test.
+
+Checkers compiled in: scratchpad bench ``nh_spad_chk``,
+``nh_spad_arb_chk``, ``nh_spad_bank_chk``, ``nh_spad_evt_chk`` and the
+common-cell checkers (``nh_arb_rr_chk``, ``nh_arb_prio_rr_chk``,
+``nh_fifo_flop_chk`` and the others of ``nh_common_binds.sv``); DMA bench
+the same plus ``nh_dma_chk`` and ``nh_axi4_chk`` bound to ``nh_dma``
+(``nh_dma_binds.sv``) and ``nh_axi4_chk`` bound to the harness's AXI4
+manager port (``nh_dma_harness_binds.sv``).
+
+Scratchpad bench
+----------------
+
+Environment (``dv/tests/unit/spad``):
+
+* ``SpadClientAgent``, one per client port (DMA, OPA, OPB, VEC, SEL): a
+  request queue per lane; a request is held stable until granted; requests
+  change after the rising edge, grants and responses are sampled at the
+  falling edge.
+* ``SpadCtrlAgent``: scrub enable and interval, injection arm, priorities;
+  monitors ``inj_done`` and ``spad_init_done``.
+* ``SpadEventMonitor``: the fault event port with ``ecc_sbe`` and
+  ``ecc_dbe`` (exactly one pulse, of the event's kind, in the event's
+  cycle; ``flt_job`` 0; info layout).
+* ``SpadScoreboard`` with ``SpadRef``: the transaction-level reference.
+  Grants are applied in grant order to a dictionary of words (zero after
+  the sweep) with byte-mask merge; each word carries the code bits flipped
+  by injection, and ``SpadSecded`` (the Hsiao (72,64) columns built from
+  the code definition of the scratchpad unit page) decides whether a read
+  returns corrected data (SBE), poison (DBE) or clean data. Each read's
+  response is expected on its lane exactly ``NH_SPAD_RD_LAT`` cycles after
+  its grant and at no other time; events are matched by kind, client and
+  word address, no earlier than six cycles after the access's grant; scrub
+  events are checked against the reference word and a scrub SBE repairs it.
+
+Both configurations, all tests:
+
+======================== ======== ============================================= ===================
+Test                     Seed     Checks                                        Requirement
+======================== ======== ============================================= ===================
+test_spad_init_sweep     0x1217   requests pending from reset; no grant before  zero sweep after
+                                  ``spad_init_done``; it rises exactly ROWS     reset
+                                  cycles after the first cycle with ``rst`` low
+                                  and never falls; every word reads zero with
+                                  no ECC event
+test_spad_latency        0x1A7    isolated reads on every lane; write on one    read latency
+                                  lane and read of the word on another lane     NH_SPAD_RD_LAT,
+                                  granted the next cycle (full and partial      forwarding
+                                  writes): exact latency, new data
+test_spad_arb_priority   0xA4B    every lane requests one bank; each grant goes priority plus round
+                                  to the highest programmed priority among      robin
+                                  requesters and within it to the first
+                                  requester after the last granted lane; reset
+                                  priorities, reversed order, all equal; one
+                                  grant per cycle
+test_spad_throughput     0x7B0    each lane streams to its own bank: every      full throughput on
+                                  request granted in the cycle presented; one   distinct banks, RMW
+                                  lane streaming partial writes to one bank:    rate
+                                  grants 3 on, 3 off
+test_spad_rmw_races      0x3A3    X (partial, full) then Y (read, partial,      RMW with forwarding
+                                  full) on another client's lane 1 to 4 cycles
+                                  later, grant distance checked, then a third
+                                  client's read; storms of partial writes from
+                                  every lane to one word with reads right
+                                  after; no lost update
+test_spad_ecc_bits       0xECC    single-bit error at each of the 72 code bits  SECDED, poison,
+                                  and double-bit error at each pair (b, b+1 mod fault events
+                                  72) by word injection on a full write;
+                                  corrected data or poison, one SBE/DBE event
+                                  with the reading client and address,
+                                  ``inj_done`` at grant + 2; partial write onto
+                                  an SBE word repairs it, onto a DBE word
+                                  writes nothing, full write clears
+test_spad_inj_modes      0x1A1    bank mode (other banks not injected),         error injection
+                                  word and bank selectors out of range, re-arm
+                                  replaces, bit index above 71, equal bits with
+                                  double, partial write to a poisoned word is
+                                  no write, injection on a partial-write
+                                  write-back
+test_spad_ecc_flood      0xF100D  single-bit errors in two words and a double-  no event lost
+                                  bit error in one word of every bank, streamed
+                                  reads from every lane mixed with clean
+                                  traffic: one event per read of a bad word,
+                                  none lost or extra, latency kept
+test_spad_scrub          0x5C2B   single-bit errors on eight consecutive walk   scrubber
+                                  positions found in walk order at interval 40
+                                  (events at least 40 cycles apart, not before
+                                  interval x position), words read clean
+                                  afterwards (written back); a double-bit word
+                                  reported by the scrubber and still poisoned;
+                                  random traffic with the scrubber at interval
+                                  0
+test_spad_random_traffic 0x5A11   random reads, full and partial writes (empty  random traffic with
+                                  mask included) with gaps on all lanes over a  scoreboard
+                                  48-word pool with hot words; no ECC event
+test_spad_reset_traffic  0x7E5E   reset with traffic pending, an armed          reset under traffic
+                                  injection and a stored error: no response or
+                                  event from the second reset cycle, sweep
+                                  again (exact timing, no early grant), words
+                                  zero, injection cleared, fresh traffic
+                                  correct
+======================== ======== ============================================= ===================
+
+DMA bench
+---------
+
+Harness ``nh_dma_harness`` (``dv/tests/unit/dma/nh_dma_harness.v``): the
+real ``nh_spad`` behind ``nh_dma``; the testbench reaches the scratchpad
+through the vector client lanes (``tb_*``); the operand and selector lanes
+are idle; ``SPAD_PRIO`` is the specification's reset value.
+
+Environment (``dv/tests/unit/dma``):
+
+* Memory: the shared memory agent ``NhMemAgent`` of ``dv/env`` (cocotbext-axi
+  channel drivers and memory, per-burst latency, out-of-order and
+  interleaved R across IDs, out-of-order B, random stalls on all five
+  channels, SLVERR, DECERR and dropped responses by address region).
+* ``DmaEngineAgent``: the four engine issue ports (descriptor held until
+  ``cmd_ready``), completions per channel in order, ``abort_req``,
+  ``quiesced``; ``cmd_ready`` must be low from the second cycle of an abort.
+* ``DmaCpAgent``: the command processor memory port, one read and one write
+  at a time.
+* ``DmaSpadPort``: scratchpad loads and dumps through the ``tb_*`` lanes.
+* ``DmaFaultMonitor``: the DMA and scratchpad fault event ports.
+* ``DmaAxiObserver``: AR/AW handshakes with the cycle their VALID rose, W
+  beats with WSTRB, R and B handshakes, RREADY-low cycles, the DMA's
+  scratchpad write grants.
+* ``DmaScoreboard``: runs ``model.nh_dma_model.transfer`` at submission on
+  the model's memory and scratchpad images, with the memory agent's error
+  map; checks each channel's completion statuses in order, the fault events
+  (source, job, info), the AR and AW bursts against the burst split rule
+  (bursts after a failing one optional), the memory image and the
+  scratchpad image over the bytes the model determines.
+* Every test also checks the performance pulses: ``axi_rd_beat`` and
+  ``axi_wr_beat`` counts equal the R and W handshakes and ``axi_ar_stall``
+  the cycles with ARVALID high and ARREADY low (Performance counters).
+
+Both configurations unless stated; memory "stressed" means latency 2 to 40
+(reads) and 1 to 30 (B), stalls on every channel with probability 0.15,
+reordering and interleaving.
+
+======================== ======== ============================================= ===================
+Test                     Seed     Checks                                        Requirement
+======================== ======== ============================================= ===================
+test_dma_align_sweep     0xA11C   both directions: every memory start and end   unaligned ends, 3-D
+                                  offset and every scratchpad start and end     strided transfers
+                                  offset within a beat, then multi-row multi-
+                                  plane unaligned strides; stressed memory;
+                                  four channels
+test_dma_burst_split     0xB5B1   rows crossing 4 KiB boundaries at several     burst split rule
+                                  phases, MAX_LEN 0, 1, 2, 3, 7, 15, 31, 63,
+                                  255, both directions: AR/AW exactly the rule,
+                                  beat aligned, never across 4 KiB
+test_dma_halo            0x4A10   all 16 combinations of zero/nonzero top,      halo padding
+                                  bottom, left, right margins, one and two
+                                  planes, random pad byte; neighbouring bytes
+                                  untouched
+test_dma_s2s             0x5252   scratchpad to scratchpad, offsets, odd        scratchpad to
+                                  strides, source and destination wrapping the  scratchpad
+                                  scratchpad end; no AXI traffic
+test_dma_id_pool         0x1D     latency 60 to 90 (R) and 40 to 60 (B),        16 reads / 8 writes
+                                  reorder and interleave: channel IDs inside    in flight on
+                                  the pool, no reuse while outstanding, peak    distinct IDs
+                                  exactly RD_BURSTS / WR_BURSTS, every ID
+                                  reused
+test_dma_axi_errors      0xE44    SLVERR and DECERR on R and on B at the first  error reporting per
+                                  and a middle burst: status, one DMA_RD /      descriptor
+                                  DMA_WR event with job and the failing AxADDR,
+                                  failed read burst writes nothing, the channel
+                                  goes on
+test_dma_rd_late_error   0x1A7E   OKAY on the first beat, SLVERR or DECERR from failed read burst
+                                  the second beat: error status and DMA_RD      writes none of its
+                                  event with the AxADDR, no byte of the burst   data
+                                  in the scratchpad
+test_dma_desc_err        0xDE5    zero sizes, DIR 3, GATHER, SCATTER, halo with descriptor checks
+                                  DIR 1 and 2, reserved bits of w2, w4, w7,
+                                  w14, w15 (the model's legality check
+                                  decides): DESC_ERR in order, one DESC event
+                                  with the job, nothing written; legal
+                                  transfers around them complete
+test_dma_timeout         0x71E    dropped R and dropped B with AXI_TIMEOUT 400: response timeouts
+                                  TIMEOUT status and DMA_TIMEOUT event;
+                                  recovery with more bursts than the pool on
+                                  every channel; command processor read of a
+                                  dropped burst answers SLVERR
+test_dma_abort           0xAB07   abort with reads and writes in flight (slow   abort drains, no
+                                  memory, W stalled): no AR/AW requested after  write after abort
+                                  the abort, no W beat with nonzero WSTRB
+                                  presented after it, no scratchpad write,
+                                  every burst answered before ``quiesced``
+                                  rises on all channels, ``quiesced`` falls
+                                  with ``abort_req``, clean work afterwards;
+                                  two rounds
+test_dma_cp_port         0xC9     descriptor-sized reads (1 to 4 descriptors)   command processor
+                                  and 16-byte record writes beside channel      memory port
+                                  traffic: data, RLAST, OKAY, strobes; IDs
+                                  RD_BURSTS / WR_BURSTS; SLVERR read and DECERR
+                                  write passed through
+test_dma_four_channels   0x4C4    ten random descriptors per channel (all       four channels at
+                                  directions, halo, MAX_LEN) concurrently on    once
+                                  stressed memory
+test_dma_poison          0x9015   double-bit word in a scratchpad-to-memory     poisoned data never
+                                  source: POISON status and event, that W beat  written to memory
+                                  with WSTRB zero, scratchpad DBE event with
+                                  client DMA, channel goes on
+test_dma_reset_traffic   0x7E57   rst_n pulsed with reads, writes and           reset under traffic
+                                  scratchpad-to-scratchpad copies in flight on
+                                  all channels: afterwards no AR, AW or
+                                  completion and busy low until new commands,
+                                  the scratchpad sweeps to zero, new transfers
+                                  in every direction on every channel correct
+test_dma_throughput      0x7090   macrocell only: 64 KiB 3-D read, 256-byte     DMA throughput
+                                  rows, row stride 384, plane stride 7168,      target (at least
+                                  start 5 bytes past a beat, latency 100, no    90%)
+                                  stalls: R beats over cycles from the first AR
+                                  to the last R beat, printed; fails below 90%
+======================== ======== ============================================= ===================
+
+Interpretations
+---------------
+
+* ``abort_req``: the DMA's outputs come from flops, so the checks start the
+  cycle after ``abort_req`` rises: ``cmd_ready`` may still be high in that
+  first cycle, and an AR, AW or W whose VALID was already high before the
+  abort completes unchanged (AXI keeps the payload stable until READY).
+* A POISON event's info is a byte address inside the poisoned word (the
+  Fault sources table gives "scratchpad address").
+* A command processor read of a dropped burst is expected to end with a
+  last beat answered SLVERR.
+* The info field of a DESC event from the DMA is not checked: the Fault
+  sources table names the descriptor address, which the DMA does not
+  receive.
+
+What was run
+------------
+
+Every test above, in both configurations where listed, against the RTL of
+this revision, from clean builds, with the checkers bound. Failing:
+
+* ``test_dma_poison`` (both configurations): status, WSTRB-zero beat and the
+  scratchpad's DBE event are as specified, but the POISON event's info is
+  the failing burst's memory AxADDR, where the Fault sources table names a
+  scratchpad address (the DMA unit page gives the AxADDR: the two
+  documents disagree).
+* ``test_dma_rd_late_error`` (both configurations): status and event are
+  right, but the beats of the failed burst before its first errored beat
+  are written to the scratchpad; the DMA unit page lists this as a
+  limitation of this release, against the rule of Descriptors, DMA status.
+
+Not covered here: scatter and gather (a later release), poisoned data on
+scratchpad-to-scratchpad transfers, the command processor port during an
+abort, and coverage collection.
+
