@@ -1,0 +1,75 @@
+// nh_vec_store_chk: concurrent assertions for nh_vec_store (bound in
+// nh_vector_binds.sv). Scratchpad requests held stable until granted, no
+// request under abort, no write without a byte enable, slot occupancy within
+// SLOTS, every lane pointer between the free and write pointers.
+module nh_vec_store_chk #(
+    parameter integer L       = 4,
+    parameter integer WADDR_W = 16,
+    parameter integer PTR_W   = 5,
+    parameter integer SLOTS   = 16,
+    parameter integer NB32    = 4
+) (
+    input logic clk,
+    input logic rst,
+    input logic abort_req,
+    input logic [L-1:0] vec_req_valid,
+    input logic [L-1:0] vec_req_ready,
+    input logic [L-1:0] vec_req_write,
+    input logic [L*WADDR_W-1:0] vec_req_addr,
+    input logic [L*64-1:0] vec_req_wdata,
+    input logic [L*8-1:0] vec_req_wmask,
+    input logic wr_valid,
+    input logic wr_int32,
+    input logic [PTR_W-1:0] wr_ptr_reg,
+    input logic [PTR_W-1:0] base_ptr_reg,
+    input logic [L*PTR_W-1:0] fp,
+    input logic slot_free
+);
+
+  // State is meaningful only once a reset has been applied: the design starts
+  // from an unknown state and its synchronized reset may be low in the first
+  // cycles.
+  logic rst_seen;
+  initial rst_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !rst_seen);
+
+  wire [PTR_W-1:0] occupancy = wr_ptr_reg - base_ptr_reg;
+
+  genvar j;
+  for (j = 0; j < L; j++) begin : g_lane
+    a_req_stable :
+    assert property (vec_req_valid[j] && !vec_req_ready[j] && !abort_req |=>
+                     (vec_req_valid[j] || abort_req) &&
+                     $stable(
+        vec_req_write[j]
+    ) && $stable(
+        vec_req_addr[j*WADDR_W+:WADDR_W]
+    ) && $stable(
+        vec_req_wdata[j*64+:64]
+    ) && $stable(
+        vec_req_wmask[j*8+:8]
+    ));
+    a_write_mask :
+    assert property (vec_req_valid[j] && vec_req_write[j] |-> vec_req_wmask[j*8+:8] != 8'd0);
+    a_fp_range :
+    assert property (PTR_W'(fp[j*PTR_W+:PTR_W] - base_ptr_reg) <= occupancy);
+  end
+
+  a_abort_no_req :
+  assert property (abort_req |-> vec_req_valid == '0);
+  a_occupancy :
+  assert property (occupancy <= PTR_W'(SLOTS));
+  a_room :
+  assert property (wr_valid |-> occupancy + (wr_int32 ? PTR_W'(NB32) : PTR_W'(1)) <= PTR_W'(SLOTS));
+  a_free_alloc :
+  assert property (slot_free |-> occupancy != '0);
+
+endmodule

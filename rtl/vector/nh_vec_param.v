@@ -1,0 +1,487 @@
+// nh_vec_param: tile information intake and per-channel parameter prefetch.
+// Function: accepts tile information entries into two buffers (double
+// buffering: the next tile's parameters load while the current tile drains),
+// reads the ti_cols parameter records of each tile (two words per record, at
+// ti_p_addr + 16n) through the VEC scratchpad lanes, and presents the oldest
+// loaded tile with its bias, multiplier and shift per column. Lane j reads
+// the record words with index j, j + L, j + 2L, ... so each column's words
+// always return on fixed lanes. Entries with ti_desc_err are not loaded.
+// Handshakes: ti_valid/ti_ready (ti_ready from a flop); per lane, prd_valid
+// is taken by the store's request register (prd_take) and issued when that
+// register is granted (prd_grant); read data returns NH_SPAD_RD_LAT cycles
+// after the grant, tracked by a tag delay line per lane. tile_release pulses
+// when the owner has taken the presented tile.
+// Latency: a tile is ready 2 cycles after its last record word returns.
+// A poisoned record word raises one NH_FLT_POISON event per tile (the first
+// poisoned word's byte address) when the tile's load completes.
+`include "nh_defs.vh"
+
+module nh_vec_param #(
+    parameter integer ARRAY_ROWS   = 32,
+    parameter integer ARRAY_COLS   = 16,
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer BADDR_W      = WADDR_W + 3,
+    parameter integer ROWS_W       = $clog2(ARRAY_ROWS + 1),
+    parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
+    parameter integer L            = VEC_SP_LANES
+) (
+    input wire clk,
+    input wire rst,
+    // Abort (engine issue port)
+    input wire abort_req,
+    // Tile information from the operand sequencer
+    input wire ti_valid,
+    output reg ti_ready,
+    // Bits 2:0 of the stride and the parameter address, and bits 1:0 of the
+    // output address, are zero (8-byte alignment of the ARRAY descriptor's
+    // addresses and strides; an INT8 tile starts at C + n0 with n0 a multiple
+    // of ARRAY_COLS, itself a multiple of 4).
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [BADDR_W-1:0] ti_c_addr,
+    input wire [BADDR_W-1:0] ti_c_stride,
+    input wire [BADDR_W-1:0] ti_p_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ROWS_W-1:0] ti_rows,
+    input wire [COLS_W-1:0] ti_cols,
+    input wire [1:0] ti_out_fmt,
+    input wire ti_out_signed,
+    input wire ti_bias_en,
+    input wire ti_clip_en,
+    input wire [7:0] ti_out_zp,
+    input wire [7:0] ti_clip_lo,
+    input wire [7:0] ti_clip_hi,
+    input wire ti_last,
+    input wire ti_poison,
+    input wire [7:0] ti_job,
+    input wire ti_desc_err,
+    // Presented tile (oldest ready buffer)
+    output wire tile_ready,
+    output wire [WADDR_W-1:0] tile_c_word,
+    output wire tile_c_half,
+    output wire [WADDR_W-1:0] tile_stride_word,
+    output wire [ROWS_W-1:0] tile_rows,
+    output wire [COLS_W-1:0] tile_cols,
+    output wire tile_int32,
+    output wire tile_out_signed,
+    output wire tile_bias_en,
+    output wire tile_clip_en,
+    output wire [7:0] tile_out_zp,
+    output wire [7:0] tile_clip_lo,
+    output wire [7:0] tile_clip_hi,
+    output wire tile_last,
+    output wire tile_poison,
+    output wire tile_desc_err,
+    output wire [ARRAY_COLS*32-1:0] tile_bias,
+    output wire [ARRAY_COLS*32-1:0] tile_mult,
+    output wire [ARRAY_COLS*5-1:0] tile_shift,
+    input wire tile_release,
+    // Next-cycle view of the presented tile (for the registered drain ready)
+    output wire nxt_tile_ready,
+    output wire nxt_tile_int32,
+    output wire nxt_tile_desc_err,
+    // Parameter read requests, one per scratchpad lane
+    output wire [L-1:0] prd_valid,
+    output wire [L*WADDR_W-1:0] prd_addr,
+    input wire [L-1:0] prd_take,
+    input wire [L-1:0] prd_grant,
+    // Scratchpad read responses of the VEC lanes
+    input wire [L-1:0] vec_rsp_valid,
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_poison,
+    // Fault event (parameter poison)
+    output reg pflt_valid,
+    output reg [7:0] pflt_job,
+    output reg [`NH_FLT_INFO_W-1:0] pflt_info,
+    // Status
+    output wire prm_busy,
+    output wire prm_rd_pending
+);
+
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  // Two 64-bit words per parameter record
+  localparam integer REC_WORDS = `NH_PREC_BYTES / 8;
+  localparam integer NWORDS = REC_WORDS * ARRAY_COLS;
+  localparam integer WIDX_W = $clog2(NWORDS);
+  localparam integer CNT_W = $clog2(NWORDS + L + 1);
+  // Tag delay line: a tag enters at the end of the grant cycle t and its last
+  // stage is valid in cycle t + NH_SPAD_RD_LAT, the cycle of the response.
+  localparam integer DL = `NH_SPAD_RD_LAT;
+  localparam [CNT_W-1:0] L_CNT = L[CNT_W-1:0];
+  localparam [WADDR_W-1:0] L_ADDR = L[WADDR_W-1:0];
+  localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
+  localparam integer ROWS_EXP = $clog2(ARRAY_ROWS + 1);
+  localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+  // Buffer states
+  localparam [1:0] ST_EMPTY = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_LOAD = 2'd2;
+  localparam [1:0] ST_READY = 2'd3;
+
+  generate
+    if (NWORDS < 2 || L < 1 || DL < 1 || L > NWORDS || L != VEC_SP_LANES ||
+        WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || ROWS_W != ROWS_EXP ||
+        COLS_W != COLS_EXP) begin : g_param_check
+      $fatal(1, "nh_vec_param: illegal ARRAY_COLS, VEC_SP_LANES or read latency");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Buffer state
+  // -------------------------------------------------------------------------
+  reg [1:0] state_reg[0:1];
+  reg [1:0] state_next[0:1];
+  reg fill_reg;
+  reg fill_next;
+  reg use_reg;
+  reg use_next;
+  reg ld_ptr_reg;
+  reg ld_ptr_next;
+  reg ti_ready_next;
+
+  wire ti_accept = ti_valid && ti_ready && !abort_req;
+  wire ld_wait = state_reg[ld_ptr_reg] == ST_WAIT;
+  wire ld_active = state_reg[ld_ptr_reg] == ST_LOAD;
+  wire [L-1:0] lane_done;
+  wire ld_done = ld_active && (&lane_done);
+
+  // Tile information fields, per buffer (datapath, written on accept)
+  reg [WADDR_W-1:0] pb_c_word_reg[0:1];
+  // Output row starts at byte 4 of its word (INT8 tiles of 4 columns)
+  reg pb_c_half_reg[0:1];
+  reg [WADDR_W-1:0] pb_stride_word_reg[0:1];
+  reg [WADDR_W-1:0] pb_p_word_reg[0:1];
+  reg [ROWS_W-1:0] pb_rows_reg[0:1];
+  reg [COLS_W-1:0] pb_cols_reg[0:1];
+  reg pb_int32_reg[0:1];
+  reg pb_out_signed_reg[0:1];
+  reg pb_bias_en_reg[0:1];
+  reg pb_clip_en_reg[0:1];
+  reg [7:0] pb_out_zp_reg[0:1];
+  reg [7:0] pb_clip_lo_reg[0:1];
+  reg [7:0] pb_clip_hi_reg[0:1];
+  reg pb_last_reg[0:1];
+  reg pb_poison_reg[0:1];
+  reg [7:0] pb_job_reg[0:1];
+  reg pb_desc_err_reg[0:1];
+  // Poison seen on this buffer's parameter words
+  reg pb_ppois_reg[0:1];
+
+  // State transitions: accept fills, the load engine loads in order, the
+  // owner releases. Only EMPTY buffers accept, so the fields of a buffer that
+  // becomes READY were written at least one cycle before.
+  always @* begin
+    state_next[0] = state_reg[0];
+    state_next[1] = state_reg[1];
+    if (ti_accept) begin
+      state_next[fill_reg] = ST_WAIT;
+    end
+    if (ld_wait) begin
+      state_next[ld_ptr_reg] = pb_desc_err_reg[ld_ptr_reg] ? ST_READY : ST_LOAD;
+    end
+    if (ld_done) begin
+      state_next[ld_ptr_reg] = ST_READY;
+    end
+    if (tile_release) begin
+      state_next[use_reg] = ST_EMPTY;
+    end
+    if (abort_req) begin
+      state_next[0] = ST_EMPTY;
+      state_next[1] = ST_EMPTY;
+    end
+  end
+
+  always @* begin
+    fill_next = fill_reg ^ ti_accept;
+    use_next = use_reg ^ tile_release;
+    ld_ptr_next = ld_ptr_reg ^ ((ld_wait && pb_desc_err_reg[ld_ptr_reg]) || ld_done);
+    if (abort_req) begin
+      fill_next = 1'b0;
+      use_next = 1'b0;
+      ld_ptr_next = 1'b0;
+    end
+  end
+
+  always @* begin
+    ti_ready_next = !abort_req && (state_next[fill_next] == ST_EMPTY);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg[0] <= ST_EMPTY;
+      state_reg[1] <= ST_EMPTY;
+      fill_reg <= 1'b0;
+      use_reg <= 1'b0;
+      ld_ptr_reg <= 1'b0;
+      ti_ready <= 1'b0;
+    end else begin
+      state_reg[0] <= state_next[0];
+      state_reg[1] <= state_next[1];
+      fill_reg <= fill_next;
+      use_reg <= use_next;
+      ld_ptr_reg <= ld_ptr_next;
+      ti_ready <= ti_ready_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ti_accept) begin
+      pb_c_word_reg[fill_reg] <= ti_c_addr[BADDR_W-1:3];
+      pb_c_half_reg[fill_reg] <= ti_c_addr[2];
+      pb_stride_word_reg[fill_reg] <= ti_c_stride[BADDR_W-1:3];
+      pb_p_word_reg[fill_reg] <= ti_p_addr[BADDR_W-1:3];
+      pb_rows_reg[fill_reg] <= ti_rows;
+      pb_cols_reg[fill_reg] <= ti_cols;
+      pb_int32_reg[fill_reg] <= ti_out_fmt == `NH_OUT_INT32;
+      pb_out_signed_reg[fill_reg] <= ti_out_signed;
+      pb_bias_en_reg[fill_reg] <= ti_bias_en;
+      pb_clip_en_reg[fill_reg] <= ti_clip_en;
+      pb_out_zp_reg[fill_reg] <= ti_out_zp;
+      pb_clip_lo_reg[fill_reg] <= ti_clip_lo;
+      pb_clip_hi_reg[fill_reg] <= ti_clip_hi;
+      pb_last_reg[fill_reg] <= ti_last;
+      pb_poison_reg[fill_reg] <= ti_poison;
+      pb_job_reg[fill_reg] <= ti_job;
+      pb_desc_err_reg[fill_reg] <= ti_desc_err;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Load engine: per-lane word counters, request addresses, tag delay lines
+  // -------------------------------------------------------------------------
+  reg [CNT_W-1:0] ld_nw_reg;
+  wire [CNT_W-1:0] ld_nw_start = {{(CNT_W - COLS_W) {1'b0}}, pb_cols_reg[ld_ptr_reg]} <<
+      $clog2(REC_WORDS);
+
+  always @(posedge clk) begin
+    if (ld_wait) begin
+      ld_nw_reg <= ld_nw_start;
+    end
+  end
+
+  wire [L-1:0] rsp_hit;
+  wire [L*WIDX_W-1:0] rsp_widx;
+  wire [L-1:0] dl_busy;
+  // Per lane: last delay-line stage valid (a response is due), and a taken
+  // read waiting in the store's request register.
+  wire [L-1:0] dl_last_valid;
+  wire [L-1:0] infl;
+
+  genvar j;
+  generate
+    for (j = 0; j < L; j = j + 1) begin : g_lane
+      localparam [CNT_W-1:0] J_CNT = j;
+      localparam [WADDR_W-1:0] J_ADDR = j;
+      reg [CNT_W-1:0] widx_reg;
+      reg [CNT_W-1:0] widx_next;
+      reg [WADDR_W-1:0] addr_reg;
+      reg [WADDR_W-1:0] addr_next;
+      reg infl_reg;
+      reg infl_next;
+      reg [WIDX_W-1:0] infl_widx_reg;
+      reg [DL-1:0] dl_valid_reg;
+      reg [DL*WIDX_W-1:0] dl_widx_reg;
+
+      assign prd_valid[j] = ld_active && (widx_reg < ld_nw_reg);
+      assign prd_addr[j*WADDR_W+:WADDR_W] = addr_reg;
+      assign infl[j] = infl_reg;
+      assign dl_last_valid[j] = dl_valid_reg[DL-1];
+      assign lane_done[j] = (widx_reg >= ld_nw_reg) && !infl[j] && !dl_busy[j];
+      assign dl_busy[j] = |dl_valid_reg;
+      assign rsp_hit[j] = dl_last_valid[j] && vec_rsp_valid[j] && ld_active && !abort_req;
+      assign rsp_widx[j*WIDX_W+:WIDX_W] = dl_widx_reg[(DL-1)*WIDX_W+:WIDX_W];
+
+      // Word index and address walk by L per taken request.
+      always @* begin
+        widx_next = widx_reg;
+        addr_next = addr_reg;
+        if (ld_wait) begin
+          widx_next = J_CNT;
+          addr_next = pb_p_word_reg[ld_ptr_reg] + J_ADDR;
+        end else if (prd_take[j]) begin
+          widx_next = widx_reg + L_CNT;
+          addr_next = addr_reg + L_ADDR;
+        end
+      end
+
+      // One taken request waits in the store's request register until granted.
+      always @* begin
+        infl_next = prd_take[j] || (infl_reg && !prd_grant[j]);
+        if (abort_req) begin
+          infl_next = 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        widx_reg <= widx_next;
+        addr_reg <= addr_next;
+        if (prd_take[j]) begin
+          infl_widx_reg <= widx_reg[WIDX_W-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          infl_reg <= 1'b0;
+        end else begin
+          infl_reg <= infl_next;
+        end
+      end
+
+      // The delay line is not cleared by abort: it tracks reads still in
+      // flight in the scratchpad, which quiesce waits for.
+      integer s;
+      always @(posedge clk) begin
+        if (rst) begin
+          dl_valid_reg <= {DL{1'b0}};
+        end else begin
+          dl_valid_reg[0] <= prd_grant[j] && infl_reg;
+          for (s = 1; s < DL; s = s + 1) begin
+            dl_valid_reg[s] <= dl_valid_reg[s-1];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        dl_widx_reg[0+:WIDX_W] <= infl_widx_reg;
+        for (s = 1; s < DL; s = s + 1) begin
+          dl_widx_reg[s*WIDX_W+:WIDX_W] <= dl_widx_reg[(s-1)*WIDX_W+:WIDX_W];
+        end
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Parameter storage: column c's first word (bias, multiplier) returns on
+  // lane (2c) mod L, its second word (shift) on lane (2c + 1) mod L.
+  // -------------------------------------------------------------------------
+  reg [31:0] pbias_reg[0:1][0:ARRAY_COLS-1];
+  reg [31:0] pmult_reg[0:1][0:ARRAY_COLS-1];
+  reg [4:0] pshift_reg[0:1][0:ARRAY_COLS-1];
+
+  genvar c;
+  generate
+    for (c = 0; c < ARRAY_COLS; c = c + 1) begin : g_col
+      localparam integer LANE_W0 = (REC_WORDS * c) % L;
+      localparam integer LANE_W1 = (REC_WORDS * c + 1) % L;
+      localparam integer IDX_W0 = REC_WORDS * c;
+      localparam integer IDX_W1 = REC_WORDS * c + 1;
+      wire we0 = rsp_hit[LANE_W0] && (rsp_widx[LANE_W0*WIDX_W+:WIDX_W] == IDX_W0[WIDX_W-1:0]);
+      wire we1 = rsp_hit[LANE_W1] && (rsp_widx[LANE_W1*WIDX_W+:WIDX_W] == IDX_W1[WIDX_W-1:0]);
+      wire [WORD_W-1:0] data0 = vec_rsp_rdata[LANE_W0*WORD_W+:WORD_W];
+      // The second record word carries the shift in bits 4:0; the B zero
+      // point (byte 9) belongs to the operand sequencer, bytes 10..15 are reserved.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W-1:0] data1 = vec_rsp_rdata[LANE_W1*WORD_W+:WORD_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (we0) begin
+          pbias_reg[ld_ptr_reg][c] <= data0[31:0];
+          pmult_reg[ld_ptr_reg][c] <= data0[63:32];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (we1) begin
+          pshift_reg[ld_ptr_reg][c] <= data1[4:0];
+        end
+      end
+
+      assign tile_bias[c*32+:32] = pbias_reg[use_reg][c];
+      assign tile_mult[c*32+:32] = pmult_reg[use_reg][c];
+      assign tile_shift[c*5+:5] = pshift_reg[use_reg][c];
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Parameter poison: first poisoned word of the tile (lowest lane first)
+  // -------------------------------------------------------------------------
+  reg ppois_reg;
+  reg ppois_next;
+  reg [WIDX_W-1:0] ppois_widx_reg;
+  reg [WIDX_W-1:0] ppois_widx_next;
+  integer k;
+
+  always @* begin
+    ppois_next = ppois_reg;
+    ppois_widx_next = ppois_widx_reg;
+    for (k = L - 1; k >= 0; k = k - 1) begin
+      if (rsp_hit[k] && vec_rsp_poison[k] && !ppois_reg) begin
+        ppois_next = 1'b1;
+        ppois_widx_next = rsp_widx[k*WIDX_W+:WIDX_W];
+      end
+    end
+    if (ld_wait || abort_req) begin
+      ppois_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ppois_reg <= 1'b0;
+    end else begin
+      ppois_reg <= ppois_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ppois_widx_reg <= ppois_widx_next;
+  end
+
+  always @(posedge clk) begin
+    if (ld_done) begin
+      pb_ppois_reg[ld_ptr_reg] <= ppois_reg;
+    end else if (ld_wait) begin
+      pb_ppois_reg[ld_ptr_reg] <= 1'b0;
+    end
+  end
+
+  wire [WADDR_W-1:0] ppois_word = pb_p_word_reg[ld_ptr_reg] +
+      {{(WADDR_W - WIDX_W) {1'b0}}, ppois_widx_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pflt_valid <= 1'b0;
+    end else begin
+      pflt_valid <= ld_done && ppois_reg && !abort_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_done) begin
+      pflt_job <= pb_job_reg[ld_ptr_reg];
+      pflt_info <= {{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ppois_word, 3'b000};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Presented tile
+  // -------------------------------------------------------------------------
+  assign tile_ready = state_reg[use_reg] == ST_READY;
+  assign tile_c_word = pb_c_word_reg[use_reg];
+  assign tile_c_half = pb_c_half_reg[use_reg];
+  assign tile_stride_word = pb_stride_word_reg[use_reg];
+  assign tile_rows = pb_rows_reg[use_reg];
+  assign tile_cols = pb_cols_reg[use_reg];
+  assign tile_int32 = pb_int32_reg[use_reg];
+  assign tile_out_signed = pb_out_signed_reg[use_reg];
+  assign tile_bias_en = pb_bias_en_reg[use_reg];
+  assign tile_clip_en = pb_clip_en_reg[use_reg];
+  assign tile_out_zp = pb_out_zp_reg[use_reg];
+  assign tile_clip_lo = pb_clip_lo_reg[use_reg];
+  assign tile_clip_hi = pb_clip_hi_reg[use_reg];
+  assign tile_last = pb_last_reg[use_reg];
+  assign tile_poison = pb_poison_reg[use_reg] || pb_ppois_reg[use_reg];
+  assign tile_desc_err = pb_desc_err_reg[use_reg];
+
+  assign nxt_tile_ready = state_next[use_next] == ST_READY;
+  assign nxt_tile_int32 = pb_int32_reg[use_next];
+  assign nxt_tile_desc_err = pb_desc_err_reg[use_next];
+
+  assign prm_busy = (state_reg[0] != ST_EMPTY) || (state_reg[1] != ST_EMPTY);
+  assign prm_rd_pending = |dl_busy;
+
+endmodule

@@ -1,0 +1,347 @@
+// nh_vec_store: output slots, store packing and the VEC scratchpad lanes.
+// Function: holds pipeline results in SLOTS output slots of one beat each
+// (L words, lane j owns word j of a beat). An INT8 vector fills one slot,
+// an INT32 vector NB32 consecutive slots, an ARRAY token one slot with no
+// word. Lane j walks the slots in order with its own pointer, builds word
+// address and byte mask (rows >= ti_rows and columns >= ti_cols are not
+// written; a word with no byte is skipped), and issues the word through its
+// request register. Parameter reads of nh_vec_param take priority when the
+// register is loaded. A slot frees when every lane has passed it and no
+// request register holds its word, i.e. all its writes were granted; a freed
+// slot that carries a completion pulses array_cpl_valid one cycle later.
+// Handshakes: vec_req_valid/vec_req_ready per lane (request registered,
+// held stable until granted); wr_valid has no ready: the owner issues into
+// the pipeline only against slot credits (slot_free returns one per cycle).
+// Latency: a slot written in cycle t is requested from cycle t + 1.
+`include "nh_defs.vh"
+
+module nh_vec_store #(
+    parameter integer ARRAY_COLS   = 16,
+    parameter integer VEC_LANES    = 32,
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    parameter integer SLOTS        = 16,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
+    parameter integer L            = VEC_SP_LANES,
+    parameter integer RPV          = VEC_LANES / ARRAY_COLS
+) (
+    input wire clk,
+    input wire rst,
+    // Abort (engine issue port)
+    input wire abort_req,
+    // Stage 6 results and store information
+    input wire wr_valid,
+    input wire wr_int32,
+    input wire wr_c_half,
+    input wire [VEC_LANES*32-1:0] wr_result,
+    input wire [RPV*WADDR_W-1:0] wr_row_word,
+    input wire [RPV-1:0] wr_row_en,
+    input wire [COLS_W-1:0] wr_cols,
+    input wire wr_cpl,
+    input wire [`NH_ST_W-1:0] wr_status,
+    // Slot credit return (one slot freed this cycle)
+    output wire slot_free,
+    // ARRAY command completion
+    output reg array_cpl_valid,
+    output reg [`NH_ST_W-1:0] array_cpl_status,
+    // Parameter read requests from nh_vec_param
+    input wire [L-1:0] prd_valid,
+    input wire [L*WADDR_W-1:0] prd_addr,
+    output wire [L-1:0] prd_take,
+    output wire [L-1:0] prd_grant,
+    // Scratchpad VEC client requests
+    output wire [L-1:0] vec_req_valid,
+    input wire [L-1:0] vec_req_ready,
+    output wire [L-1:0] vec_req_write,
+    output wire [L*WADDR_W-1:0] vec_req_addr,
+    output wire [L*`NH_SPAD_WORD_W-1:0] vec_req_wdata,
+    output wire [L*`NH_SPAD_MASK_W-1:0] vec_req_wmask,
+    // Status
+    output wire st_busy,
+    output wire st_progress
+);
+
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer MASK_W = `NH_SPAD_MASK_W;
+  localparam integer BEAT_DW = L * WORD_W;
+  localparam integer SLOT_AW = $clog2(SLOTS);
+  localparam integer PTR_W = SLOT_AW + 1;
+  // Beats of an INT32 vector (4 bytes per lane); an INT8 vector is one beat.
+  localparam integer NB32 = (VEC_LANES * 4) / (L * 8);
+  localparam integer BEAT_W = (NB32 > 1) ? $clog2(NB32) : 1;
+  // Words per output row
+  localparam integer WPR8 = (ARRAY_COLS + 7) / 8;
+  localparam integer WPR32 = ARRAY_COLS / 2;
+  localparam integer RO_W = (RPV > 1) ? $clog2(RPV) : 1;
+  localparam integer CW_W = (WPR32 > 1) ? $clog2(WPR32) : 1;
+  localparam integer CIDX_W = CW_W + 3;
+  localparam [PTR_W-1:0] NB32_PTR = NB32[PTR_W-1:0];
+  localparam [PTR_W-1:0] ONE_PTR = 1;
+  // With ARRAY_COLS not a multiple of 8 (then 4 columns, one lane), an INT8
+  // tile may start at byte 4 of a word: its row of 4 bytes moves to bytes 4..7.
+  localparam HALF_EN = (ARRAY_COLS % 8) != 0;
+  localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
+  localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+
+  generate
+    if ((SLOTS & (SLOTS - 1)) != 0 || SLOTS < 2 * NB32 || NB32 < 1 ||
+        (NB32 & (NB32 - 1)) != 0 || L * WORD_W < VEC_LANES * 8 ||
+        NB32 * L * WORD_W != VEC_LANES * 32 || RPV * ARRAY_COLS != VEC_LANES ||
+        (RPV > 1 && (ARRAY_COLS % 8) != 0) || (ARRAY_COLS % 4) != 0 ||
+        L != VEC_SP_LANES || WADDR_W != WADDR_EXP || COLS_W != COLS_EXP ||
+        (HALF_EN && (ARRAY_COLS != 4 || L != 1))) begin : g_param_check
+      $fatal(1, "nh_vec_store: illegal lane, column or slot parameters");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Slot pointers: write, free (base) and one fetch pointer per lane
+  // -------------------------------------------------------------------------
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_next;
+  reg [PTR_W-1:0] base_ptr_reg;
+  reg [PTR_W-1:0] base_ptr_next;
+  wire [PTR_W-1:0] wr_nb = wr_int32 ? NB32_PTR : ONE_PTR;
+
+  always @* begin
+    wr_ptr_next = wr_ptr_reg;
+    if (wr_valid) begin
+      wr_ptr_next = wr_ptr_reg + wr_nb;
+    end
+    base_ptr_next = base_ptr_reg + {{(PTR_W - 1) {1'b0}}, slot_free};
+    if (abort_req) begin
+      wr_ptr_next = {PTR_W{1'b0}};
+      base_ptr_next = {PTR_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      base_ptr_reg <= {PTR_W{1'b0}};
+    end else begin
+      wr_ptr_reg <= wr_ptr_next;
+      base_ptr_reg <= base_ptr_next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Slot storage (datapath, no reset): beat data and store information
+  // -------------------------------------------------------------------------
+  reg [BEAT_DW-1:0] slot_data_reg[0:SLOTS-1];
+  reg [RPV*WADDR_W-1:0] slot_row_word_reg[0:SLOTS-1];
+  reg [RPV-1:0] slot_row_en_reg[0:SLOTS-1];
+  reg [COLS_W-1:0] slot_cols_reg[0:SLOTS-1];
+  reg slot_int32_reg[0:SLOTS-1];
+  reg slot_c_half_reg[0:SLOTS-1];
+  reg [BEAT_W-1:0] slot_beat_reg[0:SLOTS-1];
+  reg slot_cpl_reg[0:SLOTS-1];
+  reg [`NH_ST_W-1:0] slot_status_reg[0:SLOTS-1];
+
+  // INT8 beat: byte b is lane b's result; INT32 beat i: lanes 2L*i .. 2L*i+2L-1.
+  wire [BEAT_DW-1:0] beat8;
+  wire [BEAT_DW-1:0] beat32[0:NB32-1];
+
+  genvar b;
+  genvar i;
+  generate
+    for (b = 0; b < L * 8; b = b + 1) begin : g_beat8
+      if (b < VEC_LANES) begin : g_byte
+        assign beat8[b*8+:8] = wr_result[b*32+:8];
+      end else begin : g_pad
+        assign beat8[b*8+:8] = 8'd0;
+      end
+    end
+    for (i = 0; i < NB32; i = i + 1) begin : g_beat32
+      assign beat32[i] = wr_result[i*BEAT_DW+:BEAT_DW];
+    end
+  endgenerate
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      localparam [SLOT_AW-1:0] S_IDX = s;
+      // Beat of the incoming vector that lands in this slot
+      wire [SLOT_AW-1:0] off = S_IDX - wr_ptr_reg[SLOT_AW-1:0];
+      wire in_range = {1'b0, off} < wr_nb;
+      wire we = wr_valid && in_range;
+      wire [BEAT_W-1:0] beat = off[BEAT_W-1:0];
+      wire is_last = {1'b0, off} == (wr_nb - ONE_PTR);
+
+      always @(posedge clk) begin
+        if (we) begin
+          slot_data_reg[s] <= wr_int32 ? beat32[beat] : beat8;
+          slot_row_word_reg[s] <= wr_row_word;
+          slot_row_en_reg[s] <= wr_row_en;
+          slot_cols_reg[s] <= wr_cols;
+          slot_int32_reg[s] <= wr_int32;
+          slot_c_half_reg[s] <= wr_c_half;
+          slot_beat_reg[s] <= beat;
+          slot_cpl_reg[s] <= wr_cpl && is_last;
+          slot_status_reg[s] <= wr_status;
+        end
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Lanes
+  // -------------------------------------------------------------------------
+  wire [L-1:0] lane_clear;
+  wire [L-1:0] store_grant;
+  wire [L*PTR_W-1:0] lane_fp;
+
+  genvar j;
+  generate
+    for (j = 0; j < L; j = j + 1) begin : g_lane
+      // Row and word-in-row of lane j's word, per format and beat
+      localparam integer RO8 = j / WPR8;
+      localparam integer CW8 = j % WPR8;
+      wire [RO_W-1:0] ro32_tab[0:NB32-1];
+      wire [CW_W-1:0] cw32_tab[0:NB32-1];
+      genvar t;
+      for (t = 0; t < NB32; t = t + 1) begin : g_tab
+        localparam integer RO32 = (t * L + j) / WPR32;
+        localparam integer CW32 = (t * L + j) % WPR32;
+        assign ro32_tab[t] = RO32[RO_W-1:0];
+        assign cw32_tab[t] = CW32[CW_W-1:0];
+      end
+
+      reg [PTR_W-1:0] fp_reg;
+      reg [PTR_W-1:0] fp_next;
+      reg r_valid_reg;
+      reg r_valid_next;
+      reg r_param_reg;
+      reg [PTR_W-1:0] r_slot_reg;
+      reg [WADDR_W-1:0] r_addr_reg;
+      reg [WORD_W-1:0] r_wdata_reg;
+      reg [MASK_W-1:0] r_wmask_reg;
+
+      // Word at the fetch pointer
+      wire [SLOT_AW-1:0] cur = fp_reg[SLOT_AW-1:0];
+      wire avail = fp_reg != wr_ptr_reg;
+      wire cur_int32 = slot_int32_reg[cur];
+      wire cur_half = HALF_EN && !slot_int32_reg[cur] && slot_c_half_reg[cur];
+      wire [BEAT_W-1:0] cur_beat = slot_beat_reg[cur];
+      wire [RPV*WADDR_W-1:0] cur_row_word = slot_row_word_reg[cur];
+      wire [RPV-1:0] cur_row_en = slot_row_en_reg[cur];
+      wire [COLS_W-1:0] cur_cols = slot_cols_reg[cur];
+      wire [WORD_W-1:0] cur_word = slot_data_reg[cur][j*WORD_W+:WORD_W];
+      wire [RO_W-1:0] cur_ro = cur_int32 ? ro32_tab[cur_beat] : RO8[RO_W-1:0];
+      wire [CW_W-1:0] cur_cw = cur_int32 ? cw32_tab[cur_beat] : CW8[CW_W-1:0];
+      wire cur_row_on = cur_row_en[cur_ro];
+      wire [WADDR_W-1:0] cur_addr = cur_row_word[cur_ro*WADDR_W+:WADDR_W] +
+          {{(WADDR_W - CW_W) {1'b0}}, cur_cw};
+      wire [CIDX_W:0] cols_ext = {{(CIDX_W + 1 - COLS_W) {1'b0}}, cur_cols};
+      reg [MASK_W-1:0] cur_mask;
+      integer m;
+
+      // Byte m covers column 8*cw + m (INT8) or 2*cw + m/4 (INT32).
+      always @* begin
+        for (m = 0; m < MASK_W; m = m + 1) begin
+          if (cur_int32) begin
+            cur_mask[m] = cur_row_on && ({3'b000, cur_cw, m[2]} < cols_ext);
+          end else begin
+            cur_mask[m] = cur_row_on && ({1'b0, cur_cw, m[2:0]} < cols_ext);
+          end
+        end
+      end
+
+      wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
+      wire r_free = !r_valid_reg || grant;
+      wire take_param = r_free && prd_valid[j] && !abort_req;
+      wire take_store = r_free && !prd_valid[j] && avail && !abort_req;
+
+      always @* begin
+        r_valid_next = r_valid_reg;
+        if (r_free) begin
+          r_valid_next = take_param || (take_store && (|cur_mask));
+        end
+        if (abort_req) begin
+          r_valid_next = 1'b0;
+        end
+      end
+
+      always @* begin
+        fp_next = fp_reg + {{(PTR_W - 1) {1'b0}}, take_store};
+        if (abort_req) begin
+          fp_next = {PTR_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          fp_reg <= {PTR_W{1'b0}};
+          r_valid_reg <= 1'b0;
+        end else begin
+          fp_reg <= fp_next;
+          r_valid_reg <= r_valid_next;
+        end
+      end
+
+      // The request kind is control (it qualifies vec_req_write): reset.
+      always @(posedge clk) begin
+        if (rst) begin
+          r_param_reg <= 1'b0;
+        end else if (take_param) begin
+          r_param_reg <= 1'b1;
+        end else if (take_store) begin
+          r_param_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take_param) begin
+          r_addr_reg <= prd_addr[j*WADDR_W+:WADDR_W];
+        end else if (take_store) begin
+          r_slot_reg <= fp_reg;
+          r_addr_reg <= cur_addr;
+          r_wdata_reg <= cur_half ? {cur_word[WORD_W/2-1:0], {(WORD_W / 2) {1'b0}}} : cur_word;
+          r_wmask_reg <= cur_half ? {cur_mask[MASK_W/2-1:0], {(MASK_W / 2) {1'b0}}} : cur_mask;
+        end
+      end
+
+      assign prd_take[j] = take_param;
+      assign prd_grant[j] = grant && r_param_reg;
+      assign store_grant[j] = grant && !r_param_reg;
+      // Lane j has granted every word of the base slot.
+      assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;
+      assign lane_clear[j] = (lane_fp[j*PTR_W+:PTR_W] != base_ptr_reg) &&
+          !(r_valid_reg && !r_param_reg && (r_slot_reg == base_ptr_reg));
+
+      // The request is dropped in the cycle abort_req rises, so no write is
+      // granted once abort is asserted.
+      assign vec_req_valid[j] = r_valid_reg && !abort_req;
+      assign vec_req_write[j] = !r_param_reg;
+      assign vec_req_addr[j*WADDR_W+:WADDR_W] = r_addr_reg;
+      assign vec_req_wdata[j*WORD_W+:WORD_W] = r_wdata_reg;
+      assign vec_req_wmask[j*MASK_W+:MASK_W] = r_wmask_reg;
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Slot free and completion
+  // -------------------------------------------------------------------------
+  wire base_alloc = base_ptr_reg != wr_ptr_reg;
+  assign slot_free = base_alloc && (&lane_clear) && !abort_req;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      array_cpl_valid <= 1'b0;
+    end else begin
+      array_cpl_valid <= slot_free && slot_cpl_reg[base_ptr_reg[SLOT_AW-1:0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_free) begin
+      array_cpl_status <= slot_status_reg[base_ptr_reg[SLOT_AW-1:0]];
+    end
+  end
+
+  assign st_busy = base_alloc;
+  assign st_progress = |store_grant;
+
+endmodule

@@ -1,0 +1,664 @@
+// nh_vector: vector unit, drain post-processing path and VECTOR engine port.
+// Function: pairs drained tiles with tile information in order, requantizes
+// each drain vector in VEC_LANES lanes of a six-stage pipeline (bias, 64-bit
+// product in three stages, rounding shift, zero point, saturation, clip, or
+// INT32 pass-through), and stores the results row-major through the VEC
+// scratchpad lanes. Pipeline sources, in priority order: the drain, the
+// ARRAY descriptor-error entries (a token with no data), and standalone VECTOR
+// commands (VEC, FTAB_LOAD), which this release completes with NO_ENGINE and
+// a descriptor fault after they pass the pipeline.
+// Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
+// each ready from a flop; dr_ready is high only while the output slots have
+// credit for the vector's result, so nothing stalls inside the pipeline.
+// Latency: a drain vector accepted in cycle t is in an output slot at t + 6
+// and requested from the scratchpad from t + 7. array_cpl_valid pulses two
+// cycles after the cycle in which the last write of a command's last tile is
+// granted, in command order; cpl_valid pulses 6 cycles after a VECTOR command
+// enters the pipeline.
+// Abort: every queue and pipeline stage is dropped and no request is presented
+// from the cycle abort_req rises; quiesced rises once no read is outstanding.
+`include "nh_defs.vh"
+
+module nh_vector #(
+    parameter integer ARRAY_ROWS   = 32,
+    parameter integer ARRAY_COLS   = 16,
+    parameter integer VEC_LANES    = 32,
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer BADDR_W      = WADDR_W + 3,
+    parameter integer ROWS_W       = $clog2(ARRAY_ROWS + 1),
+    parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
+    parameter integer ROW0_W       = (ARRAY_ROWS > 1) ? $clog2(ARRAY_ROWS) : 1,
+    parameter integer L            = VEC_SP_LANES,
+    parameter integer TAG_W        = 4
+) (
+    input wire clk,
+    input wire rst,
+    // VECTOR engine issue port
+    input wire cmd_valid,
+    output reg cmd_ready,
+    // Only the opcode (7:0) and job (15:8) of the header are used in this
+    // release.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`NH_DESC_W-1:0] cmd_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [TAG_W-1:0] cmd_tag,
+    output reg cpl_valid,
+    output reg [`NH_ST_W-1:0] cpl_status,
+    output reg busy,
+    output reg progress,
+    input wire abort_req,
+    output reg quiesced,
+    // ARRAY engine completion and status (drain post-processing part)
+    output wire array_cpl_valid,
+    output wire [`NH_ST_W-1:0] array_cpl_status,
+    output reg array_busy,
+    output reg array_progress,
+    // Tile information from the operand sequencer
+    input wire ti_valid,
+    output wire ti_ready,
+    input wire [BADDR_W-1:0] ti_c_addr,
+    input wire [BADDR_W-1:0] ti_c_stride,
+    input wire [BADDR_W-1:0] ti_p_addr,
+    input wire [ROWS_W-1:0] ti_rows,
+    input wire [COLS_W-1:0] ti_cols,
+    input wire [1:0] ti_out_fmt,
+    input wire ti_out_signed,
+    input wire ti_bias_en,
+    input wire ti_clip_en,
+    input wire [7:0] ti_out_zp,
+    input wire [7:0] ti_clip_lo,
+    input wire [7:0] ti_clip_hi,
+    input wire ti_last,
+    input wire ti_poison,
+    input wire [7:0] ti_job,
+    input wire ti_desc_err,
+    // Accumulator drain
+    input wire dr_valid,
+    output reg dr_ready,
+    input wire [VEC_LANES*32-1:0] dr_data,
+    // Row order and tile end follow from the fixed vector count of a tile;
+    // the bound checker compares them with these two signals.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ROW0_W-1:0] dr_row0,
+    input wire dr_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Scratchpad VEC client
+    output wire [L-1:0] vec_req_valid,
+    input wire [L-1:0] vec_req_ready,
+    output wire [L-1:0] vec_req_write,
+    output wire [L*WADDR_W-1:0] vec_req_addr,
+    output wire [L*`NH_SPAD_WORD_W-1:0] vec_req_wdata,
+    output wire [L*`NH_SPAD_MASK_W-1:0] vec_req_wmask,
+    input wire [L-1:0] vec_rsp_valid,
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_poison,
+    // Fault event port
+    output reg flt_valid,
+    output reg [`NH_FLT_W-1:0] flt_src,
+    output reg [7:0] flt_job,
+    output reg [`NH_FLT_INFO_W-1:0] flt_info
+);
+
+  // Rows per drain vector
+  localparam integer RPV = VEC_LANES / ARRAY_COLS;
+  localparam integer RPV_LOG = $clog2(RPV);
+  localparam integer SLOTS = 16;
+  localparam integer CRED_W = $clog2(SLOTS + 1);
+  localparam integer NB32 = VEC_LANES / (2 * L);
+  localparam integer SP_LANES_EXP = (VEC_LANES / 8 > 1) ? VEC_LANES / 8 : 1;
+  localparam integer STAGES = 5;
+  localparam integer VCNT_W = 3;
+  localparam [CRED_W-1:0] SLOTS_CRED = SLOTS[CRED_W-1:0];
+  localparam [CRED_W-1:0] NB32_CRED = NB32[CRED_W-1:0];
+  localparam [CRED_W-1:0] ONE_CRED = 1;
+  localparam [ROWS_W-1:0] RPV_ROWS = RPV[ROWS_W-1:0];
+  localparam integer LAST_R0_I = ARRAY_ROWS - RPV;
+  localparam [ROWS_W-1:0] LAST_R0 = LAST_R0_I[ROWS_W-1:0];
+  localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
+  localparam integer ROWS_EXP = $clog2(ARRAY_ROWS + 1);
+  localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+
+  generate
+    if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || (ARRAY_ROWS % 4) != 0 || (ARRAY_COLS % 4) != 0 ||
+        VEC_LANES < ARRAY_COLS || (VEC_LANES % ARRAY_COLS) != 0 || (RPV & (RPV - 1)) != 0 ||
+        (ARRAY_ROWS % RPV) != 0 || ((VEC_LANES % 8) != 0 && VEC_LANES != 4) ||
+        VEC_SP_LANES != SP_LANES_EXP || SPAD_KB < 1 ||
+        WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || ROWS_W != ROWS_EXP ||
+        COLS_W != COLS_EXP || L != VEC_SP_LANES) begin : g_param_check
+      $fatal(1, "nh_vector: illegal ARRAY_ROWS, ARRAY_COLS, VEC_LANES, SPAD_KB or VEC_SP_LANES");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Parameter prefetch and tile information
+  // -------------------------------------------------------------------------
+  wire tile_ready;
+  wire [WADDR_W-1:0] tile_c_word;
+  wire tile_c_half;
+  wire [WADDR_W-1:0] tile_stride_word;
+  wire [ROWS_W-1:0] tile_rows;
+  wire [COLS_W-1:0] tile_cols;
+  wire tile_int32;
+  wire tile_out_signed;
+  wire tile_bias_en;
+  wire tile_clip_en;
+  wire [7:0] tile_out_zp;
+  wire [7:0] tile_clip_lo;
+  wire [7:0] tile_clip_hi;
+  wire tile_last;
+  wire tile_poison;
+  wire tile_desc_err;
+  wire [ARRAY_COLS*32-1:0] tile_bias;
+  wire [ARRAY_COLS*32-1:0] tile_mult;
+  wire [ARRAY_COLS*5-1:0] tile_shift;
+  wire tile_release;
+  wire nxt_tile_ready;
+  wire nxt_tile_int32;
+  wire nxt_tile_desc_err;
+  wire [L-1:0] prd_valid;
+  wire [L*WADDR_W-1:0] prd_addr;
+  wire [L-1:0] prd_take;
+  wire [L-1:0] prd_grant;
+  wire pflt_valid;
+  wire [7:0] pflt_job;
+  wire [`NH_FLT_INFO_W-1:0] pflt_info;
+  wire prm_busy;
+  wire prm_rd_pending;
+
+  nh_vec_param #(
+      .ARRAY_ROWS  (ARRAY_ROWS),
+      .ARRAY_COLS  (ARRAY_COLS),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_param (
+      .clk              (clk),
+      .rst              (rst),
+      .abort_req        (abort_req),
+      .ti_valid         (ti_valid),
+      .ti_ready         (ti_ready),
+      .ti_c_addr        (ti_c_addr),
+      .ti_c_stride      (ti_c_stride),
+      .ti_p_addr        (ti_p_addr),
+      .ti_rows          (ti_rows),
+      .ti_cols          (ti_cols),
+      .ti_out_fmt       (ti_out_fmt),
+      .ti_out_signed    (ti_out_signed),
+      .ti_bias_en       (ti_bias_en),
+      .ti_clip_en       (ti_clip_en),
+      .ti_out_zp        (ti_out_zp),
+      .ti_clip_lo       (ti_clip_lo),
+      .ti_clip_hi       (ti_clip_hi),
+      .ti_last          (ti_last),
+      .ti_poison        (ti_poison),
+      .ti_job           (ti_job),
+      .ti_desc_err      (ti_desc_err),
+      .tile_ready       (tile_ready),
+      .tile_c_word      (tile_c_word),
+      .tile_c_half      (tile_c_half),
+      .tile_stride_word (tile_stride_word),
+      .tile_rows        (tile_rows),
+      .tile_cols        (tile_cols),
+      .tile_int32       (tile_int32),
+      .tile_out_signed  (tile_out_signed),
+      .tile_bias_en     (tile_bias_en),
+      .tile_clip_en     (tile_clip_en),
+      .tile_out_zp      (tile_out_zp),
+      .tile_clip_lo     (tile_clip_lo),
+      .tile_clip_hi     (tile_clip_hi),
+      .tile_last        (tile_last),
+      .tile_poison      (tile_poison),
+      .tile_desc_err    (tile_desc_err),
+      .tile_bias        (tile_bias),
+      .tile_mult        (tile_mult),
+      .tile_shift       (tile_shift),
+      .tile_release     (tile_release),
+      .nxt_tile_ready   (nxt_tile_ready),
+      .nxt_tile_int32   (nxt_tile_int32),
+      .nxt_tile_desc_err(nxt_tile_desc_err),
+      .prd_valid        (prd_valid),
+      .prd_addr         (prd_addr),
+      .prd_take         (prd_take),
+      .prd_grant        (prd_grant),
+      .vec_rsp_valid    (vec_rsp_valid),
+      .vec_rsp_rdata    (vec_rsp_rdata),
+      .vec_rsp_poison   (vec_rsp_poison),
+      .pflt_valid       (pflt_valid),
+      .pflt_job         (pflt_job),
+      .pflt_info        (pflt_info),
+      .prm_busy         (prm_busy),
+      .prm_rd_pending   (prm_rd_pending)
+  );
+
+  // -------------------------------------------------------------------------
+  // Pipeline sources: drain (priority), ARRAY descriptor-error token, VECTOR
+  // command token. Credits count free output slots, including those reserved
+  // by items in flight in the pipeline.
+  // -------------------------------------------------------------------------
+  reg [CRED_W-1:0] credit_reg;
+  reg [CRED_W-1:0] credit_next;
+  reg [CRED_W-1:0] credit_cost;
+  reg dr_ready_next;
+  wire slot_free;
+
+  wire dr_accept = dr_valid && dr_ready && !abort_req;
+  wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) && !abort_req;
+  reg vcmd_pend_reg;
+  wire vtok_inject = vcmd_pend_reg && !dr_accept && !atok_inject && !abort_req;
+
+  always @* begin
+    credit_cost = {CRED_W{1'b0}};
+    if (dr_accept) begin
+      credit_cost = tile_int32 ? NB32_CRED : ONE_CRED;
+    end else if (atok_inject) begin
+      credit_cost = ONE_CRED;
+    end
+  end
+
+  always @* begin
+    credit_next = credit_reg - credit_cost + {{(CRED_W - 1) {1'b0}}, slot_free};
+    if (abort_req) begin
+      credit_next = SLOTS_CRED;
+    end
+  end
+
+  // Drain ready for the next cycle: the tile presented next cycle is loaded,
+  // is not a descriptor-error entry, and its vector's slots are free.
+  always @* begin
+    dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
+        (credit_next >= (nxt_tile_int32 ? NB32_CRED : ONE_CRED));
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_reg <= SLOTS_CRED;
+      dr_ready <= 1'b0;
+    end else begin
+      credit_reg <= credit_next;
+      dr_ready <= dr_ready_next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Tile walk: row counter and row address of the vector's first row
+  // -------------------------------------------------------------------------
+  reg [ROWS_W-1:0] rcnt_reg;
+  reg [ROWS_W-1:0] rcnt_next;
+  reg [WADDR_W-1:0] walk_reg;
+  reg cmd_poison_reg;
+  reg cmd_poison_next;
+
+  wire last_vec = rcnt_reg == LAST_R0;
+  wire tile_first = rcnt_reg == {ROWS_W{1'b0}};
+  wire [WADDR_W-1:0] r0_word = tile_first ? tile_c_word : walk_reg;
+  wire [WADDR_W-1:0] walk_next = r0_word + (tile_stride_word << RPV_LOG);
+  assign tile_release = (dr_accept && last_vec) || atok_inject;
+
+  always @* begin
+    rcnt_next = rcnt_reg;
+    if (dr_accept) begin
+      rcnt_next = last_vec ? {ROWS_W{1'b0}} : rcnt_reg + RPV_ROWS;
+    end
+    if (abort_req) begin
+      rcnt_next = {ROWS_W{1'b0}};
+    end
+  end
+
+  // Poison of any tile of the command so far (ti_poison or a poisoned record).
+  always @* begin
+    cmd_poison_next = cmd_poison_reg;
+    if (tile_release) begin
+      cmd_poison_next = tile_last ? 1'b0 : (cmd_poison_reg || tile_poison);
+    end
+    if (abort_req) begin
+      cmd_poison_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rcnt_reg <= {ROWS_W{1'b0}};
+      cmd_poison_reg <= 1'b0;
+    end else begin
+      rcnt_reg <= rcnt_next;
+      cmd_poison_reg <= cmd_poison_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dr_accept) begin
+      walk_reg <= walk_next;
+    end
+  end
+
+  // Row addresses and row enables of the vector (a poisoned tile writes nothing)
+  wire [RPV*WADDR_W-1:0] in_row_word;
+  wire [RPV-1:0] in_row_en;
+  genvar r;
+  generate
+    for (r = 0; r < RPV; r = r + 1) begin : g_row
+      localparam [ROWS_W-1:0] R_OFF = r;
+      localparam [WADDR_W-1:0] R_MUL = r;
+      assign in_row_word[r*WADDR_W+:WADDR_W] = r0_word + tile_stride_word * R_MUL;
+      assign in_row_en[r] = dr_accept && !tile_poison && ((rcnt_reg + R_OFF) < tile_rows);
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // VECTOR command port: one held command, injected in a free pipeline cycle
+  // -------------------------------------------------------------------------
+  reg vcmd_pend_next;
+  reg [7:0] vcmd_job_reg;
+  reg [`NH_OP_W-1:0] vcmd_op_reg;
+  reg [TAG_W-1:0] vcmd_tag_reg;
+  reg [VCNT_W-1:0] vcnt_reg;
+  reg [VCNT_W-1:0] vcnt_next;
+  wire cmd_accept = cmd_valid && cmd_ready && !abort_req;
+  wire vtok_done;
+
+  always @* begin
+    vcmd_pend_next = cmd_accept || (vcmd_pend_reg && !vtok_inject);
+    if (abort_req) begin
+      vcmd_pend_next = 1'b0;
+    end
+  end
+
+  // Accepted VECTOR commands not yet completed (held or in the pipeline)
+  always @* begin
+    vcnt_next = vcnt_reg + {{(VCNT_W - 1) {1'b0}}, cmd_accept} - {{(VCNT_W - 1) {1'b0}}, vtok_done};
+    if (abort_req) begin
+      vcnt_next = {VCNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vcmd_pend_reg <= 1'b0;
+      cmd_ready <= 1'b0;
+      vcnt_reg <= {VCNT_W{1'b0}};
+      busy <= 1'b0;
+    end else begin
+      vcmd_pend_reg <= vcmd_pend_next;
+      cmd_ready <= !abort_req && !vcmd_pend_next;
+      vcnt_reg <= vcnt_next;
+      busy <= vcnt_next != {VCNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_accept) begin
+      vcmd_job_reg <= cmd_desc[`NH_HDR_JOB];
+      vcmd_op_reg <= cmd_desc[`NH_HDR_OPCODE];
+      vcmd_tag_reg <= cmd_tag;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Metadata pipeline: the configuration and store information of each item,
+  // aligned with the lane registers of stages 1 to 5.
+  // -------------------------------------------------------------------------
+  // VECTOR fault detail: queue slot in bits 11:8, opcode in bits 7:0
+  localparam integer VDET_W = TAG_W + `NH_OP_W;
+  localparam integer META_W = 1 + 1 + 1 + 8 + 1 + 8 + 8 + RPV * WADDR_W + RPV + COLS_W + 1 +
+      `NH_ST_W + 8 + VDET_W;
+
+  reg [`NH_ST_W-1:0] in_status;
+  always @* begin
+    in_status = `NH_ST_OK;
+    if (tile_desc_err) begin
+      in_status = `NH_ST_DESC_ERR;
+    end else if (cmd_poison_reg || tile_poison) begin
+      in_status = `NH_ST_POISON;
+    end
+  end
+
+  wire in_cpl = tile_release && tile_last;
+  wire [META_W-1:0] meta_in = {
+    tile_c_half,
+    tile_int32,
+    tile_out_signed,
+    tile_out_zp,
+    tile_clip_en,
+    tile_clip_lo,
+    tile_clip_hi,
+    in_row_word,
+    in_row_en,
+    tile_cols,
+    in_cpl,
+    in_status,
+    vcmd_job_reg,
+    vcmd_tag_reg,
+    vcmd_op_reg
+  };
+
+  // Item kind per stage register (control, reset): data vector, ARRAY token,
+  // VECTOR token.
+  reg [STAGES:1] kvec_reg;
+  reg [STAGES:1] katok_reg;
+  reg [STAGES:1] kvtok_reg;
+  reg [META_W-1:0] meta_reg[1:STAGES];
+  integer st;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      kvec_reg <= {STAGES{1'b0}};
+      katok_reg <= {STAGES{1'b0}};
+      kvtok_reg <= {STAGES{1'b0}};
+    end else begin
+      kvec_reg <= {kvec_reg[STAGES-1:1], dr_accept};
+      katok_reg <= {katok_reg[STAGES-1:1], atok_inject};
+      kvtok_reg <= {kvtok_reg[STAGES-1:1], vtok_inject};
+    end
+  end
+
+  wire [STAGES:1] stage_valid = kvec_reg | katok_reg | kvtok_reg;
+  wire item_inject = dr_accept || atok_inject || vtok_inject;
+
+  always @(posedge clk) begin
+    if (item_inject) begin
+      meta_reg[1] <= meta_in;
+    end
+    for (st = 2; st <= STAGES; st = st + 1) begin
+      if (stage_valid[st-1]) begin
+        meta_reg[st] <= meta_reg[st-1];
+      end
+    end
+  end
+
+  // Fields of the stage 4 and stage 5 registers
+  wire m4_int32 = meta_reg[4][META_W-2];
+  wire [META_W-1:0] m5 = meta_reg[STAGES];
+  wire [VDET_W-1:0] m5_vdet = m5[0+:VDET_W];
+  wire [7:0] m5_job = m5[VDET_W+:8];
+  wire [`NH_ST_W-1:0] m5_status = m5[VDET_W+8+:`NH_ST_W];
+  wire m5_cpl = m5[VDET_W+8+`NH_ST_W];
+  localparam integer M_COLS = VDET_W + 8 + `NH_ST_W + 1;
+  wire [COLS_W-1:0] m5_cols = m5[M_COLS+:COLS_W];
+  localparam integer M_ROW_EN = M_COLS + COLS_W;
+  wire [RPV-1:0] m5_row_en = m5[M_ROW_EN+:RPV];
+  localparam integer M_ROW_WORD = M_ROW_EN + RPV;
+  wire [RPV*WADDR_W-1:0] m5_row_word = m5[M_ROW_WORD+:RPV*WADDR_W];
+  localparam integer M_CLIP_HI = M_ROW_WORD + RPV * WADDR_W;
+  wire [7:0] m5_clip_hi = m5[M_CLIP_HI+:8];
+  wire [7:0] m5_clip_lo = m5[M_CLIP_HI+8+:8];
+  wire m5_clip_en = m5[M_CLIP_HI+16];
+  wire [7:0] m5_zp = m5[M_CLIP_HI+17+:8];
+  wire m5_signed = m5[M_CLIP_HI+25];
+  wire m5_int32 = m5[M_CLIP_HI+26];
+  wire m5_c_half = m5[M_CLIP_HI+27];
+
+  // -------------------------------------------------------------------------
+  // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
+  // -------------------------------------------------------------------------
+  wire [VEC_LANES*32-1:0] lane_result;
+  genvar ln;
+  generate
+    for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
+      localparam integer COL = ln % ARRAY_COLS;
+      nh_vec_lane u_lane (
+          .clk       (clk),
+          .s1_en     (dr_accept),
+          .s2_en     (kvec_reg[1]),
+          .s3_en     (kvec_reg[2]),
+          .s4_en     (kvec_reg[3]),
+          .s5_en     (kvec_reg[4]),
+          .s1_acc    (dr_data[ln*32+:32]),
+          .s1_bias   (tile_bias[COL*32+:32]),
+          .s1_bias_en(tile_bias_en),
+          .s1_mult   (tile_mult[COL*32+:32]),
+          .s1_shift  (tile_shift[COL*5+:5]),
+          .s1_int32  (tile_int32),
+          .s5_int32  (m4_int32),
+          .s6_int32  (m5_int32),
+          .s6_signed (m5_signed),
+          .s6_zp     (m5_zp),
+          .s6_clip_en(m5_clip_en),
+          .s6_clip_lo(m5_clip_lo),
+          .s6_clip_hi(m5_clip_hi),
+          .s6_result (lane_result[ln*32+:32])
+      );
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Stage 6: results into the output slots; VECTOR tokens complete
+  // -------------------------------------------------------------------------
+  wire st_busy;
+  wire st_progress;
+  wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
+  wire wr_int32 = kvec_reg[STAGES] && m5_int32;
+  assign vtok_done = kvtok_reg[STAGES] && !abort_req;
+
+  nh_vec_store #(
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .SLOTS       (SLOTS)
+  ) u_store (
+      .clk             (clk),
+      .rst             (rst),
+      .abort_req       (abort_req),
+      .wr_valid        (wr_valid && !abort_req),
+      .wr_int32        (wr_int32),
+      .wr_c_half       (m5_c_half),
+      .wr_result       (lane_result),
+      .wr_row_word     (m5_row_word),
+      .wr_row_en       (m5_row_en),
+      .wr_cols         (m5_cols),
+      .wr_cpl          (m5_cpl),
+      .wr_status       (m5_status),
+      .slot_free       (slot_free),
+      .array_cpl_valid (array_cpl_valid),
+      .array_cpl_status(array_cpl_status),
+      .prd_valid       (prd_valid),
+      .prd_addr        (prd_addr),
+      .prd_take        (prd_take),
+      .prd_grant       (prd_grant),
+      .vec_req_valid   (vec_req_valid),
+      .vec_req_ready   (vec_req_ready),
+      .vec_req_write   (vec_req_write),
+      .vec_req_addr    (vec_req_addr),
+      .vec_req_wdata   (vec_req_wdata),
+      .vec_req_wmask   (vec_req_wmask),
+      .st_busy         (st_busy),
+      .st_progress     (st_progress)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_valid <= 1'b0;
+      progress <= 1'b0;
+    end else begin
+      cpl_valid <= vtok_done;
+      progress <= vtok_done;
+    end
+  end
+
+  // The only VECTOR completion status of this release
+  always @(posedge clk) begin
+    if (vtok_done) begin
+      cpl_status <= `NH_ST_NO_ENGINE;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Fault events: parameter poison first; a VECTOR command's descriptor fault
+  // that meets one is held for one cycle (VECTOR tokens are at least two
+  // cycles apart and poison events at least NH_SPAD_RD_LAT cycles apart).
+  // -------------------------------------------------------------------------
+  reg vflt_pend_reg;
+  reg vflt_pend_next;
+  reg [7:0] vflt_job_reg;
+  reg [VDET_W-1:0] vflt_vdet_reg;
+  reg flt_valid_next;
+  reg [`NH_FLT_W-1:0] flt_src_next;
+  reg [7:0] flt_job_next;
+  reg [`NH_FLT_INFO_W-1:0] flt_info_next;
+
+  always @* begin
+    flt_valid_next = 1'b0;
+    flt_src_next = `NH_FLT_DESC;
+    flt_job_next = m5_job;
+    flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, m5_vdet};
+    vflt_pend_next = vflt_pend_reg;
+    if (pflt_valid) begin
+      flt_valid_next = 1'b1;
+      flt_src_next = `NH_FLT_POISON;
+      flt_job_next = pflt_job;
+      flt_info_next = pflt_info;
+      vflt_pend_next = vflt_pend_reg || vtok_done;
+    end else if (vflt_pend_reg) begin
+      flt_valid_next = 1'b1;
+      flt_job_next = vflt_job_reg;
+      flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, vflt_vdet_reg};
+      vflt_pend_next = vtok_done;
+    end else if (vtok_done) begin
+      flt_valid_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flt_valid <= 1'b0;
+      vflt_pend_reg <= 1'b0;
+    end else begin
+      flt_valid <= flt_valid_next;
+      vflt_pend_reg <= vflt_pend_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flt_valid_next) begin
+      flt_src <= flt_src_next;
+      flt_job <= flt_job_next;
+      flt_info <= flt_info_next;
+    end
+    if (vtok_done) begin
+      vflt_job_reg <= m5_job;
+      vflt_vdet_reg <= m5_vdet;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Busy, progress and quiesce
+  // -------------------------------------------------------------------------
+  wire pipe_array = |(kvec_reg | katok_reg);
+  wire pipe_any = |stage_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      array_busy <= 1'b0;
+      array_progress <= 1'b0;
+      quiesced <= 1'b0;
+    end else begin
+      array_busy <= prm_busy || pipe_array || st_busy;
+      array_progress <= dr_accept || st_progress;
+      quiesced <= abort_req && !prm_rd_pending && !prm_busy && !pipe_any && !st_busy &&
+          !vcmd_pend_reg;
+    end
+  end
+
+endmodule
