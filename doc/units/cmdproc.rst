@@ -1,0 +1,397 @@
+Command processor (``rtl/cmdproc``)
+===================================
+
+The command processor fetches descriptors from the two rings, keeps up to
+16 of them in a parity-protected queue, issues them to the engines in order
+per engine and out of order across engines, executes the CTRL opcodes,
+supervises jobs (deadline, completion record, interrupt) and runs the abort
+sequence. Formats and statuses are those of :doc:`../descriptors`; the ports
+are those of :doc:`../interfaces` ("Engine issue ports", "Fault event
+ports", "Command processor memory port", "Register file to command
+processor").
+
+Blocks
+------
+
+=============== ===============================================================
+Module          Function
+=============== ===============================================================
+nh_cmdproc      Top of the unit: input registers, status output registers,
+                instances. One module boundary (lockstep, see below).
+nh_cp_fetch     Ring state (fetch index, consumer index, halted flag, ring
+                state), ring selection, burst calculation, ``cp_rd_*``
+                requests, R beat assembly into a descriptor staging register,
+                queue write stage and burst commit.
+nh_cp_queue     Descriptor storage: 16 x (512 data bits + 16 parity bits),
+                parity generation at write, parity error injection, read
+                multiplexer and parity check for the issue stage.
+nh_cp_decode    Combinational decode of a descriptor in the write stage:
+                issue class, ordering attributes, semaphore fields, static
+                status (DESC_ERR, NO_ENGINE).
+nh_cp_sched     Scoreboard: entry states, dependency matrices, pick,
+                completion stages, retirement, head and tail pointers.
+nh_cp_sem       The 16 counting semaphores.
+nh_cp_issue     Issue stage: parity and job checks, CTRL execution, engine
+                issue registers (``cmd_valid``, ``cmd_desc``, ``cmd_tag``).
+nh_cp_job       Job state, cycle counter, deadline, JOB_END record write
+                (``cp_wr_*``), ``cp_irq_done``, abort sequence and quiesce
+                timer.
+nh_cp_flt       Fault event pending registers and the ``flt_*`` port.
+=============== ===============================================================
+
+Parameters: ``AXI_DATA_W`` (64, 128, 256 or 512) and ``ENG_PRESENT`` (one
+bit per ``NH_ENG_*``, default ``9'h13F``: DMA0..DMA3, ARRAY, VECTOR and CTRL
+present, SELECT and ATTN absent). Both are checked at elaboration (the CTRL
+bit must be set). ``nh_cmdproc`` has a local constant ``FLT_ABORT_WINDOW``
+(8 cycles, see "Fault events").
+
+Data flow::
+
+  cp_rd_data --> [in reg] --> staging --> write stage --+--> nh_cp_queue (data, parity)
+                                          (decode)      +--> nh_cp_sched (state, deps)
+                                                                  |
+                                            pick (oldest ready) <-+
+                                                  |
+                                              s2 regs --> nh_cp_issue --> cmd_* regs --> engines
+                                                                |  \
+                                              CTRL, errors -----+   +--> nh_cp_job (JB, JE)
+  cpl_valid --> [in reg] --> C1 (find entry) --> C2 (complete, semaphores, status)
+                                                          |
+                                                  retire (head) --> RING_CONS
+
+Rings, fetch and wrap
+---------------------
+
+Each ring has a fetch index beside its consumer index (``RING_CONS``). The
+fetch index counts descriptors committed to the queue; the consumer index
+counts retired descriptors. Both wrap at ``RING_SIZE`` (1..65535). A ring is
+eligible for fetch when it is enabled, not halted and its fetch index
+differs from ``RING_PROD``; ``ctrl_enable`` and ``spad_init_done`` gate all
+fetches, and nothing is fetched while an abort runs, after a fatal fault, or
+while a fetch error waits for its abort.
+
+Ring selection: at a job boundary (after reset, after an abort, and after a
+burst that contained a JOB_END) the fetch takes ring 0 if eligible, else
+ring 1. Inside a job it fetches only from the job's ring, so a ring 0 job
+never starts inside a running ring 1 job. The fetch therefore runs ahead of
+execution across a job boundary: the next job's descriptors (possibly from
+the other ring) are prefetched while the current job runs. A ring that is
+disabled or empty in the middle of a job stalls the fetch until software
+adds descriptors or enables it (or until the deadline or an abort).
+
+Burst calculation (one state per step, the fetch is not on the issue path):
+
+#. ``F_PICK``: choose the ring.
+#. ``F_CALC``: pending = ``(PROD - fetch index) mod SIZE``, room to the ring
+   end = ``SIZE - fetch index``, address = ``RING_BASE + 64 * fetch index``.
+#. ``F_LEN``: n = min(4, pending, room to the ring end, descriptors left in
+   the 4 KiB page, free queue entries); ``cp_rd_len = n * 512 / AXI_DATA_W -
+   1``. A burst therefore never passes the ring end (the next burst starts
+   at index 0) and never crosses 4 KiB (``RING_BASE`` is 64-byte aligned).
+#. ``F_REQ``: ``cp_rd_valid`` until ``cp_rd_ready``.
+#. ``F_DATA``: R beats, assembled into the staging register; each complete
+   descriptor is written in the next cycle into queue entry ``tail + k`` as
+   a speculative entry (written, not committed).
+#. ``F_DONE``: one cycle after the last write the burst is committed: if
+   every beat had RRESP OKAY, its entries become valid, the tail advances by
+   the number written and the fetch index advances (wrapping at the ring
+   end). If any beat had another RRESP, nothing is committed (the entries
+   are dropped) and the fetch error is held (ring, burst address) until the
+   abort flush.
+
+A descriptor after a JOB_END in the same burst is not written; it is
+fetched again by a later burst once the ring is selected again. Only one
+read burst is outstanding.
+
+Ring state (``ring_state``): halted after an abort of the ring's job until
+``ring_restart``; running while the enabled ring has pending descriptors
+(``RING_CONS`` differs from ``RING_PROD``), descriptors of the ring are in
+the queue, or the fetch is inside one of the ring's jobs; idle otherwise.
+
+Queue entry format and issue states
+-----------------------------------
+
+========================= ====== ==================================================
+Field                     Bits   Meaning
+========================= ====== ==================================================
+descriptor                512    the 16 words as fetched (nh_cp_queue)
+parity                    16     even parity of each 32-bit word, computed at write
+valid / spec              1 + 1  committed / written by the burst in progress
+picked                    1      selected by the pick stage (issued)
+done                      1      completed (engine completion or local)
+dep_cpl row               16     older entries that must complete first
+dep_iss row               16     older entries of the same engine not yet picked
+eng                       4      issue class (``NH_ENG_*``); CTRL for error entries
+is_jb, is_je, barrier     3      JOB_BEGIN, JOB_END, barrier (FENCE, JOB_BEGIN,
+                                 JOB_END)
+kl_rd, kl_wr, kl_slot     1+1+4  keep-list slot read / write
+attn, ftab                1 + 1  ATTN, FTAB_LOAD
+wait_en/sem, sig_en/sem   10     semaphore fields
+st                        8      static status (OK, DESC_ERR, NO_ENGINE)
+ring, idx                 1 + 16 ring and ring index (fault address)
+========================= ====== ==================================================
+
+Issue states of an entry: free; written (spec); waiting (valid, not
+picked); issued (picked, not done); completed (done, not retired); retired
+(free again). Entries retire from the head in queue order, one per cycle;
+the queue order of one ring is its ring order, so ``RING_CONS`` of the
+descriptor's ring advances by one at each retirement.
+
+Issue classes: DMA0..DMA3 (DMA, by the CHAN field), ARRAY (MATMUL, CONV,
+DWCONV), VECTOR (VEC, FTAB_LOAD), SELECT (SELECT, IMP_CLEAR), ATTN (ATTN),
+CTRL (NOP, JOB_BEGIN, JOB_END, FENCE). A descriptor with a nonzero static
+status is classed CTRL: it never reaches an engine port and completes in the
+issue stage.
+
+Hazard rules
+------------
+
+When an entry is written, its two dependency rows are computed against
+every older entry ``j`` still in the queue (valid or speculative):
+
+* ``dep_cpl[j]`` is set when ``j`` is not completed and
+
+  * ``j`` is a barrier (FENCE, JOB_BEGIN, JOB_END): nothing younger issues
+    before it completes; or
+  * the new entry has the FENCE flag or is a barrier: it waits for every
+    older command; or
+  * the new entry reads keep-list slot ``s`` (KL_EN with DMA, MATMUL, CONV,
+    DWCONV or ATTN) and ``j`` writes ``s`` (KL_EN with SELECT); or
+  * the new entry writes ``s`` and ``j`` reads or writes ``s``; or
+  * the new entry is SELECT or IMP_CLEAR and ``j`` is ATTN (importance
+    tables; IMP_CLEAR is included because clearing the tables races an
+    older attention update in the same way); or
+  * the new entry is VEC and ``j`` is FTAB_LOAD.
+
+* ``dep_iss[j]`` is set when ``j`` has the same issue class and is not yet
+  picked (in order per engine).
+
+A column clears when entry ``j`` completes (``dep_cpl``) or is picked
+(``dep_iss``), including in the cycle the row is written. An entry is ready
+when both rows are empty, its semaphore (if WAIT_EN) is available, its
+engine's issue register is free and, for JOB_BEGIN, the fault event port is
+quiet (see "Fault events"). The rules come only from the opcode and
+KL_SLOT/KL_EN; they are built for SELECT and ATTN although those engines are
+absent in this release.
+
+Issue pipeline and latency
+--------------------------
+
+======== =================================================================
+Cycle    Action
+======== =================================================================
+P        pick: the oldest ready entry from the head (one-hot, rotating from
+         the head); loads the issue stage registers; marks it picked;
+         registers the semaphore decrement
+S2       issue stage: 16:1 read of the entry and its parity, parity check,
+         job check; loads the engine's issue register, or executes CTRL, or
+         completes with an error status
+P+2      ``cmd_valid`` high at the engine
+======== =================================================================
+
+* Write stage to first possible pick: 1 cycle. Pick to ``cmd_valid``: 2
+  cycles.
+* Engine ``cpl_valid`` in cycle c: the input register presents it in c+1,
+  where C1 finds the oldest issued entry of that engine; in c+2 C2 marks it
+  completed, signals its semaphore and clears its dependency column; the
+  dependent entry is picked in c+3 and its ``cmd_valid`` rises in c+5.
+* Last R beat of a burst in cycle c: staging in c+1, queue write in c+2,
+  commit in c+3, first pick of the burst's entries in c+4.
+* CTRL commands complete one cycle after their issue stage, so back-to-back
+  CTRL commands pick every cycle; a command behind a FENCE is picked 3
+  cycles after the FENCE's pick.
+* Semaphore: the decrement is applied one cycle after the pick; the
+  availability seen by the pick already subtracts a pending decrement.
+
+Cycle budget: one pick per cycle is sustained when engines are ready. Each
+engine has one issue register; the pick of engine e needs that register
+empty or handed over in the current cycle and no pick of e in the issue
+stage, so one engine alone takes a command every second cycle, and two or
+more engines interleaved take one command per cycle in total.
+Retirement is one per cycle; the queue write stage takes one descriptor per
+cycle (a 512-bit AXI beat); fetch is limited to one burst of up to four
+descriptors per memory round trip (one read outstanding, by the port's
+specification), and the queue holds 16 entries so that execution does not
+wait for fetch while a job's commands run.
+
+Semaphores
+----------
+
+Sixteen 8-bit counters, cleared when JOB_BEGIN issues and at the abort
+flush. A WAIT_EN command is picked only when its semaphore is available and
+the pick decrements it. A SIG_EN command increments its semaphore when it
+completes (engine completion, or completion in the issue stage, including
+completions with an error status, so that a logged error does not hang the
+job). Up to nine completions per cycle may signal; a count that would pass
+255 saturates, the job status takes DESC_ERR (if still OK) and a DESC fault
+event is raised with the mask of the overflowed semaphores in its info
+field.
+
+CTRL commands and jobs
+----------------------
+
+* Job check at the issue stage: JOB_BEGIN is accepted only with no job
+  active; every other descriptor only inside the job and with JOB equal to
+  the running job's id. Otherwise the descriptor completes with DESC_ERR and
+  a DESC event. A descriptor outside a job does not start or abort anything
+  by itself (there is no job to abort).
+* Static checks (decode): unknown opcode; for CTRL opcodes, nonzero header
+  bits 31:28, IRQ_EN except on JOB_END, any bit of ``w1``, WAIT_EN or SIG_EN
+  on JOB_BEGIN and JOB_END, and every body word the opcode does not define
+  (NOP and FENCE: ``w2``..``w15``; JOB_BEGIN: ``w3``..``w15``; JOB_END:
+  ``w2`` bits 3:0, ``w3`` bits 31:8, ``w4``..``w15``). DESC_ERR. A command
+  for an engine absent from ENG_PRESENT completes with NO_ENGINE and a DESC
+  event. Engine-level field checks belong to the engines.
+* NOP, FENCE: complete in the issue stage (FENCE is a barrier).
+* JOB_BEGIN (a barrier: issues when every older command completed): sets
+  the job active with its id and ring, clears the semaphores, loads the
+  deadline counter with ``w2`` (0: no deadline) and starts the 64-bit cycle
+  counter.
+* JOB_END (a barrier): captures the cycle count (JOB_BEGIN issue to JOB_END
+  issue) and the job status (first nonzero command status in completion
+  order; lowest engine index first within a cycle), waits for the boundary
+  window (below), then writes the 16-byte record (bytes 0..3 job id, 4..7
+  status, 8..15 cycle count, little endian). AXI_DATA_W 64: two beats at
+  the record address, all strobes. 128: one beat. 256 and 512: one beat at
+  the record address rounded down to the beat, with strobes on the 16
+  bytes of the record's lane. It waits for the B response (not OKAY:
+  CPL_WRITE event with the record address) and, after an error, for the
+  event port to be quiet; then it completes: the job ends, the entry
+  retires and advances ``RING_CONS``, and ``cp_irq_done`` pulses when that
+  entry retires if IRQ_EN was set. A JOB_END with a descriptor error inside
+  a job ends the job after the window without a record (status DESC_ERR).
+* Commit point: from the cycle the record write is accepted on ``cp_wr``
+  the job is no longer aborted by the deadline, ``flt_abort`` or
+  ``sw_abort``, so a job with a record in memory is never reported aborted.
+  A software abort that arrives then takes effect after the job ends (an
+  abort without a job: queue flushed, no ring halted). Only a failed record
+  write (CPL_WRITE with abort severity) still aborts the job.
+* Deadline: the down-counter runs while the job is active; reaching zero
+  before the commit point of its JOB_END raises the DEADLINE event and
+  starts the abort.
+
+Abort sequence
+--------------
+
+Causes (taken only in state IDLE; the first three not after the commit
+point of the running job's JOB_END): ``sw_abort`` (SW_ABORT event),
+deadline expiry (DEADLINE event), ``flt_abort`` while a job is active,
+a parity mismatch at issue (the CMDQ_PARITY event is raised by the issue
+stage), a held fetch error once the failed descriptors belong to the running
+job or no job is active (FETCH event, raised when the abort starts), and
+``flt_fatal``. The aborted ring is the running job's ring, taken at the
+flush (a JOB_BEGIN that was in the issue stage when the abort started has
+made its job active by then); without a job it is the ring of the failed
+entry or fetch; a software abort without a job halts no ring.
+
+::
+
+             cause                 drained
+  IDLE -------------> DRAIN -----------------------> FLUSH
+   ^                    |                              | 1 cycle
+   |                    | quiesce timer expiry         v
+   |                    | (QUIESCE event)            GUARD
+   |                    v                              |
+   |                   HALT <------ flt_fatal ---------+
+   |                                                   |
+   +------------- window passed, event port quiet -----+
+
+* DRAIN: ``abort_req`` high (one level to all engines), no pick. The
+  engine issue registers and any request not yet accepted on ``cp_rd`` or
+  ``cp_wr`` are withdrawn in the cycle ``abort_req`` rises (the only case
+  where a valid falls without ready), so no request is offered while
+  ``abort_req`` is high. An accepted read burst is received to its last
+  beat and dropped; an accepted record write waits for its B response.
+  Completions are ignored. DRAIN ends when every present engine has shown
+  ``quiesced`` for 2 cycles, retirement is idle and the own read and write
+  are answered; a request that the DMA accepted but had not yet issued on
+  AR or AW is dropped by the DMA at the abort and never answered, so once
+  every engine (the DMA's ``quiesced`` covers its command processor port)
+  has been quiesced for 8 cycles the own request is given up. The quiesce
+  timer counts from 0; ``quiesce_limit`` 0 disables it.
+* FLUSH: ``abort_req`` low; queue, issue stage, completion stages and
+  semaphores cleared; the job ends without a record; the aborted ring's
+  consumer and fetch indices are set to its producer index and the ring is
+  halted (``RING_CTRL.restart`` returns it to idle); the other ring's fetch
+  index is set to its consumer index, because its prefetched descriptors
+  were flushed; fetch restarts at a job boundary.
+* GUARD: at least ``FLT_ABORT_WINDOW`` cycles (engines drop ``quiesced``
+  and late responses settle before anything new starts), and until the
+  command processor's own fault events have left and the boundary window
+  has passed, so a late ``flt_abort`` answering them cannot abort the next
+  job. The JOB_END sequence and the fetch return to idle at the flush.
+* HALT: after a QUIESCE expiry ``abort_req`` stays high and the command
+  processor stays halted until reset; after ``flt_fatal`` it stays halted
+  with ``abort_req`` low. ``cp_aborting`` stays high in HALT.
+
+Fault events
+------------
+
+============ ================================ =====================================
+Source       Cause                            flt_info
+============ ================================ =====================================
+CMDQ_PARITY  parity mismatch at issue         descriptor address
+DESC         static or job check, NO_ENGINE,  descriptor address; semaphore mask
+             semaphore overflow               for an overflow
+FETCH        RRESP not OKAY in a fetch burst  burst address (AxADDR)
+CPL_WRITE    BRESP not OKAY on the record     record address
+DEADLINE     deadline expiry                  0
+QUIESCE      quiesce timer expiry             bits 7:0 engines not quiesced, bit 8
+                                              read, bit 9 write, bit 10 retirement
+                                              not idle
+SW_ABORT     software abort                   0
+============ ================================ =====================================
+
+The descriptor address is ``RING_BASE + 64 * index``. ``flt_job`` is the
+running job's id, or for a descriptor event outside a job the descriptor's
+JOB field; with no job active the job controller's events carry the last
+job's id. Each source has a pending register and one event leaves per cycle
+in fixed priority (issue stage first; overflow masks merge while pending),
+so no event is lost.
+
+Boundary window: the fault manager answers an abort- or fatal-severity
+event with ``flt_abort``; that pulse carries no job id. The command
+processor therefore starts no job (JOB_BEGIN pick) and ends no job (JOB_END
+completion) until nothing of its own is pending or arriving on the event
+port and ``FLT_ABORT_WINDOW`` (8) cycles passed since its last event, and a
+JOB_END writes its record no earlier than 8 cycles after its issue (covering
+events that engines raise with their completions). The fault manager must
+deliver ``flt_abort`` within 6 cycles of the ``flt_valid`` it answers.
+
+Registered boundary and lockstep
+--------------------------------
+
+``nh_cmdproc`` registers every input before use except ``cmd_ready``,
+``cp_rd_ready`` and ``cp_wr_ready``, which enter the handshake and the pick
+in the same cycle (the interface requires them to come from flops in the
+engines and the DMA). Every output is driven from a flop. ``cpl_valid`` of
+absent engines is ignored and their ``quiesced`` is taken as high. A second
+copy with the same inputs produces the same outputs cycle by cycle.
+
+Neighbour assumptions
+---------------------
+
+* DMA: delivers every R beat and the B response of a ``cp_rd`` or ``cp_wr``
+  request that it issued on AXI, also while ``abort_req`` is high, and
+  holds ``quiesced`` low until they are delivered; a request it accepted
+  but had not issued may be dropped at the abort (see DRAIN).
+* Fault manager: ``flt_abort`` within 6 cycles of the event (boundary
+  window).
+* Engines: a command accepted before ``abort_req`` rose is dropped by the
+  engine during the abort; no command is offered while ``abort_req`` is
+  high.
+
+Verification
+------------
+
+Concurrent assertions are in the checker ``nh_cmdproc_chk`` (engine
+valid/payload stability, no request on any port while ``abort_req`` is
+high, read and write stability, one read and one write outstanding, 4 KiB and alignment of
+requests, record length, ``abort_req`` falls only after every present
+engine was quiesced and with no own transaction outstanding, fault sources,
+one-hot pick, picks and completions only of valid entries, writes only to
+free entries, exclusive local completion ports). The unit tests are
+written from this page and :doc:`../descriptors`; none is committed yet.
+Lint: Verilator ``-Wall`` and slang are clean for AXI_DATA_W 64, 128, 256
+and 512 and ENG_PRESENT ``9'h13F`` and ``9'h1FF``. No synthesis or timing
+run has been made for this unit.

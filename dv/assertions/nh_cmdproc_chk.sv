@@ -1,0 +1,191 @@
+// nh_cmdproc_chk: concurrent assertions of the command processor, bound to
+// nh_cmdproc. Engine issue ports, memory port (one read and one write
+// outstanding, 4 KiB rule, record write shape), abort_req protocol, fault
+// event sources, and the scoreboard's one-hot picks, queue occupancy and
+// completion ports. A valid may fall without ready only in the cycle
+// abort_req rises (the abort cancels a pending request); no request is
+// offered while abort_req is high.
+`include "nh_defs.vh"
+
+module nh_cmdproc_chk #(
+    parameter integer AXI_DATA_W = 256,
+    parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
+) (
+    input logic                                   clk,
+    input logic                                   rst,
+    // Engine issue ports
+    input logic [                `NH_ENG_NUM-2:0] cmd_valid,
+    input logic [                `NH_ENG_NUM-2:0] cmd_ready,
+    input logic [(`NH_ENG_NUM-1)*`NH_DESC_W-1:0] cmd_desc,
+    input logic [            (`NH_ENG_NUM-1)*4-1:0] cmd_tag,
+    input logic                                   abort_req,
+    input logic [                `NH_ENG_NUM-2:0] quiesced,
+    // Memory port
+    input logic                                   cp_rd_valid,
+    input logic                                   cp_rd_ready,
+    input logic [             `NH_AXI_ADDR_W-1:0] cp_rd_addr,
+    input logic [                            7:0] cp_rd_len,
+    input logic                                   cp_rd_data_valid,
+    input logic                                   cp_rd_data_last,
+    input logic                                   cp_wr_valid,
+    input logic                                   cp_wr_ready,
+    input logic [             `NH_AXI_ADDR_W-1:0] cp_wr_addr,
+    input logic [                            7:0] cp_wr_len,
+    input logic                                   cp_wr_resp_valid,
+    // Fault event port and status
+    input logic                                   flt_valid,
+    input logic [                  `NH_FLT_W-1:0] flt_src,
+    input logic                                   cp_aborting,
+    input logic                                   cp_irq_done,
+    // Scoreboard internals
+    input logic [                           15:0] pick_oh,
+    input logic [                           15:0] cpl_oh,
+    input logic                                   wr_valid,
+    input logic [                           15:0] q_valid,
+    input logic [                           15:0] q_spec,
+    input logic [                            3:0] wr_slot,
+    input logic [                            4:0] q_room,
+    input logic                                   lcpl_valid,
+    input logic                                   jcpl_valid,
+    input logic                                   flush
+);
+
+  localparam integer NE = `NH_ENG_NUM - 1;
+  localparam integer DW = `NH_DESC_W;
+  localparam integer BYTES = AXI_DATA_W / 8;
+
+  // The properties hold from the first reset on: before it, the design
+  // holds random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !reset_seen);
+
+  // -------------------------------------------------------------------
+  // Engine issue ports: valid and payload stable until ready, withdrawn
+  // only by an abort; no command offered while abort_req is held.
+  // -------------------------------------------------------------------
+  genvar e;
+  generate
+    for (e = 0; e < NE; e = e + 1) begin : g_eng
+      a_cmd_stable :
+      assert property ((cmd_valid[e] && !cmd_ready[e]) |=> (abort_req || (cmd_valid[e] && $stable(
+          cmd_desc[e*DW+:DW]
+      ) && $stable(
+          cmd_tag[e*4+:4]
+      ))));
+      a_cmd_abort :
+      assert property (abort_req |-> !cmd_valid[e]);
+      if (!ENG_PRESENT[e]) begin : g_absent
+        a_cmd_absent :
+        assert property (!cmd_valid[e]);
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------
+  // Memory port
+  // -------------------------------------------------------------------
+  a_rd_stable :
+  assert property ((cp_rd_valid && !cp_rd_ready) |=> (abort_req || (cp_rd_valid && $stable(
+      cp_rd_addr
+  ) && $stable(
+      cp_rd_len
+  ))));
+  a_wr_stable :
+  assert property ((cp_wr_valid && !cp_wr_ready) |=> (abort_req || (cp_wr_valid && $stable(
+      cp_wr_addr
+  ) && $stable(
+      cp_wr_len
+  ))));
+  a_rd_abort :
+  assert property (abort_req |-> !cp_rd_valid);
+  a_wr_abort :
+  assert property (abort_req |-> !cp_wr_valid);
+  a_rd_4k :
+  assert property (cp_rd_valid |->
+      (int'(cp_rd_addr[11:0]) + (int'(cp_rd_len) + 1) * BYTES) <= 4096);
+  a_rd_align :
+  assert property (cp_rd_valid |-> cp_rd_addr[$clog2(BYTES)-1:0] == '0);
+  a_wr_align :
+  assert property (cp_wr_valid |-> cp_wr_addr[$clog2(BYTES)-1:0] == '0);
+  a_wr_len :
+  assert property (cp_wr_valid |-> cp_wr_len == ((AXI_DATA_W == 64) ? 8'd1 : 8'd0));
+
+  // At most one read and one write outstanding
+  logic rd_out;
+  logic wr_out;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_out <= 1'b0;
+      wr_out <= 1'b0;
+    end else begin
+      // An abort ends with every engine quiesced, the DMA's command
+      // processor port included: nothing is outstanding after it.
+      if (cp_rd_valid && cp_rd_ready) rd_out <= 1'b1;
+      else if ((cp_rd_data_valid && cp_rd_data_last) || $fell(abort_req)) rd_out <= 1'b0;
+      if (cp_wr_valid && cp_wr_ready) wr_out <= 1'b1;
+      else if (cp_wr_resp_valid || $fell(abort_req)) wr_out <= 1'b0;
+    end
+  end
+  a_rd_one :
+  assert property (rd_out |-> !cp_rd_valid);
+  a_wr_one :
+  assert property (wr_out |-> !cp_wr_valid);
+
+  // -------------------------------------------------------------------
+  // Abort: abort_req falls only after every present engine was quiesced.
+  // -------------------------------------------------------------------
+  wire all_q = &(quiesced | ~ENG_PRESENT[NE-1:0]);
+  a_abort_fall :
+  assert property ($fell(abort_req) |-> $past(all_q, 2));
+  a_abort_status :
+  assert property (abort_req |-> ##1 cp_aborting);
+
+  // -------------------------------------------------------------------
+  // Fault events: only the command processor's sources
+  // -------------------------------------------------------------------
+  a_flt_src :
+  assert property (flt_valid |-> (flt_src == `NH_FLT_CMDQ_PARITY || flt_src == `NH_FLT_DESC ||
+      flt_src == `NH_FLT_FETCH || flt_src == `NH_FLT_CPL_WRITE ||
+      flt_src == `NH_FLT_DEADLINE || flt_src == `NH_FLT_QUIESCE ||
+      flt_src == `NH_FLT_SW_ABORT));
+
+  // -------------------------------------------------------------------
+  // Scoreboard
+  // -------------------------------------------------------------------
+  a_pick_onehot :
+  assert property ($onehot0(pick_oh));
+  a_pick_valid :
+  assert property ((pick_oh & ~q_valid) == 16'd0);
+  a_cpl_valid :
+  assert property ((cpl_oh & ~q_valid) == 16'd0);
+  a_wr_free :
+  assert property (wr_valid |-> !q_valid[wr_slot] && !q_spec[wr_slot]);
+  a_room :
+  assert property (q_room <= 5'd16);
+  a_local_cpl :
+  assert property (!(lcpl_valid && jcpl_valid));
+  a_flush_idle :
+  assert property (flush |-> !cp_rd_valid && !cp_wr_valid);
+
+  // Coverage of the main scenarios
+  c_abort :
+  cover property ($fell(abort_req));
+  c_irq :
+  cover property (cp_irq_done);
+  c_two_cpl :
+  cover property ($countones(cpl_oh) >= 2);
+
+endmodule

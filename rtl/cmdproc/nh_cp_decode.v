@@ -1,0 +1,112 @@
+// nh_cp_decode: descriptor decode of the command processor.
+// Combinational. Maps a 64-byte descriptor to its issue class (NH_ENG_*),
+// its ordering attributes (barrier, fence flag, keep-list slot use, table
+// hazards), its semaphore fields and its static status: DESC_ERR for an
+// unknown opcode or a nonzero reserved field of a CTRL opcode, NO_ENGINE
+// for a command whose engine is absent from ENG_PRESENT. A command with a
+// nonzero static status is classed CTRL: it never reaches an engine port.
+// Latency: 0 cycles (used in the queue write stage). No handshake.
+`include "nh_defs.vh"
+
+module nh_cp_decode #(
+    parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
+) (
+    // Descriptor
+    input  wire [`NH_DESC_W-1:0] desc,
+    // Issue class and ordering attributes
+    output reg  [  `NH_ENG_W-1:0] eng,
+    output wire                   is_jb,
+    output wire                   is_je,
+    output wire                   barrier,
+    output wire                   fence,
+    output wire                   kl_rd,
+    output wire                   kl_wr,
+    output wire [            3:0] kl_slot,
+    output wire                   is_attn,
+    output wire                   is_selcls,
+    output wire                   is_vec,
+    output wire                   is_ftab,
+    // Semaphores
+    output wire                   wait_en,
+    output wire [            3:0] wait_sem,
+    output wire                   sig_en,
+    output wire [            3:0] sig_sem,
+    // Static completion status (NH_ST_OK, NH_ST_DESC_ERR, NH_ST_NO_ENGINE)
+    output reg  [   `NH_ST_W-1:0] st_static
+);
+
+  wire [31:0] w0 = desc[`NH_DW(0)];
+  wire [31:0] w1 = desc[`NH_DW(1)];
+  wire [31:0] w2 = desc[`NH_DW(2)];
+  wire [31:0] w3 = desc[`NH_DW(3)];
+  wire [`NH_OP_W-1:0] opcode = w0[`NH_HDR_OPCODE];
+
+  wire op_nop = (opcode == `NH_OP_NOP);
+  wire op_fence = (opcode == `NH_OP_FENCE);
+  wire op_dma = (opcode == `NH_OP_DMA);
+  wire op_array = (opcode == `NH_OP_MATMUL) | (opcode == `NH_OP_CONV) |
+      (opcode == `NH_OP_DWCONV);
+  wire op_sel = (opcode == `NH_OP_SELECT);
+  wire op_impclr = (opcode == `NH_OP_IMP_CLEAR);
+  wire op_ctrl = op_nop | is_jb | is_je | op_fence;
+  wire op_known = op_ctrl | op_dma | op_array | is_vec | is_ftab | op_sel | op_impclr | is_attn;
+
+  assign is_jb = (opcode == `NH_OP_JOB_BEGIN);
+  assign is_je = (opcode == `NH_OP_JOB_END);
+  assign is_vec = (opcode == `NH_OP_VEC);
+  assign is_ftab = (opcode == `NH_OP_FTAB_LOAD);
+  assign is_attn = (opcode == `NH_OP_ATTN);
+  assign is_selcls = op_sel | op_impclr;
+
+  // Engine of a known non-CTRL opcode (the DMA channel comes from CHAN).
+  reg [`NH_ENG_W-1:0] eng_op;
+  always @* begin
+    eng_op = `NH_ENG_CTRL;
+    if (op_dma) eng_op = `NH_ENG_DMA0 + {2'b00, w2[`NH_DMA_CHAN]};
+    else if (op_array) eng_op = `NH_ENG_ARRAY;
+    else if (is_vec | is_ftab) eng_op = `NH_ENG_VECTOR;
+    else if (is_selcls) eng_op = `NH_ENG_SELECT;
+    else if (is_attn) eng_op = `NH_ENG_ATTN;
+  end
+
+  wire eng_absent = ~ENG_PRESENT[eng_op];
+
+  // Reserved fields of CTRL opcodes: header bits 31:28, IRQ_EN except on
+  // JOB_END, all of w1 (no keep-list slot), semaphore fields of the job
+  // markers, and every body word the opcode does not define.
+  wire rsvd_hdr = (|w0[31:28]) | (w0[`NH_HDR_IRQ_EN] & ~is_je) | (|w1) |
+      ((is_jb | is_je) & (w0[`NH_HDR_WAIT_EN] | w0[`NH_HDR_SIG_EN]));
+  wire rsvd_w4up = |desc[`NH_DESC_W-1:4*32];
+  wire rsvd_body = ((op_nop | op_fence) & ((|w2) | (|w3) | rsvd_w4up)) |
+      (is_jb & ((|w3) | rsvd_w4up)) |
+      (is_je & ((|w2[3:0]) | (|w3[31:8]) | rsvd_w4up));
+  wire ctrl_rsvd = op_ctrl & (rsvd_hdr | rsvd_body);
+
+  always @* begin
+    st_static = `NH_ST_OK;
+    if (~op_known | ctrl_rsvd) st_static = `NH_ST_DESC_ERR;
+    else if (~op_ctrl & eng_absent) st_static = `NH_ST_NO_ENGINE;
+  end
+
+  always @* begin
+    eng = eng_op;
+    if (st_static != `NH_ST_OK) eng = `NH_ENG_CTRL;
+  end
+
+  assign barrier = op_fence | is_jb | is_je;
+  assign fence = barrier | w0[`NH_HDR_FENCE];
+  // Keep-list slot readers are gather (DMA), the array commands and
+  // attention; the select writes the slot.
+  assign kl_wr = w1[`NH_HDR_KL_EN] & op_sel;
+  assign kl_rd = w1[`NH_HDR_KL_EN] & (op_dma | op_array | is_attn);
+  assign kl_slot = w1[`NH_HDR_KL_SLOT];
+
+  // The job id is checked at issue against the running job.
+  wire unused_job = ^w0[`NH_HDR_JOB];
+
+  assign wait_en = w0[`NH_HDR_WAIT_EN];
+  assign wait_sem = w0[`NH_HDR_WAIT_SEM];
+  assign sig_en = w0[`NH_HDR_SIG_EN];
+  assign sig_sem = w0[`NH_HDR_SIG_SEM];
+
+endmodule

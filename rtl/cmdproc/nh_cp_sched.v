@@ -1,0 +1,470 @@
+// nh_cp_sched: scoreboard of the 16-entry command queue.
+// Per entry: issue state (written, committed, picked, completed), decoded
+// attributes and two dependency rows. dep_cpl[i][j]: entry i waits until
+// the older entry j completes (barriers, FENCE flag, keep-list slots,
+// SELECT after ATTN, VEC after FTAB_LOAD); dep_iss[i][j]: entry i waits
+// until the older entry j of the same engine is picked (in order per
+// engine). Rows are built in the write stage and columns clear on pick and
+// completion, so no search over older entries happens at pick time.
+// Pick (1 cycle): the oldest ready entry from the head is picked when its
+// engine's issue register is free, its semaphore (if any) is above zero and
+// its rows are empty; it loads the issue stage registers (s2_*), and the
+// semaphore is decremented. Completions: engine cpl pulses (registered at
+// the unit input) find the oldest picked entry of their engine (C1) and
+// mark it completed with its semaphore signal (C2); local completions
+// (CTRL, errors, JOB_END) enter at C2. The head retires one completed entry
+// per cycle in queue order. Latency: write to pick 1 cycle; pick to engine
+// cmd_valid 2 cycles; engine cpl to dependent pick 3 cycles.
+`include "nh_defs.vh"
+
+module nh_cp_sched #(
+    parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+    // Queue write stage (from the fetch)
+    input  wire                         wr_valid,
+    input  wire [                  1:0] wr_k,
+    input  wire [       `NH_DESC_W-1:0] wr_desc,
+    input  wire                         wr_ring,
+    input  wire [                 15:0] wr_idx,
+    input  wire                         commit_valid,
+    input  wire                         commit_ok,
+    input  wire [                  2:0] commit_n,
+    output wire [                  3:0] wr_slot,
+    // Queue status
+    output wire [                  4:0] q_room,
+    output wire                         q_empty,
+    output wire                         jobend_pending,
+    output wire                         retire_idle,
+    // Retirement
+    output wire                         retire_valid,
+    output wire                         retire_ring,
+    output wire [                  3:0] retire_slot,
+    // Pick control
+    input  wire                         issue_en,
+    input  wire                         boundary_ok,
+    input  wire [      `NH_ENG_NUM-1:0] eng_free,
+    input  wire                         flush,
+    input  wire                         aborting,
+    // Issue stage registers
+    output wire                         s2_valid,
+    output wire [                  3:0] s2_slot,
+    output wire [        `NH_ENG_W-1:0] s2_eng,
+    output wire [         `NH_ST_W-1:0] s2_st,
+    output wire                         s2_is_jb,
+    output wire                         s2_is_je,
+    output wire                         s2_ring,
+    output wire [                 15:0] s2_idx,
+    // Engine completions (registered at the unit input)
+    input  wire [    `NH_ENG_NUM-2:0] cpl_valid,
+    input  wire [(`NH_ENG_NUM-1)*8-1:0] cpl_status,
+    // Local completions: issue stage and JOB_END (never in the same cycle)
+    input  wire                         lcpl_valid,
+    input  wire [                  3:0] lcpl_slot,
+    input  wire [         `NH_ST_W-1:0] lcpl_status,
+    input  wire                         jcpl_valid,
+    input  wire [                  3:0] jcpl_slot,
+    input  wire [         `NH_ST_W-1:0] jcpl_status,
+    // Semaphores
+    input  wire                         sem_clear,
+    output wire                         ovf_valid,
+    output wire [                 15:0] ovf_mask,
+    // Job status: first nonzero command status of this cycle
+    output wire                         st_valid,
+    output wire [         `NH_ST_W-1:0] st_code
+);
+
+  localparam integer N = 16;  // queue entries
+  localparam integer NE = `NH_ENG_NUM - 1;  // engines with an issue port
+  localparam integer NP = NE + 1;  // completion ports: engines + local
+
+  // ---------------------------------------------------------------------
+  // Decode of the descriptor in the write stage
+  // ---------------------------------------------------------------------
+  wire [`NH_ENG_W-1:0] d_eng;
+  wire d_is_jb;
+  wire d_is_je;
+  wire d_barrier;
+  wire d_fence;
+  wire d_kl_rd;
+  wire d_kl_wr;
+  wire [3:0] d_kl_slot;
+  wire d_attn;
+  wire d_selcls;
+  wire d_vec;
+  wire d_ftab;
+  wire d_wait_en;
+  wire [3:0] d_wait_sem;
+  wire d_sig_en;
+  wire [3:0] d_sig_sem;
+  wire [`NH_ST_W-1:0] d_st;
+
+  nh_cp_decode #(
+      .ENG_PRESENT(ENG_PRESENT)
+  ) u_decode (
+      .desc     (wr_desc),
+      .eng      (d_eng),
+      .is_jb    (d_is_jb),
+      .is_je    (d_is_je),
+      .barrier  (d_barrier),
+      .fence    (d_fence),
+      .kl_rd    (d_kl_rd),
+      .kl_wr    (d_kl_wr),
+      .kl_slot  (d_kl_slot),
+      .is_attn  (d_attn),
+      .is_selcls(d_selcls),
+      .is_vec   (d_vec),
+      .is_ftab  (d_ftab),
+      .wait_en  (d_wait_en),
+      .wait_sem (d_wait_sem),
+      .sig_en   (d_sig_en),
+      .sig_sem  (d_sig_sem),
+      .st_static(d_st)
+  );
+
+  // ---------------------------------------------------------------------
+  // Entry state and attributes
+  // ---------------------------------------------------------------------
+  reg [4:0] head_reg;
+  reg [4:0] head_next;
+  reg [4:0] tail_reg;
+  reg [4:0] tail_next;
+  reg [N-1:0] valid_reg;  // committed
+  reg [N-1:0] valid_next;
+  reg [N-1:0] spec_reg;  // written by the current burst, not committed
+  reg [N-1:0] spec_next;
+  reg [N-1:0] picked_reg;
+  reg [N-1:0] picked_next;
+  reg [N-1:0] done_reg;
+  reg [N-1:0] done_next;
+  reg [N-1:0] dep_cpl_reg[0:N-1];
+  reg [N-1:0] dep_iss_reg[0:N-1];
+  // Attributes (datapath, written with the entry)
+  reg [`NH_ENG_W-1:0] m_eng[0:N-1];
+  reg [N-1:0] m_is_jb;
+  reg [N-1:0] m_is_je;
+  reg [N-1:0] m_barrier;
+  reg [N-1:0] m_kl_rd;
+  reg [N-1:0] m_kl_wr;
+  reg [3:0] m_kl_slot[0:N-1];
+  reg [N-1:0] m_attn;
+  reg [N-1:0] m_ftab;
+  reg [N-1:0] m_wait_en;
+  reg [3:0] m_wait_sem[0:N-1];
+  reg [N-1:0] m_sig_en;
+  reg [3:0] m_sig_sem[0:N-1];
+  reg [`NH_ST_W-1:0] m_st[0:N-1];
+  reg [N-1:0] m_ring;
+  reg [15:0] m_idx[0:N-1];
+
+  wire [3:0] head_slot = head_reg[3:0];
+  assign wr_slot = tail_reg[3:0] + {2'b00, wr_k};
+  wire [N-1:0] wr_oh = {{(N - 1) {1'b0}}, wr_valid} << wr_slot;
+
+  // Column clears of this cycle: entries picked and entries completed.
+  wire [N-1:0] pick_oh;
+  wire [N-1:0] cpl_oh;
+
+  // ---------------------------------------------------------------------
+  // Dependency rows of the entry being written
+  // ---------------------------------------------------------------------
+  reg [N-1:0] new_dep_cpl;
+  reg [N-1:0] new_dep_iss;
+  integer j;
+  always @* begin
+    for (j = 0; j < N; j = j + 1) begin
+      new_dep_cpl[j] = (valid_reg[j] | spec_reg[j]) & ~done_reg[j] & ~cpl_oh[j] & (
+          m_barrier[j] | d_fence |
+          (d_kl_rd & m_kl_wr[j] & (m_kl_slot[j] == d_kl_slot)) |
+          (d_kl_wr & (m_kl_rd[j] | m_kl_wr[j]) & (m_kl_slot[j] == d_kl_slot)) |
+          (d_selcls & m_attn[j]) | (d_vec & m_ftab[j]));
+      new_dep_iss[j] = (valid_reg[j] | spec_reg[j]) & ~picked_reg[j] & ~pick_oh[j] &
+          (m_eng[j] == d_eng);
+    end
+  end
+
+  // Rows: the written row is loaded, every row loses the cleared columns.
+  genvar gi;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_rows
+      always @(posedge clk) begin
+        if (wr_oh[gi]) begin
+          dep_cpl_reg[gi] <= new_dep_cpl;
+          dep_iss_reg[gi] <= new_dep_iss;
+        end else begin
+          dep_cpl_reg[gi] <= dep_cpl_reg[gi] & ~cpl_oh;
+          dep_iss_reg[gi] <= dep_iss_reg[gi] & ~pick_oh;
+        end
+      end
+      always @(posedge clk) begin
+        if (wr_oh[gi]) begin
+          m_eng[gi] <= d_eng;
+          m_is_jb[gi] <= d_is_jb;
+          m_is_je[gi] <= d_is_je;
+          m_barrier[gi] <= d_barrier;
+          m_kl_rd[gi] <= d_kl_rd;
+          m_kl_wr[gi] <= d_kl_wr;
+          m_kl_slot[gi] <= d_kl_slot;
+          m_attn[gi] <= d_attn;
+          m_ftab[gi] <= d_ftab;
+          m_wait_en[gi] <= d_wait_en;
+          m_wait_sem[gi] <= d_wait_sem;
+          m_sig_en[gi] <= d_sig_en;
+          m_sig_sem[gi] <= d_sig_sem;
+          m_st[gi] <= d_st;
+          m_ring[gi] <= wr_ring;
+          m_idx[gi] <= wr_idx;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Pick: oldest ready entry from the head
+  // ---------------------------------------------------------------------
+  wire [N-1:0] sem_nz;
+  reg [N-1:0] ready;
+  integer i;
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      ready[i] = issue_en & valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
+          ~(|dep_cpl_reg[i]) & ~(|dep_iss_reg[i]) &
+          (~m_wait_en[i] | sem_nz[m_wait_sem[i]]) & eng_free[m_eng[i]] &
+          (~m_is_jb[i] | boundary_ok);
+    end
+  end
+
+  // First set bit at or after the head, cyclically (one-hot).
+  function automatic [N-1:0] oldest;
+    input [N-1:0] req;
+    input [3:0] hd;
+    reg [N-1:0] hi;
+    reg [N-1:0] sel;
+    begin
+      hi = req & ~((16'd1 << hd) - 16'd1);
+      sel = (|hi) ? hi : req;
+      oldest = sel & (~sel + 16'd1);
+    end
+  endfunction
+
+  function automatic [3:0] enc16;
+    input [N-1:0] oh;
+    integer b;
+    begin
+      enc16 = 4'd0;
+      for (b = 0; b < N; b = b + 1) if (oh[b]) enc16 = enc16 | b[3:0];
+    end
+  endfunction
+
+  assign pick_oh = oldest(ready, head_slot);
+  wire pick_any = |pick_oh;
+  wire [3:0] pick_slot = enc16(pick_oh);
+
+  // Issue stage registers
+  reg s2_valid_reg;
+  reg [3:0] s2_slot_reg;
+  reg [`NH_ENG_W-1:0] s2_eng_reg;
+  reg [`NH_ST_W-1:0] s2_st_reg;
+  reg s2_is_jb_reg;
+  reg s2_is_je_reg;
+  reg s2_ring_reg;
+  reg [15:0] s2_idx_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) s2_valid_reg <= 1'b0;
+    else s2_valid_reg <= pick_any;
+  end
+
+  always @(posedge clk) begin
+    if (pick_any) begin
+      s2_slot_reg <= pick_slot;
+      s2_eng_reg <= m_eng[pick_slot];
+      s2_st_reg <= m_st[pick_slot];
+      s2_is_jb_reg <= m_is_jb[pick_slot];
+      s2_is_je_reg <= m_is_je[pick_slot];
+      s2_ring_reg <= m_ring[pick_slot];
+      s2_idx_reg <= m_idx[pick_slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Completions: C1 finds the entry, C2 applies it
+  // ---------------------------------------------------------------------
+  reg [N-1:0] c2_oh_reg[0:NE-1];
+  reg [NE-1:0] c2_vld_reg;
+  reg [`NH_ST_W-1:0] c2_st_reg[0:NE-1];
+  reg [N-1:0] c2_pend;
+
+  integer e;
+  always @* begin
+    c2_pend = {N{1'b0}};
+    for (e = 0; e < NE; e = e + 1) if (c2_vld_reg[e]) c2_pend = c2_pend | c2_oh_reg[e];
+  end
+
+  generate
+    for (gi = 0; gi < NE; gi = gi + 1) begin : g_c1
+      reg [N-1:0] cand;
+      integer q;
+      always @* begin
+        for (q = 0; q < N; q = q + 1)
+        cand[q] = picked_reg[q] & ~done_reg[q] & ~c2_pend[q] & (m_eng[q] == gi);
+      end
+      always @(posedge clk) begin
+        if (rst || flush) c2_vld_reg[gi] <= 1'b0;
+        else c2_vld_reg[gi] <= cpl_valid[gi] & ~aborting;
+      end
+      always @(posedge clk) begin
+        if (cpl_valid[gi]) begin
+          c2_oh_reg[gi] <= oldest(cand, head_slot);
+          c2_st_reg[gi] <= cpl_status[gi*8+:8];
+        end
+      end
+    end
+  endgenerate
+
+  // C2 ports: NE engines and one local port
+  wire loc_vld = (lcpl_valid | jcpl_valid) & ~aborting;
+  wire [3:0] loc_slot = lcpl_valid ? lcpl_slot : jcpl_slot;
+  wire [`NH_ST_W-1:0] loc_st = lcpl_valid ? lcpl_status : jcpl_status;
+  wire [N-1:0] loc_oh = {{(N - 1) {1'b0}}, loc_vld} << loc_slot;
+
+  reg [N-1:0] p_oh[0:NP-1];
+  reg [NP-1:0] p_vld;
+  reg [`NH_ST_W-1:0] p_st[0:NP-1];
+  reg [NP-1:0] p_sig_en;
+  reg [4*NP-1:0] p_sig_sem;
+  reg [N-1:0] cpl_oh_r;
+  integer p;
+  integer ii;
+  always @* begin
+    for (p = 0; p < NE; p = p + 1) begin
+      p_oh[p] = c2_oh_reg[p];
+      p_vld[p] = c2_vld_reg[p] & ~aborting & (|c2_oh_reg[p]);
+      p_st[p] = c2_st_reg[p];
+    end
+    p_oh[NE] = loc_oh;
+    p_vld[NE] = loc_vld;
+    p_st[NE] = loc_st;
+    cpl_oh_r = {N{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      p_sig_en[p] = 1'b0;
+      p_sig_sem[4*p+:4] = 4'd0;
+      for (ii = 0; ii < N; ii = ii + 1) begin
+        if (p_oh[p][ii]) begin
+          p_sig_en[p] = p_sig_en[p] | m_sig_en[ii];
+          p_sig_sem[4*p+:4] = p_sig_sem[4*p+:4] | m_sig_sem[ii];
+        end
+      end
+      p_sig_en[p] = p_sig_en[p] & p_vld[p];
+      if (p_vld[p]) cpl_oh_r = cpl_oh_r | p_oh[p];
+    end
+  end
+  assign cpl_oh = cpl_oh_r;
+
+  // First nonzero status of this cycle (lowest port first)
+  reg st_vld_r;
+  reg [`NH_ST_W-1:0] st_code_r;
+  integer ps;
+  always @* begin
+    st_vld_r = 1'b0;
+    st_code_r = `NH_ST_OK;
+    for (ps = NP - 1; ps >= 0; ps = ps - 1) begin
+      if (p_vld[ps] && p_st[ps] != `NH_ST_OK) begin
+        st_vld_r = 1'b1;
+        st_code_r = p_st[ps];
+      end
+    end
+    if (ovf_valid && !st_vld_r) begin
+      st_vld_r = 1'b1;
+      st_code_r = `NH_ST_DESC_ERR;
+    end
+  end
+  assign st_valid = st_vld_r;
+  assign st_code = st_code_r;
+
+  // ---------------------------------------------------------------------
+  // Semaphores
+  // ---------------------------------------------------------------------
+  nh_cp_sem #(
+      .PORTS(NP)
+  ) u_sem (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (sem_clear | flush),
+      .dec_valid(pick_any & m_wait_en[pick_slot]),
+      .dec_sem  (m_wait_sem[pick_slot]),
+      .inc_valid(p_sig_en),
+      .inc_sem  (p_sig_sem),
+      .nz       (sem_nz),
+      .ovf_valid(ovf_valid),
+      .ovf_mask (ovf_mask)
+  );
+
+  // ---------------------------------------------------------------------
+  // Retirement, commit, pointers
+  // ---------------------------------------------------------------------
+  wire head_done = valid_reg[head_slot] & done_reg[head_slot];
+  wire [N-1:0] ret_oh = {{(N - 1) {1'b0}}, head_done} << head_slot;
+
+  always @* begin
+    valid_next = valid_reg & ~ret_oh;
+    spec_next = spec_reg | wr_oh;
+    picked_next = (picked_reg | pick_oh) & ~ret_oh & ~wr_oh;
+    done_next = (done_reg | cpl_oh) & ~ret_oh & ~wr_oh;
+    head_next = head_reg + {4'd0, head_done};
+    tail_next = tail_reg;
+    if (commit_valid) begin
+      if (commit_ok) begin
+        valid_next = valid_next | spec_reg | wr_oh;
+        tail_next = tail_reg + {2'b00, commit_n};
+      end
+      spec_next = {N{1'b0}};
+    end
+    if (flush) begin
+      valid_next = {N{1'b0}};
+      spec_next = {N{1'b0}};
+      picked_next = {N{1'b0}};
+      done_next = {N{1'b0}};
+      head_next = 5'd0;
+      tail_next = 5'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= 5'd0;
+      tail_reg <= 5'd0;
+      valid_reg <= {N{1'b0}};
+      spec_reg <= {N{1'b0}};
+      picked_reg <= {N{1'b0}};
+      done_reg <= {N{1'b0}};
+    end else begin
+      head_reg <= head_next;
+      tail_reg <= tail_next;
+      valid_reg <= valid_next;
+      spec_reg <= spec_next;
+      picked_reg <= picked_next;
+      done_reg <= done_next;
+    end
+  end
+
+  wire [4:0] q_count = tail_reg - head_reg;
+  assign q_room = 5'd16 - q_count;
+  assign q_empty = (q_count == 5'd0) && (spec_reg == {N{1'b0}});
+  assign jobend_pending = |(valid_reg & m_is_je & ~done_reg);
+  assign retire_idle = ~head_done;
+  assign retire_valid = head_done;
+  assign retire_ring = m_ring[head_slot];
+  assign retire_slot = head_slot;
+
+  assign s2_valid = s2_valid_reg;
+  assign s2_slot = s2_slot_reg;
+  assign s2_eng = s2_eng_reg;
+  assign s2_st = s2_st_reg;
+  assign s2_is_jb = s2_is_jb_reg;
+  assign s2_is_je = s2_is_je_reg;
+  assign s2_ring = s2_ring_reg;
+  assign s2_idx = s2_idx_reg;
+
+endmodule
