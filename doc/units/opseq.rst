@@ -1,0 +1,438 @@
+Operand sequencer (``rtl/opseq``)
+=================================
+
+The operand sequencer is the ARRAY engine's issue port. It accepts MATMUL,
+CONV and DWCONV descriptors (:doc:`../descriptors`, "ARRAY"), checks them,
+walks the output tiles and the k-steps of each tile, fetches the A and B
+operands through the OPA and OPB scratchpad lanes, subtracts the zero points
+and skews the operands into the MAC array (:doc:`array`). It pushes one tile
+information entry per tile to the vector unit and holds one credit per
+accumulator bank (:doc:`accum`). The command's completion is issued by the
+vector unit (:doc:`../interfaces`, "Engine issue ports").
+
+Blocks
+------
+
+=============== ===============================================================
+Module          Function
+=============== ===============================================================
+nh_opseq        Top: descriptor checks, command registers, setup, command
+                state, tile information FIFO and hold register, poison and
+                descriptor fault events, issue port status, instances.
+nh_opseq_smul   Sequential shift-and-add multiplier (one adder) for the
+                command's stride products; five instances.
+nh_opseq_tile   Tile loop (column blocks outer, row tiles inner) and line
+                walker: writes the A and B line base tables of a tile.
+nh_opseq_kloop  k-step loop: one group descriptor (up to eight k-steps) per
+                cycle to the A side, the B side and the emitter.
+nh_opseq_fetch  One operand side (two instances): slot issue over the lanes,
+                latency tracking, response queues, loader and the
+                double-buffered corner-turn register.
+nh_opseq_emit   Group queue of the emitter, k-step sequencing, bank credits,
+                masks, zero-point subtraction and the edge skew.
+=============== ===============================================================
+
+Parameters
+----------
+
+``ARRAY_ROWS`` and ``ARRAY_COLS`` (powers of two, at least 4), ``VEC_LANES``
+(a multiple of ``ARRAY_COLS`` whose ratio divides ``ARRAY_ROWS``),
+``SPAD_KB`` (a power of two), ``OPA_LANES = max(1, ARRAY_ROWS/8)`` and
+``OPB_LANES = max(1, ARRAY_COLS/8)``. Any other combination stops
+elaboration. Byte addresses are ``SPAD_BADDR_W`` bits wide; descriptor
+addresses and strides are taken modulo the scratchpad size (the bits above
+are ignored, as scratchpad addresses of the DMA wrap).
+
+Ports
+-----
+
+The issue port, the OPA and OPB client ports, the fault event port and the
+``ti_*`` tile information port are those of :doc:`../interfaces`. The
+sequencer uses ``cmd_desc`` only; ``cmd_tag`` is not needed because the
+vector unit completes ARRAY commands in order. The unit reads only:
+``*_req_write``, ``*_req_wdata`` and ``*_req_wmask`` are zero.
+
+Toward the array and the drain (internal to the compute path):
+
+================ =============== ==============================================
+Signal           Width           Meaning
+================ =============== ==============================================
+arr_a            ROWS*9          A operand of row r (9-bit signed, zero point
+                                 subtracted), skewed by r cycles
+arr_a_valid      ROWS            row r holds a valid A operand
+arr_k_valid      ROWS            a k-step passes row r's edge (skewed flags)
+arr_k_first      ROWS            first k-step of a tile: start a new sum
+arr_k_last       ROWS            last k-step of a tile
+arr_k_bank       ROWS            accumulator bank of the tile
+arr_b            COLS*9          B operand of column c, skewed by c cycles
+arr_b_valid      COLS            column c holds a valid B operand
+credit_ret       1               pulse from nh_accum: one bank drained
+================ =============== ==============================================
+
+Command flow
+------------
+
+1. Acceptance: ``cmd_ready`` is high in the idle state without abort. The
+   descriptor is checked in the acceptance cycle (combinational on
+   ``cmd_desc``) and the fields used later are registered.
+2. Illegal descriptor: one tile information entry with ``ti_desc_err`` and
+   ``ti_last`` (no tile follows) and an ``NH_FLT_DESC`` event whose info
+   field is a bit vector of the failed checks:
+
+   === ===========================================================================
+   Bit Check
+   === ===========================================================================
+   0   opcode is not MATMUL, CONV or DWCONV
+   1   A, B, C or P address, A, B or C stride, or (CONV/DWCONV) image stride
+       not a multiple of 8
+   2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
+   3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
+       SH, SW, DH or DW
+   4   IN_FMT is not INT8
+   5   SPARSE set
+   6   OUT_FMT is neither INT8 nor INT32 (BF16 output is not in this release)
+   7   DWCONV with N different from C
+   8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
+       bits 31:24)
+   === ===========================================================================
+
+   A_KMAJOR of a CONV or DWCONV and B_KMAJOR of a DWCONV are unused fields
+   and ignored.
+3. Setup: the products ``SH*A_stride``, ``SW*C_PITCH``, ``DH*A_stride``,
+   ``DW*C_PITCH`` and ``C_PITCH*B_stride`` are formed by five shift-and-add
+   units in at most 16 cycles. Nothing in the address path multiplies or
+   divides; every other step is a register that walks a stride.
+4. Run: tile loop, k-step loop, both operand sides and the emitter run
+   concurrently (sections below). The command is done when the last tile
+   information entry has been pushed; it is pushed when every read of the
+   command has returned and every group has been emitted. The next command
+   is accepted in the following cycle, so the operand pipeline of one
+   command is not overlapped with the next (about 60 cycles per command;
+   see "Limitations").
+
+Tile loop and line tables
+-------------------------
+
+Output tiles are ``ARRAY_ROWS`` output rows (M: MATMUL rows, CONV/DWCONV
+output pixels ``(img, oy, ox)`` in row-major order) by ``ARRAY_COLS``
+output channels. Column blocks ``n0 = 0, COLS, ...`` are the outer loop and
+row tiles the inner loop, so the B zero points change once per block.
+
+For each tile the walker writes, one line per cycle, the byte address of
+each A line into the A table half ``t_sel`` and of each B line into the B
+table half (both halves alternate per tile; a half is reused when both
+operand sides have issued the last read of the tile that used it):
+
+* MATMUL, A line r: ``A + (m0+r)*A_stride`` (the walker adds A_stride per row).
+* CONV/DWCONV, A line r: the input pixel of output pixel ``m0+r``,
+  ``A + img*image_stride + oy*SH*A_stride + ox*SW*C_PITCH``. The walker keeps
+  the pixel, output-row and image addresses: ``ox+1`` adds ``SW*C_PITCH``;
+  the wrap of ``ox`` adds ``SH*A_stride`` to the output-row address; the wrap
+  of ``oy`` adds ``image_stride`` to the image address. One add per step.
+* B line n (K-contiguous B): ``B + (n0+n)*B_stride``, B_stride added per line.
+* The output address of the tile: ``C + m0*C_stride`` (C_stride added per
+  row) plus ``n0`` (INT8) or ``4*n0`` (INT32); the parameter address
+  ``P + 16*n0``.
+
+Rows past the last output row (``M`` or ``BATCH*OH*OW``) are not written and
+the tile's ``ti_rows`` counts the written rows; ``ti_cols`` is
+``min(ARRAY_COLS, N - n0)``. The walk takes ``max(ARRAY_ROWS, ARRAY_COLS)``
+cycles and overlaps the previous tile.
+
+k-step loop and address formulas
+--------------------------------
+
+A group is up to eight consecutive k-steps that one 64-bit word per line
+covers. The loop emits one group per cycle (when the A, B and emitter group
+queues all have room) with its offset ``goff`` on each side, its length
+``len``, its first byte ``sb`` inside the words and its flags.
+
+MATMUL (k = 0..K-1): groups ``k0 = 0, 8, ...``, ``len = min(8, K-k0)``.
+
+============ ================================ ===================================
+Side         Kind                             Address of a word
+============ ================================ ===================================
+A [M][K]     ROW: one word per line           ``Aline[r] + k0``
+A [K][M]     COL: per k-step, ROWS/8 words    ``A + m0 + (k0+i)*A_stride + 8w``
+B [N][K]     ROW                              ``Bline[n] + k0``
+B [K][N]     COL                              ``B + n0 + (k0+i)*B_stride + 8w``
+============ ================================ ===================================
+
+CONV (k = (ky, kx, c)): groups ``(ky, kx, c0)`` with ``c0 = 0, 8, ... < C``,
+``len = min(8, C-c0)``; channels at or above C are never emitted (masked).
+
+============ ================================ ===================================
+Side         Kind                             Address of a word
+============ ================================ ===================================
+A            ROW                              ``Aline[r] + ky*DH*A_stride +
+                                              kx*DW*C_PITCH + c0``
+B [N][K]     ROW                              ``Bline[n] + (ky*KW+kx)*C_PITCH +
+                                              c0``
+B [K][N]     COL                              ``B + n0 + (ky*KW+kx)*C_PITCH*B_stride
+                                              + (c0+i)*B_stride + 8w``
+============ ================================ ===================================
+
+DWCONV (grouped mode): groups ``(ky, kx, c0)`` with c0 walking the tile's
+channels ``n0, n0+8, ... < min(N, n0+COLS)`` (steps of ``min(8, COLS)``),
+``len = min(8, COLS, N - c0)``, ``sb = c0 mod 8``:
+
+============ ================================ ===================================
+Side         Kind                             Address of a word
+============ ================================ ===================================
+A            ROW                              ``Aline[r] + ky*DH*A_stride +
+                                              kx*DW*C_PITCH + (c0 & ~7)``
+B            BCAST: one word, all lines       ``B + (ky*KW+kx)*B_stride +
+                                              (c0 & ~7)``
+============ ================================ ===================================
+
+k-step j of a DWCONV group feeds channel ``c0+j``: byte ``sb+j`` of every A
+line, and B valid only on column ``c0+j-n0``, so one column accumulates per
+k-step.
+
+All offsets are walked: ``c0`` steps by 8 (K-major sides add ``8*stride``),
+the kernel position adds ``DW*C_PITCH`` (A) and ``C_PITCH``,
+``C_PITCH*B_stride`` or ``B_stride`` (B), and the wrap of ``kx`` adds
+``DH*A_stride`` to the row's base.
+
+The first tile of a column block is preceded on the B side by a ZP group:
+one read per column of word 1 of the parameter record (``P + 16n + 8``);
+byte 1 of that word is ``zb(n)`` (record byte 9). Columns at or above N are
+not read.
+
+Operand sides, lanes and the corner-turn register
+-------------------------------------------------
+
+Each side (``nh_opseq_fetch``; A: ``ARRAY_ROWS`` lines on ``OPA_LANES``
+lanes, B: ``ARRAY_COLS`` lines on ``OPB_LANES`` lanes) expands a group into
+slots. In one slot every lane issues one word read:
+
+* ROW: ``LINES/LANES`` slots; slot s, lane l reads line ``l + LANES*s``
+  (B side: ``l + LANES*s'`` with ``s' = {s[2], ~s[0], s[1]}``, see the bank
+  schedule). Lines past ``ti_rows``/``ti_cols`` are not read.
+* COL: ``len`` slots; slot i, lane l reads the word of lines ``8l..8l+7``
+  for k-step i (for fewer than 8 lines, the word holding them).
+* BCAST: one slot, lane 0.
+* ZP: ``COLS/LANES`` slots, lane l reads column ``l + LANES*s``.
+
+Lanes of a side issue a slot together; a lane holds its request (address
+stable) until granted and the next slot waits for every lane. A slot issues
+only if every lane has a free entry in its response queue
+(``RSP_DEPTH = 16`` words per lane), counted from the slot's issue to the
+loader taking the word, so no response can find the queue full. A
+``NH_SPAD_RD_LAT`` register line per lane marks the cycle of each response
+(the response of a read granted in cycle t is taken in cycle t +
+NH_SPAD_RD_LAT); lines that are not read pass through it as empty entries so
+the order per lane is kept.
+
+Pacing: when both sides have the same slots per group (MATMUL and CONV with
+A and B both K-contiguous, or MATMUL with both K-major), a slot issues on
+both sides in the same cycle, and a ZP slot of the B side issues alone while
+the A side waits. The two sides therefore keep a fixed phase, which the bank
+schedule below relies on.
+
+The loader takes the queue heads, one word per lane per cycle, into the load
+half of the corner-turn register (``LINES x 8`` bytes, two halves): ROW words
+fill a line, COL words fill byte i of eight lines (the corner turn of
+K-major vectors), BCAST words fill every line. ZP words go to the next block's
+zero-point register. The load half is complete in the cycle its last word is
+written; if the emitter releases the current half in that cycle the halves
+swap at that edge, so consecutive groups and tiles follow each other without
+a bubble.
+
+Corner-turn timing (ROW group, eight slots): the eight reads of a lane are
+granted in cycles t..t+7, return in t+5..t+12, are written by t+13 (one
+cycle in the response queue), and the half becomes current at the release of
+the previous group. While the current group's eight k-steps are emitted the
+next group's eight words per lane are loaded, so each lane must deliver one
+word per cycle: the A side reads ``ARRAY_ROWS/8`` words and the B side
+``ARRAY_COLS/8`` words per cycle at full rate (all lanes busy).
+
+Emitter, zero points and skew
+-----------------------------
+
+``nh_opseq_emit`` holds the group queue of the emitter (four groups). When
+both sides hold their current half and the head group is there, it emits the
+group's k-steps, one per cycle, selecting byte column ``sb + j`` of both
+halves. The first k-step of a tile additionally needs a bank credit, room in
+the tile information FIFO (the command's last entry goes to the hold
+register instead) and, for a new column block, the block's zero points
+(which it then takes into the current zero-point register). With the last
+k-step of a group it releases both current halves.
+
+Pipeline: E1 registers the selected bytes, the masks (rows below
+``ti_rows``, columns below ``ti_cols``, DWCONV: only column ``c0+j-n0``) and
+the flags (first, last, bank); E2 subtracts the zero points into 9-bit signed
+operands, ``{s & a[7], a} - {s & A_ZP[7], A_ZP}`` and the same for B with
+``zb(n)``, each difference exact (:doc:`../descriptors`, "Numerics"). Row r
+is then delayed by r registers and column c by c registers; the k-step flags
+follow the rows through one shared register chain whose stage r drives row
+r. A k-step emitted in cycle t reaches row r at t+2+r and PE (r,c) at
+t+3+r+c.
+
+Banks alternate per tile from bank 0 after reset or abort; the emitter
+starts with two credits, takes one at each tile start and gets one back with
+each ``credit_ret``, so tile t+2 starts only after tile t has drained.
+
+Tile information
+----------------
+
+Entries are pushed in tile order when a tile's first k-step is emitted, into
+an ``nh_fifo_flop`` of four entries (the ``ti_*`` outputs come from its
+registers). ``ti_c_stride``, the format and clip fields and ``ti_job`` are the
+command's. The command's last entry waits in a hold register until every read
+of the command has returned and every group has been emitted, so a poisoned
+operand anywhere in the command reaches the last entry's ``ti_poison``.
+
+``ti_c_addr`` is ``C + m0*C_stride + n0`` (INT8) or ``+ 4*n0`` (INT32). With
+``ARRAY_COLS`` below 8 (smallcell) and INT8 output, ``n0`` is a multiple of
+``ARRAY_COLS`` only, so ``ti_c_addr`` of a tile with ``n0 mod 8 = 4`` is 4 bytes
+past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
+
+Poison
+------
+
+A response with ``rsp_poison`` (on either side) raises one ``NH_FLT_POISON``
+event per command with the job and the byte address of the first poisoned
+word, and sets ``ti_poison`` on every entry pushed afterwards, including the
+command's last. The data is still consumed; the vector unit completes the
+command with POISON.
+
+Abort
+-----
+
+While ``abort_req`` is high: ``cmd_ready`` is low, no read is requested
+(``*_req_valid`` low from the first cycle), every queue, table state, loop
+and the emitter's E1/E2 stages are cleared, credits return to two and the
+bank pointer to 0, and responses still in flight are dropped (their latency
+tracking is kept). ``quiesced`` is high when no read is outstanding. K-steps
+already in the skew registers drain into the array; the drain control waits
+for them (:doc:`accum`). No tile information is pushed during the abort.
+
+MACs per cycle
+--------------
+
+================================== ==================== =========================
+Mode                               macrocell            smallcell
+================================== ==================== =========================
+MATMUL, CONV (C a multiple of 8)   512 (32 x 16)        16 (4 x 4)
+CONV, last channel group of len L  512 x L/8 in that    16 x L/8
+                                   group (fetch-bound)
+DWCONV (grouped, one column per    32 (one column of    4
+k-step)                            32 rows)
+================================== ==================== =========================
+
+Full rate needs the scratchpad to grant every lane in every cycle; each lost
+grant costs one cycle of the side (and of the other side when paced).
+
+Latency
+-------
+
+From acceptance: 1 cycle to the setup, at most 16 setup cycles, the first
+walk (32 cycles in macrocell), then the first group's reads, NH_SPAD_RD_LAT,
+one queue cycle and the eight-cycle load: the first k-step reaches the array
+edge 62 cycles after acceptance in macrocell (measured).
+
+Bank schedule and cycle analysis of the matmul target
+-----------------------------------------------------
+
+Target (:doc:`../architecture`, "How the targets are measured"): macrocell,
+INT8 256x256x256, A [M][K] and B [N][K] resident, INT8 output; at most 38,000
+cycles from issue to completion, 32,768 ideal (8 row tiles x 16 column blocks
+x 256 k-steps).
+
+Placement assumed for the schedule: A and B at 2 KiB aligned byte addresses,
+row strides of 256 bytes (the rows packed). Word address of row m, group g:
+``a = A/8 + 32m + g``, so with ``A/8`` a multiple of 256 the bank
+``a[3:0] ^ a[7:4]`` is ``g[3:0] ^ {m[2:0], g[4]}``. In slot s the A lanes read
+``m = m0 + l + 4s`` (``m[2:0] = {s[0], l[1:0]}``) and the B lanes
+``n = n0 + l + 2s'`` (``n[2:0] = {~s[0], s[1], l}``). A and B are paced, so
+they are at the same g and s: bit 2 of the A rows is the complement of bit 2
+of the B rows in every slot, and the six reads of a slot fall in six
+different banks. The operand clients have the highest reset priority (OPA,
+OPB 3 against VEC and DMA 2), so the vector unit's parameter reads and stores
+use the ten other banks and never delay an operand read.
+
+Cycle budget (macrocell, issue to the last drained vector):
+
+============================================== ==========
+Item                                           cycles
+============================================== ==========
+128 tiles x 32 groups x 8 k-steps, no bubble   32,768
+ZP groups: 16 blocks x 8 slots (A side waits)  128
+Setup, first walk and first load               62
+Last k-step to the last drained vector         about 60
+(skew 31, array 15, sum stages 3, 16 vectors)
+Total                                          about 33,020
+============================================== ==========
+
+Measured in a bench of the sequencer, array and drain with a scratchpad stub
+of fixed latency NH_SPAD_RD_LAT that grants one lane per bank per cycle
+(banks by the specification's formula, A at 0x00000 and B at 0x10000, both
+strides 256): 33,018 cycles from acceptance to the last drained vector, with
+the same count without bank arbitration. The vector unit's pipeline, the
+store of the last rows and the command processor's issue and completion add
+their own latencies (:doc:`vector`); the target leaves about 4,900 cycles for
+them. The committed target measurement is the top-level test's.
+
+Timing
+------
+
+Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
+before placement, with the block flow (``syn/block.mk``, the module and its
+parameters given as ``SYN_TOP_<b>``, ``SYN_PARAMS_<b>``, ``SYN_PORT_PCT_<b>``):
+
+=================================== ============ ============ ==============
+Block                               port delays  worst slack  flop to flop
+=================================== ============ ============ ==============
+nh_opseq, smallcell parameters      40%          +347 ps      +1,550 ps
+nh_opseq_fetch, A side of macrocell 10%          +1,472 ps    +1,472 ps
+(32 lines, 4 lanes)
+nh_opseq_emit, macrocell            10%          +1,691 ps    +1,936 ps
+=================================== ============ ============ ==============
+
+The worst path of nh_opseq is ``abort_req`` to ``*_req_valid`` (the request
+valids are gated by the abort so that no read is requested in its first
+cycle). The sequencer of the macrocell as a whole was not synthesized; its
+largest paths are inside nh_opseq_fetch (the line-table multiplexer and the
+address add into the request register, and the grant-to-slot-issue path of
+the paced sides, which starts at the scratchpad's combinational grant).
+
+Checksum taps
+-------------
+
+The checksum unit (:doc:`../architecture`, "Compute path") is not in this
+release. Its operand sums would be taken at the E2 registers, where each
+k-step's 9-bit A column (ROWS values) and B row (COLS values) are present
+once, before the skew: one adder tree per side per cycle, and one product of
+the two sums per k-step, accumulated per tile and compared with the sum of the
+drained tile in :doc:`accum`.
+
+Limitations
+-----------
+
+* One command at a time: the next command is accepted when the previous
+  command's last group has been emitted and its reads have returned (about
+  60 cycles of fill per command are not overlapped).
+* Tiles of fewer than four groups (MATMUL ``K <= 24``; CONV
+  ``KH*KW*ceil(C/8) < 4``) are limited by the 32-cycle line walk per tile in
+  macrocell.
+* A CONV channel group with fewer than eight channels takes the eight slot
+  cycles of a full group on the A side.
+* One NH_FLT_POISON event per command (the first poisoned word); later
+  poisoned words of the same command are not reported separately.
+* The bank schedule above is conflict free only for the stated placement;
+  other placements, conv pixels and K-major operands see bank conflicts,
+  each costing one cycle.
+
+Verification status
+-------------------
+
+Run in a bench of the designer's (not committed): random MATMUL (all four
+A/B layouts, signed and unsigned, edge tiles in M, N and K), CONV (strides,
+dilations, kernels up to 3x3, batch, C not a multiple of 8, padded pixel
+pitch, both B layouts) and DWCONV, in macrocell and smallcell parameters,
+with random lane stalls, bank arbitration and drain back-pressure, against
+NumPy sums; descriptor errors, a poisoned word, and abort at several points
+followed by the same command again. The bound checkers (``nh_opseq_chk``,
+``nh_array_chk``, ``nh_accum_chk``, and the FIFO checker of the common
+cells) were on. The committed tests are the verification team's.

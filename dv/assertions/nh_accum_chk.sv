@@ -1,0 +1,89 @@
+// nh_accum_chk: concurrent assertions for nh_accum (bound in nh_compute_binds.sv).
+// Drain handshake stability, row order and last flag of the drained vectors,
+// bank order of completions, at most two tiles held (one per bank), and the
+// abort rules.
+module nh_accum_chk #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer VEC_LANES  = 32,
+    parameter integer DR_ROWS    = 2
+) (
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          abort_req,
+    input logic                          quiesced,
+    input logic                          tile_done,
+    input logic                          tile_done_bank,
+    input logic                          credit_ret,
+    input logic                          dr_valid,
+    input logic                          dr_ready,
+    input logic [      VEC_LANES*32-1:0] dr_data,
+    input logic [$clog2(ARRAY_ROWS)-1:0] dr_row0,
+    input logic                          dr_last
+);
+
+  localparam integer ROW_W = $clog2(ARRAY_ROWS);
+  localparam logic [ROW_W-1:0] ROW_LAST = ROW_W'(ARRAY_ROWS - DR_ROWS);
+  localparam logic [ROW_W-1:0] ROW_STEP = ROW_W'(DR_ROWS);
+
+  // Checking starts a few cycles after the first reset: before it the
+  // design and its environment start from random state, and $past looks
+  // back up to NH_SPAD_RD_LAT cycles.
+  logic [3:0] settle_reg = 4'd0;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settle_reg <= 4'd1;
+    end else if (settle_reg != 4'd0 && settle_reg != 4'd15) begin
+      settle_reg <= settle_reg + 4'd1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || (settle_reg != 4'd15)); a_dr_stable :
+  assert property (dr_valid && !dr_ready && !abort_req |=> abort_req || (dr_valid && $stable(
+      {dr_data, dr_row0, dr_last}
+  )));
+
+  a_dr_last_row :
+  assert property (dr_valid |-> dr_last == (dr_row0 == ROW_LAST));
+
+  a_quiesced_only_in_abort :
+  assert property (quiesced |-> $past(abort_req));
+
+  a_no_drain_when_quiesced :
+  assert property (quiesced |-> !dr_valid);
+
+  // Row order within a tile, banks alternating from bank 0, tiles held.
+  logic [ROW_W-1:0] exp_row_reg;
+  logic             exp_bank_reg;
+  logic [      1:0] held_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || abort_req) begin
+      exp_row_reg  <= '0;
+      exp_bank_reg <= 1'b0;
+      held_reg     <= 2'd0;
+    end else begin
+      if (dr_valid && dr_ready) begin
+        exp_row_reg <= dr_last ? '0 : exp_row_reg + ROW_STEP;
+      end
+      if (tile_done) begin
+        exp_bank_reg <= ~exp_bank_reg;
+      end
+      held_reg <= held_reg + {1'b0, tile_done} - {1'b0, credit_ret};
+    end
+  end
+
+  a_dr_row_order :
+  assert property (dr_valid && !abort_req |-> dr_row0 == exp_row_reg);
+
+  a_done_bank_order :
+  assert property (tile_done && !abort_req |-> tile_done_bank == exp_bank_reg);
+
+  a_two_tiles_held :
+  assert property (!abort_req |-> held_reg <= 2'd2);
+
+  a_credit_for_held_tile :
+  assert property (credit_ret && !abort_req |-> held_reg != 2'd0);
+
+endmodule

@@ -1,0 +1,71 @@
+// nh_compute_binds: attaches the compute path checkers to every nh_opseq,
+// nh_mac_array and nh_accum instance.
+bind nh_opseq nh_opseq_chk #(
+    .OPA_LANES(OPA_LANES),
+    .OPB_LANES(OPB_LANES),
+    .WA_W     (WA_W),
+    .TI_W     (TI_W)
+) u_nh_opseq_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .cmd_valid    (cmd_valid),
+    .cmd_ready    (cmd_ready),
+    .busy         (busy),
+    .abort_req    (abort_req),
+    .quiesced     (quiesced),
+    .opa_req_valid(opa_req_valid),
+    .opa_req_ready(opa_req_ready),
+    .opa_req_addr (opa_req_addr),
+    .opa_rsp_valid(opa_rsp_valid),
+    .opb_req_valid(opb_req_valid),
+    .opb_req_ready(opb_req_ready),
+    .opb_req_addr (opb_req_addr),
+    .opb_rsp_valid(opb_rsp_valid),
+    .ti_valid     (ti_valid),
+    .ti_ready     (ti_ready),
+    .ti_payload   (ti_fifo_out),
+    .ti_last      (ti_last),
+    .ti_desc_err  (ti_desc_err),
+    .flt_valid    (flt_valid),
+    .flt_src      (flt_src),
+    .k_valid0     (arr_k_valid[0]),
+    .k_first0     (arr_k_first[0]),
+    .k_bank0      (arr_k_bank[0]),
+    .credit_cnt   (u_emit.credit_reg),
+    .credit_ret   (credit_ret),
+    .tile_start   (tile_start)
+);
+
+bind nh_mac_array nh_array_chk #(
+    .ARRAY_ROWS(ARRAY_ROWS),
+    .ARRAY_COLS(ARRAY_COLS)
+) u_nh_array_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .a_valid_edge(a_valid_edge),
+    .k_valid_edge(k_valid_edge),
+    .k_first_edge(k_first_edge),
+    .k_last_edge (k_last_edge),
+    .k_bank_edge (k_bank_edge),
+    .dr_shift    (dr_shift),
+    .dr_bank     (dr_bank)
+);
+
+bind nh_accum nh_accum_chk #(
+    .ARRAY_ROWS(ARRAY_ROWS),
+    .VEC_LANES (VEC_LANES),
+    .DR_ROWS   (DR_ROWS)
+) u_nh_accum_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .abort_req     (abort_req),
+    .quiesced      (quiesced),
+    .tile_done     (tile_done),
+    .tile_done_bank(tile_done_bank),
+    .credit_ret    (credit_ret),
+    .dr_valid      (dr_valid),
+    .dr_ready      (dr_ready),
+    .dr_data       (dr_data),
+    .dr_row0       (dr_row0),
+    .dr_last       (dr_last)
+);

@@ -1,0 +1,175 @@
+// nh_mac_array: ARRAY_ROWS x ARRAY_COLS output-stationary systolic array of nh_pe.
+// Function: row r takes the skewed A operand and k-step flags at its left
+// edge, column c the skewed B operand at its top edge; PE (r,c) accumulates
+// output (m0+r, n0+c) of the tile. The finished bank shifts toward row 0 by
+// DR_ROWS rows per drain step; rows 0..DR_ROWS-1 of the drained bank are the
+// dr_data vector (lane l is row l / ARRAY_COLS, column l % ARRAY_COLS).
+// Latency: a k-step entering row r at cycle t reaches column c at t+c; the
+// sums of a tile are final, and tile_done pulses, 3 cycles after its last
+// k-step reaches PE (ROWS-1, COLS-1).
+// Handshakes: none; the array never stalls. dr_shift is one register copy
+// per column from the drain control.
+`include "nh_defs.vh"
+
+module nh_mac_array #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer DR_ROWS    = 2,
+    parameter integer OPD_W      = 9,
+    parameter integer ACC_W      = 32
+) (
+    // Clock and reset
+    input  wire                                  clk,
+    input  wire                                  rst,
+    // Row edge: A operand and k-step flags per row (already skewed)
+    input  wire [        ARRAY_ROWS*OPD_W-1:0]   a_edge,
+    input  wire [              ARRAY_ROWS-1:0]   a_valid_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_valid_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_first_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_last_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_bank_edge,
+    // Column edge: B operand per column (already skewed)
+    input  wire [        ARRAY_COLS*OPD_W-1:0]   b_edge,
+    input  wire [              ARRAY_COLS-1:0]   b_valid_edge,
+    // Tile completion: pulse with the bank whose sums are final
+    output wire                                  tile_done,
+    output wire                                  tile_done_bank,
+    // Drain shift chain
+    input  wire [              ARRAY_COLS-1:0]   dr_shift,
+    input  wire                                  dr_bank,
+    output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data
+);
+
+  localparam integer ROWS = ARRAY_ROWS;
+  localparam integer COLS = ARRAY_COLS;
+
+  generate
+    if (ROWS < 1 || COLS < 1 || DR_ROWS < 1 || (ROWS % DR_ROWS) != 0) begin : g_check_params
+      $fatal(1, "nh_mac_array: DR_ROWS must divide ARRAY_ROWS");
+    end
+  endgenerate
+
+  // Links between PEs: horizontal (A and flags) indexed [r][c] = input of
+  // PE (r,c), column COLS is the right edge; vertical (B) indexed [r][c] =
+  // input of PE (r,c), row ROWS is the bottom edge.
+  wire [OPD_W-1:0] a_link      [0:ROWS-1][0:COLS];
+  wire             av_link     [0:ROWS-1][0:COLS];
+  wire             kv_link     [0:ROWS-1][0:COLS];
+  wire             kf_link     [0:ROWS-1][0:COLS];
+  wire             kl_link     [0:ROWS-1][0:COLS];
+  wire             kb_link     [0:ROWS-1][0:COLS];
+  wire [OPD_W-1:0] b_link      [0:ROWS][0:COLS-1];
+  wire             bv_link     [0:ROWS][0:COLS-1];
+  wire [ACC_W-1:0] dr_sum      [0:ROWS-1][0:COLS-1];
+  reg              done_d1_reg;
+  reg              done_d2_reg;
+  reg              done_bank_d1_reg;
+  reg              done_bank_d2_reg;
+
+  genvar r;
+  genvar c;
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_row_edge
+      assign a_link[r][0]  = a_edge[r*OPD_W+:OPD_W];
+      assign av_link[r][0] = a_valid_edge[r];
+      assign kv_link[r][0] = k_valid_edge[r];
+      assign kf_link[r][0] = k_first_edge[r];
+      assign kl_link[r][0] = k_last_edge[r];
+      assign kb_link[r][0] = k_bank_edge[r];
+    end
+    for (c = 0; c < COLS; c = c + 1) begin : g_col_edge
+      assign b_link[0][c]  = b_edge[c*OPD_W+:OPD_W];
+      assign bv_link[0][c] = b_valid_edge[c];
+    end
+    for (r = 0; r < ROWS; r = r + 1) begin : g_row
+      for (c = 0; c < COLS; c = c + 1) begin : g_col
+        wire [ACC_W-1:0] shift_in;
+        if (r + DR_ROWS < ROWS) begin : g_chain
+          assign shift_in = dr_sum[r+DR_ROWS][c];
+        end else begin : g_chain_end
+          assign shift_in = {ACC_W{1'b0}};
+        end
+        nh_pe #(
+            .OPD_W(OPD_W),
+            .ACC_W(ACC_W)
+        ) u_pe (
+            .clk        (clk),
+            .rst        (rst),
+            .a_in       (a_link[r][c]),
+            .a_valid_in (av_link[r][c]),
+            .k_valid_in (kv_link[r][c]),
+            .k_first_in (kf_link[r][c]),
+            .k_last_in  (kl_link[r][c]),
+            .k_bank_in  (kb_link[r][c]),
+            .a_out      (a_link[r][c+1]),
+            .a_valid_out(av_link[r][c+1]),
+            .k_valid_out(kv_link[r][c+1]),
+            .k_first_out(kf_link[r][c+1]),
+            .k_last_out (kl_link[r][c+1]),
+            .k_bank_out (kb_link[r][c+1]),
+            .b_in       (b_link[r][c]),
+            .b_valid_in (bv_link[r][c]),
+            .b_out      (b_link[r+1][c]),
+            .b_valid_out(bv_link[r+1][c]),
+            .dr_shift   (dr_shift[c]),
+            .dr_bank    (dr_bank),
+            .dr_sum_in  (shift_in),
+            .dr_sum_out (dr_sum[r][c])
+        );
+      end
+    end
+    for (r = 0; r < DR_ROWS; r = r + 1) begin : g_dr_row
+      for (c = 0; c < COLS; c = c + 1) begin : g_dr_col
+        assign dr_data[(r*COLS+c)*ACC_W+:ACC_W] = dr_sum[r][c];
+      end
+    end
+  endgenerate
+
+  // Tile completion: the last k-step leaves PE (ROWS-1, COLS-1) stage 1 at
+  // the right edge; its sum is written two cycles later, so the pulse is
+  // delayed by two registers and all sums of the bank are final with it.
+  always @(posedge clk) begin
+    if (rst) begin
+      done_d1_reg <= 1'b0;
+      done_d2_reg <= 1'b0;
+    end else begin
+      done_d1_reg <= kv_link[ROWS-1][COLS] & kl_link[ROWS-1][COLS];
+      done_d2_reg <= done_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kv_link[ROWS-1][COLS]) begin
+      done_bank_d1_reg <= kb_link[ROWS-1][COLS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_d1_reg) begin
+      done_bank_d2_reg <= done_bank_d1_reg;
+    end
+  end
+
+  assign tile_done      = done_d2_reg;
+  assign tile_done_bank = done_bank_d2_reg;
+
+  // Right-edge operands and flags, bottom-edge operands and the other rows'
+  // right-edge flags leave the array unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_edges;
+  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    genvar u;
+    wire [ROWS-1:0] unused_row;
+    wire [COLS-1:0] unused_col;
+    for (u = 0; u < ROWS; u = u + 1) begin : g_unused_row
+      assign unused_row[u] = ^a_link[u][COLS] ^ av_link[u][COLS] ^ kf_link[u][COLS] ^
+          ((u == ROWS - 1) ? 1'b0 : (kv_link[u][COLS] ^ kl_link[u][COLS] ^ kb_link[u][COLS]));
+    end
+    for (u = 0; u < COLS; u = u + 1) begin : g_unused_col
+      assign unused_col[u] = ^b_link[ROWS][u] ^ bv_link[ROWS][u];
+    end
+    assign unused_edges = ^unused_row ^ ^unused_col;
+  endgenerate
+
+endmodule

@@ -1,0 +1,437 @@
+// nh_opseq_emit: k-step emitter, zero-point subtraction and edge skew.
+// Function: when both operand sides hold the current group, emits its
+// k-steps one per cycle (byte column emit_e of both corner-turn halves),
+// masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the group's
+// column for the k-step), subtracts the A zero point and the per-column B
+// zero points into 9-bit signed operands, and skews row r and column c by r
+// and c cycles into the array. The first k-step of a tile takes a bank
+// credit, pushes the tile information and, for the first tile of a column
+// block, takes the block's B zero points; the tile's banks alternate.
+// Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
+// a k-step emitted in cycle t reaches row r in cycle t+2+r.
+// Handshakes: ge valid/ready (group queue, inside); release_cur to both
+// sides with the group's last k-step; one credit per accumulator bank.
+`include "nh_defs.vh"
+
+module nh_opseq_emit #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer BA_W       = 19,
+    parameter integer OPD_W      = 9
+) (
+    // Clock, reset and abort flush
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            flush,
+    // Command constants
+    input  wire                            a_signed,
+    input  wire                            b_signed,
+    input  wire [                     7:0] a_zp,
+    input  wire                            dw,
+    // Group queue (k-step loop)
+    input  wire                            ge_valid,
+    output wire                            ge_ready,
+    input  wire [                     2:0] ge_sb,
+    input  wire [                     3:0] ge_len,
+    input  wire [  $clog2(ARRAY_COLS)-1:0] ge_cb,
+    input  wire                            ge_tfirst,
+    input  wire                            ge_tlast,
+    input  wire [$clog2(ARRAY_ROWS+1)-1:0] ge_rows,
+    input  wire [$clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    input  wire [                BA_W-1:0] ge_c_addr,
+    input  wire [                BA_W-1:0] ge_p_addr,
+    input  wire                            ge_cmd_last,
+    input  wire                            ge_block_first,
+    // Operand sides
+    input  wire                            a_cur_valid,
+    input  wire [        ARRAY_ROWS*8-1:0] a_bytes,
+    input  wire                            b_cur_valid,
+    input  wire [        ARRAY_COLS*8-1:0] b_bytes,
+    output wire [                     2:0] emit_e,
+    output wire                            release_cur,
+    input  wire [        ARRAY_COLS*8-1:0] zb_next,
+    input  wire                            zb_full,
+    output wire                            zb_take,
+    // Bank credits from the drain
+    input  wire                            credit_ret,
+    // Tile start (tile information)
+    input  wire                            ti_ok,
+    output wire                            tile_start,
+    output wire [$clog2(ARRAY_ROWS+1)-1:0] ts_rows,
+    output wire [$clog2(ARRAY_COLS+1)-1:0] ts_cols,
+    output wire [                BA_W-1:0] ts_c_addr,
+    output wire [                BA_W-1:0] ts_p_addr,
+    output wire                            ts_last,
+    // Array edge (registered)
+    output wire [    ARRAY_ROWS*OPD_W-1:0] a_edge,
+    output wire [          ARRAY_ROWS-1:0] a_valid_edge,
+    output wire [          ARRAY_ROWS-1:0] k_valid_edge,
+    output wire [          ARRAY_ROWS-1:0] k_first_edge,
+    output wire [          ARRAY_ROWS-1:0] k_last_edge,
+    output wire [          ARRAY_ROWS-1:0] k_bank_edge,
+    output wire [    ARRAY_COLS*OPD_W-1:0] b_edge,
+    output wire [          ARRAY_COLS-1:0] b_valid_edge,
+    // Status
+    output wire                            idle,
+    output wire                            progress
+);
+
+  localparam integer ROWS = ARRAY_ROWS;
+  localparam integer COLS = ARRAY_COLS;
+  localparam integer RCNT_W = $clog2(ROWS + 1);
+  localparam integer CCNT_W = $clog2(COLS + 1);
+  localparam integer CB_W = $clog2(COLS);
+  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 2;
+  localparam integer EQ_DEPTH = 4;
+
+  generate
+    if (ROWS < 4 || COLS < 4 || OPD_W != 9) begin : g_check_params
+      $fatal(1, "nh_opseq_emit: array of at least 4 x 4 and 9-bit operands");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Group queue and k-step sequencing
+  // -------------------------------------------------------------------------
+  wire              eq_valid;
+  wire [  EQ_W-1:0] eq_data;
+  wire [$clog2(EQ_DEPTH+1)-1:0] eq_count;
+  wire [       2:0] hd_sb;
+  wire [       3:0] hd_len;
+  wire [  CB_W-1:0] hd_cb;
+  wire              hd_tfirst;
+  wire              hd_tlast;
+  wire [RCNT_W-1:0] hd_rows;
+  wire [CCNT_W-1:0] hd_cols;
+  wire [  BA_W-1:0] hd_c_addr;
+  wire [  BA_W-1:0] hd_p_addr;
+  wire              hd_cmd_last;
+  wire              hd_bf;
+  reg  [       2:0] j_reg;
+  reg  [       1:0] credit_reg;
+  reg  [       1:0] credit_next;
+  reg               bank_ptr_reg;
+  reg  [RCNT_W-1:0] cur_rows_reg;
+  reg  [CCNT_W-1:0] cur_cols_reg;
+  wire              tstart;
+  wire              tile_ok;
+  wire              fire;
+  wire              glast;
+  wire [RCNT_W-1:0] rows_m;
+  wire [CCNT_W-1:0] cols_m;
+  wire              k_bank;
+
+  nh_fifo_flop #(
+      .W    (EQ_W),
+      .DEPTH(EQ_DEPTH)
+  ) u_grp_fifo (
+      .clk    (clk),
+      .rst    (rst | flush),
+      .s_valid(ge_valid),
+      .s_ready(ge_ready),
+      .s_data ({
+        ge_sb,
+        ge_len,
+        ge_cb,
+        ge_tfirst,
+        ge_tlast,
+        ge_rows,
+        ge_cols,
+        ge_c_addr,
+        ge_p_addr,
+        ge_cmd_last,
+        ge_block_first
+      }),
+      .m_valid(eq_valid),
+      .m_ready(release_cur),
+      .m_data (eq_data),
+      .count  (eq_count)
+  );
+
+  assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_c_addr, hd_p_addr,
+          hd_cmd_last, hd_bf} = eq_data;
+
+  assign tstart  = hd_tfirst & (j_reg == 3'd0);
+  // A tile starts only with a free bank, room for its tile information and,
+  // for a new column block, the block's zero points loaded.
+  assign tile_ok = ~tstart | ((credit_reg != 2'd0) & ti_ok & (~hd_bf | zb_full));
+  assign fire    = eq_valid & a_cur_valid & b_cur_valid & tile_ok & ~flush;
+  assign glast   = (j_reg == hd_len[2:0] - 3'd1);
+  assign rows_m  = tstart ? hd_rows : cur_rows_reg;
+  assign cols_m  = tstart ? hd_cols : cur_cols_reg;
+  assign k_bank  = tstart ? bank_ptr_reg : ~bank_ptr_reg;
+
+  always @* begin
+    credit_next = credit_reg;
+    if ((fire && tstart) && !credit_ret) begin
+      credit_next = credit_reg - 2'd1;
+    end else if (!(fire && tstart) && credit_ret) begin
+      credit_next = credit_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      j_reg        <= 3'd0;
+      credit_reg   <= 2'd2;
+      bank_ptr_reg <= 1'b0;
+    end else begin
+      credit_reg <= credit_next;
+      if (fire) begin
+        j_reg <= glast ? 3'd0 : j_reg + 3'd1;
+      end
+      if (fire && tstart) begin
+        bank_ptr_reg <= ~bank_ptr_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire && tstart) begin
+      cur_rows_reg <= hd_rows;
+      cur_cols_reg <= hd_cols;
+    end
+  end
+
+  assign emit_e      = hd_sb + j_reg;
+  assign release_cur = fire & glast;
+  assign zb_take     = fire & tstart & hd_bf;
+  assign tile_start  = fire & tstart;
+  assign ts_rows     = hd_rows;
+  assign ts_cols     = hd_cols;
+  assign ts_c_addr   = hd_c_addr;
+  assign ts_p_addr   = hd_p_addr;
+  assign ts_last     = hd_cmd_last;
+
+  // -------------------------------------------------------------------------
+  // E1: selected bytes, masks and flags
+  // -------------------------------------------------------------------------
+  reg              e1_kv_reg;
+  reg              e1_first_reg;
+  reg              e1_last_reg;
+  reg              e1_bank_reg;
+  reg  [ROWS-1:0]  e1_av_reg;
+  reg  [COLS-1:0]  e1_bv_reg;
+  reg  [ROWS*8-1:0] e1_a_reg;
+  reg  [COLS*8-1:0] e1_b_reg;
+  reg  [COLS*8-1:0] zb_cur_reg;
+  reg  [ROWS-1:0]  av_next;
+  reg  [COLS-1:0]  bv_next;
+  wire [CB_W+3:0]  dw_col;
+  integer r;
+  integer c;
+
+  assign dw_col = {4'd0, hd_cb} + {{CB_W{1'b0}}, 1'b0, j_reg};
+
+  always @* begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      av_next[r] = fire & (r < rows_m);
+    end
+    for (c = 0; c < COLS; c = c + 1) begin
+      bv_next[c] = fire & (c < cols_m) & (~dw | (dw_col == c[CB_W+3:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      e1_kv_reg <= 1'b0;
+      e1_av_reg <= {ROWS{1'b0}};
+      e1_bv_reg <= {COLS{1'b0}};
+    end else begin
+      e1_kv_reg <= fire;
+      e1_av_reg <= av_next;
+      e1_bv_reg <= bv_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire) begin
+      e1_first_reg <= tstart;
+      e1_last_reg  <= glast & hd_tlast;
+      e1_bank_reg  <= k_bank;
+      e1_a_reg     <= a_bytes;
+      e1_b_reg     <= b_bytes;
+    end
+  end
+
+  // The zero points switch with the first k-step of a block: that k-step
+  // reaches E2 in the next cycle, when the new values are in place, and
+  // every older k-step has left E2.
+  always @(posedge clk) begin
+    if (zb_take) begin
+      zb_cur_reg <= zb_next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // E2: zero-point subtraction into 9-bit signed operands
+  // -------------------------------------------------------------------------
+  reg                   e2_kv_reg;
+  reg                   e2_first_reg;
+  reg                   e2_last_reg;
+  reg                   e2_bank_reg;
+  reg  [      ROWS-1:0] e2_av_reg;
+  reg  [      COLS-1:0] e2_bv_reg;
+  reg  [ROWS*OPD_W-1:0] e2_a_reg;
+  reg  [COLS*OPD_W-1:0] e2_b_reg;
+  reg  [ROWS*OPD_W-1:0] a9_next;
+  reg  [COLS*OPD_W-1:0] b9_next;
+  wire [     OPD_W-1:0] a_zp9;
+
+  assign a_zp9 = {a_signed & a_zp[7], a_zp};
+
+  always @* begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      a9_next[r*OPD_W+:OPD_W] = {a_signed & e1_a_reg[r*8+7], e1_a_reg[r*8+:8]} - a_zp9;
+    end
+    for (c = 0; c < COLS; c = c + 1) begin
+      b9_next[c*OPD_W+:OPD_W] = {b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+:8]} -
+          {b_signed & zb_cur_reg[c*8+7], zb_cur_reg[c*8+:8]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      e2_kv_reg <= 1'b0;
+      e2_av_reg <= {ROWS{1'b0}};
+      e2_bv_reg <= {COLS{1'b0}};
+    end else begin
+      e2_kv_reg <= e1_kv_reg;
+      e2_av_reg <= e1_av_reg;
+      e2_bv_reg <= e1_bv_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e1_kv_reg) begin
+      e2_first_reg <= e1_first_reg;
+      e2_last_reg  <= e1_last_reg;
+      e2_bank_reg  <= e1_bank_reg;
+      e2_a_reg     <= a9_next;
+      e2_b_reg     <= b9_next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Skew: row r is delayed by r registers, column c by c registers; the
+  // k-step flags follow the rows through one shared chain. An abort clears
+  // E1 and E2 only: k-steps already in the skew drain into the array, which
+  // the drain control waits out before it reports quiesced.
+  // -------------------------------------------------------------------------
+  reg [ROWS-1:0] fl_kv_reg;
+  reg [ROWS-1:0] fl_first_reg;
+  reg [ROWS-1:0] fl_last_reg;
+  reg [ROWS-1:0] fl_bank_reg;
+
+  always @* begin
+    fl_kv_reg[0]    = e2_kv_reg;
+    fl_first_reg[0] = e2_first_reg;
+    fl_last_reg[0]  = e2_last_reg;
+    fl_bank_reg[0]  = e2_bank_reg;
+  end
+
+  genvar g;
+  generate
+    for (g = 1; g < ROWS; g = g + 1) begin : g_flag_chain
+      always @(posedge clk) begin
+        if (rst) begin
+          fl_kv_reg[g] <= 1'b0;
+        end else begin
+          fl_kv_reg[g] <= fl_kv_reg[g-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fl_kv_reg[g-1]) begin
+          fl_first_reg[g] <= fl_first_reg[g-1];
+          fl_last_reg[g]  <= fl_last_reg[g-1];
+          fl_bank_reg[g]  <= fl_bank_reg[g-1];
+        end
+      end
+    end
+
+    for (g = 0; g < ROWS; g = g + 1) begin : g_row_skew
+      if (g == 0) begin : g_direct
+        assign a_edge[0+:OPD_W] = e2_a_reg[0+:OPD_W];
+        assign a_valid_edge[0]  = e2_av_reg[0];
+      end else begin : g_delay
+        reg [OPD_W-1:0] sk_a_reg[0:g-1];
+        reg [      g-1:0] sk_v_reg;
+        wire [     g-1:0] sk_v_shift;
+        integer i;
+        if (g == 1) begin : g_one
+          assign sk_v_shift = e2_av_reg[g];
+        end else begin : g_more
+          assign sk_v_shift = {sk_v_reg[g-2:0], e2_av_reg[g]};
+        end
+        always @(posedge clk) begin
+          if (rst) begin
+            sk_v_reg <= {g{1'b0}};
+          end else begin
+            sk_v_reg <= sk_v_shift;
+          end
+        end
+        always @(posedge clk) begin
+          if (e2_av_reg[g]) begin
+            sk_a_reg[0] <= e2_a_reg[g*OPD_W+:OPD_W];
+          end
+          for (i = 1; i < g; i = i + 1) begin
+            if (sk_v_reg[i-1]) begin
+              sk_a_reg[i] <= sk_a_reg[i-1];
+            end
+          end
+        end
+        assign a_edge[g*OPD_W+:OPD_W] = sk_a_reg[g-1];
+        assign a_valid_edge[g]        = sk_v_reg[g-1];
+      end
+      assign k_valid_edge[g] = fl_kv_reg[g];
+      assign k_first_edge[g] = fl_first_reg[g];
+      assign k_last_edge[g]  = fl_last_reg[g];
+      assign k_bank_edge[g]  = fl_bank_reg[g];
+    end
+
+    for (g = 0; g < COLS; g = g + 1) begin : g_col_skew
+      if (g == 0) begin : g_direct
+        assign b_edge[0+:OPD_W] = e2_b_reg[0+:OPD_W];
+        assign b_valid_edge[0]  = e2_bv_reg[0];
+      end else begin : g_delay
+        reg [OPD_W-1:0] sk_b_reg[0:g-1];
+        reg [      g-1:0] sk_v_reg;
+        wire [     g-1:0] sk_v_shift;
+        integer i;
+        if (g == 1) begin : g_one
+          assign sk_v_shift = e2_bv_reg[g];
+        end else begin : g_more
+          assign sk_v_shift = {sk_v_reg[g-2:0], e2_bv_reg[g]};
+        end
+        always @(posedge clk) begin
+          if (rst) begin
+            sk_v_reg <= {g{1'b0}};
+          end else begin
+            sk_v_reg <= sk_v_shift;
+          end
+        end
+        always @(posedge clk) begin
+          if (e2_bv_reg[g]) begin
+            sk_b_reg[0] <= e2_b_reg[g*OPD_W+:OPD_W];
+          end
+          for (i = 1; i < g; i = i + 1) begin
+            if (sk_v_reg[i-1]) begin
+              sk_b_reg[i] <= sk_b_reg[i-1];
+            end
+          end
+        end
+        assign b_edge[g*OPD_W+:OPD_W] = sk_b_reg[g-1];
+        assign b_valid_edge[g]        = sk_v_reg[g-1];
+      end
+    end
+  endgenerate
+
+  assign idle     = ~eq_valid & ~e1_kv_reg & ~e2_kv_reg;
+  assign progress = fire;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = (^eq_count) ^ hd_len[3];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

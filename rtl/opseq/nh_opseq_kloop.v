@@ -1,0 +1,303 @@
+// nh_opseq_kloop: k-step loop of the operand sequencer.
+// Function: for each tile from nh_opseq_tile, emits the tile's groups of up
+// to eight k-steps in k order: MATMUL k0 = 0, 8, ..; CONV (ky, kx, c0) with
+// c0 = 0, 8, .. < C; DWCONV (ky, kx, c0) with c0 walking the tile's
+// channels. Each group goes at once to the A side, the B side and the
+// emitter; the first tile of a column block is preceded by a ZP group on the
+// B side (the block's B zero points). Group byte offsets are walked with
+// one add per field: A ky*DH*A_stride + kx*DW*C_PITCH + c0 (K-major A:
+// A + m0 + c0*A_stride), B kpos*C_PITCH + c0 (K-major B: B + n0 +
+// kpos*C_PITCH*B_stride + c0*B_stride; DWCONV: B + kpos*B_stride + c0).
+// Latency: one group per cycle while all three queues have room.
+// Handshakes: t_valid/t_ready (tile), ga/gb/ge valid/ready (group queues);
+// a group is pushed to the three queues in the same cycle.
+`include "nh_defs.vh"
+
+module nh_opseq_kloop #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer BA_W       = 19
+) (
+    // Clock, reset and abort flush
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            flush,
+    // Command constants
+    input  wire                            conv,
+    input  wire                            dw,
+    input  wire                            a_kmajor,
+    input  wire                            b_kmajor,
+    input  wire [                    15:0] dim_k,
+    input  wire [                     3:0] dim_kh,
+    input  wire [                     3:0] dim_kw,
+    input  wire [                BA_W-1:0] b_base,
+    input  wire [                BA_W-1:0] b_stride,
+    input  wire [                BA_W-1:0] c_pitch,
+    input  wire [                BA_W-1:0] dh_as,
+    input  wire [                BA_W-1:0] dw_cp,
+    input  wire [                BA_W-1:0] cp_bs,
+    input  wire [                BA_W-1:0] as8,
+    input  wire [                BA_W-1:0] bs8,
+    output wire                            idle,
+    // Tile from the tile loop
+    input  wire                            t_valid,
+    output wire                            t_ready,
+    input  wire                            t_sel,
+    input  wire [$clog2(ARRAY_ROWS+1)-1:0] t_rows,
+    input  wire [$clog2(ARRAY_COLS+1)-1:0] t_cols,
+    input  wire [                    15:0] t_n0,
+    input  wire [                BA_W-1:0] t_a_mbase,
+    input  wire [                BA_W-1:0] t_b_nbase,
+    input  wire [                BA_W-1:0] t_p_nbase,
+    input  wire [                BA_W-1:0] t_c_addr,
+    input  wire                            t_last,
+    input  wire                            t_block_first,
+    // A side group queue
+    output wire                            ga_valid,
+    input  wire                            ga_ready,
+    output wire [                     1:0] ga_kind,
+    output wire [                BA_W-1:0] ga_goff,
+    output wire [                     3:0] ga_len,
+    output wire [                     2:0] ga_sb,
+    output wire [$clog2(ARRAY_ROWS+1)-1:0] ga_lines,
+    output wire                            ga_tsel,
+    output wire                            ga_last,
+    // B side group queue
+    output wire                            gb_valid,
+    input  wire                            gb_ready,
+    output wire [                     1:0] gb_kind,
+    output wire [                BA_W-1:0] gb_goff,
+    output wire [                     3:0] gb_len,
+    output wire [                     2:0] gb_sb,
+    output wire [$clog2(ARRAY_COLS+1)-1:0] gb_lines,
+    output wire                            gb_tsel,
+    output wire                            gb_last,
+    // Emitter group queue
+    output wire                            ge_valid,
+    input  wire                            ge_ready,
+    output wire [                     2:0] ge_sb,
+    output wire [                     3:0] ge_len,
+    output wire [  $clog2(ARRAY_COLS)-1:0] ge_cb,
+    output wire                            ge_tfirst,
+    output wire                            ge_tlast,
+    output wire [$clog2(ARRAY_ROWS+1)-1:0] ge_rows,
+    output wire [$clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    output wire [                BA_W-1:0] ge_c_addr,
+    output wire [                BA_W-1:0] ge_p_addr,
+    output wire                            ge_cmd_last,
+    output wire                            ge_block_first
+);
+
+  // Group kinds (same encoding as nh_opseq_fetch)
+  localparam [1:0] KIND_ROW = 2'd0;
+  localparam [1:0] KIND_COL = 2'd1;
+  localparam [1:0] KIND_BCAST = 2'd2;
+  localparam [1:0] KIND_ZP = 2'd3;
+
+  localparam integer COLS = ARRAY_COLS;
+  localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
+  localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
+  localparam integer CB_W = $clog2(ARRAY_COLS);
+  localparam integer C_W = 17;
+  localparam integer WIDE_W = (BA_W > C_W) ? BA_W : C_W;
+  // Depthwise group width: channels of one A word that fall in the tile
+  localparam integer DGW = (COLS < 8) ? COLS : 8;
+  localparam [C_W-1:0] DGW_C = DGW[C_W-1:0];
+  localparam [C_W-1:0] EIGHT_C = 8;
+  localparam [BA_W-1:0] ZP_WORD_OFF = 8;
+  // States
+  localparam [1:0] K_IDLE = 2'd0;
+  localparam [1:0] K_ZP = 2'd1;
+  localparam [1:0] K_GRP = 2'd2;
+
+  generate
+    if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || BA_W < 8) begin : g_check_params
+      $fatal(1, "nh_opseq_kloop: array of at least 4 x 4");
+    end
+  endgenerate
+
+  reg  [       1:0] state_reg;
+  reg  [       1:0] state_next;
+  // Tile fields
+  reg               sel_reg;
+  reg  [RCNT_W-1:0] rows_reg;
+  reg  [CCNT_W-1:0] cols_reg;
+  reg  [  CB_W-1:0] n0_lo_reg;
+  reg  [  BA_W-1:0] pnb_reg;
+  reg  [  BA_W-1:0] caddr_reg;
+  reg               last_reg;
+  reg               bf_reg;
+  reg  [   C_W-1:0] c_start_reg;
+  reg  [   C_W-1:0] c_end_reg;
+  // Group walk
+  reg               first_reg;
+  reg  [   C_W-1:0] c0_reg;
+  reg  [       3:0] kx_reg;
+  reg  [       3:0] ky_reg;
+  reg  [  BA_W-1:0] a_kb_reg;
+  reg  [  BA_W-1:0] a_kyb_reg;
+  reg  [  BA_W-1:0] b_kb_reg;
+  reg  [  BA_W-1:0] a_cacc_reg;
+  reg  [  BA_W-1:0] b_cacc_reg;
+  wire              take_tile;
+  wire              push_grp;
+  wire              push_zp;
+  wire [   C_W-1:0] c_step;
+  wire [   C_W-1:0] c_left;
+  wire              c_last;
+  wire              kx_last;
+  wire              ky_last;
+  wire              g_last;
+  wire [       3:0] len;
+  wire [WIDE_W-1:0] c0_wide;
+  wire [WIDE_W-1:0] c0_word_wide;
+  wire [  BA_W-1:0] c0_b;
+  wire [  BA_W-1:0] c0_word_b;
+  wire [  BA_W-1:0] b_kstep;
+  wire [  CB_W-1:0] cb_rel;
+
+  assign take_tile = (state_reg == K_IDLE) & t_valid;
+  assign push_zp   = (state_reg == K_ZP) & gb_ready;
+  assign push_grp  = (state_reg == K_GRP) & ga_ready & gb_ready & ge_ready;
+  assign c_step    = dw ? DGW_C : EIGHT_C;
+  assign c_left    = c_end_reg - c0_reg;
+  assign c_last    = (c_left <= c_step);
+  assign kx_last   = ~conv | (kx_reg == dim_kw - 4'd1);
+  assign ky_last   = ~conv | (ky_reg == dim_kh - 4'd1);
+  assign g_last    = c_last & kx_last & ky_last;
+  assign len       = c_last ? c_left[3:0] : c_step[3:0];
+  assign c0_wide   = {{(WIDE_W - C_W) {1'b0}}, c0_reg};
+  // A depthwise group reads the aligned word that holds channel c0.
+  assign c0_word_wide = {c0_wide[WIDE_W-1:3], 3'b000};
+  assign c0_b      = c0_wide[BA_W-1:0];
+  assign c0_word_b = c0_word_wide[BA_W-1:0];
+  assign b_kstep   = dw ? b_stride : (b_kmajor ? cp_bs : c_pitch);
+  // Channel c0 relative to the tile's first column (c0 - n0 < ARRAY_COLS).
+  assign cb_rel    = c0_reg[CB_W-1:0] - n0_lo_reg;
+
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      K_IDLE: begin
+        if (t_valid) begin
+          state_next = t_block_first ? K_ZP : K_GRP;
+        end
+      end
+      K_ZP: begin
+        if (push_zp) begin
+          state_next = K_GRP;
+        end
+      end
+      K_GRP: begin
+        if (push_grp && g_last) begin
+          state_next = K_IDLE;
+        end
+      end
+      default: state_next = K_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      state_reg <= K_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_tile) begin
+      sel_reg     <= t_sel;
+      rows_reg    <= t_rows;
+      cols_reg    <= t_cols;
+      n0_lo_reg   <= t_n0[CB_W-1:0];
+      pnb_reg     <= t_p_nbase;
+      caddr_reg   <= t_c_addr;
+      last_reg    <= t_last;
+      bf_reg      <= t_block_first;
+      c_start_reg <= dw ? {1'b0, t_n0} : {C_W{1'b0}};
+      c_end_reg   <= dw ? ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols}) : {1'b0, dim_k};
+    end
+  end
+
+  // Group walk: c0 inner, then kx, then ky.
+  always @(posedge clk) begin
+    if (take_tile) begin
+      first_reg  <= 1'b1;
+      c0_reg     <= dw ? {1'b0, t_n0} : {C_W{1'b0}};
+      kx_reg     <= 4'd0;
+      ky_reg     <= 4'd0;
+      a_kb_reg   <= a_kmajor ? t_a_mbase : {BA_W{1'b0}};
+      a_kyb_reg  <= a_kmajor ? t_a_mbase : {BA_W{1'b0}};
+      b_kb_reg   <= dw ? b_base : (b_kmajor ? t_b_nbase : {BA_W{1'b0}});
+      a_cacc_reg <= {BA_W{1'b0}};
+      b_cacc_reg <= {BA_W{1'b0}};
+    end else if (push_grp) begin
+      first_reg <= 1'b0;
+      if (!c_last) begin
+        c0_reg     <= c0_reg + c_step;
+        a_cacc_reg <= a_cacc_reg + as8;
+        b_cacc_reg <= b_cacc_reg + bs8;
+      end else begin
+        c0_reg     <= c_start_reg;
+        a_cacc_reg <= {BA_W{1'b0}};
+        b_cacc_reg <= {BA_W{1'b0}};
+        b_kb_reg   <= b_kb_reg + b_kstep;
+        if (!kx_last) begin
+          kx_reg   <= kx_reg + 4'd1;
+          a_kb_reg <= a_kb_reg + dw_cp;
+        end else begin
+          kx_reg    <= 4'd0;
+          ky_reg    <= ky_reg + 4'd1;
+          a_kyb_reg <= a_kyb_reg + dh_as;
+          a_kb_reg  <= a_kyb_reg + dh_as;
+        end
+      end
+    end
+  end
+
+  assign t_ready = (state_reg == K_IDLE);
+  assign idle = (state_reg == K_IDLE);
+
+  // A side
+  assign ga_valid = (state_reg == K_GRP) & gb_ready & ge_ready;
+  assign ga_kind  = a_kmajor ? KIND_COL : KIND_ROW;
+  assign ga_goff  = a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b : c0_b));
+  assign ga_len   = len;
+  assign ga_sb    = dw ? c0_reg[2:0] : 3'd0;
+  assign ga_lines = rows_reg;
+  assign ga_tsel  = sel_reg;
+  assign ga_last  = g_last;
+
+  // B side (ZP group first in the first tile of a block)
+  assign gb_valid = ((state_reg == K_GRP) & ga_ready & ge_ready) | (state_reg == K_ZP);
+  assign gb_kind  = (state_reg == K_ZP) ? KIND_ZP : (dw ? KIND_BCAST :
+      (b_kmajor ? KIND_COL : KIND_ROW));
+  assign gb_goff  = (state_reg == K_ZP) ? (pnb_reg + ZP_WORD_OFF) :
+      (b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b)));
+  assign gb_len   = len;
+  assign gb_sb    = dw ? c0_reg[2:0] : 3'd0;
+  assign gb_lines = cols_reg;
+  assign gb_tsel  = sel_reg;
+  assign gb_last  = (state_reg == K_GRP) & g_last;
+
+  // Emitter
+  assign ge_valid       = (state_reg == K_GRP) & ga_ready & gb_ready;
+  assign ge_sb          = dw ? c0_reg[2:0] : 3'd0;
+  assign ge_len         = len;
+  assign ge_cb          = dw ? cb_rel : {CB_W{1'b0}};
+  assign ge_tfirst      = first_reg;
+  assign ge_tlast       = g_last;
+  assign ge_rows        = rows_reg;
+  assign ge_cols        = cols_reg;
+  assign ge_c_addr      = caddr_reg;
+  assign ge_p_addr      = pnb_reg;
+  assign ge_cmd_last    = last_reg;
+  assign ge_block_first = bf_reg;
+
+  // Offsets wrap modulo the scratchpad size: channel bits above it are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = (^c0_wide) ^ (^c0_word_wide);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

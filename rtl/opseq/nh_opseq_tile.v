@@ -1,0 +1,345 @@
+// nh_opseq_tile: output tile loop and line base walker of the operand sequencer.
+// Function: walks the output tiles of a command, column blocks of
+// ARRAY_COLS channels outer and row tiles of ARRAY_ROWS output rows inner.
+// For each tile it writes the byte address of every A line (MATMUL: row m of
+// A; CONV/DWCONV: input pixel of output pixel m, walked over ox, oy and
+// image with the stride constants) and of every B line (row n of B) into
+// the half of the line tables named by t_sel, then hands the tile to the
+// k-step loop. Counters walk the strides: no multiply or divide.
+// Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
+// starts when the other table half is released by both operand sides.
+// Handshakes: t_valid/t_ready (tile handoff); tables released by pulses.
+`include "nh_defs.vh"
+
+module nh_opseq_tile #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer BA_W       = 19
+) (
+    // Clock, reset and abort flush
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            flush,
+    // Command (constants held by the caller while the command runs)
+    input  wire                            start,
+    input  wire                            conv,
+    input  wire                            out_int32,
+    input  wire [                BA_W-1:0] a_base,
+    input  wire [                BA_W-1:0] b_base,
+    input  wire [                BA_W-1:0] c_base,
+    input  wire [                BA_W-1:0] p_base,
+    input  wire [                BA_W-1:0] a_stride,
+    input  wire [                BA_W-1:0] b_stride,
+    input  wire [                BA_W-1:0] c_stride,
+    input  wire [                BA_W-1:0] img_stride,
+    input  wire [                BA_W-1:0] sh_as,
+    input  wire [                BA_W-1:0] sw_cp,
+    input  wire [                    15:0] dim_m,
+    input  wire [                    15:0] dim_n,
+    input  wire [                    15:0] dim_batch,
+    input  wire [                    15:0] dim_oh,
+    input  wire [                    15:0] dim_ow,
+    output wire                            done,
+    // Line table writes
+    output wire                            ta_wr_valid,
+    output wire                            ta_wr_sel,
+    output wire [  $clog2(ARRAY_ROWS)-1:0] ta_wr_idx,
+    output wire [                BA_W-1:0] ta_wr_addr,
+    output wire                            tb_wr_valid,
+    output wire                            tb_wr_sel,
+    output wire [  $clog2(ARRAY_COLS)-1:0] tb_wr_idx,
+    output wire [                BA_W-1:0] tb_wr_addr,
+    // Table releases from the operand sides
+    input  wire                            rel_a_valid,
+    input  wire                            rel_a_sel,
+    input  wire                            rel_b_valid,
+    input  wire                            rel_b_sel,
+    // Tile handoff to the k-step loop
+    output wire                            t_valid,
+    input  wire                            t_ready,
+    output wire                            t_sel,
+    output wire [$clog2(ARRAY_ROWS+1)-1:0] t_rows,
+    output wire [$clog2(ARRAY_COLS+1)-1:0] t_cols,
+    output wire [                    15:0] t_n0,
+    output wire [                BA_W-1:0] t_a_mbase,
+    output wire [                BA_W-1:0] t_b_nbase,
+    output wire [                BA_W-1:0] t_p_nbase,
+    output wire [                BA_W-1:0] t_c_addr,
+    output wire                            t_last,
+    output wire                            t_block_first
+);
+
+  localparam integer ROWS = ARRAY_ROWS;
+  localparam integer COLS = ARRAY_COLS;
+  localparam integer WALK_N = (ROWS > COLS) ? ROWS : COLS;
+  localparam integer WIDX_W = $clog2(WALK_N);
+  localparam integer RW = $clog2(ROWS);
+  localparam integer CW = $clog2(COLS);
+  localparam integer RCNT_W = $clog2(ROWS + 1);
+  localparam integer CCNT_W = $clog2(COLS + 1);
+  localparam integer WIDX_LAST_I = WALK_N - 1;
+  localparam [WIDX_W-1:0] WIDX_LAST = WIDX_LAST_I[WIDX_W-1:0];
+  localparam [WIDX_W:0] ROWS_W = ROWS[WIDX_W:0];
+  localparam [WIDX_W:0] COLS_W = COLS[WIDX_W:0];
+  localparam [15:0] COLS16 = COLS[15:0];
+  localparam [BA_W-1:0] ROWS_B = ROWS[BA_W-1:0];
+  localparam [BA_W-1:0] COLS_B = COLS[BA_W-1:0];
+  localparam [CCNT_W-1:0] COLS_C = COLS[CCNT_W-1:0];
+  // States
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_WALK = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  generate
+    if (ROWS < 4 || COLS < 4 || BA_W < 8) begin : g_check_params
+      $fatal(1, "nh_opseq_tile: array of at least 4 x 4");
+    end
+  endgenerate
+
+  reg  [       1:0] state_reg;
+  reg  [       1:0] state_next;
+  reg               wsel_reg;
+  reg  [       1:0] busy_a_reg;
+  reg  [       1:0] busy_b_reg;
+  reg  [WIDX_W-1:0] widx_reg;
+  // Block (column) state
+  reg  [      15:0] n0_reg;
+  reg               blk_first_reg;
+  reg  [  BA_W-1:0] b_nb_reg;
+  reg  [  BA_W-1:0] p_nb_reg;
+  reg  [  BA_W-1:0] c_noff_reg;
+  reg  [  BA_W-1:0] b_kn_reg;
+  // Row walker
+  reg  [      15:0] m_reg;
+  reg  [      15:0] ox_reg;
+  reg  [      15:0] oy_reg;
+  reg  [      15:0] img_reg;
+  reg  [  BA_W-1:0] pix_reg;
+  reg  [  BA_W-1:0] line_reg;
+  reg  [  BA_W-1:0] imga_reg;
+  reg  [  BA_W-1:0] crow_reg;
+  reg  [  BA_W-1:0] a_mb_reg;
+  reg               pix_end_reg;
+  reg  [RCNT_W-1:0] rows_reg;
+  reg  [  BA_W-1:0] bcol_reg;
+  reg  [  BA_W-1:0] ctile_reg;
+  // Handoff register
+  reg               hv_reg;
+  reg               hsel_reg;
+  reg  [RCNT_W-1:0] hrows_reg;
+  reg  [CCNT_W-1:0] hcols_reg;
+  reg  [      15:0] hn0_reg;
+  reg  [  BA_W-1:0] hamb_reg;
+  reg  [  BA_W-1:0] hbnb_reg;
+  reg  [  BA_W-1:0] hpnb_reg;
+  reg  [  BA_W-1:0] hc_reg;
+  reg               hlast_reg;
+  reg               hbf_reg;
+  wire              walk;
+  wire              walk_end;
+  wire              row_wr;
+  wire              last_pix;
+  wire              blk_last;
+  wire              walk_start;
+  wire [      15:0] n_left;
+  wire [  BA_W-1:0] bcol_step;
+  reg               reset_walker;
+
+  assign walk       = (state_reg == ST_WALK);
+  assign walk_end   = walk & (widx_reg == WIDX_LAST);
+  assign row_wr     = walk & ({1'b0, widx_reg} < ROWS_W) & ~pix_end_reg;
+  assign last_pix   = conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
+                              (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1);
+  assign n_left     = dim_n - n0_reg;
+  // The walk ends with line ARRAY_COLS of the block: the next block's base.
+  assign bcol_step  = bcol_reg + b_stride;
+  assign blk_last   = (n_left <= COLS16);
+  assign walk_start = (state_reg == ST_WAIT) & ~busy_a_reg[wsel_reg] & ~busy_b_reg[wsel_reg] &
+      ~hv_reg;
+
+  // Tile loop states
+  always @* begin
+    state_next   = state_reg;
+    reset_walker = 1'b0;
+    case (state_reg)
+      ST_IDLE: begin
+        if (start) begin
+          state_next   = ST_WAIT;
+          reset_walker = 1'b1;
+        end
+      end
+      ST_WAIT: begin
+        if (walk_start) begin
+          state_next = ST_WALK;
+        end
+      end
+      ST_WALK: begin
+        if (walk_end) begin
+          if ((pix_end_reg || (row_wr && last_pix)) && blk_last) begin
+            state_next = ST_DONE;
+          end else begin
+            state_next   = ST_WAIT;
+            reset_walker = pix_end_reg | (row_wr & last_pix);
+          end
+        end
+      end
+      default: begin
+        if (start) begin
+          state_next   = ST_WAIT;
+          reset_walker = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      state_reg  <= ST_IDLE;
+      wsel_reg   <= 1'b0;
+      busy_a_reg <= 2'b00;
+      busy_b_reg <= 2'b00;
+      widx_reg   <= {WIDX_W{1'b0}};
+      hv_reg     <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      if (walk_end) begin
+        wsel_reg <= ~wsel_reg;
+      end
+      busy_a_reg <= (busy_a_reg | ({2{walk_end}} & (2'b01 << wsel_reg))) &
+          ~({2{rel_a_valid}} & (2'b01 << rel_a_sel));
+      busy_b_reg <= (busy_b_reg | ({2{walk_end}} & (2'b01 << wsel_reg))) &
+          ~({2{rel_b_valid}} & (2'b01 << rel_b_sel));
+      widx_reg <= walk ? widx_reg + 1'b1 : {WIDX_W{1'b0}};
+      if (walk_end) begin
+        hv_reg <= 1'b1;
+      end else if (t_ready) begin
+        hv_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Block state: a new column block after the last row tile of a block.
+  always @(posedge clk) begin
+    if (start && (state_reg == ST_IDLE || state_reg == ST_DONE)) begin
+      n0_reg        <= 16'd0;
+      blk_first_reg <= 1'b1;
+      b_nb_reg      <= b_base;
+      p_nb_reg      <= p_base;
+      c_noff_reg    <= {BA_W{1'b0}};
+      b_kn_reg      <= b_base;
+    end else if (walk_end) begin
+      blk_first_reg <= 1'b0;
+      if (reset_walker) begin
+        n0_reg        <= n0_reg + COLS16;
+        blk_first_reg <= 1'b1;
+        b_nb_reg      <= ({1'b0, widx_reg} < COLS_W) ? bcol_step : bcol_reg;
+        p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
+        c_noff_reg    <= c_noff_reg + (out_int32 ? {COLS_B[BA_W-3:0], 2'b00} : COLS_B);
+        b_kn_reg      <= b_kn_reg + COLS_B;
+      end
+    end
+  end
+
+  // Row walker: one output row per cycle; pixels step ox, then oy, then the
+  // image, each with one add.
+  always @(posedge clk) begin
+    if (reset_walker) begin
+      m_reg       <= 16'd0;
+      ox_reg      <= 16'd0;
+      oy_reg      <= 16'd0;
+      img_reg     <= 16'd0;
+      pix_reg     <= a_base;
+      line_reg    <= a_base;
+      imga_reg    <= a_base;
+      crow_reg    <= c_base;
+      pix_end_reg <= 1'b0;
+    end else if (row_wr) begin
+      crow_reg <= crow_reg + c_stride;
+      if (last_pix) begin
+        pix_end_reg <= 1'b1;
+      end else if (!conv) begin
+        m_reg   <= m_reg + 16'd1;
+        pix_reg <= pix_reg + a_stride;
+      end else if (ox_reg != dim_ow - 16'd1) begin
+        ox_reg  <= ox_reg + 16'd1;
+        pix_reg <= pix_reg + sw_cp;
+      end else if (oy_reg != dim_oh - 16'd1) begin
+        ox_reg   <= 16'd0;
+        oy_reg   <= oy_reg + 16'd1;
+        line_reg <= line_reg + sh_as;
+        pix_reg  <= line_reg + sh_as;
+      end else begin
+        ox_reg   <= 16'd0;
+        oy_reg   <= 16'd0;
+        img_reg  <= img_reg + 16'd1;
+        imga_reg <= imga_reg + img_stride;
+        line_reg <= imga_reg + img_stride;
+        pix_reg  <= imga_reg + img_stride;
+      end
+    end
+  end
+
+  // Row tile base for K-major A: A + m0.
+  always @(posedge clk) begin
+    if (reset_walker) begin
+      a_mb_reg <= a_base;
+    end else if (walk_end) begin
+      a_mb_reg <= a_mb_reg + ROWS_B;
+    end
+  end
+
+  // Per-tile counters
+  always @(posedge clk) begin
+    if (walk_start) begin
+      rows_reg  <= {RCNT_W{1'b0}};
+      bcol_reg  <= b_nb_reg;
+      ctile_reg <= crow_reg;
+    end else if (walk) begin
+      if (row_wr) begin
+        rows_reg <= rows_reg + 1'b1;
+      end
+      if ({1'b0, widx_reg} < COLS_W) begin
+        bcol_reg <= bcol_step;
+      end
+    end
+  end
+
+  // Handoff register, loaded at the end of the walk.
+  always @(posedge clk) begin
+    if (walk_end) begin
+      hsel_reg  <= wsel_reg;
+      hrows_reg <= rows_reg + {{(RCNT_W - 1) {1'b0}}, row_wr};
+      hcols_reg <= blk_last ? n_left[CCNT_W-1:0] : COLS_C;
+      hn0_reg   <= n0_reg;
+      hamb_reg  <= a_mb_reg;
+      hbnb_reg  <= b_kn_reg;
+      hpnb_reg  <= p_nb_reg;
+      hc_reg    <= ctile_reg + c_noff_reg;
+      hlast_reg <= (pix_end_reg | (row_wr & last_pix)) & blk_last;
+      hbf_reg   <= blk_first_reg;
+    end
+  end
+
+  assign done          = (state_reg == ST_DONE);
+  assign ta_wr_valid   = row_wr;
+  assign ta_wr_sel     = wsel_reg;
+  assign ta_wr_idx     = widx_reg[RW-1:0];
+  assign ta_wr_addr    = pix_reg;
+  assign tb_wr_valid   = walk & ({1'b0, widx_reg} < COLS_W);
+  assign tb_wr_sel     = wsel_reg;
+  assign tb_wr_idx     = widx_reg[CW-1:0];
+  assign tb_wr_addr    = bcol_reg;
+  assign t_valid       = hv_reg;
+  assign t_sel         = hsel_reg;
+  assign t_rows        = hrows_reg;
+  assign t_cols        = hcols_reg;
+  assign t_n0          = hn0_reg;
+  assign t_a_mbase     = hamb_reg;
+  assign t_b_nbase     = hbnb_reg;
+  assign t_p_nbase     = hpnb_reg;
+  assign t_c_addr      = hc_reg;
+  assign t_last        = hlast_reg;
+  assign t_block_first = hbf_reg;
+
+endmodule
