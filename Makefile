@@ -13,6 +13,7 @@ FORMAT_SRCS = $(shell find rtl dv/assertions dv/formal -name '*.v' -o -name '*.v
 JOBS       ?= 2
 
 include dv/formal/formal.mk
+include syn/block.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
 

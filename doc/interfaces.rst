@@ -149,7 +149,9 @@ Rules:
   writes nothing more to the scratchpad or to memory, and raises
   ``quiesced`` when nothing is outstanding. Completions during the abort are
   ignored by the command processor. When ``abort_req`` falls the engine is
-  idle with empty queues and drops ``quiesced``.
+  idle with empty queues and drops ``quiesced``. ``quiesced`` is a register:
+  it is high only in cycles whose previous cycle had ``abort_req`` high, so
+  it falls one cycle after ``abort_req``.
 * ``busy`` and ``progress`` feed the watchdog and the busy-cycle counters.
 
 Fault event ports (units to the fault manager)
@@ -324,6 +326,34 @@ dr_last        1                last vector of the tile
 A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
 The vector unit pairs the drained tiles with tile information entries in
 order (an entry with ti_desc_err has no drained tile).
+
+Operand sequencer, MAC array and accumulator drain (no handshake; the array
+never stalls). Row and column signals are already skewed by the sequencer:
+row r is r cycles and column c is c cycles behind row and column 0.
+
+================ ================ ========= =====================================
+Signal           Width            Direction Meaning
+================ ================ ========= =====================================
+arr_a            ROWS*9           seq>array A operand per row, 9-bit signed (zero
+                                            point subtracted)
+arr_a_valid      ROWS             seq>array row holds a valid A operand
+arr_k_valid      ROWS             seq>array a k-step passes the row's edge
+arr_k_first      ROWS             seq>array first k-step of a tile: new sum
+arr_k_last       ROWS             seq>array last k-step of a tile
+arr_k_bank       ROWS             seq>array accumulator bank of the tile
+arr_b            COLS*9           seq>array B operand per column, 9-bit signed
+arr_b_valid      COLS             seq>array column holds a valid B operand
+tile_done        1                array>acc pulse: the tile's sums are final
+tile_done_bank   1                array>acc bank of that tile
+arr_dr_shift     COLS             acc>array shift the drained bank one step toward
+                                            row 0 (one register copy per column)
+arr_dr_bank      1                acc>array bank being drained
+arr_dr_data      VEC_LANES*32     array>acc rows 0..VEC_LANES/COLS-1 of that bank
+credit_ret       1                acc>seq   pulse: one accumulator bank drained
+================ ================ ========= =====================================
+
+Banks alternate per tile from bank 0 after reset or abort; the sequencer holds
+one credit per bank and starts a tile only with a credit.
 
 Quiesce of the ARRAY engine: ``quiesced`` of ARRAY is the AND of the operand
 sequencer's, the accumulator's and the vector unit's ``quiesced``; the VECTOR

@@ -1,0 +1,68 @@
+// Nuthatch-NPU source list: every RTL file of both configurations.
++incdir+rtl/include
+rtl/common/nh_arb_prio_rr.v
+rtl/common/nh_arb_rr.v
+rtl/common/nh_cdc_req_ack.v
+rtl/common/nh_clock_gate.v
+rtl/common/nh_fifo_flop.v
+rtl/common/nh_fifo_ram.v
+rtl/common/nh_lzc.v
+rtl/common/nh_parity.v
+rtl/common/nh_prefix_sum.v
+rtl/common/nh_ram_1r1w.v
+rtl/common/nh_ram_sp.v
+rtl/common/nh_reset_sync.v
+rtl/common/nh_secded_dec.v
+rtl/common/nh_secded_enc.v
+rtl/common/nh_skid_buf.v
+rtl/common/nh_sync2.v
+rtl/regs/nh_axil_slave.v
+rtl/regs/nh_perf_cnt.v
+rtl/regs/nh_reg_bridge.v
+rtl/regs/nh_reg_inj.v
+rtl/regs/nh_regfile.v
+rtl/regs/nh_regs.v
+rtl/fault/nh_fault_mgr.v
+rtl/fault/nh_watchdog.v
+rtl/cmdproc/nh_cmdproc.v
+rtl/cmdproc/nh_cp_decode.v
+rtl/cmdproc/nh_cp_fetch.v
+rtl/cmdproc/nh_cp_flt.v
+rtl/cmdproc/nh_cp_issue.v
+rtl/cmdproc/nh_cp_job.v
+rtl/cmdproc/nh_cp_queue.v
+rtl/cmdproc/nh_cp_sched.v
+rtl/cmdproc/nh_cp_sem.v
+rtl/dma/nh_dma.v
+rtl/dma/nh_dma_axi_arb.v
+rtl/dma/nh_dma_chan.v
+rtl/dma/nh_dma_fill.v
+rtl/dma/nh_dma_lanes.v
+rtl/dma/nh_dma_rd.v
+rtl/dma/nh_dma_tmr.v
+rtl/dma/nh_dma_wbld.v
+rtl/dma/nh_dma_wr.v
+rtl/spad/nh_spad.v
+rtl/spad/nh_spad_arb.v
+rtl/spad/nh_spad_bank.v
+rtl/spad/nh_spad_evt.v
+rtl/spad/nh_spad_init.v
+rtl/spad/nh_spad_inj.v
+rtl/spad/nh_spad_rsp.v
+rtl/spad/nh_spad_scrub.v
+rtl/opseq/nh_opseq.v
+rtl/opseq/nh_opseq_emit.v
+rtl/opseq/nh_opseq_fetch.v
+rtl/opseq/nh_opseq_kloop.v
+rtl/opseq/nh_opseq_smul.v
+rtl/opseq/nh_opseq_tile.v
+rtl/array/nh_mac_array.v
+rtl/array/nh_pe.v
+rtl/accum/nh_accum.v
+rtl/vector/nh_vec_lane.v
+rtl/vector/nh_vec_param.v
+rtl/vector/nh_vec_store.v
+rtl/vector/nh_vector.v
+rtl/top/nh_npu_top.v
+rtl/top/nh_npu_macrocell.v
+rtl/top/nh_npu_smallcell.v
