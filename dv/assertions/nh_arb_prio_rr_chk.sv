@@ -36,13 +36,13 @@ module nh_arb_prio_rr_chk #(
   end
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(grant));
   a_grant_to_requester :
-  assert property (@(posedge clk) disable iff (rst) (grant & ~req) == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (grant & ~req) == '0);
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (rst) (req != '0) |-> (grant != '0));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (req != '0) |-> (grant != '0));
   a_highest_priority :
-  assert property (@(posedge clk) disable iff (rst) (grant != '0) |-> grant_prio == top_prio);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (grant != '0) |-> grant_prio == top_prio);
 
   logic [WAIT_W-1:0] wait_cnt[N];
   // As wait_cnt, but a grant to i ends the wait only when it advances. Its
@@ -78,7 +78,7 @@ module nh_arb_prio_rr_chk #(
       end
     end
     a_no_starvation :
-    assert property (@(posedge clk) disable iff (rst) wait_cnt[i] < WAIT_W'(N));
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) wait_cnt[i] < WAIT_W'(N));
     a_served_in_n :
     assert property (@(posedge clk) disable iff (rst || !reset_seen) serve_cnt[i] < WAIT_W'(N));
   end

@@ -15,11 +15,11 @@ module nh_arb_rr_chk #(
   localparam int WAIT_W = $clog2(N + 1);
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(grant));
   a_grant_to_requester :
-  assert property (@(posedge clk) disable iff (rst) (grant & ~req) == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (grant & ~req) == '0);
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (rst) (req != '0) |-> (grant != '0));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (req != '0) |-> (grant != '0));
 
   // Advancing grants to others while requester i waits.
   logic [WAIT_W-1:0] wait_cnt[N];
@@ -54,7 +54,7 @@ module nh_arb_rr_chk #(
       end
     end
     a_no_starvation :
-    assert property (@(posedge clk) disable iff (rst) wait_cnt[i] < WAIT_W'(N));
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) wait_cnt[i] < WAIT_W'(N));
     a_served_in_n :
     assert property (@(posedge clk) disable iff (rst || !reset_seen) serve_cnt[i] < WAIT_W'(N));
   end

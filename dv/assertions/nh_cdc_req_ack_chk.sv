@@ -23,6 +23,32 @@ module nh_cdc_req_ack_chk #(
     input logic [ACK_W-1:0] d_ack_data
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic d_rst_seen;
+
+  initial begin
+    d_rst_seen = 1'b0;
+  end
+
+  always @(posedge d_clk) begin
+    if (d_rst) begin
+      d_rst_seen <= 1'b1;
+    end
+  end
+
+  logic s_rst_seen;
+
+  initial begin
+    s_rst_seen = 1'b0;
+  end
+
+  always @(posedge s_clk) begin
+    if (s_rst) begin
+      s_rst_seen <= 1'b1;
+    end
+  end
+
   logic             s_pending;
   logic [    W-1:0] s_sent;
   logic             d_pending;
@@ -52,24 +78,24 @@ module nh_cdc_req_ack_chk #(
 
   // Source side
   a_s_stable :
-  assert property (@(posedge s_clk) disable iff (s_rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge s_clk) disable iff (s_rst || !s_rst_seen) s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
   a_s_one_in_flight :
-  assert property (@(posedge s_clk) disable iff (s_rst) s_pending && !s_ack |-> !s_ready);
+  assert property (@(posedge s_clk) disable iff (s_rst || !s_rst_seen) s_pending && !s_ack |-> !s_ready);
   a_s_ack_answers :
-  assert property (@(posedge s_clk) disable iff (s_rst) s_ack |-> s_pending);
+  assert property (@(posedge s_clk) disable iff (s_rst || !s_rst_seen) s_ack |-> s_pending);
   a_s_ack_data :
-  assert property (@(posedge s_clk) disable iff (s_rst) s_ack |-> s_ack_data == d_sent);
+  assert property (@(posedge s_clk) disable iff (s_rst || !s_rst_seen) s_ack |-> s_ack_data == d_sent);
 
   // Destination side
   a_d_pulse :
-  assert property (@(posedge d_clk) disable iff (d_rst) d_valid |=> !d_valid);
+  assert property (@(posedge d_clk) disable iff (d_rst || !d_rst_seen) d_valid |=> !d_valid);
   a_d_no_overlap :
-  assert property (@(posedge d_clk) disable iff (d_rst) d_valid |-> !d_pending);
+  assert property (@(posedge d_clk) disable iff (d_rst || !d_rst_seen) d_valid |-> !d_pending);
   a_d_ack_answers :
-  assert property (@(posedge d_clk) disable iff (d_rst) d_ack |-> d_pending && !d_valid);
+  assert property (@(posedge d_clk) disable iff (d_rst || !d_rst_seen) d_ack |-> d_pending && !d_valid);
   a_d_data :
-  assert property (@(posedge d_clk) disable iff (d_rst) d_valid |-> d_data == s_sent);
+  assert property (@(posedge d_clk) disable iff (d_rst || !d_rst_seen) d_valid |-> d_data == s_sent);
 
 endmodule

@@ -69,9 +69,23 @@ module nh_dma_chk #(
   localparam integer WA = $clog2(SPAD_KB * 128);
   localparam integer BB_W = $clog2(BB);
 
+  // The properties hold from the first reset on: before it, the design
+  // holds random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || !reset_seen);
 
   // ---------------------------------------------------------------------------
   // Abort behaviour

@@ -29,20 +29,20 @@ module nh_fifo_flop_chk #(
 
   // No push when full, no pop when empty.
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (rst) (count == FULL) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (count == FULL) |-> !s_ready);
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (rst) (count == '0) |-> !m_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (count == '0) |-> !m_valid);
   a_ready_level :
-  assert property (@(posedge clk) disable iff (rst) s_ready == (count != FULL));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_ready == (count != FULL));
   a_valid_level :
-  assert property (@(posedge clk) disable iff (rst) m_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid == (count != '0));
   // The bound can only be broken when the count field holds values above it.
   if ((1 << CNT_W) - 1 > DEPTH) begin : g_count_bound
     a_count_bound :
-    assert property (@(posedge clk) disable iff (rst) count <= FULL);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) count <= FULL);
   end
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> count == CNT_W'($past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) 1'b1 |=> count == CNT_W'($past(
       count
   ) + CNT_W'($past(
       push
@@ -52,11 +52,11 @@ module nh_fifo_flop_chk #(
 
   // An offered entry stays until it is taken, on both sides.
   a_m_stable :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
   a_s_stable :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
 

@@ -21,6 +21,20 @@ module nh_fifo_ram_chk #(
     input logic                       out_ready
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam logic [CNT_W-1:0] FULL = CNT_W'(DEPTH);
 
@@ -31,18 +45,18 @@ module nh_fifo_ram_chk #(
   assign pop  = m_valid && m_ready;
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (rst) (count == FULL) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (count == FULL) |-> !s_ready);
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (rst) (count == '0) |-> !m_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (count == '0) |-> !m_valid);
   a_ready_level :
-  assert property (@(posedge clk) disable iff (rst) s_ready == (count != FULL));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_ready == (count != FULL));
   // The bound can only be broken when the count field holds values above it.
   if ((1 << CNT_W) - 1 > DEPTH) begin : g_count_bound
     a_count_bound :
-    assert property (@(posedge clk) disable iff (rst) count <= FULL);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) count <= FULL);
   end
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> count == CNT_W'($past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) 1'b1 |=> count == CNT_W'($past(
       count
   ) + CNT_W'($past(
       push
@@ -50,14 +64,14 @@ module nh_fifo_ram_chk #(
       pop
   ))));
   a_out_queue_room :
-  assert property (@(posedge clk) disable iff (rst) out_push |-> out_ready);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) out_push |-> out_ready);
 
   a_m_stable :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
   a_s_stable :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
 

@@ -23,16 +23,16 @@ module nh_skid_buf_chk #(
   assign pop  = m_valid && m_ready;
 
   a_m_stable :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
   a_s_stable :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
   // s_ready low only while an entry waits behind a stalled output.
   a_ready_low_means_full :
-  assert property (@(posedge clk) disable iff (rst) !s_ready |-> m_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !s_ready |-> m_valid);
 
   // The checks marked "from the first reset" start there: before it, the
   // cell's registers hold arbitrary values and rst_last is unknown.

@@ -27,10 +27,24 @@ module nh_spad_arb_chk #(
     input wire [        $clog2(BANKS)-1:0] scrub_bank
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam integer BANK_W = $clog2(BANKS);
 
   a_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (rst) (lane_ready & ~lane_valid) == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (lane_ready & ~lane_valid) == '0);
 
   genvar b;
   genvar l;
@@ -47,36 +61,40 @@ module nh_spad_arb_chk #(
       end
 
       a_onehot :
-      assert property (@(posedge clk) disable iff (rst) $onehot0({gnt_scrub[b], grant}));
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(
+          {gnt_scrub[b], grant}
+      ));
 
       a_grant_to_requester :
-      assert property (@(posedge clk) disable iff (rst) (grant & ~req) == '0);
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) (grant & ~req) == '0);
 
       a_gnt_valid :
-      assert property (@(posedge clk) disable iff (rst) gnt_valid[b] == ((|grant) || gnt_scrub[b]));
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) gnt_valid[b] == ((|grant) || gnt_scrub[b]));
 
       a_no_grant_before_init :
-      assert property (@(posedge clk) disable iff (rst) !init_done |-> !gnt_valid[b]);
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) !init_done |-> !gnt_valid[b]);
 
       a_no_grant_port_busy :
-      assert property (@(posedge clk) disable iff (rst) port_busy[b] |-> !gnt_valid[b]);
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) port_busy[b] |-> !gnt_valid[b]);
 
       a_no_read_read_busy :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           read_busy[b] |-> (grant & ~lane_full) == '0 && !gnt_scrub[b]);
 
       a_scrub_idle_only :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           gnt_scrub[b] |-> req == '0 && scrub_req && scrub_bank == b);
 
       a_work_conserving :
-      assert property (@(posedge clk) disable iff (rst) (|eligible) |-> (|grant));
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) (|eligible) |-> (|grant));
 
       c_conflict :
-      cover property (@(posedge clk) disable iff (rst) $countones(req) > 1 && (|grant));
+      cover property (@(posedge clk) disable iff (rst || !reset_seen) $countones(
+          req
+      ) > 1 && (|grant));
 
       c_scrub :
-      cover property (@(posedge clk) disable iff (rst) gnt_scrub[b]);
+      cover property (@(posedge clk) disable iff (rst || !reset_seen) gnt_scrub[b]);
     end
   endgenerate
 

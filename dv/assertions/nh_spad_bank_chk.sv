@@ -26,33 +26,47 @@ module nh_spad_bank_chk (
     input wire s3_valid_reg
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_no_access_in_sweep :
-  assert property (@(posedge clk) disable iff (rst) init_active |-> !gnt_valid && !s1_valid_reg);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) init_active |-> !gnt_valid && !s1_valid_reg);
 
   a_rmw_slot_reserved :
-  assert property (@(posedge clk) disable iff (rst) port_busy |=> !s1_valid_reg);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) port_busy |=> !s1_valid_reg);
 
   a_one_ram_access :
-  assert property (@(posedge clk) disable iff (rst) s4_wb |-> !s1_valid_reg && !init_active);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s4_wb |-> !s1_valid_reg && !init_active);
 
   a_inj_on_write :
-  assert property (@(posedge clk) disable iff (rst) inj_used |-> ram_we && !init_active);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) inj_used |-> ram_we && !init_active);
 
   c_fwd_s4 :
-  cover property (@(posedge clk) disable iff (rst) s3_valid_reg && fwd_hit && s4_same_row);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) s3_valid_reg && fwd_hit && s4_same_row);
 
   c_fwd_s5 :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
       s3_valid_reg && fwd_hit && !s4_same_row && s5_same_row);
 
   // S4 holds the partial write that raised port_busy one cycle earlier.
   c_rmw_wb_cancel :
-  cover property (@(posedge clk) disable iff (rst) $past(port_busy) && wb_cancel);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) $past(port_busy) && wb_cancel);
 
   c_rmw_wb :
-  cover property (@(posedge clk) disable iff (rst) $past(port_busy) && wb_candidate);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) $past(port_busy) && wb_candidate);
 
   c_scrub_slot_lost :
-  cover property (@(posedge clk) disable iff (rst) scrub_lost_slot);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) scrub_lost_slot);
 
 endmodule

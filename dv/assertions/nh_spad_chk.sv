@@ -25,6 +25,20 @@ module nh_spad_chk #(
     input wire                 inj_armed
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam integer LAT = `NH_SPAD_RD_LAT;
 
   // Cycles since reset, saturating at LAT, so $past never reaches into
@@ -41,37 +55,37 @@ module nh_spad_chk #(
   wire [LANES-1:0] read_accept = lane_valid & lane_ready & ~lane_write;
 
   a_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (rst) (lane_ready & ~lane_valid) == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (lane_ready & ~lane_valid) == '0);
 
   a_no_grant_before_init :
-  assert property (@(posedge clk) disable iff (rst) !spad_init_done |-> lane_ready == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !spad_init_done |-> lane_ready == '0);
 
   a_init_done_stays :
-  assert property (@(posedge clk) disable iff (rst) spad_init_done |=> spad_init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) spad_init_done |=> spad_init_done);
 
   a_rsp_latency :
-  assert property (@(posedge clk) disable iff (rst) since_rst >= LAT |-> lane_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) since_rst >= LAT |-> lane_rsp_valid == $past(
       read_accept, LAT
   ));
 
   a_flt_src :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       flt_valid |-> (flt_src == `NH_FLT_SPAD_SBE || flt_src == `NH_FLT_SPAD_DBE));
 
   a_flt_matches_pulses :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       flt_valid == (ecc_sbe || ecc_dbe) && !(ecc_sbe && ecc_dbe));
 
   a_flt_dbe_src :
-  assert property (@(posedge clk) disable iff (rst) ecc_dbe |-> flt_src == `NH_FLT_SPAD_DBE);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ecc_dbe |-> flt_src == `NH_FLT_SPAD_DBE);
 
   a_inj_done_armed :
-  assert property (@(posedge clk) disable iff (rst) inj_done |-> $past(inj_armed));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) inj_done |-> $past(inj_armed));
 
   c_all_lanes_read :
-  cover property (@(posedge clk) disable iff (rst) read_accept == {LANES{1'b1}});
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) read_accept == {LANES{1'b1}});
 
   c_dbe_event :
-  cover property (@(posedge clk) disable iff (rst) ecc_dbe);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) ecc_dbe);
 
 endmodule

@@ -16,16 +16,30 @@ module nh_spad_evt_chk #(
     input wire             flt_valid
 );
 
+  // The properties hold from the first reset on: before it, the design
+  // and this checker's bookkeeping hold random initial values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_push_has_room :
-  assert property (@(posedge clk) disable iff (rst) (bank_ev_valid & ~evq_push_ready) == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (bank_ev_valid & ~evq_push_ready) == '0);
 
   a_one_drain :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(drain));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(drain));
 
   a_drain_to_port :
-  assert property (@(posedge clk) disable iff (rst) (|drain) |=> flt_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (|drain) |=> flt_valid);
 
   c_two_events :
-  cover property (@(posedge clk) disable iff (rst) $countones(bank_ev_valid) > 1);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) $countones(bank_ev_valid) > 1);
 
 endmodule

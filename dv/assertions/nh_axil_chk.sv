@@ -1,0 +1,140 @@
+// nh_axil_chk: protocol checker for the AXI4-Lite subordinate port s_axil_* of
+// nh_npu_top, sampled on clk_reg, disabled until the first reset and while
+// rst_reg_n is low. Checks VALID
+// held and payload stable until READY on all five channels (the manager side
+// checks the testbench, the B and R side the design), one access at a time (AW and
+// W in either order then one B, or AR then one R; nothing new is accepted while an
+// access is open), B only after both AW and W, R only after AR, and responses OKAY
+// or SLVERR.
+`include "nh_defs.vh"
+module nh_axil_chk #(
+    parameter integer ADDR_W = 12
+) (
+    input logic              clk,
+    input logic              rst_n,
+    // Write address
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [       2:0] awprot,
+    input logic              awvalid,
+    input logic              awready,
+    // Write data
+    input logic [      31:0] wdata,
+    input logic [       3:0] wstrb,
+    input logic              wvalid,
+    input logic              wready,
+    // Write response
+    input logic [       1:0] bresp,
+    input logic              bvalid,
+    input logic              bready,
+    // Read address
+    input logic [ADDR_W-1:0] araddr,
+    input logic [       2:0] arprot,
+    input logic              arvalid,
+    input logic              arready,
+    // Read data
+    input logic [      31:0] rdata,
+    input logic [       1:0] rresp,
+    input logic              rvalid,
+    input logic              rready
+);
+  // The checks start with the first reset: before it the design and the
+  // bookkeeping below hold random initial values. reset_seen is the one
+  // checker variable given a value at time zero (simulation only); active is
+  // low in reset.
+  logic reset_seen;
+  logic active;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  assign active = rst_n && reset_seen;
+
+  logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
+  assign aw_hs = awvalid && awready;
+  assign w_hs  = wvalid && wready;
+  assign b_hs  = bvalid && bready;
+  assign ar_hs = arvalid && arready;
+  assign r_hs  = rvalid && rready;
+
+  // Open access: address or data of a write accepted and its B not yet
+  // accepted; a read accepted and its R not yet accepted.
+  logic aw_open, w_open, rd_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open <= 1'b0;
+      w_open  <= 1'b0;
+      rd_open <= 1'b0;
+    end else begin
+      if (aw_hs) aw_open <= 1'b1;
+      if (w_hs) w_open <= 1'b1;
+      if (b_hs) begin
+        aw_open <= 1'b0;
+        w_open  <= 1'b0;
+      end
+      if (ar_hs) rd_open <= 1'b1;
+      if (r_hs) rd_open <= 1'b0;
+    end
+  end
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!active) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awprot}
+  ))
+  else $error("AXI4-Lite AW: AWVALID dropped or payload changed before AWREADY");
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!active) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb}
+  ))
+  else $error("AXI4-Lite W: WVALID dropped or payload changed before WREADY");
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!active) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
+  else $error("AXI4-Lite B: BVALID dropped or BRESP changed before BREADY");
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!active) arvalid && !arready |=> arvalid && $stable(
+      {araddr, arprot}
+  ))
+  else $error("AXI4-Lite AR: ARVALID dropped or payload changed before ARREADY");
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!active) rvalid && !rready |=> rvalid && $stable(
+      {rdata, rresp}
+  ))
+  else $error("AXI4-Lite R: RVALID dropped or payload changed before RREADY");
+  a_known :
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+      {awready, wready, bvalid, arready, rvalid}
+  ))
+  else $error("AXI4-Lite: a READY or VALID output is unknown");
+
+  a_one_aw :
+  assert property (@(posedge clk) disable iff (!active) aw_hs |-> !aw_open && !rd_open)
+  else $error("AXI4-Lite: AW accepted while another access is open");
+  a_one_w :
+  assert property (@(posedge clk) disable iff (!active) w_hs |-> !w_open && !rd_open)
+  else $error("AXI4-Lite: W accepted while another access is open");
+  a_one_ar :
+  assert property (@(posedge clk) disable iff (!active) ar_hs |-> !rd_open && !aw_open && !w_open)
+  else $error("AXI4-Lite: AR accepted while another access is open");
+  a_b_after_aw_w :
+  assert property (@(posedge clk) disable iff (!active) bvalid |-> aw_open && w_open)
+  else $error("AXI4-Lite: BVALID before both AW and W were accepted");
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!active) rvalid |-> rd_open)
+  else $error("AXI4-Lite: RVALID without an accepted AR");
+  a_bresp_code :
+  assert property (@(posedge clk) disable iff (!active)
+    bvalid |-> bresp == `NH_RESP_OKAY || bresp == `NH_RESP_SLVERR)
+  else $error("AXI4-Lite: BRESP other than OKAY or SLVERR");
+  a_rresp_code :
+  assert property (@(posedge clk) disable iff (!active)
+    rvalid |-> rresp == `NH_RESP_OKAY || rresp == `NH_RESP_SLVERR)
+  else $error("AXI4-Lite: RRESP other than OKAY or SLVERR");
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!active) w_hs && !aw_open && !aw_hs);
+  c_slverr :
+  cover property (@(posedge clk) disable iff (!active) r_hs && rresp == `NH_RESP_SLVERR);
+  c_r_wait :
+  cover property (@(posedge clk) disable iff (!active) rvalid && !rready);
+endmodule

@@ -1,0 +1,114 @@
+"""Descriptor errors: illegal fields, unknown opcodes, engines not present.
+
+Part one sets the DESC fault to log severity, so each job runs on: every
+job has one bad descriptor followed by a valid copy, and its completion
+record carries the first nonzero status (DESC_ERR or NO_ENGINE), checked
+against the model with the DESC fault count. Part two restores the default
+severity: a bad descriptor aborts its job (ring halted, no record); a
+descriptor outside a job is a fault while no job runs, with the ring state
+and fault record the model gives.
+"""
+
+import pyuvm
+
+from env.nh_base_test import NhBaseTest, ring_reg
+from model import nh_desc as D
+
+SEED_DESC = 0xDE5C
+
+
+@pyuvm.test()
+class TestDescErrors(NhBaseTest):
+    """Descriptor errors with log and abort severities."""
+
+    SEED = SEED_DESC
+    CYCLE_LIMIT = 300_000
+    RING_SIZES = (16, 16)
+
+    def bad_descriptors(self, job):
+        """(name, descriptor) pairs, each illegal per the descriptor formats."""
+        mm = dict(a=0, b=256, c=512, p=768, m=4, n=4, k=8, a_stride=8, b_stride=8, c_stride=8)
+        cv = dict(a=0, b=1024, c=2048, p=3072, n=4, cin=8, batch=1, oh=2, ow=2, kh=1, kw=1,
+                  a_stride=16, b_stride=8, c_stride=8, img_stride=32, c_pitch=8)
+        dma_ok = dict(chan=0, dir="rd", mem=self.builder.DATA_BASE, spad=0, row_bytes=8)
+        return [
+            ("unknown opcode", D.opcode_only(0x7F, job)),
+            ("DMA gather bit", D.dma(job, gather=True, **dma_ok)),
+            ("DMA zero row bytes", D.raw(D.words_of(D.dma(job, **dma_ok))[:6] + [0])),
+            ("MATMUL unaligned A", D.matmul(job, **dict(mm, a=4))),
+            ("CONV zero stride", D.conv(job, **cv, sh=0)),
+            ("MATMUL BF16 input", D.matmul(job, in_fmt="bf16", **mm)),
+            ("SELECT not present", D.opcode_only(D.OP_SELECT, job)),
+            ("wrong job id", D.dma((job + 1) & 0xFF, **dma_ok)),
+            ("JOB_BEGIN inside a job", D.job_begin(job)),
+            ("VEC not present", D.opcode_only(D.OP_VEC, job)),
+            ("ATTN not present", D.opcode_only(D.OP_ATTN, job)),
+        ]
+
+    async def body(self):
+        # Part one: DESC at log severity.
+        sev0 = D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC))
+        await self.reg_wr(D.REG_FLT_SEV0, sev0)
+        jobs = []
+        for i, (name, bad) in enumerate(self.bad_descriptors(0)):
+            job = 0x40 + i
+            bad = self.bad_descriptors(job)[i][1]
+            copy, _, _ = self.copy_job(job, 2 * self.cfg.beat_bytes)
+            descs = copy[:1] + [bad] + copy[1:]
+            rec = self.builder.records[-1][0]
+            await self.submit(0, descs)
+            self.logger.info(f"job {job:#x}: {name}")
+            await self.wait_ring(0)
+            await self.wait_quiet(16)
+            self.check_memory(f"memory after the job with '{name}'")
+            jobs.append((name, job, rec))
+        await self.wait_quiet()
+        for name, job, rec in jobs:
+            exp = next(r for r in self.model.records if r.addr == rec)
+            ok = self.check_record(rec, job, exp.status)
+            if not ok:
+                self.logger.error(f"case '{name}'")
+        count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        exp_count = self.model.reg_read(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        self.sb.expect(count == exp_count, f"DESC fault count {count}, model {exp_count}")
+        self.sb.expect(self.env.irq.level["irq_fault"] == 1, "irq_fault not raised (log faults)")
+        self.check_memory("memory after part one")
+        await self.check_ring_regs()
+
+        # Part two: default severity, the bad descriptor aborts the job.
+        await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)
+        await self.clear_faults()
+        job = 0x60
+        copy, rec, _ = self.copy_job(job, 2 * self.cfg.beat_bytes)
+        await self.submit(0, copy[:1] + [D.opcode_only(0x7F, job)] + copy[1:])
+        cons, state = await self.wait_ring(0)
+        await self.wait_status_idle()
+        await self.wait_quiet()
+        self.model.run()
+        self.sb.expect(state == D.RING_ST_HALTED, f"ring 0 state {state} after the abort")
+        await self.check_fault_record("fault record of an aborting descriptor error")
+        await self.check_ring_regs()
+        self.check_memory("memory after part two")
+
+        # A descriptor outside a job: a DESC fault while no job runs (ring
+        # state and fault record as the model has them).
+        await self.clear_faults()
+        await self.restart_ring(0)
+        await self.submit(0, [D.nop(0x61)])
+        await self.wait_ring(0)
+        await self.wait_status_idle()
+        await self.check_fault_record("fault record of a descriptor outside a job")
+        await self.check_ring_regs()
+
+        # Clean job afterwards.
+        await self.clear_faults()
+        await self.restart_ring(0)
+        copy, rec, _ = self.copy_job(0x62, 2 * self.cfg.beat_bytes)
+        await self.submit(0, copy)
+        await self.wait_ring(0)
+        await self.wait_quiet()
+        self.model.run()
+        self.check_record(rec, 0x62, D.ST_OK)
+        self.check_memory("memory at the end")
+        self.logger.info(f"ring 0 at {(await self.ring_state(0))}, "
+                         f"RING_PROD {await self.regs.rd(ring_reg(0, D.RING_PROD))}")
