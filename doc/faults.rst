@@ -3,44 +3,117 @@ Fault sources
 
 Each source is one bit of ``FLT_STATUS`` (``NH_FLT_*`` in
 ``rtl/include/nh_defs.vh``) with a 2-bit severity (0 log, 1 abort the job,
-2 fatal), an interrupt mask bit, a saturating 16-bit counter and a part in the
-first-error capture (source, job id, 40-bit info). Default severities are the
-reset values of ``FLT_SEV0`` and ``FLT_SEV1``.
+2 fatal, 3 treated as fatal), an interrupt mask bit, a saturating 16-bit
+counter and a part in the first-error capture (source, job id, 40-bit
+info). Default severities are the reset values of ``FLT_SEV0`` and
+``FLT_SEV1``. Sources 17..31 are unused: no unit raises them.
 
-====== ============== ========== ============================================= ===================
-Bit    Source         Default    Raised by                                     Info field
-====== ============== ========== ============================================= ===================
-0      CMDQ_PARITY    abort      command processor: queue parity mismatch      descriptor address
+====== ============== ========== ==================================================
+Bit    Source         Default    Raised by
+====== ============== ========== ==================================================
+0      CMDQ_PARITY    abort      command processor: command queue parity mismatch
                                  at issue
-1      DESC           abort      command processor or engine: unknown opcode,  descriptor address
-                                 illegal field, engine not present             (engine: see below)
-2      FETCH          abort      command processor: descriptor read error      burst address
-3      CPL_WRITE      abort      command processor: completion record write    record address
-                                 error
-4      DEADLINE       abort      command processor: job deadline expired       job's deadline
-5      DMA_RD         abort      DMA: SLVERR or DECERR on a read burst         burst address
-6      DMA_WR         abort      DMA: SLVERR or DECERR on a write burst        burst address
-7      DMA_TIMEOUT    abort      DMA: per-burst response timer expired         burst address
-8      SPAD_SBE       log        scratchpad: corrected single-bit error        client, word address
-9      SPAD_DBE       abort      scratchpad: double-bit error                  client, word address
-10     POISON         abort      consuming engine: data with a double-bit      see below
-                                 error was consumed
-11     WATCHDOG       abort      fault manager: engine busy without progress   engine index
-12     CHECKSUM       abort      reserved: checksum unit (next release)
-13     FTAB           abort      reserved: function table not loaded
-14     QUIESCE        fatal      command processor: engines did not quiesce
-                                 within QUIESCE_LIMIT after an abort
-15     REFETCH        abort      reserved: attention low-plane refetch error
-16     SW_ABORT       abort      command processor: software abort request     0
-====== ============== ========== ============================================= ===================
+1      DESC           abort      command processor: failed static check (unknown
+                                 opcode, a reserved field of a CTRL descriptor
+                                 nonzero), failed job check, engine not present,
+                                 semaphore overflow;
+                                 DMA, operand sequencer, vector unit: a descriptor
+                                 the engine rejects
+2      FETCH          abort      command processor: descriptor read error
+3      CPL_WRITE      abort      command processor: completion record write error
+4      DEADLINE       abort      command processor: job deadline expired
+5      DMA_RD         abort      DMA: SLVERR or DECERR on a read burst
+6      DMA_WR         abort      DMA: SLVERR or DECERR on a write burst
+7      DMA_TIMEOUT    abort      DMA: per-burst response timer expired
+8      SPAD_SBE       log        scratchpad: corrected single-bit error
+9      SPAD_DBE       abort      scratchpad: double-bit error
+10     POISON         abort      DMA, operand sequencer, vector unit: data with a
+                                 double-bit error was consumed
+11     WATCHDOG       abort      fault manager: engine busy without progress
+12     CHECKSUM       abort      reserved: checksum unit (next release); not raised
+13     FTAB           abort      reserved: function table not loaded; not raised
+14     QUIESCE        fatal      command processor: engines did not quiesce within
+                                 QUIESCE_LIMIT after an abort
+15     REFETCH        abort      reserved: attention low-plane refetch error; not
+                                 raised
+16     SW_ABORT       abort      command processor: software abort request
+====== ============== ========== ==================================================
 
-Info of events raised by engines, which never see the descriptor's own
-address: a DESC event of the DMA carries the descriptor's memory address
-field (MEM), one of the operand sequencer the A address field. A POISON event
-of the DMA carries the AXI burst address that the poisoned word was bound for
-(the scratchpad's own SPAD_DBE event already names the word); one of the
-operand sequencer or the vector unit carries the scratchpad byte address of
-the poisoned word.
+Info field
+----------
+
+``flt_info`` is 40 bits (``FLT_FIRST_LO`` holds bits 31:0, ``FLT_FIRST_HI``
+bits 39:32); bits not listed are 0. An engine never sees the address of the
+descriptor it runs, so its events carry a field of the descriptor or a
+detail vector instead. The job id is that of the command (engines: the
+descriptor's JOB field) or of the running job (command processor job
+events: the last job when none runs; watchdog: ``cp_job_id``; scratchpad:
+always 0, the scratchpad does not know which job an access belongs to).
+
+============== =================== ==================================================
+Source         Raised by           Info
+============== =================== ==================================================
+CMDQ_PARITY    command processor   descriptor address, ``RING_BASE + 64 * index``
+DESC           command processor   descriptor address; for a semaphore overflow the
+                                   mask of the overflowed semaphores in bits 15:0
+DESC           DMA                 the descriptor's 40-bit MEM field (words 3 and 4)
+DESC           operand sequencer   check-bit vector, bits 8:0, one bit per failed
+                                   check: 0 opcode not MATMUL, CONV or DWCONV;
+                                   1 an address or stride not a multiple of 8;
+                                   2 CONV/DWCONV C_PITCH not a multiple of 8 or
+                                   below C; 3 a zero size, kernel, stride or
+                                   dilation field; 4 IN_FMT not INT8; 5 SPARSE set;
+                                   6 OUT_FMT neither INT8 nor INT32; 7 DWCONV with
+                                   N different from C; 8 a reserved field nonzero
+                                   (the operand sequencer's unit page lists the
+                                   fields of each check)
+DESC           vector unit         opcode in bits 7:0, command queue slot
+                                   (``cmd_tag``) in bits 11:8; raised for every
+                                   VECTOR-class command (VEC, FTAB_LOAD), which
+                                   completes with NO_ENGINE in this release
+FETCH          command processor   AxADDR of the failing descriptor burst
+CPL_WRITE      command processor   completion record address
+DEADLINE       command processor   0
+DMA_RD         DMA                 AxADDR of the failing burst (see below)
+DMA_WR         DMA                 as DMA_RD
+DMA_TIMEOUT    DMA                 as DMA_RD
+SPAD_SBE       scratchpad          client (``NH_SC_*``, the scrubber
+                                   ``NH_SC_SCRUB``) in bits 39:37, word address
+                                   (byte address >> 3) in bits ``SPAD_WADDR_W-1:0``
+SPAD_DBE       scratchpad          as SPAD_SBE
+POISON         DMA                 AxADDR of the write burst that carried the
+                                   poisoned data (its beat went out with WSTRB
+                                   zero); for a scratchpad-to-scratchpad
+                                   descriptor the beat-aligned source scratchpad
+                                   byte address of that burst
+POISON         operand sequencer   scratchpad byte address of the first poisoned
+                                   operand word of the command (one event per
+                                   command)
+POISON         vector unit         scratchpad byte address of the poisoned word of
+                                   the per-channel parameter table (one event per
+                                   tile)
+WATCHDOG       fault manager       engine index ``NH_ENG_*`` (0..3 DMA channels,
+                                   4 ARRAY, 5 VECTOR, 6 SELECT, 7 ATTN, 8 CTRL)
+QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for
+                                   ``NH_ENG_*`` engine ``e``, 0..7), bit 8
+                                   descriptor fetch not idle, bit 9 completion
+                                   record write outstanding, bit 10 retirement
+                                   not idle
+SW_ABORT       command processor   0
+============== =================== ==================================================
+
+A DMA descriptor raises at most one event, when it completes: its source
+and info are those of the first failing burst in burst order (an AXI error,
+a response timeout or poisoned data, whichever burst comes first), or
+DESC with the MEM field when the descriptor check failed and nothing moved.
+
+The scratchpad's SPAD_DBE event names the poisoned word itself; the
+consumer's POISON event names where the data was going (DMA) or which word
+the command read (operand sequencer, vector unit), so both are recorded for
+one double-bit error that is consumed.
+
+Severity and abort
+------------------
 
 An event of severity abort or fatal aborts the running job (see
 :doc:`architecture`, "Errors and abort"). A fatal event also sets

@@ -27,7 +27,7 @@ Access rules
 * The port serves one access at a time: AW and W in either order, then one
   B; or AR, then one R. No AW, W or AR is accepted while an access is open
   (from its first handshake to its B or R handshake); when both a read and
-  a write are waiting, they alternate. A read takes eight ``clk_reg``
+  a write are waiting, they alternate. A read takes about eight ``clk_reg``
   cycles from the AR handshake to RVALID with a 100 MHz register clock and
   a 400 MHz core clock (see :doc:`units/regs`).
 * A hardware event that sets a W1C bit in the same cycle as a software
@@ -285,13 +285,16 @@ clear only at reset.
 0 disables every watchdog. The watchdog of engine ``e`` (``NH_ENG_*``
 order, CTRL is the command processor) counts consecutive core cycles in
 which the engine is busy and shows no progress pulse; it clears when the
-engine makes progress or is idle. When the count reaches WDOG_LIMIT the
+engine makes progress or is idle. CTRL's progress is any command issue or
+retirement of the command processor or a progress pulse of any other
+engine, so a fence or semaphore wait behind a working engine does not
+count (see :doc:`units/fault`, "Watchdogs"). When the count reaches WDOG_LIMIT the
 watchdog raises one WATCHDOG event (source 11) with info = ``e`` and job =
 the current job id; it raises another only after its count has cleared and
 reached the limit again (or after WDOG_LIMIT was raised above the count and
 then lowered again). ``irq_fault`` rises 5 core cycles after the cycle in
 which the count reaches the limit, when FLT_MASK bit 11 and IRQ_MASK bit 1
-are set.
+are set (the specification's limit is 16).
 
 Timers and limits
 -----------------

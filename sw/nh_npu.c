@@ -1,6 +1,7 @@
 /*
  * nh_npu.c - small driver for the Nuthatch-NPU register port.
- * See nh_npu.h for the functions and doc/registers.rst for the registers.
+ * See nh_npu.h for the functions and the specification's register map for
+ * the registers.
  */
 #include "nh_npu.h"
 

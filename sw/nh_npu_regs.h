@@ -3,8 +3,9 @@
  *
  * Byte offsets on the AXI4-Lite port; every register is 32 bits wide and
  * accessed as a whole word. The offsets and encodings are the same as in
- * the RTL register definitions (rtl/include/nh_regs.vh), name for name, and
- * doc/registers.rst describes every field. Unmapped offsets answer SLVERR.
+ * the RTL register definitions (rtl/include/nh_regs.vh), name for name; the
+ * specification's register map describes every field and its fault source
+ * list every info field. Unmapped offsets answer SLVERR.
  */
 #ifndef NH_NPU_REGS_H
 #define NH_NPU_REGS_H
@@ -116,6 +117,37 @@
 #define NH_FLT_QUIESCE     14u
 #define NH_FLT_REFETCH     15u
 #define NH_FLT_SW_ABORT    16u
+
+/*
+ * Info field of the first-error capture, FLT_FIRST_HI:FLT_FIRST_LO (40 bits,
+ * pass it as a 64-bit value). The layout depends on the source and on the
+ * unit that raised it; the specification's fault source list gives each.
+ */
+#define NH_FLT_INFO_MASK 0xFFFFFFFFFFull
+/* SPAD_SBE, SPAD_DBE: client NH_SC_* in bits 39:37, word address below */
+#define NH_FLT_INFO_SPAD_CLIENT(i) ((unsigned)(((unsigned long long)(i) >> 37) & 0x7u))
+#define NH_FLT_INFO_SPAD_WADDR(i)  ((unsigned long long)(i) & 0x1FFFFFFFFFull)
+/* WATCHDOG: engine index NH_ENG_* */
+#define NH_FLT_INFO_WDOG_ENGINE(i) ((unsigned)((unsigned long long)(i) & 0xFu))
+/* DESC of the vector unit: opcode in bits 7:0, command queue slot in 11:8 */
+#define NH_FLT_INFO_VEC_OPCODE(i)  ((unsigned)((unsigned long long)(i) & 0xFFu))
+#define NH_FLT_INFO_VEC_SLOT(i)    ((unsigned)(((unsigned long long)(i) >> 8) & 0xFu))
+/* DESC of the operand sequencer: one bit per failed descriptor check */
+#define NH_FLT_OPSEQ_CHK_OPCODE  (1u << 0)
+#define NH_FLT_OPSEQ_CHK_ALIGN   (1u << 1)
+#define NH_FLT_OPSEQ_CHK_PITCH   (1u << 2)
+#define NH_FLT_OPSEQ_CHK_ZERO    (1u << 3)
+#define NH_FLT_OPSEQ_CHK_IN_FMT  (1u << 4)
+#define NH_FLT_OPSEQ_CHK_SPARSE  (1u << 5)
+#define NH_FLT_OPSEQ_CHK_OUT_FMT (1u << 6)
+#define NH_FLT_OPSEQ_CHK_DW_N    (1u << 7)
+#define NH_FLT_OPSEQ_CHK_RSVD    (1u << 8)
+/* QUIESCE: engines 0..7 not quiesced in bits 7:0, then fetch, record write,
+ * retirement not idle */
+#define NH_FLT_QUIESCE_ENGINES(i)  ((unsigned)((unsigned long long)(i) & 0xFFu))
+#define NH_FLT_QUIESCE_FETCH       (1u << 8)
+#define NH_FLT_QUIESCE_REC_WRITE   (1u << 9)
+#define NH_FLT_QUIESCE_RETIRE      (1u << 10)
 
 /* Severities: 2 bits per source, source n at bits 2(n%16)+1:2(n%16) of SEV0/SEV1 */
 #define NH_SEV_LOG     0u

@@ -125,15 +125,19 @@ Clock gate
 Verification status
 -------------------
 
-What has been run so far is a designer's smoke bench outside the committed
-test suite: random traffic with
-back-pressure through ``nh_fifo_flop``, ``nh_fifo_ram`` and
-``nh_skid_buf`` against a reference queue, a full-throughput phase (1000
-pops in 1000 cycles each), both arbiters with held requests and random
-priorities, ``nh_cdc_req_ack`` between clocks of 3.3 ns and 1.7 ns half
-period with random answer delay, and ``nh_lzc``, ``nh_prefix_sum`` and
-``nh_parity`` against bench references, all with the checkers bound. Two
-deliberately broken copies (an arbiter that never moves its pointer, a FIFO
-that never reports full) were caught by the starvation and full
-assertions. Committed unit tests and the formal proofs of the arbiters and
-FIFOs are not written yet.
+``make formal`` proves ``nh_fifo_flop``, ``nh_skid_buf``, ``nh_arb_rr``,
+``nh_arb_prio_rr`` and ``nh_cdc_req_ack`` by k-induction for the parameter
+sets listed in the formal proofs' README (``dv/formal``), with the same
+properties as concurrent assertions in the bound checkers. The checkers of
+``nh_common_binds.sv`` are compiled into every unit and top-level test
+run, so each instance of a checked cell is checked under the traffic of
+those tests; the scratchpad bench drives both arbiters and the event FIFOs
+hard, and every register access crosses ``nh_cdc_req_ack``.
+
+Cells without a user in this release: ``nh_fifo_ram``, ``nh_skid_buf``,
+``nh_lzc``, ``nh_prefix_sum``, ``nh_parity`` and ``nh_clock_gate`` are not
+instantiated by any unit, so no simulation exercises them; of these only
+``nh_skid_buf`` has a proof. ``nh_ram_1r1w`` is used by the DMA and
+``nh_ram_sp`` by the scratchpad; the SECDED cells are checked by the
+scratchpad bench against its own model of the code. There is no committed
+unit bench of the common cells.

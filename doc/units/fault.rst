@@ -8,15 +8,19 @@ the register map (0x100..0x1FC and WDOG_LIMIT at 0x200) and drives
 ``nh_regs`` (see :doc:`regs`); the source list is in :doc:`../faults` and
 the register fields in :doc:`../registers`.
 
-Parameters: ``FLT_PORTS`` (external event ports, packed vectors) and
-``ENG_NUM`` (watchdogs, ``NH_ENG_NUM``).
+Parameters: ``FLT_PORTS`` (external event ports, packed vectors),
+``ENG_NUM`` (watchdogs, ``NH_ENG_NUM``) and ``CTRL_ENG`` (the watchdog of
+the command processor, ``NH_ENG_CTRL``). Elaboration stops unless
+``FLT_PORTS`` and ``ENG_NUM`` are at least 1 and ``CTRL_ENG`` is below
+``ENG_NUM``.
 
 Blocks
 ------
 
 * Input registers: every external event port (``flt_valid``, ``flt_src``,
-  ``flt_job``, ``flt_info``) is registered on entry. The manager accepts
-  an event on every port in every cycle.
+  ``flt_job``, ``flt_info``) is registered on entry; the payload registers
+  of a port load only with its ``flt_valid``. The manager accepts an event
+  on every port in every cycle.
 * ``nh_watchdog``: one 32-bit stall counter per engine, a registered
   compare with WDOG_LIMIT, a pending vector and one event register. Its
   output is an internal event port with index ``FLT_PORTS``, after the
@@ -49,7 +53,10 @@ t+4         IRQ_STATUS bit 1 set in ``nh_regfile``; ``irq_fault`` high when
             after ``flt_fatal``)
 =========== =============================================================
 
-Severity 3 is treated as fatal. ``flt_abort`` pulses for every cycle with
+``flt_abort`` thus answers an event 3 cycles after its ``flt_valid``;
+the command processor's boundary window needs it within 6 (see
+:doc:`cmdproc`, "Fault events"). Severity 3 is treated as fatal.
+``flt_abort`` pulses for every cycle with
 an accepted abort or fatal event, whether or not a job runs; an event while
 no job runs is recorded and counted only, because the command processor has
 nothing to abort (see :doc:`../faults`).
@@ -63,32 +70,66 @@ Watchdogs
 ---------
 
 Per engine ``e``: the counter clears in a cycle with ``eng_busy[e]`` low
-or ``eng_progress[e]`` high, otherwise counts up and stops at WDOG_LIMIT.
-The compare ``count >= WDOG_LIMIT`` (limit nonzero) is registered; its
-rising edge is one expiry, queued in a pending vector. The lowest pending
-engine leaves as the event register (source WATCHDOG, info = engine index,
-job = ``cp_job_id``), one per cycle; expiries of other engines in the same
-cycle follow in the next cycles.
+or progress of ``e``, otherwise counts up and stops at WDOG_LIMIT. It
+therefore counts only the consecutive cycles in which the engine is busy
+without progress, and never while the engine is idle. The compare
+``count >= WDOG_LIMIT`` (limit nonzero) is registered; its rising edge is
+one expiry, queued in a pending vector. The lowest pending engine leaves as
+the event register (source WATCHDOG, info = engine index, job =
+``cp_job_id``), one per cycle; expiries of other engines in the same cycle
+follow in the next cycles.
+
+Progress of an engine is its ``eng_progress`` pulse (a DMA channel: a
+burst or fill handed over or completed; ARRAY: the operand sequencer or
+the vector unit moved data of an ARRAY command; VECTOR: a completion).
+CTRL (engine 8, busy = ``cp_busy``) is the command processor. Its own
+progress pulse is ``eng_progress[8]``: one pulse for any command issue or
+retirement of the command processor. In this release the command processor
+has no such output and the top level ties the input to 0. The fault
+manager additionally counts every other engine's progress pulse as
+progress of CTRL: while the command processor waits on a fence, a
+semaphore or a job's last command, the engine it waits for moves data, and
+that wait is not a stall of CTRL. CTRL's watchdog therefore expires only
+when the command processor holds work (``cp_busy``: a job open, commands
+queued, a fetch or a record write outstanding, an abort draining) and no
+engine and no issue or retirement made progress for WDOG_LIMIT cycles, for
+example a semaphore wait that no command will signal. An open job whose
+ring is empty (software has not yet written the next descriptors) also
+counts as a CTRL stall, and so does a descriptor fetch slower than the
+limit; WDOG_LIMIT has to exceed those waits.
 
 Expiry to ``irq_fault``, counted from the cycle in which the counter
-reaches the limit (cycle t):
+reaches the limit (cycle t, the cycle after the WDOG_LIMIT-th consecutive
+stalled cycle):
 
-=========== =============================================================
-Cycle       Watchdog path
-=========== =============================================================
-t           stall counter equals WDOG_LIMIT
-t+1         compare registered (rising edge detected)
-t+2         watchdog event register valid
-t+3         stage-2 registers
-t+4         ``flt_irq`` pulse, FLT_STATUS bit 11 set
-t+5         ``irq_fault`` high
-=========== =============================================================
+=========== ===========================================================
+Cycle       Watchdog path (register that changes at the start of it)
+=========== ===========================================================
+t           stall counter equals WDOG_LIMIT; compare is combinational
+t+1         ``hit_reg`` (registered compare); its rising edge is an
+            expiry and enters the pending pick
+t+2         watchdog event register (``ev_valid_reg``), the fault
+            manager's port ``FLT_PORTS``
+t+3         stage-2 registers (``st2_irq_reg``: some valid port's source
+            is unmasked)
+t+4         ``flt_irq`` pulse (``irq_reg``), FLT_STATUS bit 11 set
+t+5         ``irq_fault`` high (``irq_fault_reg`` in ``nh_regfile``,
+            driven straight to the top-level output)
+=========== ===========================================================
 
-5 core cycles, within the 16 cycles required, measured in the register
-block smoke bench. It requires FLT_MASK bit 11 and IRQ_MASK bit 1 set. When
-several engines expire in the same cycle, the first event already raises
-``irq_fault``; the other engines' events follow one per cycle for status,
-counting and capture.
+Watchdog expiry to ``irq_fault``: 5 core cycles, by construction: stages
+``hit_reg``, ``ev_valid_reg`` (``nh_watchdog``), ``st2_irq_reg``,
+``irq_reg`` (``nh_fault_mgr``) and ``irq_fault_reg`` (``nh_regfile``), one
+register each, with no wait or handshake between them; the
+specification's limit is 16 cycles. It holds with FLT_MASK bit 11 and
+IRQ_MASK bit 1 set.
+When several engines expire in the same cycle, the first event already
+raises ``irq_fault`` at t+5; the other engines' events follow one per cycle
+for status, counting and capture (a new expiry of an engine whose
+previous expiry is still pending merges with it, which takes a limit of a
+few cycles and several engines expiring together). An event on an external port in the same
+cycle as the watchdog event does not delay it: every port is decoded in
+parallel.
 
 The counter is 32 bits and runs only while the engine is busy; a lowered
 limit below a running count reads as reached in the next cycle.
@@ -101,3 +142,27 @@ and adds at most ``FLT_PORTS+1`` one-bit terms per source; the stage-3
 counter update is one 16-bit add with saturation. The watchdog's 32-bit
 compare and its 32-bit increment run in parallel in one cycle, and the
 pending queue works on the registered compare in the next.
+
+Checker
+-------
+
+``nh_regs_chk``, bound to every ``nh_regs`` by ``nh_regs_binds.sv``
+(concurrent SVA, from the first reset on):
+
+* ``a_count_only_stalled``, per engine: a watchdog counter is nonzero only
+  in the cycle after one in which its engine was busy without progress
+  (for CTRL: busy with no progress pulse of any engine), so an idle or
+  progressing engine never counts.
+* ``a_wd_engine``: a watchdog event names an engine below ``NH_ENG_NUM``.
+* ``a_wd_irq_latency``: four cycles after an expiry (the rising edge of
+  the registered compare, one cycle after the counter reached the limit)
+  ``irq_fault`` is high when FLT_MASK bit 11 allowed it at the decode and
+  IRQ_MASK bit 1 allows it: five cycles from the count reaching the limit.
+* Covers: an expiry; CTRL busy while another engine's progress holds its
+  watchdog.
+
+Each assertion was seen to fail on a modified copy of the block (the CTRL
+watchdog without the other engines' progress; ``irq_fault`` registered
+from the current instead of the next IRQ state, one cycle later) in a
+Verilator bench of ``nh_regs`` outside the committed tests.
+

@@ -43,10 +43,11 @@ eng_busy            NH_ENG_NUM                   busy level per engine, CTRL
                                                  (bit 8) is the command
                                                  processor's ``cp_busy``
 eng_progress        NH_ENG_NUM                   progress pulse per engine;
-                                                 CTRL's is the OR of the
-                                                 other engines' pulses and
-                                                 the command processor's
-                                                 issue and retire events
+                                                 CTRL (bit 8) is the command
+                                                 processor's pulse for any
+                                                 command issue or retirement
+                                                 (tied to 0 at the top level
+                                                 in this release)
 flt_valid/src/job/  FLT_PORTS x (1, 5, 8, 40)    fault event ports, port p
 info                                             at ``[p*width +: width]``
 flt_abort           1                            pulse to the command
@@ -58,14 +59,15 @@ fault_fatal         1                            ``flt_fatal`` registered
                                                  once more
 =================== ============================ ==========================
 
-The busy levels feed both the PERF_BUSY counters and the watchdogs. With
-CTRL's progress formed as above, the CTRL watchdog expires when the
-command processor holds work while nothing moves anywhere (for example a
-semaphore wait that no command will signal), and not merely because one
-long command keeps it busy. The
-integrator assigns the fault event ports; the first-error capture prefers
-the lowest port index, so the command processor's port is best placed at
-index 0.
+The busy levels feed both the PERF_BUSY counters and the watchdogs. The
+fault manager's CTRL watchdog counts as progress the command processor's
+own pulse and every other engine's pulse (see :doc:`fault`,
+"Watchdogs"), so it expires when the command processor holds work while
+nothing moves anywhere (for example a semaphore wait that no command will
+signal), and not merely because a fence or one long command keeps it
+busy. The integrator assigns the fault event ports; the first-error
+capture prefers the lowest port index, so the command processor's port is
+best placed at index 0.
 
 AXI4-Lite subordinate
 ---------------------
@@ -123,14 +125,17 @@ PERF_BUSY register groups decoded first; the fault block (0x100..0x200)
 is decoded inside ``nh_fault_mgr``, which also answers its own unmapped
 offsets with an error.
 
-Latency of one access, measured in the smoke bench with ``clk_reg`` at
-about 103 MHz and ``clk`` at 400 MHz: 8 ``clk_reg`` cycles from the AR
-handshake to RVALID (one to launch, one to flip the toggle, about one
-``clk_reg`` cycle for three core cycles of synchronizer and edge detect,
-three core cycles in the register file, one to flip the acknowledge, three
-``clk_reg`` cycles back, one for RVALID). A write takes the same from its
-last AW or W handshake to BVALID; an access that finds the offer on the
-other kind waits one more ``clk_reg`` cycle.
+Latency of one access, counted from the registers on its path, with
+``clk_reg`` at 100 MHz and ``clk`` at 400 MHz: from the AR handshake, one
+``clk_reg`` edge launches the request (``req_valid_reg``) and one flips the
+request toggle; the core domain takes seven core cycles (two synchronizer
+stages and the edge detect, three register-file stages, the acknowledge
+toggle), about two ``clk_reg`` cycles depending on the phase of the two
+clocks; three ``clk_reg`` edges bring the acknowledge back (two
+synchronizer stages and ``s_ack``) and one more sets RVALID. That is about
+8 ``clk_reg`` cycles from the AR handshake to RVALID. A write takes the
+same from its last AW or W handshake to BVALID; an access that finds the
+offer on the other kind waits one more ``clk_reg`` cycle.
 
 Control outputs
 ---------------
@@ -142,21 +147,13 @@ registered from the next state of the IRQ_STATUS and IRQ_MASK bits, so they rise
 cycle after ``cp_irq_done`` or ``flt_irq``. The performance events and
 busy levels are registered once before counting.
 
-Smoke test
-----------
+Verification
+------------
 
-The register port was exercised with a designer's Verilator smoke bench,
-outside the committed test suite (two
-unrelated clocks, the common-cell assertions bound): identification and
-configuration readback, reset values, RW fields with byte strobes, RO
-writes ignored, SLVERR on unmapped offsets for reads and writes, W1C of
-IRQ and fault status, control pulses, AW before W, W before AW, B and R
-back-pressure, reads and writes issued together in random order (300
-rounds, with the AXI4-Lite protocol checker of the test bench bound),
-fault events on two
-ports in one cycle, counter saturation, the watchdog (5 core cycles from
-the count reaching the limit to ``irq_fault``) and the fatal path; and the
-driver of ``sw/`` was run against the block with a behavioural stand-in for
-the command processor (init, ring setup, doorbell, completion by polling,
-abort, fault readout and clear, ring restart). The committed tests of the
-block are written from :doc:`../registers`.
+The committed tests of the block are written from :doc:`../registers` and
+:doc:`../faults` and run at the top level (register access rules, reset
+values, interrupts, fault reporting of the engines' events); the
+common-cell checkers, the AXI4-Lite protocol checker and ``nh_regs_chk``
+(watchdog counting and the expiry-to-``irq_fault`` latency, see
+:doc:`fault`, "Checker") are bound in every run. The block has no unit
+test bench of its own.

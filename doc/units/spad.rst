@@ -122,6 +122,21 @@ t+5     S5 / out  lane response registers drive ``c_rsp_valid``, ``c_rsp_rdata``
                   (S5) for forwarding
 ======= ========= =================================================================
 
+Every read answers exactly ``NH_SPAD_RD_LAT`` cycles after its grant,
+whatever its bank and whatever the other lanes do, and the response path
+has no back-pressure. So each lane's responses come back in the order of
+its grants, and a client's responses come back in grant order across its
+lanes too: reads granted in one cycle answer together in one cycle, reads
+granted in different cycles answer in the order of those cycles. Writes
+give no response; their effect is ordered per bank (see "Ordering and
+forwarding").
+
+Register stages from the grant cycle ``t`` to the response: the bank's
+request register (end of ``t``), the RAM's output register (end of
+``t+1``), the register in front of the decoder (end of ``t+2``), the S4
+result register (end of ``t+3``) and the lane response register (end of
+``t+4``).
+
 Timing notes: ``c_req_ready`` is the grant itself, combinational from the
 lanes' ``c_req_valid`` and ``c_req_addr`` and from registered bank state
 (pointer, ``init_done``, ``port_busy``, ``read_busy``); a client must drive
@@ -269,9 +284,10 @@ wrapping after the last row. It has one scrub read in flight:
    ``read_busy``). The request waits as long as the bank is busy.
 2. The grant reloads the pacing counter with ``scrub_interval``; the next
    request is raised when the counter has counted down to zero and the
-   current read is done, so consecutive scrub grants are at least
-   ``scrub_interval`` cycles apart (0 and 1: as fast as the one read in
-   flight allows, about one word every six cycles).
+   current read is done (its S4, four cycles after the grant). Two scrub
+   grants are therefore at least ``max(6, scrub_interval + 2)`` cycles
+   apart, more when the bank is busy: at most one word every six cycles for
+   an interval of 0 to 4.
 3. The scrub read goes down the bank pipeline as a partial write with an
    empty mask. No error: nothing is written. Single-bit error: the corrected
    word is written back in S4 and an SBE event is raised, if the S1 slot is

@@ -31,8 +31,17 @@ module nh_cdc_req_ack_chk #(
     d_rst_seen = 1'b0;
   end
 
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] d_rst_seen_hist;
+
+  initial begin
+    d_rst_seen_hist = 2'b00;
+  end
+
   always @(posedge d_clk) begin
-    if (d_rst) begin
+    d_rst_seen_hist <= {d_rst_seen_hist[0], d_rst};
+    if (d_rst && (d_rst_seen_hist == 2'b11)) begin
       d_rst_seen <= 1'b1;
     end
   end
@@ -43,8 +52,17 @@ module nh_cdc_req_ack_chk #(
     s_rst_seen = 1'b0;
   end
 
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] s_rst_seen_hist;
+
+  initial begin
+    s_rst_seen_hist = 2'b00;
+  end
+
   always @(posedge s_clk) begin
-    if (s_rst) begin
+    s_rst_seen_hist <= {s_rst_seen_hist[0], s_rst};
+    if (s_rst && (s_rst_seen_hist == 2'b11)) begin
       s_rst_seen <= 1'b1;
     end
   end

@@ -35,8 +35,17 @@ module nh_spad_arb_chk #(
     reset_seen = 1'b0;
   end
 
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] reset_seen_hist;
+
+  initial begin
+    reset_seen_hist = 2'b00;
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
+    reset_seen_hist <= {reset_seen_hist[0], rst};
+    if (rst && (reset_seen_hist == 2'b11)) begin
       reset_seen <= 1'b1;
     end
   end

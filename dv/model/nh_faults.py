@@ -62,7 +62,7 @@ class FaultManager:
             self.first_src = src
             self.first_job = job
             self.first_info = info & ((1 << d.FLT_INFO_W) - 1)
-        if severity == d.SEV_FATAL:
+        if severity >= d.SEV_FATAL:  # 3 is treated as fatal
             self.fatal = True
         return severity
 

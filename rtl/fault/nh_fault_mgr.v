@@ -1,25 +1,27 @@
 // nh_fault_mgr: fault manager. Takes FLT_PORTS fault event ports (packed
-// vectors) and the watchdog events of nh_watchdog; keeps per-source sticky
-// status (W1C), the interrupt mask, 2-bit severities, saturating 16-bit
-// counters and the first-error capture, and owns the registers 0x100..0x1FC
-// and WDOG_LIMIT (0x200) through a register sub-port of nh_regfile.
+// vectors) and the events of nh_watchdog; keeps per-source sticky status
+// (W1C), the interrupt mask, 2-bit severities, saturating 16-bit counters
+// and the first-error capture, and owns the registers 0x100..0x1FC and
+// WDOG_LIMIT (0x200) through a register sub-port of nh_regfile.
 // Pipeline: input registers (stage 1; the watchdog port is already a
-// register), per-source decode (stage 2), state update and outputs
-// (stage 3). flt_abort and flt_irq pulse in the cycle after stage 2 of an
-// accepted event of abort or fatal severity (flt_abort) or of an unmasked
-// source (flt_irq); flt_fatal rises with them for a fatal event and holds
-// until reset. Severity 3 acts as fatal. Events of several ports in one
-// cycle are all counted and all set status; the capture takes the lowest
-// port index, the watchdog port last.
-// Register sub-port: rg_valid is a one-cycle request; rg_rdata and rg_err
-// are registered and valid in the next cycle.
-// Latency: event on a port in cycle t, status and pulses in cycle t+3.
+// register), per-source decode (stage 2), state update and output pulse
+// registers (stage 3). Severity 3 acts as fatal. Events of several ports in
+// one cycle all count and all set status; the capture takes the lowest port
+// index, the watchdog port last. The CTRL watchdog (the command processor)
+// takes every engine's progress pulse as progress.
+// Latency: event on a port in cycle t, status, counters, capture and the
+// flt_abort / flt_irq pulses in cycle t+3; flt_fatal rises in t+3 and holds
+// until reset. Watchdog: count at the limit in cycle t, flt_irq in t+4.
+// Handshakes: event ports are pulses, accepted every cycle; the register
+// sub-port takes a one-cycle rg_valid, writes take effect at the end of
+// that cycle, rg_rdata and rg_err are registered and valid the next cycle.
 `include "nh_defs.vh"
 `include "nh_regs.vh"
 
 module nh_fault_mgr #(
     parameter integer FLT_PORTS = 5,
-    parameter integer ENG_NUM   = `NH_ENG_NUM
+    parameter integer ENG_NUM   = `NH_ENG_NUM,
+    parameter integer CTRL_ENG  = {28'd0, `NH_ENG_CTRL}
 ) (
     // Clock and reset
     input  wire                                clk,
@@ -60,8 +62,8 @@ module nh_fault_mgr #(
   localparam integer CNT_SPAN_LOG2 = $clog2(4 * NS);
 
   generate
-    if (FLT_PORTS < 1 || ENG_NUM < 1) begin : g_check_params
-      $fatal(1, "nh_fault_mgr: FLT_PORTS and ENG_NUM must be at least 1");
+    if (FLT_PORTS < 1 || ENG_NUM < 1 || CTRL_ENG < 0 || CTRL_ENG >= ENG_NUM) begin : g_check_params
+      $fatal(1, "nh_fault_mgr: FLT_PORTS, ENG_NUM >= 1 and CTRL_ENG in 0..ENG_NUM-1");
     end
   endgenerate
 
@@ -89,11 +91,31 @@ module nh_fault_mgr #(
     end
   end
 
-  // Payloads are datapath: loaded every cycle, qualified by in_valid_reg.
-  always @(posedge clk) begin
-    in_src_reg  <= flt_src;
-    in_job_reg  <= flt_job;
-    in_info_reg <= flt_info;
+  // Payloads are datapath, loaded with their port's valid and qualified by
+  // in_valid_reg.
+  genvar gp;
+  generate
+    for (gp = 0; gp < FLT_PORTS; gp = gp + 1) begin : g_in_port
+      always @(posedge clk) begin
+        if (flt_valid[gp]) begin
+          in_src_reg[gp*SW+:SW]  <= flt_src[gp*SW+:SW];
+          in_job_reg[gp*8+:8]    <= flt_job[gp*8+:8];
+          in_info_reg[gp*IW+:IW] <= flt_info[gp*IW+:IW];
+        end
+      end
+    end
+  endgenerate
+
+  // Watchdog progress. The command processor's own pulse (an issue or a
+  // retirement) is not its only progress: while it waits on a fence or a
+  // semaphore, the engine it waits for moves data. So CTRL counts a stall
+  // only in cycles with no progress pulse from any engine; a wait that
+  // nothing will end (a semaphore no command signals) still expires.
+  reg [ENG_NUM-1:0] wd_progress;
+
+  always @* begin
+    wd_progress           = eng_progress;
+    wd_progress[CTRL_ENG] = |eng_progress;
   end
 
   nh_watchdog #(
@@ -102,7 +124,7 @@ module nh_fault_mgr #(
       .clk     (clk),
       .rst     (rst),
       .busy    (eng_busy),
-      .progress(eng_progress),
+      .progress(wd_progress),
       .limit   (wdog_limit_reg),
       .job     (cp_job_id),
       .ev_valid(wd_valid),

@@ -1,9 +1,9 @@
 // nh_defs.vh: shared definitions of Nuthatch-NPU.
 // Opcodes, descriptor field positions, engine classes, fault sources and
 // severities, completion status codes, and fixed latencies. The register
-// offsets are in nh_regs.vh. The specification (doc/descriptors.rst,
-// doc/interfaces.rst, doc/faults.rst) describes every definition here; a
-// change here is a change of the specification.
+// offsets are in nh_regs.vh. The specification (descriptor formats, unit
+// interfaces, fault sources) describes every definition here; a change here
+// is a change of the specification.
 `ifndef NH_DEFS_VH
 `define NH_DEFS_VH
 

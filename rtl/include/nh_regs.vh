@@ -1,7 +1,7 @@
 // nh_regs.vh: register map of Nuthatch-NPU (byte offsets on the AXI4-Lite
-// port, 32-bit registers). doc/registers.rst describes every field, its
-// access type and reset value; sw/nh_npu_regs.h carries the same offsets and
-// a test compares the two files. Unmapped offsets answer SLVERR.
+// port, 32-bit registers). The specification's register map describes every
+// field, its access type and reset value; the C register header carries the
+// same offsets and a test compares the two files. Unmapped offsets answer SLVERR.
 `ifndef NH_REGS_VH
 `define NH_REGS_VH
 

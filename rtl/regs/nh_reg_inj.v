@@ -79,21 +79,35 @@ module nh_reg_inj (
   assign wr_cmdq_inj  = wr && (word_addr == `NH_REG_CMDQ_INJ);
 
   reg                   scrub_en_reg;
+  reg                   scrub_en_next;
   reg [SCRUB_INT_W-1:0] scrub_interval_reg;
+  reg [SCRUB_INT_W-1:0] scrub_interval_next;
   reg                   inj_armed_reg;
+  reg                   inj_armed_next;
   reg                   inj_arm_reg;
   reg                   inj_bank_reg;
+  reg                   inj_bank_next;
   reg                   inj_double_reg;
+  reg                   inj_double_next;
   reg [  INJ_BIT_W-1:0] inj_bit0_reg;
+  reg [  INJ_BIT_W-1:0] inj_bit0_next;
   reg [  INJ_BIT_W-1:0] inj_bit1_reg;
+  reg [  INJ_BIT_W-1:0] inj_bit1_next;
   reg [           31:0] inj_addr_reg;
+  reg [           31:0] inj_addr_next;
   reg [     PRIO_W-1:0] spad_prio_reg;
+  reg [     PRIO_W-1:0] spad_prio_next;
   reg [           31:0] ecc_sbe_cnt_reg;
+  reg [           31:0] ecc_sbe_cnt_next;
   reg [           31:0] ecc_dbe_cnt_reg;
+  reg [           31:0] ecc_dbe_cnt_next;
   reg                   cmdq_armed_reg;
+  reg                   cmdq_armed_next;
   reg                   cmdq_arm_reg;
   reg [ CMDQ_BIT_W-1:0] cmdq_bit_reg;
+  reg [ CMDQ_BIT_W-1:0] cmdq_bit_next;
   reg [CMDQ_WORD_W-1:0] cmdq_word_reg;
+  reg [CMDQ_WORD_W-1:0] cmdq_word_next;
   wire                  inj_arm_set;
   wire                  cmdq_arm_set;
 
@@ -101,6 +115,87 @@ module nh_reg_inj (
   assign cmdq_arm_set = wr_cmdq_inj && wbits[CMDQ_ARM];
 
   // Fields: each byte lane is written only with its strobe.
+  always @* begin
+    scrub_en_next       = scrub_en_reg;
+    scrub_interval_next = scrub_interval_reg;
+    if (wr_scrub && wmask[SCRUB_EN]) begin
+      scrub_en_next = wbits[SCRUB_EN];
+    end
+    if (wr_scrub) begin
+      scrub_interval_next = (scrub_interval_reg & ~wmask[SCRUB_INT_LSB+:SCRUB_INT_W]) |
+          wbits[SCRUB_INT_LSB+:SCRUB_INT_W];
+    end
+  end
+
+  // INJ_CTRL fields; the bank and double bits share byte lane 0.
+  always @* begin
+    inj_bank_next   = inj_bank_reg;
+    inj_double_next = inj_double_reg;
+    inj_bit0_next   = inj_bit0_reg;
+    inj_bit1_next   = inj_bit1_reg;
+    if (wr_inj_ctrl && wmask[INJ_BANK]) begin
+      inj_bank_next   = wbits[INJ_BANK];
+      inj_double_next = wbits[INJ_DOUBLE];
+    end
+    if (wr_inj_ctrl && wmask[INJ_BIT0_LSB]) begin
+      inj_bit0_next = wbits[INJ_BIT0_LSB+:INJ_BIT_W];
+    end
+    if (wr_inj_ctrl && wmask[INJ_BIT1_LSB]) begin
+      inj_bit1_next = wbits[INJ_BIT1_LSB+:INJ_BIT_W];
+    end
+  end
+
+  always @* begin
+    inj_addr_next  = inj_addr_reg;
+    spad_prio_next = spad_prio_reg;
+    if (wr_inj_addr) begin
+      inj_addr_next = (inj_addr_reg & ~wmask) | wbits;
+    end
+    if (wr_spad_prio) begin
+      spad_prio_next = (spad_prio_reg & ~wmask[PRIO_W-1:0]) | wbits[PRIO_W-1:0];
+    end
+  end
+
+  always @* begin
+    cmdq_bit_next  = cmdq_bit_reg;
+    cmdq_word_next = cmdq_word_reg;
+    if (wr_cmdq_inj && wmask[CMDQ_BIT_LSB]) begin
+      cmdq_bit_next = wbits[CMDQ_BIT_LSB+:CMDQ_BIT_W];
+    end
+    if (wr_cmdq_inj && wmask[CMDQ_WORD_LSB]) begin
+      cmdq_word_next = wbits[CMDQ_WORD_LSB+:CMDQ_WORD_W];
+    end
+  end
+
+  // Arm flags: an arm in the same cycle as the done of the previous
+  // injection stays armed.
+  always @* begin
+    inj_armed_next  = inj_armed_reg;
+    cmdq_armed_next = cmdq_armed_reg;
+    if (inj_arm_set) begin
+      inj_armed_next = 1'b1;
+    end else if (inj_done) begin
+      inj_armed_next = 1'b0;
+    end
+    if (cmdq_arm_set) begin
+      cmdq_armed_next = 1'b1;
+    end else if (cmdq_inj_done) begin
+      cmdq_armed_next = 1'b0;
+    end
+  end
+
+  // ECC error counters, saturating.
+  always @* begin
+    ecc_sbe_cnt_next = ecc_sbe_cnt_reg;
+    ecc_dbe_cnt_next = ecc_dbe_cnt_reg;
+    if (ecc_sbe && ecc_sbe_cnt_reg != CNT_MAX) begin
+      ecc_sbe_cnt_next = ecc_sbe_cnt_reg + 32'd1;
+    end
+    if (ecc_dbe && ecc_dbe_cnt_reg != CNT_MAX) begin
+      ecc_dbe_cnt_next = ecc_dbe_cnt_reg + 32'd1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       scrub_en_reg       <= 1'b0;
@@ -113,74 +208,29 @@ module nh_reg_inj (
       spad_prio_reg      <= PRIO_RESET;
       cmdq_bit_reg       <= {CMDQ_BIT_W{1'b0}};
       cmdq_word_reg      <= {CMDQ_WORD_W{1'b0}};
+      inj_armed_reg      <= 1'b0;
+      inj_arm_reg        <= 1'b0;
+      cmdq_armed_reg     <= 1'b0;
+      cmdq_arm_reg       <= 1'b0;
+      ecc_sbe_cnt_reg    <= 32'd0;
+      ecc_dbe_cnt_reg    <= 32'd0;
     end else begin
-      if (wr_scrub) begin
-        if (wmask[SCRUB_EN]) begin
-          scrub_en_reg <= wbits[SCRUB_EN];
-        end
-        scrub_interval_reg <= (scrub_interval_reg & ~wmask[SCRUB_INT_LSB+:SCRUB_INT_W]) |
-            wbits[SCRUB_INT_LSB+:SCRUB_INT_W];
-      end
-      if (wr_inj_ctrl && wmask[INJ_BANK]) begin
-        inj_bank_reg   <= wbits[INJ_BANK];
-        inj_double_reg <= wbits[INJ_DOUBLE];
-      end
-      if (wr_inj_ctrl && wmask[INJ_BIT0_LSB]) begin
-        inj_bit0_reg <= wbits[INJ_BIT0_LSB+:INJ_BIT_W];
-      end
-      if (wr_inj_ctrl && wmask[INJ_BIT1_LSB]) begin
-        inj_bit1_reg <= wbits[INJ_BIT1_LSB+:INJ_BIT_W];
-      end
-      if (wr_inj_addr) begin
-        inj_addr_reg <= (inj_addr_reg & ~wmask) | wbits;
-      end
-      if (wr_spad_prio) begin
-        spad_prio_reg <= (spad_prio_reg & ~wmask[PRIO_W-1:0]) | wbits[PRIO_W-1:0];
-      end
-      if (wr_cmdq_inj && wmask[CMDQ_BIT_LSB]) begin
-        cmdq_bit_reg <= wbits[CMDQ_BIT_LSB+:CMDQ_BIT_W];
-      end
-      if (wr_cmdq_inj && wmask[CMDQ_WORD_LSB]) begin
-        cmdq_word_reg <= wbits[CMDQ_WORD_LSB+:CMDQ_WORD_W];
-      end
-    end
-  end
-
-  // Arm flags and pulses
-  always @(posedge clk) begin
-    if (rst) begin
-      inj_armed_reg  <= 1'b0;
-      inj_arm_reg    <= 1'b0;
-      cmdq_armed_reg <= 1'b0;
-      cmdq_arm_reg   <= 1'b0;
-    end else begin
-      inj_arm_reg  <= inj_arm_set;
-      cmdq_arm_reg <= cmdq_arm_set;
-      if (inj_arm_set) begin
-        inj_armed_reg <= 1'b1;
-      end else if (inj_done) begin
-        inj_armed_reg <= 1'b0;
-      end
-      if (cmdq_arm_set) begin
-        cmdq_armed_reg <= 1'b1;
-      end else if (cmdq_inj_done) begin
-        cmdq_armed_reg <= 1'b0;
-      end
-    end
-  end
-
-  // ECC error counters
-  always @(posedge clk) begin
-    if (rst) begin
-      ecc_sbe_cnt_reg <= 32'd0;
-      ecc_dbe_cnt_reg <= 32'd0;
-    end else begin
-      if (ecc_sbe && ecc_sbe_cnt_reg != CNT_MAX) begin
-        ecc_sbe_cnt_reg <= ecc_sbe_cnt_reg + 32'd1;
-      end
-      if (ecc_dbe && ecc_dbe_cnt_reg != CNT_MAX) begin
-        ecc_dbe_cnt_reg <= ecc_dbe_cnt_reg + 32'd1;
-      end
+      scrub_en_reg       <= scrub_en_next;
+      scrub_interval_reg <= scrub_interval_next;
+      inj_bank_reg       <= inj_bank_next;
+      inj_double_reg     <= inj_double_next;
+      inj_bit0_reg       <= inj_bit0_next;
+      inj_bit1_reg       <= inj_bit1_next;
+      inj_addr_reg       <= inj_addr_next;
+      spad_prio_reg      <= spad_prio_next;
+      cmdq_bit_reg       <= cmdq_bit_next;
+      cmdq_word_reg      <= cmdq_word_next;
+      inj_armed_reg      <= inj_armed_next;
+      inj_arm_reg        <= inj_arm_set;
+      cmdq_armed_reg     <= cmdq_armed_next;
+      cmdq_arm_reg       <= cmdq_arm_set;
+      ecc_sbe_cnt_reg    <= ecc_sbe_cnt_next;
+      ecc_dbe_cnt_reg    <= ecc_dbe_cnt_next;
     end
   end
 

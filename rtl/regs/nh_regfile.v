@@ -3,16 +3,16 @@
 // which it forwards to nh_fault_mgr on a register sub-port.
 // Pipeline: stage 1 registers the request from the bridge and performs the
 // write at its end; stage 2 registers the read data (local, or the fault
-// manager's); stage 3 registers the response. reg_rsp_valid pulses three
-// cycles after reg_req_valid. Unmapped offsets answer with reg_rsp_err, and
-// a write to them has no effect; writes to read-only registers are ignored.
-// Byte strobes apply to every writable bit. A hardware set (IRQ status) wins
-// over a W1C of the same cycle.
-// Outputs: every control output is a register. sw_abort, ring_restart,
-// inj_arm and cmdq_inj_arm are one-cycle pulses. irq_done and irq_fault are
-// registered (IRQ_STATUS AND IRQ_MASK), set in the cycle after the
-// cp_irq_done or flt_irq pulse. IRQ_STATUS and IRQ_RAW both read the sticky
-// bits before the mask.
+// manager's); stage 3 registers the response. Unmapped offsets answer with
+// reg_rsp_err, and a write to them has no effect; writes to read-only
+// registers are ignored. Byte strobes apply to every writable bit. A
+// hardware set (IRQ status) wins over a W1C of the same cycle.
+// Latency: reg_rsp_valid three cycles after reg_req_valid; a write acts at
+// the end of the first. irq_done and irq_fault (IRQ_STATUS AND IRQ_MASK,
+// registered) rise in the cycle after the cp_irq_done or flt_irq pulse.
+// Handshakes: reg_req_valid and reg_rsp_valid are pulses, one access in
+// flight. Every control output is a register; sw_abort, ring_restart,
+// inj_arm and cmdq_inj_arm are one-cycle pulses.
 `include "nh_defs.vh"
 `include "nh_regs.vh"
 
@@ -54,7 +54,7 @@ module nh_regfile #(
     // Command processor control
     output wire                         ctrl_enable,
     output wire                         sw_abort,
-    output wire [                 79:0] ring_base,
+    output wire [ 2*`NH_AXI_ADDR_W-1:0] ring_base,
     output wire [                 31:0] ring_size,
     output wire [                 31:0] ring_prod,
     output wire [                  1:0] ring_enable,
@@ -112,6 +112,14 @@ module nh_regfile #(
   localparam integer RING_BASE_LSB = 6;
   localparam integer RING_IDX_W = 16;
   localparam integer PERF_CLEAR = 0;
+  localparam integer STATUS_INIT_DONE = 0;
+  localparam integer STATUS_BUSY = 1;
+  localparam integer STATUS_FATAL = 2;
+  localparam integer STATUS_ABORTING = 3;
+  localparam integer STATUS_JOB_LSB = 8;
+  localparam integer STATUS_JOB_ACTIVE = 16;
+  localparam integer RING_BASE_HI_W = `NH_AXI_ADDR_W - 32;
+  localparam integer RING_STATE_W = 2;
   // Offsets derived from nh_regs.vh
   localparam [AW-1:0] RING1 = `NH_REG_RING0 + `NH_REG_RING_STRIDE;
   localparam integer PERF_BUSY_SPAN_LOG2 = $clog2(4 * `NH_ENG_NUM);
@@ -220,11 +228,13 @@ module nh_regfile #(
   // Control registers
   // -------------------------------------------------------------------------
   reg                               ctrl_enable_reg;
+  reg                               ctrl_enable_next;
   reg                               sw_abort_reg;
+  reg                               sw_abort_next;
   reg  [31-RING_BASE_LSB:0]         ring_base_lo_reg [0:RINGS-1];
   reg  [31-RING_BASE_LSB:0]         ring_base_lo_next[0:RINGS-1];
-  reg  [                7:0]        ring_base_hi_reg [0:RINGS-1];
-  reg  [                7:0]        ring_base_hi_next[0:RINGS-1];
+  reg  [ RING_BASE_HI_W-1:0]        ring_base_hi_reg [0:RINGS-1];
+  reg  [ RING_BASE_HI_W-1:0]        ring_base_hi_next[0:RINGS-1];
   reg  [     RING_IDX_W-1:0]        ring_size_reg    [0:RINGS-1];
   reg  [     RING_IDX_W-1:0]        ring_size_next   [0:RINGS-1];
   reg  [     RING_IDX_W-1:0]        ring_prod_reg    [0:RINGS-1];
@@ -234,7 +244,9 @@ module nh_regfile #(
   reg  [          RINGS-1:0]        ring_restart_reg;
   reg  [          RINGS-1:0]        ring_restart_next;
   reg  [               31:0]        axi_timeout_reg;
+  reg  [               31:0]        axi_timeout_next;
   reg  [               31:0]        quiesce_limit_reg;
+  reg  [               31:0]        quiesce_limit_next;
 
   always @* begin
     for (r = 0; r < RINGS; r = r + 1) begin
@@ -249,7 +261,8 @@ module nh_regfile #(
             wbits[31:RING_BASE_LSB];
       end
       if (wr_ring_base_hi[r]) begin
-        ring_base_hi_next[r] = (ring_base_hi_reg[r] & ~wmask[7:0]) | wbits[7:0];
+        ring_base_hi_next[r] = (ring_base_hi_reg[r] & ~wmask[RING_BASE_HI_W-1:0]) |
+            wbits[RING_BASE_HI_W-1:0];
       end
       if (wr_ring_size[r]) begin
         ring_size_next[r] = (ring_size_reg[r] & ~wmask[RING_IDX_W-1:0]) | wbits[RING_IDX_W-1:0];
@@ -270,7 +283,7 @@ module nh_regfile #(
     for (r = 0; r < RINGS; r = r + 1) begin
       if (rst) begin
         ring_base_lo_reg[r] <= {(32 - RING_BASE_LSB) {1'b0}};
-        ring_base_hi_reg[r] <= 8'd0;
+        ring_base_hi_reg[r] <= {RING_BASE_HI_W{1'b0}};
         ring_size_reg[r]    <= {RING_IDX_W{1'b0}};
         ring_prod_reg[r]    <= {RING_IDX_W{1'b0}};
       end else begin
@@ -279,6 +292,27 @@ module nh_regfile #(
         ring_size_reg[r]    <= ring_size_next[r];
         ring_prod_reg[r]    <= ring_prod_next[r];
       end
+    end
+  end
+
+  // CTRL: enable is RW; abort is a one-cycle pulse in the next cycle.
+  always @* begin
+    ctrl_enable_next = ctrl_enable_reg;
+    sw_abort_next    = wr_ctrl && wbits[CTRL_ABORT];
+    if (wr_ctrl && wmask[CTRL_ENABLE]) begin
+      ctrl_enable_next = wbits[CTRL_ENABLE];
+    end
+  end
+
+  // Timer limits
+  always @* begin
+    axi_timeout_next   = axi_timeout_reg;
+    quiesce_limit_next = quiesce_limit_reg;
+    if (wr_axi_timeout) begin
+      axi_timeout_next = (axi_timeout_reg & ~wmask) | wbits;
+    end
+    if (wr_quiesce) begin
+      quiesce_limit_next = (quiesce_limit_reg & ~wmask) | wbits;
     end
   end
 
@@ -291,18 +325,12 @@ module nh_regfile #(
       axi_timeout_reg   <= 32'd0;
       quiesce_limit_reg <= 32'd0;
     end else begin
-      if (wr_ctrl && wmask[CTRL_ENABLE]) begin
-        ctrl_enable_reg <= wbits[CTRL_ENABLE];
-      end
-      sw_abort_reg     <= wr_ctrl && wbits[CTRL_ABORT];
-      ring_enable_reg  <= ring_enable_next;
-      ring_restart_reg <= ring_restart_next;
-      if (wr_axi_timeout) begin
-        axi_timeout_reg <= (axi_timeout_reg & ~wmask) | wbits;
-      end
-      if (wr_quiesce) begin
-        quiesce_limit_reg <= (quiesce_limit_reg & ~wmask) | wbits;
-      end
+      ctrl_enable_reg   <= ctrl_enable_next;
+      sw_abort_reg      <= sw_abort_next;
+      ring_enable_reg   <= ring_enable_next;
+      ring_restart_reg  <= ring_restart_next;
+      axi_timeout_reg   <= axi_timeout_next;
+      quiesce_limit_reg <= quiesce_limit_next;
     end
   end
 
@@ -436,8 +464,8 @@ module nh_regfile #(
         ring_rd_data = {ring_base_lo_reg[r], {RING_BASE_LSB{1'b0}}};
       end
       if (word_addr == ring_addr[r] + `NH_RING_BASE_HI) begin
-        ring_rd_hit       = 1'b1;
-        ring_rd_data[7:0] = ring_base_hi_reg[r];
+        ring_rd_hit                        = 1'b1;
+        ring_rd_data[RING_BASE_HI_W-1:0] = ring_base_hi_reg[r];
       end
       if (word_addr == ring_addr[r] + `NH_RING_SIZE) begin
         ring_rd_hit                    = 1'b1;
@@ -452,8 +480,8 @@ module nh_regfile #(
         ring_rd_data[RING_IDX_W-1:0] = ring_cons[r*RING_IDX_W+:RING_IDX_W];
       end
       if (word_addr == ring_addr[r] + `NH_RING_STATE) begin
-        ring_rd_hit       = 1'b1;
-        ring_rd_data[1:0] = ring_state[r*2+:2];
+        ring_rd_hit                      = 1'b1;
+        ring_rd_data[RING_STATE_W-1:0] = ring_state[r*RING_STATE_W+:RING_STATE_W];
       end
       if (word_addr == ring_addr[r] + `NH_RING_CTRL) begin
         ring_rd_hit                      = 1'b1;
@@ -481,12 +509,12 @@ module nh_regfile #(
         `NH_REG_CFG3:          rd_data = CFG3_VALUE;
         `NH_REG_CTRL:          rd_data[CTRL_ENABLE] = ctrl_enable_reg;
         `NH_REG_STATUS: begin
-          rd_data[0]    = spad_init_done;
-          rd_data[1]    = cp_busy;
-          rd_data[2]    = flt_fatal;
-          rd_data[3]    = cp_aborting;
-          rd_data[15:8] = cp_job_id;
-          rd_data[16]   = cp_job_active;
+          rd_data[STATUS_INIT_DONE]       = spad_init_done;
+          rd_data[STATUS_BUSY]            = cp_busy;
+          rd_data[STATUS_FATAL]           = flt_fatal;
+          rd_data[STATUS_ABORTING]        = cp_aborting;
+          rd_data[STATUS_JOB_LSB+:8]      = cp_job_id;
+          rd_data[STATUS_JOB_ACTIVE]      = cp_job_active;
         end
         `NH_REG_IRQ_STATUS:    rd_data[IRQ_W-1:0] = irq_status_reg;
         `NH_REG_IRQ_MASK:      rd_data[IRQ_W-1:0] = irq_mask_reg;

@@ -56,7 +56,7 @@ module nh_regs #(
     // Register file to command processor
     output wire                                 ctrl_enable,
     output wire                                 sw_abort,
-    output wire [                        79:0]  ring_base,
+    output wire [        2*`NH_AXI_ADDR_W-1:0]  ring_base,
     output wire [                        31:0]  ring_size,
     output wire [                        31:0]  ring_prod,
     output wire [                         1:0]  ring_enable,

@@ -10,10 +10,11 @@
 // spad_init_done rises; no grant before. The scrubber uses idle bank
 // cycles; corrected and uncorrectable errors leave as fault events
 // (NH_FLT_SPAD_SBE / NH_FLT_SPAD_DBE) and ecc_sbe / ecc_dbe pulses.
-// Latency: read data exactly NH_SPAD_RD_LAT = 5 cycles after the grant:
-// grant, RAM access, RAM output register, decode register, response
-// register. Handshakes: c_req_valid / c_req_ready per lane; responses have
-// no back-pressure; all other outputs are registered.
+// Latency: read data exactly NH_SPAD_RD_LAT = 5 cycles after the grant
+// (bank request register, RAM output, decoder input register, result
+// register, lane response register), so responses return in grant order.
+// Handshakes: c_req_valid / c_req_ready per lane; responses have no
+// back-pressure; all other outputs are registered.
 `include "nh_defs.vh"
 
 module nh_spad #(

@@ -6,9 +6,10 @@
 // outcome in its stage 4 (scrub_done): the pointer advances, or stays if the
 // bank had to give the write-back slot of a corrected word to a client
 // (scrub_retry), so that word is read again.
-// Latency: the next request rises scrub_interval cycles after the previous
-// grant (at the earliest when the previous read is done; 0 and 1 both mean
-// as soon as possible). Handshakes: scrub_req is held until scrub_gnt.
+// Latency: the next request rises max(6, scrub_interval + 2) cycles after
+// the previous grant: the read is done in its stage 4, and the pacing
+// counter loads at the grant and counts down to zero.
+// Handshakes: scrub_req is held until scrub_gnt or scrub_en falls.
 `include "nh_defs.vh"
 
 module nh_spad_scrub #(
