@@ -33,6 +33,7 @@ class NhArrayCase:
         self.kind = kind
         self.rng = rng
         self.p = dict(p)
+        self.skew = {}
         self._make_operands()
 
     # ------------------------------------------------------------ parameters
@@ -83,6 +84,27 @@ class NhArrayCase:
             p["pad"] = tuple(int(v) for v in rng.integers(0, 2, size=4))
             p["h"] = int(rng.integers(max(1, ext_h - p["pad"][0] - p["pad"][1]), lim["hw"] + 1))
             p["w"] = int(rng.integers(max(1, ext_w - p["pad"][2] - p["pad"][3]), lim["hw"] + 1))
+        return p
+
+    @staticmethod
+    def params(kind, rng, cfg, limits=None, **fields):
+        """``random_params`` with some choices fixed by ``fields``. For
+        convolutions the input height and width are raised where needed so
+        that the kernel extent fits the padded input, and a halo inserted by
+        the DMA needs C to be a multiple of 8."""
+        p = NhArrayCase.random_params(kind, rng, cfg, limits)
+        p.update(fields)
+        if kind == "dwconv":
+            p["n"] = p["c"]
+            p["b_kmajor"] = False
+        if kind != "matmul":
+            if p["halo_dma"] and p["c"] % 8:
+                raise ValueError("a halo inserted by the DMA needs C to be a multiple of 8")
+            pt, pb, pl, pr = p["pad"]
+            p["h"] = max(p["h"], (p["kh"] - 1) * p["dh"] + 1 - pt - pb, 1)
+            p["w"] = max(p["w"], (p["kw"] - 1) * p["dw"] + 1 - pl - pr, 1)
+        if p["out_fmt"] == "int32":
+            p["clip"] = None
         return p
 
     @staticmethod
@@ -155,14 +177,20 @@ class NhArrayCase:
         return self.p["n"] * (4 if self.p["out_fmt"] == "int32" else 1)
 
     # ------------------------------------------------------------ placement
-    def place(self, builder, spad_base, spad_bytes):
+    def place(self, builder, spad_base, spad_bytes, skew=None):
         """Write operands to memory; allocate scratchpad images from
-        ``spad_base``. Returns the first free scratchpad byte."""
+        ``spad_base``. ``skew`` maps an image name ('a', 'b', 'p', 'c') to a
+        byte offset (a multiple of 8) added to its 64-byte aligned address,
+        to choose the scratchpad banks of an operand (default: the case's
+        ``skew`` attribute). Returns the first free scratchpad byte."""
         p = self.p
         spad = [spad_base]
+        skews = dict(self.skew if skew is None else skew)
+        order = ["a", "b", "p", "c"]
 
         def salloc(nbytes):
-            addr = _round_up(spad[0], 64)
+            name = order.pop(0)
+            addr = _round_up(spad[0], 64) + int(skews.get(name, 0))
             spad[0] = addr + int(nbytes)
             if spad[0] > spad_bytes:
                 raise ValueError("case does not fit the scratchpad")
