@@ -197,6 +197,9 @@ module nh_npu_top #(
   wire [              FLT_PORTS*8-1:0] flt_job;
   wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info;
   wire                                 flt_abort;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                          7:0] spad_flt_job;  // always 0, replaced below
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                 flt_fatal;
   // Engine issue ports, engine e at index e (NH_ENG_*). The SELECT and ATTN
   // ports have no engine in this release, so their command outputs are unused.
@@ -680,9 +683,13 @@ module nh_npu_top #(
       .spad_init_done(spad_init_done),
       .flt_valid     (flt_valid[FP_SPAD]),
       .flt_src       (flt_src[FP_SPAD*`NH_FLT_W+:`NH_FLT_W]),
-      .flt_job       (flt_job[FP_SPAD*8+:8]),
+      .flt_job       (spad_flt_job),
       .flt_info      (flt_info[FP_SPAD*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
+
+  // The scratchpad does not know which job an access belongs to: its events
+  // carry the job that is running, as the fault event port defines.
+  assign flt_job[FP_SPAD*8+:8] = cp_job_id;
 
   // -------------------------------------------------------------------------
   // Operand sequencer

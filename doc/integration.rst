@@ -1,0 +1,141 @@
+Integration
+===========
+
+This page is for the SoC integrator: what to instantiate, how to clock and
+reset it, what it needs from the interconnect and from the technology, and
+how software brings it up. The port list is that of :doc:`architecture` and
+:doc:`interfaces`; the register map is :doc:`registers`.
+
+Deliverables
+------------
+
+========================== ===================================================
+Item                       Where
+========================== ===================================================
+RTL, Verilog-2005          ``rtl/``, one folder per unit
+Shared definitions         ``rtl/include/nh_defs.vh`` (fields, opcodes, fault
+                           codes), ``rtl/include/nh_regs.vh`` (register map),
+                           ``rtl/include/nh_secded.vh`` (check-bit masks)
+File list                  ``rtl/nh_npu.f`` (both configurations; include
+                           directory first)
+Configuration wrappers     ``nh_npu_macrocell`` and ``nh_npu_smallcell``
+                           (``rtl/top``); they set parameters only
+Constraints                ``syn/nh_npu.sdc`` (see :doc:`synthesis`)
+Software                   ``sw/nh_npu_regs.h`` (register header),
+                           ``sw/nh_npu.h`` and ``sw/nh_npu.c`` (driver)
+========================== ===================================================
+
+Instantiate one of the wrappers, or ``nh_npu_top`` with a parameter set
+that passes its elaboration checks (AXI data width 64, 128 or 256; an ID
+width wide enough for the read and write ID pools plus the command
+processor's ID; vector lanes a multiple of the array columns; a power of two
+number of scratchpad banks).
+
+Clocks
+------
+
+``clk``
+   Core clock, 400 MHz in the reference flow. Every port except the
+   AXI4-Lite port and ``rst_reg_n`` is synchronous to it.
+``clk_reg``
+   Register-port clock, 100 MHz in the reference flow, unrelated to
+   ``clk``. Only ``s_axil_*`` and ``rst_reg_n`` belong to it.
+
+The only crossing between the two is the register access bridge
+(``nh_reg_bridge`` over ``nh_cdc_req_ack``): one access in flight, request
+and acknowledge through two-flop synchronizers (``nh_sync2``), address and
+data held stable in their source register while they cross. A CDC tool
+should find exactly these synchronizers; ``syn/nh_npu.sdc`` declares the
+clocks asynchronous. Any ratio of the two clocks works; the tests run
+ratios between about 3 and 6.
+
+Resets
+------
+
+``rst_n`` and ``rst_reg_n`` are active low and may be asserted
+asynchronously; each is synchronized in its own domain by
+``nh_reset_sync``, and every flop inside uses synchronous reset. Hold each
+reset for several cycles of its own clock with the clock running (the
+tests hold the core reset for 24 core cycles and the register reset
+for 6 register cycles). Assert both resets together: a reset of
+one domain alone would lose the handshake state of a register access in
+flight (see :doc:`units/regs`).
+
+After ``rst_n`` is released the scratchpad writes a zero word with valid
+check bits to every word, all banks in parallel (``SPAD_KB*128 /
+SPAD_BANKS`` cycles: 4,096 in the macrocell, 512 in the smallcell).
+``STATUS.INIT_DONE`` reads 1 when it has finished; the command processor
+fetches nothing before that.
+
+AXI4 manager (``m_axi_*``)
+--------------------------
+
+* Data width ``AXI_DATA_W`` (256 macrocell, 64 smallcell), 40-bit
+  addresses, INCR bursts only, ``AxSIZE`` always the full data width,
+  bursts never cross a 4 KiB boundary and never exceed the maximum length
+  that each DMA descriptor programs (``MAX_LEN``, at most 256 beats).
+* IDs: a pool of ``RD_BURSTS`` read IDs and ``WR_BURSTS`` write IDs for
+  the DMA plus one ID of the command processor. Read data may return in
+  any order across IDs and interleaved; the interconnect must keep the
+  beats of one ID in order, as AXI4 requires.
+* Write data follows write-address order; a burst's data is staged before
+  its AW is issued, so ``WVALID`` never drops inside a burst for lack of
+  data.
+* ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are constants of the
+  DMA (see :doc:`units/dma`).
+* Every response is used: SLVERR and DECERR are reported per descriptor
+  and per fetch or record write (:doc:`faults`); a burst without a response
+  within the programmed response time-out is a time-out fault.
+
+AXI4-Lite subordinate (``s_axil_*``)
+------------------------------------
+
+32-bit data, 12-bit addresses, one access at a time, AW and W in either
+order, back-pressure on every channel; unmapped offsets answer SLVERR.
+
+Interrupts and fatal fault
+--------------------------
+
+``irq_done``, ``irq_fault`` and ``fault_fatal`` are registered level
+outputs in the core domain. ``irq_done`` and ``irq_fault`` follow
+``IRQ_STATUS AND IRQ_MASK`` and the fault status with ``FLT_MASK``; software
+clears them by writing one to the status bits. ``fault_fatal`` stays high
+until ``rst_n``: connect it to the SoC's fault collection (a fatal fault
+means the block could not reach a clean idle). Synchronize the outputs
+into the interrupt controller's clock domain if it is not ``clk``.
+
+RAMs
+----
+
+All storage arrays sit behind ``nh_ram_sp`` (one port) and ``nh_ram_1r1w``
+(one write, one read port). An array of at most 4,096 bits is built from
+flops; a larger one is where the technology's macro is instantiated, with a
+behavioral model for simulation. The RAMs have no write mask and no reset;
+contents are undefined until written (the scratchpad's initialization sweep
+writes every word). For the reference flow the arrays are mapped to the
+ASAP7 platform's fakeram macros (see :doc:`synthesis`); for another
+technology, replace the marked branch of the two wrappers.
+
+Software bring-up
+-----------------
+
+The sequence of ``nh_npu_init`` and ``nh_npu_ring_setup`` in ``sw/nh_npu.c``:
+
+1. Read ``ID`` (``0x4E484E50``) and ``VERSION``; read ``CFG0`` to ``CFG3``
+   for the configuration.
+2. Poll ``STATUS.INIT_DONE``.
+3. Clear stale fault and interrupt status, program ``IRQ_MASK``,
+   ``FLT_MASK``, the severities (``FLT_SEV0``, ``FLT_SEV1``), the watchdog
+   limit (``WDOG_LIMIT``), the AXI response time-out (``AXI_TIMEOUT``) and
+   the abort drain limit (``QUIESCE_LIMIT``).
+4. For each ring: base address (64-byte aligned), size in descriptors,
+   enable; then set ``CTRL.ENABLE``.
+5. Write descriptors into the ring and write the producer index (doorbell).
+   The consumer index advances as descriptors retire; ``JOB_END`` writes the
+   completion record and raises ``irq_done`` when enabled.
+6. On ``irq_fault``: read ``FLT_STATUS`` and the first-error capture; an
+   aborted job has halted its ring: restart it with the restart bit of
+   ``RINGn_CTRL``.
+
+Descriptor encoders for test and bring-up software are in the reference
+model (``dv/model/nh_desc.py``); the formats are :doc:`descriptors`.
