@@ -276,7 +276,9 @@ Register file to command processor
 pulses), ``cmdq_inj_arm`` (pulse), ``cmdq_inj_word`` (4), ``cmdq_inj_bit`` (5),
 ``quiesce_limit`` (32). Back: ``ring_cons`` (2 x 16), ``ring_state`` (2 x 2),
 ``cp_busy``, ``cp_job_active``, ``cp_job_id`` (8), ``cp_aborting``,
-``cp_irq_done`` (pulse: a JOB_END with IRQ_EN retired), ``cmdq_inj_done``
+``cp_irq_done`` (pulse: a JOB_END with IRQ_EN retired), ``cp_progress``
+(pulse: a command issued, a descriptor retired or a fetched descriptor
+written into the queue; the CTRL engine's watchdog progress), ``cmdq_inj_done``
 (pulse). The register file also gives ``axi_timeout`` (32) to the DMA and
 ``wdog_limit`` (32) to the fault manager, and counts the performance pulses
 ``axi_rd_beat``, ``axi_wr_beat`` and ``axi_ar_stall`` from the DMA and the

@@ -178,7 +178,7 @@ ring's consumer index is set to its producer index and the ring halts; the
 other ring goes on. After a fatal event the model stops, as the command
 processor does after the drain. An event of log severity only records the
 fault and the job goes on. Info fields follow :doc:`faults`: the descriptor
-address (DESC), the record address (CPL_WRITE), the job's deadline
+address (DESC), the record address (CPL_WRITE), zero
 (DEADLINE), the failing burst's AxADDR (DMA_RD, DMA_WR, DMA_TIMEOUT) and
 zero (SW_ABORT).
 

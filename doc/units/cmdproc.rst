@@ -19,9 +19,10 @@ Module          Function
 nh_cmdproc      Top of the unit: input registers, status output registers,
                 instances. One module boundary (lockstep, see below).
 nh_cp_fetch     Ring state (fetch index, consumer index, halted flag, ring
-                state), ring selection, burst calculation, ``cp_rd_*``
-                requests, R beat assembly into a descriptor staging register,
-                queue write stage and burst commit.
+                state), ring selection, ring 0 priority hold and requeue,
+                burst calculation, ``cp_rd_*`` requests, R beat assembly into
+                a descriptor staging register, queue write stage and burst
+                commit.
 nh_cp_queue     Descriptor storage: 16 x (512 data bits + 16 parity bits),
                 parity generation at write, parity error injection, read
                 multiplexer and parity check for the issue stage.
@@ -67,17 +68,38 @@ fetch index counts descriptors committed to the queue; the consumer index
 counts retired descriptors. Both wrap at ``RING_SIZE`` (1..65535). A ring is
 eligible for fetch when it is enabled, not halted and its fetch index
 differs from ``RING_PROD``; ``ctrl_enable`` and ``spad_init_done`` gate all
-fetches, and nothing is fetched while an abort runs, after a fatal fault, or
-while a fetch error waits for its abort.
+fetches, and nothing is fetched while an abort runs, after a fatal fault,
+while a fetch error waits for its abort, or while a requeue waits (below).
 
-Ring selection: at a job boundary (after reset, after an abort, and after a
-burst that contained a JOB_END) the fetch takes ring 0 if eligible, else
-ring 1. Inside a job it fetches only from the job's ring, so a ring 0 job
-never starts inside a running ring 1 job. The fetch therefore runs ahead of
+Ring selection: at a fetch boundary (after reset, an abort or a requeue,
+and after a burst whose last written descriptor is a JOB_END) the fetch
+takes ring 0 if eligible, else ring 1. A burst that wrote a JOB_BEGIN (and
+no JOB_END after it) leaves the boundary: the fetch then stays on that ring
+until it fetches a JOB_END, so a ring 0 job never starts inside a running
+ring 1 job. A descriptor outside a job (anything but JOB_BEGIN at the
+boundary) leaves the fetch at the boundary. The fetch runs ahead of
 execution across a job boundary: the next job's descriptors (possibly from
-the other ring) are prefetched while the current job runs. A ring that is
-disabled or empty in the middle of a job stalls the fetch until software
-adds descriptors or enables it (or until the deadline or an abort).
+ring 1) are prefetched while the current job runs. A ring that is disabled
+or empty in the middle of a job stalls the fetch until software adds
+descriptors or enables it (or until the deadline or an abort).
+
+Ring 0 priority at the job boundary (the architecture's rule: ring 0 wins
+at every job boundary when it has work). Ring 0 has work when it is
+enabled, not halted and its ``RING_CONS`` differs from its ``RING_PROD``
+(fetched or not). While no job is active and ring 0 has work
+(``hold_r1``), no ring 1 JOB_BEGIN is picked, so the decision is taken at
+the pick of the JOB_BEGIN, which is the start of the job. A ring 1 job
+prefetched before ring 0's work arrived sits behind that held JOB_BEGIN;
+everything younger than a JOB_BEGIN waits for it (barrier), so when the
+held JOB_BEGIN is at the queue head no entry of the queue has been picked.
+Then, once the fetch is idle (no new burst starts while it waits), the
+requeue flushes the queue and sets both fetch indices to their consumer
+indices and the fetch to the boundary: ring 0 is fetched first, and the
+ring 1 job is fetched again after it. A requeue costs one descriptor fetch
+round trip; it happens only when ring 0's work arrived after ring 1's next
+job was fetched. Ring 1 descriptors outside a job are not held (they
+complete with DESC_ERR in the issue stage without side effects on the
+engines).
 
 Burst calculation (one state per step, the fetch is not on the issue path):
 
@@ -207,7 +229,16 @@ Cycle budget: one pick per cycle is sustained when engines are ready. Each
 engine has one issue register; the pick of engine e needs that register
 empty or handed over in the current cycle and no pick of e in the issue
 stage, so one engine alone takes a command every second cycle, and two or
-more engines interleaved take one command per cycle in total.
+more engines interleaved (or CTRL commands) take one command per cycle in
+total.
+
+Measured (directed simulation of ``nh_cmdproc`` alone, AXI_DATA_W 64 and 256,
+engines always ready, the queue filled behind a FENCE that waits for a slow
+DMA0 command, then released): 12 commands rotating over DMA1, DMA2, DMA3,
+VECTOR, CTRL (NOP) and ARRAY were picked in 12 consecutive cycles; 12 NOPs
+in 12 cycles; 12 commands to DMA1 alone in 23 cycles. The checker covers
+picks in consecutive cycles (``c_pick_back_to_back``). This harness is not
+part of the committed test suite.
 Retirement is one per cycle; the queue write stage takes one descriptor per
 cycle (a 512-bit AXI beat); fetch is limited to one burst of up to four
 descriptors per memory round trip (one read outstanding, by the port's
@@ -244,7 +275,8 @@ CTRL commands and jobs
   event. Engine-level field checks belong to the engines.
 * NOP, FENCE: complete in the issue stage (FENCE is a barrier).
 * JOB_BEGIN (a barrier: issues when every older command completed): sets
-  the job active with its id and ring, clears the semaphores, loads the
+  the job active with its id (``cp_job_id``: the running or last job's id,
+  0 after reset) and ring, clears the semaphores, loads the
   deadline counter with ``w2`` (0: no deadline) and starts the 64-bit cycle
   counter.
 * JOB_END (a barrier): captures the cycle count (JOB_BEGIN issue to JOB_END
@@ -309,8 +341,8 @@ entry or fetch; a software abort without a job halts no ring.
   every engine (the DMA's ``quiesced`` covers its command processor port)
   has been quiesced for 8 cycles the own request is given up. The quiesce
   timer counts from 0; ``quiesce_limit`` 0 disables it.
-* FLUSH: ``abort_req`` low; queue, issue stage, completion stages and
-  semaphores cleared; the job ends without a record; the aborted ring's
+* FLUSH: ``abort_req`` low; queue, issue stage, completion stages,
+  dependency rows (hazards) and semaphores cleared; the job ends without a record; the aborted ring's
   consumer and fetch indices are set to its producer index and the ring is
   halted (``RING_CTRL.restart`` returns it to idle); the other ring's fetch
   index is set to its consumer index, because its prefetched descriptors
@@ -321,8 +353,11 @@ entry or fetch; a software abort without a job halts no ring.
   has passed, so a late ``flt_abort`` answering them cannot abort the next
   job. The JOB_END sequence and the fetch return to idle at the flush.
 * HALT: after a QUIESCE expiry ``abort_req`` stays high and the command
-  processor stays halted until reset; after ``flt_fatal`` it stays halted
-  with ``abort_req`` low. ``cp_aborting`` stays high in HALT.
+  processor stays halted until reset, with ``cp_aborting`` and ``cp_busy``
+  high (the drain never ended); after ``flt_fatal`` it stays halted with
+  ``abort_req`` low and ``cp_aborting`` low (the engines were drained and
+  the queue flushed), fetches nothing and starts no job until reset, and
+  ``cp_busy`` is low.
 
 Fault events
 ------------
@@ -381,17 +416,29 @@ Neighbour assumptions
   engine during the abort; no command is offered while ``abort_req`` is
   high.
 
+Watchdog progress
+-----------------
+
+The CTRL engine's watchdog needs a progress pulse of the command processor
+(:doc:`fault`, "Watchdogs"): the output ``cp_progress``, a registered
+pulse for a command in the issue stage, a retirement, or a fetched
+descriptor written into the queue. The top level connects it to the fault
+manager's CTRL progress input.
+
 Verification
 ------------
 
 Concurrent assertions are in the checker ``nh_cmdproc_chk`` (engine
 valid/payload stability, no request on any port while ``abort_req`` is
-high, read and write stability, one read and one write outstanding, 4 KiB and alignment of
-requests, record length, ``abort_req`` falls only after every present
-engine was quiesced and with no own transaction outstanding, fault sources,
-one-hot pick, picks and completions only of valid entries, writes only to
-free entries, exclusive local completion ports). The unit tests are
-written from this page and :doc:`../descriptors`; none is committed yet.
+high, read and write stability, one read and one write outstanding, 4 KiB
+and alignment of requests, record length, ``abort_req`` falls only after
+every present engine was quiesced and with no own transaction outstanding,
+fault sources, one-hot pick, picks and completions only of valid entries,
+writes only to free entries, exclusive local completion ports, no ring 1
+JOB_BEGIN picked while ``hold_r1``, a requeue only with no job active and
+no entry picked). Covers: abort, ``cp_irq_done``, two completions in one
+cycle, picks in consecutive cycles, requeue. The top-level tests exercise
+the unit; no unit test bench is committed.
 Lint: Verilator ``-Wall`` and slang are clean for AXI_DATA_W 64, 128, 256
 and 512 and ENG_PRESENT ``9'h13F`` and ``9'h1FF``. No synthesis or timing
 run has been made for this unit.

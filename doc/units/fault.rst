@@ -83,9 +83,9 @@ Progress of an engine is its ``eng_progress`` pulse (a DMA channel: a
 burst or fill handed over or completed; ARRAY: the operand sequencer or
 the vector unit moved data of an ARRAY command; VECTOR: a completion).
 CTRL (engine 8, busy = ``cp_busy``) is the command processor. Its own
-progress pulse is ``eng_progress[8]``: one pulse for any command issue or
-retirement of the command processor. In this release the command processor
-has no such output and the top level ties the input to 0. The fault
+progress pulse is ``eng_progress[8]``, the command processor's
+``cp_progress``: a command issued, a descriptor retired or a fetched
+descriptor written into the queue. The fault
 manager additionally counts every other engine's progress pulse as
 progress of CTRL: while the command processor waits on a fence, a
 semaphore or a job's last command, the engine it waits for moves data, and

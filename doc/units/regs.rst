@@ -44,10 +44,9 @@ eng_busy            NH_ENG_NUM                   busy level per engine, CTRL
                                                  processor's ``cp_busy``
 eng_progress        NH_ENG_NUM                   progress pulse per engine;
                                                  CTRL (bit 8) is the command
-                                                 processor's pulse for any
-                                                 command issue or retirement
-                                                 (tied to 0 at the top level
-                                                 in this release)
+                                                 processor's ``cp_progress``
+                                                 (command issue, retirement
+                                                 or descriptor fetched)
 flt_valid/src/job/  FLT_PORTS x (1, 5, 8, 40)    fault event ports, port p
 info                                             at ``[p*width +: width]``
 flt_abort           1                            pulse to the command

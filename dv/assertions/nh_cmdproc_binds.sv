@@ -36,5 +36,11 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .q_room          (q_room),
     .lcpl_valid      (lcpl_valid),
     .jcpl_valid      (jcpl_valid),
-    .flush           (flush)
+    .flush           (flush),
+    .q_picked        (u_sched.picked_reg),
+    .q_ring          (u_sched.m_ring),
+    .q_is_jb         (u_sched.m_is_jb),
+    .hold_r1         (hold_r1),
+    .requeue         (requeue),
+    .job_active      (job_active)
 );

@@ -4,7 +4,10 @@
 // event sources, and the scoreboard's one-hot picks, queue occupancy and
 // completion ports. A valid may fall without ready only in the cycle
 // abort_req rises (the abort cancels a pending request); no request is
-// offered while abort_req is high.
+// offered while abort_req is high. Ring 0 priority: no ring 1 JOB_BEGIN
+// is picked while no job is active and ring 0 has work, and a requeue
+// flushes only entries that have not been picked. Covers: picks on consecutive
+// cycles (one command per cycle) and a requeue.
 `include "nh_defs.vh"
 
 module nh_cmdproc_chk #(
@@ -47,7 +50,14 @@ module nh_cmdproc_chk #(
     input logic [                            4:0] q_room,
     input logic                                   lcpl_valid,
     input logic                                   jcpl_valid,
-    input logic                                   flush
+    input logic                                   flush,
+    // Ring 0 priority at the job boundary
+    input logic [                           15:0] q_picked,
+    input logic [                           15:0] q_ring,
+    input logic [                           15:0] q_is_jb,
+    input logic                                   hold_r1,
+    input logic                                   requeue,
+    input logic                                   job_active
 );
 
   localparam integer NE = `NH_ENG_NUM - 1;
@@ -62,8 +72,17 @@ module nh_cmdproc_chk #(
     reset_seen = 1'b0;
   end
 
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] reset_seen_hist;
+
+  initial begin
+    reset_seen_hist = 2'b00;
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
+    reset_seen_hist <= {reset_seen_hist[0], rst};
+    if (rst && (reset_seen_hist == 2'b11)) begin
       reset_seen <= 1'b1;
     end
   end
@@ -180,6 +199,18 @@ module nh_cmdproc_chk #(
   a_flush_idle :
   assert property (flush |-> !cp_rd_valid && !cp_wr_valid);
 
+  // -------------------------------------------------------------------
+  // Ring 0 priority at the job boundary
+  // -------------------------------------------------------------------
+  a_r1_hold :
+  assert property (hold_r1 |-> (pick_oh & q_ring & q_is_jb) == 16'd0);
+  a_r1_hold_no_job :
+  assert property (hold_r1 |-> !job_active);
+  a_requeue_unpicked :
+  assert property (requeue |-> (q_valid & q_picked) == 16'd0 && pick_oh == 16'd0);
+  a_requeue_boundary :
+  assert property (requeue |-> !job_active && !cp_aborting);
+
   // Coverage of the main scenarios
   c_abort :
   cover property ($fell(abort_req));
@@ -187,5 +218,9 @@ module nh_cmdproc_chk #(
   cover property (cp_irq_done);
   c_two_cpl :
   cover property ($countones(cpl_oh) >= 2);
+  c_pick_back_to_back :
+  cover property ((pick_oh != 16'd0) && $past(pick_oh != 16'd0));
+  c_requeue :
+  cover property (requeue);
 
 endmodule

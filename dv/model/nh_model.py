@@ -466,8 +466,7 @@ class NpuModel:
         self.rings[ring].state = d.RING_ST_RUNNING
         if job_id in self._pending_aborts:
             src = self._pending_aborts.pop(job_id)
-            info = self.job.deadline if src == d.FLT_DEADLINE else 0
-            self._fault(src, info, True, force_abort=True)
+            self._fault(src, 0, True, force_abort=True)
         status = d.ST_OK if nh_checks.control_ok(words, 3) else d.ST_DESC_ERR
         self._complete(ring, index, words, "JOB_BEGIN", status, d.FLT_DESC,
                        self._desc_addr(ring, index))
@@ -592,7 +591,7 @@ class NpuModel:
         if min(job.sems) >= 0:
             return
         if job.deadline:
-            self._fault(d.FLT_DEADLINE, job.deadline, True, force_abort=False)
+            self._fault(d.FLT_DEADLINE, 0, True, force_abort=False)
             # A deadline fault of log severity leaves the job waiting.
         job.hung = True
         raise _Abort()

@@ -721,7 +721,7 @@ def test_semaphore_wait_without_signal():
     other = _new_model()
     _run_jobs(other, [d.job_begin(1, deadline=1000), d.nop(1, wait=4), d.job_end(1, REC_BASE)])
     assert other.faults.first_src == d.FLT_DEADLINE and other.records == []
-    assert other.faults.first_info == 1000  # the job's deadline
+    assert other.faults.first_info == 0  # DEADLINE carries no info
 
 
 def test_semaphore_overflow_and_fence_hang():
@@ -759,7 +759,7 @@ def test_abort_job_marks_whole_job():
     descs = [d.job_begin(4, deadline=77), d.dma(4, 0, "rd", 0x4000, 0x40, 32)]
     _run_jobs(model, descs + [d.job_end(4, REC_BASE)] + _job(5, [], REC_BASE + 16))
     assert model.records == [] and model.faults.first_src == d.FLT_DEADLINE
-    assert model.faults.first_info == 77
+    assert model.faults.first_info == 0  # DEADLINE carries no info
     assert not model.spad_care(0x40, 0x60).any() and model.spad_care(0x60, 0x1000).all()
 
 

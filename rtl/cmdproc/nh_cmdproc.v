@@ -4,6 +4,8 @@
 // order per engine and out of order across engines (one pick per cycle),
 // 16 semaphores, implicit hazards, fences, jobs with deadline and
 // completion record (cp_wr_*), the abort sequence and the fault event port.
+// Ring 0 wins at every job boundary: a ring 1 JOB_BEGIN is held while ring 0
+// has work, and a ring 1 job prefetched across the boundary is requeued.
 // Every input is registered here before use, except the ready inputs of the
 // valid/ready outputs (cmd_ready, cp_rd_ready, cp_wr_ready), which come
 // from flops in the engines; every output is driven from a flop. The unit
@@ -41,6 +43,8 @@ module nh_cmdproc #(
     output wire                                   cp_aborting,
     output wire                                   cp_irq_done,
     output wire                                   cmdq_inj_done,
+    // Watchdog progress of the CTRL engine
+    output wire                                   cp_progress,
     // Scratchpad initialization
     input  wire                                   spad_init_done,
     // Engine issue ports (one per engine except CTRL)
@@ -176,6 +180,7 @@ module nh_cmdproc #(
   wire job_active;
   wire [7:0] job_id;
   wire aborting;
+  wire abort_busy;
   wire abort_start;
   wire halted;
   wire flush;
@@ -206,10 +211,13 @@ module nh_cmdproc #(
   wire [AW-1:0] fetch_err_addr;
   wire rd_idle;
   wire fetch_busy;
+  wire hold_r1;
+  wire requeue;
   // Scheduler
   wire [3:0] wr_slot;
   wire [4:0] q_room;
   wire q_empty;
+  wire q_head_r1;
   wire jobend_pending;
   wire retire_idle;
   wire retire_valid;
@@ -278,6 +286,10 @@ module nh_cmdproc #(
       .flush           (flush),
       .flush_ring_valid(flush_ring_valid),
       .flush_ring      (flush_ring),
+      .job_active      (job_active),
+      .q_head_r1       (q_head_r1),
+      .hold_r1         (hold_r1),
+      .requeue         (requeue),
       .q_room          (q_room),
       .retire_valid    (retire_valid),
       .retire_ring     (retire_ring),
@@ -351,6 +363,9 @@ module nh_cmdproc #(
       .eng_free      (eng_free),
       .flush         (flush),
       .aborting      (aborting),
+      .hold_r1       (hold_r1),
+      .requeue       (requeue),
+      .q_head_r1     (q_head_r1),
       .s2_valid      (s2_valid),
       .s2_slot       (s2_slot),
       .s2_eng        (s2_eng),
@@ -461,6 +476,7 @@ module nh_cmdproc #(
       .job_active      (job_active),
       .job_id          (job_id),
       .aborting        (aborting),
+      .abort_busy      (abort_busy),
       .abort_start     (abort_start),
       .halted          (halted),
       .abort_req       (abort_req),
@@ -528,18 +544,23 @@ module nh_cmdproc #(
   reg job_active_reg;
   reg [7:0] job_id_reg;
   reg aborting_reg;
+  reg progress_reg;
 
+  // Progress (watchdog of the CTRL engine): a command in the issue stage, a
+  // retirement, or a fetched descriptor written into the queue.
   always @(posedge clk) begin
     if (rst) begin
       busy_reg <= 1'b0;
       job_active_reg <= 1'b0;
       job_id_reg <= 8'd0;
       aborting_reg <= 1'b0;
+      progress_reg <= 1'b0;
     end else begin
-      busy_reg <= job_active | ~q_empty | fetch_busy | ~wr_idle | aborting;
+      busy_reg <= job_active | ~q_empty | fetch_busy | ~wr_idle | abort_busy;
       job_active_reg <= job_active;
       job_id_reg <= job_id;
-      aborting_reg <= aborting;
+      aborting_reg <= abort_busy;
+      progress_reg <= s2_valid | retire_valid | wr_valid;
     end
   end
 
@@ -547,5 +568,6 @@ module nh_cmdproc #(
   assign cp_job_active = job_active_reg;
   assign cp_job_id = job_id_reg;
   assign cp_aborting = aborting_reg;
+  assign cp_progress = progress_reg;
 
 endmodule

@@ -1,10 +1,15 @@
 // nh_cp_fetch: ring state and descriptor fetch of the command processor.
 // Holds per ring the fetch index, the consumer index and the halted flag.
-// At a job boundary (after reset, an abort, or a fetched JOB_END) it takes
-// ring 0 if it is enabled, not halted and not empty, else ring 1; inside a
-// job it stays on the job's ring. A fetch is one read burst of up to four
-// descriptors, limited by the pending count, the ring end, the 4 KiB page
-// and the free queue entries; one burst is outstanding at a time.
+// At a fetch boundary (after reset, an abort or a requeue, or a fetched
+// JOB_END) it takes ring 0 if it is enabled, not halted and not empty, else
+// ring 1; after a fetched JOB_BEGIN it stays on that ring. A fetch is one
+// read burst of up to four descriptors, limited by the pending count, the
+// ring end, the 4 KiB page and the free queue entries; one burst is
+// outstanding at a time. Ring 0 priority at the job boundary: with no job
+// active and ring 0 holding work, a ring 1 JOB_BEGIN is held (hold_r1);
+// when it is the queue head (prefetched across the boundary) the queue is
+// flushed and both rings are refetched from their consumer index (requeue),
+// so that ring 0's job runs first.
 // Pipeline: R beat (registered at the unit input) -> descriptor staging
 // register -> queue write stage (wr_valid, speculative entry tail + k) ->
 // commit one cycle after the last write (commit_valid, commit_ok). A burst
@@ -38,6 +43,11 @@ module nh_cp_fetch #(
     input  wire                      flush,
     input  wire                      flush_ring_valid,
     input  wire                      flush_ring,
+    // Ring 0 priority at the job boundary
+    input  wire                      job_active,
+    input  wire                      q_head_r1,
+    output wire                      hold_r1,
+    output wire                      requeue,
     // Queue status and retirement
     input  wire [                   4:0] q_room,
     input  wire                      retire_valid,
@@ -141,6 +151,8 @@ module nh_cp_fetch #(
   reg [2:0] wcnt_next;
   reg je_seen_reg;
   reg je_seen_next;
+  reg jb_seen_reg;
+  reg jb_seen_next;
   // Commit stage
   reg cm_vld_reg;
   reg cm_vld_next;
@@ -148,6 +160,8 @@ module nh_cp_fetch #(
   reg cm_ok_next;
   reg cm_je_reg;
   reg cm_je_next;
+  reg cm_jb_reg;
+  reg cm_jb_next;
   reg [2:0] cm_n_reg;
   reg [2:0] cm_n_next;
   reg cm_discard_reg;
@@ -161,8 +175,24 @@ module nh_cp_fetch #(
   wire [1:0] elig;
   assign elig[0] = ring_enable[0] & ~halted_reg[0] & (fidx_reg[0] != prod0);
   assign elig[1] = ring_enable[1] & ~halted_reg[1] & (fidx_reg[1] != prod1);
+  // Ring 0 has work: descriptors between its consumer and producer index
+  // (fetched or not). With no job active its job goes first (hold_r1); a
+  // ring 1 JOB_BEGIN at the queue head that was prefetched across the job
+  // boundary is flushed and refetched later (requeue), once the fetch is
+  // idle. No new burst starts while a requeue waits.
+  wire r0_work = ring_enable[0] & ~halted_reg[0] & (cons_reg[0] != prod0);
+  wire r1_hold = ~job_active & r0_work;
+  wire rq_want = r1_hold & q_head_r1 & ~aborting & ~err_reg;
+  reg rq_reg;
+  wire rq_go = rq_want & (st_reg == F_PICK) & ~flush & ~rq_reg;
+
+  always @(posedge clk) begin
+    if (rst) rq_reg <= 1'b0;
+    else rq_reg <= rq_go;
+  end
+
   wire can_fetch = ctrl_enable & spad_init_done & ~hold & ~aborting & ~err_reg &
-      (q_room != 5'd0);
+      (q_room != 5'd0) & ~rq_want & ~rq_reg;
   wire pick_go = can_fetch & (boundary_reg ? (|elig) : elig[ring_reg]);
   wire pick_ring = boundary_reg ? ~elig[0] : ring_reg;
 
@@ -337,15 +367,18 @@ module nh_cp_fetch #(
   // Queue write stage and commit
   // ---------------------------------------------------------------------
   wire stage_je = (stage_data_reg[`NH_HDR_OPCODE] == `NH_OP_JOB_END);
+  wire stage_jb = (stage_data_reg[`NH_HDR_OPCODE] == `NH_OP_JOB_BEGIN);
   wire wr_go = stage_vld_reg & ~drop_reg & ~aborting;
 
   always @* begin
     drop_next = drop_reg;
     wcnt_next = wcnt_reg;
     je_seen_next = je_seen_reg;
+    jb_seen_next = jb_seen_reg;
     cm_vld_next = 1'b0;
     cm_ok_next = cm_ok_reg;
     cm_je_next = cm_je_reg;
+    cm_jb_next = cm_jb_reg;
     cm_n_next = cm_n_reg;
     cm_discard_next = cm_discard_reg;
     if (wr_go) begin
@@ -354,21 +387,25 @@ module nh_cp_fetch #(
         drop_next = 1'b1;
         je_seen_next = 1'b1;
       end
+      if (stage_jb) jb_seen_next = 1'b1;
     end
     if (stage_vld_reg && stage_last_reg) begin
       cm_vld_next = 1'b1;
       cm_ok_next = ~stage_err_reg;
       cm_je_next = je_seen_next;
+      cm_jb_next = jb_seen_next;
       cm_n_next = wcnt_next;
       cm_discard_next = aborting;
       drop_next = 1'b0;
       wcnt_next = 3'd0;
       je_seen_next = 1'b0;
+      jb_seen_next = 1'b0;
     end
     if (flush) begin
       drop_next = 1'b0;
       wcnt_next = 3'd0;
       je_seen_next = 1'b0;
+      jb_seen_next = 1'b0;
     end
   end
 
@@ -377,18 +414,22 @@ module nh_cp_fetch #(
       drop_reg <= 1'b0;
       wcnt_reg <= 3'd0;
       je_seen_reg <= 1'b0;
+      jb_seen_reg <= 1'b0;
       cm_vld_reg <= 1'b0;
       cm_ok_reg <= 1'b0;
       cm_je_reg <= 1'b0;
+      cm_jb_reg <= 1'b0;
       cm_n_reg <= 3'd0;
       cm_discard_reg <= 1'b0;
     end else begin
       drop_reg <= drop_next;
       wcnt_reg <= wcnt_next;
       je_seen_reg <= je_seen_next;
+      jb_seen_reg <= jb_seen_next;
       cm_vld_reg <= cm_vld_next;
       cm_ok_reg <= cm_ok_next;
       cm_je_reg <= cm_je_next;
+      cm_jb_reg <= cm_jb_next;
       cm_n_reg <= cm_n_next;
       cm_discard_reg <= cm_discard_next;
     end
@@ -417,16 +458,26 @@ module nh_cp_fetch #(
         cons_next[retire_ring] = 16'd0;
       else cons_next[retire_ring] = cons_reg[retire_ring] + 16'd1;
     end
+    // The fetch leaves the boundary at a fetched JOB_BEGIN and returns to it
+    // at a fetched JOB_END (the last descriptor written from its burst); a
+    // descriptor outside a job leaves it at the boundary.
     if (cm_apply) begin
       if (cm_ok_reg) begin
         fidx_next[ring_reg] = fidx_wrap ? 16'd0 : fidx_adv;
-        boundary_next = cm_je_reg;
+        if (cm_je_reg) boundary_next = 1'b1;
+        else if (cm_jb_reg) boundary_next = 1'b0;
       end else begin
         err_next = 1'b1;
       end
     end
     for (r = 0; r < 2; r = r + 1) begin
       if (ring_restart[r]) halted_next[r] = 1'b0;
+    end
+    // Requeue: the queue held only entries that had not issued; both rings
+    // refetch from their consumer index, ring 0 first.
+    if (rq_reg) begin
+      boundary_next = 1'b1;
+      for (r = 0; r < 2; r = r + 1) fidx_next[r] = cons_reg[r];
     end
     // Abort flush: the aborted ring discards every pending descriptor and
     // halts; the other ring refetches what was flushed from the queue.
@@ -514,6 +565,8 @@ module nh_cp_fetch #(
   assign fetch_err_addr = err_addr_reg;
   assign rd_idle = (st_reg != F_DATA) && (st_reg != F_DONE);
   assign fetch_busy = (st_reg != F_PICK);
+  assign hold_r1 = r1_hold;
+  assign requeue = rq_reg;
   assign cp_rd_valid = rd_valid_reg;
   assign cp_rd_addr = addr_reg;
   assign cp_rd_len = rd_len_reg;

@@ -55,6 +55,7 @@ module nh_cp_job #(
     output wire                          job_active,
     output wire [                   7:0] job_id,
     output wire                          aborting,
+    output wire                          abort_busy,
     output wire                          abort_start,
     output wire                          halted,
     output wire                          abort_req,
@@ -315,11 +316,15 @@ module nh_cp_job #(
     end
   end
 
+  // The job id is visible in STATUS (current or last job): reset to 0 so
+  // that it reads 0 before the first job.
   always @(posedge clk) begin
-    if (jb_valid) begin
-      job_id_reg <= jb_id;
-      job_ring_reg <= jb_ring;
-    end
+    if (rst) job_id_reg <= 8'd0;
+    else if (jb_valid) job_id_reg <= jb_id;
+  end
+
+  always @(posedge clk) begin
+    if (jb_valid) job_ring_reg <= jb_ring;
   end
 
   // Cycle count from JOB_BEGIN issue (datapath counter, loaded at JOB_BEGIN).
@@ -520,6 +525,10 @@ module nh_cp_job #(
   assign job_active = job_act_reg;
   assign job_id = job_id_reg;
   assign aborting = ~idle;
+  // Status: the abort sequence runs, or the drain never ended (HALT after a
+  // quiesce timer expiry, abort_req still high). HALT after flt_fatal has
+  // drained and flushed: the command processor is stopped, not aborting.
+  assign abort_busy = ~idle & ~((ast_reg == A_HALT) & ~abort_req_reg);
   assign abort_start = trig;
   assign halted = (ast_reg == A_HALT);
   assign abort_req = abort_req_reg;

@@ -13,8 +13,10 @@
 // the unit input) find the oldest picked entry of their engine (C1) and
 // mark it completed with its semaphore signal (C2); local completions
 // (CTRL, errors, JOB_END) enter at C2. The head retires one completed entry
-// per cycle in queue order. Latency: write to pick 1 cycle; pick to engine
-// cmd_valid 2 cycles; engine cpl to dependent pick 3 cycles.
+// per cycle in queue order. While hold_r1 (no job, ring 0 has work) no ring
+// 1 JOB_BEGIN is picked; held at the head it is requeued (queue cleared;
+// nothing younger than a JOB_BEGIN has been picked). Latency: write to pick
+// 1 cycle; pick to cmd_valid 2 cycles; engine cpl to dependent pick 3.
 `include "nh_defs.vh"
 
 module nh_cp_sched #(
@@ -47,6 +49,10 @@ module nh_cp_sched #(
     input  wire [      `NH_ENG_NUM-1:0] eng_free,
     input  wire                         flush,
     input  wire                         aborting,
+    // Ring 0 priority at the job boundary
+    input  wire                         hold_r1,
+    input  wire                         requeue,
+    output wire                         q_head_r1,
     // Issue stage registers
     output wire                         s2_valid,
     output wire [                  3:0] s2_slot,
@@ -225,13 +231,19 @@ module nh_cp_sched #(
   // ---------------------------------------------------------------------
   wire [N-1:0] sem_nz;
   reg [N-1:0] ready;
+  // Ring 0 priority: a ring 1 JOB_BEGIN waits while hold_r1. Entries younger
+  // than a JOB_BEGIN wait for it (barrier), so a held JOB_BEGIN at the head
+  // leaves every entry of the queue unpicked for the requeue.
+  wire head_r1_jb = valid_reg[head_slot] & m_ring[head_slot] & m_is_jb[head_slot] &
+      ~picked_reg[head_slot];
+  wire pick_en = issue_en & ~requeue;
   integer i;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      ready[i] = issue_en & valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
+      ready[i] = pick_en & valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
           ~(|dep_cpl_reg[i]) & ~(|dep_iss_reg[i]) &
           (~m_wait_en[i] | sem_nz[m_wait_sem[i]]) & eng_free[m_eng[i]] &
-          (~m_is_jb[i] | boundary_ok);
+          (~m_is_jb[i] | boundary_ok) & ~(hold_r1 & m_ring[i] & m_is_jb[i]);
     end
   end
 
@@ -421,7 +433,7 @@ module nh_cp_sched #(
       end
       spec_next = {N{1'b0}};
     end
-    if (flush) begin
+    if (flush || requeue) begin
       valid_next = {N{1'b0}};
       spec_next = {N{1'b0}};
       picked_next = {N{1'b0}};
@@ -454,6 +466,9 @@ module nh_cp_sched #(
   assign q_empty = (q_count == 5'd0) && (spec_reg == {N{1'b0}});
   assign jobend_pending = |(valid_reg & m_is_je & ~done_reg);
   assign retire_idle = ~head_done;
+  // Requeue condition: the head is an unpicked ring 1 JOB_BEGIN, so nothing
+  // of the queue has reached the issue stage or an engine.
+  assign q_head_r1 = head_r1_jb;
   assign retire_valid = head_done;
   assign retire_ring = m_ring[head_slot];
   assign retire_slot = head_slot;

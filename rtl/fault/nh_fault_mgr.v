@@ -379,8 +379,14 @@ module nh_fault_mgr #(
     end
   end
 
+  // The capture fields are software-visible with a reset value of zero, so
+  // they are reset as well as loaded.
   always @(posedge clk) begin
-    if (cap_load) begin
+    if (rst) begin
+      cap_src_reg  <= {SW{1'b0}};
+      cap_job_reg  <= 8'd0;
+      cap_info_reg <= {IW{1'b0}};
+    end else if (cap_load) begin
       cap_src_reg  <= st2_src_reg;
       cap_job_reg  <= st2_job_reg;
       cap_info_reg <= st2_info_reg;

@@ -191,6 +191,7 @@ module nh_npu_top #(
   wire                                 cp_aborting;
   wire                                 cp_irq_done;
   wire                                 cmdq_inj_done;
+  wire                                 cp_progress;
   // Fault manager
   wire [                FLT_PORTS-1:0] flt_valid;
   wire [      FLT_PORTS*`NH_FLT_W-1:0] flt_src;
@@ -352,7 +353,7 @@ module nh_npu_top #(
   // sequencer, the accumulator drain and the post-processing path of the
   // vector unit together.
   assign eng_busy = {cp_busy, 2'b00, vec_busy, opseq_busy | vec_array_busy, dma_busy};
-  assign eng_progress = {1'b0, 2'b00, vec_progress, opseq_progress | vec_array_progress,
+  assign eng_progress = {cp_progress, 2'b00, vec_progress, opseq_progress | vec_array_progress,
                          dma_progress};
   // SELECT and ATTN are not present (ENG_PRESENT): the command processor
   // completes their commands itself, so their ports have no engine.
@@ -483,6 +484,7 @@ module nh_npu_top #(
       .cp_aborting     (cp_aborting),
       .cp_irq_done     (cp_irq_done),
       .cmdq_inj_done   (cmdq_inj_done),
+      .cp_progress     (cp_progress),
       .spad_init_done  (spad_init_done),
       .cmd_valid       (eng_cmd_valid),
       .cmd_ready       (eng_cmd_ready),
