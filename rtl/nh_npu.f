@@ -36,10 +36,15 @@ rtl/cmdproc/nh_cp_sem.v
 rtl/dma/nh_dma.v
 rtl/dma/nh_dma_axi_arb.v
 rtl/dma/nh_dma_chan.v
+rtl/dma/nh_dma_err.v
 rtl/dma/nh_dma_fill.v
+rtl/dma/nh_dma_issue.v
 rtl/dma/nh_dma_lanes.v
+rtl/dma/nh_dma_ralign.v
+rtl/dma/nh_dma_rbuf.v
 rtl/dma/nh_dma_rd.v
 rtl/dma/nh_dma_tmr.v
+rtl/dma/nh_dma_walk.v
 rtl/dma/nh_dma_wbld.v
 rtl/dma/nh_dma_wr.v
 rtl/spad/nh_spad.v

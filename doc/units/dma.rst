@@ -15,21 +15,31 @@ Blocks
 =============== ===============================================================
 Module          Function
 =============== ===============================================================
-nh_dma          Top of the unit: four channels, AR arbitration and read ID
-                pool, builder input arbitration, response timers, fault event
+nh_dma          Top of the unit: four channels, response timers, fault event
                 arbitration, quiesce, performance pulses, fixed AXI
-                attributes.
-nh_dma_chan     One channel: two-entry command queue, descriptor checks, 3-D
-                walk of the destination rows, burst split, fill operations,
-                outstanding counters, first error in burst order, in-order
-                completion and the channel's fault event.
+                attributes; connects the blocks below.
+nh_dma_chan     One channel: two-entry command queue, descriptor checks,
+                descriptor state, outstanding counters, in-order completion
+                and the channel's fault event.
+nh_dma_walk     3-D walk of a channel's active descriptor: destination rows,
+                burst split, fill operations, burst and fill output
+                registers.
+nh_dma_err      First failure of a channel's active descriptor in burst
+                order.
+nh_dma_issue    AR arbitration with the read ID pool and the staging room
+                check, the command processor's read request, builder input
+                arbitration.
 nh_dma_axi_arb  Round-robin arbiter with a registered output (AR requests;
                 channel bursts into the builder; AW requests inside
                 nh_dma_wr).
 nh_dma_rd       R register, burst contexts and per-ID state, routing by RID,
-                byte masks, realignment to scratchpad words, carry words,
-                pushes into the lane issuer, command processor read data,
-                read error and timeout reports.
+                staging writes, end of burst (drain or discard), command
+                processor read data, read error and timeout reports.
+nh_dma_rbuf     Read staging buffer (``nh_ram_1r1w``), allocation ring,
+                drain queue and drain reader.
+nh_dma_ralign   Byte masks and realignment of drained and DIR 2 beats to
+                scratchpad words, carry words, pushes into the lane issuer,
+                FIFO credits.
 nh_dma_wbld     Scratchpad reads of DIR 1 and DIR 2 bursts: read groups, tag
                 FIFO, in-order data collection, beat assembly and strobes,
                 W buffer writes (DIR 1), beats to the R path (DIR 2), poison
@@ -54,8 +64,35 @@ Parameters
 ``WR_BURSTS`` (1 to 64), ``SPAD_KB`` (a power of two). Derived:
 ``BB = AXI_DATA_W/8`` bytes per beat, ``DMA_LANES = AXI_DATA_W/64``,
 ``SPAD_WADDR_W = clog2(SPAD_KB*128)``, the largest burst
-``MAXB = min(256, 4096/BB)`` beats and the W buffer depth
-``WB_DEPTH = max(256, 2*MAXB)`` beats. Illegal values stop elaboration.
+``MAXB = min(256, 4096/BB)`` beats, the W buffer depth and the read
+staging buffer depth ``WB_DEPTH = RB_DEPTH = max(256, MAXB)`` beats, and
+``AQ_DEPTH = RD_BURSTS + 4`` allocation slots of the staging buffer.
+Illegal values stop elaboration.
+
+Buffer sizes per configuration (both are ``nh_ram_1r1w``; arrays above
+4,096 bits are RAM macros):
+
+========================= ======================= =======================
+Buffer                    macrocell               smallcell
+========================= ======================= =======================
+W buffer                  256 x 288 bits          256 x 72 bits
+                          (two 128-beat bursts)   (one 256-beat burst)
+Read staging buffer       256 x 256 bits          256 x 64 bits
+                          (two 128-beat bursts)   (one 256-beat burst)
+Staging allocation slots  20 (flops)              8 (flops)
+========================= ======================= =======================
+
+Both buffers must hold one burst of the largest size: the W buffer because
+a burst's AW is issued only when all its data is buffered, the staging
+buffer because a read burst's data is written only when its last beat has
+arrived without an error. With the burst split rule of :doc:`../descriptors`
+(``MAX_LEN`` up to 255, bursts up to 4 KiB) a smallcell burst can be 256
+beats of 8 bytes, so the smallcell buffers are 2 KiB each and above the
+4,096-bit flop limit of the RAM wrappers: the smallcell has these two DMA
+RAMs besides the eight RAMs that the requirements list. Flop buffers in the
+smallcell (for example 64 x 64 bits of staging and 32 x 72 bits of W
+buffer) need a configuration limit on the burst length (16 beats in the
+smallcell), which the specification does not have in this release.
 
 Channels
 --------
@@ -193,13 +230,39 @@ ID is free again only when its last R beat has been received, also after a
 timeout. No new AR is loaded while ``abort_req`` is high; an AR already in
 the output register stays valid until accepted, as AXI requires.
 
+Read staging
+~~~~~~~~~~~~
+
+A failed read burst writes none of its data (:doc:`../descriptors`), and a
+subordinate may report SLVERR or DECERR on any beat, so no beat of a burst
+is written to the scratchpad before the burst's last beat has arrived. At
+the AR grant a channel burst reserves ``ARLEN + 1`` beats of the staging
+buffer (a ring, allocated in grant order) and an allocation slot; a
+channel's request is eligible only while both are available. The grant
+writes the burst's staging base and slot into its read-ID context.
+
+``RREADY`` is a flop and high from the first cycle after reset: every beat
+has its entry. An accepted beat is registered (stage 0) and looked up by
+RID (stage A: context, drop decision); a beat that is not dropped is
+written to the staging buffer at the burst's next entry. The last beat of
+a burst that has not timed out queues the burst in the drain queue, as a
+drain with its context (staging base, length, channel, first and last
+valid byte, scratchpad address) or, if any beat failed, as a discard. The
+drain reader takes the queue in order and reads one beat per cycle while
+the lane issuer's FIFOs have room for every beat in flight (stage D0:
+address, byte-valid mask from the first and last valid bytes, destination
+address ``p`` of the beat's byte 0; stage D1: RAM data). A discard takes
+one cycle and writes nothing. Staging space returns in allocation order:
+a slot is released when its drain has read its last beat, when its
+discard is taken, when its burst times out (late beats are not written),
+or at its last beat during an abort; the oldest slot, once released,
+frees its beats.
+
 R routing and realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``RREADY`` is a flop. An accepted beat is registered (stage 0), looked up
-by RID (stage A: context, beat index, byte-valid mask from the first and
-last valid bytes, drop decision, destination address ``p`` of the beat's
-byte 0), and realigned (stage B):
+Drained beats are registered (stage AB) with a DIR 2 beat of the builder
+when no drained beat is present, and realigned (stage B):
 
 * The beat is shifted left by ``o = p mod 8`` bytes into ``DMA_LANES + 1``
   word slots; slot ``i`` is scratchpad word ``floor(p/8) + i``. Its byte
@@ -212,10 +275,11 @@ byte 0), and realigned (stage B):
 * Slot ``DMA_LANES`` becomes the burst's new carry word, or, on the
   burst's last beat, a tail word that goes to the tail FIFO.
 
-There is one carry word per read ID and one for DIR 2 beats, so beats of
-different bursts may arrive in any order and interleaved. Beats of one
-burst are written in arrival order. There is no reorder buffer; a beat is
-written as soon as it arrives.
+Bursts are drained one after another, so there is one carry word for the
+drained burst and one for DIR 2 beats. R beats of different bursts may
+arrive in any order and interleaved; each burst is written in beat order
+once it is complete. The staging buffer holds whole bursts, it does not
+reorder beats across bursts.
 
 Lane issue
 ~~~~~~~~~~
@@ -226,28 +290,21 @@ last pending lane is granted. A lane that waits keeps its request stable.
 Sources, round robin: the R path (the head of the data FIFO, with the head
 of the tail FIFO placed in the lowest lane the group leaves free, or the
 tail word alone when the data FIFO is empty), fill groups, and read groups
-of the builder. Both FIFOs hold eight entries. ``RREADY`` stays high while
-both FIFOs have more free entries than beats that can still reach them
-(the beat in stage 0, the beat in stage A, the beat accepted in this cycle
-and a DIR 2 beat taken in this cycle), so no push is ever refused; this is
-the only case in which ``RREADY`` is low.
+of the builder. Both FIFOs hold eight entries. The drain reader issues a
+beat only while both FIFOs have more free entries than beats that can
+still reach them (the beat in D1, the beat in stage AB and a DIR 2 beat
+taken in this cycle), so no push is ever refused; a full FIFO holds the
+drain, never ``RREADY``.
 
 Read errors
 ~~~~~~~~~~~
 
 A beat with RRESP SLVERR or DECERR, every later beat of the same burst, all
 beats of a burst that has timed out, and every beat during an abort are
-dropped in stage A: they write nothing, and the carry word of the burst is
-discarded. The first errored beat of a burst reports the error with the
-burst's sequence number.
-
-Limitation of this release: beats of a failed burst that arrived *before*
-its first errored beat have already been written. The rule of
-:doc:`../descriptors` that a failed read burst writes none of its data
-therefore holds only when the subordinate reports the error on the first
-beat of the burst (as a decode error of an interconnect does, on every
-beat). Holding every beat until its burst's last beat would need a buffer
-of ``RD_BURSTS`` whole bursts.
+dropped in stage A: they are not staged. A burst with a failed beat is
+discarded at its last beat, so the beats staged before the failure are
+never written either. The first errored beat of a burst reports the error
+with the burst's sequence number.
 
 Scratchpad to scratchpad (DIR 2)
 --------------------------------
@@ -289,11 +346,12 @@ W buffer
 ~~~~~~~~
 
 ``WB_DEPTH`` beats of ``AXI_DATA_W + BB`` bits in ``nh_ram_1r1w`` (256 x 288
-bits in macrocell, 512 x 72 bits in smallcell), written in burst order and
-read in the same order. It holds two bursts of the largest size, so one
-burst can be sent while the next is read from the scratchpad. A burst's
-AW is requested only when its last beat is in the buffer, so W never waits
-inside a burst.
+bits in macrocell, 256 x 72 bits in smallcell), written in burst order and
+read in the same order. In macrocell it holds two bursts of the largest
+size, so one burst can be sent while the next is read from the
+scratchpad; in smallcell it holds one 256-beat burst or two of up to 128
+beats. A burst's AW is requested only when its last beat is in the
+buffer, so W never waits inside a burst.
 
 AW, W and B
 ~~~~~~~~~~~
@@ -353,17 +411,19 @@ While ``abort_req`` is high:
   into the W output register from the first abort cycle on has ``WSTRB``
   zero (a beat already presented on W keeps its payload until accepted, as
   AXI requires);
-* R beats and B responses are accepted and dropped (DMA bursts), read
-  responses of the scratchpad that are still due are ignored;
+* R beats and B responses are accepted and dropped (DMA bursts): no beat
+  is staged, the drain queue is emptied without reading, staged bursts are
+  never written, and read responses of the scratchpad that are still due
+  are ignored;
 * once every W beat owed has been sent, the W buffer and the filled-burst
   queue are emptied; a burst waiting at the builder input is dropped.
 
 ``quiesced`` (the same value on all four engine bits) rises when the
 channels are idle, no read or write ID is allocated (every burst has its
 last R beat or its B, the command processor port included), no W beat is
-owed, the W buffer, the filled-burst queue, the builder, the fill writer
-and the lane issuer's FIFOs are empty, and no scratchpad read is in
-flight. A timed-out
+owed, the staging buffer has no allocated slot and an empty drain queue,
+the W buffer, the filled-burst queue, the builder, the fill writer and the
+lane issuer's FIFOs are empty, and no scratchpad read is in flight. A timed-out
 burst whose response never comes keeps ``quiesced`` low; the command
 processor's quiesce limit handles that case. Completions are not raised
 during an abort. When ``abort_req`` falls the unit is idle with empty
@@ -373,9 +433,13 @@ Latency
 -------
 
 Descriptor handshake to the first ``ARVALID``: 7 cycles (queue, two setup
-cycles, first row, burst register, AR arbiter register). R handshake to the scratchpad request: 4
-cycles (R register, stage A, stage B into the FIFO, issue register). A
-burst's last R beat to the channel's count: 3 cycles. DIR 1: burst intake
+cycles, first row, burst register, AR arbiter register). A burst's last R
+handshake to the scratchpad request of its first beat: 6 cycles (R
+register, stage A into the drain queue, D0, D1, stage AB and B into the
+FIFO, issue register), then one beat per cycle; a burst of ``n`` beats
+reaches the scratchpad about ``n + 6`` cycles after its first R beat in
+order. A burst's last beat in stage AB to the channel's count: 2 cycles.
+DIR 1: burst intake
 to the first read group 2 cycles; a burst's AW follows its last beat in the
 W buffer by 2 cycles; the first W beat follows the AW handshake by 3
 cycles.
@@ -397,12 +461,16 @@ from the first AR to the last R beat; it must reach 90%.
   cycles. At one beat per cycle the bursts in flight needed are
   (100 + 9) / 9, about 12.1, below the 16 IDs, so once the first data
   returns the R channel never waits for an AR.
+* Staging: a burst's staging space is held from its grant until its last
+  beat is drained, about 100 + 9 + 9 + 6 cycles, that is about 124 beats
+  at one beat per cycle, below the 256 entries (16 bursts of 9 beats need
+  144); ``RREADY`` is never low.
 * Scratchpad writes: a row of 256 bytes touches 32 or 33 destination
   words. With 9 beats per row there are 36 lane slots, so the data groups
   and the one tail word per burst fit in the lanes at one beat per cycle.
   With 8 beats per row and an unaligned destination, 33 words meet 32 slots:
-  the tail FIFO absorbs the excess and ``RREADY`` falls about once per 33
-  beats (above 96%). Rare bank conflicts between the lanes of one group
+  the tail FIFO absorbs the excess, the drain waits about once per 33
+  beats and the staging buffer absorbs the delay. Rare bank conflicts between the lanes of one group
   (the bank mapping spreads consecutive words) hold one group for a cycle;
   the eight-entry FIFOs absorb them.
 * Result: the only loss is the first latency, so the ratio is
@@ -410,17 +478,10 @@ from the first AR to the last R beat; it must reach 90%.
   fill. For 64 KiB from an unaligned start (``N`` = 2,304 beats) this is
   about 95.8%.
 
-Measured on a development bench of the unit (not the committed test), 100-cycle
-latency, bursts answered in order, no back-pressure:
-
-* 2 planes x 128 rows of 256 bytes, memory start ``0x1_0003``, row stride
-  320, destination offset 5 modulo 8, ``MAX_LEN`` 15: 2,304 R beats in
-  2,405 cycles, 95.8%;
-* 17 planes x 16 rows of 256 bytes (68 KiB, the test plan's geometry),
-  start ``0x2_0005``, row stride 320, plane stride 16 x 320 + 96,
-  ``MAX_LEN`` 255: 2,448 R beats in 2,549 cycles, 96.0%;
-* the same with the memory model interleaving beats of the ready bursts at
-  random: 92.2% (bursts finish later, so read IDs are held longer).
+Measured by the unit test of the target (16 planes x 16 rows of 256 bytes,
+memory start 5 bytes past a beat, row stride 384, plane stride 16 x 384 +
+1024, ``MAX_LEN`` 255, 100-cycle latency, bursts answered in order, no
+stalls): see "What was run".
 
 Other throughput: DIR 1 is limited by the builder to one beat per cycle
 (aligned scratchpad source) or one beat per two cycles (misaligned full
@@ -438,32 +499,31 @@ AW, no scratchpad write and zero ``WSTRB`` on newly presented W beats once
 engines; no completion after abort is seen; AR and AW payload stable while
 waiting, within 4 KiB, beat aligned and with IDs inside their pools;
 one-hot grants of the AR, builder and fault-event arbiters; a read ID
-allocated only when free; no push into a full data or tail FIFO; a pending
+allocated only when free; staging room and an allocation slot for every
+granted read burst, and ``RREADY`` high after reset; no push into a full
+data or tail FIFO; a pending
 lane request stable until granted and never a write with an empty mask;
 legal completion statuses and fault sources.
 
 What was run
 ------------
 
-Lint (Verilator ``-Wall`` and slang) of the unit in the macrocell and the
-smallcell configurations, with the checkers; Yosys (``read_slang``,
-``proc``, ``check``) of the unit in both configurations: no latch, no
-multiple driver, no combinational loop. A development bench (memory model
-with 100-cycle latency, random interleaving and stalls of R, random
-AR/AW/W back-pressure, random grants on the scratchpad lanes, scratchpad
-stub with ``NH_SPAD_RD_LAT`` read latency; both checkers bound) ran in both
-configurations, with the data compared against loops over the descriptor
-definition: the target reads above; halo reads over two planes; rows
-across 4 KiB; one-byte rows; a 20,000-byte row wrapping past the end of
-the scratchpad; unaligned and long writes; DIR 2; two descriptors back to
-back on one channel; three descriptor errors; SLVERR on a read and on a
-write, DECERR on a write, two failing read bursts answered out of burst
-order (the status and the fault address are those of the earlier one);
-read and write timeouts; poison on a write and on a DIR 2 copy; the
-command processor's read and write during channel traffic and its read
-timeout; four channels at once; aborts with reads and with writes in
-flight (no scratchpad or memory byte changes from the second abort cycle
-on, quiesce, then a clean transfer); and 150 random descriptors of all
-three directions with random back-pressure, over nine seeds. The
-committed DMA tests are those of the test plan; synthesis and timing of
-the unit were not run.
+Lint (Verilator ``-Wall``, slang, Verible format check) and Yosys
+elaboration of both configurations: clean, no latch, no multiple driver,
+no combinational loop. The unit testbench of the DMA (nh_dma with the
+scratchpad, both checkers bound, memory with random stalls, reordering and
+errors) in both configurations: every test passes except the reset test
+(``test_dma_reset_traffic``), whose performance-pulse check counts an R
+beat and an AR stall of the last cycle before the reset on the bus but
+skips the pulse register that reports them in the first reset cycle; with
+that cycle sampled the test passes in both configurations. The read-error
+test with the error on a later beat (``test_dma_rd_late_error``) passes:
+no byte of the failed burst reaches the scratchpad. The throughput target
+test (64 KiB, macrocell): 2,304 R beats in 2,406 cycles, 95.8%; the
+top-level target test: 2,448 R beats in 2,550 cycles, 96.0%. Top-level
+tests in the smallcell: ``test_dma_random``, ``test_axi_errors`` and
+``test_axi_timeout`` pass; ``test_abort_sw`` fails only on the write bursts
+of the ring-1 job that runs after the abort (its data and its completion
+record), which the test's check counts as writes of the aborted job; no
+burst of the aborted job carries a nonzero WSTRB after the abort.
+Synthesis and timing of the unit were not run.

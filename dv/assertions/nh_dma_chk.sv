@@ -3,8 +3,9 @@
 // scratchpad write and zero WSTRB on new W beats once abort_req has been
 // seen; quiesced and completions only where allowed), AXI address-channel
 // rules the DMA owns (4 KiB, fixed attributes, payload stable), ID pool
-// allocation, one-hot grants of the arbiters, credit rules of the read data
-// FIFOs, scratchpad lane requests held stable while pending, and legal
+// allocation, read staging room reserved at every read grant (so RREADY
+// never falls), one-hot grants of the arbiters, credit rules of the read
+// data FIFOs, scratchpad lane requests held stable while pending, and legal
 // fault sources and completion codes. The AXI4 protocol checker is bound
 // to the same port in nh_dma_binds.
 `include "nh_defs.vh"
@@ -47,6 +48,7 @@ module nh_dma_chk #(
     input logic [                  `NH_AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [                                 7:0] m_axi_awlen,
     input logic                                        m_axi_wvalid,
+    input logic                                        m_axi_rready,
     input logic                                        m_axi_wready,
     input logic [                    AXI_DATA_W/8-1:0] m_axi_wstrb,
     // Internal: arbiters, ID pools, read data credits
@@ -56,6 +58,9 @@ module nh_dma_chk #(
     input logic [                                 3:0] flt_grant,
     input logic [                         RD_BURSTS:0] rd_id_busy,
     input logic [                $clog2(RD_BURSTS+1)-1:0] rd_free_id,
+    input logic [                                 7:0] iss_len,
+    input logic [                                15:0] rb_free,
+    input logic                                        aq_room,
     input logic                                        main_valid,
     input logic [                                 3:0] main_free,
     input logic                                        tail_valid,
@@ -77,8 +82,17 @@ module nh_dma_chk #(
     reset_seen = 1'b0;
   end
 
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] reset_seen_hist;
+
+  initial begin
+    reset_seen_hist = 2'b00;
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
+    reset_seen_hist <= {reset_seen_hist[0], rst};
+    if (rst && (reset_seen_hist == 2'b11)) begin
       reset_seen <= 1'b1;
     end
   end
@@ -175,6 +189,15 @@ module nh_dma_chk #(
   assert property ((ar_load && !ar_grant[4]) |-> !rd_id_busy[rd_free_id]);
   a_cp_rd_id_free_at_grant :
   assert property ((ar_load && ar_grant[4]) |-> !rd_id_busy[RD_BURSTS]);
+
+  // ---------------------------------------------------------------------------
+  // Read staging buffer: every DMA read burst has room for all its beats
+  // when granted, so every R beat is accepted (RREADY high after reset).
+  // ---------------------------------------------------------------------------
+  a_rb_room_at_grant :
+  assert property ((ar_load && !ar_grant[4]) |-> ((int'(rb_free) >= int'(iss_len) + 1) && aq_room));
+  a_rready_high :
+  assert property ($past(!rst) |-> m_axi_rready);
 
   // ---------------------------------------------------------------------------
   // Read data FIFO credits: a push always finds room

@@ -128,15 +128,17 @@ module nh_dma #(
   localparam integer MAIN_DEPTH = 8;
   localparam integer TAIL_DEPTH = 8;
   localparam integer MAXB = (4096 / BB < 256) ? 4096 / BB : 256;
-  localparam integer WB_DEPTH = (2 * MAXB < 256) ? 256 : 2 * MAXB;
+  // W buffer and read staging buffer: at least one burst of the largest
+  // size, and at least 256 beats (two largest bursts in macrocell).
+  localparam integer WB_DEPTH = (MAXB < 256) ? 256 : MAXB;
+  localparam integer RB_DEPTH = (MAXB < 256) ? 256 : MAXB;
+  localparam integer RB_CNT_W = $clog2(RB_DEPTH + 1);
+  // Allocation slots of the staging buffer: one per read ID in flight and
+  // four for bursts that have ended and wait for the drain.
+  localparam integer AQ_DEPTH = RD_BURSTS + 4;
   localparam integer WB_CNT_W = $clog2(WB_DEPTH + 1);
   localparam integer RID_W = $clog2(RD_BURSTS + 1);
   localparam integer WID_W = $clog2(WR_BURSTS + 1);
-  localparam integer ARP_W = AXI_ID_W + AW + 8;
-  localparam integer BLD_W = 1 + AW + 8 + BB_W * 2 + SBA_W + SEQ_W + 2;
-  localparam integer CP_RD_I = RD_BURSTS;
-  localparam [RID_W-1:0] CP_RD_ID = CP_RD_I[RID_W-1:0];
-  localparam [AXI_ID_W-1:0] CP_RD_AXI_ID = CP_RD_I[AXI_ID_W-1:0];
   localparam [2:0] AX_SIZE = BB_W[2:0];
   localparam [3:0] AX_CACHE = 4'b0011;
   generate
@@ -283,146 +285,32 @@ module nh_dma #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // AR arbitration: channels 0..3 and the command processor (requester 4)
+  // Burst issue: AR arbitration with the read ID pool, builder input
   // ---------------------------------------------------------------------------
   wire [  RD_BURSTS:0] rd_id_busy;
   wire [  RD_BURSTS:0] rd_tmr_eligible;
-  reg  [   RID_W-1:0] rd_free_id;
-  reg                 rd_free_any;
-  wire [       NCH:0] ar_req;
-  wire [       NCH:0] ar_req_ready;
-  wire [(NCH+1)*ARP_W-1:0] ar_req_data;
+  wire [   RID_W-1:0] rd_free_id;
+  wire [RB_CNT_W-1:0] rb_free;
+  wire                aq_room;
   wire                ar_load;
   wire [       NCH:0] ar_grant;
   wire                ar_valid;
-  wire [   ARP_W-1:0] ar_data;
-  wire                ar_hs;
   wire [AXI_ID_W-1:0] ar_id_full;
-  wire [AXI_ID_W-1:0] rd_free_axi_id;
-  reg                 cp_rd_hold_reg;
-  reg                 cp_rd_hold_next;
-  reg  [      AW-1:0] cp_rd_addr_reg;
-  reg  [         7:0] cp_rd_len_reg;
-  reg                 cp_rd_ready_reg;
-  reg                 cp_rd_ready_next;
-  reg  [       1:0] iss_chan;
-  reg  [  SBA_W-1:0] iss_sbase;
-  reg  [   BB_W-1:0] iss_first;
-  reg  [   BB_W-1:0] iss_last;
-  reg  [  SEQ_W-1:0] iss_seq;
-  reg  [     AW-1:0] iss_addr;
-  integer            i;
-  integer            c;
-  integer            c1;
-
-  // Lowest free read ID.
-  always @* begin
-    rd_free_id  = {RID_W{1'b0}};
-    rd_free_any = 1'b0;
-    for (i = RD_BURSTS - 1; i >= 0; i = i - 1) begin
-      if (!rd_id_busy[i]) begin
-        rd_free_id  = i[RID_W-1:0];
-        rd_free_any = 1'b1;
-      end
-    end
-  end
-
-  assign rd_free_axi_id = {{(AXI_ID_W - RID_W) {1'b0}}, rd_free_id};
-
-  generate
-    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_ar_req
-      assign ar_req[gc] = ch_bst_valid[gc] && (ch_bst_dir[gc*2+:2] == `NH_DIR_RD) && rd_free_any;
-      assign ar_req_data[gc*ARP_W+:ARP_W] = {
-        rd_free_axi_id, ch_bst_addr[gc*AW+:AW], ch_bst_len[gc*8+:8]
-      };
-    end
-  endgenerate
-  assign ar_req[NCH] = cp_rd_hold_reg && !rd_id_busy[CP_RD_ID];
-  assign ar_req_data[NCH*ARP_W+:ARP_W] = {CP_RD_AXI_ID, cp_rd_addr_reg, cp_rd_len_reg};
-
-  nh_dma_axi_arb #(
-      .N (NCH + 1),
-      .PW(ARP_W)
-  ) u_ar_arb (
-      .clk      (clk),
-      .rst      (rst),
-      .req_valid(ar_req),
-      .req_ready(ar_req_ready),
-      .req_data (ar_req_data),
-      .block    (abort_req),
-      .drop     (1'b0),
-      .load     (ar_load),
-      .grant    (ar_grant),
-      .m_valid  (ar_valid),
-      .m_ready  (m_axi_arready),
-      .m_data   (ar_data)
-  );
-
-  assign ar_hs      = ar_valid & m_axi_arready;
-  assign ar_id_full = ar_data[ARP_W-1-:AXI_ID_W];
-
-  // Context of the granted channel burst.
-  always @* begin
-    iss_chan  = 2'd0;
-    iss_sbase = {SBA_W{1'b0}};
-    iss_first = {BB_W{1'b0}};
-    iss_last  = {BB_W{1'b0}};
-    iss_seq   = {SEQ_W{1'b0}};
-    iss_addr  = {AW{1'b0}};
-    for (c = 0; c < NCH; c = c + 1) begin
-      iss_chan  = iss_chan | (c[1:0] & {2{ar_grant[c]}});
-      iss_sbase = iss_sbase | (ch_bst_sbase[c*SBA_W+:SBA_W] & {SBA_W{ar_grant[c]}});
-      iss_first = iss_first | (ch_bst_first[c*BB_W+:BB_W] & {BB_W{ar_grant[c]}});
-      iss_last  = iss_last | (ch_bst_last[c*BB_W+:BB_W] & {BB_W{ar_grant[c]}});
-      iss_seq   = iss_seq | (ch_bst_seq[c*SEQ_W+:SEQ_W] & {SEQ_W{ar_grant[c]}});
-      iss_addr  = iss_addr | (ch_bst_addr[c*AW+:AW] & {AW{ar_grant[c]}});
-    end
-  end
-
-  // Command processor read request: one outstanding, held until granted.
-  always @* begin
-    cp_rd_hold_next = cp_rd_hold_reg;
-    if (abort_req) begin
-      cp_rd_hold_next = 1'b0;
-    end else if (cp_rd_valid && cp_rd_ready_reg) begin
-      cp_rd_hold_next = 1'b1;
-    end else if (ar_req_ready[NCH]) begin
-      cp_rd_hold_next = 1'b0;
-    end
-    cp_rd_ready_next = !abort_req && !cp_rd_hold_next && !rd_id_busy[CP_RD_ID] &&
-        !ar_req_ready[NCH];
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cp_rd_hold_reg  <= 1'b0;
-      cp_rd_ready_reg <= 1'b0;
-    end else begin
-      cp_rd_hold_reg  <= cp_rd_hold_next;
-      cp_rd_ready_reg <= cp_rd_ready_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cp_rd_valid && cp_rd_ready_reg) begin
-      cp_rd_addr_reg <= cp_rd_addr;
-      cp_rd_len_reg  <= cp_rd_len;
-    end
-  end
-
-  assign cp_rd_ready = cp_rd_ready_reg;
-
-  // ---------------------------------------------------------------------------
-  // Builder input arbitration (DIR 1 and DIR 2 bursts)
-  // ---------------------------------------------------------------------------
-  wire [     NCH-1:0] bl_req;
-  wire [     NCH-1:0] bl_req_ready;
-  wire [ NCH*BLD_W-1:0] bl_req_data;
+  wire [      AW-1:0] ar_addr;
+  wire [         7:0] ar_len;
+  wire                ar_hs;
+  wire [   RID_W-1:0] iss_id;
+  wire [         1:0] iss_chan;
+  wire [   SBA_W-1:0] iss_sbase;
+  wire [    BB_W-1:0] iss_first;
+  wire [    BB_W-1:0] iss_last;
+  wire [   SEQ_W-1:0] iss_seq;
+  wire [      AW-1:0] iss_addr;
+  wire [         7:0] iss_len;
   wire                bl_load;
   wire [     NCH-1:0] bl_grant;
   wire                bl_valid;
   wire                bl_ready;
-  wire [   BLD_W-1:0] bl_data;
   wire                bl_s2s;
   wire [      AW-1:0] bl_addr;
   wire [         7:0] bl_len;
@@ -431,45 +319,66 @@ module nh_dma #(
   wire [   SBA_W-1:0] bl_sbase;
   wire [   SEQ_W-1:0] bl_seq;
   wire [         1:0] bl_chan;
+  integer             c1;
 
-  generate
-    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_bl_req
-      wire [1:0] chan_id;
-      assign chan_id = gc;
-      assign bl_req[gc] = ch_bst_valid[gc] && (ch_bst_dir[gc*2+:2] != `NH_DIR_RD);
-      assign bl_req_data[gc*BLD_W+:BLD_W] = {
-        ch_bst_dir[gc*2+:2] == `NH_DIR_S2S,
-        ch_bst_addr[gc*AW+:AW],
-        ch_bst_len[gc*8+:8],
-        ch_bst_first[gc*BB_W+:BB_W],
-        ch_bst_last[gc*BB_W+:BB_W],
-        ch_bst_sbase[gc*SBA_W+:SBA_W],
-        ch_bst_seq[gc*SEQ_W+:SEQ_W],
-        chan_id
-      };
-      assign ch_bst_ready[gc] = ar_req_ready[gc] | bl_req_ready[gc];
-    end
-  endgenerate
-
-  nh_dma_axi_arb #(
-      .N (NCH),
-      .PW(BLD_W)
-  ) u_bl_arb (
-      .clk      (clk),
-      .rst      (rst),
-      .req_valid(bl_req),
-      .req_ready(bl_req_ready),
-      .req_data (bl_req_data),
-      .block    (abort_req),
-      .drop     (abort_req),
-      .load     (bl_load),
-      .grant    (bl_grant),
-      .m_valid  (bl_valid),
-      .m_ready  (bl_ready),
-      .m_data   (bl_data)
+  nh_dma_issue #(
+      .AXI_DATA_W  (AXI_DATA_W),
+      .AXI_ID_W    (AXI_ID_W),
+      .RD_BURSTS   (RD_BURSTS),
+      .SPAD_WADDR_W(SPAD_WADDR_W),
+      .SEQ_W       (SEQ_W),
+      .RB_CNT_W    (RB_CNT_W)
+  ) u_issue (
+      .clk         (clk),
+      .rst         (rst),
+      .abort_req   (abort_req),
+      .ch_bst_valid(ch_bst_valid),
+      .ch_bst_ready(ch_bst_ready),
+      .ch_bst_dir  (ch_bst_dir),
+      .ch_bst_addr (ch_bst_addr),
+      .ch_bst_len  (ch_bst_len),
+      .ch_bst_first(ch_bst_first),
+      .ch_bst_last (ch_bst_last),
+      .ch_bst_sbase(ch_bst_sbase),
+      .ch_bst_seq  (ch_bst_seq),
+      .rd_id_busy  (rd_id_busy),
+      .rd_free_id  (rd_free_id),
+      .rb_free     (rb_free),
+      .aq_room     (aq_room),
+      .cp_rd_valid (cp_rd_valid),
+      .cp_rd_ready (cp_rd_ready),
+      .cp_rd_addr  (cp_rd_addr),
+      .cp_rd_len   (cp_rd_len),
+      .ar_valid    (ar_valid),
+      .ar_ready    (m_axi_arready),
+      .ar_id_full  (ar_id_full),
+      .ar_addr     (ar_addr),
+      .ar_len      (ar_len),
+      .ar_hs       (ar_hs),
+      .ar_load     (ar_load),
+      .ar_grant    (ar_grant),
+      .iss_id      (iss_id),
+      .iss_chan    (iss_chan),
+      .iss_sbase   (iss_sbase),
+      .iss_first   (iss_first),
+      .iss_last    (iss_last),
+      .iss_seq     (iss_seq),
+      .iss_addr    (iss_addr),
+      .iss_len     (iss_len),
+      .bl_valid    (bl_valid),
+      .bl_ready    (bl_ready),
+      .bl_s2s      (bl_s2s),
+      .bl_addr     (bl_addr),
+      .bl_len      (bl_len),
+      .bl_first    (bl_first),
+      .bl_last     (bl_last),
+      .bl_sbase    (bl_sbase),
+      .bl_seq      (bl_seq),
+      .bl_chan     (bl_chan),
+      .bl_load     (bl_load),
+      .bl_grant    (bl_grant)
   );
 
-  assign {bl_s2s, bl_addr, bl_len, bl_first, bl_last, bl_sbase, bl_seq, bl_chan} = bl_data;
 
   // ---------------------------------------------------------------------------
   // Response timers
@@ -586,19 +495,24 @@ module nh_dma #(
       .SPAD_WADDR_W(SPAD_WADDR_W),
       .SEQ_W       (SEQ_W),
       .MAIN_DEPTH  (MAIN_DEPTH),
-      .TAIL_DEPTH  (TAIL_DEPTH)
+      .TAIL_DEPTH  (TAIL_DEPTH),
+      .RB_DEPTH    (RB_DEPTH),
+      .AQ_DEPTH    (AQ_DEPTH)
   ) u_rd (
       .clk             (clk),
       .rst             (rst),
       .abort_req       (abort_req),
       .iss_valid       (ar_load),
-      .iss_id          (ar_grant[NCH] ? CP_RD_ID : rd_free_id),
+      .iss_id          (iss_id),
       .iss_chan        (iss_chan),
       .iss_sbase       (iss_sbase),
       .iss_first       (iss_first),
       .iss_last        (iss_last),
       .iss_seq         (iss_seq),
       .iss_addr        (iss_addr),
+      .iss_len         (iss_len),
+      .rb_free         (rb_free),
+      .aq_room         (aq_room),
       .ar_hs           (ar_hs),
       .ar_hs_id        (ar_id_full[RID_W-1:0]),
       .id_busy         (rd_id_busy),
@@ -932,8 +846,8 @@ module nh_dma #(
   // AXI address channel attributes and payload.
   assign m_axi_arvalid = ar_valid;
   assign m_axi_arid    = ar_id_full;
-  assign m_axi_araddr  = ar_data[8+:AW];
-  assign m_axi_arlen   = ar_data[7:0];
+  assign m_axi_araddr  = ar_addr;
+  assign m_axi_arlen   = ar_len;
   assign m_axi_arsize  = AX_SIZE;
   assign m_axi_arburst = `NH_BURST_INCR;
   assign m_axi_arlock  = 1'b0;
@@ -950,6 +864,6 @@ module nh_dma #(
   // The queue slot tag is not needed: completions are returned in order.
   // Grant vectors and lane completions are observed by the bound checker.
   wire unused_top;
-  assign unused_top = ^{cmd_tag, bl_load, bl_grant, main_done, main_done_chan, tail_done,
-                        tail_done_chan};
+  assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id, main_done,
+                        main_done_chan, tail_done, tail_done_chan};
 endmodule

@@ -37,10 +37,18 @@ class DmaAxiObserver(pyuvm.uvm_component):
 
     async def _run(self):
         d = self.dut
+        was_in_reset = True
         while True:
             await FallingEdge(d.clk)
             if self.clocks.in_reset:
+                # The pulses are registered: a handshake in the last cycle
+                # before a reset reports its pulse in the first reset cycle.
+                if not was_in_reset:
+                    for name in self.perf:
+                        self.perf[name] += int(getattr(d, name).value)
+                was_in_reset = True
                 continue
+            was_in_reset = False
             cycle = self.clocks.cycle
             for name in self.perf:
                 self.perf[name] += int(getattr(d, name).value)
