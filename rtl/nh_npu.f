@@ -56,13 +56,18 @@ rtl/spad/nh_spad_inj.v
 rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
+rtl/opseq/nh_opseq_cmd.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v
+rtl/opseq/nh_opseq_operands.v
 rtl/opseq/nh_opseq_smul.v
+rtl/opseq/nh_opseq_ti.v
 rtl/opseq/nh_opseq_tile.v
 rtl/array/nh_mac_array.v
-rtl/array/nh_pe.v
+rtl/array/nh_pe_acc.v
+rtl/array/nh_pe_mul.v
+rtl/array/nh_pe_pair.v
 rtl/accum/nh_accum.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v

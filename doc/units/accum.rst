@@ -90,8 +90,9 @@ the smallcell parameters, port delays 40% of the period): worst setup slack
 Verification status
 -------------------
 
-Exercised by the designer's bench (see :doc:`opseq`, "Verification status")
-with random ``dr_ready`` back-pressure up to 90% and with aborts, with
+Run at the top level (see :doc:`opseq`, "Verification status") with
 ``nh_accum_chk`` bound (drain handshake stability, row order and last flag,
 bank order of completions, at most two tiles held, credits only for held
-tiles, no vector while quiesced).
+tiles, ``quiesced`` only in the cycle after an ``abort_req`` cycle, no vector
+while quiesced). Random ``dr_ready`` back-pressure and aborts during a
+drain were not among these runs.

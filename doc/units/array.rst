@@ -14,11 +14,16 @@ Blocks
 =============== ===============================================================
 Module          Function
 =============== ===============================================================
-nh_mac_array    Generate over rows and columns of nh_pe, edge wiring, drain
-                chain wiring, the drain output vector and the tile
-                completion pulse.
-nh_pe           One PE: operand links, 9x9 signed multiply, two 32-bit
-                accumulator banks, one drain shift step.
+nh_mac_array    Generate over ``ARRAY_ROWS`` rows and ``ARRAY_COLS/2``
+                columns of PE pairs, edge wiring, drain chain wiring, the
+                drain output vector and the tile completion pulse.
+nh_pe_pair      PE (r, 2j) and PE (r, 2j+1): the A link from the left PE to
+                the right PE, and per PE one multiplier and one accumulator
+                joined by the product path. The BF16 boundary (below).
+nh_pe_mul       Stages 1 and 2 of one PE: operand and flag links, 9x9 signed
+                multiply, the product register with its valid and flags.
+nh_pe_acc       Stage 3 of one PE: two 32-bit accumulator banks, the 32-bit
+                adder, one drain shift step.
 =============== ===============================================================
 
 Dataflow and mapping
@@ -38,16 +43,17 @@ Dataflow and mapping
 PE pipeline
 -----------
 
-========= =================================================================
-Stage     Registers
-========= =================================================================
-1 (link)  ``a_reg`` (9), ``b_reg`` (9), valids, flags: the systolic links to
-          the right and lower neighbours
-2         ``prod_reg`` = a x b (18-bit signed), product valid, flags
-3         the bank's 32-bit sum: on the tile's first k-step ``sum = prod``
-          (or 0 without a valid product), else ``sum = sum + prod`` modulo
-          2^32
-========= =================================================================
+========= ========== ======================================================
+Stage     Module     Registers
+========= ========== ======================================================
+1 (link)  nh_pe_mul  ``a_reg`` (9), ``b_reg`` (9), valids, flags: the
+                     systolic links to the right and lower neighbours
+2         nh_pe_mul  ``prod_reg`` = a x b (18-bit signed), product valid,
+                     k-step valid, first and bank flags
+3         nh_pe_acc  the bank's 32-bit sum: on the tile's first k-step
+                     ``sum = prod`` (or 0 without a valid product), else
+                     ``sum = sum + prod`` modulo 2^32
+========= ========== ======================================================
 
 One multiplier in stage 2, one 32-bit adder in stage 3 (400 MHz on ASAP7:
 9x9 multiply well under the 1.5 ns of a 16x16, 32-bit add about 1.1 ns).
@@ -82,21 +88,42 @@ A k-step at the row edge in cycle t updates the sum of PE (r, c) at the edge
 ending cycle t+c+2 (row r's own skew is in the sequencer); ``tile_done`` is
 high in cycle t + COLS + 2 for the last k-step entering row ROWS-1 in cycle t.
 
-Room for BF16
--------------
+BF16 and the PE pair
+--------------------
 
-BF16 (256 MACs per cycle in macrocell) pairs PE (r, 2j) and PE (r, 2j+1)
-into one output. The left PE's 9x9 multiplier forms the 8x8 mantissa
-product (hidden bit included, sign bits cleared; a 9x9 signed multiplier
-covers it); sign and exponent sum are a few gates beside it. The pair shares
-one FP32 aligner and adder, two pipeline stages long, in place of the two
-32-bit adders. Because the FP32 loop takes two cycles, consecutive k-steps
-alternate between two FP32 partial sums, held in the pair's two registers of
-the active bank (the left and right PE's), and the drain combines them in the
-defined order (even partial sum plus odd partial sum, rounded to nearest
-even) in the drain path before the FIFO. The operand links, flags, banks and
-drain chain stay as they are; the B link of the right PE carries the second
-half of the pair's column operand. Not built in this release.
+The array is built of PE pairs: ``nh_mac_array`` instantiates one
+``nh_pe_pair`` per row and pair of columns (2j, 2j+1) and sees only the
+pair's ports, which are those of two PEs side by side: one A link and one set
+of k-step flags in and out, two B links, two drain shift copies, two drain
+chain inputs and outputs, and the shared ``dr_bank``. Inside the pair, each
+PE is a multiplier (``nh_pe_mul``, stages 1 and 2) and an accumulator
+(``nh_pe_acc``, stage 3), and the product path between them (product,
+product valid, k-step valid, first, bank) is wired in the pair. In INT8 mode
+each product goes to its own PE's accumulator.
+
+BF16 (256 MACs per cycle in macrocell, one per pair) is to be added inside
+``nh_pe_pair`` only:
+
+* The pair computes one output. The left multiplier forms the 8x8 mantissa
+  product (hidden bit included, sign bits cleared; its 9x9 signed
+  multiplier covers it); the sign and the exponent sum are a few gates beside
+  it, on the same A and B links.
+* One FP32 aligner and adder, two pipeline stages long, takes the product
+  path of the pair in place of the two 32-bit adders of the two
+  ``nh_pe_acc``. Because its loop takes two cycles, consecutive k-steps
+  alternate between two FP32 partial sums, held in the active bank's two
+  registers of the pair (the left and the right PE's), so the four bank
+  registers of the pair keep their meaning of two banks.
+* The drain chain, ``dr_bank``, the per-column shift copies and the k-step
+  flags are unchanged; the drained tile carries both partial sums, and the
+  drain path combines them in the defined order (even partial sum plus odd
+  partial sum, rounded to nearest even) before the FIFO.
+* The B link of the right PE carries the second half of the pair's column
+  operand, so the operand sequencer keeps its edge ports.
+
+``nh_mac_array``, the skew, the credits and the drain control need no change
+for this; the pair's ports stay as they are. The BF16 datapath itself is not
+built in this release.
 
 Room for INT4 weights
 ---------------------
@@ -122,15 +149,18 @@ Timing
 ------
 
 Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
-before placement, with the block flow (``make -f syn/block.mk
-syn-block-pe``, port delays 10% of the period): ``nh_pe`` has a worst setup
-slack of +1,583 ps (flop to flop) and 176 um^2 of cells. The whole array was
-not synthesized on its own.
+before placement, with the block flow (``syn/block.mk``, top ``nh_pe_pair``,
+port delays 10% of the period): worst setup slack +1,584 ps (flop to flop
++1,584 ps), 2,691 cells, 342 um^2 for the two PEs. Per PE, stage 2 holds one
+9x9 multiplier and stage 3 one 32-bit adder with its bank multiplexer. The
+whole array was not synthesized on its own.
 
 Verification status
 -------------------
 
-Exercised by the designer's bench through the operand sequencer and the
-drain (see :doc:`opseq`, "Verification status"), with ``nh_array_chk``
-bound (edge skew of the flags, operand valids inside k-steps, drain shift
-copies equal, no k-step into a bank being drained).
+Run at the top level through the operand sequencer and the drain (see
+:doc:`opseq`, "Verification status": random GEMM, convolution and depthwise
+convolution in smallcell, the matmul target in macrocell, results checked
+against the model and onnxruntime), with ``nh_array_chk`` bound (edge skew of
+the flags, operand valids inside k-steps, drain shift copies equal, no
+k-step into a bank being drained).

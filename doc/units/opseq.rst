@@ -13,24 +13,29 @@ vector unit (:doc:`../interfaces`, "Engine issue ports").
 Blocks
 ------
 
-=============== ===============================================================
-Module          Function
-=============== ===============================================================
-nh_opseq        Top: descriptor checks, command registers, setup, command
-                state, tile information FIFO and hold register, poison and
-                descriptor fault events, issue port status, instances.
-nh_opseq_smul   Sequential shift-and-add multiplier (one adder) for the
-                command's stride products; five instances.
-nh_opseq_tile   Tile loop (column blocks outer, row tiles inner) and line
-                walker: writes the A and B line base tables of a tile.
-nh_opseq_kloop  k-step loop: one group descriptor (up to eight k-steps) per
-                cycle to the A side, the B side and the emitter.
-nh_opseq_fetch  One operand side (two instances): slot issue over the lanes,
-                latency tracking, response queues, loader and the
-                double-buffered corner-turn register.
-nh_opseq_emit   Group queue of the emitter, k-step sequencing, bank credits,
-                masks, zero-point subtraction and the edge skew.
-=============== ===============================================================
+================== ============================================================
+Module             Function
+================== ============================================================
+nh_opseq           Top: instances, issue port status (``quiesced``,
+                   ``progress``), the scratchpad write fields tied to zero.
+nh_opseq_cmd       Command intake: descriptor checks, command state, the
+                   registered command fields, the stride products.
+nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
+                   command's stride products; five instances in nh_opseq_cmd.
+nh_opseq_tile      Tile loop (column blocks outer, row tiles inner) and line
+                   walker: writes the A and B line base tables of a tile.
+nh_opseq_kloop     k-step loop: one group descriptor (up to eight k-steps) per
+                   cycle to the A side, the B side and the emitter.
+nh_opseq_operands  Operand path: the two operand sides and the emitter, with
+                   the pacing between the sides.
+nh_opseq_fetch     One operand side (two instances): slot issue over the
+                   lanes, latency tracking, response queues, loader and the
+                   double-buffered corner-turn register.
+nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
+                   credits, masks, zero-point subtraction and the edge skew.
+nh_opseq_ti        Tile information FIFO and hold register, poison tracking,
+                   descriptor and poison fault events.
+================== ============================================================
 
 Parameters
 ----------
@@ -224,11 +229,16 @@ loader taking the word, so no response can find the queue full. A
 NH_SPAD_RD_LAT); lines that are not read pass through it as empty entries so
 the order per lane is kept.
 
-Pacing: when both sides have the same slots per group (MATMUL and CONV with
-A and B both K-contiguous, or MATMUL with both K-major), a slot issues on
-both sides in the same cycle, and a ZP slot of the B side issues alone while
-the A side waits. The two sides therefore keep a fixed phase, which the bank
-schedule below relies on.
+Pacing: when both sides need a slot per k-step (MATMUL and CONV with A and
+B both K-contiguous and eight slots per ROW group on both sides, as in
+macrocell; or MATMUL with both sides K-major), a slot issues on both sides in
+the same cycle, and a ZP slot of the B side issues alone while the A side
+waits. The two sides therefore keep a fixed phase, which the bank schedule
+below relies on. Other combinations are not paced: in smallcell a ROW group
+takes four slots for eight k-steps on each side, so each side takes its
+grants on its own and a bank conflict between the sides delays one of them
+by a cycle, which the unused half of the lane bandwidth absorbs (with pacing,
+a conflict repeated in every slot would halve both sides' rate).
 
 The loader takes the queue heads, one word per lane per cycle, into the load
 half of the corner-turn register (``LINES x 8`` bytes, two halves): ROW words
@@ -253,11 +263,13 @@ Emitter, zero points and skew
 ``nh_opseq_emit`` holds the group queue of the emitter (four groups). When
 both sides hold their current half and the head group is there, it emits the
 group's k-steps, one per cycle, selecting byte column ``sb + j`` of both
-halves. The first k-step of a tile additionally needs a bank credit, room in
-the tile information FIFO (the command's last entry goes to the hold
-register instead) and, for a new column block, the block's zero points
-(which it then takes into the current zero-point register). With the last
-k-step of a group it releases both current halves.
+halves. The first k-step of a tile additionally needs a bank credit and, for
+a new column block, the block's zero points (which it then takes into the
+current zero-point register). The last k-step of a tile needs room in the
+tile information FIFO (the command's last entry goes to the hold register
+instead). A k-step held back by either condition is a bubble at the array
+edge; the array itself never waits. With the last k-step of a group it
+releases both current halves.
 
 Pipeline: E1 registers the selected bytes, the masks (rows below
 ``ti_rows``, columns below ``ti_cols``, DWCONV: only column ``c0+j-n0``) and
@@ -276,10 +288,21 @@ each ``credit_ret``, so tile t+2 starts only after tile t has drained.
 Tile information
 ----------------
 
-Entries are pushed in tile order when a tile's first k-step is emitted, into
+Entries are pushed in tile order when a tile's last k-step is emitted, into
 an ``nh_fifo_flop`` of four entries (the ``ti_*`` outputs come from its
-registers). ``ti_c_stride``, the format and clip fields and ``ti_job`` are the
-command's. The command's last entry waits in a hold register until every read
+registers). By then every operand word of the tile has been loaded into the
+corner-turn register, so ``ti_poison`` of the entry covers every word the
+tile consumed. From the last k-step to ``tile_done`` the k-step crosses E1,
+E2, the skew and the array (about ``ARRAY_ROWS + ARRAY_COLS + 5`` cycles, 53
+in macrocell), which covers the vector unit's parameter read of the tile in
+macrocell (16 records, two words each, on four lanes; :doc:`vector`). In
+smallcell (13 cycles against eight record words on one lane) the tile's
+first vector can wait a few cycles in the drain FIFO for its parameters;
+that wait is drain back-pressure, which never stalls the array but can
+delay a later tile's start through its bank credit.
+
+``ti_c_stride``, the format and clip fields and ``ti_job`` are the command's.
+The command's last entry waits in a hold register until every read
 of the command has returned and every group has been emitted, so a poisoned
 operand anywhere in the command reaches the last entry's ``ti_poison``.
 
@@ -291,11 +314,20 @@ past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
 Poison
 ------
 
-A response with ``rsp_poison`` (on either side) raises one ``NH_FLT_POISON``
-event per command with the job and the byte address of the first poisoned
-word, and sets ``ti_poison`` on every entry pushed afterwards, including the
-command's last. The data is still consumed; the vector unit completes the
-command with POISON.
+A response with ``rsp_poison`` (on either side, operand or zero-point word)
+raises one ``NH_FLT_POISON`` event per command with the job and the byte
+address of the first poisoned word, and sets ``ti_poison`` on every entry
+pushed from the cycle the response arrives, including the command's last.
+The word arrives before it can be loaded into the corner-turn register, and
+a tile's entry is pushed with its last k-step, so the entry of the tile that
+multiplies the word always carries the flag, whether the word belongs to the
+group being loaded, to the prefetch of the next group across a buffer swap,
+or to the first group of the next tile. An entry of an earlier tile that is
+pushed after the arrival (the word was prefetched for a later tile) carries
+it too. The vector unit writes no output row of a tile whose entry
+has ``ti_poison`` and completes the command with POISON; the event's default
+severity (abort) aborts the job (:doc:`../faults`). A poisoned sum therefore
+never reaches the scratchpad, whatever the abort latency.
 
 Abort
 -----
@@ -311,18 +343,38 @@ for them (:doc:`accum`). No tile information is pushed during the abort.
 MACs per cycle
 --------------
 
-================================== ==================== =========================
-Mode                               macrocell            smallcell
-================================== ==================== =========================
-MATMUL, CONV (C a multiple of 8)   512 (32 x 16)        16 (4 x 4)
-CONV, last channel group of len L  512 x L/8 in that    16 x L/8
-                                   group (fetch-bound)
-DWCONV (grouped, one column per    32 (one column of    4
-k-step)                            32 rows)
-================================== ==================== =========================
+Peak rates with every lane granted in every cycle (macrocell 32 x 16,
+smallcell 4 x 4). A group of ``len`` k-steps is emitted in ``len`` cycles
+once both halves are current; the next group's load overlaps it, so a mode
+runs at the emission rate when each side loads a group in at most ``len``
+cycles, and otherwise at the rate of the slower side.
 
-Full rate needs the scratchpad to grant every lane in every cycle; each lost
-grant costs one cycle of the side (and of the other side when paced).
+============================== ============= ============= ==========================
+Mode                           macrocell     smallcell     Limit
+============================== ============= ============= ==========================
+MATMUL, A [M][K], B [N][K]     512           16            ROW on both sides: 8 slots
+                                                           per group of 8, paced
+MATMUL, A [M][K], B [K][N]     512           16            ROW A (8 slots), COL B
+                                                           (``len`` slots), not paced
+MATMUL, A [K][M], B [N][K]     512           16            COL A, ROW B, not paced
+MATMUL, A [K][M], B [K][N]     512           16            COL on both sides (``len``
+                                                           slots), paced
+MATMUL, last group, K mod 8    512 x L / 8   16 x L / 8    a ROW side takes 8 slots
+= L (ROW on a side)                                        for L k-steps
+CONV, C a multiple of 8        512           16            as MATMUL with A [M][K]
+CONV, last channel group of    512 x L / 8   16 x L / 8    A is ROW (8 slots for L
+len L = C mod 8                                            k-steps)
+DWCONV (grouped mode)          32            4             one column per k-step
+                                                           (``ARRAY_ROWS`` MACs)
+============================== ============= ============= ==========================
+
+Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
+of tile t) and the first tile of a column block for its zero points (one ZP
+group of ``ARRAY_COLS/OPB_LANES`` slots, during which the paced A side
+waits). Each grant that a lane does not get costs one cycle of its side,
+and of the other side when the two are paced. Over the matmul target's
+k-steps (first to last) the array edge carries a k-step in 99.6% of the
+cycles (see the cycle budget below).
 
 Latency
 -------
@@ -343,14 +395,40 @@ x 256 k-steps).
 Placement assumed for the schedule: A and B at 2 KiB aligned byte addresses,
 row strides of 256 bytes (the rows packed). Word address of row m, group g:
 ``a = A/8 + 32m + g``, so with ``A/8`` a multiple of 256 the bank
-``a[3:0] ^ a[7:4]`` is ``g[3:0] ^ {m[2:0], g[4]}``. In slot s the A lanes read
-``m = m0 + l + 4s`` (``m[2:0] = {s[0], l[1:0]}``) and the B lanes
-``n = n0 + l + 2s'`` (``n[2:0] = {~s[0], s[1], l}``). A and B are paced, so
-they are at the same g and s: bit 2 of the A rows is the complement of bit 2
-of the B rows in every slot, and the six reads of a slot fall in six
-different banks. The operand clients have the highest reset priority (OPA,
-OPB 3 against VEC and DMA 2), so the vector unit's parameter reads and stores
-use the ten other banks and never delay an operand read.
+``a[3:0] ^ a[7:4]`` (:doc:`spad`, "Bank mapping") is ``g[3:0] ^ {m[2:0],
+g[4]}``. In slot s the A lanes read ``m = m0 + l + 4s`` (``m[2:0] = {s[0],
+l[1:0]}``) and the B lanes ``n = n0 + l + 2s'`` (``n[2:0] = {~s[0], s[1],
+l}``). A and B are paced, so they are at the same g and s: bit 2 of the A
+rows is the complement of bit 2 of the B rows in every slot, and the six
+reads of a slot fall in six different banks.
+
+Banks of the eight slots of group g (bank ``x ^ g[3:0] ^ {000, g[4]}`` for
+the entry x; lanes in order):
+
+==== ===================== =========== ================================
+Slot A lanes 0..3 (rows)   B lanes 0,1 Banks left to other clients
+==== ===================== =========== ================================
+0    0, 2, 4, 6            8, 10       the ten others
+1    8, 10, 12, 14         0, 2        the ten others
+2    0, 2, 4, 6            12, 14      the ten others
+3    8, 10, 12, 14         4, 6        the ten others
+4..7 as slots 0..3         as 0..3
+==== ===================== =========== ================================
+
+Every bank is read at most once per slot, so the six operand reads of a slot
+are granted in the same cycle and each lane reads one word per cycle.
+Counted over all 32 groups and 8 slots for every B - A offset modulo 2 KiB
+(one extra cycle per bank read twice in a slot), the schedule is conflict
+free when B - A is a multiple of 2 KiB (the target's placement: A at 0x00000,
+B at 0x10000) and when it is an odd multiple of 128 bytes modulo 2 KiB; an
+offset of exactly 1 KiB costs one extra cycle per slot. The
+operand clients have the highest reset priority (OPA, OPB 3 against VEC and
+DMA 2), so the vector unit's parameter reads and output stores use the other
+ten banks of the cycle and never delay an operand read; they wait for a
+cycle in which their bank is free, which with six of sixteen banks busy per
+cycle comes within a few cycles. The ZP group (16 parameter-record words, B
+lanes only) is read while the A side waits; its banks follow the parameter
+address and do not meet an A read.
 
 Cycle budget (macrocell, issue to the last drained vector):
 
@@ -358,21 +436,25 @@ Cycle budget (macrocell, issue to the last drained vector):
 Item                                           cycles
 ============================================== ==========
 128 tiles x 32 groups x 8 k-steps, no bubble   32,768
-ZP groups: 16 blocks x 8 slots (A side waits)  128
+ZP groups of blocks 1..15: 15 x 8 slots (the   120
+A side waits; block 0's overlaps the start)
 Setup, first walk and first load               62
 Last k-step to the last drained vector         about 60
 (skew 31, array 15, sum stages 3, 16 vectors)
-Total                                          about 33,020
+Total                                          about 33,010
 ============================================== ==========
 
-Measured in a bench of the sequencer, array and drain with a scratchpad stub
-of fixed latency NH_SPAD_RD_LAT that grants one lane per bank per cycle
-(banks by the specification's formula, A at 0x00000 and B at 0x10000, both
-strides 256): 33,018 cycles from acceptance to the last drained vector, with
-the same count without bank arbitration. The vector unit's pipeline, the
-store of the last rows and the command processor's issue and completion add
-their own latencies (:doc:`vector`); the target leaves about 4,900 cycles for
-them. The committed target measurement is the top-level test's.
+Measured at the top level (macrocell, the matmul target's command with A at
+0x00000 and B at 0x10000, memory without stalls), with a monitor on the
+array edge's ``arr_k_valid[0]``: the first and the last k-step of the command
+are 32,888 cycles apart, 32,768 of them with a k-step; the other 120 are the
+15 gaps of 8 cycles at the column-block boundaries, and no tile or group
+boundary inside a block leaves a gap. The ARRAY engine's busy-cycle counter
+(issue to completion, which includes the vector unit's pipeline, the store
+of the last rows and the completion) reads 33,025 cycles, against the target
+of 38,000 (99.2% of the peak rate over the command). In smallcell, a 16 x 12
+x 64 matmul (12 tiles, three column blocks) ran its 768 k-steps in 768
+consecutive cycles.
 
 Timing
 ------
@@ -384,10 +466,10 @@ parameters given as ``SYN_TOP_<b>``, ``SYN_PARAMS_<b>``, ``SYN_PORT_PCT_<b>``):
 =================================== ============ ============ ==============
 Block                               port delays  worst slack  flop to flop
 =================================== ============ ============ ==============
-nh_opseq, smallcell parameters      40%          +347 ps      +1,550 ps
+nh_opseq, smallcell parameters      40%          +355 ps      +1,566 ps
 nh_opseq_fetch, A side of macrocell 10%          +1,472 ps    +1,472 ps
 (32 lines, 4 lanes)
-nh_opseq_emit, macrocell            10%          +1,691 ps    +1,936 ps
+nh_opseq_emit, macrocell            10%          +1,643 ps    +1,910 ps
 =================================== ============ ============ ==============
 
 The worst path of nh_opseq is ``abort_req`` to ``*_req_valid`` (the request
@@ -423,16 +505,38 @@ Limitations
 * The bank schedule above is conflict free only for the stated placement;
   other placements, conv pixels and K-major operands see bank conflicts,
   each costing one cycle.
+* The B zero points of a column block are read on the B lanes, which the
+  B side uses fully at peak rate in macrocell (two lanes, sixteen columns):
+  each column block after the first costs ``ARRAY_COLS/OPB_LANES`` cycles
+  (8 in macrocell, 120 cycles in the matmul target) without a k-step at the
+  array edge. In smallcell the B lane is half used and the ZP group is
+  absorbed (no gap measured).
+* Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
+  PE pair"), INT4 weights, the grouped mode of single-query attention and
+  the checksum unit (see "Checksum taps").
 
 Verification status
 -------------------
 
-Run in a bench of the designer's (not committed): random MATMUL (all four
-A/B layouts, signed and unsigned, edge tiles in M, N and K), CONV (strides,
-dilations, kernels up to 3x3, batch, C not a multiple of 8, padded pixel
-pitch, both B layouts) and DWCONV, in macrocell and smallcell parameters,
-with random lane stalls, bank arbitration and drain back-pressure, against
-NumPy sums; descriptor errors, a poisoned word, and abort at several points
-followed by the same command again. The bound checkers (``nh_opseq_chk``,
-``nh_array_chk``, ``nh_accum_chk``, and the FIFO checker of the common
-cells) were on. The committed tests are the verification team's.
+Run at the top level with every bound checker on (``nh_opseq_chk``,
+``nh_array_chk``, ``nh_accum_chk`` and the common cells' checkers):
+
+* smallcell: ``test_gemm_random``, ``test_conv_random``,
+  ``test_dwconv_random`` and ``test_single_job`` pass.
+* macrocell: ``test_matmul_target`` passes with 33,025 cycles from issue to
+  completion (target 38,000).
+* The array-edge measurements of the cycle budget above (macrocell matmul
+  target; smallcell 16 x 12 x 64 matmul).
+* smallcell, a double-bit error injected (``INJ_CTRL``, double, word mode)
+  into word 3 of A row 5 of a 12 x 8 x 32 matmul, with SPAD_DBE and POISON at
+  log severity so that the job runs to its end: the MATMUL completes with
+  POISON, every tile information entry from the poisoned word's arrival
+  carries ``ti_poison`` (five of six tiles, including the tile that
+  multiplies the word), the vector unit writes no byte of those tiles, and
+  the unpoisoned tile matches the reference. With tile information pushed at
+  a tile's first k-step instead, the same case left the using tile
+  unflagged and one output byte wrong.
+
+The bound checker ``nh_opseq_chk`` asserts, besides the issue port, lane,
+tile information and credit rules, that every tile information entry pushed
+after a poisoned response of the running command carries ``ti_poison``.

@@ -2,7 +2,9 @@
 // Issue port and abort rules, tile information stability, scratchpad lane
 // protocol (stable pending requests, responses only for granted reads, no
 // read during abort), bank credit bounds and bank alternation at the array
-// edge, and the fault event sources of the unit.
+// edge, the fault event sources of the unit, and poison: once a poisoned
+// response of a command has arrived, every later tile information entry of
+// the command carries ti_poison.
 `include "nh_defs.vh"
 
 module nh_opseq_chk #(
@@ -24,16 +26,21 @@ module nh_opseq_chk #(
     input logic [     OPA_LANES-1:0] opa_req_ready,
     input logic [OPA_LANES*WA_W-1:0] opa_req_addr,
     input logic [     OPA_LANES-1:0] opa_rsp_valid,
+    input logic [     OPA_LANES-1:0] opa_rsp_poison,
     input logic [     OPB_LANES-1:0] opb_req_valid,
     input logic [     OPB_LANES-1:0] opb_req_ready,
     input logic [OPB_LANES*WA_W-1:0] opb_req_addr,
     input logic [     OPB_LANES-1:0] opb_rsp_valid,
+    input logic [     OPB_LANES-1:0] opb_rsp_poison,
     // Tile information
     input logic                      ti_valid,
     input logic                      ti_ready,
     input logic [          TI_W-1:0] ti_payload,
     input logic                      ti_last,
     input logic                      ti_desc_err,
+    // Tile information pushes (FIFO input) and their poison flag
+    input logic                      ti_push,
+    input logic                      ti_push_poison,
     // Fault events
     input logic                      flt_valid,
     input logic [     `NH_FLT_W-1:0] flt_src,
@@ -68,8 +75,10 @@ module nh_opseq_chk #(
   a_busy_after_accept :
   assert property (cmd_valid && cmd_ready |=> busy);
 
+  // quiesced is a register: it follows abort_req by one cycle and falls one
+  // cycle after abort_req falls.
   a_quiesced_only_in_abort :
-  assert property (quiesced |-> abort_req);
+  assert property (quiesced |-> $past(abort_req));
 
   // Tile information: held until taken; a descriptor error is the command's
   // only and last entry.
@@ -80,6 +89,23 @@ module nh_opseq_chk #(
 
   a_ti_desc_err_last :
   assert property (ti_valid && ti_desc_err |-> ti_last);
+
+  // Poison of the running command: set by a poisoned response, cleared by
+  // the next acceptance or an abort (responses during an abort are dropped).
+  logic poisoned_reg;
+  logic poison_now;
+  assign poison_now = !abort_req && ((|(opa_rsp_valid & opa_rsp_poison)) ||
+                                     (|(opb_rsp_valid & opb_rsp_poison)));
+  always_ff @(posedge clk) begin
+    if (rst || abort_req || (cmd_valid && cmd_ready)) begin
+      poisoned_reg <= 1'b0;
+    end else if (poison_now) begin
+      poisoned_reg <= 1'b1;
+    end
+  end
+
+  a_poison_sticky :
+  assert property (ti_push && (poisoned_reg || poison_now) && !abort_req |-> ti_push_poison);
 
   a_flt_src :
   assert property (flt_valid |-> (flt_src == `NH_FLT_DESC) || (flt_src == `NH_FLT_POISON));

@@ -1,9 +1,11 @@
-// nh_mac_array: ARRAY_ROWS x ARRAY_COLS output-stationary systolic array of nh_pe.
-// Function: row r takes the skewed A operand and k-step flags at its left
-// edge, column c the skewed B operand at its top edge; PE (r,c) accumulates
-// output (m0+r, n0+c) of the tile. The finished bank shifts toward row 0 by
-// DR_ROWS rows per drain step; rows 0..DR_ROWS-1 of the drained bank are the
-// dr_data vector (lane l is row l / ARRAY_COLS, column l % ARRAY_COLS).
+// nh_mac_array: ARRAY_ROWS x ARRAY_COLS output-stationary systolic array.
+// Function: a grid of ARRAY_ROWS x ARRAY_COLS/2 PE pairs (nh_pe_pair: PE
+// (r, 2j) and PE (r, 2j+1)). Row r takes the skewed A operand and k-step
+// flags at its left edge, column c the skewed B operand at its top edge;
+// PE (r,c) accumulates output (m0+r, n0+c) of the tile. The finished bank
+// shifts toward row 0 by DR_ROWS rows per drain step; rows 0..DR_ROWS-1 of
+// the drained bank are the dr_data vector (lane l is row l / ARRAY_COLS,
+// column l % ARRAY_COLS).
 // Latency: a k-step entering row r at cycle t reaches column c at t+c; the
 // sums of a tile are final, and tile_done pulses, 3 cycles after its last
 // k-step reaches PE (ROWS-1, COLS-1).
@@ -42,22 +44,25 @@ module nh_mac_array #(
 
   localparam integer ROWS = ARRAY_ROWS;
   localparam integer COLS = ARRAY_COLS;
+  localparam integer PAIRS = ARRAY_COLS / 2;
 
   generate
-    if (ROWS < 1 || COLS < 1 || DR_ROWS < 1 || (ROWS % DR_ROWS) != 0) begin : g_check_params
-      $fatal(1, "nh_mac_array: DR_ROWS must divide ARRAY_ROWS");
+    if (ROWS < 1 || COLS < 2 || (COLS % 2) != 0 || DR_ROWS < 1 || (ROWS % DR_ROWS) != 0)
+    begin : g_check_params
+      $fatal(1, "nh_mac_array: even ARRAY_COLS (PE pairs), DR_ROWS dividing ARRAY_ROWS");
     end
   endgenerate
 
-  // Links between PEs: horizontal (A and flags) indexed [r][c] = input of
-  // PE (r,c), column COLS is the right edge; vertical (B) indexed [r][c] =
-  // input of PE (r,c), row ROWS is the bottom edge.
-  wire [OPD_W-1:0] a_link      [0:ROWS-1][0:COLS];
-  wire             av_link     [0:ROWS-1][0:COLS];
-  wire             kv_link     [0:ROWS-1][0:COLS];
-  wire             kf_link     [0:ROWS-1][0:COLS];
-  wire             kl_link     [0:ROWS-1][0:COLS];
-  wire             kb_link     [0:ROWS-1][0:COLS];
+  // Links between PE pairs: horizontal (A and flags) indexed [r][j] = input
+  // of pair (r,j), index PAIRS is the right edge; vertical (B) indexed [r][c]
+  // = input of PE (r,c), row ROWS is the bottom edge; dr_sum[r][c] is the
+  // drained bank of PE (r,c).
+  wire [OPD_W-1:0] a_link      [0:ROWS-1][0:PAIRS];
+  wire             av_link     [0:ROWS-1][0:PAIRS];
+  wire             kv_link     [0:ROWS-1][0:PAIRS];
+  wire             kf_link     [0:ROWS-1][0:PAIRS];
+  wire             kl_link     [0:ROWS-1][0:PAIRS];
+  wire             kb_link     [0:ROWS-1][0:PAIRS];
   wire [OPD_W-1:0] b_link      [0:ROWS][0:COLS-1];
   wire             bv_link     [0:ROWS][0:COLS-1];
   wire [ACC_W-1:0] dr_sum      [0:ROWS-1][0:COLS-1];
@@ -82,17 +87,20 @@ module nh_mac_array #(
       assign bv_link[0][c] = b_valid_edge[c];
     end
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
-      for (c = 0; c < COLS; c = c + 1) begin : g_col
-        wire [ACC_W-1:0] shift_in;
+      for (c = 0; c < PAIRS; c = c + 1) begin : g_pair
+        wire [2*ACC_W-1:0] shift_in;
+        wire [2*ACC_W-1:0] sum_out;
+        wire [2*OPD_W-1:0] b_out;
+        wire [        1:0] bv_out;
         if (r + DR_ROWS < ROWS) begin : g_chain
-          assign shift_in = dr_sum[r+DR_ROWS][c];
+          assign shift_in = {dr_sum[r+DR_ROWS][2*c+1], dr_sum[r+DR_ROWS][2*c]};
         end else begin : g_chain_end
-          assign shift_in = {ACC_W{1'b0}};
+          assign shift_in = {2 * ACC_W{1'b0}};
         end
-        nh_pe #(
+        nh_pe_pair #(
             .OPD_W(OPD_W),
             .ACC_W(ACC_W)
-        ) u_pe (
+        ) u_pair (
             .clk        (clk),
             .rst        (rst),
             .a_in       (a_link[r][c]),
@@ -107,15 +115,21 @@ module nh_mac_array #(
             .k_first_out(kf_link[r][c+1]),
             .k_last_out (kl_link[r][c+1]),
             .k_bank_out (kb_link[r][c+1]),
-            .b_in       (b_link[r][c]),
-            .b_valid_in (bv_link[r][c]),
-            .b_out      (b_link[r+1][c]),
-            .b_valid_out(bv_link[r+1][c]),
-            .dr_shift   (dr_shift[c]),
+            .b_in       ({b_link[r][2*c+1], b_link[r][2*c]}),
+            .b_valid_in ({bv_link[r][2*c+1], bv_link[r][2*c]}),
+            .b_out      (b_out),
+            .b_valid_out(bv_out),
+            .dr_shift   (dr_shift[2*c+:2]),
             .dr_bank    (dr_bank),
             .dr_sum_in  (shift_in),
-            .dr_sum_out (dr_sum[r][c])
+            .dr_sum_out (sum_out)
         );
+        assign b_link[r+1][2*c]    = b_out[0+:OPD_W];
+        assign b_link[r+1][2*c+1]  = b_out[OPD_W+:OPD_W];
+        assign bv_link[r+1][2*c]   = bv_out[0];
+        assign bv_link[r+1][2*c+1] = bv_out[1];
+        assign dr_sum[r][2*c]      = sum_out[0+:ACC_W];
+        assign dr_sum[r][2*c+1]    = sum_out[ACC_W+:ACC_W];
       end
     end
     for (r = 0; r < DR_ROWS; r = r + 1) begin : g_dr_row
@@ -133,14 +147,14 @@ module nh_mac_array #(
       done_d1_reg <= 1'b0;
       done_d2_reg <= 1'b0;
     end else begin
-      done_d1_reg <= kv_link[ROWS-1][COLS] & kl_link[ROWS-1][COLS];
+      done_d1_reg <= kv_link[ROWS-1][PAIRS] & kl_link[ROWS-1][PAIRS];
       done_d2_reg <= done_d1_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (kv_link[ROWS-1][COLS]) begin
-      done_bank_d1_reg <= kb_link[ROWS-1][COLS];
+    if (kv_link[ROWS-1][PAIRS]) begin
+      done_bank_d1_reg <= kb_link[ROWS-1][PAIRS];
     end
   end
 
@@ -163,8 +177,8 @@ module nh_mac_array #(
     wire [ROWS-1:0] unused_row;
     wire [COLS-1:0] unused_col;
     for (u = 0; u < ROWS; u = u + 1) begin : g_unused_row
-      assign unused_row[u] = ^a_link[u][COLS] ^ av_link[u][COLS] ^ kf_link[u][COLS] ^
-          ((u == ROWS - 1) ? 1'b0 : (kv_link[u][COLS] ^ kl_link[u][COLS] ^ kb_link[u][COLS]));
+      assign unused_row[u] = ^a_link[u][PAIRS] ^ av_link[u][PAIRS] ^ kf_link[u][PAIRS] ^
+          ((u == ROWS - 1) ? 1'b0 : (kv_link[u][PAIRS] ^ kl_link[u][PAIRS] ^ kb_link[u][PAIRS]));
     end
     for (u = 0; u < COLS; u = u + 1) begin : g_unused_col
       assign unused_col[u] = ^b_link[ROWS][u] ^ bv_link[ROWS][u];

@@ -5,8 +5,10 @@
 // column for the k-step), subtracts the A zero point and the per-column B
 // zero points into 9-bit signed operands, and skews row r and column c by r
 // and c cycles into the array. The first k-step of a tile takes a bank
-// credit, pushes the tile information and, for the first tile of a column
-// block, takes the block's B zero points; the tile's banks alternate.
+// credit and, for the first tile of a column block, the block's B zero
+// points; the tiles' banks alternate. The last k-step of a tile pushes its
+// tile information (tile_end), when every operand word of the tile has been
+// loaded, so a poisoned word reaches the entry of the tile that used it.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -54,9 +56,10 @@ module nh_opseq_emit #(
     output wire                            zb_take,
     // Bank credits from the drain
     input  wire                            credit_ret,
-    // Tile start (tile information)
+    // Tile start (bank credit) and tile end (tile information)
     input  wire                            ti_ok,
     output wire                            tile_start,
+    output wire                            tile_end,
     output wire [$clog2(ARRAY_ROWS+1)-1:0] ts_rows,
     output wire [$clog2(ARRAY_COLS+1)-1:0] ts_cols,
     output wire [                BA_W-1:0] ts_c_addr,
@@ -114,6 +117,7 @@ module nh_opseq_emit #(
   reg  [RCNT_W-1:0] cur_rows_reg;
   reg  [CCNT_W-1:0] cur_cols_reg;
   wire              tstart;
+  wire              tend;
   wire              tile_ok;
   wire              fire;
   wire              glast;
@@ -152,11 +156,13 @@ module nh_opseq_emit #(
           hd_cmd_last, hd_bf} = eq_data;
 
   assign tstart  = hd_tfirst & (j_reg == 3'd0);
-  // A tile starts only with a free bank, room for its tile information and,
-  // for a new column block, the block's zero points loaded.
-  assign tile_ok = ~tstart | ((credit_reg != 2'd0) & ti_ok & (~hd_bf | zb_full));
-  assign fire    = eq_valid & a_cur_valid & b_cur_valid & tile_ok & ~flush;
   assign glast   = (j_reg == hd_len[2:0] - 3'd1);
+  assign tend    = hd_tlast & glast;
+  // A tile starts only with a free bank and, for a new column block, the
+  // block's zero points loaded; it ends only when its tile information can
+  // be pushed. A k-step held back is a bubble at the array edge.
+  assign tile_ok = (~tstart | ((credit_reg != 2'd0) & (~hd_bf | zb_full))) & (~tend | ti_ok);
+  assign fire    = eq_valid & a_cur_valid & b_cur_valid & tile_ok & ~flush;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
   assign k_bank  = tstart ? bank_ptr_reg : ~bank_ptr_reg;
@@ -197,6 +203,7 @@ module nh_opseq_emit #(
   assign release_cur = fire & glast;
   assign zb_take     = fire & tstart & hd_bf;
   assign tile_start  = fire & tstart;
+  assign tile_end    = fire & tend;
   assign ts_rows     = hd_rows;
   assign ts_cols     = hd_cols;
   assign ts_c_addr   = hd_c_addr;
@@ -247,7 +254,7 @@ module nh_opseq_emit #(
   always @(posedge clk) begin
     if (fire) begin
       e1_first_reg <= tstart;
-      e1_last_reg  <= glast & hd_tlast;
+      e1_last_reg  <= tend;
       e1_bank_reg  <= k_bank;
       e1_a_reg     <= a_bytes;
       e1_b_reg     <= b_bytes;

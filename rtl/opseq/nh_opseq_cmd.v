@@ -1,0 +1,371 @@
+// nh_opseq_cmd: command intake of the operand sequencer.
+// Function: accepts an ARRAY descriptor in the idle state, checks its fields
+// in the acceptance cycle (chk: one bit per failed check, the info field of
+// the NH_FLT_DESC event), registers the fields that the tile loop, the
+// k-step loop, the operand sides and the emitter use, and forms the stride
+// products SH*A_stride, SW*C_PITCH, DH*A_stride, DW*C_PITCH and
+// C_PITCH*B_stride with five shift-and-add units. Command states: idle,
+// setup (products), run (tiles until run_done), descriptor error (one tile
+// information entry until derr_taken).
+// Latency: tile_go pulses at most 17 cycles after acceptance; the next
+// command is accepted in the cycle after run_done or derr_taken.
+// Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
+// every output field is held from acceptance until the next acceptance.
+// Abort (flush): returns to idle; the fields are not cleared.
+`include "nh_defs.vh"
+
+module nh_opseq_cmd #(
+    parameter integer BA_W  = 19,
+    parameter integer CHK_W = 9,
+    // Slots per ROW group of the A and B sides: both sides are paced when
+    // their slot counts per group are equal
+    parameter integer A_ROW_SLOTS = 8,
+    parameter integer B_ROW_SLOTS = 8
+) (
+    // Clock, reset and abort flush
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  flush,
+    // Issue port
+    input  wire                  cmd_valid,
+    output wire                  cmd_ready,
+    input  wire [`NH_DESC_W-1:0] cmd_desc,
+    output wire                  accept,
+    output wire                  cmd_err,
+    output wire [     CHK_W-1:0] chk,
+    output wire                  busy,
+    // Command state
+    input  wire                  run_done,
+    input  wire                  derr_taken,
+    output wire                  tile_go,
+    output wire                  in_run,
+    output wire                  in_derr,
+    // Command fields
+    output reg                   conv,
+    output reg                   dw,
+    output reg                   a_signed,
+    output reg                   b_signed,
+    output reg                   a_kmajor,
+    output reg                   b_kmajor,
+    output reg                   pace,
+    output reg                   out_int32,
+    output reg  [           7:0] a_zp,
+    output reg  [      BA_W-1:0] a_base,
+    output reg  [      BA_W-1:0] b_base,
+    output reg  [      BA_W-1:0] c_base,
+    output reg  [      BA_W-1:0] p_base,
+    output reg  [      BA_W-1:0] a_stride,
+    output reg  [      BA_W-1:0] b_stride,
+    output reg  [      BA_W-1:0] c_stride,
+    output reg  [      BA_W-1:0] img_stride,
+    output wire [      BA_W-1:0] c_pitch,
+    output reg  [          15:0] dim_m,
+    output reg  [          15:0] dim_n,
+    output reg  [          15:0] dim_k,
+    output reg  [          15:0] dim_batch,
+    output reg  [          15:0] dim_oh,
+    output reg  [          15:0] dim_ow,
+    output reg  [           3:0] dim_kh,
+    output reg  [           3:0] dim_kw,
+    // Stride products (valid from tile_go until the next acceptance)
+    output wire [      BA_W-1:0] sh_as,
+    output wire [      BA_W-1:0] sw_cp,
+    output wire [      BA_W-1:0] dh_as,
+    output wire [      BA_W-1:0] dw_cp,
+    output wire [      BA_W-1:0] cp_bs
+);
+
+  // Command states
+  localparam [1:0] S_IDLE = 2'd0;
+  localparam [1:0] S_SETUP = 2'd1;
+  localparam [1:0] S_RUN = 2'd2;
+  localparam [1:0] S_DERR = 2'd3;
+  // Descriptor checks: bit positions of the NH_FLT_DESC event's info field
+  localparam integer CHK_OPCODE = 0;
+  localparam integer CHK_ALIGN = 1;
+  localparam integer CHK_PITCH = 2;
+  localparam integer CHK_ZERO = 3;
+  localparam integer CHK_IN_FMT = 4;
+  localparam integer CHK_SPARSE = 5;
+  localparam integer CHK_OUT_FMT = 6;
+  localparam integer CHK_DW_N = 7;
+  localparam integer CHK_RSVD = 8;
+  localparam integer CHK_NUM = 9;
+  // Kernel word fields that must be nonzero for CONV and DWCONV
+  localparam integer KERN_FIELDS = 6;
+  localparam integer SMUL_NUM = 5;
+  // ROW groups of eight k-steps take eight slots on both sides: paced
+  localparam ROW_PACE = (A_ROW_SLOTS == B_ROW_SLOTS) && (A_ROW_SLOTS >= 8);
+
+  generate
+    if (CHK_W != CHK_NUM || BA_W < 8 || BA_W > 32) begin : g_check_params
+      $fatal(1, "nh_opseq_cmd: CHK_W must be 9 and BA_W in 8..32");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Descriptor fields and checks (combinational on cmd_desc)
+  // -------------------------------------------------------------------------
+  wire [      31:0] w0 = cmd_desc[`NH_DW(0)];
+  wire [      31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
+  wire [      31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
+  wire [      31:0] w4 = cmd_desc[`NH_DW(`NH_AR_A_ADDR_WORD)];
+  wire [      31:0] w5 = cmd_desc[`NH_DW(`NH_AR_B_ADDR_WORD)];
+  wire [      31:0] w6 = cmd_desc[`NH_DW(`NH_AR_C_ADDR_WORD)];
+  wire [      31:0] w7 = cmd_desc[`NH_DW(`NH_AR_P_ADDR_WORD)];
+  wire [      31:0] w8 = cmd_desc[`NH_DW(`NH_AR_A_STRIDE_WORD)];
+  wire [      31:0] w9 = cmd_desc[`NH_DW(`NH_AR_B_STRIDE_WORD)];
+  wire [      31:0] w10 = cmd_desc[`NH_DW(`NH_AR_C_STRIDE_WORD)];
+  wire [      31:0] w11 = cmd_desc[`NH_DW(`NH_AR_DIM0_WORD)];
+  wire [      31:0] w12 = cmd_desc[`NH_DW(`NH_AR_DIM1_WORD)];
+  wire [      31:0] w13 = cmd_desc[`NH_DW(`NH_AR_KERN_WORD)];
+  wire [      31:0] w14 = cmd_desc[`NH_DW(`NH_AR_OUT_WORD)];
+  wire [      31:0] w15 = cmd_desc[`NH_DW(`NH_AR_IMG_WORD)];
+  wire [`NH_OP_W-1:0] d_op = w0[`NH_HDR_OPCODE];
+  wire d_mm = (d_op == `NH_OP_MATMUL);
+  wire d_cv = (d_op == `NH_OP_CONV);
+  wire d_dw = (d_op == `NH_OP_DWCONV);
+  wire d_conv = d_cv | d_dw;
+  wire d_a_kmajor = d_mm & w2[`NH_AR_A_KMAJOR];
+  wire d_b_kmajor = ~d_dw & w2[`NH_AR_B_KMAJOR];
+  wire [      15:0] d_pitch = w3[`NH_AR_C_PITCH];
+  wire [      15:0] d_n = w11[`NH_AR_N];
+  wire [      15:0] d_k = w12[`NH_AR_K];
+  wire [      23:0] d_kern = w13[23:0];
+  reg  [CHK_NUM-1:0] chk_v;
+  integer q;
+
+  always @* begin
+    chk_v = {CHK_NUM{1'b0}};
+    chk_v[CHK_OPCODE] = ~(d_mm | d_conv);
+    chk_v[CHK_ALIGN] = (|w4[2:0]) | (|w5[2:0]) | (|w6[2:0]) | (|w7[2:0]) | (|w8[2:0]) |
+        (|w9[2:0]) | (|w10[2:0]) | (d_conv & (|w15[2:0]));
+    chk_v[CHK_PITCH] = d_conv & ((|d_pitch[2:0]) | (d_pitch < d_k));
+    chk_v[CHK_ZERO] = (d_n == 16'd0) | (d_k == 16'd0) |
+        (d_mm & (w11[`NH_AR_M] == 16'd0)) |
+        (d_conv & ((w12[`NH_AR_BATCH] == 16'd0) | (w14[`NH_AR_OH] == 16'd0) |
+                   (w14[`NH_AR_OW] == 16'd0)));
+    for (q = 0; q < KERN_FIELDS; q = q + 1) begin
+      if (d_conv && d_kern[q*4+:4] == 4'd0) begin
+        chk_v[CHK_ZERO] = 1'b1;
+      end
+    end
+    chk_v[CHK_IN_FMT] = (w2[`NH_AR_IN_FMT] != `NH_FMT_INT8);
+    chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
+    chk_v[CHK_OUT_FMT] = (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT8) &
+        (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT32);
+    chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
+    chk_v[CHK_RSVD] = (|w2[15:14]) | (d_conv & (|w13[31:24]));
+  end
+
+  // -------------------------------------------------------------------------
+  // Command state
+  // -------------------------------------------------------------------------
+  reg  [        1:0] state_reg;
+  reg  [        1:0] state_next;
+  reg                setup_wait_reg;
+  reg                busy_reg;
+  reg  [       15:0] pitch16_reg;
+  reg  [        3:0] sh_reg;
+  reg  [        3:0] sw_reg;
+  reg  [        3:0] dh_reg;
+  reg  [        3:0] dwl_reg;
+  wire [BA_W+16-1:0] pitch_wide;
+  wire [SMUL_NUM-1:0] smul_done;
+  wire               setup_done;
+
+  assign accept  = cmd_valid & cmd_ready;
+  assign cmd_err = |chk_v;
+
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE: begin
+        if (accept) begin
+          state_next = cmd_err ? S_DERR : S_SETUP;
+        end
+      end
+      S_SETUP: begin
+        if (setup_done) begin
+          state_next = S_RUN;
+        end
+      end
+      S_RUN: begin
+        if (run_done) begin
+          state_next = S_IDLE;
+        end
+      end
+      default: begin
+        if (derr_taken) begin
+          state_next = S_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      state_reg      <= S_IDLE;
+      setup_wait_reg <= 1'b0;
+    end else begin
+      state_reg      <= state_next;
+      setup_wait_reg <= accept & ~cmd_err;
+    end
+  end
+
+  // busy is registered: high from the cycle after acceptance until the cycle
+  // after the command's last tile information entry was pushed.
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= 1'b0;
+    end else begin
+      busy_reg <= (state_next != S_IDLE) & ~flush;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Registered command fields
+  // -------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (accept) begin
+      conv      <= d_conv;
+      dw        <= d_dw;
+      a_signed  <= w2[`NH_AR_A_SIGNED];
+      b_signed  <= w2[`NH_AR_B_SIGNED];
+      a_kmajor  <= d_a_kmajor;
+      b_kmajor  <= d_b_kmajor;
+      // Paced sides issue their slots together, so the bank schedule of two
+      // fully used sides holds. DWCONV (BCAST B) is never paced, and neither
+      // are sides of different kinds or ROW sides that do not need every
+      // cycle (fewer than eight slots per group of eight k-steps): such
+      // sides take their grants independently and absorb a conflict.
+      pace      <= ~d_dw & (d_a_kmajor == d_b_kmajor) & (d_a_kmajor | ROW_PACE);
+      out_int32 <= (w2[`NH_AR_OUT_FMT] == `NH_OUT_INT32);
+      a_zp      <= w2[`NH_AR_A_ZP];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      a_base     <= w4[BA_W-1:0];
+      b_base     <= w5[BA_W-1:0];
+      c_base     <= w6[BA_W-1:0];
+      p_base     <= w7[BA_W-1:0];
+      a_stride   <= w8[BA_W-1:0];
+      b_stride   <= w9[BA_W-1:0];
+      c_stride   <= w10[BA_W-1:0];
+      img_stride <= w15[BA_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      pitch16_reg <= d_pitch;
+      dim_m       <= w11[`NH_AR_M];
+      dim_n       <= d_n;
+      dim_k       <= d_k;
+      dim_batch   <= w12[`NH_AR_BATCH];
+      dim_oh      <= w14[`NH_AR_OH];
+      dim_ow      <= w14[`NH_AR_OW];
+      dim_kh      <= w13[`NH_AR_KH];
+      dim_kw      <= w13[`NH_AR_KW];
+      sh_reg      <= w13[`NH_AR_SH];
+      sw_reg      <= w13[`NH_AR_SW];
+      dh_reg      <= w13[`NH_AR_DH];
+      dwl_reg     <= w13[`NH_AR_DW];
+    end
+  end
+
+  // The pixel pitch is 16 bits; addresses wrap modulo the scratchpad size.
+  assign pitch_wide = {{BA_W{1'b0}}, pitch16_reg};
+  assign c_pitch    = pitch_wide[BA_W-1:0];
+
+  // -------------------------------------------------------------------------
+  // Setup: stride products by shift and add, all five in parallel
+  // -------------------------------------------------------------------------
+  nh_opseq_smul #(
+      .AW(BA_W),
+      .MW(16)
+  ) u_mul_sh_as (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  (a_stride),
+      .mplier ({12'd0, sh_reg}),
+      .done   (smul_done[0]),
+      .product(sh_as)
+  );
+
+  nh_opseq_smul #(
+      .AW(BA_W),
+      .MW(16)
+  ) u_mul_sw_cp (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  (c_pitch),
+      .mplier ({12'd0, sw_reg}),
+      .done   (smul_done[1]),
+      .product(sw_cp)
+  );
+
+  nh_opseq_smul #(
+      .AW(BA_W),
+      .MW(16)
+  ) u_mul_dh_as (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  (a_stride),
+      .mplier ({12'd0, dh_reg}),
+      .done   (smul_done[2]),
+      .product(dh_as)
+  );
+
+  nh_opseq_smul #(
+      .AW(BA_W),
+      .MW(16)
+  ) u_mul_dw_cp (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  (c_pitch),
+      .mplier ({12'd0, dwl_reg}),
+      .done   (smul_done[3]),
+      .product(dw_cp)
+  );
+
+  nh_opseq_smul #(
+      .AW(BA_W),
+      .MW(16)
+  ) u_mul_cp_bs (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  (b_stride),
+      .mplier (pitch16_reg),
+      .done   (smul_done[4]),
+      .product(cp_bs)
+  );
+
+  assign setup_done = (state_reg == S_SETUP) & ~setup_wait_reg & (&smul_done);
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+  assign cmd_ready = (state_reg == S_IDLE) & ~flush;
+  assign chk       = chk_v;
+  assign busy      = busy_reg;
+  assign tile_go   = setup_done;
+  assign in_run    = (state_reg == S_RUN);
+  assign in_derr   = (state_reg == S_DERR);
+
+  // Header fields of the command processor, the job id (registered by the
+  // tile information block) and address bits above the scratchpad size are
+  // not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = (^cmd_desc) ^ (^pitch_wide) ^ (^w0) ^ (^w4) ^ (^w5) ^ (^w6) ^ (^w7) ^
+      (^w8) ^ (^w9) ^ (^w10) ^ (^w15) ^ (^w2) ^ (^w3);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

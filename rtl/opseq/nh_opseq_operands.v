@@ -1,0 +1,324 @@
+// nh_opseq_operands: operand path of the operand sequencer.
+// Function: the A side (ARRAY_ROWS lines on the OPA lanes) and the B side
+// (ARRAY_COLS lines and the B zero points on the OPB lanes), each an
+// nh_opseq_fetch with its double-buffered corner-turn register, paced
+// against each other when both have the same slots per group, and the
+// emitter (nh_opseq_emit) that takes the current halves of both sides,
+// subtracts the zero points and skews the k-steps into the array. Both
+// sides release their current half with the same group's last k-step.
+// Latency: a ROW group's half is current NH_SPAD_RD_LAT + 2 cycles after
+// its last read is granted; a k-step emitted in cycle t reaches row r of
+// the array edge in cycle t + 2 + r.
+// Handshakes: ga/gb/ge valid/ready (group queues of the k-step loop);
+// scratchpad lanes as in the specification; one credit per accumulator
+// bank (credit_ret); ti_ok admits the last k-step of a tile.
+`include "nh_defs.vh"
+
+module nh_opseq_operands #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer OPA_LANES  = 4,
+    parameter integer OPB_LANES  = 2,
+    parameter integer BA_W       = 19
+) (
+    // Clock, reset and abort flush
+    input  wire                                clk,
+    input  wire                                rst,
+    input  wire                                flush,
+    // Command constants
+    input  wire                                a_signed,
+    input  wire                                b_signed,
+    input  wire [                         7:0] a_zp,
+    input  wire                                dw,
+    input  wire                                pace,
+    input  wire [                    BA_W-1:0] a_stride,
+    input  wire [                    BA_W-1:0] b_stride,
+    // Line base tables of the tile walker and their releases
+    input  wire                                ta_wr_valid,
+    input  wire                                ta_wr_sel,
+    input  wire [      $clog2(ARRAY_ROWS)-1:0] ta_wr_idx,
+    input  wire [                    BA_W-1:0] ta_wr_addr,
+    input  wire                                tb_wr_valid,
+    input  wire                                tb_wr_sel,
+    input  wire [      $clog2(ARRAY_COLS)-1:0] tb_wr_idx,
+    input  wire [                    BA_W-1:0] tb_wr_addr,
+    output wire                                rel_a_valid,
+    output wire                                rel_a_sel,
+    output wire                                rel_b_valid,
+    output wire                                rel_b_sel,
+    // A side group queue
+    input  wire                                ga_valid,
+    output wire                                ga_ready,
+    input  wire [                         1:0] ga_kind,
+    input  wire [                    BA_W-1:0] ga_goff,
+    input  wire [                         3:0] ga_len,
+    input  wire [                         2:0] ga_sb,
+    input  wire [    $clog2(ARRAY_ROWS+1)-1:0] ga_lines,
+    input  wire                                ga_tsel,
+    input  wire                                ga_last,
+    // B side group queue
+    input  wire                                gb_valid,
+    output wire                                gb_ready,
+    input  wire [                         1:0] gb_kind,
+    input  wire [                    BA_W-1:0] gb_goff,
+    input  wire [                         3:0] gb_len,
+    input  wire [                         2:0] gb_sb,
+    input  wire [    $clog2(ARRAY_COLS+1)-1:0] gb_lines,
+    input  wire                                gb_tsel,
+    input  wire                                gb_last,
+    // Emitter group queue
+    input  wire                                ge_valid,
+    output wire                                ge_ready,
+    input  wire [                         2:0] ge_sb,
+    input  wire [                         3:0] ge_len,
+    input  wire [      $clog2(ARRAY_COLS)-1:0] ge_cb,
+    input  wire                                ge_tfirst,
+    input  wire                                ge_tlast,
+    input  wire [    $clog2(ARRAY_ROWS+1)-1:0] ge_rows,
+    input  wire [    $clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    input  wire [                    BA_W-1:0] ge_c_addr,
+    input  wire [                    BA_W-1:0] ge_p_addr,
+    input  wire                                ge_cmd_last,
+    input  wire                                ge_block_first,
+    // Scratchpad client OPA (A operand)
+    output wire [               OPA_LANES-1:0] opa_req_valid,
+    input  wire [               OPA_LANES-1:0] opa_req_ready,
+    output wire [        OPA_LANES*(BA_W-3)-1:0] opa_req_addr,
+    input  wire [               OPA_LANES-1:0] opa_rsp_valid,
+    input  wire [            OPA_LANES*64-1:0] opa_rsp_rdata,
+    input  wire [               OPA_LANES-1:0] opa_rsp_poison,
+    // Scratchpad client OPB (B operand and B zero points)
+    output wire [               OPB_LANES-1:0] opb_req_valid,
+    input  wire [               OPB_LANES-1:0] opb_req_ready,
+    output wire [        OPB_LANES*(BA_W-3)-1:0] opb_req_addr,
+    input  wire [               OPB_LANES-1:0] opb_rsp_valid,
+    input  wire [            OPB_LANES*64-1:0] opb_rsp_rdata,
+    input  wire [               OPB_LANES-1:0] opb_rsp_poison,
+    // Bank credits, tile start and tile end
+    input  wire                                credit_ret,
+    input  wire                                ti_ok,
+    output wire                                tile_start,
+    output wire                                tile_end,
+    output wire [    $clog2(ARRAY_ROWS+1)-1:0] ts_rows,
+    output wire [    $clog2(ARRAY_COLS+1)-1:0] ts_cols,
+    output wire [                    BA_W-1:0] ts_c_addr,
+    output wire [                    BA_W-1:0] ts_p_addr,
+    output wire                                ts_last,
+    // Array edge (skewed operands and k-step flags)
+    output wire [            ARRAY_ROWS*9-1:0] arr_a,
+    output wire [              ARRAY_ROWS-1:0] arr_a_valid,
+    output wire [              ARRAY_ROWS-1:0] arr_k_valid,
+    output wire [              ARRAY_ROWS-1:0] arr_k_first,
+    output wire [              ARRAY_ROWS-1:0] arr_k_last,
+    output wire [              ARRAY_ROWS-1:0] arr_k_bank,
+    output wire [            ARRAY_COLS*9-1:0] arr_b,
+    output wire [              ARRAY_COLS-1:0] arr_b_valid,
+    // Status
+    output wire                                a_poison_valid,
+    output wire [                    BA_W-1:0] a_poison_addr,
+    output wire                                b_poison_valid,
+    output wire [                    BA_W-1:0] b_poison_addr,
+    output wire                                idle,
+    output wire                                outstanding,
+    output wire                                progress
+);
+
+  localparam integer ROWS = ARRAY_ROWS;
+  localparam integer COLS = ARRAY_COLS;
+  localparam integer OPD_W = 9;
+
+  generate
+    if (ROWS < 4 || COLS < 4 || BA_W < 8) begin : g_check_params
+      $fatal(1, "nh_opseq_operands: array of at least 4 x 4");
+    end
+  endgenerate
+
+  wire [        2:0] emit_e;
+  wire               release_cur;
+  wire               a_cur_valid;
+  wire [ROWS*8-1:0]  a_bytes;
+  wire               b_cur_valid;
+  wire [COLS*8-1:0]  b_bytes;
+  wire [ROWS*8-1:0]  a_zb_unused;
+  wire               a_zb_full;
+  wire [COLS*8-1:0]  zb_next;
+  wire               zb_full;
+  wire               zb_take;
+  wire               a_idle;
+  wire               b_idle;
+  wire               a_outstanding;
+  wire               b_outstanding;
+  wire               a_progress;
+  wire               b_progress;
+  wire               a_self_ok;
+  wire               a_self_zp;
+  wire               b_self_ok;
+  wire               b_self_zp;
+  wire               emit_idle;
+  wire               emit_progress;
+
+  nh_opseq_fetch #(
+      .LINES(ROWS),
+      .LANES(OPA_LANES),
+      .BA_W (BA_W)
+  ) u_fetch_a (
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (flush),
+      .tbl_wr_valid (ta_wr_valid),
+      .tbl_wr_sel   (ta_wr_sel),
+      .tbl_wr_idx   (ta_wr_idx),
+      .tbl_wr_addr  (ta_wr_addr),
+      .tbl_rel_valid(rel_a_valid),
+      .tbl_rel_sel  (rel_a_sel),
+      .g_valid      (ga_valid),
+      .g_ready      (ga_ready),
+      .g_kind       (ga_kind),
+      .g_goff       (ga_goff),
+      .g_len        (ga_len),
+      .g_sb         (ga_sb),
+      .g_lines      (ga_lines),
+      .g_tsel       (ga_tsel),
+      .g_last       (ga_last),
+      .slot_step    (a_stride),
+      .pace_en      (pace),
+      .peer_ok      (b_self_ok),
+      .peer_zp      (b_self_zp),
+      .self_ok      (a_self_ok),
+      .self_zp      (a_self_zp),
+      .req_valid    (opa_req_valid),
+      .req_ready    (opa_req_ready),
+      .req_addr     (opa_req_addr),
+      .rsp_valid    (opa_rsp_valid),
+      .rsp_rdata    (opa_rsp_rdata),
+      .rsp_poison   (opa_rsp_poison),
+      .emit_e       (emit_e),
+      .emit_bytes   (a_bytes),
+      .cur_valid    (a_cur_valid),
+      .release_cur  (release_cur),
+      .zb_next      (a_zb_unused),
+      .zb_full      (a_zb_full),
+      .zb_take      (1'b0),
+      .poison_valid (a_poison_valid),
+      .poison_addr  (a_poison_addr),
+      .idle         (a_idle),
+      .outstanding  (a_outstanding),
+      .progress     (a_progress)
+  );
+
+  nh_opseq_fetch #(
+      .LINES    (COLS),
+      .LANES    (OPB_LANES),
+      .BA_W     (BA_W),
+      .ROW_ORDER(1)
+  ) u_fetch_b (
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (flush),
+      .tbl_wr_valid (tb_wr_valid),
+      .tbl_wr_sel   (tb_wr_sel),
+      .tbl_wr_idx   (tb_wr_idx),
+      .tbl_wr_addr  (tb_wr_addr),
+      .tbl_rel_valid(rel_b_valid),
+      .tbl_rel_sel  (rel_b_sel),
+      .g_valid      (gb_valid),
+      .g_ready      (gb_ready),
+      .g_kind       (gb_kind),
+      .g_goff       (gb_goff),
+      .g_len        (gb_len),
+      .g_sb         (gb_sb),
+      .g_lines      (gb_lines),
+      .g_tsel       (gb_tsel),
+      .g_last       (gb_last),
+      .slot_step    (b_stride),
+      .pace_en      (pace),
+      .peer_ok      (a_self_ok),
+      .peer_zp      (a_self_zp),
+      .self_ok      (b_self_ok),
+      .self_zp      (b_self_zp),
+      .req_valid    (opb_req_valid),
+      .req_ready    (opb_req_ready),
+      .req_addr     (opb_req_addr),
+      .rsp_valid    (opb_rsp_valid),
+      .rsp_rdata    (opb_rsp_rdata),
+      .rsp_poison   (opb_rsp_poison),
+      .emit_e       (emit_e),
+      .emit_bytes   (b_bytes),
+      .cur_valid    (b_cur_valid),
+      .release_cur  (release_cur),
+      .zb_next      (zb_next),
+      .zb_full      (zb_full),
+      .zb_take      (zb_take),
+      .poison_valid (b_poison_valid),
+      .poison_addr  (b_poison_addr),
+      .idle         (b_idle),
+      .outstanding  (b_outstanding),
+      .progress     (b_progress)
+  );
+
+  nh_opseq_emit #(
+      .ARRAY_ROWS(ROWS),
+      .ARRAY_COLS(COLS),
+      .BA_W      (BA_W),
+      .OPD_W     (OPD_W)
+  ) u_emit (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (flush),
+      .a_signed      (a_signed),
+      .b_signed      (b_signed),
+      .a_zp          (a_zp),
+      .dw            (dw),
+      .ge_valid      (ge_valid),
+      .ge_ready      (ge_ready),
+      .ge_sb         (ge_sb),
+      .ge_len        (ge_len),
+      .ge_cb         (ge_cb),
+      .ge_tfirst     (ge_tfirst),
+      .ge_tlast      (ge_tlast),
+      .ge_rows       (ge_rows),
+      .ge_cols       (ge_cols),
+      .ge_c_addr     (ge_c_addr),
+      .ge_p_addr     (ge_p_addr),
+      .ge_cmd_last   (ge_cmd_last),
+      .ge_block_first(ge_block_first),
+      .a_cur_valid   (a_cur_valid),
+      .a_bytes       (a_bytes),
+      .b_cur_valid   (b_cur_valid),
+      .b_bytes       (b_bytes),
+      .emit_e        (emit_e),
+      .release_cur   (release_cur),
+      .zb_next       (zb_next),
+      .zb_full       (zb_full),
+      .zb_take       (zb_take),
+      .credit_ret    (credit_ret),
+      .ti_ok         (ti_ok),
+      .tile_start    (tile_start),
+      .tile_end      (tile_end),
+      .ts_rows       (ts_rows),
+      .ts_cols       (ts_cols),
+      .ts_c_addr     (ts_c_addr),
+      .ts_p_addr     (ts_p_addr),
+      .ts_last       (ts_last),
+      .a_edge        (arr_a),
+      .a_valid_edge  (arr_a_valid),
+      .k_valid_edge  (arr_k_valid),
+      .k_first_edge  (arr_k_first),
+      .k_last_edge   (arr_k_last),
+      .k_bank_edge   (arr_k_bank),
+      .b_edge        (arr_b),
+      .b_valid_edge  (arr_b_valid),
+      .idle          (emit_idle),
+      .progress      (emit_progress)
+  );
+
+  assign idle        = a_idle & b_idle & emit_idle;
+  assign outstanding = a_outstanding | b_outstanding;
+  assign progress    = a_progress | b_progress | emit_progress;
+
+  // The A side never loads zero points.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = (^a_zb_unused) ^ a_zb_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,294 @@
+// nh_opseq_ti: tile information, poison and fault events of the operand sequencer.
+// Function: pushes one tile information entry per tile into a FIFO toward
+// the vector unit, in the cycle the tile's last k-step is emitted, so the
+// entry's ti_poison covers every operand word of that tile and of the
+// command before it. The command's last entry waits in a hold register until
+// every read of the command has returned and every group has been emitted
+// (fetch_quiet). An illegal descriptor gives one entry with ti_desc_err and
+// ti_last. Raises NH_FLT_DESC at acceptance (info: the failed checks) and
+// one NH_FLT_POISON per command for its first poisoned word (info: the
+// word's byte address).
+// Latency: an entry is visible on ti_* the cycle after its push; events are
+// registered (one cycle after the cause).
+// Handshakes: ti_valid/ti_ready (nh_fifo_flop, four entries); ti_ok tells
+// the emitter that the entry of a tile ending now can be taken.
+// Abort (flush): empties the FIFO and the hold register, pushes nothing.
+`include "nh_defs.vh"
+
+module nh_opseq_ti #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer BA_W       = 19,
+    parameter integer CHK_W      = 9
+) (
+    // Clock, reset and abort flush
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            flush,
+    // Command intake
+    input  wire [          `NH_DESC_W-1:0] cmd_desc,
+    input  wire                            accept,
+    input  wire                            cmd_err,
+    input  wire [               CHK_W-1:0] chk,
+    input  wire                            in_run,
+    input  wire                            in_derr,
+    input  wire [                BA_W-1:0] c_base,
+    input  wire [                BA_W-1:0] p_base,
+    input  wire [                BA_W-1:0] c_stride,
+    output wire                            run_done,
+    output wire                            derr_taken,
+    // Completion of the command's reads and groups
+    input  wire                            fetch_quiet,
+    // Tile end from the emitter
+    input  wire                            tile_end,
+    input  wire [$clog2(ARRAY_ROWS+1)-1:0] ts_rows,
+    input  wire [$clog2(ARRAY_COLS+1)-1:0] ts_cols,
+    input  wire [                BA_W-1:0] ts_c_addr,
+    input  wire [                BA_W-1:0] ts_p_addr,
+    input  wire                            ts_last,
+    output wire                            ti_ok,
+    // Poisoned responses of the operand sides
+    input  wire                            a_poison_valid,
+    input  wire [                BA_W-1:0] a_poison_addr,
+    input  wire                            b_poison_valid,
+    input  wire [                BA_W-1:0] b_poison_addr,
+    // Tile information to the vector unit
+    output wire                            ti_valid,
+    input  wire                            ti_ready,
+    output wire [                BA_W-1:0] ti_c_addr,
+    output wire [                BA_W-1:0] ti_c_stride,
+    output wire [                BA_W-1:0] ti_p_addr,
+    output wire [$clog2(ARRAY_ROWS+1)-1:0] ti_rows,
+    output wire [$clog2(ARRAY_COLS+1)-1:0] ti_cols,
+    output wire [                     1:0] ti_out_fmt,
+    output wire                            ti_out_signed,
+    output wire                            ti_bias_en,
+    output wire                            ti_clip_en,
+    output wire [                     7:0] ti_out_zp,
+    output wire [                     7:0] ti_clip_lo,
+    output wire [                     7:0] ti_clip_hi,
+    output wire                            ti_last,
+    output wire                            ti_poison,
+    output wire [                     7:0] ti_job,
+    output wire                            ti_desc_err,
+    // Fault events
+    output wire                            flt_valid,
+    output wire [           `NH_FLT_W-1:0] flt_src,
+    output wire [                     7:0] flt_job,
+    output wire [      `NH_FLT_INFO_W-1:0] flt_info
+);
+
+  localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
+  localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
+  localparam integer TI_W = 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
+  localparam integer TI_DEPTH = 4;
+
+  generate
+    if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || BA_W < 8 || CHK_W > `NH_FLT_INFO_W ||
+        BA_W > `NH_FLT_INFO_W) begin : g_check_params
+      $fatal(1, "nh_opseq_ti: array of at least 4 x 4, addresses within the info field");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Command fields carried by every entry
+  // -------------------------------------------------------------------------
+  wire [31:0] w0 = cmd_desc[`NH_DW(0)];
+  wire [31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
+  wire [31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
+  reg  [ 7:0] job_reg;
+  reg  [ 1:0] out_fmt_reg;
+  reg         out_signed_reg;
+  reg         bias_en_reg;
+  reg         clip_en_reg;
+  reg  [ 7:0] out_zp_reg;
+  reg  [ 7:0] clip_lo_reg;
+  reg  [ 7:0] clip_hi_reg;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      job_reg        <= w0[`NH_HDR_JOB];
+      out_fmt_reg    <= w2[`NH_AR_OUT_FMT];
+      out_signed_reg <= w2[`NH_AR_OUT_SIGNED];
+      bias_en_reg    <= w2[`NH_AR_BIAS_EN];
+      clip_en_reg    <= w2[`NH_AR_CLIP_EN];
+      out_zp_reg     <= w2[`NH_AR_OUT_ZP];
+      clip_lo_reg    <= w3[`NH_AR_CLIP_LO];
+      clip_hi_reg    <= w3[`NH_AR_CLIP_HI];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Entry selection: descriptor error, held last entry, or a tile ending
+  // -------------------------------------------------------------------------
+  reg               hold_valid_reg;
+  reg  [RCNT_W-1:0] hold_rows_reg;
+  reg  [CCNT_W-1:0] hold_cols_reg;
+  reg  [  BA_W-1:0] hold_c_addr_reg;
+  reg  [  BA_W-1:0] hold_p_addr_reg;
+  reg               poison_reg;
+  reg               ti_push;
+  reg  [RCNT_W-1:0] ti_in_rows;
+  reg  [CCNT_W-1:0] ti_in_cols;
+  reg  [  BA_W-1:0] ti_in_c_addr;
+  reg  [  BA_W-1:0] ti_in_p_addr;
+  reg               ti_in_last;
+  reg               ti_in_err;
+  wire              ti_in_poison;
+  wire              fifo_ready;
+  wire              hold_push;
+  wire              poison_any;
+  wire [  BA_W-1:0] poison_addr_any;
+  wire [  TI_W-1:0] fifo_out;
+  wire [$clog2(TI_DEPTH+1)-1:0] fifo_count;
+
+  assign hold_push = in_run & hold_valid_reg & fetch_quiet;
+  // The command's last entry goes to the hold register, so its tile never
+  // waits for FIFO room; other tiles end only when the FIFO has room.
+  assign ti_ok     = ts_last | fifo_ready;
+
+  always @* begin
+    ti_push      = 1'b0;
+    ti_in_rows   = ts_rows;
+    ti_in_cols   = ts_cols;
+    ti_in_c_addr = ts_c_addr;
+    ti_in_p_addr = ts_p_addr;
+    ti_in_last   = 1'b0;
+    ti_in_err    = 1'b0;
+    if (in_derr) begin
+      ti_push      = 1'b1;
+      ti_in_rows   = {RCNT_W{1'b0}};
+      ti_in_cols   = {CCNT_W{1'b0}};
+      ti_in_c_addr = c_base;
+      ti_in_p_addr = p_base;
+      ti_in_last   = 1'b1;
+      ti_in_err    = 1'b1;
+    end else if (hold_push) begin
+      ti_push      = 1'b1;
+      ti_in_rows   = hold_rows_reg;
+      ti_in_cols   = hold_cols_reg;
+      ti_in_c_addr = hold_c_addr_reg;
+      ti_in_p_addr = hold_p_addr_reg;
+      ti_in_last   = 1'b1;
+    end else if (tile_end && !ts_last) begin
+      ti_push = 1'b1;
+    end
+  end
+
+  // Every word of a tile is loaded, and its poison seen, before the tile's
+  // last k-step is emitted.
+  assign ti_in_poison = poison_reg | poison_any;
+
+  nh_fifo_flop #(
+      .W    (TI_W),
+      .DEPTH(TI_DEPTH)
+  ) u_ti_fifo (
+      .clk    (clk),
+      .rst    (rst | flush),
+      .s_valid(ti_push),
+      .s_ready(fifo_ready),
+      .s_data ({
+        ti_in_c_addr,
+        c_stride,
+        ti_in_p_addr,
+        ti_in_rows,
+        ti_in_cols,
+        out_fmt_reg,
+        out_signed_reg,
+        bias_en_reg,
+        clip_en_reg,
+        out_zp_reg,
+        clip_lo_reg,
+        clip_hi_reg,
+        ti_in_last,
+        ti_in_poison,
+        job_reg,
+        ti_in_err
+      }),
+      .m_valid(ti_valid),
+      .m_ready(ti_ready),
+      .m_data (fifo_out),
+      .count  (fifo_count)
+  );
+
+  assign {ti_c_addr, ti_c_stride, ti_p_addr, ti_rows, ti_cols, ti_out_fmt, ti_out_signed,
+          ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo, ti_clip_hi, ti_last, ti_poison,
+          ti_job, ti_desc_err} = fifo_out;
+
+  // Hold register for the command's last tile information entry.
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      hold_valid_reg <= 1'b0;
+    end else if (tile_end && ts_last) begin
+      hold_valid_reg <= 1'b1;
+    end else if (hold_push && fifo_ready) begin
+      hold_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_end && ts_last) begin
+      hold_rows_reg   <= ts_rows;
+      hold_cols_reg   <= ts_cols;
+      hold_c_addr_reg <= ts_c_addr;
+      hold_p_addr_reg <= ts_p_addr;
+    end
+  end
+
+  assign run_done   = hold_push & fifo_ready;
+  assign derr_taken = in_derr & fifo_ready;
+
+  // -------------------------------------------------------------------------
+  // Poison and fault events
+  // -------------------------------------------------------------------------
+  reg                       flt_valid_reg;
+  reg  [     `NH_FLT_W-1:0] flt_src_reg;
+  reg  [               7:0] flt_job_reg;
+  reg  [`NH_FLT_INFO_W-1:0] flt_info_reg;
+
+  assign poison_any      = in_run & (a_poison_valid | b_poison_valid);
+  assign poison_addr_any = a_poison_valid ? a_poison_addr : b_poison_addr;
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      poison_reg <= 1'b0;
+    end else if (accept) begin
+      poison_reg <= 1'b0;
+    end else if (poison_any) begin
+      poison_reg <= 1'b1;
+    end
+  end
+
+  // The descriptor event is raised at acceptance, when no read of the
+  // command can be outstanding, so the two sources never meet in one cycle.
+  always @(posedge clk) begin
+    if (rst) begin
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= (accept & cmd_err) | (poison_any & ~poison_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept && cmd_err) begin
+      flt_src_reg  <= `NH_FLT_DESC;
+      flt_job_reg  <= w0[`NH_HDR_JOB];
+      flt_info_reg <= {{(`NH_FLT_INFO_W - CHK_W) {1'b0}}, chk};
+    end else if (poison_any && !poison_reg) begin
+      flt_src_reg  <= `NH_FLT_POISON;
+      flt_job_reg  <= job_reg;
+      flt_info_reg <= {{(`NH_FLT_INFO_W - BA_W) {1'b0}}, poison_addr_any};
+    end
+  end
+
+  assign flt_valid = flt_valid_reg;
+  assign flt_src   = flt_src_reg;
+  assign flt_job   = flt_job_reg;
+  assign flt_info  = flt_info_reg;
+
+  // Other descriptor words are decoded by the command intake.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
