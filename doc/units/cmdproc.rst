@@ -237,8 +237,8 @@ engines always ready, the queue filled behind a FENCE that waits for a slow
 DMA0 command, then released): 12 commands rotating over DMA1, DMA2, DMA3,
 VECTOR, CTRL (NOP) and ARRAY were picked in 12 consecutive cycles; 12 NOPs
 in 12 cycles; 12 commands to DMA1 alone in 23 cycles. The checker covers
-picks in consecutive cycles (``c_pick_back_to_back``). This harness is not
-part of the committed test suite.
+picks in consecutive cycles (``c_pick_back_to_back``). The unit test
+bench's ``test_cp_issue_rate`` measures the same figures (``make test``).
 Retirement is one per cycle; the queue write stage takes one descriptor per
 cycle (a 512-bit AXI beat); fetch is limited to one burst of up to four
 descriptors per memory round trip (one read outstanding, by the port's
@@ -437,8 +437,11 @@ fault sources, one-hot pick, picks and completions only of valid entries,
 writes only to free entries, exclusive local completion ports, no ring 1
 JOB_BEGIN picked while ``hold_r1``, a requeue only with no job active and
 no entry picked). Covers: abort, ``cp_irq_done``, two completions in one
-cycle, picks in consecutive cycles, requeue. The top-level tests exercise
-the unit; no unit test bench is committed.
+cycle, picks in consecutive cycles, requeue. The unit test bench in
+``dv/tests/unit/cmdproc`` (both configurations) and the top-level tests
+exercise the unit; the bench measures the issue rate
+(``test_cp_issue_rate``: 12 commands over six engines in 12 cycles, 12
+commands to one engine in 23 cycles).
 Lint: Verilator ``-Wall`` and slang are clean for AXI_DATA_W 64, 128, 256
 and 512 and ENG_PRESENT ``9'h13F`` and ``9'h1FF``. No synthesis or timing
 run has been made for this unit.
