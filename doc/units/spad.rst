@@ -389,8 +389,12 @@ minus one):
   B group schedules as long as both read the same ``kw``. The six operand
   words of a cycle use six different banks, ten banks stay free for the DMA,
   vector and selector lanes.
-* ``B0 - A0`` a multiple of 256 words (both 2 KiB aligned): A and B meet in
-  two banks on 2 of every 4 cycles, 0.5 extra cycles per cycle.
+* ``B0 - A0`` a multiple of 256 words (both 2 KiB aligned): with B columns
+  read in plain order as assumed here, A and B meet in two banks on 2 of
+  every 4 cycles, 0.5 extra cycles per cycle. The operand sequencer reads the
+  B columns of a group in a permuted order instead (:doc:`opseq`, "Bank
+  schedule and cycle analysis of the matmul target"), under which this
+  placement is conflict free too; the matmul target test uses it.
 * B reading the next ``kw`` while A reads the current one (sides one group
   apart): 0.03 extra cycles per cycle with 2 KiB alignment, 0.59 with the
   128-byte offset; the offset rule assumes the same ``kw`` on both sides.
@@ -398,8 +402,9 @@ minus one):
   one bank (``m[2:0]`` equal): for example lane ``i`` reading rows
   ``8i + c`` puts all four A words of a cycle in one bank.
 
-The matmul target therefore needs the operand sequencer's row order above and
-B placed an odd multiple of 128 bytes from a 2 KiB boundary relative to A;
+With plain B order the matmul target would need B placed an odd multiple of
+128 bytes from a 2 KiB boundary relative to A; with the sequencer's permuted
+B order, a multiple of 2 KiB works as well;
 the output rows written by the vector lanes (0.25 words per cycle on
 average) and the parameter reads take the ten free banks at priority 2.
 
