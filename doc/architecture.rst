@@ -53,7 +53,9 @@ fault manager    rtl/fault      per-source status, mask, severity, counters,
 command proc.    rtl/cmdproc    rings, descriptor fetch, queue with parity,
                                 scoreboard, semaphores, hazards, jobs, abort
 DMA              rtl/dma        four channels, 3-D transfers, halo, AXI4
-                                manager with ID pools, error and timeout handling
+                                manager with ID pools, error and timeout handling;
+                                bursts capped at ``MAX_BURST_BEATS`` per
+                                configuration
 scratchpad       rtl/spad       banks, ECC, arbitration, RMW, scrub, injection
 operand seq.     rtl/opseq      tile and k-step loops, implicit im2col,
                                 corner-turn registers, zero points, skew
@@ -152,5 +154,10 @@ Timing and implementation
 The core clock target is 400 MHz at the ASAP7 slow corner (2.5 ns): one
 multiplier or one wide adder per pipeline stage, RAM outputs registered
 before ECC decode, crossbars and wide multiplexers pipelined, unit outputs
-registered. RAMs sit behind ``nh_ram_sp`` and ``nh_ram_1r1w``. No divide or
+registered. RAMs sit behind ``nh_ram_sp`` and ``nh_ram_1r1w``, which build
+arrays of at most 4,096 bits from flops. The DMA's read staging buffer and W
+buffer hold one largest burst per ID of their pools; the configuration's
+burst cap (``MAX_BURST_BEATS``: 256 in macrocell, 16 in smallcell) keeps
+them flops in smallcell (64 x 64 and 32 x 72 bits), so the DMA has no RAM
+there; in macrocell they are two RAMs of 256 beats. No divide or
 modulo operator is applied to a signal: counters walk strides.

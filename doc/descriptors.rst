@@ -104,28 +104,29 @@ FENCE: issues when every older command of the job has completed.
 DMA
 ---
 
-==== ======= ===================================================================
-Word Bits    Field
-==== ======= ===================================================================
-w2   1:0     CHAN: channel 0..3 (engine DMA0..DMA3)
-w2   3:2     DIR: 0 memory to scratchpad, 1 scratchpad to memory, 2 scratchpad
-             to scratchpad
-w2   4       GATHER (reserved in the first release)
-w2   5       SCATTER (reserved in the first release)
-w2   15:8    PAD_BYTE: value of halo bytes
-w2   23:16   MAX_LEN: maximum AXI burst length minus one (0..255)
-w4:w3        MEM address (40 bits); for DIR 2 the source scratchpad byte address
-w5           SPAD byte address (destination for DIR 0 and 2, source for DIR 1)
-w6   15:0    ROW_BYTES: contiguous bytes per row, 1..65535
-w6   31:16   ROWS: rows per plane, 1..65535
-w7   15:0    PLANES: 1..65535
-w8           MEM row stride, bytes
-w9           MEM plane stride, bytes
-w10          SPAD row stride, bytes
-w11          SPAD plane stride, bytes
-w12  15:0    PAD_TOP rows; 31:16 PAD_BOTTOM rows (DIR 0 only)
-w13  15:0    PAD_LEFT bytes; 31:16 PAD_RIGHT bytes (DIR 0 only)
-==== ======= ===================================================================
+===== ======= ===================================================================
+Word  Bits    Field
+===== ======= ===================================================================
+w2    1:0     CHAN: channel 0..3 (engine DMA0..DMA3)
+w2    3:2     DIR: 0 memory to scratchpad, 1 scratchpad to memory, 2 scratchpad
+              to scratchpad
+w2    4       GATHER (reserved in the first release)
+w2    5       SCATTER (reserved in the first release)
+w2    15:8    PAD_BYTE: value of halo bytes
+w2    23:16   MAX_LEN: maximum AXI burst length minus one (0..255); bursts are
+              also limited to the configuration's ``MAX_BURST_BEATS``
+w4:w3         MEM address (40 bits); for DIR 2 the source scratchpad byte address
+w5            SPAD byte address (destination for DIR 0 and 2, source for DIR 1)
+w6    15:0    ROW_BYTES: contiguous bytes per row, 1..65535
+w6    31:16   ROWS: rows per plane, 1..65535
+w7    15:0    PLANES: 1..65535
+w8            MEM row stride, bytes
+w9            MEM plane stride, bytes
+w10           SPAD row stride, bytes
+w11           SPAD plane stride, bytes
+w12   15:0    PAD_TOP rows; 31:16 PAD_BOTTOM rows (DIR 0 only)
+w13   15:0    PAD_LEFT bytes; 31:16 PAD_RIGHT bytes (DIR 0 only)
+===== ======= ===================================================================
 
 The transfer moves, for each plane ``z`` and row ``y``, ``ROW_BYTES`` bytes
 from ``src + z*src_plane_stride + y*src_row_stride`` to ``dst +
@@ -136,15 +137,21 @@ byte of the top-left pad, the data of row ``y`` lands at ``SPAD +
 z*spad_plane_stride + (PAD_TOP + y)*spad_row_stride + PAD_LEFT``, and every
 pad byte is written with PAD_BYTE without a memory read. Any byte alignment
 of every address and length is legal on both sides. Memory bursts never cross
-a 4 KiB boundary and never exceed ``MAX_LEN + 1`` beats. Scratchpad addresses
-wrap modulo the scratchpad size.
+a 4 KiB boundary and never exceed ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats.
+Scratchpad addresses wrap modulo the scratchpad size.
 
 Burst split rule (the same for reads and writes): each row of the memory side
 is split on its own (a burst never spans two rows). A row's first burst starts
 at the row's first byte address rounded down to a beat (``AXI_DATA_W/8``
-bytes); every burst ends at the first of: the end of the row, ``MAX_LEN + 1``
-beats, or a 4 KiB boundary; the next burst starts at the next beat. AxADDR is
-the burst's beat-aligned start address.
+bytes); every burst ends at the first of: the end of the row,
+``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats, or a 4 KiB boundary; the next
+burst starts at the next beat. AxADDR is the burst's beat-aligned start
+address. ``MAX_BURST_BEATS`` is a parameter of ``nh_npu_top``, the
+configuration's burst cap: 256 in macrocell (where the 4 KiB boundary, 128
+beats of 32 bytes, is the tighter limit) and 16 in smallcell (128 bytes).
+A ``MAX_LEN`` at or above ``MAX_BURST_BEATS - 1`` therefore limits bursts to
+``MAX_BURST_BEATS`` beats; it is not an error. The rule applies to DIR 2 too,
+where the source scratchpad side takes the place of the memory side.
 
 Status: OK, or SLVERR, DECERR or TIMEOUT of the first failing burst in
 descriptor order; a failed read burst writes none of its data, and the fault

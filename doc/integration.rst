@@ -72,8 +72,11 @@ AXI4 manager (``m_axi_*``)
 
 * Data width ``AXI_DATA_W`` (256 macrocell, 64 smallcell), 40-bit
   addresses, INCR bursts only, ``AxSIZE`` always the full data width,
-  bursts never cross a 4 KiB boundary and never exceed the maximum length
-  that each DMA descriptor programs (``MAX_LEN``, at most 256 beats).
+  bursts never cross a 4 KiB boundary; a DMA burst is at most
+  ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats (``MAX_LEN`` from the
+  descriptor; ``MAX_BURST_BEATS`` is 256 in the macrocell and 16 in the
+  smallcell), and a descriptor fetch burst of the command processor is at
+  most four descriptors (256 bytes).
 * IDs: a pool of ``RD_BURSTS`` read IDs and ``WR_BURSTS`` write IDs for
   the DMA plus one ID of the command processor. Read data may return in
   any order across IDs and interleaved; the interconnect must keep the

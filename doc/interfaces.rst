@@ -31,23 +31,25 @@ Conventions
 Parameters of ``nh_npu_top``
 ----------------------------
 
-============== ========= ========= =================================================
-Parameter      macrocell smallcell Meaning
-============== ========= ========= =================================================
-ARRAY_ROWS     32        4         MAC array rows (M, output pixels or tokens)
-ARRAY_COLS     16        4         MAC array columns (N, output channels)
-AXI_DATA_W     256       64        AXI4 data width, bits
-AXI_ID_W       5         3         AXI4 ID width; at least clog2(RD_BURSTS+1) and
-                                   clog2(WR_BURSTS+1)
-SPAD_KB        512       16        scratchpad size, KiB
-SPAD_BANKS     16        4         scratchpad banks, a power of two
-RD_BURSTS      16        4         read bursts in flight
-WR_BURSTS      8         2         write bursts in flight
-SEL_CMPS       8         2         selector comparators
-VEC_LANES      32        4         vector lanes, a multiple of ARRAY_COLS
-MAX_TOKENS     4096      256       tokens
-MAX_HEADS      16        4         heads
-============== ========= ========= =================================================
+=============== ========= ========= =================================================
+Parameter       macrocell smallcell Meaning
+=============== ========= ========= =================================================
+ARRAY_ROWS      32        4         MAC array rows (M, output pixels or tokens)
+ARRAY_COLS      16        4         MAC array columns (N, output channels)
+AXI_DATA_W      256       64        AXI4 data width, bits
+AXI_ID_W        5         3         AXI4 ID width; at least clog2(RD_BURSTS+1) and
+                                    clog2(WR_BURSTS+1)
+SPAD_KB         512       16        scratchpad size, KiB
+SPAD_BANKS      16        4         scratchpad banks, a power of two
+RD_BURSTS       16        4         read bursts in flight
+WR_BURSTS       8         2         write bursts in flight
+SEL_CMPS        8         2         selector comparators
+VEC_LANES       32        4         vector lanes, a multiple of ARRAY_COLS
+MAX_TOKENS      4096      256       tokens
+MAX_HEADS       16        4         heads
+MAX_BURST_BEATS 256       16        longest DMA burst in beats (1..256); a DMA burst
+                                    is at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats
+=============== ========= ========= =================================================
 
 Derived: ``SPAD_WORDS = SPAD_KB*128`` (64-bit words), ``SPAD_WADDR_W =
 clog2(SPAD_WORDS)``, ``SPAD_BADDR_W = SPAD_WADDR_W + 3`` (byte address),
@@ -135,6 +137,9 @@ quiesced             1      from e  level: abort_req seen, no work and no
 
 Rules:
 
+* ``cmd_valid`` stays high with its descriptor until ``cmd_ready``, except
+  that the command processor withdraws an offer in the cycle ``abort_req``
+  rises.
 * An engine completes its commands in the order it accepted them, one
   ``cpl_valid`` pulse each, and only when the results are visible: every
   scratchpad write accepted by the scratchpad and every AXI write answered
@@ -165,7 +170,8 @@ Signal       Width  Meaning
 ============ ====== ============================================================
 flt_valid    1      pulse: one event; the fault manager accepts every cycle
 flt_src      5      NH_FLT_* source
-flt_job      8      job id of the command, or of the job running
+flt_job      8      job id of the command, or of the job running; 0 from
+                    the scratchpad, which does not know the job of an access
 flt_info     40     address (memory or scratchpad byte address) or detail
 ============ ====== ============================================================
 

@@ -61,38 +61,61 @@ Parameters
 
 ``AXI_DATA_W`` (64 to 1024, a power of two), ``AXI_ID_W`` (at least
 ``clog2(RD_BURSTS+1)`` and ``clog2(WR_BURSTS+1)``), ``RD_BURSTS`` and
-``WR_BURSTS`` (1 to 64), ``SPAD_KB`` (a power of two). Derived:
-``BB = AXI_DATA_W/8`` bytes per beat, ``DMA_LANES = AXI_DATA_W/64``,
-``SPAD_WADDR_W = clog2(SPAD_KB*128)``, the largest burst
-``MAXB = min(256, 4096/BB)`` beats, the W buffer depth and the read
-staging buffer depth ``WB_DEPTH = RB_DEPTH = max(256, MAXB)`` beats, and
-``AQ_DEPTH = RD_BURSTS + 4`` allocation slots of the staging buffer.
-Illegal values stop elaboration.
+``WR_BURSTS`` (1 to 64), ``SPAD_KB`` (a power of two) and
+``MAX_BURST_BEATS`` (1 to 256: the configuration's burst cap, 256 in
+macrocell and 16 in smallcell). Derived: ``BB = AXI_DATA_W/8`` bytes per
+beat, ``DMA_LANES = AXI_DATA_W/64``, ``SPAD_WADDR_W = clog2(SPAD_KB*128)``,
+the largest burst ``MAXB = min(MAX_BURST_BEATS, 4096/BB)`` beats, the read
+staging buffer depth ``RB_DEPTH`` and the W buffer depth ``WB_DEPTH``, and
+``AQ_DEPTH = RD_BURSTS + 4`` allocation slots of the staging buffer:
 
-Buffer sizes per configuration (both are ``nh_ram_1r1w``; arrays above
-4,096 bits are RAM macros):
+* ``RB_DEPTH`` is ``RD_BURSTS x MAXB`` beats (one largest burst per read
+  ID), at most 256 and at least ``max(2, MAXB)``, rounded up to a power of
+  two;
+* ``WB_DEPTH`` is ``WR_BURSTS x MAXB`` beats (one largest burst per write
+  ID) with the same bounds.
+
+The cap of 256 beats covers a 100-cycle read latency at one beat per cycle
+plus one burst waiting for its drain (see "Throughput analysis (macrocell
+target)" and "Read throughput in smallcell"). Illegal values stop
+elaboration.
+
+Buffer sizes and RAMs per configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both buffers are ``nh_ram_1r1w``, which builds arrays of at most 4,096 bits
+from flops and maps larger ones to RAM macros:
 
 ========================= ======================= =======================
 Buffer                    macrocell               smallcell
 ========================= ======================= =======================
-W buffer                  256 x 288 bits          256 x 72 bits
-                          (two 128-beat bursts)   (one 256-beat burst)
-Read staging buffer       256 x 256 bits          256 x 64 bits
-                          (two 128-beat bursts)   (one 256-beat burst)
+Largest burst (``MAXB``)  128 beats (4 KiB)       16 beats (128 bytes)
+Read staging buffer       256 x 256 bits, RAM     64 x 64 bits (4,096
+                          (two 128-beat bursts)   bits), flops (four
+                                                  16-beat bursts)
+W buffer                  256 x 288 bits, RAM     32 x 72 bits (2,304
+                          (two 128-beat bursts)   bits), flops (two
+                                                  16-beat bursts)
 Staging allocation slots  20 (flops)              8 (flops)
+RAMs of the DMA           2                       none
 ========================= ======================= =======================
+
+Every other array of the DMA (burst contexts, queues, FIFOs, timers) is
+flops. The DMA therefore adds no RAM to the smallcell, for which the
+customer's requirements ("Configurations") allow only eight RAMs: four
+scratchpad banks, the importance table, two selector FIFOs and the function
+table.
+The macrocell has the two DMA RAMs above.
 
 Both buffers must hold one burst of the largest size: the W buffer because
 a burst's AW is issued only when all its data is buffered, the staging
 buffer because a read burst's data is written only when its last beat has
-arrived without an error. With the burst split rule of :doc:`../descriptors`
-(``MAX_LEN`` up to 255, bursts up to 4 KiB) a smallcell burst can be 256
-beats of 8 bytes, so the smallcell buffers are 2 KiB each and above the
-4,096-bit flop limit of the RAM wrappers: the smallcell has these two DMA
-RAMs besides the eight RAMs that the requirements list. Flop buffers in the
-smallcell (for example 64 x 64 bits of staging and 32 x 72 bits of W
-buffer) need a configuration limit on the burst length (16 beats in the
-smallcell), which the specification does not have in this release.
+arrived without an error. The burst cap bounds that size: with the burst
+split rule of :doc:`../descriptors` alone (``MAX_LEN`` up to 255, bursts up
+to 4 KiB) a smallcell burst could be 256 beats of 8 bytes and both buffers
+would be 2 KiB RAMs. With ``MAX_BURST_BEATS`` 16 the staging buffer holds
+one full-length burst for each of the four read IDs and the W buffer one
+for each of the two write IDs.
 
 Channels
 --------
@@ -142,8 +165,12 @@ Burst split
 The memory side of each data row (for DIR 2 the source scratchpad side) is
 split on its own, as :doc:`../descriptors` states: the row's first burst
 starts at the row's first byte rounded down to a beat; every burst ends at
-the first of the row's end, ``MAX_LEN + 1`` beats and the next 4 KiB
-boundary; the next burst starts at the next beat. Every burst carries:
+the first of the row's end, ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats
+and the next 4 KiB boundary; the next burst starts at the next beat. The
+limit ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` is computed once when the
+descriptor becomes active (one compare before the walk's register), so the
+burst walk compares only the row's remaining beats, the limit and the beats
+left in the 4 KiB page. Every burst carries:
 
 * ``AxADDR``: the beat-aligned start (AxLEN = beats - 1);
 * the first valid byte of its first beat (the row's start offset in the
@@ -346,12 +373,13 @@ W buffer
 ~~~~~~~~
 
 ``WB_DEPTH`` beats of ``AXI_DATA_W + BB`` bits in ``nh_ram_1r1w`` (256 x 288
-bits in macrocell, 256 x 72 bits in smallcell), written in burst order and
-read in the same order. In macrocell it holds two bursts of the largest
-size, so one burst can be sent while the next is read from the
-scratchpad; in smallcell it holds one 256-beat burst or two of up to 128
-beats. A burst's AW is requested only when its last beat is in the
-buffer, so W never waits inside a burst.
+bits, a RAM, in macrocell; 32 x 72 bits, flops, in smallcell), written in
+burst order and read in the same order. In both configurations it holds
+two bursts of the largest size (128 beats in macrocell, 16 in smallcell),
+so one burst can be sent while the next is read from the scratchpad. A
+burst's AW is requested only when its last beat is in the buffer, so W
+never waits inside a burst. Space is returned beat by beat as the W sender
+reads the buffer.
 
 AW, W and B
 ~~~~~~~~~~~
@@ -483,6 +511,43 @@ memory start 5 bytes past a beat, row stride 384, plane stride 16 x 384 +
 1024, ``MAX_LEN`` 255, 100-cycle latency, bursts answered in order, no
 stalls): see "What was run".
 
+Read throughput in smallcell
+----------------------------
+
+The smallcell has no throughput target; its bursts are capped at 16 beats
+of 8 bytes, it has four read IDs and 64 entries of staging. At memory
+latency ``L`` and no back-pressure:
+
+* IDs: a read ID is held from its grant to its last beat, about ``L + 19``
+  cycles for a 16-beat burst, so the four IDs carry at most 64 beats per
+  ``L + 19`` cycles.
+* Staging: a burst holds its 16 entries from its grant until its drain has
+  read its last beat, about ``L + 38`` cycles (latency, 16 beats, 16 drain
+  cycles, pipeline). At steady state one burst is being drained while
+  three are on the bus, so the 64 entries allow about ``64 / (L + 38)`` of
+  the R cycles; this is the tighter bound. Four bursts are in flight
+  whenever no burst is waiting for its drain.
+* Short bursts: a row that does not start on a beat ends with a short
+  burst (a 256-byte row 5 bytes past a beat is 16 + 16 + 1 beats), which
+  holds an ID and a staging slot for a whole latency.
+
+Reads of 32 rows of 256 bytes by one channel, bursts answered in order, no
+stalls, in the unit testbench (a measurement run, not part of the suite):
+
+=========== ================= ================= ==========================
+Latency     aligned rows      rows 5 bytes past 256-beat bursts (RAM
+                              a beat            buffers), aligned / +5
+=========== ================= ================= ==========================
+20 cycles   97.9%             85.4%             97.9% / 98.0%
+40 cycles   81.2%             63.0%             96.1% / 96.2%
+100 cycles  46.1%             35.2%             86.6% / 88.5%
+=========== ================= ================= ==========================
+
+Four read bursts were in flight at once in every run, and ``RREADY`` was
+never low. Full rate at a 100-cycle latency would need about 140 staging
+entries (a RAM in smallcell) and more read IDs; flop buffers bound the
+smallcell to about 64 beats per latency.
+
 Other throughput: DIR 1 is limited by the builder to one beat per cycle
 (aligned scratchpad source) or one beat per two cycles (misaligned full
 beats); DIR 2 likewise, and it yields to AXI read data in the R path. A
@@ -498,32 +563,43 @@ AW, no scratchpad write and zero ``WSTRB`` on newly presented W beats once
 ``abort_req`` has been seen; ``quiesced`` only during abort and equal on all
 engines; no completion after abort is seen; AR and AW payload stable while
 waiting, within 4 KiB, beat aligned and with IDs inside their pools;
+DMA bursts on AR and AW (IDs below the command processor's) and in the
+builder register (DIR 2 included) of at most ``MAX_BURST_BEATS`` beats;
 one-hot grants of the AR, builder and fault-event arbiters; a read ID
 allocated only when free; staging room and an allocation slot for every
 granted read burst, and ``RREADY`` high after reset; no push into a full
 data or tail FIFO; a pending
 lane request stable until granted and never a write with an empty mask;
-legal completion statuses and fault sources.
+legal completion statuses and fault sources. Cover points: a group of all
+lanes, an abort that reaches quiesce, an AR stall, and read and write
+bursts of exactly ``MAX_BURST_BEATS`` beats.
 
 What was run
 ------------
 
 Lint (Verilator ``-Wall``, slang, Verible format check) and Yosys
 elaboration of both configurations: clean, no latch, no multiple driver,
-no combinational loop. The unit testbench of the DMA (nh_dma with the
-scratchpad, both checkers bound, memory with random stalls, reordering and
-errors) in both configurations: every test passes except the reset test
-(``test_dma_reset_traffic``), whose performance-pulse check counts an R
-beat and an AR stall of the last cycle before the reset on the bus but
-skips the pulse register that reports them in the first reset cycle; with
-that cycle sampled the test passes in both configurations. The read-error
-test with the error on a later beat (``test_dma_rd_late_error``) passes:
-no byte of the failed burst reaches the scratchpad. The throughput target
-test (64 KiB, macrocell): 2,304 R beats in 2,406 cycles, 95.8%; the
-top-level target test: 2,448 R beats in 2,550 cycles, 96.0%. Top-level
-tests in the smallcell: ``test_dma_random``, ``test_axi_errors`` and
-``test_axi_timeout`` pass; ``test_abort_sw`` fails only on the write bursts
-of the ring-1 job that runs after the abort (its data and its completion
-record), which the test's check counts as writes of the aborted job; no
-burst of the aborted job carries a nonzero WSTRB after the abort.
+no combinational loop. ``nh_dma`` alone passes Verilator ``-Wall`` with
+``MAX_BURST_BEATS`` 16, 256, 1 and 7 (the last with three read and write
+IDs). Yosys elaboration of ``nh_dma`` with the smallcell parameters builds
+both ``nh_ram_1r1w`` arrays from flops with ``MAX_BURST_BEATS`` 16 and as
+RAM macros with 256; the macrocell builds both as RAM macros.
+
+With ``MAX_BURST_BEATS`` 16 in smallcell and 256 in macrocell, and the
+model's burst split at ``min(MAX_LEN + 1, MAX_BURST_BEATS)``:
+
+* the unit testbench of the DMA (nh_dma with the scratchpad, both checkers
+  bound, memory with random stalls, reordering and errors): all 14 tests
+  pass in smallcell and all 15 in macrocell; the throughput target test
+  (64 KiB, macrocell) reads 2,304 R beats in 2,406 cycles, 95.8%;
+* top-level tests in smallcell: ``test_dma_random``, ``test_axi_errors``
+  and ``test_axi_timeout`` pass; ``test_abort_sw`` fails as it does without
+  the cap (the same seven write beats after the abort, listed as a known
+  failure); in macrocell ``test_dma_random`` passes and the target test
+  ``test_dma_target`` reads 2,448 R beats in 2,550 cycles, 96.0%.
+
+With the cap in the RTL and the model's split still at ``MAX_LEN + 1``
+beats, only the unit test ``test_dma_burst_split`` fails in smallcell: it
+expects 32-beat bursts where the DMA issues two of 16. With the cap
+removed from the walk, the same test stops on ``a_ar_burst_cap``.
 Synthesis and timing of the unit were not run.

@@ -255,8 +255,7 @@ bank's 4-entry queue; one queue head per cycle, round robin over the banks,
 becomes a fault event (``flt_valid`` pulse, ``flt_src`` = NH_FLT_SPAD_SBE or
 NH_FLT_SPAD_DBE, ``flt_job`` = 0, ``flt_info = {client[2:0], 0, word
 address}`` with the client in bits 39:37 and the word address in bits
-WADDR_W-1:0; the top level replaces ``flt_job`` with the id of the running
-job) and, in the same cycle, one ``ecc_sbe`` or ``ecc_dbe`` pulse.
+WADDR_W-1:0) and, in the same cycle, one ``ecc_sbe`` or ``ecc_dbe`` pulse.
 An event leaves its S4 at ``t+4`` and reaches the port at ``t+6`` at the
 earliest.
 

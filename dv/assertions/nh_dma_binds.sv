@@ -5,7 +5,8 @@ bind nh_dma nh_dma_chk #(
     .AXI_ID_W  (AXI_ID_W),
     .RD_BURSTS (RD_BURSTS),
     .WR_BURSTS (WR_BURSTS),
-    .SPAD_KB   (SPAD_KB)
+    .SPAD_KB   (SPAD_KB),
+    .MAX_BURST_BEATS(MAX_BURST_BEATS)
 ) u_nh_dma_chk (
     .clk          (clk),
     .rst          (rst),
@@ -44,6 +45,8 @@ bind nh_dma nh_dma_chk #(
     .rd_id_busy   (rd_id_busy),
     .rd_free_id   (rd_free_id),
     .iss_len      (iss_len),
+    .bl_valid     (bl_valid),
+    .bl_len       (bl_len),
     .rb_free      (16'(rb_free)),
     .aq_room      (aq_room),
     .main_valid   (main_valid),

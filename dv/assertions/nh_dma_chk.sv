@@ -2,7 +2,8 @@
 // issue ports and abort behaviour (no command accepted, no new AR or AW, no
 // scratchpad write and zero WSTRB on new W beats once abort_req has been
 // seen; quiesced and completions only where allowed), AXI address-channel
-// rules the DMA owns (4 KiB, fixed attributes, payload stable), ID pool
+// rules the DMA owns (4 KiB, the configuration's burst cap MAX_BURST_BEATS
+// on every DMA burst, fixed attributes, payload stable), ID pool
 // allocation, read staging room reserved at every read grant (so RREADY
 // never falls), one-hot grants of the arbiters, credit rules of the read
 // data FIFOs, scratchpad lane requests held stable while pending, and legal
@@ -15,7 +16,8 @@ module nh_dma_chk #(
     parameter integer AXI_ID_W   = 5,
     parameter integer RD_BURSTS  = 16,
     parameter integer WR_BURSTS  = 8,
-    parameter integer SPAD_KB    = 512
+    parameter integer SPAD_KB    = 512,
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     input logic                                        clk,
     input logic                                        rst,
@@ -59,6 +61,8 @@ module nh_dma_chk #(
     input logic [                         RD_BURSTS:0] rd_id_busy,
     input logic [                $clog2(RD_BURSTS+1)-1:0] rd_free_id,
     input logic [                                 7:0] iss_len,
+    input logic                                        bl_valid,
+    input logic [                                 7:0] bl_len,
     input logic [                                15:0] rb_free,
     input logic                                        aq_room,
     input logic                                        main_valid,
@@ -171,6 +175,17 @@ module nh_dma_chk #(
   assert property (m_axi_arvalid |-> (m_axi_araddr[BB_W-1:0] == '0));
   a_aw_aligned :
   assert property (m_axi_awvalid |-> (m_axi_awaddr[BB_W-1:0] == '0));
+  // Burst cap of the configuration: DMA bursts (IDs below the command
+  // processor's) never exceed MAX_BURST_BEATS beats, whatever MAX_LEN says;
+  // the builder register covers DIR 2 bursts, which never reach AXI.
+  a_ar_burst_cap :
+  assert property ((m_axi_arvalid && (int'(m_axi_arid) < RD_BURSTS)) |->
+                   ((int'(m_axi_arlen) + 1) <= MAX_BURST_BEATS));
+  a_aw_burst_cap :
+  assert property ((m_axi_awvalid && (int'(m_axi_awid) < WR_BURSTS)) |->
+                   ((int'(m_axi_awlen) + 1) <= MAX_BURST_BEATS));
+  a_bl_burst_cap :
+  assert property (bl_valid |-> ((int'(bl_len) + 1) <= MAX_BURST_BEATS));
   a_ar_id_range :
   assert property (m_axi_arvalid |-> (int'(m_axi_arid) <= RD_BURSTS));
   a_aw_id_range :
@@ -238,8 +253,10 @@ module nh_dma_chk #(
   genvar c;
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_chan
+      // The command processor withdraws an offer when abort_req rises.
       a_cmd_hold :
-      assert property ((cmd_valid[c] && !cmd_ready[c] && !abort_req) |=> cmd_valid[c]);
+      assert property ((cmd_valid[c] && !cmd_ready[c] && !abort_req) |=>
+                       (cmd_valid[c] || abort_req));
       a_cpl_status_legal :
       assert property (cpl_valid[c] |->
                        ((cpl_status[c*8+:8] == `NH_ST_OK) ||
@@ -257,11 +274,19 @@ module nh_dma_chk #(
                     (flt_src == `NH_FLT_DMA_WR) || (flt_src == `NH_FLT_DMA_TIMEOUT) ||
                     (flt_src == `NH_FLT_POISON)));
 
-  // Cover points: a full-lane group, an abort that reaches quiesce, a timeout.
+  // Cover points: a full-lane group, an abort that reaches quiesce, an AR stall,
+  // bursts of the capped length.
   c_full_group :
   cover property (dma_req_valid == {NW{1'b1}});
   c_quiesce :
   cover property (abort_req && (quiesced == 4'hF));
   c_ar_stall :
   cover property (m_axi_arvalid && !m_axi_arready);
+  // Read and write bursts of the full capped length.
+  c_ar_cap_burst :
+  cover property (m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < RD_BURSTS) &&
+                  ((int'(m_axi_arlen) + 1) == MAX_BURST_BEATS));
+  c_aw_cap_burst :
+  cover property (m_axi_awvalid && m_axi_awready && (int'(m_axi_awid) < WR_BURSTS) &&
+                  ((int'(m_axi_awlen) + 1) == MAX_BURST_BEATS));
 endmodule

@@ -1,27 +1,30 @@
 // nh_dma: DMA engine of Nuthatch-NPU. Four channels (engines DMA0..DMA3)
 // move 3-D strided tiles between memory and the scratchpad (DIR 0 and 1)
 // and within the scratchpad (DIR 2), with halo padding on DIR 0, over one
-// AXI4 manager shared with the command processor's memory port.
+// AXI4 manager shared with the command processor's memory port. Bursts are
+// at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats and never cross 4 KiB.
 // Structure: nh_dma_chan (queue, checks, 3-D walk, burst split, retirement)
-// x4; nh_dma_axi_arb on AR (channels and command processor, round robin,
-// read ID pool) and on the builder input; nh_dma_rd (R routing by ID,
-// realignment, scratchpad writes); nh_dma_wbld (scratchpad reads for DIR 1
-// and 2); nh_dma_wr (W buffer, AW, W, B); nh_dma_fill (halo pads);
-// nh_dma_lanes (scratchpad lane issue); nh_dma_tmr (response timers).
+// x4; nh_dma_issue (AR arbitration with the read ID pool, builder input);
+// nh_dma_rd (R routing by ID, read staging, realignment); nh_dma_wbld
+// (scratchpad reads for DIR 1 and 2); nh_dma_wr (W buffer, AW, W, B);
+// nh_dma_fill (halo pads); nh_dma_lanes (scratchpad lane issue); nh_dma_tmr
+// (response timers).
 // Latency: descriptor handshake to the first ARVALID 7 cycles; AR issue up
-// to one per cycle; R handshake to scratchpad request 4 cycles.
+// to one per cycle; a read burst's last R handshake to the scratchpad
+// request of its first beat 6 cycles.
 // Handshakes: engine, scratchpad and command processor ports as the unit
-// interface specification; every output from a flop, RREADY and BREADY
-// high except while the read data FIFOs are short of room. abort_req stops
-// all new work; quiesced rises when no burst and no scratchpad read is
-// outstanding.
+// interface specification; every output from a flop; RREADY and BREADY
+// high after reset (staging room is reserved at the AR grant). abort_req
+// stops all new work; quiesced rises when no burst and no scratchpad read
+// is outstanding.
 `include "nh_defs.vh"
 module nh_dma #(
-    parameter integer AXI_DATA_W = 256,
-    parameter integer AXI_ID_W   = 5,
-    parameter integer RD_BURSTS  = 16,
-    parameter integer WR_BURSTS  = 8,
-    parameter integer SPAD_KB    = 512
+    parameter integer AXI_DATA_W      = 256,
+    parameter integer AXI_ID_W        = 5,
+    parameter integer RD_BURSTS       = 16,
+    parameter integer WR_BURSTS       = 8,
+    parameter integer SPAD_KB         = 512,
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     // Clock and reset
     input  wire                                        clk,
@@ -127,11 +130,20 @@ module nh_dma #(
   localparam integer NERR = 5;
   localparam integer MAIN_DEPTH = 8;
   localparam integer TAIL_DEPTH = 8;
-  localparam integer MAXB = (4096 / BB < 256) ? 4096 / BB : 256;
-  // W buffer and read staging buffer: at least one burst of the largest
-  // size, and at least 256 beats (two largest bursts in macrocell).
-  localparam integer WB_DEPTH = (MAXB < 256) ? 256 : MAXB;
-  localparam integer RB_DEPTH = (MAXB < 256) ? 256 : MAXB;
+  // Largest burst: the 4 KiB page or the configuration's burst cap.
+  localparam integer MAXB = (4096 / BB < MAX_BURST_BEATS) ? 4096 / BB : MAX_BURST_BEATS;
+  // Buffer sizing: one largest burst per ID of the pool, at most 256 beats
+  // (more than a 100-cycle read latency plus one burst waiting for its
+  // drain), never less than one largest burst; rounded up to a power of
+  // two. The staging buffer must hold whole bursts (a read burst is written
+  // only after its last beat) and the W buffer too (AW waits for the whole
+  // burst's data). Macrocell: 256 beats each (RAM); smallcell with 16-beat
+  // bursts: 64 x 64 bits of staging and 32 x 72 bits of W buffer (flops).
+  localparam integer BUF_MIN = (MAXB < 2) ? 2 : MAXB;
+  localparam integer RB_WANT = (RD_BURSTS * MAXB < 256) ? RD_BURSTS * MAXB : 256;
+  localparam integer WB_WANT = (WR_BURSTS * MAXB < 256) ? WR_BURSTS * MAXB : 256;
+  localparam integer RB_DEPTH = 1 << $clog2((RB_WANT < BUF_MIN) ? BUF_MIN : RB_WANT);
+  localparam integer WB_DEPTH = 1 << $clog2((WB_WANT < BUF_MIN) ? BUF_MIN : WB_WANT);
   localparam integer RB_CNT_W = $clog2(RB_DEPTH + 1);
   // Allocation slots of the staging buffer: one per read ID in flight and
   // four for bursts that have ended and wait for the drain.
@@ -154,6 +166,9 @@ module nh_dma #(
     end
     if (SPAD_KB < 1 || (SPAD_KB & (SPAD_KB - 1)) != 0 || SBA_W > 32) begin : g_check_spad
       $fatal(1, "nh_dma: SPAD_KB must be a power of two with byte addresses of 32 bits at most");
+    end
+    if (MAX_BURST_BEATS < 1 || MAX_BURST_BEATS > 256) begin : g_check_burst_cap
+      $fatal(1, "nh_dma: MAX_BURST_BEATS must be 1..256");
     end
   endgenerate
 
@@ -234,11 +249,12 @@ module nh_dma #(
       assign err_a = {ps_err_addr, wr_tmo_addr, wr_err_addr, rd_tmo_addr, rd_err_addr};
 
       nh_dma_chan #(
-          .AXI_DATA_W  (AXI_DATA_W),
-          .SPAD_WADDR_W(SPAD_WADDR_W),
-          .SEQ_W       (SEQ_W),
-          .CNT_W       (CNT_W),
-          .NERR        (NERR)
+          .AXI_DATA_W     (AXI_DATA_W),
+          .SPAD_WADDR_W   (SPAD_WADDR_W),
+          .SEQ_W          (SEQ_W),
+          .CNT_W          (CNT_W),
+          .NERR           (NERR),
+          .MAX_BURST_BEATS(MAX_BURST_BEATS)
       ) u_chan (
           .clk         (clk),
           .rst         (rst),

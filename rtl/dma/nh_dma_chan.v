@@ -2,10 +2,10 @@
 // checks, and the 3-D walk of the active descriptor: destination rows of
 // each plane (top pad rows, data rows with their left and right pads,
 // bottom pad rows), and each data row split into AXI-sized bursts that never
-// cross 4 KiB and never exceed MAX_LEN + 1 beats. Bursts and fill
-// operations leave through registered outputs, one per cycle; the channel
-// counts what is outstanding, keeps the first error in burst order, and
-// retires its descriptors in order.
+// cross 4 KiB and never exceed min(MAX_LEN + 1, MAX_BURST_BEATS) beats.
+// Bursts and fill operations leave through registered outputs, one per
+// cycle; the channel counts what is outstanding, keeps the first error in
+// burst order, and retires its descriptors in order.
 // Latency: five cycles from the queue head to the first burst; then one
 // burst per cycle, across row and plane boundaries, while m_bst_ready is
 // high (rows with halo pads take one extra cycle per pad operation). The
@@ -16,11 +16,12 @@
 // fault event waits in flt_valid until flt_ready.
 `include "nh_defs.vh"
 module nh_dma_chan #(
-    parameter integer AXI_DATA_W   = 256,
-    parameter integer SPAD_WADDR_W = 16,
-    parameter integer SEQ_W        = 12,
-    parameter integer CNT_W        = 10,
-    parameter integer NERR         = 5
+    parameter integer AXI_DATA_W      = 256,
+    parameter integer SPAD_WADDR_W    = 16,
+    parameter integer SEQ_W           = 12,
+    parameter integer CNT_W           = 10,
+    parameter integer NERR            = 5,
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     // Clock, reset and abort
     input  wire                                   clk,
@@ -83,7 +84,8 @@ module nh_dma_chan #(
   localparam [1:0] S_CPL = 2'd3;
   generate
     if (AXI_DATA_W < 64 || AXI_DATA_W > 1024 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 ||
-        SEQ_W < 4 || CNT_W < 4 || NERR != 5) begin : g_check_params
+        SEQ_W < 4 || CNT_W < 4 || NERR != 5 || MAX_BURST_BEATS < 1 || MAX_BURST_BEATS > 256)
+        begin : g_check_params
       $fatal(1, "nh_dma_chan: illegal parameters");
     end
   endgenerate
@@ -242,9 +244,10 @@ module nh_dma_chan #(
   end
 
   nh_dma_walk #(
-      .AXI_DATA_W  (AXI_DATA_W),
-      .SPAD_WADDR_W(SPAD_WADDR_W),
-      .SEQ_W       (SEQ_W)
+      .AXI_DATA_W     (AXI_DATA_W),
+      .SPAD_WADDR_W   (SPAD_WADDR_W),
+      .SEQ_W          (SEQ_W),
+      .MAX_BURST_BEATS(MAX_BURST_BEATS)
   ) u_walk (
       .clk         (clk),
       .rst         (rst),

@@ -2,21 +2,23 @@
 // plane it visits the destination rows (top pad rows, data rows with their
 // left and right pads, bottom pad rows), issues one fill operation per pad
 // and splits each data row into AXI bursts that never cross 4 KiB and never
-// exceed MAX_LEN + 1 beats, numbering the bursts in walk order. The next
-// row's and the next plane's start addresses are kept in registers, so data
-// rows without pads follow each other at one burst per cycle.
+// exceed min(MAX_LEN + 1, MAX_BURST_BEATS) beats, numbering the bursts in
+// walk order. The next row's and the next plane's start addresses are kept
+// in registers, so data rows without pads follow each other at one burst
+// per cycle.
 // Latency: start to the first burst in the output register 5 cycles (two
-// setup cycles, first row, burst state, burst register); then one burst per cycle while
-// m_bst_ready is high; a pad operation takes one extra cycle.
+// setup cycles, first row, burst state, burst register); then one burst per
+// cycle while m_bst_ready is high; a pad operation takes one extra cycle.
 // Handshakes: start is a pulse with the queue head's fields; m_bst and
 // m_fill are valid/ready with flop outputs; stop (first error of the
 // descriptor) or abort_req ends the walk and clears both outputs; busy is
 // high from start until the walk has ended.
 `include "nh_defs.vh"
 module nh_dma_walk #(
-    parameter integer AXI_DATA_W   = 256,
-    parameter integer SPAD_WADDR_W = 16,
-    parameter integer SEQ_W        = 12
+    parameter integer AXI_DATA_W      = 256,
+    parameter integer SPAD_WADDR_W    = 16,
+    parameter integer SEQ_W           = 12,
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     // Clock, reset, abort and stop
     input  wire                               clk,
@@ -67,6 +69,7 @@ module nh_dma_walk #(
   localparam [BB_W-1:0] BB_LAST = BB_LAST_I[BB_W-1:0];
   localparam [REM_W-1:0] BB_LAST_R = BB_LAST_I[REM_W-1:0];
   localparam [PB_W:0] PAGE_BEATS = 1 << PB_W;
+  localparam [8:0] CAP_BEATS = MAX_BURST_BEATS[8:0];
   // Walk states
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_INIT0 = 3'd1;
@@ -83,7 +86,7 @@ module nh_dma_walk #(
   localparam [1:0] PH_END = 2'd3;
   generate
     if (AXI_DATA_W < 64 || AXI_DATA_W > 1024 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 ||
-        SEQ_W < 4) begin : g_check_params
+        SEQ_W < 4 || MAX_BURST_BEATS < 1 || MAX_BURST_BEATS > 256) begin : g_check_params
       $fatal(1, "nh_dma_walk: illegal parameters");
     end
   endgenerate
@@ -93,7 +96,8 @@ module nh_dma_walk #(
   // ---------------------------------------------------------------------------
   reg  [       2:0] state_reg;
   reg  [       2:0] state_next;
-  reg  [       7:0] a_maxlen_reg;
+  reg  [       8:0] a_maxb_reg;
+  wire [       8:0] h_maxb;
   reg  [    AW-1:0] a_mem_reg;
   reg  [ SBA_W-1:0] a_spad_reg;
   reg  [      15:0] a_rb_reg;
@@ -114,6 +118,10 @@ module nh_dma_walk #(
   reg  [  FB_W-1:0] a_lr_reg;
   reg  [  FB_W-1:0] a_full_reg;
 
+  // Burst length limit of the descriptor: MAX_LEN + 1 beats, capped by the
+  // configuration's MAX_BURST_BEATS (one compare before the register).
+  assign h_maxb = ({1'b0, h_maxlen} < CAP_BEATS) ? ({1'b0, h_maxlen} + 9'd1) : CAP_BEATS;
+
   assign pl_32 = {16'd0, a_pl_reg};
   assign rb_32 = {16'd0, a_rb_reg};
   assign pl_s  = pl_32[SBA_W-1:0];
@@ -121,7 +129,7 @@ module nh_dma_walk #(
 
   always @(posedge clk) begin
     if (start) begin
-      a_maxlen_reg <= h_maxlen;
+      a_maxb_reg   <= h_maxb;
       a_mem_reg    <= h_mem;
       a_spad_reg   <= h_spad;
       a_rb_reg     <= h_rb;
@@ -223,8 +231,9 @@ module nh_dma_walk #(
   assign fill_room = ~m_fill_valid | m_fill_ready;
   assign stop      = stop_req | abort_req;
 
-  // Burst length: the first of row end, MAX_LEN + 1 beats and the 4 KiB page.
-  assign maxb           = {1'b0, a_maxlen_reg} + 9'd1;
+  // Burst length: the first of row end, the descriptor's limit and the 4 KiB
+  // page.
+  assign maxb           = a_maxb_reg;
   assign b4k            = PAGE_BEATS - {1'b0, bw_beat_reg};
   assign b4k_16         = {{(15 - PB_W) {1'b0}}, b4k};
   assign maxb_16        = {7'd0, maxb};

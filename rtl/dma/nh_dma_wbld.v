@@ -97,8 +97,8 @@ module nh_dma_wbld #(
   localparam [TC_W-1:0] TAG_ROOM = TAG_ROOM_I[TC_W-1:0];
   localparam [SC_W-1:0] S2S_DEPTH_C = S2S_DEPTH[SC_W-1:0];
   generate
-    if (AXI_DATA_W < 64 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || WB_CNT_W < 9 ||
-        TAG_DEPTH < 2 || S2S_DEPTH < 2) begin : g_check_params
+    if (AXI_DATA_W < 64 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || WB_CNT_W < 2 ||
+        WB_CNT_W > 15 || TAG_DEPTH < 2 || S2S_DEPTH < 2) begin : g_check_params
       $fatal(1, "nh_dma_wbld: illegal parameters");
     end
   endgenerate
@@ -130,10 +130,12 @@ module nh_dma_wbld #(
   wire              s2s_fifo_ready;
   wire              intake;
   wire [       8:0] bst_beats;
+  wire [      15:0] free_16;
   wire              room_wr;
 
   assign bst_beats = {1'b0, s_bst_len} + 9'd1;
-  assign room_wr   = ({{(WB_CNT_W - 9) {1'b0}}, bst_beats} <= wb_free) && rq_room;
+  assign free_16   = {{(16 - WB_CNT_W) {1'b0}}, wb_free};
+  assign room_wr   = ({7'd0, bst_beats} <= free_16) && rq_room;
   assign intake    = !cb_valid_reg && s_bst_valid && !abort_req && (s_bst_s2s || room_wr);
   assign s_bst_ready = intake;
 

@@ -1,8 +1,9 @@
-// nh_dma_wr: AXI write side of the DMA. Holds the W buffer (RAM) that the
-// builder fills with whole bursts, the queue of filled bursts, the write ID
-// pool, the AW arbiter (filled DMA bursts and the command processor port,
-// round robin), the W sender (beats in AW order, from the W buffer or the
-// command processor's two-beat hold register) and the B handler.
+// nh_dma_wr: AXI write side of the DMA. Holds the W buffer (nh_ram_1r1w, at
+// least one largest burst) that the builder fills with whole bursts, the
+// queue of filled bursts, the write ID pool, the AW arbiter (filled DMA
+// bursts and the command processor port, round robin), the W sender (beats
+// in AW order, from the W buffer or the command processor's two-beat hold
+// register) and the B handler.
 // Latency: a filled burst reaches AW in 2 cycles; its first W beat follows
 // the AW handshake by 3 cycles, then one beat per cycle while WREADY is
 // high; B is registered and reported one cycle later.
@@ -10,8 +11,8 @@
 // because the whole burst is buffered before its AW; BREADY is always high.
 // During abort no AW is started; the W beats owed for accepted AWs are sent,
 // with WSTRB zero from the first abort cycle on; then the buffer and queue
-// are emptied. A timed-out ID
-// stays allocated until its B arrives; a late B of it is dropped.
+// are emptied. A timed-out ID stays allocated until its B arrives; a late B
+// of it is dropped.
 `include "nh_defs.vh"
 module nh_dma_wr #(
     parameter integer AXI_DATA_W = 256,
@@ -103,7 +104,7 @@ module nh_dma_wr #(
   localparam integer WO_DEPTH = WR_BURSTS + 1;
   localparam integer RAM_W = AXI_DATA_W + BB;
   generate
-    if ((WB_DEPTH & (WB_DEPTH - 1)) != 0 || WB_DEPTH < 256 || WR_BURSTS < 1 ||
+    if ((WB_DEPTH & (WB_DEPTH - 1)) != 0 || WB_DEPTH < 2 || WR_BURSTS < 1 ||
         AXI_ID_W < ID_W || RQ_DEPTH < 2) begin : g_check_params
       $fatal(1, "nh_dma_wr: illegal parameters");
     end

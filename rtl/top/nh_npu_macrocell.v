@@ -90,7 +90,8 @@ module nh_npu_macrocell (
       .SEL_CMPS  (8),
       .VEC_LANES (32),
       .MAX_TOKENS(4096),
-      .MAX_HEADS (16)
+      .MAX_HEADS (16),
+      .MAX_BURST_BEATS(256)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

@@ -90,7 +90,8 @@ module nh_npu_smallcell (
       .SEL_CMPS  (2),
       .VEC_LANES (4),
       .MAX_TOKENS(256),
-      .MAX_HEADS (4)
+      .MAX_HEADS (4),
+      .MAX_BURST_BEATS(16)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

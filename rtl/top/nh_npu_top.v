@@ -23,7 +23,9 @@ module nh_npu_top #(
     parameter integer SEL_CMPS   = 8,
     parameter integer VEC_LANES  = 32,
     parameter integer MAX_TOKENS = 4096,
-    parameter integer MAX_HEADS  = 16
+    parameter integer MAX_HEADS  = 16,
+    // Longest DMA burst in beats (1..256)
+    parameter integer MAX_BURST_BEATS = 256
 ) (
 
     // Clocks and resets
@@ -198,9 +200,6 @@ module nh_npu_top #(
   wire [              FLT_PORTS*8-1:0] flt_job;
   wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info;
   wire                                 flt_abort;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                          7:0] spad_flt_job;  // always 0, replaced below
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                 flt_fatal;
   // Engine issue ports, engine e at index e (NH_ENG_*). The SELECT and ATTN
   // ports have no engine in this release, so their command outputs are unused.
@@ -526,7 +525,8 @@ module nh_npu_top #(
       .AXI_ID_W  (AXI_ID_W),
       .RD_BURSTS (RD_BURSTS),
       .WR_BURSTS (WR_BURSTS),
-      .SPAD_KB   (SPAD_KB)
+      .SPAD_KB   (SPAD_KB),
+      .MAX_BURST_BEATS(MAX_BURST_BEATS)
   ) u_dma (
       .clk             (clk),
       .rst             (rst),
@@ -685,13 +685,9 @@ module nh_npu_top #(
       .spad_init_done(spad_init_done),
       .flt_valid     (flt_valid[FP_SPAD]),
       .flt_src       (flt_src[FP_SPAD*`NH_FLT_W+:`NH_FLT_W]),
-      .flt_job       (spad_flt_job),
+      .flt_job       (flt_job[FP_SPAD*8+:8]),
       .flt_info      (flt_info[FP_SPAD*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
-
-  // The scratchpad does not know which job an access belongs to: its events
-  // carry the job that is running, as the fault event port defines.
-  assign flt_job[FP_SPAD*8+:8] = cp_job_id;
 
   // -------------------------------------------------------------------------
   // Operand sequencer

@@ -3,9 +3,10 @@
 import os
 
 _TABLE = {
-    "smallcell": dict(data_w=64, id_w=3, rd_bursts=4, wr_bursts=2, spad_kb=16, banks=4, tb_lanes=1),
+    "smallcell": dict(data_w=64, id_w=3, rd_bursts=4, wr_bursts=2, spad_kb=16, banks=4, tb_lanes=1,
+                      max_burst_beats=16),
     "macrocell": dict(data_w=256, id_w=5, rd_bursts=16, wr_bursts=8, spad_kb=512, banks=16,
-                      tb_lanes=4),
+                      tb_lanes=4, max_burst_beats=256),
 }
 
 
@@ -25,6 +26,8 @@ class DmaParams:
         self.waddr_w = self.spad_words.bit_length() - 1
         self.banks = t["banks"]
         self.tb_lanes = t["tb_lanes"]
+        # Longest AXI burst of the configuration (MAX_BURST_BEATS)
+        self.max_burst_beats = t["max_burst_beats"]
         # The command processor port uses read ID RD_BURSTS and write ID
         # WR_BURSTS (Command processor memory port).
         self.cp_rd_id = self.rd_bursts

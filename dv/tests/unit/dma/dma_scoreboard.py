@@ -82,7 +82,7 @@ class DmaScoreboard(pyuvm.uvm_component):
             return res
         old = self.mem.copy() if poison_word is not None else None
         res = M.transfer(f, self.mem, self.mem_undet, self.spad, self.spad_undet,
-                         self.p.beat, self._error_of)
+                         self.p.beat, self._error_of, self.p.max_burst_beats)
         if poison_word is not None:
             res = self._poison(f, res, poison_word, old)
         self.expect[f["chan"]].append((f, res))
@@ -103,7 +103,8 @@ class DmaScoreboard(pyuvm.uvm_component):
         self.mem[beat_lo:beat_hi] = old[beat_lo:beat_hi]
         self.mem_undet[beat_lo:beat_hi] = False
         end = f["mem"] + f["row_bytes"]
-        bursts = M.split_row(f["mem"], f["row_bytes"], beat, f["max_len"])
+        bursts = M.split_row(f["mem"], f["row_bytes"], beat, f["max_len"],
+                             self.p.max_burst_beats)
         burst = [b for b in bursts if b.axaddr <= beat_lo < b.axaddr + b.beats * beat][0]
         after = burst.axaddr + burst.beats * beat
         if after < end:
@@ -124,7 +125,8 @@ class DmaScoreboard(pyuvm.uvm_component):
         for z in range(f["planes"]):
             for y in range(f["rows"]):
                 addr = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
-                for b in M.split_row(addr, f["row_bytes"], self.p.beat, f["max_len"]):
+                for b in M.split_row(addr, f["row_bytes"], self.p.beat, f["max_len"],
+                                        self.p.max_burst_beats):
                     key = (b.axaddr, b.beats)
                     (opt if failed else req)[key] += 1
                     fail_at = getattr(res, "poison_burst", res.info)

@@ -16,7 +16,8 @@ module nh_dma_harness #(
     parameter integer SPAD_BANKS   = 16,
     parameter integer OPA_LANES    = 4,
     parameter integer OPB_LANES    = 2,
-    parameter integer VEC_SP_LANES = 4
+    parameter integer VEC_SP_LANES = 4,
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     // Clock and reset
     input  wire                                            clk,
@@ -167,7 +168,8 @@ module nh_dma_harness #(
       .AXI_ID_W  (AXI_ID_W),
       .RD_BURSTS (RD_BURSTS),
       .WR_BURSTS (WR_BURSTS),
-      .SPAD_KB   (SPAD_KB)
+      .SPAD_KB   (SPAD_KB),
+      .MAX_BURST_BEATS(MAX_BURST_BEATS)
   ) u_dma (
       .clk             (clk),
       .rst             (rst),
