@@ -10,7 +10,7 @@ FILELIST   := rtl/nh_npu.f
 BUILD      ?= build
 VERIBLE_FLAGS := lint/verible_format.flags
 FORMAT_SRCS = $(shell find rtl dv/assertions dv/formal -name '*.v' -o -name '*.vh' -o -name '*.sv' | sort)
-JOBS       ?= 2
+JOBS       ?= $(shell nproc)
 
 include dv/formal/formal.mk
 include syn/block.mk

@@ -1,9 +1,11 @@
 Test plan
 =========
 
-This page lists the top-level tests of Nuthatch-NPU, what each checks, the
-configuration it runs on, its fixed seed and the requirements it covers, and
-the cover points the environment defines. Unit test benches, formal proofs,
+This page lists the test suite of Nuthatch-NPU as ``make test`` runs it: the
+top-level tests, what each checks, its configurations, its fixed seed and
+where its expected values come from; the unit test benches (detailed in
+:doc:`testplan_units`); the pytest suites of the reference model and the
+software header; the protocol checkers and the cover points. Formal proofs,
 coverage and mutation runs are described with their own targets.
 
 Environment
@@ -25,7 +27,8 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   five channels through the library's pause generators, and error regions
   that answer SLVERR or DECERR on the beats they cover or drop a burst's
   response. It logs every burst with its cycles and every W beat with its
-  WSTRB.
+  WSTRB, and fails the test on a W beat count or WLAST that differs from
+  the burst's AWLEN.
 * Register agent (``NhRegAgent``): cocotbext-axi's ``AxiLiteMaster`` on
   ``clk_reg``, whose period is a configurable multiple of the core period
   with a random phase, with random stalls on all five channels.
@@ -38,190 +41,440 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   byte for byte where the model says the bytes are determined (the model's
   mask leaves out the cycle count of completion records and what an aborted
   job or a failed burst may have written), completion records, ring
-  registers and the fault manager's first-error capture.
+  registers and the fault manager's first-error capture. A test whose
+  scoreboard made no check fails.
 * Interrupt monitor (``NhIrqMonitor``): time-stamps every change of
   ``irq_done``, ``irq_fault`` and ``fault_fatal``.
 * Watchdog (``NhWatchdog``): fails the test when it runs past its cycle
   limit; the runner also stops a test at a wall-clock limit.
 * Protocol checkers (``dv/assertions``): ``nh_axi4_chk`` on ``m_axi_*`` and
   ``nh_axil_chk`` on ``s_axil_*``, bound to ``nh_npu_top`` by
-  ``nh_top_binds.sv``; they are disabled until the first reset (before it
-  the design holds random values) and while their domain's reset input is
-  low. A failing assertion stops the simulation and fails the test.
+  ``nh_top_binds.sv`` (see below). ``NhEnv`` fails every top-level test at
+  its start if either checker instance is missing from the design
+  hierarchy, so no test runs without them. A failing assertion stops the
+  simulation and fails the test.
 
 Every test starts from random initial state (Verilator ``--x-assign
 unique --x-initial unique``, ``+verilator+rand+reset+2`` on a fixed seed per
-configuration) with assertions on. Random stimulus uses a numpy Generator
-seeded with the test's named seed; the cocotb seed is derived from the test
-name. Expected values come from the model (``dv/model``) or from
-onnxruntime, never from the design.
+configuration: 1711 smallcell, 2903 macrocell) with assertions on. Random
+stimulus uses a numpy Generator seeded with the test's named seed; the
+cocotb seed is derived from the test name. At the end of every top-level
+test (unless the test turns it off because it leaves faults the model does
+not model) FLT_STATUS and the first-error capture are compared with the
+model. Expected values come from the model (``dv/model``), from
+onnxruntime, or from the specification's own figures (register map, fault
+table), never from the design.
+
+Protocol checkers
+-----------------
+
+Both checkers start at the first reset (before it the design holds random
+values) and check outside reset; the reset rules check during reset.
+
+``nh_axi4_chk`` (core clock):
+
+* handshakes: VALID held and payload stable until READY on AW, W, B, AR and
+  R (``a_aw_stable``, ``a_w_stable``, ``a_b_stable``, ``a_ar_stable``,
+  ``a_r_stable``);
+* bursts: AxSIZE the full data width (``a_aw_size``, ``a_ar_size``), INCR
+  (``a_aw_incr``, ``a_ar_incr``), the specified AxLOCK, AxCACHE, AxPROT and
+  AxQOS (``a_aw_attr``, ``a_ar_attr``), beat-aligned addresses
+  (``a_aw_align``, ``a_ar_align``), no burst across 4 KiB (``a_aw_4k``,
+  ``a_ar_4k``), W beats and WLAST of each burst against its AWLEN in AW
+  order, W leading or following its AW (``a_w_len``, ``a_w_runaway``,
+  ``a_q_ovf``), RLAST exactly on the ARLEN-th beat (``a_r_last``);
+* IDs: no AxID reused while outstanding (``a_ar_id_free``,
+  ``a_aw_id_free``), IDs inside the pools plus the command processor's ID
+  (``a_ar_id_range``, ``a_aw_id_range``), at most RD_BURSTS + 1 reads and
+  WR_BURSTS + 1 writes in flight (``a_rd_inflight``, ``a_wr_inflight``), R
+  and B only for outstanding IDs (``a_r_outstanding``, ``a_b_outstanding``),
+  B only after the burst's last W beat (``a_b_after_w``);
+* reset: AWVALID, WVALID and ARVALID low from the third core clock edge of
+  a reset on (``a_reset_valid_low``).
+
+``nh_axil_chk`` (register clock): VALID held and payload stable until READY
+on all five channels; one access at a time (``a_one_aw``, ``a_one_w``,
+``a_one_ar``) and never a read and a write accepted in one cycle
+(``a_one_kind``); B only after AW and W (``a_b_after_aw_w``), R only after
+AR (``a_r_after_ar``); BRESP and RRESP OKAY or SLVERR; BVALID and RVALID low
+from the third register clock edge of a reset on (``a_reset_valid_low``).
+
+Verilator is a two-state simulator: the ``$isunknown`` rules
+(``a_valid_known``, ``a_known``) only act in a four-state simulator.
+
+Each checker has a self-test bench of its own (``dv/tests/unit/axi4_chk``
+and ``dv/tests/unit/axil_chk``: the checker alone as the top level, every
+port driven by the test). A legal-traffic test (W ahead of AW, back-pressure
+on every channel, interleaved R, bursts ending on 4 KiB, 256-beat bursts,
+immediate ID reuse, the command processor's ID, every read ID in flight,
+reset in the middle of a burst; for AXI4-Lite the three write orders,
+SLVERR, back-pressure and a reset with a read open) must pass, on both
+configurations for the AXI4 checker. Each violation test breaks one rule
+and passes only when the simulation stops with that rule's assertion in
+the log (``EXPECT_LOG``):
+
+* ``nh_axi4_chk``: ``a_aw_stable`` (AWADDR changes before AWREADY),
+  ``a_w_stable`` (WVALID falls before WREADY), ``a_ar_4k``, ``a_aw_size``,
+  ``a_ar_incr`` (FIXED burst), ``a_ar_align``, ``a_w_len`` (early WLAST),
+  ``a_ar_id_free`` (ID reused while outstanding), ``a_r_outstanding``,
+  ``a_r_last`` (early RLAST), ``a_b_after_w``, ``a_aw_id_range`` and
+  ``a_reset_valid_low``;
+* ``nh_axil_chk``: ``a_one_aw`` (second AW while a write is open),
+  ``a_one_kind`` (read and write accepted together), ``a_b_after_aw_w``,
+  ``a_rresp_code`` (DECERR), ``a_r_stable`` and ``a_reset_valid_low``.
 
 Running
 -------
 
-``python3 dv/run_tests.py [--config smallcell|macrocell|all] [-k PATTERN]``
-builds each configuration once and runs every ``dv/tests/test_*.py``. It
-prints one line per test (PASS, FAIL, or KNOWN for a failure listed in
-``dv/known_failures.txt``), the number of known failures, the listed tests
-that now pass, and ``N passed, N failed``; it exits non-zero when a failure
-not listed occurs. A test that crashes, times out, reports no result or
-cannot be built is a failure.
+``python3 dv/run_tests.py [--config smallcell|macrocell|all] [-k PATTERN]
+[--jobs N] [--build-root DIR] [--no-build] [--no-units] [--no-pytest]``;
+``make test`` runs it with ``--config all --jobs 2``. It runs:
 
-Tests
------
+* every top-level test ``dv/tests/test_*.py`` on the configurations its
+  module names (``CONFIGS = ("smallcell", "macrocell")``, or ``CONFIG`` for
+  one; smallcell when it names none), on the configuration wrappers built
+  once each from ``rtl/nh_npu.f`` and every checker of ``dv/assertions``;
+* every unit test bench ``dv/tests/unit/*/unit.toml`` (top level, sources,
+  include folders, parameters per configuration), built once per
+  configuration it lists, with each ``test_*.py`` of its folder on the
+  configurations the module names (all of the unit's by default);
+* the pytest suites ``dv/model/test_model.py`` and ``dv/checks/test_*.py``.
 
-Configuration is smallcell unless stated. "Model" means the memory image,
-the completion records, the ring registers and, where faults occur, the
-first-error capture are compared with the model.
+Builds run one after another with ``--jobs`` make jobs while the tests of
+finished builds already run, ``--jobs`` at a time, longest first (by the CPU
+time each took in the previous run). The runner prints one line per test and
+configuration (PASS, FAIL, or KNOWN for a failure listed in
+``dv/known_failures.txt``), the number of listed failures that ran and still
+fail, each listed test that now passes, each listed name that matches no
+test, the wall-clock and CPU time of the run, and ``N passed, N failed``; it
+exits non-zero when a failure not listed occurs. A test that crashes, times
+out (420 s of wall clock unless its module sets ``TIMEOUT_S``), reports no
+result or cannot be built is a failure. Known-failure lines name the
+top-level module (``test_deadline``), the unit and module
+(``dma/test_dma_poison``) or the pytest file, optionally with ``:CONFIG``.
 
-test_regs (seed ``SEED_REGS`` 0x5E61)
-   ID and VERSION values; CFG0 to CFG3 against the configuration table and
-   the model; reset values of FLT_MASK, FLT_SEV0/1, FLT_STATUS and
-   IRQ_STATUS; random values through every RW register and their writable
-   masks (IRQ_MASK, FLT_MASK, FLT_SEV0/1, WDOG_LIMIT, AXI_TIMEOUT,
-   QUIESCE_LIMIT, RING_BASE_LO/HI, RING_SIZE of both rings); RO registers
-   unchanged by writes; W1C of IRQ_STATUS and FLT_STATUS (a 0 write leaves
-   them), IRQ_RAW ahead of the mask, irq_fault following status and mask,
-   FLT_CLEAR of the first-error capture; SLVERR for reads and writes of
-   unmapped offsets and normal service afterwards. Register clock ratio
-   drawn from the seed (1.1 to 6.5), 35 % stall probability on every
-   AXI4-Lite channel. Covers: register port in its own clock domain,
-   AXI4-Lite back-pressure, unmapped addresses answer SLVERR.
+Top-level tests
+---------------
 
-test_single_job (0x51A1)
-   JOB_BEGIN, a DMA read of an unaligned block into the scratchpad, a fenced
-   DMA write to another unaligned address, JOB_END with IRQ_EN. Completion
-   record (job id, status OK), irq_done and its W1C clear, IRQ_STATUS,
-   RING_CONS and idle state, STATUS not busy, model. Covers: rings, jobs,
-   completion records, done interrupt, unaligned DMA ends.
+"Model" means that the memory image (byte for byte, where determined), the
+completion records, the ring registers and, where faults occur, FLT_STATUS
+and the first-error capture are compared with the model. Seeds are the
+named ``SEED_*`` constants of each module. s = smallcell, m = macrocell.
 
-test_many_jobs (0x3A7B)
-   Ring sizes 8 and 16; two priority rounds in which a long ring-1 job runs
-   while a second ring-1 job and then a ring-0 job are queued: the
-   completion-record writes must come in the order long job, ring-0 job,
-   second ring-1 job. Then ten short jobs alternate between the rings;
-   both indices wrap. Every record and the model. Covers: two rings,
-   ring-0 priority at job boundaries, no preemption inside a job, wrap.
+Rings, jobs and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-test_semaphores (0x5E3A)
-   A chain DMA0 read, DMA1 write back, DMA2 read again, DMA3 write out,
-   ordered only by semaphores 1 to 3 (long read latency makes a missing
-   wait visible); a matmul whose three loads signal one counting semaphore
-   that three NOPs take before the MATMUL, which signals the semaphore the
-   result DMA waits on. Model. Covers: semaphore scoreboard, concurrent
-   engines, counting semaphores.
+test_single_job, test_many_jobs, test_completion_irq, test_ring_enable,
+test_sem_abort, test_semaphores, test_fences and test_dma_random run with
+the register clock period drawn from the test's seed between 1.3 and 8.0
+core periods (random phase) and a 20 % stall probability on every AXI4-Lite
+channel, so that every doorbell, poll and W1C of those tests crosses the
+register bridge at another ratio under traffic; the other tests use 4.0
+and no stalls unless stated.
 
-test_fences (0xFE7C)
-   The same kind of chain ordered by a FENCE descriptor and by the FENCE
-   header flag, and a fenced matmul with its fenced result write. Model.
-   Covers: fences.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
 
-test_gemm_random (0x6E33)
-   Ten random matmuls (M up to 24, N up to 20, K up to 40, so edge tiles in
-   every dimension of the 4x4 array), both layouts of A and B, signed and
-   unsigned operands, A and per-column B zero points, bias, per-channel
-   requantization (multiplier, shift, output zero point, saturation), clip,
-   three or more INT32 outputs; memory with random latency, stalls on all
-   channels, reordering and interleaving. Model, and INT32 results bit for
-   bit against onnxruntime's MatMulInteger. Covers: INT8 matmul, numerics,
-   ring to memory end to end.
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_single_job (0x51A1)
+     - s, m
+     - JOB_BEGIN, an unaligned DMA read into the scratchpad, a fenced DMA
+       write to another unaligned address, JOB_END with IRQ_EN, stalls on
+       every AXI channel: record, irq_done and its W1C clear, IRQ_STATUS,
+       RING_CONS and idle state, STATUS not busy, destination equal to the
+       source.
+     - model; source data
+   * - test_many_jobs (0x3A7B)
+     - s, m
+     - Ring sizes 8 and 16. Two rounds in which a long ring-1 job runs while
+       a second ring-1 job and then a ring-0 job are queued (checked to be
+       queued before the long job's record): records written in the order
+       long job, ring-0 job, second ring-1 job (ring 0 at the job boundary,
+       no preemption). Ten short jobs alternating between the rings, both
+       indices wrapping; memory after every round and every pair of jobs.
+     - model; priority rule of the architecture
+   * - test_completion_irq (0xC917)
+     - s, m
+     - Eight jobs alternating between the rings with and without IRQ_EN:
+       record job id and status, cycle count above zero and at most the
+       cycles from the doorbell to the record's last W beat, IRQ_STATUS,
+       irq_done rising exactly once per IRQ_EN job and after the record's
+       B response, never without IRQ_EN. Two IRQ_EN jobs without a clear: one
+       rise, level kept. Done masked: IRQ_RAW and IRQ_STATUS set, line low,
+       unmasking raises it, W1C drops it. Memory after every job.
+     - model; register map (interrupts); JOB_END rule of the descriptors
+   * - test_ring_enable (0xE7AB)
+     - s, m
+     - Ring 1 disabled with a job behind its doorbell: no read of its
+       entries for 3,000 cycles and no record, while a ring-0 job runs;
+       enabling it runs the job. CTRL.enable 0 with a job on each ring: no
+       descriptor read, no record; enabling runs both, ring 0's first.
+       RING_CONS, RING_STATE (except while CTRL.enable is 0, see below),
+       records and memory after each step.
+     - model; register map (CTRL, rings)
+   * - test_semaphores (0x5E3A)
+     - s, m
+     - A chain DMA0 read, DMA1 write back, DMA2 read again, DMA3 write out,
+       ordered only by semaphores 1 to 3 under long read latency; a matmul
+       whose three loads signal counting semaphore 4, three NOPs each take
+       one count and the last signals 5, the MATMUL waits on 5 and signals
+       6, the result DMA waits on 6. Chained copy equal to the source,
+       INT8 result.
+     - model; onnxruntime with the requantization formula
+   * - test_fences (0xFE7C)
+     - s, m
+     - The same kind of chain ordered by a FENCE descriptor and by the FENCE
+       header flag, and a fenced matmul with its fenced result write.
+     - model; onnxruntime
+   * - test_regs (0x5E61)
+     - s, m
+     - ID, VERSION, CFG0 to CFG3; reset values of FLT_MASK, FLT_SEV0/1,
+       FLT_STATUS, IRQ_STATUS; random values through every RW register of
+       the control, fault and ring blocks with their writable masks at three
+       register clock ratios (the first drawn in 1.1 to 6.5, then 0.6 to 7.0
+       with a random phase); RO registers unchanged by writes; W1C of
+       IRQ_STATUS and FLT_STATUS, IRQ_RAW ahead of the mask, irq_fault
+       following status and mask, FLT_CLEAR; SLVERR on unmapped offsets and
+       service afterwards; 35 % stall probability on every AXI4-Lite
+       channel.
+     - register map; configuration table; model
+   * - test_reg_map (0x4E61)
+     - s
+     - Every register's reset value straight out of reset, RW fields with
+       byte strobes, RO, W1, W1S and W1C behaviour and every unmapped offset
+       at three register clock ratios with back-pressure.
+     - register map
+   * - test_cmdq_parity (0xC0DE)
+     - s, m
+     - Two CMDQ_INJ injections (different word and bit): each next job fails
+       with CMDQ_PARITY, writes no record, halts ring 0; FLT_STATUS,
+       first-error source, irq_fault; clean job after the restart.
+     - model
+   * - test_desc_errors (0xDE5C)
+     - s, m
+     - DESC at log severity: eleven jobs each with one illegal descriptor
+       (unknown opcode, GATHER bit, zero row bytes, unaligned A, zero stride,
+       BF16 input, SELECT, VEC and ATTN not present, wrong job id, JOB_BEGIN
+       inside a job) before a valid copy: every record's status (DESC_ERR or
+       NO_ENGINE) and the DESC count. Default severity: the bad descriptor
+       aborts its job; a descriptor outside a job is a fault while no job
+       runs; ring state and fault record.
+     - model
+   * - test_abort_sw (0xAB07)
+     - s, m
+     - CTRL.abort during a ring-0 job with reads and writes in flight on all
+       channels, W stalled so that an accepted AW still owes W beats, a
+       ring-1 job behind it. The abort is checked to come in the middle of
+       the job's writes. No write of the aborted job lands after the abort
+       point (register write answered plus 16 core cycles): every W beat
+       into its destinations or record slot after it has WSTRB zero (the
+       ring-1 job's writes, which rightly follow, are not counted); every
+       burst answered, STATUS idle, ring 0 halted with RING_CONS =
+       RING_PROD, irq_fault, SW_ABORT capture with the job id, record slot
+       untouched; the ring-1 job completes; after RING_CTRL.restart a new
+       ring-0 job completes.
+     - model; abort rule of the architecture
+   * - test_sem_abort (0x5EAB)
+     - s, m
+     - A job waiting on a semaphore that nothing signals: active, ring
+       running, no record, no fault (the model agrees it is hung);
+       CTRL.abort ends it (SW_ABORT with the job id, ring halted, engines
+       idle, the waiting write never issued, record slot untouched). The
+       next job puts a write waiting on a semaphore the previous job had
+       signalled ahead of the read that signals it: the copy is correct
+       only if the semaphores were cleared.
+     - model; abort and semaphore rules of the architecture
+   * - test_deadline (0xDEAD)
+     - s, m
+     - A 2,000-cycle deadline on a job of 16 blocks of DMA traffic at 100 to
+       200 cycles of read latency (a job that completes without the fault
+       fails the test, so the stimulus is known to outlast the deadline):
+       DEADLINE fault, irq_fault no earlier than the deadline after the
+       first AR, no write of the job after the fault, record slot untouched,
+       engines idle, ring halted; after a restart a job with a generous
+       deadline and one without complete.
+     - model
+   * - test_reset_traffic (0x4E5E)
+     - s, m
+     - Two resets of both domains in the middle of traffic (random point,
+       random length 3 to 20 cycles): checkers quiet (including the reset
+       rules), every register at its reset value, outputs low; then a clean
+       job matches a model restarted from the memory the reset left.
+     - model
+   * - test_axi_errors (0xAE55)
+     - s, m
+     - SLVERR on a DMA read burst, DECERR on a DMA write burst, SLVERR on a
+       descriptor fetch inside a job, DECERR on a completion-record write:
+       each fault record (source, job, burst address where specified) and
+       FLT_STATUS, ring halted, engines idle, clean job after the restart.
+     - model
+   * - test_axi_timeout (0x7103)
+     - s, m
+     - A read burst whose response never comes: DMA_TIMEOUT within
+       AXI_TIMEOUT plus 64 cycles of the AR as first error; QUIESCE after
+       QUIESCE_LIMIT, fault_fatal held until reset; after the reset a clean
+       job passes.
+     - model; register map (timers)
 
-test_conv_random (0xC0F1)
-   Eight random convolutions: kernel 1 to 3, stride 1 to 2, dilation 1 to
-   2, batch 1 to 2, halo padding inserted by the DMA with the input zero
-   point as pad byte (C = 8 or 16) or a pre-padded input at an 8-byte pixel
-   pitch (any C), both weight layouts, zero points, bias, requantization,
-   INT8 and INT32 outputs. Model, and INT32 results against onnxruntime's
-   ConvInteger. Covers: strided and dilated convolution, implicit im2col,
-   DMA halo padding, batch, edge tiles.
+The ring-state comparison of test_ring_enable leaves out the window in
+which CTRL.enable is 0 with descriptors pending: the command processor page
+defines "running" by the ring's own enable and its pending descriptors and
+does not name CTRL.enable, and the model shows such a ring idle while the
+design shows it running; the point is open in the specification.
 
-test_dwconv_random (0xD3C7)
-   Eight random depthwise convolutions, same ranges, per-channel B zero
-   points. Model, and INT32 results against ConvInteger with one group per
-   channel. Covers: depthwise convolution.
+DMA
+~~~
 
-test_dma_random (0xD4A1)
-   Eight jobs of 3-D transfers: random row length, rows, planes and strides
-   with any byte alignment, rows placed across 4 KiB boundaries, MAX_LEN 0
-   to 255, halo padding with a random pad byte, scratchpad-to-scratchpad
-   copies, scratchpad address wrap, all four channels; stressed memory.
-   Model. Covers: 3-D strided transfers, unaligned ends, burst split rule,
-   zero padding, four channels on one manager.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
 
-test_abort_sw (0xAB07)
-   A ring-0 job with reads and writes in flight on all channels (short
-   bursts, long latency) and a ring-1 job behind it; CTRL.abort once writes
-   are under way. No write lands after the abort point (every W beat of a
-   burst accepted after it, and every W beat after it, has WSTRB zero; the
-   point is the answer of the register write plus a grace of 16 core
-   cycles); every burst answered; STATUS not busy and not aborting; ring 0
-   halted with RING_CONS = RING_PROD; irq_fault; first-error capture
-   (SW_ABORT, job id) and FLT_STATUS against the model; no completion
-   record; the ring-1 job completes; after RING_CTRL.restart a new job
-   completes. Covers: abort drains every engine to a clean idle, no write
-   after abort with reads outstanding.
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_dma_random (0xD4A1)
+     - s, m
+     - Eight jobs of 3-D transfers with random row length, rows, planes and
+       strides at any byte alignment, rows across 4 KiB, MAX_LEN 0 to 255,
+       halo padding with a random pad byte, scratchpad-to-scratchpad copies,
+       scratchpad address wrap, all four channels, stressed memory; memory
+       after every job.
+     - model
+   * - test_dma_target (0x9000)
+     - m
+     - 68 KiB 3-D read (17 x 16 rows of 256 bytes, row stride 320) from an
+       unaligned start at 100-cycle latency without R back-pressure: R beats
+       over the cycles from the first AR to the last R beat, printed, at
+       least 0.90; data against the model.
+     - target of the requirements; model
 
-test_deadline (0xDEAD)
-   A job whose deadline (3,000 cycles) is far shorter than its traffic:
-   DEADLINE fault against the model, irq_fault no earlier than the
-   deadline, no write after the fault, engines idle, ring halted; after a
-   restart a job with a generous deadline and one without complete.
-   Covers: per-job deadline supervision, abort on deadline expiry.
+Compute path
+~~~~~~~~~~~~
 
-test_cmdq_parity (0xC0DE)
-   Two injections through CMDQ_INJ (different word and bit); each next job
-   fails with CMDQ_PARITY (FLT_STATUS and first-error source against the
-   model), writes no record, halts the ring; a clean job completes after the
-   restart. Covers: command queue parity.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
 
-test_desc_errors (0xDE5C)
-   With DESC at log severity, eleven jobs each carrying one illegal
-   descriptor (unknown opcode, reserved GATHER bit, zero sizes, unaligned A,
-   zero stride, BF16 input, SELECT, VEC and ATTN not present, wrong job id,
-   JOB_BEGIN inside a job) before a valid copy: every record's status (DESC_ERR or
-   NO_ENGINE) and the DESC fault count against the model. At the default
-   severity a bad descriptor aborts its job (ring halted, no record); a
-   descriptor outside a job is a fault while no job runs; ring states and
-   fault records against the model. Covers: descriptor errors, NO_ENGINE,
-   fault severities, counters.
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_gemm_random (0x6E33)
+     - s
+     - Random matmuls with edge tiles in M, N and K, both layouts of A and
+       B, signed and unsigned operands, zero points, bias, per-channel
+       requantization, clip, INT8 and INT32 outputs, stressed memory.
+     - model; INT32 against MatMulInteger
+   * - test_gemm_layouts (0x6E35)
+     - s
+     - Every combination of A and B layout and signedness with edge tiles,
+       INT32 wrap modulo 2^32 and INT8 saturation.
+     - model; MatMulInteger
+   * - test_gemm_macro (0x6E34)
+     - m
+     - Random matmuls over several row tiles and column blocks of the 32x16
+       array.
+     - model; MatMulInteger
+   * - test_conv_random (0xC0F1), test_dwconv_random (0xD3C7)
+     - s
+     - Random convolutions and depthwise convolutions: kernel, stride and
+       dilation, batch, halo by the DMA with the input zero point or a
+       pre-padded input, both weight layouts, INT8 and INT32 outputs.
+     - model; ConvInteger
+   * - test_conv_macro (0xC0F2)
+     - m
+     - Convolution and depthwise convolution on the macrocell.
+     - model; ConvInteger
+   * - test_array_no_bubble (0xB0B1), test_array_no_bubble_macro (0xB0B2),
+       test_array_block_switch (0xB10C), test_array_block_switch_macro
+       (0xB10D)
+     - s; m; s; m
+     - A read-only monitor at the array edge counts cycles without a valid
+       k-step between a command's first and last k-step with the scratchpad
+       uncontended: zero.
+     - operand sequencer rule of the requirements; model; onnxruntime
+   * - test_array_contention (0xC047)
+     - s
+     - GEMM and convolution while DMA traffic loads every bank, three
+       SPAD_PRIO settings: results exact.
+     - model; onnxruntime
+   * - test_array_ecc_swap (0xECC5)
+     - s
+     - A double-bit error in an operand word read across a buffer swap: the
+       job aborts with the fault record, nothing written after the abort,
+       engine idle.
+     - model; fault table
+   * - test_matmul_target (0x3800)
+     - m
+     - INT8 256x256x256 with operands resident: cycles from the ARRAY issue
+       to its completion, printed, at most 38,000; result against the model
+       and onnxruntime.
+     - target of the requirements; model; MatMulInteger
 
-test_axi_errors (0xAE55)
-   SLVERR on a DMA read burst, DECERR on a DMA write burst, SLVERR on the
-   fetch of a descriptor inside a job (the eighth, so that the descriptors
-   fetched with it are inside the job whatever the burst grouping) and
-   DECERR on a completion-record write: each fault
-   record (source, job, burst address where specified) and FLT_STATUS
-   against the model, ring halted, engines idle, clean job after the
-   restart. Covers: SLVERR and DECERR reported per descriptor, fault
-   records.
+Faults, ECC, watchdogs and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-test_axi_timeout (0x7103)
-   A read burst whose response never comes: DMA_TIMEOUT within the
-   programmed AXI_TIMEOUT (plus 64 cycles) of the AR, as first error against
-   the model; the drain cannot finish, so QUIESCE is recorded and
-   fault_fatal rises and stays high until reset; after reset a clean job
-   passes. Covers: response timeouts, fatal faults.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
 
-test_reset_traffic (0x4E5E)
-   Two resets of both domains in the middle of traffic (random point, random
-   length): checkers quiet, every register at its reset value, outputs low,
-   then a clean job matches a model started from the memory left by the
-   reset. Covers: reset under traffic.
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_fault_mgr (0xF417)
+     - s
+     - Sticky status, mask, log and fatal severity, counters, first-error
+       capture and W1C from real faults.
+     - model's fault record
+   * - test_fault_severity (0x5E77)
+     - s
+     - One source at log, abort and fatal severity inside a job.
+     - model's fault record
+   * - test_fault_saturate (0x5A7F)
+     - s
+     - Saturation of the per-source event counters.
+     - register map; model
+   * - test_ecc_inject (0xECC1), test_ecc_poison (0xDB1E), test_ecc_scrub
+       (0x5C2B)
+     - s
+     - Single-bit injection corrected and reported; a double-bit word in a
+       DMA store source goes out with WSTRB zero and aborts the job; the
+       scrubber corrects and reports in idle cycles at its interval.
+     - model; register map; fault table
+   * - test_watchdog_progress (0x3D07)
+     - s
+     - No watchdog expiry while engines progress; the command processor's
+       watchdog expires on a semaphore wait that nothing signals.
+     - reference counters in the test; model
+   * - test_watchdog_target (0x3D06)
+     - m
+     - Cycles from a watchdog counter's expiry to irq_fault, printed, at
+       most 16.
+     - target of the requirements; model
+   * - test_perf_counters (0x9E2F)
+     - s
+     - PERF_* counters against the beats and stall cycles the test counts on
+       the AXI4 port and the engines' busy levels.
+     - the test's own AXI monitor
 
-test_matmul_target (macrocell, 0x3800)
-   INT8 256x256x256 matmul with operands resident (loaded by a first job),
-   per-channel requantized INT8 output: cycles from issue to completion
-   from the ARRAY engine's busy-cycle counter, printed with the job
-   record's cycle count, at most 38,000; result against the model.
-   Covers: the matmul target.
+Unit test benches and pytest suites
+-----------------------------------
 
-test_dma_target (macrocell, 0x9000)
-   One channel reads 17 x 16 rows of 256 bytes (68 KiB) at row stride 320
-   and a non-contiguous plane stride from an unaligned start, at a fixed
-   100-cycle read latency without R back-pressure: R beats of the transfer
-   over the cycles from its first AR to its last R beat, observed on the
-   port, printed, at least 0.90; data against the model. Covers: the DMA
-   target.
+The scratchpad and DMA benches, their environments and their tests are
+described in :doc:`testplan_units`; the runner runs each of their tests on
+each configuration the test names (both, except the DMA throughput test,
+macrocell only). ``dv/model/test_model.py`` checks the reference model's
+encoders, ring and job execution, DMA transfers and numerics (the INT32
+accumulators against onnxruntime); ``dv/checks/test_sw_header.py`` checks
+the C register header against the Verilog definitions and
+``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
+errors.
 
 Cover points
 ------------
@@ -229,34 +482,68 @@ Cover points
 Protocol checkers (SystemVerilog ``cover property``, read from the coverage
 database of a coverage build):
 
-* ``c_rd_interleave``: R beats of two IDs back to back inside a burst.
-* ``c_aw_wait``, ``c_w_wait``, ``c_ar_wait``: each manager channel held by
-  back-pressure.
-* ``c_err_resp``: an R beat with SLVERR or DECERR.
-* ``c_w_before_aw``: an AXI4-Lite W accepted before its AW.
-* ``c_slverr``: an AXI4-Lite SLVERR read response.
-* ``c_r_wait``: an AXI4-Lite R held by back-pressure.
+* ``nh_axi4_chk``: ``c_rd_interleave`` (R beats of two IDs back to back
+  inside a burst), ``c_aw_wait``, ``c_w_wait``, ``c_ar_wait`` (each manager
+  channel held by back-pressure), ``c_err_resp`` (an R beat with SLVERR or
+  DECERR), ``c_b_err_resp`` (an error B), ``c_w_zero_strobe`` (a W beat with
+  WSTRB zero: abort drain or poisoned data), ``c_w_before_aw`` (a W beat
+  ahead of its AW), ``c_ar_4k_end`` (a read burst ending on a 4 KiB
+  boundary), ``c_rd_pool_full``, ``c_wr_pool_full`` (every read or write ID
+  of the pool in flight), ``c_rd_max_len`` (a 256-beat read burst).
+* ``nh_axil_chk``: ``c_w_before_aw``, ``c_aw_before_w``,
+  ``c_aw_w_together`` (the three write orders), ``c_slverr`` (a SLVERR
+  read), ``c_b_slverr`` (a SLVERR write), ``c_r_wait``, ``c_b_wait``
+  (responses held by back-pressure), ``c_rd_wr_contend`` (a read and a
+  write waiting at once on an idle port).
 
-Memory agent (counted per test and reported at its end): read bursts
+Memory agent (counted per test and printed at its end): read bursts
 returned out of order (``rd_out_of_order``) and interleaved
 (``rd_interleave``), read bursts ending on a 4 KiB boundary
 (``rd_4k_end``), reads and writes answered SLVERR, DECERR or dropped, W
 beats with partial strobes (``w_partial_strobe``) and with WSTRB zero
 (``w_zero_strobe``), B responses out of order (``b_out_of_order``).
 
+No coverage build exists yet: the cover properties are compiled into every
+build but their counts are not collected or checked by ``make test``.
+
 Known failures
 --------------
 
 Tests that fail against the current RTL stay in the suite and are listed,
 one line and a reason each, in ``dv/known_failures.txt``; the runner reports
-them as KNOWN and names any that pass again.
+them as KNOWN, and names any that pass again and any listed name that
+matches no test.
+
+What was run
+------------
+
+``python3 dv/run_tests.py --jobs 2`` (what ``make test`` runs) on the tree
+of this revision while other work landed in it, on a shared 8-core machine:
+150 report lines (top-level tests on both configurations, the scratchpad,
+DMA, command processor and checker self-test benches, the pytest suites);
+1,171 s of wall clock, 1,661 CPU seconds (835 s of builds, 826 s of
+tests), which on two dedicated cores is about 14 minutes, above the ten
+minutes the requirements aim at. The printed figures: DMA target 0.960,
+matmul target 33,027 cycles, watchdog target 5 cycles. Ten failures were
+not listed: four fault and ECC tests that expect job 0 in scratchpad fault
+events, and six macrocell tests that met a change of the reference model
+in the middle of the run; the macrocell top-level tests were run again
+afterwards (22 passed, the listed one failing). Each test of this page
+written or changed for this revision (test_completion_irq,
+test_ring_enable, test_sem_abort, test_semaphores, test_abort_sw,
+test_deadline, test_many_jobs) passed on both configurations, apart from
+test_deadline on smallcell, listed in ``dv/known_failures.txt``.
 
 Not covered yet
 ---------------
 
 Attention, importance tables, top-k selection, gather and scatter, BF16,
-progressive precision, ECC injection and scrubbing, watchdog expiry timing
-and the checksum unit belong to later releases and have no top-level test
-here; the corresponding requirements (ties at the k-th score, keep-list
-races, low-plane refetch errors, double-bit errors during a buffer swap,
-abort with gathered reads outstanding) are not yet verified.
+progressive precision and the checksum unit belong to later releases and
+have no top-level test here; the corresponding requirements (ties at the
+k-th score, keep-list races, low-plane refetch errors, abort with gathered
+reads outstanding) are not yet verified. The self-tests of the protocol
+checkers break 19 of their rules; the others (payload stability of B, AR
+and R on AXI4 and of AW, W, AR and B on AXI4-Lite, the burst attributes,
+AW alignment and 4 KiB, the W runaway and queue limits, the in-flight
+limits, B for an ID with no burst, AW ID reuse, AR ID range, W and AR one
+at a time on AXI4-Lite, R without AR, BRESP codes) are not shown firing.

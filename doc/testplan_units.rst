@@ -15,8 +15,14 @@ the RTL is read only for port and parameter names.
 Build and run
 -------------
 
-Each configuration of a unit is built once with Verilator through cocotb's
-Python runner from the ``unit.toml`` source list, with ``--assert``,
+``dv/run_tests.py`` (``make test``, see :doc:`testplan`) runs every unit
+bench: it reads each ``unit.toml``, builds each configuration of the unit
+once and runs every ``test_*.py`` of the folder on each configuration its
+``CONFIGS`` names, one report line per test and configuration, under the
+unit's name (``spad/test_spad_scrub``, ``dma/test_dma_abort``);
+``-k dma/`` selects one bench. Each configuration of a unit is built with
+Verilator through cocotb's Python runner from the ``unit.toml`` source
+list and its parameter table, with ``--assert``,
 ``--x-assign unique --x-initial unique`` and two build jobs, and each test
 runs with ``+verilator+rand+reset+2`` and a fixed Verilator seed per
 configuration (1711 smallcell, 2903 macrocell), so every run starts from
@@ -257,18 +263,16 @@ Interpretations
 What was run
 ------------
 
-Every test above, in both configurations where listed, against the RTL of
-this revision, from clean builds, with the checkers bound. Failing:
-
-* ``test_dma_poison`` (both configurations): status, WSTRB-zero beat and the
-  scratchpad's DBE event are as specified, but the POISON event's info is
-  the failing burst's memory AxADDR, where the Fault sources table names a
-  scratchpad address (the DMA unit page gives the AxADDR: the two
-  documents disagree).
-* ``test_dma_rd_late_error`` (both configurations): status and event are
-  right, but the beats of the failed burst before its first errored beat
-  are written to the scratchpad; the DMA unit page lists this as a
-  limitation of this release, against the rule of Descriptors, DMA status.
+Every test above, in both configurations where listed, with the checkers
+bound, by ``dv/run_tests.py --jobs 2`` from clean builds on the tree of this
+revision: the 29 DMA lines and 22 scratchpad lines all passed.
+``test_dma_poison`` passes since the Fault sources table gives the AXI
+burst address as the info of a POISON event of the DMA, as the DMA unit
+page does; ``test_dma_rd_late_error`` passes with the DMA's read staging.
+``test_dma_reset_traffic`` (smallcell) failed once in an earlier run of the
+same build (one R beat and one AR stall cycle in the bus counts that the
+performance pulses did not show) and passed in every run since; the cause
+was not found.
 
 Not covered here: scatter and gather (a later release), poisoned data on
 scratchpad-to-scratchpad transfers, the command processor port during an

@@ -1,38 +1,63 @@
 #!/usr/bin/env python3
-"""Build and run the top-level test suite of Nuthatch-NPU.
+"""Build and run the whole test suite of Nuthatch-NPU.
 
-Each configuration (nh_npu_smallcell, nh_npu_macrocell) is built once with
-Verilator through cocotb's Python runner, from the design file list plus every
-SystemVerilog checker in dv/assertions, with assertions on, X values randomized
-on a fixed seed and two build jobs. Every test module dv/tests/test_*.py (one
-pyuvm test each) then runs in its own simulator process on fixed seeds, with a
-wall-clock limit. The runner prints one line per test (PASS, FAIL or KNOWN),
-a line counting the known failures listed in dv/known_failures.txt, the listed
-known failures that now pass, and a closing line 'N passed, N failed', where
-failed counts every failure not listed. It exits non-zero when that count is
-above zero. A test that crashes, times out, reports no result or cannot be
-built is a failure.
+The suite has three parts:
 
-A test module selects its configuration with a module-level assignment
-CONFIG = "macrocell" (default: smallcell).
+* top-level tests, dv/tests/test_*.py, one pyuvm test per module, on the
+  configuration wrappers nh_npu_smallcell and nh_npu_macrocell, built once per
+  configuration from the design file list plus every checker of dv/assertions;
+* unit test benches, dv/tests/unit/<unit>/unit.toml (top level, sources,
+  include folders, one parameter table per configuration), each built once per
+  configuration it lists, with every test_*.py of its folder;
+* the pytest suites dv/model/test_model.py and dv/checks/test_*.py.
+
+A test module names its configurations with a module-level tuple
+CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
+top-level tests default to smallcell, unit tests to every configuration of
+their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds,
+and EXPECT_LOG, a text its simulation log must contain to pass (a checker's
+self-test names the assertion it expects to fire).
+
+Every build has assertions on, X values randomized on a fixed seed per
+configuration, and runs with --jobs make jobs. Each test runs in its own
+simulator process on fixed seeds. Builds run one after another (the
+smallcell top level first, then the longest of the previous run) while the
+tests of finished builds already run, --jobs at a time, longest first (by
+the CPU time of the previous run, kept in the build folder).
+
+The runner prints one line per test and configuration (PASS, FAIL, or KNOWN
+for a failure listed in dv/known_failures.txt), a line counting the listed
+known failures that ran and still fail, one line per listed test that now
+passes, and a closing line 'N passed, N failed', where failed counts every
+failure not listed. It exits non-zero when that count is above zero. A test
+that crashes, times out, reports no result or cannot be built is a failure.
+
+Known-failure lines are 'ID reason' or 'ID:CONFIG reason', where ID is the
+top-level module name (test_regs), unit/module for a unit test
+(dma/test_dma_poison) or the path of a pytest suite (dv/model/test_model.py).
 """
 
 import argparse
 import ast
+import heapq
 import json
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
+import threading
 import time
+import tomllib
 import zlib
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
 ROOT = DV_DIR.parent
 TESTS_DIR = DV_DIR / "tests"
+UNIT_DIR = TESTS_DIR / "unit"
+PYTEST_SUITES = ("dv/model/test_model.py", "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"
@@ -43,13 +68,23 @@ TOPLEVEL = {cfg: f"nh_npu_{cfg}" for cfg in CONFIGS}
 # other test's seed).
 VERILATOR_SEED = {"smallcell": 1711, "macrocell": 2903}
 DEFAULT_TIMEOUT_S = 420
+PYTEST_TIMEOUT_S = 300
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+]
 
 
+# ---------------------------------------------------------------- discovery
 def parse_filelist(path):
     """Return (sources, include dirs) of a Verilator-style file list."""
     sources = []
     includes = []
-    base = ROOT
     for raw in Path(path).read_text().splitlines():
         line = raw.split("//")[0].split("#")[0].strip()
         if not line:
@@ -57,15 +92,15 @@ def parse_filelist(path):
         if line.startswith("+incdir+"):
             for inc in line[len("+incdir+"):].split("+"):
                 if inc:
-                    includes.append(str((base / inc).resolve()))
+                    includes.append(str((ROOT / inc).resolve()))
         elif line.startswith("-f "):
-            sub_src, sub_inc = parse_filelist(base / line[3:].strip())
+            sub_src, sub_inc = parse_filelist(ROOT / line[3:].strip())
             sources += sub_src
             includes += sub_inc
         elif line.startswith("-") or line.startswith("+"):
             continue
         else:
-            sources.append(str((base / line).resolve()))
+            sources.append(str((ROOT / line).resolve()))
     return sources, includes
 
 
@@ -77,20 +112,36 @@ def assertion_sources(folder):
     return [str(f) for f in checkers + binds]
 
 
-def test_config(path):
-    """CONFIG assignment of a test module, read without importing it."""
-    tree = ast.parse(path.read_text())
-    for node in tree.body:
-        if isinstance(node, ast.Assign):
-            for tgt in node.targets:
-                if isinstance(tgt, ast.Name) and tgt.id == "CONFIG":
-                    if isinstance(node.value, ast.Constant):
-                        return str(node.value.value)
-    return "smallcell"
+def module_settings(path):
+    """CONFIG, CONFIGS, TIMEOUT_S and EXPECT_LOG assignments of a test module,
+    read without importing it."""
+    found = {}
+    for node in ast.parse(path.read_text()).body:
+        if not isinstance(node, ast.Assign):
+            continue
+        for tgt in node.targets:
+            if isinstance(tgt, ast.Name) and tgt.id in ("CONFIG", "CONFIGS", "TIMEOUT_S",
+                                                         "EXPECT_LOG"):
+                try:
+                    found[tgt.id] = ast.literal_eval(node.value)
+                except ValueError:
+                    found[tgt.id] = None
+    return found
+
+
+def test_configs(settings, default):
+    """The configurations a module asks for (a list, possibly with names that
+    are not configurations: the caller reports those)."""
+    if "CONFIGS" in settings:
+        value = settings["CONFIGS"]
+        return [value] if isinstance(value, str) else list(value or ())
+    if "CONFIG" in settings:
+        return [settings["CONFIG"]]
+    return list(default)
 
 
 def read_known():
-    """Known failures: 'test_name reason' per line, '#' starts a comment."""
+    """Known failures: 'ID[:CONFIG] reason' per line, '#' starts a comment."""
     known = {}
     if KNOWN_FILE.exists():
         for raw in KNOWN_FILE.read_text().splitlines():
@@ -102,46 +153,189 @@ def read_known():
     return known
 
 
-def build_config(cfg, filelist, assertions, jobs, log_dir, build_root):
-    """Build one configuration; return (ok, message)."""
+class Build:
+    """One simulator build: a configuration of the top level or of a unit."""
+
+    def __init__(self, key, cfg, toplevel, sources, includes, parameters, build_dir, log_dir):
+        self.key = key
+        self.cfg = cfg
+        self.toplevel = toplevel
+        self.sources = sources
+        self.includes = includes
+        self.parameters = parameters
+        self.build_dir = Path(build_dir)
+        self.log_dir = Path(log_dir)
+        self.secs = 0.0
+        self.ok = False
+        self.message = "not built"
+
+    def exists(self):
+        return (self.build_dir / self.toplevel).exists()
+
+
+class Item:
+    """One line of the report: a test module on one configuration, or a
+    pytest suite."""
+
+    def __init__(self, ident, kind, cfg, build=None, spec=None, timeout=DEFAULT_TIMEOUT_S,
+                 error=None):
+        self.ident = ident
+        self.kind = kind
+        self.cfg = cfg
+        self.build = build
+        self.spec = spec
+        self.timeout = timeout
+        self.error = error
+        self.status = None
+        self.secs = 0.0
+        self.cpu = 0.0
+        self.detail = ""
+        self.results_lines = []
+
+    @property
+    def label(self):
+        return f"{self.ident}:{self.cfg}" if self.cfg else self.ident
+
+
+def sim_spec(module, cfg, toplevel, tests_dir, build, test_dir):
+    return {
+        "module": module,
+        "cfg": cfg,
+        "toplevel": toplevel,
+        "tests_dir": str(tests_dir),
+        "build_dir": str(build.build_dir),
+        "test_dir": str(test_dir),
+        "results": str(Path(test_dir) / "results.xml"),
+        "log": str(Path(test_dir) / "sim.log"),
+        "seed": zlib.crc32(module.encode()) & 0x7FFFFFFF,
+        "vseed": VERILATOR_SEED[cfg],
+    }
+
+
+def discover(args, build_root):
+    """(builds, items) of the tests the arguments select."""
+    builds = {}
+    items = []
+    wanted = CONFIGS if args.config == "all" else (args.config,)
+
+    def selected(ident):
+        return not args.pattern or args.pattern in ident
+
+    # Top-level tests.
+    tests_dir = Path(args.tests_dir).resolve()
+    top_sources = None
+    for path in sorted(tests_dir.glob("test_*.py")):
+        name = path.stem
+        if not selected(name):
+            continue
+        settings = module_settings(path)
+        timeout = int(settings.get("TIMEOUT_S") or DEFAULT_TIMEOUT_S)
+        for cfg in test_configs(settings, ("smallcell",)):
+            if cfg not in CONFIGS:
+                items.append(Item(name, "top", str(cfg), error=f"unknown configuration {cfg!r}"))
+                continue
+            if cfg not in wanted:
+                continue
+            key = ("top", cfg)
+            if key not in builds:
+                if top_sources is None:
+                    top_sources = parse_filelist(args.filelist)
+                    top_sources = (top_sources[0] + assertion_sources(args.assertions),
+                                   top_sources[1])
+                builds[key] = Build(key, cfg, TOPLEVEL[cfg], top_sources[0], top_sources[1],
+                                    {}, build_root / cfg / "sim_build", build_root / cfg)
+            spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
+                            build_root / cfg / name)
+            spec["expect_log"] = settings.get("EXPECT_LOG")
+            items.append(Item(name, "top", cfg, builds[key], spec, timeout))
+
+    # Unit test benches.
+    for toml_path in sorted(UNIT_DIR.glob("*/unit.toml")) if not args.no_units else []:
+        unit = toml_path.parent.name
+        folder = toml_path.parent
+        try:
+            desc = tomllib.loads(toml_path.read_text())
+            toplevel = desc["toplevel"]
+            sources = [str((ROOT / s).resolve()) for s in desc["sources"]]
+            includes = [str((ROOT / s).resolve()) for s in desc.get("includes", [])]
+            params = desc.get("parameters", {})
+        except (OSError, KeyError, tomllib.TOMLDecodeError) as err:
+            items.append(Item(f"{unit}/unit.toml", "unit", None,
+                              error=f"unreadable: {type(err).__name__} {err}"))
+            continue
+        unit_cfgs = [c for c in CONFIGS if c in params]
+        for path in sorted(folder.glob("test_*.py")):
+            ident = f"{unit}/{path.stem}"
+            if not selected(ident):
+                continue
+            settings = module_settings(path)
+            timeout = int(settings.get("TIMEOUT_S") or DEFAULT_TIMEOUT_S)
+            for cfg in test_configs(settings, unit_cfgs):
+                if cfg not in unit_cfgs:
+                    items.append(Item(ident, "unit", str(cfg),
+                                      error=f"configuration {cfg!r} not in {unit}/unit.toml"))
+                    continue
+                if cfg not in wanted:
+                    continue
+                key = (f"unit/{unit}", cfg)
+                if key not in builds:
+                    base = build_root / "unit" / unit / cfg
+                    builds[key] = Build(key, cfg, toplevel, sources, includes, params[cfg],
+                                        base / "sim_build", base)
+                spec = sim_spec(path.stem, cfg, toplevel, folder, builds[key],
+                                build_root / "unit" / unit / cfg / path.stem)
+                spec["expect_log"] = settings.get("EXPECT_LOG")
+                items.append(Item(ident, "unit", cfg, builds[key], spec, timeout))
+
+    # Pytest suites (no configuration).
+    if not args.no_pytest:
+        for pattern in PYTEST_SUITES:
+            for path in sorted(ROOT.glob(pattern)):
+                ident = str(path.relative_to(ROOT))
+                if selected(ident):
+                    items.append(Item(ident, "pytest", None, timeout=PYTEST_TIMEOUT_S))
+
+    return list(builds.values()), items
+
+
+def build_order(builds, durations):
+    """The smallcell top level first (most tests start early), then the
+    longest builds of the previous run, so that the tail of the run is the
+    tests of small builds."""
+    def key(b):
+        first = b.key == ("top", CONFIGS[0])
+        return (not first, -durations.get(f"build:{b.key[0]}:{b.cfg}", 0.0), b.key[0], b.cfg)
+    return sorted(builds, key=key)
+
+
+# ---------------------------------------------------------------- building
+def build_one(build, jobs):
+    """Build one configuration; sets build.ok and build.message."""
     import cocotb_tools.runner as cr
 
     cr.MAX_PARALLEL_BUILD_JOBS = jobs
-    try:
-        sources, includes = parse_filelist(filelist)
-    except OSError as err:
-        return False, f"file list unreadable: {err}"
-    sources += assertion_sources(assertions)
-    build_dir = build_root / cfg / "sim_build"
-    log_dir.mkdir(parents=True, exist_ok=True)
-    log_file = log_dir / "build.log"
+    build.log_dir.mkdir(parents=True, exist_ok=True)
+    log_file = build.log_dir / "build.log"
     runner = cr.get_runner("verilator")
-    args = [
-        "--assert",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "-j", str(jobs),
-        "-Wno-fatal",
-        "-Wno-lint",
-        "-Wno-style",
-        "-O2",
-    ]
     try:
         runner.build(
-            sources=sources,
-            includes=includes,
-            hdl_toplevel=TOPLEVEL[cfg],
-            build_dir=build_dir,
-            build_args=args,
+            sources=build.sources,
+            includes=build.includes,
+            parameters=build.parameters,
+            hdl_toplevel=build.toplevel,
+            build_dir=build.build_dir,
+            build_args=BUILD_ARGS + ["-j", str(jobs)],
             timescale=("1ps", "1ps"),
             always=True,
             log_file=log_file,
         )
     except (subprocess.CalledProcessError, SystemExit, Exception) as err:  # noqa: BLE001
-        return False, f"build failed ({type(err).__name__}); see {log_file}"
-    return True, "built"
+        build.ok, build.message = False, f"build failed ({type(err).__name__}); see {log_file}"
+        return
+    build.ok, build.message = True, "built"
 
 
+# ---------------------------------------------------------------- running
 def child_main(spec):
     """Run one test module in this process (called in a fresh subprocess)."""
     import cocotb_tools.runner as cr
@@ -153,6 +347,9 @@ def child_main(spec):
         "NH_CONFIG": spec["cfg"],
         "PYTHONWARNINGS": "ignore::DeprecationWarning",
         "NH_ROOT": str(ROOT),
+        # String hashing fixed too, so that set and dict orders (and with
+        # them the order in which coroutines start) repeat from run to run.
+        "PYTHONHASHSEED": "0",
     }
     runner.test(
         test_module=spec["module"],
@@ -173,7 +370,7 @@ def child_main(spec):
 
 
 def results_of(xml_path):
-    """(tests, failures) from a cocotb results file, None if unreadable."""
+    """(tests, failures) from a JUnit results file, None if unreadable."""
     try:
         text = Path(xml_path).read_text()
     except OSError:
@@ -192,55 +389,232 @@ def result_lines(log_path):
     return [line.strip() for line in text.splitlines() if re.match(r"^[A-Z ]+TARGET: ", line)]
 
 
-def run_one(spec, timeout_s):
-    """Run one test in a subprocess; return (status, seconds, detail)."""
+class Children:
+    """Process groups of the running tests, killed when the runner is stopped."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.pids = set()
+
+    def add(self, pid):
+        with self.lock:
+            self.pids.add(pid)
+
+    def remove(self, pid):
+        with self.lock:
+            self.pids.discard(pid)
+
+    def kill_all(self):
+        with self.lock:
+            for pid in self.pids:
+                try:
+                    os.killpg(pid, signal.SIGKILL)
+                except OSError:
+                    pass
+
+
+CHILDREN = Children()
+
+
+def run_process(cmd, log_path, timeout_s, cwd=None):
+    """Run ``cmd`` in its own process group; return (exit code or None on
+    time-out, wall seconds, CPU seconds of the process and its children)."""
     start = time.time()
-    Path(spec["test_dir"]).mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as out:
+        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                start_new_session=True)
+        CHILDREN.add(proc.pid)
+        code = None
+        try:
+            while True:
+                pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+                if pid:
+                    code = os.waitstatus_to_exitcode(status)
+                    break
+                if time.time() - start > timeout_s:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    _, _, usage = os.wait4(proc.pid, 0)
+                    break
+                time.sleep(0.1)
+        finally:
+            # Reaped here, so the Popen object must not wait for it again.
+            proc.returncode = -1 if code is None else code
+            CHILDREN.remove(proc.pid)
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def run_sim(item):
+    spec = item.spec
+    test_dir = Path(spec["test_dir"])
+    test_dir.mkdir(parents=True, exist_ok=True)
     try:
         os.unlink(spec["results"])
     except OSError:
         pass
     cmd = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(spec)]
-    with open(Path(spec["test_dir"]) / "runner.log", "w") as out:
-        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT,
-                                start_new_session=True)
-        try:
-            proc.wait(timeout=timeout_s)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "FAIL", time.time() - start, f"timed out after {timeout_s} s"
-    secs = time.time() - start
+    code, item.secs, item.cpu = run_process(cmd, test_dir / "runner.log", item.timeout)
+    if code is None:
+        return "FAIL", f"timed out after {item.timeout} s; see {spec['log']}"
     res = results_of(spec["results"])
+    item.results_lines = result_lines(spec["log"])
     if res is None:
-        return "FAIL", secs, f"no result (exit {proc.returncode}); see {spec['log']}"
+        return "FAIL", f"no result (exit {code}); see {spec['log']}"
     tests, failed = res
-    spec["results_lines"] = result_lines(spec["log"])
     if tests == 0:
-        return "FAIL", secs, "no test ran"
-    if failed or proc.returncode != 0:
-        return "FAIL", secs, f"{failed} of {tests} failed; see {spec['log']}"
-    return "PASS", secs, ""
+        return "FAIL", "no test ran"
+    expect = spec.get("expect_log")
+    if expect:
+        # A test that expects the simulator to stop (a checker firing) passes
+        # when cocotb counts it as passed and the log holds the expected text;
+        # the simulator's exit code is then that of the stop.
+        try:
+            text = Path(spec["log"]).read_text(errors="replace")
+        except OSError:
+            text = ""
+        if failed:
+            return "FAIL", f"{failed} of {tests} failed; see {spec['log']}"
+        if expect not in text:
+            return "FAIL", f"'{expect}' not in the log; see {spec['log']}"
+        return "PASS", ""
+    if failed or code != 0:
+        return "FAIL", f"{failed} of {tests} failed; see {spec['log']}"
+    return "PASS", ""
 
 
+def run_pytest(item, build_root):
+    out_dir = build_root / "pytest" / Path(item.ident).with_suffix("").as_posix().replace("/", "_")
+    out_dir.mkdir(parents=True, exist_ok=True)
+    xml = out_dir / "results.xml"
+    try:
+        os.unlink(xml)
+    except OSError:
+        pass
+    log = out_dir / "pytest.log"
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+           f"--junitxml={xml}", str(ROOT / item.ident)]
+    code, item.secs, item.cpu = run_process(cmd, log, item.timeout, cwd=str(ROOT))
+    if code is None:
+        return "FAIL", f"timed out after {item.timeout} s; see {log}"
+    res = results_of(xml)
+    if res is None:
+        return "FAIL", f"no result (exit {code}); see {log}"
+    tests, failed = res
+    if tests == 0:
+        return "FAIL", f"no test ran; see {log}"
+    if failed or code != 0:
+        return "FAIL", f"{failed} of {tests} failed; see {log}"
+    return "PASS", f"{tests} tests"
+
+
+def run_item(item, build_root):
+    if item.error:
+        return "FAIL", item.error
+    if item.kind == "pytest":
+        return run_pytest(item, build_root)
+    if not item.build.ok:
+        return "FAIL", f"cannot build {item.build.key[0]} {item.cfg}: {item.build.message}"
+    return run_sim(item)
+
+
+class Scheduler:
+    """Builds in order on one thread; tests on ``jobs`` worker threads, each
+    test once its build is done, the longest expected first."""
+
+    def __init__(self, builds, items, args, build_root, durations, report):
+        self.builds = builds
+        self.items = items
+        self.args = args
+        self.build_root = build_root
+        self.durations = durations
+        self.report = report
+        self.cond = threading.Condition()
+        self.ready = []
+        self.waiting = len(items)
+        self.seq = 0
+
+    def _push(self, item):
+        expected = self.durations.get(item.label, 30.0)
+        heapq.heappush(self.ready, (-expected, self.seq, item))
+        self.seq += 1
+
+    def _release(self, build):
+        with self.cond:
+            for item in self.items:
+                if item.build is build:
+                    self._push(item)
+            self.cond.notify_all()
+
+    def _build_loop(self):
+        pending = list(self.builds)
+        try:
+            while pending:
+                build = pending.pop(0)
+                if self.args.no_build and build.exists():
+                    build.ok, build.message = True, "reused"
+                else:
+                    t0 = time.time()
+                    build_one(build, self.args.jobs)
+                    build.secs = time.time() - t0
+                    self.report(f"BUILD {build.key[0]} {build.cfg}: {build.message} "
+                                f"({build.secs:.0f} s)")
+                self._release(build)
+        finally:
+            # Whatever happened, release every test so that none waits forever
+            # (a build that did not finish is reported as not built).
+            for build in pending:
+                self._release(build)
+
+    def _worker(self):
+        while True:
+            with self.cond:
+                while not self.ready and self.waiting > 0:
+                    self.cond.wait()
+                if self.waiting == 0:
+                    return
+                _, _, item = heapq.heappop(self.ready)
+                self.waiting -= 1
+            item.status, item.detail = run_item(item, self.build_root)
+            self.report(item)
+            with self.cond:
+                self.cond.notify_all()
+
+    def run(self):
+        with self.cond:
+            for item in self.items:
+                if item.build is None:
+                    self._push(item)
+        workers = [threading.Thread(target=self._worker, daemon=True)
+                   for _ in range(max(1, self.args.jobs))]
+        builder = threading.Thread(target=self._build_loop, daemon=True)
+        builder.start()
+        for w in workers:
+            w.start()
+        builder.join()
+        for w in workers:
+            w.join()
+
+
+# ---------------------------------------------------------------- main
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", choices=CONFIGS + ("all",), default="all")
     ap.add_argument("-k", dest="pattern", default=None,
-                    help="run only tests whose name contains this pattern")
+                    help="run only tests whose name (unit/module for unit tests, the path "
+                    "for pytest suites) contains this pattern")
     ap.add_argument("--jobs", type=int, default=2,
-                    help="build jobs and tests run at once (default 2)")
+                    help="make jobs per build and tests run at once (default 2)")
     ap.add_argument("--filelist", default=str(DEFAULT_FILELIST),
                     help="design file list (default rtl/nh_npu.f)")
-    ap.add_argument("--tests-dir", default=str(TESTS_DIR))
+    ap.add_argument("--tests-dir", default=str(TESTS_DIR),
+                    help="folder of the top-level tests (default dv/tests)")
     ap.add_argument("--build-root", default=str(BUILD_ROOT),
                     help="folder of the builds and test logs (default build/dv)")
     ap.add_argument("--assertions", default=str(DV_DIR / "assertions"),
-                    help="folder of the bound checkers (default dv/assertions)")
-    ap.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT_S,
-                    help="wall-clock limit per test, seconds")
+                    help="folder of the bound checkers of the top level (default dv/assertions)")
     ap.add_argument("--no-build", action="store_true",
-                    help="reuse the existing builds")
+                    help="reuse the existing builds where they exist")
+    ap.add_argument("--no-units", action="store_true", help="leave out the unit test benches")
+    ap.add_argument("--no-pytest", action="store_true", help="leave out the pytest suites")
     ap.add_argument("--child", default=None, help=argparse.SUPPRESS)
     args = ap.parse_args()
 
@@ -248,79 +622,92 @@ def main():
         child_main(json.loads(args.child))
         return 0
 
-    tests_dir = Path(args.tests_dir).resolve()
-    known = read_known()
-    tests = []
-    for path in sorted(tests_dir.glob("test_*.py")):
-        name = path.stem
-        if args.pattern and args.pattern not in name:
-            continue
-        cfg = test_config(path)
-        if args.config != "all" and cfg != args.config:
-            continue
-        tests.append((name, cfg))
-    configs = sorted({cfg for _, cfg in tests}, key=CONFIGS.index)
-
     build_root = Path(args.build_root).resolve()
-    built = {}
-    for cfg in configs:
-        log_dir = build_root / cfg
-        if args.no_build and (build_root / cfg / "sim_build" / TOPLEVEL[cfg]).exists():
-            built[cfg] = (True, "reused")
-        else:
-            t0 = time.time()
-            built[cfg] = build_config(cfg, args.filelist, args.assertions, args.jobs, log_dir,
-                                       build_root)
-            print(f"BUILD {cfg}: {built[cfg][1]} ({time.time() - t0:.0f} s)", flush=True)
+    build_root.mkdir(parents=True, exist_ok=True)
+    known = read_known()
+    builds, items = discover(args, build_root)
+    durations_file = build_root / "durations.json"
+    try:
+        durations = json.loads(durations_file.read_text())
+    except (OSError, ValueError):
+        durations = {}
 
-    specs = []
-    for name, cfg in tests:
-        test_dir = build_root / cfg / name
-        specs.append({
-            "module": name,
-            "cfg": cfg,
-            "toplevel": TOPLEVEL[cfg],
-            "tests_dir": str(tests_dir),
-            "build_dir": str(build_root / cfg / "sim_build"),
-            "test_dir": str(test_dir),
-            "results": str(test_dir / "results.xml"),
-            "log": str(test_dir / "sim.log"),
-            "seed": zlib.crc32(name.encode()) & 0x7FFFFFFF,
-            "vseed": VERILATOR_SEED[cfg],
-        })
-
-    def job(spec):
-        ok, msg = built[spec["cfg"]]
-        if not ok:
-            return spec, ("FAIL", 0.0, f"cannot build {spec['cfg']}: {msg}")
-        return spec, run_one(spec, args.timeout)
-
-    passed = failed = known_failed = 0
+    lock = threading.Lock()
+    counts = {"passed": 0, "failed": 0, "known": 0}
     now_passing = []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for spec, (status, secs, detail) in pool.map(job, specs):
-            name = spec["module"]
-            label = status
-            if status == "FAIL" and name in known:
+
+    def known_reason(item):
+        for key in (item.label, item.ident):
+            if key in known:
+                return key, known[key]
+        return None, None
+
+    def report(entry):
+        with lock:
+            if isinstance(entry, str):
+                print(entry, flush=True)
+                return
+            item = entry
+            key, reason = known_reason(item)
+            label = item.status
+            detail = item.detail
+            if item.status == "FAIL" and key:
                 label = "KNOWN"
-                known_failed += 1
-                detail = f"{detail}; known: {known[name]}"
-            elif status == "FAIL":
-                failed += 1
+                counts["known"] += 1
+                detail = f"{detail}; known: {reason}"
+            elif item.status == "FAIL":
+                counts["failed"] += 1
             else:
-                passed += 1
-                if name in known:
-                    now_passing.append(name)
+                counts["passed"] += 1
+                if key:
+                    now_passing.append(key)
             extra = f": {detail}" if detail else ""
-            print(f"{label} {spec['cfg']} {name} ({secs:.0f} s){extra}", flush=True)
-            for line in spec.get("results_lines", []):
+            print(f"{label} {item.cfg or 'pytest'} {item.ident} ({item.secs:.0f} s, CPU "
+                  f"{item.cpu:.0f} s){extra}",
+                  flush=True)
+            for line in item.results_lines:
                 print(f"    {line}", flush=True)
 
-    print(f"known failures: {known_failed} (listed in dv/known_failures.txt)")
-    for name in now_passing:
-        print(f"known failure now passes, remove it from dv/known_failures.txt: {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed > 0 else 0
+    t0 = time.time()
+    builds = build_order(builds, durations)
+    sched = Scheduler(builds, items, args, build_root, durations, report)
+    try:
+        sched.run()
+    except KeyboardInterrupt:
+        CHILDREN.kill_all()
+        raise
+
+    for item in items:
+        if item.status is not None and item.secs > 0:
+            durations[item.label] = round(item.cpu or item.secs, 1)
+    for build in builds:
+        if build.ok and build.secs > 0:
+            durations[f"build:{build.key[0]}:{build.cfg}"] = round(build.secs, 1)
+    try:
+        durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    except OSError:
+        pass
+
+    idents = {i.ident for i in items} | {i.label for i in items}
+    print(f"known failures: {counts['known']} (listed in dv/known_failures.txt, run and "
+          "still failing)")
+    for key in sorted(set(now_passing)):
+        print(f"known failure now passes, remove it from dv/known_failures.txt: {key}")
+    if not args.pattern and args.config == "all":
+        all_ids = idents
+        for key in sorted(known):
+            if key not in all_ids:
+                print(f"dv/known_failures.txt names no test of the suite: {key}")
+    # CPU seconds of every process the runner started: the builds' compilers
+    # and the tests' simulators (a measure that does not depend on the load
+    # of the machine; divided by the cores it estimates the suite's time).
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu_all = children.ru_utime + children.ru_stime
+    cpu_tests = sum(i.cpu for i in items)
+    print(f"suite time {time.time() - t0:.0f} s with {args.jobs} jobs; CPU {cpu_all:.0f} s "
+          f"(builds {cpu_all - cpu_tests:.0f} s, tests {cpu_tests:.0f} s)")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] > 0 else 0
 
 
 if __name__ == "__main__":

@@ -1,12 +1,15 @@
 // nh_axi4_chk: protocol checker for the AXI4 manager port m_axi_* of nh_npu_top.
-// Checks, with concurrent assertions sampled on clk, disabled until the first
-// reset and while rst_n is low: VALID held and payload stable until READY on all five channels; full-width
-// AxSIZE, INCR bursts, fixed AxLOCK/AxCACHE/AxPROT/AxQOS, beat-aligned AxADDR and
-// no burst across a 4 KiB boundary; the number of W beats and the WLAST beat of
-// every burst against its AWLEN (W may lead or follow its AW); no ID reused while
-// outstanding, responses only for outstanding IDs, RLAST on the last beat, B only
-// after the burst's last W beat; IDs within the pool of the configuration and at
-// most the configured bursts in flight (the pool plus the command-processor port).
+// Checks, with concurrent assertions sampled on clk, from the first reset on and
+// while rst_n is high: VALID held and payload stable until READY on all five
+// channels; full-width AxSIZE, INCR bursts, fixed AxLOCK/AxCACHE/AxPROT/AxQOS,
+// beat-aligned AxADDR and no burst across a 4 KiB boundary; the number of W beats
+// and the WLAST beat of every burst against its AWLEN (W may lead or follow its
+// AW); no ID reused while outstanding, responses only for outstanding IDs, RLAST
+// on the last beat, B only after the burst's last W beat; IDs within the pool of
+// the configuration and at most the configured bursts in flight (the pool plus
+// the command-processor port). While rst_n is low: AWVALID, WVALID and ARVALID
+// low from the third core clock edge of the reset on (two reset synchronizer
+// stages, then the output registers' reset).
 // Bookkeeping is registered; a violation is reported in the cycle it happens.
 `include "nh_defs.vh"
 module nh_axi4_chk #(
@@ -82,6 +85,17 @@ module nh_axi4_chk #(
     if (!rst_n) reset_seen <= 1'b1;
   end
   assign active = rst_n && reset_seen;
+
+  // Core clock edges seen with rst_n low, saturating (simulation start value
+  // zero, like reset_seen): the design's own reset follows rst_n through a
+  // two-stage synchronizer, so its outputs are reset from the third edge on.
+  localparam logic [1:0] RstSettle = 2'd3;
+  logic [1:0] rst_edges;
+  initial rst_edges = 2'd0;
+  always @(posedge clk) begin
+    if (rst_n) rst_edges <= 2'd0;
+    else if (rst_edges != RstSettle) rst_edges <= rst_edges + 2'd1;
+  end
 
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
   assign aw_hs = awvalid && awready;
@@ -221,6 +235,11 @@ module nh_axi4_chk #(
   ))
   else $error("AXI4: a VALID or READY output is unknown");
 
+  a_reset_valid_low :
+  assert property (@(posedge clk) reset_seen && !rst_n && rst_edges == RstSettle |->
+    !awvalid && !wvalid && !arvalid)
+  else $error("AXI4: a manager VALID is high during reset");
+
   // ---------------------------------------------------------------- bursts
   a_aw_size :
   assert property (@(posedge clk) disable iff (!active) awvalid |-> awsize == FullSize)
@@ -313,4 +332,19 @@ module nh_axi4_chk #(
   cover property (@(posedge clk) disable iff (!active) arvalid && !arready);
   c_err_resp :
   cover property (@(posedge clk) disable iff (!active) r_hs && rresp[1]);
+  c_b_err_resp :
+  cover property (@(posedge clk) disable iff (!active) b_hs && bresp[1]);
+  c_w_zero_strobe :
+  cover property (@(posedge clk) disable iff (!active) w_hs && wstrb == '0);
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!active) w_hs && awq_cnt == 0 && !aw_hs);
+  c_ar_4k_end :
+  cover property (@(posedge clk) disable iff (!active)
+    ar_hs && 32'(araddr[11:0]) + (32'(arlen) + 1) * BeatBytes == 4096);
+  c_rd_pool_full :
+  cover property (@(posedge clk) disable iff (!active) $countones(rd_out) >= RD_BURSTS);
+  c_wr_pool_full :
+  cover property (@(posedge clk) disable iff (!active) $countones(wr_out) >= WR_BURSTS);
+  c_rd_max_len :
+  cover property (@(posedge clk) disable iff (!active) ar_hs && arlen == 8'hFF);
 endmodule

@@ -1,11 +1,13 @@
 // nh_axil_chk: protocol checker for the AXI4-Lite subordinate port s_axil_* of
-// nh_npu_top, sampled on clk_reg, disabled until the first reset and while
-// rst_reg_n is low. Checks VALID
-// held and payload stable until READY on all five channels (the manager side
-// checks the testbench, the B and R side the design), one access at a time (AW and
-// W in either order then one B, or AR then one R; nothing new is accepted while an
-// access is open), B only after both AW and W, R only after AR, and responses OKAY
-// or SLVERR.
+// nh_npu_top, sampled on clk_reg. From the first reset on and while rst_reg_n is
+// high it checks VALID held and payload stable until READY on all five channels
+// (the manager side checks the testbench, the B and R side the design), one access
+// at a time (AW and W in either order then one B, or AR then one R; nothing new is
+// accepted while an access is open, and never a read and a write started in one
+// cycle), B only after both AW and W, R only after AR, and responses OKAY or
+// SLVERR. While rst_reg_n is low: BVALID and RVALID low from the third clk_reg
+// edge of the reset on (two reset synchronizer stages, then the port registers'
+// reset).
 `include "nh_defs.vh"
 module nh_axil_chk #(
     parameter integer ADDR_W = 12
@@ -48,6 +50,16 @@ module nh_axil_chk #(
     if (!rst_n) reset_seen <= 1'b1;
   end
   assign active = rst_n && reset_seen;
+
+  // clk_reg edges seen with rst_n low, saturating, from zero at the start of
+  // simulation (see nh_axi4_chk).
+  localparam logic [1:0] RstSettle = 2'd3;
+  logic [1:0] rst_edges;
+  initial rst_edges = 2'd0;
+  always @(posedge clk) begin
+    if (rst_n) rst_edges <= 2'd0;
+    else if (rst_edges != RstSettle) rst_edges <= rst_edges + 2'd1;
+  end
 
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
   assign aw_hs = awvalid && awready;
@@ -116,6 +128,13 @@ module nh_axil_chk #(
   a_one_ar :
   assert property (@(posedge clk) disable iff (!active) ar_hs |-> !rd_open && !aw_open && !w_open)
   else $error("AXI4-Lite: AR accepted while another access is open");
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!active) !(ar_hs && (aw_hs || w_hs)))
+  else $error("AXI4-Lite: a read and a write accepted in the same cycle");
+  a_reset_valid_low :
+  assert property (@(posedge clk) reset_seen && !rst_n && rst_edges == RstSettle |->
+    !bvalid && !rvalid)
+  else $error("AXI4-Lite: BVALID or RVALID is high during reset");
   a_b_after_aw_w :
   assert property (@(posedge clk) disable iff (!active) bvalid |-> aw_open && w_open)
   else $error("AXI4-Lite: BVALID before both AW and W were accepted");
@@ -137,4 +156,15 @@ module nh_axil_chk #(
   cover property (@(posedge clk) disable iff (!active) r_hs && rresp == `NH_RESP_SLVERR);
   c_r_wait :
   cover property (@(posedge clk) disable iff (!active) rvalid && !rready);
+  c_b_wait :
+  cover property (@(posedge clk) disable iff (!active) bvalid && !bready);
+  c_aw_before_w :
+  cover property (@(posedge clk) disable iff (!active) aw_hs && !w_open && !w_hs);
+  c_aw_w_together :
+  cover property (@(posedge clk) disable iff (!active) aw_hs && w_hs);
+  c_rd_wr_contend :
+  cover property (@(posedge clk) disable iff (!active)
+    arvalid && awvalid && !rd_open && !aw_open && !w_open);
+  c_b_slverr :
+  cover property (@(posedge clk) disable iff (!active) b_hs && bresp == `NH_RESP_SLVERR);
 endmodule

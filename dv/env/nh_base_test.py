@@ -26,13 +26,18 @@ class NhBaseTest(pyuvm.uvm_test):
     state, assertions on), programs the rings and runs ``body``.
 
     A test sets ``SEED`` (its named fixed seed), ``CYCLE_LIMIT`` (the
-    watchdog), and may override ``mem_config``, ``CLOCK_RATIO``, ``REG_STALL``
-    and ``RING_SIZES``. ``self.rng`` is the test's numpy Generator.
+    watchdog), and may override ``mem_config``, ``CLOCK_RATIO`` (None: drawn
+    from the seed), ``REG_STALL`` and ``RING_SIZES``. ``self.rng`` is the
+    test's numpy Generator.
     """
 
     SEED = 1
     CYCLE_LIMIT = 200_000
     CLOCK_RATIO = 4.0
+    # A test that sets CLOCK_RATIO to None runs at a register clock period
+    # drawn in this range of core periods from its seed (a generator of its
+    # own, so the stimulus drawn from ``self.rng`` stays the same).
+    CLOCK_RATIO_RANGE = (1.3, 8.0)
     REG_STALL = 0.0
     RING_SIZES = (16, 16)
     INIT_LIMIT = 20_000
@@ -54,6 +59,9 @@ class NhBaseTest(pyuvm.uvm_test):
         self.dut = cocotb.top
         self.cfg = NhDutConfig.from_env()
         self.rng = np.random.default_rng(self.SEED)
+        if self.CLOCK_RATIO is None:
+            ratio_rng = np.random.default_rng([self.SEED, 0xC10C])
+            self.CLOCK_RATIO = float(ratio_rng.uniform(*self.CLOCK_RATIO_RANGE))
         self.mem_cfg = self.mem_config()
         self.env = NhEnv("env", self, self.dut, {
             "mem_cfg": self.mem_cfg,
@@ -78,6 +86,7 @@ class NhBaseTest(pyuvm.uvm_test):
     async def run_phase(self):
         self.raise_objection()
         try:
+            self.logger.info(f"register clock period {self.CLOCK_RATIO:.3f} core periods")
             await self.bring_up()
             await self.body()
             if self.FINAL_FAULT_CHECK:
@@ -319,16 +328,46 @@ class NhBaseTest(pyuvm.uvm_test):
     # point the test marks (register write answered, or irq_fault high).
     ABORT_GRACE = 16
 
-    def check_no_write_after(self, cycle, what):
+    def check_no_write_after(self, cycle, what, ranges=None):
         """No write burst accepted after ``cycle`` + ABORT_GRACE carries a
-        nonzero WSTRB, and no W beat after it does: nothing landed."""
+        nonzero WSTRB, and no W beat after it does: nothing landed. With
+        ``ranges`` (a list of (lo, hi) byte ranges: the aborted job's
+        destinations and record) only beats into them count, so that the
+        other ring's job, which rightly runs after the abort, is left out."""
         limit = cycle + self.ABORT_GRACE
         landed = self.mem.writes_after(limit)
+        if ranges is not None:
+            beat = self.cfg.beat_bytes
+
+            def hits(addr, strb):
+                return any(strb >> i & 1 and any(lo <= addr + i < hi for lo, hi in ranges)
+                           for i in range(beat))
+
+            landed = [w for w in landed if hits(w[2], w[3])]
         self.sb.expect(not landed, f"{what}: {len(landed)} write beats landed after cycle "
                        f"{limit}, first (AW cycle, W cycle, address, WSTRB) {landed[:1]}")
         late_aw = [b for b in self.mem.wr_log if b["aw_cycle"] > limit]
-        self.logger.info(f"{what}: {len(late_aw)} write bursts after cycle {limit}, all with "
-                         "WSTRB zero" if not landed else f"{what}: writes landed")
+        zero_beats = sum(1 for b in self.mem.wr_log for c, _, strb in b["w"]
+                         if c > limit and strb == 0)
+        self.logger.info(f"{what}: after cycle {limit}: {len(late_aw)} write bursts of any job, "
+                         f"{zero_beats} W beats with WSTRB zero, {len(landed)} beats landed")
+
+    def record_write(self, rec):
+        """The write burst that stored the completion record at ``rec``: the
+        last one with a W beat whose strobes cover the record's first byte
+        (records are 16 bytes, so one beat may hold several), or None."""
+        beat = self.cfg.beat_bytes
+        found = None
+        for burst in self.mem.wr_log:
+            for _, addr, strb in burst["w"]:
+                if addr <= rec < addr + beat and strb >> (rec - addr) & 1:
+                    found = burst
+        return found
+
+    def record_write_cycle(self, rec):
+        """AW handshake cycle of ``record_write(rec)``, or None."""
+        burst = self.record_write(rec)
+        return None if burst is None else burst["aw_cycle"]
 
     async def wait_status_idle(self, limit=100_000):
         """Wait until STATUS shows no busy engine, no abort in progress and no
@@ -366,13 +405,17 @@ class NhBaseTest(pyuvm.uvm_test):
         descs, rec = self.builder.job(job, body, ring=ring, **job_kw)
         return descs, rec, dst
 
-    def long_body(self, job, blocks, block_bytes, max_len=7):
+    def long_body(self, job, blocks, block_bytes, max_len=7, dsts=None):
         """DMA traffic that keeps reads and writes in flight for a while: each
-        block is read on one channel and written back on another, unfenced."""
+        block is read on one channel and written back on another, unfenced.
+        The (lo, hi) byte range of every destination is appended to ``dsts``
+        when it is given."""
         body = []
         for i in range(blocks):
             src = self.builder.put(self.fill_random(block_bytes), offset=i % 8)
             dst = self.builder.alloc(block_bytes + 8, offset=(3 * i) % 8)
+            if dsts is not None:
+                dsts.append((dst, dst + block_bytes))
             spad = (i * block_bytes) % (self.cfg.spad_bytes // 2)
             body.append(D.dma(job, i % 2, "rd", src, spad, block_bytes, max_len=max_len))
             body.append(D.dma(job, 2 + i % 2, "wr", dst, spad, block_bytes, max_len=max_len))

@@ -24,7 +24,25 @@ class NhEnv(pyuvm.uvm_env):
         self.dut = dut
         self.settings = settings
 
+    # The protocol checkers that nh_top_binds attaches to nh_npu_top (instance
+    # u_top of the configuration wrapper): a test without them checks nothing
+    # of the AXI4 and AXI4-Lite rules, so their absence fails the test.
+    BOUND_CHECKERS = ("u_nh_axi4_chk", "u_nh_axil_chk")
+
+    def check_binds(self):
+        try:
+            top = self.dut._id("u_top", extended=False)
+        except AttributeError as err:
+            raise AssertionError("the configuration wrapper has no instance u_top") from err
+        for name in self.BOUND_CHECKERS:
+            try:
+                top._id(name, extended=False)
+            except AttributeError as err:
+                raise AssertionError(f"protocol checker {name} is not bound to nh_npu_top "
+                                     "(nh_top_binds missing from the build)") from err
+
     def build_phase(self):
+        self.check_binds()
         s = self.settings
         self.clocks = NhClockReset(self.dut, s["clock_ratio"], s.get("reg_phase_ps", 0))
         self.mem = NhMemAgent("mem", self, self.dut, self.clocks, s["mem_cfg"], s["rng"])

@@ -309,6 +309,15 @@ class NhMemAgent(pyuvm.uvm_component):
                     landed.append((burst["aw_cycle"], beat_cycle, addr, strb))
         return landed
 
+    def release(self, burst, latency=0):
+        """Answer a dropped read burst after all, with memory data, ``latency``
+        cycles from now: a memory that was only very slow."""
+        if burst in self.rd_log and burst["kind"] == "drop":
+            burst["kind"] = None
+            burst["ready"] = self.clocks.cycle + int(latency)
+            self._rd_pending.append(burst)
+            self._rd_event.set()
+
     def outstanding(self):
         """Bursts still owed a response (read beats or B)."""
         return len(self._rd_pending) + len(self._b_pending) + len(self._aw_queue)

@@ -16,6 +16,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_AXI_ERR = 0xAE55
 
 

@@ -14,6 +14,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_AXI_TIMEOUT = 0x7103
 AXI_TIMEOUT = 2000
 QUIESCE_LIMIT = 4000

@@ -12,6 +12,7 @@ import pyuvm
 from env.nh_base_test import NhBaseTest
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_CMDQ = 0xC0DE
 
 

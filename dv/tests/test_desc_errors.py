@@ -14,6 +14,7 @@ import pyuvm
 from env.nh_base_test import NhBaseTest, ring_reg
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_DESC = 0xDE5C
 
 

@@ -14,6 +14,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_DMA = 0xD4A1
 JOBS = 8
 
@@ -23,6 +24,9 @@ class TestDmaRandom(NhBaseTest):
     """3-D transfers, halo, alignment, 4 KiB crossings, stressed memory."""
 
     SEED = SEED_DMA
+    # Register clock period drawn from the seed, AXI4-Lite back-pressure.
+    CLOCK_RATIO = None
+    REG_STALL = 0.2
     CYCLE_LIMIT = 300_000
     RING_SIZES = (16, 16)
 

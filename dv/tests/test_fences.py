@@ -14,6 +14,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_FENCES = 0xFE7C
 
 
@@ -22,6 +23,9 @@ class TestFences(NhBaseTest):
     """FENCE descriptors and header fences order DMA and array commands."""
 
     SEED = SEED_FENCES
+    # Register clock period drawn from the seed, AXI4-Lite back-pressure.
+    CLOCK_RATIO = None
+    REG_STALL = 0.2
     CYCLE_LIMIT = 150_000
     RING_SIZES = (32, 16)
 

@@ -14,6 +14,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_MANY_JOBS = 0x3A7B
 
 
@@ -22,20 +23,14 @@ class TestManyJobs(NhBaseTest):
     """Ring wrap on both rings and ring-0 priority at job boundaries."""
 
     SEED = SEED_MANY_JOBS
+    # Register clock period drawn from the seed, AXI4-Lite back-pressure.
+    CLOCK_RATIO = None
+    REG_STALL = 0.2
     CYCLE_LIMIT = 300_000
     RING_SIZES = (8, 16)
 
     def mem_config(self):
         return NhMemConfig(rd_lat=(10, 50), wr_lat=(5, 30), r_stall=0.1, w_stall=0.1)
-
-
-    def record_write_cycle(self, rec):
-        for burst in self.mem.wr_log:
-            lo = burst["addr"]
-            hi = lo + burst["beats"] * self.cfg.beat_bytes
-            if lo <= rec < hi and any(strb for _, _, strb in burst["w"]):
-                return burst["aw_cycle"]
-        return None
 
     async def wait_running(self, ring):
         for _ in range(2000):

@@ -14,6 +14,7 @@ from cocotbext.axi.constants import AxiResp
 from env.nh_base_test import NhBaseTest, ring_reg
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_REGS = 0x5E61
 
 # RW registers: (offset, writable mask) from the register map.

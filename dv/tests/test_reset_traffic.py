@@ -15,6 +15,7 @@ from env.nh_base_test import NhBaseTest, ring_reg
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_RESET = 0x4E5E
 
 

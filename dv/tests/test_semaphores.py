@@ -4,9 +4,11 @@ One job: a slow read on DMA0 signals semaphore 1; DMA1 waits on it and writes
 the block back to memory, signalling 2; DMA2 waits on 2 and reads that memory
 again, signalling 3; DMA3 waits on 3 and writes it out. Without the waits the
 channels would race and read stale data. A second part loads matmul operands
-on three channels that all signal one counting semaphore, three NOPs each
-take one count before the MATMUL, which signals the semaphore the result
-DMA waits on. Everything is checked against the model.
+on three channels that all signal one counting semaphore (4); three NOPs each
+take one count, the last one signals 5, on which the MATMUL waits (NOPs are
+CTRL commands and do not order the ARRAY engine by themselves); the MATMUL
+signals 6, on which the result DMA waits. Everything is checked against the
+model, and the matmul result against onnxruntime.
 """
 
 import pyuvm
@@ -16,6 +18,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_SEMAPHORES = 0x5E3A
 
 
@@ -24,6 +27,9 @@ class TestSemaphores(NhBaseTest):
     """Waits and signals order DMA channels and the array."""
 
     SEED = SEED_SEMAPHORES
+    # Register clock period drawn from the seed, AXI4-Lite back-pressure.
+    CLOCK_RATIO = None
+    REG_STALL = 0.2
     CYCLE_LIMIT = 150_000
     RING_SIZES = (32, 16)
 
@@ -48,7 +54,16 @@ class TestSemaphores(NhBaseTest):
         case = NhArrayCase("matmul", self.rng,
                            NhArrayCase.random_params("matmul", self.rng, self.cfg))
         case.place(self.builder, 0x1000, self.cfg.spad_bytes)
-        body += case.descriptors(job, chans=(2, 0, 1), out_chan=3, sems=(4, 5))
+        # The case's loads (each signalling 4) and its result DMA (waiting on
+        # 6); the NOPs and the ARRAY command in between are built here: the
+        # third NOP can issue only after the first two (CTRL issues in order),
+        # so its signal of 5 means all three loads have completed.
+        n_loads = len(case.loads)
+        chain = case.descriptors(job, chans=(2, 0, 1), out_chan=3, sems=(4, 6))
+        body += chain[:n_loads]
+        body += [D.nop(job, wait=4) for _ in range(n_loads - 1)]
+        body += [D.nop(job, wait=4, signal=5)]
+        body += [case.array_descriptor(job, wait=5, signal=6), chain[-1]]
         descs, rec = self.builder.job(job, body)
         await self.submit(0, descs)
         await self.wait_ring(0)

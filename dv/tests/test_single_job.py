@@ -12,6 +12,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_SINGLE_JOB = 0x51A1
 
 
@@ -20,6 +21,9 @@ class TestSingleJob(NhBaseTest):
     """JOB_BEGIN, DMA in, DMA out, JOB_END with its record and irq_done."""
 
     SEED = SEED_SINGLE_JOB
+    # Register clock period drawn from the seed, AXI4-Lite back-pressure.
+    CLOCK_RATIO = None
+    REG_STALL = 0.2
     CYCLE_LIMIT = 50_000
 
     def mem_config(self):

@@ -1,0 +1,18 @@
+"""nh_axi4_chk stops the simulation with a_aw_id_range when AWID lies above
+the write pool and the command processor ID."""
+
+import cocotb
+from cocotb.regression import SimFailure
+
+from axi4_port import Axi4Port
+
+CONFIGS = ("smallcell",)
+# The runner passes the test only when this assertion fired.
+EXPECT_LOG = "Assertion failed in nh_axi4_chk.a_aw_id_range:"
+
+
+@cocotb.test(expect_error=SimFailure)
+async def violation(dut):
+    port = await Axi4Port.started()
+    await port.aw(port.cfg.wr_bursts + 1, 0x1000, 1)
+    await port.idle(8)

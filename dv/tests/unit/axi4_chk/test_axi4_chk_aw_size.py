@@ -1,0 +1,17 @@
+"""nh_axi4_chk stops the simulation with a_aw_size when AWSIZE is narrower than the data width."""
+
+import cocotb
+from cocotb.regression import SimFailure
+
+from axi4_port import Axi4Port
+
+CONFIGS = ("smallcell",)
+# The runner passes the test only when this assertion fired.
+EXPECT_LOG = "Assertion failed in nh_axi4_chk.a_aw_size:"
+
+
+@cocotb.test(expect_error=SimFailure)
+async def violation(dut):
+    port = await Axi4Port.started()
+    await port.aw(0, 0x1000, 1, awsize=0)
+    await port.idle(8)
