@@ -14,8 +14,9 @@ Ring ``r`` (0 slot-critical, 1 background) is ``RING_SIZE`` descriptors at
 producer index ``RING_PROD``; hardware fetches from the consumer side,
 advances ``RING_CONS`` as each descriptor retires, and wraps both indices at
 ``RING_SIZE``. The ring is empty when the two indices are equal, so at most
-``RING_SIZE - 1`` descriptors are pending. Ring states: idle (enabled, nothing
-pending or disabled), running (a job of this ring is in the queue), halted
+``RING_SIZE - 1`` descriptors are pending. Ring states: running (enabled
+with descriptors pending, or a job of the ring in the queue or being
+fetched), idle otherwise, halted
 (the ring's job was aborted; fetch stops until software writes
 ``RING_CTRL.restart``, which returns the ring to idle).
 
@@ -54,6 +55,12 @@ w1   3:0      KL_SLOT: keep-list slot (read by gather, matmul, attention;
               written by select)
 w1   4        KL_EN: the command names KL_SLOT
 ==== ======== ====================================================================
+
+Header bits 31:28 are reserved for every opcode: nonzero is a descriptor
+error (DESC_ERR), found by the command processor before issue. CTRL opcodes
+(NOP, JOB_BEGIN, JOB_END, FENCE) are also descriptor errors with IRQ_EN set
+on anything but JOB_END, any bit of w1, WAIT_EN or SIG_EN on JOB_BEGIN and
+JOB_END, or a nonzero body word that the opcode does not define.
 
 Semaphores: 16 counters of 8 bits, cleared at JOB_BEGIN; a signal of a
 counter at 255 is a descriptor error.

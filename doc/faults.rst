@@ -118,4 +118,7 @@ Severity and abort
 An event of severity abort or fatal aborts the running job (see
 :doc:`architecture`, "Errors and abort"). A fatal event also sets
 ``fault_fatal``, which stays high until reset; the command processor stops
-after the drain. An event while no job runs is recorded and counted only.
+after the drain. CMDQ_PARITY, FETCH, DEADLINE and SW_ABORT abort the job
+whatever their severity. An event while no job runs is recorded and
+counted; a queue parity or fetch error with no job running also halts the
+ring it came from.

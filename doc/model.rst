@@ -3,7 +3,8 @@ Transaction-level reference model
 
 The package ``dv/model`` is the block's one reference model. It is written
 from the specification (:doc:`descriptors`, :doc:`interfaces`,
-:doc:`faults`, ``rtl/include/nh_defs.vh`` and ``rtl/include/nh_regs.vh``), never from the
+:doc:`faults`, :doc:`registers`, :doc:`units/cmdproc`,
+``rtl/include/nh_defs.vh`` and ``rtl/include/nh_regs.vh``), never from the
 RTL, and maps command rings and a memory image to the resulting memory
 image, scratchpad image, completion records and fault record. Tests import it
 with ``dv`` on ``sys.path``::
@@ -119,15 +120,19 @@ of the modelled memory at address 0. ``NpuModel(cfg)`` holds:
   views); ``write``/``read`` and ``spad_write``/``spad_read`` access them,
   scratchpad addresses wrapping at its size. The scratchpad is zero after
   ``reset()``; the memory image is kept.
-* ``rings[r]``: base, size, prod, cons, enable, state; ``setup_ring(r, base,
+* ``rings[r]``: base, size, prod, cons, enable, halted and ``state``
+  (RING_STATE, derived; see "Rings and jobs"); ``setup_ring(r, base,
   size)`` programs a ring and sets the ring's and the engine's enable,
   ``doorbell(r, prod)`` writes RING_PROD, ``restart(r)`` is
   RING_CTRL.restart.
+* ``last_job``: the running or last job's id (STATUS.job_id, 0 after
+  reset); ``sems``: the 16 semaphore counts.
 * ``faults``: severity per source from the reset values, mask, sticky
   status, first-error capture (``first_valid``, ``first_src``,
   ``first_job``, ``first_info``), 16-bit saturating ``counts``, ``fatal``,
   and the list of ``events`` (source, job, info, severity,
-  ``info_specified``).
+  ``info_specified``: False where the model does not know the info; a test
+  that assigns ``info`` makes it specified).
 * ``irq_status``, ``irq_mask``, ``irq_done``, ``irq_fault``.
 * ``records``: the completion records written, in order; ``log``: every
   command processed, with its status.
@@ -141,10 +146,16 @@ kind, side)`` makes every burst whose address span ``[AxADDR, AxADDR +
 beats * beat bytes)`` touches ``[lo, hi)`` answer ``'slverr'``,
 ``'decerr'`` or ``'timeout'``, on the ``'read'``, ``'write'`` or
 ``'both'`` side; bursts beyond ``mem_size`` answer DECERR.
-``sw_abort()`` models CTRL.abort during the running job;
-``abort_job(job_id, src)`` aborts the next job of that id at an unknown
-point, as a deadline expiry (default) or a software abort at run time does.
-``hung`` tells that the running job waits on a semaphore forever.
+``sw_abort()`` models CTRL.abort, during the running job or with no job
+active; ``abort_job(job_id, src, info=None)`` aborts the next job of that id
+at an unknown point, as a deadline expiry (default) or a software abort at
+run time does (the event's info is ``info`` if given, else 0, and for
+CMDQ_PARITY, whose info names the failed descriptor, it is marked not
+specified). ``cmdq_parity(ring, index)`` models a command queue parity
+error (CMDQ_INJ) on the descriptor at that ring index: at its issue it is
+not executed, CMDQ_PARITY is raised with its descriptor address and the job
+aborts. ``hung`` tells that the running job (or, with no job active, the
+descriptor at the job boundary) waits on a semaphore forever.
 ``ModelError`` is raised for requests outside the specification (a memory
 access outside ``mem_size`` by the test) and ``NotModelled`` for features
 of a later release that a descriptor asks for.
@@ -152,22 +163,100 @@ of a later release that a descriptor asks for.
 Semantics
 ---------
 
-Commands execute one at a time in ring order. For a correct program the
-semaphores and fences therefore do not change any result; the model still
-tracks the semaphore counts (cleared at JOB_BEGIN, a wait decrements, a
-signal increments when the command completes) to find a signal of a counter
-at 255 (a descriptor error) and programs that cannot finish: a wait that no
-older command satisfies at a FENCE or JOB_END is a hang, which becomes a
-deadline fault when the job has a deadline and otherwise leaves the job
-running with ``hung`` set until ``sw_abort()``.
+Command order
+~~~~~~~~~~~~~
+
+Commands execute one at a time, atomically: a command issues and completes
+in one step, in an order that the command processor may legally use. Inside
+a job the model keeps a queue of up to 16 of the job's descriptors (the
+command queue's depth, from the oldest one not retired) and executes the
+oldest one that the rules of :doc:`units/cmdproc` ("Hazard rules") let
+issue: in order per issue class (DMA0..DMA3 by CHAN, ARRAY, VECTOR, CTRL,
+which also takes unknown opcodes and the absent SELECT and ATTN engines);
+nothing passes a barrier (FENCE, JOB_BEGIN, JOB_END); a command with the
+FENCE flag waits for every older command; the keep-list, importance-table
+and function-table hazards; and a WAIT_EN command only while its
+semaphore's count is above zero (the issue takes one). Descriptors retire in
+ring order (RING_CONS). The next descriptor enters the queue only when
+nothing in it can issue, so a program whose waits are all satisfied by older
+signals runs in ring order, and a wait whose signal comes from a younger
+command of another issue class is passed by that command, as in the
+hardware. When nothing can issue and nothing more can enter (the queue holds
+16 descriptors, or the job's JOB_END), the job is hung: with a deadline this
+is a deadline fault, which aborts the job; without one the job stays active
+with ``hung`` set until ``sw_abort()``. A queue that waits for descriptors
+software has not written yet makes ``run()`` return; the job goes on at the
+next ``run()``.
+
+The model assumes that a job's result does not depend on which legal order
+the hardware takes: every two commands that touch the same bytes, one of
+them writing, are ordered by a semaphore chain, a fence or barrier, a shared
+issue class or an implicit hazard. It executes one legal order and cannot
+predict:
+
+* commands of different issue classes that write the same bytes, or one
+  reading what the other writes, with no such order (a data race: the model
+  gives the result of its order);
+* semaphore outcomes that depend on timing: a count that passes 255 only in
+  some orders (an overflow), or several waiters on one semaphore whose
+  count suffices for some of them only;
+* the merging of overflow events: the hardware merges the masks of
+  overflows that are pending together into one event, the model raises one
+  event per overflowing signal;
+* the order of fault events of commands that complete close together on
+  different engines, and with it the first-error capture and the job's
+  status (the first nonzero status in completion order) when two commands
+  fail; and the events that follow an abort-severity event of the same job
+  (the model raises none after it, apart from a semaphore overflow of the
+  same command);
+* a wait outside a job that only a younger descriptor outside a job would
+  satisfy (at the job boundary the model takes descriptors in ring order).
+
+Semaphores
+~~~~~~~~~~
+
+Sixteen counts of 8 bits, cleared at reset, when a JOB_BEGIN starts a job
+and at the abort flush; a JOB_END leaves them. A command signals when it
+completes, whatever its status. A signal of a count at 255 saturates it, the
+job status takes DESC_ERR if it is still OK, and a DESC event with the mask
+of the overflowed semaphore (bits 15:0) and the running job's id is raised
+after the command's own event, if it has one; the command's own status is
+unchanged. WAIT_EN and SIG_EN also apply to descriptors outside a job, on
+the counts the last job left: a wait there on a zero count stops the command
+processor (``hung`` with no job active).
+
+Rings and jobs
+~~~~~~~~~~~~~~
 
 At a job boundary ring 0 is taken if it is enabled, not halted and has a
 pending descriptor, else ring 1; a job runs to its JOB_END without
-preemption. A descriptor other than JOB_BEGIN at a job boundary is a
-descriptor error; as for every event while no job runs, it is recorded and
-counted only and the descriptor is skipped. A JOB_END writes the record
-(job id, status of the first failing command or OK, cycle count written as
-zero and marked don't care), raises IRQ_STATUS.done if IRQ_EN and retires.
+preemption. A JOB_BEGIN that passes its static check starts the job; any
+other descriptor at a job boundary, a JOB_BEGIN that fails its static check
+included, is a descriptor error outside a job: as for every event while no
+job runs, it is recorded with the descriptor's JOB field and counted only,
+and the descriptor is skipped. CTRL descriptors follow the static checks of
+:doc:`units/cmdproc` ("CTRL commands and jobs"): header bits 31:28, IRQ_EN
+except on JOB_END, any bit of ``w1`` (KL_SLOT, KL_EN), WAIT_EN or SIG_EN on
+JOB_BEGIN and JOB_END, the body words the opcode does not define and the
+reserved bits of the record address are descriptor errors. A JOB_END writes
+the record (job id, status of the first failing command or OK, cycle count
+written as zero and marked don't care), raises IRQ_STATUS.done if IRQ_EN
+and retires; a JOB_END with a descriptor error (a static or job check)
+ends the job without a record when the error only logs.
+
+RING_STATE follows :doc:`units/cmdproc` ("Rings, fetch and wrap"): halted
+after an abort of the ring's job until RING_CTRL.restart; running while the
+enabled ring has pending descriptors (RING_CONS differs from RING_PROD) or a
+job of the ring runs; idle otherwise. So after a fatal fault an enabled ring
+that still has pending descriptors reads running.
+
+STATUS.job_id is the running or last job's id (``last_job``); with no job
+active the command processor's own events (SW_ABORT, FETCH, a semaphore
+overflow outside a job) carry it too, while a descriptor error outside a job
+carries the descriptor's JOB field (:doc:`units/cmdproc`, "Fault events").
+
+Faults
+~~~~~~
 
 A command that ends with a nonzero status raises its fault event: DESC for
 descriptor errors and NO_ENGINE (VEC, FTAB_LOAD, SELECT, IMP_CLEAR and ATTN
@@ -177,14 +266,26 @@ whose severity is abort or fatal aborts the job: no record is written, the
 ring's consumer index is set to its producer index and the ring halts; the
 other ring goes on. After a fatal event the model stops, as the command
 processor does after the drain. An event of log severity only records the
-fault and the job goes on. Info fields follow :doc:`faults`: the descriptor
-address (DESC), the record address (CPL_WRITE), zero
-(DEADLINE), the failing burst's AxADDR (DMA_RD, DMA_WR, DMA_TIMEOUT) and
+fault and the job goes on. A command queue parity error, a descriptor fetch
+error, a deadline expiry and a software abort are causes of the abort
+sequence itself and abort the job whatever their severity; outside a job a
+parity error halts the ring of the failed descriptor, a fetch error the ring
+it read from, and a software abort halts no ring. Info fields
+follow :doc:`faults`: the descriptor address (CMDQ_PARITY, and DESC raised
+by the command processor: static and job checks, SELECT, IMP_CLEAR and
+ATTN), the mask of the overflowed semaphores (DESC for a semaphore
+overflow), the MEM field (DESC from the DMA), the vector of failed checks
+(DESC from the operand sequencer), the opcode (DESC from the vector unit,
+whose queue slot in bits 11:8 is not specified), the record address
+(CPL_WRITE), zero (DEADLINE), the failing burst's AxADDR (DMA_RD, DMA_WR,
+DMA_TIMEOUT) and
 zero (SW_ABORT).
 
 DMA transfers follow the row, plane and halo definitions byte for byte, with
 scratchpad addresses wrapping. The burst split rule gives each memory row's
-bursts; the status and fault info of a failing transfer are those of its
+bursts (at most ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats, the
+configuration's limit being 16 beats in the smallcell and 256 in the
+macrocell); the status and fault info of a failing transfer are those of its
 first failing burst in descriptor order (info: its AxADDR). A failing read
 burst writes nothing; the model performs no burst after the first failing
 one.
@@ -228,19 +329,25 @@ below, and a test that depends on one should say so:
 * Zero M, N, K (MATMUL) or zero N, C, BATCH, OH or OW (CONV, DWCONV) is a
   descriptor error; so is a DWCONV with N different from C and a nonzero
   halo field on a DMA with DIR 1 or 2.
-* WAIT and SIGNAL apply to every descriptor of a job whatever its status,
-  descriptor errors included.
-* KL_EN is ignored on opcodes that do not read a keep list in this release;
-  a MATMUL with KL_EN raises ``NotModelled``.
+* WAIT and SIGNAL apply to every descriptor whatever its status, descriptor
+  errors included (the command processor takes the semaphore fields from
+  the header at decode).
+* Reserved header bits of an engine opcode (``w0`` bits 31:28, ``w1`` bits
+  31:5) are a descriptor error with the descriptor address as info
+  (:doc:`descriptors`: a nonzero reserved field is a descriptor error),
+  although the DMA unit page says the DMA does not check the header words
+  and the command processor checks them on CTRL opcodes only.
+* KL_EN is ignored, apart from the hazard rules, on the engine opcodes that
+  do not read a keep list in this release; a MATMUL with KL_EN raises
+  ``NotModelled``. On a CTRL opcode it is a descriptor error.
 * The first-error capture takes the first event of any severity and any
   mask; IRQ_STATUS.fault is set by an event of a source whose FLT_MASK bit
   is set; IRQ_RAW reads as IRQ_STATUS.
 * The info field of a FETCH event is the failing descriptor's address
   (``info_specified`` is False): the hardware reads descriptors in bursts
   of up to four, so its burst address may be an earlier descriptor's.
-* A fetch error while no job runs, or of log severity, skips the
-  descriptor. A JOB_END with an illegal record address and log severity
-  ends the job without a record.
+* A JOB_END with an illegal record address and log severity ends the job
+  without a record.
 * A record write error of log severity retires the job without a record;
   the record bytes are not determined.
 * A shift byte above 31 in a parameter record is used as it is.
@@ -250,11 +357,13 @@ below, and a test that depends on one should say so:
 Not modelled
 ------------
 
-* Cycle timing: cycle counts, deadlines as counters (use ``abort_job``),
+* Cycle timing: cycle counts, deadlines as counters (use ``abort_job``;
+  the model raises the deadline fault only for a job that can never end),
   watchdogs, response timeouts as timers (use ``axi_error(..., 'timeout')``),
   the quiesce limit and its fatal fault, and the performance counters.
 * Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
-  injection), the checksum unit, and command queue parity injection.
+  injection), the checksum unit, and which queue entry the parity injection
+  register hits (the test names it with ``cmdq_parity``).
 * Features of a later release: BF16, gather and scatter, keep lists, VEC,
   FTAB_LOAD, SELECT, IMP_CLEAR and ATTN (which complete with NO_ENGINE), and
   the reserved formats and sparsity (descriptor errors).
@@ -289,4 +398,8 @@ DMA transfers with halo, unaligned ends and scratchpad wrap against a
 byte-by-byte loop in both configurations; the burst split rule against a
 walk over beats; ring wrap, ring priority, records, aborts, descriptor
 errors, NO_ENGINE, semaphore hangs, deadline and software aborts, record
-and fetch errors, the register view and the determinacy masks.
+and fetch errors, the register view and the determinacy masks; against the
+command processor unit page and the fault tables: the last job's id of a
+software abort without a job, the CMDQ_PARITY info, the semaphore overflow
+mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE, and
+waits passed by younger signals within the 16 queue entries.

@@ -34,11 +34,42 @@ def header_ok(words):
     return not (words[0] & ~_W0_USED & 0xFFFFFFFF) and not (words[1] & ~_W1_USED & 0xFFFFFFFF)
 
 
+_CTRL_W0_RSVD = 0xF0000000  # header bits 31:28
+_JE_REC_LO_RSVD = d.REC_BYTES - 1  # record address bits 3:0 (16-byte aligned)
+_JE_REC_HI_RSVD = (0xFFFFFFFF << d.MEM_HI_BITS) & 0xFFFFFFFF  # address bits 63:40
+
+
 def control_ok(words, first_reserved):
-    """Control descriptors: header reserved bits and words from
-    ``first_reserved`` on are zero.  IRQ_EN is meaningful on JOB_END only
-    and ignored elsewhere."""
-    return header_ok(words) and not any(words[first_reserved:])
+    """Static check of a CTRL descriptor (NOP, JOB_BEGIN, JOB_END, FENCE;
+    command processor unit page, "CTRL commands and jobs"): header bits
+    31:28 zero, IRQ_EN only on JOB_END, all of ``w1`` zero (no keep-list
+    slot), no WAIT_EN or SIG_EN on JOB_BEGIN and JOB_END, and every body word
+    the opcode does not define zero: the words from ``first_reserved`` on
+    and, for JOB_END, the record address bits 3:0 and 63:40.  The opcode is
+    taken from ``w0``."""
+    w0 = words[0]
+    opcode = d.get_field(words, 0, d.HDR_OPCODE)
+    if w0 & _CTRL_W0_RSVD or words[1]:
+        return False
+    if d.get_field(words, 0, d.HDR_IRQ_EN) and opcode != d.OP_JOB_END:
+        return False
+    if opcode in (d.OP_JOB_BEGIN, d.OP_JOB_END) and (
+            d.get_field(words, 0, d.HDR_WAIT_EN) or d.get_field(words, 0, d.HDR_SIG_EN)):
+        return False
+    if opcode == d.OP_JOB_END and (words[d.JE_REC_LO_WORD] & _JE_REC_LO_RSVD
+                                   or words[d.JE_REC_HI_WORD] & _JE_REC_HI_RSVD):
+        return False
+    return not any(words[first_reserved:])
+
+
+# First body word that each CTRL opcode leaves reserved.
+CTRL_FIRST_RESERVED = {d.OP_NOP: 2, d.OP_FENCE: 2, d.OP_JOB_BEGIN: 3, d.OP_JOB_END: 4}
+
+
+def ctrl_ok(words):
+    """``control_ok`` with the opcode's own reserved body words."""
+    opcode = d.get_field(words, 0, d.HDR_OPCODE)
+    return control_ok(words, CTRL_FIRST_RESERVED[opcode])
 
 
 _DMA_W2_USED = 0
@@ -74,32 +105,55 @@ for _rng in (d.AR_A_SIGNED, d.AR_B_SIGNED, d.AR_B_KMAJOR, d.AR_A_KMAJOR, d.AR_OU
     _AR_W2_USED |= _field_mask(_rng)
 
 
+# Bits of the operand sequencer's DESC info (Fault sources, info table).
+CHK_OPCODE = 1 << 0
+CHK_ALIGN = 1 << 1
+CHK_PITCH = 1 << 2
+CHK_ZERO = 1 << 3
+CHK_IN_FMT = 1 << 4
+CHK_SPARSE = 1 << 5
+CHK_OUT_FMT = 1 << 6
+CHK_DW_N = 1 << 7
+CHK_RESERVED = 1 << 8
+
+
+def array_check_bits(f, words, opcode):
+    """The failed checks of a MATMUL, CONV or DWCONV descriptor as the
+    operand sequencer reports them in its DESC event (0: legal)."""
+    conv = opcode != d.OP_MATMUL
+    bits = 0
+    if opcode not in (d.OP_MATMUL, d.OP_CONV, d.OP_DWCONV):
+        bits |= CHK_OPCODE
+    aligned = ["a", "b", "c", "p", "a_stride", "b_stride", "c_stride"]
+    if conv:
+        aligned.append("img_stride")
+    if any(f[name] % 8 for name in aligned):
+        bits |= CHK_ALIGN
+    if conv and (f["c_pitch"] % 8 or f["c_pitch"] < f["k"]):
+        bits |= CHK_PITCH
+    sizes = ["n", "k"]
+    sizes += ["batch", "oh", "ow", "kh", "kw", "sh", "sw", "dh", "dw"] if conv else ["m"]
+    if any(f[name] == 0 for name in sizes):
+        bits |= CHK_ZERO
+    if f["in_fmt"] != d.FMT_INT8:
+        bits |= CHK_IN_FMT  # BF16 later; INT4 and FP8 next release
+    if f["sparse"]:
+        bits |= CHK_SPARSE
+    if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32):
+        bits |= CHK_OUT_FMT  # BF16 output later
+    if opcode == d.OP_DWCONV and f["n"] != f["k"]:
+        bits |= CHK_DW_N
+    if words[d.AR_FLAGS_WORD] & ~_AR_W2_USED & 0xFFFFFFFF or (conv and words[d.AR_KERN_WORD] >> 24):
+        bits |= CHK_RESERVED
+    return bits
+
+
 def check_array(f, words, opcode):
     """Descriptor status of a MATMUL, CONV or DWCONV descriptor."""
-    if words[d.AR_FLAGS_WORD] & ~_AR_W2_USED & 0xFFFFFFFF:
+    if array_check_bits(f, words, opcode):
         return d.ST_DESC_ERR
-    if f["in_fmt"] != d.FMT_INT8 or f["sparse"]:
-        return d.ST_DESC_ERR  # BF16 later; INT4, FP8 and sparsity next release
-    if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32):
-        return d.ST_DESC_ERR  # BF16 output later
     if f["kl"] is not None and opcode == d.OP_MATMUL:
         raise NotModelled("MATMUL over a keep list (later release)")
-    for name in ("a", "b", "c", "p", "a_stride", "b_stride", "c_stride"):
-        if f[name] % 8:
-            return d.ST_DESC_ERR
-    if f["n"] == 0 or f["k"] == 0:
-        return d.ST_DESC_ERR
-    if opcode == d.OP_MATMUL:
-        return d.ST_OK if f["m"] else d.ST_DESC_ERR
-    if f["img_stride"] % 8 or f["c_pitch"] % 8 or f["c_pitch"] < f["k"]:
-        return d.ST_DESC_ERR
-    for name in ("batch", "oh", "ow", "kh", "kw", "sh", "sw", "dh", "dw"):
-        if f[name] == 0:
-            return d.ST_DESC_ERR
-    if words[d.AR_KERN_WORD] >> 24:
-        return d.ST_DESC_ERR
-    if opcode == d.OP_DWCONV and f["n"] != f["k"]:
-        return d.ST_DESC_ERR
     return d.ST_OK
 
 

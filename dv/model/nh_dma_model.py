@@ -31,11 +31,12 @@ class Burst:
         return self.axaddr, self.axaddr + self.beats * beat_bytes
 
 
-def split_row(addr, nbytes, beat_bytes, max_len):
+def split_row(addr, nbytes, beat_bytes, max_len, max_beats=256):
     """Bursts of one memory row under the burst split rule.
 
     The first burst starts at the row's first byte rounded down to a beat;
-    each burst ends at the first of the row end, MAX_LEN + 1 beats, or a 4 KiB
+    each burst ends at the first of the row end, min(MAX_LEN + 1, the
+    configuration's maximum burst length ``max_beats``) beats, or a 4 KiB
     boundary; the next starts at the next beat.
     """
     end = addr + nbytes
@@ -43,7 +44,7 @@ def split_row(addr, nbytes, beat_bytes, max_len):
     bursts = []
     while True:
         page_end = (cur // PAGE_BYTES + 1) * PAGE_BYTES
-        limit = min(end, cur + (max_len + 1) * beat_bytes, page_end)
+        limit = min(end, cur + min(max_len + 1, max_beats) * beat_bytes, page_end)
         beats = -(-(limit - cur) // beat_bytes)
         bursts.append(Burst(cur, beats, max(cur, addr), limit))
         if limit >= end:
@@ -122,7 +123,7 @@ class _Spad:
         self.undet[self._index(addr, length)] = True
 
 
-def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of):
+def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beats=256):
     """Run one legal DMA descriptor ``f`` (decoded fields).
 
     ``mem``, ``spad``: uint8 NumPy arrays, changed in place; ``mem_undet``,
@@ -160,7 +161,7 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of):
                 src = f["spad"] + z * f["spad_ps"] + y * f["spad_rs"]
                 dst = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
                 data, undet = sp.read(src, f["row_bytes"])
-                for burst in split_row(dst, f["row_bytes"], beat_bytes, f["max_len"]):
+                for burst in split_row(dst, f["row_bytes"], beat_bytes, f["max_len"], max_beats):
                     if failed:
                         mem_undet[burst.lo:burst.hi] = True
                         continue
@@ -196,7 +197,7 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of):
             pad(addr + pl + f["row_bytes"], pr)
         src = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
         dst = addr + pl
-        for burst in split_row(src, f["row_bytes"], beat_bytes, f["max_len"]):
+        for burst in split_row(src, f["row_bytes"], beat_bytes, f["max_len"], max_beats):
             off = burst.lo - src
             length = burst.hi - burst.lo
             if failed:

@@ -10,14 +10,21 @@ from . import nh_desc as d
 @dataclass
 class FaultEvent:
     """One fault event as the fault manager receives it.  ``info_specified``
-    is False where the hardware's info may legally differ from the model's
-    (FETCH: the burst may start at an earlier descriptor)."""
+    is False where the model does not know the hardware's info (FETCH: the
+    burst may start at an earlier descriptor; CMDQ_PARITY given by
+    ``abort_job``: the failed entry; the vector unit's queue slot).  A test
+    that knows the info and assigns ``info`` makes it specified."""
 
     src: int
     job: int
     info: int
     severity: int
     info_specified: bool = True
+
+    def __setattr__(self, name, value):
+        if name == "info" and "info" in self.__dict__:
+            super().__setattr__("info_specified", True)
+        super().__setattr__(name, value)
 
     @property
     def name(self):

@@ -2,11 +2,13 @@
 
 ``NpuModel(cfg)`` maps the command rings and a memory image to the resulting
 memory image, scratchpad image, completion records and fault record, from
-the specification (Descriptors, jobs and numerics; Unit interfaces; the
-shared definitions and the register map).  Commands execute one at a time in
-ring order: semaphores and fences do not change the results of a correct
-program.  Cycle counts, performance counters, watchdogs, ECC and the command
-queue parity are not modelled.
+the specification (Descriptors, jobs and numerics; Unit interfaces; Fault
+sources; the command processor unit page; the shared definitions and the
+register map).  Commands execute one at a time, in an order the command
+processor may legally use: inside a job the oldest descriptor of a 16-entry
+queue that the ordering rules and the semaphores let issue, so a wait may be
+passed by the younger command that signals it.  Cycle counts, performance
+counters, watchdogs and ECC are not modelled.
 
 Typical use::
 
@@ -38,11 +40,13 @@ from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
 
 SEMAPHORES = 16
 SEM_MAX = 255
+QUEUE_DEPTH = 16  # command queue entries (command processor unit page)
 REC_CARE = bytes([0xFF] * 8 + [0x00] * 8)  # care mask of a completion record
 
 ERROR_KINDS = ("slverr", "decerr", "timeout")
 ERROR_SIDES = ("read", "write", "both")
 
+CTRL_OPS = (d.OP_NOP, d.OP_JOB_BEGIN, d.OP_JOB_END, d.OP_FENCE)
 NO_ENGINE_OPS = (d.OP_VEC, d.OP_FTAB_LOAD, d.OP_SELECT, d.OP_IMP_CLEAR, d.OP_ATTN)
 ARRAY_OPS = {d.OP_MATMUL: "matmul", d.OP_CONV: "conv", d.OP_DWCONV: "dwconv"}
 
@@ -71,6 +75,8 @@ class ModelConfig:
     max_tokens: int
     max_heads: int
     mem_size: int = 16 << 20
+    # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
+    max_burst_beats: int = 256
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -78,7 +84,8 @@ class ModelConfig:
 
     @classmethod
     def smallcell(cls, mem_size=16 << 20):
-        return cls("smallcell", 4, 4, 64, 3, 16, 4, 4, 2, 2, 4, 256, 4, mem_size)
+        return cls("smallcell", 4, 4, 64, 3, 16, 4, 4, 2, 2, 4, 256, 4, mem_size,
+                   max_burst_beats=16)
 
     @property
     def spad_bytes(self):
@@ -96,19 +103,36 @@ class ModelConfig:
 
 @dataclass
 class RingRegs:
-    """Registers of one descriptor ring."""
+    """Registers of one descriptor ring.  ``halted`` is set by an abort that
+    halts the ring (of its job, or a parity or fetch error of its descriptor
+    with no job active) and cleared by RING_CTRL.restart; ``job_active``
+    while a job of this ring runs."""
 
     base: int = 0
     size: int = 0
     prod: int = 0
     cons: int = 0
     enable: bool = False
-    state: int = d.RING_ST_IDLE
+    halted: bool = False
+    job_active: bool = False
 
     def pending(self):
         if self.size == 0:
             return 0
         return (self.prod - self.cons) % self.size
+
+    @property
+    def state(self):
+        """RING_STATE (command processor unit page, "Rings, fetch and
+        wrap"): halted after an abort of the ring's job until the restart;
+        running while the enabled ring has pending descriptors or a job of
+        the ring runs (its descriptors are in the queue or being fetched);
+        idle otherwise."""
+        if self.halted:
+            return d.RING_ST_HALTED
+        if self.job_active or (self.enable and self.pending()):
+            return d.RING_ST_RUNNING
+        return d.RING_ST_IDLE
 
 
 @dataclass
@@ -138,20 +162,45 @@ class CommandLog:
     status: int
 
 
+@dataclass(eq=False)
+class _Entry:
+    """One descriptor of the running job in the model's command queue, with
+    the ordering attributes that the command processor derives at decode."""
+
+    index: int  # ring index
+    desc: bytes
+    opcode: int
+    issue_class: str  # DMA0..DMA3, ARRAY, VECTOR or CTRL (error entries too)
+    barrier: bool  # FENCE, JOB_BEGIN, JOB_END: nothing younger passes it
+    fence: bool  # FENCE flag: waits for every older command
+    wait: object  # semaphore index or None
+    kl_rd: bool
+    kl_wr: bool
+    kl_slot: int
+    done: bool = False
+
+
 @dataclass
 class _Job:
     ring: int
     job_id: int
     begin_index: int
     deadline: int
+    fetch_index: int = 0  # next ring index to take into the queue
     status: int = d.ST_OK
-    sems: list = field(default_factory=lambda: [0] * SEMAPHORES)
+    sems: list = field(default_factory=lambda: [0] * SEMAPHORES)  # the model's counters
     hung: bool = False
     issued: list = field(default_factory=list)  # descriptors fetched so far
+    queue: list = field(default_factory=list)  # _Entry, oldest first, not retired
+    end_fetched: bool = False  # the job's JOB_END is in the queue
 
 
 class _Abort(Exception):
     """Internal: the running job is aborted."""
+
+
+class _Stall(Exception):
+    """Internal: the descriptor at the job boundary cannot issue."""
 
 
 # ---------------------------------------------------------------------------
@@ -189,7 +238,14 @@ class NpuModel:
         self.records = []
         self.log = []
         self.job = None
+        self.last_job = 0  # cp_job_id: the running or last job's id, 0 after reset
+        # The 16 semaphores: cleared at reset, when a JOB_BEGIN issues and at
+        # the abort flush; a JOB_END leaves them as they are.
+        self.sems = [0] * SEMAPHORES
+        self._boundary_wait = False  # a descriptor outside a job waits forever
         self._pending_aborts = {}
+        self._parity = set()  # (ring, ring index) of entries with a parity error
+        self._current = None  # the queue entry being executed
         # Not-determined bytes: set by aborts, failing bursts and record
         # cycle counts, carried along by every copy or computation that reads
         # them, cleared by determined writes.
@@ -313,7 +369,7 @@ class NpuModel:
         regs = self.rings[ring]
         regs.base, regs.size, regs.prod, regs.cons = base, size, 0, 0
         regs.enable = enable
-        regs.state = d.RING_ST_IDLE
+        regs.halted = False
         if enable:
             self.ctrl_enable = True
 
@@ -323,31 +379,51 @@ class NpuModel:
 
     def restart(self, ring):
         """RING_CTRL.restart: a halted ring returns to idle."""
-        if self.rings[ring].state == d.RING_ST_HALTED:
-            self.rings[ring].state = d.RING_ST_IDLE
+        self.rings[ring].halted = False
 
     def sw_abort(self):
-        """CTRL.abort: abort the running job (software abort fault)."""
+        """CTRL.abort: abort the running job (software abort fault).  Without
+        a job the SW_ABORT event carries the last job's id and no ring
+        halts."""
         if self.job is None:
-            self.faults.event(d.FLT_SW_ABORT, 0, 0)
+            self.faults.event(d.FLT_SW_ABORT, self.last_job, 0)
             self._fault_irq(d.FLT_SW_ABORT)
+            self.sems[:] = [0] * SEMAPHORES  # the flush clears the semaphores
             return
         try:
             self._fault(d.FLT_SW_ABORT, 0, True, force_abort=True)
         except _Abort:
             pass
 
-    def abort_job(self, job_id, src=None):
+    def abort_job(self, job_id, src=None, info=None):
         """Abort the next job with id ``job_id`` when it starts, as a deadline
         expiry (default) or a software abort at an unknown point of the job
-        would: everything the job could write becomes not determined."""
-        self._pending_aborts[job_id] = d.FLT_DEADLINE if src is None else src
+        would: everything the job could write becomes not determined.  The
+        event's info is ``info`` if given, else the source's fixed info (0
+        for DEADLINE and SW_ABORT); a source whose info names a descriptor
+        (CMDQ_PARITY) without ``info`` gives an event whose info is not
+        specified.  ``cmdq_parity`` models a parity error exactly."""
+        src = d.FLT_DEADLINE if src is None else src
+        self._pending_aborts[job_id] = (src, info)
+
+    def cmdq_parity(self, ring, index):
+        """The descriptor at ring index ``index`` of ring ``ring`` is stored
+        in the command queue with a parity error (CMDQ_INJ): at its issue it
+        is not executed, a CMDQ_PARITY event with the descriptor address is
+        raised and the abort sequence runs, whatever the severity (command
+        processor unit page, "Abort sequence").  Outside a job the event
+        carries the descriptor's JOB field and the entry's ring halts."""
+        if not self.rings[ring].size:
+            raise ModelError("cmdq_parity on a ring that is not set up")
+        self._parity.add((ring, index % self.rings[ring].size))
 
     @property
     def hung(self):
         """True when the running job waits on a semaphore nothing signals and
         has no deadline: the hardware would wait until software aborts it."""
-        return self.job is not None and self.job.hung
+        if self.job is None:
+            return self._boundary_wait
+        return self.job.hung
 
     @property
     def irq_done(self):
@@ -361,8 +437,8 @@ class NpuModel:
 
     def run(self, max_commands=1 << 20):
         """Execute until both rings are empty, halted or disabled, or the
-        running job waits for descriptors or is hung.  Returns the number of
-        descriptors processed."""
+        running job waits for more descriptors or is hung.  Returns the number
+        of descriptors processed (executed, or skipped outside a job)."""
         done = 0
         while done < max_commands and self._step():
             done += 1
@@ -372,17 +448,17 @@ class NpuModel:
         if not self.ctrl_enable:
             return None
         for index, regs in enumerate(self.rings):
-            if regs.enable and regs.state != d.RING_ST_HALTED and regs.pending():
+            if regs.enable and not regs.halted and regs.pending():
                 return index
         return None
 
     def _desc_addr(self, ring, index):
         return self.rings[ring].base + (index % self.rings[ring].size) * d.DESC_BYTES
 
-    def _fetch(self, ring):
-        """The descriptor at the consumer index, or None after a fetch fault."""
-        regs = self.rings[ring]
-        addr = self._desc_addr(ring, regs.cons)
+    def _fetch(self, ring, index):
+        """The descriptor at ring index ``index``, or None after a read error
+        (its kind in ``_fetch_kind``)."""
+        addr = self._desc_addr(ring, index)
         beat = self.cfg.beat_bytes
         lo = addr - addr % beat
         kind = self._error_of(lo, addr + d.DESC_BYTES, False)
@@ -392,30 +468,27 @@ class NpuModel:
         return None
 
     def _step(self):
+        """Process one descriptor: at a job boundary the one at the consumer
+        index, inside a job the oldest ready one of the queue.  False when
+        nothing can be processed now."""
         if self.faults.fatal:
             return False  # after a fatal fault the command processor stops
-        if self.job is not None:
-            if self.job.hung:
-                return False
-            ring = self.job.ring
-            if not self.rings[ring].pending():
-                return False
-        else:
+        try:
+            if self.job is not None:
+                return self._job_step()
             ring = self._select_ring()
             if ring is None:
                 return False
-        regs = self.rings[ring]
-        index = regs.cons
-        desc = self._fetch(ring)
-        try:
+            index = self.rings[ring].cons
+            desc = self._fetch(ring, index)
             if desc is None:
                 self._fetch_fault(ring, index)
-            elif self.job is None:
-                self._boundary(ring, index, desc)
             else:
-                self._command(ring, index, desc)
+                self._boundary(ring, index, desc)
         except _Abort:
             pass
+        except _Stall:
+            return False
         return True
 
     def _retire(self, ring):
@@ -427,49 +500,87 @@ class NpuModel:
             self.irq_status |= self.IRQ_FAULT
 
     def _fetch_fault(self, ring, index):
+        """A descriptor read error is a cause of the abort sequence itself,
+        whatever the severity (command processor unit page, "Abort
+        sequence"): it aborts the running job, or with no job active halts
+        the ring of the failed fetch."""
         addr = self._desc_addr(ring, index)
-        job_id = self.job.job_id if self.job else 0
-        severity = self.faults.event(d.FLT_FETCH, job_id, addr, info_specified=False)
+        job_id = self.job.job_id if self.job else self.last_job
+        self.faults.event(d.FLT_FETCH, job_id, addr, info_specified=False)
         self._fault_irq(d.FLT_FETCH)
         status = {"slverr": d.ST_AXI_SLVERR, "decerr": d.ST_AXI_DECERR}.get(
             self._fetch_kind, d.ST_AXI_TIMEOUT)
         self.log.append(CommandLog(ring, index, "FETCH", job_id, status))
-        if self.job is None or severity == d.SEV_LOG:
-            # An event while no job runs is recorded and counted only; the
-            # descriptor that cannot be read is skipped.
-            self._retire(ring)
+        if self.job is None:
+            self.sems[:] = [0] * SEMAPHORES  # the flush clears the semaphores
+            self._halt(ring)
             return
         self._abort_job()
 
     def _halt(self, ring):
         regs = self.rings[ring]
         regs.cons = regs.prod
-        regs.state = d.RING_ST_HALTED
+        regs.halted = True
+
+    def _end_job(self):
+        job = self.job
+        self.rings[job.ring].job_active = False
+        self.job = None
 
     def _boundary(self, ring, index, desc):
-        """A descriptor at a job boundary: JOB_BEGIN starts a job; anything
-        else is a descriptor error."""
+        """A descriptor at a job boundary: a JOB_BEGIN that passes its static
+        check starts a job; anything else is a descriptor error outside a job
+        (recorded and counted only, the descriptor is skipped).  WAIT_EN and
+        SIG_EN apply to the counts the previous job left; a wait on a zero
+        count stops the command processor (``hung``)."""
         words = d.words_of(desc)
         opcode = d.get_field(words, 0, d.HDR_OPCODE)
         job_id = d.get_field(words, 0, d.HDR_JOB)
-        if opcode != d.OP_JOB_BEGIN:
-            addr = self._desc_addr(ring, index)
-            # No job runs: the event is recorded and counted only, and the
-            # descriptor is skipped.
+        addr = self._desc_addr(ring, index)
+        if d.get_field(words, 0, d.HDR_WAIT_EN):
+            sem = d.get_field(words, 0, d.HDR_WAIT_SEM)
+            if self.sems[sem] == 0:
+                self._boundary_wait = True
+                raise _Stall()
+            self.sems[sem] -= 1
+        self._boundary_wait = False
+        if (ring, index) in self._parity:
+            # The issue stage finds the parity error first; without a job the
+            # abort halts the ring of the failed entry.
+            self._parity.discard((ring, index))
+            self.faults.event(d.FLT_CMDQ_PARITY, job_id, addr)
+            self._fault_irq(d.FLT_CMDQ_PARITY)
+            self.log.append(CommandLog(ring, index, "PARITY", job_id, d.ST_ABORTED))
+            self._halt(ring)
+            return
+        if opcode != d.OP_JOB_BEGIN or not nh_checks.ctrl_ok(words):
             self.faults.event(d.FLT_DESC, job_id, addr)
             self._fault_irq(d.FLT_DESC)
             name = nh_checks.op_name(opcode)
             self.log.append(CommandLog(ring, index, name, job_id, d.ST_DESC_ERR))
+            if d.get_field(words, 0, d.HDR_SIG_EN):
+                sem = d.get_field(words, 0, d.HDR_SIG_SEM)
+                if self.sems[sem] >= SEM_MAX:
+                    # The job controller's event: the last job's id.
+                    self.faults.event(d.FLT_DESC, self.last_job, 1 << sem)
+                    self._fault_irq(d.FLT_DESC)
+                else:
+                    self.sems[sem] += 1
             self._retire(ring)
             return
-        self.job = _Job(ring, job_id, index, words[d.JB_DEADLINE_WORD])
-        self.rings[ring].state = d.RING_ST_RUNNING
+        size = self.rings[ring].size
+        self.sems[:] = [0] * SEMAPHORES
+        self.job = _Job(ring, job_id, index, words[d.JB_DEADLINE_WORD],
+                        fetch_index=(index + 1) % size, sems=self.sems)
+        self.job.issued.append(desc)
+        self.last_job = job_id
+        self.rings[ring].job_active = True
         if job_id in self._pending_aborts:
-            src = self._pending_aborts.pop(job_id)
-            self._fault(src, 0, True, force_abort=True)
-        status = d.ST_OK if nh_checks.control_ok(words, 3) else d.ST_DESC_ERR
-        self._complete(ring, index, words, "JOB_BEGIN", status, d.FLT_DESC,
-                       self._desc_addr(ring, index))
+            src, info = self._pending_aborts.pop(job_id)
+            specified = info is not None or src != d.FLT_CMDQ_PARITY
+            self._fault(src, info or 0, specified, force_abort=True)
+        self.log.append(CommandLog(ring, index, "JOB_BEGIN", job_id, d.ST_OK))
+        self._retire(ring)
 
     def _fault(self, src, info, info_specified, force_abort=False):
         """Raise a fault event for the running job; abort it if its severity
@@ -492,16 +603,18 @@ class NpuModel:
         regs = self.rings[job.ring]
         for desc in job.issued:
             self._mark_footprint(desc)
-        for step in range(regs.pending()):
-            addr = self._desc_addr(job.ring, regs.cons + step)
-            if self._error_of(addr, addr + d.DESC_BYTES, False) is not None:
-                continue
-            desc = bytes(self.mem[addr:addr + d.DESC_BYTES])
-            self._mark_footprint(desc)
-            if desc[0] == d.OP_JOB_END:
-                break
+        if not job.end_fetched:
+            for step in range(regs.pending()):
+                addr = self._desc_addr(job.ring, regs.cons + step)
+                if self._error_of(addr, addr + d.DESC_BYTES, False) is not None:
+                    continue
+                desc = bytes(self.mem[addr:addr + d.DESC_BYTES])
+                self._mark_footprint(desc)
+                if desc[0] == d.OP_JOB_END:
+                    break
         self.log.append(CommandLog(job.ring, regs.cons, "ABORT", job.job_id, d.ST_ABORTED))
-        self.job = None
+        self.sems[:] = [0] * SEMAPHORES  # the flush clears the semaphores
+        self._end_job()
         self._halt(job.ring)
 
     def _mark_footprint(self, desc):
@@ -529,89 +642,222 @@ class NpuModel:
             for m in range(rows):
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
 
+    # -- the running job's queue --------------------------------------------------
+
+    def _job_step(self):
+        """Execute the oldest ready command of the running job.  Descriptors
+        are taken into the queue only while nothing in it is ready, so a
+        program whose waits never overtake their signals runs in ring order;
+        a wait whose signal is younger is passed by the younger commands that
+        the ordering rules let issue.  Returns False when the job waits for
+        descriptors or is hung."""
+        job = self.job
+        while True:
+            entry = self._pick(job)
+            if entry is not None:
+                self._execute(entry)
+                return True
+            if job.end_fetched or len(job.queue) >= QUEUE_DEPTH:
+                return self._hang()
+            regs = self.rings[job.ring]
+            if job.fetch_index == regs.prod:
+                return False  # the job waits for more descriptors
+            index = job.fetch_index
+            desc = self._fetch(job.ring, index)
+            if desc is None:
+                self._fetch_fault(job.ring, index)
+                if self.job is not job:
+                    return True
+                continue
+            job.fetch_index = (index + 1) % regs.size
+            job.issued.append(desc)
+            job.queue.append(self._entry(index, desc))
+            if desc[0] == d.OP_JOB_END:
+                job.end_fetched = True  # nothing after a JOB_END is fetched
+
+    @staticmethod
+    def _entry(index, desc):
+        """Queue entry of a descriptor with the attributes the decode derives
+        from the opcode and the header alone."""
+        words = d.words_of(desc)
+        opcode = d.get_field(words, 0, d.HDR_OPCODE)
+        kl_en = bool(d.get_field(words, 1, d.HDR_KL_EN))
+        if opcode in CTRL_OPS:
+            issue_class = "CTRL"
+        elif opcode == d.OP_DMA:
+            issue_class = f"DMA{d.get_field(words, d.DMA_CTRL_WORD, d.DMA_CHAN)}"
+        elif opcode in ARRAY_OPS:
+            issue_class = "ARRAY"
+        elif opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
+            issue_class = "VECTOR"
+        else:
+            # Unknown opcodes and the engines absent in this release (SELECT,
+            # ATTN) complete in the issue stage: CTRL.
+            issue_class = "CTRL"
+        return _Entry(
+            index=index,
+            desc=desc,
+            opcode=opcode,
+            issue_class=issue_class,
+            barrier=opcode in (d.OP_FENCE, d.OP_JOB_BEGIN, d.OP_JOB_END),
+            fence=bool(d.get_field(words, 0, d.HDR_FENCE)),
+            wait=d.get_field(words, 0, d.HDR_WAIT_SEM)
+            if d.get_field(words, 0, d.HDR_WAIT_EN) else None,
+            kl_rd=kl_en and (opcode == d.OP_DMA or opcode in ARRAY_OPS or opcode == d.OP_ATTN),
+            kl_wr=kl_en and opcode == d.OP_SELECT,
+            kl_slot=d.get_field(words, 1, d.HDR_KL_SLOT),
+        )
+
+    def _pick(self, job):
+        """The oldest entry that the scoreboard would let issue now (command
+        processor unit page, "Hazard rules"), or None."""
+        older = []  # entries older than the candidate that have not completed
+        for entry in job.queue:
+            if entry.done:
+                continue
+            if self._ready(job, entry, older):
+                return entry
+            older.append(entry)
+        return None
+
+    @staticmethod
+    def _ready(job, entry, older):
+        if older and (entry.barrier or entry.fence):
+            return False
+        for o in older:
+            if o.barrier or o.issue_class == entry.issue_class:
+                return False
+            if entry.kl_rd and o.kl_wr and o.kl_slot == entry.kl_slot:
+                return False
+            if entry.kl_wr and (o.kl_rd or o.kl_wr) and o.kl_slot == entry.kl_slot:
+                return False
+            if entry.opcode in (d.OP_SELECT, d.OP_IMP_CLEAR) and o.opcode == d.OP_ATTN:
+                return False
+            if entry.opcode == d.OP_VEC and o.opcode == d.OP_FTAB_LOAD:
+                return False
+        return entry.wait is None or job.sems[entry.wait] > 0
+
+    def _hang(self):
+        """Nothing in the queue can issue and nothing more can be fetched:
+        the job waits forever, or until its deadline."""
+        job = self.job
+        if job.hung:
+            return False
+        job.hung = True
+        if job.deadline:
+            # Deadline expiry is a cause of the abort sequence itself, whatever
+            # the severity (command processor unit page, "Abort sequence").
+            try:
+                self._fault(d.FLT_DEADLINE, 0, True, force_abort=True)
+            except _Abort:
+                return True
+        return False
+
+    def _execute(self, entry):
+        """Issue and complete one queue entry."""
+        job = self.job
+        ring = job.ring
+        addr = self._desc_addr(ring, entry.index)
+        if (ring, entry.index) in self._parity:
+            # Parity is checked at issue: the entry is not executed.
+            self._parity.discard((ring, entry.index))
+            self.log.append(CommandLog(ring, entry.index, "PARITY", job.job_id, d.ST_ABORTED))
+            self._fault(d.FLT_CMDQ_PARITY, addr, True, force_abort=True)
+        if entry.wait is not None:
+            job.sems[entry.wait] -= 1  # the pick takes the count
+        self._current = entry
+        self._command(ring, entry.index, entry.desc)
+
     def _command(self, ring, index, desc):
         """One descriptor inside the running job."""
         job = self.job
-        job.issued.append(desc)
         words = d.words_of(desc)
         opcode = d.get_field(words, 0, d.HDR_OPCODE)
         name = nh_checks.op_name(opcode)
         addr = self._desc_addr(ring, index)
-        header_ok = nh_checks.header_ok(words) and d.get_field(words, 0, d.HDR_JOB) == job.job_id
-        if d.get_field(words, 0, d.HDR_WAIT_EN):
-            job.sems[d.get_field(words, 0, d.HDR_WAIT_SEM)] -= 1
-        if not header_ok:
+        job_ok = d.get_field(words, 0, d.HDR_JOB) == job.job_id
+        if opcode in CTRL_OPS:
+            status = d.ST_OK if job_ok and nh_checks.ctrl_ok(words) else d.ST_DESC_ERR
+            if opcode == d.OP_JOB_END:
+                self._job_end(ring, index, words, status)
+                return
+            if opcode == d.OP_JOB_BEGIN:
+                status = d.ST_DESC_ERR  # a JOB_BEGIN inside a job
+            self._complete(ring, index, words, name, status, d.FLT_DESC, addr)
+            return
+        if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
-        if opcode == d.OP_JOB_END:
-            self._job_end(ring, index, words)
-            return
-        if opcode == d.OP_FENCE or opcode == d.OP_NOP:
-            status = d.ST_OK if nh_checks.control_ok(words, 2) else d.ST_DESC_ERR
-            if opcode == d.OP_FENCE and status == d.ST_OK:
-                self._check_deadlock()
-            self._complete(ring, index, words, name, status, d.FLT_DESC, addr)
+        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
+            # The vector unit's DESC event: opcode in bits 7:0 and the queue
+            # slot (not modelled) in bits 11:8.
+            self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, opcode,
+                           info_specified=False)
             return
         if opcode in NO_ENGINE_OPS:
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, addr)
             return
         if opcode == d.OP_DMA:
-            self._dma(ring, index, words, desc, addr)
+            # The DMA's DESC event names the descriptor by its MEM field.
+            mem_field = words[d.DMA_MEM_LO_WORD] | (words[d.DMA_MEM_HI_WORD] << 32)
+            self._dma(ring, index, words, desc, mem_field & ((1 << d.FLT_INFO_W) - 1))
             return
         if opcode in ARRAY_OPS:
             self._array(ring, index, words, desc, opcode, addr)
             return
-        # Unknown opcode, or JOB_BEGIN inside a job.
+        # Unknown opcode.
         self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
 
     def _complete(self, ring, index, words, name, status, src, info, info_specified=True):
         """Completion of a command: status, fault event, semaphore signal,
-        retirement."""
+        retirement.  A command completes (and signals) whatever its status; a
+        signal of a count at 255 saturates, sets the job status to DESC_ERR
+        if it is still OK and raises its own DESC event with the mask of the
+        overflowed semaphore as info."""
         job = self.job
+        overflow = 0
         if d.get_field(words, 0, d.HDR_SIG_EN):
-            # A command completes (and signals) whatever its status.
             sem = d.get_field(words, 0, d.HDR_SIG_SEM)
             if job.sems[sem] >= SEM_MAX:
-                if status == d.ST_OK:
-                    status, src = d.ST_DESC_ERR, d.FLT_DESC
-                    info = self._desc_addr(ring, index)
+                overflow = 1 << sem
             else:
                 job.sems[sem] += 1
         self.log.append(CommandLog(ring, index, name, job.job_id, status))
+        self._current.done = True
+        abort = False
         if status != d.ST_OK:
             if job.status == d.ST_OK:
                 job.status = status
-            self._fault(src, info or 0, info_specified)
-        self._retire(ring)
+            severity = self.faults.event(src, job.job_id, info or 0, info_specified)
+            self._fault_irq(src)
+            abort = severity != d.SEV_LOG
+        if overflow:
+            if job.status == d.ST_OK:
+                job.status = d.ST_DESC_ERR
+            severity = self.faults.event(d.FLT_DESC, job.job_id, overflow)
+            self._fault_irq(d.FLT_DESC)
+            abort = abort or severity != d.SEV_LOG
+        if abort:
+            self._abort_job()
+            raise _Abort()
+        self._retire_done(job)
 
-    def _check_deadlock(self):
-        """At a fence every older wait must have been satisfied by an older
-        signal; otherwise the job never gets past it."""
-        job = self.job
-        if min(job.sems) >= 0:
-            return
-        if job.deadline:
-            self._fault(d.FLT_DEADLINE, 0, True, force_abort=False)
-            # A deadline fault of log severity leaves the job waiting.
-        job.hung = True
-        raise _Abort()
+    def _retire_done(self, job):
+        """Completed entries retire from the head in ring order."""
+        while job.queue and job.queue[0].done:
+            job.queue.pop(0)
+            self._retire(job.ring)
 
-    def _job_end(self, ring, index, words):
+    def _job_end(self, ring, index, words, status):
+        """JOB_END, issued when every older command has completed."""
         job = self.job
         addr = words[d.JE_REC_LO_WORD] | (words[d.JE_REC_HI_WORD] << 32)
-        legal = (
-            nh_checks.control_ok(words, 4)
-            and addr % d.REC_BYTES == 0
-            and addr >> d.AXI_ADDR_W == 0
-        )
-        if not legal:
+        if status != d.ST_OK:
             self._complete(ring, index, words, "JOB_END", d.ST_DESC_ERR, d.FLT_DESC,
                            self._desc_addr(ring, index))
             # A descriptor error of log severity: the job ends without a record.
-            self.job = None
-            self.rings[ring].state = d.RING_ST_IDLE
+            self._end_job()
             return
-        self._check_deadlock()
         irq = bool(d.get_field(words, 0, d.HDR_IRQ_EN))
         record = CompletionRecord(ring, addr, job.job_id, job.status, irq)
         beat = self.cfg.beat_bytes
@@ -628,23 +874,22 @@ class NpuModel:
             self._mem_indet[addr + 8:addr + d.REC_BYTES] = True
             self.records.append(record)
             self.log.append(CommandLog(ring, index, "JOB_END", job.job_id, d.ST_OK))
-        if d.get_field(words, 0, d.HDR_SIG_EN):
-            sem = d.get_field(words, 0, d.HDR_SIG_SEM)
-            job.sems[sem] = min(job.sems[sem] + 1, SEM_MAX)
+        job.queue.clear()
         self._retire(ring)
         if irq:
             self.irq_status |= self.IRQ_DONE
-        self.job = None
-        self.rings[ring].state = d.RING_ST_IDLE
+        self._end_job()
 
     def _dma(self, ring, index, words, desc, addr):
+        """A DMA command; ``addr`` is the info of its descriptor error."""
         f = d.decode(desc)
         status = nh_checks.check_dma(f, words)
         if status != d.ST_OK:
             self._complete(ring, index, words, "DMA", status, d.FLT_DESC, addr)
             return
         result = nh_dma_model.transfer(f, self.mem_np, self._mem_indet, self.spad_np,
-                                       self._spad_indet, self.cfg.beat_bytes, self._error_of)
+                                       self._spad_indet, self.cfg.beat_bytes, self._error_of,
+                                       self.cfg.max_burst_beats)
         self._complete(ring, index, words, "DMA", result.status, result.fault_src, result.info,
                        info_specified=True)
 
@@ -653,7 +898,9 @@ class NpuModel:
         name = nh_checks.op_name(opcode)
         status = nh_checks.check_array(f, words, opcode)
         if status != d.ST_OK:
-            self._complete(ring, index, words, name, status, d.FLT_DESC, addr)
+            # The operand sequencer's DESC event carries the failed checks.
+            bits = nh_checks.array_check_bits(f, words, opcode)
+            self._complete(ring, index, words, name, status, d.FLT_DESC, bits)
             return
         kind = ARRAY_OPS[opcode]
         if kind != "matmul":
@@ -696,7 +943,7 @@ class NpuModel:
             d.REG_CFG3: cfg.vec_lanes | (cfg.max_heads << 8) | (cfg.max_tokens << 16),
             d.REG_CTRL: int(self.ctrl_enable),
             d.REG_STATUS: 1 | (int(fm.fatal) << 2)
-            | ((self.job.job_id if self.job else 0) << 8)
+            | (self.last_job << 8)
             | (int(self.job is not None) << 16)
             | (int(self.job is not None) << 1),
             d.REG_IRQ_STATUS: self.irq_status,

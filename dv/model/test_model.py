@@ -157,7 +157,7 @@ def test_ring_wrap():
 # Test utilities
 # ---------------------------------------------------------------------------
 
-from model import nh_dma_model, nh_model, nh_numerics, nh_onnx_ref  # noqa: E402
+from model import nh_checks, nh_dma_model, nh_model, nh_numerics, nh_onnx_ref  # noqa: E402
 
 RING_BASE = 0x0010_0000
 REC_BASE = 0x0020_0000
@@ -728,8 +728,12 @@ def test_semaphore_overflow_and_fence_hang():
     model = _new_model()
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
     _run_jobs(model, _job(1, [d.nop(1, signal=2)] * 256), size=300)
+    # The 256th signal saturates: the job status takes DESC_ERR and a DESC
+    # event carries the mask of the overflowed semaphore (command processor
+    # unit page, "Semaphores"); the NOP itself completed.
     assert _record(model, REC_BASE) == (1, d.ST_DESC_ERR)
-    assert [x.status for x in model.log if x.op == "NOP"] == [d.ST_OK] * 255 + [d.ST_DESC_ERR]
+    assert [x.status for x in model.log if x.op == "NOP"] == [d.ST_OK] * 256
+    assert [(e.src, e.job, e.info) for e in model.faults.events] == [(d.FLT_DESC, 1, 1 << 2)]
     # A wait nothing older satisfies stops the job at the next fence.
     model = _new_model()
     model.write(0x4000, bytes([5]) * 8)
@@ -750,6 +754,297 @@ def test_semaphores_out_of_ring_order_match():
     _run_jobs(model, _job(1, body))
     assert _record(model, REC_BASE) == (1, d.ST_OK)
     assert model.spad_read(0x200, 64) == bytes(range(64))
+    # The write waited for the read's signal, so it stored the data read.
+    assert model.read(0x5000, 64) == bytes(range(64)) and model.mem_care(0x5000, 0x5040).all()
+    assert [x.op for x in model.log] == ["JOB_BEGIN", "DMA", "DMA", "JOB_END"]
+    assert [x.index for x in model.log] == [0, 2, 1, 3]
+    assert model.rings[0].cons == 4
+
+
+def _ev(model):
+    return [(e.src, e.job, e.info) for e in model.faults.events]
+
+
+def test_sw_abort_without_job_carries_last_job_id():
+    """Command processor unit page, "Fault events": with no job active the
+    job controller's events carry the last job's id (``cp_job_id``, 0 after
+    reset); a software abort without a job halts no ring."""
+    model = _new_model()
+    model.sw_abort()
+    assert _ev(model) == [(d.FLT_SW_ABORT, 0, 0)]
+    _run_jobs(model, _job(0x21, []))
+    status = model.reg_read(d.REG_STATUS)
+    assert (status >> 8) & 0xFF == 0x21 and not (status >> 16) & 1
+    model.reg_write(d.REG_CTRL, 3)  # enable and abort
+    assert _ev(model)[-1] == (d.FLT_SW_ABORT, 0x21, 0)
+    assert model.rings[0].state == d.RING_ST_IDLE and [r.job for r in model.records] == [0x21]
+    # An aborted job is the last job too; a fetch error outside a job (the
+    # job controller raises FETCH) carries it as well.
+    model.abort_job(0x22)
+    _run_jobs(model, _job(0x22, []))
+    model.sw_abort()
+    assert _ev(model)[-2:] == [(d.FLT_DEADLINE, 0x22, 0), (d.FLT_SW_ABORT, 0x22, 0)]
+    model.restart(0)
+    model.axi_error(RING_BASE + 0x20000, RING_BASE + 0x20040, "slverr", "read")
+    _run_jobs(model, [d.nop(0x55)], ring=1, base=RING_BASE + 0x10000)
+    assert model.faults.events[-1].src == d.FLT_FETCH and model.faults.events[-1].job == 0x22
+
+
+def test_cmdq_parity_info_is_descriptor_address():
+    """Fault sources, info table: CMDQ_PARITY carries the descriptor address
+    (RING_BASE + 64 * index) and the running job's id; the entry is not
+    executed and the job aborts whatever the severity."""
+    for sev in (d.SEV_ABORT, d.SEV_LOG):
+        model = _new_model()
+        model.faults.sev[d.FLT_CMDQ_PARITY] = sev
+        model.write(0x4000, bytes(range(32)))
+        body = [d.dma(0x31, 0, "rd", 0x4000, 0x100, 32), d.nop(0x31, signal=1),
+                d.dma(0x31, 1, "rd", 0x4000, 0x200, 32)]
+        view = d.Ring(RING_BASE, 16)
+        model.setup_ring(0, RING_BASE, 16)
+        model.cmdq_parity(0, 2)  # the NOP
+        model.doorbell(0, view.push(model, _job(0x31, body)))
+        model.run()
+        assert _ev(model) == [(d.FLT_CMDQ_PARITY, 0x31, RING_BASE + 2 * 64)]
+        assert model.faults.first_info == RING_BASE + 128 and model.records == []
+        assert model.rings[0].state == d.RING_ST_HALTED
+        assert model.rings[0].cons == model.rings[0].prod
+        assert not model.spad_care(0x100, 0x120).any() and not model.spad_care(0x200, 0x220).any()
+        assert "NOP" not in [x.op for x in model.log]
+    # Outside a job: the descriptor's JOB field, the entry's ring halts.
+    model = _new_model()
+    view = d.Ring(RING_BASE, 16)
+    model.setup_ring(0, RING_BASE, 16)
+    model.cmdq_parity(0, 0)
+    model.doorbell(0, view.push(model, _job(0x41, [])))
+    model.run()
+    assert _ev(model) == [(d.FLT_CMDQ_PARITY, 0x41, RING_BASE)]
+    assert model.rings[0].state == d.RING_ST_HALTED and model.records == []
+    # abort_job cannot know which entry was hit: its info is not specified
+    # unless the test gives it.
+    model = _new_model()
+    model.abort_job(0x51, src=d.FLT_CMDQ_PARITY)
+    model.abort_job(0x52, src=d.FLT_CMDQ_PARITY, info=0x1234_5640)
+    _run_jobs(model, _job(0x51, []) + _job(0x52, []))
+    model.restart(0)
+    model.run()
+    events = model.faults.events
+    assert [(e.src, e.job, e.info_specified) for e in events] == [
+        (d.FLT_CMDQ_PARITY, 0x51, False)]
+    _run_jobs(model, _job(0x52, []))
+    assert (events[-1].job, events[-1].info, events[-1].info_specified) == (
+        0x52, 0x1234_5640, True)
+    # A test that knows the entry sets the info, which makes it specified.
+    events[0].info = RING_BASE + 64
+    assert events[0].info_specified
+
+
+def test_engine_descriptor_error_info():
+    """Fault sources, info table: a DMA's DESC event carries its MEM field,
+    the operand sequencer's the vector of failed checks, the vector unit's
+    its opcode (the queue slot is not modelled)."""
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    body = [
+        d.dma(1, 2, "rd", 0x12_3456_789A, 0, 0),  # zero ROW_BYTES
+        d.matmul(1, 4, 8, 16, 24, 0, 1, 1, 8, 8, 8, in_fmt=1),  # align, zero M, BF16
+        d.conv(1, 0, 8, 16, 24, n=2, cin=16, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
+               b_stride=8, c_stride=8, img_stride=8, c_pitch=8, out_fmt=2),  # pitch, BF16 out
+        d.dwconv(1, 0, 8, 16, 24, ch=2, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
+                 b_stride=8, c_stride=8, img_stride=8, c_pitch=8, n=3),  # N differs from C
+        d.opcode_only(d.OP_VEC, 1),
+        d.opcode_only(d.OP_ATTN, 1),
+    ]
+    _run_jobs(model, _job(1, body))
+    events = model.faults.events
+    assert [e.info for e in events[:4]] == [
+        0x12_3456_789A,
+        nh_checks.CHK_ALIGN | nh_checks.CHK_ZERO | nh_checks.CHK_IN_FMT,
+        nh_checks.CHK_PITCH | nh_checks.CHK_OUT_FMT,
+        nh_checks.CHK_DW_N,
+    ]
+    assert (events[4].info, events[4].info_specified) == (d.OP_VEC, False)
+    assert (events[5].info, events[5].info_specified) == (RING_BASE + 6 * 64, True)
+    assert _record(model, REC_BASE) == (1, d.ST_DESC_ERR)
+
+
+def test_semaphore_overflow_info_is_mask():
+    """Command processor unit page, "Semaphores": an overflow raises a DESC
+    event with the mask of the overflowed semaphores; at the default
+    severity it aborts the job."""
+    model = _new_model()
+    _run_jobs(model, _job(9, [d.nop(9, signal=5)] * 256), size=300)
+    assert _ev(model) == [(d.FLT_DESC, 9, 1 << 5)] and model.records == []
+    assert model.rings[0].state == d.RING_ST_HALTED
+    # A failing command that overflows: its own event, then the overflow.
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    model.faults.sev[d.FLT_DMA_RD] = d.SEV_LOG
+    model.axi_error(0x9000, 0x9001, "slverr", "read")
+    body = [d.nop(9, signal=15)] * 255 + [d.dma(9, 0, "rd", 0x9000, 0, 8, signal=15)]
+    _run_jobs(model, _job(9, body), size=300)
+    assert _ev(model) == [(d.FLT_DMA_RD, 9, 0x9000), (d.FLT_DESC, 9, 1 << 15)]
+    assert _record(model, REC_BASE) == (9, d.ST_AXI_SLVERR)
+
+
+_CTRL_BAD = {
+    "nop_irq": ([], d.nop(1, irq=True)),
+    "fence_irq": ([], d.fence(1, irq=True)),
+    "nop_kl": ([], d.nop(1, kl=3)),
+    "fence_kl": ([], d.fence(1, kl=0)),
+    "nop_w1": ([], d.raw([d.OP_NOP | (1 << 8), 1 << 31])),  # any bit of w1
+    "end_signal": ([], d.job_end(1, REC_BASE, signal=2)),
+    # The wait applies (it is taken before the check): a signal precedes it.
+    "end_wait": ([d.nop(1, signal=2)], d.job_end(1, REC_BASE, wait=2)),
+    "end_kl": ([], d.job_end(1, REC_BASE, kl=1)),
+    "end_rec_lo": ([], d.job_end(1, REC_BASE + 8)),  # record address bits 3:0
+    "end_rec_hi": ([], d.job_end(1, 1 << 40)),  # record address bits 63:40
+}
+
+
+@pytest.mark.parametrize("case", sorted(_CTRL_BAD))
+def test_ctrl_static_checks(case):
+    """Command processor unit page, "CTRL commands and jobs": IRQ_EN except
+    on JOB_END, any bit of w1, WAIT_EN or SIG_EN on JOB_END and the record
+    address's reserved bits are descriptor errors; at the default severity
+    they abort the job, at log severity a bad JOB_END ends the job without a
+    record."""
+    prefix, bad = _CTRL_BAD[case]
+    is_end = bad[0] == d.OP_JOB_END
+    body = prefix + [bad]
+    descs = [d.job_begin(1)] + body if is_end else _job(1, body)
+    addr = RING_BASE + 64 * len(body)
+    model = _new_model()
+    _run_jobs(model, descs)
+    assert model.records == [] and _ev(model) == [(d.FLT_DESC, 1, addr)]
+    assert model.rings[0].state == d.RING_ST_HALTED
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    _run_jobs(model, descs + _job(2, [], REC_BASE + 0x40))
+    expect = [(2, d.ST_OK)] if is_end else [(1, d.ST_DESC_ERR), (2, d.ST_OK)]
+    assert [(r.job, r.status) for r in model.records] == expect
+    assert model.rings[0].state == d.RING_ST_IDLE and model.job is None
+    # A keep-list slot on a DMA is not a CTRL field: accepted.
+    model = _new_model()
+    _run_jobs(model, _job(3, [d.dma(3, 0, "rd", 0x4000, 0, 8, kl=3)]))
+    assert _record(model, REC_BASE) == (3, d.ST_OK) and _ev(model) == []
+
+
+_JB_BAD = {
+    "irq": d.job_begin(1, irq=True),
+    "kl": d.job_begin(1, kl=2),
+    "wait": d.job_begin(1, wait=1),
+    "signal": d.job_begin(1, signal=1),
+    "w3": d.raw([d.OP_JOB_BEGIN | (1 << 8), 0, 0, 5]),
+}
+
+
+@pytest.mark.parametrize("case", sorted(_JB_BAD))
+def test_job_begin_static_error_starts_no_job(case):
+    """A JOB_BEGIN that fails its static check completes with DESC_ERR in the
+    issue stage and starts no job: it and the rest of its job are
+    descriptors outside a job (recorded with their own JOB field, nothing
+    aborted)."""
+    model = _new_model()
+    bad = _JB_BAD[case]
+    tail = [d.nop(1), d.job_end(1, REC_BASE)] + _job(2, [], REC_BASE + 0x40)
+    _run_jobs(model, [bad] + tail)
+    if case == "wait":
+        # The wait applies to the count the last job left (none after reset):
+        # the entry never issues.
+        assert model.hung and model.job is None and _ev(model) == [] and model.records == []
+        assert model.rings[0].cons == 0 and model.rings[0].state == d.RING_ST_RUNNING
+        # A count left by the previous job lets it issue.
+        model = _new_model()
+        _run_jobs(model, _job(7, [d.nop(7, signal=1)], REC_BASE + 0x80) + [bad] + tail)
+        assert not model.hung and [r.job for r in model.records] == [7, 2]
+        assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64 * i) for i in range(3, 6)]
+        return
+    assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64 * i) for i in range(3)]
+    assert [r.job for r in model.records] == [2]
+    assert model.rings[0].state == d.RING_ST_IDLE
+    assert (model.reg_read(d.REG_STATUS) >> 8) & 0xFF == 2
+
+
+def test_ring_state_is_register_view():
+    """RING_STATE (command processor unit page, "Rings, fetch and wrap"):
+    running while the enabled ring has pending descriptors or a job of the
+    ring runs, halted after an abort until the restart, idle otherwise."""
+    model = _new_model()
+    view0 = d.Ring(RING_BASE, 16)
+    view1 = d.Ring(RING_BASE + 0x10000, 16)
+    model.setup_ring(0, view0.base, 16)
+    model.setup_ring(1, view1.base, 16)
+    assert [r.state for r in model.rings] == [d.RING_ST_IDLE] * 2
+    # Ring 0's job waits for its JOB_END; ring 1 has a whole job pending.
+    model.doorbell(0, view0.push(model, [d.job_begin(1), d.nop(1)]))
+    model.doorbell(1, view1.push(model, _job(2, [])))
+    model.run()
+    assert model.job is not None and model.rings[0].pending() == 0
+    assert [r.state for r in model.rings] == [d.RING_ST_RUNNING] * 2
+    state1 = d.REG_RING0 + d.REG_RING_STRIDE + d.RING_STATE
+    assert model.reg_read(state1) == d.RING_ST_RUNNING
+    model.rings[1].enable = False  # disabled: idle although descriptors are pending
+    assert model.rings[1].state == d.RING_ST_IDLE
+    model.rings[1].enable = True
+    # A fatal fault: ring 0 halts, ring 1 keeps its pending job and stays
+    # running (enabled, RING_CONS differs from RING_PROD).
+    model.faults.sev[d.FLT_SW_ABORT] = d.SEV_FATAL
+    model.sw_abort()
+    model.run()
+    assert model.faults.fatal and model.rings[1].pending() == 2
+    assert [r.state for r in model.rings] == [d.RING_ST_HALTED, d.RING_ST_RUNNING]
+    model.restart(0)
+    assert model.rings[0].state == d.RING_ST_IDLE
+
+
+def test_wait_overtaken_by_signal_within_queue():
+    """A wait whose signal is younger holds only its own engine: younger
+    commands of other engines issue, up to the 16 queue entries."""
+    for nops, hung in ((14, False), (15, True)):
+        model = _new_model()
+        model.write(0x4000, bytes(range(64)))
+        body = [d.dma(1, 1, "wr", 0x5000, 0x200, 64, wait=0)]
+        body += [d.nop(1) for _ in range(nops)]
+        body += [d.dma(1, 0, "rd", 0x4000, 0x200, 64, signal=0)]
+        _run_jobs(model, _job(1, body), size=32)
+        assert model.hung == hung
+        if not hung:
+            assert _record(model, REC_BASE) == (1, d.ST_OK)
+            assert model.read(0x5000, 64) == bytes(range(64))
+            assert model.rings[0].cons == model.rings[0].prod
+        else:
+            # The queue is full of the wait and the NOPs behind it: RING_CONS
+            # stays at the waiting entry.
+            assert model.rings[0].cons == 1 and model.records == []
+            assert model.rings[0].state == d.RING_ST_RUNNING
+
+
+@pytest.mark.parametrize("body", [
+    # In order per engine: the signal on the same channel never issues.
+    [d.dma(1, 0, "wr", 0x5000, 0x200, 8, wait=0), d.dma(1, 0, "rd", 0x4000, 0x200, 8, signal=0)],
+    # CTRL commands issue in order too.
+    [d.nop(1, wait=0), d.nop(1, signal=0)],
+    # A FENCE waits for the wait; its signal is behind the fence.
+    [d.dma(1, 1, "wr", 0x5000, 0x200, 8, wait=0), d.fence(1),
+     d.dma(1, 0, "rd", 0x4000, 0x200, 8, signal=0)],
+    # The FENCE flag likewise.
+    [d.dma(1, 1, "wr", 0x5000, 0x200, 8, wait=0),
+     d.dma(1, 0, "rd", 0x4000, 0x200, 8, signal=0, fence=True)],
+])
+def test_wait_that_cannot_be_overtaken_hangs(body):
+    model = _new_model()
+    _run_jobs(model, _job(1, body))
+    assert model.hung and model.records == [] and model.rings[0].cons == 1
+    assert model.read(0x5000, 8) == bytes(8)
+    model.sw_abort()
+    assert model.rings[0].state == d.RING_ST_HALTED
+    assert model.faults.events[-1].src == d.FLT_SW_ABORT
+    # With a deadline the hang is a deadline fault.
+    model = _new_model()
+    _run_jobs(model, [d.job_begin(1, deadline=500)] + body + [d.job_end(1, REC_BASE)])
+    assert model.faults.first_src == d.FLT_DEADLINE and not model.hung
+    assert model.rings[0].state == d.RING_ST_HALTED
 
 
 def test_abort_job_marks_whole_job():
@@ -780,11 +1075,22 @@ def test_fetch_error():
     _run_jobs(model, _job(6, [d.nop(6)]))
     assert model.faults.first_src == d.FLT_FETCH and model.records == []
     assert model.rings[0].state == d.RING_ST_HALTED
-    # Outside a job a fetch error is recorded only and the slot is skipped.
+    # A fetch error aborts whatever the severity (command processor unit
+    # page, "Abort sequence").
+    other = _new_model()
+    other.faults.sev[d.FLT_FETCH] = d.SEV_LOG
+    other.axi_error(RING_BASE + 64, RING_BASE + 128, "slverr", "read")
+    _run_jobs(other, _job(6, [d.nop(6)]))
+    assert other.records == [] and other.rings[0].state == d.RING_ST_HALTED
+    # Outside a job it halts the ring of the failed fetch; the other ring
+    # goes on.
     other = _new_model()
     other.axi_error(RING_BASE, RING_BASE + 1, "decerr", "read")
     _run_jobs(other, [d.nop(0)] + _job(7, []))
-    assert other.faults.first_src == d.FLT_FETCH and [r.job for r in other.records] == [7]
+    _run_jobs(other, _job(8, []), ring=1)
+    assert other.faults.first_src == d.FLT_FETCH and [r.job for r in other.records] == [8]
+    assert other.rings[0].state == d.RING_ST_HALTED
+    assert other.rings[0].cons == other.rings[0].prod
 
 
 def test_register_view():
@@ -984,3 +1290,16 @@ def test_fault_counter_saturates():
         faults.event(d.FLT_SPAD_SBE, 0, 0)
     assert faults.counts[d.FLT_SPAD_SBE] == 0xFFFF
     assert faults.first_src == d.FLT_SPAD_SBE and faults.status == 1 << d.FLT_SPAD_SBE
+
+
+def test_burst_split_configuration_cap():
+    """A burst is at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats."""
+    M = nh_dma_model
+    bursts = M.split_row(0x1000, 2048, 8, 255, max_beats=16)
+    assert [b.beats for b in bursts] == [16] * 16
+    bursts = M.split_row(0x1000, 2048, 8, 7, max_beats=16)
+    assert [b.beats for b in bursts] == [8] * 32
+    bursts = M.split_row(0x0FF8, 24, 8, 255, max_beats=16)
+    assert [b.beats for b in bursts] == [1, 2]
+    assert nh_model.ModelConfig.smallcell().max_burst_beats == 16
+    assert nh_model.ModelConfig.macrocell().max_burst_beats == 256

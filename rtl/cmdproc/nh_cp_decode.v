@@ -2,7 +2,8 @@
 // Combinational. Maps a 64-byte descriptor to its issue class (NH_ENG_*),
 // its ordering attributes (barrier, fence flag, keep-list slot use, table
 // hazards), its semaphore fields and its static status: DESC_ERR for an
-// unknown opcode or a nonzero reserved field of a CTRL opcode, NO_ENGINE
+// unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
+// a CTRL opcode, NO_ENGINE
 // for a command whose engine is absent from ENG_PRESENT. A command with a
 // nonzero static status is classed CTRL: it never reaches an engine port.
 // Latency: 0 cycles (used in the queue write stage). No handshake.
@@ -81,10 +82,12 @@ module nh_cp_decode #(
       (is_jb & ((|w3) | rsvd_w4up)) |
       (is_je & ((|w2[3:0]) | (|w3[31:8]) | rsvd_w4up));
   wire ctrl_rsvd = op_ctrl & (rsvd_hdr | rsvd_body);
+  // Header bits 31:28 are reserved for every opcode.
+  wire hdr_rsvd = |w0[31:28];
 
   always @* begin
     st_static = `NH_ST_OK;
-    if (~op_known | ctrl_rsvd) st_static = `NH_ST_DESC_ERR;
+    if (~op_known | ctrl_rsvd | hdr_rsvd) st_static = `NH_ST_DESC_ERR;
     else if (~op_ctrl & eng_absent) st_static = `NH_ST_NO_ENGINE;
   end
 
