@@ -69,6 +69,7 @@ rtl/array/nh_pe_acc.v
 rtl/array/nh_pe_mul.v
 rtl/array/nh_pe_pair.v
 rtl/accum/nh_accum.v
+rtl/vector/nh_vec_cmd.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_store.v

@@ -9,14 +9,21 @@ the VECTOR engine issue port. The numerics are those of the "Numerics" section
 of :doc:`../descriptors`; the ports are those of :doc:`../interfaces` (engine
 issue ports, scratchpad client ports, fault event ports, "Compute path").
 
-Limitation of this release: the standalone vector operations (opcodes VEC and
-FTAB_LOAD: FP32 and BF16 arithmetic, table-interpolated exp, GELU, SiLU,
-softmax and layer-norm reductions, transposed stores, function table) are not
-built. The VECTOR issue port, its arbitration into the pipeline and its
-completion path are built: every VECTOR command passes the pipeline as a token
-and completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC`` fault event.
-BF16 output (``NH_OUT_BF16``) is not built either; the operand sequencer
-rejects it as a descriptor error.
+Not built in this release:
+
+* the standalone vector operations (opcodes VEC and FTAB_LOAD): FP32 and BF16
+  arithmetic, table-interpolated exp, GELU and SiLU, reciprocal and reciprocal
+  square root, softmax and layer-norm reductions, format conversion to and
+  from BF16 and FP32, transposed stores, and the function table RAM with its
+  load command and its not-loaded fault (``NH_FLT_FTAB`` is never raised).
+  The VECTOR issue port, the arbitration of its commands into the pipeline
+  and their completion path are built: every VECTOR command passes the
+  pipeline as a token and completes with ``NH_ST_NO_ENGINE`` and an
+  ``NH_FLT_DESC`` fault event (see "VECTOR commands" below);
+* BF16 output (``NH_OUT_BF16``): the operand sequencer rejects it as a
+  descriptor error, so no such tile reaches the vector unit;
+* the importance-table feed from the PV drain (head scores), which belongs to
+  the attention path, not in this release.
 
 Modules
 -------
@@ -24,10 +31,13 @@ Modules
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vector        top: VECTOR port, pipeline sources and credits, tile walk
-                 (row addresses), metadata pipeline, fault port, busy, quiesce
-nh_vec_param     tile information intake, two parameter buffers, parameter
-                 record reads and their response tracking
+nh_vector        top: pipeline sources and credits, tile walk (row addresses),
+                 metadata pipeline, lane instances, busy and quiesce
+nh_vec_cmd       VECTOR engine issue port (held command, token delay line,
+                 completion, busy) and the unit's fault event port
+nh_vec_param     tile information intake, two parameter buffers, per-tile
+                 output constants, parameter record reads and their response
+                 tracking
 nh_vec_lane      one lane's datapath, stages 1 to 6 (``VEC_LANES`` instances)
 nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
                  request registers, slot credits, ARRAY completion
@@ -81,22 +91,23 @@ Ports
 * Scratchpad client ``vec``: ``vec_req_*`` and ``vec_rsp_*`` with ``L`` lanes.
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
-Every output is driven from a flop, except ``vec_req_valid``: it is the lane's
-request register valid ANDed with ``abort_req``, so that no request is
-presented in the cycle abort rises.
+Every output is driven from a flop, with two exceptions: ``vec_req_valid`` is
+the lane's request register valid ANDed with the inverse of ``abort_req``, so
+that no request is presented in the cycle abort rises, and ``cpl_status`` is
+the constant ``NH_ST_NO_ENGINE``, the only VECTOR status of this release.
 
 Dataflow
 --------
 
 ::
 
-   ti_* --> nh_vec_param: buffer 0 | buffer 1 --(bias, mult, shift per column)--+
-              |   ^ record words                                                 |
-              v   | (vec_rsp)                                                    v
-   cmd_* --> hold --+                                              stage 1 .. stage 5
-                    +--> source select --> metadata pipeline ----> lanes 0..VEC_LANES-1
-   dr_* ----------- ^     (drain first)                                 | stage 6
-                    |                                                   v
+   ti_* --> nh_vec_param: buffer 0 | buffer 1 --(bias, mult, shift per column,
+              |   ^ record words                 output constants per tile)--+
+              v   | (vec_rsp)                                                 v
+   cmd_* --> nh_vec_cmd: hold --+                                  stage 1 .. stage 5
+                                +--> source select --> metadata --> lanes 0..VEC_LANES-1
+   dr_* -------------------- ^      (drain first)      pipeline          | stage 6
+                             |                                           v
                 credits <-- slot_free -- nh_vec_store: 16 slots --> lane request
                                            | completion             registers --> vec_req_*
                                            v                  (parameter reads first)
@@ -107,14 +118,20 @@ Tile information and parameter prefetch
 
 ``nh_vec_param`` has two buffers, each in one of four states: EMPTY, WAIT
 (entry accepted), LOAD (record words being read) and READY (loaded; presented
-to the pipeline when it is the oldest). An
-entry is accepted only into an EMPTY buffer (``ti_ready`` is a flop computed
-from the next state), so the next tile's parameters load while the current
-tile drains. Three pointers walk the buffers in order: fill (accept), load and
-use (presented to the pipeline). An entry with ``ti_desc_err`` goes from WAIT to
-READY without a load. Each buffer holds the tile's fields and, per column, the
-bias, the multiplier and the shift (bits 4:0 of byte 8). The B zero point
-(byte 9) is read but not kept: it is the operand sequencer's.
+to the pipeline when it is the oldest). An entry is accepted only into an
+EMPTY buffer (``ti_ready`` is a flop computed from the next state), so the
+next tile's parameters load while the current tile drains. Three pointers walk
+the buffers in order: fill (accept), load and use (presented to the pipeline).
+An entry with ``ti_desc_err`` goes from WAIT to READY without a load. Each
+buffer holds the tile's fields, its output constants (below) and, per column,
+the bias, the multiplier and the shift. The B zero point (byte 9) is read but
+not kept: it is the operand sequencer's.
+
+The shift is byte 8 of the record, used whole. The specification gives it
+the range 0 to 31; a larger byte gives the formula's result with that shift
+(the reference model evaluates the same formula), and since a shift of 34 or
+more leaves only the product's sign, the byte is stored as 63 when it is 64
+or more (6 bits per column).
 
 Record reads: the tile needs ``2 * ti_cols`` words at ``ti_p_addr + 8w``
 (``w`` = 0, 1, ...; record ``n`` is words ``2n`` and ``2n + 1``). Lane ``j``
@@ -128,16 +145,24 @@ grant a tag (the word index) enters a delay line of ``NH_SPAD_RD_LAT`` stages,
 whose last stage is valid exactly in the cycle of the response; the response
 data is written into the buffer under load. The load completes when every lane
 has taken all its words, has no taken read waiting for its grant and has an
-empty delay line; the buffer is READY two cycles after the last response. With no
-back-pressure a full tile is ready 17 cycles after its entry is accepted, in
-both configurations.
+empty delay line; the buffer is READY two cycles after the last response.
 
 Poison: a response with ``vec_rsp_poison`` marks the tile; when its load
 completes, one ``NH_FLT_POISON`` event is raised with the tile's job id and, as
 ``flt_info``, the scratchpad byte address of the first poisoned word (the
 lowest lane in a cycle). A poisoned tile (``ti_poison`` or a poisoned record)
 still drains through the pipeline but writes nothing, and its command completes
-with ``NH_ST_POISON``.
+with ``NH_ST_POISON``; tiles of the same command stored before the poisoned
+one stay written. The job then aborts (``POISON`` has severity abort by
+default).
+
+Output constants: at accept, the tile's zero point ``ZP``, signedness and clip
+fields become the constants of stage 6, in 10-bit two's complement in the
+output's signedness: the effective bounds ``LO`` and ``HI`` (CLIP_LO and
+CLIP_HI when CLIP_EN, else the saturation range [-128, 127] or [0, 255]),
+the upper threshold ``2 * (HI - ZP) + 1`` and the lower threshold
+``2 * (LO - ZP) - 1``, formed as a difference with a 1 appended. When ``LO``
+is above ``HI`` the upper threshold is -1024, so every value yields ``HI``.
 
 Pipeline
 --------
@@ -145,9 +170,8 @@ Pipeline
 Items enter stage 1 in the cycle they are accepted and leave stage 6 five
 cycles later; no stage ever stalls. Each item carries its configuration and
 store information in a metadata pipeline aligned with the lane registers:
-output format, signedness, zero point, clip enable and bounds, the row
-addresses and row enables of its rows, ``ti_cols``, the completion flag and
-status, and (for VECTOR tokens) job id and opcode. The lane of index ``l``
+output format, the output constants, the row addresses and row enables of its
+rows, ``ti_cols``, the completion flag and status. The lane of index ``l``
 processes row ``r0 + l / ARRAY_COLS`` and column ``l mod ARRAY_COLS`` (a
 wiring constant per lane), with that column's parameters.
 
@@ -155,40 +179,54 @@ wiring constant per lane), with that column's parameters.
 Stg  Operation (per lane)                     Register and width
 ==== ======================================== ======================================
 1    ``v = acc + bias`` (INT32 wrap) when     ``v`` 32, multiplier 32 (forced to 1
-     BIAS_EN, else ``v = acc``                for INT32 output), shift 5
+     BIAS_EN, else ``v = acc``                for INT32 output), shift 6
 2    four 16 x 16 partial products of ``v``   ``ll`` 32 unsigned, ``lh`` and ``hl``
      and the multiplier (low halves           33 signed, ``hh`` 32 signed, shift
      unsigned, high halves signed)
 3    ``mid = lh + hl``; the outer products    ``mid`` 34, ``{hh, ll}`` 64, shift
      do not overlap and are concatenated
 4    ``p = {hh, ll} + (mid << 16)``, the      ``p`` 64, shift
-     exact 64-bit product
+     exact 64-bit product (a 48-bit add:
+     the low 16 bits pass)
 5    ``u = floor(p / 2^(30 + shift))``        11-bit clamped ``u``, or ``p[31:0]``
      (arithmetic shift of ``p[63:30]``),      for INT32 output
      clamped to [-1024, 1023]
-6    ``q = (u + 1) >> 1``, then               combinational, captured by the
-     ``r = q + OUT_ZP``, saturation to int8   output slot
-     or uint8, clip
+6    output byte ``((u >> 1) + ZP + u[0])``   combinational, captured by the
+     (an 8-bit add with carry in), ``HI``     output slot
+     when ``u`` is at or above the upper
+     threshold, ``LO`` when below the lower
 ==== ======================================== ======================================
 
 Exactness of stages 5 and 6: with ``s = 31 + shift``, the specified result is
 ``q = floor((p + 2^(s-1)) / 2^s)``. Since ``2^(s-1) = 2^(30+shift)``,
 ``q = floor((floor(p / 2^(30+shift)) + 1) / 2) = (u + 1) >> 1`` (nested floors
-of a division by a power of two). ``|p| <= 2^62``, so ``p[63:30]`` holds
-``floor(p / 2^30)`` exactly. If ``u`` lies outside [-1024, 1023] then ``q`` is
-at least 512 or at most -512, so ``r`` is at least 384 or at most -257 for every
-zero point (OUT_ZP is in [-128, 255]) and saturates; the clamped values 1023 and
--1024 give ``q`` = 512 and -512, which saturate the same way, so clamping ``u``
-to 11 bits before the increment does not change the stored byte. Saturation is to [-128, 127] (OUT_SIGNED) or [0, 255];
-then, when CLIP_EN, ``r = min(max(r, CLIP_LO), CLIP_HI)`` in that order with
-the bounds in the output's signedness. The stored INT8 value is the low byte.
+of a division by a power of two), and ``(u + 1) >> 1 = (u >> 1) + u[0]``.
+``|p| <= 2^62``, so ``p[63:30]`` holds ``floor(p / 2^30)`` exactly. If ``u``
+lies outside [-1024, 1023] then ``q`` is at least 512 or at most -512, so
+``r = q + ZP`` is at least 384 or at most -257 for every zero point (ZP is in
+[-128, 255]) and lies outside every output range; the clamped values 1023 and
+-1024 lie beyond both thresholds (whose magnitudes are at most 767) and
+select the same bound, so the clamp does not change the stored byte.
+
+Bounds: the specification saturates ``r`` to the output range and then, when
+CLIP_EN, takes ``min(max(r, CLIP_LO), CLIP_HI)``. Both clip bounds lie inside
+the output range, so the two steps equal one ``min(max(r, LO), HI)`` with the
+effective bounds above (``LO`` above ``HI`` yields ``HI``). ``r > HI`` exactly
+when ``u >= 2 * (HI - ZP) + 1``, and ``r < LO`` exactly when
+``u < 2 * (LO - ZP) - 1``, so stage 6 compares ``u`` with the two thresholds
+in parallel with the add. Between the thresholds ``r`` lies in [LO, HI] and
+its low byte is the sum above. The stored INT8 value is that byte.
 
 INT32 output uses the same registers: the multiplier is forced to 1 in stage 1,
-so stage 4 holds ``v`` sign-extended, and stage 5 passes ``p[31:0]``.
+so stage 4 holds ``v`` sign-extended, and stage 5 passes ``p[31:0]``; stage 6
+passes it whole.
 
-Timing split: one multiplier per stage (stage 2), one wide adder per stage
-(stage 1: 32 bits, stage 3: 34 bits, stage 4: 48 bits, stage 5: a 34-bit
-shifter and a range check, stage 6: two 12-bit adders and 12-bit compares).
+Timing split: one multiplier or one wide adder per stage. Stage 1 holds the
+32-bit bias add, stage 2 the four 16 x 16 partial products side by side,
+stage 3 the 34-bit middle sum, stage 4 the 48-bit add of the product, stage 5
+a 34-bit arithmetic shifter with a range check and the clamp, and stage 6 an
+8-bit add beside two 11-bit compares and a 3-to-1 byte multiplexer. The
+measured slack of each group is under "Timing".
 
 Sources and credits
 -------------------
@@ -199,8 +237,8 @@ Three sources feed stage 1, at most one per cycle:
 2. an ARRAY token, when the presented tile is a ``ti_desc_err`` entry and a
    slot credit is free (it carries the command's completion with
    ``NH_ST_DESC_ERR`` and writes nothing);
-3. a VECTOR token, when a VECTOR command is held and neither of the others
-   enters in this cycle.
+3. a VECTOR token, when ``nh_vec_cmd`` holds a command and neither of the
+   others enters in this cycle.
 
 The output slots are the only buffer after the pipeline, so an item enters
 only against slot credits: an INT8 vector costs one slot, an INT32 vector
@@ -209,17 +247,18 @@ only against slot credits: an INT8 vector costs one slot, an INT32 vector
 pipeline; it is decremented at entry and incremented by ``slot_free``.
 ``dr_ready`` is a flop computed from next-cycle state: the tile presented next
 cycle is READY and is not a descriptor-error entry, and next cycle's credit
-covers its vector. The credit loop is 9 cycles (entry at ``t``, slot written at
-the end of ``t + 5``, request at ``t + 7`` with no conflict, slot freed at ``t + 8``,
-``dr_ready`` at ``t + 9``); 16 slots keep the INT8 drain at one vector per
-cycle with room for bank conflicts, and INT32 at the lanes' rate.
+covers its vector. From the register stages, the credit loop is 9 cycles when
+every write is granted in its first cycle (entry at ``t``, slot written at the
+end of ``t + 5``, request register loaded at the end of ``t + 6`` and granted
+in ``t + 7``, slot freed in ``t + 8``, credit back in ``t + 9``); 16 slots
+cover that loop at one INT8 vector per cycle, with 7 slots for bank conflicts.
 
 Tile walk: a row counter steps by ``RPV`` per accepted vector; the vector's
-first row address is the word of ``ti_c_addr`` for the first vector and then walks by
-``RPV * ti_c_stride`` (a shift); row ``k`` of the vector is at the first row
-address plus ``k * ti_c_stride`` (``k < RPV``, a constant). Row ``r`` is
-enabled when ``r < ti_rows`` and the tile is not poisoned. The tile ends after
-``ARRAY_ROWS / RPV`` vectors; the bound checker compares ``dr_row0`` and
+first row address is the word of ``ti_c_addr`` for the first vector and then
+walks by ``RPV * ti_c_stride`` (a shift); row ``k`` of the vector is at the
+first row address plus ``k * ti_c_stride`` (``k < RPV``, a constant). Row ``r``
+is enabled when ``r < ti_rows`` and the tile is not poisoned. The tile ends
+after ``ARRAY_ROWS / RPV`` vectors; the bound checker compares ``dr_row0`` and
 ``dr_last`` with this count.
 
 Store packing and masks
@@ -258,9 +297,14 @@ forms:
 
 The lane's request register is loaded when it is empty or granted: with a
 parameter read if one is pending, else with the word at its slot pointer. A
-request stays stable until granted. Macrocell INT8 output is one word per lane
-per vector (two 16-byte rows = 4 words per cycle); INT32 is 4 words per lane per
-vector, so the drain is held by credits to one vector per 4 cycles.
+request stays stable until granted. The store runs at the rate of the VEC
+scratchpad port, ``L`` words per cycle: macrocell INT8 output is one word per
+lane per vector (two 16-byte rows, 4 words, per cycle), so the INT8 drain
+runs at one vector per cycle within a tile; INT32 is ``NB32`` words per lane
+per vector, so credits hold the drain to one vector per ``NB32`` cycles (4 in
+macrocell, 2 in smallcell). Between tiles the next tile's parameter reads
+(``2 * ARRAY_COLS / L`` per lane: 8 in both configurations) take lane cycles
+ahead of the output writes.
 
 Completion
 ----------
@@ -279,22 +323,25 @@ freed, two cycles after the grant of the command's last write, with
 * ``NH_ST_OK`` otherwise.
 
 Completions follow the order of the tile information, which is command order.
-With no back-pressure, the completion follows the acceptance of the command's
-last drain vector by 9 cycles for INT8; for a full INT32 tile it follows by 16
-cycles (macrocell) or 13 (smallcell), the lanes' backlog of the tile's earlier
-words.
 
 VECTOR commands
 ---------------
 
-One command is held at a time (``cmd_ready`` is a flop, low while one is held)
-and enters the pipeline as a token in a cycle without drain or ARRAY token. At
-stage 6 it completes: ``cpl_valid`` with ``cpl_status = NH_ST_NO_ENGINE`` six
-cycles after entry, and a fault event ``NH_FLT_DESC`` with the descriptor's job
-id, the opcode in ``flt_info[7:0]`` and the queue slot (``cmd_tag``) in
-``flt_info[11:8]`` (the engine does not receive the descriptor's address).
-``busy`` is high while a VECTOR command is held or in the pipeline;
-``progress`` pulses with each completion.
+``nh_vec_cmd`` holds one command at a time (``cmd_ready`` is a flop, low while
+one is held). The held command enters the pipeline as a token in the first
+cycle in which no drain vector and no ARRAY token enters; nothing bounds that
+wait but the gaps of the drain. The token moves through a delay line of five
+stages beside the lane registers and reads and writes nothing. At stage 6 it
+completes: ``cpl_valid`` with ``cpl_status = NH_ST_NO_ENGINE`` six cycles after
+entry (seven after acceptance at the earliest), and a fault event
+``NH_FLT_DESC`` with the descriptor's job id, the opcode in ``flt_info[7:0]``
+and the queue slot (``cmd_tag``) in ``flt_info[11:8]`` (the engine does not
+receive the descriptor's address). Every other field of the descriptor is
+ignored; the opcode is not checked (the command processor issues only VEC and
+FTAB_LOAD to this engine). ``busy`` is high while a VECTOR command is held or
+in the pipeline; ``progress`` pulses with each completion. A second command
+can be accepted while the first token is in the pipeline, so tokens are at
+least two cycles apart.
 
 Fault events
 ------------
@@ -309,102 +356,74 @@ Abort, busy and quiesce
 -----------------------
 
 While ``abort_req`` is high every buffer, the pipeline, the slots, the request
-registers, the held VECTOR command and the credits return to their reset state
-in the first cycle, no request is presented (``vec_req_valid`` is gated in the
-cycle abort rises, so no write is granted after it), and no completion or
-fault event is produced; ``ti_ready``, ``dr_ready`` and ``cmd_ready`` are low
-from the next cycle (a handshake in the first cycle is dropped). The parameter
-read delay lines are not cleared: responses still due are ignored, and
-``quiesced`` (a flop) rises once they are empty, at most ``NH_SPAD_RD_LAT + 1``
-cycles after abort; it falls the cycle after ``abort_req`` falls.
-``array_busy`` is high while a buffer, a pipeline stage or a slot holds ARRAY
-work; ``array_progress`` pulses for each accepted drain vector and each granted
+registers, the held VECTOR command, the tokens and the credits return to their
+reset state in the first cycle, no request is presented (``vec_req_valid`` is
+gated in the cycle abort rises, so no write is granted after it), and no
+completion or new fault event is produced (a VECTOR event already held for the
+fault port is still reported in the next cycle); ``ti_ready``, ``dr_ready``
+and ``cmd_ready`` are low from the next cycle (a handshake in the first cycle
+is dropped). The parameter read delay lines are not cleared: responses still
+due are ignored, and ``quiesced`` (a flop) rises once they are empty, at most
+``NH_SPAD_RD_LAT + 1`` cycles after abort rises (one cycle when the unit is
+idle); it falls the cycle after ``abort_req`` falls. ``array_busy`` is high
+while a buffer, a pipeline stage or a slot holds ARRAY work;
+``array_progress`` pulses for each accepted drain vector and each granted
 output write.
 
-Latency and throughput
-----------------------
+Latency
+-------
+
+From the register stages, with every scratchpad request granted in its first
+cycle:
 
 ======================================================= ==============================
-Event (no back-pressure)                                Cycles
+Event                                                   Cycles
 ======================================================= ==============================
-tile entry accepted to first drain vector accepted      17
-(full tile)
 drain vector accepted to output slot / first request    6 / 7
 last write granted to ``array_cpl_valid``               2
-last drain vector accepted to ``array_cpl_valid``       9 (INT8); 16 / 13 (full INT32
-                                                        tile, macrocell / smallcell)
 VECTOR command accepted to ``cpl_valid``                7 (6 from token entry)
-abort to ``quiesced``                                   2 to ``NH_SPAD_RD_LAT + 1``
-INT8 drain rate within a tile                           1 vector per cycle
-INT32 drain rate (lanes' rate: 4 / 2 cycles per vector  64 vectors in 268 cycles /
-in macrocell / smallcell, shared with the next tile's   16 vectors in 52 cycles
-parameter reads), four full tiles
+abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 1``
 ======================================================= ==============================
 
-Rows 1 and 4 to 8 of this table, and the figures below, were measured in a
-unit-level simulation of ``nh_vector`` with a scratchpad model granting every
-request (abort to ``quiesced`` was observed between 2 and 5 cycles); rows 2 and
-3 follow from the register stages. That simulation is not part of the
-committed test suite.
-
-Between tiles the parameter reads of the next tile share the lanes with the
-output writes: a macrocell INT8 tile stores 64 words and reads 32 parameter
-words on 4 lanes. Four back-to-back full INT8 tiles drained in 76 cycles (64
-vectors) in macrocell and in 52 cycles (16 vectors) in smallcell, where the
-single lane carries 8 parameter reads and 4 writes per tile; a single full
-macrocell INT32 tile (16 vectors, 256 words) drained in 60 cycles.
+Throughput at the top level is measured by the matmul target test
+(``test_matmul_target``: INT8 256 x 256 x 256 in macrocell, per-channel
+requantized INT8 output stored by this unit): 33,027 cycles from issue to
+completion with this RTL, against the target of 38,000 (32,768 ideal).
 
 Timing
 ------
 
-One lane (``nh_vec_lane``) was synthesized with Yosys (``read_slang``,
-``synth -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT
-slow-corner NLDM libraries ``$FLOW_HOME/platforms/asap7/lib/NLDM/*RVT_SS*``,
-with the platform's don't-use cells) and timed with OpenSTA at a 2500 ps clock,
-ideal clock, 400 ps input delay, 500 ps output delay (the slot write multiplexer
-and setup), 2 fF output load::
+The lane was synthesized and timed with ``make syn-block-vec_lane`` (Yosys
+with the flow's speed script, ASAP7 RVT slow corner, OpenSTA at 2,500 ps;
+the lane is a block inside a unit, so its ports take 10% of the period, 250
+ps, as input and output delay). Worst setup slack per path group:
 
-   yosys -p "read_slang -Irtl/include rtl/vector/nh_vec_lane.v --top nh_vec_lane; \
-     synth -top nh_vec_lane -flatten; dfflibmap -liberty <SEQ_RVT_SS>; \
-     abc -D 2500 -liberty <SIMPLE/AO/OA/INVBUF_RVT_SS>; write_verilog lane.v"
-   sta: read_liberty ...; read_verilog lane.v; link_design nh_vec_lane;
-     create_clock -period 2500 [get_ports clk]; report_checks; report_wns
+================ ========== ========== ========== ========== ======= ========
+Block            in to reg  reg to reg reg to out in to out  cells   area um2
+================ ========== ========== ========== ========== ======= ========
+``nh_vec_lane``  +1,066 ps  +1,121 ps  +1,434 ps  +1,308 ps  8,504   1,060
+================ ========== ========== ========== ========== ======= ========
 
-Result: 7,971 cells, 406 flops; worst slack +177 ps (stage 6 to the output,
-within the 500 ps output allowance), register to register +704 ps (stage 4,
-the 48-bit product add).
+The register-to-register path with the least slack is a 16 x 16 partial
+product of stage 2; the input-to-register path is the stage 1 bias add; the
+register-to-output path is stage 6, whose result feeds the slot write
+multiplexer of ``nh_vec_store`` in the same cycle, which is why stage 6 has
+its compares beside the add rather than after it. 410 flops, all of them
+pipeline registers.
+These are gate-level figures without wires.
 
-``nh_vec_store`` and ``nh_vec_param`` were synthesized the same way with the
-macrocell parameters and then passed through OpenROAD ``repair_design`` and
-``repair_timing`` without placement (``initialize_floorplan``, the platform's
-``setRC.tcl``, max fanout 24), because Yosys leaves the wide select nets
-unbuffered (before repair an inverter on the parameter buffer select took
-4.5 ns). Figures after repair, the lane included:
+Checkers
+--------
 
-============== ======= ===== ================= =============== ======================
-Module         Cells   Flops Worst slack       Register to     Worst path
-                                               register
-============== ======= ===== ================= =============== ======================
-nh_vec_lane    7,971   406   +177 ps           +712 ps         stage 6 to the output
-nh_vec_store   30,663  5,331 +8 ps             +134 ps         ``wr_int32`` to a slot
-                                                               register (slot write
-                                                               enable, fanout 557,
-                                                               still unbuffered)
-nh_vec_param   10,732  2,624 +42 ps            +520 ps         buffer state to
-                                                               ``nxt_tile_ready``
-============== ======= ===== ================= =============== ======================
+``nh_vector_chk``, ``nh_vec_cmd_chk``, ``nh_vec_param_chk`` and
+``nh_vec_store_chk`` are bound to every instance and run in every top-level
+test: handshake stability of the tile information, drain and command ports;
+drain order against the fixed vector count of a tile; credit bounds and one
+pipeline source per cycle; VECTOR token spacing and count of accepted
+commands; the fault event hold rule; read responses exactly when the tag
+delay line expects them; scratchpad requests stable until granted, none under
+abort, no write without a byte enable; slot occupancy within ``SLOTS``. The
+unit has no test bench of its own; its results are checked at the top level
+against the reference model and onnxruntime (random GEMM, convolution and
+depthwise convolution tests).
 
-With ``synth -booth`` (Booth-encoded multipliers) the lane maps to 6,858 cells
-and 457 um2 instead of 621 um2, with worst slack +58 ps and register to
-register +541 ps.
-
-The whole unit in the smallcell configuration, synthesized and repaired the
-same way, maps to 40,666 cells and 4,269 flops with worst slack +15 ps. Its
-critical path is stage 1 in context: the parameter buffer select (``use_reg``,
-fanout 344 and left unbuffered, 437 ps) through the bias multiplexer into the
-32-bit bias adder, which ABC maps as a ripple-carry chain (1.4 ns).
-
-These are gate-level figures with no wires. The paths with the least margin,
-and the first to watch after placement, are that stage 1 path (in macrocell the
-buffer select fans out to about 1,100 loads), the slot write enables and the
-store's slot read multiplexers.

@@ -31,8 +31,17 @@ module nh_vec_store_chk #(
   // cycles.
   logic rst_seen;
   initial rst_seen = 1'b0;
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] rst_seen_hist;
+
+  initial begin
+    rst_seen_hist = 2'b00;
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
       rst_seen <= 1'b1;
     end
   end

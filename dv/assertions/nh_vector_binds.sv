@@ -11,9 +11,7 @@ bind nh_vector nh_vector_chk #(
 ) u_nh_vector_chk (
     .clk(clk),
     .rst(rst),
-    .cmd_valid(cmd_valid),
     .cmd_ready(cmd_ready),
-    .cmd_desc(cmd_desc),
     .ti_valid(ti_valid),
     .ti_ready(ti_ready),
     .ti_payload({
@@ -41,23 +39,38 @@ bind nh_vector nh_vector_chk #(
     .dr_last(dr_last),
     .abort_req(abort_req),
     .quiesced(quiesced),
-    .cpl_valid(cpl_valid),
-    .busy(busy),
     .vec_req_valid(vec_req_valid),
-    .flt_valid(flt_valid),
-    .flt_src(flt_src),
     .dr_accept(dr_accept),
     .atok_inject(atok_inject),
     .vtok_inject(vtok_inject),
-    .vtok_done(vtok_done),
-    .pflt_valid(pflt_valid),
-    .vflt_pend_reg(vflt_pend_reg),
     .tile_ready(tile_ready),
     .tile_desc_err(tile_desc_err),
     .tile_int32(tile_int32),
     .last_vec(last_vec),
     .rcnt_reg(rcnt_reg),
     .credit_reg(credit_reg)
+);
+bind nh_vec_cmd nh_vec_cmd_chk #(
+    .STAGES(STAGES),
+    .VCNT_W(VCNT_W)
+) u_nh_vec_cmd_chk (
+    .clk(clk),
+    .rst(rst),
+    .cmd_valid(cmd_valid),
+    .cmd_ready(cmd_ready),
+    .cmd_desc(cmd_desc),
+    .abort_req(abort_req),
+    .cpl_valid(cpl_valid),
+    .busy(busy),
+    .vcmd_pend(vcmd_pend_reg),
+    .vtok_inject(vtok_inject),
+    .vtok_done(vtok_done),
+    .tok_valid(tok_valid_reg),
+    .vcnt(vcnt_reg),
+    .pflt_valid(pflt_valid),
+    .vflt_pend(vflt_pend_reg),
+    .flt_valid(flt_valid),
+    .flt_src(flt_src)
 );
 bind nh_vec_param nh_vec_param_chk #(
     .L(L)

@@ -1,7 +1,8 @@
 // nh_vector_chk: concurrent assertions for nh_vector (bound in nh_vector_binds.sv).
-// Handshake stability on the tile information, drain and VECTOR command
-// ports, drain order against the fixed vector count of a tile, credit
-// bounds, one pipeline source per cycle, fault event port and abort rules.
+// Handshake stability on the tile information and drain ports, drain order
+// against the fixed vector count of a tile, credit bounds, one pipeline
+// source per cycle and abort rules. The VECTOR command port and the fault
+// event port are checked by nh_vec_cmd_chk.
 module nh_vector_chk #(
     parameter integer VEC_LANES = 32,
     parameter integer ROWS_W    = 6,
@@ -15,9 +16,7 @@ module nh_vector_chk #(
     input logic clk,
     input logic rst,
     // Ports
-    input logic cmd_valid,
     input logic cmd_ready,
-    input logic [511:0] cmd_desc,
     input logic ti_valid,
     input logic ti_ready,
     input logic [TI_W-1:0] ti_payload,
@@ -28,18 +27,11 @@ module nh_vector_chk #(
     input logic dr_last,
     input logic abort_req,
     input logic quiesced,
-    input logic cpl_valid,
-    input logic busy,
     input logic [L-1:0] vec_req_valid,
-    input logic flt_valid,
-    input logic [4:0] flt_src,
     // Internal state
     input logic dr_accept,
     input logic atok_inject,
     input logic vtok_inject,
-    input logic vtok_done,
-    input logic pflt_valid,
-    input logic vflt_pend_reg,
     input logic tile_ready,
     input logic tile_desc_err,
     input logic tile_int32,
@@ -53,8 +45,17 @@ module nh_vector_chk #(
   // cycles.
   logic rst_seen;
   initial rst_seen = 1'b0;
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] rst_seen_hist;
+
+  initial begin
+    rst_seen_hist = 2'b00;
+  end
+
   always @(posedge clk) begin
-    if (rst) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
       rst_seen <= 1'b1;
     end
   end
@@ -77,11 +78,6 @@ module nh_vector_chk #(
   ) && $stable(
       dr_last
   )));
-  a_cmd_stable :
-  assert property (cmd_valid && !cmd_ready && !abort_req |=> abort_req || (cmd_valid && $stable(
-      cmd_desc
-  )));
-
   // Drain order: first row and tile end follow the fixed vector count
   a_dr_row0 :
   assert property (dr_accept |-> ROWS_W'(dr_row0) == rcnt_reg);
@@ -99,16 +95,6 @@ module nh_vector_chk #(
   // One pipeline source per cycle
   a_src_onehot :
   assert property ($onehot0({dr_accept, atok_inject, vtok_inject}));
-
-  // Fault events: the held descriptor fault is never overwritten
-  a_flt_hold :
-  assert property (vflt_pend_reg && pflt_valid |-> !vtok_done);
-  a_flt_src :
-  assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10);
-
-  // VECTOR completions only for accepted commands
-  a_cpl_busy :
-  assert property (cpl_valid |-> $past(busy));
 
   // Abort: nothing requested while it is high; quiesced only under abort
   a_abort_no_req :

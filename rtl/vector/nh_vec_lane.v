@@ -1,12 +1,14 @@
 // nh_vec_lane: one lane of the vector unit's drain post-processing pipeline.
-// Function: bias add (INT32 wrap), exact 64-bit product INT32 x Q31 multiplier,
-// rounding shift by 31 + shift with ties toward +infinity, output zero point,
-// saturation to int8 or uint8 and clip; or the biased INT32 sum unchanged.
+// Function: bias add (INT32 wrap), exact 64-bit product INT32 x Q31 multiplier
+// (four 16 x 16 partial products, two adds), rounding shift by 31 + shift
+// with ties toward +infinity, output zero point, saturation to int8 or uint8
+// and clip; or the biased INT32 sum unchanged.
 // Latency: five registers (stages 1 to 5); stage 6 is the combinational
 // result s6_result, which the store captures into its output slots.
 // Handshakes: none. The stage k register loads when sk_en is high (the stage
 // holds a data vector); there is no stall inside the pipeline. Per-vector
-// configuration comes from the owner's metadata pipeline, aligned by stage.
+// configuration comes from the owner's metadata pipeline, aligned by stage;
+// the zero point and the bounds arrive as per-tile constants (s6_*).
 // INT32 output runs through the same multiplier with the multiplier forced
 // to 1, so the product register carries the biased sum to stage 5.
 `include "nh_defs.vh"
@@ -24,19 +26,24 @@ module nh_vec_lane (
     input wire [31:0] s1_bias,
     input wire s1_bias_en,
     input wire [31:0] s1_mult,
-    input wire [4:0] s1_shift,
+    // Shift byte clamped to 63 (every shift above 33 gives the same result)
+    input wire [5:0] s1_shift,
     input wire s1_int32,
     // Stage 5 configuration (vector held in the stage 4 register)
     input wire s5_int32,
-    // Stage 6 configuration (vector held in the stage 5 register)
+    // Stage 6 configuration (vector held in the stage 5 register): output
+    // zero point, the thresholds of u at and above which the result is the
+    // upper bound and below which it is the lower bound, and the bounds
+    // (saturation range, or the clip bounds when CLIP_EN)
     input wire s6_int32,
-    input wire s6_signed,
     input wire [7:0] s6_zp,
-    input wire s6_clip_en,
-    input wire [7:0] s6_clip_lo,
-    input wire [7:0] s6_clip_hi,
-    // Stage 6 result: INT32 sum, or the output value sign-extended (byte in 7:0)
-    output reg [31:0] s6_result
+    input wire [10:0] s6_thr_hi,
+    input wire [10:0] s6_thr_lo,
+    input wire [7:0] s6_out_hi,
+    input wire [7:0] s6_out_lo,
+    // Stage 6 result: the INT32 sum, or the output byte in bits 7:0 (bits
+    // 31:8 are then not used)
+    output wire [31:0] s6_result
 );
 
   localparam integer HALF_W = 16;
@@ -48,7 +55,6 @@ module nh_vec_lane (
   // Pre-rounding value clamped to 11 bits: outside [-1024, 1023] the rounded
   // result saturates for every zero point, so the clamp is exact.
   localparam integer CLAMP_W = 11;
-  localparam integer OUT_W = 12;
 
   // -------------------------------------------------------------------------
   // Stage 1: bias add, multiplier select
@@ -57,7 +63,7 @@ module nh_vec_lane (
   reg [31:0] v_next;
   reg [31:0] mult_reg;
   reg [31:0] mult_next;
-  reg [4:0] shift1_reg;
+  reg [5:0] shift1_reg;
 
   always @* begin
     v_next = s1_acc;
@@ -88,7 +94,7 @@ module nh_vec_lane (
   reg signed [32:0] pp_lh_reg;
   reg signed [32:0] pp_hl_reg;
   reg signed [31:0] pp_hh_reg;
-  reg [4:0] shift2_reg;
+  reg [5:0] shift2_reg;
 
   wire [HALF_W-1:0] v_lo = v_reg[HALF_W-1:0];
   wire signed [HALF_W-1:0] v_hi = v_reg[31:HALF_W];
@@ -117,7 +123,7 @@ module nh_vec_lane (
   // -------------------------------------------------------------------------
   reg signed [MID_W-1:0] mid_reg;
   reg [PROD_W-1:0] hilo_reg;
-  reg [4:0] shift3_reg;
+  reg [5:0] shift3_reg;
 
   wire signed [MID_W-1:0] mid_next = {pp_lh_reg[32], pp_lh_reg} + {pp_hl_reg[32], pp_hl_reg};
   wire [PROD_W-1:0] hilo_next = {pp_hh_reg, pp_ll_reg};
@@ -134,7 +140,7 @@ module nh_vec_lane (
   // Stage 4: product = outer products + middle sum << 16 (one 64-bit add)
   // -------------------------------------------------------------------------
   reg [PROD_W-1:0] prod_reg;
-  reg [4:0] shift4_reg;
+  reg [5:0] shift4_reg;
 
   wire [PROD_W-1:0] mid_ext = {{(PROD_W - MID_W - HALF_W) {mid_reg[MID_W-1]}}, mid_reg, 16'd0};
   wire [PROD_W-1:0] prod_next = hilo_reg + mid_ext;
@@ -181,50 +187,31 @@ module nh_vec_lane (
   end
 
   // -------------------------------------------------------------------------
-  // Stage 6: q = (u + 1) >> 1, zero point, saturation, clip (combinational)
+  // Stage 6 (combinational): q = (u + 1) >> 1 = (u >> 1) + u[0], so the
+  // byte of r = q + OUT_ZP is one 8-bit add with carry in u[0]. The bound
+  // checks compare u itself with per-tile thresholds, in parallel with that
+  // add: r > HI when u >= 2 * (HI - OUT_ZP) + 1 and r < LO when
+  // u < 2 * (LO - OUT_ZP) - 1. Saturation followed by the clip of the
+  // specification (max with CLIP_LO, then min with CLIP_HI) equals one
+  // min(max(r, LO), HI) with LO and HI the effective bounds; LO above HI
+  // yields HI, which the threshold of HI encodes as -1024.
   // -------------------------------------------------------------------------
-  wire signed [OUT_W-1:0] pre_inc = $signed(pre_reg[OUT_W-1:0]) + 12'sd1;
-  wire signed [OUT_W-1:0] rounded = pre_inc >>> 1;
-  wire signed [OUT_W-1:0] zp_ext = s6_signed ? {{(OUT_W - 8) {s6_zp[7]}}, s6_zp} :
-      {{(OUT_W - 8) {1'b0}}, s6_zp};
-  wire signed [OUT_W-1:0] with_zp = rounded + zp_ext;
-  wire signed [OUT_W-1:0] sat_lo = s6_signed ? -12'sd128 : 12'sd0;
-  wire signed [OUT_W-1:0] sat_hi = s6_signed ? 12'sd127 : 12'sd255;
-  wire signed [OUT_W-1:0] clip_lo_ext = s6_signed ?
-      {{(OUT_W - 8) {s6_clip_lo[7]}}, s6_clip_lo} : {{(OUT_W - 8) {1'b0}}, s6_clip_lo};
-  wire signed [OUT_W-1:0] clip_hi_ext = s6_signed ?
-      {{(OUT_W - 8) {s6_clip_hi[7]}}, s6_clip_hi} : {{(OUT_W - 8) {1'b0}}, s6_clip_hi};
-  reg signed [OUT_W-1:0] saturated;
-  reg signed [OUT_W-1:0] clipped_lo;
-  reg signed [OUT_W-1:0] clipped;
+  wire signed [CLAMP_W-1:0] u = pre_reg[CLAMP_W-1:0];
+  wire [7:0] r_byte = pre_reg[8:1] + s6_zp + {7'd0, pre_reg[0]};
+  wire at_hi = u >= $signed(s6_thr_hi);
+  wire below_lo = u < $signed(s6_thr_lo);
+  reg [7:0] out_byte;
 
   always @* begin
-    saturated = with_zp;
-    if (with_zp < sat_lo) begin
-      saturated = sat_lo;
-    end else if (with_zp > sat_hi) begin
-      saturated = sat_hi;
+    out_byte = r_byte;
+    if (at_hi) begin
+      out_byte = s6_out_hi;
+    end else if (below_lo) begin
+      out_byte = s6_out_lo;
     end
   end
 
-  // Clip order of the specification: max with CLIP_LO first, then min with
-  // CLIP_HI, so CLIP_LO above CLIP_HI yields CLIP_HI.
-  always @* begin
-    clipped_lo = saturated;
-    if (s6_clip_en && (saturated < clip_lo_ext)) begin
-      clipped_lo = clip_lo_ext;
-    end
-    clipped = clipped_lo;
-    if (s6_clip_en && (clipped_lo > clip_hi_ext)) begin
-      clipped = clip_hi_ext;
-    end
-  end
-
-  always @* begin
-    s6_result = {{(32 - OUT_W) {clipped[OUT_W-1]}}, clipped};
-    if (s6_int32) begin
-      s6_result = pre_reg;
-    end
-  end
+  // Only bits 7:0 differ between the formats: bits 31:8 pass in both.
+  assign s6_result = {pre_reg[31:8], s6_int32 ? pre_reg[7:0] : out_byte};
 
 endmodule

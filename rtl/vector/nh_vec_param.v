@@ -3,7 +3,8 @@
 // buffering: the next tile's parameters load while the current tile drains),
 // reads the ti_cols parameter records of each tile (two words per record, at
 // ti_p_addr + 16n) through the VEC scratchpad lanes, and presents the oldest
-// loaded tile with its bias, multiplier and shift per column. Lane j reads
+// loaded tile with its bias, multiplier and shift per column and the output
+// constants of stage 6 (zero point and bounds, formed at accept). Lane j reads
 // the record words with index j, j + L, j + 2L, ... so each column's words
 // always return on fixed lanes. Entries with ti_desc_err are not loaded.
 // Handshakes: ti_valid/ti_ready (ti_ready from a flop); per lane, prd_valid
@@ -65,18 +66,20 @@ module nh_vec_param #(
     output wire [ROWS_W-1:0] tile_rows,
     output wire [COLS_W-1:0] tile_cols,
     output wire tile_int32,
-    output wire tile_out_signed,
     output wire tile_bias_en,
-    output wire tile_clip_en,
+    // Output constants of stage 6 (see nh_vec_lane): zero point, thresholds
+    // of u and the effective output bounds
     output wire [7:0] tile_out_zp,
-    output wire [7:0] tile_clip_lo,
-    output wire [7:0] tile_clip_hi,
+    output wire [10:0] tile_thr_hi,
+    output wire [10:0] tile_thr_lo,
+    output wire [7:0] tile_out_hi,
+    output wire [7:0] tile_out_lo,
     output wire tile_last,
     output wire tile_poison,
     output wire tile_desc_err,
     output wire [ARRAY_COLS*32-1:0] tile_bias,
     output wire [ARRAY_COLS*32-1:0] tile_mult,
-    output wire [ARRAY_COLS*5-1:0] tile_shift,
+    output wire [ARRAY_COLS*6-1:0] tile_shift,
     input wire tile_release,
     // Next-cycle view of the presented tile (for the registered drain ready)
     output wire nxt_tile_ready,
@@ -121,7 +124,7 @@ module nh_vec_param #(
   localparam [1:0] ST_READY = 2'd3;
 
   generate
-    if (NWORDS < 2 || L < 1 || DL < 1 || L > NWORDS || L != VEC_SP_LANES ||
+    if (NWORDS < 2 || L < 1 || DL < 2 || L > NWORDS || L != VEC_SP_LANES ||
         WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || ROWS_W != ROWS_EXP ||
         COLS_W != COLS_EXP) begin : g_param_check
       $fatal(1, "nh_vec_param: illegal ARRAY_COLS, VEC_SP_LANES or read latency");
@@ -156,12 +159,12 @@ module nh_vec_param #(
   reg [ROWS_W-1:0] pb_rows_reg[0:1];
   reg [COLS_W-1:0] pb_cols_reg[0:1];
   reg pb_int32_reg[0:1];
-  reg pb_out_signed_reg[0:1];
   reg pb_bias_en_reg[0:1];
-  reg pb_clip_en_reg[0:1];
   reg [7:0] pb_out_zp_reg[0:1];
-  reg [7:0] pb_clip_lo_reg[0:1];
-  reg [7:0] pb_clip_hi_reg[0:1];
+  reg [10:0] pb_thr_hi_reg[0:1];
+  reg [10:0] pb_thr_lo_reg[0:1];
+  reg [7:0] pb_out_hi_reg[0:1];
+  reg [7:0] pb_out_lo_reg[0:1];
   reg pb_last_reg[0:1];
   reg pb_poison_reg[0:1];
   reg [7:0] pb_job_reg[0:1];
@@ -226,6 +229,33 @@ module nh_vec_param #(
     end
   end
 
+  // Output constants of the entry, formed at accept. Values in the output's
+  // signedness, 10 bits: zero point ZP, saturation range, effective bounds LO
+  // and HI (the clip bounds when CLIP_EN). Stage 6 computes r = ((u + 1) >> 1)
+  // + ZP and compares u with 2 * (HI - ZP) + 1 (r above HI) and
+  // 2 * (LO - ZP) - 1 = 2 * (LO + ~ZP) + 1 (r below LO): each threshold is a
+  // difference in [-383, 383] with a 1 appended. LO above HI yields HI for
+  // every r: the upper threshold becomes the least 11-bit value.
+  localparam integer THR_W = 11;
+  localparam integer OV_W = THR_W - 1;
+  localparam [THR_W-1:0] THR_MIN = {1'b1, {(THR_W - 1) {1'b0}}};
+  localparam [OV_W-1:0] SAT_LO_S = -128;
+  localparam [OV_W-1:0] SAT_HI_S = 127;
+  localparam [OV_W-1:0] SAT_LO_U = 0;
+  localparam [OV_W-1:0] SAT_HI_U = 255;
+  wire [OV_W-1:0] in_zp = {{(OV_W - 8) {ti_out_signed && ti_out_zp[7]}}, ti_out_zp};
+  wire [OV_W-1:0] in_clip_lo = {{(OV_W - 8) {ti_out_signed && ti_clip_lo[7]}}, ti_clip_lo};
+  wire [OV_W-1:0] in_clip_hi = {{(OV_W - 8) {ti_out_signed && ti_clip_hi[7]}}, ti_clip_hi};
+  wire [OV_W-1:0] in_sat_lo = ti_out_signed ? SAT_LO_S : SAT_LO_U;
+  wire [OV_W-1:0] in_sat_hi = ti_out_signed ? SAT_HI_S : SAT_HI_U;
+  wire [OV_W-1:0] in_out_lo = ti_clip_en ? in_clip_lo : in_sat_lo;
+  wire [OV_W-1:0] in_out_hi = ti_clip_en ? in_clip_hi : in_sat_hi;
+  wire in_bounds_inv = $signed(in_out_lo) > $signed(in_out_hi);
+  wire [OV_W-1:0] in_hi_diff = in_out_hi - in_zp;
+  wire [OV_W-1:0] in_lo_diff = in_out_lo + ~in_zp;
+  wire [THR_W-1:0] in_thr_hi = in_bounds_inv ? THR_MIN : {in_hi_diff, 1'b1};
+  wire [THR_W-1:0] in_thr_lo = {in_lo_diff, 1'b1};
+
   always @(posedge clk) begin
     if (ti_accept) begin
       pb_c_word_reg[fill_reg] <= ti_c_addr[BADDR_W-1:3];
@@ -235,12 +265,12 @@ module nh_vec_param #(
       pb_rows_reg[fill_reg] <= ti_rows;
       pb_cols_reg[fill_reg] <= ti_cols;
       pb_int32_reg[fill_reg] <= ti_out_fmt == `NH_OUT_INT32;
-      pb_out_signed_reg[fill_reg] <= ti_out_signed;
       pb_bias_en_reg[fill_reg] <= ti_bias_en;
-      pb_clip_en_reg[fill_reg] <= ti_clip_en;
       pb_out_zp_reg[fill_reg] <= ti_out_zp;
-      pb_clip_lo_reg[fill_reg] <= ti_clip_lo;
-      pb_clip_hi_reg[fill_reg] <= ti_clip_hi;
+      pb_thr_hi_reg[fill_reg] <= in_thr_hi;
+      pb_thr_lo_reg[fill_reg] <= in_thr_lo;
+      pb_out_hi_reg[fill_reg] <= in_out_hi[7:0];
+      pb_out_lo_reg[fill_reg] <= in_out_lo[7:0];
       pb_last_reg[fill_reg] <= ti_last;
       pb_poison_reg[fill_reg] <= ti_poison;
       pb_job_reg[fill_reg] <= ti_job;
@@ -314,9 +344,20 @@ module nh_vec_param #(
         end
       end
 
+      // The word index decides prd_valid and lane_done (control, reset);
+      // the address and the taken index are datapath.
       always @(posedge clk) begin
-        widx_reg <= widx_next;
-        addr_reg <= addr_next;
+        if (rst) begin
+          widx_reg <= {CNT_W{1'b0}};
+        end else if (ld_wait || prd_take[j]) begin
+          widx_reg <= widx_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ld_wait || prd_take[j]) begin
+          addr_reg <= addr_next;
+        end
         if (prd_take[j]) begin
           infl_widx_reg <= widx_reg[WIDX_W-1:0];
         end
@@ -332,22 +373,26 @@ module nh_vec_param #(
 
       // The delay line is not cleared by abort: it tracks reads still in
       // flight in the scratchpad, which quiesce waits for.
-      integer s;
       always @(posedge clk) begin
         if (rst) begin
           dl_valid_reg <= {DL{1'b0}};
         end else begin
-          dl_valid_reg[0] <= prd_grant[j] && infl_reg;
-          for (s = 1; s < DL; s = s + 1) begin
-            dl_valid_reg[s] <= dl_valid_reg[s-1];
-          end
+          dl_valid_reg <= {dl_valid_reg[DL-2:0], prd_grant[j] && infl_reg};
         end
       end
 
       always @(posedge clk) begin
-        dl_widx_reg[0+:WIDX_W] <= infl_widx_reg;
-        for (s = 1; s < DL; s = s + 1) begin
-          dl_widx_reg[s*WIDX_W+:WIDX_W] <= dl_widx_reg[(s-1)*WIDX_W+:WIDX_W];
+        if (prd_grant[j] && infl_reg) begin
+          dl_widx_reg[0+:WIDX_W] <= infl_widx_reg;
+        end
+      end
+
+      genvar d;
+      for (d = 1; d < DL; d = d + 1) begin : g_dl
+        always @(posedge clk) begin
+          if (dl_valid_reg[d-1]) begin
+            dl_widx_reg[d*WIDX_W+:WIDX_W] <= dl_widx_reg[(d-1)*WIDX_W+:WIDX_W];
+          end
         end
       end
     end
@@ -359,7 +404,7 @@ module nh_vec_param #(
   // -------------------------------------------------------------------------
   reg [31:0] pbias_reg[0:1][0:ARRAY_COLS-1];
   reg [31:0] pmult_reg[0:1][0:ARRAY_COLS-1];
-  reg [4:0] pshift_reg[0:1][0:ARRAY_COLS-1];
+  reg [5:0] pshift_reg[0:1][0:ARRAY_COLS-1];
 
   genvar c;
   generate
@@ -371,11 +416,14 @@ module nh_vec_param #(
       wire we0 = rsp_hit[LANE_W0] && (rsp_widx[LANE_W0*WIDX_W+:WIDX_W] == IDX_W0[WIDX_W-1:0]);
       wire we1 = rsp_hit[LANE_W1] && (rsp_widx[LANE_W1*WIDX_W+:WIDX_W] == IDX_W1[WIDX_W-1:0]);
       wire [WORD_W-1:0] data0 = vec_rsp_rdata[LANE_W0*WORD_W+:WORD_W];
-      // The second record word carries the shift in bits 4:0; the B zero
+      // The second record word carries the shift in byte 8; the B zero
       // point (byte 9) belongs to the operand sequencer, bytes 10..15 are reserved.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WORD_W-1:0] data1 = vec_rsp_rdata[LANE_W1*WORD_W+:WORD_W];
       /* verilator lint_on UNUSEDSIGNAL */
+      // The whole shift byte is used: a shift of 34 or more leaves only the
+      // product's sign, so values from 64 up are stored as 63.
+      wire [5:0] shift_clamped = (|data1[7:6]) ? 6'd63 : data1[5:0];
 
       always @(posedge clk) begin
         if (we0) begin
@@ -386,13 +434,13 @@ module nh_vec_param #(
 
       always @(posedge clk) begin
         if (we1) begin
-          pshift_reg[ld_ptr_reg][c] <= data1[4:0];
+          pshift_reg[ld_ptr_reg][c] <= shift_clamped;
         end
       end
 
       assign tile_bias[c*32+:32] = pbias_reg[use_reg][c];
       assign tile_mult[c*32+:32] = pmult_reg[use_reg][c];
-      assign tile_shift[c*5+:5] = pshift_reg[use_reg][c];
+      assign tile_shift[c*6+:6] = pshift_reg[use_reg][c];
     end
   endgenerate
 
@@ -402,18 +450,23 @@ module nh_vec_param #(
   reg ppois_reg;
   reg ppois_next;
   reg [WIDX_W-1:0] ppois_widx_reg;
-  reg [WIDX_W-1:0] ppois_widx_next;
+  reg [WIDX_W-1:0] ppois_widx_first;
+  wire [L-1:0] rsp_poison = rsp_hit & vec_rsp_poison;
+  wire ppois_capture = !ppois_reg && (|rsp_poison) && !ld_wait && !abort_req;
   integer k;
 
+  // Word index of the lowest poisoned lane of this cycle
   always @* begin
-    ppois_next = ppois_reg;
-    ppois_widx_next = ppois_widx_reg;
+    ppois_widx_first = rsp_widx[0+:WIDX_W];
     for (k = L - 1; k >= 0; k = k - 1) begin
-      if (rsp_hit[k] && vec_rsp_poison[k] && !ppois_reg) begin
-        ppois_next = 1'b1;
-        ppois_widx_next = rsp_widx[k*WIDX_W+:WIDX_W];
+      if (rsp_poison[k]) begin
+        ppois_widx_first = rsp_widx[k*WIDX_W+:WIDX_W];
       end
     end
+  end
+
+  always @* begin
+    ppois_next = ppois_reg || ppois_capture;
     if (ld_wait || abort_req) begin
       ppois_next = 1'b0;
     end
@@ -428,7 +481,9 @@ module nh_vec_param #(
   end
 
   always @(posedge clk) begin
-    ppois_widx_reg <= ppois_widx_next;
+    if (ppois_capture) begin
+      ppois_widx_reg <= ppois_widx_first;
+    end
   end
 
   always @(posedge clk) begin
@@ -467,12 +522,12 @@ module nh_vec_param #(
   assign tile_rows = pb_rows_reg[use_reg];
   assign tile_cols = pb_cols_reg[use_reg];
   assign tile_int32 = pb_int32_reg[use_reg];
-  assign tile_out_signed = pb_out_signed_reg[use_reg];
   assign tile_bias_en = pb_bias_en_reg[use_reg];
-  assign tile_clip_en = pb_clip_en_reg[use_reg];
   assign tile_out_zp = pb_out_zp_reg[use_reg];
-  assign tile_clip_lo = pb_clip_lo_reg[use_reg];
-  assign tile_clip_hi = pb_clip_hi_reg[use_reg];
+  assign tile_thr_hi = pb_thr_hi_reg[use_reg];
+  assign tile_thr_lo = pb_thr_lo_reg[use_reg];
+  assign tile_out_hi = pb_out_hi_reg[use_reg];
+  assign tile_out_lo = pb_out_lo_reg[use_reg];
   assign tile_last = pb_last_reg[use_reg];
   assign tile_poison = pb_poison_reg[use_reg] || pb_ppois_reg[use_reg];
   assign tile_desc_err = pb_desc_err_reg[use_reg];

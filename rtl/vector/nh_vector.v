@@ -5,8 +5,8 @@
 // INT32 pass-through), and stores the results row-major through the VEC
 // scratchpad lanes. Pipeline sources, in priority order: the drain, the
 // ARRAY descriptor-error entries (a token with no data), and standalone VECTOR
-// commands (VEC, FTAB_LOAD), which this release completes with NO_ENGINE and
-// a descriptor fault after they pass the pipeline.
+// commands (VEC, FTAB_LOAD, held in nh_vec_cmd), which this release completes
+// with NO_ENGINE and a descriptor fault after they pass the pipeline.
 // Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
 // each ready from a flop; dr_ready is high only while the output slots have
 // credit for the vector's result, so nothing stalls inside the pipeline.
@@ -38,17 +38,13 @@ module nh_vector #(
     input wire rst,
     // VECTOR engine issue port
     input wire cmd_valid,
-    output reg cmd_ready,
-    // Only the opcode (7:0) and job (15:8) of the header are used in this
-    // release.
-    /* verilator lint_off UNUSEDSIGNAL */
+    output wire cmd_ready,
     input wire [`NH_DESC_W-1:0] cmd_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [TAG_W-1:0] cmd_tag,
-    output reg cpl_valid,
-    output reg [`NH_ST_W-1:0] cpl_status,
-    output reg busy,
-    output reg progress,
+    output wire cpl_valid,
+    output wire [`NH_ST_W-1:0] cpl_status,
+    output wire busy,
+    output wire progress,
     input wire abort_req,
     output reg quiesced,
     // ARRAY engine completion and status (drain post-processing part)
@@ -96,10 +92,10 @@ module nh_vector #(
     input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
     input wire [L-1:0] vec_rsp_poison,
     // Fault event port
-    output reg flt_valid,
-    output reg [`NH_FLT_W-1:0] flt_src,
-    output reg [7:0] flt_job,
-    output reg [`NH_FLT_INFO_W-1:0] flt_info
+    output wire flt_valid,
+    output wire [`NH_FLT_W-1:0] flt_src,
+    output wire [7:0] flt_job,
+    output wire [`NH_FLT_INFO_W-1:0] flt_info
 );
 
   // Rows per drain vector
@@ -110,7 +106,6 @@ module nh_vector #(
   localparam integer NB32 = VEC_LANES / (2 * L);
   localparam integer SP_LANES_EXP = (VEC_LANES / 8 > 1) ? VEC_LANES / 8 : 1;
   localparam integer STAGES = 5;
-  localparam integer VCNT_W = 3;
   localparam [CRED_W-1:0] SLOTS_CRED = SLOTS[CRED_W-1:0];
   localparam [CRED_W-1:0] NB32_CRED = NB32[CRED_W-1:0];
   localparam [CRED_W-1:0] ONE_CRED = 1;
@@ -142,18 +137,18 @@ module nh_vector #(
   wire [ROWS_W-1:0] tile_rows;
   wire [COLS_W-1:0] tile_cols;
   wire tile_int32;
-  wire tile_out_signed;
   wire tile_bias_en;
-  wire tile_clip_en;
   wire [7:0] tile_out_zp;
-  wire [7:0] tile_clip_lo;
-  wire [7:0] tile_clip_hi;
+  wire [10:0] tile_thr_hi;
+  wire [10:0] tile_thr_lo;
+  wire [7:0] tile_out_hi;
+  wire [7:0] tile_out_lo;
   wire tile_last;
   wire tile_poison;
   wire tile_desc_err;
   wire [ARRAY_COLS*32-1:0] tile_bias;
   wire [ARRAY_COLS*32-1:0] tile_mult;
-  wire [ARRAY_COLS*5-1:0] tile_shift;
+  wire [ARRAY_COLS*6-1:0] tile_shift;
   wire tile_release;
   wire nxt_tile_ready;
   wire nxt_tile_int32;
@@ -202,12 +197,12 @@ module nh_vector #(
       .tile_rows        (tile_rows),
       .tile_cols        (tile_cols),
       .tile_int32       (tile_int32),
-      .tile_out_signed  (tile_out_signed),
       .tile_bias_en     (tile_bias_en),
-      .tile_clip_en     (tile_clip_en),
       .tile_out_zp      (tile_out_zp),
-      .tile_clip_lo     (tile_clip_lo),
-      .tile_clip_hi     (tile_clip_hi),
+      .tile_thr_hi      (tile_thr_hi),
+      .tile_thr_lo      (tile_thr_lo),
+      .tile_out_hi      (tile_out_hi),
+      .tile_out_lo      (tile_out_lo),
       .tile_last        (tile_last),
       .tile_poison      (tile_poison),
       .tile_desc_err    (tile_desc_err),
@@ -245,8 +240,8 @@ module nh_vector #(
 
   wire dr_accept = dr_valid && dr_ready && !abort_req;
   wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) && !abort_req;
-  reg vcmd_pend_reg;
-  wire vtok_inject = vcmd_pend_reg && !dr_accept && !atok_inject && !abort_req;
+  wire vcmd_pend;
+  wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !abort_req;
 
   always @* begin
     credit_cost = {CRED_W{1'b0}};
@@ -347,62 +342,55 @@ module nh_vector #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // VECTOR command port: one held command, injected in a free pipeline cycle
+  // VECTOR command port and fault event port
   // -------------------------------------------------------------------------
-  reg vcmd_pend_next;
-  reg [7:0] vcmd_job_reg;
-  reg [`NH_OP_W-1:0] vcmd_op_reg;
-  reg [TAG_W-1:0] vcmd_tag_reg;
-  reg [VCNT_W-1:0] vcnt_reg;
-  reg [VCNT_W-1:0] vcnt_next;
-  wire cmd_accept = cmd_valid && cmd_ready && !abort_req;
-  wire vtok_done;
+  wire vcmd_active;
 
-  always @* begin
-    vcmd_pend_next = cmd_accept || (vcmd_pend_reg && !vtok_inject);
-    if (abort_req) begin
-      vcmd_pend_next = 1'b0;
-    end
-  end
-
-  // Accepted VECTOR commands not yet completed (held or in the pipeline)
-  always @* begin
-    vcnt_next = vcnt_reg + {{(VCNT_W - 1) {1'b0}}, cmd_accept} - {{(VCNT_W - 1) {1'b0}}, vtok_done};
-    if (abort_req) begin
-      vcnt_next = {VCNT_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      vcmd_pend_reg <= 1'b0;
-      cmd_ready <= 1'b0;
-      vcnt_reg <= {VCNT_W{1'b0}};
-      busy <= 1'b0;
-    end else begin
-      vcmd_pend_reg <= vcmd_pend_next;
-      cmd_ready <= !abort_req && !vcmd_pend_next;
-      vcnt_reg <= vcnt_next;
-      busy <= vcnt_next != {VCNT_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_accept) begin
-      vcmd_job_reg <= cmd_desc[`NH_HDR_JOB];
-      vcmd_op_reg <= cmd_desc[`NH_HDR_OPCODE];
-      vcmd_tag_reg <= cmd_tag;
-    end
-  end
+  nh_vec_cmd #(
+      .TAG_W (TAG_W),
+      .STAGES(STAGES)
+  ) u_cmd (
+      .clk        (clk),
+      .rst        (rst),
+      .cmd_valid  (cmd_valid),
+      .cmd_ready  (cmd_ready),
+      .cmd_desc   (cmd_desc),
+      .cmd_tag    (cmd_tag),
+      .cpl_valid  (cpl_valid),
+      .cpl_status (cpl_status),
+      .busy       (busy),
+      .progress   (progress),
+      .abort_req  (abort_req),
+      .vcmd_pend  (vcmd_pend),
+      .vtok_inject(vtok_inject),
+      .vcmd_active(vcmd_active),
+      .pflt_valid (pflt_valid),
+      .pflt_job   (pflt_job),
+      .pflt_info  (pflt_info),
+      .flt_valid  (flt_valid),
+      .flt_src    (flt_src),
+      .flt_job    (flt_job),
+      .flt_info   (flt_info)
+  );
 
   // -------------------------------------------------------------------------
   // Metadata pipeline: the configuration and store information of each item,
   // aligned with the lane registers of stages 1 to 5.
   // -------------------------------------------------------------------------
-  // VECTOR fault detail: queue slot in bits 11:8, opcode in bits 7:0
-  localparam integer VDET_W = TAG_W + `NH_OP_W;
-  localparam integer META_W = 1 + 1 + 1 + 8 + 1 + 8 + 8 + RPV * WADDR_W + RPV + COLS_W + 1 +
-      `NH_ST_W + 8 + VDET_W;
+  // Field offsets of a metadata word, from bit 0 up
+  localparam integer M_STATUS = 0;
+  localparam integer M_CPL = M_STATUS + `NH_ST_W;
+  localparam integer M_COLS = M_CPL + 1;
+  localparam integer M_ROW_EN = M_COLS + COLS_W;
+  localparam integer M_ROW_WORD = M_ROW_EN + RPV;
+  localparam integer M_OUT_LO = M_ROW_WORD + RPV * WADDR_W;
+  localparam integer M_OUT_HI = M_OUT_LO + 8;
+  localparam integer M_THR_LO = M_OUT_HI + 8;
+  localparam integer M_THR_HI = M_THR_LO + 11;
+  localparam integer M_ZP = M_THR_HI + 11;
+  localparam integer M_INT32 = M_ZP + 8;
+  localparam integer M_C_HALF = M_INT32 + 1;
+  localparam integer META_W = M_C_HALF + 1;
 
   reg [`NH_ST_W-1:0] in_status;
   always @* begin
@@ -418,26 +406,22 @@ module nh_vector #(
   wire [META_W-1:0] meta_in = {
     tile_c_half,
     tile_int32,
-    tile_out_signed,
     tile_out_zp,
-    tile_clip_en,
-    tile_clip_lo,
-    tile_clip_hi,
+    tile_thr_hi,
+    tile_thr_lo,
+    tile_out_hi,
+    tile_out_lo,
     in_row_word,
     in_row_en,
     tile_cols,
     in_cpl,
-    in_status,
-    vcmd_job_reg,
-    vcmd_tag_reg,
-    vcmd_op_reg
+    in_status
   };
 
-  // Item kind per stage register (control, reset): data vector, ARRAY token,
-  // VECTOR token.
+  // Item kind per stage register (control, reset): data vector or ARRAY
+  // token. VECTOR tokens move in nh_vec_cmd's delay line.
   reg [STAGES:1] kvec_reg;
   reg [STAGES:1] katok_reg;
-  reg [STAGES:1] kvtok_reg;
   reg [META_W-1:0] meta_reg[1:STAGES];
   integer st;
 
@@ -445,16 +429,14 @@ module nh_vector #(
     if (rst || abort_req) begin
       kvec_reg <= {STAGES{1'b0}};
       katok_reg <= {STAGES{1'b0}};
-      kvtok_reg <= {STAGES{1'b0}};
     end else begin
       kvec_reg <= {kvec_reg[STAGES-1:1], dr_accept};
       katok_reg <= {katok_reg[STAGES-1:1], atok_inject};
-      kvtok_reg <= {kvtok_reg[STAGES-1:1], vtok_inject};
     end
   end
 
-  wire [STAGES:1] stage_valid = kvec_reg | katok_reg | kvtok_reg;
-  wire item_inject = dr_accept || atok_inject || vtok_inject;
+  wire [STAGES:1] stage_valid = kvec_reg | katok_reg;
+  wire item_inject = dr_accept || atok_inject;
 
   always @(posedge clk) begin
     if (item_inject) begin
@@ -468,26 +450,20 @@ module nh_vector #(
   end
 
   // Fields of the stage 4 and stage 5 registers
-  wire m4_int32 = meta_reg[4][META_W-2];
+  wire m4_int32 = meta_reg[4][M_INT32];
   wire [META_W-1:0] m5 = meta_reg[STAGES];
-  wire [VDET_W-1:0] m5_vdet = m5[0+:VDET_W];
-  wire [7:0] m5_job = m5[VDET_W+:8];
-  wire [`NH_ST_W-1:0] m5_status = m5[VDET_W+8+:`NH_ST_W];
-  wire m5_cpl = m5[VDET_W+8+`NH_ST_W];
-  localparam integer M_COLS = VDET_W + 8 + `NH_ST_W + 1;
+  wire [`NH_ST_W-1:0] m5_status = m5[M_STATUS+:`NH_ST_W];
+  wire m5_cpl = m5[M_CPL];
   wire [COLS_W-1:0] m5_cols = m5[M_COLS+:COLS_W];
-  localparam integer M_ROW_EN = M_COLS + COLS_W;
   wire [RPV-1:0] m5_row_en = m5[M_ROW_EN+:RPV];
-  localparam integer M_ROW_WORD = M_ROW_EN + RPV;
   wire [RPV*WADDR_W-1:0] m5_row_word = m5[M_ROW_WORD+:RPV*WADDR_W];
-  localparam integer M_CLIP_HI = M_ROW_WORD + RPV * WADDR_W;
-  wire [7:0] m5_clip_hi = m5[M_CLIP_HI+:8];
-  wire [7:0] m5_clip_lo = m5[M_CLIP_HI+8+:8];
-  wire m5_clip_en = m5[M_CLIP_HI+16];
-  wire [7:0] m5_zp = m5[M_CLIP_HI+17+:8];
-  wire m5_signed = m5[M_CLIP_HI+25];
-  wire m5_int32 = m5[M_CLIP_HI+26];
-  wire m5_c_half = m5[M_CLIP_HI+27];
+  wire [7:0] m5_out_lo = m5[M_OUT_LO+:8];
+  wire [7:0] m5_out_hi = m5[M_OUT_HI+:8];
+  wire [10:0] m5_thr_lo = m5[M_THR_LO+:11];
+  wire [10:0] m5_thr_hi = m5[M_THR_HI+:11];
+  wire [7:0] m5_zp = m5[M_ZP+:8];
+  wire m5_int32 = m5[M_INT32];
+  wire m5_c_half = m5[M_C_HALF];
 
   // -------------------------------------------------------------------------
   // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
@@ -508,28 +484,27 @@ module nh_vector #(
           .s1_bias   (tile_bias[COL*32+:32]),
           .s1_bias_en(tile_bias_en),
           .s1_mult   (tile_mult[COL*32+:32]),
-          .s1_shift  (tile_shift[COL*5+:5]),
+          .s1_shift  (tile_shift[COL*6+:6]),
           .s1_int32  (tile_int32),
           .s5_int32  (m4_int32),
           .s6_int32  (m5_int32),
-          .s6_signed (m5_signed),
           .s6_zp     (m5_zp),
-          .s6_clip_en(m5_clip_en),
-          .s6_clip_lo(m5_clip_lo),
-          .s6_clip_hi(m5_clip_hi),
+          .s6_thr_hi (m5_thr_hi),
+          .s6_thr_lo (m5_thr_lo),
+          .s6_out_hi (m5_out_hi),
+          .s6_out_lo (m5_out_lo),
           .s6_result (lane_result[ln*32+:32])
       );
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Stage 6: results into the output slots; VECTOR tokens complete
+  // Stage 6: results into the output slots
   // -------------------------------------------------------------------------
   wire st_busy;
   wire st_progress;
   wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
   wire wr_int32 = kvec_reg[STAGES] && m5_int32;
-  assign vtok_done = kvtok_reg[STAGES] && !abort_req;
 
   nh_vec_store #(
       .ARRAY_COLS  (ARRAY_COLS),
@@ -567,86 +542,10 @@ module nh_vector #(
       .st_progress     (st_progress)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      cpl_valid <= 1'b0;
-      progress <= 1'b0;
-    end else begin
-      cpl_valid <= vtok_done;
-      progress <= vtok_done;
-    end
-  end
-
-  // The only VECTOR completion status of this release
-  always @(posedge clk) begin
-    if (vtok_done) begin
-      cpl_status <= `NH_ST_NO_ENGINE;
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Fault events: parameter poison first; a VECTOR command's descriptor fault
-  // that meets one is held for one cycle (VECTOR tokens are at least two
-  // cycles apart and poison events at least NH_SPAD_RD_LAT cycles apart).
-  // -------------------------------------------------------------------------
-  reg vflt_pend_reg;
-  reg vflt_pend_next;
-  reg [7:0] vflt_job_reg;
-  reg [VDET_W-1:0] vflt_vdet_reg;
-  reg flt_valid_next;
-  reg [`NH_FLT_W-1:0] flt_src_next;
-  reg [7:0] flt_job_next;
-  reg [`NH_FLT_INFO_W-1:0] flt_info_next;
-
-  always @* begin
-    flt_valid_next = 1'b0;
-    flt_src_next = `NH_FLT_DESC;
-    flt_job_next = m5_job;
-    flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, m5_vdet};
-    vflt_pend_next = vflt_pend_reg;
-    if (pflt_valid) begin
-      flt_valid_next = 1'b1;
-      flt_src_next = `NH_FLT_POISON;
-      flt_job_next = pflt_job;
-      flt_info_next = pflt_info;
-      vflt_pend_next = vflt_pend_reg || vtok_done;
-    end else if (vflt_pend_reg) begin
-      flt_valid_next = 1'b1;
-      flt_job_next = vflt_job_reg;
-      flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, vflt_vdet_reg};
-      vflt_pend_next = vtok_done;
-    end else if (vtok_done) begin
-      flt_valid_next = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flt_valid <= 1'b0;
-      vflt_pend_reg <= 1'b0;
-    end else begin
-      flt_valid <= flt_valid_next;
-      vflt_pend_reg <= vflt_pend_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flt_valid_next) begin
-      flt_src <= flt_src_next;
-      flt_job <= flt_job_next;
-      flt_info <= flt_info_next;
-    end
-    if (vtok_done) begin
-      vflt_job_reg <= m5_job;
-      vflt_vdet_reg <= m5_vdet;
-    end
-  end
-
   // -------------------------------------------------------------------------
   // Busy, progress and quiesce
   // -------------------------------------------------------------------------
-  wire pipe_array = |(kvec_reg | katok_reg);
-  wire pipe_any = |stage_valid;
+  wire pipe_array = |stage_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -656,8 +555,8 @@ module nh_vector #(
     end else begin
       array_busy <= prm_busy || pipe_array || st_busy;
       array_progress <= dr_accept || st_progress;
-      quiesced <= abort_req && !prm_rd_pending && !prm_busy && !pipe_any && !st_busy &&
-          !vcmd_pend_reg;
+      quiesced <= abort_req && !prm_rd_pending && !prm_busy && !pipe_array && !st_busy &&
+          !vcmd_active;
     end
   end
 

@@ -1,0 +1,82 @@
+// nh_vec_cmd_chk: concurrent assertions for nh_vec_cmd (bound in
+// nh_vector_binds.sv). Command handshake stability, the pipeline grant only
+// for a held command, token spacing and count, fault event hold rule and
+// source, completions only for accepted commands, abort rules.
+module nh_vec_cmd_chk #(
+    parameter integer STAGES = 5,
+    parameter integer VCNT_W = 3
+) (
+    input logic clk,
+    input logic rst,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [511:0] cmd_desc,
+    input logic abort_req,
+    input logic cpl_valid,
+    input logic busy,
+    input logic vcmd_pend,
+    input logic vtok_inject,
+    input logic vtok_done,
+    input logic [STAGES:1] tok_valid,
+    input logic [VCNT_W-1:0] vcnt,
+    input logic pflt_valid,
+    input logic vflt_pend,
+    input logic flt_valid,
+    input logic [4:0] flt_src
+);
+
+  // State is meaningful only once a reset has been applied: the design starts
+  // from an unknown state and its synchronized reset may be low in the first
+  // cycles.
+  logic rst_seen;
+  initial rst_seen = 1'b0;
+  // A reset synchronizer starts from random flops and may show one or two
+  // false reset cycles: the reset counts once held for three cycles.
+  logic [1:0] rst_seen_hist;
+
+  initial begin
+    rst_seen_hist = 2'b00;
+  end
+
+  always @(posedge clk) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !rst_seen);
+
+  // Valid and descriptor held until the transfer (issue port protocol); an
+  // abort drops the offered command.
+  a_cmd_stable :
+  assert property (cmd_valid && !cmd_ready && !abort_req |=> abort_req || (cmd_valid && $stable(
+      cmd_desc
+  )));
+
+  // The owner grants a pipeline cycle only to a held command
+  a_grant_pend :
+  assert property (vtok_inject |-> vcmd_pend);
+
+  // Tokens are at least two stages apart, and every accepted command is held
+  // or in a stage until it completes
+  a_tok_spacing :
+  assert property ((tok_valid & (tok_valid >> 1)) == '0);
+  a_tok_count :
+  assert property (vcnt == VCNT_W'(vcmd_pend) + VCNT_W'($countones(tok_valid)));
+
+  // Fault events: the held descriptor fault is never overwritten
+  a_flt_hold :
+  assert property (vflt_pend && pflt_valid |-> !vtok_done);
+  a_flt_src :
+  assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10);
+
+  // Completions only for accepted commands, none after an abort
+  a_cpl_busy :
+  assert property (cpl_valid |-> $past(busy));
+  a_abort_no_cpl :
+  assert property (abort_req |=> !cpl_valid && !cmd_ready);
+
+endmodule
