@@ -166,7 +166,7 @@ event's info field is the failing burst's AxADDR. Bursts after a failing one
 may or may not have been issued and written.
 
 ARRAY: MATMUL, CONV, DWCONV
---------------------------
+---------------------------
 
 ==== ======= ===================================================================
 Word Bits    Field

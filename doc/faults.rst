@@ -30,7 +30,8 @@ Bit    Source         Default    Raised by
 10     POISON         abort      DMA, operand sequencer, vector unit: data with a
                                  double-bit error was consumed
 11     WATCHDOG       abort      fault manager: engine busy without progress
-12     CHECKSUM       abort      reserved: checksum unit (next release); not raised
+12     CHECKSUM       abort      operand sequencer: a drained tile's sum differs from
+                                 the checksum of its operands
 13     FTAB           abort      reserved: function table not loaded; not raised
 14     QUIESCE        fatal      command processor: engines did not quiesce within
                                  QUIESCE_LIMIT after an abort
@@ -86,6 +87,10 @@ POISON         DMA                 AxADDR of the write burst that carried the
                                    zero); for a scratchpad-to-scratchpad
                                    descriptor the beat-aligned source scratchpad
                                    byte address of that burst
+CHECKSUM       operand sequencer   bits 31:0 scratchpad byte address of the tile's
+                                   first output element (the tile information's
+                                   ``ti_c_addr``), bit 32 the tile's accumulator
+                                   bank; one event per mismatching tile
 POISON         operand sequencer   scratchpad byte address of the first poisoned
                                    operand word of the command (one event per
                                    command)

@@ -54,7 +54,8 @@ MAX_BURST_BEATS 256       16        longest DMA burst in beats (1..256); a DMA b
 Derived: ``SPAD_WORDS = SPAD_KB*128`` (64-bit words), ``SPAD_WADDR_W =
 clog2(SPAD_WORDS)``, ``SPAD_BADDR_W = SPAD_WADDR_W + 3`` (byte address),
 ``DMA_LANES = AXI_DATA_W/64``, ``OPA_LANES = max(1, ARRAY_ROWS/8)``,
-``OPB_LANES = max(1, ARRAY_COLS/8)``, ``VEC_SP_LANES = max(1, VEC_LANES/8)``.
+``OPB_LANES = max(1, ARRAY_COLS/8) + 1`` (the B operand lanes and one lane
+for the B zero points), ``VEC_SP_LANES = max(1, VEC_LANES/8)``.
 The address width of the AXI4 port is ``NH_AXI_ADDR_W`` (40).
 
 Top-level ports
@@ -249,26 +250,26 @@ a client port of ``nh_dma`` that shares the AXI manager with the four channels
 writes ID ``WR_BURSTS``; at most one read and one write of this port are
 outstanding.
 
-================== =========== ======= =========================================
-Signal             Width       Dir     Meaning
-================== =========== ======= =========================================
-cp_rd_valid        1           to dma  read request
-cp_rd_ready        1           to cp
-cp_rd_addr         40          to dma  byte address, AXI_DATA_W/8 aligned
-cp_rd_len          8           to dma  beats - 1; never crosses 4 KiB
-cp_rd_data_valid   1           to cp   one R beat, no back-pressure
-cp_rd_data         AXI_DATA_W  to cp
-cp_rd_data_last    1           to cp
-cp_rd_data_resp    2           to cp   RRESP of the beat
-cp_wr_valid        1           to dma  write request (AW with its data)
-cp_wr_ready        1           to cp
-cp_wr_addr         40          to dma  byte address, AXI_DATA_W/8 aligned
-cp_wr_len          8           to dma  beats - 1 (0 or 1)
-cp_wr_data         2*AXI_DATA_W to dma beat n in [n*AXI_DATA_W +: AXI_DATA_W]
+================== ============== ======= =========================================
+Signal             Width          Dir     Meaning
+================== ============== ======= =========================================
+cp_rd_valid        1              to dma  read request
+cp_rd_ready        1              to cp
+cp_rd_addr         40             to dma  byte address, AXI_DATA_W/8 aligned
+cp_rd_len          8              to dma  beats - 1; never crosses 4 KiB
+cp_rd_data_valid   1              to cp   one R beat, no back-pressure
+cp_rd_data         AXI_DATA_W     to cp
+cp_rd_data_last    1              to cp
+cp_rd_data_resp    2              to cp   RRESP of the beat
+cp_wr_valid        1              to dma  write request (AW with its data)
+cp_wr_ready        1              to cp
+cp_wr_addr         40             to dma  byte address, AXI_DATA_W/8 aligned
+cp_wr_len          8              to dma  beats - 1 (0 or 1)
+cp_wr_data         2*AXI_DATA_W   to dma  beat n in [n*AXI_DATA_W +: AXI_DATA_W]
 cp_wr_strb         2*AXI_DATA_W/8 to dma
-cp_wr_resp_valid   1           to cp   pulse: the B response
-cp_wr_resp         2           to cp   BRESP
-================== =========== ======= =========================================
+cp_wr_resp_valid   1              to cp   pulse: the B response
+cp_wr_resp         2              to cp   BRESP
+================== ============== ======= =========================================
 
 The per-burst response timer (``AXI_TIMEOUT``) covers this port too; a timed
 out read or write answers with ``cp_rd_data_resp`` or ``cp_wr_resp`` SLVERR
@@ -358,6 +359,10 @@ arr_dr_shift     COLS             acc>array shift the drained bank one step towa
 arr_dr_bank      1                acc>array bank being drained
 arr_dr_data      VEC_LANES*32     array>acc rows 0..VEC_LANES/COLS-1 of that bank
 credit_ret       1                acc>seq   pulse: one accumulator bank drained
+dr_sum_valid     1                acc>seq   pulse: a drained tile's sum is ready
+                                            (tiles in order)
+dr_sum           32               acc>seq   sum of the tile's INT32 accumulators
+                                            modulo 2^32 (the checksum compare)
 ================ ================ ========= =====================================
 
 Banks alternate per tile from bank 0 after reset or abort; the sequencer holds

@@ -57,6 +57,7 @@ rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
+rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v
@@ -64,11 +65,13 @@ rtl/opseq/nh_opseq_operands.v
 rtl/opseq/nh_opseq_smul.v
 rtl/opseq/nh_opseq_ti.v
 rtl/opseq/nh_opseq_tile.v
+rtl/opseq/nh_opseq_zp.v
 rtl/array/nh_mac_array.v
 rtl/array/nh_pe_acc.v
 rtl/array/nh_pe_mul.v
 rtl/array/nh_pe_pair.v
 rtl/accum/nh_accum.v
+rtl/accum/nh_csum_tree.v
 rtl/vector/nh_vec_cmd.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v

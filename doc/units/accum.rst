@@ -5,7 +5,21 @@ Accumulator and drain (``rtl/accum``)
 (:doc:`array`): it shifts each finished tile out as vectors of
 ``VEC_LANES`` INT32 sums, delivers them on the ``dr_*`` port to the vector
 unit (:doc:`../interfaces`, "Compute path") and returns the bank credit to
-the operand sequencer (:doc:`opseq`).
+the operand sequencer (:doc:`opseq`). It also forms the drain side of the
+checksum unit: the sum of each drained tile, which the operand sequencer
+compares with the sum it collected from the tile's operands (section
+"Checksum").
+
+=============== ===============================================================
+Module          Function
+=============== ===============================================================
+nh_accum        Drain control, output FIFO, credits, abort; the drained-tile
+                sum.
+nh_csum_tree    Pipelined adder tree of the checksum unit: N values summed
+                modulo 2^W in log2(N) levels with a register every LPS levels
+                (here one 32-bit adder per stage; the operand sums in
+                nh_opseq_csum use it with three narrow levels per stage).
+=============== ===============================================================
 
 Ports
 -----
@@ -24,6 +38,9 @@ arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
 arr_dr_bank      1               bank being shifted
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
 credit_ret       1               pulse to the sequencer: one bank drained
+dr_sum_valid     1               pulse to the sequencer: a tile's drained sum
+dr_sum           32              the sum of the tile's ARRAY_ROWS x ARRAY_COLS
+                                 INT32 accumulators modulo 2^32
 ================ =============== ==============================================
 
 Operation
@@ -63,6 +80,76 @@ t+1. With ``ARRAY_ROWS + ARRAY_COLS + 3`` cycles from a tile's last k-step to
 (macrocell) never waits for a credit while the vector unit takes one vector
 per cycle.
 
+Checksum
+--------
+
+The requirement ("Accumulator and drain") and :doc:`../architecture`
+("Compute path") ask that the sum of each output tile be compared with the
+product of the operand sums collected on the way in. With ``a(r,k)`` and
+``b(c,k)`` the 9-bit operands after the zero points, and ``va``, ``vb``
+their valids, PE (r, c) accumulates ``sum over k of va(r,k) vb(c,k) a(r,k)
+b(c,k)`` modulo 2^32 (:doc:`array`: a product without both valids is a
+bubble, and the first k-step starts the sum from zero). Summed over the
+tile's PEs this is exactly
+
+    ``sum over k of (sum over r of va(r,k) a(r,k)) x (sum over c of
+    vb(c,k) b(c,k))``  modulo 2^32,
+
+so the check holds with every mask: rows past ``ti_rows`` and columns past
+``ti_cols`` of edge tiles (their operands are masked and their PEs hold 0),
+CONV channels at or above C (never emitted), and DWCONV, where one column is
+valid per k-step. It does not depend on the order in which the vectors
+leave the array.
+
+* Operand side (:doc:`opseq`, "Checksum"): per k-step, at the emitter's E2
+  registers, the sum of the valid A operands (ROWS values, 14 bits in
+  macrocell) and of the valid B operands (COLS values, 13 bits), two
+  adder-tree stages; their product (one multiplier stage); the tile's sum of
+  products (one 32-bit adder). The tile's expected sum, output address, bank
+  and job enter a four-entry FIFO in tile order.
+* Drain side (this unit): every vector that the output FIFO takes (the
+  applied shift's rows 0..DR_ROWS-1) enters ``nh_csum_tree`` (``VEC_LANES``
+  values, one 32-bit adder per stage: five stages in macrocell, two in
+  smallcell); a 32-bit adder sums the tile's vectors, restarting at row 0.
+  With the tile's last vector the sum goes out on ``dr_sum`` with
+  ``dr_sum_valid``, ``log2(VEC_LANES) + 1`` cycles after the cycle in which
+  that vector entered the FIFO. The tap is at the FIFO input, so
+  back-pressure on ``dr_*`` does not delay the check.
+* Compare (in the operand sequencer): ``dr_sum_valid`` pops the FIFO head; a
+  difference is an ``NH_FLT_CHECKSUM`` event on the sequencer's fault port,
+  one per mismatching tile. Info: bits 31:0 the scratchpad byte address of
+  the tile's first output element (its tile information ``ti_c_addr``, that
+  is ``C + m0*C_stride + n0``, or ``4*n0`` for INT32 output), bit 32 the
+  accumulator bank, bits 39:33 zero; the job is the command's. The default
+  severity (abort) aborts the job.
+
+Detection: a single wrong accumulator bit j changes the tile's sum by
+``+-2^j`` with ``j < 32``, never 0 modulo 2^32, so it is always detected;
+so is a single wrong bit of a drained vector or of a product register. An
+error in the operands before E2 (the corner-turn registers, the zero
+points) reaches the array and the checksum alike and is not detected here;
+the scratchpad's SECDED and the poison flags cover the operand words.
+Errors that cancel in the sum (two equal and opposite changes) are not
+detected.
+
+Timing of the event: the compare follows the tile's last drained vector by
+``log2(VEC_LANES) + 2`` cycles. The vector unit may already have written
+some rows of that tile by then; the event aborts the job before the
+command's completion in the cases measured (see "Verification status"), and
+an aborted job writes no completion record, so software sees the fault
+record, not a completed job.
+
+FIFO depth: a tile's expected sum is queued a few cycles after its last
+k-step and popped a few cycles after its drain. With one credit per bank,
+tile t+3 cannot start before tile t+1 has drained, and tile t's compare
+comes before that, so at most three expected sums are queued; the checker
+asserts that the FIFO never refuses a push and that every drained sum finds
+an expected one.
+
+Abort: the tree's valids, the tile sum's valid and (in the sequencer) the
+FIFO are cleared while ``abort_req`` is high, so no stale sum meets the
+next command's tiles.
+
 Latency
 -------
 
@@ -85,7 +172,12 @@ Timing
 Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
 before placement, with the block flow (``syn/block.mk`` with ``nh_accum`` and
 the smallcell parameters, port delays 40% of the period): worst setup slack
-+1,154 ps, flop to flop +2,112 ps.
++1,154 ps, flop to flop +2,112 ps, before the checksum's drained sum was
+added. With the drained sum, ``nh_accum`` with the macrocell parameters
+(port delays 10%): worst setup slack +1,229 ps, flop to flop +1,386 ps
+(one 32-bit adder per stage of the five-stage tree and of the tile sum);
+30,463 cells and 4,258 um^2 in all, output FIFO included. The operand side
+(``nh_opseq_csum``, macrocell) is 6,497 cells and 846 um^2.
 
 Verification status
 -------------------
@@ -94,5 +186,11 @@ Run at the top level (see :doc:`opseq`, "Verification status") with
 ``nh_accum_chk`` bound (drain handshake stability, row order and last flag,
 bank order of completions, at most two tiles held, credits only for held
 tiles, ``quiesced`` only in the cycle after an ``abort_req`` cycle, no vector
-while quiesced). Random ``dr_ready`` back-pressure and aborts during a
-drain were not among these runs.
+while quiesced, and each drained sum equal to an independent sum of the
+tile's vectors taken at the drain port). The checksum raised no event in any
+test of the smallcell suite or the macrocell compute tests, and raised the
+CHECKSUM fault with one drained value wrong in one bit (:doc:`opseq`,
+"Verification status"). Random ``dr_ready`` back-pressure and aborts during
+a drain were not among these runs; neither was a wrong bit in the middle of
+a tile's accumulation (the check covers it by the same identity, see
+"Checksum").

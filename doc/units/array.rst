@@ -143,7 +143,10 @@ Checksum taps
 -------------
 
 The operand sums of the checksum unit are taken in the sequencer before the
-skew (:doc:`opseq`, "Checksum taps"); the array needs no tap.
+skew (:doc:`opseq`, "Checksum") and the drained sums in the drain control
+(:doc:`accum`, "Checksum"); the array needs no tap. A single wrong bit of
+any accumulator bank of a tile changes the drained sum by a power of two
+below 2^32 and is detected.
 
 Timing
 ------

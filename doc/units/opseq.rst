@@ -31,10 +31,17 @@ nh_opseq_operands  Operand path: the two operand sides and the emitter, with
 nh_opseq_fetch     One operand side (two instances): slot issue over the
                    lanes, latency tracking, response queues, loader and the
                    double-buffered corner-turn register.
+nh_opseq_zp        B zero points of each column block on the last OPB lane
+                   (the parameter lane), read in banks the operand lanes
+                   leave free, into the next-block zero-point register.
 nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
                    credits, masks, zero-point subtraction and the edge skew.
+nh_opseq_csum      Operand side of the checksum unit: per k-step the product
+                   of the A and B operand sums, per tile their sum, the FIFO
+                   of expected sums and the compare with the drained sums
+                   (``nh_csum_tree`` of :doc:`accum` for the operand sums).
 nh_opseq_ti        Tile information FIFO and hold register, poison tracking,
-                   descriptor and poison fault events.
+                   descriptor, poison and checksum fault events.
 ================== ============================================================
 
 Parameters
@@ -42,8 +49,10 @@ Parameters
 
 ``ARRAY_ROWS`` and ``ARRAY_COLS`` (powers of two, at least 4), ``VEC_LANES``
 (a multiple of ``ARRAY_COLS`` whose ratio divides ``ARRAY_ROWS``),
-``SPAD_KB`` (a power of two), ``OPA_LANES = max(1, ARRAY_ROWS/8)`` and
-``OPB_LANES = max(1, ARRAY_COLS/8)``. Any other combination stops
+``SPAD_KB`` and ``SPAD_BANKS`` (powers of two; the banks give the bank
+mapping that the parameter lane avoids), ``OPA_LANES = max(1, ARRAY_ROWS/8)``
+and ``OPB_LANES = max(1, ARRAY_COLS/8) + 1``: the B operand lanes and one
+parameter lane (3 in macrocell, 2 in smallcell). Any other combination stops
 elaboration. Byte addresses are ``SPAD_BADDR_W`` bits wide; descriptor
 addresses and strides are taken modulo the scratchpad size (the bits above
 are ignored, as scratchpad addresses of the DMA wrap).
@@ -72,7 +81,12 @@ arr_k_bank       ROWS            accumulator bank of the tile
 arr_b            COLS*9          B operand of column c, skewed by c cycles
 arr_b_valid      COLS            column c holds a valid B operand
 credit_ret       1               pulse from nh_accum: one bank drained
+dr_sum_valid     1               pulse from nh_accum: a drained tile's sum
+dr_sum           32              that sum modulo 2^32 (tiles in order)
 ================ =============== ==============================================
+
+OPB lanes ``0 .. OPB_LANES-2`` carry the B operand reads; lane
+``OPB_LANES-1`` carries the zero-point reads (section "Zero-point lane").
 
 Command flow
 ------------
@@ -199,10 +213,11 @@ the kernel position adds ``DW*C_PITCH`` (A) and ``C_PITCH``,
 ``C_PITCH*B_stride`` or ``B_stride`` (B), and the wrap of ``kx`` adds
 ``DH*A_stride`` to the row's base.
 
-The first tile of a column block is preceded on the B side by a ZP group:
-one read per column of word 1 of the parameter record (``P + 16n + 8``);
-byte 1 of that word is ``zb(n)`` (record byte 9). Columns at or above N are
-not read.
+The zero points of each column block come from the parameter lane (section
+"Zero-point lane"): one read per column of word 1 of the parameter record
+(``P + 16n + 8``); byte 1 of that word is ``zb(n)`` (record byte 9). Columns
+at or above N are not read. The k-step loop marks the first tile of each
+block, whose first k-step waits for them.
 
 Operand sides, lanes and the corner-turn register
 -------------------------------------------------
@@ -217,7 +232,6 @@ slots. In one slot every lane issues one word read:
 * COL: ``len`` slots; slot i, lane l reads the word of lines ``8l..8l+7``
   for k-step i (for fewer than 8 lines, the word holding them).
 * BCAST: one slot, lane 0.
-* ZP: ``COLS/LANES`` slots, lane l reads column ``l + LANES*s``.
 
 Lanes of a side issue a slot together; a lane holds its request (address
 stable) until granted and the next slot waits for every lane. A slot issues
@@ -232,22 +246,20 @@ the order per lane is kept.
 Pacing: when both sides need a slot per k-step (MATMUL and CONV with A and
 B both K-contiguous and eight slots per ROW group on both sides, as in
 macrocell; or MATMUL with both sides K-major), a slot issues on both sides in
-the same cycle, and a ZP slot of the B side issues alone while the A side
-waits. The two sides therefore keep a fixed phase, which the bank schedule
-below relies on. Other combinations are not paced: in smallcell a ROW group
+the same cycle. The two sides therefore keep a fixed phase, which the bank
+schedule below relies on. Other combinations are not paced: in smallcell a ROW group
 takes four slots for eight k-steps on each side, so each side takes its
 grants on its own and a bank conflict between the sides delays one of them
 by a cycle, which the unused half of the lane bandwidth absorbs (with pacing,
 a conflict repeated in every slot would halve both sides' rate).
 
 The loader takes the queue heads, one word per lane per cycle, into the load
-half of the corner-turn register (``LINES x 8`` bytes, two halves): ROW words
-fill a line, COL words fill byte i of eight lines (the corner turn of
-K-major vectors), BCAST words fill every line. ZP words go to the next block's
-zero-point register. The load half is complete in the cycle its last word is
-written; if the emitter releases the current half in that cycle the halves
-swap at that edge, so consecutive groups and tiles follow each other without
-a bubble.
+half of the corner-turn register (``LINES x 8`` bytes, two halves): ROW
+words fill a line, COL words fill byte i of eight lines (the corner turn of
+K-major vectors), BCAST words fill every line. The load half is complete in
+the cycle its last word is written; if the emitter releases the current half
+in that cycle the halves swap at that edge, so consecutive groups and tiles
+follow each other without a bubble.
 
 Corner-turn timing (ROW group, eight slots): the eight reads of a lane are
 granted in cycles t..t+7, return in t+5..t+12, are written by t+13 (one
@@ -256,6 +268,47 @@ the previous group. While the current group's eight k-steps are emitted the
 next group's eight words per lane are loaded, so each lane must deliver one
 word per cycle: the A side reads ``ARRAY_ROWS/8`` words and the B side
 ``ARRAY_COLS/8`` words per cycle at full rate (all lanes busy).
+
+Zero-point lane
+---------------
+
+``nh_opseq_zp`` reads the B zero points on the last OPB lane, so the B
+operand lanes, which the B side uses in every cycle at peak rate in
+macrocell, never carry them. It walks the command's column blocks in the
+tile loop's order (``n0 = 0, COLS, ... < N``), starting with the tile loop,
+and for each block issues one read per column (``min(COLS, N - n0)``
+columns), walking the word address by two words (one 16-byte record) per
+column; only the last block can be narrower, so the address runs on from
+block to block. Each response writes byte 1 of its word into the
+next-block zero-point register at the column's index, in the cycle it
+arrives (no response queue: one read per column, no back-pressure). When
+every column's word has arrived the set is full; the emitter copies it into
+its current register with the block's first k-step (``zb_take``), and in
+the next cycle the lane starts the next block's reads. The reads of block
+j+1 therefore run while block j computes, independent of how far the k-step
+loop runs ahead.
+
+Bank rule: the parameter lane requests a read only in a cycle in which no
+A or B operand lane of the sequencer requests the same bank (bank
+``a[B-1:0] ^ a[2B-1:B]`` of each lane's registered word address, compared
+in the request cycle). The OPB client has the OPA client's priority, so in
+a shared bank the round-robin arbiter could grant the parameter read and
+hold an operand slot back by a cycle, and with paced sides that is a cycle
+without a k-step. A request that the rule withdraws was not granted, which
+the scratchpad's client rules allow ("a request is not a promise"). Against
+the bank schedule below, an operand slot of the matmul target reads six of
+the sixteen banks and the set changes with every slot, so a zero-point word
+finds a free bank within a cycle or two, and the 16 words of a block are in
+place a few tens of cycles after the take, while a block of the target
+computes for 2,048 cycles. Against the vector unit and the DMA (priority 2
+by default) the parameter lane wins a shared bank, which delays such an
+access by one cycle at most per zero-point word (16 per block).
+
+The zero points of block j+1 are in place before its first k-step when
+block j lasts longer than the lane's reads (a few tens of k-step cycles);
+a shorter block's first k-step waits for them, and such tiles are limited by
+the 32-cycle line walk anyway. The first block's reads start with the tile
+loop and overlap the first group's load.
 
 Emitter, zero points and skew
 -----------------------------
@@ -369,20 +422,21 @@ DWCONV (grouped mode)          32            4             one column per k-step
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
-of tile t) and the first tile of a column block for its zero points (one ZP
-group of ``ARRAY_COLS/OPB_LANES`` slots, during which the paced A side
-waits). Each grant that a lane does not get costs one cycle of its side,
-and of the other side when the two are paced. Over the matmul target's
-k-steps (first to last) the array edge carries a k-step in 99.6% of the
-cycles (see the cycle budget below).
+of tile t) and the first tile of a column block for its zero points, which
+the parameter lane reads during the previous block (no wait once that block
+is longer than the reads, section "Zero-point lane"). Each grant that a lane
+does not get costs one cycle of its side, and of the other side when the two
+are paced. Over the matmul target's k-steps (first to last) the array edge
+carries a k-step in 99.6% of the cycles (see the cycle budget below).
 
 Latency
 -------
 
 From acceptance: 1 cycle to the setup, at most 16 setup cycles, the first
 walk (32 cycles in macrocell), then the first group's reads, NH_SPAD_RD_LAT,
-one queue cycle and the eight-cycle load: the first k-step reaches the array
-edge 62 cycles after acceptance in macrocell (measured).
+one queue cycle and the eight-cycle load: the first k-step reaches row 0 of
+the array edge 56 cycles after acceptance in the macrocell matmul target
+(measured).
 
 Bank schedule and cycle analysis of the matmul target
 -----------------------------------------------------
@@ -426,35 +480,39 @@ operand clients have the highest reset priority (OPA, OPB 3 against VEC and
 DMA 2), so the vector unit's parameter reads and output stores use the other
 ten banks of the cycle and never delay an operand read; they wait for a
 cycle in which their bank is free, which with six of sixteen banks busy per
-cycle comes within a few cycles. The ZP group (16 parameter-record words, B
-lanes only) is read while the A side waits; its banks follow the parameter
-address and do not meet an A read.
+cycle comes within a few cycles. The zero-point words (16 parameter-record
+words per column block, on the parameter lane) are read only in banks that
+no operand lane requests in that cycle, so they never delay an operand read
+either.
 
-Cycle budget (macrocell, issue to the last drained vector):
+Cycle budget (macrocell, issue to completion):
 
 ============================================== ==========
 Item                                           cycles
 ============================================== ==========
 128 tiles x 32 groups x 8 k-steps, no bubble   32,768
-ZP groups of blocks 1..15: 15 x 8 slots (the   120
-A side waits; block 0's overlaps the start)
-Setup, first walk and first load               62
-Last k-step to the last drained vector         about 60
-(skew 31, array 15, sum stages 3, 16 vectors)
-Total                                          about 33,010
+(the zero points of blocks 1..15 are read on
+the parameter lane during the previous block)
+Acceptance to the first k-step at row 0        56
+(setup, first walk, first group's load)
+Last k-step at row 0 to the command's          75
+completion (skew 31, array 15, drain of the
+last tile, the vector unit's pipeline, the
+store of the last rows and the completion)
+Total                                          32,899
 ============================================== ==========
 
 Measured at the top level (macrocell, the matmul target's command with A at
 0x00000 and B at 0x10000, memory without stalls), with a monitor on the
-array edge's ``arr_k_valid[0]``: the first and the last k-step of the command
-are 32,888 cycles apart, 32,768 of them with a k-step; the other 120 are the
-15 gaps of 8 cycles at the column-block boundaries, and no tile or group
-boundary inside a block leaves a gap. The ARRAY engine's busy-cycle counter
-(issue to completion, which includes the vector unit's pipeline, the store
-of the last rows and the completion) reads 33,025 cycles, against the target
-of 38,000 (99.2% of the peak rate over the command). In smallcell, a 16 x 12
-x 64 matmul (12 tiles, three column blocks) ran its 768 k-steps in 768
-consecutive cycles.
+array edge's ``arr_k_valid[0]``: accepted in cycle 9,315, k-steps in cycles
+9,371 to 42,138, all 32,768 cycles of that span with a k-step (no gap at any
+group, tile or column-block boundary), completion in cycle 42,214: 32,899
+cycles from issue to completion, and the ARRAY engine's busy-cycle counter
+reads 32,897, against the target of 38,000 (99.6% of the peak rate over the
+command). Before the parameter lane, the zero-point group of each column
+block took 8 cycles of the B lanes (120 cycles over the command, 33,025 in
+all). In smallcell, a 16 x 12 x 64 matmul (12 tiles, three column blocks)
+ran its 768 k-steps in 768 consecutive cycles.
 
 Timing
 ------
@@ -470,6 +528,9 @@ nh_opseq, smallcell parameters      40%          +355 ps      +1,566 ps
 nh_opseq_fetch, A side of macrocell 10%          +1,472 ps    +1,472 ps
 (32 lines, 4 lanes)
 nh_opseq_emit, macrocell            10%          +1,643 ps    +1,910 ps
+nh_opseq_csum, macrocell            10%          +1,257 ps    +1,321 ps
+nh_opseq_zp, macrocell (16 banks,   10%          +1,653 ps    +1,903 ps
+six operand lanes compared)
 =================================== ============ ============ ==============
 
 The worst path of nh_opseq is ``abort_req`` to ``*_req_valid`` (the request
@@ -479,15 +540,33 @@ largest paths are inside nh_opseq_fetch (the line-table multiplexer and the
 address add into the request register, and the grant-to-slot-issue path of
 the paced sides, which starts at the scratchpad's combinational grant).
 
-Checksum taps
--------------
+Checksum
+--------
 
-The checksum unit (:doc:`../architecture`, "Compute path") is not in this
-release. Its operand sums would be taken at the E2 registers, where each
-k-step's 9-bit A column (ROWS values) and B row (COLS values) are present
-once, before the skew: one adder tree per side per cycle, and one product of
-the two sums per k-step, accumulated per tile and compared with the sum of the
-drained tile in :doc:`accum`.
+``nh_opseq_csum`` is the operand side of the checksum unit (:doc:`accum`,
+"Checksum", gives the identity and what it detects). Its taps are the E2
+registers, where each k-step's 9-bit A column (ROWS values) and B row (COLS
+values) are present once, with their valids and flags, before the skew:
+
+* Two ``nh_csum_tree`` instances sum the valid A operands (masked rows as
+  zero; 14 bits in macrocell, 11 in smallcell) and the valid B operands
+  (13 and 11 bits) in two register stages each (up to three adder levels per
+  stage in macrocell).
+* One stage multiplies the two sums (14 x 13 bits signed, one multiplier),
+  one stage adds the product into the tile's 32-bit sum (the first k-step
+  restarts it, as in every PE).
+* With the tile's last k-step the sum, the tile's output address (carried
+  with that k-step through E1 and E2), its bank and the command's job enter
+  a four-entry FIFO, four cycles after the cycle the k-step is in E2.
+* Each ``dr_sum_valid`` from the drain pops the FIFO head and compares;
+  a difference raises ``NH_FLT_CHECKSUM`` (info: bits 31:0 the tile's
+  ``ti_c_addr``, bit 32 its bank) through ``nh_opseq_ti``, which sends a
+  checksum event in a cycle without a descriptor or poison event (it waits
+  in a pending register otherwise).
+
+The drain of a command's last tile can overlap the next command, so the job
+id travels with each FIFO entry. Abort clears the trees, the sum and the
+FIFO.
 
 Limitations
 -----------
@@ -505,28 +584,42 @@ Limitations
 * The bank schedule above is conflict free only for the stated placement;
   other placements, conv pixels and K-major operands see bank conflicts,
   each costing one cycle.
-* The B zero points of a column block are read on the B lanes, which the
-  B side uses fully at peak rate in macrocell (two lanes, sixteen columns):
-  each column block after the first costs ``ARRAY_COLS/OPB_LANES`` cycles
-  (8 in macrocell, 120 cycles in the matmul target) without a k-step at the
-  array edge. In smallcell the B lane is half used and the ZP group is
-  absorbed (no gap measured).
+* The zero points of a column block are hidden only behind a previous
+  block longer than the parameter lane's reads (a few tens of k-step
+  cycles); a command of short blocks (one row tile of a small K) waits for
+  them at each block start.
 * Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
-  PE pair"), INT4 weights, the grouped mode of single-query attention and
-  the checksum unit (see "Checksum taps").
+  PE pair"), INT4 weights and the grouped mode of single-query attention.
 
 Verification status
 -------------------
 
 Run at the top level with every bound checker on (``nh_opseq_chk``,
-``nh_array_chk``, ``nh_accum_chk`` and the common cells' checkers):
+``nh_array_chk``, ``nh_accum_chk`` and the common cells' checkers), with the
+parameter lane and the checksum unit in place:
 
-* smallcell: ``test_gemm_random``, ``test_conv_random``,
-  ``test_dwconv_random`` and ``test_single_job`` pass.
-* macrocell: ``test_matmul_target`` passes with 33,025 cycles from issue to
-  completion (target 38,000).
+* smallcell: the whole suite of the runner (96 items: every top-level test,
+  the unit test benches and the pytest suites) passes, among them
+  ``test_gemm_random``, ``test_gemm_layouts``, ``test_conv_random``,
+  ``test_dwconv_random``, ``test_array_no_bubble``,
+  ``test_array_block_switch``, ``test_array_contention``,
+  ``test_array_ecc_swap`` and ``test_single_job``, so no checksum event is
+  raised on correct data in any of them.
+* macrocell: ``test_array_block_switch_macro`` (three column blocks with an
+  edge row tile, INT8 and INT32, and two blocks of 256 k-steps: no cycle
+  without a k-step between a command's first and last k-step),
+  ``test_array_no_bubble_macro``, ``test_gemm_macro``, ``test_conv_macro``
+  and ``test_matmul_target`` (32,899 cycles from issue to completion,
+  target 38,000) pass.
 * The array-edge measurements of the cycle budget above (macrocell matmul
-  target; smallcell 16 x 12 x 64 matmul).
+  target; smallcell 16 x 12 x 64 matmul, measured before the parameter
+  lane).
+* Checksum detection: with one drained accumulator value wrong in one bit
+  (a modified copy of ``nh_mac_array`` that flips bit 17 of row 0, column 1
+  of every drained vector, built with the smallcell), ``test_gemm_random``
+  stops at its first MATMUL with a CHECKSUM fault record (job 1, info
+  0x2C0, the first tile's output address), the job aborted and ring 0
+  halted.
 * smallcell, a double-bit error injected (``INJ_CTRL``, double, word mode)
   into word 3 of A row 5 of a 12 x 8 x 32 matmul, with SPAD_DBE and POISON at
   log severity so that the job runs to its end: the MATMUL completes with
@@ -535,8 +628,14 @@ Run at the top level with every bound checker on (``nh_opseq_chk``,
   multiplies the word), the vector unit writes no byte of those tiles, and
   the unpoisoned tile matches the reference. With tile information pushed at
   a tile's first k-step instead, the same case left the using tile
-  unflagged and one output byte wrong.
+  unflagged and one output byte wrong (run before the parameter lane).
 
 The bound checker ``nh_opseq_chk`` asserts, besides the issue port, lane,
 tile information and credit rules, that every tile information entry pushed
-after a poisoned response of the running command carries ``ti_poison``.
+after a poisoned response of the running command carries ``ti_poison``,
+that the parameter lane requests only banks that no operand lane requests
+in the same cycle, that each tile's expected checksum equals an independent
+sum of its E2 operands, that the expected-sum FIFO never refuses a push and
+holds an entry for every drained sum, and that at most one checksum event is
+pending. ``nh_accum_chk`` compares each drained sum with its own sum of the
+tile's vectors at the drain port.

@@ -1,7 +1,8 @@
 // nh_accum_chk: concurrent assertions for nh_accum (bound in nh_compute_binds.sv).
 // Drain handshake stability, row order and last flag of the drained vectors,
-// bank order of completions, at most two tiles held (one per bank), and the
-// abort rules.
+// bank order of completions, at most two tiles held (one per bank), the
+// abort rules, and the drained sum of each tile: equal, modulo 2^32, to an
+// independent sum of the tile's vectors as the vector unit takes them.
 module nh_accum_chk #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer VEC_LANES  = 32,
@@ -18,7 +19,9 @@ module nh_accum_chk #(
     input logic                          dr_ready,
     input logic [      VEC_LANES*32-1:0] dr_data,
     input logic [$clog2(ARRAY_ROWS)-1:0] dr_row0,
-    input logic                          dr_last
+    input logic                          dr_last,
+    input logic                          dr_sum_valid,
+    input logic [                  31:0] dr_sum
 );
 
   localparam integer ROW_W = $clog2(ARRAY_ROWS);
@@ -82,6 +85,39 @@ module nh_accum_chk #(
 
   a_two_tiles_held :
   assert property (!abort_req |-> held_reg <= 2'd2);
+
+  // Drained sums: the checker sums the vectors at the drain port, the unit
+  // sums them as they leave the array; either may finish a tile first.
+  logic [31:0] pop_acc_reg;
+  logic [31:0] pop_now;
+  logic [31:0] pop_queue[$];
+  logic [31:0] unit_queue[$];
+  always_comb begin
+    pop_now = pop_acc_reg;
+    if (dr_row0 == '0) pop_now = '0;
+    for (int i = 0; i < VEC_LANES; i++) pop_now += dr_data[i*32+:32];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || abort_req) begin
+      pop_queue.delete();
+      unit_queue.delete();
+    end else begin
+      if (dr_valid && dr_ready) begin
+        pop_acc_reg <= pop_now;
+        if (dr_last) pop_queue.push_back(pop_now);
+      end
+      if (dr_sum_valid) unit_queue.push_back(dr_sum);
+      if (pop_queue.size() != 0 && unit_queue.size() != 0) begin
+        void'(pop_queue.pop_front());
+        void'(unit_queue.pop_front());
+      end
+    end
+  end
+
+  a_dr_sum_matches :
+  assert property (!abort_req && pop_queue.size() != 0 && unit_queue.size() != 0 |->
+                   pop_queue[0] == unit_queue[0]);
 
   a_credit_for_held_tile :
   assert property (credit_ret && !abort_req |-> held_reg != 2'd0);

@@ -1,10 +1,13 @@
 // nh_compute_binds: attaches the compute path checkers to every nh_opseq,
 // nh_mac_array and nh_accum instance.
 bind nh_opseq nh_opseq_chk #(
-    .OPA_LANES(OPA_LANES),
-    .OPB_LANES(OPB_LANES),
-    .WA_W     (WA_W),
-    .TI_W     (TI_W)
+    .OPA_LANES (OPA_LANES),
+    .OPB_LANES (OPB_LANES),
+    .WA_W      (WA_W),
+    .TI_W      (TI_W),
+    .SPAD_BANKS(SPAD_BANKS),
+    .ROWS      (ARRAY_ROWS),
+    .COLS      (ARRAY_COLS)
 ) u_nh_opseq_chk (
     .clk          (clk),
     .rst          (rst),
@@ -37,7 +40,21 @@ bind nh_opseq nh_opseq_chk #(
     .k_bank0      (arr_k_bank[0]),
     .credit_cnt   (u_operands.u_emit.credit_reg),
     .credit_ret   (credit_ret),
-    .tile_start   (tile_start)
+    .tile_start   (tile_start),
+    .cs_kv        (u_operands.cs_kv),
+    .cs_first     (u_operands.cs_first),
+    .cs_last      (u_operands.cs_last),
+    .cs_av        (u_operands.cs_av),
+    .cs_a         (u_operands.cs_a),
+    .cs_bv        (u_operands.cs_bv),
+    .cs_b         (u_operands.cs_b),
+    .cs_push      (u_operands.u_csum.fin_reg),
+    .cs_push_sum  (u_operands.u_csum.acc_reg),
+    .cs_room      (u_operands.u_csum.eq_ready),
+    .cs_exp_valid (u_operands.u_csum.eq_valid),
+    .dr_sum_valid (dr_sum_valid),
+    .cs_err_valid (u_operands.cs_err_valid),
+    .cs_pend      (u_ti.cs_pend_reg)
 );
 
 bind nh_mac_array nh_array_chk #(
@@ -71,5 +88,7 @@ bind nh_accum nh_accum_chk #(
     .dr_ready      (dr_ready),
     .dr_data       (dr_data),
     .dr_row0       (dr_row0),
-    .dr_last       (dr_last)
+    .dr_last       (dr_last),
+    .dr_sum_valid  (dr_sum_valid),
+    .dr_sum        (dr_sum)
 );

@@ -1,17 +1,23 @@
 // nh_opseq_chk: concurrent assertions for nh_opseq (bound in nh_compute_binds.sv).
 // Issue port and abort rules, tile information stability, scratchpad lane
 // protocol (stable pending requests, responses only for granted reads, no
-// read during abort), bank credit bounds and bank alternation at the array
-// edge, the fault event sources of the unit, and poison: once a poisoned
+// read during abort), the zero-point lane's requests only in banks that no
+// operand lane requests, bank credit bounds and bank alternation at the
+// array edge, the fault event sources of the unit, poison (once a poisoned
 // response of a command has arrived, every later tile information entry of
-// the command carries ti_poison.
+// the command carries ti_poison), and the checksum: each tile's expected
+// sum equals an independent sum of the E2 operands, the expected-sum FIFO
+// never overflows or underflows, and one pending checksum event at most.
 `include "nh_defs.vh"
 
 module nh_opseq_chk #(
     parameter integer OPA_LANES = 4,
-    parameter integer OPB_LANES = 2,
-    parameter integer WA_W      = 16,
-    parameter integer TI_W      = 8
+    parameter integer OPB_LANES  = 3,
+    parameter integer WA_W       = 16,
+    parameter integer TI_W       = 8,
+    parameter integer SPAD_BANKS = 16,
+    parameter integer ROWS       = 32,
+    parameter integer COLS       = 16
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -50,7 +56,22 @@ module nh_opseq_chk #(
     input logic                      k_bank0,
     input logic [               1:0] credit_cnt,
     input logic                      credit_ret,
-    input logic                      tile_start
+    input logic                      tile_start,
+    // Checksum: E2 taps, expected-sum pushes, drained sums, events
+    input logic                      cs_kv,
+    input logic                      cs_first,
+    input logic                      cs_last,
+    input logic [          ROWS-1:0] cs_av,
+    input logic [        ROWS*9-1:0] cs_a,
+    input logic [          COLS-1:0] cs_bv,
+    input logic [        COLS*9-1:0] cs_b,
+    input logic                      cs_push,
+    input logic [              31:0] cs_push_sum,
+    input logic                      cs_room,
+    input logic                      cs_exp_valid,
+    input logic                      dr_sum_valid,
+    input logic                      cs_err_valid,
+    input logic                      cs_pend
 );
 
   localparam integer RD_LAT = `NH_SPAD_RD_LAT;
@@ -108,7 +129,8 @@ module nh_opseq_chk #(
   assert property (ti_push && (poisoned_reg || poison_now) && !abort_req |-> ti_push_poison);
 
   a_flt_src :
-  assert property (flt_valid |-> (flt_src == `NH_FLT_DESC) || (flt_src == `NH_FLT_POISON));
+  assert property (flt_valid |-> (flt_src == `NH_FLT_DESC) || (flt_src == `NH_FLT_POISON) ||
+                   (flt_src == `NH_FLT_CHECKSUM));
 
   // Scratchpad lanes
   a_no_read_in_abort :
@@ -126,15 +148,98 @@ module nh_opseq_chk #(
       assert property (opa_rsp_valid[l] |-> $past(opa_req_valid[l] && opa_req_ready[l], RD_LAT));
     end
     for (l = 0; l < OPB_LANES; l = l + 1) begin : g_opb
-      a_req_stable :
-      assert property (opb_req_valid[l] && !opb_req_ready[l] && !abort_req |=> abort_req ||
-          (opb_req_valid[l] && $stable(
-          opb_req_addr[l*WA_W+:WA_W]
-      )));
+      // The last lane (zero points) may withdraw a request that is not
+      // granted; the B operand lanes hold theirs.
+      if (l < OPB_LANES - 1) begin : g_hold
+        a_req_stable :
+        assert property (opb_req_valid[l] && !opb_req_ready[l] && !abort_req |=> abort_req ||
+            (opb_req_valid[l] && $stable(
+            opb_req_addr[l*WA_W+:WA_W]
+        )));
+      end
       a_rsp_granted :
       assert property (opb_rsp_valid[l] |-> $past(opb_req_valid[l] && opb_req_ready[l], RD_LAT));
     end
   endgenerate
+
+  // The zero-point lane requests only a bank that no operand lane requests
+  // in the same cycle, so it never takes a grant from an operand slot.
+  localparam integer BANK_W = $clog2(SPAD_BANKS);
+  localparam integer ZL = OPB_LANES - 1;
+  function automatic logic [BANK_W-1:0] bank_of(input logic [WA_W-1:0] a);
+    return a[BANK_W-1:0] ^ a[2*BANK_W-1:BANK_W];
+  endfunction
+  logic zp_conflict;
+  always_comb begin
+    zp_conflict = 1'b0;
+    for (int i = 0; i < OPA_LANES; i++) begin
+      if (opa_req_valid[i] && bank_of(
+              opa_req_addr[i*WA_W+:WA_W]
+          ) == bank_of(
+              opb_req_addr[ZL*WA_W+:WA_W]
+          )) begin
+        zp_conflict = 1'b1;
+      end
+    end
+    for (int i = 0; i < ZL; i++) begin
+      if (opb_req_valid[i] && bank_of(
+              opb_req_addr[i*WA_W+:WA_W]
+          ) == bank_of(
+              opb_req_addr[ZL*WA_W+:WA_W]
+          )) begin
+        zp_conflict = 1'b1;
+      end
+    end
+  end
+
+  a_zp_free_bank :
+  assert property (opb_req_valid[ZL] |-> !zp_conflict);
+
+  // Checksum: an independent sum of each k-step's E2 operands (masked rows
+  // and columns zero), accumulated per tile, must equal the expected sum the
+  // unit queues for that tile (tiles in order).
+  logic [31:0] ref_acc_reg;
+  logic [31:0] ref_now;
+  logic [31:0] ref_queue[$];
+  always_comb begin
+    logic signed [31:0] sa;
+    logic signed [31:0] sb;
+    sa = 0;
+    sb = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (cs_av[r]) sa += 32'($signed(cs_a[r*9+:9]));
+    end
+    for (int c = 0; c < COLS; c++) begin
+      if (cs_bv[c]) sb += 32'($signed(cs_b[c*9+:9]));
+    end
+    ref_now = (cs_first ? 32'd0 : ref_acc_reg) + 32'(sa * sb);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || abort_req) begin
+      ref_queue.delete();
+    end else begin
+      if (cs_kv) begin
+        ref_acc_reg <= ref_now;
+        if (cs_last) ref_queue.push_back(ref_now);
+      end
+      if (cs_push && ref_queue.size() != 0) begin
+        void'(ref_queue.pop_front());
+      end
+    end
+  end
+
+  a_cs_expected :
+  assert property (cs_push && !abort_req |-> ref_queue.size() != 0 && cs_push_sum == ref_queue[0]);
+
+  a_cs_room :
+  assert property (cs_push |-> cs_room);
+
+  a_cs_drained_has_expected :
+  assert property (dr_sum_valid && !abort_req |-> cs_exp_valid);
+
+  a_cs_one_pending :
+  assert property (!(cs_err_valid && cs_pend));
 
   // Bank credits: at most two, never returned beyond two, a tile starts
   // only with one.

@@ -3,10 +3,14 @@
 // alternating from bank 0), shifts each finished bank out toward row 0 as
 // ARRAY_ROWS*ARRAY_COLS/VEC_LANES vectors of VEC_LANES INT32 sums in row
 // order, queues them in an output FIFO and returns one bank credit to the
-// operand sequencer when the tile's last vector has left the array.
+// operand sequencer when the tile's last vector has left the array. The
+// drain side of the checksum unit sums every vector as it leaves the array
+// (a pipelined adder tree, one 32-bit adder per stage) and the tile's
+// vectors modulo 2^32, and hands the tile's sum to the operand sequencer.
 // Latency: the first shift is decided in the cycle after tile_done and
 // applied one cycle later; one vector per cycle while the FIFO has room;
-// dr_valid rises the cycle after a vector enters the FIFO.
+// dr_valid rises the cycle after a vector enters the FIFO; dr_sum_valid
+// pulses log2(VEC_LANES) + 2 cycles after the tile's last vector.
 // Handshakes: dr_valid/dr_ready toward the vector unit. Back-pressure never
 // reaches the array: shifts are issued against a count of free FIFO entries
 // (a credit loop through registers), never from dr_ready directly.
@@ -38,7 +42,10 @@ module nh_accum #(
     input  wire                                 dr_ready,
     output wire [             VEC_LANES*32-1:0] dr_data,
     output wire [$clog2(ARRAY_ROWS)-1:0]        dr_row0,
-    output wire                                 dr_last
+    output wire                                 dr_last,
+    // Drained sum of each tile, modulo 2^32, to the checksum compare
+    output wire                                 dr_sum_valid,
+    output wire [                         31:0] dr_sum
 );
 
   localparam integer ROWS = ARRAY_ROWS;
@@ -210,6 +217,69 @@ module nh_accum #(
       .m_data (fifo_m_data),
       .count  (fifo_count)
   );
+
+  // -------------------------------------------------------------------------
+  // Drain side of the checksum: the sum of each vector as it leaves the
+  // array (the vector the FIFO takes), then of the tile's vectors. The
+  // sum does not depend on the row order of the vectors.
+  // -------------------------------------------------------------------------
+  wire        vs_valid;
+  wire [31:0] vs_sum;
+  wire [ 1:0] vs_tag;
+  wire        vs_first;
+  wire        vs_last;
+  reg  [31:0] tsum_reg;
+  reg  [31:0] tsum_next;
+  reg         dsum_valid_reg;
+  reg  [31:0] dsum_reg;
+
+  nh_csum_tree #(
+      .N     (VEC_LANES),
+      .W_IN  (32),
+      .W_OUT (32),
+      .SIGNED(0),
+      .LPS   (1),
+      .TAG_W (2)
+  ) u_vsum (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (abort_req),
+      .in_valid (push & ~abort_req),
+      .in_data  (arr_dr_data),
+      .in_tag   ({push_row_reg == {ROW_W{1'b0}}, push_last}),
+      .out_valid(vs_valid),
+      .out_sum  (vs_sum),
+      .out_tag  (vs_tag)
+  );
+
+  assign {vs_first, vs_last} = vs_tag;
+
+  always @* begin
+    tsum_next = (vs_first ? 32'd0 : tsum_reg) + vs_sum;
+  end
+
+  always @(posedge clk) begin
+    if (vs_valid) begin
+      tsum_reg <= tsum_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      dsum_valid_reg <= 1'b0;
+    end else begin
+      dsum_valid_reg <= vs_valid & vs_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vs_valid && vs_last) begin
+      dsum_reg <= tsum_next;
+    end
+  end
+
+  assign dr_sum_valid = dsum_valid_reg;
+  assign dr_sum       = dsum_reg;
 
   assign arr_dr_shift = shift_reg;
   assign arr_dr_bank  = shift_bank_reg;

@@ -2,14 +2,18 @@
 // Function: takes MATMUL, CONV and DWCONV descriptors (nh_opseq_cmd: checks,
 // command fields, stride products), walks output tiles (nh_opseq_tile) and
 // k-step groups (nh_opseq_kloop), fetches A and B through the OPA and OPB
-// lanes into double-buffered corner-turn registers (nh_opseq_fetch), emits
-// skewed, zero-point corrected operands into the array (nh_opseq_emit) and
-// sends one tile information entry per tile to the vector unit, with the
-// unit's fault events (nh_opseq_ti).
+// lanes into double-buffered corner-turn registers (nh_opseq_fetch) and the
+// B zero points through the last OPB lane (nh_opseq_zp), emits skewed,
+// zero-point corrected operands into the array (nh_opseq_emit), checks each
+// drained tile against the sum of its operands (nh_opseq_csum) and sends
+// one tile information entry per tile to the vector unit, with the unit's
+// fault events (nh_opseq_ti).
 // Latency: setup (at most 16 cycles), the first tile walk and the first
-// group's load: 62 cycles from acceptance to the first k-step in macrocell.
+// group's load: 56 cycles from acceptance to the first k-step at row 0 of
+// the array edge in the macrocell matmul target.
 // Handshakes: cmd_valid/cmd_ready; ti_valid/ti_ready; scratchpad lanes as in
-// the specification; one bank credit per accumulator bank (credit_ret).
+// the specification; one bank credit per accumulator bank (credit_ret); one
+// drained sum per tile (dr_sum_valid), in tile order.
 // Abort: drops all work, issues no read, pushes no tile information and
 // raises quiesced (a register) when no read is outstanding.
 `include "nh_defs.vh"
@@ -19,8 +23,9 @@ module nh_opseq #(
     parameter integer ARRAY_COLS = 16,
     parameter integer VEC_LANES  = 32,
     parameter integer SPAD_KB    = 512,
+    parameter integer SPAD_BANKS = 16,
     parameter integer OPA_LANES  = 4,
-    parameter integer OPB_LANES  = 2
+    parameter integer OPB_LANES  = 3
 ) (
     // Clock and reset
     input  wire                                     clk,
@@ -44,7 +49,7 @@ module nh_opseq #(
     input  wire [                   OPA_LANES-1:0]  opa_rsp_valid,
     input  wire [                OPA_LANES*64-1:0]  opa_rsp_rdata,
     input  wire [                   OPA_LANES-1:0]  opa_rsp_poison,
-    // Scratchpad client OPB (B operand and B zero points)
+    // Scratchpad client OPB (B operand lanes, then the B zero-point lane)
     output wire [                   OPB_LANES-1:0]  opb_req_valid,
     input  wire [                   OPB_LANES-1:0]  opb_req_ready,
     output wire [                   OPB_LANES-1:0]  opb_req_write,
@@ -87,8 +92,10 @@ module nh_opseq #(
     output wire [                  ARRAY_ROWS-1:0]  arr_k_bank,
     output wire [                ARRAY_COLS*9-1:0]  arr_b,
     output wire [                  ARRAY_COLS-1:0]  arr_b_valid,
-    // Bank credit from the accumulator drain
-    input  wire                                     credit_ret
+    // Bank credit and drained tile sums from the accumulator drain
+    input  wire                                     credit_ret,
+    input  wire                                     dr_sum_valid,
+    input  wire [                            31:0]  dr_sum
 );
 
   localparam integer ROWS = ARRAY_ROWS;
@@ -103,14 +110,16 @@ module nh_opseq #(
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 9;
   localparam integer OPA_EXP = (ROWS >= 8) ? ROWS / 8 : 1;
-  localparam integer OPB_EXP = (COLS >= 8) ? COLS / 8 : 1;
+  // B operand lanes plus the parameter lane of the B zero points.
+  localparam integer OPB_EXP = ((COLS >= 8) ? COLS / 8 : 1) + 1;
 
   generate
     if (ROWS < 4 || COLS < 4 || (ROWS & (ROWS - 1)) != 0 || (COLS & (COLS - 1)) != 0 ||
         VEC_LANES < COLS || (VEC_LANES % COLS) != 0 || (ROWS % (VEC_LANES / COLS)) != 0 ||
         OPA_LANES != OPA_EXP || OPB_LANES != OPB_EXP || SPAD_KB < 1 ||
-        (SPAD_KB & (SPAD_KB - 1)) != 0) begin : g_check_params
-      $fatal(1, "nh_opseq: illegal ARRAY_ROWS, ARRAY_COLS, VEC_LANES, SPAD_KB or lane counts");
+        (SPAD_KB & (SPAD_KB - 1)) != 0 || SPAD_BANKS < 2 ||
+        (SPAD_BANKS & (SPAD_BANKS - 1)) != 0) begin : g_check_params
+      $fatal(1, "nh_opseq: illegal ARRAY_ROWS, ARRAY_COLS, VEC_LANES, SPAD_KB, banks or lanes");
     end
   endgenerate
 
@@ -164,7 +173,7 @@ module nh_opseq #(
       .BA_W       (BA_W),
       .CHK_W      (CHK_W),
       .A_ROW_SLOTS(ROWS / OPA_LANES),
-      .B_ROW_SLOTS(COLS / OPB_LANES)
+      .B_ROW_SLOTS(COLS / (OPB_LANES - 1))
   ) u_cmd (
       .clk       (clk),
       .rst       (rst),
@@ -416,12 +425,17 @@ module nh_opseq #(
   wire              opnd_idle;
   wire              opnd_outstanding;
   wire              opnd_progress;
+  wire [       7:0] cmd_job;
+  wire              cs_err_valid;
+  wire [`NH_FLT_INFO_W-1:0] cs_err_info;
+  wire [       7:0] cs_err_job;
 
   nh_opseq_operands #(
       .ARRAY_ROWS(ROWS),
       .ARRAY_COLS(COLS),
       .OPA_LANES (OPA_LANES),
       .OPB_LANES (OPB_LANES),
+      .SPAD_BANKS(SPAD_BANKS),
       .BA_W      (BA_W)
   ) u_operands (
       .clk           (clk),
@@ -477,6 +491,9 @@ module nh_opseq #(
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
+      .zp_start      (tile_go),
+      .p_base        (p_base),
+      .dim_n         (dim_n),
       .opa_req_valid (opa_req_valid),
       .opa_req_ready (opa_req_ready),
       .opa_req_addr  (opa_req_addr),
@@ -506,6 +523,12 @@ module nh_opseq #(
       .arr_k_bank    (arr_k_bank),
       .arr_b         (arr_b),
       .arr_b_valid   (arr_b_valid),
+      .cs_job        (cmd_job),
+      .dr_sum_valid  (dr_sum_valid),
+      .dr_sum        (dr_sum),
+      .cs_err_valid  (cs_err_valid),
+      .cs_err_info   (cs_err_info),
+      .cs_err_job    (cs_err_job),
       .a_poison_valid(a_poison_valid),
       .a_poison_addr (a_poison_addr),
       .b_poison_valid(b_poison_valid),
@@ -555,6 +578,10 @@ module nh_opseq #(
       .a_poison_addr (a_poison_addr),
       .b_poison_valid(b_poison_valid),
       .b_poison_addr (b_poison_addr),
+      .cs_err_valid  (cs_err_valid),
+      .cs_err_info   (cs_err_info),
+      .cs_err_job    (cs_err_job),
+      .cmd_job       (cmd_job),
       .ti_valid      (ti_valid),
       .ti_ready      (ti_ready),
       .ti_c_addr     (ti_c_addr),

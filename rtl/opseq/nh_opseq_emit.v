@@ -9,6 +9,8 @@
 // points; the tiles' banks alternate. The last k-step of a tile pushes its
 // tile information (tile_end), when every operand word of the tile has been
 // loaded, so a poisoned word reaches the entry of the tile that used it.
+// The E2 registers (each k-step's operands once, before the skew) are the
+// taps of the checksum unit.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -74,6 +76,17 @@ module nh_opseq_emit #(
     output wire [          ARRAY_ROWS-1:0] k_bank_edge,
     output wire [    ARRAY_COLS*OPD_W-1:0] b_edge,
     output wire [          ARRAY_COLS-1:0] b_valid_edge,
+    // Checksum taps: the E2 registers, and the output address of the tile
+    // whose last k-step is in E2
+    output wire                            cs_kv,
+    output wire                            cs_first,
+    output wire                            cs_last,
+    output wire                            cs_bank,
+    output wire [          ARRAY_ROWS-1:0] cs_av,
+    output wire [    ARRAY_ROWS*OPD_W-1:0] cs_a,
+    output wire [          ARRAY_COLS-1:0] cs_bv,
+    output wire [    ARRAY_COLS*OPD_W-1:0] cs_b,
+    output wire [                BA_W-1:0] cs_c_addr,
     // Status
     output wire                            idle,
     output wire                            progress
@@ -222,6 +235,7 @@ module nh_opseq_emit #(
   reg  [ROWS*8-1:0] e1_a_reg;
   reg  [COLS*8-1:0] e1_b_reg;
   reg  [COLS*8-1:0] zb_cur_reg;
+  reg  [  BA_W-1:0] e1_c_addr_reg;
   reg  [ROWS-1:0]  av_next;
   reg  [COLS-1:0]  bv_next;
   wire [CB_W+3:0]  dw_col;
@@ -261,6 +275,12 @@ module nh_opseq_emit #(
     end
   end
 
+  always @(posedge clk) begin
+    if (fire && tend) begin
+      e1_c_addr_reg <= hd_c_addr;
+    end
+  end
+
   // The zero points switch with the first k-step of a block: that k-step
   // reaches E2 in the next cycle, when the new values are in place, and
   // every older k-step has left E2.
@@ -281,6 +301,7 @@ module nh_opseq_emit #(
   reg  [      COLS-1:0] e2_bv_reg;
   reg  [ROWS*OPD_W-1:0] e2_a_reg;
   reg  [COLS*OPD_W-1:0] e2_b_reg;
+  reg  [      BA_W-1:0] e2_c_addr_reg;
   reg  [ROWS*OPD_W-1:0] a9_next;
   reg  [COLS*OPD_W-1:0] b9_next;
   wire [     OPD_W-1:0] a_zp9;
@@ -316,6 +337,12 @@ module nh_opseq_emit #(
       e2_bank_reg  <= e1_bank_reg;
       e2_a_reg     <= a9_next;
       e2_b_reg     <= b9_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e1_kv_reg && e1_last_reg) begin
+      e2_c_addr_reg <= e1_c_addr_reg;
     end
   end
 
@@ -433,6 +460,16 @@ module nh_opseq_emit #(
       end
     end
   endgenerate
+
+  assign cs_kv     = e2_kv_reg;
+  assign cs_first  = e2_first_reg;
+  assign cs_last   = e2_last_reg;
+  assign cs_bank   = e2_bank_reg;
+  assign cs_av     = e2_av_reg;
+  assign cs_a      = e2_a_reg;
+  assign cs_bv     = e2_bv_reg;
+  assign cs_b      = e2_b_reg;
+  assign cs_c_addr = e2_c_addr_reg;
 
   assign idle     = ~eq_valid & ~e1_kv_reg & ~e2_kv_reg;
   assign progress = fire;

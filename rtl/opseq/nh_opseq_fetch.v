@@ -6,8 +6,7 @@
 // emit_e of the current half; a release swaps the halves without a bubble
 // when the load half is complete. Group kinds: ROW (one word per line: eight
 // K-contiguous k-steps), COL (one word per 8 lines per k-step: K-major
-// vectors), BCAST (one word written to every line: depthwise scalars), ZP
-// (B zero points of a column block, one parameter-record word per column).
+// vectors), BCAST (one word written to every line: depthwise scalars).
 // Latency: first read one cycle after the group is queued; a half is ready
 // NH_SPAD_RD_LAT + 2 cycles after its last read is granted.
 // Handshakes: g_valid/g_ready (group queue); lanes of one side issue a slot
@@ -49,9 +48,7 @@ module nh_opseq_fetch #(
     // Slot pacing with the other operand side
     input  wire                          pace_en,
     input  wire                          peer_ok,
-    input  wire                          peer_zp,
     output wire                          self_ok,
-    output wire                          self_zp,
     // Scratchpad read lanes
     output wire [           LANES-1:0]   req_valid,
     input  wire [           LANES-1:0]   req_ready,
@@ -64,10 +61,6 @@ module nh_opseq_fetch #(
     output wire [         LINES*8-1:0]   emit_bytes,
     output wire                          cur_valid,
     input  wire                          release_cur,
-    // Zero points of the next column block (ZP groups)
-    output wire [         LINES*8-1:0]   zb_next,
-    output wire                          zb_full,
-    input  wire                          zb_take,
     // Status
     output wire                          poison_valid,
     output wire [            BA_W-1:0]   poison_addr,
@@ -80,7 +73,6 @@ module nh_opseq_fetch #(
   localparam [1:0] KIND_ROW = 2'd0;
   localparam [1:0] KIND_COL = 2'd1;
   localparam [1:0] KIND_BCAST = 2'd2;
-  localparam [1:0] KIND_ZP = 2'd3;
 
   localparam integer WA_W = BA_W - 3;
   localparam integer LINE_W = $clog2(LINES);
@@ -183,10 +175,9 @@ module nh_opseq_fetch #(
   assign slot_addr    = (slot_reg == {SLOT_W{1'b0}}) ? h_goff : col_addr_reg;
   // With pacing, both sides issue their slots in the same cycle, so the two
   // sides keep a fixed phase and a bank-aware line order stays conflict
-  // free; a ZP slot issues alone and the other side waits for it.
+  // free.
   assign self_ok      = gq_valid & (&lane_free) & (&lane_room) & ~flush;
-  assign self_zp      = gq_valid & (h_kind == KIND_ZP);
-  assign slot_go      = self_ok & (~pace_en | self_zp | (peer_ok & ~peer_zp));
+  assign slot_go      = self_ok & (~pace_en | peer_ok);
   assign gq_pop       = slot_go & slot_is_last;
 
   always @* begin
@@ -268,16 +259,15 @@ module nh_opseq_fetch #(
       wire [$clog2(RSP_DEPTH+1)-1:0] rf_count;
       integer i;
 
-      // Slot address of this lane. ROW and ZP slots take line
-      // slot * LANES + lane; a COL slot reads the lane's eight lines of one
-      // k-step; a BCAST group reads one word on lane 0.
+      // Slot address of this lane. A ROW slot takes line slot * LANES +
+      // lane; a COL slot reads the lane's eight lines of one k-step; a BCAST
+      // group reads one word on lane 0.
       always @* begin
         line_wide = {{LINE_W{1'b0}}, (h_kind == KIND_ROW) ? row_slot : slot_reg} * LANES_W +
             LANE_W;
         line      = line_wide[LINE_W-1:0];
         case (h_kind)
           KIND_ROW: addr_b = tbl_reg[{h_tsel, line}] + h_goff;
-          KIND_ZP:  addr_b = h_goff + {{(BA_W - LINE_W - 4) {1'b0}}, line, 4'b0000};
           KIND_COL: addr_b = slot_addr;
           default:  addr_b = h_goff;
         endcase
@@ -289,7 +279,7 @@ module nh_opseq_fetch #(
 
       always @* begin
         case (h_kind)
-          KIND_ROW, KIND_ZP: is_null = (line_wide >= {{(SLOT_W - 1) {1'b0}}, h_lines});
+          KIND_ROW: is_null = (line_wide >= {{(SLOT_W - 1) {1'b0}}, h_lines});
           KIND_COL:          is_null = (l * 8 >= h_lines);
           default:           is_null = (l != 0);
         endcase
@@ -405,12 +395,11 @@ module nh_opseq_fetch #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Loader: response queue heads into the load half and the zero points
+  // Loader: response queue heads into the load half
   // -------------------------------------------------------------------------
   reg                 ld_sel_reg;
   reg                 cur_valid_reg;
   reg  [   LANES-1:0] grp_done_reg;
-  reg  [   LANES-1:0] zp_done_reg;
   wire                load_full;
   wire                swap;
   wire [       1:0]   hd_kind  [0:LANES-1];
@@ -419,7 +408,6 @@ module nh_opseq_fetch #(
   wire [       2:0]   hd_loff  [0:LANES-1];
   wire [   LANES-1:0] hd_gend;
   wire [   LANES-1:0] hd_real;
-  wire [   LANES-1:0] hd_zp;
   wire [      63:0]   hd_data  [0:LANES-1];
 
   generate
@@ -433,19 +421,15 @@ module nh_opseq_fetch #(
       assign hd_e[l]    = d[65+T_E+:3];
       assign hd_line[l] = d[65+T_LINE+:LINE_W];
       assign hd_kind[l] = d[65+T_KIND+:2];
-      assign hd_zp[l]   = (hd_kind[l] == KIND_ZP);
-      // A lane takes zero-point words while the next block's set is not
-      // complete, and operand words while its part of the load half is not
-      // complete.
-      assign rf_pop[l] = rf_valid[l] & ~flush &
-          ((hd_kind[l] == KIND_ZP) ? ~zp_done_reg[l] : ~grp_done_reg[l]);
+      // A lane takes words while its part of the load half is not complete.
+      assign rf_pop[l]  = rf_valid[l] & ~flush & ~grp_done_reg[l];
     end
   endgenerate
 
   // The half is complete in the cycle its last words are written, so a
   // release in that cycle swaps without a bubble (the writes land in the
   // half that becomes current at the same edge).
-  assign load_full = &(grp_done_reg | (rf_pop & hd_gend & ~hd_zp));
+  assign load_full = &(grp_done_reg | (rf_pop & hd_gend));
   assign swap      = load_full & (~cur_valid_reg | release_cur);
 
   always @(posedge clk) begin
@@ -453,7 +437,6 @@ module nh_opseq_fetch #(
       ld_sel_reg    <= 1'b0;
       cur_valid_reg <= 1'b0;
       grp_done_reg  <= {LANES{1'b0}};
-      zp_done_reg   <= {LANES{1'b0}};
     end else begin
       if (swap) begin
         ld_sel_reg <= ~ld_sel_reg;
@@ -463,17 +446,13 @@ module nh_opseq_fetch #(
       end else if (release_cur) begin
         cur_valid_reg <= 1'b0;
       end
-      grp_done_reg <= swap ? {LANES{1'b0}} :
-          (grp_done_reg | (rf_pop & hd_gend & ~hd_zp));
-      zp_done_reg <= zb_take ? {LANES{1'b0}} :
-          (zp_done_reg | (rf_pop & hd_gend & hd_zp));
+      grp_done_reg <= swap ? {LANES{1'b0}} : (grp_done_reg | (rf_pop & hd_gend));
     end
   end
 
 
   // Corner-turn register: two halves of LINES x 8 bytes with byte enables.
   reg [63:0] buf_reg[0:2*LINES-1];
-  reg [ 7:0] zb_reg [0:LINES-1];
 
   genvar x;
   generate
@@ -514,15 +493,7 @@ module nh_opseq_fetch #(
         end
       end
 
-      // Zero point zb(n) is byte 9 of the record: byte 1 of its second word.
-      always @(posedge clk) begin
-        if (rf_pop[LR] && hd_real[LR] && hd_kind[LR] == KIND_ZP && hd_line[LR] == XL) begin
-          zb_reg[x] <= hd_data[LR][15:8];
-        end
-      end
-
       assign emit_bytes[x*8+:8] = buf_reg[{~ld_sel_reg, XL}][emit_e*8+:8];
-      assign zb_next[x*8+:8]    = zb_reg[x];
     end
   endgenerate
 
@@ -543,7 +514,6 @@ module nh_opseq_fetch #(
   assign tbl_rel_valid = rel_valid_reg;
   assign tbl_rel_sel   = rel_sel_reg;
   assign cur_valid     = cur_valid_reg;
-  assign zb_full       = &zp_done_reg;
   assign poison_valid  = |lane_poison;
   assign poison_addr   = {poison_word, 3'b000};
   assign idle          = ~gq_valid & ~(|lane_pend) & ~(|dl_any);

@@ -3,8 +3,8 @@
 // to eight k-steps in k order: MATMUL k0 = 0, 8, ..; CONV (ky, kx, c0) with
 // c0 = 0, 8, .. < C; DWCONV (ky, kx, c0) with c0 walking the tile's
 // channels. Each group goes at once to the A side, the B side and the
-// emitter; the first tile of a column block is preceded by a ZP group on the
-// B side (the block's B zero points). Group byte offsets are walked with
+// emitter, which also learns the first tile of each column block (it waits
+// for that block's zero points). Group byte offsets are walked with
 // one add per field: A ky*DH*A_stride + kx*DW*C_PITCH + c0 (K-major A:
 // A + m0 + c0*A_stride), B kpos*C_PITCH + c0 (K-major B: B + n0 +
 // kpos*C_PITCH*B_stride + c0*B_stride; DWCONV: B + kpos*B_stride + c0).
@@ -92,7 +92,6 @@ module nh_opseq_kloop #(
   localparam [1:0] KIND_ROW = 2'd0;
   localparam [1:0] KIND_COL = 2'd1;
   localparam [1:0] KIND_BCAST = 2'd2;
-  localparam [1:0] KIND_ZP = 2'd3;
 
   localparam integer COLS = ARRAY_COLS;
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
@@ -104,11 +103,9 @@ module nh_opseq_kloop #(
   localparam integer DGW = (COLS < 8) ? COLS : 8;
   localparam [C_W-1:0] DGW_C = DGW[C_W-1:0];
   localparam [C_W-1:0] EIGHT_C = 8;
-  localparam [BA_W-1:0] ZP_WORD_OFF = 8;
   // States
-  localparam [1:0] K_IDLE = 2'd0;
-  localparam [1:0] K_ZP = 2'd1;
-  localparam [1:0] K_GRP = 2'd2;
+  localparam K_IDLE = 1'b0;
+  localparam K_GRP = 1'b1;
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || BA_W < 8) begin : g_check_params
@@ -116,8 +113,8 @@ module nh_opseq_kloop #(
     end
   endgenerate
 
-  reg  [       1:0] state_reg;
-  reg  [       1:0] state_next;
+  reg               state_reg;
+  reg               state_next;
   // Tile fields
   reg               sel_reg;
   reg  [RCNT_W-1:0] rows_reg;
@@ -141,7 +138,6 @@ module nh_opseq_kloop #(
   reg  [  BA_W-1:0] b_cacc_reg;
   wire              take_tile;
   wire              push_grp;
-  wire              push_zp;
   wire [   C_W-1:0] c_step;
   wire [   C_W-1:0] c_left;
   wire              c_last;
@@ -157,7 +153,6 @@ module nh_opseq_kloop #(
   wire [  CB_W-1:0] cb_rel;
 
   assign take_tile = (state_reg == K_IDLE) & t_valid;
-  assign push_zp   = (state_reg == K_ZP) & gb_ready;
   assign push_grp  = (state_reg == K_GRP) & ga_ready & gb_ready & ge_ready;
   assign c_step    = dw ? DGW_C : EIGHT_C;
   assign c_left    = c_end_reg - c0_reg;
@@ -180,20 +175,14 @@ module nh_opseq_kloop #(
     case (state_reg)
       K_IDLE: begin
         if (t_valid) begin
-          state_next = t_block_first ? K_ZP : K_GRP;
-        end
-      end
-      K_ZP: begin
-        if (push_zp) begin
           state_next = K_GRP;
         end
       end
-      K_GRP: begin
+      default: begin
         if (push_grp && g_last) begin
           state_next = K_IDLE;
         end
       end
-      default: state_next = K_IDLE;
     endcase
   end
 
@@ -269,17 +258,15 @@ module nh_opseq_kloop #(
   assign ga_tsel  = sel_reg;
   assign ga_last  = g_last;
 
-  // B side (ZP group first in the first tile of a block)
-  assign gb_valid = ((state_reg == K_GRP) & ga_ready & ge_ready) | (state_reg == K_ZP);
-  assign gb_kind  = (state_reg == K_ZP) ? KIND_ZP : (dw ? KIND_BCAST :
-      (b_kmajor ? KIND_COL : KIND_ROW));
-  assign gb_goff  = (state_reg == K_ZP) ? (pnb_reg + ZP_WORD_OFF) :
-      (b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b)));
+  // B side
+  assign gb_valid = (state_reg == K_GRP) & ga_ready & ge_ready;
+  assign gb_kind  = dw ? KIND_BCAST : (b_kmajor ? KIND_COL : KIND_ROW);
+  assign gb_goff  = b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b));
   assign gb_len   = len;
   assign gb_sb    = dw ? c0_reg[2:0] : 3'd0;
   assign gb_lines = cols_reg;
   assign gb_tsel  = sel_reg;
-  assign gb_last  = (state_reg == K_GRP) & g_last;
+  assign gb_last  = g_last;
 
   // Emitter
   assign ge_valid       = (state_reg == K_GRP) & ga_ready & gb_ready;

@@ -1,11 +1,13 @@
 // nh_opseq_operands: operand path of the operand sequencer.
 // Function: the A side (ARRAY_ROWS lines on the OPA lanes) and the B side
-// (ARRAY_COLS lines and the B zero points on the OPB lanes), each an
-// nh_opseq_fetch with its double-buffered corner-turn register, paced
-// against each other when both have the same slots per group, and the
-// emitter (nh_opseq_emit) that takes the current halves of both sides,
-// subtracts the zero points and skews the k-steps into the array. Both
-// sides release their current half with the same group's last k-step.
+// (ARRAY_COLS lines on all OPB lanes but the last), each an nh_opseq_fetch
+// with its double-buffered corner-turn register, paced against each other
+// when both have the same slots per group; the B zero points of each column
+// block on the last OPB lane (nh_opseq_zp); the emitter (nh_opseq_emit)
+// that takes the current halves of both sides, subtracts the zero points and
+// skews the k-steps into the array; and the operand side of the checksum
+// (nh_opseq_csum) on the emitter's E2 registers. Both sides release their
+// current half with the same group's last k-step.
 // Latency: a ROW group's half is current NH_SPAD_RD_LAT + 2 cycles after
 // its last read is granted; a k-step emitted in cycle t reaches row r of
 // the array edge in cycle t + 2 + r.
@@ -18,7 +20,8 @@ module nh_opseq_operands #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer ARRAY_COLS = 16,
     parameter integer OPA_LANES  = 4,
-    parameter integer OPB_LANES  = 2,
+    parameter integer OPB_LANES  = 3,
+    parameter integer SPAD_BANKS = 16,
     parameter integer BA_W       = 19
 ) (
     // Clock, reset and abort flush
@@ -80,6 +83,10 @@ module nh_opseq_operands #(
     input  wire [                    BA_W-1:0] ge_p_addr,
     input  wire                                ge_cmd_last,
     input  wire                                ge_block_first,
+    // Command start and fields of the zero-point walk
+    input  wire                                zp_start,
+    input  wire [                    BA_W-1:0] p_base,
+    input  wire [                        15:0] dim_n,
     // Scratchpad client OPA (A operand)
     output wire [               OPA_LANES-1:0] opa_req_valid,
     input  wire [               OPA_LANES-1:0] opa_req_ready,
@@ -87,7 +94,7 @@ module nh_opseq_operands #(
     input  wire [               OPA_LANES-1:0] opa_rsp_valid,
     input  wire [            OPA_LANES*64-1:0] opa_rsp_rdata,
     input  wire [               OPA_LANES-1:0] opa_rsp_poison,
-    // Scratchpad client OPB (B operand and B zero points)
+    // Scratchpad client OPB (B operand lanes, then the parameter lane)
     output wire [               OPB_LANES-1:0] opb_req_valid,
     input  wire [               OPB_LANES-1:0] opb_req_ready,
     output wire [        OPB_LANES*(BA_W-3)-1:0] opb_req_addr,
@@ -113,6 +120,13 @@ module nh_opseq_operands #(
     output wire [              ARRAY_ROWS-1:0] arr_k_bank,
     output wire [            ARRAY_COLS*9-1:0] arr_b,
     output wire [              ARRAY_COLS-1:0] arr_b_valid,
+    // Checksum: job of the running command, drained sums, mismatch event
+    input  wire [                         7:0] cs_job,
+    input  wire                                dr_sum_valid,
+    input  wire [                        31:0] dr_sum,
+    output wire                                cs_err_valid,
+    output wire [          `NH_FLT_INFO_W-1:0] cs_err_info,
+    output wire [                         7:0] cs_err_job,
     // Status
     output wire                                a_poison_valid,
     output wire [                    BA_W-1:0] a_poison_addr,
@@ -126,10 +140,14 @@ module nh_opseq_operands #(
   localparam integer ROWS = ARRAY_ROWS;
   localparam integer COLS = ARRAY_COLS;
   localparam integer OPD_W = 9;
+  localparam integer WA_W = BA_W - 3;
+  // B operand lanes; the last OPB lane reads the zero points.
+  localparam integer OPB_B = OPB_LANES - 1;
+  localparam integer ZL = OPB_LANES - 1;
 
   generate
-    if (ROWS < 4 || COLS < 4 || BA_W < 8) begin : g_check_params
-      $fatal(1, "nh_opseq_operands: array of at least 4 x 4");
+    if (ROWS < 4 || COLS < 4 || BA_W < 8 || OPB_LANES < 2) begin : g_check_params
+      $fatal(1, "nh_opseq_operands: array of at least 4 x 4, a B lane and the parameter lane");
     end
   endgenerate
 
@@ -139,8 +157,6 @@ module nh_opseq_operands #(
   wire [ROWS*8-1:0]  a_bytes;
   wire               b_cur_valid;
   wire [COLS*8-1:0]  b_bytes;
-  wire [ROWS*8-1:0]  a_zb_unused;
-  wire               a_zb_full;
   wire [COLS*8-1:0]  zb_next;
   wire               zb_full;
   wire               zb_take;
@@ -151,11 +167,25 @@ module nh_opseq_operands #(
   wire               a_progress;
   wire               b_progress;
   wire               a_self_ok;
-  wire               a_self_zp;
   wire               b_self_ok;
-  wire               b_self_zp;
   wire               emit_idle;
   wire               emit_progress;
+  wire               zp_idle;
+  wire               zp_outstanding;
+  wire               zp_progress;
+  wire               fb_poison_valid;
+  wire [  BA_W-1:0]  fb_poison_addr;
+  wire               zp_poison_valid;
+  wire [  BA_W-1:0]  zp_poison_addr;
+  wire               cs_kv;
+  wire               cs_first;
+  wire               cs_last;
+  wire               cs_bank;
+  wire [ROWS-1:0]    cs_av;
+  wire [ROWS*OPD_W-1:0] cs_a;
+  wire [COLS-1:0]    cs_bv;
+  wire [COLS*OPD_W-1:0] cs_b;
+  wire [  BA_W-1:0]  cs_c_addr;
 
   nh_opseq_fetch #(
       .LINES(ROWS),
@@ -183,9 +213,7 @@ module nh_opseq_operands #(
       .slot_step    (a_stride),
       .pace_en      (pace),
       .peer_ok      (b_self_ok),
-      .peer_zp      (b_self_zp),
       .self_ok      (a_self_ok),
-      .self_zp      (a_self_zp),
       .req_valid    (opa_req_valid),
       .req_ready    (opa_req_ready),
       .req_addr     (opa_req_addr),
@@ -196,9 +224,6 @@ module nh_opseq_operands #(
       .emit_bytes   (a_bytes),
       .cur_valid    (a_cur_valid),
       .release_cur  (release_cur),
-      .zb_next      (a_zb_unused),
-      .zb_full      (a_zb_full),
-      .zb_take      (1'b0),
       .poison_valid (a_poison_valid),
       .poison_addr  (a_poison_addr),
       .idle         (a_idle),
@@ -208,7 +233,7 @@ module nh_opseq_operands #(
 
   nh_opseq_fetch #(
       .LINES    (COLS),
-      .LANES    (OPB_LANES),
+      .LANES    (OPB_B),
       .BA_W     (BA_W),
       .ROW_ORDER(1)
   ) u_fetch_b (
@@ -233,24 +258,19 @@ module nh_opseq_operands #(
       .slot_step    (b_stride),
       .pace_en      (pace),
       .peer_ok      (a_self_ok),
-      .peer_zp      (a_self_zp),
       .self_ok      (b_self_ok),
-      .self_zp      (b_self_zp),
-      .req_valid    (opb_req_valid),
-      .req_ready    (opb_req_ready),
-      .req_addr     (opb_req_addr),
-      .rsp_valid    (opb_rsp_valid),
-      .rsp_rdata    (opb_rsp_rdata),
-      .rsp_poison   (opb_rsp_poison),
+      .req_valid    (opb_req_valid[OPB_B-1:0]),
+      .req_ready    (opb_req_ready[OPB_B-1:0]),
+      .req_addr     (opb_req_addr[OPB_B*WA_W-1:0]),
+      .rsp_valid    (opb_rsp_valid[OPB_B-1:0]),
+      .rsp_rdata    (opb_rsp_rdata[OPB_B*64-1:0]),
+      .rsp_poison   (opb_rsp_poison[OPB_B-1:0]),
       .emit_e       (emit_e),
       .emit_bytes   (b_bytes),
       .cur_valid    (b_cur_valid),
       .release_cur  (release_cur),
-      .zb_next      (zb_next),
-      .zb_full      (zb_full),
-      .zb_take      (zb_take),
-      .poison_valid (b_poison_valid),
-      .poison_addr  (b_poison_addr),
+      .poison_valid (fb_poison_valid),
+      .poison_addr  (fb_poison_addr),
       .idle         (b_idle),
       .outstanding  (b_outstanding),
       .progress     (b_progress)
@@ -308,17 +328,86 @@ module nh_opseq_operands #(
       .k_bank_edge   (arr_k_bank),
       .b_edge        (arr_b),
       .b_valid_edge  (arr_b_valid),
+      .cs_kv         (cs_kv),
+      .cs_first      (cs_first),
+      .cs_last       (cs_last),
+      .cs_bank       (cs_bank),
+      .cs_av         (cs_av),
+      .cs_a          (cs_a),
+      .cs_bv         (cs_bv),
+      .cs_b          (cs_b),
+      .cs_c_addr     (cs_c_addr),
       .idle          (emit_idle),
       .progress      (emit_progress)
   );
 
-  assign idle        = a_idle & b_idle & emit_idle;
-  assign outstanding = a_outstanding | b_outstanding;
-  assign progress    = a_progress | b_progress | emit_progress;
+  // B zero points on the parameter lane. It reads only in cycles in which
+  // no A or B operand lane requests the same bank, so it never takes a
+  // grant from an operand slot.
+  nh_opseq_zp #(
+      .COLS      (COLS),
+      .BA_W      (BA_W),
+      .SPAD_BANKS(SPAD_BANKS),
+      .OPD_LANES (OPA_LANES + OPB_B)
+  ) u_zp (
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (flush),
+      .start        (zp_start),
+      .p_base       (p_base),
+      .dim_n        (dim_n),
+      .opd_req_valid({opb_req_valid[OPB_B-1:0], opa_req_valid}),
+      .opd_req_addr ({opb_req_addr[OPB_B*WA_W-1:0], opa_req_addr}),
+      .req_valid    (opb_req_valid[ZL]),
+      .req_ready    (opb_req_ready[ZL]),
+      .req_addr     (opb_req_addr[ZL*WA_W+:WA_W]),
+      .rsp_valid    (opb_rsp_valid[ZL]),
+      .rsp_rdata    (opb_rsp_rdata[ZL*64+:64]),
+      .rsp_poison   (opb_rsp_poison[ZL]),
+      .zb_next      (zb_next),
+      .zb_full      (zb_full),
+      .zb_take      (zb_take),
+      .poison_valid (zp_poison_valid),
+      .poison_addr  (zp_poison_addr),
+      .idle         (zp_idle),
+      .outstanding  (zp_outstanding),
+      .progress     (zp_progress)
+  );
 
-  // The A side never loads zero points.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^a_zb_unused) ^ a_zb_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Operand side of the checksum unit.
+  nh_opseq_csum #(
+      .ARRAY_ROWS(ROWS),
+      .ARRAY_COLS(COLS),
+      .BA_W      (BA_W),
+      .OPD_W     (OPD_W)
+  ) u_csum (
+      .clk         (clk),
+      .rst         (rst),
+      .flush       (flush),
+      .cs_kv       (cs_kv),
+      .cs_first    (cs_first),
+      .cs_last     (cs_last),
+      .cs_bank     (cs_bank),
+      .cs_av       (cs_av),
+      .cs_a        (cs_a),
+      .cs_bv       (cs_bv),
+      .cs_b        (cs_b),
+      .cs_c_addr   (cs_c_addr),
+      .cs_job      (cs_job),
+      .dr_sum_valid(dr_sum_valid),
+      .dr_sum      (dr_sum),
+      .err_valid   (cs_err_valid),
+      .err_info    (cs_err_info),
+      .err_job     (cs_err_job)
+  );
+
+  // A B word and a zero-point word poisoned in one cycle: the B word is
+  // reported (one event per command names one poisoned word).
+  assign b_poison_valid = fb_poison_valid | zp_poison_valid;
+  assign b_poison_addr  = fb_poison_valid ? fb_poison_addr : zp_poison_addr;
+
+  assign idle        = a_idle & b_idle & zp_idle & emit_idle;
+  assign outstanding = a_outstanding | b_outstanding | zp_outstanding;
+  assign progress    = a_progress | b_progress | zp_progress | emit_progress;
 
 endmodule

@@ -5,11 +5,13 @@
 // command before it. The command's last entry waits in a hold register until
 // every read of the command has returned and every group has been emitted
 // (fetch_quiet). An illegal descriptor gives one entry with ti_desc_err and
-// ti_last. Raises NH_FLT_DESC at acceptance (info: the failed checks) and
-// one NH_FLT_POISON per command for its first poisoned word (info: the
-// word's byte address).
+// ti_last. Raises NH_FLT_DESC at acceptance (info: the failed checks), one
+// NH_FLT_POISON per command for its first poisoned word (info: the word's
+// byte address) and NH_FLT_CHECKSUM for each tile whose drained sum differs
+// from its operand checksum (info from nh_opseq_csum).
 // Latency: an entry is visible on ti_* the cycle after its push; events are
-// registered (one cycle after the cause).
+// registered (one cycle after the cause); a checksum event that meets a
+// descriptor or poison event waits one cycle in a pending register.
 // Handshakes: ti_valid/ti_ready (nh_fifo_flop, four entries); ti_ok tells
 // the emitter that the entry of a tile ending now can be taken.
 // Abort (flush): empties the FIFO and the hold register, pushes nothing.
@@ -52,6 +54,11 @@ module nh_opseq_ti #(
     input  wire [                BA_W-1:0] a_poison_addr,
     input  wire                            b_poison_valid,
     input  wire [                BA_W-1:0] b_poison_addr,
+    // Checksum mismatch events and the job of the running command
+    input  wire                            cs_err_valid,
+    input  wire [      `NH_FLT_INFO_W-1:0] cs_err_info,
+    input  wire [                     7:0] cs_err_job,
+    output wire [                     7:0] cmd_job,
     // Tile information to the vector unit
     output wire                            ti_valid,
     input  wire                            ti_ready,
@@ -260,26 +267,66 @@ module nh_opseq_ti #(
   end
 
   // The descriptor event is raised at acceptance, when no read of the
-  // command can be outstanding, so the two sources never meet in one cycle.
+  // command can be outstanding, so those two sources never meet in one
+  // cycle. A checksum mismatch can come in any cycle (the drain of a tile
+  // overlaps the next command): it goes out when neither of the others
+  // does, from a pending register. Mismatches are at least one tile drain
+  // apart, so one pending register suffices (the checker asserts it).
+  reg                       cs_pend_reg;
+  reg  [`NH_FLT_INFO_W-1:0] cs_info_reg;
+  reg  [               7:0] cs_job_reg;
+  wire                      ev_desc;
+  wire                      ev_poison;
+  wire                      ev_cs;
+  wire [`NH_FLT_INFO_W-1:0] cs_info_now;
+  wire [               7:0] cs_job_now;
+
+  assign ev_desc     = accept & cmd_err;
+  assign ev_poison   = poison_any & ~poison_reg;
+  assign ev_cs       = (cs_err_valid | cs_pend_reg) & ~ev_desc & ~ev_poison;
+  assign cs_info_now = cs_pend_reg ? cs_info_reg : cs_err_info;
+  assign cs_job_now  = cs_pend_reg ? cs_job_reg : cs_err_job;
+
   always @(posedge clk) begin
     if (rst) begin
-      flt_valid_reg <= 1'b0;
+      cs_pend_reg <= 1'b0;
     end else begin
-      flt_valid_reg <= (accept & cmd_err) | (poison_any & ~poison_reg);
+      cs_pend_reg <= (cs_err_valid | cs_pend_reg) & ~ev_cs;
     end
   end
 
   always @(posedge clk) begin
-    if (accept && cmd_err) begin
+    if (cs_err_valid && !cs_pend_reg) begin
+      cs_info_reg <= cs_err_info;
+      cs_job_reg  <= cs_err_job;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= ev_desc | ev_poison | ev_cs;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_desc) begin
       flt_src_reg  <= `NH_FLT_DESC;
       flt_job_reg  <= w0[`NH_HDR_JOB];
       flt_info_reg <= {{(`NH_FLT_INFO_W - CHK_W) {1'b0}}, chk};
-    end else if (poison_any && !poison_reg) begin
+    end else if (ev_poison) begin
       flt_src_reg  <= `NH_FLT_POISON;
       flt_job_reg  <= job_reg;
       flt_info_reg <= {{(`NH_FLT_INFO_W - BA_W) {1'b0}}, poison_addr_any};
+    end else if (ev_cs) begin
+      flt_src_reg  <= `NH_FLT_CHECKSUM;
+      flt_job_reg  <= cs_job_now;
+      flt_info_reg <= cs_info_now;
     end
   end
+
+  assign cmd_job   = job_reg;
 
   assign flt_valid = flt_valid_reg;
   assign flt_src   = flt_src_reg;

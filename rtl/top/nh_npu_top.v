@@ -107,7 +107,8 @@ module nh_npu_top #(
   localparam integer SPAD_WADDR_W = $clog2(SPAD_KB * 128);
   localparam integer DMA_LANES = AXI_DATA_W / 64;
   localparam integer OPA_LANES = (ARRAY_ROWS >= 8) ? ARRAY_ROWS / 8 : 1;
-  localparam integer OPB_LANES = (ARRAY_COLS >= 8) ? ARRAY_COLS / 8 : 1;
+  // B operand lanes plus one lane for the B zero points of each column block
+  localparam integer OPB_LANES = ((ARRAY_COLS >= 8) ? ARRAY_COLS / 8 : 1) + 1;
   localparam integer VEC_SP_LANES = (VEC_LANES >= 8) ? VEC_LANES / 8 : 1;
   localparam integer DR_ROWS = VEC_LANES / ARRAY_COLS;
   localparam integer ENG_PORTS = `NH_ENG_NUM - 1;
@@ -342,6 +343,8 @@ module nh_npu_top #(
   wire                                 arr_dr_bank;
   wire [         VEC_LANES*32-1:0]     arr_dr_data;
   wire                                 credit_ret;
+  wire                                 dr_sum_valid;
+  wire [                         31:0] dr_sum;
   wire                                 dr_valid;
   wire                                 dr_ready;
   wire [         VEC_LANES*32-1:0]     dr_data;
@@ -697,6 +700,7 @@ module nh_npu_top #(
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES (VEC_LANES),
       .SPAD_KB   (SPAD_KB),
+      .SPAD_BANKS(SPAD_BANKS),
       .OPA_LANES (OPA_LANES),
       .OPB_LANES (OPB_LANES)
   ) u_opseq (
@@ -758,7 +762,9 @@ module nh_npu_top #(
       .arr_k_bank    (arr_k_bank),
       .arr_b         (arr_b),
       .arr_b_valid   (arr_b_valid),
-      .credit_ret    (credit_ret)
+      .credit_ret    (credit_ret),
+      .dr_sum_valid  (dr_sum_valid),
+      .dr_sum        (dr_sum)
   );
 
   // -------------------------------------------------------------------------
@@ -808,7 +814,9 @@ module nh_npu_top #(
       .dr_ready      (dr_ready),
       .dr_data       (dr_data),
       .dr_row0       (dr_row0),
-      .dr_last       (dr_last)
+      .dr_last       (dr_last),
+      .dr_sum_valid  (dr_sum_valid),
+      .dr_sum        (dr_sum)
   );
 
   // -------------------------------------------------------------------------
