@@ -21,6 +21,7 @@ module nh_cmdproc #(
     parameter integer AXI_DATA_W = 256,
     parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
 ) (
+    // Clock and reset
     input  wire                                   clk,
     input  wire                                   rst,
     // Register file to command processor

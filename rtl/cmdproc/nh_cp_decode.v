@@ -3,13 +3,15 @@
 // its ordering attributes (barrier, fence flag, keep-list slot use, table
 // hazards), its semaphore fields and its static status: DESC_ERR for an
 // unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
-// a CTRL opcode, NO_ENGINE
-// for a command whose engine is absent from ENG_PRESENT. A command with a
-// nonzero static status is classed CTRL: it never reaches an engine port.
+// a CTRL opcode, NO_ENGINE for a command whose engine is absent from
+// ENG_PRESENT. A command with a nonzero static status is classed CTRL: it
+// never reaches an engine port.
 // Latency: 0 cycles (used in the queue write stage). No handshake.
 `include "nh_defs.vh"
 
 module nh_cp_decode #(
+    // Engines present, bit e for engine NH_ENG_* e; the default holds
+    // DMA0..DMA3, ARRAY, VECTOR and CTRL, without SELECT and ATTN.
     parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
 ) (
     // Descriptor
@@ -35,6 +37,14 @@ module nh_cp_decode #(
     // Static completion status (NH_ST_OK, NH_ST_DESC_ERR, NH_ST_NO_ENGINE)
     output reg  [   `NH_ST_W-1:0] st_static
 );
+
+  // Reserved fields: header bits 31:28; in JOB_END, record address bits
+  // 3:0 (16-byte alignment) and bits above the 40-bit address; body words
+  // from word 4 on in every CTRL opcode (words 0..3 are the used ones).
+  localparam integer HDR_RSVD_LSB = 28;
+  localparam integer REC_ALIGN_W = 4;
+  localparam integer REC_HI_W = `NH_AXI_ADDR_W - 32;
+  localparam integer CTRL_USED_WORDS = 4;
 
   wire [31:0] w0 = desc[`NH_DW(0)];
   wire [31:0] w1 = desc[`NH_DW(1)];
@@ -63,11 +73,17 @@ module nh_cp_decode #(
   reg [`NH_ENG_W-1:0] eng_op;
   always @* begin
     eng_op = `NH_ENG_CTRL;
-    if (op_dma) eng_op = `NH_ENG_DMA0 + {2'b00, w2[`NH_DMA_CHAN]};
-    else if (op_array) eng_op = `NH_ENG_ARRAY;
-    else if (is_vec | is_ftab) eng_op = `NH_ENG_VECTOR;
-    else if (is_selcls) eng_op = `NH_ENG_SELECT;
-    else if (is_attn) eng_op = `NH_ENG_ATTN;
+    if (op_dma) begin
+      eng_op = `NH_ENG_DMA0 + {2'b00, w2[`NH_DMA_CHAN]};
+    end else if (op_array) begin
+      eng_op = `NH_ENG_ARRAY;
+    end else if (is_vec | is_ftab) begin
+      eng_op = `NH_ENG_VECTOR;
+    end else if (is_selcls) begin
+      eng_op = `NH_ENG_SELECT;
+    end else if (is_attn) begin
+      eng_op = `NH_ENG_ATTN;
+    end
   end
 
   wire eng_absent = ~ENG_PRESENT[eng_op];
@@ -75,25 +91,30 @@ module nh_cp_decode #(
   // Reserved fields of CTRL opcodes: header bits 31:28, IRQ_EN except on
   // JOB_END, all of w1 (no keep-list slot), semaphore fields of the job
   // markers, and every body word the opcode does not define.
-  wire rsvd_hdr = (|w0[31:28]) | (w0[`NH_HDR_IRQ_EN] & ~is_je) | (|w1) |
+  wire rsvd_hdr = (|w0[31:HDR_RSVD_LSB]) | (w0[`NH_HDR_IRQ_EN] & ~is_je) | (|w1) |
       ((is_jb | is_je) & (w0[`NH_HDR_WAIT_EN] | w0[`NH_HDR_SIG_EN]));
-  wire rsvd_w4up = |desc[`NH_DESC_W-1:4*32];
+  wire rsvd_w4up = |desc[`NH_DESC_W-1:CTRL_USED_WORDS*32];
   wire rsvd_body = ((op_nop | op_fence) & ((|w2) | (|w3) | rsvd_w4up)) |
       (is_jb & ((|w3) | rsvd_w4up)) |
-      (is_je & ((|w2[3:0]) | (|w3[31:8]) | rsvd_w4up));
+      (is_je & ((|w2[REC_ALIGN_W-1:0]) | (|w3[31:REC_HI_W]) | rsvd_w4up));
   wire ctrl_rsvd = op_ctrl & (rsvd_hdr | rsvd_body);
   // Header bits 31:28 are reserved for every opcode.
-  wire hdr_rsvd = |w0[31:28];
+  wire hdr_rsvd = |w0[31:HDR_RSVD_LSB];
 
   always @* begin
     st_static = `NH_ST_OK;
-    if (~op_known | ctrl_rsvd | hdr_rsvd) st_static = `NH_ST_DESC_ERR;
-    else if (~op_ctrl & eng_absent) st_static = `NH_ST_NO_ENGINE;
+    if (~op_known | ctrl_rsvd | hdr_rsvd) begin
+      st_static = `NH_ST_DESC_ERR;
+    end else if (~op_ctrl & eng_absent) begin
+      st_static = `NH_ST_NO_ENGINE;
+    end
   end
 
   always @* begin
     eng = eng_op;
-    if (st_static != `NH_ST_OK) eng = `NH_ENG_CTRL;
+    if (st_static != `NH_ST_OK) begin
+      eng = `NH_ENG_CTRL;
+    end
   end
 
   assign barrier = op_fence | is_jb | is_je;

@@ -10,7 +10,7 @@
 // when it is the queue head (prefetched across the boundary) the queue is
 // flushed and both rings are refetched from their consumer index (requeue),
 // so that ring 0's job runs first.
-// Pipeline: R beat (registered at the unit input) -> descriptor staging
+// Latency: R beat (registered at the unit input) -> descriptor staging
 // register -> queue write stage (wr_valid, speculative entry tail + k) ->
 // commit one cycle after the last write (commit_valid, commit_ok). A burst
 // with any RRESP other than OKAY is not committed: its entries are dropped
@@ -24,6 +24,7 @@
 module nh_cp_fetch #(
     parameter integer AXI_DATA_W = 256
 ) (
+    // Clock and reset
     input  wire                      clk,
     input  wire                      rst,
     // Register file (registered at the unit input)

@@ -16,6 +16,7 @@
 module nh_cp_flt #(
     parameter integer FLT_ABORT_WINDOW = 8
 ) (
+    // Clock and reset
     input  wire                          clk,
     input  wire                          rst,
     // Ring bases (descriptor addresses)

@@ -16,6 +16,7 @@
 module nh_cp_issue #(
     parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
 ) (
+    // Clock and reset
     input  wire                              clk,
     input  wire                              rst,
     // Issue stage registers (from the scheduler)

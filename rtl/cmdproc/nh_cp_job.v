@@ -11,14 +11,20 @@
 // (one cycle: abort_req low, queue, semaphores and rings flushed) -> GUARD
 // (at least FLT_ABORT_WINDOW cycles and until the own fault events are out,
 // so a late flt_abort cannot hit the next job) -> IDLE, or HALT when
-// flt_fatal is high. Handshake: cp_wr_valid/cp_wr_ready (withdrawn only
-// when an abort starts); cp_wr_resp_valid is a pulse. Outputs registered.
+// flt_fatal is high.
+// Latency: abort_req rises the cycle after the cause (abort_start); with
+// je_valid in cycle t, cp_wr_valid rises at t + FLT_ABORT_WINDOW + 2 at the
+// earliest; jcpl_valid two cycles after the B response; irq_done the cycle
+// after the JOB_END retires.
+// Handshake: cp_wr_valid/cp_wr_ready (withdrawn only when an abort starts);
+// cp_wr_resp_valid is a pulse. Outputs registered.
 `include "nh_defs.vh"
 
 module nh_cp_job #(
     parameter integer AXI_DATA_W = 256,
     parameter integer FLT_ABORT_WINDOW = 8
 ) (
+    // Clock and reset
     input  wire                          clk,
     input  wire                          rst,
     // Job markers (from the issue stage)
@@ -97,6 +103,9 @@ module nh_cp_job #(
   // (it answers nothing) is given up.
   localparam [3:0] QS_SETTLE = 4'd2;
   localparam [3:0] QS_GIVE_UP = 4'd8;
+  // Both counters saturate at all ones.
+  localparam [3:0] QS_CNT_MAX = 4'hF;
+  localparam [7:0] JE_TMR_MAX = 8'hFF;
 
   // Abort states
   localparam [2:0] A_IDLE = 3'd0;
@@ -210,7 +219,7 @@ module nh_cp_job #(
   always @* begin
     qs_cnt_next = 4'd0;
     if (ast_reg == A_DRAIN && all_quiesced)
-      qs_cnt_next = (qs_cnt_reg == 4'hF) ? qs_cnt_reg : qs_cnt_reg + 4'd1;
+      qs_cnt_next = (qs_cnt_reg == QS_CNT_MAX) ? qs_cnt_reg : qs_cnt_reg + 4'd1;
   end
 
   always @(posedge clk) begin
@@ -350,7 +359,7 @@ module nh_cp_job #(
     wr_vld_next = wr_vld_reg;
     je_st_next = je_st_reg;
     je_bad_next = je_bad_reg;
-    je_tmr_next = (je_tmr_reg == 8'hFF) ? je_tmr_reg : je_tmr_reg + 8'd1;
+    je_tmr_next = (je_tmr_reg == JE_TMR_MAX) ? je_tmr_reg : je_tmr_reg + 8'd1;
     jcpl_next = 1'b0;
     case (jst_reg)
       JE_IDLE:
@@ -515,6 +524,9 @@ module nh_cp_job #(
     end
   end
 
+  // QUIESCE fault info: bits 7:0 engines not quiesced (NH_ENG_*), bit 8
+  // descriptor fetch not idle, bit 9 completion record write outstanding,
+  // bit 10 retirement not idle.
   always @(posedge clk) begin
     if (q_expire) ev_qs_info_reg <= {5'd0, ~retire_idle, ~wr_idle, ~rd_idle, ~quiesced};
   end

@@ -11,6 +11,7 @@
 `include "nh_defs.vh"
 
 module nh_cp_queue (
+    // Clock and reset
     input  wire                   clk,
     input  wire                   rst,
     // Write port (queue write stage)

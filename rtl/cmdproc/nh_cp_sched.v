@@ -22,6 +22,7 @@
 module nh_cp_sched #(
     parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
 ) (
+    // Clock and reset
     input  wire                         clk,
     input  wire                         rst,
     // Queue write stage (from the fetch)
@@ -82,6 +83,7 @@ module nh_cp_sched #(
 );
 
   localparam integer N = 16;  // queue entries
+  localparam [4:0] Q_ENTRIES = N[4:0];
   localparam integer NE = `NH_ENG_NUM - 1;  // engines with an issue port
   localparam integer NP = NE + 1;  // completion ports: engines + local
 
@@ -462,7 +464,7 @@ module nh_cp_sched #(
   end
 
   wire [4:0] q_count = tail_reg - head_reg;
-  assign q_room = 5'd16 - q_count;
+  assign q_room = Q_ENTRIES - q_count;
   assign q_empty = (q_count == 5'd0) && (spec_reg == {N{1'b0}});
   assign jobend_pending = |(valid_reg & m_is_je & ~done_reg);
   assign retire_idle = ~head_done;

@@ -14,6 +14,7 @@
 module nh_cp_sem #(
     parameter integer PORTS = 9
 ) (
+    // Clock and reset
     input  wire               clk,
     input  wire               rst,
     // Updates

@@ -130,6 +130,9 @@ module nh_dma #(
   localparam integer NERR = 5;
   localparam integer MAIN_DEPTH = 8;
   localparam integer TAIL_DEPTH = 8;
+  // Byte count of one fill operation: a full pad row (left pad, row and
+  // right pad, each up to 65535 bytes) fits in 18 bits.
+  localparam integer FB_W = 18;
   // Largest burst: the 4 KiB page or the configuration's burst cap.
   localparam integer MAXB = (4096 / BB < MAX_BURST_BEATS) ? 4096 / BB : MAX_BURST_BEATS;
   // Buffer sizing: one largest burst per ID of the pool, at most 256 beats
@@ -187,7 +190,7 @@ module nh_dma #(
   wire [     NCH-1:0] ch_fill_valid;
   wire [     NCH-1:0] ch_fill_ready;
   wire [NCH*SBA_W-1:0] ch_fill_addr;
-  wire [  NCH*18-1:0] ch_fill_bytes;
+  wire [NCH*FB_W-1:0] ch_fill_bytes;
   wire [   NCH*8-1:0] ch_fill_byte;
   wire [     NCH-1:0] ch_flt_valid;
   wire [     NCH-1:0] ch_flt_ready;
@@ -278,7 +281,7 @@ module nh_dma #(
           .m_fill_valid(ch_fill_valid[gc]),
           .m_fill_ready(ch_fill_ready[gc]),
           .m_fill_addr (ch_fill_addr[gc*SBA_W+:SBA_W]),
-          .m_fill_bytes(ch_fill_bytes[gc*18+:18]),
+          .m_fill_bytes(ch_fill_bytes[gc*FB_W+:FB_W]),
           .m_fill_byte (ch_fill_byte[gc*8+:8]),
           .rd_done     (rd_done_valid && (rd_done_chan == gc)),
           .rd_tmo      (rd_tmo_valid && (rd_tmo_chan == gc)),
@@ -703,7 +706,7 @@ module nh_dma #(
       .NCH         (NCH),
       .LANES       (DMA_LANES),
       .SPAD_WADDR_W(SPAD_WADDR_W),
-      .FB_W        (18)
+      .FB_W        (FB_W)
   ) u_fill (
       .clk      (clk),
       .rst      (rst),

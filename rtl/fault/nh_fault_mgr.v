@@ -58,6 +58,8 @@ module nh_fault_mgr #(
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam integer CAP_VALID_BIT = 31;
   localparam integer CLEAR_CAP_BIT = 0;
+  // Severity codes 2 (fatal) and 3 (treated as fatal) have this bit set.
+  localparam integer SEV_FATAL_BIT = 1;
   // Counter block: source n at FLT_COUNT0 + 4n, 4*NS bytes
   localparam integer CNT_SPAN_LOG2 = $clog2(4 * NS);
 
@@ -189,7 +191,7 @@ module nh_fault_mgr #(
         if (port_sev != `NH_SEV_LOG) begin
           any_abort = 1'b1;
         end
-        if (port_sev[1]) begin
+        if (port_sev[SEV_FATAL_BIT]) begin
           any_fatal = 1'b1;
         end
         if (mask_reg[ev_src[p*SW+:SW]]) begin

@@ -34,7 +34,7 @@ module nh_watchdog #(
 
   generate
     if (ENG_NUM < 1 || ENG_IDX_W > `NH_FLT_INFO_W) begin : g_check_params
-      $fatal(1, "nh_watchdog: ENG_NUM must be at least 1");
+      $fatal(1, "nh_watchdog: ENG_NUM must be at least 1 and its index fit the fault info");
     end
   endgenerate
 

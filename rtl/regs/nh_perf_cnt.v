@@ -1,9 +1,10 @@
 // nh_perf_cnt: performance counters of the register file. 32-bit wrapping
 // counters of busy cycles per engine (NH_ENG_*), AXI R beats, AXI W beats,
 // AR stall cycles and core cycles since reset or the last clear.
-// The event inputs are registered first, so a counter shows an event two
-// cycles after its pulse. clear zeroes every counter at the next edge and
-// drops the events of that cycle.
+// Latency: the event inputs are registered first, so a counter shows an
+// event two cycles after its pulse. clear zeroes every counter at the next
+// edge and drops the events pulsed in the cycle before it (held in the
+// input register).
 // Handshakes: none (levels and pulses, accepted every cycle).
 `include "nh_defs.vh"
 

@@ -2,9 +2,9 @@
 // registers and the command queue parity injection register (SCRUB_CTRL,
 // INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO, CMDQ_INJ), a
 // register group of nh_regfile.
-// Writes come from stage 1 of nh_regfile (word address, byte-lane mask and
-// masked data) and take effect at the end of that cycle; rd_hit and rd_data
-// are combinational from the word address for the register file's read mux.
+// Latency: writes come from stage 1 of nh_regfile (word address, byte-lane
+// mask and masked data) and take effect at the end of that cycle; rd_hit and
+// rd_data are combinational from the word address for the read mux.
 // Arm bits: a write of 1 sends one pulse (inj_arm, cmdq_inj_arm) in the
 // next cycle and sets the bit; the done pulse of the target clears it; an
 // arm in the same cycle as a done stays armed. The ECC counters count the
@@ -59,12 +59,20 @@ module nh_reg_inj (
   localparam integer CMDQ_BIT_W = 5;
   localparam integer CMDQ_WORD_LSB = 16;
   localparam integer CMDQ_WORD_W = 4;
-  localparam integer PRIO_W = 12;
+  // SPAD_PRIO: one priority field per scratchpad client (NH_SC_*).
+  localparam integer SC_NUM = 6;
+  localparam integer SC_PRIO_W = 2;
+  localparam integer PRIO_W = SC_NUM * SC_PRIO_W;
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
-  // Scratchpad client priority reset: DMA 2, OPA 3, OPB 3, VEC 2, SEL 1
-  localparam [PRIO_W-1:0] PRIO_RESET = (12'd2 << (2 * `NH_SC_DMA)) |
-      (12'd3 << (2 * `NH_SC_OPA)) | (12'd3 << (2 * `NH_SC_OPB)) |
-      (12'd2 << (2 * `NH_SC_VEC)) | (12'd1 << (2 * `NH_SC_SEL));
+  // Reset priority levels per client (the scrubber's field stays 0).
+  localparam [PRIO_W-1:0] PRIO_DMA = 2;
+  localparam [PRIO_W-1:0] PRIO_OPA = 3;
+  localparam [PRIO_W-1:0] PRIO_OPB = 3;
+  localparam [PRIO_W-1:0] PRIO_VEC = 2;
+  localparam [PRIO_W-1:0] PRIO_SEL = 1;
+  localparam [PRIO_W-1:0] PRIO_RESET = (PRIO_DMA << (SC_PRIO_W * `NH_SC_DMA)) |
+      (PRIO_OPA << (SC_PRIO_W * `NH_SC_OPA)) | (PRIO_OPB << (SC_PRIO_W * `NH_SC_OPB)) |
+      (PRIO_VEC << (SC_PRIO_W * `NH_SC_VEC)) | (PRIO_SEL << (SC_PRIO_W * `NH_SC_SEL));
 
   wire wr_scrub;
   wire wr_inj_ctrl;

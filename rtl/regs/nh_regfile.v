@@ -117,6 +117,7 @@ module nh_regfile #(
   localparam integer STATUS_FATAL = 2;
   localparam integer STATUS_ABORTING = 3;
   localparam integer STATUS_JOB_LSB = 8;
+  localparam integer STATUS_JOB_W = 8;
   localparam integer STATUS_JOB_ACTIVE = 16;
   localparam integer RING_BASE_HI_W = `NH_AXI_ADDR_W - 32;
   localparam integer RING_STATE_W = 2;
@@ -513,7 +514,7 @@ module nh_regfile #(
           rd_data[STATUS_BUSY]            = cp_busy;
           rd_data[STATUS_FATAL]           = flt_fatal;
           rd_data[STATUS_ABORTING]        = cp_aborting;
-          rd_data[STATUS_JOB_LSB+:8]      = cp_job_id;
+          rd_data[STATUS_JOB_LSB+:STATUS_JOB_W] = cp_job_id;
           rd_data[STATUS_JOB_ACTIVE]      = cp_job_active;
         end
         `NH_REG_IRQ_STATUS:    rd_data[IRQ_W-1:0] = irq_status_reg;

@@ -40,6 +40,7 @@ module nh_spad_inj #(
   localparam integer ROW_W = WADDR_W - BANK_W;
   localparam integer CODE_W = `NH_SPAD_CODE_W;
   localparam integer ADDR_W = 32;
+  localparam integer BIT_IDX_W = 7;
 
   generate
     if (BANKS < 2 || (1 << BANK_W) != BANKS || WADDR_W < 2 * BANK_W || WADDR_W >= ADDR_W)
@@ -81,7 +82,7 @@ module nh_spad_inj #(
   always @* begin : p_flip
     integer i;
     for (i = 0; i < CODE_W; i = i + 1) begin
-      flip_next[i] = (inj_bit0 == i[6:0]) || (inj_double && inj_bit1 == i[6:0]);
+      flip_next[i] = (inj_bit0 == i[BIT_IDX_W-1:0]) || (inj_double && inj_bit1 == i[BIT_IDX_W-1:0]);
     end
   end
 

@@ -1,8 +1,9 @@
 // nh_spad_rsp: response crossbar of the scratchpad. Each bank presents at
 // most one read result per cycle in its stage 4 (rsp_valid, the lane it
-// belongs to, data, poison); each lane has at most one read in any bank
-// stage, so at most one bank matches a lane in a cycle. Per lane, an AND-OR
-// multiplexer over the banks feeds the lane's response register.
+// belongs to, data, poison). A lane is granted at most one bank per cycle
+// and every bank has the same pipeline depth, so at most one bank's stage 4
+// holds a given lane. Per lane, an AND-OR multiplexer over the banks feeds
+// the lane's response register.
 // Latency: one cycle (bank stage 4 at grant + 4 to the lane output at
 // grant + 5 = NH_SPAD_RD_LAT). Handshakes: none; responses have no
 // back-pressure.
