@@ -2,14 +2,15 @@ Architecture
 ============
 
 Nuthatch-NPU is an inference engine for base-station baseband SoCs. It runs
-INT8 matrix multiply and strided, dilated and depthwise convolution on a
-32x16 output-stationary MAC array, moves tensors with a four-channel AXI4 DMA
-into a 512 KiB SECDED scratchpad, takes its work from two descriptor rings in
-memory and supervises every job with a deadline, watchdogs and a fault
-manager. This page gives the block structure, the clock domains, the job
-model, memory ordering, flow control and error handling. Interfaces between
-units are fixed in :doc:`interfaces`; descriptor formats and numerics in
-:doc:`descriptors`; the register map in :doc:`registers`.
+INT8 matrix multiply and strided, dilated and depthwise convolution on a 32x16
+output-stationary MAC array with a checksum over every output tile, moves
+tensors with a four-channel AXI4 DMA into a 512 KiB SECDED scratchpad, takes
+its work from two descriptor rings in memory and supervises every job with a
+deadline, watchdogs and a fault manager. This page gives the block structure,
+the clock domains, the job model, memory ordering, flow control and error
+handling. Interfaces between units are fixed in :doc:`interfaces`; descriptor
+formats and numerics in :doc:`descriptors`; the register map in
+:doc:`registers`.
 
 Block diagram
 -------------
@@ -28,8 +29,10 @@ Block diagram
                   |            |  SELECT, ATTN)
                   |            v
    m_axi <------->|  nh_dma (4 channels       nh_opseq --> nh_mac_array --> nh_accum
-                  |  + command processor       |  (im2col,      32x16 PEs      | drain
-                  |    memory port)            |   corner turn)                v
+                  |  + command processor       |  (im2col,      32x16 PEs      | drain,
+                  |    memory port)            |   corner turn,                | tile sums
+                  |     |                      |   checksum) <-----------------+
+                  |     |                      |                               v
                   |     |                      |                          nh_vector
                   |     |                      |                          (bias, requant,
                   |     |                      |                           clip, store)
@@ -58,18 +61,27 @@ DMA              rtl/dma        four channels, 3-D transfers, halo, AXI4
                                 configuration
 scratchpad       rtl/spad       banks, ECC, arbitration, RMW, scrub, injection
 operand seq.     rtl/opseq      tile and k-step loops, implicit im2col,
-                                corner-turn registers, zero points, skew
-MAC array        rtl/array      32x16 PEs, two accumulator banks each
-accumulator      rtl/accum      drain of finished tiles, bank credits
+                                corner-turn registers, zero points (own
+                                scratchpad lane), skew, checksum of the
+                                operands and its compare
+MAC array        rtl/array      32x16 PEs in pairs, each PE a multiplier
+                                and an accumulator with two banks
+accumulator      rtl/accum      drain of finished tiles, bank credits, sum
+                                of each drained tile for the checksum
 vector unit      rtl/vector     six-stage lanes: bias, requantization, clip,
                                 output store
 top level        rtl/top        nh_npu_top and the configuration wrappers
 ================ ============== ==================================================
 
-The attention sequencer, importance tables, top-k selector, BF16 datapath,
-checksum unit and standalone vector operations are not in this release; their
-issue classes, descriptor codes and fault sources are reserved (see the
-known-issues list of the README).
+The attention sequencer, the importance tables, the top-k selector, DMA
+gather and scatter, the BF16 datapath and the standalone vector operations
+(VEC, FTAB_LOAD and the function table) are not in this release; their issue
+classes, descriptor codes and fault sources are reserved, and the README
+lists them. The command processor completes SELECT, IMP_CLEAR and ATTN
+commands itself with NO_ENGINE; the vector unit completes VEC and FTAB_LOAD
+commands with NO_ENGINE. The checksum unit is built: the operand sequencer
+and the accumulator drain compare each INT32 output tile with the product
+of its operand sums (:doc:`units/accum`, "Checksum").
 
 Configurations
 --------------
@@ -155,7 +167,8 @@ The core clock target is 400 MHz at the ASAP7 slow corner (2.5 ns): one
 multiplier or one wide adder per pipeline stage, RAM outputs registered
 before ECC decode, crossbars and wide multiplexers pipelined, unit outputs
 registered. RAMs sit behind ``nh_ram_sp`` and ``nh_ram_1r1w``, which build
-arrays of at most 4,096 bits from flops. The DMA's read staging buffer and W
+arrays of at most 4,096 bits from flops and map larger ones to the
+platform's RAM macros. The DMA's read staging buffer and W
 buffer hold one largest burst per ID of their pools; the configuration's
 burst cap (``MAX_BURST_BEATS``: 256 in macrocell, 16 in smallcell) keeps
 them flops in smallcell (64 x 64 and 32 x 72 bits), so the DMA has no RAM

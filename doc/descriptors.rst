@@ -63,7 +63,10 @@ on anything but JOB_END, any bit of w1, WAIT_EN or SIG_EN on JOB_BEGIN and
 JOB_END, or a nonzero body word that the opcode does not define.
 
 Semaphores: 16 counters of 8 bits, cleared at JOB_BEGIN; a signal of a
-counter at 255 is a descriptor error.
+counter at 255 leaves it at 255 and is a descriptor error of the job: the
+job's status takes DESC_ERR if it is still OK and a DESC event names the
+overflowed semaphores (:doc:`faults`); the signalling command's own status
+is unchanged.
 
 Implicit hazards: the command processor orders, without semaphores, a reader
 of a keep-list slot after every older writer of that slot and a writer after
@@ -85,15 +88,18 @@ DMA         0x10   DMA0..3   yes (3-D transfer, halo); gather and scatter later
 MATMUL      0x20   ARRAY     yes (INT8)
 CONV        0x21   ARRAY     yes (INT8)
 DWCONV      0x22   ARRAY     yes (INT8)
-VEC         0x30   VECTOR    later (issue path only)
-FTAB_LOAD   0x31   VECTOR    later
+VEC         0x30   VECTOR    later (issue path only: NO_ENGINE)
+FTAB_LOAD   0x31   VECTOR    later (issue path only: NO_ENGINE)
 SELECT      0x40   SELECT    later
 IMP_CLEAR   0x41   SELECT    later
 ATTN        0x50   ATTN      later
 =========== ====== ========= ======================================================
 
 Any other opcode is a descriptor error. A command for an engine that is not in
-the RTL completes with status NO_ENGINE and a descriptor fault.
+the RTL (SELECT, IMP_CLEAR, ATTN) completes in the command processor with
+status NO_ENGINE and a descriptor fault. VEC and FTAB_LOAD are issued to the
+vector unit, which completes them with NO_ENGINE and a descriptor fault
+without executing them.
 
 JOB_BEGIN: ``w2`` deadline in core cycles (0: none). The down-counter starts
 when JOB_BEGIN issues; reaching zero before JOB_END retires raises the

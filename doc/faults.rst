@@ -17,8 +17,9 @@ Bit    Source         Default    Raised by
                                  opcode, a reserved field of a CTRL descriptor
                                  nonzero), failed job check, engine not present,
                                  semaphore overflow;
-                                 DMA, operand sequencer, vector unit: a descriptor
-                                 the engine rejects
+                                 DMA, operand sequencer: a descriptor the engine
+                                 rejects; vector unit: every VEC and FTAB_LOAD
+                                 (not executed in this release)
 2      FETCH          abort      command processor: descriptor read error
 3      CPL_WRITE      abort      command processor: completion record write error
 4      DEADLINE       abort      command processor: job deadline expired

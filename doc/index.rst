@@ -12,6 +12,8 @@ Nuthatch-NPU
    integration
    model
    testplan
+   testplan_units
+   synthesis
    units/common
    units/regs
    units/fault

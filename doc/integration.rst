@@ -46,8 +46,10 @@ The only crossing between the two is the register access bridge
 and acknowledge through two-flop synchronizers (``nh_sync2``), address and
 data held stable in their source register while they cross. A CDC tool
 should find exactly these synchronizers; ``syn/nh_npu.sdc`` declares the
-clocks asynchronous. Any ratio of the two clocks works; the tests run
-ratios between about 3 and 6.
+clocks asynchronous. Any ratio of the two clocks works; the top-level tests
+run register clock periods of 4 core periods by default and, in the tests
+that draw or change the ratio, between 0.5 and 8 core periods with a random
+phase (:doc:`testplan`).
 
 Resets
 ------

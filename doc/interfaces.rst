@@ -21,7 +21,13 @@ Conventions
 * Pulse: a signal high for one cycle per event, with no handshake; the
   receiver always accepts it.
 * Every unit output that leaves the unit is driven from a flop, except
-  ``ready`` signals that come from a skid buffer or FIFO state register.
+  ``ready`` signals that come from a skid buffer or FIFO state register,
+  and the scratchpad request valids of the operand sequencer and the vector
+  unit: they are request registers gated by ``abort_req`` (itself a
+  register of the command processor), so that no request is presented in
+  the cycle the abort rises, and the operand sequencer's zero-point lane
+  also withdraws its request when one of the unit's own operand request
+  registers names the same bank.
 * Multi-lane buses are packed: lane ``l`` of a bus of element width ``W`` is
   bits ``[l*W +: W]``.
 * Widths derived from parameters (``$clog2``) are computed in the module, and
@@ -163,8 +169,10 @@ Rules:
 Fault event ports (units to the fault manager)
 ----------------------------------------------
 
-One port per unit: command processor, DMA, scratchpad, operand sequencer,
-vector unit (and later selector, attention sequencer, importance tables).
+One port per unit: command processor, DMA, scratchpad, operand sequencer
+(which also carries the checksum unit's events), vector unit (and later
+selector, attention sequencer, importance tables). The fault manager's
+watchdogs feed it through an internal port of their own.
 
 ============ ====== ============================================================
 Signal       Width  Meaning

@@ -12,7 +12,7 @@ with ``dv`` on ``sys.path``::
     from model import nh_desc, nh_model, nh_onnx_ref
 
 It needs Python 3.11, NumPy and, for ``nh_onnx_ref`` only, onnx and
-onnxruntime. Its self-tests run in about two seconds::
+onnxruntime. Its self-tests run in a few seconds::
 
     python3 -m pytest dv/model/test_model.py
 

@@ -127,8 +127,14 @@ Running
 -------
 
 ``python3 dv/run_tests.py [--config smallcell|macrocell|all] [-k PATTERN]
-[--jobs N] [--build-root DIR] [--no-build] [--no-units] [--no-pytest]``;
-``make test`` runs it with ``--config all --jobs 2``. It runs:
+[--jobs N] [--build-root DIR] [--no-build] [--no-units] [--no-pytest]
+[--coverage]``; ``make test`` runs it with ``--config all --jobs $(JOBS)``,
+``JOBS`` being the machine's core count unless given. ``--jobs`` defaults to
+2; builds and logs go to ``build/dv`` unless ``--build-root`` names another
+folder. With ``--coverage`` every build collects Verilator's line and user
+coverage and the runner prints the line, branch and cover-point coverage;
+its exit status then says only whether the coverage could be measured. It
+runs:
 
 * every top-level test ``dv/tests/test_*.py`` on the configurations its
   module names (``CONFIGS = ("smallcell", "macrocell")``, or ``CONFIG`` for
@@ -415,6 +421,34 @@ Compute path
        to its completion, printed, at most 38,000; result against the model
        and onnxruntime.
      - target of the requirements; model; MatMulInteger
+   * - test_requant_edges (0x5EC1)
+     - s
+     - Every shift byte 0 to 255, multipliers of both signs at their
+       extremes, output zero points at both ends, exact rounding ties of
+       both signs with their neighbours, saturation at both ends, INT32
+       biases whose sum wraps, INT8 and INT32 outputs; fails if a stimulus
+       class was missed.
+     - model; MatMulInteger with the requantization formula
+   * - test_requant_clip (0xC11F)
+     - s
+     - Clip bounds met from both sides: ReLU, equal bounds, inverted bounds
+       (CLIP_HI everywhere), random bounds over random operands.
+     - model; MatMulInteger with the requantization formula
+   * - test_requant_acc_wrap (0xACC3)
+     - s
+     - MATMUL with K = 45,000 over a scratchpad image of near-extreme bytes
+       (addresses wrapping at the scratchpad size): every INT32 accumulator
+       wraps modulo 2^32; INT32 output with bias and INT8 output.
+     - model; MatMulInteger on the operands gathered by the specification's
+       addressing
+   * - test_vector_during_drain (0x7EC5)
+     - s
+     - VEC and FTAB_LOAD descriptors issued while long MATMULs drain (INT8
+       and INT32 outputs): each accepted and completed with NO_ENGINE while
+       drain vectors still enter, six cycles after the first free pipeline
+       cycle; DESC events with the opcode; results unchanged and no
+       scratchpad write outside the output rows.
+     - model; onnxruntime; vector unit page
 
 Faults, ECC, watchdogs and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -466,10 +500,12 @@ Faults, ECC, watchdogs and counters
 Unit test benches and pytest suites
 -----------------------------------
 
-The scratchpad and DMA benches, their environments and their tests are
-described in :doc:`testplan_units`; the runner runs each of their tests on
-each configuration the test names (both, except the DMA throughput test,
-macrocell only). ``dv/model/test_model.py`` checks the reference model's
+The scratchpad, DMA and command processor benches, their environments and
+their tests are described in :doc:`testplan_units`, the protocol checkers'
+self-test benches above; the runner runs each of their tests on each
+configuration the test names (both, except the DMA throughput test,
+macrocell only, and the command processor's semaphore overflow test,
+smallcell only). ``dv/model/test_model.py`` checks the reference model's
 encoders, ring and job execution, DMA transfers and numerics (the INT32
 accumulators against onnxruntime); ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
@@ -503,8 +539,9 @@ returned out of order (``rd_out_of_order``) and interleaved
 beats with partial strobes (``w_partial_strobe``) and with WSTRB zero
 (``w_zero_strobe``), B responses out of order (``b_out_of_order``).
 
-No coverage build exists yet: the cover properties are compiled into every
-build but their counts are not collected or checked by ``make test``.
+The cover properties are compiled into every build; ``make test`` does not
+collect their counts. The runner's ``--coverage`` mode reads them from the
+coverage database and lists the cover points hit and not hit.
 
 Known failures
 --------------
@@ -514,34 +551,28 @@ one line and a reason each, in ``dv/known_failures.txt``; the runner reports
 them as KNOWN, and names any that pass again and any listed name that
 matches no test.
 
-What was run
-------------
+Results
+-------
 
-``python3 dv/run_tests.py --jobs 2`` (what ``make test`` runs) on the tree
-of this revision while other work landed in it, on a shared 8-core machine:
-150 report lines (top-level tests on both configurations, the scratchpad,
-DMA, command processor and checker self-test benches, the pytest suites);
-1,171 s of wall clock, 1,661 CPU seconds (835 s of builds, 826 s of
-tests), which on two dedicated cores is about 14 minutes, above the ten
-minutes the requirements aim at. The printed figures: DMA target 0.960,
-matmul target 33,027 cycles, watchdog target 5 cycles. Ten failures were
-not listed: four fault and ECC tests that expect job 0 in scratchpad fault
-events, and six macrocell tests that met a change of the reference model
-in the middle of the run; the macrocell top-level tests were run again
-afterwards (22 passed, the listed one failing). Each test of this page
-written or changed for this revision (test_completion_irq,
-test_ring_enable, test_sem_abort, test_semaphores, test_abort_sw,
-test_deadline, test_many_jobs) passed on both configurations, apart from
-test_deadline on smallcell, listed in ``dv/known_failures.txt``.
+This page records no run. A run of the runner prints one line per test and
+configuration, the figures that the target tests measure (the DMA read
+ratio, the matmul cycles, the watchdog-to-interrupt latency, the command
+processor's issue rates) and the pass and fail counts.
 
 Not covered yet
 ---------------
 
 Attention, importance tables, top-k selection, gather and scatter, BF16,
-progressive precision and the checksum unit belong to later releases and
-have no top-level test here; the corresponding requirements (ties at the
+progressive precision and the standalone vector operations belong to later
+releases and have no test here (only the VECTOR issue path, which completes
+VEC and FTAB_LOAD with NO_ENGINE, is tested); the corresponding requirements (ties at the
 k-th score, keep-list races, low-plane refetch errors, abort with gathered
-reads outstanding) are not yet verified. The self-tests of the protocol
+reads outstanding) are not yet verified. The checksum unit is built and
+bound to its checkers (``nh_opseq_chk``, ``nh_accum_chk``) in every compute
+test, and each of those tests compares the final FLT_STATUS with the model,
+which raises no CHECKSUM event, so a false checksum event fails them; no
+test makes an accumulator or a drained sum wrong, so the suite does not
+show a CHECKSUM event being raised. The self-tests of the protocol
 checkers break 19 of their rules; the others (payload stability of B, AR
 and R on AXI4 and of AW, W, AR and B on AXI4-Lite, the burst attributes,
 AW alignment and 4 KiB, the W runaway and queue limits, the in-flight

@@ -1,16 +1,20 @@
-Unit test plan: scratchpad and DMA
-==================================
+Unit test plan: scratchpad, DMA and command processor
+=====================================================
 
-The scratchpad (``nh_spad``) and the DMA (``nh_dma``) have unit test benches
-of their own in ``dv/tests/unit/spad`` and ``dv/tests/unit/dma``. Each
-folder holds a ``unit.toml`` (top-level module, source list with the bound
+The scratchpad (``nh_spad``), the DMA (``nh_dma``) and the command processor
+(``nh_cmdproc``) have unit test benches of their own in
+``dv/tests/unit/spad``, ``dv/tests/unit/dma`` and ``dv/tests/unit/cmdproc``.
+The protocol checkers' self-test benches (``dv/tests/unit/axi4_chk`` and
+``dv/tests/unit/axil_chk``) are described in :doc:`testplan`. Each folder
+holds a ``unit.toml`` (top-level module, source list with the bound
 checkers, include path, one parameter table per configuration), the
 environment classes (one class per file) and one pyuvm test per
 ``test_*.py``. A test names the configurations it runs in with a
 module-level ``CONFIGS`` tuple and its fixed seed with a named ``SEED_*``
 constant. The benches are written from the specification (Unit interfaces,
-Descriptors, the scratchpad unit page and the architecture of the block);
-the RTL is read only for port and parameter names.
+Descriptors, the scratchpad, DMA and command processor unit pages and the
+architecture of the block); the RTL is read only for port and parameter
+names.
 
 Build and run
 -------------
@@ -35,7 +39,16 @@ common-cell checkers (``nh_arb_rr_chk``, ``nh_arb_prio_rr_chk``,
 ``nh_fifo_flop_chk`` and the others of ``nh_common_binds.sv``); DMA bench
 the same plus ``nh_dma_chk`` and ``nh_axi4_chk`` bound to ``nh_dma``
 (``nh_dma_binds.sv``) and ``nh_axi4_chk`` bound to the harness's AXI4
-manager port (``nh_dma_harness_binds.sv``).
+manager port (``nh_dma_harness_binds.sv``); command processor bench
+``nh_cmdproc_chk`` (``nh_cmdproc_binds.sv``) and the common-cell checkers.
+
+Parameters: the ``unit.toml`` of the scratchpad and DMA benches build the
+scratchpad with ``OPB_LANES`` 1 (smallcell) and 2 (macrocell), one lane
+fewer than ``nh_npu_top`` gives it (the zero-point lane of the operand
+sequencer, :doc:`interfaces`); the other sizes are those of the
+configurations. The command processor bench builds ``nh_cmdproc`` with
+``AXI_DATA_W`` 64 (smallcell) and 256 (macrocell) and ``ENG_PRESENT``
+``9'h13F``.
 
 Scratchpad bench
 ----------------
@@ -252,29 +265,106 @@ Interpretations
   cycle after ``abort_req`` rises: ``cmd_ready`` may still be high in that
   first cycle, and an AR, AW or W whose VALID was already high before the
   abort completes unchanged (AXI keeps the payload stable until READY).
-* A POISON event's info is a byte address inside the poisoned word (the
-  Fault sources table gives "scratchpad address").
 * A command processor read of a dropped burst is expected to end with a
   last beat answered SLVERR.
-* The info field of a DESC event from the DMA is not checked: the Fault
-  sources table names the descriptor address, which the DMA does not
-  receive.
+* The info fields of the DMA's events are those of the Fault sources
+  table: the failing burst's AxADDR for DMA_RD, DMA_WR, DMA_TIMEOUT and
+  POISON (for POISON the AXI burst the poisoned word was bound for), the
+  descriptor's MEM field for DESC.
 
-What was run
-------------
+Not covered by the DMA bench: scatter and gather (a later release),
+poisoned data on scratchpad-to-scratchpad transfers and the command
+processor port during an abort.
 
-Every test above, in both configurations where listed, with the checkers
-bound, by ``dv/run_tests.py --jobs 2`` from clean builds on the tree of this
-revision: the 29 DMA lines and 22 scratchpad lines all passed.
-``test_dma_poison`` passes since the Fault sources table gives the AXI
-burst address as the info of a POISON event of the DMA, as the DMA unit
-page does; ``test_dma_rd_late_error`` passes with the DMA's read staging.
-``test_dma_reset_traffic`` (smallcell) failed once in an earlier run of the
-same build (one R beat and one AR stall cycle in the bus counts that the
-performance pulses did not show) and passed in every run since; the cause
-was not found.
+Command processor bench
+-----------------------
 
-Not covered here: scatter and gather (a later release), poisoned data on
-scratchpad-to-scratchpad transfers, the command processor port during an
-abort, and coverage collection.
+``nh_cmdproc`` alone (``unit.toml``: its nine modules, ``nh_cmdproc_chk``
+and the common-cell checkers). Environment (``dv/tests/unit/cmdproc``):
+
+* ``CpMemAgent``: the command processor memory port in the role of the DMA
+  and memory: ``cp_rd_ready`` and ``cp_wr_ready`` from flops with random
+  back-pressure, R beats after a random latency with random gaps, B after a
+  random latency, SLVERR regions; every accepted request is answered, also
+  during an abort, and optionally one accepted just before an abort is
+  dropped.
+* ``CpEngineAgent``: the eight engine issue ports: ``cmd_ready`` with
+  per-engine random back-pressure, completions in acceptance order after
+  random delays (or held until the test releases them), ``quiesced`` after
+  a random delay during an abort (or never).
+* ``CpFaultAgent``: the fault manager's side: records every event and
+  answers abort- and fatal-severity events with ``flt_abort`` within six
+  cycles, using the reference model's fault manager state for the
+  severities.
+* ``CpRegAgent``: ring registers, enables, abort, restart, injection and
+  quiesce limit; monitors the consumer indices, ring states and status
+  outputs.
+* ``CpScoreboard``: every descriptor placed in a ring is followed from its
+  fetch to its retirement against the ordering rules of the unit page
+  (per-engine order, fences and barriers, semaphores, implicit hazards, one
+  job at a time); records, fault events and ring registers are compared
+  with the reference model stepped through the same rings.
+
+Both configurations unless stated:
+
+======================== ======== ============================================= ===================
+Test                     Seed     Checks                                        Requirement
+======================== ======== ============================================= ===================
+test_cp_order            0xD0E    four jobs of random commands over DMA0..3,    in-order issue per
+                                  ARRAY and VECTOR, random FENCE flags and      engine, out of
+                                  descriptors, FTAB_LOAD then VEC, semaphore    order across
+                                  pairs, random back-pressure and completion    engines
+                                  delays: every acceptance against the rules;
+                                  younger commands overtook older ones of
+                                  other engines
+test_cp_issue_rate       0x1551   engines always ready, queue filled behind a   issue rate
+                                  FENCE: twelve commands over DMA0..3, ARRAY
+                                  and VECTOR within 12 cycles, twelve to DMA1
+                                  within 23 cycles; both figures printed
+test_cp_semaphores       0x5E3A   semaphores cleared at JOB_BEGIN, a count of   semaphores, fences,
+                                  three taken by three engines, FENCE behind a  JOB_END
+                                  slow command, JOB_END after every older
+                                  completion and after its B response
+test_cp_sem_overflow     0xF1F    smallcell only: 256 signals of one semaphore  semaphore
+                                  at DESC log severity: DESC event with the     saturation
+                                  mask, record status DESC_ERR
+test_cp_ring             0x217C   ring 0 of 7 entries across 4 KiB, ring 1 of   ring fetch and wrap
+                                  64: every burst's start, length and end
+                                  (ring end, page, JOB_END, free entries),
+                                  one retirement per cycle
+test_cp_ring_priority    0x9210   a ring 0 job arriving while ring 1 runs with  ring 0 priority at
+                                  its next job prefetched runs next (requeue);  job boundaries
+                                  both rings doorbelled together: ring 0 first
+test_cp_desc_errors      0xDE5D   unknown opcode, nonzero CTRL body words,      descriptor checks
+                                  JOB_BEGIN inside a job, wrong job id, SELECT
+                                  and ATTN (absent): DESC events with the
+                                  descriptor address; at abort severity the job
+                                  aborts; a descriptor outside a job aborts
+                                  nothing
+test_cp_parity           0xC0D1   parity injection on words 2 and 15: entry not command queue
+                                  offered, CMDQ_PARITY with the descriptor      parity
+                                  address, job aborted, ring halted, restart
+test_cp_fetch_error      0xFE7C   SLVERR on one beat (then the last beat) of a  fetch errors
+                                  fetch burst inside a running job: nothing of
+                                  the burst issued, FETCH with the AxADDR, job
+                                  aborted, the other ring's job goes on
+test_cp_record_error     0x4EC3   SLVERR on the record write: CPL_WRITE with    record write errors
+                                  the record address; abort severity aborts
+                                  the job, log severity retires it
+test_cp_deadline         0xDEAD   a 300-cycle deadline with a command that      deadline
+                                  never completes: DEADLINE 300 cycles after
+                                  JOB_BEGIN's issue, abort, ring halted; a job
+                                  without a deadline runs longer
+test_cp_abort            0xAB0C   software abort with commands in flight on     abort sequence
+                                  several engines: no offer during the abort,
+                                  quiesce handshake, dropped or answered
+                                  memory request, ring halted, other ring goes
+                                  on; an abort with no job active
+test_cp_quiesce_timeout  0xE5C    QUIESCE_LIMIT 300 with ARRAY never quiesced:  quiesce limit
+                                  QUIESCE event with bit 4, ``flt_fatal``,
+                                  command processor halted until reset
+test_cp_fatal            0xFA7A   SW_ABORT at fatal severity: drain, then       fatal fault
+                                  halted with ``abort_req``, ``cp_aborting``
+                                  and ``cp_busy`` low; nothing fetched after
+======================== ======== ============================================= ===================
 

@@ -83,14 +83,13 @@ per cycle.
 Checksum
 --------
 
-The requirement ("Accumulator and drain") and :doc:`../architecture`
-("Compute path") ask that the sum of each output tile be compared with the
-product of the operand sums collected on the way in. With ``a(r,k)`` and
-``b(c,k)`` the 9-bit operands after the zero points, and ``va``, ``vb``
-their valids, PE (r, c) accumulates ``sum over k of va(r,k) vb(c,k) a(r,k)
-b(c,k)`` modulo 2^32 (:doc:`array`: a product without both valids is a
-bubble, and the first k-step starts the sum from zero). Summed over the
-tile's PEs this is exactly
+The requirements ("Units", accumulator and drain) and the architecture of the
+compute path ask that the sum of each output tile be compared with the product
+of the operand sums collected on the way in. With ``a(r,k)`` and ``b(c,k)``
+the 9-bit operands after the zero points, and ``va``, ``vb`` their valids, PE
+(r, c) accumulates ``sum over k of va(r,k) vb(c,k) a(r,k) b(c,k)`` modulo 2^32
+(:doc:`array`: a product without both valids is a bubble, and the first k-step
+starts the sum from zero). Summed over the tile's PEs this is exactly
 
     ``sum over k of (sum over r of va(r,k) a(r,k)) x (sum over c of
     vb(c,k) b(c,k))``  modulo 2^32,
@@ -134,10 +133,12 @@ detected.
 
 Timing of the event: the compare follows the tile's last drained vector by
 ``log2(VEC_LANES) + 2`` cycles. The vector unit may already have written
-some rows of that tile by then; the event aborts the job before the
-command's completion in the cases measured (see "Verification status"), and
-an aborted job writes no completion record, so software sees the fault
-record, not a completed job.
+some rows of that tile by then. With the default severity the event aborts
+the job, and an aborted job writes no completion record, so software sees
+the fault record, not a completed job; the command processor's boundary
+window (:doc:`cmdproc`, "Fault events") holds the JOB_END's record write
+for events that engines raise with their completions. No committed test
+shows the order of a CHECKSUM abort and a JOB_END.
 
 FIFO depth: a tile's expected sum is queued a few cycles after its last
 k-step and popped a few cycles after its drain. With one credit per bank,
@@ -169,28 +170,21 @@ the drain is idle with bank 0 next, matching the sequencer.
 Timing
 ------
 
-Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
-before placement, with the block flow (``syn/block.mk`` with ``nh_accum`` and
-the smallcell parameters, port delays 40% of the period): worst setup slack
-+1,154 ps, flop to flop +2,112 ps, before the checksum's drained sum was
-added. With the drained sum, ``nh_accum`` with the macrocell parameters
-(port delays 10%): worst setup slack +1,229 ps, flop to flop +1,386 ps
-(one 32-bit adder per stage of the five-stage tree and of the tile sum);
-30,463 cells and 4,258 um^2 in all, output FIFO included. The operand side
-(``nh_opseq_csum``, macrocell) is 6,497 cells and 846 um^2.
+One 32-bit adder per stage in the drain-side tree and in the tile sum. The
+unit is not among the blocks that the synthesis flow times on its own; it is
+timed inside the whole configuration (:doc:`../synthesis`).
 
 Verification status
 -------------------
 
-Run at the top level (see :doc:`opseq`, "Verification status") with
+Tested at the top level (see :doc:`opseq`, "Verification status") with
 ``nh_accum_chk`` bound (drain handshake stability, row order and last flag,
 bank order of completions, at most two tiles held, credits only for held
 tiles, ``quiesced`` only in the cycle after an ``abort_req`` cycle, no vector
 while quiesced, and each drained sum equal to an independent sum of the
-tile's vectors taken at the drain port). The checksum raised no event in any
-test of the smallcell suite or the macrocell compute tests, and raised the
-CHECKSUM fault with one drained value wrong in one bit (:doc:`opseq`,
-"Verification status"). Random ``dr_ready`` back-pressure and aborts during
-a drain were not among these runs; neither was a wrong bit in the middle of
-a tile's accumulation (the check covers it by the same identity, see
-"Checksum").
+tile's vectors taken at the drain port). A false CHECKSUM event fails those
+tests (the model raises none); no test makes a drained value wrong, so the
+suite does not show the CHECKSUM fault being raised. Drain back-pressure
+comes only from the vector unit's own credits (INT32 output, store bank
+conflicts); no test drives ``dr_ready`` at random or aborts during a drain
+on purpose, and the unit has no test bench of its own.

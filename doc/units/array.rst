@@ -151,19 +151,19 @@ below 2^32 and is detected.
 Timing
 ------
 
-Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
-before placement, with the block flow (``syn/block.mk``, top ``nh_pe_pair``,
-port delays 10% of the period): worst setup slack +1,584 ps (flop to flop
-+1,584 ps), 2,691 cells, 342 um^2 for the two PEs. Per PE, stage 2 holds one
-9x9 multiplier and stage 3 one 32-bit adder with its bank multiplexer. The
-whole array was not synthesized on its own.
+Per PE, stage 2 holds one 9x9 multiplier and stage 3 one 32-bit adder with
+its bank multiplexer. The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
+and ``nh_pe_pair`` as blocks of their own (``make syn-blocks``, port delays
+10% of the period); their results and the whole-configuration runs
+are in :doc:`../synthesis`. The array is not a block of its own there.
 
 Verification status
 -------------------
 
-Run at the top level through the operand sequencer and the drain (see
+Tested at the top level through the operand sequencer and the drain (see
 :doc:`opseq`, "Verification status": random GEMM, convolution and depthwise
-convolution in smallcell, the matmul target in macrocell, results checked
-against the model and onnxruntime), with ``nh_array_chk`` bound (edge skew of
-the flags, operand valids inside k-steps, drain shift copies equal, no
-k-step into a bank being drained).
+convolution in smallcell, GEMM, convolution and the matmul target in
+macrocell, results checked against the model and onnxruntime), with
+``nh_array_chk`` bound (edge skew of the flags, operand valids inside
+k-steps, drain shift copies equal, no k-step into a bank being drained).
+The array has no unit test bench of its own.

@@ -232,18 +232,17 @@ stage, so one engine alone takes a command every second cycle, and two or
 more engines interleaved (or CTRL commands) take one command per cycle in
 total.
 
-Measured (directed simulation of ``nh_cmdproc`` alone, AXI_DATA_W 64 and 256,
-engines always ready, the queue filled behind a FENCE that waits for a slow
-DMA0 command, then released): 12 commands rotating over DMA1, DMA2, DMA3,
-VECTOR, CTRL (NOP) and ARRAY were picked in 12 consecutive cycles; 12 NOPs
-in 12 cycles; 12 commands to DMA1 alone in 23 cycles. The checker covers
-picks in consecutive cycles (``c_pick_back_to_back``). The unit test
-bench's ``test_cp_issue_rate`` measures the same figures (``make test``).
+The unit test bench's ``test_cp_issue_rate`` checks these rates in both
+configurations (AXI_DATA_W 64 and 256): with engines always ready and the
+queue filled behind a FENCE that waits for a slow DMA0 command, 12 commands
+rotating over DMA0..DMA3, ARRAY and VECTOR must reach their engines within 12
+cycles and 12 commands to DMA1 alone within 23 cycles; it prints both figures.
+The checker covers picks in consecutive cycles (``c_pick_back_to_back``).
 Retirement is one per cycle; the queue write stage takes one descriptor per
 cycle (a 512-bit AXI beat); fetch is limited to one burst of up to four
 descriptors per memory round trip (one read outstanding, by the port's
-specification), and the queue holds 16 entries so that execution does not
-wait for fetch while a job's commands run.
+specification), and the queue holds 16 entries so that execution does not wait
+for fetch while a job's commands run.
 
 Semaphores
 ----------
@@ -342,9 +341,9 @@ entry or fetch; a software abort without a job halts no ring.
   has been quiesced for 8 cycles the own request is given up. The quiesce
   timer counts from 0; ``quiesce_limit`` 0 disables it.
 * FLUSH: ``abort_req`` low; queue, issue stage, completion stages,
-  dependency rows (hazards) and semaphores cleared; the job ends without a record; the aborted ring's
-  consumer and fetch indices are set to its producer index and the ring is
-  halted (``RING_CTRL.restart`` returns it to idle); the other ring's fetch
+  dependency rows (hazards) and semaphores cleared; the job ends without a
+  record; the aborted ring's consumer and fetch indices are set to its
+  producer index and the ring is halted (``RING_CTRL.restart`` returns it to idle); the other ring's fetch
   index is set to its consumer index, because its prefetched descriptors
   were flushed; fetch restarts at a job boundary.
 * GUARD: at least ``FLT_ABORT_WINDOW`` cycles (engines drop ``quiesced``
@@ -429,19 +428,19 @@ Verification
 ------------
 
 Concurrent assertions are in the checker ``nh_cmdproc_chk`` (engine
-valid/payload stability, no request on any port while ``abort_req`` is
-high, read and write stability, one read and one write outstanding, 4 KiB
-and alignment of requests, record length, ``abort_req`` falls only after
-every present engine was quiesced and with no own transaction outstanding,
-fault sources, one-hot pick, picks and completions only of valid entries,
-writes only to free entries, exclusive local completion ports, no ring 1
-JOB_BEGIN picked while ``hold_r1``, a requeue only with no job active and
-no entry picked). Covers: abort, ``cp_irq_done``, two completions in one
-cycle, picks in consecutive cycles, requeue. The unit test bench in
-``dv/tests/unit/cmdproc`` (both configurations) and the top-level tests
-exercise the unit; the bench measures the issue rate
-(``test_cp_issue_rate``: 12 commands over six engines in 12 cycles, 12
-commands to one engine in 23 cycles).
-Lint: Verilator ``-Wall`` and slang are clean for AXI_DATA_W 64, 128, 256
-and 512 and ENG_PRESENT ``9'h13F`` and ``9'h1FF``. No synthesis or timing
-run has been made for this unit.
+valid/payload stability, no request on any port while ``abort_req`` is high,
+read and write stability, one read and one write outstanding, 4 KiB and
+alignment of requests, record length, ``abort_req`` falls only after every
+present engine was quiesced and with no own transaction outstanding, fault
+sources, one-hot pick, picks and completions only of valid entries, writes
+only to free entries, exclusive local completion ports, no ring 1 JOB_BEGIN
+picked while ``hold_r1``, a requeue only with no job active and no entry
+picked). Covers: abort, ``cp_irq_done``, two completions in one cycle, picks
+in consecutive cycles, requeue. The unit test bench in
+``dv/tests/unit/cmdproc`` (both configurations, :doc:`../testplan_units`) and
+the top-level tests exercise the unit; the bench checks the issue rate
+(``test_cp_issue_rate``, see "Issue pipeline and latency"). ``make lint``
+checks the unit inside the two shipped configurations (AXI_DATA_W 64 and 256,
+ENG_PRESENT ``9'h13F``); no target lints the other legal widths (128, 512) or
+other ENG_PRESENT values. The block synthesis of the flow includes the unit on
+its own (:doc:`../synthesis`).

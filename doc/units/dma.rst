@@ -506,10 +506,12 @@ from the first AR to the last R beat; it must reach 90%.
   fill. For 64 KiB from an unaligned start (``N`` = 2,304 beats) this is
   about 95.8%.
 
-Measured by the unit test of the target (16 planes x 16 rows of 256 bytes,
-memory start 5 bytes past a beat, row stride 384, plane stride 16 x 384 +
-1024, ``MAX_LEN`` 255, 100-cycle latency, bursts answered in order, no
-stalls): see "What was run".
+The unit bench's ``test_dma_throughput`` (macrocell: 16 planes x 16 rows
+of 256 bytes, memory start 5 bytes past a beat, row stride 384, plane
+stride 16 x 384 + 1024, ``MAX_LEN`` 255, 100-cycle latency, bursts answered
+in order, no stalls) and the top-level ``test_dma_target`` measure this
+ratio, print it and fail below 90% (:doc:`../testplan_units`,
+:doc:`../testplan`).
 
 Read throughput in smallcell
 ----------------------------
@@ -531,22 +533,10 @@ latency ``L`` and no back-pressure:
   burst (a 256-byte row 5 bytes past a beat is 16 + 16 + 1 beats), which
   holds an ID and a staging slot for a whole latency.
 
-Reads of 32 rows of 256 bytes by one channel, bursts answered in order, no
-stalls, in the unit testbench (a measurement run, not part of the suite):
-
-=========== ================= ================= ==========================
-Latency     aligned rows      rows 5 bytes past 256-beat bursts (RAM
-                              a beat            buffers), aligned / +5
-=========== ================= ================= ==========================
-20 cycles   97.9%             85.4%             97.9% / 98.0%
-40 cycles   81.2%             63.0%             96.1% / 96.2%
-100 cycles  46.1%             35.2%             86.6% / 88.5%
-=========== ================= ================= ==========================
-
-Four read bursts were in flight at once in every run, and ``RREADY`` was
-never low. Full rate at a 100-cycle latency would need about 140 staging
-entries (a RAM in smallcell) and more read IDs; flop buffers bound the
-smallcell to about 64 beats per latency.
+By this analysis a 100-cycle latency leaves the smallcell at about 64
+beats per 138 cycles, under half the R cycles; full rate there would
+need about 140 staging entries (a RAM in smallcell) and more read IDs. No
+test of the suite measures the smallcell's read throughput.
 
 Other throughput: DIR 1 is limited by the builder to one beat per cycle
 (aligned scratchpad source) or one beat per two cycles (misaligned full
@@ -562,44 +552,28 @@ checker on the ``m_axi_*`` port) asserts: no command accepted, no new AR or
 AW, no scratchpad write and zero ``WSTRB`` on newly presented W beats once
 ``abort_req`` has been seen; ``quiesced`` only during abort and equal on all
 engines; no completion after abort is seen; AR and AW payload stable while
-waiting, within 4 KiB, beat aligned and with IDs inside their pools;
-DMA bursts on AR and AW (IDs below the command processor's) and in the
-builder register (DIR 2 included) of at most ``MAX_BURST_BEATS`` beats;
-one-hot grants of the AR, builder and fault-event arbiters; a read ID
-allocated only when free; staging room and an allocation slot for every
-granted read burst, and ``RREADY`` high after reset; no push into a full
-data or tail FIFO; a pending
-lane request stable until granted and never a write with an empty mask;
-legal completion statuses and fault sources. Cover points: a group of all
-lanes, an abort that reaches quiesce, an AR stall, and read and write
-bursts of exactly ``MAX_BURST_BEATS`` beats.
+waiting, within 4 KiB, beat aligned and with IDs inside their pools; DMA
+bursts on AR and AW (IDs below the command processor's) and in the builder
+register (DIR 2 included) of at most ``MAX_BURST_BEATS`` beats; one-hot grants
+of the AR, builder and fault-event arbiters; a read ID allocated only when
+free; staging room and an allocation slot for every granted read burst, and
+``RREADY`` high after reset; no push into a full data or tail FIFO; a pending
+lane request stable until granted and never a write with an empty mask; legal
+completion statuses and fault sources. Cover points: a group of all lanes, an
+abort that reaches quiesce, an AR stall, and read and write bursts of exactly
+``MAX_BURST_BEATS`` beats.
 
-What was run
+Verification
 ------------
 
-Lint (Verilator ``-Wall``, slang, Verible format check) and Yosys
-elaboration of both configurations: clean, no latch, no multiple driver,
-no combinational loop. ``nh_dma`` alone passes Verilator ``-Wall`` with
-``MAX_BURST_BEATS`` 16, 256, 1 and 7 (the last with three read and write
-IDs). Yosys elaboration of ``nh_dma`` with the smallcell parameters builds
-both ``nh_ram_1r1w`` arrays from flops with ``MAX_BURST_BEATS`` 16 and as
-RAM macros with 256; the macrocell builds both as RAM macros.
-
-With ``MAX_BURST_BEATS`` 16 in smallcell and 256 in macrocell, and the
-model's burst split at ``min(MAX_LEN + 1, MAX_BURST_BEATS)``:
-
-* the unit testbench of the DMA (nh_dma with the scratchpad, both checkers
-  bound, memory with random stalls, reordering and errors): all 14 tests
-  pass in smallcell and all 15 in macrocell; the throughput target test
-  (64 KiB, macrocell) reads 2,304 R beats in 2,406 cycles, 95.8%;
-* top-level tests in smallcell: ``test_dma_random``, ``test_axi_errors``
-  and ``test_axi_timeout`` pass; ``test_abort_sw`` fails as it does without
-  the cap (the same seven write beats after the abort, listed as a known
-  failure); in macrocell ``test_dma_random`` passes and the target test
-  ``test_dma_target`` reads 2,448 R beats in 2,550 cycles, 96.0%.
-
-With the cap in the RTL and the model's split still at ``MAX_LEN + 1``
-beats, only the unit test ``test_dma_burst_split`` fails in smallcell: it
-expects 32-beat bursts where the DMA issues two of 16. With the cap
-removed from the walk, the same test stops on ``a_ar_burst_cap``.
-Synthesis and timing of the unit were not run.
+The unit bench (``dv/tests/unit/dma``: ``nh_dma`` with the real scratchpad,
+both checkers bound, memory with random stalls, reordering and errors; its
+tests in :doc:`../testplan_units`) and the top-level tests of
+:doc:`../testplan` (``test_dma_random``, ``test_dma_target``,
+``test_axi_errors``, ``test_axi_timeout``, ``test_abort_sw``,
+``test_ecc_poison``) exercise the unit in the configurations each test names,
+with the reference model's burst split at ``min(MAX_LEN + 1,
+MAX_BURST_BEATS)``. ``make lint`` and ``make elab`` check it inside the two
+shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target builds
+it with other parameters. The block synthesis of the flow includes the unit
+with the smallcell parameters (:doc:`../synthesis`).

@@ -161,8 +161,9 @@ Checker
 * Covers: an expiry; CTRL busy while another engine's progress holds its
   watchdog.
 
-Each assertion was seen to fail on a modified copy of the block (the CTRL
-watchdog without the other engines' progress; ``irq_fault`` registered
-from the current instead of the next IRQ state, one cycle later) in a
-Verilator bench of ``nh_regs`` outside the committed tests.
+The committed tests do not show these assertions failing: no test runs
+the checker against a faulty copy of the block. ``test_watchdog_target``
+measures the same expiry-to-``irq_fault`` latency at the top level against
+the specification's limit of 16 cycles, and ``test_watchdog_progress``
+checks that no watchdog expires while engines progress.
 

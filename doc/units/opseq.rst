@@ -2,7 +2,7 @@ Operand sequencer (``rtl/opseq``)
 =================================
 
 The operand sequencer is the ARRAY engine's issue port. It accepts MATMUL,
-CONV and DWCONV descriptors (:doc:`../descriptors`, "ARRAY"), checks them,
+CONV and DWCONV descriptors (:doc:`../descriptors`, "ARRAY: MATMUL, CONV, DWCONV"), checks them,
 walks the output tiles and the k-steps of each tile, fetches the A and B
 operands through the OPA and OPB scratchpad lanes, subtracts the zero points
 and skews the operands into the MAC array (:doc:`array`). It pushes one tile
@@ -223,8 +223,8 @@ Operand sides, lanes and the corner-turn register
 -------------------------------------------------
 
 Each side (``nh_opseq_fetch``; A: ``ARRAY_ROWS`` lines on ``OPA_LANES``
-lanes, B: ``ARRAY_COLS`` lines on ``OPB_LANES`` lanes) expands a group into
-slots. In one slot every lane issues one word read:
+lanes, B: ``ARRAY_COLS`` lines on the ``OPB_LANES - 1`` B operand lanes)
+expands a group into slots. In one slot every lane issues one word read:
 
 * ROW: ``LINES/LANES`` slots; slot s, lane l reads line ``l + LANES*s``
   (B side: ``l + LANES*s'`` with ``s' = {s[2], ~s[0], s[1]}``, see the bank
@@ -436,20 +436,19 @@ From acceptance: 1 cycle to the setup, at most 16 setup cycles, the first
 walk (32 cycles in macrocell), then the first group's reads, NH_SPAD_RD_LAT,
 one queue cycle and the eight-cycle load: the first k-step reaches row 0 of
 the array edge 56 cycles after acceptance in the macrocell matmul target
-(measured).
+(the figure of the module header and of the cycle budget below).
 
 Bank schedule and cycle analysis of the matmul target
 -----------------------------------------------------
 
-Target (:doc:`../architecture`, "How the targets are measured"): macrocell,
-INT8 256x256x256, A [M][K] and B [N][K] resident, INT8 output; at most 38,000
-cycles from issue to completion, 32,768 ideal (8 row tiles x 16 column blocks
-x 256 k-steps).
+Target (the requirements, "Targets"): macrocell, INT8 256x256x256, A [M][K]
+and B [N][K] resident, INT8 output; at most 38,000 cycles from issue to
+completion, 32,768 ideal (8 row tiles x 16 column blocks x 256 k-steps).
 
 Placement assumed for the schedule: A and B at 2 KiB aligned byte addresses,
 row strides of 256 bytes (the rows packed). Word address of row m, group g:
 ``a = A/8 + 32m + g``, so with ``A/8`` a multiple of 256 the bank
-``a[3:0] ^ a[7:4]`` (:doc:`spad`, "Bank mapping") is ``g[3:0] ^ {m[2:0],
+``a[3:0] ^ a[7:4]`` (:doc:`spad`, "Address mapping") is ``g[3:0] ^ {m[2:0],
 g[4]}``. In slot s the A lanes read ``m = m0 + l + 4s`` (``m[2:0] = {s[0],
 l[1:0]}``) and the B lanes ``n = n0 + l + 2s'`` (``n[2:0] = {~s[0], s[1],
 l}``). A and B are paced, so they are at the same g and s: bit 2 of the A
@@ -502,43 +501,24 @@ store of the last rows and the completion)
 Total                                          32,899
 ============================================== ==========
 
-Measured at the top level (macrocell, the matmul target's command with A at
-0x00000 and B at 0x10000, memory without stalls), with a monitor on the
-array edge's ``arr_k_valid[0]``: accepted in cycle 9,315, k-steps in cycles
-9,371 to 42,138, all 32,768 cycles of that span with a k-step (no gap at any
-group, tile or column-block boundary), completion in cycle 42,214: 32,899
-cycles from issue to completion, and the ARRAY engine's busy-cycle counter
-reads 32,897, against the target of 38,000 (99.6% of the peak rate over the
-command). Before the parameter lane, the zero-point group of each column
-block took 8 cycles of the B lanes (120 cycles over the command, 33,025 in
-all). In smallcell, a 16 x 12 x 64 matmul (12 tiles, three column blocks)
-ran its 768 k-steps in 768 consecutive cycles.
+The tests check this budget's two claims: ``test_matmul_target`` runs the
+target's command (A at 0x00000, B at 0x10000) and requires at most 38,000
+cycles from issue to completion and on the ARRAY engine's busy-cycle
+counter, printing both and the empty k-step cycles at the array edge;
+``test_array_no_bubble_macro`` and ``test_array_block_switch_macro`` (and
+their smallcell versions) require zero cycles without a k-step at row 0
+between a command's first and last k-step, across group, tile and
+column-block boundaries.
 
 Timing
 ------
 
-Yosys synthesis to ASAP7 RVT cells and OpenSTA at the slow corner, 2.5 ns,
-before placement, with the block flow (``syn/block.mk``, the module and its
-parameters given as ``SYN_TOP_<b>``, ``SYN_PARAMS_<b>``, ``SYN_PORT_PCT_<b>``):
-
-=================================== ============ ============ ==============
-Block                               port delays  worst slack  flop to flop
-=================================== ============ ============ ==============
-nh_opseq, smallcell parameters      40%          +355 ps      +1,566 ps
-nh_opseq_fetch, A side of macrocell 10%          +1,472 ps    +1,472 ps
-(32 lines, 4 lanes)
-nh_opseq_emit, macrocell            10%          +1,643 ps    +1,910 ps
-nh_opseq_csum, macrocell            10%          +1,257 ps    +1,321 ps
-nh_opseq_zp, macrocell (16 banks,   10%          +1,653 ps    +1,903 ps
-six operand lanes compared)
-=================================== ============ ============ ==============
-
-The worst path of nh_opseq is ``abort_req`` to ``*_req_valid`` (the request
-valids are gated by the abort so that no read is requested in its first
-cycle). The sequencer of the macrocell as a whole was not synthesized; its
-largest paths are inside nh_opseq_fetch (the line-table multiplexer and the
-address add into the request register, and the grant-to-slot-issue path of
-the paced sides, which starts at the scratchpad's combinational grant).
+The sequencer's modules are not among the blocks that the synthesis flow
+times on their own; they are timed inside the whole configuration
+(:doc:`../synthesis`). By construction the stages with the most logic are
+in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
+the request register, and the grant-to-slot-issue path of the paced sides,
+which starts at the scratchpad's combinational grant.
 
 Checksum
 --------
@@ -594,41 +574,26 @@ Limitations
 Verification status
 -------------------
 
-Run at the top level with every bound checker on (``nh_opseq_chk``,
-``nh_array_chk``, ``nh_accum_chk`` and the common cells' checkers), with the
-parameter lane and the checksum unit in place:
+Tested at the top level with every bound checker on (``nh_opseq_chk``,
+``nh_array_chk``, ``nh_accum_chk`` and the common cells' checkers), results
+against the model and onnxruntime (:doc:`../testplan`, "Compute path"):
 
-* smallcell: the whole suite of the runner (96 items: every top-level test,
-  the unit test benches and the pytest suites) passes, among them
-  ``test_gemm_random``, ``test_gemm_layouts``, ``test_conv_random``,
-  ``test_dwconv_random``, ``test_array_no_bubble``,
-  ``test_array_block_switch``, ``test_array_contention``,
-  ``test_array_ecc_swap`` and ``test_single_job``, so no checksum event is
-  raised on correct data in any of them.
-* macrocell: ``test_array_block_switch_macro`` (three column blocks with an
-  edge row tile, INT8 and INT32, and two blocks of 256 k-steps: no cycle
-  without a k-step between a command's first and last k-step),
-  ``test_array_no_bubble_macro``, ``test_gemm_macro``, ``test_conv_macro``
-  and ``test_matmul_target`` (32,899 cycles from issue to completion,
-  target 38,000) pass.
-* The array-edge measurements of the cycle budget above (macrocell matmul
-  target; smallcell 16 x 12 x 64 matmul, measured before the parameter
-  lane).
-* Checksum detection: with one drained accumulator value wrong in one bit
-  (a modified copy of ``nh_mac_array`` that flips bit 17 of row 0, column 1
-  of every drained vector, built with the smallcell), ``test_gemm_random``
-  stops at its first MATMUL with a CHECKSUM fault record (job 1, info
-  0x2C0, the first tile's output address), the job aborted and ring 0
-  halted.
-* smallcell, a double-bit error injected (``INJ_CTRL``, double, word mode)
-  into word 3 of A row 5 of a 12 x 8 x 32 matmul, with SPAD_DBE and POISON at
-  log severity so that the job runs to its end: the MATMUL completes with
-  POISON, every tile information entry from the poisoned word's arrival
-  carries ``ti_poison`` (five of six tiles, including the tile that
-  multiplies the word), the vector unit writes no byte of those tiles, and
-  the unpoisoned tile matches the reference. With tile information pushed at
-  a tile's first k-step instead, the same case left the using tile
-  unflagged and one output byte wrong (run before the parameter lane).
+* smallcell: ``test_gemm_random``, ``test_gemm_layouts``,
+  ``test_conv_random``, ``test_dwconv_random``, ``test_array_no_bubble``,
+  ``test_array_block_switch``, ``test_array_contention`` and
+  ``test_array_ecc_swap`` (a double-bit error in an operand word read across
+  a buffer swap: the job aborts and no row of a tile after the poisoned read
+  is written);
+* macrocell: ``test_gemm_macro``, ``test_conv_macro``,
+  ``test_array_no_bubble_macro``, ``test_array_block_switch_macro`` and
+  ``test_matmul_target``.
+
+Each of these compares the final fault record with the model, which raises
+no CHECKSUM event, so a checksum event on correct data fails the test. No
+test makes a drained sum or an accumulator wrong, so the suite does not show
+a CHECKSUM event being raised; nor does any test run a poisoned command to
+its end at log severity (``test_array_ecc_swap`` aborts at the default
+severity).
 
 The bound checker ``nh_opseq_chk`` asserts, besides the issue port, lane,
 tile information and credit rules, that every tile information entry pushed

@@ -71,24 +71,25 @@ SPAD_KB        512       16        size in KiB, a power of two
 SPAD_BANKS     16        4         banks, a power of two, at least 2
 DMA_LANES      4         1         DMA lanes
 OPA_LANES      4         1         operand A lanes
-OPB_LANES      2         1         operand B lanes
+OPB_LANES      3         2         operand B lanes (B operands and the
+                                   zero-point lane of the sequencer)
 VEC_SP_LANES   4         1         vector unit lanes
 ============== ========= ========= ============================================
 
 Derived: ``WADDR_W = log2(SPAD_WORDS)`` (16 / 11), ``B = log2(SPAD_BANKS)``
 (4 / 2), ``ROWS = SPAD_WORDS / SPAD_BANKS`` words per bank (4,096 / 512),
-``LANES = DMA_LANES + OPA_LANES + OPB_LANES + VEC_SP_LANES + 1`` (15 / 5).
+``LANES = DMA_LANES + OPA_LANES + OPB_LANES + VEC_SP_LANES + 1`` (16 / 6).
 Elaboration stops unless SPAD_KB and SPAD_BANKS are powers of two,
 ``ROWS >= SPAD_BANKS`` (the address fold needs ``WADDR_W >= 2B``) and every
 client has at least one lane. Each bank is one ``nh_ram_sp`` of ROWS x 72
 bits (294,912 bits in macrocell, 36,864 in smallcell: both map to SRAM
 macros).
 
-Lanes are numbered inside the unit in client order: DMA lanes first, then
-OPA, OPB, VEC, and SEL last (macrocell: DMA 0..3, OPA 4..7, OPB 8..9,
-VEC 10..13, SEL 14). Lane ``l`` of client ``c`` has the priority
-``spad_prio[2c+1:2c]`` of its client (``NH_SC_*`` order); bits 11:10 (the
-scrubber's field) are not used.
+Lanes are numbered inside the unit in client order: DMA lanes first, then OPA,
+OPB, VEC, and SEL last (macrocell: DMA 0..3, OPA 4..7, OPB 8..10, VEC 11..14,
+SEL 15; smallcell: DMA 0, OPA 1, OPB 2..3, VEC 4, SEL 5). Lane ``l`` of client
+``c`` has the priority ``spad_prio[2c+1:2c]`` of its client (``NH_SC_*``
+order); bits 11:10 (the scrubber's field) are not used.
 
 Address mapping
 ---------------
@@ -402,10 +403,13 @@ minus one):
   ``8i + c`` puts all four A words of a cycle in one bank.
 
 With plain B order the matmul target would need B placed an odd multiple of
-128 bytes from a 2 KiB boundary relative to A; with the sequencer's permuted
-B order, a multiple of 2 KiB works as well;
-the output rows written by the vector lanes (0.25 words per cycle on
-average) and the parameter reads take the ten free banks at priority 2.
+128 bytes from a 2 KiB boundary relative to A; with the sequencer's permuted B
+order, a multiple of 2 KiB works as well. The output rows written by the
+vector lanes (0.25 words per cycle on average) and the vector unit's parameter
+reads take the ten free banks at priority 2. The sequencer's zero-point lane
+(the last OPB lane, 16 words per column block) requests only banks that no
+operand lane requests in the same cycle (:doc:`opseq`, "Zero-point lane"), so
+it never meets the six operand words of a cycle either.
 
 Checkers
 --------

@@ -225,8 +225,8 @@ Timing split: one multiplier or one wide adder per stage. Stage 1 holds the
 32-bit bias add, stage 2 the four 16 x 16 partial products side by side,
 stage 3 the 34-bit middle sum, stage 4 the 48-bit add of the product, stage 5
 a 34-bit arithmetic shifter with a range check and the clamp, and stage 6 an
-8-bit add beside two 11-bit compares and a 3-to-1 byte multiplexer. The
-measured slack of each group is under "Timing".
+8-bit add beside two 11-bit compares and a 3-to-1 byte multiplexer (see
+"Timing").
 
 Sources and credits
 -------------------
@@ -387,30 +387,19 @@ abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 
 
 Throughput at the top level is measured by the matmul target test
 (``test_matmul_target``: INT8 256 x 256 x 256 in macrocell, per-channel
-requantized INT8 output stored by this unit): 33,027 cycles from issue to
-completion with this RTL, against the target of 38,000 (32,768 ideal).
+requantized INT8 output stored by this unit), which prints the cycles from
+issue to completion and fails above the target of 38,000 (32,768 ideal).
 
 Timing
 ------
 
-The lane was synthesized and timed with ``make syn-block-vec_lane`` (Yosys
-with the flow's speed script, ASAP7 RVT slow corner, OpenSTA at 2,500 ps;
-the lane is a block inside a unit, so its ports take 10% of the period, 250
-ps, as input and output delay). Worst setup slack per path group:
-
-================ ========== ========== ========== ========== ======= ========
-Block            in to reg  reg to reg reg to out in to out  cells   area um2
-================ ========== ========== ========== ========== ======= ========
-``nh_vec_lane``  +1,066 ps  +1,121 ps  +1,434 ps  +1,308 ps  8,504   1,060
-================ ========== ========== ========== ========== ======= ========
-
-The register-to-register path with the least slack is a 16 x 16 partial
-product of stage 2; the input-to-register path is the stage 1 bias add; the
-register-to-output path is stage 6, whose result feeds the slot write
-multiplexer of ``nh_vec_store`` in the same cycle, which is why stage 6 has
-its compares beside the add rather than after it. 410 flops, all of them
-pipeline registers.
-These are gate-level figures without wires.
+The lane is a block of the synthesis flow (``make syn-block-vec_lane``; it
+sits inside the unit, so its ports take 10% of the period as input and
+output delay); its result is in :doc:`../synthesis`. Stage 6 is
+combinational and its result feeds the slot write multiplexer of
+``nh_vec_store`` in the same cycle, which is why stage 6 has its compares
+beside the add rather than after it. The rest of the unit is timed inside
+the whole configuration.
 
 Checkers
 --------
