@@ -1,6 +1,6 @@
 """Back-to-back tiles without empty k-steps (macrocell, 32x16 array).
 
-test_array_no_bubble on the macrocell: four OPA and two OPB lanes read one
+test_array_no_bubble on the macrocell: four OPA and two OPB operand lanes read one
 word each per cycle at full rate, so the fetch has no slack and every lost
 grant would show. Quiet memory (the DMA is idle while the array runs), B
 placed without A/B bank conflicts in the operand sequencer's specified slot

@@ -3,12 +3,11 @@
 // and within the scratchpad (DIR 2), with halo padding on DIR 0, over one
 // AXI4 manager shared with the command processor's memory port. Bursts are
 // at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats and never cross 4 KiB.
-// Structure: nh_dma_chan (queue, checks, 3-D walk, burst split, retirement)
-// x4; nh_dma_issue (AR arbitration with the read ID pool, builder input);
-// nh_dma_rd (R routing by ID, read staging, realignment); nh_dma_wbld
-// (scratchpad reads for DIR 1 and 2); nh_dma_wr (W buffer, AW, W, B);
-// nh_dma_fill (halo pads); nh_dma_lanes (scratchpad lane issue); nh_dma_tmr
-// (response timers).
+// Structure: nh_dma_chan x4 (queue, checks, retirement; nh_dma_walk 3-D
+// walk and burst split, nh_dma_err error order); nh_dma_issue and
+// nh_dma_axi_arb (AR/AW arbitration, ID pools); nh_dma_rd (R routing by ID;
+// nh_dma_rbuf staging, nh_dma_ralign realignment); nh_dma_wbld, nh_dma_wr
+// (W build, buffer, AW, W, B); nh_dma_fill, nh_dma_lanes, nh_dma_tmr.
 // Latency: descriptor handshake to the first ARVALID 7 cycles; AR issue up
 // to one per cycle; a read burst's last R handshake to the scratchpad
 // request of its first beat 6 cycles.

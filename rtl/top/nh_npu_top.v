@@ -2,9 +2,10 @@
 // register port (clk_reg) with its bridge into the core domain, the fault
 // manager, the command processor, the four-channel DMA with its AXI4
 // manager, the SECDED scratchpad, the operand sequencer, the MAC array, the
-// accumulator drain and the vector unit. Every unit boundary is a registered
-// valid/ready or pulse interface of the specification's unit interfaces;
-// this module holds no logic besides the reset synchronizers and the wiring.
+// accumulator drain with the checksum compare and the vector unit. Every
+// unit boundary is a registered valid/ready or pulse interface of the
+// specification's unit interfaces; this module holds no logic besides the
+// reset synchronizers and the wiring.
 // Latency: descriptor to completion depends on the command (see the unit
 // pages). Handshakes: AXI4 manager on clk, AXI4-Lite subordinate on clk_reg,
 // level interrupt outputs irq_done, irq_fault and fault_fatal on clk.

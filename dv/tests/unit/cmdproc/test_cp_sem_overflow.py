@@ -7,7 +7,7 @@ DMA command with the FENCE flag waiting on semaphore 2 after the NOPs still
 issues (without the fence it may take the count before the last signals,
 which is legal and avoids the overflow). The record
 and ring registers against the reference model; the event's info from the
-specification's fault table (the model gives the descriptor address)."""
+specification's fault table (the mask of the overflowed semaphores)."""
 
 import pyuvm
 
