@@ -8,7 +8,9 @@
 #                     macrocell by default) with the RAM wrappers' arrays
 #                     above the flop limit mapped to the fakeram macros and
 #                     the top-level constraints
-# Needs FLOW_HOME (the OpenROAD flow, for the ASAP7 platform files).
+#   make pnr          layout of the smallcell, unit by unit, with the stock
+#                     OpenROAD flow, and its sign-off check
+# Needs FLOW_HOME (the OpenROAD flow and its ASAP7 platform).
 
 BUILD        ?= build
 FILELIST     ?= rtl/nh_npu.f
@@ -33,57 +35,81 @@ SYN_MACRO_LIBS := $(ASAP7_LIB)/fakeram7_256x32.lib \
 # The platform's DONT_USE_CELLS.
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Blocks: top module, parameter overrides and port delay in percent of the
-# period. The scratchpad bank has 32 rows (2,304 bits) so that its RAM stays
-# flops; the DMA has the smallcell parameters; the others have their
-# defaults (macrocell values). Units (command processor, fault manager, DMA)
-# take the top-level 40% on their registered ports; the PE, the array, the
-# vector lane and the bank sit inside a unit with their ports wired to the
-# unit's flops, and take 10% (a flop's clock-to-output and local wiring).
-SYN_BLOCKS := pe array2x2 vec_lane spad_bank cmdproc fault_mgr dma
-SYN_TOP_pe             := nh_pe
-SYN_PARAMS_pe          :=
-SYN_PORT_PCT_pe        := 10
-SYN_TOP_array2x2       := nh_mac_array
-SYN_PARAMS_array2x2    := ARRAY_ROWS=2 ARRAY_COLS=2 DR_ROWS=1
-SYN_PORT_PCT_array2x2  := 10
+# Blocks: top module, parameter overrides, port delay in percent of the
+# period, and whether the RAM wrappers' macro arrays become SRAM macros.
+# Units (command processor, fault manager, DMA) have the smallcell
+# parameters and take the top-level 40% on their registered ports. The two
+# halves of a PE (multiplier with the operand links, two-bank accumulator),
+# the PE pair, the vector lane and the scratchpad bank sit inside a unit
+# with their ports wired to the unit's flops, and take 10% (a flop's
+# clock-to-output and local wiring). The bank has the smallcell size (512
+# rows, five client lanes) with its RAM as SRAM macros.
+SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane spad_bank cmdproc fault_mgr dma
+SYN_TOP_pe_mul         := nh_pe_mul
+SYN_PARAMS_pe_mul      :=
+SYN_PORT_PCT_pe_mul    := 10
+SYN_TOP_pe_acc         := nh_pe_acc
+SYN_PARAMS_pe_acc      :=
+SYN_PORT_PCT_pe_acc    := 10
+SYN_TOP_pe_pair        := nh_pe_pair
+SYN_PARAMS_pe_pair     :=
+SYN_PORT_PCT_pe_pair   := 10
 SYN_TOP_vec_lane       := nh_vec_lane
 SYN_PARAMS_vec_lane    :=
 SYN_PORT_PCT_vec_lane  := 10
 SYN_TOP_spad_bank      := nh_spad_bank
-SYN_PARAMS_spad_bank   := ROWS=32
+SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10
+SYN_RAMS_spad_bank     := 1
 SYN_TOP_cmdproc        := nh_cmdproc
-SYN_PARAMS_cmdproc     :=
+SYN_PARAMS_cmdproc     := AXI_DATA_W=64
 SYN_PORT_PCT_cmdproc   := 40
 SYN_TOP_fault_mgr      := nh_fault_mgr
 SYN_PARAMS_fault_mgr   :=
 SYN_PORT_PCT_fault_mgr := 40
 SYN_TOP_dma            := nh_dma
-SYN_PARAMS_dma         := AXI_DATA_W=64 AXI_ID_W=3 RD_BURSTS=4 WR_BURSTS=2 SPAD_KB=16
+SYN_PARAMS_dma         := AXI_DATA_W=64 AXI_ID_W=3 RD_BURSTS=4 WR_BURSTS=2 SPAD_KB=16 \
+                          MAX_BURST_BEATS=16
 SYN_PORT_PCT_dma       := 40
+SYN_RAMS_dma           := 1
 
-# One summary line from an OpenSTA report ($1): worst slack overall and of
-# the flop-to-flop group; exits 1 when a section is missing or a slack is
-# not a number.
+# Memory mapping settings of synth.tcl and the macro Liberty files of sta.tcl.
+SYN_RAM_ENV = MACRO_LIBS="$(SYN_MACRO_LIBS)" RAM_LIB=syn/asap7/fakeram.lib.txt \
+              RAM_MAP=syn/asap7/fakeram_map.v
+SYN_RAM_ENV_1 = $(SYN_RAM_ENV)
+SYN_STA_LIBS_1 = $(SYN_MACRO_LIBS)
+
+# One summary line from an OpenSTA report ($(1)) and a Yosys cell report
+# ($(3), its last section: the whole design) of block $(2): worst setup
+# slack, cells, macros, area, total
+# negative slack and the worst slack of each path group (the clocks at the
+# top level; in2reg, reg2reg, reg2out and in2out for a block). Exits 1 when
+# a section is missing, a figure is not a number, or the constraint check
+# reports anything.
 SYN_SUMMARY = awk -v blk=$(2) ' \
+  FNR == 1 { file++ } \
+  file == 2 && /^=== / { macros = 0; next } \
+  file == 2 && / cells$$/ { cells = $$1; area = $$2; next } \
+  file == 2 && /^ +[0-9]+ +[-0-9.E+]+ +fake/ { macros += $$1; next } \
+  file == 2 { next } \
   /^== check_setup/ { sec = "setup"; seen["setup"] = 1; next } \
   /^== / { sec = $$2; seen[sec] = 1; next } \
   sec == "setup" && NF > 0 { setup_msgs++ } \
   /^Path Group:/ { grp = $$3 } \
-  /slack \((MET|VIOLATED)\)/ { paths++; if (grp == "reg2reg") r2r = $$1 } \
+  /slack \((MET|VIOLATED)\)/ { paths++; if (!(grp in gs)) { gs[grp] = $$1; gl = gl " " grp } } \
   sec == "report_worst_slack" && /^worst slack max/ { ws = $$4 } \
   sec == "report_tns" && /^tns max/ { tns = $$3 } \
   END { \
     num = "^-?[0-9]+(\\.[0-9]+)?$$"; \
     if (!seen["setup"] || !seen["report_checks"] || !seen["report_wns"] || \
         !seen["report_tns"] || !seen["report_worst_slack"] || paths == 0 || \
-        ws !~ num || tns !~ num || setup_msgs > 0) { \
-      printf "%-10s ERROR: report incomplete or constraint check failed (%s)\n", blk, FILENAME; \
+        ws !~ num || tns !~ num || cells !~ /^[0-9]+$$/ || setup_msgs > 0) { \
+      printf "%-16s ERROR: report incomplete or constraint check failed\n", blk; \
       exit 1 } \
-    if (r2r == "") r2r = "none"; \
-    printf "%-10s worst setup slack %8.1f ps (%s)  reg2reg %8s ps  TNS %9.1f ps\n", \
-      blk, ws, (ws < 0 ? "VIOLATED" : "MET"), r2r, tns }' $(1)
+    n = split(gl, g, " "); groups = ""; \
+    for (i = 1; i <= n; i++) groups = groups sprintf("  %s %.1f", g[i], gs[g[i]]); \
+    printf "%-16s slack %8.1f ps %-8s cells %7d  macros %3d  area %8.0f um2  TNS %.1f ps |%s\n", \
+      blk, ws, (ws < 0 ? "VIOLATED" : "MET"), cells, macros, area, tns, groups }' $(1) $(3)
 
 .PHONY: syn-blocks $(addprefix syn-block-,$(SYN_BLOCKS))
 
@@ -98,22 +124,25 @@ syn-blocks: $(addprefix syn-block-,$(SYN_BLOCKS))
 $(addprefix syn-block-,$(SYN_BLOCKS)): syn-block-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$*
-	@rm -f $(SYN_BUILD)/$*/summary.txt
+	@rm -f $(SYN_BUILD)/$*/summary.txt $(SYN_BUILD)/$*/sta.rpt $(SYN_BUILD)/$*/*.stat
 	@echo "synthesis: $* ($(SYN_TOP_$*) $(SYN_PARAMS_$*))"
-	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYN_TOP_$*) FILELIST=$(SYN_FILELIST) PARAMS="$(SYN_PARAMS_$*)" \
+	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYN_TOP_$*) FILELIST=$(SYN_FILELIST) \
+	  PARAMS="$(SYN_PARAMS_$*)" $(SYN_RAM_ENV_$(SYN_RAMS_$*)) \
 	  DFF_LIB=$(SYN_DFF_LIB) LIBS="$(SYN_LIBS)" DONT_USE="$(SYN_DONT_USE)" \
 	  PERIOD=$(SYN_PERIOD) NETLIST=$(SYN_BUILD)/$*/$(SYN_TOP_$*).v \
 	  yosys -q -l $(SYN_BUILD)/$*/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
 	  { grep -m5 -i error $(SYN_BUILD)/$*/yosys.log; exit 1; }
-	@TOP=$(SYN_TOP_$*) NETLIST=$(SYN_BUILD)/$*/$(SYN_TOP_$*).v LIBS="$(SYN_LIBS)" \
+	@TOP=$(SYN_TOP_$*) NETLIST=$(SYN_BUILD)/$*/$(SYN_TOP_$*).v \
+	  LIBS="$(SYN_LIBS) $(SYN_STA_LIBS_$(SYN_RAMS_$*))" \
 	  SDC=syn/block.sdc PORT_PCT=$(SYN_PORT_PCT_$*) PATHS=$(SYN_PATHS) \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$*/sta.rpt 2>&1 || \
 	  { tail -5 $(SYN_BUILD)/$*/sta.rpt; exit 1; }
-	@$(call SYN_SUMMARY,$(SYN_BUILD)/$*/sta.rpt,$*) > $(SYN_BUILD)/$*/summary.txt || \
-	  { cat $(SYN_BUILD)/$*/summary.txt; exit 1; }
+	@$(call SYN_SUMMARY,$(SYN_BUILD)/$*/sta.rpt,$*,$(SYN_BUILD)/$*/$(SYN_TOP_$*).v.stat) \
+	  > $(SYN_BUILD)/$*/summary.txt || { cat $(SYN_BUILD)/$*/summary.txt; exit 1; }
 
-# Whole configuration. The built-in abc script of Yosys keeps the run of the
-# macrocell within half an hour; the blocks use the flow's speed script.
+# Whole configuration, with the top-level constraints. The hierarchy is kept
+# (abc maps one module at a time, which keeps the run of the macrocell
+# short); module ports are therefore not optimized across.
 SYNTH_TOP ?= nh_npu_macrocell
 SYNTH_DIR := $(SYN_BUILD)/$(SYNTH_TOP)
 
@@ -122,12 +151,11 @@ SYNTH_DIR := $(SYN_BUILD)/$(SYNTH_TOP)
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_DIR)/summary.txt
+	@rm -f $(SYNTH_DIR)/summary.txt $(SYNTH_DIR)/sta.rpt $(SYNTH_DIR)/*.stat
 	@echo "synthesis: $(SYNTH_TOP)"
 	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYNTH_TOP) FILELIST=$(SYN_FILELIST) PARAMS="" \
 	  DFF_LIB=$(SYN_DFF_LIB) LIBS="$(SYN_LIBS)" DONT_USE="$(SYN_DONT_USE)" \
-	  MACRO_LIBS="$(SYN_MACRO_LIBS)" RAM_LIB=syn/asap7/fakeram.lib.txt \
-	  RAM_MAP=syn/asap7/fakeram_map.v ABC_SCRIPT=default \
+	  $(SYN_RAM_ENV) FLATTEN=0 \
 	  PERIOD=$(SYN_PERIOD) NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v \
 	  yosys -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
 	  { grep -m5 -i error $(SYNTH_DIR)/yosys.log; exit 1; }
@@ -135,8 +163,40 @@ synth:
 	  LIBS="$(SYN_LIBS) $(SYN_MACRO_LIBS)" SDC="syn/nh_npu.sdc syn/preplace.sdc" \
 	  PATHS=5 sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.rpt 2>&1 || \
 	  { tail -5 $(SYNTH_DIR)/sta.rpt; exit 1; }
-	@$(call SYN_SUMMARY,$(SYNTH_DIR)/sta.rpt,$(SYNTH_TOP)) > $(SYNTH_DIR)/summary.txt || \
-	  { cat $(SYNTH_DIR)/summary.txt; exit 1; }
-	@grep -E 'Chip area|cells$$|fakeram|fakereg' $(SYNTH_DIR)/$(SYNTH_TOP).v.stat | head -8
+	@$(call SYN_SUMMARY,$(SYNTH_DIR)/sta.rpt,$(SYNTH_TOP),$(SYNTH_DIR)/$(SYNTH_TOP).v.stat) \
+	  > $(SYNTH_DIR)/summary.txt || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
 	@! grep -q -e VIOLATED -e ERROR $(SYNTH_DIR)/summary.txt
+
+# Layout of the smallcell with the stock OpenROAD flow (outside the
+# per-landing checks). The smallcell synthesizes to about 300,000 cells, far
+# past the 40,000 of a whole-design layout, so each unit (PNR_UNITS, the children of nh_npu_top; none is repeated) is
+# laid out on its own from syn/orfs/config.mk and syn/nh_npu.sdc, and then
+# checked by syn/orfs/signoff.tcl: setup and hold at the WC and BC corners on
+# extracted parasitics, every signal net routed, no detailed-route violation.
+# make pnr-U runs one unit U; make pnr-fault_mgr lays out the fault manager,
+# the largest part of the register unit, on its own.
+PNR_UNITS ?= regs cmdproc dma spad opseq array accum vector
+PNR_WORK  ?= $(abspath $(BUILD)/orfs)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_WORK)
+
+PNR_PARTS  = $(PNR_UNITS) fault_mgr
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_PARTS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@for u in $(PNR_UNITS); do cat $(PNR_WORK)/signoff_$$u.txt; done
+
+$(addprefix pnr-,$(PNR_PARTS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/signoff_$*.txt
+	@echo "layout: $*"
+	@TMPDIR=/tmp $(PNR_FLOW) NH_UNIT=$* finish > $(PNR_WORK)/flow_$*.log 2>&1 || \
+	  { tail -20 $(PNR_WORK)/flow_$*.log; exit 1; }
+	@$(PNR_FLOW) NH_UNIT=$* RUN_SCRIPT=$(abspath syn/orfs/signoff.tcl) \
+	  RUN_LOG_NAME_STEM=signoff run > $(PNR_WORK)/signoff_$*.log 2>&1; \
+	  grep '^signoff:' $(PNR_WORK)/signoff_$*.log | sed 's/^/$* /' > $(PNR_WORK)/signoff_$*.txt; \
+	  cat $(PNR_WORK)/signoff_$*.txt; \
+	  grep -q 'result PASS' $(PNR_WORK)/signoff_$*.txt

@@ -11,8 +11,8 @@
 #             RAM_MAP as the techmap file from its cells to the macros and
 #             MACRO_LIBS as the macros' Liberty files
 #   ABC_SCRIPT optional: abc script; the flow's speed script by default,
-#             "default" for the faster built-in script of Yosys, with the
-#             generic abc pass of synth skipped (-noabc) as the flow does
+#             "default" for the built-in script of Yosys
+#   FLATTEN   optional: 0 keeps the module hierarchy (default: flatten)
 #   PERIOD    clock period in ps (delay target of abc)
 #   FLOW_HOME the OpenROAD flow: the Kogge-Stone carry map and the abc
 #             speed script are the flow's own
@@ -42,16 +42,24 @@ if {[info exists ::env(MACRO_LIBS)]} {
     yosys read_liberty -lib -ignore_miss_dir -setattr blackbox $l
   }
 }
-yosys read_slang -f $::env(FILELIST) --top $top {*}$gopts
+# FLATTEN=0 keeps the hierarchy: abc then maps one module at a time, which
+# keeps the run of a whole configuration short.
+set flatten -flatten
+set keep {}
+if {[info exists ::env(FLATTEN)] && $::env(FLATTEN) eq "0"} {
+  set flatten {}
+  set keep --keep-hierarchy
+}
+yosys read_slang -f $::env(FILELIST) --top $top {*}$keep {*}$gopts
 yosys hierarchy -check -top $top
-set extra_map -extra-map
-lappend extra_map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+# As the flow synthesizes: the Kogge-Stone carry map, and no generic abc
+# pass inside synth (abc maps to the cells once, below).
+set extra_map [list -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v -noabc]
 set abc_script [list -script $::env(FLOW_HOME)/scripts/abc_speed.script]
 if {[info exists ::env(ABC_SCRIPT)] && $::env(ABC_SCRIPT) eq "default"} {
   set abc_script {}
-  lappend extra_map -noabc
 }
-yosys synth -top $top -flatten -run :fine {*}$extra_map
+yosys synth -top $top {*}$flatten -run :fine {*}$extra_map
 
 # Memories of the RAM wrappers' macro branch (arrays over the flop limit)
 # go to the SRAM macros; every other memory becomes flops.
@@ -59,7 +67,7 @@ if {[info exists ::env(RAM_LIB)] && $::env(RAM_LIB) ne ""} {
   yosys memory_libmap -lib $::env(RAM_LIB) t:\$mem_v2 */*g_macro* %i
   yosys techmap -map $::env(RAM_MAP)
 }
-yosys synth -top $top -flatten -run fine: {*}$extra_map
+yosys synth -top $top {*}$flatten -run fine: {*}$extra_map
 
 yosys dfflibmap -liberty $::env(DFF_LIB) {*}$dont_use
 yosys opt -purge
@@ -77,5 +85,12 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 yosys opt_clean -purge
 yosys autoname
 yosys check -assert
-yosys tee -o $::env(NETLIST).stat stat -top $top {*}$liberty
+# The cell report counts the macros' area too.
+set stat_liberty $liberty
+if {[info exists ::env(MACRO_LIBS)]} {
+  foreach l $::env(MACRO_LIBS) {
+    lappend stat_liberty -liberty $l
+  }
+}
+yosys tee -o $::env(NETLIST).stat stat -top $top {*}$stat_liberty
 yosys write_verilog -noattr -noexpr -nohex -nodec $::env(NETLIST)
