@@ -15,7 +15,7 @@ module nh_dma_harness #(
     parameter integer SPAD_KB      = 512,
     parameter integer SPAD_BANKS   = 16,
     parameter integer OPA_LANES    = 4,
-    parameter integer OPB_LANES    = 2,
+    parameter integer OPB_LANES    = 3,
     parameter integer VEC_SP_LANES = 4,
     parameter integer MAX_BURST_BEATS = 256
 ) (

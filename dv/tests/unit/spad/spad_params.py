@@ -17,8 +17,8 @@ CLIENT_CODE = {
 PRIO_RESET = {"dma": 2, "opa": 3, "opb": 3, "vec": 2, "sel": 1}
 
 _TABLE = {
-    "smallcell": dict(kb=16, banks=4, lanes={"dma": 1, "opa": 1, "opb": 1, "vec": 1, "sel": 1}),
-    "macrocell": dict(kb=512, banks=16, lanes={"dma": 4, "opa": 4, "opb": 2, "vec": 4, "sel": 1}),
+    "smallcell": dict(kb=16, banks=4, lanes={"dma": 1, "opa": 1, "opb": 2, "vec": 1, "sel": 1}),
+    "macrocell": dict(kb=512, banks=16, lanes={"dma": 4, "opa": 4, "opb": 3, "vec": 4, "sel": 1}),
 }
 
 
