@@ -232,7 +232,8 @@ Operand definitions (``a(m,k)``, ``b(k,n)``, unsigned or signed per flag):
   or ``+ 4n`` (INT32, little endian).
 
 Parameter record of output channel ``n`` at ``P + 16n``: bytes 0..3 bias
-(int32), 4..7 multiplier (int32, Q31), byte 8 shift (0..31), byte 9 B zero
+(int32), 4..7 multiplier (int32, Q31), byte 8 shift (0..31 in normal use;
+every byte 0..255 is defined by the formula below), byte 9 B zero
 point ``zb(n)`` in B's signedness, bytes 10..15 zero. The record is read for
 every ARRAY command (B zero points are always applied).
 
@@ -245,8 +246,9 @@ Numerics
 * Bias: ``v = acc + bias(n)`` modulo 2^32 when BIAS_EN, else ``v = acc``.
 * INT32 output: ``v`` is stored.
 * INT8 output: ``p = v * mult(n)`` as an exact 64-bit signed product;
-  ``s = 31 + shift(n)``; ``q = (p + 2^(s-1)) >> s`` (arithmetic shift: round to
-  nearest, ties toward positive infinity); ``r = q + OUT_ZP`` (OUT_ZP in the
+  ``s = 31 + shift(n)`` for any shift byte; ``q = (p + 2^(s-1)) >> s``
+  (arithmetic shift: round to nearest, ties toward positive infinity; the
+  formula is evaluated exactly for every shift byte); ``r = q + OUT_ZP`` (OUT_ZP in the
   output's signedness); saturate ``r`` to [-128, 127] (OUT_SIGNED) or
   [0, 255]; if CLIP_EN, ``r = min(max(r, CLIP_LO), CLIP_HI)`` with the bounds in
   the output's signedness; store the low byte.
