@@ -1,0 +1,225 @@
+# Nuthatch-NPU
+
+Nuthatch-NPU is an INT8 neural inference engine IP for base-station baseband
+SoCs: a 32x16 output-stationary MAC array with implicit-im2col convolution, a
+512 KiB SECDED scratchpad, a four-channel AXI4 DMA, a descriptor-ring command
+processor and fault supervision with per-job deadlines. It is written in
+Verilog-2005 and verified with pyuvm on cocotb against a NumPy transaction-level
+model and onnxruntime.
+
+```
+ clk_reg |  clk
+         |
+ s_axil -+-> AXI4-Lite --CDC--> register file + fault manager ---> irq_done
+         |                         ^          |                     irq_fault
+         |          fault events --+          v                     fault_fatal
+         |              command processor (2 rings, 16-entry queue,
+         |              scoreboard, semaphores, jobs, deadline, abort)
+         |                |            |
+ m_axi <-+--> DMA (4 channels)    operand sequencer -> 32x16 MAC array
+         |        |                    |                   |
+         |        |                    |             accumulator drain
+         |        |                    |                   |
+         |        |                    |              vector unit
+         |        v                    v                   v
+         |   scratchpad: 16 banks, SECDED, arbiter, RMW, scrubber, injection
+```
+
+## Features that work in this release
+
+Each line names the tests that show it (`make test` runs them all; the
+test plan, `doc/testplan.rst`, lists what each checks).
+
+- **Command processor**: two descriptor rings in memory (slot-critical ring 0
+  preferred at every job boundary, background ring 1), descriptor fetch in
+  bursts of up to four, 16-entry queue with one parity bit per 32-bit word
+  and an injection register, in-order issue per engine and out of order
+  across engines (one command per cycle across engines), 16 counting
+  semaphores, implicit resource hazards, fences, JOB_BEGIN / JOB_END with a
+  per-job deadline, completion records written after every older B
+  response, `irq_done`, software abort through a quiesce handshake with every
+  engine, ring halt and restart, descriptor faults for unknown opcodes, bad
+  fields and absent engines.
+- **DMA**: four channels on one AXI4 manager, 3-D strided transfers in all
+  three directions with any byte alignment, halo padding, INCR bursts split
+  at 4 KiB and at the burst length limit, ID pools (16 read / 8 write in the
+  macrocell) with out-of-order and interleaved read data routed by ID, a
+  read staging buffer so that no beat of an errored burst reaches the
+  scratchpad, W data staged before its AW, SLVERR / DECERR / response
+  time-out per descriptor, abort drain with WSTRB-zero owed beats.
+- **Scratchpad**: XOR-folded banks of 72-bit Hsiao SECDED words,
+  priority-plus-round-robin arbitration per bank over every client lane,
+  read-modify-write with forwarding, single-bit correction and counting,
+  double-bit poisoning (never written to memory, never consumed silently),
+  scrubber, error injection, initialization sweep.
+- **Compute path (INT8)**: operand sequencer with implicit im2col for matmul
+  (both A and B layouts, K-contiguous rows through double-buffered
+  corner-turn registers or K-major vectors), convolution with any stride,
+  dilation, kernel, batch and channels, depthwise convolution in grouped
+  mode, edge tiles masked; zero points at the array edge; 32x16
+  output-stationary array of 9x9-bit MACs into wrapping INT32 with two
+  accumulator banks per PE, built from PE pairs; ping-pong accumulator drain.
+- **Vector unit**: six-stage lanes with bias, per-channel Q31 requantization
+  with rounding shift, output zero point, saturation, clip, INT8 and INT32
+  outputs, row-major store; standalone VECTOR commands have their issue path.
+- **Registers and faults**: AXI4-Lite port on its own clock with a
+  request/acknowledge bridge, identification and configuration readback,
+  ring and control registers, interrupts, per-source fault status, mask,
+  severity, saturating counters, first-error capture, engine watchdogs,
+  `fault_fatal`, performance counters; C register header and driver in `sw/`.
+
+
+## Configurations
+
+| parameter | `nh_npu_macrocell` | `nh_npu_smallcell` |
+|---|---|---|
+| MAC array rows x columns | 32 x 16 | 4 x 4 |
+| AXI data width | 256 | 64 |
+| scratchpad | 512 KiB, 16 banks | 16 KiB, 4 banks |
+| read / write bursts in flight | 16 / 8 | 4 / 2 |
+| selector comparators | 8 | 2 |
+| vector lanes | 32 | 4 |
+| tokens / heads | 4096 / 16 | 256 / 4 |
+
+## Layout
+
+- `rtl/`: one folder per unit (`common`, `regs`, `fault`, `cmdproc`, `dma`,
+  `spad`, `opseq`, `array`, `accum`, `vector`, `top`), shared definitions in
+  `rtl/include`, file list `rtl/nh_npu.f`.
+- `dv/`: reference model (`dv/model`), pyuvm environment (`dv/env`), tests
+  (`dv/tests`), SystemVerilog checkers and bind files (`dv/assertions`),
+  formal proofs (`dv/formal`), test runner `dv/run_tests.py`.
+- `doc/`: reStructuredText specification: architecture, interfaces,
+  descriptors, registers, faults, integration, test plan and one page per unit.
+- `syn/`: SDC and synthesis scripts. `lint/`: lint waivers and the elaboration
+  script. `sw/`: C register header and driver.
+
+## Build and test
+
+Requirements: Verilator 5, slang, Yosys with `read_slang`, Verible and
+Python 3.11 with the packages of `dv/requirements.txt`.
+
+```
+python3 -m pip install -r dv/requirements.txt
+make lint      # Verilator -Wall and slang on both configurations, Verible format check
+make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make test      # the self-checking test suite; last line 'N passed, N failed'
+make ci        # all three, as continuous integration runs them (.ci/run)
+```
+
+## Measured results
+
+All figures were measured in simulation (Verilator, assertions on) by the
+tests named; `make test` runs every one of them and fails if a target is
+missed. Targets are the specification's; none is rewritten from results.
+
+| what | target | measured | test (make target) |
+|---|---|---|---|
+| INT8 256x256x256 matmul, operands resident, issue to completion (macrocell) | at most 38,000 cycles | 33,027 cycles | `test_matmul_target` (`make test`) |
+| 3-D DMA read, 68 KiB in 256-byte rows, unaligned start, 100-cycle latency: R beats / cycles from first AR to last R (macrocell) | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` (`make test`) |
+| same read on the DMA alone (unit bench, macrocell) | at least 90% | 95.8% | `dma/test_dma_throughput` (`make test`) |
+| watchdog expiry to `irq_fault` (macrocell) | at most 16 cycles | 5 cycles | `test_watchdog_target` (`make test`) |
+| command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` (`make test`) |
+| top-512 of 4,096 scores | at most 2,000 cycles | not measured: selector not built | none |
+| pruned single-query attention, bytes and cycles against dense | at most 52% / 60% | not measured: attention not built | none |
+
+Synthesis and timing (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps,
+before placement; details and commands in `doc/synthesis.rst`):
+
+| what | measured | make target |
+|---|---|---|
+| PE pair (BF16-ready boundary), vector lane, scratchpad bank, command processor, fault manager, DMA (smallcell parameters) | all positive slack; worst 485 ps (command processor input paths) | `make syn-blocks` |
+| whole smallcell | 334,217 cells, 54,731 um2, worst slack 752.8 ps on `clk`, 5,774.5 ps on `clk_reg` | `make synth SYNTH_TOP=nh_npu_smallcell` |
+| whole macrocell | not obtained: synthesis did not finish in 40 minutes | `make synth` |
+| fault manager placed and routed | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
+
+
+
+## Known issues
+
+Each line is a failing test, a missed or unmeasured target, a feature not
+built, or a known weakness. Failing tests are also listed, with their reason, in
+`dv/known_failures.txt`; `make test` runs them and counts them separately.
+
+Features not built (their opcodes, issue classes, registers and fault codes
+are reserved; a descriptor for an absent engine completes with NO_ENGINE and a
+descriptor fault):
+- Attention sequencer (QK^T, softmax and PV over key chunks, high and low key
+  nibble planes with low-plane refetch), importance tables, top-k selector,
+  DMA gather and scatter by keep list, head masks: so no token or head
+  pruning. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
+  targets are not measured, and the corner cases that need these units (ties
+  at the k-th score, keep-list update racing a gather, low-plane refetch
+  SLVERR, abort with gathered reads outstanding) are not tested; abort with
+  ordinary reads and writes outstanding is.
+- BF16 datapath and FP32 accumulation (the PE-pair boundary for it exists),
+  BF16 outputs.
+- Standalone vector operations: exp, GELU and SiLU tables, softmax and
+  layer-norm reductions, format conversion, transposed stores, the function
+  table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
+- Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
+  selection, lockstep command processors): descriptor codes reserved only.
+
+Targets, sign-off and flow:
+- Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
+  its timing, area and cell count are unknown.
+- `make pnr` has been run on the fault manager only; the other units of the
+  smallcell (command processor 77,000 cells, DMA 100,000 cells) have not
+  been laid out. KLayout DRC was not run.
+- Gate-level simulation of the synthesized smallcell (reset from X, one
+  top-level test) is not part of this release's results.
+- Code coverage is not measured in this release.
+- Mutation testing is not part of this release's results.
+- `make formal` (26 SymbiYosys proofs of the FIFO, skid buffer, arbiters and
+  CDC bridge) is not part of `make ci`.
+- The suite takes about 14 minutes of two cores (about 24 CPU minutes,
+  half of it Verilator builds), above the ten-minute aim.
+
+Weaknesses:
+- The smallcell synthesizes to 334,217 cells for a 4x4 array: the command
+  processor (16-entry queue of whole descriptors in flops, 77,000 cells) and
+  the DMA (100,000 cells) dominate.
+- Smallcell DMA: with the 16-beat burst limit that keeps its buffers in flops
+  and four read IDs, a read keeps at most 64 beats in flight, so R-beat
+  occupancy falls well below the macrocell's as memory latency grows (no
+  smallcell throughput target exists; not measured by a committed test).
+- The smallcell has four RAMs (the scratchpad banks); the four others of the
+  architecture belong to the units not built.
+- `m_axi_arready` reaches the DMA channels' state through combinational
+  arbitration logic (752.8 ps slack in the smallcell, before placement).
+- A single engine takes a command every second cycle (one per cycle only
+  across engines); descriptor fetch is one burst of up to four descriptors per
+  memory round trip; ring-0 priority may discard and refetch prefetched
+  ring-1 descriptors.
+- Command processor descriptor-fetch bursts (up to four descriptors) are not
+  limited by `MAX_BURST_BEATS`.
+- The checksum compare reports about eight cycles after a tile's last drained
+  vector, so some rows of a corrupted tile may already be in the scratchpad
+  (the job is aborted, no completion record is written). No test makes the
+  checksum fault fire on corrupted data; errors before the checksum taps are
+  not covered.
+- The operand sequencer raises one POISON event per command (the first
+  poisoned word). Zero points of a column block are hidden only behind a block
+  longer than a few tens of cycles.
+- Macrocell bank conflicts in convolution and with K-major operands, and
+  read-modify-write of partial output words, cost k-step cycles (measured by
+  `test_array_contention` and the no-bubble tests' logs; only the matmul
+  placement is conflict free).
+- A VECTOR command waits for a gap in the drain stream, without bound.
+- The watchdog counts an open job whose ring is empty, or a fetch slower than
+  `WDOG_LIMIT`, as a stall of the command processor.
+- Scratchpad fault events carry job id 0: the scratchpad does not know the job
+  of an access.
+- Register address bits 1:0 are ignored by the specification; the tests only
+  use aligned addresses. `$isunknown` checker rules never fire in a two-state
+  simulator.
+- ECC-injection and contention tests run on the smallcell only; random drain
+  back-pressure and an abort during a drain are not tested.
+- `nh_dma.v`, `nh_opseq.v` and `nh_npu_top.v` are over 600 lines, almost all
+  port lists and instance wiring.
+- The reference model runs one job at a time and cannot predict data races
+  between engines or timing-dependent semaphore outcomes (see `doc/model.rst`).
+- The common cells `nh_fifo_ram`, `nh_skid_buf`, `nh_lzc`, `nh_prefix_sum`,
+  `nh_parity` and `nh_clock_gate` are not used by this release's units; the
+  FIFO and skid buffer are covered by the formal proofs only.
+
