@@ -277,7 +277,7 @@ CTRL commands and jobs
   the job active with its id (``cp_job_id``: the running or last job's id,
   0 after reset) and ring, clears the semaphores, loads the
   deadline counter with ``w2`` (0: no deadline) and starts the 64-bit cycle
-  counter.
+  counter, which counts while the job is active and holds otherwise.
 * JOB_END (a barrier): captures the cycle count (JOB_BEGIN issue to JOB_END
   issue) and the job status (first nonzero command status in completion
   order; lowest engine index first within a cycle), waits for the boundary
@@ -398,9 +398,12 @@ Registered boundary and lockstep
 ``nh_cmdproc`` registers every input before use except ``cmd_ready``,
 ``cp_rd_ready`` and ``cp_wr_ready``, which enter the handshake and the pick
 in the same cycle (the interface requires them to come from flops in the
-engines and the DMA). Every output is driven from a flop. ``cpl_valid`` of
-absent engines is ignored and their ``quiesced`` is taken as high. A second
-copy with the same inputs produces the same outputs cycle by cycle.
+engines and the DMA). Data inputs (R beat data, last flag and response, the
+B response, completion status, the injection word and bit) are captured
+only with their valid or the arm pulse; control and configuration inputs
+are captured every cycle. Every output is driven from a flop. ``cpl_valid``
+of absent engines is ignored and their ``quiesced`` is taken as high. A
+second copy with the same inputs produces the same outputs cycle by cycle.
 
 Neighbour assumptions
 ---------------------

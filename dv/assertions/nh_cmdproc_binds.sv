@@ -38,8 +38,8 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .jcpl_valid      (jcpl_valid),
     .flush           (flush),
     .q_picked        (u_sched.picked_reg),
-    .q_ring          (u_sched.m_ring),
-    .q_is_jb         (u_sched.m_is_jb),
+    .q_ring          (u_sched.ent_ring_reg),
+    .q_is_jb         (u_sched.ent_is_jb_reg),
     .hold_r1         (hold_r1),
     .requeue         (requeue),
     .job_active      (job_active)

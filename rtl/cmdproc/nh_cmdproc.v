@@ -162,16 +162,48 @@ module nh_cmdproc #(
     end
   end
 
-  // Data inputs (no reset; qualified by the registered valids above)
+  // Data inputs (datapath, no reset): each loads with the valid that
+  // qualifies it, so it holds between transfers and is read only while its
+  // registered valid is high. The injection word and bit load with the arm
+  // pulse, which the queue captures them with one cycle later.
+  always @(posedge clk) begin
+    if (cmdq_inj_arm) begin
+      inj_word_reg <= cmdq_inj_word;
+      inj_bit_reg <= cmdq_inj_bit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cp_rd_data_valid) begin
+      rd_data_reg <= cp_rd_data;
+      rd_last_reg <= cp_rd_data_last;
+      rd_resp_reg <= cp_rd_data_resp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cp_wr_resp_valid) begin
+      wr_resp_reg <= cp_wr_resp;
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < NE; ge = ge + 1) begin : g_cpl_in
+      always @(posedge clk) begin
+        if (cpl_valid[ge]) begin
+          cpl_status_reg[ge*`NH_ST_W+:`NH_ST_W] <= cpl_status[ge*`NH_ST_W+:`NH_ST_W];
+        end
+      end
+    end
+  endgenerate
+
+  // The ring base is a register-file output with no write strobe at this
+  // interface: its copy follows the input every cycle so that a RING_BASE
+  // write applies from the next descriptor fetch on. It is read only when a
+  // fetch or a fault event forms a descriptor address.
   always @(posedge clk) begin
     ring_base_reg <= ring_base;
-    inj_word_reg <= cmdq_inj_word;
-    inj_bit_reg <= cmdq_inj_bit;
-    cpl_status_reg <= cpl_status;
-    rd_data_reg <= cp_rd_data;
-    rd_last_reg <= cp_rd_data_last;
-    rd_resp_reg <= cp_rd_data_resp;
-    wr_resp_reg <= cp_wr_resp;
   end
 
   // ---------------------------------------------------------------------

@@ -188,8 +188,11 @@ module nh_cp_fetch #(
   wire rq_go = rq_want & (st_reg == F_PICK) & ~flush & ~rq_reg;
 
   always @(posedge clk) begin
-    if (rst) rq_reg <= 1'b0;
-    else rq_reg <= rq_go;
+    if (rst) begin
+      rq_reg <= 1'b0;
+    end else begin
+      rq_reg <= rq_go;
+    end
   end
 
   wire can_fetch = ctrl_enable & spad_init_done & ~hold & ~aborting & ~err_reg &
@@ -236,7 +239,9 @@ module nh_cp_fetch #(
   wire [7:0] len_calc = ({5'd0, n_calc} << BPD_LOG) - 8'd1;
 
   always @(posedge clk) begin
-    if (st_reg == F_LEN) rd_len_reg <= len_calc;
+    if (st_reg == F_LEN) begin
+      rd_len_reg <= len_calc;
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -256,8 +261,9 @@ module nh_cp_fetch #(
       end
       F_CALC: st_next = F_LEN;
       F_LEN: begin
-        if (aborting || abort_start || n_calc == 3'd0) st_next = F_PICK;
-        else begin
+        if (aborting || abort_start || n_calc == 3'd0) begin
+          st_next = F_PICK;
+        end else begin
           st_next = F_REQ;
           rd_valid_next = 1'b1;
         end
@@ -272,8 +278,16 @@ module nh_cp_fetch #(
         st_next = F_PICK;
         rd_valid_next = 1'b0;
       end
-      F_DATA: if (rd_beat_valid && rd_beat_last) st_next = F_DONE;
-      F_DONE: if (cm_vld_reg) st_next = F_PICK;
+      F_DATA: begin
+        if (rd_beat_valid && rd_beat_last) begin
+          st_next = F_DONE;
+        end
+      end
+      F_DONE: begin
+        if (cm_vld_reg) begin
+          st_next = F_PICK;
+        end
+      end
       default: st_next = F_PICK;
     endcase
     if (flush) begin
@@ -346,12 +360,16 @@ module nh_cp_fetch #(
   generate
     if (BPD == 1) begin : g_stage_one
       always @(posedge clk) begin
-        if (beat_in) stage_data_reg <= rd_beat_data;
+        if (beat_in) begin
+          stage_data_reg <= rd_beat_data;
+        end
       end
     end else begin : g_stage_beats
       wire [LSB_W-1:0] beat_lsb = {beat_reg, {($clog2(AXI_DATA_W)) {1'b0}}};
       always @(posedge clk) begin
-        if (beat_in) stage_data_reg[beat_lsb+:AXI_DATA_W] <= rd_beat_data;
+        if (beat_in) begin
+          stage_data_reg[beat_lsb+:AXI_DATA_W] <= rd_beat_data;
+        end
       end
     end
   endgenerate
@@ -388,7 +406,9 @@ module nh_cp_fetch #(
         drop_next = 1'b1;
         je_seen_next = 1'b1;
       end
-      if (stage_jb) jb_seen_next = 1'b1;
+      if (stage_jb) begin
+        jb_seen_next = 1'b1;
+      end
     end
     if (stage_vld_reg && stage_last_reg) begin
       cm_vld_next = 1'b1;
@@ -455,9 +475,11 @@ module nh_cp_fetch #(
     err_next = err_reg;
     // Retirement advances the consumer index of the descriptor's ring.
     if (retire_valid) begin
-      if (cons_reg[retire_ring] + 16'd1 == ring_size[16*retire_ring+:16])
+      if (cons_reg[retire_ring] + 16'd1 == ring_size[16*retire_ring+:16]) begin
         cons_next[retire_ring] = 16'd0;
-      else cons_next[retire_ring] = cons_reg[retire_ring] + 16'd1;
+      end else begin
+        cons_next[retire_ring] = cons_reg[retire_ring] + 16'd1;
+      end
     end
     // The fetch leaves the boundary at a fetched JOB_BEGIN and returns to it
     // at a fetched JOB_END (the last descriptor written from its burst); a
@@ -465,14 +487,19 @@ module nh_cp_fetch #(
     if (cm_apply) begin
       if (cm_ok_reg) begin
         fidx_next[ring_reg] = fidx_wrap ? 16'd0 : fidx_adv;
-        if (cm_je_reg) boundary_next = 1'b1;
-        else if (cm_jb_reg) boundary_next = 1'b0;
+        if (cm_je_reg) begin
+          boundary_next = 1'b1;
+        end else if (cm_jb_reg) begin
+          boundary_next = 1'b0;
+        end
       end else begin
         err_next = 1'b1;
       end
     end
     for (r = 0; r < 2; r = r + 1) begin
-      if (ring_restart[r]) halted_next[r] = 1'b0;
+      if (ring_restart[r]) begin
+        halted_next[r] = 1'b0;
+      end
     end
     // Requeue: the queue held only entries that had not issued; both rings
     // refetch from their consumer index, ring 0 first.
@@ -530,11 +557,14 @@ module nh_cp_fetch #(
   integer rs;
   always @* begin
     for (rs = 0; rs < 2; rs = rs + 1) begin
-      if (halted_reg[rs]) rstate_next[rs] = `NH_RING_ST_HALTED;
-      else if ((fidx_reg[rs] != cons_reg[rs]) || (!boundary_reg && ring_reg == rs[0]) ||
-               (ring_enable[rs] && cons_reg[rs] != ring_prod[16*rs+:16]))
+      if (halted_reg[rs]) begin
+        rstate_next[rs] = `NH_RING_ST_HALTED;
+      end else if ((fidx_reg[rs] != cons_reg[rs]) || (!boundary_reg && ring_reg == rs[0]) ||
+                   (ring_enable[rs] && cons_reg[rs] != ring_prod[16*rs+:16])) begin
         rstate_next[rs] = `NH_RING_ST_RUNNING;
-      else rstate_next[rs] = `NH_RING_ST_IDLE;
+      end else begin
+        rstate_next[rs] = `NH_RING_ST_IDLE;
+      end
     end
   end
 

@@ -99,7 +99,9 @@ module nh_cp_flt #(
   always @* begin
     pend_next = (pend_reg & ~sel) | set;
     ovf_mask_next = sel[P_OV] ? 16'd0 : ovf_mask_reg;
-    if (ovf_valid) ovf_mask_next = ovf_mask_next | ovf_mask;
+    if (ovf_valid) begin
+      ovf_mask_next = ovf_mask_next | ovf_mask;
+    end
   end
 
   always @(posedge clk) begin
@@ -117,8 +119,11 @@ module nh_cp_flt #(
   generate
     for (g = 0; g < NP; g = g + 1) begin : g_job
       always @(posedge clk) begin
-        if (g == P_S2 && set[g]) job_reg[g] <= s2_job;
-        else if (set[g]) job_reg[g] <= job_id;
+        if (g == P_S2 && set[g]) begin
+          job_reg[g] <= s2_job;
+        end else if (set[g]) begin
+          job_reg[g] <= job_id;
+        end
       end
     end
   endgenerate
@@ -129,9 +134,15 @@ module nh_cp_flt #(
       s2_ring_reg <= s2_ring;
       s2_idx_reg <= s2_idx;
     end
-    if (fetch) fe_addr_reg <= fetch_addr;
-    if (cpl_write) cw_addr_reg <= rec_addr;
-    if (quiesce) qs_info_reg <= quiesce_info;
+    if (fetch) begin
+      fe_addr_reg <= fetch_addr;
+    end
+    if (cpl_write) begin
+      cw_addr_reg <= rec_addr;
+    end
+    if (quiesce) begin
+      qs_info_reg <= quiesce_info;
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -184,7 +195,9 @@ module nh_cp_flt #(
 
   always @* begin
     quiet_next = (quiet_reg != 8'd0) ? quiet_reg - 8'd1 : 8'd0;
-    if (any) quiet_next = WIN;
+    if (any) begin
+      quiet_next = WIN;
+    end
   end
 
   always @(posedge clk) begin

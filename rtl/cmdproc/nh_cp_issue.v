@@ -174,15 +174,24 @@ module nh_cp_issue #(
         wire load = eng_go & (s2_eng == g);
         always @* begin
           vld_next = vld_reg;
-          if (cmd_ready[g]) vld_next = 1'b0;
-          if (load) vld_next = 1'b1;
+          if (cmd_ready[g]) begin
+            vld_next = 1'b0;
+          end
+          if (load) begin
+            vld_next = 1'b1;
+          end
           // Withdrawn in the cycle abort_req rises: no command is offered
           // while abort_req is high.
-          if (aborting || abort_start) vld_next = 1'b0;
+          if (aborting || abort_start) begin
+            vld_next = 1'b0;
+          end
         end
         always @(posedge clk) begin
-          if (rst) vld_reg <= 1'b0;
-          else vld_reg <= vld_next;
+          if (rst) begin
+            vld_reg <= 1'b0;
+          end else begin
+            vld_reg <= vld_next;
+          end
         end
         always @(posedge clk) begin
           if (load) begin

@@ -95,8 +95,17 @@ module nh_cp_job #(
 
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer BYTES = AXI_DATA_W / 8;
-  localparam integer OFFS_W = (AXI_DATA_W > 128) ? $clog2(AXI_DATA_W / 128) : 1;
-  localparam integer LANE_LSB = 4;  // record lanes are 16 bytes
+  // Completion record: REC_B bytes (REC_W bits), all strobes set; in a beat
+  // wider than the record it occupies one record-sized lane, so a lane index
+  // is shifted by REC_BIT_LOG into a bit offset and by REC_BYTE_LOG into a
+  // byte offset.
+  localparam integer REC_B = `NH_REC_BYTES;
+  localparam integer REC_W = REC_B * 8;
+  localparam integer REC_BYTE_LOG = $clog2(REC_B);
+  localparam integer REC_BIT_LOG = $clog2(REC_W);
+  localparam [REC_B-1:0] REC_STRB = {REC_B{1'b1}};
+  localparam integer LANE_LSB = REC_BYTE_LOG;
+  localparam integer OFFS_W = (AXI_DATA_W > REC_W) ? $clog2(AXI_DATA_W / REC_W) : 1;
   localparam [7:0] WIN = FLT_ABORT_WINDOW[7:0];
   // Cycles every engine must show quiesced before the flush; after the
   // longer limit an own request that the DMA dropped unissued at the abort
@@ -152,6 +161,7 @@ module nh_cp_job #(
   reg [`NH_ST_W-1:0] job_st_reg;
   reg [`NH_ST_W-1:0] job_st_next;
   reg [63:0] cyc_reg;
+  reg [63:0] cyc_next;
   reg [31:0] dl_reg;
   reg [31:0] dl_next;
   reg dl_on_reg;
@@ -206,8 +216,11 @@ module nh_cp_job #(
   end
 
   always @(posedge clk) begin
-    if (rst) sw_pend_reg <= 1'b0;
-    else sw_pend_reg <= sw_pend_next;
+    if (rst) begin
+      sw_pend_reg <= 1'b0;
+    end else begin
+      sw_pend_reg <= sw_pend_next;
+    end
   end
 
   wire all_quiesced = &quiesced;
@@ -218,13 +231,17 @@ module nh_cp_job #(
 
   always @* begin
     qs_cnt_next = 4'd0;
-    if (ast_reg == A_DRAIN && all_quiesced)
+    if (ast_reg == A_DRAIN && all_quiesced) begin
       qs_cnt_next = (qs_cnt_reg == QS_CNT_MAX) ? qs_cnt_reg : qs_cnt_reg + 4'd1;
+    end
   end
 
   always @(posedge clk) begin
-    if (rst) qs_cnt_reg <= 4'd0;
-    else qs_cnt_reg <= qs_cnt_next;
+    if (rst) begin
+      qs_cnt_reg <= 4'd0;
+    end else begin
+      qs_cnt_reg <= qs_cnt_next;
+    end
   end
   wire q_expire = (quiesce_limit != 32'd0) & (qtmr_reg == quiesce_limit);
 
@@ -262,7 +279,9 @@ module nh_cp_job #(
       // responses settle before anything new starts.
       A_GUARD: begin
         qtmr_next = qtmr_reg + 32'd1;
-        if (boundary_ok && qtmr_reg >= {24'd0, WIN}) ast_next = flt_fatal ? A_HALT : A_IDLE;
+        if (boundary_ok && qtmr_reg >= {24'd0, WIN}) begin
+          ast_next = flt_fatal ? A_HALT : A_IDLE;
+        end
       end
       default: ast_next = A_HALT;
     endcase
@@ -294,8 +313,12 @@ module nh_cp_job #(
       job_act_next = 1'b1;
       job_st_next = `NH_ST_OK;
     end
-    if (st_valid && job_act_reg && job_st_reg == `NH_ST_OK) job_st_next = st_code;
-    if (jcpl_next || ast_reg == A_FLUSH) job_act_next = 1'b0;
+    if (st_valid && job_act_reg && job_st_reg == `NH_ST_OK) begin
+      job_st_next = st_code;
+    end
+    if (jcpl_next || ast_reg == A_FLUSH) begin
+      job_act_next = 1'b0;
+    end
   end
 
   always @* begin
@@ -306,9 +329,13 @@ module nh_cp_job #(
       dl_on_next = (jb_deadline != 32'd0);
     end else if (job_act_reg && dl_on_reg && idle) begin
       dl_next = dl_reg - 32'd1;
-      if (dl_reg == 32'd1) dl_on_next = 1'b0;
+      if (dl_reg == 32'd1) begin
+        dl_on_next = 1'b0;
+      end
     end
-    if (!idle) dl_on_next = 1'b0;
+    if (!idle) begin
+      dl_on_next = 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -328,23 +355,42 @@ module nh_cp_job #(
   // The job id is visible in STATUS (current or last job): reset to 0 so
   // that it reads 0 before the first job.
   always @(posedge clk) begin
-    if (rst) job_id_reg <= 8'd0;
-    else if (jb_valid) job_id_reg <= jb_id;
+    if (rst) begin
+      job_id_reg <= 8'd0;
+    end else if (jb_valid) begin
+      job_id_reg <= jb_id;
+    end
   end
 
   always @(posedge clk) begin
-    if (jb_valid) job_ring_reg <= jb_ring;
+    if (jb_valid) begin
+      job_ring_reg <= jb_ring;
+    end
   end
 
-  // Cycle count from JOB_BEGIN issue (datapath counter, loaded at JOB_BEGIN).
-  // Two 32-bit halves: the upper half increments when the lower half wraps,
-  // so no stage holds more than a 32-bit incrementer.
+  // Cycle count from JOB_BEGIN issue (datapath counter, loaded at JOB_BEGIN,
+  // enabled while the job is active). job_act_reg rises in the cycle after
+  // JOB_BEGIN's issue and the record is captured at JOB_END's issue, which
+  // requires job_act_reg, so the captured count is the number of cycles from
+  // JOB_BEGIN's issue to JOB_END's issue. Outside a job the counter holds and
+  // is never read. Two 32-bit halves: the upper half increments when the
+  // lower half wraps, so no stage holds more than a 32-bit incrementer.
   wire cyc_lo_max = &cyc_reg[31:0];
+  always @* begin
+    cyc_next = cyc_reg;
+    if (jb_valid) begin
+      cyc_next = 64'd0;
+    end else if (job_act_reg) begin
+      cyc_next[31:0] = cyc_reg[31:0] + 32'd1;
+      if (cyc_lo_max) begin
+        cyc_next[63:32] = cyc_reg[63:32] + 32'd1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (jb_valid) cyc_reg <= 64'd0;
-    else begin
-      cyc_reg[31:0] <= cyc_reg[31:0] + 32'd1;
-      if (cyc_lo_max) cyc_reg[63:32] <= cyc_reg[63:32] + 32'd1;
+    if (jb_valid || job_act_reg) begin
+      cyc_reg <= cyc_next;
     end
   end
 
@@ -372,8 +418,9 @@ module nh_cp_job #(
       // Events of the job's commands may still be answered by flt_abort:
       // the record is written only after the window.
       JE_HOLD:
-      if (!idle) jst_next = JE_IDLE;
-      else if (!trig && boundary_ok && je_tmr_reg >= WIN) begin
+      if (!idle) begin
+        jst_next = JE_IDLE;
+      end else if (!trig && boundary_ok && je_tmr_reg >= WIN) begin
         if (je_norec_reg) begin
           jst_next = JE_IDLE;
           jcpl_next = 1'b1;
@@ -399,8 +446,9 @@ module nh_cp_job #(
         end
       end
       JE_WAIT:
-      if (!idle) jst_next = JE_IDLE;
-      else if (!trig && boundary_ok) begin
+      if (!idle) begin
+        jst_next = JE_IDLE;
+      end else if (!trig && boundary_ok) begin
         jst_next = JE_IDLE;
         jcpl_next = 1'b1;
       end
@@ -445,12 +493,16 @@ module nh_cp_job #(
   always @* begin
     irq_pend_next = irq_pend_reg;
     irq_next = 1'b0;
-    if (jcpl_next) irq_pend_next = je_irq_reg;
+    if (jcpl_next) begin
+      irq_pend_next = je_irq_reg;
+    end
     if (irq_pend_reg && retire_valid && retire_slot == je_slot_reg) begin
       irq_pend_next = 1'b0;
       irq_next = 1'b1;
     end
-    if (ast_reg == A_FLUSH) irq_pend_next = 1'b0;
+    if (ast_reg == A_FLUSH) begin
+      irq_pend_next = 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -467,10 +519,10 @@ module nh_cp_job #(
   // Completion record: bytes 0..3 job id, 4..7 status, 8..15 cycle count.
   // The write data and strobes are registered when JOB_END starts.
   // ---------------------------------------------------------------------
-  wire [127:0] rec = {cyc_reg, 24'd0, job_st_reg, 24'd0, job_id_reg};
+  wire [REC_W-1:0] rec = {cyc_reg, 24'd0, job_st_reg, 24'd0, job_id_reg};
   wire [AW-1:0] beat_addr = {je_addr_reg[AW-1:$clog2(BYTES)], {($clog2(BYTES)) {1'b0}}};
   // The record address is 16-byte aligned (checked at decode).
-  wire unused_addr = ^je_addr_reg[3:0];
+  wire unused_addr = ^je_addr_reg[REC_BYTE_LOG-1:0];
   wire [2*AXI_DATA_W-1:0] wdata_calc;
   wire [2*BYTES-1:0] wstrb_calc;
   reg [2*AXI_DATA_W-1:0] wdata_reg;
@@ -479,17 +531,18 @@ module nh_cp_job #(
   generate
     if (AXI_DATA_W == 64) begin : g_rec64
       assign wdata_calc = rec;
-      assign wstrb_calc = 16'hFFFF;
+      assign wstrb_calc = REC_STRB;
       assign cp_wr_len = 8'd1;
     end else if (AXI_DATA_W == 128) begin : g_rec128
-      assign wdata_calc = {128'd0, rec};
-      assign wstrb_calc = {16'h0000, 16'hFFFF};
+      assign wdata_calc = {{AXI_DATA_W{1'b0}}, rec};
+      assign wstrb_calc = {{REC_B{1'b0}}, REC_STRB};
       assign cp_wr_len = 8'd0;
     end else begin : g_rec_lane
-      // The record is one 16-byte lane of a wider beat.
+      // The record is one record-sized lane of a wider beat.
       wire [OFFS_W-1:0] lane = je_addr[LANE_LSB+:OFFS_W];
-      wire [AXI_DATA_W-1:0] beat = {{(AXI_DATA_W - 128) {1'b0}}, rec} << {lane, 7'd0};
-      wire [BYTES-1:0] strb = {{(BYTES - 16) {1'b0}}, 16'hFFFF} << {lane, 4'd0};
+      wire [AXI_DATA_W-1:0] beat = {{(AXI_DATA_W - REC_W) {1'b0}}, rec} <<
+          {lane, {REC_BIT_LOG{1'b0}}};
+      wire [BYTES-1:0] strb = {{(BYTES - REC_B) {1'b0}}, REC_STRB} << {lane, {REC_BYTE_LOG{1'b0}}};
       assign wdata_calc = {{AXI_DATA_W{1'b0}}, beat};
       assign wstrb_calc = {{BYTES{1'b0}}, strb};
       assign cp_wr_len = 8'd0;
@@ -528,7 +581,9 @@ module nh_cp_job #(
   // descriptor fetch not idle, bit 9 completion record write outstanding,
   // bit 10 retirement not idle.
   always @(posedge clk) begin
-    if (q_expire) ev_qs_info_reg <= {5'd0, ~retire_idle, ~wr_idle, ~rd_idle, ~quiesced};
+    if (q_expire) begin
+      ev_qs_info_reg <= {5'd0, ~retire_idle, ~wr_idle, ~rd_idle, ~quiesced};
+    end
   end
 
   // ---------------------------------------------------------------------

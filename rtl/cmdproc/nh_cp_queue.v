@@ -69,7 +69,9 @@ module nh_cp_queue (
       inj_armed_next = 1'b0;
       inj_done_next = 1'b1;
     end
-    if (inj_arm) inj_armed_next = 1'b1;
+    if (inj_arm) begin
+      inj_armed_next = 1'b1;
+    end
   end
 
   always @(posedge clk) begin

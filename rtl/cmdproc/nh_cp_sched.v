@@ -148,23 +148,23 @@ module nh_cp_sched #(
   reg [N-1:0] done_next;
   reg [N-1:0] dep_cpl_reg[0:N-1];
   reg [N-1:0] dep_iss_reg[0:N-1];
-  // Attributes (datapath, written with the entry)
-  reg [`NH_ENG_W-1:0] m_eng[0:N-1];
-  reg [N-1:0] m_is_jb;
-  reg [N-1:0] m_is_je;
-  reg [N-1:0] m_barrier;
-  reg [N-1:0] m_kl_rd;
-  reg [N-1:0] m_kl_wr;
-  reg [3:0] m_kl_slot[0:N-1];
-  reg [N-1:0] m_attn;
-  reg [N-1:0] m_ftab;
-  reg [N-1:0] m_wait_en;
-  reg [3:0] m_wait_sem[0:N-1];
-  reg [N-1:0] m_sig_en;
-  reg [3:0] m_sig_sem[0:N-1];
-  reg [`NH_ST_W-1:0] m_st[0:N-1];
-  reg [N-1:0] m_ring;
-  reg [15:0] m_idx[0:N-1];
+  // Entry attributes (datapath registers, loaded when the entry is written)
+  reg [`NH_ENG_W-1:0] ent_eng_reg[0:N-1];
+  reg [N-1:0] ent_is_jb_reg;
+  reg [N-1:0] ent_is_je_reg;
+  reg [N-1:0] ent_barrier_reg;
+  reg [N-1:0] ent_kl_rd_reg;
+  reg [N-1:0] ent_kl_wr_reg;
+  reg [3:0] ent_kl_slot_reg[0:N-1];
+  reg [N-1:0] ent_attn_reg;
+  reg [N-1:0] ent_ftab_reg;
+  reg [N-1:0] ent_wait_en_reg;
+  reg [3:0] ent_wait_sem_reg[0:N-1];
+  reg [N-1:0] ent_sig_en_reg;
+  reg [3:0] ent_sig_sem_reg[0:N-1];
+  reg [`NH_ST_W-1:0] ent_st_reg[0:N-1];
+  reg [N-1:0] ent_ring_reg;
+  reg [15:0] ent_idx_reg[0:N-1];
 
   wire [3:0] head_slot = head_reg[3:0];
   assign wr_slot = tail_reg[3:0] + {2'b00, wr_k};
@@ -183,12 +183,12 @@ module nh_cp_sched #(
   always @* begin
     for (j = 0; j < N; j = j + 1) begin
       new_dep_cpl[j] = (valid_reg[j] | spec_reg[j]) & ~done_reg[j] & ~cpl_oh[j] & (
-          m_barrier[j] | d_fence |
-          (d_kl_rd & m_kl_wr[j] & (m_kl_slot[j] == d_kl_slot)) |
-          (d_kl_wr & (m_kl_rd[j] | m_kl_wr[j]) & (m_kl_slot[j] == d_kl_slot)) |
-          (d_selcls & m_attn[j]) | (d_vec & m_ftab[j]));
+          ent_barrier_reg[j] | d_fence |
+          (d_kl_rd & ent_kl_wr_reg[j] & (ent_kl_slot_reg[j] == d_kl_slot)) |
+          (d_kl_wr & (ent_kl_rd_reg[j] | ent_kl_wr_reg[j]) & (ent_kl_slot_reg[j] == d_kl_slot)) |
+          (d_selcls & ent_attn_reg[j]) | (d_vec & ent_ftab_reg[j]));
       new_dep_iss[j] = (valid_reg[j] | spec_reg[j]) & ~picked_reg[j] & ~pick_oh[j] &
-          (m_eng[j] == d_eng);
+          (ent_eng_reg[j] == d_eng);
     end
   end
 
@@ -207,22 +207,22 @@ module nh_cp_sched #(
       end
       always @(posedge clk) begin
         if (wr_oh[gi]) begin
-          m_eng[gi] <= d_eng;
-          m_is_jb[gi] <= d_is_jb;
-          m_is_je[gi] <= d_is_je;
-          m_barrier[gi] <= d_barrier;
-          m_kl_rd[gi] <= d_kl_rd;
-          m_kl_wr[gi] <= d_kl_wr;
-          m_kl_slot[gi] <= d_kl_slot;
-          m_attn[gi] <= d_attn;
-          m_ftab[gi] <= d_ftab;
-          m_wait_en[gi] <= d_wait_en;
-          m_wait_sem[gi] <= d_wait_sem;
-          m_sig_en[gi] <= d_sig_en;
-          m_sig_sem[gi] <= d_sig_sem;
-          m_st[gi] <= d_st;
-          m_ring[gi] <= wr_ring;
-          m_idx[gi] <= wr_idx;
+          ent_eng_reg[gi] <= d_eng;
+          ent_is_jb_reg[gi] <= d_is_jb;
+          ent_is_je_reg[gi] <= d_is_je;
+          ent_barrier_reg[gi] <= d_barrier;
+          ent_kl_rd_reg[gi] <= d_kl_rd;
+          ent_kl_wr_reg[gi] <= d_kl_wr;
+          ent_kl_slot_reg[gi] <= d_kl_slot;
+          ent_attn_reg[gi] <= d_attn;
+          ent_ftab_reg[gi] <= d_ftab;
+          ent_wait_en_reg[gi] <= d_wait_en;
+          ent_wait_sem_reg[gi] <= d_wait_sem;
+          ent_sig_en_reg[gi] <= d_sig_en;
+          ent_sig_sem_reg[gi] <= d_sig_sem;
+          ent_st_reg[gi] <= d_st;
+          ent_ring_reg[gi] <= wr_ring;
+          ent_idx_reg[gi] <= wr_idx;
         end
       end
     end
@@ -236,7 +236,7 @@ module nh_cp_sched #(
   // Ring 0 priority: a ring 1 JOB_BEGIN waits while hold_r1. Entries younger
   // than a JOB_BEGIN wait for it (barrier), so a held JOB_BEGIN at the head
   // leaves every entry of the queue unpicked for the requeue.
-  wire head_r1_jb = valid_reg[head_slot] & m_ring[head_slot] & m_is_jb[head_slot] &
+  wire head_r1_jb = valid_reg[head_slot] & ent_ring_reg[head_slot] & ent_is_jb_reg[head_slot] &
       ~picked_reg[head_slot];
   wire pick_en = issue_en & ~requeue;
   integer i;
@@ -244,8 +244,8 @@ module nh_cp_sched #(
     for (i = 0; i < N; i = i + 1) begin
       ready[i] = pick_en & valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
           ~(|dep_cpl_reg[i]) & ~(|dep_iss_reg[i]) &
-          (~m_wait_en[i] | sem_nz[m_wait_sem[i]]) & eng_free[m_eng[i]] &
-          (~m_is_jb[i] | boundary_ok) & ~(hold_r1 & m_ring[i] & m_is_jb[i]);
+          (~ent_wait_en_reg[i] | sem_nz[ent_wait_sem_reg[i]]) & eng_free[ent_eng_reg[i]] &
+          (~ent_is_jb_reg[i] | boundary_ok) & ~(hold_r1 & ent_ring_reg[i] & ent_is_jb_reg[i]);
     end
   end
 
@@ -286,19 +286,22 @@ module nh_cp_sched #(
   reg [15:0] s2_idx_reg;
 
   always @(posedge clk) begin
-    if (rst || flush) s2_valid_reg <= 1'b0;
-    else s2_valid_reg <= pick_any;
+    if (rst || flush) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= pick_any;
+    end
   end
 
   always @(posedge clk) begin
     if (pick_any) begin
       s2_slot_reg <= pick_slot;
-      s2_eng_reg <= m_eng[pick_slot];
-      s2_st_reg <= m_st[pick_slot];
-      s2_is_jb_reg <= m_is_jb[pick_slot];
-      s2_is_je_reg <= m_is_je[pick_slot];
-      s2_ring_reg <= m_ring[pick_slot];
-      s2_idx_reg <= m_idx[pick_slot];
+      s2_eng_reg <= ent_eng_reg[pick_slot];
+      s2_st_reg <= ent_st_reg[pick_slot];
+      s2_is_jb_reg <= ent_is_jb_reg[pick_slot];
+      s2_is_je_reg <= ent_is_je_reg[pick_slot];
+      s2_ring_reg <= ent_ring_reg[pick_slot];
+      s2_idx_reg <= ent_idx_reg[pick_slot];
     end
   end
 
@@ -322,11 +325,14 @@ module nh_cp_sched #(
       integer q;
       always @* begin
         for (q = 0; q < N; q = q + 1)
-        cand[q] = picked_reg[q] & ~done_reg[q] & ~c2_pend[q] & (m_eng[q] == gi);
+        cand[q] = picked_reg[q] & ~done_reg[q] & ~c2_pend[q] & (ent_eng_reg[q] == gi);
       end
       always @(posedge clk) begin
-        if (rst || flush) c2_vld_reg[gi] <= 1'b0;
-        else c2_vld_reg[gi] <= cpl_valid[gi] & ~aborting;
+        if (rst || flush) begin
+          c2_vld_reg[gi] <= 1'b0;
+        end else begin
+          c2_vld_reg[gi] <= cpl_valid[gi] & ~aborting;
+        end
       end
       always @(posedge clk) begin
         if (cpl_valid[gi]) begin
@@ -366,12 +372,14 @@ module nh_cp_sched #(
       p_sig_sem[4*p+:4] = 4'd0;
       for (ii = 0; ii < N; ii = ii + 1) begin
         if (p_oh[p][ii]) begin
-          p_sig_en[p] = p_sig_en[p] | m_sig_en[ii];
-          p_sig_sem[4*p+:4] = p_sig_sem[4*p+:4] | m_sig_sem[ii];
+          p_sig_en[p] = p_sig_en[p] | ent_sig_en_reg[ii];
+          p_sig_sem[4*p+:4] = p_sig_sem[4*p+:4] | ent_sig_sem_reg[ii];
         end
       end
       p_sig_en[p] = p_sig_en[p] & p_vld[p];
-      if (p_vld[p]) cpl_oh_r = cpl_oh_r | p_oh[p];
+      if (p_vld[p]) begin
+        cpl_oh_r = cpl_oh_r | p_oh[p];
+      end
     end
   end
   assign cpl_oh = cpl_oh_r;
@@ -406,8 +414,8 @@ module nh_cp_sched #(
       .clk      (clk),
       .rst      (rst),
       .clear    (sem_clear | flush),
-      .dec_valid(pick_any & m_wait_en[pick_slot]),
-      .dec_sem  (m_wait_sem[pick_slot]),
+      .dec_valid(pick_any & ent_wait_en_reg[pick_slot]),
+      .dec_sem  (ent_wait_sem_reg[pick_slot]),
       .inc_valid(p_sig_en),
       .inc_sem  (p_sig_sem),
       .nz       (sem_nz),
@@ -466,13 +474,13 @@ module nh_cp_sched #(
   wire [4:0] q_count = tail_reg - head_reg;
   assign q_room = Q_ENTRIES - q_count;
   assign q_empty = (q_count == 5'd0) && (spec_reg == {N{1'b0}});
-  assign jobend_pending = |(valid_reg & m_is_je & ~done_reg);
+  assign jobend_pending = |(valid_reg & ent_is_je_reg & ~done_reg);
   assign retire_idle = ~head_done;
   // Requeue condition: the head is an unpicked ring 1 JOB_BEGIN, so nothing
   // of the queue has reached the issue stage or an engine.
   assign q_head_r1 = head_r1_jb;
   assign retire_valid = head_done;
-  assign retire_ring = m_ring[head_slot];
+  assign retire_ring = ent_ring_reg[head_slot];
   assign retire_slot = head_slot;
 
   assign s2_valid = s2_valid_reg;

@@ -47,12 +47,17 @@ module nh_cp_sem #(
   reg [3:0] dec_sem_reg;
 
   always @(posedge clk) begin
-    if (rst) dec_pend_reg <= 1'b0;
-    else dec_pend_reg <= dec_valid & ~clear;
+    if (rst) begin
+      dec_pend_reg <= 1'b0;
+    end else begin
+      dec_pend_reg <= dec_valid & ~clear;
+    end
   end
 
   always @(posedge clk) begin
-    if (dec_valid) dec_sem_reg <= dec_sem;
+    if (dec_valid) begin
+      dec_sem_reg <= dec_sem;
+    end
   end
 
   // Increments per semaphore this cycle
@@ -63,7 +68,9 @@ module nh_cp_sem #(
     for (s = 0; s < NSEM; s = s + 1) begin
       inc_cnt[s] = 4'd0;
       for (p = 0; p < PORTS; p = p + 1) begin
-        if (inc_valid[p] && inc_sem[4*p+:4] == s[3:0]) inc_cnt[s] = inc_cnt[s] + 4'd1;
+        if (inc_valid[p] && inc_sem[4*p+:4] == s[3:0]) begin
+          inc_cnt[s] = inc_cnt[s] + 4'd1;
+        end
       end
     end
   end
@@ -75,9 +82,13 @@ module nh_cp_sem #(
       sum = {2'b00, cnt_reg[t]} + {6'd0, inc_cnt[t]} -
           {9'd0, dec_pend_reg && dec_sem_reg == t[3:0]};
       ovf_mask_next[t] = ~clear & (sum > CNT_MAX);
-      if (clear) cnt_next[t] = {CNT_W{1'b0}};
-      else if (sum > CNT_MAX) cnt_next[t] = CNT_MAX[CNT_W-1:0];
-      else cnt_next[t] = sum[CNT_W-1:0];
+      if (clear) begin
+        cnt_next[t] = {CNT_W{1'b0}};
+      end else if (sum > CNT_MAX) begin
+        cnt_next[t] = CNT_MAX[CNT_W-1:0];
+      end else begin
+        cnt_next[t] = sum[CNT_W-1:0];
+      end
     end
   end
 
@@ -85,8 +96,11 @@ module nh_cp_sem #(
   generate
     for (g = 0; g < NSEM; g = g + 1) begin : g_cnt
       always @(posedge clk) begin
-        if (rst) cnt_reg[g] <= {CNT_W{1'b0}};
-        else cnt_reg[g] <= cnt_next[g];
+        if (rst) begin
+          cnt_reg[g] <= {CNT_W{1'b0}};
+        end else begin
+          cnt_reg[g] <= cnt_next[g];
+        end
       end
       wire dec_here = dec_pend_reg & (dec_sem_reg == g);
       assign nz[g] = (|cnt_reg[g][CNT_W-1:1]) | (cnt_reg[g][0] & ~dec_here);
@@ -94,8 +108,11 @@ module nh_cp_sem #(
   endgenerate
 
   always @(posedge clk) begin
-    if (rst) ovf_mask_reg <= {NSEM{1'b0}};
-    else ovf_mask_reg <= ovf_mask_next;
+    if (rst) begin
+      ovf_mask_reg <= {NSEM{1'b0}};
+    end else begin
+      ovf_mask_reg <= ovf_mask_next;
+    end
   end
 
   assign ovf_valid = |ovf_mask_reg;

@@ -821,10 +821,14 @@ module nh_dma #(
     end
   end
 
+  // Event payload (datapath): loads only in a cycle with an event and is
+  // qualified by flt_valid_reg at the fault manager.
   always @(posedge clk) begin
-    flt_src_reg  <= flt_src_sel;
-    flt_job_reg  <= flt_job_sel;
-    flt_info_reg <= flt_info_sel;
+    if (ch_flt_valid != {NCH{1'b0}}) begin
+      flt_src_reg  <= flt_src_sel;
+      flt_job_reg  <= flt_job_sel;
+      flt_info_reg <= flt_info_sel;
+    end
   end
 
   assign flt_valid = flt_valid_reg;

@@ -82,6 +82,16 @@ module nh_dma_chan #(
   localparam [1:0] S_WALK = 2'd1;
   localparam [1:0] S_DRAIN = 2'd2;
   localparam [1:0] S_CPL = 2'd3;
+  // DIR encoding 3 is reserved (the defined ones are NH_DIR_RD, _WR, _S2S).
+  localparam [1:0] DIR_RSV = 2'd3;
+  // Reserved bits of the DMA body, which must be zero: word 2 bits 7:6 and
+  // 31:24, word 4 bits 31:8 (memory address bits 63:40), word 7 bits 31:16,
+  // words 14 and 15.
+  localparam [31:0] W2_RSV_MASK = 32'hFF00_00C0;
+  localparam [31:0] W4_RSV_MASK = 32'hFFFF_FF00;
+  localparam [31:0] W7_RSV_MASK = 32'hFFFF_0000;
+  localparam integer RSV_WORD_A = 14;
+  localparam integer RSV_WORD_B = 15;
   generate
     if (AXI_DATA_W < 64 || AXI_DATA_W > 1024 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 ||
         SEQ_W < 4 || CNT_W < 4 || NERR != 5 || MAX_BURST_BEATS < 1 || MAX_BURST_BEATS > 256)
@@ -119,8 +129,8 @@ module nh_dma_chan #(
   assign w7  = s_cmd_desc[`NH_DW(`NH_DMA_PLANE_WORD)];
   assign w12 = s_cmd_desc[`NH_DW(`NH_DMA_HALO_TB_WORD)];
   assign w13 = s_cmd_desc[`NH_DW(`NH_DMA_HALO_LR_WORD)];
-  assign w14 = s_cmd_desc[`NH_DW(14)];
-  assign w15 = s_cmd_desc[`NH_DW(15)];
+  assign w14 = s_cmd_desc[`NH_DW(RSV_WORD_A)];
+  assign w15 = s_cmd_desc[`NH_DW(RSV_WORD_B)];
 
   // Descriptor bits not held in the queue (header, CHAN, address bits above
   // the scratchpad size) are intentionally not used.
@@ -131,10 +141,10 @@ module nh_dma_chan #(
   // Zero sizes, DIR 3, gather or scatter (reserved), halo outside DIR 0 and
   // nonzero reserved fields are descriptor errors.
   assign desc_bad = (w6[`NH_DMA_ROW_BYTES] == 16'd0) || (w6[`NH_DMA_ROWS] == 16'd0) ||
-      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == 2'd3) || w2[`NH_DMA_GATHER] ||
+      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == DIR_RSV) || w2[`NH_DMA_GATHER] ||
       w2[`NH_DMA_SCATTER] || (halo_set && (w2[`NH_DMA_DIR] != `NH_DIR_RD)) ||
-      (w2[7:6] != 2'd0) || (w2[31:24] != 8'd0) || (w4[31:8] != 24'd0) ||
-      (w7[31:16] != 16'd0) || (w14 != 32'd0) || (w15 != 32'd0);
+      ((w2 & W2_RSV_MASK) != 32'd0) || ((w4 & W4_RSV_MASK) != 32'd0) ||
+      ((w7 & W7_RSV_MASK) != 32'd0) || (w14 != 32'd0) || (w15 != 32'd0);
 
   assign q_in = {
     w2[`NH_DMA_DIR],

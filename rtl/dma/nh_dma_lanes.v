@@ -30,8 +30,8 @@ module nh_dma_lanes #(
     input  wire [                   1:0] s_main_chan,
     input  wire [             LANES-1:0] s_main_lane,
     input  wire [LANES*SPAD_WADDR_W-1:0] s_main_addr,
-    input  wire [          LANES*64-1:0] s_main_data,
-    input  wire [           LANES*8-1:0] s_main_mask,
+    input  wire [LANES*`NH_SPAD_WORD_W-1:0] s_main_data,
+    input  wire [LANES*`NH_SPAD_WORD_W/8-1:0] s_main_mask,
     input  wire                          s_tail_valid,
     input  wire [                   1:0] s_tail_chan,
     input  wire [      SPAD_WADDR_W-1:0] s_tail_addr,
@@ -44,7 +44,7 @@ module nh_dma_lanes #(
     output wire                          s_fill_ready,
     input  wire [             LANES-1:0] s_fill_lane,
     input  wire [LANES*SPAD_WADDR_W-1:0] s_fill_addr,
-    input  wire [           LANES*8-1:0] s_fill_mask,
+    input  wire [LANES*`NH_SPAD_WORD_W/8-1:0] s_fill_mask,
     input  wire [                   7:0] s_fill_byte,
     input  wire [                   1:0] s_fill_chan,
     input  wire                          s_fill_op_last,
@@ -58,8 +58,8 @@ module nh_dma_lanes #(
     input  wire [             LANES-1:0] dma_req_ready,
     output wire [             LANES-1:0] dma_req_write,
     output wire [LANES*SPAD_WADDR_W-1:0] dma_req_addr,
-    output wire [          LANES*64-1:0] dma_req_wdata,
-    output wire [           LANES*8-1:0] dma_req_wmask,
+    output wire [LANES*`NH_SPAD_WORD_W-1:0] dma_req_wdata,
+    output wire [LANES*`NH_SPAD_WORD_W/8-1:0] dma_req_wmask,
     // Completion of write groups and state
     output wire                          main_done,
     output wire [                   1:0] main_done_chan,
@@ -71,9 +71,12 @@ module nh_dma_lanes #(
     output wire                          reads_busy,
     output wire                          idle
 );
+  // Scratchpad word (one lane): width in bits and in bytes (mask bits)
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer WORD_B = WORD_W / 8;
   localparam integer WA_W = SPAD_WADDR_W;
-  localparam integer MAIN_W = 2 + LANES + LANES * WA_W + LANES * 64 + LANES * 8;
-  localparam integer TAIL_W = 2 + WA_W + 64 + 8;
+  localparam integer MAIN_W = 2 + LANES + LANES * WA_W + LANES * WORD_W + LANES * WORD_B;
+  localparam integer TAIL_W = 2 + WA_W + WORD_W + WORD_B;
   localparam integer MCNT_W = $clog2(MAIN_DEPTH + 1);
   localparam integer TCNT_W = $clog2(TAIL_DEPTH + 1);
   localparam integer PEND_W = $clog2(MAIN_DEPTH + TAIL_DEPTH + 3);
@@ -105,8 +108,8 @@ module nh_dma_lanes #(
   wire [       1:0] mh_chan;
   wire [ LANES-1:0] mh_lane;
   wire [LANES*WA_W-1:0] mh_addr;
-  wire [LANES*64-1:0] mh_data;
-  wire [LANES*8-1:0] mh_mask;
+  wire [LANES*WORD_W-1:0] mh_data;
+  wire [LANES*WORD_B-1:0] mh_mask;
   wire [       1:0] th_chan;
   wire [  WA_W-1:0] th_addr;
   wire [      63:0] th_data;
@@ -118,10 +121,10 @@ module nh_dma_lanes #(
   reg  [ LANES-1:0] lane_write_next;
   reg  [LANES*WA_W-1:0] lane_addr_reg;
   reg  [LANES*WA_W-1:0] lane_addr_next;
-  reg  [LANES*64-1:0] lane_wdata_reg;
-  reg  [LANES*64-1:0] lane_wdata_next;
-  reg  [LANES*8-1:0] lane_wmask_reg;
-  reg  [LANES*8-1:0] lane_wmask_next;
+  reg  [LANES*WORD_W-1:0] lane_wdata_reg;
+  reg  [LANES*WORD_W-1:0] lane_wdata_next;
+  reg  [LANES*WORD_B-1:0] lane_wmask_reg;
+  reg  [LANES*WORD_B-1:0] lane_wmask_next;
   reg               g_main_reg;
   reg               g_main_next;
   reg  [       1:0] g_main_chan_reg;
@@ -267,8 +270,8 @@ module nh_dma_lanes #(
             if (tail_slot[i1]) begin
               lane_valid_next[i1]            = 1'b1;
               lane_addr_next[i1*WA_W+:WA_W]  = th_addr;
-              lane_wdata_next[i1*64+:64]     = th_data;
-              lane_wmask_next[i1*8+:8]       = th_mask;
+              lane_wdata_next[i1*WORD_W+:WORD_W]     = th_data;
+              lane_wmask_next[i1*WORD_B+:WORD_B]       = th_mask;
             end
           end
         end
@@ -276,7 +279,7 @@ module nh_dma_lanes #(
         lane_valid_next  = s_fill_lane;
         lane_write_next  = {LANES{1'b1}};
         lane_addr_next   = s_fill_addr;
-        lane_wdata_next  = {(LANES * 8) {s_fill_byte}};
+        lane_wdata_next  = {(LANES * WORD_B) {s_fill_byte}};
         lane_wmask_next  = s_fill_mask;
         g_fill_next      = s_fill_op_last;
         g_fill_chan_next = s_fill_chan;
@@ -284,7 +287,7 @@ module nh_dma_lanes #(
         lane_valid_next = s_rdg_lane;
         lane_write_next = {LANES{1'b0}};
         lane_addr_next  = s_rdg_addr;
-        lane_wmask_next = {(LANES * 8) {1'b0}};
+        lane_wmask_next = {(LANES * WORD_B) {1'b0}};
       end
     end
   end

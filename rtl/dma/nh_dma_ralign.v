@@ -45,8 +45,8 @@ module nh_dma_ralign #(
     // Word groups to the lane issuer
     output wire                                   m_main_valid,
     output wire [                            1:0] m_main_chan,
-    output wire [               AXI_DATA_W/64-1:0] m_main_lane,
-    output wire [(AXI_DATA_W/64)*SPAD_WADDR_W-1:0] m_main_addr,
+    output wire [AXI_DATA_W/`NH_SPAD_WORD_W-1:0] m_main_lane,
+    output wire [(AXI_DATA_W/`NH_SPAD_WORD_W)*SPAD_WADDR_W-1:0] m_main_addr,
     output wire [                 AXI_DATA_W-1:0] m_main_data,
     output wire [               AXI_DATA_W/8-1:0] m_main_mask,
     output wire                                   m_tail_valid,
@@ -62,8 +62,10 @@ module nh_dma_ralign #(
     // Nothing in the stage
     output wire                                   idle
 );
+  // Scratchpad word width: the beat is NW words on NW lanes
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer BB = AXI_DATA_W / 8;
-  localparam integer NW = AXI_DATA_W / 64;
+  localparam integer NW = AXI_DATA_W / WORD_W;
   localparam integer SBA_W = SPAD_WADDR_W + 3;
   localparam integer WA_W = SPAD_WADDR_W;
   localparam integer MF_W = $clog2(MAIN_DEPTH + 1);
@@ -72,7 +74,7 @@ module nh_dma_ralign #(
   localparam integer SLOT_DRAIN = 0;
   localparam integer SLOT_S2S = 1;
   generate
-    if (AXI_DATA_W < 64 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || MAIN_DEPTH < 4 ||
+    if (AXI_DATA_W < WORD_W || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || MAIN_DEPTH < 4 ||
         TAIL_DEPTH < 4) begin : g_check_params
       $fatal(1, "nh_dma_ralign: illegal parameters");
     end
@@ -163,12 +165,12 @@ module nh_dma_ralign #(
   integer           i;
 
   assign b_off     = ab_ptr_reg[2:0];
-  assign b_xdata   = {64'd0, ab_data_reg} << {b_off, 3'b000};
+  assign b_xdata   = {{WORD_W{1'b0}}, ab_data_reg} << {b_off, 3'b000};
   assign b_xmask   = {8'd0, ab_mask_reg} << b_off;
   assign b_cdata   = carry_data_reg[ab_slot_reg];
   assign b_cmask   = carry_valid_reg[ab_slot_reg] ? carry_mask_reg[ab_slot_reg] : 8'd0;
   assign b_w0      = ab_ptr_reg[SBA_W-1:3];
-  assign b_hi_data = b_xdata[NW*64+:64];
+  assign b_hi_data = b_xdata[NW*WORD_W+:WORD_W];
   assign b_hi_mask = b_xmask[NW*8+:8];
   assign b_live    = ab_valid_reg && !ab_drop_reg && !abort_req;
 

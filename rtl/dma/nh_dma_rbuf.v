@@ -109,10 +109,13 @@ module nh_dma_rbuf #(
   // Allocation ring: slots in grant order, freed from the oldest
   // ---------------------------------------------------------------------------
   reg  [  RP_W-1:0] head_ptr_reg;
+  reg  [  RP_W-1:0] head_ptr_next;
   reg  [  RC_W-1:0] used_reg;
   reg  [  RC_W-1:0] used_next;
   reg  [  SL_W-1:0] aq_wr_reg;
+  reg  [  SL_W-1:0] aq_wr_next;
   reg  [  SL_W-1:0] aq_rd_reg;
+  reg  [  SL_W-1:0] aq_rd_next;
   reg  [  AC_W-1:0] aq_cnt_reg;
   reg  [  AC_W-1:0] aq_cnt_next;
   reg  [       8:0] aq_beats_reg [0:AQ_DEPTH-1];
@@ -134,6 +137,21 @@ module nh_dma_rbuf #(
     used_next = used_reg + (alloc ? alloc_16[RC_W-1:0] : {RC_W{1'b0}}) -
         (aq_pop ? pop_16[RC_W-1:0] : {RC_W{1'b0}});
     aq_cnt_next = aq_cnt_reg + {{(AC_W - 1) {1'b0}}, alloc} - {{(AC_W - 1) {1'b0}}, aq_pop};
+  end
+
+  // Ring pointers: the allocation side advances by the burst's beats and one
+  // slot per grant; the release side one slot per pop.
+  always @* begin
+    head_ptr_next = head_ptr_reg;
+    aq_wr_next    = aq_wr_reg;
+    aq_rd_next    = aq_rd_reg;
+    if (alloc) begin
+      head_ptr_next = head_ptr_reg + alloc_16[RP_W-1:0];
+      aq_wr_next    = (aq_wr_reg == SLOT_LAST) ? {SL_W{1'b0}} : aq_wr_reg + 1'b1;
+    end
+    if (aq_pop) begin
+      aq_rd_next = (aq_rd_reg == SLOT_LAST) ? {SL_W{1'b0}} : aq_rd_reg + 1'b1;
+    end
   end
 
   // Release flags: set by the drain, a timeout or an end during abort;
@@ -163,16 +181,12 @@ module nh_dma_rbuf #(
       aq_cnt_reg   <= {AC_W{1'b0}};
       aq_rel_reg   <= {AQ_DEPTH{1'b0}};
     end else begin
-      used_reg    <= used_next;
-      aq_cnt_reg  <= aq_cnt_next;
-      aq_rel_reg  <= aq_rel_next;
-      if (alloc) begin
-        head_ptr_reg <= head_ptr_reg + alloc_16[RP_W-1:0];
-        aq_wr_reg    <= (aq_wr_reg == SLOT_LAST) ? {SL_W{1'b0}} : aq_wr_reg + 1'b1;
-      end
-      if (aq_pop) begin
-        aq_rd_reg <= (aq_rd_reg == SLOT_LAST) ? {SL_W{1'b0}} : aq_rd_reg + 1'b1;
-      end
+      head_ptr_reg <= head_ptr_next;
+      used_reg     <= used_next;
+      aq_wr_reg    <= aq_wr_next;
+      aq_rd_reg    <= aq_rd_next;
+      aq_cnt_reg   <= aq_cnt_next;
+      aq_rel_reg   <= aq_rel_next;
     end
   end
 
@@ -285,9 +299,12 @@ module nh_dma_rbuf #(
     end
   end
 
+  // Beat address and destination (datapath): advance with each beat read.
   always @(posedge clk) begin
-    daddr_reg <= daddr_next;
-    dptr_reg  <= dptr_next;
+    if (drain_issue) begin
+      daddr_reg <= daddr_next;
+      dptr_reg  <= dptr_next;
+    end
   end
 
   // ---------------------------------------------------------------------------

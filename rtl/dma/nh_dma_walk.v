@@ -61,8 +61,11 @@ module nh_dma_walk #(
   localparam integer BB_W = $clog2(BB);
   localparam integer SBA_W = SPAD_WADDR_W + 3;
   localparam integer AW = `NH_AXI_ADDR_W;
-  localparam integer PB_W = 12 - BB_W;
-  localparam integer PAGE_W = AW - 12;
+  // AXI bursts never cross a 4 KiB page: the byte address splits into the
+  // page number (bits AW-1:PAGE_LSB) and the beat within the page.
+  localparam integer PAGE_LSB = 12;
+  localparam integer PB_W = PAGE_LSB - BB_W;
+  localparam integer PAGE_W = AW - PAGE_LSB;
   localparam integer REM_W = 17;
   localparam integer FB_W = 18;
   localparam integer BB_LAST_I = BB - 1;
@@ -70,6 +73,10 @@ module nh_dma_walk #(
   localparam [REM_W-1:0] BB_LAST_R = BB_LAST_I[REM_W-1:0];
   localparam [PB_W:0] PAGE_BEATS = 1 << PB_W;
   localparam [8:0] CAP_BEATS = MAX_BURST_BEATS[8:0];
+  // Burst beat counts are 9 bits wide: the remaining beats of a row
+  // saturate at the largest 9-bit count, above every burst limit (256).
+  localparam [8:0] LEN_SAT = 9'h1FF;
+  localparam [REM_W-1:0] LEN_SAT_R = {{(REM_W - 9) {1'b0}}, LEN_SAT};
   // Walk states
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_INIT0 = 3'd1;
@@ -239,8 +246,8 @@ module nh_dma_walk #(
   assign maxb_16        = {7'd0, maxb};
   assign lim_16         = (b4k_16 < maxb_16) ? b4k_16 : maxb_16;
   assign lim_a          = lim_16[8:0];
-  assign rem_sat        = (bw_rem_reg > {{(REM_W - 9) {1'b0}}, 9'd511}) ? 9'd511 : bw_rem_reg[8:0];
-  assign row_last_burst = (rem_sat <= lim_a) && (bw_rem_reg <= {{(REM_W - 9) {1'b0}}, 9'd511});
+  assign rem_sat        = (bw_rem_reg > LEN_SAT_R) ? LEN_SAT : bw_rem_reg[8:0];
+  assign row_last_burst = (rem_sat <= lim_a) && (bw_rem_reg <= LEN_SAT_R);
   assign len_beats      = row_last_burst ? rem_sat : lim_a;
   assign beat_16        = {{(16 - PB_W) {1'b0}}, bw_beat_reg} + {7'd0, len_beats};
   assign beat_sum       = beat_16[PB_W:0];
@@ -347,8 +354,8 @@ module nh_dma_walk #(
     row_f_next    = row_f_reg;
     row_e_next    = row_e_reg;
     if (adv && (ph_reg == PH_DATA)) begin
-      bw_page_next  = m_nx_reg[AW-1:12];
-      bw_beat_next  = m_nx_reg[11:BB_W];
+      bw_page_next  = m_nx_reg[AW-1:PAGE_LSB];
+      bw_beat_next  = m_nx_reg[PAGE_LSB-1:BB_W];
       bw_rem_next   = nx_beats;
       bw_first_next = 1'b1;
       bw_sb_next    = s_nx_reg - {{(SBA_W - BB_W) {1'b0}}, nx_f};

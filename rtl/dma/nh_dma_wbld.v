@@ -56,11 +56,11 @@ module nh_dma_wbld #(
     // Read groups to the lane issuer and read data
     output wire                                   m_rdg_valid,
     input  wire                                   m_rdg_ready,
-    output wire [               AXI_DATA_W/64-1:0] m_rdg_lane,
-    output wire [(AXI_DATA_W/64)*SPAD_WADDR_W-1:0] m_rdg_addr,
-    input  wire [               AXI_DATA_W/64-1:0] rsp_valid,
+    output wire [AXI_DATA_W/`NH_SPAD_WORD_W-1:0] m_rdg_lane,
+    output wire [(AXI_DATA_W/`NH_SPAD_WORD_W)*SPAD_WADDR_W-1:0] m_rdg_addr,
+    input  wire [AXI_DATA_W/`NH_SPAD_WORD_W-1:0] rsp_valid,
     input  wire [                 AXI_DATA_W-1:0] rsp_rdata,
-    input  wire [               AXI_DATA_W/64-1:0] rsp_poison,
+    input  wire [AXI_DATA_W/`NH_SPAD_WORD_W-1:0] rsp_poison,
     // DIR 2 beats to the R path
     output wire                                   m_s2s_valid,
     input  wire                                   m_s2s_ready,
@@ -77,9 +77,11 @@ module nh_dma_wbld #(
     // Nothing in progress
     output wire                                   idle
 );
+  // Scratchpad word width: the beat is NW words on NW lanes
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer BB = AXI_DATA_W / 8;
   localparam integer BB_W = $clog2(BB);
-  localparam integer NW = AXI_DATA_W / 64;
+  localparam integer NW = AXI_DATA_W / WORD_W;
   localparam integer NW_W = $clog2(NW + 1);
   localparam integer SBA_W = SPAD_WADDR_W + 3;
   localparam integer WA_W = SPAD_WADDR_W;
@@ -97,7 +99,7 @@ module nh_dma_wbld #(
   localparam [TC_W-1:0] TAG_ROOM = TAG_ROOM_I[TC_W-1:0];
   localparam [SC_W-1:0] S2S_DEPTH_C = S2S_DEPTH[SC_W-1:0];
   generate
-    if (AXI_DATA_W < 64 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || WB_CNT_W < 2 ||
+    if (AXI_DATA_W < WORD_W || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 || WB_CNT_W < 2 ||
         WB_CNT_W > 15 || TAG_DEPTH < 2 || S2S_DEPTH < 2) begin : g_check_params
       $fatal(1, "nh_dma_wbld: illegal parameters");
     end
@@ -344,11 +346,11 @@ module nh_dma_wbld #(
   wire [    AW-1:0] t_addr;
   reg  [    NW-1:0] got_reg;
   reg  [    NW-1:0] got_next;
-  reg  [    64-1:0] ld_reg     [0:NW-1];
+  reg  [WORD_W-1:0] ld_reg     [0:NW-1];
   reg  [    NW-1:0] lp_reg;
   wire [    NW-1:0] got_now;
   wire              complete;
-  reg  [    64-1:0] c_word     [0:NW-1];
+  reg  [WORD_W-1:0] c_word     [0:NW-1];
   reg  [    NW-1:0] c_poison;
   reg               c_poison_any;
 
@@ -377,7 +379,7 @@ module nh_dma_wbld #(
   always @* begin
     c_poison_any = 1'b0;
     for (i1 = 0; i1 < NW; i1 = i1 + 1) begin
-      c_word[i1]   = rsp_valid[i1] ? rsp_rdata[i1*64+:64] : ld_reg[i1];
+      c_word[i1]   = rsp_valid[i1] ? rsp_rdata[i1*WORD_W+:WORD_W] : ld_reg[i1];
       c_poison[i1] = rsp_valid[i1] ? rsp_poison[i1] : lp_reg[i1];
       if (t_need[i1] && c_poison[i1]) begin
         c_poison_any = 1'b1;
@@ -403,7 +405,7 @@ module nh_dma_wbld #(
   always @(posedge clk) begin
     for (i2 = 0; i2 < NW; i2 = i2 + 1) begin
       if (rsp_valid[i2]) begin
-        ld_reg[i2] <= rsp_rdata[i2*64+:64];
+        ld_reg[i2] <= rsp_rdata[i2*WORD_W+:WORD_W];
         lp_reg[i2] <= rsp_poison[i2];
       end
     end
@@ -473,14 +475,14 @@ module nh_dma_wbld #(
   // ---------------------------------------------------------------------------
   // Assembly: shift to the beat alignment, strobes, delivery
   // ---------------------------------------------------------------------------
-  reg  [(NW+1)*64-1:0] x_all;
-  wire [(NW+1)*64-1:0] x_shift;
+  reg  [(NW+1)*WORD_W-1:0] x_all;
+  wire [(NW+1)*WORD_W-1:0] x_shift;
   reg  [    BB-1:0] asm_strb;
   wire              asm_live;
 
   always @* begin
     for (i4 = 0; i4 <= NW; i4 = i4 + 1) begin
-      x_all[i4*64+:64] = x_reg[i4];
+      x_all[i4*WORD_W+:WORD_W] = x_reg[i4];
     end
   end
 
@@ -547,5 +549,5 @@ module nh_dma_wbld #(
   // The FIFO ready outputs are implied by the credits; kept for the checker.
   wire unused_ready;
   assign unused_ready = ^{tag_s_ready, s2s_fifo_ready, g_lo_off[2:0], g_hi_off[2:0],
-                          x_shift[(NW+1)*64-1:AXI_DATA_W]};
+                          x_shift[(NW+1)*WORD_W-1:AXI_DATA_W]};
 endmodule

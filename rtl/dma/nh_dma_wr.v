@@ -102,6 +102,10 @@ module nh_dma_wr #(
   localparam integer AWP_W = AXI_ID_W + AW + 8;
   localparam integer WO_W = 1 + 8;
   localparam integer WO_DEPTH = WR_BURSTS + 1;
+  // The W path holds three beats (RAM read stage, skid, output register); a
+  // beat is issued only while fewer than W_OCC_MAX of them stay occupied, so
+  // the beat read in this cycle always has a place.
+  localparam [1:0] W_OCC_MAX = 2'd2;
   localparam integer RAM_W = AXI_DATA_W + BB;
   generate
     if ((WB_DEPTH & (WB_DEPTH - 1)) != 0 || WB_DEPTH < 2 || WR_BURSTS < 1 ||
@@ -439,7 +443,7 @@ module nh_dma_wr #(
   assign w_drain = wout_valid_reg & m_axi_wready;
   assign w_occ   = {1'b0, wout_valid_reg} + {1'b0, skid_valid_reg} + {1'b0, p_valid_reg} -
       {1'b0, w_drain};
-  assign w_issue = wo_valid && (w_occ < 2'd2);
+  assign w_issue = wo_valid && (w_occ < W_OCC_MAX);
   assign wo_pop  = w_issue && (wk_reg == wo_len);
   assign ram_rd  = w_issue && !wo_cp;
 
