@@ -14,6 +14,7 @@ Nuthatch-NPU
    testplan
    testplan_units
    synthesis
+   coverage
    units/common
    units/regs
    units/fault

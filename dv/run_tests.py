@@ -35,10 +35,30 @@ that crashes, times out, reports no result or cannot be built is a failure.
 Known-failure lines are 'ID reason' or 'ID:CONFIG reason', where ID is the
 top-level module name (test_regs), unit/module for a unit test
 (dma/test_dma_poison) or the path of a pytest suite (dv/model/test_model.py).
+
+With --coverage (builds and logs in build/coverage unless --build-root says
+otherwise), every build that contains RTL is compiled with Verilator's line
+and user coverage (--coverage-line --coverage-user, no toggle coverage, the
+exclusions of dv/coverage/nh_coverage.vlt), and each of its tests writes
+coverage.dat in its test folder. The protocol-checker self-tests, whose
+sources hold no RTL, are built and run as usual: they drive the checkers
+directly, so their cover points say nothing of the design. After the suite,
+dv/coverage/nh_coverage.py merges the data of the tests that passed, per
+configuration and for both, and prints the line and branch coverage of each
+rtl/ folder and in total against the 90% goal, and the cover points of
+dv/assertions hit and not hit. A test that failed, timed out or is a listed
+known failure contributes no data. Each coverage build records the SHA-256
+of every file under rtl/ before it compiles, and builds that saw different
+contents of a file are not merged. In this mode the exit status says whether
+the coverage was measured (2 when verilator_coverage is missing, a passing
+test left no coverage.dat, the RTL changed between builds or a database
+cannot be read), not whether every test passed: the closing line still
+counts the failures, and make test is their gate.
 """
 
 import argparse
 import ast
+import hashlib
 import heapq
 import json
 import os
@@ -61,6 +81,8 @@ PYTEST_SUITES = ("dv/model/test_model.py", "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"
+COVERAGE_ROOT = ROOT / "build" / "coverage"
+COVERAGE_DIR = DV_DIR / "coverage"
 CONFIGS = ("smallcell", "macrocell")
 TOPLEVEL = {cfg: f"nh_npu_{cfg}" for cfg in CONFIGS}
 # Fixed seeds: Verilator's initial-state randomization per configuration and the
@@ -77,6 +99,13 @@ BUILD_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-O2",
+]
+# Line points (blocks, case items) with the if/else and ?: branch points, and
+# the cover property statements; toggle coverage is left off.
+COVERAGE_ARGS = [
+    "--coverage-line",
+    "--coverage-user",
+    str(COVERAGE_DIR / "nh_coverage.vlt"),
 ]
 
 
@@ -168,6 +197,7 @@ class Build:
         self.secs = 0.0
         self.ok = False
         self.message = "not built"
+        self.coverage = False
 
     def exists(self):
         return (self.build_dir / self.toplevel).exists()
@@ -209,7 +239,28 @@ def sim_spec(module, cfg, toplevel, tests_dir, build, test_dir):
         "log": str(Path(test_dir) / "sim.log"),
         "seed": zlib.crc32(module.encode()) & 0x7FFFFFFF,
         "vseed": VERILATOR_SEED[cfg],
+        "coverage": None,
     }
+
+
+def has_rtl(sources):
+    rtl = (ROOT / "rtl").resolve()
+    return any(Path(s).resolve().is_relative_to(rtl) for s in sources)
+
+
+def rtl_digest():
+    """SHA-256 of every file under rtl/, as a build is about to read them."""
+    return {path.relative_to(ROOT).as_posix(): hashlib.sha256(path.read_bytes()).hexdigest()
+            for path in sorted((ROOT / "rtl").rglob("*")) if path.is_file()}
+
+
+def enable_coverage(builds, items):
+    """Coverage builds for every build with RTL, a coverage file per test."""
+    for build in builds:
+        build.coverage = has_rtl(build.sources)
+    for item in items:
+        if item.spec is not None and item.build is not None and item.build.coverage:
+            item.spec["coverage"] = str(Path(item.spec["test_dir"]) / "coverage.dat")
 
 
 def discover(args, build_root):
@@ -313,8 +364,13 @@ def build_one(build, jobs):
     """Build one configuration; sets build.ok and build.message."""
     import cocotb_tools.runner as cr
 
+    extra = COVERAGE_ARGS if build.coverage else []
     cr.MAX_PARALLEL_BUILD_JOBS = jobs
     build.log_dir.mkdir(parents=True, exist_ok=True)
+    if build.coverage:
+        # The RTL this build compiles, so that the report can tell whether
+        # every merged build saw the same sources.
+        (build.log_dir / "rtl_sources.json").write_text(json.dumps(rtl_digest(), indent=0))
     log_file = build.log_dir / "build.log"
     runner = cr.get_runner("verilator")
     try:
@@ -324,7 +380,7 @@ def build_one(build, jobs):
             parameters=build.parameters,
             hdl_toplevel=build.toplevel,
             build_dir=build.build_dir,
-            build_args=BUILD_ARGS + ["-j", str(jobs)],
+            build_args=BUILD_ARGS + extra + ["-j", str(jobs)],
             timescale=("1ps", "1ps"),
             always=True,
             log_file=log_file,
@@ -341,6 +397,14 @@ def child_main(spec):
     import cocotb_tools.runner as cr
 
     runner = cr.get_runner("verilator")
+    plusargs = [
+        f"+verilator+seed+{spec['vseed']}",
+        "+verilator+rand+reset+2",
+    ]
+    if spec.get("coverage"):
+        # Written when the simulation ends (a simulation stopped by an
+        # assertion aborts and writes none).
+        plusargs.append(f"+verilator+coverage+file+{spec['coverage']}")
     # The runner passes this process's sys.path to the simulator as PYTHONPATH.
     sys.path[0:0] = [str(spec["tests_dir"]), str(DV_DIR)]
     env = {
@@ -359,10 +423,7 @@ def child_main(spec):
         test_dir=spec["test_dir"],
         results_xml=spec["results"],
         seed=spec["seed"],
-        plusargs=[
-            f"+verilator+seed+{spec['vseed']}",
-            "+verilator+rand+reset+2",
-        ],
+        plusargs=plusargs,
         extra_env=env,
         timescale=("1ps", "1ps"),
         log_file=spec["log"],
@@ -447,10 +508,12 @@ def run_sim(item):
     spec = item.spec
     test_dir = Path(spec["test_dir"])
     test_dir.mkdir(parents=True, exist_ok=True)
-    try:
-        os.unlink(spec["results"])
-    except OSError:
-        pass
+    for stale in (spec["results"], spec.get("coverage")):
+        try:
+            if stale:
+                os.unlink(stale)
+        except OSError:
+            pass
     cmd = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(spec)]
     code, item.secs, item.cpu = run_process(cmd, test_dir / "runner.log", item.timeout)
     if code is None:
@@ -607,14 +670,19 @@ def main():
                     help="design file list (default rtl/nh_npu.f)")
     ap.add_argument("--tests-dir", default=str(TESTS_DIR),
                     help="folder of the top-level tests (default dv/tests)")
-    ap.add_argument("--build-root", default=str(BUILD_ROOT),
-                    help="folder of the builds and test logs (default build/dv)")
+    ap.add_argument("--build-root", default=None,
+                    help="folder of the builds and test logs (default build/dv, "
+                    "build/coverage with --coverage)")
     ap.add_argument("--assertions", default=str(DV_DIR / "assertions"),
                     help="folder of the bound checkers of the top level (default dv/assertions)")
     ap.add_argument("--no-build", action="store_true",
                     help="reuse the existing builds where they exist")
     ap.add_argument("--no-units", action="store_true", help="leave out the unit test benches")
     ap.add_argument("--no-pytest", action="store_true", help="leave out the pytest suites")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line and user coverage, then merge and print the line, "
+                    "branch and cover-point coverage; the exit status then says only whether "
+                    "the coverage could be measured")
     ap.add_argument("--child", default=None, help=argparse.SUPPRESS)
     args = ap.parse_args()
 
@@ -622,10 +690,23 @@ def main():
         child_main(json.loads(args.child))
         return 0
 
+    if args.build_root is None:
+        args.build_root = str(COVERAGE_ROOT if args.coverage else BUILD_ROOT)
     build_root = Path(args.build_root).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        sys.path.insert(0, str(COVERAGE_DIR))
+        import nh_coverage
+        # Checked before the suite runs, not after twenty minutes of it.
+        try:
+            nh_coverage.check_tool()
+        except nh_coverage.CoverageError as err:
+            print(f"coverage cannot be measured: {err}")
+            return 2
     known = read_known()
     builds, items = discover(args, build_root)
+    if args.coverage:
+        enable_coverage(builds, items)
     durations_file = build_root / "durations.json"
     try:
         durations = json.loads(durations_file.read_text())
@@ -707,7 +788,51 @@ def main():
     print(f"suite time {time.time() - t0:.0f} s with {args.jobs} jobs; CPU {cpu_all:.0f} s "
           f"(builds {cpu_all - cpu_tests:.0f} s, tests {cpu_tests:.0f} s)")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
+    if args.coverage:
+        return coverage_report(items, build_root, nh_coverage)
     return 1 if counts["failed"] > 0 else 0
+
+
+def coverage_report(items, build_root, nh_coverage):
+    """Merge the coverage of the passing tests and print it; 0 when the
+    coverage was measured, 2 when it could not be."""
+    sets = {cfg: ([], []) for cfg in CONFIGS}
+    missing = []
+    left_out = []
+    digests = {}
+    for item in items:
+        path = item.spec.get("coverage") if item.spec else None
+        if not path:
+            continue
+        if item.status != "PASS":
+            left_out.append(item.label)
+            continue
+        if not Path(path).is_file():
+            # A test that passes by stopping the simulation on a checker
+            # (EXPECT_LOG) ends in an abort, which writes no data.
+            if not item.spec.get("expect_log"):
+                missing.append(item.label)
+            continue
+        sets[item.cfg][0].append(path)
+        if item.kind == "top":
+            sets[item.cfg][1].append(path)
+        digests[f"{item.build.key[0]} {item.cfg}"] = item.build.log_dir / "rtl_sources.json"
+    print(f"coverage: data of {sum(len(v[0]) for v in sets.values())} passing test runs; "
+          f"{len(left_out)} failing test runs left out"
+          + (f" ({', '.join(sorted(left_out))})" if left_out else ""))
+    if missing:
+        print(f"coverage cannot be measured: no coverage.dat from {', '.join(missing)}")
+        return 2
+    try:
+        snapshots = {name: json.loads(path.read_text()) for name, path in digests.items()}
+        nh_coverage.report(sets, build_root / "report", snapshots)
+    except (OSError, ValueError) as err:
+        print(f"coverage cannot be measured: unreadable source digest: {err}")
+        return 2
+    except nh_coverage.CoverageError as err:
+        print(f"coverage cannot be measured: {err}")
+        return 2
+    return 0
 
 
 if __name__ == "__main__":
