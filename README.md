@@ -168,7 +168,12 @@ Targets, sign-off and flow:
   been laid out. KLayout DRC was not run.
 - Gate-level simulation of the synthesized smallcell (reset from X, one
   top-level test) is not part of this release's results.
-- Code coverage is not measured in this release.
+- Code coverage (`make coverage`, not part of `make ci`): 98.9% of the RTL's
+  lines and 99.0% of its branches over both configurations, 38 of 42 cover
+  points (`c_w_before_aw`, `c_rd_max_len`, `c_rd_wr_contend`,
+  `c_scrub_slot_lost` never hit), no exclusions; measured on the design
+  before the last coding-standard pass over the command processor and DMA
+  (see `doc/coverage.rst`). No toggle, expression or FSM coverage.
 - Mutation testing is not part of this release's results.
 - `make formal` (26 SymbiYosys proofs of the FIFO, skid buffer, arbiters and
   CDC bridge) is not part of `make ci`.
