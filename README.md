@@ -107,6 +107,24 @@ make test      # the self-checking test suite; last line 'N passed, N failed'
 make ci        # all three, as continuous integration runs them (.ci/run)
 ```
 
+`make test` runs, with `$(nproc)` simulations at a time, the top-level tests
+(`dv/tests`), the unit test benches of the command processor, the DMA, the
+scratchpad and the protocol checkers (`dv/tests/unit`) and the model's and
+the C header's pytest suites: 167 lines, all passing (754 s with five
+simulations at a time on a shared 8-core machine). Other
+targets, outside continuous integration:
+
+```
+make formal        # SymbiYosys proofs of the FIFOs, skid buffer, arbiters, CDC bridge
+make coverage      # the suite with line, branch and cover-point coverage
+make syn-blocks    # Yosys + OpenSTA on ASAP7 of the PE pair, vector lane, bank, units
+make synth SYNTH_TOP=nh_npu_smallcell   # a whole configuration
+make pnr-fault_mgr # OpenROAD flow and WC/BC sign-off of one unit (make pnr: all)
+```
+
+The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow with its
+ASAP7 platform).
+
 ## Measured results
 
 All figures were measured in simulation (Verilator, assertions on) by the
@@ -115,7 +133,7 @@ missed. Targets are the specification's; none is rewritten from results.
 
 | what | target | measured | test (make target) |
 |---|---|---|---|
-| INT8 256x256x256 matmul, operands resident, issue to completion (macrocell) | at most 38,000 cycles | 33,027 cycles | `test_matmul_target` (`make test`) |
+| INT8 256x256x256 matmul, operands resident, issue to completion (macrocell) | at most 38,000 cycles | 32,899 cycles (no empty k-step) | `test_matmul_target` (`make test`) |
 | 3-D DMA read, 68 KiB in 256-byte rows, unaligned start, 100-cycle latency: R beats / cycles from first AR to last R (macrocell) | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` (`make test`) |
 | same read on the DMA alone (unit bench, macrocell) | at least 90% | 95.8% | `dma/test_dma_throughput` (`make test`) |
 | watchdog expiry to `irq_fault` (macrocell) | at most 16 cycles | 5 cycles | `test_watchdog_target` (`make test`) |
@@ -177,8 +195,9 @@ Targets, sign-off and flow:
 - Mutation testing is not part of this release's results.
 - `make formal` (26 SymbiYosys proofs of the FIFO, skid buffer, arbiters and
   CDC bridge) is not part of `make ci`.
-- The suite takes about 14 minutes of two cores (about 24 CPU minutes,
-  half of it Verilator builds), above the ten-minute aim.
+- The suite takes about 40 CPU minutes (half of it Verilator builds): 754 s
+  with five simulations at a time on the shared 8-core machine, about 20
+  minutes on two cores; above the ten-minute aim.
 
 Weaknesses:
 - The smallcell synthesizes to 334,217 cells for a 4x4 array: the command
