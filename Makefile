@@ -4,6 +4,7 @@
 #   make test   the self-checking test suite (dv/run_tests.py)
 #   make formal SymbiYosys proofs of the FIFO, skid buffer, arbiter and CDC cells
 #   make coverage  the suite with Verilator line and branch coverage, report per unit
+#   make mutants   the 30 planted one-line faults, each against the test named for it
 #   make ci     lint, elab and test, as continuous integration runs them
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
@@ -16,6 +17,7 @@ JOBS       ?= $(shell nproc)
 include dv/formal/formal.mk
 include syn/block.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
 

@@ -15,6 +15,7 @@ Nuthatch-NPU
    testplan_units
    synthesis
    coverage
+   mutants
    units/common
    units/regs
    units/fault

@@ -270,6 +270,14 @@ and no stalls unless stated.
        aborts its job; a descriptor outside a job is a fault while no job
        runs; ring state and fault record.
      - model
+   * - test_mut_jobend_error (0x7E0D)
+     - s
+     - DESC at log severity: three JOB_END descriptors with a descriptor error
+       (another job's id, a reserved body word, header bits 31:28) write no
+       completion record and end their job; memory, ring registers and fault
+       record against the model; a clean job afterwards completes. Written for a
+       planted fault that no other test caught (see the mutation page).
+     - model
    * - test_abort_sw (0xAB07)
      - s, m
      - CTRL.abort during a ring-0 job with reads and writes in flight on all

@@ -192,7 +192,16 @@ Targets, sign-off and flow:
   `c_scrub_slot_lost` never hit), no exclusions; measured on the design
   before the last coding-standard pass over the command processor and DMA
   (see `doc/coverage.rst`). No toggle, expression or FSM coverage.
-- Mutation testing is not part of this release's results.
+- Mutation testing (`make mutants`, not part of `make ci`; the table in
+  `dv/mutants/mutants.tsv` holds deliberate test bugs applied to copies):
+  of 30 one-line faults (15 control, 15 datapath), 25 are killed, 1 is proved
+  equivalent by eqy, 4 survive, so `make mutants` fails: M02 (a DMA lane's
+  done-channel output that nothing reads; the eqy proof did not finish), M03
+  (write-timeout channel taken from the last B ID: needs a write time-out
+  while another channel's B responses arrive), M08 (abort no longer clears the
+  vector unit's drain row counter: needs an abort during a multi-row drain),
+  M24 (abort no longer drops a queued halo fill: needs an abort with fills
+  queued). No mutant is waived.
 - `make formal` (26 SymbiYosys proofs of the FIFO, skid buffer, arbiters and
   CDC bridge) is not part of `make ci`.
 - The suite takes about 40 CPU minutes (half of it Verilator builds): 754 s
