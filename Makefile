@@ -5,6 +5,7 @@
 #   make formal SymbiYosys proofs of the FIFO, skid buffer, arbiter and CDC cells
 #   make coverage  the suite with Verilator line and branch coverage, report per unit
 #   make mutants   the 30 planted one-line faults, each against the test named for it
+#   make gls-reset, make gls-test  gate-level simulation of the synthesized smallcell
 #   make ci     lint, elab and test, as continuous integration runs them
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
@@ -18,6 +19,7 @@ include dv/formal/formal.mk
 include syn/block.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+include dv/gls/gls.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
 

@@ -16,6 +16,7 @@ Nuthatch-NPU
    synthesis
    coverage
    mutants
+   gls
    units/common
    units/regs
    units/fault

@@ -120,6 +120,8 @@ make coverage      # the suite with line, branch and cover-point coverage
 make syn-blocks    # Yosys + OpenSTA on ASAP7 of the PE pair, vector lane, bank, units
 make synth SYNTH_TOP=nh_npu_smallcell   # a whole configuration
 make pnr-fault_mgr # OpenROAD flow and WC/BC sign-off of one unit (make pnr: all)
+make gls-reset     # Icarus on the smallcell netlist from X: control outputs known
+make gls-test      # one top-level test on the smallcell netlist
 ```
 
 The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow with its
@@ -184,8 +186,13 @@ Targets, sign-off and flow:
 - `make pnr` has been run on the fault manager only; the other units of the
   smallcell (command processor 77,000 cells, DMA 100,000 cells) have not
   been laid out. KLayout DRC was not run.
-- Gate-level simulation of the synthesized smallcell (reset from X, one
-  top-level test) is not part of this release's results.
+- Gate-level simulation of the synthesized smallcell in Icarus (`doc/gls.rst`):
+  `make gls-reset` passed (from all-X state every control output is known
+  through and after reset) and `make gls-test` passed (the single-job test
+  on the netlist from random flop state). From all-X state the same test
+  failed (an X from two DMA W-builder registers without reset reached
+  `m_axi_awvalid`); those registers are now reset, and the all-X run has not
+  been repeated on the new netlist.
 - Code coverage (`make coverage`, not part of `make ci`): 98.9% of the RTL's
   lines and 99.0% of its branches over both configurations, 38 of 42 cover
   points (`c_w_before_aw`, `c_rd_max_len`, `c_rd_wr_contend`,
