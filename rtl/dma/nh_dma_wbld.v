@@ -250,19 +250,22 @@ module nh_dma_wbld #(
     end
   end
 
+  // The beat counter and the group flag are control state: reset.
   always @(posedge clk) begin
     if (rst) begin
       cb_valid_reg <= 1'b0;
+      cb_k_reg     <= 8'd0;
+      cb_grp2_reg  <= 1'b0;
     end else begin
       cb_valid_reg <= cb_valid_next;
+      cb_k_reg     <= cb_k_next;
+      cb_grp2_reg  <= cb_grp2_next;
     end
   end
 
   always @(posedge clk) begin
     cb_src_reg  <= cb_src_next;
     cb_dst_reg  <= cb_dst_next;
-    cb_k_reg    <= cb_k_next;
-    cb_grp2_reg <= cb_grp2_next;
     if (intake) begin
       cb_s2s_reg   <= s_bst_s2s;
       cb_len_reg   <= s_bst_len;
