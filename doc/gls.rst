@@ -168,9 +168,11 @@ enables and no reset, and their VALIDs were low. The other payload outputs
 ``m_axi_bready`` and ``m_axi_rready``, whose flops load 1 at every edge
 outside reset.
 
-``make gls-test`` (``GLS_INIT=random``): **passed.** Build 1,140 s (Icarus
-compiles the behavioral flop model far more slowly than the platform's
-UDP; the same build with the UDP models took 100 s), simulation 203 s wall
+``make gls-test`` (``GLS_INIT=random``): **passed.** Build 1,140 s: Icarus's
+compilation time grows with the square of the number of behavioral flop
+instances (chains of 8,000 and 16,000 flops: 5 s and 61 s; the platform's
+UDP model: 1 s for 8,000), and the same build with the UDP models took
+100 s. Simulation 203 s wall
 for 7,472 ns (2,989 core cycles; register clock 5.74 core periods, drawn
 from the test's seed): 3 read and 3 write bursts, the memory image, the
 completion record, the ring registers, IRQ_STATUS, the W1C clear of
