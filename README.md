@@ -110,8 +110,11 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 `make test` runs, with `$(nproc)` simulations at a time, the top-level tests
 (`dv/tests`), the unit test benches of the command processor, the DMA, the
 scratchpad and the protocol checkers (`dv/tests/unit`) and the model's and
-the C header's pytest suites: 167 lines, all passing (754 s with five
-simulations at a time on a shared 8-core machine). Other
+the C header's pytest suites: 168 lines. The last full run, on a clean
+clone through `.ci/run`, had 167, all passing (583 s with eight simulations
+at a time on a shared 8-core machine); the JOB_END descriptor-error test
+added after it passes on its own, and the smallcell suite passed again after
+the last RTL change. Other
 targets, outside continuous integration:
 
 ```
