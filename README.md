@@ -259,7 +259,8 @@ Weaknesses:
 - ECC-injection and contention tests run on the smallcell only; random drain
   back-pressure and an abort during a drain are not tested.
 - `nh_dma.v`, `nh_opseq.v` and `nh_npu_top.v` are over 600 lines, almost all
-  port lists and instance wiring.
+  port lists and instance wiring. The row and column skew chains in
+  `nh_opseq_emit.v` are written out twice instead of as one cell.
 - The reference model runs one job at a time and cannot predict data races
   between engines or timing-dependent semaphore outcomes (see `doc/model.rst`).
 - The common cells `nh_fifo_ram`, `nh_skid_buf`, `nh_lzc`, `nh_prefix_sum`,
