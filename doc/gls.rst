@@ -155,18 +155,18 @@ CPU): 336,293 cells, of them 53,074 flops (all ``DFFHQx4_ASAP7_75t_R``) and
 
 ``make gls-reset``: **passed**, in two runs of the target of 6 min 52 s and
 7 min 52 s wall (5 min 15 s and 7 min 49 s CPU), compilation (42 s, 3.4 GB)
-included; three runs of the simulation side by side took 16 min wall each. All 13 control outputs were 0 or 1 at every
-sample, from 38,750 ps (inside the reset) to 2,048 core cycles after the
-release. Twelve payload outputs were X at every sample: ``m_axi_awid``,
-``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wstrb``,
-``m_axi_wlast``, ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``,
-``s_axil_bresp``, ``s_axil_rdata``, ``s_axil_rresp``; their registers have
-enables and no reset, and their VALIDs were low. The other payload outputs
-(size, burst, lock, cache, protection, QoS) are constants. With
-``+payload_x``: the same result, passed. Self-test ``+no_reset
-+check_cycles=64``: failed as it must, naming 11 control outputs, all but
-``m_axi_bready`` and ``m_axi_rready``, whose flops load 1 at every edge
-outside reset.
+included; three runs of the simulation side by side took 16 min wall each.
+All 13 control outputs were 0 or 1 at every sample, from 38,750 ps (inside
+the reset) to 2,048 core cycles after the release. Twelve payload outputs
+were X at every sample: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``,
+``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_arid``,
+``m_axi_araddr``, ``m_axi_arlen``, ``s_axil_bresp``, ``s_axil_rdata``,
+``s_axil_rresp``; their registers have enables and no reset, and their
+VALIDs were low. The other payload outputs (size, burst, lock, cache,
+protection, QoS) are constants. With ``+payload_x``: the same result,
+passed. Self-test ``+no_reset +check_cycles=64``: failed as it must, naming
+11 control outputs, all but ``m_axi_bready`` and ``m_axi_rready``, whose
+flops load 1 at every edge outside reset.
 
 ``make gls-test`` (``GLS_INIT=random``): **passed.** Build 1,140 s: Icarus's
 compilation time grows with the square of the number of behavioral flop
@@ -180,8 +180,7 @@ completion record, the ring registers, IRQ_STATUS, the W1C clear of
 core and 505 register cycles checked by the unknown-value monitor with no
 unknown sample.
 
-``make gls-test GLS_INIT=x``: **failed** on the netlist measured here
-(listed among the known issues).
+``make gls-test GLS_INIT=x``: **failed** on the netlist measured above.
 At core cycle 1,749 (4,372 ns), after the read descriptor has filled the
 scratchpad and as the write descriptor starts, ``m_axi_awvalid`` is X. The
 X starts in the DMA's W-buffer builder (``nh_dma_wbld``): its beat counter
@@ -194,9 +193,15 @@ bit 0 of the scratchpad read address while ``dma_req_valid`` is high, the
 scratchpad arbiter's grant and ``dma_req_ready``, and the DMA's write
 state. It is not a functional error of the netlist (any real starting value
 gives the RTL's result), but the standard's rule that control state is
-reset would remove it. Run time to the failure about 12 min wall. The two
-registers have been given a reset since; the run from all-X state has not
-been repeated on the new netlist.
+reset would remove it. Run time to the failure about 12 min wall.
+
+After the two registers were given a reset, ``make gls-test GLS_INIT=x``
+on a netlist synthesized from that design (343,762 cells, 24 macros,
+``clk`` slack 752.8 ps, met; synthesis 14 min wall): **passed.** Build
+48 s, simulation 633 s wall for the same 7,472 ns: the same checks as
+above, and the unknown-value monitor found no unknown sample in 2,901 core
+and 505 register cycles. ``make gls-reset`` and ``GLS_INIT=random`` were not
+repeated on this netlist.
 
 For reference, the RTL of the same test in Icarus from X stops earlier, at
 the first STATUS read: STATUS.busy is X, through ``wr_oh`` in
@@ -217,8 +222,9 @@ Not run or not covered
   the unknown-value monitor and the memory agent's checks are.
 - Only the one test above runs on the netlist; the rest of the suite runs
   on the RTL in Verilator (``make test``).
-- The test from all-X state fails (see Results); it passes from random
-  state.
+- The test from all-X state failed on the first netlist and passed on the
+  second, after the DMA change (see Results); on the second netlist the
+  reset check and the test from random state were not run.
 - ``make synth`` fails when the netlist misses timing, and with it the
   netlist step of both targets; a netlist from a failed timing run can be
   used with ``make -o``.

@@ -191,11 +191,13 @@ Targets, sign-off and flow:
   been laid out. KLayout DRC was not run.
 - Gate-level simulation of the synthesized smallcell in Icarus (`doc/gls.rst`):
   `make gls-reset` passed (from all-X state every control output is known
-  through and after reset) and `make gls-test` passed (the single-job test
-  on the netlist from random flop state). From all-X state the same test
-  failed (an X from two DMA W-builder registers without reset reached
-  `m_axi_awvalid`); those registers are now reset, and the all-X run has not
-  been repeated on the new netlist.
+  through and after reset) and `make gls-test` passed from random flop state.
+  From all-X state the test first failed (two DMA W-builder registers without
+  reset); after they were given a reset it passed on a re-synthesized
+  netlist, on which `gls-reset` and the random-start run were not repeated.
+  The protocol checkers do not run on the netlist (Icarus has no `bind`), and
+  the RTL itself cannot start from X in Icarus (a shift by an unknown index in
+  `nh_cp_sched` makes `STATUS.busy` X; the netlist does not have this).
 - Code coverage (`make coverage`, not part of `make ci`): 98.9% of the RTL's
   lines and 99.0% of its branches over both configurations, 38 of 42 cover
   points (`c_w_before_aw`, `c_rd_max_len`, `c_rd_wr_contend`,
