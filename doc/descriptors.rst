@@ -51,13 +51,19 @@ w0   24:21    SIG_SEM: semaphore to signal
 w0   25       SIG_EN: increment SIG_SEM when the command completes
 w0   26       IRQ_EN (JOB_END): raise IRQ_STATUS.done when the job retires
 w0   27       FENCE: issue only when every older command of the job has completed
-w1   3:0      KL_SLOT: keep-list slot (read by gather, matmul, attention;
-              written by select)
+w1   3:0      KL_SLOT: keep-list slot (read by gather, scatter, matmul,
+              convolution, attention; written by select)
 w1   4        KL_EN: the command names KL_SLOT
+w1   5        KL_TOKENS: a reader takes the slot's token keep list (count and
+              indices)
+w1   6        KL_HEADS: a reader takes the slot's head keep mask
 ==== ======== ====================================================================
 
-Header bits 31:28 are reserved for every opcode: nonzero is a descriptor
-error (DESC_ERR), found by the command processor before issue. CTRL opcodes
+Header bits 31:28 and ``w1`` bits 31:7 are reserved for every opcode:
+nonzero is a descriptor error (DESC_ERR), found by the command processor
+before issue. KL_TOKENS or KL_HEADS without KL_EN, or on an opcode that does
+not read a slot, is a descriptor error of the engine that receives the
+command. CTRL opcodes
 (NOP, JOB_BEGIN, JOB_END, FENCE) are also descriptor errors with IRQ_EN set
 on anything but JOB_END, any bit of w1, WAIT_EN or SIG_EN on JOB_BEGIN and
 JOB_END, or a nonzero body word that the opcode does not define.
@@ -78,28 +84,30 @@ Opcodes
 -------
 
 =========== ====== ========= ======================================================
-Opcode      Code   Engine    First release
+Opcode      Code   Engine    Function
 =========== ====== ========= ======================================================
-NOP         0x00   CTRL      yes (wait and signal only)
-JOB_BEGIN   0x01   CTRL      yes
-JOB_END     0x02   CTRL      yes
-FENCE       0x03   CTRL      yes
-DMA         0x10   DMA0..3   yes (3-D transfer, halo); gather and scatter later
-MATMUL      0x20   ARRAY     yes (INT8)
-CONV        0x21   ARRAY     yes (INT8)
-DWCONV      0x22   ARRAY     yes (INT8)
-VEC         0x30   VECTOR    later (issue path only: NO_ENGINE)
-FTAB_LOAD   0x31   VECTOR    later (issue path only: NO_ENGINE)
-SELECT      0x40   SELECT    later
-IMP_CLEAR   0x41   SELECT    later
-ATTN        0x50   ATTN      later
+NOP         0x00   CTRL      wait and signal only
+JOB_BEGIN   0x01   CTRL      job start, deadline
+JOB_END     0x02   CTRL      fence, completion record
+FENCE       0x03   CTRL      wait for every older command
+DMA         0x10   DMA0..3   3-D transfer, halo, gather, scatter, head mask
+MATMUL      0x20   ARRAY     INT8 or BF16, keep list, head mask
+CONV        0x21   ARRAY     INT8 or BF16, keep list
+DWCONV      0x22   ARRAY     INT8 or BF16, keep list
+VEC         0x30   VECTOR    standalone vector operation (vector unit page)
+FTAB_LOAD   0x31   VECTOR    function table load (vector unit page)
+SELECT      0x40   SELECT    top-k of token or head scores into a keep-list slot
+IMP_CLEAR   0x41   SELECT    clear the importance tables, set counts and warm-up
+IMP_STORE   0x42   SELECT    write the table image to the scratchpad
+IMP_LOAD    0x43   SELECT    load the table image from the scratchpad
+IMP_ADD     0x44   SELECT    add an FP32 vector of the scratchpad into a table
+ATTN        0x50   ATTN      attention layer step (attention sequencer page)
 =========== ====== ========= ======================================================
 
 Any other opcode is a descriptor error. A command for an engine that is not in
-the RTL (SELECT, IMP_CLEAR, ATTN) completes in the command processor with
-status NO_ENGINE and a descriptor fault. VEC and FTAB_LOAD are issued to the
-vector unit, which completes them with NO_ENGINE and a descriptor fault
-without executing them.
+the RTL of a configuration (``ENG_PRESENT`` of the command processor)
+completes in the command processor with status NO_ENGINE and a descriptor
+fault.
 
 JOB_BEGIN: ``w2`` deadline in core cycles (0: none). The down-counter starts
 when JOB_BEGIN issues; reaching zero before JOB_END retires raises the
@@ -114,6 +122,39 @@ IRQ_EN. A record write error is a CPL_WRITE fault.
 
 FENCE: issues when every older command of the job has completed.
 
+Keep-list slots
+---------------
+
+Sixteen keep-list slots live in the scratchpad: slot ``s`` starts at byte
+address ``KL_BASE + (s << KL_SHIFT)`` (registers KL_BASE and KL_SHIFT,
+:doc:`registers`); software sizes them (``8 + 2 * MAX_TOKENS`` bytes hold
+any list) and keeps other data out of them. A slot holds:
+
+====== ==============================================================
+Bytes  Field
+====== ==============================================================
+0..1   COUNT: kept entries, u16
+2..3   HEAD_MASK: bit ``h`` set when head ``h`` is kept
+4..7   zero
+8..    COUNT u16 indices, strictly ascending, little endian
+====== ==============================================================
+
+SELECT writes a slot whole (header and list; bytes past the list are not
+written). A token SELECT writes the token keep list and, as HEAD_MASK, the
+head not-pruned bits of the importance tables at that time; a head SELECT
+writes the kept head indices as the list and the new head not-pruned bits as
+HEAD_MASK. So one slot carries both the tokens and the heads of a layer.
+Software may also write a slot itself (a DMA or the host); the readers check
+it: indices not strictly ascending, or COUNT above the reader's bound, are a
+descriptor error of the reader.
+
+A reader names the slot with ``KL_EN`` and says what it takes with
+``KL_TOKENS`` and ``KL_HEADS``. The command processor orders every reader
+of slot ``s`` after every older writer of ``s`` and every writer after every
+older reader and writer (implicit hazards), so a SELECT followed by a gather
+of the same slot needs no semaphore. A poisoned slot word read by an engine
+fails its command with POISON.
+
 DMA
 ---
 
@@ -123,8 +164,8 @@ Word  Bits    Field
 w2    1:0     CHAN: channel 0..3 (engine DMA0..DMA3)
 w2    3:2     DIR: 0 memory to scratchpad, 1 scratchpad to memory, 2 scratchpad
               to scratchpad
-w2    4       GATHER (reserved in the first release)
-w2    5       SCATTER (reserved in the first release)
+w2    4       GATHER: DIR 0 rows from the token keep list (below)
+w2    5       SCATTER: DIR 1 rows to the token keep list's positions
 w2    15:8    PAD_BYTE: value of halo bytes
 w2    23:16   MAX_LEN: maximum AXI burst length minus one (0..255); bursts are
               also limited to the configuration's ``MAX_BURST_BEATS``
@@ -166,6 +207,32 @@ A ``MAX_LEN`` at or above ``MAX_BURST_BEATS - 1`` therefore limits bursts to
 ``MAX_BURST_BEATS`` beats; it is not an error. The rule applies to DIR 2 too,
 where the source scratchpad side takes the place of the memory side.
 
+Gather (GATHER, DIR 0, with KL_EN and KL_TOKENS): the slot's COUNT ``n``
+and indices ``i_0 < i_1 < ... < i_{n-1}`` replace the row loop. For each
+plane ``z`` and list entry ``j``, ``ROW_BYTES`` bytes move from ``MEM +
+z*mem_plane_stride + i_j*mem_row_stride`` to ``SPAD +
+z*spad_plane_stride + j*spad_row_stride``: the rows are packed densely in
+list order. ``ROWS`` is the row count of the memory tensor: an index at or
+above ``ROWS`` is a descriptor error, found before any burst of that row is
+issued (rows before it may have been moved). ``COUNT = 0`` moves nothing and
+completes OK. Scatter (SCATTER, DIR 1, with KL_EN and KL_TOKENS) is the
+matching write: dense scratchpad row ``j`` of plane ``z`` goes to ``MEM +
+z*mem_plane_stride + i_j*mem_row_stride``. Halo fields must be zero with
+GATHER (descriptor error otherwise); GATHER with DIR 1 or 2, SCATTER with DIR
+0 or 2, GATHER and SCATTER together, or either without KL_EN and KL_TOKENS,
+are descriptor errors. The burst split rule applies to each row as to a 3-D
+row.
+
+Head mask (KL_EN and KL_HEADS, any direction, with or without gather or
+scatter): the planes are heads. Plane ``z`` is skipped, neither read nor
+written on either side, when bit ``z`` of the slot's HEAD_MASK is clear;
+kept planes keep their addresses (nothing is packed across planes). PLANES
+above 16 with KL_HEADS is a descriptor error.
+
+The keep list is read by the channel from the scratchpad ahead of the bursts;
+a poisoned slot word fails the descriptor with POISON before any burst of the
+rows it names.
+
 Status: OK, or SLVERR, DECERR or TIMEOUT of the first failing burst in
 descriptor order; a failed read burst writes none of its data, and the fault
 event's info field is the failing burst's AxADDR. Bursts after a failing one
@@ -181,13 +248,16 @@ w2   0       A_SIGNED: A elements are int8 (else uint8)
 w2   1       B_SIGNED
 w2   2       B_KMAJOR: B stored [K][N] (else [N][K], K contiguous)
 w2   3       A_KMAJOR: A stored [K][M] (MATMUL only; else [M][K])
-w2   5:4     OUT_FMT: 0 INT8 (requantized), 1 INT32, 2 BF16 (later)
+w2   5:4     OUT_FMT: 0 INT8, 1 INT32, 2 BF16, 3 FP32
 w2   6       BIAS_EN
 w2   7       CLIP_EN (INT8 output)
-w2   11:8    IN_FMT: 0 INT8; 1 BF16 (later); 2 INT4, 3 FP8 E4M3, 4 FP8 E5M2
-             reserved for the next release
+w2   11:8    IN_FMT: 0 INT8; 1 BF16; 2 INT4, 3 FP8 E4M3, 4 FP8 E5M2
+             reserved for the next release (descriptor error)
 w2   12      SPARSE: 2:4 structured sparsity, reserved for the next release
 w2   13      OUT_SIGNED: INT8 output is int8 (else uint8)
+w2   14      HM_N (MATMUL with KL_HEADS): skip the output columns of pruned
+             heads
+w2   15      HM_K (MATMUL with KL_HEADS): skip the K ranges of pruned heads
 w2   23:16   A_ZP: zero point of A (per tensor), in A's signedness
 w2   31:24   OUT_ZP: output zero point, in the output's signedness
 w3   7:0     CLIP_LO, 15:8 CLIP_HI: clip bounds in the output's signedness
@@ -205,7 +275,9 @@ w11  15:0    M (MATMUL); 31:16 N (output channels; DWCONV: channels)
 w12  15:0    K (MATMUL) or C (CONV/DWCONV input channels); 31:16 BATCH (CONV/DWCONV)
 w13          KH 3:0, KW 7:4, stride SH 11:8, SW 15:12, dilation DH 19:16, DW 23:20
              (each 1..15; 0 is a descriptor error for CONV/DWCONV)
-w14  15:0    OH; 31:16 OW (CONV/DWCONV output height and width)
+w14  15:0    OH; 31:16 OW (CONV/DWCONV output height and width);
+             MATMUL: 15:0 HEAD_N (output columns per head), 31:16 HEAD_K
+             (K per head), used with HM_N and HM_K
 w15          image stride (CONV/DWCONV): bytes between input images
 ==== ======= ===================================================================
 
@@ -213,6 +285,28 @@ Alignment: A, B, C and P addresses and the A, B, C and image strides are
 multiples of 8 bytes, and C_PITCH is a multiple of 8 (a descriptor error
 otherwise). Edge tiles of any M, N and K are masked in the array, never padded
 in memory. Unused fields of an opcode are ignored.
+
+Element size: one byte for INT8, two bytes (little endian) for BF16; every
+address formula below counts elements, so a BF16 operand's byte offset is
+twice the element offset (``C_PITCH``, the strides and the image stride stay
+in bytes). BF16 operands have no zero points: A_ZP, the records' B zero
+points, A_SIGNED and B_SIGNED must be zero (descriptor error otherwise).
+
+Keep list (KL_EN and KL_TOKENS, any ARRAY opcode): the command's output row
+count (MATMUL: M; CONV and DWCONV: ``BATCH*OH*OW``) is replaced by the slot's
+COUNT, read by the operand sequencer when the command starts; the rows were
+compacted by a gather, so row ``m < COUNT`` is computed exactly as row ``m``
+of the descriptor. COUNT = 0 writes nothing and completes OK. A COUNT above
+the descriptor's row count is a descriptor error.
+
+Head mask (MATMUL with KL_EN and KL_HEADS): with HM_N, output columns
+``[h*HEAD_N, (h+1)*HEAD_N)`` of a pruned head ``h`` (HEAD_MASK bit clear)
+are neither computed nor written, and their B rows and parameter records are
+not read; HEAD_N must be a nonzero multiple of ``ARRAY_COLS``. With HM_K, the
+terms ``k`` in ``[h*HEAD_K, (h+1)*HEAD_K)`` of a pruned head are left out of
+every sum (their A and B elements are not read); HEAD_K must be a nonzero
+multiple of 8. Heads at or above 16 are kept. KL_HEADS without HM_N or HM_K,
+or HM_N or HM_K without KL_HEADS, is a descriptor error.
 
 Operand definitions (``a(m,k)``, ``b(k,n)``, unsigned or signed per flag):
 
@@ -240,6 +334,8 @@ every ARRAY command (B zero points are always applied).
 Numerics
 --------
 
+INT8 inputs with INT8 or INT32 output take the integer path:
+
 * Accumulation: ``acc(m,n) = sum over k of (a(m,k) - A_ZP) * (b(k,n) -
   zb(n))`` with each difference a 9-bit signed value, exactly, modulo 2^32
   (two's-complement wrap). This equals ONNX MatMulInteger and ConvInteger.
@@ -253,6 +349,45 @@ Numerics
   [0, 255]; if CLIP_EN, ``r = min(max(r, CLIP_LO), CLIP_HI)`` with the bounds in
   the output's signedness; store the low byte.
 
+Floating-point conventions (every FP32 and BF16 operation of the block):
+
+* FP32 is IEEE 754 binary32; BF16 is its upper 16 bits. ``fl(x)`` rounds an
+  exact result to FP32 with round to nearest, ties to even.
+* Subnormals: an FP32 or BF16 input with a zero exponent field is taken as
+  zero of its sign; a result whose magnitude after rounding is below
+  ``2^-126`` is replaced by zero of the result's sign (flush to zero).
+* Overflow rounds to infinity of the result's sign; infinities follow IEEE
+  754 (``inf - inf`` and ``0 * inf`` are invalid).
+* Every NaN result, including an invalid operation and any operation with a
+  NaN input, is the canonical quiet NaN ``0x7FC00000`` (BF16 ``0x7FC0``).
+* ``x + (-x)`` is ``+0``; ``(-0) + (-0)`` is ``-0``.
+* FP32 to BF16: round to nearest even on bit 16, overflow to infinity, NaN to
+  ``0x7FC0``. FP32 to INT8 or INT32: round to nearest, ties to even, then
+  saturate to the range; NaN converts to 0. INT32 to FP32: ``fl``.
+
+BF16 accumulation: the product of two BF16 values is formed exactly and
+rounded to FP32 (``fl``: only overflow and flush to zero can change it). Each
+output ``(m,n)`` keeps two FP32 partial sums, ``E`` over the even ``k`` and
+``O`` over the odd ``k``, each starting at ``+0`` and updated in increasing
+``k`` as ``E = fl(E + p(k))``; the drained sum is ``acc = fl(E + O)``.
+Skipped terms (HM_K) leave their partial sum unchanged.
+
+Floating-point output path: taken when IN_FMT is BF16 or OUT_FMT is BF16 or
+FP32. The record's bytes 0..3 are the bias (INT32 for INT8 inputs, FP32 for
+BF16 inputs) and bytes 4..7 an FP32 scale; the shift byte is ignored and the
+B zero point (byte 9) applies to INT8 inputs as on the integer path.
+
+* ``f = fl(wrap32(acc + bias))`` (INT8 inputs; ``bias`` is 0 without
+  BIAS_EN) or ``f = fl(acc + bias)`` (BF16 inputs with BIAS_EN; ``f = acc``
+  without);
+* ``v = fl(f * scale)``;
+* OUT_FMT FP32 stores ``v`` (4 bytes), BF16 stores ``bf16(v)`` (2 bytes),
+  INT32 stores ``int32(v)``, INT8 takes ``r = int32(v) + OUT_ZP``, saturates
+  it to the output range and clips it as the integer path does.
+
+Output element sizes: INT8 1 byte, BF16 2, INT32 and FP32 4; output element
+``n`` of row ``m`` is at ``C + m*C_stride + n*size``.
+
 Statuses
 --------
 
@@ -260,3 +395,74 @@ Statuses
 AXI_TIMEOUT 5, POISON 6, ABORTED 7. A command that ends with a nonzero status
 raises the matching fault event; the fault's severity decides whether the job
 aborts (default: every error aborts; a corrected single-bit error only logs).
+
+SELECT-class commands
+---------------------
+
+The SELECT engine executes the top-k selection and the importance-table
+commands in issue order. The importance tables hold ``MAX_TOKENS`` FP32 token
+scores and ``MAX_HEADS`` FP32 head scores, a not-pruned bit per token and per
+head, the valid token count ``T`` and head count ``H``, the warm-up count
+``W`` and the count ``L`` of ATTN layers that updated the tables. JOB_BEGIN
+marks the tables not cleared; SELECT, IMP_STORE, IMP_ADD and an ATTN that
+updates the tables are descriptor errors (DESC_ERR) until an IMP_CLEAR or
+IMP_LOAD of the same job has completed. The tables persist across the
+commands of a job.
+
+IMP_CLEAR: ``w2`` TOKENS (15:0, ``T``, 1..MAX_TOKENS), HEADS (23:16, ``H``,
+1..MAX_HEADS), WARMUP (31:24, ``W``). Every score becomes ``+0``, the
+not-pruned bit of token ``i`` becomes ``i < T`` and that of head ``h``
+``h < H``, and ``L`` becomes 0. A count of 0 or above the configuration's is
+a descriptor error.
+
+IMP_STORE: ``w3`` scratchpad byte address (8-byte aligned) of the table
+image; IMP_LOAD reads the same image and sets every field from it (a count
+of 0 or above the configuration's is a descriptor error and leaves the tables
+unchanged, a poisoned word fails the command with POISON). The image, at byte
+offsets from the address:
+
+========================= ====================================================
+Offset                    Field
+========================= ====================================================
+0                         u16 ``T``, u8 ``H``, u8 ``W``, u8 ``L``, 3 bytes zero
+8                         u16 head not-pruned bits (bit ``h``), 6 bytes zero
+16                        token not-pruned bits, ``MAX_TOKENS/8`` bytes (token
+                          ``i`` in byte ``i/8``, bit ``i mod 8``)
+16 + MAX_TOKENS/8         head scores, ``MAX_HEADS`` FP32
+16 + MAX_TOKENS/8 + 4H'   token scores, ``MAX_TOKENS`` FP32 (``H'`` =
+                          MAX_HEADS)
+========================= ====================================================
+
+IMP_ADD: ``w2`` bit 16 SRC (0 token scores, 1 head scores), ``w3``
+scratchpad byte address (4-byte aligned) of ``COUNT`` FP32 values, ``w4``
+FIRST (15:0) and COUNT (31:16, 1..65535). Value ``j`` is added to entry
+``FIRST + j`` through the tables' update path; ``FIRST + COUNT`` above the
+table size is a descriptor error. It is the software form of the ATTN
+importance streams (scores from elsewhere, tests).
+
+Updates (ATTN streams and IMP_ADD): each update ``(i, v)`` sets ``s[i] =
+fl(s[i] + v)``; updates of one entry are applied in the order they are
+produced, each rounded, whatever their spacing. Updates of pruned entries are
+applied too (they no longer take part in a select).
+
+SELECT: ``w2`` K (15:0, 1..65535; 0 is a descriptor error) and SRC (bit 16:
+0 tokens, 1 heads); KL_EN names the written slot (KL_EN clear, or KL_TOKENS or
+KL_HEADS set, is a descriptor error). The candidates are the entries with
+their not-pruned bit set (which implies index ``< T`` or ``< H``); ``c`` is
+their number.
+
+* Warm-up: while ``L < W`` every candidate is kept.
+* Otherwise, with ``k >= c`` every candidate is kept; else exactly ``k`` are
+  kept: scores compare as unsigned 32-bit integers of their bit patterns
+  (non-negative FP32 values order the same way; the update path adds only
+  non-negative values to ``+0``, so negative scores arise only from
+  IMP_LOAD or IMP_ADD of negative values, which rank above every
+  non-negative one, and a NaN ``0x7FC00000`` ranks above ``+inf``), and the
+  kept set is the first ``k`` of the candidates in the order (score
+  descending, index ascending): the lower index wins every tie.
+* The not-pruned bit of every candidate not kept is cleared.
+* The slot gets COUNT = kept entries, the kept indices ascending, and
+  HEAD_MASK = the head not-pruned bits after the select.
+
+ATTN updates ``L`` (``L = min(L + 1, 255)``) when it completes with its
+importance flag set (attention sequencer page).

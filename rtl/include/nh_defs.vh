@@ -31,6 +31,24 @@
 // gather, matmul and attention; written slot for select).
 `define NH_HDR_KL_SLOT 3:0
 `define NH_HDR_KL_EN 4
+// Readers of a slot (KL_EN set) say what they take from it: the token keep
+// list (rows) and/or the head keep mask of the slot header.
+`define NH_HDR_KL_TOKENS 5
+`define NH_HDR_KL_HEADS 6
+`define NH_HDR_W1_RSVD_LSB 7   // w1 bits 31:7 reserved for every opcode
+
+// ---------------------------------------------------------------------------
+// Keep-list slots: slot s is at scratchpad byte address
+// KL_BASE + (s << KL_SHIFT) (registers KL_BASE and KL_SHIFT). Layout of a slot:
+//   bytes 0..1  count of kept entries (u16)
+//   bytes 2..3  head keep mask: bit h set when head h is kept
+//   bytes 4..7  zero
+//   bytes 8..   count u16 indices, ascending, little endian
+// ---------------------------------------------------------------------------
+`define NH_KL_HDR_BYTES 8
+`define NH_KL_SLOTS 16
+`define NH_KL_SHIFT_MIN 6
+`define NH_KL_SHIFT_MAX 16
 
 // ---------------------------------------------------------------------------
 // Opcodes
@@ -48,6 +66,9 @@
 `define NH_OP_FTAB_LOAD 8'h31
 `define NH_OP_SELECT 8'h40
 `define NH_OP_IMP_CLEAR 8'h41
+`define NH_OP_IMP_STORE 8'h42
+`define NH_OP_IMP_LOAD 8'h43
+`define NH_OP_IMP_ADD 8'h44
 `define NH_OP_ATTN 8'h50
 
 // ---------------------------------------------------------------------------
@@ -108,6 +129,11 @@
 `define NH_DMA_HALO_LR_WORD 13
 `define NH_DMA_PAD_LEFT 15:0    // bytes
 `define NH_DMA_PAD_RIGHT 31:16   // bytes
+// Gather and scatter (GATHER with DIR_RD, SCATTER with DIR_WR) take the
+// token keep list of slot KL_SLOT (w1 KL_EN and KL_TOKENS); ROWS is then the
+// row count of the memory tensor (an index at or above it is a descriptor
+// error). KL_HEADS on any DMA transfer skips plane z when bit z of the slot's
+// head keep mask is clear.
 // Directions
 `define NH_DIR_RD 2'd0    // memory to scratchpad
 `define NH_DIR_WR 2'd1    // scratchpad to memory
@@ -156,6 +182,12 @@
 `define NH_AR_OH 15:0
 `define NH_AR_OW 31:16
 `define NH_AR_IMG_WORD 15      // CONV/DWCONV: image stride, bytes
+// Head mask of a MATMUL (w1 KL_EN and KL_HEADS): flags in the flags word and
+// the per-head sizes in the OUT word (unused by MATMUL otherwise).
+`define NH_AR_HM_N 14      // pruned heads' output columns are skipped
+`define NH_AR_HM_K 15      // pruned heads' K ranges are skipped
+`define NH_AR_HEAD_N 15:0    // MATMUL w14: output columns per head
+`define NH_AR_HEAD_K 31:16   // MATMUL w14: K per head
 // Conv A_STRIDE word holds the input row stride (bytes between padded input
 // rows); the pixel stride is the C_PITCH field below.
 `define NH_AR_PITCH_WORD 3
@@ -170,11 +202,36 @@
 `define NH_OUT_INT8 2'd0
 `define NH_OUT_INT32 2'd1
 `define NH_OUT_BF16 2'd2
+`define NH_OUT_FP32 2'd3
+// Canonical quiet NaN of the floating-point results
+`define NH_FP32_QNAN 32'h7FC0_0000
+`define NH_BF16_QNAN 16'h7FC0
 
 // Per-channel parameter record: 16 bytes per output channel.
 //   bytes 0..3 bias (INT32), 4..7 multiplier (Q31, signed INT32),
 //   byte 8 right shift (0..31), byte 9 B zero point, bytes 10..15 reserved
 `define NH_PREC_BYTES 16
+
+// ---------------------------------------------------------------------------
+// SELECT-class bodies (SELECT, IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD)
+// ---------------------------------------------------------------------------
+`define NH_SEL_WORD 2
+`define NH_SEL_K 15:0    // SELECT: entries to keep, 1..65535
+`define NH_SEL_SRC 16      // SELECT, IMP_ADD: 0 token scores, 1 head scores
+`define NH_IMPC_WORD 2
+`define NH_IMPC_TOKENS 15:0    // IMP_CLEAR: valid tokens, 1..MAX_TOKENS
+`define NH_IMPC_HEADS 23:16   // IMP_CLEAR: valid heads, 1..MAX_HEADS
+`define NH_IMPC_WARMUP 31:24   // IMP_CLEAR: ATTN layers before a select prunes
+`define NH_IMP_ADDR_WORD 3       // IMP_STORE, IMP_LOAD, IMP_ADD: scratchpad byte address
+`define NH_IMPA_WORD 4
+`define NH_IMPA_FIRST 15:0    // IMP_ADD: first table index
+`define NH_IMPA_COUNT 31:16   // IMP_ADD: entries, 1..65535
+// Importance-table image (IMP_STORE writes, IMP_LOAD reads), byte offsets:
+//   0  u16 valid tokens, u8 valid heads, u8 warm-up, u8 layers done, 3 zero
+//   8  u16 head not-pruned bits, 6 zero
+//   16 token not-pruned bits, MAX_TOKENS/8 bytes (token i: byte i/8, bit i%8)
+//   then head scores, MAX_HEADS FP32, then token scores, MAX_TOKENS FP32
+`define NH_IMG_HDR_BYTES 16
 
 // ---------------------------------------------------------------------------
 // Completion status of a command (engine completion and completion record)

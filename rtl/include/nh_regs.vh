@@ -61,8 +61,19 @@
 `define NH_REG_ECC_SBE_COUNT 12'h24C   // RO, corrected single-bit errors, saturating
 `define NH_REG_ECC_DBE_COUNT 12'h250   // RO, double-bit errors, saturating
 `define NH_REG_SPAD_PRIO 12'h254   // RW, 2-bit priority per client, client n at 2n+1:2n
+// Keep-list slots: KL_BASE bits 31:6 are the scratchpad byte address of
+// slot 0 (bits 5:0 read 0); KL_SHIFT bits 4:0 are log2 of the slot size in
+// bytes (NH_KL_SHIFT_MIN..NH_KL_SHIFT_MAX; other values read back clamped)
+`define NH_REG_KL_BASE 12'h258   // RW, reset 0
+`define NH_REG_KL_SHIFT 12'h25C   // RW, reset NH_KL_SHIFT_MIN
 // Command queue parity injection
 `define NH_REG_CMDQ_INJ 12'h280   // bit0 arm, 12:8 bit index 0..31, 19:16 word index
+// Checksum fault injection (diagnostic, off after reset): bit0 arm
+// (self-clearing when the corrupted tile starts), bit1 target (0 product,
+// 1 accumulator), 12:8 PE row, 20:16 PE column; the value XORed into the
+// product or accumulator is CSUM_INJ_MASK (nonzero)
+`define NH_REG_CSUM_INJ 12'h284
+`define NH_REG_CSUM_INJ_MASK 12'h288
 // Performance counters (RO, 32-bit wrapping)
 `define NH_REG_PERF_BUSY0 12'h300   // busy cycles of engine n at +4n (NH_ENG_*)
 `define NH_REG_PERF_AXI_RD 12'h340   // AXI R beats
