@@ -27,3 +27,4 @@ Nuthatch-NPU
    units/array
    units/accum
    units/vector
+   units/attn
