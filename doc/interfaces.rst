@@ -249,6 +249,14 @@ counted by the register file). Each corrected or uncorrectable error is also a
 fault event (NH_FLT_SPAD_SBE or NH_FLT_SPAD_DBE) whose info field is
 ``{client[2:0] in bits 39:37, word address in the low bits}``.
 
+Keep-list slot location (register file to the DMA and the operand
+sequencer): ``kl_base`` (scratchpad byte address of slot 0,
+``log2(SPAD_KB * 1024)`` bits, bits 5:0 zero; register KL_BASE) and
+``kl_shift`` (5 bits, log2 of the slot size, already clamped to
+``NH_KL_SHIFT_MIN..NH_KL_SHIFT_MAX``; register KL_SHIFT), levels from
+registers. Slot ``s`` starts at ``kl_base + (s << kl_shift)`` modulo the
+scratchpad size.
+
 Command processor memory port (on the DMA's AXI manager)
 --------------------------------------------------------
 

@@ -90,6 +90,8 @@ Offset Name               Access Reset        Meaning
 0x24C  ECC_SBE_COUNT      RO     0x00000000   corrected single-bit errors
 0x250  ECC_DBE_COUNT      RO     0x00000000   double-bit errors
 0x254  SPAD_PRIO          RW     0x000001BE   scratchpad client priorities
+0x258  KL_BASE            RW     0x00000000   keep-list slot 0 scratchpad address
+0x25C  KL_SHIFT           RW     0x00000006   log2 of the keep-list slot size
 0x280  CMDQ_INJ           RW/W1S 0x00000000   command queue parity injection
 0x300  PERF_BUSY0 + 4n    RO     0x00000000   busy cycles of engine n, n = 0..8
 0x340  PERF_AXI_RD        RO     0x00000000   AXI R beats
@@ -346,6 +348,28 @@ the ``ecc_sbe`` and ``ecc_dbe`` pulses of the scratchpad, saturating at
 ``SPAD_PRIO`` (0x254, RW, reset 0x000001BE): 2-bit priority per client,
 client ``c`` (``NH_SC_*``) at bits ``2c+1:2c``, higher wins; reset DMA 2,
 OPA 3, OPB 3, VEC 2, SEL 1; bits 11:10 (scrubber) are stored but unused.
+
+Keep-list slots
+---------------
+
+Slot ``s`` (0..15) of the keep lists starts at scratchpad byte address
+``KL_BASE + (s << KL_SHIFT)``, wrapping modulo the scratchpad size (slot
+layout: the descriptor format specification, "Keep-list slots").
+
+``KL_BASE`` (0x258, RW, reset 0): bits 31:6 are the byte address of slot 0
+(64-byte aligned); bits 5:0 read 0 and ignore writes. Every written bit of
+31:6 reads back as written; the engines use the bits below the scratchpad
+size (``kl_base``, ``log2(SPAD_KB * 1024)`` bits, bits 5:0 zero).
+
+``KL_SHIFT`` (0x25C, RW, reset 6): bits 4:0 are log2 of the slot size in
+bytes. A write (byte lane 0) stores bits 4:0 of the written value clamped
+to ``NH_KL_SHIFT_MIN`` .. ``NH_KL_SHIFT_MAX`` (6..16): a smaller value stores
+6, a larger one 16, and the register reads back the stored value
+(``kl_shift``). Bits 31:5 read 0.
+
+Both registers are read by the DMA and the operand sequencer when a command
+that names a slot starts; software changes them only while no such command
+is queued.
 
 Command queue parity injection
 ------------------------------

@@ -187,6 +187,18 @@
 #define NH_SC_SEL   4u
 #define NH_SC_SCRUB 5u
 
+/* Keep-list slots: slot s at scratchpad byte address KL_BASE + (s << KL_SHIFT) */
+#define NH_REG_KL_BASE  0x258u
+#define NH_REG_KL_SHIFT 0x25Cu
+
+#define NH_KL_SLOTS       16u
+#define NH_KL_HDR_BYTES   8u
+#define NH_KL_SHIFT_MIN   6u
+#define NH_KL_SHIFT_MAX   16u
+#define NH_KL_BASE_MASK   0xFFFFFFC0u
+#define NH_KL_SLOT_ADDR(base, shift, s) \
+    (((unsigned)(base) & NH_KL_BASE_MASK) + ((unsigned)(s) << (unsigned)(shift)))
+
 /* Command queue parity injection */
 #define NH_REG_CMDQ_INJ 0x280u
 

@@ -14,7 +14,8 @@ nh_regfile     clk       registers of :doc:`../registers` except the fault
                          block; read mux; fault register sub-port
 nh_perf_cnt    clk       performance counters (inside nh_regfile)
 nh_reg_inj     clk       SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC counters,
-                         SPAD_PRIO, CMDQ_INJ (inside nh_regfile)
+                         SPAD_PRIO, KL_BASE, KL_SHIFT, CMDQ_INJ (inside
+                         nh_regfile)
 nh_fault_mgr   clk       fault block registers, event ports, watchdogs
                          (see :doc:`fault`)
 ============== ========= ===================================================

@@ -39,6 +39,9 @@ module nh_dma #(
     output wire [                                 3:0] progress,
     input  wire                                        abort_req,
     output wire [                                 3:0] quiesced,
+    // Keep-list slots: slot s is at scratchpad byte address kl_base + (s << kl_shift)
+    input  wire [               $clog2(SPAD_KB*128)+2:0] kl_base,
+    input  wire [                                 4:0] kl_shift,
     // Fault event port
     output wire                                        flt_valid,
     output wire [                        `NH_FLT_W-1:0] flt_src,
@@ -888,4 +891,10 @@ module nh_dma #(
   wire unused_top;
   assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id, main_done,
                         main_done_chan, tail_done, tail_done_chan};
+  // Keep-list slot location: read by the keep-list readers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_kl;
+  assign unused_kl = ^{kl_base, kl_shift};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

@@ -39,6 +39,9 @@ module nh_opseq #(
     output wire                                     progress,
     input  wire                                     abort_req,
     output wire                                     quiesced,
+    // Keep-list slots: slot s is at scratchpad byte address kl_base + (s << kl_shift)
+    input  wire [           $clog2(SPAD_KB*128)+2:0]  kl_base,
+    input  wire [                             4:0]  kl_shift,
     // Scratchpad client OPA (A operand)
     output wire [                   OPA_LANES-1:0]  opa_req_valid,
     input  wire [                   OPA_LANES-1:0]  opa_req_ready,
@@ -637,6 +640,12 @@ module nh_opseq #(
   // in order. tile_start (a bank credit taken) feeds the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = (^cmd_tag) ^ tile_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Keep-list slot location: read by the keep-list readers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_kl;
+  assign unused_kl = ^{kl_base, kl_shift};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

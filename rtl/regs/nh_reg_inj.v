@@ -1,7 +1,8 @@
-// nh_reg_inj: scratchpad ECC, scrubber, error injection and arbitration
-// registers and the command queue parity injection register (SCRUB_CTRL,
-// INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO, CMDQ_INJ), a
-// register group of nh_regfile.
+// nh_reg_inj: scratchpad ECC, scrubber, error injection, arbitration and
+// keep-list slot registers and the command queue parity injection register
+// (SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO,
+// KL_BASE, KL_SHIFT, CMDQ_INJ), a register group of nh_regfile. KL_SHIFT is
+// clamped to NH_KL_SHIFT_MIN..NH_KL_SHIFT_MAX when written.
 // Latency: writes come from stage 1 of nh_regfile (word address, byte-lane
 // mask and masked data) and take effect at the end of that cycle; rd_hit and
 // rd_data are combinational from the word address for the read mux.
@@ -13,7 +14,10 @@
 `include "nh_defs.vh"
 `include "nh_regs.vh"
 
-module nh_reg_inj (
+module nh_reg_inj #(
+    // Scratchpad byte address bits (kl_base width)
+    parameter integer SPAD_BADDR_W = 19
+) (
     // Clock and reset
     input  wire                      clk,
     input  wire                      rst,
@@ -34,6 +38,9 @@ module nh_reg_inj (
     output wire [               6:0] inj_bit1,
     output wire [              31:0] inj_addr,
     output wire [              11:0] spad_prio,
+    // Keep-list slots: slot 0 byte address (bits 5:0 zero) and log2 slot size
+    output wire [  SPAD_BADDR_W-1:0] kl_base,
+    output wire [               4:0] kl_shift,
     input  wire                      inj_done,
     input  wire                      ecc_sbe,
     input  wire                      ecc_dbe,
@@ -64,6 +71,12 @@ module nh_reg_inj (
   localparam integer SC_PRIO_W = 2;
   localparam integer PRIO_W = SC_NUM * SC_PRIO_W;
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
+  // KL_BASE holds bits 31:6 (read back as written); KL_SHIFT bits 4:0.
+  localparam integer KL_BASE_LSB = 6;
+  localparam integer KL_BASE_W = 32 - KL_BASE_LSB;
+  localparam integer KL_SHIFT_W = 5;
+  localparam [KL_SHIFT_W-1:0] KL_SHIFT_MIN = `NH_KL_SHIFT_MIN;
+  localparam [KL_SHIFT_W-1:0] KL_SHIFT_MAX = `NH_KL_SHIFT_MAX;
   // Reset priority levels per client (the scrubber's field stays 0).
   localparam [PRIO_W-1:0] PRIO_DMA = 2;
   localparam [PRIO_W-1:0] PRIO_OPA = 3;
@@ -74,17 +87,27 @@ module nh_reg_inj (
       (PRIO_OPA << (SC_PRIO_W * `NH_SC_OPA)) | (PRIO_OPB << (SC_PRIO_W * `NH_SC_OPB)) |
       (PRIO_VEC << (SC_PRIO_W * `NH_SC_VEC)) | (PRIO_SEL << (SC_PRIO_W * `NH_SC_SEL));
 
+  generate
+    if (SPAD_BADDR_W <= KL_BASE_LSB || SPAD_BADDR_W > 32) begin : g_bad_baddr_w
+      $fatal(1, "nh_reg_inj: SPAD_BADDR_W must be 7..32");
+    end
+  endgenerate
+
   wire wr_scrub;
   wire wr_inj_ctrl;
   wire wr_inj_addr;
   wire wr_spad_prio;
   wire wr_cmdq_inj;
+  wire wr_kl_base;
+  wire wr_kl_shift;
 
   assign wr_scrub     = wr && (word_addr == `NH_REG_SCRUB_CTRL);
   assign wr_inj_ctrl  = wr && (word_addr == `NH_REG_INJ_CTRL);
   assign wr_inj_addr  = wr && (word_addr == `NH_REG_INJ_ADDR);
   assign wr_spad_prio = wr && (word_addr == `NH_REG_SPAD_PRIO);
   assign wr_cmdq_inj  = wr && (word_addr == `NH_REG_CMDQ_INJ);
+  assign wr_kl_base   = wr && (word_addr == `NH_REG_KL_BASE);
+  assign wr_kl_shift  = wr && (word_addr == `NH_REG_KL_SHIFT);
 
   reg                   scrub_en_reg;
   reg                   scrub_en_next;
@@ -116,6 +139,11 @@ module nh_reg_inj (
   reg [ CMDQ_BIT_W-1:0] cmdq_bit_next;
   reg [CMDQ_WORD_W-1:0] cmdq_word_reg;
   reg [CMDQ_WORD_W-1:0] cmdq_word_next;
+  reg [  KL_BASE_W-1:0] kl_base_reg;
+  reg [  KL_BASE_W-1:0] kl_base_next;
+  reg [ KL_SHIFT_W-1:0] kl_shift_reg;
+  reg [ KL_SHIFT_W-1:0] kl_shift_next;
+  wire [KL_SHIFT_W-1:0] kl_shift_wr;
   wire                  inj_arm_set;
   wire                  cmdq_arm_set;
 
@@ -175,6 +203,22 @@ module nh_reg_inj (
     end
   end
 
+  // Keep-list slot registers. A KL_SHIFT write outside the legal range stores
+  // the nearest limit, so the slot address logic never sees an illegal size.
+  assign kl_shift_wr = (wbits[KL_SHIFT_W-1:0] < KL_SHIFT_MIN) ? KL_SHIFT_MIN :
+      (wbits[KL_SHIFT_W-1:0] > KL_SHIFT_MAX) ? KL_SHIFT_MAX : wbits[KL_SHIFT_W-1:0];
+
+  always @* begin
+    kl_base_next  = kl_base_reg;
+    kl_shift_next = kl_shift_reg;
+    if (wr_kl_base) begin
+      kl_base_next = (kl_base_reg & ~wmask[31:KL_BASE_LSB]) | wbits[31:KL_BASE_LSB];
+    end
+    if (wr_kl_shift && wmask[0]) begin
+      kl_shift_next = kl_shift_wr;
+    end
+  end
+
   // Arm flags: an arm in the same cycle as the done of the previous
   // injection stays armed.
   always @* begin
@@ -216,6 +260,8 @@ module nh_reg_inj (
       spad_prio_reg      <= PRIO_RESET;
       cmdq_bit_reg       <= {CMDQ_BIT_W{1'b0}};
       cmdq_word_reg      <= {CMDQ_WORD_W{1'b0}};
+      kl_base_reg        <= {KL_BASE_W{1'b0}};
+      kl_shift_reg       <= KL_SHIFT_MIN;
       inj_armed_reg      <= 1'b0;
       inj_arm_reg        <= 1'b0;
       cmdq_armed_reg     <= 1'b0;
@@ -233,6 +279,8 @@ module nh_reg_inj (
       spad_prio_reg      <= spad_prio_next;
       cmdq_bit_reg       <= cmdq_bit_next;
       cmdq_word_reg      <= cmdq_word_next;
+      kl_base_reg        <= kl_base_next;
+      kl_shift_reg       <= kl_shift_next;
       inj_armed_reg      <= inj_armed_next;
       inj_arm_reg        <= inj_arm_set;
       cmdq_armed_reg     <= cmdq_armed_next;
@@ -262,6 +310,8 @@ module nh_reg_inj (
       `NH_REG_ECC_SBE_COUNT: rd_data = ecc_sbe_cnt_reg;
       `NH_REG_ECC_DBE_COUNT: rd_data = ecc_dbe_cnt_reg;
       `NH_REG_SPAD_PRIO:     rd_data[PRIO_W-1:0] = spad_prio_reg;
+      `NH_REG_KL_BASE:       rd_data[31:KL_BASE_LSB] = kl_base_reg;
+      `NH_REG_KL_SHIFT:      rd_data[KL_SHIFT_W-1:0] = kl_shift_reg;
       `NH_REG_CMDQ_INJ: begin
         rd_data[CMDQ_ARM]                   = cmdq_armed_reg;
         rd_data[CMDQ_BIT_LSB+:CMDQ_BIT_W]   = cmdq_bit_reg;
@@ -280,6 +330,8 @@ module nh_reg_inj (
   assign inj_bit1       = inj_bit1_reg;
   assign inj_addr       = inj_addr_reg;
   assign spad_prio      = spad_prio_reg;
+  assign kl_base        = {kl_base_reg[SPAD_BADDR_W-KL_BASE_LSB-1:0], {KL_BASE_LSB{1'b0}}};
+  assign kl_shift       = kl_shift_reg;
   assign cmdq_inj_arm   = cmdq_arm_reg;
   assign cmdq_inj_word  = cmdq_word_reg;
   assign cmdq_inj_bit   = cmdq_bit_reg;

@@ -27,7 +27,9 @@ module nh_regfile #(
     parameter integer SEL_CMPS   = 8,
     parameter integer VEC_LANES  = 32,
     parameter integer MAX_TOKENS = 4096,
-    parameter integer MAX_HEADS  = 16
+    parameter integer MAX_HEADS  = 16,
+    // Scratchpad byte address bits (derived)
+    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024)
 ) (
     // Clock and reset
     input  wire                         clk,
@@ -89,6 +91,9 @@ module nh_regfile #(
     output wire [                  6:0] inj_bit1,
     output wire [                 31:0] inj_addr,
     output wire [                 11:0] spad_prio,
+    // Keep-list slots: slot 0 byte address (bits 5:0 zero) and log2 slot size
+    output wire [     SPAD_BADDR_W-1:0] kl_base,
+    output wire [                  4:0] kl_shift,
     input  wire                         inj_done,
     input  wire                         ecc_sbe,
     input  wire                         ecc_dbe,
@@ -138,6 +143,9 @@ module nh_regfile #(
         VEC_LANES < 1 || VEC_LANES > 255 || MAX_TOKENS < 1 || MAX_TOKENS > 65535 ||
         MAX_HEADS < 1 || MAX_HEADS > 255) begin : g_check_params
       $fatal(1, "nh_regfile: a configuration parameter does not fit its CFG field");
+    end
+    if (SPAD_BADDR_W != $clog2(SPAD_KB * 1024)) begin : g_check_baddr_w
+      $fatal(1, "nh_regfile: SPAD_BADDR_W must be the scratchpad byte address width");
     end
   endgenerate
 
@@ -386,7 +394,9 @@ module nh_regfile #(
   wire        inj_rd_hit;
   wire [31:0] inj_rd_data;
 
-  nh_reg_inj u_reg_inj (
+  nh_reg_inj #(
+      .SPAD_BADDR_W(SPAD_BADDR_W)
+  ) u_reg_inj (
       .clk           (clk),
       .rst           (rst),
       .wr            (wr),
@@ -404,6 +414,8 @@ module nh_regfile #(
       .inj_bit1      (inj_bit1),
       .inj_addr      (inj_addr),
       .spad_prio     (spad_prio),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift),
       .inj_done      (inj_done),
       .ecc_sbe       (ecc_sbe),
       .ecc_dbe       (ecc_dbe),

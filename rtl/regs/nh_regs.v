@@ -25,7 +25,9 @@ module nh_regs #(
     parameter integer VEC_LANES  = 32,
     parameter integer MAX_TOKENS = 4096,
     parameter integer MAX_HEADS  = 16,
-    parameter integer FLT_PORTS  = 5
+    parameter integer FLT_PORTS  = 5,
+    // Scratchpad byte address bits (derived; checked in nh_regfile)
+    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024)
 ) (
     // Core clock and reset
     input  wire                                 clk,
@@ -92,6 +94,9 @@ module nh_regs #(
     output wire [                         6:0]  inj_bit1,
     output wire [                        31:0]  inj_addr,
     output wire [                        11:0]  spad_prio,
+    // Keep-list slots: slot 0 byte address (bits 5:0 zero) and log2 slot size
+    output wire [                SPAD_BADDR_W-1:0]  kl_base,
+    output wire [                         4:0]  kl_shift,
     input  wire                                 inj_done,
     input  wire                                 ecc_sbe,
     input  wire                                 ecc_dbe,
@@ -210,7 +215,8 @@ module nh_regs #(
       .SEL_CMPS  (SEL_CMPS),
       .VEC_LANES (VEC_LANES),
       .MAX_TOKENS(MAX_TOKENS),
-      .MAX_HEADS (MAX_HEADS)
+      .MAX_HEADS (MAX_HEADS),
+      .SPAD_BADDR_W(SPAD_BADDR_W)
   ) u_regfile (
       .clk           (clk),
       .rst           (rst),
@@ -264,6 +270,8 @@ module nh_regs #(
       .inj_bit1      (inj_bit1),
       .inj_addr      (inj_addr),
       .spad_prio     (spad_prio),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift),
       .inj_done      (inj_done),
       .ecc_sbe       (ecc_sbe),
       .ecc_dbe       (ecc_dbe),

@@ -106,6 +106,7 @@ module nh_npu_top #(
   // Derived sizes
   // -------------------------------------------------------------------------
   localparam integer SPAD_WADDR_W = $clog2(SPAD_KB * 128);
+  localparam integer SPAD_BADDR_W = SPAD_WADDR_W + 3;
   localparam integer DMA_LANES = AXI_DATA_W / 64;
   localparam integer OPA_LANES = (ARRAY_ROWS >= 8) ? ARRAY_ROWS / 8 : 1;
   // B operand lanes plus one lane for the B zero points of each column block
@@ -252,6 +253,10 @@ module nh_npu_top #(
   wire [                        6:0]   inj_bit1;
   wire [                       31:0]   inj_addr;
   wire [                       11:0]   spad_prio;
+  // Keep-list slots (registers KL_BASE, KL_SHIFT): slot s is at scratchpad
+  // byte address kl_base + (s << kl_shift)
+  wire [               SPAD_BADDR_W-1:0] kl_base;
+  wire [                        4:0]   kl_shift;
   wire                                 inj_done;
   wire                                 ecc_sbe;
   wire                                 ecc_dbe;
@@ -385,7 +390,8 @@ module nh_npu_top #(
       .VEC_LANES (VEC_LANES),
       .MAX_TOKENS(MAX_TOKENS),
       .MAX_HEADS (MAX_HEADS),
-      .FLT_PORTS (FLT_PORTS)
+      .FLT_PORTS (FLT_PORTS),
+      .SPAD_BADDR_W(SPAD_BADDR_W)
   ) u_regs (
       .clk           (clk),
       .rst           (rst),
@@ -444,6 +450,8 @@ module nh_npu_top #(
       .inj_bit1      (inj_bit1),
       .inj_addr      (inj_addr),
       .spad_prio     (spad_prio),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift),
       .inj_done      (inj_done),
       .ecc_sbe       (ecc_sbe),
       .ecc_dbe       (ecc_dbe),
@@ -543,6 +551,8 @@ module nh_npu_top #(
       .busy            (dma_busy),
       .progress        (dma_progress),
       .abort_req       (abort_req),
+      .kl_base         (kl_base),
+      .kl_shift        (kl_shift),
       .quiesced        (dma_quiesced),
       .flt_valid       (flt_valid[FP_DMA]),
       .flt_src         (flt_src[FP_DMA*`NH_FLT_W+:`NH_FLT_W]),
@@ -714,6 +724,8 @@ module nh_npu_top #(
       .busy          (opseq_busy),
       .progress      (opseq_progress),
       .abort_req     (abort_req),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift),
       .quiesced      (opseq_quiesced),
       .opa_req_valid (opa_req_valid),
       .opa_req_ready (opa_req_ready),
