@@ -23,7 +23,10 @@ nh_dma_chan     One channel: two-entry command queue, descriptor checks,
                 and the channel's fault event.
 nh_dma_walk     3-D walk of a channel's active descriptor: destination rows,
                 burst split, fill operations, burst and fill output
-                registers.
+                registers; keep-list rows and skipped head planes.
+nh_dma_klist    Keep-list reader of a channel: slot header read, index word
+                prefetch, index checks, gather/scatter row addresses
+                (index x row stride, pipelined).
 nh_dma_err      First failure of a channel's active descriptor in burst
                 order.
 nh_dma_issue    AR arbitration with the read ID pool and the staging room
@@ -51,7 +54,8 @@ nh_dma_fill     Halo pad writer: fill operations from the channels into word
                 groups with byte masks.
 nh_dma_lanes    Scratchpad lane issuer: data and tail FIFOs of the R path,
                 the issue register on the DMA client port, per-channel
-                pending-write counters, reads in flight.
+                pending-write counters, reads in flight, keep-list word
+                reads and their response times.
 nh_dma_tmr      Per-burst response timer of one ID pool (one instance for
                 read IDs, one for write IDs).
 =============== ===============================================================
@@ -129,10 +133,22 @@ queue has room after the cycle's push and pop, low from the cycle after
 ``DESC_ERR`` is the result of any of:
 
 * ``ROW_BYTES``, ``ROWS`` or ``PLANES`` zero;
-* ``DIR`` 3, ``GATHER`` or ``SCATTER`` set (reserved in this release);
-* any halo field (``w12``, ``w13``) nonzero with ``DIR`` other than 0;
+* ``DIR`` 3;
+* any halo field (``w12``, ``w13``) nonzero with ``DIR`` other than 0, or
+  with ``GATHER``;
+* ``GATHER`` with ``DIR`` other than 0, ``SCATTER`` with ``DIR`` other
+  than 1, ``GATHER`` and ``SCATTER`` together, or either without both
+  ``KL_EN`` and ``KL_TOKENS`` (header word 1);
+* ``KL_TOKENS`` or ``KL_HEADS`` without ``KL_EN``; ``KL_TOKENS`` without
+  ``GATHER`` or ``SCATTER`` (a plain transfer has no use for the token
+  list);
+* ``KL_HEADS`` with ``PLANES`` above 16;
 * a nonzero reserved field: ``w2[7:6]``, ``w2[31:24]``, ``w4[31:8]``,
   ``w7[31:16]``, ``w14``, ``w15``.
+
+``KL_EN`` alone (neither ``KL_TOKENS`` nor ``KL_HEADS``) names a slot for
+the command processor's ordering only: the channel reads nothing from it.
+Header word 1 bits 31:7 are checked by the command processor, not here.
 
 A descriptor with ``DESC_ERR`` moves nothing; it completes in order with
 status ``DESC_ERR`` and one ``NH_FLT_DESC`` event whose info field is the
@@ -215,7 +231,11 @@ Status                  Cause                             Fault source
 ``AXI_TIMEOUT``         response timer expired            ``DMA_TIMEOUT``
 ``POISON``              a scratchpad read of the          ``POISON``
                         descriptor returned poisoned data
-``DESC_ERR``            descriptor check                  ``DESC``
+                        (a keep-list word included)
+``DESC_ERR``            descriptor check, keep-list       ``DESC``
+                        ``COUNT`` above ``ROWS``, index
+                        at or above ``ROWS`` or not
+                        ascending
 ======================= ================================= ====================
 
 Each failed descriptor raises exactly one fault event, when it completes,
@@ -229,6 +249,89 @@ next failing descriptor until the event has left.
 ``busy`` is high while the queue holds a descriptor or one is active;
 ``progress`` pulses when a burst or fill operation is handed over or a
 burst or fill operation completes.
+
+Keep lists: gather, scatter and head mask
+-----------------------------------------
+
+A descriptor with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` reads keep-list
+slot ``KL_SLOT`` (:doc:`../descriptors`, "Keep-list slots"). The slot's
+scratchpad byte address is ``kl_base + (KL_SLOT << kl_shift)`` (registers
+KL_BASE and KL_SHIFT, sampled when the descriptor becomes active), modulo the
+scratchpad size. The channel's keep-list reader ``nh_dma_klist`` reads the
+slot with single-word reads through the DMA's own scratchpad client (lane 0
+of the lane issuer, a fourth round-robin source after the R path, fill
+groups and builder reads); the responses are recognized by their fixed
+latency (``NH_SPAD_RD_LAT`` after the grant) and never reach the builder.
+
+Header. Before the walk starts, the reader reads word 0 of the slot
+(``COUNT`` bytes 0..1, ``HEAD_MASK`` bytes 2..3); no burst and no fill of
+the descriptor is issued before it returns (about 10 cycles when the lanes
+are free). Then:
+
+* a poisoned header word fails the descriptor with ``POISON`` and nothing
+  is moved;
+* with ``GATHER`` or ``SCATTER``, a ``COUNT`` above ``ROWS`` fails it with
+  ``DESC_ERR`` and nothing is moved (such a list cannot be strictly
+  ascending below ``ROWS``);
+* with ``GATHER`` or ``SCATTER`` and ``COUNT`` 0, nothing is moved and the
+  descriptor completes OK;
+* with ``KL_HEADS``, planes ``z`` whose ``HEAD_MASK`` bit is clear are
+  skipped; if no plane below ``PLANES`` is kept, nothing is moved and the
+  descriptor completes OK.
+
+Rows. With ``GATHER`` (DIR 0) or ``SCATTER`` (DIR 1) the row loop of every
+kept plane runs over the list entries ``j = 0 .. COUNT-1``: the memory side
+of row ``j`` is ``MEM + z*mem_plane_stride + i_j*mem_row_stride`` and the
+scratchpad side is the dense ``SPAD + z*spad_plane_stride +
+j*spad_row_stride``, the scratchpad walk of a 3-D transfer with ``COUNT``
+rows. Each row is split into bursts by the burst split rule like a 3-D row
+(any alignment, 4 KiB splits). The list is read again for each kept plane.
+
+Index words. Word ``w`` of the slot (``w >= 1``) holds the indices
+``4(w-1) .. 4(w-1)+3``. The reader keeps up to four words read ahead
+(in flight or buffered) per channel and unpacks one index per cycle. Each
+index passes a three-stage pipeline: stage 1 registers the index, the
+checks and the two 16 x 16 products ``i * mem_row_stride[15:0]`` and ``i *
+mem_row_stride[31:16]``; stage 2 adds them into the 40-bit product; stage 3
+adds the kept plane's memory base. The resulting row addresses wait in a
+four-entry FIFO that the walk reads when it loads a data row, so the
+product is never on the burst-issue path, and a row whose address is in
+the FIFO loads in the cycle after the previous row's last burst: bursts of
+successive rows issue back to back, one per cycle, as long as the reader
+keeps ahead (four words give sixteen rows of look-ahead against a refill
+latency of about ten cycles).
+
+Index checks. An index at or above ``ROWS``, or not above the previous
+index of the same list pass, is a ``DESC_ERR``; an index taken from a
+poisoned word is a ``POISON``. The failure travels with the row address, so
+the walk finds it when it loads that row, before any burst of the row: it
+reports the failure with the sequence number that the row's first burst
+would have had and ends the walk. Rows before it may have been moved, and
+bursts already issued complete; the descriptor completes with the first
+failure in descriptor order (an earlier burst's SLVERR, DECERR or time-out
+wins over a later row's keep-list failure). The fault event's info field is
+the ``MEM`` field for ``DESC_ERR`` and the scratchpad byte address of the
+poisoned word for ``POISON`` of a keep-list word.
+
+Head mask. With ``KL_HEADS`` (any direction, with or without gather or
+scatter) plane ``z`` is skipped when bit ``z`` of ``HEAD_MASK`` is clear:
+no burst, no fill (halo rows included) and no scratchpad access of the
+plane; kept planes keep their 3-D addresses. The walk passes a masked plane
+in one cycle (its plane base registers step by one plane stride); it does so
+while the rows of the previous kept plane are still being walked, and
+waits only if the last row of a plane is reached before the next kept plane
+has been found (at most one cycle per skipped plane). A masked first plane
+is passed before the first row.
+
+Throughput. A gather row of 1 KiB in macrocell is one 32-beat burst, so
+the list needs one index per 32 cycles; the macrocell target (1,024 rows of
+1 KiB from 2,048 keeps) is bound by the same read IDs and staging analysis
+as a 3-D read ("Throughput analysis"). In smallcell a row of one burst per
+cycle needs one index per cycle, which the four-word look-ahead sustains
+while the lanes grant a keep-list read at least every fourth cycle.
+
+Abort clears the reader; its reads still in flight are ignored and count in
+the reads in flight that hold ``quiesced`` low.
 
 Halo padding
 ------------

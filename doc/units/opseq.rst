@@ -129,6 +129,65 @@ Command flow
    command is not overlapped with the next (about 60 cycles per command;
    see "Limitations").
 
+Keep list and head mask
+-----------------------
+
+An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` (header
+word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
+``kl_base + (KL_SLOT << kl_shift)`` (registers KL_BASE and KL_SHIFT,
+sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
+
+Checks at acceptance (descriptor error, check bit 8 of the info field, with
+the reserved fields): ``KL_TOKENS`` or ``KL_HEADS`` without ``KL_EN``;
+``KL_HEADS`` on CONV or DWCONV; ``KL_HEADS`` without ``HM_N`` or ``HM_K``;
+``HM_N`` or ``HM_K`` without ``KL_HEADS``; with ``HM_N``, ``HEAD_N`` zero or
+not a multiple of ``ARRAY_COLS``; with ``HM_K``, ``HEAD_K`` zero or not a
+multiple of 8. ``KL_EN`` alone names the slot for the command processor's
+ordering only and reads nothing. (``HM_N`` and ``HM_K`` were reserved bits
+before; a MATMUL with ``KL_EN`` is no longer a descriptor error.)
+
+Header read. During setup, before any operand read, the sequencer reads word
+0 of the slot (``COUNT`` bytes 0..1, ``HEAD_MASK`` bytes 2..3) on OPA lane 0;
+no operand read of the command is in flight then (commands do not overlap),
+and the response, recognized by its fixed latency, is not passed to the A
+side. Then:
+
+* a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
+  address (the command's poison event), and the command runs as one tile of
+  zero rows (below) whose entry carries ``ti_poison``, so it completes with
+  POISON and writes nothing;
+* ``KL_TOKENS`` with ``COUNT`` above the descriptor's output row count
+  (MATMUL ``M``; CONV/DWCONV ``BATCH*OH*OW``, compared through the row
+  walker's pixel counters, never multiplied): a descriptor error
+  (``NH_FLT_DESC`` with the info field's check bit 9, the keep-list check),
+  one tile information entry with ``ti_desc_err``;
+* ``KL_TOKENS`` with ``COUNT`` 0, or ``HM_N`` with every head that holds an
+  output column pruned: no tile is computed, nothing is written, and the
+  command completes OK. It runs as one tile of zero rows in the first
+  column block (``ti_rows`` 0, ``ti_last``): the A side reads nothing, the
+  B side and the parameter reads of that block happen, and the vector unit
+  writes no row of it;
+* otherwise the command runs with the output row count replaced by
+  ``COUNT`` (``KL_TOKENS``): the row walker stops after output row
+  ``COUNT - 1`` (MATMUL row ``m``, or the pixel ``(img, oy, ox)`` of row
+  ``m`` in row-major order), so row ``m < COUNT`` is computed exactly as
+  row ``m`` of the descriptor and the last row tile is masked like any edge
+  tile.
+
+Head mask of a MATMUL (``KL_HEADS``; heads at or above 16 are kept):
+
+* ``HM_N``: the column-block loop skips every block of ``ARRAY_COLS``
+  output columns whose head ``n0 / HEAD_N`` is pruned (the head is found by
+  counting blocks per head, never by division): no tile, no B read, no zero
+  point or parameter record read, no write. The last kept block carries the
+  command's last tile.
+* ``HM_K``: the k-step loop leaves out the k-step groups of eight in
+  ``[h*HEAD_K, (h+1)*HEAD_K)`` of a pruned head ``h``: no A or B read and no
+  k-step for them, so the sums and the checksum hold only the kept terms;
+  a tile whose every group is pruned still starts and ends its sum (first
+  and last k-step flags on a zero operand group) so its outputs are the
+  zero-term results (bias and requantization of 0).
+
 Tile loop and line tables
 -------------------------
 
