@@ -8,7 +8,8 @@ PERF_CYCLES the core cycles since reset. Then, at three random ratios of the
 register clock to the core clock, with random AXI4-Lite back-pressure:
 
 * RW fields: random values read back through the writable mask (reserved
-  bits read 0), and single-byte writes change only the strobed byte;
+  bits read 0; KL_SHIFT reads back bits 4:0 clamped to 6..16), and
+  single-byte writes change only the strobed byte;
 * RO registers: a write answers OKAY and changes nothing;
 * W1 and W1S bits: FLT_CLEAR, RING_CTRL.restart and PERF_CTRL read 0;
   INJ_CTRL.arm and CMDQ_INJ.arm read 1 once armed (with targets that never
@@ -41,6 +42,16 @@ SEED_REG_MAP = 0x4E61
 # Register map summary, typed from the specification: offset -> (name, reset,
 # RW mask). Reset None: a live or configuration value checked separately.
 RO = "RO"
+# KL_SHIFT stores bits 4:0 of a write clamped to this range.
+KL_SHIFT_MIN = 6
+KL_SHIFT_MAX = 16
+
+
+def _stored(name, value, mask):
+    """Value a RW register holds after a write of value (whole word)."""
+    if name == "KL_SHIFT":
+        return min(max(value & mask, KL_SHIFT_MIN), KL_SHIFT_MAX)
+    return value & mask
 
 
 def _map(cfg):
@@ -74,6 +85,8 @@ def _map(cfg):
         0x24C: ("ECC_SBE_COUNT", 0, RO),
         0x250: ("ECC_DBE_COUNT", 0, RO),
         0x254: ("SPAD_PRIO", 0x000001BE, 0x00000FFF),
+        0x258: ("KL_BASE", 0, 0xFFFFFFC0),
+        0x25C: ("KL_SHIFT", KL_SHIFT_MIN, 0x0000001F),
         0x280: ("CMDQ_INJ", 0, 0x000F1F00),
         0x340: ("PERF_AXI_RD", 0, RO),
         0x344: ("PERF_AXI_WR", 0, RO),
@@ -100,7 +113,7 @@ def _map(cfg):
 # Unmapped ranges as the access rules list them (inclusive word offsets).
 UNMAPPED_RANGES = [(0x018, 0x01C), (0x028, 0x03C), (0x05C, 0x05C), (0x07C, 0x07C),
                    (0x08C, 0x0FC), (0x124, 0x13C), (0x1C0, 0x1FC), (0x20C, 0x23C),
-                   (0x258, 0x27C), (0x284, 0x2FC), (0x324, 0x33C), (0x354, 0xFFC)]
+                   (0x260, 0x27C), (0x284, 0x2FC), (0x324, 0x33C), (0x354, 0xFFC)]
 
 # RW registers whose random values could start activity: written, checked
 # and restored with CTRL.enable and the ring enables low.
@@ -208,8 +221,8 @@ class TestRegMap(NhBaseTest):
             if name in ("INJ_CTRL", "CMDQ_INJ"):
                 value &= ~0x1
             await regs.wr(off, value)
-            self.shadow[off] = value & mask
-            self.expect_eq(await regs.rd(off), value & mask,
+            self.shadow[off] = _stored(name, value, mask)
+            self.expect_eq(await regs.rd(off), self.shadow[off],
                            f"round {rnd}: RW {name} after writing {value:#010x}")
             # One byte lane: only that byte may change.
             lane = int(self.rng.integers(0, 4))
@@ -221,7 +234,7 @@ class TestRegMap(NhBaseTest):
             resp = await regs.write(off + lane, byte, nbytes=1)
             self.sb.expect(resp == AxiResp.OKAY, f"byte write of {name} answered {resp}")
             exp = (self.shadow[off] & ~(0xFF << 8 * lane)) | ((byte << 8 * lane) & mask)
-            exp &= mask
+            exp = _stored(name, exp, mask) if lane == 0 else exp & mask
             self.shadow[off] = exp
             self.expect_eq(await regs.rd(off), exp,
                            f"round {rnd}: {name} after writing byte {byte:#04x} in lane {lane}")
