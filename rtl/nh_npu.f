@@ -45,6 +45,7 @@ rtl/dma/nh_dma_rbuf.v
 rtl/dma/nh_dma_rd.v
 rtl/dma/nh_dma_tmr.v
 rtl/dma/nh_dma_walk.v
+rtl/dma/nh_dma_klist.v
 rtl/dma/nh_dma_wbld.v
 rtl/dma/nh_dma_wr.v
 rtl/spad/nh_spad.v

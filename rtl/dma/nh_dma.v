@@ -200,6 +200,12 @@ module nh_dma #(
   wire [   NCH*8-1:0] ch_flt_job;
   wire [  NCH*AW-1:0] ch_flt_info;
   wire [     NCH-1:0] ch_idle;
+  // Keep-list word reads of the channels and their responses
+  wire [     NCH-1:0] ch_kl_rd_valid;
+  wire [     NCH-1:0] ch_kl_rd_ready;
+  wire [NCH*WA_W-1:0] ch_kl_rd_addr;
+  wire                klr_rsp_valid;
+  wire [       1:0] klr_rsp_chan;
 
   // Reports from the data paths
   wire              rd_done_valid;
@@ -300,6 +306,14 @@ module nh_dma #(
           .flt_src     (ch_flt_src[gc*`NH_FLT_W+:`NH_FLT_W]),
           .flt_job     (ch_flt_job[gc*8+:8]),
           .flt_info    (ch_flt_info[gc*AW+:AW]),
+          .kl_base     (kl_base),
+          .kl_shift    (kl_shift),
+          .kl_rd_valid (ch_kl_rd_valid[gc]),
+          .kl_rd_ready (ch_kl_rd_ready[gc]),
+          .kl_rd_addr  (ch_kl_rd_addr[gc*WA_W+:WA_W]),
+          .kl_rsp_valid(klr_rsp_valid && (klr_rsp_chan == gc)),
+          .kl_rsp_data (dma_rsp_rdata[63:0]),
+          .kl_rsp_poison(dma_rsp_poison[0]),
           .idle        (ch_idle[gc])
       );
     end
@@ -477,6 +491,7 @@ module nh_dma #(
   wire                 rd_idle;
   wire                 wr_idle;
   wire                 bld_idle;
+  wire [ DMA_LANES-1:0] bld_rsp_valid;
   wire                 reads_busy;
   wire                 lanes_idle;
   wire [   WB_CNT_W-1:0] wb_free;
@@ -622,7 +637,7 @@ module nh_dma #(
       .m_rdg_ready   (rdg_ready),
       .m_rdg_lane    (rdg_lane),
       .m_rdg_addr    (rdg_addr),
-      .rsp_valid     (dma_rsp_valid),
+      .rsp_valid     (bld_rsp_valid),
       .rsp_rdata     (dma_rsp_rdata),
       .rsp_poison    (dma_rsp_poison),
       .m_s2s_valid   (s2s_valid),
@@ -728,6 +743,41 @@ module nh_dma #(
       .m_op_last(fl_op_last)
   );
 
+  // Keep-list word reads: round robin over the channels into the lane
+  // issuer; their responses (lane 0, known by their time) are kept from the
+  // builder.
+  wire [     NCH-1:0] kl_grant;
+  wire                klr_valid;
+  wire                klr_ready;
+  reg  [    WA_W-1:0] klr_addr;
+  reg  [       1:0] klr_chan;
+  integer           kc;
+
+  nh_arb_rr #(
+      .N(NCH)
+  ) u_kl_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .req    (ch_kl_rd_valid),
+      .grant  (kl_grant),
+      .advance(klr_ready)
+  );
+
+  always @* begin
+    klr_addr = {WA_W{1'b0}};
+    klr_chan = 2'd0;
+    for (kc = 0; kc < NCH; kc = kc + 1) begin
+      if (kl_grant[kc]) begin
+        klr_addr = ch_kl_rd_addr[kc*WA_W+:WA_W];
+        klr_chan = kc[1:0];
+      end
+    end
+  end
+
+  assign klr_valid      = |ch_kl_rd_valid;
+  assign ch_kl_rd_ready = kl_grant & {NCH{klr_ready}};
+  assign bld_rsp_valid  = dma_rsp_valid & ~{{(DMA_LANES - 1) {1'b0}}, klr_rsp_valid};
+
   nh_dma_lanes #(
       .NCH         (NCH),
       .LANES       (DMA_LANES),
@@ -763,6 +813,12 @@ module nh_dma #(
       .s_rdg_ready   (rdg_ready),
       .s_rdg_lane    (rdg_lane),
       .s_rdg_addr    (rdg_addr),
+      .s_klr_valid   (klr_valid),
+      .s_klr_ready   (klr_ready),
+      .s_klr_addr    (klr_addr),
+      .s_klr_chan    (klr_chan),
+      .klr_rsp_valid (klr_rsp_valid),
+      .klr_rsp_chan  (klr_rsp_chan),
       .dma_req_valid (dma_req_valid),
       .dma_req_ready (dma_req_ready),
       .dma_req_write (dma_req_write),
@@ -891,10 +947,4 @@ module nh_dma #(
   wire unused_top;
   assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id, main_done,
                         main_done_chan, tail_done, tail_done_chan};
-  // Keep-list slot location: read by the keep-list readers.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_kl;
-  assign unused_kl = ^{kl_base, kl_shift};
-  /* verilator lint_on UNUSEDSIGNAL */
-
 endmodule

@@ -5,7 +5,9 @@
 // cross 4 KiB and never exceed min(MAX_LEN + 1, MAX_BURST_BEATS) beats.
 // Bursts and fill operations leave through registered outputs, one per
 // cycle; the channel counts what is outstanding, keeps the first error in
-// burst order, and retires its descriptors in order.
+// burst order, and retires its descriptors in order. A descriptor that
+// reads a keep-list slot (gather, scatter, head mask) has the slot read by
+// the channel's keep-list reader (nh_dma_klist) ahead of the walk.
 // Latency: five cycles from the queue head to the first burst; then one
 // burst per cycle, across row and plane boundaries, while m_bst_ready is
 // high (rows with halo pads take one extra cycle per pad operation). The
@@ -69,13 +71,28 @@ module nh_dma_chan #(
     output wire [                   `NH_FLT_W-1:0] flt_src,
     output wire [                            7:0] flt_job,
     output wire [              `NH_FLT_INFO_W-1:0] flt_info,
+    // Keep-list slot location and the keep-list reader's scratchpad reads
+    input  wire [                SPAD_WADDR_W+2:0] kl_base,
+    input  wire [                            4:0] kl_shift,
+    output wire                                   kl_rd_valid,
+    input  wire                                   kl_rd_ready,
+    output wire [                SPAD_WADDR_W-1:0] kl_rd_addr,
+    input  wire                                   kl_rsp_valid,
+    input  wire [                           63:0] kl_rsp_data,
+    input  wire                                   kl_rsp_poison,
     // Idle state for quiesce
     output wire                                   idle
 );
   localparam integer SBA_W = SPAD_WADDR_W + 3;
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer ST_W = `NH_ST_W;
-  localparam integer Q_W = 2 + 8 + 8 + AW + SBA_W + 16 * 3 + 32 * 2 + SBA_W * 2 + 16 * 4 + 8 + 1;
+  localparam integer Q_W = 2 + 8 + 8 + AW + SBA_W + 16 * 3 + 32 * 2 + SBA_W * 2 + 16 * 4 + 8 + 1 +
+      4 + 3;
+  // Failure inputs of the error merge: the NERR data-path reports and the
+  // keep-list failure of the walk.
+  localparam integer NERR_ALL = NERR + 1;
+  // KL_HEADS covers planes 0..15.
+  localparam [15:0] HM_PLANES = 16'd16;
   localparam integer QDEPTH = 2;
   // Descriptor states
   localparam [1:0] S_IDLE = 2'd0;
@@ -103,6 +120,7 @@ module nh_dma_chan #(
   // ---------------------------------------------------------------------------
   // Command queue with descriptor checks at entry
   // ---------------------------------------------------------------------------
+  wire [      31:0] w1;
   wire [      31:0] w2;
   wire [      31:0] w4;
   wire [      31:0] w6;
@@ -123,6 +141,7 @@ module nh_dma_chan #(
   reg               cmd_ready_reg;
   reg               cmd_ready_next;
 
+  assign w1  = s_cmd_desc[`NH_DW(1)];
   assign w2  = s_cmd_desc[`NH_DW(`NH_DMA_CTRL_WORD)];
   assign w4  = s_cmd_desc[`NH_DW(`NH_DMA_MEM_HI_WORD)];
   assign w6  = s_cmd_desc[`NH_DW(`NH_DMA_SIZE_WORD)];
@@ -137,12 +156,32 @@ module nh_dma_chan #(
   wire unused_desc;
   assign unused_desc = ^s_cmd_desc;
 
-  assign halo_set = (w12 != 32'd0) || (w13 != 32'd0);
-  // Zero sizes, DIR 3, gather or scatter (reserved), halo outside DIR 0 and
-  // nonzero reserved fields are descriptor errors.
+  wire d_gather;
+  wire d_scatter;
+  wire d_kl_en;
+  wire d_kl_tokens;
+  wire d_kl_heads;
+  wire kl_bad;
+
+  assign halo_set    = (w12 != 32'd0) || (w13 != 32'd0);
+  assign d_gather    = w2[`NH_DMA_GATHER];
+  assign d_scatter   = w2[`NH_DMA_SCATTER];
+  assign d_kl_en     = w1[`NH_HDR_KL_EN];
+  assign d_kl_tokens = w1[`NH_HDR_KL_TOKENS];
+  assign d_kl_heads  = w1[`NH_HDR_KL_HEADS];
+  // Keep-list flag combinations: GATHER only on DIR 0 without halo, SCATTER
+  // only on DIR 1, not both, either only with KL_EN and KL_TOKENS; KL_TOKENS
+  // only with one of them; KL_TOKENS or KL_HEADS only with KL_EN; KL_HEADS
+  // with at most 16 planes.
+  assign kl_bad = (d_gather && ((w2[`NH_DMA_DIR] != `NH_DIR_RD) || halo_set)) ||
+      (d_scatter && (w2[`NH_DMA_DIR] != `NH_DIR_WR)) || (d_gather && d_scatter) ||
+      ((d_gather || d_scatter) != d_kl_tokens) || ((d_kl_tokens || d_kl_heads) && !d_kl_en) ||
+      (d_kl_heads && (w7[`NH_DMA_PLANES] > HM_PLANES));
+  // Zero sizes, DIR 3, halo outside DIR 0, bad keep-list flags and nonzero
+  // reserved fields are descriptor errors.
   assign desc_bad = (w6[`NH_DMA_ROW_BYTES] == 16'd0) || (w6[`NH_DMA_ROWS] == 16'd0) ||
-      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == DIR_RSV) || w2[`NH_DMA_GATHER] ||
-      w2[`NH_DMA_SCATTER] || (halo_set && (w2[`NH_DMA_DIR] != `NH_DIR_RD)) ||
+      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == DIR_RSV) || kl_bad ||
+      (halo_set && (w2[`NH_DMA_DIR] != `NH_DIR_RD)) ||
       ((w2 & W2_RSV_MASK) != 32'd0) || ((w4 & W4_RSV_MASK) != 32'd0) ||
       ((w7 & W7_RSV_MASK) != 32'd0) || (w14 != 32'd0) || (w15 != 32'd0);
 
@@ -165,7 +204,11 @@ module nh_dma_chan #(
     w13[`NH_DMA_PAD_LEFT],
     w13[`NH_DMA_PAD_RIGHT],
     s_cmd_desc[`NH_HDR_JOB],
-    desc_bad
+    desc_bad,
+    w1[`NH_HDR_KL_SLOT],
+    d_kl_en && (d_kl_tokens || d_kl_heads),
+    d_kl_tokens,
+    d_kl_heads
   };
 
   assign q_push = s_cmd_valid & cmd_ready_reg;
@@ -220,9 +263,14 @@ module nh_dma_chan #(
   wire [      15:0] h_pr;
   wire [       7:0] h_job;
   wire              h_bad;
+  wire [       3:0] h_slot;
+  wire              h_klhdr;
+  wire              h_tokens;
+  wire              h_heads;
 
   assign {h_dir, h_pad, h_maxlen, h_mem, h_spad, h_rb, h_rows, h_planes, h_mrs, h_mps, h_srs,
-          h_sps, h_pt, h_pb, h_pl, h_pr, h_job, h_bad} = q_out;
+          h_sps, h_pt, h_pb, h_pl, h_pr, h_job, h_bad, h_slot, h_klhdr, h_tokens,
+          h_heads} = q_out;
 
   // ---------------------------------------------------------------------------
   // Active descriptor: fields the channel keeps, and the walk
@@ -253,6 +301,60 @@ module nh_dma_chan #(
     end
   end
 
+  // Keep-list reader: the slot header before the walk, the index words and
+  // row addresses ahead of it; it stops when the walk has ended.
+  wire              kl_hdr_valid;
+  wire              kl_hdr_poison;
+  wire [      15:0] kl_hdr_count;
+  wire [      15:0] kl_hdr_mask;
+  wire              kl_row_valid;
+  wire              kl_row_pop;
+  wire [    AW-1:0] kl_row_addr;
+  wire              kl_row_derr;
+  wire              kl_row_poison;
+  wire [ SBA_W-1:0] kl_poison_addr;
+  wire              kl_idle;
+  wire              kl_err_valid;
+  wire              kl_err_poison;
+  wire [ SEQ_W-1:0] kl_err_seq;
+
+  nh_dma_klist #(
+      .SPAD_WADDR_W(SPAD_WADDR_W)
+  ) u_klist (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .start        (take && !h_bad && h_klhdr),
+      .stop         (!walk_busy),
+      .h_slot       (h_slot),
+      .h_tokens     (h_tokens),
+      .h_heads      (h_heads),
+      .h_rows       (h_rows),
+      .h_planes     (h_planes),
+      .h_mem        (h_mem),
+      .h_mrs        (h_mrs),
+      .h_mps        (h_mps),
+      .kl_base      (kl_base),
+      .kl_shift     (kl_shift),
+      .hdr_valid    (kl_hdr_valid),
+      .hdr_poison   (kl_hdr_poison),
+      .hdr_count    (kl_hdr_count),
+      .hdr_mask     (kl_hdr_mask),
+      .row_valid    (kl_row_valid),
+      .row_pop      (kl_row_pop),
+      .row_addr     (kl_row_addr),
+      .row_desc_err (kl_row_derr),
+      .row_poison   (kl_row_poison),
+      .poison_addr  (kl_poison_addr),
+      .rd_valid     (kl_rd_valid),
+      .rd_ready     (kl_rd_ready),
+      .rd_addr      (kl_rd_addr),
+      .rsp_valid    (kl_rsp_valid),
+      .rsp_data     (kl_rsp_data),
+      .rsp_poison   (kl_rsp_poison),
+      .idle         (kl_idle)
+  );
+
   nh_dma_walk #(
       .AXI_DATA_W     (AXI_DATA_W),
       .SPAD_WADDR_W   (SPAD_WADDR_W),
@@ -278,7 +380,22 @@ module nh_dma_chan #(
       .h_pb        (h_pb),
       .h_pl        (h_pl),
       .h_pr        (h_pr),
+      .h_klhdr     (h_klhdr),
+      .h_tokens    (h_tokens),
+      .h_heads     (h_heads),
       .busy        (walk_busy),
+      .kl_hdr_valid (kl_hdr_valid),
+      .kl_hdr_poison(kl_hdr_poison),
+      .kl_hdr_count (kl_hdr_count),
+      .kl_hdr_mask  (kl_hdr_mask),
+      .kl_row_valid (kl_row_valid),
+      .kl_row_pop   (kl_row_pop),
+      .kl_row_addr  (kl_row_addr),
+      .kl_row_derr  (kl_row_derr),
+      .kl_row_poison(kl_row_poison),
+      .kl_err_valid (kl_err_valid),
+      .kl_err_poison(kl_err_poison),
+      .kl_err_seq   (kl_err_seq),
       .m_bst_valid (m_bst_valid),
       .m_bst_ready (m_bst_ready),
       .m_bst_addr  (m_bst_addr),
@@ -296,19 +413,25 @@ module nh_dma_chan #(
   assign m_bst_dir   = a_dir_reg;
   assign m_fill_byte = a_pad_reg;
 
-  // The first failure of the descriptor in burst order.
+  // The first failure of the descriptor in burst order; a keep-list failure
+  // takes the place of the failed row's first burst. Its fault info is the
+  // MEM field (DESC_ERR) or the poisoned slot word's byte address (POISON).
+  wire [AW-1:0] kl_err_addr;
+
+  assign kl_err_addr = kl_err_poison ? {{(AW - SBA_W) {1'b0}}, kl_poison_addr} : a_mem_reg;
+
   nh_dma_err #(
       .SEQ_W(SEQ_W),
-      .NERR (NERR)
+      .NERR (NERR_ALL)
   ) u_err (
       .clk       (clk),
       .rst       (rst),
       .dir       (a_dir_reg),
       .clear     (take || abort_req),
-      .err_valid (err_valid),
-      .err_seq   (err_seq),
-      .err_status(err_status),
-      .err_addr  (err_addr),
+      .err_valid ({kl_err_valid, err_valid}),
+      .err_seq   ({kl_err_seq, err_seq}),
+      .err_status({kl_err_poison ? `NH_ST_POISON : `NH_ST_DESC_ERR, err_status}),
+      .err_addr  ({kl_err_addr, err_addr}),
       .err_v     (err_v),
       .err_st    (err_st),
       .err_a     (err_a)
@@ -370,7 +493,7 @@ module nh_dma_chan #(
   reg               progress_reg;
 
   assign drained = !m_bst_valid && !m_fill_valid && (out_cnt_reg == {CNT_W{1'b0}}) &&
-      (fill_cnt_reg == {CNT_W{1'b0}}) && wr_idle;
+      (fill_cnt_reg == {CNT_W{1'b0}}) && wr_idle && kl_idle;
   assign final_status = a_bad_reg ? `NH_ST_DESC_ERR : (err_v ? err_st : `NH_ST_OK);
   assign cpl_fire = (state_reg == S_CPL) && !abort_req &&
       (!flt_valid_reg || (final_status == `NH_ST_OK));
@@ -464,10 +587,11 @@ module nh_dma_chan #(
   assign flt_src    = flt_src_reg;
   assign flt_job    = flt_job_reg;
   assign flt_info   = flt_info_reg;
-  assign idle       = (state_reg == S_IDLE) && !m_bst_valid && !m_fill_valid;
+  assign idle       = (state_reg == S_IDLE) && !m_bst_valid && !m_fill_valid && kl_idle;
 
 
-  // CHAN (w2[1:0]) is routed by the command processor, not used here.
+  // CHAN (w2[1:0]) is routed by the command processor, and header word 1
+  // bits 31:7 are checked there; neither is used here.
   wire unused_ext;
-  assign unused_ext = ^w2[1:0];
+  assign unused_ext = ^{w2[1:0], w1[31:7]};
 endmodule

@@ -1,8 +1,9 @@
 // nh_dma_err: first failure of a DMA channel's active descriptor in burst
 // order. Failure reports of the data paths (read response, read timeout,
 // write response, write timeout, poison; pulses with the burst's sequence
-// number, status and address) of the descriptor's direction are reduced to
-// one candidate per cycle and merged into the held failure, which keeps the
+// number, status and address) of the descriptor's direction and the
+// keep-list failure of the walk (any direction) are reduced to one
+// candidate per cycle and merged into the held failure, which keeps the
 // report with the lowest sequence number (compared modulo 2^SEQ_W).
 // Latency: a report is in err_v and the held fields 2 cycles after its pulse
 // (candidate register, held register).
@@ -11,7 +12,7 @@
 `include "nh_defs.vh"
 module nh_dma_err #(
     parameter integer SEQ_W = 12,
-    parameter integer NERR  = 5
+    parameter integer NERR  = 6
 ) (
     // Clock and reset
     input  wire                                   clk,
@@ -32,8 +33,8 @@ module nh_dma_err #(
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer ST_W = `NH_ST_W;
   generate
-    if (SEQ_W < 4 || NERR != 5) begin : g_check_params
-      $fatal(1, "nh_dma_err: SEQ_W at least 4, five report inputs");
+    if (SEQ_W < 4 || NERR != 6) begin : g_check_params
+      $fatal(1, "nh_dma_err: SEQ_W at least 4, six report inputs");
     end
   endgenerate
 
@@ -119,23 +120,38 @@ module nh_dma_err #(
   end
 
   // Only the active descriptor's direction can report: DIR 0 reads, DIR 1
-  // writes and poison, DIR 2 poison.
+  // writes and poison, DIR 2 poison; input 5 (keep list) in every direction.
+  reg               cd_v;
+  reg  [ SEQ_W-1:0] cd_seq;
+  reg  [  ST_W-1:0] cd_st;
+  reg  [    AW-1:0] cd_a;
+
   always @* begin
     if (dir == `NH_DIR_RD) begin
-      cand_v_next   = c01_v;
-      cand_seq_next = c01_seq;
-      cand_st_next  = c01_st;
-      cand_a_next   = c01_a;
+      cd_v   = c01_v;
+      cd_seq = c01_seq;
+      cd_st  = c01_st;
+      cd_a   = c01_a;
     end else if (dir == `NH_DIR_WR) begin
-      cand_v_next   = cw_v;
-      cand_seq_next = cw_seq;
-      cand_st_next  = cw_st;
-      cand_a_next   = cw_a;
+      cd_v   = cw_v;
+      cd_seq = cw_seq;
+      cd_st  = cw_st;
+      cd_a   = cw_a;
     end else begin
-      cand_v_next   = err_valid[4];
-      cand_seq_next = err_seq[4*SEQ_W+:SEQ_W];
-      cand_st_next  = err_status[4*ST_W+:ST_W];
-      cand_a_next   = err_addr[4*AW+:AW];
+      cd_v   = err_valid[4];
+      cd_seq = err_seq[4*SEQ_W+:SEQ_W];
+      cd_st  = err_status[4*ST_W+:ST_W];
+      cd_a   = err_addr[4*AW+:AW];
+    end
+    cand_v_next   = cd_v;
+    cand_seq_next = cd_seq;
+    cand_st_next  = cd_st;
+    cand_a_next   = cd_a;
+    if (earlier(cd_v, cd_seq, err_valid[5], err_seq[5*SEQ_W+:SEQ_W])) begin
+      cand_v_next   = 1'b1;
+      cand_seq_next = err_seq[5*SEQ_W+:SEQ_W];
+      cand_st_next  = err_status[5*ST_W+:ST_W];
+      cand_a_next   = err_addr[5*AW+:AW];
     end
     if (clear) begin
       cand_v_next = 1'b0;

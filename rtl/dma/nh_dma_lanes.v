@@ -3,8 +3,11 @@
 // lane drops its request when granted, and the next group loads in the cycle
 // the last lane of the current one is granted. Sources, round robin: read
 // data groups of the R path (from a FIFO, with one word of the tail FIFO
-// placed in a lane the group leaves free), halo fill groups, and read groups
-// of the write-side builder.
+// placed in a lane the group leaves free), halo fill groups, read groups
+// of the write-side builder, and the channels' keep-list word reads (one
+// word on lane 0), whose responses are marked NH_SPAD_RD_LAT cycles after
+// their grant (klr_rsp_valid) so that they reach the keep-list readers and
+// not the builder.
 // Latency: a FIFO entry reaches the port one cycle after it is at the FIFO
 // head and the issue register is free. Groups complete in issue order, so
 // read groups return their data in order (fixed scratchpad latency).
@@ -53,6 +56,14 @@ module nh_dma_lanes #(
     output wire                          s_rdg_ready,
     input  wire [             LANES-1:0] s_rdg_lane,
     input  wire [LANES*SPAD_WADDR_W-1:0] s_rdg_addr,
+    // Keep-list word reads of the channels (one word on lane 0)
+    input  wire                          s_klr_valid,
+    output wire                          s_klr_ready,
+    input  wire [      SPAD_WADDR_W-1:0] s_klr_addr,
+    input  wire [                   1:0] s_klr_chan,
+    // Keep-list read responses: lane 0 of the response port in this cycle
+    output wire                          klr_rsp_valid,
+    output wire [                   1:0] klr_rsp_chan,
     // Scratchpad DMA client port (requests)
     output wire [             LANES-1:0] dma_req_valid,
     input  wire [             LANES-1:0] dma_req_ready,
@@ -84,7 +95,8 @@ module nh_dma_lanes #(
   localparam integer SRC_R = 0;
   localparam integer SRC_F = 1;
   localparam integer SRC_D = 2;
-  localparam integer NSRC = 3;
+  localparam integer SRC_K = 3;
+  localparam integer NSRC = 4;
   localparam [MCNT_W-1:0] MAIN_DEPTH_C = MAIN_DEPTH[MCNT_W-1:0];
   localparam [TCNT_W-1:0] TAIL_DEPTH_C = TAIL_DEPTH[TCNT_W-1:0];
   generate
@@ -137,6 +149,13 @@ module nh_dma_lanes #(
   reg               g_fill_next;
   reg  [       1:0] g_fill_chan_reg;
   reg  [       1:0] g_fill_chan_next;
+  reg               g_kl_reg;
+  reg               g_kl_next;
+  reg  [       1:0] g_kl_chan_reg;
+  reg  [       1:0] g_kl_chan_next;
+  // Keep-list reads granted in the last RD_LAT cycles, with their channel
+  reg  [RD_LAT-1:0] kl_flight_reg;
+  reg  [RD_LAT*2-1:0] kl_fchan_reg;
   // Pending writes per channel and reads in flight
   reg  [PEND_W-1:0] pend_reg     [0:NCH-1];
   reg  [PEND_W-1:0] pend_next    [0:NCH-1];
@@ -202,6 +221,7 @@ module nh_dma_lanes #(
   assign src_req[SRC_R] = main_m_valid | tail_m_valid;
   assign src_req[SRC_F] = s_fill_valid;
   assign src_req[SRC_D] = s_rdg_valid;
+  assign src_req[SRC_K] = s_klr_valid;
   assign load = group_free & ~abort_req & (src_req != {NSRC{1'b0}});
 
   nh_arb_rr #(
@@ -233,6 +253,7 @@ module nh_dma_lanes #(
   assign tail_pop     = abort_req ? tail_m_valid : (load & src_grant[SRC_R] & tail_with_main);
   assign s_fill_ready = load & src_grant[SRC_F];
   assign s_rdg_ready  = load & src_grant[SRC_D];
+  assign s_klr_ready  = load & src_grant[SRC_K];
 
   always @* begin
     lane_valid_next  = lane_left;
@@ -246,15 +267,19 @@ module nh_dma_lanes #(
     g_tail_chan_next = g_tail_chan_reg;
     g_fill_next      = g_fill_reg & ~group_done;
     g_fill_chan_next = g_fill_chan_reg;
+    g_kl_next        = g_kl_reg & ~group_done;
+    g_kl_chan_next   = g_kl_chan_reg;
     if (abort_req) begin
       lane_valid_next = {LANES{1'b0}};
       g_main_next     = 1'b0;
       g_tail_next     = 1'b0;
       g_fill_next     = 1'b0;
+      g_kl_next       = 1'b0;
     end else if (load) begin
       g_main_next = 1'b0;
       g_tail_next = 1'b0;
       g_fill_next = 1'b0;
+      g_kl_next   = 1'b0;
       if (src_grant[SRC_R]) begin
         lane_valid_next  = main_m_valid ? mh_lane : {LANES{1'b0}};
         lane_write_next  = {LANES{1'b1}};
@@ -283,11 +308,18 @@ module nh_dma_lanes #(
         lane_wmask_next  = s_fill_mask;
         g_fill_next      = s_fill_op_last;
         g_fill_chan_next = s_fill_chan;
-      end else begin
+      end else if (src_grant[SRC_D]) begin
         lane_valid_next = s_rdg_lane;
         lane_write_next = {LANES{1'b0}};
         lane_addr_next  = s_rdg_addr;
         lane_wmask_next = {(LANES * WORD_B) {1'b0}};
+      end else begin
+        lane_valid_next       = {{(LANES - 1) {1'b0}}, 1'b1};
+        lane_write_next       = {LANES{1'b0}};
+        lane_addr_next[WA_W-1:0] = s_klr_addr;
+        lane_wmask_next       = {(LANES * WORD_B) {1'b0}};
+        g_kl_next             = 1'b1;
+        g_kl_chan_next        = s_klr_chan;
       end
     end
   end
@@ -298,11 +330,13 @@ module nh_dma_lanes #(
       g_main_reg     <= 1'b0;
       g_tail_reg     <= 1'b0;
       g_fill_reg     <= 1'b0;
+      g_kl_reg       <= 1'b0;
     end else begin
       lane_valid_reg <= lane_valid_next;
       g_main_reg     <= g_main_next;
       g_tail_reg     <= g_tail_next;
       g_fill_reg     <= g_fill_next;
+      g_kl_reg       <= g_kl_next;
     end
   end
 
@@ -314,6 +348,7 @@ module nh_dma_lanes #(
     g_main_chan_reg <= g_main_chan_next;
     g_tail_chan_reg <= g_tail_chan_next;
     g_fill_chan_reg <= g_fill_chan_next;
+    g_kl_chan_reg   <= g_kl_chan_next;
   end
 
   assign main_done      = group_done & g_main_reg;
@@ -368,6 +403,24 @@ module nh_dma_lanes #(
       rd_flight_reg <= rd_flight_next;
     end
   end
+
+  // A keep-list group is lane 0 alone: its grant completes the group. The
+  // response is on lane 0 RD_LAT cycles after the grant, in issue order
+  // with the builder's reads.
+  always @(posedge clk) begin
+    if (rst) begin
+      kl_flight_reg <= {RD_LAT{1'b0}};
+    end else begin
+      kl_flight_reg <= {kl_flight_reg[RD_LAT-2:0], group_done & g_kl_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    kl_fchan_reg <= {kl_fchan_reg[RD_LAT*2-3:0], g_kl_chan_reg};
+  end
+
+  assign klr_rsp_valid = kl_flight_reg[RD_LAT-1];
+  assign klr_rsp_chan  = kl_fchan_reg[RD_LAT*2-1-:2];
 
   assign reads_busy = (rd_flight_reg != {RD_LAT{1'b0}}) ||
       ((lane_valid_reg & ~lane_write_reg) != {LANES{1'b0}});

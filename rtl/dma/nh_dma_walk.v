@@ -6,9 +6,16 @@
 // walk order. The next row's and the next plane's start addresses are kept
 // in registers, so data rows without pads follow each other at one burst
 // per cycle.
+// Keep lists: a descriptor that reads a keep-list slot waits for the slot
+// header first; with KL_HEADS masked planes are skipped (one cycle per plane,
+// overlapped with the previous plane's rows); with GATHER or SCATTER the row
+// loop runs over the COUNT list entries, the memory row address of each
+// coming from the keep-list reader's row FIFO, and a failed entry ends the
+// walk before any burst of its row (kl_err with that row's sequence number).
 // Latency: start to the first burst in the output register 5 cycles (two
-// setup cycles, first row, burst state, burst register); then one burst per
-// cycle while m_bst_ready is high; a pad operation takes one extra cycle.
+// setup cycles, first row, burst state, burst register), plus the header
+// wait for a keep-list descriptor; then one burst per cycle while
+// m_bst_ready is high; a pad operation takes one extra cycle.
 // Handshakes: start is a pulse with the queue head's fields; m_bst and
 // m_fill are valid/ready with flop outputs; stop (first error of the
 // descriptor) or abort_req ends the walk and clears both outputs; busy is
@@ -41,7 +48,24 @@ module nh_dma_walk #(
     input  wire [                       15:0] h_pb,
     input  wire [                       15:0] h_pl,
     input  wire [                       15:0] h_pr,
+    input  wire                               h_klhdr,
+    input  wire                               h_tokens,
+    input  wire                               h_heads,
     output wire                               busy,
+    // Keep-list slot header and row addresses (nh_dma_klist)
+    input  wire                               kl_hdr_valid,
+    input  wire                               kl_hdr_poison,
+    input  wire [                       15:0] kl_hdr_count,
+    input  wire [                       15:0] kl_hdr_mask,
+    input  wire                               kl_row_valid,
+    output wire                               kl_row_pop,
+    input  wire [         `NH_AXI_ADDR_W-1:0] kl_row_addr,
+    input  wire                               kl_row_derr,
+    input  wire                               kl_row_poison,
+    // Keep-list failure: pulse, POISON (else DESC_ERR), sequence number
+    output wire                               kl_err_valid,
+    output wire                               kl_err_poison,
+    output wire [                  SEQ_W-1:0] kl_err_seq,
     // Bursts
     output wire                               m_bst_valid,
     input  wire                               m_bst_ready,
@@ -78,14 +102,18 @@ module nh_dma_walk #(
   localparam [8:0] LEN_SAT = 9'h1FF;
   localparam [REM_W-1:0] LEN_SAT_R = {{(REM_W - 9) {1'b0}}, LEN_SAT};
   // Walk states
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_INIT0 = 3'd1;
-  localparam [2:0] S_INIT1 = 3'd2;
-  localparam [2:0] S_FIRST = 3'd3;
-  localparam [2:0] S_PADROW = 3'd4;
-  localparam [2:0] S_LPAD = 3'd5;
-  localparam [2:0] S_BURST = 3'd6;
-  localparam [2:0] S_RPAD = 3'd7;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_INIT0 = 4'd1;
+  localparam [3:0] S_INIT1 = 4'd2;
+  localparam [3:0] S_FIRST = 4'd3;
+  localparam [3:0] S_PADROW = 4'd4;
+  localparam [3:0] S_LPAD = 4'd5;
+  localparam [3:0] S_BURST = 4'd6;
+  localparam [3:0] S_RPAD = 4'd7;
+  localparam [3:0] S_KLHDR = 4'd8;
+  localparam [3:0] S_PSKIP = 4'd9;
+  // Head masks cover planes 0..15.
+  localparam [15:0] HDR_PLANES = 16'd16;
   // Row phases of a destination plane
   localparam [1:0] PH_TOP = 2'd0;
   localparam [1:0] PH_DATA = 2'd1;
@@ -101,8 +129,12 @@ module nh_dma_walk #(
   // ---------------------------------------------------------------------------
   // Active descriptor
   // ---------------------------------------------------------------------------
-  reg  [       2:0] state_reg;
-  reg  [       2:0] state_next;
+  reg  [       3:0] state_reg;
+  reg  [       3:0] state_next;
+  reg               a_tokens_reg;
+  reg               a_heads_reg;
+  reg  [      15:0] pmask_reg;
+  reg  [      15:0] pmask_next;
   reg  [       8:0] a_maxb_reg;
   wire [       8:0] h_maxb;
   reg  [    AW-1:0] a_mem_reg;
@@ -134,13 +166,43 @@ module nh_dma_walk #(
   assign pl_s  = pl_32[SBA_W-1:0];
   assign rb_s  = rb_32[SBA_W-1:0];
 
+  // Keep-list header: poisoned, COUNT above ROWS (gather, scatter), or
+  // nothing to move (COUNT 0, no kept plane below PLANES).
+  wire [      15:0] plane_bits;
+  wire              hdr_fail;
+  wire              hdr_empty;
+  wire              hdr_go;
+
+  assign plane_bits = (a_planes_reg >= HDR_PLANES) ? 16'hFFFF :
+      ((16'd1 << a_planes_reg[3:0]) - 16'd1);
+  assign hdr_fail = kl_hdr_poison || (a_tokens_reg && (kl_hdr_count > a_rows_reg));
+  assign hdr_empty = (a_tokens_reg && (kl_hdr_count == 16'd0)) ||
+      (a_heads_reg && ((kl_hdr_mask & plane_bits) == 16'd0));
+  assign hdr_go = (state_reg == S_KLHDR) && kl_hdr_valid && !hdr_fail && !hdr_empty &&
+      !abort_req && !stop_req;
+
+  always @(posedge clk) begin
+    if (start) begin
+      a_tokens_reg <= h_tokens;
+      a_heads_reg  <= h_heads;
+    end
+  end
+
+  // With GATHER or SCATTER the rows of a plane are the list entries.
+  always @(posedge clk) begin
+    if (start) begin
+      a_rows_reg <= h_rows;
+    end else if (hdr_go && a_tokens_reg) begin
+      a_rows_reg <= kl_hdr_count;
+    end
+  end
+
   always @(posedge clk) begin
     if (start) begin
       a_maxb_reg   <= h_maxb;
       a_mem_reg    <= h_mem;
       a_spad_reg   <= h_spad;
       a_rb_reg     <= h_rb;
-      a_rows_reg   <= h_rows;
       a_planes_reg <= h_planes;
       a_mrs_reg    <= h_mrs;
       a_mps_reg    <= h_mps;
@@ -222,14 +284,45 @@ module nh_dma_walk #(
   wire [       8:0] len_beats;
   wire              row_last_burst;
   wire [      PB_W:0] beat_sum;
+  wire [    AW-1:0] m_row;
+  wire              row_state;
+  wire              need_row;
+  wire              row_bad;
+  wire              plane_hold;
+  wire              skip_bg;
+  wire              adv_need;
+  wire              hold;
+  wire              adv_raw;
+  wire              kl_fail;
+  wire              pskip;
 
   assign ph_last       = (ph_left_reg == 16'd1);
   assign last_data_row = (ph_reg == PH_DATA) && ph_last;
   assign last_dest_row = ((ph_reg == PH_DATA) && ph_last && (a_pb_reg == 16'd0)) ||
       ((ph_reg == PH_BOT) && ph_last);
 
+  // Keep lists. The next data row of a gather or scatter takes its memory
+  // address from the row FIFO; a row that is not there yet holds the walk,
+  // a failed one ends it before any burst of the row. With KL_HEADS the
+  // plane after the current one must be a kept plane (or none) before the
+  // walk crosses into it: skip_bg steps past masked planes one per cycle
+  // while the current plane's rows are walked.
+  assign row_state  = (state_reg == S_FIRST) || (state_reg == S_PADROW) ||
+      (state_reg == S_LPAD) || (state_reg == S_BURST) || (state_reg == S_RPAD);
+  assign need_row   = a_tokens_reg && (ph_reg == PH_DATA);
+  assign row_bad    = need_row && kl_row_valid && (kl_row_derr || kl_row_poison);
+  assign plane_hold = a_heads_reg && (planes_left_reg != 16'd1) && !pmask_reg[1] &&
+      (last_data_row || last_dest_row);
+  assign skip_bg    = a_heads_reg && row_state && (planes_left_reg != 16'd1) && !pmask_reg[1];
+  assign adv_need   = (state_reg == S_FIRST) || (state_reg == S_PADROW) ||
+      (state_reg == S_RPAD) || ((state_reg == S_BURST) && row_last_burst && (a_pr_reg == 16'd0));
+  assign hold       = adv_need && ((need_row && !kl_row_valid) || plane_hold);
+  assign m_row      = a_tokens_reg ? kl_row_addr : m_nx_reg;
+  // A masked first plane is passed before the first row.
+  assign pskip      = (state_reg == S_PSKIP) && !pmask_reg[0];
+
   // Geometry of the next data row: first byte offset, beats, last byte.
-  assign nx_f     = m_nx_reg[BB_W-1:0];
+  assign nx_f     = m_row[BB_W-1:0];
   assign nx_end   = nx_f + a_rb_reg[BB_W-1:0] - 1'b1;
   assign nx_beats = ({{(REM_W - BB_W) {1'b0}}, nx_f} + {{(REM_W - 16) {1'b0}}, a_rb_reg} +
                      BB_LAST_R) >> BB_W;
@@ -252,15 +345,22 @@ module nh_dma_walk #(
   assign beat_16        = {{(16 - PB_W) {1'b0}}, bw_beat_reg} + {7'd0, len_beats};
   assign beat_sum       = beat_16[PB_W:0];
 
-  assign bst_load  = (state_reg == S_BURST) && bst_room && !stop;
+  assign bst_load  = (state_reg == S_BURST) && bst_room && !stop && !hold;
   assign fill_load = ((state_reg == S_PADROW) || (state_reg == S_LPAD) ||
-                      (state_reg == S_RPAD)) && fill_room && !stop;
+                      (state_reg == S_RPAD)) && fill_room && !stop && !hold;
 
   // A row is loaded after the first setup, after a pad row, after the last
   // burst of a data row without right pad, and after a right pad.
-  assign adv = (state_reg == S_FIRST) ||
+  assign adv_raw = ((state_reg == S_FIRST) && !hold) ||
       (fill_load && ((state_reg == S_PADROW) || (state_reg == S_RPAD))) ||
       (bst_load && row_last_burst && (a_pr_reg == 16'd0));
+  assign kl_fail = adv_raw && row_bad;
+  assign adv = adv_raw && !row_bad;
+
+  assign kl_row_pop    = adv && need_row;
+  assign kl_err_valid  = kl_fail || ((state_reg == S_KLHDR) && kl_hdr_valid && hdr_fail && !stop);
+  assign kl_err_poison = (state_reg == S_KLHDR) ? kl_hdr_poison : kl_row_poison;
+  assign kl_err_seq    = seq_reg + {{(SEQ_W - 1) {1'b0}}, bst_load};
 
   always @* begin
     ph_next          = ph_reg;
@@ -270,6 +370,8 @@ module nh_dma_walk #(
       ph_next          = (a_pt_reg != 16'd0) ? PH_TOP : PH_DATA;
       ph_left_next     = (a_pt_reg != 16'd0) ? a_pt_reg : a_rows_reg;
       planes_left_next = a_planes_reg;
+    end else if (pskip) begin
+      planes_left_next = planes_left_reg - 16'd1;
     end else if (adv && (ph_reg != PH_END)) begin
       if (!ph_last) begin
         ph_left_next = ph_left_reg - 16'd1;
@@ -287,6 +389,11 @@ module nh_dma_walk #(
         ph_left_next     = (a_pt_reg != 16'd0) ? a_pt_reg : a_rows_reg;
       end
     end
+    // A masked next plane is passed while the current plane is walked; the
+    // walk never crosses into the next plane in the same cycle (plane_hold).
+    if (skip_bg) begin
+      planes_left_next = planes_left_reg - 16'd1;
+    end
   end
 
   // Memory-side walk: only data rows advance it.
@@ -296,6 +403,9 @@ module nh_dma_walk #(
     if (state_reg == S_INIT0) begin
       m_nx_next      = a_mem_reg;
       mplane_nx_next = a_mem_reg + {{(AW - 32) {1'b0}}, a_mps_reg};
+    end else if (pskip) begin
+      m_nx_next      = mplane_nx_reg;
+      mplane_nx_next = mplane_nx_reg + {{(AW - 32) {1'b0}}, a_mps_reg};
     end else if (adv && (ph_reg == PH_DATA)) begin
       if (last_data_row) begin
         m_nx_next      = mplane_nx_reg;
@@ -303,6 +413,9 @@ module nh_dma_walk #(
       end else begin
         m_nx_next = m_nx_reg + {{(AW - 32) {1'b0}}, a_mrs_reg};
       end
+    end
+    if (skip_bg) begin
+      mplane_nx_next = mplane_nx_reg + {{(AW - 32) {1'b0}}, a_mps_reg};
     end
   end
 
@@ -314,6 +427,9 @@ module nh_dma_walk #(
       s_nx_next = a_spad_reg + pl_s;
     end else if (state_reg == S_INIT1) begin
       splane_nx_next = s_nx_reg + a_sps_reg;
+    end else if (pskip) begin
+      s_nx_next      = splane_nx_reg;
+      splane_nx_next = splane_nx_reg + a_sps_reg;
     end else if (adv && (ph_reg != PH_END)) begin
       if (last_dest_row) begin
         s_nx_next      = splane_nx_reg;
@@ -321,6 +437,36 @@ module nh_dma_walk #(
       end else begin
         s_nx_next = s_nx_reg + a_srs_reg;
       end
+    end
+    if (skip_bg) begin
+      splane_nx_next = splane_nx_reg + a_sps_reg;
+    end
+  end
+
+  // Head mask of the planes from the current one on: bit 0 the current
+  // plane, bit 1 the next candidate (all ones without KL_HEADS).
+  always @* begin
+    pmask_next = pmask_reg;
+    if (start) begin
+      pmask_next = 16'hFFFF;
+    end else if (hdr_go) begin
+      pmask_next = a_heads_reg ? kl_hdr_mask : 16'hFFFF;
+    end else if (!a_heads_reg) begin
+      pmask_next = 16'hFFFF;
+    end else if (pskip) begin
+      pmask_next = {1'b0, pmask_reg[15:1]};
+    end else if (skip_bg) begin
+      pmask_next = {1'b0, pmask_reg[15:2], pmask_reg[0]};
+    end else if (adv && last_dest_row && (planes_left_reg != 16'd1)) begin
+      pmask_next = {1'b0, pmask_reg[15:1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pmask_reg <= 16'hFFFF;
+    end else begin
+      pmask_reg <= pmask_next;
     end
   end
 
@@ -354,8 +500,8 @@ module nh_dma_walk #(
     row_f_next    = row_f_reg;
     row_e_next    = row_e_reg;
     if (adv && (ph_reg == PH_DATA)) begin
-      bw_page_next  = m_nx_reg[AW-1:PAGE_LSB];
-      bw_beat_next  = m_nx_reg[PAGE_LSB-1:BB_W];
+      bw_page_next  = m_row[AW-1:PAGE_LSB];
+      bw_beat_next  = m_row[PAGE_LSB-1:BB_W];
       bw_rem_next   = nx_beats;
       bw_first_next = 1'b1;
       bw_sb_next    = s_nx_reg - {{(SBA_W - BB_W) {1'b0}}, nx_f};
@@ -502,13 +648,28 @@ module nh_dma_walk #(
     case (state_reg)
       S_IDLE: begin
         if (start) begin
-          state_next = S_INIT0;
+          state_next = h_klhdr ? S_KLHDR : S_INIT0;
+        end
+      end
+      // The slot header decides: a failure or nothing to move ends the walk.
+      S_KLHDR: begin
+        if (stop) begin
+          state_next = S_IDLE;
+        end else if (kl_hdr_valid) begin
+          state_next = hdr_go ? S_INIT0 : S_IDLE;
         end
       end
       S_INIT0: state_next = S_INIT1;
-      S_INIT1: state_next = S_FIRST;
-      default: begin
+      S_INIT1: state_next = (a_heads_reg && !pmask_reg[0]) ? S_PSKIP : S_FIRST;
+      S_PSKIP: begin
         if (stop) begin
+          state_next = S_IDLE;
+        end else if (pmask_reg[0]) begin
+          state_next = S_FIRST;
+        end
+      end
+      default: begin
+        if (stop || kl_fail) begin
           state_next = S_IDLE;
         end else if (adv) begin
           case (ph_reg)

@@ -33,6 +33,9 @@ module nh_dma_harness #(
     output wire [                                     3:0] progress,
     input  wire                                            abort_req,
     output wire [                                     3:0] quiesced,
+    // Keep-list slot location (registers KL_BASE and KL_SHIFT)
+    input  wire [                  $clog2(SPAD_KB*1024)-1:0] kl_base,
+    input  wire [                                     4:0] kl_shift,
     // DMA fault event port
     output wire                                            flt_valid,
     output wire [                            `NH_FLT_W-1:0] flt_src,
@@ -183,6 +186,8 @@ module nh_dma_harness #(
       .progress        (progress),
       .abort_req       (abort_req),
       .quiesced        (quiesced),
+      .kl_base         (kl_base),
+      .kl_shift        (kl_shift),
       .flt_valid       (flt_valid),
       .flt_src         (flt_src),
       .flt_job         (flt_job),

@@ -1,0 +1,465 @@
+// nh_dma_klist: keep-list reader of one DMA channel. Reads the header word of
+// keep-list slot KL_SLOT (COUNT, HEAD_MASK) and, for a gather or scatter, the
+// u16 index words of the slot, ahead of the walk: up to WORDS words are in
+// flight or buffered. Each index of each kept plane (the list is read again
+// per plane) is checked (at or above ROWS, not above the previous index,
+// from a poisoned word) and turned into the memory row address plane_base +
+// index * mem_row_stride by a three-stage pipeline (two 16 x 16 products,
+// their sum, the plane base) into a ROWQ-entry row address FIFO.
+// Latency: start to the header read request 2 cycles; header response to
+// hdr_valid 1 cycle; an index word response to its first row address in the
+// FIFO 4 cycles; one index per cycle.
+// Handshakes: rd_valid/rd_ready (single-word scratchpad reads; every accepted
+// read returns in order as one rsp_valid pulse); row_valid/row_pop (FIFO);
+// start and stop are pulses or levels from the channel; abort_req or stop
+// (the walk has ended) clear the FIFOs, and the reader is idle again when
+// no read it issued is in flight (abort: at once, late responses ignored).
+`include "nh_defs.vh"
+module nh_dma_klist #(
+    parameter integer SPAD_WADDR_W = 16,
+    parameter integer WORDS        = 4,
+    parameter integer ROWQ         = 4
+) (
+    // Clock, reset and abort
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      abort_req,
+    // Descriptor fields, taken with start; stop ends the reads
+    input  wire                      start,
+    input  wire                      stop,
+    input  wire [               3:0] h_slot,
+    input  wire                      h_tokens,
+    input  wire                      h_heads,
+    input  wire [              15:0] h_rows,
+    input  wire [              15:0] h_planes,
+    input  wire [`NH_AXI_ADDR_W-1:0] h_mem,
+    input  wire [              31:0] h_mrs,
+    input  wire [              31:0] h_mps,
+    // Keep-list slot location (registers KL_BASE, KL_SHIFT)
+    input  wire [  SPAD_WADDR_W+2:0] kl_base,
+    input  wire [               4:0] kl_shift,
+    // Slot header, valid from its response until the next start
+    output wire                      hdr_valid,
+    output wire                      hdr_poison,
+    output wire [              15:0] hdr_count,
+    output wire [              15:0] hdr_mask,
+    // Row addresses of the list entries in walk order
+    output wire                      row_valid,
+    input  wire                      row_pop,
+    output wire [`NH_AXI_ADDR_W-1:0] row_addr,
+    output wire                      row_desc_err,
+    output wire                      row_poison,
+    // Byte address of the first poisoned slot word of the descriptor
+    output wire [  SPAD_WADDR_W+2:0] poison_addr,
+    // Scratchpad word reads and their responses
+    output wire                      rd_valid,
+    input  wire                      rd_ready,
+    output wire [  SPAD_WADDR_W-1:0] rd_addr,
+    input  wire                      rsp_valid,
+    input  wire [              63:0] rsp_data,
+    input  wire                      rsp_poison,
+    // No read in flight, nothing active
+    output wire                      idle
+);
+  localparam integer AW = `NH_AXI_ADDR_W;
+  localparam integer WA_W = SPAD_WADDR_W;
+  localparam integer SBA_W = SPAD_WADDR_W + 3;
+  localparam integer IDX_W = 16;
+  localparam integer WCNT_W = $clog2(WORDS + 1);
+  localparam integer RCNT_W = $clog2(ROWQ + 1);
+  localparam integer WF_W = 64 + 1;
+  localparam integer RF_W = AW + 2;
+  // Words per list pass: ceil(COUNT / 4) fits in 14 bits.
+  localparam integer WPP_W = 14;
+  localparam integer HDR_PLANES = 16;
+  localparam [WCNT_W-1:0] WORDS_C = WORDS[WCNT_W-1:0];
+  localparam [RCNT_W+1:0] ROWQ_C = ROWQ[RCNT_W+1:0];
+  // Reader states
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_ADDR = 3'd1;
+  localparam [2:0] S_HREQ = 3'd2;
+  localparam [2:0] S_HWAIT = 3'd3;
+  localparam [2:0] S_SETUP = 3'd4;
+  localparam [2:0] S_RUN = 3'd5;
+  localparam [2:0] S_FLUSH = 3'd6;
+  generate
+    if (SPAD_WADDR_W < 4 || SBA_W > 32 || WORDS < 2 || ROWQ < 4) begin : g_check_params
+      $fatal(1, "nh_dma_klist: illegal parameters");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fields
+  // ---------------------------------------------------------------------------
+  reg  [         3:0] a_slot_reg;
+  reg                 a_tokens_reg;
+  reg                 a_heads_reg;
+  reg  [        15:0] a_rows_reg;
+  reg  [        15:0] a_planes_reg;
+  reg  [      AW-1:0] a_mem_reg;
+  reg  [        31:0] a_mrs_reg;
+  reg  [        31:0] a_mps_reg;
+  reg  [   SBA_W-1:0] a_base_reg;
+  reg  [         4:0] a_shift_reg;
+  reg  [   SBA_W-1:0] slot_addr_reg;
+  wire [        31:0] slot_off_32;
+  wire [        31:0] mps_32;
+
+  always @(posedge clk) begin
+    if (start) begin
+      a_slot_reg   <= h_slot;
+      a_tokens_reg <= h_tokens;
+      a_heads_reg  <= h_heads;
+      a_rows_reg   <= h_rows;
+      a_planes_reg <= h_planes;
+      a_mem_reg    <= h_mem;
+      a_mrs_reg    <= h_mrs;
+      a_mps_reg    <= h_mps;
+      a_base_reg   <= kl_base;
+      a_shift_reg  <= kl_shift;
+    end
+  end
+
+  // Slot s starts at KL_BASE + (s << KL_SHIFT), modulo the scratchpad size.
+  assign slot_off_32 = {28'd0, a_slot_reg} << a_shift_reg;
+  assign mps_32   = a_mps_reg;
+
+  // ---------------------------------------------------------------------------
+  // Reader state and reads in flight
+  // ---------------------------------------------------------------------------
+  reg  [         2:0] state_reg;
+  reg  [         2:0] state_next;
+  reg  [  WCNT_W-1:0] inflight_reg;
+  reg  [  WCNT_W-1:0] inflight_next;
+  reg                 hdr_valid_reg;
+  reg                 hdr_poison_reg;
+  reg  [        15:0] hdr_count_reg;
+  reg  [        15:0] hdr_mask_reg;
+  wire                rd_hs;
+  wire                rsp_take;
+  wire                clr;
+  wire                run;
+  wire                list_needed;
+  wire [        15:0] plane_bits;
+  wire [        15:0] kept_bits;
+  wire [         4:0] kept_count;
+
+  assign rd_hs    = rd_valid & rd_ready;
+  // A response counts only while a read of this descriptor is in flight;
+  // after an abort the late responses find the count at zero.
+  assign rsp_take = rsp_valid & (inflight_reg != {WCNT_W{1'b0}});
+  assign run      = (state_reg == S_RUN);
+  // FIFOs and pipeline are emptied at a start, an abort and a stop.
+  assign clr      = start | abort_req | (state_reg == S_FLUSH);
+
+  // Planes that exist (PLANES <= 16 with KL_HEADS) and those the mask keeps.
+  assign plane_bits = (a_planes_reg >= HDR_PLANES[15:0]) ? 16'hFFFF :
+      ((16'd1 << a_planes_reg[3:0]) - 16'd1);
+  assign kept_bits = hdr_mask_reg & plane_bits;
+
+  function automatic [4:0] popcount16;
+    input [15:0] v;
+    integer k;
+    begin
+      popcount16 = 5'd0;
+      for (k = 0; k < 16; k = k + 1) begin
+        popcount16 = popcount16 + {4'd0, v[k]};
+      end
+    end
+  endfunction
+
+  assign kept_count = popcount16(kept_bits);
+  // Index words are read for a gather or scatter whose header passed.
+  assign list_needed = a_tokens_reg && !hdr_poison_reg && (hdr_count_reg != 16'd0) &&
+      (hdr_count_reg <= a_rows_reg) && (!a_heads_reg || (kept_bits != 16'd0));
+
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE:  state_next = S_IDLE;
+      S_ADDR:  state_next = S_HREQ;
+      S_HREQ:  state_next = rd_hs ? S_HWAIT : S_HREQ;
+      S_HWAIT: state_next = rsp_take ? S_SETUP : S_HWAIT;
+      S_SETUP: state_next = list_needed ? S_RUN : S_FLUSH;
+      S_RUN:   state_next = S_RUN;
+      default: state_next = (inflight_reg == {WCNT_W{1'b0}}) ? S_IDLE : S_FLUSH;
+    endcase
+    // The walk has ended (its last row, a failure or nothing to move): no
+    // further read; wait for those in flight.
+    if (stop && (state_reg != S_IDLE) && (state_reg != S_HWAIT) && (state_reg != S_FLUSH)) begin
+      state_next = S_FLUSH;
+    end
+    if (start) begin
+      state_next = S_ADDR;
+    end
+    if (abort_req) begin
+      state_next = S_IDLE;
+    end
+  end
+
+  always @* begin
+    inflight_next = inflight_reg + {{(WCNT_W - 1) {1'b0}}, rd_hs} -
+        {{(WCNT_W - 1) {1'b0}}, rsp_take};
+    if (abort_req) begin
+      inflight_next = {WCNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg     <= S_IDLE;
+      inflight_reg  <= {WCNT_W{1'b0}};
+      hdr_valid_reg <= 1'b0;
+    end else begin
+      state_reg     <= state_next;
+      inflight_reg  <= inflight_next;
+      if (start || abort_req) begin
+        hdr_valid_reg <= 1'b0;
+      end else if ((state_reg == S_HWAIT) && rsp_take) begin
+        hdr_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == S_ADDR) begin
+      slot_addr_reg <= a_base_reg + slot_off_32[SBA_W-1:0];
+    end
+    if ((state_reg == S_HWAIT) && rsp_take) begin
+      hdr_poison_reg <= rsp_poison;
+      hdr_count_reg  <= rsp_data[15:0];
+      hdr_mask_reg   <= rsp_data[31:16];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read side: words of each list pass, while the look-ahead has room
+  // ---------------------------------------------------------------------------
+  reg  [    WA_W-1:0] rd_word_reg;
+  reg  [   WPP_W-1:0] rd_left_reg;
+  reg  [        15:0] rd_pass_reg;
+  reg                 rd_more_reg;
+  reg  [   WPP_W-1:0] wpp_reg;
+  wire [  WCNT_W-1:0] wf_count;
+  wire [  WCNT_W:0]   held;
+  wire [    WA_W-1:0] first_word;
+  wire [        15:0] count_p3;
+
+  assign first_word = slot_addr_reg[SBA_W-1:3] + {{(WA_W - 1) {1'b0}}, 1'b1};
+  assign count_p3   = hdr_count_reg + 16'd3;
+  assign held       = {1'b0, inflight_reg} + {1'b0, wf_count};
+
+  always @(posedge clk) begin
+    if (state_reg == S_SETUP) begin
+      wpp_reg     <= count_p3[15:2];
+      rd_word_reg <= first_word;
+      rd_left_reg <= count_p3[15:2];
+      rd_pass_reg <= a_heads_reg ? {11'd0, kept_count} : a_planes_reg;
+      rd_more_reg <= list_needed;
+    end else if (run && rd_hs) begin
+      if (rd_left_reg != {{(WPP_W - 1) {1'b0}}, 1'b1}) begin
+        rd_word_reg <= rd_word_reg + {{(WA_W - 1) {1'b0}}, 1'b1};
+        rd_left_reg <= rd_left_reg - {{(WPP_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        // Last word of a pass: the next pass reads the list from its start.
+        rd_word_reg <= first_word;
+        rd_left_reg <= wpp_reg;
+        rd_pass_reg <= rd_pass_reg - 16'd1;
+        if (rd_pass_reg == 16'd1) begin
+          rd_more_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign rd_valid = (state_reg == S_HREQ) ||
+      (run && rd_more_reg && (held < {1'b0, WORDS_C}));
+  assign rd_addr = (state_reg == S_HREQ) ? slot_addr_reg[SBA_W-1:3] : rd_word_reg;
+
+  // ---------------------------------------------------------------------------
+  // Word buffer and unpack: one index per cycle in list order
+  // ---------------------------------------------------------------------------
+  wire                wf_valid;
+  wire                wf_pop;
+  wire [    WF_W-1:0] wf_data;
+  wire                wf_s_ready;
+  reg  [        15:0] up_j_reg;
+  reg  [         1:0] up_pos_reg;
+  reg  [        15:0] up_pass_reg;
+  reg  [      AW-1:0] up_pbase_reg;
+  reg  [        15:0] up_mask_reg;
+  reg                 up_adv_reg;
+  reg  [        15:0] up_prev_reg;
+  reg  [        15:0] count_m1_reg;
+  reg                 pa_valid_reg;
+  reg  [   SBA_W-1:0] pa_reg;
+  wire [   IDX_W-1:0] up_idx;
+  wire                up_poison;
+  wire                up_last;
+  wire                emit;
+  wire [  RCNT_W+1:0] row_credit;
+  wire [  RCNT_W-1:0] rf_count;
+  reg                 v1_reg;
+  reg                 v2_reg;
+  reg                 v3_reg;
+  wire [        31:0] up_word_32;
+
+  nh_fifo_flop #(
+      .W    (WF_W),
+      .DEPTH(WORDS)
+  ) u_word_fifo (
+      .clk    (clk),
+      .rst    (rst | clr),
+      .s_valid(rsp_take & run),
+      .s_ready(wf_s_ready),
+      .s_data ({rsp_poison, rsp_data}),
+      .m_valid(wf_valid),
+      .m_ready(wf_pop),
+      .m_data (wf_data),
+      .count  (wf_count)
+  );
+
+  assign up_idx    = wf_data[up_pos_reg*IDX_W+:IDX_W];
+  assign up_poison = wf_data[64];
+  assign up_last   = (up_j_reg == count_m1_reg);
+  // Rows in the pipeline or the FIFO never exceed the FIFO's depth.
+  assign row_credit = {2'b00, rf_count} + {{(RCNT_W + 1) {1'b0}}, v1_reg} +
+      {{(RCNT_W + 1) {1'b0}}, v2_reg} + {{(RCNT_W + 1) {1'b0}}, v3_reg};
+  assign emit = run && wf_valid && !up_adv_reg && (up_pass_reg != 16'd0) &&
+      (row_credit < ROWQ_C);
+  assign wf_pop = emit && (up_last || (up_pos_reg == 2'd3));
+
+  // Unpack position, pass and plane base. After a pass the base steps by
+  // the plane stride, once per plane, until a kept plane (one cycle each).
+  always @(posedge clk) begin
+    if (state_reg == S_SETUP) begin
+      count_m1_reg <= hdr_count_reg - 16'd1;
+      up_j_reg     <= 16'd0;
+      up_pos_reg   <= 2'd0;
+      up_pass_reg  <= a_heads_reg ? {11'd0, kept_count} : a_planes_reg;
+      up_pbase_reg <= a_mem_reg;
+      up_mask_reg  <= hdr_mask_reg;
+      up_adv_reg   <= a_heads_reg && !hdr_mask_reg[0];
+    end else if (up_adv_reg) begin
+      up_pbase_reg <= up_pbase_reg + {{(AW - 32) {1'b0}}, mps_32};
+      up_mask_reg  <= {1'b0, up_mask_reg[15:1]};
+      up_adv_reg   <= a_heads_reg && !up_mask_reg[1];
+    end else if (emit) begin
+      up_prev_reg <= up_idx;
+      if (up_last) begin
+        up_j_reg    <= 16'd0;
+        up_pos_reg  <= 2'd0;
+        up_pass_reg <= up_pass_reg - 16'd1;
+        up_adv_reg  <= (up_pass_reg != 16'd1);
+      end else begin
+        up_j_reg   <= up_j_reg + 16'd1;
+        up_pos_reg <= up_pos_reg + 2'd1;
+      end
+    end
+  end
+
+  assign up_word_32 = {18'd0, up_j_reg[15:2]};
+
+  // First poisoned slot word: the header, or the index word of the first
+  // poisoned index unpacked (responses and indices keep read order).
+  always @(posedge clk) begin
+    if (rst || start) begin
+      pa_valid_reg <= 1'b0;
+    end else if (!pa_valid_reg && (state_reg == S_HWAIT) && rsp_take && rsp_poison) begin
+      pa_valid_reg <= 1'b1;
+      pa_reg       <= slot_addr_reg;
+    end else if (!pa_valid_reg && emit && up_poison) begin
+      pa_valid_reg <= 1'b1;
+      pa_reg       <= {first_word + up_word_32[WA_W-1:0], 3'b000};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row address pipeline: products, sum, plane base
+  // ---------------------------------------------------------------------------
+  reg  [        31:0] p_lo1_reg;
+  reg  [        31:0] p_hi1_reg;
+  reg  [      AW-1:0] base1_reg;
+  reg                 derr1_reg;
+  reg                 pois1_reg;
+  reg  [      AW-1:0] prod2_reg;
+  reg  [      AW-1:0] base2_reg;
+  reg                 derr2_reg;
+  reg                 pois2_reg;
+  reg  [      AW-1:0] addr3_reg;
+  reg                 derr3_reg;
+  reg                 pois3_reg;
+  wire                up_bad;
+  wire [        47:0] p_hi_sh;
+  wire                rf_s_ready;
+  wire [    RF_W-1:0] rf_data;
+
+  // An index at or above ROWS, or not above the previous one of the pass.
+  assign up_bad  = (up_idx >= a_rows_reg) || ((up_j_reg != 16'd0) && (up_idx <= up_prev_reg));
+  assign p_hi_sh = {p_hi1_reg, 16'd0};
+
+  always @(posedge clk) begin
+    if (rst || clr) begin
+      v1_reg <= 1'b0;
+      v2_reg <= 1'b0;
+      v3_reg <= 1'b0;
+    end else begin
+      v1_reg <= emit;
+      v2_reg <= v1_reg;
+      v3_reg <= v2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      p_lo1_reg <= up_idx * a_mrs_reg[15:0];
+      p_hi1_reg <= up_idx * a_mrs_reg[31:16];
+      base1_reg <= up_pbase_reg;
+      derr1_reg <= up_bad;
+      pois1_reg <= up_poison;
+    end
+    if (v1_reg) begin
+      prod2_reg <= p_hi_sh[AW-1:0] + {{(AW - 32) {1'b0}}, p_lo1_reg};
+      base2_reg <= base1_reg;
+      derr2_reg <= derr1_reg;
+      pois2_reg <= pois1_reg;
+    end
+    if (v2_reg) begin
+      addr3_reg <= base2_reg + prod2_reg;
+      derr3_reg <= derr2_reg;
+      pois3_reg <= pois2_reg;
+    end
+  end
+
+  nh_fifo_flop #(
+      .W    (RF_W),
+      .DEPTH(ROWQ)
+  ) u_row_fifo (
+      .clk    (clk),
+      .rst    (rst | clr),
+      .s_valid(v3_reg),
+      .s_ready(rf_s_ready),
+      .s_data ({pois3_reg, derr3_reg, addr3_reg}),
+      .m_valid(row_valid),
+      .m_ready(row_pop),
+      .m_data (rf_data),
+      .count  (rf_count)
+  );
+
+  assign {row_poison, row_desc_err, row_addr} = rf_data;
+
+  assign hdr_valid   = hdr_valid_reg;
+  assign hdr_poison  = hdr_poison_reg;
+  assign hdr_count   = hdr_count_reg;
+  assign hdr_mask    = hdr_mask_reg;
+  assign poison_addr = pa_reg;
+  assign idle        = (state_reg == S_IDLE);
+
+  // The push sides are reserved by the credits (held words, row credit);
+  // the ready outputs are observed by the bound FIFO checkers only. Bits of
+  // the slot offset above the scratchpad size and the high product bits
+  // beyond the 40-bit address wrap away.
+  wire unused_ok;
+  assign unused_ok = wf_s_ready ^ rf_s_ready ^ (^slot_off_32[31:SBA_W]) ^ (^p_hi_sh[47:AW]) ^
+      (^up_word_32[31:WA_W]) ^ (^count_p3[1:0]) ^ up_mask_reg[0];
+endmodule
