@@ -58,6 +58,7 @@ rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
+rtl/opseq/nh_opseq_klhdr.v
 rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v

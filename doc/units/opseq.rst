@@ -21,7 +21,10 @@ nh_opseq           Top: instances, issue port status (``quiesced``,
 nh_opseq_cmd       Command intake: descriptor checks, command state, the
                    registered command fields, the stride products.
 nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
-                   command's stride products; five instances in nh_opseq_cmd.
+                   command's stride products; five instances in nh_opseq_cmd,
+                   two in nh_opseq_klhdr.
+nh_opseq_klhdr     Keep-list header read (KL_TOKENS) on OPA lane 0 during
+                   setup, COUNT against the output row count.
 nh_opseq_tile      Tile loop (column blocks outer, row tiles inner) and line
                    walker: writes the A and B line base tables of a tile.
 nh_opseq_kloop     k-step loop: one group descriptor (up to eight k-steps) per
@@ -112,7 +115,10 @@ Command flow
    6   OUT_FMT is neither INT8 nor INT32 (BF16 output is not in this release)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
-       bits 31:24)
+       bits 31:24), or a keep-list flag combination is illegal or not in this
+       release (section "Keep list and head mask")
+   9   keep list: ``COUNT`` above the output row count (found in setup, after
+       the header read; the event follows setup, not acceptance)
    === ===========================================================================
 
    A_KMAJOR of a CONV or DWCONV and B_KMAJOR of a DWCONV are unused fields
@@ -132,61 +138,47 @@ Command flow
 Keep list and head mask
 -----------------------
 
-An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` (header
-word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
-``kl_base + (KL_SLOT << kl_shift)`` (registers KL_BASE and KL_SHIFT,
-sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
+An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` (header word 1) reads
+keep-list slot ``KL_SLOT`` at scratchpad byte address ``kl_base + (KL_SLOT
+<< kl_shift)`` (registers KL_BASE and KL_SHIFT, sampled at acceptance;
+:doc:`../descriptors`, "Keep-list slots").
 
-Checks at acceptance (descriptor error, check bit 8 of the info field, with
-the reserved fields): ``KL_TOKENS`` or ``KL_HEADS`` without ``KL_EN``;
-``KL_HEADS`` on CONV or DWCONV; ``KL_HEADS`` without ``HM_N`` or ``HM_K``;
-``HM_N`` or ``HM_K`` without ``KL_HEADS``; with ``HM_N``, ``HEAD_N`` zero or
-not a multiple of ``ARRAY_COLS``; with ``HM_K``, ``HEAD_K`` zero or not a
-multiple of 8. ``KL_EN`` alone names the slot for the command processor's
-ordering only and reads nothing. (``HM_N`` and ``HM_K`` were reserved bits
-before; a MATMUL with ``KL_EN`` is no longer a descriptor error.)
+Checks at acceptance (check bit 8): ``KL_TOKENS`` without ``KL_EN``;
+``KL_HEADS`` (the head mask of a MATMUL is not in this release, see
+"Limitations"); ``HM_N`` or ``HM_K`` set (they need ``KL_HEADS``).
+``KL_EN`` alone names the slot for the command processor's ordering only
+and reads nothing; a MATMUL, CONV or DWCONV with ``KL_EN`` is legal.
 
-Header read. During setup, before any operand read, the sequencer reads word
-0 of the slot (``COUNT`` bytes 0..1, ``HEAD_MASK`` bytes 2..3) on OPA lane 0;
-no operand read of the command is in flight then (commands do not overlap),
-and the response, recognized by its fixed latency, is not passed to the A
-side. Then:
+Header read (``nh_opseq_klhdr``). During setup, before any operand read,
+the sequencer reads word 0 of the slot (``COUNT`` bytes 0..1) on OPA lane 0:
+no operand read of the command exists then (commands do not overlap), the
+request is held until granted, and the response, recognized by its fixed
+latency (``NH_SPAD_RD_LAT`` after the grant), is not passed to the A side.
+Setup ends when both the stride products and the header check are done
+(MATMUL: the cycle after the response; CONV/DWCONV: after two 16-bit
+shift-and-add products ``OH*OW`` and ``(OH*OW)*BATCH``, at most about 34
+cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
+``COUNT``). Then:
 
 * a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
   address (the command's poison event), and the command runs as one tile of
   zero rows (below) whose entry carries ``ti_poison``, so it completes with
   POISON and writes nothing;
-* ``KL_TOKENS`` with ``COUNT`` above the descriptor's output row count
-  (MATMUL ``M``; CONV/DWCONV ``BATCH*OH*OW``, compared through the row
-  walker's pixel counters, never multiplied): a descriptor error
-  (``NH_FLT_DESC`` with the info field's check bit 9, the keep-list check),
-  one tile information entry with ``ti_desc_err``;
-* ``KL_TOKENS`` with ``COUNT`` 0, or ``HM_N`` with every head that holds an
-  output column pruned: no tile is computed, nothing is written, and the
-  command completes OK. It runs as one tile of zero rows in the first
-  column block (``ti_rows`` 0, ``ti_last``): the A side reads nothing, the
-  B side and the parameter reads of that block happen, and the vector unit
-  writes no row of it;
-* otherwise the command runs with the output row count replaced by
-  ``COUNT`` (``KL_TOKENS``): the row walker stops after output row
-  ``COUNT - 1`` (MATMUL row ``m``, or the pixel ``(img, oy, ox)`` of row
-  ``m`` in row-major order), so row ``m < COUNT`` is computed exactly as
-  row ``m`` of the descriptor and the last row tile is masked like any edge
-  tile.
+* ``COUNT`` above the output row count (MATMUL ``M``; CONV/DWCONV
+  ``BATCH*OH*OW``): a descriptor error, ``NH_FLT_DESC`` with check bit 9 and
+  the command's job, one tile information entry with ``ti_desc_err``;
+* ``COUNT`` 0: nothing is written and the command completes OK. It runs as
+  one tile of zero rows in the first column block (``ti_rows`` 0,
+  ``ti_last``): the A side reads nothing, the B side, zero-point and
+  parameter reads of that block happen, and the vector unit writes no row;
+* otherwise the output row count is ``COUNT``: the row walker counts output
+  rows (``m``, in every mode) and stops after row ``COUNT - 1`` (MATMUL row
+  ``m``, or the pixel ``(img, oy, ox)`` of row ``m`` in row-major order), so
+  row ``m < COUNT`` is computed exactly as row ``m`` of the descriptor and
+  the last row tile is masked like any edge tile.
 
-Head mask of a MATMUL (``KL_HEADS``; heads at or above 16 are kept):
-
-* ``HM_N``: the column-block loop skips every block of ``ARRAY_COLS``
-  output columns whose head ``n0 / HEAD_N`` is pruned (the head is found by
-  counting blocks per head, never by division): no tile, no B read, no zero
-  point or parameter record read, no write. The last kept block carries the
-  command's last tile.
-* ``HM_K``: the k-step loop leaves out the k-step groups of eight in
-  ``[h*HEAD_K, (h+1)*HEAD_K)`` of a pruned head ``h``: no A or B read and no
-  k-step for them, so the sums and the checksum hold only the kept terms;
-  a tile whose every group is pruned still starts and ends its sum (first
-  and last k-step flags on a zero operand group) so its outputs are the
-  zero-term results (bias and requantization of 0).
+Abort during setup drops the header read; a response still in flight is
+recognized by its time and dropped, and ``quiesced`` waits for it.
 
 Tile loop and line tables
 -------------------------
@@ -629,6 +621,11 @@ Limitations
   them at each block start.
 * Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
   PE pair"), INT4 weights and the grouped mode of single-query attention.
+* Not in this release: the MATMUL head mask of :doc:`../descriptors`
+  (``KL_HEADS`` with ``HM_N`` skipping the column blocks of pruned heads,
+  ``HM_K`` skipping their K ranges). Such a command is a descriptor error
+  (check bit 8) rather than a full computation, so software sees the
+  missing feature instead of unpruned reads.
 
 Verification status
 -------------------

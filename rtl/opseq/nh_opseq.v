@@ -111,7 +111,9 @@ module nh_opseq #(
   /* verilator lint_off UNUSEDPARAM */
   localparam integer TI_W = 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
   /* verilator lint_on UNUSEDPARAM */
-  localparam integer CHK_W = 9;
+  localparam integer CHK_W = 10;
+  // OPA lane 0 (the keep-list header read)
+  localparam [OPA_LANES-1:0] OPA_LANE0 = 1;
   localparam integer OPA_EXP = (ROWS >= 8) ? ROWS / 8 : 1;
   // B operand lanes plus the parameter lane of the B zero points.
   localparam integer OPB_EXP = ((COLS >= 8) ? COLS / 8 : 1) + 1;
@@ -172,6 +174,20 @@ module nh_opseq #(
 
   assign flush = abort_req;
 
+  // Keep-list header read (KL_TOKENS) during setup, on OPA lane 0.
+  wire              kl_done;
+  wire              kl_tokens;
+  wire [      15:0] kl_count;
+  wire              kl_zero;
+  wire              kl_err;
+  wire              kl_poison_valid;
+  wire [  BA_W-1:0] kl_poison_addr;
+  wire              kl_rd_valid;
+  wire [  WA_W-1:0] kl_rd_addr;
+  wire              kl_rsp_mine;
+  wire              kl_inflight;
+  wire              late_derr;
+
   nh_opseq_cmd #(
       .BA_W       (BA_W),
       .CHK_W      (CHK_W),
@@ -188,6 +204,9 @@ module nh_opseq #(
       .cmd_err   (cmd_err),
       .chk       (chk),
       .busy      (busy),
+      .kl_done   (kl_done),
+      .kl_err    (kl_err),
+      .late_derr (late_derr),
       .run_done  (run_done),
       .derr_taken(derr_taken),
       .tile_go   (tile_go),
@@ -224,6 +243,39 @@ module nh_opseq #(
       .dh_as     (dh_as),
       .dw_cp     (dw_cp),
       .cp_bs     (cp_bs)
+  );
+
+  nh_opseq_klhdr #(
+      .BA_W(BA_W)
+  ) u_klhdr (
+      .clk         (clk),
+      .rst         (rst),
+      .flush       (flush),
+      .accept      (accept),
+      .cmd_err     (cmd_err),
+      .d_w1        (cmd_desc[`NH_DW(1)]),
+      .conv        (conv),
+      .dim_m       (dim_m),
+      .dim_batch   (dim_batch),
+      .dim_oh      (dim_oh),
+      .dim_ow      (dim_ow),
+      .kl_base     (kl_base),
+      .kl_shift    (kl_shift),
+      .rd_valid    (kl_rd_valid),
+      .rd_ready    (opa_req_ready[0]),
+      .rd_addr     (kl_rd_addr),
+      .rsp_valid   (opa_rsp_valid[0]),
+      .rsp_data    (opa_rsp_rdata[31:0]),
+      .rsp_poison  (opa_rsp_poison[0]),
+      .rsp_mine    (kl_rsp_mine),
+      .inflight    (kl_inflight),
+      .done        (kl_done),
+      .tokens      (kl_tokens),
+      .count       (kl_count),
+      .zero_rows   (kl_zero),
+      .count_err   (kl_err),
+      .poison_valid(kl_poison_valid),
+      .poison_addr (kl_poison_addr)
   );
 
   // -------------------------------------------------------------------------
@@ -281,6 +333,9 @@ module nh_opseq #(
       .dim_batch    (dim_batch),
       .dim_oh       (dim_oh),
       .dim_ow       (dim_ow),
+      .kl_rows_en   (kl_tokens),
+      .kl_rows      (kl_count),
+      .zero_rows    (kl_zero),
       .done         (tile_done),
       .ta_wr_valid  (ta_wr_valid),
       .ta_wr_sel    (ta_wr_sel),
@@ -411,8 +466,30 @@ module nh_opseq #(
   );
 
   // -------------------------------------------------------------------------
-  // Operand sides and emitter
+  // Operand sides and emitter. OPA lane 0 carries the keep-list header read
+  // in setup, when the A side has no read; its response is not the A side's.
   // -------------------------------------------------------------------------
+  wire [OPA_LANES-1:0]      op_a_req_valid;
+  wire [OPA_LANES-1:0]      op_a_req_ready;
+  wire [OPA_LANES*WA_W-1:0] op_a_req_addr;
+  wire [OPA_LANES-1:0]      op_a_rsp_valid;
+
+  assign opa_req_valid  = op_a_req_valid | (OPA_LANE0 & {OPA_LANES{kl_rd_valid}});
+  assign op_a_req_ready = opa_req_ready & ~(OPA_LANE0 & {OPA_LANES{kl_rd_valid}});
+  assign op_a_rsp_valid = opa_rsp_valid & ~(OPA_LANE0 & {OPA_LANES{kl_rsp_mine}});
+
+  // Lane 0 address: the header read while it is requested.
+  genvar ga;
+  generate
+    for (ga = 0; ga < OPA_LANES; ga = ga + 1) begin : g_opa_addr
+      if (ga == 0) begin : g_lane0
+        assign opa_req_addr[WA_W-1:0] = kl_rd_valid ? kl_rd_addr : op_a_req_addr[WA_W-1:0];
+      end else begin : g_lane
+        assign opa_req_addr[ga*WA_W+:WA_W] = op_a_req_addr[ga*WA_W+:WA_W];
+      end
+    end
+  endgenerate
+
   wire              ti_ok;
   wire              tile_start;
   wire              tile_end;
@@ -497,10 +574,10 @@ module nh_opseq #(
       .zp_start      (tile_go),
       .p_base        (p_base),
       .dim_n         (dim_n),
-      .opa_req_valid (opa_req_valid),
-      .opa_req_ready (opa_req_ready),
-      .opa_req_addr  (opa_req_addr),
-      .opa_rsp_valid (opa_rsp_valid),
+      .opa_req_valid (op_a_req_valid),
+      .opa_req_ready (op_a_req_ready),
+      .opa_req_addr  (op_a_req_addr),
+      .opa_rsp_valid (op_a_rsp_valid),
       .opa_rsp_rdata (opa_rsp_rdata),
       .opa_rsp_poison(opa_rsp_poison),
       .opb_req_valid (opb_req_valid),
@@ -562,6 +639,7 @@ module nh_opseq #(
       .accept        (accept),
       .cmd_err       (cmd_err),
       .chk           (chk),
+      .late_derr     (late_derr),
       .in_run        (in_run),
       .in_derr       (in_derr),
       .c_base        (c_base),
@@ -581,6 +659,8 @@ module nh_opseq #(
       .a_poison_addr (a_poison_addr),
       .b_poison_valid(b_poison_valid),
       .b_poison_addr (b_poison_addr),
+      .kl_poison_valid(kl_poison_valid),
+      .kl_poison_addr(kl_poison_addr),
       .cs_err_valid  (cs_err_valid),
       .cs_err_info   (cs_err_info),
       .cs_err_job    (cs_err_job),
@@ -622,7 +702,7 @@ module nh_opseq #(
       quiesced_reg <= 1'b0;
       progress_reg <= 1'b0;
     end else begin
-      quiesced_reg <= abort_req & ~opnd_outstanding;
+      quiesced_reg <= abort_req & ~opnd_outstanding & ~kl_inflight;
       progress_reg <= opnd_progress;
     end
   end
@@ -640,12 +720,6 @@ module nh_opseq #(
   // in order. tile_start (a bank credit taken) feeds the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = (^cmd_tag) ^ tile_start;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Keep-list slot location: read by the keep-list readers.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_kl;
-  assign unused_kl = ^{kl_base, kl_shift};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,8 +5,10 @@
 // k-step loop, the operand sides and the emitter use, and forms the stride
 // products SH*A_stride, SW*C_PITCH, DH*A_stride, DW*C_PITCH and
 // C_PITCH*B_stride with five shift-and-add units. Command states: idle,
-// setup (products), run (tiles until run_done), descriptor error (one tile
-// information entry until derr_taken).
+// setup (products and the keep-list header read), run (tiles until
+// run_done), descriptor error (one tile information entry until
+// derr_taken); a keep-list COUNT above the row count found in setup is a
+// descriptor error too (late_derr, check bit 9).
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
 // command is accepted in the cycle after run_done or derr_taken.
 // Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
@@ -16,7 +18,7 @@
 
 module nh_opseq_cmd #(
     parameter integer BA_W  = 19,
-    parameter integer CHK_W = 9,
+    parameter integer CHK_W = 10,
     // Slots per ROW group of the A and B sides: both sides are paced when
     // their slot counts per group are equal
     parameter integer A_ROW_SLOTS = 8,
@@ -34,6 +36,10 @@ module nh_opseq_cmd #(
     output wire                  cmd_err,
     output wire [     CHK_W-1:0] chk,
     output wire                  busy,
+    // Keep-list header (nh_opseq_klhdr): read done, COUNT above the rows
+    input  wire                  kl_done,
+    input  wire                  kl_err,
+    output wire                  late_derr,
     // Command state
     input  wire                  run_done,
     input  wire                  derr_taken,
@@ -90,7 +96,8 @@ module nh_opseq_cmd #(
   localparam integer CHK_OUT_FMT = 6;
   localparam integer CHK_DW_N = 7;
   localparam integer CHK_RSVD = 8;
-  localparam integer CHK_NUM = 9;
+  localparam integer CHK_KL = 9;
+  localparam integer CHK_NUM = 10;
   // Kernel word fields that must be nonzero for CONV and DWCONV
   localparam integer KERN_FIELDS = 6;
   localparam integer SMUL_NUM = 5;
@@ -99,7 +106,7 @@ module nh_opseq_cmd #(
 
   generate
     if (CHK_W != CHK_NUM || BA_W < 8 || BA_W > 32) begin : g_check_params
-      $fatal(1, "nh_opseq_cmd: CHK_W must be 9 and BA_W in 8..32");
+      $fatal(1, "nh_opseq_cmd: CHK_W must be 10 and BA_W in 8..32");
     end
   endgenerate
 
@@ -107,6 +114,7 @@ module nh_opseq_cmd #(
   // Descriptor fields and checks (combinational on cmd_desc)
   // -------------------------------------------------------------------------
   wire [      31:0] w0 = cmd_desc[`NH_DW(0)];
+  wire [      31:0] w1 = cmd_desc[`NH_DW(1)];
   wire [      31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
   wire [      31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
   wire [      31:0] w4 = cmd_desc[`NH_DW(`NH_AR_A_ADDR_WORD)];
@@ -155,7 +163,10 @@ module nh_opseq_cmd #(
     chk_v[CHK_OUT_FMT] = (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT8) &
         (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT32);
     chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
-    chk_v[CHK_RSVD] = (|w2[15:14]) | (d_conv & (|w13[31:24]));
+    // Keep-list flags: KL_TOKENS or KL_HEADS only with KL_EN; the head mask
+    // (KL_HEADS, HM_N, HM_K) is not in this release.
+    chk_v[CHK_RSVD] = (|w2[15:14]) | (d_conv & (|w13[31:24])) | w1[`NH_HDR_KL_HEADS] |
+        (w1[`NH_HDR_KL_TOKENS] & ~w1[`NH_HDR_KL_EN]);
   end
 
   // -------------------------------------------------------------------------
@@ -187,7 +198,7 @@ module nh_opseq_cmd #(
       end
       S_SETUP: begin
         if (setup_done) begin
-          state_next = S_RUN;
+          state_next = kl_err ? S_DERR : S_RUN;
         end
       end
       S_RUN: begin
@@ -348,15 +359,16 @@ module nh_opseq_cmd #(
       .product(cp_bs)
   );
 
-  assign setup_done = (state_reg == S_SETUP) & ~setup_wait_reg & (&smul_done);
+  assign setup_done = (state_reg == S_SETUP) & ~setup_wait_reg & (&smul_done) & kl_done;
 
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
   assign cmd_ready = (state_reg == S_IDLE) & ~flush;
-  assign chk       = chk_v;
+  assign chk       = late_derr ? ({{(CHK_NUM - 1) {1'b0}}, 1'b1} << CHK_KL) : chk_v;
   assign busy      = busy_reg;
-  assign tile_go   = setup_done;
+  assign tile_go   = setup_done & ~kl_err;
+  assign late_derr = setup_done & kl_err;
   assign in_run    = (state_reg == S_RUN);
   assign in_derr   = (state_reg == S_DERR);
 
@@ -364,7 +376,7 @@ module nh_opseq_cmd #(
   // tile information block) and address bits above the scratchpad size are
   // not used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_desc) ^ (^pitch_wide) ^ (^w0) ^ (^w4) ^ (^w5) ^ (^w6) ^ (^w7) ^
+  wire unused_ok = (^cmd_desc) ^ (^pitch_wide) ^ (^w0) ^ (^w1) ^ (^w4) ^ (^w5) ^ (^w6) ^ (^w7) ^
       (^w8) ^ (^w9) ^ (^w10) ^ (^w15) ^ (^w2) ^ (^w3);
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -32,6 +32,7 @@ module nh_opseq_ti #(
     input  wire                            accept,
     input  wire                            cmd_err,
     input  wire [               CHK_W-1:0] chk,
+    input  wire                            late_derr,
     input  wire                            in_run,
     input  wire                            in_derr,
     input  wire [                BA_W-1:0] c_base,
@@ -54,6 +55,9 @@ module nh_opseq_ti #(
     input  wire [                BA_W-1:0] a_poison_addr,
     input  wire                            b_poison_valid,
     input  wire [                BA_W-1:0] b_poison_addr,
+    // Poisoned keep-list header word (in setup)
+    input  wire                            kl_poison_valid,
+    input  wire [                BA_W-1:0] kl_poison_addr,
     // Checksum mismatch events and the job of the running command
     input  wire                            cs_err_valid,
     input  wire [      `NH_FLT_INFO_W-1:0] cs_err_info,
@@ -253,8 +257,10 @@ module nh_opseq_ti #(
   reg  [               7:0] flt_job_reg;
   reg  [`NH_FLT_INFO_W-1:0] flt_info_reg;
 
-  assign poison_any      = in_run & (a_poison_valid | b_poison_valid);
-  assign poison_addr_any = a_poison_valid ? a_poison_addr : b_poison_addr;
+  // The keep-list header is read in setup, before any operand read.
+  assign poison_any      = (in_run & (a_poison_valid | b_poison_valid)) | kl_poison_valid;
+  assign poison_addr_any = kl_poison_valid ? kl_poison_addr :
+      (a_poison_valid ? a_poison_addr : b_poison_addr);
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -281,7 +287,9 @@ module nh_opseq_ti #(
   wire [`NH_FLT_INFO_W-1:0] cs_info_now;
   wire [               7:0] cs_job_now;
 
-  assign ev_desc     = accept & cmd_err;
+  // A keep-list COUNT error is found in setup, after the header read
+  // (late_derr): no operand read of the command exists yet either.
+  assign ev_desc     = (accept & cmd_err) | late_derr;
   assign ev_poison   = poison_any & ~poison_reg;
   assign ev_cs       = (cs_err_valid | cs_pend_reg) & ~ev_desc & ~ev_poison;
   assign cs_info_now = cs_pend_reg ? cs_info_reg : cs_err_info;
@@ -313,7 +321,7 @@ module nh_opseq_ti #(
   always @(posedge clk) begin
     if (ev_desc) begin
       flt_src_reg  <= `NH_FLT_DESC;
-      flt_job_reg  <= w0[`NH_HDR_JOB];
+      flt_job_reg  <= late_derr ? job_reg : w0[`NH_HDR_JOB];
       flt_info_reg <= {{(`NH_FLT_INFO_W - CHK_W) {1'b0}}, chk};
     end else if (ev_poison) begin
       flt_src_reg  <= `NH_FLT_POISON;

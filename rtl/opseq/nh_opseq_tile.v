@@ -5,7 +5,10 @@
 // A; CONV/DWCONV: input pixel of output pixel m, walked over ox, oy and
 // image with the stride constants) and of every B line (row n of B) into
 // the half of the line tables named by t_sel, then hands the tile to the
-// k-step loop. Counters walk the strides: no multiply or divide.
+// k-step loop. Counters walk the strides: no multiply or divide. With a
+// keep list (kl_rows_en) the output rows end after row kl_rows - 1 (MATMUL
+// row or conv pixel in row-major order); zero_rows makes the command one
+// tile of zero rows in the first column block (nothing is written).
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides.
 // Handshakes: t_valid/t_ready (tile handoff); tables released by pulses.
@@ -39,6 +42,9 @@ module nh_opseq_tile #(
     input  wire [                    15:0] dim_batch,
     input  wire [                    15:0] dim_oh,
     input  wire [                    15:0] dim_ow,
+    input  wire                            kl_rows_en,
+    input  wire [                    15:0] kl_rows,
+    input  wire                            zero_rows,
     output wire                            done,
     // Line table writes
     output wire                            ta_wr_valid,
@@ -149,12 +155,14 @@ module nh_opseq_tile #(
   assign walk       = (state_reg == ST_WALK);
   assign walk_end   = walk & (widx_reg == WIDX_LAST);
   assign row_wr     = walk & ({1'b0, widx_reg} < ROWS_W) & ~pix_end_reg;
-  assign last_pix   = conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
-                              (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1);
+  // m_reg counts the output rows of a column block in every mode.
+  assign last_pix   = kl_rows_en ? (m_reg == kl_rows - 16'd1) :
+      (conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
+               (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1));
   assign n_left     = dim_n - n0_reg;
   // The walk ends with line ARRAY_COLS of the block: the next block's base.
   assign bcol_step  = bcol_reg + b_stride;
-  assign blk_last   = (n_left <= COLS16);
+  assign blk_last   = (n_left <= COLS16) | zero_rows;
   assign walk_start = (state_reg == ST_WAIT) & ~busy_a_reg[wsel_reg] & ~busy_b_reg[wsel_reg] &
       ~hv_reg;
 
@@ -253,13 +261,15 @@ module nh_opseq_tile #(
       line_reg    <= a_base;
       imga_reg    <= a_base;
       crow_reg    <= c_base;
-      pix_end_reg <= 1'b0;
+      pix_end_reg <= zero_rows;
     end else if (row_wr) begin
       crow_reg <= crow_reg + c_stride;
+      if (!last_pix) begin
+        m_reg <= m_reg + 16'd1;
+      end
       if (last_pix) begin
         pix_end_reg <= 1'b1;
       end else if (!conv) begin
-        m_reg   <= m_reg + 16'd1;
         pix_reg <= pix_reg + a_stride;
       end else if (ox_reg != dim_ow - 16'd1) begin
         ox_reg  <= ox_reg + 16'd1;
@@ -310,7 +320,7 @@ module nh_opseq_tile #(
     if (walk_end) begin
       hsel_reg  <= wsel_reg;
       hrows_reg <= rows_reg + {{(RCNT_W - 1) {1'b0}}, row_wr};
-      hcols_reg <= blk_last ? n_left[CCNT_W-1:0] : COLS_C;
+      hcols_reg <= (n_left <= COLS16) ? n_left[CCNT_W-1:0] : COLS_C;
       hn0_reg   <= n0_reg;
       hamb_reg  <= a_mb_reg;
       hbnb_reg  <= b_kn_reg;
