@@ -570,6 +570,10 @@ register, stage A into the drain queue, D0, D1, stage AB and B into the
 FIFO, issue register), then one beat per cycle; a burst of ``n`` beats
 reaches the scratchpad about ``n + 6`` cycles after its first R beat in
 order. A burst's last beat in stage AB to the channel's count: 2 cycles.
+Keep-list descriptors add the slot header read before the first row (the
+lane issuer's grant, ``NH_SPAD_RD_LAT`` and one cycle: about 8 to 10 cycles
+with free lanes) and, for a gather or scatter, the first index word (the
+same again plus the 3-cycle address pipeline) before the first burst.
 DIR 1: burst intake
 to the first read group 2 cycles; a burst's AW follows its last beat in the
 W buffer by 2 cycles; the first W beat follows the AW handshake by 3
@@ -665,6 +669,18 @@ lane request stable until granted and never a write with an empty mask; legal
 completion statuses and fault sources. Cover points: a group of all lanes, an
 abort that reaches quiesce, an AR stall, and read and write bursts of exactly
 ``MAX_BURST_BEATS`` beats.
+
+``nh_dma_klist_chk`` (bound to every ``nh_dma_klist``) asserts that a
+keep-list word read stays requested with a stable address until accepted,
+that the words in flight and buffered never exceed the look-ahead and the
+rows in the address pipeline and row FIFO never exceed its depth, that a
+row is popped only when present and that an idle reader has no read in
+flight; it covers a full look-ahead and a failed row. ``nh_dma_walk_chk``
+(bound to every ``nh_dma_walk``) asserts that with a head mask the walk
+never crosses into a masked plane, that a gather or scatter row is loaded
+only from the row FIFO, that a keep-list failure ends the walk in the next
+cycle, and that nothing is loaded while the slot header is awaited; it
+covers a masked plane passed during a plane's rows and a keep-list failure.
 
 Verification
 ------------

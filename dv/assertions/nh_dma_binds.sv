@@ -102,3 +102,46 @@ bind nh_dma nh_axi4_chk #(
     .rvalid (m_axi_rvalid),
     .rready (m_axi_rready)
 );
+
+// Keep-list reader and walk of every channel
+bind nh_dma_klist nh_dma_klist_chk #(
+    .SPAD_WADDR_W(SPAD_WADDR_W),
+    .WORDS       (WORDS),
+    .ROWQ        (ROWQ)
+) u_nh_dma_klist_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .abort_req   (abort_req),
+    .stop        (stop),
+    .rd_valid    (rd_valid),
+    .rd_ready    (rd_ready),
+    .rd_addr     (rd_addr),
+    .row_valid   (row_valid),
+    .row_pop     (row_pop),
+    .row_desc_err(row_desc_err),
+    .row_poison  (row_poison),
+    .held        (8'(held)),
+    .row_credit  (8'(row_credit)),
+    .inflight    (8'(inflight_reg)),
+    .run         (run),
+    .idle        (idle)
+);
+
+bind nh_dma_walk nh_dma_walk_chk u_nh_dma_walk_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .abort_req    (abort_req),
+    .state        (state_reg),
+    .heads        (a_heads_reg),
+    .tokens       (a_tokens_reg),
+    .adv          (adv),
+    .last_dest_row(last_dest_row),
+    .planes_left  (planes_left_reg),
+    .pmask        (pmask_reg),
+    .skip_bg      (skip_bg),
+    .row_pop      (kl_row_pop),
+    .row_valid    (kl_row_valid),
+    .kl_err_valid (kl_err_valid),
+    .bst_load     (bst_load),
+    .fill_load    (fill_load)
+);
