@@ -158,6 +158,16 @@ fault_mgr     ``nh_fault_mgr``              1,024.6      10,535   0       1,450
 dma           ``nh_dma`` smallcell          568.6        99,550   0       14,100
 ============  ============================  ===========  =======  ======  ===========
 
+With the keep-list readers of the DMA (gather, scatter, head masks; one
+reader per channel with two 16 x 16 multipliers, a four-word index
+look-ahead and a four-entry row address FIFO), ``make syn-block-dma`` gives
+135,454 cells, 18,900 um2 and a worst slack of 180.6 ps (in2reg, from the
+``axi_timeout`` input to the read timer's expiry flag ``rd_exp_valid``;
+reg2reg 770.2 ps, from a keep-list word FIFO pointer through the index
+multiplier; reg2out 1,372.2 ps), against 100,130 cells, 14,100 um2 and
+573.0 ps for the same run on the design before them. The other blocks of
+the table were not rerun.
+
 Worst slack per path group (ps), same run:
 
 ============  ========  ========  ========  ========

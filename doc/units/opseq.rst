@@ -138,16 +138,18 @@ Command flow
 Keep list and head mask
 -----------------------
 
-An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` (header word 1) reads
-keep-list slot ``KL_SLOT`` at scratchpad byte address ``kl_base + (KL_SLOT
-<< kl_shift)`` (registers KL_BASE and KL_SHIFT, sampled at acceptance;
-:doc:`../descriptors`, "Keep-list slots").
+An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` (header
+word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
+``kl_base + (KL_SLOT << kl_shift)`` (registers KL_BASE and KL_SHIFT,
+sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
 
-Checks at acceptance (check bit 8): ``KL_TOKENS`` without ``KL_EN``;
-``KL_HEADS`` (the head mask of a MATMUL is not in this release, see
-"Limitations"); ``HM_N`` or ``HM_K`` set (they need ``KL_HEADS``).
-``KL_EN`` alone names the slot for the command processor's ordering only
-and reads nothing; a MATMUL, CONV or DWCONV with ``KL_EN`` is legal.
+Checks at acceptance (check bit 8): ``KL_TOKENS`` or ``KL_HEADS`` without
+``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or without ``HM_N``; ``HM_N``
+without ``KL_HEADS``, on CONV or DWCONV, or with ``HEAD_N`` zero or not a
+multiple of ``ARRAY_COLS``; ``HM_K`` set (the K-range head mask is not in
+this release, see "Limitations"). ``KL_EN`` alone names the slot for the
+command processor's ordering only and reads nothing; a MATMUL, CONV or
+DWCONV with ``KL_EN`` is legal.
 
 Header read (``nh_opseq_klhdr``). During setup, before any operand read,
 the sequencer reads word 0 of the slot (``COUNT`` bytes 0..1) on OPA lane 0:
@@ -160,6 +162,9 @@ shift-and-add products ``OH*OW`` and ``(OH*OW)*BATCH``, at most about 34
 cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
 ``COUNT``). Then:
 
+* with ``HM_N``: 16 more setup cycles find whether any head ``h < 16`` with
+  output columns (``h*HEAD_N < N``, by accumulating ``HEAD_N``) is kept, or
+  ``N`` exceeds ``16*HEAD_N`` (heads at or above 16 are kept);
 * a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
   address (the command's poison event), and the command runs as one tile of
   zero rows (below) whose entry carries ``ti_poison``, so it completes with
@@ -167,7 +172,9 @@ cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
 * ``COUNT`` above the output row count (MATMUL ``M``; CONV/DWCONV
   ``BATCH*OH*OW``): a descriptor error, ``NH_FLT_DESC`` with check bit 9 and
   the command's job, one tile information entry with ``ti_desc_err``;
-* ``COUNT`` 0: nothing is written and the command completes OK. It runs as
+* ``COUNT`` 0 (``KL_TOKENS``), or ``HM_N`` with every head that holds an
+  output column pruned: nothing is written and the command completes OK. It
+  runs as
   one tile of zero rows in the first column block (``ti_rows`` 0,
   ``ti_last``): the A side reads nothing, the B side, zero-point and
   parameter reads of that block happen, and the vector unit writes no row;
@@ -176,6 +183,18 @@ cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
   ``m``, or the pixel ``(img, oy, ox)`` of row ``m`` in row-major order), so
   row ``m < COUNT`` is computed exactly as row ``m`` of the descriptor and
   the last row tile is masked like any edge tile.
+
+Column head mask (MATMUL, ``KL_HEADS`` with ``HM_N``): the column block
+``[n0, n0 + ARRAY_COLS)`` belongs to head ``n0 / HEAD_N``, found by counting
+blocks per head (``HEAD_N`` is a multiple of ``ARRAY_COLS``, so a block never
+straddles two heads). The tile loop skips every block of a pruned head
+(``HEAD_MASK`` bit clear, head below 16): a skipped block costs one cycle
+(state ST_SKIP: the B, parameter and C bases step by one block) and has no
+tile, no B read, no tile information entry and no write; the zero-point
+lane passes the same blocks without reading their parameter records, so the
+vector unit's parameter reads and the zero points follow the computed
+blocks only. The last kept block (no kept head with columns after it)
+carries the command's last tile. With ``KL_TOKENS`` too, both apply.
 
 Abort during setup drops the header read; a response still in flight is
 recognized by its time and dropped, and ``quiesced`` waits for it.
@@ -621,11 +640,14 @@ Limitations
   them at each block start.
 * Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
   PE pair"), INT4 weights and the grouped mode of single-query attention.
-* Not in this release: the MATMUL head mask of :doc:`../descriptors`
-  (``KL_HEADS`` with ``HM_N`` skipping the column blocks of pruned heads,
-  ``HM_K`` skipping their K ranges). Such a command is a descriptor error
-  (check bit 8) rather than a full computation, so software sees the
-  missing feature instead of unpruned reads.
+* Not in this release: the K-range head mask of :doc:`../descriptors`
+  (``HM_K``: the terms of a pruned head's K range left out of every sum).
+  A command with ``HM_K`` is a descriptor error (check bit 8) rather than a
+  full computation, so software sees the missing feature instead of
+  unpruned reads.
+* When every head with columns is pruned (``HM_N``), the zero-row tile of
+  the first column block reads that block's B rows and parameter records,
+  which the specification says pruned heads do not read.
 
 Verification status
 -------------------

@@ -178,6 +178,9 @@ module nh_opseq #(
   wire              kl_done;
   wire              kl_tokens;
   wire [      15:0] kl_count;
+  wire              kl_hm_n;
+  wire [      15:0] kl_hmask;
+  wire [      15:0] kl_head_n;
   wire              kl_zero;
   wire              kl_err;
   wire              kl_poison_valid;
@@ -192,7 +195,8 @@ module nh_opseq #(
       .BA_W       (BA_W),
       .CHK_W      (CHK_W),
       .A_ROW_SLOTS(ROWS / OPA_LANES),
-      .B_ROW_SLOTS(COLS / (OPB_LANES - 1))
+      .B_ROW_SLOTS(COLS / (OPB_LANES - 1)),
+      .ARRAY_COLS (COLS)
   ) u_cmd (
       .clk       (clk),
       .rst       (rst),
@@ -259,6 +263,9 @@ module nh_opseq #(
       .dim_batch   (dim_batch),
       .dim_oh      (dim_oh),
       .dim_ow      (dim_ow),
+      .dim_n       (dim_n),
+      .d_hm_n      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_N]),
+      .d_head_n    (cmd_desc[`NH_AR_OUT_WORD*32+:16]),
       .kl_base     (kl_base),
       .kl_shift    (kl_shift),
       .rd_valid    (kl_rd_valid),
@@ -272,6 +279,9 @@ module nh_opseq #(
       .done        (kl_done),
       .tokens      (kl_tokens),
       .count       (kl_count),
+      .hm_n        (kl_hm_n),
+      .hmask       (kl_hmask),
+      .head_n      (kl_head_n),
       .zero_rows   (kl_zero),
       .count_err   (kl_err),
       .poison_valid(kl_poison_valid),
@@ -336,6 +346,9 @@ module nh_opseq #(
       .kl_rows_en   (kl_tokens),
       .kl_rows      (kl_count),
       .zero_rows    (kl_zero),
+      .hm_n         (kl_hm_n),
+      .hmask        (kl_hmask),
+      .head_n       (kl_head_n),
       .done         (tile_done),
       .ta_wr_valid  (ta_wr_valid),
       .ta_wr_sel    (ta_wr_sel),
@@ -574,6 +587,10 @@ module nh_opseq #(
       .zp_start      (tile_go),
       .p_base        (p_base),
       .dim_n         (dim_n),
+      .zero_rows     (kl_zero),
+      .hm_n          (kl_hm_n),
+      .hmask         (kl_hmask),
+      .head_n        (kl_head_n),
       .opa_req_valid (op_a_req_valid),
       .opa_req_ready (op_a_req_ready),
       .opa_req_addr  (op_a_req_addr),
@@ -640,6 +657,7 @@ module nh_opseq #(
       .cmd_err       (cmd_err),
       .chk           (chk),
       .late_derr     (late_derr),
+      .zero_rows     (kl_zero),
       .in_run        (in_run),
       .in_derr       (in_derr),
       .c_base        (c_base),

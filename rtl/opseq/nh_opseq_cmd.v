@@ -22,7 +22,9 @@ module nh_opseq_cmd #(
     // Slots per ROW group of the A and B sides: both sides are paced when
     // their slot counts per group are equal
     parameter integer A_ROW_SLOTS = 8,
-    parameter integer B_ROW_SLOTS = 8
+    parameter integer B_ROW_SLOTS = 8,
+    // Array columns: the head size of a column head mask is a multiple
+    parameter integer ARRAY_COLS  = 16
 ) (
     // Clock, reset and abort flush
     input  wire                  clk,
@@ -103,6 +105,7 @@ module nh_opseq_cmd #(
   localparam integer SMUL_NUM = 5;
   // ROW groups of eight k-steps take eight slots on both sides: paced
   localparam ROW_PACE = (A_ROW_SLOTS == B_ROW_SLOTS) && (A_ROW_SLOTS >= 8);
+  localparam [15:0] COLS_MASK = ARRAY_COLS[15:0] - 16'd1;
 
   generate
     if (CHK_W != CHK_NUM || BA_W < 8 || BA_W > 32) begin : g_check_params
@@ -139,6 +142,7 @@ module nh_opseq_cmd #(
   wire [      15:0] d_pitch = w3[`NH_AR_C_PITCH];
   wire [      15:0] d_n = w11[`NH_AR_N];
   wire [      15:0] d_k = w12[`NH_AR_K];
+  wire [      15:0] d_head_n = w14[`NH_AR_HEAD_N];
   wire [      23:0] d_kern = w13[23:0];
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
@@ -163,10 +167,15 @@ module nh_opseq_cmd #(
     chk_v[CHK_OUT_FMT] = (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT8) &
         (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT32);
     chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
-    // Keep-list flags: KL_TOKENS or KL_HEADS only with KL_EN; the head mask
-    // (KL_HEADS, HM_N, HM_K) is not in this release.
-    chk_v[CHK_RSVD] = (|w2[15:14]) | (d_conv & (|w13[31:24])) | w1[`NH_HDR_KL_HEADS] |
-        (w1[`NH_HDR_KL_TOKENS] & ~w1[`NH_HDR_KL_EN]);
+    // Keep-list flags: KL_TOKENS or KL_HEADS only with KL_EN; KL_HEADS only on
+    // a MATMUL and with HM_N, HM_N only with KL_HEADS and a HEAD_N that is a
+    // nonzero multiple of ARRAY_COLS; HM_K (head K ranges) is not in this
+    // release.
+    chk_v[CHK_RSVD] = (d_conv & (|w13[31:24])) | w2[`NH_AR_HM_K] |
+        ((w1[`NH_HDR_KL_TOKENS] | w1[`NH_HDR_KL_HEADS]) & ~w1[`NH_HDR_KL_EN]) |
+        (w1[`NH_HDR_KL_HEADS] & (d_conv | ~w2[`NH_AR_HM_N])) |
+        (w2[`NH_AR_HM_N] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_n == 16'd0) |
+                            ((d_head_n & COLS_MASK) != 16'd0)));
   end
 
   // -------------------------------------------------------------------------

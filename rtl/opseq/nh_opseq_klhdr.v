@@ -1,9 +1,11 @@
 // nh_opseq_klhdr: keep-list header read of the operand sequencer. For an
-// ARRAY command with KL_EN and KL_TOKENS it reads word 0 of keep-list slot
-// KL_SLOT (COUNT, HEAD_MASK) during the command's setup, on OPA lane 0 (no
-// operand read of the command exists yet), and checks COUNT against the
-// descriptor's output row count: MATMUL M, CONV/DWCONV BATCH*OH*OW (two
-// shift-and-add products, OH*OW then times BATCH).
+// ARRAY command with KL_EN and KL_TOKENS or KL_HEADS it reads word 0 of
+// keep-list slot KL_SLOT (COUNT, HEAD_MASK) during the command's setup, on
+// OPA lane 0 (no operand read of the command exists yet), checks COUNT
+// against the descriptor's output row count (MATMUL M, CONV/DWCONV
+// BATCH*OH*OW by two shift-and-add products, OH*OW then times BATCH) and,
+// for a MATMUL head mask on the columns (HM_N), finds whether any head that
+// holds an output column is kept (16 cycles: h*HEAD_N by accumulation).
 // Latency: acceptance to the read request 2 cycles; the response
 // NH_SPAD_RD_LAT cycles after the grant; done 1 cycle after the response
 // (MATMUL) or after the products (at most 34 cycles after acceptance).
@@ -29,6 +31,9 @@ module nh_opseq_klhdr #(
     input  wire [    15:0] dim_batch,
     input  wire [    15:0] dim_oh,
     input  wire [    15:0] dim_ow,
+    input  wire [    15:0] dim_n,
+    input  wire            d_hm_n,
+    input  wire [    15:0] d_head_n,
     // Keep-list slot location (registers KL_BASE, KL_SHIFT)
     input  wire [BA_W-1:0] kl_base,
     input  wire [     4:0] kl_shift,
@@ -45,6 +50,9 @@ module nh_opseq_klhdr #(
     output wire            done,
     output wire            tokens,
     output wire [    15:0] count,
+    output wire            hm_n,
+    output wire [    15:0] hmask,
+    output wire [    15:0] head_n,
     output wire            zero_rows,
     output wire            count_err,
     output wire            poison_valid,
@@ -60,6 +68,7 @@ module nh_opseq_klhdr #(
   localparam [2:0] K_M1 = 3'd4;
   localparam [2:0] K_M2 = 3'd5;
   localparam [2:0] K_DONE = 3'd6;
+  localparam [2:0] K_HM = 3'd7;
 
   generate
     if (BA_W < 8 || BA_W > 32) begin : g_check_params
@@ -81,6 +90,13 @@ module nh_opseq_klhdr #(
   reg  [RD_LAT-1:0] flight_reg;
   wire [    31:0] slot_off;
   wire            d_tokens;
+  wire            d_read;
+  reg             hm_n_reg;
+  reg  [    15:0] hmask_reg;
+  reg  [    15:0] head_n_reg;
+  reg  [    19:0] hm_acc_reg;
+  reg  [     3:0] hm_h_reg;
+  reg             hm_any_reg;
   wire            rd_hs;
   wire            got;
   wire            m1_done;
@@ -88,10 +104,12 @@ module nh_opseq_klhdr #(
   wire [    31:0] p_ohow;
   wire [    31:0] p_rows;
   reg             m2_start_reg;
+  wire            hm_none;
 
-  // A reader of the token list: KL_EN and KL_TOKENS (other combinations are
-  // descriptor errors of the command checks).
+  // A reader of the slot: KL_EN with KL_TOKENS or KL_HEADS (other
+  // combinations are descriptor errors of the command checks).
   assign d_tokens = d_w1[`NH_HDR_KL_EN] & d_w1[`NH_HDR_KL_TOKENS];
+  assign d_read   = d_w1[`NH_HDR_KL_EN] & (d_w1[`NH_HDR_KL_TOKENS] | d_w1[`NH_HDR_KL_HEADS]);
   assign slot_off = {28'd0, slot_reg} << shift_reg;
   assign rd_hs    = rd_valid & rd_ready;
   assign got      = flight_reg[RD_LAT-1] & rsp_valid;
@@ -104,15 +122,16 @@ module nh_opseq_klhdr #(
       K_REQ:   state_next = rd_ready ? K_WAIT : K_REQ;
       K_WAIT: begin
         if (got) begin
-          state_next = (conv && !rsp_poison) ? K_M1 : K_DONE;
+          state_next = (conv && !rsp_poison) ? K_M1 : ((hm_n_reg && !rsp_poison) ? K_HM : K_DONE);
         end
       end
+      K_HM:    state_next = (hm_h_reg == 4'd15) ? K_DONE : K_HM;
       K_M1:    state_next = m1_done ? K_M2 : K_M1;
       K_M2:    state_next = (m2_done && !m2_start_reg) ? K_DONE : K_M2;
       default: state_next = K_DONE;
     endcase
     if (accept) begin
-      state_next = (!cmd_err && d_tokens) ? K_ADDR : K_DONE;
+      state_next = (!cmd_err && d_read) ? K_ADDR : K_DONE;
     end
     if (flush) begin
       state_next = K_IDLE;
@@ -132,6 +151,8 @@ module nh_opseq_klhdr #(
   always @(posedge clk) begin
     if (accept) begin
       tokens_reg <= !cmd_err && d_tokens;
+      hm_n_reg   <= !cmd_err && d_read && d_w1[`NH_HDR_KL_HEADS] && d_hm_n;
+      head_n_reg <= d_head_n;
       slot_reg   <= d_w1[`NH_HDR_KL_SLOT];
       shift_reg  <= kl_shift;
       base_reg   <= kl_base;
@@ -141,9 +162,28 @@ module nh_opseq_klhdr #(
     end
     if ((state_reg == K_WAIT) && got) begin
       count_reg  <= rsp_data[15:0];
+      hmask_reg  <= rsp_data[31:16];
       poison_reg <= rsp_poison;
     end
   end
+
+  // Heads with output columns: h*HEAD_N < N, h = 0..15, one per cycle; heads
+  // at or above 16 are kept, so any column past 16*HEAD_N is kept.
+  always @(posedge clk) begin
+    if ((state_reg == K_WAIT) && got) begin
+      hm_acc_reg <= 20'd0;
+      hm_h_reg   <= 4'd0;
+      hm_any_reg <= 1'b0;
+    end else if (state_reg == K_HM) begin
+      hm_acc_reg <= hm_acc_reg + {4'd0, head_n_reg};
+      hm_h_reg   <= hm_h_reg + 4'd1;
+      if ((hm_acc_reg < {4'd0, dim_n}) && hmask_reg[hm_h_reg]) begin
+        hm_any_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign hm_none = hm_n_reg && !hm_any_reg && ({4'd0, dim_n} <= {head_n_reg, 4'd0});
 
   // Output row count of a CONV/DWCONV: OH*OW, then times BATCH. A product
   // OH*OW above 16 bits already exceeds every COUNT.
@@ -187,7 +227,7 @@ module nh_opseq_klhdr #(
     if (accept) begin
       err_next = 1'b0;
     end else if ((state_reg == K_WAIT) && got && !rsp_poison && !conv) begin
-      err_next = (rsp_data[15:0] > dim_m);
+      err_next = tokens_reg && (rsp_data[15:0] > dim_m);
     end else if ((state_reg == K_M2) && m2_done && !m2_start_reg) begin
       err_next = (p_ohow[31:16] == 16'd0) && ({16'd0, count_reg} > p_rows);
     end
@@ -208,7 +248,13 @@ module nh_opseq_klhdr #(
   assign done         = (state_reg == K_DONE);
   assign tokens       = tokens_reg;
   assign count        = count_reg;
-  assign zero_rows    = tokens_reg && (poison_reg || (count_reg == 16'd0));
+  // No output row: a poisoned header, COUNT 0, or every head with columns
+  // pruned.
+  assign zero_rows    = (tokens_reg || hm_n_reg) &&
+      (poison_reg || (tokens_reg && (count_reg == 16'd0)) || hm_none);
+  assign hm_n         = hm_n_reg;
+  assign hmask        = hmask_reg;
+  assign head_n       = head_n_reg;
   assign count_err    = err_reg;
   assign poison_valid = (state_reg == K_WAIT) && got && rsp_poison;
   assign poison_addr  = addr_reg;
@@ -217,6 +263,5 @@ module nh_opseq_klhdr #(
   // half is not used by the array (head masks are descriptor errors here),
   // nor is the upper half of the row count product.
   wire unused_ok;
-  assign unused_ok = (^slot_off[31:BA_W]) ^ (^rsp_data[31:16]) ^ (^p_rows[31:16]) ^
-      (^d_w1[31:7]) ^ d_w1[`NH_HDR_KL_HEADS];
+  assign unused_ok = (^slot_off[31:BA_W]) ^ (^p_rows[31:16]) ^ (^d_w1[31:7]);
 endmodule

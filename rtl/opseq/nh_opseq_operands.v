@@ -87,6 +87,12 @@ module nh_opseq_operands #(
     input  wire                                zp_start,
     input  wire [                    BA_W-1:0] p_base,
     input  wire [                        15:0] dim_n,
+    // No output row (first column block only); MATMUL head mask on the
+    // columns: pruned heads' blocks are skipped
+    input  wire                                zero_rows,
+    input  wire                                hm_n,
+    input  wire [                        15:0] hmask,
+    input  wire [                        15:0] head_n,
     // Scratchpad client OPA (A operand)
     output wire [               OPA_LANES-1:0] opa_req_valid,
     input  wire [               OPA_LANES-1:0] opa_req_ready,
@@ -356,6 +362,10 @@ module nh_opseq_operands #(
       .start        (zp_start),
       .p_base       (p_base),
       .dim_n        (dim_n),
+      .zero_rows    (zero_rows),
+      .hm_n         (hm_n),
+      .hmask        (hmask),
+      .head_n       (head_n),
       .opd_req_valid({opb_req_valid[OPB_B-1:0], opa_req_valid}),
       .opd_req_addr ({opb_req_addr[OPB_B*WA_W-1:0], opa_req_addr}),
       .req_valid    (opb_req_valid[ZL]),

@@ -33,6 +33,9 @@ module nh_opseq_ti #(
     input  wire                            cmd_err,
     input  wire [               CHK_W-1:0] chk,
     input  wire                            late_derr,
+    // The command writes no row (keep list COUNT 0 or a poisoned header):
+    // its one tile computes row 0 and its entry has zero rows
+    input  wire                            zero_rows,
     input  wire                            in_run,
     input  wire                            in_derr,
     input  wire [                BA_W-1:0] c_base,
@@ -239,7 +242,7 @@ module nh_opseq_ti #(
 
   always @(posedge clk) begin
     if (tile_end && ts_last) begin
-      hold_rows_reg   <= ts_rows;
+      hold_rows_reg   <= zero_rows ? {RCNT_W{1'b0}} : ts_rows;
       hold_cols_reg   <= ts_cols;
       hold_c_addr_reg <= ts_c_addr;
       hold_p_addr_reg <= ts_p_addr;

@@ -8,7 +8,10 @@
 // k-step loop. Counters walk the strides: no multiply or divide. With a
 // keep list (kl_rows_en) the output rows end after row kl_rows - 1 (MATMUL
 // row or conv pixel in row-major order); zero_rows makes the command one
-// tile of zero rows in the first column block (nothing is written).
+// tile of row 0 in the first column block, whose tile information entry
+// then has zero rows (nothing is written). With a MATMUL head mask on the
+// columns (hm_n) the column blocks of pruned heads are skipped, one block
+// per cycle in ST_SKIP, and the last kept block ends the command.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides.
 // Handshakes: t_valid/t_ready (tile handoff); tables released by pulses.
@@ -45,6 +48,9 @@ module nh_opseq_tile #(
     input  wire                            kl_rows_en,
     input  wire [                    15:0] kl_rows,
     input  wire                            zero_rows,
+    input  wire                            hm_n,
+    input  wire [                    15:0] hmask,
+    input  wire [                    15:0] head_n,
     output wire                            done,
     // Line table writes
     output wire                            ta_wr_valid,
@@ -92,10 +98,14 @@ module nh_opseq_tile #(
   localparam [BA_W-1:0] COLS_B = COLS[BA_W-1:0];
   localparam [CCNT_W-1:0] COLS_C = COLS[CCNT_W-1:0];
   // States
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_WALK = 2'd2;
-  localparam [1:0] ST_DONE = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_WALK = 3'd2;
+  localparam [2:0] ST_DONE = 3'd3;
+  localparam [2:0] ST_SKIP = 3'd4;
+  // Heads 0..15 have mask bits; head counts saturate at 16 (kept).
+  localparam [4:0] HEAD_SAT = 5'd16;
+  localparam integer CB_LOG = $clog2(COLS);
 
   generate
     if (ROWS < 4 || COLS < 4 || BA_W < 8) begin : g_check_params
@@ -103,8 +113,19 @@ module nh_opseq_tile #(
     end
   endgenerate
 
-  reg  [       1:0] state_reg;
-  reg  [       1:0] state_next;
+  reg  [       2:0] state_reg;
+  reg  [       2:0] state_next;
+  // Head of the current column block and its first column within the head
+  reg  [       4:0] head_reg;
+  reg  [      15:0] cih_reg;
+  wire [      15:0] cih_step;
+  wire              head_end;
+  wire [       4:0] nx_head;
+  wire              nx_kept;
+  wire              tail_pruned;
+  wire              blk_step;
+  wire              first_skip;
+  wire              skip_next;
   reg               wsel_reg;
   reg  [       1:0] busy_a_reg;
   reg  [       1:0] busy_b_reg;
@@ -156,13 +177,25 @@ module nh_opseq_tile #(
   assign walk_end   = walk & (widx_reg == WIDX_LAST);
   assign row_wr     = walk & ({1'b0, widx_reg} < ROWS_W) & ~pix_end_reg;
   // m_reg counts the output rows of a column block in every mode.
-  assign last_pix   = kl_rows_en ? (m_reg == kl_rows - 16'd1) :
+  assign last_pix   = kl_rows_en ? (zero_rows || (m_reg == kl_rows - 16'd1)) :
       (conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
                (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1));
   assign n_left     = dim_n - n0_reg;
   // The walk ends with line ARRAY_COLS of the block: the next block's base.
   assign bcol_step  = bcol_reg + b_stride;
-  assign blk_last   = (n_left <= COLS16) | zero_rows;
+  // Head mask: the block after this one belongs to head nx_head; a block is
+  // the last when no kept head with columns follows it.
+  assign cih_step    = cih_reg + COLS16;
+  assign head_end    = (cih_step == head_n);
+  assign nx_head     = (head_end && (head_reg != HEAD_SAT)) ? head_reg + 5'd1 : head_reg;
+  assign nx_kept     = nx_head[4] | hmask[nx_head[3:0]];
+  assign tail_pruned = !head_reg[4] && ((hmask >> head_reg[3:0]) >> 1) == 16'd0 &&
+      ({4'd0, dim_n} <= {head_n, 4'd0});
+  assign blk_last    = (n_left <= COLS16) | zero_rows | (hm_n & head_end & tail_pruned);
+  // A skipped block steps the block state as the walk of a block would.
+  assign blk_step    = (state_reg == ST_SKIP);
+  assign first_skip  = hm_n & ~zero_rows & ~(hmask[0]);
+  assign skip_next   = hm_n & ~zero_rows & ~nx_kept;
   assign walk_start = (state_reg == ST_WAIT) & ~busy_a_reg[wsel_reg] & ~busy_b_reg[wsel_reg] &
       ~hv_reg;
 
@@ -173,8 +206,13 @@ module nh_opseq_tile #(
     case (state_reg)
       ST_IDLE: begin
         if (start) begin
-          state_next   = ST_WAIT;
+          state_next   = first_skip ? ST_SKIP : ST_WAIT;
           reset_walker = 1'b1;
+        end
+      end
+      ST_SKIP: begin
+        if (nx_kept) begin
+          state_next = ST_WAIT;
         end
       end
       ST_WAIT: begin
@@ -187,14 +225,14 @@ module nh_opseq_tile #(
           if ((pix_end_reg || (row_wr && last_pix)) && blk_last) begin
             state_next = ST_DONE;
           end else begin
-            state_next   = ST_WAIT;
             reset_walker = pix_end_reg | (row_wr & last_pix);
+            state_next   = (reset_walker && skip_next) ? ST_SKIP : ST_WAIT;
           end
         end
       end
       default: begin
         if (start) begin
-          state_next   = ST_WAIT;
+          state_next   = first_skip ? ST_SKIP : ST_WAIT;
           reset_walker = 1'b1;
         end
       end
@@ -230,6 +268,16 @@ module nh_opseq_tile #(
   // Block state: a new column block after the last row tile of a block.
   always @(posedge clk) begin
     if (start && (state_reg == ST_IDLE || state_reg == ST_DONE)) begin
+      head_reg <= 5'd0;
+      cih_reg  <= 16'd0;
+    end else if (blk_step || (walk_end && reset_walker)) begin
+      head_reg <= nx_head;
+      cih_reg  <= head_end ? 16'd0 : cih_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start && (state_reg == ST_IDLE || state_reg == ST_DONE)) begin
       n0_reg        <= 16'd0;
       blk_first_reg <= 1'b1;
       b_nb_reg      <= b_base;
@@ -246,6 +294,14 @@ module nh_opseq_tile #(
         c_noff_reg    <= c_noff_reg + (out_int32 ? {COLS_B[BA_W-3:0], 2'b00} : COLS_B);
         b_kn_reg      <= b_kn_reg + COLS_B;
       end
+    end else if (blk_step) begin
+      // A pruned head's block: every base steps by one block of columns.
+      n0_reg        <= n0_reg + COLS16;
+      blk_first_reg <= 1'b1;
+      b_nb_reg      <= b_nb_reg + (b_stride << CB_LOG);
+      p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
+      c_noff_reg    <= c_noff_reg + (out_int32 ? {COLS_B[BA_W-3:0], 2'b00} : COLS_B);
+      b_kn_reg      <= b_kn_reg + COLS_B;
     end
   end
 
@@ -261,7 +317,7 @@ module nh_opseq_tile #(
       line_reg    <= a_base;
       imga_reg    <= a_base;
       crow_reg    <= c_base;
-      pix_end_reg <= zero_rows;
+      pix_end_reg <= 1'b0;
     end else if (row_wr) begin
       crow_reg <= crow_reg + c_stride;
       if (!last_pix) begin

@@ -16,6 +16,9 @@
 // Handshakes: start (pulse, with the command's fields stable); the lane
 // follows the scratchpad client rules (a request not granted may change;
 // responses have no back-pressure and are written on arrival).
+// Head mask (hm_n): the blocks of pruned heads are passed without a read,
+// one per cycle, exactly as the tile loop skips them. A command without
+// output rows (zero_rows) has the first block only, as in the tile loop.
 `include "nh_defs.vh"
 
 module nh_opseq_zp #(
@@ -32,6 +35,10 @@ module nh_opseq_zp #(
     input  wire                        start,
     input  wire [            BA_W-1:0] p_base,
     input  wire [                15:0] dim_n,
+    input  wire                        zero_rows,
+    input  wire                        hm_n,
+    input  wire [                15:0] hmask,
+    input  wire [                15:0] head_n,
     // Operand lane requests of this cycle (A and B sides)
     input  wire [       OPD_LANES-1:0] opd_req_valid,
     input  wire [OPD_LANES*(BA_W-3)-1:0] opd_req_addr,
@@ -61,6 +68,8 @@ module nh_opseq_zp #(
   localparam integer DL = `NH_SPAD_RD_LAT;
   // Parameter records are 16 bytes: two words per column; zb is in word 1.
   localparam [WA_W-1:0] REC_WORDS = 2;
+  localparam integer SKIP_WORDS_I = 2 * COLS;
+  localparam [WA_W-1:0] SKIP_WORDS = SKIP_WORDS_I[WA_W-1:0];
   localparam [BA_W-1:0] ZP_WORD_OFF = 8;
   localparam [15:0] COLS16 = COLS[15:0];
   // States
@@ -79,6 +88,14 @@ module nh_opseq_zp #(
 
   reg  [       1:0] state_reg;
   reg  [       1:0] state_next;
+  // Head of the next block to read and its first column within the head
+  reg  [       4:0] head_reg;
+  reg  [      15:0] cih_reg;
+  wire [      15:0] cih_step;
+  wire              head_end;
+  wire              kept;
+  wire              skip;
+  wire              step;
   reg  [  WA_W-1:0] addr_reg;
   reg  [  WA_W-1:0] base_reg;
   reg  [      15:0] nleft_reg;
@@ -122,7 +139,13 @@ module nh_opseq_zp #(
   // columns remain.
   assign more        = (nleft_reg != 16'd0);
   assign block_go    = ((state_reg == Z_IDLE) | ((state_reg == Z_FULL) & zb_take)) & more &
-      ~start & ~flush;
+      kept & ~start & ~flush;
+  // A pruned head's block is passed in the idle state, without a read.
+  assign skip        = (state_reg == Z_IDLE) & more & ~kept & ~start & ~flush;
+  assign step        = block_go | skip;
+  assign cih_step    = cih_reg + COLS16;
+  assign head_end    = (cih_step == head_n);
+  assign kept        = ~hm_n | zero_rows | head_reg[4] | hmask[head_reg[3:0]];
   assign req_valid   = (state_reg == Z_ISSUE) & ~conflict & ~flush;
   assign launch      = req_valid & req_ready;
   assign last_issue  = launch & ({1'b0, col_reg} == cols_reg - 1'b1);
@@ -152,7 +175,7 @@ module nh_opseq_zp #(
       end
       default: begin
         if (zb_take) begin
-          state_next = more ? Z_ISSUE : Z_IDLE;
+          state_next = (more && kept) ? Z_ISSUE : Z_IDLE;
         end
       end
     endcase
@@ -182,9 +205,19 @@ module nh_opseq_zp #(
     if (rst || flush) begin
       nleft_reg <= 16'd0;
     end else if (start) begin
-      nleft_reg <= dim_n;
-    end else if (block_go) begin
+      nleft_reg <= (zero_rows && (dim_n > COLS16)) ? COLS16 : dim_n;
+    end else if (step) begin
       nleft_reg <= (nleft_reg > COLS16) ? nleft_reg - COLS16 : 16'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      head_reg <= 5'd0;
+      cih_reg  <= 16'd0;
+    end else if (step) begin
+      head_reg <= (head_end && !head_reg[4]) ? head_reg + 5'd1 : head_reg;
+      cih_reg  <= head_end ? 16'd0 : cih_step;
     end
   end
 
@@ -193,6 +226,8 @@ module nh_opseq_zp #(
       addr_reg <= p_base[BA_W-1:3] + ZP_WORD_OFF[BA_W-1:3];
     end else if (launch) begin
       addr_reg <= addr_reg + REC_WORDS;
+    end else if (skip) begin
+      addr_reg <= addr_reg + SKIP_WORDS;
     end
   end
 

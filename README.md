@@ -168,9 +168,8 @@ Features not built (their opcodes, issue classes, registers and fault codes
 are reserved; a descriptor for an absent engine completes with NO_ENGINE and a
 descriptor fault):
 - Attention sequencer (QK^T, softmax and PV over key chunks, high and low key
-  nibble planes with low-plane refetch), importance tables, top-k selector,
-  DMA gather and scatter by keep list, head masks: so no token or head
-  pruning. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
+  nibble planes with low-plane refetch), importance tables, top-k selector:
+  so no keep list is produced on chip. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
   targets are not measured, and the corner cases that need these units (ties
   at the k-th score, keep-list update racing a gather, low-plane refetch
   SLVERR, abort with gathered reads outstanding) are not tested; abort with
@@ -182,6 +181,24 @@ descriptor fault):
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
+
+Keep-list readers (built, not yet verified by the suite):
+- DMA gather, scatter and head-mask plane skipping, the ARRAY keep list
+  (output rows = COUNT) and the MATMUL column head mask (HM_N) are in the
+  RTL with their checkers (`nh_dma_klist_chk`, `nh_dma_walk_chk`), but no
+  test of the suite exercises them yet: the reference model and the tests
+  are written from the specification by verification, not by the designer.
+  The existing DMA, GEMM and convolution tests pass unchanged.
+- MATMUL K-range head mask (HM_K) not built: a command with HM_K is a
+  descriptor error (check bit 8).
+- Gather rate target (macrocell, 1,024 rows of 1 KiB from 2,048 keeps,
+  100-cycle latency, at least 90% R busy) not measured by a test of the
+  suite; the DMA page states the analysis.
+- `dv/checks/test_sw_header.py` fails: the C header lacks
+  `NH_REG_CSUM_INJ` and `NH_REG_CSUM_INJ_MASK` of the register map
+  (checksum fault injection registers not built).
+- The DMA keep-list readers (one per channel, with two 16x16 multipliers
+  each) grow the smallcell DMA from about 100,000 to about 135,000 cells.
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
