@@ -682,3 +682,11 @@ sum of its E2 operands, that the expected-sum FIFO never refuses a push and
 holds an entry for every drained sum, and that at most one checksum event is
 pending. ``nh_accum_chk`` compares each drained sum with its own sum of the
 tile's vectors at the drain port.
+
+``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
+header read holds OPA lane 0 with a stable address until granted and only
+while the A side requests nothing on that lane, that its response is a
+lane-0 response kept from the A side, and that no tile starts before the
+header check is done; it covers a header read and a command without output
+rows. No test of the suite exercises keep lists or head masks of ARRAY
+commands yet.

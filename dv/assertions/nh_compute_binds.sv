@@ -92,3 +92,23 @@ bind nh_accum nh_accum_chk #(
     .dr_sum_valid  (dr_sum_valid),
     .dr_sum        (dr_sum)
 );
+
+// Keep-list header read of the operand sequencer
+bind nh_opseq nh_opseq_klhdr_chk #(
+    .OPA_LANES(OPA_LANES),
+    .WA_W     (WA_W)
+) u_nh_opseq_klhdr_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .abort_req   (abort_req),
+    .kl_rd_valid (kl_rd_valid),
+    .kl_rd_ready (opa_req_ready[0]),
+    .kl_rd_addr  (kl_rd_addr),
+    .a_side_req0 (op_a_req_valid[0]),
+    .kl_rsp_mine (kl_rsp_mine),
+    .rsp_valid0  (opa_rsp_valid[0]),
+    .a_side_rsp0 (op_a_rsp_valid[0]),
+    .tile_go     (tile_go),
+    .kl_done     (kl_done),
+    .kl_zero     (kl_zero)
+);
