@@ -1,25 +1,21 @@
 // nh_dma_walk: 3-D walk of one DMA channel's active descriptor. For each
 // plane it visits the destination rows (top pad rows, data rows with their
-// left and right pads, bottom pad rows), issues one fill operation per pad
-// and splits each data row into AXI bursts that never cross 4 KiB and never
-// exceed min(MAX_LEN + 1, MAX_BURST_BEATS) beats, numbering the bursts in
-// walk order. The next row's and the next plane's start addresses are kept
-// in registers, so data rows without pads follow each other at one burst
-// per cycle.
-// Keep lists: a descriptor that reads a keep-list slot waits for the slot
-// header first; with KL_HEADS masked planes are skipped (one cycle per plane,
-// overlapped with the previous plane's rows); with GATHER or SCATTER the row
-// loop runs over the COUNT list entries, the memory row address of each
-// coming from the keep-list reader's row FIFO, and a failed entry ends the
-// walk before any burst of its row (kl_err with that row's sequence number).
+// left and right pads, bottom pad rows), issues one fill per pad and splits
+// each data row into AXI bursts that never cross 4 KiB and never exceed
+// min(MAX_LEN + 1, MAX_BURST_BEATS) beats, numbered in walk order. Next-row
+// and next-plane start addresses are kept in registers: one burst per cycle.
+// Keep lists: a keep-list descriptor waits for the slot header; KL_HEADS
+// skips masked planes (one cycle each, overlapped with the previous plane's
+// rows); GATHER or SCATTER walks the COUNT list entries with memory row
+// addresses from the keep-list reader's row FIFO, and a failed entry ends
+// the walk before any burst of its row (kl_err, that row's sequence number).
 // Latency: start to the first burst in the output register 5 cycles (two
 // setup cycles, first row, burst state, burst register), plus the header
-// wait for a keep-list descriptor; then one burst per cycle while
+// wait of a keep-list descriptor; then one burst per cycle while
 // m_bst_ready is high; a pad operation takes one extra cycle.
 // Handshakes: start is a pulse with the queue head's fields; m_bst and
-// m_fill are valid/ready with flop outputs; stop (first error of the
-// descriptor) or abort_req ends the walk and clears both outputs; busy is
-// high from start until the walk has ended.
+// m_fill are valid/ready with flop outputs; stop (first error) or abort_req
+// ends the walk and clears both outputs; busy is high until it has ended.
 `include "nh_defs.vh"
 module nh_dma_walk #(
     parameter integer AXI_DATA_W      = 256,

@@ -3,22 +3,19 @@
 // tile loop's order) and for each reads word 1 of the parameter record of
 // every column (byte 1 of that word is zb(n)) on its own scratchpad lane
 // into the next-block register, which the emitter copies at the block's
-// first k-step (zb_take). The lane requests a read only in a cycle in which
-// no operand lane of the sequencer requests the same bank: with equal
-// client priorities the arbiter could otherwise
-// grant the parameter read and delay an operand slot, a bubble at the
-// array edge. The reads of block j+1 start in the cycle after block j has
-// taken its zero points, so they run in the bank cycles that the operand
-// lanes leave free while block j computes.
+// first k-step (zb_take). The lane reads only in a cycle in which no operand
+// lane requests the same bank (with equal client priorities the arbiter
+// could otherwise delay an operand slot: a bubble at the array edge). The
+// reads of block j+1 start in the cycle after block j has taken its zero
+// points, in the bank cycles the operand lanes leave free. With a column
+// head mask (hm_n) the blocks of pruned heads are passed without a read, one
+// per cycle, as the tile loop skips them; a command without output rows
+// (zero_rows) has the first block only, as in the tile loop.
 // Latency: first read in the cycle after start; one read per cycle while
-// the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last
-// grant.
+// the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last grant.
 // Handshakes: start (pulse, with the command's fields stable); the lane
 // follows the scratchpad client rules (a request not granted may change;
 // responses have no back-pressure and are written on arrival).
-// Head mask (hm_n): the blocks of pruned heads are passed without a read,
-// one per cycle, exactly as the tile loop skips them. A command without
-// output rows (zero_rows) has the first block only, as in the tile loop.
 `include "nh_defs.vh"
 
 module nh_opseq_zp #(
