@@ -45,6 +45,7 @@ rtl/dma/nh_dma_rbuf.v
 rtl/dma/nh_dma_rd.v
 rtl/dma/nh_dma_tmr.v
 rtl/dma/nh_dma_walk.v
+rtl/dma/nh_dma_klist.v
 rtl/dma/nh_dma_wbld.v
 rtl/dma/nh_dma_wr.v
 rtl/spad/nh_spad.v
@@ -57,6 +58,7 @@ rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
+rtl/opseq/nh_opseq_klhdr.v
 rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v

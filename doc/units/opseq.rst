@@ -21,7 +21,10 @@ nh_opseq           Top: instances, issue port status (``quiesced``,
 nh_opseq_cmd       Command intake: descriptor checks, command state, the
                    registered command fields, the stride products.
 nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
-                   command's stride products; five instances in nh_opseq_cmd.
+                   command's stride products; five instances in nh_opseq_cmd,
+                   two in nh_opseq_klhdr.
+nh_opseq_klhdr     Keep-list header read (KL_TOKENS) on OPA lane 0 during
+                   setup, COUNT against the output row count.
 nh_opseq_tile      Tile loop (column blocks outer, row tiles inner) and line
                    walker: writes the A and B line base tables of a tile.
 nh_opseq_kloop     k-step loop: one group descriptor (up to eight k-steps) per
@@ -112,7 +115,10 @@ Command flow
    6   OUT_FMT is neither INT8 nor INT32 (BF16 output is not in this release)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
-       bits 31:24)
+       bits 31:24), or a keep-list flag combination is illegal or not in this
+       release (section "Keep list and head mask")
+   9   keep list: ``COUNT`` above the output row count (found in setup, after
+       the header read; the event follows setup, not acceptance)
    === ===========================================================================
 
    A_KMAJOR of a CONV or DWCONV and B_KMAJOR of a DWCONV are unused fields
@@ -128,6 +134,70 @@ Command flow
    is accepted in the following cycle, so the operand pipeline of one
    command is not overlapped with the next (about 60 cycles per command;
    see "Limitations").
+
+Keep list and head mask
+-----------------------
+
+An ARRAY command with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` (header
+word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
+``kl_base + (KL_SLOT << kl_shift)`` (registers KL_BASE and KL_SHIFT,
+sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
+
+Checks at acceptance (check bit 8): ``KL_TOKENS`` or ``KL_HEADS`` without
+``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or without ``HM_N``; ``HM_N``
+without ``KL_HEADS``, on CONV or DWCONV, or with ``HEAD_N`` zero or not a
+multiple of ``ARRAY_COLS``; ``HM_K`` set (the K-range head mask is not in
+this release, see "Limitations"). ``KL_EN`` alone names the slot for the
+command processor's ordering only and reads nothing; a MATMUL, CONV or
+DWCONV with ``KL_EN`` is legal.
+
+Header read (``nh_opseq_klhdr``). During setup, before any operand read,
+the sequencer reads word 0 of the slot (``COUNT`` bytes 0..1) on OPA lane 0:
+no operand read of the command exists then (commands do not overlap), the
+request is held until granted, and the response, recognized by its fixed
+latency (``NH_SPAD_RD_LAT`` after the grant), is not passed to the A side.
+Setup ends when both the stride products and the header check are done
+(MATMUL: the cycle after the response; CONV/DWCONV: after two 16-bit
+shift-and-add products ``OH*OW`` and ``(OH*OW)*BATCH``, at most about 34
+cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
+``COUNT``). Then:
+
+* with ``HM_N``: 16 more setup cycles find whether any head ``h < 16`` with
+  output columns (``h*HEAD_N < N``, by accumulating ``HEAD_N``) is kept, or
+  ``N`` exceeds ``16*HEAD_N`` (heads at or above 16 are kept);
+* a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
+  address (the command's poison event), and the command runs as one tile of
+  zero rows (below) whose entry carries ``ti_poison``, so it completes with
+  POISON and writes nothing;
+* ``COUNT`` above the output row count (MATMUL ``M``; CONV/DWCONV
+  ``BATCH*OH*OW``): a descriptor error, ``NH_FLT_DESC`` with check bit 9 and
+  the command's job, one tile information entry with ``ti_desc_err``;
+* ``COUNT`` 0 (``KL_TOKENS``), or ``HM_N`` with every head that holds an
+  output column pruned: nothing is written and the command completes OK. It
+  runs as
+  one tile of zero rows in the first column block (``ti_rows`` 0,
+  ``ti_last``): the A side reads nothing, the B side, zero-point and
+  parameter reads of that block happen, and the vector unit writes no row;
+* otherwise the output row count is ``COUNT``: the row walker counts output
+  rows (``m``, in every mode) and stops after row ``COUNT - 1`` (MATMUL row
+  ``m``, or the pixel ``(img, oy, ox)`` of row ``m`` in row-major order), so
+  row ``m < COUNT`` is computed exactly as row ``m`` of the descriptor and
+  the last row tile is masked like any edge tile.
+
+Column head mask (MATMUL, ``KL_HEADS`` with ``HM_N``): the column block
+``[n0, n0 + ARRAY_COLS)`` belongs to head ``n0 / HEAD_N``, found by counting
+blocks per head (``HEAD_N`` is a multiple of ``ARRAY_COLS``, so a block never
+straddles two heads). The tile loop skips every block of a pruned head
+(``HEAD_MASK`` bit clear, head below 16): a skipped block costs one cycle
+(state ST_SKIP: the B, parameter and C bases step by one block) and has no
+tile, no B read, no tile information entry and no write; the zero-point
+lane passes the same blocks without reading their parameter records, so the
+vector unit's parameter reads and the zero points follow the computed
+blocks only. The last kept block (no kept head with columns after it)
+carries the command's last tile. With ``KL_TOKENS`` too, both apply.
+
+Abort during setup drops the header read; a response still in flight is
+recognized by its time and dropped, and ``quiesced`` waits for it.
 
 Tile loop and line tables
 -------------------------
@@ -570,6 +640,14 @@ Limitations
   them at each block start.
 * Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
   PE pair"), INT4 weights and the grouped mode of single-query attention.
+* Not in this release: the K-range head mask of :doc:`../descriptors`
+  (``HM_K``: the terms of a pruned head's K range left out of every sum).
+  A command with ``HM_K`` is a descriptor error (check bit 8) rather than a
+  full computation, so software sees the missing feature instead of
+  unpruned reads.
+* When every head with columns is pruned (``HM_N``), the zero-row tile of
+  the first column block reads that block's B rows and parameter records,
+  which the specification says pruned heads do not read.
 
 Verification status
 -------------------
@@ -604,3 +682,11 @@ sum of its E2 operands, that the expected-sum FIFO never refuses a push and
 holds an entry for every drained sum, and that at most one checksum event is
 pending. ``nh_accum_chk`` compares each drained sum with its own sum of the
 tile's vectors at the drain port.
+
+``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
+header read holds OPA lane 0 with a stable address until granted and only
+while the A side requests nothing on that lane, that its response is a
+lane-0 response kept from the A side, and that no tile starts before the
+header check is done; it covers a header read and a command without output
+rows. No test of the suite exercises keep lists or head masks of ARRAY
+commands yet.
