@@ -27,3 +27,5 @@ Nuthatch-NPU
    units/array
    units/accum
    units/vector
+   units/imptab
+   units/topk

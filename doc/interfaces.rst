@@ -170,8 +170,8 @@ Fault event ports (units to the fault manager)
 ----------------------------------------------
 
 One port per unit: command processor, DMA, scratchpad, operand sequencer
-(which also carries the checksum unit's events), vector unit (and later
-selector, attention sequencer, importance tables). The fault manager's
+(which also carries the checksum unit's events), vector unit, SELECT engine
+(selector and importance tables; later the attention sequencer). The fault manager's
 watchdogs feed it through an internal port of their own.
 
 ============ ====== ============================================================
@@ -385,6 +385,75 @@ Busy and progress of the ARRAY engine: the vector unit also drives
 writes of an ARRAY command) and ``array_progress`` (pulse: a drain vector was
 accepted or an output word was granted); ARRAY's ``busy`` and ``progress`` are
 the OR of these with the operand sequencer's.
+
+SELECT engine
+-------------
+
+``nh_select`` takes the SELECT engine issue port and these ports besides:
+
+=================== ============== ======= ======================================
+Signal              Width          Dir     Meaning
+=================== ============== ======= ======================================
+job_begin           1              to sel  pulse: a JOB_BEGIN issued (the command
+                                           processor's ``cp_job_begin``); it comes
+                                           before the issue of every command of
+                                           the job and clears the tables' cleared
+                                           flag
+kl_base             32             to sel  register KL_BASE: slot 0 byte address
+                                           (bits 5:0 zero)
+kl_shift            5              to sel  register KL_SHIFT: log2 of the slot size
+sel_req_* sel_rsp_* (client port)  both    the scratchpad client ``sel``, one
+                                           lane (Scratchpad client ports)
+flt_*               (event port)   from    the SELECT engine's fault event port
+                                   sel     (Fault event ports): DESC (opcode in
+                                           bits 7:0, ``cmd_tag`` in 11:8) and
+                                           POISON (scratchpad byte address of the
+                                           poisoned word)
+=================== ============== ======= ======================================
+
+``cp_job_begin`` is a registered pulse of ``nh_cmdproc``, one cycle after the
+JOB_BEGIN's issue stage; the first command of the job reaches an engine's
+``cmd_valid`` at least two cycles later. Like the vector unit, the engine
+gates its scratchpad request valid with ``abort_req``.
+
+Importance update streams (attention sequencer to SELECT engine)
+----------------------------------------------------------------
+
+Two valid/ready streams into ``nh_select`` (``nh_imptab``), each entering
+through a skid buffer, so their readies are flops. ``TI_W =
+clog2(MAX_TOKENS/2)``, ``HI_W = max(1, clog2(MAX_HEADS))``.
+
+=================== ====== ======= =============================================
+Signal              Width  Dir     Meaning
+=================== ====== ======= =============================================
+imp_tok_valid       1      to sel  token beat
+imp_tok_ready       1      to attn
+imp_tok_pair        TI_W   to sel  token pair ``p``: entries ``2p`` and ``2p+1``
+imp_tok_mask        2      to sel  bit 0: entry ``2p`` is updated, bit 1: ``2p+1``
+                                   (at least one set)
+imp_tok_data        64     to sel  FP32 addends: ``2p`` in bits 31:0, ``2p+1``
+                                   in bits 63:32
+imp_head_valid      1      to sel  head beat
+imp_head_ready      1      to attn
+imp_head_index      HI_W   to sel  head ``h``
+imp_head_data       32     to sel  FP32 addend
+imp_layer_done      1      to sel  pulse: an ATTN command with its importance
+                                   flag completed (``L = min(L + 1, 255)``);
+                                   raised after its last beat was accepted
+imp_cleared         1      to attn level: the tables were cleared or loaded in
+                                   this job (an ATTN that updates them is a
+                                   descriptor error otherwise)
+=================== ====== ======= =============================================
+
+Each accepted entry ``(i, v)`` is applied as ``s[i] = fl(s[i] + v)`` in the
+order of acceptance (token and head entries never share a table word, so
+the order between the two streams does not matter). Sustained rate: one beat per cycle over both streams and the IMP_ADD
+feed together (two token entries per beat); an entry updated by one of the
+three previous beats holds its stream for up to three cycles (the adder
+loop, :doc:`units/imptab`). While the engine holds the table RAM (IMP_CLEAR,
+IMP_STORE, IMP_LOAD, SELECT) the streams are held. The attention sequencer
+is not built in this release: ``nh_npu_top`` ties ``imp_tok_valid``,
+``imp_head_valid`` and ``imp_layer_done`` to 0.
 
 Common cells
 ------------

@@ -1,0 +1,186 @@
+SELECT engine and top-k selector
+================================
+
+``nh_select`` (``rtl/topk``) is the SELECT engine: it owns the SELECT issue
+port, checks the SELECT-class descriptors, runs one command at a time in
+issue order on the importance tables (``nh_imptab``, :doc:`imptab`) or on
+the top-k selector (``nh_topk``), and reports completions and fault events.
+The selector finds the ``k`` highest scores of the token or head table by a
+streaming quick-select (cascade pruning and the top-k engine of "Cascade
+Token Pruning in SpAtten", sections 2 and 3.1) and writes the keep list into
+a keep-list slot. Command formats and semantics: :doc:`../descriptors`
+("Keep-list slots", "SELECT-class commands"); ports: :doc:`../interfaces`
+("Engine issue ports", "SELECT engine", "Importance update streams").
+
+Modules
+-------
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_select        engine top: issue register, descriptor checks, dispatch,
+                 completion, busy, progress, quiesce, fault event port,
+                 scratchpad port shared by the table commands and the selector
+nh_topk          selector control: sampling read, partition passes, pass
+                 decision, pivot choice, final pass; table RAM reads
+nh_topk_part     one side of a partition: compaction of the side's scores,
+                 append into the side's FIFO RAM, sample buffer
+nh_topk_pivot    rank selection among the samples (two stages)
+nh_topk_emit     final-pass keep decision, index compaction, index buffer,
+                 scratchpad writes of the list and the slot header
+================ ==============================================================
+
+Parameters
+----------
+
+``SEL_CMPS`` (comparators: scores compared per cycle; 8 macrocell, 2
+smallcell), ``MAX_TOKENS``, ``MAX_HEADS``, ``SPAD_KB``. ``SAMPLES =
+max(8, 2*SEL_CMPS)`` (16 macrocell, 8 smallcell) is the sample buffer size
+of each side. Elaboration stops unless ``SEL_CMPS`` is a power of two of at
+least 2 dividing ``MAX_TOKENS`` and ``MAX_HEADS``, and ``MAX_TOKENS`` is at
+most 65,536 (indices are u16).
+
+Descriptor checks
+-----------------
+
+Done in the cycle after acceptance; a failing command completes with
+DESC_ERR and one ``NH_FLT_DESC`` event whose info is the opcode in bits 7:0
+and the command's queue slot (``cmd_tag``) in bits 11:8, as the vector unit
+reports. Errors:
+
+* every SELECT-class opcode: ``w1`` bits 5 and 6 (KL_TOKENS, KL_HEADS) set;
+  KL_EN on IMP_CLEAR, IMP_STORE, IMP_LOAD or IMP_ADD (they name no slot);
+  a nonzero bit of a body word the opcode does not define;
+* SELECT: KL_EN clear; K = 0; ``w2`` bits 31:17 nonzero; words 3..15
+  nonzero;
+* IMP_CLEAR: TOKENS 0 or above ``MAX_TOKENS``, HEADS 0 or above
+  ``MAX_HEADS``; words 3..15 nonzero;
+* IMP_STORE, IMP_LOAD: ``w2`` nonzero, address bits 2:0 nonzero, words
+  4..15 nonzero; the address wraps modulo the scratchpad size, as DMA
+  addresses do;
+* IMP_ADD: ``w2`` bits other than 16 nonzero, address bits 1:0 nonzero,
+  COUNT = 0, ``FIRST + COUNT`` above ``MAX_TOKENS`` (SRC 0) or
+  ``MAX_HEADS`` (SRC 1), words 5..15 nonzero;
+* SELECT, IMP_STORE, IMP_ADD while the tables are not cleared in this job
+  (no IMP_CLEAR or IMP_LOAD completed since the last JOB_BEGIN).
+
+IMP_LOAD's header counts are checked when the header word arrives
+(:doc:`imptab`).
+
+Selection
+---------
+
+Candidates are the entries whose not-pruned bit is set; ``c`` (the
+candidate count of the tables) and ``k`` decide the mode:
+
+* keep-all when ``L < W`` or ``k >= c``: no partition pass, the final pass
+  keeps every candidate;
+* otherwise quick-select of the ``k``-th value ``V`` and the number ``G`` of
+  candidates above it, then the final pass.
+
+Scores are compared as unsigned 32-bit integers (:doc:`../descriptors`).
+Every cycle of a pass reads one word of ``SEL_CMPS`` scores and compares
+each valid score with the pivot ``p`` (``SEL_CMPS`` comparators, each giving
+above, equal, below). Above-pivot scores go to FIFO A, below-pivot scores
+to FIFO B; equal scores are counted only, never written. The pass counts
+``n_gt``, ``n_eq``, ``n_lt``.
+
+Passes:
+
+1. Sampling read: ``SAMPLES`` table words spread over the valid region
+   (word ``i * 2^sh``, ``2^sh`` the power of two that spreads ``SAMPLES``
+   reads over the ``ceil(T / SEL_CMPS)`` words), lane ``i mod SEL_CMPS``,
+   taken when its not-pruned bit is set; about ``SAMPLES + 8`` cycles.
+2. Pass 1 reads the table words ``0 .. ceil(T/SEL_CMPS) - 1`` (the
+   not-pruned bits are the lane valids); later passes read the FIFO that
+   holds the chosen side of the previous pass, exactly the words it wrote.
+   The other FIFO is emptied at the start of the pass. Both sides of the
+   pass append behind the data being read (each generation starts at a
+   fresh word; the writes of a pass never outrun its reads, so a FIFO of
+   ``MAX_TOKENS / SEL_CMPS`` words never overflows).
+3. Decision at the end of a pass, with ``r`` the rank of the wanted value
+   from the top within the pass's set (``r = k`` for pass 1): ``r <= n_gt``:
+   continue on A; ``r <= n_gt + n_eq``: ``V = p``, ``G += n_gt``, done;
+   else continue on B with ``r -= n_gt + n_eq``, ``G += n_gt + n_eq``.
+
+Pivot rule. Each side keeps a sample buffer of ``SAMPLES`` scores filled
+during the pass: the side's score at every position that is a multiple of
+``2^st`` in the side's order (at most one per cycle, the first of the
+cycle's group); when the buffer is full, every other sample is dropped and
+``st`` is incremented, so a side of any size ends with between
+``SAMPLES/2`` and ``SAMPLES`` samples spaced ``2^st`` apart. The pivot of
+the next pass is, in the chosen side's samples sorted by descending score
+(ties by position), the one at index ``q = ((r - 1) >> st) + 1`` when ``2r
+<= n`` (pivot probably just below the wanted value: the next set is the
+small top part) and ``q = (r - 1) >> st`` otherwise, clamped to the sample
+count; ``nh_topk_pivot`` ranks the samples with ``SAMPLES*(SAMPLES-1)/2``
+comparators in two pipeline stages. Fallback: after three passes in a row
+that did not halve the set, the next pivot is the midpoint ``(lo + hi) >>
+1`` of the value interval ``[lo, hi]`` known to hold the set (initially
+``[0, 2^32 - 1]``; choosing A sets ``lo = p + 1``, choosing B ``hi = p -
+1``).
+
+Pass bound. Every pass is over a set no larger than the previous one. Of
+any four consecutive passes, one halves the set or is a midpoint pass,
+which halves the value interval. The set can halve at most
+``log2(MAX_TOKENS)`` times and the interval at most 32 times before it holds
+one value, whose next pass ends the search (its pivot is that value). So a
+select runs at most ``4 * (log2(MAX_TOKENS) + 33) + 1`` passes (181 in the
+macrocell) for every input; all equal scores and two distinct values take
+one or two passes, and the samples make sorted, reverse sorted and tied
+inputs converge like random ones. A pass costs ``ceil(n / SEL_CMPS)`` read
+cycles plus about 14 cycles of pipeline drain and pivot choice.
+
+Expected cycles for the target (top-512 of 4,096 uniformly random
+non-negative scores, macrocell): a behavioural count of the passes above
+gives about 1,500 cycles on average from issue to completion for uniform
+values in ``[0, 1)`` and for uniform bit patterns (sampling about 25,
+pass 1 520, 8 to 12 smaller passes, final pass about 530, header and
+completion); this is an estimate, not a measurement.
+
+Final pass
+----------
+
+Reads the table words in index order ``0 .. ceil(T/SEL_CMPS) - 1`` (tokens)
+or the head words. An entry is kept when it is a candidate and, in keep-all
+mode, always; otherwise when its score is above ``V``, or equal to ``V`` and
+among the first ``k - G`` equal candidates in index order (the equal
+candidates of the word are ranked by a prefix sum, and the remaining tie
+budget decreases by the ties taken). The not-pruned bits of the word become
+the kept mask (dropped candidates cleared). The kept indices of the word are
+compacted by a prefix sum (``nh_prefix_sum``) and a log-depth shifter
+(``log2(SEL_CMPS)`` levels, each moving an index down by a power of two)
+and appended to an index buffer of ``8 * SEL_CMPS`` u16 entries; full
+groups of four indices leave as scratchpad words ``slot + 8 + 8j`` (byte
+address). A table read is issued only when the buffer has room for the
+indices of every read in flight, so the buffer never overflows; the pass
+runs at one table word per cycle unless the list words wait for the
+scratchpad (one word per granted cycle). The last list word is written
+with the byte mask of its valid indices only (bytes past the list are not
+written), then the header word ``{32'h0, HEAD_MASK, COUNT}`` at the slot
+address. COUNT is the kept count; HEAD_MASK is the head not-pruned bits
+(after the select for a head select).
+
+Slot address: ``KL_BASE + (KL_SLOT << KL_SHIFT)``, byte address, from the
+register file's ``kl_base`` and ``kl_shift``; it wraps modulo the
+scratchpad size.
+
+Completion, abort, busy
+-----------------------
+
+A command completes (``cpl_valid``) when its last scratchpad write has been
+granted (SELECT, IMP_STORE), its last table write done (IMP_CLEAR,
+IMP_LOAD, IMP_ADD) or its check failed. ``busy``: a command is held.
+``progress``: a table RAM word was read or written, a partition word was
+written, or a scratchpad request was granted or answered. On ``abort_req``
+the engine drops the command and every pass, gates its scratchpad request
+valid with ``abort_req`` (no request in the cycle it rises), lets the update
+pipeline drain (it is at most seven beats long and writes only the table
+RAM) and raises ``quiesced`` when nothing is outstanding: no scratchpad read
+without its response, the update pipeline empty.
+
+Not done in this release
+------------------------
+
+* The score source is the importance table only (the score array in the
+  scratchpad is for the next release).
