@@ -1,0 +1,642 @@
+// nh_topk: top-k selector of the SELECT engine. Streaming quick-select over
+// the token or head scores of the importance-table RAM with SEL_CMPS
+// comparators: a sampling read picks the first pivot, pass 1 reads the
+// table, later passes read the FIFO of the side that holds the k-th value;
+// every pass partitions into the above-pivot FIFO (A) and the below-pivot
+// FIFO (B) and counts the scores equal to the pivot. A final pass in index
+// order keeps the scores above the k-th value and the lowest-index ties up
+// to exactly k, clears the not-pruned bits of the dropped candidates, and
+// hands the kept lanes to nh_topk_emit, which writes the keep list and the
+// slot header. Keep-all mode (warm-up, or k at least the candidates) runs
+// the final pass alone. Pivot rule and pass bound: the selector's unit page.
+// Pipeline of a pass: R (read issue), D (data, compare), C (counts,
+// partition or keep decision), F (final pass: kept lanes to the emitter).
+// Latency: one table or FIFO word per cycle per pass, about 14 cycles
+// between passes. Handshakes: start and done pulses; own_req/own level
+// pair with the tables; the emitter's scratchpad requests.
+`include "nh_defs.vh"
+
+module nh_topk #(
+    parameter integer SEL_CMPS   = 8,
+    parameter integer MAX_TOKENS = 4096,
+    parameter integer MAX_HEADS  = 16,
+    parameter integer SAMPLES    = 16,
+    parameter integer WADDR_W    = 16,
+    // Derived: table RAM words and address width
+    parameter integer WORDS      = (MAX_TOKENS + MAX_HEADS) / SEL_CMPS,
+    parameter integer WA_W       = $clog2(WORDS)
+) (
+    // Clock and reset
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     abort_req,
+    // Select request (fields checked by the engine top)
+    input  wire                     start,
+    input  wire                     src_heads,
+    input  wire [             15:0] k,
+    input  wire                     keep_all,
+    input  wire [             15:0] tokens,
+    input  wire [              7:0] heads,
+    input  wire [             16:0] cand,
+    input  wire [      WADDR_W-1:0] slot_word,
+    output reg                      done,
+    // Table RAM (read port while owned)
+    output wire                     own_req,
+    input  wire                     own,
+    output wire                     rd_en,
+    output wire [         WA_W-1:0] rd_addr,
+    input  wire [SEL_CMPS*32-1:0]   rd_data,
+    // Not-pruned bits and their write-back
+    input  wire [   MAX_TOKENS-1:0] tok_np,
+    input  wire [    MAX_HEADS-1:0] head_np,
+    output reg                      np_wr,
+    output wire                     np_head,
+    output reg  [         WA_W-1:0] np_word,
+    output reg  [     SEL_CMPS-1:0] np_bits,
+    output reg                      cnt_wr,
+    output wire                     cnt_head,
+    output wire [             16:0] cnt,
+    // Scratchpad write requests (list and header)
+    output wire                     req_valid,
+    input  wire                     req_ready,
+    output wire [      WADDR_W-1:0] req_addr,
+    output wire [             63:0] req_wdata,
+    output wire [              7:0] req_wmask,
+    // Engine status
+    output wire                     idle,
+    output wire                     progress
+);
+
+  localparam integer DW = SEL_CMPS * 32;
+  localparam integer LN_W = $clog2(SEL_CMPS);
+  localparam integer CW = $clog2(SEL_CMPS + 1);
+  localparam integer TW = MAX_TOKENS / SEL_CMPS;
+  localparam integer HW = MAX_HEADS / SEL_CMPS;
+  localparam integer SMP_LOG = $clog2(SAMPLES);
+  localparam integer SH_MAX = (WA_W > SMP_LOG) ? WA_W - SMP_LOG : 0;
+  localparam integer TW_I = TW;
+  localparam [WA_W-1:0] HEAD_WORD0 = TW_I[WA_W-1:0];
+  localparam integer LN_I = LN_W;
+  localparam [4:0] LN_C = LN_I[4:0];
+  localparam integer SEL_I = SEL_CMPS;
+  localparam [16:0] SEL_17 = SEL_I[16:0];
+  localparam integer SMP_I = SAMPLES;
+  localparam [4:0] SMP_C = SMP_I[4:0];
+  localparam [1:0] SRC_RAM = 2'd0;
+  localparam [1:0] SRC_A = 2'd1;
+  localparam [1:0] SRC_B = 2'd2;
+  localparam [1:0] MODE_SMP = 2'd0;
+  localparam [1:0] MODE_PASS = 2'd1;
+  localparam [1:0] MODE_FIN = 2'd2;
+  localparam [1:0] BAD_LIMIT = 2'd3;
+  // States
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_OWN = 4'd1;
+  localparam [3:0] S_SMP = 4'd2;
+  localparam [3:0] S_SMPW = 4'd3;
+  localparam [3:0] S_PIV = 4'd4;
+  localparam [3:0] S_PSTART = 4'd5;
+  localparam [3:0] S_PASS = 4'd6;
+  localparam [3:0] S_PDRAIN = 4'd7;
+  localparam [3:0] S_PFLUSH = 4'd8;
+  localparam [3:0] S_DECIDE = 4'd9;
+  localparam [3:0] S_FSTART = 4'd10;
+  localparam [3:0] S_FIN = 4'd11;
+  localparam [3:0] S_FDRAIN = 4'd12;
+  localparam [3:0] S_EMIT = 4'd13;
+  localparam [3:0] S_PWAIT = 4'd14;
+
+  generate
+    if (SEL_CMPS < 2 || (SEL_CMPS & (SEL_CMPS - 1)) != 0 || MAX_TOKENS % SEL_CMPS != 0 ||
+        MAX_HEADS % SEL_CMPS != 0 || SAMPLES > 16 || SAMPLES < 4 ||
+        (SAMPLES & (SAMPLES - 1)) != 0) begin : g_bad_params
+      $fatal(1, "nh_topk: SEL_CMPS a power of two dividing the table sizes, SAMPLES 4..16");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Command registers
+  // -------------------------------------------------------------------------
+  reg [3:0] st_reg;
+  reg [3:0] st_next;
+  reg src_h_reg;
+  reg keep_all_reg;
+  reg [16:0] k_reg;
+  reg [WA_W:0] words_reg;  // words of the region (tokens or heads)
+  reg [3:0] sh_reg;  // sampling read stride 2^sh words
+  reg [16:0] r_reg;  // rank of the wanted value within the set
+  reg [16:0] n_reg;  // set size
+  reg [16:0] g_reg;  // candidates above the set
+  reg [31:0] lo_reg;
+  reg [31:0] hi_reg;
+  reg [31:0] piv_reg;
+  reg [1:0] bad_reg;
+  reg side_b_reg;  // side of the next pass: 0 A, 1 B
+  reg first_reg;  // next pass is pass 1 (table source)
+  reg [16:0] ngt_reg;
+  reg [16:0] neq_reg;
+  reg [16:0] nlt_reg;
+  reg [16:0] erem_reg;  // ties still kept in the final pass
+
+  wire [15:0] region_n = src_h_reg ? {8'd0, heads} : tokens;
+
+  // Words of a region or of a FIFO set: ceil(n / SEL_CMPS)
+  wire [16:0] n_words = ({1'b0, region_n} + SEL_17 - 17'd1) >> LN_W;
+
+  // Sampling stride: the smallest sh with SAMPLES << sh >= words
+  reg [3:0] sh_calc;
+  integer si;
+  always @* begin
+    sh_calc = 4'd0;
+    for (si = SH_MAX; si >= 0; si = si - 1) begin
+      if (({17'd0, n_words} <= ({29'd0, SMP_C} << si)) || (si == SH_MAX)) begin
+        sh_calc = si[3:0];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Reader: R stage
+  // -------------------------------------------------------------------------
+  reg [16:0] rw_reg;  // words issued in this phase
+  reg [16:0] nrd_reg;  // words to read in this phase
+  reg [16:0] rem_reg;  // FIFO entries not yet read
+  reg [1:0] src_reg;
+  wire room;
+  wire in_smp = (st_reg == S_SMP);
+  wire in_pass = (st_reg == S_PASS);
+  wire in_fin = (st_reg == S_FIN);
+  // Sampling read i: word i << sh, lane i mod SEL_CMPS
+  wire [16:0] smp_word = rw_reg << sh_reg;
+  wire smp_issue = in_smp && own && (rw_reg < {12'd0, SMP_C}) && (smp_word < n_words);
+  wire rd_issue = (in_pass || (in_fin && room)) && own && (rw_reg < nrd_reg) && !abort_req;
+  wire r_go = smp_issue || rd_issue;
+  wire [16:0] r_word = in_smp ? smp_word : rw_reg;
+  wire [WA_W-1:0] r_ram_addr = r_word[WA_W-1:0] + (src_h_reg ? HEAD_WORD0 : {WA_W{1'b0}});
+
+  // Not-pruned bits of the word being read
+  wire [SEL_CMPS-1:0] np_tok_word = tok_np[r_word[WA_W-1:0]*SEL_CMPS+:SEL_CMPS];
+  wire [SEL_CMPS-1:0] np_head_word;
+  generate
+    if (HW > 1) begin : g_hnp
+      assign np_head_word = head_np[r_word[$clog2(HW)-1:0]*SEL_CMPS+:SEL_CMPS];
+    end else begin : g_hnp1
+      assign np_head_word = head_np[SEL_CMPS-1:0];
+    end
+  endgenerate
+  wire [SEL_CMPS-1:0] np_word_bits = src_h_reg ? np_head_word : np_tok_word;
+  // Valid lanes of a FIFO word: min(remaining entries, SEL_CMPS)
+  reg [SEL_CMPS-1:0] fifo_mask;
+  integer fl;
+  always @* begin
+    for (fl = 0; fl < SEL_CMPS; fl = fl + 1) begin
+      fifo_mask[fl] = (rem_reg > fl[16:0]);
+    end
+  end
+  wire [SEL_CMPS-1:0] r_mask = (src_reg == SRC_RAM) ? np_word_bits : fifo_mask;
+
+  assign rd_en = r_go && (src_reg == SRC_RAM || in_smp);
+  assign rd_addr = r_ram_addr;
+  wire rd_a = rd_issue && (src_reg == SRC_A);
+  wire rd_b = rd_issue && (src_reg == SRC_B);
+
+  // -------------------------------------------------------------------------
+  // D stage: data and compare
+  // -------------------------------------------------------------------------
+  reg d_valid_reg;
+  reg [1:0] d_mode_reg;
+  reg [1:0] d_src_reg;
+  reg [SEL_CMPS-1:0] d_mask_reg;
+  reg [LN_W-1:0] d_lane_reg;
+  reg [16:0] d_word_reg;
+  wire [DW-1:0] a_rd_data;
+  wire [DW-1:0] b_rd_data;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= r_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_go) begin
+      d_mode_reg <= in_smp ? MODE_SMP : (in_fin ? MODE_FIN : MODE_PASS);
+      d_src_reg <= in_smp ? SRC_RAM : src_reg;
+      d_mask_reg <= r_mask;
+      d_lane_reg <= rw_reg[LN_W-1:0];
+      d_word_reg <= r_word;
+    end
+  end
+
+  wire [DW-1:0] d_data = (d_src_reg == SRC_A) ? a_rd_data :
+      ((d_src_reg == SRC_B) ? b_rd_data : rd_data);
+  wire [31:0] cmp_val = (d_mode_reg == MODE_FIN) ? lo_reg : piv_reg;
+  reg [SEL_CMPS-1:0] d_gt;
+  reg [SEL_CMPS-1:0] d_eq;
+  integer cl;
+  always @* begin
+    for (cl = 0; cl < SEL_CMPS; cl = cl + 1) begin
+      d_gt[cl] = d_mask_reg[cl] && (d_data[cl*32+:32] > cmp_val);
+      d_eq[cl] = d_mask_reg[cl] && (d_data[cl*32+:32] == cmp_val);
+    end
+  end
+  wire [SEL_CMPS-1:0] d_lt = d_mask_reg & ~d_gt & ~d_eq;
+
+  // Sampling read: a candidate's score becomes the next sample of side A
+  reg [4:0] smp_cnt_reg;
+  wire smp_wr = d_valid_reg && (d_mode_reg == MODE_SMP) && d_mask_reg[d_lane_reg];
+  wire [31:0] smp_val = d_data[d_lane_reg*32+:32];
+
+  // -------------------------------------------------------------------------
+  // C stage: counts, partition, keep decision
+  // -------------------------------------------------------------------------
+  reg c_valid_reg;
+  reg [1:0] c_mode_reg;
+  reg [DW-1:0] c_vals_reg;
+  reg [SEL_CMPS-1:0] c_mask_reg;
+  reg [SEL_CMPS-1:0] c_gt_reg;
+  reg [SEL_CMPS-1:0] c_eq_reg;
+  reg [SEL_CMPS-1:0] c_lt_reg;
+  reg [16:0] c_word_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= d_valid_reg && (d_mode_reg != MODE_SMP);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_valid_reg) begin
+      c_mode_reg <= d_mode_reg;
+      c_vals_reg <= d_data;
+      c_mask_reg <= d_mask_reg;
+      c_gt_reg <= d_gt;
+      c_eq_reg <= d_eq;
+      c_lt_reg <= d_lt;
+      c_word_reg <= d_word_reg;
+    end
+  end
+
+  function [CW-1:0] pop(input [SEL_CMPS-1:0] m);
+    integer pi;
+    begin
+      pop = {CW{1'b0}};
+      for (pi = 0; pi < SEL_CMPS; pi = pi + 1) begin
+        pop = pop + {{CW - 1{1'b0}}, m[pi]};
+      end
+    end
+  endfunction
+
+  wire c_pass = c_valid_reg && (c_mode_reg == MODE_PASS);
+  wire c_fin = c_valid_reg && (c_mode_reg == MODE_FIN);
+
+  // Final pass: ties ranked in index order within the word
+  wire [SEL_CMPS*CW-1:0] eq_in;
+  wire [SEL_CMPS*CW-1:0] eq_incl;
+  genvar g;
+  generate
+    for (g = 0; g < SEL_CMPS; g = g + 1) begin : g_eq
+      assign eq_in[g*CW+:CW] = {{CW - 1{1'b0}}, c_eq_reg[g]};
+    end
+  endgenerate
+
+  nh_prefix_sum #(
+      .N(SEL_CMPS),
+      .W(CW)
+  ) u_tie_rank (
+      .in (eq_in),
+      .out(eq_incl)
+  );
+
+  reg [SEL_CMPS-1:0] keep_eq;
+  integer kl;
+  always @* begin
+    for (kl = 0; kl < SEL_CMPS; kl = kl + 1) begin
+      // Inclusive rank r takes a tie when r <= remaining budget
+      keep_eq[kl] = c_eq_reg[kl] && ({{17 - CW{1'b0}}, eq_incl[kl*CW+:CW]} <= erem_reg);
+    end
+  end
+  wire [SEL_CMPS-1:0] keep = keep_all_reg ? c_mask_reg : (c_gt_reg | keep_eq);
+  wire [CW-1:0] ties_taken = pop(keep_eq);
+
+  // -------------------------------------------------------------------------
+  // F stage: kept lanes to the emitter and the not-pruned write-back
+  // -------------------------------------------------------------------------
+  reg f_valid_reg;
+  reg [SEL_CMPS-1:0] f_keep_reg;
+  reg [15:0] f_base_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      f_valid_reg <= 1'b0;
+      np_wr <= 1'b0;
+    end else begin
+      f_valid_reg <= c_fin;
+      np_wr <= c_fin;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_fin) begin
+      f_keep_reg <= keep;
+      f_base_reg <= {c_word_reg[15-LN_W:0], {LN_W{1'b0}}};
+      np_word <= c_word_reg[WA_W-1:0];
+      np_bits <= keep;
+    end
+  end
+  assign np_head = src_h_reg;
+
+  // -------------------------------------------------------------------------
+  // Partition sides, pivot choice, emitter
+  // -------------------------------------------------------------------------
+  wire pstart = (st_reg == S_PSTART);
+  wire a_clear = pstart && (first_reg || side_b_reg);
+  wire b_clear = pstart && (first_reg || !side_b_reg);
+  wire a_next = pstart && !first_reg && !side_b_reg;
+  wire b_next = pstart && !first_reg && side_b_reg;
+  wire flush = (st_reg == S_PFLUSH);
+  wire a_busy;
+  wire b_busy;
+  wire a_wrote;
+  wire b_wrote;
+  wire [SAMPLES*32-1:0] a_smp;
+  wire [SAMPLES-1:0] a_smp_valid;
+  wire [3:0] a_smp_st;
+  wire [SAMPLES*32-1:0] b_smp;
+  wire [SAMPLES-1:0] b_smp_valid;
+  wire [3:0] b_smp_st;
+
+  nh_topk_part #(
+      .SEL_CMPS  (SEL_CMPS),
+      .MAX_TOKENS(MAX_TOKENS),
+      .SAMPLES   (SAMPLES)
+  ) u_side_a (
+      .clk      (clk),
+      .rst      (rst),
+      .gen_clear(a_clear || abort_req),
+      .gen_next (a_next),
+      .flush    (flush),
+      .in_valid (c_pass),
+      .in_vals  (c_vals_reg),
+      .in_mask  (c_gt_reg),
+      .rd_en    (rd_a),
+      .rd_data  (a_rd_data),
+      .smp_wr   (smp_wr),
+      .smp_idx  (smp_cnt_reg[SMP_LOG-1:0]),
+      .smp_val  (smp_val),
+      .smp      (a_smp),
+      .smp_valid(a_smp_valid),
+      .smp_st   (a_smp_st),
+      .busy     (a_busy),
+      .wrote    (a_wrote)
+  );
+
+  nh_topk_part #(
+      .SEL_CMPS  (SEL_CMPS),
+      .MAX_TOKENS(MAX_TOKENS),
+      .SAMPLES   (SAMPLES)
+  ) u_side_b (
+      .clk      (clk),
+      .rst      (rst),
+      .gen_clear(b_clear || abort_req),
+      .gen_next (b_next),
+      .flush    (flush),
+      .in_valid (c_pass),
+      .in_vals  (c_vals_reg),
+      .in_mask  (c_lt_reg),
+      .rd_en    (rd_b),
+      .rd_data  (b_rd_data),
+      .smp_wr   (1'b0),
+      .smp_idx  ({SMP_LOG{1'b0}}),
+      .smp_val  (32'd0),
+      .smp      (b_smp),
+      .smp_valid(b_smp_valid),
+      .smp_st   (b_smp_st),
+      .busy     (b_busy),
+      .wrote    (b_wrote)
+  );
+
+  // Pivot index: q = ((r - 1) >> st) + 1 when 2r <= n, else (r - 1) >> st;
+  // st of the sampling read is sh + log2(SEL_CMPS) (entries per sample).
+  wire [SAMPLES*32-1:0] x_smp = side_b_reg ? b_smp : a_smp;
+  wire [SAMPLES-1:0] x_smp_valid = side_b_reg ? b_smp_valid : a_smp_valid;
+  wire [4:0] x_st = first_reg ? ({1'b0, sh_reg} + LN_C) : {1'b0, (side_b_reg ? b_smp_st : a_smp_st)};
+  wire [16:0] r_m1 = r_reg - 17'd1;
+  wire [16:0] q_base = r_m1 >> x_st;
+  wire [16:0] q_full = q_base + (({r_reg, 1'b0} <= {1'b0, n_reg}) ? 17'd1 : 17'd0);
+  wire [15:0] q_sel = (q_full > 17'd65535) ? 16'hFFFF : q_full[15:0];
+  wire use_mid = (bad_reg >= BAD_LIMIT) || (x_smp_valid == {SAMPLES{1'b0}});
+  wire piv_start = (st_reg == S_PIV) && !use_mid;
+  wire piv_done;
+  wire [31:0] piv_out;
+  wire [32:0] mid_sum = {1'b0, lo_reg} + {1'b0, hi_reg};
+
+  nh_topk_pivot #(
+      .S(SAMPLES)
+  ) u_pivot (
+      .clk      (clk),
+      .rst      (rst),
+      .start    (piv_start),
+      .smp      (x_smp),
+      .smp_valid(x_smp_valid),
+      .q        (q_sel),
+      .done     (piv_done),
+      .pivot    (piv_out)
+  );
+
+  wire [MAX_HEADS+15:0] head_mask16 = {16'd0, head_np};
+  wire emit_done;
+  wire [16:0] emit_kept;
+  wire emit_progress;
+  wire fin_pulse = (st_reg == S_FDRAIN) && !d_valid_reg && !c_valid_reg && !f_valid_reg;
+
+  nh_topk_emit #(
+      .SEL_CMPS(SEL_CMPS),
+      .WADDR_W (WADDR_W)
+  ) u_emit (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .start    (start),
+      .slot_word(slot_word),
+      .in_valid (f_valid_reg),
+      .in_keep  (f_keep_reg),
+      .in_base  (f_base_reg),
+      .fin      (fin_pulse),
+      .head_mask(head_mask16[15:0]),
+      .room     (room),
+      .done     (emit_done),
+      .kept     (emit_kept),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_addr (req_addr),
+      .req_wdata(req_wdata),
+      .req_wmask(req_wmask),
+      .progress (emit_progress)
+  );
+
+  // -------------------------------------------------------------------------
+  // Pass decision (from the counts of the finished pass)
+  // -------------------------------------------------------------------------
+  wire [16:0] n_ge = ngt_reg + neq_reg;
+  wire dec_a = (r_reg <= ngt_reg);
+  wire dec_found = !dec_a && (r_reg <= n_ge);
+  wire [16:0] dec_n = dec_a ? ngt_reg : nlt_reg;
+  wire dec_halved = ({dec_n, 1'b0} <= {1'b0, n_reg});
+
+  // -------------------------------------------------------------------------
+  // State machine
+  // -------------------------------------------------------------------------
+  wire drained = !d_valid_reg && !c_valid_reg && !a_busy && !b_busy;
+
+  always @* begin
+    st_next = st_reg;
+    case (st_reg)
+      S_IDLE: if (start) st_next = S_OWN;
+      S_OWN: if (own) st_next = keep_all_reg ? S_FSTART : S_SMP;
+      S_SMP: if (!smp_issue) st_next = S_SMPW;
+      S_SMPW: if (!d_valid_reg) st_next = S_PIV;
+      S_PIV: st_next = use_mid ? S_PSTART : S_PWAIT;
+      S_PWAIT: if (piv_done) st_next = S_PSTART;
+      S_PSTART: st_next = S_PASS;
+      S_PASS: if (rw_reg >= nrd_reg) st_next = S_PDRAIN;
+      S_PDRAIN: if (drained) st_next = S_PFLUSH;
+      S_PFLUSH: st_next = S_DECIDE;
+      S_DECIDE: if (!a_busy && !b_busy) st_next = dec_found ? S_FSTART : S_PIV;
+      S_FSTART: st_next = S_FIN;
+      S_FIN: if (rw_reg >= nrd_reg) st_next = S_FDRAIN;
+      S_FDRAIN: if (fin_pulse) st_next = S_EMIT;
+      S_EMIT: if (emit_done) st_next = S_IDLE;
+      default: st_next = S_IDLE;
+    endcase
+    if (abort_req) begin
+      st_next = S_IDLE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_reg <= S_IDLE;
+      done <= 1'b0;
+      cnt_wr <= 1'b0;
+    end else begin
+      st_reg <= st_next;
+      done <= (st_reg == S_EMIT) && emit_done && !abort_req;
+      cnt_wr <= (st_reg == S_EMIT) && emit_done && !abort_req;
+    end
+  end
+
+  // Select parameters
+  always @(posedge clk) begin
+    if (start) begin
+      src_h_reg <= src_heads;
+      keep_all_reg <= keep_all;
+      k_reg <= {1'b0, k};
+    end
+    if (st_reg == S_OWN) begin
+      words_reg <= n_words[WA_W:0];
+      sh_reg <= sh_calc;
+    end
+  end
+
+  // Reader counters per phase
+  always @(posedge clk) begin
+    if (st_reg == S_OWN || st_reg == S_PSTART || st_reg == S_FSTART) begin
+      rw_reg <= 17'd0;
+    end else if (r_go) begin
+      rw_reg <= rw_reg + 17'd1;
+    end
+    if (st_reg == S_OWN) begin
+      src_reg <= SRC_RAM;
+    end else if (st_reg == S_PSTART) begin
+      src_reg <= first_reg ? SRC_RAM : (side_b_reg ? SRC_B : SRC_A);
+      nrd_reg <= first_reg ? {{16 - WA_W{1'b0}}, words_reg} :
+          ((n_reg + SEL_17 - 17'd1) >> LN_W);
+      rem_reg <= n_reg;
+    end else if (st_reg == S_FSTART) begin
+      src_reg <= SRC_RAM;
+      nrd_reg <= {{16 - WA_W{1'b0}}, words_reg};
+    end else if (rd_issue) begin
+      rem_reg <= (rem_reg > SEL_17) ? (rem_reg - SEL_17) : 17'd0;
+    end
+  end
+
+  // Sample count of the sampling read
+  always @(posedge clk) begin
+    if (st_reg == S_OWN) begin
+      smp_cnt_reg <= 5'd0;
+    end else if (smp_wr) begin
+      smp_cnt_reg <= smp_cnt_reg + 5'd1;
+    end
+  end
+
+  // Search state
+  always @(posedge clk) begin
+    if (st_reg == S_OWN) begin
+      r_reg <= k_reg;
+      n_reg <= cand;
+      g_reg <= 17'd0;
+      lo_reg <= 32'd0;
+      hi_reg <= 32'hFFFF_FFFF;
+      bad_reg <= 2'd0;
+      side_b_reg <= 1'b0;
+      first_reg <= 1'b1;
+    end else if (st_reg == S_PIV && use_mid) begin
+      piv_reg <= mid_sum[32:1];
+    end else if (st_reg == S_PWAIT && piv_done) begin
+      piv_reg <= piv_out;
+    end else if (st_reg == S_PSTART) begin
+      first_reg <= 1'b0;
+    end else if (st_reg == S_DECIDE && !a_busy && !b_busy) begin
+      if (dec_a) begin
+        n_reg <= ngt_reg;
+        lo_reg <= piv_reg + 32'd1;
+        side_b_reg <= 1'b0;
+      end else if (dec_found) begin
+        g_reg <= g_reg + ngt_reg;
+        lo_reg <= piv_reg;
+      end else begin
+        r_reg <= r_reg - n_ge;
+        g_reg <= g_reg + n_ge;
+        n_reg <= nlt_reg;
+        hi_reg <= piv_reg - 32'd1;
+        side_b_reg <= 1'b1;
+      end
+      if (!dec_found) begin
+        bad_reg <= dec_halved ? 2'd0 : ((bad_reg == BAD_LIMIT) ? BAD_LIMIT : bad_reg + 2'd1);
+      end
+    end
+  end
+
+  // The final pass compares with lo, which holds the k-th value once found
+  // (keep-all ignores the compare).
+  always @(posedge clk) begin
+    if (st_reg == S_PSTART) begin
+      ngt_reg <= 17'd0;
+      neq_reg <= 17'd0;
+      nlt_reg <= 17'd0;
+    end else if (c_pass) begin
+      ngt_reg <= ngt_reg + {{17 - CW{1'b0}}, pop(c_gt_reg)};
+      neq_reg <= neq_reg + {{17 - CW{1'b0}}, pop(c_eq_reg)};
+      nlt_reg <= nlt_reg + {{17 - CW{1'b0}}, pop(c_lt_reg)};
+    end
+    if (st_reg == S_FSTART) begin
+      erem_reg <= k_reg - g_reg;
+    end else if (c_fin) begin
+      erem_reg <= erem_reg - {{17 - CW{1'b0}}, ties_taken};
+    end
+  end
+
+  assign own_req = (st_reg != S_IDLE);
+  assign cnt_head = src_h_reg;
+  assign cnt = emit_kept;
+  assign idle = (st_reg == S_IDLE) && !req_valid;
+  assign progress = r_go || a_wrote || b_wrote || emit_progress;
+
+  wire unused_bits = (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
+
+endmodule
