@@ -78,6 +78,15 @@ rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
+rtl/imptab/nh_imp_fadd.v
+rtl/imptab/nh_imp_upd.v
+rtl/imptab/nh_imptab.v
+rtl/topk/nh_topk_compact.v
+rtl/topk/nh_topk_part.v
+rtl/topk/nh_topk_pivot.v
+rtl/topk/nh_topk_emit.v
+rtl/topk/nh_topk.v
+rtl/topk/nh_select.v
 rtl/top/nh_npu_top.v
 rtl/top/nh_npu_macrocell.v
 rtl/top/nh_npu_smallcell.v

@@ -43,6 +43,8 @@ module nh_cmdproc #(
     output wire [                            7:0] cp_job_id,
     output wire                                   cp_aborting,
     output wire                                   cp_irq_done,
+    // Pulse: a JOB_BEGIN issued (before every command of its job)
+    output wire                                   cp_job_begin,
     output wire                                   cmdq_inj_done,
     // Watchdog progress of the CTRL engine
     output wire                                   cp_progress,
@@ -578,6 +580,7 @@ module nh_cmdproc #(
   reg [7:0] job_id_reg;
   reg aborting_reg;
   reg progress_reg;
+  reg job_begin_reg;
 
   // Progress (watchdog of the CTRL engine): a command in the issue stage, a
   // retirement, or a fetched descriptor written into the queue.
@@ -588,12 +591,14 @@ module nh_cmdproc #(
       job_id_reg <= 8'd0;
       aborting_reg <= 1'b0;
       progress_reg <= 1'b0;
+      job_begin_reg <= 1'b0;
     end else begin
       busy_reg <= job_active | ~q_empty | fetch_busy | ~wr_idle | abort_busy;
       job_active_reg <= job_active;
       job_id_reg <= job_id;
       aborting_reg <= abort_busy;
       progress_reg <= s2_valid | retire_valid | wr_valid;
+      job_begin_reg <= jb_valid;
     end
   end
 
@@ -602,5 +607,6 @@ module nh_cmdproc #(
   assign cp_job_id = job_id_reg;
   assign cp_aborting = aborting_reg;
   assign cp_progress = progress_reg;
+  assign cp_job_begin = job_begin_reg;
 
 endmodule

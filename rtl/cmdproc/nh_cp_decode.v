@@ -59,15 +59,17 @@ module nh_cp_decode #(
       (opcode == `NH_OP_DWCONV);
   wire op_sel = (opcode == `NH_OP_SELECT);
   wire op_impclr = (opcode == `NH_OP_IMP_CLEAR);
+  wire op_imptab = (opcode == `NH_OP_IMP_STORE) | (opcode == `NH_OP_IMP_LOAD) |
+      (opcode == `NH_OP_IMP_ADD);
   wire op_ctrl = op_nop | is_jb | is_je | op_fence;
-  wire op_known = op_ctrl | op_dma | op_array | is_vec | is_ftab | op_sel | op_impclr | is_attn;
+  wire op_known = op_ctrl | op_dma | op_array | is_vec | is_ftab | is_selcls | is_attn;
 
   assign is_jb = (opcode == `NH_OP_JOB_BEGIN);
   assign is_je = (opcode == `NH_OP_JOB_END);
   assign is_vec = (opcode == `NH_OP_VEC);
   assign is_ftab = (opcode == `NH_OP_FTAB_LOAD);
   assign is_attn = (opcode == `NH_OP_ATTN);
-  assign is_selcls = op_sel | op_impclr;
+  assign is_selcls = op_sel | op_impclr | op_imptab;
 
   // Engine of a known non-CTRL opcode (the DMA channel comes from CHAN).
   reg [`NH_ENG_W-1:0] eng_op;

@@ -74,8 +74,13 @@ module nh_imp_upd #(
         MAX_HEADS % SEL_CMPS != 0 || MAX_TOKENS < 2 * SEL_CMPS) begin : g_bad_params
       $fatal(1, "nh_imp_upd: SEL_CMPS a power of two >= 2 dividing MAX_TOKENS and MAX_HEADS");
     end
-    if (WORDS != (MAX_TOKENS + MAX_HEADS) / SEL_CMPS || WA_W != $clog2(WORDS) ||
-        TI_W != $clog2(MAX_TOKENS / 2) || EI_W != $clog2(MAX_TOKENS + MAX_HEADS)) begin : g_bad_derived
+    if (WORDS != (MAX_TOKENS + MAX_HEADS) / SEL_CMPS || WA_W != $clog2(
+            WORDS
+        ) || TI_W != $clog2(
+            MAX_TOKENS / 2
+        ) || EI_W != $clog2(
+            MAX_TOKENS + MAX_HEADS
+        )) begin : g_bad_derived
       $fatal(1, "nh_imp_upd: derived widths do not match their formulas");
     end
   endgenerate

@@ -160,8 +160,9 @@ module nh_imptab #(
   localparam integer HWI_W = $clog2(HW + 1);
 
   generate
-    if (MAX_TOKENS % 64 != 0 || MAX_HEADS > 16 || MAX_TOKENS > 65536 ||
-        WADDR_W != $clog2(SPAD_KB * 128) || BADDR_W != WADDR_W + 3) begin : g_bad_params
+    if (MAX_TOKENS % 64 != 0 || MAX_HEADS > 16 || MAX_TOKENS > 65536 || WADDR_W != $clog2(
+            SPAD_KB * 128
+        ) || BADDR_W != WADDR_W + 3) begin : g_bad_params
       $fatal(1, "nh_imptab: MAX_TOKENS a multiple of 64 up to 65536, MAX_HEADS up to 16");
     end
   endgenerate
@@ -378,8 +379,7 @@ module nh_imptab #(
     if (rst) begin
       out_reg <= {OUT_W{1'b0}};
     end else begin
-      out_reg <= out_reg + (rd_granted ? OUT_1 : OUT_0) -
-          (sp_rsp_valid ? OUT_1 : OUT_0);
+      out_reg <= out_reg + (rd_granted ? OUT_1 : OUT_0) - (sp_rsp_valid ? OUT_1 : OUT_0);
     end
   end
 
@@ -601,6 +601,7 @@ module nh_imptab #(
   end
 
   // Counters
+  wire [16:0] add_entry0 = {1'b0, cmd_first} + (cmd_src ? E_HEAD0 : 17'd0);
   always @(posedge clk) begin
     if (cmd_start) begin
       cnt_reg <= {(WA_W + 1) {1'b0}};
@@ -642,24 +643,22 @@ module nh_imptab #(
   // Table fields, not-pruned bits, candidate counts, cleared flag
   // -------------------------------------------------------------------------
   wire clr_go = cmd_start && (cmd_op == OP_CLEAR);
-  wire [16:0] add_entry0 = {1'b0, cmd_first} + (cmd_src ? E_HEAD0 : 17'd0);
   // Not-pruned bits after IMP_CLEAR: index below the count
-  reg [MAX_TOKENS-1:0] clr_tok_bits;
-  reg [MAX_HEADS-1:0] clr_head_bits;
-  reg [16:0] clr_pos;
-  integer ti;
-  always @* begin
-    clr_pos = 17'd0;
-    for (ti = 0; ti < MAX_TOKENS; ti = ti + 1) begin
-      clr_tok_bits[ti] = (clr_pos < {1'b0, cmd_tokens});
-      clr_pos = clr_pos + 17'd1;
+  wire [MAX_TOKENS-1:0] clr_tok_bits;
+  wire [MAX_HEADS-1:0] clr_head_bits;
+  genvar gi;
+  generate
+    for (gi = 0; gi < MAX_TOKENS; gi = gi + 1) begin : g_clr_tok
+      localparam integer IDX_I = gi;
+      localparam [16:0] IDX = IDX_I[16:0];
+      assign clr_tok_bits[gi] = (IDX < {1'b0, cmd_tokens});
     end
-    clr_pos = 17'd0;
-    for (ti = 0; ti < MAX_HEADS; ti = ti + 1) begin
-      clr_head_bits[ti] = (clr_pos[7:0] < cmd_heads);
-      clr_pos = clr_pos + 17'd1;
+    for (gi = 0; gi < MAX_HEADS; gi = gi + 1) begin : g_clr_head
+      localparam integer IDX_I = gi;
+      localparam [7:0] IDX = IDX_I[7:0];
+      assign clr_head_bits[gi] = (IDX < cmd_heads);
     end
-  end
+  endgenerate
   always @(posedge clk) begin
     if (rst) begin
       cleared_reg <= 1'b0;

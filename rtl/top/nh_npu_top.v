@@ -2,7 +2,8 @@
 // register port (clk_reg) with its bridge into the core domain, the fault
 // manager, the command processor, the four-channel DMA with its AXI4
 // manager, the SECDED scratchpad, the operand sequencer, the MAC array, the
-// accumulator drain with the checksum compare and the vector unit. Every
+// accumulator drain with the checksum compare, the vector unit and the
+// SELECT engine (importance tables and top-k selector). Every
 // unit boundary is a registered valid/ready or pulse interface of the
 // specification's unit interfaces; this module holds no logic besides the
 // reset synchronizers and the wiring.
@@ -114,13 +115,14 @@ module nh_npu_top #(
   localparam integer VEC_SP_LANES = (VEC_LANES >= 8) ? VEC_LANES / 8 : 1;
   localparam integer DR_ROWS = VEC_LANES / ARRAY_COLS;
   localparam integer ENG_PORTS = `NH_ENG_NUM - 1;
-  localparam integer FLT_PORTS = 5;
+  localparam integer FLT_PORTS = 6;
   // Fault event port indices
   localparam integer FP_CMDPROC = 0;
   localparam integer FP_DMA = 1;
   localparam integer FP_SPAD = 2;
   localparam integer FP_OPSEQ = 3;
   localparam integer FP_VECTOR = 4;
+  localparam integer FP_SELECT = 5;
   // Engine indices (NH_ENG_*) as integers for constant part-selects
   localparam integer E_DMA0 = {28'd0, `NH_ENG_DMA0};
   localparam integer E_DMA3 = {28'd0, `NH_ENG_DMA3};
@@ -128,8 +130,8 @@ module nh_npu_top #(
   localparam integer E_VECTOR = {28'd0, `NH_ENG_VECTOR};
   localparam integer E_SELECT = {28'd0, `NH_ENG_SELECT};
   localparam integer E_ATTN = {28'd0, `NH_ENG_ATTN};
-  // Engines present in this release: DMA0..3, ARRAY, VECTOR and CTRL
-  localparam [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F;
+  // Engines present in this release: DMA0..3, ARRAY, VECTOR, SELECT and CTRL
+  localparam [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h17F;
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -204,8 +206,8 @@ module nh_npu_top #(
   wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info;
   wire                                 flt_abort;
   wire                                 flt_fatal;
-  // Engine issue ports, engine e at index e (NH_ENG_*). The SELECT and ATTN
-  // ports have no engine in this release, so their command outputs are unused.
+  // Engine issue ports, engine e at index e (NH_ENG_*). The ATTN port has no
+  // engine in this release, so its command outputs are unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                ENG_PORTS-1:0] eng_cmd_valid;
   wire [                ENG_PORTS-1:0] eng_cmd_ready;
@@ -298,12 +300,24 @@ module nh_npu_top #(
   wire [           VEC_SP_LANES-1:0]   vec_rsp_valid;
   wire [        VEC_SP_LANES*64-1:0]   vec_rsp_rdata;
   wire [           VEC_SP_LANES-1:0]   vec_rsp_poison;
-  // The selector client port of the scratchpad has no user in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // SELECT engine: scratchpad lane, status, job start, importance streams
+  wire                                 sel_req_valid;
   wire                                 sel_req_ready;
+  wire                                 sel_req_write;
+  wire [           SPAD_WADDR_W-1:0]   sel_req_addr;
+  wire [                       63:0]   sel_req_wdata;
+  wire [                        7:0]   sel_req_wmask;
   wire                                 sel_rsp_valid;
   wire [                       63:0]   sel_rsp_rdata;
   wire                                 sel_rsp_poison;
+  wire                                 sel_busy;
+  wire                                 sel_progress;
+  wire                                 cp_job_begin;
+  // The attention sequencer is not built: its update streams are tied off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                 imp_tok_ready;
+  wire                                 imp_head_ready;
+  wire                                 imp_cleared;
   /* verilator lint_on UNUSEDSIGNAL */
   // Compute path
   wire                                 opseq_busy;
@@ -360,15 +374,15 @@ module nh_npu_top #(
   // Engine status vectors (NH_ENG_* order). The ARRAY engine is the operand
   // sequencer, the accumulator drain and the post-processing path of the
   // vector unit together.
-  assign eng_busy = {cp_busy, 2'b00, vec_busy, opseq_busy | vec_array_busy, dma_busy};
-  assign eng_progress = {cp_progress, 2'b00, vec_progress, opseq_progress | vec_array_progress,
-                         dma_progress};
-  // SELECT and ATTN are not present (ENG_PRESENT): the command processor
-  // completes their commands itself, so their ports have no engine.
-  assign eng_cmd_ready[E_ATTN:E_SELECT] = 2'b00;
-  assign eng_cpl_valid[E_ATTN:E_SELECT] = 2'b00;
-  assign eng_cpl_status[ENG_PORTS*`NH_ST_W-1:E_SELECT*`NH_ST_W] = {2 * `NH_ST_W{1'b0}};
-  assign eng_quiesced[E_ATTN:E_SELECT] = 2'b11;
+  assign eng_busy = {cp_busy, 1'b0, sel_busy, vec_busy, opseq_busy | vec_array_busy, dma_busy};
+  assign eng_progress = {cp_progress, 1'b0, sel_progress, vec_progress,
+                         opseq_progress | vec_array_progress, dma_progress};
+  // ATTN is not present (ENG_PRESENT): the command processor completes its
+  // commands itself, so its port has no engine.
+  assign eng_cmd_ready[E_ATTN] = 1'b0;
+  assign eng_cpl_valid[E_ATTN] = 1'b0;
+  assign eng_cpl_status[E_ATTN*`NH_ST_W+:`NH_ST_W] = {`NH_ST_W{1'b0}};
+  assign eng_quiesced[E_ATTN] = 1'b1;
   assign eng_quiesced[E_DMA3:E_DMA0] = dma_quiesced;
   assign eng_quiesced[E_ARRAY] = opseq_quiesced & accum_quiesced & vec_quiesced;
   assign eng_quiesced[E_VECTOR] = vec_quiesced;
@@ -494,6 +508,7 @@ module nh_npu_top #(
       .cp_job_id       (cp_job_id),
       .cp_aborting     (cp_aborting),
       .cp_irq_done     (cp_irq_done),
+      .cp_job_begin    (cp_job_begin),
       .cmdq_inj_done   (cmdq_inj_done),
       .cp_progress     (cp_progress),
       .spad_init_done  (spad_init_done),
@@ -675,12 +690,12 @@ module nh_npu_top #(
       .vec_rsp_valid (vec_rsp_valid),
       .vec_rsp_rdata (vec_rsp_rdata),
       .vec_rsp_poison(vec_rsp_poison),
-      .sel_req_valid (1'b0),
+      .sel_req_valid (sel_req_valid),
       .sel_req_ready (sel_req_ready),
-      .sel_req_write (1'b0),
-      .sel_req_addr  ({SPAD_WADDR_W{1'b0}}),
-      .sel_req_wdata (64'd0),
-      .sel_req_wmask (8'd0),
+      .sel_req_write (sel_req_write),
+      .sel_req_addr  (sel_req_addr),
+      .sel_req_wdata (sel_req_wdata),
+      .sel_req_wmask (sel_req_wmask),
       .sel_rsp_valid (sel_rsp_valid),
       .sel_rsp_rdata (sel_rsp_rdata),
       .sel_rsp_poison(sel_rsp_poison),
@@ -894,6 +909,56 @@ module nh_npu_top #(
       .flt_src         (flt_src[FP_VECTOR*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job         (flt_job[FP_VECTOR*8+:8]),
       .flt_info        (flt_info[FP_VECTOR*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
+  );
+
+  // -------------------------------------------------------------------------
+  // SELECT engine: importance tables and top-k selector
+  // -------------------------------------------------------------------------
+  nh_select #(
+      .SEL_CMPS  (SEL_CMPS),
+      .MAX_TOKENS(MAX_TOKENS),
+      .MAX_HEADS (MAX_HEADS),
+      .SPAD_KB   (SPAD_KB)
+  ) u_select (
+      .clk           (clk),
+      .rst           (rst),
+      .cmd_valid     (eng_cmd_valid[E_SELECT]),
+      .cmd_ready     (eng_cmd_ready[E_SELECT]),
+      .cmd_desc      (eng_cmd_desc[E_SELECT*`NH_DESC_W+:`NH_DESC_W]),
+      .cmd_tag       (eng_cmd_tag[E_SELECT*4+:4]),
+      .cpl_valid     (eng_cpl_valid[E_SELECT]),
+      .cpl_status    (eng_cpl_status[E_SELECT*`NH_ST_W+:`NH_ST_W]),
+      .busy          (sel_busy),
+      .progress      (sel_progress),
+      .abort_req     (abort_req),
+      .quiesced      (eng_quiesced[E_SELECT]),
+      .job_begin     (cp_job_begin),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift),
+      .sel_req_valid (sel_req_valid),
+      .sel_req_ready (sel_req_ready),
+      .sel_req_write (sel_req_write),
+      .sel_req_addr  (sel_req_addr),
+      .sel_req_wdata (sel_req_wdata),
+      .sel_req_wmask (sel_req_wmask),
+      .sel_rsp_valid (sel_rsp_valid),
+      .sel_rsp_rdata (sel_rsp_rdata),
+      .sel_rsp_poison(sel_rsp_poison),
+      .imp_tok_valid (1'b0),
+      .imp_tok_ready (imp_tok_ready),
+      .imp_tok_pair  ({$clog2(MAX_TOKENS / 2) {1'b0}}),
+      .imp_tok_mask  (2'b00),
+      .imp_tok_data  (64'd0),
+      .imp_head_valid(1'b0),
+      .imp_head_ready(imp_head_ready),
+      .imp_head_index({((MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1) {1'b0}}),
+      .imp_head_data (32'd0),
+      .imp_layer_done(1'b0),
+      .imp_cleared   (imp_cleared),
+      .flt_valid     (flt_valid[FP_SELECT]),
+      .flt_src       (flt_src[FP_SELECT*`NH_FLT_W+:`NH_FLT_W]),
+      .flt_job       (flt_job[FP_SELECT*8+:8]),
+      .flt_info      (flt_info[FP_SELECT*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
 
 endmodule

@@ -39,7 +39,7 @@ module nh_select #(
     output reg                       quiesced,
     // Job start and keep-list slot registers
     input  wire                      job_begin,
-    input  wire [              31:0] kl_base,
+    input  wire [WADDR_W+2:0]        kl_base,
     input  wire [               4:0] kl_shift,
     // Scratchpad client lane
     output wire                      sel_req_valid,
@@ -91,8 +91,11 @@ module nh_select #(
   localparam [2:0] S_FAIL = 3'd4;
 
   generate
-    if (WADDR_W != $clog2(SPAD_KB * 128) || TI_W != $clog2(MAX_TOKENS / 2) ||
-        MAX_TOKENS > 65536) begin : g_bad_params
+    if (WADDR_W != $clog2(
+            SPAD_KB * 128
+        ) || TI_W != $clog2(
+            MAX_TOKENS / 2
+        ) || MAX_TOKENS > 65536) begin : g_bad_params
       $fatal(1, "nh_select: derived widths do not match their formulas");
     end
   endgenerate
@@ -218,8 +221,8 @@ module nh_select #(
   wire [16:0] c_sel = sel_src ? {12'd0, head_cand} : tok_cand;
   wire keep_all = (tab_layers < tab_warmup) || ({1'b0, sel_k} >= c_sel);
   // Slot word address: KL_BASE + (KL_SLOT << KL_SHIFT), wrapping
-  wire [31:0] slot_off = {28'd0, w1[`NH_HDR_KL_SLOT]} << kl_shift;
-  wire [31:0] slot_byte = kl_base + slot_off;
+  wire [BADDR_W+15:0] slot_off = {{BADDR_W + 12{1'b0}}, w1[`NH_HDR_KL_SLOT]} << kl_shift;
+  wire [BADDR_W-1:0] slot_byte = kl_base + slot_off[BADDR_W-1:0];
   wire [WADDR_W-1:0] slot_word = slot_byte[BADDR_W-1:3];
 
   // -------------------------------------------------------------------------
@@ -401,6 +404,6 @@ module nh_select #(
     end
   end
 
-  wire unused_bits = (^w0) ^ (^w1) ^ (^w3) ^ err_reg ^ (^tab_heads) ^ (^slot_byte);
+  wire unused_bits = (^w0) ^ (^w1) ^ (^w3) ^ err_reg ^ (^tab_heads) ^ (^slot_byte[2:0]) ^ (^slot_off[BADDR_W+15:BADDR_W]);
 
 endmodule
