@@ -407,7 +407,7 @@ job_begin           1              to sel  pulse: a JOB_BEGIN issued (the comman
                                            before the issue of every command of
                                            the job and clears the tables' cleared
                                            flag
-kl_base             32             to sel  register KL_BASE: slot 0 byte address
+kl_base             SPAD_BADDR_W   to sel  register KL_BASE: slot 0 byte address
                                            (bits 5:0 zero)
 kl_shift            5              to sel  register KL_SHIFT: log2 of the slot size
 sel_req_* sel_rsp_* (client port)  both    the scratchpad client ``sel``, one
@@ -428,7 +428,7 @@ Importance update streams (attention sequencer to SELECT engine)
 ----------------------------------------------------------------
 
 Two valid/ready streams into ``nh_select`` (``nh_imptab``), each entering
-through a skid buffer, so their readies are flops. ``TI_W =
+through a two-entry FIFO, so their readies come from flops. ``TI_W =
 clog2(MAX_TOKENS/2)``, ``HI_W = max(1, clog2(MAX_HEADS))``.
 
 =================== ====== ======= =============================================

@@ -21,7 +21,7 @@ Module           Function
 nh_imptab        table RAM and its port owners, not-pruned bits, counts, flag,
                  table commands (clear walk, store and load image walks,
                  IMP_ADD feed) and their scratchpad requests
-nh_imp_upd       update pipeline: stream skid buffers, source arbitration,
+nh_imp_upd       update pipeline: stream input FIFOs, source arbitration,
                  hazard hold, forwarding, two adders, write-back merge
 nh_imp_fadd      FP32 adder, three pipeline stages, DAZ, FTZ, RNE, canonical
                  NaN
@@ -54,10 +54,10 @@ RAM port owners
 The read and the write port belong either to the update pipeline or to the
 engine (clear, store, load, the selector's passes). The owner changes only
 when the current owner is idle: the engine takes the RAM when the update
-pipeline, including its input skid buffers, is empty, and gives it back
+pipeline, including its input FIFOs, is empty, and gives it back
 when its command ends. While the engine owns the RAM the update streams
-are held (``imp_tok_ready`` and ``imp_head_ready`` low once the skid
-buffers are full). The command processor orders a SELECT after every older
+are held (``imp_tok_ready`` and ``imp_head_ready`` low once the input
+FIFOs are full). The command processor orders a SELECT after every older
 ATTN, whose updates are accepted before it completes, so a select sees
 every update of older layers. IMP_ADD feeds the update pipeline itself.
 
@@ -66,8 +66,8 @@ Update pipeline
 
 Sources: the token stream (a beat carries one or two entries of one
 aligned token pair ``2p, 2p+1``), the head stream (one entry per beat) and
-the IMP_ADD feed (one entry per beat). Each stream enters through an
-``nh_skid_buf``, so its ready comes from a flop. A round-robin arbiter
+the IMP_ADD feed (one entry per beat). Each stream enters through a two-entry
+``nh_fifo_flop``, so its ready comes from the FIFO's count register. A round-robin arbiter
 picks one beat per cycle among the three.
 
 Stages (one beat per stage, no stall after P0):
@@ -107,7 +107,7 @@ stream never waits.
 
 Sustained rate: one update beat per cycle (two token entries per beat), the
 three sources together; an entry repeated within four beats costs up to
-three cycles. Latency: a beat accepted by a skid buffer in cycle ``t`` is
+three cycles. Latency: a beat accepted by an input FIFO in cycle ``t`` is
 written in cycle ``t + 7`` and read correctly by every later access (the
 engine takes the RAM only with the pipeline empty).
 

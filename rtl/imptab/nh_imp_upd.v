@@ -10,7 +10,7 @@
 // Latency: stream beat accepted in cycle t, RAM written in cycle t + 7.
 // Rate: one beat per cycle over the three sources (round robin); a
 // repeated entry waits up to three cycles. Handshakes: tok and head streams
-// valid/ready through skid buffers (ready from a flop), add feed
+// valid/ready through two-entry FIFOs (ready from a flop), add feed
 // valid/ready (ready combinational from pipeline registers).
 `include "nh_defs.vh"
 
@@ -46,7 +46,7 @@ module nh_imp_upd #(
     input  wire [            31:0] add_data,
     // The engine holds the RAM: no new beat is picked
     input  wire                    hold,
-    // Pipeline and skid buffers empty; a beat was written (progress)
+    // Pipeline and input FIFOs empty; a beat was written (progress)
     output wire                    idle,
     output wire                    wrote,
     // Table RAM ports
@@ -86,7 +86,7 @@ module nh_imp_upd #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Stream skid buffers
+  // Stream input buffers: two-entry FIFOs, ready from their count register
   // -------------------------------------------------------------------------
   wire tq_valid;
   wire tq_ready;
@@ -94,10 +94,13 @@ module nh_imp_upd #(
   wire hq_valid;
   wire hq_ready;
   wire [HI_W+32-1:0] hq_data;
+  wire [1:0] tok_count;
+  wire [1:0] head_count;
 
-  nh_skid_buf #(
-      .W(TI_W + 2 + 64)
-  ) u_tok_skid (
+  nh_fifo_flop #(
+      .W    (TI_W + 2 + 64),
+      .DEPTH(2)
+  ) u_tok_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(tok_valid),
@@ -105,12 +108,14 @@ module nh_imp_upd #(
       .s_data ({tok_pair, tok_mask, tok_data}),
       .m_valid(tq_valid),
       .m_ready(tq_ready),
-      .m_data (tq_data)
+      .m_data (tq_data),
+      .count  (tok_count)
   );
 
-  nh_skid_buf #(
-      .W(HI_W + 32)
-  ) u_head_skid (
+  nh_fifo_flop #(
+      .W    (HI_W + 32),
+      .DEPTH(2)
+  ) u_head_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(head_valid),
@@ -118,7 +123,8 @@ module nh_imp_upd #(
       .s_data ({head_index, head_data}),
       .m_valid(hq_valid),
       .m_ready(hq_ready),
-      .m_data (hq_data)
+      .m_data (hq_data),
+      .count  (head_count)
   );
 
   // -------------------------------------------------------------------------
@@ -408,7 +414,7 @@ module nh_imp_upd #(
   assign ram_wr_addr = w_word_reg;
   assign ram_wr_data = w_data_reg;
   assign wrote = w_valid_reg;
-  assign idle = !tq_valid && !hq_valid && !p0_valid_reg && !p1_valid_reg && (a_valid_reg == 3'b000) &&
-      !w_valid_reg && (h_valid_reg == 2'b00) && tok_ready && head_ready;
+  assign idle = (tok_count == 2'd0) && (head_count == 2'd0) && !p0_valid_reg && !p1_valid_reg &&
+      (a_valid_reg == 3'b000) && !w_valid_reg && (h_valid_reg == 2'b00);
 
 endmodule
