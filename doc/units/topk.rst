@@ -168,6 +168,15 @@ scratchpad size.
 Completion, abort, busy
 -----------------------
 
+After a command that completed with a nonzero status, the engine accepts no
+command for 8 cycles: the fault manager answers the failure's event with
+``flt_abort`` within 6 cycles and the command processor raises
+``abort_req`` after it, so when the failure aborts the job the next
+SELECT-class command of that job is dropped before it runs instead of
+raising an event of its own (a select after a failed IMP_LOAD would
+otherwise fail its "cleared" check). With log severity the next command
+starts 8 cycles later.
+
 A command completes (``cpl_valid``) when its last scratchpad write has been
 granted (SELECT, IMP_STORE), its last table write done (IMP_CLEAR,
 IMP_LOAD, IMP_ADD) or its check failed. ``busy``: a command is held.

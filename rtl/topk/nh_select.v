@@ -89,6 +89,7 @@ module nh_select #(
   localparam [2:0] S_GO = 3'd2;
   localparam [2:0] S_RUN = 3'd3;
   localparam [2:0] S_FAIL = 3'd4;
+  localparam [3:0] FAIL_HOLD = 4'd8;
 
   generate
     if (WADDR_W != $clog2(
@@ -109,7 +110,12 @@ module nh_select #(
   reg [3:0] tag_reg;
   reg err_reg;
 
-  assign cmd_ready = (st_reg == S_IDLE) && !abort_req;
+  // After a failed command the engine accepts nothing for FAIL_HOLD cycles:
+  // an abort answering the failure's fault event (flt_abort within 6 cycles
+  // of the event, abort_req one cycle later) then drops the next command
+  // before it runs, as it drops every command of an aborted job.
+  reg [3:0] hold_reg;
+  assign cmd_ready = (st_reg == S_IDLE) && !abort_req && (hold_reg == 4'd0);
   assign busy = (st_reg != S_IDLE);
   wire accept = cmd_valid && cmd_ready;
 
@@ -387,6 +393,16 @@ module nh_select #(
       flt_valid <= fail_cpl || (unit_cpl && (unit_status != `NH_ST_OK));
       progress <= imp_progress || topk_progress || accept;
       quiesced <= abort_req && imp_idle && topk_idle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      hold_reg <= 4'd0;
+    end else if (fail_cpl || (unit_cpl && (unit_status != `NH_ST_OK))) begin
+      hold_reg <= FAIL_HOLD;
+    end else if (hold_reg != 4'd0) begin
+      hold_reg <= hold_reg - 4'd1;
     end
   end
 

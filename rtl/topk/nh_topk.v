@@ -168,7 +168,8 @@ module nh_topk #(
   wire in_fin = (st_reg == S_FIN);
   // Sampling read i: word i << sh, lane i mod SEL_CMPS
   wire [16:0] smp_word = rw_reg << sh_reg;
-  wire smp_issue = in_smp && own && (rw_reg < {12'd0, SMP_C}) && (smp_word < n_words);
+  wire [16:0] words_ext = {{16 - WA_W{1'b0}}, words_reg};
+  wire smp_issue = in_smp && own && (rw_reg < {12'd0, SMP_C}) && (smp_word < words_ext);
   wire rd_issue = (in_pass || (in_fin && room)) && own && (rw_reg < nrd_reg) && !abort_req;
   wire r_go = smp_issue || rd_issue;
   wire [16:0] r_word = in_smp ? smp_word : rw_reg;
@@ -554,12 +555,12 @@ module nh_topk #(
       src_reg <= SRC_RAM;
     end else if (st_reg == S_PSTART) begin
       src_reg <= first_reg ? SRC_RAM : (side_b_reg ? SRC_B : SRC_A);
-      nrd_reg <= first_reg ? {{16 - WA_W{1'b0}}, words_reg} :
+      nrd_reg <= first_reg ? words_ext :
           ((n_reg + SEL_17 - 17'd1) >> LN_W);
       rem_reg <= n_reg;
     end else if (st_reg == S_FSTART) begin
       src_reg <= SRC_RAM;
-      nrd_reg <= {{16 - WA_W{1'b0}}, words_reg};
+      nrd_reg <= words_ext;
     end else if (rd_issue) begin
       rem_reg <= (rem_reg > SEL_17) ? (rem_reg - SEL_17) : 17'd0;
     end
