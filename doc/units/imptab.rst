@@ -39,7 +39,10 @@ selector reads ``SEL_CMPS`` scores per cycle:
   scores, head ``h`` in lane ``h mod SEL_CMPS``.
 
 Macrocell: 514 words of 256 bits; smallcell: 130 words of 64 bits (the
-smallcell's importance-table RAM). The RAM has no write mask: every write
+smallcell's importance-table RAM). The two head words make the RAM two
+words deeper than a power of two: synthesis tiles the smallcell RAM onto two
+128 x 64 register-file macros and the macrocell RAM onto 20 (5 x 4) of them,
+one more row of macros than the token scores alone need. The RAM has no write mask: every write
 is a whole word. Elaboration stops unless ``SEL_CMPS`` is a power of two of
 at least 2 and divides ``MAX_TOKENS`` and ``MAX_HEADS``.
 
@@ -162,6 +165,16 @@ start pulse) and waits for ``done`` with a status.
 The selector (:doc:`topk`) reads the RAM and the not-pruned bits through the
 engine's port of this unit and writes back the not-pruned bits of the
 candidates it drops.
+
+Synthesis
+---------
+
+``make syn-block-imptab`` (smallcell parameters, RAM as macros, Yosys and
+OpenSTA on ASAP7, slow corner, 2,500 ps, 40% port delays): 16,701 cells, 2
+register-file macros, 2,770 um2, worst slack +101.6 ps (an input-to-output
+path of the ``progress`` pulse, registered in ``nh_select``); register to
+register +933 ps (the RAM read into the adder's first stage). The
+macrocell parameters were not synthesized as a block.
 
 Not done in this release
 ------------------------

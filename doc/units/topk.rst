@@ -188,6 +188,16 @@ pipeline drain (it is at most seven beats long and writes only the table
 RAM) and raises ``quiesced`` when nothing is outstanding: no scratchpad read
 without its response, the update pipeline empty.
 
+Synthesis
+---------
+
+``make syn-block-topk`` (``nh_topk`` with smallcell parameters, SAMPLES 8,
+FIFO RAMs as macros, ASAP7 slow corner, 2,500 ps, 40% port delays): 16,117
+cells, 2 register-file macros (the two selector FIFOs), 2,770 um2, worst
+slack +142.1 ps (input to output: ``own`` to the table read enable);
+register to register +1,324 ps. ``nh_select`` and the macrocell parameters
+(8 comparators, 16 samples) were not synthesized as blocks.
+
 Not done in this release
 ------------------------
 
