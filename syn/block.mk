@@ -44,7 +44,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # with their ports wired to the unit's flops, and take 10% (a flop's
 # clock-to-output and local wiring). The bank has the smallcell size (512
 # rows, five client lanes) with its RAM as SRAM macros.
-SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane spad_bank cmdproc fault_mgr dma imptab topk
+SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane spad_bank cmdproc fault_mgr dma imptab topk \
+              select
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -73,8 +74,9 @@ SYN_PARAMS_dma         := AXI_DATA_W=64 AXI_ID_W=3 RD_BURSTS=4 WR_BURSTS=2 SPAD_
 SYN_PORT_PCT_dma       := 40
 SYN_RAMS_dma           := 1
 # SELECT engine units, smallcell parameters, RAMs as macros: the importance
-# tables (table RAM, update pipeline, table commands) and the top-k selector
-# (partition FIFOs, pivot ranking, keep-list writer).
+# tables (table RAM, update pipeline, table commands), the top-k selector
+# (partition FIFOs, pivot ranking, keep-list writer) and the whole engine
+# (both, with the issue port and the descriptor checks).
 SYN_TOP_imptab         := nh_imptab
 SYN_PARAMS_imptab      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
 SYN_PORT_PCT_imptab    := 40
@@ -83,6 +85,10 @@ SYN_TOP_topk           := nh_topk
 SYN_PARAMS_topk        := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SAMPLES=8 WADDR_W=11
 SYN_PORT_PCT_topk      := 40
 SYN_RAMS_topk          := 1
+SYN_TOP_select         := nh_select
+SYN_PARAMS_select      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
+SYN_PORT_PCT_select    := 40
+SYN_RAMS_select        := 1
 
 # Memory mapping settings of synth.tcl and the macro Liberty files of sta.tcl.
 SYN_RAM_ENV = MACRO_LIBS="$(SYN_MACRO_LIBS)" RAM_LIB=syn/asap7/fakeram.lib.txt \

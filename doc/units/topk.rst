@@ -197,8 +197,12 @@ Synthesis
 FIFO RAMs as macros, ASAP7 slow corner, 2,500 ps, 40% port delays): 16,117
 cells, 2 register-file macros (the two selector FIFOs), 2,770 um2, worst
 slack +142.1 ps (input to output: ``own`` to the table read enable);
-register to register +1,324 ps. ``nh_select`` and the macrocell parameters
-(8 comparators, 16 samples) were not synthesized as blocks.
+register to register +1,324 ps. ``make syn-block-select`` (the whole
+engine, ``nh_select`` with the tables and the selector, smallcell): 34,970
+cells, 4 register-file macros (two for the table RAM, two FIFOs), 5,870
+um2, worst slack +211.5 ps (``abort_req`` to ``cmd_ready``), register to
+register +1,035 ps. The macrocell parameters (8 comparators, 16 samples)
+were not synthesized as blocks.
 
 Not done in this release
 ------------------------
