@@ -108,7 +108,6 @@ module nh_select #(
   reg [2:0] st_next;
   reg [`NH_DESC_W-1:0] desc_reg;
   reg [3:0] tag_reg;
-  reg err_reg;
 
   // After a failed command the engine accepts nothing for FAIL_HOLD cycles:
   // an abort answering the failure's fault event (flt_abort within 6 cycles
@@ -198,12 +197,6 @@ module nh_select #(
       st_reg <= S_IDLE;
     end else begin
       st_reg <= st_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (st_reg == S_CHECK) begin
-      err_reg <= chk_err;
     end
   end
 
@@ -420,6 +413,6 @@ module nh_select #(
     end
   end
 
-  wire unused_bits = (^w0) ^ (^w1) ^ (^w3) ^ err_reg ^ (^tab_heads) ^ (^slot_byte[2:0]) ^ (^slot_off[BADDR_W+15:BADDR_W]);
+  wire unused_bits = (^w0) ^ (^w1) ^ (^w3) ^ (^tab_heads) ^ (^slot_byte[2:0]) ^ (^slot_off[BADDR_W+15:BADDR_W]);
 
 endmodule
