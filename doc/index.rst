@@ -27,4 +27,6 @@ Nuthatch-NPU
    units/array
    units/accum
    units/vector
+   units/imptab
+   units/topk
    units/attn
