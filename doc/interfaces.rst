@@ -324,6 +324,7 @@ ti_last        1               last tile of the command
 ti_poison      1               an operand of this command had a double-bit error
 ti_job         8               job id
 ti_desc_err    1               the command's descriptor is illegal: no data
+ti_in_fmt      4               the command's IN_FMT (NH_FMT_INT8 or NH_FMT_BF16)
                                follows; the vector unit completes the command
                                with DESC_ERR (ti_last is 1)
 ============== =============== ================================================
@@ -334,10 +335,12 @@ never does):
 ============== ================ ==============================================
 Signal         Width            Meaning
 ============== ================ ==============================================
-dr_data        VEC_LANES*32     INT32 sums; lane l is row r0 + l / COLS,
-                                column l % COLS
+dr_data        VEC_LANES*32     INT32 sums (``dr_fp`` = 0) or FP32 bit patterns
+                                of ``fl(E + O)`` (``dr_fp`` = 1); lane l is
+                                row r0 + l / COLS, column l % COLS
 dr_row0        clog2(ROWS)      first row of this vector
 dr_last        1                last vector of the tile
+dr_fp          1                the vector is FP32 (a BF16-input tile)
 ============== ================ ==============================================
 
 A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
@@ -358,14 +361,25 @@ arr_k_valid      ROWS             seq>array a k-step passes the row's edge
 arr_k_first      ROWS             seq>array first k-step of a tile: new sum
 arr_k_last       ROWS             seq>array last k-step of a tile
 arr_k_bank       ROWS             seq>array accumulator bank of the tile
+arr_k_fp         ROWS             seq>array BF16 beat (one byte of a BF16 element)
+arr_k_hi         ROWS             seq>array high byte of the BF16 element
+arr_k_inj        ROWS             seq>array checksum injection: the chosen row,
+                                            first and last k-step of the tile
+arr_inj_col      5                seq>array injection: PE column
+arr_inj_tgt      1                seq>array injection: 0 product, 1 accumulator
+arr_inj_mask     32               seq>array injection: XOR mask
 arr_b            COLS*9           seq>array B operand per column, 9-bit signed
 arr_b_valid      COLS             seq>array column holds a valid B operand
 tile_done        1                array>acc pulse: the tile's sums are final
 tile_done_bank   1                array>acc bank of that tile
+tile_done_fp     1                array>acc that tile is BF16 (FP32 partial sums)
 arr_dr_shift     COLS             acc>array shift the drained bank one step toward
                                             row 0 (one register copy per column)
 arr_dr_bank      1                acc>array bank being drained
 arr_dr_data      VEC_LANES*32     array>acc rows 0..VEC_LANES/COLS-1 of that bank
+                                            (BF16: the even partial sums E)
+arr_dr_data_odd  VEC_LANES*32     array>acc BF16: the odd partial sums O of those
+                                            rows
 credit_ret       1                acc>seq   pulse: one accumulator bank drained
 dr_sum_valid     1                acc>seq   pulse: a drained tile's sum is ready
                                             (tiles in order)

@@ -151,6 +151,32 @@ Abort: the tree's valids, the tile sum's valid and (in the sequencer) the
 FIFO are cleared while ``abort_req`` is high, so no stale sum meets the
 next command's tiles.
 
+BF16 tiles
+----------
+
+The array reports a BF16 tile with ``tile_done_fp``; the flag is kept per
+bank and travels with every shift step of that bank. A BF16 bank has two
+partial sums per output, ``E`` on ``arr_dr_data`` and ``O`` on
+``arr_dr_data_odd`` (:doc:`array`, "BF16 and the PE pair"). For a BF16 step
+the applied shift registers both vectors, and one ``nh_fp32_add`` per lane
+(``VEC_LANES`` adders: 32 in macrocell, 4 in smallcell) forms ``fl(E + O)``
+in the order of :doc:`../descriptors` ("BF16 accumulation"): even partial
+sum plus odd partial sum, round to nearest even, DAZ, flush to zero,
+canonical NaN. Its result is registered and pushed into the output FIFO
+five cycles after the applied shift, with ``dr_fp`` = 1; an INT8 vector is
+pushed in the cycle of its shift as before (``dr_fp`` = 0), so INT8 tiles
+keep their latency.
+
+Ordering: a step of a different format than the previous step is issued
+only when the FP32 pipeline is empty (five cycles after the last BF16 step),
+so vectors enter the FIFO in issue order and never in the same cycle. The
+free-entry count is reserved at issue as for INT8, so the FIFO never refuses
+a push. The drain-side checksum sums the vectors the FIFO takes (FP32 bit
+patterns for a BF16 tile); the sequencer does not compare a BF16 tile's sum.
+
+Abort clears the FP32 pipeline's valids with the rest of the unit; the
+quiesce wait covers the five extra cycles.
+
 Latency
 -------
 

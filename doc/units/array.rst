@@ -23,7 +23,13 @@ nh_pe_pair      PE (r, 2j) and PE (r, 2j+1): the A link from the left PE to
 nh_pe_mul       Stages 1 and 2 of one PE: operand and flag links, 9x9 signed
                 multiply, the product register with its valid and flags.
 nh_pe_acc       Stage 3 of one PE: two 32-bit accumulator banks, the 32-bit
-                adder, one drain shift step.
+                adder, one drain shift step; the two odd-partial-sum bank
+                registers of BF16 and their drain chain; checksum injection.
+nh_pe_bf16      BF16 datapath of a pair: product former, the pair's product
+                register, partial-sum read and write, parity per output.
+nh_fp32_add     FP32 adder, four stages (three registered, the last
+                combinational into the caller's register): DAZ, FTZ, round
+                to nearest even, canonical NaN. Also used by the drain.
 =============== ===============================================================
 
 Dataflow and mapping
@@ -91,39 +97,103 @@ high in cycle t + COLS + 2 for the last k-step entering row ROWS-1 in cycle t.
 BF16 and the PE pair
 --------------------
 
-The array is built of PE pairs: ``nh_mac_array`` instantiates one
-``nh_pe_pair`` per row and pair of columns (2j, 2j+1) and sees only the
-pair's ports, which are those of two PEs side by side: one A link and one set
-of k-step flags in and out, two B links, two drain shift copies, two drain
-chain inputs and outputs, and the shared ``dr_bank``. Inside the pair, each
-PE is a multiplier (``nh_pe_mul``, stages 1 and 2) and an accumulator
-(``nh_pe_acc``, stage 3), and the product path between them (product,
-product valid, k-step valid, first, bank) is wired in the pair. In INT8 mode
-each product goes to its own PE's accumulator.
+BF16 inputs (IN_FMT = 1) run on the same array, links and edge ports as
+INT8. Each PE pair shares one FP32 product former and one FP32 adder, so the
+array does one BF16 multiply-accumulate per pair per cycle: 256 per cycle in
+macrocell, 8 in smallcell. The numerics are those of :doc:`../descriptors`
+("Floating-point conventions", "BF16 accumulation"): exact product rounded to
+FP32 (only overflow and flush to zero change it), inputs with a zero exponent
+taken as zero (DAZ), results below ``2^-126`` flushed to zero of their sign,
+canonical NaN ``0x7FC00000``, two partial sums ``E`` (even k) and ``O`` (odd
+k) per output, each from ``+0`` in increasing k, and the drained value
+``fl(E + O)``.
 
-BF16 (256 MACs per cycle in macrocell, one per pair) is to be added inside
-``nh_pe_pair`` only:
+Beats. The 9-bit links carry a BF16 element as two bytes: a BF16 k-step is
+two beats at the array edge, the low byte first (``{e[0], m[6:0]}``, beat
+flag ``k_hi`` = 0) and the high byte second (``{s, e[7:1]}``, ``k_hi`` = 1),
+both with ``k_fp`` = 1. The operand sequencer emits them in consecutive
+k-step slots; a bubble (no ``k_valid``) may separate the two beats of one
+k-step but nothing else does. ``k_first`` is set on the low beat of the
+tile's first k-step and ``k_last`` on the high beat of its last, so both
+flags mean what they mean for INT8 byte steps. Row r's A byte and column
+c's B byte meet in PE (r, c) as for INT8; the tile keeps its ``ARRAY_ROWS x
+ARRAY_COLS`` outputs, PE (r, c) holding output (m0+r, n0+c).
 
-* The pair computes one output. The left multiplier forms the 8x8 mantissa
-  product (hidden bit included, sign bits cleared; its 9x9 signed
-  multiplier covers it); the sign and the exponent sum are a few gates beside
-  it, on the same A and B links.
-* One FP32 aligner and adder, two pipeline stages long, takes the product
-  path of the pair in place of the two 32-bit adders of the two
-  ``nh_pe_acc``. Because its loop takes two cycles, consecutive k-steps
-  alternate between two FP32 partial sums, held in the active bank's two
-  registers of the pair (the left and the right PE's), so the four bank
-  registers of the pair keep their meaning of two banks.
-* The drain chain, ``dr_bank``, the per-column shift copies and the k-step
-  flags are unchanged; the drained tile carries both partial sums, and the
-  drain path combines them in the defined order (even partial sum plus odd
-  partial sum, rounded to nearest even) before the FIFO.
-* The B link of the right PE carries the second half of the pair's column
-  operand, so the operand sequencer keeps its edge ports.
+Schedule. Each PE sees one k-step every two cycles, and the right PE of a
+pair sees every beat one cycle after the left PE, so their high beats never
+fall in the same cycle: the shared product former and adder take the left
+PE's k-step in one cycle and the right PE's in the next. With back-to-back
+k-steps the adder works in every cycle, and each of the four partial sums
+of the active bank (E and O of the two outputs) is updated at most every
+fourth cycle. The accumulation loop is therefore four stages long and meets
+400 MHz without a bypass.
 
-``nh_mac_array``, the skew, the credits and the drain control need no change
-for this; the pair's ports stay as they are. The BF16 datapath itself is not
-built in this release.
+Pipeline of one BF16 k-step of PE p (cycle numbers from the low beat in
+stage 1):
+
+====== ============ ==========================================================
+Cycle  Module       Work
+====== ============ ==========================================================
+0      nh_pe_mul    low bytes in ``a_reg``/``b_reg``; the 9x9 multiplier forms
+                    ``{1, ma} x {1, mb}`` (16 bits, both hidden bits set); the
+                    low-beat bits ``e[0]``, mantissa-nonzero and ``k_first``
+                    of A and B are registered beside the product
+1+     nh_pe_mul    high bytes in ``a_reg``/``b_reg`` (one or more cycles
+                    later), ``prod_reg`` holds the mantissa product
+1+     nh_pe_bf16   product former: sign, exponent ``ea + eb - 127`` plus the
+                    product's carry, zero, infinity and NaN classes, overflow
+                    to infinity and flush to zero; the FP32 product ``p`` of
+                    the PE whose high beat is in stage 1 enters the pair's
+                    product register with its bank, parity and first flags
+2+     nh_fp32_add  stage 1: read the partial sum (``+0`` on the first k-step),
+                    decode, magnitude compare, swap, exponent difference
+3+     nh_fp32_add  stage 2: alignment shift with guard, round and sticky bits,
+                    27-bit add or subtract
+4+     nh_fp32_add  stage 3: leading-zero count and normalisation shift
+5+     nh_fp32_add  stage 4 (combinational): round to nearest even, exponent
+                    range (overflow to infinity, flush to zero), NaN and
+                    infinity cases; the result is written into the partial
+                    sum register at the end of the cycle
+====== ============ ==========================================================
+
+The same partial sum is read again no earlier than four cycles after it was
+read (its next k-step of the same parity is two k-steps, four beats, later),
+so the register always holds the previous result.
+
+Partial sums and parity. ``E`` of each output is held in the PE's INT8 bank
+register of the tile's bank (``nh_pe_acc``), ``O`` in a second register per
+bank that ``nh_pe_acc`` has for BF16 (the odd bank registers). Per output the
+pair keeps a parity bit: the tile's first k-step writes ``E = fl(+0 + p)``
+(``E = +0`` without valid operands), writes ``O = +0`` and sets the parity
+to odd (even without valid operands); every later k-step with valid A and B
+operands at that PE updates the partial sum of its parity and toggles it;
+a k-step without valid operands changes nothing. MATMUL and CONV k-steps of
+an output are all valid, so the parity is that of k; in DWCONV the valid
+k-steps of a column are its own channel's, so the parity is that of the
+kernel position. Terms skipped by a head mask (HM_K) are not emitted; their
+ranges have a length that is a multiple of 8, so the parity still follows k.
+
+Drain. The odd bank registers form a second drain chain beside the INT8 one,
+shifted by the same ``dr_shift`` and ``dr_bank``; the array's
+``dr_data_odd`` output is rows 0..DR_ROWS-1 of that chain. The accumulator
+drain adds the two, ``fl(E + O)``, per lane (:doc:`accum`, "BF16 tiles"),
+so the vector unit receives FP32 bit patterns with the ``dr_fp`` flag.
+
+Tile completion. The right edge of the last row carries the k-step flags
+with ``k_fp``; the last BF16 k-step's sum is written four cycles after its
+high beat left the last PE's stage 1 (product register, three adder
+registers), so ``tile_done`` of a BF16 tile comes three cycles later than
+that of an INT8 tile, with ``tile_done_fp`` high. An INT8 and a BF16
+completion can never fall in the same cycle: the format changes only between
+commands, and the sequencer does not overlap the k-steps of two commands.
+
+INT8 unchanged. In INT8 k-steps (``k_fp`` = 0) the multiplier, the INT8
+adder, the banks and ``tile_done`` behave as before; the product former and
+FP32 adder are idle, and the INT8 adder ignores BF16 beats.
+
+Checksum. The checksum unit covers INT8 tiles only: the drained sums of a
+BF16 tile are FP32 bit patterns, so the sequencer skips its compare
+(:doc:`opseq`, "BF16").
 
 Room for INT4 weights
 ---------------------
@@ -147,6 +217,28 @@ skew (:doc:`opseq`, "Checksum") and the drained sums in the drain control
 (:doc:`accum`, "Checksum"); the array needs no tap. A single wrong bit of
 any accumulator bank of a tile changes the drained sum by a power of two
 below 2^32 and is detected.
+
+Checksum fault injection
+------------------------
+
+A diagnostic of the checksum unit (registers CSUM_INJ and CSUM_INJ_MASK,
+:doc:`../registers`): the operand sequencer marks the first and the last
+k-step of one INT8 tile with ``k_inj``, on the edge of the chosen PE row
+only, and drives the chosen column, target and mask (``inj_col``,
+``inj_tgt``, ``inj_mask``, held from that tile's start) to every PE. The PE
+whose column matches and whose row sees ``k_inj``:
+
+* target 0 (product): on the tile's first k-step, XORs the mask into the
+  32-bit sign-extended product term (zero without a valid product) before
+  the add, so the bank starts from a wrong product;
+* target 1 (accumulator): on the tile's last k-step, XORs the mask into the
+  sum written to the bank, so the final accumulator is wrong.
+
+Either way the drained tile's sum differs from the operand checksum by a
+nonzero amount modulo 2^32 (a nonzero XOR mask changes the value), and the
+unchanged checksum compare raises CHECKSUM for that tile. The PE compares
+its column index with ``inj_col`` (a constant compare); the row is decoded
+in the sequencer. BF16 k-steps never carry ``k_inj``.
 
 Timing
 ------

@@ -107,7 +107,9 @@ Command flow
    2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
-   4   IN_FMT is not INT8
+   4   IN_FMT is neither INT8 nor BF16; or BF16 with a nonzero A_ZP,
+       A_SIGNED or B_SIGNED, with K (MATMUL) or C (CONV) above 32767, or in
+       a combination not built in this release (section "BF16")
    5   SPARSE set
    6   OUT_FMT is neither INT8 nor INT32 (BF16 output is not in this release)
    7   DWCONV with N different from C
@@ -568,8 +570,63 @@ Limitations
   block longer than the parameter lane's reads (a few tens of k-step
   cycles); a command of short blocks (one row tile of a small K) waits for
   them at each block start.
-* Not in this release: the BF16 datapath (see :doc:`array`, "BF16 and the
-  PE pair"), INT4 weights and the grouped mode of single-query attention.
+* Not in this release: BF16 with K-major operands (A_KMAJOR, B_KMAJOR) or
+  in DWCONV (descriptor errors, section "BF16"), INT4 weights and the
+  grouped mode of single-query attention.
+
+BF16
+----
+
+With IN_FMT = BF16 the sequencer feeds the array byte steps: a BF16 element
+is two bytes (little endian), and the array takes them as two beats of one
+k-step (:doc:`array`, "BF16 and the PE pair"). Built in this release: MATMUL
+with A [M][K] and B [N][K], and CONV (any stride, dilation, kernel, batch
+and channels) with B [N][K]; both are K-contiguous on both sides.
+
+* Acceptance: the command's K (MATMUL) or C (CONV) is doubled into a byte
+  count ``K' = 2K`` or ``C' = 2C`` when the fields are registered; C_PITCH
+  must be at least ``2C``. Every address formula of "k-step loop and address
+  formulas" then holds unchanged in bytes, because element ``k`` of a
+  K-contiguous line is at bytes ``2k`` and ``2k+1`` and the strides, the
+  pitch and the image stride are bytes already. Groups are eight byte steps
+  (four BF16 k-steps) per 64-bit word, with ``len`` even (``K'`` and ``C'``
+  are even), so the low byte of an element is always on an even byte column.
+* Descriptor errors (check bit 4): a nonzero A_ZP, A_SIGNED or B_SIGNED;
+  K or C above 32767 (the byte count must fit in 16 bits); A_KMAJOR,
+  B_KMAJOR or DWCONV (their corner turn and grouped steering for two-byte
+  elements are not built). IN_FMT codes 2..4 and above stay errors.
+* Zero points: A_ZP is zero (checked) and the emitter applies no B zero
+  point to a BF16 command (the parameter records' zero-point bytes are not
+  used; a descriptor check cannot see them at acceptance). With A_SIGNED and
+  B_SIGNED clear, each byte reaches the array as ``{0, byte}``.
+* Flags: every byte step of a BF16 command carries ``k_fp``; ``k_hi`` is
+  bit 0 of its byte column (the high byte). ``k_first`` and ``k_last`` mark
+  the first and last byte step of the tile, as for INT8. Both flags follow
+  the rows through the shared flag chain.
+* Tile information: ``ti_in_fmt`` is the command's IN_FMT; the vector unit
+  selects the floating-point output path with it.
+* Checksum: the expected-sum FIFO entries carry the format; for a BF16 tile
+  the drained sum is popped with its entry and not compared.
+* Rate: a group of eight byte steps (four k-steps) is emitted in eight
+  cycles, so the array edge carries one BF16 k-step per row every two
+  cycles, and each pair does one multiply-accumulate per cycle: 256 per
+  cycle in macrocell, 8 in smallcell.
+  The operand sides fetch the same words per cycle as for INT8; the cycle
+  count of a command is that of the INT8 command with ``K' = 2K``.
+
+Checksum fault injection
+------------------------
+
+``nh_opseq_emit`` takes the armed CSUM_INJ register (``csum_inj_arm``) at
+the first k-step of the next INT8 tile: it registers the row, column,
+target and mask, pulses ``csum_inj_taken`` (the register file clears the
+arm bit), and sets ``k_inj`` on that tile's first and last k-step in the
+flag chain; at the edge ``k_inj`` reaches only the chosen row (a row at or
+above ``ARRAY_ROWS`` receives none and the tile is not corrupted). The
+array corrupts the chosen PE's product (first k-step) or accumulator (last
+k-step) (:doc:`array`, "Checksum fault injection"), and the checksum compare
+of that tile raises CHECKSUM. BF16 tiles never take the arm. An abort clears
+the registered injection but not the arm bit of a tile not yet started.
 
 Verification status
 -------------------
