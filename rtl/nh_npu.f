@@ -66,8 +66,10 @@ rtl/opseq/nh_opseq_smul.v
 rtl/opseq/nh_opseq_ti.v
 rtl/opseq/nh_opseq_tile.v
 rtl/opseq/nh_opseq_zp.v
+rtl/array/nh_fp32_add.v
 rtl/array/nh_mac_array.v
 rtl/array/nh_pe_acc.v
+rtl/array/nh_pe_bf16.v
 rtl/array/nh_pe_mul.v
 rtl/array/nh_pe_pair.v
 rtl/accum/nh_accum.v

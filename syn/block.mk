@@ -44,7 +44,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # with their ports wired to the unit's flops, and take 10% (a flop's
 # clock-to-output and local wiring). The bank has the smallcell size (512
 # rows, five client lanes) with its RAM as SRAM macros.
-SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane spad_bank cmdproc fault_mgr dma
+SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane spad_bank cmdproc fault_mgr dma
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -54,6 +54,9 @@ SYN_PORT_PCT_pe_acc    := 10
 SYN_TOP_pe_pair        := nh_pe_pair
 SYN_PARAMS_pe_pair     :=
 SYN_PORT_PCT_pe_pair   := 10
+SYN_TOP_array_small    := nh_mac_array
+SYN_PARAMS_array_small := ARRAY_ROWS=4 ARRAY_COLS=4 DR_ROWS=1
+SYN_PORT_PCT_array_small := 10
 SYN_TOP_vec_lane       := nh_vec_lane
 SYN_PARAMS_vec_lane    :=
 SYN_PORT_PCT_vec_lane  := 10

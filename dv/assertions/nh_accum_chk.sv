@@ -3,6 +3,8 @@
 // bank order of completions, at most two tiles held (one per bank), the
 // abort rules, and the drained sum of each tile: equal, modulo 2^32, to an
 // independent sum of the tile's vectors as the vector unit takes them.
+// BF16: an INT8 vector and an FP32 vector never enter the FIFO in one cycle,
+// and a drained vector's dr_fp is the format of its tile's completion.
 module nh_accum_chk #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer VEC_LANES  = 32,
@@ -20,6 +22,10 @@ module nh_accum_chk #(
     input logic [      VEC_LANES*32-1:0] dr_data,
     input logic [$clog2(ARRAY_ROWS)-1:0] dr_row0,
     input logic                          dr_last,
+    input logic                          dr_fp,
+    input logic                          tile_done_fp,
+    input logic                          int_push,
+    input logic                          fp_push,
     input logic                          dr_sum_valid,
     input logic [                  31:0] dr_sum
 );
@@ -42,9 +48,39 @@ module nh_accum_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst || (settle_reg != 4'd15)); a_dr_stable :
+  default disable iff (rst || (settle_reg != 4'd15));
+
+  a_push_formats_apart :
+  assert property (!(int_push && fp_push));
+
+  // Formats of the completed tiles in order; every drained vector carries
+  // the format of the oldest tile not yet fully taken.
+  bit fmt_q[$];
+  bit fmt_head;
+  bit fmt_any;
+  always_ff @(posedge clk) begin
+    if (rst || abort_req) begin
+      fmt_q.delete();
+    end else begin
+      if (dr_valid && dr_ready && dr_last && fmt_q.size() != 0) begin
+        void'(fmt_q.pop_front());
+      end
+      if (tile_done) begin
+        fmt_q.push_back(tile_done_fp);
+      end
+    end
+  end
+  always_comb begin
+    fmt_any  = (fmt_q.size() != 0);
+    fmt_head = fmt_any ? fmt_q[0] : 1'b0;
+  end
+
+  a_dr_fp_of_tile :
+  assert property (dr_valid && !abort_req && fmt_any |-> dr_fp == fmt_head);
+
+  a_dr_stable :
   assert property (dr_valid && !dr_ready && !abort_req |=> abort_req || (dr_valid && $stable(
-      {dr_data, dr_row0, dr_last}
+      {dr_data, dr_row0, dr_last, dr_fp}
   )));
 
   a_dr_last_row :

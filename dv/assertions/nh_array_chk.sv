@@ -1,7 +1,10 @@
 // nh_array_chk: concurrent assertions for nh_mac_array (bound in
 // nh_compute_binds.sv). The row-edge k-step flags are skewed by one cycle per
 // row, operand valids come with a k-step, the drain shift copies agree and a
-// bank being shifted out never receives a new k-step.
+// bank being shifted out never receives a new k-step. BF16 beats come in
+// order (a high beat after its low beat, nothing else between them but
+// bubbles), checksum injection reaches one row at most, and INT8 and BF16
+// tile completions never fall in one cycle.
 module nh_array_chk #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer ARRAY_COLS = 16
@@ -13,6 +16,11 @@ module nh_array_chk #(
     input logic [ARRAY_ROWS-1:0] k_first_edge,
     input logic [ARRAY_ROWS-1:0] k_last_edge,
     input logic [ARRAY_ROWS-1:0] k_bank_edge,
+    input logic [ARRAY_ROWS-1:0] k_fp_edge,
+    input logic [ARRAY_ROWS-1:0] k_hi_edge,
+    input logic [ARRAY_ROWS-1:0] k_inj_edge,
+    input logic                  int_done,
+    input logic                  fp_done,
     input logic [ARRAY_COLS-1:0] dr_shift,
     input logic                  dr_bank
 );
@@ -43,13 +51,41 @@ module nh_array_chk #(
         assert property (k_valid_edge[r] == $past(k_valid_edge[r-1]));
         a_skew_flags :
         assert property (k_valid_edge[r] |->
-            {k_first_edge[r], k_last_edge[r], k_bank_edge[r]} ==
+            {k_first_edge[r], k_last_edge[r], k_bank_edge[r], k_fp_edge[r], k_hi_edge[r]} ==
             $past(
-            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1]}
+            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1], k_fp_edge[r-1],
+             k_hi_edge[r-1]}
         ));
       end
     end
   endgenerate
+
+  // BF16 beat order at row 0 (the other rows follow by the skew). An abort
+  // can leave a low beat without its high beat; the next tile then starts
+  // with a low beat that carries k_first.
+  logic lo_pending_reg;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lo_pending_reg <= 1'b0;
+    end else if (k_valid_edge[0]) begin
+      lo_pending_reg <= k_fp_edge[0] & ~k_hi_edge[0];
+    end
+  end
+
+  a_bf16_hi_after_lo :
+  assert property (k_valid_edge[0] && k_fp_edge[0] && k_hi_edge[0] |-> lo_pending_reg);
+  a_bf16_lo_not_twice :
+  assert property (k_valid_edge[0] && !(k_fp_edge[0] && k_hi_edge[0]) && lo_pending_reg
+                   |-> k_first_edge[0]);
+  a_bf16_hi_is_fp :
+  assert property (k_valid_edge[0] && k_hi_edge[0] |-> k_fp_edge[0]);
+
+  a_inj_one_row :
+  assert property ($onehot0(k_inj_edge & k_valid_edge));
+  a_inj_int8_only :
+  assert property (k_valid_edge[0] && k_inj_edge[0] |-> !k_fp_edge[0]);
+  a_done_formats_apart :
+  assert property (!(int_done && fp_done));
 
   a_shift_copies :
   assert property ((dr_shift == '0) || (dr_shift == '1));

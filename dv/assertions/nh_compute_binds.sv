@@ -68,6 +68,11 @@ bind nh_mac_array nh_array_chk #(
     .k_first_edge(k_first_edge),
     .k_last_edge (k_last_edge),
     .k_bank_edge (k_bank_edge),
+    .k_fp_edge   (k_fp_edge),
+    .k_hi_edge   (k_hi_edge),
+    .k_inj_edge  (k_inj_edge),
+    .int_done    (done_d2_reg),
+    .fp_done     (fdone_reg[4]),
     .dr_shift    (dr_shift),
     .dr_bank     (dr_bank)
 );
@@ -89,6 +94,19 @@ bind nh_accum nh_accum_chk #(
     .dr_data       (dr_data),
     .dr_row0       (dr_row0),
     .dr_last       (dr_last),
+    .dr_fp         (dr_fp),
+    .tile_done_fp  (tile_done_fp),
+    .int_push      (applied & ~shift_fp_reg),
+    .fp_push       (fp_valid),
     .dr_sum_valid  (dr_sum_valid),
     .dr_sum        (dr_sum)
+);
+
+bind nh_pe_bf16 nh_pe_bf16_chk u_nh_pe_bf16_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .bf_valid(bf_valid),
+    .sum_valid(sum_valid),
+    .f_valid (f_valid_reg),
+    .fp_oclr (fp_oclr)
 );

@@ -7,6 +7,10 @@
 // drain side of the checksum unit sums every vector as it leaves the array
 // (a pipelined adder tree, one 32-bit adder per stage) and the tile's
 // vectors modulo 2^32, and hands the tile's sum to the operand sequencer.
+// BF16 tiles (tile_done_fp): each applied step registers the even and odd
+// partial sums and one FP32 adder per lane (nh_fp32_add) forms fl(E + O),
+// pushed with dr_fp five cycles after the step; a step of the other format
+// waits until the FP32 pipeline is empty, so pushes stay in issue order.
 // Latency: the first shift is decided in the cycle after tile_done and
 // applied one cycle later; one vector per cycle while the FIFO has room;
 // dr_valid rises the cycle after a vector enters the FIFO; dr_sum_valid
@@ -32,9 +36,11 @@ module nh_accum #(
     // Array: tile completion and drain shift chain
     input  wire                                 tile_done,
     input  wire                                 tile_done_bank,
+    input  wire                                 tile_done_fp,
     output wire [               ARRAY_COLS-1:0] arr_dr_shift,
     output wire                                 arr_dr_bank,
     input  wire [             VEC_LANES*32-1:0] arr_dr_data,
+    input  wire [             VEC_LANES*32-1:0] arr_dr_data_odd,
     // Bank credit to the operand sequencer: pulse, one bank drained
     output wire                                 credit_ret,
     // Drain to the vector unit
@@ -43,6 +49,7 @@ module nh_accum #(
     output wire [             VEC_LANES*32-1:0] dr_data,
     output wire [$clog2(ARRAY_ROWS)-1:0]        dr_row0,
     output wire                                 dr_last,
+    output wire                                 dr_fp,
     // Drained sum of each tile, modulo 2^32, to the checksum compare
     output wire                                 dr_sum_valid,
     output wire [                         31:0] dr_sum
@@ -53,10 +60,15 @@ module nh_accum #(
   localparam integer DR_ROWS = VEC_LANES / ARRAY_COLS;
   localparam integer ROW_W = $clog2(ARRAY_ROWS);
   localparam integer DATA_W = VEC_LANES * 32;
-  localparam integer FIFO_W = DATA_W + ROW_W + 1;
+  localparam integer FIFO_W = DATA_W + ROW_W + 2;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FREE_W = $clog2(FIFO_DEPTH + 1);
-  localparam integer FLUSH_CYCLES = ARRAY_ROWS + ARRAY_COLS + 8;
+  // The array empties its skew and (BF16) its FP32 pipelines in this time.
+  localparam integer FLUSH_CYCLES = ARRAY_ROWS + ARRAY_COLS + 12;
+  // FP32 path: input register plus the adder's three registers; a step of
+  // the other format waits FP_GAP cycles after the last BF16 step's issue.
+  localparam integer FP_GAP = 5;
+  localparam integer GAP_W = 3;
   localparam integer FLUSH_W = $clog2(FLUSH_CYCLES + 1);
   localparam integer ROW_LAST_I = ROWS - DR_ROWS;
   localparam [ROW_W-1:0] ROW_STEP = DR_ROWS[ROW_W-1:0];
@@ -84,6 +96,13 @@ module nh_accum #(
   reg                  shift_next;
   reg  [     COLS-1:0] shift_reg;
   reg                  shift_bank_reg;
+  reg                  shift_fp_reg;
+  reg  [          1:0] bank_fp_reg;
+  reg                  last_fp_reg;
+  reg  [    GAP_W-1:0] gap_reg;
+  reg  [    GAP_W-1:0] gap_next;
+  wire                 step_fp;
+  wire                 fmt_ok;
   // Push labelling: row of the vector that the applied shift captures
   reg  [    ROW_W-1:0] push_row_reg;
   reg  [    ROW_W-1:0] push_row_next;
@@ -94,24 +113,41 @@ module nh_accum #(
   reg  [  FLUSH_W-1:0] flush_cnt_next;
   reg                  quiesced_reg;
   wire                 done_in;
+  wire                 applied;
+  wire                 applied_last;
   wire                 push;
   wire                 push_last;
+  wire [    ROW_W-1:0] push_row;
+  wire [   DATA_W-1:0] push_data;
+  wire                 push_fp;
   wire                 pop;
   wire                 fifo_rst;
   wire                 fifo_s_ready;
   wire [   FIFO_W-1:0] fifo_m_data;
   wire [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
-  assign done_in   = tile_done & ~abort_req;
-  assign push      = shift_reg[0];
-  assign push_last = push & (push_row_reg == ROW_LAST);
-  assign pop       = dr_valid & dr_ready;
-  assign fifo_rst  = rst | abort_req;
+  assign done_in      = tile_done & ~abort_req;
+  assign applied      = shift_reg[0];
+  assign applied_last = applied & (push_row_reg == ROW_LAST);
+  assign pop          = dr_valid & dr_ready;
+  assign fifo_rst     = rst | abort_req;
+  assign step_fp      = bank_fp_reg[iss_bank_reg];
+  assign fmt_ok       = (step_fp == last_fp_reg) | (gap_reg == {GAP_W{1'b0}});
 
   // Issue one shift per cycle while a finished tile waits and a FIFO entry
-  // is free; the free count is reserved at issue and returned at pop.
+  // is free; the free count is reserved at issue and returned at pop. A
+  // step of a new format waits until no BF16 vector is in the FP32 path.
   always @* begin
-    shift_next = (iss_pend_reg != 2'd0) && (free_reg != {FREE_W{1'b0}}) && !abort_req;
+    shift_next = (iss_pend_reg != 2'd0) && (free_reg != {FREE_W{1'b0}}) && fmt_ok && !abort_req;
+  end
+
+  always @* begin
+    gap_next = gap_reg;
+    if (shift_next && step_fp) begin
+      gap_next = FP_GAP[GAP_W-1:0];
+    end else if (gap_reg != {GAP_W{1'b0}}) begin
+      gap_next = gap_reg - 1'b1;
+    end
   end
 
   always @* begin
@@ -147,13 +183,14 @@ module nh_accum #(
 
   always @* begin
     push_row_next = push_row_reg;
-    if (push) begin
-      push_row_next = push_last ? {ROW_W{1'b0}} : push_row_reg + ROW_STEP;
+    if (applied) begin
+      push_row_next = applied_last ? {ROW_W{1'b0}} : push_row_reg + ROW_STEP;
     end
   end
 
+  // The bank is free once its last step has been applied in the array.
   always @* begin
-    credit_next = push_last;
+    credit_next = applied_last;
   end
 
   always @* begin
@@ -174,6 +211,8 @@ module nh_accum #(
       shift_reg    <= {COLS{1'b0}};
       push_row_reg <= {ROW_W{1'b0}};
       credit_reg   <= 1'b0;
+      last_fp_reg  <= 1'b0;
+      gap_reg      <= {GAP_W{1'b0}};
     end else begin
       iss_pend_reg <= iss_pend_next;
       iss_row_reg  <= iss_row_next;
@@ -182,15 +221,107 @@ module nh_accum #(
       shift_reg    <= {COLS{shift_next}};
       push_row_reg <= push_row_next;
       credit_reg   <= credit_next;
+      gap_reg      <= gap_next;
+      if (shift_next) begin
+        last_fp_reg <= step_fp;
+      end
     end
   end
 
-  // The bank select travels with the shift it belongs to.
+  // The bank select and format travel with the shift they belong to.
   always @(posedge clk) begin
     if (shift_next) begin
       shift_bank_reg <= iss_bank_reg;
+      shift_fp_reg   <= step_fp;
     end
   end
+
+  // Format of the tile held in each bank, recorded at its completion.
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_fp_reg <= 2'b00;
+    end else if (done_in) begin
+      bank_fp_reg[tile_done_bank] <= tile_done_fp;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // BF16 steps: register both partial sums of the applied step, then
+  // fl(E + O) per lane; the row label and last flag travel alongside.
+  // -------------------------------------------------------------------------
+  localparam integer FPT_W = ROW_W + 1;
+  reg               fin_valid_reg;
+  reg  [DATA_W-1:0] fin_e_reg;
+  reg  [DATA_W-1:0] fin_o_reg;
+  reg  [ FPT_W-1:0] fin_tag_reg;
+  wire [DATA_W-1:0] fp_sum;
+  wire [VEC_LANES-1:0] fp_lane_valid;
+  wire [ FPT_W-1:0] fp_tag;
+  wire              fp_valid;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      fin_valid_reg <= 1'b0;
+    end else begin
+      fin_valid_reg <= applied & shift_fp_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (applied && shift_fp_reg) begin
+      fin_e_reg   <= arr_dr_data;
+      fin_o_reg   <= arr_dr_data_odd;
+      fin_tag_reg <= {applied_last, push_row_reg};
+    end
+  end
+
+  genvar ln;
+  generate
+    for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_fp_lane
+      if (ln == 0) begin : g_tagged
+        nh_fp32_add #(
+            .TAG_W(FPT_W)
+        ) u_add (
+            .clk      (clk),
+            .rst      (rst | abort_req),
+            .in_valid (fin_valid_reg),
+            .in_a     (fin_e_reg[0+:32]),
+            .in_b     (fin_o_reg[0+:32]),
+            .in_tag   (fin_tag_reg),
+            .out_valid(fp_lane_valid[0]),
+            .out_sum  (fp_sum[0+:32]),
+            .out_tag  (fp_tag)
+        );
+      end else begin : g_plain
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_tag;
+        /* verilator lint_on UNUSEDSIGNAL */
+        nh_fp32_add #(
+            .TAG_W(1)
+        ) u_add (
+            .clk      (clk),
+            .rst      (rst | abort_req),
+            .in_valid (fin_valid_reg),
+            .in_a     (fin_e_reg[ln*32+:32]),
+            .in_b     (fin_o_reg[ln*32+:32]),
+            .in_tag   (1'b0),
+            .out_valid(fp_lane_valid[ln]),
+            .out_sum  (fp_sum[ln*32+:32]),
+            .out_tag  (unused_tag)
+        );
+      end
+    end
+  endgenerate
+
+  assign fp_valid = fp_lane_valid[0];
+
+  // FIFO input: an INT8 vector in the cycle its step is applied, a BF16
+  // vector from the FP32 path (never both: fmt_ok keeps them apart).
+  assign push      = (applied & ~shift_fp_reg) | fp_valid;
+  assign push_fp   = fp_valid;
+  assign push_row  = fp_valid ? fp_tag[ROW_W-1:0] : push_row_reg;
+  assign push_last = fp_valid ? fp_tag[ROW_W] : applied_last;
+  assign push_data = fp_valid ? fp_sum : arr_dr_data;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -211,7 +342,7 @@ module nh_accum #(
       .rst    (fifo_rst),
       .s_valid(push),
       .s_ready(fifo_s_ready),
-      .s_data ({push_last, push_row_reg, arr_dr_data}),
+      .s_data ({push_fp, push_last, push_row, push_data}),
       .m_valid(dr_valid),
       .m_ready(dr_ready),
       .m_data (fifo_m_data),
@@ -245,8 +376,8 @@ module nh_accum #(
       .rst      (rst),
       .flush    (abort_req),
       .in_valid (push & ~abort_req),
-      .in_data  (arr_dr_data),
-      .in_tag   ({push_row_reg == {ROW_W{1'b0}}, push_last}),
+      .in_data  (push_data),
+      .in_tag   ({push_row == {ROW_W{1'b0}}, push_last}),
       .out_valid(vs_valid),
       .out_sum  (vs_sum),
       .out_tag  (vs_tag)
@@ -287,13 +418,14 @@ module nh_accum #(
   assign quiesced     = quiesced_reg;
   assign dr_data      = fifo_m_data[DATA_W-1:0];
   assign dr_row0      = fifo_m_data[DATA_W+:ROW_W];
-  assign dr_last      = fifo_m_data[FIFO_W-1];
+  assign dr_last      = fifo_m_data[FIFO_W-2];
+  assign dr_fp        = fifo_m_data[FIFO_W-1];
 
   // The bank order is implied (banks alternate from 0 after reset or abort);
   // the checker compares tile_done_bank with it. The FIFO never refuses a
   // push (credits), which the checker also asserts.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = tile_done_bank ^ fifo_s_ready ^ (^fifo_count);
+  wire unused_ok = fifo_s_ready ^ (^fifo_count) ^ (^fp_lane_valid[VEC_LANES-1:1]);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,9 +6,11 @@
 // shifts toward row 0 by DR_ROWS rows per drain step; rows 0..DR_ROWS-1 of
 // the drained bank are the dr_data vector (lane l is row l / ARRAY_COLS,
 // column l % ARRAY_COLS).
+// BF16 k-steps (two beats each) use the pairs' FP32 datapath; the odd
+// partial sums leave on dr_data_odd beside dr_data (the even ones).
 // Latency: a k-step entering row r at cycle t reaches column c at t+c; the
-// sums of a tile are final, and tile_done pulses, 3 cycles after its last
-// k-step reaches PE (ROWS-1, COLS-1).
+// sums of a tile are final, and tile_done pulses, 3 cycles (BF16: 6 cycles,
+// with tile_done_fp) after its last k-step reaches PE (ROWS-1, COLS-1).
 // Handshakes: none; the array never stalls. dr_shift is one register copy
 // per column from the drain control.
 `include "nh_defs.vh"
@@ -30,16 +32,25 @@ module nh_mac_array #(
     input  wire [              ARRAY_ROWS-1:0]   k_first_edge,
     input  wire [              ARRAY_ROWS-1:0]   k_last_edge,
     input  wire [              ARRAY_ROWS-1:0]   k_bank_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_fp_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_hi_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_inj_edge,
+    // Checksum injection: column, target and mask of the injected tile
+    input  wire [                         4:0]   inj_col,
+    input  wire                                  inj_tgt,
+    input  wire [                   ACC_W-1:0]   inj_mask,
     // Column edge: B operand per column (already skewed)
     input  wire [        ARRAY_COLS*OPD_W-1:0]   b_edge,
     input  wire [              ARRAY_COLS-1:0]   b_valid_edge,
     // Tile completion: pulse with the bank whose sums are final
     output wire                                  tile_done,
     output wire                                  tile_done_bank,
+    output wire                                  tile_done_fp,
     // Drain shift chain
     input  wire [              ARRAY_COLS-1:0]   dr_shift,
     input  wire                                  dr_bank,
-    output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data
+    output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data,
+    output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data_odd
 );
 
   localparam integer ROWS = ARRAY_ROWS;
@@ -47,9 +58,9 @@ module nh_mac_array #(
   localparam integer PAIRS = ARRAY_COLS / 2;
 
   generate
-    if (ROWS < 1 || COLS < 2 || (COLS % 2) != 0 || DR_ROWS < 1 || (ROWS % DR_ROWS) != 0)
-    begin : g_check_params
-      $fatal(1, "nh_mac_array: even ARRAY_COLS (PE pairs), DR_ROWS dividing ARRAY_ROWS");
+    if (ROWS < 1 || COLS < 2 || COLS > 32 || (COLS % 2) != 0 || DR_ROWS < 1 ||
+        (ROWS % DR_ROWS) != 0) begin : g_check_params
+      $fatal(1, "nh_mac_array: even ARRAY_COLS up to 32, DR_ROWS dividing ARRAY_ROWS");
     end
   endgenerate
 
@@ -63,13 +74,19 @@ module nh_mac_array #(
   wire             kf_link     [0:ROWS-1][0:PAIRS];
   wire             kl_link     [0:ROWS-1][0:PAIRS];
   wire             kb_link     [0:ROWS-1][0:PAIRS];
+  wire             kfp_link    [0:ROWS-1][0:PAIRS];
+  wire             khi_link    [0:ROWS-1][0:PAIRS];
+  wire             kinj_link   [0:ROWS-1][0:PAIRS];
   wire [OPD_W-1:0] b_link      [0:ROWS][0:COLS-1];
   wire             bv_link     [0:ROWS][0:COLS-1];
   wire [ACC_W-1:0] dr_sum      [0:ROWS-1][0:COLS-1];
+  wire [ACC_W-1:0] dr_odd      [0:ROWS-1][0:COLS-1];
   reg              done_d1_reg;
   reg              done_d2_reg;
   reg              done_bank_d1_reg;
   reg              done_bank_d2_reg;
+  reg  [      4:0] fdone_reg;
+  reg  [      4:0] fdone_bank_reg;
 
   genvar r;
   genvar c;
@@ -81,6 +98,9 @@ module nh_mac_array #(
       assign kf_link[r][0] = k_first_edge[r];
       assign kl_link[r][0] = k_last_edge[r];
       assign kb_link[r][0] = k_bank_edge[r];
+      assign kfp_link[r][0] = k_fp_edge[r];
+      assign khi_link[r][0] = k_hi_edge[r];
+      assign kinj_link[r][0] = k_inj_edge[r];
     end
     for (c = 0; c < COLS; c = c + 1) begin : g_col_edge
       assign b_link[0][c]  = b_edge[c*OPD_W+:OPD_W];
@@ -90,16 +110,21 @@ module nh_mac_array #(
       for (c = 0; c < PAIRS; c = c + 1) begin : g_pair
         wire [2*ACC_W-1:0] shift_in;
         wire [2*ACC_W-1:0] sum_out;
+        wire [2*ACC_W-1:0] odd_in;
+        wire [2*ACC_W-1:0] odd_out;
         wire [2*OPD_W-1:0] b_out;
         wire [        1:0] bv_out;
         if (r + DR_ROWS < ROWS) begin : g_chain
           assign shift_in = {dr_sum[r+DR_ROWS][2*c+1], dr_sum[r+DR_ROWS][2*c]};
+          assign odd_in   = {dr_odd[r+DR_ROWS][2*c+1], dr_odd[r+DR_ROWS][2*c]};
         end else begin : g_chain_end
           assign shift_in = {2 * ACC_W{1'b0}};
+          assign odd_in   = {2 * ACC_W{1'b0}};
         end
         nh_pe_pair #(
             .OPD_W(OPD_W),
-            .ACC_W(ACC_W)
+            .ACC_W(ACC_W),
+            .COL0 (2 * c)
         ) u_pair (
             .clk        (clk),
             .rst        (rst),
@@ -109,12 +134,21 @@ module nh_mac_array #(
             .k_first_in (kf_link[r][c]),
             .k_last_in  (kl_link[r][c]),
             .k_bank_in  (kb_link[r][c]),
+            .k_fp_in    (kfp_link[r][c]),
+            .k_hi_in    (khi_link[r][c]),
+            .k_inj_in   (kinj_link[r][c]),
             .a_out      (a_link[r][c+1]),
             .a_valid_out(av_link[r][c+1]),
             .k_valid_out(kv_link[r][c+1]),
             .k_first_out(kf_link[r][c+1]),
             .k_last_out (kl_link[r][c+1]),
             .k_bank_out (kb_link[r][c+1]),
+            .k_fp_out   (kfp_link[r][c+1]),
+            .k_hi_out   (khi_link[r][c+1]),
+            .k_inj_out  (kinj_link[r][c+1]),
+            .inj_col    (inj_col),
+            .inj_tgt    (inj_tgt),
+            .inj_mask   (inj_mask),
             .b_in       ({b_link[r][2*c+1], b_link[r][2*c]}),
             .b_valid_in ({bv_link[r][2*c+1], bv_link[r][2*c]}),
             .b_out      (b_out),
@@ -122,7 +156,9 @@ module nh_mac_array #(
             .dr_shift   (dr_shift[2*c+:2]),
             .dr_bank    (dr_bank),
             .dr_sum_in  (shift_in),
-            .dr_sum_out (sum_out)
+            .dr_sum_out (sum_out),
+            .dr_odd_in  (odd_in),
+            .dr_odd_out (odd_out)
         );
         assign b_link[r+1][2*c]    = b_out[0+:OPD_W];
         assign b_link[r+1][2*c+1]  = b_out[OPD_W+:OPD_W];
@@ -130,25 +166,37 @@ module nh_mac_array #(
         assign bv_link[r+1][2*c+1] = bv_out[1];
         assign dr_sum[r][2*c]      = sum_out[0+:ACC_W];
         assign dr_sum[r][2*c+1]    = sum_out[ACC_W+:ACC_W];
+        assign dr_odd[r][2*c]      = odd_out[0+:ACC_W];
+        assign dr_odd[r][2*c+1]    = odd_out[ACC_W+:ACC_W];
       end
     end
     for (r = 0; r < DR_ROWS; r = r + 1) begin : g_dr_row
       for (c = 0; c < COLS; c = c + 1) begin : g_dr_col
         assign dr_data[(r*COLS+c)*ACC_W+:ACC_W] = dr_sum[r][c];
+        assign dr_data_odd[(r*COLS+c)*ACC_W+:ACC_W] = dr_odd[r][c];
       end
     end
   endgenerate
 
   // Tile completion: the last k-step leaves PE (ROWS-1, COLS-1) stage 1 at
-  // the right edge; its sum is written two cycles later, so the pulse is
-  // delayed by two registers and all sums of the bank are final with it.
+  // the right edge; its INT8 sum is written two cycles later, so the pulse
+  // is delayed by two registers and all sums of the bank are final with it.
+  // A BF16 partial sum is written five cycles after the high beat's stage 1
+  // (product register, adder stages 1 to 3, write), so a BF16 completion is
+  // delayed by five registers. The format changes only between commands,
+  // whose k-steps do not overlap, so the two pulses never coincide.
+  wire edge_done = kv_link[ROWS-1][PAIRS] & kl_link[ROWS-1][PAIRS];
+  wire edge_fp = kfp_link[ROWS-1][PAIRS];
+
   always @(posedge clk) begin
     if (rst) begin
       done_d1_reg <= 1'b0;
       done_d2_reg <= 1'b0;
+      fdone_reg   <= 5'd0;
     end else begin
-      done_d1_reg <= kv_link[ROWS-1][PAIRS] & kl_link[ROWS-1][PAIRS];
+      done_d1_reg <= edge_done & ~edge_fp;
       done_d2_reg <= done_d1_reg;
+      fdone_reg   <= {fdone_reg[3:0], edge_done & edge_fp};
     end
   end
 
@@ -164,8 +212,23 @@ module nh_mac_array #(
     end
   end
 
-  assign tile_done      = done_d2_reg;
-  assign tile_done_bank = done_bank_d2_reg;
+  // The bank of a BF16 completion travels with it (data registers loaded
+  // only while the pulse moves).
+  integer fb;
+  always @(posedge clk) begin
+    if (edge_done && edge_fp) begin
+      fdone_bank_reg[0] <= kb_link[ROWS-1][PAIRS];
+    end
+    for (fb = 1; fb < 5; fb = fb + 1) begin
+      if (fdone_reg[fb-1]) begin
+        fdone_bank_reg[fb] <= fdone_bank_reg[fb-1];
+      end
+    end
+  end
+
+  assign tile_done      = done_d2_reg | fdone_reg[4];
+  assign tile_done_bank = fdone_reg[4] ? fdone_bank_reg[4] : done_bank_d2_reg;
+  assign tile_done_fp   = fdone_reg[4];
 
   // Right-edge operands and flags, bottom-edge operands and the other rows'
   // right-edge flags leave the array unused.
@@ -178,7 +241,9 @@ module nh_mac_array #(
     wire [COLS-1:0] unused_col;
     for (u = 0; u < ROWS; u = u + 1) begin : g_unused_row
       assign unused_row[u] = ^a_link[u][PAIRS] ^ av_link[u][PAIRS] ^ kf_link[u][PAIRS] ^
-          ((u == ROWS - 1) ? 1'b0 : (kv_link[u][PAIRS] ^ kl_link[u][PAIRS] ^ kb_link[u][PAIRS]));
+          khi_link[u][PAIRS] ^ kinj_link[u][PAIRS] ^
+          ((u == ROWS - 1) ? 1'b0 :
+           (kv_link[u][PAIRS] ^ kl_link[u][PAIRS] ^ kb_link[u][PAIRS] ^ kfp_link[u][PAIRS]));
     end
     for (u = 0; u < COLS; u = u + 1) begin : g_unused_col
       assign unused_col[u] = ^b_link[ROWS][u] ^ bv_link[ROWS][u];

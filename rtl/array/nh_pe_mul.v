@@ -1,12 +1,15 @@
 // nh_pe_mul: operand links and multiplier of one processing element.
 // Function: registers the A operand and the k-step flags (valid, first,
-// last, bank) from the left and passes them to the right, registers the B
-// operand from the top and passes it down (stage 1, the systolic links),
-// and forms one 9-bit x 9-bit signed product per cycle (stage 2). The
-// product, its valid and the k-step's first and bank flags go to the
-// accumulator of the same PE (nh_pe_acc) through the PE pair (nh_pe_pair).
-// Latency: one cycle per link; the product of a k-step is registered two
-// cycles after its operands enter.
+// last, bank, BF16 beat, high beat, injection) from the left and passes
+// them right, registers B from the top and passes it down (stage 1), and
+// forms one 9x9 signed product per cycle (stage 2) for the PE's INT8
+// accumulator (nh_pe_acc). On the low beat of a BF16 k-step it multiplies
+// the two 8-bit significands (hidden bits set) instead and keeps the low
+// beat's exponent bit, mantissa-nonzero bits and first flag; in the high
+// beat's stage-1 cycle these, the high bytes and the product are the
+// BF16 operand outputs (bf_*) to the pair's product former (nh_pe_bf16).
+// Latency: one cycle per link; an INT8 product is registered two cycles
+// after its operands enter; bf_* are valid in the high beat's stage 1.
 // Handshakes: none; the PE never stalls. A k-step without both operand
 // valids is a bubble for this PE (no valid product).
 `include "nh_defs.vh"
@@ -24,6 +27,9 @@ module nh_pe_mul #(
     input  wire               k_first_in,
     input  wire               k_last_in,
     input  wire               k_bank_in,
+    input  wire               k_fp_in,
+    input  wire               k_hi_in,
+    input  wire               k_inj_in,
     // A operand and k-step flags to the right neighbour
     output wire [  OPD_W-1:0] a_out,
     output wire               a_valid_out,
@@ -31,6 +37,9 @@ module nh_pe_mul #(
     output wire               k_first_out,
     output wire               k_last_out,
     output wire               k_bank_out,
+    output wire               k_fp_out,
+    output wire               k_hi_out,
+    output wire               k_inj_out,
     // B operand from the upper neighbour or the column edge
     input  wire [  OPD_W-1:0] b_in,
     input  wire               b_valid_in,
@@ -42,14 +51,28 @@ module nh_pe_mul #(
     output wire               prod_valid,
     output wire               prod_k_valid,
     output wire               prod_k_first,
-    output wire               prod_k_bank
+    output wire               prod_k_bank,
+    output wire               prod_k_last,
+    output wire               prod_k_inj,
+    // BF16 operands of the high beat (stage 1) toward nh_pe_bf16
+    output wire               bf_valid,
+    output wire               bf_ops,
+    output wire               bf_first,
+    output wire               bf_bank,
+    output wire [        7:0] bf_a_hi,
+    output wire [        7:0] bf_b_hi,
+    output wire               bf_a_e0,
+    output wire               bf_b_e0,
+    output wire               bf_a_mnz,
+    output wire               bf_b_mnz,
+    output wire [       15:0] bf_prod
 );
 
   localparam integer PROD_W = 2 * OPD_W;
 
   generate
-    if (OPD_W < 2) begin : g_check_params
-      $fatal(1, "nh_pe_mul: OPD_W must be at least 2");
+    if (OPD_W < 9) begin : g_check_params
+      $fatal(1, "nh_pe_mul: OPD_W must be at least 9 (BF16 bytes and INT8 differences)");
     end
   endgenerate
 
@@ -60,6 +83,9 @@ module nh_pe_mul #(
   reg               k_first_reg;
   reg               k_last_reg;
   reg               k_bank_reg;
+  reg               k_fp_reg;
+  reg               k_hi_reg;
+  reg               k_inj_reg;
   reg  [ OPD_W-1:0] b_reg;
   reg               b_valid_reg;
   // Stage 2: product and its flags
@@ -69,7 +95,20 @@ module nh_pe_mul #(
   reg               s2_valid_reg;
   reg               s2_first_reg;
   reg               s2_bank_reg;
+  reg               s2_last_reg;
+  reg               s2_inj_reg;
+  // BF16 low-beat bits, kept until the high beat
+  reg               lo_a_e0_reg;
+  reg               lo_b_e0_reg;
+  reg               lo_a_mnz_reg;
+  reg               lo_b_mnz_reg;
+  reg               lo_first_reg;
+  reg  [ OPD_W-1:0] mul_a;
+  reg  [ OPD_W-1:0] mul_b;
   wire              mac_en;
+  wire              int_step;
+  wire              bf_lo;
+  wire              bf_hi;
 
   // Stage 1: valids are control state; operands and flags load only with a
   // valid k-step so idle cycles do not toggle the datapath.
@@ -90,6 +129,9 @@ module nh_pe_mul #(
       k_first_reg <= k_first_in;
       k_last_reg  <= k_last_in;
       k_bank_reg  <= k_bank_in;
+      k_fp_reg    <= k_fp_in;
+      k_hi_reg    <= k_hi_in;
+      k_inj_reg   <= k_inj_in;
     end
   end
 
@@ -106,11 +148,24 @@ module nh_pe_mul #(
   end
 
   // Stage 2: one 9x9 signed multiply. A k-step without both operands
-  // contributes nothing (bubble).
-  assign mac_en = k_valid_reg & a_valid_reg & b_valid_reg;
+  // contributes nothing (bubble). On a BF16 low beat the operands are the
+  // significands {1, m[6:0]} (positive, so the signed multiplier forms the
+  // exact 16-bit product); the high beat does not load the product
+  // register, which the pair reads in that cycle. BF16 beats never reach
+  // the INT8 accumulator.
+  assign mac_en   = k_valid_reg & a_valid_reg & b_valid_reg;
+  assign int_step = k_valid_reg & ~k_fp_reg;
+  assign bf_lo    = k_valid_reg & k_fp_reg & ~k_hi_reg;
+  assign bf_hi    = k_valid_reg & k_fp_reg & k_hi_reg;
 
   always @* begin
-    prod_next = $signed(a_reg) * $signed(b_reg);
+    mul_a = a_reg;
+    mul_b = b_reg;
+    if (k_fp_reg) begin
+      mul_a = {{(OPD_W - 8) {1'b0}}, 1'b1, a_reg[6:0]};
+      mul_b = {{(OPD_W - 8) {1'b0}}, 1'b1, b_reg[6:0]};
+    end
+    prod_next = $signed(mul_a) * $signed(mul_b);
   end
 
   always @(posedge clk) begin
@@ -118,21 +173,33 @@ module nh_pe_mul #(
       prod_valid_reg <= 1'b0;
       s2_valid_reg   <= 1'b0;
     end else begin
-      prod_valid_reg <= mac_en;
-      s2_valid_reg   <= k_valid_reg;
+      prod_valid_reg <= mac_en & ~k_fp_reg;
+      s2_valid_reg   <= int_step;
     end
   end
 
   always @(posedge clk) begin
-    if (mac_en) begin
+    if (mac_en && !bf_hi) begin
       prod_reg <= prod_next;
     end
   end
 
   always @(posedge clk) begin
-    if (k_valid_reg) begin
+    if (int_step) begin
       s2_first_reg <= k_first_reg;
       s2_bank_reg  <= k_bank_reg;
+      s2_last_reg  <= k_last_reg;
+      s2_inj_reg   <= k_inj_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bf_lo) begin
+      lo_a_e0_reg  <= a_reg[7];
+      lo_b_e0_reg  <= b_reg[7];
+      lo_a_mnz_reg <= |a_reg[6:0];
+      lo_b_mnz_reg <= |b_reg[6:0];
+      lo_first_reg <= k_first_reg;
     end
   end
 
@@ -142,6 +209,9 @@ module nh_pe_mul #(
   assign k_first_out  = k_first_reg;
   assign k_last_out   = k_last_reg;
   assign k_bank_out   = k_bank_reg;
+  assign k_fp_out     = k_fp_reg;
+  assign k_hi_out     = k_hi_reg;
+  assign k_inj_out    = k_inj_reg;
   assign b_out        = b_reg;
   assign b_valid_out  = b_valid_reg;
   assign prod         = prod_reg;
@@ -149,5 +219,18 @@ module nh_pe_mul #(
   assign prod_k_valid = s2_valid_reg;
   assign prod_k_first = s2_first_reg;
   assign prod_k_bank  = s2_bank_reg;
+  assign prod_k_last  = s2_last_reg;
+  assign prod_k_inj   = s2_inj_reg;
+  assign bf_valid     = bf_hi;
+  assign bf_ops       = a_valid_reg & b_valid_reg;
+  assign bf_first     = lo_first_reg;
+  assign bf_bank      = k_bank_reg;
+  assign bf_a_hi      = a_reg[7:0];
+  assign bf_b_hi      = b_reg[7:0];
+  assign bf_a_e0      = lo_a_e0_reg;
+  assign bf_b_e0      = lo_b_e0_reg;
+  assign bf_a_mnz     = lo_a_mnz_reg;
+  assign bf_b_mnz     = lo_b_mnz_reg;
+  assign bf_prod      = prod_reg[15:0];
 
 endmodule

@@ -1,23 +1,24 @@
 // nh_pe_pair: two adjacent processing elements, PE (r, 2j) and PE (r, 2j+1).
 // Function: the unit of the array's column direction. The A operand and the
 // k-step flags pass from the left PE's links to the right PE's; each PE has
-// its own B link, multiplier (nh_pe_mul) and two-bank accumulator
-// (nh_pe_acc), and each column its own drain chain. In INT8 mode the product
-// of each multiplier goes straight to the accumulator of the same PE. This
-// boundary is where the BF16 mode sits: the pair's two multipliers and its
-// four accumulator registers are the inputs and the state of one shared
-// FP32 aligner and adder (specification, MAC array, "BF16 and the PE
-// pair"), so BF16 changes this module only; the links, the flags, the
-// banks and the drain chain seen by nh_mac_array stay as they are.
+// its own B link, multiplier (nh_pe_mul), two-bank accumulator (nh_pe_acc)
+// and drain chains. INT8: each multiplier's product goes to the accumulator
+// of the same PE. BF16: the pair's one product former and FP32 adder
+// (nh_pe_bf16) take the high beat of each PE in turn and keep E in the
+// PE's bank register and O in its odd bank register. Checksum injection:
+// the PE whose column equals inj_col takes the row's k_inj.
 // Latency: the A operand and flags leave the pair two cycles after they
-// enter (one link per PE); B leaves one cycle after it enters; a sum is
-// registered three cycles after its operands enter a PE.
+// enter (one link per PE); B leaves one cycle after it enters; an INT8 sum
+// is registered three cycles after its operands enter a PE, a BF16 partial
+// sum five cycles after the high beat entered the PE.
 // Handshakes: none; the array never stalls.
 `include "nh_defs.vh"
 
 module nh_pe_pair #(
     parameter integer OPD_W = 9,
-    parameter integer ACC_W = 32
+    parameter integer ACC_W = 32,
+    // Column index of the left PE (for the injection column compare)
+    parameter integer COL0  = 0
 ) (
     // Clock and reset
     input  wire               clk,
@@ -29,6 +30,9 @@ module nh_pe_pair #(
     input  wire               k_first_in,
     input  wire               k_last_in,
     input  wire               k_bank_in,
+    input  wire               k_fp_in,
+    input  wire               k_hi_in,
+    input  wire               k_inj_in,
     // A operand and k-step flags to the right neighbour
     output wire [  OPD_W-1:0] a_out,
     output wire               a_valid_out,
@@ -36,6 +40,13 @@ module nh_pe_pair #(
     output wire               k_first_out,
     output wire               k_last_out,
     output wire               k_bank_out,
+    output wire               k_fp_out,
+    output wire               k_hi_out,
+    output wire               k_inj_out,
+    // Checksum injection (held from the injected tile's start)
+    input  wire [        4:0] inj_col,
+    input  wire               inj_tgt,
+    input  wire [  ACC_W-1:0] inj_mask,
     // B operands of the two columns (column 2j in the low half)
     input  wire [2*OPD_W-1:0] b_in,
     input  wire [        1:0] b_valid_in,
@@ -45,15 +56,17 @@ module nh_pe_pair #(
     input  wire [        1:0] dr_shift,
     input  wire               dr_bank,
     input  wire [2*ACC_W-1:0] dr_sum_in,
-    output wire [2*ACC_W-1:0] dr_sum_out
+    output wire [2*ACC_W-1:0] dr_sum_out,
+    input  wire [2*ACC_W-1:0] dr_odd_in,
+    output wire [2*ACC_W-1:0] dr_odd_out
 );
 
   localparam integer PROD_W = 2 * OPD_W;
   localparam integer PES = 2;
 
   generate
-    if (OPD_W < 2 || ACC_W < PROD_W) begin : g_check_params
-      $fatal(1, "nh_pe_pair: OPD_W must be at least 2 and ACC_W at least 2*OPD_W");
+    if (OPD_W < 9 || ACC_W != 32 || COL0 < 0 || COL0 > 30 || (COL0 % 2) != 0) begin : g_check_params
+      $fatal(1, "nh_pe_pair: OPD_W at least 9, ACC_W 32, even COL0 below 31");
     end
   endgenerate
 
@@ -64,12 +77,38 @@ module nh_pe_pair #(
   wire              kf_link     [0:PES];
   wire              kl_link     [0:PES];
   wire              kb_link     [0:PES];
+  wire              kfp_link    [0:PES];
+  wire              khi_link    [0:PES];
+  wire              kinj_link   [0:PES];
   // Product path of each PE, multiplier to accumulator
   wire [PROD_W-1:0] prod        [0:PES-1];
   wire              prod_valid  [0:PES-1];
   wire              prod_kvalid [0:PES-1];
   wire              prod_kfirst [0:PES-1];
   wire              prod_kbank  [0:PES-1];
+  wire              prod_klast  [0:PES-1];
+  wire              prod_kinj   [0:PES-1];
+  // BF16 high-beat operands of both PEs and the partial-sum ports
+  wire [       1:0] bf_valid;
+  wire [       1:0] bf_ops;
+  wire [       1:0] bf_first;
+  wire [       1:0] bf_bank;
+  wire [      15:0] bf_a_hi;
+  wire [      15:0] bf_b_hi;
+  wire [       1:0] bf_a_e0;
+  wire [       1:0] bf_b_e0;
+  wire [       1:0] bf_a_mnz;
+  wire [       1:0] bf_b_mnz;
+  wire [      31:0] bf_prod;
+  wire              rd_bank;
+  wire              rd_odd;
+  wire [2*ACC_W-1:0] rd_data;
+  wire [       1:0] fp_we;
+  wire              fp_bank;
+  wire              fp_odd;
+  wire [ ACC_W-1:0] fp_data;
+  wire [       1:0] fp_oclr;
+  wire              fp_oclr_bank;
 
   assign a_link[0]  = a_in;
   assign av_link[0] = a_valid_in;
@@ -77,10 +116,15 @@ module nh_pe_pair #(
   assign kf_link[0] = k_first_in;
   assign kl_link[0] = k_last_in;
   assign kb_link[0] = k_bank_in;
+  assign kfp_link[0] = k_fp_in;
+  assign khi_link[0] = k_hi_in;
+  assign kinj_link[0] = k_inj_in;
 
   genvar p;
   generate
     for (p = 0; p < PES; p = p + 1) begin : g_pe
+      localparam integer PE_COL_I = COL0 + p;
+      localparam [4:0] PE_COL = PE_COL_I[4:0];
       nh_pe_mul #(
           .OPD_W(OPD_W)
       ) u_mul (
@@ -92,12 +136,18 @@ module nh_pe_pair #(
           .k_first_in  (kf_link[p]),
           .k_last_in   (kl_link[p]),
           .k_bank_in   (kb_link[p]),
+          .k_fp_in     (kfp_link[p]),
+          .k_hi_in     (khi_link[p]),
+          .k_inj_in    (kinj_link[p]),
           .a_out       (a_link[p+1]),
           .a_valid_out (av_link[p+1]),
           .k_valid_out (kv_link[p+1]),
           .k_first_out (kf_link[p+1]),
           .k_last_out  (kl_link[p+1]),
           .k_bank_out  (kb_link[p+1]),
+          .k_fp_out    (kfp_link[p+1]),
+          .k_hi_out    (khi_link[p+1]),
+          .k_inj_out   (kinj_link[p+1]),
           .b_in        (b_in[p*OPD_W+:OPD_W]),
           .b_valid_in  (b_valid_in[p]),
           .b_out       (b_out[p*OPD_W+:OPD_W]),
@@ -106,10 +156,24 @@ module nh_pe_pair #(
           .prod_valid  (prod_valid[p]),
           .prod_k_valid(prod_kvalid[p]),
           .prod_k_first(prod_kfirst[p]),
-          .prod_k_bank (prod_kbank[p])
+          .prod_k_bank (prod_kbank[p]),
+          .prod_k_last (prod_klast[p]),
+          .prod_k_inj  (prod_kinj[p]),
+          .bf_valid    (bf_valid[p]),
+          .bf_ops      (bf_ops[p]),
+          .bf_first    (bf_first[p]),
+          .bf_bank     (bf_bank[p]),
+          .bf_a_hi     (bf_a_hi[p*8+:8]),
+          .bf_b_hi     (bf_b_hi[p*8+:8]),
+          .bf_a_e0     (bf_a_e0[p]),
+          .bf_b_e0     (bf_b_e0[p]),
+          .bf_a_mnz    (bf_a_mnz[p]),
+          .bf_b_mnz    (bf_b_mnz[p]),
+          .bf_prod     (bf_prod[p*16+:16])
       );
 
-      // INT8: each PE accumulates its own product.
+      // INT8: each PE accumulates its own product. BF16: the shared adder
+      // writes and reads this PE's partial sums.
       nh_pe_acc #(
           .PROD_W(PROD_W),
           .ACC_W (ACC_W)
@@ -120,13 +184,56 @@ module nh_pe_pair #(
           .prod_k_valid(prod_kvalid[p]),
           .prod_k_first(prod_kfirst[p]),
           .prod_k_bank (prod_kbank[p]),
+          .prod_k_last (prod_klast[p]),
+          .prod_k_inj  (prod_kinj[p]),
+          .inj_sel     (inj_col == PE_COL),
+          .inj_tgt     (inj_tgt),
+          .inj_mask    (inj_mask),
+          .fp_we       (fp_we[p]),
+          .fp_bank     (fp_bank),
+          .fp_odd      (fp_odd),
+          .fp_data     (fp_data),
+          .fp_oclr     (fp_oclr[p]),
+          .fp_oclr_bank(fp_oclr_bank),
+          .rd_bank     (rd_bank),
+          .rd_odd      (rd_odd),
+          .rd_data     (rd_data[p*ACC_W+:ACC_W]),
           .dr_shift    (dr_shift[p]),
           .dr_bank     (dr_bank),
           .dr_sum_in   (dr_sum_in[p*ACC_W+:ACC_W]),
-          .dr_sum_out  (dr_sum_out[p*ACC_W+:ACC_W])
+          .dr_sum_out  (dr_sum_out[p*ACC_W+:ACC_W]),
+          .dr_odd_in   (dr_odd_in[p*ACC_W+:ACC_W]),
+          .dr_odd_out  (dr_odd_out[p*ACC_W+:ACC_W])
       );
     end
   endgenerate
+
+  nh_pe_bf16 #(
+      .ACC_W(ACC_W)
+  ) u_bf16 (
+      .clk         (clk),
+      .rst         (rst),
+      .bf_valid    (bf_valid),
+      .bf_ops      (bf_ops),
+      .bf_first    (bf_first),
+      .bf_bank     (bf_bank),
+      .bf_a_hi     (bf_a_hi),
+      .bf_b_hi     (bf_b_hi),
+      .bf_a_e0     (bf_a_e0),
+      .bf_b_e0     (bf_b_e0),
+      .bf_a_mnz    (bf_a_mnz),
+      .bf_b_mnz    (bf_b_mnz),
+      .bf_prod     (bf_prod),
+      .rd_bank     (rd_bank),
+      .rd_odd      (rd_odd),
+      .rd_data     (rd_data),
+      .fp_we       (fp_we),
+      .fp_bank     (fp_bank),
+      .fp_odd      (fp_odd),
+      .fp_data     (fp_data),
+      .fp_oclr     (fp_oclr),
+      .fp_oclr_bank(fp_oclr_bank)
+  );
 
   assign a_out       = a_link[PES];
   assign a_valid_out = av_link[PES];
@@ -134,5 +241,8 @@ module nh_pe_pair #(
   assign k_first_out = kf_link[PES];
   assign k_last_out  = kl_link[PES];
   assign k_bank_out  = kb_link[PES];
+  assign k_fp_out    = kfp_link[PES];
+  assign k_hi_out    = khi_link[PES];
+  assign k_inj_out   = kinj_link[PES];
 
 endmodule

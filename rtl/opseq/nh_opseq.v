@@ -83,6 +83,14 @@ module nh_opseq #(
     output wire                                     ti_poison,
     output wire [                             7:0]  ti_job,
     output wire                                     ti_desc_err,
+    output wire [                             3:0]  ti_in_fmt,
+    // Checksum fault injection (register file)
+    input  wire                                     csum_inj_arm,
+    input  wire                                     csum_inj_tgt,
+    input  wire [                             4:0]  csum_inj_row,
+    input  wire [                             4:0]  csum_inj_col,
+    input  wire [                            31:0]  csum_inj_mask,
+    output wire                                     csum_inj_taken,
     // Array edge (skewed operands and k-step flags)
     output wire [                ARRAY_ROWS*9-1:0]  arr_a,
     output wire [                  ARRAY_ROWS-1:0]  arr_a_valid,
@@ -90,6 +98,12 @@ module nh_opseq #(
     output wire [                  ARRAY_ROWS-1:0]  arr_k_first,
     output wire [                  ARRAY_ROWS-1:0]  arr_k_last,
     output wire [                  ARRAY_ROWS-1:0]  arr_k_bank,
+    output wire [                  ARRAY_ROWS-1:0]  arr_k_fp,
+    output wire [                  ARRAY_ROWS-1:0]  arr_k_hi,
+    output wire [                  ARRAY_ROWS-1:0]  arr_k_inj,
+    output wire [                             4:0]  arr_inj_col,
+    output wire                                     arr_inj_tgt,
+    output wire [                            31:0]  arr_inj_mask,
     output wire [                ARRAY_COLS*9-1:0]  arr_b,
     output wire [                  ARRAY_COLS-1:0]  arr_b_valid,
     // Bank credit and drained tile sums from the accumulator drain
@@ -106,7 +120,7 @@ module nh_opseq #(
   localparam integer CCNT_W = $clog2(COLS + 1);
   // Tile information entry width: the bound checker compares whole entries
   /* verilator lint_off UNUSEDPARAM */
-  localparam integer TI_W = 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
+  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 9;
   localparam integer OPA_EXP = (ROWS >= 8) ? ROWS / 8 : 1;
@@ -137,6 +151,7 @@ module nh_opseq #(
   wire              in_derr;
   wire              conv;
   wire              dw;
+  wire              bf16;
   wire              a_signed;
   wire              b_signed;
   wire              a_kmajor;
@@ -192,6 +207,7 @@ module nh_opseq #(
       .in_derr   (in_derr),
       .conv      (conv),
       .dw        (dw),
+      .bf16      (bf16),
       .a_signed  (a_signed),
       .b_signed  (b_signed),
       .a_kmajor  (a_kmajor),
@@ -350,6 +366,7 @@ module nh_opseq #(
       .dw            (dw),
       .a_kmajor      (a_kmajor),
       .b_kmajor      (b_kmajor),
+      .bf16          (bf16),
       .dim_k         (dim_k),
       .dim_kh        (dim_kh),
       .dim_kw        (dim_kw),
@@ -445,6 +462,13 @@ module nh_opseq #(
       .b_signed      (b_signed),
       .a_zp          (a_zp),
       .dw            (dw),
+      .bf16          (bf16),
+      .csum_inj_arm  (csum_inj_arm),
+      .csum_inj_tgt  (csum_inj_tgt),
+      .csum_inj_row  (csum_inj_row),
+      .csum_inj_col  (csum_inj_col),
+      .csum_inj_mask (csum_inj_mask),
+      .csum_inj_taken(csum_inj_taken),
       .pace          (pace),
       .a_stride      (a_stride),
       .b_stride      (b_stride),
@@ -521,6 +545,12 @@ module nh_opseq #(
       .arr_k_first   (arr_k_first),
       .arr_k_last    (arr_k_last),
       .arr_k_bank    (arr_k_bank),
+      .arr_k_fp      (arr_k_fp),
+      .arr_k_hi      (arr_k_hi),
+      .arr_k_inj     (arr_k_inj),
+      .arr_inj_col   (arr_inj_col),
+      .arr_inj_tgt   (arr_inj_tgt),
+      .arr_inj_mask  (arr_inj_mask),
       .arr_b         (arr_b),
       .arr_b_valid   (arr_b_valid),
       .cs_job        (cmd_job),
@@ -600,6 +630,7 @@ module nh_opseq #(
       .ti_poison     (ti_poison),
       .ti_job        (ti_job),
       .ti_desc_err   (ti_desc_err),
+      .ti_in_fmt     (ti_in_fmt),
       .flt_valid     (flt_valid),
       .flt_src       (flt_src),
       .flt_job       (flt_job),

@@ -4,7 +4,9 @@
 // the NH_FLT_DESC event), registers the fields that the tile loop, the
 // k-step loop, the operand sides and the emitter use, and forms the stride
 // products SH*A_stride, SW*C_PITCH, DH*A_stride, DW*C_PITCH and
-// C_PITCH*B_stride with five shift-and-add units. Command states: idle,
+// C_PITCH*B_stride with five shift-and-add units. A BF16 command is run as
+// byte steps: its K (MATMUL) or C (CONV) is registered doubled, so every
+// address formula holds in bytes. Command states: idle,
 // setup (products), run (tiles until run_done), descriptor error (one tile
 // information entry until derr_taken).
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
@@ -43,6 +45,7 @@ module nh_opseq_cmd #(
     // Command fields
     output reg                   conv,
     output reg                   dw,
+    output reg                   bf16,
     output reg                   a_signed,
     output reg                   b_signed,
     output reg                   a_kmajor,
@@ -131,6 +134,12 @@ module nh_opseq_cmd #(
   wire [      15:0] d_pitch = w3[`NH_AR_C_PITCH];
   wire [      15:0] d_n = w11[`NH_AR_N];
   wire [      15:0] d_k = w12[`NH_AR_K];
+  // BF16 (MATMUL, CONV and DWCONV with K-contiguous operands): elements of two
+  // bytes, no zero points, K or C below 2^15 so that the byte count fits.
+  wire              d_bf16 = (w2[`NH_AR_IN_FMT] == `NH_FMT_BF16);
+  wire              d_bf16_bad = d_bf16 & (d_a_kmajor | d_b_kmajor |
+      (w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] | w2[`NH_AR_B_SIGNED] | d_k[15]);
+  wire [      15:0] d_kb = d_bf16 ? {d_k[14:0], 1'b0} : d_k;
   wire [      23:0] d_kern = w13[23:0];
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
@@ -140,7 +149,7 @@ module nh_opseq_cmd #(
     chk_v[CHK_OPCODE] = ~(d_mm | d_conv);
     chk_v[CHK_ALIGN] = (|w4[2:0]) | (|w5[2:0]) | (|w6[2:0]) | (|w7[2:0]) | (|w8[2:0]) |
         (|w9[2:0]) | (|w10[2:0]) | (d_conv & (|w15[2:0]));
-    chk_v[CHK_PITCH] = d_conv & ((|d_pitch[2:0]) | (d_pitch < d_k));
+    chk_v[CHK_PITCH] = d_conv & ((|d_pitch[2:0]) | ({1'b0, d_pitch} < {d_bf16 & d_k[15], d_kb}));
     chk_v[CHK_ZERO] = (d_n == 16'd0) | (d_k == 16'd0) |
         (d_mm & (w11[`NH_AR_M] == 16'd0)) |
         (d_conv & ((w12[`NH_AR_BATCH] == 16'd0) | (w14[`NH_AR_OH] == 16'd0) |
@@ -150,7 +159,7 @@ module nh_opseq_cmd #(
         chk_v[CHK_ZERO] = 1'b1;
       end
     end
-    chk_v[CHK_IN_FMT] = (w2[`NH_AR_IN_FMT] != `NH_FMT_INT8);
+    chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16) | d_bf16_bad;
     chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
     chk_v[CHK_OUT_FMT] = (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT8) &
         (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT32);
@@ -230,6 +239,7 @@ module nh_opseq_cmd #(
     if (accept) begin
       conv      <= d_conv;
       dw        <= d_dw;
+      bf16      <= d_bf16;
       a_signed  <= w2[`NH_AR_A_SIGNED];
       b_signed  <= w2[`NH_AR_B_SIGNED];
       a_kmajor  <= d_a_kmajor;
@@ -263,7 +273,7 @@ module nh_opseq_cmd #(
       pitch16_reg <= d_pitch;
       dim_m       <= w11[`NH_AR_M];
       dim_n       <= d_n;
-      dim_k       <= d_k;
+      dim_k       <= d_kb;
       dim_batch   <= w12[`NH_AR_BATCH];
       dim_oh      <= w14[`NH_AR_OH];
       dim_ow      <= w14[`NH_AR_OW];

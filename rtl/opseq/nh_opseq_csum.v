@@ -9,7 +9,9 @@
 // in tile order, for the drain's sum of the same tile (nh_accum); a
 // difference raises a CHECKSUM event with the tile's output address and
 // bank. A single wrong accumulator bit changes the drained sum by 2^j,
-// j < 32, which is never 0 modulo 2^32.
+// j < 32, which is never 0 modulo 2^32. The checksum covers INT8 tiles:
+// a BF16 tile's entry (cs_fp on its k-steps) is popped with its drained
+// sum without a compare.
 // Latency: two adder-tree stages, the product, the accumulation, then the
 // FIFO push: the expected sum of a tile is pushed 4 cycles after the cycle
 // its last k-step is in E2; an event is registered one cycle after the
@@ -33,6 +35,7 @@ module nh_opseq_csum #(
     input  wire                            cs_first,
     input  wire                            cs_last,
     input  wire                            cs_bank,
+    input  wire                            cs_fp,
     input  wire [          ARRAY_ROWS-1:0] cs_av,
     input  wire [    ARRAY_ROWS*OPD_W-1:0] cs_a,
     input  wire [          ARRAY_COLS-1:0] cs_bv,
@@ -61,7 +64,7 @@ module nh_opseq_csum #(
   localparam integer ST_A = (LA + LPS_A - 1) / LPS_A;
   localparam integer ST_B = (LB + LPS_B - 1) / LPS_B;
   localparam integer TAG_W = 8 + 3 + BA_W;
-  localparam integer EQ_W = 8 + 1 + BA_W + 32;
+  localparam integer EQ_W = 1 + 8 + 1 + BA_W + 32;
   localparam integer EQ_DEPTH = 4;
 
   generate
@@ -125,7 +128,7 @@ module nh_opseq_csum #(
       .flush    (flush),
       .in_valid (cs_kv),
       .in_data  (b_m),
-      .in_tag   (1'b0),
+      .in_tag   (cs_fp),
       .out_valid(tb_valid),
       .out_sum  (tb_sum),
       .out_tag  (tb_tag)
@@ -140,6 +143,8 @@ module nh_opseq_csum #(
   reg  [     31:0]  acc_reg;
   reg  [     31:0]  acc_next;
   reg               fin_reg;
+  reg               p_fp_reg;
+  reg               fin_fp_reg;
   reg  [      7:0]  fin_job_reg;
   reg               fin_bank_reg;
   reg  [ BA_W-1:0]  fin_c_addr_reg;
@@ -167,6 +172,8 @@ module nh_opseq_csum #(
     if (ta_valid) begin
       prod_reg  <= prod_next;
       p_tag_reg <= ta_tag;
+      // The B tree's tag is the k-step's format; both trees have equal depth.
+      p_fp_reg  <= tb_tag;
     end
   end
 
@@ -183,6 +190,7 @@ module nh_opseq_csum #(
 
   always @(posedge clk) begin
     if (p_valid_reg && p_last) begin
+      fin_fp_reg     <= p_fp_reg;
       fin_job_reg    <= p_job;
       fin_bank_reg   <= p_bank;
       fin_c_addr_reg <= p_c_addr;
@@ -196,6 +204,7 @@ module nh_opseq_csum #(
   wire            eq_ready;
   wire [EQ_W-1:0] eq_data;
   wire [$clog2(EQ_DEPTH+1)-1:0] eq_count;
+  wire            q_fp;
   wire [     7:0] q_job;
   wire            q_bank;
   wire [BA_W-1:0] q_c_addr;
@@ -214,15 +223,15 @@ module nh_opseq_csum #(
       .rst    (rst | flush),
       .s_valid(fin_reg),
       .s_ready(eq_ready),
-      .s_data ({fin_job_reg, fin_bank_reg, fin_c_addr_reg, acc_reg}),
+      .s_data ({fin_fp_reg, fin_job_reg, fin_bank_reg, fin_c_addr_reg, acc_reg}),
       .m_valid(eq_valid),
       .m_ready(dr_sum_valid),
       .m_data (eq_data),
       .count  (eq_count)
   );
 
-  assign {q_job, q_bank, q_c_addr, q_sum} = eq_data;
-  assign mismatch = dr_sum_valid & eq_valid & (q_sum != dr_sum) & ~flush;
+  assign {q_fp, q_job, q_bank, q_c_addr, q_sum} = eq_data;
+  assign mismatch = dr_sum_valid & eq_valid & ~q_fp & (q_sum != dr_sum) & ~flush;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -248,7 +257,7 @@ module nh_opseq_csum #(
   // The FIFO never refuses a push (at most three tiles between a tile's last
   // k-step and its drained sum); the checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = eq_ready ^ (^eq_count) ^ tb_valid ^ tb_tag;
+  wire unused_ok = eq_ready ^ (^eq_count) ^ tb_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -10,7 +10,11 @@
 // tile information (tile_end), when every operand word of the tile has been
 // loaded, so a poisoned word reaches the entry of the tile that used it.
 // The E2 registers (each k-step's operands once, before the skew) are the
-// taps of the checksum unit.
+// taps of the checksum unit. BF16 commands emit byte steps (two per
+// element, low byte first) with k_fp, and k_hi on the high byte; no zero
+// point is applied to them. Checksum injection: an armed CSUM_INJ is taken
+// at the next INT8 tile start; that tile's first and last k-step carry
+// k_inj, which reaches only the chosen row.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -32,6 +36,14 @@ module nh_opseq_emit #(
     input  wire                            b_signed,
     input  wire [                     7:0] a_zp,
     input  wire                            dw,
+    input  wire                            bf16,
+    // Checksum injection request (register file) and its taking
+    input  wire                            csum_inj_arm,
+    input  wire                            csum_inj_tgt,
+    input  wire [                     4:0] csum_inj_row,
+    input  wire [                     4:0] csum_inj_col,
+    input  wire [                    31:0] csum_inj_mask,
+    output wire                            csum_inj_taken,
     // Group queue (k-step loop)
     input  wire                            ge_valid,
     output wire                            ge_ready,
@@ -74,6 +86,12 @@ module nh_opseq_emit #(
     output wire [          ARRAY_ROWS-1:0] k_first_edge,
     output wire [          ARRAY_ROWS-1:0] k_last_edge,
     output wire [          ARRAY_ROWS-1:0] k_bank_edge,
+    output wire [          ARRAY_ROWS-1:0] k_fp_edge,
+    output wire [          ARRAY_ROWS-1:0] k_hi_edge,
+    output wire [          ARRAY_ROWS-1:0] k_inj_edge,
+    output wire [                     4:0] inj_col,
+    output wire                            inj_tgt,
+    output wire [                    31:0] inj_mask,
     output wire [    ARRAY_COLS*OPD_W-1:0] b_edge,
     output wire [          ARRAY_COLS-1:0] b_valid_edge,
     // Checksum taps: the E2 registers, and the output address of the tile
@@ -82,6 +100,7 @@ module nh_opseq_emit #(
     output wire                            cs_first,
     output wire                            cs_last,
     output wire                            cs_bank,
+    output wire                            cs_fp,
     output wire [          ARRAY_ROWS-1:0] cs_av,
     output wire [    ARRAY_ROWS*OPD_W-1:0] cs_a,
     output wire [          ARRAY_COLS-1:0] cs_bv,
@@ -99,10 +118,14 @@ module nh_opseq_emit #(
   localparam integer CB_W = $clog2(COLS);
   localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 2;
   localparam integer EQ_DEPTH = 4;
+  // After an injected tile's last k-step, the next injection waits until
+  // that k-step has crossed E1, E2, the skew and the array.
+  localparam integer INJ_HOLD = ROWS + COLS + 8;
+  localparam integer IH_W = $clog2(INJ_HOLD + 1);
 
   generate
-    if (ROWS < 4 || COLS < 4 || OPD_W != 9) begin : g_check_params
-      $fatal(1, "nh_opseq_emit: array of at least 4 x 4 and 9-bit operands");
+    if (ROWS < 4 || COLS < 4 || ROWS > 32 || COLS > 32 || OPD_W != 9) begin : g_check_params
+      $fatal(1, "nh_opseq_emit: array of 4 x 4 up to 32 x 32 and 9-bit operands");
     end
   endgenerate
 
@@ -224,12 +247,65 @@ module nh_opseq_emit #(
   assign ts_last     = hd_cmd_last;
 
   // -------------------------------------------------------------------------
+  // Checksum injection: one INT8 tile per arm
+  // -------------------------------------------------------------------------
+  reg             inj_tile_reg;
+  reg [ IH_W-1:0] inj_hold_reg;
+  reg [      4:0] inj_row_reg;
+  reg [      4:0] inj_col_reg;
+  reg             inj_tgt_reg;
+  reg [     31:0] inj_mask_reg;
+  wire            inj_take;
+  wire            inj_step;
+
+  assign inj_take = fire & tstart & ~bf16 & csum_inj_arm & ~inj_tile_reg &
+      (inj_hold_reg == {IH_W{1'b0}});
+  // The injected tile's first and last k-step (one k-step when both).
+  assign inj_step = fire & ((tstart & inj_take) | (tend & (inj_tile_reg | inj_take)));
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      inj_tile_reg <= 1'b0;
+      inj_hold_reg <= {IH_W{1'b0}};
+    end else begin
+      if (fire && tend && (inj_tile_reg || inj_take)) begin
+        inj_tile_reg <= 1'b0;
+        inj_hold_reg <= INJ_HOLD[IH_W-1:0];
+      end else begin
+        if (inj_take) begin
+          inj_tile_reg <= 1'b1;
+        end
+        if (inj_hold_reg != {IH_W{1'b0}}) begin
+          inj_hold_reg <= inj_hold_reg - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inj_take) begin
+      inj_row_reg  <= csum_inj_row;
+      inj_col_reg  <= csum_inj_col;
+      inj_tgt_reg  <= csum_inj_tgt;
+      inj_mask_reg <= csum_inj_mask;
+    end
+  end
+
+  assign csum_inj_taken = inj_take;
+  assign inj_col        = inj_col_reg;
+  assign inj_tgt        = inj_tgt_reg;
+  assign inj_mask       = inj_mask_reg;
+
+  // -------------------------------------------------------------------------
   // E1: selected bytes, masks and flags
   // -------------------------------------------------------------------------
   reg              e1_kv_reg;
   reg              e1_first_reg;
   reg              e1_last_reg;
   reg              e1_bank_reg;
+  reg              e1_fp_reg;
+  reg              e1_hi_reg;
+  reg              e1_inj_reg;
   reg  [ROWS-1:0]  e1_av_reg;
   reg  [COLS-1:0]  e1_bv_reg;
   reg  [ROWS*8-1:0] e1_a_reg;
@@ -242,7 +318,9 @@ module nh_opseq_emit #(
   integer r;
   integer c;
 
-  assign dw_col = {4'd0, hd_cb} + {{CB_W{1'b0}}, 1'b0, j_reg};
+  // DWCONV column of the k-step: one channel per byte (INT8) or per two
+  // byte steps (BF16).
+  assign dw_col = {4'd0, hd_cb} + {{CB_W{1'b0}}, 1'b0, (bf16 ? {1'b0, j_reg[2:1]} : j_reg)};
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
@@ -270,6 +348,9 @@ module nh_opseq_emit #(
       e1_first_reg <= tstart;
       e1_last_reg  <= tend;
       e1_bank_reg  <= k_bank;
+      e1_fp_reg    <= bf16;
+      e1_hi_reg    <= bf16 & emit_e[0];
+      e1_inj_reg   <= inj_step;
       e1_a_reg     <= a_bytes;
       e1_b_reg     <= b_bytes;
     end
@@ -297,6 +378,9 @@ module nh_opseq_emit #(
   reg                   e2_first_reg;
   reg                   e2_last_reg;
   reg                   e2_bank_reg;
+  reg                   e2_fp_reg;
+  reg                   e2_hi_reg;
+  reg                   e2_inj_reg;
   reg  [      ROWS-1:0] e2_av_reg;
   reg  [      COLS-1:0] e2_bv_reg;
   reg  [ROWS*OPD_W-1:0] e2_a_reg;
@@ -305,8 +389,13 @@ module nh_opseq_emit #(
   reg  [ROWS*OPD_W-1:0] a9_next;
   reg  [COLS*OPD_W-1:0] b9_next;
   wire [     OPD_W-1:0] a_zp9;
+  wire [    COLS*8-1:0] zb_eff;
 
-  assign a_zp9 = {a_signed & a_zp[7], a_zp};
+  // BF16 bytes are unsigned with no zero point (A_ZP and the signed flags
+  // are zero by the descriptor check; the records' B zero points are not
+  // applied).
+  assign a_zp9  = {a_signed & a_zp[7], a_zp};
+  assign zb_eff = e1_fp_reg ? {COLS * 8{1'b0}} : zb_cur_reg;
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
@@ -314,7 +403,7 @@ module nh_opseq_emit #(
     end
     for (c = 0; c < COLS; c = c + 1) begin
       b9_next[c*OPD_W+:OPD_W] = {b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+:8]} -
-          {b_signed & zb_cur_reg[c*8+7], zb_cur_reg[c*8+:8]};
+          {b_signed & zb_eff[c*8+7], zb_eff[c*8+:8]};
     end
   end
 
@@ -335,6 +424,9 @@ module nh_opseq_emit #(
       e2_first_reg <= e1_first_reg;
       e2_last_reg  <= e1_last_reg;
       e2_bank_reg  <= e1_bank_reg;
+      e2_fp_reg    <= e1_fp_reg;
+      e2_hi_reg    <= e1_hi_reg;
+      e2_inj_reg   <= e1_inj_reg;
       e2_a_reg     <= a9_next;
       e2_b_reg     <= b9_next;
     end
@@ -356,12 +448,18 @@ module nh_opseq_emit #(
   reg [ROWS-1:0] fl_first_reg;
   reg [ROWS-1:0] fl_last_reg;
   reg [ROWS-1:0] fl_bank_reg;
+  reg [ROWS-1:0] fl_fp_reg;
+  reg [ROWS-1:0] fl_hi_reg;
+  reg [ROWS-1:0] fl_inj_reg;
 
   always @* begin
     fl_kv_reg[0]    = e2_kv_reg;
     fl_first_reg[0] = e2_first_reg;
     fl_last_reg[0]  = e2_last_reg;
     fl_bank_reg[0]  = e2_bank_reg;
+    fl_fp_reg[0]    = e2_fp_reg;
+    fl_hi_reg[0]    = e2_hi_reg;
+    fl_inj_reg[0]   = e2_inj_reg;
   end
 
   genvar g;
@@ -380,11 +478,16 @@ module nh_opseq_emit #(
           fl_first_reg[g] <= fl_first_reg[g-1];
           fl_last_reg[g]  <= fl_last_reg[g-1];
           fl_bank_reg[g]  <= fl_bank_reg[g-1];
+          fl_fp_reg[g]    <= fl_fp_reg[g-1];
+          fl_hi_reg[g]    <= fl_hi_reg[g-1];
+          fl_inj_reg[g]   <= fl_inj_reg[g-1];
         end
       end
     end
 
     for (g = 0; g < ROWS; g = g + 1) begin : g_row_skew
+      localparam integer RIDX_I = g;
+      localparam [4:0] RIDX = RIDX_I[4:0];
       if (g == 0) begin : g_direct
         assign a_edge[0+:OPD_W] = e2_a_reg[0+:OPD_W];
         assign a_valid_edge[0]  = e2_av_reg[0];
@@ -422,6 +525,11 @@ module nh_opseq_emit #(
       assign k_first_edge[g] = fl_first_reg[g];
       assign k_last_edge[g]  = fl_last_reg[g];
       assign k_bank_edge[g]  = fl_bank_reg[g];
+      assign k_fp_edge[g]    = fl_fp_reg[g];
+      assign k_hi_edge[g]    = fl_hi_reg[g];
+      // The injection row is held from the injected tile's start until its
+      // last k-step has left the array (INJ_HOLD).
+      assign k_inj_edge[g]   = fl_inj_reg[g] & (inj_row_reg == RIDX);
     end
 
     for (g = 0; g < COLS; g = g + 1) begin : g_col_skew
@@ -465,6 +573,7 @@ module nh_opseq_emit #(
   assign cs_first  = e2_first_reg;
   assign cs_last   = e2_last_reg;
   assign cs_bank   = e2_bank_reg;
+  assign cs_fp     = e2_fp_reg;
   assign cs_av     = e2_av_reg;
   assign cs_a      = e2_a_reg;
   assign cs_bv     = e2_bv_reg;

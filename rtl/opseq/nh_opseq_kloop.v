@@ -27,6 +27,7 @@ module nh_opseq_kloop #(
     input  wire                            dw,
     input  wire                            a_kmajor,
     input  wire                            b_kmajor,
+    input  wire                            bf16,
     input  wire [                    15:0] dim_k,
     input  wire [                     3:0] dim_kh,
     input  wire [                     3:0] dim_kw,
@@ -151,10 +152,17 @@ module nh_opseq_kloop #(
   wire [  BA_W-1:0] c0_word_b;
   wire [  BA_W-1:0] b_kstep;
   wire [  CB_W-1:0] cb_rel;
+  wire [   C_W-1:0] dw_c_start;
+  wire [   C_W-1:0] dw_c_end;
+
+  // Depthwise channel range of the tile, in elements (INT8) or bytes (BF16).
+  assign dw_c_start = bf16 ? {t_n0, 1'b0} : {1'b0, t_n0};
+  assign dw_c_end   = bf16 ? ({t_n0, 1'b0} + {{(C_W - CCNT_W - 1) {1'b0}}, t_cols, 1'b0}) :
+      ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols});
 
   assign take_tile = (state_reg == K_IDLE) & t_valid;
   assign push_grp  = (state_reg == K_GRP) & ga_ready & gb_ready & ge_ready;
-  assign c_step    = dw ? DGW_C : EIGHT_C;
+  assign c_step    = (dw && !bf16) ? DGW_C : EIGHT_C;
   assign c_left    = c_end_reg - c0_reg;
   assign c_last    = (c_left <= c_step);
   assign kx_last   = ~conv | (kx_reg == dim_kw - 4'd1);
@@ -168,7 +176,9 @@ module nh_opseq_kloop #(
   assign c0_word_b = c0_word_wide[BA_W-1:0];
   assign b_kstep   = dw ? b_stride : (b_kmajor ? cp_bs : c_pitch);
   // Channel c0 relative to the tile's first column (c0 - n0 < ARRAY_COLS).
-  assign cb_rel    = c0_reg[CB_W-1:0] - n0_lo_reg;
+  // A BF16 DWCONV walks byte offsets 2*n0 .. 2*(n0+cols), eight bytes (four
+  // channels) per group; its column is half the byte offset.
+  assign cb_rel    = (bf16 ? c0_reg[CB_W:1] : c0_reg[CB_W-1:0]) - n0_lo_reg;
 
   always @* begin
     state_next = state_reg;
@@ -204,8 +214,8 @@ module nh_opseq_kloop #(
       caddr_reg   <= t_c_addr;
       last_reg    <= t_last;
       bf_reg      <= t_block_first;
-      c_start_reg <= dw ? {1'b0, t_n0} : {C_W{1'b0}};
-      c_end_reg   <= dw ? ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols}) : {1'b0, dim_k};
+      c_start_reg <= dw ? dw_c_start : {C_W{1'b0}};
+      c_end_reg   <= dw ? dw_c_end : {1'b0, dim_k};
     end
   end
 
@@ -213,7 +223,7 @@ module nh_opseq_kloop #(
   always @(posedge clk) begin
     if (take_tile) begin
       first_reg  <= 1'b1;
-      c0_reg     <= dw ? {1'b0, t_n0} : {C_W{1'b0}};
+      c0_reg     <= dw ? dw_c_start : {C_W{1'b0}};
       kx_reg     <= 4'd0;
       ky_reg     <= 4'd0;
       a_kb_reg   <= a_kmajor ? t_a_mbase : {BA_W{1'b0}};

@@ -33,6 +33,14 @@ module nh_opseq_operands #(
     input  wire                                b_signed,
     input  wire [                         7:0] a_zp,
     input  wire                                dw,
+    input  wire                                bf16,
+    // Checksum fault injection (register file)
+    input  wire                                csum_inj_arm,
+    input  wire                                csum_inj_tgt,
+    input  wire [                         4:0] csum_inj_row,
+    input  wire [                         4:0] csum_inj_col,
+    input  wire [                        31:0] csum_inj_mask,
+    output wire                                csum_inj_taken,
     input  wire                                pace,
     input  wire [                    BA_W-1:0] a_stride,
     input  wire [                    BA_W-1:0] b_stride,
@@ -118,6 +126,12 @@ module nh_opseq_operands #(
     output wire [              ARRAY_ROWS-1:0] arr_k_first,
     output wire [              ARRAY_ROWS-1:0] arr_k_last,
     output wire [              ARRAY_ROWS-1:0] arr_k_bank,
+    output wire [              ARRAY_ROWS-1:0] arr_k_fp,
+    output wire [              ARRAY_ROWS-1:0] arr_k_hi,
+    output wire [              ARRAY_ROWS-1:0] arr_k_inj,
+    output wire [                         4:0] arr_inj_col,
+    output wire                                arr_inj_tgt,
+    output wire [                        31:0] arr_inj_mask,
     output wire [            ARRAY_COLS*9-1:0] arr_b,
     output wire [              ARRAY_COLS-1:0] arr_b_valid,
     // Checksum: job of the running command, drained sums, mismatch event
@@ -181,6 +195,7 @@ module nh_opseq_operands #(
   wire               cs_first;
   wire               cs_last;
   wire               cs_bank;
+  wire               cs_fp;
   wire [ROWS-1:0]    cs_av;
   wire [ROWS*OPD_W-1:0] cs_a;
   wire [COLS-1:0]    cs_bv;
@@ -289,6 +304,13 @@ module nh_opseq_operands #(
       .b_signed      (b_signed),
       .a_zp          (a_zp),
       .dw            (dw),
+      .bf16          (bf16),
+      .csum_inj_arm  (csum_inj_arm),
+      .csum_inj_tgt  (csum_inj_tgt),
+      .csum_inj_row  (csum_inj_row),
+      .csum_inj_col  (csum_inj_col),
+      .csum_inj_mask (csum_inj_mask),
+      .csum_inj_taken(csum_inj_taken),
       .ge_valid      (ge_valid),
       .ge_ready      (ge_ready),
       .ge_sb         (ge_sb),
@@ -326,12 +348,19 @@ module nh_opseq_operands #(
       .k_first_edge  (arr_k_first),
       .k_last_edge   (arr_k_last),
       .k_bank_edge   (arr_k_bank),
+      .k_fp_edge     (arr_k_fp),
+      .k_hi_edge     (arr_k_hi),
+      .k_inj_edge    (arr_k_inj),
+      .inj_col       (arr_inj_col),
+      .inj_tgt       (arr_inj_tgt),
+      .inj_mask      (arr_inj_mask),
       .b_edge        (arr_b),
       .b_valid_edge  (arr_b_valid),
       .cs_kv         (cs_kv),
       .cs_first      (cs_first),
       .cs_last       (cs_last),
       .cs_bank       (cs_bank),
+      .cs_fp         (cs_fp),
       .cs_av         (cs_av),
       .cs_a          (cs_a),
       .cs_bv         (cs_bv),
@@ -388,6 +417,7 @@ module nh_opseq_operands #(
       .cs_first    (cs_first),
       .cs_last     (cs_last),
       .cs_bank     (cs_bank),
+      .cs_fp       (cs_fp),
       .cs_av       (cs_av),
       .cs_a        (cs_a),
       .cs_bv       (cs_bv),

@@ -78,6 +78,7 @@ module nh_opseq_ti #(
     output wire                            ti_poison,
     output wire [                     7:0] ti_job,
     output wire                            ti_desc_err,
+    output wire [                     3:0] ti_in_fmt,
     // Fault events
     output wire                            flt_valid,
     output wire [           `NH_FLT_W-1:0] flt_src,
@@ -87,7 +88,7 @@ module nh_opseq_ti #(
 
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
-  localparam integer TI_W = 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
+  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
   localparam integer TI_DEPTH = 4;
 
   generate
@@ -105,6 +106,7 @@ module nh_opseq_ti #(
   wire [31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
   reg  [ 7:0] job_reg;
   reg  [ 1:0] out_fmt_reg;
+  reg  [ 3:0] in_fmt_reg;
   reg         out_signed_reg;
   reg         bias_en_reg;
   reg         clip_en_reg;
@@ -116,6 +118,7 @@ module nh_opseq_ti #(
     if (accept) begin
       job_reg        <= w0[`NH_HDR_JOB];
       out_fmt_reg    <= w2[`NH_AR_OUT_FMT];
+      in_fmt_reg     <= w2[`NH_AR_IN_FMT];
       out_signed_reg <= w2[`NH_AR_OUT_SIGNED];
       bias_en_reg    <= w2[`NH_AR_BIAS_EN];
       clip_en_reg    <= w2[`NH_AR_CLIP_EN];
@@ -195,6 +198,7 @@ module nh_opseq_ti #(
       .s_valid(ti_push),
       .s_ready(fifo_ready),
       .s_data ({
+        in_fmt_reg,
         ti_in_c_addr,
         c_stride,
         ti_in_p_addr,
@@ -218,7 +222,7 @@ module nh_opseq_ti #(
       .count  (fifo_count)
   );
 
-  assign {ti_c_addr, ti_c_stride, ti_p_addr, ti_rows, ti_cols, ti_out_fmt, ti_out_signed,
+  assign {ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows, ti_cols, ti_out_fmt, ti_out_signed,
           ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo, ti_clip_hi, ti_last, ti_poison,
           ti_job, ti_desc_err} = fifo_out;
 

@@ -1,13 +1,16 @@
 // nh_reg_inj: scratchpad ECC, scrubber, error injection and arbitration
-// registers and the command queue parity injection register (SCRUB_CTRL,
-// INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO, CMDQ_INJ), a
-// register group of nh_regfile.
+// registers, the command queue parity injection register and the checksum
+// fault injection registers (SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT,
+// ECC_DBE_COUNT, SPAD_PRIO, CMDQ_INJ, CSUM_INJ, CSUM_INJ_MASK), a register
+// group of nh_regfile.
 // Latency: writes come from stage 1 of nh_regfile (word address, byte-lane
 // mask and masked data) and take effect at the end of that cycle; rd_hit and
 // rd_data are combinational from the word address for the read mux.
 // Arm bits: a write of 1 sends one pulse (inj_arm, cmdq_inj_arm) in the
 // next cycle and sets the bit; the done pulse of the target clears it; an
-// arm in the same cycle as a done stays armed. The ECC counters count the
+// arm in the same cycle as a done stays armed. CSUM_INJ's arm is a level
+// (csum_inj_arm) that the operand sequencer takes at the start of the next
+// INT8 tile; its csum_inj_taken pulse clears it. The ECC counters count the
 // ecc_sbe and ecc_dbe pulses and saturate at all ones.
 // Handshakes: none (pulses and levels).
 `include "nh_defs.vh"
@@ -41,7 +44,14 @@ module nh_reg_inj (
     output wire                      cmdq_inj_arm,
     output wire [               3:0] cmdq_inj_word,
     output wire [               4:0] cmdq_inj_bit,
-    input  wire                      cmdq_inj_done
+    input  wire                      cmdq_inj_done,
+    // Checksum fault injection
+    output wire                      csum_inj_arm,
+    output wire                      csum_inj_tgt,
+    output wire [               4:0] csum_inj_row,
+    output wire [               4:0] csum_inj_col,
+    output wire [              31:0] csum_inj_mask,
+    input  wire                      csum_inj_taken
 );
 
   // Field positions
@@ -59,6 +69,11 @@ module nh_reg_inj (
   localparam integer CMDQ_BIT_W = 5;
   localparam integer CMDQ_WORD_LSB = 16;
   localparam integer CMDQ_WORD_W = 4;
+  localparam integer CSUM_ARM = 0;
+  localparam integer CSUM_TGT = 1;
+  localparam integer CSUM_ROW_LSB = 8;
+  localparam integer CSUM_COL_LSB = 16;
+  localparam integer CSUM_PE_W = 5;
   // SPAD_PRIO: one priority field per scratchpad client (NH_SC_*).
   localparam integer SC_NUM = 6;
   localparam integer SC_PRIO_W = 2;
@@ -79,12 +94,16 @@ module nh_reg_inj (
   wire wr_inj_addr;
   wire wr_spad_prio;
   wire wr_cmdq_inj;
+  wire wr_csum_inj;
+  wire wr_csum_mask;
 
   assign wr_scrub     = wr && (word_addr == `NH_REG_SCRUB_CTRL);
   assign wr_inj_ctrl  = wr && (word_addr == `NH_REG_INJ_CTRL);
   assign wr_inj_addr  = wr && (word_addr == `NH_REG_INJ_ADDR);
   assign wr_spad_prio = wr && (word_addr == `NH_REG_SPAD_PRIO);
   assign wr_cmdq_inj  = wr && (word_addr == `NH_REG_CMDQ_INJ);
+  assign wr_csum_inj  = wr && (word_addr == `NH_REG_CSUM_INJ);
+  assign wr_csum_mask = wr && (word_addr == `NH_REG_CSUM_INJ_MASK);
 
   reg                   scrub_en_reg;
   reg                   scrub_en_next;
@@ -116,11 +135,54 @@ module nh_reg_inj (
   reg [ CMDQ_BIT_W-1:0] cmdq_bit_next;
   reg [CMDQ_WORD_W-1:0] cmdq_word_reg;
   reg [CMDQ_WORD_W-1:0] cmdq_word_next;
+  reg                   csum_armed_reg;
+  reg                   csum_armed_next;
+  reg                   csum_tgt_reg;
+  reg                   csum_tgt_next;
+  reg [  CSUM_PE_W-1:0] csum_row_reg;
+  reg [  CSUM_PE_W-1:0] csum_row_next;
+  reg [  CSUM_PE_W-1:0] csum_col_reg;
+  reg [  CSUM_PE_W-1:0] csum_col_next;
+  reg [           31:0] csum_mask_reg;
+  reg [           31:0] csum_mask_next;
   wire                  inj_arm_set;
   wire                  cmdq_arm_set;
+  wire                  csum_arm_set;
 
   assign inj_arm_set  = wr_inj_ctrl && wbits[INJ_ARM];
   assign cmdq_arm_set = wr_cmdq_inj && wbits[CMDQ_ARM];
+  assign csum_arm_set = wr_csum_inj && wbits[CSUM_ARM];
+
+  // CSUM_INJ fields and mask. The target shares byte lane 0 with the arm.
+  always @* begin
+    csum_tgt_next  = csum_tgt_reg;
+    csum_row_next  = csum_row_reg;
+    csum_col_next  = csum_col_reg;
+    csum_mask_next = csum_mask_reg;
+    if (wr_csum_inj && wmask[CSUM_TGT]) begin
+      csum_tgt_next = wbits[CSUM_TGT];
+    end
+    if (wr_csum_inj && wmask[CSUM_ROW_LSB]) begin
+      csum_row_next = wbits[CSUM_ROW_LSB+:CSUM_PE_W];
+    end
+    if (wr_csum_inj && wmask[CSUM_COL_LSB]) begin
+      csum_col_next = wbits[CSUM_COL_LSB+:CSUM_PE_W];
+    end
+    if (wr_csum_mask) begin
+      csum_mask_next = (csum_mask_reg & ~wmask) | wbits;
+    end
+  end
+
+  // The arm stays set until the sequencer takes it; an arm written in the
+  // cycle of a take arms the next tile.
+  always @* begin
+    csum_armed_next = csum_armed_reg;
+    if (csum_arm_set) begin
+      csum_armed_next = 1'b1;
+    end else if (csum_inj_taken) begin
+      csum_armed_next = 1'b0;
+    end
+  end
 
   // Fields: each byte lane is written only with its strobe.
   always @* begin
@@ -220,6 +282,11 @@ module nh_reg_inj (
       inj_arm_reg        <= 1'b0;
       cmdq_armed_reg     <= 1'b0;
       cmdq_arm_reg       <= 1'b0;
+      csum_armed_reg     <= 1'b0;
+      csum_tgt_reg       <= 1'b0;
+      csum_row_reg       <= {CSUM_PE_W{1'b0}};
+      csum_col_reg       <= {CSUM_PE_W{1'b0}};
+      csum_mask_reg      <= 32'd0;
       ecc_sbe_cnt_reg    <= 32'd0;
       ecc_dbe_cnt_reg    <= 32'd0;
     end else begin
@@ -237,6 +304,11 @@ module nh_reg_inj (
       inj_arm_reg        <= inj_arm_set;
       cmdq_armed_reg     <= cmdq_armed_next;
       cmdq_arm_reg       <= cmdq_arm_set;
+      csum_armed_reg     <= csum_armed_next;
+      csum_tgt_reg       <= csum_tgt_next;
+      csum_row_reg       <= csum_row_next;
+      csum_col_reg       <= csum_col_next;
+      csum_mask_reg      <= csum_mask_next;
       ecc_sbe_cnt_reg    <= ecc_sbe_cnt_next;
       ecc_dbe_cnt_reg    <= ecc_dbe_cnt_next;
     end
@@ -267,6 +339,13 @@ module nh_reg_inj (
         rd_data[CMDQ_BIT_LSB+:CMDQ_BIT_W]   = cmdq_bit_reg;
         rd_data[CMDQ_WORD_LSB+:CMDQ_WORD_W] = cmdq_word_reg;
       end
+      `NH_REG_CSUM_INJ: begin
+        rd_data[CSUM_ARM]                 = csum_armed_reg;
+        rd_data[CSUM_TGT]                 = csum_tgt_reg;
+        rd_data[CSUM_ROW_LSB+:CSUM_PE_W]  = csum_row_reg;
+        rd_data[CSUM_COL_LSB+:CSUM_PE_W]  = csum_col_reg;
+      end
+      `NH_REG_CSUM_INJ_MASK: rd_data = csum_mask_reg;
       default:               rd_hit = 1'b0;
     endcase
   end
@@ -283,5 +362,10 @@ module nh_reg_inj (
   assign cmdq_inj_arm   = cmdq_arm_reg;
   assign cmdq_inj_word  = cmdq_word_reg;
   assign cmdq_inj_bit   = cmdq_bit_reg;
+  assign csum_inj_arm   = csum_armed_reg;
+  assign csum_inj_tgt   = csum_tgt_reg;
+  assign csum_inj_row   = csum_row_reg;
+  assign csum_inj_col   = csum_col_reg;
+  assign csum_inj_mask  = csum_mask_reg;
 
 endmodule

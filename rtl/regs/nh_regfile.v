@@ -72,6 +72,13 @@ module nh_regfile #(
     input  wire                         cp_aborting,
     input  wire                         cp_irq_done,
     input  wire                         cmdq_inj_done,
+    // Checksum fault injection (to the operand sequencer)
+    output wire                         csum_inj_arm,
+    output wire                         csum_inj_tgt,
+    output wire [                  4:0] csum_inj_row,
+    output wire [                  4:0] csum_inj_col,
+    output wire [                 31:0] csum_inj_mask,
+    input  wire                         csum_inj_taken,
     // DMA response timer
     output wire [                 31:0] axi_timeout,
     // Performance events
@@ -410,7 +417,13 @@ module nh_regfile #(
       .cmdq_inj_arm  (cmdq_inj_arm),
       .cmdq_inj_word (cmdq_inj_word),
       .cmdq_inj_bit  (cmdq_inj_bit),
-      .cmdq_inj_done (cmdq_inj_done)
+      .cmdq_inj_done (cmdq_inj_done),
+      .csum_inj_arm  (csum_inj_arm),
+      .csum_inj_tgt  (csum_inj_tgt),
+      .csum_inj_row  (csum_inj_row),
+      .csum_inj_col  (csum_inj_col),
+      .csum_inj_mask (csum_inj_mask),
+      .csum_inj_taken(csum_inj_taken)
   );
 
   // -------------------------------------------------------------------------

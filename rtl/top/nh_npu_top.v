@@ -330,6 +330,22 @@ module nh_npu_top #(
   wire                                 ti_poison;
   wire [                        7:0]   ti_job;
   wire                                 ti_desc_err;
+  wire [                        3:0]   ti_in_fmt;
+  wire                                 csum_inj_arm;
+  wire                                 csum_inj_tgt;
+  wire [                        4:0]   csum_inj_row;
+  wire [                        4:0]   csum_inj_col;
+  wire [                       31:0]   csum_inj_mask;
+  wire                                 csum_inj_taken;
+  wire [            ARRAY_ROWS-1:0]    arr_k_fp;
+  wire [            ARRAY_ROWS-1:0]    arr_k_hi;
+  wire [            ARRAY_ROWS-1:0]    arr_k_inj;
+  wire [                        4:0]   arr_inj_col;
+  wire                                 arr_inj_tgt;
+  wire [                       31:0]   arr_inj_mask;
+  wire                                 tile_done_fp;
+  wire [         VEC_LANES*32-1:0]     arr_dr_data_odd;
+  wire                                 dr_fp;
   wire [          ARRAY_ROWS*9-1:0]    arr_a;
   wire [            ARRAY_ROWS-1:0]    arr_a_valid;
   wire [            ARRAY_ROWS-1:0]    arr_k_valid;
@@ -429,6 +445,12 @@ module nh_npu_top #(
       .cp_aborting   (cp_aborting),
       .cp_irq_done   (cp_irq_done),
       .cmdq_inj_done (cmdq_inj_done),
+      .csum_inj_arm  (csum_inj_arm),
+      .csum_inj_tgt  (csum_inj_tgt),
+      .csum_inj_row  (csum_inj_row),
+      .csum_inj_col  (csum_inj_col),
+      .csum_inj_mask (csum_inj_mask),
+      .csum_inj_taken(csum_inj_taken),
       .axi_timeout   (axi_timeout),
       .axi_rd_beat   (axi_rd_beat),
       .axi_wr_beat   (axi_wr_beat),
@@ -755,12 +777,25 @@ module nh_npu_top #(
       .ti_poison     (ti_poison),
       .ti_job        (ti_job),
       .ti_desc_err   (ti_desc_err),
+      .ti_in_fmt     (ti_in_fmt),
+      .csum_inj_arm  (csum_inj_arm),
+      .csum_inj_tgt  (csum_inj_tgt),
+      .csum_inj_row  (csum_inj_row),
+      .csum_inj_col  (csum_inj_col),
+      .csum_inj_mask (csum_inj_mask),
+      .csum_inj_taken(csum_inj_taken),
       .arr_a         (arr_a),
       .arr_a_valid   (arr_a_valid),
       .arr_k_valid   (arr_k_valid),
       .arr_k_first   (arr_k_first),
       .arr_k_last    (arr_k_last),
       .arr_k_bank    (arr_k_bank),
+      .arr_k_fp      (arr_k_fp),
+      .arr_k_hi      (arr_k_hi),
+      .arr_k_inj     (arr_k_inj),
+      .arr_inj_col   (arr_inj_col),
+      .arr_inj_tgt   (arr_inj_tgt),
+      .arr_inj_mask  (arr_inj_mask),
       .arr_b         (arr_b),
       .arr_b_valid   (arr_b_valid),
       .credit_ret    (credit_ret),
@@ -784,13 +819,21 @@ module nh_npu_top #(
       .k_first_edge  (arr_k_first),
       .k_last_edge   (arr_k_last),
       .k_bank_edge   (arr_k_bank),
+      .k_fp_edge     (arr_k_fp),
+      .k_hi_edge     (arr_k_hi),
+      .k_inj_edge    (arr_k_inj),
+      .inj_col       (arr_inj_col),
+      .inj_tgt       (arr_inj_tgt),
+      .inj_mask      (arr_inj_mask),
       .b_edge        (arr_b),
       .b_valid_edge  (arr_b_valid),
       .tile_done     (tile_done),
       .tile_done_bank(tile_done_bank),
+      .tile_done_fp  (tile_done_fp),
       .dr_shift      (arr_dr_shift),
       .dr_bank       (arr_dr_bank),
-      .dr_data       (arr_dr_data)
+      .dr_data       (arr_dr_data),
+      .dr_data_odd   (arr_dr_data_odd)
   );
 
   // -------------------------------------------------------------------------
@@ -807,15 +850,18 @@ module nh_npu_top #(
       .quiesced      (accum_quiesced),
       .tile_done     (tile_done),
       .tile_done_bank(tile_done_bank),
+      .tile_done_fp  (tile_done_fp),
       .arr_dr_shift  (arr_dr_shift),
       .arr_dr_bank   (arr_dr_bank),
       .arr_dr_data   (arr_dr_data),
+      .arr_dr_data_odd(arr_dr_data_odd),
       .credit_ret    (credit_ret),
       .dr_valid      (dr_valid),
       .dr_ready      (dr_ready),
       .dr_data       (dr_data),
       .dr_row0       (dr_row0),
       .dr_last       (dr_last),
+      .dr_fp         (dr_fp),
       .dr_sum_valid  (dr_sum_valid),
       .dr_sum        (dr_sum)
   );
@@ -883,5 +929,12 @@ module nh_npu_top #(
       .flt_job         (flt_job[FP_VECTOR*8+:8]),
       .flt_info        (flt_info[FP_VECTOR*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
+
+  // The input format of each tile and the FP32 flag of each drained vector
+  // select the vector unit's floating-point output path, which this
+  // release's vector unit does not have yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_fp_path = (^ti_in_fmt) ^ dr_fp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
