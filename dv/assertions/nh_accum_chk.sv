@@ -48,9 +48,7 @@ module nh_accum_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst || (settle_reg != 4'd15));
-
-  a_push_formats_apart :
+  default disable iff (rst || (settle_reg != 4'd15)); a_push_formats_apart :
   assert property (!(int_push && fp_push));
 
   // Formats of the completed tiles in order; every drained vector carries

@@ -53,8 +53,7 @@ module nh_array_chk #(
         assert property (k_valid_edge[r] |->
             {k_first_edge[r], k_last_edge[r], k_bank_edge[r], k_fp_edge[r], k_hi_edge[r]} ==
             $past(
-            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1], k_fp_edge[r-1],
-             k_hi_edge[r-1]}
+            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1], k_fp_edge[r-1], k_hi_edge[r-1]}
         ));
       end
     end

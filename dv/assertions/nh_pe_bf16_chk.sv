@@ -23,9 +23,7 @@ module nh_pe_bf16_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst || (settle_reg != 4'd15));
-
-  a_hi_beats_apart :
+  default disable iff (rst || (settle_reg != 4'd15)); a_hi_beats_apart :
   assert property ($onehot0(bf_valid));
   a_adder_follows_product :
   assert property (sum_valid == $past(f_valid, 3));
