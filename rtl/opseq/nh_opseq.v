@@ -157,7 +157,7 @@ module nh_opseq #(
   wire              a_kmajor;
   wire              b_kmajor;
   wire              pace;
-  wire              out_int32;
+  wire [       1:0] out_shift;
   wire [       7:0] a_zp;
   wire [  BA_W-1:0] a_base;
   wire [  BA_W-1:0] b_base;
@@ -213,7 +213,7 @@ module nh_opseq #(
       .a_kmajor  (a_kmajor),
       .b_kmajor  (b_kmajor),
       .pace      (pace),
-      .out_int32 (out_int32),
+      .out_shift (out_shift),
       .a_zp      (a_zp),
       .a_base    (a_base),
       .b_base    (b_base),
@@ -242,6 +242,13 @@ module nh_opseq #(
   // -------------------------------------------------------------------------
   // Tile loop and k-step loop
   // -------------------------------------------------------------------------
+  // K-major sides advance by the k-steps of one group per group: eight INT8
+  // or four BF16 rows of the operand.
+  wire [        BA_W-1:0]  a_group_step;
+  wire [        BA_W-1:0]  b_group_step;
+
+  assign a_group_step = bf16 ? {a_stride[BA_W-3:0], 2'b00} : {a_stride[BA_W-4:0], 3'b000};
+  assign b_group_step = bf16 ? {b_stride[BA_W-3:0], 2'b00} : {b_stride[BA_W-4:0], 3'b000};
   wire                     tile_done;
   wire                     ta_wr_valid;
   wire                     ta_wr_sel;
@@ -278,7 +285,8 @@ module nh_opseq #(
       .flush        (flush),
       .start        (tile_go),
       .conv         (conv),
-      .out_int32    (out_int32),
+      .bf16         (bf16),
+      .out_shift    (out_shift),
       .a_base       (a_base),
       .b_base       (b_base),
       .c_base       (c_base),
@@ -376,8 +384,8 @@ module nh_opseq #(
       .dh_as         (dh_as),
       .dw_cp         (dw_cp),
       .cp_bs         (cp_bs),
-      .as8           ({a_stride[BA_W-4:0], 3'b000}),
-      .bs8           ({b_stride[BA_W-4:0], 3'b000}),
+      .as8           (a_group_step),
+      .bs8           (b_group_step),
       .idle          (kloop_idle),
       .t_valid       (t_valid),
       .t_ready       (t_ready),

@@ -51,7 +51,7 @@ module nh_opseq_cmd #(
     output reg                   a_kmajor,
     output reg                   b_kmajor,
     output reg                   pace,
-    output reg                   out_int32,
+    output reg  [           1:0] out_shift,
     output reg  [           7:0] a_zp,
     output reg  [      BA_W-1:0] a_base,
     output reg  [      BA_W-1:0] b_base,
@@ -134,12 +134,22 @@ module nh_opseq_cmd #(
   wire [      15:0] d_pitch = w3[`NH_AR_C_PITCH];
   wire [      15:0] d_n = w11[`NH_AR_N];
   wire [      15:0] d_k = w12[`NH_AR_K];
-  // BF16 (MATMUL, CONV and DWCONV with K-contiguous operands): elements of two
+  // BF16 (every ARRAY opcode and layout): elements of two
   // bytes, no zero points, K or C below 2^15 so that the byte count fits.
   wire              d_bf16 = (w2[`NH_AR_IN_FMT] == `NH_FMT_BF16);
-  wire              d_bf16_bad = d_bf16 & (d_a_kmajor | d_b_kmajor |
-      (w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] | w2[`NH_AR_B_SIGNED] | d_k[15]);
+  wire              d_bf16_bad = d_bf16 & ((w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] |
+      w2[`NH_AR_B_SIGNED] | d_k[15]);
   wire [      15:0] d_kb = d_bf16 ? {d_k[14:0], 1'b0} : d_k;
+  // log2 of the output element size: INT8 1 byte, BF16 2, INT32 and FP32 4
+  reg  [       1:0] out_shift_d;
+
+  always @* begin
+    case (w2[`NH_AR_OUT_FMT])
+      `NH_OUT_INT8: out_shift_d = 2'd0;
+      `NH_OUT_BF16: out_shift_d = 2'd1;
+      default:      out_shift_d = 2'd2;
+    endcase
+  end
   wire [      23:0] d_kern = w13[23:0];
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
@@ -161,8 +171,9 @@ module nh_opseq_cmd #(
     end
     chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16) | d_bf16_bad;
     chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
-    chk_v[CHK_OUT_FMT] = (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT8) &
-        (w2[`NH_AR_OUT_FMT] != `NH_OUT_INT32);
+    // Every OUT_FMT code is defined (BF16 and FP32 take the vector unit's
+    // floating-point output path); the check bit stays for the info layout.
+    chk_v[CHK_OUT_FMT] = 1'b0;
     chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
     chk_v[CHK_RSVD] = (|w2[15:14]) | (d_conv & (|w13[31:24]));
   end
@@ -250,7 +261,7 @@ module nh_opseq_cmd #(
       // cycle (fewer than eight slots per group of eight k-steps): such
       // sides take their grants independently and absorb a conflict.
       pace      <= ~d_dw & (d_a_kmajor == d_b_kmajor) & (d_a_kmajor | ROW_PACE);
-      out_int32 <= (w2[`NH_AR_OUT_FMT] == `NH_OUT_INT32);
+      out_shift <= out_shift_d;
       a_zp      <= w2[`NH_AR_A_ZP];
     end
   end

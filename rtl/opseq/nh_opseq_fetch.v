@@ -6,7 +6,10 @@
 // emit_e of the current half; a release swaps the halves without a bubble
 // when the load half is complete. Group kinds: ROW (one word per line: eight
 // K-contiguous k-steps), COL (one word per 8 lines per k-step: K-major
-// vectors), BCAST (one word written to every line: depthwise scalars).
+// vectors), BCAST (one word written to every line: depthwise scalars),
+// COL2 (K-major BF16: per element k-step two bytes per line, so two words
+// per 8 lines, or one word of four lines, per k-step; byte pair j of a word
+// fills byte columns e, e+1 of line j of its half).
 // Latency: first read one cycle after the group is queued; a half is ready
 // NH_SPAD_RD_LAT + 2 cycles after its last read is granted.
 // Handshakes: g_valid/g_ready (group queue); lanes of one side issue a slot
@@ -73,6 +76,7 @@ module nh_opseq_fetch #(
   localparam [1:0] KIND_ROW = 2'd0;
   localparam [1:0] KIND_COL = 2'd1;
   localparam [1:0] KIND_BCAST = 2'd2;
+  localparam [1:0] KIND_COL2 = 2'd3;
 
   localparam integer WA_W = BA_W - 3;
   localparam integer LINE_W = $clog2(LINES);
@@ -81,6 +85,8 @@ module nh_opseq_fetch #(
   localparam integer SLOT_MAX = (SLOTS > 8) ? SLOTS : 8;
   localparam integer SLOT_W = $clog2(SLOT_MAX);
   localparam integer LANE_LINES = (LINES >= 8) ? 8 : LINES;
+  // COL2: words per element k-step and lane (two bytes per line)
+  localparam integer WPK = (LANE_LINES >= 8) ? 2 : 1;
   // ROW_ORDER 1 (eight slots only): slot s reads lines l + LANES * s' with
   // s' = {s[2], ~s[0], s[1]}, so that line bit 2 of this side is the
   // complement of the other side's in every slot (see the bank schedule).
@@ -156,9 +162,18 @@ module nh_opseq_fetch #(
   wire [   LANES-1:0] lane_free;
   wire [   LANES-1:0] lane_room;
 
+  // COL2 groups have an even byte-step count: len/2 element k-steps of
+  // WPK slots each.
+  wire [SLOT_W-1:0] col2_last = (WPK == 2) ? (h_len[SLOT_W-1:0] - 1'b1) :
+      ({1'b0, h_len[SLOT_W-1:1]} - 1'b1);
+  // COL2 slot: element k-step of the group and word half of the lane
+  wire [       1:0] col2_k = (WPK == 2) ? slot_reg[2:1] : slot_reg[1:0];
+  wire              col2_h = (WPK == 2) ? slot_reg[0] : 1'b0;
+
   always @* begin
     case (h_kind)
       KIND_COL:   slot_last = h_len[SLOT_W-1:0] - 1'b1;
+      KIND_COL2:  slot_last = col2_last;
       KIND_BCAST: slot_last = {SLOT_W{1'b0}};
       default:    slot_last = SLOT_ROW_LAST;
     endcase
@@ -197,9 +212,12 @@ module nh_opseq_fetch #(
     end
   end
 
+  // The k-step address advances by the stride per k-step: every slot for
+  // COL, after the second word of a COL2 k-step.
   always @(posedge clk) begin
     if (slot_go) begin
-      col_addr_reg <= slot_addr + slot_step;
+      col_addr_reg <= (h_kind == KIND_COL2 && WPK == 2 && !slot_reg[0]) ? slot_addr :
+          slot_addr + slot_step;
     end
   end
 
@@ -237,6 +255,8 @@ module nh_opseq_fetch #(
       localparam [LINE_W-1:0] LANE_IDX = l;
       localparam [LINE_W+SLOT_W-1:0] LANE_W = l;
       localparam [LINE_W+SLOT_W-1:0] LANES_W = LANES[LINE_W+SLOT_W-1:0];
+      localparam integer LANE_WPK_I = l * WPK;
+      localparam [WA_W-1:0] LANE_WPK = LANE_WPK_I[WA_W-1:0];
       reg  [ LINE_W+SLOT_W-1:0] line_wide;
       reg  [      LINE_W-1:0]   line;
       reg  [        BA_W-1:0]   addr_b;
@@ -267,13 +287,17 @@ module nh_opseq_fetch #(
             LANE_W;
         line      = line_wide[LINE_W-1:0];
         case (h_kind)
-          KIND_ROW: addr_b = tbl_reg[{h_tsel, line}] + h_goff;
-          KIND_COL: addr_b = slot_addr;
-          default:  addr_b = h_goff;
+          KIND_ROW:  addr_b = tbl_reg[{h_tsel, line}] + h_goff;
+          KIND_COL:  addr_b = slot_addr;
+          KIND_COL2: addr_b = slot_addr;
+          default:   addr_b = h_goff;
         endcase
         addr_w = addr_b[BA_W-1:3];
         if (h_kind == KIND_COL) begin
           addr_w = slot_addr[BA_W-1:3] + l;
+        end
+        if (h_kind == KIND_COL2) begin
+          addr_w = slot_addr[BA_W-1:3] + LANE_WPK + {{(WA_W - 1) {1'b0}}, col2_h};
         end
       end
 
@@ -281,6 +305,7 @@ module nh_opseq_fetch #(
         case (h_kind)
           KIND_ROW: is_null = (line_wide >= {{(SLOT_W - 1) {1'b0}}, h_lines});
           KIND_COL:          is_null = (l * 8 >= h_lines);
+          KIND_COL2:         is_null = (l * 8 + {31'd0, col2_h} * 4 >= h_lines);
           default:           is_null = (l != 0);
         endcase
       end
@@ -288,9 +313,15 @@ module nh_opseq_fetch #(
       always @* begin
         tag         = {TAG_W{1'b0}};
         tag[T_KIND+:2] = h_kind;
-        tag[T_LINE+:LINE_W] = (h_kind == KIND_COL) ? LANE_IDX : line;
+        tag[T_LINE+:LINE_W] = (h_kind == KIND_COL || h_kind == KIND_COL2) ? LANE_IDX : line;
         tag[T_E+:3] = h_sb + slot_reg[2:0];
         tag[T_LOFF+:3] = slot_addr[2:0];
+        // COL2: first byte column of the k-step and the word half (the
+        // words are aligned, so the offset field carries the half).
+        if (h_kind == KIND_COL2) begin
+          tag[T_E+:3]    = h_sb + {col2_k, 1'b0};
+          tag[T_LOFF+:3] = {2'b00, col2_h};
+        end
         tag[T_GEND] = slot_is_last;
       end
 
@@ -461,6 +492,9 @@ module nh_opseq_fetch #(
       localparam integer LC = (LINES >= 8) ? x / 8 : 0;
       localparam integer XI = x % LANE_LINES;
       localparam [LINE_W-1:0] XL = x;
+      // COL2: word half and byte pair of this line within its lane's words
+      localparam integer XH = (LANE_LINES >= 8) ? (XI / 4) : 0;
+      localparam integer XJ = 2 * (XI % 4);
       reg [ 7:0] we;
       reg [63:0] wd;
       reg [ 2:0] col_byte;
@@ -477,6 +511,11 @@ module nh_opseq_fetch #(
           if (rf_pop[LC] && hd_real[LC] && hd_kind[LC] == KIND_COL && hd_e[LC] == y[2:0]) begin
             we[y]      = 1'b1;
             wd[y*8+:8] = hd_data[LC][col_byte*8+:8];
+          end
+          if (rf_pop[LC] && hd_real[LC] && hd_kind[LC] == KIND_COL2 &&
+              hd_loff[LC][0] == XH[0] && (hd_e[LC] == y[2:0] || hd_e[LC] + 3'd1 == y[2:0])) begin
+            we[y]      = 1'b1;
+            wd[y*8+:8] = hd_data[LC][(XJ+(hd_e[LC] == y[2:0] ? 0 : 1))*8+:8];
           end
           if (rf_pop[0] && hd_real[0] && hd_kind[0] == KIND_BCAST) begin
             we[y]      = 1'b1;

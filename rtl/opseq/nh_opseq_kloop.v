@@ -93,6 +93,7 @@ module nh_opseq_kloop #(
   localparam [1:0] KIND_ROW = 2'd0;
   localparam [1:0] KIND_COL = 2'd1;
   localparam [1:0] KIND_BCAST = 2'd2;
+  localparam [1:0] KIND_COL2 = 2'd3;
 
   localparam integer COLS = ARRAY_COLS;
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
@@ -174,7 +175,10 @@ module nh_opseq_kloop #(
   assign c0_word_wide = {c0_wide[WIDE_W-1:3], 3'b000};
   assign c0_b      = c0_wide[BA_W-1:0];
   assign c0_word_b = c0_word_wide[BA_W-1:0];
-  assign b_kstep   = dw ? b_stride : (b_kmajor ? cp_bs : c_pitch);
+  // A K-major BF16 CONV weight row is (ky*KW + kx)*(C_PITCH/2) + c, so a
+  // kernel position steps by half of C_PITCH*B_stride (C_PITCH is even).
+  assign b_kstep   = dw ? b_stride : (b_kmajor ? (bf16 ? {1'b0, cp_bs[BA_W-1:1]} : cp_bs) :
+      c_pitch);
   // Channel c0 relative to the tile's first column (c0 - n0 < ARRAY_COLS).
   // A BF16 DWCONV walks byte offsets 2*n0 .. 2*(n0+cols), eight bytes (four
   // channels) per group; its column is half the byte offset.
@@ -260,7 +264,7 @@ module nh_opseq_kloop #(
 
   // A side
   assign ga_valid = (state_reg == K_GRP) & gb_ready & ge_ready;
-  assign ga_kind  = a_kmajor ? KIND_COL : KIND_ROW;
+  assign ga_kind  = a_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW;
   assign ga_goff  = a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b : c0_b));
   assign ga_len   = len;
   assign ga_sb    = dw ? c0_reg[2:0] : 3'd0;
@@ -270,7 +274,7 @@ module nh_opseq_kloop #(
 
   // B side
   assign gb_valid = (state_reg == K_GRP) & ga_ready & ge_ready;
-  assign gb_kind  = dw ? KIND_BCAST : (b_kmajor ? KIND_COL : KIND_ROW);
+  assign gb_kind  = dw ? KIND_BCAST : (b_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW);
   assign gb_goff  = b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b));
   assign gb_len   = len;
   assign gb_sb    = dw ? c0_reg[2:0] : 3'd0;

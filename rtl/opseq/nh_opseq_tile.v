@@ -23,7 +23,8 @@ module nh_opseq_tile #(
     // Command (constants held by the caller while the command runs)
     input  wire                            start,
     input  wire                            conv,
-    input  wire                            out_int32,
+    input  wire                            bf16,
+    input  wire [                     1:0] out_shift,
     input  wire [                BA_W-1:0] a_base,
     input  wire [                BA_W-1:0] b_base,
     input  wire [                BA_W-1:0] c_base,
@@ -235,8 +236,8 @@ module nh_opseq_tile #(
         blk_first_reg <= 1'b1;
         b_nb_reg      <= ({1'b0, widx_reg} < COLS_W) ? bcol_step : bcol_reg;
         p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
-        c_noff_reg    <= c_noff_reg + (out_int32 ? {COLS_B[BA_W-3:0], 2'b00} : COLS_B);
-        b_kn_reg      <= b_kn_reg + COLS_B;
+        c_noff_reg    <= c_noff_reg + (COLS_B << out_shift);
+        b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
       end
     end
   end
@@ -285,7 +286,7 @@ module nh_opseq_tile #(
     if (reset_walker) begin
       a_mb_reg <= a_base;
     end else if (walk_end) begin
-      a_mb_reg <= a_mb_reg + ROWS_B;
+      a_mb_reg <= a_mb_reg + (bf16 ? {ROWS_B[BA_W-2:0], 1'b0} : ROWS_B);
     end
   end
 
