@@ -113,6 +113,15 @@ and info are those of the first failing burst in burst order (an AXI error,
 a response timeout or poisoned data, whichever burst comes first), or
 DESC with the MEM field when the descriptor check failed and nothing moved.
 
+CHECKSUM covers INT8 tiles only (the drained sums of a BF16 tile are FP32
+values whose sum the operand checksum cannot predict). Its diagnostic is
+checksum fault injection (:doc:`registers`, "Checksum fault injection"):
+with CSUM_INJ armed, one product or accumulator of the chosen PE of the next
+INT8 tile is XORed with CSUM_INJ_MASK in the array itself, so the tile's
+drained sum differs from its operand checksum and CHECKSUM is raised with
+that tile's address and bank, exactly as for a real fault of the datapath
+(and, at the default severity, the job aborts).
+
 The scratchpad's SPAD_DBE event names the poisoned word itself; the
 consumer's POISON event names where the data was going (DMA) or which word
 the command read (operand sequencer, vector unit), so both are recorded for

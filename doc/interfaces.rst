@@ -299,6 +299,14 @@ written into the queue; the CTRL engine's watchdog progress), ``cmdq_inj_done``
 ``axi_rd_beat``, ``axi_wr_beat`` and ``axi_ar_stall`` from the DMA and the
 ``busy`` levels of every engine and of the command processor.
 
+Register file to operand sequencer
+----------------------------------
+
+Checksum fault injection: ``csum_inj_arm`` (level: CSUM_INJ bit 0),
+``csum_inj_tgt`` (0 product, 1 accumulator), ``csum_inj_row`` (5),
+``csum_inj_col`` (5), ``csum_inj_mask`` (32). Back: ``csum_inj_taken``
+(pulse: the arm was taken at the start of an INT8 tile; it clears bit 0).
+
 Compute path
 ------------
 

@@ -22,7 +22,7 @@ Access rules
   data 0) and has no effect. Within the fault block the unlisted offsets
   0x124..0x13C and 0x1C0..0x1FC are unmapped, so are 0x018..0x01C,
   0x028..0x03C, 0x05C, 0x07C, 0x08C..0x0FC, 0x20C..0x23C, 0x258..0x27C,
-  0x284..0x2FC, 0x324..0x33C and 0x354..0xFFC.
+  0x28C..0x2FC, 0x324..0x33C and 0x354..0xFFC.
 * Reads have no side effects.
 * The port serves one access at a time: AW and W in either order, then one
   B; or AR, then one R. No AW, W or AR is accepted while an access is open
@@ -91,6 +91,8 @@ Offset Name               Access Reset        Meaning
 0x250  ECC_DBE_COUNT      RO     0x00000000   double-bit errors
 0x254  SPAD_PRIO          RW     0x000001BE   scratchpad client priorities
 0x280  CMDQ_INJ           RW/W1S 0x00000000   command queue parity injection
+0x284  CSUM_INJ           RW/W1S 0x00000000   checksum fault injection
+0x288  CSUM_INJ_MASK      RW     0x00000000   checksum injection XOR mask
 0x300  PERF_BUSY0 + 4n    RO     0x00000000   busy cycles of engine n, n = 0..8
 0x340  PERF_AXI_RD        RO     0x00000000   AXI R beats
 0x344  PERF_AXI_WR        RO     0x00000000   AXI W beats
@@ -361,6 +363,44 @@ Bits   Access Meaning
 12:8   RW     bit index 0..31 (``cmdq_inj_bit``)
 19:16  RW     word index 0..15 of the descriptor (``cmdq_inj_word``)
 ====== ====== ==========================================================
+
+Checksum fault injection
+------------------------
+
+A production safety diagnostic of the checksum unit, off after reset: it
+corrupts one product or one accumulator of one PE for one INT8 tile, so that
+the unchanged checksum compare raises CHECKSUM on the real datapath
+(:doc:`faults`; :doc:`units/array`, "Checksum fault injection").
+
+``CSUM_INJ`` (0x284, reset 0):
+
+====== ====== ==========================================================
+Bits   Access Meaning
+====== ====== ==========================================================
+0      W1S    arm: writing 1 sets this bit (``csum_inj_arm``, a level to
+              the operand sequencer); it clears itself when the corrupted
+              tile starts (``csum_inj_taken``). Writing 0 has no effect.
+1      RW     target: 0 the PE's product of the tile's first k-step, 1
+              the PE's accumulator after the tile's last k-step
+12:8   RW     PE row 0..31 (a row at or above ``ARRAY_ROWS`` corrupts
+              nothing)
+20:16  RW     PE column 0..31 (a column at or above ``ARRAY_COLS``
+              corrupts nothing)
+====== ====== ==========================================================
+
+``CSUM_INJ_MASK`` (0x288, RW, reset 0): the value XORed into the chosen
+product (sign-extended to 32 bits) or accumulator. It must be nonzero for
+the tile to be corrupted; with a zero mask the arm is taken and nothing
+changes.
+
+Timing: the arm is taken at the first k-step of the next INT8 tile that the
+operand sequencer starts (BF16 tiles never take it; an armed register waits
+for an INT8 tile). The sequencer registers the target, row, column and mask
+at that moment, so a later write changes only the next injection. A second
+arm is taken no earlier than about ``ARRAY_ROWS + ARRAY_COLS`` cycles after
+the corrupted tile's last k-step. Software writes the mask and the fields
+first and the arm last (one write may do both: the target and the arm share
+byte 0). An abort does not clear an arm that has not been taken.
 
 Performance counters
 --------------------

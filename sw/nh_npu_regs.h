@@ -194,6 +194,17 @@
 #define NH_CMDQ_INJ_BIT(b)  (((unsigned)(b) & 0x1Fu) << 8)
 #define NH_CMDQ_INJ_WORD(w) (((unsigned)(w) & 0xFu) << 16)
 
+/* Checksum fault injection (diagnostic): CSUM_INJ arms the corruption of one
+ * product (target 0) or accumulator (target 1) of PE (row, col) for the next
+ * INT8 tile; the arm bit clears itself when that tile starts. The value
+ * XORed in is CSUM_INJ_MASK, which must be nonzero. */
+#define NH_REG_CSUM_INJ 0x284u
+#define NH_REG_CSUM_INJ_MASK 0x288u
+#define NH_CSUM_INJ_ARM        (1u << 0)
+#define NH_CSUM_INJ_TGT_ACC    (1u << 1)
+#define NH_CSUM_INJ_ROW(r)     (((unsigned)(r) & 0x1Fu) << 8)
+#define NH_CSUM_INJ_COL(c)     (((unsigned)(c) & 0x1Fu) << 16)
+
 /* Performance counters (RO, 32-bit wrapping) */
 #define NH_REG_PERF_BUSY0    0x300u
 #define NH_REG_PERF_AXI_RD   0x340u

@@ -108,10 +108,11 @@ Command flow
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
    4   IN_FMT is neither INT8 nor BF16; or BF16 with a nonzero A_ZP,
-       A_SIGNED or B_SIGNED, with K (MATMUL) or C (CONV) above 32767, or in
-       a combination not built in this release (section "BF16")
+       A_SIGNED or B_SIGNED, or with K (MATMUL) or C (CONV, DWCONV) above
+       32767 (section "BF16")
    5   SPARSE set
-   6   OUT_FMT is neither INT8 nor INT32 (BF16 output is not in this release)
+   6   not raised: every OUT_FMT code is defined (BF16 and FP32 outputs take
+       the vector unit's floating-point output path)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
        bits 31:24)
@@ -361,7 +362,8 @@ The command's last entry waits in a hold register until every read
 of the command has returned and every group has been emitted, so a poisoned
 operand anywhere in the command reaches the last entry's ``ti_poison``.
 
-``ti_c_addr`` is ``C + m0*C_stride + n0`` (INT8) or ``+ 4*n0`` (INT32). With
+``ti_c_addr`` is ``C + m0*C_stride + n0*size`` (size 1 for INT8, 2 for
+BF16, 4 for INT32 and FP32 outputs). With
 ``ARRAY_COLS`` below 8 (smallcell) and INT8 output, ``n0`` is a multiple of
 ``ARRAY_COLS`` only, so ``ti_c_addr`` of a tile with ``n0 mod 8 = 4`` is 4 bytes
 past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
@@ -570,49 +572,71 @@ Limitations
   block longer than the parameter lane's reads (a few tens of k-step
   cycles); a command of short blocks (one row tile of a small K) waits for
   them at each block start.
-* Not in this release: BF16 with K-major operands (A_KMAJOR, B_KMAJOR) or
-  in DWCONV (descriptor errors, section "BF16"), INT4 weights and the
-  grouped mode of single-query attention.
+* Not in this release: INT4 weights and the grouped mode of single-query
+  attention.
 
 BF16
 ----
 
 With IN_FMT = BF16 the sequencer feeds the array byte steps: a BF16 element
 is two bytes (little endian), and the array takes them as two beats of one
-k-step (:doc:`array`, "BF16 and the PE pair"). Built in this release: MATMUL
-with A [M][K] and B [N][K], and CONV (any stride, dilation, kernel, batch
-and channels) with B [N][K]; both are K-contiguous on both sides.
+k-step, low byte first (:doc:`array`, "BF16 and the PE pair"). Every ARRAY
+opcode and layout runs in BF16: MATMUL with either A and either B layout,
+CONV (any stride, dilation, kernel, batch and channels) with either B
+layout, and DWCONV in grouped mode.
 
-* Acceptance: the command's K (MATMUL) or C (CONV) is doubled into a byte
-  count ``K' = 2K`` or ``C' = 2C`` when the fields are registered; C_PITCH
-  must be at least ``2C``. Every address formula of "k-step loop and address
-  formulas" then holds unchanged in bytes, because element ``k`` of a
-  K-contiguous line is at bytes ``2k`` and ``2k+1`` and the strides, the
-  pitch and the image stride are bytes already. Groups are eight byte steps
-  (four BF16 k-steps) per 64-bit word, with ``len`` even (``K'`` and ``C'``
-  are even), so the low byte of an element is always on an even byte column.
-* Descriptor errors (check bit 4): a nonzero A_ZP, A_SIGNED or B_SIGNED;
-  K or C above 32767 (the byte count must fit in 16 bits); A_KMAJOR,
-  B_KMAJOR or DWCONV (their corner turn and grouped steering for two-byte
-  elements are not built). IN_FMT codes 2..4 and above stay errors.
+* Acceptance: the command's K (MATMUL) or C (CONV, DWCONV) is doubled into
+  a byte count ``K' = 2K`` or ``C' = 2C`` when the fields are registered;
+  C_PITCH must be at least ``2C``. Groups are eight byte steps (four BF16
+  k-steps) per 64-bit word, with even ``len`` (``K'`` and ``C'`` are even),
+  so the low byte of an element is always on an even byte column.
+* K-contiguous sides (ROW): element ``k`` of a line is at bytes ``2k`` and
+  ``2k+1``, and the strides, the pitch and the image stride are bytes
+  already, so every address formula of "k-step loop and address formulas"
+  holds unchanged with ``K'`` or ``C'``.
+* K-major sides (kind COL2): an element k-step of a line is two bytes, so a
+  lane's eight lines take two words per k-step (one word of four lines when
+  a side has four lines, as in smallcell). A group of four k-steps is
+  ``2 x 4`` slots (``1 x 4`` in smallcell): slot ``s`` reads, per lane
+  ``l``, the word ``base + (k0 + s/2)*stride + 16l + 8(s mod 2)`` and writes
+  its byte pair ``j`` into byte columns ``2(s/2)``, ``2(s/2)+1`` of line
+  ``8l + 4(s mod 2) + j``; the column base is ``A + 2*m0`` or ``B + 2*n0``
+  and a group advances by ``4*stride``. A K-major CONV weight row is
+  ``(ky*KW + kx)*(C_PITCH/2) + c`` (the pixel pitch counted in elements),
+  so a kernel position advances by ``C_PITCH*B_stride/2``. Both sides of
+  a K-major pair have the same slot count per group and stay paced.
+* DWCONV: the channel walk runs in bytes, ``2*n0 .. 2*(n0 + cols)`` in
+  groups of eight bytes (four channels); byte step ``j`` of a group feeds
+  column ``cb + j/2``, so each column's B is valid on the two beats of its
+  own channel's k-step.
+* Descriptor errors (check bit 4): a nonzero A_ZP, A_SIGNED or B_SIGNED,
+  and K or C above 32767 (the byte count must fit in 16 bits). IN_FMT codes
+  2..4 and above stay errors.
 * Zero points: A_ZP is zero (checked) and the emitter applies no B zero
   point to a BF16 command (the parameter records' zero-point bytes are not
-  used; a descriptor check cannot see them at acceptance). With A_SIGNED and
-  B_SIGNED clear, each byte reaches the array as ``{0, byte}``.
+  used: a descriptor check cannot see them at acceptance, and a record's
+  bytes 8..15 are read only by the vector unit's parameter path). With
+  A_SIGNED and B_SIGNED clear each byte reaches the array as ``{0, byte}``.
 * Flags: every byte step of a BF16 command carries ``k_fp``; ``k_hi`` is
   bit 0 of its byte column (the high byte). ``k_first`` and ``k_last`` mark
   the first and last byte step of the tile, as for INT8. Both flags follow
   the rows through the shared flag chain.
-* Tile information: ``ti_in_fmt`` is the command's IN_FMT; the vector unit
-  selects the floating-point output path with it.
+* Output element size: the tile's ``ti_c_addr`` is ``C + m0*C_stride +
+  n0*size`` with size 1 (INT8), 2 (BF16) or 4 (INT32, FP32) bytes. Every
+  OUT_FMT code is accepted (check bit 6 no longer fires); the vector unit's
+  floating-point output path serves BF16 and FP32 outputs and every BF16
+  input.
+* Tile information: ``ti_in_fmt`` is the command's IN_FMT.
 * Checksum: the expected-sum FIFO entries carry the format; for a BF16 tile
   the drained sum is popped with its entry and not compared.
 * Rate: a group of eight byte steps (four k-steps) is emitted in eight
-  cycles, so the array edge carries one BF16 k-step per row every two
-  cycles, and each pair does one multiply-accumulate per cycle: 256 per
-  cycle in macrocell, 8 in smallcell.
-  The operand sides fetch the same words per cycle as for INT8; the cycle
-  count of a command is that of the INT8 command with ``K' = 2K``.
+  cycles, so each row's edge carries one BF16 k-step every two cycles and
+  each pair does one multiply-accumulate per cycle: 256 BF16 MACs per cycle
+  in macrocell and 8 in smallcell for MATMUL and CONV (the INT8 rate limits
+  of "MACs per cycle" apply per byte step), and in DWCONV ``ARRAY_ROWS/2``
+  per cycle (one column per k-step). The operand sides fetch the same words
+  per cycle as for INT8; a BF16 command takes about the cycles of the INT8
+  command with ``K' = 2K``.
 
 Checksum fault injection
 ------------------------

@@ -141,7 +141,11 @@ Control outputs
 
 Every output to the other units is a register. ``sw_abort``,
 ``ring_restart``, ``inj_arm`` and ``cmdq_inj_arm`` are one-cycle pulses in
-the cycle after the stage-1 write. ``irq_done`` and ``irq_fault`` are
+the cycle after the stage-1 write. ``csum_inj_arm`` is the level of
+CSUM_INJ bit 0, set by a write of 1 and cleared by the operand sequencer's
+``csum_inj_taken`` pulse (a write of 1 in the cycle of a take arms again);
+``csum_inj_tgt``, ``csum_inj_row``, ``csum_inj_col`` and ``csum_inj_mask``
+are the register fields (``nh_reg_inj``). ``irq_done`` and ``irq_fault`` are
 registered from the next state of the IRQ_STATUS and IRQ_MASK bits, so they rise one
 cycle after ``cp_irq_done`` or ``flt_irq``. The performance events and
 busy levels are registered once before counting.
