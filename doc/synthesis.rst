@@ -173,6 +173,29 @@ fault_mgr     1,024.6   1,868.2   1,391.5   --
 dma           568.6     1,134.4   1,372.2   --
 ============  ========  ========  ========  ========
 
+BF16 datapath (``make syn-block-pe_pair``, ``make syn-block-array_small``;
+the smallcell array ``nh_mac_array`` with ``ARRAY_ROWS=4 ARRAY_COLS=4
+DR_ROWS=1`` is the block ``array_small``). Before: the design of commit
+ce2d5b8 (INT8 only); after: the BF16 datapath and checksum injection in the
+PE pair. The other blocks of the table above were not run again.
+
+============  ==========================  ===========  =======  ===========
+Block         Design                      Slack (ps)   Cells    Area (um2)
+============  ==========================  ===========  =======  ===========
+pe_pair       INT8 only                   1,596.3      2,821    355
+pe_pair       with BF16                   1,339.6      7,518    895
+array_small   INT8 only                   1,505.7      21,438   2,730
+array_small   with BF16                   1,208.6      55,151   6,680
+============  ==========================  ===========  =======  ===========
+
+With BF16 the pair's worst paths are the injection column compare and mask
+into the INT8 adder of an accumulator bank (in2reg, 1,339.6 ps) and the FP32
+adder's rounding stage into a partial-sum register (reg2reg, 1,391.7 ps).
+The BF16 datapath multiplies the array's cells by about 2.6: per pair the
+product former, the four-stage FP32 adder and the four odd-partial-sum
+registers with their drain chain. The macrocell array (256 pairs) and the
+whole configurations were not synthesized again.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

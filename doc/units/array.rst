@@ -243,8 +243,13 @@ in the sequencer. BF16 k-steps never carry ``k_inj``.
 Timing
 ------
 
-Per PE, stage 2 holds one 9x9 multiplier and stage 3 one 32-bit adder with
-its bank multiplexer. The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
+Per PE, stage 2 holds one 9x9 multiplier (with a 2:1 operand multiplexer
+for the BF16 significands) and stage 3 one 32-bit adder with its bank
+multiplexer and the injection XORs. Per pair, the product former (a 10-bit
+exponent add and the class logic) fills one stage, and each FP32 adder stage
+holds at most one 31-bit compare, one alignment shifter and a 28-bit add, a
+leading-zero count and normaliser, or a 24-bit rounding increment with the
+write multiplexer (:doc:`../synthesis`, "BF16 datapath", for the figures). The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
 and ``nh_pe_pair`` as blocks of their own (``make syn-blocks``, port delays
 10% of the period); their results and the whole-configuration runs
 are in :doc:`../synthesis`. The array is not a block of its own there.
