@@ -162,20 +162,22 @@ the applied shift registers both vectors, and one ``nh_fp32_add`` per lane
 (``VEC_LANES`` adders: 32 in macrocell, 4 in smallcell) forms ``fl(E + O)``
 in the order of :doc:`../descriptors` ("BF16 accumulation"): even partial
 sum plus odd partial sum, round to nearest even, DAZ, flush to zero,
-canonical NaN. Its result is registered and pushed into the output FIFO
-five cycles after the applied shift, with ``dr_fp`` = 1; an INT8 vector is
+canonical NaN. Its result is pushed into the output FIFO four cycles after
+the applied shift (input register and the adder's three registers), with ``dr_fp`` = 1; an INT8 vector is
 pushed in the cycle of its shift as before (``dr_fp`` = 0), so INT8 tiles
 keep their latency.
 
 Ordering: a step of a different format than the previous step is issued
-only when the FP32 pipeline is empty (five cycles after the last BF16 step),
+only when the FP32 pipeline is empty (five cycles after the last BF16 step's
+issue),
 so vectors enter the FIFO in issue order and never in the same cycle. The
 free-entry count is reserved at issue as for INT8, so the FIFO never refuses
 a push. The drain-side checksum sums the vectors the FIFO takes (FP32 bit
 patterns for a BF16 tile); the sequencer does not compare a BF16 tile's sum.
 
 Abort clears the FP32 pipeline's valids with the rest of the unit; the
-quiesce wait covers the five extra cycles.
+quiesce wait (``ARRAY_ROWS + ARRAY_COLS + 12`` cycles) also covers the
+BF16 pipelines of the array.
 
 Latency
 -------
@@ -189,7 +191,7 @@ Abort
 
 With ``abort_req`` the unit clears its counters and the FIFO (no vector is
 offered during the abort), ignores completions and raises ``quiesced`` after
-``ARRAY_ROWS + ARRAY_COLS + 8`` cycles, which covers the k-steps still in
+``ARRAY_ROWS + ARRAY_COLS + 12`` cycles, which covers the k-steps still in
 the sequencer's skew registers and in the array. When ``abort_req`` falls
 the drain is idle with bank 0 next, matching the sequencer.
 
