@@ -164,8 +164,11 @@ Partial sums and parity. ``E`` of each output is held in the PE's INT8 bank
 register of the tile's bank (``nh_pe_acc``), ``O`` in a second register per
 bank that ``nh_pe_acc`` has for BF16 (the odd bank registers). Per output the
 pair keeps a parity bit: the tile's first k-step writes ``E = fl(+0 + p)``
-(``E = +0`` without valid operands), writes ``O = +0`` and sets the parity
-to odd (even without valid operands); every later k-step with valid A and B
+through the adder, clears ``O`` to ``+0`` in the cycle after its high beat
+and sets the parity to odd; without valid operands it clears both ``E`` and
+``O`` directly (no addition, so a k-step of the same parity two beats later,
+as a DWCONV column can have, reads the cleared ``E``) and leaves the parity
+even; every later k-step with valid A and B
 operands at that PE updates the partial sum of its parity and toggles it;
 a k-step without valid operands changes nothing. MATMUL and CONV k-steps of
 an output are all valid, so the parity is that of k; in DWCONV the valid

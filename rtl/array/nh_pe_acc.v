@@ -36,6 +36,7 @@ module nh_pe_acc #(
     input  wire              fp_odd,
     input  wire [ ACC_W-1:0] fp_data,
     input  wire              fp_oclr,
+    input  wire              fp_eclr,
     input  wire              fp_oclr_bank,
     input  wire              rd_bank,
     input  wire              rd_odd,
@@ -115,6 +116,9 @@ module nh_pe_acc #(
     end else if (fp_e_we && !fp_bank) begin
       acc0_en   = 1'b1;
       acc0_next = fp_data;
+    end else if (fp_eclr && !fp_oclr_bank) begin
+      acc0_en   = 1'b1;
+      acc0_next = {ACC_W{1'b0}};
     end else if (dr_shift && !dr_bank) begin
       acc0_en   = 1'b1;
       acc0_next = dr_sum_in;
@@ -129,13 +133,17 @@ module nh_pe_acc #(
     end else if (fp_e_we && fp_bank) begin
       acc1_en   = 1'b1;
       acc1_next = fp_data;
+    end else if (fp_eclr && fp_oclr_bank) begin
+      acc1_en   = 1'b1;
+      acc1_next = {ACC_W{1'b0}};
     end else if (dr_shift && dr_bank) begin
       acc1_en   = 1'b1;
       acc1_next = dr_sum_in;
     end
   end
 
-  // Odd partial sums: the tile's first k-step clears O of its bank (+0),
+  // Odd partial sums: the tile's first k-step clears O of its bank (+0, and
+  // E when that k-step has no valid operands: fp_eclr above),
   // later odd k-steps write it, the drain shifts it with the even chain.
   always @* begin
     odd0_en   = 1'b0;

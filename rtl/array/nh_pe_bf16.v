@@ -7,9 +7,11 @@
 // partial-sum parity. The FP32 adder (nh_fp32_add) then forms
 // fl(partial + product), reading E or O of that PE and bank in its stage 1
 // (+0 on the tile's first k-step) and writing the result back from its
-// stage 4. The first k-step also clears O of its bank; parity per output:
-// the first k-step uses E, each later k-step with valid operands uses and
-// toggles it; a k-step without valid operands changes nothing.
+// stage 4. The first k-step clears O of its bank, and E too when it has no
+// valid operands (then no addition is issued, so a later k-step of the
+// same parity two beats on, as in DWCONV, reads the cleared E). Parity per
+// output: the first k-step uses E, each later k-step with valid operands
+// uses and toggles it; a k-step without valid operands changes nothing.
 // Latency: product register 1 cycle after the high beat's stage 1; the
 // partial sum is written at the end of the fourth cycle after that, and
 // read again at the earliest four cycles after it was read.
@@ -43,6 +45,7 @@ module nh_pe_bf16 #(
     output wire             fp_odd,
     output wire [ACC_W-1:0] fp_data,
     output wire [      1:0] fp_oclr,
+    output wire [      1:0] fp_eclr,
     output wire             fp_oclr_bank
 );
 
@@ -99,7 +102,7 @@ module nh_pe_bf16 #(
   reg  [1:0] par_next;
   wire       first = bf_first[sel];
   wire       ops = bf_ops[sel];
-  wire       issue = hv & (first | ops);
+  wire       issue = hv & ops;
   wire       odd = ~first & par_reg[sel];
 
   always @* begin
@@ -121,9 +124,13 @@ module nh_pe_bf16 #(
     end
   end
 
-  // Product register. Without valid operands the first k-step adds +0, so
-  // E becomes +0 as the accumulation rule requires.
+  // Product register (k-steps with valid operands), and the clear of the
+  // tile's first k-step: O always, E when no addition writes it.
   reg        f_valid_reg;
+  reg        init_valid_reg;
+  reg        init_pe_reg;
+  reg        init_bank_reg;
+  reg        init_e_reg;
   reg        f_pe_reg;
   reg        f_bank_reg;
   reg        f_odd_reg;
@@ -132,9 +139,19 @@ module nh_pe_bf16 #(
 
   always @(posedge clk) begin
     if (rst) begin
-      f_valid_reg <= 1'b0;
+      f_valid_reg    <= 1'b0;
+      init_valid_reg <= 1'b0;
     end else begin
-      f_valid_reg <= issue;
+      f_valid_reg    <= issue;
+      init_valid_reg <= hv & first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hv && first) begin
+      init_pe_reg   <= sel;
+      init_bank_reg <= bf_bank[sel];
+      init_e_reg    <= ~ops;
     end
   end
 
@@ -144,7 +161,7 @@ module nh_pe_bf16 #(
       f_bank_reg  <= bf_bank[sel];
       f_odd_reg   <= odd;
       f_first_reg <= first;
-      f_prod_reg  <= ops ? prod_fp : 32'd0;
+      f_prod_reg  <= prod_fp;
     end
   end
 
@@ -177,7 +194,8 @@ module nh_pe_bf16 #(
   assign fp_bank      = sum_tag[1];
   assign fp_odd       = sum_tag[0];
   assign fp_data      = sum;
-  assign fp_oclr      = {f_valid_reg & f_first_reg & f_pe_reg, f_valid_reg & f_first_reg & ~f_pe_reg};
-  assign fp_oclr_bank = f_bank_reg;
+  assign fp_oclr      = {init_valid_reg & init_pe_reg, init_valid_reg & ~init_pe_reg};
+  assign fp_eclr      = fp_oclr & {2{init_e_reg}};
+  assign fp_oclr_bank = init_bank_reg;
 
 endmodule

@@ -108,6 +108,7 @@ module nh_pe_pair #(
   wire              fp_odd;
   wire [ ACC_W-1:0] fp_data;
   wire [       1:0] fp_oclr;
+  wire [       1:0] fp_eclr;
   wire              fp_oclr_bank;
 
   assign a_link[0]  = a_in;
@@ -194,6 +195,7 @@ module nh_pe_pair #(
           .fp_odd      (fp_odd),
           .fp_data     (fp_data),
           .fp_oclr     (fp_oclr[p]),
+          .fp_eclr     (fp_eclr[p]),
           .fp_oclr_bank(fp_oclr_bank),
           .rd_bank     (rd_bank),
           .rd_odd      (rd_odd),
@@ -232,6 +234,7 @@ module nh_pe_pair #(
       .fp_odd      (fp_odd),
       .fp_data     (fp_data),
       .fp_oclr     (fp_oclr),
+      .fp_eclr     (fp_eclr),
       .fp_oclr_bank(fp_oclr_bank)
   );
 

@@ -164,8 +164,9 @@ module nh_opseq_fetch #(
 
   // COL2 groups have an even byte-step count: len/2 element k-steps of
   // WPK slots each.
+  wire [       2:0] col2_half = h_len[3:1] - 3'd1;
   wire [SLOT_W-1:0] col2_last = (WPK == 2) ? (h_len[SLOT_W-1:0] - 1'b1) :
-      ({1'b0, h_len[SLOT_W-1:1]} - 1'b1);
+      {{(SLOT_W - 3) {1'b0}}, col2_half};
   // COL2 slot: element k-step of the group and word half of the lane
   wire [       1:0] col2_k = (WPK == 2) ? slot_reg[2:1] : slot_reg[1:0];
   wire              col2_h = (WPK == 2) ? slot_reg[0] : 1'b0;
