@@ -267,3 +267,15 @@ macrocell, results checked against the model and onnxruntime), with
 ``nh_array_chk`` bound (edge skew of the flags, operand valids inside
 k-steps, drain shift copies equal, no k-step into a bank being drained).
 The array has no unit test bench of its own.
+
+BF16 and checksum injection: the INT8 tests above run with the BF16
+datapath and the injection logic in place (and pass); the bound checkers
+add the BF16 beat order, one injection row, INT8 and BF16 completions
+apart (``nh_array_chk``) and, per pair, high beats of the two PEs apart,
+one adder result per product and one O clear at a time
+(``nh_pe_bf16_chk``). The suite of this release has no BF16 or injection
+test of its own. ``nh_fp32_add`` alone was compared with NumPy float32
+addition (DAZ on the inputs, flush to zero and the canonical NaN on the
+result) over 200,000 operand pairs (random, close exponents, exact
+cancellations, infinities, NaNs and subnormals) in a stand-alone Icarus
+bench that is not part of the repository: no difference.
