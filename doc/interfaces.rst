@@ -348,7 +348,9 @@ dr_data        VEC_LANES*32     INT32 sums (``dr_fp`` = 0) or FP32 bit patterns
                                 row r0 + l / COLS, column l % COLS
 dr_row0        clog2(ROWS)      first row of this vector
 dr_last        1                last vector of the tile
-dr_fp          1                the vector is FP32 (a BF16-input tile)
+dr_fp          1                the vector is FP32 (a BF16-input tile); always
+                                equal to ``ti_in_fmt == NH_FMT_BF16`` of the
+                                tile's entry, which the vector unit uses
 ============== ================ ==============================================
 
 A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.

@@ -930,9 +930,10 @@ module nh_npu_top #(
       .flt_info        (flt_info[FP_VECTOR*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
 
-  // The input format of each tile and the FP32 flag of each drained vector
-  // select the vector unit's floating-point output path, which this
-  // release's vector unit does not have yet.
+  // The input format of each tile (and the FP32 flag of each drained
+  // vector, which always equals it) selects the vector unit's
+  // floating-point output path, which this release's vector unit does not
+  // have yet.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_fp_path = (^ti_in_fmt) ^ dr_fp;
   /* verilator lint_on UNUSEDSIGNAL */
