@@ -59,15 +59,14 @@ test plan, `doc/testplan.rst`, lists what each checks).
   mode, edge tiles masked; zero points at the array edge; 32x16
   output-stationary array of 9x9-bit MACs into wrapping INT32 with two
   accumulator banks per PE, built from PE pairs; ping-pong accumulator drain.
-- **Compute path (BF16 inputs, RTL)**: every ARRAY opcode and layout with
+- **Compute path (BF16 inputs, array side)**: every ARRAY opcode and layout with
   two-byte elements fed as byte steps through the same im2col and
   corner-turn paths; per PE pair one FP32 product former and one
   four-stage FP32 adder (256 BF16 MACs per cycle in the macrocell) with even
   and odd partial sums per output, DAZ, flush to zero, round to nearest
   even, canonical NaN; `fl(E + O)` per lane in the drain, FP32 vectors with
-  `dr_fp`, the input format in the tile information. Built to the
-  specification; its tests and the vector unit's floating-point output path
-  come from other branches (see Known issues).
+  `dr_fp`, the input format in the tile information (see Known issues for
+  the output path and the tests).
 - **Checksum fault injection**: `CSUM_INJ` / `CSUM_INJ_MASK` corrupt one
   product or accumulator of a chosen PE for one INT8 tile, so the checksum
   unit raises CHECKSUM on the real datapath.
@@ -188,18 +187,16 @@ descriptor fault):
   at the k-th score, keep-list update racing a gather, low-plane refetch
   SLVERR, abort with gathered reads outstanding) are not tested; abort with
   ordinary reads and writes outstanding is.
-- BF16 inputs are built in the operand sequencer, the array and the drain
-  but not tested on this branch: the BF16 tests and the model's BF16 numerics
-  are written on the verification branch, and BF16 results reach memory only
-  through the vector unit's floating-point output path (another branch).
-  Until both land, `test_desc_errors` fails on its "MATMUL BF16 input" case,
-  which expects the descriptor error of the previous release (BF16 is legal
-  now).
+- BF16 inputs are built in the operand sequencer, the array and the drain,
+  but this release's vector unit has no floating-point output path, so a
+  BF16 command's results do not reach memory correctly, and the suite has no
+  BF16 test; OUT_FMT BF16 and FP32 are accepted by the operand sequencer for
+  the same path.
 - The records' B zero-point byte is ignored for BF16 commands instead of
   being a descriptor error (the specification's rule cannot be checked at
   acceptance; see the operand sequencer page, "BF16").
 - The checksum unit does not cover BF16 tiles (their drained sums are FP32
-  values); checksum injection (`CSUM_INJ`) is not tested on this branch.
+  values); the suite has no test of checksum injection (`CSUM_INJ`).
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
