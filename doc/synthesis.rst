@@ -176,21 +176,30 @@ dma           568.6     1,134.4   1,372.2   --
 BF16 datapath (``make syn-block-pe_pair``, ``make syn-block-array_small``;
 the smallcell array ``nh_mac_array`` with ``ARRAY_ROWS=4 ARRAY_COLS=4
 DR_ROWS=1`` is the block ``array_small``). Before: the design of commit
-ce2d5b8 (INT8 only); after: the BF16 datapath and checksum injection in the
-PE pair. The other blocks of the table above were not run again.
+ce2d5b8 (INT8 only; ``pe_mul`` and ``pe_acc`` as in the table above);
+after: the BF16 datapath and checksum injection. The other blocks of the
+table above were not run again.
 
 ============  ==========================  ===========  =======  ===========
 Block         Design                      Slack (ps)   Cells    Area (um2)
 ============  ==========================  ===========  =======  ===========
 pe_pair       INT8 only                   1,596.3      2,821    355
-pe_pair       with BF16                   1,339.6      7,518    895
+pe_pair       with BF16                   1,306.3      7,385    889
 array_small   INT8 only                   1,505.7      21,438   2,730
-array_small   with BF16                   1,208.6      55,151   6,680
+array_small   with BF16                   1,115.9      54,742   6,660
+pe_mul        with BF16                   1,582.6      890      111
+pe_acc        with BF16                   1,662.5      1,751    208
 ============  ==========================  ===========  =======  ===========
 
-With BF16 the pair's worst paths are the injection column compare and mask
-into the INT8 adder of an accumulator bank (in2reg, 1,339.6 ps) and the FP32
-adder's rounding stage into a partial-sum register (reg2reg, 1,391.7 ps).
+With BF16 the worst paths of the pair and of the array start at the
+injection target and mask inputs (held registers of the operand sequencer,
+broadcast to every PE) and run through the injection XOR and the INT8
+adder into an accumulator bank (in2reg: 1,306.3 ps in the pair, 1,115.9 ps
+in the 4x4 array, where the broadcast fans out to 16 PEs); the worst
+register-to-register path is the FP32 adder's alignment and add stage
+(1,434.9 ps in the pair; in the array the rounding stage into a partial-sum
+register, 1,274.7 ps). In the macrocell the injection inputs fan out to 512
+PEs; that broadcast was not timed.
 The BF16 datapath multiplies the array's cells by about 2.6: per pair the
 product former, the four-stage FP32 adder and the four odd-partial-sum
 registers with their drain chain. The macrocell array (256 pairs) and the

@@ -163,7 +163,7 @@ before placement; details and commands in `doc/synthesis.rst`):
 | what | measured | make target |
 |---|---|---|
 | PE pair (BF16-ready boundary), vector lane, scratchpad bank, command processor, fault manager, DMA (smallcell parameters) | all positive slack; worst 485 ps (command processor input paths); measured before the BF16 datapath | `make syn-blocks` |
-| PE pair with the BF16 datapath; smallcell array (4x4) with it | PE pair 7,518 cells (2,821 before), slack 1,339.6 ps; array 55,151 cells (21,438 before), slack 1,208.6 ps | `make syn-block-pe_pair`, `make syn-block-array_small` |
+| PE pair with the BF16 datapath; smallcell array (4x4) with it | PE pair 7,385 cells (2,821 before), slack 1,306.3 ps; array 54,742 cells (21,438 before), slack 1,115.9 ps | `make syn-block-pe_pair`, `make syn-block-array_small` |
 | whole smallcell | 334,217 cells, 54,731 um2, worst slack 752.8 ps on `clk`, 5,774.5 ps on `clk_reg` | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell | not obtained: synthesis did not finish in 40 minutes | `make synth` |
 | fault manager placed and routed | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
