@@ -19,12 +19,15 @@ nh_csum_tree    Pipelined adder tree of the checksum unit: N values summed
                 modulo 2^W in log2(N) levels with a register every LPS levels
                 (here one 32-bit adder per stage; the operand sums in
                 nh_opseq_csum use it with three narrow levels per stage).
+nh_fp32_add     FP32 adder of ``rtl/array`` (:doc:`array`), one per lane: the
+                ``fl(E + O)`` of BF16 tiles (section "BF16 tiles").
 =============== ===============================================================
 
 Ports
 -----
 
-``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0`` and ``dr_last`` as in
+``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0``, ``dr_last`` and
+``dr_fp`` as in
 :doc:`../interfaces`; ``abort_req`` in and ``quiesced`` out (the ARRAY
 engine's ``quiesced`` is the AND of the sequencer's, this unit's and the
 vector unit's). Toward the array and the sequencer:
@@ -34,9 +37,11 @@ Signal           Width           Meaning
 ================ =============== ==============================================
 tile_done        1               pulse from the array: a tile's sums are final
 tile_done_bank   1               its bank
+tile_done_fp     1               that tile is BF16 (two FP32 partial sums)
 arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
 arr_dr_bank      1               bank being shifted
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
+arr_dr_data_odd  VEC_LANES*32    BF16: the odd partial sums of those rows
 credit_ret       1               pulse to the sequencer: one bank drained
 dr_sum_valid     1               pulse to the sequencer: a tile's drained sum
 dr_sum           32              the sum of the tile's ARRAY_ROWS x ARRAY_COLS
