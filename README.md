@@ -197,6 +197,9 @@ descriptor fault):
   acceptance; see the operand sequencer page, "BF16").
 - The checksum unit does not cover BF16 tiles (their drained sums are FP32
   values); the suite has no test of checksum injection (`CSUM_INJ`).
+- `test_reg_map` and `test_regs` fail, on offsets 0x284 and 0x288 only:
+  their register tables still list them as unmapped (SLVERR), while the
+  register map now assigns them to `CSUM_INJ` and `CSUM_INJ_MASK`.
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
