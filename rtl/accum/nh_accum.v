@@ -1,16 +1,13 @@
 // nh_accum: drain control of the accumulator banks of nh_mac_array.
 // Function: takes the array's tile completions (in tile order, banks
 // alternating from bank 0), shifts each finished bank out toward row 0 as
-// ARRAY_ROWS*ARRAY_COLS/VEC_LANES vectors of VEC_LANES INT32 sums in row
-// order, queues them in an output FIFO and returns one bank credit to the
-// operand sequencer when the tile's last vector has left the array. The
-// drain side of the checksum unit sums every vector as it leaves the array
-// (a pipelined adder tree, one 32-bit adder per stage) and the tile's
-// vectors modulo 2^32, and hands the tile's sum to the operand sequencer.
-// BF16 tiles (tile_done_fp): each applied step registers the even and odd
-// partial sums and one FP32 adder per lane (nh_fp32_add) forms fl(E + O),
-// pushed with dr_fp five cycles after the step; a step of the other format
-// waits until the FP32 pipeline is empty, so pushes stay in issue order.
+// ARRAY_ROWS*ARRAY_COLS/VEC_LANES vectors of VEC_LANES sums in row order into
+// an output FIFO, and returns a bank credit once the tile's last step is
+// applied. BF16 tiles (tile_done_fp): one FP32 adder per lane forms fl(E + O)
+// of the registered partial sums, pushed with dr_fp four cycles after the
+// step; a step of the other format waits until the FP32 path is empty. The
+// drain side of the checksum sums each pushed vector (adder tree, one 32-bit
+// adder per stage) and the tile's vectors modulo 2^32 for the sequencer.
 // Latency: the first shift is decided in the cycle after tile_done and
 // applied one cycle later; one vector per cycle while the FIFO has room;
 // dr_valid rises the cycle after a vector enters the FIFO; dr_sum_valid
@@ -18,8 +15,8 @@
 // Handshakes: dr_valid/dr_ready toward the vector unit. Back-pressure never
 // reaches the array: shifts are issued against a count of free FIFO entries
 // (a credit loop through registers), never from dr_ready directly.
-// Abort: drops the queued vectors and pending tiles, ignores completions and
-// raises quiesced once the array has had time to empty.
+// Abort: drops queued vectors, pending tiles and the FP32 path, ignores
+// completions and raises quiesced once the array has had time to empty.
 `include "nh_defs.vh"
 
 module nh_accum #(

@@ -1,20 +1,16 @@
 // nh_opseq_emit: k-step emitter, zero-point subtraction and edge skew.
 // Function: when both operand sides hold the current group, emits its
 // k-steps one per cycle (byte column emit_e of both corner-turn halves),
-// masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the group's
-// column for the k-step), subtracts the A zero point and the per-column B
-// zero points into 9-bit signed operands, and skews row r and column c by r
-// and c cycles into the array. The first k-step of a tile takes a bank
-// credit and, for the first tile of a column block, the block's B zero
-// points; the tiles' banks alternate. The last k-step of a tile pushes its
-// tile information (tile_end), when every operand word of the tile has been
+// masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the k-step's
+// column), subtracts the A and per-column B zero points into 9-bit signed
+// operands and skews row r and column c by r and c cycles. A tile's first
+// k-step takes a bank credit (and a new block's B zero points); its last
+// pushes the tile information once every operand word of the tile is
 // loaded, so a poisoned word reaches the entry of the tile that used it.
-// The E2 registers (each k-step's operands once, before the skew) are the
-// taps of the checksum unit. BF16 commands emit byte steps (two per
-// element, low byte first) with k_fp, and k_hi on the high byte; no zero
-// point is applied to them. Checksum injection: an armed CSUM_INJ is taken
-// at the next INT8 tile start; that tile's first and last k-step carry
-// k_inj, which reaches only the chosen row.
+// The E2 registers are the checksum taps. BF16 commands emit byte steps
+// (low byte first) with k_fp, k_hi on the high byte, no zero points. An
+// armed CSUM_INJ is taken at the next INT8 tile start; that tile's first
+// and last k-step carry k_inj, which reaches only the chosen row.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
