@@ -19,12 +19,15 @@ nh_csum_tree    Pipelined adder tree of the checksum unit: N values summed
                 modulo 2^W in log2(N) levels with a register every LPS levels
                 (here one 32-bit adder per stage; the operand sums in
                 nh_opseq_csum use it with three narrow levels per stage).
+nh_fp32_add     FP32 adder of ``rtl/array`` (:doc:`array`), one per lane: the
+                ``fl(E + O)`` of BF16 tiles (section "BF16 tiles").
 =============== ===============================================================
 
 Ports
 -----
 
-``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0`` and ``dr_last`` as in
+``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0``, ``dr_last`` and
+``dr_fp`` as in
 :doc:`../interfaces`; ``abort_req`` in and ``quiesced`` out (the ARRAY
 engine's ``quiesced`` is the AND of the sequencer's, this unit's and the
 vector unit's). Toward the array and the sequencer:
@@ -34,9 +37,11 @@ Signal           Width           Meaning
 ================ =============== ==============================================
 tile_done        1               pulse from the array: a tile's sums are final
 tile_done_bank   1               its bank
+tile_done_fp     1               that tile is BF16 (two FP32 partial sums)
 arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
 arr_dr_bank      1               bank being shifted
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
+arr_dr_data_odd  VEC_LANES*32    BF16: the odd partial sums of those rows
 credit_ret       1               pulse to the sequencer: one bank drained
 dr_sum_valid     1               pulse to the sequencer: a tile's drained sum
 dr_sum           32              the sum of the tile's ARRAY_ROWS x ARRAY_COLS
@@ -151,6 +156,34 @@ Abort: the tree's valids, the tile sum's valid and (in the sequencer) the
 FIFO are cleared while ``abort_req`` is high, so no stale sum meets the
 next command's tiles.
 
+BF16 tiles
+----------
+
+The array reports a BF16 tile with ``tile_done_fp``; the flag is kept per
+bank and travels with every shift step of that bank. A BF16 bank has two
+partial sums per output, ``E`` on ``arr_dr_data`` and ``O`` on
+``arr_dr_data_odd`` (:doc:`array`, "BF16 and the PE pair"). For a BF16 step
+the applied shift registers both vectors, and one ``nh_fp32_add`` per lane
+(``VEC_LANES`` adders: 32 in macrocell, 4 in smallcell) forms ``fl(E + O)``
+in the order of :doc:`../descriptors` ("BF16 accumulation"): even partial
+sum plus odd partial sum, round to nearest even, DAZ, flush to zero,
+canonical NaN. Its result is pushed into the output FIFO four cycles after
+the applied shift (input register and the adder's three registers), with ``dr_fp`` = 1; an INT8 vector is
+pushed in the cycle of its shift as before (``dr_fp`` = 0), so INT8 tiles
+keep their latency.
+
+Ordering: a step of a different format than the previous step is issued
+only when the FP32 pipeline is empty (five cycles after the last BF16 step's
+issue),
+so vectors enter the FIFO in issue order and never in the same cycle. The
+free-entry count is reserved at issue as for INT8, so the FIFO never refuses
+a push. The drain-side checksum sums the vectors the FIFO takes (FP32 bit
+patterns for a BF16 tile); the sequencer does not compare a BF16 tile's sum.
+
+Abort clears the FP32 pipeline's valids with the rest of the unit; the
+quiesce wait (``ARRAY_ROWS + ARRAY_COLS + 12`` cycles) also covers the
+BF16 pipelines of the array.
+
 Latency
 -------
 
@@ -163,7 +196,7 @@ Abort
 
 With ``abort_req`` the unit clears its counters and the FIFO (no vector is
 offered during the abort), ignores completions and raises ``quiesced`` after
-``ARRAY_ROWS + ARRAY_COLS + 8`` cycles, which covers the k-steps still in
+``ARRAY_ROWS + ARRAY_COLS + 12`` cycles, which covers the k-steps still in
 the sequencer's skew registers and in the array. When ``abort_req`` falls
 the drain is idle with bank 0 next, matching the sequencer.
 

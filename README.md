@@ -59,6 +59,17 @@ test plan, `doc/testplan.rst`, lists what each checks).
   mode, edge tiles masked; zero points at the array edge; 32x16
   output-stationary array of 9x9-bit MACs into wrapping INT32 with two
   accumulator banks per PE, built from PE pairs; ping-pong accumulator drain.
+- **Compute path (BF16 inputs, array side)**: every ARRAY opcode and layout with
+  two-byte elements fed as byte steps through the same im2col and
+  corner-turn paths; per PE pair one FP32 product former and one
+  four-stage FP32 adder (256 BF16 MACs per cycle in the macrocell) with even
+  and odd partial sums per output, DAZ, flush to zero, round to nearest
+  even, canonical NaN; `fl(E + O)` per lane in the drain, FP32 vectors with
+  `dr_fp`, the input format in the tile information (see Known issues for
+  the output path and the tests).
+- **Checksum fault injection**: `CSUM_INJ` / `CSUM_INJ_MASK` corrupt one
+  product or accumulator of a chosen PE for one INT8 tile, so the checksum
+  unit raises CHECKSUM on the real datapath.
 - **Vector unit**: six-stage lanes with bias, per-channel Q31 requantization
   with rounding shift, output zero point, saturation, clip, INT8 and INT32
   outputs, row-major store; standalone VECTOR commands have their issue path.
@@ -151,7 +162,8 @@ before placement; details and commands in `doc/synthesis.rst`):
 
 | what | measured | make target |
 |---|---|---|
-| PE pair (BF16-ready boundary), vector lane, scratchpad bank, command processor, fault manager, DMA (smallcell parameters) | all positive slack; worst 485 ps (command processor input paths) | `make syn-blocks` |
+| PE pair (BF16-ready boundary), vector lane, scratchpad bank, command processor, fault manager, DMA (smallcell parameters) | all positive slack; worst 485 ps (command processor input paths); measured before the BF16 datapath | `make syn-blocks` |
+| PE pair with the BF16 datapath; smallcell array (4x4) with it | PE pair 7,385 cells (2,821 before), slack 1,306.3 ps; array 54,742 cells (21,438 before), slack 1,115.9 ps | `make syn-block-pe_pair`, `make syn-block-array_small` |
 | whole smallcell | 334,217 cells, 54,731 um2, worst slack 752.8 ps on `clk`, 5,774.5 ps on `clk_reg` | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell | not obtained: synthesis did not finish in 40 minutes | `make synth` |
 | fault manager placed and routed | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
@@ -174,8 +186,19 @@ descriptor fault):
   at the k-th score, keep-list update racing a gather, low-plane refetch
   SLVERR, abort with gathered reads outstanding) are not tested; abort with
   ordinary reads and writes outstanding is.
-- BF16 datapath and FP32 accumulation (the PE-pair boundary for it exists),
-  BF16 outputs.
+- BF16 inputs are built in the operand sequencer, the array and the drain,
+  but this release's vector unit has no floating-point output path, so a
+  BF16 command's results do not reach memory correctly, and the suite has no
+  BF16 test; OUT_FMT BF16 and FP32 are accepted by the operand sequencer for
+  the same path.
+- The records' B zero-point byte is ignored for BF16 commands instead of
+  being a descriptor error (the specification's rule cannot be checked at
+  acceptance; see the operand sequencer page, "BF16").
+- The checksum unit does not cover BF16 tiles (their drained sums are FP32
+  values); the suite has no test of checksum injection (`CSUM_INJ`).
+- `test_reg_map` and `test_regs` fail, on offsets 0x284 and 0x288 only:
+  their register tables still list them as unmapped (SLVERR), while the
+  register map now assigns them to `CSUM_INJ` and `CSUM_INJ_MASK`.
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
