@@ -392,9 +392,261 @@ Statuses
 --------
 
 ``NH_ST_*``: OK 0, DESC_ERR 1, NO_ENGINE 2, AXI_SLVERR 3, AXI_DECERR 4,
-AXI_TIMEOUT 5, POISON 6, ABORTED 7. A command that ends with a nonzero status
+AXI_TIMEOUT 5, POISON 6, ABORTED 7, FTAB 8 (a function-table region used
+by a VEC was never loaded). A command that ends with a nonzero status
 raises the matching fault event; the fault's severity decides whether the job
 aborts (default: every error aborts; a corrected single-bit error only logs).
+
+VECTOR commands
+---------------
+
+VEC (opcode ``0x30``) runs one operation of the vector unit over a tensor of
+``ROWS`` rows of ``COLS`` elements in the scratchpad: elementwise operations
+of one or two operands, row reductions and the two normalizations. Element
+``(r, c)`` of an operand X is at ``X_ADDR + r*X_STRIDE + c*size`` (``size``
+= 1 for INT8, 2 for BF16, 4 for INT32 and FP32, little endian).
+
+==== ======= ===================================================================
+Word Bits    Field
+==== ======= ===================================================================
+w2   7:0     OP: operation (table below)
+w2   9:8     A_FMT: element format of A (``NH_VF_*``: 0 INT8, 1 INT32, 2 BF16,
+             3 FP32, the codes of OUT_FMT)
+w2   11:10   B_FMT: element format of B
+w2   13:12   OUT_FMT: element format of the result C
+w2   14      A_SIGNED: INT8 A is int8 (else uint8)
+w2   15      B_SIGNED: INT8 B is int8 (else uint8)
+w2   16      OUT_SIGNED: INT8 C is int8 (else uint8)
+w2   18:17   B_MODE: 0 no B; 1 B is a tensor of the shape of A; 2 row
+             broadcast: row 0 of B serves every row (B_STRIDE ignored);
+             3 reserved
+w2   19      PCOL (AFFINE): scale and bias per column from P
+w2   20      CLIP_EN: clip the result (FP32 bounds; REQUANT: byte bounds)
+w2   21      TRANSPOSE: element ``(r, c)`` of C is stored at ``C_ADDR +
+             c*C_STRIDE + r*size``
+w2   31:22   reserved
+w3   15:0    ROWS, 1..65535
+w3   31:16   COLS (row length), 1..65535
+w4           A_ADDR (scratchpad byte address)
+w5           A_STRIDE: bytes between rows of A
+w6           B_ADDR
+w7           B_STRIDE
+w8           C_ADDR
+w9           C_STRIDE: bytes between rows of C (TRANSPOSE: between its columns)
+w10          P_ADDR: per-column records (AFFINE with PCOL, REQUANT, LAYERNORM)
+w11          SCALE (FP32); LAYERNORM: INV_N, the FP32 value ``1 / COLS``
+             rounded, programmed by software
+w12          BIAS (FP32); LAYERNORM: EPS (FP32)
+w13          CLIP_LO (FP32)
+w14          CLIP_HI (FP32)
+w15  7:0     OUT_ZP: INT8 output zero point, in the output's signedness
+w15  15:8    QCLIP_LO, 23:16 QCLIP_HI: REQUANT byte clip bounds, in the
+             output's signedness
+w15  31:24   reserved
+==== ======= ===================================================================
+
+Operations (``x`` = element of A, ``y`` = element of B, both after input
+conversion; ``t`` = FP32 result before the output stage):
+
+=========== ===== =============================================================
+OP          Code  Result
+=========== ===== =============================================================
+CVT         0x00  ``t = x`` (format conversion)
+ADD         0x01  ``t = fl(x + y)``
+MUL         0x02  ``t = fl(x * y)``
+AFFINE      0x03  ``t = fl(fl(x * s) + b)``: ``s`` = SCALE, ``b`` = BIAS, or with
+                  PCOL the FP32 pair of column ``c`` at ``P_ADDR + 8c`` (bytes
+                  0..3 ``s``, 4..7 ``b``)
+REQUANT     0x04  integer requantization of INT32 A to INT8 C with the ARRAY
+                  parameter record of column ``c`` at ``P_ADDR + 16c``
+EXP         0x08  ``t = exp(x)``
+GELU        0x09  ``t = gelu(x)`` (tanh form, below)
+SILU        0x0A  ``t = silu(x) = x * sigmoid(x)``
+RECIP       0x0B  ``t = recip(x)``
+RSQRT       0x0C  ``t = rsqrt(x)``
+RMAX        0x10  one result per row: ``max`` over the row
+RSUM        0x11  one result per row: the row sum
+SOFTMAX     0x12  row softmax with maximum subtraction
+LAYERNORM   0x13  row layer normalization with FP32 gamma and beta
+=========== ===== =============================================================
+
+Descriptor errors (DESC_ERR, found before any access): an OP not listed, a
+nonzero reserved field, ROWS or COLS zero, B_MODE 3, B_MODE 0 with ADD or MUL
+or nonzero with any other OP, PCOL on any OP but AFFINE, REQUANT with A_FMT
+other than INT32 or OUT_FMT other than INT8, an A, B, C or P address or an A,
+B or C stride that is not a multiple of 8 (the strides of operands not used
+are ignored).
+
+Input conversion (A and B): INT8 is its value in its signedness, converted to
+FP32 exactly; INT32 is ``fl(value)``; BF16 is widened to FP32 (a zero
+exponent field gives zero of its sign); FP32 is taken as it is (a zero
+exponent field gives zero of its sign). REQUANT takes the INT32 value itself.
+
+Output stage, every OP but REQUANT: with CLIP_EN, ``t = min(max(t, CLIP_LO),
+CLIP_HI)`` (FP32 comparisons with ``-0 < +0``; a NaN ``t`` stays NaN; CLIP_LO
+above CLIP_HI gives CLIP_HI); then OUT_FMT FP32 stores ``t``, BF16
+``bf16(t)``, INT32 ``int32(t)``, INT8 ``r = int32(t) + OUT_ZP`` (an exact sum)
+saturated to [-128, 127] (OUT_SIGNED) or [0, 255], with the conversions of
+"Floating-point conventions".
+
+REQUANT: ``v = wrap32(x + bias(c))``; then exactly the integer path's INT8
+output of "Numerics" with ``mult(c)`` and ``shift(c)`` of the record,
+OUT_ZP and OUT_SIGNED, and, with CLIP_EN, the clip bounds QCLIP_LO and
+QCLIP_HI (the bias is always added; a record with bias 0 leaves ``x``).
+
+Reductions: RMAX and RSUM write one element per row, column 0 of C (element
+``r`` at ``C_ADDR + r*C_STRIDE``, or with TRANSPOSE at ``C_ADDR + r*size``),
+after the output stage. SOFTMAX and LAYERNORM write a result of the shape of
+A. Their definitions and orders are in "Vector numerics" below.
+
+Overlap: C may be A itself (same address, stride and element size) for the
+elementwise operations (OP below 0x10); otherwise the bytes written must not
+overlap the bytes read, or the result is undefined (not an error).
+
+Status and faults: OK; DESC_ERR with a DESC event; FTAB (``NH_ST_FTAB``)
+when the operation needs a function-table region that is not loaded (table
+below), found before any access, with an ``NH_FLT_FTAB`` event whose
+``flt_info`` holds the missing regions as a mask in bits 3:0 and the opcode's
+OP in bits 15:8 (nothing is read or written); POISON when a word read (A, B
+or P) is poisoned: the event names its address, rows written before it stay
+written, nothing is written after it. A VEC waits for every older FTAB_LOAD
+(implicit hazard), so it sees the regions that they loaded.
+
+Regions used: EXP: EXP2; SOFTMAX, GELU and SILU: EXP2 and RECIP; RECIP:
+RECIP; RSQRT and LAYERNORM: RSQRT_E and RSQRT_O; every other OP: none.
+
+Rates: the lanes take one vector of ``VEC_LANES`` elements per cycle; the
+scratchpad port moves ``VEC_SP_LANES`` words per cycle (words read and
+written). An elementwise operation runs at one vector per cycle when each
+vector reads and writes at most ``VEC_SP_LANES`` words in all (INT8 A, no B,
+INT8 C); otherwise at ``VEC_SP_LANES`` divided by the words per vector. The
+row operations read A once per pass (RMAX, RSUM: one pass; SOFTMAX and
+LAYERNORM: three).
+
+Function table
+--------------
+
+The function table holds ``NH_FTAB_REGIONS`` = 4 regions of 64 segments.
+Each segment is one 64-bit word: bits 31:0 the FP32 coefficient ``c0``, bits
+63:32 the FP32 coefficient ``c1``. Region ``g`` is table words ``64g`` to
+``64g + 63``:
+
+====== =========== ===================================================
+Region Name        Function of the reduced argument ``u = 1 + F/2^23``
+====== =========== ===================================================
+0      EXP2        ``2^(u - 1)``
+1      RECIP       ``1 / u``
+2      RSQRT_E     ``1 / sqrt(u)``
+3      RSQRT_O     ``1 / sqrt(2u)``
+====== =========== ===================================================
+
+FTAB_LOAD (opcode ``0x31``): ``w2`` bits 3:0 REGIONS, the mask of regions to
+load (zero is a descriptor error, bits 31:4 are reserved); ``w3`` the
+scratchpad byte address of the image (a multiple of 8). The image holds the
+selected regions in increasing region order, 64 words each, packed: region
+``g`` is loaded from image words ``64j`` to ``64j + 63`` where ``j`` is the
+number of selected regions below ``g``. Each region has a loaded bit, clear
+after reset. FTAB_LOAD clears the loaded bits of its regions when it starts
+and sets each when the command completes OK. A poisoned image word fails the
+command with POISON (event with its address) and leaves every region of the
+command not loaded; an abort during the load leaves them not loaded too.
+Loaded bits and contents persist across commands and jobs until reset or the
+next load of the region. A region is "never loaded" when its loaded bit is
+clear. Software's image is the generator's output (the function-table image
+of ``sw/ftab``); any other contents are legal and are evaluated by the same
+formulas.
+
+Table lookup ``T_g(F)`` of region ``g`` for a 23-bit fraction ``F``: the
+segment is ``i = F >> 17`` (the top six bits), ``tau = (F mod 2^17) / 2^17``
+(exact in FP32), and ``T_g(F) = fl(c0_i + fl(c1_i * tau))``, two FP32
+operations under the conventions above (the multiply first).
+
+Vector numerics
+---------------
+
+Every FP32 operation below is one ``fl()`` under "Floating-point
+conventions" (inputs with a zero exponent field are zero, results below
+``2^-126`` flush to zero, NaN results are ``0x7FC00000``). ``scale2(y, k)``
+is ``fl(y * 2^k)`` for an integer ``k`` (exact except for overflow to
+infinity and flush to zero). ``x = (-1)^s * 2^E * (1 + F/2^23)`` denotes a
+normal FP32 input with unbiased exponent ``E`` and fraction field ``F``.
+
+``exp(x)``: NaN gives NaN, ``+inf`` gives ``+inf``, ``-inf`` gives ``+0``.
+Otherwise ``t = fl(x * LOG2E)`` with ``LOG2E = 0x3FB8AA3B``; ``t >= 128``
+gives ``+inf`` and ``t < -126`` gives ``+0``. Otherwise ``T =
+floor(t * 2^23)`` (an exact integer, read off the bits of ``t``), ``k = floor(T
+/ 2^23)``, ``F = T - k * 2^23`` and ``exp(x) = scale2(T_EXP2(F), k)``.
+
+``recip(x)``: NaN gives NaN, ``±0`` gives ``±inf``, ``±inf`` gives ``±0``;
+otherwise ``(-1)^s * scale2(T_RECIP(F), -E)``.
+
+``rsqrt(x)``: NaN and ``x < 0`` (``-inf`` included) give NaN, ``+0`` gives
+``+inf``, ``-0`` gives ``-inf``, ``+inf`` gives ``+0``; otherwise, for even
+``E``, ``scale2(T_RSQRT_E(F), -E/2)``, for odd ``E``, ``scale2(T_RSQRT_O(F),
+-(E - 1)/2)``.
+
+``silu(x)``: ``-inf`` gives ``-0``; otherwise ``e = exp(fl(-x))`` (the
+negation is exact), ``d = fl(1 + e)``, ``y = fl(x * recip(d))``.
+
+``gelu(x)``, the tanh form ``0.5 x (1 + tanh(sqrt(2/pi) (x + 0.044715
+x^3)))`` written as ``x * sigmoid(z)``: ``-inf`` gives ``-0``; otherwise
+``q = fl(x * x)``, ``a = fl(C1 + fl(C2 * q))``, ``z = fl(x * a)``, ``e =
+exp(fl(-z))``, ``d = fl(1 + e)``, ``y = fl(x * recip(d))``, with ``C1 =
+0x3FCC422A`` (``2 sqrt(2/pi)``) and ``C2 = 0x3D922279`` (``2 sqrt(2/pi) *
+0.044715``).
+
+``max``: the largest of the elements under the FP32 order with ``-0 < +0``;
+NaN if any element is NaN. It does not depend on order.
+
+Row sum ``sum(v_0 .. v_{n-1})`` (RSUM, SOFTMAX, LAYERNORM), with ``N`` =
+``VEC_LANES`` of the configuration and ``D = 4`` (``NH_VEC_RED_DEPTH``):
+``4N`` partial sums ``P_g`` start at ``+0``; for ``c = 0, 1, ..., n - 1`` in
+increasing order, ``P_g = fl(P_g + v_c)`` with ``g = c mod 4N``. Then, for
+each lane ``j < N``, ``S_j = fl(fl(P_j + P_{j+N}) + fl(P_{j+2N} +
+P_{j+3N}))``, and the lane sums are added in a pairwise tree: level by level,
+``S'_i = fl(S_{2i} + S_{2i+1})`` for ``i < N/2`` at each level, until one
+value remains (``log2 N`` levels; for ``N = 4``: ``fl(fl(S_0 + S_1) + fl(S_2
++ S_3))``). The result depends on ``VEC_LANES``; the model takes it from the
+configuration.
+
+SOFTMAX of a row (SCALE applies to the scores): ``s_c = fl(SCALE * x_c)``;
+pass 1 ``m = max(s_0 .. s_{n-1})``; pass 2 ``e_c = exp(fl(s_c - m))`` and ``l
+= sum(e_0 .. e_{n-1})``; ``rl = recip(l)``; pass 3 ``t_c = fl(e_c * rl)``
+(``e_c`` recomputed identically), then the output stage. No special case:
+rows of infinities or NaN give what the formulas give.
+
+LAYERNORM of a row: pass 1 ``mu = fl(sum(x_0 .. x_{n-1}) * INV_N)``; pass 2
+``d_c = fl(x_c - mu)``, ``q_c = fl(d_c * d_c)``, ``var = fl(sum(q_0 ..
+q_{n-1}) * INV_N)``, ``rs = rsqrt(fl(var + EPS))``; pass 3 ``t_c =
+fl(fl(fl(d_c * rs) * gamma_c) + beta_c)`` with the FP32 pair of column ``c``
+at ``P_ADDR + 8c`` (bytes 0..3 ``gamma_c``, 4..7 ``beta_c``), then the output
+stage.
+
+RMAX: ``t = max(x_0 .. x_{n-1})``; RSUM: ``t = sum(x_0 .. x_{n-1})``.
+
+Error bounds of the generator's table against float64 evaluation of the
+exact function (relative error; the table primitives' figures are the
+generator's ``--bounds`` output over every FP32 ``tau`` of every segment, the
+function figures add the rounding of the surrounding operations and the
+error of ``t`` in ``exp``, derived, not measured):
+
+================ =========================================================
+Function         Bound
+================ =========================================================
+T_EXP2           1.48e-5 (chord interpolation, 64 segments)
+T_RECIP          6.02e-5
+T_RSQRT_E/O      2.26e-5
+exp(x)           2.2e-5 where the result is normal (``t`` has an error of up
+                 to 1.22 * 2^-24 |t| with the rounding of LOG2E, |t| < 128,
+                 which adds 6.4e-6; the truncation of ``T`` adds 8e-8)
+recip(x)         6.1e-5 where the result is normal
+rsqrt(x)         2.3e-5
+silu(x)          9e-5 for ``x >= -80``; below, the result is -0 or within
+                 1e-32 of it
+gelu(x)          1.1e-4 against float64 of the tanh form for ``x >= -9``;
+                 below, within 1e-27 of zero. The tanh form differs from
+                 the erf form ``x * Phi(x)`` by at most 4.8e-4 (absolute)
+================ =========================================================
 
 SELECT-class commands
 ---------------------

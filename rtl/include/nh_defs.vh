@@ -213,6 +213,92 @@
 `define NH_PREC_BYTES 16
 
 // ---------------------------------------------------------------------------
+// VEC body (standalone vector operation over scratchpad tensors)
+// ---------------------------------------------------------------------------
+`define NH_VEC_CTRL_WORD 2
+`define NH_VEC_OP 7:0
+`define NH_VEC_A_FMT 9:8     // element formats: NH_VF_*
+`define NH_VEC_B_FMT 11:10
+`define NH_VEC_OUT_FMT 13:12
+`define NH_VEC_A_SIGNED 14      // INT8 A is int8 (else uint8)
+`define NH_VEC_B_SIGNED 15
+`define NH_VEC_OUT_SIGNED 16      // INT8 output is int8 (else uint8)
+`define NH_VEC_B_MODE 18:17   // NH_VB_*
+`define NH_VEC_PCOL 19      // AFFINE: scale and bias per column from P
+`define NH_VEC_CLIP_EN 20      // FP32 clip (REQUANT: byte clip)
+`define NH_VEC_TRANSPOSE 21      // element (r, c) stored at C + c*C_STRIDE + r*size
+`define NH_VEC_CTRL_RSVD_LSB 22      // bits 31:22 reserved
+`define NH_VEC_SIZE_WORD 3
+`define NH_VEC_ROWS 15:0    // rows, 1..65535
+`define NH_VEC_COLS 31:16   // columns (row length), 1..65535
+`define NH_VEC_A_ADDR_WORD 4
+`define NH_VEC_A_STRIDE_WORD 5
+`define NH_VEC_B_ADDR_WORD 6
+`define NH_VEC_B_STRIDE_WORD 7
+`define NH_VEC_C_ADDR_WORD 8
+`define NH_VEC_C_STRIDE_WORD 9
+`define NH_VEC_P_ADDR_WORD 10
+`define NH_VEC_SCALE_WORD 11      // FP32 scale; LAYERNORM: 1 / COLS
+`define NH_VEC_BIAS_WORD 12      // FP32 bias; LAYERNORM: epsilon
+`define NH_VEC_CLIP_LO_WORD 13      // FP32 lower clip bound
+`define NH_VEC_CLIP_HI_WORD 14      // FP32 upper clip bound
+`define NH_VEC_Q_WORD 15
+`define NH_VEC_OUT_ZP 7:0     // INT8 output zero point
+`define NH_VEC_QCLIP_LO 15:8    // REQUANT byte clip bounds
+`define NH_VEC_QCLIP_HI 23:16
+`define NH_VEC_Q_RSVD_LSB 24      // bits 31:24 reserved
+// Element formats of VEC operands and results (same codes as NH_OUT_*)
+`define NH_VF_INT8 2'd0
+`define NH_VF_INT32 2'd1
+`define NH_VF_BF16 2'd2
+`define NH_VF_FP32 2'd3
+// Second operand modes
+`define NH_VB_NONE 2'd0
+`define NH_VB_TENSOR 2'd1
+`define NH_VB_ROW 2'd2      // B row 0 serves every row
+// Operations
+`define NH_VOP_CVT 8'h00
+`define NH_VOP_ADD 8'h01
+`define NH_VOP_MUL 8'h02
+`define NH_VOP_AFFINE 8'h03
+`define NH_VOP_REQUANT 8'h04
+`define NH_VOP_EXP 8'h08
+`define NH_VOP_GELU 8'h09
+`define NH_VOP_SILU 8'h0A
+`define NH_VOP_RECIP 8'h0B
+`define NH_VOP_RSQRT 8'h0C
+`define NH_VOP_RMAX 8'h10
+`define NH_VOP_RSUM 8'h11
+`define NH_VOP_SOFTMAX 8'h12
+`define NH_VOP_LAYERNORM 8'h13
+// Row reductions: partial sums per lane, used in turn
+`define NH_VEC_RED_DEPTH 4
+// Fixed constants of the evaluation of the functions (FP32)
+`define NH_FP32_ONE 32'h3F80_0000
+`define NH_FP32_LOG2E 32'h3FB8_AA3B   // fl(log2(e))
+`define NH_FP32_GELU_C1 32'h3FCC_422A   // fl(2 * sqrt(2 / pi))
+`define NH_FP32_GELU_C2 32'h3D92_2279   // fl(2 * sqrt(2 / pi) * 0.044715)
+
+// ---------------------------------------------------------------------------
+// FTAB_LOAD body and the function table
+// ---------------------------------------------------------------------------
+`define NH_FTL_CTRL_WORD 2
+`define NH_FTL_REGIONS 3:0     // regions to load, a nonzero mask
+`define NH_FTL_CTRL_RSVD_LSB 4       // bits 31:4 reserved
+`define NH_FTL_ADDR_WORD 3       // scratchpad byte address of the image, 8-aligned
+// Table: NH_FTAB_REGIONS regions of NH_FTAB_SEGS 64-bit words (segments);
+// word bits 31:0 coefficient c0, bits 63:32 coefficient c1 (FP32).
+`define NH_FTAB_REGIONS 4
+`define NH_FTAB_SEG_BITS 6
+`define NH_FTAB_SEGS 64
+`define NH_FTAB_WORDS 256
+`define NH_FTAB_TAU_BITS 17      // fraction bits below the segment index
+`define NH_FTAB_R_EXP2 2'd0    // 2^f, f in [0, 1)
+`define NH_FTAB_R_RECIP 2'd1    // 1 / u, u in [1, 2)
+`define NH_FTAB_R_RSQRT_E 2'd2    // 1 / sqrt(u), u in [1, 2)
+`define NH_FTAB_R_RSQRT_O 2'd3    // 1 / sqrt(2u), u in [1, 2)
+
+// ---------------------------------------------------------------------------
 // SELECT-class bodies (SELECT, IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD)
 // ---------------------------------------------------------------------------
 `define NH_SEL_WORD 2
@@ -245,6 +331,7 @@
 `define NH_ST_AXI_TIMEOUT 8'h05
 `define NH_ST_POISON 8'h06   // consumed data with a double-bit error
 `define NH_ST_ABORTED 8'h07
+`define NH_ST_FTAB 8'h08   // a function-table region used was never loaded
 
 // ---------------------------------------------------------------------------
 // Fault sources (bit index in the fault status register) and severities
