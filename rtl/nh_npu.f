@@ -73,6 +73,9 @@ rtl/array/nh_pe_pair.v
 rtl/accum/nh_accum.v
 rtl/accum/nh_csum_tree.v
 rtl/vector/nh_vec_cmd.v
+rtl/vector/nh_vec_fpadd.v
+rtl/vector/nh_vec_fpmul.v
+rtl/vector/nh_vec_fpcvt.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_store.v

@@ -19,7 +19,7 @@ module nh_vec_store_chk #(
     input logic [L*64-1:0] vec_req_wdata,
     input logic [L*8-1:0] vec_req_wmask,
     input logic wr_valid,
-    input logic wr_int32,
+    input logic [PTR_W-1:0] wr_nb,
     input logic [PTR_W-1:0] wr_ptr_reg,
     input logic [PTR_W-1:0] base_ptr_reg,
     input logic [L*PTR_W-1:0] fp,
@@ -77,7 +77,8 @@ module nh_vec_store_chk #(
   a_occupancy :
   assert property (occupancy <= PTR_W'(SLOTS));
   a_room :
-  assert property (wr_valid |-> occupancy + (wr_int32 ? PTR_W'(NB32) : PTR_W'(1)) <= PTR_W'(SLOTS));
+  assert property (wr_valid |-> occupancy + wr_nb <= PTR_W'(SLOTS));
+  assert property (wr_valid |-> wr_nb >= PTR_W'(1) && wr_nb <= PTR_W'(NB32));
   a_free_alloc :
   assert property (slot_free |-> occupancy != '0);
 

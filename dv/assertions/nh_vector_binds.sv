@@ -7,7 +7,7 @@ bind nh_vector nh_vector_chk #(
     .SLOTS(SLOTS),
     .NB32(NB32),
     .L(L),
-    .TI_W(3 * BADDR_W + ROWS_W + COLS_W + 40)
+    .TI_W(3 * BADDR_W + ROWS_W + COLS_W + 44)
 ) u_nh_vector_chk (
     .clk(clk),
     .rst(rst),
@@ -21,6 +21,7 @@ bind nh_vector nh_vector_chk #(
       ti_rows,
       ti_cols,
       ti_out_fmt,
+      ti_in_fmt,
       ti_out_signed,
       ti_bias_en,
       ti_clip_en,
@@ -45,7 +46,7 @@ bind nh_vector nh_vector_chk #(
     .vtok_inject(vtok_inject),
     .tile_ready(tile_ready),
     .tile_desc_err(tile_desc_err),
-    .tile_int32(tile_int32),
+    .tile_cost(tile_cost),
     .last_vec(last_vec),
     .rcnt_reg(rcnt_reg),
     .credit_reg(credit_reg)
@@ -109,7 +110,7 @@ bind nh_vec_store nh_vec_store_chk #(
     .vec_req_wdata(vec_req_wdata),
     .vec_req_wmask(vec_req_wmask),
     .wr_valid(wr_valid),
-    .wr_int32(wr_int32),
+    .wr_nb(wr_nb),
     .wr_ptr_reg(wr_ptr_reg),
     .base_ptr_reg(base_ptr_reg),
     .fp(lane_fp),

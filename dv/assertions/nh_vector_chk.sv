@@ -34,7 +34,7 @@ module nh_vector_chk #(
     input logic vtok_inject,
     input logic tile_ready,
     input logic tile_desc_err,
-    input logic tile_int32,
+    input logic [CRED_W-1:0] tile_cost,
     input logic last_vec,
     input logic [ROWS_W-1:0] rcnt_reg,
     input logic [CRED_W-1:0] credit_reg
@@ -88,7 +88,8 @@ module nh_vector_chk #(
   a_dr_tile :
   assert property (dr_accept |-> tile_ready && !tile_desc_err);
   a_dr_credit :
-  assert property (dr_accept |-> credit_reg >= (tile_int32 ? CRED_W'(NB32) : CRED_W'(1)));
+  assert property (dr_accept |-> credit_reg >= tile_cost);
+  assert property (tile_ready |-> tile_cost >= CRED_W'(1) && tile_cost <= CRED_W'(NB32));
   a_credit_max :
   assert property (credit_reg <= CRED_W'(SLOTS));
 

@@ -320,6 +320,9 @@ module nh_npu_top #(
   wire [  $clog2(ARRAY_ROWS+1)-1:0]    ti_rows;
   wire [  $clog2(ARRAY_COLS+1)-1:0]    ti_cols;
   wire [                        1:0]   ti_out_fmt;
+  // Input format of the tile's command: the operand sequencer of this
+  // release takes INT8 commands only (IN_FMT BF16 is a descriptor error there).
+  wire [                        3:0]   ti_in_fmt = `NH_FMT_INT8;
   wire                                 ti_out_signed;
   wire                                 ti_bias_en;
   wire                                 ti_clip_en;
@@ -854,6 +857,7 @@ module nh_npu_top #(
       .ti_rows         (ti_rows),
       .ti_cols         (ti_cols),
       .ti_out_fmt      (ti_out_fmt),
+      .ti_in_fmt       (ti_in_fmt),
       .ti_out_signed   (ti_out_signed),
       .ti_bias_en      (ti_bias_en),
       .ti_clip_en      (ti_clip_en),

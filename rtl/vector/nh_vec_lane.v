@@ -1,49 +1,61 @@
 // nh_vec_lane: one lane of the vector unit's drain post-processing pipeline.
-// Function: bias add (INT32 wrap), exact 64-bit product INT32 x Q31 multiplier
-// (four 16 x 16 partial products, two adds), rounding shift by 31 + shift
-// with ties toward +infinity, output zero point, saturation to int8 or uint8
-// and clip; or the biased INT32 sum unchanged.
-// Latency: five registers (stages 1 to 5); stage 6 is the combinational
-// result s6_result, which the store captures into its output slots.
-// Handshakes: none. The stage k register loads when sk_en is high (the stage
-// holds a data vector); there is no stall inside the pipeline. Per-vector
-// configuration comes from the owner's metadata pipeline, aligned by stage;
-// the zero point and the bounds arrive as per-tile constants (s6_*).
-// INT32 output runs through the same multiplier with the multiplier forced
-// to 1, so the product register carries the biased sum to stage 5.
+// Function: the integer path (bias add with INT32 wrap, exact 64-bit product
+// INT32 x Q31 multiplier, rounding shift by 31 + shift with ties toward
+// +infinity, zero point, saturation to int8 or uint8 and clip, or the biased
+// INT32 sum) and the floating-point path (f = fl(acc + bias) for FP32 sums
+// or f = fl(wrap32(acc + bias)) for INT32 sums, v = fl(f * scale), then
+// FP32, BF16, INT32 or INT8 output).
+// Latency: ten registers; the output stage is the combinational result
+// out_result, which the store captures into its output slots. Integer path:
+// registers 1 to 5, then four delay registers and register 10 (the output
+// register of nh_vec_fpcvt, which takes the integer word as a bypass).
+// Floating-point path: register 1, adder (fl(acc + bias) or fl(v)) 2 to 5,
+// multiplier 6 to 8, output conversion 9 and 10.
+// Handshakes: none. Register k loads when st_en[k-1] is high (the stage
+// holds a data vector); there is no stall. Per-vector configuration comes
+// from the owner's metadata pipeline, aligned by stage.
 `include "nh_defs.vh"
 
 module nh_vec_lane (
     input wire clk,
-    // Stage enables: register k loads when sk_en is high
-    input wire s1_en,
-    input wire s2_en,
-    input wire s3_en,
-    input wire s4_en,
-    input wire s5_en,
-    // Stage 1 operands (the accepted drain vector and its column's parameters)
+    // Register enables: register k loads when st_en[k-1] is high
+    input wire [9:0] st_en,
+    // Register 1 operands (the accepted drain vector and its column's
+    // parameters) and configuration
     input wire [31:0] s1_acc,
     input wire [31:0] s1_bias,
     input wire s1_bias_en,
+    // Q31 multiplier (integer path) or FP32 scale (floating-point path)
     input wire [31:0] s1_mult,
     // Shift byte clamped to 63 (every shift above 33 gives the same result)
     input wire [5:0] s1_shift,
     input wire s1_int32,
-    // Stage 5 configuration (vector held in the stage 4 register)
+    // Floating-point path, and its sums are FP32 (BF16 layer)
+    input wire s1_fp,
+    input wire s1_in_fp32,
+    // Adder mode of the vector in register 1: convert the INT32 sum
+    input wire s2_cvt,
+    // Integer path stage 5 configuration (vector held in register 4)
     input wire s5_int32,
-    // Stage 6 configuration (vector held in the stage 5 register): output
-    // zero point, the thresholds of u at and above which the result is the
-    // upper bound and below which it is the lower bound, and the bounds
-    // (saturation range, or the clip bounds when CLIP_EN)
-    input wire s6_int32,
-    input wire [7:0] s6_zp,
-    input wire [10:0] s6_thr_hi,
-    input wire [10:0] s6_thr_lo,
-    input wire [7:0] s6_out_hi,
-    input wire [7:0] s6_out_lo,
-    // Stage 6 result: the INT32 sum, or the output byte in bits 7:0 (bits
-    // 31:8 are then not used)
-    output wire [31:0] s6_result
+    // Output formats (NH_OUT_*) of the vectors in registers 8 and 9, and
+    // whether the vector in register 9 took the integer path
+    input wire [1:0] s9_fmt,
+    input wire [1:0] s10_fmt,
+    input wire s10_int,
+    // Output stage configuration (vector held in register 10): pass the word
+    // whole (INT32, BF16, FP32), output zero point, the thresholds of u at
+    // and above which the result is the upper bound and below which it is
+    // the lower bound, and the bounds (saturation range, or the clip bounds
+    // when CLIP_EN)
+    input wire out_pass,
+    input wire [7:0] out_zp,
+    input wire [10:0] out_thr_hi,
+    input wire [10:0] out_thr_lo,
+    input wire [7:0] out_hi,
+    input wire [7:0] out_lo,
+    // Output stage result: the word (INT32, FP32, BF16 in bits 15:0), or
+    // the output byte in bits 7:0 (bits 31:8 are then not used)
+    output wire [31:0] out_result
 );
 
   localparam integer HALF_W = 16;
@@ -65,23 +77,36 @@ module nh_vec_lane (
   reg [31:0] mult_next;
   reg [5:0] shift1_reg;
 
+  reg [31:0] fbias_reg;
+  reg [31:0] fbias_next;
+
+  // FP32 sums take the bias in the adder: the sum passes unchanged here.
   always @* begin
     v_next = s1_acc;
-    if (s1_bias_en) begin
+    if (s1_bias_en && !s1_in_fp32) begin
       v_next = s1_acc + s1_bias;
+    end
+  end
+
+  // Without BIAS_EN the adder adds -0, which leaves every FP32 sum unchanged.
+  always @* begin
+    fbias_next = s1_bias;
+    if (!s1_bias_en) begin
+      fbias_next = {1'b1, 31'd0};
     end
   end
 
   always @* begin
     mult_next = s1_mult;
-    if (s1_int32) begin
+    if (s1_int32 && !s1_fp) begin
       mult_next = 32'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (s1_en) begin
+    if (st_en[0]) begin
       v_reg <= v_next;
+      fbias_reg <= fbias_next;
       mult_reg <= mult_next;
       shift1_reg <= s1_shift;
     end
@@ -109,7 +134,7 @@ module nh_vec_lane (
   wire signed [31:0] pp_hh_next = v_hi * m_hi;
 
   always @(posedge clk) begin
-    if (s2_en) begin
+    if (st_en[1]) begin
       pp_ll_reg <= pp_ll_next;
       pp_lh_reg <= pp_lh_next;
       pp_hl_reg <= pp_hl_next;
@@ -129,7 +154,7 @@ module nh_vec_lane (
   wire [PROD_W-1:0] hilo_next = {pp_hh_reg, pp_ll_reg};
 
   always @(posedge clk) begin
-    if (s3_en) begin
+    if (st_en[2]) begin
       mid_reg <= mid_next;
       hilo_reg <= hilo_next;
       shift3_reg <= shift2_reg;
@@ -146,7 +171,7 @@ module nh_vec_lane (
   wire [PROD_W-1:0] prod_next = hilo_reg + mid_ext;
 
   always @(posedge clk) begin
-    if (s4_en) begin
+    if (st_en[3]) begin
       prod_reg <= prod_next;
       shift4_reg <= shift3_reg;
     end
@@ -181,37 +206,108 @@ module nh_vec_lane (
   end
 
   always @(posedge clk) begin
-    if (s5_en) begin
+    if (st_en[4]) begin
       pre_reg <= pre_next;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stage 6 (combinational): q = (u + 1) >> 1 = (u >> 1) + u[0], so the
+  // Integer path: registers 6 to 9 delay the stage 5 word to register 10
+  // -------------------------------------------------------------------------
+  localparam integer DLY = 4;
+  reg [31:0] dly_reg[0:DLY-1];
+  integer d;
+
+  always @(posedge clk) begin
+    if (st_en[5]) begin
+      dly_reg[0] <= pre_reg;
+    end
+    for (d = 1; d < DLY; d = d + 1) begin
+      if (st_en[5+d]) begin
+        dly_reg[d] <= dly_reg[d-1];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Floating-point path: f (registers 2 to 5), v (6 to 8), output word (9,
+  // 10; register 10 also takes the integer path's word)
+  // -------------------------------------------------------------------------
+  wire [31:0] fp_f;
+  wire [31:0] fp_v;
+  wire [31:0] word10;
+
+  nh_vec_fpadd u_fpadd (
+      .clk(clk),
+      .en (st_en[4:1]),
+      .a  (v_reg),
+      .b  (fbias_reg),
+      .cvt(s2_cvt),
+      .s  (fp_f)
+  );
+
+  // The scale travels beside the adder from register 1 to the multiplier.
+  reg [31:0] scale_reg[0:3];
+  integer k;
+
+  always @(posedge clk) begin
+    if (st_en[1]) begin
+      scale_reg[0] <= mult_reg;
+    end
+    for (k = 1; k < 4; k = k + 1) begin
+      if (st_en[1+k]) begin
+        scale_reg[k] <= scale_reg[k-1];
+      end
+    end
+  end
+
+  nh_vec_fpmul u_fpmul (
+      .clk(clk),
+      .en (st_en[7:5]),
+      .a  (fp_f),
+      .b  (scale_reg[3]),
+      .p  (fp_v)
+  );
+
+  nh_vec_fpcvt u_fpcvt (
+      .clk     (clk),
+      .en      (st_en[9:8]),
+      .v       (fp_v),
+      .s1_fmt  (s9_fmt),
+      .s2_fmt  (s10_fmt),
+      .s2_byp  (s10_int),
+      .byp_word(dly_reg[DLY-1]),
+      .res     (word10)
+  );
+
+  // -------------------------------------------------------------------------
+  // Output stage (combinational): q = (u + 1) >> 1 = (u >> 1) + u[0], so the
   // byte of r = q + OUT_ZP is one 8-bit add with carry in u[0]. The bound
   // checks compare u itself with per-tile thresholds, in parallel with that
   // add: r > HI when u >= 2 * (HI - OUT_ZP) + 1 and r < LO when
   // u < 2 * (LO - OUT_ZP) - 1. Saturation followed by the clip of the
   // specification (max with CLIP_LO, then min with CLIP_HI) equals one
   // min(max(r, LO), HI) with LO and HI the effective bounds; LO above HI
-  // yields HI, which the threshold of HI encodes as -1024.
+  // yields HI, which the threshold of HI encodes as -1024. The
+  // floating-point path's INT8 word is u = 2 * int32(v), clamped, so the
+  // same logic forms int32(v) + OUT_ZP with its saturation and clip.
   // -------------------------------------------------------------------------
-  wire signed [CLAMP_W-1:0] u = pre_reg[CLAMP_W-1:0];
-  wire [7:0] r_byte = pre_reg[8:1] + s6_zp + {7'd0, pre_reg[0]};
-  wire at_hi = u >= $signed(s6_thr_hi);
-  wire below_lo = u < $signed(s6_thr_lo);
+  wire signed [CLAMP_W-1:0] u = word10[CLAMP_W-1:0];
+  wire [7:0] r_byte = word10[8:1] + out_zp + {7'd0, word10[0]};
+  wire at_hi = u >= $signed(out_thr_hi);
+  wire below_lo = u < $signed(out_thr_lo);
   reg [7:0] out_byte;
 
   always @* begin
     out_byte = r_byte;
     if (at_hi) begin
-      out_byte = s6_out_hi;
+      out_byte = out_hi;
     end else if (below_lo) begin
-      out_byte = s6_out_lo;
+      out_byte = out_lo;
     end
   end
 
-  // Only bits 7:0 differ between the formats: bits 31:8 pass in both.
-  assign s6_result = {pre_reg[31:8], s6_int32 ? pre_reg[7:0] : out_byte};
+  // Only bits 7:0 differ between the formats: bits 31:8 pass in all.
+  assign out_result = {word10[31:8], out_pass ? word10[7:0] : out_byte};
 
 endmodule

@@ -48,6 +48,8 @@ module nh_vec_param #(
     input wire [ROWS_W-1:0] ti_rows,
     input wire [COLS_W-1:0] ti_cols,
     input wire [1:0] ti_out_fmt,
+    // Input format of the command (NH_FMT_*): BF16 layers drain FP32 sums
+    input wire [3:0] ti_in_fmt,
     input wire ti_out_signed,
     input wire ti_bias_en,
     input wire ti_clip_en,
@@ -66,6 +68,10 @@ module nh_vec_param #(
     output wire [ROWS_W-1:0] tile_rows,
     output wire [COLS_W-1:0] tile_cols,
     output wire tile_int32,
+    // Output format (NH_OUT_*), floating-point path, FP32 sums (BF16 layer)
+    output wire [1:0] tile_fmt,
+    output wire tile_fp,
+    output wire tile_in_fp32,
     output wire tile_bias_en,
     // Output constants of stage 6 (see nh_vec_lane): zero point, thresholds
     // of u and the effective output bounds
@@ -83,7 +89,7 @@ module nh_vec_param #(
     input wire tile_release,
     // Next-cycle view of the presented tile (for the registered drain ready)
     output wire nxt_tile_ready,
-    output wire nxt_tile_int32,
+    output wire [1:0] nxt_tile_fmt,
     output wire nxt_tile_desc_err,
     // Parameter read requests, one per scratchpad lane
     output wire [L-1:0] prd_valid,
@@ -158,7 +164,8 @@ module nh_vec_param #(
   reg [WADDR_W-1:0] pb_p_word_reg[0:1];
   reg [ROWS_W-1:0] pb_rows_reg[0:1];
   reg [COLS_W-1:0] pb_cols_reg[0:1];
-  reg pb_int32_reg[0:1];
+  reg [1:0] pb_fmt_reg[0:1];
+  reg pb_in_fp32_reg[0:1];
   reg pb_bias_en_reg[0:1];
   reg [7:0] pb_out_zp_reg[0:1];
   reg [10:0] pb_thr_hi_reg[0:1];
@@ -264,7 +271,8 @@ module nh_vec_param #(
       pb_p_word_reg[fill_reg] <= ti_p_addr[BADDR_W-1:3];
       pb_rows_reg[fill_reg] <= ti_rows;
       pb_cols_reg[fill_reg] <= ti_cols;
-      pb_int32_reg[fill_reg] <= ti_out_fmt == `NH_OUT_INT32;
+      pb_fmt_reg[fill_reg] <= ti_out_fmt;
+      pb_in_fp32_reg[fill_reg] <= ti_in_fmt == `NH_FMT_BF16;
       pb_bias_en_reg[fill_reg] <= ti_bias_en;
       pb_out_zp_reg[fill_reg] <= ti_out_zp;
       pb_thr_hi_reg[fill_reg] <= in_thr_hi;
@@ -521,7 +529,11 @@ module nh_vec_param #(
   assign tile_stride_word = pb_stride_word_reg[use_reg];
   assign tile_rows = pb_rows_reg[use_reg];
   assign tile_cols = pb_cols_reg[use_reg];
-  assign tile_int32 = pb_int32_reg[use_reg];
+  assign tile_int32 = pb_fmt_reg[use_reg] == `NH_OUT_INT32;
+  assign tile_fmt = pb_fmt_reg[use_reg];
+  assign tile_in_fp32 = pb_in_fp32_reg[use_reg];
+  // The floating-point path serves BF16 layers and BF16 or FP32 outputs.
+  assign tile_fp = pb_in_fp32_reg[use_reg] || pb_fmt_reg[use_reg][1];
   assign tile_bias_en = pb_bias_en_reg[use_reg];
   assign tile_out_zp = pb_out_zp_reg[use_reg];
   assign tile_thr_hi = pb_thr_hi_reg[use_reg];
@@ -533,7 +545,7 @@ module nh_vec_param #(
   assign tile_desc_err = pb_desc_err_reg[use_reg];
 
   assign nxt_tile_ready = state_next[use_next] == ST_READY;
-  assign nxt_tile_int32 = pb_int32_reg[use_next];
+  assign nxt_tile_fmt = pb_fmt_reg[use_next];
   assign nxt_tile_desc_err = pb_desc_err_reg[use_next];
 
   assign prm_busy = (state_reg[0] != ST_EMPTY) || (state_reg[1] != ST_EMPTY);

@@ -1,8 +1,8 @@
 // nh_vec_store: output slots, store packing and the VEC scratchpad lanes.
 // Function: holds pipeline results in SLOTS output slots of one beat each
 // (L words, lane j owns word j of a beat). An INT8 vector fills one slot,
-// an INT32 vector NB32 consecutive slots, an ARRAY token one slot with no
-// word. Lane j walks the slots in order with its own pointer, builds word
+// a BF16 vector NB16 and an INT32 or FP32 vector NB32 consecutive slots, an
+// ARRAY token one slot with no word. Lane j walks the slots in order with its own pointer, builds word
 // address and byte mask (rows >= ti_rows and columns >= ti_cols are not
 // written; a word with no byte is skipped), and issues the word through its
 // request register. Parameter reads of nh_vec_param take priority when the
@@ -33,7 +33,8 @@ module nh_vec_store #(
     input wire abort_req,
     // Stage 6 results and store information
     input wire wr_valid,
-    input wire wr_int32,
+    // Output element size: NH_VSZ_1 (INT8), NH_VSZ_2 (BF16), NH_VSZ_4
+    input wire [1:0] wr_sz,
     input wire wr_c_half,
     input wire [VEC_LANES*32-1:0] wr_result,
     input wire [RPV*WADDR_W-1:0] wr_row_word,
@@ -68,16 +69,27 @@ module nh_vec_store #(
   localparam integer BEAT_DW = L * WORD_W;
   localparam integer SLOT_AW = $clog2(SLOTS);
   localparam integer PTR_W = SLOT_AW + 1;
-  // Beats of an INT32 vector (4 bytes per lane); an INT8 vector is one beat.
+  // Element sizes of the output (wr_sz)
+  localparam [1:0] SZ1 = 2'd0;
+  localparam [1:0] SZ2 = 2'd1;
+  // Beats of an INT32 or FP32 vector (4 bytes per lane) and of a BF16 vector
+  // (2 bytes per lane); an INT8 vector is one beat.
   localparam integer NB32 = (VEC_LANES * 4) / (L * 8);
+  localparam integer NB16 = (NB32 > 1) ? NB32 / 2 : 1;
   localparam integer BEAT_W = (NB32 > 1) ? $clog2(NB32) : 1;
+  localparam integer BEAT16_W_EXP = (NB32 > 2) ? $clog2(NB32 / 2) : 1;
+  localparam integer BEAT16_W = (BEAT16_W_EXP < BEAT_W) ? BEAT16_W_EXP : BEAT_W;
+  // BF16 tables have a power-of-two size; entries at or above NB16 are unused.
+  localparam integer NB16_TAB = 1 << BEAT16_W;
   // Words per output row
   localparam integer WPR8 = (ARRAY_COLS + 7) / 8;
   localparam integer WPR32 = ARRAY_COLS / 2;
+  localparam integer WPR16 = ARRAY_COLS / 4;
   localparam integer RO_W = (RPV > 1) ? $clog2(RPV) : 1;
   localparam integer CW_W = (WPR32 > 1) ? $clog2(WPR32) : 1;
   localparam integer CIDX_W = CW_W + 3;
   localparam [PTR_W-1:0] NB32_PTR = NB32[PTR_W-1:0];
+  localparam [PTR_W-1:0] NB16_PTR = NB16[PTR_W-1:0];
   localparam [PTR_W-1:0] ONE_PTR = 1;
   // With ARRAY_COLS not a multiple of 8 (then 4 columns, one lane), an INT8
   // tile may start at byte 4 of a word: its row of 4 bytes moves to bytes 4..7.
@@ -88,7 +100,7 @@ module nh_vec_store #(
   generate
     if ((SLOTS & (SLOTS - 1)) != 0 || SLOTS < 2 * NB32 || NB32 < 1 ||
         (NB32 & (NB32 - 1)) != 0 || L * WORD_W < VEC_LANES * 8 ||
-        NB32 * L * WORD_W != VEC_LANES * 32 || RPV * ARRAY_COLS != VEC_LANES ||
+        NB32 * L * WORD_W != VEC_LANES * 32 || NB16 * L * WORD_W != VEC_LANES * 16 || RPV * ARRAY_COLS != VEC_LANES ||
         (RPV > 1 && (ARRAY_COLS % 8) != 0) || (ARRAY_COLS % 4) != 0 ||
         L != VEC_SP_LANES || WADDR_W != WADDR_EXP || COLS_W != COLS_EXP ||
         (HALF_EN && (ARRAY_COLS != 4 || L != 1))) begin : g_param_check
@@ -103,7 +115,7 @@ module nh_vec_store #(
   reg [PTR_W-1:0] wr_ptr_next;
   reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] base_ptr_next;
-  wire [PTR_W-1:0] wr_nb = wr_int32 ? NB32_PTR : ONE_PTR;
+  wire [PTR_W-1:0] wr_nb = (wr_sz == SZ1) ? ONE_PTR : ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR);
 
   always @* begin
     wr_ptr_next = wr_ptr_reg;
@@ -134,14 +146,16 @@ module nh_vec_store #(
   reg [RPV*WADDR_W-1:0] slot_row_word_reg[0:SLOTS-1];
   reg [RPV-1:0] slot_row_en_reg[0:SLOTS-1];
   reg [COLS_W-1:0] slot_cols_reg[0:SLOTS-1];
-  reg slot_int32_reg[0:SLOTS-1];
+  reg [1:0] slot_sz_reg[0:SLOTS-1];
   reg slot_c_half_reg[0:SLOTS-1];
   reg [BEAT_W-1:0] slot_beat_reg[0:SLOTS-1];
   reg slot_cpl_reg[0:SLOTS-1];
   reg [`NH_ST_W-1:0] slot_status_reg[0:SLOTS-1];
 
-  // INT8 beat: byte b is lane b's result; INT32 beat i: lanes 2L*i .. 2L*i+2L-1.
+  // INT8 beat: byte b is lane b's result; BF16 beat i: lanes 4L*i .. 4L*i+4L-1,
+  // two bytes each; INT32 and FP32 beat i: lanes 2L*i .. 2L*i+2L-1.
   wire [BEAT_DW-1:0] beat8;
+  wire [BEAT_DW-1:0] beat16[0:NB16_TAB-1];
   wire [BEAT_DW-1:0] beat32[0:NB32-1];
 
   genvar b;
@@ -156,6 +170,16 @@ module nh_vec_store #(
     end
     for (i = 0; i < NB32; i = i + 1) begin : g_beat32
       assign beat32[i] = wr_result[i*BEAT_DW+:BEAT_DW];
+    end
+    for (i = 0; i < NB16_TAB; i = i + 1) begin : g_beat16
+      genvar h;
+      for (h = 0; h < 4 * L; h = h + 1) begin : g_half
+        if (i < NB16) begin : g_used
+          assign beat16[i][h*16+:16] = wr_result[(i*4*L+h)*32+:16];
+        end else begin : g_unused
+          assign beat16[i][h*16+:16] = 16'd0;
+        end
+      end
     end
   endgenerate
 
@@ -172,11 +196,12 @@ module nh_vec_store #(
 
       always @(posedge clk) begin
         if (we) begin
-          slot_data_reg[s] <= wr_int32 ? beat32[beat] : beat8;
+          slot_data_reg[s] <= (wr_sz == SZ1) ? beat8 :
+              ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat]);
           slot_row_word_reg[s] <= wr_row_word;
           slot_row_en_reg[s] <= wr_row_en;
           slot_cols_reg[s] <= wr_cols;
-          slot_int32_reg[s] <= wr_int32;
+          slot_sz_reg[s] <= wr_sz;
           slot_c_half_reg[s] <= wr_c_half;
           slot_beat_reg[s] <= beat;
           slot_cpl_reg[s] <= wr_cpl && is_last;
@@ -201,12 +226,20 @@ module nh_vec_store #(
       localparam integer CW8 = j % WPR8;
       wire [RO_W-1:0] ro32_tab[0:NB32-1];
       wire [CW_W-1:0] cw32_tab[0:NB32-1];
+      wire [RO_W-1:0] ro16_tab[0:NB16_TAB-1];
+      wire [CW_W-1:0] cw16_tab[0:NB16_TAB-1];
       genvar t;
       for (t = 0; t < NB32; t = t + 1) begin : g_tab
         localparam integer RO32 = (t * L + j) / WPR32;
         localparam integer CW32 = (t * L + j) % WPR32;
         assign ro32_tab[t] = RO32[RO_W-1:0];
         assign cw32_tab[t] = CW32[CW_W-1:0];
+      end
+      for (t = 0; t < NB16_TAB; t = t + 1) begin : g_tab16
+        localparam integer RO16 = ((t * L + j) / WPR16) % RPV;
+        localparam integer CW16 = (t * L + j) % WPR16;
+        assign ro16_tab[t] = RO16[RO_W-1:0];
+        assign cw16_tab[t] = CW16[CW_W-1:0];
       end
 
       reg [PTR_W-1:0] fp_reg;
@@ -222,15 +255,17 @@ module nh_vec_store #(
       // Word at the fetch pointer
       wire [SLOT_AW-1:0] cur = fp_reg[SLOT_AW-1:0];
       wire avail = fp_reg != wr_ptr_reg;
-      wire cur_int32 = slot_int32_reg[cur];
-      wire cur_half = HALF_EN && !slot_int32_reg[cur] && slot_c_half_reg[cur];
+      wire [1:0] cur_sz = slot_sz_reg[cur];
+      wire cur_half = HALF_EN && (cur_sz == SZ1) && slot_c_half_reg[cur];
       wire [BEAT_W-1:0] cur_beat = slot_beat_reg[cur];
       wire [RPV*WADDR_W-1:0] cur_row_word = slot_row_word_reg[cur];
       wire [RPV-1:0] cur_row_en = slot_row_en_reg[cur];
       wire [COLS_W-1:0] cur_cols = slot_cols_reg[cur];
       wire [WORD_W-1:0] cur_word = slot_data_reg[cur][j*WORD_W+:WORD_W];
-      wire [RO_W-1:0] cur_ro = cur_int32 ? ro32_tab[cur_beat] : RO8[RO_W-1:0];
-      wire [CW_W-1:0] cur_cw = cur_int32 ? cw32_tab[cur_beat] : CW8[CW_W-1:0];
+      wire [RO_W-1:0] cur_ro = (cur_sz == SZ1) ? RO8[RO_W-1:0] :
+          ((cur_sz == SZ2) ? ro16_tab[cur_beat[BEAT16_W-1:0]] : ro32_tab[cur_beat]);
+      wire [CW_W-1:0] cur_cw = (cur_sz == SZ1) ? CW8[CW_W-1:0] :
+          ((cur_sz == SZ2) ? cw16_tab[cur_beat[BEAT16_W-1:0]] : cw32_tab[cur_beat]);
       wire cur_row_on = cur_row_en[cur_ro];
       wire [WADDR_W-1:0] cur_addr = cur_row_word[cur_ro*WADDR_W+:WADDR_W] +
           {{(WADDR_W - CW_W) {1'b0}}, cur_cw};
@@ -238,13 +273,16 @@ module nh_vec_store #(
       reg [MASK_W-1:0] cur_mask;
       integer m;
 
-      // Byte m covers column 8*cw + m (INT8) or 2*cw + m/4 (INT32).
+      // Byte m covers column 8*cw + m (INT8), 4*cw + m/2 (BF16) or 2*cw + m/4
+      // (INT32, FP32).
       always @* begin
         for (m = 0; m < MASK_W; m = m + 1) begin
-          if (cur_int32) begin
-            cur_mask[m] = cur_row_on && ({3'b000, cur_cw, m[2]} < cols_ext);
-          end else begin
+          if (cur_sz == SZ1) begin
             cur_mask[m] = cur_row_on && ({1'b0, cur_cw, m[2:0]} < cols_ext);
+          end else if (cur_sz == SZ2) begin
+            cur_mask[m] = cur_row_on && ({2'b00, cur_cw, m[2:1]} < cols_ext);
+          end else begin
+            cur_mask[m] = cur_row_on && ({3'b000, cur_cw, m[2]} < cols_ext);
           end
         end
       end

@@ -61,6 +61,7 @@ module nh_vector #(
     input wire [ROWS_W-1:0] ti_rows,
     input wire [COLS_W-1:0] ti_cols,
     input wire [1:0] ti_out_fmt,
+    input wire [3:0] ti_in_fmt,
     input wire ti_out_signed,
     input wire ti_bias_en,
     input wire ti_clip_en,
@@ -105,9 +106,12 @@ module nh_vector #(
   localparam integer CRED_W = $clog2(SLOTS + 1);
   localparam integer NB32 = VEC_LANES / (2 * L);
   localparam integer SP_LANES_EXP = (VEC_LANES / 8 > 1) ? VEC_LANES / 8 : 1;
-  localparam integer STAGES = 5;
+  // Pipeline registers; the output stage after them is combinational.
+  localparam integer STAGES = 10;
+  localparam integer NB16 = (NB32 > 1) ? NB32 / 2 : 1;
   localparam [CRED_W-1:0] SLOTS_CRED = SLOTS[CRED_W-1:0];
   localparam [CRED_W-1:0] NB32_CRED = NB32[CRED_W-1:0];
+  localparam [CRED_W-1:0] NB16_CRED = NB16[CRED_W-1:0];
   localparam [CRED_W-1:0] ONE_CRED = 1;
   localparam [ROWS_W-1:0] RPV_ROWS = RPV[ROWS_W-1:0];
   localparam integer LAST_R0_I = ARRAY_ROWS - RPV;
@@ -137,6 +141,9 @@ module nh_vector #(
   wire [ROWS_W-1:0] tile_rows;
   wire [COLS_W-1:0] tile_cols;
   wire tile_int32;
+  wire [1:0] tile_fmt;
+  wire tile_fp;
+  wire tile_in_fp32;
   wire tile_bias_en;
   wire [7:0] tile_out_zp;
   wire [10:0] tile_thr_hi;
@@ -151,7 +158,7 @@ module nh_vector #(
   wire [ARRAY_COLS*6-1:0] tile_shift;
   wire tile_release;
   wire nxt_tile_ready;
-  wire nxt_tile_int32;
+  wire [1:0] nxt_tile_fmt;
   wire nxt_tile_desc_err;
   wire [L-1:0] prd_valid;
   wire [L*WADDR_W-1:0] prd_addr;
@@ -180,6 +187,7 @@ module nh_vector #(
       .ti_rows          (ti_rows),
       .ti_cols          (ti_cols),
       .ti_out_fmt       (ti_out_fmt),
+      .ti_in_fmt        (ti_in_fmt),
       .ti_out_signed    (ti_out_signed),
       .ti_bias_en       (ti_bias_en),
       .ti_clip_en       (ti_clip_en),
@@ -197,6 +205,9 @@ module nh_vector #(
       .tile_rows        (tile_rows),
       .tile_cols        (tile_cols),
       .tile_int32       (tile_int32),
+      .tile_fmt         (tile_fmt),
+      .tile_fp          (tile_fp),
+      .tile_in_fp32     (tile_in_fp32),
       .tile_bias_en     (tile_bias_en),
       .tile_out_zp      (tile_out_zp),
       .tile_thr_hi      (tile_thr_hi),
@@ -211,7 +222,7 @@ module nh_vector #(
       .tile_shift       (tile_shift),
       .tile_release     (tile_release),
       .nxt_tile_ready   (nxt_tile_ready),
-      .nxt_tile_int32   (nxt_tile_int32),
+      .nxt_tile_fmt     (nxt_tile_fmt),
       .nxt_tile_desc_err(nxt_tile_desc_err),
       .prd_valid        (prd_valid),
       .prd_addr         (prd_addr),
@@ -237,6 +248,23 @@ module nh_vector #(
   reg [CRED_W-1:0] credit_cost;
   reg dr_ready_next;
   wire slot_free;
+  reg [CRED_W-1:0] tile_cost;
+  reg [CRED_W-1:0] nxt_tile_cost;
+
+  // Output slots per vector: one beat of INT8, NB16 of BF16, NB32 of INT32
+  // or FP32.
+  always @* begin
+    case (tile_fmt)
+      `NH_OUT_INT8: tile_cost = ONE_CRED;
+      `NH_OUT_BF16: tile_cost = NB16_CRED;
+      default: tile_cost = NB32_CRED;
+    endcase
+    case (nxt_tile_fmt)
+      `NH_OUT_INT8: nxt_tile_cost = ONE_CRED;
+      `NH_OUT_BF16: nxt_tile_cost = NB16_CRED;
+      default: nxt_tile_cost = NB32_CRED;
+    endcase
+  end
 
   wire dr_accept = dr_valid && dr_ready && !abort_req;
   wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) && !abort_req;
@@ -246,7 +274,7 @@ module nh_vector #(
   always @* begin
     credit_cost = {CRED_W{1'b0}};
     if (dr_accept) begin
-      credit_cost = tile_int32 ? NB32_CRED : ONE_CRED;
+      credit_cost = tile_cost;
     end else if (atok_inject) begin
       credit_cost = ONE_CRED;
     end
@@ -263,7 +291,7 @@ module nh_vector #(
   // is not a descriptor-error entry, and its vector's slots are free.
   always @* begin
     dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
-        (credit_next >= (nxt_tile_int32 ? NB32_CRED : ONE_CRED));
+        (credit_next >= nxt_tile_cost);
   end
 
   always @(posedge clk) begin
@@ -390,7 +418,10 @@ module nh_vector #(
   localparam integer M_ZP = M_THR_HI + 11;
   localparam integer M_INT32 = M_ZP + 8;
   localparam integer M_C_HALF = M_INT32 + 1;
-  localparam integer META_W = M_C_HALF + 1;
+  localparam integer M_FMT = M_C_HALF + 1;
+  localparam integer M_FP = M_FMT + 2;
+  localparam integer M_CVT = M_FP + 1;
+  localparam integer META_W = M_CVT + 1;
 
   reg [`NH_ST_W-1:0] in_status;
   always @* begin
@@ -404,6 +435,9 @@ module nh_vector #(
 
   wire in_cpl = tile_release && tile_last;
   wire [META_W-1:0] meta_in = {
+    !tile_in_fp32,
+    tile_fp,
+    tile_fmt,
     tile_c_half,
     tile_int32,
     tile_out_zp,
@@ -449,8 +483,12 @@ module nh_vector #(
     end
   end
 
-  // Fields of the stage 4 and stage 5 registers
+  // Fields used by the lanes, per register, and of the last register
+  wire m1_cvt = meta_reg[1][M_CVT];
   wire m4_int32 = meta_reg[4][M_INT32];
+  wire [1:0] m8_fmt = meta_reg[8][M_FMT+:2];
+  wire [1:0] m9_fmt = meta_reg[9][M_FMT+:2];
+  wire m9_int = !meta_reg[9][M_FP];
   wire [META_W-1:0] m5 = meta_reg[STAGES];
   wire [`NH_ST_W-1:0] m5_status = m5[M_STATUS+:`NH_ST_W];
   wire m5_cpl = m5[M_CPL];
@@ -462,8 +500,18 @@ module nh_vector #(
   wire [10:0] m5_thr_lo = m5[M_THR_LO+:11];
   wire [10:0] m5_thr_hi = m5[M_THR_HI+:11];
   wire [7:0] m5_zp = m5[M_ZP+:8];
-  wire m5_int32 = m5[M_INT32];
+  wire [1:0] m5_fmt = m5[M_FMT+:2];
   wire m5_c_half = m5[M_C_HALF];
+  wire m5_pass = m5_fmt != `NH_OUT_INT8;
+  reg [1:0] m5_sz;
+
+  always @* begin
+    case (m5_fmt)
+      `NH_OUT_INT8: m5_sz = 2'd0;
+      `NH_OUT_BF16: m5_sz = 2'd1;
+      default: m5_sz = 2'd2;
+    endcase
+  end
 
   // -------------------------------------------------------------------------
   // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
@@ -475,25 +523,27 @@ module nh_vector #(
       localparam integer COL = ln % ARRAY_COLS;
       nh_vec_lane u_lane (
           .clk       (clk),
-          .s1_en     (dr_accept),
-          .s2_en     (kvec_reg[1]),
-          .s3_en     (kvec_reg[2]),
-          .s4_en     (kvec_reg[3]),
-          .s5_en     (kvec_reg[4]),
+          .st_en     ({kvec_reg[STAGES-1:1], dr_accept}),
           .s1_acc    (dr_data[ln*32+:32]),
           .s1_bias   (tile_bias[COL*32+:32]),
           .s1_bias_en(tile_bias_en),
           .s1_mult   (tile_mult[COL*32+:32]),
           .s1_shift  (tile_shift[COL*6+:6]),
           .s1_int32  (tile_int32),
+          .s1_fp     (tile_fp),
+          .s1_in_fp32(tile_in_fp32),
+          .s2_cvt    (m1_cvt),
           .s5_int32  (m4_int32),
-          .s6_int32  (m5_int32),
-          .s6_zp     (m5_zp),
-          .s6_thr_hi (m5_thr_hi),
-          .s6_thr_lo (m5_thr_lo),
-          .s6_out_hi (m5_out_hi),
-          .s6_out_lo (m5_out_lo),
-          .s6_result (lane_result[ln*32+:32])
+          .s9_fmt    (m8_fmt),
+          .s10_fmt   (m9_fmt),
+          .s10_int   (m9_int),
+          .out_pass  (m5_pass),
+          .out_zp    (m5_zp),
+          .out_thr_hi(m5_thr_hi),
+          .out_thr_lo(m5_thr_lo),
+          .out_hi    (m5_out_hi),
+          .out_lo    (m5_out_lo),
+          .out_result(lane_result[ln*32+:32])
       );
     end
   endgenerate
@@ -504,7 +554,7 @@ module nh_vector #(
   wire st_busy;
   wire st_progress;
   wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
-  wire wr_int32 = kvec_reg[STAGES] && m5_int32;
+  wire [1:0] wr_sz = kvec_reg[STAGES] ? m5_sz : 2'd0;
 
   nh_vec_store #(
       .ARRAY_COLS  (ARRAY_COLS),
@@ -517,7 +567,7 @@ module nh_vector #(
       .rst             (rst),
       .abort_req       (abort_req),
       .wr_valid        (wr_valid && !abort_req),
-      .wr_int32        (wr_int32),
+      .wr_sz           (wr_sz),
       .wr_c_half       (m5_c_half),
       .wr_result       (lane_result),
       .wr_row_word     (m5_row_word),
