@@ -78,6 +78,7 @@ module nh_vec_store_chk #(
   assert property (occupancy <= PTR_W'(SLOTS));
   a_room :
   assert property (wr_valid |-> occupancy + wr_nb <= PTR_W'(SLOTS));
+  a_wr_nb :
   assert property (wr_valid |-> wr_nb >= PTR_W'(1) && wr_nb <= PTR_W'(NB32));
   a_free_alloc :
   assert property (slot_free |-> occupancy != '0);

@@ -49,7 +49,9 @@ bind nh_vector nh_vector_chk #(
     .tile_cost(tile_cost),
     .last_vec(last_vec),
     .rcnt_reg(rcnt_reg),
-    .credit_reg(credit_reg)
+    .credit_reg(credit_reg),
+    .vcmd_pend(vcmd_pend),
+    .vec_slot(vec_slot)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),

@@ -37,7 +37,9 @@ module nh_vector_chk #(
     input logic [CRED_W-1:0] tile_cost,
     input logic last_vec,
     input logic [ROWS_W-1:0] rcnt_reg,
-    input logic [CRED_W-1:0] credit_reg
+    input logic [CRED_W-1:0] credit_reg,
+    input logic vcmd_pend,
+    input logic vec_slot
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -89,6 +91,7 @@ module nh_vector_chk #(
   assert property (dr_accept |-> tile_ready && !tile_desc_err);
   a_dr_credit :
   assert property (dr_accept |-> credit_reg >= tile_cost);
+  a_tile_cost :
   assert property (tile_ready |-> tile_cost >= CRED_W'(1) && tile_cost <= CRED_W'(NB32));
   a_credit_max :
   assert property (credit_reg <= CRED_W'(SLOTS));
@@ -96,6 +99,13 @@ module nh_vector_chk #(
   // One pipeline source per cycle
   a_src_onehot :
   assert property ($onehot0({dr_accept, atok_inject, vtok_inject}));
+
+  // VECTOR window: the reserved cycle has no drain vector and no ARRAY token,
+  // so a held VECTOR command enters in it
+  a_vec_slot :
+  assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
+  a_vec_slot_ready :
+  assert property (vec_slot |-> !dr_ready);
 
   // Abort: nothing requested while it is high; quiesced only under abort
   a_abort_no_req :

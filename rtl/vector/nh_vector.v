@@ -108,7 +108,16 @@ module nh_vector #(
   localparam integer SP_LANES_EXP = (VEC_LANES / 8 > 1) ? VEC_LANES / 8 : 1;
   // Pipeline registers; the output stage after them is combinational.
   localparam integer STAGES = 10;
+  // VECTOR tokens carry no data and do not pass the lanes: their delay line
+  // completes them six cycles after entry.
+  localparam integer TOK_STAGES = 5;
   localparam integer NB16 = (NB32 > 1) ? NB32 / 2 : 1;
+  // Longest wait of a held VECTOR command for a pipeline cycle
+  localparam integer VEC_WIN = 16;
+  localparam integer VWAIT_W = $clog2(VEC_WIN);
+  localparam integer VWAIT_LAST_I = VEC_WIN - 1;
+  localparam [VWAIT_W-1:0] VWAIT_LAST = VWAIT_LAST_I[VWAIT_W-1:0];
+  localparam [VWAIT_W-1:0] VWAIT_ONE = 1;
   localparam [CRED_W-1:0] SLOTS_CRED = SLOTS[CRED_W-1:0];
   localparam [CRED_W-1:0] NB32_CRED = NB32[CRED_W-1:0];
   localparam [CRED_W-1:0] NB16_CRED = NB16[CRED_W-1:0];
@@ -267,9 +276,34 @@ module nh_vector #(
   end
 
   wire dr_accept = dr_valid && dr_ready && !abort_req;
-  wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) && !abort_req;
   wire vcmd_pend;
+  // VECTOR window: a held VECTOR command that has waited VEC_WIN - 1 cycles
+  // behind the other sources takes the next cycle (vec_slot): dr_ready is
+  // low in it and no ARRAY token enters, so the wait is at most VEC_WIN
+  // cycles however long the drain streams.
+  reg [VWAIT_W-1:0] vwait_reg;
+  reg [VWAIT_W-1:0] vwait_next;
+  wire vec_slot = vwait_reg == VWAIT_LAST;
+  wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) &&
+      !vec_slot && !abort_req;
   wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !abort_req;
+
+  always @* begin
+    vwait_next = vwait_reg;
+    if (!vcmd_pend || vtok_inject || abort_req) begin
+      vwait_next = {VWAIT_W{1'b0}};
+    end else if (!vec_slot) begin
+      vwait_next = vwait_reg + VWAIT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vwait_reg <= {VWAIT_W{1'b0}};
+    end else begin
+      vwait_reg <= vwait_next;
+    end
+  end
 
   always @* begin
     credit_cost = {CRED_W{1'b0}};
@@ -291,7 +325,7 @@ module nh_vector #(
   // is not a descriptor-error entry, and its vector's slots are free.
   always @* begin
     dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
-        (credit_next >= nxt_tile_cost);
+        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST);
   end
 
   always @(posedge clk) begin
@@ -376,7 +410,7 @@ module nh_vector #(
 
   nh_vec_cmd #(
       .TAG_W (TAG_W),
-      .STAGES(STAGES)
+      .STAGES(TOK_STAGES)
   ) u_cmd (
       .clk        (clk),
       .rst        (rst),
@@ -553,6 +587,12 @@ module nh_vector #(
   // -------------------------------------------------------------------------
   wire st_busy;
   wire st_progress;
+  wire frd_valid = 1'b0;
+  wire [WADDR_W-1:0] frd_addr = {WADDR_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire frd_take;
+  wire frd_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
   wire [1:0] wr_sz = kvec_reg[STAGES] ? m5_sz : 2'd0;
 
@@ -582,6 +622,10 @@ module nh_vector #(
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
       .prd_grant       (prd_grant),
+      .frd_valid       (frd_valid),
+      .frd_addr        (frd_addr),
+      .frd_take        (frd_take),
+      .frd_grant       (frd_grant),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
