@@ -52,12 +52,6 @@ module nh_vec_store #(
     input wire [L*WADDR_W-1:0] prd_addr,
     output wire [L-1:0] prd_take,
     output wire [L-1:0] prd_grant,
-    // Function-table image reads (lane 0), after parameter reads and taking
-    // turns with output writes
-    input wire frd_valid,
-    input wire [WADDR_W-1:0] frd_addr,
-    output wire frd_take,
-    output wire frd_grant,
     // Scratchpad VEC client requests
     output wire [L-1:0] vec_req_valid,
     input wire [L-1:0] vec_req_ready,
@@ -296,27 +290,12 @@ module nh_vec_store #(
       wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
       wire r_free = !r_valid_reg || grant;
       wire take_param = r_free && prd_valid[j] && !abort_req;
-      // Table reads (lane 0 only) and output words alternate when both wait.
-      wire ftab_want = (j == 0) && frd_valid && !prd_valid[j];
-      reg ftab_turn_reg;
-      wire take_ftab = r_free && ftab_want && (ftab_turn_reg || !avail) && !abort_req;
-      wire take_store = r_free && !prd_valid[j] && !take_ftab && avail && !abort_req;
-      reg r_ftab_reg;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          ftab_turn_reg <= 1'b0;
-        end else if (take_ftab) begin
-          ftab_turn_reg <= 1'b0;
-        end else if (take_store) begin
-          ftab_turn_reg <= 1'b1;
-        end
-      end
+      wire take_store = r_free && !prd_valid[j] && avail && !abort_req;
 
       always @* begin
         r_valid_next = r_valid_reg;
         if (r_free) begin
-          r_valid_next = take_param || take_ftab || (take_store && (|cur_mask));
+          r_valid_next = take_param || (take_store && (|cur_mask));
         end
         if (abort_req) begin
           r_valid_next = 1'b0;
@@ -340,29 +319,20 @@ module nh_vec_store #(
         end
       end
 
-      // The request kind is control (it qualifies vec_req_write and the
-      // grants): reset. r_param_reg marks a read, r_ftab_reg a table read.
+      // The request kind is control (it qualifies vec_req_write): reset.
       always @(posedge clk) begin
         if (rst) begin
           r_param_reg <= 1'b0;
-          r_ftab_reg <= 1'b0;
         end else if (take_param) begin
           r_param_reg <= 1'b1;
-          r_ftab_reg <= 1'b0;
-        end else if (take_ftab) begin
-          r_param_reg <= 1'b1;
-          r_ftab_reg <= 1'b1;
         end else if (take_store) begin
           r_param_reg <= 1'b0;
-          r_ftab_reg <= 1'b0;
         end
       end
 
       always @(posedge clk) begin
         if (take_param) begin
           r_addr_reg <= prd_addr[j*WADDR_W+:WADDR_W];
-        end else if (take_ftab) begin
-          r_addr_reg <= frd_addr;
         end else if (take_store) begin
           r_slot_reg <= fp_reg;
           r_addr_reg <= cur_addr;
@@ -372,11 +342,7 @@ module nh_vec_store #(
       end
 
       assign prd_take[j] = take_param;
-      assign prd_grant[j] = grant && r_param_reg && !r_ftab_reg;
-      if (j == 0) begin : g_ftab
-        assign frd_take = take_ftab;
-        assign frd_grant = grant && r_ftab_reg;
-      end
+      assign prd_grant[j] = grant && r_param_reg;
       assign store_grant[j] = grant && !r_param_reg;
       // Lane j has granted every word of the base slot.
       assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;

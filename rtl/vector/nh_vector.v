@@ -587,12 +587,6 @@ module nh_vector #(
   // -------------------------------------------------------------------------
   wire st_busy;
   wire st_progress;
-  wire frd_valid = 1'b0;
-  wire [WADDR_W-1:0] frd_addr = {WADDR_W{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire frd_take;
-  wire frd_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
   wire [1:0] wr_sz = kvec_reg[STAGES] ? m5_sz : 2'd0;
 
@@ -622,10 +616,6 @@ module nh_vector #(
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
       .prd_grant       (prd_grant),
-      .frd_valid       (frd_valid),
-      .frd_addr        (frd_addr),
-      .frd_take        (frd_take),
-      .frd_grant       (frd_grant),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
