@@ -516,12 +516,14 @@ Regions used: EXP: EXP2; SOFTMAX, GELU and SILU: EXP2 and RECIP; RECIP:
 RECIP; RSQRT and LAYERNORM: RSQRT_E and RSQRT_O; every other OP: none.
 
 Rates: the lanes take one vector of ``VEC_LANES`` elements per cycle; the
-scratchpad port moves ``VEC_SP_LANES`` words per cycle (words read and
-written). An elementwise operation runs at one vector per cycle when each
-vector reads and writes at most ``VEC_SP_LANES`` words in all (INT8 A, no B,
-INT8 C); otherwise at ``VEC_SP_LANES`` divided by the words per vector. The
-row operations read A once per pass (RMAX, RSUM: one pass; SOFTMAX and
-LAYERNORM: three).
+scratchpad port of the vector unit moves ``VEC_SP_LANES`` words per cycle,
+reads and writes together, and one INT8 vector is ``VEC_SP_LANES`` words. A
+vector whose reads and writes take ``w`` words in all therefore runs at
+``VEC_SP_LANES / w`` vectors per cycle: RMAX and RSUM over INT8 A at one
+vector per cycle (one result per row), INT8 A to INT8 C at one per two
+cycles, FP32 A to FP32 C at one per eight. The row operations read A once
+per pass (RMAX, RSUM: one pass; SOFTMAX and LAYERNORM: three); SILU and GELU
+take two and three lane passes per vector (vector unit page).
 
 Function table
 --------------

@@ -1,29 +1,42 @@
 Vector unit (drain post-processing)
 ===================================
 
-``nh_vector`` (``rtl/vector``) turns the accumulator's drained INT32 tiles into
-the stored outputs of ARRAY commands (MATMUL, CONV, DWCONV): bias, fixed-point
-requantization with rounding and saturation, clip, INT8 or INT32 output, and the
-row-major store into the scratchpad. It completes ARRAY commands, and it owns
-the VECTOR engine issue port. The numerics are those of the "Numerics" section
-of :doc:`../descriptors`; the ports are those of :doc:`../interfaces` (engine
-issue ports, scratchpad client ports, fault event ports, "Compute path").
+``nh_vector`` (``rtl/vector``) turns the accumulator's drained tiles into the
+stored outputs of ARRAY commands (MATMUL, CONV, DWCONV). Its lanes have two
+paths: the integer path (bias, fixed-point requantization with rounding and
+saturation, clip, INT8 or INT32 output) and the floating-point output path
+(bias INT32 or FP32, FP32 scale, BF16, FP32, INT32 or INT8 output, from INT32
+sums of INT8 layers and FP32 sums of BF16 layers). It stores the results
+row-major into the scratchpad, completes ARRAY commands and owns the VECTOR
+engine issue port. The numerics are those of "Numerics" and "Floating-point
+output path" in :doc:`../descriptors`; the ports are those of
+:doc:`../interfaces` (engine issue ports, scratchpad client ports, fault
+event ports, "Compute path"), with the tile information's input format
+``ti_in_fmt`` added (below).
 
 Not built in this release:
 
-* the standalone vector operations (opcodes VEC and FTAB_LOAD): FP32 and BF16
-  arithmetic, table-interpolated exp, GELU and SiLU, reciprocal and reciprocal
-  square root, softmax and layer-norm reductions, format conversion to and
-  from BF16 and FP32, transposed stores, and the function table RAM with its
-  load command and its not-loaded fault (``NH_FLT_FTAB`` is never raised).
-  The VECTOR issue port, the arbitration of its commands into the pipeline
-  and their completion path are built: every VECTOR command passes the
-  pipeline as a token and completes with ``NH_ST_NO_ENGINE`` and an
-  ``NH_FLT_DESC`` fault event (see "VECTOR commands" below);
-* BF16 output (``NH_OUT_BF16``): the operand sequencer rejects it as a
-  descriptor error, so no such tile reaches the vector unit;
+* the standalone vector operations (opcodes VEC and FTAB_LOAD, specified in
+  "VECTOR commands", "Function table" and "Vector numerics" of
+  :doc:`../descriptors`): the function table RAM with its load and its
+  not-loaded fault (``NH_FLT_FTAB`` and ``NH_ST_FTAB`` are never raised), the
+  lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
+  square root, the elementwise operations, the row reductions, softmax, layer
+  norm and transposed stores. Their planned structure is in "Planned:
+  function table and VECTOR commands" below. The VECTOR issue port, the
+  arbitration of its commands into the pipeline (with a bounded wait) and
+  their completion path are built: every VECTOR command passes the pipeline
+  as a token and completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
+  fault event (see "VECTOR commands" below);
+* the attention sequencer's port (planned in "Planned: attention sequencer
+  port");
 * the importance-table feed from the PV drain (head scores), which belongs to
   the attention path, not in this release.
+
+The floating-point output path is built and wired, but the operand
+sequencer of this release still rejects IN_FMT BF16 and OUT_FMT BF16 and
+FP32 as descriptor errors, so at the top level only INT8 and INT32 tiles
+reach the unit (``ti_in_fmt`` is tied to ``NH_FMT_INT8`` in ``nh_npu_top``).
 
 Modules
 -------
@@ -38,7 +51,13 @@ nh_vec_cmd       VECTOR engine issue port (held command, token delay line,
 nh_vec_param     tile information intake, two parameter buffers, per-tile
                  output constants, parameter record reads and their response
                  tracking
-nh_vec_lane      one lane's datapath, stages 1 to 6 (``VEC_LANES`` instances)
+nh_vec_lane      one lane's datapath, registers 1 to 10 and the output stage
+                 (``VEC_LANES`` instances): integer path, floating-point path
+nh_vec_fpadd     FP32 adder of the lane, also INT32 to FP32 conversion (four
+                 registers)
+nh_vec_fpmul     FP32 multiplier of the lane (three registers)
+nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
+                 the INT8 pre-value (two registers)
 nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
                  request registers, slot credits, ARRAY completion
 ================ ==============================================================
@@ -69,7 +88,8 @@ vectors per tile              16        4         ``ARRAY_ROWS / RPV``
 L (``VEC_SP_LANES``)          4         1         scratchpad lanes, one word each
 beat                          4 words   1 word    ``L`` words, one per lane
 INT8 vector                   1 beat    1 beat    ``VEC_LANES`` bytes
-NB32 (INT32 vector)           4 beats   2 beats   ``4 * VEC_LANES`` bytes
+NB32 (INT32 or FP32 vector)   4 beats   2 beats   ``4 * VEC_LANES`` bytes
+NB16 (BF16 vector)            2 beats   1 beat    ``2 * VEC_LANES`` bytes
 SLOTS                         16        16        output slots of one beat each
 parameter words per tile      32        8         two per column
 ============================= ========= ========= ===============================
@@ -86,8 +106,15 @@ Ports
 * ARRAY completion and status: ``array_cpl_valid``, ``array_cpl_status``,
   ``array_busy``, ``array_progress`` (the last two are ORed with the operand
   sequencer's ARRAY ``busy`` and ``progress`` at the top level).
-* Tile information: ``ti_valid``, ``ti_ready`` and the ``ti_*`` fields.
+* Tile information: ``ti_valid``, ``ti_ready`` and the ``ti_*`` fields,
+  with ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
+  the fields of :doc:`../interfaces`: ``NH_FMT_BF16`` says that the tile's
+  drained sums are FP32 values (the BF16 accumulation's ``acc = fl(E + O)``
+  bit patterns), any other code that they are INT32 sums. The operand
+  sequencer carries it in its tile information FIFO beside ``ti_out_fmt``.
 * Drain: ``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0``, ``dr_last``.
+  ``dr_data`` lane ``l`` holds the INT32 sum or, for a BF16 layer, the FP32
+  sum of its element.
 * Scratchpad client ``vec``: ``vec_req_*`` and ``vec_rsp_*`` with ``L`` lanes.
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
@@ -104,9 +131,9 @@ Dataflow
    ti_* --> nh_vec_param: buffer 0 | buffer 1 --(bias, mult, shift per column,
               |   ^ record words                 output constants per tile)--+
               v   | (vec_rsp)                                                 v
-   cmd_* --> nh_vec_cmd: hold --+                                  stage 1 .. stage 5
+   cmd_* --> nh_vec_cmd: hold --+                             registers 1 .. 10
                                 +--> source select --> metadata --> lanes 0..VEC_LANES-1
-   dr_* -------------------- ^      (drain first)      pipeline          | stage 6
+   dr_* -------------------- ^      (drain first)      pipeline          | output stage
                              |                                           v
                 credits <-- slot_free -- nh_vec_store: 16 slots --> lane request
                                            | completion             registers --> vec_req_*
@@ -126,6 +153,11 @@ An entry with ``ti_desc_err`` goes from WAIT to READY without a load. Each
 buffer holds the tile's fields, its output constants (below) and, per column,
 the bias, the multiplier and the shift. The B zero point (byte 9) is read but
 not kept: it is the operand sequencer's.
+
+The floating-point output path reads the same two words: bytes 0..3 (the
+``bias`` register) are the INT32 bias of an INT8 layer or the FP32 bias of a
+BF16 layer, and bytes 4..7 (the ``mult`` register) are the FP32 scale; the
+shift byte is loaded but not used.
 
 The shift is byte 8 of the record, used whole. The specification gives it
 the range 0 to 31; a larger byte gives the formula's result with that shift
@@ -157,7 +189,7 @@ one stay written. The job then aborts (``POISON`` has severity abort by
 default).
 
 Output constants: at accept, the tile's zero point ``ZP``, signedness and clip
-fields become the constants of stage 6, in 10-bit two's complement in the
+fields become the constants of the output stage, in 10-bit two's complement in the
 output's signedness: the effective bounds ``LO`` and ``HI`` (CLIP_LO and
 CLIP_HI when CLIP_EN, else the saturation range [-128, 127] or [0, 255]),
 the upper threshold ``2 * (HI - ZP) + 1`` and the lower threshold
@@ -167,16 +199,27 @@ is above ``HI`` the upper threshold is -1024, so every value yields ``HI``.
 Pipeline
 --------
 
-Items enter stage 1 in the cycle they are accepted and leave stage 6 five
-cycles later; no stage ever stalls. Each item carries its configuration and
-store information in a metadata pipeline aligned with the lane registers:
-output format, the output constants, the row addresses and row enables of its
-rows, ``ti_cols``, the completion flag and status. The lane of index ``l``
+Items enter register 1 in the cycle they are accepted and reach the output
+stage, which follows register 10, nine cycles later; no stage ever stalls.
+Every item takes the same ten registers whatever its path, so items leave in
+the order they entered and the output slots see one item per cycle at most.
+Each item carries its configuration and store information in a metadata
+pipeline aligned with the lane registers: output format, path, input format,
+the output constants, the row addresses and row enables of its rows,
+``ti_cols``, the completion flag and status. The lane of index ``l``
 processes row ``r0 + l / ARRAY_COLS`` and column ``l mod ARRAY_COLS`` (a
 wiring constant per lane), with that column's parameters.
 
-==== ======================================== ======================================
-Stg  Operation (per lane)                     Register and width
+The path is a per-tile choice: the floating-point path when the tile's
+``ti_in_fmt`` is BF16 or its ``ti_out_fmt`` is BF16 or FP32, else the
+integer path (INT8 layers with INT8 or INT32 output). The architecture's six
+stages are those of the integer path; the floating-point path needs ten
+(an FP32 add over four registers, a multiply over three, a conversion over
+two), and the integer path's result waits in four delay registers so that
+both paths have one latency.
+
+Integer path:
+
 ==== ======================================== ======================================
 1    ``v = acc + bias`` (INT32 wrap) when     ``v`` 32, multiplier 32 (forced to 1
      BIAS_EN, else ``v = acc``                for INT32 output), shift 6
@@ -191,13 +234,16 @@ Stg  Operation (per lane)                     Register and width
 5    ``u = floor(p / 2^(30 + shift))``        11-bit clamped ``u``, or ``p[31:0]``
      (arithmetic shift of ``p[63:30]``),      for INT32 output
      clamped to [-1024, 1023]
-6    output byte ``((u >> 1) + ZP + u[0])``   combinational, captured by the
+6-9  delay                                    32 each
+10   the word of register 5 (bypass of        32
+     ``nh_vec_fpcvt``'s output register)
+out  output byte ``((u >> 1) + ZP + u[0])``   combinational, captured by the
      (an 8-bit add with carry in), ``HI``     output slot
      when ``u`` is at or above the upper
      threshold, ``LO`` when below the lower
 ==== ======================================== ======================================
 
-Exactness of stages 5 and 6: with ``s = 31 + shift``, the specified result is
+Exactness of stage 5 and the output stage: with ``s = 31 + shift``, the specified result is
 ``q = floor((p + 2^(s-1)) / 2^s)``. Since ``2^(s-1) = 2^(30+shift)``,
 ``q = floor((floor(p / 2^(30+shift)) + 1) / 2) = (u + 1) >> 1`` (nested floors
 of a division by a power of two), and ``(u + 1) >> 1 = (u >> 1) + u[0]``.
@@ -213,20 +259,95 @@ CLIP_EN, takes ``min(max(r, CLIP_LO), CLIP_HI)``. Both clip bounds lie inside
 the output range, so the two steps equal one ``min(max(r, LO), HI)`` with the
 effective bounds above (``LO`` above ``HI`` yields ``HI``). ``r > HI`` exactly
 when ``u >= 2 * (HI - ZP) + 1``, and ``r < LO`` exactly when
-``u < 2 * (LO - ZP) - 1``, so stage 6 compares ``u`` with the two thresholds
+``u < 2 * (LO - ZP) - 1``, so the output stage compares ``u`` with the two thresholds
 in parallel with the add. Between the thresholds ``r`` lies in [LO, HI] and
 its low byte is the sum above. The stored INT8 value is that byte.
 
 INT32 output uses the same registers: the multiplier is forced to 1 in stage 1,
-so stage 4 holds ``v`` sign-extended, and stage 5 passes ``p[31:0]``; stage 6
-passes it whole.
+so stage 4 holds ``v`` sign-extended, and stage 5 passes ``p[31:0]``; the
+output stage passes it whole.
 
 Timing split: one multiplier or one wide adder per stage. Stage 1 holds the
 32-bit bias add, stage 2 the four 16 x 16 partial products side by side,
 stage 3 the 34-bit middle sum, stage 4 the 48-bit add of the product, stage 5
-a 34-bit arithmetic shifter with a range check and the clamp, and stage 6 an
-8-bit add beside two 11-bit compares and a 3-to-1 byte multiplexer (see
-"Timing").
+a 34-bit arithmetic shifter with a range check and the clamp, and the output
+stage an 8-bit add beside two 11-bit compares and a 3-to-1 byte multiplexer
+(see "Timing").
+
+Floating-point path (``f`` and ``v`` as in "Floating-point output path" of
+:doc:`../descriptors`):
+
+==== ======================================== ======================================
+Reg  Operation (per lane)                     Register and width
+==== ======================================== ======================================
+1    INT8 layer: ``v = wrap32(acc + bias)``   ``v`` 32, FP32 bias 32 (``-0``
+     (``bias`` 0 without BIAS_EN); BF16       without BIAS_EN), scale 32
+     layer: the FP32 sum passes
+2    adder: flush subnormal inputs, order     significands 24 and 27 (guard,
+     by magnitude (bits 30:0 compared as      round, sticky), exponent, signs,
+     integers), align the smaller with        special flags; the INT32 word
+     sticky; or take the INT32 word
+3    27-bit significand add or subtract       32-bit magnitude, exponent 10
+     (no sign change: the larger is first);
+     or the INT32 magnitude (exponent 158)
+4    normalize: leading-zero count, left      32-bit normalized word, exponent
+     shift, exponent minus the count
+5    round to nearest even at bit 8, carry    ``f`` 32
+     into the exponent, overflow to
+     infinity, flush below ``2^-126``,
+     NaN, infinity, signed zero
+6    multiplier: two 24 x 12 significand      two 36-bit partial products,
+     partial products, exponent sum          exponent 10, sign, flags
+7    48-bit product (one add)                 product 48
+8    normalize by one bit, round to nearest   ``v`` 32
+     even, overflow, flush, specials
+9    output: BF16 rounding on bit 16, or      word 32, guard, sticky, sign,
+     the significand shifted right by         saturation
+     ``158 - e`` into an integer with guard
+     and sticky bits (64-bit shifter)
+10   INT32: ``m + inc`` or ``~m + !inc``      word 32: FP32 ``v``, BF16 in bits
+     (negative) in one add, saturation; INT8: 15:0, ``int32(v)``, or the INT8
+     ``u = 2 * int32(v)`` clamped to          ``u`` sign-extended
+     [-1024, 1022]
+out  as the integer path                      combinational
+==== ======================================== ======================================
+
+Without BIAS_EN the FP32 adder adds ``-0`` to the BF16 layer's sum:
+``x + (-0) = x`` for every ``x`` (``-0`` included), so ``f = acc`` as
+specified, with NaN made canonical. An INT8 layer's sum goes through the
+same adder as an INT32 to FP32 conversion: the 32-bit magnitude enters
+register 3 with the exponent of bit 31, and registers 4 and 5 normalize and
+round it exactly as a sum. The scale travels in four registers beside the
+adder to meet ``f`` at the multiplier.
+
+INT8 output of the floating-point path: ``r = int32(v) + OUT_ZP`` is
+saturated to the output range and clipped as on the integer path. Register
+10 holds ``u = 2 * int32(v)``, with ``int32(v)`` clamped to [-512, 511] (a
+clamped value is outside every output range for every zero point, as for
+the integer path's ``u``), so ``u[0] = 0`` and the output stage's byte
+``(u >> 1) + ZP + u[0]`` is ``int32(v) + ZP``; its thresholds ``2 * (HI - ZP)
++ 1`` and ``2 * (LO - ZP) - 1`` select ``HI`` exactly when ``int32(v) + ZP >
+HI`` and ``LO`` exactly when ``int32(v) + ZP < LO``. Both paths share the
+output constants and the output stage.
+
+Reading of the conventions: every FP32 result is rounded to 24 significant
+bits with an unbounded exponent and then, if its magnitude is below
+``2^-126``, replaced by zero of its sign ("flush to zero" of the
+specification applied after rounding). A value rounded with subnormal
+precision would differ only for exact results in ``[2^-126 - 2^-150,
+2^-126 - 2^-151)``, which the adder cannot produce (a sum or difference of
+normal numbers below ``2^-126`` is exact) and the multiplier can; the
+reference model must round the same way. FP32 to INT32 rounds to nearest
+even and saturates at ``2^31`` and above (``-2^31`` itself is exact), NaN
+gives 0; BF16 rounding of a value already rounded to FP32 cannot produce a
+subnormal, and overflow to infinity falls out of the 16-bit increment.
+
+Timing split of the floating-point path: the alignment (31-bit magnitude
+compare, swap, 8-bit exponent difference, 27-bit shifter), the significand
+add, the normalization (32-bit leading-zero count and shifter), the rounding
+(24-bit increment), the partial products (two 24 x 12 multipliers side by
+side), the 48-bit add, the product rounding, the 64-bit conversion shifter
+and the signed 32-bit add each take one register stage.
 
 Sources and credits
 -------------------
@@ -240,18 +361,32 @@ Three sources feed stage 1, at most one per cycle:
 3. a VECTOR token, when ``nh_vec_cmd`` holds a command and neither of the
    others enters in this cycle.
 
+VECTOR window: a held VECTOR command must not wait without bound behind the
+drain. A counter ``vwait`` counts the cycles in which a command is held and
+does not enter; when it reaches ``VEC_WIN - 1`` (``VEC_WIN`` = 16) the next
+cycle is the VECTOR slot: ``dr_ready`` is low in it (it is computed one cycle
+ahead from the counter's next value) and no ARRAY token enters, so the token
+enters in it. A held command therefore enters in one of its first
+``VEC_WIN`` held cycles, at most 16 cycles after its acceptance, whatever the
+drain does; a drain that streams without a gap loses one cycle in 16 while a
+VECTOR command waits, and none otherwise. The checker asserts that the slot
+has no drain vector and that a held command enters in it.
+
 The output slots are the only buffer after the pipeline, so an item enters
-only against slot credits: an INT8 vector costs one slot, an INT32 vector
-``NB32`` slots, an ARRAY token one slot, a VECTOR token none (it leaves at stage
-6). ``credit`` counts the free slots minus those reserved by items in the
+only against slot credits: an INT8 vector costs one slot, a BF16 vector
+``NB16`` slots, an INT32 or FP32 vector ``NB32`` slots, an ARRAY token one
+slot, a VECTOR token none (it writes no slot). ``credit`` counts the free slots minus those reserved by items in the
 pipeline; it is decremented at entry and incremented by ``slot_free``.
 ``dr_ready`` is a flop computed from next-cycle state: the tile presented next
 cycle is READY and is not a descriptor-error entry, and next cycle's credit
-covers its vector. From the register stages, the credit loop is 9 cycles when
-every write is granted in its first cycle (entry at ``t``, slot written at the
-end of ``t + 5``, request register loaded at the end of ``t + 6`` and granted
-in ``t + 7``, slot freed in ``t + 8``, credit back in ``t + 9``); 16 slots
-cover that loop at one INT8 vector per cycle, with 7 slots for bank conflicts.
+covers its vector and it is not the VECTOR slot. From the register stages,
+the credit loop is 14 cycles when every write is granted in its first cycle
+(entry at ``t``, slot written at the end of ``t + 10``, request register
+loaded at the end of ``t + 11`` and granted in ``t + 12``, slot freed in ``t +
+13``, credit back in ``t + 14``); 16 slots cover that loop at one INT8 vector
+per cycle, with 2 slots for bank conflicts (the integer path's four delay
+registers took 5 of the 7 spare slots of the six-stage pipeline; see
+"Latency" for the measured matmul target).
 
 Tile walk: a row counter steps by ``RPV`` per accepted vector; the vector's
 first row address is the word of ``ti_c_addr`` for the first vector and then
@@ -264,15 +399,17 @@ after ``ARRAY_ROWS / RPV`` vectors; the bound checker compares ``dr_row0`` and
 Store packing and masks
 -----------------------
 
-Stage 6 writes each item into consecutive slots of one beat (``L`` words).
-An INT8 vector is one beat: byte ``b`` is lane ``b``'s result (bytes past
-``VEC_LANES`` are zero in smallcell). An INT32 vector is ``NB32`` beats; beat
-``i`` holds lanes ``2L*i`` to ``2L*i + 2L - 1``, four bytes each, little
-endian. In both cases the beats are the vector's rows packed row-major, so
+The output stage writes each item into consecutive slots of one beat (``L``
+words). An INT8 vector is one beat: byte ``b`` is lane ``b``'s result (bytes
+past ``VEC_LANES`` are zero in smallcell). An INT32 or FP32 vector is
+``NB32`` beats; beat ``i`` holds lanes ``2L*i`` to ``2L*i + 2L - 1``, four
+bytes each, little endian. A BF16 vector is ``NB16`` beats; beat ``i`` holds
+lanes ``4L*i`` to ``4L*i + 4L - 1``, two bytes each (bits 15:0 of the lane's
+word). In every case the beats are the vector's rows packed row-major, so
 word ``j`` of beat ``i`` is word ``w = i*L + j`` of the vector, which is word
 ``w mod WPR`` of row ``w / WPR`` (``WPR`` = words per row: ``ARRAY_COLS / 8``
-rounded up for INT8, ``ARRAY_COLS / 2`` for INT32). These are constants per
-lane and beat.
+rounded up for INT8, ``ARRAY_COLS / 4`` for BF16, ``ARRAY_COLS / 2`` for
+INT32 and FP32). These are constants per lane and beat.
 
 Each scratchpad lane ``j`` always writes word ``j`` of a beat and walks the
 slots with its own pointer, independently of the other lanes: a lane held by a
@@ -280,19 +417,20 @@ bank conflict delays only itself, by up to the slot depth. For the word it
 forms:
 
 * address: row address (word units) of its row plus the word-in-row index;
-* byte offset: ``ti_c_addr`` is the tile's first column, ``C + n0`` (INT8) or
-  ``C + 4*n0`` (INT32), so it is word aligned except for INT8 tiles of 4
+* byte offset: ``ti_c_addr`` is the tile's first column, ``C + n0`` (INT8),
+  ``C + 2*n0`` (BF16) or ``C + 4*n0`` (INT32, FP32), so it is word aligned except for INT8 tiles of 4
   columns (``ARRAY_COLS = 4``, smallcell), which may start at byte 4 of a word;
   such a row's 4 bytes and mask move to bytes 4..7 of the word (a 2:1
   multiplexer that is removed when ``ARRAY_COLS`` is a multiple of 8);
-* byte mask: byte ``m`` covers column ``8*cw + m`` (INT8) or ``2*cw + m/4``
-  (INT32), ``cw`` the word-in-row index, and is enabled when that column is
+* byte mask: byte ``m`` covers column ``8*cw + m`` (INT8), ``4*cw + m/2``
+  (BF16) or ``2*cw + m/4`` (INT32, FP32), ``cw`` the word-in-row index, and is enabled when that column is
   below ``ti_cols`` and the row is enabled;
 * a word with no enabled byte is not requested (the lane moves on in one
   cycle); a word with all eight bytes enabled is a full write; any other mask
   is a partial write, which the scratchpad performs as a read-modify-write.
   Full words are written wherever the columns allow: only the last word of a
-  row with ``ti_cols`` not a multiple of 8 (INT8) or of 2 (INT32) is partial,
+  row with ``ti_cols`` not a multiple of 8 (INT8), 4 (BF16) or 2 (INT32,
+  FP32) is partial,
   and in smallcell an INT8 row (4 bytes) is always partial.
 
 The lane's request register is loaded when it is empty or granted: with a
@@ -300,9 +438,10 @@ parameter read if one is pending, else with the word at its slot pointer. A
 request stays stable until granted. The store runs at the rate of the VEC
 scratchpad port, ``L`` words per cycle: macrocell INT8 output is one word per
 lane per vector (two 16-byte rows, 4 words, per cycle), so the INT8 drain
-runs at one vector per cycle within a tile; INT32 is ``NB32`` words per lane
-per vector, so credits hold the drain to one vector per ``NB32`` cycles (4 in
-macrocell, 2 in smallcell). Between tiles the next tile's parameter reads
+runs at one vector per cycle within a tile; INT32 and FP32 are ``NB32``
+words per lane per vector, so credits hold the drain to one vector per
+``NB32`` cycles (4 in macrocell, 2 in smallcell), and BF16 to one per
+``NB16`` cycles (2 in macrocell, 1 in smallcell). Between tiles the next tile's parameter reads
 (``2 * ARRAY_COLS / L`` per lane: 8 in both configurations) take lane cycles
 ahead of the output writes.
 
@@ -329,10 +468,11 @@ VECTOR commands
 
 ``nh_vec_cmd`` holds one command at a time (``cmd_ready`` is a flop, low while
 one is held). The held command enters the pipeline as a token in the first
-cycle in which no drain vector and no ARRAY token enters; nothing bounds that
-wait but the gaps of the drain. The token moves through a delay line of five
-stages beside the lane registers and reads and writes nothing. At stage 6 it
-completes: ``cpl_valid`` with ``cpl_status = NH_ST_NO_ENGINE`` six cycles after
+cycle in which no drain vector and no ARRAY token enters, which the VECTOR
+window (above) guarantees within ``VEC_WIN`` cycles. The token moves through a
+delay line of five registers of its own (it carries no data and does not
+pass the lanes' ten registers) and reads and writes nothing. After the fifth
+it completes: ``cpl_valid`` with ``cpl_status = NH_ST_NO_ENGINE`` six cycles after
 entry (seven after acceptance at the earliest), and a fault event
 ``NH_FLT_DESC`` with the descriptor's job id, the opcode in ``flt_info[7:0]``
 and the queue slot (``cmd_tag``) in ``flt_info[11:8]`` (the engine does not
@@ -379,9 +519,11 @@ cycle:
 ======================================================= ==============================
 Event                                                   Cycles
 ======================================================= ==============================
-drain vector accepted to output slot / first request    6 / 7
+drain vector accepted to output slot / first request    11 / 12
 last write granted to ``array_cpl_valid``               2
-VECTOR command accepted to ``cpl_valid``                7 (6 from token entry)
+VECTOR command accepted to ``cpl_valid``                7 (6 from token entry); at
+                                                        most 22 (token entry at most
+                                                        16 cycles after it is held)
 abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 1``
 ======================================================= ==============================
 
@@ -393,12 +535,17 @@ issue to completion and fails above the target of 38,000 (32,768 ideal).
 Timing
 ------
 
-The lane is a block of the synthesis flow (``make syn-block-vec_lane``; it
-sits inside the unit, so its ports take 10% of the period as input and
-output delay); its result is in :doc:`../synthesis`. Stage 6 is
-combinational and its result feeds the slot write multiplexer of
-``nh_vec_store`` in the same cycle, which is why stage 6 has its compares
-beside the add rather than after it. The rest of the unit is timed inside
+The lane, both paths, is a block of the synthesis flow (``make
+syn-block-vec_lane``; it sits inside the unit, so its ports take 10% of the
+period as input and output delay). With the floating-point path (Yosys and
+OpenSTA on ASAP7, slow corner, 2,500 ps, before placement, run on this
+design): 16,708 cells, 2,120 um2, worst slack 990.3 ps (in to register; register
+to register 1,042.3 ps through the integer path's 48-bit product add, register
+to out 1,460.5 ps, in to out 1,326.5 ps). The integer-only lane of the previous
+release was 8,667 cells (:doc:`../synthesis`, whose table still lists that
+figure). The output stage is combinational and its result feeds the slot write
+multiplexer of ``nh_vec_store`` in the same cycle, which is why it has its
+compares beside the add rather than after it. The rest of the unit is timed inside
 the whole configuration.
 
 Checkers
@@ -408,11 +555,121 @@ Checkers
 ``nh_vec_store_chk`` are bound to every instance and run in every top-level
 test: handshake stability of the tile information, drain and command ports;
 drain order against the fixed vector count of a tile; credit bounds and one
-pipeline source per cycle; VECTOR token spacing and count of accepted
-commands; the fault event hold rule; read responses exactly when the tag
+pipeline source per cycle; the output slots per vector (1, ``NB16`` or
+``NB32``) within the credit; the VECTOR window (the reserved cycle has no
+drain vector and a held command enters in it); VECTOR token spacing and count
+of accepted commands; the fault event hold rule; read responses exactly when the tag
 delay line expects them; scratchpad requests stable until granted, none under
-abort, no write without a byte enable; slot occupancy within ``SLOTS``. The
+abort, no write without a byte enable; slot occupancy within ``SLOTS``,
+each item's slot count between 1 and ``NB32``. The
 unit has no test bench of its own; its results are checked at the top level
 against the reference model and onnxruntime (random GEMM, convolution and
-depthwise convolution tests).
+depthwise convolution tests). The floating-point path cannot be reached at
+the top level in this release (the operand sequencer rejects its formats),
+so no test in the suite exercises it yet.
 
+Planned: function table and VECTOR commands
+-------------------------------------------
+
+Not built in this release; the structure that the specification's formats
+and numerics were written for.
+
+Function table storage. One ``nh_ram_sp`` of ``NH_FTAB_WORDS`` = 256 words of
+64 bits (16 Kbit: the smallcell's function-table RAM, the eighth RAM of the
+architecture's list; the macrocell has the same one) holds the four regions.
+The loaded bits are four flops, cleared by reset. FTAB_LOAD reads its image
+through VEC scratchpad lane 0, one word per request register cycle (parameter
+reads first, table reads taking turns with output writes), tracks each read
+with a delay line of ``NH_SPAD_RD_LAT`` stages as the parameter reads do,
+registers each response and writes it to word ``64g + i`` of its region: one
+RAM write per cycle, so the one-port RAM serves the load. 256 words load in
+about 256 cycles plus the read latency.
+
+Full-rate lookup. The lanes need one segment each per cycle: ``VEC_LANES``
+independent reads of the table every cycle. A RAM gives one read per cycle,
+so the choices are copies of the RAM (excluded: the architecture lists one
+table RAM), one RAM word holding all 64 segments of a region (4,096 bits per
+word, wider than any macro, and read every cycle), or flops. The design takes
+flops: a working set of one 64-word region (4,096 bits) in flops, shared by
+all lanes, refilled from the RAM when a command needs a region that it does
+not hold (64 RAM reads, once per command that changes the region; a tag says
+which region it holds; FTAB_LOAD of that region invalidates the tag). Each
+lane reads its segment with a 64:1 multiplexer of 64 bits, in two registered
+8:1 levels. The per-row lookups (SOFTMAX's ``recip(l)``, LAYERNORM's
+``rsqrt``) are one per row: they read the RAM itself between refills, so
+SOFTMAX holds EXP2 in the working set and LAYERNORM needs none. Cost per
+lane: 4,032 two-input multiplexer bits; in macrocell about 129,000 for 32
+lanes.
+
+Evaluation in the lane. An evaluation stage ``nh_vec_func`` follows the
+lane's multiplier: the lane forms the reduced argument with its own adder and
+multiplier (``t = fl(x * LOG2E)`` for ``exp``, with SCALE forced to LOG2E;
+``x`` itself, scale 1.0, for ``recip`` and ``rsqrt``), and the evaluation
+stage splits it (``k`` and ``F`` of ``exp`` by a shifter as in the output
+conversion; ``E`` and ``F`` of the others from the bits), reads the segment,
+computes ``fl(c1 * tau)`` and ``fl(c0 + ...)`` with a second multiplier and
+adder, and scales by ``2^k`` (an exponent add with overflow and flush). EXP,
+RECIP and RSQRT run at one vector per cycle. SILU takes two passes of a
+vector through lane and evaluation stage (``e = exp(-x)``; then ``d = fl(1 +
+e)``, ``recip(d)`` and the product with ``x``, the recip region read on the
+second pass), GELU three (``z``; ``exp(-z)``; the reciprocal and product); a
+pass is a pipeline item, so both hold the working set of the region of each
+pass in turn or read the second region from the RAM, and run at one vector
+per two or three cycles.
+
+VEC stream engine. A reader walks A (and B) row by row through the VEC
+scratchpad lanes (the request registers take reads beside the writes), with
+a tag delay line per lane as for the parameter reads, and presents one
+lane vector per item to the pipeline as a fourth source behind the drain,
+through the VECTOR window (at least one cycle in 16 under a saturated
+drain). Input conversion is a new first register (INT8 and BF16 widen
+exactly, INT32 through the adder's conversion). The store takes VEC items
+with their own row addresses: row-major as for tiles, or transposed through
+a corner-turn buffer of ``8 / size`` rows so that every written word is
+whole (one beat per ``8 / size`` vectors).
+
+Row reductions. Each lane keeps ``NH_VEC_RED_DEPTH`` = 4 FP32 partial sums
+used in turn (element ``c`` of the row goes to lane ``c mod N``, partial
+``(c / N) mod 4``), so the lane's four-register adder is a loop of four
+cycles and takes one element per cycle; at the row's end the lanes combine
+their partials (two adds) and a pairwise tree across lanes (``log2 N`` adds,
+lane ``2i`` taking lane ``2i + 1``'s value through a shift network) forms
+the sum in the order of "Vector numerics". The maximum is exact in any order
+and uses a comparator per lane and the same tree. The end-of-row combination
+takes ``(2 + log2 N)`` adder passes of four cycles (28 in macrocell, 16 in
+smallcell), overlapped with the next row's first pass by a second set of
+partial registers. SOFTMAX and LAYERNORM make three passes per row over A
+(the scratchpad is read three times; no row buffer).
+
+Planned: attention sequencer port
+---------------------------------
+
+The attention sequencer (not built) uses the vector unit for score scaling,
+the running maximum and normalizer of each (query, head) row across key
+chunks, ``exp`` and ``recip``. The agreed port, to be built with it:
+
+* Score tiles come through the drain as any ARRAY tile, with three fields
+  added to the tile information: ``ti_att`` (the tile is a score chunk),
+  ``ti_att_row`` (the row index of its column 0, for the running state) and
+  ``ti_att_scale`` (FP32; the product of ``1 / sqrt(d)`` and the
+  dequantization scale). The unit forms ``s = fl(fl(acc) * scale)`` on the
+  floating-point path, stores ``s`` (FP32) to the score buffer at
+  ``ti_c_addr`` through its store, and computes the chunk maximum per row
+  (column), ``c_m``, with the reduction tree.
+* Response port ``att_rsp_valid``, ``att_rsp_row``, ``att_rsp_max``,
+  ``att_rsp_sum`` (no ready: the sequencer always takes it; at most one per
+  chunk and row): the chunk maximum of a score chunk, or the sum of a
+  SUMEXP request.
+* Request port ``att_req_valid``, ``att_req_ready`` (from a flop),
+  ``att_req_op``, ``att_req_row``, ``att_req_addr``, ``att_req_count``,
+  ``att_req_a`` (FP32), ``att_req_b`` (FP32), as a VEC command with its
+  fields given directly: SUMEXP (re-read ``count`` scores of a row at
+  ``addr`` and return ``sum(exp(fl(s - a)))`` with ``a`` the new running
+  maximum, in the order of "Vector numerics"), PROB (re-read the scores and
+  write ``P = fl(exp(fl(s - a)) * b)`` with ``b = recip(l)``, and send each
+  ``P`` to the importance tables' update port), and SCALAR (``exp(a)`` or
+  ``recip(a)``, returned on the response port), which the sequencer uses to
+  form ``l' = fl(fl(l * exp(fl(m - m'))) + c_l)`` and ``recip(l)``.
+* The requests enter the pipeline through the VECTOR window, so the drain of
+  the next QK^T chunk cannot starve them; the sequencer keeps ``m`` and ``l``
+  of its rows in flops.
