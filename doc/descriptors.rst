@@ -468,6 +468,9 @@ RMAX        0x10  one result per row: ``max`` over the row
 RSUM        0x11  one result per row: the row sum
 SOFTMAX     0x12  row softmax with maximum subtraction
 LAYERNORM   0x13  row layer normalization with FP32 gamma and beta
+ATT_P1..    0x20  reserved for the attention sequencer's sub-operations
+ATT_IMP     ..23  (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP: vector unit page,
+                  planned); a descriptor error until built
 =========== ===== =============================================================
 
 Descriptor errors (DESC_ERR, found before any access): an OP not listed, a
@@ -475,16 +478,20 @@ nonzero reserved field, ROWS or COLS zero, B_MODE 3, B_MODE 0 with ADD or MUL
 or nonzero with any other OP, PCOL on any OP but AFFINE, REQUANT with A_FMT
 other than INT32 or OUT_FMT other than INT8, an A, B, C or P address or an A,
 B or C stride that is not a multiple of 8 (the strides of operands not used
-are ignored).
+are ignored), KL_TOKENS or KL_HEADS set (VEC reads no keep-list slot). The
+DESC event carries the opcode in ``flt_info[7:0]`` and the queue slot in
+``flt_info[11:8]``.
 
 Input conversion (A and B): INT8 is its value in its signedness, converted to
 FP32 exactly; INT32 is ``fl(value)``; BF16 is widened to FP32 (a zero
 exponent field gives zero of its sign); FP32 is taken as it is (a zero
 exponent field gives zero of its sign). REQUANT takes the INT32 value itself.
 
-Output stage, every OP but REQUANT: with CLIP_EN, ``t = min(max(t, CLIP_LO),
-CLIP_HI)`` (FP32 comparisons with ``-0 < +0``; a NaN ``t`` stays NaN; CLIP_LO
-above CLIP_HI gives CLIP_HI); then OUT_FMT FP32 stores ``t``, BF16
+Output stage, every OP but REQUANT: with CLIP_EN, ``t1 = CLIP_LO if t <
+CLIP_LO else t`` and then ``t = CLIP_HI if t1 > CLIP_HI else t1``, under the
+FP32 order with ``-0 < +0``, a comparison with a NaN operand being false (a
+NaN ``t`` stays NaN, a NaN bound never replaces ``t``, CLIP_LO above CLIP_HI
+gives CLIP_HI); then OUT_FMT FP32 stores ``t``, BF16
 ``bf16(t)``, INT32 ``int32(t)``, INT8 ``r = int32(t) + OUT_ZP`` (an exact sum)
 saturated to [-128, 127] (OUT_SIGNED) or [0, 255], with the conversions of
 "Floating-point conventions".
@@ -506,8 +513,9 @@ overlap the bytes read, or the result is undefined (not an error).
 Status and faults: OK; DESC_ERR with a DESC event; FTAB (``NH_ST_FTAB``)
 when the operation needs a function-table region that is not loaded (table
 below), found before any access, with an ``NH_FLT_FTAB`` event whose
-``flt_info`` holds the missing regions as a mask in bits 3:0 and the opcode's
-OP in bits 15:8 (nothing is read or written); POISON when a word read (A, B
+``flt_info`` holds the missing regions as a mask in bits 3:0, the
+descriptor's OP field in bits 15:8 and the queue slot in bits 19:16 (nothing
+is read or written); POISON when a word read (A, B
 or P) is poisoned: the event names its address, rows written before it stay
 written, nothing is written after it. A VEC waits for every older FTAB_LOAD
 (implicit hazard), so it sees the regions that they loaded.
@@ -543,8 +551,11 @@ Region Name        Function of the reduced argument ``u = 1 + F/2^23``
 ====== =========== ===================================================
 
 FTAB_LOAD (opcode ``0x31``): ``w2`` bits 3:0 REGIONS, the mask of regions to
-load (zero is a descriptor error, bits 31:4 are reserved); ``w3`` the
-scratchpad byte address of the image (a multiple of 8). The image holds the
+load, bits 31:4 reserved; ``w3`` the scratchpad byte address of the image.
+REGIONS zero, a nonzero reserved bit, an address that is not a multiple of 8,
+or KL_TOKENS or KL_HEADS set is a descriptor error (DESC event as for VEC;
+nothing is loaded and no loaded bit changes). Image addresses wrap modulo the
+scratchpad size. Status: OK, DESC_ERR or POISON. The image holds the
 selected regions in increasing region order, 64 words each, packed: region
 ``g`` is loaded from image words ``64j`` to ``64j + 63`` where ``j`` is the
 number of selected regions below ``g``. Each region has a loaded bit, clear

@@ -112,9 +112,12 @@ Ports
   drained sums are FP32 values (the BF16 accumulation's ``acc = fl(E + O)``
   bit patterns), any other code that they are INT32 sums. The operand
   sequencer carries it in its tile information FIFO beside ``ti_out_fmt``.
-* Drain: ``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0``, ``dr_last``.
-  ``dr_data`` lane ``l`` holds the INT32 sum or, for a BF16 layer, the FP32
-  sum of its element.
+* Drain: ``dr_valid``, ``dr_ready``, ``dr_data``, ``dr_row0``, ``dr_last``
+  and ``dr_fp`` (the vector holds FP32 sums). ``dr_data`` lane ``l`` holds
+  the INT32 sum or, for a BF16 layer, the FP32 sum of its element. The path
+  follows the tile's ``ti_in_fmt``; ``dr_fp`` is only compared with it by the
+  checker (``nh_npu_top`` of this release ties ``dr_fp`` to 0 and
+  ``ti_in_fmt`` to INT8).
 * Scratchpad client ``vec``: ``vec_req_*`` and ``vec_rsp_*`` with ``L`` lanes.
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
@@ -318,7 +321,11 @@ specified, with NaN made canonical. An INT8 layer's sum goes through the
 same adder as an INT32 to FP32 conversion: the 32-bit magnitude enters
 register 3 with the exponent of bit 31, and registers 4 and 5 normalize and
 round it exactly as a sum. The scale travels in four registers beside the
-adder to meet ``f`` at the multiplier.
+adder to meet ``f`` at the multiplier. Register 1 is shared; from register
+2 on, the registers of the path that a vector does not take keep their
+contents (their enables are ANDed with the path bit of the vector entering
+them, from the metadata pipeline), so an INT8 layer does not toggle the
+floating-point registers and a BF16 layer not the integer ones.
 
 INT8 output of the floating-point path: ``r = int32(v) + OUT_ZP`` is
 saturated to the output range and clipped as on the integer path. Register
@@ -530,7 +537,10 @@ abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 
 Throughput at the top level is measured by the matmul target test
 (``test_matmul_target``: INT8 256 x 256 x 256 in macrocell, per-channel
 requantized INT8 output stored by this unit), which prints the cycles from
-issue to completion and fails above the target of 38,000 (32,768 ideal).
+issue to completion and fails above the target of 38,000 (32,768 ideal). With
+the ten-register lanes it measured 32,904 cycles (32,899 with the six-stage
+pipeline): the five extra cycles are the longer pipeline's fill, and the two
+spare output slots were enough for the bank conflicts of this run.
 
 Timing
 ------
@@ -644,32 +654,53 @@ partial registers. SOFTMAX and LAYERNORM make three passes per row over A
 Planned: attention sequencer port
 ---------------------------------
 
-The attention sequencer (not built) uses the vector unit for score scaling,
-the running maximum and normalizer of each (query, head) row across key
-chunks, ``exp`` and ``recip``. The agreed port, to be built with it:
+The attention sequencer (attention sequencer page, not built) owns the
+VECTOR engine while an ATTN command runs and issues VEC sub-commands on its
+issue port (the top level routes ``cmd_*`` and ``cpl_*`` to it), so the
+vector unit needs no second command port. It needs four VEC operations, with
+codes reserved in "VECTOR commands" of :doc:`../descriptors` (0x20 to 0x23,
+descriptor errors until built), and one port back to the sequencer and two to
+the importance tables. ``exp`` and ``recip`` are the function-table
+evaluations of "Vector numerics" with the bounds given there.
 
-* Score tiles come through the drain as any ARRAY tile, with three fields
-  added to the tile information: ``ti_att`` (the tile is a score chunk),
-  ``ti_att_row`` (the row index of its column 0, for the running state) and
-  ``ti_att_scale`` (FP32; the product of ``1 / sqrt(d)`` and the
-  dequantization scale). The unit forms ``s = fl(fl(acc) * scale)`` on the
-  floating-point path, stores ``s`` (FP32) to the score buffer at
-  ``ti_c_addr`` through its store, and computes the chunk maximum per row
-  (column), ``c_m``, with the reduction tree.
-* Response port ``att_rsp_valid``, ``att_rsp_row``, ``att_rsp_max``,
-  ``att_rsp_sum`` (no ready: the sequencer always takes it; at most one per
-  chunk and row): the chunk maximum of a score chunk, or the sum of a
-  SUMEXP request.
-* Request port ``att_req_valid``, ``att_req_ready`` (from a flop),
-  ``att_req_op``, ``att_req_row``, ``att_req_addr``, ``att_req_count``,
-  ``att_req_a`` (FP32), ``att_req_b`` (FP32), as a VEC command with its
-  fields given directly: SUMEXP (re-read ``count`` scores of a row at
-  ``addr`` and return ``sum(exp(fl(s - a)))`` with ``a`` the new running
-  maximum, in the order of "Vector numerics"), PROB (re-read the scores and
-  write ``P = fl(exp(fl(s - a)) * b)`` with ``b = recip(l)``, and send each
-  ``P`` to the importance tables' update port), and SCALAR (``exp(a)`` or
-  ``recip(a)``, returned on the response port), which the sequencer uses to
-  form ``l' = fl(fl(l * exp(fl(m - m'))) + c_l)`` and ``recip(l)``.
-* The requests enter the pipeline through the VECTOR window, so the drain of
-  the next QK^T chunk cannot starve them; the sequencer keeps ``m`` and ``l``
-  of its rows in flops.
+* ATT_P1 (0x20), the pass-1 update of one key chunk: A is the chunk's INT32
+  scores ``[row][position]`` (ROWS rows of ``(query, head)``, COLS positions
+  up to ``R``); with B (B_MODE 1) the low-plane scores, and the integer score
+  is ``16*a + b`` (INT32); ``s = fl(fp32(si) * SCALE)``; a causally masked key
+  gives ``s = -inf`` (the mask's query position and row mapping take the
+  fields w13 and w14). The state of row ``r`` is the FP32 pair ``m, l`` at
+  ``P_ADDR + 8r`` (the state buffer). Per row: ``cm`` = maximum of the
+  chunk's ``s``; ``m' = max(m, cm)``; ``cs`` = pairwise tree sum of
+  ``exp(fl(s - m'))`` over positions ``0 .. R-1`` (``R`` as in the attention
+  page, positions past COLS contribute ``+0``); ``l = fl(fl(l * exp(fl(m -
+  m'))) + cs)``; ``m = m'``; the pair is written back. The lanes hold one row
+  of ``R`` positions per vector in macrocell (``R = ARRAY_ROWS = VEC_LANES``)
+  and the tree is the reduction tree of the row operations; the two
+  ``exp`` of the state update are a second pass of one element per row.
+* ATT_FLAG (0x21): for every row of the state buffer, ``flag = l > L_THR``
+  (FP32 comparison; L_THR in SCALE); the flags are returned on
+  ``att_flag_valid`` (pulse, once per command, before its completion) and
+  ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit ``r``); nothing is
+  written.
+* ATT_P2 (0x22), pass 2 of a row set: ``r = recip(l)`` per row (one RAM
+  lookup per row), ``P = fl(exp(fl(s - m)) * r)``, ``pq = u8(fl(P * 255))``
+  (round to nearest even, saturate to [0, 255]) into C (INT8 unsigned).
+* ATT_IMP (0x23), the token-importance pass: recomputes ``P`` as ATT_P2 and
+  sums it per token over the rows in ascending row order (heads, then
+  queries), each add ``fl``, and sends ``(t, delta(t))`` on the token
+  importance port ``imp_tok_valid``, ``imp_tok_ready``, ``imp_tok_index``,
+  ``imp_tok_value`` (FP32), one per kept token, to the importance tables'
+  update path.
+* Head importance: an ARRAY tile whose tile information carries a new flag
+  ``ti_imp_head`` (the PV tiles of a command with IMP_EN) is stored as usual
+  and its ``|o|`` values are summed per head in the order of the attention
+  page (queries ascending, then dimensions ascending, each add ``fl``); the
+  sum goes out on ``imp_head_valid``, ``imp_head_ready``,
+  ``imp_head_index``, ``imp_head_value`` when the head's last tile has
+  drained. That order is one dependent FP32 add per element: a four-cycle
+  adder takes one element of a head every four cycles, so these tiles drain
+  at one vector per ``4 * RPV`` cycles (8 in macrocell); a tree order would
+  keep the drain rate and is the alternative to agree.
+* Transposed INT32 store of ARRAY tiles (the score buffer ``[h][t]``): a tile
+  information flag ``ti_transpose`` with the corner-turn store of the VEC
+  stream engine.

@@ -51,7 +51,9 @@ bind nh_vector nh_vector_chk #(
     .rcnt_reg(rcnt_reg),
     .credit_reg(credit_reg),
     .vcmd_pend(vcmd_pend),
-    .vec_slot(vec_slot)
+    .vec_slot(vec_slot),
+    .dr_fp(dr_fp),
+    .tile_in_fp32(tile_in_fp32)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),

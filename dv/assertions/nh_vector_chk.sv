@@ -39,7 +39,9 @@ module nh_vector_chk #(
     input logic [ROWS_W-1:0] rcnt_reg,
     input logic [CRED_W-1:0] credit_reg,
     input logic vcmd_pend,
-    input logic vec_slot
+    input logic vec_slot,
+    input logic dr_fp,
+    input logic tile_in_fp32
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -99,6 +101,10 @@ module nh_vector_chk #(
   // One pipeline source per cycle
   a_src_onehot :
   assert property ($onehot0({dr_accept, atok_inject, vtok_inject}));
+
+  // The drain's FP32 flag agrees with the tile's input format
+  a_dr_fp :
+  assert property (dr_accept |-> dr_fp == tile_in_fp32);
 
   // VECTOR window: the reserved cycle has no drain vector and no ARRAY token,
   // so a held VECTOR command enters in it

@@ -271,6 +271,11 @@
 `define NH_VOP_RSUM 8'h11
 `define NH_VOP_SOFTMAX 8'h12
 `define NH_VOP_LAYERNORM 8'h13
+// Reserved for the attention sequencer's sub-operations (not built)
+`define NH_VOP_ATT_P1 8'h20
+`define NH_VOP_ATT_FLAG 8'h21
+`define NH_VOP_ATT_P2 8'h22
+`define NH_VOP_ATT_IMP 8'h23
 // Row reductions: partial sums per lane, used in turn
 `define NH_VEC_RED_DEPTH 4
 // Fixed constants of the evaluation of the functions (FP32)

@@ -872,6 +872,7 @@ module nh_npu_top #(
       .dr_ready        (dr_ready),
       .dr_data         (dr_data),
       .dr_row0         (dr_row0),
+      .dr_fp           (1'b0),
       .dr_last         (dr_last),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),

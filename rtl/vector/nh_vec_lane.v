@@ -18,8 +18,11 @@
 
 module nh_vec_lane (
     input wire clk,
-    // Register enables: register k loads when st_en[k-1] is high
+    // Register enables: register k loads when st_en[k-1] is high; st_fp[k-1]
+    // says that the vector entering register k takes the floating-point path
+    // (the other path's registers of that stage hold, saving their toggles)
     input wire [9:0] st_en,
+    input wire [9:0] st_fp,
     // Register 1 operands (the accepted drain vector and its column's
     // parameters) and configuration
     input wire [31:0] s1_acc,
@@ -134,7 +137,7 @@ module nh_vec_lane (
   wire signed [31:0] pp_hh_next = v_hi * m_hi;
 
   always @(posedge clk) begin
-    if (st_en[1]) begin
+    if (st_en[1] && !st_fp[1]) begin
       pp_ll_reg <= pp_ll_next;
       pp_lh_reg <= pp_lh_next;
       pp_hl_reg <= pp_hl_next;
@@ -154,7 +157,7 @@ module nh_vec_lane (
   wire [PROD_W-1:0] hilo_next = {pp_hh_reg, pp_ll_reg};
 
   always @(posedge clk) begin
-    if (st_en[2]) begin
+    if (st_en[2] && !st_fp[2]) begin
       mid_reg <= mid_next;
       hilo_reg <= hilo_next;
       shift3_reg <= shift2_reg;
@@ -171,7 +174,7 @@ module nh_vec_lane (
   wire [PROD_W-1:0] prod_next = hilo_reg + mid_ext;
 
   always @(posedge clk) begin
-    if (st_en[3]) begin
+    if (st_en[3] && !st_fp[3]) begin
       prod_reg <= prod_next;
       shift4_reg <= shift3_reg;
     end
@@ -206,7 +209,7 @@ module nh_vec_lane (
   end
 
   always @(posedge clk) begin
-    if (st_en[4]) begin
+    if (st_en[4] && !st_fp[4]) begin
       pre_reg <= pre_next;
     end
   end
@@ -219,11 +222,11 @@ module nh_vec_lane (
   integer d;
 
   always @(posedge clk) begin
-    if (st_en[5]) begin
+    if (st_en[5] && !st_fp[5]) begin
       dly_reg[0] <= pre_reg;
     end
     for (d = 1; d < DLY; d = d + 1) begin
-      if (st_en[5+d]) begin
+      if (st_en[5+d] && !st_fp[5+d]) begin
         dly_reg[d] <= dly_reg[d-1];
       end
     end
@@ -239,7 +242,7 @@ module nh_vec_lane (
 
   nh_vec_fpadd u_fpadd (
       .clk(clk),
-      .en (st_en[4:1]),
+      .en (st_en[4:1] & st_fp[4:1]),
       .a  (v_reg),
       .b  (fbias_reg),
       .cvt(s2_cvt),
@@ -251,11 +254,11 @@ module nh_vec_lane (
   integer k;
 
   always @(posedge clk) begin
-    if (st_en[1]) begin
+    if (st_en[1] && st_fp[1]) begin
       scale_reg[0] <= mult_reg;
     end
     for (k = 1; k < 4; k = k + 1) begin
-      if (st_en[1+k]) begin
+      if (st_en[1+k] && st_fp[1+k]) begin
         scale_reg[k] <= scale_reg[k-1];
       end
     end
@@ -263,7 +266,7 @@ module nh_vec_lane (
 
   nh_vec_fpmul u_fpmul (
       .clk(clk),
-      .en (st_en[7:5]),
+      .en (st_en[7:5] & st_fp[7:5]),
       .a  (fp_f),
       .b  (scale_reg[3]),
       .p  (fp_v)
@@ -271,7 +274,7 @@ module nh_vec_lane (
 
   nh_vec_fpcvt u_fpcvt (
       .clk     (clk),
-      .en      (st_en[9:8]),
+      .en      ({st_en[9], st_en[8] && st_fp[8]}),
       .v       (fp_v),
       .s1_fmt  (s9_fmt),
       .s2_fmt  (s10_fmt),

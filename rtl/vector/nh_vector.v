@@ -81,6 +81,9 @@ module nh_vector #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ROW0_W-1:0] dr_row0,
     input wire dr_last,
+    // FP32 flag of the vector (BF16 layer): the path follows the tile's
+    // ti_in_fmt; the checker compares the two.
+    input wire dr_fp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Scratchpad VEC client
     output wire [L-1:0] vec_req_valid,
@@ -551,6 +554,16 @@ module nh_vector #(
   // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
   // -------------------------------------------------------------------------
   wire [VEC_LANES*32-1:0] lane_result;
+  // Path of the vector entering each lane register: register 1 takes the
+  // presented tile's, register k the one held in register k - 1.
+  wire [STAGES-1:0] st_fp;
+  assign st_fp[0] = tile_fp;
+  genvar sr;
+  generate
+    for (sr = 1; sr < STAGES; sr = sr + 1) begin : g_st_fp
+      assign st_fp[sr] = meta_reg[sr][M_FP];
+    end
+  endgenerate
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
@@ -558,6 +571,7 @@ module nh_vector #(
       nh_vec_lane u_lane (
           .clk       (clk),
           .st_en     ({kvec_reg[STAGES-1:1], dr_accept}),
+          .st_fp     (st_fp),
           .s1_acc    (dr_data[ln*32+:32]),
           .s1_bias   (tile_bias[COL*32+:32]),
           .s1_bias_en(tile_bias_en),
