@@ -549,9 +549,8 @@ The lane, both paths, is a block of the synthesis flow (``make
 syn-block-vec_lane``; it sits inside the unit, so its ports take 10% of the
 period as input and output delay). With the floating-point path (Yosys and
 OpenSTA on ASAP7, slow corner, 2,500 ps, before placement, run on this
-design): 16,708 cells, 2,120 um2, worst slack 990.3 ps (in to register; register
-to register 1,042.3 ps through the integer path's 48-bit product add, register
-to out 1,460.5 ps, in to out 1,326.5 ps). The integer-only lane of the previous
+design): 16,795 cells, 2,120 um2, worst slack 919.6 ps (register to register;
+in to register 930.3 ps, register to out 1,434.8 ps, in to out 1,307.6 ps). The integer-only lane of the previous
 release was 8,667 cells (:doc:`../synthesis`, whose table still lists that
 figure). The output stage is combinational and its result feeds the slot write
 multiplexer of ``nh_vec_store`` in the same cycle, which is why it has its
