@@ -650,7 +650,8 @@ T_EXP2           1.48e-5 (chord interpolation, 64 segments)
 T_RECIP          6.02e-5
 T_RSQRT_E/O      2.26e-5
 exp(x)           2.2e-5 where the result is normal (``t`` has an error of up
-                 to 1.22 * 2^-24 |t| with the rounding of LOG2E, |t| < 128,
+                 to ``1.22 * 2^-24 * abs(t)`` with the rounding of LOG2E,
+                 ``abs(t) < 128``,
                  which adds 6.4e-6; the truncation of ``T`` adds 8e-8)
 recip(x)         6.1e-5 where the result is normal
 rsqrt(x)         2.3e-5

@@ -300,7 +300,7 @@ Reg  Operation (per lane)                     Register and width
      infinity, flush below ``2^-126``,
      NaN, infinity, signed zero
 6    multiplier: two 24 x 12 significand      two 36-bit partial products,
-     partial products, exponent sum          exponent 10, sign, flags
+     partial products, exponent sum           exponent 10, sign, flags
 7    48-bit product (one add)                 product 48
 8    normalize by one bit, round to nearest   ``v`` 32
      even, overflow, flush, specials
@@ -309,8 +309,8 @@ Reg  Operation (per lane)                     Register and width
      ``158 - e`` into an integer with guard
      and sticky bits (64-bit shifter)
 10   INT32: ``m + inc`` or ``~m + !inc``      word 32: FP32 ``v``, BF16 in bits
-     (negative) in one add, saturation; INT8: 15:0, ``int32(v)``, or the INT8
-     ``u = 2 * int32(v)`` clamped to          ``u`` sign-extended
+     (negative) in one add, saturation;       15:0, ``int32(v)``, or the INT8
+     INT8: ``u = 2 * int32(v)`` clamped to    ``u`` sign-extended
      [-1024, 1022]
 out  as the integer path                      combinational
 ==== ======================================== ======================================
