@@ -647,7 +647,7 @@ error of ``t`` in ``exp``, derived, not measured):
 Function         Bound
 ================ =========================================================
 T_EXP2           1.48e-5 (chord interpolation, 64 segments)
-T_RECIP          6.02e-5
+T_RECIP          6.01e-5
 T_RSQRT_E/O      2.26e-5
 exp(x)           2.2e-5 where the result is normal (``t`` has an error of up
                  to ``1.22 * 2^-24 * abs(t)`` with the rounding of LOG2E,
