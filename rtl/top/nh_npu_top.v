@@ -339,9 +339,6 @@ module nh_npu_top #(
   wire [  $clog2(ARRAY_ROWS+1)-1:0]    ti_rows;
   wire [  $clog2(ARRAY_COLS+1)-1:0]    ti_cols;
   wire [                        1:0]   ti_out_fmt;
-  // Input format of the tile's command: the operand sequencer of this
-  // release takes INT8 commands only (IN_FMT BF16 is a descriptor error there).
-  wire [                        3:0]   ti_in_fmt = `NH_FMT_INT8;
   wire                                 ti_out_signed;
   wire                                 ti_bias_en;
   wire                                 ti_clip_en;
@@ -945,7 +942,7 @@ module nh_npu_top #(
       .dr_ready        (dr_ready),
       .dr_data         (dr_data),
       .dr_row0         (dr_row0),
-      .dr_fp           (1'b0),
+      .dr_fp           (dr_fp),
       .dr_last         (dr_last),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
@@ -1011,13 +1008,5 @@ module nh_npu_top #(
       .flt_job       (flt_job[FP_SELECT*8+:8]),
       .flt_info      (flt_info[FP_SELECT*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
-
-  // The input format of each tile (and the FP32 flag of each drained
-  // vector, which always equals it) selects the vector unit's
-  // floating-point output path, which this release's vector unit does not
-  // have yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_fp_path = (^ti_in_fmt) ^ dr_fp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
