@@ -50,7 +50,18 @@ descriptor it runs, so its events carry a field of the descriptor or a
 detail vector instead. The job id is that of the command (engines: the
 descriptor's JOB field) or of the running job (command processor job
 events: the last job when none runs; watchdog: ``cp_job_id``; scratchpad:
-always 0, the scratchpad does not know which job an access belongs to).
+the job that runs when the scratchpad raises the event).
+
+No-job value: a scratchpad event raised while no job runs (the scrubber
+between jobs, an error found by a read after an abort ended the job)
+captures job ``0x100``: ``FLT_FIRST_JOB`` bit 8 set and bits 7:0 zero
+(``NH_FLT_NO_JOB``). Every 8-bit value is a legal job id, so the marker is
+a ninth bit rather than a reserved id. Only the scratchpad port marks
+events this way; the other units' events always belong to a command or
+name the last job. One job runs at a time, so the scratchpad takes the
+running job from the command processor (``cp_job_active``, ``cp_job_id``)
+when the event leaves its event queue, a few cycles after the access that
+found the error.
 
 ============== =================== ==================================================
 Source         Raised by           Info

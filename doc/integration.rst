@@ -59,9 +59,22 @@ asynchronously; each is synchronized in its own domain by
 ``nh_reset_sync``, and every flop inside uses synchronous reset. Hold each
 reset for several cycles of its own clock with the clock running (the
 tests hold the core reset for 24 core cycles and the register reset
-for 6 register cycles). Assert both resets together: a reset of
-one domain alone would lose the handshake state of a register access in
-flight (see :doc:`units/regs`).
+for 6 register cycles).
+
+Both resets must be asserted together (overlapping in time, each held for
+its own minimum), and the AXI4-Lite manager that drives ``s_axil_*`` must be
+reset with them. A reset of one domain alone is not supported. The register
+bridge crosses each access with a request toggle and an acknowledge toggle
+(:doc:`units/regs`); a core reset alone returns the core side's toggles and
+synchronizers to zero while the register side keeps its own, so depending
+on the phase at that moment an access in flight is lost (the register port
+never answers it and the manager waits for ever), is delivered a second
+time (a repeated write of a W1C, doorbell or abort register), or a later
+access is answered with the data of an earlier one. A register reset alone
+likewise drops the port's response while the core may still complete the
+write. The design therefore offers no per-domain reset; the reset test of
+the suite (test_reset_traffic) asserts both resets together in the middle of
+memory traffic.
 
 After ``rst_n`` is released the scratchpad writes a zero word with valid
 check bits to every word, all banks in parallel (``SPAD_KB*128 /

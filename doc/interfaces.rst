@@ -179,8 +179,11 @@ Signal       Width  Meaning
 ============ ====== ============================================================
 flt_valid    1      pulse: one event; the fault manager accepts every cycle
 flt_src      5      NH_FLT_* source
-flt_job      8      job id of the command, or of the job running; 0 from
-                    the scratchpad, which does not know the job of an access
+flt_job      8      job id of the command, or of the job running (the
+                    scratchpad: of the job running when it raises the event)
+flt_no_job   1      scratchpad port only: the event was raised while no job
+                    ran (``flt_job`` is 0); the capture stores job 0x100
+                    (:doc:`faults`, "No-job value")
 flt_info     40     address (memory or scratchpad byte address) or detail
 ============ ====== ============================================================
 

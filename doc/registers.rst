@@ -264,7 +264,10 @@ Offset Name           Access Reset Meaning
 ====== ============== ====== ===== =======================================
 0x110  FLT_FIRST_SRC  RO     0     bit 31: the capture holds an event;
                                    bits 4:0: its source (``NH_FLT_*``)
-0x114  FLT_FIRST_JOB  RO     0     bits 7:0: job id of the event
+0x114  FLT_FIRST_JOB  RO     0     bits 7:0: job id of the event; bit 8:
+                                   the event was raised while no job ran
+                                   (scratchpad events only; bits 7:0 then
+                                   read 0)
 0x118  FLT_FIRST_LO   RO     0     info bits 31:0 (address or detail)
 0x11C  FLT_FIRST_HI   RO     0     bits 7:0: info bits 39:32
 0x120  FLT_CLEAR      W1     0     bit 0: empties the capture (bit 31 of

@@ -18,7 +18,9 @@ Blocks
 ------
 
 * Input registers: every external event port (``flt_valid``, ``flt_src``,
-  ``flt_job``, ``flt_info``) is registered on entry; the payload registers
+  ``flt_job``, ``flt_no_job``, ``flt_info``) is registered on entry; the
+  no-job flag travels above the job id as bit 8 of the job field into the
+  capture (``FLT_FIRST_JOB``); the payload registers
   of a port load only with its ``flt_valid``. The manager accepts an event
   on every port in every cycle.
 * ``nh_watchdog``: one 32-bit stall counter per engine, a registered

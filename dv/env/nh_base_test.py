@@ -237,7 +237,7 @@ class NhBaseTest(pyuvm.uvm_test):
         return {
             "valid": src >> 31 & 1,
             "src": src & 0x1F,
-            "job": job & 0xFF,
+            "job": job & 0x1FF,
             "info": ((hi & 0xFF) << 32) | lo,
             "status": status,
         }

@@ -73,5 +73,12 @@ class FaultManager:
             self.fatal = True
         return severity
 
+    def spad_event(self, src, info, job=None):
+        """A scratchpad event (SPAD_SBE, SPAD_DBE): it names the job that runs
+        when the scratchpad raises it (one job runs at a time), or carries
+        the no-job value FLT_NO_JOB (bit 8 of the job field) when ``job`` is
+        None. The model has no timing, so the caller says which job ran."""
+        return self.event(src, d.FLT_NO_JOB if job is None else job, info)
+
     def raises_irq(self, src):
         return bool((self.mask >> src) & 1)

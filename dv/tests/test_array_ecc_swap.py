@@ -17,8 +17,8 @@ A read-only monitor confirms that the poisoned word was read while k-steps
 were entering the array, that is while the other half was current. Checked
 against the specification: the job aborts (ring halted, RING_CONS =
 RING_PROD, no completion record, irq_fault); the first-error capture is the
-scratchpad's SPAD_DBE (client OPA or OPB and the word address; job id 0, as
-the scratchpad unit sends it, or the job's) or the operand sequencer's
+scratchpad's SPAD_DBE (client OPA or OPB, the word address and the running
+job's id) or the operand sequencer's
 POISON (the job, the byte address); FLT_STATUS holds SPAD_DBE; ECC_DBE_COUNT
 counts it; the injection disarmed; the vector unit writes no row of a tile
 that started after the poisoned read and nothing after the abort, and no
@@ -126,8 +126,8 @@ class TestArrayEccSwap(NhArrayTest):
             exp_info = client << FLT_INFO_CLIENT_LSB | word
             self.sb.expect(flt["info"] == exp_info,
                            f"{what}: SPAD_DBE info {flt['info']:#x}, expected {exp_info:#x}")
-            self.sb.expect(flt["job"] in (0, job),
-                           f"{what}: SPAD_DBE job {flt['job']}, expected 0 or {job}")
+            self.sb.expect(flt["job"] == job,
+                           f"{what}: SPAD_DBE job {flt['job']}, expected {job}")
         elif flt["src"] == D.FLT_POISON:
             self.sb.expect(flt["info"] == word << 3,
                            f"{what}: POISON info {flt['info']:#x}, expected {word << 3:#x}")

@@ -8,7 +8,7 @@ corrected (memory image against the model), the job completes with an OK
 record (SPAD_SBE has log severity by default), and the register file
 reports exactly one corrected error: ECC_SBE_COUNT and FLT_COUNT8 up by
 one, FLT_STATUS bit 8, IRQ_STATUS.fault and irq_fault, and the first-error
-capture (SPAD_SBE, job 0, info = DMA client in bits 39:37 and the word
+capture (SPAD_SBE, the job's id, info = DMA client in bits 39:37 and the word
 address) against the model's fault record. In bank mode the first word of
 the bank written is the corrupted one; that round answers the read bursts
 in order so that the words arrive in address order. INJ_CTRL.arm must read 0 once
@@ -113,9 +113,10 @@ class TestEccInject(NhBaseTest):
             self.sb.expect(after[2] - before[2] == exp_new,
                            f"{name}: FLT_COUNT8 {before[2]} -> {after[2]}")
             if hit is not None:
-                # The scratchpad's events carry job 0.
+                # The corrected word is read by the job's write: the
+                # scratchpad's event names the running job.
                 info = (D.SC_DMA << INFO_CLIENT_LSB) | hit
-                self.model.faults.event(D.FLT_SPAD_SBE, 0, info)
+                self.model.faults.spad_event(D.FLT_SPAD_SBE, info, job)
                 self.model.irq_status |= self.model.IRQ_FAULT
             await self.check_fault_record(f"{name}: fault record")
             irq = await self.regs.rd(D.REG_IRQ_STATUS)

@@ -7,7 +7,7 @@ fence. The store reads the poisoned word. Two rounds:
 1. SPAD_DBE at log severity and masked, so that the consuming engine's
    report is what aborts the job and raises irq_fault: the AXI W beat that
    carries the word has WSTRB zero and the memory bytes of the word keep
-   their old content; the scratchpad reports SPAD_DBE (client DMA, job 0,
+   their old content; the scratchpad reports SPAD_DBE (client DMA, the job's id,
    word address) and the DMA reports POISON (the job's id, address of the
    AXI burst the word was bound for); the first-error capture holds one of
    the two (the specification does not order them).
@@ -131,7 +131,7 @@ class TestEccPoison(NhBaseTest):
         dbe = await regs.rd(D.REG_ECC_DBE_COUNT) - dbe_before
         self.sb.expect(dbe == 1, f"{what}: ECC_DBE_COUNT rose by {dbe}")
         got = await self.fault_record()
-        dbe_event = {"valid": 1, "src": D.FLT_SPAD_DBE, "job": 0,
+        dbe_event = {"valid": 1, "src": D.FLT_SPAD_DBE, "job": job,
                      "info": (D.SC_DMA << INFO_CLIENT_LSB) | word}
         bursts = [b["addr"] for b, _, _ in carrying]
         if not bursts:

@@ -5,7 +5,7 @@ Round one arms a single-bit injection on a word at a chosen position of the
 scrub walk ({row, bank} order from 0), writes the word with a one-word DMA
 read, and only then enables the scrubber with a programmed interval. The
 scrubber must find the error in idle cycles: one SPAD_SBE event with client
-SCRUB, job 0 and the word address (first-error capture against the model's
+SCRUB, the no-job value and the word address (first-error capture against the model's
 fault record), ECC_SBE_COUNT and FLT_COUNT8 up by one, no earlier than the
 interval times the word's walk position after the enable (consecutive scrub
 reads are at least SCRUB_CTRL.interval cycles apart) and no later than that
@@ -14,7 +14,7 @@ back: a second full walk adds no event, and a DMA write of the word to
 memory returns the original data with no error.
 
 Round two injects a double-bit error: the scrubber reports SPAD_DBE (client
-SCRUB, job 0; no job runs, so nothing aborts) and ECC_DBE_COUNT rises; the
+SCRUB, the no-job value; no job runs, so nothing aborts) and ECC_DBE_COUNT rises; the
 word is not repaired, so the next walk reports it once more. A full write of
 the word (DMA read) clears it, and a further walk finds nothing.
 """
@@ -119,7 +119,7 @@ class TestEccScrub(NhBaseTest):
             self.sb.expect(lo <= took <= hi, f"scrubber found walk position {pos} after {took} "
                            f"cycles with interval {INTERVAL}, expected {lo}..{hi}")
         self.sb.expect(after["flt8"] == before["flt8"] + 1, f"FLT_COUNT8 {after}")
-        self.model.faults.event(D.FLT_SPAD_SBE, 0, (D.SC_SCRUB << INFO_CLIENT_LSB) | word)
+        self.model.faults.spad_event(D.FLT_SPAD_SBE, (D.SC_SCRUB << INFO_CLIENT_LSB) | word)
         await self.check_fault_record("fault record of the scrubbed single-bit error")
         # A second walk: the write-back repaired the word.
         await self.cycles(words * (INTERVAL + OVERHEAD))
@@ -145,7 +145,7 @@ class TestEccScrub(NhBaseTest):
                          f"{after}")
         self.sb.expect(after["flt9"] == before["flt9"] + 1, f"FLT_COUNT9 {after}")
         self.sb.expect(after["sbe"] == before["sbe"], "a double-bit error counted as corrected")
-        self.model.faults.event(D.FLT_SPAD_DBE, 0, (D.SC_SCRUB << INFO_CLIENT_LSB) | word2)
+        self.model.faults.spad_event(D.FLT_SPAD_DBE, (D.SC_SCRUB << INFO_CLIENT_LSB) | word2)
         await self.check_fault_record("fault record of the scrubbed double-bit error")
         status = await self.regs.rd(D.REG_STATUS)
         self.sb.expect(status & 0xE == 0, f"STATUS {status:#x}: busy, fatal or aborting after "
@@ -155,7 +155,7 @@ class TestEccScrub(NhBaseTest):
         self.sb.expect(again["dbe"] == after["dbe"] + 1,
                        f"the unrepaired word was reported {again['dbe'] - after['dbe']} times "
                        "on the next walk")
-        self.model.faults.event(D.FLT_SPAD_DBE, 0, (D.SC_SCRUB << INFO_CLIENT_LSB) | word2)
+        self.model.faults.spad_event(D.FLT_SPAD_DBE, (D.SC_SCRUB << INFO_CLIENT_LSB) | word2)
         if t1 is not None and t2 is not None:
             self.logger.info(f"the walk took {t2 - t1} cycles for {words} words")
             self.sb.expect(t2 - t1 >= words * INTERVAL,

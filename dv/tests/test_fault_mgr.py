@@ -115,7 +115,7 @@ class TestFaultMgr(NhBaseTest):
                                  D.dma(job, 3, "wr", dst, spad, nbytes, fence=True)],
                            "single-bit error job")
         info = (D.SC_DMA << INFO_CLIENT_LSB) | word
-        self.model.faults.event(D.FLT_SPAD_SBE, 0, info)
+        self.model.faults.spad_event(D.FLT_SPAD_SBE, info, job)
         self.model._fault_irq(D.FLT_SPAD_SBE)
         return info
 

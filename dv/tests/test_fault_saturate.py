@@ -58,7 +58,7 @@ class TestFaultSaturate(NhBaseTest):
             self.check_record(rec, job, D.ST_OK)
             total += rows
             for _ in range(rows):
-                self.model.faults.event(D.FLT_SPAD_SBE, 0, info)
+                self.model.faults.spad_event(D.FLT_SPAD_SBE, info, job)
             sbe = await self.regs.rd(D.REG_ECC_SBE_COUNT)
             flt = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_SPAD_SBE)
             self.logger.info(f"after {total} reads of the word: ECC_SBE_COUNT {sbe}, "

@@ -501,10 +501,6 @@ module nh_dma #(
   wire [            7:0] fl_byte;
   wire [            1:0] fl_chan;
   wire                 fl_op_last;
-  wire                 main_done;
-  wire [            1:0] main_done_chan;
-  wire                 tail_done;
-  wire [            1:0] tail_done_chan;
 
   nh_dma_rd #(
       .AXI_DATA_W  (AXI_DATA_W),
@@ -766,10 +762,6 @@ module nh_dma #(
       .dma_req_addr  (dma_req_addr),
       .dma_req_wdata (dma_req_wdata),
       .dma_req_wmask (dma_req_wmask),
-      .main_done     (main_done),
-      .main_done_chan(main_done_chan),
-      .tail_done     (tail_done),
-      .tail_done_chan(tail_done_chan),
       .fill_done     (fill_done),
       .fill_done_chan(fill_done_chan),
       .wr_idle       (lanes_wr_idle),
@@ -884,8 +876,7 @@ module nh_dma #(
   assign m_axi_awqos   = 4'b0000;
 
   // The queue slot tag is not needed: completions are returned in order.
-  // Grant vectors and lane completions are observed by the bound checker.
+  // Grant vectors are observed by the bound checker.
   wire unused_top;
-  assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id, main_done,
-                        main_done_chan, tail_done, tail_done_chan};
+  assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id};
 endmodule

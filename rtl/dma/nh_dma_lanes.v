@@ -60,11 +60,7 @@ module nh_dma_lanes #(
     output wire [LANES*SPAD_WADDR_W-1:0] dma_req_addr,
     output wire [LANES*`NH_SPAD_WORD_W-1:0] dma_req_wdata,
     output wire [LANES*`NH_SPAD_WORD_W/8-1:0] dma_req_wmask,
-    // Completion of write groups and state
-    output wire                          main_done,
-    output wire [                   1:0] main_done_chan,
-    output wire                          tail_done,
-    output wire [                   1:0] tail_done_chan,
+    // Completion of fill groups and state
     output wire                          fill_done,
     output wire [                   1:0] fill_done_chan,
     output wire [               NCH-1:0] wr_idle,
@@ -114,6 +110,11 @@ module nh_dma_lanes #(
   wire [  WA_W-1:0] th_addr;
   wire [      63:0] th_data;
   wire [       7:0] th_mask;
+  // Completion of R-path write groups, per channel for the pending counts
+  wire              main_done;
+  wire [       1:0] main_done_chan;
+  wire              tail_done;
+  wire [       1:0] tail_done_chan;
   // Issue register
   reg  [ LANES-1:0] lane_valid_reg;
   reg  [ LANES-1:0] lane_valid_next;

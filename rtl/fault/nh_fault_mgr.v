@@ -30,6 +30,7 @@ module nh_fault_mgr #(
     input  wire [                FLT_PORTS-1:0] flt_valid,
     input  wire [      FLT_PORTS*`NH_FLT_W-1:0] flt_src,
     input  wire [              FLT_PORTS*8-1:0] flt_job,
+    input  wire [                FLT_PORTS-1:0] flt_no_job,
     input  wire [FLT_PORTS*`NH_FLT_INFO_W-1:0] flt_info,
     // Engine activity for the watchdogs; job id of the running job
     input  wire [                  ENG_NUM-1:0] eng_busy,
@@ -52,6 +53,9 @@ module nh_fault_mgr #(
   localparam integer NP = FLT_PORTS + 1;  // external ports and the watchdog
   localparam integer SW = `NH_FLT_W;
   localparam integer IW = `NH_FLT_INFO_W;
+  // Job field of an event inside the fault manager: the no-job flag above
+  // the 8-bit job id
+  localparam integer JW = `NH_FLT_JOB_W;
   localparam integer NS = `NH_FLT_NUM;
   localparam integer INC_W = $clog2(NP + 1);
   localparam integer CNT_W = 16;
@@ -77,7 +81,7 @@ module nh_fault_mgr #(
   // -------------------------------------------------------------------------
   reg  [FLT_PORTS-1:0]    in_valid_reg;
   reg  [FLT_PORTS*SW-1:0] in_src_reg;
-  reg  [FLT_PORTS*8-1:0]  in_job_reg;
+  reg  [FLT_PORTS*JW-1:0] in_job_reg;
   reg  [FLT_PORTS*IW-1:0] in_info_reg;
   reg  [           31:0]  wdog_limit_reg;
   wire                    wd_valid;
@@ -101,7 +105,7 @@ module nh_fault_mgr #(
       always @(posedge clk) begin
         if (flt_valid[gp]) begin
           in_src_reg[gp*SW+:SW]  <= flt_src[gp*SW+:SW];
-          in_job_reg[gp*8+:8]    <= flt_job[gp*8+:8];
+          in_job_reg[gp*JW+:JW]  <= {flt_no_job[gp], flt_job[gp*8+:8]};
           in_info_reg[gp*IW+:IW] <= flt_info[gp*IW+:IW];
         end
       end
@@ -138,12 +142,12 @@ module nh_fault_mgr #(
   // All ports: external ports 0..FLT_PORTS-1, the watchdog at FLT_PORTS.
   wire [     NP-1:0] ev_valid;
   wire [  NP*SW-1:0] ev_src;
-  wire [   NP*8-1:0] ev_job;
+  wire [  NP*JW-1:0] ev_job;
   wire [  NP*IW-1:0] ev_info;
 
   assign ev_valid = {wd_valid, in_valid_reg};
   assign ev_src   = {wd_src, in_src_reg};
-  assign ev_job   = {wd_job, in_job_reg};
+  assign ev_job   = {1'b0, wd_job, in_job_reg};
   assign ev_info  = {wd_info, in_info_reg};
 
   // -------------------------------------------------------------------------
@@ -161,7 +165,7 @@ module nh_fault_mgr #(
   reg                    any_fatal;
   reg                    any_irq;
   reg  [         SW-1:0] first_src;
-  reg  [            7:0] first_job;
+  reg  [         JW-1:0] first_job;
   reg  [         IW-1:0] first_info;
   reg  [`NH_SEV_W-1:0]   port_sev;
 
@@ -204,12 +208,12 @@ module nh_fault_mgr #(
   // Lowest valid port: the descending loop leaves the lowest one.
   always @* begin
     first_src  = {SW{1'b0}};
-    first_job  = 8'd0;
+    first_job  = {JW{1'b0}};
     first_info = {IW{1'b0}};
     for (p = NP - 1; p >= 0; p = p - 1) begin
       if (ev_valid[p]) begin
         first_src  = ev_src[p*SW+:SW];
-        first_job  = ev_job[p*8+:8];
+        first_job  = ev_job[p*JW+:JW];
         first_info = ev_info[p*IW+:IW];
       end
     end
@@ -222,7 +226,7 @@ module nh_fault_mgr #(
   reg                  st2_fatal_reg;
   reg                  st2_irq_reg;
   reg  [       SW-1:0] st2_src_reg;
-  reg  [          7:0] st2_job_reg;
+  reg  [       JW-1:0] st2_job_reg;
   reg  [       IW-1:0] st2_info_reg;
 
   always @(posedge clk) begin
@@ -287,7 +291,7 @@ module nh_fault_mgr #(
   reg                    cap_valid_next;
   reg                    cap_load;
   reg  [         SW-1:0] cap_src_reg;
-  reg  [            7:0] cap_job_reg;
+  reg  [         JW-1:0] cap_job_reg;
   reg  [         IW-1:0] cap_info_reg;
   reg  [      CNT_W-1:0] cnt_reg      [0:NS-1];
   reg  [      CNT_W-1:0] cnt_next     [0:NS-1];
@@ -386,7 +390,7 @@ module nh_fault_mgr #(
   always @(posedge clk) begin
     if (rst) begin
       cap_src_reg  <= {SW{1'b0}};
-      cap_job_reg  <= 8'd0;
+      cap_job_reg  <= {JW{1'b0}};
       cap_info_reg <= {IW{1'b0}};
     end else if (cap_load) begin
       cap_src_reg  <= st2_src_reg;
@@ -427,7 +431,7 @@ module nh_fault_mgr #(
           rd_data[CAP_VALID_BIT] = cap_valid_reg;
           rd_data[SW-1:0]        = cap_src_reg;
         end
-        `NH_REG_FLT_FIRST_JOB: rd_data[7:0] = cap_job_reg;
+        `NH_REG_FLT_FIRST_JOB: rd_data[JW-1:0] = cap_job_reg;
         `NH_REG_FLT_FIRST_LO:  rd_data = cap_info_reg[31:0];
         `NH_REG_FLT_FIRST_HI:  rd_data[IW-33:0] = cap_info_reg[IW-1:32];
         `NH_REG_FLT_CLEAR:     rd_data = 32'd0;

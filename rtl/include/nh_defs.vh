@@ -280,6 +280,10 @@
 
 // Fault event detail: 40-bit address or detail field.
 `define NH_FLT_INFO_W 40
+// First-error capture job field: bits 7:0 the job id, bit 8 set (job id 0)
+// for an event raised while no job runs (a port's flt_no_job).
+`define NH_FLT_JOB_W 9
+`define NH_FLT_NO_JOB 9'h100
 
 // ---------------------------------------------------------------------------
 // Scratchpad

@@ -100,6 +100,7 @@ module nh_regs #(
     input  wire [               FLT_PORTS-1:0]  flt_valid,
     input  wire [     FLT_PORTS*`NH_FLT_W-1:0]  flt_src,
     input  wire [             FLT_PORTS*8-1:0]  flt_job,
+    input  wire [               FLT_PORTS-1:0]  flt_no_job,
     input  wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info,
     // Fault manager to command processor
     output wire                                 flt_abort,
@@ -281,6 +282,7 @@ module nh_regs #(
       .flt_valid   (flt_valid),
       .flt_src     (flt_src),
       .flt_job     (flt_job),
+      .flt_no_job  (flt_no_job),
       .flt_info    (flt_info),
       .eng_busy    (eng_busy),
       .eng_progress(eng_progress),

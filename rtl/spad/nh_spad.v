@@ -88,6 +88,9 @@ module nh_spad #(
     input  wire [6:0] inj_bit1,
     input  wire [31:0] inj_addr,
     input  wire [11:0] spad_prio,
+    // Running job (command processor): events carry its id
+    input  wire job_active,
+    input  wire [7:0] job_id,
     output wire inj_done,
     output wire ecc_sbe,
     output wire ecc_dbe,
@@ -97,6 +100,7 @@ module nh_spad #(
     output wire flt_valid,
     output wire [`NH_FLT_W-1:0] flt_src,
     output wire [7:0] flt_job,
+    output wire flt_no_job,
     output wire [`NH_FLT_INFO_W-1:0] flt_info
 );
 
@@ -397,7 +401,12 @@ module nh_spad #(
       .ecc_dbe       (ecc_dbe)
   );
 
-  // The scratchpad does not know which job an access belongs to.
-  assign flt_job = 8'd0;
+  // One job runs at a time, so an event raised while a job is active names
+  // that job. The event leaves the event queue a few cycles after the access
+  // that found the error; an event of the last accesses of an aborted job
+  // can therefore come out after the job ended and is then marked as raised
+  // outside a job. Scrubber events during a job name the job too.
+  assign flt_job    = job_active ? job_id : 8'd0;
+  assign flt_no_job = ~job_active;
 
 endmodule

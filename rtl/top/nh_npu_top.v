@@ -200,6 +200,14 @@ module nh_npu_top #(
   wire [                FLT_PORTS-1:0] flt_valid;
   wire [      FLT_PORTS*`NH_FLT_W-1:0] flt_src;
   wire [              FLT_PORTS*8-1:0] flt_job;
+  // Events raised outside a job (only the scratchpad's port can say so)
+  wire [                FLT_PORTS-1:0] flt_no_job;
+  wire                                 spad_flt_no_job;
+
+  // The other units raise events for a command of the running job (or, in
+  // the command processor, name the last job), so only the scratchpad port
+  // marks an event outside a job.
+  assign flt_no_job = {{(FLT_PORTS - FP_SPAD - 1) {1'b0}}, spad_flt_no_job, {FP_SPAD{1'b0}}};
   wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info;
   wire                                 flt_abort;
   wire                                 flt_fatal;
@@ -451,6 +459,7 @@ module nh_npu_top #(
       .flt_valid     (flt_valid),
       .flt_src       (flt_src),
       .flt_job       (flt_job),
+      .flt_no_job    (flt_no_job),
       .flt_info      (flt_info),
       .flt_abort     (flt_abort),
       .flt_fatal     (flt_fatal),
@@ -683,6 +692,8 @@ module nh_npu_top #(
       .inj_bit1      (inj_bit1),
       .inj_addr      (inj_addr),
       .spad_prio     (spad_prio),
+      .job_active    (cp_job_active),
+      .job_id        (cp_job_id),
       .inj_done      (inj_done),
       .ecc_sbe       (ecc_sbe),
       .ecc_dbe       (ecc_dbe),
@@ -690,6 +701,7 @@ module nh_npu_top #(
       .flt_valid     (flt_valid[FP_SPAD]),
       .flt_src       (flt_src[FP_SPAD*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job       (flt_job[FP_SPAD*8+:8]),
+      .flt_no_job    (spad_flt_no_job),
       .flt_info      (flt_info[FP_SPAD*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
 

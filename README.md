@@ -253,8 +253,6 @@ Weaknesses:
 - A VECTOR command waits for a gap in the drain stream, without bound.
 - The watchdog counts an open job whose ring is empty, or a fetch slower than
   `WDOG_LIMIT`, as a stall of the command processor.
-- Scratchpad fault events carry job id 0: the scratchpad does not know the job
-  of an access.
 - Register address bits 1:0 are ignored by the specification; the tests only
   use aligned addresses. `$isunknown` checker rules never fire in a two-state
   simulator.
