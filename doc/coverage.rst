@@ -216,24 +216,40 @@ Lines not covered (both configurations merged), by what they do:
 
 Cover points not hit:
 
-* ``nh_axi4_chk.c_w_before_aw`` (a W beat ahead of its AW): in neither
-  configuration.
-* ``nh_axi4_chk.c_rd_max_len`` (a 256-beat read burst): the smallcell caps
-  bursts at 16 beats (``MAX_BURST_BEATS``), so it cannot occur there; the
-  macrocell allows 256 beats but no macrocell test issues a burst of the full
-  cap, which also leaves ``nh_dma_chk.c_ar_cap_burst`` and
-  ``nh_dma_chk.c_aw_cap_burst`` not hit on the macrocell (both are hit on the
-  smallcell, at 16 beats).
 * ``nh_axil_chk.c_rd_wr_contend`` (a register read and write waiting at once
-  on an idle port): in neither configuration.
-* ``nh_spad_bank_chk.c_scrub_slot_lost`` (the scrubber losing its slot to a
-  client): in neither configuration.
+  on an idle port) and ``nh_spad_bank_chk.c_scrub_slot_lost`` (the scrubber
+  losing a corrected word's write-back slot to a client) were not hit in
+  the run above; each now has a directed test, ``test_reg_contend`` (a read
+  and a write started at the same register clock edge, 64 times) and
+  ``test_ecc_scrub_contend`` (sixteen corrected words scrubbed under DMA
+  traffic, with a probe that fails the test unless a slot was lost). Both
+  tests pass; the coverage run has not been repeated with them, so the
+  figures above do not include them.
+
+Cover points removed because the case cannot occur in the design:
+
+* ``nh_axi4_chk.c_w_before_aw`` (a W beat ahead of its AW on ``m_axi_*``):
+  the DMA's write path queues a burst's W beats only at its AW handshake
+  (the W order queue is pushed by the AW handshake, and the first W beat
+  follows it by 3 cycles, see the DMA unit page, "Latency"), and the
+  command processor's record writes take the same path, so no W beat can
+  lead its AW. The AXI4-Lite checker's ``c_w_before_aw`` stays: the register
+  port's manager may present W first.
+* ``nh_axi4_chk.c_rd_max_len`` (a 256-beat read burst): bursts never cross a
+  4 KiB boundary, so a burst has at most 4096 / (AXI data width / 8) beats,
+  128 in the macrocell, and the smallcell caps bursts at 16 beats
+  (``MAX_BURST_BEATS``). For the same reason ``nh_dma_chk.c_ar_cap_burst``
+  and ``nh_dma_chk.c_aw_cap_burst`` (bursts of ``MAX_BURST_BEATS`` beats)
+  cannot be hit on the macrocell, where that parameter is 256; they are
+  kept because the smallcell hits them at 16 beats.
+
 * ``nh_spad_chk.c_all_lanes_read`` (every read lane accepted in one cycle):
   hit on the macrocell, not on the smallcell.
 
-All 42 cover properties of ``dv/assertions`` are instantiated in a build;
-38 were hit with both configurations merged, 37 on the smallcell and 36 on
-the macrocell.
+At the time of that run ``dv/assertions`` held 42 cover properties, all
+instantiated in a build; 38 were hit with both configurations merged, 37 on
+the smallcell and 36 on the macrocell. Two of the four not hit have since
+been removed (above), so 40 remain.
 
 ``rtl/`` files with no coverage point, and so in neither figure: those made
 of instances and plain assignments only (the configuration wrappers,

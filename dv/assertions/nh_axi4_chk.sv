@@ -336,8 +336,6 @@ module nh_axi4_chk #(
   cover property (@(posedge clk) disable iff (!active) b_hs && bresp[1]);
   c_w_zero_strobe :
   cover property (@(posedge clk) disable iff (!active) w_hs && wstrb == '0);
-  c_w_before_aw :
-  cover property (@(posedge clk) disable iff (!active) w_hs && awq_cnt == 0 && !aw_hs);
   c_ar_4k_end :
   cover property (@(posedge clk) disable iff (!active)
     ar_hs && 32'(araddr[11:0]) + (32'(arlen) + 1) * BeatBytes == 4096);
@@ -345,6 +343,8 @@ module nh_axi4_chk #(
   cover property (@(posedge clk) disable iff (!active) $countones(rd_out) >= RD_BURSTS);
   c_wr_pool_full :
   cover property (@(posedge clk) disable iff (!active) $countones(wr_out) >= WR_BURSTS);
-  c_rd_max_len :
-  cover property (@(posedge clk) disable iff (!active) ar_hs && arlen == 8'hFF);
+  // No cover of a W beat ahead of its AW: the manager presents a burst's
+  // first W beat only after its AW handshake. No cover of a 256-beat read:
+  // a burst never crosses 4 KiB, so at most 4096 / BeatBytes beats (128 in
+  // the macrocell) and MAX_BURST_BEATS (16 in the smallcell).
 endmodule
