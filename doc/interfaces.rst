@@ -246,7 +246,9 @@ Scratchpad control (register file to scratchpad)
 
 ``scrub_en``, ``scrub_interval`` (24 bits), ``inj_arm`` (pulse), ``inj_bank_mode``,
 ``inj_double``, ``inj_bit0`` (7), ``inj_bit1`` (7), ``inj_addr`` (32),
-``spad_prio`` (12, 2 bits per client in NH_SC_* order); back: ``inj_done``
+``spad_prio`` (12, 2 bits per client in NH_SC_* order); from the command
+processor ``cp_job_active`` and ``cp_job_id`` (8), the job that scratchpad
+fault events name; back: ``inj_done``
 (pulse, the armed injection happened), ``ecc_sbe`` and ``ecc_dbe`` (pulses,
 counted by the register file). Each corrected or uncorrectable error is also a
 fault event (NH_FLT_SPAD_SBE or NH_FLT_SPAD_DBE) whose info field is

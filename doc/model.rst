@@ -132,7 +132,11 @@ of the modelled memory at address 0. ``NpuModel(cfg)`` holds:
   ``first_job``, ``first_info``), 16-bit saturating ``counts``, ``fatal``,
   and the list of ``events`` (source, job, info, severity,
   ``info_specified``: False where the model does not know the info; a test
-  that assigns ``info`` makes it specified).
+  that assigns ``info`` makes it specified). The model has no ECC and no
+  timing, so a test records a scratchpad event itself with
+  ``faults.spad_event(src, info, job=None)``: the job that ran when the
+  scratchpad raised it, or, with ``job`` None, the no-job value
+  ``FLT_NO_JOB`` (0x100).
 * ``irq_status``, ``irq_mask``, ``irq_done``, ``irq_fault``.
 * ``records``: the completion records written, in order; ``log``: every
   command processed, with its status.

@@ -144,22 +144,23 @@ Results
 -------
 
 All mutants run on the smallcell, which has every drawn line. Of the 30
-mutants in use, 25 are killed, 1 is proved equivalent and 4 survive (M02,
-M03, M08, M24); none is waived, so ``make mutants`` fails until the
-survivors have their tests or proofs. The table gives the results of the
-runs described under Run time.
+mutants in use, 28 are killed, 1 is proved equivalent and 1 survives (M02);
+none is waived, so ``make mutants`` fails until the survivor has its test or
+proof. The table gives the results of the runs described under Run time; M03,
+M08 and M24 were killed by tests written for them and run with
+``run_mutants.py run M08 M24 M03`` (the other mutants were not run again).
 
 =====  ===========  ========  =============================  ===============
 Id     Unit         Kind      Test                           Result
 =====  ===========  ========  =============================  ===============
 M01    DMA          datapath  dma/test_dma_four_channels     killed (a_bl_burst_cap)
 M02    DMA          datapath  dma/test_dma_four_channels     survived, see below
-M03    DMA          datapath  dma/test_dma_timeout           survived, see below
+M03    DMA          datapath  test_axi_wr_timeout            killed (time-out latency)
 M04    vector       control   test_gemm_random               killed (cycle watchdog)
 M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)
 M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)
 M07    DMA          control   dma/test_dma_halo              killed (scoreboard)
-M08    vector       control   test_array_ecc_swap            survived, see below
+M08    vector       control   test_abort_drain               killed (a_dr_row0)
 M09    registers    datapath  test_reg_map                   killed (scoreboard)
 M10    registers    datapath  test_ecc_poison                killed (scoreboard)
 M11    cmdproc      datapath  test_fault_severity            killed (record)
@@ -175,7 +176,7 @@ M20    opseq        datapath  test_gemm_layouts              killed (memory imag
 M21    cmdproc      control   test_mut_jobend_error          killed (record written)
 M22    DMA          datapath  dma/test_dma_axi_errors        killed (fault event)
 M23    vector       datapath  test_gemm_random               killed (memory image)
-M24    DMA          control   dma/test_dma_abort             survived, see below
+M24    DMA          control   test_abort_halo                killed (write after abort)
 M25    cmdproc      control   cmdproc/test_cp_parity         killed (retire order)
 M26    DMA          control   dma/test_dma_halo              killed (scoreboard time-out)
 M27    vector       datapath  test_gemm_random               killed (memory image)
@@ -185,8 +186,8 @@ M30    opseq        control   test_desc_errors               killed (memory imag
 M31    opseq        control   test_gemm_random               killed (memory image)
 =====  ===========  ========  =============================  ===============
 
-Two mutants first survived the test named for them and were then killed by
-another: M09 (``inj_double_next`` cleared when not written) survived
+Five mutants first survived the test named for them and were then killed by
+another; M03, M08 and M24 are described under Survivors. The other two: M09 (``inj_double_next`` cleared when not written) survived
 ``test_ecc_poison``, because the injector takes the double flag at arm time,
 and is killed by ``test_reg_map``, which reads INJ_CTRL back; M21 (the
 JOB_END descriptor error flag tied low) survived
@@ -204,53 +205,61 @@ to the design (``dv/mutants/eqy/M12.eqy``: 6,907 partitions, each proved by
 the ``sat`` strategy's temporal induction, which is unbounded; 547 s).
 
 M02, ``nh_dma_ralign.v``: the two channel bits of the realigned main beat
-swapped. The channel travels with the beat into the scratchpad lane stage,
-whose done-channel output nothing reads (it ends in the DMA's unused-signal
-sink), so as read from the RTL the fault cannot reach an output. It is not
-proved: eqy on ``nh_dma`` (smallcell parameters) did not finish. With the
-memories mapped to flops the design split into 106,368 partitions (the run
-was stopped before the proofs); with memories kept and the channel nets and the
-lanes' internal nets left unmatched it split into 25,385 partitions, of
-which 1,054 were proved by the ``sat`` strategy before the ``sby``
-strategy stopped on a memory cell of a lane FIFO. The mutant stays a
-survivor: it needs a completed proof (a smaller cut, or eqy settings that
-keep the FIFO memories) or a waiver with this reason.
+swapped. The channel travels with the beat into the scratchpad lane stage.
+The lane stage's done-channel outputs, which nothing read, have been
+removed; the channel still feeds the lane stage's per-channel counts of
+pending scratchpad writes, which gate each channel's retirement
+(``wr_idle``). The mutant swaps channels 1 and 2 consistently on the way in
+and on the way out of those counts, so the counts stay balanced but are
+kept on the wrong channel: a read descriptor of channel 1 or 2 can retire
+while its last scratchpad writes still wait in the lane FIFO (a few
+cycles), and the other channel waits for them instead. The mutant is
+therefore not equivalent; no test of the suite makes a scratchpad access
+that depends on the retired descriptor fall inside that window (not
+analysed further: the window is the lane FIFO's occupancy). eqy on
+``nh_dma`` (smallcell parameters) did not finish either: with the memories
+mapped to flops the design split into 106,368 partitions (the run was
+stopped before the proofs); with memories kept and the channel nets and
+the lanes' internal nets left unmatched it split into 25,385 partitions, of
+which 1,054 were proved by the ``sat`` strategy before the ``sby`` strategy
+stopped on a memory cell of a lane FIFO (both runs before the outputs were
+removed). The mutant stays a survivor: it needs a test that makes a
+dependent scratchpad access race the retirement, or a waiver with this
+reason.
 
-M03, ``nh_dma_wr.v``: the channel of a write response timeout taken from
-the ID of the last B response instead of the timed-out burst's ID. Not
-equivalent, as read from the RTL (not shown by a run): when the last B
-response before the timeout belongs to another channel's burst, the timeout
-is reported on that channel. In ``dma/test_dma_timeout`` the last B response
-before the write timeout likely (not checked) comes from a burst of the same
-channel. A new test is needed: two channels
-writing, one burst's B dropped, another channel's B responses before the
-timer expires.
+M03, ``nh_dma_wr.v``: the channel of a write response time-out taken from
+the ID of the last B response instead of the timed-out burst's ID. It
+survived ``dma/test_dma_timeout``, whose last B response before the
+time-out comes from the same channel. ``test_axi_wr_timeout`` drops the B of
+channel 3's first burst while channel 2 streams bursts whose B responses
+arrive up to the time-out (the test checks this from the memory agent's
+log): the mutant charges the time-out to channel 2, channel 3's descriptor
+keeps waiting, and the DMA_TIMEOUT event comes 1,419 cycles after the AW
+instead of within AXI_TIMEOUT (1,200) plus 64: killed.
 
 M08, ``nh_vector.v``: abort no longer clears the vector unit's drain row
-counter. Not equivalent, as read from the RTL (not shown by a run): an
-abort in the middle of a drained tile leaves the counter at a row offset,
-so the next command's tile is released at the wrong row.
-``test_array_ecc_swap`` aborts on a poisoned operand, likely (not checked)
-before any row of the aborted tile has drained, when the counter is zero. A new test is
-needed: an abort (software or a fault) while the drain of a multi-row tile
-is under way, then a clean MATMUL checked against the model.
+counter. It survived ``test_array_ecc_swap``, whose abort comes with the
+counter at zero. ``test_abort_drain`` aborts MATMULs of many short tiles
+under drain back-pressure until a drain-port monitor has seen an abort
+arrive between two vectors of one tile (two of six rounds); the clean
+MATMUL after it then starts its first tile at a stale row and the vector
+unit's checker (``a_dr_row0``) fires: killed.
 
 M24, ``nh_dma_fill.v``: abort no longer drops a pending halo fill
-operation. Not equivalent, as read from the RTL (not shown by a run): the
-held operation starts its walk once abort falls and writes pad bytes into
-the scratchpad after the abort, which the architecture forbids.
-``dma/test_dma_abort`` checks that the DMA writes nothing to the
-scratchpad after abort rises, but its transfers have no halo, so no fill
-operation is pending at the abort. A new test is needed: an abort while a
-halo read's fill operations are queued, checking that no pad byte is
-written after it and that the next transfer is correct.
+operation. It survived ``dma/test_dma_abort``, whose transfers have no halo.
+``test_abort_halo`` aborts four channels' halo reads while their fill
+operations are queued: with the mutant the held operation walks once abort
+falls and the DMA writes 12 pad words into the scratchpad after the abort:
+killed.
 
 No mutant is waived.
 
 Run time
 --------
 
-The run of 2026-12-19 on an 8-core machine shared with other builds (load
+The run of M03, M08 and M24 against their new tests took 269 s of
+wall-clock time, two at a time (114 s, 116 s and 154 s each). The run of
+2026-12-19 on an 8-core machine shared with other builds (load
 about 10), two mutants at a time: the first 30 mutants (M01 to M30) took
 1,475 s of wall-clock time and 36 min of user CPU (as ``time`` counts it).
 Builds dominate: each mutant builds its own copy, so one mutant takes 30 to

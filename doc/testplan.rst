@@ -413,12 +413,12 @@ Compute path
        uncontended: zero.
      - operand sequencer rule of the requirements; model; onnxruntime
    * - test_array_contention (0xC047)
-     - s
+     - s, m
      - GEMM and convolution while DMA traffic loads every bank, three
        SPAD_PRIO settings: results exact.
      - model; onnxruntime
    * - test_array_ecc_swap (0xECC5)
-     - s
+     - s, m
      - A double-bit error in an operand word read across a buffer swap: the
        job aborts with the fault record, nothing written after the abort,
        engine idle.
@@ -484,7 +484,7 @@ Faults, ECC, watchdogs and counters
      - register map; model
    * - test_ecc_inject (0xECC1), test_ecc_poison (0xDB1E), test_ecc_scrub
        (0x5C2B)
-     - s
+     - s, m; s, m; s
      - Single-bit injection corrected and reported; a double-bit word in a
        DMA store source goes out with WSTRB zero and aborts the job; the
        scrubber corrects and reports in idle cycles at its interval.
@@ -504,6 +504,134 @@ Faults, ECC, watchdogs and counters
      - PERF_* counters against the beats and stall cycles the test counts on
        the AXI4 port and the engines' busy levels.
      - the test's own AXI monitor
+   * - test_fault_sev_sources (0x5E78)
+     - s, m
+     - The severity halves no other test covers, each inside a job: DMA_WR,
+       CPL_WRITE, SPAD_DBE with POISON at log (record with the error
+       status, ring running; the poisoned beat's bytes keep their old
+       content); SPAD_SBE and WATCHDOG (CTRL, semaphore wait) at abort;
+       SW_ABORT, DEADLINE, CMDQ_PARITY and FETCH at log still abort. Per case
+       FLT_STATUS, the counter, the capture, irq_fault; per abort ring halted,
+       no record, nothing landed after irq_fault, restart and a clean job.
+     - model; fault table
+   * - test_axi_timeout_log (0x7105)
+     - s, m
+     - DMA_TIMEOUT at log on a dropped read response: the job runs on to its
+       record (status AXI_TIMEOUT), no QUIESCE, ring running, a second job
+       on the same channels completes with the burst still open.
+     - model; fault table
+   * - test_axi_wr_timeout (0x7104)
+     - s, m
+     - A dropped write response on channel 3 while channel 2's B responses
+       keep arriving (checked from the agent's log): DMA_TIMEOUT charged to
+       the dropped burst (capture: job, AWADDR) within AXI_TIMEOUT + 64
+       cycles of its AW, no write landing after it, no record; QUIESCE fatal
+       until reset; a clean job after the reset. Written for planted fault
+       M03.
+     - model; fault table
+   * - test_abort_drain (0xAD8A)
+     - s, m
+     - CTRL.abort during a MATMUL of many short INT32 tiles with DMA
+       traffic beside it and the vector unit at the lowest scratchpad
+       priority (drain back-pressure from other clients); a drain-port
+       monitor must see at least one of six aborts arrive between two
+       vectors of one tile. SW_ABORT capture, ring halted, no record, no
+       vector-unit write and no AXI write of the result after the abort;
+       after a restart a clean MATMUL of another shape is exact. Written for
+       planted fault M08.
+     - model; onnxruntime; abort rule of the architecture
+   * - test_abort_halo (0xAB0F)
+     - s, m
+     - CTRL.abort while four channels' halo fills are queued (fewer DMA
+       scratchpad writes than pad words before the abort, checked): no DMA
+       scratchpad write more than two cycles after the abort request, for
+       500 cycles past idle; capture, ring, record; a clean halo job after
+       the restart. Written for planted fault M24.
+     - model; abort rule of the architecture
+   * - test_checksum_inj (0xC5A1)
+     - s, m
+     - CSUM_INJ on a random PE's product, then accumulator: CHECKSUM first
+       error naming the job and tile 0 (ti_c_addr, bank 0), FLT_COUNT12, the
+       job aborts with no record and no AXI write, the arm self-clears; a
+       clean MATMUL afterwards. Fails: the injection is not built yet (listed
+       in the known failures).
+     - fault table; register map; model; onnxruntime
+   * - test_ecc_scrub_contend (0x5C2C)
+     - s
+     - Sixteen injected single-bit errors scrubbed under DMA traffic in
+       every bank; a bank probe must see a scrub write-back slot lost to a
+       client. Each word reported exactly once and repaired, no DBE, data
+       intact. Smallcell only: the macrocell walk is 65,536 words.
+     - register map; scratchpad unit page; model
+   * - test_reg_contend (0x4C0D)
+     - s, m
+     - 64 register reads and writes started at the same register clock edge
+       on an idle port (random ratio, stalls): each answered, reads return
+       the last value written, an unmapped read answers SLVERR beside a
+       write that lands.
+     - register map
+
+Fault sources against tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row is one source of the fault table (:doc:`faults`) and one unit that
+raises it; the columns name the top-level tests that raise it inside a job
+at log and at abort severity (or fatal) and check the status bit, the
+counter, the capture (source, job, info), irq_fault, and for an abort that
+nothing lands after it, that the engines and the ring return to idle and
+that a following job completes (after a ring restart where the ring
+halted). CMDQ_PARITY, FETCH, DEADLINE and SW_ABORT abort at any severity:
+their log column shows that they still abort.
+
+============ ================= =========================== ===========================
+Source       Raised by         Log                         Abort (fatal)
+============ ================= =========================== ===========================
+CMDQ_PARITY  command processor test_fault_sev_sources      test_cmdq_parity
+DESC         command processor test_desc_errors            test_desc_errors
+DESC         DMA, operand seq. test_desc_errors            test_desc_errors (one
+                                                           descriptor)
+DESC         vector unit       test_desc_errors,           not tested
+                               test_vector_during_drain
+FETCH        command processor test_fault_sev_sources      test_axi_errors
+CPL_WRITE    command processor test_fault_sev_sources      test_axi_errors
+DEADLINE     command processor test_fault_sev_sources      test_deadline
+DMA_RD       DMA               test_fault_severity,        test_fault_severity (and
+                               test_fault_mgr              fatal), test_axi_errors
+DMA_WR       DMA               test_fault_sev_sources      test_axi_errors
+DMA_TIMEOUT  DMA               test_axi_timeout_log        test_axi_timeout (read),
+                                                           test_axi_wr_timeout (write)
+SPAD_SBE     scratchpad        test_ecc_inject,            test_fault_sev_sources
+                               test_ecc_scrub,
+                               test_ecc_scrub_contend,
+                               test_fault_mgr
+SPAD_DBE     scratchpad        test_ecc_poison (round 1),  test_ecc_poison (round 2),
+                               test_fault_sev_sources      test_array_ecc_swap
+POISON       DMA               test_fault_sev_sources      test_ecc_poison (round 1)
+POISON       operand sequencer not tested                  test_array_ecc_swap (the
+                                                           capture is SPAD_DBE or
+                                                           POISON)
+POISON       vector unit       not tested                  not tested
+WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
+                                                           latency test_watchdog_target
+CHECKSUM     operand sequencer not tested                  test_checksum_inj (fails:
+                                                           injection not built)
+QUIESCE      command processor not tested                  fatal: test_axi_timeout,
+                                                           test_axi_wr_timeout
+SW_ABORT     command processor test_fault_sev_sources      test_abort_sw,
+                                                           test_sem_abort,
+                                                           test_abort_drain,
+                                                           test_abort_halo
+FTAB         (not raised)      no test                     no test
+REFETCH      (not raised)      no test                     no test
+============ ================= =========================== ===========================
+
+Fatal severity (fault_fatal and STATUS.fatal held through W1C, FLT_CLEAR and
+thousands of cycles until reset, no job started meanwhile): DMA_RD in
+test_fault_severity, DESC at severities 2 and 3 in test_fault_mgr, QUIESCE
+in test_axi_timeout and test_axi_wr_timeout. Not tested: the vector unit's
+POISON (no test delivers a poisoned parameter word to it), the operand
+sequencer's POISON at log, CHECKSUM at log, and QUIESCE at log or abort
+severity.
 
 Unit test benches and pytest suites
 -----------------------------------
@@ -530,10 +658,11 @@ database of a coverage build):
   inside a burst), ``c_aw_wait``, ``c_w_wait``, ``c_ar_wait`` (each manager
   channel held by back-pressure), ``c_err_resp`` (an R beat with SLVERR or
   DECERR), ``c_b_err_resp`` (an error B), ``c_w_zero_strobe`` (a W beat with
-  WSTRB zero: abort drain or poisoned data), ``c_w_before_aw`` (a W beat
-  ahead of its AW), ``c_ar_4k_end`` (a read burst ending on a 4 KiB
-  boundary), ``c_rd_pool_full``, ``c_wr_pool_full`` (every read or write ID
-  of the pool in flight), ``c_rd_max_len`` (a 256-beat read burst).
+  WSTRB zero: abort drain or poisoned data), ``c_ar_4k_end`` (a read burst
+  ending on a 4 KiB boundary), ``c_rd_pool_full``, ``c_wr_pool_full`` (every
+  read or write ID of the pool in flight). A W beat ahead of its AW and a
+  256-beat read burst cannot occur on this manager and have no cover point
+  (:doc:`coverage`).
 * ``nh_axil_chk``: ``c_w_before_aw``, ``c_aw_before_w``,
   ``c_aw_w_together`` (the three write orders), ``c_slverr`` (a SLVERR
   read), ``c_b_slverr`` (a SLVERR write), ``c_r_wait``, ``c_b_wait``

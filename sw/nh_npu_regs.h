@@ -94,6 +94,8 @@
 
 #define NH_FLT_COUNT_REG(src)    (NH_REG_FLT_COUNT0 + 4u * (unsigned)(src))
 #define NH_FLT_FIRST_VALID       (1u << 31)
+/* FLT_FIRST_JOB of a scratchpad event raised while no job ran */
+#define NH_FLT_NO_JOB            0x100u
 #define NH_FLT_FIRST_SRC_MASK    0x1Fu
 #define NH_FLT_CLEAR_FIRST       (1u << 0)
 #define NH_FLT_COUNT_MASK        0xFFFFu

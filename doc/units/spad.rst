@@ -254,11 +254,13 @@ error raises one event in its S4: SBE when its own decode corrected a bit,
 DBE when the returned or merged value is poisoned. Each event goes into its
 bank's 4-entry queue; one queue head per cycle, round robin over the banks,
 becomes a fault event (``flt_valid`` pulse, ``flt_src`` = NH_FLT_SPAD_SBE or
-NH_FLT_SPAD_DBE, ``flt_job`` = ``job_id`` and ``flt_no_job`` = 0 while
-``job_active`` (the command processor's ``cp_job_active`` and
-``cp_job_id``) is high, else ``flt_job`` = 0 and ``flt_no_job`` = 1, ``flt_info = {client[2:0], 0, word
-address}`` with the client in bits 39:37 and the word address in bits
-WADDR_W-1:0) and, in the same cycle, one ``ecc_sbe`` or ``ecc_dbe`` pulse.
+NH_FLT_SPAD_DBE; ``flt_info = {client[2:0], 0, word address}`` with the
+client in bits 39:37 and the word address in bits WADDR_W-1:0) and, in the
+same cycle, one ``ecc_sbe`` or ``ecc_dbe`` pulse. The event names the job
+that runs when it leaves the queue: ``flt_job`` = ``job_id`` and
+``flt_no_job`` = 0 while ``job_active`` is high (the command processor's
+``cp_job_active`` and ``cp_job_id``, inputs of ``nh_spad``), else
+``flt_job`` = 0 and ``flt_no_job`` = 1 (:doc:`../faults`, "No-job value").
 An event leaves its S4 at ``t+4`` and reaches the port at ``t+6`` at the
 earliest.
 

@@ -1,5 +1,5 @@
 """Array and drain with bubbles: GEMM and convolution under DMA scratchpad
-traffic (smallcell).
+traffic.
 
 Each job loads its operands, runs a fenced MATMUL or CONV and, behind it in
 the ring but not ordered against it, DMA commands on channels 0 to 2 that
@@ -25,6 +25,7 @@ from env.nh_array_test import NhArrayTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_CONTENTION = 0xC047
 # SPAD_PRIO: 2 bits per client, NH_SC_* order (DMA, OPA, OPB, VEC, SEL).
 PRIO_RESET = 0x1BE

@@ -1,4 +1,4 @@
-"""Double-bit ECC error in an operand word during a buffer swap (smallcell).
+"""Double-bit ECC error in an operand word during a buffer swap.
 
 A first job loads A, B and the parameter records of a MATMUL of two row
 tiles; before it, the scratchpad's ECC injection (INJ_ADDR, INJ_CTRL: word
@@ -34,6 +34,7 @@ from env.nh_array_test import NhArrayTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_ECC_SWAP = 0xECC5
 FLT_INFO_CLIENT_LSB = 37
 

@@ -28,6 +28,7 @@ from env.nh_base_test import NhBaseTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
+CONFIGS = ("smallcell", "macrocell")
 SEED_ECC_POISON = 0xDB1E
 INFO_CLIENT_LSB = 37
 

@@ -17,8 +17,8 @@ test raises, inside a job, the cases no other test has:
   the word and the job id);
 * WATCHDOG at abort: a semaphore wait that nothing signals; the command
   processor's watchdog (engine 8) expires and aborts the job;
-* the sources that abort whatever their severity (SW_ABORT, DEADLINE) set
-  to log: the job still aborts.
+* the sources that abort whatever their severity (SW_ABORT, DEADLINE,
+  CMDQ_PARITY, FETCH) set to log: the job still aborts.
 
 Per case: FLT_STATUS, the source's counter, the first-error capture (source,
 job, info) and irq_fault; for an abort: ring 0 halted with RING_CONS =
@@ -286,5 +286,35 @@ class TestFaultSevSources(NhBaseTest):
         await self.submit(0, descs)
         await self.expect_abort("DEADLINE at log", job, rec,
                                 {"valid": 1, "src": D.FLT_DEADLINE, "job": job, "info": 0})
+        await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)
+        await self.clean_job(job + 1)
+
+        # CMDQ_PARITY at log: the entry is not issued and the job aborts.
+        job += 2
+        await self.reg_wr(D.REG_FLT_SEV0, with_sev(D.FLT_CMDQ_PARITY, SEV_LOG))
+        await self.regs.wr(D.REG_CMDQ_INJ, 0x1 | 5 << 8 | 2 << 16)
+        descs, rec, _ = self.copy_job(job, 4 * self.cfg.beat_bytes)
+        self.model.abort_job(job, src=D.FLT_CMDQ_PARITY)
+        await self.submit(0, descs)
+        await self.expect_abort("CMDQ_PARITY at log", job, rec,
+                                {"valid": 1, "src": D.FLT_CMDQ_PARITY})
+        await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)
+        await self.clean_job(job + 1)
+
+        # FETCH at log: SLVERR on a descriptor fetch inside a job still aborts.
+        job += 2
+        await self.reg_wr(D.REG_FLT_SEV0, with_sev(D.FLT_FETCH, SEV_LOG))
+        ring0 = self.builder.rings[0]
+        slot = ring0.slot_addr(ring0.prod + 7)
+        self.inject_axi_error(slot, slot + D.DESC_BYTES, "slverr", "read")
+        beat = self.cfg.beat_bytes
+        src = self.builder.put(self.fill_random(8 * beat))
+        body = [D.dma(job, i % 4, "rd", src + i * beat, 0x800 + i * 64, beat) for i in range(8)]
+        descs, rec = self.builder.job(job, body)
+        await self.submit(0, descs)
+        await self.expect_abort("FETCH at log", job, rec, {"valid": 1, "src": D.FLT_FETCH,
+                                                           "job": job})
+        self.mem_cfg.errors.clear()
+        self.model.clear_axi_errors()
         await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)
         await self.clean_job(job + 1)

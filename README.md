@@ -200,20 +200,22 @@ Targets, sign-off and flow:
   `nh_cp_sched` makes `STATUS.busy` X; the netlist does not have this).
 - Code coverage (`make coverage`, not part of `make ci`): 98.9% of the RTL's
   lines and 99.0% of its branches over both configurations, 38 of 42 cover
-  points (`c_w_before_aw`, `c_rd_max_len`, `c_rd_wr_contend`,
-  `c_scrub_slot_lost` never hit), no exclusions; measured on the design
-  before the last coding-standard pass over the command processor and DMA
-  (see `doc/coverage.rst`). No toggle, expression or FSM coverage.
+  points, no exclusions; measured on the design before the last
+  coding-standard pass over the command processor and DMA (see
+  `doc/coverage.rst`). Of the four cover points not hit, two cannot occur
+  and were removed (the AXI4 checker's `c_w_before_aw` and `c_rd_max_len`),
+  and two have directed tests (`c_rd_wr_contend`: `test_reg_contend`;
+  `c_scrub_slot_lost`: `test_ecc_scrub_contend`); the coverage run has not
+  been repeated since. No toggle, expression or FSM coverage.
 - Mutation testing (`make mutants`, not part of `make ci`; the table in
   `dv/mutants/mutants.tsv` holds deliberate test bugs applied to copies):
-  of 30 one-line faults (15 control, 15 datapath), 25 are killed, 1 is proved
-  equivalent by eqy, 4 survive, so `make mutants` fails: M02 (a DMA lane's
-  done-channel output that nothing reads; the eqy proof did not finish), M03
-  (write-timeout channel taken from the last B ID: needs a write time-out
-  while another channel's B responses arrive), M08 (abort no longer clears the
-  vector unit's drain row counter: needs an abort during a multi-row drain),
-  M24 (abort no longer drops a queued halo fill: needs an abort with fills
-  queued). No mutant is waived.
+  of 30 one-line faults (15 control, 15 datapath), 28 are killed, 1 is proved
+  equivalent by eqy, 1 survives, so `make mutants` fails: M02 (the DMA
+  channel of a realigned beat swapped: it reaches the per-channel pending
+  write counts that gate retirement, so a read descriptor can retire a few
+  cycles early; no test depends on that window and no eqy proof finished).
+  M03, M08 and M24 were killed by `test_axi_wr_timeout`, `test_abort_drain`
+  and `test_abort_halo`, re-run alone. No mutant is waived.
 - `make formal` (26 SymbiYosys proofs of the FIFO, skid buffer, arbiters and
   CDC bridge) is not part of `make ci`.
 - The suite takes about 40 CPU minutes (half of it Verilator builds): 754 s
@@ -240,9 +242,12 @@ Weaknesses:
   limited by `MAX_BURST_BEATS`.
 - The checksum compare reports about eight cycles after a tile's last drained
   vector, so some rows of a corrupted tile may already be in the scratchpad
-  (the job is aborted, no completion record is written). No test makes the
-  checksum fault fire on corrupted data; errors before the checksum taps are
-  not covered.
+  (the job is aborted, no completion record is written). Errors before the
+  checksum taps are not covered.
+- `test_checksum_inj` (both configurations) fails: the checksum fault
+  injection (`CSUM_INJ`, `CSUM_INJ_MASK`) is specified but not built, and the
+  register write is answered SLVERR; so no test yet makes the checksum fault
+  fire on corrupted data.
 - The operand sequencer raises one POISON event per command (the first
   poisoned word). Zero points of a column block are hidden only behind a block
   longer than a few tens of cycles.
