@@ -143,7 +143,8 @@ STATUS_NAMES = {
 FAULT_NAMES = {
     DEFS[n]: n[len("NH_FLT_"):]
     for n in DEFS
-    if n.startswith("NH_FLT_") and n not in ("NH_FLT_W", "NH_FLT_NUM", "NH_FLT_INFO_W")
+    if n.startswith("NH_FLT_")
+    and n not in ("NH_FLT_W", "NH_FLT_NUM", "NH_FLT_INFO_W", "NH_FLT_JOB_W", "NH_FLT_NO_JOB")
 }
 
 MEM_HI_BITS = AXI_ADDR_W - 32  # memory address bits held in the high word

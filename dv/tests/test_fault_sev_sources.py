@@ -9,9 +9,10 @@ test raises, inside a job, the cases no other test has:
 * CPL_WRITE at log: DECERR on the completion record write; the ring stays
   running and the next job completes (model);
 * POISON and SPAD_DBE at log: a double-bit word read by a DMA store; the job
-  runs to its record with status POISON, the poisoned beat goes out with
-  WSTRB zero and the word's memory bytes keep their old content, the other
-  bytes arrive (fault table, "Info field");
+  runs to its record with status POISON, the AXI beat that carries the
+  poisoned word goes out with WSTRB zero and its memory bytes keep their old
+  content, the other bytes arrive (architecture, "Scratchpad"; fault table,
+  "Info field");
 * SPAD_SBE at abort: a corrected single-bit error read by a DMA store now
   aborts the job (no record, ring halted, capture SPAD_SBE with client DMA,
   the word and the job id);
@@ -206,14 +207,18 @@ class TestFaultSevSources(NhBaseTest):
                        f"{what}: capture {fields}, expected {dbe} or one of {poison}")
         need = 1 << D.FLT_SPAD_DBE | 1 << D.FLT_POISON
         self.sb.expect(got["status"] == need, f"{what}: FLT_STATUS {got['status']:#x}")
+        # The AXI beat that carries the poisoned word goes out with WSTRB
+        # zero: its bytes keep their old content, every other byte arrives.
+        lo = max(0, (dst + off) // beat * beat - dst)
+        hi = min(nbytes, lo + beat - (dst + lo) % beat)
         out = self.mem.read_bytes(dst, nbytes)
-        self.sb.expect(out[off:off + 8] == old[off:off + 8],
-                       f"{what}: the poisoned word reached memory")
-        self.sb.expect(out[:off] + out[off + 8:] == bytes(data[:off]) + bytes(data[off + 8:]),
+        self.sb.expect(out[lo:hi] == old[lo:hi],
+                       f"{what}: bytes {lo}..{hi} of the store (the poisoned beat) changed")
+        self.sb.expect(out[:lo] + out[hi:] == bytes(data[:lo]) + bytes(data[hi:]),
                        f"{what}: the other bytes of the store differ from the source")
-        # Keep the model in step: the poisoned word kept its old bytes and
+        # Keep the model in step: the poisoned beat kept its old bytes and
         # the record holds POISON, both checked above.
-        self.model.write(dst + off, bytes(out[off:off + 8]))
+        self.model.write(dst + lo, bytes(out[lo:hi]))
         self.model.write(rec, self.mem.read_bytes(rec, D.REC_BYTES))
         await self.clear_faults()
         await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)

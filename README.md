@@ -261,8 +261,14 @@ Weaknesses:
 - Register address bits 1:0 are ignored by the specification; the tests only
   use aligned addresses. `$isunknown` checker rules never fire in a two-state
   simulator.
-- ECC-injection and contention tests run on the smallcell only; random drain
-  back-pressure and an abort during a drain are not tested.
+- The scrubber tests (`test_ecc_scrub`, `test_ecc_scrub_contend`) run on the
+  smallcell only: a macrocell scrub walk is 65,536 words.
+- Not raised by any test: the vector unit's POISON, the operand sequencer's
+  POISON and CHECKSUM at log severity, QUIESCE at a severity other than
+  fatal (the test plan's fault-source matrix lists the rest).
+- A reset of one clock domain alone is not supported (the register bridge's
+  handshake would lose or repeat an access): both resets must be asserted
+  together (`doc/integration.rst`).
 - `nh_dma.v`, `nh_opseq.v` and `nh_npu_top.v` are over 600 lines, almost all
   port lists and instance wiring. The row and column skew chains in
   `nh_opseq_emit.v` are written out twice instead of as one cell.
