@@ -59,11 +59,13 @@ Environment (``dv/tests/unit/spad``):
   request queue per lane; a request is held stable until granted; requests
   change after the rising edge, grants and responses are sampled at the
   falling edge.
-* ``SpadCtrlAgent``: scrub enable and interval, injection arm, priorities;
+* ``SpadCtrlAgent``: scrub enable and interval, injection arm, priorities,
+  the running job (``job_active`` high, ``job_id`` 0xA5 throughout);
   monitors ``inj_done`` and ``spad_init_done``.
 * ``SpadEventMonitor``: the fault event port with ``ecc_sbe`` and
   ``ecc_dbe`` (exactly one pulse, of the event's kind, in the event's
-  cycle; ``flt_job`` 0; info layout).
+  cycle; ``flt_job`` the running job's id and ``flt_no_job`` low, or 0 and
+  high with no job; info layout).
 * ``SpadScoreboard`` with ``SpadRef``: the transaction-level reference.
   Grants are applied in grant order to a dictionary of words (zero after
   the sweep) with byte-mask merge; each word carries the code bits flipped

@@ -146,6 +146,7 @@ module nh_dma_harness #(
   wire [       AXI_DATA_W-1:0] dma_rsp_rdata;
   wire [        DMA_LANES-1:0] dma_rsp_poison;
   wire [                  7:0] unused_spad_flt_job;
+  wire                         unused_spad_flt_no_job;
   wire                         unused_ecc_sbe;
   wire                         unused_ecc_dbe;
   wire [        OPA_LANES-1:0] unused_opa_ready;
@@ -319,6 +320,8 @@ module nh_dma_harness #(
       .inj_bit1      (inj_bit1),
       .inj_addr      (inj_addr),
       .spad_prio     (PRIO_RESET),
+      .job_active    (1'b0),
+      .job_id        (8'd0),
       .inj_done      (inj_done),
       .ecc_sbe       (unused_ecc_sbe),
       .ecc_dbe       (unused_ecc_dbe),
@@ -326,6 +329,7 @@ module nh_dma_harness #(
       .flt_valid     (spad_flt_valid),
       .flt_src       (spad_flt_src),
       .flt_job       (unused_spad_flt_job),
+      .flt_no_job    (unused_spad_flt_no_job),
       .flt_info      (spad_flt_info)
   );
 endmodule

@@ -29,6 +29,9 @@ class SpadCtrlAgent(pyuvm.uvm_component):
         dut.inj_bit0.value = 0
         dut.inj_bit1.value = 0
         dut.inj_addr.value = 0
+        # A job runs throughout: fault events must name it.
+        dut.job_active.value = 1
+        dut.job_id.value = 0xA5
 
     def reset_monitor(self):
         """Forget inj_done pulses and the init-done cycle (a new reset)."""

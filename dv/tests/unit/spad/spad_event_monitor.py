@@ -41,8 +41,12 @@ class SpadEventMonitor(pyuvm.uvm_component):
             src = int(dut.flt_src.value)
             info = int(dut.flt_info.value)
             job = int(dut.flt_job.value)
-            if job != 0:
-                self.sb.error(f"fault event with flt_job {job} in cycle {cycle}")
+            no_job = int(dut.flt_no_job.value)
+            active = int(dut.job_active.value)
+            exp_job = int(dut.job_id.value) if active else 0
+            if job != exp_job or no_job != (1 - active):
+                self.sb.error(f"fault event with flt_job {job}, flt_no_job {no_job} in cycle "
+                              f"{cycle}; job_active {active}, expected job {exp_job}")
             if src == D.FLT_SPAD_SBE:
                 kind = "sbe"
                 if not (sbe and not dbe):
