@@ -148,9 +148,9 @@ each source and each unit that raises it, the top-level tests that raise it
 inside a job at log and at abort severity and check the status bit, the
 counter, the capture (source, job, info), the interrupts, that nothing is
 written after an abort, that the engines and the ring return to idle, and
-that a following job completes. Not covered by any test: the vector unit's
-POISON, the operand sequencer's POISON and CHECKSUM at log severity, and
-QUIESCE at a severity other than fatal. The CHECKSUM test fails until the
+that a following job completes. Not covered by any test: the operand
+sequencer's POISON and CHECKSUM at log severity, and QUIESCE at a severity
+other than fatal. The CHECKSUM test fails until the
 checksum injection (``CSUM_INJ``, ``CSUM_INJ_MASK``) is built. The no-job
 value is tested by the scrubber tests (events between jobs) and the job id
 of scratchpad events inside a job by the ECC injection, poison and

@@ -563,6 +563,15 @@ Faults, ECC, watchdogs and counters
        client. Each word reported exactly once and repaired, no DBE, data
        intact. Smallcell only: the macrocell walk is 65,536 words.
      - register map; scratchpad unit page; model
+   * - test_vec_poison (0x7EC9)
+     - s, m
+     - A double-bit error in the parameter record of column block 1, SPAD_DBE
+       at log and masked: POISON at log (MATMUL and job complete with status
+       POISON, ring running) and at abort (no record, ring halted, no AXI
+       write); FLT_STATUS exactly SPAD_DBE and POISON, FLT_COUNT10, irq_fault,
+       capture SPAD_DBE (client VEC, word, job) or POISON (job, address);
+       clean MATMUL afterwards.
+     - vector unit page; fault table; model; onnxruntime
    * - test_reg_contend (0x4C0D)
      - s, m
      - 64 register reads and writes started at the same register clock edge
@@ -610,7 +619,7 @@ POISON       DMA               test_fault_sev_sources      test_ecc_poison (roun
 POISON       operand sequencer not tested                  test_array_ecc_swap (the
                                                            capture is SPAD_DBE or
                                                            POISON)
-POISON       vector unit       not tested                  not tested
+POISON       vector unit       test_vec_poison             test_vec_poison
 WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
                                                            latency test_watchdog_target
 CHECKSUM     operand sequencer not tested                  test_checksum_inj (fails:
@@ -628,8 +637,7 @@ REFETCH      (not raised)      no test                     no test
 Fatal severity (fault_fatal and STATUS.fatal held through W1C, FLT_CLEAR and
 thousands of cycles until reset, no job started meanwhile): DMA_RD in
 test_fault_severity, DESC at severities 2 and 3 in test_fault_mgr, QUIESCE
-in test_axi_timeout and test_axi_wr_timeout. Not tested: the vector unit's
-POISON (no test delivers a poisoned parameter word to it), the operand
+in test_axi_timeout and test_axi_wr_timeout. Not tested: the operand
 sequencer's POISON at log, CHECKSUM at log, and QUIESCE at log or abort
 severity.
 

@@ -263,9 +263,9 @@ Weaknesses:
   simulator.
 - The scrubber tests (`test_ecc_scrub`, `test_ecc_scrub_contend`) run on the
   smallcell only: a macrocell scrub walk is 65,536 words.
-- Not raised by any test: the vector unit's POISON, the operand sequencer's
-  POISON and CHECKSUM at log severity, QUIESCE at a severity other than
-  fatal (the test plan's fault-source matrix lists the rest).
+- Not raised by any test: the operand sequencer's POISON and CHECKSUM at log
+  severity, QUIESCE at a severity other than fatal (the test plan's
+  fault-source matrix lists the rest).
 - A reset of one clock domain alone is not supported (the register bridge's
   handshake would lose or repeat an access): both resets must be asserted
   together (`doc/integration.rst`).
