@@ -402,11 +402,26 @@ module nh_spad #(
   );
 
   // One job runs at a time, so an event raised while a job is active names
-  // that job. The event leaves the event queue a few cycles after the access
-  // that found the error; an event of the last accesses of an aborted job
-  // can therefore come out after the job ended and is then marked as raised
-  // outside a job. Scrubber events during a job name the job too.
-  assign flt_job    = job_active ? job_id : 8'd0;
-  assign flt_no_job = ~job_active;
+  // that job. The job is registered here (the port's outputs are registers)
+  // and sampled one cycle before the event leaves the event queue, a few
+  // cycles after the access that found the error; an event of the last
+  // accesses of an aborted job can therefore come out after the job ended
+  // and is then marked as raised outside a job. Scrubber events during a job
+  // name the job too.
+  reg [7:0] flt_job_reg;
+  reg       flt_no_job_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flt_job_reg    <= 8'd0;
+      flt_no_job_reg <= 1'b1;
+    end else begin
+      flt_job_reg    <= job_active ? job_id : 8'd0;
+      flt_no_job_reg <= ~job_active;
+    end
+  end
+
+  assign flt_job    = flt_job_reg;
+  assign flt_no_job = flt_no_job_reg;
 
 endmodule
