@@ -223,8 +223,10 @@ Cover points not hit:
   and a write started at the same register clock edge, 64 times) and
   ``test_ecc_scrub_contend`` (sixteen corrected words scrubbed under DMA
   traffic, with a probe that fails the test unless a slot was lost). Both
-  tests pass; the coverage run has not been repeated with them, so the
-  figures above do not include them.
+  tests pass, and a smallcell coverage run of those two tests alone
+  (``python3 dv/run_tests.py --config smallcell -k _contend --coverage``)
+  hits both cover points. The full coverage run has not been repeated, so
+  the figures above do not include them.
 
 Cover points removed because the case cannot occur in the design:
 

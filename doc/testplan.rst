@@ -715,9 +715,11 @@ k-th score, keep-list races, low-plane refetch errors, abort with gathered
 reads outstanding) are not yet verified. The checksum unit is built and
 bound to its checkers (``nh_opseq_chk``, ``nh_accum_chk``) in every compute
 test, and each of those tests compares the final FLT_STATUS with the model,
-which raises no CHECKSUM event, so a false checksum event fails them; no
-test makes an accumulator or a drained sum wrong, so the suite does not
-show a CHECKSUM event being raised. The self-tests of the protocol
+which raises no CHECKSUM event, so a false checksum event fails them.
+test_checksum_inj corrupts a PE's product or accumulator through the
+checksum injection registers, which are not built yet, so it fails (listed
+in the known failures) and the suite does not yet show a CHECKSUM event
+being raised. The self-tests of the protocol
 checkers break 19 of their rules; the others (payload stability of B, AR
 and R on AXI4 and of AW, W, AR and B on AXI4-Lite, the burst attributes,
 AW alignment and 4 KiB, the W runaway and queue limits, the in-flight
