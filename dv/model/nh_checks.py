@@ -26,7 +26,14 @@ _W0_USED = 0
 for _rng in (d.HDR_OPCODE, d.HDR_JOB, d.HDR_WAIT_SEM, d.HDR_WAIT_EN, d.HDR_SIG_SEM,
              d.HDR_SIG_EN, d.HDR_IRQ_EN, d.HDR_FENCE):
     _W0_USED |= _field_mask(_rng)
-_W1_USED = _field_mask(d.HDR_KL_SLOT) | _field_mask(d.HDR_KL_EN)
+_W1_USED = (_field_mask(d.HDR_KL_SLOT) | _field_mask(d.HDR_KL_EN) | _field_mask(d.HDR_KL_TOKENS)
+            | _field_mask(d.HDR_KL_HEADS))
+
+
+def kl_flags(words):
+    """(KL_EN, KL_TOKENS, KL_HEADS) of a descriptor's header."""
+    return (bool(d.get_field(words, 1, d.HDR_KL_EN)), bool(d.get_field(words, 1, d.HDR_KL_TOKENS)),
+            bool(d.get_field(words, 1, d.HDR_KL_HEADS)))
 
 
 def header_ok(words):
@@ -72,6 +79,7 @@ def ctrl_ok(words):
     return control_ok(words, CTRL_FIRST_RESERVED[opcode])
 
 
+MAX_HEAD_PLANES = 16  # HEAD_MASK bits
 _DMA_W2_USED = 0
 for _rng in (d.DMA_CHAN, d.DMA_DIR, d.DMA_GATHER, d.DMA_SCATTER, d.DMA_PAD_BYTE, d.DMA_MAX_LEN):
     _DMA_W2_USED |= _field_mask(_rng)
@@ -87,8 +95,17 @@ def check_dma(f, words):
         return d.ST_DESC_ERR
     if any(words[d.DMA_HALO_LR_WORD + 1:]):
         return d.ST_DESC_ERR
-    if f["gather"] or f["scatter"]:
-        return d.ST_DESC_ERR  # reserved in the first release
+    kl_en, kl_tok, kl_heads = kl_flags(words)
+    if (kl_tok or kl_heads) and not kl_en:
+        return d.ST_DESC_ERR
+    if f["gather"] and f["scatter"]:
+        return d.ST_DESC_ERR
+    if f["gather"] and (f["dir"] != d.DIR_RD or not kl_tok or any(f["pad"])):
+        return d.ST_DESC_ERR
+    if f["scatter"] and (f["dir"] != d.DIR_WR or not kl_tok):
+        return d.ST_DESC_ERR
+    if kl_heads and f["planes"] > MAX_HEAD_PLANES:
+        return d.ST_DESC_ERR
     if f["dir"] not in (d.DIR_RD, d.DIR_WR, d.DIR_S2S):
         return d.ST_DESC_ERR
     if f["row_bytes"] == 0 or f["rows"] == 0 or f["planes"] == 0:
@@ -103,6 +120,7 @@ for _rng in (d.AR_A_SIGNED, d.AR_B_SIGNED, d.AR_B_KMAJOR, d.AR_A_KMAJOR, d.AR_OU
              d.AR_BIAS_EN, d.AR_CLIP_EN, d.AR_IN_FMT, d.AR_SPARSE, d.AR_OUT_SIGNED, d.AR_A_ZP,
              d.AR_OUT_ZP):
     _AR_W2_USED |= _field_mask(_rng)
+_AR_HM_BITS = _field_mask(d.AR_HM_N) | _field_mask(d.AR_HM_K)  # MATMUL only
 
 
 # Bits of the operand sequencer's DESC info (Fault sources, info table).
@@ -143,17 +161,44 @@ def array_check_bits(f, words, opcode):
         bits |= CHK_OUT_FMT  # BF16 output later
     if opcode == d.OP_DWCONV and f["n"] != f["k"]:
         bits |= CHK_DW_N
-    if words[d.AR_FLAGS_WORD] & ~_AR_W2_USED & 0xFFFFFFFF or (conv and words[d.AR_KERN_WORD] >> 24):
+    used = _AR_W2_USED if conv else _AR_W2_USED | _AR_HM_BITS
+    if words[d.AR_FLAGS_WORD] & ~used & 0xFFFFFFFF or (conv and words[d.AR_KERN_WORD] >> 24):
         bits |= CHK_RESERVED
     return bits
 
 
-def check_array(f, words, opcode):
-    """Descriptor status of a MATMUL, CONV or DWCONV descriptor."""
+def array_keep_ok(f, words, opcode, array_cols):
+    """Static keep-list and head-mask rules of an ARRAY descriptor
+    (Descriptors, jobs and numerics, ARRAY "Keep list" and "Head mask"):
+    KL_TOKENS and KL_HEADS need KL_EN; KL_HEADS only on MATMUL and exactly
+    with HM_N or HM_K; HEAD_N a nonzero multiple of the array columns with
+    HM_N, HEAD_K a nonzero multiple of 8 with HM_K."""
+    kl_en, kl_tok, kl_heads = kl_flags(words)
+    if (kl_tok or kl_heads) and not kl_en:
+        return False
+    hm_n = bool(d.get_field(words, d.AR_FLAGS_WORD, d.AR_HM_N))
+    hm_k = bool(d.get_field(words, d.AR_FLAGS_WORD, d.AR_HM_K))
+    if opcode != d.OP_MATMUL:
+        return not kl_heads
+    if kl_heads != (hm_n or hm_k):
+        return False
+    head_n = d.get_field(words, d.AR_OUT_WORD, d.AR_HEAD_N)
+    head_k = d.get_field(words, d.AR_OUT_WORD, d.AR_HEAD_K)
+    if hm_n and (head_n == 0 or head_n % array_cols):
+        return False
+    if hm_k and (head_k == 0 or head_k % 8):
+        return False
+    return True
+
+
+def check_array(f, words, opcode, array_cols=None):
+    """Descriptor status of a MATMUL, CONV or DWCONV descriptor (static
+    checks; the keep-list COUNT is checked when the command starts).  With
+    ``array_cols`` None the keep-list rules are left out."""
     if array_check_bits(f, words, opcode):
         return d.ST_DESC_ERR
-    if f["kl"] is not None and opcode == d.OP_MATMUL:
-        raise NotModelled("MATMUL over a keep list (later release)")
+    if array_cols is not None and not array_keep_ok(f, words, opcode, array_cols):
+        return d.ST_DESC_ERR
     return d.ST_OK
 
 

@@ -21,6 +21,8 @@ Common keyword arguments of every encoder (``**hdr``):
 * ``signal``: ``None`` or a semaphore index 0..15 (sets SIG_SEM and SIG_EN)
 * ``fence``: ``True`` sets FENCE
 * ``kl``: ``None`` or a keep-list slot 0..15 (sets KL_SLOT and KL_EN)
+* ``kl_tokens``, ``kl_heads``: ``True`` sets KL_TOKENS or KL_HEADS (a reader
+  takes the slot's token list or head mask)
 """
 
 import os
@@ -65,6 +67,11 @@ _REQUIRED = (
     "NH_FLT_CHECKSUM NH_FLT_FTAB NH_FLT_QUIESCE NH_FLT_REFETCH NH_FLT_SW_ABORT "
     "NH_SEV_W NH_SEV_LOG NH_SEV_ABORT NH_SEV_FATAL NH_SEV0_RESET NH_SEV1_RESET "
     "NH_FLT_INFO_W NH_AXI_ADDR_W "
+    "NH_HDR_KL_TOKENS NH_HDR_KL_HEADS NH_KL_HDR_BYTES NH_KL_SHIFT_MIN NH_KL_SHIFT_MAX "
+    "NH_OP_IMP_STORE NH_OP_IMP_LOAD NH_OP_IMP_ADD NH_AR_HM_N NH_AR_HM_K NH_AR_HEAD_N "
+    "NH_AR_HEAD_K NH_SEL_WORD NH_SEL_K NH_SEL_SRC NH_IMPC_WORD NH_IMPC_TOKENS "
+    "NH_IMPC_HEADS NH_IMPC_WARMUP NH_IMP_ADDR_WORD NH_IMPA_WORD NH_IMPA_FIRST "
+    "NH_IMPA_COUNT NH_REG_KL_BASE NH_REG_KL_SHIFT "
     "NH_REG_ID NH_REG_VERSION NH_REG_CFG0 NH_REG_CFG1 NH_REG_CFG2 NH_REG_CFG3 "
     "NH_REG_CTRL NH_REG_STATUS NH_REG_RING0 NH_REG_RING_STRIDE NH_RING_BASE_LO "
     "NH_RING_BASE_HI NH_RING_SIZE NH_RING_PROD NH_RING_CONS NH_RING_STATE "
@@ -211,7 +218,8 @@ def words_of(desc):
     return list(struct.unpack("<16I", bytes(desc)))
 
 
-def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False):
+def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False,
+            kl_tokens=False, kl_heads=False):
     words = [0] * DESC_WORDS
     set_field(words, 0, HDR_OPCODE, opcode, "opcode")
     set_field(words, 0, HDR_JOB, job, "job")
@@ -226,6 +234,8 @@ def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False
     if kl is not None:
         set_field(words, 1, HDR_KL_SLOT, kl, "kl")
         set_field(words, 1, HDR_KL_EN, 1)
+    set_field(words, 1, HDR_KL_TOKENS, _flag(kl_tokens))
+    set_field(words, 1, HDR_KL_HEADS, _flag(kl_heads))
     return words
 
 
@@ -426,6 +436,10 @@ def matmul(
     out_zp=0,
     in_fmt=0,
     sparse=False,
+    hm_n=False,
+    hm_k=False,
+    head_n=0,
+    head_k=0,
     **hdr,
 ):
     """MATMUL C[m][n] = sum_k (a(m,k) - a_zp) * (b(k,n) - zb(n)), post-processed.
@@ -442,6 +456,10 @@ def matmul(
     set_field(words, AR_DIM0_WORD, AR_M, m, "m")
     set_field(words, AR_DIM0_WORD, AR_N, n, "n")
     set_field(words, AR_DIM1_WORD, AR_K, k, "k")
+    set_field(words, AR_FLAGS_WORD, AR_HM_N, _flag(hm_n))
+    set_field(words, AR_FLAGS_WORD, AR_HM_K, _flag(hm_k))
+    set_field(words, AR_OUT_WORD, AR_HEAD_N, head_n, "head_n")
+    set_field(words, AR_OUT_WORD, AR_HEAD_K, head_k, "head_k")
     return _words_to_bytes(words)
 
 
@@ -608,6 +626,76 @@ def dwconv(
 
 
 # ---------------------------------------------------------------------------
+# SELECT class: top-k selection and importance tables
+# ---------------------------------------------------------------------------
+
+_SRC_NAMES = {"tokens": 0, "token": 0, "heads": 1, "head": 1}
+
+
+def _src_code(src):
+    if isinstance(src, str):
+        return _SRC_NAMES[src.lower()]
+    return int(src)
+
+
+def select(job, slot, k, src="tokens", **hdr):
+    """SELECT: keep the top ``k`` token (or head) scores, write the keep
+    list into keep-list slot ``slot`` (KL_EN; pass ``slot=None`` to build
+    the illegal form without it)."""
+    words = _header(OP_SELECT, job, kl=slot, **hdr)
+    set_field(words, SEL_WORD, SEL_K, k, "k")
+    set_field(words, SEL_WORD, SEL_SRC, _src_code(src), "src")
+    return _words_to_bytes(words)
+
+
+def imp_clear(job, tokens, heads, warmup=0, **hdr):
+    """IMP_CLEAR: scores to +0, ``tokens`` valid tokens and ``heads`` valid
+    heads not pruned, warm-up count ``warmup``, layer count 0."""
+    words = _header(OP_IMP_CLEAR, job, **hdr)
+    set_field(words, IMPC_WORD, IMPC_TOKENS, tokens, "tokens")
+    set_field(words, IMPC_WORD, IMPC_HEADS, heads, "heads")
+    set_field(words, IMPC_WORD, IMPC_WARMUP, warmup, "warmup")
+    return _words_to_bytes(words)
+
+
+def imp_store(job, addr, **hdr):
+    """IMP_STORE: write the table image at scratchpad byte address ``addr``."""
+    words = _header(OP_IMP_STORE, job, **hdr)
+    set_field(words, IMP_ADDR_WORD, (31, 0), addr, "addr")
+    return _words_to_bytes(words)
+
+
+def imp_load(job, addr, **hdr):
+    """IMP_LOAD: set the tables from the image at ``addr``."""
+    words = _header(OP_IMP_LOAD, job, **hdr)
+    set_field(words, IMP_ADDR_WORD, (31, 0), addr, "addr")
+    return _words_to_bytes(words)
+
+
+def imp_add(job, addr, first, count, src="tokens", **hdr):
+    """IMP_ADD: add ``count`` FP32 values at scratchpad ``addr`` into table
+    entries ``first``..``first + count - 1`` of the token (or head) scores."""
+    words = _header(OP_IMP_ADD, job, **hdr)
+    set_field(words, SEL_WORD, SEL_SRC, _src_code(src), "src")
+    set_field(words, IMP_ADDR_WORD, (31, 0), addr, "addr")
+    set_field(words, IMPA_WORD, IMPA_FIRST, first, "first")
+    set_field(words, IMPA_WORD, IMPA_COUNT, count, "count")
+    return _words_to_bytes(words)
+
+
+def keep_slot(indices, head_mask=0):
+    """Bytes of a keep-list slot as software writes it: COUNT, HEAD_MASK,
+    four zero bytes, the u16 indices."""
+    indices = [int(i) for i in indices]
+    return struct.pack(f"<HH4x{len(indices)}H", len(indices), head_mask & 0xFFFF, *indices)
+
+
+def image_bytes(max_tokens, max_heads):
+    """Size of the importance-table image of a configuration."""
+    return IMG_HDR_BYTES + max_tokens // 8 + 4 * max_heads + 4 * max_tokens
+
+
+# ---------------------------------------------------------------------------
 # Parameter records
 # ---------------------------------------------------------------------------
 
@@ -657,6 +745,8 @@ def decode(desc):
         "irq": bool(get_field(words, 0, HDR_IRQ_EN)),
         "fence": bool(get_field(words, 0, HDR_FENCE)),
         "kl": get_field(words, 1, HDR_KL_SLOT) if get_field(words, 1, HDR_KL_EN) else None,
+        "kl_tokens": bool(get_field(words, 1, HDR_KL_TOKENS)),
+        "kl_heads": bool(get_field(words, 1, HDR_KL_HEADS)),
         "words": words,
     }
     if opcode == OP_JOB_BEGIN:
@@ -726,7 +816,23 @@ def decode(desc):
             oh=get_field(words, AR_OUT_WORD, AR_OH),
             ow=get_field(words, AR_OUT_WORD, AR_OW),
             img_stride=words[AR_IMG_WORD],
+            hm_n=get_field(words, w, AR_HM_N),
+            hm_k=get_field(words, w, AR_HM_K),
+            head_n=get_field(words, AR_OUT_WORD, AR_HEAD_N),
+            head_k=get_field(words, AR_OUT_WORD, AR_HEAD_K),
         )
+    elif opcode == OP_SELECT:
+        out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC))
+    elif opcode == OP_IMP_CLEAR:
+        out.update(tokens=get_field(words, IMPC_WORD, IMPC_TOKENS),
+                   heads=get_field(words, IMPC_WORD, IMPC_HEADS),
+                   warmup=get_field(words, IMPC_WORD, IMPC_WARMUP))
+    elif opcode in (OP_IMP_STORE, OP_IMP_LOAD, OP_IMP_ADD):
+        out["addr"] = words[IMP_ADDR_WORD]
+        if opcode == OP_IMP_ADD:
+            out.update(src=get_field(words, SEL_WORD, SEL_SRC),
+                       first=get_field(words, IMPA_WORD, IMPA_FIRST),
+                       count=get_field(words, IMPA_WORD, IMPA_COUNT))
     return out
 
 

@@ -1,10 +1,12 @@
 """DMA 3-D transfers of Nuthatch-NPU (Descriptors, jobs and numerics, section
 DMA): row and plane walks, halo padding, scratchpad wrap, the burst split
-rule and error responses per burst.
+rule, error responses per burst, gather and scatter over a token keep list
+and planes skipped by a head mask.
 
 ``transfer`` runs one legal DMA descriptor against a memory image and a
 scratchpad image (uint8 NumPy arrays) with their not-determined masks, and
-returns its status and the failing burst's AxADDR.
+returns its status and the failing burst's AxADDR.  A descriptor that reads
+a keep-list slot carries it in ``f["keep"]`` (``nh_imp_model.KeepList``).
 """
 
 from dataclasses import dataclass
@@ -68,6 +70,25 @@ _ERR_STATUS = {
 }
 
 
+def planes_of(f):
+    """Planes a descriptor moves: every plane, or with a head mask the
+    planes whose HEAD_MASK bit is set."""
+    keep = f.get("keep")
+    if keep is None or keep.head_mask is None:
+        return list(range(f["planes"]))
+    return [z for z in range(f["planes"]) if keep.head_kept(z)]
+
+
+def rows_of(f):
+    """(memory row index, scratchpad row index) of every row of a plane, in
+    descriptor order: (y, y) for a 3-D walk; (i_j, j) over the keep list for
+    gather and scatter (rows packed densely in the scratchpad)."""
+    keep = f.get("keep")
+    if (f["gather"] or f["scatter"]) and keep is not None and keep.indices is not None:
+        return [(int(i), j) for j, i in enumerate(keep.indices)]
+    return [(y, y) for y in range(f["rows"])]
+
+
 def spad_rows(f):
     """(address, length) of every scratchpad row a DMA descriptor touches, in
     descriptor order, and for DIR 0 the data offset within each row.
@@ -78,11 +99,12 @@ def spad_rows(f):
     pt, pb, pl, pr = f["pad"] if f["dir"] == d.DIR_RD else (0, 0, 0, 0)
     width = pl + f["row_bytes"] + pr
     out = []
-    for z in range(f["planes"]):
-        for r in range(pt + f["rows"] + pb):
+    rows = rows_of(f)
+    for z in planes_of(f):
+        for r in range(pt + len(rows) + pb):
             y = r - pt
             addr = f["spad"] + z * f["spad_ps"] + r * f["spad_rs"]
-            out.append((addr, width, y if 0 <= y < f["rows"] else None, z))
+            out.append((addr, width, rows[y][0] if 0 <= y < len(rows) else None, z))
     return out
 
 
@@ -91,10 +113,13 @@ def footprint(f, spad_bytes):
     if f["dir"] == d.DIR_WR:
         mem = [
             (f["mem"] + z * f["mem_ps"] + y * f["mem_rs"], f["row_bytes"])
-            for z in range(f["planes"])
-            for y in range(f["rows"])
+            for z in planes_of(f)
+            for y, _ in rows_of(f)
         ]
         return [], mem
+    if f["dir"] == d.DIR_S2S:
+        return [(f["spad"] + z * f["spad_ps"] + y * f["spad_rs"], f["row_bytes"])
+                for z in planes_of(f) for y, _ in rows_of(f)], []
     return [(addr, width) for addr, width, _, _ in spad_rows(f)], []
 
 
@@ -148,17 +173,17 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beat
         result.info = burst.axaddr
 
     if direction == d.DIR_S2S:
-        for z in range(f["planes"]):
-            for y in range(f["rows"]):
+        for z in planes_of(f):
+            for y, _ in rows_of(f):
                 src = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
                 dst = f["spad"] + z * f["spad_ps"] + y * f["spad_rs"]
                 sp.write(dst, *sp.read(src, f["row_bytes"]))
         return result
 
     if direction == d.DIR_WR:
-        for z in range(f["planes"]):
-            for y in range(f["rows"]):
-                src = f["spad"] + z * f["spad_ps"] + y * f["spad_rs"]
+        for z in planes_of(f):
+            for y, j in rows_of(f):
+                src = f["spad"] + z * f["spad_ps"] + j * f["spad_rs"]
                 dst = f["mem"] + z * f["mem_ps"] + y * f["mem_rs"]
                 data, undet = sp.read(src, f["row_bytes"])
                 for burst in split_row(dst, f["row_bytes"], beat_bytes, f["max_len"], max_beats):

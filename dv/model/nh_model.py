@@ -34,6 +34,7 @@ import numpy as np
 from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
+from . import nh_imp_model
 from . import nh_numerics
 from .nh_checks import ModelError, NotModelled
 from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
@@ -47,7 +48,7 @@ ERROR_KINDS = ("slverr", "decerr", "timeout")
 ERROR_SIDES = ("read", "write", "both")
 
 CTRL_OPS = (d.OP_NOP, d.OP_JOB_BEGIN, d.OP_JOB_END, d.OP_FENCE)
-NO_ENGINE_OPS = (d.OP_VEC, d.OP_FTAB_LOAD, d.OP_SELECT, d.OP_IMP_CLEAR, d.OP_ATTN)
+NO_ENGINE_OPS = (d.OP_VEC, d.OP_FTAB_LOAD, d.OP_ATTN)
 ARRAY_OPS = {d.OP_MATMUL: "matmul", d.OP_CONV: "conv", d.OP_DWCONV: "dwconv"}
 
 
@@ -251,6 +252,7 @@ class NpuModel:
         # them, cleared by determined writes.
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
+        self._reset_select()
 
     def write(self, addr, data):
         """Write bytes into the memory image."""
@@ -570,6 +572,7 @@ class NpuModel:
             return
         size = self.rings[ring].size
         self.sems[:] = [0] * SEMAPHORES
+        self.imp.job_begin()
         self.job = _Job(ring, job_id, index, words[d.JB_DEADLINE_WORD],
                         fetch_index=(index + 1) % size, sems=self.sems)
         self.job.issued.append(desc)
@@ -641,6 +644,8 @@ class NpuModel:
             rows, width = nh_checks.array_out_shape(f, opcode)
             for m in range(rows):
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
+        elif opcode in nh_imp_model.SELECT_OPS:
+            self._mark_select_footprint(words, opcode)
 
     # -- the running job's queue --------------------------------------------------
 
@@ -690,6 +695,8 @@ class NpuModel:
             issue_class = "ARRAY"
         elif opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
             issue_class = "VECTOR"
+        elif opcode in nh_imp_model.SELECT_OPS:
+            issue_class = "SELECT"
         else:
             # Unknown opcodes and the engines absent in this release (SELECT,
             # ATTN) complete in the issue stage: CTRL.
@@ -805,6 +812,9 @@ class NpuModel:
         if opcode in ARRAY_OPS:
             self._array(ring, index, words, desc, opcode, addr)
             return
+        if opcode in nh_imp_model.SELECT_OPS:
+            self._select_engine(ring, index, words, opcode)
+            return
         # Unknown opcode.
         self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
 
@@ -887,6 +897,8 @@ class NpuModel:
         if status != d.ST_OK:
             self._complete(ring, index, words, "DMA", status, d.FLT_DESC, addr)
             return
+        if not self._dma_keep(ring, index, words, f, addr):
+            return
         result = nh_dma_model.transfer(f, self.mem_np, self._mem_indet, self.spad_np,
                                        self._spad_indet, self.cfg.beat_bytes, self._error_of,
                                        self.cfg.max_burst_beats)
@@ -896,19 +908,25 @@ class NpuModel:
     def _array(self, ring, index, words, desc, opcode, addr):
         f = d.decode(desc)
         name = nh_checks.op_name(opcode)
-        status = nh_checks.check_array(f, words, opcode)
+        status = nh_checks.check_array(f, words, opcode, self.cfg.array_cols)
         if status != d.ST_OK:
-            # The operand sequencer's DESC event carries the failed checks.
+            # The operand sequencer's DESC event carries the failed checks
+            # (the keep-list rules have no bit of their own).
             bits = nh_checks.array_check_bits(f, words, opcode)
-            self._complete(ring, index, words, name, status, d.FLT_DESC, bits)
+            self._complete(ring, index, words, name, status, d.FLT_DESC, bits,
+                           info_specified=bool(bits))
             return
         kind = ARRAY_OPS[opcode]
         if kind != "matmul":
             f = dict(f)
             f["m"] = f["batch"] * f["oh"] * f["ow"]
+        keep = self._array_keep(ring, index, words, f, name)
+        if keep is None:
+            return
+        f, n_keep, k_keep = keep
         spad = self.spad_np
         bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
-        acc = nh_numerics.accumulate(spad, f, kind, b_zp)
+        acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
         v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
         if f["out_fmt"] == d.OUT_INT32:
             out = (v & 0xFFFFFFFF).astype("<u4").view(np.uint8).reshape(f["m"], 4 * f["n"])
@@ -921,6 +939,10 @@ class NpuModel:
         width = out.shape[1]
         rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
         index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
+        if n_keep is not None:
+            # Output columns of pruned heads are not written.
+            cols = (n_keep[:, None] * elem_bytes + np.arange(elem_bytes)[None, :]).reshape(-1)
+            index_arr, out, undet = index_arr[:, cols], out[:, cols], undet[:, cols]
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         self._complete(ring, index, words, name, d.ST_OK, None, None)
@@ -958,6 +980,8 @@ class NpuModel:
             d.REG_FLT_FIRST_LO: fm.first_info & 0xFFFFFFFF,
             d.REG_FLT_FIRST_HI: fm.first_info >> 32,
         }
+        fixed[d.REG_KL_BASE] = self.kl_base
+        fixed[d.REG_KL_SHIFT] = self.kl_shift
         if offset in fixed:
             return fixed[offset]
         if d.REG_FLT_COUNT0 <= offset < d.REG_FLT_COUNT0 + 4 * d.FLT_NUM and offset % 4 == 0:
@@ -1001,6 +1025,10 @@ class NpuModel:
         elif offset == d.REG_FLT_CLEAR:
             if value & 1:
                 fm.first_valid = False
+        elif offset == d.REG_KL_BASE:
+            self.kl_base = value & 0xFFFFFFC0
+        elif offset == d.REG_KL_SHIFT:
+            self.kl_shift = min(max(value & 0x1F, d.KL_SHIFT_MIN), d.KL_SHIFT_MAX)
         else:
             for ring, regs in enumerate(self.rings):
                 rel = offset - (d.REG_RING0 + ring * d.REG_RING_STRIDE)
@@ -1021,3 +1049,133 @@ class NpuModel:
                 return True
             return False
         return True
+
+    # -- SELECT engine and keep-list readers ---------------------------------------
+    # (Descriptors, jobs and numerics: "SELECT-class commands", "Keep-list
+    # slots", DMA "Gather" and "Head mask", ARRAY "Keep list" and "Head mask")
+
+    def _reset_select(self):
+        cfg = self.cfg
+        self.imp = nh_imp_model.ImpTables(cfg.max_tokens, cfg.max_heads)
+        # Tables whose content depends on bytes the model does not determine.
+        self.imp_undet = False
+        self.kl_base = 0
+        self.kl_shift = d.KL_SHIFT_MIN
+
+    def slot_addr(self, slot):
+        """Scratchpad byte address of keep-list slot ``slot``."""
+        return nh_imp_model.slot_addr(self.kl_base, self.kl_shift, slot)
+
+    def _spad_undet_any(self, addr, length):
+        index = (addr + np.arange(length, dtype=np.int64)) % self.cfg.spad_bytes
+        return bool(self._spad_indet[index].any())
+
+    def _select_engine(self, ring, index, words, opcode):
+        """One SELECT-class command.  The SELECT engine's DESC event info is
+        not fixed by the specification."""
+        name = nh_checks.op_name(opcode)
+        imp = self.imp
+        if opcode == d.OP_IMP_LOAD:
+            addr = words[d.IMP_ADDR_WORD]
+            undet = self._spad_undet_any(addr, imp.image_bytes)
+        elif opcode == d.OP_IMP_ADD:
+            addr = words[d.IMP_ADDR_WORD]
+            count = d.get_field(words, d.IMPA_WORD, d.IMPA_COUNT)
+            undet = self.imp_undet or self._spad_undet_any(addr, 4 * count)
+        elif opcode == d.OP_IMP_CLEAR:
+            undet = False
+        else:
+            undet = self.imp_undet
+        written = []
+
+        def spad_write(a, data):
+            self.spad_write(a, data)
+            written.append((a, len(data)))
+
+        status = nh_imp_model.execute(imp, opcode, words, self.spad_read, spad_write,
+                                      self.kl_base, self.kl_shift)
+        if status == d.ST_OK:
+            self.imp_undet = undet
+            if undet:
+                for a, length in written:
+                    self._mark_spad(a, length)
+        self._complete(ring, index, words, name, status, d.FLT_DESC, 0, info_specified=False)
+
+    def _mark_select_footprint(self, words, opcode):
+        """Bytes an aborted SELECT-class command may have written: the whole
+        slot of a SELECT (header and the longest list), the image of an
+        IMP_STORE.  The tables themselves are undetermined after an abort
+        but every job starts with them not cleared."""
+        self.imp_undet = True
+        if opcode == d.OP_SELECT and d.get_field(words, 1, d.HDR_KL_EN):
+            slot = d.get_field(words, 1, d.HDR_KL_SLOT)
+            self._mark_spad(self.slot_addr(slot), d.KL_HDR_BYTES + 2 * self.cfg.max_tokens)
+        elif opcode == d.OP_IMP_STORE:
+            self._mark_spad(words[d.IMP_ADDR_WORD], self.imp.image_bytes)
+
+    def _read_keep(self, words, bound):
+        """(status, KeepList or None) of a reader's slot; a slot with an
+        undetermined byte makes the result undetermined (reported as
+        ModelError: tests do not do this)."""
+        kl_en, kl_tok, kl_heads = nh_checks.kl_flags(words)
+        if not kl_en or not (kl_tok or kl_heads):
+            return d.ST_OK, None
+        addr = self.slot_addr(d.get_field(words, 1, d.HDR_KL_SLOT))
+        count = struct.unpack("<H", self.spad_read(addr, 2))[0]
+        if self._spad_undet_any(addr, d.KL_HDR_BYTES + (2 * count if kl_tok else 0)):
+            raise ModelError("a keep-list reader reads a slot the model does not determine")
+        return nh_imp_model.read_slot(self.spad_read, addr, bound, kl_tok, kl_heads)
+
+    def _dma_keep(self, ring, index, words, f, addr):
+        """Keep list of a DMA: attaches it to ``f``; False after completing
+        the command with a descriptor error (a bad list, or an index at or
+        above ROWS: rows before it may have moved)."""
+        status, keep = self._read_keep(words, self.cfg.max_tokens)
+        f["keep"] = keep
+        if status == d.ST_OK and keep is not None and keep.indices is not None:
+            if (f["gather"] or f["scatter"]) and np.any(keep.indices >= f["rows"]):
+                status = d.ST_DESC_ERR
+        if status == d.ST_OK:
+            return True
+        good = dict(f)
+        good["keep"] = None
+        spad_ranges, mem_ranges = nh_dma_model.footprint(good, self.cfg.spad_bytes)
+        for a, length in spad_ranges:
+            self._mark_spad(a, length)
+        for a, length in mem_ranges:
+            self._mark_mem(a, length)
+        self._complete(ring, index, words, "DMA", status, d.FLT_DESC, addr,
+                       info_specified=False)
+        return False
+
+    def _array_keep(self, ring, index, words, f, name):
+        """Keep list and head mask of an ARRAY command: (f with M = COUNT,
+        kept output columns or None, kept k mask or None), or None after
+        completing the command (COUNT = 0: OK with nothing written; COUNT
+        above the descriptor's rows: DESC_ERR)."""
+        kl_en, kl_tok, kl_heads = nh_checks.kl_flags(words)
+        if not kl_en or not (kl_tok or kl_heads):
+            return f, None, None
+        addr = self.slot_addr(d.get_field(words, 1, d.HDR_KL_SLOT))
+        count, head_mask = struct.unpack("<HH", self.spad_read(addr, 4))
+        if self._spad_undet_any(addr, 4):
+            raise ModelError("an ARRAY command reads a slot the model does not determine")
+        f = dict(f)
+        if kl_tok:
+            if count > f["m"]:
+                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
+                               info_specified=False)
+                return None
+            f["m"] = count
+        if f["m"] == 0:
+            self._complete(ring, index, words, name, d.ST_OK, None, None)
+            return None
+        keep = nh_imp_model.KeepList(head_mask=head_mask)
+        n_keep = k_keep = None
+        if kl_heads and f["hm_n"]:
+            heads = np.arange(f["n"]) // f["head_n"]
+            n_keep = np.flatnonzero([keep.head_kept(int(h)) for h in heads])
+        if kl_heads and f["hm_k"]:
+            heads = np.arange(f["k"]) // f["head_k"]
+            k_keep = np.array([keep.head_kept(int(h)) for h in heads], dtype=bool)
+        return f, n_keep, k_keep

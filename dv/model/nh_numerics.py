@@ -128,16 +128,22 @@ def dwconv_index(f):
 _INDEX = {"matmul": matmul_index, "conv": conv_index, "dwconv": dwconv_index}
 
 
-def accumulate(spad, f, opcode_kind, b_zp):
+def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):
     """INT32 accumulators acc(m, n) (int64 array holding int32 values).
 
     ``opcode_kind``: 'matmul', 'conv' or 'dwconv'; ``f`` the decoded fields
-    with ``m`` the number of output rows.
+    with ``m`` the number of output rows (the first ``m`` of the
+    descriptor's rows: a keep list's COUNT); ``k_keep``: None or a boolean
+    mask over k of the terms taken (MATMUL head mask HM_K).
     """
     a_zp = byte_value(f["a_zp"], f["a_signed"])
     a_index, b_index = _INDEX[opcode_kind](f)
+    a_index = a_index[:f["m"]]
     a_val = as_signed8(_gather(spad, a_index), f["a_signed"])
     b_val = as_signed8(_gather(spad, b_index), f["b_signed"])
+    if k_keep is not None:
+        # A skipped term contributes nothing: its A difference is taken as 0.
+        a_val = np.where(k_keep[None, :], a_val, a_zp)
     if opcode_kind == "dwconv":
         acc = np.einsum("mtn,tn->mn", a_val - a_zp, b_val - b_zp[None, :])
     else:
@@ -149,6 +155,7 @@ def output_undetermined(undet, f, opcode_kind):
     """Boolean [M, N]: output elements that depend on a not-determined
     operand byte or parameter byte (``undet``: the scratchpad's mask)."""
     a_index, b_index = _INDEX[opcode_kind](f)
+    a_index = a_index[:f["m"]]
     size = undet.size
     a_bad = undet[a_index % size]
     b_bad = undet[b_index % size]
