@@ -29,6 +29,7 @@ class NhSelectTest(NhBaseTest):
     """
 
     SLOTS_USED = 4
+    RING_SIZES = (64, 16)
 
     def build_phase(self):
         super().build_phase()

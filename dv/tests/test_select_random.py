@@ -50,7 +50,7 @@ class TestSelectRandom(NhSelectTest):
                 D.imp_store(job, self.img_addr)]
         outs = []
         for slot in range(3):
-            desc, addr = self.slot_out(job, slot, fence=True)
+            desc, addr = self.slot_out(job, slot, slot, fence=True)
             body.append(desc)
             outs.append(addr)
         desc, img = self.image_out(job, 3, fence=True)
