@@ -104,6 +104,8 @@ def check_dma(f, words):
         return d.ST_DESC_ERR
     if f["scatter"] and (f["dir"] != d.DIR_WR or not kl_tok):
         return d.ST_DESC_ERR
+    if kl_tok and not (f["gather"] or f["scatter"]):
+        return d.ST_DESC_ERR  # a plain transfer has no use for the token list
     if kl_heads and f["planes"] > MAX_HEAD_PLANES:
         return d.ST_DESC_ERR
     if f["dir"] not in (d.DIR_RD, d.DIR_WR, d.DIR_S2S):
@@ -132,7 +134,8 @@ CHK_IN_FMT = 1 << 4
 CHK_SPARSE = 1 << 5
 CHK_OUT_FMT = 1 << 6
 CHK_DW_N = 1 << 7
-CHK_RESERVED = 1 << 8
+CHK_RESERVED = 1 << 8  # reserved fields and the static keep-list rules
+CHK_KEEP_COUNT = 1 << 9  # keep-list COUNT above the output rows
 
 
 def array_check_bits(f, words, opcode):
@@ -163,6 +166,16 @@ def array_check_bits(f, words, opcode):
         bits |= CHK_DW_N
     used = _AR_W2_USED if conv else _AR_W2_USED | _AR_HM_BITS
     if words[d.AR_FLAGS_WORD] & ~used & 0xFFFFFFFF or (conv and words[d.AR_KERN_WORD] >> 24):
+        bits |= CHK_RESERVED
+    return bits
+
+
+def array_check_info(f, words, opcode, array_cols):
+    """The operand sequencer's DESC info of a failing static check,
+    keep-list rules included (operand sequencer page, "Keep list and head
+    mask": they report check bit 8)."""
+    bits = array_check_bits(f, words, opcode)
+    if not array_keep_ok(f, words, opcode, array_cols):
         bits |= CHK_RESERVED
     return bits
 

@@ -145,8 +145,11 @@ class ImpTables:
         off += 4 * self.max_heads
         tok = np.frombuffer(data, dtype="<u4", count=self.max_tokens, offset=off)
         self.t, self.h, self.w, self.l = t, h, w, l_count
-        self.head_np[:] = [(head_bits >> i) & 1 == 1 for i in range(self.max_heads)]
-        self.tok_np[:] = np.unpackbits(tok_bits, bitorder="little").astype(bool)
+        # Not-pruned bits at or above the counts load as zero: a candidate
+        # has an index below the count (importance tables page).
+        self.head_np[:] = [(head_bits >> i) & 1 == 1 and i < h for i in range(self.max_heads)]
+        self.tok_np[:] = (np.unpackbits(tok_bits, bitorder="little").astype(bool)
+                          & (np.arange(self.max_tokens) < t))
         self.head[:] = head
         self.tok[:] = tok
         self.cleared = True
@@ -165,7 +168,7 @@ class ImpTables:
             scores, np_bits, valid = self.head, self.head_np, self.h
         else:
             scores, np_bits, valid = self.tok, self.tok_np, self.t
-        cand = np_bits & (np.arange(np_bits.size) < valid)
+        cand = np_bits & (np.arange(np_bits.size) < valid)  # the bits imply it
         if self.l < self.w:
             return np.flatnonzero(cand)
         kept = top_k(scores, cand, k)
@@ -214,6 +217,8 @@ def execute(tables, opcode, words, spad_read, spad_write, kl_base, kl_shift):
     kl_heads = d.get_field(words, 1, d.HDR_KL_HEADS)
     if kl_tok or kl_heads:
         return d.ST_DESC_ERR  # the SELECT engine reads no slot
+    if kl_en and opcode != d.OP_SELECT:
+        return d.ST_DESC_ERR  # the table commands name no slot (top-k selector page)
     if opcode == d.OP_IMP_CLEAR:
         used = {d.IMPC_WORD: _mask(d.IMPC_TOKENS) | _mask(d.IMPC_HEADS) | _mask(d.IMPC_WARMUP)}
         t = _field(words, d.IMPC_TOKENS, d.IMPC_WORD)

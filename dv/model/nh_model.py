@@ -910,11 +910,9 @@ class NpuModel:
         name = nh_checks.op_name(opcode)
         status = nh_checks.check_array(f, words, opcode, self.cfg.array_cols)
         if status != d.ST_OK:
-            # The operand sequencer's DESC event carries the failed checks
-            # (the keep-list rules have no bit of their own).
-            bits = nh_checks.array_check_bits(f, words, opcode)
-            self._complete(ring, index, words, name, status, d.FLT_DESC, bits,
-                           info_specified=bool(bits))
+            # The operand sequencer's DESC event carries the failed checks.
+            bits = nh_checks.array_check_info(f, words, opcode, self.cfg.array_cols)
+            self._complete(ring, index, words, name, status, d.FLT_DESC, bits)
             return
         kind = ARRAY_OPS[opcode]
         if kind != "matmul":
@@ -1130,7 +1128,7 @@ class NpuModel:
         """Keep list of a DMA: attaches it to ``f``; False after completing
         the command with a descriptor error (a bad list, or an index at or
         above ROWS: rows before it may have moved)."""
-        status, keep = self._read_keep(words, self.cfg.max_tokens)
+        status, keep = self._read_keep(words, f["rows"])
         f["keep"] = keep
         if status == d.ST_OK and keep is not None and keep.indices is not None:
             if (f["gather"] or f["scatter"]) and np.any(keep.indices >= f["rows"]):
@@ -1144,8 +1142,7 @@ class NpuModel:
             self._mark_spad(a, length)
         for a, length in mem_ranges:
             self._mark_mem(a, length)
-        self._complete(ring, index, words, "DMA", status, d.FLT_DESC, addr,
-                       info_specified=False)
+        self._complete(ring, index, words, "DMA", status, d.FLT_DESC, addr)
         return False
 
     def _array_keep(self, ring, index, words, f, name):
@@ -1163,8 +1160,8 @@ class NpuModel:
         f = dict(f)
         if kl_tok:
             if count > f["m"]:
-                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
-                               info_specified=False)
+                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC,
+                               nh_checks.CHK_KEEP_COUNT)
                 return None
             f["m"] = count
         if f["m"] == 0:

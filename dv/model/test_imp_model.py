@@ -285,11 +285,24 @@ def test_load_roundtrip_and_layers():
     assert out[16:18] == bytes([0x46, 0x00])
 
 
+def test_load_drops_bits_above_counts():
+    model = _model()
+    image = bytearray(d.image_bytes(256, 4))
+    struct.pack_into("<HBBB", image, 0, 5, 2, 0, 0)
+    struct.pack_into("<H", image, 8, 0b1111)
+    image[16:48] = bytes([0xFF] * 32)
+    model.spad_write(0x1000, bytes(image))
+    assert _run(model, 3, [d.imp_load(3, 0x1000), d.imp_store(3, 0x1800)]) == (3, d.ST_OK)
+    out = model.spad_read(0x1800, 48)
+    assert struct.unpack_from("<H", out, 8)[0] == 0b11
+    assert out[16] == 0x1F and not any(out[17:48])
+
+
 @pytest.mark.parametrize("name", ["select_before_clear", "add_before_clear",
                                   "store_before_clear", "k_zero", "no_slot", "kl_tokens",
                                   "clear_zero_tokens", "clear_too_many", "clear_zero_heads",
                                   "add_past_end", "add_unaligned", "load_bad_count",
-                                  "select_reserved"])
+                                  "select_reserved", "add_kl_en", "clear_kl_en"])
 def test_select_class_descriptor_errors(name):
     model = _model()
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
@@ -309,6 +322,8 @@ def test_select_class_descriptor_errors(name):
         "add_unaligned": [clear, d.imp_add(4, 2, 0, 1)],
         "load_bad_count": [d.imp_load(4, 0x1000), d.select(4, 0, 1)],
         "select_reserved": [clear, d.raw(d.words_of(d.select(4, 0, 1))[:2] + [1 | (1 << 20)])],
+        "add_kl_en": [clear, d.imp_add(4, 0, 0, 1, kl=2)],
+        "clear_kl_en": [d.imp_clear(4, 8, 2, kl=0)],
     }[name]
     _run(model, 4, bad)
     statuses = [x.status for x in model.log if x.op.startswith(("SELECT", "IMP"))]
@@ -407,7 +422,8 @@ def test_head_mask_on_plain_dma_with_halo():
 @pytest.mark.parametrize("name", ["index_at_rows", "not_ascending", "gather_no_tokens",
                                   "gather_no_kl_en", "gather_write", "scatter_read",
                                   "both", "gather_halo", "heads_many_planes",
-                                  "heads_without_kl_en"])
+                                  "heads_without_kl_en", "tokens_without_gather",
+                                  "count_above_rows"])
 def test_gather_descriptor_errors(name):
     model = _model()
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
@@ -425,9 +441,12 @@ def test_gather_descriptor_errors(name):
         "gather_halo": d.dma(9, **g, pad=(1, 0, 0, 0), gather=True, kl=0, kl_tokens=True),
         "heads_many_planes": d.dma(9, **g, planes=17, kl=0, kl_heads=True),
         "heads_without_kl_en": d.dma(9, **g, kl_heads=True),
+        "tokens_without_gather": d.dma(9, **g, kl=0, kl_tokens=True),
+        "count_above_rows": d.dma(9, **dict(g, rows=2), gather=True, kl=0, kl_tokens=True),
     }[name]
     _run(model, 9, [desc])
     assert [x.status for x in model.log if x.op == "DMA"] == [d.ST_DESC_ERR]
+    assert model.faults.first_info == 0x4000  # the DMA's DESC info: the MEM field
 
 
 # ---------------------------------------------------------------------------
@@ -476,6 +495,7 @@ def test_matmul_keep_list_count_above_m():
                     kl=0, kl_tokens=True)
     _run(model, 11, [desc])
     assert [x.status for x in model.log if x.op == "MATMUL"] == [d.ST_DESC_ERR]
+    assert model.faults.first_info == 1 << 9  # the keep-list check bit
 
 
 @pytest.mark.parametrize("hm", ["n", "k", "nk"])
@@ -526,6 +546,7 @@ def test_matmul_head_mask_errors(name):
     }[name]
     _run(model, 13, [desc])
     assert [x.status for x in model.log if x.op in ("MATMUL", "CONV")] == [d.ST_DESC_ERR]
+    assert model.faults.first_info == 1 << 8  # check bit 8: reserved and keep-list rules
 
 
 def test_select_then_gather_then_matmul_in_one_job():

@@ -6,7 +6,7 @@ carries DESC_ERR and the copy lands. Cases: a listed index equal to ROWS
 (the last entry) and far above it, indices not strictly ascending, a
 scatter with an index at ROWS, GATHER on a write, SCATTER on a read, both
 flags, GATHER without KL_TOKENS, KL_TOKENS without KL_EN, GATHER with halo,
-KL_HEADS with 17 planes. For the index errors the read bursts of the gather
+KL_TOKENS on a plain read, COUNT above ROWS, KL_HEADS with 17 planes. For the index errors the read bursts of the gather
 are checked: no burst reads the row at or above ROWS. The memory image is
 compared with the model (rows before the failing index may or may not have
 moved: the model leaves them undetermined).
@@ -48,6 +48,8 @@ class TestGatherErrors(NhSelectTest):
             ("GATHER without KL_TOKENS", [1], D.dma(job, **g, gather=True, kl=0)),
             ("KL_TOKENS without KL_EN", [1], D.dma(job, **g, gather=True, kl_tokens=True)),
             ("GATHER with halo", [1], D.dma(job, **g, pad=(0, 0, 1, 0), gather=True, **kl)),
+            ("KL_TOKENS on a plain read", [1], D.dma(job, **g, **kl)),
+            ("COUNT above ROWS", list(range(ROWS + 1)), D.dma(job, **g, gather=True, **kl)),
             ("KL_HEADS with 17 planes", [1], D.dma(job, **dict(g, spad_rs=0), planes=17,
                                                    kl=0, kl_heads=True)),
         ]
