@@ -1,15 +1,16 @@
 """Descriptor errors of gather and scatter.
 
-DESC at log severity: each job writes a keep-list slot, then runs one
-illegal gather or scatter between the commands of a copy job; its record
-carries DESC_ERR and the copy lands. Cases: a listed index equal to ROWS
-(the last entry) and far above it, indices not strictly ascending, a
-scatter with an index at ROWS, GATHER on a write, SCATTER on a read, both
-flags, GATHER without KL_TOKENS, KL_TOKENS without KL_EN, GATHER with halo,
-KL_TOKENS on a plain read, COUNT above ROWS, KL_HEADS with 17 planes. For the index errors the read bursts of the gather
-are checked: no burst reads the row at or above ROWS. The memory image is
-compared with the model (rows before the failing index may or may not have
-moved: the model leaves them undetermined).
+DESC at log severity: each job
+writes a keep-list slot, then runs one illegal gather or scatter between
+the commands of a copy job; its record carries DESC_ERR and the copy lands.
+Cases: a listed index equal to ROWS (the last entry) and far above it,
+indices not strictly ascending, a scatter with an index at ROWS, GATHER on
+a write, SCATTER on a read, both flags, GATHER without KL_TOKENS, KL_TOKENS
+without KL_EN, GATHER with halo, KL_TOKENS on a plain read, COUNT above
+ROWS, KL_HEADS with 17 planes. For the index errors the read bursts of the
+gather are checked: no burst reads the row at or above ROWS. The memory
+image is compared with the model (rows before the failing index may or may
+not have moved: the model leaves them undetermined).
 """
 
 import pyuvm
