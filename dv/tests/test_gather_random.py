@@ -14,7 +14,6 @@ with the model, and the AR record is checked: no burst reads a row that is
 not on the list or a plane whose head is pruned.
 """
 
-import numpy as np
 import pyuvm
 
 from env.nh_mem_config import NhMemConfig

@@ -14,7 +14,6 @@ irq_fault); after the restart a clean job with IMP_LOAD and a select
 matches the model.
 """
 
-import numpy as np
 import pyuvm
 
 from env.nh_select_test import NhSelectTest

@@ -1,0 +1,109 @@
+"""Top-k target (macrocell): top-512 of 4,096 uniformly random non-negative
+FP32 scores in at most 2,000 cycles on average from the SELECT's issue to
+its completion.
+
+Sixteen score sets, each drawn from its own named seed, as uniform values
+in [0, 1) and (every fourth set) as uniform bit patterns of non-negative
+finite floats, are loaded with IMP_ADD after an IMP_CLEAR; a SELECT of
+k = 512 follows in the same job and the slot is copied to memory. The
+cycles from the SELECT's issue handshake to its completion pulse are taken
+from the engine port of the top level. The average over the sixteen sets
+is printed and must be at most 2,000. Six adversarial sets (all equal, two
+values, sorted, reverse sorted, four values with the 512th inside a run,
+many ties just below the 512th) are run the same way and their cycles and
+the worst case are printed (the specification states no bound for them).
+Every slot is checked against the rank rule computed here and the memory
+image against the model.
+"""
+
+import numpy as np
+import pyuvm
+
+from env.nh_mem_config import NhMemConfig
+from env.nh_select_test import NhSelectTest, rank_select
+from model import nh_desc as D
+
+CONFIG = "macrocell"
+TIMEOUT_S = 1800
+SEED_SEL_TARGET = 0x7A12
+SETS = 16
+TOKENS = 4096
+K = 512
+TARGET_CYCLES = 2000
+
+
+@pyuvm.test()
+class TestSelectTarget(NhSelectTest):
+    """Top-512 of 4,096: average select cycles."""
+
+    SEED = SEED_SEL_TARGET
+    CYCLE_LIMIT = 2_000_000
+    INIT_LIMIT = 40_000
+
+    def mem_config(self):
+        return NhMemConfig.quiet()
+
+    def random_set(self, n):
+        rng = np.random.default_rng([SEED_SEL_TARGET, n])
+        if n % 4 == 3:
+            bits = rng.integers(0, 0x7F800000, TOKENS).astype(np.uint32)
+            return bits
+        return rng.random(TOKENS).astype(np.float32).view(np.uint32).copy()
+
+    def adversarial_sets(self):
+        rng = np.random.default_rng([SEED_SEL_TARGET, 99])
+        up = ((np.arange(TOKENS) + 1) / TOKENS).astype(np.float32)
+        four = np.array([0.25, 0.5, 0.75, 1.0], np.float32)[rng.integers(0, 4, TOKENS)]
+        below = np.where(np.arange(TOKENS) < K - 1, 2.0, 1.0).astype(np.float32)
+        rng.shuffle(below)
+        return [
+            ("all equal", np.full(TOKENS, 0.5, np.float32)),
+            ("two values", np.where(rng.random(TOKENS) < 0.5, 1.0, 2.0).astype(np.float32)),
+            ("sorted ascending", up),
+            ("sorted descending", up[::-1].copy()),
+            ("four values", four),
+            ("511 above, the rest tied", below),
+        ]
+
+    async def one_select(self, job, bits, what):
+        bits = np.asarray(bits).view(np.uint32)
+        body = [D.imp_clear(job, TOKENS, 1, 0),
+                self.f32_in(job, 0, bits, 0x0000),
+                D.fence(job),
+                D.imp_add(job, 0x0000, 0, TOKENS),
+                D.select(job, 0, K)]
+        desc, addr = self.slot_out(job, 1, 0, K, fence=True)
+        body.append(desc)
+        self.engines.clear()
+        rec, state = await self.run_job(job, body)
+        self.sb.expect(state != D.RING_ST_HALTED, f"{what}: the job halted its ring")
+        self.expect_slot(addr, rank_select(bits, [True] * TOKENS, K), 1, what)
+        spans = [(i, c) for i, c, op, st in self.engines.spans(D.ENG_SELECT)
+                 if op == D.OP_SELECT]
+        self.sb.expect(len(spans) == 1, f"{what}: {len(spans)} SELECT spans seen")
+        return spans[0][1] - spans[0][0] if spans else None
+
+    async def body(self):
+        cycles = []
+        for n in range(SETS):
+            c = await self.one_select(0x10 + n, self.random_set(n), f"random set {n}")
+            if c is not None:
+                cycles.append(c)
+            self.logger.info(f"random set {n}: {c} cycles")
+        self.check_all("memory after the random sets")
+        worst = (None, -1)
+        adv = []
+        for m, (name, values) in enumerate(self.adversarial_sets()):
+            c = await self.one_select(0x40 + m, values, name)
+            adv.append((name, c))
+            if c is not None and c > worst[1]:
+                worst = (name, c)
+        self.check_all("memory after the adversarial sets")
+        avg = sum(cycles) / len(cycles) if cycles else float("inf")
+        print(f"TOPK TARGET: top-{K} of {TOKENS}, {len(cycles)} random sets, average "
+              f"{avg:.0f} cycles from SELECT issue to completion (min {min(cycles or [0])}, "
+              f"max {max(cycles or [0])}; target at most {TARGET_CYCLES})")
+        print(f"TOPK ADVERSARIAL: {adv}; worst {worst[0]} with {worst[1]} cycles")
+        self.sb.expect(len(cycles) == SETS, f"{len(cycles)} of {SETS} selects measured")
+        self.sb.expect(avg <= TARGET_CYCLES, f"average select {avg:.0f} cycles above "
+                       f"{TARGET_CYCLES}")
