@@ -14,7 +14,7 @@ with ``dv`` on ``sys.path``::
 It needs Python 3.11, NumPy and, for ``nh_onnx_ref`` only, onnx and
 onnxruntime. Its self-tests run in a few seconds::
 
-    python3 -m pytest dv/model/test_model.py
+    python3 -m pytest dv/model/test_model.py dv/model/test_imp_model.py
 
 Modules
 -------
@@ -34,7 +34,11 @@ Modules
     Operand addressing of MATMUL, CONV and DWCONV, INT32 accumulation and
     requantization.
 ``nh_dma_model``
-    DMA 3-D transfers, halo padding and the burst split rule.
+    DMA 3-D transfers, halo padding, the burst split rule, gather and
+    scatter rows and head-mask planes.
+``nh_imp_model``
+    SELECT-class commands: importance tables, the block's FP32 addition,
+    the selection rule, the table image, keep-list slot reads and writes.
 ``nh_onnx_ref``
     Independent INT32 accumulators from onnxruntime; it does not use the
     model.
@@ -59,7 +63,8 @@ Every encoder returns the 64 bytes of one descriptor. It checks that each
 value fits its field and nothing else, so tests can build descriptors that
 the hardware must reject; ``raw(words)`` builds one from up to sixteen
 explicit words. Every encoder takes the header keywords ``wait=None|sem``,
-``signal=None|sem``, ``fence=False`` and ``kl=None|slot``.
+``signal=None|sem``, ``fence=False``, ``kl=None|slot`` (KL_SLOT and KL_EN),
+``kl_tokens=False`` and ``kl_heads=False``.
 
 ``nop(job)``, ``fence(job)``
     NOP and FENCE.
@@ -68,20 +73,32 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``job_end(job, rec_addr, irq=True)``
     JOB_END writing the completion record at ``rec_addr``.
 ``opcode_only(opcode, job)``
-    A header-only descriptor (VEC, SELECT, ATTN and the other opcodes of a
-    later release).
+    A header-only descriptor (VEC, ATTN and the other opcodes of a later
+    release).
+``select(job, slot, k, src='tokens')``
+    SELECT into keep-list slot ``slot``; ``src`` is 'tokens' or 'heads' (or
+    0, 1); ``slot=None`` builds the illegal form without KL_EN.
+``imp_clear(job, tokens, heads, warmup=0)``, ``imp_store(job, addr)``, ``imp_load(job, addr)``
+    The table commands IMP_CLEAR, IMP_STORE and IMP_LOAD.
+``imp_add(job, addr, first, count, src='tokens')``
+    IMP_ADD of ``count`` FP32 values at scratchpad ``addr`` into entries
+    ``first`` on.
+``keep_slot(indices, head_mask=0)``, ``image_bytes(max_tokens, max_heads)``
+    The bytes of a keep-list slot as software writes it, and the size of
+    the importance-table image.
 ``dma(job, chan, dir, mem, spad, row_bytes, ...)``
     DMA, with the keywords ``rows=1, planes=1, mem_rs=0, mem_ps=0,
     spad_rs=0, spad_ps=0, pad=(0, 0, 0, 0), pad_byte=0, max_len=255,
-    gather=False, scatter=False``. ``dir`` is 0 or 'rd' (memory to
+    gather=False, scatter=False``; a gather or scatter also names its slot
+    with ``kl=slot, kl_tokens=True``. ``dir`` is 0 or 'rd' (memory to
     scratchpad), 1 or 'wr', 2 or 's2s' (``mem`` is then the source
     scratchpad address); ``pad`` is (top rows, bottom rows, left bytes,
     right bytes); ``*_rs`` and ``*_ps`` are row and plane strides.
 ``matmul(job, a, b, c, p, m, n, k, a_stride, b_stride, c_stride, ...)``
     MATMUL, with the keywords ``a_signed=False, b_signed=True,
     a_kmajor=False, b_kmajor=False, out_fmt='int8', out_signed=True,
-    bias=True, clip=None, a_zp=0, out_zp=0, in_fmt=0, sparse=False``.
-    ``out_fmt`` is 'int8', 'int32' or a code; ``clip`` is ``None`` or (lo,
+    bias=True, clip=None, a_zp=0, out_zp=0, in_fmt=0, sparse=False,
+    hm_n=False, hm_k=False, head_n=0, head_k=0``. ``out_fmt`` is 'int8', 'int32' or a code; ``clip`` is ``None`` or (lo,
     hi) in the output's signedness; zero points are given in their
     operand's signedness.
 ``conv(job, a, b, c, p, n, cin, batch, oh, ow, kh, kw, ...)``
@@ -259,8 +276,8 @@ Faults
 ~~~~~~
 
 A command that ends with a nonzero status raises its fault event: DESC for
-descriptor errors and NO_ENGINE (VEC, FTAB_LOAD, SELECT, IMP_CLEAR and ATTN
-in this release), DMA_RD or DMA_WR for SLVERR and DECERR, DMA_TIMEOUT for
+descriptor errors and NO_ENGINE (VEC, FTAB_LOAD and ATTN in this release;
+the SELECT engine is present), DMA_RD or DMA_WR for SLVERR and DECERR, DMA_TIMEOUT for
 timeouts, FETCH for descriptor reads, CPL_WRITE for record writes. An event
 whose severity is abort or fatal aborts the job: no record is written, the
 ring's consumer index is set to its producer index and the ring halts; the
@@ -272,11 +289,12 @@ sequence itself and abort the job whatever their severity; outside a job a
 parity error halts the ring of the failed descriptor, a fetch error the ring
 it read from, and a software abort halts no ring. Info fields
 follow :doc:`faults`: the descriptor address (CMDQ_PARITY, and DESC raised
-by the command processor: static and job checks, SELECT, IMP_CLEAR and
-ATTN), the mask of the overflowed semaphores (DESC for a semaphore
+by the command processor: static and job checks, ATTN), the mask of the overflowed semaphores (DESC for a semaphore
 overflow), the MEM field (DESC from the DMA), the vector of failed checks
-(DESC from the operand sequencer), the opcode (DESC from the vector unit,
-whose queue slot in bits 11:8 is not specified), the record address
+(DESC from the operand sequencer, keep-list rules in bit 8 and the
+keep-list COUNT in bit 9), the opcode (DESC from the vector unit and the
+SELECT engine, whose queue slot in bits 11:8 is not modelled, so their info
+is not specified), the record address
 (CPL_WRITE), zero (DEADLINE), the failing burst's AxADDR (DMA_RD, DMA_WR,
 DMA_TIMEOUT) and
 zero (SW_ABORT).
@@ -333,13 +351,14 @@ below, and a test that depends on one should say so:
   errors included (the command processor takes the semaphore fields from
   the header at decode).
 * Reserved header bits of an engine opcode (``w0`` bits 31:28, ``w1`` bits
-  31:5) are a descriptor error with the descriptor address as info
+  31:7) are a descriptor error with the descriptor address as info
   (:doc:`descriptors`: a nonzero reserved field is a descriptor error),
   although the DMA unit page says the DMA does not check the header words
   and the command processor checks them on CTRL opcodes only.
-* KL_EN is ignored, apart from the hazard rules, on the engine opcodes that
-  do not read a keep list in this release; a MATMUL with KL_EN raises
-  ``NotModelled``. On a CTRL opcode it is a descriptor error.
+* KL_EN alone (neither KL_TOKENS nor KL_HEADS) on a DMA or ARRAY command
+  names the slot for the hazard rules only. On a CTRL opcode and on the
+  table commands (IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD) it is a
+  descriptor error (top-k selector page).
 * The first-error capture takes the first event of any severity and any
   mask; IRQ_STATUS.fault is set by an event of a source whose FLT_MASK bit
   is set; IRQ_RAW reads as IRQ_STATUS.
@@ -364,10 +383,59 @@ Not modelled
 * Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
   injection), the checksum unit, and which queue entry the parity injection
   register hits (the test names it with ``cmdq_parity``).
-* Features of a later release: BF16, gather and scatter, keep lists, VEC,
-  FTAB_LOAD, SELECT, IMP_CLEAR and ATTN (which complete with NO_ENGINE), and
-  the reserved formats and sparsity (descriptor errors).
+* Features of a later release: BF16, VEC, FTAB_LOAD and ATTN (which
+  complete with NO_ENGINE; so the layer count ``L`` of the importance
+  tables changes only by IMP_CLEAR and IMP_LOAD), and the reserved formats
+  and sparsity (descriptor errors).
+* Poisoned words read by the SELECT engine or by a keep-list reader (no
+  ECC in the model); partial effects of a failing IMP_LOAD or IMP_ADD.
 * Registers other than those named above.
+
+SELECT engine, keep lists, gather and scatter
+---------------------------------------------
+
+The SELECT-class commands run in the SELECT issue class, in order. The
+tables (``model.imp``: FP32 bit patterns of the token and head scores,
+not-pruned bits, ``T``, ``H``, ``W``, ``L`` and the cleared flag) keep their
+contents across jobs; JOB_BEGIN clears only the flag, and SELECT, IMP_STORE
+and IMP_ADD are descriptor errors until an IMP_CLEAR or a successful
+IMP_LOAD of the job. Updates are ``s = fl(s + v)`` in order, with the
+floating-point conventions of :doc:`descriptors`: NumPy's float32 addition
+(IEEE round to nearest even) on inputs whose zero-exponent values are taken
+as zeros of their sign, results below ``2^-126`` replaced by zeros of their
+sign (a sum of two FP32 values in that range is exact, so flushing the
+rounded sum equals flushing the rounded exact sum) and every NaN replaced
+by ``0x7FC00000``. A select keeps, among the candidates (not-pruned bit
+set, index below ``T`` or ``H``), every candidate while ``L < W`` or when
+``k`` is at least their number, else the first ``k`` in the order (bit
+pattern descending as unsigned integers, index ascending); it clears the
+not-pruned bits of the others and writes COUNT, HEAD_MASK (the head bits
+after the select), four zero bytes and the indices at ``KL_BASE + (slot <<
+KL_SHIFT)`` (registers ``REG_KL_BASE``, ``REG_KL_SHIFT`` through
+``reg_write``; KL_SHIFT clamped to 6..16); bytes past the list are not
+written. IMP_LOAD loads not-pruned bits at or above the counts as zero.
+
+Readers: a DMA with KL_TOKENS (gather or scatter) takes the slot's COUNT
+(at most ``ROWS``) and strictly ascending indices below ``ROWS``, checked
+before anything moves in the model (the hardware may have moved the rows
+before a bad index: the model marks the descriptor's footprint not
+determined); a DMA with KL_HEADS skips the planes whose HEAD_MASK bit is
+clear, on either side, halo rows included. An ARRAY command with KL_TOKENS
+computes the first COUNT output rows (COUNT above the descriptor's rows is
+DESC_ERR, COUNT 0 writes nothing); a MATMUL with KL_HEADS and HM_N writes
+no column of a pruned head, with HM_K leaves the K terms of pruned heads
+out of every sum (heads at or above 16 are kept). A reader of a slot byte
+that the model does not determine raises ``ModelError``. After an abort the
+whole slot of a SELECT of the job and the image of an IMP_STORE are not
+determined, and the tables are marked undetermined until the next
+IMP_CLEAR (an IMP_LOAD or IMP_ADD of undetermined bytes marks them too, and
+what a SELECT or IMP_STORE then writes is not determined).
+
+Readings taken where :doc:`descriptors` is open, from the unit pages: the
+table size that bounds ``FIRST + COUNT`` of IMP_ADD is ``MAX_TOKENS`` or
+``MAX_HEADS``; the DMA bound of COUNT is ``ROWS``; KL_TOKENS on a DMA
+without GATHER or SCATTER is a descriptor error; an ARRAY reader checks
+COUNT only, not the order of the indices.
 
 Independent accumulators
 ------------------------
@@ -403,3 +471,13 @@ command processor unit page and the fault tables: the last job's id of a
 software abort without a job, the CMDQ_PARITY info, the semaphore overflow
 mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE, and
 waits passed by younger signals within the 16 queue entries.
+
+``dv/model/test_imp_model.py`` checks the FP32 addition against an exact
+rational evaluation rounded by hand (special values, flush, ties, 12,000
+random pairs), the selection rule against a rank count (a candidate is kept
+when fewer than ``k`` candidates beat it) over ties, equal, two-valued,
+sorted, reverse sorted, negative and NaN scores, every SELECT-class command
+and its descriptor errors through the model, the table image, gathers and
+scatters with head masks against a byte loop in both configurations,
+MATMUL keep lists and head masks against NumPy, and a select followed by a
+gather of its slot in one job.

@@ -144,7 +144,8 @@ runs:
   include folders, parameters per configuration), built once per
   configuration it lists, with each ``test_*.py`` of its folder on the
   configurations the module names (all of the unit's by default);
-* the pytest suites ``dv/model/test_model.py`` and ``dv/checks/test_*.py``.
+* the pytest suites ``dv/model/test_model.py``, ``dv/model/test_imp_model.py``
+  and ``dv/checks/test_*.py``.
 
 Builds run one after another with ``--jobs`` make jobs while the tests of
 finished builds already run, ``--jobs`` at a time, longest first (by the CPU
@@ -505,6 +506,131 @@ Faults, ECC, watchdogs and counters
        the AXI4 port and the engines' busy levels.
      - the test's own AXI monitor
 
+Importance tables, selector, gather and keep lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests need the SELECT engine and the DMA and operand-sequencer
+keep-list support; the rank rule is written in the tests (stable sort by
+score descending, then index ascending). Each test is listed in
+``dv/known_failures.txt`` while the design lacks what it exercises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
+
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_imp_accumulate (0x1A0C)
+     - s
+     - IMP_CLEAR with random counts, IMP_ADD of five kinds of FP32 vectors
+       (rounding, ties to even, zero-exponent inputs, overflow to infinity)
+       into overlapping ranges, the same entries twice back to back, head
+       scores; IMP_STORE and the image in memory; a second clear.
+     - model; T and H programmed
+   * - test_imp_load (0x10AD)
+     - s
+     - Images built by the test (random counts, W, L at or above W, not-pruned
+       bits, negative, +inf and NaN scores) loaded, token and head selects,
+       IMP_STORE: stored image equals the loaded one with the selects' bits.
+     - rank rule in the test; model
+   * - test_select_random (0x5E1A)
+     - s
+     - Random T, H and scores; token select, head select and a second token
+       select among the kept ones for k = 1, random, T, above T, 65535; slots
+       and HEAD_MASK.
+     - rank rule in the test; model
+   * - test_select_ties (0x71E5)
+     - s
+     - Ties straddling the k-th score (four values, k inside a run), all equal
+       (k = 1, T/2 + 1), two values, sorted, reverse sorted, equal scores with
+       pruned entries, k = T - 1.
+     - rank rule in the test; model
+   * - test_select_warmup (0x3A2B)
+     - s
+     - W = 2: selects at L = 0 and L = 1 (via IMP_STORE, a header copy and
+       IMP_LOAD) keep every candidate, at L = W prune to k; W = 0 prunes at
+       once.
+     - the rule in the test; model
+   * - test_select_desc_errors (0xDE5C)
+     - s
+     - DESC at log severity: SELECT, IMP_ADD, IMP_STORE before IMP_CLEAR of
+       the job, K = 0, no KL_EN, KL_TOKENS, bad counts of IMP_CLEAR, IMP_ADD
+       past the table or unaligned, IMP_LOAD of T = 0, a reserved bit; records
+       DESC_ERR, FLT_COUNT.
+     - model
+   * - test_select_abort (0xAB5E)
+     - s
+     - CTRL.abort once the first of four SELECTs is issued: in flight at
+       abort_req, no scratchpad write by DMA, vector unit or selector after
+       it, ring halted, fault record; each slot old or complete, at least one
+       old; a select after the restart.
+     - model; rank rule in the test
+   * - test_select_poison (0x9015)
+     - s
+     - Two flipped bits injected in a word of the table image (IMP_LOAD) and
+       of a score vector (IMP_ADD): SPAD_DBE and POISON, counters, first-error
+       capture, abort, restart and a clean job.
+     - model; fault table
+   * - test_select_gather_race (0x7ACE)
+     - s
+     - Three layers of IMP_ADD, SELECT and at once a gather and a MATMUL (M =
+       COUNT) on the same slot, no semaphore or fence, a stale list in the
+       slot first, random memory latency: each layer's gathered rows are its
+       own keep list.
+     - rank rule in the test; model
+   * - test_gather_random (0x6A7E)
+     - s
+     - Gathers and scatters of empty, one-row, every-row and random lists,
+       rows across 4 KiB, unaligned strides, small MAX_LEN, head masks, a
+       head-masked 3-D read with halo, stressed memory; the AR record holds
+       only listed rows of kept planes and every one of them.
+     - model
+   * - test_gather_errors (0x6E44)
+     - s
+     - Index at and far above ROWS, indices not ascending or descending,
+       scatter index at ROWS, GATHER/SCATTER on the wrong direction, both,
+       without KL_TOKENS or KL_EN, with halo, KL_TOKENS on a plain read, COUNT
+       above ROWS, KL_HEADS with 17 planes: DESC_ERR; no read at or past row
+       ROWS.
+     - model
+   * - test_gather_abort (0xAB6A)
+     - s
+     - CTRL.abort with three long gathers and a scatter in flight: reads
+       outstanding, no W beat with a strobe and no scratchpad write after
+       abort_req, every burst answered, fault record, restart and a clean
+       gather job.
+     - model
+   * - test_gather_deadline (0xDEAD)
+     - s
+     - The same job under a 4,000-cycle deadline: the same checks with a
+       DEADLINE fault.
+     - model
+   * - test_matmul_keep (0x4EE9)
+     - s
+     - MATMUL with COUNT below M, COUNT = M (INT8), COUNT = 0, HM_N, HM_K,
+       both with a keep list, COUNT above M (DESC_ERR).
+     - NumPy INT32 in the test; model
+   * - test_pruned_layers (0x9A7E)
+     - s
+     - Three layers (QKV with HM_N, IMP_ADD for the importance streams, FFN,
+       scatter) with selects after layers 1 and 2, and the dense job: no read
+       of a pruned row after its select, fewer bytes and cycles; both printed.
+     - model; rank rule in the test
+   * - test_select_target (0x7A12)
+     - m
+     - Top-512 of 4,096 on sixteen random sets: average SELECT
+       issue-to-completion cycles at most 2,000 (printed), six adversarial
+       sets printed with the worst.
+     - target of the requirements; rank rule
+   * - test_gather_target (0x9A40)
+     - m
+     - Gather of 1,024 of 2,048 rows of 1 KiB at 100-cycle latency: R beats
+       over the cycles from the first AR to the last R beat at least 0.90
+       (printed); the AR record holds exactly the listed rows.
+     - target of the requirements; model
+
 Unit test benches and pytest suites
 -----------------------------------
 
@@ -513,9 +639,18 @@ their tests are described in :doc:`testplan_units`, the protocol checkers'
 self-test benches above; the runner runs each of their tests on each
 configuration the test names (both, except the DMA throughput test,
 macrocell only, and the command processor's semaphore overflow test,
-smallcell only). ``dv/model/test_model.py`` checks the reference model's
+smallcell only). The SELECT engine bench (``dv/tests/unit/topk``:
+``nh_select`` alone with the scratchpad lane, the issue port and the update
+streams driven by the bench, on both comparator counts, 2 and 8) runs
+random selects, ties and ordered inputs, edge values of k, pruned
+candidates and warm-up, table updates with the image compared with the
+model, aborts and descriptor and poison errors, against the selection rule
+written in the bench, and asserts that its stimulus classes were hit.
+``dv/model/test_model.py`` checks the reference model's
 encoders, ring and job execution, DMA transfers and numerics (the INT32
-accumulators against onnxruntime); ``dv/checks/test_sw_header.py`` checks
+accumulators against onnxruntime); ``dv/model/test_imp_model.py`` its
+SELECT-class commands, FP32 additions, selection rule, gathers, scatters,
+head masks and keep-list matmuls; ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.
@@ -570,12 +705,13 @@ processor's issue rates) and the pass and fail counts.
 Not covered yet
 ---------------
 
-Attention, importance tables, top-k selection, gather and scatter, BF16,
-progressive precision and the standalone vector operations belong to later
-releases and have no test here (only the VECTOR issue path, which completes
-VEC and FTAB_LOAD with NO_ENGINE, is tested); the corresponding requirements (ties at the
-k-th score, keep-list races, low-plane refetch errors, abort with gathered
-reads outstanding) are not yet verified. The checksum unit is built and
+Attention, BF16, progressive precision and the standalone vector
+operations belong to later releases and have no test here (only the VECTOR
+issue path, which completes VEC and FTAB_LOAD with NO_ENGINE, is tested);
+low-plane refetch errors are not yet verified. The importance-table,
+selector, gather and keep-list tests above are written; ties at the k-th
+score, the keep-list race and aborts with gathered reads outstanding are
+verified only where those tests pass (see ``dv/known_failures.txt``). The checksum unit is built and
 bound to its checkers (``nh_opseq_chk``, ``nh_accum_chk``) in every compute
 test, and each of those tests compares the final FLT_STATUS with the model,
 which raises no CHECKSUM event, so a false checksum event fails them; no
