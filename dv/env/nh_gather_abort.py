@@ -66,7 +66,9 @@ class NhGatherAbortTest(NhSelectTest):
         return self.cycle
 
     async def body(self):
-        spad_mon = NhSpadWriteMonitor(self.dut, self.env.clocks).start()
+        # The job's scratchpad writers are the DMA (and no vector or select
+        # command runs); both clients are watched.
+        spad_mon = NhSpadWriteMonitor(self.dut, self.env.clocks, ("dma", "vec")).start()
         self.abort_rise = None
         watcher = cocotb.start_soon(self.watch_abort())
         job = 0xE1

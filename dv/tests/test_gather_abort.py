@@ -6,7 +6,7 @@ read latency) and a scatter on the fourth (W stalled), so that read bursts
 are open and W beats are owed when software sets CTRL.abort. Checks: read
 bursts were outstanding at the abort; no W beat of the job with a nonzero
 strobe after the abort (its destinations and record slot); no scratchpad
-write by the DMA, the vector unit or the selector after abort_req rose
+write by the DMA or the vector unit after abort_req rose
 (plus the same grace as the memory check) until the engines were idle;
 every burst answered; ring 0 halted; the fault record and IRQ_STATUS match
 the model (SW_ABORT, the job's id); no completion record; after

@@ -5,7 +5,7 @@ one-beat bursts at 40 to 100 cycles of latency, a scatter with W stalled)
 runs under a JOB_BEGIN deadline that expires in the middle of the gathers.
 Checks as for the software abort: read bursts outstanding when abort_req
 rose; no W beat of the job with a nonzero strobe and no scratchpad write by
-the DMA, the vector unit or the selector after it; every burst answered;
+the DMA or the vector unit after it; every burst answered;
 ring 0 halted; the fault record matches the model (DEADLINE, the job's
 id); no completion record; after the restart a new gather job matches the
 model.

@@ -22,7 +22,7 @@ from model import nh_desc as D
 
 CONFIGS = ("smallcell",)
 SEED_GATHER = 0x6A7E
-JOBS = 8
+JOBS = 12
 
 
 @pyuvm.test()
@@ -38,7 +38,7 @@ class TestGatherRandom(NhSelectTest):
 
     def make_list(self, n, rows):
         rng = self.rng
-        kind = n % 4
+        kind = (n // 2) % 4  # gathers (even n) and scatters (odd n) each see every kind
         if kind == 0:
             return []
         if kind == 1:
