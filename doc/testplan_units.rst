@@ -1,5 +1,5 @@
-Unit test plan: scratchpad, DMA and command processor
-=====================================================
+Unit test plan: scratchpad, DMA, command processor and SELECT engine
+====================================================================
 
 The scratchpad (``nh_spad``), the DMA (``nh_dma``) and the command processor
 (``nh_cmdproc``) have unit test benches of their own in
@@ -368,3 +368,80 @@ test_cp_fatal            0xFA7A   SW_ABORT at fatal severity: drain, then       
                                   and ``cp_busy`` low; nothing fetched after
 ======================== ======== ============================================= ===================
 
+
+SELECT engine bench
+-------------------
+
+Top level ``nh_select`` alone (``dv/tests/unit/topk``), with the
+parameters of each shipped configuration: ``SEL_CMPS`` 2, 256 tokens, 4
+heads, 16 KiB (smallcell) and ``SEL_CMPS`` 8, 4,096 tokens, 16 heads,
+512 KiB (macrocell), so both comparator counts are run. Compiled in: the
+common-cell checkers and the selector's cover points ``nh_topk_cov``
+(bound to ``nh_topk``).
+
+Environment:
+
+* ``SelPort``: the SELECT engine issue port (descriptor held until
+  ``cmd_ready``, a random ``cmd_tag``), ``job_begin`` pulses, ``abort_req``,
+  ``kl_base`` and ``kl_shift``, the idle update streams; it records issue
+  handshakes, completions with status, fault events and ``quiesced``.
+* ``SelSpad``: the ``sel`` scratchpad lane, a word image with a random
+  grant per cycle (back-pressure), read data exactly ``NH_SPAD_RD_LAT``
+  cycles after the grant, poisoned words on demand, a log of granted reads
+  and writes.
+* ``SelBaseTest``: expected keep lists from ``ref_select``, written in the
+  bench from the specification (stable sort by score descending then index
+  ascending, the first k, indices ascending; every candidate in warm-up or
+  when k is at least the candidate count); the tables' contents and
+  not-pruned bits after each command from the reference model's
+  ``ImpTables``. Each select fills its slot with a pattern first and checks
+  COUNT, HEAD_MASK, the zero bytes, every index and the untouched bytes past
+  the list. It counts stimulus classes (ties straddling the k-th score, all
+  equal, two values, sorted, reverse sorted, k = 1, k = c, k above c,
+  pruned candidates, warm-up), and a test fails if a class it names was not
+  hit.
+
+Both configurations, all tests:
+
+======================== ======== ============================================= ===================
+Test                     Seed     Checks                                        Requirement
+======================== ======== ============================================= ===================
+test_topk_random         0x70C1   ten jobs of random T, H, uniform values or    top-k selection,
+                                  uniform bit patterns; token, head and second  lower index wins
+                                  token selects; grant probability 0.6
+test_topk_ties           0x71E2   four values with k inside a run, all equal    ties straddling the
+                                  (k = 1, 2, T/2, T - 1), two values, sorted,   k-th score
+                                  reverse sorted, ties just below the k-th,
+                                  three adjacent bit patterns
+test_topk_edges          0x7ED6   k = T, above T, 65535, k = c after pruning,   exactly k, warm-up
+                                  pruned candidates, k = 1, head select and the
+                                  HEAD_MASK of a later token select; loaded
+                                  images with L below and at W, negative, +inf
+                                  and NaN scores; IMP_STORE against the model
+test_topk_tables         0x7AB1   IMP_ADD of random, special (ties to even,     FP32 accumulation
+                                  subnormal, overflow, infinities, NaN) and     in order, RNE
+                                  tiny values, each range twice back to back,
+                                  head updates; IMP_STORE image against the
+                                  model after each group
+test_topk_abort          0x7AB0   abort_req during a select and during          abort drains every
+                                  IMP_STORE: no scratchpad grant from its rise, engine
+                                  ``quiesced``, not busy, the slot header
+                                  unchanged; a new job selects correctly
+test_topk_errors         0x7E44   every descriptor check of the top-k selector  descriptor errors,
+                                  page (DESC, info opcode and tag), SELECT,     poisoned data
+                                  IMP_ADD, IMP_STORE before IMP_CLEAR of the
+                                  job, IMP_LOAD of T = 0, tables unchanged;
+                                  poisoned words read by IMP_ADD and IMP_LOAD
+                                  (POISON, the word's byte address)
+======================== ======== ============================================= ===================
+
+Cover points (``nh_topk_cov``, read in the coverage mode): selects with no
+partition pass, one, two or more and four or more; passes reading FIFO A
+and FIFO B; a decision at the bad-pass limit (midpoint pivot next); a
+keep-all select; ties at the k-th value kept and dropped in one final-pass
+word and in one select; a select ending with its tie budget used up. A
+coverage run of the smallcell bench hit every one of them.
+
+The update streams of the attention sequencer are held idle here (the
+sequencer is not built); ``imp_layer_done`` is not driven, so ``L`` changes
+only through IMP_CLEAR and IMP_LOAD.
