@@ -440,7 +440,9 @@ partition pass, one, two or more and four or more; passes reading FIFO A
 and FIFO B; a decision at the bad-pass limit (midpoint pivot next); a
 keep-all select; ties at the k-th value kept and dropped in one final-pass
 word and in one select; a select ending with its tie budget used up. A
-coverage run of the smallcell bench hit every one of them.
+coverage run of the smallcell bench on a development version of the
+selector, before its RTL entered this tree, hit every one of them; the
+bench's tests passed on both configurations in that run.
 
 The update streams of the attention sequencer are held idle here (the
 sequencer is not built); ``imp_layer_done`` is not driven, so ``L`` changes
