@@ -612,6 +612,11 @@ score descending, then index ascending). Each test is listed in
      - MATMUL with COUNT below M, COUNT = M (INT8), COUNT = 0, HM_N, HM_K,
        both with a keep list, COUNT above M (DESC_ERR).
      - NumPy INT32 in the test; model
+   * - test_pruned_tokens (0x9A7F)
+     - s
+     - The same job as test_pruned_layers without the QKV head mask: token
+       pruning only (M = COUNT in QKV and FFN), the same checks and figures.
+     - model; rank rule in the test
    * - test_pruned_layers (0x9A7E)
      - s
      - Three layers (QKV with HM_N, IMP_ADD for the importance streams, FFN,

@@ -4,12 +4,12 @@ model and an independent NumPy evaluation.
 Each case writes a keep-list slot by DMA, loads A, B, the parameter records
 and a random fill of the output region, runs one MATMUL naming the slot,
 and copies the output region back. Cases: COUNT below M (INT32 output),
-COUNT = M (INT8 output), COUNT = 0 (nothing written), HM_N with HEAD_N =
-ARRAY_COLS (pruned heads' columns keep the fill), HM_K with HEAD_K = 8
-(pruned heads' K ranges left out of the sums), both with a keep list,
-and COUNT above M (DESC_ERR at log severity). INT32 results are checked
-here: rows below COUNT, columns of kept heads, sums over kept K ranges; the
-memory image against the model.
+COUNT = M (INT8 output), COUNT = 0 (nothing written), COUNT above M
+(DESC_ERR), HM_N with HEAD_N = ARRAY_COLS (pruned heads' columns keep the
+fill), HM_K with HEAD_K = 8 (pruned heads' K ranges left out of the sums),
+both with a keep list. DESC runs at log severity throughout, so every case
+runs. INT32 results are checked here: rows below COUNT, columns of kept
+heads, sums over kept K ranges; the memory image against the model.
 """
 
 import numpy as np
@@ -82,13 +82,15 @@ class TestMatmulKeep(NhSelectTest):
 
     async def body(self):
         cols = self.cfg.array_cols
+        # DESC at log severity, so that a failing case leaves the ring
+        # running and every case runs.
+        sev0 = D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC))
+        await self.reg_wr(D.REG_FLT_SEV0, sev0)
         await self.run_case(0xC0, "COUNT below M", 11, 6, 20, count=7)
         await self.run_case(0xC1, "COUNT = M, INT8 output", 9, 5, 24, count=9, out_fmt="int8")
         await self.run_case(0xC2, "COUNT = 0", 6, 4, 8, count=0)
+        await self.run_case(0xC6, "COUNT above M", 4, 4, 8, count=5, status=D.ST_DESC_ERR)
         await self.run_case(0xC3, "HM_N", 5, 4 * cols, 16, mask=0b0110, hm_n=True)
         await self.run_case(0xC4, "HM_K", 6, 7, 32, mask=0b1011, hm_k=True)
         await self.run_case(0xC5, "keep list with HM_N and HM_K", 10, 3 * cols, 24, count=6,
                             mask=0b101, hm_n=True, hm_k=True)
-        sev0 = D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC))
-        await self.reg_wr(D.REG_FLT_SEV0, sev0)
-        await self.run_case(0xC6, "COUNT above M", 4, 4, 8, count=5, status=D.ST_DESC_ERR)

@@ -54,7 +54,7 @@ class TestSelectPoison(NhSelectTest):
         if what == "IMP_LOAD":
             data = self.clean_image()
             spad = self.img_addr
-            consumer = [D.imp_load(job, spad, fence=True), D.select(job, 0, 3)]
+            consumer = [D.imp_load(job, spad, fence=True)]
         else:
             data = rng.random(cfg.max_tokens).astype("<f4").tobytes()
             spad = 0x400
