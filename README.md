@@ -143,7 +143,8 @@ missed. Targets are the specification's; none is rewritten from results.
 | same read on the DMA alone (unit bench, macrocell) | at least 90% | 95.8% | `dma/test_dma_throughput` (`make test`) |
 | watchdog expiry to `irq_fault` (macrocell) | at most 16 cycles | 5 cycles | `test_watchdog_target` (`make test`) |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` (`make test`) |
-| top-512 of 4,096 scores | at most 2,000 cycles | not measured: selector not built | none |
+| top-512 of 4,096 random FP32 scores, SELECT issue to completion, average of 16 sets (macrocell) | at most 2,000 cycles | 1,607 cycles (1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` (`make test`) |
+| gather of 1,024 of 2,048 rows of 1 KiB, 100-cycle latency: R beats / cycles from first AR to last R (macrocell) | at least 90% | 99.2% (32,768 beats in 33,028 cycles) | `test_gather_target` (`make test`) |
 | pruned single-query attention, bytes and cycles against dense | at most 52% / 60% | not measured: attention not built | none |
 
 Synthesis and timing (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps,
@@ -219,6 +220,27 @@ Targets, sign-off and flow:
 - The suite takes about 40 CPU minutes (half of it Verilator builds): 754 s
   with five simulations at a time on the shared 8-core machine, about 20
   minutes on two cores; above the ten-minute aim.
+
+Importance tables, selector, gather and keep lists (tests):
+- `test_matmul_keep` and `test_pruned_layers` fail: the operand sequencer
+  rejects MATMUL head masks (HM_N, HM_K) as not in this release, so those
+  cases complete DESC_ERR; the keep-list COUNT cases and the same multi-layer
+  job without the head mask (`test_pruned_tokens`) pass.
+- The pruned three-layer job (`test_pruned_tokens`, smallcell, 48 tokens kept
+  to 32 and then 20) reads 8,984 bytes in 18,052 cycles against 9,432 bytes
+  in 23,878 cycles for the dense job (95.3% and 75.6%); it is a small job
+  dominated by weights and descriptors, not the attention target, which is
+  not measured (attention not built).
+- The gather target writes every gathered row to one scratchpad row
+  (scratchpad row stride 0): 1 MiB of rows is twice the scratchpad; the AXI
+  traffic and the scratchpad write rate are those of a dense gather.
+- The model does not compare the SELECT engine's DESC info (its queue-slot
+  bits are not modelled) nor model poisoned words; the top-level poison test
+  checks the fault record itself. An ARRAY keep-list reader is modelled as
+  checking COUNT only, not the order of the indices.
+- The attention update streams of the SELECT engine are tied off, so the
+  layer count `L` changes only through IMP_CLEAR and IMP_LOAD in the tests;
+  the warm-up test advances it through a stored and reloaded table image.
 
 Weaknesses:
 - The smallcell synthesizes to 334,217 cells for a 4x4 array: the command
