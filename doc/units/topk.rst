@@ -168,6 +168,15 @@ scratchpad size.
 Completion, abort, busy
 -----------------------
 
+After a command that completed with a nonzero status, the engine accepts no
+command for 8 cycles: the fault manager answers the failure's event with
+``flt_abort`` within 6 cycles and the command processor raises
+``abort_req`` after it, so when the failure aborts the job the next
+SELECT-class command of that job is dropped before it runs instead of
+raising an event of its own (a select after a failed IMP_LOAD would
+otherwise fail its "cleared" check). With log severity the next command
+starts 8 cycles later.
+
 A command completes (``cpl_valid``) when its last scratchpad write has been
 granted (SELECT, IMP_STORE), its last table write done (IMP_CLEAR,
 IMP_LOAD, IMP_ADD) or its check failed. ``busy``: a command is held.
@@ -178,6 +187,16 @@ valid with ``abort_req`` (no request in the cycle it rises), lets the update
 pipeline drain (it is at most seven beats long and writes only the table
 RAM) and raises ``quiesced`` when nothing is outstanding: no scratchpad read
 without its response, the update pipeline empty.
+
+Synthesis
+---------
+
+``make syn-block-topk`` (``nh_topk`` with smallcell parameters, SAMPLES 8,
+FIFO RAMs as macros, ASAP7 slow corner, 2,500 ps, 40% port delays): 16,117
+cells, 2 register-file macros (the two selector FIFOs), 2,770 um2, worst
+slack +142.1 ps (input to output: ``own`` to the table read enable);
+register to register +1,324 ps. ``nh_select`` and the macrocell parameters
+(8 comparators, 16 samples) were not synthesized as blocks.
 
 Not done in this release
 ------------------------
