@@ -169,12 +169,9 @@ Features not built (their opcodes, issue classes, registers and fault codes
 are reserved; a descriptor for an absent engine completes with NO_ENGINE and a
 descriptor fault):
 - Attention sequencer (QK^T, softmax and PV over key chunks, high and low key
-  nibble planes with low-plane refetch), importance tables, top-k selector:
-  so no keep list is produced on chip. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
-  targets are not measured, and the corner cases that need these units (ties
-  at the k-th score, keep-list update racing a gather, low-plane refetch
-  SLVERR, abort with gathered reads outstanding) are not tested; abort with
-  ordinary reads and writes outstanding is.
+  nibble planes with low-plane refetch): the importance scores come only
+  from IMP_ADD and IMP_LOAD, the attention target (52% bytes, 60% cycles) is
+  not measured and a low-plane refetch SLVERR is not tested.
 - BF16 datapath and FP32 accumulation (the PE-pair boundary for it exists),
   BF16 outputs.
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
@@ -183,18 +180,16 @@ descriptor fault):
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
 
-Keep-list readers (built, not yet verified by the suite):
+Keep-list readers:
 - DMA gather, scatter and head-mask plane skipping, the ARRAY keep list
-  (output rows = COUNT) and the MATMUL column head mask (HM_N) are in the
-  RTL with their checkers (`nh_dma_klist_chk`, `nh_dma_walk_chk`), but no
-  test of the suite exercises them yet: the reference model and the tests
-  are written from the specification by verification, not by the designer.
-  The existing DMA, GEMM and convolution tests pass unchanged.
+  (output rows = COUNT) and the MATMUL column head mask (HM_N) are tested
+  against the model (`test_gather_random`, `test_gather_errors`,
+  `test_gather_abort`, `test_gather_deadline`, `test_select_gather_race`,
+  `test_matmul_keep`, `test_pruned_layers`, `test_pruned_tokens`, smallcell
+  only; the gather target in the macrocell).
 - MATMUL K-range head mask (HM_K) not built: a command with HM_K is a
-  descriptor error (check bit 8).
-- Gather rate target (macrocell, 1,024 rows of 1 KiB from 2,048 keeps,
-  100-cycle latency, at least 90% R busy) not measured by a test of the
-  suite; the DMA page states the analysis.
+  descriptor error (check bit 8), so `test_matmul_keep` fails its two HM_K
+  cases.
 - `dv/checks/test_sw_header.py` fails: the C header lacks
   `NH_REG_CSUM_INJ` and `NH_REG_CSUM_INJ_MASK` of the register map
   (checksum fault injection registers not built).
@@ -239,13 +234,10 @@ Targets, sign-off and flow:
   minutes on two cores; above the ten-minute aim.
 
 Importance tables, selector, gather and keep lists (tests):
-- `test_matmul_keep` and `test_pruned_layers` fail: the operand sequencer
-  rejects MATMUL head masks (HM_N, HM_K) as not in this release, so those
-  cases complete DESC_ERR; the keep-list COUNT cases and the same multi-layer
-  job without the head mask (`test_pruned_tokens`) pass.
-- The pruned three-layer job (`test_pruned_tokens`, smallcell, 48 tokens kept
-  to 32 and then 20) reads 8,984 bytes in 18,052 cycles against 9,432 bytes
-  in 23,878 cycles for the dense job (95.3% and 75.6%); it is a small job
+- The pruned three-layer job (`test_pruned_layers`, smallcell, 48 tokens
+  kept to 32 and then 20, 4 heads to 3 and then 2 with HM_N on the QKV
+  projection) reads 9,000 bytes in 17,181 cycles against 9,432 bytes in
+  23,855 cycles for the dense job (95.4% and 72.0%); it is a small job
   dominated by weights and descriptors, not the attention target, which is
   not measured (attention not built).
 - The gather target writes every gathered row to one scratchpad row
