@@ -442,7 +442,8 @@ keep-all select; ties at the k-th value kept and dropped in one final-pass
 word and in one select; a select ending with its tie budget used up. A
 coverage run of the smallcell bench on a development version of the
 selector, before its RTL entered this tree, hit every one of them; the
-bench's tests passed on both configurations in that run.
+coverage run was not repeated on the RTL as committed, on which the six
+tests pass on both configurations.
 
 The update streams of the attention sequencer are held idle here (the
 sequencer is not built); ``imp_layer_done`` is not driven, so ``L`` changes
