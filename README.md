@@ -154,7 +154,8 @@ missed. Targets are the specification's; none is rewritten from results.
 | same read on the DMA alone (unit bench, macrocell) | at least 90% | 95.8% | `dma/test_dma_throughput` (`make test`) |
 | watchdog expiry to `irq_fault` (macrocell) | at most 16 cycles | 5 cycles | `test_watchdog_target` (`make test`) |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` (`make test`) |
-| top-512 of 4,096 scores | at most 2,000 cycles | not measured: selector not built | none |
+| top-512 of 4,096 random FP32 scores, SELECT issue to completion, average of 16 sets (macrocell) | at most 2,000 cycles | 1,607 cycles (1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` (`make test`) |
+| gather of 1,024 of 2,048 rows of 1 KiB, 100-cycle latency: R beats / cycles from first AR to last R (macrocell) | at least 90% | 99.2% (32,768 beats in 33,028 cycles) | `test_gather_target` (`make test`) |
 | pruned single-query attention, bytes and cycles against dense | at most 52% / 60% | not measured: attention not built | none |
 
 Synthesis and timing (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps,
@@ -180,12 +181,9 @@ Features not built (their opcodes, issue classes, registers and fault codes
 are reserved; a descriptor for an absent engine completes with NO_ENGINE and a
 descriptor fault):
 - Attention sequencer (QK^T, softmax and PV over key chunks, high and low key
-  nibble planes with low-plane refetch), importance tables, top-k selector:
-  so no keep list is produced on chip. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
-  targets are not measured, and the corner cases that need these units (ties
-  at the k-th score, keep-list update racing a gather, low-plane refetch
-  SLVERR, abort with gathered reads outstanding) are not tested; abort with
-  ordinary reads and writes outstanding is.
+  nibble planes with low-plane refetch): the importance scores come only
+  from IMP_ADD and IMP_LOAD, the attention target (52% bytes, 60% cycles) is
+  not measured and a low-plane refetch SLVERR is not tested.
 - BF16 inputs are built in the operand sequencer, the array and the drain,
   but this release's vector unit has no floating-point output path, so a
   BF16 command's results do not reach memory correctly, and the suite has no
@@ -205,18 +203,16 @@ descriptor fault):
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
 
-Keep-list readers (built, not yet verified by the suite):
+Keep-list readers:
 - DMA gather, scatter and head-mask plane skipping, the ARRAY keep list
-  (output rows = COUNT) and the MATMUL column head mask (HM_N) are in the
-  RTL with their checkers (`nh_dma_klist_chk`, `nh_dma_walk_chk`), but no
-  test of the suite exercises them yet: the reference model and the tests
-  are written from the specification by verification, not by the designer.
-  The existing DMA, GEMM and convolution tests pass unchanged.
+  (output rows = COUNT) and the MATMUL column head mask (HM_N) are tested
+  against the model (`test_gather_random`, `test_gather_errors`,
+  `test_gather_abort`, `test_gather_deadline`, `test_select_gather_race`,
+  `test_matmul_keep`, `test_pruned_layers`, `test_pruned_tokens`, smallcell
+  only; the gather target in the macrocell).
 - MATMUL K-range head mask (HM_K) not built: a command with HM_K is a
-  descriptor error (check bit 8).
-- Gather rate target (macrocell, 1,024 rows of 1 KiB from 2,048 keeps,
-  100-cycle latency, at least 90% R busy) not measured by a test of the
-  suite; the DMA page states the analysis.
+  descriptor error (check bit 8), so `test_matmul_keep` fails its two HM_K
+  cases.
 - `dv/checks/test_sw_header.py` fails: the C header lacks
   `NH_REG_CSUM_INJ` and `NH_REG_CSUM_INJ_MASK` of the register map
   (checksum fault injection registers not built).
@@ -261,6 +257,24 @@ Targets, sign-off and flow:
 - The suite takes about 40 CPU minutes (half of it Verilator builds): 754 s
   with five simulations at a time on the shared 8-core machine, about 20
   minutes on two cores; above the ten-minute aim.
+
+Importance tables, selector, gather and keep lists (tests):
+- The pruned three-layer job (`test_pruned_layers`, smallcell, 48 tokens
+  kept to 32 and then 20, 4 heads to 3 and then 2 with HM_N on the QKV
+  projection) reads 9,000 bytes in 17,181 cycles against 9,432 bytes in
+  23,855 cycles for the dense job (95.4% and 72.0%); it is a small job
+  dominated by weights and descriptors, not the attention target, which is
+  not measured (attention not built).
+- The gather target writes every gathered row to one scratchpad row
+  (scratchpad row stride 0): 1 MiB of rows is twice the scratchpad; the AXI
+  traffic and the scratchpad write rate are those of a dense gather.
+- The model does not compare the SELECT engine's DESC info (its queue-slot
+  bits are not modelled) nor model poisoned words; the top-level poison test
+  checks the fault record itself. An ARRAY keep-list reader is modelled as
+  checking COUNT only, not the order of the indices.
+- The attention update streams of the SELECT engine are tied off, so the
+  layer count `L` changes only through IMP_CLEAR and IMP_LOAD in the tests;
+  the warm-up test advances it through a stored and reloaded table image.
 
 Weaknesses:
 - The smallcell synthesizes to 334,217 cells for a 4x4 array: the command
