@@ -33,6 +33,11 @@ Modules
 ``nh_numerics``
     Operand addressing of MATMUL, CONV and DWCONV, INT32 accumulation and
     requantization.
+``nh_fp``
+    FP32 and BF16 numerics (rounding to FP32, inputs with a zero exponent
+    field, flush to zero, canonical NaN, BF16 and integer conversions), the
+    BF16 accumulation order and the floating-point output path of ARRAY
+    commands.
 ``nh_dma_model``
     DMA 3-D transfers, halo padding and the burst split rule.
 ``nh_onnx_ref``
@@ -295,6 +300,17 @@ MATMUL, CONV and DWCONV follow the operand definitions and the numerics of
 bias, INT32 output, or requantization with the exact 64-bit product, rounding
 half toward positive infinity, output zero point, saturation and clip.
 
+BF16 inputs and BF16 or FP32 outputs follow "Floating-point conventions",
+"BF16 accumulation" and "Floating-point output path" bit for bit. Values are
+bit patterns; products and integer conversions are formed exactly in float64
+and rounded once to 24 bits with an unbounded exponent before the overflow
+and flush-to-zero checks, and sums of two FP32 values use float32 addition,
+whose gradual underflow cannot differ from the flush rule (both operands
+are zero or normal, so a sum below 2^-126 is exact and flushed). The E and O
+partial sums run over k in increasing order from +0 and are added at the
+drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
+self-tests.
+
 Determinacy
 -----------
 
@@ -353,6 +369,17 @@ below, and a test that depends on one should say so:
 * A shift byte above 31 in a parameter record is used as it is.
 * Overlapping destination rows of one DMA or one ARRAY command are written in
   descriptor order.
+* BF16 element addressing: every bare element index (k, m, n, c) of the
+  operand formulas is doubled, and C_PITCH, the strides and the image stride
+  stay in bytes; the row index of a B_KMAJOR CONV weight is
+  ``(ky*KW + kx)*(C_PITCH/2) + c``. For CONV and DWCONV, C_PITCH must be at
+  least 2C bytes (CHK_PITCH).
+* A BF16 command with A_ZP, A_SIGNED or B_SIGNED set fails the IN_FMT
+  check (CHK_IN_FMT in the DESC info); one whose parameter records carry a
+  nonzero B zero point is a descriptor error whose info is not specified.
+* The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
+  of the channel.
+* OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
 
 Not modelled
 ------------
@@ -364,7 +391,7 @@ Not modelled
 * Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
   injection), the checksum unit, and which queue entry the parity injection
   register hits (the test names it with ``cmdq_parity``).
-* Features of a later release: BF16, gather and scatter, keep lists, VEC,
+* Features of a later release: gather and scatter, keep lists, VEC,
   FTAB_LOAD, SELECT, IMP_CLEAR and ATTN (which complete with NO_ENGINE), and
   the reserved formats and sparsity (descriptor errors).
 * Registers other than those named above.
@@ -403,3 +430,17 @@ command processor unit page and the fault tables: the last job's id of a
 software abort without a job, the CMDQ_PARITY info, the semaphore overflow
 mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE, and
 waits passed by younger signals within the 16 queue entries.
+
+``dv/model/test_fp.py`` compares FP32 addition and multiplication bit for
+bit with ``fl_fraction`` over edge operands (signed zeros, smallest and
+largest normals, subnormals, infinities, NaNs) and random ones, including
+products at the flush and overflow thresholds and sums with cancellation or
+wide alignment; checks the conventions of "Floating-point conventions", the
+FP32 to BF16 and to integer conversions and INT32 to FP32; checks the even /
+odd order of ``paired_sum`` with sums whose result depends on it; and runs
+BF16 MATMUL (three layouts), CONV (stride and dilation) and DWCONV through
+the model against float64 NumPy within the bound of the summation order
+(``(ceil(K/2) + 1) u`` of the sum of absolute terms, ``u = 2^-24``, plus
+one rounding per later step), and bit for bit against a scalar evaluation on
+fractions; INT8 layers with FP32 and BF16 outputs; BF16 with INT32 and INT8
+outputs; special operands; and the BF16 descriptor errors.

@@ -129,18 +129,22 @@ def array_check_bits(f, words, opcode):
         aligned.append("img_stride")
     if any(f[name] % 8 for name in aligned):
         bits |= CHK_ALIGN
-    if conv and (f["c_pitch"] % 8 or f["c_pitch"] < f["k"]):
+    bf16 = f["in_fmt"] == d.FMT_BF16
+    elem = 2 if bf16 else 1
+    if conv and (f["c_pitch"] % 8 or f["c_pitch"] < elem * f["k"]):
         bits |= CHK_PITCH
     sizes = ["n", "k"]
     sizes += ["batch", "oh", "ow", "kh", "kw", "sh", "sw", "dh", "dw"] if conv else ["m"]
     if any(f[name] == 0 for name in sizes):
         bits |= CHK_ZERO
-    if f["in_fmt"] != d.FMT_INT8:
-        bits |= CHK_IN_FMT  # BF16 later; INT4 and FP8 next release
+    if f["in_fmt"] not in (d.FMT_INT8, d.FMT_BF16):
+        bits |= CHK_IN_FMT  # INT4 and FP8: next release
+    if bf16 and (f["a_zp"] or f["a_signed"] or f["b_signed"]):
+        bits |= CHK_IN_FMT  # BF16 operands have no zero points or signedness flags
     if f["sparse"]:
         bits |= CHK_SPARSE
-    if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32):
-        bits |= CHK_OUT_FMT  # BF16 output later
+    if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32):
+        bits |= CHK_OUT_FMT
     if opcode == d.OP_DWCONV and f["n"] != f["k"]:
         bits |= CHK_DW_N
     if words[d.AR_FLAGS_WORD] & ~_AR_W2_USED & 0xFFFFFFFF or (conv and words[d.AR_KERN_WORD] >> 24):
@@ -160,5 +164,14 @@ def check_array(f, words, opcode):
 def array_out_shape(f, opcode):
     """(output rows, bytes per output row) of a legal ARRAY descriptor."""
     rows = f["m"] if opcode == d.OP_MATMUL else f["batch"] * f["oh"] * f["ow"]
-    width = f["n"] * (4 if f["out_fmt"] == d.OUT_INT32 else 1)
-    return rows, width
+    return rows, f["n"] * out_elem_bytes(f["out_fmt"])
+
+
+def out_elem_bytes(out_fmt):
+    """Bytes of one output element of an OUT_FMT code."""
+    return {d.OUT_INT8: 1, d.OUT_INT32: 4, d.OUT_BF16: 2, d.OUT_FP32: 4}[out_fmt]
+
+
+def fp_path(f):
+    """True when an ARRAY command takes the floating-point output path."""
+    return f["in_fmt"] == d.FMT_BF16 or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)

@@ -56,7 +56,7 @@ _REQUIRED = (
     "NH_AR_KERN_WORD NH_AR_KH NH_AR_KW NH_AR_SH NH_AR_SW NH_AR_DH NH_AR_DW "
     "NH_AR_OUT_WORD NH_AR_OH NH_AR_OW NH_AR_IMG_WORD NH_AR_PITCH_WORD "
     "NH_AR_C_PITCH "
-    "NH_FMT_INT8 NH_FMT_BF16 NH_OUT_INT8 NH_OUT_INT32 NH_OUT_BF16 NH_PREC_BYTES "
+    "NH_FMT_INT8 NH_FMT_BF16 NH_OUT_INT8 NH_OUT_INT32 NH_OUT_BF16 NH_OUT_FP32 NH_PREC_BYTES "
     "NH_ST_OK NH_ST_DESC_ERR NH_ST_NO_ENGINE NH_ST_AXI_SLVERR NH_ST_AXI_DECERR "
     "NH_ST_AXI_TIMEOUT NH_ST_POISON NH_ST_ABORTED "
     "NH_FLT_NUM NH_FLT_CMDQ_PARITY NH_FLT_DESC NH_FLT_FETCH NH_FLT_CPL_WRITE "
@@ -341,12 +341,12 @@ def dma(
 # ARRAY: MATMUL, CONV, DWCONV
 # ---------------------------------------------------------------------------
 
-_OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16}
+_OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16, "fp32": OUT_FP32}
 _IN_FMT_NAMES = {"int8": FMT_INT8, "bf16": FMT_BF16}
 
 
 def out_fmt_code(fmt):
-    """OUT_FMT code from an int or 'int8' / 'int32' / 'bf16'."""
+    """OUT_FMT code from an int or 'int8' / 'int32' / 'bf16' / 'fp32'."""
     if isinstance(fmt, str):
         return _OUT_FMT_NAMES[fmt.lower()]
     return int(fmt)

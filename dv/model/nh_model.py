@@ -34,6 +34,7 @@ import numpy as np
 from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
+from . import nh_fp
 from . import nh_numerics
 from .nh_checks import ModelError, NotModelled
 from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
@@ -907,23 +908,52 @@ class NpuModel:
             f = dict(f)
             f["m"] = f["batch"] * f["oh"] * f["ow"]
         spad = self.spad_np
-        bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
-        acc = nh_numerics.accumulate(spad, f, kind, b_zp)
-        v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
-        if f["out_fmt"] == d.OUT_INT32:
-            out = (v & 0xFFFFFFFF).astype("<u4").view(np.uint8).reshape(f["m"], 4 * f["n"])
+        if nh_checks.fp_path(f):
+            out = self._array_fp(f, kind)
+            if out is None:
+                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
+                               info_specified=False)
+                return
+            undet = nh_fp.fp_undetermined(self._spad_indet, f, kind, f["in_fmt"] == d.FMT_BF16,
+                                          nh_checks.out_elem_bytes(f["out_fmt"]))
         else:
-            out = nh_numerics.requantize(v, mult, shift, f["out_zp"], f["out_signed"],
-                                         f["clip_en"], f["clip_lo"], f["clip_hi"])
-        undet = nh_numerics.output_undetermined(self._spad_indet, f, kind)
-        elem_bytes = out.shape[1] // f["n"]
-        undet = np.repeat(undet, elem_bytes, axis=1)
+            bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
+            acc = nh_numerics.accumulate(spad, f, kind, b_zp)
+            v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
+            if f["out_fmt"] == d.OUT_INT32:
+                out = (v & 0xFFFFFFFF).astype("<u4").view(np.uint8).reshape(f["m"], 4 * f["n"])
+            else:
+                out = nh_numerics.requantize(v, mult, shift, f["out_zp"], f["out_signed"],
+                                             f["clip_en"], f["clip_lo"], f["clip_hi"])
+            undet = nh_numerics.output_undetermined(self._spad_indet, f, kind)
+            elem_bytes = out.shape[1] // f["n"]
+            undet = np.repeat(undet, elem_bytes, axis=1)
         width = out.shape[1]
         rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
         index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         self._complete(ring, index, words, name, d.ST_OK, None, None)
+
+    def _array_fp(self, f, kind):
+        """Stored bytes [M, N*size] of an ARRAY command on the floating-point
+        output path (BF16 input, or BF16 or FP32 output); ``None`` for a BF16
+        command whose records carry a nonzero B zero point (a descriptor
+        error whose reporting unit and info the specification leaves open)."""
+        spad = self.spad_np
+        bias, scale, zb_raw = nh_fp.fp_params(spad, f["p"], f["n"])
+        bf16_in = f["in_fmt"] == d.FMT_BF16
+        if bf16_in:
+            if np.any(zb_raw != 0):
+                return None
+            acc = nh_fp.bf16_accumulate(spad, f, kind)
+        else:
+            b_zp = nh_numerics.as_signed8(zb_raw, f["b_signed"])
+            acc = nh_numerics.accumulate(spad, f, kind, b_zp)
+        v = nh_fp.fp_output(acc, bf16_in, f["bias_en"], bias, scale)
+        return nh_fp.store_bytes(v, f["out_fmt"], f["out_zp"], f["out_signed"], f["clip_en"],
+                                 f["clip_lo"], f["clip_hi"],
+                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32))
 
     # -- register file view ------------------------------------------------------
 

@@ -38,7 +38,7 @@ class TestDescErrors(NhBaseTest):
             ("DMA zero row bytes", D.raw(D.words_of(D.dma(job, **dma_ok))[:6] + [0])),
             ("MATMUL unaligned A", D.matmul(job, **dict(mm, a=4))),
             ("CONV zero stride", D.conv(job, **cv, sh=0)),
-            ("MATMUL BF16 input", D.matmul(job, in_fmt="bf16", **mm)),
+            ("MATMUL INT4 input", D.matmul(job, in_fmt=D.FMT_INT4, **mm)),
             ("SELECT not present", D.opcode_only(D.OP_SELECT, job)),
             ("wrong job id", D.dma((job + 1) & 0xFF, **dma_ok)),
             ("JOB_BEGIN inside a job", D.job_begin(job)),

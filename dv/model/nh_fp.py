@@ -1,0 +1,360 @@
+"""Floating-point numerics of Nuthatch-NPU: FP32 and BF16 as Descriptors, jobs
+and numerics, section "Floating-point conventions", defines them.
+
+Values travel as bit patterns (NumPy uint32 arrays for FP32, uint16 for BF16).
+Every operation returns the specified bits:
+
+* ``fl`` rounds an exact result to FP32 with round to nearest, ties to even,
+  with an unbounded exponent; a rounded magnitude at or above 2^128 is
+  infinity of the result's sign, one below 2^-126 is zero of the result's sign
+  (flush to zero);
+* an input whose exponent field is zero is taken as zero of its sign;
+* every NaN result is the canonical quiet NaN 0x7FC00000 (BF16 0x7FC0).
+
+No result relies on a double rounding.  Products and integer conversions are
+formed exactly in float64 (a 24 x 24-bit product has at most 48 significant
+bits and an exponent inside float64's normal range; an integer below 2^53 is
+exact) and then rounded once by ``round_f64``, which rounds the float64
+significand to 24 bits with ``rint`` (exact: the scaled significand is below
+2^24 and ``rint`` rounds ties to even) before any range check.  Sums of two
+FP32 values use NumPy's float32 addition, which is IEEE 754 correctly rounded;
+the only difference from ``fl`` is gradual underflow, and it cannot change the
+result: both operands are zero or normal, so the exact sum is a multiple of
+2^-149, and a sum below 2^-126 in magnitude is then exact both as a subnormal
+and as a 24-bit value and is flushed here, while a sum at or above 2^-126 is
+rounded identically by both.  ``fl_fraction`` is an independent evaluation of
+``fl`` on Python fractions that the self-tests compare against.
+"""
+
+from fractions import Fraction
+
+import numpy as np
+
+FP32_QNAN = 0x7FC00000
+BF16_QNAN = 0x7FC0
+FP32_SIGN = 0x80000000
+FP32_EXP = 0x7F800000
+FP32_MAN = 0x007FFFFF
+FP32_INF = 0x7F800000
+MIN_NORMAL = 2.0**-126
+OVERFLOW = 2.0**128
+INT32_MIN = -(1 << 31)
+INT32_MAX = (1 << 31) - 1
+
+
+def _u32(bits):
+    return np.asarray(bits, dtype=np.uint64).astype(np.uint32)
+
+
+def is_nan(bits):
+    bits = _u32(bits)
+    return ((bits & FP32_EXP) == FP32_EXP) & ((bits & FP32_MAN) != 0)
+
+
+def daz(bits):
+    """FP32 inputs with a zero exponent field taken as zero of their sign."""
+    bits = _u32(bits)
+    return np.where((bits & FP32_EXP) == 0, bits & FP32_SIGN, bits).astype(np.uint32)
+
+
+def to_f64(bits):
+    """FP32 bits (after ``daz``) as exact float64 values."""
+    return daz(bits).view(np.float32).astype(np.float64)
+
+
+def from_f32(values):
+    """FP32 bits of float32 values, with the block's subnormal and NaN rules
+    applied to the result (``fp32_add`` explains why this equals ``fl``)."""
+    values = np.asarray(values, dtype=np.float32)
+    bits = values.view(np.uint32).copy()
+    bits = np.where((bits & FP32_EXP) == 0, bits & FP32_SIGN, bits)
+    return np.where(np.isnan(values), FP32_QNAN, bits).astype(np.uint32)
+
+
+def round_f64(x):
+    """``fl`` of exact float64 values (infinities and NaN allowed)."""
+    x = np.asarray(x, dtype=np.float64)
+    with np.errstate(all="ignore"):
+        mant, exp = np.frexp(x)  # x = mant * 2^exp, 0.5 <= |mant| < 1
+        sig = np.rint(np.ldexp(mant, 24))  # 24-bit significand, ties to even
+        rounded = np.ldexp(sig, exp - 24)
+        mag = np.abs(rounded)
+        neg = np.signbit(x)
+        out = rounded.astype(np.float32).view(np.uint32).copy()
+    out = np.where(mag >= OVERFLOW, FP32_INF, out)
+    out = np.where(mag < MIN_NORMAL, 0, out)
+    out = np.where((mag >= OVERFLOW) | (mag < MIN_NORMAL), out | np.where(neg, FP32_SIGN, 0), out)
+    out = np.where(np.isnan(x), FP32_QNAN, out)
+    return out.astype(np.uint32)
+
+
+def fp32_add(a_bits, b_bits):
+    """``fl(a + b)`` of FP32 bit patterns."""
+    a = daz(a_bits).view(np.float32)
+    b = daz(b_bits).view(np.float32)
+    with np.errstate(all="ignore"):
+        return from_f32(a + b)
+
+
+def fp32_mul(a_bits, b_bits):
+    """``fl(a * b)`` of FP32 bit patterns (exact product, one rounding)."""
+    with np.errstate(all="ignore"):
+        return round_f64(to_f64(a_bits) * to_f64(b_bits))
+
+
+def bf16_to_fp32(b16):
+    """BF16 bits widened to FP32 bits (the upper half)."""
+    return (np.asarray(b16, dtype=np.uint64).astype(np.uint32) & 0xFFFF) << 16
+
+
+def bf16_mul(a16, b16):
+    """``fl`` of the exact product of two BF16 values, as FP32 bits."""
+    return fp32_mul(bf16_to_fp32(a16), bf16_to_fp32(b16))
+
+
+def fp32_to_bf16(bits):
+    """FP32 to BF16: round to nearest even on bit 16, overflow to infinity,
+    NaN to 0x7FC0 (an input with a zero exponent field is zero)."""
+    bits = daz(bits).astype(np.uint64)
+    rounded = (bits + 0x7FFF + ((bits >> 16) & 1)) >> 16
+    return np.where(is_nan(bits), BF16_QNAN, rounded).astype(np.uint16)
+
+
+def fp32_to_int(bits, lo=INT32_MIN, hi=INT32_MAX):
+    """FP32 to an integer range: round to nearest, ties to even, then
+    saturate; NaN converts to 0 (int64 array)."""
+    x = to_f64(bits)
+    nan = np.isnan(x)
+    with np.errstate(all="ignore"):
+        r = np.clip(np.rint(np.where(nan, 0.0, x)), lo, hi)
+    return r.astype(np.int64)
+
+
+def int_to_fp32(values):
+    """``fl`` of integers below 2^53 in magnitude (INT32 to FP32)."""
+    return round_f64(np.asarray(values, dtype=np.int64).astype(np.float64))
+
+
+# ------------------------------------------------------------ independent reference
+
+
+def fl_fraction(value):
+    """``fl`` of an exact rational value (``Fraction``), or of the strings
+    'inf', '-inf', 'nan', by exact integer arithmetic; returns FP32 bits."""
+    if isinstance(value, str):
+        return {"inf": FP32_INF, "-inf": FP32_INF | FP32_SIGN, "nan": FP32_QNAN}[value]
+    value = Fraction(value)
+    sign = FP32_SIGN if value < 0 else 0
+    mag = abs(value)
+    if mag == 0:
+        return sign
+    exp = mag.numerator.bit_length() - mag.denominator.bit_length()
+    if Fraction(2)**exp > mag:
+        exp -= 1
+    if Fraction(2)**(exp + 1) <= mag:
+        exp += 1
+    # 2^exp <= mag < 2^(exp+1); scale to a 24-bit integer part.
+    scaled = mag / Fraction(2)**(exp - 23)
+    sig = scaled.numerator // scaled.denominator
+    rest = scaled - sig
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and sig & 1):
+        sig += 1
+    if sig == 1 << 24:
+        sig >>= 1
+        exp += 1
+    if exp >= 128:
+        return sign | FP32_INF
+    if exp < -126:
+        return sign
+    return sign | ((exp + 127) << 23) | (sig & FP32_MAN)
+
+
+def fraction_of(bits):
+    """Exact value of FP32 bits after ``daz`` (``None`` for NaN, 'inf' or
+    '-inf' for infinities)."""
+    bits = int(daz(bits))
+    sign = -1 if bits & FP32_SIGN else 1
+    exp = (bits >> 23) & 0xFF
+    man = bits & FP32_MAN
+    if exp == 0xFF:
+        return None if man else ("inf" if sign > 0 else "-inf")
+    if exp == 0:
+        return Fraction(0)
+    return sign * Fraction((1 << 23) | man) * Fraction(2)**(exp - 150)
+
+
+# ------------------------------------------------------------ reductions
+
+
+def paired_sum(products, shape=()):
+    """The BF16 accumulation order of Descriptors, jobs and numerics, section
+    "BF16 accumulation": ``products`` is a sequence over k of FP32 bit arrays
+    (of ``shape``); E sums the even k and O the odd k, each starting at +0 and
+    updated in increasing k with one rounding per step; the result is
+    ``fl(E + O)``."""
+    even = np.zeros(shape, dtype=np.uint32)
+    odd = np.zeros(shape, dtype=np.uint32)
+    for k, prod in enumerate(products):
+        if k % 2 == 0:
+            even = fp32_add(even, prod)
+        else:
+            odd = fp32_add(odd, prod)
+    return fp32_add(even, odd)
+
+
+# ------------------------------------------------------------ ARRAY floating-point path
+
+
+def _elem_bytes(in_fmt_bf16):
+    return 2 if in_fmt_bf16 else 1
+
+
+def array_index(f, kind, elem):
+    """Scratchpad byte addresses (unwrapped) of the operands of an ARRAY
+    command whose elements are ``elem`` bytes: MATMUL and CONV give a(m,k)
+    [M, K] and b(k,n) [K, N]; DWCONV gives a(m,t,n) [M, T, N] and w(t,n)
+    [T, N] over the kernel taps t = (ky, kx).
+
+    Element offsets are multiplied by ``elem``; C_PITCH, the strides and the
+    image stride stay in bytes (Descriptors, jobs and numerics, "Element
+    size").  A B_KMAJOR CONV weight row is ``(ky*KW + kx)*(C_PITCH/elem) + c``:
+    the k index of the weight with the input pixel's pitch counted in
+    elements (the reading this model takes for BF16)."""
+    m_idx = np.arange(f["m"], dtype=np.int64)
+    n_idx = np.arange(f["n"], dtype=np.int64)
+    if kind == "matmul":
+        k_idx = np.arange(f["k"], dtype=np.int64)
+        if f["a_kmajor"]:
+            a_index = f["a"] + k_idx[None, :] * f["a_stride"] + elem * m_idx[:, None]
+        else:
+            a_index = f["a"] + m_idx[:, None] * f["a_stride"] + elem * k_idx[None, :]
+        if f["b_kmajor"]:
+            b_index = f["b"] + k_idx[:, None] * f["b_stride"] + elem * n_idx[None, :]
+        else:
+            b_index = f["b"] + n_idx[None, :] * f["b_stride"] + elem * k_idx[:, None]
+        return a_index, b_index
+    img = np.arange(f["batch"], dtype=np.int64)
+    oy = np.arange(f["oh"], dtype=np.int64)
+    ox = np.arange(f["ow"], dtype=np.int64)
+    pix = (img[:, None, None] * f["img_stride"] + (oy * f["sh"])[None, :, None] * f["a_stride"]
+           + (ox * f["sw"])[None, None, :] * f["c_pitch"]).reshape(-1)
+    ky = np.arange(f["kh"], dtype=np.int64)
+    kx = np.arange(f["kw"], dtype=np.int64)
+    tap_off = ((ky * f["dh"])[:, None] * f["a_stride"]
+               + (kx * f["dw"])[None, :] * f["c_pitch"]).reshape(-1)
+    tap = (ky[:, None] * f["kw"] + kx[None, :]).reshape(-1)
+    if kind == "dwconv":
+        a_index = (f["a"] + pix[:, None, None] + tap_off[None, :, None]
+                   + elem * n_idx[None, None, :])
+        w_index = f["b"] + tap[:, None] * f["b_stride"] + elem * n_idx[None, :]
+        return a_index, w_index
+    chans = np.arange(f["k"], dtype=np.int64)
+    k_in = (tap_off[:, None] + elem * chans[None, :]).reshape(-1)
+    a_index = f["a"] + pix[:, None] + k_in[None, :]
+    if f["b_kmajor"]:
+        k_row = (tap[:, None] * (f["c_pitch"] // elem) + chans[None, :]).reshape(-1)
+        b_index = f["b"] + k_row[:, None] * f["b_stride"] + elem * n_idx[None, :]
+    else:
+        k_w = (tap[:, None] * f["c_pitch"] + elem * chans[None, :]).reshape(-1)
+        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_w[:, None]
+    return a_index, b_index
+
+
+def operand_bytes(index, elem):
+    """Byte addresses of every element of ``index``: shape + (elem,)."""
+    return index[..., None] + np.arange(elem, dtype=np.int64)
+
+
+def read_bf16(spad, index):
+    """BF16 elements (little endian) at byte addresses ``index``."""
+    size = spad.size
+    lo = spad[index % size].astype(np.uint32)
+    hi = spad[(index + 1) % size].astype(np.uint32)
+    return (lo | (hi << 8)).astype(np.uint16)
+
+
+def bf16_accumulate(spad, f, kind):
+    """FP32 accumulator bits acc(m, n) of a BF16 ARRAY command: exact
+    products rounded by ``fl`` and the even/odd partial sums of ``paired_sum``
+    over k (MATMUL: k; CONV: (ky, kx, c) in row-major order; DWCONV: the taps
+    (ky, kx) of channel n in row-major order)."""
+    a_index, b_index = array_index(f, kind, 2)
+    a = read_bf16(spad, a_index)
+    b = read_bf16(spad, b_index)
+    if kind == "dwconv":
+        prods = (bf16_mul(a[:, t, :], b[t][None, :]) for t in range(a.shape[1]))
+    else:
+        prods = (bf16_mul(a[:, k][:, None], b[k][None, :]) for k in range(a.shape[1]))
+    return paired_sum(prods, (f["m"], f["n"]))
+
+
+def fp_params(spad, p_addr, n_count):
+    """Per-channel (bias word, scale word, B zero point byte) of the records,
+    as uint32 bit patterns and the raw byte 9."""
+    base = p_addr + 16 * np.arange(n_count, dtype=np.int64)
+    raw = spad[(base[:, None] + np.arange(16, dtype=np.int64)[None, :]) % spad.size]
+    raw = raw.astype(np.uint32)
+    bias = raw[:, 0] | (raw[:, 1] << 8) | (raw[:, 2] << 16) | (raw[:, 3] << 24)
+    scale = raw[:, 4] | (raw[:, 5] << 8) | (raw[:, 6] << 16) | (raw[:, 7] << 24)
+    return bias.astype(np.uint32), scale.astype(np.uint32), raw[:, 9].astype(np.int64)
+
+
+def fp_output(acc, bf16_in, bias_en, bias, scale):
+    """``v`` of the floating-point output path, FP32 bits [M, N].
+
+    ``acc``: FP32 bits (BF16 inputs) or int32 values as int64 (INT8 inputs);
+    ``bias`` and ``scale``: per-column uint32 words of the records."""
+    if bf16_in:
+        f_val = fp32_add(acc, bias[None, :]) if bias_en else np.asarray(acc, dtype=np.uint32)
+    else:
+        v = np.asarray(acc, dtype=np.int64)
+        if bias_en:
+            # The bias word is an int32; the sum wraps modulo 2^32.
+            v = v + bias.astype(np.int64)[None, :]
+            v = ((v + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+        f_val = int_to_fp32(v)
+    return fp32_mul(f_val, scale[None, :])
+
+
+def store_bytes(v, out_fmt, out_zp, out_signed, clip_en, clip_lo, clip_hi, fmt_codes):
+    """Stored bytes [M, N*size] of the output path's ``v`` (FP32 bits)."""
+    int8, int32, bf16, fp32 = fmt_codes
+    rows = v.shape[0]
+    if out_fmt == fp32:
+        return np.ascontiguousarray(v.astype("<u4")).view(np.uint8).reshape(rows, -1)
+    if out_fmt == bf16:
+        return np.ascontiguousarray(fp32_to_bf16(v).astype("<u2")).view(np.uint8).reshape(
+            rows, -1)
+    q = fp32_to_int(v)
+    if out_fmt == int32:
+        return np.ascontiguousarray(q.astype("<i4")).view(np.uint8).reshape(rows, -1)
+    zp = (out_zp & 0xFF) - (256 if out_signed and out_zp & 0x80 else 0)
+    lo, hi = (-128, 127) if out_signed else (0, 255)
+    r = np.clip(q + zp, lo, hi)
+    if clip_en:
+
+        def val(byte):
+            return (byte & 0xFF) - (256 if out_signed and byte & 0x80 else 0)
+
+        r = np.minimum(np.maximum(r, val(clip_lo)), val(clip_hi))
+    return (r & 0xFF).astype(np.uint8)
+
+
+def fp_undetermined(undet, f, kind, bf16_in, out_elem_bytes):
+    """Boolean [M, N*size]: output bytes that depend on a not-determined
+    operand or used parameter byte."""
+    elem = _elem_bytes(bf16_in)
+    a_index, b_index = array_index(f, kind, elem)
+    size = undet.size
+    a_bad = undet[operand_bytes(a_index, elem) % size].any(axis=-1)
+    b_bad = undet[operand_bytes(b_index, elem) % size].any(axis=-1)
+    if kind == "dwconv":
+        out = a_bad.any(axis=1) | b_bad.any(axis=0)[None, :]
+    else:
+        out = a_bad.any(axis=1)[:, None] | b_bad.any(axis=0)[None, :]
+    used = [4, 5, 6, 7, 9]
+    if f["bias_en"]:
+        used += [0, 1, 2, 3]
+    p_index = f["p"] + 16 * np.arange(f["n"], dtype=np.int64)[:, None] + np.array(used)[None, :]
+    out = out | undet[p_index % size].any(axis=1)[None, :]
+    return np.repeat(out, out_elem_bytes, axis=1)
