@@ -38,6 +38,15 @@ Modules
     field, flush to zero, canonical NaN, BF16 and integer conversions), the
     BF16 accumulation order and the floating-point output path of ARRAY
     commands.
+``nh_vec``
+    VEC and FTAB_LOAD: their encoders (``vec(job, op, rows, cols, a,
+    a_stride, c, c_stride, ...)`` with the keywords ``a_fmt, b_fmt, out_fmt``
+    ('int8', 'int32', 'bf16', 'fp32'), ``b, b_stride, b_mode`` (None,
+    'tensor', 'row'), ``p, pcol, clip=(lo, hi), transpose, scale, bias,
+    out_zp, qclip`` and the signedness flags; ``ftab_load(job, regions,
+    addr)``), the function table with its loaded bits, table lookup, exp,
+    recip, rsqrt, silu and gelu, the row maximum and the row-sum order, and
+    every OP with its output stage.
 ``nh_dma_model``
     DMA 3-D transfers, halo padding and the burst split rule.
 ``nh_onnx_ref``
@@ -380,6 +389,18 @@ below, and a test that depends on one should say so:
 * The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
   of the channel.
 * OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
+* VEC: every address (A, B, C, P) is checked for alignment, used or not; a
+  stride only when its operand is used (B_STRIDE with B_MODE 1). The DESC
+  event of a VEC or FTAB_LOAD carries the opcode with the queue slot not
+  specified, as the vector unit's other DESC events do.
+* The bytes a VEC writes are not determined when any byte it reads (A, B,
+  P) or a table region it uses is not determined. After an aborted job
+  every region an FTAB_LOAD of that job names has an unknown state, and a
+  later VEC that needs it raises ``NotModelled`` until the region is loaded
+  again.
+* ``ModelConfig.vector_ops`` (default True) selects the VEC and FTAB_LOAD
+  of the specification; False models a vector unit without them (every
+  VECTOR command completes with NO_ENGINE).
 
 Not modelled
 ------------
@@ -391,9 +412,11 @@ Not modelled
 * Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
   injection), the checksum unit, and which queue entry the parity injection
   register hits (the test names it with ``cmdq_parity``).
-* Features of a later release: gather and scatter, keep lists, VEC,
-  FTAB_LOAD, SELECT, IMP_CLEAR and ATTN (which complete with NO_ENGINE), and
-  the reserved formats and sparsity (descriptor errors).
+* Features of a later release: gather and scatter, keep lists, SELECT,
+  IMP_CLEAR and ATTN (which complete with NO_ENGINE), and the reserved
+  formats and sparsity (descriptor errors).
+* Poison of VEC operands and of function-table images (scratchpad ECC is
+  not modelled).
 * Registers other than those named above.
 
 Independent accumulators
@@ -444,3 +467,20 @@ the model against float64 NumPy within the bound of the summation order
 one rounding per later step), and bit for bit against a scalar evaluation on
 fractions; INT8 layers with FP32 and BF16 outputs; BF16 with INT32 and INT8
 outputs; special operands; and the BF16 descriptor errors.
+
+``dv/model/test_vec.py`` checks that the committed function-table image is
+the generator's output; each table primitive over every 23-bit fraction and
+exp, recip, rsqrt, silu and gelu over the whole FP32 input range (every
+997th bit pattern) against float64 within the error-bound table of
+"Vector numerics" where the result is normal (gelu against the tanh form
+written as ``x * sigmoid(z)``, which float64 evaluates without
+cancellation), and below the stated limits of silu and gelu the size of
+the result; their special values; exp, recip and rsqrt step by step on
+fractions; the row-sum order against a scalar evaluation on fractions for
+4 and 32 lanes; the row maximum's order; and through the model's command
+execution: FTAB status and its info, FTAB_LOAD packing of a partial region
+mask, descriptor errors, ADD, MUL (row broadcast), CVT and AFFINE in six
+format combinations against fractions, AFFINE with per-column pairs, clip
+and transposed store, REQUANT against the integer formula, softmax and
+layer norm in both configurations against float64, RMAX, RSUM with a
+transposed store, BF16 exp in place, and ``vector_ops=False``.

@@ -9,7 +9,8 @@ The suite has three parts:
 * unit test benches, dv/tests/unit/<unit>/unit.toml (top level, sources,
   include folders, one parameter table per configuration), each built once per
   configuration it lists, with every test_*.py of its folder;
-* the pytest suites dv/model/test_model.py, dv/model/test_fp.py and
+* the pytest suites dv/model/test_model.py, dv/model/test_fp.py,
+  dv/model/test_vec.py and
   dv/checks/test_*.py.
 
 A test module names its configurations with a module-level tuple
@@ -78,7 +79,8 @@ DV_DIR = Path(__file__).resolve().parent
 ROOT = DV_DIR.parent
 TESTS_DIR = DV_DIR / "tests"
 UNIT_DIR = TESTS_DIR / "unit"
-PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/checks/test_*.py")
+PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test_vec.py",
+                 "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"

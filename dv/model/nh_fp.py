@@ -59,7 +59,8 @@ def daz(bits):
 
 def to_f64(bits):
     """FP32 bits (after ``daz``) as exact float64 values."""
-    return daz(bits).view(np.float32).astype(np.float64)
+    with np.errstate(invalid="ignore"):
+        return daz(bits).view(np.float32).astype(np.float64)
 
 
 def from_f32(values):

@@ -36,6 +36,7 @@ from . import nh_desc as d
 from . import nh_dma_model
 from . import nh_fp
 from . import nh_numerics
+from . import nh_vec
 from .nh_checks import ModelError, NotModelled
 from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
 
@@ -78,6 +79,9 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
+    # VEC and FTAB_LOAD run as the specification defines them (False: they
+    # complete with NO_ENGINE, as in a vector unit without them)
+    vector_ops: bool = True
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -252,6 +256,7 @@ class NpuModel:
         # them, cleared by determined writes.
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
+        self.ftab = nh_vec.FunctionTable()  # regions not loaded after reset
 
     def write(self, addr, data):
         """Write bytes into the memory image."""
@@ -642,6 +647,13 @@ class NpuModel:
             rows, width = nh_checks.array_out_shape(f, opcode)
             for m in range(rows):
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
+        elif opcode == d.OP_VEC and self.cfg.vector_ops:
+            f = nh_vec.decode_vec(words)
+            if nh_vec.check_vec(f):
+                for addr, length in nh_vec.vec_footprint(f):
+                    self._mark_spad(addr, length)
+        elif opcode == d.OP_FTAB_LOAD and self.cfg.vector_ops:
+            self.ftab.abort_load(nh_vec.ftab_load_regions(words))
 
     # -- the running job's queue --------------------------------------------------
 
@@ -789,6 +801,9 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
+        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and self.cfg.vector_ops:
+            self._vector(ring, index, words, name, opcode)
+            return
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
             # The vector unit's DESC event: opcode in bits 7:0 and the queue
             # slot (not modelled) in bits 11:8.
@@ -934,6 +949,16 @@ class NpuModel:
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         self._complete(ring, index, words, name, d.ST_OK, None, None)
+
+    def _vector(self, ring, index, words, name, opcode):
+        """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
+        if opcode == d.OP_VEC:
+            res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
+                                     self.cfg.vec_lanes)
+        else:
+            res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
+        self._complete(ring, index, words, name, res.status, res.src, res.info,
+                       info_specified=res.info_specified)
 
     def _array_fp(self, f, kind):
         """Stored bytes [M, N*size] of an ARRAY command on the floating-point
