@@ -398,9 +398,9 @@ below, and a test that depends on one should say so:
   every region an FTAB_LOAD of that job names has an unknown state, and a
   later VEC that needs it raises ``NotModelled`` until the region is loaded
   again.
-* ``ModelConfig.vector_ops`` (default True) selects the VEC and FTAB_LOAD
-  of the specification; False models a vector unit without them (every
-  VECTOR command completes with NO_ENGINE).
+* ``ModelConfig.vector_ops`` selects the VEC and FTAB_LOAD of the
+  specification (True) or a vector unit without them (False, the default
+  while the RTL has none: every VECTOR command completes with NO_ENGINE).
 
 Not modelled
 ------------

@@ -79,9 +79,9 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
-    # VEC and FTAB_LOAD run as the specification defines them (False: they
-    # complete with NO_ENGINE, as in a vector unit without them)
-    vector_ops: bool = True
+    # VEC and FTAB_LOAD run as the specification defines them; False (the
+    # vector unit of this release): they complete with NO_ENGINE
+    vector_ops: bool = False
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):

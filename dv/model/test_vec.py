@@ -16,6 +16,7 @@ generator's output.
   all through the model's command execution.
 """
 
+import dataclasses
 import struct
 import sys
 from fractions import Fraction
@@ -227,7 +228,8 @@ IMG = 0x3000  # function-table image in the scratchpad (2 KiB)
 
 
 def new_model(cfg=None):
-    return nh_model.NpuModel(cfg or nh_model.ModelConfig.smallcell())
+    cfg = cfg or nh_model.ModelConfig.smallcell()
+    return nh_model.NpuModel(dataclasses.replace(cfg, vector_ops=True))
 
 
 def run(model, descs, job=1, sev_log=False):
@@ -515,8 +517,6 @@ def test_in_place_and_bf16_exp():
 
 
 def test_vector_ops_off_gives_no_engine():
-    cfg = nh_model.ModelConfig.smallcell()
-    import dataclasses
-    model = new_model(dataclasses.replace(cfg, vector_ops=False))
+    model = nh_model.NpuModel(nh_model.ModelConfig.smallcell())  # vector_ops False
     sts = run(model, [v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32)], sev_log=True)
     assert sts == [d.ST_NO_ENGINE]
