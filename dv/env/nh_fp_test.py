@@ -1,0 +1,47 @@
+"""Base class of the floating-point compute-path tests."""
+
+from env.nh_array_test import NhArrayTest
+from model import nh_desc as D
+
+
+class NhFpTest(NhArrayTest):
+    """NhArrayTest with a runner for ``NhFpArrayCase`` jobs: every record,
+    the whole memory image against the model (bit for bit), and each stored
+    result against float64 NumPy and onnxruntime within the bound of the
+    specified accumulation order and roundings."""
+
+    async def run_fp_cases(self, cases, first_job=1, ring=0, onnx=True, no_fault=True):
+        jobs = []
+        for i, case in enumerate(cases):
+            job = (first_job + i) & 0xFF
+            case.place(self.builder, 0, self.cfg.spad_bytes)
+            descs, rec = self.builder.job(job, case.descriptors(job))
+            await self.submit(ring, descs)
+            self.logger.info(f"job {job}: {case.describe()}")
+            _, state = await self.wait_ring(ring)
+            jobs.append((job, rec, case))
+            if state == D.RING_ST_HALTED:
+                flt = await self.fault_record()
+                self.sb.expect(False, f"job {job} halted ring {ring}: fault record {flt}")
+                break
+            await self.wait_quiet(16)
+            self.check_memory(f"memory after job {job}")
+        await self.wait_quiet()
+        for job, rec, case in jobs:
+            self.check_record(rec, job, D.ST_OK)
+        self.check_memory()
+        for job, rec, case in jobs:
+            self.check_fp_case(job, case, onnx)
+        if no_fault:
+            self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
+        return len(jobs)
+
+    def check_fp_case(self, job, case, onnx=True):
+        raw = self.mem.read_bytes(case.c_mem, case.m_rows * case.out_width())
+        bad = case.check_output(raw)
+        self.sb.expect(bad == 0, f"job {job}: {bad} results outside the float64 bound "
+                       f"({case.describe()})")
+        if onnx:
+            bad = case.check_output(raw, onnx=True)
+            self.sb.expect(bad == 0, f"job {job}: {bad} results outside the bound against "
+                           "onnxruntime")
