@@ -4,7 +4,8 @@ NumPy and onnxruntime.
 Random kernels of 1 to 3 by 1 to 3, strides and dilations of 1 or 2,
 batches of 1 or 2, channel counts, halos inserted by the DMA (a pixel of
 2C bytes a multiple of 8) or padded images at a pixel pitch rounded up to
-8 bytes, both weight layouts, FP32 bias and scale and every output format
+8 bytes, weights [N][K] (the K-major layout is in the BF16 K-major test),
+FP32 bias and scale and every output format
 of the floating-point path. Element offsets are doubled for BF16 while
 C_PITCH and the strides stay in bytes (Descriptors, jobs and numerics,
 "Element size"); the K-major weight row is ``(ky*KW + kx)*(C_PITCH/2) +
@@ -36,12 +37,13 @@ class TestBf16ConvRandom(NhFpTest):
 
     async def body(self):
         # The first cases pin stride 2 with dilation 1, dilation 2 with
-        # stride 1, both, and a K-major weight layout.
+        # stride 1, and both.
         pinned = [dict(sh=2, sw=2, dh=1, dw=1), dict(sh=1, sw=1, dh=2, dw=2),
-                  dict(sh=2, sw=1, dh=1, dw=2, b_kmajor=True), dict(b_kmajor=False)]
+                  dict(sh=2, sw=1, dh=1, dw=2)]
         cases = []
         for i in range(CASES):
-            fields = pinned[i] if i < len(pinned) else {}
+            fields = dict(pinned[i]) if i < len(pinned) else {}
+            fields["b_kmajor"] = False
             p = NhFpArrayCase.fp_params("conv", self.rng, self.cfg, limits={"c": 12},
                                         **fields)
             cases.append(NhFpArrayCase("conv", self.rng, p))

@@ -2,7 +2,8 @@
 onnxruntime.
 
 Random M, N and K (edge tiles on every side of the 4x4 smallcell array),
-both A and B layouts, BF16 operands with exponents spread over +-3 octaves,
+K-contiguous A [M][K] and B [N][K] (the K-major layouts are in the BF16
+K-major test), BF16 operands with exponents spread over +-3 octaves,
 FP32 bias (or none), per-column FP32 scale, and every output format of the
 floating-point path (FP32, BF16, INT32, INT8 with zero point, saturation
 and clip); the memory agent adds random latency, stalls, reordering and
@@ -40,6 +41,7 @@ class TestBf16GemmRandom(NhFpTest):
         cases = []
         for i in range(CASES):
             fields = {"out_fmt": outs[i]} if i < len(outs) else {}
+            fields.update(a_kmajor=False, b_kmajor=False)
             p = NhFpArrayCase.fp_params("matmul", self.rng, self.cfg, **fields)
             cases.append(NhFpArrayCase("matmul", self.rng, p))
         await self.run_fp_cases(cases)
