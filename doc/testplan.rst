@@ -144,7 +144,8 @@ runs:
   include folders, parameters per configuration), built once per
   configuration it lists, with each ``test_*.py`` of its folder on the
   configurations the module names (all of the unit's by default);
-* the pytest suites ``dv/model/test_model.py`` and ``dv/checks/test_*.py``.
+* the pytest suites ``dv/model/test_model.py``, ``dv/model/test_fp.py``,
+  ``dv/model/test_vec.py`` and ``dv/checks/test_*.py``.
 
 Builds run one after another with ``--jobs`` make jobs while the tests of
 finished builds already run, ``--jobs`` at a time, longest first (by the CPU
@@ -457,6 +458,98 @@ Compute path
        cycle; DESC events with the opcode; results unchanged and no
        scratchpad write outside the output rows.
      - model; onnxruntime; vector unit page
+
+Floating point and vector commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+"Float64" means each stored value lies within the error bound of the
+specified order and roundings around a float64 NumPy evaluation: for a BF16
+sum of K products, ``(ceil(K/2) + 3) * 2^-24`` times the sum of absolute
+terms (partial sums E and O of ceil(K/2) terms, E + O, bias and scale),
+plus half an ulp of the output format; "onnxruntime FP32" adds
+``K * 2^-24`` of that sum for onnxruntime's own order (its CPU provider has
+no BF16 MatMul or Conv kernel: the BF16 operands are widened to FP32
+exactly and run as FP32 MatMul and Conv).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
+
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_bf16_gemm_random (0xBF16)
+     - s
+     - Random BF16 matmuls with edge tiles in M, N and K, K-contiguous A and
+       B, FP32 bias and scale, every output format (FP32, BF16, INT32, INT8
+       with zero point, saturation and clip), stressed memory.
+     - model (bit for bit); float64; onnxruntime FP32
+   * - test_bf16_conv_random (0xBFC0), test_bf16_dwconv_random (0xBFD0)
+     - s
+     - Random BF16 convolutions (stride 2, dilation 2 and both pinned) and
+       depthwise convolutions: kernels, batches, halos by the DMA or padded
+       inputs, every output format.
+     - model; float64; onnxruntime FP32 Conv
+   * - test_bf16_kmajor (0xBFA7)
+     - s
+     - BF16 MATMUL with A_KMAJOR, B_KMAJOR and both; CONV with K-major
+       weights.
+     - model; float64; onnxruntime FP32
+   * - test_int8_fp_outputs (0x18F0)
+     - s
+     - INT8 MATMUL, CONV and DWCONV with FP32 and BF16 outputs: INT32 bias,
+       FP32 scale (some negative), random shift bytes that this path
+       ignores.
+     - model; float64 of the exact accumulator; MatMulInteger and
+       ConvInteger
+   * - test_bf16_special (0xBF5E)
+     - s
+     - Signed zeros, infinities, NaN with payload, subnormal inputs, products
+       that flush to zero, E + O overflow, -0 through a negative scale, FP32
+       bias -0, +inf, NaN and a subnormal; FP32 and BF16 outputs.
+     - the conventions evaluated on fractions in the test; model
+   * - test_bf16_abort_drain (0xBFAB)
+     - s
+     - CTRL.abort after a quarter of a BF16 MATMUL's drain vectors: no write
+       after the abort, ring halted, fault record, no record; then a BF16
+       MATMUL and CONV run clean.
+     - model; float64; onnxruntime FP32
+   * - test_bf16_matmul_target (0xBF38)
+     - m
+     - BF16 256x256x256 with operands resident: cycles from issue to
+       completion, printed, at most 76,000 (the INT8 target times the MAC
+       ratio of 2).
+     - INT8 target of the requirements scaled; model; float64
+   * - test_vec_ops (0x7E0A)
+     - s, m
+     - Every VEC OP over tensors with a partial last vector: CVT among the
+       four formats (and uint8), ADD and MUL with tensor and row-broadcast B
+       in mixed formats, AFFINE with scalar parameters and clip and with
+       per-column pairs and a transposed store, REQUANT with byte clip in
+       both signednesses, EXP, GELU, SILU, RECIP, RSQRT, RMAX, RSUM
+       (transposed), SOFTMAX, LAYERNORM.
+     - model (bit for bit)
+   * - test_vec_ftab (0xF7AB)
+     - s
+     - EXP with no region loaded (FTAB status, event info, job aborted);
+       FTAB_LOAD with zero regions, a reserved bit or an unaligned address;
+       partial loads (RECIP, then RSQRT_E and RSQRT_O packed) and every OP
+       against the regions it needs; DESC and FTAB counts; a full load.
+     - model; descriptor formats ("VECTOR commands")
+   * - test_vec_ftab_bounds (0xB0DD)
+     - s
+     - EXP, RECIP, RSQRT, SILU and GELU over every exponent field of both
+       signs (subnormals, infinities and NaN included): worst relative error
+       printed and within the specification's bounds where the result is
+       normal; tails of SILU and GELU.
+     - model; float64 against the error-bound table
+   * - test_vec_abort (0x7EAB)
+     - s
+     - CTRL.abort during a SOFTMAX: no vector write later than 16 cycles
+       after it, no memory write, ring halted, fault record; then EXP,
+       SOFTMAX and CVT on the table loaded before the abort.
+     - model
 
 Faults, ECC, watchdogs and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
