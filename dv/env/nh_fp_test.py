@@ -1,5 +1,7 @@
 """Base class of the floating-point compute-path tests."""
 
+import numpy as np
+
 from env.nh_array_test import NhArrayTest
 from model import nh_desc as D
 
@@ -37,11 +39,26 @@ class NhFpTest(NhArrayTest):
         return len(jobs)
 
     def check_fp_case(self, job, case, onnx=True):
-        raw = self.mem.read_bytes(case.c_mem, case.m_rows * case.out_width())
+        nbytes = case.m_rows * case.out_width()
+        raw = self.mem.read_bytes(case.c_mem, nbytes)
         bad = case.check_output(raw)
         self.sb.expect(bad == 0, f"job {job}: {bad} results outside the float64 bound "
                        f"({case.describe()})")
+        if bad:
+            self.log_bad_elements(job, case, raw)
         if onnx:
             bad = case.check_output(raw, onnx=True)
             self.sb.expect(bad == 0, f"job {job}: {bad} results outside the bound against "
                            "onnxruntime")
+
+    def log_bad_elements(self, job, case, raw, limit=8):
+        """Log the first results outside the bound: position, device, model
+        and float64 values (diagnosis only)."""
+        got = case.decode_output(raw)
+        want = case.decode_output(bytes(self.model.mem[case.c_mem:case.c_mem + len(raw)]))
+        v, bound = case.reference()
+        lo, hi = case.expected_range(v, bound)
+        bad = np.argwhere((got < lo) | (got > hi))
+        for m, n in bad[:limit]:
+            self.logger.error(f"job {job}: row {m} column {n}: device {got[m, n]!r}, model "
+                              f"{want[m, n]!r}, float64 {v[m, n]!r} +- {bound[m, n]:.3g}")

@@ -116,6 +116,7 @@ class TestBf16AbortDrain(NhFpTest):
         self.model.run()
         cases = []
         for kind in ("matmul", "conv"):
-            q = NhFpArrayCase.fp_params(kind, self.rng, self.cfg, out_fmt="fp32")
+            q = NhFpArrayCase.fp_params(kind, self.rng, self.cfg, out_fmt="fp32", a_kmajor=False,
+                                        b_kmajor=False)
             cases.append(NhFpArrayCase(kind, self.rng, q))
         await self.run_fp_cases(cases, first_job=0x22, no_fault=False)

@@ -320,9 +320,6 @@ module nh_npu_top #(
   wire [  $clog2(ARRAY_ROWS+1)-1:0]    ti_rows;
   wire [  $clog2(ARRAY_COLS+1)-1:0]    ti_cols;
   wire [                        1:0]   ti_out_fmt;
-  // Input format of the tile's command: the operand sequencer of this
-  // release takes INT8 commands only (IN_FMT BF16 is a descriptor error there).
-  wire [                        3:0]   ti_in_fmt = `NH_FMT_INT8;
   wire                                 ti_out_signed;
   wire                                 ti_bias_en;
   wire                                 ti_clip_en;
@@ -934,11 +931,10 @@ module nh_npu_top #(
       .flt_info        (flt_info[FP_VECTOR*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
 
-  // The input format of each tile and the FP32 flag of each drained vector
-  // select the vector unit's floating-point output path, which this
-  // release's vector unit does not have yet.
+  // The vector unit selects the floating-point output path from the tile
+  // information's input format; the drain's per-vector FP32 flag is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_fp_path = (^ti_in_fmt) ^ dr_fp;
+  wire unused_dr_fp = dr_fp;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
