@@ -183,6 +183,21 @@ descriptor fault):
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
 
+Failing tests of the floating-point path and vector commands (each also in
+`dv/known_failures.txt`):
+- `test_bf16_dwconv_random`: BF16 DWCONV stores values far outside the
+  float64 bound for some rows of one column; the model and float64 agree.
+- `test_bf16_kmajor`: BF16 MATMUL with A_KMAJOR and CONV with B_KMAJOR store
+  wrong values (MATMUL with B_KMAJOR alone matches the model).
+- `test_bf16_matmul_target`: BF16 256x256x256 cycles (limit 76,000, the INT8
+  target times the MAC ratio) not yet measured on the macrocell.
+- `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
+  VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
+  completes with NO_ENGINE.
+- onnxruntime's CPU provider has no BF16 MatMul or Conv kernel: the BF16
+  tests cross-check against its FP32 MatMul and Conv on the exactly widened
+  operands, within a bound, not bit for bit (the model is bit exact).
+
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
   its timing, area and cell count are unknown.
