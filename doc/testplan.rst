@@ -544,6 +544,14 @@ exactly and run as FP32 MatMul and Conv).
        printed and within the specification's bounds where the result is
        normal; tails of SILU and GELU.
      - model; float64 against the error-bound table
+   * - test_vec_drain_wait (0x7E16)
+     - s, m
+     - VEC and FTAB_LOAD descriptors (NO_ENGINE in this release) submitted
+       at six shares of the drain of an INT8 64x64x2 MATMUL and a BF16
+       MATMUL with FP32 output: each completes at most 16 + 6 cycles after
+       its acceptance; at least one was held behind drain vectors in every
+       cycle before its entry; the longest wait is printed.
+     - VECTOR window of the vector unit page; model; onnxruntime; float64
    * - test_vec_abort (0x7EAB)
      - s
      - CTRL.abort during a SOFTMAX: no vector write later than 16 cycles
