@@ -509,6 +509,13 @@ exactly and run as FP32 MatMul and Conv).
        that flush to zero, E + O overflow, -0 through a negative scale, FP32
        bias -0, +inf, NaN and a subnormal; FP32 and BF16 outputs.
      - the conventions evaluated on fractions in the test; model
+   * - test_bf16_order (0xBF0D)
+     - s
+     - BF16 MATMUL 16x4x33 over +-12 octaves and a directed row (1 and five
+       2^-24): every FP32 result equals the even/odd order evaluated on
+       fractions; the outputs for which one running sum differs are counted
+       and must exist (39 of 64 in the last run).
+     - the accumulation order evaluated on fractions in the test; model
    * - test_bf16_abort_drain (0xBFAB)
      - s
      - CTRL.abort after a quarter of a BF16 MATMUL's drain vectors: no write
