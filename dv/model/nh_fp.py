@@ -190,12 +190,14 @@ def fraction_of(bits):
 def paired_sum(products, shape=()):
     """The BF16 accumulation order of Descriptors, jobs and numerics, section
     "BF16 accumulation": ``products`` is a sequence over k of FP32 bit arrays
-    (of ``shape``); E sums the even k and O the odd k, each starting at +0 and
-    updated in increasing k with one rounding per step; the result is
-    ``fl(E + O)``."""
+    (of ``shape``), ``None`` for a skipped term; E sums the even k and O the
+    odd k, each starting at +0 and updated in increasing k with one rounding
+    per step; the result is ``fl(E + O)``."""
     even = np.zeros(shape, dtype=np.uint32)
     odd = np.zeros(shape, dtype=np.uint32)
     for k, prod in enumerate(products):
+        if prod is None:
+            continue  # a skipped term leaves its partial sum unchanged
         if k % 2 == 0:
             even = fp32_add(even, prod)
         else:
@@ -274,18 +276,24 @@ def read_bf16(spad, index):
     return (lo | (hi << 8)).astype(np.uint16)
 
 
-def bf16_accumulate(spad, f, kind):
+def bf16_accumulate(spad, f, kind, k_keep=None):
     """FP32 accumulator bits acc(m, n) of a BF16 ARRAY command: exact
     products rounded by ``fl`` and the even/odd partial sums of ``paired_sum``
     over k (MATMUL: k; CONV: (ky, kx, c) in row-major order; DWCONV: the taps
-    (ky, kx) of channel n in row-major order)."""
+    (ky, kx) of channel n in row-major order). ``f["m"]`` rows are computed
+    (the first rows of the descriptor's); ``k_keep``: None or a boolean mask
+    over k of the terms taken (a skipped term keeps its partial sum, and the
+    parity of the others stays that of their k)."""
     a_index, b_index = array_index(f, kind, 2)
-    a = read_bf16(spad, a_index)
+    a = read_bf16(spad, a_index[:f["m"]])
     b = read_bf16(spad, b_index)
+    taken = (lambda k: True) if k_keep is None else (lambda k: bool(k_keep[k]))
     if kind == "dwconv":
-        prods = (bf16_mul(a[:, t, :], b[t][None, :]) for t in range(a.shape[1]))
+        prods = (bf16_mul(a[:, t, :], b[t][None, :]) if taken(t) else None
+                 for t in range(a.shape[1]))
     else:
-        prods = (bf16_mul(a[:, k][:, None], b[k][None, :]) for k in range(a.shape[1]))
+        prods = (bf16_mul(a[:, k][:, None], b[k][None, :]) if taken(k) else None
+                 for k in range(a.shape[1]))
     return paired_sum(prods, (f["m"], f["n"]))
 
 
@@ -346,6 +354,7 @@ def fp_undetermined(undet, f, kind, bf16_in, out_elem_bytes):
     operand or used parameter byte."""
     elem = _elem_bytes(bf16_in)
     a_index, b_index = array_index(f, kind, elem)
+    a_index = a_index[:f["m"]]
     size = undet.size
     a_bad = undet[operand_bytes(a_index, elem) % size].any(axis=-1)
     b_bad = undet[operand_bytes(b_index, elem) % size].any(axis=-1)

@@ -960,21 +960,24 @@ class NpuModel:
         self._complete(ring, index, words, name, res.status, res.src, res.info,
                        info_specified=res.info_specified)
 
-    def _array_fp(self, f, kind):
+    def _array_fp(self, f, kind, k_keep=None):
         """Stored bytes [M, N*size] of an ARRAY command on the floating-point
         output path (BF16 input, or BF16 or FP32 output); ``None`` for a BF16
         command whose records carry a nonzero B zero point (a descriptor
-        error whose reporting unit and info the specification leaves open)."""
+        error whose reporting unit and info the specification leaves open).
+        ``k_keep``: None or the boolean mask over k of the terms taken."""
         spad = self.spad_np
         bias, scale, zb_raw = nh_fp.fp_params(spad, f["p"], f["n"])
         bf16_in = f["in_fmt"] == d.FMT_BF16
         if bf16_in:
             if np.any(zb_raw != 0):
                 return None
-            acc = nh_fp.bf16_accumulate(spad, f, kind)
+            acc = nh_fp.bf16_accumulate(spad, f, kind, k_keep)
         else:
             b_zp = nh_numerics.as_signed8(zb_raw, f["b_signed"])
             acc = nh_numerics.accumulate(spad, f, kind, b_zp)
+            if k_keep is not None:
+                raise NotModelled("INT8 floating-point path with a head mask over K")
         v = nh_fp.fp_output(acc, bf16_in, f["bias_en"], bias, scale)
         return nh_fp.store_bytes(v, f["out_fmt"], f["out_zp"], f["out_signed"], f["clip_en"],
                                  f["clip_lo"], f["clip_hi"],

@@ -527,3 +527,34 @@ def test_bf16_descriptor_errors():
     _run(model, [d.matmul(1, 0, 0x100, 0x400, 0x200, 1, 1, 2, 16, 16, 8, a_signed=False,
                           b_signed=False, in_fmt="bf16", out_fmt="fp32")])
     assert model.log[-2].status == d.ST_DESC_ERR
+
+
+def test_paired_sum_skipped_terms():
+    """A skipped term (HM_K) leaves its partial sum unchanged and the other
+    terms keep the parity of their k."""
+    one = bits(1.0)
+    tiny = bits(2.0**-24)
+    prods = [np.array([v], np.uint32) for v in (one, tiny, tiny, tiny, tiny, tiny)]
+    full = int(fp.paired_sum(prods, (1,))[0])
+    assert full == bits(1.0 + 2.0**-22)
+    skipped = list(prods)
+    skipped[1] = None  # O loses one 2^-24: O = 2^-23, E = 1
+    assert int(fp.paired_sum(skipped, (1,))[0]) == bits(1.0 + 2.0**-23)
+    rng = np.random.default_rng(SEED_FP + 40)
+    model_desc_k = 9
+    a = _bf16_values(rng, (3, model_desc_k))
+    b = _bf16_values(rng, (model_desc_k, 2))
+    spad = np.zeros(4096, np.uint8)
+    spad[0:3 * 32] = np.frombuffer(np.pad(a, ((0, 0), (0, 16 - model_desc_k))).astype(
+        "<u2").tobytes(), np.uint8)
+    spad[512:512 + 2 * 32] = np.frombuffer(np.pad(b.T, ((0, 0), (0, 16 - model_desc_k))).astype(
+        "<u2").tobytes(), np.uint8)
+    f = dict(a=0, b=512, m=3, n=2, k=model_desc_k, a_stride=32, b_stride=32, a_kmajor=False,
+             b_kmajor=False)
+    keep = np.array([k % 3 != 1 for k in range(model_desc_k)])
+    got = fp.bf16_accumulate(spad, f, "matmul", keep)
+    for i in range(3):
+        for j in range(2):
+            terms = [fp.bf16_mul(np.uint32(a[i, k]), np.uint32(b[k, j])) if keep[k] else None
+                     for k in range(model_desc_k)]
+            assert int(got[i, j]) == int(fp.paired_sum(terms, ()))
