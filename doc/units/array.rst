@@ -164,8 +164,11 @@ Partial sums and parity. ``E`` of each output is held in the PE's INT8 bank
 register of the tile's bank (``nh_pe_acc``), ``O`` in a second register per
 bank that ``nh_pe_acc`` has for BF16 (the odd bank registers). Per output the
 pair keeps a parity bit: the tile's first k-step writes ``E = fl(+0 + p)``
-(``E = +0`` without valid operands), writes ``O = +0`` and sets the parity
-to odd (even without valid operands); every later k-step with valid A and B
+through the adder, clears ``O`` to ``+0`` in the cycle after its high beat
+and sets the parity to odd; without valid operands it clears both ``E`` and
+``O`` directly (no addition, so a k-step of the same parity two beats later,
+as a DWCONV column can have, reads the cleared ``E``) and leaves the parity
+even; every later k-step with valid A and B
 operands at that PE updates the partial sum of its parity and toggles it;
 a k-step without valid operands changes nothing. MATMUL and CONV k-steps of
 an output are all valid, so the parity is that of k; in DWCONV the valid
@@ -243,8 +246,13 @@ in the sequencer. BF16 k-steps never carry ``k_inj``.
 Timing
 ------
 
-Per PE, stage 2 holds one 9x9 multiplier and stage 3 one 32-bit adder with
-its bank multiplexer. The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
+Per PE, stage 2 holds one 9x9 multiplier (with a 2:1 operand multiplexer
+for the BF16 significands) and stage 3 one 32-bit adder with its bank
+multiplexer and the injection XORs. Per pair, the product former (a 10-bit
+exponent add and the class logic) fills one stage, and each FP32 adder stage
+holds at most one 31-bit compare, one alignment shifter and a 28-bit add, a
+leading-zero count and normaliser, or a 24-bit rounding increment with the
+write multiplexer (:doc:`../synthesis`, "BF16 datapath", for the figures). The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
 and ``nh_pe_pair`` as blocks of their own (``make syn-blocks``, port delays
 10% of the period); their results and the whole-configuration runs
 are in :doc:`../synthesis`. The array is not a block of its own there.
@@ -259,3 +267,15 @@ macrocell, results checked against the model and onnxruntime), with
 ``nh_array_chk`` bound (edge skew of the flags, operand valids inside
 k-steps, drain shift copies equal, no k-step into a bank being drained).
 The array has no unit test bench of its own.
+
+BF16 and checksum injection: the INT8 tests above run with the BF16
+datapath and the injection logic in place (and pass); the bound checkers
+add the BF16 beat order, one injection row, INT8 and BF16 completions
+apart (``nh_array_chk``) and, per pair, high beats of the two PEs apart,
+one adder result per product and one O clear at a time
+(``nh_pe_bf16_chk``). The suite of this release has no BF16 or injection
+test of its own. ``nh_fp32_add`` alone was compared with NumPy float32
+addition (DAZ on the inputs, flush to zero and the canonical NaN on the
+result) over 200,000 operand pairs (random, close exponents, exact
+cancellations, infinities, NaNs and subnormals) in a stand-alone Icarus
+bench that is not part of the repository: no difference.
