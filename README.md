@@ -65,9 +65,11 @@ test plan, `doc/testplan.rst`, lists what each checks).
   four-stage FP32 adder (256 BF16 MACs per cycle in the macrocell) with even
   and odd partial sums per output, DAZ, flush to zero, round to nearest
   even, canonical NaN; `fl(E + O)` per lane in the drain, FP32 vectors with
-  `dr_fp`, the input format in the tile information. Built to the
-  specification; its tests and the vector unit's floating-point output path
-  come from other branches (see Known issues).
+  `dr_fp`, the input format in the tile information; the vector unit's
+  floating-point output path (FP32 bias and scale, FP32, BF16, INT32 and INT8
+  outputs, also for INT8 inputs). Checked bit for bit against the model and
+  within the order's bound against float64 and onnxruntime FP32 by the BF16
+  tests (`test_bf16_*`, `test_int8_fp_outputs`, see the test plan).
 - **Checksum fault injection**: `CSUM_INJ` / `CSUM_INJ_MASK` corrupt one
   product or accumulator of a chosen PE for one INT8 tile, so the checksum
   unit raises CHECKSUM on the real datapath.
@@ -187,13 +189,6 @@ descriptor fault):
   at the k-th score, keep-list update racing a gather, low-plane refetch
   SLVERR, abort with gathered reads outstanding) are not tested; abort with
   ordinary reads and writes outstanding is.
-- BF16 inputs are built in the operand sequencer, the array and the drain
-  but not tested on this branch: the BF16 tests and the model's BF16 numerics
-  are written on the verification branch, and BF16 results reach memory only
-  through the vector unit's floating-point output path (another branch).
-  Until both land, `test_desc_errors` fails on its "MATMUL BF16 input" case,
-  which expects the descriptor error of the previous release (BF16 is legal
-  now).
 - The records' B zero-point byte is ignored for BF16 commands instead of
   being a descriptor error (the specification's rule cannot be checked at
   acceptance; see the operand sequencer page, "BF16").
@@ -207,15 +202,13 @@ descriptor fault):
 
 Failing tests of the floating-point path and vector commands (each also in
 `dv/known_failures.txt`):
-- `test_bf16_dwconv_random`: BF16 DWCONV stores values far outside the
-  float64 bound for some rows of one column; the model and float64 agree.
-- `test_bf16_kmajor`: BF16 MATMUL with A_KMAJOR and CONV with B_KMAJOR store
-  wrong values (MATMUL with B_KMAJOR alone matches the model).
 - `test_bf16_matmul_target`: BF16 256x256x256 cycles (limit 76,000, the INT8
   target times the MAC ratio) not yet measured on the macrocell.
 - `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
   VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
   completes with NO_ENGINE.
+- `test_vec_drain_wait` passes, but its drains have gaps: the longest VECTOR
+  wait seen was 5 cycles, so the 16-cycle window itself was not reached.
 - onnxruntime's CPU provider has no BF16 MatMul or Conv kernel: the BF16
   tests cross-check against its FP32 MatMul and Conv on the exactly widened
   operands, within a bound, not bit for bit (the model is bit exact).
