@@ -522,6 +522,13 @@ exactly and run as FP32 MatMul and Conv).
        after the abort, ring halted, fault record, no record; then a BF16
        MATMUL and CONV run clean.
      - model; float64; onnxruntime FP32
+   * - test_bf16_macro (0xBF32)
+     - m
+     - BF16 MATMULs with edge tiles in M and N (FP32 and BF16 outputs, one
+       with K-major B), a stride-2 convolution, a dilated depthwise
+       convolution of 20 channels with INT8 output and clip, an INT8 MATMUL
+       with FP32 output, on the 32x16 array (two rows per drain vector).
+     - model; float64; onnxruntime FP32; MatMulInteger
    * - test_bf16_matmul_target (0xBF38)
      - m
      - BF16 256x256x256 with operands resident: cycles from issue to
