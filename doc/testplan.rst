@@ -36,7 +36,13 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   the model's encoders) and completion-record slots in the memory of the
   agent and of the model alike. ``NhArrayCase`` generates a random MATMUL,
   CONV or DWCONV with its operands, parameter records, DMA transfers and
-  the independent INT32 reference from onnxruntime.
+  the independent INT32 reference from onnxruntime. ``NhFpArrayCase`` does
+  the same on the floating-point path (BF16 operands of two bytes, FP32
+  scale and bias records, FP32, BF16, INT32 and INT8 outputs) with float64
+  and onnxruntime FP32 references and the error bound of the specified
+  order; ``NhFpTest`` runs such cases. ``NhVecTest`` turns the model's VEC
+  and FTAB_LOAD on and moves tensors and the function-table image between
+  memory and the scratchpad around vector commands.
 * Scoreboard (``NhScoreboard``): compares the memory image with the model's
   byte for byte where the model says the bytes are determined (the model's
   mask leaves out the cycle count of completion records and what an aborted
