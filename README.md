@@ -203,7 +203,9 @@ descriptor fault):
 Failing tests of the floating-point path and vector commands (each also in
 `dv/known_failures.txt`):
 - `test_bf16_matmul_target`: BF16 256x256x256 cycles (limit 76,000, the INT8
-  target times the MAC ratio) not yet measured on the macrocell.
+  target times the MAC ratio) not measured: the macrocell simulation could
+  not be built on the shared machine (compiler killed for memory); nor did
+  `test_bf16_macro` and the macrocell run of `test_vec_drain_wait` run.
 - `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
   VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
   completes with NO_ENGINE.
