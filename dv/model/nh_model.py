@@ -35,7 +35,9 @@ from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
 from . import nh_imp_model
+from . import nh_fp
 from . import nh_numerics
+from . import nh_vec
 from .nh_checks import ModelError, NotModelled
 from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
 
@@ -78,6 +80,9 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
+    # VEC and FTAB_LOAD run as the specification defines them; False (the
+    # vector unit of this release): they complete with NO_ENGINE
+    vector_ops: bool = False
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -253,6 +258,7 @@ class NpuModel:
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
         self._reset_select()
+        self.ftab = nh_vec.FunctionTable()  # regions not loaded after reset
 
     def write(self, addr, data):
         """Write bytes into the memory image."""
@@ -646,6 +652,13 @@ class NpuModel:
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
         elif opcode in nh_imp_model.SELECT_OPS:
             self._mark_select_footprint(words, opcode)
+        elif opcode == d.OP_VEC and self.cfg.vector_ops:
+            f = nh_vec.decode_vec(words)
+            if nh_vec.check_vec(f):
+                for addr, length in nh_vec.vec_footprint(f):
+                    self._mark_spad(addr, length)
+        elif opcode == d.OP_FTAB_LOAD and self.cfg.vector_ops:
+            self.ftab.abort_load(nh_vec.ftab_load_regions(words))
 
     # -- the running job's queue --------------------------------------------------
 
@@ -795,6 +808,9 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
+        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and self.cfg.vector_ops:
+            self._vector(ring, index, words, name, opcode)
+            return
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
             # The vector unit's DESC event: opcode in bits 7:0 and the queue
             # slot (not modelled) in bits 11:8.
@@ -923,17 +939,27 @@ class NpuModel:
             return
         f, n_keep, k_keep = keep
         spad = self.spad_np
-        bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
-        acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
-        v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
-        if f["out_fmt"] == d.OUT_INT32:
-            out = (v & 0xFFFFFFFF).astype("<u4").view(np.uint8).reshape(f["m"], 4 * f["n"])
+        if nh_checks.fp_path(f):
+            out = self._array_fp(f, kind, k_keep)
+            if out is None:
+                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
+                               info_specified=False)
+                return
+            undet = nh_fp.fp_undetermined(self._spad_indet, f, kind, f["in_fmt"] == d.FMT_BF16,
+                                          nh_checks.out_elem_bytes(f["out_fmt"]))
         else:
-            out = nh_numerics.requantize(v, mult, shift, f["out_zp"], f["out_signed"],
-                                         f["clip_en"], f["clip_lo"], f["clip_hi"])
-        undet = nh_numerics.output_undetermined(self._spad_indet, f, kind)
+            bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
+            acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
+            v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
+            if f["out_fmt"] == d.OUT_INT32:
+                out = (v & 0xFFFFFFFF).astype("<u4").view(np.uint8).reshape(f["m"], 4 * f["n"])
+            else:
+                out = nh_numerics.requantize(v, mult, shift, f["out_zp"], f["out_signed"],
+                                             f["clip_en"], f["clip_lo"], f["clip_hi"])
+            undet = nh_numerics.output_undetermined(self._spad_indet, f, kind)
+            elem_bytes = out.shape[1] // f["n"]
+            undet = np.repeat(undet, elem_bytes, axis=1)
         elem_bytes = out.shape[1] // f["n"]
-        undet = np.repeat(undet, elem_bytes, axis=1)
         width = out.shape[1]
         rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
         index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
@@ -944,6 +970,39 @@ class NpuModel:
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         self._complete(ring, index, words, name, d.ST_OK, None, None)
+
+    def _vector(self, ring, index, words, name, opcode):
+        """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
+        if opcode == d.OP_VEC:
+            res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
+                                     self.cfg.vec_lanes)
+        else:
+            res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
+        self._complete(ring, index, words, name, res.status, res.src, res.info,
+                       info_specified=res.info_specified)
+
+    def _array_fp(self, f, kind, k_keep=None):
+        """Stored bytes [M, N*size] of an ARRAY command on the floating-point
+        output path (BF16 input, or BF16 or FP32 output); ``None`` for a BF16
+        command whose records carry a nonzero B zero point (a descriptor
+        error whose reporting unit and info the specification leaves open).
+        ``k_keep``: None or the boolean mask over k of the terms taken."""
+        spad = self.spad_np
+        bias, scale, zb_raw = nh_fp.fp_params(spad, f["p"], f["n"])
+        bf16_in = f["in_fmt"] == d.FMT_BF16
+        if bf16_in:
+            if np.any(zb_raw != 0):
+                return None
+            acc = nh_fp.bf16_accumulate(spad, f, kind, k_keep)
+        else:
+            b_zp = nh_numerics.as_signed8(zb_raw, f["b_signed"])
+            acc = nh_numerics.accumulate(spad, f, kind, b_zp)
+            if k_keep is not None:
+                raise NotModelled("INT8 floating-point path with a head mask over K")
+        v = nh_fp.fp_output(acc, bf16_in, f["bias_en"], bias, scale)
+        return nh_fp.store_bytes(v, f["out_fmt"], f["out_zp"], f["out_signed"], f["clip_en"],
+                                 f["clip_lo"], f["clip_hi"],
+                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32))
 
     # -- register file view ------------------------------------------------------
 

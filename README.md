@@ -67,6 +67,11 @@ test plan, `doc/testplan.rst`, lists what each checks).
   even, canonical NaN; `fl(E + O)` per lane in the drain, FP32 vectors with
   `dr_fp`, the input format in the tile information (see Known issues for
   the output path and the tests).
+  `dr_fp`, the input format in the tile information; the vector unit's
+  floating-point output path (FP32 bias and scale, FP32, BF16, INT32 and INT8
+  outputs, also for INT8 inputs). Checked bit for bit against the model and
+  within the order's bound against float64 and onnxruntime FP32 by the BF16
+  tests (`test_bf16_*`, `test_int8_fp_outputs`, see the test plan).
 - **Checksum fault injection**: `CSUM_INJ` / `CSUM_INJ_MASK` corrupt one
   product or accumulator of a chosen PE for one INT8 tile, so the checksum
   unit raises CHECKSUM on the real datapath.
@@ -189,6 +194,13 @@ descriptor fault):
   BF16 command's results do not reach memory correctly, and the suite has no
   BF16 test; OUT_FMT BF16 and FP32 are accepted by the operand sequencer for
   the same path.
+  nibble planes with low-plane refetch), importance tables, top-k selector,
+  DMA gather and scatter by keep list, head masks: so no token or head
+  pruning. The top-k (2,000 cycles) and attention (52% bytes, 60% cycles)
+  targets are not measured, and the corner cases that need these units (ties
+  at the k-th score, keep-list update racing a gather, low-plane refetch
+  SLVERR, abort with gathered reads outstanding) are not tested; abort with
+  ordinary reads and writes outstanding is.
 - The records' B zero-point byte is ignored for BF16 commands instead of
   being a descriptor error (the specification's rule cannot be checked at
   acceptance; see the operand sequencer page, "BF16").
@@ -218,6 +230,20 @@ Keep-list readers:
   (checksum fault injection registers not built).
 - The DMA keep-list readers (one per channel, with two 16x16 multipliers
   each) grow the smallcell DMA from about 100,000 to about 135,000 cells.
+Failing tests of the floating-point path and vector commands (each also in
+`dv/known_failures.txt`):
+- `test_bf16_matmul_target`: BF16 256x256x256 cycles (limit 76,000, the INT8
+  target times the MAC ratio) not measured: the macrocell simulation could
+  not be built on the shared machine (compiler killed for memory); nor did
+  `test_bf16_macro` and the macrocell run of `test_vec_drain_wait` run.
+- `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
+  VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
+  completes with NO_ENGINE.
+- `test_vec_drain_wait` passes, but its drains have gaps: the longest VECTOR
+  wait seen was 5 cycles, so the 16-cycle window itself was not reached.
+- onnxruntime's CPU provider has no BF16 MatMul or Conv kernel: the BF16
+  tests cross-check against its FP32 MatMul and Conv on the exactly widened
+  operands, within a bound, not bit for bit (the model is bit exact).
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
