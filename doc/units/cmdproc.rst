@@ -265,8 +265,8 @@ CTRL commands and jobs
   the running job's id. Otherwise the descriptor completes with DESC_ERR and
   a DESC event. A descriptor outside a job does not start or abort anything
   by itself (there is no job to abort).
-* Static checks (decode): unknown opcode; for CTRL opcodes, nonzero header
-  bits 31:28, IRQ_EN except on JOB_END, any bit of ``w1``, WAIT_EN or SIG_EN
+* Static checks (decode): unknown opcode; for every opcode, nonzero header
+  bits 31:28 of ``w0`` or 31:7 of ``w1``; for CTRL opcodes, IRQ_EN except on JOB_END, any bit of ``w1``, WAIT_EN or SIG_EN
   on JOB_BEGIN and JOB_END, and every body word the opcode does not define
   (NOP and FENCE: ``w2``..``w15``; JOB_BEGIN: ``w3``..``w15``; JOB_END:
   ``w2`` bits 3:0, ``w3`` bits 31:8, ``w4``..``w15``). DESC_ERR. A command

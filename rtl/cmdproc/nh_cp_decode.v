@@ -100,8 +100,9 @@ module nh_cp_decode #(
       (is_jb & ((|w3) | rsvd_w4up)) |
       (is_je & ((|w2[REC_ALIGN_W-1:0]) | (|w3[31:REC_HI_W]) | rsvd_w4up));
   wire ctrl_rsvd = op_ctrl & (rsvd_hdr | rsvd_body);
-  // Header bits 31:28 are reserved for every opcode.
-  wire hdr_rsvd = |w0[31:HDR_RSVD_LSB];
+  // Header bits 31:28 of w0 and bits 31:7 of w1 are reserved for every
+  // opcode.
+  wire hdr_rsvd = (|w0[31:HDR_RSVD_LSB]) | (|w1[31:`NH_HDR_W1_RSVD_LSB]);
 
   always @* begin
     st_static = `NH_ST_OK;
