@@ -676,6 +676,13 @@ a CHECKSUM event being raised; nor does any test run a poisoned command to
 its end at log severity (``test_array_ecc_swap`` aborts at the default
 severity).
 
+BF16 and checksum injection: the INT8 tests above were run again with the
+BF16 paths (byte steps, COL2 groups, the format flags) and the injection
+logic in place and pass; ``test_matmul_target`` still measures 32,899
+cycles. The suite of this release has no BF16 command test and no
+injection test, so the BF16 address walks, the COL2 corner turn and the
+injection path are not exercised by it.
+
 The bound checker ``nh_opseq_chk`` asserts, besides the issue port, lane,
 tile information and credit rules, that every tile information entry pushed
 after a poisoned response of the running command carries ``ti_poison``,
