@@ -197,6 +197,13 @@ descriptor fault):
   acceptance; see the operand sequencer page, "BF16").
 - The checksum unit does not cover BF16 tiles (their drained sums are FP32
   values); the suite has no test of checksum injection (`CSUM_INJ`).
+- The BF16 datapath makes the macrocell simulation model much larger (256
+  FP32 adders in the pairs, 32 in the drain, a checker per pair): its
+  Verilator build took 3,999 s on the shared machine under heavy load; the
+  unloaded build time was not measured.
+- The checksum injection target and mask are broadcast from the operand
+  sequencer to every PE; in the macrocell (512 PEs) that fan-out was not
+  timed (the 4x4 array's worst path, 1,115.9 ps slack, is this path).
 - `test_reg_map` and `test_regs` fail, on offsets 0x284 and 0x288 only:
   their register tables still list them as unmapped (SLVERR), while the
   register map now assigns them to `CSUM_INJ` and `CSUM_INJ_MASK`.
