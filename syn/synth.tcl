@@ -43,12 +43,16 @@ if {[info exists ::env(MACRO_LIBS)]} {
   }
 }
 # FLATTEN=0 keeps the hierarchy: abc then maps one module at a time, which
-# keeps the run of a whole configuration short.
+# keeps the run of a whole configuration short. With the hierarchy kept the
+# slang front end would elaborate a module body per instance (the 1,024 PE
+# halves of the macrocell array, each mapped by its own abc run); instance
+# caching makes instances with the same parameters share one module, so
+# each distinct module is mapped once.
 set flatten -flatten
 set keep {}
 if {[info exists ::env(FLATTEN)] && $::env(FLATTEN) eq "0"} {
   set flatten {}
-  set keep --keep-hierarchy
+  set keep [list --keep-hierarchy --disable-instance-caching=false]
 }
 yosys read_slang -f $::env(FILELIST) --top $top {*}$keep {*}$gopts
 yosys hierarchy -check -top $top
