@@ -91,12 +91,26 @@ AXI4 manager (``m_axi_*``)
 * Every response is used: SLVERR and DECERR are reported per descriptor
   and per fetch or record write (:doc:`faults`); a burst without a response
   within the programmed response time-out is a time-out fault.
+* Port timing: every output comes from a flop, ``AWREADY``/``WREADY``/
+  ``ARREADY`` inputs and ``BREADY``/``RREADY`` outputs included, and every
+  input is captured by a register slice (one skid buffer per channel)
+  before any logic of the DMA sees it, so the port needs no combinational
+  budget on the interconnect side beyond a flop's setup and clock-to-output
+  time. Latency through the slice: one core cycle per channel in each
+  direction (AW, W, AR out; B, R in), two cycles more per read or write
+  round trip than the DMA alone. Throughput is one beat per cycle on every
+  channel, so the read and write bandwidths are those of the DMA.
 
 AXI4-Lite subordinate (``s_axil_*``)
 ------------------------------------
 
 32-bit data, 12-bit addresses, one access at a time, AW and W in either
 order, back-pressure on every channel; unmapped offsets answer SLVERR.
+Port timing as for the AXI4 port: a register slice in the ``clk_reg``
+domain registers every input and every output, ready signals included, and
+adds one register cycle per channel: a write (AW and W in parallel, then
+B) or a read (AR, then R) takes two register cycles more than without the
+slice.
 
 Interrupts and fatal fault
 --------------------------

@@ -96,6 +96,20 @@ Port names are lower case with the ``m_axi_`` and ``s_axil_`` prefixes
 AxSIZE is always the full data width, AxBURST is INCR, AxLOCK, AxCACHE,
 AxPROT and AxQOS are driven to 0, 4'b0011, 3'b000 and 4'b0000.
 
+Both AXI ports are registered at the boundary of ``nh_npu_top``: a register
+slice (``nh_axi4_slice`` between the DMA's manager ports and ``m_axi_*``,
+``nh_axil_slice`` between ``s_axil_*`` and the register unit) holds one
+``nh_skid_buf`` per channel. Every output of the two ports, ready signals
+included, comes from a flop, and every input (valids, readies, IDs, data,
+responses) is captured by a skid buffer before it reaches the DMA's
+arbitration and channel state or the register port's access logic. Each
+channel adds one cycle: AW, W and AR leave one cycle after the DMA (or the
+register unit) presents them, and B and R reach the DMA one cycle after
+they arrive at the port, so a read or write round trip of the DMA or the
+command processor takes two cycles more than the unit alone. Throughput is
+one transfer per cycle on every channel; the slices never reorder or merge
+transfers.
+
 Register access bridge (clk_reg to clk)
 ---------------------------------------
 
@@ -131,8 +145,9 @@ Signal               Width  Dir     Meaning
 ==================== ====== ======= ===========================================
 cmd_valid            1      to e    a descriptor for this engine
 cmd_ready            1      from e  the engine accepts it
-cmd_desc             512    to e    the whole descriptor, word n in [32n+31:32n]
-cmd_tag              4      to e    queue slot of the descriptor
+cmd_desc             512    to e    the whole descriptor, word n in [32n+31:32n];
+                                    valid while cmd_valid of the port is high
+cmd_tag              4      to e    queue slot of the descriptor, as cmd_desc
 cpl_valid            1      from e  pulse: the oldest accepted command completed
 cpl_status           8      from e  NH_ST_*, with cpl_valid
 busy                 1      from e  level: holds an accepted, uncompleted command
@@ -147,6 +162,16 @@ Rules:
 * ``cmd_valid`` stays high with its descriptor until ``cmd_ready``, except
   that the command processor withdraws an offer in the cycle ``abort_req``
   rises.
+* The command processor has one offer register: ``cmd_desc`` and
+  ``cmd_tag`` carry the same value on every port, and at most one port has
+  ``cmd_valid`` high at a time, so an engine reads ``cmd_desc`` only while
+  its own ``cmd_valid`` is high. A command is offered only to an engine
+  that shows ``cmd_ready`` when the offer is loaded. An engine holds
+  ``cmd_ready`` high, once raised, until it accepts a command or
+  ``abort_req`` rises; every engine of this release does. An engine that
+  drops ``cmd_ready`` on its own is still served correctly (the offer stays
+  until it is accepted), but while it holds the offer no other engine is
+  offered a command.
 * An engine completes its commands in the order it accepted them, one
   ``cpl_valid`` pulse each, and only when the results are visible: every
   scratchpad write accepted by the scratchpad and every AXI write answered

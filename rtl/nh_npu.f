@@ -2,6 +2,8 @@
 +incdir+rtl/include
 rtl/common/nh_arb_prio_rr.v
 rtl/common/nh_arb_rr.v
+rtl/common/nh_axi4_slice.v
+rtl/common/nh_axil_slice.v
 rtl/common/nh_cdc_req_ack.v
 rtl/common/nh_clock_gate.v
 rtl/common/nh_fifo_flop.v

@@ -24,16 +24,20 @@ nh_cp_fetch     Ring state (fetch index, consumer index, halted flag, ring
                 a descriptor staging register, queue write stage and burst
                 commit.
 nh_cp_queue     Descriptor storage: 16 x (512 data bits + 16 parity bits),
-                parity generation at write, parity error injection, read
-                multiplexer and parity check for the issue stage.
+                each entry on its own gated clock (``nh_clock_gate``),
+                parity generation at write, parity error injection, the one
+                read port (AND-OR select on a registered one-hot slot) and
+                its parity check for the issue stage.
 nh_cp_decode    Combinational decode of a descriptor in the write stage:
                 issue class, ordering attributes, semaphore fields, static
                 status (DESC_ERR, NO_ENGINE).
 nh_cp_sched     Scoreboard: entry states, dependency matrices, pick,
                 completion stages, retirement, head and tail pointers.
 nh_cp_sem       The 16 counting semaphores.
-nh_cp_issue     Issue stage: parity and job checks, CTRL execution, engine
-                issue registers (``cmd_valid``, ``cmd_desc``, ``cmd_tag``).
+nh_cp_issue     Issue stage: parity and job checks, CTRL execution, the
+                shared offer register (``cmd_valid``, ``cmd_desc``,
+                ``cmd_tag`` of every engine port), parked commands and their
+                retry into the issue stage.
 nh_cp_job       Job state, cycle counter, deadline, JOB_END record write
                 (``cp_wr_*``), ``cp_irq_done``, abort sequence and quiesce
                 timer.
@@ -53,7 +57,9 @@ Data flow::
                                                                   |
                                             pick (oldest ready) <-+
                                                   |
-                                              s2 regs --> nh_cp_issue --> cmd_* regs --> engines
+                                              s2 regs --> nh_cp_issue --> offer reg --> engines
+                                                  ^             |
+                                                  +-- parked <--+  (engine not ready)
                                                                 |  \
                                               CTRL, errors -----+   +--> nh_cp_job (JB, JE)
   cpl_valid --> [in reg] --> C1 (find entry) --> C2 (complete, semaphores, status)
@@ -191,8 +197,8 @@ every older entry ``j`` still in the queue (valid or speculative):
 A column clears when entry ``j`` completes (``dep_cpl``) or is picked
 (``dep_iss``), including in the cycle the row is written. An entry is ready
 when both rows are empty, its semaphore (if WAIT_EN) is available, its
-engine's issue register is free and, for JOB_BEGIN, the fault event port is
-quiet (see "Fault events"). The rules come only from the opcode and
+engine is free for a pick (see "Issue pipeline and latency") and, for
+JOB_BEGIN, the fault event port is quiet (see "Fault events"). The rules come only from the opcode and
 KL_SLOT/KL_EN; they are built for SELECT and ATTN although those engines are
 absent in this release.
 
@@ -203,11 +209,12 @@ Issue pipeline and latency
 Cycle    Action
 ======== =================================================================
 P        pick: the oldest ready entry from the head (one-hot, rotating from
-         the head); loads the issue stage registers; marks it picked;
-         registers the semaphore decrement
-S2       issue stage: 16:1 read of the entry and its parity, parity check,
-         job check; loads the engine's issue register, or executes CTRL, or
-         completes with an error status
+         the head); loads the issue stage registers, the one-hot slot
+         included; marks it picked; registers the semaphore decrement
+S2       issue stage: AND-OR read of the entry and its parity on the one-hot
+         slot, parity check, job check; loads the offer register (when the
+         engine shows ``cmd_ready`` and the register is free), or parks the
+         command, or executes CTRL, or completes with an error status
 P+2      ``cmd_valid`` high at the engine
 ======== =================================================================
 
@@ -225,12 +232,26 @@ P+2      ``cmd_valid`` high at the engine
 * Semaphore: the decrement is applied one cycle after the pick; the
   availability seen by the pick already subtracts a pending decrement.
 
-Cycle budget: one pick per cycle is sustained when engines are ready. Each
-engine has one issue register; the pick of engine e needs that register
-empty or handed over in the current cycle and no pick of e in the issue
-stage, so one engine alone takes a command every second cycle, and two or
-more engines interleaved (or CTRL commands) take one command per cycle in
-total.
+Cycle budget: one pick per cycle is sustained when engines are ready. The
+engine ports share one offer register (:doc:`../interfaces`, "Engine issue
+ports"): ``cmd_desc`` and ``cmd_tag`` are the same on every port and at
+most one ``cmd_valid`` is high. The pick of engine e needs ``cmd_ready`` of
+e in the pick cycle, no command of e in the issue stage or parked, and no
+fault event of the unit pending or in its answer window (see "Fault
+events"). A pick in the cycle in which e takes its offer is allowed: the
+issue stage, one cycle later, sees from ``cmd_ready`` whether e has room
+for the next command. The issue stage loads the offer register only when
+e shows ``cmd_ready`` in that cycle and the register is free (empty or
+taken in that cycle); otherwise the command is parked: its slot, ring and
+index are kept per engine, and once e shows ``cmd_ready`` again (and the
+offer register is free) it re-enters the issue stage in place of a pick,
+is read from the queue again and checked again (its entry is not
+rewritten while it waits, and a JOB_END waits for it). A parked command is
+already picked: its semaphore was taken and younger commands of its engine
+stay behind it. Engines hold ``cmd_ready`` high until they take a command,
+so an offer is taken in its first cycle. One engine alone takes a command
+every second cycle, and two or more engines interleaved (or CTRL commands)
+take one command per cycle in total.
 
 The unit test bench's ``test_cp_issue_rate`` checks these rates in both
 configurations (AXI_DATA_W 64 and 256): with engines always ready and the
@@ -328,10 +349,11 @@ entry or fetch; a software abort without a job halts no ring.
    +------------- window passed, event port quiet -----+
 
 * DRAIN: ``abort_req`` high (one level to all engines), no pick. The
-  engine issue registers and any request not yet accepted on ``cp_rd`` or
+  offer register and any request not yet accepted on ``cp_rd`` or
   ``cp_wr`` are withdrawn in the cycle ``abort_req`` rises (the only case
   where a valid falls without ready), so no request is offered while
-  ``abort_req`` is high. An accepted read burst is received to its last
+  ``abort_req`` is high; the parked commands are dropped. An accepted
+  read burst is received to its last
   beat and dropped; an accepted record write waits for its B response.
   Completions are ignored. DRAIN ends when every present engine has shown
   ``quiesced`` for 2 cycles, retirement is idle and the own read and write
@@ -382,6 +404,14 @@ JOB field; with no job active the job controller's events carry the last
 job's id. Each source has a pending register and one event leaves per cycle
 in fixed priority (issue stage first; overflow masks merge while pending),
 so no event is lost.
+
+Offers and the answer window: while an event of the unit is pending or
+arriving on the event port, or fewer than ``FLT_ABORT_WINDOW`` cycles have
+passed since its last event, no engine command is picked, loaded into the
+offer register or taken from the parked commands. A command younger than a
+descriptor error of abort severity therefore never reaches an engine
+before the abort; with log severity the younger commands are offered once
+the window has passed.
 
 Boundary window: the fault manager answers an abort- or fatal-severity
 event with ``flt_abort``; that pulse carries no job id. The command
@@ -438,7 +468,7 @@ present engine was quiesced and with no own transaction outstanding, fault
 sources, one-hot pick, picks and completions only of valid entries, writes
 only to free entries, exclusive local completion ports, no ring 1 JOB_BEGIN
 picked while ``hold_r1``, a requeue only with no job active and no entry
-picked). Covers: abort, ``cp_irq_done``, two completions in one cycle, picks
+picked, at most one ``cmd_valid`` at a time). Covers: abort, ``cp_irq_done``, two completions in one cycle, picks
 in consecutive cycles, requeue. The unit test bench in
 ``dv/tests/unit/cmdproc`` (both configurations, :doc:`../testplan_units`) and
 the top-level tests exercise the unit; the bench checks the issue rate

@@ -1,6 +1,7 @@
 // nh_cmdproc_chk: concurrent assertions of the command processor, bound to
-// nh_cmdproc. Engine issue ports, memory port (one read and one write
-// outstanding, 4 KiB rule, record write shape), abort_req protocol, fault
+// nh_cmdproc. Engine issue ports (one offer at a time), memory port (one
+// read and one write outstanding, 4 KiB rule, record write shape),
+// abort_req protocol, fault
 // event sources, and the scoreboard's one-hot picks, queue occupancy and
 // completion ports. A valid may fall without ready only in the cycle
 // abort_req rises (the abort cancels a pending request); no request is
@@ -95,6 +96,11 @@ module nh_cmdproc_chk #(
   // Engine issue ports: valid and payload stable until ready, withdrawn
   // only by an abort; no command offered while abort_req is held.
   // -------------------------------------------------------------------
+  // One shared offer register: at most one engine is offered a command at
+  // a time, and every present port shows the same descriptor and tag.
+  a_cmd_onehot :
+  assert property ($onehot0(cmd_valid));
+
   genvar e;
   generate
     for (e = 0; e < NE; e = e + 1) begin : g_eng

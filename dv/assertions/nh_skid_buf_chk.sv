@@ -2,7 +2,9 @@
 // bind. Checks the stability of offered data on both sides, that at most
 // two entries are held, that m_valid and s_ready follow the entries held,
 // that a reset empties the buffer, and the data order against a reference
-// queue.
+// queue. Every check starts at the first reset: before it the cell's
+// registers hold arbitrary values (a reset synchronizer may still be
+// filling).
 module nh_skid_buf_chk #(
     parameter int W = 8
 ) (
@@ -79,7 +81,9 @@ module nh_skid_buf_chk #(
         a_ready_level : assert (s_ready == (ref_q.size() < 2));
       end
       if (pop) begin
-        a_pop_has_entry : assert (ref_q.size() > 0);
+        if (reset_seen) begin
+          a_pop_has_entry : assert (ref_q.size() > 0);
+        end
         if (ref_q.size() > 0) begin
           a_data_order : assert (m_data == ref_q[0]);
           void'(ref_q.pop_front());
@@ -88,7 +92,9 @@ module nh_skid_buf_chk #(
       if (push) begin
         ref_q.push_back(s_data);
       end
-      a_two_entries : assert (ref_q.size() <= 2);
+      if (reset_seen) begin
+        a_two_entries : assert (ref_q.size() <= 2);
+      end
     end
   end
 

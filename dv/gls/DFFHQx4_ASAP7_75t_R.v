@@ -1,6 +1,7 @@
 // DFFHQx4_ASAP7_75t_R: behavioral model of the ASAP7 rising-edge flop, the
-// only sequential cell of the synthesized netlists, for gate-level runs
-// that start from random state as the RTL runs do. The platform's model
+// flop of the synthesized netlists (the clock gates' latches are
+// DLLx1_ASAP7_75t_R), for gate-level runs that start from random state as
+// the RTL runs do. The platform's model
 // (a UDP, used by the reset check) starts X and cannot be given a state.
 // With +gls_random_init each instance starts at a pseudo-random 0 or 1
 // (Icarus's $urandom, the same sequence in every run); without it, X, as

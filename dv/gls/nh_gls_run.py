@@ -49,6 +49,7 @@ def main():
     if args.init == "random":
         cells = [c for c in cells if "_SEQ_" not in Path(c).name]
         cells.append(str(GLS_DIR / "DFFHQx4_ASAP7_75t_R.v"))
+        cells.append(str(GLS_DIR / "DLLx1_ASAP7_75t_R.v"))
         plusargs.append("+gls_random_init")
     sources = [args.wrapper] + args.models.split() + [args.netlist] + cells
     build_dir = args.build.resolve()

@@ -259,6 +259,9 @@ module nh_cmdproc #(
   wire [`NH_ENG_NUM-1:0] eng_free;
   wire s2_valid;
   wire [3:0] s2_slot;
+  wire [15:0] s2_oh;
+  wire [15:0] rd_oh;
+  wire retry_take;
   wire [`NH_ENG_W-1:0] s2_eng;
   wire [`NH_ST_W-1:0] s2_st;
   wire s2_is_jb;
@@ -362,7 +365,7 @@ module nh_cmdproc #(
       .inj_word  (inj_word_reg),
       .inj_bit   (inj_bit_reg),
       .inj_done  (cmdq_inj_done),
-      .rd_slot   (s2_slot),
+      .rd_oh     (rd_oh),
       .rd_desc   (rd_desc),
       .rd_par_err(rd_par_err)
   );
@@ -391,7 +394,7 @@ module nh_cmdproc #(
       .retire_valid  (retire_valid),
       .retire_ring   (retire_ring),
       .retire_slot   (retire_slot),
-      .issue_en      (~aborting),
+      .issue_en      (~aborting & ~retry_take),
       .boundary_ok   (boundary_ok),
       .eng_free      (eng_free),
       .flush         (flush),
@@ -401,6 +404,7 @@ module nh_cmdproc #(
       .q_head_r1     (q_head_r1),
       .s2_valid      (s2_valid),
       .s2_slot       (s2_slot),
+      .s2_oh         (s2_oh),
       .s2_eng        (s2_eng),
       .s2_st         (s2_st),
       .s2_is_jb      (s2_is_jb),
@@ -432,23 +436,27 @@ module nh_cmdproc #(
       .rst        (rst),
       .s2_valid   (s2_valid),
       .s2_slot    (s2_slot),
+      .s2_oh      (s2_oh),
       .s2_eng     (s2_eng),
       .s2_st      (s2_st),
       .s2_is_jb   (s2_is_jb),
       .s2_is_je   (s2_is_je),
       .s2_ring    (s2_ring),
       .s2_idx     (s2_idx),
+      .rd_oh      (rd_oh),
       .rd_desc    (rd_desc),
       .rd_par_err (rd_par_err),
       .job_active (job_active),
       .job_id     (job_id),
       .aborting   (aborting),
       .abort_start(abort_start),
+      .boundary_ok(boundary_ok),
       .cmd_valid  (cmd_valid),
       .cmd_ready  (cmd_ready),
       .cmd_desc   (cmd_desc),
       .cmd_tag    (cmd_tag),
       .eng_free   (eng_free),
+      .retry_take (retry_take),
       .lcpl_valid (lcpl_valid),
       .lcpl_slot  (lcpl_slot),
       .lcpl_status(lcpl_status),

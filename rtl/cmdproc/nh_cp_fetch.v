@@ -86,7 +86,6 @@ module nh_cp_fetch #(
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer BEAT_LAST = BPD - 1;
   localparam [BEAT_W-1:0] BEAT_MAX = BEAT_LAST[BEAT_W-1:0];
-  localparam integer LSB_W = $clog2(`NH_DESC_W);
 
   // Fetch states
   localparam [2:0] F_PICK = 3'd0;  // choose a ring
@@ -139,7 +138,7 @@ module nh_cp_fetch #(
   reg [1:0] k_next;
   reg err_acc_reg;
   reg err_acc_next;
-  reg [`NH_DESC_W-1:0] stage_data_reg;
+  wire [`NH_DESC_W-1:0] stage_data;
   reg stage_vld_reg;
   reg stage_vld_next;
   reg [1:0] stage_k_reg;
@@ -356,21 +355,35 @@ module nh_cp_fetch #(
     end
   end
 
-  // Staging data and flags (datapath, loaded per beat)
+  // Staging data (datapath, loaded per beat): each beat slot of the
+  // descriptor is a register on its own gated clock, enabled when a beat
+  // arrives for that slot, so the slots need no hold multiplexer.
+  genvar gb;
   generate
-    if (BPD == 1) begin : g_stage_one
-      always @(posedge clk) begin
-        if (beat_in) begin
-          stage_data_reg <= rd_beat_data;
-        end
+    for (gb = 0; gb < BPD; gb = gb + 1) begin : g_stage
+      wire slot_en;
+      wire slot_gclk;
+      reg [AXI_DATA_W-1:0] slot_reg;
+      if (BPD == 1) begin : g_one
+        assign slot_en = beat_in;
+      end else begin : g_beats
+        localparam integer SLOT_I = gb;
+        localparam [BEAT_W-1:0] SLOT = SLOT_I[BEAT_W-1:0];
+        assign slot_en = beat_in & (beat_reg == SLOT);
       end
-    end else begin : g_stage_beats
-      wire [LSB_W-1:0] beat_lsb = {beat_reg, {($clog2(AXI_DATA_W)) {1'b0}}};
-      always @(posedge clk) begin
-        if (beat_in) begin
-          stage_data_reg[beat_lsb+:AXI_DATA_W] <= rd_beat_data;
-        end
+
+      nh_clock_gate u_cg (
+          .clk    (clk),
+          .en     (slot_en),
+          .test_en(1'b0),
+          .gclk   (slot_gclk)
+      );
+
+      always @(posedge slot_gclk) begin
+        slot_reg <= rd_beat_data;
       end
+
+      assign stage_data[gb*AXI_DATA_W+:AXI_DATA_W] = slot_reg;
     end
   endgenerate
 
@@ -385,8 +398,8 @@ module nh_cp_fetch #(
   // ---------------------------------------------------------------------
   // Queue write stage and commit
   // ---------------------------------------------------------------------
-  wire stage_je = (stage_data_reg[`NH_HDR_OPCODE] == `NH_OP_JOB_END);
-  wire stage_jb = (stage_data_reg[`NH_HDR_OPCODE] == `NH_OP_JOB_BEGIN);
+  wire stage_je = (stage_data[`NH_HDR_OPCODE] == `NH_OP_JOB_END);
+  wire stage_jb = (stage_data[`NH_HDR_OPCODE] == `NH_OP_JOB_BEGIN);
   wire wr_go = stage_vld_reg & ~drop_reg & ~aborting;
 
   always @* begin
@@ -585,7 +598,7 @@ module nh_cp_fetch #(
   assign ring_state = {rstate_reg[1], rstate_reg[0]};
   assign wr_valid = wr_go;
   assign wr_k = stage_k_reg;
-  assign wr_desc = stage_data_reg;
+  assign wr_desc = stage_data;
   assign wr_ring = ring_reg;
   assign wr_idx = sel_fidx + {14'd0, stage_k_reg};
   assign commit_valid = cm_apply;

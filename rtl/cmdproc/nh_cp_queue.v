@@ -3,9 +3,13 @@
 // 32-bit word. Parity is computed from the incoming descriptor in the write
 // cycle; an armed injection (cmdq_inj_arm) then flips one chosen bit of the
 // next descriptor written, after its parity was computed, and pulses
-// inj_done one cycle later. The read port is combinational from the stored
-// flops (16:1 select on rd_slot) and checks parity in the same cycle;
-// rd_par_err is valid when the slot holds a written descriptor.
+// inj_done one cycle later. Each entry's flops run on their own gated clock
+// (nh_clock_gate, enabled by the entry's write select), so an entry needs
+// no hold multiplexer per bit. The read port is combinational from the
+// stored flops: an AND-OR select on rd_oh, a one-hot slot select that comes
+// from a register of the issue stage, with the parity check in the same
+// cycle; rd_par_err is valid when the selected slot holds a written
+// descriptor. An all-zero rd_oh reads zero.
 // Latency: write visible to a read in the next cycle. No handshake: the
 // scheduler writes only free slots and reads only written ones.
 `include "nh_defs.vh"
@@ -23,8 +27,8 @@ module nh_cp_queue (
     input  wire [            3:0] inj_word,
     input  wire [            4:0] inj_bit,
     output wire                   inj_done,
-    // Read port (issue stage)
-    input  wire [            3:0] rd_slot,
+    // Read port (issue stage), one-hot slot select from a register
+    input  wire [           15:0] rd_oh,
     output wire [ `NH_DESC_W-1:0] rd_desc,
     output wire                   rd_par_err
 );
@@ -33,8 +37,8 @@ module nh_cp_queue (
   localparam integer WORDS = `NH_DESC_WORDS;
 
   // Storage (datapath, no reset: a slot is read only after it was written)
-  reg [`NH_DESC_W-1:0] data_mem[0:ENTRIES-1];
-  reg [WORDS-1:0] par_mem[0:ENTRIES-1];
+  wire [`NH_DESC_W-1:0] ent_data[0:ENTRIES-1];
+  wire [WORDS-1:0] ent_par[0:ENTRIES-1];
 
   // Injection state
   reg inj_armed_reg;
@@ -92,16 +96,51 @@ module nh_cp_queue (
     end
   end
 
-  always @(posedge clk) begin
-    if (wr_valid) begin
-      data_mem[wr_slot] <= wr_desc ^ inj_mask;
-      par_mem[wr_slot] <= wr_par;
+  // Entries: the write select of an entry enables its clock. The select and
+  // the data both come from registers of the write stage, so the gate's
+  // enable meets the same setup time as a flop's data input.
+  wire [ENTRIES-1:0] wr_oh = {{(ENTRIES - 1) {1'b0}}, wr_valid} << wr_slot;
+  wire [`NH_DESC_W-1:0] wr_data = wr_desc ^ inj_mask;
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_ent
+      wire gclk;
+      reg [`NH_DESC_W-1:0] data_reg;
+      reg [WORDS-1:0] par_reg;
+
+      nh_clock_gate u_cg (
+          .clk    (clk),
+          .en     (wr_oh[e]),
+          .test_en(1'b0),
+          .gclk   (gclk)
+      );
+
+      always @(posedge gclk) begin
+        data_reg <= wr_data;
+        par_reg <= wr_par;
+      end
+
+      assign ent_data[e] = data_reg;
+      assign ent_par[e] = par_reg;
+    end
+  endgenerate
+
+  // Read: AND-OR over the entries selected by rd_oh (at most one bit set)
+  reg [`NH_DESC_W-1:0] rd_desc_sel;
+  reg [WORDS-1:0] rd_par_sel;
+  integer i;
+  always @* begin
+    rd_desc_sel = {`NH_DESC_W{1'b0}};
+    rd_par_sel = {WORDS{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      rd_desc_sel = rd_desc_sel | (ent_data[i] & {`NH_DESC_W{rd_oh[i]}});
+      rd_par_sel = rd_par_sel | (ent_par[i] & {WORDS{rd_oh[i]}});
     end
   end
 
-  // Read and parity check
-  assign rd_desc = data_mem[rd_slot];
-  assign rd_par = par_mem[rd_slot];
+  assign rd_desc = rd_desc_sel;
+  assign rd_par = rd_par_sel;
   assign rd_par_err = |rd_syn;
   assign inj_done = inj_done_reg;
 

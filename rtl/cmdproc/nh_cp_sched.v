@@ -57,6 +57,7 @@ module nh_cp_sched #(
     // Issue stage registers
     output wire                         s2_valid,
     output wire [                  3:0] s2_slot,
+    output wire [                 15:0] s2_oh,
     output wire [        `NH_ENG_W-1:0] s2_eng,
     output wire [         `NH_ST_W-1:0] s2_st,
     output wire                         s2_is_jb,
@@ -149,22 +150,22 @@ module nh_cp_sched #(
   reg [N-1:0] dep_cpl_reg[0:N-1];
   reg [N-1:0] dep_iss_reg[0:N-1];
   // Entry attributes (datapath registers, loaded when the entry is written)
-  reg [`NH_ENG_W-1:0] ent_eng_reg[0:N-1];
-  reg [N-1:0] ent_is_jb_reg;
-  reg [N-1:0] ent_is_je_reg;
-  reg [N-1:0] ent_barrier_reg;
-  reg [N-1:0] ent_kl_rd_reg;
-  reg [N-1:0] ent_kl_wr_reg;
-  reg [3:0] ent_kl_slot_reg[0:N-1];
-  reg [N-1:0] ent_attn_reg;
-  reg [N-1:0] ent_ftab_reg;
-  reg [N-1:0] ent_wait_en_reg;
-  reg [3:0] ent_wait_sem_reg[0:N-1];
-  reg [N-1:0] ent_sig_en_reg;
-  reg [3:0] ent_sig_sem_reg[0:N-1];
-  reg [`NH_ST_W-1:0] ent_st_reg[0:N-1];
-  reg [N-1:0] ent_ring_reg;
-  reg [15:0] ent_idx_reg[0:N-1];
+  wire [`NH_ENG_W-1:0] ent_eng_reg[0:N-1];
+  wire [N-1:0] ent_is_jb_reg;
+  wire [N-1:0] ent_is_je_reg;
+  wire [N-1:0] ent_barrier_reg;
+  wire [N-1:0] ent_kl_rd_reg;
+  wire [N-1:0] ent_kl_wr_reg;
+  wire [3:0] ent_kl_slot_reg[0:N-1];
+  wire [N-1:0] ent_attn_reg;
+  wire [N-1:0] ent_ftab_reg;
+  wire [N-1:0] ent_wait_en_reg;
+  wire [3:0] ent_wait_sem_reg[0:N-1];
+  wire [N-1:0] ent_sig_en_reg;
+  wire [3:0] ent_sig_sem_reg[0:N-1];
+  wire [`NH_ST_W-1:0] ent_st_reg[0:N-1];
+  wire [N-1:0] ent_ring_reg;
+  wire [15:0] ent_idx_reg[0:N-1];
 
   wire [3:0] head_slot = head_reg[3:0];
   assign wr_slot = tail_reg[3:0] + {2'b00, wr_k};
@@ -205,26 +206,55 @@ module nh_cp_sched #(
           dep_iss_reg[gi] <= dep_iss_reg[gi] & ~pick_oh;
         end
       end
-      always @(posedge clk) begin
-        if (wr_oh[gi]) begin
-          ent_eng_reg[gi] <= d_eng;
-          ent_is_jb_reg[gi] <= d_is_jb;
-          ent_is_je_reg[gi] <= d_is_je;
-          ent_barrier_reg[gi] <= d_barrier;
-          ent_kl_rd_reg[gi] <= d_kl_rd;
-          ent_kl_wr_reg[gi] <= d_kl_wr;
-          ent_kl_slot_reg[gi] <= d_kl_slot;
-          ent_attn_reg[gi] <= d_attn;
-          ent_ftab_reg[gi] <= d_ftab;
-          ent_wait_en_reg[gi] <= d_wait_en;
-          ent_wait_sem_reg[gi] <= d_wait_sem;
-          ent_sig_en_reg[gi] <= d_sig_en;
-          ent_sig_sem_reg[gi] <= d_sig_sem;
-          ent_st_reg[gi] <= d_st;
-          ent_ring_reg[gi] <= wr_ring;
-          ent_idx_reg[gi] <= wr_idx;
-        end
+      // Attributes: loaded only when the entry is written, on a clock gated
+      // by the entry's write select (no hold multiplexer).
+      wire ent_gclk;
+
+      nh_clock_gate u_cg (
+          .clk    (clk),
+          .en     (wr_oh[gi]),
+          .test_en(1'b0),
+          .gclk   (ent_gclk)
+      );
+
+      reg [`NH_ENG_W-1:0] att_eng_reg;
+      reg [3:0] att_kl_slot_reg;
+      reg [3:0] att_wait_sem_reg;
+      reg [3:0] att_sig_sem_reg;
+      reg [`NH_ST_W-1:0] att_st_reg;
+      reg [15:0] att_idx_reg;
+      // Flags: JOB_BEGIN, JOB_END, barrier, keep-list read and write, ATTN,
+      // FTAB_LOAD, WAIT_EN, SIG_EN, ring
+      reg [9:0] att_flags_reg;
+
+      always @(posedge ent_gclk) begin
+        att_eng_reg <= d_eng;
+        att_flags_reg <= {
+          d_is_jb, d_is_je, d_barrier, d_kl_rd, d_kl_wr, d_attn, d_ftab, d_wait_en, d_sig_en, wr_ring
+        };
+        att_kl_slot_reg <= d_kl_slot;
+        att_wait_sem_reg <= d_wait_sem;
+        att_sig_sem_reg <= d_sig_sem;
+        att_st_reg <= d_st;
+        att_idx_reg <= wr_idx;
       end
+
+      assign ent_eng_reg[gi] = att_eng_reg;
+      assign ent_kl_slot_reg[gi] = att_kl_slot_reg;
+      assign ent_wait_sem_reg[gi] = att_wait_sem_reg;
+      assign ent_sig_sem_reg[gi] = att_sig_sem_reg;
+      assign ent_st_reg[gi] = att_st_reg;
+      assign ent_idx_reg[gi] = att_idx_reg;
+      assign ent_is_jb_reg[gi] = att_flags_reg[9];
+      assign ent_is_je_reg[gi] = att_flags_reg[8];
+      assign ent_barrier_reg[gi] = att_flags_reg[7];
+      assign ent_kl_rd_reg[gi] = att_flags_reg[6];
+      assign ent_kl_wr_reg[gi] = att_flags_reg[5];
+      assign ent_attn_reg[gi] = att_flags_reg[4];
+      assign ent_ftab_reg[gi] = att_flags_reg[3];
+      assign ent_wait_en_reg[gi] = att_flags_reg[2];
+      assign ent_sig_en_reg[gi] = att_flags_reg[1];
+      assign ent_ring_reg[gi] = att_flags_reg[0];
     end
   endgenerate
 
@@ -278,6 +308,7 @@ module nh_cp_sched #(
   // Issue stage registers
   reg s2_valid_reg;
   reg [3:0] s2_slot_reg;
+  reg [N-1:0] s2_oh_reg;
   reg [`NH_ENG_W-1:0] s2_eng_reg;
   reg [`NH_ST_W-1:0] s2_st_reg;
   reg s2_is_jb_reg;
@@ -296,6 +327,7 @@ module nh_cp_sched #(
   always @(posedge clk) begin
     if (pick_any) begin
       s2_slot_reg <= pick_slot;
+      s2_oh_reg <= pick_oh;
       s2_eng_reg <= ent_eng_reg[pick_slot];
       s2_st_reg <= ent_st_reg[pick_slot];
       s2_is_jb_reg <= ent_is_jb_reg[pick_slot];
@@ -485,6 +517,7 @@ module nh_cp_sched #(
 
   assign s2_valid = s2_valid_reg;
   assign s2_slot = s2_slot_reg;
+  assign s2_oh = s2_oh_reg;
   assign s2_eng = s2_eng_reg;
   assign s2_st = s2_st_reg;
   assign s2_is_jb = s2_is_jb_reg;

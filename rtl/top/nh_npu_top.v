@@ -173,6 +173,200 @@ module nh_npu_top #(
   );
 
   // -------------------------------------------------------------------------
+  // AXI boundary: register slices between the units and the ports
+  // -------------------------------------------------------------------------
+  // Every m_axi_* and s_axil_* input enters a skid buffer's registers before
+  // it reaches the DMA's arbitration and channel state or the register
+  // port's access logic, and every output leaves from a register. Each
+  // channel gains one cycle of latency (see the integration page).
+  // DMA side of the AXI4 slice
+  wire [AXI_ID_W-1:0] dma_axi_awid;
+  wire [`NH_AXI_ADDR_W-1:0] dma_axi_awaddr;
+  wire [7:0] dma_axi_awlen;
+  wire [2:0] dma_axi_awsize;
+  wire [1:0] dma_axi_awburst;
+  wire dma_axi_awlock;
+  wire [3:0] dma_axi_awcache;
+  wire [2:0] dma_axi_awprot;
+  wire [3:0] dma_axi_awqos;
+  wire dma_axi_awvalid;
+  wire dma_axi_awready;
+  wire [AXI_ID_W-1:0] dma_axi_arid;
+  wire [`NH_AXI_ADDR_W-1:0] dma_axi_araddr;
+  wire [7:0] dma_axi_arlen;
+  wire [2:0] dma_axi_arsize;
+  wire [1:0] dma_axi_arburst;
+  wire dma_axi_arlock;
+  wire [3:0] dma_axi_arcache;
+  wire [2:0] dma_axi_arprot;
+  wire [3:0] dma_axi_arqos;
+  wire dma_axi_arvalid;
+  wire dma_axi_arready;
+  wire [AXI_DATA_W-1:0] dma_axi_wdata;
+  wire [AXI_DATA_W/8-1:0] dma_axi_wstrb;
+  wire dma_axi_wlast;
+  wire dma_axi_wvalid;
+  wire dma_axi_wready;
+  wire [AXI_ID_W-1:0] dma_axi_bid;
+  wire [1:0] dma_axi_bresp;
+  wire dma_axi_bvalid;
+  wire dma_axi_bready;
+  wire [AXI_ID_W-1:0] dma_axi_rid;
+  wire [AXI_DATA_W-1:0] dma_axi_rdata;
+  wire [1:0] dma_axi_rresp;
+  wire dma_axi_rlast;
+  wire dma_axi_rvalid;
+  wire dma_axi_rready;
+  // Register-port side of the AXI4-Lite slice
+  wire [`NH_REG_ADDR_W-1:0] reg_axil_awaddr;
+  wire [2:0] reg_axil_awprot;
+  wire reg_axil_awvalid;
+  wire reg_axil_awready;
+  wire [31:0] reg_axil_wdata;
+  wire [3:0] reg_axil_wstrb;
+  wire reg_axil_wvalid;
+  wire reg_axil_wready;
+  wire [1:0] reg_axil_bresp;
+  wire reg_axil_bvalid;
+  wire reg_axil_bready;
+  wire [`NH_REG_ADDR_W-1:0] reg_axil_araddr;
+  wire [2:0] reg_axil_arprot;
+  wire reg_axil_arvalid;
+  wire reg_axil_arready;
+  wire [31:0] reg_axil_rdata;
+  wire [1:0] reg_axil_rresp;
+  wire reg_axil_rvalid;
+  wire reg_axil_rready;
+
+  nh_axi4_slice #(
+      .ADDR_W(`NH_AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
+  ) u_axi_slice (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axi_awid (dma_axi_awid),
+      .s_axi_awaddr (dma_axi_awaddr),
+      .s_axi_awlen (dma_axi_awlen),
+      .s_axi_awsize (dma_axi_awsize),
+      .s_axi_awburst (dma_axi_awburst),
+      .s_axi_awlock (dma_axi_awlock),
+      .s_axi_awcache (dma_axi_awcache),
+      .s_axi_awprot (dma_axi_awprot),
+      .s_axi_awqos (dma_axi_awqos),
+      .s_axi_awvalid (dma_axi_awvalid),
+      .s_axi_awready (dma_axi_awready),
+      .s_axi_wdata (dma_axi_wdata),
+      .s_axi_wstrb (dma_axi_wstrb),
+      .s_axi_wlast (dma_axi_wlast),
+      .s_axi_wvalid (dma_axi_wvalid),
+      .s_axi_wready (dma_axi_wready),
+      .s_axi_bid (dma_axi_bid),
+      .s_axi_bresp (dma_axi_bresp),
+      .s_axi_bvalid (dma_axi_bvalid),
+      .s_axi_bready (dma_axi_bready),
+      .s_axi_arid (dma_axi_arid),
+      .s_axi_araddr (dma_axi_araddr),
+      .s_axi_arlen (dma_axi_arlen),
+      .s_axi_arsize (dma_axi_arsize),
+      .s_axi_arburst (dma_axi_arburst),
+      .s_axi_arlock (dma_axi_arlock),
+      .s_axi_arcache (dma_axi_arcache),
+      .s_axi_arprot (dma_axi_arprot),
+      .s_axi_arqos (dma_axi_arqos),
+      .s_axi_arvalid (dma_axi_arvalid),
+      .s_axi_arready (dma_axi_arready),
+      .s_axi_rid (dma_axi_rid),
+      .s_axi_rdata (dma_axi_rdata),
+      .s_axi_rresp (dma_axi_rresp),
+      .s_axi_rlast (dma_axi_rlast),
+      .s_axi_rvalid (dma_axi_rvalid),
+      .s_axi_rready (dma_axi_rready),
+      .m_axi_awid (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos (m_axi_awqos),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata (m_axi_wdata),
+      .m_axi_wstrb (m_axi_wstrb),
+      .m_axi_wlast (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid (m_axi_bid),
+      .m_axi_bresp (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos (m_axi_arqos),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid (m_axi_rid),
+      .m_axi_rdata (m_axi_rdata),
+      .m_axi_rresp (m_axi_rresp),
+      .m_axi_rlast (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  nh_axil_slice #(
+      .ADDR_W(`NH_REG_ADDR_W)
+  ) u_axil_slice (
+      .clk           (clk_reg),
+      .rst           (rst_reg),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata (s_axil_wdata),
+      .s_axil_wstrb (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata (s_axil_rdata),
+      .s_axil_rresp (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axil_awaddr (reg_axil_awaddr),
+      .m_axil_awprot (reg_axil_awprot),
+      .m_axil_awvalid (reg_axil_awvalid),
+      .m_axil_awready (reg_axil_awready),
+      .m_axil_wdata (reg_axil_wdata),
+      .m_axil_wstrb (reg_axil_wstrb),
+      .m_axil_wvalid (reg_axil_wvalid),
+      .m_axil_wready (reg_axil_wready),
+      .m_axil_bresp (reg_axil_bresp),
+      .m_axil_bvalid (reg_axil_bvalid),
+      .m_axil_bready (reg_axil_bready),
+      .m_axil_araddr (reg_axil_araddr),
+      .m_axil_arprot (reg_axil_arprot),
+      .m_axil_arvalid (reg_axil_arvalid),
+      .m_axil_arready (reg_axil_arready),
+      .m_axil_rdata (reg_axil_rdata),
+      .m_axil_rresp (reg_axil_rresp),
+      .m_axil_rvalid (reg_axil_rvalid),
+      .m_axil_rready (reg_axil_rready)
+  );
+
+  // -------------------------------------------------------------------------
   // Interconnect
   // -------------------------------------------------------------------------
   // Register file to command processor and back
@@ -391,25 +585,25 @@ module nh_npu_top #(
       .rst           (rst),
       .clk_reg       (clk_reg),
       .rst_reg       (rst_reg),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
+      .s_axil_awaddr (reg_axil_awaddr),
+      .s_axil_awprot (reg_axil_awprot),
+      .s_axil_awvalid(reg_axil_awvalid),
+      .s_axil_awready(reg_axil_awready),
+      .s_axil_wdata  (reg_axil_wdata),
+      .s_axil_wstrb  (reg_axil_wstrb),
+      .s_axil_wvalid (reg_axil_wvalid),
+      .s_axil_wready (reg_axil_wready),
+      .s_axil_bresp  (reg_axil_bresp),
+      .s_axil_bvalid (reg_axil_bvalid),
+      .s_axil_bready (reg_axil_bready),
+      .s_axil_araddr (reg_axil_araddr),
+      .s_axil_arprot (reg_axil_arprot),
+      .s_axil_arvalid(reg_axil_arvalid),
+      .s_axil_arready(reg_axil_arready),
+      .s_axil_rdata  (reg_axil_rdata),
+      .s_axil_rresp  (reg_axil_rresp),
+      .s_axil_rvalid (reg_axil_rvalid),
+      .s_axil_rready (reg_axil_rready),
       .ctrl_enable   (ctrl_enable),
       .sw_abort      (sw_abort),
       .ring_base     (ring_base),
@@ -577,43 +771,43 @@ module nh_npu_top #(
       .axi_rd_beat     (axi_rd_beat),
       .axi_wr_beat     (axi_wr_beat),
       .axi_ar_stall    (axi_ar_stall),
-      .m_axi_awid      (m_axi_awid),
-      .m_axi_awaddr    (m_axi_awaddr),
-      .m_axi_awlen     (m_axi_awlen),
-      .m_axi_awsize    (m_axi_awsize),
-      .m_axi_awburst   (m_axi_awburst),
-      .m_axi_awlock    (m_axi_awlock),
-      .m_axi_awcache   (m_axi_awcache),
-      .m_axi_awprot    (m_axi_awprot),
-      .m_axi_awqos     (m_axi_awqos),
-      .m_axi_awvalid   (m_axi_awvalid),
-      .m_axi_awready   (m_axi_awready),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (m_axi_wready),
-      .m_axi_bid       (m_axi_bid),
-      .m_axi_bresp     (m_axi_bresp),
-      .m_axi_bvalid    (m_axi_bvalid),
-      .m_axi_bready    (m_axi_bready),
-      .m_axi_arid      (m_axi_arid),
-      .m_axi_araddr    (m_axi_araddr),
-      .m_axi_arlen     (m_axi_arlen),
-      .m_axi_arsize    (m_axi_arsize),
-      .m_axi_arburst   (m_axi_arburst),
-      .m_axi_arlock    (m_axi_arlock),
-      .m_axi_arcache   (m_axi_arcache),
-      .m_axi_arprot    (m_axi_arprot),
-      .m_axi_arqos     (m_axi_arqos),
-      .m_axi_arvalid   (m_axi_arvalid),
-      .m_axi_arready   (m_axi_arready),
-      .m_axi_rid       (m_axi_rid),
-      .m_axi_rdata     (m_axi_rdata),
-      .m_axi_rresp     (m_axi_rresp),
-      .m_axi_rlast     (m_axi_rlast),
-      .m_axi_rvalid    (m_axi_rvalid),
-      .m_axi_rready    (m_axi_rready)
+      .m_axi_awid      (dma_axi_awid),
+      .m_axi_awaddr    (dma_axi_awaddr),
+      .m_axi_awlen     (dma_axi_awlen),
+      .m_axi_awsize    (dma_axi_awsize),
+      .m_axi_awburst   (dma_axi_awburst),
+      .m_axi_awlock    (dma_axi_awlock),
+      .m_axi_awcache   (dma_axi_awcache),
+      .m_axi_awprot    (dma_axi_awprot),
+      .m_axi_awqos     (dma_axi_awqos),
+      .m_axi_awvalid   (dma_axi_awvalid),
+      .m_axi_awready   (dma_axi_awready),
+      .m_axi_wdata     (dma_axi_wdata),
+      .m_axi_wstrb     (dma_axi_wstrb),
+      .m_axi_wlast     (dma_axi_wlast),
+      .m_axi_wvalid    (dma_axi_wvalid),
+      .m_axi_wready    (dma_axi_wready),
+      .m_axi_bid       (dma_axi_bid),
+      .m_axi_bresp     (dma_axi_bresp),
+      .m_axi_bvalid    (dma_axi_bvalid),
+      .m_axi_bready    (dma_axi_bready),
+      .m_axi_arid      (dma_axi_arid),
+      .m_axi_araddr    (dma_axi_araddr),
+      .m_axi_arlen     (dma_axi_arlen),
+      .m_axi_arsize    (dma_axi_arsize),
+      .m_axi_arburst   (dma_axi_arburst),
+      .m_axi_arlock    (dma_axi_arlock),
+      .m_axi_arcache   (dma_axi_arcache),
+      .m_axi_arprot    (dma_axi_arprot),
+      .m_axi_arqos     (dma_axi_arqos),
+      .m_axi_arvalid   (dma_axi_arvalid),
+      .m_axi_arready   (dma_axi_arready),
+      .m_axi_rid       (dma_axi_rid),
+      .m_axi_rdata     (dma_axi_rdata),
+      .m_axi_rresp     (dma_axi_rresp),
+      .m_axi_rlast     (dma_axi_rlast),
+      .m_axi_rvalid    (dma_axi_rvalid),
+      .m_axi_rready    (dma_axi_rready)
   );
 
   // -------------------------------------------------------------------------
