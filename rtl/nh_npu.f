@@ -7,6 +7,7 @@ rtl/common/nh_axil_slice.v
 rtl/common/nh_cdc_req_ack.v
 rtl/common/nh_clock_gate.v
 rtl/common/nh_fifo_flop.v
+rtl/common/nh_fifo_rf.v
 rtl/common/nh_fifo_ram.v
 rtl/common/nh_lzc.v
 rtl/common/nh_parity.v
@@ -14,6 +15,7 @@ rtl/common/nh_prefix_sum.v
 rtl/common/nh_ram_1r1w.v
 rtl/common/nh_ram_sp.v
 rtl/common/nh_reset_sync.v
+rtl/common/nh_rf_1r1w.v
 rtl/common/nh_secded_dec.v
 rtl/common/nh_secded_enc.v
 rtl/common/nh_skid_buf.v

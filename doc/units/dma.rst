@@ -35,15 +35,16 @@ nh_dma_axi_arb  Round-robin arbiter with a registered output (AR requests;
 nh_dma_rd       R register, burst contexts and per-ID state, routing by RID,
                 staging writes, end of burst (drain or discard), command
                 processor read data, read error and timeout reports.
-nh_dma_rbuf     Read staging buffer (``nh_ram_1r1w``), allocation ring,
-                drain queue and drain reader.
+nh_dma_rbuf     Read staging buffer (``nh_rf_1r1w``), allocation ring,
+                drain queue (``nh_fifo_rf``) and drain reader.
 nh_dma_ralign   Byte masks and realignment of drained and DIR 2 beats to
                 scratchpad words, carry words, pushes into the lane issuer,
                 FIFO credits.
 nh_dma_wbld     Scratchpad reads of DIR 1 and DIR 2 bursts: read groups, tag
-                FIFO, in-order data collection, beat assembly and strobes,
-                W buffer writes (DIR 1), beats to the R path (DIR 2), poison
-                reports.
+                FIFO (``nh_fifo_rf``), in-order data collection, beat
+                assembly and strobes,
+                W buffer writes (DIR 1), beats to the R path (DIR 2,
+                through an ``nh_fifo_rf``), poison reports.
 nh_dma_wr       W buffer (``nh_ram_1r1w``), queue of filled bursts, write ID
                 pool, AW arbitration with the command processor, W sender,
                 B handling, write error and timeout reports.
@@ -83,8 +84,18 @@ elaboration.
 Buffer sizes and RAMs per configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both buffers are ``nh_ram_1r1w``, which builds arrays of at most 4,096 bits
-from flops and maps larger ones to RAM macros:
+The W buffer is an ``nh_ram_1r1w``, which builds arrays of at most 4,096
+bits from flops and maps larger ones to RAM macros. The read staging buffer
+is an ``nh_rf_1r1w``: the same ports, timing and flop limit, with an
+``nh_ram_1r1w`` (a RAM macro) above the limit; up to it, a flop register
+file whose words are registers on their own gated clocks (no hold
+multiplexer per bit) read through a one-hot AND-OR select into the read
+register. In the smallcell that takes the staging buffer from about 21,400
+cells (the wrapper's flop array behind a binary 64:1 read multiplexer) to
+about 8,100. The drain queue of the staging buffer and the tag and DIR 2
+beat FIFOs of ``nh_dma_wbld`` are ``nh_fifo_rf``, the register-file form of
+``nh_fifo_flop`` (same ports and timing: gated entry clocks, a one-hot head
+pointer), checked by the same checker. Sizes:
 
 ========================= ======================= =======================
 Buffer                    macrocell               smallcell

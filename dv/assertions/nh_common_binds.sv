@@ -15,6 +15,22 @@ bind nh_fifo_flop nh_fifo_flop_chk #(
     .count  (count)
 );
 
+// nh_fifo_rf has the ports and the behavior of nh_fifo_flop: same checker.
+bind nh_fifo_rf nh_fifo_flop_chk #(
+    .W    (W),
+    .DEPTH(DEPTH)
+) u_nh_fifo_flop_chk (
+    .clk    (clk),
+    .rst    (rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);
+
 bind nh_fifo_ram nh_fifo_ram_chk #(
     .W    (W),
     .DEPTH(DEPTH)

@@ -240,20 +240,15 @@ module nh_cp_issue #(
     end
   end
 
-  // The offer register runs on a clock gated by o_load: no hold
-  // multiplexer on its 512 bits.
-  wire o_gclk;
-
-  nh_clock_gate u_o_cg (
-      .clk    (clk),
-      .en     (o_load),
-      .test_en(1'b0),
-      .gclk   (o_gclk)
-  );
-
-  always @(posedge o_gclk) begin
-    o_desc_reg <= rd_desc;
-    o_tag_reg <= m_slot;
+  // The offer register keeps a hold multiplexer rather than a clock gate:
+  // o_load depends on cmd_ready and on this cycle's parity check, so as a
+  // gate enable it would reach the gate's latch after the latch opens at the
+  // falling edge and borrow time; as a flop enable it is an ordinary path.
+  always @(posedge clk) begin
+    if (o_load) begin
+      o_desc_reg <= rd_desc;
+      o_tag_reg <= m_slot;
+    end
   end
 
   // ---------------------------------------------------------------------

@@ -91,7 +91,9 @@ module nh_dma_rbuf #(
   wire [  RP_W-1:0] rd_addr;
   wire [AXI_DATA_W-1:0] rd_data;
 
-  nh_ram_1r1w #(
+  // A flop register file up to the RAM wrappers' flop limit (the smallcell:
+  // gated word clocks, one-hot read), an nh_ram_1r1w macro above it.
+  nh_rf_1r1w #(
       .WORDS(RB_DEPTH),
       .W    (AXI_DATA_W)
   ) u_stage (
@@ -219,7 +221,7 @@ module nh_dma_rbuf #(
   wire [ SBA_W-1:0] dh_sbase;
 
   // At most one entry per allocated slot: the queue never overflows.
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (DQ_W),
       .DEPTH(AQ_DEPTH)
   ) u_drain_q (

@@ -357,7 +357,7 @@ module nh_dma_wbld #(
   reg  [    NW-1:0] c_poison;
   reg               c_poison_any;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (TAG_W),
       .DEPTH(TAG_DEPTH)
   ) u_tag_fifo (
@@ -505,7 +505,7 @@ module nh_dma_wbld #(
 
   assign s2s_push = asm_live && asm_s2s_reg;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (S2S_W),
       .DEPTH(S2S_DEPTH)
   ) u_s2s_fifo (
