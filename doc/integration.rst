@@ -135,6 +135,17 @@ writes every word). For the reference flow the arrays are mapped to the
 ASAP7 platform's fakeram macros (see :doc:`synthesis`); for another
 technology, replace the marked branch of the two wrappers.
 
+Clock gates: the flop register files (the command queue's entries, the
+fetch staging slots and scheduler attributes of the command processor,
+``nh_rf_1r1w`` for the DMA's read staging buffer in the smallcell,
+``nh_fifo_rf`` for three DMA FIFOs) clock each word through
+``nh_clock_gate``, a latch transparent while the clock is low and an AND
+gate. The reference flow maps that model to the library's latch and AND
+cells (the platform excludes its integrated clock-gating cells); for
+another technology replace the model by the library's clock-gating cell.
+``test_en`` is tied low (no scan in this release). Clock tree synthesis
+must balance the gated clocks with the free-running one.
+
 Software bring-up
 -----------------
 

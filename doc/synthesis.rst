@@ -82,10 +82,22 @@ Targets
    limit (4,096 bits) are mapped to the fakeram macros by
    ``memory_libmap``, which tiles them in width and depth at the least
    macro area; every other array is flops. The hierarchy is kept
-   (``FLATTEN=0``): a flat run of the macrocell did not finish ``abc`` in
-   half an hour on a shared machine, while module-by-module mapping
-   finishes in minutes. Logic is therefore not optimized across module
-   ports, which makes the timing slightly pessimistic.
+   (``FLATTEN=0``) and ``abc`` maps one module at a time. With the
+   hierarchy kept, ``read_slang`` elaborates one module body per instance
+   unless instance caching is on: the macrocell then has 1,555 modules
+   (each of the 1,024 PE halves, the 256 PE pairs, 32 vector lanes and 16
+   scratchpad banks its own module), each mapped by its own ``abc``
+   process that reads the Liberty files again. A run of that form on the
+   shared machine had mapped 764 modules after 28 minutes when it was
+   stopped; two earlier ones did not finish in 30 to 40 minutes.
+   ``syn/synth.tcl`` therefore reads the design with
+   ``--disable-instance-caching=false``: instances with the same parameters
+   share one module, ``abc`` maps each distinct module once (about 100 in
+   the macrocell), and the cell report multiplies by the instance counts.
+   On the smallcell both forms give the same design within 0.05% of the
+   cells (343,762 per instance, 343,595 shared; same area and slack, on
+   commit ce2d5b8). Logic is not optimized across module ports, which
+   makes the timing slightly pessimistic.
 
 ``make pnr``
    The stock OpenROAD flow on the smallcell. The smallcell synthesizes to
@@ -110,9 +122,9 @@ Targets
    macro Liberty files in both corners, ``MACRO_PLACE_HALO = 2 2``, an
    empty ``ADDER_MAP_FILE``, the clock period for ``abc`` set directly (the
    flow's extraction does not read a period given through a variable), and
-   the flow's limit on inferred flop memories raised to 8,192 bits, the
-   command queue (16 descriptors of 512 bits), which the architecture
-   builds of flops. ``SYNTH_CANONICALIZE_TCL`` runs
+   the flow's limit on inferred flop memories raised to 8,192 bits (set
+   for the command queue of 16 descriptors of 512 bits when it was one
+   inferred array; its entries are now separate clock-gated registers). ``SYNTH_CANONICALIZE_TCL`` runs
    ``syn/orfs/map_rams.tcl`` after the design is read.
 
 Block constraints
@@ -137,6 +149,29 @@ parameters.
 
 Measured results
 ----------------
+
+This release
+~~~~~~~~~~~~
+
+ASAP7 slow corner (RVT, SS), 2,500 ps core clock, before placement (ideal
+clocks, no wire load); cells count every standard cell and macro, area
+includes the macros. "Before" is the design of commit ce2d5b8 (the queue
+of whole descriptors, per-engine issue registers, no AXI register slices),
+"after" this release.
+
+``make syn-block-cmdproc`` (the command processor alone, smallcell
+parameters, flattened): 77,222 cells and 11,000 um2 before (commit
+54a116e, the table below), 36,405 cells and 7,120 um2 after, worst slack
+359.4 ps (in2reg, from an engine's ``cmd_ready`` through the pick into the
+issue stage registers); reg2reg 687.4 ps, reg2out 1,358.7 ps, clock gating
+checks 1,189.5 ps.
+
+@@SMALLCELL@@
+
+@@MACROCELL@@
+
+Earlier runs
+~~~~~~~~~~~~
 
 Measured on the design of commit 54a116e, ASAP7 slow corner (RVT, SS),
 2,500 ps core clock, before placement (ideal clocks, no wire load). Slack
@@ -178,12 +213,12 @@ dma           568.6     1,134.4   1,372.2   --
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:
 ``clk`` 752.8 ps, ``clk_reg`` 5,774.5 ps; total negative slack 0.
 
-``make synth`` (the macrocell, ``nh_npu_macrocell``): no result. The
-hierarchical run maps the 1,024 PE halves of the 32x16 array one module at
-a time, at about five seconds each on the shared machine, and had not
-reached the end of ``abc`` after 40 minutes, when it was stopped; a flat
-run was stopped after more than half an hour in ``abc``. The macrocell's
-timing, cell count and area are therefore not known.
+``make synth`` (the macrocell, ``nh_npu_macrocell``): no result on that
+design. The hierarchical run then elaborated one module per instance and
+maps the 1,024 PE halves of the 32x16 array one module at a time; it had
+not reached the end of ``abc`` after 40 minutes, when it was stopped; a
+flat run was stopped after more than half an hour in ``abc`` (see "This
+release" for the run with instance caching).
 
 ``make pnr-fault_mgr`` (the fault manager on its own, 40% core
 utilization), on the design of commit 54a116e: 10,424 cells and 1,439 um2

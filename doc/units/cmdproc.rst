@@ -457,6 +457,30 @@ pulse for a command in the issue stage, a retirement, or a fetched
 descriptor written into the queue. The top level connects it to the fault
 manager's CTRL progress input.
 
+Storage and area
+----------------
+
+The unit's flops are dominated by the queue: 16 entries of 528 bits. Each
+entry is a register on its own gated clock (``nh_clock_gate``, enabled by
+the entry's write select), so the 8,448 bits need no hold multiplexer; the
+staging slots of the fetch (one per AXI beat of a descriptor) and the
+scheduler's per-entry attributes are built the same way. The clock gates
+are the common cell's latch-and-AND model; a technology's integrated
+clock-gating cell replaces it in implementation (:doc:`../integration`,
+"RAMs"). The queue has one read port, an AND-OR select of the entry named
+by a one-hot register of the issue stage (a binary select let synthesis
+build a much larger multiplexer), and the engine ports share the one offer
+register instead of holding a 512-bit descriptor register each. With the
+smallcell parameters (``make syn-block-cmdproc``, flattened) the unit went
+from 77,222 cells to 36,405 (see :doc:`../synthesis` for the run and the
+per-module figures inside the smallcell).
+
+The offer register keeps a hold multiplexer: its load enable depends on
+``cmd_ready`` and on the parity check of the same cycle, which as a clock
+gate enable would reach the gate's latch after it opens and borrow time.
+The enables of the gated registers above come from registers of the write
+stage, the fetch and the scheduler.
+
 Verification
 ------------
 

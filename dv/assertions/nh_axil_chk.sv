@@ -56,9 +56,12 @@ module nh_axil_chk #(
   localparam logic [1:0] RstSettle = 2'd3;
   logic [1:0] rst_edges;
   initial rst_edges = 2'd0;
+  // An edge at time zero is not counted: it comes from the clock's initial
+  // value settling, the inputs are not yet driven, and the design's reset
+  // synchronizer may not have seen rst_n low at it.
   always @(posedge clk) begin
     if (rst_n) rst_edges <= 2'd0;
-    else if (rst_edges != RstSettle) rst_edges <= rst_edges + 2'd1;
+    else if (rst_edges != RstSettle && $time > 0) rst_edges <= rst_edges + 2'd1;
   end
 
   logic aw_hs, w_hs, b_hs, ar_hs, r_hs;
