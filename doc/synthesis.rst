@@ -166,9 +166,130 @@ parameters, flattened): 77,222 cells and 11,000 um2 before (commit
 issue stage registers); reg2reg 687.4 ps, reg2out 1,358.7 ps, clock gating
 checks 1,189.5 ps.
 
-@@SMALLCELL@@
+``make syn-block-dma`` (the DMA alone, smallcell parameters, flattened):
+99,550 cells and 14,100 um2 before (commit 54a116e), 80,939 cells and
+12,600 um2 after: the read staging buffer and three FIFOs of the read
+staging and W-builder paths became clock-gated register files
+(:doc:`units/dma`, "Buffer sizes and RAMs per configuration"); the rest of
+the DMA is unchanged. Slack: reg2reg 696.7 ps, reg2out 1,372.2 ps, clock
+gating checks 1,025.3 ps; the summary's in2reg 0.0 ps is a latch path: the
+staging buffer's word clock enable, from the ``abort_req`` input (40%
+input delay) through the R path's write decision, reaches the gate latch
+192.6 ps after it opens and borrows that time from the gating check.
 
-@@MACROCELL@@
+``make synth SYNTH_TOP=nh_npu_smallcell`` (hierarchy kept, instance
+caching; 23 minutes on the shared, heavily loaded machine, 6 minutes of
+CPU): 289,364 cells before 343,762, of them 52,373 flops, 125 clock-gate
+latches and 24 ``fakeram7_256x32`` macros (the four scratchpad banks, six
+each); 51,200 um2 before 56,000. Worst setup slack: ``clk`` 681.9 ps on
+flop endpoints (from the scheduler's ``done_reg`` through the pick into
+the semaphore decrement register ``dec_sem_reg``; before: 752.8 ps, from
+the input ``m_axi_arready``, a path the AXI register slice has removed),
+``clk_reg`` 5,753.0 ps (before 5,774.5 ps); clock gating checks 1,026.5 ps;
+total negative slack 0. The target's summary line reads ``clk 0.0``: the
+enables of some clock gates (the W builder's tag FIFO, from ``abort_req``)
+arrive after the gate latch opens at the falling edge, and OpenSTA reports
+a path into a transparent latch against its opening edge, borrowing the
+rest (192 ps here) from the following gating check, which keeps 1,026.5 ps.
+The flop endpoints were reported separately from the same netlist with
+``report_checks -to [all_registers -edge_triggered -data_pins]``.
+
+Per module (cells of all instances of each unit and submodule; "Inst." is
+the instance count; the report of the run is
+``build/syn/nh_npu_smallcell/nh_npu_smallcell.v.stat``, summed here over
+the hierarchy). Before: commit ce2d5b8 with one module per instance;
+after: this release:
+
+======================  ======================  ======  ==========  ==========
+Unit                    Submodule                Inst.      Before       After
+======================  ======================  ======  ==========  ==========
+``nh_npu_smallcell``                                 1     343,762     289,364
+``nh_accum``                                         1       4,824       4,840
+                        ``nh_csum_tree``             1       1,046       1,046
+                        ``nh_fifo_flop``             1       2,749       2,765
+``nh_cmdproc``                                       1      78,423      39,185
+                        ``nh_cp_fetch``              1       3,866       2,795
+                        ``nh_cp_flt``                1       1,329       1,329
+                        ``nh_cp_issue``              1      10,109       3,104
+                        ``nh_cp_job``                1       1,577       1,577
+                        ``nh_cp_queue``              1      47,240      17,563
+                        ``nh_cp_sched``              1      13,477      11,992
+``nh_dma``                                           1     102,384      84,418
+                        ``nh_arb_rr``                1          35          35
+                        ``nh_dma_chan``              4      34,184      34,184
+                        ``nh_dma_fill``              1         875         875
+                        ``nh_dma_issue``             1       1,427       1,427
+                        ``nh_dma_lanes``             1       8,395       8,398
+                        ``nh_dma_rd``                1      29,294      14,709
+                        ``nh_dma_tmr``               2       2,370       2,370
+                        ``nh_dma_wbld``              1       8,182       4,603
+                        ``nh_dma_wr``                1      17,064      17,259
+``nh_mac_array``                                     1      26,718      26,718
+                        ``nh_pe_pair``               8      26,704      26,704
+``nh_opseq``                                         1      40,418      40,476
+                        ``nh_opseq_cmd``             1       2,824       2,826
+                        ``nh_opseq_kloop``           1       1,745       1,773
+                        ``nh_opseq_operands``        1      30,522      30,550
+                        ``nh_opseq_ti``              1       2,807       2,807
+                        ``nh_opseq_tile``            1       2,512       2,512
+``nh_regs``                                          1      18,441      18,452
+                        ``nh_axil_slave``            1         397         397
+                        ``nh_fault_mgr``             1      12,002      12,020
+                        ``nh_reg_bridge``            1         568         568
+                        ``nh_regfile``               1       5,471       5,464
+``nh_reset_sync``                                    2          14          14
+                        ``nh_sync2``                 2          10          10
+``nh_spad``                                          1      23,174      23,111
+                        ``nh_spad_arb``              1       2,064       2,065
+                        ``nh_spad_bank``             4      16,360      16,336
+                        ``nh_spad_evt``              1       1,647       1,607
+                        ``nh_spad_init``             1          52          52
+                        ``nh_spad_inj``              1         427         427
+                        ``nh_spad_rsp``              1       2,403       2,403
+                        ``nh_spad_scrub``            1         213         213
+``nh_vector``                                        1      49,361      49,395
+                        ``nh_vec_cmd``               1         706         706
+                        ``nh_vec_lane``              4      34,484      34,484
+                        ``nh_vec_param``             1       3,900       3,934
+                        ``nh_vec_store``             1       8,907       8,907
+``nh_axi4_slice``                                    1          --       1,967
+                        ``nh_skid_buf``              5          --       1,967
+``nh_axil_slice``                                    1          --         783
+                        ``nh_skid_buf``              5          --         783
+======================  ======================  ======  ==========  ==========
+
+``make synth`` (the macrocell ``nh_npu_macrocell``, hierarchy kept,
+instance caching), on the design of commit 0bdf024 (this release's command
+processor, AXI register slices and synthesis script; the W-builder and
+drain FIFOs of the DMA became ``nh_fifo_rf`` after it and are
+``nh_fifo_flop`` in this netlist, and the command processor's offer
+register still had a clock gate): Yosys finished in 48 minutes of wall
+time on the shared, heavily loaded machine (260 s of its own CPU time,
+447 s spent in ``abc``; 0.93 GB peak), OpenSTA in under 2 minutes (about 5
+GB; a first attempt was stopped by the out-of-memory killer while other
+jobs filled the machine, and the second was run by hand with the target's
+command and files). Result: 1,665,502 cells, of them 163,384 flops, 35
+clock-gate latches and 82 SRAM macros (64 ``fakeram7_2048x39``, 18
+``fakeregfile_128x64``), 435,402 um2. Worst setup slack: ``clk``
+-2,204.4 ps (VIOLATED; total negative slack -62,637 ns), ``clk_reg``
+5,753.0 ps, clock gating checks 1,189.5 ps. The target therefore fails.
+
+Every violating path starts at one flop: ``shift_bank_reg`` of
+``nh_accum`` (its output ``arr_dr_bank``, the drain bank select), which
+drives 3,585 pins in the 512
+PE accumulators of the array. With the hierarchy kept, ``abc`` buffers
+nets only inside a module, so the net is one unbuffered driver: 2,872 ps
+of slew-limited delay on the flop output alone before the accumulators'
+drain multiplexers and the checksum tree (``nh_csum_tree``,
+``u_vsum``), arriving at 4,697 ps. Placement's buffering would shorten
+it, but a select that fans out across the array should be distributed
+through a register tree (one register per row or column group), as the
+architecture's rule on array-wide signals asks; that belongs to the
+accumulator and array (not changed here). With that one net taken out for
+analysis only (``set_false_path -from`` the flop, in a separate OpenSTA
+run on the same netlist), the worst flop path of ``clk`` is +217.3 ps:
+from the command processor's ``abort_req`` register into the W builder's
+current-burst registers (``cb_dst_reg``) of the DMA.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -241,17 +362,23 @@ setup 775.5 ps and hold 93.6 ps, BC setup 1,200.8 ps and hold 43.8 ps).
 Failing paths
 -------------
 
-No block and no clock of the smallcell has a negative slack before
-placement, so there is no failing path to pipeline. The tightest paths,
-which have the least margin for placement and wiring, are:
+The macrocell fails at ``clk`` (-2,204.4 ps) on the drain bank select net
+of the accumulator, described under "This release"; it is not fixed in
+this release. No block and no clock of the smallcell has a negative slack
+before placement. The tightest smallcell paths, which have the least
+margin for placement and wiring, are:
 
-- ``make synth SYNTH_TOP=nh_npu_smallcell``, ``clk``, 752.8 ps: from the
-  input ``m_axi_arready`` (40% input delay) through the DMA's AR
-  arbitration into every channel's 3-D walk (``planes_left_reg``): about
-  750 ps of logic behind an unregistered AXI ready.
-- ``make syn-blocks``, cmdproc, in2reg, 485.0 ps: from an engine's
-  ``cmd_ready`` input (40% input delay) to the semaphore decrement
-  register ``dec_sem_reg`` of the scheduler.
+- ``make synth SYNTH_TOP=nh_npu_smallcell``, ``clk``, 681.9 ps: from the
+  command processor's ``done_reg`` through the pick into the semaphore
+  decrement register ``dec_sem_reg``. The path of the earlier runs from
+  the input ``m_axi_arready`` through the DMA's AR arbitration is gone:
+  the AXI register slice captures the ready.
+- ``make syn-block-cmdproc``, in2reg, 359.4 ps: from an engine's
+  ``cmd_ready`` input (40% input delay) through the pick into the issue
+  stage registers.
+- Clock-gate enables that borrow into their latch (W-builder tag FIFO and
+  staging buffer words of the DMA, from ``abort_req``): reported 0.0 ps
+  against the latch's opening edge, about 1,025 ps at the gating check.
 - ``make syn-blocks``, dma, in2reg, 568.6 ps: from the ``abort_req``
   input (40% input delay) to a channel's ``planes_left_reg``.
 - ``make syn-blocks``, vec_lane, in2out, 831.8 ps: from the input
@@ -261,14 +388,18 @@ which have the least margin for placement and wiring, are:
 Not run
 -------
 
-- ``make synth`` of the macrocell: not finished (see above).
+- ``make synth`` of the macrocell on the final design of this release:
+  not repeated (the run above is of commit 0bdf024).
+- ``make syn-blocks`` as a whole: only the command processor and DMA
+  blocks were rerun in this release; the other rows of the earlier table
+  are of commit 54a116e.
 - ``make pnr`` over all units: not run. Only the fault manager was laid
-  out; the other units are far larger (after ``make syn-blocks`` the
-  command processor has 77,222 cells and the DMA 99,550) and were not
-  started on the shared machine.
-- Gate-level simulation of the synthesized smallcell netlist (one
-  top-level test, and reset from unknown initial values in Icarus): not
-  run; no target builds it yet.
+  out; the command processor (36,405 cells alone) and the DMA (80,939)
+  were not started on the shared machine, and no layout has yet taken the
+  clock-gated register files through clock tree synthesis.
+- Gate-level simulation of the synthesized smallcell netlist of this
+  release (``make gls-reset``, ``make gls-test``): not run; the netlist now
+  has clock-gate latches, for which ``dv/gls`` has a behavioral model.
 - Hold timing before placement: not meaningful with ideal clocks; hold is
   checked only by the layout's sign-off check.
 - The layout's DRC with KLayout (the flow's ``drc`` target): not run; the

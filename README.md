@@ -151,9 +151,11 @@ before placement; details and commands in `doc/synthesis.rst`):
 
 | what | measured | make target |
 |---|---|---|
-| PE pair (BF16-ready boundary), vector lane, scratchpad bank, command processor, fault manager, DMA (smallcell parameters) | all positive slack; worst 485 ps (command processor input paths) | `make syn-blocks` |
-| whole smallcell | 334,217 cells, 54,731 um2, worst slack 752.8 ps on `clk`, 5,774.5 ps on `clk_reg` | `make synth SYNTH_TOP=nh_npu_smallcell` |
-| whole macrocell | not obtained: synthesis did not finish in 40 minutes | `make synth` |
+| PE pair (BF16-ready boundary), vector lane, scratchpad bank, fault manager | all positive slack (run on an earlier commit, see `doc/synthesis.rst`) | `make syn-blocks` |
+| command processor alone (smallcell) | 36,405 cells (77,222 before), worst slack 359.4 ps | `make syn-block-cmdproc` |
+| DMA alone (smallcell) | 80,939 cells (99,550 before); flop paths 696.7 ps, clock-gate enables borrow into their latch (gating checks 1,025.3 ps) | `make syn-block-dma` |
+| whole smallcell | 289,364 cells (343,762 before), 51,200 um2, worst slack 681.9 ps on `clk` flop endpoints (clock-gate enables borrow, gating checks 1,026.5 ps), 5,753.0 ps on `clk_reg` | `make synth SYNTH_TOP=nh_npu_smallcell` |
+| whole macrocell | 1,665,502 cells, 435,402 um2 (commit 0bdf024, 48 minutes); `clk` -2,204.4 ps (VIOLATED) on the unbuffered 3,585-pin drain bank select of the accumulator, +217.3 ps without that net; `clk_reg` 5,753.0 ps | `make synth` |
 | fault manager placed and routed | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
 
@@ -184,11 +186,20 @@ descriptor fault):
   selection, lockstep command processors): descriptor codes reserved only.
 
 Targets, sign-off and flow:
-- Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
-  its timing, area and cell count are unknown.
+- Macrocell synthesis (`make synth`, commit 0bdf024) finishes but fails
+  timing: `clk` -2,204.4 ps on the drain bank select `arr_dr_bank` of
+  `nh_accum`, one flop driving 3,585 pins in the array's accumulators
+  without a distribution register tree (the hierarchical mapping buffers no
+  net across module ports); the next worst path is +217.3 ps. The final
+  design of this release was not synthesized as a macrocell.
 - `make pnr` has been run on the fault manager only; the other units of the
-  smallcell (command processor 77,000 cells, DMA 100,000 cells) have not
-  been laid out. KLayout DRC was not run.
+  smallcell (command processor 39,000 cells, DMA 84,000 cells inside the
+  smallcell) have not been laid out; the clock-gated register files
+  (latch-based `nh_clock_gate` model) have not been through clock tree
+  synthesis. KLayout DRC was not run.
+- Gate-level simulation was not repeated on the netlist of this release,
+  which now contains clock-gate latches (`DLLx1_ASAP7_75t_R`; a behavioral
+  model for the random-start run is added to `dv/gls`).
 - Gate-level simulation of the synthesized smallcell in Icarus (`doc/gls.rst`):
   `make gls-reset` passed (from all-X state every control output is known
   through and after reset) and `make gls-test` passed from random flop state.
@@ -221,17 +232,28 @@ Targets, sign-off and flow:
   minutes on two cores; above the ten-minute aim.
 
 Weaknesses:
-- The smallcell synthesizes to 334,217 cells for a 4x4 array: the command
-  processor (16-entry queue of whole descriptors in flops, 77,000 cells) and
-  the DMA (100,000 cells) dominate.
+- The smallcell synthesizes to 289,364 cells for a 4x4 array; the DMA
+  (84,000 cells, of which the four channels 34,000 and the W buffer of
+  `nh_dma_wr`, a flop array behind a binary read multiplexer, 12,600) is
+  the largest unit. The command processor is 36,405 cells on its own
+  (39,185 inside the smallcell), within the 40,000 aimed at, but larger than
+  the 4x4 array (26,700): its 16-entry queue holds whole 512-bit
+  descriptors (8,448 flops).
 - Smallcell DMA: with the 16-beat burst limit that keeps its buffers in flops
   and four read IDs, a read keeps at most 64 beats in flight, so R-beat
   occupancy falls well below the macrocell's as memory latency grows (no
   smallcell throughput target exists; not measured by a committed test).
 - The smallcell has four RAMs (the scratchpad banks); the four others of the
   architecture belong to the units not built.
-- `m_axi_arready` reaches the DMA channels' state through combinational
-  arbitration logic (752.8 ps slack in the smallcell, before placement).
+- Clock-gate enables that come late in the cycle (the DMA's staging-buffer
+  and W-builder FIFO writes, from `abort_req` and the R path) borrow time
+  into their gate latch; STA reports those latch endpoints with 0.0 ps slack
+  against the latch's opening edge and the following gating checks with
+  about 1,025 ps.
+- With the shared offer register, an engine that drops `cmd_ready` without
+  taking a command would hold the offer and stop offers to every other
+  engine until it takes it (the interface page asks engines not to; every
+  engine of this release holds `cmd_ready` until it takes a command).
 - A single engine takes a command every second cycle (one per cycle only
   across engines); descriptor fetch is one burst of up to four descriptors per
   memory round trip; ring-0 priority may discard and refetch prefetched
@@ -265,7 +287,11 @@ Weaknesses:
   `nh_opseq_emit.v` are written out twice instead of as one cell.
 - The reference model runs one job at a time and cannot predict data races
   between engines or timing-dependent semaphore outcomes (see `doc/model.rst`).
-- The common cells `nh_fifo_ram`, `nh_skid_buf`, `nh_lzc`, `nh_prefix_sum`,
-  `nh_parity` and `nh_clock_gate` are not used by this release's units; the
-  FIFO and skid buffer are covered by the formal proofs only.
+- The common cells `nh_fifo_ram`, `nh_lzc`, `nh_prefix_sum` and `nh_parity`
+  are not used by this release's units; the FIFO is covered by the formal
+  proofs only. The new register-file cells `nh_rf_1r1w` and `nh_fifo_rf`
+  have no formal proof (`nh_fifo_rf` runs with the `nh_fifo_flop` checker
+  in simulation).
+- The AXI register slices add one cycle per channel (two per read or write
+  round trip); the DMA read target is unchanged at 96.0%.
 
