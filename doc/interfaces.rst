@@ -437,6 +437,14 @@ nh_fifo_ram          (W, DEPTH) same ports as nh_fifo_flop, storage in
 nh_skid_buf (W)      ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``,
                      ``m_data``; full throughput, ``s_ready`` from a flop
 nh_clock_gate        ``clk``, ``en``, ``test_en``, ``gclk`` (latch-based model)
+nh_fifo_rf           (W, DEPTH) same ports as nh_fifo_flop; gated entry clocks,
+                     one-hot head pointer
+nh_rf_1r1w           (WORDS, W) same ports as nh_ram_1r1w; up to 4,096 bits a
+                     clock-gated flop register file, above it nh_ram_1r1w
+nh_axi4_slice        (ADDR_W, DATA_W, ID_W) ``s_axi_*`` and ``m_axi_*`` of all five
+                     channels: one skid buffer per channel
+nh_axil_slice        (ADDR_W) ``s_axil_*`` and ``m_axil_*``: one skid buffer per
+                     channel
 nh_arb_rr (N)        ``req`` (N), ``grant`` (N, one-hot, combinational from req
                      and the pointer), ``advance`` (move the pointer past the
                      granted requester)

@@ -67,6 +67,27 @@ Queues and buffers
    Output register plus skid register: one cycle of latency, full
    throughput, ``s_ready`` is the inverted skid-valid register.
 
+``nh_fifo_rf`` (W, DEPTH)
+   The ports, timing and behavior of ``nh_fifo_flop`` as a flop register
+   file: each entry is a register on its own gated clock (``nh_clock_gate``
+   enabled by the entry's push select, no hold multiplexer), and the head
+   is an AND-OR select on a one-hot read pointer register that rotates on
+   each pop. Bound to the ``nh_fifo_flop`` checker.
+
+``nh_rf_1r1w`` (WORDS, W)
+   The ports and timing of ``nh_ram_1r1w`` (read registered, read before
+   write). Up to the RAM wrappers' flop limit (4,096 bits) a flop register
+   file: words on gated clocks, a one-hot AND-OR read into a read register
+   on a clock gated by ``rd_en``; above it an ``nh_ram_1r1w`` (where the
+   macro is mapped).
+
+``nh_axi4_slice`` (ADDR_W, DATA_W, ID_W) and ``nh_axil_slice`` (ADDR_W)
+   AXI4 and AXI4-Lite register slices: one ``nh_skid_buf`` per channel (AW,
+   W, AR towards the manager side, B, R back), every output from a flop and
+   every input into a skid buffer; one cycle per channel, full throughput,
+   no reordering. ``nh_npu_top`` places them between the DMA's manager
+   ports and ``m_axi_*`` and between ``s_axil_*`` and the register unit.
+
 Checkers of the three: no push when full (count at DEPTH implies
 ``s_ready`` low) and no pop when empty; ``s_ready`` and ``m_valid`` follow
 the count; count moves by push minus pop and stays within DEPTH; an
@@ -134,10 +155,13 @@ run, so each instance of a checked cell is checked under the traffic of
 those tests; the scratchpad bench drives both arbiters and the event FIFOs
 hard, and every register access crosses ``nh_cdc_req_ack``.
 
-Cells without a user in this release: ``nh_fifo_ram``, ``nh_skid_buf``,
-``nh_lzc``, ``nh_prefix_sum``, ``nh_parity`` and ``nh_clock_gate`` are not
-instantiated by any unit, so no simulation exercises them; of these only
-``nh_skid_buf`` has a proof. ``nh_ram_1r1w`` is used by the DMA and
+Cells without a user in this release: ``nh_fifo_ram``, ``nh_lzc``,
+``nh_prefix_sum`` and ``nh_parity`` are not instantiated by any unit, so
+no simulation exercises them. ``nh_skid_buf`` (in the AXI slices),
+``nh_clock_gate`` (command processor register files, ``nh_rf_1r1w``,
+``nh_fifo_rf``), ``nh_rf_1r1w`` and ``nh_fifo_rf`` (DMA) run in every
+top-level test; ``nh_rf_1r1w`` and ``nh_fifo_rf`` have no formal proof.
+``nh_ram_1r1w`` is used by the DMA and
 ``nh_ram_sp`` by the scratchpad; the SECDED cells are checked by the
 scratchpad bench against its own model of the code. There is no committed
 unit bench of the common cells.
