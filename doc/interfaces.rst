@@ -321,7 +321,9 @@ pulses), ``cmdq_inj_arm`` (pulse), ``cmdq_inj_word`` (4), ``cmdq_inj_bit`` (5),
 written into the queue; the CTRL engine's watchdog progress), ``cmdq_inj_done``
 (pulse). The register file also gives ``axi_timeout`` (32) to the DMA and
 ``wdog_limit`` (32) to the fault manager, and counts the performance pulses
-``axi_rd_beat``, ``axi_wr_beat`` and ``axi_ar_stall`` from the DMA and the
+``axi_rd_beat`` and ``axi_wr_beat`` from the DMA, ``axi_ar_stall`` from the
+AXI4 register slice (AR stall cycles at the ``m_axi_*`` port; the DMA's own
+stall pulse, of its side of the slice, is left unconnected) and the
 ``busy`` levels of every engine and of the command processor.
 
 Compute path

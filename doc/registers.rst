@@ -378,7 +378,7 @@ Offset        Name           Counts
 0x340         PERF_AXI_RD    AXI R beats (``axi_rd_beat``)
 0x344         PERF_AXI_WR    AXI W beats (``axi_wr_beat``)
 0x348         PERF_AR_STALL  cycles with ARVALID high and ARREADY low
-                             (``axi_ar_stall``)
+                             at the ``m_axi_*`` port (``axi_ar_stall``)
 0x34C         PERF_CYCLES    core cycles since reset or the last clear
 0x350         PERF_CTRL      W1: bit 0 clears every counter above; reads 0
 ============= ============== ================================================

@@ -194,6 +194,9 @@ rest (192 ps here) from the following gating check, which keeps 1,026.5 ps.
 The flop endpoints were reported separately from the same netlist with
 ``report_checks -to [all_registers -edge_triggered -data_pins]``.
 
+The netlist is of commit 867a2dd; the AR stall counter pulse moved into
+the AXI4 slice after it (one flop and one gate more), not synthesized.
+
 Per module (cells of all instances of each unit and submodule; "Inst." is
 the instance count; the report of the run is
 ``build/syn/nh_npu_smallcell/nh_npu_smallcell.v.stat``, summed here over

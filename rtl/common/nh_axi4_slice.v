@@ -8,7 +8,8 @@
 // read or write round trip takes two cycles more. Throughput: one transfer
 // per cycle on every channel. Handshakes: AXI4 valid/ready on both sides;
 // transfer order within each channel is kept (the slice never reorders or
-// merges), so AXI ordering rules hold unchanged.
+// merges), so AXI ordering rules hold unchanged. ar_stall counts AR stall
+// cycles of the manager side for the performance counters.
 `include "nh_defs.vh"
 
 module nh_axi4_slice #(
@@ -102,7 +103,10 @@ module nh_axi4_slice #(
     input  wire [         1:0] m_axi_rresp,
     input  wire                m_axi_rlast,
     input  wire                m_axi_rvalid,
-    output wire                m_axi_rready
+    output wire                m_axi_rready,
+    // Performance pulse: a cycle with m_axi_arvalid high and m_axi_arready
+    // low at the manager side, registered (one cycle later)
+    output wire                ar_stall
 );
 
   // Address channel payload: id, address, len, size, burst, lock, cache,
@@ -222,5 +226,19 @@ module nh_axi4_slice #(
       .m_ready(s_axi_rready),
       .m_data ({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast})
   );
+
+  // AR stall cycles are counted where the interconnect sees them: the
+  // DMA's own AR port rarely stalls, because the slice takes its request.
+  reg ar_stall_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_stall_reg <= 1'b0;
+    end else begin
+      ar_stall_reg <= m_axi_arvalid & ~m_axi_arready;
+    end
+  end
+
+  assign ar_stall = ar_stall_reg;
 
 endmodule

@@ -179,6 +179,11 @@ module nh_npu_top #(
   // it reaches the DMA's arbitration and channel state or the register
   // port's access logic, and every output leaves from a register. Each
   // channel gains one cycle of latency (see the integration page).
+  // AR stall cycles for the performance counter, counted at the port; the
+  // DMA's own count (of its side of the slice) is not used.
+  wire axi_ar_stall;
+  wire dma_ar_stall;
+  wire unused_dma_ar_stall = dma_ar_stall;
   // DMA side of the AXI4 slice
   wire [AXI_ID_W-1:0] dma_axi_awid;
   wire [`NH_AXI_ADDR_W-1:0] dma_axi_awaddr;
@@ -318,7 +323,8 @@ module nh_npu_top #(
       .m_axi_rresp (m_axi_rresp),
       .m_axi_rlast (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rready (m_axi_rready),
+      .ar_stall     (axi_ar_stall)
   );
 
   nh_axil_slice #(
@@ -418,7 +424,6 @@ module nh_npu_top #(
   wire [                       31:0]   axi_timeout;
   wire                                 axi_rd_beat;
   wire                                 axi_wr_beat;
-  wire                                 axi_ar_stall;
   // Command processor memory port
   wire                                 cp_rd_valid;
   wire                                 cp_rd_ready;
@@ -770,7 +775,7 @@ module nh_npu_top #(
       .axi_timeout     (axi_timeout),
       .axi_rd_beat     (axi_rd_beat),
       .axi_wr_beat     (axi_wr_beat),
-      .axi_ar_stall    (axi_ar_stall),
+      .axi_ar_stall    (dma_ar_stall),
       .m_axi_awid      (dma_axi_awid),
       .m_axi_awaddr    (dma_axi_awaddr),
       .m_axi_awlen     (dma_axi_awlen),
