@@ -104,12 +104,26 @@ AXI4 manager (``m_axi_*``)
 * Every response is used: SLVERR and DECERR are reported per descriptor
   and per fetch or record write (:doc:`faults`); a burst without a response
   within the programmed response time-out is a time-out fault.
+* Port timing: every output comes from a flop, ``AWREADY``/``WREADY``/
+  ``ARREADY`` inputs and ``BREADY``/``RREADY`` outputs included, and every
+  input is captured by a register slice (one skid buffer per channel)
+  before any logic of the DMA sees it, so the port needs no combinational
+  budget on the interconnect side beyond a flop's setup and clock-to-output
+  time. Latency through the slice: one core cycle per channel in each
+  direction (AW, W, AR out; B, R in), two cycles more per read or write
+  round trip than the DMA alone. Throughput is one beat per cycle on every
+  channel, so the read and write bandwidths are those of the DMA.
 
 AXI4-Lite subordinate (``s_axil_*``)
 ------------------------------------
 
 32-bit data, 12-bit addresses, one access at a time, AW and W in either
 order, back-pressure on every channel; unmapped offsets answer SLVERR.
+Port timing as for the AXI4 port: a register slice in the ``clk_reg``
+domain registers every input and every output, ready signals included, and
+adds one register cycle per channel: a write (AW and W in parallel, then
+B) or a read (AR, then R) takes two register cycles more than without the
+slice.
 
 Interrupts and fatal fault
 --------------------------
@@ -133,6 +147,17 @@ contents are undefined until written (the scratchpad's initialization sweep
 writes every word). For the reference flow the arrays are mapped to the
 ASAP7 platform's fakeram macros (see :doc:`synthesis`); for another
 technology, replace the marked branch of the two wrappers.
+
+Clock gates: the flop register files (the command queue's entries, the
+fetch staging slots and scheduler attributes of the command processor,
+``nh_rf_1r1w`` for the DMA's read staging buffer in the smallcell,
+``nh_fifo_rf`` for three DMA FIFOs) clock each word through
+``nh_clock_gate``, a latch transparent while the clock is low and an AND
+gate. The reference flow maps that model to the library's latch and AND
+cells (the platform excludes its integrated clock-gating cells); for
+another technology replace the model by the library's clock-gating cell.
+``test_en`` is tied low (no scan in this release). Clock tree synthesis
+must balance the gated clocks with the free-running one.
 
 Software bring-up
 -----------------

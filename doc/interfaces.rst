@@ -96,6 +96,20 @@ Port names are lower case with the ``m_axi_`` and ``s_axil_`` prefixes
 AxSIZE is always the full data width, AxBURST is INCR, AxLOCK, AxCACHE,
 AxPROT and AxQOS are driven to 0, 4'b0011, 3'b000 and 4'b0000.
 
+Both AXI ports are registered at the boundary of ``nh_npu_top``: a register
+slice (``nh_axi4_slice`` between the DMA's manager ports and ``m_axi_*``,
+``nh_axil_slice`` between ``s_axil_*`` and the register unit) holds one
+``nh_skid_buf`` per channel. Every output of the two ports, ready signals
+included, comes from a flop, and every input (valids, readies, IDs, data,
+responses) is captured by a skid buffer before it reaches the DMA's
+arbitration and channel state or the register port's access logic. Each
+channel adds one cycle: AW, W and AR leave one cycle after the DMA (or the
+register unit) presents them, and B and R reach the DMA one cycle after
+they arrive at the port, so a read or write round trip of the DMA or the
+command processor takes two cycles more than the unit alone. Throughput is
+one transfer per cycle on every channel; the slices never reorder or merge
+transfers.
+
 Register access bridge (clk_reg to clk)
 ---------------------------------------
 
@@ -131,8 +145,9 @@ Signal               Width  Dir     Meaning
 ==================== ====== ======= ===========================================
 cmd_valid            1      to e    a descriptor for this engine
 cmd_ready            1      from e  the engine accepts it
-cmd_desc             512    to e    the whole descriptor, word n in [32n+31:32n]
-cmd_tag              4      to e    queue slot of the descriptor
+cmd_desc             512    to e    the whole descriptor, word n in [32n+31:32n];
+                                    valid while cmd_valid of the port is high
+cmd_tag              4      to e    queue slot of the descriptor, as cmd_desc
 cpl_valid            1      from e  pulse: the oldest accepted command completed
 cpl_status           8      from e  NH_ST_*, with cpl_valid
 busy                 1      from e  level: holds an accepted, uncompleted command
@@ -147,6 +162,16 @@ Rules:
 * ``cmd_valid`` stays high with its descriptor until ``cmd_ready``, except
   that the command processor withdraws an offer in the cycle ``abort_req``
   rises.
+* The command processor has one offer register: ``cmd_desc`` and
+  ``cmd_tag`` carry the same value on every port, and at most one port has
+  ``cmd_valid`` high at a time, so an engine reads ``cmd_desc`` only while
+  its own ``cmd_valid`` is high. A command is offered only to an engine
+  that shows ``cmd_ready`` when the offer is loaded. An engine holds
+  ``cmd_ready`` high, once raised, until it accepts a command or
+  ``abort_req`` rises; every engine of this release does. An engine that
+  drops ``cmd_ready`` on its own is still served correctly (the offer stays
+  until it is accepted), but while it holds the offer no other engine is
+  offered a command.
 * An engine completes its commands in the order it accepted them, one
   ``cpl_valid`` pulse each, and only when the results are visible: every
   scratchpad write accepted by the scratchpad and every AXI write answered
@@ -309,7 +334,9 @@ pulses), ``cmdq_inj_arm`` (pulse), ``cmdq_inj_word`` (4), ``cmdq_inj_bit`` (5),
 written into the queue; the CTRL engine's watchdog progress), ``cmdq_inj_done``
 (pulse). The register file also gives ``axi_timeout`` (32) to the DMA and
 ``wdog_limit`` (32) to the fault manager, and counts the performance pulses
-``axi_rd_beat``, ``axi_wr_beat`` and ``axi_ar_stall`` from the DMA and the
+``axi_rd_beat`` and ``axi_wr_beat`` from the DMA, ``axi_ar_stall`` from the
+AXI4 register slice (AR stall cycles at the ``m_axi_*`` port; the DMA's own
+stall pulse, of its side of the slice, is left unconnected) and the
 ``busy`` levels of every engine and of the command processor.
 
 Register file to operand sequencer
@@ -518,6 +545,14 @@ nh_fifo_ram          (W, DEPTH) same ports as nh_fifo_flop, storage in
 nh_skid_buf (W)      ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``,
                      ``m_data``; full throughput, ``s_ready`` from a flop
 nh_clock_gate        ``clk``, ``en``, ``test_en``, ``gclk`` (latch-based model)
+nh_fifo_rf           (W, DEPTH) same ports as nh_fifo_flop; gated entry clocks,
+                     one-hot head pointer
+nh_rf_1r1w           (WORDS, W) same ports as nh_ram_1r1w; up to 4,096 bits a
+                     clock-gated flop register file, above it nh_ram_1r1w
+nh_axi4_slice        (ADDR_W, DATA_W, ID_W) ``s_axi_*`` and ``m_axi_*`` of all five
+                     channels: one skid buffer per channel
+nh_axil_slice        (ADDR_W) ``s_axil_*`` and ``m_axil_*``: one skid buffer per
+                     channel
 nh_arb_rr (N)        ``req`` (N), ``grant`` (N, one-hot, combinational from req
                      and the pointer), ``advance`` (move the pointer past the
                      granted requester)
