@@ -12,7 +12,7 @@ register clock to the core clock, with random AXI4-Lite back-pressure:
   single-byte writes change only the strobed byte;
 * RO registers: a write answers OKAY and changes nothing;
 * W1 and W1S bits: FLT_CLEAR, RING_CTRL.restart and PERF_CTRL read 0;
-  INJ_CTRL.arm and CMDQ_INJ.arm read 1 once armed (with targets that never
+  INJ_CTRL.arm, CMDQ_INJ.arm and CSUM_INJ.arm read 1 once armed (with targets that never
   fire) and a later write of 0 leaves them armed;
 * every unmapped word offset answers SLVERR with read data 0 on reads and
   on writes, and the writes change no register.
@@ -88,6 +88,8 @@ def _map(cfg):
         0x258: ("KL_BASE", 0, 0xFFFFFFC0),
         0x25C: ("KL_SHIFT", KL_SHIFT_MIN, 0x0000001F),
         0x280: ("CMDQ_INJ", 0, 0x000F1F00),
+        0x284: ("CSUM_INJ", 0, 0x001F1F02),
+        0x288: ("CSUM_INJ_MASK", 0, 0xFFFFFFFF),
         0x340: ("PERF_AXI_RD", 0, RO),
         0x344: ("PERF_AXI_WR", 0, RO),
         0x348: ("PERF_AR_STALL", 0, RO),
@@ -113,7 +115,7 @@ def _map(cfg):
 # Unmapped ranges as the access rules list them (inclusive word offsets).
 UNMAPPED_RANGES = [(0x018, 0x01C), (0x028, 0x03C), (0x05C, 0x05C), (0x07C, 0x07C),
                    (0x08C, 0x0FC), (0x124, 0x13C), (0x1C0, 0x1FC), (0x20C, 0x23C),
-                   (0x260, 0x27C), (0x284, 0x2FC), (0x324, 0x33C), (0x354, 0xFFC)]
+                   (0x260, 0x27C), (0x28C, 0x2FC), (0x324, 0x33C), (0x354, 0xFFC)]
 
 # RW registers whose random values could start activity: written, checked
 # and restored with CTRL.enable and the ring enables low.
@@ -218,7 +220,7 @@ class TestRegMap(NhBaseTest):
             value = int(self.rng.integers(0, 1 << 32))
             if name == "CTRL" or name.endswith("_CTRL") and name.startswith("RING"):
                 value &= ~0x3
-            if name in ("INJ_CTRL", "CMDQ_INJ"):
+            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ"):
                 value &= ~0x1
             await regs.wr(off, value)
             self.shadow[off] = _stored(name, value, mask)
@@ -229,7 +231,7 @@ class TestRegMap(NhBaseTest):
             byte = int(self.rng.integers(0, 256))
             if name == "CTRL" or name.startswith("RING") and name.endswith("_CTRL"):
                 byte &= ~0x3 if lane == 0 else 0xFF
-            if name in ("INJ_CTRL", "CMDQ_INJ") and lane == 0:
+            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ") and lane == 0:
                 byte &= ~0x1
             resp = await regs.write(off + lane, byte, nbytes=1)
             self.sb.expect(resp == AxiResp.OKAY, f"byte write of {name} answered {resp}")
@@ -367,3 +369,9 @@ class TestRegMap(NhBaseTest):
         await regs.wr(D.REG_CMDQ_INJ, 0x00000000)
         self.expect_eq(await regs.rd(D.REG_CMDQ_INJ), 0x00000001,
                        "CMDQ_INJ after a zero write (still armed)")
+        # CSUM_INJ.arm: armed until an INT8 tile starts (none follows).
+        await regs.wr(D.REG_CSUM_INJ, 0x00020103)
+        self.expect_eq(await regs.rd(D.REG_CSUM_INJ), 0x00020103, "CSUM_INJ after arming")
+        await regs.wr(D.REG_CSUM_INJ, 0x00000000)
+        self.expect_eq(await regs.rd(D.REG_CSUM_INJ), 0x00000001,
+                       "CSUM_INJ after a zero write (still armed)")

@@ -7,7 +7,7 @@ IMP_ADD reads the poisoned word. SPAD_DBE runs at log severity and masked,
 so the selector's POISON report is what aborts the job and raises
 irq_fault. Checks: FLT_STATUS holds SPAD_DBE and POISON and nothing else,
 their counters rose by one, ECC_DBE_COUNT by one; the first-error capture
-is the scratchpad's event (client SEL, job 0, the word) or the selector's
+is the scratchpad's event (client SEL, the running job, the word) or the selector's
 POISON of the job (its info is not fixed by the specification); the job
 aborts (ring 0 halted, no completion record, engines idle, no write after
 irq_fault); after the restart a clean job with IMP_LOAD and a select
@@ -92,7 +92,7 @@ class TestSelectPoison(NhSelectTest):
         self.sb.expect(dbe == 1, f"{what}: ECC_DBE_COUNT rose by {dbe}")
         got = await self.fault_record()
         fields = {k: got[k] for k in ("valid", "src", "job", "info")}
-        dbe_event = {"valid": 1, "src": D.FLT_SPAD_DBE, "job": 0,
+        dbe_event = {"valid": 1, "src": D.FLT_SPAD_DBE, "job": job,
                      "info": (D.SC_SEL << INFO_CLIENT_LSB) | word}
         poison_ok = (fields["valid"], fields["src"], fields["job"]) == (1, D.FLT_POISON, job)
         self.sb.expect(fields == dbe_event or poison_ok, f"{what}: first-error capture {fields}, "
