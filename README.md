@@ -59,6 +59,20 @@ test plan, `doc/testplan.rst`, lists what each checks).
   mode, edge tiles masked; zero points at the array edge; 32x16
   output-stationary array of 9x9-bit MACs into wrapping INT32 with two
   accumulator banks per PE, built from PE pairs; ping-pong accumulator drain.
+- **Compute path (BF16 inputs, RTL)**: every ARRAY opcode and layout with
+  two-byte elements fed as byte steps through the same im2col and
+  corner-turn paths; per PE pair one FP32 product former and one
+  four-stage FP32 adder (256 BF16 MACs per cycle in the macrocell) with even
+  and odd partial sums per output, DAZ, flush to zero, round to nearest
+  even, canonical NaN; `fl(E + O)` per lane in the drain, FP32 vectors with
+  `dr_fp`, the input format in the tile information; the vector unit's
+  floating-point output path (FP32 bias and scale, FP32, BF16, INT32 and INT8
+  outputs, also for INT8 inputs). Checked bit for bit against the model and
+  within the order's bound against float64 and onnxruntime FP32 by the BF16
+  tests (`test_bf16_*`, `test_int8_fp_outputs`, see the test plan).
+- **Checksum fault injection**: `CSUM_INJ` / `CSUM_INJ_MASK` corrupt one
+  product or accumulator of a chosen PE for one INT8 tile, so the checksum
+  unit raises CHECKSUM on the real datapath.
 - **Vector unit**: six-stage lanes with bias, per-channel Q31 requantization
   with rounding shift, output zero point, saturation, clip, INT8 and INT32
   outputs, row-major store; standalone VECTOR commands have their issue path.
@@ -175,13 +189,31 @@ descriptor fault):
   at the k-th score, keep-list update racing a gather, low-plane refetch
   SLVERR, abort with gathered reads outstanding) are not tested; abort with
   ordinary reads and writes outstanding is.
-- BF16 datapath and FP32 accumulation (the PE-pair boundary for it exists),
-  BF16 outputs.
+- The records' B zero-point byte is ignored for BF16 commands instead of
+  being a descriptor error (the specification's rule cannot be checked at
+  acceptance; see the operand sequencer page, "BF16").
+- The checksum unit does not cover BF16 tiles (their drained sums are FP32
+  values); checksum injection (`CSUM_INJ`) is not tested on this branch.
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
+
+Failing tests of the floating-point path and vector commands (each also in
+`dv/known_failures.txt`):
+- `test_bf16_matmul_target`: BF16 256x256x256 cycles (limit 76,000, the INT8
+  target times the MAC ratio) not measured: the macrocell simulation could
+  not be built on the shared machine (compiler killed for memory); nor did
+  `test_bf16_macro` and the macrocell run of `test_vec_drain_wait` run.
+- `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
+  VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
+  completes with NO_ENGINE.
+- `test_vec_drain_wait` passes, but its drains have gaps: the longest VECTOR
+  wait seen was 5 cycles, so the 16-cycle window itself was not reached.
+- onnxruntime's CPU provider has no BF16 MatMul or Conv kernel: the BF16
+  tests cross-check against its FP32 MatMul and Conv on the exactly widened
+  operands, within a bound, not bit for bit (the model is bit exact).
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`) did not finish (40 minutes in `abc`):
