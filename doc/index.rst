@@ -28,3 +28,5 @@ Nuthatch-NPU
    units/accum
    units/vector
    units/attn
+   units/imptab
+   units/topk
