@@ -79,7 +79,17 @@ _REQUIRED = (
     "NH_REG_IRQ_STATUS NH_REG_IRQ_MASK NH_REG_IRQ_RAW NH_REG_FLT_STATUS "
     "NH_REG_FLT_MASK NH_REG_FLT_SEV0 NH_REG_FLT_SEV1 NH_REG_FLT_FIRST_SRC "
     "NH_REG_FLT_FIRST_JOB NH_REG_FLT_FIRST_LO NH_REG_FLT_FIRST_HI "
-    "NH_REG_FLT_CLEAR NH_REG_FLT_COUNT0 NH_ID_VALUE NH_VERSION_VALUE"
+    "NH_REG_FLT_CLEAR NH_REG_FLT_COUNT0 NH_ID_VALUE NH_VERSION_VALUE "
+    "NH_ATTN_FLAGS_WORD NH_ATTN_MANY NH_ATTN_CAUSAL NH_ATTN_NIBBLE NH_ATTN_IMP_EN "
+    "NH_ATTN_OUT_FMT NH_ATTN_OUT_SIGNED NH_ATTN_K_CHAN NH_ATTN_V_CHAN NH_ATTN_FLAGS_RSVD "
+    "NH_ATTN_FLAGS_RSVD7 NH_ATTN_DIM_WORD NH_ATTN_H NH_ATTN_D NH_ATTN_T NH_ATTN_QRY_WORD "
+    "NH_ATTN_NQ NH_ATTN_Q_POS0 NH_ATTN_Q_WORD NH_ATTN_O_WORD NH_ATTN_O_STRIDE_WORD "
+    "NH_ATTN_K_LO_WORD NH_ATTN_V_LO_WORD NH_ATTN_KLO_LO_WORD NH_ATTN_ADDR_HI_WORD "
+    "NH_ATTN_K_HI NH_ATTN_V_HI NH_ATTN_KLO_HI NH_ATTN_STRIDE_WORD NH_ATTN_K_TSTRIDE "
+    "NH_ATTN_V_TSTRIDE NH_ATTN_WORK_WORD NH_ATTN_PARAM_WORD NH_ATTN_WORK_ALIGN "
+    "NH_ATTN_PARAM_ALIGN NH_ATTN_PARAM_BYTES NH_ATTN_PAR_SCALE NH_ATTN_PAR_L_THR "
+    "NH_ATTN_PAR_OUT_SCALE NH_ATTN_PAR_Q_ZP NH_ATTN_PAR_K_ZP NH_ATTN_PAR_V_ZP "
+    "NH_ATTN_PAR_OUT_ZP"
 ).split()
 
 _DEFINE_RE = re.compile(r"^\s*`define\s+(NH_\w+)\s+(.*)$")
@@ -693,6 +703,75 @@ def keep_slot(indices, head_mask=0):
 def image_bytes(max_tokens, max_heads):
     """Size of the importance-table image of a configuration."""
     return IMG_HDR_BYTES + max_tokens // 8 + 4 * max_heads + 4 * max_tokens
+
+
+# ---------------------------------------------------------------------------
+# ATTN (attention sequencer page, "Descriptor")
+# ---------------------------------------------------------------------------
+
+_ATTN_OUT_NAMES = {"int8": OUT_INT8, "bf16": OUT_BF16}
+
+
+def attn(job, h, dim, t, q, o, o_stride, k, v, work, param, nq=1, q_pos0=0, many=False,
+         causal=False, nibble=False, imp=False, out_fmt="int8", out_signed=True, k_chan=0,
+         v_chan=1, k_lo=0, k_tstride=None, v_tstride=None, **hdr):
+    """ATTN: one attention layer step over ``h`` heads of dimension ``dim``
+    and ``t`` tokens.  ``q``, ``o``, ``work`` and ``param`` are scratchpad
+    byte addresses, ``k``, ``v`` and ``k_lo`` 40-bit memory addresses; the
+    token strides default to ``h * dim`` bytes (``h * dim / 2`` for the
+    nibble planes).  ``out_fmt`` is 'int8', 'bf16' or a raw 2-bit code; the
+    keep list comes from the header keywords ``kl``, ``kl_tokens`` and
+    ``kl_heads``."""
+    words = _header(OP_ATTN, job, **hdr)
+    fmt = _ATTN_OUT_NAMES[out_fmt.lower()] if isinstance(out_fmt, str) else int(out_fmt)
+    w = ATTN_FLAGS_WORD
+    set_field(words, w, ATTN_MANY, _flag(many))
+    set_field(words, w, ATTN_CAUSAL, _flag(causal))
+    set_field(words, w, ATTN_NIBBLE, _flag(nibble))
+    set_field(words, w, ATTN_IMP_EN, _flag(imp))
+    set_field(words, w, ATTN_OUT_FMT, fmt, "out_fmt")
+    set_field(words, w, ATTN_OUT_SIGNED, _flag(out_signed))
+    set_field(words, w, ATTN_K_CHAN, k_chan, "k_chan")
+    set_field(words, w, ATTN_V_CHAN, v_chan, "v_chan")
+    set_field(words, ATTN_DIM_WORD, ATTN_H, h, "h")
+    set_field(words, ATTN_DIM_WORD, ATTN_D, dim, "dim")
+    set_field(words, ATTN_DIM_WORD, ATTN_T, t, "t")
+    set_field(words, ATTN_QRY_WORD, ATTN_NQ, nq, "nq")
+    set_field(words, ATTN_QRY_WORD, ATTN_Q_POS0, q_pos0, "q_pos0")
+    set_field(words, ATTN_Q_WORD, (31, 0), q, "q")
+    set_field(words, ATTN_O_WORD, (31, 0), o, "o")
+    set_field(words, ATTN_O_STRIDE_WORD, (31, 0), o_stride, "o_stride")
+    for addr, lo_word, hi_rng, name in ((k, ATTN_K_LO_WORD, ATTN_K_HI, "k"),
+                                        (v, ATTN_V_LO_WORD, ATTN_V_HI, "v"),
+                                        (k_lo, ATTN_KLO_LO_WORD, ATTN_KLO_HI, "k_lo")):
+        if not 0 <= int(addr) < (1 << AXI_ADDR_W):
+            raise ValueError(f"{name}={addr:#x} is not a {AXI_ADDR_W}-bit address")
+        set_field(words, lo_word, (31, 0), int(addr) & 0xFFFFFFFF, name)
+        set_field(words, ATTN_ADDR_HI_WORD, hi_rng, int(addr) >> 32, name)
+    row = h * dim // 2 if nibble else h * dim
+    set_field(words, ATTN_STRIDE_WORD, ATTN_K_TSTRIDE, row if k_tstride is None else k_tstride,
+              "k_tstride")
+    set_field(words, ATTN_STRIDE_WORD, ATTN_V_TSTRIDE, h * dim if v_tstride is None else v_tstride,
+              "v_tstride")
+    set_field(words, ATTN_WORK_WORD, (31, 0), work, "work")
+    set_field(words, ATTN_PARAM_WORD, (31, 0), param, "param")
+    return _words_to_bytes(words)
+
+
+def attn_params(scale, l_thr, out_scale, q_zp=0, k_zp=0, v_zp=0, out_zp=0, out_signed=True):
+    """The 16-byte ATTN parameter record: ``scale``, ``l_thr`` and
+    ``out_scale`` as Python floats (rounded to FP32) or, given as ``int``,
+    raw FP32 bit patterns; the zero points of Q, K and V are int8, OUT_ZP is
+    in the output's signedness."""
+
+    def f32(x):
+        if isinstance(x, int):
+            return struct.pack("<I", x & 0xFFFFFFFF)
+        return struct.pack("<f", x)
+
+    zps = bytes([_byte(q_zp, True, "q_zp"), _byte(k_zp, True, "k_zp"), _byte(v_zp, True, "v_zp"),
+                 _byte(out_zp, out_signed, "out_zp")])
+    return f32(scale) + f32(l_thr) + f32(out_scale) + zps
 
 
 # ---------------------------------------------------------------------------

@@ -31,6 +31,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import nh_attn_model
 from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
@@ -83,6 +84,9 @@ class ModelConfig:
     # VEC and FTAB_LOAD run as the specification defines them; False (the
     # vector unit of this release): they complete with NO_ENGINE
     vector_ops: bool = False
+    # ATTN runs as the attention sequencer page defines it; False (no
+    # attention sequencer in this release): it completes with NO_ENGINE
+    attn_engine: bool = False
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -659,6 +663,8 @@ class NpuModel:
             self.ftab.abort_load(nh_vec.ftab_load_regions(words))
         elif opcode in nh_imp_model.SELECT_OPS:
             self._mark_select_footprint(words, opcode)
+        elif opcode == d.OP_ATTN and self.cfg.attn_engine:
+            nh_attn_model.footprint(self, words)
 
     # -- the running job's queue --------------------------------------------------
 
@@ -693,8 +699,7 @@ class NpuModel:
             if desc[0] == d.OP_JOB_END:
                 job.end_fetched = True  # nothing after a JOB_END is fetched
 
-    @staticmethod
-    def _entry(index, desc):
+    def _entry(self, index, desc):
         """Queue entry of a descriptor with the attributes the decode derives
         from the opcode and the header alone."""
         words = d.words_of(desc)
@@ -710,6 +715,8 @@ class NpuModel:
             issue_class = "VECTOR"
         elif opcode in nh_imp_model.SELECT_OPS:
             issue_class = "SELECT"
+        elif opcode == d.OP_ATTN and self.cfg.attn_engine:
+            issue_class = "ATTN"
         else:
             # Unknown opcodes and the engines absent in this release (SELECT,
             # ATTN) complete in the issue stage: CTRL.
@@ -746,6 +753,8 @@ class NpuModel:
             return False
         for o in older:
             if o.barrier or o.issue_class == entry.issue_class:
+                return False
+            if nh_attn_model.conflicts(entry, o):
                 return False
             if entry.kl_rd and o.kl_wr and o.kl_slot == entry.kl_slot:
                 return False
@@ -816,6 +825,9 @@ class NpuModel:
             # slot (not modelled) in bits 11:8.
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, opcode,
                            info_specified=False)
+            return
+        if opcode == d.OP_ATTN and self.cfg.attn_engine:
+            self._complete(ring, index, words, name, *nh_attn_model.execute(self, words))
             return
         if opcode in NO_ENGINE_OPS:
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, addr)

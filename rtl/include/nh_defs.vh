@@ -320,6 +320,56 @@
 `define NH_IMG_HDR_BYTES 16
 
 // ---------------------------------------------------------------------------
+// ATTN body (attention sequencer page, "Descriptor"; header word 1 carries
+// KL_SLOT, KL_EN, KL_TOKENS and KL_HEADS)
+// ---------------------------------------------------------------------------
+`define NH_ATTN_FLAGS_WORD 2
+`define NH_ATTN_MANY 0       // many queries (prefill); else one query
+`define NH_ATTN_CAUSAL 1       // MANY only: key t masked when t > Q_POS0 + q
+`define NH_ATTN_NIBBLE 2       // keys as a high and a low nibble plane
+`define NH_ATTN_IMP_EN 3       // importance table updates and layer count
+`define NH_ATTN_OUT_FMT 5:4     // NH_OUT_INT8 or NH_OUT_BF16
+`define NH_ATTN_OUT_SIGNED 6       // INT8 output signed
+`define NH_ATTN_K_CHAN 9:8     // DMA channel of the K and low-plane fetches
+`define NH_ATTN_V_CHAN 11:10   // DMA channel of the V fetches
+`define NH_ATTN_FLAGS_RSVD 31:12   // reserved (bit 7 too)
+`define NH_ATTN_FLAGS_RSVD7 7
+`define NH_ATTN_DIM_WORD 3
+`define NH_ATTN_H 7:0     // heads, 1..MAX_HEADS
+`define NH_ATTN_D 15:8    // head dimension: 16, 32, 64 or 128
+`define NH_ATTN_T 31:16   // tokens, 1..MAX_TOKENS
+`define NH_ATTN_QRY_WORD 4
+`define NH_ATTN_NQ 15:0    // queries (1 without MANY)
+`define NH_ATTN_Q_POS0 31:16   // token position of query 0
+`define NH_ATTN_Q_WORD 5       // scratchpad byte address of Q [q][h][d]
+`define NH_ATTN_O_WORD 6       // scratchpad byte address of O [q][h][d]
+`define NH_ATTN_O_STRIDE_WORD 7       // bytes between query rows of O
+`define NH_ATTN_K_LO_WORD 8       // K memory address bits 31:0
+`define NH_ATTN_V_LO_WORD 9       // V memory address bits 31:0
+`define NH_ATTN_KLO_LO_WORD 10      // low-plane memory address bits 31:0
+`define NH_ATTN_ADDR_HI_WORD 11
+`define NH_ATTN_K_HI 7:0     // K address bits 39:32
+`define NH_ATTN_V_HI 15:8    // V address bits 39:32
+`define NH_ATTN_KLO_HI 23:16   // low-plane address bits 39:32
+`define NH_ATTN_STRIDE_WORD 12
+`define NH_ATTN_K_TSTRIDE 15:0    // bytes between tokens of K and of each plane
+`define NH_ATTN_V_TSTRIDE 31:16   // bytes between tokens of V
+`define NH_ATTN_WORK_WORD 13      // scratchpad byte address of the work area
+`define NH_ATTN_PARAM_WORD 14      // scratchpad byte address of the parameter record
+`define NH_ATTN_WORK_ALIGN 64      // work area and region alignment, bytes
+`define NH_ATTN_PARAM_ALIGN 8       // parameter record alignment, bytes
+// Parameter record (16 bytes): FP32 SCALE, FP32 L_THR, FP32 OUT_SCALE, then
+// the int8 zero points Q_ZP, K_ZP, V_ZP and OUT_ZP (output signedness)
+`define NH_ATTN_PARAM_BYTES 16
+`define NH_ATTN_PAR_SCALE 0       // byte offsets in the parameter record
+`define NH_ATTN_PAR_L_THR 4
+`define NH_ATTN_PAR_OUT_SCALE 8
+`define NH_ATTN_PAR_Q_ZP 12
+`define NH_ATTN_PAR_K_ZP 13
+`define NH_ATTN_PAR_V_ZP 14
+`define NH_ATTN_PAR_OUT_ZP 15
+
+// ---------------------------------------------------------------------------
 // Completion status of a command (engine completion and completion record)
 // ---------------------------------------------------------------------------
 `define NH_ST_W 8

@@ -1,0 +1,535 @@
+"""ATTN command of Nuthatch-NPU: the attention sequencer's numerics as the
+attention sequencer page, sections "Descriptor", "Numerics" and "Work area",
+defines them, with the floating-point conventions and the vector numerics
+(exp, recip, max) of Descriptors, jobs and numerics.
+
+``compute`` evaluates one command on integer operand arrays and returns every
+intermediate (integer scores, scores, flags, running maximum and normalizer,
+probabilities, the PV operand, the integer and FP32 outputs, the importance
+deltas), bit for bit: every FP32 operation is one ``nh_fp`` operation and
+every exp and recip is the vector unit's function-table evaluation on the
+loaded table.  ``execute`` runs one descriptor against an ``NpuModel``: the
+descriptor errors, the keep-list slot, the memory and scratchpad operands,
+the output rows, the importance tables and the layer count.  ``footprint``
+marks what an aborted ATTN may have written.
+
+Readings taken where the page leaves a case open (also stated on the page):
+a masked key and every key of a row without an unmasked kept key have
+``P = +0``, and a chunk whose running maximum stays ``-inf`` leaves ``m`` and
+``l`` unchanged; ``Q_ZP`` applies to the nibble-plane sums as to the INT8
+sum; reserved descriptor bits and a misaligned WORK or PARAM are descriptor
+errors; the work-area size takes the slot's COUNT and HEAD_MASK; an ATTN
+whose exp or recip table region is not loaded completes with FTAB.
+"""
+
+import struct
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import nh_desc as d
+from . import nh_fp as fp
+from . import nh_vec
+from .nh_checks import NotModelled
+
+NEG_INF = 0xFF800000
+F255 = 0x437F0000  # 255.0
+HEAD_DIMS = (16, 32, 64, 128)
+MASK_HEADS = 16  # heads with a HEAD_MASK bit; higher heads are kept
+OUT_SIZES = {d.OUT_INT8: 1, d.OUT_BF16: 2}
+REGIONS_USED = (1 << nh_vec.R_EXP2) | (1 << nh_vec.R_RECIP)
+
+
+# ---------------------------------------------------------------- descriptor
+
+
+def decode(words):
+    """Fields of an ATTN descriptor (``words``: its sixteen 32-bit words)."""
+    g = d.get_field
+    fw = d.ATTN_FLAGS_WORD
+    f = {
+        "kl_slot": g(words, 1, d.HDR_KL_SLOT),
+        "kl_en": bool(g(words, 1, d.HDR_KL_EN)),
+        "kl_tokens": bool(g(words, 1, d.HDR_KL_TOKENS)),
+        "kl_heads": bool(g(words, 1, d.HDR_KL_HEADS)),
+        "many": bool(g(words, fw, d.ATTN_MANY)),
+        "causal": bool(g(words, fw, d.ATTN_CAUSAL)),
+        "nibble": bool(g(words, fw, d.ATTN_NIBBLE)),
+        "imp": bool(g(words, fw, d.ATTN_IMP_EN)),
+        "out_fmt": g(words, fw, d.ATTN_OUT_FMT),
+        "out_signed": bool(g(words, fw, d.ATTN_OUT_SIGNED)),
+        "k_chan": g(words, fw, d.ATTN_K_CHAN),
+        "v_chan": g(words, fw, d.ATTN_V_CHAN),
+        "h": g(words, d.ATTN_DIM_WORD, d.ATTN_H),
+        "dim": g(words, d.ATTN_DIM_WORD, d.ATTN_D),
+        "t": g(words, d.ATTN_DIM_WORD, d.ATTN_T),
+        "nq": g(words, d.ATTN_QRY_WORD, d.ATTN_NQ),
+        "q_pos0": g(words, d.ATTN_QRY_WORD, d.ATTN_Q_POS0),
+        "q": words[d.ATTN_Q_WORD],
+        "o": words[d.ATTN_O_WORD],
+        "o_stride": words[d.ATTN_O_STRIDE_WORD],
+        "k": words[d.ATTN_K_LO_WORD] | (g(words, d.ATTN_ADDR_HI_WORD, d.ATTN_K_HI) << 32),
+        "v": words[d.ATTN_V_LO_WORD] | (g(words, d.ATTN_ADDR_HI_WORD, d.ATTN_V_HI) << 32),
+        "k_lo": words[d.ATTN_KLO_LO_WORD] | (g(words, d.ATTN_ADDR_HI_WORD, d.ATTN_KLO_HI) << 32),
+        "k_tstride": g(words, d.ATTN_STRIDE_WORD, d.ATTN_K_TSTRIDE),
+        "v_tstride": g(words, d.ATTN_STRIDE_WORD, d.ATTN_V_TSTRIDE),
+        "work": words[d.ATTN_WORK_WORD],
+        "param": words[d.ATTN_PARAM_WORD],
+    }
+    f["rsvd"] = bool(
+        g(words, fw, d.ATTN_FLAGS_RSVD) or g(words, fw, d.ATTN_FLAGS_RSVD7)
+        or (words[d.ATTN_ADDR_HI_WORD] >> 24) or words[15])
+    return f
+
+
+@dataclass
+class AttnParams:
+    """The parameter record: FP32 bit patterns and integer zero points."""
+
+    scale: int
+    l_thr: int
+    out_scale: int
+    q_zp: int
+    k_zp: int
+    v_zp: int
+    out_zp: int
+
+    @classmethod
+    def from_bytes(cls, data, out_signed):
+        scale, l_thr, out_scale = struct.unpack_from("<III", data, 0)
+        q_zp, k_zp, v_zp = struct.unpack_from("<bbb", data, d.ATTN_PAR_Q_ZP)
+        out_zp = struct.unpack_from("<b" if out_signed else "<B", data, d.ATTN_PAR_OUT_ZP)[0]
+        return cls(scale, l_thr, out_scale, q_zp, k_zp, v_zp, out_zp)
+
+
+def chunk_rows(cfg, many):
+    """``R``: kept tokens per key chunk."""
+    return cfg.array_cols if many else cfg.array_rows
+
+
+def _round_up(x, n):
+    return -(-x // n) * n
+
+
+def work_regions(f, cfg, n_kept, h_kept):
+    """(name, offset, size) of the work-area regions, offsets from WORK, each
+    64-byte aligned, in the page's order; regions of size 0 are left out."""
+    r = chunk_rows(cfg, f["many"])
+    t_r = _round_up(n_kept, r)
+    q_r = _round_up(f["nq"], cfg.array_rows)
+    e = f["h"] * f["dim"] // (2 if f["nibble"] else 1)
+    sizes = [
+        ("k", 2 * r * e),
+        ("v", 2 * r * f["h"] * f["dim"]),
+        ("score", 4 * h_kept * q_r * t_r),
+        ("low_score", 4 * r * t_r if f["nibble"] else 0),
+        ("state", 8 * h_kept * q_r),
+        ("p", h_kept * q_r * t_r),
+        ("delta", 4 * f["t"] if f["many"] and f["imp"] else 0),
+    ]
+    out = []
+    off = 0
+    for name, size in sizes:
+        if size:
+            out.append((name, off, size))
+            off += _round_up(size, d.ATTN_WORK_ALIGN)
+    return out
+
+
+def work_bytes(f, cfg, n_kept, h_kept):
+    regions = work_regions(f, cfg, n_kept, h_kept)
+    return regions[-1][1] + regions[-1][2] if regions else 0
+
+
+def out_size(f):
+    return OUT_SIZES.get(f["out_fmt"], 1)
+
+
+def check_static(f, cfg):
+    """The descriptor errors that need neither the parameter record nor the
+    slot: True when the fields are legal."""
+    spad = cfg.spad_bytes
+    if f["rsvd"]:
+        return False
+    if not 1 <= f["h"] <= cfg.max_heads or f["dim"] not in HEAD_DIMS:
+        return False
+    if not 1 <= f["t"] <= cfg.max_tokens or f["nq"] == 0:
+        return False
+    if not f["many"] and (f["nq"] > 1 or f["causal"]):
+        return False
+    if f["nibble"] and f["k_lo"] == 0:
+        return False
+    if f["k_chan"] == f["v_chan"] or f["out_fmt"] not in OUT_SIZES:
+        return False
+    if (f["kl_tokens"] or f["kl_heads"]) and not f["kl_en"]:
+        return False
+    row = f["h"] * f["dim"]
+    if f["q"] + f["nq"] * row > spad:
+        return False
+    if f["o"] + (f["nq"] - 1) * f["o_stride"] + row * out_size(f) > spad:
+        return False
+    if f["param"] % d.ATTN_PARAM_ALIGN or f["param"] + d.ATTN_PARAM_BYTES > spad:
+        return False
+    if f["work"] % d.ATTN_WORK_ALIGN:
+        return False
+    return True
+
+
+# ---------------------------------------------------------------- numerics
+
+
+def fsub(a, b):
+    """``fl(a - b)`` (the negation is exact)."""
+    return fp.fp32_add(a, nh_vec.neg(b))
+
+
+def fmax(a, b):
+    """Element-wise ``max`` of the vector unit (-0 < +0, NaN wins)."""
+    return nh_vec.row_max(np.stack([np.asarray(a, np.uint32), np.asarray(b, np.uint32)], axis=1))
+
+
+def tree_sum(x):
+    """Pairwise tree sum over axis 1 (a power of two): position ``2i`` left
+    of ``2i + 1`` at every level, each add ``fl``."""
+    while x.shape[1] > 1:
+        x = fp.fp32_add(x[:, 0::2], x[:, 1::2])
+    return x[:, 0]
+
+
+def pass1(table, s, r):
+    """Running maximum and normalizer of every row of ``s`` (FP32 bits
+    [rows, n]) over chunks of ``r`` positions; returns (m, l)."""
+    rows, n = s.shape
+    m = np.full(rows, NEG_INF, dtype=np.uint32)
+    l_sum = np.zeros(rows, dtype=np.uint32)
+    for c0 in range(0, n, r):
+        blk = s[:, c0:c0 + r]
+        m_new = fmax(m, nh_vec.row_max(blk))
+        live = m_new != NEG_INF
+        e = np.zeros((rows, r), dtype=np.uint32)  # positions past the list: +0
+        e[:, :blk.shape[1]] = nh_vec.f_exp(table, fsub(blk, m_new[:, None]))
+        cs = tree_sum(e)
+        rescale = nh_vec.f_exp(table, fsub(m, m_new))
+        l_new = fp.fp32_add(fp.fp32_mul(l_sum, rescale), cs)
+        # A chunk whose maximum is still -inf (every score so far masked)
+        # leaves the row's state as it was.
+        l_sum = np.where(live, l_new, l_sum).astype(np.uint32)
+        m = np.where(live, m_new, m).astype(np.uint32)
+    return m, l_sum
+
+
+def pass2(table, s, m, l_sum, masked):
+    """(P, pq) of every row: ``P = fl(exp(fl(s - m)) * recip(l))``, ``pq =
+    u8(fl(P * 255))``; masked keys and rows without an unmasked key get +0."""
+    r = nh_vec.f_recip(table, l_sum)
+    e = nh_vec.f_exp(table, fsub(s, m[:, None]))
+    p = fp.fp32_mul(e, r[:, None])
+    p = np.where(masked | (m == NEG_INF)[:, None], 0, p).astype(np.uint32)
+    f255 = np.full(p.shape, F255, dtype=np.uint32)
+    pq = fp.fp32_to_int(fp.fp32_mul(p, f255), 0, 255).astype(np.uint8)
+    return p, pq
+
+
+def fp32_gt(a, b):
+    """FP32 ``a > b`` (False with a NaN)."""
+    return fp.to_f64(a) > fp.to_f64(b)
+
+
+@dataclass
+class AttnResult:
+    """Intermediates of one command, rows ``(h', q)`` over the kept heads in
+    ascending order: ``si``, ``s``, ``p``, ``pq`` [H', NQ, n] over the kept
+    tokens; ``flags``, ``m``, ``l`` [H', NQ]; ``oi``, ``o`` [H', NQ, D];
+    ``tok_delta`` [n]; ``head_delta`` [H'].  ``s`` are the scores pass 2
+    used (the recomputed ones for flagged rows); ``m_hi`` and ``l_hi`` the
+    high-plane pass-1 state (NIBBLE)."""
+
+    si: np.ndarray
+    s: np.ndarray
+    flags: np.ndarray
+    m: np.ndarray
+    l: np.ndarray  # noqa: E741 - the specification's name
+    m_hi: np.ndarray
+    l_hi: np.ndarray
+    p: np.ndarray
+    pq: np.ndarray
+    oi: np.ndarray
+    o: np.ndarray
+    tok_delta: np.ndarray
+    head_delta: np.ndarray
+
+
+def causal_mask(tokens, nq, q_pos0, causal):
+    """[NQ, n]: key ``t`` masked for query ``q`` when ``t > Q_POS0 + q``."""
+    tokens = np.asarray(tokens, dtype=np.int64)
+    if not causal:
+        return np.zeros((nq, tokens.size), dtype=bool)
+    return tokens[None, :] > (q_pos0 + np.arange(nq, dtype=np.int64))[:, None]
+
+
+def compute(table, params, qv, v, tokens, heads, r, k=None, k_hi=None, k_lo=None,
+            causal=False, q_pos0=0):
+    """One ATTN on integer arrays: ``qv`` [NQ, H, D], ``v`` and the keys
+    (``k``, or the planes ``k_hi`` in -8..7 and ``k_lo`` in 0..15) [T, H, D];
+    ``tokens`` and ``heads`` the kept indices (ascending); ``r`` the chunk
+    size; ``params`` an ``AttnParams``.  Returns an ``AttnResult``."""
+    tokens = np.asarray(tokens, dtype=np.int64)
+    heads = np.asarray(heads, dtype=np.int64)
+    nq = qv.shape[0]
+    n = tokens.size
+    hk = heads.size
+    qd = qv[:, heads, :].astype(np.int64) - params.q_zp  # [NQ, H', D]
+
+    def qk(keys, zp):
+        kk = keys[tokens][:, heads, :].astype(np.int64) - zp  # [n, H', D]
+        return np.einsum("thd,qhd->hqt", kk, qd)
+
+    masked = np.broadcast_to(causal_mask(tokens, nq, q_pos0, causal)[None], (hk, nq, n))
+    masked = masked.reshape(hk * nq, n)
+
+    def scores(si):
+        s = fp.fp32_mul(fp.int_to_fp32(si.reshape(hk * nq, n)),
+                        np.full((hk * nq, n), params.scale, dtype=np.uint32))
+        return np.where(masked, NEG_INF, s).astype(np.uint32)
+
+    nibble = k is None
+    if nibble:
+        hi = qk(k_hi, 0)
+        lo = qk(k_lo, 0)
+        si_hi = 16 * hi
+        s_hi = scores(si_hi)
+        m_hi, l_hi = pass1(table, s_hi, r)
+        flags = fp32_gt(l_hi, np.full(l_hi.shape, params.l_thr, dtype=np.uint32))
+        si_full = 16 * hi + lo
+        s_full = scores(si_full)
+        m, l_sum = m_hi.copy(), l_hi.copy()
+        if flags.any():
+            m[flags], l_sum[flags] = pass1(table, s_full[flags], r)
+        s = np.where(flags[:, None], s_full, s_hi).astype(np.uint32)
+        si = np.where(flags.reshape(hk, nq)[..., None], si_full, si_hi)
+    else:
+        si = qk(k, params.k_zp)
+        s = scores(si)
+        m, l_sum = pass1(table, s, r)
+        m_hi, l_hi = m, l_sum
+        flags = np.zeros(hk * nq, dtype=bool)
+    p, pq = pass2(table, s, m, l_sum, masked)
+    vv = v[tokens][:, heads, :].astype(np.int64) - params.v_zp  # [n, H', D]
+    pq3 = pq.reshape(hk, nq, n).astype(np.int64)
+    oi = np.einsum("hqt,thd->hqd", pq3, vv)
+    o = fp.fp32_mul(fp.int_to_fp32(oi), np.full(oi.shape, params.out_scale, dtype=np.uint32))
+    p3 = p.reshape(hk, nq, n)
+    # Token importance: heads ascending, queries ascending within a head.
+    tok_delta = np.zeros(n, dtype=np.uint32)
+    for hh in range(hk):
+        for qq in range(nq):
+            tok_delta = fp.fp32_add(tok_delta, p3[hh, qq])
+    # Head importance: queries ascending, dimensions ascending within a query.
+    head_delta = np.zeros(hk, dtype=np.uint32)
+    mag = (o & 0x7FFFFFFF).astype(np.uint32)
+    for qq in range(nq):
+        for dd in range(o.shape[2]):
+            head_delta = fp.fp32_add(head_delta, mag[:, qq, dd])
+
+    def rows(x):
+        return x.reshape(hk, nq)
+
+    return AttnResult(si=si, s=s.reshape(hk, nq, n), flags=rows(flags), m=rows(m), l=rows(l_sum),
+                      m_hi=rows(m_hi), l_hi=rows(l_hi), p=p3, pq=pq3.astype(np.uint8), oi=oi,
+                      o=o, tok_delta=tok_delta, head_delta=head_delta)
+
+
+def store_bytes(o, out_fmt, out_signed, out_zp):
+    """Stored bytes of FP32 outputs ``o`` [..., D]: [..., D * size]."""
+    if out_fmt == d.OUT_BF16:
+        b = fp.fp32_to_bf16(o).astype("<u2")
+        return b.view(np.uint8).reshape(o.shape[:-1] + (2 * o.shape[-1],))
+    lo, hi = (-128, 127) if out_signed else (0, 255)
+    r = np.clip(fp.fp32_to_int(o) + out_zp, lo, hi)
+    return (r & 0xFF).astype(np.uint8)
+
+
+# ---------------------------------------------------------------- operands
+
+
+def split_planes(k):
+    """The nibble planes of INT8 keys: ``k = 16 * hi + lo``, hi signed."""
+    k = np.asarray(k, dtype=np.int64)
+    return k >> 4, k & 15
+
+
+def pack_planes(k):
+    """Memory bytes of the two planes of INT8 keys ``k`` [T, H, D] with token
+    rows of ``H*D/2`` bytes (even element in bits 3:0)."""
+    hi, lo = split_planes(k)
+    t = k.shape[0]
+
+    def pack(x):
+        e = (x.reshape(t, -1) & 15).astype(np.uint8)
+        return (e[:, 0::2] | (e[:, 1::2] << 4)).astype(np.uint8)
+
+    return pack(hi), pack(lo)
+
+
+def _gather(mem, base, tstride, tokens, width):
+    idx = base + tokens[:, None] * tstride + np.arange(width, dtype=np.int64)[None, :]
+    return idx, mem[idx]
+
+
+def _planes_of(raw, h, dim):
+    """Signed high or unsigned low nibble elements [n, H, D] of packed rows."""
+    e = np.empty((raw.shape[0], 2 * raw.shape[1]), dtype=np.int64)
+    e[:, 0::2] = raw & 15
+    e[:, 1::2] = raw >> 4
+    return e.reshape(raw.shape[0], h, dim)
+
+
+# ---------------------------------------------------------------- NpuModel hook
+
+
+def reserved_classes(words):
+    """Issue classes an ATTN owns while it runs (ARRAY, VECTOR, its two DMA
+    channels and ATTN itself)."""
+    k_chan = d.get_field(words, d.ATTN_FLAGS_WORD, d.ATTN_K_CHAN)
+    v_chan = d.get_field(words, d.ATTN_FLAGS_WORD, d.ATTN_V_CHAN)
+    return {"ATTN", "ARRAY", "VECTOR", f"DMA{k_chan}", f"DMA{v_chan}"}
+
+
+def conflicts(entry, older):
+    """True when queue entry ``entry`` may not pass the uncompleted older
+    entry ``older`` because of an ATTN reservation (either way round)."""
+    if entry.issue_class == "ATTN":
+        return older.issue_class in reserved_classes(d.words_of(entry.desc))
+    if older.issue_class == "ATTN":
+        return entry.issue_class in reserved_classes(d.words_of(older.desc))
+    return False
+
+
+def footprint(model, words):
+    """Mark what an ATTN of an aborted job may have written: the output rows
+    of every head, the work area and, with IMP_EN, the importance tables."""
+    f = decode(words)
+    if not check_static(f, model.cfg):
+        return
+    row = f["h"] * f["dim"] * out_size(f)
+    for qq in range(f["nq"]):
+        model._mark_spad(f["o"] + qq * f["o_stride"], row)
+    size = work_bytes(f, model.cfg, f["t"], f["h"])
+    if size:
+        model._mark_spad(f["work"], size)
+    if f["imp"]:
+        model.imp_undet = True
+
+
+def _spad_undet(model, idx):
+    return bool(model._spad_indet[np.asarray(idx) % model.cfg.spad_bytes].any())
+
+
+def execute(model, words):
+    """One ATTN descriptor against ``model`` (an ``NpuModel``): returns
+    (status, fault source or None, info, info_specified)."""
+    cfg = model.cfg
+    f = decode(words)
+    desc_err = (d.ST_DESC_ERR, d.FLT_DESC, 0, False)
+    if not check_static(f, cfg):
+        return desc_err
+    par_raw = model.spad_read(f["param"], d.ATTN_PARAM_BYTES)
+    if _spad_undet(model, f["param"] + np.arange(d.ATTN_PARAM_BYTES)):
+        raise NotModelled("an ATTN parameter record the model does not determine")
+    params = AttnParams.from_bytes(par_raw, f["out_signed"])
+    if f["nibble"] and params.k_zp != 0:
+        return desc_err
+    if f["imp"] and not model.imp.cleared:
+        return desc_err
+    tokens = np.arange(f["t"], dtype=np.int64)
+    head_mask = None
+    if f["kl_en"] and (f["kl_tokens"] or f["kl_heads"]):
+        slot = model.slot_addr(f["kl_slot"])
+        count, mask = struct.unpack("<HH", model.spad_read(slot, 4))
+        if _spad_undet(model, slot + np.arange(d.KL_HDR_BYTES)):
+            raise NotModelled("an ATTN keep-list slot the model does not determine")
+        if f["kl_heads"]:
+            head_mask = mask
+        if f["kl_tokens"]:
+            if count > f["t"]:
+                return desc_err
+            idx = slot + d.KL_HDR_BYTES + np.arange(2 * count)
+            if _spad_undet(model, idx):
+                raise NotModelled("an ATTN keep list the model does not determine")
+            tokens = np.frombuffer(model.spad_read(slot + d.KL_HDR_BYTES, 2 * count),
+                                   dtype="<u2").astype(np.int64)
+    heads = np.array([h for h in range(f["h"])
+                      if head_mask is None or h >= MASK_HEADS or head_mask >> h & 1],
+                     dtype=np.int64)
+    wsize = work_bytes(f, cfg, tokens.size, heads.size)
+    if f["work"] + wsize > cfg.spad_bytes:
+        return desc_err
+    if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
+        # Found while the list is read: chunk fetches may have been issued.
+        model._mark_spad(f["work"], wsize)
+        return desc_err
+    table = model.ftab
+    if any(REGIONS_USED >> g & 1 and table.unknown[g] for g in range(d.FTAB_REGIONS)):
+        raise NotModelled("ATTN on a function-table region whose state an abort left unknown")
+    missing = sum(1 << g for g in range(d.FTAB_REGIONS)
+                  if REGIONS_USED >> g & 1 and not table.loaded[g])
+    if missing:
+        return (d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False)
+    h, dim = f["h"], f["dim"]
+    row = h * dim
+    q_idx = f["q"] + np.arange(f["nq"] * row, dtype=np.int64)
+    if _spad_undet(model, q_idx):
+        raise NotModelled("ATTN queries the model does not determine")
+    qv = model.spad_np[q_idx].view(np.int8).astype(np.int64).reshape(f["nq"], h, dim)
+    reads = []
+    mem = model.mem_np
+    if f["nibble"]:
+        idx_hi, raw_hi = _gather(mem, f["k"], f["k_tstride"], np.arange(f["t"]), row // 2)
+        idx_lo, raw_lo = _gather(mem, f["k_lo"], f["k_tstride"], np.arange(f["t"]), row // 2)
+        k_hi = _planes_of(raw_hi.astype(np.int64), h, dim)
+        k_hi = np.where(k_hi >= 8, k_hi - 16, k_hi)
+        k_lo = _planes_of(raw_lo.astype(np.int64), h, dim)
+        keys = {"k_hi": k_hi, "k_lo": k_lo}
+        reads += [idx_hi[tokens], idx_lo[tokens]]
+    else:
+        idx_k = f["k"] + np.arange(f["t"])[:, None] * f["k_tstride"] + np.arange(row)[None, :]
+        idx_k = np.minimum(idx_k, cfg.mem_size - 1) if idx_k.size else idx_k
+        keys = {"k": mem[idx_k].view(np.int8).astype(np.int64).reshape(f["t"], h, dim)}
+        reads.append(idx_k[tokens])
+    idx_v = f["v"] + np.arange(f["t"])[:, None] * f["v_tstride"] + np.arange(row)[None, :]
+    for base, tstride, width in ((f["k"], f["k_tstride"], row // (2 if f["nibble"] else 1)),
+                                 (f["v"], f["v_tstride"], row)):
+        if tokens.size and model._error_of(base, base + (f["t"] - 1) * tstride + width,
+                                           False) is not None:
+            raise NotModelled("an AXI error on an ATTN fetch")
+    if f["nibble"] and tokens.size and model._error_of(
+            f["k_lo"], f["k_lo"] + (f["t"] - 1) * f["k_tstride"] + row // 2, False) is not None:
+        raise NotModelled("an AXI error on an ATTN low-plane fetch")
+    v = mem[np.minimum(idx_v, cfg.mem_size - 1)].view(np.int8).astype(np.int64)
+    v = v.reshape(f["t"], h, dim)
+    reads.append(idx_v[tokens])
+    if any(model._mem_indet[np.minimum(x, cfg.mem_size - 1)].any() for x in reads if x.size):
+        raise NotModelled("ATTN keys or values the model does not determine")
+    res = compute(table, params, qv, v, tokens, heads, chunk_rows(cfg, f["many"]),
+                  causal=f["causal"], q_pos0=f["q_pos0"], **keys)
+    size = out_size(f)
+    out = store_bytes(res.o, f["out_fmt"], f["out_signed"], params.out_zp)  # [H', NQ, D*size]
+    spad = model.spad_np
+    for i, hh in enumerate(heads):
+        for qq in range(f["nq"]):
+            idx = (f["o"] + qq * f["o_stride"] + hh * dim * size
+                   + np.arange(dim * size, dtype=np.int64)) % cfg.spad_bytes
+            spad[idx] = out[i, qq]
+            model._spad_indet[idx] = False
+    if wsize:
+        # The work area's final contents are not specified.
+        model._mark_spad(f["work"], wsize)
+    if f["imp"]:
+        imp = model.imp
+        if tokens.size:
+            imp.tok[tokens] = fp.fp32_add(imp.tok[tokens], res.tok_delta)
+        if heads.size:
+            imp.head[heads] = fp.fp32_add(imp.head[heads], res.head_delta)
+        imp.l = min(imp.l + 1, 255)
+    model.attn_last = res
+    return (d.ST_OK, None, None, True)
