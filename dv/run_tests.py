@@ -80,7 +80,8 @@ ROOT = DV_DIR.parent
 TESTS_DIR = DV_DIR / "tests"
 UNIT_DIR = TESTS_DIR / "unit"
 PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test_vec.py",
-                 "dv/model/test_imp_model.py", "dv/checks/test_*.py")
+                 "dv/model/test_imp_model.py", "dv/model/test_attn_model.py",
+                 "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"

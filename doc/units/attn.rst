@@ -94,12 +94,21 @@ OUT_SCALE (FP32: the V scale over 255, divided by the output scale for INT8
 output), byte 12 Q_ZP, 13 K_ZP, 14 V_ZP, 15 OUT_ZP (zero points in the
 signedness of their tensors: Q, K and V are int8).
 
-Descriptor errors (found before any sub-command): H, D, T or NQ out of range;
-NQ above 1 without MANY; CAUSAL without MANY; NIBBLE with K_ZP nonzero or
-K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT; a work area, Q, O or
-PARAM outside the scratchpad; IMP_EN before IMP_CLEAR or IMP_LOAD in the job;
-a slot COUNT above T, or indices not ascending or at or above T (found when
-the list is read; fetches of earlier chunks may have been issued).
+Descriptor errors (found before any sub-command): H, D, T or NQ out of range
+(NQ 0 included); NQ above 1 without MANY; CAUSAL without MANY; NIBBLE with
+K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT; a
+nonzero reserved bit (word 2 bits 7 and 31:12, word 11 bits 31:24, word 15);
+KL_TOKENS or KL_HEADS without KL_EN; WORK not 64-byte or PARAM not 8-byte
+aligned; a work area, Q, O or PARAM outside the scratchpad (Q ends at ``Q +
+NQ*H*D``, O at ``O + (NQ-1)*O_STRIDE + H*D*size``, PARAM at ``PARAM + 16``,
+the work area at ``WORK`` plus the size of section "Work area"); IMP_EN
+before IMP_CLEAR or IMP_LOAD in the job; a slot COUNT above T (the slot
+header, COUNT and HEAD_MASK, is read before any sub-command: the work-area
+size depends on them). Indices not strictly ascending or at or above T are
+found when the list is read: fetches of earlier chunks may have been issued,
+so the work area is not determined; nothing else is written. A command whose
+exp or recip region of the function table was never loaded completes with
+FTAB and an ``NH_FLT_FTAB`` event before any sub-command, as a VEC does.
 
 Numerics
 --------
@@ -111,43 +120,78 @@ kept token ``t``:
 
 * Integer score: ``si(q,h,t) = sum over d of (k(t,h,d) - K_ZP) * (q(q,h,d) -
   Q_ZP)``, exact in INT32. With NIBBLE: ``hi`` and ``lo`` are the same sum
-  over the high-plane and low-plane elements (no zero point), and the score of
-  a flagged row is ``16*hi + lo`` (INT32, exact), of an unflagged row
-  ``16*hi``.
+  over the high-plane and low-plane elements (no key zero point; ``Q_ZP``
+  applies: ``hi = sum over d of k_hi(t,h,d) * (q(q,h,d) - Q_ZP)``), and the
+  score of a flagged row is ``16*hi + lo`` (INT32, exact; it equals the
+  INT8-key score), of an unflagged row ``16*hi``.
 * Score: ``s = fl(fp32(si) * SCALE)``; a causally masked key has ``s = -inf``.
+  ``fl(a - b)`` below is ``fl(a + (-b))``; ``max`` is the vector unit's
+  (``-0 < +0``, NaN if any element is NaN).
 * Pass 1, per row ``(q,h)``, over the chunks ``c`` of ``R`` kept tokens in
   list order (``R = ARRAY_ROWS`` for one query, ``ARRAY_COLS`` for many):
   ``m`` starts at ``-inf`` and ``l`` at ``+0``; ``cm`` = the maximum of the
-  chunk's scores; ``m' = max(m, cm)``; ``cs`` = the pairwise tree sum of
+  chunk's scores (positions in the list only); ``m' = max(m, cm)``; if
+  ``m'`` is ``-inf`` (every score so far masked) the chunk leaves ``m`` and
+  ``l`` unchanged, else ``cs`` = the pairwise tree sum of
   ``exp(fl(s - m'))`` over the chunk's positions ``0..R-1`` (position ``2i``
   left of ``2i+1`` at every level, positions past the list contributing
   ``+0``); ``l = fl(fl(l * exp(fl(m - m'))) + cs)``; ``m = m'``.
   ``exp(-inf)`` is ``+0``.
 * Flag (NIBBLE): after pass 1 over the high-plane scores, the row is flagged
   when ``l > L_THR`` (its largest probability ``1/l`` is below the threshold;
-  compared without a divide). A flagged row's pass 1 is run again from the
-  start on the recomputed scores.
-* Pass 2: ``r = recip(l)``; ``P(t) = fl(exp(fl(s - m)) * r)``; the PV operand
-  is ``pq(t) = u8(fl(P(t) * 255))`` (round to nearest even, saturate to
-  [0, 255]).
+  compared without a divide, as FP32 values: false when either is NaN). A
+  flagged row's pass 1 is run again from the start on the recomputed scores,
+  and those scores replace the row's high-plane scores in the score buffer,
+  so that pass 2 and the importance pass both use them.
+* Pass 2: ``r = recip(l)``; ``P(t) = fl(exp(fl(s - m)) * r)``; a masked key,
+  and every key of a row without an unmasked kept key (``m = -inf``, ``l =
+  +0``), has ``P(t) = +0``; the PV operand is ``pq(t) = u8(fl(P(t) * 255))``
+  (FP32 to integer: round to nearest even, saturate to [0, 255], NaN to 0).
 * Output: ``oi(q,h,d) = sum over kept t of pq(t) * (v(t,h,d) - V_ZP)``, exact
   in INT32; ``o = fl(fp32(oi) * OUT_SCALE)``; stored as BF16 (``bf16(o)``) or
-  INT8 (``int32(o) + OUT_ZP``, saturated to the output range) at ``O +
-  q*O_STRIDE + h*D*size + d*size``. Rows of pruned heads are not written.
-* Token importance (IMP_EN): ``delta(t)`` = the sum of ``P`` over the kept
-  heads in ascending order and, within a head, over the queries in ascending
+  INT8 (``int32(o) + OUT_ZP``, saturated to the output range, OUT_ZP in the
+  output's signedness) at ``O + q*O_STRIDE + h*D*size + d*size``. Rows of
+  pruned heads are not written. A row without an unmasked kept key has ``oi
+  = 0`` and ``o = fl(0 * OUT_SCALE)``.
+* Token importance (IMP_EN): ``delta(t)`` = the sum, from ``+0``, of ``P``
+  (pass 2's values) over the kept heads in ascending order and, within a head, over the queries in ascending
   order, each add ``fl``; the table update is ``s_t[t] = fl(s_t[t] +
   delta(t))``, one update per kept token per command.
-* Head importance (IMP_EN): ``delta_h`` = the sum of ``|o(q,h,d)|`` over ``q``
-  ascending and, within a query, ``d`` ascending, each add ``fl``; ``s_h[h] =
+* Head importance (IMP_EN): for each kept head ``h``, ``delta_h`` = the sum,
+  from ``+0``, of ``|o(q,h,d)|`` (the FP32 ``o`` before the output
+  conversion) over ``q`` ascending and, within a query, ``d`` ascending, each add ``fl``; ``s_h[h] =
   fl(s_h[h] + delta_h)``.
-* The importance layer count ``L`` of the tables increments at completion
-  when IMP_EN is set.
+* The importance layer count ``L`` of the tables increments (``L = min(L +
+  1, 255)``) when the command completes with OK and IMP_EN is set.
 
-The reference model computes this bit for bit; it also compares its output
-with a float64 NumPy attention within a bound that follows from the
-function-table bounds and the ``pq`` quantization (``|P - pq/255| <= 1/510``
-plus the table error).
+The reference model computes this bit for bit. Its self-tests compare it with
+a float64 NumPy attention (``p = softmax(S)`` over the unmasked kept tokens
+with the exact scores ``S = si * SCALE``, ``o_ref = 255 * OUT_SCALE * sum of
+p(t) * (v(t) - V_ZP)``) within this bound, with ``u = 2^-24``, for a row of
+``n`` kept tokens in ``n_c = ceil(n / R)`` chunks whose unmasked scores have
+``|S| <= S_max``:
+
+* every exp carries ``eta = 2.2e-5 + 4u * S_max`` (the exp bound of the
+  vector unit page where the result is normal, plus the roundings of ``s``
+  and of ``s - m``, which move the argument by at most ``2u (|S| + |M|)``);
+* ``l`` carries ``eps_l = n_c * eta + (log2(R) + 2 n_c) u`` (its own exp, at
+  most ``n_c - 1`` rescale factors, the tree levels, the multiply and add of
+  each chunk);
+* ``P`` carries ``eps_P = eta + eps_l + 6.1e-5 + 2u`` (recip's bound and the
+  product's rounding); ``eps_P`` is widened by 1% for second-order terms;
+* so ``|P - p| <= eps_P * p + 2^-120`` (the absolute term covers results
+  flushed to zero), ``|pq/255 - p| <= 1/510 + (eps_P + u) p + 2^-120``
+  (``1/510`` is the rounding to a multiple of ``1/255``), and ``|o - o_ref|
+  <= 255 |OUT_SCALE| * sum over t of (1/510 + (eps_P + u) p(t)) |v(t) - V_ZP|
+  + 2u |o_ref|`` (``oi`` is exact; ``fp32(oi)`` and the scale multiply round
+  once each);
+* ``|delta(t) - sum of p| <= sum of (eps_P p + 2^-120) + 1.01 N u * sum of
+  p`` with ``N = H' * NQ`` additions, and ``|delta_h - sum of |o_ref|| <=
+  B_h + NQ*D*u (sum of |o_ref| + B_h)`` with ``B_h`` the sum of the output
+  bounds of the head.
+
+The ``pq`` term dominates: the output bound is the worst case of the
+quantization (every ``pq`` off by half a step), not an expected error.
 
 Single query (decode)
 ---------------------
@@ -231,7 +275,12 @@ P buffer         ``H'*Q'*T'``                      ``pq`` per row (u8)
 delta buffer     ``4*T`` (MANY with IMP_EN)        token importance partial sums
 ================ ================================= ==============================
 
-The sequencer checks that the work area lies inside the scratchpad.
+Regions follow one another in the order of the table, each starting at the
+next multiple of 64 bytes after the previous one; a region of size zero
+takes no space. ``T'`` and ``H'`` come from the slot header (COUNT,
+HEAD_MASK) when KL_TOKENS or KL_HEADS is set, else ``T`` and ``H``. The
+sequencer checks that the work area lies inside the scratchpad. The work
+area's contents after the command are not specified.
 
 Abort, faults and watchdog
 --------------------------
