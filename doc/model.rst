@@ -14,7 +14,7 @@ with ``dv`` on ``sys.path``::
 It needs Python 3.11, NumPy and, for ``nh_onnx_ref`` only, onnx and
 onnxruntime. Its self-tests run in a few seconds::
 
-    python3 -m pytest dv/model/test_model.py dv/model/test_imp_model.py
+    python3 -m pytest -q dv/model
 
 Modules
 -------
@@ -53,6 +53,12 @@ Modules
 ``nh_imp_model``
     SELECT-class commands: importance tables, the block's FP32 addition,
     the selection rule, the table image, keep-list slot reads and writes.
+``nh_attn_model``
+    ATTN: descriptor fields, the parameter record, the work-area layout, the
+    numerics (``compute``: scores, chunked pass 1, nibble flags and
+    recompute, pass 2, ``pq``, outputs, importance deltas, with every
+    intermediate), the command's execution against the model and its
+    reservation of the engines it owns.
 ``nh_onnx_ref``
     Independent INT32 accumulators from onnxruntime; it does not use the
     model.
@@ -125,6 +131,16 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``param_records(bias, mult, shift, b_zp)``
     The bytes of the parameter table, 16 bytes per channel; scalars are
     broadcast.
+``attn(job, h, dim, t, q, o, o_stride, k, v, work, param, ...)``
+    ATTN, with the keywords ``nq=1, q_pos0=0, many=False, causal=False,
+    nibble=False, imp=False, out_fmt='int8', out_signed=True, k_chan=0,
+    v_chan=1, k_lo=0, k_tstride=None, v_tstride=None`` (token strides
+    default to ``h*dim`` bytes, ``h*dim/2`` for the nibble planes);
+    ``out_fmt`` is 'int8', 'bf16' or a raw code; the keep list comes from
+    ``kl, kl_tokens, kl_heads``.
+``attn_params(scale, l_thr, out_scale, q_zp=0, k_zp=0, v_zp=0, out_zp=0, out_signed=True)``
+    The 16-byte ATTN parameter record (floats are rounded to FP32, an
+    ``int`` is taken as a raw FP32 bit pattern).
 ``decode(desc)``
     A dictionary of every field (debug).
 
@@ -442,6 +458,31 @@ Not modelled
   ECC in the model); partial effects of a failing IMP_LOAD or IMP_ADD.
 * Registers other than those named above.
 
+Attention
+---------
+
+With ``ModelConfig.attn_engine`` (off by default: the attention sequencer
+is not in this release, and ATTN completes with NO_ENGINE) an ATTN runs as
+the attention sequencer page, sections "Descriptor", "Numerics" and "Work
+area", defines it, bit for bit: every FP32 operation is one ``nh_fp``
+operation and exp, recip and max are ``nh_vec``'s evaluations on the loaded
+function table (``model.ftab``). The command issues in its own class
+``ATTN`` and neither passes nor is passed by an uncompleted command of
+ARRAY, VECTOR or its two DMA channels (the reservation). It reads the slot
+header, then the list, Q, the parameter record, K (or the two planes) and V,
+writes the output rows of the kept heads, marks the work area not
+determined and, with IMP_EN, updates the token and head scores of the kept
+entries and ``L``; ``model.attn_last`` keeps the last command's
+``AttnResult`` for tests. After an abort, the output rows of every head, the
+work area and (IMP_EN) the tables are not determined. Readings of the page
+(written into it): a masked key and every key of a row without an unmasked
+kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
+bits and misaligned WORK or PARAM are descriptor errors; the work-area size
+takes the slot's COUNT and HEAD_MASK; a missing exp or recip table region
+completes with FTAB. An AXI error on a K, V or low-plane fetch, and operands
+or slots the model does not determine, raise ``NotModelled`` (the low-plane
+refetch error, ``NH_FLT_REFETCH``, is not modelled).
+
 SELECT engine, keep lists, gather and scatter
 ---------------------------------------------
 
@@ -553,6 +594,27 @@ format combinations against fractions, AFFINE with per-column pairs, clip
 and transposed store, REQUANT against the integer formula, softmax and
 layer norm in both configurations against float64, RMAX, RSUM with a
 transposed store, BF16 exp in place, and ``vector_ops=False``.
+``dv/model/test_attn_model.py`` compares ATTN rows with a scalar float32
+evaluation of the chunked pass 1 and pass 2 (bit for bit, chunks of 4, 16
+and 32) and the scores with ``fl(fp32(si) * SCALE)``; checks that the
+chunked normalizer differs from a one-chunk one for some seed; compares
+``P``, ``pq`` and ``o`` of single and many queries (zero points, D from 16
+to 128) with a float64 attention within the bound of the attention
+sequencer page, "Numerics", and checks that a command that leaves out the
+last token fails that bound; checks the BF16 and INT8 stores against
+ml_dtypes and a rounding formula; the causal mask with a fully masked row
+and a row of one key; the nibble flag rule with no, some and all rows
+flagged (L_THR chosen from float64 normalizers), flagged rows equal to the
+INT8-key result and unflagged rows to the ``16*k_hi`` result, bit for bit;
+keep lists and head masks equal to the dense computation on the kept set,
+bit for bit; the token and head deltas against a float32 sum in the stated
+order (bit for bit) and against float64 within the stated bound; and,
+through the model's command execution, keep list and head mask (pruned
+head rows not written) with INT8, BF16 and nibble keys, two IMP_EN layers
+against the float32 table updates and ``L``, IMP_EN without IMP_CLEAR,
+NO_ENGINE with the engine off, FTAB without the table, 28 descriptor errors
+and a legal command, and the reservation of the K channel.
+
 ``dv/model/test_imp_model.py`` checks the FP32 addition against an exact
 rational evaluation rounded by hand (special values, flush, ties, 12,000
 random pairs), the selection rule against a rank count (a candidate is kept

@@ -214,6 +214,18 @@ Failing tests of the floating-point path and vector commands (each also in
   tests cross-check against its FP32 MatMul and Conv on the exactly widened
   operands, within a bound, not bit for bit (the model is bit exact).
 
+ATTN reference model (`dv/model/nh_attn_model.py`, self-tests in
+`dv/model/test_attn_model.py`; no RTL to run it against yet):
+- An AXI error on a K, V or low-plane fetch (including the low-plane refetch
+  SLVERR and its `NH_FLT_REFETCH` event) raises NotModelled: the model does
+  not give that command's partial effects.
+- Its output check against float64 uses the worst-case bound of the
+  attention sequencer page, "Numerics", dominated by the `pq` rounding; the
+  probabilities themselves are checked within a relative bound of about
+  1e-4.
+- The reservation of ARRAY, VECTOR and the two DMA channels is modelled as
+  an ordering rule only (no cycle overlap of sub-commands).
+
 Keep-list readers:
 - DMA gather, scatter and head-mask plane skipping, the ARRAY keep list
   (output rows = COUNT) and the MATMUL column head mask (HM_N) are tested
