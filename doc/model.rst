@@ -610,7 +610,9 @@ keep lists and head masks equal to the dense computation on the kept set,
 bit for bit; the token and head deltas against a float32 sum in the stated
 order (bit for bit) and against float64 within the stated bound; and,
 through the model's command execution, keep list and head mask (pruned
-head rows not written) with INT8, BF16 and nibble keys, two IMP_EN layers
+head rows not written) with INT8, BF16 and nibble keys, the chunk size of
+each configuration (macrocell single query) and the causal mask from
+``Q_POS0``, two IMP_EN layers
 against the float32 table updates and ``L``, IMP_EN without IMP_CLEAR,
 NO_ENGINE with the engine off, FTAB without the table, 28 descriptor errors
 and a legal command, and the reservation of the K channel.

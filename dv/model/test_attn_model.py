@@ -475,6 +475,32 @@ def test_command_with_keep_list_and_head_mask(out_fmt, nibble):
     assert not model.spad_care(WORK, WORK + 64).any()  # work area: not determined
 
 
+@pytest.mark.parametrize("config, nq, t, causal", [("macrocell", 1, 70, False),
+                                                   ("smallcell", 4, 21, True)])
+def test_command_chunks_and_causal_mask(config, nq, t, causal):
+    """Chunks of ARRAY_ROWS (one query) or ARRAY_COLS (many) kept tokens of
+    the configuration, and the causal mask from Q_POS0."""
+    h, dim = 2, 32
+    qv, k, v = operands(75, nq, h, dim, t)
+    p = params(default_scale(dim), out_zp=-1)
+    cfg = getattr(nh_model.ModelConfig, config)(mem_size=1 << 20)
+    model = nh_model.NpuModel(dataclasses.replace(cfg, attn_engine=True))
+    model.ftab.words[:] = np.array(image_words(), dtype=np.uint64)
+    model.ftab.loaded = [True] * d.FTAB_REGIONS
+    load(model, qv, k, v, p)
+    sts = run(model, [desc(h, dim, t, nq=nq, many=nq > 1, causal=causal, q_pos0=9)])
+    assert sts == [d.ST_OK]
+    r = cfg.array_cols if nq > 1 else cfg.array_rows
+    res = am.compute(TABLE, p, qv, v, np.arange(t), np.arange(h), r, k=k, causal=causal,
+                     q_pos0=9)
+    out = am.store_bytes(res.o, d.OUT_INT8, True, p.out_zp)
+    got = np.frombuffer(model.spad_read(OADDR, nq * h * dim), np.uint8).reshape(nq, h, dim)
+    assert np.array_equal(got.transpose(1, 0, 2), out)
+    masked = np.arange(t)[None, :] > (9 + np.arange(nq))[:, None] if causal else \
+        np.zeros((nq, t), dtype=bool)
+    check_against_float64(res, qv, k, v, np.arange(t), np.arange(h), p, r, masked)
+
+
 def test_importance_tables_and_layer_count():
     h, dim, t = 4, 16, 20
     qv, k, v = operands(81, 1, h, dim, t)
