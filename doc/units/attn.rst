@@ -154,13 +154,14 @@ kept token ``t``:
   pruned heads are not written. A row without an unmasked kept key has ``oi
   = 0`` and ``o = fl(0 * OUT_SCALE)``.
 * Token importance (IMP_EN): ``delta(t)`` = the sum, from ``+0``, of ``P``
-  (pass 2's values) over the kept heads in ascending order and, within a head, over the queries in ascending
-  order, each add ``fl``; the table update is ``s_t[t] = fl(s_t[t] +
-  delta(t))``, one update per kept token per command.
+  (pass 2's values) over the kept heads in ascending order and, within a
+  head, over the queries in ascending order, each add ``fl``; the table
+  update is ``s_t[t] = fl(s_t[t] + delta(t))``, one update per kept token
+  per command (also for a token at or above the tables' ``T``).
 * Head importance (IMP_EN): for each kept head ``h``, ``delta_h`` = the sum,
   from ``+0``, of ``|o(q,h,d)|`` (the FP32 ``o`` before the output
-  conversion) over ``q`` ascending and, within a query, ``d`` ascending, each add ``fl``; ``s_h[h] =
-  fl(s_h[h] + delta_h)``.
+  conversion) over ``q`` ascending and, within a query, ``d`` ascending,
+  each add ``fl``; ``s_h[h] = fl(s_h[h] + delta_h)``.
 * The importance layer count ``L`` of the tables increments (``L = min(L +
   1, 255)``) when the command completes with OK and IMP_EN is set.
 

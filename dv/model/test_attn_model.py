@@ -631,3 +631,18 @@ def test_reservation_orders_owned_engines():
     load(model, qv, k, v, p)
     dma_other = d.dma(1, 2, "rd", 0x50000, 0x2800, 64, signal=0)
     assert run(model, [attn, dma_other]) == [d.ST_OK]
+
+
+def test_abort_leaves_outputs_work_area_and_tables_undetermined():
+    h, dim, t = 4, 16, 12
+    qv, k, v = operands(121, 1, h, dim, t)
+    p = params(default_scale(dim))
+    model = new_model()
+    load(model, qv, k, v, p)
+    model.abort_job(1)
+    run(model, [d.imp_clear(1, t, h), desc(h, dim, t, imp=True)])
+    assert not model.spad_care(OADDR, OADDR + h * dim).any()
+    size = am.work_bytes(am.decode(d.words_of(desc(h, dim, t))), model.cfg, t, h)
+    assert size > 0 and not model.spad_care(WORK, WORK + size).any()
+    assert model.spad_care(QADDR, QADDR + h * dim).all()  # read only
+    assert model.imp_undet
