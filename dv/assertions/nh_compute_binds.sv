@@ -109,6 +109,8 @@ bind nh_pe_bf16 nh_pe_bf16_chk u_nh_pe_bf16_chk (
     .sum_valid(sum_valid),
     .f_valid (f_valid_reg),
     .fp_oclr (fp_oclr)
+);
+
 // Keep-list header read of the operand sequencer
 bind nh_opseq nh_opseq_klhdr_chk #(
     .OPA_LANES(OPA_LANES),
