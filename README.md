@@ -236,9 +236,6 @@ Keep-list readers:
 - MATMUL K-range head mask (HM_K) not built: a command with HM_K is a
   descriptor error (check bit 8), so `test_matmul_keep` fails its two HM_K
   cases.
-- `dv/checks/test_sw_header.py` fails: the C header lacks
-  `NH_REG_CSUM_INJ` and `NH_REG_CSUM_INJ_MASK` of the register map
-  (checksum fault injection registers not built).
 - The DMA keep-list readers (one per channel, with two 16x16 multipliers
   each) grow the smallcell DMA from about 100,000 to about 135,000 cells.
 
