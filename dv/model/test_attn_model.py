@@ -646,3 +646,15 @@ def test_abort_leaves_outputs_work_area_and_tables_undetermined():
     assert size > 0 and not model.spad_care(WORK, WORK + size).any()
     assert model.spad_care(QADDR, QADDR + h * dim).all()  # read only
     assert model.imp_undet
+
+
+def test_nan_scale_follows_the_formulas():
+    """SCALE = NaN: every score, m, l and P is the canonical NaN, pq is 0 (NaN
+    converts to 0), o is +0 and the token deltas are NaN."""
+    qv, k, v = operands(131, 1, 2, 16, 9)
+    p = dataclasses.replace(params(1.0), scale=0x7FC00000)
+    res = am.compute(TABLE, p, qv, v, np.arange(9), np.arange(2), 4, k=k)
+    for x in (res.s, res.m, res.l, res.p, res.tok_delta):
+        assert np.all(x == 0x7FC00000)
+    assert np.all(res.pq == 0) and np.all(res.oi == 0) and np.all(res.o == 0)
+    assert np.all(res.head_delta == 0)
