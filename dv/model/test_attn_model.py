@@ -184,9 +184,9 @@ def test_rows_against_scalar_float32_evaluation(t, r, seed):
 
 
 def test_chunk_order_changes_the_result():
-    """The chunked recurrence is not the one-pass softmax: a row whose chunk
-    maxima rise gives a normalizer that differs from the vector unit's
-    SOFTMAX order for some seed; the model must follow the chunks."""
+    """The chunked recurrence is not a one-chunk evaluation: with chunk
+    maxima that rise, the normalizer of chunks of 4 differs from that of one
+    chunk of 64 for some seed, so the chunk size is observable."""
     diffs = 0
     for seed in range(6):
         qv, k, v = operands(seed, 1, 1, 16, 64)
