@@ -473,7 +473,8 @@ header, then the list, Q, the parameter record, K (or the two planes) and V,
 writes the output rows of the kept heads, marks the work area not
 determined and, with IMP_EN, updates the token and head scores of the kept
 entries and ``L``; ``model.attn_last`` keeps the last command's
-``AttnResult`` for tests. After an abort, the output rows of every head, the
+``AttnResult`` for tests. ``split_planes(k)`` and ``pack_planes(k)`` give
+the nibble planes of INT8 keys and their memory rows. After an abort, the output rows of every head, the
 work area and (IMP_EN) the tables are not determined. Readings of the page
 (written into it): a masked key and every key of a row without an unmasked
 kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved

@@ -658,3 +658,17 @@ def test_nan_scale_follows_the_formulas():
         assert np.all(x == 0x7FC00000)
     assert np.all(res.pq == 0) and np.all(res.oi == 0) and np.all(res.o == 0)
     assert np.all(res.head_delta == 0)
+
+
+def test_plane_helpers_match_the_page_layout():
+    """Element e = h*D + d of token t in byte e/2 of the token row, the even
+    element in bits 3:0; k = 16*k_hi + k_lo with k_hi signed."""
+    _, k, _ = operands(141, 1, 2, 16, 5)
+    hi, lo = am.pack_planes(k)
+    flat = k.reshape(5, -1)
+    for t in range(5):
+        for e in range(flat.shape[1]):
+            byte_hi, byte_lo = int(hi[t, e // 2]), int(lo[t, e // 2])
+            nib_hi = (byte_hi >> (4 * (e % 2))) & 15
+            nib_lo = (byte_lo >> (4 * (e % 2))) & 15
+            assert 16 * (nib_hi - 16 if nib_hi >= 8 else nib_hi) + nib_lo == flat[t, e]
