@@ -474,7 +474,18 @@ writes the output rows of the kept heads, marks the work area not
 determined and, with IMP_EN, updates the token and head scores of the kept
 entries and ``L``; ``model.attn_last`` keeps the last command's
 ``AttnResult`` for tests. ``split_planes(k)`` and ``pack_planes(k)`` give
-the nibble planes of INT8 keys and their memory rows. After an abort, the output rows of every head, the
+the nibble planes of INT8 keys and their memory rows.
+
+Error bound of the float64 comparison (derived on the attention sequencer
+page, "Numerics"; ``u = 2^-24``, a row of ``n_c`` chunks of ``R`` with
+unmasked scores ``|S| <= S_max``): ``eta = 2.2e-5 + 4u S_max`` per exp,
+``eps_l = n_c eta + (log2 R + 2 n_c) u``, ``eps_P = 1.01 (eta + eps_l +
+6.1e-5 + 2u)``; then ``|P - p| <= eps_P p + 2^-120``, ``|pq/255 - p| <=
+1/510 + (eps_P + u) p + 2^-120`` and ``|o - o_ref| <= 255 |OUT_SCALE| sum
+over t of (1/510 + (eps_P + u) p(t)) |v(t) - V_ZP| + 2u |o_ref|``; the token
+delta is within ``sum of (eps_P p + 2^-120) + 1.01 N u sum of p`` of the
+float64 sum (``N = H' NQ`` adds) and the head delta within ``B_h + NQ D u
+(sum of |o_ref| + B_h)`` (``B_h`` the head's output bounds). After an abort, the output rows of every head, the
 work area and (IMP_EN) the tables are not determined. Readings of the page
 (written into it): a masked key and every key of a row without an unmasked
 kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
