@@ -672,3 +672,22 @@ def test_plane_helpers_match_the_page_layout():
             nib_hi = (byte_hi >> (4 * (e % 2))) & 15
             nib_lo = (byte_lo >> (4 * (e % 2))) & 15
             assert 16 * (nib_hi - 16 if nib_hi >= 8 else nib_hi) + nib_lo == flat[t, e]
+
+
+def test_nibble_with_causal_mask_and_keep_list():
+    """Flagged rows equal the INT8-key rows and unflagged rows the 16*k_hi
+    rows also with the causal mask and a keep list."""
+    nq, h, dim, t, r = 4, 2, 16, 26, 4
+    qv, k, v = operands(151, nq, h, dim, t)
+    k_hi, k_lo = planes(k)
+    tokens = np.array([0, 2, 3, 7, 8, 9, 12, 17, 19, 25])
+    kw = dict(causal=True, q_pos0=6)
+    p = params(default_scale(dim) * 2, l_thr=1.3)
+    res = am.compute(TABLE, p, qv, v, tokens, np.arange(h), r, k_hi=k_hi, k_lo=k_lo, **kw)
+    full = am.compute(TABLE, p, qv, v, tokens, np.arange(h), r, k=k, **kw)
+    high = am.compute(TABLE, p, qv, v, tokens, np.arange(h), r, k=16 * k_hi, **kw)
+    assert res.flags.any() and not res.flags.all()
+    sel = res.flags[..., None]
+    for name in ("p", "pq", "o"):
+        assert np.array_equal(getattr(res, name),
+                              np.where(sel, getattr(full, name), getattr(high, name))), name
