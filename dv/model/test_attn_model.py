@@ -206,6 +206,7 @@ def test_chunk_order_changes_the_result():
     (1, 3, 32, 8, 4, False, 13),
     (5, 4, 16, 29, 4, True, 14),
     (3, 2, 128, 40, 16, True, 15),
+    (1, 2, 64, 300, 32, False, 16),
 ])
 def test_against_float64(nq, h, dim, t, r, many, seed):
     qv, k, v = operands(seed, nq, h, dim, t)
