@@ -613,7 +613,7 @@ chunked normalizer differs from a one-chunk one for some seed; compares
 ``P``, ``pq`` and ``o`` of single and many queries (zero points, D from 16
 to 128) with a float64 attention within the bound of the attention
 sequencer page, "Numerics", and checks that a command that leaves out the
-last token fails that bound; checks the BF16 and INT8 stores against
+last chunk fails that bound; checks the BF16 and INT8 stores against
 ml_dtypes and a rounding formula; the causal mask with a fully masked row
 and a row of one key; the nibble flag rule with no, some and all rows
 flagged (L_THR chosen from float64 normalizers), flagged rows equal to the

@@ -225,11 +225,13 @@ def test_against_float64(nq, h, dim, t, r, many, seed):
     u8 = am.store_bytes(res.o, d.OUT_INT8, False, 200)
     assert np.array_equal(u8, np.clip(np.rint(o.astype(np.float64)) + 200, 0, 255))
     # The bound on P is tight enough to mean something: the probabilities of
-    # a command that left out the last kept token fail it.
-    short = am.compute(TABLE, p, qv, v, np.arange(t - 1), np.arange(h), r, k=k)
+    # a command that left out the last chunk (the last token of a row of
+    # one chunk) fail it.
+    n_short = t - r if t > r else t - 1
+    short = am.compute(TABLE, p, qv, v, np.arange(n_short), np.arange(h), r, k=k)
     eps = p_bound(s_ref, masked, r)[..., None]
-    assert np.any(np.abs(f32(short.p).astype(np.float64) - p_ref[..., :-1])
-                  > p_ref[..., :-1] * eps + TINY)
+    assert np.any(np.abs(f32(short.p).astype(np.float64) - p_ref[..., :n_short])
+                  > p_ref[..., :n_short] * eps + TINY)
 
 
 # ---------------------------------------------------------------- causal mask
