@@ -76,6 +76,7 @@ rtl/vector/nh_vec_cmd.v
 rtl/vector/nh_vec_fpadd.v
 rtl/vector/nh_vec_fpmul.v
 rtl/vector/nh_vec_fpcvt.v
+rtl/vector/nh_vec_ftab.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_store.v

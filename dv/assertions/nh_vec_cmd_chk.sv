@@ -1,7 +1,8 @@
 // nh_vec_cmd_chk: concurrent assertions for nh_vec_cmd (bound in
 // nh_vector_binds.sv). Command handshake stability, the pipeline grant only
-// for a held command, token spacing and count, fault event hold rule and
-// source, completions only for accepted commands, abort rules.
+// for a held command, token spacing and count, table loads held one at a
+// time, fault event hold rule and source, completions only for accepted
+// commands, abort rules.
 module nh_vec_cmd_chk #(
     parameter integer STAGES = 5,
     parameter integer VCNT_W = 3
@@ -17,6 +18,10 @@ module nh_vec_cmd_chk #(
     input logic vcmd_pend,
     input logic vtok_inject,
     input logic vtok_done,
+    input logic vev_valid,
+    input logic vld_busy,
+    input logic ld_start,
+    input logic ld_done,
     input logic [STAGES:1] tok_valid,
     input logic [VCNT_W-1:0] vcnt,
     input logic pflt_valid,
@@ -60,18 +65,29 @@ module nh_vec_cmd_chk #(
   a_grant_pend :
   assert property (vtok_inject |-> vcmd_pend);
 
-  // Tokens are at least two stages apart, and every accepted command is held
-  // or in a stage until it completes
+  // Tokens are at least two stages apart, and every accepted command is held,
+  // loading or in a stage until it completes
   a_tok_spacing :
   assert property ((tok_valid & (tok_valid >> 1)) == '0);
   a_tok_count :
-  assert property (vcnt == VCNT_W'(vcmd_pend) + VCNT_W'($countones(tok_valid)));
+  assert property (vcnt == VCNT_W'(vcmd_pend) + VCNT_W'(vld_busy) + VCNT_W'($countones(tok_valid)));
+  a_one_held :
+  assert property (!(vcmd_pend && vld_busy));
 
-  // Fault events: the held descriptor fault is never overwritten
+  // Table loads: started once per held load, a completion only for one, and
+  // never in the cycle a token completes
+  a_ld_start :
+  assert property (ld_start |-> vld_busy);
+  a_ld_done_held :
+  assert property (ld_done && !abort_req |-> vld_busy);
+  a_ld_tok_apart :
+  assert property (!(ld_done && vld_busy && vtok_done));
+
+  // Fault events: the held VECTOR event is never overwritten
   a_flt_hold :
-  assert property (vflt_pend && pflt_valid |-> !vtok_done);
+  assert property (vflt_pend && pflt_valid |-> !vev_valid);
   a_flt_src :
-  assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10);
+  assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10 || flt_src == 5'd13);
 
   // Completions only for accepted commands, none after an abort
   a_cpl_busy :

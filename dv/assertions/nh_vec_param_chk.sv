@@ -1,15 +1,16 @@
 // nh_vec_param_chk: concurrent assertions for nh_vec_param (bound in
-// nh_vector_binds.sv). Read responses arrive exactly when the tag delay line
-// expects them, one taken parameter read per lane at a time, tiles released
-// only when presented, ready rules.
+// nh_vector_binds.sv). One taken parameter read per lane at a time, tiles
+// released only when presented, ready rules (response timing: nh_vector_chk).
 module nh_vec_param_chk #(
     parameter integer L = 4
 ) (
     input logic clk,
     input logic rst,
     input logic abort_req,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [L-1:0] vec_rsp_valid,
     input logic [L-1:0] dl_last_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [L-1:0] prd_valid,
     input logic [L-1:0] prd_take,
     input logic [L-1:0] prd_grant,
@@ -47,9 +48,8 @@ module nh_vec_param_chk #(
   endclocking
   default disable iff (rst || !rst_seen);
 
-  // Each VEC read response matches a granted parameter read, in its cycle
-  a_rsp_expected :
-  assert property (vec_rsp_valid == dl_last_valid);
+  // Read responses are checked against the parameter and the function-table
+  // delay lines together in nh_vector_chk (lane 0 carries both).
 
   // A lane takes a parameter read only when offered, and holds one at a time
   a_take_valid :

@@ -53,7 +53,10 @@ bind nh_vector nh_vector_chk #(
     .vcmd_pend(vcmd_pend),
     .vec_slot(vec_slot),
     .dr_fp(dr_fp),
-    .tile_in_fp32(tile_in_fp32)
+    .tile_in_fp32(tile_in_fp32),
+    .vec_rsp_valid(vec_rsp_valid),
+    .prm_dl_last(prm_dl_last),
+    .ftab_dl_last(ftab_dl_last)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),
@@ -70,6 +73,10 @@ bind nh_vec_cmd nh_vec_cmd_chk #(
     .vcmd_pend(vcmd_pend_reg),
     .vtok_inject(vtok_inject),
     .vtok_done(vtok_done),
+    .vev_valid(vev_valid),
+    .vld_busy(vld_busy_reg),
+    .ld_start(ld_start),
+    .ld_done(ld_done),
     .tok_valid(tok_valid_reg),
     .vcnt(vcnt_reg),
     .pflt_valid(pflt_valid),
@@ -119,4 +126,26 @@ bind nh_vec_store nh_vec_store_chk #(
     .base_ptr_reg(base_ptr_reg),
     .fp(lane_fp),
     .slot_free(slot_free)
+);
+bind nh_vec_ftab nh_vec_ftab_chk #(
+    .WADDR_W(WADDR_W),
+    .CNT_W  (CNT_W)
+) u_nh_vec_ftab_chk (
+    .clk(clk),
+    .rst(rst),
+    .abort_req(abort_req),
+    .ld_start(ld_start),
+    .ld_busy(ld_busy),
+    .ld_done(ld_done),
+    .active(active_reg),
+    .tbl_valid(tbl_valid),
+    .tbl_addr(tbl_addr),
+    .tbl_take(tbl_take),
+    .tbl_grant(tbl_grant),
+    .rsp_valid(rsp_valid),
+    .dl_last_valid(dl_last_valid),
+    .iss_cnt(iss_cnt_reg),
+    .rsp_cnt(rsp_cnt_reg),
+    .total(total_reg),
+    .ram_we(wr_valid_reg)
 );

@@ -41,7 +41,10 @@ module nh_vector_chk #(
     input logic vcmd_pend,
     input logic vec_slot,
     input logic dr_fp,
-    input logic tile_in_fp32
+    input logic tile_in_fp32,
+    input logic [L-1:0] vec_rsp_valid,
+    input logic [L-1:0] prm_dl_last,
+    input logic ftab_dl_last
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -112,6 +115,14 @@ module nh_vector_chk #(
   assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
   a_vec_slot_ready :
   assert property (vec_slot |-> !dr_ready);
+
+  // Each VEC read response matches a granted read in its cycle: a parameter
+  // read on any lane, or a function-table image read on lane 0. The two
+  // kinds share lane 0's request register, so they are never due together.
+  a_rsp_expected :
+  assert property (vec_rsp_valid == (prm_dl_last | {{(L - 1) {1'b0}}, ftab_dl_last}));
+  a_rsp_one_kind :
+  assert property (!(prm_dl_last[0] && ftab_dl_last));
 
   // Abort: nothing requested while it is high; quiesced only under abort
   a_abort_no_req :

@@ -1,46 +1,58 @@
 // nh_vec_cmd: VECTOR engine issue port and fault event port of the vector unit.
-// Function: holds one accepted VECTOR command (VEC or FTAB_LOAD) and asks the
-// owner for a pipeline cycle (vcmd_pend). In the granted cycle the command
-// enters stage 1 as a token and moves through a delay line aligned with the
-// pipeline's stage registers; at stage 6 it completes with NH_ST_NO_ENGINE
-// and an NH_FLT_DESC event (its operations are not in this release). The
-// fault event port carries the parameter poison events of nh_vec_param
-// first; a descriptor fault that meets one is held for one cycle.
+// Function: decodes an accepted VECTOR command. An FTAB_LOAD without a
+// descriptor error is held while nh_vec_ftab loads its regions and completes
+// with OK or POISON. Every other command asks the owner for a pipeline cycle
+// (vcmd_pend); in the granted cycle it enters as a token, moves through a
+// delay line aligned with the pipeline's stage registers and completes at
+// stage 6 with DESC_ERR (descriptor error), FTAB (a VEC that needs a region
+// never loaded) or NO_ENGINE (a legal VEC: its operations are not in this
+// release), each with its fault event. The fault event port carries the
+// parameter poison events of nh_vec_param first; a VECTOR event that meets
+// one is held for one cycle.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready from a flop, low while a command
-// is held); vtok_inject is the owner's grant of vcmd_pend in the same cycle.
-// Latency: cpl_valid, progress and the fault event follow vtok_inject by
-// STAGES + 1 cycles; the earliest grant is one cycle after acceptance.
-// Abort: the held command and the tokens are dropped in the first cycle, so
-// no completion or new descriptor fault follows; an event already held for
+// is held or loading); vtok_inject is the owner's grant of vcmd_pend.
+// Latency: a token completes STAGES + 1 cycles after vtok_inject; a load one
+// cycle after ld_done.
+// Abort: the held command, the load and the tokens are dropped in the first
+// cycle, so no completion or new event follows; an event already held for
 // the fault port is still reported in the next cycle.
 `include "nh_defs.vh"
 
 module nh_vec_cmd #(
-    parameter integer TAG_W  = 4,
+    parameter integer TAG_W   = 4,
     // Stage registers of the vector pipeline (stage 6 is the output slot)
-    parameter integer STAGES = 5
+    parameter integer STAGES  = 5,
+    parameter integer WADDR_W = 16
 ) (
     input wire clk,
     input wire rst,
     // VECTOR engine issue port
     input wire cmd_valid,
     output reg cmd_ready,
-    // Only the opcode (7:0) and job (15:8) of the header are used in this
-    // release.
+    // The header, w1 bits 6:5 and the VEC and FTAB_LOAD body words are
+    // decoded; the rest of w1 is the command processor's.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`NH_DESC_W-1:0] cmd_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [TAG_W-1:0] cmd_tag,
     output reg cpl_valid,
-    output wire [`NH_ST_W-1:0] cpl_status,
+    output reg [`NH_ST_W-1:0] cpl_status,
     output reg busy,
     output reg progress,
     input wire abort_req,
     // Pipeline cycle request and grant
     output wire vcmd_pend,
     input wire vtok_inject,
-    // A command is held or a token is in the pipeline (quiesce)
+    // A command is held, loading or a token is in the pipeline (quiesce)
     output wire vcmd_active,
+    // Function table: loaded regions and the load engine
+    input wire [`NH_FTAB_REGIONS-1:0] ftab_loaded,
+    output reg ld_start,
+    output reg [`NH_FTAB_REGIONS-1:0] ld_regions,
+    output reg [WADDR_W-1:0] ld_word,
+    input wire ld_done,
+    input wire ld_poison,
+    input wire [`NH_FLT_INFO_W-1:0] ld_pois_info,
     // Parameter poison events of nh_vec_param
     input wire pflt_valid,
     input wire [7:0] pflt_job,
@@ -52,50 +64,147 @@ module nh_vec_cmd #(
     output reg [`NH_FLT_INFO_W-1:0] flt_info
 );
 
-  // Fault detail of a VECTOR command: queue slot above the opcode
-  localparam integer VDET_W = TAG_W + `NH_OP_W;
+  localparam integer FLT_W = `NH_FLT_W;
+  localparam integer ST_W = `NH_ST_W;
+  localparam integer INFO_W = `NH_FLT_INFO_W;
+  localparam integer NREG = `NH_FTAB_REGIONS;
+  // Fault detail of a token: queue slot in bits 19:16 (FTAB) or 11:8
+  // (DESC), below it the OP or the opcode; 16 + TAG_W bits
+  localparam integer VDET_W = 16 + TAG_W;
+  // Token payload: status, fault source and detail
+  localparam integer TOK_W = ST_W + FLT_W + VDET_W;
   // Accepted and uncompleted commands: at most one held and the tokens in the
   // stages, one per two cycles at most
   localparam integer VCNT_W = $clog2(STAGES + 2);
   localparam [VCNT_W-1:0] VCNT_ONE = 1;
 
   generate
-    if (TAG_W < 1 || STAGES < 1 || VDET_W > `NH_FLT_INFO_W) begin : g_param_check
-      $fatal(1, "nh_vec_cmd: illegal TAG_W or STAGES");
+    if (TAG_W < 1 || TAG_W > 4 || STAGES < 1 || VDET_W > INFO_W || WADDR_W < 4 ||
+        NREG != 4) begin : g_param_check
+      $fatal(1, "nh_vec_cmd: illegal TAG_W, STAGES or WADDR_W");
     end
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Held command
+  // Decode of the offered descriptor
+  // -------------------------------------------------------------------------
+  wire [`NH_OP_W-1:0] opcode = cmd_desc[`NH_HDR_OPCODE];
+  wire [31:0] w2 = cmd_desc[2*32+:32];
+  wire [31:0] w3 = cmd_desc[3*32+:32];
+  wire [2:0] w_a = cmd_desc[`NH_VEC_A_ADDR_WORD*32+:3];
+  wire [2:0] w_as = cmd_desc[`NH_VEC_A_STRIDE_WORD*32+:3];
+  wire [2:0] w_b = cmd_desc[`NH_VEC_B_ADDR_WORD*32+:3];
+  wire [2:0] w_bs = cmd_desc[`NH_VEC_B_STRIDE_WORD*32+:3];
+  wire [2:0] w_c = cmd_desc[`NH_VEC_C_ADDR_WORD*32+:3];
+  wire [2:0] w_cs = cmd_desc[`NH_VEC_C_STRIDE_WORD*32+:3];
+  wire [2:0] w_p = cmd_desc[`NH_VEC_P_ADDR_WORD*32+:3];
+  wire [31:`NH_VEC_Q_RSVD_LSB] q_rsvd = cmd_desc[`NH_VEC_Q_WORD*32+`NH_VEC_Q_RSVD_LSB+:8];
+  wire is_ftl = opcode == `NH_OP_FTAB_LOAD;
+  // VEC reads no keep-list slot, nor does FTAB_LOAD.
+  wire kl_bad = cmd_desc[32+`NH_HDR_KL_TOKENS] || cmd_desc[32+`NH_HDR_KL_HEADS];
+
+  wire [7:0] vop = w2[`NH_VEC_OP];
+  wire [1:0] a_fmt = w2[`NH_VEC_A_FMT];
+  wire [1:0] out_fmt = w2[`NH_VEC_OUT_FMT];
+  wire [1:0] b_mode = w2[`NH_VEC_B_MODE];
+  reg vop_known;
+  reg [NREG-1:0] vop_need;
+
+  // Operations of the specification and the regions each one reads
+  always @* begin
+    vop_known = 1'b1;
+    vop_need = 4'b0000;
+    case (vop)
+      `NH_VOP_CVT, `NH_VOP_ADD, `NH_VOP_MUL, `NH_VOP_AFFINE, `NH_VOP_REQUANT: ;
+      `NH_VOP_RMAX, `NH_VOP_RSUM: ;
+      `NH_VOP_EXP: vop_need = 4'b0001;
+      `NH_VOP_GELU, `NH_VOP_SILU, `NH_VOP_SOFTMAX: vop_need = 4'b0011;
+      `NH_VOP_RECIP: vop_need = 4'b0010;
+      `NH_VOP_RSQRT, `NH_VOP_LAYERNORM: vop_need = 4'b1100;
+      default: vop_known = 1'b0;
+    endcase
+  end
+
+  wire vop_two = (vop == `NH_VOP_ADD) || (vop == `NH_VOP_MUL);
+  wire vec_b_bad = (b_mode == 2'd3) || (vop_two != (b_mode != `NH_VB_NONE));
+  wire vec_pcol_bad = w2[`NH_VEC_PCOL] && (vop != `NH_VOP_AFFINE);
+  wire vec_rq_bad = (vop == `NH_VOP_REQUANT) &&
+      ((a_fmt != `NH_VF_INT32) || (out_fmt != `NH_VF_INT8));
+  // Every address is checked; the B stride only when B is a tensor.
+  wire vec_align_bad = (|w_a) || (|w_b) || (|w_c) || (|w_p) ||
+      (|w_as) || (|w_cs) || ((b_mode == `NH_VB_TENSOR) && (|w_bs));
+  wire vec_rsvd_bad = (|w2[31:`NH_VEC_CTRL_RSVD_LSB]) || (|q_rsvd);
+  wire vec_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_COLS] == 16'd0);
+  wire vec_err = !vop_known || vec_rsvd_bad || vec_size_bad || vec_b_bad || vec_pcol_bad ||
+      vec_rq_bad || vec_align_bad || kl_bad;
+  wire [NREG-1:0] vec_missing = vop_need & ~ftab_loaded;
+
+  wire [NREG-1:0] ftl_regions = w2[`NH_FTL_REGIONS];
+  wire ftl_err = (ftl_regions == {NREG{1'b0}}) || (|w2[31:`NH_FTL_CTRL_RSVD_LSB]) ||
+      (|w3[2:0]) || kl_bad;
+  wire ftl_go = is_ftl && !ftl_err;
+
+  // Outcome of a command that completes as a token
+  reg [ST_W-1:0] dec_status;
+  reg [FLT_W-1:0] dec_src;
+  reg [VDET_W-1:0] dec_vdet;
+  wire [VDET_W-1:0] desc_vdet = {{(VDET_W - TAG_W - 8) {1'b0}}, cmd_tag, opcode};
+
+  always @* begin
+    dec_status = `NH_ST_NO_ENGINE;
+    dec_src = `NH_FLT_DESC;
+    dec_vdet = desc_vdet;
+    if (is_ftl || vec_err) begin
+      dec_status = `NH_ST_DESC_ERR;
+    end else if (vec_missing != {NREG{1'b0}}) begin
+      dec_status = `NH_ST_FTAB;
+      dec_src = `NH_FLT_FTAB;
+      dec_vdet = {cmd_tag, vop, 4'b0000, vec_missing};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Held command: a token waiting for its cycle, or a table load
   // -------------------------------------------------------------------------
   reg vcmd_pend_reg;
   reg vcmd_pend_next;
+  reg vld_busy_reg;
+  reg vld_busy_next;
   reg [7:0] vcmd_job_reg;
-  reg [VDET_W-1:0] vcmd_vdet_reg;
+  reg [TOK_W-1:0] vcmd_tok_reg;
   wire cmd_accept = cmd_valid && cmd_ready && !abort_req;
   wire vtok_grant = vtok_inject && vcmd_pend_reg && !abort_req;
+  wire ld_fin = vld_busy_reg && ld_done && !abort_req;
 
   always @* begin
-    vcmd_pend_next = cmd_accept || (vcmd_pend_reg && !vtok_grant);
+    vcmd_pend_next = (cmd_accept && !ftl_go) || (vcmd_pend_reg && !vtok_grant);
+    vld_busy_next = (cmd_accept && ftl_go) || (vld_busy_reg && !ld_fin);
     if (abort_req) begin
       vcmd_pend_next = 1'b0;
+      vld_busy_next = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       vcmd_pend_reg <= 1'b0;
+      vld_busy_reg <= 1'b0;
       cmd_ready <= 1'b0;
+      ld_start <= 1'b0;
     end else begin
       vcmd_pend_reg <= vcmd_pend_next;
-      cmd_ready <= !abort_req && !vcmd_pend_next;
+      vld_busy_reg <= vld_busy_next;
+      cmd_ready <= !abort_req && !vcmd_pend_next && !vld_busy_next;
+      ld_start <= cmd_accept && ftl_go;
     end
   end
 
   always @(posedge clk) begin
     if (cmd_accept) begin
       vcmd_job_reg <= cmd_desc[`NH_HDR_JOB];
-      vcmd_vdet_reg <= {cmd_tag, cmd_desc[`NH_HDR_OPCODE]};
+      vcmd_tok_reg <= {dec_status, dec_src, dec_vdet};
+      ld_regions <= ftl_regions;
+      ld_word <= w3[WADDR_W+2:3];
     end
   end
 
@@ -106,7 +215,7 @@ module nh_vec_cmd #(
   // -------------------------------------------------------------------------
   reg [STAGES:1] tok_valid_reg;
   reg [7:0] tok_job_reg[1:STAGES];
-  reg [VDET_W-1:0] tok_vdet_reg[1:STAGES];
+  reg [TOK_W-1:0] tok_pay_reg[1:STAGES];
   integer st;
 
   always @(posedge clk) begin
@@ -120,12 +229,12 @@ module nh_vec_cmd #(
   always @(posedge clk) begin
     if (vtok_grant) begin
       tok_job_reg[1] <= vcmd_job_reg;
-      tok_vdet_reg[1] <= vcmd_vdet_reg;
+      tok_pay_reg[1] <= vcmd_tok_reg;
     end
     for (st = 2; st <= STAGES; st = st + 1) begin
       if (tok_valid_reg[st-1]) begin
         tok_job_reg[st] <= tok_job_reg[st-1];
-        tok_vdet_reg[st] <= tok_vdet_reg[st-1];
+        tok_pay_reg[st] <= tok_pay_reg[st-1];
       end
     end
   end
@@ -133,21 +242,27 @@ module nh_vec_cmd #(
   // Stage 6: the token completes
   wire vtok_done = tok_valid_reg[STAGES] && !abort_req;
   wire [7:0] done_job = tok_job_reg[STAGES];
-  wire [VDET_W-1:0] done_vdet = tok_vdet_reg[STAGES];
+  wire [TOK_W-1:0] done_pay = tok_pay_reg[STAGES];
+  wire [ST_W-1:0] done_status = done_pay[TOK_W-1-:ST_W];
+  wire [FLT_W-1:0] done_src = done_pay[VDET_W+:FLT_W];
+  wire [INFO_W-1:0] done_info = {{(INFO_W - VDET_W) {1'b0}}, done_pay[VDET_W-1:0]};
 
-  assign vcmd_active = vcmd_pend_reg || (|tok_valid_reg);
+  assign vcmd_active = vcmd_pend_reg || vld_busy_reg || (|tok_valid_reg);
 
   // -------------------------------------------------------------------------
-  // Completion, busy and progress
+  // Completion, busy and progress. A load completes at least 64 cycles after
+  // its acceptance and the token before it six cycles after entry, so the
+  // two never complete in one cycle and completions stay in command order.
   // -------------------------------------------------------------------------
   reg [VCNT_W-1:0] vcnt_reg;
   reg [VCNT_W-1:0] vcnt_next;
+  wire cmd_done = vtok_done || ld_fin;
 
   always @* begin
     vcnt_next = vcnt_reg;
-    if (cmd_accept && !vtok_done) begin
+    if (cmd_accept && !cmd_done) begin
       vcnt_next = vcnt_reg + VCNT_ONE;
-    end else if (vtok_done && !cmd_accept) begin
+    end else if (cmd_done && !cmd_accept) begin
       vcnt_next = vcnt_reg - VCNT_ONE;
     end
     if (abort_req) begin
@@ -164,47 +279,58 @@ module nh_vec_cmd #(
     end else begin
       vcnt_reg <= vcnt_next;
       busy <= vcnt_next != {VCNT_W{1'b0}};
-      cpl_valid <= vtok_done;
-      progress <= vtok_done;
+      cpl_valid <= cmd_done;
+      progress <= cmd_done;
     end
   end
 
-  // The only VECTOR completion status of this release
-  assign cpl_status = `NH_ST_NO_ENGINE;
+  always @(posedge clk) begin
+    if (vtok_done) begin
+      cpl_status <= done_status;
+    end else if (ld_fin) begin
+      cpl_status <= ld_poison ? `NH_ST_POISON : `NH_ST_OK;
+    end
+  end
 
   // -------------------------------------------------------------------------
-  // Fault events: parameter poison first; a descriptor fault that meets one
-  // is held for one cycle. Tokens complete at least two cycles apart and
-  // poison events are at least NH_SPAD_RD_LAT cycles apart, so the holding
-  // register never needs a second entry.
+  // Fault events: parameter poison first; a VECTOR event (every token, a
+  // poisoned load) that meets one is held for one cycle. VECTOR events are
+  // at least two cycles apart and poison events at least NH_SPAD_RD_LAT
+  // cycles apart, so the holding register never needs a second entry.
   // -------------------------------------------------------------------------
+  wire vev_valid = vtok_done || (ld_fin && ld_poison);
+  wire [FLT_W-1:0] vev_src = vtok_done ? done_src : `NH_FLT_POISON;
+  wire [7:0] vev_job = vtok_done ? done_job : vcmd_job_reg;
+  wire [INFO_W-1:0] vev_info = vtok_done ? done_info : ld_pois_info;
   reg vflt_pend_reg;
   reg vflt_pend_next;
+  reg [FLT_W-1:0] vflt_src_reg;
   reg [7:0] vflt_job_reg;
-  reg [VDET_W-1:0] vflt_vdet_reg;
+  reg [INFO_W-1:0] vflt_info_reg;
   reg flt_valid_next;
-  reg [`NH_FLT_W-1:0] flt_src_next;
+  reg [FLT_W-1:0] flt_src_next;
   reg [7:0] flt_job_next;
-  reg [`NH_FLT_INFO_W-1:0] flt_info_next;
+  reg [INFO_W-1:0] flt_info_next;
 
   always @* begin
     flt_valid_next = 1'b0;
-    flt_src_next = `NH_FLT_DESC;
-    flt_job_next = done_job;
-    flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, done_vdet};
+    flt_src_next = vev_src;
+    flt_job_next = vev_job;
+    flt_info_next = vev_info;
     vflt_pend_next = vflt_pend_reg;
     if (pflt_valid) begin
       flt_valid_next = 1'b1;
       flt_src_next = `NH_FLT_POISON;
       flt_job_next = pflt_job;
       flt_info_next = pflt_info;
-      vflt_pend_next = vflt_pend_reg || vtok_done;
+      vflt_pend_next = vflt_pend_reg || vev_valid;
     end else if (vflt_pend_reg) begin
       flt_valid_next = 1'b1;
+      flt_src_next = vflt_src_reg;
       flt_job_next = vflt_job_reg;
-      flt_info_next = {{(`NH_FLT_INFO_W - VDET_W) {1'b0}}, vflt_vdet_reg};
-      vflt_pend_next = vtok_done;
-    end else if (vtok_done) begin
+      flt_info_next = vflt_info_reg;
+      vflt_pend_next = vev_valid;
+    end else if (vev_valid) begin
       flt_valid_next = 1'b1;
     end
   end
@@ -228,9 +354,10 @@ module nh_vec_cmd #(
   end
 
   always @(posedge clk) begin
-    if (vtok_done) begin
-      vflt_job_reg <= done_job;
-      vflt_vdet_reg <= done_vdet;
+    if (vev_valid) begin
+      vflt_src_reg <= vev_src;
+      vflt_job_reg <= vev_job;
+      vflt_info_reg <= vev_info;
     end
   end
 

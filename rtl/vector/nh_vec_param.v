@@ -106,7 +106,9 @@ module nh_vec_param #(
     output reg [`NH_FLT_INFO_W-1:0] pflt_info,
     // Status
     output wire prm_busy,
-    output wire prm_rd_pending
+    output wire prm_rd_pending,
+    // A parameter read response is due on the lane in this cycle (checker)
+    output wire [L-1:0] prm_dl_last
 );
 
   localparam integer WORD_W = `NH_SPAD_WORD_W;
@@ -550,5 +552,6 @@ module nh_vec_param #(
 
   assign prm_busy = (state_reg[0] != ST_EMPTY) || (state_reg[1] != ST_EMPTY);
   assign prm_rd_pending = |dl_busy;
+  assign prm_dl_last = dl_last_valid;
 
 endmodule

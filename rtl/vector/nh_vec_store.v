@@ -52,6 +52,11 @@ module nh_vec_store #(
     input wire [L*WADDR_W-1:0] prd_addr,
     output wire [L-1:0] prd_take,
     output wire [L-1:0] prd_grant,
+    // Function-table image reads of nh_vec_ftab (lane 0 only)
+    input wire tbl_valid,
+    input wire [WADDR_W-1:0] tbl_addr,
+    output wire tbl_take,
+    output wire tbl_grant,
     // Scratchpad VEC client requests
     output wire [L-1:0] vec_req_valid,
     input wire [L-1:0] vec_req_ready,
@@ -247,6 +252,9 @@ module nh_vec_store #(
       reg r_valid_reg;
       reg r_valid_next;
       reg r_param_reg;
+      reg r_tbl_reg;
+      // Table reads and output writes take turns on lane 0
+      reg tbl_turn_reg;
       reg [PTR_W-1:0] r_slot_reg;
       reg [WADDR_W-1:0] r_addr_reg;
       reg [WORD_W-1:0] r_wdata_reg;
@@ -289,13 +297,16 @@ module nh_vec_store #(
 
       wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
       wire r_free = !r_valid_reg || grant;
+      wire tbl_want = (j == 0) && tbl_valid;
       wire take_param = r_free && prd_valid[j] && !abort_req;
-      wire take_store = r_free && !prd_valid[j] && avail && !abort_req;
+      wire take_tbl = r_free && !prd_valid[j] && tbl_want && (!avail || !tbl_turn_reg) &&
+          !abort_req;
+      wire take_store = r_free && !prd_valid[j] && avail && !take_tbl && !abort_req;
 
       always @* begin
         r_valid_next = r_valid_reg;
         if (r_free) begin
-          r_valid_next = take_param || (take_store && (|cur_mask));
+          r_valid_next = take_param || take_tbl || (take_store && (|cur_mask));
         end
         if (abort_req) begin
           r_valid_next = 1'b0;
@@ -323,16 +334,27 @@ module nh_vec_store #(
       always @(posedge clk) begin
         if (rst) begin
           r_param_reg <= 1'b0;
-        end else if (take_param) begin
-          r_param_reg <= 1'b1;
-        end else if (take_store) begin
-          r_param_reg <= 1'b0;
+          r_tbl_reg <= 1'b0;
+        end else if (take_param || take_tbl || take_store) begin
+          r_param_reg <= take_param;
+          r_tbl_reg <= take_tbl;
+        end
+      end
+
+      // After a table read the next turn is the output writes' (control).
+      always @(posedge clk) begin
+        if (rst || abort_req) begin
+          tbl_turn_reg <= 1'b0;
+        end else if (take_tbl || take_store) begin
+          tbl_turn_reg <= take_tbl;
         end
       end
 
       always @(posedge clk) begin
         if (take_param) begin
           r_addr_reg <= prd_addr[j*WADDR_W+:WADDR_W];
+        end else if (take_tbl) begin
+          r_addr_reg <= tbl_addr;
         end else if (take_store) begin
           r_slot_reg <= fp_reg;
           r_addr_reg <= cur_addr;
@@ -343,16 +365,20 @@ module nh_vec_store #(
 
       assign prd_take[j] = take_param;
       assign prd_grant[j] = grant && r_param_reg;
-      assign store_grant[j] = grant && !r_param_reg;
+      assign store_grant[j] = grant && !r_param_reg && !r_tbl_reg;
+      if (j == 0) begin : g_tbl
+        assign tbl_take = take_tbl;
+        assign tbl_grant = grant && r_tbl_reg;
+      end
       // Lane j has granted every word of the base slot.
       assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;
       assign lane_clear[j] = (lane_fp[j*PTR_W+:PTR_W] != base_ptr_reg) &&
-          !(r_valid_reg && !r_param_reg && (r_slot_reg == base_ptr_reg));
+          !(r_valid_reg && !r_param_reg && !r_tbl_reg && (r_slot_reg == base_ptr_reg));
 
       // The request is dropped in the cycle abort_req rises, so no write is
       // granted once abort is asserted.
       assign vec_req_valid[j] = r_valid_reg && !abort_req;
-      assign vec_req_write[j] = !r_param_reg;
+      assign vec_req_write[j] = !r_param_reg && !r_tbl_reg;
       assign vec_req_addr[j*WADDR_W+:WADDR_W] = r_addr_reg;
       assign vec_req_wdata[j*WORD_W+:WORD_W] = r_wdata_reg;
       assign vec_req_wmask[j*MASK_W+:MASK_W] = r_wmask_reg;

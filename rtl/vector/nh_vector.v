@@ -6,8 +6,9 @@
 // FP32 scale, FP32, BF16, INT32 or INT8 output), and stores the results
 // row-major through the VEC scratchpad lanes. Pipeline sources, in priority
 // order: the drain, the ARRAY descriptor-error entries (a token with no data),
-// and standalone VECTOR commands (held in nh_vec_cmd, completed with
-// NO_ENGINE), which take a reserved cycle after waiting 15 held cycles.
+// and standalone VECTOR command tokens (nh_vec_cmd), which take a reserved
+// cycle after waiting 15 held cycles. FTAB_LOAD fills the function table
+// (nh_vec_ftab) through scratchpad lane 0 beside the output writes.
 // Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
 // each ready from a flop; dr_ready is high only while the output slots have
 // credit for the vector's result, so nothing stalls inside the pipeline.
@@ -181,6 +182,10 @@ module nh_vector #(
   wire [`NH_FLT_INFO_W-1:0] pflt_info;
   wire prm_busy;
   wire prm_rd_pending;
+  // Read responses due, per lane (checker)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] prm_dl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_param #(
       .ARRAY_ROWS  (ARRAY_ROWS),
@@ -247,7 +252,8 @@ module nh_vector #(
       .pflt_job         (pflt_job),
       .pflt_info        (pflt_info),
       .prm_busy         (prm_busy),
-      .prm_rd_pending   (prm_rd_pending)
+      .prm_rd_pending   (prm_rd_pending),
+      .prm_dl_last      (prm_dl_last)
   );
 
   // -------------------------------------------------------------------------
@@ -410,32 +416,87 @@ module nh_vector #(
   // VECTOR command port and fault event port
   // -------------------------------------------------------------------------
   wire vcmd_active;
+  wire [`NH_FTAB_REGIONS-1:0] ftab_loaded;
+  wire ld_start;
+  wire [`NH_FTAB_REGIONS-1:0] ld_regions;
+  wire [WADDR_W-1:0] ld_word;
+  // Checker signals: the engine is idle whenever nh_vec_cmd starts a load
+  // (one command held); a table read response is due
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ld_busy;
+  wire ftab_dl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ld_done;
+  wire ld_poison;
+  wire [BADDR_W-1:0] ld_pois_addr;
+  wire tbl_valid;
+  wire [WADDR_W-1:0] tbl_addr;
+  wire tbl_take;
+  wire tbl_grant;
+  wire ftab_rd_pending;
 
   nh_vec_cmd #(
-      .TAG_W (TAG_W),
-      .STAGES(TOK_STAGES)
+      .TAG_W  (TAG_W),
+      .STAGES (TOK_STAGES),
+      .WADDR_W(WADDR_W)
   ) u_cmd (
-      .clk        (clk),
-      .rst        (rst),
-      .cmd_valid  (cmd_valid),
-      .cmd_ready  (cmd_ready),
-      .cmd_desc   (cmd_desc),
-      .cmd_tag    (cmd_tag),
-      .cpl_valid  (cpl_valid),
-      .cpl_status (cpl_status),
-      .busy       (busy),
-      .progress   (progress),
-      .abort_req  (abort_req),
-      .vcmd_pend  (vcmd_pend),
-      .vtok_inject(vtok_inject),
-      .vcmd_active(vcmd_active),
-      .pflt_valid (pflt_valid),
-      .pflt_job   (pflt_job),
-      .pflt_info  (pflt_info),
-      .flt_valid  (flt_valid),
-      .flt_src    (flt_src),
-      .flt_job    (flt_job),
-      .flt_info   (flt_info)
+      .clk         (clk),
+      .rst         (rst),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_desc    (cmd_desc),
+      .cmd_tag     (cmd_tag),
+      .cpl_valid   (cpl_valid),
+      .cpl_status  (cpl_status),
+      .busy        (busy),
+      .progress    (progress),
+      .abort_req   (abort_req),
+      .vcmd_pend   (vcmd_pend),
+      .vtok_inject (vtok_inject),
+      .vcmd_active (vcmd_active),
+      .ftab_loaded (ftab_loaded),
+      .ld_start    (ld_start),
+      .ld_regions  (ld_regions),
+      .ld_word     (ld_word),
+      .ld_done     (ld_done),
+      .ld_poison   (ld_poison),
+      .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
+      .pflt_valid  (pflt_valid),
+      .pflt_job    (pflt_job),
+      .pflt_info   (pflt_info),
+      .flt_valid   (flt_valid),
+      .flt_src     (flt_src),
+      .flt_job     (flt_job),
+      .flt_info    (flt_info)
+  );
+
+  // -------------------------------------------------------------------------
+  // Function table and its load engine (image reads on scratchpad lane 0)
+  // -------------------------------------------------------------------------
+
+  nh_vec_ftab #(
+      .SPAD_KB(SPAD_KB)
+  ) u_ftab (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .ld_start     (ld_start),
+      .ld_regions   (ld_regions),
+      .ld_word      (ld_word),
+      .ld_busy      (ld_busy),
+      .ld_done      (ld_done),
+      .ld_poison    (ld_poison),
+      .ld_pois_addr (ld_pois_addr),
+      .loaded       (ftab_loaded),
+      .tbl_valid    (tbl_valid),
+      .tbl_addr     (tbl_addr),
+      .tbl_take     (tbl_take),
+      .tbl_grant    (tbl_grant),
+      .rsp_valid    (vec_rsp_valid[0]),
+      .rsp_rdata    (vec_rsp_rdata[0+:`NH_SPAD_WORD_W]),
+      .rsp_poison   (vec_rsp_poison[0]),
+      .rd_pending   (ftab_rd_pending),
+      .dl_last_valid(ftab_dl_last)
   );
 
   // -------------------------------------------------------------------------
@@ -630,6 +691,10 @@ module nh_vector #(
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
       .prd_grant       (prd_grant),
+      .tbl_valid       (tbl_valid),
+      .tbl_addr        (tbl_addr),
+      .tbl_take        (tbl_take),
+      .tbl_grant       (tbl_grant),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
@@ -653,8 +718,8 @@ module nh_vector #(
     end else begin
       array_busy <= prm_busy || pipe_array || st_busy;
       array_progress <= dr_accept || st_progress;
-      quiesced <= abort_req && !prm_rd_pending && !prm_busy && !pipe_array && !st_busy &&
-          !vcmd_active;
+      quiesced <= abort_req && !prm_rd_pending && !ftab_rd_pending && !prm_busy &&
+          !pipe_array && !st_busy && !vcmd_active;
     end
   end
 

@@ -1,0 +1,80 @@
+// nh_vec_ftab_chk: concurrent assertions for nh_vec_ftab (bound in
+// nh_vector_binds.sv). Load start only while idle, the image read request
+// stable until taken, one read in the request register at a time, reads
+// and responses within the load's word count, RAM writes only for a
+// response, no request under abort.
+module nh_vec_ftab_chk #(
+    parameter integer WADDR_W = 16,
+    parameter integer CNT_W   = 9
+) (
+    input logic clk,
+    input logic rst,
+    input logic abort_req,
+    input logic ld_start,
+    input logic ld_busy,
+    input logic ld_done,
+    input logic active,
+    input logic tbl_valid,
+    input logic [WADDR_W-1:0] tbl_addr,
+    input logic tbl_take,
+    input logic tbl_grant,
+    input logic rsp_valid,
+    input logic dl_last_valid,
+    input logic [CNT_W-1:0] iss_cnt,
+    input logic [CNT_W-1:0] rsp_cnt,
+    input logic [CNT_W-1:0] total,
+    input logic ram_we
+);
+
+  // State is meaningful only once a reset has been held for three cycles
+  // (a reset synchronizer starts from random flops).
+  logic rst_seen;
+  logic [1:0] rst_seen_hist;
+  initial rst_seen = 1'b0;
+  initial rst_seen_hist = 2'b00;
+
+  always @(posedge clk) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
+  // Image reads taken and not yet granted (the request register holds one)
+  logic held;
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      held <= 1'b0;
+    end else if (tbl_take) begin
+      held <= 1'b1;
+    end else if (tbl_grant) begin
+      held <= 1'b0;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !rst_seen); a_start_idle :
+  assert property (ld_start |-> !ld_busy);
+  a_take_valid :
+  assert property (tbl_take |-> tbl_valid);
+  a_take_single :
+  assert property (tbl_take && held |-> tbl_grant);
+  a_grant_held :
+  assert property (tbl_grant |-> held);
+  a_req_stable :
+  assert property (tbl_valid && !tbl_take && !abort_req |=> abort_req || (tbl_valid && $stable(
+      tbl_addr
+  )));
+  a_no_req_abort :
+  assert property (abort_req |-> !tbl_valid && !tbl_take);
+  a_counts :
+  assert property (active |-> rsp_cnt <= iss_cnt && iss_cnt <= total);
+  a_rsp_due :
+  assert property (dl_last_valid |-> rsp_valid);
+  a_ram_we :
+  assert property (ram_we |-> $past(rsp_valid && dl_last_valid));
+  a_done_pulse :
+  assert property (ld_done |=> !ld_done);
+
+endmodule
