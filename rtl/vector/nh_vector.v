@@ -1,20 +1,21 @@
 // nh_vector: vector unit, drain post-processing path and VECTOR engine port.
-// Function: pairs drained tiles with tile information in order, requantizes
-// each drain vector in VEC_LANES lanes of a six-stage pipeline (bias, 64-bit
-// product in three stages, rounding shift, zero point, saturation, clip, or
-// INT32 pass-through), and stores the results row-major through the VEC
-// scratchpad lanes. Pipeline sources, in priority order: the drain, the
-// ARRAY descriptor-error entries (a token with no data), and standalone VECTOR
-// commands (VEC, FTAB_LOAD, held in nh_vec_cmd), which this release completes
-// with NO_ENGINE and a descriptor fault after they pass the pipeline.
+// Function: pairs drained tiles with tile information in order, processes
+// each drain vector in VEC_LANES lanes of a ten-register pipeline (integer
+// path: bias, 64-bit product, rounding shift, zero point, saturation, clip or
+// INT32 pass-through; floating-point path: FP32 bias add or INT32 conversion,
+// FP32 scale, FP32, BF16, INT32 or INT8 output), and stores the results
+// row-major through the VEC scratchpad lanes. Pipeline sources, in priority
+// order: the drain, the ARRAY descriptor-error entries (a token with no data),
+// and standalone VECTOR command tokens (nh_vec_cmd), which take a reserved
+// cycle after waiting 15 held cycles. FTAB_LOAD fills the function table
+// (nh_vec_ftab) through scratchpad lane 0 beside the output writes.
 // Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
 // each ready from a flop; dr_ready is high only while the output slots have
 // credit for the vector's result, so nothing stalls inside the pipeline.
-// Latency: a drain vector accepted in cycle t is in an output slot at t + 6
-// and requested from the scratchpad from t + 7. array_cpl_valid pulses two
-// cycles after the cycle in which the last write of a command's last tile is
-// granted, in command order; cpl_valid pulses 6 cycles after a VECTOR command
-// enters the pipeline.
+// Latency: a drain vector accepted in cycle t is in an output slot at t + 11
+// and requested from t + 12; array_cpl_valid pulses two cycles after the
+// grant of a command's last write, in command order; a VECTOR token enters
+// at most 16 cycles after acceptance and cpl_valid pulses 6 cycles later.
 // Abort: every queue and pipeline stage is dropped and no request is presented
 // from the cycle abort_req rises; quiesced rises once no read is outstanding.
 `include "nh_defs.vh"
@@ -81,6 +82,9 @@ module nh_vector #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ROW0_W-1:0] dr_row0,
     input wire dr_last,
+    // FP32 flag of the vector (BF16 layer): the path follows the tile's
+    // ti_in_fmt; the checker compares the two.
+    input wire dr_fp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Scratchpad VEC client
     output wire [L-1:0] vec_req_valid,
@@ -178,6 +182,10 @@ module nh_vector #(
   wire [`NH_FLT_INFO_W-1:0] pflt_info;
   wire prm_busy;
   wire prm_rd_pending;
+  // Read responses due, per lane (checker)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] prm_dl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_param #(
       .ARRAY_ROWS  (ARRAY_ROWS),
@@ -244,7 +252,8 @@ module nh_vector #(
       .pflt_job         (pflt_job),
       .pflt_info        (pflt_info),
       .prm_busy         (prm_busy),
-      .prm_rd_pending   (prm_rd_pending)
+      .prm_rd_pending   (prm_rd_pending),
+      .prm_dl_last      (prm_dl_last)
   );
 
   // -------------------------------------------------------------------------
@@ -407,32 +416,87 @@ module nh_vector #(
   // VECTOR command port and fault event port
   // -------------------------------------------------------------------------
   wire vcmd_active;
+  wire [`NH_FTAB_REGIONS-1:0] ftab_loaded;
+  wire ld_start;
+  wire [`NH_FTAB_REGIONS-1:0] ld_regions;
+  wire [WADDR_W-1:0] ld_word;
+  // Checker signals: the engine is idle whenever nh_vec_cmd starts a load
+  // (one command held); a table read response is due
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ld_busy;
+  wire ftab_dl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ld_done;
+  wire ld_poison;
+  wire [BADDR_W-1:0] ld_pois_addr;
+  wire tbl_valid;
+  wire [WADDR_W-1:0] tbl_addr;
+  wire tbl_take;
+  wire tbl_grant;
+  wire ftab_rd_pending;
 
   nh_vec_cmd #(
-      .TAG_W (TAG_W),
-      .STAGES(TOK_STAGES)
+      .TAG_W  (TAG_W),
+      .STAGES (TOK_STAGES),
+      .WADDR_W(WADDR_W)
   ) u_cmd (
-      .clk        (clk),
-      .rst        (rst),
-      .cmd_valid  (cmd_valid),
-      .cmd_ready  (cmd_ready),
-      .cmd_desc   (cmd_desc),
-      .cmd_tag    (cmd_tag),
-      .cpl_valid  (cpl_valid),
-      .cpl_status (cpl_status),
-      .busy       (busy),
-      .progress   (progress),
-      .abort_req  (abort_req),
-      .vcmd_pend  (vcmd_pend),
-      .vtok_inject(vtok_inject),
-      .vcmd_active(vcmd_active),
-      .pflt_valid (pflt_valid),
-      .pflt_job   (pflt_job),
-      .pflt_info  (pflt_info),
-      .flt_valid  (flt_valid),
-      .flt_src    (flt_src),
-      .flt_job    (flt_job),
-      .flt_info   (flt_info)
+      .clk         (clk),
+      .rst         (rst),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_desc    (cmd_desc),
+      .cmd_tag     (cmd_tag),
+      .cpl_valid   (cpl_valid),
+      .cpl_status  (cpl_status),
+      .busy        (busy),
+      .progress    (progress),
+      .abort_req   (abort_req),
+      .vcmd_pend   (vcmd_pend),
+      .vtok_inject (vtok_inject),
+      .vcmd_active (vcmd_active),
+      .ftab_loaded (ftab_loaded),
+      .ld_start    (ld_start),
+      .ld_regions  (ld_regions),
+      .ld_word     (ld_word),
+      .ld_done     (ld_done),
+      .ld_poison   (ld_poison),
+      .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
+      .pflt_valid  (pflt_valid),
+      .pflt_job    (pflt_job),
+      .pflt_info   (pflt_info),
+      .flt_valid   (flt_valid),
+      .flt_src     (flt_src),
+      .flt_job     (flt_job),
+      .flt_info    (flt_info)
+  );
+
+  // -------------------------------------------------------------------------
+  // Function table and its load engine (image reads on scratchpad lane 0)
+  // -------------------------------------------------------------------------
+
+  nh_vec_ftab #(
+      .SPAD_KB(SPAD_KB)
+  ) u_ftab (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .ld_start     (ld_start),
+      .ld_regions   (ld_regions),
+      .ld_word      (ld_word),
+      .ld_busy      (ld_busy),
+      .ld_done      (ld_done),
+      .ld_poison    (ld_poison),
+      .ld_pois_addr (ld_pois_addr),
+      .loaded       (ftab_loaded),
+      .tbl_valid    (tbl_valid),
+      .tbl_addr     (tbl_addr),
+      .tbl_take     (tbl_take),
+      .tbl_grant    (tbl_grant),
+      .rsp_valid    (vec_rsp_valid[0]),
+      .rsp_rdata    (vec_rsp_rdata[0+:`NH_SPAD_WORD_W]),
+      .rsp_poison   (vec_rsp_poison[0]),
+      .rd_pending   (ftab_rd_pending),
+      .dl_last_valid(ftab_dl_last)
   );
 
   // -------------------------------------------------------------------------
@@ -551,6 +615,16 @@ module nh_vector #(
   // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
   // -------------------------------------------------------------------------
   wire [VEC_LANES*32-1:0] lane_result;
+  // Path of the vector entering each lane register: register 1 takes the
+  // presented tile's, register k the one held in register k - 1.
+  wire [STAGES-1:0] st_fp;
+  assign st_fp[0] = tile_fp;
+  genvar sr;
+  generate
+    for (sr = 1; sr < STAGES; sr = sr + 1) begin : g_st_fp
+      assign st_fp[sr] = meta_reg[sr][M_FP];
+    end
+  endgenerate
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
@@ -558,6 +632,7 @@ module nh_vector #(
       nh_vec_lane u_lane (
           .clk       (clk),
           .st_en     ({kvec_reg[STAGES-1:1], dr_accept}),
+          .st_fp     (st_fp),
           .s1_acc    (dr_data[ln*32+:32]),
           .s1_bias   (tile_bias[COL*32+:32]),
           .s1_bias_en(tile_bias_en),
@@ -616,6 +691,10 @@ module nh_vector #(
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
       .prd_grant       (prd_grant),
+      .tbl_valid       (tbl_valid),
+      .tbl_addr        (tbl_addr),
+      .tbl_take        (tbl_take),
+      .tbl_grant       (tbl_grant),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
@@ -639,8 +718,8 @@ module nh_vector #(
     end else begin
       array_busy <= prm_busy || pipe_array || st_busy;
       array_progress <= dr_accept || st_progress;
-      quiesced <= abort_req && !prm_rd_pending && !prm_busy && !pipe_array && !st_busy &&
-          !vcmd_active;
+      quiesced <= abort_req && !prm_rd_pending && !ftab_rd_pending && !prm_busy &&
+          !pipe_array && !st_busy && !vcmd_active;
     end
   end
 
