@@ -915,7 +915,7 @@ module nh_npu_top #(
       .dr_ready        (dr_ready),
       .dr_data         (dr_data),
       .dr_row0         (dr_row0),
-      .dr_fp           (1'b0),
+      .dr_fp           (dr_fp),
       .dr_last         (dr_last),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
@@ -932,10 +932,5 @@ module nh_npu_top #(
       .flt_info        (flt_info[FP_VECTOR*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
   );
 
-  // The vector unit selects the floating-point output path from the tile
-  // information's input format; the drain's per-vector FP32 flag is not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dr_fp = dr_fp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
