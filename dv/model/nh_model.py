@@ -79,9 +79,12 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
-    # VEC and FTAB_LOAD run as the specification defines them; False (the
-    # vector unit of this release): they complete with NO_ENGINE
+    # VEC operations run as the specification defines them; False (the
+    # vector unit of this release): a legal VEC completes with NO_ENGINE
     vector_ops: bool = False
+    # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
+    # (False: every VECTOR command completes with NO_ENGINE)
+    vector_table: bool = True
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -652,7 +655,7 @@ class NpuModel:
             if nh_vec.check_vec(f):
                 for addr, length in nh_vec.vec_footprint(f):
                     self._mark_spad(addr, length)
-        elif opcode == d.OP_FTAB_LOAD and self.cfg.vector_ops:
+        elif opcode == d.OP_FTAB_LOAD and (self.cfg.vector_ops or self.cfg.vector_table):
             self.ftab.abort_load(nh_vec.ftab_load_regions(words))
 
     # -- the running job's queue --------------------------------------------------
@@ -801,7 +804,8 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
-        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and self.cfg.vector_ops:
+        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and (self.cfg.vector_ops
+                                                     or self.cfg.vector_table):
             self._vector(ring, index, words, name, opcode)
             return
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
@@ -954,7 +958,7 @@ class NpuModel:
         """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
         if opcode == d.OP_VEC:
             res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
-                                     self.cfg.vec_lanes)
+                                     self.cfg.vec_lanes, self.cfg.vector_ops)
         else:
             res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
         self._complete(ring, index, words, name, res.status, res.src, res.info,

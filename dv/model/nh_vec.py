@@ -127,6 +127,12 @@ def decode_vec(words):
     )  # yapf: disable
 
 
+def kl_reader_bits(words):
+    """True when w1 sets KL_TOKENS or KL_HEADS (a descriptor error on VEC and
+    FTAB_LOAD, which read no keep-list slot)."""
+    return bool(d.get_field(words, 1, d.HDR_KL_TOKENS) or d.get_field(words, 1, d.HDR_KL_HEADS))
+
+
 def check_vec(f):
     """True when a VEC descriptor body is legal (VECTOR commands,
     "Descriptor errors"). Every address is checked; a stride only when its
@@ -382,14 +388,19 @@ def read_fp(spad, addr, fmt, signed):
 
 
 def clip(t, lo, hi):
-    """``min(max(t, lo), hi)`` under the FP32 order with -0 < +0; a NaN
-    ``t`` stays NaN; lo above hi gives hi."""
+    """``t1 = lo if t < lo else t``, then ``hi if t1 > hi else t1``, under the
+    FP32 order with -0 < +0 and a comparison with a NaN operand false (a NaN
+    ``t`` stays NaN, a NaN bound never replaces ``t``; lo above hi gives
+    hi)."""
     t = fp.daz(t)
     lo = fp.daz(np.uint32(lo))
     hi = fp.daz(np.uint32(hi))
-    out = np.where(order_key(t) < order_key(lo), lo, t)
-    out = np.where(order_key(out) > order_key(hi), hi, out)
-    return np.where(fp.is_nan(t), fp.FP32_QNAN, out).astype(np.uint32)
+    t_nan = fp.is_nan(t)
+    below = ~t_nan & ~fp.is_nan(lo) & (order_key(t) < order_key(lo))
+    t1 = np.where(below, lo, t)
+    above = ~fp.is_nan(t1) & ~fp.is_nan(hi) & (order_key(t1) > order_key(hi))
+    out = np.where(above, hi, t1)
+    return np.where(t_nan, fp.FP32_QNAN, out).astype(np.uint32)
 
 
 def output_bytes(t, f):
@@ -458,11 +469,14 @@ def _read_ranges(f):
     return reads
 
 
-def execute_vec(spad, undet, table, words, lanes):
+def execute_vec(spad, undet, table, words, lanes, operations=True):
     """Run one VEC on the scratchpad image (and its not-determined mask);
-    returns a ``VecResult``. ``lanes`` is VEC_LANES of the configuration."""
+    returns a ``VecResult``. ``lanes`` is VEC_LANES of the configuration.
+    Without ``operations`` (a vector unit with the descriptor checks and the
+    function table but no VEC operations) a legal VEC whose regions are
+    loaded completes with NO_ENGINE and writes nothing."""
     f = decode_vec(words)
-    if not check_vec(f):
+    if not check_vec(f) or kl_reader_bits(words):
         # The vector unit's DESC event: opcode and the queue slot (not modelled).
         return VecResult(d.ST_DESC_ERR, d.FLT_DESC, d.OP_VEC, info_specified=False)
     op = f["op"]
@@ -473,7 +487,10 @@ def execute_vec(spad, undet, table, words, lanes):
         from .nh_checks import NotModelled
         raise NotModelled("VEC on a function-table region whose state an abort left unknown")
     if missing:
-        return VecResult(d.ST_FTAB, d.FLT_FTAB, missing | (op << 8))
+        # Info: missing regions, OP and the queue slot (bits 19:16, not modelled).
+        return VecResult(d.ST_FTAB, d.FLT_FTAB, missing | (op << 8), info_specified=False)
+    if not operations:
+        return VecResult(d.ST_NO_ENGINE, d.FLT_DESC, d.OP_VEC, info_specified=False)
     rows, cols = f["rows"], f["cols"]
     a_addr = _addr(f["a"], f["a_stride"], rows, cols, SIZES[f["a_fmt"]])
     if op == d.VOP_REQUANT:
@@ -552,7 +569,7 @@ def execute_ftab_load(spad, undet, table, words):
     regions = d.get_field(words, d.FTL_CTRL_WORD, d.FTL_REGIONS)
     rsvd = words[d.FTL_CTRL_WORD] >> d.FTL_CTRL_RSVD_LSB
     addr = words[d.FTL_ADDR_WORD]
-    if regions == 0 or rsvd or addr % 8:
+    if regions == 0 or rsvd or addr % 8 or kl_reader_bits(words):
         return VecResult(d.ST_DESC_ERR, d.FLT_DESC, d.OP_FTAB_LOAD, info_specified=False)
     count = bin(regions).count("1")
     idx = (addr + np.arange(8 * d.FTAB_SEGS * count, dtype=np.int64)) % spad.size
@@ -570,6 +587,6 @@ def ftab_load_regions(words):
     """Regions of a legal FTAB_LOAD (for the footprint of an aborted job)."""
     regions = d.get_field(words, d.FTL_CTRL_WORD, d.FTL_REGIONS)
     rsvd = words[d.FTL_CTRL_WORD] >> d.FTL_CTRL_RSVD_LSB
-    if regions == 0 or rsvd or words[d.FTL_ADDR_WORD] % 8:
+    if regions == 0 or rsvd or words[d.FTL_ADDR_WORD] % 8 or kl_reader_bits(words):
         return 0
     return regions

@@ -40,7 +40,9 @@ SEED_VEC = 0x7EC
 NEG = 0x80000000
 GELU_K = 2.0 * np.sqrt(2.0 / np.pi)
 # Specification bounds (relative error).
-BOUND = {"EXP2": 1.48e-5, "RECIP": 6.02e-5, "RSQRT_E": 2.26e-5, "RSQRT_O": 2.26e-5,
+# T_RECIP: the generator's --bounds output, 6.013e-5 (the specification's
+# table prints it as 6.01e-5, below the generator's own figure).
+BOUND = {"EXP2": 1.48e-5, "RECIP": 6.013e-5, "RSQRT_E": 2.26e-5, "RSQRT_O": 2.26e-5,
          "exp": 2.2e-5, "recip": 6.1e-5, "rsqrt": 2.3e-5, "silu": 9e-5, "gelu": 1.1e-4}
 
 
@@ -428,6 +430,9 @@ def test_affine_pcol_clip_and_transpose():
     assert list(v.clip(t, NEG, NEG)) == [NEG, NEG, fp.FP32_QNAN, NEG]
     assert list(v.clip(t, bits(2.0), bits(1.0))) == [bits(1.0), bits(1.0), fp.FP32_QNAN,
                                                       bits(1.0)]
+    # A NaN bound never replaces t.
+    assert list(v.clip(t, fp.FP32_QNAN, bits(1.0))) == [NEG, 0, fp.FP32_QNAN, bits(1.0)]
+    assert list(v.clip(t, 0, 0xFFC00001)) == [0, 0, fp.FP32_QNAN, bits(5.0)]
 
 
 def test_requant():
@@ -517,6 +522,32 @@ def test_in_place_and_bf16_exp():
 
 
 def test_vector_ops_off_gives_no_engine():
+    """Without VEC operations a legal VEC with its regions loaded completes
+    with NO_ENGINE; the checks, FTAB_LOAD and the FTAB status stay. Without
+    the table too, every VECTOR command completes with NO_ENGINE."""
     model = nh_model.NpuModel(nh_model.ModelConfig.smallcell())  # vector_ops False
-    sts = run(model, [v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32)], sev_log=True)
-    assert sts == [d.ST_NO_ENGINE]
+    model.spad_write(IMG, v.image_bytes(image_words()))
+    sts = run(model, [v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32), v.vec(1, "exp", 1, 8, 0, 32,
+                                                                    0x100, 32),
+                      v.vec(1, "cvt", 0, 8, 0, 32, 0x100, 32), v.ftab_load(1, 0xF, IMG),
+                      v.vec(1, "exp", 1, 8, 0, 32, 0x100, 32)], sev_log=True)
+    assert sts == [d.ST_NO_ENGINE, d.ST_FTAB, d.ST_DESC_ERR, d.ST_OK, d.ST_NO_ENGINE]
+    model = nh_model.NpuModel(dataclasses.replace(nh_model.ModelConfig.smallcell(),
+                                                  vector_table=False))
+    sts = run(model, [v.vec(1, "exp", 1, 8, 0, 32, 0x100, 32), v.ftab_load(1, 0, IMG)],
+              sev_log=True)
+    assert sts == [d.ST_NO_ENGINE, d.ST_NO_ENGINE]
+
+
+def test_kl_reader_bits_are_descriptor_errors():
+    model = new_model()
+    model.spad_write(IMG, v.image_bytes(image_words()))
+    descs = []
+    for desc in (v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32), v.ftab_load(1, 0xF, IMG)):
+        for bit in (d.HDR_KL_TOKENS, d.HDR_KL_HEADS):
+            w = d.words_of(desc)
+            d.set_field(w, 1, d.HDR_KL_EN, 1)
+            d.set_field(w, 1, bit, 1)
+            descs.append(d.raw(w))
+    assert run(model, descs, sev_log=True) == [d.ST_DESC_ERR] * 4
+    assert model.ftab.loaded == [False] * 4

@@ -42,7 +42,7 @@ class TestDescErrors(NhBaseTest):
             ("SELECT not present", D.opcode_only(D.OP_SELECT, job)),
             ("wrong job id", D.dma((job + 1) & 0xFF, **dma_ok)),
             ("JOB_BEGIN inside a job", D.job_begin(job)),
-            ("VEC not present", D.opcode_only(D.OP_VEC, job)),
+            ("VEC with zero rows", D.opcode_only(D.OP_VEC, job)),
             ("ATTN not present", D.opcode_only(D.OP_ATTN, job)),
         ]
 

@@ -12,14 +12,14 @@ macrocell, each shorter than its drain, so drain vectors stream nearly back
 to back) and a BF16 MATMUL of 32 x 32 x 4 with FP32 output (the
 floating-point drain path). While each drains, batches of VEC and FTAB_LOAD
 descriptors are submitted at fixed shares of its drain vectors. Checks:
-every VECTOR command is accepted and completes with NO_ENGINE at most
+every VECTOR command is accepted and completes with its status at most
 16 + 6 cycles after its acceptance; at least one command of the INT8 job
 was held behind drain vectors in every cycle before its entry for more than
 one cycle (the wait the window bounds was exercised); the longest wait is
 printed (a drain with no gap for 16 cycles, which the window alone ends, is
 not guaranteed by these jobs: the printed figure says whether it occurred); the drain delivered every vector and the results match the model
-bit for bit (and onnxruntime for the INT8 job); the job records carry
-NO_ENGINE and the fault record matches the model.
+bit for bit (and onnxruntime for the INT8 job); the job records and the
+fault record match the model.
 """
 
 import cocotb
@@ -30,6 +30,7 @@ from env.nh_array_case import NhArrayCase
 from env.nh_fp_array_case import NhFpArrayCase
 from env.nh_fp_test import NhFpTest
 from model import nh_desc as D
+from model import nh_vec as V
 
 CONFIGS = ("smallcell", "macrocell")
 SEED_VEC_DRAIN_WAIT = 0x7E16
@@ -126,7 +127,8 @@ class TestVecDrainWait(NhFpTest):
         batches = []
         for i in range(len(SHARES)):
             ops = [D.OP_VEC, D.OP_FTAB_LOAD, D.OP_VEC][:2 + i % 2]
-            batches.append([D.opcode_only(op, job) for op in ops])
+            batches.append([V.vec(job, "cvt", 1, 4, 0, 8, 0, 8) if op == D.OP_VEC else
+                            D.opcode_only(op, job) for op in ops])
         body = list(head) + [d for b in batches for d in b] + [out]
         descs, rec = self.builder.job(job, body)
         total = self.vectors_of(case)
@@ -154,17 +156,20 @@ class TestVecDrainWait(NhFpTest):
         self.sb.expect(len(accepts) == count and len(cpls) == count,
                        f"{what}: {len(accepts)} accepted, {len(cpls)} completed, {count} issued")
         waits = []
-        for accept, (cpl, status) in zip(accepts, cpls):
+        opcodes = [D.words_of(desc)[0] & 0xFF for b in batches for desc in b]
+        for op, accept, (cpl, status) in zip(opcodes, accepts, cpls):
             entry = cpl - TOKEN_LATENCY
             wait = entry - accept
             full = all(c in drain for c in range(accept + 1, entry))
             waits.append((wait, full))
-            self.sb.expect(status == D.ST_NO_ENGINE, f"{what}: VECTOR status {status}")
+            exp = D.ST_NO_ENGINE if op == D.OP_VEC else D.ST_DESC_ERR
+            self.sb.expect(status == exp, f"{what}: VECTOR status {status}, expected {exp}")
             self.sb.expect(1 <= wait <= VEC_WIN,
                            f"{what}: VECTOR command accepted at {accept} entered at {entry} "
                            f"(completion {cpl}): wait {wait}, bound {VEC_WIN}")
         self.logger.info(f"{what}: waits {waits}")
-        self.check_record(rec, job, D.ST_NO_ENGINE)
+        exp_rec = next(r for r in self.model.records if r.addr == rec)
+        self.check_record(rec, job, exp_rec.status)
         self.check_memory(f"memory after {what}")
         if isinstance(case, NhFpArrayCase):
             self.check_fp_case(job, case)

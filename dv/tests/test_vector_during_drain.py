@@ -2,10 +2,11 @@
 
 The vector unit takes the drain stream first and a standalone VECTOR command
 in the remaining cycles (Architecture, section "Compute path"). The
-operations of VEC and FTAB_LOAD are not in this release: each completes with
+operations of VEC are not in this release: a legal VEC completes with
 NO_ENGINE and a DESC fault event whose info holds the opcode in bits 7:0
-(Faults, DESC of the vector unit). DESC is set to log severity here, so the
-job goes on.
+(Faults, DESC of the vector unit); an FTAB_LOAD with REGIONS zero is a
+descriptor error, also completed as a token with a DESC event. DESC is set
+to log severity here, so the job goes on.
 
 Three jobs: a 64 x 64 x 16 INT8 MATMUL (256 tiles of the smallcell), a
 32 x 32 x 40 INT32 MATMUL (the drain held to one vector per INT32 beat
@@ -17,10 +18,11 @@ has passed a further share of the command's vectors, a batch of VEC and
 FTAB_LOAD descriptors (one VEC signalling a semaphore that a NOP waits on);
 then the DMA-out of the result and JOB_END. Checks per job: every VECTOR
 command is accepted and completes while drain vectors are still being
-accepted, with NO_ENGINE at the engine's completion port, six cycles after
-the first cycle after its acceptance in which no drain vector entered (the
-vector unit's page, "VECTOR commands"); the completion
-record's status is NO_ENGINE; the MATMUL result against the model (whole
+accepted, with its status (NO_ENGINE or DESC_ERR) at the engine's
+completion port, six cycles after the first cycle after its acceptance in
+which no drain vector entered (the vector unit's page, "VECTOR commands");
+the completion record's status against the model; the MATMUL result
+against the model (whole
 memory image) and onnxruntime; every scratchpad write of the vector unit
 lies inside the MATMUL's output rows; the fault capture, FLT_STATUS,
 IRQ_STATUS, the DESC event count and the ring registers against the model,
@@ -37,6 +39,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from env.nh_array_case import NhArrayCase
 from env.nh_base_test import NhBaseTest
 from model import nh_desc as D
+from model import nh_vec as V
 
 CONFIGS = ("smallcell", "macrocell")
 SEED_VECTOR_DRAIN = 0x7EC5
@@ -142,7 +145,11 @@ class TestVectorDuringDrain(NhBaseTest):
         descs = []
         for j, op in enumerate(ops):
             hdr = {"signal": VEC_SEM} if index == len(BATCH_AT) - 1 and j == 0 else {}
-            descs.append(D.opcode_only(op, job, **hdr))
+            if op == D.OP_VEC:
+                # A legal CVT of one row (NO_ENGINE: it reads and writes nothing).
+                descs.append(V.vec(job, "cvt", 1, 4, 0, 8, 0, 8, **hdr))
+            else:
+                descs.append(D.opcode_only(op, job, **hdr))  # REGIONS zero
         return descs, ops
 
     def vectors_of(self, case):
@@ -189,9 +196,11 @@ class TestVectorDuringDrain(NhBaseTest):
         self.sb.expect(len(accepts) == len(opcodes) and len(cpls) == len(opcodes),
                        f"{what}: {len(accepts)} VECTOR commands accepted and {len(cpls)} "
                        f"completed, {len(opcodes)} issued")
-        bad = [(c, s) for c, s in cpls if s != D.ST_NO_ENGINE]
-        self.sb.expect(not bad, f"{what}: VECTOR completions with a status other than "
-                       f"NO_ENGINE (cycle, status): {bad[:4]}")
+        expect = [D.ST_NO_ENGINE if op == D.OP_VEC else D.ST_DESC_ERR for op in opcodes]
+        bad = [(c, s, e) for (c, s), e in zip(cpls, expect) if s != e]
+        self.sb.expect(not bad, f"{what}: VECTOR completions with another status than "
+                       f"NO_ENGINE (VEC) or DESC_ERR (FTAB_LOAD) (cycle, status, expected): "
+                       f"{bad[:4]}")
         if drain:
             inside = [c for c, _ in cpls if drain[0] < c < drain[-1]]
             self.sb.expect(len(inside) == len(cpls),
@@ -203,7 +212,8 @@ class TestVectorDuringDrain(NhBaseTest):
                   f"at {[c for c, _ in cpls]}, {len(inside)} of them inside the drain")
         self.check_token_timing(drain, accepts, cpls, what)
         self.check_writes(case, mon.vec_writes[writes0:], what)
-        self.check_record(rec, job, D.ST_NO_ENGINE)
+        exp_rec = next(r for r in self.model.records if r.addr == rec)
+        self.check_record(rec, job, exp_rec.status)
         self.check_memory(f"memory after {what}")
         self.check_case_onnx(job, case)
         await self.check_faults(job, opcodes, what)
