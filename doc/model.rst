@@ -398,9 +398,15 @@ below, and a test that depends on one should say so:
   every region an FTAB_LOAD of that job names has an unknown state, and a
   later VEC that needs it raises ``NotModelled`` until the region is loaded
   again.
-* ``ModelConfig.vector_ops`` selects the VEC and FTAB_LOAD of the
+* ``ModelConfig.vector_ops`` selects the VEC operations of the
   specification (True) or a vector unit without them (False, the default
-  while the RTL has none: every VECTOR command completes with NO_ENGINE).
+  while the RTL has none): a legal VEC whose regions are loaded then
+  completes with NO_ENGINE and a DESC event with its opcode, while the
+  descriptor checks, FTAB_LOAD and the FTAB status stay.
+  ``ModelConfig.vector_table`` False models a vector unit without the
+  function table as well (every VECTOR command completes with NO_ENGINE).
+* The FTAB event's info holds the queue slot in bits 19:16, which the model
+  does not know: its info is marked not specified.
 
 Not modelled
 ------------

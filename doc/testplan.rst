@@ -458,11 +458,12 @@ Compute path
        addressing
    * - test_vector_during_drain (0x7EC5)
      - s
-     - VEC and FTAB_LOAD descriptors issued while long MATMULs drain (INT8
-       and INT32 outputs): each accepted and completed with NO_ENGINE while
-       drain vectors still enter, six cycles after the first free pipeline
-       cycle; DESC events with the opcode; results unchanged and no
-       scratchpad write outside the output rows.
+     - Legal VEC descriptors (NO_ENGINE) and FTAB_LOAD descriptors with
+       REGIONS zero (DESC_ERR) issued while long MATMULs drain (INT8 and INT32
+       outputs): each accepted and completed with its status while drain
+       vectors still enter, six cycles after the first free pipeline cycle;
+       DESC events with the opcode; results unchanged and no scratchpad
+       write outside the output rows.
      - model; onnxruntime; vector unit page
 
 Floating point and vector commands
@@ -566,8 +567,8 @@ exactly and run as FP32 MatMul and Conv).
      - model; float64 against the error-bound table
    * - test_vec_drain_wait (0x7E16)
      - s, m
-     - VEC and FTAB_LOAD descriptors (NO_ENGINE in this release) submitted
-       at six shares of the drain of an INT8 64x64x2 MATMUL and a BF16
+     - Legal VEC (NO_ENGINE in this release) and REGIONS-zero FTAB_LOAD
+       (DESC_ERR) descriptors submitted at six shares of the drain of an INT8 64x64x2 MATMUL and a BF16
        MATMUL with FP32 output: each completes at most 16 + 6 cycles after
        its acceptance; at least one was held behind drain vectors in every
        cycle before its entry; the longest wait is printed.
