@@ -558,6 +558,13 @@ exactly and run as FP32 MatMul and Conv).
        partial loads (RECIP, then RSQRT_E and RSQRT_O packed) and every OP
        against the regions it needs; DESC and FTAB counts; a full load.
      - model; descriptor formats ("VECTOR commands")
+   * - test_vec_ftab_checks (0xF7AC)
+     - s
+     - The steps of test_vec_ftab with the model's VEC operations off (the
+       vector unit of this release): FTAB status and event, FTAB_LOAD
+       errors and partial loads as there; a legal VEC with its regions
+       loaded completes with NO_ENGINE and writes nothing.
+     - model; descriptor formats ("VECTOR commands")
    * - test_vec_ftab_bounds (0xB0DD)
      - s
      - EXP, RECIP, RSQRT, SILU and GELU over every exponent field of both

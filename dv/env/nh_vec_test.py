@@ -22,9 +22,14 @@ class NhVecTest(NhBaseTest):
     """NhBaseTest with the model's VEC and FTAB_LOAD on and helpers that move
     tensors between memory and the scratchpad around vector commands."""
 
+    # The model's VEC operations: on (the specification), or off for the
+    # vector unit of this release (descriptor checks, FTAB_LOAD and FTAB
+    # status only; a legal VEC completes with NO_ENGINE).
+    VECTOR_OPS = True
+
     def make_model(self):
         model = super().make_model()
-        model.cfg = dataclasses.replace(model.cfg, vector_ops=True)
+        model.cfg = dataclasses.replace(model.cfg, vector_ops=self.VECTOR_OPS)
         return model
 
     def load(self, job, data, spad, chan=0, **hdr):
@@ -51,13 +56,16 @@ class NhVecTest(NhBaseTest):
         return [self.load(job, nh_vec.image_bytes(packed), spad, chan),
                 nh_vec.ftab_load(job, regions, spad, fence=True)]
 
-    async def run_job(self, job, body, what=None, status=D.ST_OK):
-        """Run one job; check its record and the memory image against the
-        model. Returns the record address."""
+    async def run_job(self, job, body, what=None, status=None):
+        """Run one job; check its record (``status``, or the model's when
+        None) and the memory image against the model. Returns the record
+        address."""
         descs, rec = self.builder.job(job, body)
         await self.submit(0, descs)
         await self.wait_ring(0)
         await self.wait_quiet(16)
+        if status is None:
+            status = next(r.status for r in self.model.records if r.addr == rec)
         self.check_record(rec, job, status)
         self.check_memory(what or f"memory after job {job}")
         return rec

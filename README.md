@@ -211,8 +211,9 @@ Failing tests of the floating-point path and vector commands (each also in
   not be built on the shared machine (compiler killed for memory); nor did
   `test_bf16_macro` and the macrocell run of `test_vec_drain_wait` run.
 - `test_vec_ops`, `test_vec_ftab`, `test_vec_ftab_bounds`, `test_vec_abort`:
-  VEC operations and FTAB_LOAD are not in the RTL; every VECTOR command
-  completes with NO_ENGINE.
+  VEC operations are not in the RTL; a legal VEC completes with NO_ENGINE
+  and writes nothing (FTAB_LOAD, the VEC and FTAB_LOAD descriptor checks and
+  the FTAB status are built and pass `test_vec_ftab_checks`).
 - `test_vec_drain_wait` passes, but its drains have gaps: the longest VECTOR
   wait seen was 5 cycles, so the 16-cycle window itself was not reached.
 - onnxruntime's CPU provider has no BF16 MatMul or Conv kernel: the BF16
