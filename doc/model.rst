@@ -14,7 +14,7 @@ with ``dv`` on ``sys.path``::
 It needs Python 3.11, NumPy and, for ``nh_onnx_ref`` only, onnx and
 onnxruntime. Its self-tests run in a few seconds::
 
-    python3 -m pytest dv/model/test_model.py dv/model/test_imp_model.py
+    python3 -m pytest -q dv/model
 
 Modules
 -------
@@ -53,6 +53,12 @@ Modules
 ``nh_imp_model``
     SELECT-class commands: importance tables, the block's FP32 addition,
     the selection rule, the table image, keep-list slot reads and writes.
+``nh_attn_model``
+    ATTN: descriptor fields, the parameter record, the work-area layout, the
+    numerics (``compute``: scores, chunked pass 1, nibble flags and
+    recompute, pass 2, ``pq``, outputs, importance deltas, with every
+    intermediate), the command's execution against the model and its
+    reservation of the engines it owns.
 ``nh_onnx_ref``
     Independent INT32 accumulators from onnxruntime; it does not use the
     model.
@@ -125,6 +131,16 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``param_records(bias, mult, shift, b_zp)``
     The bytes of the parameter table, 16 bytes per channel; scalars are
     broadcast.
+``attn(job, h, dim, t, q, o, o_stride, k, v, work, param, ...)``
+    ATTN, with the keywords ``nq=1, q_pos0=0, many=False, causal=False,
+    nibble=False, imp=False, out_fmt='int8', out_signed=True, k_chan=0,
+    v_chan=1, k_lo=0, k_tstride=None, v_tstride=None`` (token strides
+    default to ``h*dim`` bytes, ``h*dim/2`` for the nibble planes);
+    ``out_fmt`` is 'int8', 'bf16' or a raw code; the keep list comes from
+    ``kl, kl_tokens, kl_heads``.
+``attn_params(scale, l_thr, out_scale, q_zp=0, k_zp=0, v_zp=0, out_zp=0, out_signed=True)``
+    The 16-byte ATTN parameter record (floats are rounded to FP32, an
+    ``int`` is taken as a raw FP32 bit pattern).
 ``decode(desc)``
     A dictionary of every field (debug).
 
@@ -163,11 +179,7 @@ of the modelled memory at address 0. ``NpuModel(cfg)`` holds:
   ``first_job``, ``first_info``), 16-bit saturating ``counts``, ``fatal``,
   and the list of ``events`` (source, job, info, severity,
   ``info_specified``: False where the model does not know the info; a test
-  that assigns ``info`` makes it specified). The model has no ECC and no
-  timing, so a test records a scratchpad event itself with
-  ``faults.spad_event(src, info, job=None)``: the job that ran when the
-  scratchpad raised it, or, with ``job`` None, the no-job value
-  ``FLT_NO_JOB`` (0x100).
+  that assigns ``info`` makes it specified).
 * ``irq_status``, ``irq_mask``, ``irq_done``, ``irq_fault``.
 * ``records``: the completion records written, in order; ``log``: every
   command processed, with its status.
@@ -421,9 +433,15 @@ below, and a test that depends on one should say so:
   every region an FTAB_LOAD of that job names has an unknown state, and a
   later VEC that needs it raises ``NotModelled`` until the region is loaded
   again.
-* ``ModelConfig.vector_ops`` selects the VEC and FTAB_LOAD of the
+* ``ModelConfig.vector_ops`` selects the VEC operations of the
   specification (True) or a vector unit without them (False, the default
-  while the RTL has none: every VECTOR command completes with NO_ENGINE).
+  while the RTL has none): a legal VEC whose regions are loaded then
+  completes with NO_ENGINE and a DESC event with its opcode, while the
+  descriptor checks, FTAB_LOAD and the FTAB status stay.
+  ``ModelConfig.vector_table`` False models a vector unit without the
+  function table as well (every VECTOR command completes with NO_ENGINE).
+* The FTAB event's info holds the queue slot in bits 19:16, which the model
+  does not know: its info is marked not specified.
 
 Not modelled
 ------------
@@ -435,13 +453,53 @@ Not modelled
 * Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
   injection), the checksum unit, and which queue entry the parity injection
   register hits (the test names it with ``cmdq_parity``).
-* Features of a later release: ATTN (which completes with NO_ENGINE; so the
+* Features of a later release: the reserved formats and sparsity
+  (descriptor errors). ATTN completes with NO_ENGINE unless
+  ``ModelConfig.attn_engine`` is set (section "Attention"); without it the
   layer count ``L`` of the importance tables changes only by IMP_CLEAR and
-  IMP_LOAD), and the reserved formats and sparsity (descriptor errors).
-* Poisoned words read by the SELECT engine or by a keep-list reader, poison
-  of VEC operands and of function-table images (scratchpad ECC is not
-  modelled); partial effects of a failing IMP_LOAD or IMP_ADD.
+  IMP_LOAD.
+* Poison of VEC operands and of function-table images (scratchpad ECC is
+  not modelled).
+* Poisoned words read by the SELECT engine or by a keep-list reader (no
+  ECC in the model); partial effects of a failing IMP_LOAD or IMP_ADD.
 * Registers other than those named above.
+
+Attention
+---------
+
+With ``ModelConfig.attn_engine`` (off by default: the attention sequencer
+is not in this release, and ATTN completes with NO_ENGINE) an ATTN runs as
+the attention sequencer page, sections "Descriptor", "Numerics" and "Work
+area", defines it, bit for bit: every FP32 operation is one ``nh_fp``
+operation and exp, recip and max are ``nh_vec``'s evaluations on the loaded
+function table (``model.ftab``). The command issues in its own class
+``ATTN`` and neither passes nor is passed by an uncompleted command of
+ARRAY, VECTOR or its two DMA channels (the reservation). It reads the slot
+header, then the list, Q, the parameter record, K (or the two planes) and V,
+writes the output rows of the kept heads, marks the work area not
+determined and, with IMP_EN, updates the token and head scores of the kept
+entries and ``L``; ``model.attn_last`` keeps the last command's
+``AttnResult`` for tests. ``split_planes(k)`` and ``pack_planes(k)`` give
+the nibble planes of INT8 keys and their memory rows.
+
+Error bound of the float64 comparison (derived on the attention sequencer
+page, "Numerics"; ``u = 2^-24``, a row of ``n_c`` chunks of ``R`` with
+unmasked scores ``|S| <= S_max``): ``eta = 2.2e-5 + 4u S_max`` per exp,
+``eps_l = n_c eta + (log2 R + 2 n_c) u``, ``eps_P = 1.01 (eta + eps_l +
+6.1e-5 + 2u)``; then ``|P - p| <= eps_P p + 2^-120``, ``|pq/255 - p| <=
+1/510 + (eps_P + u) p + 2^-120`` and ``|o - o_ref| <= 255 |OUT_SCALE| sum
+over t of (1/510 + (eps_P + u) p(t)) |v(t) - V_ZP| + 2u |o_ref|``; the token
+delta is within ``sum of (eps_P p + 2^-120) + 1.01 N u sum of p`` of the
+float64 sum (``N = H' NQ`` adds) and the head delta within ``B_h + NQ D u
+(sum of |o_ref| + B_h)`` (``B_h`` the head's output bounds). After an abort, the output rows of every head, the
+work area and (IMP_EN) the tables are not determined. Readings of the page
+(written into it): a masked key and every key of a row without an unmasked
+kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
+bits and misaligned WORK or PARAM are descriptor errors; the work-area size
+takes the slot's COUNT and HEAD_MASK; a missing exp or recip table region
+completes with FTAB. An AXI error on a K, V or low-plane fetch, and operands
+or slots the model does not determine, raise ``NotModelled`` (the low-plane
+refetch error, ``NH_FLT_REFETCH``, is not modelled).
 
 SELECT engine, keep lists, gather and scatter
 ---------------------------------------------
@@ -524,16 +582,6 @@ software abort without a job, the CMDQ_PARITY info, the semaphore overflow
 mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE, and
 waits passed by younger signals within the 16 queue entries.
 
-``dv/model/test_imp_model.py`` checks the FP32 addition against an exact
-rational evaluation rounded by hand (special values, flush, ties, 12,000
-random pairs), the selection rule against a rank count (a candidate is kept
-when fewer than ``k`` candidates beat it) over ties, equal, two-valued,
-sorted, reverse sorted, negative and NaN scores, every SELECT-class command
-and its descriptor errors through the model, the table image, gathers and
-scatters with head masks against a byte loop in both configurations,
-MATMUL keep lists and head masks against NumPy, and a select followed by a
-gather of its slot in one job.
-
 ``dv/model/test_fp.py`` compares FP32 addition and multiplication bit for
 bit with ``fl_fraction`` over edge operands (signed zeros, smallest and
 largest normals, subnormals, infinities, NaNs) and random ones, including
@@ -564,3 +612,35 @@ format combinations against fractions, AFFINE with per-column pairs, clip
 and transposed store, REQUANT against the integer formula, softmax and
 layer norm in both configurations against float64, RMAX, RSUM with a
 transposed store, BF16 exp in place, and ``vector_ops=False``.
+``dv/model/test_attn_model.py`` compares ATTN rows with a scalar float32
+evaluation of the chunked pass 1 and pass 2 (bit for bit, chunks of 4, 16
+and 32) and the scores with ``fl(fp32(si) * SCALE)``; checks that the
+chunked normalizer differs from a one-chunk one for some seed; compares
+``P``, ``pq`` and ``o`` of single and many queries (zero points, D from 16
+to 128) with a float64 attention within the bound of the attention
+sequencer page, "Numerics", and checks that a command that leaves out the
+last chunk fails that bound; checks the BF16 and INT8 stores against
+ml_dtypes and a rounding formula; the causal mask with a fully masked row
+and a row of one key; the nibble flag rule with no, some and all rows
+flagged (L_THR chosen from float64 normalizers), flagged rows equal to the
+INT8-key result and unflagged rows to the ``16*k_hi`` result, bit for bit;
+keep lists and head masks equal to the dense computation on the kept set,
+bit for bit; the token and head deltas against a float32 sum in the stated
+order (bit for bit) and against float64 within the stated bound; and,
+through the model's command execution, keep list and head mask (pruned
+head rows not written) with INT8, BF16 and nibble keys, the chunk size of
+each configuration (macrocell single query) and the causal mask from
+``Q_POS0``, two IMP_EN layers
+against the float32 table updates and ``L``, IMP_EN without IMP_CLEAR,
+NO_ENGINE with the engine off, FTAB without the table, 28 descriptor errors
+and a legal command, and the reservation of the K channel.
+
+``dv/model/test_imp_model.py`` checks the FP32 addition against an exact
+rational evaluation rounded by hand (special values, flush, ties, 12,000
+random pairs), the selection rule against a rank count (a candidate is kept
+when fewer than ``k`` candidates beat it) over ties, equal, two-valued,
+sorted, reverse sorted, negative and NaN scores, every SELECT-class command
+and its descriptor errors through the model, the table image, gathers and
+scatters with head masks against a byte loop in both configurations,
+MATMUL keep lists and head masks against NumPy, and a select followed by a
+gather of its slot in one job.

@@ -79,8 +79,9 @@ DV_DIR = Path(__file__).resolve().parent
 ROOT = DV_DIR.parent
 TESTS_DIR = DV_DIR / "tests"
 UNIT_DIR = TESTS_DIR / "unit"
-PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_imp_model.py", "dv/model/test_fp.py",
-                 "dv/model/test_vec.py", "dv/checks/test_*.py")
+PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test_vec.py",
+                 "dv/model/test_imp_model.py", "dv/model/test_attn_model.py",
+                 "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"

@@ -31,11 +31,12 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import nh_attn_model
 from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
-from . import nh_imp_model
 from . import nh_fp
+from . import nh_imp_model
 from . import nh_numerics
 from . import nh_vec
 from .nh_checks import ModelError, NotModelled
@@ -80,9 +81,15 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
-    # VEC and FTAB_LOAD run as the specification defines them; False (the
-    # vector unit of this release): they complete with NO_ENGINE
+    # VEC operations run as the specification defines them; False (the
+    # vector unit of this release): a legal VEC completes with NO_ENGINE
     vector_ops: bool = False
+    # ATTN runs as the attention sequencer page defines it; False (no
+    # attention sequencer in this release): it completes with NO_ENGINE
+    attn_engine: bool = False
+    # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
+    # (False: every VECTOR command completes with NO_ENGINE)
+    vector_table: bool = True
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -257,8 +264,8 @@ class NpuModel:
         # them, cleared by determined writes.
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
-        self._reset_select()
         self.ftab = nh_vec.FunctionTable()  # regions not loaded after reset
+        self._reset_select()
 
     def write(self, addr, data):
         """Write bytes into the memory image."""
@@ -650,15 +657,17 @@ class NpuModel:
             rows, width = nh_checks.array_out_shape(f, opcode)
             for m in range(rows):
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
-        elif opcode in nh_imp_model.SELECT_OPS:
-            self._mark_select_footprint(words, opcode)
         elif opcode == d.OP_VEC and self.cfg.vector_ops:
             f = nh_vec.decode_vec(words)
             if nh_vec.check_vec(f):
                 for addr, length in nh_vec.vec_footprint(f):
                     self._mark_spad(addr, length)
-        elif opcode == d.OP_FTAB_LOAD and self.cfg.vector_ops:
+        elif opcode == d.OP_FTAB_LOAD and (self.cfg.vector_ops or self.cfg.vector_table):
             self.ftab.abort_load(nh_vec.ftab_load_regions(words))
+        elif opcode in nh_imp_model.SELECT_OPS:
+            self._mark_select_footprint(words, opcode)
+        elif opcode == d.OP_ATTN and self.cfg.attn_engine:
+            nh_attn_model.footprint(self, words)
 
     # -- the running job's queue --------------------------------------------------
 
@@ -693,8 +702,7 @@ class NpuModel:
             if desc[0] == d.OP_JOB_END:
                 job.end_fetched = True  # nothing after a JOB_END is fetched
 
-    @staticmethod
-    def _entry(index, desc):
+    def _entry(self, index, desc):
         """Queue entry of a descriptor with the attributes the decode derives
         from the opcode and the header alone."""
         words = d.words_of(desc)
@@ -710,6 +718,8 @@ class NpuModel:
             issue_class = "VECTOR"
         elif opcode in nh_imp_model.SELECT_OPS:
             issue_class = "SELECT"
+        elif opcode == d.OP_ATTN and self.cfg.attn_engine:
+            issue_class = "ATTN"
         else:
             # Unknown opcodes and the engines absent in this release (SELECT,
             # ATTN) complete in the issue stage: CTRL.
@@ -746,6 +756,8 @@ class NpuModel:
             return False
         for o in older:
             if o.barrier or o.issue_class == entry.issue_class:
+                return False
+            if nh_attn_model.conflicts(entry, o):
                 return False
             if entry.kl_rd and o.kl_wr and o.kl_slot == entry.kl_slot:
                 return False
@@ -808,7 +820,8 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
-        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and self.cfg.vector_ops:
+        if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and (self.cfg.vector_ops
+                                                     or self.cfg.vector_table):
             self._vector(ring, index, words, name, opcode)
             return
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD):
@@ -816,6 +829,9 @@ class NpuModel:
             # slot (not modelled) in bits 11:8.
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, opcode,
                            info_specified=False)
+            return
+        if opcode == d.OP_ATTN and self.cfg.attn_engine:
+            self._complete(ring, index, words, name, *nh_attn_model.execute(self, words))
             return
         if opcode in NO_ENGINE_OPS:
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, addr)
@@ -945,8 +961,9 @@ class NpuModel:
                 self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
                                info_specified=False)
                 return
+            elem_bytes = nh_checks.out_elem_bytes(f["out_fmt"])
             undet = nh_fp.fp_undetermined(self._spad_indet, f, kind, f["in_fmt"] == d.FMT_BF16,
-                                          nh_checks.out_elem_bytes(f["out_fmt"]))
+                                          elem_bytes)
         else:
             bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
             acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
@@ -959,7 +976,6 @@ class NpuModel:
             undet = nh_numerics.output_undetermined(self._spad_indet, f, kind)
             elem_bytes = out.shape[1] // f["n"]
             undet = np.repeat(undet, elem_bytes, axis=1)
-        elem_bytes = out.shape[1] // f["n"]
         width = out.shape[1]
         rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
         index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
@@ -975,7 +991,7 @@ class NpuModel:
         """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
         if opcode == d.OP_VEC:
             res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
-                                     self.cfg.vec_lanes)
+                                     self.cfg.vec_lanes, self.cfg.vector_ops)
         else:
             res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
         self._complete(ring, index, words, name, res.status, res.src, res.info,
