@@ -425,7 +425,8 @@ tile_done_bank   1                array>acc bank of that tile
 tile_done_fp     1                array>acc that tile is BF16 (FP32 partial sums)
 arr_dr_shift     COLS             acc>array shift the drained bank one step toward
                                             row 0 (one register copy per column)
-arr_dr_bank      1                acc>array bank being drained
+arr_dr_bank      COLS             acc>array bank being drained (one register copy per
+                                            column)
 arr_dr_data      VEC_LANES*32     array>acc rows 0..VEC_LANES/COLS-1 of that bank
                                             (BF16: the even partial sums E)
 arr_dr_data_odd  VEC_LANES*32     array>acc BF16: the odd partial sums O of those

@@ -39,7 +39,7 @@ tile_done        1               pulse from the array: a tile's sums are final
 tile_done_bank   1               its bank
 tile_done_fp     1               that tile is BF16 (two FP32 partial sums)
 arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
-arr_dr_bank      1               bank being shifted
+arr_dr_bank      ARRAY_COLS      one register copy per column: bank being shifted
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
 arr_dr_data_odd  VEC_LANES*32    BF16: the odd partial sums of those rows
 credit_ret       1               pulse to the sequencer: one bank drained

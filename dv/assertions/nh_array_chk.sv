@@ -22,7 +22,7 @@ module nh_array_chk #(
     input logic                  int_done,
     input logic                  fp_done,
     input logic [ARRAY_COLS-1:0] dr_shift,
-    input logic                  dr_bank
+    input logic [ARRAY_COLS-1:0] dr_bank
 );
 
   // Checking starts a few cycles after the first reset: before it the
@@ -90,6 +90,7 @@ module nh_array_chk #(
   assert property ((dr_shift == '0) || (dr_shift == '1));
 
   a_no_kstep_into_drained_bank :
-  assert property (dr_shift[0] |-> !(k_valid_edge[0] && (k_bank_edge[0] == dr_bank)));
+  assert property ((dr_bank == '0) || (dr_bank == '1));
+  assert property (dr_shift[0] |-> !(k_valid_edge[0] && (k_bank_edge[0] == dr_bank[0])));
 
 endmodule

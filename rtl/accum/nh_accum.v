@@ -35,7 +35,7 @@ module nh_accum #(
     input  wire                                 tile_done_bank,
     input  wire                                 tile_done_fp,
     output wire [               ARRAY_COLS-1:0] arr_dr_shift,
-    output wire                                 arr_dr_bank,
+    output wire [               ARRAY_COLS-1:0] arr_dr_bank,
     input  wire [             VEC_LANES*32-1:0] arr_dr_data,
     input  wire [             VEC_LANES*32-1:0] arr_dr_data_odd,
     // Bank credit to the operand sequencer: pulse, one bank drained
@@ -92,7 +92,9 @@ module nh_accum #(
   reg  [   FREE_W-1:0] free_next;
   reg                  shift_next;
   reg  [     COLS-1:0] shift_reg;
-  reg                  shift_bank_reg;
+  // One copy of the bank select per column, like the shift: the select fans
+  // out to every accumulator of its column.
+  reg  [     COLS-1:0] shift_bank_reg;
   reg                  shift_fp_reg;
   reg  [          1:0] bank_fp_reg;
   reg                  last_fp_reg;
@@ -228,7 +230,7 @@ module nh_accum #(
   // The bank select and format travel with the shift they belong to.
   always @(posedge clk) begin
     if (shift_next) begin
-      shift_bank_reg <= iss_bank_reg;
+      shift_bank_reg <= {COLS{iss_bank_reg}};
       shift_fp_reg   <= step_fp;
     end
   end

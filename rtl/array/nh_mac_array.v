@@ -11,8 +11,8 @@
 // Latency: a k-step entering row r at cycle t reaches column c at t+c; the
 // sums of a tile are final, and tile_done pulses, 3 cycles (BF16: 6 cycles,
 // with tile_done_fp) after its last k-step reaches PE (ROWS-1, COLS-1).
-// Handshakes: none; the array never stalls. dr_shift is one register copy
-// per column from the drain control.
+// Handshakes: none; the array never stalls. dr_shift and dr_bank are one
+// register copy per column from the drain control.
 `include "nh_defs.vh"
 
 module nh_mac_array #(
@@ -48,7 +48,7 @@ module nh_mac_array #(
     output wire                                  tile_done_fp,
     // Drain shift chain
     input  wire [              ARRAY_COLS-1:0]   dr_shift,
-    input  wire                                  dr_bank,
+    input  wire [              ARRAY_COLS-1:0]   dr_bank,
     output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data,
     output wire [DR_ROWS*ARRAY_COLS*ACC_W-1:0]   dr_data_odd
 );
@@ -154,7 +154,7 @@ module nh_mac_array #(
             .b_out      (b_out),
             .b_valid_out(bv_out),
             .dr_shift   (dr_shift[2*c+:2]),
-            .dr_bank    (dr_bank),
+            .dr_bank    (dr_bank[2*c+:2]),
             .dr_sum_in  (shift_in),
             .dr_sum_out (sum_out),
             .dr_odd_in  (odd_in),

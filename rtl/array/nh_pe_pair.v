@@ -54,7 +54,7 @@ module nh_pe_pair #(
     output wire [        1:0] b_valid_out,
     // Drain shift chains of the two columns (one shift copy per column)
     input  wire [        1:0] dr_shift,
-    input  wire               dr_bank,
+    input  wire [        1:0] dr_bank,
     input  wire [2*ACC_W-1:0] dr_sum_in,
     output wire [2*ACC_W-1:0] dr_sum_out,
     input  wire [2*ACC_W-1:0] dr_odd_in,
@@ -201,7 +201,7 @@ module nh_pe_pair #(
           .rd_odd      (rd_odd),
           .rd_data     (rd_data[p*ACC_W+:ACC_W]),
           .dr_shift    (dr_shift[p]),
-          .dr_bank     (dr_bank),
+          .dr_bank     (dr_bank[p]),
           .dr_sum_in   (dr_sum_in[p*ACC_W+:ACC_W]),
           .dr_sum_out  (dr_sum_out[p*ACC_W+:ACC_W]),
           .dr_odd_in   (dr_odd_in[p*ACC_W+:ACC_W]),

@@ -583,7 +583,7 @@ module nh_npu_top #(
   wire                                 tile_done;
   wire                                 tile_done_bank;
   wire [            ARRAY_COLS-1:0]    arr_dr_shift;
-  wire                                 arr_dr_bank;
+  wire [            ARRAY_COLS-1:0]    arr_dr_bank;
   wire [         VEC_LANES*32-1:0]     arr_dr_data;
   wire                                 credit_ret;
   wire                                 dr_sum_valid;
