@@ -120,8 +120,8 @@ Block constraints
 
 A unit (command processor, fault manager, DMA) has registered ports on
 both sides, as at the top level, and takes the top-level 40% of the period
-as input and output delay. The PE halves, the PE pair, the vector lane and
-the scratchpad bank sit inside a unit with their ports wired to the unit's
+as input and output delay. The PE halves, the PE pair, the vector lane, the
+function table (``nh_vec_ftab``) and the scratchpad bank sit inside a unit with their ports wired to the unit's
 flops and take 10% (a flop's clock-to-output and local wiring); their port
 paths are timed again, with the logic around them, in ``make synth``. The
 synchronous reset of a block is not timed before placement: it is
@@ -172,6 +172,16 @@ cmdproc       485.0     1,271.1   1,384.4   --
 fault_mgr     1,024.6   1,868.2   1,391.5   --
 dma           568.6     1,134.4   1,372.2   --
 ============  ========  ========  ========  ========
+
+Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
+the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the
+design that added it: worst slack 1,812.1 ps (in2reg 1,893.6, reg2reg
+2,042.8, reg2out 1,812.1, in2out 1,914.9), 560 cells, no macro, 87 um2. The
+table RAM has no reader in this release, so synthesis removes it with its
+write path; the figure is the load engine's (counters, delay line, loaded
+bits). The vector lane was rerun on the same design, unchanged: 919.6 ps,
+16,795 cells, 2,120 um2 (its figures with the floating-point path are in the
+vector unit page).
 
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros

@@ -40,11 +40,12 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Units (command processor, fault manager, DMA) have the smallcell
 # parameters and take the top-level 40% on their registered ports. The two
 # halves of a PE (multiplier with the operand links, two-bank accumulator),
-# the PE pair, the vector lane and the scratchpad bank sit inside a unit
-# with their ports wired to the unit's flops, and take 10% (a flop's
-# clock-to-output and local wiring). The bank has the smallcell size (512
-# rows, five client lanes) with its RAM as SRAM macros.
-SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane spad_bank cmdproc fault_mgr dma
+# the PE pair, the vector lane, the function table and the scratchpad bank
+# sit inside a unit with their ports wired to the unit's flops, and take 10%
+# (a flop's clock-to-output and local wiring). The bank has the smallcell
+# size (512 rows, five client lanes) with its RAM as SRAM macros; the
+# function table has the smallcell scratchpad size (16 KiB).
+SYN_BLOCKS := pe_mul pe_acc pe_pair vec_lane vec_ftab spad_bank cmdproc fault_mgr dma
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -57,6 +58,10 @@ SYN_PORT_PCT_pe_pair   := 10
 SYN_TOP_vec_lane       := nh_vec_lane
 SYN_PARAMS_vec_lane    :=
 SYN_PORT_PCT_vec_lane  := 10
+SYN_TOP_vec_ftab       := nh_vec_ftab
+SYN_PARAMS_vec_ftab    := SPAD_KB=16
+SYN_PORT_PCT_vec_ftab  := 10
+SYN_RAMS_vec_ftab      := 1
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10

@@ -14,20 +14,23 @@ output path" in :doc:`../descriptors`; the ports are those of
 event ports, "Compute path"), with the tile information's input format
 ``ti_in_fmt`` added (below).
 
+Built for the standalone vector commands (specified in "VECTOR commands",
+"Function table" and "Vector numerics" of :doc:`../descriptors`): the
+function table RAM with FTAB_LOAD, its loaded bits and poison handling, the
+descriptor checks of VEC and FTAB_LOAD, and the not-loaded check of a VEC
+(status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event); see "Function table"
+and "VECTOR commands" below.
+
 Not built in this release:
 
-* the standalone vector operations (opcodes VEC and FTAB_LOAD, specified in
-  "VECTOR commands", "Function table" and "Vector numerics" of
-  :doc:`../descriptors`): the function table RAM with its load and its
-  not-loaded fault (``NH_FLT_FTAB`` and ``NH_ST_FTAB`` are never raised), the
-  lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
-  square root, the elementwise operations, the row reductions, softmax, layer
-  norm and transposed stores. Their planned structure is in "Planned:
-  function table and VECTOR commands" below. The VECTOR issue port, the
-  arbitration of its commands into the pipeline (with a bounded wait) and
-  their completion path are built: every VECTOR command passes the pipeline
-  as a token and completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
-  fault event (see "VECTOR commands" below);
+* the VEC operations themselves: the read side of the function table and
+  the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
+  square root, the VEC stream engine (operand reads, input conversion), the
+  elementwise operations, the row reductions, softmax, layer norm and
+  transposed stores. Their planned structure is in "Planned: function table
+  evaluation and VEC operations" below. A VEC that passes the descriptor and
+  region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
+  fault event and writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
   port");
 * the importance-table feed from the PV drain (head scores), which belongs to
@@ -46,8 +49,11 @@ Module           Function
 ================ ==============================================================
 nh_vector        top: pipeline sources and credits, tile walk (row addresses),
                  metadata pipeline, lane instances, busy and quiesce
-nh_vec_cmd       VECTOR engine issue port (held command, token delay line,
-                 completion, busy) and the unit's fault event port
+nh_vec_cmd       VECTOR engine issue port (descriptor checks of VEC and
+                 FTAB_LOAD, held command, token delay line, table load
+                 start, completion, busy) and the unit's fault event port
+nh_vec_ftab      function table RAM, loaded bits, FTAB_LOAD engine (image
+                 reads through scratchpad lane 0, delay line, RAM writes)
 nh_vec_param     tile information intake, two parameter buffers, per-tile
                  output constants, parameter record reads and their response
                  tracking
@@ -100,9 +106,9 @@ Ports
 * Clock and reset: ``clk``, ``rst`` (synchronous, active high).
 * VECTOR engine issue port: ``cmd_valid``, ``cmd_ready``, ``cmd_desc``,
   ``cmd_tag``, ``cpl_valid``, ``cpl_status``, ``busy``, ``progress``,
-  ``abort_req``, ``quiesced``. Of the descriptor only the opcode and the job id
-  are used; ``cmd_tag`` only goes into the fault detail (completions are in
-  order).
+  ``abort_req``, ``quiesced``. Of the descriptor the header, ``w1`` bits 6:5
+  (KL_TOKENS, KL_HEADS) and the VEC or FTAB_LOAD body are used; ``cmd_tag``
+  only goes into the fault detail (completions are in order).
 * ARRAY completion and status: ``array_cpl_valid``, ``array_cpl_status``,
   ``array_busy``, ``array_progress`` (the last two are ORed with the operand
   sequencer's ARRAY ``busy`` and ``progress`` at the top level).
@@ -121,10 +127,9 @@ Ports
 * Scratchpad client ``vec``: ``vec_req_*`` and ``vec_rsp_*`` with ``L`` lanes.
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
-Every output is driven from a flop, with two exceptions: ``vec_req_valid`` is
+Every output is driven from a flop, with one exception: ``vec_req_valid`` is
 the lane's request register valid ANDed with the inverse of ``abort_req``, so
-that no request is presented in the cycle abort rises, and ``cpl_status`` is
-the constant ``NH_ST_NO_ENGINE``, the only VECTOR status of this release.
+that no request is presented in the cycle abort rises.
 
 Dataflow
 --------
@@ -474,28 +479,100 @@ VECTOR commands
 ---------------
 
 ``nh_vec_cmd`` holds one command at a time (``cmd_ready`` is a flop, low while
-one is held). The held command enters the pipeline as a token in the first
-cycle in which no drain vector and no ARRAY token enters, which the VECTOR
-window (above) guarantees within ``VEC_WIN`` cycles. The token moves through a
-delay line of five registers of its own (it carries no data and does not
-pass the lanes' ten registers) and reads and writes nothing. After the fifth
-it completes: ``cpl_valid`` with ``cpl_status = NH_ST_NO_ENGINE`` six cycles after
-entry (seven after acceptance at the earliest), and a fault event
-``NH_FLT_DESC`` with the descriptor's job id, the opcode in ``flt_info[7:0]``
-and the queue slot (``cmd_tag``) in ``flt_info[11:8]`` (the engine does not
-receive the descriptor's address). Every other field of the descriptor is
-ignored; the opcode is not checked (the command processor issues only VEC and
-FTAB_LOAD to this engine). ``busy`` is high while a VECTOR command is held or
-in the pipeline; ``progress`` pulses with each completion. A second command
-can be accepted while the first token is in the pipeline, so tokens are at
-least two cycles apart.
+one is held). At acceptance it decodes the descriptor:
+
+* FTAB_LOAD: REGIONS zero, a reserved bit of ``w2``, an image address that
+  is not a multiple of 8, or KL_TOKENS or KL_HEADS set is a descriptor error.
+  A legal load is held while ``nh_vec_ftab`` runs it ("Function table"
+  below) and completes one cycle after the engine's ``ld_done`` with
+  ``NH_ST_OK`` or ``NH_ST_POISON``; it takes no pipeline cycle.
+* VEC: every descriptor error of "VECTOR commands" in :doc:`../descriptors`
+  (an OP not listed, the reserved OP codes 0x20 to 0x23 included, reserved
+  bits of ``w2`` or ``w15``, ROWS or COLS zero, B_MODE 3 or not matching the
+  OP, PCOL off AFFINE, REQUANT formats, an A, B, C or P address or an A or
+  C stride not a multiple of 8, the B stride only with B_MODE 1, KL_TOKENS or
+  KL_HEADS). Then the regions of the OP ("Regions used") are compared with
+  the loaded bits at acceptance; the VEC waits for every older FTAB_LOAD in
+  the command processor, and a load sets its bits two cycles before its
+  completion, so the bits seen are those of every older load.
+
+Every command but a legal FTAB_LOAD enters the pipeline as a token in the
+first cycle in which no drain vector and no ARRAY token enters, which the
+VECTOR window (above) guarantees within ``VEC_WIN`` cycles. The token moves
+through a delay line of five registers of its own (it carries no data and
+does not pass the lanes' ten registers) and reads and writes nothing. After
+the fifth it completes, six cycles after entry (seven after acceptance at the
+earliest), with ``cpl_valid``, the status decided at acceptance and a fault
+event with the descriptor's job id:
+
+========================= =========== ==========================================
+Case                      Status      Event and ``flt_info``
+========================= =========== ==========================================
+descriptor error          DESC_ERR    ``NH_FLT_DESC``: opcode in bits 7:0, queue
+                                      slot (``cmd_tag``) in bits 11:8
+region never loaded       FTAB        ``NH_FLT_FTAB``: missing regions in bits
+                                      3:0, OP in bits 15:8, slot in bits 19:16
+legal VEC (not built)     NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
+========================= =========== ==========================================
+
+The engine does not receive the descriptor's address. ``busy`` is high while a
+VECTOR command is held, loading or in the pipeline; ``progress`` pulses with
+each completion. A second command can be accepted while the first token is in
+the pipeline, so tokens are at least two cycles apart; a load completes at
+least 64 cycles after its acceptance, so a load and a token never complete in
+one cycle and completions stay in command order.
+
+Function table
+--------------
+
+``nh_vec_ftab`` holds one ``nh_ram_sp`` of ``NH_FTAB_WORDS`` = 256 words of 64
+bits (16 Kbit, above the flop limit of the wrapper: the smallcell's
+function-table RAM, the eighth RAM of the architecture's list; the macrocell
+has the same one) and the four loaded bits (flops, cleared by reset).
+
+A load starts one cycle after the FTAB_LOAD is accepted: the loaded bits of
+its regions clear, and the engine walks the packed image in order, image word
+``j`` at scratchpad word ``(A >> 3) + j`` modulo the scratchpad size, region
+``g`` taking words ``64k`` to ``64k + 63`` of the image where ``k`` is the
+number of selected regions below ``g`` (a register holds the region of the
+next read and a mask the regions still to come). Each read is offered to lane
+0's request register of ``nh_vec_store``: parameter reads of ``nh_vec_param``
+go first, and table reads and output writes take turns when both wait (a turn
+flag flips on each of them), so a load never blocks the drain's stores and
+the drain never blocks a load. At the grant the read's table word address
+(region, segment) and image index enter a delay line of ``NH_SPAD_RD_LAT``
+stages whose last stage is valid exactly in the cycle of the response; the
+response is registered and written to its table word in the next cycle, one
+RAM write per cycle, so the one-port RAM serves the load. The last response
+is written two cycles after it arrives; at that edge the loaded bits of the
+command's regions are set unless a response was poisoned, and ``ld_done``
+pulses in the next cycle. With every read granted in the cycle after it is
+taken, ``ld_done`` pulses ``64n + NH_SPAD_RD_LAT + 2`` cycles after the first
+read of a load of ``n`` regions is taken; output writes waiting on lane 0
+take every other cycle of the request register, which at most doubles the
+``64n`` part.
+
+Poison: the load goes on to its last word; it then completes with
+``NH_ST_POISON`` and an ``NH_FLT_POISON`` event whose ``flt_info`` is the
+scratchpad byte address of the first poisoned image word, and its regions
+stay not loaded. Abort: the engine stops in the first cycle (no further
+read is offered, no RAM write is made) and the command's regions stay not
+loaded; the delay line is not cleared, so responses still due are recognized
+and ignored, and ``quiesced`` waits for it to empty as for the parameter
+reads. Contents and loaded bits persist across commands and jobs until reset
+or the next load of a region.
+
+The read side of the RAM (the working set of the lanes' evaluation and the
+per-row lookups, "Planned: function table evaluation and VEC operations") is
+not built: the RAM is written only.
 
 Fault events
 ------------
 
 Two sources share the port: parameter poison (at most one event per tile
-load, and loads are at least ``NH_SPAD_RD_LAT`` cycles apart) and VECTOR tokens
-(at least two cycles apart). Poison goes first; a VECTOR event that meets one
+load, and loads are at least ``NH_SPAD_RD_LAT`` cycles apart) and VECTOR
+command events (every token completion, and a poisoned table load; at least
+two cycles apart). Parameter poison goes first; a VECTOR event that meets one
 is held for one cycle, and by the rates above the holding register never holds
 two events (asserted by the checker).
 
@@ -503,13 +580,13 @@ Abort, busy and quiesce
 -----------------------
 
 While ``abort_req`` is high every buffer, the pipeline, the slots, the request
-registers, the held VECTOR command, the tokens and the credits return to their
-reset state in the first cycle, no request is presented (``vec_req_valid`` is
+registers, the held VECTOR command, the table load, the tokens and the credits
+return to their reset state in the first cycle, no request is presented (``vec_req_valid`` is
 gated in the cycle abort rises, so no write is granted after it), and no
 completion or new fault event is produced (a VECTOR event already held for the
 fault port is still reported in the next cycle); ``ti_ready``, ``dr_ready``
 and ``cmd_ready`` are low from the next cycle (a handshake in the first cycle
-is dropped). The parameter read delay lines are not cleared: responses still
+is dropped). The parameter and table read delay lines are not cleared: responses still
 due are ignored, and ``quiesced`` (a flop) rises once they are empty, at most
 ``NH_SPAD_RD_LAT + 1`` cycles after abort rises (one cycle when the unit is
 idle); it falls the cycle after ``abort_req`` falls. ``array_busy`` is high
@@ -528,9 +605,12 @@ Event                                                   Cycles
 ======================================================= ==============================
 drain vector accepted to output slot / first request    11 / 12
 last write granted to ``array_cpl_valid``               2
-VECTOR command accepted to ``cpl_valid``                7 (6 from token entry); at
+VECTOR token command accepted to ``cpl_valid``          7 (6 from token entry); at
                                                         most 22 (token entry at most
                                                         16 cycles after it is held)
+FTAB_LOAD of ``n`` regions accepted to ``cpl_valid``    ``64n + NH_SPAD_RD_LAT + 5``
+                                                        with every read granted at
+                                                        once (266 for four regions)
 abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 1``
 ======================================================= ==============================
 
@@ -554,21 +634,29 @@ in to register 930.3 ps, register to out 1,434.8 ps, in to out 1,307.6 ps). The 
 release was 8,667 cells (:doc:`../synthesis`, whose table still lists that
 figure). The output stage is combinational and its result feeds the slot write
 multiplexer of ``nh_vec_store`` in the same cycle, which is why it has its
-compares beside the add rather than after it. The rest of the unit is timed inside
-the whole configuration.
+compares beside the add rather than after it. The function table's load engine is a block
+too (``make syn-block-vec_ftab``, smallcell scratchpad size, 10% port
+delay): 560 cells, 87 um2, worst slack 1,812.1 ps (register to out); its RAM
+has no reader in this release and is removed by synthesis, so no macro is
+counted. The lane, rerun on the same design, is unchanged (919.6 ps, 16,795
+cells). The rest of the unit is timed inside the whole configuration.
 
 Checkers
 --------
 
-``nh_vector_chk``, ``nh_vec_cmd_chk``, ``nh_vec_param_chk`` and
-``nh_vec_store_chk`` are bound to every instance and run in every top-level
-test: handshake stability of the tile information, drain and command ports;
+``nh_vector_chk``, ``nh_vec_cmd_chk``, ``nh_vec_param_chk``,
+``nh_vec_store_chk`` and ``nh_vec_ftab_chk`` are bound to every instance and
+run in every top-level test: handshake stability of the tile information, drain and command ports;
 drain order against the fixed vector count of a tile; credit bounds and one
 pipeline source per cycle; the output slots per vector (1, ``NB16`` or
 ``NB32``) within the credit; the VECTOR window (the reserved cycle has no
 drain vector and a held command enters in it); VECTOR token spacing and count
-of accepted commands; the fault event hold rule; read responses exactly when the tag
-delay line expects them; scratchpad requests stable until granted, none under
+of accepted commands, one held command or load at a time, load completions
+only for a held load and never beside a token's; the fault event hold rule and
+sources; read responses on every lane exactly when the parameter or the table
+delay line expects them; the table load started only while idle, its read
+request stable until taken, one in the request register at a time, its read
+and response counts within the load, RAM writes only for a response; scratchpad requests stable until granted, none under
 abort, no write without a byte enable; slot occupancy within ``SLOTS``,
 each item's slot count between 1 and ``NB32``. The
 unit has no test bench of its own; its results are checked at the top level
@@ -577,22 +665,12 @@ depthwise convolution tests). The floating-point path cannot be reached at
 the top level in this release (the operand sequencer rejects its formats),
 so no test in the suite exercises it yet.
 
-Planned: function table and VECTOR commands
--------------------------------------------
+Planned: function table evaluation and VEC operations
+-----------------------------------------------------
 
 Not built in this release; the structure that the specification's formats
-and numerics were written for.
-
-Function table storage. One ``nh_ram_sp`` of ``NH_FTAB_WORDS`` = 256 words of
-64 bits (16 Kbit: the smallcell's function-table RAM, the eighth RAM of the
-architecture's list; the macrocell has the same one) holds the four regions.
-The loaded bits are four flops, cleared by reset. FTAB_LOAD reads its image
-through VEC scratchpad lane 0, one word per request register cycle (parameter
-reads first, table reads taking turns with output writes), tracks each read
-with a delay line of ``NH_SPAD_RD_LAT`` stages as the parameter reads do,
-registers each response and writes it to word ``64g + i`` of its region: one
-RAM write per cycle, so the one-port RAM serves the load. 256 words load in
-about 256 cycles plus the read latency.
+and numerics were written for. The table storage and its load are built
+("Function table" above).
 
 Full-rate lookup. The lanes need one segment each per cycle: ``VEC_LANES``
 independent reads of the table every cycle. A RAM gives one read per cycle,

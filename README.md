@@ -61,7 +61,10 @@ test plan, `doc/testplan.rst`, lists what each checks).
   accumulator banks per PE, built from PE pairs; ping-pong accumulator drain.
 - **Vector unit**: six-stage lanes with bias, per-channel Q31 requantization
   with rounding shift, output zero point, saturation, clip, INT8 and INT32
-  outputs, row-major store; standalone VECTOR commands have their issue path.
+  outputs, row-major store; standalone VECTOR commands: the function table
+  RAM and FTAB_LOAD (loaded bits, poisoned image words fail the load), the
+  descriptor checks of VEC and FTAB_LOAD, and the FTAB status and fault of a
+  VEC that needs a region never loaded.
 - **Registers and faults**: AXI4-Lite port on its own clock with a
   request/acknowledge bridge, identification and configuration readback,
   ring and control registers, interrupts, per-source fault status, mask,
@@ -177,9 +180,17 @@ descriptor fault):
   ordinary reads and writes outstanding is.
 - BF16 datapath and FP32 accumulation (the PE-pair boundary for it exists),
   BF16 outputs.
-- Standalone vector operations: exp, GELU and SiLU tables, softmax and
-  layer-norm reductions, format conversion, transposed stores, the function
-  table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
+- Standalone vector operations: the VEC stream engine, the elementwise
+  operations and format conversions, the table evaluation of exp, GELU,
+  SiLU, reciprocal and reciprocal square root (the function table's read
+  side and the lanes' working set), row reductions, softmax, layer norm,
+  transposed stores. A legal VEC whose regions are loaded completes with
+  NO_ENGINE and a descriptor fault and writes nothing; FTAB_LOAD, the
+  descriptor errors and the FTAB status are built.
+- The function table RAM has no reader yet, so synthesis removes it and its
+  write path (the `vec_ftab` block figure is the load engine alone).
+- FTAB_LOAD with a poisoned image word and abort during a table load are
+  covered by the checkers only: no test of the suite exercises them yet.
 - Next-release items (INT4, FP8, 2:4 sparsity, page preselection, histogram
   selection, lockstep command processors): descriptor codes reserved only.
 
@@ -250,7 +261,6 @@ Weaknesses:
   read-modify-write of partial output words, cost k-step cycles (measured by
   `test_array_contention` and the no-bubble tests' logs; only the matmul
   placement is conflict free).
-- A VECTOR command waits for a gap in the drain stream, without bound.
 - The watchdog counts an open job whose ring is empty, or a fetch slower than
   `WDOG_LIMIT`, as a stall of the command processor.
 - Scratchpad fault events carry job id 0: the scratchpad does not know the job
