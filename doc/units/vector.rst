@@ -656,7 +656,9 @@ only for a held load and never beside a token's; the fault event hold rule and
 sources; read responses on every lane exactly when the parameter or the table
 delay line expects them; the table load started only while idle, its read
 request stable until taken, one in the request register at a time, its read
-and response counts within the load, RAM writes only for a response; scratchpad requests stable until granted, none under
+and response counts within the load, RAM writes only for a response, the
+loaded bits set only for the load's own regions at the end of a load
+without poison or abort and cleared only when a load starts; scratchpad requests stable until granted, none under
 abort, no write without a byte enable; slot occupancy within ``SLOTS``,
 each item's slot count between 1 and ``NB32``. The
 unit has no test bench of its own; its results are checked at the top level

@@ -2,7 +2,8 @@
 // nh_vector_binds.sv). Load start only while idle, the image read request
 // stable until taken, one read in the request register at a time, reads
 // and responses within the load's word count, RAM writes only for a
-// response, no request under abort.
+// response, no request under abort, loaded bits set only by a clean load's
+// end and cleared only by a load's start.
 module nh_vec_ftab_chk #(
     parameter integer WADDR_W = 16,
     parameter integer CNT_W   = 9
@@ -23,7 +24,12 @@ module nh_vec_ftab_chk #(
     input logic [CNT_W-1:0] iss_cnt,
     input logic [CNT_W-1:0] rsp_cnt,
     input logic [CNT_W-1:0] total,
-    input logic ram_we
+    input logic ram_we,
+    input logic start,
+    input logic fin,
+    input logic poison,
+    input logic [3:0] regions,
+    input logic [3:0] loaded
 );
 
   // State is meaningful only once a reset has been held for three cycles
@@ -52,10 +58,32 @@ module nh_vec_ftab_chk #(
     end
   end
 
+  // Loaded bits of the previous cycle and the events that may change them
+  logic [3:0] loaded_q;
+  logic clean_end_q;
+  logic start_q;
+  logic [3:0] loaded_rise;
+  logic [3:0] loaded_fall;
+
+  always @(posedge clk) begin
+    loaded_q <= loaded;
+    clean_end_q <= fin && !poison && !abort_req;
+    start_q <= start;
+  end
+
+  assign loaded_rise = loaded & ~loaded_q;
+  assign loaded_fall = loaded_q & ~loaded;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst || !rst_seen); a_start_idle :
+  default disable iff (rst || !rst_seen);
+
+  // A load starts only while the engine is idle
+  a_start_idle :
   assert property (ld_start |-> !ld_busy);
+
+  // Image reads: taken only when offered, one in the request register at a
+  // time, stable until taken, none under abort
   a_take_valid :
   assert property (tbl_take |-> tbl_valid);
   a_take_single :
@@ -68,6 +96,9 @@ module nh_vec_ftab_chk #(
   )));
   a_no_req_abort :
   assert property (abort_req |-> !tbl_valid && !tbl_take);
+
+  // Reads and responses within the load; a response is due exactly when
+  // the delay line says so; RAM writes only for a response
   a_counts :
   assert property (active |-> rsp_cnt <= iss_cnt && iss_cnt <= total);
   a_rsp_due :
@@ -76,5 +107,13 @@ module nh_vec_ftab_chk #(
   assert property (ram_we |-> $past(rsp_valid && dl_last_valid));
   a_done_pulse :
   assert property (ld_done |=> !ld_done);
+
+  // Loaded bits: set only for the load's own regions at the edge after its
+  // last response, and only without poison or abort; cleared only when a
+  // load starts
+  a_loaded_set :
+  assert property (loaded_rise != 4'b0000 |-> clean_end_q && (loaded_rise & ~regions) == 4'b0000);
+  a_loaded_clear :
+  assert property (loaded_fall != 4'b0000 |-> start_q);
 
 endmodule

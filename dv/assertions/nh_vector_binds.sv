@@ -147,5 +147,10 @@ bind nh_vec_ftab nh_vec_ftab_chk #(
     .iss_cnt(iss_cnt_reg),
     .rsp_cnt(rsp_cnt_reg),
     .total(total_reg),
-    .ram_we(wr_valid_reg)
+    .ram_we(wr_valid_reg),
+    .start(start),
+    .fin(fin_reg),
+    .poison(poison_reg),
+    .regions(regions_reg),
+    .loaded(loaded_reg)
 );
