@@ -89,8 +89,12 @@ module nh_array_chk #(
   a_shift_copies :
   assert property ((dr_shift == '0) || (dr_shift == '1));
 
+  // The bank select copies load together with the shift (no reset: they
+  // agree from the first drain on).
+  a_bank_copies :
+  assert property (dr_shift[0] |-> (dr_bank == '0) || (dr_bank == '1));
+
   a_no_kstep_into_drained_bank :
-  assert property ((dr_bank == '0) || (dr_bank == '1));
   assert property (dr_shift[0] |-> !(k_valid_edge[0] && (k_bank_edge[0] == dr_bank[0])));
 
 endmodule
