@@ -159,8 +159,8 @@ counter, the capture (source, job, info), the interrupts, that nothing is
 written after an abort, that the engines and the ring return to idle, and
 that a following job completes. Not covered by any test: the operand
 sequencer's POISON and CHECKSUM at log severity, and QUIESCE at a severity
-other than fatal. The CHECKSUM test fails until the
-checksum injection (``CSUM_INJ``, ``CSUM_INJ_MASK``) is built. The no-job
+other than fatal. CHECKSUM is raised through the checksum injection
+(``CSUM_INJ``, ``CSUM_INJ_MASK``). The no-job
 value is tested by the scrubber tests (events between jobs) and the job id
 of scratchpad events inside a job by the ECC injection, poison and
 operand-swap tests.

@@ -553,8 +553,7 @@ Faults, ECC, watchdogs and counters
      - CSUM_INJ on a random PE's product, then accumulator: CHECKSUM first
        error naming the job and tile 0 (ti_c_addr, bank 0), FLT_COUNT12, the
        job aborts with no record and no AXI write, the arm self-clears; a
-       clean MATMUL afterwards. Fails: the injection is not built yet (listed
-       in the known failures).
+       clean MATMUL afterwards.
      - fault table; register map; model; onnxruntime
    * - test_ecc_scrub_contend (0x5C2C)
      - s
@@ -622,8 +621,7 @@ POISON       operand sequencer not tested                  test_array_ecc_swap (
 POISON       vector unit       test_vec_poison             test_vec_poison
 WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
                                                            latency test_watchdog_target
-CHECKSUM     operand sequencer not tested                  test_checksum_inj (fails:
-                                                           injection not built)
+CHECKSUM     operand sequencer not tested                  test_checksum_inj
 QUIESCE      command processor not tested                  fatal: test_axi_timeout,
                                                            test_axi_wr_timeout
 SW_ABORT     command processor test_fault_sev_sources      test_abort_sw,
@@ -717,9 +715,8 @@ bound to its checkers (``nh_opseq_chk``, ``nh_accum_chk``) in every compute
 test, and each of those tests compares the final FLT_STATUS with the model,
 which raises no CHECKSUM event, so a false checksum event fails them.
 test_checksum_inj corrupts a PE's product or accumulator through the
-checksum injection registers, which are not built yet, so it fails (listed
-in the known failures) and the suite does not yet show a CHECKSUM event
-being raised. The self-tests of the protocol
+checksum injection registers and shows the CHECKSUM event raised, with the
+job aborted. The self-tests of the protocol
 checkers break 19 of their rules; the others (payload stability of B, AR
 and R on AXI4 and of AW, W, AR and B on AXI4-Lite, the burst attributes,
 AW alignment and 4 KiB, the W runaway and queue limits, the in-flight

@@ -198,7 +198,7 @@ descriptor fault):
   being a descriptor error (the specification's rule cannot be checked at
   acceptance; see the operand sequencer page, "BF16").
 - The checksum unit does not cover BF16 tiles (their drained sums are FP32
-  values); checksum injection (`CSUM_INJ`) is not tested on this branch.
+  values).
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
@@ -266,10 +266,10 @@ Weaknesses:
   vector, so some rows of a corrupted tile may already be in the scratchpad
   (the job is aborted, no completion record is written). Errors before the
   checksum taps are not covered.
-- `test_checksum_inj` (both configurations) fails: the checksum fault
-  injection (`CSUM_INJ`, `CSUM_INJ_MASK`) is specified but not built, and the
-  register write is answered SLVERR; so no test yet makes the checksum fault
-  fire on corrupted data.
+- `test_checksum_inj` (checksum fault injection on a PE's product and
+  accumulator: CHECKSUM names the job and the tile, the job aborts) passes on
+  the smallcell; it has not been run on the macrocell since the
+  injection landed (the macrocell build did not finish in time).
 - The operand sequencer raises one POISON event per command (the first
   poisoned word). Zero points of a column block are hidden only behind a block
   longer than a few tens of cycles.
