@@ -122,11 +122,12 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 `make test` runs, with `$(nproc)` simulations at a time, the top-level tests
 (`dv/tests`), the unit test benches of the command processor, the DMA, the
 scratchpad and the protocol checkers (`dv/tests/unit`) and the model's and
-the C header's pytest suites: 168 lines. The last full run, on a clean
-clone through `.ci/run`, had 167, all passing (583 s with eight simulations
-at a time on a shared 8-core machine); the JOB_END descriptor-error test
-added after it passes on its own, and the smallcell suite passed again after
-the last RTL change. Other
+the C header's pytest suites. The last full run, on a clean clone through
+`.ci/run`, had 167 lines, all passing (583 s with eight simulations at a
+time on a shared 8-core machine). Tests added since (the JOB_END
+descriptor-error test and the fault-supervision tests of the test plan's
+fault-source matrix) and the tests touched by the later fault-capture and
+scratchpad changes were run on their own, not in a full run. Other
 targets, outside continuous integration:
 
 ```
