@@ -269,8 +269,7 @@ Weaknesses:
   checksum taps are not covered.
 - `test_checksum_inj` (checksum fault injection on a PE's product and
   accumulator: CHECKSUM names the job and the tile, the job aborts) passes on
-  the smallcell; it has not been run on the macrocell since the
-  injection landed (the macrocell build did not finish in time).
+  both configurations; CHECKSUM at log severity is not tested.
 - The operand sequencer raises one POISON event per command (the first
   poisoned word). Zero points of a column block are hidden only behind a block
   longer than a few tens of cycles.
