@@ -129,11 +129,12 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 `make test` runs, with `$(nproc)` simulations at a time, the top-level tests
 (`dv/tests`), the unit test benches of the command processor, the DMA, the
 scratchpad and the protocol checkers (`dv/tests/unit`) and the model's and
-the C header's pytest suites: 168 lines. The last full run, on a clean
-clone through `.ci/run`, had 167, all passing (583 s with eight simulations
-at a time on a shared 8-core machine); the JOB_END descriptor-error test
-added after it passes on its own, and the smallcell suite passed again after
-the last RTL change. Other
+the C header's pytest suites. The last full run, on a clean clone through
+`.ci/run`, had 167 lines, all passing (583 s with eight simulations at a
+time on a shared 8-core machine). Tests added since (the JOB_END
+descriptor-error test and the fault-supervision tests of the test plan's
+fault-source matrix) and the tests touched by the later fault-capture and
+scratchpad changes were run on their own, not in a full run. Other
 targets, outside continuous integration:
 
 ```
@@ -224,6 +225,7 @@ descriptor fault):
 - `test_reg_map` and `test_regs` fail, on offsets 0x284 and 0x288 only:
   their register tables still list them as unmapped (SLVERR), while the
   register map now assigns them to `CSUM_INJ` and `CSUM_INJ_MASK`.
+  values).
 - Standalone vector operations: exp, GELU and SiLU tables, softmax and
   layer-norm reductions, format conversion, transposed stores, the function
   table RAM. VECTOR and FTAB_LOAD commands complete with NO_ENGINE.
@@ -372,10 +374,9 @@ Weaknesses:
   vector, so some rows of a corrupted tile may already be in the scratchpad
   (the job is aborted, no completion record is written). Errors before the
   checksum taps are not covered.
-- `test_checksum_inj` (both configurations) fails: the checksum fault
-  injection (`CSUM_INJ`, `CSUM_INJ_MASK`) is specified but not built, and the
-  register write is answered SLVERR; so no test yet makes the checksum fault
-  fire on corrupted data.
+- `test_checksum_inj` (checksum fault injection on a PE's product and
+  accumulator: CHECKSUM names the job and the tile, the job aborts) passes on
+  both configurations; CHECKSUM at log severity is not tested.
 - The operand sequencer raises one POISON event per command (the first
   poisoned word). Zero points of a column block are hidden only behind a block
   longer than a few tens of cycles.
