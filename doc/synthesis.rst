@@ -208,57 +208,57 @@ Unit                    Submodule                Inst.      Before       After
 ======================  ======================  ======  ==========  ==========
 ``nh_npu_smallcell``                                 1     343,762     289,364
 ``nh_accum``                                         1       4,824       4,840
-                        ``nh_csum_tree``             1       1,046       1,046
-                        ``nh_fifo_flop``             1       2,749       2,765
+\                       ``nh_csum_tree``             1       1,046       1,046
+\                       ``nh_fifo_flop``             1       2,749       2,765
 ``nh_cmdproc``                                       1      78,423      39,185
-                        ``nh_cp_fetch``              1       3,866       2,795
-                        ``nh_cp_flt``                1       1,329       1,329
-                        ``nh_cp_issue``              1      10,109       3,104
-                        ``nh_cp_job``                1       1,577       1,577
-                        ``nh_cp_queue``              1      47,240      17,563
-                        ``nh_cp_sched``              1      13,477      11,992
+\                       ``nh_cp_fetch``              1       3,866       2,795
+\                       ``nh_cp_flt``                1       1,329       1,329
+\                       ``nh_cp_issue``              1      10,109       3,104
+\                       ``nh_cp_job``                1       1,577       1,577
+\                       ``nh_cp_queue``              1      47,240      17,563
+\                       ``nh_cp_sched``              1      13,477      11,992
 ``nh_dma``                                           1     102,384      84,418
-                        ``nh_arb_rr``                1          35          35
-                        ``nh_dma_chan``              4      34,184      34,184
-                        ``nh_dma_fill``              1         875         875
-                        ``nh_dma_issue``             1       1,427       1,427
-                        ``nh_dma_lanes``             1       8,395       8,398
-                        ``nh_dma_rd``                1      29,294      14,709
-                        ``nh_dma_tmr``               2       2,370       2,370
-                        ``nh_dma_wbld``              1       8,182       4,603
-                        ``nh_dma_wr``                1      17,064      17,259
+\                       ``nh_arb_rr``                1          35          35
+\                       ``nh_dma_chan``              4      34,184      34,184
+\                       ``nh_dma_fill``              1         875         875
+\                       ``nh_dma_issue``             1       1,427       1,427
+\                       ``nh_dma_lanes``             1       8,395       8,398
+\                       ``nh_dma_rd``                1      29,294      14,709
+\                       ``nh_dma_tmr``               2       2,370       2,370
+\                       ``nh_dma_wbld``              1       8,182       4,603
+\                       ``nh_dma_wr``                1      17,064      17,259
 ``nh_mac_array``                                     1      26,718      26,718
-                        ``nh_pe_pair``               8      26,704      26,704
+\                       ``nh_pe_pair``               8      26,704      26,704
 ``nh_opseq``                                         1      40,418      40,476
-                        ``nh_opseq_cmd``             1       2,824       2,826
-                        ``nh_opseq_kloop``           1       1,745       1,773
-                        ``nh_opseq_operands``        1      30,522      30,550
-                        ``nh_opseq_ti``              1       2,807       2,807
-                        ``nh_opseq_tile``            1       2,512       2,512
+\                       ``nh_opseq_cmd``             1       2,824       2,826
+\                       ``nh_opseq_kloop``           1       1,745       1,773
+\                       ``nh_opseq_operands``        1      30,522      30,550
+\                       ``nh_opseq_ti``              1       2,807       2,807
+\                       ``nh_opseq_tile``            1       2,512       2,512
 ``nh_regs``                                          1      18,441      18,452
-                        ``nh_axil_slave``            1         397         397
-                        ``nh_fault_mgr``             1      12,002      12,020
-                        ``nh_reg_bridge``            1         568         568
-                        ``nh_regfile``               1       5,471       5,464
+\                       ``nh_axil_slave``            1         397         397
+\                       ``nh_fault_mgr``             1      12,002      12,020
+\                       ``nh_reg_bridge``            1         568         568
+\                       ``nh_regfile``               1       5,471       5,464
 ``nh_reset_sync``                                    2          14          14
-                        ``nh_sync2``                 2          10          10
+\                       ``nh_sync2``                 2          10          10
 ``nh_spad``                                          1      23,174      23,111
-                        ``nh_spad_arb``              1       2,064       2,065
-                        ``nh_spad_bank``             4      16,360      16,336
-                        ``nh_spad_evt``              1       1,647       1,607
-                        ``nh_spad_init``             1          52          52
-                        ``nh_spad_inj``              1         427         427
-                        ``nh_spad_rsp``              1       2,403       2,403
-                        ``nh_spad_scrub``            1         213         213
+\                       ``nh_spad_arb``              1       2,064       2,065
+\                       ``nh_spad_bank``             4      16,360      16,336
+\                       ``nh_spad_evt``              1       1,647       1,607
+\                       ``nh_spad_init``             1          52          52
+\                       ``nh_spad_inj``              1         427         427
+\                       ``nh_spad_rsp``              1       2,403       2,403
+\                       ``nh_spad_scrub``            1         213         213
 ``nh_vector``                                        1      49,361      49,395
-                        ``nh_vec_cmd``               1         706         706
-                        ``nh_vec_lane``              4      34,484      34,484
-                        ``nh_vec_param``             1       3,900       3,934
-                        ``nh_vec_store``             1       8,907       8,907
+\                       ``nh_vec_cmd``               1         706         706
+\                       ``nh_vec_lane``              4      34,484      34,484
+\                       ``nh_vec_param``             1       3,900       3,934
+\                       ``nh_vec_store``             1       8,907       8,907
 ``nh_axi4_slice``                                    1          --       1,967
-                        ``nh_skid_buf``              5          --       1,967
+\                       ``nh_skid_buf``              5          --       1,967
 ``nh_axil_slice``                                    1          --         783
-                        ``nh_skid_buf``              5          --         783
+\                       ``nh_skid_buf``              5          --         783
 ======================  ======================  ======  ==========  ==========
 
 ``make synth`` (the macrocell ``nh_npu_macrocell``, hierarchy kept,
@@ -349,7 +349,7 @@ ce2d5b8 (INT8 only; ``pe_mul`` and ``pe_acc`` as in the table above);
 after: the BF16 datapath and checksum injection. The other blocks of the
 table above were not run again.
 
-============  ==========================  ===========  =======  ====
+============  ==========================  ===========  =======  ===========
 Block         Design                      Slack (ps)   Cells    Area (um2)
 ============  ==========================  ===========  =======  ===========
 pe_pair       INT8 only                   1,596.3      2,821    355
