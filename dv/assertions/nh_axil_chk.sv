@@ -7,10 +7,13 @@
 // cycle), B only after both AW and W, R only after AR, and responses OKAY or
 // SLVERR. While rst_reg_n is low: BVALID and RVALID low from the third clk_reg
 // edge of the reset on (two reset synchronizer stages, then the port registers'
-// reset).
+// reset). SERIAL = 0 leaves out the one-access-at-a-time and response-order
+// rules, for a port behind register slices that buffer a second access; they
+// are then checked at nh_axil_slave.
 `include "nh_defs.vh"
 module nh_axil_chk #(
-    parameter integer ADDR_W = 12
+    parameter integer ADDR_W = 12,
+    parameter integer SERIAL = 1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -50,6 +53,8 @@ module nh_axil_chk #(
     if (!rst_n) reset_seen <= 1'b1;
   end
   assign active = rst_n && reset_seen;
+  // The one-access and response-order rules apply only to a serial port.
+  localparam logic serial = (SERIAL != 0);
 
   // clk_reg edges seen with rst_n low, saturating, from zero at the start of
   // simulation (see nh_axi4_chk).
@@ -123,26 +128,27 @@ module nh_axil_chk #(
   else $error("AXI4-Lite: a READY or VALID output is unknown");
 
   a_one_aw :
-  assert property (@(posedge clk) disable iff (!active) aw_hs |-> !aw_open && !rd_open)
+  assert property (@(posedge clk) disable iff (!active || !serial) aw_hs |-> !aw_open && !rd_open)
   else $error("AXI4-Lite: AW accepted while another access is open");
   a_one_w :
-  assert property (@(posedge clk) disable iff (!active) w_hs |-> !w_open && !rd_open)
+  assert property (@(posedge clk) disable iff (!active || !serial) w_hs |-> !w_open && !rd_open)
   else $error("AXI4-Lite: W accepted while another access is open");
   a_one_ar :
-  assert property (@(posedge clk) disable iff (!active) ar_hs |-> !rd_open && !aw_open && !w_open)
+  assert property (@(posedge clk) disable iff (!active || !serial)
+    ar_hs |-> !rd_open && !aw_open && !w_open)
   else $error("AXI4-Lite: AR accepted while another access is open");
   a_one_kind :
-  assert property (@(posedge clk) disable iff (!active) !(ar_hs && (aw_hs || w_hs)))
+  assert property (@(posedge clk) disable iff (!active || !serial) !(ar_hs && (aw_hs || w_hs)))
   else $error("AXI4-Lite: a read and a write accepted in the same cycle");
   a_reset_valid_low :
   assert property (@(posedge clk) reset_seen && !rst_n && rst_edges == RstSettle |->
     !bvalid && !rvalid)
   else $error("AXI4-Lite: BVALID or RVALID is high during reset");
   a_b_after_aw_w :
-  assert property (@(posedge clk) disable iff (!active) bvalid |-> aw_open && w_open)
+  assert property (@(posedge clk) disable iff (!active || !serial) bvalid |-> aw_open && w_open)
   else $error("AXI4-Lite: BVALID before both AW and W were accepted");
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!active) rvalid |-> rd_open)
+  assert property (@(posedge clk) disable iff (!active || !serial) rvalid |-> rd_open)
   else $error("AXI4-Lite: RVALID without an accepted AR");
   a_bresp_code :
   assert property (@(posedge clk) disable iff (!active)

@@ -47,11 +47,41 @@ bind nh_npu_top nh_axi4_chk #(
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready)
 );
+// The top-level port is behind the register slices, which may hold a second
+// access: the protocol rules here, the one-access rules at nh_axil_slave.
 bind nh_npu_top nh_axil_chk #(
-    .ADDR_W(12)
+    .ADDR_W(12),
+    .SERIAL(0)
 ) u_nh_axil_chk (
     .clk(clk_reg),
     .rst_n(rst_reg_n),
+    .awaddr(s_axil_awaddr),
+    .awprot(s_axil_awprot),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wdata(s_axil_wdata),
+    .wstrb(s_axil_wstrb),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .bresp(s_axil_bresp),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .araddr(s_axil_araddr),
+    .arprot(s_axil_arprot),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .rdata(s_axil_rdata),
+    .rresp(s_axil_rresp),
+    .rvalid(s_axil_rvalid),
+    .rready(s_axil_rready)
+);
+
+bind nh_axil_slave nh_axil_chk #(
+    .ADDR_W(`NH_REG_ADDR_W),
+    .SERIAL(1)
+) u_nh_axil_chk_slave (
+    .clk(clk),
+    .rst_n(!rst),
     .awaddr(s_axil_awaddr),
     .awprot(s_axil_awprot),
     .awvalid(s_axil_awvalid),

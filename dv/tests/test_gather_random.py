@@ -45,8 +45,10 @@ class TestGatherRandom(NhSelectTest):
             return [int(rng.integers(0, rows))]
         if kind == 2:
             return list(range(rows))
-        return sorted(int(i) for i in rng.choice(rows, int(rng.integers(2, rows)),
-                                                  replace=False))
+        # A random subset of at least two rows (all rows of a tensor of two or
+        # fewer rows).
+        count = int(rng.integers(2, rows)) if rows > 2 else rows
+        return sorted(int(i) for i in rng.choice(rows, count, replace=False))
 
     def tensor(self, rows, planes):
         """A memory tensor placed so that rows cross 4 KiB boundaries."""
