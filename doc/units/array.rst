@@ -239,9 +239,10 @@ whose column matches and whose row sees ``k_inj``:
 
 Either way the drained tile's sum differs from the operand checksum by a
 nonzero amount modulo 2^32 (a nonzero XOR mask changes the value), and the
-unchanged checksum compare raises CHECKSUM for that tile. The PE compares
-its column index with ``inj_col`` (a constant compare); the row is decoded
-in the sequencer. BF16 k-steps never carry ``k_inj``.
+unchanged checksum compare raises CHECKSUM for that tile. The array decodes
+``inj_col`` once per column and gives each PE of that column the select
+(the pairs carry no column parameter, so one pair module serves every
+position); the row is decoded in the sequencer. BF16 k-steps never carry ``k_inj``.
 
 Timing
 ------

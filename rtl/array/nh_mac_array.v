@@ -68,6 +68,8 @@ module nh_mac_array #(
   // of pair (r,j), index PAIRS is the right edge; vertical (B) indexed [r][c]
   // = input of PE (r,c), row ROWS is the bottom edge; dr_sum[r][c] is the
   // drained bank of PE (r,c).
+  // Injection column select of each column
+  wire [ COLS-1:0] inj_hit;
   wire [OPD_W-1:0] a_link      [0:ROWS-1][0:PAIRS];
   wire             av_link     [0:ROWS-1][0:PAIRS];
   wire             kv_link     [0:ROWS-1][0:PAIRS];
@@ -106,6 +108,11 @@ module nh_mac_array #(
       assign b_link[0][c]  = b_edge[c*OPD_W+:OPD_W];
       assign bv_link[0][c] = b_valid_edge[c];
     end
+    // Injection column decode, once per column for the PEs of that column
+    // (the pairs carry no column parameter, so every pair is one module).
+    for (c = 0; c < COLS; c = c + 1) begin : g_inj_col
+      assign inj_hit[c] = (inj_col == c[4:0]);
+    end
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       for (c = 0; c < PAIRS; c = c + 1) begin : g_pair
         wire [2*ACC_W-1:0] shift_in;
@@ -123,8 +130,7 @@ module nh_mac_array #(
         end
         nh_pe_pair #(
             .OPD_W(OPD_W),
-            .ACC_W(ACC_W),
-            .COL0 (2 * c)
+            .ACC_W(ACC_W)
         ) u_pair (
             .clk        (clk),
             .rst        (rst),
@@ -146,7 +152,7 @@ module nh_mac_array #(
             .k_fp_out   (kfp_link[r][c+1]),
             .k_hi_out   (khi_link[r][c+1]),
             .k_inj_out  (kinj_link[r][c+1]),
-            .inj_col    (inj_col),
+            .inj_hit    (inj_hit[2*c+:2]),
             .inj_tgt    (inj_tgt),
             .inj_mask   (inj_mask),
             .b_in       ({b_link[r][2*c+1], b_link[r][2*c]}),

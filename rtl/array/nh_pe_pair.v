@@ -6,7 +6,8 @@
 // of the same PE. BF16: the pair's one product former and FP32 adder
 // (nh_pe_bf16) take the high beat of each PE in turn and keep E in the
 // PE's bank register and O in its odd bank register. Checksum injection:
-// the PE whose column equals inj_col takes the row's k_inj.
+// the PE whose inj_hit bit is set (its column is the chosen one) takes the
+// row's k_inj.
 // Latency: the A operand and flags leave the pair two cycles after they
 // enter (one link per PE); B leaves one cycle after it enters; an INT8 sum
 // is registered three cycles after its operands enter a PE, a BF16 partial
@@ -16,9 +17,7 @@
 
 module nh_pe_pair #(
     parameter integer OPD_W = 9,
-    parameter integer ACC_W = 32,
-    // Column index of the left PE (for the injection column compare)
-    parameter integer COL0  = 0
+    parameter integer ACC_W = 32
 ) (
     // Clock and reset
     input  wire               clk,
@@ -44,7 +43,7 @@ module nh_pe_pair #(
     output wire               k_hi_out,
     output wire               k_inj_out,
     // Checksum injection (held from the injected tile's start)
-    input  wire [        4:0] inj_col,
+    input  wire [        1:0] inj_hit,
     input  wire               inj_tgt,
     input  wire [  ACC_W-1:0] inj_mask,
     // B operands of the two columns (column 2j in the low half)
@@ -65,8 +64,8 @@ module nh_pe_pair #(
   localparam integer PES = 2;
 
   generate
-    if (OPD_W < 9 || ACC_W != 32 || COL0 < 0 || COL0 > 30 || (COL0 % 2) != 0) begin : g_check_params
-      $fatal(1, "nh_pe_pair: OPD_W at least 9, ACC_W 32, even COL0 below 31");
+    if (OPD_W < 9 || ACC_W != 32) begin : g_check_params
+      $fatal(1, "nh_pe_pair: OPD_W at least 9, ACC_W 32");
     end
   endgenerate
 
@@ -124,8 +123,6 @@ module nh_pe_pair #(
   genvar p;
   generate
     for (p = 0; p < PES; p = p + 1) begin : g_pe
-      localparam integer PE_COL_I = COL0 + p;
-      localparam [4:0] PE_COL = PE_COL_I[4:0];
       nh_pe_mul #(
           .OPD_W(OPD_W)
       ) u_mul (
@@ -187,7 +184,7 @@ module nh_pe_pair #(
           .prod_k_bank (prod_kbank[p]),
           .prod_k_last (prod_klast[p]),
           .prod_k_inj  (prod_kinj[p]),
-          .inj_sel     (inj_col == PE_COL),
+          .inj_sel     (inj_hit[p]),
           .inj_tgt     (inj_tgt),
           .inj_mask    (inj_mask),
           .fp_we       (fp_we[p]),
