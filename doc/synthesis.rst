@@ -373,6 +373,7 @@ The BF16 datapath multiplies the array's cells by about 2.6: per pair the
 product former, the four-stage FP32 adder and the four odd-partial-sum
 registers with their drain chain. The macrocell array (256 pairs) and the
 whole configurations were not synthesized again.
+
 Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
 the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the
 design that added it: worst slack 1,812.1 ps (in2reg 1,893.6, reg2reg
