@@ -1,0 +1,384 @@
+// nh_vec_src: operand reader of the VEC stream engine (one operand tensor).
+// Function: walks ROWS rows of NWR scratchpad words each (row r starts at
+// word BASE + r*STRIDE, modulo the scratchpad) through the L VEC scratchpad
+// lanes: lane j reads words j, j + L, j + 2L, ... of every row, each lane
+// with its own row and word counters, so a lane held by a bank conflict does
+// not stop the others. Each lane's responses go into a DEPTH-entry FIFO; a
+// lane takes a read only while its reads taken and not yet popped are fewer
+// than DEPTH, so a response, which cannot be held back, always finds space.
+// The beat walk pops, per row, beats of L words (lane j word j of the beat;
+// the row's last beat has only the lanes with a word) into the output
+// register. A poisoned word ends the walk: no read is taken once it has
+// returned, and its beat is presented with out_poison and out_last, nothing
+// after it.
+// Handshakes: start is taken only when idle is high; srd_valid/srd_take/
+// srd_grant per lane as the parameter reads of the store's request
+// registers; out_valid/out_ready (output register, one beat per cycle).
+// Latency: response to out_valid one cycle (FIFO write) plus one (output).
+// Abort: the walk, the FIFOs and the output register clear in the first
+// cycle; the tag delay lines are not cleared (reads still in flight), so
+// idle rises once they are empty.
+`include "nh_defs.vh"
+
+module nh_vec_src #(
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    // Response FIFO entries per lane (covers the read latency at full rate)
+    parameter integer DEPTH        = 8,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer L            = VEC_SP_LANES
+) (
+    input wire clk,
+    input wire rst,
+    // Abort (engine issue port)
+    input wire abort_req,
+    // Walk start: word address of row 0, row stride in words, rows, words
+    // per row (1 .. 2^16 - 1)
+    input wire start,
+    input wire [WADDR_W-1:0] st_word,
+    input wire [WADDR_W-1:0] st_stride,
+    input wire [15:0] st_rows,
+    input wire [15:0] st_nwr,
+    // No walk, no taken read, no read in flight
+    output wire idle,
+    // Read requests into the store's request registers, per lane
+    output wire [L-1:0] srd_valid,
+    output wire [L*WADDR_W-1:0] srd_addr,
+    input wire [L-1:0] srd_take,
+    input wire [L-1:0] srd_grant,
+    // Scratchpad VEC client responses
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [L-1:0] vec_rsp_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_poison,
+    // Beat output: data, lanes holding a word, row end, last beat, poison and
+    // the word address of the beat's lowest poisoned lane
+    output reg out_valid,
+    input wire out_ready,
+    output reg [L*`NH_SPAD_WORD_W-1:0] out_data,
+    output reg [L-1:0] out_lanes,
+    output reg out_row_end,
+    output reg out_last,
+    output reg out_poison,
+    output reg [WADDR_W-1:0] out_pois_word
+);
+
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer DL = `NH_SPAD_RD_LAT;
+  // Word index within a row, one bit above the 16-bit count so that index
+  // plus L never wraps
+  localparam integer WIX_W = 17;
+  localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam integer ENT_W = 1 + WADDR_W + WORD_W;
+  localparam integer PTR_LAST_I = DEPTH - 1;
+  localparam [PTR_W-1:0] PTR_LAST = PTR_LAST_I[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [CNT_W-1:0] CNT_FULL = DEPTH[CNT_W-1:0];
+  localparam [WIX_W-1:0] L_WIX = L[WIX_W-1:0];
+  localparam [WADDR_W-1:0] L_ADDR = L[WADDR_W-1:0];
+  localparam [15:0] ROW_ONE = 16'd1;
+
+  generate
+    if (L < 1 || DEPTH < DL + 2 || WADDR_W != $clog2(
+            SPAD_KB * 128
+        ) || WADDR_W > 32 || L != VEC_SP_LANES) begin : g_param_check
+      $fatal(1, "nh_vec_src: illegal VEC_SP_LANES, DEPTH or WADDR_W");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Walk state shared by the lanes (fixed for the command)
+  // -------------------------------------------------------------------------
+  reg act_reg;
+  reg act_next;
+  reg [WADDR_W-1:0] stride_reg;
+  reg [15:0] rows_reg;
+  reg [WIX_W-1:0] nwr_reg;
+  wire go = start && idle && !abort_req;
+  wire pop;
+  wire pop_end;
+  // A poisoned word has returned: no further read is taken, so nothing after
+  // the reads already taken is read.
+  reg pois_seen_reg;
+  wire [L-1:0] lane_push_pois;
+
+  always @* begin
+    act_next = act_reg;
+    if (go) begin
+      act_next = 1'b1;
+    end else if (pop && pop_end) begin
+      act_next = 1'b0;
+    end
+    if (abort_req) begin
+      act_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      act_reg <= 1'b0;
+    end else begin
+      act_reg <= act_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      stride_reg <= st_stride;
+      rows_reg <= st_rows;
+      nwr_reg <= {1'b0, st_nwr};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Beat walk (consumer side): row and first word index of the next beat
+  // -------------------------------------------------------------------------
+  reg [15:0] crow_reg;
+  reg [WIX_W-1:0] cbeat_reg;
+  wire [WIX_W-1:0] cbeat_end = cbeat_reg + L_WIX;
+  wire crow_end = cbeat_end >= nwr_reg;
+  wire clast = crow_end && (crow_reg == rows_reg - ROW_ONE);
+
+  wire [L-1:0] lane_in_beat;
+  wire [L-1:0] fifo_has;
+  wire [L-1:0] ent_pois;
+  wire [L*WADDR_W-1:0] ent_word;
+  wire [L*WORD_W-1:0] ent_data;
+  wire beat_ready = &(fifo_has | ~lane_in_beat);
+  wire out_free = !out_valid || out_ready;
+  assign pop = act_reg && beat_ready && out_free && !abort_req;
+  wire beat_pois = |(ent_pois & lane_in_beat);
+  assign pop_end = clast || beat_pois;
+
+  always @(posedge clk) begin
+    if (rst || go) begin
+      crow_reg <= 16'd0;
+      cbeat_reg <= {WIX_W{1'b0}};
+    end else if (pop) begin
+      crow_reg <= crow_end ? crow_reg + ROW_ONE : crow_reg;
+      cbeat_reg <= crow_end ? {WIX_W{1'b0}} : cbeat_end;
+    end
+  end
+
+  // Lowest poisoned lane of the beat
+  reg [WADDR_W-1:0] pois_word;
+  integer pj;
+
+  always @* begin
+    pois_word = {WADDR_W{1'b0}};
+    for (pj = L - 1; pj >= 0; pj = pj - 1) begin
+      if (ent_pois[pj] && lane_in_beat[pj]) begin
+        pois_word = ent_word[pj*WADDR_W+:WADDR_W];
+      end
+    end
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      out_valid <= 1'b0;
+    end else if (out_free) begin
+      out_valid <= pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      out_data <= ent_data;
+      out_lanes <= lane_in_beat;
+      out_row_end <= crow_end;
+      out_last <= pop_end;
+      out_poison <= beat_pois;
+      out_pois_word <= pois_word;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Lanes: request walk, taken read, tag delay line, response FIFO
+  // -------------------------------------------------------------------------
+  wire [L-1:0] lane_infl;
+  wire [L-1:0] lane_dl_busy;
+
+  genvar j;
+  generate
+    for (j = 0; j < L; j = j + 1) begin : g_lane
+      localparam [WIX_W-1:0] J_WIX = j;
+      localparam [WADDR_W-1:0] J_ADDR = j;
+      reg [15:0] row_reg;
+      reg [WIX_W-1:0] widx_reg;
+      reg [WADDR_W-1:0] rbase_reg;
+      reg [WADDR_W-1:0] addr_reg;
+      reg [CNT_W-1:0] cnt_reg;
+      reg [CNT_W-1:0] cnt_next;
+      reg infl_reg;
+      reg infl_next;
+      reg [WADDR_W-1:0] infl_word_reg;
+      reg [DL-1:0] dl_valid_reg;
+      reg [DL*WADDR_W-1:0] dl_word_reg;
+      reg [ENT_W-1:0] mem_reg[0:DEPTH-1];
+      reg [PTR_W-1:0] wp_reg;
+      reg [PTR_W-1:0] rp_reg;
+      reg [CNT_W-1:0] fcnt_reg;
+      reg [CNT_W-1:0] fcnt_next;
+      wire [WIX_W-1:0] widx_step = widx_reg + L_WIX;
+      wire step_row = widx_step >= nwr_reg;
+      // The lane has words only when the row is longer than its index.
+      wire lane_done = (row_reg == rows_reg) || (J_WIX >= nwr_reg);
+      wire push = dl_valid_reg[DL-1] && act_reg && !abort_req;
+      wire lpop = pop && lane_in_beat[j];
+      wire [ENT_W-1:0] ent = mem_reg[rp_reg];
+
+      assign srd_valid[j] = act_reg && !lane_done && (cnt_reg != CNT_FULL) &&
+          !pois_seen_reg;
+      assign srd_addr[j*WADDR_W+:WADDR_W] = addr_reg;
+      assign lane_in_beat[j] = (cbeat_reg + J_WIX) < nwr_reg;
+      assign fifo_has[j] = fcnt_reg != {CNT_W{1'b0}};
+      assign ent_pois[j] = ent[ENT_W-1];
+      assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
+      assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
+      assign lane_infl[j] = infl_reg;
+      assign lane_push_pois[j] = push && vec_rsp_poison[j];
+      assign lane_dl_busy[j] = |dl_valid_reg;
+
+      // Row, word index and address walk, one step per taken read.
+      always @(posedge clk) begin
+        if (rst) begin
+          row_reg <= 16'd0;
+          widx_reg <= {WIX_W{1'b0}};
+        end else if (go) begin
+          row_reg <= 16'd0;
+          widx_reg <= J_WIX;
+        end else if (srd_take[j]) begin
+          row_reg <= step_row ? row_reg + ROW_ONE : row_reg;
+          widx_reg <= step_row ? J_WIX : widx_step;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (go) begin
+          rbase_reg <= st_word;
+          addr_reg <= st_word + J_ADDR;
+        end else if (srd_take[j]) begin
+          rbase_reg <= step_row ? rbase_reg + stride_reg : rbase_reg;
+          addr_reg <= step_row ? rbase_reg + stride_reg + J_ADDR : addr_reg + L_ADDR;
+        end
+        if (srd_take[j]) begin
+          infl_word_reg <= addr_reg;
+        end
+      end
+
+      // Reads taken and not yet popped: the FIFO space they reserve.
+      always @* begin
+        cnt_next = cnt_reg;
+        if (srd_take[j] && !lpop) begin
+          cnt_next = cnt_reg + CNT_ONE;
+        end else if (lpop && !srd_take[j]) begin
+          cnt_next = cnt_reg - CNT_ONE;
+        end
+        if (abort_req || go || (pop && pop_end)) begin
+          cnt_next = {CNT_W{1'b0}};
+        end
+      end
+
+      // A taken read waits in the store's request register until granted.
+      always @* begin
+        infl_next = srd_take[j] || (infl_reg && !srd_grant[j]);
+        if (abort_req) begin
+          infl_next = 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          cnt_reg <= {CNT_W{1'b0}};
+          infl_reg <= 1'b0;
+        end else begin
+          cnt_reg <= cnt_next;
+          infl_reg <= infl_next;
+        end
+      end
+
+      // The delay line is not cleared by abort: it tracks reads still in
+      // flight in the scratchpad, which idle waits for.
+      always @(posedge clk) begin
+        if (rst) begin
+          dl_valid_reg <= {DL{1'b0}};
+        end else begin
+          dl_valid_reg <= {dl_valid_reg[DL-2:0], srd_grant[j] && infl_reg};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (srd_grant[j] && infl_reg) begin
+          dl_word_reg[0+:WADDR_W] <= infl_word_reg;
+        end
+      end
+
+      genvar d;
+      for (d = 1; d < DL; d = d + 1) begin : g_dl
+        always @(posedge clk) begin
+          if (dl_valid_reg[d-1]) begin
+            dl_word_reg[d*WADDR_W+:WADDR_W] <= dl_word_reg[(d-1)*WADDR_W+:WADDR_W];
+          end
+        end
+      end
+
+      // Response FIFO: cleared by a start, the end of the walk and abort.
+      always @* begin
+        fcnt_next = fcnt_reg;
+        if (push && !lpop) begin
+          fcnt_next = fcnt_reg + CNT_ONE;
+        end else if (lpop && !push) begin
+          fcnt_next = fcnt_reg - CNT_ONE;
+        end
+        if (abort_req || go || (pop && pop_end)) begin
+          fcnt_next = {CNT_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          fcnt_reg <= {CNT_W{1'b0}};
+          wp_reg <= {PTR_W{1'b0}};
+          rp_reg <= {PTR_W{1'b0}};
+        end else begin
+          fcnt_reg <= fcnt_next;
+          if (abort_req || go || (pop && pop_end)) begin
+            wp_reg <= {PTR_W{1'b0}};
+            rp_reg <= {PTR_W{1'b0}};
+          end else begin
+            if (push) begin
+              wp_reg <= (wp_reg == PTR_LAST) ? {PTR_W{1'b0}} : wp_reg + PTR_ONE;
+            end
+            if (lpop) begin
+              rp_reg <= (rp_reg == PTR_LAST) ? {PTR_W{1'b0}} : rp_reg + PTR_ONE;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          mem_reg[wp_reg] <= {
+            vec_rsp_poison[j], dl_word_reg[(DL-1)*WADDR_W+:WADDR_W], vec_rsp_rdata[j*WORD_W+:WORD_W]
+          };
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst || go || abort_req) begin
+      pois_seen_reg <= 1'b0;
+    end else if (|lane_push_pois) begin
+      pois_seen_reg <= 1'b1;
+    end
+  end
+
+  assign idle = !act_reg && !(|lane_infl) && !(|lane_dl_busy);
+
+endmodule
