@@ -202,6 +202,12 @@ module nh_vec_src #(
   // -------------------------------------------------------------------------
   wire [L-1:0] lane_infl;
   wire [L-1:0] lane_dl_busy;
+  // Per lane, for the checker: response due, FIFO push, FIFO entries and
+  // reads taken and not yet popped
+  wire [L-1:0] lane_due;
+  wire [L-1:0] lane_push;
+  wire [L*CNT_W-1:0] lane_fcnt;
+  wire [L*CNT_W-1:0] lane_cnt;
 
   genvar j;
   generate
@@ -242,6 +248,10 @@ module nh_vec_src #(
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
       assign lane_infl[j] = infl_reg;
       assign lane_push_pois[j] = push && vec_rsp_poison[j];
+      assign lane_due[j] = dl_valid_reg[DL-1];
+      assign lane_push[j] = push;
+      assign lane_fcnt[j*CNT_W+:CNT_W] = fcnt_reg;
+      assign lane_cnt[j*CNT_W+:CNT_W] = cnt_reg;
       assign lane_dl_busy[j] = |dl_valid_reg;
 
       // Row, word index and address walk, one step per taken read.
