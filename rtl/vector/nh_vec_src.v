@@ -203,11 +203,13 @@ module nh_vec_src #(
   wire [L-1:0] lane_infl;
   wire [L-1:0] lane_dl_busy;
   // Per lane, for the checker: response due, FIFO push, FIFO entries and
-  // reads taken and not yet popped
+  // reads taken and not yet popped (read only by the bound checker)
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [L-1:0] lane_due;
   wire [L-1:0] lane_push;
   wire [L*CNT_W-1:0] lane_fcnt;
   wire [L*CNT_W-1:0] lane_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
   generate
