@@ -384,6 +384,13 @@ bits). The vector lane was rerun on the same design, unchanged: 919.6 ps,
 16,795 cells, 2,120 um2 (its figures with the floating-point path are in the
 vector unit page).
 
+VEC operand reader block (``make syn-block-vec_src``, ``nh_vec_src`` with the
+smallcell parameters: one VEC scratchpad lane, 16 KiB, 10% port delay; the
+module is not instantiated in this release): worst slack 1,767.9 ps (in2reg
+1,843.6, reg2out 1,876.9, reg2reg 1,767.9), 4,771 cells, no macro, 686 um2.
+The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
+cells, 2,120 um2.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

@@ -23,7 +23,9 @@ and "VECTOR commands" below.
 
 Not built in this release:
 
-* the VEC operations themselves: the read side of the function table and
+* the VEC operations themselves (of the VEC stream engine only the operand
+  reader ``nh_vec_src`` is built, not instantiated: "VEC operand reader"
+  below): the read side of the function table and
   the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
   square root, the VEC stream engine (operand reads, input conversion), the
   elementwise operations, the row reductions, softmax, layer norm and
@@ -66,6 +68,9 @@ nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
                  the INT8 pre-value (two registers)
 nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
                  request registers, slot credits, ARRAY completion
+nh_vec_src       VEC operand reader (not instantiated in this release): row
+                 walk of one operand through the VEC scratchpad lanes, tag
+                 delay lines, response FIFOs, beat output
 ================ ==============================================================
 
 Parameters
@@ -666,6 +671,77 @@ against the reference model and onnxruntime (random GEMM, convolution and
 depthwise convolution tests). The floating-point path cannot be reached at
 the top level in this release (the operand sequencer rejects its formats),
 so no test in the suite exercises it yet.
+
+VEC operand reader (built, not wired)
+-------------------------------------
+
+``nh_vec_src`` reads one operand tensor of a VEC (A, B or the per-column
+records) for the stream engine of "Planned: function table evaluation and
+VEC operations" below. It is in the file list, linted, synthesized alone and
+carries a bound checker, but no unit instantiates it in this release: the
+input conversion, the pipeline source, the VEC store and the completion that
+would consume its beats are not built, so no top-level test reaches it.
+
+Walk. The owner starts a walk (``start``, taken only while ``idle``) with the
+word address of row 0 (``X_ADDR / 8``), the row stride in words
+(``X_STRIDE / 8``; both are multiples of 8 by the descriptor checks), ``ROWS``
+and the words per row ``NWR = ceil(COLS * size / 8)`` (1 to 32,768). Row ``r``
+is words ``BASE + r * STRIDE + w``, ``w < NWR``, modulo the scratchpad
+(``WADDR_W`` bits). Lane ``j`` of the ``L`` VEC scratchpad lanes reads words
+``w = j, j + L, j + 2L, ...`` of every row, with its own row counter, word
+index and row-base address (one adder each, no multiply: the row base steps
+by the stride), so a lane held by a bank conflict does not stop the others. A
+lane with ``j >= NWR`` reads nothing.
+
+Requests. The lane offers its next read (``srd_valid``, ``srd_addr``) under the
+handshake of the parameter reads: the store's request register takes it
+(``srd_take``) and issues it (``srd_grant``); a tag (the word address) enters a
+delay line of ``NH_SPAD_RD_LAT`` stages at the grant and its last stage is
+valid in the cycle of the response. A lane takes a read only while its reads
+taken and not yet popped are fewer than ``DEPTH`` (8), the entries of its
+response FIFO, so a response (which cannot be held back) always finds space;
+``DEPTH`` at least ``NH_SPAD_RD_LAT + 2`` covers the read latency, so the
+lane sustains one read per cycle. The request side of the store (a third
+kind of request register load beside the parameter and table reads, and the
+share of the VEC lanes between reads and writes of "Rates") is not built.
+
+Beats. The beat walk pops beat ``b`` of row ``r`` (words ``bL`` to ``bL + L -
+1``) when every lane with a word in it has an entry, into the output register
+(``out_valid``/``out_ready``: one beat per cycle, held until taken) with the
+lanes that hold a word (``out_lanes``; the row's last beat may have fewer),
+``out_row_end`` and ``out_last``. The unpacking of beats into lane vectors of
+``VEC_LANES`` elements (``size`` bytes each) is the consumer's.
+
+Poison. Once a poisoned word has returned, no lane takes another read; the
+beat that holds it is presented with ``out_poison``, ``out_last`` and the word
+address of its lowest poisoned lane (``out_pois_word``), and no beat follows.
+So every beat before the poisoned one is delivered and nothing after it, as
+"Status and faults" of the VECTOR commands asks (rows before the poisoned
+word can be written, nothing after it).
+
+Abort and idle. ``abort_req`` clears the walk, the credits, the FIFOs and the
+output register in the first cycle and drops the taken reads (as the store
+drops its request registers); the delay lines are not cleared, and responses
+still due are ignored. ``idle`` (no walk, no taken read, no tag in a delay
+line) is the owner's condition for the next start and for quiesce, at most
+``NH_SPAD_RD_LAT + 1`` cycles after abort rises.
+
+Checker ``nh_vec_src_chk`` (bound by ``nh_vec_src_binds``): a read is taken
+only when offered and one at a time per lane, granted only when taken, every
+due tag meets a response, FIFO entries never exceed the reads taken and not
+popped nor those ``DEPTH``, a push always finds space, the output register
+holds its beat under back-pressure, lane 0 is in every beat, and a start
+comes only while idle. Since the module is not instantiated, the checker runs
+in no test of the suite.
+
+What was run: Verilator ``-Wall`` and slang on the module alone with the
+macrocell (``VEC_SP_LANES`` 4, 512 KiB) and smallcell (1, 16 KiB)
+parameters; the format check; ``make syn-block-vec_src`` (smallcell
+parameters): 4,771 cells, 686 um2, worst slack 1,767.9 ps at 2,500 ps (reg to
+reg). A scratch directed simulation outside the suite (random grants and
+output back-pressure, rows shorter than ``L``, a poisoned word, an abort) was
+used while writing the module; it is not part of the suite and is not a
+verification of the reader: no test of the suite covers it.
 
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------

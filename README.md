@@ -238,6 +238,13 @@ descriptor fault):
   transposed stores. A legal VEC whose regions are loaded completes with
   NO_ENGINE and a descriptor fault and writes nothing; FTAB_LOAD, the
   descriptor errors and the FTAB status are built.
+- Of the VEC stream engine only the operand reader (`nh_vec_src`: per-lane
+  row walk, tag delay lines, response FIFOs with read credits, beat output,
+  poison and abort handling, with its bound checker) is built; it is linted
+  and synthesized alone but not instantiated, so no test of the suite
+  exercises it or its checker. Its request side in the store's request
+  registers, the input conversion, the pipeline source and the VEC store are
+  not built.
 - The function table RAM has no reader yet, so synthesis removes it and its
   write path (the `vec_ftab` block figure is the load engine alone).
 - FTAB_LOAD with a poisoned image word and abort during a table load are
