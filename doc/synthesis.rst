@@ -384,10 +384,13 @@ bits). The vector lane was rerun on the same design, unchanged: 919.6 ps,
 16,795 cells, 2,120 um2 (its figures with the floating-point path are in the
 vector unit page).
 
-VEC operand reader block (``make syn-block-vec_src``, ``nh_vec_src`` with the
-smallcell parameters: one VEC scratchpad lane, 16 KiB, 10% port delay; the
-module is not instantiated in this release): worst slack 1,767.9 ps (in2reg
-1,843.6, reg2out 1,876.9, reg2reg 1,767.9), 4,771 cells, no macro, 686 um2.
+VEC operand reader and vector former blocks (``make syn-block-vec_src``,
+``nh_vec_src`` with the smallcell parameters: one VEC scratchpad lane, 16 KiB;
+``make syn-block-vec_unpack``, ``nh_vec_unpack`` with 4 lanes and one
+scratchpad lane; 10% port delay; neither module is instantiated in this
+release): reader worst slack 1,799.0 ps (in2reg 1,850.1, reg2out 1,845.7,
+reg2reg 1,799.0), 4,787 cells, no macro, 688 um2; former worst slack 1,842.6
+ps (in2reg 1,962.8, reg2out 2,141.4, reg2reg 1,842.6), 1,672 cells, 238 um2.
 The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 

@@ -24,8 +24,8 @@ and "VECTOR commands" below.
 Not built in this release:
 
 * the VEC operations themselves (of the VEC stream engine only the operand
-  reader ``nh_vec_src`` is built, not instantiated: "VEC operand reader"
-  below): the read side of the function table and
+  reader ``nh_vec_src`` and the vector former ``nh_vec_unpack`` are built,
+  not instantiated: "VEC operand reader" below): the read side of the function table and
   the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
   square root, the VEC stream engine (operand reads, input conversion), the
   elementwise operations, the row reductions, softmax, layer norm and
@@ -71,6 +71,9 @@ nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
 nh_vec_src       VEC operand reader (not instantiated in this release): row
                  walk of one operand through the VEC scratchpad lanes, tag
                  delay lines, response FIFOs, beat output
+nh_vec_unpack    VEC beats to lane vectors (not instantiated in this
+                 release): gathers or cuts beats into vectors of
+                 ``VEC_LANES`` raw elements with element enables
 ================ ==============================================================
 
 Parameters
@@ -712,10 +715,13 @@ lanes that hold a word (``out_lanes``; the row's last beat may have fewer),
 ``out_row_end`` and ``out_last``. The unpacking of beats into lane vectors of
 ``VEC_LANES`` elements (``size`` bytes each) is the consumer's.
 
-Poison. Once a poisoned word has returned, no lane takes another read; the
-beat that holds it is presented with ``out_poison``, ``out_last`` and the word
-address of its lowest poisoned lane (``out_pois_word``), and no beat follows.
-So every beat before the poisoned one is delivered and nothing after it, as
+Poison. The beat that holds a poisoned word is presented with
+``out_poison``, ``out_last`` and the word address of its lowest poisoned lane
+(``out_pois_word``); no beat follows and no read is taken after it. Lanes
+may have read up to ``DEPTH`` words ahead of the beat walk; that data is
+dropped. (Stopping the reads when the poisoned word returns would be wrong:
+the lanes run apart, so words before it may not have been read yet.) So
+every beat before the poisoned one is delivered and nothing after it, as
 "Status and faults" of the VECTOR commands asks (rows before the poisoned
 word can be written, nothing after it).
 
@@ -734,14 +740,34 @@ holds its beat under back-pressure, lane 0 is in every beat, and a start
 comes only while idle. Since the module is not instantiated, the checker runs
 in no test of the suite.
 
-What was run: Verilator ``-Wall`` and slang on the module alone with the
-macrocell (``VEC_SP_LANES`` 4, 512 KiB) and smallcell (1, 16 KiB)
-parameters; the format check; ``make syn-block-vec_src`` (smallcell
-parameters): 4,771 cells, 686 um2, worst slack 1,767.9 ps at 2,500 ps (reg to
-reg). A scratch directed simulation outside the suite (random grants and
-output back-pressure, rows shorter than ``L``, a poisoned word, an abort) was
-used while writing the module; it is not part of the suite and is not a
-verification of the reader: no test of the suite covers it.
+Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
+into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4
+bytes, set with ``COLS`` by ``cfg_load`` before the walk). A vector longer
+than a beat gathers ``K = VEC_LANES * size / (8L)`` beats into a buffer (2 in
+the smallcell for FP32; 1, 2 and 4 in the macrocell for INT8, BF16 and
+FP32); a shorter one is cut ``M = 8L / (VEC_LANES * size)`` times from one
+beat (2 in the smallcell for INT8). The row's last beat ends the gather or
+the cutting early, so the row's last vector may be partial: element ``e``
+is enabled when its column is below ``COLS``. Element ``e`` leaves in bits
+``32e`` and up, zero-extended (the input conversion is the consumer's).
+``in_ready`` is a flop, low while a gathered buffer is being cut, so a row
+of INT8 in the smallcell takes one beat per two cycles (the rate of one
+INT8 vector per cycle holds: two vectors per beat). A poisoned beat ends the
+gather at once and gives one vector with ``out_poison`` and ``out_last``
+(its data is not meaningful); nothing follows.
+
+What was run: Verilator ``-Wall`` and slang on both modules alone with the
+macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
+4 lanes) parameters; the format check; ``make syn-block-vec_src`` and
+``make syn-block-vec_unpack`` (smallcell parameters, 2,500 ps): reader 4,787
+cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,672 cells, 238
+um2, worst slack 1,842.6 ps. The top-level test build, which binds every
+checker of the suite, compiles with the new checker. A scratch directed
+simulation outside the suite (random grants and output back-pressure, rows
+shorter than ``L``, all three element sizes, partial last vectors, a
+poisoned word, an abort; both configurations' parameters) was used while
+writing the two modules; it is not part of the suite and is not a
+verification of them: no test of the suite covers them.
 
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------

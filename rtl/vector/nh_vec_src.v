@@ -8,9 +8,9 @@
 // than DEPTH, so a response, which cannot be held back, always finds space.
 // The beat walk pops, per row, beats of L words (lane j word j of the beat;
 // the row's last beat has only the lanes with a word) into the output
-// register. A poisoned word ends the walk: no read is taken once it has
-// returned, and its beat is presented with out_poison and out_last, nothing
-// after it.
+// register. A poisoned word ends the walk: its beat is presented with
+// out_poison and out_last, nothing after it, and no read is taken after it
+// (the lanes may have read up to DEPTH words ahead; that data is dropped).
 // Handshakes: start is taken only when idle is high; srd_valid/srd_take/
 // srd_grant per lane as the parameter reads of the store's request
 // registers; out_valid/out_ready (output register, one beat per cycle).
@@ -101,10 +101,6 @@ module nh_vec_src #(
   wire go = start && idle && !abort_req;
   wire pop;
   wire pop_end;
-  // A poisoned word has returned: no further read is taken, so nothing after
-  // the reads already taken is read.
-  reg pois_seen_reg;
-  wire [L-1:0] lane_push_pois;
 
   always @* begin
     act_next = act_reg;
@@ -240,8 +236,7 @@ module nh_vec_src #(
       wire lpop = pop && lane_in_beat[j];
       wire [ENT_W-1:0] ent = mem_reg[rp_reg];
 
-      assign srd_valid[j] = act_reg && !lane_done && (cnt_reg != CNT_FULL) &&
-          !pois_seen_reg;
+      assign srd_valid[j] = act_reg && !lane_done && (cnt_reg != CNT_FULL);
       assign srd_addr[j*WADDR_W+:WADDR_W] = addr_reg;
       assign lane_in_beat[j] = (cbeat_reg + J_WIX) < nwr_reg;
       assign fifo_has[j] = fcnt_reg != {CNT_W{1'b0}};
@@ -249,7 +244,6 @@ module nh_vec_src #(
       assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
       assign lane_infl[j] = infl_reg;
-      assign lane_push_pois[j] = push && vec_rsp_poison[j];
       assign lane_due[j] = dl_valid_reg[DL-1];
       assign lane_push[j] = push;
       assign lane_fcnt[j*CNT_W+:CNT_W] = fcnt_reg;
@@ -382,14 +376,6 @@ module nh_vec_src #(
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (rst || go || abort_req) begin
-      pois_seen_reg <= 1'b0;
-    end else if (|lane_push_pois) begin
-      pois_seen_reg <= 1'b1;
-    end
-  end
 
   assign idle = !act_reg && !(|lane_infl) && !(|lane_dl_busy);
 

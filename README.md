@@ -240,9 +240,10 @@ descriptor fault):
   descriptor errors and the FTAB status are built.
 - Of the VEC stream engine only the operand reader (`nh_vec_src`: per-lane
   row walk, tag delay lines, response FIFOs with read credits, beat output,
-  poison and abort handling, with its bound checker) is built; it is linted
-  and synthesized alone but not instantiated, so no test of the suite
-  exercises it or its checker. Its request side in the store's request
+  poison and abort handling, with its bound checker) and the vector former
+  (`nh_vec_unpack`: beats to lane vectors with element enables) are built;
+  they are linted and synthesized alone but not instantiated, so no test of
+  the suite exercises them or the reader's checker. Its request side in the store's request
   registers, the input conversion, the pipeline source and the VEC store are
   not built.
 - The function table RAM has no reader yet, so synthesis removes it and its
