@@ -750,9 +750,11 @@ beat (2 in the smallcell for INT8). The row's last beat ends the gather or
 the cutting early, so the row's last vector may be partial: element ``e``
 is enabled when its column is below ``COLS``. Element ``e`` leaves in bits
 ``32e`` and up, zero-extended (the input conversion is the consumer's).
-``in_ready`` is a flop, low while a gathered buffer is being cut, so a row
-of INT8 in the smallcell takes one beat per two cycles (the rate of one
-INT8 vector per cycle holds: two vectors per beat). A poisoned beat ends the
+``in_ready`` is high while the buffer is free or gives its last vector in
+that cycle (combinational, so it follows ``out_ready``), so a vector of one
+beat passes at one per cycle, a vector of ``K`` beats at one per ``K``
+cycles (the scratchpad rate of "Rates"), and the ``M`` vectors of one beat
+at one per cycle. A poisoned beat ends the
 gather at once and gives one vector with ``out_poison`` and ``out_last``
 (its data is not meaningful); nothing follows.
 
@@ -760,8 +762,8 @@ What was run: Verilator ``-Wall`` and slang on both modules alone with the
 macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
 4 lanes) parameters; the format check; ``make syn-block-vec_src`` and
 ``make syn-block-vec_unpack`` (smallcell parameters, 2,500 ps): reader 4,787
-cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,672 cells, 238
-um2, worst slack 1,842.6 ps. The top-level test build, which binds every
+cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,673 cells, 238
+um2, worst slack 1,676.1 ps (register to output). The top-level test build, which binds every
 checker of the suite, compiles with the new checker. A scratch directed
 simulation outside the suite (random grants and output back-pressure, rows
 shorter than ``L``, all three element sizes, partial last vectors, a

@@ -9,8 +9,9 @@
 // the element's raw bits in bits 32e and up, zero-extended to 32 bits; the
 // input conversion is the consumer's. A poisoned beat gives one vector, with
 // out_poison and out_last, and nothing follows.
-// Handshakes: in_valid/in_ready (in_ready from a flop: low while a gathered
-// buffer is being cut), out_valid/out_ready (output register). cfg_load
+// Handshakes: in_valid/in_ready (in_ready is combinational: high while the
+// buffer is free or gives its last vector, so it follows out_ready),
+// out_valid/out_ready (output register). cfg_load
 // (only while no beat is held) sets the size and COLS of the next walk.
 // Latency: the beat that completes a vector to out_valid one cycle.
 // Abort: the buffer and the output register clear in the first cycle.
@@ -32,7 +33,7 @@ module nh_vec_unpack #(
     input wire [15:0] cfg_cols,
     // Beats of nh_vec_src
     input wire in_valid,
-    output reg in_ready,
+    output wire in_ready,
     input wire [L*`NH_SPAD_WORD_W-1:0] in_data,
     input wire in_row_end,
     input wire in_last,
@@ -118,7 +119,7 @@ module nh_vec_unpack #(
   reg hpois_reg;
   reg [MC_W-1:0] seg_reg;
   reg [COL_W-1:0] col_reg;
-  wire take = in_valid && in_ready && !abort_req;
+  wire take = in_valid && in_ready;
   wire fill = take && ((bc_reg == k_last) || in_row_end || in_poison);
   wire out_free = !out_valid || out_ready;
   wire [COL_W-1:0] col_end = col_reg + VL_COL;
@@ -126,6 +127,10 @@ module nh_vec_unpack #(
   // used up, or a poisoned beat
   wire cut = hold_reg && out_free && !abort_req;
   wire cut_end = (seg_reg == m_last) || (hrow_end_reg && (col_end >= cols_reg)) || hpois_reg;
+  // A beat is taken while the buffer is free or gives its last vector in this
+  // cycle (the cut reads the buffer before the beat overwrites it), so one
+  // vector per cycle holds when a vector is one beat.
+  assign in_ready = (!hold_reg || (cut && cut_end)) && !abort_req;
 
   always @* begin
     hold_next = hold_reg;
@@ -142,13 +147,11 @@ module nh_vec_unpack #(
   always @(posedge clk) begin
     if (rst) begin
       hold_reg <= 1'b0;
-      in_ready <= 1'b0;
       bc_reg <= {KC_W{1'b0}};
       seg_reg <= {MC_W{1'b0}};
       col_reg <= {COL_W{1'b0}};
     end else begin
       hold_reg <= hold_next;
-      in_ready <= !hold_next && !abort_req;
       if (abort_req || cfg_load) begin
         bc_reg <= {KC_W{1'b0}};
         seg_reg <= {MC_W{1'b0}};
