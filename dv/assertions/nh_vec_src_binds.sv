@@ -1,5 +1,5 @@
-// nh_vec_src_binds: attaches the VEC operand reader's checker to every
-// instance.
+// nh_vec_src_binds: attaches the checkers of the VEC operand reader and the
+// vector former to every instance.
 bind nh_vec_src nh_vec_src_chk #(
     .L(L),
     .CNT_W(CNT_W),
@@ -24,5 +24,24 @@ bind nh_vec_src nh_vec_src_chk #(
     .out_ready(out_ready),
     .out_data(out_data),
     .out_lanes(out_lanes),
+    .out_last(out_last)
+);
+bind nh_vec_unpack nh_vec_unpack_chk #(
+    .VEC_LANES(VEC_LANES),
+    .DW($bits(out_data))
+) u_nh_vec_unpack_chk (
+    .clk(clk),
+    .rst(rst),
+    .abort_req(abort_req),
+    .cfg_load(cfg_load),
+    .in_valid(in_valid),
+    .in_ready(in_ready),
+    .hold(hold_reg),
+    .cut(cut),
+    .cut_end(cut_end),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data(out_data),
+    .out_en(out_en),
     .out_last(out_last)
 );
