@@ -737,8 +737,12 @@ only when offered and one at a time per lane, granted only when taken, every
 due tag meets a response, FIFO entries never exceed the reads taken and not
 popped nor those ``DEPTH``, a push always finds space, the output register
 holds its beat under back-pressure, lane 0 is in every beat, and a start
-comes only while idle. Since the module is not instantiated, the checker runs
-in no test of the suite.
+comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
+file): the output register holds its vector under back-pressure, the element
+enables are a non-empty prefix, a beat is taken only into a free buffer or one
+that gives its last vector in that cycle, and the configuration is loaded only
+while no beat is held. Since neither module is instantiated, these checkers
+run in no test of the suite.
 
 Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
 into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4

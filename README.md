@@ -243,7 +243,7 @@ descriptor fault):
   poison and abort handling, with its bound checker) and the vector former
   (`nh_vec_unpack`: beats to lane vectors with element enables) are built;
   they are linted and synthesized alone but not instantiated, so no test of
-  the suite exercises them or the reader's checker. Its request side in the store's request
+  the suite exercises them or their bound checkers. Its request side in the store's request
   registers, the input conversion, the pipeline source and the VEC store are
   not built.
 - The function table RAM has no reader yet, so synthesis removes it and its
