@@ -391,7 +391,10 @@ scratchpad lane; 10% port delay; neither module is instantiated in this
 release): reader worst slack 1,799.0 ps (in2reg 1,850.1, reg2out 1,845.7,
 reg2reg 1,799.0), 4,787 cells, no macro, 688 um2; former worst slack 1,676.1
 ps (in2out 1,785.6, in2reg 1,846.5, reg2out 1,676.1, reg2reg 1,820.7), 1,673
-cells, 238 um2.
+cells, 238 um2. Input conversion (``make syn-block-vec_incvt``,
+``nh_vec_incvt`` with 4 lanes, not instantiated either): worst slack 1,685.0
+ps (in2out 1,866.2, in2reg 1,685.0, reg2out 2,022.8, reg2reg 2,011.8), 1,091
+cells, 146 um2.
 The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 

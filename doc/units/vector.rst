@@ -24,8 +24,9 @@ and "VECTOR commands" below.
 Not built in this release:
 
 * the VEC operations themselves (of the VEC stream engine only the operand
-  reader ``nh_vec_src`` and the vector former ``nh_vec_unpack`` are built,
-  not instantiated: "VEC operand reader" below): the read side of the function table and
+  reader ``nh_vec_src``, the vector former ``nh_vec_unpack`` and the input
+  conversion ``nh_vec_incvt`` are built, not instantiated: "VEC operand
+  reader" below): the read side of the function table and
   the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
   square root, the VEC stream engine (operand reads, input conversion), the
   elementwise operations, the row reductions, softmax, layer norm and
@@ -74,6 +75,8 @@ nh_vec_src       VEC operand reader (not instantiated in this release): row
 nh_vec_unpack    VEC beats to lane vectors (not instantiated in this
                  release): gathers or cuts beats into vectors of
                  ``VEC_LANES`` raw elements with element enables
+nh_vec_incvt     VEC input conversion (not instantiated in this release):
+                 INT8, BF16 and FP32 elements to FP32 operands, INT32 flagged
 ================ ==============================================================
 
 Parameters
@@ -741,8 +744,8 @@ comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
 file): the output register holds its vector under back-pressure, the element
 enables are a non-empty prefix, a beat is taken only into a free buffer or one
 that gives its last vector in that cycle, and the configuration is loaded only
-while no beat is held. Since neither module is instantiated, these checkers
-run in no test of the suite.
+while no beat is held. Since none of these modules is instantiated, their
+checkers run in no test of the suite.
 
 Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
 into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4
@@ -762,17 +765,31 @@ at one per cycle. A poisoned beat ends the
 gather at once and gives one vector with ``out_poison`` and ``out_last``
 (its data is not meaningful); nothing follows.
 
-What was run: Verilator ``-Wall`` and slang on both modules alone with the
+Input conversion. ``nh_vec_incvt`` turns the raw elements into the lanes'
+operands as "Input conversion" of the VECTOR commands asks: INT8 in its
+signedness to FP32 exactly (leading-one normalization of the magnitude), BF16
+widened, FP32 as it is, each with a zero exponent field giving zero of its
+sign. INT32 leaves as the integer with ``out_int`` set: its ``fl()`` is the
+lane adder's INT32 conversion (and REQUANT takes the integer itself). One
+pipeline register; ``in_ready`` is high while the register is empty or taken
+in that cycle. Checker ``nh_vec_incvt_chk``: the register holds its vector
+under back-pressure and takes one only when free.
+
+What was run: Verilator ``-Wall`` and slang on the three modules alone with the
 macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
 4 lanes) parameters; the format check; ``make syn-block-vec_src`` and
 ``make syn-block-vec_unpack`` (smallcell parameters, 2,500 ps): reader 4,787
 cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,673 cells, 238
-um2, worst slack 1,676.1 ps (register to output). The top-level test build, which binds every
+um2, worst slack 1,676.1 ps (register to output); input conversion
+(``make syn-block-vec_incvt``, 4 lanes) 1,091 cells, 146 um2, worst slack
+1,685.0 ps (input to register). The top-level test build, which binds every
 checker of the suite, compiles with the new checker. A scratch directed
 simulation outside the suite (random grants and output back-pressure, rows
 shorter than ``L``, all three element sizes, partial last vectors, a
 poisoned word, an abort; both configurations' parameters) was used while
-writing the two modules; it is not part of the suite and is not a
+writing the reader and the former, and one of the input conversion (every
+INT8 value in both signednesses against the value's float64 widened to FP32,
+random FP32, BF16 and INT32 words); it is not part of the suite and is not a
 verification of them: no test of the suite covers them.
 
 Planned: function table evaluation and VEC operations

@@ -1,5 +1,5 @@
-// nh_vec_src_binds: attaches the checkers of the VEC operand reader and the
-// vector former to every instance.
+// nh_vec_src_binds: attaches the checkers of the VEC operand reader, the vector
+// former and the input conversion to every instance.
 bind nh_vec_src nh_vec_src_chk #(
     .L(L),
     .CNT_W(CNT_W),
@@ -43,5 +43,18 @@ bind nh_vec_unpack nh_vec_unpack_chk #(
     .out_ready(out_ready),
     .out_data(out_data),
     .out_en(out_en),
+    .out_last(out_last)
+);
+bind nh_vec_incvt nh_vec_incvt_chk #(
+    .DW($bits(out_data))
+) u_nh_vec_incvt_chk (
+    .clk(clk),
+    .rst(rst),
+    .abort_req(abort_req),
+    .in_valid(in_valid),
+    .in_ready(in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data(out_data),
     .out_last(out_last)
 );

@@ -240,10 +240,12 @@ descriptor fault):
   descriptor errors and the FTAB status are built.
 - Of the VEC stream engine only the operand reader (`nh_vec_src`: per-lane
   row walk, tag delay lines, response FIFOs with read credits, beat output,
-  poison and abort handling, with its bound checker) and the vector former
-  (`nh_vec_unpack`: beats to lane vectors with element enables) are built;
+  poison and abort handling), the vector former (`nh_vec_unpack`: beats to
+  lane vectors with element enables) and the input conversion
+  (`nh_vec_incvt`: INT8, BF16, FP32 to FP32, INT32 flagged) are built, each
+  with a bound checker;
   they are linted and synthesized alone but not instantiated, so no test of
-  the suite exercises them or their bound checkers. Its request side in the store's request
+  the suite exercises them or their checkers. Its request side in the store's request
   registers, the input conversion, the pipeline source and the VEC store are
   not built.
 - The function table RAM has no reader yet, so synthesis removes it and its
