@@ -782,8 +782,11 @@ macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
 cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,673 cells, 238
 um2, worst slack 1,676.1 ps (register to output); input conversion
 (``make syn-block-vec_incvt``, 4 lanes) 1,091 cells, 146 um2, worst slack
-1,685.0 ps (input to register). The top-level test build, which binds every
-checker of the suite, compiles with the new checker. A scratch directed
+1,685.0 ps (input to register). The smallcell top-level test build, which takes
+every checker of the suite, compiles with the three new checkers (bound to
+no instance), and the smallcell tests named gemm, conv, requant, vector,
+vec_, desc_errors and bf16 pass as before (the four VEC tests listed as
+known failures still fail: the operations are not wired). A scratch directed
 simulation outside the suite (random grants and output back-pressure, rows
 shorter than ``L``, all three element sizes, partial last vectors, a
 poisoned word, an abort; both configurations' parameters) was used while
