@@ -384,6 +384,20 @@ bits). The vector lane was rerun on the same design, unchanged: 919.6 ps,
 16,795 cells, 2,120 um2 (its figures with the floating-point path are in the
 vector unit page).
 
+VEC operand reader and vector former blocks (``make syn-block-vec_src``,
+``nh_vec_src`` with the smallcell parameters: one VEC scratchpad lane, 16 KiB;
+``make syn-block-vec_unpack``, ``nh_vec_unpack`` with 4 lanes and one
+scratchpad lane; 10% port delay; neither module is instantiated in this
+release): reader worst slack 1,799.0 ps (in2reg 1,850.1, reg2out 1,845.7,
+reg2reg 1,799.0), 4,787 cells, no macro, 688 um2; former worst slack 1,676.1
+ps (in2out 1,785.6, in2reg 1,846.5, reg2out 1,676.1, reg2reg 1,820.7), 1,673
+cells, 238 um2. Input conversion (``make syn-block-vec_incvt``,
+``nh_vec_incvt`` with 4 lanes, not instantiated either): worst slack 1,685.0
+ps (in2out 1,866.2, in2reg 1,685.0, reg2out 2,022.8, reg2reg 2,011.8), 1,091
+cells, 146 um2.
+The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
+cells, 2,120 um2.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

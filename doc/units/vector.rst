@@ -23,7 +23,10 @@ and "VECTOR commands" below.
 
 Not built in this release:
 
-* the VEC operations themselves: the read side of the function table and
+* the VEC operations themselves (of the VEC stream engine only the operand
+  reader ``nh_vec_src``, the vector former ``nh_vec_unpack`` and the input
+  conversion ``nh_vec_incvt`` are built, not instantiated: "VEC operand
+  reader" below): the read side of the function table and
   the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
   square root, the VEC stream engine (operand reads, input conversion), the
   elementwise operations, the row reductions, softmax, layer norm and
@@ -66,6 +69,14 @@ nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
                  the INT8 pre-value (two registers)
 nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
                  request registers, slot credits, ARRAY completion
+nh_vec_src       VEC operand reader (not instantiated in this release): row
+                 walk of one operand through the VEC scratchpad lanes, tag
+                 delay lines, response FIFOs, beat output
+nh_vec_unpack    VEC beats to lane vectors (not instantiated in this
+                 release): gathers or cuts beats into vectors of
+                 ``VEC_LANES`` raw elements with element enables
+nh_vec_incvt     VEC input conversion (not instantiated in this release):
+                 INT8, BF16 and FP32 elements to FP32 operands, INT32 flagged
 ================ ==============================================================
 
 Parameters
@@ -666,6 +677,123 @@ against the reference model and onnxruntime (random GEMM, convolution and
 depthwise convolution tests). The floating-point path cannot be reached at
 the top level in this release (the operand sequencer rejects its formats),
 so no test in the suite exercises it yet.
+
+VEC operand reader (built, not wired)
+-------------------------------------
+
+``nh_vec_src`` reads one operand tensor of a VEC (A, B or the per-column
+records) for the stream engine of "Planned: function table evaluation and
+VEC operations" below. It is in the file list, linted, synthesized alone and
+carries a bound checker, but no unit instantiates it in this release: the
+input conversion, the pipeline source, the VEC store and the completion that
+would consume its beats are not built, so no top-level test reaches it.
+
+Walk. The owner starts a walk (``start``, taken only while ``idle``) with the
+word address of row 0 (``X_ADDR / 8``), the row stride in words
+(``X_STRIDE / 8``; both are multiples of 8 by the descriptor checks), ``ROWS``
+and the words per row ``NWR = ceil(COLS * size / 8)`` (1 to 32,768). Row ``r``
+is words ``BASE + r * STRIDE + w``, ``w < NWR``, modulo the scratchpad
+(``WADDR_W`` bits). Lane ``j`` of the ``L`` VEC scratchpad lanes reads words
+``w = j, j + L, j + 2L, ...`` of every row, with its own row counter, word
+index and row-base address (one adder each, no multiply: the row base steps
+by the stride), so a lane held by a bank conflict does not stop the others. A
+lane with ``j >= NWR`` reads nothing.
+
+Requests. The lane offers its next read (``srd_valid``, ``srd_addr``) under the
+handshake of the parameter reads: the store's request register takes it
+(``srd_take``) and issues it (``srd_grant``); a tag (the word address) enters a
+delay line of ``NH_SPAD_RD_LAT`` stages at the grant and its last stage is
+valid in the cycle of the response. A lane takes a read only while its reads
+taken and not yet popped are fewer than ``DEPTH`` (8), the entries of its
+response FIFO, so a response (which cannot be held back) always finds space;
+``DEPTH`` at least ``NH_SPAD_RD_LAT + 2`` covers the read latency, so the
+lane sustains one read per cycle. The request side of the store (a third
+kind of request register load beside the parameter and table reads, and the
+share of the VEC lanes between reads and writes of "Rates") is not built.
+
+Beats. The beat walk pops beat ``b`` of row ``r`` (words ``bL`` to ``bL + L -
+1``) when every lane with a word in it has an entry, into the output register
+(``out_valid``/``out_ready``: one beat per cycle, held until taken) with the
+lanes that hold a word (``out_lanes``; the row's last beat may have fewer),
+``out_row_end`` and ``out_last``. The unpacking of beats into lane vectors of
+``VEC_LANES`` elements (``size`` bytes each) is the consumer's.
+
+Poison. The beat that holds a poisoned word is presented with
+``out_poison``, ``out_last`` and the word address of its lowest poisoned lane
+(``out_pois_word``); no beat follows and no read is taken after it. Lanes
+may have read up to ``DEPTH`` words ahead of the beat walk; that data is
+dropped. (Stopping the reads when the poisoned word returns would be wrong:
+the lanes run apart, so words before it may not have been read yet.) So
+every beat before the poisoned one is delivered and nothing after it, as
+"Status and faults" of the VECTOR commands asks (rows before the poisoned
+word can be written, nothing after it).
+
+Abort and idle. ``abort_req`` clears the walk, the credits, the FIFOs and the
+output register in the first cycle and drops the taken reads (as the store
+drops its request registers); the delay lines are not cleared, and responses
+still due are ignored. ``idle`` (no walk, no taken read, no tag in a delay
+line) is the owner's condition for the next start and for quiesce, at most
+``NH_SPAD_RD_LAT + 1`` cycles after abort rises.
+
+Checker ``nh_vec_src_chk`` (bound by ``nh_vec_src_binds``): a read is taken
+only when offered and one at a time per lane, granted only when taken, every
+due tag meets a response, FIFO entries never exceed the reads taken and not
+popped nor those ``DEPTH``, a push always finds space, the output register
+holds its beat under back-pressure, lane 0 is in every beat, and a start
+comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
+file): the output register holds its vector under back-pressure, the element
+enables are a non-empty prefix, a beat is taken only into a free buffer or one
+that gives its last vector in that cycle, and the configuration is loaded only
+while no beat is held. Since none of these modules is instantiated, their
+checkers run in no test of the suite.
+
+Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
+into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4
+bytes, set with ``COLS`` by ``cfg_load`` before the walk). A vector longer
+than a beat gathers ``K = VEC_LANES * size / (8L)`` beats into a buffer (2 in
+the smallcell for FP32; 1, 2 and 4 in the macrocell for INT8, BF16 and
+FP32); a shorter one is cut ``M = 8L / (VEC_LANES * size)`` times from one
+beat (2 in the smallcell for INT8). The row's last beat ends the gather or
+the cutting early, so the row's last vector may be partial: element ``e``
+is enabled when its column is below ``COLS``. Element ``e`` leaves in bits
+``32e`` and up, zero-extended (the input conversion is the consumer's).
+``in_ready`` is high while the buffer is free or gives its last vector in
+that cycle (combinational, so it follows ``out_ready``), so a vector of one
+beat passes at one per cycle, a vector of ``K`` beats at one per ``K``
+cycles (the scratchpad rate of "Rates"), and the ``M`` vectors of one beat
+at one per cycle. A poisoned beat ends the
+gather at once and gives one vector with ``out_poison`` and ``out_last``
+(its data is not meaningful); nothing follows.
+
+Input conversion. ``nh_vec_incvt`` turns the raw elements into the lanes'
+operands as "Input conversion" of the VECTOR commands asks: INT8 in its
+signedness to FP32 exactly (leading-one normalization of the magnitude), BF16
+widened, FP32 as it is, each with a zero exponent field giving zero of its
+sign. INT32 leaves as the integer with ``out_int`` set: its ``fl()`` is the
+lane adder's INT32 conversion (and REQUANT takes the integer itself). One
+pipeline register; ``in_ready`` is high while the register is empty or taken
+in that cycle. Checker ``nh_vec_incvt_chk``: the register holds its vector
+under back-pressure and takes one only when free.
+
+What was run: Verilator ``-Wall`` and slang on the three modules alone with the
+macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
+4 lanes) parameters; the format check; ``make syn-block-vec_src`` and
+``make syn-block-vec_unpack`` (smallcell parameters, 2,500 ps): reader 4,787
+cells, 688 um2, worst slack 1,799.0 ps (reg to reg); former 1,673 cells, 238
+um2, worst slack 1,676.1 ps (register to output); input conversion
+(``make syn-block-vec_incvt``, 4 lanes) 1,091 cells, 146 um2, worst slack
+1,685.0 ps (input to register). The smallcell top-level test build, which takes
+every checker of the suite, compiles with the three new checkers (bound to
+no instance), and the smallcell tests named gemm, conv, requant, vector,
+vec_, desc_errors and bf16 pass as before (the four VEC tests listed as
+known failures still fail: the operations are not wired). A scratch directed
+simulation outside the suite (random grants and output back-pressure, rows
+shorter than ``L``, all three element sizes, partial last vectors, a
+poisoned word, an abort; both configurations' parameters) was used while
+writing the reader and the former, and one of the input conversion (every
+INT8 value in both signednesses against the value's float64 widened to FP32,
+random FP32, BF16 and INT32 words); it is not part of the suite and is not a
+verification of them: no test of the suite covers them.
 
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------
