@@ -196,6 +196,10 @@ module nh_opseq #(
   wire              kl_hm_n;
   wire [      15:0] kl_hmask;
   wire [      15:0] kl_head_n;
+  wire              kl_hm_k;
+  wire [      16:0] kl_head_kw;
+  wire [      15:0] kl_kmask;
+  wire              kl_k_tail;
   wire              kl_zero;
   wire              kl_err;
   wire              kl_poison_valid;
@@ -282,6 +286,10 @@ module nh_opseq #(
       .dim_n       (dim_n),
       .d_hm_n      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_N]),
       .d_head_n    (cmd_desc[`NH_AR_OUT_WORD*32+:16]),
+      .d_hm_k      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_K]),
+      .d_head_k    (cmd_desc[`NH_AR_OUT_WORD*32+16+:16]),
+      .bf16        (bf16),
+      .dim_k       (dim_k),
       .kl_base     (kl_base),
       .kl_shift    (kl_shift),
       .rd_valid    (kl_rd_valid),
@@ -298,6 +306,10 @@ module nh_opseq #(
       .hm_n        (kl_hm_n),
       .hmask       (kl_hmask),
       .head_n      (kl_head_n),
+      .hm_k        (kl_hm_k),
+      .head_kw     (kl_head_kw),
+      .kmask       (kl_kmask),
+      .k_tail      (kl_k_tail),
       .zero_rows   (kl_zero),
       .count_err   (kl_err),
       .poison_valid(kl_poison_valid),
@@ -432,6 +444,7 @@ module nh_opseq #(
   wire [        BA_W-1:0] ge_p_addr;
   wire                    ge_cmd_last;
   wire                    ge_block_first;
+  wire                    ge_zero;
 
   nh_opseq_kloop #(
       .ARRAY_ROWS(ROWS),
@@ -457,6 +470,10 @@ module nh_opseq #(
       .cp_bs         (cp_bs),
       .as8           (a_group_step),
       .bs8           (b_group_step),
+      .hm_k          (kl_hm_k),
+      .kmask         (kl_kmask),
+      .k_tail        (kl_k_tail),
+      .head_kw       (kl_head_kw),
       .idle          (kloop_idle),
       .t_valid       (t_valid),
       .t_ready       (t_ready),
@@ -500,7 +517,8 @@ module nh_opseq #(
       .ge_c_addr     (ge_c_addr),
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
-      .ge_block_first(ge_block_first)
+      .ge_block_first(ge_block_first),
+      .ge_zero       (ge_zero)
   );
 
   // -------------------------------------------------------------------------
@@ -616,6 +634,7 @@ module nh_opseq #(
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
+      .ge_zero       (ge_zero),
       .zp_start      (tile_go),
       .p_base        (p_base),
       .dim_n         (dim_n),

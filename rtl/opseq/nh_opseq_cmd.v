@@ -146,6 +146,7 @@ module nh_opseq_cmd #(
   wire [      15:0] d_n = w11[`NH_AR_N];
   wire [      15:0] d_k = w12[`NH_AR_K];
   wire [      15:0] d_head_n = w14[`NH_AR_HEAD_N];
+  wire [      15:0] d_head_k = w14[`NH_AR_HEAD_K];
   // BF16 (every ARRAY opcode and layout): elements of two
   // bytes, no zero points, K or C below 2^15 so that the byte count fits.
   wire              d_bf16 = (w2[`NH_AR_IN_FMT] == `NH_FMT_BF16);
@@ -188,14 +189,16 @@ module nh_opseq_cmd #(
     chk_v[CHK_OUT_FMT] = 1'b0;
     chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
     // Keep-list flags: KL_TOKENS or KL_HEADS only with KL_EN; KL_HEADS only on
-    // a MATMUL and with HM_N, HM_N only with KL_HEADS and a HEAD_N that is a
-    // nonzero multiple of ARRAY_COLS; HM_K (head K ranges) is not in this
-    // release.
-    chk_v[CHK_RSVD] = (d_conv & (|w13[31:24])) | w2[`NH_AR_HM_K] |
+    // a MATMUL and with HM_N or HM_K, HM_N only with KL_HEADS and a HEAD_N
+    // that is a nonzero multiple of ARRAY_COLS, HM_K only with KL_HEADS and a
+    // HEAD_K that is a nonzero multiple of 8.
+    chk_v[CHK_RSVD] = (d_conv & (|w13[31:24])) |
         ((w1[`NH_HDR_KL_TOKENS] | w1[`NH_HDR_KL_HEADS]) & ~w1[`NH_HDR_KL_EN]) |
-        (w1[`NH_HDR_KL_HEADS] & (d_conv | ~w2[`NH_AR_HM_N])) |
+        (w1[`NH_HDR_KL_HEADS] & (d_conv | ~(w2[`NH_AR_HM_N] | w2[`NH_AR_HM_K]))) |
         (w2[`NH_AR_HM_N] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_n == 16'd0) |
-                            ((d_head_n & COLS_MASK) != 16'd0)));
+                            ((d_head_n & COLS_MASK) != 16'd0))) |
+        (w2[`NH_AR_HM_K] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_k == 16'd0) |
+                            (d_head_k[2:0] != 3'd0)));
   end
 
   // -------------------------------------------------------------------------

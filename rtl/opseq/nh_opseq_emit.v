@@ -54,6 +54,7 @@ module nh_opseq_emit #(
     input  wire [                BA_W-1:0] ge_p_addr,
     input  wire                            ge_cmd_last,
     input  wire                            ge_block_first,
+    input  wire                            ge_zero,
     // Operand sides
     input  wire                            a_cur_valid,
     input  wire [        ARRAY_ROWS*8-1:0] a_bytes,
@@ -112,7 +113,7 @@ module nh_opseq_emit #(
   localparam integer RCNT_W = $clog2(ROWS + 1);
   localparam integer CCNT_W = $clog2(COLS + 1);
   localparam integer CB_W = $clog2(COLS);
-  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 2;
+  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 3;
   localparam integer EQ_DEPTH = 4;
   // After an injected tile's last k-step, the next injection waits until
   // that k-step has crossed E1, E2, the skew and the array.
@@ -153,6 +154,8 @@ module nh_opseq_emit #(
   wire              tile_ok;
   wire              fire;
   wire              glast;
+  wire              grp_done;
+  wire              hd_zero;
   wire [RCNT_W-1:0] rows_m;
   wire [CCNT_W-1:0] cols_m;
   wire              k_bank;
@@ -176,16 +179,17 @@ module nh_opseq_emit #(
         ge_c_addr,
         ge_p_addr,
         ge_cmd_last,
-        ge_block_first
+        ge_block_first,
+        ge_zero
       }),
       .m_valid(eq_valid),
-      .m_ready(release_cur),
+      .m_ready(grp_done),
       .m_data (eq_data),
       .count  (eq_count)
   );
 
   assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_c_addr, hd_p_addr,
-          hd_cmd_last, hd_bf} = eq_data;
+          hd_cmd_last, hd_bf, hd_zero} = eq_data;
 
   assign tstart  = hd_tfirst & (j_reg == 3'd0);
   assign glast   = (j_reg == hd_len[2:0] - 3'd1);
@@ -194,7 +198,9 @@ module nh_opseq_emit #(
   // block's zero points loaded; it ends only when its tile information can
   // be pushed. A k-step held back is a bubble at the array edge.
   assign tile_ok = (~tstart | ((credit_reg != 2'd0) & (~hd_bf | zb_full))) & (~tend | ti_ok);
-  assign fire    = eq_valid & a_cur_valid & b_cur_valid & tile_ok & ~flush;
+  // A zero group (every K group of its tile pruned by the head mask) has no
+  // operand words: it waits for neither side and releases neither.
+  assign fire    = eq_valid & (hd_zero | (a_cur_valid & b_cur_valid)) & tile_ok & ~flush;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
   assign k_bank  = tstart ? bank_ptr_reg : ~bank_ptr_reg;
@@ -232,7 +238,8 @@ module nh_opseq_emit #(
   end
 
   assign emit_e      = hd_sb + j_reg;
-  assign release_cur = fire & glast;
+  assign grp_done    = fire & glast;
+  assign release_cur = grp_done & ~hd_zero;
   assign zb_take     = fire & tstart & hd_bf;
   assign tile_start  = fire & tstart;
   assign tile_end    = fire & tend;
@@ -320,10 +327,10 @@ module nh_opseq_emit #(
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
-      av_next[r] = fire & (r < rows_m);
+      av_next[r] = fire & ~hd_zero & (r < rows_m);
     end
     for (c = 0; c < COLS; c = c + 1) begin
-      bv_next[c] = fire & (c < cols_m) & (~dw | (dw_col == c[CB_W+3:0]));
+      bv_next[c] = fire & ~hd_zero & (c < cols_m) & (~dw | (dw_col == c[CB_W+3:0]));
     end
   end
 

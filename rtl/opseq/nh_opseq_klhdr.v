@@ -5,7 +5,9 @@
 // against the descriptor's output row count (MATMUL M, CONV/DWCONV
 // BATCH*OH*OW by two shift-and-add products, OH*OW then times BATCH) and,
 // for a MATMUL head mask on the columns (HM_N), finds whether any head that
-// holds an output column is kept (16 cycles: h*HEAD_N by accumulation).
+// holds an output column is kept (16 cycles: h*HEAD_N by accumulation); for
+// a head mask on K (HM_K), in the same 16 cycles, the mask of kept heads
+// that hold K terms (h*HEAD_K < K, in the k loop's units: bytes for BF16).
 // Latency: acceptance to the read request 2 cycles; the response
 // NH_SPAD_RD_LAT cycles after the grant; done 1 cycle after the response
 // (MATMUL) or after the products (at most 34 cycles after acceptance).
@@ -34,6 +36,10 @@ module nh_opseq_klhdr #(
     input  wire [    15:0] dim_n,
     input  wire            d_hm_n,
     input  wire [    15:0] d_head_n,
+    input  wire            d_hm_k,
+    input  wire [    15:0] d_head_k,
+    input  wire            bf16,
+    input  wire [    15:0] dim_k,
     // Keep-list slot location (registers KL_BASE, KL_SHIFT)
     input  wire [BA_W-1:0] kl_base,
     input  wire [     4:0] kl_shift,
@@ -53,6 +59,10 @@ module nh_opseq_klhdr #(
     output wire            hm_n,
     output wire [    15:0] hmask,
     output wire [    15:0] head_n,
+    output wire            hm_k,
+    output wire [    16:0] head_kw,
+    output wire [    15:0] kmask,
+    output wire            k_tail,
     output wire            zero_rows,
     output wire            count_err,
     output wire            poison_valid,
@@ -105,6 +115,11 @@ module nh_opseq_klhdr #(
   wire [    31:0] p_rows;
   reg             m2_start_reg;
   wire            hm_none;
+  reg             hm_k_reg;
+  reg  [    15:0] head_k_reg;
+  reg  [    16:0] head_kw_reg;
+  reg  [    20:0] hk_acc_reg;
+  reg  [    15:0] kmask_reg;
 
   // A reader of the slot: KL_EN with KL_TOKENS or KL_HEADS (other
   // combinations are descriptor errors of the command checks).
@@ -122,7 +137,8 @@ module nh_opseq_klhdr #(
       K_REQ:   state_next = rd_ready ? K_WAIT : K_REQ;
       K_WAIT: begin
         if (got) begin
-          state_next = (conv && !rsp_poison) ? K_M1 : ((hm_n_reg && !rsp_poison) ? K_HM : K_DONE);
+          state_next = (conv && !rsp_poison) ? K_M1 :
+              (((hm_n_reg || hm_k_reg) && !rsp_poison) ? K_HM : K_DONE);
         end
       end
       K_HM:    state_next = (hm_h_reg == 4'd15) ? K_DONE : K_HM;
@@ -153,6 +169,8 @@ module nh_opseq_klhdr #(
       tokens_reg <= !cmd_err && d_tokens;
       hm_n_reg   <= !cmd_err && d_read && d_w1[`NH_HDR_KL_HEADS] && d_hm_n;
       head_n_reg <= d_head_n;
+      hm_k_reg   <= !cmd_err && d_read && d_w1[`NH_HDR_KL_HEADS] && d_hm_k;
+      head_k_reg <= d_head_k;
       slot_reg   <= d_w1[`NH_HDR_KL_SLOT];
       shift_reg  <= kl_shift;
       base_reg   <= kl_base;
@@ -180,6 +198,19 @@ module nh_opseq_klhdr #(
       if ((hm_acc_reg < {4'd0, dim_n}) && hmask_reg[hm_h_reg]) begin
         hm_any_reg <= 1'b1;
       end
+    end
+  end
+
+  // Kept heads with K terms: h*HEAD_K < K, h = 0..15, in the k loop's units
+  // (BF16 walks K as byte steps, so its heads are 2*HEAD_K long).
+  always @(posedge clk) begin
+    if ((state_reg == K_WAIT) && got) begin
+      head_kw_reg <= bf16 ? {head_k_reg, 1'b0} : {1'b0, head_k_reg};
+      hk_acc_reg  <= 21'd0;
+      kmask_reg   <= 16'd0;
+    end else if (state_reg == K_HM) begin
+      hk_acc_reg <= hk_acc_reg + {4'd0, head_kw_reg};
+      kmask_reg[hm_h_reg] <= (hk_acc_reg < {5'd0, dim_k}) && hmask_reg[hm_h_reg];
     end
   end
 
@@ -250,11 +281,16 @@ module nh_opseq_klhdr #(
   assign count        = count_reg;
   // No output row: a poisoned header, COUNT 0, or every head with columns
   // pruned.
-  assign zero_rows    = (tokens_reg || hm_n_reg) &&
+  assign zero_rows    = (tokens_reg || hm_n_reg || hm_k_reg) &&
       (poison_reg || (tokens_reg && (count_reg == 16'd0)) || hm_none);
   assign hm_n         = hm_n_reg;
   assign hmask        = hmask_reg;
   assign head_n       = head_n_reg;
+  assign hm_k         = hm_k_reg;
+  assign head_kw      = head_kw_reg;
+  assign kmask        = kmask_reg;
+  // Heads at or above 16 are kept: K terms past 16 heads keep the tail.
+  assign k_tail       = ({5'd0, dim_k} > {head_kw_reg, 4'd0});
   assign count_err    = err_reg;
   assign poison_valid = (state_reg == K_WAIT) && got && rsp_poison;
   assign poison_addr  = addr_reg;

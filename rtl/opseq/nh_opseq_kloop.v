@@ -8,9 +8,15 @@
 // one add per field: A ky*DH*A_stride + kx*DW*C_PITCH + c0 (K-major A:
 // A + m0 + c0*A_stride), B kpos*C_PITCH + c0 (K-major B: B + n0 +
 // kpos*C_PITCH*B_stride + c0*B_stride; DWCONV: B + kpos*B_stride + c0).
-// Latency: one group per cycle while all three queues have room.
+// MATMUL head mask on K (hm_k): the groups of a pruned head are walked
+// (addresses advance) but pushed nowhere; the first and last flags go to
+// the first and last kept group, and a tile with no kept group pushes one
+// zero group (one k-step, two byte steps for BF16) to the emitter only.
+// Latency: one group per cycle while all three queues have room; a pruned
+// group takes one cycle and needs no queue room.
 // Handshakes: t_valid/t_ready (tile), ga/gb/ge valid/ready (group queues);
-// a group is pushed to the three queues in the same cycle.
+// a group is pushed to the three queues in the same cycle (a zero group to
+// the emitter queue alone).
 `include "nh_defs.vh"
 
 module nh_opseq_kloop #(
@@ -39,6 +45,12 @@ module nh_opseq_kloop #(
     input  wire [                BA_W-1:0] cp_bs,
     input  wire [                BA_W-1:0] as8,
     input  wire [                BA_W-1:0] bs8,
+    // MATMUL head mask on K: kept heads with K terms (bits 0..15), K terms
+    // past head 15 (kept), head length in k-loop units
+    input  wire                            hm_k,
+    input  wire [                    15:0] kmask,
+    input  wire                            k_tail,
+    input  wire [                    16:0] head_kw,
     output wire                            idle,
     // Tile from the tile loop
     input  wire                            t_valid,
@@ -86,7 +98,8 @@ module nh_opseq_kloop #(
     output wire [                BA_W-1:0] ge_c_addr,
     output wire [                BA_W-1:0] ge_p_addr,
     output wire                            ge_cmd_last,
-    output wire                            ge_block_first
+    output wire                            ge_block_first,
+    output wire                            ge_zero
 );
 
   // Group kinds (same encoding as nh_opseq_fetch)
@@ -99,7 +112,7 @@ module nh_opseq_kloop #(
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
   localparam integer CB_W = $clog2(ARRAY_COLS);
-  localparam integer C_W = 17;
+  localparam integer C_W = 17;  // the width of head_kw too
   localparam integer WIDE_W = (BA_W > C_W) ? BA_W : C_W;
   // Depthwise group width: channels of one A word that fall in the tile
   localparam integer DGW = (COLS < 8) ? COLS : 8;
@@ -155,6 +168,19 @@ module nh_opseq_kloop #(
   wire [  CB_W-1:0] cb_rel;
   wire [   C_W-1:0] dw_c_start;
   wire [   C_W-1:0] dw_c_end;
+  // Head mask on K: head of the current group and the group's offset in it
+  reg  [       4:0] head_reg;
+  reg  [   C_W-1:0] cih_reg;
+  reg               zero_reg;
+  wire [   C_W-1:0] cih_step;
+  wire              head_end;
+  wire              cur_kept;
+  wire              tail_pruned;
+  wire              kept_last;
+  wire              none_kept;
+  wire              walk_step;
+  wire              skip_grp;
+  wire              tile_done;
 
   // Depthwise channel range of the tile, in elements (INT8) or bytes (BF16).
   assign dw_c_start = bf16 ? {t_n0, 1'b0} : {1'b0, t_n0};
@@ -162,14 +188,26 @@ module nh_opseq_kloop #(
       ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols});
 
   assign take_tile = (state_reg == K_IDLE) & t_valid;
-  assign push_grp  = (state_reg == K_GRP) & ga_ready & gb_ready & ge_ready;
+  assign push_grp  = (state_reg == K_GRP) & cur_kept & ge_ready & (zero_reg | (ga_ready & gb_ready));
+  assign skip_grp  = (state_reg == K_GRP) & ~cur_kept;
+  assign walk_step = push_grp | skip_grp;
   assign c_step    = (dw && !bf16) ? DGW_C : EIGHT_C;
   assign c_left    = c_end_reg - c0_reg;
   assign c_last    = (c_left <= c_step);
   assign kx_last   = ~conv | (kx_reg == dim_kw - 4'd1);
   assign ky_last   = ~conv | (ky_reg == dim_kh - 4'd1);
   assign g_last    = c_last & kx_last & ky_last;
-  assign len       = c_last ? c_left[3:0] : c_step[3:0];
+  assign len       = zero_reg ? (bf16 ? 4'd2 : 4'd1) : (c_last ? c_left[3:0] : c_step[3:0]);
+  // Head mask on K (MATMUL: eight k-loop units per group, and a head is a
+  // multiple of eight long, so a group never straddles two heads). A group
+  // is the last kept one when no kept head with K terms follows its head.
+  assign cih_step    = cih_reg + EIGHT_C;
+  assign head_end    = (head_kw == cih_step);
+  assign cur_kept    = zero_reg | ~hm_k | head_reg[4] | kmask[head_reg[3:0]];
+  assign tail_pruned = ~head_reg[4] & (((kmask >> head_reg[3:0]) >> 1) == 16'd0) & ~k_tail;
+  assign kept_last   = zero_reg | g_last | (hm_k & head_end & tail_pruned);
+  assign none_kept   = hm_k & (kmask == 16'd0) & ~k_tail;
+  assign tile_done   = (push_grp & kept_last) | (skip_grp & g_last);
   assign c0_wide   = {{(WIDE_W - C_W) {1'b0}}, c0_reg};
   // A depthwise group reads the aligned word that holds channel c0.
   assign c0_word_wide = {c0_wide[WIDE_W-1:3], 3'b000};
@@ -193,7 +231,7 @@ module nh_opseq_kloop #(
         end
       end
       default: begin
-        if (push_grp && g_last) begin
+        if (tile_done) begin
           state_next = K_IDLE;
         end
       end
@@ -223,6 +261,26 @@ module nh_opseq_kloop #(
     end
   end
 
+  // The zero group of a tile whose every K group is pruned. Control state:
+  // it selects which queues a push uses.
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      zero_reg <= 1'b0;
+    end else if (take_tile) begin
+      zero_reg <= none_kept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_tile) begin
+      head_reg <= 5'd0;
+      cih_reg  <= {C_W{1'b0}};
+    end else if (walk_step) begin
+      head_reg <= (head_end && !head_reg[4]) ? head_reg + 5'd1 : head_reg;
+      cih_reg  <= head_end ? {C_W{1'b0}} : cih_step;
+    end
+  end
+
   // Group walk: c0 inner, then kx, then ky.
   always @(posedge clk) begin
     if (take_tile) begin
@@ -235,8 +293,10 @@ module nh_opseq_kloop #(
       b_kb_reg   <= dw ? b_base : (b_kmajor ? t_b_nbase : {BA_W{1'b0}});
       a_cacc_reg <= {BA_W{1'b0}};
       b_cacc_reg <= {BA_W{1'b0}};
-    end else if (push_grp) begin
-      first_reg <= 1'b0;
+    end else if (walk_step) begin
+      if (push_grp) begin
+        first_reg <= 1'b0;
+      end
       if (!c_last) begin
         c0_reg     <= c0_reg + c_step;
         a_cacc_reg <= a_cacc_reg + as8;
@@ -263,38 +323,39 @@ module nh_opseq_kloop #(
   assign idle = (state_reg == K_IDLE);
 
   // A side
-  assign ga_valid = (state_reg == K_GRP) & gb_ready & ge_ready;
+  assign ga_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & gb_ready & ge_ready;
   assign ga_kind  = a_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW;
   assign ga_goff  = a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b : c0_b));
   assign ga_len   = len;
   assign ga_sb    = dw ? c0_reg[2:0] : 3'd0;
   assign ga_lines = rows_reg;
   assign ga_tsel  = sel_reg;
-  assign ga_last  = g_last;
+  assign ga_last  = kept_last;
 
   // B side
-  assign gb_valid = (state_reg == K_GRP) & ga_ready & ge_ready;
+  assign gb_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & ga_ready & ge_ready;
   assign gb_kind  = dw ? KIND_BCAST : (b_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW);
   assign gb_goff  = b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b));
   assign gb_len   = len;
   assign gb_sb    = dw ? c0_reg[2:0] : 3'd0;
   assign gb_lines = cols_reg;
   assign gb_tsel  = sel_reg;
-  assign gb_last  = g_last;
+  assign gb_last  = kept_last;
 
   // Emitter
-  assign ge_valid       = (state_reg == K_GRP) & ga_ready & gb_ready;
+  assign ge_valid       = (state_reg == K_GRP) & cur_kept & (zero_reg | (ga_ready & gb_ready));
   assign ge_sb          = dw ? c0_reg[2:0] : 3'd0;
   assign ge_len         = len;
   assign ge_cb          = dw ? cb_rel : {CB_W{1'b0}};
   assign ge_tfirst      = first_reg;
-  assign ge_tlast       = g_last;
+  assign ge_tlast       = kept_last;
   assign ge_rows        = rows_reg;
   assign ge_cols        = cols_reg;
   assign ge_c_addr      = caddr_reg;
   assign ge_p_addr      = pnb_reg;
   assign ge_cmd_last    = last_reg;
   assign ge_block_first = bf_reg;
+  assign ge_zero        = zero_reg;
 
   // Offsets wrap modulo the scratchpad size: channel bits above it are unused.
   /* verilator lint_off UNUSEDSIGNAL */

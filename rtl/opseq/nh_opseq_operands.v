@@ -91,6 +91,7 @@ module nh_opseq_operands #(
     input  wire [                    BA_W-1:0] ge_p_addr,
     input  wire                                ge_cmd_last,
     input  wire                                ge_block_first,
+    input  wire                                ge_zero,
     // Command start and fields of the zero-point walk
     input  wire                                zp_start,
     input  wire [                    BA_W-1:0] p_base,
@@ -330,6 +331,7 @@ module nh_opseq_operands #(
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
+      .ge_zero       (ge_zero),
       .a_cur_valid   (a_cur_valid),
       .a_bytes       (a_bytes),
       .b_cur_valid   (b_cur_valid),
