@@ -118,8 +118,8 @@ Command flow
        the vector unit's floating-point output path)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
-       bits 31:24), or a keep-list flag combination is illegal or not in this
-       release (section "Keep list and head mask")
+       bits 31:24), or a keep-list flag combination is illegal (section
+       "Keep list and head mask")
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
    === ===========================================================================
@@ -147,10 +147,11 @@ word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
 sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
 
 Checks at acceptance (check bit 8): ``KL_TOKENS`` or ``KL_HEADS`` without
-``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or without ``HM_N``; ``HM_N``
-without ``KL_HEADS``, on CONV or DWCONV, or with ``HEAD_N`` zero or not a
-multiple of ``ARRAY_COLS``; ``HM_K`` set (the K-range head mask is not in
-this release, see "Limitations"). ``KL_EN`` alone names the slot for the
+``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or with neither ``HM_N`` nor
+``HM_K``; ``HM_N`` without ``KL_HEADS``, on CONV or DWCONV, or with
+``HEAD_N`` zero or not a multiple of ``ARRAY_COLS``; ``HM_K`` without
+``KL_HEADS``, on CONV or DWCONV, or with ``HEAD_K`` (word 14 bits 31:16)
+zero or not a multiple of 8. ``KL_EN`` alone names the slot for the
 command processor's ordering only and reads nothing; a MATMUL, CONV or
 DWCONV with ``KL_EN`` is legal.
 
@@ -167,7 +168,11 @@ cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
 
 * with ``HM_N``: 16 more setup cycles find whether any head ``h < 16`` with
   output columns (``h*HEAD_N < N``, by accumulating ``HEAD_N``) is kept, or
-  ``N`` exceeds ``16*HEAD_N`` (heads at or above 16 are kept);
+  ``N`` exceeds ``16*HEAD_N`` (heads at or above 16 are kept); with
+  ``HM_K`` the same 16 cycles (both masks share them) build the mask of
+  kept heads ``h < 16`` that hold K terms (``h*HEAD_K < K`` by accumulating
+  the head length in k-loop units: ``HEAD_K`` for INT8, ``2*HEAD_K`` byte
+  steps for BF16), and note whether ``K`` exceeds 16 heads (a kept tail);
 * a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
   address (the command's poison event), and the command runs as one tile of
   zero rows (below) whose entry carries ``ti_poison``, so it completes with
@@ -198,6 +203,37 @@ lane passes the same blocks without reading their parameter records, so the
 vector unit's parameter reads and the zero points follow the computed
 blocks only. The last kept block (no kept head with columns after it)
 carries the command's last tile. With ``KL_TOKENS`` too, both apply.
+
+K-range head mask (MATMUL, ``KL_HEADS`` with ``HM_K``): the k loop
+(``nh_opseq_kloop``) walks a tile's K in groups of eight k-loop units
+(eight INT8 k-steps, or eight BF16 byte steps, four elements). ``HEAD_K``
+is a multiple of 8, so a head's range (``HEAD_K`` units for INT8,
+``2*HEAD_K`` for BF16) is a whole number of groups and a group never
+straddles two heads; the loop finds the head of each group by counting
+units per head (no divide). A group of a pruned head (``HEAD_MASK`` bit
+clear, head below 16) is walked as usual, so every A and B address (row-
+and K-major, INT8 and BF16) advances past it, but it is offered to none of
+the three group queues: neither side reads its A or B elements and the
+emitter feeds nothing for it, so the checksum unit, which sums the fed
+operands, stays consistent. A pruned group takes one k-loop cycle and needs
+no queue room; the emitter spends eight cycles on each kept group, so the
+loop runs ahead through the group queues and a pruned group costs an array
+cycle only where the queues run dry (a tile whose first heads are pruned,
+or a run of pruned groups longer than the queues' lead). The first kept
+group carries the tile's first k-step; the last kept group (no kept head
+with K terms after its head, from the setup mask) carries its last k-step
+and ends the tile's walk, so the groups of pruned tail heads are not
+walked at all.
+
+A tile whose every K group is pruned (no kept head with K terms) pushes one
+zero group to the emitter alone: one k-step (BF16: two byte steps, one
+element) with no operand valid, carrying the first and last flags. The
+emitter waits for no operand side for it and releases none; the array's
+first k-step without operands starts the sum at zero (BF16: +0), so every
+output of the tile is the zero sum followed by the usual bias,
+requantization or conversion, and the tile's expected checksum is zero.
+The A and B sides read nothing for such a command; the parameter records
+are read as for any command.
 
 Abort during setup drops the header read; a response still in flight is
 recognized by its time and dropped, and ``quiesced`` waits for it.
@@ -644,11 +680,9 @@ Limitations
   them at each block start.
 * Not in this release: INT4 weights and the grouped mode of single-query
   attention.
-* Not in this release: the K-range head mask of :doc:`../descriptors`
-  (``HM_K``: the terms of a pruned head's K range left out of every sum).
-  A command with ``HM_K`` is a descriptor error (check bit 8) rather than a
-  full computation, so software sees the missing feature instead of
-  unpruned reads.
+* With ``HM_K``, the groups of pruned heads before the first kept head of
+  a tile, and runs of pruned groups between kept heads longer than the
+  group queues' lead, cost one cycle each at the array edge.
 * When every head with columns is pruned (``HM_N``), the zero-row tile of
   the first column block reads that block's B rows and parameter records,
   which the specification says pruned heads do not read.
@@ -776,5 +810,11 @@ header read holds OPA lane 0 with a stable address until granted and only
 while the A side requests nothing on that lane, that its response is a
 lane-0 response kept from the A side, and that no tile starts before the
 header check is done; it covers a header read and a command without output
-rows. No test of the suite exercises keep lists or head masks of ARRAY
-commands yet.
+rows.
+
+``nh_opseq_kloop_chk`` (bound to ``nh_opseq_kloop``) asserts that a group
+goes to both operand side queues in the same cycle and to the emitter queue
+with them, that a zero group goes to the emitter queue alone as its tile's
+first and last group, that a group of a pruned head is offered to no queue,
+and that the first flag is on the first emitter push after a last flag (or
+after reset or abort); it covers a pruned group and a zero group.

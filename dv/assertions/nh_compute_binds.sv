@@ -130,3 +130,21 @@ bind nh_pe_bf16 nh_pe_bf16_chk u_nh_pe_bf16_chk (
     .f_valid (f_valid_reg),
     .fp_oclr (fp_oclr)
 );
+
+// K-step loop of the operand sequencer (group queues, head mask on K)
+bind nh_opseq_kloop nh_opseq_kloop_chk u_nh_opseq_kloop_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .flush    (flush),
+    .ga_valid (ga_valid),
+    .ga_ready (ga_ready),
+    .gb_valid (gb_valid),
+    .gb_ready (gb_ready),
+    .ge_valid (ge_valid),
+    .ge_ready (ge_ready),
+    .ge_tfirst(ge_tfirst),
+    .ge_tlast (ge_tlast),
+    .ge_zero  (ge_zero),
+    .walking  (state_reg == K_GRP),
+    .cur_kept (cur_kept)
+);

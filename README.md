@@ -247,14 +247,16 @@ descriptor fault):
 
 Keep-list readers:
 - DMA gather, scatter and head-mask plane skipping, the ARRAY keep list
-  (output rows = COUNT) and the MATMUL column head mask (HM_N) are tested
+  (output rows = COUNT), the MATMUL column head mask (HM_N) and the MATMUL
+  K-range head mask (HM_K, INT8 smallcell case) are tested
   against the model (`test_gather_random`, `test_gather_errors`,
   `test_gather_abort`, `test_gather_deadline`, `test_select_gather_race`,
   `test_matmul_keep`, `test_pruned_layers`, `test_pruned_tokens`, smallcell
   only; the gather target in the macrocell).
-- MATMUL K-range head mask (HM_K) not built: a command with HM_K is a
-  descriptor error (check bit 8), so `test_matmul_keep` fails its two HM_K
-  cases.
+- MATMUL K-range head mask (HM_K): no test covers it with BF16 operands,
+  K-major layouts, a tile whose every K group is pruned, or K beyond 16
+  heads; those paths are checked by the k-loop checker's assertions only
+  where a test reaches them.
 - `dv/checks/test_sw_header.py` fails: the C header lacks
   `NH_REG_CSUM_INJ` and `NH_REG_CSUM_INJ_MASK` of the register map
   (checksum fault injection registers not built).
