@@ -232,8 +232,11 @@ emitter waits for no operand side for it and releases none; the array's
 first k-step without operands starts the sum at zero (BF16: +0), so every
 output of the tile is the zero sum followed by the usual bias,
 requantization or conversion, and the tile's expected checksum is zero.
-The A and B sides read nothing for such a command; the parameter records
-are read as for any command.
+Its tile still has line tables written by the tile loop, but no side reads
+them: the k loop releases both table halves of the tile when it pushes the
+zero group, so the next tile walk is not held. The A and B sides read
+nothing for such a command; the parameter records are read as for any
+command.
 
 Abort during setup drops the header read; a response still in flight is
 recognized by its time and dropped, and ``quiesced`` waits for it.

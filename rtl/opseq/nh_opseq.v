@@ -339,6 +339,8 @@ module nh_opseq #(
   wire                     rel_a_sel;
   wire                     rel_b_valid;
   wire                     rel_b_sel;
+  wire                     zero_rel;
+  wire                     zero_rel_sel;
   wire                     t_valid;
   wire                     t_ready;
   wire                     t_sel;
@@ -398,6 +400,8 @@ module nh_opseq #(
       .rel_a_sel    (rel_a_sel),
       .rel_b_valid  (rel_b_valid),
       .rel_b_sel    (rel_b_sel),
+      .rel_z_valid  (zero_rel),
+      .rel_z_sel    (zero_rel_sel),
       .t_valid      (t_valid),
       .t_ready      (t_ready),
       .t_sel        (t_sel),
@@ -445,6 +449,11 @@ module nh_opseq #(
   wire                    ge_cmd_last;
   wire                    ge_block_first;
   wire                    ge_zero;
+
+  // A zero group releases its tile's table halves when it is pushed: no
+  // side reads them.
+  assign zero_rel     = ge_valid & ge_ready & ge_zero;
+  assign zero_rel_sel = ga_tsel;
 
   nh_opseq_kloop #(
       .ARRAY_ROWS(ROWS),

@@ -13,7 +13,8 @@
 // columns (hm_n) the column blocks of pruned heads are skipped, one block
 // per cycle in ST_SKIP, and the last kept block ends the command.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
-// starts when the other table half is released by both operand sides.
+// starts when the other table half is released by both operand sides (or,
+// for a zero group, by the k loop).
 // Handshakes: t_valid/t_ready (tile handoff); tables released by pulses.
 `include "nh_defs.vh"
 
@@ -67,6 +68,10 @@ module nh_opseq_tile #(
     input  wire                            rel_a_sel,
     input  wire                            rel_b_valid,
     input  wire                            rel_b_sel,
+    // A tile pushed as a zero group (head mask on K) reaches neither side:
+    // the k loop releases both of its table halves
+    input  wire                            rel_z_valid,
+    input  wire                            rel_z_sel,
     // Tile handoff to the k-step loop
     output wire                            t_valid,
     input  wire                            t_ready,
@@ -254,9 +259,9 @@ module nh_opseq_tile #(
         wsel_reg <= ~wsel_reg;
       end
       busy_a_reg <= (busy_a_reg | ({2{walk_end}} & (2'b01 << wsel_reg))) &
-          ~({2{rel_a_valid}} & (2'b01 << rel_a_sel));
+          ~({2{rel_a_valid}} & (2'b01 << rel_a_sel)) & ~({2{rel_z_valid}} & (2'b01 << rel_z_sel));
       busy_b_reg <= (busy_b_reg | ({2{walk_end}} & (2'b01 << wsel_reg))) &
-          ~({2{rel_b_valid}} & (2'b01 << rel_b_sel));
+          ~({2{rel_b_valid}} & (2'b01 << rel_b_sel)) & ~({2{rel_z_valid}} & (2'b01 << rel_z_sel));
       widx_reg <= walk ? widx_reg + 1'b1 : {WIDX_W{1'b0}};
       if (walk_end) begin
         hv_reg <= 1'b1;
