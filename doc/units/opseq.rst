@@ -238,6 +238,12 @@ zero group, so the next tile walk is not held. The A and B sides read
 nothing for such a command; the parameter records are read as for any
 command.
 
+Of the suite, only the MATMUL keep-list test runs the K-range head mask
+(smallcell, INT8, row-major A and B, a pruned head between kept ones, with
+and without the column head mask). BF16, K-major layouts, a pruned first
+or last head, a tile with every K group pruned and K beyond 16 heads are
+not run by any test of the suite.
+
 Abort during setup drops the header read; a response still in flight is
 recognized by its time and dropped, and ``quiesced`` waits for it.
 
