@@ -242,7 +242,9 @@ nonzero amount modulo 2^32 (a nonzero XOR mask changes the value), and the
 unchanged checksum compare raises CHECKSUM for that tile. The array decodes
 ``inj_col`` once per column and gives each PE of that column the select
 (the pairs carry no column parameter, so one pair module serves every
-position); the row is decoded in the sequencer. BF16 k-steps never carry ``k_inj``.
+position), and gates the target and mask once per pair column, so that each
+gated copy drives the PEs of one pair column rather than one net reaching
+all of them; the row is decoded in the sequencer. BF16 k-steps never carry ``k_inj``.
 
 Timing
 ------

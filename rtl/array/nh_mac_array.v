@@ -70,6 +70,9 @@ module nh_mac_array #(
   // drained bank of PE (r,c).
   // Injection column select of each column
   wire [ COLS-1:0] inj_hit;
+  wire [PAIRS-1:0] inj_pc_hit;
+  wire [PAIRS-1:0] inj_tgt_pc;
+  wire [ACC_W-1:0] inj_mask_pc [0:PAIRS-1];
   wire [OPD_W-1:0] a_link      [0:ROWS-1][0:PAIRS];
   wire             av_link     [0:ROWS-1][0:PAIRS];
   wire             kv_link     [0:ROWS-1][0:PAIRS];
@@ -113,6 +116,14 @@ module nh_mac_array #(
     for (c = 0; c < COLS; c = c + 1) begin : g_inj_col
       assign inj_hit[c] = (inj_col == c[4:0]);
     end
+    // Injection target and mask gated per pair column: each gated copy
+    // drives the PEs of one pair column, so no single net reaches every PE of
+    // the array. A PE of another column ignores them (its select is low).
+    for (c = 0; c < PAIRS; c = c + 1) begin : g_inj_pair_col
+      assign inj_pc_hit[c]  = inj_hit[2*c] | inj_hit[2*c+1];
+      assign inj_tgt_pc[c]  = inj_tgt & inj_pc_hit[c];
+      assign inj_mask_pc[c] = inj_mask & {ACC_W{inj_pc_hit[c]}};
+    end
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       for (c = 0; c < PAIRS; c = c + 1) begin : g_pair
         wire [2*ACC_W-1:0] shift_in;
@@ -153,8 +164,8 @@ module nh_mac_array #(
             .k_hi_out   (khi_link[r][c+1]),
             .k_inj_out  (kinj_link[r][c+1]),
             .inj_hit    (inj_hit[2*c+:2]),
-            .inj_tgt    (inj_tgt),
-            .inj_mask   (inj_mask),
+            .inj_tgt    (inj_tgt_pc[c]),
+            .inj_mask   (inj_mask_pc[c]),
             .b_in       ({b_link[r][2*c+1], b_link[r][2*c]}),
             .b_valid_in ({bv_link[r][2*c+1], bv_link[r][2*c]}),
             .b_out      (b_out),
