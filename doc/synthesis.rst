@@ -153,6 +153,36 @@ Measured results
 This release
 ~~~~~~~~~~~~
 
+Final design (commit 82ad4e9: the SELECT engine, the keep-list readers of
+the DMA and the operand sequencer, the BF16 datapath, the floating-point
+lanes and the function-table load engine, the per-column drain bank select
+and the per-pair-column injection gating), run on a clean copy of that
+commit with the targets' commands:
+
+* ``make synth SYNTH_TOP=nh_npu_smallcell``: 460,467 cells, 28 SRAM macros,
+  74,100 um2 (16 minutes of wall time on the shared machine). Setup met:
+  ``clk`` 685.1 ps on flop endpoints (from the command processor's
+  ``abort_req`` register into the semaphore decrement register
+  ``dec_sem_reg``; reported with ``report_checks -to [all_registers
+  -edge_triggered -data_pins]`` on the same netlist), ``clk_reg``
+  5,753.0 ps, clock gating checks 1,002.2 ps; the summary's ``clk 0.0`` is
+  the latch borrow of late clock-gate enables described below.
+* ``make synth`` (macrocell): not obtained on this commit (see below for
+  the run of the commit before it).
+
+The design of commit d18d95d (before the last two changes; its drain bank
+select was already one register per column) synthesized as a macrocell to
+3,468,569 cells and 666,295 um2 (64 ``fakeram7_2048x39`` and 70
+``fakeregfile_128x64`` macros; Yosys 40 minutes of wall time; the first
+OpenSTA run was stopped by the out-of-memory killer while simulation builds
+filled the machine, the second took 4 minutes). Worst setup slack: ``clk``
+-3,078.1 ps (VIOLATED), every reported path from the operand sequencer's
+held injection target register ``inj_tgt`` (and mask) through the
+injection XOR and the INT8 adder into the accumulators: that net reached
+all 512 PEs unbuffered. The drain bank select of the earlier run
+(-2,204.4 ps) no longer appears. Commit 82ad4e9 gates the target and mask
+once per pair column in the array.
+
 ASAP7 slow corner (RVT, SS), 2,500 ps core clock, before placement (ideal
 clocks, no wire load); cells count every standard cell and macro, area
 includes the macros. "Before" is the design of commit ce2d5b8 (the queue
@@ -457,11 +487,14 @@ margin for placement and wiring, are:
 Not run
 -------
 
-- ``make synth`` of the macrocell on the final design of this release:
-  not repeated (the run above is of commit 0bdf024).
-- ``make syn-blocks`` as a whole: only the command processor and DMA
-  blocks were rerun in this release; the other rows of the earlier table
-  are of commit 54a116e.
+- ``make syn-blocks`` as a whole: the blocks were run one at a time as
+  their units changed (command processor, DMA, SELECT engine, PE pair and
+  the 4x4 array, vector lane, function table and the three VEC read-side
+  blocks); the scratchpad bank and the fault manager rows are of commit
+  54a116e, and no block was run again on the final design. The DMA block
+  with the keep-list readers (135,454 cells, slack 180.6 ps) was measured
+  before the staging-buffer rework, which by itself took the DMA from
+  99,550 to 80,939 cells; the two together were not run as a block.
 - ``make pnr`` over all units: not run. Only the fault manager was laid
   out; the command processor (36,405 cells alone) and the DMA (80,939)
   were not started on the shared machine, and no layout has yet taken the
