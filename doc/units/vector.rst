@@ -785,7 +785,7 @@ um2, worst slack 1,676.1 ps (register to output); input conversion
 1,685.0 ps (input to register). The smallcell top-level test build, which takes
 every checker of the suite, compiles with the three new checkers (bound to
 no instance), and the smallcell tests named gemm, conv, requant, vector,
-vec_, desc_errors and bf16 pass as before (the four VEC tests listed as
+``vec_``, ``desc_errors`` and ``bf16`` pass as before (the four VEC tests listed as
 known failures still fail: the operations are not wired). A scratch directed
 simulation outside the suite (random grants and output back-pressure, rows
 shorter than ``L``, all three element sizes, partial last vectors, a
