@@ -167,8 +167,26 @@ commit with the targets' commands:
   -edge_triggered -data_pins]`` on the same netlist), ``clk_reg``
   5,753.0 ps, clock gating checks 1,002.2 ps; the summary's ``clk 0.0`` is
   the latch borrow of late clock-gate enables described below.
-* ``make synth`` (macrocell): not obtained on this commit (see below for
-  the run of the commit before it).
+* ``make synth`` (macrocell): 3,467,770 cells, 134 SRAM macros (64
+  ``fakeram7_2048x39``, 70 ``fakeregfile_128x64``), 666,000 um2 (Yosys 40
+  minutes of wall time). Worst setup slack: ``clk`` -1,662.5 ps
+  (VIOLATED, total negative slack -103,533 ns), ``clk_reg`` 5,753.0 ps,
+  clock gating checks 513.7 ps. The worst paths start at a drain shift
+  register copy (``arr_dr_shift[0]`` of ``nh_accum``, one per column,
+  fanning out to that column's accumulators) and run through the drained
+  accumulator data into the first adder stages of the checksum tree
+  (``u_vsum``, ``nh_csum_tree``) in one cycle. Not fixed in this release.
+  This figure was taken with the corrected reset exception of
+  ``syn/preplace.sdc`` (below); the target's own first OpenSTA run, with the
+  exception as it was, reported -2,081.6 ps on the reset synchronizer's
+  unbuffered net (2,210 loads) into the operand sequencer's group FIFO.
+
+``syn/preplace.sdc`` named the reset synchronizer flops one level too high
+for a hierarchical netlist (they sit in the ``u_sync`` cell of
+``nh_reset_sync``): the exception matched the synchronizer instances, not
+their flops, so reset paths were timed before placement against the
+constraint file's intent. The pattern now names the flops; the smallcell
+figure above is unchanged by it (its worst path is not a reset path).
 
 The design of commit d18d95d (before the last two changes; its drain bank
 select was already one register per column) synthesized as a macrocell to

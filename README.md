@@ -179,7 +179,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | PE pair with BF16; 4x4 array with BF16 | 7,385 cells (2,821 INT8 only), 1,306.3 ps; 54,742 cells (21,438), 1,115.9 ps | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path; function-table load engine | 16,795 cells (8,667 INT8 only), 919.6 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | whole smallcell | 460,467 cells, 28 SRAM macros, 74,100 um2; `clk` 685.1 ps on flop endpoints (late clock-gate enables borrow into their latch, gating checks 1,002.2 ps), `clk_reg` 5,753.0 ps (343,762 cells at the start of this release, 289,364 after the command processor and staging-buffer rework) | `make synth SYNTH_TOP=nh_npu_smallcell` |
-| whole macrocell (commit d18d95d, before the injection gating) | 3,468,569 cells, 666,295 um2; `clk` -3,078.1 ps (VIOLATED) on the checksum-injection target and mask broadcast to all 512 PEs, since gated per pair column in the RTL; the final design's figure is not yet obtained | `make synth` |
+| whole macrocell (final design) | 3,467,770 cells, 134 SRAM macros, 666,000 um2; `clk` -1,662.5 ps (VIOLATED): from a drain shift register copy through the drained accumulators into the checksum tree of `nh_accum` (the drain bank select at -2,204.4 ps and the injection broadcast at -3,078.1 ps, the worst paths of two earlier runs, are fixed in the RTL); `clk_reg` 5,753.0 ps | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
 
@@ -233,13 +233,19 @@ Failing tests (also in `dv/known_failures.txt`):
   built (above), so their commands complete with NO_ENGINE.
 
 Targets, sign-off and flow:
-- Macrocell synthesis (`make synth`) finishes (one module per parameter set,
-  about 40 minutes) but failed setup timing on commit d18d95d: `clk`
-  -3,078.1 ps on the checksum-injection target and mask, one net reaching
-  all 512 PEs; the RTL now gates them once per pair column (commit
-  82ad4e9), and the macrocell has not been timed again since. Before that
-  fix the drain bank select (-2,204.4 ps) was the worst path; it is now one
-  register per column.
+- Macrocell synthesis (`make synth`, about 40 minutes with one module per
+  parameter set) fails setup timing: `clk` -1,662.5 ps (total -103,533 ns)
+  on the final design, from a drain shift register copy (`arr_dr_shift`,
+  one per column, fanning out to the column's accumulators) through the
+  drained data into the first adders of the checksum tree (`u_vsum`) in one
+  cycle; the drain needs a register between the drain multiplexer and the
+  tree, or more copies of the shift. Two earlier worst paths were fixed in
+  the RTL in this release (the drain bank select, -2,204.4 ps, now one
+  register per column; the checksum-injection target and mask broadcast,
+  -3,078.1 ps, now gated per pair column). The pre-placement constraints'
+  reset-synchronizer exception did not match the flops of a hierarchical
+  netlist (one level down, in `u_sync`); it does now, so reset paths are
+  left to placement as `syn/preplace.sdc` intends.
 - Area of the smallcell units that `make pnr` lays out: the command
   processor meets the 40,000-cell aim (36,405 cells alone, 39,185 inside the
   smallcell; 77,222 before); the DMA does not (80,939 cells alone before the
