@@ -128,11 +128,12 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 protocol checkers) and the pytest suites of the model and the C header.
-The last full run (`make ci` on the final tree, 8 simulations at a time
-on a shared 8-core machine): lint and elaboration passed, and `make test`
-ended with 235 passed, 0 failed and the 6 listed known failures below; the
-suite took 1,482 s of wall time and 6,584 s of CPU time (builds 1,422 s,
-of which the macrocell simulation model 391 s; tests 5,162 s).
+The last full run, `.ci/run` on a clean clone of this release's RTL and
+tests with an empty HOME (8 simulations at a time on a shared 8-core
+machine): lint and elaboration passed, and `make test` ended with 235
+passed, 0 failed and the 6 listed known failures below, in 26 min 40 s in
+all; the suite took 1,401 s of wall time and 7,105 s of CPU time (builds
+1,995 s, tests 5,111 s).
 
 Outside continuous integration:
 
@@ -280,11 +281,11 @@ Targets, sign-off and flow:
 - `make formal` (SymbiYosys proofs of the FIFO, skid buffer, arbiters and
   CDC bridge) is not in `make ci`; the new register-file cells `nh_rf_1r1w`
   and `nh_fifo_rf` have no proof.
-- Suite time: 1,482 s wall and 6,584 s CPU with 8 simulations at a time,
-  above the ten-minute aim: the macrocell model (BF16 pairs, FP32 lanes)
-  builds in 391 s and its long tests are the top-k target (657 s: 16
-  random sets and six adversarial ones), the BF16 matmul (686 s) and the
-  INT8 matmul (187 s).
+- Suite time: 1,401 s wall and 7,105 s CPU with 8 simulations at a time
+  (`.ci/run` 26 min 40 s), above the ten-minute aim: the macrocell model
+  (BF16 pairs, FP32 lanes) takes about 400 s to build and its long tests
+  are the top-k target (about 660 s: 16 random sets and six adversarial
+  ones), the BF16 matmul (about 685 s) and the INT8 matmul (about 190 s).
 
 Weaknesses:
 - The importance-table update path stalls the stream for up to 3 cycles
