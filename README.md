@@ -254,9 +254,9 @@ Targets, sign-off and flow:
   16x16 multipliers each; the channels, `nh_dma_rd` and the W buffer of
   `nh_dma_wr` are the rest), nor the MAC array with the BF16 datapath
   (54,742 cells for the 4x4 array, 21,438 before: per pair a product
-  former, a four-stage FP32 adder and the odd partial-sum registers), nor
-  the SELECT engine as one block (34,970 cells: within the aim) - see
-  `doc/synthesis.rst`. `make pnr` has been run on the fault manager only;
+  former, a four-stage FP32 adder and the odd partial-sum registers); the
+  SELECT engine is within it (34,970 cells); see `doc/synthesis.rst`. The
+  DMA and the array had one area attempt each in this release. `make pnr` has been run on the fault manager only;
   no other unit has been laid out in this release, and the clock-gated
   register files have not been through clock tree synthesis.
 - The smallcell's importance-table RAM (130 words of SEL_CMPS x 32 bits) is
@@ -301,8 +301,9 @@ Weaknesses:
 - The checksum unit covers INT8 tiles only; the checksum compare reports
   about eight cycles after a tile's last drained vector, so rows of a
   corrupted tile may already be in the scratchpad (the job aborts, no
-  record is written). The injection target and mask are broadcast to every
-  PE: in the macrocell (512 PEs) that fan-out was not timed on its own.
+  record is written). The injection target and mask are now gated per pair
+  column; the last macrocell run reports only its five worst paths, all
+  elsewhere, so the slack of the injection paths is not known.
 - `test_vec_drain_wait` passes, but the longest VECTOR wait its drains
   produced was 5 cycles: the 16-cycle window itself was not reached.
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
