@@ -112,12 +112,14 @@ leave the array.
   products (one 32-bit adder). The tile's expected sum, output address, bank
   and job enter a four-entry FIFO in tile order.
 * Drain side (this unit): every vector that the output FIFO takes (the
-  applied shift's rows 0..DR_ROWS-1) enters ``nh_csum_tree`` (``VEC_LANES``
-  values, one 32-bit adder per stage: five stages in macrocell, two in
-  smallcell); a 32-bit adder sums the tile's vectors, restarting at row 0.
-  With the tile's last vector the sum goes out on ``dr_sum`` with
-  ``dr_sum_valid``, ``log2(VEC_LANES) + 1`` cycles after the cycle in which
-  that vector entered the FIFO. The tap is at the FIFO input, so
+  applied shift's rows 0..DR_ROWS-1) is registered and then enters
+  ``nh_csum_tree`` (``VEC_LANES`` values, one 32-bit adder per stage: five
+  stages in macrocell, two in smallcell); a 32-bit adder sums the tile's
+  vectors, restarting at row 0. The input register keeps the drained data,
+  which arrive late in the cycle through the array's bank select and row
+  shift, away from the tree's first adders. With the tile's last vector the
+  sum goes out on ``dr_sum`` with ``dr_sum_valid``, ``log2(VEC_LANES) + 2``
+  cycles after the cycle in which that vector entered the FIFO. The tap is at the FIFO input, so
   back-pressure on ``dr_*`` does not delay the check.
 * Compare (in the operand sequencer): ``dr_sum_valid`` pops the FIFO head; a
   difference is an ``NH_FLT_CHECKSUM`` event on the sequencer's fault port,

@@ -363,6 +363,28 @@ module nh_accum #(
   reg         dsum_valid_reg;
   reg  [31:0] dsum_reg;
 
+  reg                    vin_valid_reg;
+  reg [VEC_LANES*32-1:0] vin_data_reg;
+  reg [             1:0] vin_tag_reg;
+
+  // The pushed vector is registered before the tree: the drained data
+  // arrive late in the cycle (bank select and row shift of the array), so
+  // the tree's first adders get a stage of their own.
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      vin_valid_reg <= 1'b0;
+    end else begin
+      vin_valid_reg <= push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      vin_data_reg <= push_data;
+      vin_tag_reg  <= {push_row == {ROW_W{1'b0}}, push_last};
+    end
+  end
+
   nh_csum_tree #(
       .N     (VEC_LANES),
       .W_IN  (32),
@@ -374,9 +396,9 @@ module nh_accum #(
       .clk      (clk),
       .rst      (rst),
       .flush    (abort_req),
-      .in_valid (push & ~abort_req),
-      .in_data  (push_data),
-      .in_tag   ({push_row == {ROW_W{1'b0}}, push_last}),
+      .in_valid (vin_valid_reg & ~abort_req),
+      .in_data  (vin_data_reg),
+      .in_tag   (vin_tag_reg),
       .out_valid(vs_valid),
       .out_sum  (vs_sum),
       .out_tag  (vs_tag)
