@@ -81,7 +81,8 @@ def ctrl_ok(words):
 
 MAX_HEAD_PLANES = 16  # HEAD_MASK bits
 _DMA_W2_USED = 0
-for _rng in (d.DMA_CHAN, d.DMA_DIR, d.DMA_GATHER, d.DMA_SCATTER, d.DMA_PAD_BYTE, d.DMA_MAX_LEN):
+for _rng in (d.DMA_CHAN, d.DMA_DIR, d.DMA_GATHER, d.DMA_SCATTER, d.DMA_PAD_BYTE, d.DMA_MAX_LEN,
+             d.DMA_WINDOW):
     _DMA_W2_USED |= _field_mask(_rng)
 
 
@@ -93,7 +94,16 @@ def check_dma(f, words):
         return d.ST_DESC_ERR
     if words[d.DMA_PLANE_WORD] & ~_field_mask(d.DMA_PLANES) & 0xFFFFFFFF:
         return d.ST_DESC_ERR
-    if any(words[d.DMA_HALO_LR_WORD + 1:]):
+    window = bool(d.get_field(words, d.DMA_CTRL_WORD, d.DMA_WINDOW))
+    # Word 14 is the window (FIRST, NUM) with WINDOW and zero without; word
+    # 15 is reserved.
+    if any(words[d.DMA_WIN_WORD + 1:]) or (not window and words[d.DMA_WIN_WORD]):
+        return d.ST_DESC_ERR
+    if any(words[d.DMA_HALO_LR_WORD + 1:d.DMA_WIN_WORD]):
+        return d.ST_DESC_ERR
+    if window and not (f["gather"] or f["scatter"]):
+        return d.ST_DESC_ERR
+    if window and d.get_field(words, d.DMA_WIN_WORD, d.DMA_WIN_NUM) == 0:
         return d.ST_DESC_ERR
     kl_en, kl_tok, kl_heads = kl_flags(words)
     if (kl_tok or kl_heads) and not kl_en:
@@ -136,6 +146,29 @@ CHK_OUT_FMT = 1 << 6
 CHK_DW_N = 1 << 7
 CHK_RESERVED = 1 << 8  # reserved fields and the static keep-list rules
 CHK_KEEP_COUNT = 1 << 9  # keep-list COUNT above the output rows
+
+
+def mode_ok(f):
+    """The MATMUL mode word's own rules (Descriptors, jobs and numerics,
+    ARRAY "MATMUL mode word"): reserved bits 15:4 zero, A_PLANE not 3;
+    GROUPED with GROUP_K nonzero, K = N*GROUP_K, A_KMAJOR clear, INT8
+    input, HM_N and HM_K clear; GROUP_K zero without GROUPED; A_PLANE
+    nonzero with A_ZP zero and A_KMAJOR clear.  True for CONV and DWCONV,
+    whose word 13 is the kernel word."""
+    if f["opcode"] != d.OP_MATMUL:
+        return True
+    if f["mode_rsvd"] or f["a_plane"] == 3:
+        return False
+    if f["grouped"]:
+        if f["group_k"] == 0 or f["k"] != f["n"] * f["group_k"]:
+            return False
+        if f["a_kmajor"] or f["in_fmt"] == d.FMT_BF16 or f["hm_n"] or f["hm_k"]:
+            return False
+    elif f["group_k"]:
+        return False
+    if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
+        return False
+    return True
 
 
 def array_check_bits(f, words, opcode):
@@ -184,6 +217,14 @@ def array_check_info(f, words, opcode, array_cols):
     return bits
 
 
+def array_info_specified(f, words, opcode, array_cols):
+    """True when the operand sequencer's DESC info of a failing ARRAY
+    descriptor is fixed by the specification: the mode word's checks have
+    no check bit assigned yet, so a descriptor that fails one of them has an
+    info that the model leaves open."""
+    return mode_ok(f) and array_keep_ok(f, words, opcode, array_cols)
+
+
 def array_keep_ok(f, words, opcode, array_cols):
     """Static keep-list and head-mask rules of an ARRAY descriptor
     (Descriptors, jobs and numerics, ARRAY "Keep list" and "Head mask"):
@@ -197,6 +238,10 @@ def array_keep_ok(f, words, opcode, array_cols):
     hm_k = bool(d.get_field(words, d.AR_FLAGS_WORD, d.AR_HM_K))
     if opcode != d.OP_MATMUL:
         return not kl_heads
+    if d.get_field(words, d.AR_MODE_WORD, d.AR_GROUPED):
+        # A grouped MATMUL takes the head mask per group (HM_N and HM_K are
+        # mode-word errors).
+        return True
     if kl_heads != (hm_n or hm_k):
         return False
     head_n = d.get_field(words, d.AR_OUT_WORD, d.AR_HEAD_N)
@@ -212,16 +257,21 @@ def check_array(f, words, opcode, array_cols=None):
     """Descriptor status of a MATMUL, CONV or DWCONV descriptor (static
     checks; the keep-list COUNT is checked when the command starts).  With
     ``array_cols`` None the keep-list rules are left out."""
-    if array_check_bits(f, words, opcode):
+    if array_check_bits(f, words, opcode) or not mode_ok(f):
         return d.ST_DESC_ERR
+    if f["opcode"] == d.OP_MATMUL and f["a_plane"] and f["in_fmt"] == d.FMT_BF16:
+        raise NotModelled("a nibble-plane A with BF16 input (not defined by the mode word)")
     if array_cols is not None and not array_keep_ok(f, words, opcode, array_cols):
         return d.ST_DESC_ERR
     return d.ST_OK
 
 
 def array_out_shape(f, opcode):
-    """(output rows, bytes per output row) of a legal ARRAY descriptor."""
+    """(output rows, bytes per output row) of a legal ARRAY descriptor (a
+    C_TRANS MATMUL: N rows of M elements, each at a multiple of C_stride)."""
     rows = f["m"] if opcode == d.OP_MATMUL else f["batch"] * f["oh"] * f["ow"]
+    if opcode == d.OP_MATMUL and f["c_trans"]:
+        return f["n"], rows * out_elem_bytes(f["out_fmt"])
     return rows, f["n"] * out_elem_bytes(f["out_fmt"])
 
 

@@ -166,6 +166,28 @@ FAULT_NAMES = {
 
 MEM_HI_BITS = AXI_ADDR_W - 32  # memory address bits held in the high word
 
+# Fields of the attention sub-command extensions (Descriptors, jobs and
+# numerics: DMA "gather and scatter window", ARRAY "MATMUL mode word").  A
+# header that defines them (same names with the NH_ prefix) is taken as it
+# is; otherwise the positions of the descriptor format apply.
+_EXTENSION_FIELDS = {
+    "DMA_WINDOW": 6,  # w2: gather or scatter window
+    "DMA_WIN_WORD": 14,  # FIRST 15:0, NUM 31:16
+    "DMA_WIN_FIRST": (15, 0),
+    "DMA_WIN_NUM": (31, 16),
+    "AR_MODE_WORD": 13,  # MATMUL mode word
+    "AR_GROUPED": 0,
+    "AR_A_PLANE": (2, 1),
+    "AR_C_TRANS": 3,
+    "AR_MODE_RSVD": (15, 4),
+    "AR_GROUP_K": (31, 16),
+    "A_PLANE_INT8": 0,
+    "A_PLANE_HI": 1,
+    "A_PLANE_LO": 2,
+}
+for _name, _value in _EXTENSION_FIELDS.items():
+    globals()[_name] = DEFS.setdefault("NH_" + _name, _value)
+
 # ---------------------------------------------------------------------------
 # Field access
 # ---------------------------------------------------------------------------
@@ -320,6 +342,7 @@ def dma(
     max_len=255,
     gather=False,
     scatter=False,
+    window=None,
     **hdr,
 ):
     """DMA 3-D transfer.
@@ -328,6 +351,8 @@ def dma(
     2/'s2s' scratchpad to scratchpad (``mem`` is then the source scratchpad
     address).  ``pad`` is (top rows, bottom rows, left bytes, right bytes).
     ``*_rs`` and ``*_ps`` are the row and plane strides in bytes.
+    ``window``: ``None`` or (FIRST, NUM) of a gather or scatter window (sets
+    WINDOW and word 14).
     """
     words = _header(OP_DMA, job, **hdr)
     w = DMA_CTRL_WORD
@@ -355,6 +380,11 @@ def dma(
     set_field(words, DMA_HALO_TB_WORD, DMA_PAD_BOTTOM, bottom, "pad_bottom")
     set_field(words, DMA_HALO_LR_WORD, DMA_PAD_LEFT, left, "pad_left")
     set_field(words, DMA_HALO_LR_WORD, DMA_PAD_RIGHT, right, "pad_right")
+    if window is not None:
+        first, num = window
+        set_field(words, w, DMA_WINDOW, 1)
+        set_field(words, DMA_WIN_WORD, DMA_WIN_FIRST, first, "first")
+        set_field(words, DMA_WIN_WORD, DMA_WIN_NUM, num, "num")
     return _words_to_bytes(words)
 
 
@@ -451,13 +481,22 @@ def matmul(
     hm_k=False,
     head_n=0,
     head_k=0,
+    grouped=False,
+    group_k=0,
+    a_plane=0,
+    c_trans=False,
+    mode_rsvd=0,
     **hdr,
 ):
     """MATMUL C[m][n] = sum_k (a(m,k) - a_zp) * (b(k,n) - zb(n)), post-processed.
 
     ``a``, ``b``, ``c``, ``p``: scratchpad byte addresses of A, B, C and the
     parameter records.  ``clip``: ``None`` or (lo, hi) in the output's
-    signedness.  ``out_fmt``: 'int8', 'int32' or a code.
+    signedness.  ``out_fmt``: 'int8', 'int32' or a code.  The mode word
+    (word 13): ``grouped`` and ``group_k`` (GROUPED, GROUP_K), ``a_plane``
+    (0 INT8, 1 or 'hi' high nibble plane, 2 or 'lo' low plane, 3 reserved),
+    ``c_trans`` (transposed output) and ``mode_rsvd`` (bits 15:4, for
+    descriptor-error tests).
     """
     words = _header(OP_MATMUL, job, **hdr)
     _array_common(
@@ -471,6 +510,13 @@ def matmul(
     set_field(words, AR_FLAGS_WORD, AR_HM_K, _flag(hm_k))
     set_field(words, AR_OUT_WORD, AR_HEAD_N, head_n, "head_n")
     set_field(words, AR_OUT_WORD, AR_HEAD_K, head_k, "head_k")
+    if isinstance(a_plane, str):
+        a_plane = {"int8": A_PLANE_INT8, "hi": A_PLANE_HI, "lo": A_PLANE_LO}[a_plane.lower()]
+    set_field(words, AR_MODE_WORD, AR_GROUPED, _flag(grouped))
+    set_field(words, AR_MODE_WORD, AR_GROUP_K, group_k, "group_k")
+    set_field(words, AR_MODE_WORD, AR_A_PLANE, a_plane, "a_plane")
+    set_field(words, AR_MODE_WORD, AR_C_TRANS, _flag(c_trans))
+    set_field(words, AR_MODE_WORD, AR_MODE_RSVD, mode_rsvd, "mode_rsvd")
     return _words_to_bytes(words)
 
 
@@ -857,6 +903,9 @@ def decode(desc):
                 get_field(words, DMA_HALO_LR_WORD, DMA_PAD_LEFT),
                 get_field(words, DMA_HALO_LR_WORD, DMA_PAD_RIGHT),
             ),
+            window=get_field(words, w, DMA_WINDOW),
+            win_first=get_field(words, DMA_WIN_WORD, DMA_WIN_FIRST),
+            win_num=get_field(words, DMA_WIN_WORD, DMA_WIN_NUM),
         )
     elif opcode in (OP_MATMUL, OP_CONV, OP_DWCONV):
         w = AR_FLAGS_WORD
@@ -901,6 +950,16 @@ def decode(desc):
             head_n=get_field(words, AR_OUT_WORD, AR_HEAD_N),
             head_k=get_field(words, AR_OUT_WORD, AR_HEAD_K),
         )
+        if opcode == OP_MATMUL:
+            out.update(
+                grouped=get_field(words, AR_MODE_WORD, AR_GROUPED),
+                group_k=get_field(words, AR_MODE_WORD, AR_GROUP_K),
+                a_plane=get_field(words, AR_MODE_WORD, AR_A_PLANE),
+                c_trans=get_field(words, AR_MODE_WORD, AR_C_TRANS),
+                mode_rsvd=get_field(words, AR_MODE_WORD, AR_MODE_RSVD),
+            )
+        else:
+            out.update(grouped=0, group_k=0, a_plane=0, c_trans=0, mode_rsvd=0)
     elif opcode == OP_SELECT:
         out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC))
     elif opcode == OP_IMP_CLEAR:

@@ -79,13 +79,25 @@ def planes_of(f):
     return [z for z in range(f["planes"]) if keep.head_kept(z)]
 
 
+def window_of(f, count):
+    """List entries [lo, hi) that a gather or scatter moves: every entry, or
+    with WINDOW the entries FIRST <= j < min(FIRST + NUM, COUNT) (empty when
+    FIRST >= COUNT)."""
+    if not f.get("window"):
+        return 0, count
+    lo = f["win_first"]
+    return lo, max(lo, min(lo + f["win_num"], count))
+
+
 def rows_of(f):
     """(memory row index, scratchpad row index) of every row of a plane, in
     descriptor order: (y, y) for a 3-D walk; (i_j, j) over the keep list for
-    gather and scatter (rows packed densely in the scratchpad)."""
+    gather and scatter (rows packed densely in the scratchpad); with WINDOW
+    (i_j, j - FIRST) over the window's entries."""
     keep = f.get("keep")
     if (f["gather"] or f["scatter"]) and keep is not None and keep.indices is not None:
-        return [(int(i), j) for j, i in enumerate(keep.indices)]
+        lo, hi = window_of(f, len(keep.indices))
+        return [(int(keep.indices[j]), j - lo) for j in range(lo, hi)]
     return [(y, y) for y in range(f["rows"])]
 
 

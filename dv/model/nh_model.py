@@ -944,7 +944,9 @@ class NpuModel:
         if status != d.ST_OK:
             # The operand sequencer's DESC event carries the failed checks.
             bits = nh_checks.array_check_info(f, words, opcode, self.cfg.array_cols)
-            self._complete(ring, index, words, name, status, d.FLT_DESC, bits)
+            specified = nh_checks.array_info_specified(f, words, opcode, self.cfg.array_cols)
+            self._complete(ring, index, words, name, status, d.FLT_DESC, bits,
+                           info_specified=specified)
             return
         kind = ARRAY_OPS[opcode]
         if kind != "matmul":
@@ -962,8 +964,18 @@ class NpuModel:
                                info_specified=False)
                 return
             elem_bytes = nh_checks.out_elem_bytes(f["out_fmt"])
-            undet = nh_fp.fp_undetermined(self._spad_indet, f, kind, f["in_fmt"] == d.FMT_BF16,
-                                          elem_bytes)
+            if nh_numerics.mode_active(f, kind):
+                # The floating-point path reads the bias (with BIAS_EN), the
+                # scale and the B zero point of each record.
+                used = [4, 5, 6, 7, 9] + ([0, 1, 2, 3] if f["bias_en"] else [])
+                p_index = (f["p"] + 16 * np.arange(f["n"], dtype=np.int64)[:, None]
+                           + np.array(used)[None, :]) % spad.size
+                undet = (nh_numerics.mode_operands_undetermined(self._spad_indet, f)
+                         | self._spad_indet[p_index].any(axis=1)[None, :])
+                undet = np.repeat(undet, elem_bytes, axis=1)
+            else:
+                undet = nh_fp.fp_undetermined(self._spad_indet, f, kind,
+                                              f["in_fmt"] == d.FMT_BF16, elem_bytes)
         else:
             bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
             acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
@@ -977,8 +989,16 @@ class NpuModel:
             elem_bytes = out.shape[1] // f["n"]
             undet = np.repeat(undet, elem_bytes, axis=1)
         width = out.shape[1]
-        rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
-        index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
+        if kind == "matmul" and f["c_trans"]:
+            # C_TRANS: element (m, n) at C + n*C_stride + m*size.
+            col = np.arange(f["n"], dtype=np.int64)
+            elem = (f["c"] + col[None, :, None] * f["c_stride"]
+                    + (np.arange(f["m"], dtype=np.int64) * elem_bytes)[:, None, None]
+                    + np.arange(elem_bytes, dtype=np.int64)[None, None, :])
+            index_arr = elem.reshape(f["m"], width) % spad.size
+        else:
+            rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
+            index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
         if n_keep is not None:
             # Output columns of pruned heads are not written.
             cols = (n_keep[:, None] * elem_bytes + np.arange(elem_bytes)[None, :]).reshape(-1)
@@ -1199,14 +1219,42 @@ class NpuModel:
             raise ModelError("a keep-list reader reads a slot the model does not determine")
         return nh_imp_model.read_slot(self.spad_read, addr, bound, kl_tok, kl_heads)
 
+    def _read_window(self, words, f):
+        """(status, KeepList) of a gather or scatter with WINDOW: the header
+        check (COUNT at most ROWS) as for every gather, and the strictly
+        ascending order between consecutive entries of the window only
+        (entries outside it are not checked; indices at or above ROWS are
+        found by the caller).  The list holds every entry; ``rows_of`` takes
+        the window."""
+        addr = self.slot_addr(d.get_field(words, 1, d.HDR_KL_SLOT))
+        count, head_mask = struct.unpack("<HH", self.spad_read(addr, 4))
+        kl_heads = bool(d.get_field(words, 1, d.HDR_KL_HEADS))
+        keep = nh_imp_model.KeepList(head_mask=head_mask if kl_heads else None)
+        lo, hi = nh_dma_model.window_of(f, count)
+        if self._spad_undet_any(addr, d.KL_HDR_BYTES) or self._spad_undet_any(
+                addr + d.KL_HDR_BYTES + 2 * lo, 2 * (hi - lo)):
+            raise ModelError("a keep-list reader reads a slot the model does not determine")
+        if count > f["rows"]:
+            return d.ST_DESC_ERR, keep
+        idx = np.frombuffer(self.spad_read(addr + d.KL_HDR_BYTES, 2 * count), dtype="<u2")
+        keep.indices = idx.astype(np.int64)
+        window = keep.indices[lo:hi]
+        if window.size > 1 and not np.all(np.diff(window) > 0):
+            return d.ST_DESC_ERR, keep
+        return d.ST_OK, keep
+
     def _dma_keep(self, ring, index, words, f, addr):
         """Keep list of a DMA: attaches it to ``f``; False after completing
         the command with a descriptor error (a bad list, or an index at or
         above ROWS: rows before it may have moved)."""
-        status, keep = self._read_keep(words, f["rows"])
+        if f["window"]:
+            status, keep = self._read_window(words, f)
+        else:
+            status, keep = self._read_keep(words, f["rows"])
         f["keep"] = keep
         if status == d.ST_OK and keep is not None and keep.indices is not None:
-            if (f["gather"] or f["scatter"]) and np.any(keep.indices >= f["rows"]):
+            lo, hi = nh_dma_model.window_of(f, len(keep.indices))
+            if (f["gather"] or f["scatter"]) and np.any(keep.indices[lo:hi] >= f["rows"]):
                 status = d.ST_DESC_ERR
         if status == d.ST_OK:
             return True
@@ -1244,6 +1292,10 @@ class NpuModel:
             return None
         keep = nh_imp_model.KeepList(head_mask=head_mask)
         n_keep = k_keep = None
+        if kl_heads and f.get("grouped"):
+            # A grouped MATMUL skips the group (and output column) of each
+            # pruned head n.
+            n_keep = np.flatnonzero([keep.head_kept(int(n)) for n in range(f["n"])])
         if kl_heads and f["hm_n"]:
             heads = np.arange(f["n"]) // f["head_n"]
             n_keep = np.flatnonzero([keep.head_kept(int(h)) for h in heads])

@@ -128,6 +128,81 @@ def dwconv_index(f):
 _INDEX = {"matmul": matmul_index, "conv": conv_index, "dwconv": dwconv_index}
 
 
+# ---------------------------------------------------------------------------
+# MATMUL mode word: grouped MATMUL and nibble-plane A (Descriptors, jobs and
+# numerics, ARRAY "MATMUL mode word")
+# ---------------------------------------------------------------------------
+
+
+def mode_active(f, opcode_kind):
+    """True for a MATMUL whose mode word changes the operands (GROUPED or a
+    nibble-plane A); C_TRANS alone changes only where the output goes."""
+    return opcode_kind == "matmul" and bool(f.get("grouped") or f.get("a_plane"))
+
+
+def mode_a_index(f):
+    """Scratchpad byte address [M, K] of each a(m,k) under the mode word
+    (row-major A; a nibble plane holds element k in byte k >> 1)."""
+    m_idx = np.arange(f["m"], dtype=np.int64)
+    k_idx = np.arange(f["k"], dtype=np.int64)
+    col = k_idx >> 1 if f["a_plane"] else k_idx
+    return f["a"] + m_idx[:, None] * f["a_stride"] + col[None, :]
+
+
+def mode_a_values(spad, f):
+    """a(m,k) [M, K] as int64: INT8 bytes in A's signedness, or nibble
+    elements (bits 3:0 for even k, 7:4 for odd k), sign-extended for the
+    high plane and zero-extended for the low plane."""
+    raw = _gather(spad, mode_a_index(f))
+    if not f["a_plane"]:
+        return as_signed8(raw, f["a_signed"])
+    shift = 4 * (np.arange(f["k"], dtype=np.int64) & 1)
+    nib = (raw >> shift[None, :]) & 15
+    if f["a_plane"] == d.A_PLANE_HI:
+        nib = np.where(nib >= 8, nib - 16, nib)
+    return nib
+
+
+def mode_b_index(f):
+    """Scratchpad byte address [K] of B[k] of a grouped MATMUL (one vector
+    of N*GROUP_K elements), or [K, N] of b(k,n) otherwise."""
+    if f["grouped"]:
+        return f["b"] + np.arange(f["k"], dtype=np.int64)
+    return matmul_index(f)[1]
+
+
+def mode_accumulate(spad, f, b_zp, k_keep=None):
+    """INT32 accumulators of a MATMUL with GROUPED or a nibble-plane A:
+    GROUPED sums over k in [n*GROUP_K, (n+1)*GROUP_K) only, with b(k,n) =
+    B[k]; every difference is exact and the sum wraps modulo 2^32."""
+    a_zp = 0 if f["a_plane"] else byte_value(f["a_zp"], f["a_signed"])
+    a_val = mode_a_values(spad, f)
+    if k_keep is not None:
+        a_val = np.where(k_keep[None, :], a_val, a_zp)
+    if f["grouped"]:
+        group = np.arange(f["k"], dtype=np.int64) // f["group_k"]
+        b_val = as_signed8(_gather(spad, mode_b_index(f)), f["b_signed"])
+        prod = (a_val - a_zp) * (b_val - b_zp[group])[None, :]
+        acc = prod.reshape(f["m"], f["n"], f["group_k"]).sum(axis=2)
+    else:
+        b_val = as_signed8(_gather(spad, mode_b_index(f)), f["b_signed"])
+        acc = _exact_matmul(a_val - a_zp, b_val - b_zp[None, :])
+    return wrap32(acc)
+
+
+def mode_operands_undetermined(undet, f):
+    """Boolean [M, N]: outputs of a mode-word MATMUL that read a
+    not-determined A or B byte."""
+    size = undet.size
+    a_bad = undet[mode_a_index(f) % size].any(axis=1)
+    b_index = mode_b_index(f) % size
+    if f["grouped"]:
+        b_bad = undet[b_index].reshape(f["n"], f["group_k"]).any(axis=1)
+    else:
+        b_bad = undet[b_index].any(axis=0)
+    return a_bad[:, None] | b_bad[None, :]
+
+
 def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):
     """INT32 accumulators acc(m, n) (int64 array holding int32 values).
 
@@ -136,6 +211,8 @@ def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):
     descriptor's rows: a keep list's COUNT); ``k_keep``: None or a boolean
     mask over k of the terms taken (MATMUL head mask HM_K).
     """
+    if mode_active(f, opcode_kind):
+        return mode_accumulate(spad, f, b_zp, k_keep)
     a_zp = byte_value(f["a_zp"], f["a_signed"])
     a_index, b_index = _INDEX[opcode_kind](f)
     a_index = a_index[:f["m"]]
@@ -154,15 +231,18 @@ def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):
 def output_undetermined(undet, f, opcode_kind):
     """Boolean [M, N]: output elements that depend on a not-determined
     operand byte or parameter byte (``undet``: the scratchpad's mask)."""
-    a_index, b_index = _INDEX[opcode_kind](f)
-    a_index = a_index[:f["m"]]
     size = undet.size
-    a_bad = undet[a_index % size]
-    b_bad = undet[b_index % size]
-    if opcode_kind == "dwconv":
-        out = a_bad.any(axis=1) | b_bad.any(axis=0)[None, :]
+    if mode_active(f, opcode_kind):
+        out = mode_operands_undetermined(undet, f)
     else:
-        out = a_bad.any(axis=1)[:, None] | b_bad.any(axis=0)[None, :]
+        a_index, b_index = _INDEX[opcode_kind](f)
+        a_index = a_index[:f["m"]]
+        a_bad = undet[a_index % size]
+        b_bad = undet[b_index % size]
+        if opcode_kind == "dwconv":
+            out = a_bad.any(axis=1) | b_bad.any(axis=0)[None, :]
+        else:
+            out = a_bad.any(axis=1)[:, None] | b_bad.any(axis=0)[None, :]
     used = [9]  # B zero point
     if f["bias_en"]:
         used += [0, 1, 2, 3]
