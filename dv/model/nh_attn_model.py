@@ -19,7 +19,10 @@ a masked key and every key of a row without an unmasked kept key have
 ``l`` unchanged; ``Q_ZP`` applies to the nibble-plane sums as to the INT8
 sum; reserved descriptor bits and a misaligned WORK or PARAM are descriptor
 errors; the work-area size takes the slot's COUNT and HEAD_MASK; an ATTN
-whose exp or recip table region is not loaded completes with FTAB.
+whose exp or recip table region is not loaded completes with FTAB; the
+work area of a single query has ``Q' = 1`` (the page's rounding of NQ to
+ARRAY_ROWS is taken for many queries only, so that the single-query target
+fits the scratchpad).
 """
 
 import struct
@@ -116,7 +119,11 @@ def work_regions(f, cfg, n_kept, h_kept):
     64-byte aligned, in the page's order; regions of size 0 are left out."""
     r = chunk_rows(cfg, f["many"])
     t_r = _round_up(n_kept, r)
-    q_r = _round_up(f["nq"], cfg.array_rows)
+    # Q' is NQ rounded up to ARRAY_ROWS for many queries (queries are array
+    # rows); a single query keeps one row per head (Q' = 1): with the
+    # rounding, the single-query target's score and P buffers alone would
+    # be 5 MiB, beyond the macrocell's scratchpad.
+    q_r = _round_up(f["nq"], cfg.array_rows) if f["many"] else f["nq"]
     e = f["h"] * f["dim"] // (2 if f["nibble"] else 1)
     sizes = [
         ("k", 2 * r * e),
