@@ -31,6 +31,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import nh_desc as d
+from . import nh_dma_model
 from . import nh_fp as fp
 from . import nh_vec
 from .nh_checks import NotModelled
@@ -509,9 +510,8 @@ def execute(model, words):
         if tokens.size and model._error_of(base, base + (f["t"] - 1) * tstride + width,
                                            False) is not None:
             raise NotModelled("an AXI error on an ATTN fetch")
-    if f["nibble"] and tokens.size and model._error_of(
-            f["k_lo"], f["k_lo"] + (f["t"] - 1) * f["k_tstride"] + row // 2, False) is not None:
-        raise NotModelled("an AXI error on an ATTN low-plane fetch")
+    low_plane_error = f["nibble"] and tokens.size and model._error_of(
+        f["k_lo"], f["k_lo"] + (f["t"] - 1) * f["k_tstride"] + row // 2, False) is not None
     v = mem[np.minimum(idx_v, cfg.mem_size - 1)].view(np.int8).astype(np.int64)
     v = v.reshape(f["t"], h, dim)
     reads.append(idx_v[tokens])
@@ -519,6 +519,10 @@ def execute(model, words):
         raise NotModelled("ATTN keys or values the model does not determine")
     res = compute(table, params, qv, v, tokens, heads, chunk_rows(cfg, f["many"]),
                   causal=f["causal"], q_pos0=f["q_pos0"], **keys)
+    if low_plane_error:
+        failed = refetch_error(model, f, tokens, heads, res)
+        if failed is not None:
+            return failed
     size = out_size(f)
     out = store_bytes(res.o, f["out_fmt"], f["out_signed"], params.out_zp)  # [H', NQ, D*size]
     spad = model.spad_np
@@ -540,3 +544,52 @@ def execute(model, words):
         imp.l = min(imp.l + 1, 255)
     model.attn_last = res
     return (d.ST_OK, None, None, True)
+
+
+def refetch_bursts(model, f, tokens, head):
+    """AXI read bursts of the low-plane refetch of one head (attention
+    sequencer page, "Single query (decode)"): a gather of that head's
+    ``D/2`` bytes of every kept token in list order, each row split by the
+    burst split rule."""
+    half = f["dim"] // 2
+    out = []
+    for t in tokens:
+        addr = f["k_lo"] + int(t) * f["k_tstride"] + head * half
+        out += nh_dma_model.split_row(addr, half, model.cfg.beat_bytes, 255,
+                                      model.cfg.max_burst_beats)
+    return out
+
+
+def refetch_error(model, f, tokens, heads, res):
+    """The failed low-plane refetch, or None when every refetch of a
+    flagged head answers OKAY.  The flagged heads are refetched in
+    ascending order; the first burst that answers an error fails the
+    command: the DMA's fault event (its source, the burst's AxADDR), then
+    ``NH_FLT_REFETCH`` (head and plane address: its info layout is not
+    fixed), the command's status the DMA's.  Nothing more is written: the
+    output rows, the work area and (IMP_EN) the tables are not determined,
+    since the unflagged heads' pass 2 may have run meanwhile."""
+    flagged = [int(heads[i]) for i in range(heads.size) if res.flags[i].any()]
+    beat = model.cfg.beat_bytes
+    statuses = {"slverr": (d.ST_AXI_SLVERR, d.FLT_DMA_RD), "decerr": (d.ST_AXI_DECERR, d.FLT_DMA_RD),
+                "timeout": (d.ST_AXI_TIMEOUT, d.FLT_DMA_TIMEOUT)}
+    for head in flagged:
+        for burst in refetch_bursts(model, f, tokens, head):
+            kind = model._error_of(*burst.span(beat), False)
+            if kind is None:
+                continue
+            status, src = statuses[kind]
+            job = model.job.job_id
+            severity = model.faults.event(src, job, burst.axaddr)
+            model._fault_irq(src)
+            row = f["h"] * f["dim"] * out_size(f)
+            for qq in range(f["nq"]):
+                model._mark_spad(f["o"] + qq * f["o_stride"], row)
+            size = work_bytes(f, model.cfg, tokens.size, heads.size)
+            if size:
+                model._mark_spad(f["work"], size)
+            if f["imp"]:
+                model.imp_undet = True
+            model.attn_abort = severity != d.SEV_LOG
+            return (status, d.FLT_REFETCH, 0, False)
+    return None

@@ -831,7 +831,13 @@ class NpuModel:
                            info_specified=False)
             return
         if opcode == d.OP_ATTN and self.cfg.attn_engine:
+            self.attn_abort = False
             self._complete(ring, index, words, name, *nh_attn_model.execute(self, words))
+            if self.attn_abort:
+                # A failed refetch raises the DMA's event before the
+                # sequencer's: the job aborts by the severity of either.
+                self._abort_job()
+                raise _Abort()
             return
         if opcode in NO_ENGINE_OPS:
             self._complete(ring, index, words, name, d.ST_NO_ENGINE, d.FLT_DESC, addr)

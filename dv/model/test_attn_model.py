@@ -694,3 +694,40 @@ def test_nibble_with_causal_mask_and_keep_list():
     for name in ("p", "pq", "o"):
         assert np.array_equal(getattr(res, name),
                               np.where(sel, getattr(full, name), getattr(high, name))), name
+
+
+@pytest.mark.parametrize("kind, status, src", [("slverr", d.ST_AXI_SLVERR, d.FLT_DMA_RD),
+                                               ("decerr", d.ST_AXI_DECERR, d.FLT_DMA_RD),
+                                               ("timeout", d.ST_AXI_TIMEOUT,
+                                                d.FLT_DMA_TIMEOUT)])
+def test_refetch_error_fails_the_command(kind, status, src):
+    """A low-plane refetch that answers an error (attention sequencer page,
+    "Single query (decode)"): the DMA's event with the burst's AxADDR, then
+    REFETCH, the command's status the DMA's, the job aborted at the default
+    severities; an error on a head that is not flagged is never fetched."""
+    h, dim, t = 4, 16, 24
+    qv, k, v = operands(91, 1, h, dim, t)
+    p = params(default_scale(dim) * 40, l_thr=0.5)  # every row flagged
+    model = new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_ABORT
+    load(model, qv, k, v, p, nibble=True)
+    row = h * dim // 2
+    bad = KLOMEM + 7 * row + 2 * (dim // 2)  # token 7, head 2
+    model.axi_error(bad, bad + dim // 2, kind, "read")
+    assert run(model, [desc(h, dim, t, nibble=True)]) == [status]
+    ev = model.faults.events
+    assert [e.src for e in ev] == [src, d.FLT_REFETCH]
+    beat = model.cfg.beat_bytes
+    assert ev[0].info == bad - bad % beat and ev[0].info_specified and not ev[1].info_specified
+    assert model.faults.first_src == src and model.rings[0].halted and not model.records
+    # The same error with no row flagged: no refetch, the command is OK.
+    model = new_model()
+    load(model, qv, k, v, params(default_scale(dim)), nibble=True)
+    model.axi_error(bad, bad + dim // 2, kind, "read")
+    assert run(model, [desc(h, dim, t, nibble=True)]) == [d.ST_OK]
+    # Flagged rows on other heads only: head 2 kept out by the head mask.
+    model = new_model()
+    load(model, qv, k, v, p, nibble=True)
+    model.axi_error(bad, bad + dim // 2, kind, "read")
+    model.spad_write(KL_BASE, d.keep_slot([], head_mask=0b1011))
+    assert run(model, [desc(h, dim, t, nibble=True, kl=0, kl_heads=True)]) == [d.ST_OK]
