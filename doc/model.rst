@@ -74,7 +74,12 @@ Constants
 ``OPCODE_NAMES``, ``STATUS_NAMES`` and ``FAULT_NAMES`` map codes to names. A
 definition the package needs and the headers lack raises ``ImportError``
 naming it. The environment variable ``NH_INCLUDE_DIR`` points the parser at
-another copy of the headers.
+another copy of the headers. The fields of the gather and scatter window
+and of the MATMUL mode word (``DMA_WINDOW``, ``DMA_WIN_WORD``,
+``DMA_WIN_FIRST``, ``DMA_WIN_NUM``, ``AR_MODE_WORD``, ``AR_GROUPED``,
+``AR_A_PLANE``, ``AR_C_TRANS``, ``AR_MODE_RSVD``, ``AR_GROUP_K``) are taken
+from the headers when they define them under those names, and otherwise
+from the bit positions of :doc:`descriptors`.
 
 Descriptor encoders
 -------------------
@@ -109,8 +114,9 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``dma(job, chan, dir, mem, spad, row_bytes, ...)``
     DMA, with the keywords ``rows=1, planes=1, mem_rs=0, mem_ps=0,
     spad_rs=0, spad_ps=0, pad=(0, 0, 0, 0), pad_byte=0, max_len=255,
-    gather=False, scatter=False``; a gather or scatter also names its slot
-    with ``kl=slot, kl_tokens=True``. ``dir`` is 0 or 'rd' (memory to
+    gather=False, scatter=False, window=None``; a gather or scatter also
+    names its slot with ``kl=slot, kl_tokens=True``, and ``window=(FIRST,
+    NUM)`` sets WINDOW and word 14. ``dir`` is 0 or 'rd' (memory to
     scratchpad), 1 or 'wr', 2 or 's2s' (``mem`` is then the source
     scratchpad address); ``pad`` is (top rows, bottom rows, left bytes,
     right bytes); ``*_rs`` and ``*_ps`` are row and plane strides.
@@ -118,7 +124,9 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
     MATMUL, with the keywords ``a_signed=False, b_signed=True,
     a_kmajor=False, b_kmajor=False, out_fmt='int8', out_signed=True,
     bias=True, clip=None, a_zp=0, out_zp=0, in_fmt=0, sparse=False,
-    hm_n=False, hm_k=False, head_n=0, head_k=0``. ``out_fmt`` is 'int8', 'int32' or a code; ``clip`` is ``None`` or (lo,
+    hm_n=False, hm_k=False, head_n=0, head_k=0`` and the mode word's
+    ``grouped=False, group_k=0, a_plane=0`` (0, 1 or 'hi', 2 or 'lo', 3),
+    ``c_trans=False, mode_rsvd=0`` (bits 15:4). ``out_fmt`` is 'int8', 'int32' or a code; ``clip`` is ``None`` or (lo,
     hi) in the output's signedness; zero points are given in their
     operand's signedness.
 ``conv(job, a, b, c, p, n, cin, batch, oh, ow, kh, kw, ...)``
@@ -343,6 +351,21 @@ MATMUL, CONV and DWCONV follow the operand definitions and the numerics of
 bias, INT32 output, or requantization with the exact 64-bit product, rounding
 half toward positive infinity, output zero point, saturation and clip.
 
+Gather and scatter windows (DMA word 2 bit 6 WINDOW, word 14 FIRST and NUM)
+move the list entries ``FIRST <= j < min(FIRST + NUM, COUNT)`` only, entry
+``j`` to or from dense scratchpad row ``j - FIRST``; the strictly ascending
+order is checked between consecutive moved entries and the ROWS bound on
+the moved entries only, so entries outside the window may hold anything.
+The MATMUL mode word (word 13): GROUPED sums the k-steps of group ``n``
+only, with ``b(k,n) = B[k]`` (one vector of ``N*GROUP_K`` bytes, B_KMAJOR
+and the B stride ignored), skips the groups and output columns of pruned
+heads with KL_HEADS, and replaces M by COUNT with KL_TOKENS; A_PLANE reads
+4-bit elements (element ``k`` of row ``m`` in byte ``A + m*A_stride + (k >>
+1)``, bits 3:0 for even ``k``), sign-extended for the high plane and
+zero-extended for the low plane; C_TRANS stores element ``(m, n)`` at ``C +
+n*C_stride + m*size`` on every output path. All of word 13 zero is the
+MATMUL of before; CONV and DWCONV keep their kernel word.
+
 BF16 inputs and BF16 or FP32 outputs follow "Floating-point conventions",
 "BF16 accumulation" and "Floating-point output path" bit for bit. Values are
 bit patterns; products and integer conversions are formed exactly in float64
@@ -413,6 +436,14 @@ below, and a test that depends on one should say so:
 * A shift byte above 31 in a parameter record is used as it is.
 * Overlapping destination rows of one DMA or one ARRAY command are written in
   descriptor order.
+* A gather or scatter with WINDOW still fails with DESC_ERR before any
+  burst when the slot's COUNT is above ROWS (the header check of every
+  gather); only the index checks are limited to the moved entries.
+* The descriptor errors of the MATMUL mode word have no check bit in the
+  operand sequencer's DESC info yet: a MATMUL that fails one of them has
+  its info marked not specified. A nibble-plane A with BF16 input is not
+  defined by the mode word (neither an error nor a meaning) and raises
+  ``NotModelled``.
 * BF16 element addressing: every bare element index (k, m, n, c) of the
   operand formulas is doubled, and C_PITCH, the strides and the image stride
   stay in bytes; the row index of a B_KMAJOR CONV weight is
@@ -497,9 +528,23 @@ work area and (IMP_EN) the tables are not determined. Readings of the page
 kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
 bits and misaligned WORK or PARAM are descriptor errors; the work-area size
 takes the slot's COUNT and HEAD_MASK; a missing exp or recip table region
-completes with FTAB. An AXI error on a K, V or low-plane fetch, and operands
-or slots the model does not determine, raise ``NotModelled`` (the low-plane
-refetch error, ``NH_FLT_REFETCH``, is not modelled).
+completes with FTAB. The work area of a single query has ``Q' = 1``: the
+page's table rounds NQ up to ARRAY_ROWS, which for the single-query target
+(2,048 tokens, 16 heads, D 64) gives a 5.4 MB work area, ten times the
+macrocell's scratchpad, so the model takes the rounding for many queries
+only (the target's work area is then 295,040 bytes). A low-plane refetch
+that answers an error: the flagged heads are refetched in ascending order,
+each as a gather of the head's ``D/2`` bytes of every kept token in list
+order split by the burst split rule; the first burst that answers an error
+raises the DMA's event (DMA_RD, or DMA_TIMEOUT, with the burst's AxADDR),
+then ``NH_FLT_REFETCH`` (its info, head and plane address, has no fixed
+layout and is not specified), and the command completes with the DMA's
+status; the job aborts by the severity of either event; the output rows,
+the work area and (IMP_EN) the tables are not determined. An error on a
+low-plane row that no flagged head reads is never seen. The order of the
+two events at the fault manager is the model's reading: the first-error
+capture may hold either. An AXI error on a K or V fetch, and operands or
+slots the model does not determine, raise ``NotModelled``.
 
 SELECT engine, keep lists, gather and scatter
 ---------------------------------------------
@@ -634,6 +679,23 @@ each configuration (macrocell single query) and the causal mask from
 against the float32 table updates and ``L``, IMP_EN without IMP_CLEAR,
 NO_ENGINE with the engine off, FTAB without the table, 28 descriptor errors
 and a legal command, and the reservation of the K channel.
+
+``dv/model/test_ext_model.py`` checks the window and mode-word encoders
+against the bit positions of the formats; gathers and scatters with random
+windows (inside the list, past its end, from past COUNT) and head masks
+against a row-by-row evaluation of the format; that entries outside the
+window are neither checked nor moved; every window descriptor error; the
+grouped MATMUL against a NumPy einsum per group (random N, GROUP_K, M,
+signedness, zero points, B_KMAJOR ignored), with a head mask and a keep
+list (pruned columns and rows keep their bytes); the high and low nibble
+planes of a split INT8 A, grouped and not, against NumPy and ``16*hi + lo``
+against the INT8 result; C_TRANS with INT32, INT8, FP32 and BF16 outputs
+against the plain output's placement and with a keep list; every mode-word
+descriptor error (nothing written, info not specified); and legal mode
+words and a CONV with its kernel word. ``dv/model/test_attn_model.py`` also
+checks the refetch error (SLVERR, DECERR, time-out: the two events, the
+AxADDR, the status, the abort) and that an error on a row no flagged head
+reads is not seen.
 
 ``dv/model/test_imp_model.py`` checks the FP32 addition against an exact
 rational evaluation rounded by hand (special values, flush, ties, 12,000

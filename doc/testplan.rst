@@ -759,7 +759,7 @@ SW_ABORT     command processor test_fault_sev_sources      test_abort_sw,
                                                            test_abort_drain,
                                                            test_abort_halo
 FTAB         (not raised)      no test                     no test
-REFETCH      (not raised)      no test                     no test
+REFETCH      attention seq.    no test                     test_attn_refetch_slverr
 ============ ================= =========================== ===========================
 
 Fatal severity (fault_fatal and STATUS.fatal held through W1C, FLT_CLEAR and
@@ -899,6 +899,116 @@ score descending, then index ascending). Each test is listed in
        (printed); the AR record holds exactly the listed rows.
      - target of the requirements; model
 
+Attention sub-commands and attention
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA gather and scatter window and the MATMUL mode word (grouped
+MATMUL, nibble-plane A, transposed output) of :doc:`descriptors`, and the
+ATTN command of :doc:`units/attn`. Each test is listed in
+``dv/known_failures.txt`` while the design lacks what it exercises; every
+one of them was run on the RTL of this release and fails there for that
+reason (the window is a descriptor error, the mode word is ignored, ATTN
+completes with NO_ENGINE), with the model's side of every job run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 52 22
+
+   * - Test (seed)
+     - Config
+     - Checks
+     - Expected values
+   * - test_dma_window (0x3D0A)
+     - s
+     - Gather and scatter windows inside the list, NUM past the end, FIRST
+       at or past COUNT, the whole list, one entry, the last entry with NUM
+       0xFFFF; head masks over several planes; entries outside the window
+       out of order and at or above ROWS (not moved, not checked); stressed
+       memory; the AR record holds only the window's rows of kept planes and
+       every one of them.
+     - model; window rows in the test
+   * - test_matmul_grouped (0x6C0B)
+     - s
+     - Grouped MATMUL of random N (below, at and above the array columns),
+       GROUP_K and M, random signedness and zero points, B_KMAJOR and B
+       stride set at random (ignored), INT32 and INT8 outputs, a keep list,
+       head-mask skipped groups (their columns keep their bytes), GROUP_K 1.
+     - NumPy einsum per group, the integer requantization written in the
+       test; model (the two compared too)
+   * - test_matmul_nibble (0x41BB)
+     - s
+     - High and low nibble planes of an INT8 A (odd K, K of five, long K, N
+       above the array columns, grouped), each against NumPy, and
+       ``16*hi + lo`` of the device's outputs against its INT8-A output;
+       INT8 output of each plane.
+     - NumPy; the device's INT8-A run; model
+   * - test_matmul_ctrans (0xC7A5)
+     - s
+     - C_TRANS with INT32, INT8, FP32 and BF16 outputs, M and N leaving edge
+       tiles both ways, one row, one column, spare bytes after each column
+       (unwritten), a keep list, grouped INT32 scores (rows = tokens, column
+       = head) with a head mask and a keep list, grouped nibble scores.
+     - NumPy (FP32: float32 of the INT32 sum times the scale); model
+   * - test_ext_desc_errors (0xDE5D)
+     - s
+     - At log severity: WINDOW without GATHER or SCATTER (read, write), NUM
+       0, word 14 without WINDOW (plain, gather), word 15 with WINDOW, mode
+       word bits 15:4, A_PLANE 3, GROUPED with GROUP_K 0, GROUP_K without
+       GROUPED, K other than N*GROUP_K, GROUPED with A_KMAJOR, BF16, HM_N or
+       HM_K, A_PLANE with A_ZP or A_KMAJOR: DESC_ERR records, output kept,
+       DESC count; at abort severity one window and one mode-word error: ring
+       halted, fault record.
+     - model
+   * - test_attn_decode_random (0xA77D)
+     - s
+     - Single-query ATTN over random H, D (16, 32) and T, no list, random
+       lists, every token, one token, head masks, IMP_EN with the table image
+       copied out, INT8 and BF16 outputs, random zero points and channels,
+       stressed memory.
+     - model (bit for bit)
+   * - test_attn_nibble (0x9B1E)
+     - s
+     - NIBBLE with thresholds that flag no row, some rows (between the rows'
+       high-plane normalizers) and every row, with a keep list and a head
+       mask; the low plane read only for heads with a flagged row, and for
+       all their kept tokens.
+     - model; flags none, some, all in the model
+   * - test_attn_refetch_slverr (0x5E1F)
+     - s
+     - SLVERR on one low-plane row of a flagged head: ring halted, DMA_RD and
+       REFETCH in FLT_STATUS, first-error capture one of them with the job
+       (DMA_RD: the burst's AxADDR), no record, STATUS idle; restart and the
+       same command again correct.
+     - model; the AxADDR from the error region
+   * - test_attn_refetch_overlap (0x0E1A)
+     - s
+     - Every low-plane burst held 4,000 cycles (one head flagged): no ATTN
+       completion while held, the ARRAY busy counter grows by at least half
+       the other heads' PV cycles at the grouped rate; outputs after the
+       release.
+     - grouped-mode rate of the operand sequencer page; model
+   * - test_attn_abort (0xAB07)
+     - s
+     - CTRL.abort and deadline expiry in pass 1 (first K read), the refetch
+       (first low-plane read), pass 2 (first V read) and the tail (nine
+       tenths of a reference run): ring halted, fault record, no write of
+       the job after abort_req, STATUS idle, restart and a correct job.
+     - model
+   * - test_attn_layers (0x1A7E)
+     - s
+     - One job: IMP_CLEAR, two dense layers with IMP_EN, head and token
+       SELECT, a layer on the selected slot, a NIBBLE layer on it; outputs,
+       slots and table image; warm-up of two (real selects) and three (all
+       kept) layers.
+     - model
+   * - test_attn_target (0xA7A6)
+     - m
+     - Single query, 2,048 tokens, 16 heads, D 64, 100-cycle latency: keep
+       list of 1,024 random tokens against dense, read bytes at most 0.52
+       and cycles at most 0.60 of dense; the dense read-bus occupancy
+       printed ("ATTN TARGET").
+     - target of the requirements; model
+
 Unit test benches and pytest suites
 -----------------------------------
 
@@ -918,7 +1028,12 @@ written in the bench, and asserts that its stimulus classes were hit.
 encoders, ring and job execution, DMA transfers and numerics (the INT32
 accumulators against onnxruntime); ``dv/model/test_imp_model.py`` its
 SELECT-class commands, FP32 additions, selection rule, gathers, scatters,
-head masks and keep-list matmuls; ``dv/checks/test_sw_header.py`` checks
+head masks and keep-list matmuls; ``dv/model/test_attn_model.py`` the ATTN
+numerics against float64 within the page's bound, keep lists, importance
+orders, descriptor errors and refetch errors; ``dv/model/test_ext_model.py``
+the gather and scatter window row by row, the grouped MATMUL against an
+einsum per group, the nibble planes against the INT8 product, the
+transposed output, and every window and mode-word descriptor error; ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.
@@ -973,10 +1088,11 @@ processor's issue rates) and the pass and fail counts.
 Not covered yet
 ---------------
 
-Attention, BF16, progressive precision and the standalone vector
-operations belong to later releases and have no test here (only the VECTOR
-issue path, which completes VEC and FTAB_LOAD with NO_ENGINE, is tested);
-low-plane refetch errors are not yet verified. The importance-table,
+BF16 and the standalone vector operations are tested where the sections
+above say so. Attention, progressive precision and low-plane refetch errors
+have the tests of "Attention sub-commands and attention", which fail on this
+release's RTL (no attention sequencer): they are written and run, not
+verified. The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
 verified only where those tests pass (see ``dv/known_failures.txt``). The checksum unit is built and
