@@ -47,7 +47,8 @@ class TestAttnLayers(NhAttnTest):
         c4 = self.random_case(h, dim, t, imp=True, nibble=True, tokens=list(range(t)),
                               head_mask=(1 << h) - 1, l_thr=f32_bits(1.6))
         body += self.layer(job, self.place(c4), slot=0, write_slot=False)
-        body += [D.imp_store(job, self.img_addr, fence=True), self.image_out(job, 1)[0],
+        body += [D.imp_store(job, self.img_addr, fence=True),
+                 self.image_out(job, 1, fence=True)[0],
                  self.slot_out(job, 2, 0)[0], self.slot_out(job, 3, 1)[0]]
         return body
 
