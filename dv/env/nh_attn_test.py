@@ -217,18 +217,21 @@ class NhAttnTest(NhSelectTest):
 
     async def run_attn_job(self, job, body, what, expect=D.ST_OK, **job_kw):
         """One job; checks the ring, the model's status, the record and the
-        memory image. Returns True when the ring went on (not halted)."""
+        memory image. Returns True when the ring went on (not halted) and
+        the record holds the expected status; ``halted`` tells whether the
+        job halted the ring."""
         rec, state = await self.run_job(job, body, **job_kw)
         self.model.run()
         exp = next((r.status for r in self.model.records if r.addr == rec), None)
         self.sb.expect(exp == expect, f"{what}: model status {exp}, the test expects {expect}")
-        if state == D.RING_ST_HALTED:
+        self.halted = state == D.RING_ST_HALTED
+        if self.halted:
             flt = await self.fault_record()
             self.sb.expect(False, f"{what}: job {job:#x} halted ring 0, fault record {flt}")
             return False
-        self.check_record(rec, job, expect)
+        ok = self.check_record(rec, job, expect)
         self.check_all(f"memory after {what}")
-        return True
+        return ok
 
     def attn_result(self):
         """The model's intermediates of the last ATTN it ran."""

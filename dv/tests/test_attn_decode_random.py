@@ -67,6 +67,7 @@ class TestAttnDecodeRandom(NhAttnTest):
                     f"{c.kept_heads} heads, IMP_EN={int(c.imp)} {c.out_fmt} K on "
                     f"{k_chan}, V on {v_chan}")
             self.logger.info(what)
-            if not await self.run_attn_job(job, body, what):
+            await self.run_attn_job(job, body, what)
+            if self.halted:
                 break
         self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")

@@ -61,9 +61,9 @@ class TestAttnLayers(NhAttnTest):
             body = self.layer_job(job, warmup, t, h, dim, k_tokens=t // 2, k_heads=h - 1)
             what = f"layer job {job:#x} (warm-up {warmup})"
             self.logger.info(what)
-            ok = await self.run_attn_job(job, body, what)
+            await self.run_attn_job(job, body, what)
             imp = self.model.imp
             self.logger.info(f"{what}: model layer count {imp.l}")
             self.sb.expect(imp.l == 4, f"{what}: model layer count {imp.l}, four layers")
-            if not ok:
+            if self.halted:
                 break

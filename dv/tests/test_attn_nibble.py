@@ -74,7 +74,7 @@ class TestAttnNibble(NhAttnTest):
                            f"{what}: the model's flags {flags} are not '{mode}'")
             if ok and flags is not None:
                 self.check_low_plane_reads(what, c, self.mem.rd_log[first_ar:], res)
-            if not ok:
+            if self.halted:
                 break
             job += 1
 

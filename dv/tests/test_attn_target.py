@@ -9,7 +9,9 @@ those two cycles. Targets (requirements, "Targets"): the keep-list run reads
 at most 52% of the dense run's bytes in at most 60% of its cycles. The
 dense run's read-bus occupancy (R beats over its cycles) is reported (the
 attention sequencer page expects at least 80%). O of both runs is compared
-with the model. Prints one line "ATTN TARGET ...".
+with the model (DESC faults log only, so that both runs happen whatever
+the first one's status; a run whose record is not OK is not measured).
+Prints one line "ATTN TARGET ...".
 """
 
 import dataclasses
@@ -57,6 +59,7 @@ class TestAttnTarget(NhAttnTest):
 
     async def body(self):
         await self.load_table()
+        await self.log_desc()
         rng = self.rng
         dense = self.place(self.random_case(HEADS, DIM, TOKENS))
         kept = sorted(int(i) for i in rng.choice(TOKENS, KEPT, replace=False))
@@ -64,7 +67,7 @@ class TestAttnTarget(NhAttnTest):
         # is smaller than the dense one, which holds it).
         sparse = dataclasses.replace(dense, tokens=kept)
         a = await self.run_once(0x11, dense, "the dense run")
-        b = await self.run_once(0x12, sparse, "the keep-list run") if a else None
+        b = await self.run_once(0x12, sparse, "the keep-list run")
         if a is None or b is None:
             print("ATTN TARGET: not measured (a run failed)")
             return
