@@ -126,7 +126,7 @@ class NhMatmulModeTest(NhSelectTest):
         if use_slot:
             body.append(self.bytes_in(job, 0, D.keep_slot(range(count or 0), mask or 0),
                                       self.slot_addr(slot)))
-        body += [self.bytes_in(job, 1, a_img.tobytes(), self.SA),
+        body += [self.rows_in(job, 1, a_img, self.SA),
                  self.bytes_in(job, 2, b_img.tobytes(), self.SB),
                  self.bytes_in(job, 3, recs, self.SP),
                  self.bytes_in(job, 0, fill, self.SC),
@@ -185,6 +185,14 @@ class NhMatmulModeTest(NhSelectTest):
                          f"{rows * len(cols)} elements checked")
         self.check_all(f"memory after {name}")
         return got
+
+    def rows_in(self, job, chan, img, spad):
+        """DMA of a 2-D byte image (rows of its width, dense in memory and in
+        the scratchpad) from fresh memory to ``spad``: one row per image row,
+        so that an operand of more than 65,535 bytes fits ROW_BYTES."""
+        rows, width = img.shape
+        src = self.builder.put(img.tobytes(), offset=8 * int(self.rng.integers(0, 8)))
+        return D.dma(job, chan, "rd", src, spad, width, rows=rows, mem_rs=width, spad_rs=width)
 
     @staticmethod
     def elements(raw, m, n, c_st, size, c_trans):
