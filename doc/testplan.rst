@@ -949,6 +949,13 @@ completes with NO_ENGINE), with the model's side of every job run.
        (unwritten), a keep list, grouped INT32 scores (rows = tokens, column
        = head) with a head mask and a keep list, grouped nibble scores.
      - NumPy (FP32: float32 of the INT32 sum times the scale); model
+   * - test_matmul_ctrans_macro (0xC7A6)
+     - m
+     - C_TRANS where a drain vector carries two rows: grouped INT32 scores of
+       16 heads with GROUP_K 64 and an odd token count, with a head mask and
+       an odd keep-list COUNT, INT8 and FP32 with an odd M, grouped
+       high-plane scores.
+     - NumPy; model
    * - test_ext_desc_errors (0xDE5D)
      - s
      - At log severity: WINDOW without GATHER or SCATTER (read, write), NUM
