@@ -77,8 +77,11 @@ is unchanged.
 Implicit hazards: the command processor orders, without semaphores, a reader
 of a keep-list slot after every older writer of that slot and a writer after
 every older reader and writer; a SELECT after every older ATTN (importance
-tables); a VEC after every older FTAB_LOAD. It derives these from the opcode
-and KL_SLOT/KL_EN, never from software-set hazard bits.
+tables); a VEC after every older FTAB_LOAD; an ATTN after every older
+command of the engines it reserves (ARRAY, VECTOR and the DMA channels
+K_CHAN and V_CHAN), and every younger command of those engines after the
+ATTN. It derives these from the opcode, the ATTN channel fields and
+KL_SLOT/KL_EN, never from software-set hazard bits.
 
 Opcodes
 -------
@@ -469,8 +472,8 @@ RSUM        0x11  one result per row: the row sum
 SOFTMAX     0x12  row softmax with maximum subtraction
 LAYERNORM   0x13  row layer normalization with FP32 gamma and beta
 ATT_P1..    0x20  reserved for the attention sequencer's sub-operations
-ATT_IMP     ..23  (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP: vector unit page,
-                  planned); a descriptor error until built
+ATT_IMP     ..23  (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP: attention sequencer
+                  page, "VEC sub-operations"); a descriptor error until built
 =========== ===== =============================================================
 
 Descriptor errors (DESC_ERR, found before any access): an OP not listed, a
@@ -532,6 +535,42 @@ vector per cycle (one result per row), INT8 A to INT8 C at one per two
 cycles, FP32 A to FP32 C at one per eight. The row operations read A once
 per pass (RMAX, RSUM: one pass; SOFTMAX and LAYERNORM: three); SILU and GELU
 take two and three lane passes per vector (vector unit page).
+
+ATTN
+----
+
+ATTN (opcode ``0x50``, issue class ATTN) runs one attention layer step: the
+descriptor, the parameter record, the numerics, the work area and the
+sub-command sequence are those of the attention sequencer page
+(:doc:`units/attn`, sections "Descriptor", "Numerics", "Work area" and
+"Single query (decode)"); the field positions are the ``NH_ATTN_*``
+definitions. Summary of the body:
+
+==== ======= ====================================================================
+Word Bits    Field
+==== ======= ====================================================================
+w1           KL_SLOT, KL_EN, KL_TOKENS, KL_HEADS (keep-list slot read)
+w2   0       MANY; 1 CAUSAL; 2 NIBBLE; 3 IMP_EN; 5:4 OUT_FMT (INT8 or BF16);
+             6 OUT_SIGNED; 9:8 K_CHAN; 11:10 V_CHAN; 7 and 31:12 reserved
+w3           7:0 H; 15:8 D (16, 32, 64, 128); 31:16 T
+w4           15:0 NQ; 31:16 Q_POS0
+w5 / w6 / w7 Q, O (scratchpad, 8-byte aligned), O_STRIDE (multiple of 8)
+w8 / w9 /    K, V, K_LO memory address bits 31:0; w11 bits 7:0, 15:8, 23:16
+w10 / w11    their bits 39:32; w11 bits 31:24 reserved
+w12          15:0 K_TSTRIDE; 31:16 V_TSTRIDE
+w13 / w14    WORK (64-byte aligned), PARAM (8-byte aligned)
+w15          reserved
+==== ======= ====================================================================
+
+While an ATTN runs, the ARRAY and VECTOR engines and its two DMA channels
+execute its sub-commands only: the command processor orders every command
+of those engines around it (implicit hazards above). Its sub-commands are
+ordinary DMA, MATMUL and VEC descriptors with the fields listed on the
+attention sequencer page ("Extensions of other units", "VEC
+sub-operations"); software never writes them. Status: OK, DESC_ERR (the
+sequencer's checks, or the first failing sub-command's), FTAB, POISON, or
+the status of a failing sub-command (a failing low-plane refetch also
+raises ``NH_FLT_REFETCH``).
 
 Function table
 --------------

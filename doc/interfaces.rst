@@ -190,13 +190,21 @@ Rules:
   it is high only in cycles whose previous cycle had ``abort_req`` high, so
   it falls one cycle after ``abort_req``.
 * ``busy`` and ``progress`` feed the watchdog and the busy-cycle counters.
+* While an ATTN command runs, the issue ports of the engines it reserves
+  (ARRAY, VECTOR, the DMA channels K_CHAN and V_CHAN) belong to the
+  attention sequencer: ``nh_npu_top`` selects the sequencer's ``cmd_valid``
+  and ``cmd_desc`` for engine ``e`` while its register ``att_own[e]`` is
+  high and gives that engine's ``cmd_ready`` and ``cpl_valid`` to the
+  sequencer instead of the command processor (attention sequencer page,
+  "Ports"). The command processor's reservation guarantees that it has no
+  command outstanding on an owned engine.
 
 Fault event ports (units to the fault manager)
 ----------------------------------------------
 
 One port per unit: command processor, DMA, scratchpad, operand sequencer
 (which also carries the checksum unit's events), vector unit, SELECT engine
-(selector and importance tables; later the attention sequencer). The fault manager's
+(selector and importance tables) and attention sequencer. The fault manager's
 watchdogs feed it through an internal port of their own.
 
 ============ ====== ============================================================
@@ -516,9 +524,46 @@ the order between the two streams does not matter). Sustained rate: one beat per
 feed together (two token entries per beat); an entry updated by one of the
 three previous beats holds its stream for up to three cycles (the adder
 loop, :doc:`units/imptab`). While the engine holds the table RAM (IMP_CLEAR,
-IMP_STORE, IMP_LOAD, SELECT) the streams are held. The attention sequencer
-is not built in this release: ``nh_npu_top`` ties ``imp_tok_valid``,
-``imp_head_valid`` and ``imp_layer_done`` to 0.
+IMP_STORE, IMP_LOAD, SELECT) the streams are held. The token and head
+streams are driven by the vector unit (ATT_IMP and IMP_HEAD tiles of the
+attention sequencer's sub-commands) and ``imp_layer_done`` by the attention
+sequencer. The vector unit does not drive them in this release:
+``nh_npu_top`` ties ``imp_tok_valid`` and ``imp_head_valid`` to 0.
+
+Attention sequencer
+-------------------
+
+``nh_attn`` takes the ATTN engine issue port and these ports besides
+(attention sequencer page, "Ports"):
+
+=================== ============== ======= ======================================
+Signal              Width          Dir     Meaning
+=================== ============== ======= ======================================
+att_own             6              out     register: engine ``e`` (DMA0..DMA3,
+                                           ARRAY, VECTOR) is owned
+att_cmd_valid       6              out     sub-command offer to engine ``e``
+att_cmd_ready       6              in      ``cmd_ready`` of engine ``e``
+att_cmd_desc        512            out     the offered sub-command (shared)
+att_cmd_tag         4              out     the ATTN's queue slot
+att_cpl_valid       6              in      ``cpl_valid`` of engine ``e``
+att_cpl_status      48             in      ``cpl_status`` of engine ``e``
+att_req_* att_rsp_* (client port)  both    one scratchpad lane, shared with the
+                                           SELECT engine's client ``sel`` through
+                                           ``nh_attn_spmux`` (sequencer first)
+flt_*               (event port)   out     the sequencer's fault event port
+att_flag_valid      1              in      pulse: ATT_FLAG result (vector unit)
+att_flag            MAX_HEADS      in      flagged rows (vector unit)
+ftab_loaded         4              in      loaded function-table regions
+                                           (vector unit, registered level)
+imp_cleared         1              in      tables cleared or loaded in this job
+imp_layer_done      1              out     pulse: an ATTN with IMP_EN completed
+                                           with OK
+kl_base, kl_shift   as SELECT      in      registers KL_BASE and KL_SHIFT
+=================== ============== ======= ======================================
+
+The vector unit does not drive ``att_flag_valid``, ``att_flag`` and
+``ftab_loaded`` in this release: ``nh_npu_top`` ties them to 0 (so a legal
+ATTN would complete with FTAB).
 
 Common cells
 ------------

@@ -1,13 +1,18 @@
 Attention sequencer
 ===================
 
-Status: specified; not built in this release. ATTN descriptors complete with
-NO_ENGINE and a descriptor fault (``ENG_PRESENT`` of the command processor).
-This page fixes the command, the sub-command sequence, the scratchpad work
-area, the numerics and the interfaces that the attention sequencer
-(``rtl/attn``, ``nh_attn``) needs from the other units, so that those units
-are built to them. Items marked *needs* are extensions of other units that do
-not exist yet.
+Status: the command processor's reservation is built; the sequencer
+``nh_attn`` is built for the single-query path described below and wired
+into ``nh_npu_top`` behind the parameter ``ATTN_PRESENT`` (0 in both
+shipped configurations, so the command processor still completes ATTN with
+NO_ENGINE, see "Release scope"). The sub-operations it issues to the DMA,
+the operand sequencer and the vector unit are specified here and in
+:doc:`../descriptors` but not yet built in those units, so with
+``ATTN_PRESENT`` set a legal ATTN ends with the descriptor error of its
+first sub-command. This page fixes the command, the sub-command sequence,
+the scratchpad work area, the numerics and the interfaces; items marked
+*needs* are extensions of other units, collected with their exact fields in
+"Extensions of other units".
 
 Function
 --------
@@ -32,15 +37,30 @@ VECTOR engine, which it owns while the command runs. It has no arithmetic of
 its own beyond address and loop counters; every multiply, add, exp and
 reciprocal is done by the array and the vector unit with their numerics.
 
-Reservation (command processor, *needs*): an ATTN command issues only when
-every older command of ARRAY, VECTOR and the two DMA channels it names
-(K_CHAN, V_CHAN) has completed, and every younger command of those engines
-waits until the ATTN completes (implicit resource hazard, derived from the
-opcode and the channel fields). While it runs, the top level routes those
-engines' issue ports (``cmd_*``, ``cpl_*``) to the sequencer instead of the
-command processor; ``busy``, ``progress`` and ``quiesced`` of the ATTN
-engine are the sequencer's, ORed with the owned engines' where they hold
-sub-commands.
+Reservation
+-----------
+
+The command processor gives every queue entry a resource mask: ATTN names
+the ARRAY, VECTOR and ATTN engines and the two DMA channels of its K_CHAN
+and V_CHAN fields; any other engine command names its own engine; CTRL
+commands and entries with a static error status name nothing. An entry
+waits for the completion of every older, uncompleted entry whose mask meets
+its own when either of the two is an ATTN (implicit resource hazard, derived
+from the opcode and the channel fields, never from software bits). So an
+ATTN issues only when every older command of ARRAY, VECTOR, K_CHAN and
+V_CHAN has completed, and every younger command of those engines waits
+until the ATTN completes; the other two DMA channels and SELECT keep
+running beside it. The checker ``nh_cmdproc_chk`` asserts that no command of
+a reserved engine is picked while an ATTN that reserves it is picked and not
+completed, and that an ATTN is not picked while an older command of one of
+its engines is picked and not completed.
+
+While the command runs, the top level routes the owned engines' issue ports
+(``cmd_*``, ``cpl_*``) to the sequencer instead of the command processor
+(``att_own``, "Ports"); the reservation guarantees that the command
+processor has nothing outstanding on them. ``busy`` and ``progress`` of the
+ATTN engine are the sequencer's own; the owned engines keep their own
+``busy``, ``progress`` and watchdogs for the sub-commands they hold.
 
 Descriptor
 ----------
@@ -66,9 +86,9 @@ w3   31:16   T: tokens of the sequence, 1..MAX_TOKENS
 w4   15:0    NQ: queries (1 without MANY)
 w4   31:16   Q_POS0: token position of query 0 (CAUSAL)
 w5           Q: scratchpad byte address of Q, ``[q][h][d]`` INT8, rows of
-             ``H*D`` bytes
-w6           O: scratchpad byte address of O, ``[q][h][d]``
-w7           O_STRIDE: bytes between query rows of O
+             ``H*D`` bytes (8-byte aligned)
+w6           O: scratchpad byte address of O, ``[q][h][d]`` (8-byte aligned)
+w7           O_STRIDE: bytes between query rows of O (8-byte aligned)
 w8           K: memory address bits 31:0 (INT8 keys, or the high plane)
 w9           V: memory address bits 31:0
 w10          K_LO: memory address bits 31:0 of the low plane (NIBBLE)
@@ -98,17 +118,28 @@ Descriptor errors (found before any sub-command): H, D, T or NQ out of range
 (NQ 0 included); NQ above 1 without MANY; CAUSAL without MANY; NIBBLE with
 K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT; a
 nonzero reserved bit (word 2 bits 7 and 31:12, word 11 bits 31:24, word 15);
-KL_TOKENS or KL_HEADS without KL_EN; WORK not 64-byte or PARAM not 8-byte
-aligned; a work area, Q, O or PARAM outside the scratchpad (Q ends at ``Q +
-NQ*H*D``, O at ``O + (NQ-1)*O_STRIDE + H*D*size``, PARAM at ``PARAM + 16``,
-the work area at ``WORK`` plus the size of section "Work area"); IMP_EN
-before IMP_CLEAR or IMP_LOAD in the job; a slot COUNT above T (the slot
-header, COUNT and HEAD_MASK, is read before any sub-command: the work-area
-size depends on them). Indices not strictly ascending or at or above T are
-found when the list is read: fetches of earlier chunks may have been issued,
-so the work area is not determined; nothing else is written. A command whose
+KL_TOKENS or KL_HEADS without KL_EN; WORK not 64-byte, PARAM not 8-byte, or
+Q, O or O_STRIDE not 8-byte aligned (the array's operand and output
+addresses are whole words); a work area, Q, O or PARAM outside the
+scratchpad (Q ends at ``Q + NQ*H*D``, O at ``O + (NQ-1)*O_STRIDE +
+H*D*size``, PARAM at ``PARAM + 16``, the work area at ``WORK`` plus the size
+of section "Work area"); IMP_EN before IMP_CLEAR or IMP_LOAD in the job; a
+slot COUNT above T (the slot header, COUNT and HEAD_MASK, is read before any
+sub-command: the work-area size depends on them). Indices not strictly
+ascending or at or above T are found by the DMA when it reads the list for
+a chunk: fetches and sub-commands of earlier chunks may have been issued,
+so the work area is not determined; the command ends with the DMA's
+DESC_ERR, and O and the importance tables are not written. A command whose
 exp or recip region of the function table was never loaded completes with
-FTAB and an ``NH_FLT_FTAB`` event before any sub-command, as a VEC does.
+FTAB and an ``NH_FLT_FTAB`` event before any sub-command, as a VEC does
+(``flt_info`` bits 3:0 the missing regions, 15:8 the opcode 0x50, 19:16 the
+queue slot). A poisoned word of the slot header or the parameter record
+ends the command with POISON and an ``NH_FLT_POISON`` event (the word's
+scratchpad byte address) before any sub-command. In this release MANY is
+not built: a MANY command that passes the checks above completes with
+DESC_ERR and a DESC event before any sub-command (see "Release scope").
+The DESC event of the sequencer carries the opcode in ``flt_info[7:0]`` and
+the queue slot in ``flt_info[11:8]``, like the vector unit's.
 
 Numerics
 --------
@@ -194,57 +225,210 @@ p(t) * (v(t) - V_ZP)``) within this bound, with ``u = 2^-24``, for a row of
 The ``pq`` term dominates: the output bound is the worst case of the
 quantization (every ``pq`` off by half a step), not an expected error.
 
+Terms
+-----
+
+* ``R = ARRAY_ROWS``: positions per numeric chunk of pass 1 (section
+  "Numerics").
+* ``RC = max(ARRAY_ROWS, 8)``: kept tokens per fetch chunk (32 in the
+  macrocell; 8 in the smallcell, two numeric chunks, so that every chunk's
+  P-buffer offset is a whole scratchpad word).
+* ``T'``: the slot's COUNT with KL_TOKENS, else T. ``NC = ceil(T'/RC)``
+  chunks, counted by the sequencer by subtracting ``RC`` (no divide); chunk
+  ``c`` holds list positions ``[c*RC, c*RC + n_c)``, ``n_c = min(RC, T' -
+  c*RC)``.
+* ``KM``: the kept heads, bit ``h < H`` set when KL_HEADS is clear, or when
+  HEAD_MASK bit ``h`` is set, or ``h >= 16``. The *pruned form* of a fetch is
+  used when some head below ``H`` is pruned, the *dense form* otherwise.
+* ``E = H*D`` bytes per token of K or V; ``EK = E`` (INT8 keys) or ``E/2``
+  (NIBBLE, one plane); ``DK = D`` or ``D/2``.
+* ``TP = max(NC, 1) * RC``: the row length of the score and P buffers.
+* ``size``: the output element size (INT8 1, BF16 2).
+* Buffer ``b = c mod 2`` of a double-buffered region (a bit of the chunk
+  counter).
+
+Work area
+---------
+
+Byte offsets from WORK, each region starting at the next multiple of 64
+bytes after the previous one; a region of size zero takes no space. Rows of
+pruned heads exist in every per-head region and are neither read nor
+written.
+
+================ ================================= ==============================
+Region           Size (bytes)                      Use
+================ ================================= ==============================
+K buffers        ``2*RC*EK``                       double-buffered K chunks
+                                                   ``[row][h][dk]``; the low-plane
+                                                   chunks of the refetch reuse
+                                                   them ``[row][dk]``
+V buffers        ``2*RC*E``                        double-buffered V chunks
+                                                   ``[row][h][d]``
+score buffer     ``4*H*TP``                        INT32 scores ``[h][t]`` (INT8
+                                                   keys or high plane; a flagged
+                                                   row holds its recomputed
+                                                   scores after its rerun)
+low-score buffer ``4*TP`` (NIBBLE)                 low-plane scores of one
+                                                   flagged head ``[t]``
+state buffer     ``8*H``                           ``m`` (bytes 0..3) and ``l``
+                                                   (4..7) of row ``h`` at ``8h``
+P buffer         ``H*TP``                          ``pq`` ``[h][t]`` (u8)
+O partial        ``4*H*D``                         INT32 PV partial sums
+                                                   ``[h][d]`` between chunks
+records          ``32*H``                          ARRAY column records: ``H``
+                                                   for QK^T, then ``H`` for PV
+================ ================================= ==============================
+
+The column records are written by the sequencer after the parameter record
+is read and before the first sub-command (two scratchpad words each): the
+QK^T record of every column has bias 0, multiplier 0, shift 0 and B zero
+point Q_ZP; the PV record has bias 0, bytes 4..7 OUT_SCALE (the FP32 scale
+of the floating-point output path) and B zero point 0. The sequencer checks
+that the work area lies inside the scratchpad. The work area's contents
+after the command are not specified. The regions of MANY are not fixed in
+this release.
+
 Single query (decode)
 ---------------------
 
-Per chunk ``c`` of ``R = ARRAY_ROWS`` kept tokens (32 in the macrocell):
+Sub-commands carry the ATTN's job id in ``w0`` JOB, no semaphore fields and
+no FENCE; their ``cmd_tag`` is the ATTN's. Unlisted fields are zero.
+``SLOT`` is the slot's byte address ``KL_BASE + (KL_SLOT << KL_SHIFT)``.
 
-1. DMA on K_CHAN: gather the chunk's K rows (all kept heads: the head mask
-   skips pruned heads' ``D``-byte blocks) into K buffer ``c mod 2`` of the work
-   area, ``[row][h][d]``. *Needs* the DMA gather window: list entries
-   ``[FIRST, FIRST + N)`` of a slot (descriptor word 14 of DMA).
-2. ARRAY, grouped mode: rows = the chunk's tokens, column = head, k-steps of
-   group ``h`` = the ``D`` elements of head ``h``; B is the query's ``H*D``
-   bytes, scalar per k-step, steered to column ``h``. *Needs* a grouped MATMUL
-   whose group length is ``D`` with the group's elements contiguous in the A
-   row (DWCONV has the channel innermost), and a 4-bit A operand for the
-   nibble planes. The INT32 scores are stored transposed into the score buffer
-   ``[h][t]`` (the vector unit's transposed store).
-3. VEC pass-1 update over the chunk's columns of the score buffer, per head:
-   read ``m, l`` of the row from the state buffer, update, write back.
-   *Needs* the VEC operation with two INT32 sources (hi, lo) and SCALE, and its
-   state layout.
+K(c), DMA on K_CHAN, chunk ``c`` of the keys into K buffer ``b``:
 
-The fetch of chunk ``c + 1`` overlaps steps 2 and 3 of chunk ``c`` (double
-buffers); the array and the DMA both run near one 32-byte beat per cycle in
-the macrocell (``R*H*D`` bytes and MACs per chunk at 32 grouped-mode MACs per
-cycle), so the dense single-query command is memory bound with both K and V
-read once. V is prefetched into the V buffers on V_CHAN during the last
-chunks of pass 1.
+* ``w2``: CHAN = K_CHAN, DIR 0, MAX_LEN 255; with KL_TOKENS: GATHER and
+  WINDOW (``w14`` FIRST = ``c*RC``, NUM = ``RC``; ``w1`` KL_EN, KL_TOKENS,
+  KL_SLOT) and MEM = K, ROWS = T; without: MEM = ``K + c*RC*K_TSTRIDE`` (an
+  address counter that adds ``K_TSTRIDE << log2(RC)`` per chunk), ROWS =
+  ``n_c``;
+* SPAD = K buffer ``b``; MEM row stride K_TSTRIDE; SPAD row stride ``EK``;
+* dense form: ROW_BYTES = ``EK``, PLANES 1 (one burst run per token);
+  pruned form: PLANES = H, ROW_BYTES = ``DK``, both plane strides ``DK``,
+  ``w1`` KL_EN and KL_HEADS (pruned heads' blocks are neither read nor
+  written).
 
-End of pass 1: the VEC flag operation compares every row's ``l`` with
-``L_THR`` and returns the flag bits to the sequencer on the vector unit's
-attention port (*needs*, see :doc:`vector`). For each flagged head the
-sequencer queues, on K_CHAN, a gather of the low plane of that head only and
-the grouped low-plane QK^T into the low-score buffer, then a pass-1 rerun of
-the head's row; meanwhile it runs pass 2 and PV of the unflagged heads: other
-heads never wait for a refetch. A flagged head's pass 2 runs once its
-recompute is done. A refetch that ends with SLVERR, DECERR or a time-out
-fails the command: the DMA fault record carries the burst address, the
-sequencer raises ``NH_FLT_REFETCH`` with the head and the plane address,
-writes nothing more and completes with the DMA's status; the job aborts by
-the severity of both sources.
+A(c), ARRAY MATMUL, the chunk's scores, rows = tokens, column = head:
 
-Pass 2 and PV per kept head, in ascending head order among the heads that
-are ready: the VEC pass-2 operation forms ``pq`` into the P buffer ``[h][t]``,
-and the grouped PV runs with rows = dimensions (``D / ARRAY_ROWS`` row
-blocks), column = head, k = kept tokens, A = V from the V buffers (transposed
-access: *needs* the K-major A side of grouped mode), B = ``pq``. The drain's
-float path writes O and, with IMP_EN, the vector unit sums ``|o|`` per head
-into the head stream. After the last head, with IMP_EN, a VEC importance pass
-recomputes ``P`` from the score and state buffers and sums it over the heads
-in ascending order into the token stream, so that the update order never
-depends on which head finished first.
+* ``w2``: A_SIGNED, B_SIGNED, OUT_FMT INT32, IN_FMT INT8, A_ZP = K_ZP;
+  ``w4`` A = K buffer ``b``; ``w5`` B = Q; ``w6`` C = score buffer ``+
+  4*c*RC``; ``w7`` P = the QK^T records; ``w8`` A stride ``EK``; ``w10`` C
+  stride ``4*TP``; ``w11`` M = ``n_c``, N = H; ``w12`` K = ``H*D``;
+* ``w13``: GROUPED, GROUP_K = D, C_TRANS, A_PLANE 1 with NIBBLE;
+* pruned form: ``w1`` KL_EN, KL_HEADS, KL_SLOT (pruned groups skipped).
+
+P1(c), VEC ATT_P1, pass 1 of the chunk: ROWS = H, COLS = ``n_c``, A =
+score buffer ``+ 4*c*RC``, A stride ``4*TP``, P = state buffer, SCALE,
+ROW_MASK = KM, ATT_INIT for ``c = 0``.
+
+V(c), DMA on V_CHAN: as K(c) with V, V_TSTRIDE, ``E`` and ``D`` bytes, into
+V buffer ``b``.
+
+FLAG (NIBBLE), VEC ATT_FLAG: ROWS = H, P = state buffer, SCALE = L_THR,
+ROW_MASK = KM; the flags ``F`` come back on ``att_flag``. Without NIBBLE
+``F = 0``. The heads ``U = KM & ~F`` go on at once.
+
+P2(S), VEC ATT_P2 over the row set ``S``: ROWS = H, COLS = ``T'``, A =
+score buffer, A stride ``4*TP``, P = state buffer, C = P buffer, C stride
+``TP``, SCALE, ROW_MASK = S.
+
+PV(c, S), ARRAY MATMUL, chunk ``c`` of the PV sums of the heads ``S``, rows
+= dimensions, column = head:
+
+* ``w2``: A_SIGNED, A_ZP = V_ZP, IN_FMT INT8; OUT_FMT INT32 for ``c <
+  NC - 1``, else the ATTN's OUT_FMT with OUT_SIGNED and OUT_ZP;
+* ``w4`` A = V buffer ``b``; ``w5`` B = P buffer ``+ c*RC``; ``w9`` B stride
+  ``TP``; ``w7`` P = the PV records; ``w8`` A stride ``E``; ``w11`` M = D,
+  N = H; ``w12`` K = ``H*n_c``;
+* ``w6`` C and ``w10`` C stride: the O partial and ``4*D`` for ``c < NC -
+  1``, else O and ``D*size`` (element ``(d, h)`` at ``O + h*D*size +
+  d*size``);
+* ``w13``: GROUPED, GROUP_K = ``n_c``, C_TRANS, A_GKMAJOR, B_GSTRIDE; ACC_C
+  for ``c > 0`` (``w15`` ACC = the O partial, ``w3`` ACC_STRIDE ``4*D``);
+  FP_PATH and, with IMP_EN, IMP_HEAD for ``c = NC - 1``;
+* ``w14``: A_GSTRIDE = D, GROUP_SKIP = the heads below 16 not in ``S``.
+
+A chunk of one PV covers ``RC`` tokens of every head in ``S``: ``RC*H'*D``
+MACs at ``ARRAY_ROWS`` MACs per cycle, the same as the chunk's V bytes at
+one AXI beat per cycle in the macrocell, so V streams once and the array
+keeps pace. The INT32 partial sums stay exact (wrapping) across chunks, so
+the numerics above do not depend on the chunking; the last chunk applies
+OUT_SCALE and the output format. With ``T' = 0`` the sequencer writes a
+zero word into row 0 of the P buffer of every kept head and runs one PV
+with ``n_c = 1``, so ``oi = 0`` and ``o = fl(0 * OUT_SCALE)`` are written.
+
+IMP (IMP_EN, ``T' > 0``), VEC ATT_IMP: ROWS = H, COLS = ``T'``, A = score
+buffer, A stride ``4*TP``, P = state buffer, SCALE, ROW_MASK = KM; with
+KL_TOKENS ATT_KLIST and B = ``SLOT + 8`` (the keep list), so position ``j``
+updates token ``i_j``.
+
+Order and overlap (each rule is a condition on counters of issued and
+completed sub-commands, not a search):
+
+* K(c) when ``c < 2`` or A(c-2) completed (K buffer ``b`` free); A(c) when
+  K(c) completed; P1(c) when A(c) completed. So the fetch of chunk ``c+1``
+  overlaps A(c) and P1(c), and A(c+1) follows A(c) on the array without
+  waiting for P1(c).
+* V(0) and V(1) once K(NC-1) has been issued (the V buffers are free during
+  pass 1); V(c), ``c >= 2``, when PV(c-2, U) completed.
+* FLAG when P1(NC-1) completed; P2(U) when FLAG completed (without NIBBLE:
+  when P1(NC-1) completed), skipped when ``U = 0``.
+* PV(c, U) when V(c) and P2(U) completed and PV(c-1, U) completed (the ACC_C
+  read of chunk ``c`` must see the partial that chunk ``c-1`` stored).
+* IMP when every P2 completed; the command completes when every issued
+  sub-command completed, and pulses ``imp_layer_done`` with IMP_EN and OK.
+* The DMA, ARRAY and VECTOR sub-commands share one offer register
+  (``att_cmd_desc``); one sub-command can be offered per cycle, and an
+  engine takes it in the cycle it is offered, so two engines never wait for
+  each other's offers.
+
+Progressive precision (refetch queue)
+-------------------------------------
+
+The flagged heads ``F`` are taken in ascending order, one at a time, on
+K_CHAN; the unflagged heads' P2 and PV run meanwhile on the array, the
+vector unit and V_CHAN, so other heads never wait for a refetch.
+
+* KL(h, c), DMA on K_CHAN: chunk ``c`` of head ``h``'s low plane, MEM =
+  ``K_LO + h*D/2`` (plus ``c*RC*K_TSTRIDE`` without KL_TOKENS), ROW_BYTES =
+  ``D/2``, PLANES 1, SPAD = K buffer ``b``, SPAD row stride ``D/2``, window
+  and gather as K(c). The K buffers are free once A(NC-1) completed; the
+  double-buffer rule of K(c) applies with LA in place of A, over the
+  refetch sequence ``(h, c)`` in order.
+* LA(h, c), ARRAY MATMUL: ``w13`` GROUPED, GROUP_K = D, A_PLANE 2, C_TRANS;
+  A = K buffer ``b``, A stride ``D/2``, A_ZP 0, B = ``Q + h*D``, P = the
+  QK^T records, C = low-score buffer ``+ 4*c*RC``, C stride ``4*TP``, M =
+  ``n_c``, N = 1, K = D, OUT_FMT INT32. When KL(h, c) completed and, for
+  ``c = 0``, the previous flagged head's R1 completed (one low-score
+  buffer).
+* R1(h), VEC ATT_P1 rerun of row ``h`` once LA(h, NC-1) completed: ROWS 1,
+  COLS ``T'``, A = C = score buffer ``+ 4*h*TP`` (OUT_FMT INT32: the
+  recomputed scores ``16*hi + lo`` replace the high-plane scores), B_MODE 1
+  with B = low-score buffer, P = state buffer ``+ 8h``, SCALE, ATT_INIT,
+  ROW_MASK 1.
+* P2(h) when R1(h) completed (ROWS 1 on row ``h``: A = score buffer ``+
+  4*h*TP``, P = state buffer ``+ 8h``, C = P buffer ``+ h*TP``).
+* The late PV stream, once PV(NC-1, U) completed and every flagged head's
+  P2 completed: per chunk ``c``, one DMA on V_CHAN per flagged head (VL(c,
+  h): MEM = ``V + h*D`` (plus the chunk offset without KL_TOKENS), ROW_BYTES
+  D, SPAD = V buffer ``b + h*D``, SPAD row stride ``E``), then PV(c, F), with
+  the rules of the main stream. The V rows of flagged heads are thus read
+  twice; K and V of unflagged heads once.
+
+A refetch sub-command (KL) that completes with SLVERR, DECERR or TIMEOUT
+fails the command: the DMA's own fault event carries the burst address; the
+sequencer raises ``NH_FLT_REFETCH`` with ``flt_info`` = ``K_LO + h*D/2``
+(the head's block in token 0 of the low plane, from which the head follows),
+issues nothing more, waits for every issued sub-command to complete, writes
+nothing itself and completes with the DMA's status. The job aborts by the
+severity of either source (both abort by default), so the corner case "a
+low-plane refetch that returns SLVERR" ends in the REFETCH and DMA_RD fault
+records with nothing written after the abort.
+
+Any other sub-command that completes with a nonzero status ends the command
+the same way (no new sub-command, completion with the first nonzero status
+in completion order once the issued ones have completed); the owned engine
+raised its own fault event with the ATTN's job id.
 
 Many queries (prefill)
 ----------------------
@@ -255,45 +439,179 @@ the corner-turn), the same two passes per query row over key chunks of
 ``ARRAY_COLS``, the causal mask applied by the pass-1 and pass-2 operations
 from Q_POS0, and PV with rows = queries and columns = dimensions. Token
 importance accumulates per token into a delta buffer of the work area in the
-order above and is streamed once at the end.
+order above and is streamed once at the end. Not built in this release;
+its sub-command fields and work area are not fixed.
 
-Work area
----------
+Ports
+-----
 
-Byte offsets from WORK, each region 64-byte aligned, with ``T'`` the kept
-token count rounded up to ``R``, ``H'`` the kept heads, ``E = H*D`` bytes per
-token row (half with NIBBLE), ``Q'`` = NQ rounded up to ``ARRAY_ROWS``:
+``nh_attn`` (all in the core clock domain):
 
-================ ================================= ==============================
-Region           Size (bytes)                      Use
-================ ================================= ==============================
-K buffers        ``2*R*E``                         double-buffered K chunks
-V buffers        ``2*R*H*D``                       double-buffered V chunks
-score buffer     ``4*H'*Q'*T'``                    INT32 scores (INT8 keys or high plane)
-low-score buffer ``4*R*T'`` (NIBBLE)               one refetched head at a time
-state buffer     ``8*H'*Q'``                       ``m`` and ``l`` per row (FP32)
-P buffer         ``H'*Q'*T'``                      ``pq`` per row (u8)
-delta buffer     ``4*T`` (MANY with IMP_EN)        token importance partial sums
-================ ================================= ==============================
+=================== ============== ======= ====================================
+Signal              Width          Dir     Meaning
+=================== ============== ======= ====================================
+clk, rst            1              in      clock, synchronous active-high reset
+cmd_* cpl_* busy    (issue port)   both    the ATTN engine issue port
+progress quiesced                          (:doc:`../interfaces`, "Engine issue
+abort_req                                  ports"); ``progress`` pulses for
+                                           each sub-command issued or completed
+att_own             6              out     bit ``e`` (DMA0..DMA3, ARRAY,
+                                           VECTOR): the engine's issue port is
+                                           the sequencer's (from the command's
+                                           acceptance to its completion; low
+                                           from the cycle after ``abort_req``)
+att_cmd_valid       6              out     offer of a sub-command to engine
+                                           ``e`` (at most one bit high)
+att_cmd_ready       6              in      ``cmd_ready`` of engine ``e``
+att_cmd_desc        512            out     the sub-command, shared
+att_cmd_tag         4              out     the ATTN's ``cmd_tag``
+att_cpl_valid       6              in      ``cpl_valid`` of engine ``e``
+att_cpl_status      6*8            in      ``cpl_status`` of engine ``e``
+att_req_*           (client)       out     one scratchpad lane: slot header and
+att_rsp_*                          in      parameter reads, record writes
+flt_*               (event port)   out     DESC, FTAB, POISON, REFETCH
+att_flag_valid      1              in      pulse from the vector unit: flags of
+                                           the ATT_FLAG in progress
+att_flag            MAX_HEADS      in      row ``r`` flagged in bit ``r``
+ftab_loaded         4              in      the vector unit's loaded regions
+                                           (level, registered)
+imp_cleared         1              in      from the SELECT engine
+imp_layer_done      1              out     pulse to the SELECT engine
+kl_base, kl_shift   (registers)    in      KL_BASE and KL_SHIFT
+=================== ============== ======= ====================================
 
-Regions follow one another in the order of the table, each starting at the
-next multiple of 64 bytes after the previous one; a region of size zero
-takes no space. ``T'`` and ``H'`` come from the slot header (COUNT,
-HEAD_MASK) when KL_TOKENS or KL_HEADS is set, else ``T`` and ``H``. The
-sequencer checks that the work area lies inside the scratchpad. The work
-area's contents after the command are not specified.
+Top-level routing (``nh_npu_top``): for each owned engine ``e``, the
+engine's ``cmd_valid`` and ``cmd_desc`` are the sequencer's while
+``att_own[e]``, else the command processor's; the command processor sees
+``cmd_ready[e] & ~att_own[e]`` and ``cpl_valid[e] & ~att_own[e]``; the
+sequencer sees ``cmd_ready[e] & att_own[e]`` and ``cpl_valid[e] &
+att_own[e]``. ``att_own`` is a register of the sequencer, so the selects
+add one gate after flops. The sequencer's scratchpad lane shares the SELECT
+engine's client port ``sel`` through ``nh_attn_spmux``: a pending request of
+the sequencer (at most three reads and ``4*H + H`` writes per command) is
+presented instead of the selector's, whose ready is low in that cycle, and a
+shift register of ``NH_SPAD_RD_LAT`` owner bits returns each response to
+its requester. The sequencer has a fault event port of its own on the fault
+manager (port 6).
 
 Abort, faults and watchdog
 --------------------------
 
-Like every engine: on ``abort_req`` the sequencer stops issuing
-sub-commands, the owned engines drop their work in flight (their own abort
-behavior), nothing more is written, and ``quiesced`` rises when the
-sequencer and every owned engine are quiesced. The sequencer has a watchdog
-progress pulse (a sub-command issued or completed). Faults: descriptor
-errors (``NH_FLT_DESC``), ``NH_FLT_REFETCH`` (low-plane refetch error),
-and the faults of the owned engines' sub-commands with the ATTN command's
-job id.
+On ``abort_req`` the sequencer withdraws its offer in the same cycle (the
+valid is gated by ``abort_req``, as the command processor's), issues
+nothing more, drops its state, and the owned engines drop their work in
+flight (their own abort behavior); nothing more is written. The
+sequencer's ``quiesced`` is a register that rises the cycle after
+``abort_req`` once its scratchpad reads are answered (at most
+``NH_SPAD_RD_LAT + 1`` cycles); the command processor waits for every
+engine's ``quiesced``. ``progress`` pulses for each sub-command issued or
+completed and each scratchpad access of the command's start. Faults:
+descriptor errors (``NH_FLT_DESC``), FTAB (``NH_FLT_FTAB``), a poisoned
+slot header or parameter word (``NH_FLT_POISON``), ``NH_FLT_REFETCH``
+(low-plane refetch error), and the faults of the owned engines'
+sub-commands with the ATTN command's job id.
+
+Extensions of other units
+-------------------------
+
+The sequencer needs these fields; every one is zero in today's commands, so
+today's behavior is unchanged.
+
+* DMA: the gather/scatter window (``w2`` bit 6 WINDOW, ``w14`` FIRST and
+  NUM), as specified for the DMA; nothing else.
+* ARRAY (MATMUL), on top of the mode word ``w13`` of the grouped MATMUL
+  (GROUPED, GROUP_K, A_PLANE, C_TRANS):
+
+  * ``w13`` bit 4 A_GKMAJOR (GROUPED only): ``a(m, n*GROUP_K + j) = A[j*A_stride
+    + n*A_GSTRIDE + m]`` (a K-major A whose group ``n`` starts ``A_GSTRIDE``
+    bytes further); ``w14`` bits 31:16 A_GSTRIDE (bytes, zero without
+    A_GKMAJOR). A_PLANE nonzero with A_GKMAJOR is a descriptor error.
+  * ``w13`` bit 5 B_GSTRIDE (GROUPED only): ``b(n*GROUP_K + j, n) =
+    B[n*B_stride + j]`` (group ``n`` of B starts ``B_stride`` bytes
+    further; clear: ``B[k]`` as the grouped MATMUL defines).
+  * ``w13`` bit 6 ACC_C (GROUPED only, INT8): the drain adds the INT32
+    partial at ``ACC + n*ACC_STRIDE + 4m`` (C_TRANS) or ``ACC + m*ACC_STRIDE +
+    4n`` to ``acc`` (``acc' = wrap32(acc + partial)``) before the output
+    path; ``w15`` ACC (scratchpad byte address), ``w3`` bits 31:16
+    ACC_STRIDE (bytes), both multiples of 8. The drain's partial reads of a
+    tile are ordered after the stores of every earlier tile of the unit.
+  * ``w13`` bit 7 FP_PATH: an INT8 or INT32 output takes the floating-point
+    output path (record bytes 4..7 an FP32 scale) instead of the integer
+    path.
+  * ``w13`` bit 8 IMP_HEAD (GROUPED only): the vector unit sums ``|v|`` (the
+    FP32 ``v`` of the floating-point output path, before the output
+    conversion) of each column that is not skipped, over the rows in
+    ascending order (tiles in row order), each add ``fl`` from ``+0``, and
+    sends ``(n, sum)`` on ``imp_head_*`` once the column's last row tile has
+    drained; the command completes after the last beat is accepted.
+  * ``w14`` bits 15:0 GROUP_SKIP (GROUPED only): group ``n < 16`` with bit
+    ``n`` set is skipped as a pruned head (k-steps not run, column not
+    written), in addition to KL_HEADS.
+  * Tile information (operand sequencer to vector unit): ``ti_c_trans``,
+    ``ti_acc_en``, ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``,
+    ``ti_imp_head`` and ``ti_col0`` (the tile's first column, for the head
+    index).
+  * ``w13`` bits 15:9 stay reserved.
+* VECTOR: the four VEC operations of section "VEC sub-operations", the
+  ``att_flag_valid``/``att_flag`` port, the ``ftab_loaded`` output, the
+  token stream on ``imp_tok_*`` (ATT_IMP) and the head stream on
+  ``imp_head_*`` (IMP_HEAD tiles).
+* Command processor: the reservation (built).
+
+VEC sub-operations
+------------------
+
+VEC descriptors (``w0`` OPCODE 0x30) with OP 0x20..0x23. Fields common to
+the four: ``w3`` ROWS (1..MAX_HEADS) and COLS; ``w4``/``w5`` A and its row
+stride; ``w10`` P = the state buffer of row 0 (``m`` of row ``r`` at ``P +
+8r``, ``l`` at ``P + 8r + 4``, FP32); ``w11`` SCALE (FP32); ``w13`` bits 15:0
+ROW_MASK (row ``r < 16`` with a clear bit is neither read nor written and
+takes no part in sums and flags; rows at or above 16 always take part) and
+bits 31:16 zero; ``w12``, ``w14``, ``w15`` zero (reserved for MANY's causal
+mask); ``w2`` bit 22 ATT_INIT and bit 23 ATT_KLIST (only where listed; zero
+otherwise); A_FMT INT32 (``NH_VF_INT32``) for ATT_P1, ATT_P2 and ATT_IMP;
+addresses and strides multiples of 8. Any other value is a descriptor error
+of the vector unit. Regions used: ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
+RECIP; ATT_FLAG none (FTAB status as a VEC).
+
+* ATT_P1 (0x20): pass 1 over COLS positions of each row in the numeric
+  chunks of ``R`` positions in order (positions past COLS in the last chunk
+  contribute ``+0``), as section "Numerics" defines. Element ``(r, t)`` of A
+  is the INT32 score; with B_MODE 1 (B_FMT INT32, ``w6``/``w7`` B and its
+  stride) the integer score is ``16*a + b`` (wrapping), and it is stored at
+  ``C + r*C_STRIDE + 4t`` (``w8``/``w9``, OUT_FMT INT32; C = A is allowed);
+  without B, OUT_FMT is 0 and nothing but the state is written. ATT_INIT:
+  the rows start from ``m = -inf``, ``l = +0`` instead of the stored state.
+  The state of each row is written back once, after its last chunk.
+* ATT_FLAG (0x21): ``flag(r) = ROW_MASK(r) & (l(r) > L_THR)`` (FP32 compare,
+  false with a NaN; L_THR in SCALE); ``att_flag_valid`` pulses once with
+  ``att_flag`` (bit ``r``) before the command's ``cpl_valid``; COLS is 1;
+  nothing is written.
+* ATT_P2 (0x22): ``r = recip(l)``, ``P(t) = fl(exp(fl(s - m)) * r)``,
+  ``pq = u8(fl(P * 255))`` with ``s = fl(fp32(a) * SCALE)``, stored as u8 at
+  ``C + r*C_STRIDE + t`` (OUT_FMT INT8, OUT_SIGNED 0); a row with ``m =
+  -inf`` gives ``pq = 0``.
+* ATT_IMP (0x23): recomputes ``P`` as ATT_P2 and sums it per position over
+  the rows in ascending order, each add ``fl`` from ``+0``; position ``t``
+  updates token ``t``, or with ATT_KLIST token ``B[t]`` (u16 list at ``w6``
+  B). The updates go out on ``imp_tok_*`` as beats of aligned pairs: two
+  consecutive positions whose tokens are ``2p`` and ``2p+1`` form one beat
+  with mask ``2'b11``, any other token a beat of its own with one mask bit;
+  tokens in position order. The command completes after its last beat is
+  accepted.
+
+The importance ports of the SELECT engine (:doc:`../interfaces`,
+"Importance update streams") are driven by the vector unit; the sequencer
+drives only ``imp_layer_done`` and reads ``imp_cleared``.
+
+Release scope
+-------------
+
+Built first: single query, dense or with a keep list (KL_TOKENS), with or
+without the head mask (KL_HEADS), IMP_EN, and NIBBLE with the refetch queue
+that never stalls other heads. Not built: MANY (prefill), which completes
+with DESC_ERR. Section "Implementation" states what the RTL of this release
+does.
 
 Targets (macrocell)
 -------------------
@@ -302,4 +620,4 @@ Single query, 2,048 tokens, 16 heads of dimension 64, INT8 keys, memory
 latency 100 cycles: a keep list of 1,024 random tokens reads at most 52% of
 the dense run's AXI read bytes in at most 60% of the dense run's cycles; the
 dense run should keep the AXI read data bus at least 80% busy. Not measured
-in this release.
+in this release (the sub-operations of the other units are not built).

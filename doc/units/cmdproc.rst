@@ -189,7 +189,12 @@ every older entry ``j`` still in the queue (valid or speculative):
   * the new entry is SELECT or IMP_CLEAR and ``j`` is ATTN (importance
     tables; IMP_CLEAR is included because clearing the tables races an
     older attention update in the same way); or
-  * the new entry is VEC and ``j`` is FTAB_LOAD.
+  * the new entry is VEC and ``j`` is FTAB_LOAD; or
+  * the new entry or ``j`` is an ATTN and their resource masks meet: an
+    ATTN names ARRAY, VECTOR, ATTN and the DMA channels of its K_CHAN and
+    V_CHAN fields, any other engine command its own engine, CTRL commands
+    and entries with a static error status nothing (the ATTN reservation,
+    attention sequencer page, "Reservation").
 
 * ``dep_iss[j]`` is set when ``j`` has the same issue class and is not yet
   picked (in order per engine).
@@ -199,8 +204,9 @@ A column clears when entry ``j`` completes (``dep_cpl``) or is picked
 when both rows are empty, its semaphore (if WAIT_EN) is available, its
 engine is free for a pick (see "Issue pipeline and latency") and, for
 JOB_BEGIN, the fault event port is quiet (see "Fault events"). The rules come only from the opcode and
-KL_SLOT/KL_EN; they are built for SELECT and ATTN although those engines are
-absent in this release.
+KL_SLOT/KL_EN (and the channel fields of ATTN); they hold whether or not
+an engine is present in ENG_PRESENT (an absent engine's commands have a
+static status and name no resource).
 
 Issue pipeline and latency
 --------------------------
