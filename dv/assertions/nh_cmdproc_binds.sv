@@ -42,5 +42,8 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .q_is_jb         (u_sched.ent_is_jb_reg),
     .hold_r1         (hold_r1),
     .requeue         (requeue),
-    .job_active      (job_active)
+    .job_active      (job_active),
+    .q_done          (u_sched.done_reg),
+    .q_attn          (u_sched.ent_attn_reg),
+    .q_res           (u_sched.ent_res_reg)
 );

@@ -7,8 +7,10 @@
 // abort_req rises (the abort cancels a pending request); no request is
 // offered while abort_req is high. Ring 0 priority: no ring 1 JOB_BEGIN
 // is picked while no job is active and ring 0 has work, and a requeue
-// flushes only entries that have not been picked. Covers: picks on consecutive
-// cycles (one command per cycle) and a requeue.
+// flushes only entries that have not been picked. ATTN reservation: no
+// entry is picked while a picked, uncompleted entry whose resource mask
+// meets its own is an ATTN or while it is an ATTN itself. Covers: picks on
+// consecutive cycles (one command per cycle) and a requeue.
 `include "nh_defs.vh"
 
 module nh_cmdproc_chk #(
@@ -58,7 +60,11 @@ module nh_cmdproc_chk #(
     input logic [                           15:0] q_is_jb,
     input logic                                   hold_r1,
     input logic                                   requeue,
-    input logic                                   job_active
+    input logic                                   job_active,
+    // ATTN reservation: completed entries, ATTN entries, resource masks
+    input logic [                           15:0] q_done,
+    input logic [                           15:0] q_attn,
+    input logic [                `NH_ENG_NUM-2:0] q_res           [16]
 );
 
   localparam integer NE = `NH_ENG_NUM - 1;
@@ -217,7 +223,31 @@ module nh_cmdproc_chk #(
   a_requeue_boundary :
   assert property (requeue |-> !job_active && !cp_aborting);
 
+  // -------------------------------------------------------------------
+  // ATTN reservation: a pick never overlaps an issued, uncompleted entry
+  // that shares a reserved engine with it when either is an ATTN.
+  // -------------------------------------------------------------------
+  logic resv_clash;
+  logic attn_running;
+  always_comb begin
+    resv_clash = 1'b0;
+    attn_running = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      attn_running |= q_valid[i] && q_attn[i] && q_picked[i] && !q_done[i];
+      for (int j = 0; j < 16; j++) begin
+        if (i != j && pick_oh[i] && q_valid[j] && q_picked[j] && !q_done[j] &&
+            (q_attn[i] || q_attn[j]) && ((q_res[i] & q_res[j]) != '0)) begin
+          resv_clash = 1'b1;
+        end
+      end
+    end
+  end
+  a_attn_reservation :
+  assert property (!resv_clash);
+
   // Coverage of the main scenarios
+  c_attn_running :
+  cover property (attn_running && pick_oh != 16'd0);
   c_abort :
   cover property ($fell(abort_req));
   c_irq :

@@ -5,7 +5,9 @@
 // unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
 // a CTRL opcode, NO_ENGINE for a command whose engine is absent from
 // ENG_PRESENT. A command with a nonzero static status is classed CTRL: it
-// never reaches an engine port.
+// never reaches an engine port. The resource mask (bit e for engine e)
+// names the engines an ATTN reserves (ARRAY, VECTOR, ATTN, K_CHAN, V_CHAN)
+// or an engine command's own engine; CTRL and error entries name none.
 // Latency: 0 cycles (used in the queue write stage). No handshake.
 `include "nh_defs.vh"
 
@@ -29,6 +31,7 @@ module nh_cp_decode #(
     output wire                   is_selcls,
     output wire                   is_vec,
     output wire                   is_ftab,
+    output reg  [`NH_ENG_NUM-2:0] res_mask,
     // Semaphores
     output wire                   wait_en,
     output wire [            3:0] wait_sem,
@@ -117,6 +120,27 @@ module nh_cp_decode #(
     eng = eng_op;
     if (st_static != `NH_ST_OK) begin
       eng = `NH_ENG_CTRL;
+    end
+  end
+
+  // Resource mask of the ATTN reservation. An ATTN names the array, the
+  // vector unit, itself and its two DMA channels; the command processor
+  // orders any entry whose mask meets an ATTN's around it.
+  localparam integer NE = `NH_ENG_NUM - 1;
+  wire [1:0] attn_k_chan = w2[`NH_ATTN_K_CHAN];
+  wire [1:0] attn_v_chan = w2[`NH_ATTN_V_CHAN];
+  wire [NE-1:0] attn_res = ({{(NE - 1) {1'b0}}, 1'b1} << `NH_ENG_ARRAY) |
+      ({{(NE - 1) {1'b0}}, 1'b1} << `NH_ENG_VECTOR) |
+      ({{(NE - 1) {1'b0}}, 1'b1} << `NH_ENG_ATTN) |
+      ({{(NE - 1) {1'b0}}, 1'b1} << (`NH_ENG_DMA0 + {2'b00, attn_k_chan})) |
+      ({{(NE - 1) {1'b0}}, 1'b1} << (`NH_ENG_DMA0 + {2'b00, attn_v_chan}));
+
+  always @* begin
+    res_mask = {NE{1'b0}};
+    if (eng == `NH_ENG_ATTN) begin
+      res_mask = attn_res;
+    end else if (eng != `NH_ENG_CTRL) begin
+      res_mask = {{(NE - 1) {1'b0}}, 1'b1} << eng;
     end
   end
 

@@ -2,7 +2,8 @@
 // Per entry: issue state (written, committed, picked, completed), decoded
 // attributes and two dependency rows. dep_cpl[i][j]: entry i waits until
 // the older entry j completes (barriers, FENCE flag, keep-list slots,
-// SELECT after ATTN, VEC after FTAB_LOAD); dep_iss[i][j]: entry i waits
+// SELECT after ATTN, VEC after FTAB_LOAD, the ATTN reservation of ARRAY,
+// VECTOR and its DMA channels in both directions); dep_iss[i][j]: entry i waits
 // until the older entry j of the same engine is picked (in order per
 // engine). Rows are built in the write stage and columns clear on pick and
 // completion, so no search over older entries happens at pick time.
@@ -103,6 +104,7 @@ module nh_cp_sched #(
   wire d_selcls;
   wire d_vec;
   wire d_ftab;
+  wire [NE-1:0] d_res;
   wire d_wait_en;
   wire [3:0] d_wait_sem;
   wire d_sig_en;
@@ -125,6 +127,7 @@ module nh_cp_sched #(
       .is_selcls(d_selcls),
       .is_vec   (d_vec),
       .is_ftab  (d_ftab),
+      .res_mask (d_res),
       .wait_en  (d_wait_en),
       .wait_sem (d_wait_sem),
       .sig_en   (d_sig_en),
@@ -159,6 +162,7 @@ module nh_cp_sched #(
   wire [3:0] ent_kl_slot_reg[0:N-1];
   wire [N-1:0] ent_attn_reg;
   wire [N-1:0] ent_ftab_reg;
+  wire [NE-1:0] ent_res_reg[0:N-1];
   wire [N-1:0] ent_wait_en_reg;
   wire [3:0] ent_wait_sem_reg[0:N-1];
   wire [N-1:0] ent_sig_en_reg;
@@ -187,7 +191,8 @@ module nh_cp_sched #(
           ent_barrier_reg[j] | d_fence |
           (d_kl_rd & ent_kl_wr_reg[j] & (ent_kl_slot_reg[j] == d_kl_slot)) |
           (d_kl_wr & (ent_kl_rd_reg[j] | ent_kl_wr_reg[j]) & (ent_kl_slot_reg[j] == d_kl_slot)) |
-          (d_selcls & ent_attn_reg[j]) | (d_vec & ent_ftab_reg[j]));
+          (d_selcls & ent_attn_reg[j]) | (d_vec & ent_ftab_reg[j]) |
+          ((d_attn | ent_attn_reg[j]) & (|(ent_res_reg[j] & d_res))));
       new_dep_iss[j] = (valid_reg[j] | spec_reg[j]) & ~picked_reg[j] & ~pick_oh[j] &
           (ent_eng_reg[j] == d_eng);
     end
@@ -223,6 +228,7 @@ module nh_cp_sched #(
       reg [3:0] att_sig_sem_reg;
       reg [`NH_ST_W-1:0] att_st_reg;
       reg [15:0] att_idx_reg;
+      reg [NE-1:0] att_res_reg;
       // Flags: JOB_BEGIN, JOB_END, barrier, keep-list read and write, ATTN,
       // FTAB_LOAD, WAIT_EN, SIG_EN, ring
       reg [9:0] att_flags_reg;
@@ -237,6 +243,7 @@ module nh_cp_sched #(
         att_sig_sem_reg <= d_sig_sem;
         att_st_reg <= d_st;
         att_idx_reg <= wr_idx;
+        att_res_reg <= d_res;
       end
 
       assign ent_eng_reg[gi] = att_eng_reg;
@@ -245,6 +252,7 @@ module nh_cp_sched #(
       assign ent_sig_sem_reg[gi] = att_sig_sem_reg;
       assign ent_st_reg[gi] = att_st_reg;
       assign ent_idx_reg[gi] = att_idx_reg;
+      assign ent_res_reg[gi] = att_res_reg;
       assign ent_is_jb_reg[gi] = att_flags_reg[9];
       assign ent_is_je_reg[gi] = att_flags_reg[8];
       assign ent_barrier_reg[gi] = att_flags_reg[7];
