@@ -101,6 +101,10 @@ rtl/topk/nh_topk_pivot.v
 rtl/topk/nh_topk_emit.v
 rtl/topk/nh_topk.v
 rtl/topk/nh_select.v
+rtl/attn/nh_attn_spmux.v
+rtl/attn/nh_attn_desc.v
+rtl/attn/nh_attn_seq.v
+rtl/attn/nh_attn.v
 rtl/top/nh_npu_top.v
 rtl/top/nh_npu_macrocell.v
 rtl/top/nh_npu_smallcell.v

@@ -46,7 +46,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
-              dma imptab topk select
+              dma imptab topk select attn
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -106,6 +106,12 @@ SYN_TOP_select         := nh_select
 SYN_PARAMS_select      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
 SYN_PORT_PCT_select    := 40
 SYN_RAMS_select        := 1
+# Attention sequencer, smallcell parameters (no RAM): setup checks, slot and
+# record reads and writes, sub-command scheduler and descriptor builder.
+SYN_TOP_attn           := nh_attn
+SYN_PARAMS_attn        := ARRAY_ROWS=4 SPAD_KB=16 MAX_TOKENS=256 MAX_HEADS=4 WADDR_W=11 \
+                          BADDR_W=14
+SYN_PORT_PCT_attn      := 40
 
 # Memory mapping settings of synth.tcl and the macro Liberty files of sta.tcl.
 SYN_RAM_ENV = MACRO_LIBS="$(SYN_MACRO_LIBS)" RAM_LIB=syn/asap7/fakeram.lib.txt \

@@ -91,7 +91,8 @@ module nh_npu_macrocell (
       .VEC_LANES (32),
       .MAX_TOKENS(4096),
       .MAX_HEADS (16),
-      .MAX_BURST_BEATS(256)
+      .MAX_BURST_BEATS(256),
+      .ATTN_PRESENT(0)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

@@ -91,7 +91,8 @@ module nh_npu_smallcell (
       .VEC_LANES (4),
       .MAX_TOKENS(256),
       .MAX_HEADS (4),
-      .MAX_BURST_BEATS(16)
+      .MAX_BURST_BEATS(16),
+      .ATTN_PRESENT(0)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

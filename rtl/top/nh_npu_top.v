@@ -12,6 +12,7 @@
 // level interrupt outputs irq_done, irq_fault and fault_fatal on clk.
 `include "nh_defs.vh"
 `include "nh_regs.vh"
+`include "nh_attn_defs.vh"
 
 module nh_npu_top #(
     parameter integer ARRAY_ROWS = 32,
@@ -27,7 +28,10 @@ module nh_npu_top #(
     parameter integer MAX_TOKENS = 4096,
     parameter integer MAX_HEADS  = 16,
     // Longest DMA burst in beats (1..256)
-    parameter integer MAX_BURST_BEATS = 256
+    parameter integer MAX_BURST_BEATS = 256,
+    // 1: the command processor issues ATTN to the attention sequencer;
+    // 0: ATTN completes with NO_ENGINE (the sequencer is wired but idle)
+    parameter integer ATTN_PRESENT = 0
 ) (
 
     // Clocks and resets
@@ -115,7 +119,7 @@ module nh_npu_top #(
   localparam integer VEC_SP_LANES = (VEC_LANES >= 8) ? VEC_LANES / 8 : 1;
   localparam integer DR_ROWS = VEC_LANES / ARRAY_COLS;
   localparam integer ENG_PORTS = `NH_ENG_NUM - 1;
-  localparam integer FLT_PORTS = 6;
+  localparam integer FLT_PORTS = 7;
   // Fault event port indices
   localparam integer FP_CMDPROC = 0;
   localparam integer FP_DMA = 1;
@@ -123,6 +127,7 @@ module nh_npu_top #(
   localparam integer FP_OPSEQ = 3;
   localparam integer FP_VECTOR = 4;
   localparam integer FP_SELECT = 5;
+  localparam integer FP_ATTN = 6;
   // Engine indices (NH_ENG_*) as integers for constant part-selects
   localparam integer E_DMA0 = {28'd0, `NH_ENG_DMA0};
   localparam integer E_DMA3 = {28'd0, `NH_ENG_DMA3};
@@ -130,8 +135,9 @@ module nh_npu_top #(
   localparam integer E_VECTOR = {28'd0, `NH_ENG_VECTOR};
   localparam integer E_SELECT = {28'd0, `NH_ENG_SELECT};
   localparam integer E_ATTN = {28'd0, `NH_ENG_ATTN};
-  // Engines present in this release: DMA0..3, ARRAY, VECTOR, SELECT and CTRL
-  localparam [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h17F;
+  // Engines present: DMA0..3, ARRAY, VECTOR, SELECT and CTRL, and ATTN with
+  // ATTN_PRESENT
+  localparam [`NH_ENG_NUM-1:0] ENG_PRESENT = (ATTN_PRESENT != 0) ? 9'h1FF : 9'h17F;
 
   // -------------------------------------------------------------------------
   // Parameter checks
@@ -414,8 +420,9 @@ module nh_npu_top #(
   wire [FLT_PORTS*`NH_FLT_INFO_W-1:0]  flt_info;
   wire                                 flt_abort;
   wire                                 flt_fatal;
-  // Engine issue ports, engine e at index e (NH_ENG_*). The ATTN port has no
-  // engine in this release, so its command outputs are unused.
+  // Engine issue ports, engine e at index e (NH_ENG_*), on the engines'
+  // side of the attention sequencer's routing. Each engine reads only the
+  // descriptor and tag fields it needs.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                ENG_PORTS-1:0] eng_cmd_valid;
   wire [                ENG_PORTS-1:0] eng_cmd_ready;
@@ -520,12 +527,47 @@ module nh_npu_top #(
   wire                                 sel_busy;
   wire                                 sel_progress;
   wire                                 cp_job_begin;
-  // The attention sequencer is not built: its update streams are tied off.
+  // The vector unit does not drive the importance streams in this release:
+  // they are tied off.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                 imp_tok_ready;
   wire                                 imp_head_ready;
-  wire                                 imp_cleared;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                                 imp_cleared;
+  wire                                 imp_layer_done;
+  // The selector's own lane before the attention sequencer's merge
+  wire                                 selc_req_valid;
+  wire                                 selc_req_ready;
+  wire                                 selc_req_write;
+  wire [           SPAD_WADDR_W-1:0]   selc_req_addr;
+  wire [                       63:0]   selc_req_wdata;
+  wire [                        7:0]   selc_req_wmask;
+  wire                                 selc_rsp_valid;
+  // Attention sequencer: owned engine ports, scratchpad lane, status
+  wire [           `NH_AT_OWN_W-1:0]   att_own;
+  wire [           `NH_AT_OWN_W-1:0]   att_cmd_valid;
+  wire [           `NH_AT_OWN_W-1:0]   att_cmd_ready;
+  wire [             `NH_DESC_W-1:0]   att_cmd_desc;
+  wire [                        3:0]   att_cmd_tag;
+  wire [           `NH_AT_OWN_W-1:0]   att_cpl_valid;
+  wire [                      6*8-1:0] att_cpl_status;
+  wire                                 att_req_valid;
+  wire                                 att_req_ready;
+  wire                                 att_req_write;
+  wire [           SPAD_WADDR_W-1:0]   att_req_addr;
+  wire [                       63:0]   att_req_wdata;
+  wire [                        7:0]   att_req_wmask;
+  wire                                 att_rsp_valid;
+  wire                                 attn_busy;
+  wire                                 attn_progress;
+  wire                                 attn_quiesced;
+  // Command processor side of the engine issue ports (before the
+  // attention sequencer's routing)
+  wire [                ENG_PORTS-1:0] cp_cmd_valid;
+  wire [                ENG_PORTS-1:0] cp_cmd_ready;
+  wire [     ENG_PORTS*`NH_DESC_W-1:0] cp_cmd_desc;
+  wire [              ENG_PORTS*4-1:0] cp_cmd_tag;
+  wire [                ENG_PORTS-1:0] cp_cpl_valid;
   // Compute path
   wire                                 opseq_busy;
   wire                                 opseq_progress;
@@ -597,15 +639,11 @@ module nh_npu_top #(
   // Engine status vectors (NH_ENG_* order). The ARRAY engine is the operand
   // sequencer, the accumulator drain and the post-processing path of the
   // vector unit together.
-  assign eng_busy = {cp_busy, 1'b0, sel_busy, vec_busy, opseq_busy | vec_array_busy, dma_busy};
-  assign eng_progress = {cp_progress, 1'b0, sel_progress, vec_progress,
+  assign eng_busy = {cp_busy, attn_busy, sel_busy, vec_busy, opseq_busy | vec_array_busy,
+                     dma_busy};
+  assign eng_progress = {cp_progress, attn_progress, sel_progress, vec_progress,
                          opseq_progress | vec_array_progress, dma_progress};
-  // ATTN is not present (ENG_PRESENT): the command processor completes its
-  // commands itself, so its port has no engine.
-  assign eng_cmd_ready[E_ATTN] = 1'b0;
-  assign eng_cpl_valid[E_ATTN] = 1'b0;
-  assign eng_cpl_status[E_ATTN*`NH_ST_W+:`NH_ST_W] = {`NH_ST_W{1'b0}};
-  assign eng_quiesced[E_ATTN] = 1'b1;
+  assign eng_quiesced[E_ATTN] = attn_quiesced;
   assign eng_quiesced[E_DMA3:E_DMA0] = dma_quiesced;
   assign eng_quiesced[E_ARRAY] = opseq_quiesced & accum_quiesced & vec_quiesced;
   assign eng_quiesced[E_VECTOR] = vec_quiesced;
@@ -742,11 +780,11 @@ module nh_npu_top #(
       .cmdq_inj_done   (cmdq_inj_done),
       .cp_progress     (cp_progress),
       .spad_init_done  (spad_init_done),
-      .cmd_valid       (eng_cmd_valid),
-      .cmd_ready       (eng_cmd_ready),
-      .cmd_desc        (eng_cmd_desc),
-      .cmd_tag         (eng_cmd_tag),
-      .cpl_valid       (eng_cpl_valid),
+      .cmd_valid       (cp_cmd_valid),
+      .cmd_ready       (cp_cmd_ready),
+      .cmd_desc        (cp_cmd_desc),
+      .cmd_tag         (cp_cmd_tag),
+      .cpl_valid       (cp_cpl_valid),
       .cpl_status      (eng_cpl_status),
       .abort_req       (abort_req),
       .quiesced        (eng_quiesced),
@@ -1194,13 +1232,13 @@ module nh_npu_top #(
       .job_begin     (cp_job_begin),
       .kl_base       (kl_base),
       .kl_shift      (kl_shift),
-      .sel_req_valid (sel_req_valid),
-      .sel_req_ready (sel_req_ready),
-      .sel_req_write (sel_req_write),
-      .sel_req_addr  (sel_req_addr),
-      .sel_req_wdata (sel_req_wdata),
-      .sel_req_wmask (sel_req_wmask),
-      .sel_rsp_valid (sel_rsp_valid),
+      .sel_req_valid (selc_req_valid),
+      .sel_req_ready (selc_req_ready),
+      .sel_req_write (selc_req_write),
+      .sel_req_addr  (selc_req_addr),
+      .sel_req_wdata (selc_req_wdata),
+      .sel_req_wmask (selc_req_wmask),
+      .sel_rsp_valid (selc_rsp_valid),
       .sel_rsp_rdata (sel_rsp_rdata),
       .sel_rsp_poison(sel_rsp_poison),
       .imp_tok_valid (1'b0),
@@ -1212,12 +1250,119 @@ module nh_npu_top #(
       .imp_head_ready(imp_head_ready),
       .imp_head_index({((MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1) {1'b0}}),
       .imp_head_data (32'd0),
-      .imp_layer_done(1'b0),
+      .imp_layer_done(imp_layer_done),
       .imp_cleared   (imp_cleared),
       .flt_valid     (flt_valid[FP_SELECT]),
       .flt_src       (flt_src[FP_SELECT*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job       (flt_job[FP_SELECT*8+:8]),
       .flt_info      (flt_info[FP_SELECT*`NH_FLT_INFO_W+:`NH_FLT_INFO_W])
+  );
+
+  // -------------------------------------------------------------------------
+  // Attention sequencer and the routing of the engines it owns
+  // -------------------------------------------------------------------------
+  // While att_own[e] (a register of the sequencer) the issue port of engine
+  // e is the sequencer's; the command processor's reservation leaves it no
+  // command on that engine then.
+  genvar ge;
+  generate
+    for (ge = 0; ge < ENG_PORTS; ge = ge + 1) begin : g_route
+      if (ge < `NH_AT_OWN_W) begin : g_owned
+        assign eng_cmd_valid[ge] = att_own[ge] ? att_cmd_valid[ge] : cp_cmd_valid[ge];
+        assign eng_cmd_desc[ge*`NH_DESC_W+:`NH_DESC_W] = att_own[ge] ? att_cmd_desc :
+            cp_cmd_desc[ge*`NH_DESC_W+:`NH_DESC_W];
+        assign eng_cmd_tag[ge*4+:4] = att_own[ge] ? att_cmd_tag : cp_cmd_tag[ge*4+:4];
+        assign cp_cmd_ready[ge] = eng_cmd_ready[ge] & ~att_own[ge];
+        assign cp_cpl_valid[ge] = eng_cpl_valid[ge] & ~att_own[ge];
+        assign att_cmd_ready[ge] = eng_cmd_ready[ge] & att_own[ge];
+        assign att_cpl_valid[ge] = eng_cpl_valid[ge] & att_own[ge];
+        assign att_cpl_status[ge*8+:8] = eng_cpl_status[ge*`NH_ST_W+:`NH_ST_W];
+      end else begin : g_cp
+        assign eng_cmd_valid[ge] = cp_cmd_valid[ge];
+        assign eng_cmd_desc[ge*`NH_DESC_W+:`NH_DESC_W] = cp_cmd_desc[ge*`NH_DESC_W+:`NH_DESC_W];
+        assign eng_cmd_tag[ge*4+:4] = cp_cmd_tag[ge*4+:4];
+        assign cp_cmd_ready[ge] = eng_cmd_ready[ge];
+        assign cp_cpl_valid[ge] = eng_cpl_valid[ge];
+      end
+    end
+  endgenerate
+
+  nh_attn_spmux #(
+      .WADDR_W(SPAD_WADDR_W)
+  ) u_attn_spmux (
+      .clk          (clk),
+      .rst          (rst),
+      .att_req_valid(att_req_valid),
+      .att_req_ready(att_req_ready),
+      .att_req_write(att_req_write),
+      .att_req_addr (att_req_addr),
+      .att_req_wdata(att_req_wdata),
+      .att_req_wmask(att_req_wmask),
+      .att_rsp_valid(att_rsp_valid),
+      .sel_req_valid(selc_req_valid),
+      .sel_req_ready(selc_req_ready),
+      .sel_req_write(selc_req_write),
+      .sel_req_addr (selc_req_addr),
+      .sel_req_wdata(selc_req_wdata),
+      .sel_req_wmask(selc_req_wmask),
+      .sel_rsp_valid(selc_rsp_valid),
+      .m_req_valid  (sel_req_valid),
+      .m_req_ready  (sel_req_ready),
+      .m_req_write  (sel_req_write),
+      .m_req_addr   (sel_req_addr),
+      .m_req_wdata  (sel_req_wdata),
+      .m_req_wmask  (sel_req_wmask),
+      .m_rsp_valid  (sel_rsp_valid)
+  );
+
+  nh_attn #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .SPAD_KB   (SPAD_KB),
+      .MAX_TOKENS(MAX_TOKENS),
+      .MAX_HEADS (MAX_HEADS),
+      .WADDR_W   (SPAD_WADDR_W),
+      .BADDR_W   (SPAD_BADDR_W)
+  ) u_attn (
+      .clk           (clk),
+      .rst           (rst),
+      .cmd_valid     (eng_cmd_valid[E_ATTN]),
+      .cmd_ready     (eng_cmd_ready[E_ATTN]),
+      .cmd_desc      (eng_cmd_desc[E_ATTN*`NH_DESC_W+:`NH_DESC_W]),
+      .cmd_tag       (eng_cmd_tag[E_ATTN*4+:4]),
+      .cpl_valid     (eng_cpl_valid[E_ATTN]),
+      .cpl_status    (eng_cpl_status[E_ATTN*`NH_ST_W+:`NH_ST_W]),
+      .busy          (attn_busy),
+      .progress      (attn_progress),
+      .abort_req     (abort_req),
+      .quiesced      (attn_quiesced),
+      .att_own       (att_own),
+      .att_cmd_valid (att_cmd_valid),
+      .att_cmd_ready (att_cmd_ready),
+      .att_cmd_desc  (att_cmd_desc),
+      .att_cmd_tag   (att_cmd_tag),
+      .att_cpl_valid (att_cpl_valid),
+      .att_cpl_status(att_cpl_status),
+      .att_req_valid (att_req_valid),
+      .att_req_ready (att_req_ready),
+      .att_req_write (att_req_write),
+      .att_req_addr  (att_req_addr),
+      .att_req_wdata (att_req_wdata),
+      .att_req_wmask (att_req_wmask),
+      .att_rsp_valid (att_rsp_valid),
+      .att_rsp_rdata (sel_rsp_rdata),
+      .att_rsp_poison(sel_rsp_poison),
+      .flt_valid     (flt_valid[FP_ATTN]),
+      .flt_src       (flt_src[FP_ATTN*`NH_FLT_W+:`NH_FLT_W]),
+      .flt_job       (flt_job[FP_ATTN*8+:8]),
+      .flt_info      (flt_info[FP_ATTN*`NH_FLT_INFO_W+:`NH_FLT_INFO_W]),
+      // The vector unit has no attention port in this release.
+      .att_flag_valid(1'b0),
+      .att_flag      ({MAX_HEADS{1'b0}}),
+      .ftab_loaded   ({`NH_FTAB_REGIONS{1'b0}}),
+      .imp_cleared   (imp_cleared),
+      .imp_layer_done(imp_layer_done),
+      .kl_base       (kl_base),
+      .kl_shift      (kl_shift)
   );
 
 endmodule

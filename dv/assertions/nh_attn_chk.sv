@@ -1,0 +1,96 @@
+// nh_attn_chk: concurrent assertions of the attention sequencer, bound to
+// nh_attn. Engine issue port (ready held until a command is taken, one
+// command at a time, completion only of an accepted command), sub-command
+// offers (at most one, only to an owned engine, held stable until taken,
+// withdrawn while abort_req is high), scratchpad lane (pending request
+// stable, none while abort_req is high, only whole-word writes), ownership
+// only while busy, fault events only of the sequencer's sources. Covers:
+// a sub-command taken, a command completed, an offer waiting.
+`include "nh_defs.vh"
+`include "nh_attn_defs.vh"
+
+module nh_attn_chk #(
+    parameter integer WADDR_W = 16
+) (
+    input logic                      clk,
+    input logic                      rst,
+    // ATTN engine issue port
+    input logic                      cmd_valid,
+    input logic                      cmd_ready,
+    input logic                      cpl_valid,
+    input logic                      busy,
+    input logic                      abort_req,
+    // Owned engine ports
+    input logic [  `NH_AT_OWN_W-1:0] att_own,
+    input logic [  `NH_AT_OWN_W-1:0] att_cmd_valid,
+    input logic [  `NH_AT_OWN_W-1:0] att_cmd_ready,
+    input logic [    `NH_DESC_W-1:0] att_cmd_desc,
+    // Scratchpad lane
+    input logic                      att_req_valid,
+    input logic                      att_req_ready,
+    input logic                      att_req_write,
+    input logic [       WADDR_W-1:0] att_req_addr,
+    input logic [              63:0] att_req_wdata,
+    input logic [               7:0] att_req_wmask,
+    // Fault events
+    input logic                      flt_valid,
+    input logic [     `NH_FLT_W-1:0] flt_src
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // Issue port: ready stays until a command is taken or an abort starts;
+  // one command at a time, completed once.
+  a_ready_held :
+  assert property (cmd_ready && !cmd_valid |=> cmd_ready || abort_req);
+  a_one_cmd :
+  assert property (cmd_valid && cmd_ready |=> !cmd_ready);
+  a_cpl_busy :
+  assert property (cpl_valid |-> busy);
+  a_own_busy :
+  assert property (!busy |-> att_own == '0);
+
+  // Sub-command offers
+  a_offer_onehot :
+  assert property ($onehot0(att_cmd_valid));
+  a_offer_owned :
+  assert property ((att_cmd_valid & ~att_own) == '0);
+  a_offer_abort :
+  assert property (abort_req |-> att_cmd_valid == '0);
+  a_offer_held :
+  assert property ((att_cmd_valid != '0) && ((att_cmd_valid & att_cmd_ready) == '0) |=>
+      abort_req || ($stable(
+      att_cmd_valid
+  ) && $stable(
+      att_cmd_desc
+  )));
+
+  // Scratchpad lane
+  a_req_abort :
+  assert property (abort_req |-> !att_req_valid);
+  a_req_held :
+  assert property (att_req_valid && !att_req_ready |=> abort_req || (att_req_valid && $stable(
+      att_req_write
+  ) && $stable(
+      att_req_addr
+  ) && $stable(
+      att_req_wdata
+  )));
+  a_req_whole :
+  assert property (att_req_valid |-> att_req_wmask == 8'hFF);
+
+  // Fault sources of the sequencer
+  a_flt_src :
+  assert property (flt_valid |-> (flt_src == `NH_FLT_DESC || flt_src == `NH_FLT_FTAB ||
+      flt_src == `NH_FLT_POISON || flt_src == `NH_FLT_REFETCH));
+
+  c_sub_taken :
+  cover property ((att_cmd_valid & att_cmd_ready) != '0);
+  c_cpl :
+  cover property (cpl_valid);
+  c_offer_wait :
+  cover property ((att_cmd_valid != '0) && ((att_cmd_valid & att_cmd_ready) == '0));
+
+endmodule
