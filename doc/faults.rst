@@ -36,8 +36,9 @@ Bit    Source         Default    Raised by
 13     FTAB           abort      reserved: function table not loaded; not raised
 14     QUIESCE        fatal      command processor: engines did not quiesce within
                                  QUIESCE_LIMIT after an abort
-15     REFETCH        abort      reserved: attention low-plane refetch error; not
-                                 raised
+15     REFETCH        abort      attention sequencer: a low-plane refetch failed
+                                 (info: the head's low-plane address); not raised
+                                 while ATTN_PRESENT is 0
 16     SW_ABORT       abort      command processor: software abort request
 ====== ============== ========== ==================================================
 

@@ -446,6 +446,14 @@ cells, 146 um2.
 The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 
+``make syn-block-attn`` (the attention sequencer alone, smallcell
+parameters, no RAM, 40% port delays): worst slack +249.8 ps (in2reg, from
+an owned engine's ``cmd_ready`` through the pick into the refetch address
+register), reg2reg 1,027.5 ps, reg2out 1,259.8 ps, in2out 374.9 ps; 17,486
+cells, 2,440 um2. The command fields (one 512-bit register), the offer
+register (512 bits) and the descriptor builder's word multiplexers are most
+of it. The macrocell parameters were not synthesized as a block.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

@@ -3,13 +3,12 @@ Attention sequencer
 
 Status: the command processor's reservation is built; the sequencer
 ``nh_attn`` is built for the single-query path described below and wired
-into ``nh_npu_top`` behind the parameter ``ATTN_PRESENT`` (0 in both
-shipped configurations, so the command processor still completes ATTN with
-NO_ENGINE, see "Release scope"). The sub-operations it issues to the DMA,
-the operand sequencer and the vector unit are specified here and in
-:doc:`../descriptors` but not yet built in those units, so with
-``ATTN_PRESENT`` set a legal ATTN ends with the descriptor error of its
-first sub-command. This page fixes the command, the sub-command sequence,
+into ``nh_npu_top`` behind the parameter ``ATTN_PRESENT``, which is 0 in
+both shipped configurations, so the command processor still completes ATTN
+with NO_ENGINE and no ATTN reaches the sequencer (see "Implementation" for
+why). The sub-operations it issues to the DMA, the operand sequencer and
+the vector unit are specified here and in :doc:`../descriptors` but not yet
+built in those units. This page fixes the command, the sub-command sequence,
 the scratchpad work area, the numerics and the interfaces; items marked
 *needs* are extensions of other units, collected with their exact fields in
 "Extensions of other units".
@@ -408,12 +407,14 @@ vector unit and V_CHAN, so other heads never wait for a refetch.
   ROW_MASK 1.
 * P2(h) when R1(h) completed (ROWS 1 on row ``h``: A = score buffer ``+
   4*h*TP``, P = state buffer ``+ 8h``, C = P buffer ``+ h*TP``).
-* The late PV stream, once PV(NC-1, U) completed and every flagged head's
-  P2 completed: per chunk ``c``, one DMA on V_CHAN per flagged head (VL(c,
-  h): MEM = ``V + h*D`` (plus the chunk offset without KL_TOKENS), ROW_BYTES
-  D, SPAD = V buffer ``b + h*D``, SPAD row stride ``E``), then PV(c, F), with
-  the rules of the main stream. The V rows of flagged heads are thus read
-  twice; K and V of unflagged heads once.
+* The late PV stream: VL(c), DMA on V_CHAN, the same transfer as V(c)
+  (every kept head's V rows of the chunk), once the main stream is done
+  (PV(NC-1, U) completed, or ``U = 0``) and every V(c) completed, with the
+  double-buffer rule of V(c) against PVL; PVL(c) = PV(c, F) when VL(c)
+  completed, every flagged head's P2 completed and PVL(c-1) completed. So V
+  is read a second time when a head is flagged (one transfer per chunk keeps
+  the bursts long; reading only the flagged heads' blocks would cost one
+  short burst run per head and token); K of unflagged heads is read once.
 
 A refetch sub-command (KL) that completes with SLVERR, DECERR or TIMEOUT
 fails the command: the DMA's own fault event carries the burst address; the
@@ -603,6 +604,82 @@ RECIP; ATT_FLAG none (FTAB status as a VEC).
 The importance ports of the SELECT engine (:doc:`../interfaces`,
 "Importance update streams") are driven by the vector unit; the sequencer
 drives only ``imp_layer_done`` and reads ``imp_cleared``.
+
+Implementation
+--------------
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_attn          ATTN issue port, command fields, static checks, slot header
+                 and parameter reads, the checks that depend on them, region
+                 sizes and bases, column record writes, status, fault events,
+                 ownership, completion and ``imp_layer_done``
+nh_attn_seq      sub-command scheduler: issue and completion counters of each
+                 stream, head sets of the refetch queue, pick, P register,
+                 offer register, completion FIFOs (``nh_fifo_flop``, four
+                 entries per owned engine), first failing status
+nh_attn_desc     descriptor builder (combinational, between the P register
+                 and the offer register)
+nh_attn_spmux    merge of the sequencer's scratchpad lane into the selector's
+                 client port ``sel``, response owner shift register
+================ ==============================================================
+
+Command steps (one command at a time; these run once per command, so they
+are sequential): accept; static checks (one cycle, registered); up to three
+reads (slot header with KL_TOKENS or KL_HEADS, the two words of the
+parameter record), one request register, responses in order; the checks on
+COUNT, K_ZP, IMP_EN and MANY with the chunk shape (``T'``, ``NC``, the last
+chunk's length, ``TP``, ``KM``, pruned form) in one cycle; the region bases,
+one region per cycle with one adder (``H*TP`` from a 17 x 8 product in the
+first cycle); the work-area bound and the function-table check; ``4*H``
+record words (and ``H`` zero words with ``T' = 0``); then the scheduler.
+From acceptance to the first sub-command offer: about ``22 + 4*H`` cycles
+with every scratchpad access granted at once.
+
+Scheduler: each cycle in which nothing is in the P or offer register, the
+first eligible sub-command in the order K, KL, V, VL, A, LA, PV, PVL, P1,
+FLAG, R1, P2H, P2U, IMP whose engine shows ``cmd_ready`` and whose
+completion FIFO has room is picked (the rules of "Order and overlap" and
+"Progressive precision", each a compare of 16-bit counters); the P register
+holds its chunk, head, buffer, length, memory address (the dense fetches
+keep a running address that adds ``TSTRIDE << log2(RC)`` per chunk) and
+head offsets (``h*D`` by a shift, ``4*h*TP`` as four shifted terms); the
+builder forms the descriptor into the offer register. One sub-command
+leaves every three cycles at most; each runs hundreds of cycles in the
+target, so the issue rate never limits the DMA or the array. Up to four
+sub-commands are outstanding per owned engine.
+
+Fault events: DESC (``flt_info`` 7:0 opcode, 11:8 queue slot), FTAB, POISON
+(the word's scratchpad byte address), REFETCH (``K_LO + h*D/2``), one per
+command except REFETCH, which is raised when the failing completion
+arrives; the command's own event leaves in the cycle of its ``cpl_valid``.
+The sequencer has fault port 6 of the fault manager (``FLT_PORTS`` is 7).
+
+Why ``ATTN_PRESENT`` is 0 in this release: (i) the operand sequencer of
+this release ignores MATMUL ``w13`` (unused fields are ignored), so a QK^T
+or PV sub-command would run as a plain MATMUL whose rows land at ``C +
+m*C_stride``, past the score buffer; the sequencer must not be enabled
+before the operand sequencer checks the mode word; (ii) the reference
+model's configuration of this release (``attn_engine`` off) and the top-level
+test of descriptor errors expect ATTN to complete with NO_ENGINE. Setting
+``ATTN_PRESENT`` to 1 in the configuration wrappers is the integration step
+once the DMA window, the grouped MATMUL fields and the VEC sub-operations
+exist and the model's ATTN execution is switched on.
+
+Verification: the checkers ``nh_attn_chk`` (issue port, one offer at a
+time and only to an owned engine, offers and scratchpad requests held until
+taken and withdrawn while ``abort_req`` is high, ownership only while busy,
+fault sources) and ``nh_attn_route_chk`` (the command processor offers
+nothing to an owned engine, and an engine becomes owned only when every
+command the command processor gave it has completed) are bound in every
+top-level build; with ``ATTN_PRESENT`` 0 their properties hold trivially
+except those on the command processor's side. No test runs an ATTN command
+through the sequencer in this release (the tests of ATTN are written from
+this page by verification). ``make lint`` and ``make elab`` check the unit in
+both configurations; ``make syn-block-attn`` synthesizes it alone with the
+smallcell parameters: 17,486 cells, 2,440 um2, worst slack +249.8 ps at
+2,500 ps (in2reg; reg2reg 1,027.5 ps; :doc:`../synthesis`).
 
 Release scope
 -------------

@@ -98,7 +98,8 @@ and ml-dtypes transaction-level model and onnxruntime.
 ## Layout
 
 - `rtl/`: one folder per unit (`common`, `regs`, `fault`, `cmdproc`, `dma`,
-  `spad`, `opseq`, `array`, `accum`, `vector`, `imptab`, `topk`, `top`),
+  `spad`, `opseq`, `array`, `accum`, `vector`, `imptab`, `topk`, `attn`,
+  `top`),
   shared definitions in `rtl/include`, file list `rtl/nh_npu.f`.
 - `dv/`: reference model (`dv/model`), pyuvm environment (`dv/env`), tests
   (`dv/tests`, unit benches in `dv/tests/unit`), checkers and bind files
@@ -106,8 +107,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   gate-level simulation, the runner `dv/run_tests.py`.
 - `doc/`: reStructuredText specification: architecture, interfaces,
   descriptors, registers, faults, integration, model, test plans, synthesis
-  and a page per unit (the attention sequencer's page specifies a unit not
-  built yet).
+  and a page per unit (the attention sequencer's page also specifies the
+  sub-command extensions of the DMA, operand sequencer and vector unit that
+  are not built yet).
 - `syn/`: SDC, synthesis and layout settings. `lint/`: waivers and the
   elaboration script. `sw/`: C register header, driver and the
   function-table generator with its image.
@@ -192,19 +194,25 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention sequencer: specified (`doc/units/attn.rst`: descriptor,
-  sub-command sequence, numerics, work area) and modelled
-  (`dv/model/nh_attn_model.py`, off while the engine is absent, with
-  self-tests against float64), but not in the RTL: ATTN completes with
-  NO_ENGINE and a descriptor fault. So the importance streams of the SELECT
-  engine are tied off (scores come only from IMP_ADD and IMP_LOAD), the
-  layer count `L` changes only through IMP_CLEAR and IMP_LOAD, progressive
-  precision and the low-plane refetch (and its SLVERR corner case, the REFETCH
-  fault) do not exist, and the attention target (52% bytes, 60% cycles) is
-  not measured. The command processor's ATTN reservation of the array,
-  vector unit and DMA channels, the DMA gather window, the grouped matmul
-  with contiguous groups and the 4-bit A operand that the sequencer needs
-  are not built either.
+- Attention: the command processor's ATTN reservation (ARRAY, VECTOR and
+  the two DMA channels, both directions, with its checker) and the
+  sequencer `nh_attn` (descriptor checks, slot header and parameter reads,
+  work area, column records, the single-query sub-command scheduler with
+  the refetch queue; `doc/units/attn.rst`) are built and wired into
+  `nh_npu_top`, but `ATTN_PRESENT` is 0 in both configurations, so ATTN
+  still completes with NO_ENGINE and a descriptor fault: the sub-commands
+  need the DMA gather window, the grouped MATMUL fields (mode word, K-major
+  grouped A, group strides, INT32 partial accumulation, forced
+  floating-point output path, head sums) and the four VEC attention
+  operations, none built yet (today's operand sequencer would run a QK^T
+  sub-command as a plain MATMUL), and the model's ATTN execution is off.
+  No test runs an ATTN through the sequencer. So the importance streams of
+  the SELECT engine are tied off (scores come only from IMP_ADD and
+  IMP_LOAD), the layer count `L` changes only through IMP_CLEAR and
+  IMP_LOAD, progressive precision and the low-plane refetch (its SLVERR
+  corner case and the REFETCH fault) are not exercised, and the attention
+  target (52% bytes, 60% cycles) is not measured. MANY (prefill) is not
+  built in the sequencer (DESC_ERR).
 - Standalone VEC operations: the stream engine that reads scratchpad
   tensors through the lanes and stores the results, the table evaluation of
   exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
