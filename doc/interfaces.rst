@@ -197,7 +197,10 @@ Rules:
   high and gives that engine's ``cmd_ready`` and ``cpl_valid`` to the
   sequencer instead of the command processor (attention sequencer page,
   "Ports"). The command processor's reservation guarantees that it has no
-  command outstanding on an owned engine.
+  command outstanding on an owned engine. The sequencer has one offer
+  register too, so at most one command processor offer and one sequencer
+  offer are high at a time, on different engines; each engine reads only
+  its own port's ``cmd_desc``.
 
 Fault event ports (units to the fault manager)
 ----------------------------------------------

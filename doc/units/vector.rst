@@ -861,7 +861,11 @@ partial registers. SOFTMAX and LAYERNORM make three passes per row over A
 Planned: attention sequencer port
 ---------------------------------
 
-The attention sequencer (attention sequencer page, not built) owns the
+The descriptor fields of these operations, the ports and the head sums
+are fixed on the attention sequencer page ("VEC sub-operations", "Ports",
+"Extensions of other units"), which takes precedence over this outline
+where they differ (for example, the token stream uses the importance
+tables' pair beats). The attention sequencer owns the
 VECTOR engine while an ATTN command runs and issues VEC sub-commands on its
 issue port (the top level routes ``cmd_*`` and ``cpl_*`` to it), so the
 vector unit needs no second command port. It needs four VEC operations, with
