@@ -55,6 +55,9 @@ MAX_TOKENS      4096      256       tokens
 MAX_HEADS       16        4         heads
 MAX_BURST_BEATS 256       16        longest DMA burst in beats (1..256); a DMA burst
                                     is at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats
+ATTN_PRESENT    0         0         1: ATTN is issued to the attention sequencer
+                                    (ENG_PRESENT bit ATTN); 0: it completes with
+                                    NO_ENGINE and the sequencer stays idle
 =============== ========= ========= =================================================
 
 Derived: ``SPAD_WORDS = SPAD_KB*128`` (64-bit words), ``SPAD_WADDR_W =
