@@ -37,9 +37,24 @@ module nh_attn_chk #(
     input logic [     `NH_FLT_W-1:0] flt_src
 );
 
+  // Assertions start once reset has been seen for three cycles (the
+  // flops start from random values before it).
+  logic rst_seen;
+  logic [1:0] rst_seen_hist;
+  initial begin
+    rst_seen = 1'b0;
+    rst_seen_hist = 2'b00;
+  end
+  always @(posedge clk) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || !rst_seen);
 
   // Issue port: ready stays until a command is taken or an abort starts;
   // one command at a time, completed once.

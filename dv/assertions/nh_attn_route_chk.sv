@@ -17,9 +17,24 @@ module nh_attn_route_chk (
     input logic                    abort_req
 );
 
+  // Assertions start once reset has been seen for three cycles (the
+  // flops start from random values before it).
+  logic rst_seen;
+  logic [1:0] rst_seen_hist;
+  initial begin
+    rst_seen = 1'b0;
+    rst_seen_hist = 2'b00;
+  end
+  always @(posedge clk) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst || abort_req);
+  default disable iff (rst || !rst_seen || abort_req);
 
   // Commands of the command processor outstanding per owned engine
   logic [7:0] cp_out[`NH_AT_OWN_W];
