@@ -251,8 +251,9 @@ Work area
 
 Byte offsets from WORK, each region starting at the next multiple of 64
 bytes after the previous one; a region of size zero takes no space. Rows of
-pruned heads exist in every per-head region and are neither read nor
-written.
+pruned heads exist in every per-head region and are not read (only the
+zero words of ``T' = 0`` and the column records are written for every
+head).
 
 ================ ================================= ==============================
 Region           Size (bytes)                      Use
@@ -353,7 +354,7 @@ one AXI beat per cycle in the macrocell, so V streams once and the array
 keeps pace. The INT32 partial sums stay exact (wrapping) across chunks, so
 the numerics above do not depend on the chunking; the last chunk applies
 OUT_SCALE and the output format. With ``T' = 0`` the sequencer writes a
-zero word into row 0 of the P buffer of every kept head and runs one PV
+zero word at the start of every head's row of the P buffer and runs one PV
 with ``n_c = 1``, so ``oi = 0`` and ``o = fl(0 * OUT_SCALE)`` are written.
 
 IMP (IMP_EN, ``T' > 0``), VEC ATT_IMP: ROWS = H, COLS = ``T'``, A = score
