@@ -168,7 +168,7 @@ specification's.
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: attention sequencer not built | none |
+| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but its sub-operations in the DMA, operand sequencer and vector unit are not (ATTN_PRESENT 0) | none |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
