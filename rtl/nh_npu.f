@@ -103,6 +103,7 @@ rtl/topk/nh_topk.v
 rtl/topk/nh_select.v
 rtl/attn/nh_attn_spmux.v
 rtl/attn/nh_attn_desc.v
+rtl/attn/nh_attn_cpl.v
 rtl/attn/nh_attn_seq.v
 rtl/attn/nh_attn.v
 rtl/top/nh_npu_top.v

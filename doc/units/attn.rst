@@ -616,10 +616,12 @@ nh_attn          ATTN issue port, command fields, static checks, slot header
                  and parameter reads, the checks that depend on them, region
                  sizes and bases, column record writes, status, fault events,
                  ownership, completion and ``imp_layer_done``
-nh_attn_seq      sub-command scheduler: issue and completion counters of each
-                 stream, head sets of the refetch queue, pick, P register,
-                 offer register, completion FIFOs (``nh_fifo_flop``, four
-                 entries per owned engine), first failing status
+nh_attn_seq      sub-command scheduler: issue counters of each stream and the
+                 issue rules, head sets of the refetch queue, pick, P
+                 register, offer register, end of the command
+nh_attn_cpl      completion tracking: FIFOs of the issued types
+                 (``nh_fifo_flop``, four entries per owned engine), completion
+                 counters, first failing status
 nh_attn_desc     descriptor builder (combinational, between the P register
                  and the offer register)
 nh_attn_spmux    merge of the sequencer's scratchpad lane into the selector's

@@ -10,8 +10,9 @@
 // descriptor build -> offer register (att_cmd_valid one-hot, taken in its
 // first cycle because the engine's ready was high at the pick and stays
 // high until it takes a command). One sub-command per three cycles at most.
-// Completions: each owned engine completes in order, so a FIFO of the
-// issued types per engine names what each cpl_valid completes. A nonzero
+// Completions (nh_attn_cpl): each owned engine completes in order, so a
+// FIFO of the issued types per engine names what each cpl_valid completes.
+// A nonzero
 // status stops issuing; done pulses once nothing is outstanding, with the
 // first nonzero status (and refetch_err for a failed low-plane fetch).
 // Abort: the offer is gated in the cycle abort_req rises and every state
@@ -119,14 +120,17 @@ module nh_attn_seq #(
   assign running = run_reg;
 
   // Issue and completion counters of the streams
-  reg [15:0] k_i_reg, k_c_reg, a_i_reg, a_c_reg, p1_i_reg, p1_c_reg;
-  reg [15:0] v_i_reg, v_c_reg, pv_i_reg, pv_c_reg;
-  reg [15:0] vl_i_reg, vl_c_reg, pvl_i_reg, pvl_c_reg;
-  reg [15:0] kl_i_reg, kl_c_reg, la_i_reg, la_c_reg;
+  reg [15:0] k_i_reg, a_i_reg, p1_i_reg, v_i_reg, pv_i_reg;
+  reg [15:0] vl_i_reg, pvl_i_reg, kl_i_reg, la_i_reg;
   reg [15:0] rk_ch_reg, la_ch_reg;
-  reg [4:0] la_hd_reg, la_last_c_reg, r1_i_reg, r1_c_reg, p2h_i_reg, p2h_c_reg;
+  reg [4:0] la_hd_reg, r1_i_reg, p2h_i_reg;
   reg [4:0] nflag_reg;
-  reg flag_i_reg, flag_c_reg, flag_got_reg, p2u_i_reg, p2u_c_reg, imp_i_reg, imp_c_reg;
+  reg flag_i_reg, flag_got_reg, p2u_i_reg, imp_i_reg;
+  // Completion counters (nh_attn_cpl)
+  wire [15:0] k_c_reg, a_c_reg, p1_c_reg, v_c_reg, pv_c_reg;
+  wire [15:0] vl_c_reg, pvl_c_reg, kl_c_reg, la_c_reg;
+  wire [4:0] la_last_c_reg, r1_c_reg, p2h_c_reg;
+  wire flag_c_reg, p2u_c_reg, imp_c_reg;
   reg [15:0] flags_reg;
   reg [15:0] rk_rem_reg, la_rem_reg, r1_rem_reg, p2h_rem_reg;
   reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg, vl_mem_reg, kl_mem_reg;
@@ -173,82 +177,57 @@ module nh_attn_seq #(
   wire [3:0] p2h_h = low_head(p2h_rem_reg);
 
   // ---------------------------------------------------------------------
-  // Completion FIFOs, one per owned engine of the command
+  // Completion tracking (FIFOs of issued types per owned engine)
   // ---------------------------------------------------------------------
   wire [3:0] f_push;
   wire [3:0] f_room;
-  wire [3:0] f_valid;
-  wire [3:0] f_pop;
-  wire [FW-1:0] f_out[0:3];
   wire [FW-1:0] f_in;
-  wire [2:0] f_cnt[0:3];
   wire [2:0] port_eng[0:3];
   assign port_eng[PK] = {1'b0, k_chan};
   assign port_eng[PV] = {1'b0, v_chan};
   assign port_eng[PA] = E_ARRAY[2:0];
   assign port_eng[PE] = E_VECTOR[2:0];
+  wire outstanding;
+  wire any_pop;
+  wire any_err;
+  wire [`NH_ST_W-1:0] first_st;
+  wire kl_axi_err;
+  wire [3:0] head_k;
 
-  genvar gp;
-  generate
-    for (gp = 0; gp < 4; gp = gp + 1) begin : g_fifo
-      assign f_pop[gp] = att_cpl_valid[port_eng[gp]] & f_valid[gp] & run_reg;
-      nh_fifo_flop #(
-          .W    (FW),
-          .DEPTH(4)
-      ) u_fifo (
-          .clk    (clk),
-          .rst    (rst | abort_req | start),
-          .s_valid(f_push[gp]),
-          .s_ready(f_room[gp]),
-          .s_data (f_in),
-          .m_valid(f_valid[gp]),
-          .m_ready(f_pop[gp]),
-          .m_data (f_out[gp]),
-          .count  (f_cnt[gp])
-      );
-    end
-  endgenerate
-
-  wire outstanding = (|f_valid);
-  wire unused_cnt = ^{f_cnt[0], f_cnt[1], f_cnt[2], f_cnt[3]};
-
-  // Completed types this cycle (each FIFO pops at most one entry)
-  wire [TW-1:0] ty_k = f_out[PK][FW-1-:TW];
-  wire [TW-1:0] ty_v = f_out[PV][FW-1-:TW];
-  wire [TW-1:0] ty_a = f_out[PA][FW-1-:TW];
-  wire [TW-1:0] ty_e = f_out[PE][FW-1-:TW];
-  wire last_a = f_out[PA][4];
-  wire [3:0] head_k = f_out[PK][3:0];
-  wire [7:0] st_k = att_cpl_status[port_eng[PK]*8+:8];
-  wire [7:0] st_v = att_cpl_status[port_eng[PV]*8+:8];
-  wire [7:0] st_a = att_cpl_status[port_eng[PA]*8+:8];
-  wire [7:0] st_e = att_cpl_status[port_eng[PE]*8+:8];
-
-  // First nonzero status in completion order (lowest port first within a
-  // cycle).
-  reg any_err;
-  reg [`NH_ST_W-1:0] first_st;
-  reg kl_axi_err;
-  always @* begin
-    any_err = 1'b0;
-    first_st = `NH_ST_OK;
-    kl_axi_err = 1'b0;
-    if (f_pop[PK] && st_k != `NH_ST_OK) begin
-      any_err = 1'b1;
-      first_st = st_k;
-      kl_axi_err = (ty_k == `NH_AT_KL) && (st_k == `NH_ST_AXI_SLVERR ||
-          st_k == `NH_ST_AXI_DECERR || st_k == `NH_ST_AXI_TIMEOUT);
-    end else if (f_pop[PV] && st_v != `NH_ST_OK) begin
-      any_err = 1'b1;
-      first_st = st_v;
-    end else if (f_pop[PA] && st_a != `NH_ST_OK) begin
-      any_err = 1'b1;
-      first_st = st_a;
-    end else if (f_pop[PE] && st_e != `NH_ST_OK) begin
-      any_err = 1'b1;
-      first_st = st_e;
-    end
-  end
+  nh_attn_cpl u_cpl (
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (abort_req | start),
+      .run           (run_reg),
+      .k_chan        (k_chan),
+      .v_chan        (v_chan),
+      .push          (f_push),
+      .push_data     (f_in),
+      .room          (f_room),
+      .att_cpl_valid (att_cpl_valid),
+      .att_cpl_status(att_cpl_status),
+      .outstanding   (outstanding),
+      .any_pop       (any_pop),
+      .any_err       (any_err),
+      .first_st      (first_st),
+      .kl_axi_err    (kl_axi_err),
+      .err_head      (head_k),
+      .k_c           (k_c_reg),
+      .kl_c          (kl_c_reg),
+      .v_c           (v_c_reg),
+      .vl_c          (vl_c_reg),
+      .a_c           (a_c_reg),
+      .la_c          (la_c_reg),
+      .pv_c          (pv_c_reg),
+      .pvl_c         (pvl_c_reg),
+      .la_last_c     (la_last_c_reg),
+      .p1_c          (p1_c_reg),
+      .r1_c          (r1_c_reg),
+      .p2h_c         (p2h_c_reg),
+      .flag_c        (flag_c_reg),
+      .p2u_c         (p2u_c_reg),
+      .imp_c         (imp_c_reg)
+  );
 
   // ---------------------------------------------------------------------
   // Eligibility of each stream (counter compares)
@@ -538,7 +517,6 @@ module nh_attn_seq #(
   wire is_pick_k = pick & (pick_type == `NH_AT_K);
   wire is_pick_kl = pick & (pick_type == `NH_AT_KL);
   wire is_pick_la = pick & (pick_type == `NH_AT_LA);
-  wire pop_la_last = f_pop[PA] & (ty_a == `NH_AT_LA) & last_a;
 
   always @(posedge clk) begin
     if (rst || abort_req || start) begin
@@ -639,54 +617,6 @@ module nh_attn_seq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst || abort_req || start) begin
-      k_c_reg <= 16'd0;
-      kl_c_reg <= 16'd0;
-      v_c_reg <= 16'd0;
-      vl_c_reg <= 16'd0;
-      a_c_reg <= 16'd0;
-      la_c_reg <= 16'd0;
-      pv_c_reg <= 16'd0;
-      pvl_c_reg <= 16'd0;
-      la_last_c_reg <= 5'd0;
-      p1_c_reg <= 16'd0;
-      r1_c_reg <= 5'd0;
-      p2h_c_reg <= 5'd0;
-      flag_c_reg <= 1'b0;
-      p2u_c_reg <= 1'b0;
-      imp_c_reg <= 1'b0;
-    end else begin
-      if (f_pop[PK]) begin
-        if (ty_k == `NH_AT_KL) kl_c_reg <= kl_c_reg + ONE;
-        else k_c_reg <= k_c_reg + ONE;
-      end
-      if (f_pop[PV]) begin
-        if (ty_v == `NH_AT_VL) vl_c_reg <= vl_c_reg + ONE;
-        else v_c_reg <= v_c_reg + ONE;
-      end
-      if (f_pop[PA]) begin
-        case (ty_a)
-          `NH_AT_A: a_c_reg <= a_c_reg + ONE;
-          `NH_AT_LA: la_c_reg <= la_c_reg + ONE;
-          `NH_AT_PV: pv_c_reg <= pv_c_reg + ONE;
-          default: pvl_c_reg <= pvl_c_reg + ONE;
-        endcase
-      end
-      if (pop_la_last) la_last_c_reg <= la_last_c_reg + 5'd1;
-      if (f_pop[PE]) begin
-        case (ty_e)
-          `NH_AT_P1: p1_c_reg <= p1_c_reg + ONE;
-          `NH_AT_R1: r1_c_reg <= r1_c_reg + 5'd1;
-          `NH_AT_P2H: p2h_c_reg <= p2h_c_reg + 5'd1;
-          `NH_AT_FLAG: flag_c_reg <= 1'b1;
-          `NH_AT_P2U: p2u_c_reg <= 1'b1;
-          default: imp_c_reg <= 1'b1;
-        endcase
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------
   // Run, error and end of the command
   // ---------------------------------------------------------------------
@@ -727,7 +657,7 @@ module nh_attn_seq #(
       done <= finish;
       done_status <= err_reg ? err_st_reg : `NH_ST_OK;
       refetch_err <= any_err & ~err_reg & kl_axi_err;
-      progress <= pick | (|f_pop);
+      progress <= pick | any_pop;
     end
   end
 
