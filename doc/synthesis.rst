@@ -447,10 +447,10 @@ The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 
 ``make syn-block-attn`` (the attention sequencer alone, smallcell
-parameters, no RAM, 40% port delays): worst slack +249.8 ps (in2reg, from
-an owned engine's ``cmd_ready`` through the pick into the refetch address
-register), reg2reg 1,027.5 ps, reg2out 1,259.8 ps, in2out 374.9 ps; 17,486
-cells, 2,440 um2. The command fields (one 512-bit register), the offer
+parameters, no RAM, 40% port delays): worst slack +312.5 ps (in2reg, from
+an owned engine's ``cmd_ready`` through the pick into a head set of the
+refetch queue), reg2reg 1,022.4 ps, reg2out 1,268.1 ps, in2out 375.5 ps;
+17,287 cells, 2,420 um2. The command fields (one 512-bit register), the offer
 register (512 bits) and the descriptor builder's word multiplexers are most
 of it. The macrocell parameters were not synthesized as a block.
 

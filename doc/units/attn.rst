@@ -681,8 +681,8 @@ except those on the command processor's side. No test runs an ATTN command
 through the sequencer in this release (the tests of ATTN are written from
 this page by verification). ``make lint`` and ``make elab`` check the unit in
 both configurations; ``make syn-block-attn`` synthesizes it alone with the
-smallcell parameters: 17,486 cells, 2,440 um2, worst slack +249.8 ps at
-2,500 ps (in2reg; reg2reg 1,027.5 ps; :doc:`../synthesis`).
+smallcell parameters: 17,287 cells, 2,420 um2, worst slack +312.5 ps at
+2,500 ps (in2reg; reg2reg 1,022.4 ps; :doc:`../synthesis`).
 
 Release scope
 -------------
