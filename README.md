@@ -36,7 +36,8 @@ and ml-dtypes transaction-level model and onnxruntime.
   32-bit word and injection, in-order issue per engine and out of order
   across engines through one shared offer register (one command per cycle
   across engines), 16 semaphores, implicit hazards (keep-list slots, the
-  importance tables, the function table), fences, jobs with deadline,
+  importance tables, the function table, the ATTN reservation of the array,
+  the vector unit and two DMA channels), fences, jobs with deadline,
   completion records after every older B response, abort with quiesce, ring
   halt and restart, descriptor faults.
 - **DMA**: four channels on one AXI4 manager, 3-D strided transfers with any
@@ -212,7 +213,12 @@ are reserved):
   IMP_LOAD, progressive precision and the low-plane refetch (its SLVERR
   corner case and the REFETCH fault) are not exercised, and the attention
   target (52% bytes, 60% cycles) is not measured. MANY (prefill) is not
-  built in the sequencer (DESC_ERR).
+  built in the sequencer (DESC_ERR). With the reservation and the sequencer
+  wired in, the command processor's unit bench (both widths) and 36
+  top-level tests on the smallcell (semaphores, fences, descriptor errors,
+  many jobs, aborts, select, gather, gemm, vector, faults, performance
+  counters, watchdog, keep lists) were run and passed, the four listed VEC
+  failures aside; the whole suite was not rerun.
 - Standalone VEC operations: the stream engine that reads scratchpad
   tensors through the lanes and stores the results, the table evaluation of
   exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
