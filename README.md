@@ -214,7 +214,7 @@ are reserved):
   corner case and the REFETCH fault) are not exercised, and the attention
   target (52% bytes, 60% cycles) is not measured. MANY (prefill) is not
   built in the sequencer (DESC_ERR). With the reservation and the sequencer
-  wired in, the command processor's unit bench (both widths) and 36
+  wired in, the command processor's unit bench (both widths) and 35
   top-level tests on the smallcell (semaphores, fences, descriptor errors,
   many jobs, aborts, select, gather, gemm, vector, faults, performance
   counters, watchdog, keep lists) were run and passed, the four listed VEC
