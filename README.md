@@ -36,7 +36,8 @@ and ml-dtypes transaction-level model and onnxruntime.
   32-bit word and injection, in-order issue per engine and out of order
   across engines through one shared offer register (one command per cycle
   across engines), 16 semaphores, implicit hazards (keep-list slots, the
-  importance tables, the function table), fences, jobs with deadline,
+  importance tables, the function table, the ATTN reservation of the array,
+  the vector unit and two DMA channels), fences, jobs with deadline,
   completion records after every older B response, abort with quiesce, ring
   halt and restart, descriptor faults.
 - **DMA**: four channels on one AXI4 manager, 3-D strided transfers with any
@@ -98,7 +99,8 @@ and ml-dtypes transaction-level model and onnxruntime.
 ## Layout
 
 - `rtl/`: one folder per unit (`common`, `regs`, `fault`, `cmdproc`, `dma`,
-  `spad`, `opseq`, `array`, `accum`, `vector`, `imptab`, `topk`, `top`),
+  `spad`, `opseq`, `array`, `accum`, `vector`, `imptab`, `topk`, `attn`,
+  `top`),
   shared definitions in `rtl/include`, file list `rtl/nh_npu.f`.
 - `dv/`: reference model (`dv/model`), pyuvm environment (`dv/env`), tests
   (`dv/tests`, unit benches in `dv/tests/unit`), checkers and bind files
@@ -106,8 +108,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   gate-level simulation, the runner `dv/run_tests.py`.
 - `doc/`: reStructuredText specification: architecture, interfaces,
   descriptors, registers, faults, integration, model, test plans, synthesis
-  and a page per unit (the attention sequencer's page specifies a unit not
-  built yet).
+  and a page per unit (the attention sequencer's page also specifies the
+  sub-command extensions of the DMA, operand sequencer and vector unit that
+  are not built yet).
 - `syn/`: SDC, synthesis and layout settings. `lint/`: waivers and the
   elaboration script. `sw/`: C register header, driver and the
   function-table generator with its image.
@@ -166,7 +169,7 @@ specification's.
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: attention sequencer not built | none |
+| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but its sub-operations in the DMA, operand sequencer and vector unit are not (ATTN_PRESENT 0) | none |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -192,19 +195,30 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention sequencer: specified (`doc/units/attn.rst`: descriptor,
-  sub-command sequence, numerics, work area) and modelled
-  (`dv/model/nh_attn_model.py`, off while the engine is absent, with
-  self-tests against float64), but not in the RTL: ATTN completes with
-  NO_ENGINE and a descriptor fault. So the importance streams of the SELECT
-  engine are tied off (scores come only from IMP_ADD and IMP_LOAD), the
-  layer count `L` changes only through IMP_CLEAR and IMP_LOAD, progressive
-  precision and the low-plane refetch (and its SLVERR corner case, the REFETCH
-  fault) do not exist, and the attention target (52% bytes, 60% cycles) is
-  not measured. The command processor's ATTN reservation of the array,
-  vector unit and DMA channels, the DMA gather window, the grouped matmul
-  with contiguous groups and the 4-bit A operand that the sequencer needs
-  are not built either.
+- Attention: the command processor's ATTN reservation (ARRAY, VECTOR and
+  the two DMA channels, both directions, with its checker) and the
+  sequencer `nh_attn` (descriptor checks, slot header and parameter reads,
+  work area, column records, the single-query sub-command scheduler with
+  the refetch queue; `doc/units/attn.rst`) are built and wired into
+  `nh_npu_top`, but `ATTN_PRESENT` is 0 in both configurations, so ATTN
+  still completes with NO_ENGINE and a descriptor fault: the sub-commands
+  need the DMA gather window, the grouped MATMUL fields (mode word, K-major
+  grouped A, group strides, INT32 partial accumulation, forced
+  floating-point output path, head sums) and the four VEC attention
+  operations, none built yet (today's operand sequencer would run a QK^T
+  sub-command as a plain MATMUL), and the model's ATTN execution is off.
+  No test runs an ATTN through the sequencer. So the importance streams of
+  the SELECT engine are tied off (scores come only from IMP_ADD and
+  IMP_LOAD), the layer count `L` changes only through IMP_CLEAR and
+  IMP_LOAD, progressive precision and the low-plane refetch (its SLVERR
+  corner case and the REFETCH fault) are not exercised, and the attention
+  target (52% bytes, 60% cycles) is not measured. MANY (prefill) is not
+  built in the sequencer (DESC_ERR). With the reservation and the sequencer
+  wired in, the command processor's unit bench (both widths) and 35
+  top-level tests on the smallcell (semaphores, fences, descriptor errors,
+  many jobs, aborts, select, gather, gemm, vector, faults, performance
+  counters, watchdog, keep lists) were run and passed, the four listed VEC
+  failures aside; the whole suite was not rerun.
 - Standalone VEC operations: the stream engine that reads scratchpad
   tensors through the lanes and stores the results, the table evaluation of
   exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
