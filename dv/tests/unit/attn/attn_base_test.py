@@ -194,6 +194,22 @@ class AttnBaseTest(pyuvm.uvm_test):
 
     def check_command(self, plan, start, accepted, end, status, expect, expect_event, errors,
                       tag, what, w):
+        n_err = len(self.errors)
+        self._check_command(plan, start, accepted, end, status, expect, expect_event, errors,
+                            tag, what, w)
+        if len(self.errors) > n_err:
+            self.log_issues(what)
+
+    def log_issues(self, what):
+        """The issued sub-commands of a command that failed a check (for
+        the diagnosis): cycle, engine, key and the address words."""
+        for cyc, eng, key, words in self.bench.issues:
+            rec = self.bench.subs.get(key, {})
+            self.logger.info(f"{what}: {cyc} cpl {rec.get('cpl')} eng {eng} {key} "
+                             + " ".join(f"{x:x}" for x in words[1:16]))
+
+    def _check_command(self, plan, start, accepted, end, status, expect, expect_event, errors,
+                       tag, what, w):
         b = self.bench
         job = D.get_field(w, 0, D.HDR_JOB)
         events = [(s, j, i) for c, s, j, i in b.faults if c >= start]

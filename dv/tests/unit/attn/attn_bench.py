@@ -55,6 +55,7 @@ class AttnBench:
         self.issues = []  # (cycle, engine, key, words)
         self.subs = {}  # key -> dict(offer, issue, cpl, status, eng)
         self.unmatched = []  # (cycle, engine, words)
+        self.field_errors = []  # (cycle, engine, key, words, expected words)
         self.cpls = []  # (cycle, status) of the ATTN port
         self.accepts = []  # cycles of the ATTN port's handshakes
         self.faults = []  # (cycle, src, job, info)
@@ -113,11 +114,30 @@ class AttnBench:
         words on this engine, or None."""
         if self.plan is None:
             return None
+        alt = self.plan.alternatives
         for key, e, w in self.plan.subs:
-            if key not in self.consumed and e == eng and w == words:
+            if key not in self.consumed and e == eng and (w == words or words in alt.get(key,
+                                                                                         [])):
                 self.consumed.add(key)
                 return key
-        return None
+        # Not exact: the nearest expected one of the same opcode (and VEC
+        # operation) on this engine that differs in at most three words
+        # takes the key, and the differing fields are an error of their own,
+        # so that one wrong field does not hide the order checks.
+        best = None
+        for key, e, w in self.plan.subs:
+            if key in self.consumed or e != eng or w[0] != words[0]:
+                continue
+            if (words[0] & 0xFF) == D.OP_VEC and (w[2] & 0xFF) != (words[2] & 0xFF):
+                continue
+            n = sum(a != b for a, b in zip(w, words))
+            if n <= 3 and (best is None or n < best[0]):
+                best = (n, key, w)
+        if best is None:
+            return None
+        self.consumed.add(best[1])
+        self.field_errors.append((self.cycle, eng, best[1], words, best[2]))
+        return best[1]
 
     # ------------------------------------------------------------ the loop
     async def _run(self):

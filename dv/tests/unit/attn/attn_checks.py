@@ -28,6 +28,8 @@ def check_fields(plan, bench, complete=True):
     word and on the right engine, issued once; with ``complete`` every
     expected (not optional) one was issued."""
     errs = []
+    for cyc, eng, key, words, exp in bench.field_errors:
+        errs.append(f"cycle {cyc}: {_name(key)} on {ENG_NAMES[eng]}: {_diff(words, exp)}")
     for cyc, eng, words in bench.unmatched:
         best = None
         for key, e, w in plan.subs:

@@ -109,6 +109,8 @@ class AttnPlan:
         self._regions()
         self.subs = []  # (key, engine, words)
         self.optional = set()
+        self.alternatives = {}  # key -> other accepted words (fields the page leaves open)
+        self.refetch_seq = []
         self.rules = {}  # key -> list of (event, key)
         self._build()
 
@@ -211,9 +213,9 @@ class AttnPlan:
                           self.e, 0, False)
         return w
 
-    def kl_desc(self, h, c):
+    def kl_desc(self, h, c, j):
         base = self.klo_mem + h * self.d // 2
-        w = self._dma(self.k_chan, c, base, self.kbuf(c), self.d // 2, 1, self.k_ts,
+        w = self._dma(self.k_chan, c, base, self.kbuf(j), self.d // 2, 1, self.k_ts,
                       self.d // 2, 0, False)
         return w
 
@@ -243,12 +245,12 @@ class AttnPlan:
                         4 * self.tp, self.n_c(c), self.h, self.h * self.d, mode, self.d,
                         w1=self._w1(False, True) if self.pruned else 0)
 
-    def la_desc(self, h, c):
+    def la_desc(self, h, c, j):
         # The page lists A_ZP 0 and OUT_FMT INT32 only; the reading taken: the
         # low plane is unsigned (A_SIGNED 0), Q is int8 (B_SIGNED 1).
         mode = ((1 << _a("MM_GROUPED")) | (1 << _a("MM_C_TRANS"))
                 | (_a("PLANE_LO") << _lo(_a("MM_A_PLANE"))))
-        return self._mm(0, 1, D.OUT_INT32, 0, self.kbuf(c), self.q + h * self.d,
+        return self._mm(0, 1, D.OUT_INT32, 0, self.kbuf(j), self.q + h * self.d,
                         self.base["lowscore"] + 4 * c * self.rc, self.rec_qk, self.d // 2, 0,
                         4 * self.tp, self.n_c(c), 1, self.d, mode, self.d)
 
@@ -311,11 +313,15 @@ class AttnPlan:
                          self.base["state"] + 8 * h, self.scale, 1,
                          c_addr=self.base["pbuf"] + h * self.tp, c_stride=self.tp)
 
-    def r1_desc(self, h):
+    def r1_desc(self, h, stride=0):
+        # The page lists no row strides for the one-row rerun (unlisted: zero);
+        # with ROWS 1 they have no effect, so the ATT_P1 stride 4*TP for A, B
+        # and C is accepted too (``alternatives``).
         a = self.base["score"] + 4 * h * self.tp
-        return self._vec(D.VOP_ATT_P1, D.VF_INT32, 1, self.tp_count, a, 0,
+        return self._vec(D.VOP_ATT_P1, D.VF_INT32, 1, self.tp_count, a, stride,
                          self.base["state"] + 8 * h, self.scale, 1, init=1,
-                         b=self.base["lowscore"], c_addr=a, b_mode=D.VB_TENSOR,
+                         b=self.base["lowscore"], b_stride=stride, c_addr=a, c_stride=stride,
+                         b_mode=D.VB_TENSOR,
                          b_fmt=D.VF_INT32, out_fmt=D.VF_INT32)
 
     def imp_desc(self):
@@ -365,7 +371,12 @@ class AttnPlan:
                     rule.append(("cpl", ("PV", c - 1)))
                 self._add(("PV", c), ENG_ARRAY, self.pv_desc(c, self.u), rule)
         # Refetch queue: flagged heads ascending, chunks in order.
+        # K buffer of a refetch: the parity of its place in the refetch
+        # sequence (the reading taken: with c mod 2 and an odd NC, KL(h', 0)
+        # would overwrite the buffer that LA(h, NC-1) may still be reading,
+        # since the double-buffer rule runs over the sequence).
         seq = [(h, c) for h in range(self.h) if self.flags >> h & 1 for c in range(nc)]
+        self.refetch_seq = seq
         prev_head = None
         for j, (h, c) in enumerate(seq):
             rule = [("cpl", ("A", nc - 1)), ("cpl", ("FLAG",))]
@@ -373,13 +384,14 @@ class AttnPlan:
                 rule.append(("cpl", ("LA",) + seq[j - 2]))
             if j >= 1:
                 rule.append(("iss", ("KL",) + seq[j - 1]))
-            self._add(("KL", h, c), kc, self.kl_desc(h, c), rule)
+            self._add(("KL", h, c), kc, self.kl_desc(h, c, j), rule)
             la_rule = [("cpl", ("KL", h, c))]
             if c == 0 and prev_head is not None:
                 la_rule.append(("cpl", ("R1", prev_head)))
-            self._add(("LA", h, c), ENG_ARRAY, self.la_desc(h, c), la_rule)
+            self._add(("LA", h, c), ENG_ARRAY, self.la_desc(h, c, j), la_rule)
             if c == nc - 1:
                 self._add(("R1", h), ENG_VECTOR, self.r1_desc(h), [("cpl", ("LA", h, c))])
+                self.alternatives[("R1", h)] = [self.r1_desc(h, 4 * self.tp)]
                 self._add(("P2H", h), ENG_VECTOR, self.p2h_desc(h), [("cpl", ("R1", h))])
                 prev_head = h
         if self.flags:
@@ -407,7 +419,8 @@ class AttnPlan:
             if key[0] == "K":
                 out.append((key, ("A", key[1]), key[1] % 2))
             elif key[0] == "KL":
-                out.append((key, ("LA",) + key[1:], key[2] % 2))
+                j = self.refetch_seq.index(key[1:])
+                out.append((key, ("LA",) + key[1:], j % 2))
         return out
 
     def v_buffer_users(self):
