@@ -158,7 +158,7 @@ class AttnBaseTest(pyuvm.uvm_test):
         b.ftab_loaded = ftab
         b.imp_cleared = imp_cleared
         plan = None
-        if expect is None:
+        if expect in (None, "abort"):
             plan = AttnPlan(self.p, desc, slot_count=len(idx) if indices is not None
                             else slot_count, slot_mask=slot_mask, param=param, flags=flags,
                             kl_base=self.kl_base, kl_shift=self.kl_shift)
@@ -177,6 +177,8 @@ class AttnBaseTest(pyuvm.uvm_test):
         start = b.cycle
         b.issue(desc, tag)
         self.commands += 1
+        if not check and expect == "abort":
+            return plan, start, None, None
         while not b.cpls:
             await FallingEdge(self.dut.clk)
             if b.cycle - start > timeout:

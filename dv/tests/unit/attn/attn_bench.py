@@ -148,6 +148,11 @@ class AttnBench:
             now = self.cycle
             abort = self.abort
             d.abort_req.value = abort
+            if abort and not self.abort_prev:
+                self.abort_rise = now
+            if not abort and self.abort_prev:
+                self.abort_fall = now
+            self.abort_prev = abort
             d.ftab_loaded.value = self.ftab_loaded
             d.imp_cleared.value = self.imp_cleared
             d.kl_base.value = self.kl_base
@@ -249,3 +254,6 @@ class AttnBench:
                               int(d.att_req_wdata.value), int(d.att_req_wmask.value))
 
     pending_tag = None
+    abort_prev = 0
+    abort_rise = None
+    abort_fall = None

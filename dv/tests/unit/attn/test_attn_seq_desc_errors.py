@@ -1,0 +1,107 @@
+"""Descriptor errors, FTAB and POISON: every descriptor error the page
+lists (H, D, T, NQ out of range; NQ above 1 or CAUSAL without MANY; NIBBLE
+with K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT;
+each reserved bit group; KL_TOKENS or KL_HEADS without KL_EN; WORK, PARAM,
+Q, O or O_STRIDE misaligned; the work area, Q, O or PARAM outside the
+scratchpad; IMP_EN before the tables were cleared; a slot COUNT above T;
+MANY, not built) completes with DESC_ERR and one DESC event (opcode and
+queue slot) in the cycle of the completion, with no sub-command and no
+scratchpad write; a missing EXP2 or RECIP region completes with FTAB and
+its event; a poisoned slot header or parameter word with POISON and the
+word's byte address. A legal command after them must pass."""
+
+import pyuvm
+
+from attn_base_test import AttnBaseTest
+from model import nh_desc as D
+
+SEED_ATTN_SEQ_DESC_ERRORS = 0xA814
+
+
+def _set(desc, word, rng, value):
+    w = D.words_of(desc)
+    lo, width = D.field_bits(rng)
+    w[word] = (w[word] & ~(((1 << width) - 1) << lo)) | (value << lo)
+    return D.raw(w)
+
+
+@pyuvm.test()
+class TestAttnSeqDescErrors(AttnBaseTest):
+    """Each descriptor error, FTAB and POISON."""
+
+    SEED = SEED_ATTN_SEQ_DESC_ERRORS
+    CYCLE_LIMIT = 100_000
+
+    async def body(self):
+        p = self.p
+        top = p.spad_bytes
+        base = dict(h=2, d=16, t=20)
+        ok = self.attn_desc(**base)
+        fw = D.ATTN_FLAGS_WORD
+        cases = [
+            ("H 0", self.attn_desc(h=0, d=16, t=20), {}),
+            ("H above MAX_HEADS", self.attn_desc(h=p.max_heads + 1, d=16, t=20), {}),
+            ("D 48", self.attn_desc(h=2, d=48, t=20), {}),
+            ("D 8", self.attn_desc(h=2, d=8, t=20), {}),
+            ("T 0", self.attn_desc(h=2, d=16, t=0), {}),
+            ("T above MAX_TOKENS", self.attn_desc(h=2, d=16, t=p.max_tokens + 1), {}),
+            ("NQ 0", self.attn_desc(nq=0, **base), {}),
+            ("NQ 2 without MANY", self.attn_desc(nq=2, **base), {}),
+            ("CAUSAL without MANY", self.attn_desc(causal=True, **base), {}),
+            ("NIBBLE with K_ZP", self.attn_desc(nibble=True, **base),
+             dict(param=self.param_record(k_zp=3))),
+            ("NIBBLE with K_LO zero", self.attn_desc(nibble=True, k_lo=0, **base), {}),
+            ("K_CHAN equal to V_CHAN", self.attn_desc(k_chan=2, v_chan=2, **base), {}),
+            ("OUT_FMT 1", self.attn_desc(out_fmt=1, **base), {}),
+            ("OUT_FMT 3", self.attn_desc(out_fmt=3, **base), {}),
+            ("w2 bit 7", _set(ok, fw, 7, 1), {}),
+            ("w2 bit 12", _set(ok, fw, 12, 1), {}),
+            ("w2 bit 31", _set(ok, fw, 31, 1), {}),
+            ("w11 bit 24", _set(ok, D.ATTN_ADDR_HI_WORD, 24, 1), {}),
+            ("w15 nonzero", _set(ok, 15, (31, 0), 0x100), {}),
+            ("KL_TOKENS without KL_EN", _set(ok, 1, D.HDR_KL_TOKENS, 1), {}),
+            ("KL_HEADS without KL_EN", _set(ok, 1, D.HDR_KL_HEADS, 1), {}),
+            ("WORK not 64-byte aligned", _set(ok, D.ATTN_WORK_WORD, (31, 0),
+                                              D.words_of(ok)[D.ATTN_WORK_WORD] + 8), {}),
+            ("PARAM not 8-byte aligned", _set(ok, D.ATTN_PARAM_WORD, (31, 0), 0x44), {}),
+            ("Q not 8-byte aligned", _set(ok, D.ATTN_Q_WORD, (31, 0), 0x84), {}),
+            ("O not 8-byte aligned", _set(ok, D.ATTN_O_WORD, (31, 0),
+                                          D.words_of(ok)[D.ATTN_O_WORD] + 4), {}),
+            ("O_STRIDE not 8-byte aligned", _set(ok, D.ATTN_O_STRIDE_WORD, (31, 0), 0x44), {}),
+            ("work area outside", _set(ok, D.ATTN_WORK_WORD, (31, 0), top - 64), {}),
+            ("Q outside", _set(ok, D.ATTN_Q_WORD, (31, 0), top - 8), {}),
+            ("O outside", _set(ok, D.ATTN_O_WORD, (31, 0), top - 8), {}),
+            ("PARAM outside", _set(ok, D.ATTN_PARAM_WORD, (31, 0), top - 8), {}),
+            ("IMP_EN before IMP_CLEAR", self.attn_desc(imp=True, **base), dict(imp_cleared=0)),
+            ("COUNT above T", self.attn_desc(slot=0, kl_tokens=True, **base),
+             dict(slot_count=base["t"] + 1)),
+            ("MANY (not built)", self.attn_desc(many=True, nq=2, **base), {}),
+        ]
+        job = 0x21
+        for name, desc, kw in cases:
+            tag = int(self.rng.integers(0, 16))
+            desc = _set(desc, 0, D.HDR_JOB, job)
+            info = D.OP_ATTN | (tag << 8)
+            await self.run_attn(desc, tag=tag, expect=D.ST_DESC_ERR,
+                                expect_event=(D.FLT_DESC, info), what=name, **kw)
+            self.cover["desc"] += 1
+        # FTAB: the EXP2 and RECIP regions are needed.
+        for loaded in (0b1110, 0b1101, 0b0000, 0b1100):
+            tag = int(self.rng.integers(0, 16))
+            missing = 0b0011 & ~loaded
+            info = missing | (D.OP_ATTN << 8) | (tag << 16)
+            await self.run_attn(_set(ok, 0, D.HDR_JOB, job), tag=tag, expect=D.ST_FTAB,
+                                expect_event=(D.FLT_FTAB, info), ftab=loaded,
+                                what=f"FTAB loaded {loaded:#06b}")
+        # POISON: the slot header and each parameter word.
+        param = D.words_of(ok)[D.ATTN_PARAM_WORD]
+        kdesc = self.attn_desc(slot=1, kl_tokens=True, **base)
+        for name, desc, addr, kw in (
+                ("poisoned slot header", kdesc, self.slot_addr(1), dict(slot_count=5)),
+                ("poisoned SCALE word", ok, param, {}),
+                ("poisoned OUT_SCALE word", ok, param + 8, {})):
+            await self.run_attn(_set(desc, 0, D.HDR_JOB, job), expect=D.ST_POISON,
+                                expect_event=(D.FLT_POISON, addr), poison={addr // 8},
+                                what=name, **kw)
+        self.bench.spad.poisoned = set()
+        await self.run_ok(self.attn_desc(**base), "legal command after the errors")
