@@ -62,6 +62,8 @@ class AttnBench:
         self.quiesced = []
         self.own = []  # (cycle, att_own) at every change
         self.layer_done = []
+        self.progress = []
+        self.busy = []  # (cycle, busy) at every change
         self.offers_in_abort = []
         self.sub_cpls = []  # (cycle, engine, key, status)
         self.flag_pulses = []
@@ -206,6 +208,11 @@ class AttnBench:
             self.quiesced.append(now)
         if int(d.imp_layer_done.value):
             self.layer_done.append(now)
+        if int(d.progress.value):
+            self.progress.append(now)
+        busy = int(d.busy.value)
+        if not self.busy or self.busy[-1][1] != busy:
+            self.busy.append((now, busy))
         own = int(d.att_own.value)
         if own != self.last_own:
             self.own.append((now, own))

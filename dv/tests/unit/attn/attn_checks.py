@@ -180,6 +180,23 @@ def check_own(plan, bench, start, end):
     return errs
 
 
+def check_busy_progress(bench, accepted, end):
+    """``busy`` from the cycle after the acceptance to the completion;
+    ``progress`` pulses for each sub-command issued or completed (within
+    two cycles: it is a register, and two events may share a pulse)."""
+    errs = []
+    for cyc, busy in bench.busy:
+        if accepted < cyc < end and not busy:
+            errs.append(f"cycle {cyc}: busy low while the command runs ({accepted}..{end})")
+            break
+    pulses = set(bench.progress)
+    events = [c for c, *_ in bench.issues] + [c for c, *_ in bench.sub_cpls]
+    lost = [c for c in events if not pulses & {c, c + 1, c + 2}]
+    if lost:
+        errs.append(f"no progress pulse for the sub-command events at cycles {lost[:5]}")
+    return errs
+
+
 def check_failure(bench, fail_cycle):
     """Nothing is issued after a failing completion (an offer first seen up
     to ``FAIL_GRACE`` cycles later excepted)."""

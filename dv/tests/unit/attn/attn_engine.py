@@ -25,7 +25,9 @@ class EngineStub:
     command at a time), with the status ``status_of(key)`` gives; the
     VECTOR stub pulses ``att_flag_valid`` with ``flags_of(key)`` two cycles
     before the completion of an ATT_FLAG. ``latency`` is a (low, high)
-    range or the value ``latency_of(key)`` returns for that command.
+    range or the value ``latency_of(key)`` returns for that command. With
+    ``serial`` the latency counts from the previous completion (an engine
+    that starts a command only when the previous one is done).
     """
 
     def __init__(self, index, rng, ready_prob=0.7, latency=(2, 12), depth=6):
@@ -34,6 +36,7 @@ class EngineStub:
         self.ready_prob = ready_prob
         self.latency = latency
         self.depth = depth
+        self.serial = False
         self.latency_of = lambda key: None
         self.status_of = lambda key: 0
         self.flags_of = lambda key: 0
@@ -67,7 +70,11 @@ class EngineStub:
         lat = self.latency_of(key)
         if lat is None:
             lat = int(self.rng.integers(self.latency[0], self.latency[1] + 1))
-        done = max(now + max(lat, 3 if is_flag else 1), self.last_done + 1)
+        lat = max(lat, 3 if is_flag else 1)
+        if self.serial:
+            done = max(now, self.last_done) + lat
+        else:
+            done = max(now + lat, self.last_done + 1)
         self.last_done = done
         job = StubJob(key, done, int(self.status_of(key)))
         if is_flag:

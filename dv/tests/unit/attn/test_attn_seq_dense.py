@@ -34,10 +34,11 @@ class TestAttnSeqDense(AttnBaseTest):
         for n, case in enumerate(cases):
             desc = self.attn_desc(job=10 + n, **case)
             await self.run_ok(desc, f"dense {case}", param=self.random_param(False))
-        # Overlap: a slow array and a fast DMA; K(c+1) must be offered
-        # before A(c) completes.
+        # Overlap: a slow array that runs one command at a time and a fast
+        # DMA; K(c+1) must be offered before A(c) completes.
         for stub in self.bench.stubs:
             stub.ready_prob = 1.0
+        self.bench.stubs[4].serial = True
         nc = 6
         lat = {("A", c): 60 for c in range(nc)}
         desc = self.attn_desc(h=2, d=16, t=nc * rc, job=20)
