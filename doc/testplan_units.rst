@@ -1,5 +1,5 @@
-Unit test plan: scratchpad, DMA, command processor and SELECT engine
-====================================================================
+Unit test plan: scratchpad, DMA, command processor, SELECT engine and attention sequencer
+========================================================================================
 
 The scratchpad (``nh_spad``), the DMA (``nh_dma``) and the command processor
 (``nh_cmdproc``) have unit test benches of their own in
@@ -450,3 +450,151 @@ with coverage. The six tests pass on both configurations.
 The update streams of the attention sequencer are held idle here (the
 sequencer is not built); ``imp_layer_done`` is not driven, so ``L`` changes
 only through IMP_CLEAR and IMP_LOAD.
+
+Attention sequencer bench
+-------------------------
+
+``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the sequencer's
+four modules and ``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through
+``nh_attn_binds.sv`` and the common-cell checkers). The two configurations
+are the array heights, scratchpad sizes and token and head counts of the
+shipped designs (smallcell: 4 rows, 16 KiB, 256 tokens, 4 heads; macrocell:
+32 rows, 512 KiB, 4,096 tokens, 16 heads). The sequencer is wired into
+``nh_npu_top`` with ``ATTN_PRESENT`` 0, so this bench is the only place an
+ATTN command runs through it. It is written from the attention sequencer
+page (Descriptor, Terms, Work area, Single query (decode), Order and
+overlap, Progressive precision (refetch queue), Ports, Abort, faults and
+watchdog, Extensions of other units, VEC sub-operations), the ATTN section
+of :doc:`descriptors` and :doc:`interfaces`; the RTL is read only for its
+port and parameter names.
+
+Environment:
+
+* ``AttnBench``: one coroutine drives every input after the falling edge
+  and samples every output once settled: the ATTN issue port as the command
+  processor drives it (an offer loaded only while ``cmd_ready`` shows, held
+  until taken, withdrawn with ``abort_req``; a random ``cmd_tag``),
+  ``abort_req``, ``ftab_loaded``, ``imp_cleared``, ``kl_base`` and
+  ``kl_shift``. It records every sub-command offer (first cycle, handshake
+  cycle, engine, sixteen words), completions, fault events, ``busy``,
+  ``progress``, ``quiesced``, ``att_own`` and ``imp_layer_done``, and flags
+  protocol faults (an offer changed or withdrawn before it was taken, two
+  offers at once, an offer or a granted scratchpad request while
+  ``abort_req`` is high, a wrong ``att_cmd_tag``).
+* ``EngineStub`` (six: DMA0..DMA3, ARRAY, VECTOR): a random ``cmd_ready``
+  that, once raised, stays high until a command is taken; completions in
+  acceptance order after a random latency (or one chosen per sub-command,
+  or counted from the previous completion for an engine that runs one
+  command at a time), with a chosen status per sub-command; the VECTOR stub
+  pulses ``att_flag_valid`` with the chosen flags (masked by the kept
+  heads, as ATT_FLAG's ROW_MASK does) two cycles before the ATT_FLAG
+  completes. Stubs drop their work on ``abort_req``.
+* ``AttnSpad``: the sequencer's scratchpad lane, a byte image with a random
+  grant per cycle, read data exactly ``NH_SPAD_RD_LAT`` cycles after the
+  grant, poisoned words on demand, logs of granted reads and writes.
+* ``AttnPlan`` (``attn_seq_model.py``): the independent model of the
+  expansion. From the descriptor, the slot header, the parameter record and
+  the flags it gives the work-area regions, every expected sub-command with
+  all sixteen words (the fields the page lists, the unlisted ones zero),
+  the sub-commands that may or may not be issued, the order rules as
+  (sub-command, prerequisite issued or completed) pairs, and the record
+  words. ``attn_checks.py`` holds the checks; ``AttnBaseTest`` issues one
+  ATTN and applies them.
+
+Checks of every command that reaches the scheduler: each offered
+sub-command is one of the expected ones, exact in every word, on the
+right engine, and each expected one is issued once (a sub-command with at
+most three wrong words is reported by field and keeps its place, so one
+wrong field does not hide the order checks); no sub-command is offered
+before the sub-commands its rule names completed (or were issued); no K or
+V buffer is refilled before the sub-command reading its previous contents
+completed (an independent double-buffer check); the scratchpad reads are
+the slot header (with KL_TOKENS or KL_HEADS) and the two parameter words
+only; the writes are exactly the QK^T and PV column records (and, with no
+kept token, the zero word of every P row), whole words, before the first
+offer, with the page's contents; ``att_own`` is K_CHAN, V_CHAN, ARRAY and
+VECTOR from the cycle after the acceptance to the completion and zero after
+it; ``busy`` over the same span; a ``progress`` pulse within two cycles of
+every sub-command issue and completion; one completion, after every issued
+sub-command completed, with OK or the first failing status in completion
+order; ``imp_layer_done`` once with IMP_EN and OK, never otherwise. After a
+failing completion nothing is offered later than two cycles after it (the
+completion FIFO and the P register of the page's Implementation section);
+a failing low-plane fetch raises one ``NH_FLT_REFETCH`` event with the
+ATTN's job and ``K_LO + h*D/2``, any other failing sub-command no event of
+the sequencer. Commands that fail before any sub-command (DESC_ERR, FTAB,
+POISON): the status, one event (source, job, info) in the cycle of the
+completion, no sub-command, no scratchpad write, no ``imp_layer_done``.
+
+Readings taken where the page leaves a field open (each a comment in the
+model):
+
+* The K buffer of a low-plane fetch KL(h, c) and of its LA(h, c) is the
+  parity of its place in the refetch sequence, not ``c mod 2``: the
+  double-buffer rule runs over the sequence, and with ``c mod 2`` and an
+  odd NC the first chunk of the next flagged head would overwrite the buffer
+  that LA(h, NC-1) may still be reading.
+* LA: A_SIGNED 0 (the low plane is unsigned; not listed) and B_SIGNED 1 (Q
+  is int8; not listed either, but unsigned Q would give wrong scores).
+* P2 of one flagged head: ROW_MASK 1 (row 0 of the one-row operation is
+  head ``h``), the strides of P2 over the row set.
+* R1: the page lists no row strides; with ROWS 1 they have no effect, and
+  both zero and the ATT_P1 stride ``4*TP`` are accepted.
+* PV GROUP_SKIP: the heads below ``min(H, 16)`` not in the head set; the
+  final chunk copies the ATTN's OUT_SIGNED and OUT_ZP whatever its format.
+* Every kept head flagged: V(0) and V(1) may be issued before the flags are
+  known (optional), V(c) for ``c >= 2`` of the main stream does not exist.
+* No kept token (``T' = 0``): one PV of chunk 0 over the kept heads, V(0)
+  optional, no K, QK^T, pass 1, FLAG, P2 or IMP.
+* Every DMA sub-command with KL_EN names KL_SLOT too.
+
+========================== ======== ============================================= ===================
+Test                       Seed     Checks                                        Requirement
+========================== ======== ============================================= ===================
+test_attn_seq_dense        0xA7D0   one chunk, several with a short last chunk,   attention sequence,
+                                    INT8 and BF16 output, IMP_EN, K and V on all  overlap of fetch
+                                    four channels; with a one-at-a-time array     and compute
+                                    (latency 60) K(c+1) offered before A(c)
+                                    completes
+test_attn_seq_keep         0xA7E1   keep lists (gather with the chunk windows),   pruned rows and
+                                    pruned heads (pruned-form fetches, GROUP_SKIP heads never fetched
+                                    ROW_MASK), both, a mask keeping every head,
+                                    IMP_EN with the list address, COUNT = 0
+test_attn_seq_nibble       0xA7F2   flags none, some, all, with a keep list, one  progressive
+                                    chunk; a refetch held 4,000 cycles while the  precision without
+                                    unflagged heads' P2 and every main PV issue   stalling other heads
+test_attn_seq_refetch_err  0xA803   SLVERR, DECERR, TIMEOUT on the first and      a low-plane refetch
+                                    later chunks and the second flagged head      that returns SLVERR
+                                    (REFETCH event, nothing issued, DMA status);
+                                    errors of K, QK^T, pass 1, V, PV, FLAG; a
+                                    clean command after each
+test_attn_seq_desc_errors  0xA814   every descriptor error of the page (33),      descriptor errors,
+                                    FTAB with EXP2, RECIP or both missing,        poisoned data
+                                    POISON of the slot header and of each
+                                    parameter word, then a legal command
+test_attn_seq_abort        0xA825   abort during the header reads, the record     abort drains every
+                                    writes, pass 1, pass 2, the refetch queue     engine
+                                    and with a QK^T held; no offer or grant from
+                                    the rise, att_own low, quiesced in time,
+                                    no completion or event; a clean command after
+test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,     all of the above
+                                    masks, flags, IMP_EN, formats, channels,
+                                    strides, stub latencies and readies, grants,
+                                    an error on one command in eight
+========================== ======== ============================================= ===================
+
+Run (both configurations, ``python3 dv/run_tests.py --config all -k
+attn/test_attn_seq --jobs 2 --no-pytest``): dense, keep and desc_errors
+pass; nibble, refetch_err, abort and random fail on two fields only, on
+every NIBBLE command, and are listed in ``dv/known_failures.txt``: the
+ATT_FLAG sub-command carries A = the score buffer and A stride ``4*TP``
+(the page lists no A for it, so both are zero), and LA sets A_SIGNED (not
+listed; the low plane is unsigned). Every other check of those tests
+passes, the refetch error path and the held-refetch check included. The
+random test hits every stimulus class it names (keep lists, pruned heads,
+no, some and all heads flagged, IMP_EN, BF16, refetch and other errors, an
+odd chunk count with a refetch, one chunk). Not covered here: the numerics
+(the stubs compute nothing; that is the reference model's and the other
+units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
+and the top-level routing (not in this bench), coverage of the RTL (the
+bench was not run in the coverage mode).

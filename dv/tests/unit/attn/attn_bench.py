@@ -159,7 +159,14 @@ class AttnBench:
             d.imp_cleared.value = self.imp_cleared
             d.kl_base.value = self.kl_base
             d.kl_shift.value = self.kl_shift
-            offer = self.pending[0] if self.pending and not abort else None
+            # The command processor loads an offer only for an engine that
+            # shows cmd_ready, then holds it until taken (or abort_req).
+            if self.pending and not abort and (self.cmd_offered or self.cmd_ready_seen):
+                self.cmd_offered = 1
+                offer = self.pending[0]
+            else:
+                self.cmd_offered = 0
+                offer = None
             d.cmd_valid.value = int(offer is not None)
             if offer is not None:
                 d.cmd_desc.value = offer[0]
@@ -196,9 +203,11 @@ class AttnBench:
 
     def _sample(self, now, abort, offer, ready_vec, sp_ready):
         d = self.dut
-        if offer is not None and int(d.cmd_ready.value):
+        self.cmd_ready_seen = int(d.cmd_ready.value)
+        if offer is not None and self.cmd_ready_seen:
             self.pending.pop(0)
             self.accepts.append(now)
+            self.cmd_offered = 0
         if int(d.cpl_valid.value):
             self.cpls.append((now, int(d.cpl_status.value)))
         if int(d.flt_valid.value):
@@ -261,6 +270,8 @@ class AttnBench:
                               int(d.att_req_wdata.value), int(d.att_req_wmask.value))
 
     pending_tag = None
+    cmd_offered = 0
+    cmd_ready_seen = 0
     abort_prev = 0
     abort_rise = None
     abort_fall = None

@@ -150,9 +150,10 @@ class AttnPlan:
             out[pv // 8] = self.out_scale << 32
             out[pv // 8 + 1] = 0
         if self.tp_count == 0:
+            # A zero word at the start of every head's P row (pruned heads
+            # included, as the page says).
             for n in range(self.h):
-                if self.km >> n & 1:
-                    out[(self.base["pbuf"] + n * self.tp) // 8] = 0
+                out[(self.base["pbuf"] + n * self.tp) // 8] = 0
         return out
 
     # ------------------------------------------------------- descriptors

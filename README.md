@@ -206,7 +206,9 @@ are reserved):
   floating-point output path, head sums) and the four VEC attention
   operations, none built yet (today's operand sequencer would run a QK^T
   sub-command as a plain MATMUL), and the model's ATTN execution is off.
-  No test runs an ATTN through the sequencer. So the importance streams of
+  No top-level test runs an ATTN through the sequencer; the unit bench
+  `dv/tests/unit/attn` runs it alone with engine stubs (sub-command fields
+  and order, refetch queue, errors, abort). So the importance streams of
   the SELECT engine are tied off (scores come only from IMP_ADD and
   IMP_LOAD), the layer count `L` changes only through IMP_CLEAR and
   IMP_LOAD, progressive precision and the low-plane refetch (its SLVERR
@@ -240,6 +242,13 @@ Failing tests (also in `dv/known_failures.txt`):
 - `test_vec_ops` (both configurations), `test_vec_ftab`,
   `test_vec_ftab_bounds`, `test_vec_abort`: the VEC operations are not
   built (above), so their commands complete with NO_ENGINE.
+- `attn/test_attn_seq_nibble`, `attn/test_attn_seq_refetch_err`,
+  `attn/test_attn_seq_abort`, `attn/test_attn_seq_random` (both
+  configurations): on every NIBBLE command the sequencer's ATT_FLAG
+  sub-command carries A = the score buffer and A stride `4*TP`, and its
+  low-plane QK^T (LA) sets A_SIGNED; the attention sequencer page lists
+  neither (unlisted fields are zero; the low plane is unsigned). Every
+  other check of these tests passes.
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`, about 40 minutes with one module per
