@@ -515,7 +515,8 @@ kept token, the zero word of every P row), whole words, before the first
 offer, with the page's contents; ``att_own`` is K_CHAN, V_CHAN, ARRAY and
 VECTOR from the cycle after the acceptance to the completion and zero after
 it; ``busy`` over the same span; a ``progress`` pulse within two cycles of
-every sub-command issue and completion; one completion, after every issued
+every sub-command issue and completion; at most four sub-commands
+outstanding per owned engine; one completion, after every issued
 sub-command completed, with OK or the first failing status in completion
 order; ``imp_layer_done`` once with IMP_EN and OK, never otherwise. After a
 failing completion nothing is offered later than two cycles after it (the
@@ -575,8 +576,10 @@ test_attn_seq_desc_errors  0xA814   every descriptor error of the page (33),    
 test_attn_seq_abort        0xA825   abort during the header reads, the record     abort drains every
                                     writes, pass 1, pass 2, the refetch queue     engine
                                     and with a QK^T held; no offer or grant from
-                                    the rise, att_own low, quiesced in time,
-                                    no completion or event; a clean command after
+                                    the rise, att_own low, quiesced in time and
+                                    only after an outstanding header read was
+                                    answered, no completion or event; a clean
+                                    command after each
 test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,     all of the above
                                     masks, flags, IMP_EN, formats, channels,
                                     strides, stub latencies and readies, grants,
@@ -595,6 +598,8 @@ random test hits every stimulus class it names (keep lists, pruned heads,
 no, some and all heads flagged, IMP_EN, BF16, refetch and other errors, an
 odd chunk count with a refetch, one chunk). Not covered here: the numerics
 (the stubs compute nothing; that is the reference model's and the other
-units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
+units' part), MANY beyond its DESC_ERR, reset in the middle of a command, the scratchpad mux ``nh_attn_spmux``
 and the top-level routing (not in this bench), coverage of the RTL (the
-bench was not run in the coverage mode).
+bench was not run in the coverage mode). The checks were seen to fail
+when the model was given a wrong expected field (ATT_INIT on the wrong
+chunk) and a tightened order rule (V(0) after the last pass 1).

@@ -241,6 +241,7 @@ class AttnBaseTest(pyuvm.uvm_test):
         self.expect_none(chk.check_spad(plan, b, start, first_offer), what)
         self.expect_none(chk.check_own(plan, b, accepted, end), what)
         self.expect_none(chk.check_busy_progress(b, accepted, end), what)
+        self.expect_none(chk.check_outstanding(b), what)
         self.expect(not b.offers_in_abort, f"{what}: offers while abort_req was high")
         if not fail:
             self.expect_none(chk.check_completion(plan, b, start, D.ST_OK), what)

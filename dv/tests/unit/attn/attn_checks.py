@@ -197,6 +197,23 @@ def check_busy_progress(bench, accepted, end):
     return errs
 
 
+MAX_OUTSTANDING = 4
+
+
+def check_outstanding(bench):
+    """At most four sub-commands outstanding per owned engine (page,
+    "Implementation")."""
+    errs = []
+    for cyc, eng, key, _ in bench.issues:
+        n = sum(1 for r in bench.subs.values() if r["eng"] == eng and r["issue"] <= cyc
+                and (r["cpl"] is None or r["cpl"] > cyc))
+        if n > MAX_OUTSTANDING:
+            errs.append(f"cycle {cyc}: {n} sub-commands outstanding on {ENG_NAMES[eng]} "
+                        f"after {_name(key)}")
+            break
+    return errs
+
+
 def check_failure(bench, fail_cycle):
     """Nothing is issued after a failing completion (an offer first seen up
     to ``FAIL_GRACE`` cycles later excepted)."""

@@ -24,6 +24,7 @@ class TestAttnSeqAbort(AttnBaseTest):
 
     SEED = SEED_ATTN_SEQ_ABORT
     CYCLE_LIMIT = 200_000
+    NEED_COVER = ("abort with a read outstanding",)
 
     async def abort_when(self, desc, cond, what, **kw):
         b = self.bench
@@ -60,6 +61,14 @@ class TestAttnSeqAbort(AttnBaseTest):
         # quiesced, a register, is seen one cycle after the edge that sets it.
         self.expect(q and q[0] <= rise + 1 + D.SPAD_RD_LAT + 1,
                     f"{what}: quiesced first at {q[:1]}, abort_req rose at {rise}")
+        reads = [c for c, _ in b.spad.reads if c < rise]
+        if reads and q:
+            # A read granted in cycle g is answered in cycle g + NH_SPAD_RD_LAT;
+            # quiesced may rise only after that.
+            self.expect(q[0] >= reads[-1] + D.SPAD_RD_LAT + 1,
+                        f"{what}: quiesced at {q[0]} before the read granted at {reads[-1]} "
+                        "was answered")
+            self.cover["abort with a read outstanding"] += reads[-1] + D.SPAD_RD_LAT >= rise
         self.expect(not [c for c in b.quiesced if c > fall],
                     f"{what}: quiesced after abort_req fell at {fall}")
         self.expect(not b.cpls, f"{what}: completion {b.cpls} of an aborted command")
