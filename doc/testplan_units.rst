@@ -580,6 +580,10 @@ test_attn_seq_abort        0xA825   abort during the header reads, the record   
                                     only after an outstanding header read was
                                     answered, no completion or event; a clean
                                     command after each
+test_attn_seq_reset        0xA847   rst during the header reads, pass 1, pass 2   reset under traffic
+                                    and the refetch queue: no offer, no access,
+                                    att_own low, not busy, no completion; a
+                                    clean keep-list command after each
 test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,     all of the above
                                     masks, flags, IMP_EN, formats, channels,
                                     strides, stub latencies and readies, grants,
@@ -587,8 +591,8 @@ test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,   
 ========================== ======== ============================================= ===================
 
 Run (both configurations, ``python3 dv/run_tests.py --config all -k
-attn/test_attn_seq --jobs 2 --no-pytest``): dense, keep and desc_errors
-pass; nibble, refetch_err, abort and random fail on two fields only, on
+attn/test_attn_seq --jobs 2 --no-pytest``): dense, keep, desc_errors and
+reset pass; nibble, refetch_err, abort and random fail on two fields only, on
 every NIBBLE command, and are listed in ``dv/known_failures.txt``: the
 ATT_FLAG sub-command carries A = the score buffer and A stride ``4*TP``
 (the page lists no A for it, so both are zero), and LA sets A_SIGNED (not
@@ -598,7 +602,7 @@ random test hits every stimulus class it names (keep lists, pruned heads,
 no, some and all heads flagged, IMP_EN, BF16, refetch and other errors, an
 odd chunk count with a refetch, one chunk). Not covered here: the numerics
 (the stubs compute nothing; that is the reference model's and the other
-units' part), MANY beyond its DESC_ERR, reset in the middle of a command, the scratchpad mux ``nh_attn_spmux``
+units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
 and the top-level routing (not in this bench), coverage of the RTL (the
 bench was not run in the coverage mode). The checks were seen to fail
 when the model was given a wrong expected field (ATT_INIT on the wrong

@@ -267,6 +267,10 @@ class AttnBaseTest(pyuvm.uvm_test):
 
     async def run_ok(self, desc, what, **kw):
         plan, start, end, status = await self.run_attn(desc, what=what, **kw)
-        self.logger.info(f"{what}: {len(self.bench.issues)} sub-commands, status {status}, "
-                         f"{(end or 0) - start} cycles")
+        b = self.bench
+        first = min((r["offer"] for r in b.subs.values()), default=None)
+        lead = first - b.accepts[0] if first is not None and b.accepts else None
+        self.logger.info(f"{what}: {len(b.issues)} sub-commands, status {status}, "
+                         f"{(end or 0) - start} cycles, first offer {lead} cycles after the "
+                         "acceptance")
         return plan, start, end, status

@@ -100,6 +100,8 @@ class AttnBench:
 
     async def reset(self, cycles=8):
         self.in_reset = True
+        self.pending = []
+        self.spad.rsp.clear()
         await RisingEdge(self.dut.clk)
         self.dut.rst.value = 1
         await ClockCycles(self.dut.clk, cycles)
