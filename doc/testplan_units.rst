@@ -604,6 +604,10 @@ odd chunk count with a refetch, one chunk). Not covered here: the numerics
 (the stubs compute nothing; that is the reference model's and the other
 units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
 and the top-level routing (not in this bench), coverage of the RTL (the
-bench was not run in the coverage mode). The checks were seen to fail
+bench was not run in the coverage mode). Measured, not checked (the page says "about ``22 + 4*H``" cycles from the
+acceptance to the first sub-command offer with every scratchpad access
+granted at once): 35, 43, 59 and 155 cycles for H = 1, 2, 4 and 16, that
+is ``27 + 8*H``, with every stub and grant ready in every cycle (a one-off
+run of the dense case at T = 20). The checks were seen to fail
 when the model was given a wrong expected field (ATT_INIT on the wrong
 chunk) and a tightened order rule (V(0) after the last pass 1).
