@@ -482,7 +482,8 @@ Environment:
   offers at once, an offer or a granted scratchpad request while
   ``abort_req`` is high, a wrong ``att_cmd_tag``).
 * ``EngineStub`` (six: DMA0..DMA3, ARRAY, VECTOR): a random ``cmd_ready``
-  that, once raised, stays high until a command is taken; completions in
+  that, once raised, stays high until a command is taken (or, in the random
+  test, is dropped again at random, which the issue-port rules allow); completions in
   acceptance order after a random latency (or one chosen per sub-command,
   or counted from the previous completion for an engine that runs one
   command at a time), with a chosen status per sub-command; the VECTOR stub
@@ -514,8 +515,11 @@ only; the writes are exactly the QK^T and PV column records (and, with no
 kept token, the zero word of every P row), whole words, before the first
 offer, with the page's contents; ``att_own`` is K_CHAN, V_CHAN, ARRAY and
 VECTOR from the cycle after the acceptance to the completion and zero after
-it; ``busy`` over the same span; a ``progress`` pulse within two cycles of
-every sub-command issue and completion; at most four sub-commands
+it; ``busy`` over the same span; a ``progress`` pulse for every
+sub-command issue (between the offer's first cycle and two cycles after
+the take: the page does not say whether a sub-command is issued when
+offered or when taken, and the sequencer pulses at the offer) and within
+two cycles of every completion; at most four sub-commands
 outstanding per owned engine; one completion, after every issued
 sub-command completed, with OK or the first failing status in completion
 order; ``imp_layer_done`` once with IMP_EN and OK, never otherwise. After a
@@ -587,7 +591,9 @@ test_attn_seq_reset        0xA847   rst during the header reads, pass 1, pass 2 
 test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,     all of the above
                                     masks, flags, IMP_EN, formats, channels,
                                     strides, stub latencies and readies, grants,
-                                    an error on one command in eight
+                                    engines dropping a raised ready (offers
+                                    wait) on one command in four, an error on
+                                    one command in eight
 ========================== ======== ============================================= ===================
 
 Run (both configurations, ``python3 dv/run_tests.py --config all -k

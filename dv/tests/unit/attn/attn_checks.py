@@ -182,18 +182,25 @@ def check_own(plan, bench, start, end):
 
 def check_busy_progress(bench, accepted, end):
     """``busy`` from the cycle after the acceptance to the completion;
-    ``progress`` pulses for each sub-command issued or completed (within
-    two cycles: it is a register, and two events may share a pulse)."""
+    ``progress`` pulses for each sub-command issued or completed: for an
+    issue, between the offer's first cycle and two cycles after the take
+    (the page does not say whether a sub-command is issued when offered or
+    when taken; the two differ only when an engine drops a raised ready),
+    for a completion within two cycles of it (a register; two events may
+    share a pulse)."""
     errs = []
     for cyc, busy in bench.busy:
         if accepted < cyc < end and not busy:
             errs.append(f"cycle {cyc}: busy low while the command runs ({accepted}..{end})")
             break
     pulses = set(bench.progress)
-    events = [c for c, *_ in bench.issues] + [c for c, *_ in bench.sub_cpls]
-    lost = [c for c in events if not pulses & {c, c + 1, c + 2}]
+    events = [(bench.subs[k]["offer"], c, f"issue of {_name(k)}")
+              for c, e, k, w in bench.issues]
+    events += [(c, c, f"completion of {_name(k)}") for c, e, k, s in bench.sub_cpls]
+    lost = sorted((c, t) for lo, c, t in events if not pulses & set(range(lo, c + 3)))
     if lost:
-        errs.append(f"no progress pulse for the sub-command events at cycles {lost[:5]}")
+        errs.append(f"no progress pulse for {len(lost)} sub-command events, first: "
+                    + "; ".join(f"{t} at {c}" for c, t in lost[:3]))
     return errs
 
 

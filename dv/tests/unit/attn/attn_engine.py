@@ -37,6 +37,7 @@ class EngineStub:
         self.latency = latency
         self.depth = depth
         self.serial = False
+        self.drop_prob = 0.0
         self.latency_of = lambda key: None
         self.status_of = lambda key: 0
         self.flags_of = lambda key: 0
@@ -56,6 +57,8 @@ class EngineStub:
             return 0, None, 0, 0
         if not self.ready and len(self.jobs) < self.depth:
             self.ready = int(self.rng.random() < self.ready_prob)
+        elif self.ready and self.drop_prob and self.rng.random() < self.drop_prob:
+            self.ready = 0
         done = None
         if self.jobs and self.jobs[0].done <= now:
             done = self.jobs.pop(0)

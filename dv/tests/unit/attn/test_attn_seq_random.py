@@ -1,7 +1,8 @@
 """Random commands: H, D, T, keep lists, head masks, NIBBLE with random
 flags, IMP_EN, output format, the K and V channels, the stubs' ready
 probabilities and latencies (per engine and per command), the scratchpad
-lane's grants, and on about one command in eight an error completion of a
+lane's grants, on one command in four engines that drop a raised ready
+without taking a command (offers wait), and on about one command in eight an error completion of a
 random sub-command (a refetch error among them). Every command is checked
 as the directed tests check it; a few hundred commands run within the
 cycle budget."""
@@ -26,7 +27,7 @@ class TestAttnSeqRandom(AttnBaseTest):
     SEED = SEED_ATTN_SEQ_RANDOM
     CYCLE_LIMIT = 900_000
     NEED_COVER = ("keep", "heads_pruned", "nibble_none", "nibble_some", "nibble_all", "imp",
-                  "bf16", "refetch_error", "other_error", "odd_chunks_refetch", "one_chunk")
+                  "bf16", "ready_drops", "refetch_error", "other_error", "odd_chunks_refetch", "one_chunk")
 
     def pick(self):
         """One random command that fits the bench's scratchpad."""
@@ -69,7 +70,10 @@ class TestAttnSeqRandom(AttnBaseTest):
 
     def stub_regime(self):
         r = self.rng
+        drops = r.random() < 0.25
+        self.cover["ready_drops"] += int(drops)
         for stub in self.bench.stubs:
+            stub.drop_prob = 0.3 if drops else 0.0
             stub.ready_prob = float(r.choice((0.3, 0.7, 1.0)))
             lo = int(r.integers(1, 6))
             stub.latency = (lo, lo + int(r.choice((3, 20, 80))))
