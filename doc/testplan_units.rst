@@ -613,9 +613,10 @@ and the top-level routing (not in this bench). A coverage run
 (``python3 dv/run_tests.py --config smallcell -k attn/ --coverage``)
 merged the four passing tests (dense, keep, desc_errors, reset; the
 listed failures contribute no data): ``rtl/attn`` 574 of 636 lines
-(90.3%) and 355 of 389 branches (91.3%); the cover point of a waiting offer
-(``nh_attn_chk``) is hit only by the random test, so it is not in the
-merge. The macrocell bench was not run with coverage. Measured, not checked (the page says "about ``22 + 4*H``" cycles from the
+(90.3%) and 355 of 389 branches (91.3%). The cover point of a waiting
+offer (``nh_attn_chk``) was not hit: in those tests every engine takes an
+offer at once; offers wait only in the random test (engines that drop
+ready), a listed failure, which is not in the merge. The macrocell bench was not run with coverage. Measured, not checked (the page says "about ``22 + 4*H``" cycles from the
 acceptance to the first sub-command offer with every scratchpad access
 granted at once): 35, 43, 59 and 155 cycles for H = 1, 2, 4 and 16, that
 is ``27 + 8*H``, with every stub and grant ready in every cycle (a one-off
