@@ -455,7 +455,8 @@ Attention sequencer bench
 -------------------------
 
 ``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the sequencer's
-four modules and ``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through
+modules ``nh_attn``, ``nh_attn_seq``,
+``nh_attn_cpl``, ``nh_attn_desc`` and ``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through
 ``nh_attn_binds.sv`` and the common-cell checkers). The two configurations
 are the array heights, scratchpad sizes and token and head counts of the
 shipped designs (smallcell: 4 rows, 16 KiB, 256 tokens, 4 heads; macrocell:
