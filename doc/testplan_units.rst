@@ -454,10 +454,10 @@ only through IMP_CLEAR and IMP_LOAD.
 Attention sequencer bench
 -------------------------
 
-``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the sequencer's
-modules ``nh_attn``, ``nh_attn_seq``,
-``nh_attn_cpl``, ``nh_attn_desc`` and ``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through
-``nh_attn_binds.sv`` and the common-cell checkers). The two configurations
+``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the
+sequencer's modules ``nh_attn``, ``nh_attn_seq``, ``nh_attn_cpl``,
+``nh_attn_desc`` and ``nh_fifo_flop``; compiled in: ``nh_attn_chk``
+through ``nh_attn_binds.sv`` and the common-cell checkers). The two configurations
 are the array heights, scratchpad sizes and token and head counts of the
 shipped designs (smallcell: 4 rows, 16 KiB, 256 tokens, 4 heads; macrocell:
 32 rows, 512 KiB, 4,096 tokens, 16 heads). The sequencer is wired into
