@@ -554,48 +554,51 @@ model):
   optional, no K, QK^T, pass 1, FLAG, P2 or IMP.
 * Every DMA sub-command with KL_EN names KL_SLOT too.
 
-========================== ======== ============================================= ===================
-Test                       Seed     Checks                                        Requirement
-========================== ======== ============================================= ===================
-test_attn_seq_dense        0xA7D0   one chunk, several with a short last chunk,   attention sequence,
-                                    INT8 and BF16 output, IMP_EN, K and V on all  overlap of fetch
-                                    four channels; with a one-at-a-time array     and compute
-                                    (latency 60) K(c+1) offered before A(c)
-                                    completes
-test_attn_seq_keep         0xA7E1   keep lists (gather with the chunk windows),   pruned rows and
-                                    pruned heads (pruned-form fetches, GROUP_SKIP heads never fetched
-                                    ROW_MASK), both, a mask keeping every head,
-                                    IMP_EN with the list address, COUNT = 0
-test_attn_seq_nibble       0xA7F2   flags none, some, all, with a keep list, one  progressive
-                                    chunk; a refetch held 4,000 cycles while the  precision without
-                                    unflagged heads' P2 and every main PV issue   stalling other heads
-test_attn_seq_refetch_err  0xA803   SLVERR, DECERR, TIMEOUT on the first and      a low-plane refetch
-                                    later chunks and the second flagged head      that returns SLVERR
-                                    (REFETCH event, nothing issued, DMA status);
-                                    errors of K, QK^T, pass 1, V, PV, FLAG; a
-                                    clean command after each
-test_attn_seq_desc_errors  0xA814   every descriptor error of the page (33),      descriptor errors,
-                                    FTAB with EXP2, RECIP or both missing,        poisoned data
+========================== ======== ========================================== ====================
+Test                       Seed     Checks                                     Requirement
+========================== ======== ========================================== ====================
+test_attn_seq_dense        0xA7D0   one chunk, several with a short last       attention sequence,
+                                    chunk, INT8 and BF16 output, IMP_EN, K and overlap of fetch and
+                                    V on all four channels; with a             compute
+                                    one-at-a-time array (latency 60) K(c+1)
+                                    offered before A(c) completes
+test_attn_seq_keep         0xA7E1   keep lists (gather with the chunk          pruned rows and
+                                    windows), pruned heads (pruned-form        heads never fetched
+                                    fetches, GROUP_SKIP ROW_MASK), both, a
+                                    mask keeping every head, IMP_EN with the
+                                    list address, COUNT = 0
+test_attn_seq_nibble       0xA7F2   flags none, some, all, with a keep list,   progressive
+                                    one chunk; a refetch held 4,000 cycles     precision without
+                                    while the unflagged heads' P2 and every    stalling other heads
+                                    main PV issue
+test_attn_seq_refetch_err  0xA803   SLVERR, DECERR, TIMEOUT on the first and   a low-plane refetch
+                                    later chunks and the second flagged head   that returns SLVERR
+                                    (REFETCH event, nothing issued, DMA
+                                    status); errors of K, QK^T, pass 1, V, PV,
+                                    FLAG; a clean command after each
+test_attn_seq_desc_errors  0xA814   every descriptor error of the page (33),   descriptor errors,
+                                    FTAB with EXP2, RECIP or both missing,     poisoned data
                                     POISON of the slot header and of each
                                     parameter word, then a legal command
-test_attn_seq_abort        0xA825   abort during the header reads, the record     abort drains every
-                                    writes, pass 1, pass 2, the refetch queue     engine
-                                    and with a QK^T held; no offer or grant from
-                                    the rise, att_own low, quiesced in time and
-                                    only after an outstanding header read was
-                                    answered, no completion or event; a clean
-                                    command after each
-test_attn_seq_reset        0xA847   rst during the header reads, pass 1, pass 2   reset under traffic
-                                    and the refetch queue: no offer, no access,
-                                    att_own low, not busy, no completion; a
-                                    clean keep-list command after each
-test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,     all of the above
+test_attn_seq_abort        0xA825   abort during the header reads, the record  abort drains every
+                                    writes, pass 1, pass 2, the refetch queue  engine
+                                    and with a QK^T held; no offer or grant
+                                    from the rise, att_own low, quiesced in
+                                    time and only after an outstanding header
+                                    read was answered, no completion or event;
+                                    a clean command after each
+test_attn_seq_reset        0xA847   rst during the header reads, pass 1,       reset under traffic
+                                    pass 2 and the refetch queue: no offer, no
+                                    access, att_own low, not busy, no
+                                    completion; a clean keep-list command
+                                    after each
+test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,  all of the above
                                     masks, flags, IMP_EN, formats, channels,
-                                    strides, stub latencies and readies, grants,
-                                    engines dropping a raised ready (offers
-                                    wait) on one command in four, an error on
-                                    one command in eight
-========================== ======== ============================================= ===================
+                                    strides, stub latencies and readies,
+                                    grants, engines dropping a raised ready
+                                    (offers wait) on one command in four, an
+                                    error on one command in eight
+========================== ======== ========================================== ====================
 
 Run (both configurations, ``python3 dv/run_tests.py --config all -k
 attn/test_attn_seq --jobs 2 --no-pytest``): dense, keep, desc_errors and
@@ -613,12 +616,13 @@ units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
 and the top-level routing (not in this bench). A coverage run
 (``python3 dv/run_tests.py --config smallcell -k attn/ --coverage``)
 merged the four passing tests (dense, keep, desc_errors, reset; the
-listed failures contribute no data): ``rtl/attn`` 574 of 636 lines
-(90.3%) and 355 of 389 branches (91.3%). The cover point of a waiting
+listed failures contribute no data): ``rtl/attn`` 573 of 636 lines
+(90.1%) and 355 of 389 branches (91.3%). The cover point of a waiting
 offer (``nh_attn_chk``) was not hit: in those tests every engine takes an
 offer at once; offers wait only in the random test (engines that drop
-ready), a listed failure, which is not in the merge. The macrocell bench was not run with coverage. Measured, not checked (the page says "about ``22 + 4*H``" cycles from the
-acceptance to the first sub-command offer with every scratchpad access
+ready), a listed failure, which is not in the merge. The macrocell bench
+was not run with coverage. Measured, not checked (the page says "about
+``22 + 4*H``" cycles from the acceptance to the first sub-command offer with every scratchpad access
 granted at once): 35, 43, 59 and 155 cycles for H = 1, 2, 4 and 16, that
 is ``27 + 8*H``, with every stub and grant ready in every cycle (a one-off
 run of the dense case at T = 20). The checks were seen to fail
