@@ -179,7 +179,8 @@ module nh_attn_desc #(
   reg [31:0] aw[2:15];
   always @* begin
     for (i = 2; i < 16; i = i + 1) aw[i] = 32'd0;
-    aw[2][`NH_AR_A_SIGNED] = 1'b1;
+    // The low plane is unsigned: LA leaves A_SIGNED clear.
+    aw[2][`NH_AR_A_SIGNED] = ~is_la;
     aw[2][`NH_AR_B_SIGNED] = ~is_pv;
     aw[2][`NH_AR_OUT_FMT] = (is_pv & p_last) ? out_fmt : `NH_OUT_INT32;
     aw[2][`NH_AR_OUT_SIGNED] = is_pv & p_last & out_signed;
@@ -238,6 +239,9 @@ module nh_attn_desc #(
     end else if (is_flag) begin
       vw[2][`NH_VEC_OP] = `NH_VOP_ATT_FLAG;
       vw[3][`NH_VEC_COLS] = 16'd1;
+      // ATT_FLAG reads only the state buffer: no A operand.
+      vw[`NH_VEC_A_ADDR_WORD] = 32'd0;
+      vw[`NH_VEC_A_STRIDE_WORD] = 32'd0;
     end else if (is_p2u | is_p2h) begin
       vw[2][`NH_VEC_OP] = `NH_VOP_ATT_P2;
       vw[2][`NH_VEC_A_FMT] = `NH_VF_INT32;
