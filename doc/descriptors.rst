@@ -166,6 +166,7 @@ w2    3:2     DIR: 0 memory to scratchpad, 1 scratchpad to memory, 2 scratchpad
               to scratchpad
 w2    4       GATHER: DIR 0 rows from the token keep list (below)
 w2    5       SCATTER: DIR 1 rows to the token keep list's positions
+w2    6       WINDOW: GATHER or SCATTER moves only the window of ``w14`` (below)
 w2    15:8    PAD_BYTE: value of halo bytes
 w2    23:16   MAX_LEN: maximum AXI burst length minus one (0..255); bursts are
               also limited to the configuration's ``MAX_BURST_BEATS``
@@ -180,7 +181,13 @@ w10           SPAD row stride, bytes
 w11           SPAD plane stride, bytes
 w12   15:0    PAD_TOP rows; 31:16 PAD_BOTTOM rows (DIR 0 only)
 w13   15:0    PAD_LEFT bytes; 31:16 PAD_RIGHT bytes (DIR 0 only)
+w14   15:0    FIRST: first keep-list entry moved (WINDOW only)
+w14   31:16   NUM: keep-list entries moved at most, 1..65535 (WINDOW only)
 ===== ======= ===================================================================
+
+``w2`` bits 7 and 31:24, ``w4`` bits 31:8, ``w7`` bits 31:16 and ``w15``
+are reserved (nonzero is a descriptor error); ``w14`` must be zero without
+WINDOW.
 
 The transfer moves, for each plane ``z`` and row ``y``, ``ROW_BYTES`` bytes
 from ``src + z*src_plane_stride + y*src_row_stride`` to ``dst +
@@ -222,6 +229,21 @@ GATHER (descriptor error otherwise); GATHER with DIR 1 or 2, SCATTER with DIR
 0 or 2, GATHER and SCATTER together, or either without KL_EN and KL_TOKENS,
 are descriptor errors. The burst split rule applies to each row as to a 3-D
 row.
+
+Window (WINDOW, with GATHER or SCATTER): only the keep-list entries ``j``
+with ``FIRST <= j < min(FIRST + NUM, COUNT)`` move, and entry ``j`` goes to
+dense scratchpad row ``j - FIRST``: for a gather, ``ROW_BYTES`` bytes move
+from ``MEM + z*mem_plane_stride + i_j*mem_row_stride`` to ``SPAD +
+z*spad_plane_stride + (j - FIRST)*spad_row_stride`` (a scatter the reverse).
+``FIRST >= COUNT`` moves nothing and completes OK. The index checks (below
+``ROWS``, strictly ascending) apply to the moved entries only: ascending
+order is checked between consecutive moved entries, and the entries before
+``FIRST`` are not read (entry ``j`` of the slot is at byte ``8 + 2j``, so
+the reader starts at the word of entry ``FIRST``). ``COUNT`` above ``ROWS``
+is still a descriptor error, checked on the header before the window. A
+head mask combines with a window as with a plain gather or scatter (the
+window's rows in every kept plane). WINDOW without GATHER or SCATTER, or
+with ``NUM = 0``, is a descriptor error.
 
 Head mask (KL_EN and KL_HEADS, any direction, with or without gather or
 scatter): the planes are heads. Plane ``z`` is skipped, neither read nor

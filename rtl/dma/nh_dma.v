@@ -4,7 +4,8 @@
 // AXI4 manager shared with the command processor's memory port. Bursts are
 // at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats and never cross 4 KiB.
 // Structure: nh_dma_chan x4 (queue, checks, retirement; nh_dma_walk 3-D
-// walk and burst split, nh_dma_err error order); nh_dma_issue and
+// walk and burst split, nh_dma_err error order); nh_dma_klist, the
+// keep-list reader shared by the channels (one owner at a time); nh_dma_issue and
 // nh_dma_axi_arb (AR/AW arbitration, ID pools); nh_dma_rd (R routing by ID;
 // nh_dma_rbuf staging, nh_dma_ralign realignment); nh_dma_wbld, nh_dma_wr
 // (W build, buffer, AW, W, B); nh_dma_fill, nh_dma_lanes, nh_dma_tmr.
@@ -200,12 +201,39 @@ module nh_dma #(
   wire [   NCH*8-1:0] ch_flt_job;
   wire [  NCH*AW-1:0] ch_flt_info;
   wire [     NCH-1:0] ch_idle;
-  // Keep-list word reads of the channels and their responses
-  wire [     NCH-1:0] ch_kl_rd_valid;
-  wire [     NCH-1:0] ch_kl_rd_ready;
-  wire [NCH*WA_W-1:0] ch_kl_rd_addr;
+  // Shared keep-list reader: requests, owner, start fields of the channels
+  wire [     NCH-1:0] ch_kl_req;
+  wire [     NCH-1:0] ch_kl_start;
+  wire [   NCH*4-1:0] ch_kl_slot;
+  wire [     NCH-1:0] ch_kl_tokens;
+  wire [     NCH-1:0] ch_kl_heads;
+  wire [  NCH*16-1:0] ch_kl_rows;
+  wire [  NCH*16-1:0] ch_kl_planes;
+  wire [  NCH*AW-1:0] ch_kl_mem;
+  wire [  NCH*32-1:0] ch_kl_mrs;
+  wire [  NCH*32-1:0] ch_kl_mps;
+  wire [     NCH-1:0] ch_kl_window;
+  wire [  NCH*16-1:0] ch_kl_first;
+  wire [  NCH*16-1:0] ch_kl_num;
+  wire [     NCH-1:0] ch_kl_walk_busy;
+  wire [     NCH-1:0] ch_kl_row_pop;
+  reg  [     NCH-1:0] kl_own_reg;
+  wire                kl_hdr_valid;
+  wire                kl_hdr_poison;
+  wire [        15:0] kl_hdr_count;
+  wire [        15:0] kl_hdr_rows;
+  wire [        15:0] kl_hdr_mask;
+  wire                kl_row_valid;
+  wire [      AW-1:0] kl_row_addr;
+  wire                kl_row_derr;
+  wire                kl_row_poison;
+  wire [   SBA_W-1:0] kl_poison_addr;
+  wire                kl_idle;
+  wire                klr_valid;
+  wire                klr_ready;
+  wire [    WA_W-1:0] klr_addr;
   wire                klr_rsp_valid;
-  wire [       1:0] klr_rsp_chan;
+  wire [         1:0] klr_rsp_chan;
 
   // Reports from the data paths
   wire              rd_done_valid;
@@ -306,14 +334,33 @@ module nh_dma #(
           .flt_src     (ch_flt_src[gc*`NH_FLT_W+:`NH_FLT_W]),
           .flt_job     (ch_flt_job[gc*8+:8]),
           .flt_info    (ch_flt_info[gc*AW+:AW]),
-          .kl_base     (kl_base),
-          .kl_shift    (kl_shift),
-          .kl_rd_valid (ch_kl_rd_valid[gc]),
-          .kl_rd_ready (ch_kl_rd_ready[gc]),
-          .kl_rd_addr  (ch_kl_rd_addr[gc*WA_W+:WA_W]),
-          .kl_rsp_valid(klr_rsp_valid && (klr_rsp_chan == gc)),
-          .kl_rsp_data (dma_rsp_rdata[63:0]),
-          .kl_rsp_poison(dma_rsp_poison[0]),
+          .kl_req      (ch_kl_req[gc]),
+          .kl_gnt      (kl_own_reg[gc]),
+          .kl_start    (ch_kl_start[gc]),
+          .kl_h_slot   (ch_kl_slot[gc*4+:4]),
+          .kl_h_tokens (ch_kl_tokens[gc]),
+          .kl_h_heads  (ch_kl_heads[gc]),
+          .kl_h_rows   (ch_kl_rows[gc*16+:16]),
+          .kl_h_planes (ch_kl_planes[gc*16+:16]),
+          .kl_h_mem    (ch_kl_mem[gc*AW+:AW]),
+          .kl_h_mrs    (ch_kl_mrs[gc*32+:32]),
+          .kl_h_mps    (ch_kl_mps[gc*32+:32]),
+          .kl_h_window (ch_kl_window[gc]),
+          .kl_h_first  (ch_kl_first[gc*16+:16]),
+          .kl_h_num    (ch_kl_num[gc*16+:16]),
+          .kl_walk_busy(ch_kl_walk_busy[gc]),
+          .kl_hdr_valid(kl_hdr_valid && kl_own_reg[gc]),
+          .kl_hdr_poison(kl_hdr_poison),
+          .kl_hdr_count(kl_hdr_count),
+          .kl_hdr_rows (kl_hdr_rows),
+          .kl_hdr_mask (kl_hdr_mask),
+          .kl_row_valid(kl_row_valid && kl_own_reg[gc]),
+          .kl_row_pop  (ch_kl_row_pop[gc]),
+          .kl_row_addr (kl_row_addr),
+          .kl_row_derr (kl_row_derr),
+          .kl_row_poison(kl_row_poison),
+          .kl_poison_addr(kl_poison_addr),
+          .kl_idle     (kl_idle || !kl_own_reg[gc]),
           .idle        (ch_idle[gc])
       );
     end
@@ -739,40 +786,140 @@ module nh_dma #(
       .m_op_last(fl_op_last)
   );
 
-  // Keep-list word reads: round robin over the channels into the lane
-  // issuer; their responses (lane 0, known by their time) are kept from the
-  // builder.
-  wire [     NCH-1:0] kl_grant;
-  wire                klr_valid;
-  wire                klr_ready;
-  reg  [    WA_W-1:0] klr_addr;
-  reg  [       1:0] klr_chan;
-  integer           kc;
+  // ---------------------------------------------------------------------------
+  // Shared keep-list reader
+  // ---------------------------------------------------------------------------
+  // A channel whose queue head reads a keep-list slot requests the reader;
+  // a free reader is granted round robin (kl_own_reg, one-hot), the owner
+  // takes its descriptor in the first cycle of the grant and starts the
+  // reader, and the reader is free again once it has started, the owner's
+  // walk has ended and the reader is idle (its reads have returned). Other
+  // channels' keep-list descriptors wait at their queue heads; their plain
+  // transfers go on. Abort frees the reader.
+  wire [     NCH-1:0] kl_pick;
+  wire                kl_free;
+  wire                kl_release;
+  reg                 kl_started_reg;
+  reg  [     NCH-1:0] kl_own_next;
+  reg  [         3:0] kl_s_slot;
+  reg                 kl_s_tokens;
+  reg                 kl_s_heads;
+  reg  [        15:0] kl_s_rows;
+  reg  [        15:0] kl_s_planes;
+  reg  [      AW-1:0] kl_s_mem;
+  reg  [        31:0] kl_s_mrs;
+  reg  [        31:0] kl_s_mps;
+  reg                 kl_s_window;
+  reg  [        15:0] kl_s_first;
+  reg  [        15:0] kl_s_num;
+  integer             kc;
+
+  assign kl_free    = (kl_own_reg == {NCH{1'b0}});
+  assign kl_release = kl_started_reg && kl_idle && ((ch_kl_walk_busy & kl_own_reg) == {NCH{1'b0}});
 
   nh_arb_rr #(
       .N(NCH)
   ) u_kl_arb (
       .clk    (clk),
       .rst    (rst),
-      .req    (ch_kl_rd_valid),
-      .grant  (kl_grant),
-      .advance(klr_ready)
+      .req    (ch_kl_req & {NCH{kl_free}}),
+      .grant  (kl_pick),
+      .advance(kl_free)
   );
 
   always @* begin
-    klr_addr = {WA_W{1'b0}};
-    klr_chan = 2'd0;
-    for (kc = 0; kc < NCH; kc = kc + 1) begin
-      if (kl_grant[kc]) begin
-        klr_addr = ch_kl_rd_addr[kc*WA_W+:WA_W];
-        klr_chan = kc[1:0];
+    kl_own_next = kl_own_reg;
+    if (abort_req || kl_release) begin
+      kl_own_next = {NCH{1'b0}};
+    end else if (kl_free) begin
+      kl_own_next = kl_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kl_own_reg     <= {NCH{1'b0}};
+      kl_started_reg <= 1'b0;
+    end else begin
+      kl_own_reg <= kl_own_next;
+      if (abort_req || kl_release) begin
+        kl_started_reg <= 1'b0;
+      end else if (ch_kl_start != {NCH{1'b0}}) begin
+        kl_started_reg <= 1'b1;
       end
     end
   end
 
-  assign klr_valid      = |ch_kl_rd_valid;
-  assign ch_kl_rd_ready = kl_grant & {NCH{klr_ready}};
-  assign bld_rsp_valid  = dma_rsp_valid & ~{{(DMA_LANES - 1) {1'b0}}, klr_rsp_valid};
+  // Start fields of the owner (one-hot AND-OR; only the owner starts).
+  always @* begin
+    kl_s_slot   = 4'd0;
+    kl_s_tokens = 1'b0;
+    kl_s_heads  = 1'b0;
+    kl_s_rows   = 16'd0;
+    kl_s_planes = 16'd0;
+    kl_s_mem    = {AW{1'b0}};
+    kl_s_mrs    = 32'd0;
+    kl_s_mps    = 32'd0;
+    kl_s_window = 1'b0;
+    kl_s_first  = 16'd0;
+    kl_s_num    = 16'd0;
+    for (kc = 0; kc < NCH; kc = kc + 1) begin
+      kl_s_slot   = kl_s_slot | (ch_kl_slot[kc*4+:4] & {4{kl_own_reg[kc]}});
+      kl_s_tokens = kl_s_tokens | (ch_kl_tokens[kc] & kl_own_reg[kc]);
+      kl_s_heads  = kl_s_heads | (ch_kl_heads[kc] & kl_own_reg[kc]);
+      kl_s_rows   = kl_s_rows | (ch_kl_rows[kc*16+:16] & {16{kl_own_reg[kc]}});
+      kl_s_planes = kl_s_planes | (ch_kl_planes[kc*16+:16] & {16{kl_own_reg[kc]}});
+      kl_s_mem    = kl_s_mem | (ch_kl_mem[kc*AW+:AW] & {AW{kl_own_reg[kc]}});
+      kl_s_mrs    = kl_s_mrs | (ch_kl_mrs[kc*32+:32] & {32{kl_own_reg[kc]}});
+      kl_s_mps    = kl_s_mps | (ch_kl_mps[kc*32+:32] & {32{kl_own_reg[kc]}});
+      kl_s_window = kl_s_window | (ch_kl_window[kc] & kl_own_reg[kc]);
+      kl_s_first  = kl_s_first | (ch_kl_first[kc*16+:16] & {16{kl_own_reg[kc]}});
+      kl_s_num    = kl_s_num | (ch_kl_num[kc*16+:16] & {16{kl_own_reg[kc]}});
+    end
+  end
+
+  nh_dma_klist #(
+      .SPAD_WADDR_W(SPAD_WADDR_W)
+  ) u_klist (
+      .clk         (clk),
+      .rst         (rst),
+      .abort_req   (abort_req),
+      .start       ((ch_kl_start & kl_own_reg) != {NCH{1'b0}}),
+      .stop        ((ch_kl_walk_busy & kl_own_reg) == {NCH{1'b0}}),
+      .h_slot      (kl_s_slot),
+      .h_tokens    (kl_s_tokens),
+      .h_heads     (kl_s_heads),
+      .h_rows      (kl_s_rows),
+      .h_planes    (kl_s_planes),
+      .h_mem       (kl_s_mem),
+      .h_mrs       (kl_s_mrs),
+      .h_mps       (kl_s_mps),
+      .h_window    (kl_s_window),
+      .h_first     (kl_s_first),
+      .h_num       (kl_s_num),
+      .kl_base     (kl_base),
+      .kl_shift    (kl_shift),
+      .hdr_valid   (kl_hdr_valid),
+      .hdr_poison  (kl_hdr_poison),
+      .hdr_count   (kl_hdr_count),
+      .hdr_rows    (kl_hdr_rows),
+      .hdr_mask    (kl_hdr_mask),
+      .row_valid   (kl_row_valid),
+      .row_pop     ((ch_kl_row_pop & kl_own_reg) != {NCH{1'b0}}),
+      .row_addr    (kl_row_addr),
+      .row_desc_err(kl_row_derr),
+      .row_poison  (kl_row_poison),
+      .poison_addr (kl_poison_addr),
+      .rd_valid    (klr_valid),
+      .rd_ready    (klr_ready),
+      .rd_addr     (klr_addr),
+      .rsp_valid   (klr_rsp_valid),
+      .rsp_data    (dma_rsp_rdata[63:0]),
+      .rsp_poison  (dma_rsp_poison[0]),
+      .idle        (kl_idle)
+  );
+
+  assign bld_rsp_valid = dma_rsp_valid & ~{{(DMA_LANES - 1) {1'b0}}, klr_rsp_valid};
 
   nh_dma_lanes #(
       .NCH         (NCH),
@@ -812,7 +959,7 @@ module nh_dma #(
       .s_klr_valid   (klr_valid),
       .s_klr_ready   (klr_ready),
       .s_klr_addr    (klr_addr),
-      .s_klr_chan    (klr_chan),
+      .s_klr_chan    (2'd0),
       .klr_rsp_valid (klr_rsp_valid),
       .klr_rsp_chan  (klr_rsp_chan),
       .dma_req_valid (dma_req_valid),
@@ -903,7 +1050,7 @@ module nh_dma #(
       ar_stall_reg <= 1'b0;
     end else begin
       quiesced_reg <= abort_req && rd_idle && wr_idle && bld_idle && !reads_busy && !ar_valid &&
-          lanes_idle && !bl_valid && !fl_valid &&
+          lanes_idle && !bl_valid && !fl_valid && kl_idle &&
           (ch_idle == {NCH{1'b1}});
       rd_beat_reg  <= m_axi_rvalid & m_axi_rready;
       wr_beat_reg  <= m_axi_wvalid & m_axi_wready;
@@ -937,5 +1084,5 @@ module nh_dma #(
   // The queue slot tag is not needed: completions are returned in order.
   // Grant vectors are observed by the bound checker.
   wire unused_top;
-  assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id};
+  assign unused_top = ^{cmd_tag, bl_load, bl_grant, ar_grant, rd_free_id, klr_rsp_chan};
 endmodule

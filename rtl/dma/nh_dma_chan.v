@@ -6,8 +6,10 @@
 // Bursts and fill operations leave through registered outputs, one per
 // cycle; the channel counts what is outstanding, keeps the first error in
 // burst order, and retires its descriptors in order. A descriptor that
-// reads a keep-list slot (gather, scatter, head mask) has the slot read by
-// the channel's keep-list reader (nh_dma_klist) ahead of the walk.
+// reads a keep-list slot (gather, scatter, head mask) waits at the queue
+// head for the DMA's shared keep-list reader (nh_dma_klist: kl_req until
+// kl_gnt), starts it with its fields (kl_start) and takes the slot header
+// and row addresses from it ahead of the walk.
 // Latency: five cycles from the queue head to the first burst; then one
 // burst per cycle, across row and plane boundaries, while m_bst_ready is
 // high (rows with halo pads take one extra cycle per pad operation). The
@@ -71,15 +73,37 @@ module nh_dma_chan #(
     output wire [                   `NH_FLT_W-1:0] flt_src,
     output wire [                            7:0] flt_job,
     output wire [              `NH_FLT_INFO_W-1:0] flt_info,
-    // Keep-list slot location and the keep-list reader's scratchpad reads
-    input  wire [                SPAD_WADDR_W+2:0] kl_base,
-    input  wire [                            4:0] kl_shift,
-    output wire                                   kl_rd_valid,
-    input  wire                                   kl_rd_ready,
-    output wire [                SPAD_WADDR_W-1:0] kl_rd_addr,
-    input  wire                                   kl_rsp_valid,
-    input  wire [                           63:0] kl_rsp_data,
-    input  wire                                   kl_rsp_poison,
+    // Shared keep-list reader: request and grant, start with the queue
+    // head's fields, the walk's state (the reader stops when it has ended)
+    output wire                                   kl_req,
+    input  wire                                   kl_gnt,
+    output wire                                   kl_start,
+    output wire [                            3:0] kl_h_slot,
+    output wire                                   kl_h_tokens,
+    output wire                                   kl_h_heads,
+    output wire [                           15:0] kl_h_rows,
+    output wire [                           15:0] kl_h_planes,
+    output wire [             `NH_AXI_ADDR_W-1:0] kl_h_mem,
+    output wire [                           31:0] kl_h_mrs,
+    output wire [                           31:0] kl_h_mps,
+    output wire                                   kl_h_window,
+    output wire [                           15:0] kl_h_first,
+    output wire [                           15:0] kl_h_num,
+    output wire                                   kl_walk_busy,
+    // Keep-list reader's slot header and row addresses (valid only while
+    // the reader is this channel's)
+    input  wire                                   kl_hdr_valid,
+    input  wire                                   kl_hdr_poison,
+    input  wire [                           15:0] kl_hdr_count,
+    input  wire [                           15:0] kl_hdr_rows,
+    input  wire [                           15:0] kl_hdr_mask,
+    input  wire                                   kl_row_valid,
+    output wire                                   kl_row_pop,
+    input  wire [             `NH_AXI_ADDR_W-1:0] kl_row_addr,
+    input  wire                                   kl_row_derr,
+    input  wire                                   kl_row_poison,
+    input  wire [                SPAD_WADDR_W+2:0] kl_poison_addr,
+    input  wire                                   kl_idle,
     // Idle state for quiesce
     output wire                                   idle
 );
@@ -87,7 +111,7 @@ module nh_dma_chan #(
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer ST_W = `NH_ST_W;
   localparam integer Q_W = 2 + 8 + 8 + AW + SBA_W + 16 * 3 + 32 * 2 + SBA_W * 2 + 16 * 4 + 8 + 1 +
-      4 + 3;
+      4 + 3 + 1 + 16 * 2;
   // Failure inputs of the error merge: the NERR data-path reports and the
   // keep-list failure of the walk.
   localparam integer NERR_ALL = NERR + 1;
@@ -101,13 +125,12 @@ module nh_dma_chan #(
   localparam [1:0] S_CPL = 2'd3;
   // DIR encoding 3 is reserved (the defined ones are NH_DIR_RD, _WR, _S2S).
   localparam [1:0] DIR_RSV = 2'd3;
-  // Reserved bits of the DMA body, which must be zero: word 2 bits 7:6 and
+  // Reserved bits of the DMA body, which must be zero: word 2 bits 7 and
   // 31:24, word 4 bits 31:8 (memory address bits 63:40), word 7 bits 31:16,
-  // words 14 and 15.
-  localparam [31:0] W2_RSV_MASK = 32'hFF00_00C0;
+  // word 15 (word 14 is the window, zero without WINDOW).
+  localparam [31:0] W2_RSV_MASK = 32'hFF00_0080;
   localparam [31:0] W4_RSV_MASK = 32'hFFFF_FF00;
   localparam [31:0] W7_RSV_MASK = 32'hFFFF_0000;
-  localparam integer RSV_WORD_A = 14;
   localparam integer RSV_WORD_B = 15;
   generate
     if (AXI_DATA_W < 64 || AXI_DATA_W > 1024 || (AXI_DATA_W & (AXI_DATA_W - 1)) != 0 ||
@@ -148,7 +171,7 @@ module nh_dma_chan #(
   assign w7  = s_cmd_desc[`NH_DW(`NH_DMA_PLANE_WORD)];
   assign w12 = s_cmd_desc[`NH_DW(`NH_DMA_HALO_TB_WORD)];
   assign w13 = s_cmd_desc[`NH_DW(`NH_DMA_HALO_LR_WORD)];
-  assign w14 = s_cmd_desc[`NH_DW(RSV_WORD_A)];
+  assign w14 = s_cmd_desc[`NH_DW(`NH_DMA_WIN_WORD)];
   assign w15 = s_cmd_desc[`NH_DW(RSV_WORD_B)];
 
   // Descriptor bits not held in the queue (header, CHAN, address bits above
@@ -161,7 +184,9 @@ module nh_dma_chan #(
   wire d_kl_en;
   wire d_kl_tokens;
   wire d_kl_heads;
+  wire d_window;
   wire kl_bad;
+  wire win_bad;
 
   assign halo_set    = (w12 != 32'd0) || (w13 != 32'd0);
   assign d_gather    = w2[`NH_DMA_GATHER];
@@ -169,6 +194,7 @@ module nh_dma_chan #(
   assign d_kl_en     = w1[`NH_HDR_KL_EN];
   assign d_kl_tokens = w1[`NH_HDR_KL_TOKENS];
   assign d_kl_heads  = w1[`NH_HDR_KL_HEADS];
+  assign d_window    = w2[`NH_DMA_WINDOW];
   // Keep-list flag combinations: GATHER only on DIR 0 without halo, SCATTER
   // only on DIR 1, not both, either only with KL_EN and KL_TOKENS; KL_TOKENS
   // only with one of them; KL_TOKENS or KL_HEADS only with KL_EN; KL_HEADS
@@ -177,13 +203,17 @@ module nh_dma_chan #(
       (d_scatter && (w2[`NH_DMA_DIR] != `NH_DIR_WR)) || (d_gather && d_scatter) ||
       ((d_gather || d_scatter) != d_kl_tokens) || ((d_kl_tokens || d_kl_heads) && !d_kl_en) ||
       (d_kl_heads && (w7[`NH_DMA_PLANES] > HM_PLANES));
+  // WINDOW only with GATHER or SCATTER and a nonzero NUM; word 14 zero
+  // without WINDOW.
+  assign win_bad = d_window ? (!(d_gather || d_scatter) || (w14[`NH_DMA_WIN_NUM] == 16'd0)) :
+      (w14 != 32'd0);
   // Zero sizes, DIR 3, halo outside DIR 0, bad keep-list flags and nonzero
   // reserved fields are descriptor errors.
   assign desc_bad = (w6[`NH_DMA_ROW_BYTES] == 16'd0) || (w6[`NH_DMA_ROWS] == 16'd0) ||
-      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == DIR_RSV) || kl_bad ||
+      (w7[`NH_DMA_PLANES] == 16'd0) || (w2[`NH_DMA_DIR] == DIR_RSV) || kl_bad || win_bad ||
       (halo_set && (w2[`NH_DMA_DIR] != `NH_DIR_RD)) ||
       ((w2 & W2_RSV_MASK) != 32'd0) || ((w4 & W4_RSV_MASK) != 32'd0) ||
-      ((w7 & W7_RSV_MASK) != 32'd0) || (w14 != 32'd0) || (w15 != 32'd0);
+      ((w7 & W7_RSV_MASK) != 32'd0) || (w15 != 32'd0);
 
   assign q_in = {
     w2[`NH_DMA_DIR],
@@ -208,12 +238,15 @@ module nh_dma_chan #(
     w1[`NH_HDR_KL_SLOT],
     d_kl_en && (d_kl_tokens || d_kl_heads),
     d_kl_tokens,
-    d_kl_heads
+    d_kl_heads,
+    d_window,
+    w14[`NH_DMA_WIN_FIRST],
+    w14[`NH_DMA_WIN_NUM]
   };
 
   assign q_push = s_cmd_valid & cmd_ready_reg;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (Q_W),
       .DEPTH(QDEPTH)
   ) u_queue (
@@ -267,10 +300,13 @@ module nh_dma_chan #(
   wire              h_klhdr;
   wire              h_tokens;
   wire              h_heads;
+  wire              h_window;
+  wire [      15:0] h_first;
+  wire [      15:0] h_num;
 
   assign {h_dir, h_pad, h_maxlen, h_mem, h_spad, h_rb, h_rows, h_planes, h_mrs, h_mps, h_srs,
           h_sps, h_pt, h_pb, h_pl, h_pr, h_job, h_bad, h_slot, h_klhdr, h_tokens,
-          h_heads} = q_out;
+          h_heads, h_window, h_first, h_num} = q_out;
 
   // ---------------------------------------------------------------------------
   // Active descriptor: fields the channel keeps, and the walk
@@ -288,7 +324,11 @@ module nh_dma_chan #(
   wire [  ST_W-1:0] err_st;
   wire [    AW-1:0] err_a;
 
-  assign take  = (state_reg == S_IDLE) && q_m_valid && !abort_req;
+  // A keep-list descriptor is taken only with the shared reader granted to
+  // the channel; a failed descriptor needs no reader.
+  assign kl_req = (state_reg == S_IDLE) && q_m_valid && !abort_req && !h_bad && h_klhdr;
+  assign take   = (state_reg == S_IDLE) && q_m_valid && !abort_req &&
+      (h_bad || !h_klhdr || kl_gnt);
   assign q_pop = take | (abort_req & q_m_valid);
 
   always @(posedge clk) begin
@@ -301,59 +341,25 @@ module nh_dma_chan #(
     end
   end
 
-  // Keep-list reader: the slot header before the walk, the index words and
-  // row addresses ahead of it; it stops when the walk has ended.
-  wire              kl_hdr_valid;
-  wire              kl_hdr_poison;
-  wire [      15:0] kl_hdr_count;
-  wire [      15:0] kl_hdr_mask;
-  wire              kl_row_valid;
-  wire              kl_row_pop;
-  wire [    AW-1:0] kl_row_addr;
-  wire              kl_row_derr;
-  wire              kl_row_poison;
-  wire [ SBA_W-1:0] kl_poison_addr;
-  wire              kl_idle;
+  // Shared keep-list reader: started with the queue head's fields in the
+  // cycle the descriptor is taken; it stops when the walk has ended.
   wire              kl_err_valid;
   wire              kl_err_poison;
   wire [ SEQ_W-1:0] kl_err_seq;
 
-  nh_dma_klist #(
-      .SPAD_WADDR_W(SPAD_WADDR_W)
-  ) u_klist (
-      .clk          (clk),
-      .rst          (rst),
-      .abort_req    (abort_req),
-      .start        (take && !h_bad && h_klhdr),
-      .stop         (!walk_busy),
-      .h_slot       (h_slot),
-      .h_tokens     (h_tokens),
-      .h_heads      (h_heads),
-      .h_rows       (h_rows),
-      .h_planes     (h_planes),
-      .h_mem        (h_mem),
-      .h_mrs        (h_mrs),
-      .h_mps        (h_mps),
-      .kl_base      (kl_base),
-      .kl_shift     (kl_shift),
-      .hdr_valid    (kl_hdr_valid),
-      .hdr_poison   (kl_hdr_poison),
-      .hdr_count    (kl_hdr_count),
-      .hdr_mask     (kl_hdr_mask),
-      .row_valid    (kl_row_valid),
-      .row_pop      (kl_row_pop),
-      .row_addr     (kl_row_addr),
-      .row_desc_err (kl_row_derr),
-      .row_poison   (kl_row_poison),
-      .poison_addr  (kl_poison_addr),
-      .rd_valid     (kl_rd_valid),
-      .rd_ready     (kl_rd_ready),
-      .rd_addr      (kl_rd_addr),
-      .rsp_valid    (kl_rsp_valid),
-      .rsp_data     (kl_rsp_data),
-      .rsp_poison   (kl_rsp_poison),
-      .idle         (kl_idle)
-  );
+  assign kl_start     = take && !h_bad && h_klhdr;
+  assign kl_h_slot    = h_slot;
+  assign kl_h_tokens  = h_tokens;
+  assign kl_h_heads   = h_heads;
+  assign kl_h_rows    = h_rows;
+  assign kl_h_planes  = h_planes;
+  assign kl_h_mem     = h_mem;
+  assign kl_h_mrs     = h_mrs;
+  assign kl_h_mps     = h_mps;
+  assign kl_h_window  = h_window;
+  assign kl_h_first   = h_first;
+  assign kl_h_num     = h_num;
+  assign kl_walk_busy = walk_busy;
 
   nh_dma_walk #(
       .AXI_DATA_W     (AXI_DATA_W),
@@ -387,6 +393,7 @@ module nh_dma_chan #(
       .kl_hdr_valid (kl_hdr_valid),
       .kl_hdr_poison(kl_hdr_poison),
       .kl_hdr_count (kl_hdr_count),
+      .kl_hdr_rows  (kl_hdr_rows),
       .kl_hdr_mask  (kl_hdr_mask),
       .kl_row_valid (kl_row_valid),
       .kl_row_pop   (kl_row_pop),

@@ -1,14 +1,17 @@
-// nh_dma_klist: keep-list reader of one DMA channel. Reads the header word of
-// keep-list slot KL_SLOT (COUNT, HEAD_MASK) and, for a gather or scatter, the
-// u16 index words of the slot, ahead of the walk: up to WORDS words are in
-// flight or buffered. Each index of each kept plane (the list is read again
-// per plane) is checked (at or above ROWS, not above the previous index,
-// from a poisoned word) and turned into the memory row address plane_base +
+// nh_dma_klist: keep-list reader of the DMA, shared by the channels (one
+// keep-list descriptor at a time). Reads the header word of keep-list slot
+// KL_SLOT (COUNT, HEAD_MASK) and, for a gather or scatter, the u16 index
+// words of the entries it moves (all COUNT, or with WINDOW the entries
+// FIRST .. min(FIRST + NUM, COUNT) - 1, read from the word of entry FIRST
+// on), ahead of the walk: up to WORDS words are in flight or buffered. Each
+// moved index of each kept plane (the list is read again per plane) is
+// checked (at or above ROWS, not above the previous moved index, from a
+// poisoned word) and turned into the memory row address plane_base +
 // index * mem_row_stride by a three-stage pipeline (two 16 x 16 products,
 // their sum, the plane base) into a ROWQ-entry row address FIFO.
 // Latency: start to the header read request 2 cycles; header response to
-// hdr_valid 1 cycle; an index word response to its first row address in the
-// FIFO 4 cycles; one index per cycle.
+// hdr_valid 2 cycles (the window's entry count); an index word response to
+// its first row address in the FIFO 4 cycles; one index per cycle.
 // Handshakes: rd_valid/rd_ready (single-word scratchpad reads; every accepted
 // read returns in order as one rsp_valid pulse); row_valid/row_pop (FIFO);
 // start and stop are pulses or levels from the channel; abort_req or stop
@@ -35,6 +38,9 @@ module nh_dma_klist #(
     input  wire [`NH_AXI_ADDR_W-1:0] h_mem,
     input  wire [              31:0] h_mrs,
     input  wire [              31:0] h_mps,
+    input  wire                      h_window,
+    input  wire [              15:0] h_first,
+    input  wire [              15:0] h_num,
     // Keep-list slot location (registers KL_BASE, KL_SHIFT)
     input  wire [  SPAD_WADDR_W+2:0] kl_base,
     input  wire [               4:0] kl_shift,
@@ -42,6 +48,7 @@ module nh_dma_klist #(
     output wire                      hdr_valid,
     output wire                      hdr_poison,
     output wire [              15:0] hdr_count,
+    output wire [              15:0] hdr_rows,
     output wire [              15:0] hdr_mask,
     // Row addresses of the list entries in walk order
     output wire                      row_valid,
@@ -69,8 +76,8 @@ module nh_dma_klist #(
   localparam integer RCNT_W = $clog2(ROWQ + 1);
   localparam integer WF_W = 64 + 1;
   localparam integer RF_W = AW + 2;
-  // Words per list pass: ceil(COUNT / 4) fits in 14 bits.
-  localparam integer WPP_W = 14;
+  // Words per list pass: ceil((FIRST mod 4 + rows) / 4) fits in 15 bits.
+  localparam integer WPP_W = 15;
   localparam integer HDR_PLANES = 16;
   localparam [WCNT_W-1:0] WORDS_C = WORDS[WCNT_W-1:0];
   localparam [RCNT_W+1:0] ROWQ_C = ROWQ[RCNT_W+1:0];
@@ -82,6 +89,7 @@ module nh_dma_klist #(
   localparam [2:0] S_SETUP = 3'd4;
   localparam [2:0] S_RUN = 3'd5;
   localparam [2:0] S_FLUSH = 3'd6;
+  localparam [2:0] S_HROWS = 3'd7;
   generate
     if (SPAD_WADDR_W < 4 || SBA_W > 32 || WORDS < 2 || ROWQ < 4) begin : g_check_params
       $fatal(1, "nh_dma_klist: illegal parameters");
@@ -101,6 +109,8 @@ module nh_dma_klist #(
   reg  [        31:0] a_mps_reg;
   reg  [   SBA_W-1:0] a_base_reg;
   reg  [         4:0] a_shift_reg;
+  reg  [        15:0] a_first_reg;
+  reg  [        15:0] a_num_reg;
   reg  [   SBA_W-1:0] slot_addr_reg;
   wire [        31:0] slot_off_32;
   wire [        31:0] mps_32;
@@ -117,6 +127,9 @@ module nh_dma_klist #(
       a_mps_reg    <= h_mps;
       a_base_reg   <= kl_base;
       a_shift_reg  <= kl_shift;
+      // Without WINDOW the whole list moves: entries 0 .. COUNT - 1.
+      a_first_reg  <= h_window ? h_first : 16'd0;
+      a_num_reg    <= h_window ? h_num : 16'hFFFF;
     end
   end
 
@@ -134,7 +147,10 @@ module nh_dma_klist #(
   reg                 hdr_valid_reg;
   reg                 hdr_poison_reg;
   reg  [        15:0] hdr_count_reg;
+  reg  [        15:0] hdr_rows_reg;
   reg  [        15:0] hdr_mask_reg;
+  wire [        16:0] win_left;
+  wire [        15:0] win_rows;
   wire                rd_hs;
   wire                rsp_take;
   wire                clr;
@@ -169,8 +185,14 @@ module nh_dma_klist #(
   endfunction
 
   assign kept_count = popcount16(kept_bits);
+  // Entries moved per pass: none when FIRST >= COUNT, else min(NUM,
+  // COUNT - FIRST) (all COUNT without WINDOW). Registered in S_HROWS, the
+  // cycle after the header arrives, so the walk sees it with hdr_valid.
+  assign win_left = {1'b0, hdr_count_reg} - {1'b0, a_first_reg};
+  assign win_rows = win_left[16] ? 16'd0 :
+      ((win_left[15:0] > a_num_reg) ? a_num_reg : win_left[15:0]);
   // Index words are read for a gather or scatter whose header passed.
-  assign list_needed = a_tokens_reg && !hdr_poison_reg && (hdr_count_reg != 16'd0) &&
+  assign list_needed = a_tokens_reg && !hdr_poison_reg && (hdr_rows_reg != 16'd0) &&
       (hdr_count_reg <= a_rows_reg) && (!a_heads_reg || (kept_bits != 16'd0));
 
   always @* begin
@@ -179,14 +201,16 @@ module nh_dma_klist #(
       S_IDLE:  state_next = S_IDLE;
       S_ADDR:  state_next = S_HREQ;
       S_HREQ:  state_next = rd_hs ? S_HWAIT : S_HREQ;
-      S_HWAIT: state_next = rsp_take ? S_SETUP : S_HWAIT;
+      S_HWAIT: state_next = rsp_take ? S_HROWS : S_HWAIT;
+      S_HROWS: state_next = S_SETUP;
       S_SETUP: state_next = list_needed ? S_RUN : S_FLUSH;
       S_RUN:   state_next = S_RUN;
       default: state_next = (inflight_reg == {WCNT_W{1'b0}}) ? S_IDLE : S_FLUSH;
     endcase
     // The walk has ended (its last row, a failure or nothing to move): no
     // further read; wait for those in flight.
-    if (stop && (state_reg != S_IDLE) && (state_reg != S_HWAIT) && (state_reg != S_FLUSH)) begin
+    if (stop && (state_reg != S_IDLE) && (state_reg != S_HWAIT) && (state_reg != S_HROWS) &&
+        (state_reg != S_FLUSH)) begin
       state_next = S_FLUSH;
     end
     if (start) begin
@@ -215,7 +239,7 @@ module nh_dma_klist #(
       inflight_reg  <= inflight_next;
       if (start || abort_req) begin
         hdr_valid_reg <= 1'b0;
-      end else if ((state_reg == S_HWAIT) && rsp_take) begin
+      end else if (state_reg == S_HROWS) begin
         hdr_valid_reg <= 1'b1;
       end
     end
@@ -230,6 +254,9 @@ module nh_dma_klist #(
       hdr_count_reg  <= rsp_data[15:0];
       hdr_mask_reg   <= rsp_data[31:16];
     end
+    if (state_reg == S_HROWS) begin
+      hdr_rows_reg <= win_rows;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -242,18 +269,32 @@ module nh_dma_klist #(
   reg  [   WPP_W-1:0] wpp_reg;
   wire [  WCNT_W-1:0] wf_count;
   wire [  WCNT_W:0]   held;
-  wire [    WA_W-1:0] first_word;
-  wire [        15:0] count_p3;
+  reg  [    WA_W-1:0] list_word_reg;
+  reg  [    WA_W-1:0] first_word_reg;
+  wire [        16:0] rows_p3;
+  wire [        31:0] first_w_32;
 
-  assign first_word = slot_addr_reg[SBA_W-1:3] + {{(WA_W - 1) {1'b0}}, 1'b1};
-  assign count_p3   = hdr_count_reg + 16'd3;
+  // The list starts at slot word 1; entry j is in word 1 + j/4. A pass
+  // reads the words of entries FIRST .. FIRST + rows - 1: ceil((FIRST mod 4
+  // + rows) / 4) words from the word of entry FIRST.
+  assign first_w_32 = {18'd0, a_first_reg[15:2]};
+  assign rows_p3    = {1'b0, hdr_rows_reg} + {15'd0, a_first_reg[1:0]} + 17'd3;
   assign held       = {1'b0, inflight_reg} + {1'b0, wf_count};
 
   always @(posedge clk) begin
+    if (state_reg == S_HWAIT) begin
+      list_word_reg <= slot_addr_reg[SBA_W-1:3] + {{(WA_W - 1) {1'b0}}, 1'b1};
+    end
+    if (state_reg == S_HROWS) begin
+      first_word_reg <= list_word_reg + first_w_32[WA_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
     if (state_reg == S_SETUP) begin
-      wpp_reg     <= count_p3[15:2];
-      rd_word_reg <= first_word;
-      rd_left_reg <= count_p3[15:2];
+      wpp_reg     <= rows_p3[16:2];
+      rd_word_reg <= first_word_reg;
+      rd_left_reg <= rows_p3[16:2];
       rd_pass_reg <= a_heads_reg ? {11'd0, kept_count} : a_planes_reg;
       rd_more_reg <= list_needed;
     end else if (run && rd_hs) begin
@@ -261,8 +302,8 @@ module nh_dma_klist #(
         rd_word_reg <= rd_word_reg + {{(WA_W - 1) {1'b0}}, 1'b1};
         rd_left_reg <= rd_left_reg - {{(WPP_W - 1) {1'b0}}, 1'b1};
       end else begin
-        // Last word of a pass: the next pass reads the list from its start.
-        rd_word_reg <= first_word;
+        // Last word of a pass: the next pass reads the list from entry FIRST.
+        rd_word_reg <= first_word_reg;
         rd_left_reg <= wpp_reg;
         rd_pass_reg <= rd_pass_reg - 16'd1;
         if (rd_pass_reg == 16'd1) begin
@@ -290,7 +331,7 @@ module nh_dma_klist #(
   reg  [        15:0] up_mask_reg;
   reg                 up_adv_reg;
   reg  [        15:0] up_prev_reg;
-  reg  [        15:0] count_m1_reg;
+  reg  [        15:0] up_left_reg;
   reg                 pa_valid_reg;
   reg  [   SBA_W-1:0] pa_reg;
   wire [   IDX_W-1:0] up_idx;
@@ -304,7 +345,7 @@ module nh_dma_klist #(
   reg                 v3_reg;
   wire [        31:0] up_word_32;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (WF_W),
       .DEPTH(WORDS)
   ) u_word_fifo (
@@ -321,7 +362,7 @@ module nh_dma_klist #(
 
   assign up_idx    = wf_data[up_pos_reg*IDX_W+:IDX_W];
   assign up_poison = wf_data[64];
-  assign up_last   = (up_j_reg == count_m1_reg);
+  assign up_last   = (up_left_reg == 16'd1);
   // Rows in the pipeline or the FIFO never exceed the FIFO's depth.
   assign row_credit = {2'b00, rf_count} + {{(RCNT_W + 1) {1'b0}}, v1_reg} +
       {{(RCNT_W + 1) {1'b0}}, v2_reg} + {{(RCNT_W + 1) {1'b0}}, v3_reg};
@@ -333,9 +374,9 @@ module nh_dma_klist #(
   // the plane stride, once per plane, until a kept plane (one cycle each).
   always @(posedge clk) begin
     if (state_reg == S_SETUP) begin
-      count_m1_reg <= hdr_count_reg - 16'd1;
-      up_j_reg     <= 16'd0;
-      up_pos_reg   <= 2'd0;
+      up_left_reg  <= hdr_rows_reg;
+      up_j_reg     <= a_first_reg;
+      up_pos_reg   <= a_first_reg[1:0];
       up_pass_reg  <= a_heads_reg ? {11'd0, kept_count} : a_planes_reg;
       up_pbase_reg <= a_mem_reg;
       up_mask_reg  <= hdr_mask_reg;
@@ -347,13 +388,15 @@ module nh_dma_klist #(
     end else if (emit) begin
       up_prev_reg <= up_idx;
       if (up_last) begin
-        up_j_reg    <= 16'd0;
-        up_pos_reg  <= 2'd0;
+        up_left_reg <= hdr_rows_reg;
+        up_j_reg    <= a_first_reg;
+        up_pos_reg  <= a_first_reg[1:0];
         up_pass_reg <= up_pass_reg - 16'd1;
         up_adv_reg  <= (up_pass_reg != 16'd1);
       end else begin
-        up_j_reg   <= up_j_reg + 16'd1;
-        up_pos_reg <= up_pos_reg + 2'd1;
+        up_left_reg <= up_left_reg - 16'd1;
+        up_j_reg    <= up_j_reg + 16'd1;
+        up_pos_reg  <= up_pos_reg + 2'd1;
       end
     end
   end
@@ -370,7 +413,7 @@ module nh_dma_klist #(
       pa_reg       <= slot_addr_reg;
     end else if (!pa_valid_reg && emit && up_poison) begin
       pa_valid_reg <= 1'b1;
-      pa_reg       <= {first_word + up_word_32[WA_W-1:0], 3'b000};
+      pa_reg       <= {list_word_reg + up_word_32[WA_W-1:0], 3'b000};
     end
   end
 
@@ -394,8 +437,10 @@ module nh_dma_klist #(
   wire                rf_s_ready;
   wire [    RF_W-1:0] rf_data;
 
-  // An index at or above ROWS, or not above the previous one of the pass.
-  assign up_bad  = (up_idx >= a_rows_reg) || ((up_j_reg != 16'd0) && (up_idx <= up_prev_reg));
+  // An index at or above ROWS, or not above the previous moved one of the
+  // pass (the first moved entry has no predecessor to compare).
+  assign up_bad  = (up_idx >= a_rows_reg) ||
+      ((up_j_reg != a_first_reg) && (up_idx <= up_prev_reg));
   assign p_hi_sh = {p_hi1_reg, 16'd0};
 
   always @(posedge clk) begin
@@ -431,7 +476,7 @@ module nh_dma_klist #(
     end
   end
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (RF_W),
       .DEPTH(ROWQ)
   ) u_row_fifo (
@@ -451,6 +496,7 @@ module nh_dma_klist #(
   assign hdr_valid   = hdr_valid_reg;
   assign hdr_poison  = hdr_poison_reg;
   assign hdr_count   = hdr_count_reg;
+  assign hdr_rows    = hdr_rows_reg;
   assign hdr_mask    = hdr_mask_reg;
   assign poison_addr = pa_reg;
   assign idle        = (state_reg == S_IDLE);
@@ -461,5 +507,5 @@ module nh_dma_klist #(
   // beyond the 40-bit address wrap away.
   wire unused_ok;
   assign unused_ok = wf_s_ready ^ rf_s_ready ^ (^slot_off_32[31:SBA_W]) ^ (^p_hi_sh[47:AW]) ^
-      (^up_word_32[31:WA_W]) ^ (^count_p3[1:0]) ^ up_mask_reg[0];
+      (^up_word_32[31:WA_W]) ^ (^rows_p3[1:0]) ^ (^first_w_32[31:WA_W]) ^ up_mask_reg[0];
 endmodule

@@ -178,7 +178,7 @@ module nh_dma_lanes #(
   integer           i1;
   integer           c;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (MAIN_W),
       .DEPTH(MAIN_DEPTH)
   ) u_main_fifo (
@@ -193,7 +193,7 @@ module nh_dma_lanes #(
       .count  (main_count)
   );
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (TAIL_W),
       .DEPTH(TAIL_DEPTH)
   ) u_tail_fifo (

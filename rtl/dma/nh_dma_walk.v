@@ -6,8 +6,9 @@
 // and next-plane start addresses are kept in registers: one burst per cycle.
 // Keep lists: a keep-list descriptor waits for the slot header; KL_HEADS
 // skips masked planes (one cycle each, overlapped with the previous plane's
-// rows); GATHER or SCATTER walks the COUNT list entries with memory row
-// addresses from the keep-list reader's row FIFO, and a failed entry ends
+// rows); GATHER or SCATTER walks the moved list entries (COUNT, or the
+// WINDOW's count) as dense rows with memory row addresses from the
+// keep-list reader's row FIFO, and a failed entry ends
 // the walk before any burst of its row (kl_err, that row's sequence number).
 // Latency: start to the first burst in the output register 5 cycles (two
 // setup cycles, first row, burst state, burst register), plus the header
@@ -52,6 +53,7 @@ module nh_dma_walk #(
     input  wire                               kl_hdr_valid,
     input  wire                               kl_hdr_poison,
     input  wire [                       15:0] kl_hdr_count,
+    input  wire [                       15:0] kl_hdr_rows,
     input  wire [                       15:0] kl_hdr_mask,
     input  wire                               kl_row_valid,
     output wire                               kl_row_pop,
@@ -163,7 +165,8 @@ module nh_dma_walk #(
   assign rb_s  = rb_32[SBA_W-1:0];
 
   // Keep-list header: poisoned, COUNT above ROWS (gather, scatter), or
-  // nothing to move (COUNT 0, no kept plane below PLANES).
+  // nothing to move (no entry moved: COUNT 0 or a window past COUNT; no kept
+  // plane below PLANES).
   wire [      15:0] plane_bits;
   wire              hdr_fail;
   wire              hdr_empty;
@@ -172,7 +175,7 @@ module nh_dma_walk #(
   assign plane_bits = (a_planes_reg >= HDR_PLANES) ? 16'hFFFF :
       ((16'd1 << a_planes_reg[3:0]) - 16'd1);
   assign hdr_fail = kl_hdr_poison || (a_tokens_reg && (kl_hdr_count > a_rows_reg));
-  assign hdr_empty = (a_tokens_reg && (kl_hdr_count == 16'd0)) ||
+  assign hdr_empty = (a_tokens_reg && (kl_hdr_rows == 16'd0)) ||
       (a_heads_reg && ((kl_hdr_mask & plane_bits) == 16'd0));
   assign hdr_go = (state_reg == S_KLHDR) && kl_hdr_valid && !hdr_fail && !hdr_empty &&
       !abort_req && !stop_req;
@@ -184,12 +187,12 @@ module nh_dma_walk #(
     end
   end
 
-  // With GATHER or SCATTER the rows of a plane are the list entries.
+  // With GATHER or SCATTER the rows of a plane are the moved list entries.
   always @(posedge clk) begin
     if (start) begin
       a_rows_reg <= h_rows;
     end else if (hdr_go && a_tokens_reg) begin
-      a_rows_reg <= kl_hdr_count;
+      a_rows_reg <= kl_hdr_rows;
     end
   end
 

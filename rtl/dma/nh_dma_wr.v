@@ -1,4 +1,4 @@
-// nh_dma_wr: AXI write side of the DMA. Holds the W buffer (nh_ram_1r1w, at
+// nh_dma_wr: AXI write side of the DMA. Holds the W buffer (nh_rf_1r1w, at
 // least one largest burst) that the builder fills with whole bursts, the
 // queue of filled bursts, the write ID pool, the AW arbiter (filled DMA
 // bursts and the command processor port, round robin), the W sender (beats
@@ -132,7 +132,9 @@ module nh_dma_wr #(
   assign alloc_16      = {7'd0, wb_alloc_beats};
   assign alloc_beats_w = alloc_16[WC_W-1:0];
 
-  nh_ram_1r1w #(
+  // A flop register file up to the RAM wrappers' flop limit (the smallcell:
+  // gated word clocks, one-hot read), an nh_ram_1r1w macro above it.
+  nh_rf_1r1w #(
       .WORDS(WB_DEPTH),
       .W    (RAM_W)
   ) u_wbuf (
@@ -187,7 +189,7 @@ module nh_dma_wr #(
   reg  [  RC_W-1:0] rdy_cnt_reg;
   reg  [  RC_W-1:0] rdy_cnt_next;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (RQ_W),
       .DEPTH(RQ_DEPTH)
   ) u_rq (

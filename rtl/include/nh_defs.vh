@@ -109,6 +109,7 @@
 `define NH_DMA_DIR 3:2
 `define NH_DMA_GATHER 4
 `define NH_DMA_SCATTER 5
+`define NH_DMA_WINDOW 6     // GATHER or SCATTER moves only the window of word 14
 `define NH_DMA_PAD_BYTE 15:8
 `define NH_DMA_MAX_LEN 23:16   // maximum AXI burst length - 1
 `define NH_DMA_MEM_LO_WORD 3       // memory byte address [31:0]
@@ -129,11 +130,15 @@
 `define NH_DMA_HALO_LR_WORD 13
 `define NH_DMA_PAD_LEFT 15:0    // bytes
 `define NH_DMA_PAD_RIGHT 31:16   // bytes
+`define NH_DMA_WIN_WORD 14
+`define NH_DMA_WIN_FIRST 15:0    // first keep-list entry moved (WINDOW)
+`define NH_DMA_WIN_NUM 31:16   // keep-list entries moved at most, 1..65535 (WINDOW)
 // Gather and scatter (GATHER with DIR_RD, SCATTER with DIR_WR) take the
 // token keep list of slot KL_SLOT (w1 KL_EN and KL_TOKENS); ROWS is then the
 // row count of the memory tensor (an index at or above it is a descriptor
 // error). KL_HEADS on any DMA transfer skips plane z when bit z of the slot's
-// head keep mask is clear.
+// head keep mask is clear. With WINDOW only the entries j with
+// FIRST <= j < min(FIRST + NUM, COUNT) move, to dense row j - FIRST.
 // Directions
 `define NH_DIR_RD 2'd0    // memory to scratchpad
 `define NH_DIR_WR 2'd1    // scratchpad to memory
