@@ -18,15 +18,17 @@ Module          Function
 nh_dma          Top of the unit: four channels, response timers, fault event
                 arbitration, quiesce, performance pulses, fixed AXI
                 attributes; connects the blocks below.
-nh_dma_chan     One channel: two-entry command queue, descriptor checks,
+nh_dma_chan     One channel: one-entry command queue, descriptor checks,
                 descriptor state, outstanding counters, in-order completion
-                and the channel's fault event.
+                and the channel's fault event; the request for the shared
+                keep-list reader.
 nh_dma_walk     3-D walk of a channel's active descriptor: destination rows,
                 burst split, fill operations, burst and fill output
                 registers; keep-list rows and skipped head planes.
-nh_dma_klist    Keep-list reader of a channel: slot header read, index word
-                prefetch, index checks, gather/scatter row addresses
-                (index x row stride, pipelined).
+nh_dma_klist    Keep-list reader, one shared by the four channels: slot
+                header read, window, index word prefetch, index checks,
+                gather/scatter row addresses (a stride accumulator over
+                the index gaps).
 nh_dma_err      First failure of a channel's active descriptor in burst
                 order.
 nh_dma_issue    AR arbitration with the read ID pool and the staging room
@@ -48,7 +50,7 @@ nh_dma_wbld     Scratchpad reads of DIR 1 and DIR 2 bursts: read groups, tag
                 assembly and strobes,
                 W buffer writes (DIR 1), beats to the R path (DIR 2,
                 through an ``nh_fifo_rf``), poison reports.
-nh_dma_wr       W buffer (``nh_ram_1r1w``), queue of filled bursts, write ID
+nh_dma_wr       W buffer (``nh_rf_1r1w``), queue of filled bursts, write ID
                 pool, AW arbitration with the command processor, W sender,
                 B handling, write error and timeout reports.
 nh_dma_fill     Halo pad writer: fill operations from the channels into word
@@ -88,16 +90,18 @@ elaboration.
 Buffer sizes and RAMs per configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The W buffer is an ``nh_ram_1r1w``, which builds arrays of at most 4,096
-bits from flops and maps larger ones to RAM macros. The read staging buffer
-is an ``nh_rf_1r1w``: the same ports, timing and flop limit, with an
+The read staging buffer and the W buffer are ``nh_rf_1r1w``: the ports,
+timing and flop limit (4,096 bits) of ``nh_ram_1r1w``, with an
 ``nh_ram_1r1w`` (a RAM macro) above the limit; up to it, a flop register
 file whose words are registers on their own gated clocks (no hold
 multiplexer per bit) read through a one-hot AND-OR select into the read
 register. In the smallcell that takes the staging buffer from about 21,400
 cells (the wrapper's flop array behind a binary 64:1 read multiplexer) to
-about 8,100. The drain queue of the staging buffer and the tag and DIR 2
-beat FIFOs of ``nh_dma_wbld`` are ``nh_fifo_rf``, the register-file form of
+about 7,700 and the W buffer from about 12,600 to about 4,600. The drain
+queue of the staging buffer, the tag and DIR 2 beat FIFOs of
+``nh_dma_wbld``, the data and tail FIFOs of ``nh_dma_lanes``, the
+filled-burst queue of ``nh_dma_wr`` and the word and row address FIFOs of
+the keep-list reader are ``nh_fifo_rf``, the register-file form of
 ``nh_fifo_flop`` (same ports and timing: gated entry clocks, a one-hot head
 pointer), checked by the same checker. Sizes:
 
@@ -106,11 +110,13 @@ Buffer                    macrocell               smallcell
 ========================= ======================= =======================
 Largest burst (``MAXB``)  128 beats (4 KiB)       16 beats (128 bytes)
 Read staging buffer       256 x 256 bits, RAM     64 x 64 bits (4,096
-                          (two 128-beat bursts)   bits), flops (four
-                                                  16-beat bursts)
+                          (two 128-beat bursts)   bits), flop register
+                                                  file (four 16-beat
+                                                  bursts)
 W buffer                  256 x 288 bits, RAM     32 x 72 bits (2,304
-                          (two 128-beat bursts)   bits), flops (two
-                                                  16-beat bursts)
+                          (two 128-beat bursts)   bits), flop register
+                                                  file (two 16-beat
+                                                  bursts)
 Staging allocation slots  20 (flops)              8 (flops)
 RAMs of the DMA           2                       none
 ========================= ======================= =======================
@@ -138,10 +144,12 @@ Channels
 Command queue and checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each channel has a two-entry queue. ``cmd_ready`` is a flop: high while the
-queue has room after the cycle's push and pop, low from the cycle after
-``abort_req`` is seen. The descriptor is checked when it enters the queue;
-``DESC_ERR`` is the result of any of:
+Each channel has a one-entry queue in front of its active descriptor (the
+walk's registers): one descriptor waits while another is walked, so the
+next one is at the queue head when the active one completes. ``cmd_ready``
+is a flop: high while the queue has room after the cycle's push and pop,
+low from the cycle after ``abort_req`` is seen. The descriptor is checked
+when it enters the queue; ``DESC_ERR`` is the result of any of:
 
 * ``ROW_BYTES``, ``ROWS`` or ``PLANES`` zero;
 * ``DIR`` 3;
@@ -154,8 +162,10 @@ queue has room after the cycle's push and pop, low from the cycle after
   ``GATHER`` or ``SCATTER`` (a plain transfer has no use for the token
   list);
 * ``KL_HEADS`` with ``PLANES`` above 16;
-* a nonzero reserved field: ``w2[7:6]``, ``w2[31:24]``, ``w4[31:8]``,
-  ``w7[31:16]``, ``w14``, ``w15``.
+* ``WINDOW`` without ``GATHER`` or ``SCATTER``, or with ``NUM`` (``w14``
+  bits 31:16) zero; ``w14`` nonzero without ``WINDOW``;
+* a nonzero reserved field: ``w2[7]``, ``w2[31:24]``, ``w4[31:8]``,
+  ``w7[31:16]``, ``w15``.
 
 ``KL_EN`` alone (neither ``KL_TOKENS`` nor ``KL_HEADS``) names a slot for
 the command processor's ordering only: the channel reads nothing from it.
@@ -268,11 +278,26 @@ A descriptor with ``KL_EN`` and ``KL_TOKENS`` or ``KL_HEADS`` reads keep-list
 slot ``KL_SLOT`` (:doc:`../descriptors`, "Keep-list slots"). The slot's
 scratchpad byte address is ``kl_base + (KL_SLOT << kl_shift)`` (registers
 KL_BASE and KL_SHIFT, sampled when the descriptor becomes active), modulo the
-scratchpad size. The channel's keep-list reader ``nh_dma_klist`` reads the
-slot with single-word reads through the DMA's own scratchpad client (lane 0
-of the lane issuer, a fourth round-robin source after the R path, fill
-groups and builder reads); the responses are recognized by their fixed
-latency (``NH_SPAD_RD_LAT`` after the grant) and never reach the builder.
+scratchpad size. The keep-list reader ``nh_dma_klist`` reads the slot with
+single-word reads through the DMA's own scratchpad client (lane 0 of the
+lane issuer, a fourth round-robin source after the R path, fill groups and
+builder reads); the responses are recognized by their fixed latency
+(``NH_SPAD_RD_LAT`` after the grant) and never reach the builder.
+
+One reader serves the four channels, one keep-list descriptor at a time
+(the attention use runs one gather at a time). A channel whose queue head
+is a keep-list descriptor (without a descriptor error) requests the
+reader; a free reader is granted round robin to one requester, which takes
+its descriptor in the first cycle of the grant and starts the reader with
+the descriptor's fields. The reader is free again in the cycle after it
+has started, its owner's walk has ended and it is idle (every read it
+issued has returned); an abort frees it. Meanwhile another channel's
+keep-list descriptor waits at its queue head, and so does everything
+queued behind it on that channel; plain transfers of the other channels
+go on. The slot header, the row addresses and the poisoned word's address
+are seen by the owner only. The grant adds one cycle to the start of a
+keep-list descriptor when the reader is free, and the rest of the owner's
+walk when it is not.
 
 Header. Before the walk starts, the reader reads word 0 of the slot
 (``COUNT`` bytes 0..1, ``HEAD_MASK`` bytes 2..3); no burst and no fill of
@@ -284,37 +309,58 @@ are free). Then:
 * with ``GATHER`` or ``SCATTER``, a ``COUNT`` above ``ROWS`` fails it with
   ``DESC_ERR`` and nothing is moved (such a list cannot be strictly
   ascending below ``ROWS``);
-* with ``GATHER`` or ``SCATTER`` and ``COUNT`` 0, nothing is moved and the
+* with ``GATHER`` or ``SCATTER`` the entries moved are ``j = 0 ..
+  COUNT-1``, or with ``WINDOW`` the entries ``FIRST <= j < min(FIRST + NUM,
+  COUNT)``: their number is computed in the cycle after the header arrives
+  (``hdr_valid`` follows the response by two cycles); if it is 0
+  (``COUNT`` 0, or ``FIRST >= COUNT``), nothing is moved and the
   descriptor completes OK;
 * with ``KL_HEADS``, planes ``z`` whose ``HEAD_MASK`` bit is clear are
   skipped; if no plane below ``PLANES`` is kept, nothing is moved and the
   descriptor completes OK.
 
 Rows. With ``GATHER`` (DIR 0) or ``SCATTER`` (DIR 1) the row loop of every
-kept plane runs over the list entries ``j = 0 .. COUNT-1``: the memory side
-of row ``j`` is ``MEM + z*mem_plane_stride + i_j*mem_row_stride`` and the
-scratchpad side is the dense ``SPAD + z*spad_plane_stride +
-j*spad_row_stride``, the scratchpad walk of a 3-D transfer with ``COUNT``
-rows. Each row is split into bursts by the burst split rule like a 3-D row
-(any alignment, 4 KiB splits). The list is read again for each kept plane.
+kept plane runs over the moved entries ``j`` (all ``COUNT``, or the
+window's ``FIRST ..``): the memory side of the row of entry ``j`` is ``MEM
++ z*mem_plane_stride + i_j*mem_row_stride`` and the scratchpad side is the
+dense ``SPAD + z*spad_plane_stride + (j - FIRST)*spad_row_stride``
+(``FIRST`` is 0 without ``WINDOW``), the scratchpad walk of a 3-D transfer
+with as many rows as entries moved. Each row is split into bursts by the
+burst split rule like a 3-D row (any alignment, 4 KiB splits). The list is
+read again for each kept plane.
 
 Index words. Word ``w`` of the slot (``w >= 1``) holds the indices
-``4(w-1) .. 4(w-1)+3``. The reader keeps up to four words read ahead
-(in flight or buffered) per channel and unpacks one index per cycle. Each
-index passes a three-stage pipeline: stage 1 registers the index, the
-checks and the two 16 x 16 products ``i * mem_row_stride[15:0]`` and ``i *
-mem_row_stride[31:16]``; stage 2 adds them into the 40-bit product; stage 3
-adds the kept plane's memory base. The resulting row addresses wait in a
-four-entry FIFO that the walk reads when it loads a data row, so the
-product is never on the burst-issue path, and a row whose address is in
-the FIFO loads in the cycle after the previous row's last burst: bursts of
-successive rows issue back to back, one per cycle, as long as the reader
-keeps ahead (four words give sixteen rows of look-ahead against a refill
-latency of about ten cycles).
+``4(w-1) .. 4(w-1)+3``; entry ``j`` is in word ``1 + floor(j/4)``. A pass
+reads the words from that of the first moved entry (``FIRST``; the entries
+before it are never read) to that of the last, ``ceil((FIRST mod 4 + n) /
+4)`` words for ``n`` moved entries, and the unpacker starts at position
+``FIRST mod 4`` of the first word. The reader keeps up to four words read
+ahead (in flight or buffered) and unpacks one index per cycle into the row
+address stages.
+
+Row addresses. The moved indices of a pass are strictly ascending, so the
+reader needs no multiplier: stage U registers the index gap ``g = i_j -
+i_prev`` (``i_prev`` the previous moved index of the pass; for the first
+moved entry of a pass ``g = i_j`` and the start is the kept plane's memory
+base) with the checks; stage G is a shift-and-add accumulator that starts
+from the previous row's address and, one gap bit per cycle from bit 0,
+adds the row stride shifted left by the bit's position when the bit is
+set. The address is pushed into a four-entry row address FIFO in the cycle
+of the gap's highest set bit, so a row takes ``max(1, bit length of g)``
+cycles: one per cycle for consecutive indices, two for gaps of 2 or 3, and
+at most 16 (the first row of a pass whose first index is large, or a
+sparse list). A failed index (below) takes one cycle and leaves the
+accumulator unchanged. The walk reads the FIFO when it loads a data row,
+so the address arithmetic is never on the burst-issue path, and a row
+whose address is in the FIFO loads in the cycle after the previous row's
+last burst: bursts of successive rows issue back to back, one per cycle,
+as long as the reader keeps ahead (four words give sixteen rows of
+look-ahead against a refill latency of about ten cycles).
 
 Index checks. An index at or above ``ROWS``, or not above the previous
-index of the same list pass, is a ``DESC_ERR``; an index taken from a
-poisoned word is a ``POISON``. The failure travels with the row address, so
+moved index of the same list pass (the first moved entry of a pass has no
+predecessor to compare), is a ``DESC_ERR``; an index taken from a
+poisoned word is a ``POISON``. Only moved entries are checked. The failure travels with the row address, so
 the walk finds it when it loads that row, before any burst of the row: it
 reports the failure with the sequence number that the row's first burst
 would have had and ends the walk. Rows before it may have been moved, and
@@ -323,6 +369,13 @@ failure in descriptor order (an earlier burst's SLVERR, DECERR or time-out
 wins over a later row's keep-list failure). The fault event's info field is
 the ``MEM`` field for ``DESC_ERR`` and the scratchpad byte address of the
 poisoned word for ``POISON`` of a keep-list word.
+
+Window. ``WINDOW`` (with ``GATHER`` or ``SCATTER``) takes ``FIRST`` and
+``NUM`` from ``w14``; the descriptor checks above refuse it on other
+transfers and with ``NUM`` zero. ``COUNT`` above ``ROWS`` is checked on the
+header before the window is applied, so it is a ``DESC_ERR`` even when the
+window moves nothing. A window combines with ``KL_HEADS`` as a plain gather
+does: the same window of rows in every kept plane.
 
 Head mask. With ``KL_HEADS`` (any direction, with or without gather or
 scatter) plane ``z`` is skipped when bit ``z`` of ``HEAD_MASK`` is clear:
@@ -335,14 +388,19 @@ has been found (at most one cycle per skipped plane). A masked first plane
 is passed before the first row.
 
 Throughput. A gather row of 1 KiB in macrocell is one 32-beat burst, so
-the list needs one index per 32 cycles; the macrocell target (1,024 rows of
-1 KiB from 2,048 keeps) is bound by the same read IDs and staging analysis
-as a 3-D read ("Throughput analysis"). In smallcell a row of one burst per
-cycle needs one index per cycle, which the four-word look-ahead sustains
-while the lanes grant a keep-list read at least every fourth cycle.
+the list needs one index per 32 cycles; the accumulator's worst case (16
+cycles per row) stays below that, and the macrocell target (1,024 rows of
+1 KiB from 2,048 keeps, gaps of a few rows) is bound by the same read IDs
+and staging analysis as a 3-D read ("Throughput analysis"). In smallcell a
+row of one burst needs one index per cycle on the issue side, which the
+four-word look-ahead sustains for consecutive indices while the lanes grant
+a keep-list read at least every fourth cycle; a row of ``b`` beats is
+limited by the R channel to one per ``b`` cycles, so gaps below ``2^b``
+cost nothing, and only lists sparser than that issue at one row per bit
+length of the gap.
 
-Abort clears the reader; its reads still in flight are ignored and count in
-the reads in flight that hold ``quiesced`` low.
+Abort clears the reader and frees it; its reads still in flight are
+ignored and count in the reads in flight that hold ``quiesced`` low.
 
 Halo padding
 ------------
@@ -486,8 +544,9 @@ normally, and the descriptor completes with ``POISON``.
 W buffer
 ~~~~~~~~
 
-``WB_DEPTH`` beats of ``AXI_DATA_W + BB`` bits in ``nh_ram_1r1w`` (256 x 288
-bits, a RAM, in macrocell; 32 x 72 bits, flops, in smallcell), written in
+``WB_DEPTH`` beats of ``AXI_DATA_W + BB`` bits in ``nh_rf_1r1w`` (256 x 288
+bits, a RAM, in macrocell; 32 x 72 bits, a flop register file, in
+smallcell), written in
 burst order and read in the same order. In both configurations it holds
 two bursts of the largest size (128 beats in macrocell, 16 in smallcell),
 so one burst can be sent while the next is read from the scratchpad. A
@@ -581,11 +640,12 @@ register, stage A into the drain queue, D0, D1, stage AB and B into the
 FIFO, issue register), then one beat per cycle; a burst of ``n`` beats
 reaches the scratchpad about ``n + 6`` cycles after its first R beat in
 order. A burst's last beat in stage AB to the channel's count: 2 cycles.
-Keep-list descriptors add the slot header read before the first row (the
-lane issuer's grant, ``NH_SPAD_RD_LAT`` and one cycle: about 8 to 10 cycles
-with free lanes) and, for a gather or scatter, the first index word (the
-same again plus the 3-cycle address pipeline) before the first burst.
-DIR 1: burst intake
+Keep-list descriptors add the reader's grant (one cycle when it is free),
+the slot header read before the first row (the lane issuer's grant,
+``NH_SPAD_RD_LAT`` and two cycles: about 9 to 11 cycles with free lanes)
+and, for a gather or scatter, the first index word (the same again plus the
+two address stages and one cycle per bit of the first index above bit 0)
+before the first burst. DIR 1: burst intake
 to the first read group 2 cycles; a burst's AW follows its last beat in the
 W buffer by 2 cycles; the first W beat follows the AW handshake by 3
 cycles.
@@ -676,12 +736,16 @@ register (DIR 2 included) of at most ``MAX_BURST_BEATS`` beats; one-hot grants
 of the AR, builder and fault-event arbiters; a read ID allocated only when
 free; staging room and an allocation slot for every granted read burst, and
 ``RREADY`` high after reset; no push into a full data or tail FIFO; a pending
-lane request stable until granted and never a write with an empty mask; legal
-completion statuses and fault sources. Cover points: a group of all lanes, an
-abort that reaches quiesce, an AR stall, and read and write bursts of exactly
-``MAX_BURST_BEATS`` beats.
+lane request stable until granted and never a write with an empty mask; the
+shared keep-list reader's owner one-hot, granted only to a requester of a
+free reader, never passed from one channel to another without being freed,
+and the reader started only by its owner, in the first cycle of the grant;
+legal completion statuses and fault sources. Cover points: a group of all
+lanes, an abort that reaches quiesce, an AR stall, read and write bursts of
+exactly ``MAX_BURST_BEATS`` beats, and a channel waiting for the reader
+while another owns it.
 
-``nh_dma_klist_chk`` (bound to every ``nh_dma_klist``) asserts that a
+``nh_dma_klist_chk`` (bound to the ``nh_dma_klist``) asserts that a
 keep-list word read stays requested with a stable address until accepted,
 that the words in flight and buffered never exceed the look-ahead and the
 rows in the address pipeline and row FIFO never exceed its depth, that a

@@ -54,7 +54,10 @@ bind nh_dma nh_dma_chk #(
     .tail_valid   (tail_valid),
     .tail_free    (tail_free),
     .s2s_valid    (s2s_valid),
-    .s2s_ready    (s2s_ready)
+    .s2s_ready    (s2s_ready),
+    .kl_req       (ch_kl_req),
+    .kl_own       (kl_own_reg),
+    .kl_start     (ch_kl_start)
 );
 bind nh_dma nh_axi4_chk #(
     .DATA_W   (AXI_DATA_W),

@@ -6,8 +6,10 @@
 // on every DMA burst, fixed attributes, payload stable), ID pool
 // allocation, read staging room reserved at every read grant (so RREADY
 // never falls), one-hot grants of the arbiters, credit rules of the read
-// data FIFOs, scratchpad lane requests held stable while pending, and legal
-// fault sources and completion codes. The AXI4 protocol checker is bound
+// data FIFOs, scratchpad lane requests held stable while pending, the
+// shared keep-list reader's one-hot owner (granted only when free, never
+// passed directly between channels, started only by its owner in the first
+// cycle of the grant), and legal fault sources and completion codes. The AXI4 protocol checker is bound
 // to the same port in nh_dma_binds.
 `include "nh_defs.vh"
 
@@ -70,7 +72,11 @@ module nh_dma_chk #(
     input logic                                        tail_valid,
     input logic [                                 3:0] tail_free,
     input logic                                        s2s_valid,
-    input logic                                        s2s_ready
+    input logic                                        s2s_ready,
+    // Shared keep-list reader: requests, one-hot owner, starts
+    input logic [                                 3:0] kl_req,
+    input logic [                                 3:0] kl_own,
+    input logic [                                 3:0] kl_start
 );
 
   localparam integer NW = AXI_DATA_W / 64;
@@ -274,14 +280,40 @@ module nh_dma_chk #(
                     (flt_src == `NH_FLT_DMA_WR) || (flt_src == `NH_FLT_DMA_TIMEOUT) ||
                     (flt_src == `NH_FLT_POISON)));
 
+  // ---------------------------------------------------------------------------
+  // Shared keep-list reader
+  // ---------------------------------------------------------------------------
+  a_kl_own_onehot :
+  assert property ($onehot0(kl_own));
+  // A grant goes to a requester of a free reader, and the reader is freed
+  // before it is granted again: the owner never changes in one step.
+  a_kl_own_to_req :
+  assert property (($past(
+      kl_own
+  ) == 4'd0 && kl_own != 4'd0) |-> (($past(
+      kl_req
+  ) & kl_own) != 4'd0));
+  a_kl_own_no_switch :
+  assert property (($past(kl_own) != 4'd0) |-> ((kl_own == $past(kl_own)) || (kl_own == 4'd0)));
+  // Only the owner starts the reader, and it does so in the first cycle of
+  // its grant (the grantee's queue head is waiting for it).
+  a_kl_start_owner :
+  assert property ((kl_start & ~kl_own) == 4'd0);
+  a_kl_grant_taken :
+  assert property (($past(
+      kl_own
+  ) == 4'd0 && kl_own != 4'd0 && !abort_req) |-> (kl_start == kl_own));
+
   // Cover points: a full-lane group, an abort that reaches quiesce, an AR stall,
-  // bursts of the capped length.
+  // bursts of the capped length, the reader held while another channel waits.
   c_full_group :
   cover property (dma_req_valid == {NW{1'b1}});
   c_quiesce :
   cover property (abort_req && (quiesced == 4'hF));
   c_ar_stall :
   cover property (m_axi_arvalid && !m_axi_arready);
+  c_kl_wait :
+  cover property ((kl_own != 4'd0) && ((kl_req & ~kl_own) != 4'd0));
   // Read and write bursts of the full capped length.
   c_ar_cap_burst :
   cover property (m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < RD_BURSTS) &&

@@ -1,4 +1,4 @@
-// nh_dma_chan: one DMA channel. A two-entry command queue, descriptor
+// nh_dma_chan: one DMA channel. A one-entry command queue, descriptor
 // checks, and the 3-D walk of the active descriptor: destination rows of
 // each plane (top pad rows, data rows with their left and right pads,
 // bottom pad rows), and each data row split into AXI-sized bursts that never
@@ -117,7 +117,6 @@ module nh_dma_chan #(
   localparam integer NERR_ALL = NERR + 1;
   // KL_HEADS covers planes 0..15.
   localparam [15:0] HM_PLANES = 16'd16;
-  localparam integer QDEPTH = 2;
   // Descriptor states
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_WALK = 2'd1;
@@ -157,10 +156,11 @@ module nh_dma_chan #(
   wire [   Q_W-1:0] q_in;
   wire [   Q_W-1:0] q_out;
   wire              q_m_valid;
-  wire              q_s_ready;
+  reg               q_valid_reg;
+  reg               q_valid_next;
+  reg  [   Q_W-1:0] q_data_reg;
   wire              q_push;
   wire              q_pop;
-  wire [       1:0] q_count;
   reg               cmd_ready_reg;
   reg               cmd_ready_next;
 
@@ -246,25 +246,41 @@ module nh_dma_chan #(
 
   assign q_push = s_cmd_valid & cmd_ready_reg;
 
-  nh_fifo_rf #(
-      .W    (Q_W),
-      .DEPTH(QDEPTH)
-  ) u_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(q_push),
-      .s_ready(q_s_ready),
-      .s_data (q_in),
-      .m_valid(q_m_valid),
-      .m_ready(q_pop),
-      .m_data (q_out),
-      .count  (q_count)
-  );
-
-  // Ready from a flop: room after this cycle's push and pop, no abort.
+  // One-entry queue: a holding register in front of the active descriptor
+  // (the walk's registers), so one descriptor waits while another is walked
+  // and is at the queue head when the active one completes. A push needs
+  // cmd_ready, which is high only while the register is empty after the
+  // cycle's pop, so a push and a pop never meet.
   always @* begin
-    cmd_ready_next = !abort_req && q_s_ready &&
-        ((q_count + {1'b0, q_push} - {1'b0, q_pop}) < QDEPTH[1:0]);
+    q_valid_next = q_valid_reg;
+    if (q_push) begin
+      q_valid_next = 1'b1;
+    end else if (q_pop) begin
+      q_valid_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      q_valid_reg <= 1'b0;
+    end else begin
+      q_valid_reg <= q_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      q_data_reg <= q_in;
+    end
+  end
+
+  assign q_m_valid = q_valid_reg;
+  assign q_out     = q_data_reg;
+
+  // Ready from a flop: the queue empty after this cycle's push and pop, no
+  // abort.
+  always @* begin
+    cmd_ready_next = !abort_req && !q_valid_next;
   end
 
   always @(posedge clk) begin
@@ -572,7 +588,7 @@ module nh_dma_chan #(
     end else begin
       flt_valid_reg  <= flt_valid_next;
       cpl_valid_reg  <= cpl_fire;
-      busy_reg       <= (state_next != S_IDLE) || (q_count != 2'd0 && !abort_req) || q_push;
+      busy_reg       <= (state_next != S_IDLE) || (q_valid_reg && !abort_req) || q_push;
       progress_reg   <= bst_hs | fill_hs | rd_done | wr_done | fill_done;
     end
   end

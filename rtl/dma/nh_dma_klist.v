@@ -2,21 +2,21 @@
 // keep-list descriptor at a time). Reads the header word of keep-list slot
 // KL_SLOT (COUNT, HEAD_MASK) and, for a gather or scatter, the u16 index
 // words of the entries it moves (all COUNT, or with WINDOW the entries
-// FIRST .. min(FIRST + NUM, COUNT) - 1, read from the word of entry FIRST
-// on), ahead of the walk: up to WORDS words are in flight or buffered. Each
-// moved index of each kept plane (the list is read again per plane) is
-// checked (at or above ROWS, not above the previous moved index, from a
-// poisoned word) and turned into the memory row address plane_base +
-// index * mem_row_stride by a three-stage pipeline (two 16 x 16 products,
-// their sum, the plane base) into a ROWQ-entry row address FIFO.
+// FIRST .. min(FIRST + NUM, COUNT) - 1, from the word of entry FIRST on),
+// ahead of the walk: up to WORDS words in flight or buffered. Each moved
+// index of each kept plane (the list is read again per plane) is checked
+// (at or above ROWS, not above the previous moved index, poisoned word) and
+// turned into plane_base + index * mem_row_stride by a shift-and-add stride
+// accumulator (previous row address plus index gap times stride, one gap
+// bit per cycle) into a ROWQ-entry row address FIFO.
 // Latency: start to the header read request 2 cycles; header response to
-// hdr_valid 2 cycles (the window's entry count); an index word response to
-// its first row address in the FIFO 4 cycles; one index per cycle.
-// Handshakes: rd_valid/rd_ready (single-word scratchpad reads; every accepted
-// read returns in order as one rsp_valid pulse); row_valid/row_pop (FIFO);
-// start and stop are pulses or levels from the channel; abort_req or stop
-// (the walk has ended) clear the FIFOs, and the reader is idle again when
-// no read it issued is in flight (abort: at once, late responses ignored).
+// hdr_valid 2 cycles; an index word response to its row address in the FIFO
+// 3 cycles plus one per gap bit above bit 0: one row per max(1, bit length
+// of the index gap) cycles.
+// Handshakes: rd_valid/rd_ready (single-word scratchpad reads, returned in
+// order as rsp_valid pulses); row_valid/row_pop (FIFO); start is a pulse,
+// stop a level (the walk has ended); abort_req or stop clear the FIFOs, and
+// the reader is idle when no read is in flight (abort: at once).
 `include "nh_defs.vh"
 module nh_dma_klist #(
     parameter integer SPAD_WADDR_W = 16,
@@ -338,11 +338,13 @@ module nh_dma_klist #(
   wire                up_poison;
   wire                up_last;
   wire                emit;
+  reg                 u_valid_reg;
+  reg                 g_valid_reg;
+  wire                g_fin;
+  wire                u_to_g;
+  wire                u_free;
   wire [  RCNT_W+1:0] row_credit;
   wire [  RCNT_W-1:0] rf_count;
-  reg                 v1_reg;
-  reg                 v2_reg;
-  reg                 v3_reg;
   wire [        31:0] up_word_32;
 
   nh_fifo_rf #(
@@ -363,11 +365,11 @@ module nh_dma_klist #(
   assign up_idx    = wf_data[up_pos_reg*IDX_W+:IDX_W];
   assign up_poison = wf_data[64];
   assign up_last   = (up_left_reg == 16'd1);
-  // Rows in the pipeline or the FIFO never exceed the FIFO's depth.
-  assign row_credit = {2'b00, rf_count} + {{(RCNT_W + 1) {1'b0}}, v1_reg} +
-      {{(RCNT_W + 1) {1'b0}}, v2_reg} + {{(RCNT_W + 1) {1'b0}}, v3_reg};
+  // Rows in the address stages or the FIFO never exceed the FIFO's depth.
+  assign row_credit = {2'b00, rf_count} + {{(RCNT_W + 1) {1'b0}}, u_valid_reg} +
+      {{(RCNT_W + 1) {1'b0}}, g_valid_reg};
   assign emit = run && wf_valid && !up_adv_reg && (up_pass_reg != 16'd0) &&
-      (row_credit < ROWQ_C);
+      (row_credit < ROWQ_C) && u_free;
   assign wf_pop = emit && (up_last || (up_pos_reg == 2'd3));
 
   // Unpack position, pass and plane base. After a pass the base steps by
@@ -418,61 +420,92 @@ module nh_dma_klist #(
   end
 
   // ---------------------------------------------------------------------------
-  // Row address pipeline: products, sum, plane base
+  // Row addresses: index gap, then a shift-and-add stride accumulator
   // ---------------------------------------------------------------------------
-  reg  [        31:0] p_lo1_reg;
-  reg  [        31:0] p_hi1_reg;
-  reg  [      AW-1:0] base1_reg;
-  reg                 derr1_reg;
-  reg                 pois1_reg;
-  reg  [      AW-1:0] prod2_reg;
-  reg  [      AW-1:0] base2_reg;
-  reg                 derr2_reg;
-  reg                 pois2_reg;
-  reg  [      AW-1:0] addr3_reg;
-  reg                 derr3_reg;
-  reg                 pois3_reg;
+  // The indices of a pass are strictly ascending, so the row address of
+  // entry j is the previous row's address plus (i_j - i_prev) x
+  // mem_row_stride (the plane base and i_prev = 0 for the first moved
+  // entry of a pass). Stage U registers the gap and the checks; stage G
+  // adds the stride shifted left by k for each set bit k of the gap, one bit
+  // per cycle from bit 0, and pushes the address in the cycle of the gap's
+  // highest set bit: a row takes max(1, bit length of the gap) cycles. A
+  // failed index (at or above ROWS, not ascending, poisoned) takes one
+  // cycle and leaves the accumulator as it was; the walk ends at that row.
+  reg  [        15:0] u_gap_reg;
+  reg                 u_first_reg;
+  reg  [      AW-1:0] u_base_reg;
+  reg                 u_derr_reg;
+  reg                 u_pois_reg;
+  reg  [        15:0] g_gap_reg;
+  reg  [      AW-1:0] g_str_reg;
+  reg  [      AW-1:0] g_acc_reg;
+  reg                 g_derr_reg;
+  reg                 g_pois_reg;
   wire                up_bad;
-  wire [        47:0] p_hi_sh;
+  wire                up_first;
+  wire [        15:0] up_gap;
+  wire [      AW-1:0] g_sum;
+  wire                g_push;
   wire                rf_s_ready;
   wire [    RF_W-1:0] rf_data;
 
   // An index at or above ROWS, or not above the previous moved one of the
   // pass (the first moved entry has no predecessor to compare).
-  assign up_bad  = (up_idx >= a_rows_reg) ||
-      ((up_j_reg != a_first_reg) && (up_idx <= up_prev_reg));
-  assign p_hi_sh = {p_hi1_reg, 16'd0};
+  assign up_first = (up_j_reg == a_first_reg);
+  assign up_bad   = (up_idx >= a_rows_reg) || (!up_first && (up_idx <= up_prev_reg));
+  assign up_gap   = up_first ? up_idx : (up_idx - up_prev_reg);
+
+  assign g_sum  = g_acc_reg + (g_gap_reg[0] ? g_str_reg : {AW{1'b0}});
+  assign g_fin  = (g_gap_reg[15:1] == 15'd0);
+  assign g_push = g_valid_reg && g_fin;
+  assign u_to_g = u_valid_reg && (!g_valid_reg || g_fin);
+  assign u_free = !u_valid_reg || u_to_g;
 
   always @(posedge clk) begin
     if (rst || clr) begin
-      v1_reg <= 1'b0;
-      v2_reg <= 1'b0;
-      v3_reg <= 1'b0;
+      u_valid_reg <= 1'b0;
+      g_valid_reg <= 1'b0;
     end else begin
-      v1_reg <= emit;
-      v2_reg <= v1_reg;
-      v3_reg <= v2_reg;
+      if (emit) begin
+        u_valid_reg <= 1'b1;
+      end else if (u_to_g) begin
+        u_valid_reg <= 1'b0;
+      end
+      if (u_to_g) begin
+        g_valid_reg <= 1'b1;
+      end else if (g_push) begin
+        g_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (emit) begin
-      p_lo1_reg <= up_idx * a_mrs_reg[15:0];
-      p_hi1_reg <= up_idx * a_mrs_reg[31:16];
-      base1_reg <= up_pbase_reg;
-      derr1_reg <= up_bad;
-      pois1_reg <= up_poison;
+      u_gap_reg   <= (up_bad || up_poison) ? 16'd0 : up_gap;
+      u_first_reg <= up_first;
+      u_base_reg  <= up_pbase_reg;
+      u_derr_reg  <= up_bad;
+      u_pois_reg  <= up_poison;
     end
-    if (v1_reg) begin
-      prod2_reg <= p_hi_sh[AW-1:0] + {{(AW - 32) {1'b0}}, p_lo1_reg};
-      base2_reg <= base1_reg;
-      derr2_reg <= derr1_reg;
-      pois2_reg <= pois1_reg;
-    end
-    if (v2_reg) begin
-      addr3_reg <= base2_reg + prod2_reg;
-      derr3_reg <= derr2_reg;
-      pois3_reg <= pois2_reg;
+  end
+
+  // The accumulator keeps the last pushed address between rows; a failed
+  // row's gap is zero, so it leaves the accumulator unchanged.
+  always @(posedge clk) begin
+    if (u_to_g) begin
+      g_gap_reg  <= u_gap_reg;
+      g_str_reg  <= {{(AW - 32) {1'b0}}, a_mrs_reg};
+      g_derr_reg <= u_derr_reg;
+      g_pois_reg <= u_pois_reg;
+      if (u_first_reg) begin
+        g_acc_reg <= u_base_reg;
+      end else if (g_valid_reg) begin
+        g_acc_reg <= g_sum;
+      end
+    end else if (g_valid_reg) begin
+      g_gap_reg <= {1'b0, g_gap_reg[15:1]};
+      g_str_reg <= {g_str_reg[AW-2:0], 1'b0};
+      g_acc_reg <= g_sum;
     end
   end
 
@@ -482,9 +515,9 @@ module nh_dma_klist #(
   ) u_row_fifo (
       .clk    (clk),
       .rst    (rst | clr),
-      .s_valid(v3_reg),
+      .s_valid(g_push),
       .s_ready(rf_s_ready),
-      .s_data ({pois3_reg, derr3_reg, addr3_reg}),
+      .s_data ({g_pois_reg, g_derr_reg, g_sum}),
       .m_valid(row_valid),
       .m_ready(row_pop),
       .m_data (rf_data),
@@ -506,6 +539,6 @@ module nh_dma_klist #(
   // the slot offset above the scratchpad size and the high product bits
   // beyond the 40-bit address wrap away.
   wire unused_ok;
-  assign unused_ok = wf_s_ready ^ rf_s_ready ^ (^slot_off_32[31:SBA_W]) ^ (^p_hi_sh[47:AW]) ^
+  assign unused_ok = wf_s_ready ^ rf_s_ready ^ (^slot_off_32[31:SBA_W]) ^
       (^up_word_32[31:WA_W]) ^ (^rows_p3[1:0]) ^ (^first_w_32[31:WA_W]) ^ up_mask_reg[0];
 endmodule
