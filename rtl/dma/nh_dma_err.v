@@ -2,9 +2,11 @@
 // order. Failure reports of the data paths (read response, read timeout,
 // write response, write timeout, poison; pulses with the burst's sequence
 // number, status and address) of the descriptor's direction and the
-// keep-list failure of the walk (any direction) are reduced to one
-// candidate per cycle and merged into the held failure, which keeps the
-// report with the lowest sequence number (compared modulo 2^SEQ_W).
+// keep-list failure of the walk (any direction) are reduced to two
+// registered candidates per cycle (data paths; keep list, registered without
+// a compare because its sequence number comes late in the cycle) and merged
+// into the held failure, which keeps the report with the lowest sequence
+// number (compared modulo 2^SEQ_W).
 // Latency: a report is in err_v and the held fields 2 cycles after its pulse
 // (candidate register, held register).
 // Handshakes: none; clear (a new descriptor or abort) empties the candidate
@@ -120,7 +122,8 @@ module nh_dma_err #(
   end
 
   // Only the active descriptor's direction can report: DIR 0 reads, DIR 1
-  // writes and poison, DIR 2 poison; input 5 (keep list) in every direction.
+  // writes and poison, DIR 2 poison; input 5 (keep list) in every direction
+  // goes to its own candidate register.
   reg               cd_v;
   reg  [ SEQ_W-1:0] cd_seq;
   reg  [  ST_W-1:0] cd_st;
@@ -147,22 +150,23 @@ module nh_dma_err #(
     cand_seq_next = cd_seq;
     cand_st_next  = cd_st;
     cand_a_next   = cd_a;
-    if (earlier(cd_v, cd_seq, err_valid[5], err_seq[5*SEQ_W+:SEQ_W])) begin
-      cand_v_next   = 1'b1;
-      cand_seq_next = err_seq[5*SEQ_W+:SEQ_W];
-      cand_st_next  = err_status[5*ST_W+:ST_W];
-      cand_a_next   = err_addr[5*AW+:AW];
-    end
     if (clear) begin
       cand_v_next = 1'b0;
     end
   end
 
+  reg               klc_v_reg;
+  reg  [ SEQ_W-1:0] klc_seq_reg;
+  reg  [  ST_W-1:0] klc_st_reg;
+  reg  [    AW-1:0] klc_a_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       cand_v_reg <= 1'b0;
+      klc_v_reg  <= 1'b0;
     end else begin
       cand_v_reg <= cand_v_next;
+      klc_v_reg  <= err_valid[5] && !clear;
     end
   end
 
@@ -170,21 +174,42 @@ module nh_dma_err #(
     cand_seq_reg <= cand_seq_next;
     cand_st_reg  <= cand_st_next;
     cand_a_reg   <= cand_a_next;
+    klc_seq_reg  <= err_seq[5*SEQ_W+:SEQ_W];
+    klc_st_reg   <= err_status[5*ST_W+:ST_W];
+    klc_a_reg    <= err_addr[5*AW+:AW];
   end
 
-  // Stage 2: the candidate against the held error. The held error is
-  // complete one cycle after the last event; completion comes later (the
-  // drain check and the completion state take two cycles).
+  // Stage 2: the earlier of the two candidates against the held error. The
+  // held error is complete one cycle after the last event; completion comes
+  // later (the drain check and the completion state take two cycles).
+  reg               m_v;
+  reg  [ SEQ_W-1:0] m_seq;
+  reg  [  ST_W-1:0] m_st;
+  reg  [    AW-1:0] m_a;
+
+  always @* begin
+    m_v   = cand_v_reg;
+    m_seq = cand_seq_reg;
+    m_st  = cand_st_reg;
+    m_a   = cand_a_reg;
+    if (earlier(cand_v_reg, cand_seq_reg, klc_v_reg, klc_seq_reg)) begin
+      m_v   = 1'b1;
+      m_seq = klc_seq_reg;
+      m_st  = klc_st_reg;
+      m_a   = klc_a_reg;
+    end
+  end
+
   always @* begin
     err_v_next      = err_v_reg;
     err_seq_next    = err_seq_reg;
     err_status_next = err_status_reg;
     err_addr_next   = err_addr_reg;
-    if (earlier(err_v_reg, err_seq_reg, cand_v_reg, cand_seq_reg)) begin
+    if (earlier(err_v_reg, err_seq_reg, m_v, m_seq)) begin
       err_v_next      = 1'b1;
-      err_seq_next    = cand_seq_reg;
-      err_status_next = cand_st_reg;
-      err_addr_next   = cand_a_reg;
+      err_seq_next    = m_seq;
+      err_status_next = m_st;
+      err_addr_next   = m_a;
     end
     if (clear) begin
       err_v_next = 1'b0;
