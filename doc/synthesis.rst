@@ -225,6 +225,64 @@ staging buffer's word clock enable, from the ``abort_req`` input (40%
 input delay) through the R path's write decision, reaches the gate latch
 192.6 ps after it opens and borrows that time from the gating check.
 
+DMA area, second attempt (commit 4be3ffa against the release design of
+commit cf2e281). Per-module cells from ``FLATTEN=0 make syn-block-dma
+SYN_BUILD=<folder>``: the block target with the hierarchy kept, so that the
+cell report (``<folder>/dma/nh_dma.v.stat``) has one section per module;
+each row is the cells of one instance including its submodules, times the
+instance count:
+
+==========================  ======  ==========  ==========
+Module                       Inst.      Before       After
+==========================  ======  ==========  ==========
+``nh_dma`` (whole)               1     123,210      76,135
+``nh_dma_chan``                  4      72,488      33,240
+\ ``nh_dma_walk``                4      19,716      18,948
+\ ``nh_dma_err``                 4       4,564       6,296
+\ keep-list reader               4      34,176          --
+\ command queue                  4      10,328   (in chan)
+``nh_dma_klist`` (shared)        1          --       5,629
+``nh_dma_rd``                    1      15,104      14,693
+\ staging buffer                 1       8,041       7,677
+``nh_dma_wr``                    1      17,277       8,541
+\ W buffer                       1      12,550       4,704
+``nh_dma_lanes``                 1       8,451       3,656
+``nh_dma_wbld``                  1       4,560       4,590
+``nh_dma_tmr``                   2       2,370       2,368
+``nh_dma_issue``                 1       1,439       1,451
+``nh_dma_fill``                  1         871         871
+==========================  ======  ==========  ==========
+
+What changed (:doc:`units/dma`): one keep-list reader shared by the four
+channels instead of one per channel (a channel takes it for one keep-list
+descriptor; others wait), and its row addresses from a shift-and-add stride
+accumulator over the index gaps instead of two 16 x 16 multipliers and a
+three-stage pipeline (the reader alone: 8,544 cells per channel before,
+5,629 once); the W buffer, the lane issuer's data and tail FIFOs, the
+filled-burst queue and the reader's FIFOs as clock-gated register files
+(``nh_rf_1r1w``, ``nh_fifo_rf``); the two-entry command queue of a channel
+as a one-entry holding register (the channel's own logic, register
+included, is 1,999 cells against 926 plus the queue's 2,582 before); the error merge's keep-list failure in a candidate
+register of its own (a timing fix: the run before it, at 74,387 cells,
+failed in2reg by 127 ps from ``abort_req`` through the builder's ready, the
+AR/builder arbitration, the burst handshake and the keep-list failure's
+sequence number into the first compare stage; it costs about 430 cells per
+channel). The ``make syn-block-dma`` target (flattened) on the same commit:
+see below.
+
+The DMA stays above the 40,000 cells of the layout rule: the best figure is
+76,135 cells (hierarchy kept). The shared part alone (staging buffer and W
+buffer, which the smallcell must build from flops because its eight RAMs
+are taken, the R path, the builder, the lanes, the timers and the shared
+reader) is about 43,000 cells, and each channel keeps its own 3-D walk
+(about 4,700 cells: next-row and next-plane address registers and adders,
+the burst split, the pad walk, the output registers), error merge and
+descriptor registers (about 8,300 cells per channel). Below 40,000 would
+need the walks shared behind the issue arbitration (one walk engine with
+per-channel state, one burst per cycle for all channels) and smaller
+staging and W buffers (fewer bursts in flight in the smallcell); neither
+was attempted.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (hierarchy kept, instance
 caching; 23 minutes on the shared, heavily loaded machine, 6 minutes of
 CPU): 289,364 cells before 343,762, of them 52,373 flops, 125 clock-gate
