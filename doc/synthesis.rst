@@ -267,8 +267,18 @@ register of its own (a timing fix: the run before it, at 74,387 cells,
 failed in2reg by 127 ps from ``abort_req`` through the builder's ready, the
 AR/builder arbitration, the burst handshake and the keep-list failure's
 sequence number into the first compare stage; it costs about 430 cells per
-channel). The ``make syn-block-dma`` target (flattened) on the same commit:
-see below.
+channel). The ``make syn-block-dma`` target itself (flattened, so ``abc``
+optimizes across the module ports) on the same commit: 69,773 cells and
+12,000 um2 (80,939 and 12,600 um2 before the keep-list readers, 135,454 and
+18,900 um2 with them and before the staging-buffer rework), timing met:
+reg2out 1,372.2 ps, clock gating checks 995.0 ps, reg2reg 484.0 ps (from
+the realigner's pointer ``ab_ptr_reg`` to the clock-gate enable latch of a
+lane data FIFO entry); the summary's in2reg 0.0 ps is the latch borrow of
+the staging buffer's word clock enables described above. On flop endpoints
+(``report_checks -to [all_registers -edge_triggered -data_pins]`` on the
+same netlist) in2reg is 453.6 ps (the ``axi_timeout`` input to the read
+timer's expiry flag ``rd_exp_valid``) and reg2reg 1,076.8 ps (a walk's
+burst page register).
 
 The DMA stays above the 40,000 cells of the layout rule: the best figure is
 76,135 cells (hierarchy kept). The shared part alone (staging buffer and W
@@ -568,11 +578,10 @@ Not run
   the 4x4 array, vector lane, function table and the three VEC read-side
   blocks); the scratchpad bank and the fault manager rows are of commit
   54a116e, and no block was run again on the final design. The DMA block
-  with the keep-list readers (135,454 cells, slack 180.6 ps) was measured
-  before the staging-buffer rework, which by itself took the DMA from
-  99,550 to 80,939 cells; the two together were not run as a block.
+  was run again on its second area attempt (69,773 cells flattened, 76,135
+  with the hierarchy kept, timing met; "DMA area, second attempt" above).
 - ``make pnr`` over all units: not run. Only the fault manager was laid
-  out; the command processor (36,405 cells alone) and the DMA (80,939)
+  out; the command processor (36,405 cells alone) and the DMA (69,773)
   were not started on the shared machine, and no layout has yet taken the
   clock-gated register files through clock tree synthesis.
 - Gate-level simulation of the synthesized smallcell netlist of this

@@ -767,10 +767,16 @@ tests in :doc:`../testplan_units`) and the top-level tests of
 ``test_axi_errors``, ``test_axi_timeout``, ``test_abort_sw``,
 ``test_ecc_poison``) exercise the unit in the configurations each test names,
 with the reference model's burst split at ``min(MAX_LEN + 1,
-MAX_BURST_BEATS)``. No test of the suite exercises gather, scatter or
-head masks yet (the unit bench's harness takes ``kl_base`` and ``kl_shift``
-as inputs for them); the existing tests, which leave ``KL_EN`` clear, pass
-with the keep-list readers in place. ``make lint`` and ``make elab`` check it inside the two
+MAX_BURST_BEATS)``. The top-level gather tests (``test_gather_random``,
+``test_gather_errors``, ``test_gather_abort``, ``test_gather_deadline``,
+``test_select_gather_race``) and ``test_gather_target`` run keep-list
+descriptors through the shared reader. No test of the suite sets
+``WINDOW`` yet; its tests are to come from :doc:`../descriptors` ("DMA"),
+not from this page. With the shared reader, the stride accumulator and
+the window in place, the smallcell runs of the DMA, gather, AXI and abort
+tests (``python3 dv/run_tests.py --config smallcell -k dma`` and likewise
+``-k gather``, ``-k axi``, ``-k abort``) pass, with ``test_vec_abort`` the
+one listed known failure among them. ``make lint`` and ``make elab`` check it inside the two
 shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target builds
 it with other parameters. The block synthesis of the flow includes the unit
 with the smallcell parameters (:doc:`../synthesis`).
