@@ -261,24 +261,24 @@ three-stage pipeline (the reader alone: 8,544 cells per channel before,
 5,629 once); the W buffer, the lane issuer's data and tail FIFOs, the
 filled-burst queue and the reader's FIFOs as clock-gated register files
 (``nh_rf_1r1w``, ``nh_fifo_rf``); the two-entry command queue of a channel
-as a one-entry holding register (the channel's own logic, register
-included, is 1,999 cells against 926 plus the queue's 2,582 before); the error merge's keep-list failure in a candidate
-register of its own (a timing fix: the run before it, at 74,387 cells,
-failed in2reg by 127 ps from ``abort_req`` through the builder's ready, the
-AR/builder arbitration, the burst handshake and the keep-list failure's
-sequence number into the first compare stage; it costs about 430 cells per
-channel). The ``make syn-block-dma`` target itself (flattened, so ``abc``
-optimizes across the module ports) on the same commit: 69,773 cells and
-12,000 um2 (80,939 and 12,600 um2 before the keep-list readers, 135,454 and
-18,900 um2 with them and before the staging-buffer rework), timing met:
-reg2out 1,372.2 ps, clock gating checks 995.0 ps, reg2reg 484.0 ps (from
-the realigner's pointer ``ab_ptr_reg`` to the clock-gate enable latch of a
-lane data FIFO entry); the summary's in2reg 0.0 ps is the latch borrow of
-the staging buffer's word clock enables described above. On flop endpoints
-(``report_checks -to [all_registers -edge_triggered -data_pins]`` on the
-same netlist) in2reg is 453.6 ps (the ``axi_timeout`` input to the read
-timer's expiry flag ``rd_exp_valid``) and reg2reg 1,076.8 ps (a walk's
-burst page register).
+as a one-entry holding register (the channel's own logic, register included,
+is 1,999 cells against 926 plus the queue's 2,582 before); the error merge's
+keep-list failure in a candidate register of its own (a timing fix: the run
+before it, at 74,387 cells, failed in2reg by 127 ps from ``abort_req``
+through the builder's ready, the AR/builder arbitration, the burst handshake
+and the keep-list failure's sequence number into the first compare stage; it
+costs about 430 cells per channel). The ``make syn-block-dma`` target itself
+(flattened, so ``abc`` optimizes across the module ports) on the same
+commit: 69,773 cells and 12,000 um2 (80,939 and 12,600 um2 before the
+keep-list readers, 135,454 and 18,900 um2 with them and before the
+staging-buffer rework), timing met: reg2out 1,372.2 ps, clock gating checks
+995.0 ps, reg2reg 484.0 ps (from the realigner's pointer ``ab_ptr_reg`` to
+the clock-gate enable latch of a lane data FIFO entry); the summary's in2reg
+0.0 ps is the latch borrow of the staging buffer's word clock enables
+described above. On flop endpoints (``report_checks -to [all_registers
+-edge_triggered -data_pins]`` on the same netlist) in2reg is 453.6 ps (the
+``axi_timeout`` input to the read timer's expiry flag ``rd_exp_valid``) and
+reg2reg 1,076.8 ps (a walk's burst page register).
 
 The DMA stays above the 40,000 cells of the layout rule: the best figure is
 76,135 cells (hierarchy kept). The shared part alone (staging buffer and W

@@ -357,18 +357,19 @@ last burst: bursts of successive rows issue back to back, one per cycle,
 as long as the reader keeps ahead (four words give sixteen rows of
 look-ahead against a refill latency of about ten cycles).
 
-Index checks. An index at or above ``ROWS``, or not above the previous
-moved index of the same list pass (the first moved entry of a pass has no
-predecessor to compare), is a ``DESC_ERR``; an index taken from a
-poisoned word is a ``POISON``. Only moved entries are checked. The failure travels with the row address, so
-the walk finds it when it loads that row, before any burst of the row: it
-reports the failure with the sequence number that the row's first burst
-would have had and ends the walk. Rows before it may have been moved, and
-bursts already issued complete; the descriptor completes with the first
-failure in descriptor order (an earlier burst's SLVERR, DECERR or time-out
-wins over a later row's keep-list failure). The fault event's info field is
-the ``MEM`` field for ``DESC_ERR`` and the scratchpad byte address of the
-poisoned word for ``POISON`` of a keep-list word.
+Index checks. An index at or above ``ROWS``, or not above the previous moved
+index of the same list pass (the first moved entry of a pass has no
+predecessor to compare), is a ``DESC_ERR``; an index taken from a poisoned
+word is a ``POISON``. Only moved entries are checked. The failure travels
+with the row address, so the walk finds it when it loads that row, before
+any burst of the row: it reports the failure with the sequence number that
+the row's first burst would have had and ends the walk. Rows before it may
+have been moved, and bursts already issued complete; the descriptor
+completes with the first failure in descriptor order (an earlier burst's
+SLVERR, DECERR or time-out wins over a later row's keep-list failure). The
+fault event's info field is the ``MEM`` field for ``DESC_ERR`` and the
+scratchpad byte address of the poisoned word for ``POISON`` of a keep-list
+word.
 
 Window. ``WINDOW`` (with ``GATHER`` or ``SCATTER``) takes ``FIRST`` and
 ``NUM`` from ``w14``; the descriptor checks above refuse it on other
@@ -765,18 +766,18 @@ both checkers bound, memory with random stalls, reordering and errors; its
 tests in :doc:`../testplan_units`) and the top-level tests of
 :doc:`../testplan` (``test_dma_random``, ``test_dma_target``,
 ``test_axi_errors``, ``test_axi_timeout``, ``test_abort_sw``,
-``test_ecc_poison``) exercise the unit in the configurations each test names,
-with the reference model's burst split at ``min(MAX_LEN + 1,
+``test_ecc_poison``) exercise the unit in the configurations each test
+names, with the reference model's burst split at ``min(MAX_LEN + 1,
 MAX_BURST_BEATS)``. The top-level gather tests (``test_gather_random``,
 ``test_gather_errors``, ``test_gather_abort``, ``test_gather_deadline``,
 ``test_select_gather_race``) and ``test_gather_target`` run keep-list
-descriptors through the shared reader. No test of the suite sets
-``WINDOW`` yet; its tests are to come from :doc:`../descriptors` ("DMA"),
-not from this page. With the shared reader, the stride accumulator and
-the window in place, the smallcell runs of the DMA, gather, AXI and abort
-tests (``python3 dv/run_tests.py --config smallcell -k dma`` and likewise
-``-k gather``, ``-k axi``, ``-k abort``) pass, with ``test_vec_abort`` the
-one listed known failure among them. ``make lint`` and ``make elab`` check it inside the two
-shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target builds
-it with other parameters. The block synthesis of the flow includes the unit
-with the smallcell parameters (:doc:`../synthesis`).
+descriptors through the shared reader. No test of the suite sets ``WINDOW``
+yet; its tests are to come from :doc:`../descriptors` ("DMA"), not from this
+page. With the shared reader, the stride accumulator and the window in
+place, the smallcell runs of the DMA, gather, AXI and abort tests (``python3
+dv/run_tests.py --config smallcell -k dma`` and likewise ``-k gather``, ``-k
+axi``, ``-k abort``) pass, with ``test_vec_abort`` the one listed known
+failure among them. ``make lint`` and ``make elab`` check it inside the two
+shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target
+builds it with other parameters. The block synthesis of the flow includes
+the unit with the smallcell parameters (:doc:`../synthesis`).

@@ -9,8 +9,8 @@
 // data FIFOs, scratchpad lane requests held stable while pending, the
 // shared keep-list reader's one-hot owner (granted only when free, never
 // passed directly between channels, started only by its owner in the first
-// cycle of the grant), and legal fault sources and completion codes. The AXI4 protocol checker is bound
-// to the same port in nh_dma_binds.
+// cycle of the grant), and legal fault sources and completion codes. The
+// AXI4 protocol checker is bound to the same port in nh_dma_binds.
 `include "nh_defs.vh"
 
 module nh_dma_chk #(
