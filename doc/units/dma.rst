@@ -777,7 +777,12 @@ page. With the shared reader, the stride accumulator and the window in
 place, the smallcell runs of the DMA, gather, AXI and abort tests (``python3
 dv/run_tests.py --config smallcell -k dma`` and likewise ``-k gather``, ``-k
 axi``, ``-k abort``) pass, with ``test_vec_abort`` the one listed known
-failure among them. ``make lint`` and ``make elab`` check it inside the two
-shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target
-builds it with other parameters. The block synthesis of the flow includes
-the unit with the smallcell parameters (:doc:`../synthesis`).
+failure among them. On the macrocell, ``test_dma_target`` measures 96.0%
+(2,448 R beats in 2,550 cycles) and ``test_gather_target`` 99.2% (32,768 R
+beats in 33,030 cycles), both above 90%; these two ran on the design before
+the error merge's keep-list candidate register (a timing change with the
+same cycle behaviour) and were not run again after it. ``make lint`` and
+``make elab`` check it inside the two shipped configurations only
+(``MAX_BURST_BEATS`` 16 and 256); no target builds it with other parameters.
+The block synthesis of the flow includes the unit with the smallcell
+parameters (:doc:`../synthesis`).
