@@ -60,8 +60,9 @@ module nh_fifo_flop_chk #(
       s_data
   ));
 
-  // a_reset_empty and a_count_queue start at the first reset: before it, the
-  // cell's registers hold arbitrary values and rst_last is unknown.
+  // a_reset_empty, a_count_queue and a_data_order start at the first reset:
+  // before it, the cell's registers hold arbitrary values and rst_last is
+  // unknown.
   logic reset_seen;
   logic rst_last;
 
@@ -103,8 +104,12 @@ module nh_fifo_flop_chk #(
       if (reset_seen) begin
         a_count_queue : assert (count == CNT_W'(ref_q.size()));
       end
+      // Before the first reset the FIFO holds arbitrary entries that the
+      // reference queue never saw: the order is checked from then on.
       if (pop && ref_q.size() > 0) begin
-        a_data_order : assert (m_data == ref_q[0]);
+        if (reset_seen) begin
+          a_data_order : assert (m_data == ref_q[0]);
+        end
         void'(ref_q.pop_front());
       end
       if (push) begin
