@@ -68,6 +68,7 @@ rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v
 rtl/opseq/nh_opseq_operands.v
+rtl/opseq/nh_opseq_pace.v
 rtl/opseq/nh_opseq_smul.v
 rtl/opseq/nh_opseq_ti.v
 rtl/opseq/nh_opseq_tile.v

@@ -162,6 +162,7 @@ module nh_opseq #(
   wire              a_kmajor;
   wire              b_kmajor;
   wire              pace;
+  wire              pace_lead;
   wire [       1:0] out_shift;
   wire [       7:0] a_zp;
   wire [  BA_W-1:0] a_base;
@@ -243,6 +244,7 @@ module nh_opseq #(
       .a_kmajor  (a_kmajor),
       .b_kmajor  (b_kmajor),
       .pace      (pace),
+      .pace_lead (pace_lead),
       .out_shift (out_shift),
       .a_zp      (a_zp),
       .a_base    (a_base),
@@ -598,6 +600,7 @@ module nh_opseq #(
       .csum_inj_mask (csum_inj_mask),
       .csum_inj_taken(csum_inj_taken),
       .pace          (pace),
+      .pace_lead     (pace_lead),
       .a_stride      (a_stride),
       .b_stride      (b_stride),
       .ta_wr_valid   (ta_wr_valid),

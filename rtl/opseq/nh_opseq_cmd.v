@@ -59,6 +59,7 @@ module nh_opseq_cmd #(
     output reg                   a_kmajor,
     output reg                   b_kmajor,
     output reg                   pace,
+    output reg                   pace_lead,
     output reg  [           1:0] out_shift,
     output reg  [           7:0] a_zp,
     output reg  [      BA_W-1:0] a_base,
@@ -284,6 +285,12 @@ module nh_opseq_cmd #(
       // cycle (fewer than eight slots per group of eight k-steps): such
       // sides take their grants independently and absorb a conflict.
       pace      <= ~d_dw & (d_a_kmajor == d_b_kmajor) & (d_a_kmajor | ROW_PACE);
+      // Paced ROW sides with a row stride that is a multiple of 512 bytes
+      // (64 words: the rows of one word column fall in at most four banks)
+      // run with the B side one group ahead, so that a slot's A and B reads
+      // are in different word columns and therefore in different banks.
+      pace_lead <= ~d_dw & ~d_a_kmajor & ~d_b_kmajor & ROW_PACE &
+          ((w8[8:3] == 6'd0) | (w9[8:3] == 6'd0));
       out_shift <= out_shift_d;
       a_zp      <= w2[`NH_AR_A_ZP];
     end

@@ -13,9 +13,9 @@
 // Latency: first read one cycle after the group is queued; a half is ready
 // NH_SPAD_RD_LAT + 2 cycles after its last read is granted.
 // Handshakes: g_valid/g_ready (group queue); lanes of one side issue a slot
-// together and a lane holds its request stable until granted; a slot issues
-// only when every lane has room for its response (no response
-// back-pressure exists).
+// together (when go_ok permits) and a lane holds its request stable until
+// granted; a slot issues only when every lane has room for its response (no
+// response back-pressure exists).
 `include "nh_defs.vh"
 
 module nh_opseq_fetch #(
@@ -48,10 +48,11 @@ module nh_opseq_fetch #(
     input  wire                          g_last,
     // Command constant: byte step between the k-steps of a COL group
     input  wire [            BA_W-1:0]   slot_step,
-    // Slot pacing with the other operand side
-    input  wire                          pace_en,
-    input  wire                          peer_ok,
+    // Slot pacing with the other operand side (nh_opseq_pace)
+    input  wire                          go_ok,
     output wire                          self_ok,
+    output wire                          has_grp,
+    output wire                          slot_last_now,
     // Scratchpad read lanes
     output wire [           LANES-1:0]   req_valid,
     input  wire [           LANES-1:0]   req_ready,
@@ -191,9 +192,11 @@ module nh_opseq_fetch #(
   assign slot_addr    = (slot_reg == {SLOT_W{1'b0}}) ? h_goff : col_addr_reg;
   // With pacing, both sides issue their slots in the same cycle, so the two
   // sides keep a fixed phase and a bank-aware line order stays conflict
-  // free.
-  assign self_ok      = gq_valid & (&lane_free) & (&lane_room) & ~flush;
-  assign slot_go      = self_ok & (~pace_en | peer_ok);
+  // free; nh_opseq_pace grants the slot.
+  assign self_ok       = gq_valid & (&lane_free) & (&lane_room) & ~flush;
+  assign slot_go       = self_ok & go_ok;
+  assign has_grp       = gq_valid;
+  assign slot_last_now = slot_is_last;
   assign gq_pop       = slot_go & slot_is_last;
 
   always @* begin

@@ -42,6 +42,7 @@ module nh_opseq_operands #(
     input  wire [                        31:0] csum_inj_mask,
     output wire                                csum_inj_taken,
     input  wire                                pace,
+    input  wire                                pace_lead,
     input  wire [                    BA_W-1:0] a_stride,
     input  wire [                    BA_W-1:0] b_stride,
     // Line base tables of the tile walker and their releases
@@ -189,6 +190,12 @@ module nh_opseq_operands #(
   wire               b_progress;
   wire               a_self_ok;
   wire               b_self_ok;
+  wire               a_go_ok;
+  wire               b_go_ok;
+  wire               a_has_grp;
+  wire               b_has_grp;
+  wire               a_slot_last;
+  wire               b_slot_last;
   wire               emit_idle;
   wire               emit_progress;
   wire               zp_idle;
@@ -233,9 +240,10 @@ module nh_opseq_operands #(
       .g_tsel       (ga_tsel),
       .g_last       (ga_last),
       .slot_step    (a_stride),
-      .pace_en      (pace),
-      .peer_ok      (b_self_ok),
+      .go_ok        (a_go_ok),
       .self_ok      (a_self_ok),
+      .has_grp      (a_has_grp),
+      .slot_last_now(a_slot_last),
       .req_valid    (opa_req_valid),
       .req_ready    (opa_req_ready),
       .req_addr     (opa_req_addr),
@@ -278,9 +286,10 @@ module nh_opseq_operands #(
       .g_tsel       (gb_tsel),
       .g_last       (gb_last),
       .slot_step    (b_stride),
-      .pace_en      (pace),
-      .peer_ok      (a_self_ok),
+      .go_ok        (b_go_ok),
       .self_ok      (b_self_ok),
+      .has_grp      (b_has_grp),
+      .slot_last_now(b_slot_last),
       .req_valid    (opb_req_valid[OPB_B-1:0]),
       .req_ready    (opb_req_ready[OPB_B-1:0]),
       .req_addr     (opb_req_addr[OPB_B*WA_W-1:0]),
@@ -378,6 +387,22 @@ module nh_opseq_operands #(
       .progress      (emit_progress)
   );
 
+  // Slot pacing of the two sides (with the B lead of long row strides).
+  nh_opseq_pace u_pace (
+      .clk        (clk),
+      .rst        (rst),
+      .flush      (flush),
+      .pace       (pace),
+      .lead       (pace_lead),
+      .a_self_ok  (a_self_ok),
+      .a_slot_last(a_slot_last),
+      .a_go_ok    (a_go_ok),
+      .b_self_ok  (b_self_ok),
+      .b_has_grp  (b_has_grp),
+      .b_slot_last(b_slot_last),
+      .b_go_ok    (b_go_ok)
+  );
+
   // B zero points on the parameter lane. It reads only in cycles in which
   // no A or B operand lane requests the same bank, so it never takes a
   // grant from an operand slot.
@@ -449,6 +474,12 @@ module nh_opseq_operands #(
   assign b_poison_addr  = fb_poison_valid ? fb_poison_addr : zp_poison_addr;
 
   assign idle        = a_idle & b_idle & zp_idle & emit_idle;
+
+  // The A queue is never empty while the pacing waits for it (it holds the
+  // group that the B side completed ahead), so its status is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pace = a_has_grp;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign outstanding = a_outstanding | b_outstanding | zp_outstanding;
   assign progress    = a_progress | b_progress | zp_progress | emit_progress;
 
