@@ -273,8 +273,9 @@ w9           B stride: bytes between rows of B as stored
 w10          C stride: bytes between output rows (output pixels)
 w11  15:0    M (MATMUL); 31:16 N (output channels; DWCONV: channels)
 w12  15:0    K (MATMUL) or C (CONV/DWCONV input channels); 31:16 BATCH (CONV/DWCONV)
-w13          KH 3:0, KW 7:4, stride SH 11:8, SW 15:12, dilation DH 19:16, DW 23:20
-             (each 1..15; 0 is a descriptor error for CONV/DWCONV)
+w13          CONV/DWCONV: KH 3:0, KW 7:4, stride SH 11:8, SW 15:12, dilation DH
+             19:16, DW 23:20 (each 1..15; 0 is a descriptor error), 31:24
+             reserved; MATMUL: the mode word (below)
 w14  15:0    OH; 31:16 OW (CONV/DWCONV output height and width);
              MATMUL: 15:0 HEAD_N (output columns per head), 31:16 HEAD_K
              (K per head), used with HM_N and HM_K
@@ -305,8 +306,9 @@ are neither computed nor written, and their B rows and parameter records are
 not read; HEAD_N must be a nonzero multiple of ``ARRAY_COLS``. With HM_K, the
 terms ``k`` in ``[h*HEAD_K, (h+1)*HEAD_K)`` of a pruned head are left out of
 every sum (their A and B elements are not read); HEAD_K must be a nonzero
-multiple of 8. Heads at or above 16 are kept. KL_HEADS without HM_N or HM_K,
-or HM_N or HM_K without KL_HEADS, is a descriptor error.
+multiple of 8. Heads at or above 16 are kept. KL_HEADS without HM_N or HM_K
+(except on a GROUPED MATMUL, below), or HM_N or HM_K without KL_HEADS, is a
+descriptor error.
 
 Operand definitions (``a(m,k)``, ``b(k,n)``, unsigned or signed per flag):
 
@@ -324,6 +326,46 @@ Operand definitions (``a(m,k)``, ``b(k,n)``, unsigned or signed per flag):
   input as CONV and ``w(ky,kx,n) = B[(ky*KW + kx)*B_stride + n]``.
 * Output row ``m`` is at ``C + m*C_stride``; element ``n`` at ``+ n`` (INT8)
   or ``+ 4n`` (INT32, little endian).
+
+MATMUL mode word (w13; all zero gives the plain MATMUL above):
+
+==== ======= ===================================================================
+Word Bits    Field
+==== ======= ===================================================================
+w13  0       GROUPED: output column ``n`` sums only the k-steps of its group
+w13  2:1     A_PLANE: 0 INT8 A bytes; 1 A is a high nibble plane (4-bit signed
+             elements); 2 A is a low nibble plane (4-bit unsigned elements);
+             3 reserved (descriptor error)
+w13  3       C_TRANS: transposed output
+w13  15:4    reserved (zero; descriptor error otherwise)
+w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
+==== ======= ===================================================================
+
+* GROUPED: ``acc(m,n) = sum over k in [n*GROUP_K, (n+1)*GROUP_K) of
+  (a(m,k) - A_ZP) * (B[k] - zb(n))``: B is one vector of ``N*GROUP_K``
+  elements at ``B`` (B_KMAJOR and the B stride are ignored) and ``a(m,k)``
+  is row-major (``A[m*A_stride + k]``, the group's elements contiguous in
+  the row). K must equal ``N*GROUP_K``. Descriptor errors: GROUP_K zero,
+  A_KMAJOR, IN_FMT BF16, HM_N or HM_K set, or K different from
+  ``N*GROUP_K``; a nonzero GROUP_K without GROUPED. With KL_EN and
+  KL_HEADS (no HM_N or HM_K), the slot's HEAD_MASK holds one head per output
+  column: the group of a pruned head ``n`` (bit ``n`` clear, ``n < 16``;
+  columns at or above 16 are kept) is not run and its output column is not
+  written. With KL_TOKENS, M is replaced by the slot's COUNT as for any
+  MATMUL. The array runs it in the grouped mode of DWCONV (one column active
+  per k-step), ``ARRAY_ROWS`` MACs per cycle at most.
+* A_PLANE 1 or 2: element ``k`` of row ``m`` is bits 3:0 (even ``k``) or
+  7:4 (odd ``k``) of byte ``A + m*A_stride + (k >> 1)``, sign-extended
+  (plane 1) or zero-extended (plane 2) to the 9-bit operand; K counts
+  elements (``ceil(K/2)`` bytes per row). A_ZP must be zero, A_KMAJOR clear
+  and IN_FMT INT8 (descriptor error otherwise); A_SIGNED is ignored (the
+  plane gives the signedness). Allowed with or without GROUPED.
+* C_TRANS: output element ``(m, n)`` is stored at ``C + n*C_stride +
+  m*size`` instead of ``C + m*C_stride + n*size``, for every OUT_FMT
+  (C_stride: bytes between output columns, a multiple of 8 as before).
+
+The checks of these fields are those of the operand sequencer page
+(check bits 8, 10 and 11 of the descriptor fault's info field).
 
 Parameter record of output channel ``n`` at ``P + 16n``: bytes 0..3 bias
 (int32), 4..7 multiplier (int32, Q31), byte 8 shift (0..31 in normal use;
@@ -386,7 +428,8 @@ B zero point (byte 9) applies to INT8 inputs as on the integer path.
   it to the output range and clips it as the integer path does.
 
 Output element sizes: INT8 1 byte, BF16 2, INT32 and FP32 4; output element
-``n`` of row ``m`` is at ``C + m*C_stride + n*size``.
+``n`` of row ``m`` is at ``C + m*C_stride + n*size`` (MATMUL with C_TRANS:
+``C + n*C_stride + m*size``).
 
 Statuses
 --------

@@ -357,7 +357,8 @@ tile order, through a FIFO of at least four entries (valid/ready):
 Signal         Width           Meaning
 ============== =============== ================================================
 ti_c_addr      SPAD_BADDR_W    byte address of output row 0, column 0 of the tile
-ti_c_stride    SPAD_BADDR_W    bytes between output rows
+ti_c_stride    SPAD_BADDR_W    bytes between output rows (``ti_c_trans``: between
+                               output columns)
 ti_p_addr      SPAD_BADDR_W    parameter record of the tile's column 0
 ti_rows        clog2(ROWS+1)   valid rows, 1..ARRAY_ROWS
 ti_cols        clog2(COLS+1)   valid columns, 1..ARRAY_COLS
@@ -375,6 +376,14 @@ ti_desc_err    1               the command's descriptor is illegal: no data
 ti_in_fmt      4               the command's IN_FMT (NH_FMT_INT8 or NH_FMT_BF16)
                                follows; the vector unit completes the command
                                with DESC_ERR (ti_last is 1)
+ti_c_trans     1               the command's C_TRANS (MATMUL mode word): element
+                               (r, c) of the tile is at ``ti_c_addr +
+                               c*ti_c_stride + r*size``; the vector unit stores
+                               such a tile column by column
+ti_col_mask    COLS            columns of the tile to write (bit c for column c,
+                               with c below ``ti_cols``): all ones except for
+                               the pruned head columns of a GROUPED MATMUL with
+                               KL_HEADS; zero with ti_desc_err
 ============== =============== ================================================
 
 Accumulator drain to vector unit (valid/ready; the drain waits, the array

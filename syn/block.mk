@@ -46,7 +46,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
-              dma imptab topk select
+              dma imptab topk select opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -102,6 +102,12 @@ SYN_TOP_topk           := nh_topk
 SYN_PARAMS_topk        := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SAMPLES=8 WADDR_W=11
 SYN_PORT_PCT_topk      := 40
 SYN_RAMS_topk          := 1
+# Operand sequencer, smallcell parameters (4 x 4 array, 16 KiB in 4 banks,
+# one A lane, one B lane and the parameter lane): all flops, no RAM.
+SYN_TOP_opseq          := nh_opseq
+SYN_PARAMS_opseq       := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 SPAD_BANKS=4 \
+                          OPA_LANES=1 OPB_LANES=2
+SYN_PORT_PCT_opseq     := 40
 SYN_TOP_select         := nh_select
 SYN_PARAMS_select      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
 SYN_PORT_PCT_select    := 40

@@ -31,6 +31,9 @@ nh_opseq_kloop     k-step loop: one group descriptor (up to eight k-steps) per
                    cycle to the A side, the B side and the emitter.
 nh_opseq_operands  Operand path: the two operand sides and the emitter, with
                    the pacing between the sides.
+nh_opseq_pace      Slot pacing of the two operand sides: together, or the B
+                   side one group ahead (section "Operand sides, lanes and
+                   the corner-turn register").
 nh_opseq_fetch     One operand side (two instances): slot issue over the
                    lanes, latency tracking, response queues, loader and the
                    double-buffered corner-turn register.
@@ -117,11 +120,17 @@ Command flow
    6   not raised: every OUT_FMT code is defined (BF16 and FP32 outputs take
        the vector unit's floating-point output path)
    7   DWCONV with N different from C
-   8   a reserved field is nonzero (word 2 bits 15:14; CONV/DWCONV word 13
-       bits 31:24), or a keep-list flag combination is illegal (section
-       "Keep list and head mask")
+   8   a reserved field is nonzero (CONV/DWCONV word 13 bits 31:24; MATMUL
+       mode word bits 15:4, or A_PLANE 3), or a keep-list flag combination is
+       illegal (section "Keep list and head mask")
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
+   10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
+       IN_FMT BF16; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16, HM_N or
+       HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
+       nibble-plane A, transposed output")
+   11  GROUPED: K different from ``N*GROUP_K`` (a shift-and-add product in
+       setup; the event follows setup, as for bit 9)
    === ===========================================================================
 
    A_KMAJOR of a CONV or DWCONV and B_KMAJOR of a DWCONV are unused fields
@@ -147,8 +156,8 @@ word 1) reads keep-list slot ``KL_SLOT`` at scratchpad byte address
 sampled at acceptance; :doc:`../descriptors`, "Keep-list slots").
 
 Checks at acceptance (check bit 8): ``KL_TOKENS`` or ``KL_HEADS`` without
-``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or with neither ``HM_N`` nor
-``HM_K``; ``HM_N`` without ``KL_HEADS``, on CONV or DWCONV, or with
+``KL_EN``; ``KL_HEADS`` on CONV or DWCONV, or with none of ``HM_N``,
+``HM_K`` and GROUPED; ``HM_N`` without ``KL_HEADS``, on CONV or DWCONV, or with
 ``HEAD_N`` zero or not a multiple of ``ARRAY_COLS``; ``HM_K`` without
 ``KL_HEADS``, on CONV or DWCONV, or with ``HEAD_K`` (word 14 bits 31:16)
 zero or not a multiple of 8. ``KL_EN`` alone names the slot for the
@@ -361,11 +370,29 @@ loader taking the word, so no response can find the queue full. A
 NH_SPAD_RD_LAT); lines that are not read pass through it as empty entries so
 the order per lane is kept.
 
-Pacing: when both sides need a slot per k-step (MATMUL and CONV with A and
-B both K-contiguous and eight slots per ROW group on both sides, as in
-macrocell; or MATMUL with both sides K-major), a slot issues on both sides in
-the same cycle. The two sides therefore keep a fixed phase, which the bank
-schedule below relies on. Other combinations are not paced: in smallcell a ROW group
+Pacing (``nh_opseq_pace``): when both sides need a slot per k-step (MATMUL
+and CONV with A and B both K-contiguous and eight slots per ROW group on
+both sides, as in macrocell; or MATMUL with both sides K-major), a slot
+issues on both sides in the same cycle. The two sides therefore keep a fixed
+phase, which the bank schedule below relies on.
+
+B lead: in a ROW group every lane reads the same word column ``g`` of its
+lines, and with a row stride that is a multiple of 512 bytes (64 words) the
+word address ``base + 64m + g`` puts row ``m`` in bank ``g[3:0] ^ {m[1:0],
+g[5:4]}`` (for a base that is a multiple of 2 KiB): all rows of one column
+fall in four banks, and the six reads of a slot (four A, two B) need at
+least two cycles whatever the line order. So when both ROW sides are paced
+and the A or the B stride is a multiple of 512 bytes (the BF16 form of the
+matmul target: 256 elements of two bytes per row), the B side runs one group
+ahead: B issues its first group alone, then slot ``s`` of B's group ``i+1``
+issues with slot ``s`` of A's group ``i``, and A issues a group whose
+successor is not queued on the B side (a command's last group) alone. Words
+``g`` and ``g+1`` differ in bank bits 1:0 except where ``g[5:0] = 31`` and
+``g[5:0] = 63`` (a carry into ``g[5:4]``), so only two of the 64 groups of a
+512-byte row see a conflict in each slot. B's words of the group ahead wait
+in its response queue (about 13 of the 16 entries per lane in steady state)
+until the corner-turn halves swap. A paced command with other strides keeps
+the same-cycle pacing and the bank schedule of the INT8 target. Other combinations are not paced: in smallcell a ROW group
 takes four slots for eight k-steps on each side, so each side takes its
 grants on its own and a bank conflict between the sides delays one of them
 by a cycle, which the unused half of the lane bandwidth absorbs (with pacing,
@@ -478,7 +505,10 @@ of the command has returned and every group has been emitted, so a poisoned
 operand anywhere in the command reaches the last entry's ``ti_poison``.
 
 ``ti_c_addr`` is ``C + m0*C_stride + n0*size`` (size 1 for INT8, 2 for
-BF16, 4 for INT32 and FP32 outputs). With
+BF16, 4 for INT32 and FP32 outputs), or with C_TRANS ``C + n0*C_stride +
+m0*size`` (``ti_c_trans`` set). ``ti_col_mask`` is the tile's kept-column
+mask of a GROUPED MATMUL with a head mask, all ones otherwise (zero on a
+descriptor-error entry). With
 ``ARRAY_COLS`` below 8 (smallcell) and INT8 output, ``n0`` is a multiple of
 ``ARRAY_COLS`` only, so ``ti_c_addr`` of a tile with ``n0 mod 8 = 4`` is 4 bytes
 past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
@@ -538,6 +568,11 @@ CONV, last channel group of    512 x L / 8   16 x L / 8    A is ROW (8 slots for
 len L = C mod 8                                            k-steps)
 DWCONV (grouped mode)          32            4             one column per k-step
                                                            (``ARRAY_ROWS`` MACs)
+MATMUL GROUPED, GROUP_K a      32            4             as DWCONV; a group of
+multiple of 8                                              ``len < 8`` runs at
+                                                           ``len/8`` (macrocell)
+MATMUL, A nibble plane         as INT8       as INT8       the A side reads each A
+                                                           word for two groups
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
@@ -687,8 +722,11 @@ Limitations
   block longer than the parameter lane's reads (a few tens of k-step
   cycles); a command of short blocks (one row tile of a small K) waits for
   them at each block start.
-* Not in this release: INT4 weights and the grouped mode of single-query
-  attention.
+* Not in this release: INT4 weights.
+* GROUPED MATMUL: a column range that does not start or end on a word
+  boundary adds a short group, which takes a full group's A slots.
+* A nibble plane: the A side reads each A word twice (once per group of
+  eight elements).
 * With ``HM_K``, the groups of pruned heads before the first kept head of
   a tile, and runs of pruned groups between kept heads longer than the
   group queues' lead, cost one cycle each at the array edge.
@@ -758,6 +796,78 @@ layout, and DWCONV in grouped mode.
   per cycle (one column per k-step). The operand sides fetch the same words
   per cycle as for INT8; a BF16 command takes about the cycles of the INT8
   command with ``K' = 2K``.
+* Banks: a BF16 row of K elements is ``2K`` bytes, so the rows of the BF16
+  256x256x256 matmul (512 bytes) put every row of a word column in four
+  banks; the B side runs one group ahead of the A side there (the B lead,
+  section "Operand sides, lanes and the corner-turn register"), which
+  leaves a bank conflict in two of the 64 groups of a row.
+
+Grouped MATMUL, nibble-plane A, transposed output
+-------------------------------------------------
+
+The MATMUL mode word (word 13, :doc:`../descriptors`, "ARRAY: MATMUL, CONV,
+DWCONV") is registered at acceptance (``grouped``, ``a_plane``, ``c_trans``,
+``group_k``); all of it zero is the plain MATMUL. Checks: bits 8, 10 and 11
+of the check table. ``N*GROUP_K`` is formed in setup by a sixth
+shift-and-add unit (32-bit product, so no wrap hides a difference) beside
+the stride products.
+
+GROUPED (k loop, ``nh_opseq_kloop``). Output column ``n`` sums ``k`` in
+``[n*GROUP_K, (n+1)*GROUP_K)`` and ``b(k,n) = B[k]``. The columns of a
+block are consecutive groups of k, so a tile walks its columns ``c = 0 ..
+ti_cols-1`` in order and each column's k range in groups that end at the
+next word boundary or at the column's end: a group starts at ``k``, has
+``sb = k mod 8`` and ``len = min(8 - sb, end - k)``, reads the A word
+``Aline[r] + (k & ~7)`` on every A line (ROW) and the B word ``B + (k &
+~7)`` on lane 0 (BCAST, every line), and feeds column ``c`` only (the
+emitter's grouped mode of DWCONV with the group's column instead of one
+column per k-step). The first k of a block is walked, not multiplied: 0 for
+the first block, and each next block adds ``GROUP_K*ARRAY_COLS`` (a shift).
+The sides are never paced in this mode.
+
+* Head mask (KL_EN, KL_HEADS): the header's HEAD_MASK names the kept columns;
+  at each tile the loop forms the tile's kept-column mask (column ``c`` kept
+  when ``c < ti_cols`` and head ``n0 + c`` is at or above 16 or its bit is
+  set). A pruned column takes one k-loop cycle, pushes nothing and advances
+  the k walk past its range; the first and last flags go to the first and
+  last kept groups. A tile with no kept column pushes the zero group of the
+  K-range head mask (one k-step without operands, its sums zero). The mask
+  goes with the tile to the emitter and into the tile information
+  (``ti_col_mask``), so the vector unit can leave the pruned columns
+  unwritten. A poisoned header makes the command one tile of zero rows, as
+  for the other head masks.
+* Rate: one column is valid per k-step, so ``ARRAY_ROWS`` MACs per cycle
+  when every group has eight k-steps (``GROUP_K`` a multiple of 8: every
+  group starts on a word boundary). A ROW A side takes eight slots per group
+  in macrocell (four in smallcell) whatever its length, so a column whose
+  range does not start or end on a word boundary adds a short group, and a
+  group of ``len`` k-steps runs at ``len/8`` of that rate (``len/4`` in
+  smallcell, where the A side needs four cycles).
+
+A nibble plane (A_PLANE 1 or 2; ``a_nib``). The B side and the k loop walk
+elements as for INT8 (groups of eight k-steps that one B word covers); the A
+side reads, for a group starting at element ``k0``, the A word at byte
+``(k0 >> 1) & ~7`` of each line, so two consecutive groups read the same A
+word (the A side reads as many words per group as for INT8 bytes; the
+second read could be saved, but a ROW side has one word per line and
+group). The group carries ``ahi = k0[3]``: the emitter selects byte column
+``{ahi, e[2:1]}`` of the A half for byte column ``e = sb + j`` of the B half,
+and in E2 takes bits 3:0 (even element, ``e[0]`` = 0) or 7:4 of it, sign-
+extended to 8 bits for the high plane (then treated as signed) or
+zero-extended for the low plane (unsigned), before the usual subtraction
+(A_ZP is zero). With GROUPED a group lies inside one aligned 8-element block,
+so ``k0 mod 16 = 8*ahi + sb`` holds there too. Rates are those of INT8.
+
+C_TRANS (``nh_opseq_tile``). Element ``(m, n)`` is at ``C + n*C_stride +
+m*size``: the row walk steps the output address by the element size instead
+of C_stride and a column block by ``ARRAY_COLS*C_stride`` instead of
+``ARRAY_COLS*size``, so ``ti_c_addr`` is the address of element (tile row 0,
+tile column 0) and ``ti_c_stride`` (the command's C_stride) the bytes between
+output columns; ``ti_c_trans`` is set on every entry of the command. The
+vector unit stores such a tile column by column (:doc:`vector`); the
+vector unit of this release does not take ``ti_c_trans`` or ``ti_col_mask``
+yet (the top level leaves both unconnected there), so it stores every tile
+row-major and writes every column.
 
 Checksum fault injection
 ------------------------

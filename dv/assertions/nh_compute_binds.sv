@@ -132,7 +132,9 @@ bind nh_pe_bf16 nh_pe_bf16_chk u_nh_pe_bf16_chk (
 );
 
 // K-step loop of the operand sequencer (group queues, head mask on K)
-bind nh_opseq_kloop nh_opseq_kloop_chk u_nh_opseq_kloop_chk (
+bind nh_opseq_kloop nh_opseq_kloop_chk #(
+    .COLS(ARRAY_COLS)
+) u_nh_opseq_kloop_chk (
     .clk      (clk),
     .rst      (rst),
     .flush    (flush),
@@ -145,6 +147,33 @@ bind nh_opseq_kloop nh_opseq_kloop_chk u_nh_opseq_kloop_chk (
     .ge_tfirst(ge_tfirst),
     .ge_tlast (ge_tlast),
     .ge_zero  (ge_zero),
+    .grouped  (grouped),
+    .ge_sb    (ge_sb),
+    .ge_len   (ge_len),
+    .ge_cb    (ge_cb),
+    .ge_cmask (ge_cmask),
     .walking  (state_reg == K_GRP),
     .cur_kept (cur_kept)
+);
+
+// Slot pacing of the operand sides (B lead)
+// (slot index of eight slots, group queue count of four entries on both
+// sides)
+bind nh_opseq_operands nh_opseq_pace_chk #(
+    .SLOT_W(3),
+    .CNT_W (3)
+) u_nh_opseq_pace_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .flush   (flush),
+    .pace    (pace),
+    .lead    (pace_lead),
+    .a_go    (u_fetch_a.slot_go),
+    .b_go    (u_fetch_b.slot_go),
+    .a_slot  (u_fetch_a.slot_reg),
+    .b_slot  (u_fetch_b.slot_reg),
+    .a_count (u_fetch_a.gq_count),
+    .b_count (u_fetch_b.gq_count),
+    .lead_reg(u_pace.lead_reg),
+    .solo_reg(u_pace.solo_reg)
 );

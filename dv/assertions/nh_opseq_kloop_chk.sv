@@ -4,11 +4,16 @@
 // K group of its tile pruned by the head mask) goes to the emitter queue
 // alone, as the tile's first and last group; a group of a pruned head is
 // offered to no queue; the groups pushed to the emitter form tiles, the
-// first flag on the first push after a last flag (or after reset or abort).
-// Cover points: a pruned group walked, a zero group pushed.
+// first flag on the first push after a last flag (or after reset or abort);
+// a GROUPED MATMUL group lies inside one word (sb + len <= 8) and feeds a
+// kept column of its tile.
+// Cover points: a pruned group walked, a zero group pushed, a GROUPED group
+// shorter than a word, a pruned GROUPED column.
 `include "nh_defs.vh"
 
-module nh_opseq_kloop_chk (
+module nh_opseq_kloop_chk #(
+    parameter integer COLS = 16
+) (
     input logic clk,
     input logic rst,
     input logic flush,
@@ -22,6 +27,13 @@ module nh_opseq_kloop_chk (
     input logic ge_tfirst,
     input logic ge_tlast,
     input logic ge_zero,
+    // GROUPED MATMUL: the group's first byte, length, column and the tile's
+    // kept columns
+    input logic grouped,
+    input logic [2:0] ge_sb,
+    input logic [3:0] ge_len,
+    input logic [$clog2(COLS)-1:0] ge_cb,
+    input logic [COLS-1:0] ge_cmask,
     // Walk state
     input logic walking,
     input logic cur_kept
@@ -75,10 +87,18 @@ module nh_opseq_kloop_chk (
   assert property (walking && !cur_kept |-> !ga_valid && !gb_valid && !ge_valid);
   a_tile_first :
   assert property (ge_push |-> (ge_tfirst == expect_first_reg));
+  a_grouped_in_word :
+  assert property (grouped && ge_push && !ge_zero |-> ({1'b0, ge_sb} + ge_len <= 4'd8));
+  a_grouped_kept_col :
+  assert property (grouped && ge_push && !ge_zero |-> ge_cmask[ge_cb]);
 
   c_pruned_walked :
   cover property (walking && !cur_kept);
   c_zero_group :
   cover property (ge_push && ge_zero);
+  c_grouped_short :
+  cover property (grouped && ge_push && !ge_zero && (ge_len != 4'd8));
+  c_grouped_pruned :
+  cover property (grouped && walking && !cur_kept);
 
 endmodule

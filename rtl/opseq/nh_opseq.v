@@ -87,6 +87,8 @@ module nh_opseq #(
     output wire [                             7:0]  ti_job,
     output wire                                     ti_desc_err,
     output wire [                             3:0]  ti_in_fmt,
+    output wire                                     ti_c_trans,
+    output wire [                  ARRAY_COLS-1:0]  ti_col_mask,
     // Checksum fault injection (register file)
     input  wire                                     csum_inj_arm,
     input  wire                                     csum_inj_tgt,
@@ -123,9 +125,9 @@ module nh_opseq #(
   localparam integer CCNT_W = $clog2(COLS + 1);
   // Tile information entry width: the bound checker compares whole entries
   /* verilator lint_off UNUSEDPARAM */
-  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
+  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 + COLS;
   /* verilator lint_on UNUSEDPARAM */
-  localparam integer CHK_W = 10;
+  localparam integer CHK_W = 12;
   // OPA lane 0 (the keep-list header read)
   localparam [OPA_LANES-1:0] OPA_LANE0 = 1;
   localparam integer OPA_EXP = (ROWS >= 8) ? ROWS / 8 : 1;
@@ -163,6 +165,12 @@ module nh_opseq #(
   wire              b_kmajor;
   wire              pace;
   wire              pace_lead;
+  wire              grouped;
+  wire [       1:0] a_plane;
+  wire              c_trans;
+  wire [      15:0] group_k;
+  wire              a_nib;
+  wire              a_nib_signed;
   wire [       1:0] out_shift;
   wire [       7:0] a_zp;
   wire [  BA_W-1:0] a_base;
@@ -201,6 +209,7 @@ module nh_opseq #(
   wire [      16:0] kl_head_kw;
   wire [      15:0] kl_kmask;
   wire              kl_k_tail;
+  wire              kl_hm_g;
   wire              kl_zero;
   wire              kl_err;
   wire              kl_poison_valid;
@@ -245,6 +254,10 @@ module nh_opseq #(
       .b_kmajor  (b_kmajor),
       .pace      (pace),
       .pace_lead (pace_lead),
+      .grouped   (grouped),
+      .a_plane   (a_plane),
+      .c_trans   (c_trans),
+      .group_k   (group_k),
       .out_shift (out_shift),
       .a_zp      (a_zp),
       .a_base    (a_base),
@@ -289,6 +302,8 @@ module nh_opseq #(
       .d_hm_n      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_N]),
       .d_head_n    (cmd_desc[`NH_AR_OUT_WORD*32+:16]),
       .d_hm_k      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_K]),
+      .d_grouped   ((cmd_desc[`NH_HDR_OPCODE] == `NH_OP_MATMUL) &
+                    cmd_desc[`NH_AR_KERN_WORD*32]),
       .d_head_k    (cmd_desc[`NH_AR_OUT_WORD*32+16+:16]),
       .bf16        (bf16),
       .dim_k       (dim_k),
@@ -312,6 +327,7 @@ module nh_opseq #(
       .head_kw     (kl_head_kw),
       .kmask       (kl_kmask),
       .k_tail      (kl_k_tail),
+      .hm_g        (kl_hm_g),
       .zero_rows   (kl_zero),
       .count_err   (kl_err),
       .poison_valid(kl_poison_valid),
@@ -323,8 +339,12 @@ module nh_opseq #(
   // -------------------------------------------------------------------------
   // K-major sides advance by the k-steps of one group per group: eight INT8
   // or four BF16 rows of the operand.
-  wire [        BA_W-1:0]  a_group_step;
-  wire [        BA_W-1:0]  b_group_step;
+  wire [BA_W-1:0] a_group_step;
+
+  // A nibble plane: 1 high (signed), 2 low (unsigned)
+  assign a_nib        = (a_plane != 2'd0);
+  assign a_nib_signed = (a_plane == 2'd1);
+  wire [BA_W-1:0] b_group_step;
 
   assign a_group_step = bf16 ? {a_stride[BA_W-3:0], 2'b00} : {a_stride[BA_W-4:0], 3'b000};
   assign b_group_step = bf16 ? {b_stride[BA_W-3:0], 2'b00} : {b_stride[BA_W-4:0], 3'b000};
@@ -368,6 +388,7 @@ module nh_opseq #(
       .conv         (conv),
       .bf16         (bf16),
       .out_shift    (out_shift),
+      .c_trans      (c_trans),
       .a_base       (a_base),
       .b_base       (b_base),
       .c_base       (c_base),
@@ -451,6 +472,8 @@ module nh_opseq #(
   wire                    ge_cmd_last;
   wire                    ge_block_first;
   wire                    ge_zero;
+  wire                    ge_ahi;
+  wire [        COLS-1:0] ge_cmask;
 
   // A zero group releases its tile's table halves when it is pushed: no
   // side reads them.
@@ -485,6 +508,11 @@ module nh_opseq #(
       .kmask         (kl_kmask),
       .k_tail        (kl_k_tail),
       .head_kw       (kl_head_kw),
+      .grouped       (grouped),
+      .group_k       (group_k),
+      .hm_g          (kl_hm_g),
+      .hmask         (kl_hmask),
+      .a_nib         (a_nib),
       .idle          (kloop_idle),
       .t_valid       (t_valid),
       .t_ready       (t_ready),
@@ -529,7 +557,9 @@ module nh_opseq #(
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
-      .ge_zero       (ge_zero)
+      .ge_zero       (ge_zero),
+      .ge_ahi        (ge_ahi),
+      .ge_cmask      (ge_cmask)
   );
 
   // -------------------------------------------------------------------------
@@ -565,6 +595,7 @@ module nh_opseq #(
   wire [  BA_W-1:0] ts_c_addr;
   wire [  BA_W-1:0] ts_p_addr;
   wire              ts_last;
+  wire [  COLS-1:0] ts_cmask;
   wire              a_poison_valid;
   wire [  BA_W-1:0] a_poison_addr;
   wire              b_poison_valid;
@@ -593,6 +624,9 @@ module nh_opseq #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .grouped       (grouped),
+      .a_nib         (a_nib),
+      .a_nib_signed  (a_nib_signed),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
       .csum_inj_row  (csum_inj_row),
@@ -647,6 +681,8 @@ module nh_opseq #(
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
       .ge_zero       (ge_zero),
+      .ge_ahi        (ge_ahi),
+      .ge_cmask      (ge_cmask),
       .zp_start      (tile_go),
       .p_base        (p_base),
       .dim_n         (dim_n),
@@ -675,6 +711,7 @@ module nh_opseq #(
       .ts_c_addr     (ts_c_addr),
       .ts_p_addr     (ts_p_addr),
       .ts_last       (ts_last),
+      .ts_cmask      (ts_cmask),
       .arr_a         (arr_a),
       .arr_a_valid   (arr_a_valid),
       .arr_k_valid   (arr_k_valid),
@@ -741,6 +778,7 @@ module nh_opseq #(
       .ts_c_addr     (ts_c_addr),
       .ts_p_addr     (ts_p_addr),
       .ts_last       (ts_last),
+      .ts_cmask      (ts_cmask),
       .ti_ok         (ti_ok),
       .a_poison_valid(a_poison_valid),
       .a_poison_addr (a_poison_addr),
@@ -771,6 +809,8 @@ module nh_opseq #(
       .ti_job        (ti_job),
       .ti_desc_err   (ti_desc_err),
       .ti_in_fmt     (ti_in_fmt),
+      .ti_c_trans    (ti_c_trans),
+      .ti_col_mask   (ti_col_mask),
       .flt_valid     (flt_valid),
       .flt_src       (flt_src),
       .flt_job       (flt_job),

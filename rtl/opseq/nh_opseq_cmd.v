@@ -10,7 +10,10 @@
 // setup (products and the keep-list header read), run (tiles until
 // run_done), descriptor error (one tile information entry until
 // derr_taken); a keep-list COUNT above the row count found in setup is a
-// descriptor error too (late_derr, check bit 9).
+// descriptor error too (late_derr, check bit 9), and so is a GROUPED
+// MATMUL whose K differs from N*GROUP_K (a shift-and-add product in setup,
+// check bit 11). MATMUL word 13 is the mode word: GROUPED, A_PLANE, C_TRANS,
+// GROUP_K.
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
 // command is accepted in the cycle after run_done or derr_taken.
 // Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
@@ -20,7 +23,7 @@
 
 module nh_opseq_cmd #(
     parameter integer BA_W  = 19,
-    parameter integer CHK_W = 10,
+    parameter integer CHK_W = 12,
     // Slots per ROW group of the A and B sides: both sides are paced when
     // their slot counts per group are equal
     parameter integer A_ROW_SLOTS = 8,
@@ -60,6 +63,12 @@ module nh_opseq_cmd #(
     output reg                   b_kmajor,
     output reg                   pace,
     output reg                   pace_lead,
+    // MATMUL mode word: grouped columns, A nibble plane (1 high, signed; 2
+    // low, unsigned), transposed output, k-steps per group
+    output reg                   grouped,
+    output reg  [           1:0] a_plane,
+    output reg                   c_trans,
+    output reg  [          15:0] group_k,
     output reg  [           1:0] out_shift,
     output reg  [           7:0] a_zp,
     output reg  [      BA_W-1:0] a_base,
@@ -103,17 +112,27 @@ module nh_opseq_cmd #(
   localparam integer CHK_DW_N = 7;
   localparam integer CHK_RSVD = 8;
   localparam integer CHK_KL = 9;
-  localparam integer CHK_NUM = 10;
+  localparam integer CHK_MODE = 10;
+  localparam integer CHK_GK = 11;
+  localparam integer CHK_NUM = 12;
+  // MATMUL mode word (word 13) fields
+  localparam integer MODE_GROUPED = 0;
+  localparam integer MODE_A_PLANE_LO = 1;
+  localparam integer MODE_C_TRANS = 3;
+  localparam integer MODE_RSVD_LO = 4;
+  localparam integer MODE_RSVD_HI = 15;
+  localparam integer MODE_GROUP_K_LO = 16;
+  localparam [1:0] PLANE_RSVD = 2'd3;
   // Kernel word fields that must be nonzero for CONV and DWCONV
   localparam integer KERN_FIELDS = 6;
-  localparam integer SMUL_NUM = 5;
+  localparam integer SMUL_NUM = 6;
   // ROW groups of eight k-steps take eight slots on both sides: paced
   localparam ROW_PACE = (A_ROW_SLOTS == B_ROW_SLOTS) && (A_ROW_SLOTS >= 8);
   localparam [15:0] COLS_MASK = ARRAY_COLS[15:0] - 16'd1;
 
   generate
     if (CHK_W != CHK_NUM || BA_W < 8 || BA_W > 32) begin : g_check_params
-      $fatal(1, "nh_opseq_cmd: CHK_W must be 10 and BA_W in 8..32");
+      $fatal(1, "nh_opseq_cmd: CHK_W must be 12 and BA_W in 8..32");
     end
   endgenerate
 
@@ -165,6 +184,19 @@ module nh_opseq_cmd #(
     endcase
   end
   wire [      23:0] d_kern = w13[23:0];
+  // MATMUL mode word (CONV and DWCONV keep the kernel fields in word 13)
+  wire              d_grouped = d_mm & w13[MODE_GROUPED];
+  wire [       1:0] d_plane = d_mm ? w13[MODE_A_PLANE_LO+:2] : 2'd0;
+  wire              d_c_trans = d_mm & w13[MODE_C_TRANS];
+  wire [      15:0] d_group_k = d_mm ? w13[MODE_GROUP_K_LO+:16] : 16'd0;
+  wire              d_mode_rsvd = d_mm & ((|w13[MODE_RSVD_HI:MODE_RSVD_LO]) |
+      (d_plane == PLANE_RSVD));
+  // A nibble plane: no A zero point, row-major A, INT8. GROUPED: a nonzero
+  // GROUP_K, row-major A, INT8, no HM_N or HM_K; GROUP_K only with GROUPED.
+  wire              d_mode_bad = ((d_plane != 2'd0) & ((w2[`NH_AR_A_ZP] != 8'd0) |
+      w2[`NH_AR_A_KMAJOR] | d_bf16)) |
+      (d_grouped & ((d_group_k == 16'd0) | w2[`NH_AR_A_KMAJOR] | d_bf16 | w2[`NH_AR_HM_N] |
+                    w2[`NH_AR_HM_K])) | (~d_grouped & (d_group_k != 16'd0));
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
 
@@ -193,13 +225,18 @@ module nh_opseq_cmd #(
     // a MATMUL and with HM_N or HM_K, HM_N only with KL_HEADS and a HEAD_N
     // that is a nonzero multiple of ARRAY_COLS, HM_K only with KL_HEADS and a
     // HEAD_K that is a nonzero multiple of 8.
-    chk_v[CHK_RSVD] = (d_conv & (|w13[31:24])) |
+    // A GROUPED MATMUL takes KL_HEADS as a mask of its columns (one head per
+    // column) without HM_N or HM_K.
+    chk_v[CHK_RSVD] = (d_conv & (|w13[31:24])) | d_mode_rsvd |
         ((w1[`NH_HDR_KL_TOKENS] | w1[`NH_HDR_KL_HEADS]) & ~w1[`NH_HDR_KL_EN]) |
-        (w1[`NH_HDR_KL_HEADS] & (d_conv | ~(w2[`NH_AR_HM_N] | w2[`NH_AR_HM_K]))) |
+        (w1[`NH_HDR_KL_HEADS] & (d_conv | ~(w2[`NH_AR_HM_N] | w2[`NH_AR_HM_K] | d_grouped))) |
         (w2[`NH_AR_HM_N] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_n == 16'd0) |
                             ((d_head_n & COLS_MASK) != 16'd0))) |
         (w2[`NH_AR_HM_K] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_k == 16'd0) |
                             (d_head_k[2:0] != 3'd0)));
+    chk_v[CHK_MODE] = d_mode_bad;
+    // Found in setup (late_derr)
+    chk_v[CHK_GK] = 1'b0;
   end
 
   // -------------------------------------------------------------------------
@@ -217,6 +254,8 @@ module nh_opseq_cmd #(
   wire [BA_W+16-1:0] pitch_wide;
   wire [SMUL_NUM-1:0] smul_done;
   wire               setup_done;
+  wire [       31:0] gk_prod;
+  wire               gk_err;
 
   assign accept  = cmd_valid & cmd_ready;
   assign cmd_err = |chk_v;
@@ -231,7 +270,7 @@ module nh_opseq_cmd #(
       end
       S_SETUP: begin
         if (setup_done) begin
-          state_next = kl_err ? S_DERR : S_RUN;
+          state_next = (kl_err || gk_err) ? S_DERR : S_RUN;
         end
       end
       S_RUN: begin
@@ -284,15 +323,19 @@ module nh_opseq_cmd #(
       // are sides of different kinds or ROW sides that do not need every
       // cycle (fewer than eight slots per group of eight k-steps): such
       // sides take their grants independently and absorb a conflict.
-      pace      <= ~d_dw & (d_a_kmajor == d_b_kmajor) & (d_a_kmajor | ROW_PACE);
+      pace      <= ~d_dw & ~d_grouped & (d_a_kmajor == d_b_kmajor) & (d_a_kmajor | ROW_PACE);
       // Paced ROW sides with a row stride that is a multiple of 512 bytes
       // (64 words: the rows of one word column fall in at most four banks)
       // run with the B side one group ahead, so that a slot's A and B reads
       // are in different word columns and therefore in different banks.
-      pace_lead <= ~d_dw & ~d_a_kmajor & ~d_b_kmajor & ROW_PACE &
+      pace_lead <= ~d_dw & ~d_grouped & ~d_a_kmajor & ~d_b_kmajor & ROW_PACE &
           ((w8[8:3] == 6'd0) | (w9[8:3] == 6'd0));
       out_shift <= out_shift_d;
       a_zp      <= w2[`NH_AR_A_ZP];
+      grouped   <= d_grouped;
+      a_plane   <= d_plane;
+      c_trans   <= d_c_trans;
+      group_k   <= d_group_k;
     end
   end
 
@@ -399,16 +442,33 @@ module nh_opseq_cmd #(
       .product(cp_bs)
   );
 
+  // GROUPED: N*GROUP_K must equal K (32-bit product, so no wrap hides a
+  // difference).
+  nh_opseq_smul #(
+      .AW(32),
+      .MW(16)
+  ) u_mul_gk (
+      .clk    (clk),
+      .rst    (rst),
+      .start  (setup_wait_reg),
+      .mcand  ({16'd0, dim_n}),
+      .mplier (group_k),
+      .done   (smul_done[5]),
+      .product(gk_prod)
+  );
+
+  assign gk_err     = grouped & (gk_prod != {16'd0, dim_k});
   assign setup_done = (state_reg == S_SETUP) & ~setup_wait_reg & (&smul_done) & kl_done;
 
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
   assign cmd_ready = (state_reg == S_IDLE) & ~flush;
-  assign chk       = late_derr ? ({{(CHK_NUM - 1) {1'b0}}, 1'b1} << CHK_KL) : chk_v;
+  assign chk       = late_derr ? (({{(CHK_NUM - 1) {1'b0}}, kl_err} << CHK_KL) |
+      ({{(CHK_NUM - 1) {1'b0}}, gk_err} << CHK_GK)) : chk_v;
   assign busy      = busy_reg;
-  assign tile_go   = setup_done & ~kl_err;
-  assign late_derr = setup_done & kl_err;
+  assign tile_go   = setup_done & ~kl_err & ~gk_err;
+  assign late_derr = setup_done & (kl_err | gk_err);
   assign in_run    = (state_reg == S_RUN);
   assign in_derr   = (state_reg == S_DERR);
 

@@ -10,7 +10,10 @@
 // The E2 registers are the checksum taps. BF16 commands emit byte steps
 // (low byte first) with k_fp, k_hi on the high byte, no zero points. An
 // armed CSUM_INJ is taken at the next INT8 tile start; that tile's first
-// and last k-step carry k_inj, which reaches only the chosen row.
+// and last k-step carry k_inj, which reaches only the chosen row. GROUPED
+// MATMUL groups feed one column each (ge_cb). A nibble-plane A takes byte
+// column {ahi, e[2:1]} of the A half and its nibble e[0] (low nibble for
+// even k), sign-extended (high plane) or zero-extended (low plane).
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -33,6 +36,9 @@ module nh_opseq_emit #(
     input  wire [                     7:0] a_zp,
     input  wire                            dw,
     input  wire                            bf16,
+    input  wire                            grouped,
+    input  wire                            a_nib,
+    input  wire                            a_nib_signed,
     // Checksum injection request (register file) and its taking
     input  wire                            csum_inj_arm,
     input  wire                            csum_inj_tgt,
@@ -55,12 +61,15 @@ module nh_opseq_emit #(
     input  wire                            ge_cmd_last,
     input  wire                            ge_block_first,
     input  wire                            ge_zero,
+    input  wire                            ge_ahi,
+    input  wire [          ARRAY_COLS-1:0] ge_cmask,
     // Operand sides
     input  wire                            a_cur_valid,
     input  wire [        ARRAY_ROWS*8-1:0] a_bytes,
     input  wire                            b_cur_valid,
     input  wire [        ARRAY_COLS*8-1:0] b_bytes,
     output wire [                     2:0] emit_e,
+    output wire [                     2:0] a_emit_e,
     output wire                            release_cur,
     input  wire [        ARRAY_COLS*8-1:0] zb_next,
     input  wire                            zb_full,
@@ -76,6 +85,7 @@ module nh_opseq_emit #(
     output wire [                BA_W-1:0] ts_c_addr,
     output wire [                BA_W-1:0] ts_p_addr,
     output wire                            ts_last,
+    output wire [          ARRAY_COLS-1:0] ts_cmask,
     // Array edge (registered)
     output wire [    ARRAY_ROWS*OPD_W-1:0] a_edge,
     output wire [          ARRAY_ROWS-1:0] a_valid_edge,
@@ -113,7 +123,7 @@ module nh_opseq_emit #(
   localparam integer RCNT_W = $clog2(ROWS + 1);
   localparam integer CCNT_W = $clog2(COLS + 1);
   localparam integer CB_W = $clog2(COLS);
-  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 3;
+  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 3 + 1 + COLS;
   localparam integer EQ_DEPTH = 4;
   // After an injected tile's last k-step, the next injection waits until
   // that k-step has crossed E1, E2, the skew and the array.
@@ -143,6 +153,8 @@ module nh_opseq_emit #(
   wire [  BA_W-1:0] hd_p_addr;
   wire              hd_cmd_last;
   wire              hd_bf;
+  wire              hd_ahi;
+  wire [  COLS-1:0] hd_cmask;
   reg  [       2:0] j_reg;
   reg  [       1:0] credit_reg;
   reg  [       1:0] credit_next;
@@ -180,7 +192,9 @@ module nh_opseq_emit #(
         ge_p_addr,
         ge_cmd_last,
         ge_block_first,
-        ge_zero
+        ge_zero,
+        ge_ahi,
+        ge_cmask
       }),
       .m_valid(eq_valid),
       .m_ready(grp_done),
@@ -189,7 +203,7 @@ module nh_opseq_emit #(
   );
 
   assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_c_addr, hd_p_addr,
-          hd_cmd_last, hd_bf, hd_zero} = eq_data;
+          hd_cmd_last, hd_bf, hd_zero, hd_ahi, hd_cmask} = eq_data;
 
   assign tstart  = hd_tfirst & (j_reg == 3'd0);
   assign glast   = (j_reg == hd_len[2:0] - 3'd1);
@@ -238,6 +252,9 @@ module nh_opseq_emit #(
   end
 
   assign emit_e      = hd_sb + j_reg;
+  // Nibble plane: element k0 + j is in byte (k0 mod 16)/2 + (sb + j)/2 of
+  // the A word (a group never crosses a B word, so k0 mod 16 = 8*ahi + sb).
+  assign a_emit_e    = a_nib ? {hd_ahi, emit_e[2:1]} : emit_e;
   assign grp_done    = fire & glast;
   assign release_cur = grp_done & ~hd_zero;
   assign zb_take     = fire & tstart & hd_bf;
@@ -248,6 +265,7 @@ module nh_opseq_emit #(
   assign ts_c_addr   = hd_c_addr;
   assign ts_p_addr   = hd_p_addr;
   assign ts_last     = hd_cmd_last;
+  assign ts_cmask    = hd_cmask;
 
   // -------------------------------------------------------------------------
   // Checksum injection: one INT8 tile per arm
@@ -309,6 +327,7 @@ module nh_opseq_emit #(
   reg              e1_fp_reg;
   reg              e1_hi_reg;
   reg              e1_inj_reg;
+  reg              e1_nsel_reg;
   reg  [ROWS-1:0]  e1_av_reg;
   reg  [COLS-1:0]  e1_bv_reg;
   reg  [ROWS*8-1:0] e1_a_reg;
@@ -322,15 +341,16 @@ module nh_opseq_emit #(
   integer c;
 
   // DWCONV column of the k-step: one channel per byte (INT8) or per two
-  // byte steps (BF16).
-  assign dw_col = {4'd0, hd_cb} + {{CB_W{1'b0}}, 1'b0, (bf16 ? {1'b0, j_reg[2:1]} : j_reg)};
+  // byte steps (BF16). GROUPED: the group's column.
+  assign dw_col = {4'd0, hd_cb} + (grouped ? {(CB_W + 4) {1'b0}} :
+      {{CB_W{1'b0}}, 1'b0, (bf16 ? {1'b0, j_reg[2:1]} : j_reg)});
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
       av_next[r] = fire & ~hd_zero & (r < rows_m);
     end
     for (c = 0; c < COLS; c = c + 1) begin
-      bv_next[c] = fire & ~hd_zero & (c < cols_m) & (~dw | (dw_col == c[CB_W+3:0]));
+      bv_next[c] = fire & ~hd_zero & (c < cols_m) & (~(dw | grouped) | (dw_col == c[CB_W+3:0]));
     end
   end
 
@@ -354,6 +374,7 @@ module nh_opseq_emit #(
       e1_fp_reg    <= bf16;
       e1_hi_reg    <= bf16 & emit_e[0];
       e1_inj_reg   <= inj_step;
+      e1_nsel_reg  <= emit_e[0];
       e1_a_reg     <= a_bytes;
       e1_b_reg     <= b_bytes;
     end
@@ -393,16 +414,24 @@ module nh_opseq_emit #(
   reg  [COLS*OPD_W-1:0] b9_next;
   wire [     OPD_W-1:0] a_zp9;
   wire [    COLS*8-1:0] zb_eff;
+  reg  [           3:0] a_nibble;
+  reg  [           7:0] a_elem;
+  wire                  a_sgn;
 
   // BF16 bytes are unsigned with no zero point (A_ZP and the signed flags
   // are zero by the descriptor check; the records' B zero points are not
   // applied).
   assign a_zp9  = {a_signed & a_zp[7], a_zp};
+  // A nibble plane has no zero point (A_ZP is zero by the descriptor check):
+  // the nibble is extended to eight bits, then to the 9-bit operand.
+  assign a_sgn  = a_nib ? a_nib_signed : a_signed;
   assign zb_eff = e1_fp_reg ? {COLS * 8{1'b0}} : zb_cur_reg;
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
-      a9_next[r*OPD_W+:OPD_W] = {a_signed & e1_a_reg[r*8+7], e1_a_reg[r*8+:8]} - a_zp9;
+      a_nibble = e1_nsel_reg ? e1_a_reg[r*8+4+:4] : e1_a_reg[r*8+:4];
+      a_elem   = a_nib ? {{4{a_nib_signed & a_nibble[3]}}, a_nibble} : e1_a_reg[r*8+:8];
+      a9_next[r*OPD_W+:OPD_W] = {a_sgn & a_elem[7], a_elem} - a_zp9;
     end
     for (c = 0; c < COLS; c = c + 1) begin
       b9_next[c*OPD_W+:OPD_W] = {b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+:8]} -

@@ -8,6 +8,8 @@
 // holds an output column is kept (16 cycles: h*HEAD_N by accumulation); for
 // a head mask on K (HM_K), in the same 16 cycles, the mask of kept heads
 // that hold K terms (h*HEAD_K < K, in the k loop's units: bytes for BF16).
+// A GROUPED MATMUL with KL_HEADS takes the mask as one head per output
+// column (hm_g).
 // Latency: acceptance to the read request 2 cycles; the response
 // NH_SPAD_RD_LAT cycles after the grant; done 1 cycle after the response
 // (MATMUL) or after the products (at most 34 cycles after acceptance).
@@ -38,6 +40,7 @@ module nh_opseq_klhdr #(
     input  wire [    15:0] d_head_n,
     input  wire            d_hm_k,
     input  wire [    15:0] d_head_k,
+    input  wire            d_grouped,
     input  wire            bf16,
     input  wire [    15:0] dim_k,
     // Keep-list slot location (registers KL_BASE, KL_SHIFT)
@@ -63,6 +66,7 @@ module nh_opseq_klhdr #(
     output wire [    16:0] head_kw,
     output wire [    15:0] kmask,
     output wire            k_tail,
+    output wire            hm_g,
     output wire            zero_rows,
     output wire            count_err,
     output wire            poison_valid,
@@ -120,6 +124,7 @@ module nh_opseq_klhdr #(
   reg  [    16:0] head_kw_reg;
   reg  [    20:0] hk_acc_reg;
   reg  [    15:0] kmask_reg;
+  reg             hm_g_reg;
 
   // A reader of the slot: KL_EN with KL_TOKENS or KL_HEADS (other
   // combinations are descriptor errors of the command checks).
@@ -171,6 +176,7 @@ module nh_opseq_klhdr #(
       head_n_reg <= d_head_n;
       hm_k_reg   <= !cmd_err && d_read && d_w1[`NH_HDR_KL_HEADS] && d_hm_k;
       head_k_reg <= d_head_k;
+      hm_g_reg   <= !cmd_err && d_read && d_w1[`NH_HDR_KL_HEADS] && d_grouped;
       slot_reg   <= d_w1[`NH_HDR_KL_SLOT];
       shift_reg  <= kl_shift;
       base_reg   <= kl_base;
@@ -281,7 +287,7 @@ module nh_opseq_klhdr #(
   assign count        = count_reg;
   // No output row: a poisoned header, COUNT 0, or every head with columns
   // pruned.
-  assign zero_rows    = (tokens_reg || hm_n_reg || hm_k_reg) &&
+  assign zero_rows    = (tokens_reg || hm_n_reg || hm_k_reg || hm_g_reg) &&
       (poison_reg || (tokens_reg && (count_reg == 16'd0)) || hm_none);
   assign hm_n         = hm_n_reg;
   assign hmask        = hmask_reg;
@@ -291,6 +297,7 @@ module nh_opseq_klhdr #(
   assign kmask        = kmask_reg;
   // Heads at or above 16 are kept: K terms past 16 heads keep the tail.
   assign k_tail       = ({5'd0, dim_k} > {head_kw_reg, 4'd0});
+  assign hm_g         = hm_g_reg;
   assign count_err    = err_reg;
   assign poison_valid = (state_reg == K_WAIT) && got && rsp_poison;
   assign poison_addr  = addr_reg;

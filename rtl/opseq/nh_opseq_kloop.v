@@ -12,6 +12,12 @@
 // (addresses advance) but pushed nowhere; the first and last flags go to
 // the first and last kept group, and a tile with no kept group pushes one
 // zero group (one k-step, two byte steps for BF16) to the emitter only.
+// GROUPED MATMUL: output column n sums k in [n*GROUP_K, (n+1)*GROUP_K); the
+// tile's columns are walked in order, each column's k range in groups that
+// end at a word boundary or at the column's end (ROW A, BCAST B at B + k,
+// one column per group); columns of pruned heads (hm_g) are skipped in one
+// cycle each. A nibble-plane A (a_nib) reads the word that holds element k
+// at byte k/2 and tells the emitter which half of it the group uses.
 // Latency: one group per cycle while all three queues have room; a pruned
 // group takes one cycle and needs no queue room.
 // Handshakes: t_valid/t_ready (tile), ga/gb/ge valid/ready (group queues);
@@ -51,6 +57,13 @@ module nh_opseq_kloop #(
     input  wire [                    15:0] kmask,
     input  wire                            k_tail,
     input  wire [                    16:0] head_kw,
+    // GROUPED MATMUL: k-steps per column, head mask of the columns (heads
+    // at or above 16 kept); A nibble plane (two elements per byte)
+    input  wire                            grouped,
+    input  wire [                    15:0] group_k,
+    input  wire                            hm_g,
+    input  wire [                    15:0] hmask,
+    input  wire                            a_nib,
     output wire                            idle,
     // Tile from the tile loop
     input  wire                            t_valid,
@@ -99,7 +112,9 @@ module nh_opseq_kloop #(
     output wire [                BA_W-1:0] ge_p_addr,
     output wire                            ge_cmd_last,
     output wire                            ge_block_first,
-    output wire                            ge_zero
+    output wire                            ge_zero,
+    output wire                            ge_ahi,
+    output wire [          ARRAY_COLS-1:0] ge_cmask
 );
 
   // Group kinds (same encoding as nh_opseq_fetch)
@@ -116,6 +131,7 @@ module nh_opseq_kloop #(
   localparam integer WIDE_W = (BA_W > C_W) ? BA_W : C_W;
   // Depthwise group width: channels of one A word that fall in the tile
   localparam integer DGW = (COLS < 8) ? COLS : 8;
+  localparam integer CB_LOG = $clog2(COLS);
   localparam [C_W-1:0] DGW_C = DGW[C_W-1:0];
   localparam [C_W-1:0] EIGHT_C = 8;
   // States
@@ -181,6 +197,28 @@ module nh_opseq_kloop #(
   wire              walk_step;
   wire              skip_grp;
   wire              tile_done;
+  // GROUPED walk: the block's first k, the current k, the current column's
+  // end, the column within the tile and the tile's kept columns
+  reg  [   C_W-1:0] gbase_reg;
+  reg  [   C_W-1:0] gk_cur_reg;
+  reg  [   C_W-1:0] gend_reg;
+  reg  [    CB_W:0] gcol_reg;
+  reg  [  COLS-1:0] cmask_reg;
+  reg  [  COLS-1:0] cmask_d;
+  wire [   C_W-1:0] gk_w;
+  wire [   C_W-1:0] gbase_d;
+  wire [   C_W-1:0] g_rem;
+  wire [       3:0] g_wlen;
+  wire [       3:0] g_len;
+  wire              g_col_end;
+  wire              g_col_kept;
+  wire              g_none_after;
+  wire              g_col_last;
+  wire [WIDE_W-1:0] gk_wide;
+  wire [WIDE_W-1:0] gk_word;
+  wire [WIDE_W-1:0] gk_nib_word;
+  wire [WIDE_W-1:0] a_off_nib;
+  integer c;
 
   // Depthwise channel range of the tile, in elements (INT8) or bytes (BF16).
   assign dw_c_start = bf16 ? {t_n0, 1'b0} : {1'b0, t_n0};
@@ -197,17 +235,20 @@ module nh_opseq_kloop #(
   assign kx_last   = ~conv | (kx_reg == dim_kw - 4'd1);
   assign ky_last   = ~conv | (ky_reg == dim_kh - 4'd1);
   assign g_last    = c_last & kx_last & ky_last;
-  assign len       = zero_reg ? (bf16 ? 4'd2 : 4'd1) : (c_last ? c_left[3:0] : c_step[3:0]);
+  assign len       = zero_reg ? (bf16 ? 4'd2 : 4'd1) :
+      (grouped ? g_len : (c_last ? c_left[3:0] : c_step[3:0]));
   // Head mask on K (MATMUL: eight k-loop units per group, and a head is a
   // multiple of eight long, so a group never straddles two heads). A group
   // is the last kept one when no kept head with K terms follows its head.
   assign cih_step    = cih_reg + EIGHT_C;
   assign head_end    = (head_kw == cih_step);
-  assign cur_kept    = zero_reg | ~hm_k | head_reg[4] | kmask[head_reg[3:0]];
+  assign cur_kept    = zero_reg | (grouped ? g_col_kept : (~hm_k | head_reg[4] |
+      kmask[head_reg[3:0]]));
   assign tail_pruned = ~head_reg[4] & (((kmask >> head_reg[3:0]) >> 1) == 16'd0) & ~k_tail;
-  assign kept_last   = zero_reg | g_last | (hm_k & head_end & tail_pruned);
+  assign kept_last   = zero_reg | (grouped ? (g_col_end & g_none_after) :
+      (g_last | (hm_k & head_end & tail_pruned)));
   assign none_kept   = hm_k & (kmask == 16'd0) & ~k_tail;
-  assign tile_done   = (push_grp & kept_last) | (skip_grp & g_last);
+  assign tile_done   = (push_grp & kept_last) | (skip_grp & (grouped ? g_col_last : g_last));
   assign c0_wide   = {{(WIDE_W - C_W) {1'b0}}, c0_reg};
   // A depthwise group reads the aligned word that holds channel c0.
   assign c0_word_wide = {c0_wide[WIDE_W-1:3], 3'b000};
@@ -221,6 +262,52 @@ module nh_opseq_kloop #(
   // A BF16 DWCONV walks byte offsets 2*n0 .. 2*(n0+cols), eight bytes (four
   // channels) per group; its column is half the byte offset.
   assign cb_rel    = (bf16 ? c0_reg[CB_W:1] : c0_reg[CB_W-1:0]) - n0_lo_reg;
+
+  // -------------------------------------------------------------------------
+  // GROUPED walk
+  // -------------------------------------------------------------------------
+  // The columns of a block are consecutive groups of k, so the block's first
+  // k steps by GROUP_K*ARRAY_COLS from block to block (no multiply).
+  assign gk_w        = {1'b0, group_k};
+  assign gbase_d     = !t_block_first ? gbase_reg : ((t_n0 == 16'd0) ? {C_W{1'b0}} :
+      gbase_reg + (gk_w << CB_LOG));
+  // A group ends at the next word boundary or at the column's end.
+  assign g_rem       = gend_reg - gk_cur_reg;
+  assign g_wlen      = 4'd8 - {1'b0, gk_cur_reg[2:0]};
+  assign g_col_end   = (g_rem <= {{(C_W - 4) {1'b0}}, g_wlen});
+  assign g_len       = g_col_end ? g_rem[3:0] : g_wlen;
+  assign g_col_kept  = cmask_reg[gcol_reg[CB_W-1:0]];
+  assign g_none_after = ((cmask_reg >> gcol_reg[CB_W-1:0]) >> 1) == {COLS{1'b0}};
+  assign g_col_last  = (gcol_reg == cols_reg - 1'b1);
+  assign gk_wide     = {{(WIDE_W - C_W) {1'b0}}, gk_cur_reg};
+  assign gk_word     = {gk_wide[WIDE_W-1:3], 3'b000};
+  assign gk_nib_word = {1'b0, gk_wide[WIDE_W-1:4], 3'b000};
+
+  // Kept columns of the tile: c < t_cols, and with the head mask the head
+  // n0 + c kept (heads at or above 16 are kept).
+  always @* begin
+    for (c = 0; c < COLS; c = c + 1) begin
+      cmask_d[c] = (c < t_cols) & (~hm_g | ((t_n0 + c[15:0]) >= 16'd16) | hmask[t_n0[3:0]+c[3:0]]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_tile) begin
+      gbase_reg  <= gbase_d;
+      gk_cur_reg <= gbase_d;
+      gend_reg   <= gbase_d + gk_w;
+      gcol_reg   <= {(CB_W + 1) {1'b0}};
+      cmask_reg  <= cmask_d;
+    end else if (walk_step && grouped) begin
+      if (!g_col_kept || g_col_end) begin
+        gcol_reg   <= gcol_reg + 1'b1;
+        gk_cur_reg <= gend_reg;
+        gend_reg   <= gend_reg + gk_w;
+      end else begin
+        gk_cur_reg <= gk_cur_reg + {{(C_W - 4) {1'b0}}, g_len};
+      end
+    end
+  end
 
   always @* begin
     state_next = state_reg;
@@ -267,7 +354,7 @@ module nh_opseq_kloop #(
     if (rst || flush) begin
       zero_reg <= 1'b0;
     end else if (take_tile) begin
-      zero_reg <= none_kept;
+      zero_reg <= grouped ? (cmask_d == {COLS{1'b0}}) : none_kept;
     end
   end
 
@@ -325,28 +412,36 @@ module nh_opseq_kloop #(
   // A side
   assign ga_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & gb_ready & ge_ready;
   assign ga_kind  = a_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW;
-  assign ga_goff  = a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b : c0_b));
+  // A nibble plane: element k is in byte k/2, so a group reads the word at
+  // byte (k0/2) rounded down to a word (two groups of eight per word).
+  assign a_off_nib = {1'b0, c0_wide[WIDE_W-1:4], 3'b000};
+  assign ga_goff  = grouped ? (a_nib ? gk_nib_word[BA_W-1:0] : gk_word[BA_W-1:0]) :
+      (a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b :
+                                            (a_nib ? a_off_nib[BA_W-1:0] : c0_b))));
   assign ga_len   = len;
-  assign ga_sb    = dw ? c0_reg[2:0] : 3'd0;
+  assign ga_sb    = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
   assign ga_lines = rows_reg;
   assign ga_tsel  = sel_reg;
   assign ga_last  = kept_last;
 
   // B side
   assign gb_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & ga_ready & ge_ready;
-  assign gb_kind  = dw ? KIND_BCAST : (b_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW);
-  assign gb_goff  = b_kb_reg + (b_kmajor ? b_cacc_reg : (dw ? c0_word_b : c0_b));
+  assign gb_kind  = (dw || grouped) ? KIND_BCAST : (b_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) :
+      KIND_ROW);
+  // GROUPED: B is one vector of N*GROUP_K elements, element k at B + k.
+  assign gb_goff  = grouped ? (b_base + gk_word[BA_W-1:0]) : (b_kb_reg + (b_kmajor ? b_cacc_reg :
+      (dw ? c0_word_b : c0_b)));
   assign gb_len   = len;
-  assign gb_sb    = dw ? c0_reg[2:0] : 3'd0;
+  assign gb_sb    = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
   assign gb_lines = cols_reg;
   assign gb_tsel  = sel_reg;
   assign gb_last  = kept_last;
 
   // Emitter
   assign ge_valid       = (state_reg == K_GRP) & cur_kept & (zero_reg | (ga_ready & gb_ready));
-  assign ge_sb          = dw ? c0_reg[2:0] : 3'd0;
+  assign ge_sb          = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
   assign ge_len         = len;
-  assign ge_cb          = dw ? cb_rel : {CB_W{1'b0}};
+  assign ge_cb          = grouped ? gcol_reg[CB_W-1:0] : (dw ? cb_rel : {CB_W{1'b0}});
   assign ge_tfirst      = first_reg;
   assign ge_tlast       = kept_last;
   assign ge_rows        = rows_reg;
@@ -356,10 +451,14 @@ module nh_opseq_kloop #(
   assign ge_cmd_last    = last_reg;
   assign ge_block_first = bf_reg;
   assign ge_zero        = zero_reg;
+  // Half of the A word that a nibble group uses (element k0 at byte k0/2).
+  assign ge_ahi         = grouped ? gk_cur_reg[3] : c0_reg[3];
+  assign ge_cmask       = grouped ? cmask_reg : {COLS{1'b1}};
 
   // Offsets wrap modulo the scratchpad size: channel bits above it are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^c0_wide) ^ (^c0_word_wide);
+  wire unused_ok = (^c0_wide) ^ (^c0_word_wide) ^ (^a_off_nib) ^ (^gk_word) ^ (^gk_nib_word) ^
+      (^gk_wide);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

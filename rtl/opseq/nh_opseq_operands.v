@@ -34,6 +34,9 @@ module nh_opseq_operands #(
     input  wire [                         7:0] a_zp,
     input  wire                                dw,
     input  wire                                bf16,
+    input  wire                                grouped,
+    input  wire                                a_nib,
+    input  wire                                a_nib_signed,
     // Checksum fault injection (register file)
     input  wire                                csum_inj_arm,
     input  wire                                csum_inj_tgt,
@@ -93,6 +96,8 @@ module nh_opseq_operands #(
     input  wire                                ge_cmd_last,
     input  wire                                ge_block_first,
     input  wire                                ge_zero,
+    input  wire                                ge_ahi,
+    input  wire [                  ARRAY_COLS-1:0] ge_cmask,
     // Command start and fields of the zero-point walk
     input  wire                                zp_start,
     input  wire [                    BA_W-1:0] p_base,
@@ -127,6 +132,7 @@ module nh_opseq_operands #(
     output wire [                    BA_W-1:0] ts_c_addr,
     output wire [                    BA_W-1:0] ts_p_addr,
     output wire                                ts_last,
+    output wire [                  ARRAY_COLS-1:0] ts_cmask,
     // Array edge (skewed operands and k-step flags)
     output wire [            ARRAY_ROWS*9-1:0] arr_a,
     output wire [              ARRAY_ROWS-1:0] arr_a_valid,
@@ -174,6 +180,7 @@ module nh_opseq_operands #(
   endgenerate
 
   wire [        2:0] emit_e;
+  wire [        2:0] a_emit_e;
   wire               release_cur;
   wire               a_cur_valid;
   wire [ROWS*8-1:0]  a_bytes;
@@ -250,7 +257,7 @@ module nh_opseq_operands #(
       .rsp_valid    (opa_rsp_valid),
       .rsp_rdata    (opa_rsp_rdata),
       .rsp_poison   (opa_rsp_poison),
-      .emit_e       (emit_e),
+      .emit_e       (a_emit_e),
       .emit_bytes   (a_bytes),
       .cur_valid    (a_cur_valid),
       .release_cur  (release_cur),
@@ -321,6 +328,9 @@ module nh_opseq_operands #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .grouped       (grouped),
+      .a_nib         (a_nib),
+      .a_nib_signed  (a_nib_signed),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
       .csum_inj_row  (csum_inj_row),
@@ -341,11 +351,14 @@ module nh_opseq_operands #(
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
       .ge_zero       (ge_zero),
+      .ge_ahi        (ge_ahi),
+      .ge_cmask      (ge_cmask),
       .a_cur_valid   (a_cur_valid),
       .a_bytes       (a_bytes),
       .b_cur_valid   (b_cur_valid),
       .b_bytes       (b_bytes),
       .emit_e        (emit_e),
+      .a_emit_e      (a_emit_e),
       .release_cur   (release_cur),
       .zb_next       (zb_next),
       .zb_full       (zb_full),
@@ -359,6 +372,7 @@ module nh_opseq_operands #(
       .ts_c_addr     (ts_c_addr),
       .ts_p_addr     (ts_p_addr),
       .ts_last       (ts_last),
+      .ts_cmask      (ts_cmask),
       .a_edge        (arr_a),
       .a_valid_edge  (arr_a_valid),
       .k_valid_edge  (arr_k_valid),

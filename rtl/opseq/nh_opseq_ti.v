@@ -8,7 +8,9 @@
 // ti_last. Raises NH_FLT_DESC at acceptance (info: the failed checks), one
 // NH_FLT_POISON per command for its first poisoned word (info: the word's
 // byte address) and NH_FLT_CHECKSUM for each tile whose drained sum differs
-// from its operand checksum (info from nh_opseq_csum).
+// from its operand checksum (info from nh_opseq_csum). Each entry carries
+// the command's C_TRANS (ti_c_trans) and the tile's written columns
+// (ti_col_mask: the kept columns of a GROUPED MATMUL's head mask).
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause); a checksum event that meets a
 // descriptor or poison event waits one cycle in a pending register.
@@ -52,6 +54,7 @@ module nh_opseq_ti #(
     input  wire [                BA_W-1:0] ts_c_addr,
     input  wire [                BA_W-1:0] ts_p_addr,
     input  wire                            ts_last,
+    input  wire [          ARRAY_COLS-1:0] ts_cmask,
     output wire                            ti_ok,
     // Poisoned responses of the operand sides
     input  wire                            a_poison_valid,
@@ -86,6 +89,8 @@ module nh_opseq_ti #(
     output wire [                     7:0] ti_job,
     output wire                            ti_desc_err,
     output wire [                     3:0] ti_in_fmt,
+    output wire                            ti_c_trans,
+    output wire [          ARRAY_COLS-1:0] ti_col_mask,
     // Fault events
     output wire                            flt_valid,
     output wire [           `NH_FLT_W-1:0] flt_src,
@@ -95,7 +100,8 @@ module nh_opseq_ti #(
 
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
-  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1;
+  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 +
+      ARRAY_COLS;
   localparam integer TI_DEPTH = 4;
 
   generate
@@ -111,6 +117,10 @@ module nh_opseq_ti #(
   wire [31:0] w0 = cmd_desc[`NH_DW(0)];
   wire [31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
   wire [31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
+  wire [31:0] w13 = cmd_desc[`NH_DW(`NH_AR_KERN_WORD)];
+  // MATMUL mode word bit 3: C_TRANS (CONV and DWCONV have kernel fields there)
+  localparam integer MODE_C_TRANS = 3;
+  reg         c_trans_reg;
   reg  [ 7:0] job_reg;
   reg  [ 1:0] out_fmt_reg;
   reg  [ 3:0] in_fmt_reg;
@@ -132,6 +142,7 @@ module nh_opseq_ti #(
       out_zp_reg     <= w2[`NH_AR_OUT_ZP];
       clip_lo_reg    <= w3[`NH_AR_CLIP_LO];
       clip_hi_reg    <= w3[`NH_AR_CLIP_HI];
+      c_trans_reg    <= (w0[`NH_HDR_OPCODE] == `NH_OP_MATMUL) & w13[MODE_C_TRANS];
     end
   end
 
@@ -143,6 +154,8 @@ module nh_opseq_ti #(
   reg  [CCNT_W-1:0] hold_cols_reg;
   reg  [  BA_W-1:0] hold_c_addr_reg;
   reg  [  BA_W-1:0] hold_p_addr_reg;
+  reg  [ARRAY_COLS-1:0] hold_cmask_reg;
+  reg  [ARRAY_COLS-1:0] ti_in_cmask;
   reg               poison_reg;
   reg               ti_push;
   reg  [RCNT_W-1:0] ti_in_rows;
@@ -170,6 +183,7 @@ module nh_opseq_ti #(
     ti_in_cols   = ts_cols;
     ti_in_c_addr = ts_c_addr;
     ti_in_p_addr = ts_p_addr;
+    ti_in_cmask  = ts_cmask;
     ti_in_last   = 1'b0;
     ti_in_err    = 1'b0;
     if (in_derr) begin
@@ -178,6 +192,7 @@ module nh_opseq_ti #(
       ti_in_cols   = {CCNT_W{1'b0}};
       ti_in_c_addr = c_base;
       ti_in_p_addr = p_base;
+      ti_in_cmask  = {ARRAY_COLS{1'b0}};
       ti_in_last   = 1'b1;
       ti_in_err    = 1'b1;
     end else if (hold_push) begin
@@ -186,6 +201,7 @@ module nh_opseq_ti #(
       ti_in_cols   = hold_cols_reg;
       ti_in_c_addr = hold_c_addr_reg;
       ti_in_p_addr = hold_p_addr_reg;
+      ti_in_cmask  = hold_cmask_reg;
       ti_in_last   = 1'b1;
     end else if (tile_end && !ts_last) begin
       ti_push = 1'b1;
@@ -205,6 +221,8 @@ module nh_opseq_ti #(
       .s_valid(ti_push),
       .s_ready(fifo_ready),
       .s_data ({
+        c_trans_reg,
+        ti_in_cmask,
         in_fmt_reg,
         ti_in_c_addr,
         c_stride,
@@ -229,9 +247,9 @@ module nh_opseq_ti #(
       .count  (fifo_count)
   );
 
-  assign {ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows, ti_cols, ti_out_fmt, ti_out_signed,
-          ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo, ti_clip_hi, ti_last, ti_poison,
-          ti_job, ti_desc_err} = fifo_out;
+  assign {ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
+          ti_cols, ti_out_fmt, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
+          ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
 
   // Hold register for the command's last tile information entry.
   always @(posedge clk) begin
@@ -250,6 +268,7 @@ module nh_opseq_ti #(
       hold_cols_reg   <= ts_cols;
       hold_c_addr_reg <= ts_c_addr;
       hold_p_addr_reg <= ts_p_addr;
+      hold_cmask_reg  <= ts_cmask;
     end
   end
 
@@ -350,7 +369,7 @@ module nh_opseq_ti #(
 
   // Other descriptor words are decoded by the command intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3);
+  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

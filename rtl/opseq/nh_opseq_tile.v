@@ -11,7 +11,10 @@
 // tile of row 0 in the first column block, whose tile information entry
 // then has zero rows (nothing is written). With a MATMUL head mask on the
 // columns (hm_n) the column blocks of pruned heads are skipped, one block
-// per cycle in ST_SKIP, and the last kept block ends the command.
+// per cycle in ST_SKIP, and the last kept block ends the command. With a
+// transposed output (c_trans) output element (m, n) is at C + n*C_stride +
+// m*size, so the row walk steps the output address by the element size and
+// a column block by ARRAY_COLS*C_stride.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides (or,
 // for a zero group, by the k loop).
@@ -32,6 +35,7 @@ module nh_opseq_tile #(
     input  wire                            conv,
     input  wire                            bf16,
     input  wire [                     1:0] out_shift,
+    input  wire                            c_trans,
     input  wire [                BA_W-1:0] a_base,
     input  wire [                BA_W-1:0] b_base,
     input  wire [                BA_W-1:0] c_base,
@@ -177,6 +181,8 @@ module nh_opseq_tile #(
   wire              walk_start;
   wire [      15:0] n_left;
   wire [  BA_W-1:0] bcol_step;
+  wire [  BA_W-1:0] c_row_step;
+  wire [  BA_W-1:0] c_blk_step;
   reg               reset_walker;
 
   assign walk       = (state_reg == ST_WALK);
@@ -189,6 +195,9 @@ module nh_opseq_tile #(
   assign n_left     = dim_n - n0_reg;
   // The walk ends with line ARRAY_COLS of the block: the next block's base.
   assign bcol_step  = bcol_reg + b_stride;
+  // Output address steps per row and per column block.
+  assign c_row_step = c_trans ? ({{(BA_W - 1) {1'b0}}, 1'b1} << out_shift) : c_stride;
+  assign c_blk_step = c_trans ? (c_stride << CB_LOG) : (COLS_B << out_shift);
   // Head mask: the block after this one belongs to head nx_head; a block is
   // the last when no kept head with columns follows it.
   assign cih_step    = cih_reg + COLS16;
@@ -297,7 +306,7 @@ module nh_opseq_tile #(
         blk_first_reg <= 1'b1;
         b_nb_reg      <= ({1'b0, widx_reg} < COLS_W) ? bcol_step : bcol_reg;
         p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
-        c_noff_reg    <= c_noff_reg + (COLS_B << out_shift);
+        c_noff_reg    <= c_noff_reg + c_blk_step;
         b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
       end
     end else if (blk_step) begin
@@ -306,7 +315,7 @@ module nh_opseq_tile #(
       blk_first_reg <= 1'b1;
       b_nb_reg      <= b_nb_reg + (b_stride << CB_LOG);
       p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
-      c_noff_reg    <= c_noff_reg + (COLS_B << out_shift);
+      c_noff_reg    <= c_noff_reg + c_blk_step;
       b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
     end
   end
@@ -325,7 +334,7 @@ module nh_opseq_tile #(
       crow_reg    <= c_base;
       pix_end_reg <= 1'b0;
     end else if (row_wr) begin
-      crow_reg <= crow_reg + c_stride;
+      crow_reg <= crow_reg + c_row_step;
       if (!last_pix) begin
         m_reg <= m_reg + 16'd1;
       end

@@ -557,6 +557,13 @@ module nh_npu_top #(
   wire [                        7:0]   ti_job;
   wire                                 ti_desc_err;
   wire [                        3:0]   ti_in_fmt;
+  // Transposed output and written columns of a tile: the vector unit of this
+  // release does not take them yet (its store of C_TRANS tiles and of column
+  // masks is not built).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                 ti_c_trans;
+  wire [                 ARRAY_COLS-1:0] ti_col_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                 csum_inj_arm;
   wire                                 csum_inj_tgt;
   wire [                        4:0]   csum_inj_row;
@@ -1016,6 +1023,8 @@ module nh_npu_top #(
       .ti_job        (ti_job),
       .ti_desc_err   (ti_desc_err),
       .ti_in_fmt     (ti_in_fmt),
+      .ti_c_trans    (ti_c_trans),
+      .ti_col_mask   (ti_col_mask),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
       .csum_inj_row  (csum_inj_row),

@@ -55,7 +55,10 @@ and ml-dtypes transaction-level model and onnxruntime.
   grouped mode; zero points at the array edge; wrapping INT32; ping-pong
   drain; checksum compare per tile; **keep lists** (output rows = the slot's
   COUNT) and the **head masks** of a matmul (output columns, HM_N, and K
-  ranges, HM_K, of pruned heads skipped).
+  ranges, HM_K, of pruned heads skipped); the **MATMUL mode word** in the
+  operand sequencer: grouped columns (GROUPED, one column per head with its
+  pruned heads' groups skipped), nibble-plane A (high signed, low unsigned)
+  and transposed-output tile addresses (C_TRANS, `ti_c_trans`).
 - **Compute path, BF16**: every ARRAY opcode and layout with two-byte
   elements; per PE pair one FP32 product former and four-stage FP32 adder
   (sized for 256 BF16 MACs per cycle in the macrocell; the operand
@@ -202,9 +205,15 @@ are reserved):
   precision and the low-plane refetch (and its SLVERR corner case, the REFETCH
   fault) do not exist, and the attention target (52% bytes, 60% cycles) is
   not measured. The command processor's ATTN reservation of the array,
-  vector unit and DMA channels, the DMA gather window, the grouped matmul
-  with contiguous groups and the 4-bit A operand that the sequencer needs
-  are not built either.
+  vector unit and DMA channels and the DMA gather window are not built
+  either (the operand sequencer's grouped matmul and nibble-plane A are).
+- Transposed output (C_TRANS) and the written-column mask of a grouped
+  matmul's head mask: the operand sequencer gives `ti_c_trans`,
+  `ti_c_addr`/`ti_c_stride` of the transposed layout and `ti_col_mask`,
+  but the vector unit of this release takes neither field (the top level
+  leaves them unconnected there), so it stores a C_TRANS tile row-major at
+  the transposed tile address and writes the pruned columns of a grouped
+  matmul with their zero sums.
 - Standalone VEC operations: the stream engine that reads scratchpad
   tensors through the lanes and stores the results, the table evaluation of
   exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
