@@ -446,6 +446,21 @@ cells, 146 um2.
 The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 
+Operand sequencer block (``make syn-block-opseq``, ``nh_opseq`` with the
+smallcell parameters: 4 x 4 array, 16 KiB in four banks, one A lane, one B
+lane and the parameter lane; 40% port delay), run on the design with the
+B lead and the MATMUL mode word: worst slack 88.0 ps (in2out 88.0, in2reg
+482.9, reg2out 816.5, reg2reg 1,293.2), 45,851 cells, no macro, 6,280 um2.
+The same block run on the sources before both changes: 117.5 ps (in2out
+117.5, in2reg 725.1, reg2out 821.9, reg2reg 1,464.9), 44,509 cells, 6,080
+um2. The worst path is the combinational ``abort_req`` to
+``csum_inj_taken`` (the injection is taken only by a k-step that fires,
+and abort holds every k-step), which the 40% input and output delays leave
+with 20% of the period; the worst input-to-register path is a descriptor
+field through the acceptance-cycle checks into the fault info register.
+In the smallcell the B lead is constant off (its ROW sides are not paced),
+so synthesis removes its logic; the macrocell was not synthesized again.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

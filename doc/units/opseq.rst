@@ -391,8 +391,10 @@ successor is not queued on the B side (a command's last group) alone. Words
 ``g[5:0] = 63`` (a carry into ``g[5:4]``), so only two of the 64 groups of a
 512-byte row see a conflict in each slot. B's words of the group ahead wait
 in its response queue (about 13 of the 16 entries per lane in steady state)
-until the corner-turn halves swap. A paced command with other strides keeps
-the same-cycle pacing and the bank schedule of the INT8 target. Other combinations are not paced: in smallcell a ROW group
+until the corner-turn halves swap. The lead costs one group of slots
+(eight cycles) before a command's first k-step. A paced command with other
+strides keeps the same-cycle pacing and the bank schedule of the INT8
+target. Other combinations are not paced: in smallcell a ROW group
 takes four slots for eight k-steps on each side, so each side takes its
 grants on its own and a bank conflict between the sides delays one of them
 by a cycle, which the unused half of the lane bandwidth absorbs (with pacing,
@@ -667,9 +669,11 @@ column-block boundaries.
 Timing
 ------
 
-The sequencer's modules are not among the blocks that the synthesis flow
-times on their own; they are timed inside the whole configuration
-(:doc:`../synthesis`). By construction the stages with the most logic are
+The sequencer is timed as one block with the smallcell parameters
+(``make syn-block-opseq``: 45,851 cells, worst slack 88.0 ps on the
+combinational ``abort_req`` to ``csum_inj_taken`` path with 40% port
+delays, register to register 1,293.2 ps; :doc:`../synthesis`) and inside
+the whole configurations. By construction the stages with the most logic are
 in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
 the request register, and the grant-to-slot-issue path of the paced sides,
 which starts at the scratchpad's combinational grant.
@@ -923,6 +927,30 @@ sum of its E2 operands, that the expected-sum FIFO never refuses a push and
 holds an entry for every drained sum, and that at most one checksum event is
 pending. ``nh_accum_chk`` compares each drained sum with its own sum of the
 tile's vectors at the drain port.
+
+B lead and mode word. With the B lead and the MATMUL mode word in place,
+the smallcell tests ``test_desc_errors``, ``test_gemm_random``,
+``test_gemm_layouts``, ``test_conv_random``, ``test_dwconv_random``, every
+``test_bf16_*`` test of the smallcell, ``test_array_no_bubble``,
+``test_array_block_switch``, ``test_array_contention``,
+``test_array_ecc_swap``, ``test_matmul_keep``, ``test_pruned_layers``,
+``test_pruned_tokens``, ``test_checksum_inj``, ``test_int8_fp_outputs`` and
+the three ``test_requant_*`` tests pass. The mode-word tests
+``test_matmul_nibble``, ``test_matmul_grouped``, ``test_matmul_ctrans`` and
+``test_ext_desc_errors`` (smallcell, written from the descriptor text) were
+run on this RTL: the nibble-plane and descriptor-error tests pass; every
+grouped case matches NumPy in its kept rows and columns, and the head-mask
+cases fail only because the vector unit writes the pruned columns
+(``ti_col_mask`` is not taken there); the transposed-output test fails
+because the vector unit stores C_TRANS tiles row-major.
+
+``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
+sides without the B lead issue their slots together and, with the B lead,
+that a paired slot has the same slot index on both sides, that A issues
+only while B is a group ahead and B only together with A then, and that
+the A group queue holds exactly the lead's groups more than the B queue.
+``nh_opseq_kloop_chk`` also asserts that a GROUPED group lies inside one
+word and feeds a kept column of its tile.
 
 ``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
 header read holds OPA lane 0 with a stable address until granted and only

@@ -61,8 +61,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   and transposed-output tile addresses (C_TRANS, `ti_c_trans`).
 - **Compute path, BF16**: every ARRAY opcode and layout with two-byte
   elements; per PE pair one FP32 product former and four-stage FP32 adder
-  (sized for 256 BF16 MACs per cycle in the macrocell; the operand
-  sequencer feeds half that rate today, see Known issues), even and odd
+  (256 BF16 MACs per cycle in the macrocell; the operand sequencer's B
+  side runs one group ahead of A for 512-byte row strides, so the BF16
+  matmul's reads fall in different banks), even and odd
   partial sums combined in the drain, DAZ, flush to zero, round to nearest
   even, canonical NaN.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
@@ -163,7 +164,7 @@ specification's.
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
 | INT8 256x256x256 matmul, operands resident, issue to completion | at most 38,000 cycles | 32,904 cycles (no empty k-step) | `test_matmul_target` |
-| BF16 256x256x256 matmul, same measure | reported beside INT8 (limit 76,000, the INT8 target times the MAC ratio) | 131,231 cycles (ideal 65,536): limit missed, see Known issues | `test_bf16_matmul_target` |
+| BF16 256x256x256 matmul, same measure | reported beside INT8 (limit 76,000, the INT8 target times the MAC ratio) | 67,743 cycles (ideal 65,536; 2,040 empty k-step cycles in 255 gaps of 8, the two bank-conflicting groups of each tile) | `test_bf16_matmul_target` |
 | 3-D DMA read, 68 KiB in 256-byte rows, unaligned, latency 100: R beats / cycles | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` |
 | gather of 1,024 of 2,048 rows of 1 KiB, latency 100: R beats / cycles | at least 90% | 99.2% (32,768 beats in 33,030 cycles) | `test_gather_target` |
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
@@ -179,6 +180,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
 | DMA alone (smallcell), before the keep-list readers | 80,939 cells (99,550 before), flop paths 696.7 ps | `make syn-block-dma` |
 | DMA alone (smallcell), with the keep-list readers, before the staging-buffer rework | 135,454 cells, slack 180.6 ps | `make syn-block-dma` |
+| operand sequencer alone (smallcell), with the B lead and the MATMUL mode word | 45,851 cells, slack 88.0 ps (an input-to-output path; register to register 1,293.2 ps); 44,509 cells, 117.5 ps (1,464.9 ps) before both | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables, selector | 34,970 cells, +211.5 ps; 16,701 cells, +101.6 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16; 4x4 array with BF16 | 7,385 cells (2,821 INT8 only), 1,306.3 ps; 54,742 cells (21,438), 1,115.9 ps | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path; function-table load engine | 16,795 cells (8,667 INT8 only), 919.6 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
@@ -233,11 +235,6 @@ are reserved):
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
-- `test_bf16_matmul_target` (macrocell): BF16 256x256x256 takes 131,231
-  cycles against the limit of 76,000 (the INT8 target times the MAC
-  ratio; ideal 65,536): the operand sides leave an 8-cycle gap after every
-  8-cycle group (65,528 bubble cycles), so BF16 runs at half the rate the
-  operand sequencer page states.
 - `test_vec_ops` (both configurations), `test_vec_ftab`,
   `test_vec_ftab_bounds`, `test_vec_abort`: the VEC operations are not
   built (above), so their commands complete with NO_ENGINE.
@@ -351,8 +348,8 @@ Weaknesses:
   `WDOG_LIMIT`, as a stall of the command processor.
 - Register address bits 1:0 are ignored; `$isunknown` checker rules never fire
   in a two-state simulator.
-- `nh_dma.v`, `nh_opseq.v`, `nh_npu_top.v` and `nh_imptab.v` are over 600
-  lines (mostly port lists and wiring); the row and column skew chains of
+- `nh_dma.v`, `nh_opseq.v`, `nh_opseq_emit.v`, `nh_npu_top.v` and
+  `nh_imptab.v` are over 600 lines (mostly port lists and wiring); the row and column skew chains of
   `nh_opseq_emit.v` are written twice.
 - The reference model runs one job at a time and cannot predict data races
   between engines or timing-dependent semaphore outcomes.
