@@ -294,6 +294,15 @@ Targets, sign-off and flow:
   ones), the BF16 matmul (about 685 s) and the INT8 matmul (about 190 s).
 
 Weaknesses:
+- The MATMUL mode word (GROUPED, A_PLANE, C_TRANS) has no test in this
+  suite; the smallcell mode-word tests written from the descriptor text
+  (`test_matmul_nibble`, `test_matmul_grouped`, `test_matmul_ctrans`,
+  `test_ext_desc_errors`) were run on this RTL: the nibble-plane and
+  descriptor-error tests pass, the grouped test fails only on the pruned
+  columns of its head-mask cases and the transposed test fails, both on
+  the vector unit's side (above). The operand sequencer's B lead runs in
+  `test_bf16_matmul_target` and in any macrocell matmul or convolution whose
+  A or B row stride is a multiple of 512 bytes.
 - The importance-table update path stalls the stream for up to 3 cycles
   when one entry is updated twice within 3 beats (each update rounds on the
   previous result and the adder loop is 4 cycles); updates of different
