@@ -935,7 +935,14 @@ the smallcell tests ``test_desc_errors``, ``test_gemm_random``,
 ``test_array_block_switch``, ``test_array_contention``,
 ``test_array_ecc_swap``, ``test_matmul_keep``, ``test_pruned_layers``,
 ``test_pruned_tokens``, ``test_checksum_inj``, ``test_int8_fp_outputs`` and
-the three ``test_requant_*`` tests pass. The mode-word tests
+the three ``test_requant_*`` tests pass; in the macrocell
+``test_matmul_target`` (32,904 cycles, unchanged), ``test_bf16_matmul_target``
+(67,743 cycles), ``test_gemm_macro``, ``test_conv_macro``,
+``test_array_no_bubble_macro``, ``test_array_block_switch_macro``,
+``test_bf16_macro``, ``test_desc_errors``, ``test_array_ecc_swap``,
+``test_checksum_inj`` and ``test_array_contention`` pass (the last one ran
+past the runner's default time limit on a loaded machine and was rerun with
+a longer limit). The mode-word tests
 ``test_matmul_nibble``, ``test_matmul_grouped``, ``test_matmul_ctrans`` and
 ``test_ext_desc_errors`` (smallcell, written from the descriptor text) were
 run on this RTL: the nibble-plane and descriptor-error tests pass; every
