@@ -34,6 +34,9 @@ module nh_opseq_operands #(
     input  wire [                         7:0] a_zp,
     input  wire                                dw,
     input  wire                                bf16,
+    input  wire                                grouped,
+    input  wire                                a_nib,
+    input  wire                                a_nib_signed,
     // Checksum fault injection (register file)
     input  wire                                csum_inj_arm,
     input  wire                                csum_inj_tgt,
@@ -42,6 +45,7 @@ module nh_opseq_operands #(
     input  wire [                        31:0] csum_inj_mask,
     output wire                                csum_inj_taken,
     input  wire                                pace,
+    input  wire                                pace_lead,
     input  wire [                    BA_W-1:0] a_stride,
     input  wire [                    BA_W-1:0] b_stride,
     // Line base tables of the tile walker and their releases
@@ -92,6 +96,8 @@ module nh_opseq_operands #(
     input  wire                                ge_cmd_last,
     input  wire                                ge_block_first,
     input  wire                                ge_zero,
+    input  wire                                ge_ahi,
+    input  wire [                  ARRAY_COLS-1:0] ge_cmask,
     // Command start and fields of the zero-point walk
     input  wire                                zp_start,
     input  wire [                    BA_W-1:0] p_base,
@@ -126,6 +132,7 @@ module nh_opseq_operands #(
     output wire [                    BA_W-1:0] ts_c_addr,
     output wire [                    BA_W-1:0] ts_p_addr,
     output wire                                ts_last,
+    output wire [                  ARRAY_COLS-1:0] ts_cmask,
     // Array edge (skewed operands and k-step flags)
     output wire [            ARRAY_ROWS*9-1:0] arr_a,
     output wire [              ARRAY_ROWS-1:0] arr_a_valid,
@@ -173,6 +180,7 @@ module nh_opseq_operands #(
   endgenerate
 
   wire [        2:0] emit_e;
+  wire [        2:0] a_emit_e;
   wire               release_cur;
   wire               a_cur_valid;
   wire [ROWS*8-1:0]  a_bytes;
@@ -189,6 +197,12 @@ module nh_opseq_operands #(
   wire               b_progress;
   wire               a_self_ok;
   wire               b_self_ok;
+  wire               a_go_ok;
+  wire               b_go_ok;
+  wire               a_has_grp;
+  wire               b_has_grp;
+  wire               a_slot_last;
+  wire               b_slot_last;
   wire               emit_idle;
   wire               emit_progress;
   wire               zp_idle;
@@ -233,16 +247,17 @@ module nh_opseq_operands #(
       .g_tsel       (ga_tsel),
       .g_last       (ga_last),
       .slot_step    (a_stride),
-      .pace_en      (pace),
-      .peer_ok      (b_self_ok),
+      .go_ok        (a_go_ok),
       .self_ok      (a_self_ok),
+      .has_grp      (a_has_grp),
+      .slot_last_now(a_slot_last),
       .req_valid    (opa_req_valid),
       .req_ready    (opa_req_ready),
       .req_addr     (opa_req_addr),
       .rsp_valid    (opa_rsp_valid),
       .rsp_rdata    (opa_rsp_rdata),
       .rsp_poison   (opa_rsp_poison),
-      .emit_e       (emit_e),
+      .emit_e       (a_emit_e),
       .emit_bytes   (a_bytes),
       .cur_valid    (a_cur_valid),
       .release_cur  (release_cur),
@@ -278,9 +293,10 @@ module nh_opseq_operands #(
       .g_tsel       (gb_tsel),
       .g_last       (gb_last),
       .slot_step    (b_stride),
-      .pace_en      (pace),
-      .peer_ok      (a_self_ok),
+      .go_ok        (b_go_ok),
       .self_ok      (b_self_ok),
+      .has_grp      (b_has_grp),
+      .slot_last_now(b_slot_last),
       .req_valid    (opb_req_valid[OPB_B-1:0]),
       .req_ready    (opb_req_ready[OPB_B-1:0]),
       .req_addr     (opb_req_addr[OPB_B*WA_W-1:0]),
@@ -312,6 +328,9 @@ module nh_opseq_operands #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .grouped       (grouped),
+      .a_nib         (a_nib),
+      .a_nib_signed  (a_nib_signed),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
       .csum_inj_row  (csum_inj_row),
@@ -332,11 +351,14 @@ module nh_opseq_operands #(
       .ge_cmd_last   (ge_cmd_last),
       .ge_block_first(ge_block_first),
       .ge_zero       (ge_zero),
+      .ge_ahi        (ge_ahi),
+      .ge_cmask      (ge_cmask),
       .a_cur_valid   (a_cur_valid),
       .a_bytes       (a_bytes),
       .b_cur_valid   (b_cur_valid),
       .b_bytes       (b_bytes),
       .emit_e        (emit_e),
+      .a_emit_e      (a_emit_e),
       .release_cur   (release_cur),
       .zb_next       (zb_next),
       .zb_full       (zb_full),
@@ -350,6 +372,7 @@ module nh_opseq_operands #(
       .ts_c_addr     (ts_c_addr),
       .ts_p_addr     (ts_p_addr),
       .ts_last       (ts_last),
+      .ts_cmask      (ts_cmask),
       .a_edge        (arr_a),
       .a_valid_edge  (arr_a_valid),
       .k_valid_edge  (arr_k_valid),
@@ -376,6 +399,22 @@ module nh_opseq_operands #(
       .cs_c_addr     (cs_c_addr),
       .idle          (emit_idle),
       .progress      (emit_progress)
+  );
+
+  // Slot pacing of the two sides (with the B lead of long row strides).
+  nh_opseq_pace u_pace (
+      .clk        (clk),
+      .rst        (rst),
+      .flush      (flush),
+      .pace       (pace),
+      .lead       (pace_lead),
+      .a_self_ok  (a_self_ok),
+      .a_slot_last(a_slot_last),
+      .a_go_ok    (a_go_ok),
+      .b_self_ok  (b_self_ok),
+      .b_has_grp  (b_has_grp),
+      .b_slot_last(b_slot_last),
+      .b_go_ok    (b_go_ok)
   );
 
   // B zero points on the parameter lane. It reads only in cycles in which
@@ -449,6 +488,12 @@ module nh_opseq_operands #(
   assign b_poison_addr  = fb_poison_valid ? fb_poison_addr : zp_poison_addr;
 
   assign idle        = a_idle & b_idle & zp_idle & emit_idle;
+
+  // The A queue is never empty while the pacing waits for it (it holds the
+  // group that the B side completed ahead), so its status is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pace = a_has_grp;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign outstanding = a_outstanding | b_outstanding | zp_outstanding;
   assign progress    = a_progress | b_progress | zp_progress | emit_progress;
 
