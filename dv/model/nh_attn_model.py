@@ -115,36 +115,48 @@ def _round_up(x, n):
     return -(-x // n) * n
 
 
-def work_regions(f, cfg, n_kept, h_kept):
-    """(name, offset, size) of the work-area regions, offsets from WORK, each
-    64-byte aligned, in the page's order; regions of size 0 are left out."""
-    r = chunk_rows(cfg, f["many"])
-    t_r = _round_up(n_kept, r)
-    # Q' is NQ rounded up to ARRAY_ROWS for many queries (queries are array
-    # rows); a single query keeps one row per head (Q' = 1): with the
-    # rounding, the single-query target's score and P buffers alone would
-    # be 5 MiB, beyond the macrocell's scratchpad.
-    q_r = _round_up(f["nq"], cfg.array_rows) if f["many"] else f["nq"]
-    e = f["h"] * f["dim"] // (2 if f["nibble"] else 1)
+def fetch_rows(cfg):
+    """``RC = max(ARRAY_ROWS, 8)``: kept tokens per fetch chunk."""
+    return max(cfg.array_rows, 8)
+
+
+def work_regions(f, cfg, n_kept, h_kept=None):
+    """(name, offset, size) of the single query's work-area regions
+    (attention sequencer page, "Work area"), offsets from WORK, each at the
+    next multiple of 64 bytes, in the page's order; regions of size 0 take
+    no space.  ``n_kept`` is ``T'`` (the slot's COUNT with KL_TOKENS, else
+    T); every per-head region has a row for each of the H heads, pruned or
+    not, so ``h_kept`` does not enter (kept for the callers' signature).
+    MANY has no fixed work area (an empty list)."""
+    if f["many"]:
+        return []
+    rc = fetch_rows(cfg)
+    h, dim = f["h"], f["dim"]
+    e = h * dim
+    ek = e // 2 if f["nibble"] else e
+    tp = max(-(-n_kept // rc), 1) * rc
     sizes = [
-        ("k", 2 * r * e),
-        ("v", 2 * r * f["h"] * f["dim"]),
-        ("score", 4 * h_kept * q_r * t_r),
-        ("low_score", 4 * r * t_r if f["nibble"] else 0),
-        ("state", 8 * h_kept * q_r),
-        ("p", h_kept * q_r * t_r),
-        ("delta", 4 * f["t"] if f["many"] and f["imp"] else 0),
+        ("k", 2 * rc * ek),
+        ("v", 2 * rc * e),
+        ("score", 4 * h * tp),
+        ("low_score", 4 * tp if f["nibble"] else 0),
+        ("state", 8 * h),
+        ("p", h * tp),
+        ("o_partial", 4 * h * dim),
+        ("records", 32 * h),
     ]
     out = []
     off = 0
     for name, size in sizes:
         if size:
+            off = _round_up(off, d.ATTN_WORK_ALIGN)
             out.append((name, off, size))
-            off += _round_up(size, d.ATTN_WORK_ALIGN)
+            off += size
     return out
 
 
-def work_bytes(f, cfg, n_kept, h_kept):
+def work_bytes(f, cfg, n_kept, h_kept=None):
+    """Bytes from WORK to the end of the last region."""
     regions = work_regions(f, cfg, n_kept, h_kept)
     return regions[-1][1] + regions[-1][2] if regions else 0
 
@@ -422,7 +434,9 @@ def footprint(model, words):
     row = f["h"] * f["dim"] * out_size(f)
     for qq in range(f["nq"]):
         model._mark_spad(f["o"] + qq * f["o_stride"], row)
-    size = work_bytes(f, model.cfg, f["t"], f["h"])
+    size = work_bytes(f, model.cfg, f["t"])
+    if f["many"] and f["work"] < model.cfg.spad_bytes:
+        size = model.cfg.spad_bytes - f["work"]
     if size:
         model._mark_spad(f["work"], size)
     if f["imp"]:
@@ -469,12 +483,17 @@ def execute(model, words):
     heads = np.array([h for h in range(f["h"])
                       if head_mask is None or h >= MASK_HEADS or head_mask >> h & 1],
                      dtype=np.int64)
-    wsize = work_bytes(f, cfg, tokens.size, heads.size)
-    if f["work"] + wsize > cfg.spad_bytes:
+    if f["many"] and not getattr(cfg, "attn_many", False):
+        # MANY is not built in this release: DESC_ERR once the checks that
+        # need the slot and the parameter record have passed.
         return desc_err
-    if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
-        # Found while the list is read: chunk fetches may have been issued.
-        model._mark_spad(f["work"], wsize)
+    wsize = work_bytes(f, cfg, tokens.size)
+    if f["many"]:
+        # The regions of MANY are not fixed: the model's prefill (with
+        # ``attn_many``) bounds none and leaves the area from WORK to the
+        # end of the scratchpad not determined.
+        wsize = cfg.spad_bytes - f["work"] if f["work"] < cfg.spad_bytes else 0
+    elif f["work"] + wsize > cfg.spad_bytes:
         return desc_err
     table = model.ftab
     if any(REGIONS_USED >> g & 1 and table.unknown[g] for g in range(d.FTAB_REGIONS)):
@@ -483,6 +502,11 @@ def execute(model, words):
                   if REGIONS_USED >> g & 1 and not table.loaded[g])
     if missing:
         return (d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False)
+    if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
+        # Found by the DMA while it reads the list for a chunk: the column
+        # records and fetches of earlier chunks may have been written.
+        model._mark_spad(f["work"], wsize)
+        return desc_err
     h, dim = f["h"], f["dim"]
     row = h * dim
     q_idx = f["q"] + np.arange(f["nq"] * row, dtype=np.int64)

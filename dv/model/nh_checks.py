@@ -150,7 +150,11 @@ CHK_KEEP_COUNT = 1 << 9  # keep-list COUNT above the output rows
 
 def mode_ok(f):
     """The MATMUL mode word's own rules (Descriptors, jobs and numerics,
-    ARRAY "MATMUL mode word"): reserved bits 15:4 zero, A_PLANE not 3;
+    ARRAY "MATMUL mode word", and the attention sequencer page, "Extensions
+    of other units"): reserved bits 15:9 zero, A_PLANE not 3; A_GKMAJOR,
+    B_GSTRIDE, ACC_C and IMP_HEAD only with GROUPED; A_GSTRIDE zero without
+    A_GKMAJOR; A_GKMAJOR without A_PLANE; ACC and ACC_STRIDE multiples of 8
+    with ACC_C;
     GROUPED with GROUP_K nonzero, K = N*GROUP_K, A_KMAJOR clear, INT8
     input, HM_N and HM_K clear; GROUP_K zero without GROUPED; A_PLANE
     nonzero with A_ZP zero and A_KMAJOR clear.  True for CONV and DWCONV,
@@ -159,12 +163,21 @@ def mode_ok(f):
         return True
     if f["mode_rsvd"] or f["a_plane"] == 3:
         return False
+    grouped_only = f["a_gkmajor"] or f["b_gstride"] or f["acc_c"] or f["imp_head"]
     if f["grouped"]:
         if f["group_k"] == 0 or f["k"] != f["n"] * f["group_k"]:
             return False
         if f["a_kmajor"] or f["in_fmt"] == d.FMT_BF16 or f["hm_n"] or f["hm_k"]:
             return False
-    elif f["group_k"]:
+        # With GROUPED, w14 is GROUP_SKIP and A_GSTRIDE (HEAD_N and HEAD_K
+        # have no meaning without HM_N and HM_K).
+        if f["a_gstride"] and not f["a_gkmajor"]:
+            return False
+        if f["a_gkmajor"] and f["a_plane"]:
+            return False
+        if f["acc_c"] and (f["acc"] % 8 or f["acc_stride"] % 8):
+            return False
+    elif f["group_k"] or grouped_only:
         return False
     if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
         return False
@@ -281,5 +294,7 @@ def out_elem_bytes(out_fmt):
 
 
 def fp_path(f):
-    """True when an ARRAY command takes the floating-point output path."""
-    return f["in_fmt"] == d.FMT_BF16 or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)
+    """True when an ARRAY command takes the floating-point output path (a
+    MATMUL with FP_PATH takes it for INT8 and INT32 outputs too)."""
+    return (f["in_fmt"] == d.FMT_BF16 or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)
+            or bool(f.get("fp_path_bit")))

@@ -179,8 +179,28 @@ _EXTENSION_FIELDS = {
     "AR_GROUPED": 0,
     "AR_A_PLANE": (2, 1),
     "AR_C_TRANS": 3,
-    "AR_MODE_RSVD": (15, 4),
+    # Attention sequencer page, "Extensions of other units": the grouped
+    # MATMUL's A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH and IMP_HEAD bits, w14
+    # GROUP_SKIP and A_GSTRIDE (GROUPED only), w15 ACC, w3 ACC_STRIDE.
+    "AR_A_GKMAJOR": 4,
+    "AR_B_GSTRIDE": 5,
+    "AR_ACC_C": 6,
+    "AR_FP_PATH": 7,
+    "AR_IMP_HEAD": 8,
+    "AR_MODE_RSVD": (15, 9),
     "AR_GROUP_K": (31, 16),
+    "AR_GRP_WORD": 14,
+    "AR_GROUP_SKIP": (15, 0),
+    "AR_A_GSTRIDE": (31, 16),
+    "AR_ACC_WORD": 15,
+    "AR_ACC_STRIDE_WORD": 3,
+    "AR_ACC_STRIDE": (31, 16),
+    # VEC sub-operations of the attention sequencer: w2 bits 22 and 23,
+    # w13 ROW_MASK.
+    "VEC_ATT_INIT": 22,
+    "VEC_ATT_KLIST": 23,
+    "VEC_ROW_MASK_WORD": 13,
+    "VEC_ROW_MASK": (15, 0),
     "A_PLANE_INT8": 0,
     "A_PLANE_HI": 1,
     "A_PLANE_LO": 2,
@@ -486,6 +506,14 @@ def matmul(
     a_plane=0,
     c_trans=False,
     mode_rsvd=0,
+    a_gkmajor=False,
+    a_gstride=0,
+    b_gstride=False,
+    acc=None,
+    acc_stride=0,
+    fp_path=False,
+    imp_head=False,
+    group_skip=0,
     **hdr,
 ):
     """MATMUL C[m][n] = sum_k (a(m,k) - a_zp) * (b(k,n) - zb(n)), post-processed.
@@ -495,8 +523,11 @@ def matmul(
     signedness.  ``out_fmt``: 'int8', 'int32' or a code.  The mode word
     (word 13): ``grouped`` and ``group_k`` (GROUPED, GROUP_K), ``a_plane``
     (0 INT8, 1 or 'hi' high nibble plane, 2 or 'lo' low plane, 3 reserved),
-    ``c_trans`` (transposed output) and ``mode_rsvd`` (bits 15:4, for
-    descriptor-error tests).
+    ``c_trans`` (transposed output) and ``mode_rsvd`` (bits 15:9, for
+    descriptor-error tests); the attention extensions ``a_gkmajor`` with
+    ``a_gstride`` (w14 31:16), ``b_gstride``, ``acc`` (None, or the ACC
+    address: sets ACC_C and w15) with ``acc_stride`` (w3 31:16),
+    ``fp_path``, ``imp_head`` and ``group_skip`` (w14 15:0).
     """
     words = _header(OP_MATMUL, job, **hdr)
     _array_common(
@@ -517,6 +548,18 @@ def matmul(
     set_field(words, AR_MODE_WORD, AR_A_PLANE, a_plane, "a_plane")
     set_field(words, AR_MODE_WORD, AR_C_TRANS, _flag(c_trans))
     set_field(words, AR_MODE_WORD, AR_MODE_RSVD, mode_rsvd, "mode_rsvd")
+    set_field(words, AR_MODE_WORD, AR_A_GKMAJOR, _flag(a_gkmajor))
+    set_field(words, AR_MODE_WORD, AR_B_GSTRIDE, _flag(b_gstride))
+    set_field(words, AR_MODE_WORD, AR_ACC_C, _flag(acc is not None))
+    set_field(words, AR_MODE_WORD, AR_FP_PATH, _flag(fp_path))
+    set_field(words, AR_MODE_WORD, AR_IMP_HEAD, _flag(imp_head))
+    if a_gstride or group_skip:
+        set_field(words, AR_GRP_WORD, AR_A_GSTRIDE, a_gstride, "a_gstride")
+        set_field(words, AR_GRP_WORD, AR_GROUP_SKIP, group_skip, "group_skip")
+    if acc is not None:
+        words[AR_ACC_WORD] = acc
+    if acc_stride:
+        set_field(words, AR_ACC_STRIDE_WORD, AR_ACC_STRIDE, acc_stride, "acc_stride")
     return _words_to_bytes(words)
 
 
@@ -957,9 +1000,20 @@ def decode(desc):
                 a_plane=get_field(words, AR_MODE_WORD, AR_A_PLANE),
                 c_trans=get_field(words, AR_MODE_WORD, AR_C_TRANS),
                 mode_rsvd=get_field(words, AR_MODE_WORD, AR_MODE_RSVD),
+                a_gkmajor=get_field(words, AR_MODE_WORD, AR_A_GKMAJOR),
+                b_gstride=get_field(words, AR_MODE_WORD, AR_B_GSTRIDE),
+                acc_c=get_field(words, AR_MODE_WORD, AR_ACC_C),
+                fp_path_bit=get_field(words, AR_MODE_WORD, AR_FP_PATH),
+                imp_head=get_field(words, AR_MODE_WORD, AR_IMP_HEAD),
+                group_skip=get_field(words, AR_GRP_WORD, AR_GROUP_SKIP),
+                a_gstride=get_field(words, AR_GRP_WORD, AR_A_GSTRIDE),
+                acc=words[AR_ACC_WORD],
+                acc_stride=get_field(words, AR_ACC_STRIDE_WORD, AR_ACC_STRIDE),
             )
         else:
-            out.update(grouped=0, group_k=0, a_plane=0, c_trans=0, mode_rsvd=0)
+            out.update(grouped=0, group_k=0, a_plane=0, c_trans=0, mode_rsvd=0, a_gkmajor=0,
+                       b_gstride=0, acc_c=0, fp_path_bit=0, imp_head=0, group_skip=0,
+                       a_gstride=0, acc=0, acc_stride=0)
     elif opcode == OP_SELECT:
         out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC))
     elif opcode == OP_IMP_CLEAR:

@@ -39,6 +39,7 @@ from . import nh_fp
 from . import nh_imp_model
 from . import nh_numerics
 from . import nh_vec
+from . import nh_vec_att
 from .nh_checks import ModelError, NotModelled
 from .nh_faults import FaultEvent, FaultManager  # noqa: F401 - part of this API
 
@@ -87,6 +88,10 @@ class ModelConfig:
     # ATTN runs as the attention sequencer page defines it; False (no
     # attention sequencer in this release): it completes with NO_ENGINE
     attn_engine: bool = False
+    # MANY (prefill) runs as the model's reading of the page's outline;
+    # False (the page's release scope): a MANY ATTN that passes the checks
+    # completes with DESC_ERR
+    attn_many: bool = False
     # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
     # (False: every VECTOR command completes with NO_ENGINE)
     vector_table: bool = True
@@ -265,6 +270,10 @@ class NpuModel:
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
         self.ftab = nh_vec.FunctionTable()  # regions not loaded after reset
+        # The last ATT_FLAG's flags (the att_flag port) and the last IMP_HEAD
+        # MATMUL's head sums {column: FP32 bits} (the head stream).
+        self.att_flags = None
+        self.imp_head_last = None
         self._reset_select()
 
     def write(self, addr, data):
@@ -657,6 +666,15 @@ class NpuModel:
             rows, width = nh_checks.array_out_shape(f, opcode)
             for m in range(rows):
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
+            if f["imp_head"]:
+                self.imp_undet = True
+        elif (opcode == d.OP_VEC and self.cfg.vector_ops
+              and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) in nh_vec_att.ATT_OPS):
+            ranges, tables = nh_vec_att.att_footprint(words, self.cfg.max_heads)
+            for addr, length in ranges:
+                self._mark_spad(addr, length)
+            if tables:
+                self.imp_undet = True
         elif opcode == d.OP_VEC and self.cfg.vector_ops:
             f = nh_vec.decode_vec(words)
             if nh_vec.check_vec(f):
@@ -962,9 +980,21 @@ class NpuModel:
         if keep is None:
             return
         f, n_keep, k_keep = keep
+        if kind == "matmul" and f["grouped"] and f["group_skip"]:
+            # GROUP_SKIP: group n < 16 with its bit set is skipped as a
+            # pruned head, in addition to KL_HEADS.
+            cols = np.arange(f["n"]) if n_keep is None else n_keep
+            n_keep = np.array([c for c in cols if c >= 16 or not f["group_skip"] >> int(c) & 1],
+                              dtype=np.int64)
+        if kind == "matmul" and f["imp_head"] and not nh_checks.fp_path(f):
+            raise NotModelled("IMP_HEAD on the integer output path (the head sums are of the "
+                              "floating-point path's v)")
         spad = self.spad_np
+        v_fp = None
         if nh_checks.fp_path(f):
             out = self._array_fp(f, kind, k_keep)
+            if out is not None:
+                out, v_fp = out
             if out is None:
                 self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
                                info_specified=False)
@@ -1011,10 +1041,43 @@ class NpuModel:
             index_arr, out, undet = index_arr[:, cols], out[:, cols], undet[:, cols]
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
+        if kind == "matmul" and f["imp_head"]:
+            self._imp_head(f, v_fp, n_keep, undet)
         self._complete(ring, index, words, name, d.ST_OK, None, None)
+
+    def _imp_head(self, f, v_fp, n_keep, undet):
+        """IMP_HEAD (attention sequencer page, "Extensions of other units"):
+        per column not skipped, the sum of ``|v|`` over the rows in
+        ascending order from +0, each add ``fl``; the head stream then
+        updates ``s_h[n] = fl(s_h[n] + sum)``."""
+        cols = np.arange(f["n"]) if n_keep is None else n_keep
+        mag = (np.asarray(v_fp, dtype=np.uint32) & 0x7FFFFFFF).astype(np.uint32)
+        total = np.zeros(f["n"], dtype=np.uint32)
+        for m in range(f["m"]):
+            total = nh_fp.fp32_add(total, mag[m])
+        imp = self.imp
+        for c in cols:
+            c = int(c)
+            if c >= imp.max_heads:
+                raise NotModelled("an IMP_HEAD column at or above the head table's size")
+            imp.head[c] = nh_fp.fp32_add(imp.head[c:c + 1], total[c:c + 1])[0]
+        if undet.any():
+            self.imp_undet = True
+        self.imp_head_last = {int(c): int(total[int(c)]) for c in cols}
 
     def _vector(self, ring, index, words, name, opcode):
         """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
+        words_op = d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP)
+        if opcode == d.OP_VEC and self.cfg.vector_ops and words_op in nh_vec_att.ATT_OPS:
+            res = nh_vec_att.execute_att(self.spad_np, self._spad_indet, self.ftab, self.imp,
+                                         words, self.cfg)
+            if res.flags is not None:
+                self.att_flags = res.flags
+            if res.tables_undetermined:
+                self.imp_undet = True
+            self._complete(ring, index, words, name, res.status, res.src, res.info,
+                           info_specified=res.info_specified)
+            return
         if opcode == d.OP_VEC:
             res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
                                      self.cfg.vec_lanes, self.cfg.vector_ops)
@@ -1024,8 +1087,9 @@ class NpuModel:
                        info_specified=res.info_specified)
 
     def _array_fp(self, f, kind, k_keep=None):
-        """Stored bytes [M, N*size] of an ARRAY command on the floating-point
-        output path (BF16 input, or BF16 or FP32 output); ``None`` for a BF16
+        """(stored bytes [M, N*size], FP32 ``v`` [M, N]) of an ARRAY command on
+        the floating-point output path (BF16 input, BF16 or FP32 output, or
+        a MATMUL with FP_PATH); ``None`` for a BF16
         command whose records carry a nonzero B zero point (a descriptor
         error whose reporting unit and info the specification leaves open).
         ``k_keep``: None or the boolean mask over k of the terms taken."""
@@ -1044,7 +1108,7 @@ class NpuModel:
         v = nh_fp.fp_output(acc, bf16_in, f["bias_en"], bias, scale)
         return nh_fp.store_bytes(v, f["out_fmt"], f["out_zp"], f["out_signed"], f["clip_en"],
                                  f["clip_lo"], f["clip_hi"],
-                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32))
+                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32)), v
 
     # -- register file view ------------------------------------------------------
 

@@ -145,6 +145,11 @@ def mode_a_index(f):
     (row-major A; a nibble plane holds element k in byte k >> 1)."""
     m_idx = np.arange(f["m"], dtype=np.int64)
     k_idx = np.arange(f["k"], dtype=np.int64)
+    if f.get("a_gkmajor"):
+        # a(m, n*GROUP_K + j) = A[j*A_stride + n*A_GSTRIDE + m].
+        grp, j = k_idx // f["group_k"], k_idx % f["group_k"]
+        return (f["a"] + (j * f["a_stride"] + grp * f["a_gstride"])[None, :]
+                + m_idx[:, None])
     col = k_idx >> 1 if f["a_plane"] else k_idx
     return f["a"] + m_idx[:, None] * f["a_stride"] + col[None, :]
 
@@ -167,8 +172,31 @@ def mode_b_index(f):
     """Scratchpad byte address [K] of B[k] of a grouped MATMUL (one vector
     of N*GROUP_K elements), or [K, N] of b(k,n) otherwise."""
     if f["grouped"]:
-        return f["b"] + np.arange(f["k"], dtype=np.int64)
+        k_idx = np.arange(f["k"], dtype=np.int64)
+        if f.get("b_gstride"):
+            # b(n*GROUP_K + j, n) = B[n*B_stride + j].
+            return f["b"] + (k_idx // f["group_k"]) * f["b_stride"] + k_idx % f["group_k"]
+        return f["b"] + k_idx
     return matmul_index(f)[1]
+
+
+def acc_index(f):
+    """Scratchpad byte address [M, N] of the INT32 partial that ACC_C adds
+    to acc(m, n): ``ACC + n*ACC_STRIDE + 4m`` with C_TRANS, else ``ACC +
+    m*ACC_STRIDE + 4n``."""
+    m_idx = np.arange(f["m"], dtype=np.int64)[:, None]
+    n_idx = np.arange(f["n"], dtype=np.int64)[None, :]
+    if f["c_trans"]:
+        return f["acc"] + n_idx * f["acc_stride"] + 4 * m_idx
+    return f["acc"] + m_idx * f["acc_stride"] + 4 * n_idx
+
+
+def acc_partial(spad, f):
+    """The INT32 partials [M, N] (int64) of a MATMUL with ACC_C."""
+    idx = acc_index(f)[..., None] + np.arange(4, dtype=np.int64)
+    raw = _gather(spad, idx)
+    val = raw[..., 0] | (raw[..., 1] << 8) | (raw[..., 2] << 16) | (raw[..., 3] << 24)
+    return np.where(val >= (1 << 31), val - INT32_MOD, val)
 
 
 def mode_accumulate(spad, f, b_zp, k_keep=None):
@@ -187,6 +215,9 @@ def mode_accumulate(spad, f, b_zp, k_keep=None):
     else:
         b_val = as_signed8(_gather(spad, mode_b_index(f)), f["b_signed"])
         acc = _exact_matmul(a_val - a_zp, b_val - b_zp[None, :])
+    if f.get("acc_c"):
+        # acc' = wrap32(acc + partial), before the output path.
+        acc = acc + acc_partial(spad, f)
     return wrap32(acc)
 
 
@@ -200,7 +231,11 @@ def mode_operands_undetermined(undet, f):
         b_bad = undet[b_index].reshape(f["n"], f["group_k"]).any(axis=1)
     else:
         b_bad = undet[b_index].any(axis=0)
-    return a_bad[:, None] | b_bad[None, :]
+    out = a_bad[:, None] | b_bad[None, :]
+    if f.get("acc_c"):
+        idx = (acc_index(f)[..., None] + np.arange(4, dtype=np.int64)) % size
+        out = out | undet[idx].any(axis=2)
+    return out
 
 
 def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):

@@ -398,7 +398,8 @@ SENT = 0xA5
 
 
 def new_model(engine=True, table=True):
-    cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=1 << 20), attn_engine=engine)
+    cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=1 << 20), attn_engine=engine,
+                              attn_many=True)
     model = nh_model.NpuModel(cfg)
     if table:
         model.ftab.words[:] = np.array(image_words(), dtype=np.uint64)
@@ -487,7 +488,7 @@ def test_command_chunks_and_causal_mask(config, nq, t, causal):
     qv, k, v = operands(75, nq, h, dim, t)
     p = params(default_scale(dim), out_zp=-1)
     cfg = getattr(nh_model.ModelConfig, config)(mem_size=1 << 20)
-    model = nh_model.NpuModel(dataclasses.replace(cfg, attn_engine=True))
+    model = nh_model.NpuModel(dataclasses.replace(cfg, attn_engine=True, attn_many=True))
     model.ftab.words[:] = np.array(image_words(), dtype=np.uint64)
     model.ftab.loaded = [True] * d.FTAB_REGIONS
     load(model, qv, k, v, p)

@@ -75,7 +75,7 @@ def test_extension_fields_sit_where_the_formats_put_them():
     mm = d.matmul(1, 0, 0, 0, 0, 4, 2, 6, 8, 8, 8, grouped=True, group_k=3, a_plane="lo",
                   c_trans=True)
     assert w(mm, 13) == 1 | (2 << 1) | (1 << 3) | (3 << 16)
-    assert w(d.matmul(1, 0, 0, 0, 0, 4, 2, 6, 8, 8, 8, mode_rsvd=0xFFF), 13) == 0xFFF0
+    assert w(d.matmul(1, 0, 0, 0, 0, 4, 2, 6, 8, 8, 8, mode_rsvd=0x7F), 13) == 0xFE00
     f = d.decode(mm)
     assert (f["grouped"], f["group_k"], f["a_plane"], f["c_trans"]) == (1, 3, 2, 1)
 
@@ -440,8 +440,8 @@ def test_c_trans_with_keep_list_writes_count_rows():
 
 MM = dict(a=SA, b=SB, c=SC, p=SP, m=4, n=2, k=8, a_stride=8, b_stride=8, c_stride=8)
 MODE_ERRORS = {
-    "reserved mode bit 4": dict(mode_rsvd=1),
-    "reserved mode bit 15": dict(mode_rsvd=0x800),
+    "mode bit 4 (A_GKMAJOR) without GROUPED": dict(a_gkmajor=True),
+    "reserved mode bit 15": dict(mode_rsvd=0x40),
     "A_PLANE 3": dict(a_plane=3),
     "GROUPED with GROUP_K 0": dict(grouped=True, group_k=0),
     "GROUP_K without GROUPED": dict(group_k=4),

@@ -8,7 +8,7 @@ output region of a bad MATMUL keeps its previous bytes. Checked against the
 model: records, the DESC fault count and the memory image. DMA window rules:
 WINDOW without GATHER or SCATTER (on a read and on a write), NUM zero, word
 14 nonzero without WINDOW (plain and on a gather), word 15 nonzero with
-WINDOW. Mode word rules: reserved bits 15:4, A_PLANE 3, GROUPED with
+WINDOW. Mode word rules: bit 4 without GROUPED, reserved bit 15, A_PLANE 3, GROUPED with
 GROUP_K zero, GROUP_K without GROUPED, K other than N*GROUP_K, GROUPED with
 A_KMAJOR, BF16 input, HM_N or HM_K, A_PLANE with a nonzero A_ZP or with
 A_KMAJOR. Part two restores the default severity: a bad window and a bad
@@ -26,8 +26,8 @@ SEED_EXT_DESC = 0xDE5D
 
 MM = dict(m=4, n=2, k=8, a_stride=8, b_stride=8, c_stride=8)
 MODE_ERRORS = [
-    ("mode word reserved bit 4", dict(mode_rsvd=0x1)),
-    ("mode word reserved bit 15", dict(mode_rsvd=0x800)),
+    ("mode word bit 4 (A_GKMAJOR) without GROUPED", dict(a_gkmajor=True)),
+    ("mode word reserved bit 15", dict(mode_rsvd=0x40)),
     ("A_PLANE 3", dict(a_plane=3)),
     ("GROUPED with GROUP_K zero", dict(grouped=True, group_k=0)),
     ("GROUP_K without GROUPED", dict(group_k=4)),
