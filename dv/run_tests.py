@@ -11,7 +11,9 @@ The suite has three parts:
   configuration it lists, with every test_*.py of its folder;
 * the pytest suites dv/model/test_model.py, dv/model/test_fp.py,
   dv/model/test_vec.py, dv/model/test_imp_model.py, dv/model/test_attn_model.py,
-  dv/model/test_ext_model.py and dv/checks/test_*.py.
+  dv/model/test_ext_model.py, dv/model/test_attn_mm_model.py,
+  dv/model/test_vec_att_model.py, dv/model/test_attn_compose_model.py,
+  dv/model/test_attn_compose_nibble_model.py and dv/checks/test_*.py.
 
 A test module names its configurations with a module-level tuple
 CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
@@ -81,7 +83,9 @@ TESTS_DIR = DV_DIR / "tests"
 UNIT_DIR = TESTS_DIR / "unit"
 PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test_vec.py",
                  "dv/model/test_imp_model.py", "dv/model/test_attn_model.py",
-                 "dv/model/test_ext_model.py",
+                 "dv/model/test_ext_model.py", "dv/model/test_attn_mm_model.py",
+                 "dv/model/test_vec_att_model.py", "dv/model/test_attn_compose_model.py",
+                 "dv/model/test_attn_compose_nibble_model.py",
                  "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
