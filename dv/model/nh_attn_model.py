@@ -589,8 +589,8 @@ def refetch_error(model, f, tokens, heads, res):
     flagged head answers OKAY.  The flagged heads are refetched in
     ascending order; the first burst that answers an error fails the
     command: the DMA's fault event (its source, the burst's AxADDR), then
-    ``NH_FLT_REFETCH`` (head and plane address: its info layout is not
-    fixed), the command's status the DMA's.  Nothing more is written: the
+    ``NH_FLT_REFETCH`` with ``flt_info = K_LO + h*D/2``, the command's
+    status the DMA's.  Nothing more is written: the
     output rows, the work area and (IMP_EN) the tables are not determined,
     since the unflagged heads' pass 2 may have run meanwhile."""
     flagged = [int(heads[i]) for i in range(heads.size) if res.flags[i].any()]
@@ -615,5 +615,7 @@ def refetch_error(model, f, tokens, heads, res):
             if f["imp"]:
                 model.imp_undet = True
             model.attn_abort = severity != d.SEV_LOG
-            return (status, d.FLT_REFETCH, 0, False)
+            # flt_info: the head's block in token 0 of the low plane.
+            info = (f["k_lo"] + head * (f["dim"] // 2)) & ((1 << d.FLT_INFO_W) - 1)
+            return (status, d.FLT_REFETCH, info, True)
     return None

@@ -719,7 +719,9 @@ def test_refetch_error_fails_the_command(kind, status, src):
     ev = model.faults.events
     assert [e.src for e in ev] == [src, d.FLT_REFETCH]
     beat = model.cfg.beat_bytes
-    assert ev[0].info == bad - bad % beat and ev[0].info_specified and not ev[1].info_specified
+    assert ev[0].info == bad - bad % beat and ev[0].info_specified
+    # REFETCH's info: the failing head's block in token 0 of the low plane.
+    assert ev[1].info == KLOMEM + 2 * (dim // 2) and ev[1].info_specified
     assert model.faults.first_src == src and model.rings[0].halted and not model.records
     # The same error with no row flagged: no refetch, the command is OK.
     model = new_model()

@@ -1,0 +1,167 @@
+"""Descriptor errors of the attention sequencer's extensions of other units
+(attention sequencer page, "Extensions of other units" and "VEC
+sub-operations").
+
+Part one sets the DESC fault to log severity; every job has one bad
+descriptor, breaking one rule, between a setup and a copy of a known
+output region; its completion record carries DESC_ERR and the region keeps
+its bytes. Checked against the model: records, the DESC fault count and the
+memory image. MATMUL rules: A_GKMAJOR, B_GSTRIDE, ACC_C or IMP_HEAD without
+GROUPED; A_GSTRIDE without A_GKMAJOR; A_GKMAJOR with a nibble-plane A; ACC
+or ACC_STRIDE not a multiple of 8; reserved mode bits 9 and 15. VEC rules:
+ROWS zero or above MAX_HEADS, ATT_FLAG with COLS 2, A_FMT other than INT32,
+ATT_P1 with B not INT32 or with OUT_FMT not matching B, ATT_P2 with B or
+with a signed output, ATT_INIT outside ATT_P1, ATT_KLIST outside ATT_IMP,
+ROW_MASK word bits 31:16, words 12, 14 and 15 nonzero, a misaligned A, P or
+stride. Part two restores the default severity: a bad MATMUL extension and
+a bad ATT_P1 each abort their job (ring halted, the fault record of the
+model).
+"""
+
+import dataclasses
+
+import pyuvm
+
+from env.nh_select_test import NhSelectTest
+from model import nh_desc as D
+from model import nh_vec_att as VA
+
+CONFIGS = ("smallcell",)
+SEED_ATT_EXT_DESC = 0xDE5A
+
+OUT = 0xA00  # the region every job copies out
+MM = dict(a=0x800, b=0x900, c=OUT, p=0xB00, m=4, n=2, k=8, a_stride=8, b_stride=8,
+          c_stride=8)
+G = dict(grouped=True, group_k=4)
+MM_ERRORS = [
+    ("A_GKMAJOR without GROUPED", dict(a_gkmajor=True)),
+    ("B_GSTRIDE without GROUPED", dict(b_gstride=True)),
+    ("ACC_C without GROUPED", dict(acc=0xC00, acc_stride=8)),
+    ("IMP_HEAD without GROUPED", dict(imp_head=True, fp_path=True)),
+    ("A_GSTRIDE without A_GKMAJOR", dict(G, a_gstride=8)),
+    ("A_GKMAJOR with A_PLANE", dict(G, a_gkmajor=True, a_plane=1)),
+    ("ACC not a multiple of 8", dict(G, acc=0xC04, acc_stride=8)),
+    ("ACC_STRIDE not a multiple of 8", dict(G, acc=0xC00, acc_stride=12)),
+    ("mode word reserved bit 9", dict(G, mode_rsvd=0x1)),
+    ("mode word reserved bit 15", dict(G, mode_rsvd=0x40)),
+]
+A, P, C, B = 0x800, 0xB80, OUT, 0xC00
+
+
+def _with(desc, word, value, mask=0xFFFFFFFF):
+    w = D.words_of(desc)
+    w[word] = (w[word] & ~mask) | value
+    return D.raw(w)
+
+
+def _p1(job, **kw):
+    args = dict(a=A, a_stride=64, p=P, fence=True)
+    args.update(kw)
+    return VA.att_vec(job, "att_p1", 2, 4, **args)
+
+
+def _p2(job, **kw):
+    args = dict(a=A, a_stride=64, p=P, c=C, c_stride=64, fence=True)
+    args.update(kw)
+    return VA.att_vec(job, "att_p2", 2, 4, **args)
+
+
+def vec_errors(job, max_heads):
+    cw = D.VEC_CTRL_WORD
+    with_b = dict(b=B, b_stride=64, c=C, c_stride=64)
+    return [
+        ("ATT_P1 ROWS zero", VA.att_vec(job, "att_p1", 0, 4, a=A, a_stride=64, p=P)),
+        ("ATT_P1 ROWS above MAX_HEADS", VA.att_vec(job, "att_p1", max_heads + 1, 4, a=A,
+                                                   a_stride=64, p=P)),
+        ("ATT_FLAG COLS 2", VA.att_vec(job, "att_flag", 2, 2, p=P)),
+        ("ATT_P1 A_FMT FP32", _with(_p1(job), cw, D.VF_FP32 << 8, 0x3 << 8)),
+        ("ATT_P1 B_FMT FP32", _with(_p1(job, **with_b), cw, D.VF_FP32 << 10, 0x3 << 10)),
+        ("ATT_P1 with B, OUT_FMT INT8", _with(_p1(job, **with_b), cw, 0, 0x3 << 12)),
+        ("ATT_P2 with B_MODE 1", _with(_p2(job), cw, 1 << 17, 0x3 << 17)),
+        ("ATT_P2 OUT_SIGNED", _with(_p2(job), cw, 1 << 16, 1 << 16)),
+        ("ATT_INIT on ATT_P2", _with(_p2(job), cw, 1 << 22, 1 << 22)),
+        ("ATT_KLIST on ATT_P1", _with(_p1(job), cw, 1 << 23, 1 << 23)),
+        ("ROW_MASK word bit 16", _with(_p1(job), 13, 1 << 16, 1 << 16)),
+        ("word 12 nonzero", _with(_p1(job), 12, 1)),
+        ("word 14 nonzero", _with(_p1(job), 14, 1)),
+        ("word 15 nonzero", _with(_p1(job), 15, 1)),
+        ("A not a multiple of 8", _p1(job, a=A + 4)),
+        ("A stride not a multiple of 8", _p1(job, a_stride=60)),
+        ("P not a multiple of 8", _p1(job, p=P + 4)),
+        ("ATT_P2 C stride not a multiple of 8", _p2(job, c_stride=60)),
+    ]
+
+
+@pyuvm.test()
+class TestAttExtDescErrors(NhSelectTest):
+    """MATMUL extension and VEC sub-operation descriptor errors."""
+
+    SEED = SEED_ATT_EXT_DESC
+    CYCLE_LIMIT = 400_000
+    RING_SIZES = (32, 16)
+
+    def make_model(self):
+        model = super().make_model()
+        model.cfg = dataclasses.replace(model.cfg, vector_ops=True)
+        return model
+
+    def bad_descriptors(self, job):
+        out = [(name, D.matmul(job, **dict(MM, **kw), fence=True)) for name, kw in MM_ERRORS]
+        return out + vec_errors(job, self.cfg.max_heads)
+
+    def setup_body(self, job):
+        recs = D.param_records([7, -9], [1 << 29, 1 << 29], [3, 3], [0, 0])
+        return [self.bytes_in(job, 2, self.fill_random(0x300), 0x800),
+                self.bytes_in(job, 3, recs, 0xB00),
+                self.bytes_in(job, 0, self.fill_random(0x40), OUT),
+                self.bytes_in(job, 1, self.fill_random(0x80), 0xB80),
+                D.fence(job)]
+
+    async def body(self):
+        sev0 = D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC))
+        await self.reg_wr(D.REG_FLT_SEV0, sev0)
+        names = [name for name, _ in self.bad_descriptors(0)]
+        jobs = []
+        for i, name in enumerate(names):
+            job = 0x30 + i
+            bad = self.bad_descriptors(job)[i][1]
+            out, _ = self.spad_out(job, 2, OUT, 0x40, fence=True)
+            state, _ = self.spad_out(job, 3, 0xB80, 0x80, fence=True)
+            descs, rec = self.builder.job(job, self.setup_body(job) + [bad, out, state])
+            await self.submit(0, descs)
+            self.logger.info(f"job {job:#x}: {name}")
+            await self.wait_ring(0)
+            await self.wait_quiet(16)
+            self.model.run()
+            exp = next((r.status for r in self.model.records if r.addr == rec), None)
+            self.sb.expect(exp == D.ST_DESC_ERR, f"'{name}': model status {exp}, the case "
+                           "expects DESC_ERR")
+            self.check_memory(f"memory after the job with '{name}'")
+            jobs.append((name, job, rec))
+        for name, job, rec in jobs:
+            if not self.check_record(rec, job, D.ST_DESC_ERR):
+                self.logger.error(f"case '{name}'")
+        count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        exp_count = self.model.reg_read(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        self.sb.expect(count == exp_count, f"DESC fault count {count}, model {exp_count}")
+        await self.check_ring_regs()
+
+        await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET)
+        await self.clear_faults()
+        for i in (names.index("ACC_C without GROUPED"), names.index("ATT_KLIST on ATT_P1")):
+            job = 0x60 + i
+            bad = self.bad_descriptors(job)[i][1]
+            descs, _ = self.builder.job(job, self.setup_body(job) + [bad])
+            await self.submit(0, descs)
+            self.logger.info(f"job {job:#x} at abort severity: {names[i]}")
+            _, state = await self.wait_ring(0)
+            await self.wait_quiet(16)
+            self.sb.expect(state == D.RING_ST_HALTED, f"'{names[i]}': ring state {state}, "
+                           "the abort halts it")
+            await self.check_ring_regs()
+            await self.check_fault_record(f"fault record of '{names[i]}'")
+            self.check_memory(f"memory after the aborted job with '{names[i]}'")
+            await self.clear_faults()
+            await self.restart_ring(0)
+            self.model.run()
+        self.check_memory("memory at the end")
