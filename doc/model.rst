@@ -366,6 +366,29 @@ zero-extended for the low plane; C_TRANS stores element ``(m, n)`` at ``C +
 n*C_stride + m*size`` on every output path. All of word 13 zero is the
 MATMUL of before; CONV and DWCONV keep their kernel word.
 
+The attention sequencer's extensions of the grouped MATMUL (attention
+sequencer page, "Extensions of other units"): A_GKMAJOR reads ``a(m,
+n*GROUP_K + j) = A[j*A_stride + n*A_GSTRIDE + m]`` (word 14 bits 31:16
+A_GSTRIDE); B_GSTRIDE reads ``b(n*GROUP_K + j, n) = B[n*B_stride + j]``;
+ACC_C adds the INT32 partial at ``ACC + n*ACC_STRIDE + 4m`` (C_TRANS) or
+``ACC + m*ACC_STRIDE + 4n`` (word 15 ACC, word 3 bits 31:16 ACC_STRIDE) to
+``acc`` with wrapping before the output path; the command reads every
+partial before it writes, so C may be the partials themselves; FP_PATH
+takes the floating-point output path for INT8 and INT32 outputs; GROUP_SKIP
+(word 14 bits 15:0) skips group ``n < 16`` as KL_HEADS does, both combined;
+IMP_HEAD sums ``|v|`` of each column not skipped over the rows in ascending
+order from +0 and applies ``s_h[n] = fl(s_h[n] + sum)`` to the head table
+(``model.imp_head_last`` keeps the last sums). Descriptor errors: A_GKMAJOR,
+B_GSTRIDE, ACC_C or IMP_HEAD without GROUPED, A_GSTRIDE nonzero without
+A_GKMAJOR, A_GKMAJOR with A_PLANE, ACC or ACC_STRIDE not a multiple of 8
+with ACC_C, word 13 bits 15:9. Readings: with GROUPED, word 14 is
+GROUP_SKIP and A_GSTRIDE (HEAD_N and HEAD_K mean nothing without HM_N and
+HM_K); without ACC_C, ACC and ACC_STRIDE are ignored, as the unused words of
+MATMUL are; FP_PATH with a BF16 or FP32 output changes nothing; IMP_HEAD on
+the integer output path (INT8 or INT32 output without FP_PATH) has no
+``v`` and raises ``NotModelled``, as does a head column at or above the
+head table's size.
+
 BF16 inputs and BF16 or FP32 outputs follow "Floating-point conventions",
 "BF16 accumulation" and "Floating-point output path" bit for bit. Values are
 bit patterns; products and integer conversions are formed exactly in float64
@@ -376,6 +399,27 @@ are zero or normal, so a sum below 2^-126 is exact and flushed). The E and O
 partial sums run over k in increasing order from +0 and are added at the
 drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
+
+The VEC sub-operations of the attention sequencer (``nh_vec_att``, run
+with ``ModelConfig.vector_ops`` as the other VEC operations; without it they
+are the descriptor errors of the reserved OP codes): ATT_P1 continues the
+pass-1 state of each row at ``P + 8r`` over COLS positions in chunks of
+``R = ARRAY_ROWS`` (from ``m = -inf``, ``l = +0`` with ATT_INIT), with
+B_MODE 1 on the integer scores ``16*a + b`` (wrapping) stored to C; ATT_FLAG
+returns its flags in ``model.att_flags`` and writes nothing; ATT_P2 stores
+``pq`` as u8; ATT_IMP sums ``P`` over the rows in ascending order from +0
+and updates the token table per position (token ``t``, or ``B[t]`` of the
+u16 list with ATT_KLIST), without changing the layer count (that is the
+sequencer's ``imp_layer_done``). Rows at or above 16, and rows below 16
+with their ROW_MASK bit set, take part. Readings where the page lists only
+the fields each operation uses: the other fields of word 2 (signedness,
+PCOL, CLIP_EN, TRANSPOSE, B_FMT without B) are zero; ATT_FLAG has A_FMT
+and OUT_FMT 0; ATT_P1 without B and ATT_IMP have OUT_FMT 0; ATT_P2 has
+OUT_FMT INT8 and OUT_SIGNED 0; every address and the strides of the
+operands read are multiples of 8; an ATT_IMP token at or above the token
+table's size raises ``NotModelled``. ``nh_attn_subcmds`` builds the
+sub-commands of the page's single-query sequence as ordinary descriptors
+for the composition self-tests.
 
 Determinacy
 -----------
@@ -527,18 +571,37 @@ work area and (IMP_EN) the tables are not determined. Readings of the page
 (written into it): a masked key and every key of a row without an unmasked
 kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
 bits and misaligned WORK or PARAM are descriptor errors; the work-area size
-takes the slot's COUNT and HEAD_MASK; a missing exp or recip table region
-completes with FTAB. The work area of a single query has ``Q' = 1``: the
-page's table rounds NQ up to ARRAY_ROWS, which for the single-query target
-(2,048 tokens, 16 heads, D 64) gives a 5.4 MB work area, ten times the
-macrocell's scratchpad, so the model takes the rounding for many queries
-only (the target's work area is then 295,040 bytes). A low-plane refetch
+takes the slot's COUNT; a missing exp or recip table region
+completes with FTAB. The work area of a single query is the page's
+("Work area"): K buffers ``2*RC*EK``, V buffers ``2*RC*E``, the score
+buffer ``4*H*TP``, the low-score buffer ``4*TP`` (NIBBLE), the state buffer
+``8*H``, the P buffer ``H*TP``, the O partial ``4*H*D`` and the records
+``32*H``, each at the next multiple of 64 bytes, with ``RC = max(ARRAY_ROWS,
+8)``, ``TP = max(NC, 1)*RC`` and ``NC = ceil(T'/RC)``; every per-head region
+counts all H heads, pruned or not, so the head mask does not change the
+size (the single-query target's work area is 299,648 bytes dense and
+217,728 with its keep list of 1,024 tokens). The bound is
+checked after the slot header and the parameter record are read, then the
+function-table regions, then (as the DMA reads the list for a chunk) the
+list's order and range, so a missing table region is reported before a bad
+list. MANY is not built in this release: a MANY ATTN that passes the checks
+before the work-area bound completes with DESC_ERR; with
+``ModelConfig.attn_many`` the model runs its reading of the prefill outline
+(no work-area bound, the scratchpad from WORK up not determined), which the
+self-tests of the numerics use. The composed sub-commands of the page's
+NIBBLE sequence do not give the ATTN of "Numerics": the high-plane QK^T (an
+INT32 MATMUL with A_PLANE 1 and records of multiplier 0) stores ``hi`` in
+the score buffer, and P1, FLAG, P2 and IMP read it as the score, while the
+score of an unflagged row is ``16*hi``; the model follows "Numerics", and
+the composition self-test of NIBBLE is a known failure until the page fixes
+one of the two (for example a high-plane QK^T that stores ``16*hi`` and a
+rerun that adds ``b`` instead of ``16*a + b``). A low-plane refetch
 that answers an error: the flagged heads are refetched in ascending order,
 each as a gather of the head's ``D/2`` bytes of every kept token in list
 order split by the burst split rule; the first burst that answers an error
 raises the DMA's event (DMA_RD, or DMA_TIMEOUT, with the burst's AxADDR),
-then ``NH_FLT_REFETCH`` (its info, head and plane address, has no fixed
-layout and is not specified), and the command completes with the DMA's
+then ``NH_FLT_REFETCH`` (info ``K_LO + h*D/2`` of the failing head ``h``),
+and the command completes with the DMA's
 status; the job aborts by the severity of either event; the output rows,
 the work area and (IMP_EN) the tables are not determined. An error on a
 low-plane row that no flagged head reads is never seen. The order of the

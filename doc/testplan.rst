@@ -152,7 +152,10 @@ runs:
   configurations the module names (all of the unit's by default);
 * the pytest suites ``dv/model/test_model.py``, ``dv/model/test_fp.py``,
   ``dv/model/test_vec.py``, ``dv/model/test_imp_model.py``,
-  ``dv/model/test_attn_model.py`` and ``dv/checks/test_*.py``.
+  ``dv/model/test_attn_model.py``, ``dv/model/test_ext_model.py``,
+  ``dv/model/test_attn_mm_model.py``, ``dv/model/test_vec_att_model.py``,
+  ``dv/model/test_attn_compose_model.py``,
+  ``dv/model/test_attn_compose_nibble_model.py`` and ``dv/checks/test_*.py``.
 
 Builds run one after another with ``--jobs`` make jobs while the tests of
 finished builds already run, ``--jobs`` at a time, longest first (by the CPU
@@ -960,11 +963,53 @@ completes with NO_ENGINE), with the model's side of every job run.
      - s
      - At log severity: WINDOW without GATHER or SCATTER (read, write), NUM
        0, word 14 without WINDOW (plain, gather), word 15 with WINDOW, mode
-       word bits 15:4, A_PLANE 3, GROUPED with GROUP_K 0, GROUP_K without
+       word bit 4 (A_GKMAJOR) without GROUPED, reserved bit 15, A_PLANE 3,
+       GROUPED with GROUP_K 0, GROUP_K without
        GROUPED, K other than N*GROUP_K, GROUPED with A_KMAJOR, BF16, HM_N or
        HM_K, A_PLANE with A_ZP or A_KMAJOR: DESC_ERR records, output kept,
        DESC count; at abort severity one window and one mode-word error: ring
        halted, fault record.
+     - model
+   * - test_matmul_gkmajor (0x6C4A)
+     - s
+     - Grouped MATMUL with A_GKMAJOR (A_GSTRIDE) and B_GSTRIDE, random M, N,
+       GROUP_K, signedness and zero points, INT32 and INT8, plain and
+       C_TRANS; each field alone; the PV shape; GROUP_SKIP alone and with a
+       KL_HEADS mask (skipped columns keep their bytes); a keep list.
+     - NumPy einsum of the page's formulas; model (the two compared too)
+   * - test_matmul_acc_c (0x6CAC)
+     - s
+     - ACC_C chains of the PV shape over four, three (short last chunk) and
+       two chunks: chunk 0 INT32 partials, middle chunks in place, the last
+       with FP_PATH and BIAS_EN to INT8 or BF16 (C_TRANS), a skipped head,
+       a row-major chain to INT32; the result equals one MATMUL over the
+       whole K range.
+     - NumPy (float32 path, ml_dtypes BF16); model (the two compared too)
+   * - test_matmul_imp_head (0x6C1D)
+     - s
+     - IMP_HEAD of three PV-shaped MATMULs (M over several row tiles,
+       negative scales) after IMP_CLEAR: INT8 and BF16 outputs, GROUP_SKIP
+       and a KL_HEADS mask (no update for skipped heads), sums accumulating
+       in the head table; token table untouched; table image copied out.
+     - float32 sums of ``|v|`` in row order; model (the two compared too)
+   * - test_vec_att_ops (0x7EA7)
+     - s
+     - ATT_P1 with ATT_INIT then from the stored state (ROW_MASK with a
+       cleared row), ATT_FLAG (state before and after equal), ATT_P1 with
+       B_MODE 1 in place (``16*a + b``), ATT_P2 into u8 rows, ATT_IMP
+       without and with ATT_KLIST after IMP_CLEAR; state, scores, P buffer
+       and table image copied out.
+     - model (bit for bit); ``16*a + b``, untouched rows and columns in the
+       test
+   * - test_att_ext_desc_errors (0xDE5A)
+     - s
+     - At log severity: the MATMUL extension rules (GROUPED-only bits
+       without GROUPED, A_GSTRIDE without A_GKMAJOR, A_GKMAJOR with A_PLANE,
+       ACC and ACC_STRIDE alignment, reserved bits 9 and 15) and the VEC
+       sub-operation rules (ROWS, COLS of ATT_FLAG, formats, B_MODE,
+       signedness, ATT_INIT and ATT_KLIST placement, ROW_MASK word, words
+       12, 14, 15, alignment): DESC_ERR records, outputs kept, DESC count; at
+       abort severity one of each: ring halted, fault record.
      - model
    * - test_attn_decode_random (0xA77D)
      - s
@@ -1040,7 +1085,17 @@ numerics against float64 within the page's bound, keep lists, importance
 orders, descriptor errors and refetch errors; ``dv/model/test_ext_model.py``
 the gather and scatter window row by row, the grouped MATMUL against an
 einsum per group, the nibble planes against the INT8 product, the
-transposed output, and every window and mode-word descriptor error; ``dv/checks/test_sw_header.py`` checks
+transposed output, and every window and mode-word descriptor error;
+``dv/model/test_attn_mm_model.py`` the MATMUL extensions of the attention
+sequencer (A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD, GROUP_SKIP)
+against NumPy and their descriptor errors; ``dv/model/test_vec_att_model.py``
+the four VEC sub-operations against a scalar float32 formulation, their
+regions and descriptor errors; ``dv/model/test_attn_compose_model.py`` that
+the sub-commands of the page's single-query sequence, run by the model's own
+DMA, MATMUL and VEC semantics, give exactly the ATTN's output rows and
+importance tables (dense, keep list with head mask, BF16 with IMP_EN);
+``dv/model/test_attn_compose_nibble_model.py`` the same for NIBBLE (a known
+failure: see :doc:`model`, "Attention"); ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.

@@ -18,11 +18,11 @@ a masked key and every key of a row without an unmasked kept key have
 ``P = +0``, and a chunk whose running maximum stays ``-inf`` leaves ``m`` and
 ``l`` unchanged; ``Q_ZP`` applies to the nibble-plane sums as to the INT8
 sum; reserved descriptor bits and a misaligned WORK or PARAM are descriptor
-errors; the work-area size takes the slot's COUNT and HEAD_MASK; an ATTN
-whose exp or recip table region is not loaded completes with FTAB; the
-work area of a single query has ``Q' = 1`` (the page's rounding of NQ to
-ARRAY_ROWS is taken for many queries only, so that the single-query target
-fits the scratchpad).
+errors; an ATTN whose exp or recip table region is not loaded completes
+with FTAB. The single query's work area is the page's section "Work area"
+(its size takes the slot's COUNT, and every per-head region all H heads);
+MANY completes with DESC_ERR unless the configuration's ``attn_many`` asks
+for the model's reading of the prefill outline.
 """
 
 import struct
