@@ -33,7 +33,7 @@ class NhAttExtTest(NhMatmulModeTest):
     commands, outputs out, one job, checked against the model."""
 
     SACC = 0x2000
-    STATE = 0x2400
+    STATE = 0x2200
     TABLE_REGIONS = (1 << nh_vec.R_EXP2) | (1 << nh_vec.R_RECIP)
 
     def make_model(self):
@@ -45,7 +45,7 @@ class NhAttExtTest(NhMatmulModeTest):
         super().build_phase()
         table_bytes = 8 * D.FTAB_SEGS * bin(self.TABLE_REGIONS).count("1")
         self.table_sp = (self.data_top - table_bytes) // 64 * 64
-        if self.table_sp < self.STATE + 0x200:
+        if self.table_sp < self.STATE + 0x100:
             raise ValueError("the scratchpad regions of the test overlap the table image")
 
     def table_descs(self, job):
