@@ -164,6 +164,17 @@ def compare(case, a, b):
     got_b = np.frombuffer(b.spad_read(OADDR, row), np.uint8)
     assert np.array_equal(got_a, got_b), np.flatnonzero(got_a != got_b)[:8]
     assert not np.all(got_a == SENT)
+    # The whole scratchpad outside the work area (whose contents after the
+    # command are not specified) and the memory above the rings and records
+    # (the operands: neither run writes there) are equal.
+    f = am.decode(d.words_of(case.desc()))
+    kept = len(case.tokens) if case.tokens is not None else case.t
+    size = am.work_bytes(f, a.cfg, kept)
+    outside = np.ones(a.cfg.spad_bytes, dtype=bool)
+    outside[WORK:WORK + size] = False
+    assert np.array_equal(a.spad_np[outside], b.spad_np[outside])
+    assert not a.spad_care(WORK, WORK + size).any()
+    assert np.array_equal(a.mem_np[KMEM:], b.mem_np[KMEM:])
     assert np.array_equal(a.imp.tok, b.imp.tok)
     assert np.array_equal(a.imp.head, b.imp.head)
     if case.imp:
