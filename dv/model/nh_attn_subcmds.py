@@ -8,8 +8,11 @@ and be compared with the model's ATTN (``nh_attn_model``).
 the sub-commands before the flags (K, A, P1 per chunk and FLAG) and, given
 the flags, the rest (P2, V, PV, the refetch queue, the late PV stream and
 IMP) in an order that meets the page's rules one command at a time.  Every
-descriptor carries FENCE, so that the model runs them in this order.
-``T' = 0`` (the zero words and the one PV of ``n_c = 1``) is not covered.
+descriptor carries FENCE, so that the model runs them in this order.  With
+``T' = 0`` the records include the zero word of every head's P-buffer row
+and the rest is the one PV of ``n_c = 1``; whether the sequencer fetches a
+V chunk for it the page does not say, and the plan fetches none (every
+product has ``pq = 0``, so the V buffer's bytes do not matter).
 """
 
 import struct
@@ -43,16 +46,18 @@ def plan(f, params, cfg, slot, count, head_mask, job=1):
     h, dim = f["h"], f["dim"]
     rc = am.fetch_rows(cfg)
     t_kept = count if f["kl_tokens"] else f["t"]
-    if t_kept == 0:
-        raise ValueError("T' = 0 is not covered by the plan")
     nc = -(-t_kept // rc)
-    tp = nc * rc
+    tp = max(nc, 1) * rc
     km = sum(1 << x for x in range(h) if not f["kl_heads"] or x >= MASK_HEADS
              or head_mask >> x & 1)
     reg = _regions(f, cfg, t_kept)
     qk_rec = b"".join(struct.pack("<iiBb6x", 0, 0, 0, params.q_zp) for _ in range(h))
     pv_rec = b"".join(struct.pack("<iIBB6x", 0, params.out_scale, 0, 0) for _ in range(h))
     records = [(reg["records"], qk_rec), (reg["records"] + 16 * h, pv_rec)]
+    if t_kept == 0:
+        # A zero word at the start of every head's row of the P buffer, for
+        # the one PV of n_c = 1.
+        records += [(reg["p"] + x * tp, bytes(8)) for x in range(h)]
     p = Plan(records, [], reg, tp, nc, km)
     p.f, p.params, p.cfg, p.slot, p.t_kept, p.job, p.rc = f, params, cfg, slot, t_kept, job, rc
     p.pruned = f["kl_heads"] and km != (1 << h) - 1
@@ -72,6 +77,8 @@ def plan(f, params, cfg, slot, count, head_mask, job=1):
 
 
 def _n_c(p, c):
+    if p.t_kept == 0:
+        return 1
     return min(p.rc, p.t_kept - c * p.rc)
 
 
@@ -133,7 +140,7 @@ def _pv(p, c, heads):
     h, dim = f["h"], f["dim"]
     e = h * dim
     n_c = _n_c(p, c)
-    last = c == p.nc - 1
+    last = c >= p.nc - 1
     size = am.out_size(f)
     skip = sum(1 << x for x in range(min(h, MASK_HEADS)) if not heads >> x & 1)
     kw = dict(a_signed=True, b_signed=False, a_zp=par.v_zp & 0xFF, bias=False, grouped=True,
@@ -166,6 +173,10 @@ def after_flags(p, flags):
     h, dim = f["h"], f["dim"]
     unflagged = p.km & ~flags
     out = []
+    if p.t_kept == 0:
+        # No chunk: one PV of n_c = 1 over the zero P words (no V fetch is
+        # needed: every product has pq = 0); no IMP.
+        return [_pv(p, 0, p.km)] if p.km else []
     if unflagged:
         out.append(_p2(p, h, unflagged))
         for c in range(p.nc):

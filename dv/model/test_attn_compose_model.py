@@ -7,7 +7,8 @@ memory image and importance tables of the model's ATTN (``nh_attn_model``)
 on the same inputs: the output rows of every head (pruned heads' rows
 untouched) and the token and head tables, bit for bit. Cases: INT8 keys
 dense over several chunks, a keep list with a head mask (pruned form,
-gather window), BF16 output with IMP_EN; the layer count is the
+gather window), BF16 output with IMP_EN, an empty keep list (``T' = 0``:
+the zero P words and one PV of ``n_c = 1``); the layer count is the
 sequencer's (``imp_layer_done``), so only the ATTN run counts the layer.
 
 Run: python3 -m pytest -q dv/model/test_attn_compose_model.py
@@ -179,7 +180,8 @@ def compare(case, a, b):
     assert np.array_equal(a.imp.head, b.imp.head)
     if case.imp:
         assert a.imp.l == b.imp.l + 1  # the ATTN counts the layer
-        assert np.any(a.imp.tok != 0) and np.any(a.imp.head != 0)
+        if case.tokens != []:
+            assert np.any(a.imp.tok != 0) and np.any(a.imp.head != 0)
 
 
 @pytest.mark.parametrize("name, kw", [
@@ -191,6 +193,7 @@ def compare(case, a, b):
                                                          31, 33, 39],
                                                  head_mask=0b1011, imp=True)),
     ("head mask only, two chunks", dict(seed=4, h=3, dim=16, t=16, head_mask=0b101)),
+    ("empty keep list with IMP_EN", dict(seed=7, h=2, dim=16, t=9, tokens=[], imp=True)),
 ])
 def test_subcommands_compose_to_attn(name, kw):
     case = Case(**kw)
