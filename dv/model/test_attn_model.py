@@ -398,7 +398,8 @@ SENT = 0xA5
 
 
 def new_model(engine=True, table=True):
-    cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=1 << 20), attn_engine=engine)
+    cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=1 << 20), attn_engine=engine,
+                              attn_many=True)
     model = nh_model.NpuModel(cfg)
     if table:
         model.ftab.words[:] = np.array(image_words(), dtype=np.uint64)
@@ -487,7 +488,7 @@ def test_command_chunks_and_causal_mask(config, nq, t, causal):
     qv, k, v = operands(75, nq, h, dim, t)
     p = params(default_scale(dim), out_zp=-1)
     cfg = getattr(nh_model.ModelConfig, config)(mem_size=1 << 20)
-    model = nh_model.NpuModel(dataclasses.replace(cfg, attn_engine=True))
+    model = nh_model.NpuModel(dataclasses.replace(cfg, attn_engine=True, attn_many=True))
     model.ftab.words[:] = np.array(image_words(), dtype=np.uint64)
     model.ftab.loaded = [True] * d.FTAB_REGIONS
     load(model, qv, k, v, p)
@@ -718,7 +719,9 @@ def test_refetch_error_fails_the_command(kind, status, src):
     ev = model.faults.events
     assert [e.src for e in ev] == [src, d.FLT_REFETCH]
     beat = model.cfg.beat_bytes
-    assert ev[0].info == bad - bad % beat and ev[0].info_specified and not ev[1].info_specified
+    assert ev[0].info == bad - bad % beat and ev[0].info_specified
+    # REFETCH's info: the failing head's block in token 0 of the low plane.
+    assert ev[1].info == KLOMEM + 2 * (dim // 2) and ev[1].info_specified
     assert model.faults.first_src == src and model.rings[0].halted and not model.records
     # The same error with no row flagged: no refetch, the command is OK.
     model = new_model()
