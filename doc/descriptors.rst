@@ -359,8 +359,8 @@ Word Bits    Field
 ==== ======= ===================================================================
 w13  0       GROUPED: output column ``n`` sums only the k-steps of its group
 w13  2:1     A_PLANE: 0 INT8 A bytes; 1 A is a high nibble plane (4-bit signed
-             elements); 2 A is a low nibble plane (4-bit unsigned elements);
-             3 reserved (descriptor error)
+             elements, weighed by 16); 2 A is a low nibble plane (4-bit
+             unsigned elements); 3 reserved (descriptor error)
 w13  3       C_TRANS: transposed output
 w13  15:4    reserved (zero; descriptor error otherwise)
 w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
@@ -380,8 +380,10 @@ w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
   MATMUL. The array runs it in the grouped mode of DWCONV (one column active
   per k-step), ``ARRAY_ROWS`` MACs per cycle at most.
 * A_PLANE 1 or 2: element ``k`` of row ``m`` is bits 3:0 (even ``k``) or
-  7:4 (odd ``k``) of byte ``A + m*A_stride + (k >> 1)``, sign-extended
-  (plane 1) or zero-extended (plane 2) to the 9-bit operand; K counts
+  7:4 (odd ``k``) of byte ``A + m*A_stride + (k >> 1)``; the 9-bit operand
+  ``a(m,k)`` is 16 times the signed nibble (plane 1: the high nibble at its
+  weight in an INT8 key, -128 to 112) or the unsigned nibble (plane 2), so
+  the sums of the two planes of one INT8 key add up to its INT8 sum; K counts
   elements (``ceil(K/2)`` bytes per row). A_ZP must be zero, A_KMAJOR clear
   and IN_FMT INT8 (descriptor error otherwise); A_SIGNED is ignored (the
   plane gives the signedness). Allowed with or without GROUPED.

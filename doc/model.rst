@@ -405,7 +405,7 @@ with ``ModelConfig.vector_ops`` as the other VEC operations; without it they
 are the descriptor errors of the reserved OP codes): ATT_P1 continues the
 pass-1 state of each row at ``P + 8r`` over COLS positions in chunks of
 ``R = ARRAY_ROWS`` (from ``m = -inf``, ``l = +0`` with ATT_INIT), with
-B_MODE 1 on the integer scores ``16*a + b`` (wrapping) stored to C; ATT_FLAG
+B_MODE 1 on the integer scores ``a + b`` (wrapping) stored to C; ATT_FLAG
 returns its flags in ``model.att_flags`` and writes nothing; ATT_P2 stores
 ``pq`` as u8; ATT_IMP sums ``P`` over the rows in ascending order from +0
 and updates the token table per position (token ``t``, or ``B[t]`` of the
@@ -589,13 +589,10 @@ before the work-area bound completes with DESC_ERR; with
 ``ModelConfig.attn_many`` the model runs its reading of the prefill outline
 (no work-area bound, the scratchpad from WORK up not determined), which the
 self-tests of the numerics use. The composed sub-commands of the page's
-NIBBLE sequence do not give the ATTN of "Numerics": the high-plane QK^T (an
-INT32 MATMUL with A_PLANE 1 and records of multiplier 0) stores ``hi`` in
-the score buffer, and P1, FLAG, P2 and IMP read it as the score, while the
-score of an unflagged row is ``16*hi``; the model follows "Numerics", and
-the composition self-test of NIBBLE is a known failure until the page fixes
-one of the two (for example a high-plane QK^T that stores ``16*hi`` and a
-rerun that adds ``b`` instead of ``16*a + b``). A low-plane refetch
+NIBBLE sequence give the ATTN of "Numerics": the high-plane QK^T (an INT32
+MATMUL with A_PLANE 1, whose operands are 16 times the signed nibbles)
+stores ``16*hi``, the score of an unflagged row, in the score buffer, and
+the rerun R1 adds the low-plane scores, ``a + b``. A low-plane refetch
 that answers an error: the flagged heads are refetched in ascending order,
 each as a gather of the head's ``D/2`` bytes of every kept token in list
 order split by the burst split rule; the first burst that answers an error

@@ -996,10 +996,10 @@ completes with NO_ENGINE), with the model's side of every job run.
      - s
      - ATT_P1 with ATT_INIT then from the stored state (ROW_MASK with a
        cleared row), ATT_FLAG (state before and after equal), ATT_P1 with
-       B_MODE 1 in place (``16*a + b``), ATT_P2 into u8 rows, ATT_IMP
+       B_MODE 1 in place (``a + b``), ATT_P2 into u8 rows, ATT_IMP
        without and with ATT_KLIST after IMP_CLEAR; state, scores, P buffer
        and table image copied out.
-     - model (bit for bit); ``16*a + b``, untouched rows and columns in the
+     - model (bit for bit); ``a + b``, untouched rows and columns in the
        test
    * - test_att_ext_desc_errors (0xDE5A)
      - s
@@ -1094,8 +1094,8 @@ regions and descriptor errors; ``dv/model/test_attn_compose_model.py`` that
 the sub-commands of the page's single-query sequence, run by the model's own
 DMA, MATMUL and VEC semantics, give exactly the ATTN's output rows and
 importance tables (dense, keep list with head mask, BF16 with IMP_EN);
-``dv/model/test_attn_compose_nibble_model.py`` the same for NIBBLE (a known
-failure: see :doc:`model`, "Attention"); ``dv/checks/test_sw_header.py`` checks
+``dv/model/test_attn_compose_nibble_model.py`` the same for NIBBLE (flags
+none, some and all heads, with the low-plane rerun); ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.

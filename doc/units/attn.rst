@@ -314,7 +314,9 @@ A(c), ARRAY MATMUL, the chunk's scores, rows = tokens, column = head:
   ``w4`` A = K buffer ``b``; ``w5`` B = Q; ``w6`` C = score buffer ``+
   4*c*RC``; ``w7`` P = the QK^T records; ``w8`` A stride ``EK``; ``w10`` C
   stride ``4*TP``; ``w11`` M = ``n_c``, N = H; ``w12`` K = ``H*D``;
-* ``w13``: GROUPED, GROUP_K = D, C_TRANS, A_PLANE 1 with NIBBLE;
+* ``w13``: GROUPED, GROUP_K = D, C_TRANS, A_PLANE 1 with NIBBLE (the
+  high plane weighed by 16, so the stored scores are ``16*hi``, the score
+  of an unflagged row);
 * pruned form: ``w1`` KL_EN, KL_HEADS, KL_SLOT (pruned groups skipped).
 
 P1(c), VEC ATT_P1, pass 1 of the chunk: ROWS = H, COLS = ``n_c``, A =
@@ -403,7 +405,8 @@ vector unit and V_CHAN, so other heads never wait for a refetch.
   buffer).
 * R1(h), VEC ATT_P1 rerun of row ``h`` once LA(h, NC-1) completed: ROWS 1,
   COLS ``T'``, A = C = score buffer ``+ 4*h*TP`` (OUT_FMT INT32: the
-  recomputed scores ``16*hi + lo`` replace the high-plane scores), B_MODE 1
+  recomputed scores ``16*hi + lo`` replace the high-plane scores ``16*hi``
+  that A(c) stored, the high plane being weighed by 16 in the array), B_MODE 1
   with B = low-score buffer, P = state buffer ``+ 8h``, SCALE, ATT_INIT,
   ROW_MASK 1.
 * P2(h) when R1(h) completed (ROWS 1 on row ``h``: A = score buffer ``+
@@ -580,7 +583,8 @@ RECIP; ATT_FLAG none (FTAB status as a VEC).
   chunks of ``R`` positions in order (positions past COLS in the last chunk
   contribute ``+0``), as section "Numerics" defines. Element ``(r, t)`` of A
   is the INT32 score; with B_MODE 1 (B_FMT INT32, ``w6``/``w7`` B and its
-  stride) the integer score is ``16*a + b`` (wrapping), and it is stored at
+  stride) the integer score is ``a + b`` (wrapping; A holds ``16*hi`` and B
+  ``lo``), and it is stored at
   ``C + r*C_STRIDE + 4t`` (``w8``/``w9``, OUT_FMT INT32; C = A is allowed);
   without B, OUT_FMT is 0 and nothing but the state is written. ATT_INIT:
   the rows start from ``m = -inf``, ``l = +0`` instead of the stored state.

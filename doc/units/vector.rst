@@ -877,7 +877,7 @@ evaluations of "Vector numerics" with the bounds given there.
 * ATT_P1 (0x20), the pass-1 update of one key chunk: A is the chunk's INT32
   scores ``[row][position]`` (ROWS rows of ``(query, head)``, COLS positions
   up to ``R``); with B (B_MODE 1) the low-plane scores, and the integer score
-  is ``16*a + b`` (INT32); ``s = fl(fp32(si) * SCALE)``; a causally masked key
+  is ``a + b`` (INT32; A holds ``16*hi``); ``s = fl(fp32(si) * SCALE)``; a causally masked key
   gives ``s = -inf`` (the mask's query position and row mapping take the
   fields w13 and w14). The state of row ``r`` is the FP32 pair ``m, l`` at
   ``P_ADDR + 8r`` (the state buffer). Per row: ``cm`` = maximum of the

@@ -67,6 +67,9 @@ class NhMatmulModeTest(NhSelectTest):
         if a_plane:
             a_st = round8((k + 1) // 2) + 8 * int(rng.integers(0, 2))
             a_img = pack_nibbles(a, a_st)
+            # The high plane's operand is 16 times its signed nibble.
+            if a_plane == 1:
+                a = 16 * np.asarray(a, np.int64)
         else:
             a_st = round8(k) + 8 * int(rng.integers(0, 2))
             a_img = np.zeros((m, a_st), dtype=np.uint8)

@@ -156,15 +156,15 @@ def mode_a_index(f):
 
 def mode_a_values(spad, f):
     """a(m,k) [M, K] as int64: INT8 bytes in A's signedness, or nibble
-    elements (bits 3:0 for even k, 7:4 for odd k), sign-extended for the
-    high plane and zero-extended for the low plane."""
+    elements (bits 3:0 for even k, 7:4 for odd k): 16 times the signed
+    nibble for the high plane, the unsigned nibble for the low plane."""
     raw = _gather(spad, mode_a_index(f))
     if not f["a_plane"]:
         return as_signed8(raw, f["a_signed"])
     shift = 4 * (np.arange(f["k"], dtype=np.int64) & 1)
     nib = (raw >> shift[None, :]) & 15
     if f["a_plane"] == d.A_PLANE_HI:
-        nib = np.where(nib >= 8, nib - 16, nib)
+        nib = 16 * np.where(nib >= 8, nib - 16, nib)
     return nib
 
 

@@ -248,7 +248,7 @@ def execute_att(spad, undet, table, imp, words, cfg):
         si = a_val
         if f.with_b:
             b_addr = f.b + ridx[:, None] * f.b_stride + 4 * t_idx[None, :]
-            si = 16 * a_val + _signed(_words32(spad, b_addr))
+            si = a_val + _signed(_words32(spad, b_addr))
             si = ((si + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)  # wrapping
             bad = bad or undet_of(b_addr)
         if not f.init:

@@ -3,7 +3,8 @@ jobs and numerics: the DMA gather and scatter window and the MATMUL mode
 word) against independent NumPy formulations: windowed gathers and scatters
 row by row from the format's address formulas, the grouped MATMUL as one
 einsum per group, the nibble planes by splitting INT8 A into ``a = 16*a_hi
-+ a_lo`` and checking that ``16*hi + lo`` equals the INT8 product, the
++ a_lo`` and checking that the high plane's sum (its elements weighed by 16)
+plus the low plane's equals the INT8 product, the
 transposed output against the plain output's placement, and every
 descriptor error of the two formats.
 
@@ -376,15 +377,15 @@ def test_nibble_planes_recombine_to_the_int8_product(seed, grouped):
                                 bias=False, a_signed=True, grouped=grouped,
                                 group_k=gk if grouped else 0)]) == d.ST_OK
     full = int32_out(model, m, n, c_st)
-    assert np.array_equal(wrap(16 * outs["hi"] + outs["lo"]), full)
+    assert np.array_equal(wrap(outs["hi"] + outs["lo"]), full)
     # And each plane against NumPy directly.
     zb = np.frombuffer(model.spad_read(SP, 16 * n), np.uint8).reshape(n, 16)[:, 9]
     zb = np.where(zb >= 128, zb.astype(np.int64) - 256, zb)
     if grouped:
         bd = bvec.astype(np.int64).reshape(n, gk) - zb[:, None]
-        ref_hi = np.einsum("mng,ng->mn", hi.reshape(m, n, gk), bd)
+        ref_hi = np.einsum("mng,ng->mn", 16 * hi.reshape(m, n, gk), bd)
     else:
-        ref_hi = hi @ (b.astype(np.int64) - zb[:, None]).T
+        ref_hi = (16 * hi) @ (b.astype(np.int64) - zb[:, None]).T
     assert np.array_equal(outs["hi"], ref_hi)
 
 

@@ -1,7 +1,7 @@
 """Self-tests of the model's VEC sub-operations of the attention sequencer
 (attention sequencer page, "VEC sub-operations" and "Numerics"): ATT_P1
 from the stored state and with ATT_INIT, with B_MODE 1 low-plane scores
-(``16*a + b`` stored to C), ATT_FLAG, ATT_P2 and ATT_IMP with and without
+(``a + b`` stored to C), ATT_FLAG, ATT_P2 and ATT_IMP with and without
 ATT_KLIST (the token table update), each against an independent scalar
 formulation in float32 (exp and recip are the vector unit's function-table
 evaluations, taken from ``nh_vec``), the ROW_MASK rules, the regions each
@@ -163,7 +163,7 @@ def test_att_p1(init, with_b, cols):
                 assert model.spad_read(C_ADDR + r * A_STRIDE, 4 * cols) == bytes([FILL]) * (
                     4 * cols)
             continue
-        si = 16 * si_a[r] + si_b[r] if with_b else si_a[r]
+        si = si_a[r] + si_b[r] if with_b else si_a[r]
         s_row = [f32(f32(x) * SCALE) for x in si]
         start = (NEG_INF, f32(0.0)) if init else (m0[r], l0[r])
         m, l_sum = ref_pass1(model, s_row, 4, *start)

@@ -4,10 +4,11 @@ NumPy, grouped and not.
 An INT8 A is split into its planes, ``a = 16*a_hi + a_lo`` with ``a_hi``
 signed and ``a_lo`` unsigned 4-bit, packed two elements per byte (element k
 in byte k >> 1, even k in bits 3:0). For each shape the test runs the high
-plane, the low plane and the INT8 A with the same B and parameter records
-(INT32 outputs, bias included in each), checks each against NumPy, and
-checks on the outputs of the device that ``16*hi + lo - 16*bias`` equals the
-INT8 result (each run adds the bias once). Shapes: odd K (a half-filled last
+plane (its elements weighed by 16, as the mode word defines), the low plane
+and the INT8 A with the same B and parameter records (INT32 outputs, bias
+included in each), checks each against NumPy, and checks on the outputs of
+the device that ``hi + lo - bias`` equals the INT8 result (each run adds the
+bias once). Shapes: odd K (a half-filled last
 byte), K below and above eight, N above the array's columns, grouped with
 the attention's group of a head, and an INT8-output run of each plane.
 """
@@ -38,9 +39,10 @@ class TestMatmulNibble(NhMatmulModeTest):
         results = {}
         # The same parameter records for the three runs: the same seed state.
         state = self.rng.bit_generator.state
-        for plane, vals, tag in ((1, hi, "high"), (2, lo, "low")):
+        # The high plane's operand is 16 times its nibble.
+        for plane, vals, nibs, tag in ((1, 16 * hi, hi, "high"), (2, lo, lo, "low")):
             self.rng.bit_generator.state = state
-            ops = (vals, pack_nibbles(vals, width), width, b, b_img, b_st)
+            ops = (vals, pack_nibbles(nibs, width), width, b, b_img, b_st)
             results[tag] = await self.run_case(job, f"{name}, {tag} plane", m, n, k,
                                                grouped=grouped, group_k=group_k,
                                                a_plane=plane, operands=ops)
@@ -56,9 +58,9 @@ class TestMatmulNibble(NhMatmulModeTest):
         self.rng.bit_generator.state = state
         bias = self.rng.integers(-3000, 3000, n)
         s = {t: wrap32(np.where(r >= 1 << 31, r - (1 << 32), r)) for t, r in results.items()}
-        comb = wrap32(16 * (s["high"] - bias) + (s["low"] - bias) + bias)
+        comb = wrap32((s["high"] - bias) + (s["low"] - bias) + bias)
         bad = int((comb != s["int8"]).sum())
-        self.sb.expect(bad == 0, f"{name}: {bad} elements where 16*hi + lo differs from the "
+        self.sb.expect(bad == 0, f"{name}: {bad} elements where hi + lo differs from the "
                        "INT8 result")
         return job + 1
 
