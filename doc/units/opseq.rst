@@ -856,10 +856,10 @@ word (the A side reads as many words per group as for INT8 bytes; the
 second read could be saved, but a ROW side has one word per line and
 group). The group carries ``ahi = k0[3]``: the emitter selects byte column
 ``{ahi, e[2:1]}`` of the A half for byte column ``e = sb + j`` of the B half,
-and in E2 takes bits 3:0 (even element, ``e[0]`` = 0) or 7:4 of it, sign-
-extended to 8 bits for the high plane (then treated as signed) or
-zero-extended for the low plane (unsigned), before the usual subtraction
-(A_ZP is zero). With GROUPED a group lies inside one aligned 8-element block,
+and in E2 takes bits 3:0 (even element, ``e[0]`` = 0) or 7:4 of it: the
+high plane's nibble becomes bits 7:4 of a signed byte (16 times its value,
+its weight in an INT8 key), the low plane's bits 3:0 of an unsigned byte,
+before the usual subtraction (A_ZP is zero). With GROUPED a group lies inside one aligned 8-element block,
 so ``k0 mod 16 = 8*ahi + sb`` holds there too. Rates are those of INT8.
 
 C_TRANS (``nh_opseq_tile``). Element ``(m, n)`` is at ``C + n*C_stride +

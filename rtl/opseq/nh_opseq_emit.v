@@ -11,9 +11,8 @@
 // (low byte first) with k_fp, k_hi on the high byte, no zero points. An
 // armed CSUM_INJ is taken at the next INT8 tile start; that tile's first
 // and last k-step carry k_inj, which reaches only the chosen row. GROUPED
-// MATMUL groups feed one column each (ge_cb). A nibble-plane A takes byte
-// column {ahi, e[2:1]} of the A half and its nibble e[0] (low nibble for
-// even k), sign-extended (high plane) or zero-extended (low plane).
+// MATMUL groups feed one column each (ge_cb). Nibble-plane A: byte column
+// {ahi, e[2:1]}, nibble e[0]; operand 16 x signed (high) or unsigned (low).
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -423,14 +422,22 @@ module nh_opseq_emit #(
   // applied).
   assign a_zp9  = {a_signed & a_zp[7], a_zp};
   // A nibble plane has no zero point (A_ZP is zero by the descriptor check):
-  // the nibble is extended to eight bits, then to the 9-bit operand.
+  // the high plane's nibble takes bits 7:4 of a signed byte (16 times its
+  // value, its weight in an INT8 key), the low plane's bits 3:0 of an
+  // unsigned byte; the byte is then extended to the 9-bit operand.
   assign a_sgn  = a_nib ? a_nib_signed : a_signed;
   assign zb_eff = e1_fp_reg ? {COLS * 8{1'b0}} : zb_cur_reg;
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
       a_nibble = e1_nsel_reg ? e1_a_reg[r*8+4+:4] : e1_a_reg[r*8+:4];
-      a_elem   = a_nib ? {{4{a_nib_signed & a_nibble[3]}}, a_nibble} : e1_a_reg[r*8+:8];
+      if (!a_nib) begin
+        a_elem = e1_a_reg[r*8+:8];
+      end else if (a_nib_signed) begin
+        a_elem = {a_nibble, 4'b0000};
+      end else begin
+        a_elem = {4'b0000, a_nibble};
+      end
       a9_next[r*OPD_W+:OPD_W] = {a_sgn & a_elem[7], a_elem} - a_zp9;
     end
     for (c = 0; c < COLS; c = c + 1) begin
