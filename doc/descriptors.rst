@@ -76,8 +76,8 @@ is unchanged.
 
 Implicit hazards: the command processor orders, without semaphores, a reader
 of a keep-list slot after every older writer of that slot and a writer after
-every older reader and writer; a SELECT after every older ATTN (importance
-tables); a VEC after every older FTAB_LOAD; an ATTN after every older
+every older reader and writer; a SELECT after every older ATTN and an ATTN
+after every older SELECT-class command (importance tables); a VEC after every older FTAB_LOAD; an ATTN after every older
 command of the engines it reserves (ARRAY, VECTOR and the DMA channels
 K_CHAN and V_CHAN), and every younger command of those engines after the
 ATTN. It derives these from the opcode, the ATTN channel fields and

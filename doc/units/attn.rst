@@ -125,8 +125,10 @@ H*D*size``, PARAM at ``PARAM + 16``, the work area at ``WORK`` plus the size
 of section "Work area"); IMP_EN before IMP_CLEAR or IMP_LOAD in the job; a
 slot COUNT above T (the slot header, COUNT and HEAD_MASK, is read before any
 sub-command: the work-area size depends on them). Indices not strictly
-ascending or at or above T are found by the DMA when it reads the list for
-a chunk: fetches and sub-commands of earlier chunks may have been issued,
+ascending within a chunk or at or above T are found by the DMA when it reads
+the list for a chunk (each chunk is a gather window, and the window checks
+its own entries only: a list that descends or repeats across a chunk
+boundary is not found, a known weakness of this release): fetches and sub-commands of earlier chunks may have been issued,
 so the work area is not determined; the command ends with the DMA's
 DESC_ERR, and O and the importance tables are not written. A command whose
 exp or recip region of the function table was never loaded completes with
@@ -424,7 +426,9 @@ A refetch sub-command (KL) that completes with SLVERR, DECERR or TIMEOUT
 fails the command: the DMA's own fault event carries the burst address; the
 sequencer raises ``NH_FLT_REFETCH`` with ``flt_info`` = ``K_LO + h*D/2``
 (the head's block in token 0 of the low plane, from which the head follows),
-issues nothing more, waits for every issued sub-command to complete, writes
+issues nothing more (a sub-command picked before the failing completion
+arrived, at most one, in the P or offer register, is still offered), waits
+for every issued sub-command to complete, writes
 nothing itself and completes with the DMA's status. The job aborts by the
 severity of either source (both abort by default), so the corner case "a
 low-plane refetch that returns SLVERR" ends in the REFETCH and DMA_RD fault

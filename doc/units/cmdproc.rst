@@ -189,6 +189,10 @@ every older entry ``j`` still in the queue (valid or speculative):
   * the new entry is SELECT or IMP_CLEAR and ``j`` is ATTN (importance
     tables; IMP_CLEAR is included because clearing the tables races an
     older attention update in the same way); or
+  * the new entry is ATTN and ``j`` is any SELECT-class command (SELECT,
+    IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD): an ATTN with IMP_EN needs the
+    tables cleared or loaded by a completed command, and its updates must
+    not race an older top-k that reads the scores; or
   * the new entry is VEC and ``j`` is FTAB_LOAD; or
   * the new entry or ``j`` is an ATTN and their resource masks meet: an
     ATTN names ARRAY, VECTOR, ATTN and the DMA channels of its K_CHAN and

@@ -45,5 +45,6 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .job_active      (job_active),
     .q_done          (u_sched.done_reg),
     .q_attn          (u_sched.ent_attn_reg),
-    .q_res           (u_sched.ent_res_reg)
+    .q_res           (u_sched.ent_res_reg),
+    .q_eng           (u_sched.ent_eng_reg)
 );

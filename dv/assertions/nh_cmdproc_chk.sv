@@ -64,7 +64,8 @@ module nh_cmdproc_chk #(
     // ATTN reservation: completed entries, ATTN entries, resource masks
     input logic [                           15:0] q_done,
     input logic [                           15:0] q_attn,
-    input logic [                `NH_ENG_NUM-2:0] q_res           [16]
+    input logic [                `NH_ENG_NUM-2:0] q_res           [16],
+    input logic [                  `NH_ENG_W-1:0] q_eng           [16]
 );
 
   localparam integer NE = `NH_ENG_NUM - 1;
@@ -244,6 +245,25 @@ module nh_cmdproc_chk #(
   end
   a_attn_reservation :
   assert property (!resv_clash);
+
+  // Importance tables: an ATTN and a SELECT-class command (SELECT,
+  // IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD) are never in flight together,
+  // whichever is older.
+  logic imp_clash;
+  always_comb begin
+    imp_clash = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      for (int j = 0; j < 16; j++) begin
+        if (i != j && pick_oh[i] && q_valid[j] && q_picked[j] && !q_done[j] &&
+            ((q_attn[i] && q_eng[j] == `NH_ENG_SELECT) ||
+             (q_attn[j] && q_eng[i] == `NH_ENG_SELECT))) begin
+          imp_clash = 1'b1;
+        end
+      end
+    end
+  end
+  a_attn_after_select :
+  assert property (!imp_clash);
 
   // Coverage of the main scenarios
   c_attn_running :

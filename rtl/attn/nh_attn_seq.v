@@ -264,7 +264,9 @@ module nh_attn_seq #(
 
   reg p_valid_reg;
   reg offer_valid_reg;
-  wire pick_en = run_reg & ~err_reg & ~abort_req & ~p_valid_reg & ~offer_valid_reg;
+  // No pick in the cycle a failing completion arrives (err_reg follows it);
+  // a sub-command picked before it (at most one: P or offer) still issues.
+  wire pick_en = run_reg & ~err_reg & ~any_err & ~abort_req & ~p_valid_reg & ~offer_valid_reg;
 
   // Fixed order: memory streams first, then the array, then the vector unit.
   reg pick;

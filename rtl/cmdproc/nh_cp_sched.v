@@ -192,6 +192,7 @@ module nh_cp_sched #(
           (d_kl_rd & ent_kl_wr_reg[j] & (ent_kl_slot_reg[j] == d_kl_slot)) |
           (d_kl_wr & (ent_kl_rd_reg[j] | ent_kl_wr_reg[j]) & (ent_kl_slot_reg[j] == d_kl_slot)) |
           (d_selcls & ent_attn_reg[j]) | (d_vec & ent_ftab_reg[j]) |
+          (d_attn & (ent_eng_reg[j] == `NH_ENG_SELECT)) |
           ((d_attn | ent_attn_reg[j]) & (|(ent_res_reg[j] & d_res))));
       new_dep_iss[j] = (valid_reg[j] | spec_reg[j]) & ~picked_reg[j] & ~pick_oh[j] &
           (ent_eng_reg[j] == d_eng);
@@ -235,9 +236,8 @@ module nh_cp_sched #(
 
       always @(posedge ent_gclk) begin
         att_eng_reg <= d_eng;
-        att_flags_reg <= {
-          d_is_jb, d_is_je, d_barrier, d_kl_rd, d_kl_wr, d_attn, d_ftab, d_wait_en, d_sig_en, wr_ring
-        };
+        att_flags_reg <= {d_is_jb, d_is_je, d_barrier, d_kl_rd, d_kl_wr,  //
+                          d_attn, d_ftab, d_wait_en, d_sig_en, wr_ring};
         att_kl_slot_reg <= d_kl_slot;
         att_wait_sem_reg <= d_wait_sem;
         att_sig_sem_reg <= d_sig_sem;
