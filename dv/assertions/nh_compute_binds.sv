@@ -122,13 +122,16 @@ bind nh_opseq nh_opseq_klhdr_chk #(
     .kl_zero     (kl_zero)
 );
 
-bind nh_pe_bf16 nh_pe_bf16_chk u_nh_pe_bf16_chk (
-    .clk     (clk),
-    .rst     (rst),
-    .bf_valid(bf_valid),
+bind nh_pe_bf16 nh_pe_bf16_chk #(
+    .ADD_LAT(1)
+) u_nh_pe_bf16_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .bf_valid (bf_valid),
     .sum_valid(sum_valid),
-    .f_valid (f_valid_reg),
-    .fp_oclr (fp_oclr)
+    .f_valid  (f_valid_reg),
+    .clr_we   (clr_we),
+    .add_we   (add_we)
 );
 
 // K-step loop of the operand sequencer (group queues, head mask on K)

@@ -84,8 +84,10 @@ module nh_mac_array #(
   wire             kinj_link   [0:ROWS-1][0:PAIRS];
   wire [OPD_W-1:0] b_link      [0:ROWS][0:COLS-1];
   wire             bv_link     [0:ROWS][0:COLS-1];
-  wire [ACC_W-1:0] dr_sum      [0:ROWS-1][0:COLS-1];
-  wire [ACC_W-1:0] dr_odd      [0:ROWS-1][0:COLS-1];
+  // Drain chains, one per bank: dr_sum[r][c] holds both banks of PE (r,c)
+  // (bank 0 in the low half).
+  wire [2*ACC_W-1:0] dr_sum    [0:ROWS-1][0:COLS-1];
+  wire [2*ACC_W-1:0] dr_odd    [0:ROWS-1][0:COLS-1];
   reg              done_d1_reg;
   reg              done_d2_reg;
   reg              done_bank_d1_reg;
@@ -126,18 +128,18 @@ module nh_mac_array #(
     end
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       for (c = 0; c < PAIRS; c = c + 1) begin : g_pair
-        wire [2*ACC_W-1:0] shift_in;
-        wire [2*ACC_W-1:0] sum_out;
-        wire [2*ACC_W-1:0] odd_in;
-        wire [2*ACC_W-1:0] odd_out;
+        wire [4*ACC_W-1:0] shift_in;
+        wire [4*ACC_W-1:0] sum_out;
+        wire [4*ACC_W-1:0] odd_in;
+        wire [4*ACC_W-1:0] odd_out;
         wire [2*OPD_W-1:0] b_out;
         wire [        1:0] bv_out;
         if (r + DR_ROWS < ROWS) begin : g_chain
           assign shift_in = {dr_sum[r+DR_ROWS][2*c+1], dr_sum[r+DR_ROWS][2*c]};
           assign odd_in   = {dr_odd[r+DR_ROWS][2*c+1], dr_odd[r+DR_ROWS][2*c]};
         end else begin : g_chain_end
-          assign shift_in = {2 * ACC_W{1'b0}};
-          assign odd_in   = {2 * ACC_W{1'b0}};
+          assign shift_in = {4 * ACC_W{1'b0}};
+          assign odd_in   = {4 * ACC_W{1'b0}};
         end
         nh_pe_pair #(
             .OPD_W(OPD_W),
@@ -181,16 +183,20 @@ module nh_mac_array #(
         assign b_link[r+1][2*c+1]  = b_out[OPD_W+:OPD_W];
         assign bv_link[r+1][2*c]   = bv_out[0];
         assign bv_link[r+1][2*c+1] = bv_out[1];
-        assign dr_sum[r][2*c]      = sum_out[0+:ACC_W];
-        assign dr_sum[r][2*c+1]    = sum_out[ACC_W+:ACC_W];
-        assign dr_odd[r][2*c]      = odd_out[0+:ACC_W];
-        assign dr_odd[r][2*c+1]    = odd_out[ACC_W+:ACC_W];
+        assign dr_sum[r][2*c]      = sum_out[0+:2*ACC_W];
+        assign dr_sum[r][2*c+1]    = sum_out[2*ACC_W+:2*ACC_W];
+        assign dr_odd[r][2*c]      = odd_out[0+:2*ACC_W];
+        assign dr_odd[r][2*c+1]    = odd_out[2*ACC_W+:2*ACC_W];
       end
     end
+    // The drained bank of the top rows: the only bank selects of the
+    // drain chains (column c's copy of dr_bank).
     for (r = 0; r < DR_ROWS; r = r + 1) begin : g_dr_row
       for (c = 0; c < COLS; c = c + 1) begin : g_dr_col
-        assign dr_data[(r*COLS+c)*ACC_W+:ACC_W] = dr_sum[r][c];
-        assign dr_data_odd[(r*COLS+c)*ACC_W+:ACC_W] = dr_odd[r][c];
+        assign dr_data[(r*COLS+c)*ACC_W+:ACC_W] =
+            dr_bank[c] ? dr_sum[r][c][ACC_W+:ACC_W] : dr_sum[r][c][0+:ACC_W];
+        assign dr_data_odd[(r*COLS+c)*ACC_W+:ACC_W] =
+            dr_bank[c] ? dr_odd[r][c][ACC_W+:ACC_W] : dr_odd[r][c][0+:ACC_W];
       end
     end
   endgenerate
@@ -198,10 +204,11 @@ module nh_mac_array #(
   // Tile completion: the last k-step leaves PE (ROWS-1, COLS-1) stage 1 at
   // the right edge; its INT8 sum is written two cycles later, so the pulse
   // is delayed by two registers and all sums of the bank are final with it.
-  // A BF16 partial sum is written five cycles after the high beat's stage 1
-  // (product register, adder stages 1 to 3, write), so a BF16 completion is
-  // delayed by five registers. The format changes only between commands,
-  // whose k-steps do not overlap, so the two pulses never coincide.
+  // A BF16 partial sum is written three cycles after the high beat's stage 1
+  // (product register, adder stage register, write); a BF16 completion is
+  // delayed by five registers, so its sums are final two cycles before it.
+  // The format changes only between commands, whose k-steps do not
+  // overlap, so the two pulses never coincide.
   wire edge_done = kv_link[ROWS-1][PAIRS] & kl_link[ROWS-1][PAIRS];
   wire edge_fp = kfp_link[ROWS-1][PAIRS];
 

@@ -5,11 +5,15 @@
 // Checksum injection XORs the mask into the first k-step's product term
 // or into the last k-step's sum. For BF16 the bank registers hold the even
 // partial sums E and two more registers the odd ones O, written by the
-// pair's FP32 adder (fp_*) and read by it (rd_*). When dr_shift is high the
-// drain shifts bank dr_bank of both chains one step toward row 0.
+// pair's FP32 adder or cleared to +0 (fp_*) and read by it (rd_*). When
+// dr_shift is high the drain shifts bank dr_bank of both chains one step
+// toward row 0; each bank has its own chain, so the PE needs no bank
+// select on its drain output (the array selects at its top rows).
 // Latency: the sum of a k-step is registered one cycle after its product.
 // Handshakes: none. The drain and the accumulation never address the same
-// bank in one cycle (one credit per bank, checked by nh_array_chk).
+// bank in one cycle (one credit per bank, checked by nh_array_chk), and an
+// INT8 sum and a BF16 write never fall in one cycle (the format changes
+// only between commands, whose k-steps do not overlap).
 `include "nh_defs.vh"
 
 module nh_pe_acc #(
@@ -30,25 +34,30 @@ module nh_pe_acc #(
     input  wire              inj_sel,
     input  wire              inj_tgt,
     input  wire [ ACC_W-1:0] inj_mask,
-    // BF16 partial sums: write from the FP32 adder, clear of O, read
+    // BF16 partial sums: one write per cycle (an adder result, or +0 into
+    // the partial sums that a tile's first k-step clears), and the read
     input  wire              fp_we,
     input  wire              fp_bank,
-    input  wire              fp_odd,
+    input  wire              fp_wr_e,
+    input  wire              fp_wr_o,
+    input  wire              fp_zero,
     input  wire [ ACC_W-1:0] fp_data,
-    input  wire              fp_oclr,
-    input  wire              fp_eclr,
-    input  wire              fp_oclr_bank,
+    // (zero when rd_en is low, so the pair ORs the two PEs' reads)
+    input  wire              rd_en,
     input  wire              rd_bank,
     input  wire              rd_odd,
-    output reg  [ ACC_W-1:0] rd_data,
-    // Drain shift chains: bank dr_bank from below, to the PE above
-    input  wire              dr_shift,
-    input  wire              dr_bank,
-    input  wire [ ACC_W-1:0] dr_sum_in,
-    output wire [ ACC_W-1:0] dr_sum_out,
-    input  wire [ ACC_W-1:0] dr_odd_in,
-    output wire [ ACC_W-1:0] dr_odd_out
+    output wire [ ACC_W-1:0] rd_data,
+    // Drain shift chains, one per bank (bank 0 in the low half): from the
+    // same bank of the PE below, to the PE above
+    input  wire                dr_shift,
+    input  wire                dr_bank,
+    input  wire [2*ACC_W-1:0] dr_sum_in,
+    output wire [2*ACC_W-1:0] dr_sum_out,
+    input  wire [2*ACC_W-1:0] dr_odd_in,
+    output wire [2*ACC_W-1:0] dr_odd_out
 );
+
+  localparam integer BANKS = 2;
 
   generate
     if (PROD_W < 2 || ACC_W < PROD_W) begin : g_check_params
@@ -56,160 +65,112 @@ module nh_pe_acc #(
     end
   endgenerate
 
-  reg [ACC_W-1:0] acc0_reg;
-  reg [ACC_W-1:0] acc0_next;
-  reg             acc0_en;
-  reg [ACC_W-1:0] acc1_reg;
-  reg [ACC_W-1:0] acc1_next;
-  reg             acc1_en;
-  reg [ACC_W-1:0] sum_term;
-  reg [ACC_W-1:0] sum_base;
-  reg [ACC_W-1:0] sum_new;
-  reg [ACC_W-1:0] odd0_reg;
-  reg [ACC_W-1:0] odd0_next;
-  reg             odd0_en;
-  reg [ACC_W-1:0] odd1_reg;
-  reg [ACC_W-1:0] odd1_next;
-  reg             odd1_en;
-  wire            inj_prod;
-  wire            inj_acc;
-  wire            acc_step;
-  wire            fp_e_we;
-  wire            fp_o_we;
+  reg  [ACC_W-1:0] sum_term;
+  reg  [ACC_W-1:0] sum_base;
+  reg  [ACC_W-1:0] sum_new;
+  wire [ACC_W-1:0] even_sel;
+  wire [ACC_W-1:0] wr_data;
+  wire [ACC_W-1:0] sum_add;
+  // The carry out of the add is dropped: sums wrap modulo 2^32.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             sum_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             even_bank;
+  wire             inj_prod;
+  wire             inj_acc;
+  wire             acc_step;
 
   // Injection: the product term of the tile's first k-step or the sum of
   // its last k-step, in the chosen PE only (k_inj reaches one row).
   assign inj_prod = prod_k_valid & prod_k_inj & prod_k_first & inj_sel & ~inj_tgt;
   assign inj_acc  = prod_k_valid & prod_k_inj & prod_k_last & inj_sel & inj_tgt;
-  assign acc_step = prod_k_first | prod_valid | inj_acc;
-  assign fp_e_we  = fp_we & ~fp_odd;
-  assign fp_o_we  = fp_we & fp_odd;
+  assign acc_step = prod_k_valid & (prod_k_first | prod_valid | inj_acc);
+
+  // One even-bank read serves both formats: the INT8 adder's bank in an
+  // INT8 step, the FP32 adder's partial-sum read otherwise (no BF16 read
+  // falls in an INT8 step). The partial-sum read is one AND-OR select with
+  // one-hot terms: the even read, odd bank 0 or odd bank 1, or nothing.
+  assign even_bank = prod_k_valid ? prod_k_bank : rd_bank;
+  assign even_sel  = even_bank ? g_bank[1].even_reg : g_bank[0].even_reg;
+  assign rd_data   = (even_sel & {ACC_W{rd_en & ~rd_odd}}) |
+      (g_bank[0].odd_reg & {ACC_W{rd_en & rd_odd & ~rd_bank}}) |
+      (g_bank[1].odd_reg & {ACC_W{rd_en & rd_odd & rd_bank}});
 
   // One 32-bit add. The first k-step of a tile replaces the bank's sum;
   // later k-steps add their product modulo 2^32.
   always @* begin
     sum_term = prod_valid ? {{(ACC_W - PROD_W) {prod[PROD_W-1]}}, prod} : {ACC_W{1'b0}};
-    if (inj_prod) begin
-      sum_term = sum_term ^ inj_mask;
-    end
-    sum_base = prod_k_bank ? acc1_reg : acc0_reg;
-    if (prod_k_first) begin
-      sum_base = {ACC_W{1'b0}};
-    end
-    sum_new = sum_base + sum_term;
-    if (inj_acc) begin
+    sum_base = prod_k_first ? {ACC_W{1'b0}} : even_sel;
+  end
+
+  // Both injection targets XOR the mask into the sum the k-step writes: on
+  // the first k-step the base is zero, so 0 + (term ^ mask) is
+  // (0 + term) ^ mask, the product term's injection; on the last k-step it
+  // is the accumulator's.
+  always @* begin
+    sum_new = sum_add;
+    if (inj_prod || inj_acc) begin
       sum_new = sum_new ^ inj_mask;
     end
   end
 
-  // Bank writes: INT8 accumulation of the active bank, a BF16 partial sum
-  // E, or one drain shift step of the finished bank. The format changes
-  // only between commands and the credits keep the drain off an active
-  // bank, so at most one source writes a bank in a cycle (nh_array_chk).
-  // The banks are datapath registers with enables; a tile's first k-step
-  // defines every sum, so none needs a reset.
-  always @* begin
-    acc0_en   = 1'b0;
-    acc0_next = sum_new;
-    if (prod_k_valid && !prod_k_bank) begin
-      acc0_en = acc_step;
-    end else if (fp_e_we && !fp_bank) begin
-      acc0_en   = 1'b1;
-      acc0_next = fp_data;
-    end else if (fp_eclr && !fp_oclr_bank) begin
-      acc0_en   = 1'b1;
-      acc0_next = {ACC_W{1'b0}};
-    end else if (dr_shift && !dr_bank) begin
-      acc0_en   = 1'b1;
-      acc0_next = dr_sum_in;
+  // The add has most of the stage's time (a prefix network of few cells).
+  nh_add_bk #(
+      .W(ACC_W)
+  ) u_add (
+      .a (sum_base),
+      .b (sum_term),
+      .ci(1'b0),
+      .s (sum_add),
+      .co(sum_carry)
+  );
+
+  // Write data of the cycle: the INT8 sum, or the BF16 adder result (+0 for
+  // a clear).
+  assign wr_data = prod_k_valid ? sum_new : (fp_data & {ACC_W{~fp_zero}});
+
+  // Bank registers: a write of the cycle (INT8 sum or BF16 even partial
+  // sum; BF16 odd partial sum) or one drain shift step of the finished
+  // bank. The credits keep the drain off a bank being written
+  // (nh_array_chk). Each register is on its own gated clock (nh_clock_gate,
+  // enabled by its write or shift), so it has no hold multiplexer; a
+  // tile's first k-step defines every sum, so none needs a reset.
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire shift_b = dr_shift & (dr_bank == b);
+      wire wr_even = (acc_step & (prod_k_bank == b)) | (fp_we & fp_wr_e & (fp_bank == b));
+      wire wr_odd = fp_we & fp_wr_o & (fp_bank == b);
+      wire even_gclk;
+      wire odd_gclk;
+      reg [ACC_W-1:0] even_reg;
+      reg [ACC_W-1:0] odd_reg;
+
+      nh_clock_gate u_even_cg (
+          .clk    (clk),
+          .en     (wr_even | shift_b),
+          .test_en(1'b0),
+          .gclk   (even_gclk)
+      );
+
+      nh_clock_gate u_odd_cg (
+          .clk    (clk),
+          .en     (wr_odd | shift_b),
+          .test_en(1'b0),
+          .gclk   (odd_gclk)
+      );
+
+      always @(posedge even_gclk) begin
+        even_reg <= wr_even ? wr_data : dr_sum_in[b*ACC_W+:ACC_W];
+      end
+
+      always @(posedge odd_gclk) begin
+        odd_reg <= wr_odd ? wr_data : dr_odd_in[b*ACC_W+:ACC_W];
+      end
+
+      assign dr_sum_out[b*ACC_W+:ACC_W] = even_reg;
+      assign dr_odd_out[b*ACC_W+:ACC_W] = odd_reg;
     end
-  end
-
-  always @* begin
-    acc1_en   = 1'b0;
-    acc1_next = sum_new;
-    if (prod_k_valid && prod_k_bank) begin
-      acc1_en = acc_step;
-    end else if (fp_e_we && fp_bank) begin
-      acc1_en   = 1'b1;
-      acc1_next = fp_data;
-    end else if (fp_eclr && fp_oclr_bank) begin
-      acc1_en   = 1'b1;
-      acc1_next = {ACC_W{1'b0}};
-    end else if (dr_shift && dr_bank) begin
-      acc1_en   = 1'b1;
-      acc1_next = dr_sum_in;
-    end
-  end
-
-  // Odd partial sums: the tile's first k-step clears O of its bank (+0, and
-  // E when that k-step has no valid operands: fp_eclr above),
-  // later odd k-steps write it, the drain shifts it with the even chain.
-  always @* begin
-    odd0_en   = 1'b0;
-    odd0_next = fp_data;
-    if (fp_o_we && !fp_bank) begin
-      odd0_en = 1'b1;
-    end else if (fp_oclr && !fp_oclr_bank) begin
-      odd0_en   = 1'b1;
-      odd0_next = {ACC_W{1'b0}};
-    end else if (dr_shift && !dr_bank) begin
-      odd0_en   = 1'b1;
-      odd0_next = dr_odd_in;
-    end
-  end
-
-  always @* begin
-    odd1_en   = 1'b0;
-    odd1_next = fp_data;
-    if (fp_o_we && fp_bank) begin
-      odd1_en = 1'b1;
-    end else if (fp_oclr && fp_oclr_bank) begin
-      odd1_en   = 1'b1;
-      odd1_next = {ACC_W{1'b0}};
-    end else if (dr_shift && dr_bank) begin
-      odd1_en   = 1'b1;
-      odd1_next = dr_odd_in;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (odd0_en) begin
-      odd0_reg <= odd0_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (odd1_en) begin
-      odd1_reg <= odd1_next;
-    end
-  end
-
-  // Partial-sum read of the pair's FP32 adder (its stage 1).
-  always @* begin
-    case ({
-      rd_odd, rd_bank
-    })
-      2'b00:   rd_data = acc0_reg;
-      2'b01:   rd_data = acc1_reg;
-      2'b10:   rd_data = odd0_reg;
-      default: rd_data = odd1_reg;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (acc0_en) begin
-      acc0_reg <= acc0_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (acc1_en) begin
-      acc1_reg <= acc1_next;
-    end
-  end
-
-  assign dr_sum_out = dr_bank ? acc1_reg : acc0_reg;
-  assign dr_odd_out = dr_bank ? odd1_reg : odd0_reg;
+  endgenerate
 
 endmodule

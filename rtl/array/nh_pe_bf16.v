@@ -4,16 +4,17 @@
 // and a high beat always follows a low beat), forms the exact FP32 product
 // of its two BF16 operands (DAZ inputs, overflow to infinity, flush to zero,
 // canonical NaN) into the pair's product register, with the PE, bank and
-// partial-sum parity. The FP32 adder (nh_fp32_add) then forms
-// fl(partial + product), reading E or O of that PE and bank in its stage 1
-// (+0 on the tile's first k-step) and writing the result back from its
-// stage 4. The first k-step clears O of its bank, and E too when it has no
-// valid operands (then no addition is issued, so a later k-step of the
-// same parity two beats on, as in DWCONV, reads the cleared E). Parity per
-// output: the first k-step uses E, each later k-step with valid operands
-// uses and toggles it; a k-step without valid operands changes nothing.
+// partial-sum parity. The FP32 adder (nh_fp32_add, one register after its
+// alignment and add) forms fl(partial + product) in two clock stages: it
+// reads E or O of that PE and bank in the first (+0 on the tile's first
+// k-step) and writes the result back at the end of the second. The first
+// k-step clears O of its bank, and E too when it has no valid operands (no
+// addition is issued then, so a later k-step of the same parity, as in
+// DWCONV, reads the cleared E). Parity per output: the first k-step uses
+// E, each later k-step with valid operands uses and toggles it; a k-step
+// without valid operands changes nothing.
 // Latency: product register 1 cycle after the high beat's stage 1; the
-// partial sum is written at the end of the fourth cycle after that, and
+// partial sum is written at the end of the second cycle after that, and
 // read again at the earliest four cycles after it was read.
 // Handshakes: none.
 `include "nh_defs.vh"
@@ -36,23 +37,32 @@ module nh_pe_bf16 #(
     input  wire [      1:0] bf_a_mnz,
     input  wire [      1:0] bf_b_mnz,
     input  wire [     31:0] bf_prod,
-    // Partial-sum read (both PEs get the same select) and write
+    // Partial-sum read: the PE read (none on the first k-step, whose base
+    // is +0), and the bank and parity (both PEs get the same select)
+    output wire [      1:0] rd_en,
     output wire             rd_bank,
     output wire             rd_odd,
     input  wire [2*ACC_W-1:0] rd_data,
+    // Partial-sum write per PE: an adder result, or a clear (+0); the
+    // data is shared, the clear forces it to zero in the PE
     output wire [      1:0] fp_we,
-    output wire             fp_bank,
-    output wire             fp_odd,
-    output wire [ACC_W-1:0] fp_data,
-    output wire [      1:0] fp_oclr,
-    output wire [      1:0] fp_eclr,
-    output wire             fp_oclr_bank
+    output wire [      1:0] fp_bank,
+    output wire [      1:0] fp_wr_e,
+    output wire [      1:0] fp_wr_o,
+    output wire [      1:0] fp_zero,
+    output wire [ACC_W-1:0] fp_data
 );
 
   localparam [31:0] QNAN = 32'h7FC0_0000;
   localparam [7:0] EXP_MAX = 8'hFF;
-  localparam [9:0] EXP_BIAS = 10'd127;
+  // Product exponent sum limits (e_sum = ea + eb + carry, bias 127 once
+  // too many) and the rebias constant: see the product former.
+  localparam [8:0] E_SUM_OVER = 9'd382;
+  localparam [8:0] E_SUM_UNDER = 9'd127;
+  localparam [7:0] EXP_REBIAS = 8'd129;
   localparam integer TAG_W = 3;
+  // Adder stage registers: only the one after the alignment and add.
+  localparam [2:0] ADD_REGS = 3'b010;
 
   generate
     if (ACC_W != 32) begin : g_check_params
@@ -77,13 +87,27 @@ module nh_pe_bf16 #(
   wire        b_inf = (eb == EXP_MAX) & ~bf_b_mnz[sel];
   wire        a_nan = (ea == EXP_MAX) & bf_a_mnz[sel];
   wire        b_nan = (eb == EXP_MAX) & bf_b_mnz[sel];
-  // Biased exponent of the exact product: ea + eb - 127, plus one when the
-  // significand product is in [2, 4). Range -125..382 (10-bit signed).
-  wire [ 9:0] p_exp = {2'b00, ea} + {2'b00, eb} + {9'd0, mprod[15]} - EXP_BIAS;
+  // Biased exponent of the exact product: e_sum - 127, where e_sum = ea +
+  // eb plus one when the significand product is in [2, 4) (0..511). It
+  // overflows at 255 and above (e_sum >= 382) and underflows at 0 and below
+  // (e_sum <= 127); in range its 8 bits are (e_sum - 127) mod 256, that is
+  // e_sum + 129 mod 256.
+  wire [ 8:0] e_sum;
+  wire [ 7:0] p_exp = e_sum[7:0] + EXP_REBIAS;
   wire [22:0] p_frac = mprod[15] ? {mprod[14:0], 8'd0} : {mprod[13:0], 9'd0};
-  wire        p_over = ~p_exp[9] & (p_exp[8:0] >= {1'b0, EXP_MAX});
-  wire        p_under = p_exp[9] | (p_exp == 10'd0);
-  reg  [31:0] prod_fp;
+  wire        p_over = (e_sum >= E_SUM_OVER);
+  wire        p_under = (e_sum <= E_SUM_UNDER);
+
+  nh_add_bk #(
+      .W(8)
+  ) u_exp_add (
+      .a (ea),
+      .b (eb),
+      .ci(mprod[15]),
+      .s (e_sum[7:0]),
+      .co(e_sum[8])
+  );
+  reg [31:0] prod_fp;
 
   always @* begin
     if (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf)) begin
@@ -93,7 +117,7 @@ module nh_pe_bf16 #(
     end else if (a_zero || b_zero || p_under) begin
       prod_fp = {p_sign, 31'd0};
     end else begin
-      prod_fp = {p_sign, p_exp[7:0], p_frac};
+      prod_fp = {p_sign, p_exp, p_frac};
     end
   end
 
@@ -155,27 +179,36 @@ module nh_pe_bf16 #(
     end
   end
 
-  always @(posedge clk) begin
-    if (issue) begin
-      f_pe_reg    <= sel;
-      f_bank_reg  <= bf_bank[sel];
-      f_odd_reg   <= odd;
-      f_first_reg <= first;
-      f_prod_reg  <= prod_fp;
-    end
+  // The product register is on a gated clock (no hold multiplexer).
+  wire f_gclk;
+
+  nh_clock_gate u_f_cg (
+      .clk    (clk),
+      .en     (issue),
+      .test_en(1'b0),
+      .gclk   (f_gclk)
+  );
+
+  always @(posedge f_gclk) begin
+    f_pe_reg    <= sel;
+    f_bank_reg  <= bf_bank[sel];
+    f_odd_reg   <= odd;
+    f_first_reg <= first;
+    f_prod_reg  <= prod_fp;
   end
 
   // -------------------------------------------------------------------------
   // Accumulate: fl(partial + product), partial = +0 on the first k-step
   // -------------------------------------------------------------------------
-  wire [      31:0] part = f_pe_reg ? rd_data[ACC_W+:ACC_W] : rd_data[0+:ACC_W];
-  wire [      31:0] base = f_first_reg ? 32'd0 : part;
+  // The PE not read, and both on the first k-step, return zero.
+  wire [      31:0] base = rd_data[ACC_W+:ACC_W] | rd_data[0+:ACC_W];
   wire              sum_valid;
   wire [      31:0] sum;
   wire [TAG_W-1:0]  sum_tag;
 
   nh_fp32_add #(
-      .TAG_W(TAG_W)
+      .TAG_W     (TAG_W),
+      .STAGE_REGS(ADD_REGS)
   ) u_add (
       .clk      (clk),
       .rst      (rst),
@@ -188,14 +221,27 @@ module nh_pe_bf16 #(
       .out_tag  (sum_tag)
   );
 
-  assign rd_bank      = f_bank_reg;
-  assign rd_odd       = f_odd_reg;
-  assign fp_we        = {sum_valid & sum_tag[2], sum_valid & ~sum_tag[2]};
-  assign fp_bank      = sum_tag[1];
-  assign fp_odd       = sum_tag[0];
-  assign fp_data      = sum;
-  assign fp_oclr      = {init_valid_reg & init_pe_reg, init_valid_reg & ~init_pe_reg};
-  assign fp_eclr      = fp_oclr & {2{init_e_reg}};
-  assign fp_oclr_bank = init_bank_reg;
+  // Writes per PE. A PE's clear (the cycle after its first k-step's high
+  // beat) and an adder result for the same PE (two cycles after one of its
+  // high beats) never fall in one cycle: its high beats are at least two
+  // cycles apart (nh_pe_bf16_chk).
+  wire [1:0] add_we = {sum_valid & sum_tag[2], sum_valid & ~sum_tag[2]};
+  wire [1:0] clr_we = {init_valid_reg & init_pe_reg, init_valid_reg & ~init_pe_reg};
+
+  assign rd_en   = {~f_first_reg & f_pe_reg, ~f_first_reg & ~f_pe_reg};
+  assign rd_bank = f_bank_reg;
+  assign rd_odd  = f_odd_reg;
+  assign fp_we   = add_we | clr_we;
+  assign fp_zero = clr_we;
+  assign fp_data = sum;
+
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_wr
+      assign fp_bank[p] = clr_we[p] ? init_bank_reg : sum_tag[1];
+      assign fp_wr_e[p] = clr_we[p] ? init_e_reg : ~sum_tag[0];
+      assign fp_wr_o[p] = clr_we[p] | sum_tag[0];
+    end
+  endgenerate
 
 endmodule

@@ -109,6 +109,10 @@ module nh_pe_mul #(
   wire              int_step;
   wire              bf_lo;
   wire              bf_hi;
+  wire              k_gclk;
+  wire              a_gclk;
+  wire              b_gclk;
+  wire              prod_gclk;
 
   // Stage 1: valids are control state; operands and flags load only with a
   // valid k-step so idle cycles do not toggle the datapath.
@@ -124,27 +128,45 @@ module nh_pe_mul #(
     end
   end
 
-  always @(posedge clk) begin
-    if (k_valid_in) begin
-      k_first_reg <= k_first_in;
-      k_last_reg  <= k_last_in;
-      k_bank_reg  <= k_bank_in;
-      k_fp_reg    <= k_fp_in;
-      k_hi_reg    <= k_hi_in;
-      k_inj_reg   <= k_inj_in;
-    end
+  // The flag, operand and product registers are on gated clocks
+  // (nh_clock_gate, enabled by the valid that loads them), so they have no
+  // hold multiplexers.
+  nh_clock_gate u_k_cg (
+      .clk    (clk),
+      .en     (k_valid_in),
+      .test_en(1'b0),
+      .gclk   (k_gclk)
+  );
+
+  nh_clock_gate u_a_cg (
+      .clk    (clk),
+      .en     (a_valid_in),
+      .test_en(1'b0),
+      .gclk   (a_gclk)
+  );
+
+  nh_clock_gate u_b_cg (
+      .clk    (clk),
+      .en     (b_valid_in),
+      .test_en(1'b0),
+      .gclk   (b_gclk)
+  );
+
+  always @(posedge k_gclk) begin
+    k_first_reg <= k_first_in;
+    k_last_reg  <= k_last_in;
+    k_bank_reg  <= k_bank_in;
+    k_fp_reg    <= k_fp_in;
+    k_hi_reg    <= k_hi_in;
+    k_inj_reg   <= k_inj_in;
   end
 
-  always @(posedge clk) begin
-    if (a_valid_in) begin
-      a_reg <= a_in;
-    end
+  always @(posedge a_gclk) begin
+    a_reg <= a_in;
   end
 
-  always @(posedge clk) begin
-    if (b_valid_in) begin
-      b_reg <= b_in;
-    end
+  always @(posedge b_gclk) begin
+    b_reg <= b_in;
   end
 
   // Stage 2: one 9x9 signed multiply. A k-step without both operands
@@ -178,10 +200,15 @@ module nh_pe_mul #(
     end
   end
 
-  always @(posedge clk) begin
-    if (mac_en && !bf_hi) begin
-      prod_reg <= prod_next;
-    end
+  nh_clock_gate u_prod_cg (
+      .clk    (clk),
+      .en     (mac_en & ~bf_hi),
+      .test_en(1'b0),
+      .gclk   (prod_gclk)
+  );
+
+  always @(posedge prod_gclk) begin
+    prod_reg <= prod_next;
   end
 
   always @(posedge clk) begin

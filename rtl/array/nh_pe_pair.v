@@ -11,7 +11,7 @@
 // Latency: the A operand and flags leave the pair two cycles after they
 // enter (one link per PE); B leaves one cycle after it enters; an INT8 sum
 // is registered three cycles after its operands enter a PE, a BF16 partial
-// sum five cycles after the high beat entered the PE.
+// sum three cycles after the high beat entered the PE.
 // Handshakes: none; the array never stalls.
 `include "nh_defs.vh"
 
@@ -51,13 +51,14 @@ module nh_pe_pair #(
     input  wire [        1:0] b_valid_in,
     output wire [2*OPD_W-1:0] b_out,
     output wire [        1:0] b_valid_out,
-    // Drain shift chains of the two columns (one shift copy per column)
+    // Drain shift chains of the two columns (one shift copy per column),
+    // one chain per bank: PE p bank b at word 2p+b
     input  wire [        1:0] dr_shift,
     input  wire [        1:0] dr_bank,
-    input  wire [2*ACC_W-1:0] dr_sum_in,
-    output wire [2*ACC_W-1:0] dr_sum_out,
-    input  wire [2*ACC_W-1:0] dr_odd_in,
-    output wire [2*ACC_W-1:0] dr_odd_out
+    input  wire [4*ACC_W-1:0] dr_sum_in,
+    output wire [4*ACC_W-1:0] dr_sum_out,
+    input  wire [4*ACC_W-1:0] dr_odd_in,
+    output wire [4*ACC_W-1:0] dr_odd_out
 );
 
   localparam integer PROD_W = 2 * OPD_W;
@@ -99,16 +100,16 @@ module nh_pe_pair #(
   wire [       1:0] bf_a_mnz;
   wire [       1:0] bf_b_mnz;
   wire [      31:0] bf_prod;
+  wire [       1:0] rd_en;
   wire              rd_bank;
   wire              rd_odd;
   wire [2*ACC_W-1:0] rd_data;
   wire [       1:0] fp_we;
-  wire              fp_bank;
-  wire              fp_odd;
+  wire [       1:0] fp_bank;
+  wire [       1:0] fp_wr_e;
+  wire [       1:0] fp_wr_o;
+  wire [       1:0] fp_zero;
   wire [ ACC_W-1:0] fp_data;
-  wire [       1:0] fp_oclr;
-  wire [       1:0] fp_eclr;
-  wire              fp_oclr_bank;
 
   assign a_link[0]  = a_in;
   assign av_link[0] = a_valid_in;
@@ -188,21 +189,21 @@ module nh_pe_pair #(
           .inj_tgt     (inj_tgt),
           .inj_mask    (inj_mask),
           .fp_we       (fp_we[p]),
-          .fp_bank     (fp_bank),
-          .fp_odd      (fp_odd),
+          .fp_bank     (fp_bank[p]),
+          .fp_wr_e     (fp_wr_e[p]),
+          .fp_wr_o     (fp_wr_o[p]),
+          .fp_zero     (fp_zero[p]),
           .fp_data     (fp_data),
-          .fp_oclr     (fp_oclr[p]),
-          .fp_eclr     (fp_eclr[p]),
-          .fp_oclr_bank(fp_oclr_bank),
+          .rd_en       (rd_en[p]),
           .rd_bank     (rd_bank),
           .rd_odd      (rd_odd),
           .rd_data     (rd_data[p*ACC_W+:ACC_W]),
           .dr_shift    (dr_shift[p]),
           .dr_bank     (dr_bank[p]),
-          .dr_sum_in   (dr_sum_in[p*ACC_W+:ACC_W]),
-          .dr_sum_out  (dr_sum_out[p*ACC_W+:ACC_W]),
-          .dr_odd_in   (dr_odd_in[p*ACC_W+:ACC_W]),
-          .dr_odd_out  (dr_odd_out[p*ACC_W+:ACC_W])
+          .dr_sum_in   (dr_sum_in[p*2*ACC_W+:2*ACC_W]),
+          .dr_sum_out  (dr_sum_out[p*2*ACC_W+:2*ACC_W]),
+          .dr_odd_in   (dr_odd_in[p*2*ACC_W+:2*ACC_W]),
+          .dr_odd_out  (dr_odd_out[p*2*ACC_W+:2*ACC_W])
       );
     end
   endgenerate
@@ -223,16 +224,16 @@ module nh_pe_pair #(
       .bf_a_mnz    (bf_a_mnz),
       .bf_b_mnz    (bf_b_mnz),
       .bf_prod     (bf_prod),
+      .rd_en       (rd_en),
       .rd_bank     (rd_bank),
       .rd_odd      (rd_odd),
       .rd_data     (rd_data),
       .fp_we       (fp_we),
       .fp_bank     (fp_bank),
-      .fp_odd      (fp_odd),
-      .fp_data     (fp_data),
-      .fp_oclr     (fp_oclr),
-      .fp_eclr     (fp_eclr),
-      .fp_oclr_bank(fp_oclr_bank)
+      .fp_wr_e     (fp_wr_e),
+      .fp_wr_o     (fp_wr_o),
+      .fp_zero     (fp_zero),
+      .fp_data     (fp_data)
   );
 
   assign a_out       = a_link[PES];
