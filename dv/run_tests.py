@@ -21,11 +21,16 @@ and EXPECT_LOG, a text its simulation log must contain to pass (a checker's
 self-test names the assertion it expects to fire).
 
 Every build has assertions on, X values randomized on a fixed seed per
-configuration, and runs with --jobs make jobs. Each test runs in its own
-simulator process on fixed seeds. Builds run one after another (the
-smallcell top level first, then the longest of the previous run) while the
-tests of finished builds already run, --jobs at a time, longest first (by
-the CPU time of the previous run, kept in the build folder).
+configuration, and runs with --jobs make jobs. Each top-level configuration
+and each unit configuration is built once and shared by all its tests. Each
+test runs in its own simulator process on fixed seeds. Builds run two at a
+time, the two top levels first and then the unit benches, each group by
+its build time plus its longest test, largest first (the macrocell top
+level starts at once beside the smallcell), while the tests of finished
+builds already run, --jobs at a time, longest first. Expected times are
+those of the previous run, kept in the build folder; where the build folder
+has none (a clean clone), those of dv/test_times.txt, which --save-times
+writes from a full run.
 
 The runner prints one line per test and configuration (PASS, FAIL, or KNOWN
 for a failure listed in dv/known_failures.txt), a line counting the listed
@@ -83,6 +88,10 @@ PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test
                  "dv/model/test_imp_model.py", "dv/model/test_attn_model.py",
                  "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
+TIMES_FILE = DV_DIR / "test_times.txt"
+# Builds at a time: the macrocell model's build is the longest, and its
+# tests the longest, so it starts at once beside the smallcell build.
+BUILD_THREADS = 2
 DEFAULT_FILELIST = ROOT / "rtl" / "nh_npu.f"
 BUILD_ROOT = ROOT / "build" / "dv"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
@@ -353,14 +362,57 @@ def discover(args, build_root):
     return list(builds.values()), items
 
 
-def build_order(builds, durations):
-    """The smallcell top level first (most tests start early), then the
-    longest builds of the previous run, so that the tail of the run is the
-    tests of small builds."""
+def build_order(builds, items, durations):
+    """The two top-level builds first (they hold most tests and the longest
+    ones), then the unit builds; within each, by the expected chain, longest
+    first: the build's own time plus its longest test, so that the build
+    whose tests end last starts first and the tail of the run is the tests
+    of small builds. Without expected times the smallcell top level comes
+    first (most tests start early)."""
+    longest = {}
+    for item in items:
+        if item.build is not None:
+            t = durations.get(item.label, 0.0)
+            longest[id(item.build)] = max(longest.get(id(item.build), 0.0), t)
+
     def key(b):
+        chain = durations.get(f"build:{b.key[0]}:{b.cfg}", 0.0) + longest.get(id(b), 0.0)
         first = b.key == ("top", CONFIGS[0])
-        return (not first, -durations.get(f"build:{b.key[0]}:{b.cfg}", 0.0), b.key[0], b.cfg)
+        return (b.key[0] != "top", -chain, not first, b.key[0], b.cfg)
     return sorted(builds, key=key)
+
+
+def read_times(path):
+    """Expected CPU seconds per test label and build ('LABEL SECONDS' per
+    line, '#' starts a comment)."""
+    times = {}
+    try:
+        text = Path(path).read_text()
+    except OSError:
+        return times
+    for raw in text.splitlines():
+        line = raw.split("#")[0].strip()
+        if not line:
+            continue
+        label, _, secs = line.rpartition(" ")
+        try:
+            times[label.strip()] = float(secs)
+        except ValueError:
+            continue
+    return times
+
+
+def write_times(path, durations):
+    """dv/test_times.txt from the durations of a full run."""
+    lines = ["# Expected times of the suite: CPU seconds of each test (MODULE:CONFIG,",
+             "# unit/MODULE:CONFIG or the pytest suite's path) and wall seconds of each",
+             "# build (build:KIND:CONFIG), written by",
+             "# 'python3 dv/run_tests.py --config all --save-times' from a full run.",
+             "# The runner orders builds and tests by them on a clean clone (a build",
+             "# folder's durations.json takes precedence); they change no result."]
+    for label in sorted(durations):
+        lines.append(f"{label} {durations[label]:.1f}")
+    Path(path).write_text("\n".join(lines) + "\n")
 
 
 # ---------------------------------------------------------------- building
@@ -611,11 +663,13 @@ class Scheduler:
                     self._push(item)
             self.cond.notify_all()
 
-    def _build_loop(self):
-        pending = list(self.builds)
-        try:
-            while pending:
+    def _build_loop(self, pending, lock):
+        while True:
+            with lock:
+                if not pending:
+                    return
                 build = pending.pop(0)
+            try:
                 if self.args.no_build and build.exists():
                     build.ok, build.message = True, "reused"
                 else:
@@ -624,11 +678,10 @@ class Scheduler:
                     build.secs = time.time() - t0
                     self.report(f"BUILD {build.key[0]} {build.cfg}: {build.message} "
                                 f"({build.secs:.0f} s)")
-                self._release(build)
-        finally:
-            # Whatever happened, release every test so that none waits forever
-            # (a build that did not finish is reported as not built).
-            for build in pending:
+            finally:
+                # Whatever happened, its tests are released so that none
+                # waits forever (a build that did not finish is reported as
+                # not built).
                 self._release(build)
 
     def _worker(self):
@@ -652,11 +705,16 @@ class Scheduler:
                     self._push(item)
         workers = [threading.Thread(target=self._worker, daemon=True)
                    for _ in range(max(1, self.args.jobs))]
-        builder = threading.Thread(target=self._build_loop, daemon=True)
-        builder.start()
+        pending = list(self.builds)
+        lock = threading.Lock()
+        builders = [threading.Thread(target=self._build_loop, args=(pending, lock), daemon=True)
+                    for _ in range(BUILD_THREADS)]
+        for b in builders:
+            b.start()
         for w in workers:
             w.start()
-        builder.join()
+        for b in builders:
+            b.join()
         for w in workers:
             w.join()
 
@@ -687,6 +745,9 @@ def main():
                     help="build with line and user coverage, then merge and print the line, "
                     "branch and cover-point coverage; the exit status then says only whether "
                     "the coverage could be measured")
+    ap.add_argument("--save-times", action="store_true",
+                    help="after a full run (--config all, no -k), write its CPU times to "
+                    "dv/test_times.txt, the expected times of a clean clone")
     ap.add_argument("--child", default=None, help=argparse.SUPPRESS)
     args = ap.parse_args()
 
@@ -712,10 +773,11 @@ def main():
     if args.coverage:
         enable_coverage(builds, items)
     durations_file = build_root / "durations.json"
+    durations = read_times(TIMES_FILE)
     try:
-        durations = json.loads(durations_file.read_text())
+        durations.update(json.loads(durations_file.read_text()))
     except (OSError, ValueError):
-        durations = {}
+        pass
 
     lock = threading.Lock()
     counts = {"passed": 0, "failed": 0, "known": 0}
@@ -754,7 +816,7 @@ def main():
                 print(f"    {line}", flush=True)
 
     t0 = time.time()
-    builds = build_order(builds, durations)
+    builds = build_order(builds, items, durations)
     sched = Scheduler(builds, items, args, build_root, durations, report)
     try:
         sched.run()
@@ -772,6 +834,8 @@ def main():
         durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
     except OSError:
         pass
+    if args.save_times and not args.pattern and args.config == "all" and not args.coverage:
+        write_times(TIMES_FILE, durations)
 
     idents = {i.ident for i in items} | {i.label for i in items}
     print(f"known failures: {counts['known']} (listed in dv/known_failures.txt, run and "
