@@ -73,6 +73,7 @@ rtl/opseq/nh_opseq_ti.v
 rtl/opseq/nh_opseq_tile.v
 rtl/opseq/nh_opseq_zp.v
 rtl/array/nh_add_bk.v
+rtl/array/nh_mul_csa.v
 rtl/array/nh_fp32_add.v
 rtl/array/nh_mac_array.v
 rtl/array/nh_pe_acc.v

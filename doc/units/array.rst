@@ -23,13 +23,23 @@ nh_pe_pair      PE (r, 2j) and PE (r, 2j+1): the A link from the left PE to
 nh_pe_mul       Stages 1 and 2 of one PE: operand and flag links, 9x9 signed
                 multiply, the product register with its valid and flags.
 nh_pe_acc       Stage 3 of one PE: two 32-bit accumulator banks, the 32-bit
-                adder, one drain shift step; the two odd-partial-sum bank
-                registers of BF16 and their drain chain; checksum injection.
+                adder, one drain shift step per bank chain; the two
+                odd-partial-sum bank registers of BF16 and their drain
+                chains; the partial-sum read and write; checksum injection.
 nh_pe_bf16      BF16 datapath of a pair: product former, the pair's product
                 register, partial-sum read and write, parity per output.
-nh_fp32_add     FP32 adder, four stages (three registered, the last
-                combinational into the caller's register): DAZ, FTZ, round
-                to nearest even, canonical NaN. Also used by the drain.
+nh_fp32_add     FP32 adder, four logic stages with a parameter choosing the
+                registers after stages 1 to 3 (the last stage combinational
+                into the caller's register): DAZ, FTZ, round to nearest
+                even, canonical NaN. The drain uses all three registers, the
+                pair one.
+nh_mul_csa      Signed multiplier of a PE: modified Baugh-Wooley partial
+                products, a carry-save tree of 3:2 compressors and one
+                ``nh_add_bk``.
+nh_add_bk       Adder with a Brent-Kung carry network (about 2W prefix cells
+                in 2 log2(W) - 1 levels): the multiplier's final add, the
+                PE's 32-bit accumulator add, the FP32 significand add and
+                rounding increment, the product exponent add.
 =============== ===============================================================
 
 Dataflow and mapping
@@ -64,17 +74,25 @@ Stage     Module     Registers
 One multiplier in stage 2, one 32-bit adder in stage 3 (400 MHz on ASAP7:
 9x9 multiply well under the 1.5 ns of a 16x16, 32-bit add about 1.1 ns).
 Valids are reset; operands, products, flags and sums are datapath registers
-with enables (no reset).
+with enables (no reset). The enables of the operand, flag and product
+registers of stages 1 and 2 and of every bank register are clock gates
+(``nh_clock_gate``, one per register), so these registers have no hold
+multiplexer; the stage-2 flags and the BF16 low-beat bits keep plain
+enables.
 
 Two accumulator banks
 ---------------------
 
 Each PE has two 32-bit banks. Tiles alternate banks; while tile t+1
-accumulates in one bank, tile t is shifted out of the other. The drain chain
-connects bank ``dr_bank`` of PE (r, c) to PE (r - DR_ROWS, c); with
-``dr_shift`` every PE takes the sum of the PE DR_ROWS rows below, and rows
-0..DR_ROWS-1 form the drained vector (``DR_ROWS = VEC_LANES/ARRAY_COLS``,
-two rows in macrocell, one in smallcell). The operand sequencer's credits
+accumulates in one bank, tile t is shifted out of the other. Each bank has
+its own drain chain, from bank b of PE (r, c) to bank b of PE
+(r - DR_ROWS, c); with ``dr_shift`` every PE takes bank ``dr_bank`` of the
+PE DR_ROWS rows below into its bank ``dr_bank``, and bank ``dr_bank`` of
+rows 0..DR_ROWS-1 forms the drained vector (``DR_ROWS =
+VEC_LANES/ARRAY_COLS``, two rows in macrocell, one in smallcell). The bank
+select of the drained vector is in the array at those rows (column c's
+copy of ``dr_bank``), so no PE has a bank multiplexer on its drain
+output. The operand sequencer's credits
 guarantee that a bank being shifted receives no k-step (checked by
 ``nh_array_chk``). ``dr_shift`` comes as one register copy per column from
 the drain control, which keeps its fan-out per copy at ``ARRAY_ROWS``.
@@ -125,8 +143,9 @@ fall in the same cycle: the shared product former and adder take the left
 PE's k-step in one cycle and the right PE's in the next. With back-to-back
 k-steps the adder works in every cycle, and each of the four partial sums
 of the active bank (E and O of the two outputs) is updated at most every
-fourth cycle. The accumulation loop is therefore four stages long and meets
-400 MHz without a bypass.
+fourth cycle. The accumulation loop (read, add, write back) takes two
+cycles, so a partial sum is written before it is read again, without a
+bypass.
 
 Pipeline of one BF16 k-step of PE p (cycle numbers from the low beat in
 stage 1):
@@ -145,20 +164,22 @@ Cycle  Module       Work
                     to infinity and flush to zero; the FP32 product ``p`` of
                     the PE whose high beat is in stage 1 enters the pair's
                     product register with its bank, parity and first flags
-2+     nh_fp32_add  stage 1: read the partial sum (``+0`` on the first k-step),
-                    decode, magnitude compare, swap, exponent difference
-3+     nh_fp32_add  stage 2: alignment shift with guard, round and sticky bits,
-                    27-bit add or subtract
-4+     nh_fp32_add  stage 3: leading-zero count and normalisation shift
-5+     nh_fp32_add  stage 4 (combinational): round to nearest even, exponent
-                    range (overflow to infinity, flush to zero), NaN and
-                    infinity cases; the result is written into the partial
-                    sum register at the end of the cycle
+2+     nh_fp32_add  stages 1 and 2: read the partial sum (``+0`` on the first
+                    k-step), decode, magnitude compare, swap, exponent
+                    difference, alignment shift with guard, round and sticky
+                    bits, 27-bit add or subtract; the adder's one stage
+                    register
+3+     nh_fp32_add  stages 3 and 4: leading-zero count and normalisation
+                    shift, round to nearest even, exponent range (overflow to
+                    infinity, flush to zero), NaN and infinity cases; the
+                    result is written into the partial-sum register at the
+                    end of the cycle
 ====== ============ ==========================================================
 
 The same partial sum is read again no earlier than four cycles after it was
 read (its next k-step of the same parity is two k-steps, four beats, later),
-so the register always holds the previous result.
+and it is written two cycles after it was read, so the register always
+holds the previous result.
 
 Partial sums and parity. ``E`` of each output is held in the PE's INT8 bank
 register of the tile's bank (``nh_pe_acc``), ``O`` in a second register per
@@ -176,23 +197,31 @@ k-steps of a column are its own channel's, so the parity is that of the
 kernel position. Terms skipped by a head mask (HM_K) are not emitted; their
 ranges have a length that is a multiple of 8, so the parity still follows k.
 
-Drain. The odd bank registers form a second drain chain beside the INT8 one,
-shifted by the same ``dr_shift`` and ``dr_bank``; the array's
-``dr_data_odd`` output is rows 0..DR_ROWS-1 of that chain. The accumulator
+Drain. The odd bank registers form a second pair of drain chains (one per
+bank) beside the INT8 ones, shifted by the same ``dr_shift`` and
+``dr_bank``; the array's ``dr_data_odd`` output is bank ``dr_bank`` of rows
+0..DR_ROWS-1 of those chains. The accumulator
 drain adds the two, ``fl(E + O)``, per lane (:doc:`accum`, "BF16 tiles"),
 so the vector unit receives FP32 bit patterns with the ``dr_fp`` flag.
 
 Tile completion. The right edge of the last row carries the k-step flags
-with ``k_fp``; the last BF16 k-step's sum is written four cycles after its
-high beat left the last PE's stage 1 (product register, three adder
-registers), so ``tile_done`` of a BF16 tile comes three cycles later than
-that of an INT8 tile, with ``tile_done_fp`` high. An INT8 and a BF16
+with ``k_fp``; the last BF16 k-step's sum is written two cycles after its
+high beat left the last PE's stage 1 (product register, the adder's stage
+register). ``tile_done`` of a BF16 tile comes five cycles after that high
+beat left (three cycles later than that of an INT8 tile, two cycles after
+the sums are final), with ``tile_done_fp`` high. An INT8 and a BF16
 completion can never fall in the same cycle: the format changes only between
 commands, and the sequencer does not overlap the k-steps of two commands.
 
-INT8 unchanged. In INT8 k-steps (``k_fp`` = 0) the multiplier, the INT8
-adder, the banks and ``tile_done`` behave as before; the product former and
-FP32 adder are idle, and the INT8 adder ignores BF16 beats.
+INT8 k-steps. In INT8 k-steps (``k_fp`` = 0) the multiplier, the INT8
+adder, the banks and ``tile_done`` work as in the PE pipeline above; the
+product former and FP32 adder are idle, and the INT8 adder ignores BF16
+beats. The even bank read multiplexer serves both: the INT8 adder's bank in
+an INT8 step, the FP32 adder's read otherwise. Each PE writes one value per
+cycle into its banks (the INT8 sum, an FP32 adder result, or ``+0`` for the
+first k-step's clear): a PE's clear and an adder result for the same PE
+never fall in one cycle, since its high beats are at least two cycles
+apart (checked by ``nh_pe_bf16_chk``).
 
 Checksum. The checksum unit covers INT8 tiles only: the drained sums of a
 BF16 tile are FP32 bit patterns, so the sequencer skips its compare
@@ -237,6 +266,10 @@ whose column matches and whose row sees ``k_inj``:
 * target 1 (accumulator): on the tile's last k-step, XORs the mask into the
   sum written to the bank, so the final accumulator is wrong.
 
+Both are one XOR of the mask into the sum the k-step writes: the first
+k-step's base is zero, so ``0 + (term ^ mask)`` equals ``(0 + term) ^
+mask``, and the PE has one injection XOR after its adder.
+
 Either way the drained tile's sum differs from the operand checksum by a
 nonzero amount modulo 2^32 (a nonzero XOR mask changes the value), and the
 unchanged checksum compare raises CHECKSUM for that tile. The array decodes
@@ -249,16 +282,23 @@ all of them; the row is decoded in the sequencer. BF16 k-steps never carry ``k_i
 Timing
 ------
 
-Per PE, stage 2 holds one 9x9 multiplier (with a 2:1 operand multiplexer
-for the BF16 significands) and stage 3 one 32-bit adder with its bank
-multiplexer and the injection XORs. Per pair, the product former (a 10-bit
-exponent add and the class logic) fills one stage, and each FP32 adder stage
-holds at most one 31-bit compare, one alignment shifter and a 28-bit add, a
-leading-zero count and normaliser, or a 24-bit rounding increment with the
-write multiplexer (:doc:`../synthesis`, "BF16 datapath", for the figures). The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc``
-and ``nh_pe_pair`` as blocks of their own (``make syn-blocks``, port delays
-10% of the period); their results and the whole-configuration runs
-are in :doc:`../synthesis`. The array is not a block of its own there.
+Per PE, stage 2 holds one 9x9 multiplier (``nh_mul_csa``: Baugh-Wooley
+partial products, a carry-save tree and a Brent-Kung adder, with a 2:1
+operand multiplexer for the BF16 significands) and stage 3 one 32-bit
+adder (``nh_add_bk``) with its bank multiplexer and the injection XOR. Per
+pair, the product former (an 8-bit exponent add, constant compares and the
+class logic) fills one stage; the FP32 adder's first clock stage holds the
+partial-sum read, the 31-bit compare and swap, the alignment shifter and
+the 28-bit add, and its second the leading-zero count, the normaliser, the
+24-bit rounding increment and the write multiplexer (:doc:`../synthesis`,
+"MAC array area", for the figures). The adders of the PE are Brent-Kung
+networks rather than the Kogge-Stone map the flow gives to ``+``: each of
+these stages has the slack for the deeper network, and it has about half
+the cells. The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc`` and
+``nh_pe_pair`` as blocks of their own, and the smallcell array as
+``array_small`` (``make syn-blocks``, port delays 10% of the period);
+their results and the whole-configuration runs are in
+:doc:`../synthesis`.
 
 Verification status
 -------------------
@@ -270,6 +310,28 @@ macrocell, results checked against the model and onnxruntime), with
 ``nh_array_chk`` bound (edge skew of the flags, operand valids inside
 k-steps, drain shift copies equal, no k-step into a bank being drained).
 The array has no unit test bench of its own.
+
+Area rework of the pair (two-stage FP32 accumulation, one bank write per
+PE and cycle, per-bank drain chains, clock-gated registers, Brent-Kung
+adders, the carry-save multiplier, one injection XOR): run on the
+smallcell with ``python3 dv/run_tests.py --config smallcell -k NAME
+--jobs 2 --no-units --no-pytest`` for each of ``test_bf16_gemm_random``,
+``test_bf16_conv_random``, ``test_bf16_dwconv_random``,
+``test_bf16_order``, ``test_bf16_special``, ``test_bf16_kmajor``,
+``test_bf16_abort_drain``, ``test_checksum_inj``, ``test_gemm_random``,
+``test_gemm_layouts``, ``test_conv_random``, ``test_dwconv_random``,
+``test_array_block_switch``, ``test_array_contention``,
+``test_array_ecc_swap``, ``test_array_no_bubble``, ``test_matmul_keep``,
+``test_pruned_layers`` and ``test_pruned_tokens`` (results in
+:doc:`../synthesis`, "MAC array area"). The macrocell tests were not run
+on it. The restructured ``nh_fp32_add`` (both register settings) was
+compared cycle by cycle (results, tags and valids) with the adder it
+replaces over 96,229 random operations (random, close exponents,
+cancellations, infinities, NaNs, zero exponents) in a stand-alone Icarus
+bench: no difference; ``nh_mul_csa`` with the
+signed product for all 2^18 operand pairs and ``nh_add_bk`` with ``+`` for
+200,000 random operands at widths 3, 25, 28 and 32, both without a
+difference; the benches are not part of the repository.
 
 BF16 and checksum injection: the INT8 tests above run with the BF16
 datapath and the injection logic in place (and pass); the bound checkers

@@ -90,7 +90,7 @@ module nh_pe_mul #(
   reg               b_valid_reg;
   // Stage 2: product and its flags
   reg  [PROD_W-1:0] prod_reg;
-  reg  [PROD_W-1:0] prod_next;
+  wire [PROD_W-1:0] prod_next;
   reg               prod_valid_reg;
   reg               s2_valid_reg;
   reg               s2_first_reg;
@@ -187,8 +187,17 @@ module nh_pe_mul #(
       mul_a = {{(OPD_W - 8) {1'b0}}, 1'b1, a_reg[6:0]};
       mul_b = {{(OPD_W - 8) {1'b0}}, 1'b1, b_reg[6:0]};
     end
-    prod_next = $signed(mul_a) * $signed(mul_b);
   end
+
+  // Signed multiplier: Baugh-Wooley partial products, carry-save tree and
+  // one prefix adder (fewer cells than the generic multiplier map).
+  nh_mul_csa #(
+      .W(OPD_W)
+  ) u_mul (
+      .a(mul_a),
+      .b(mul_b),
+      .p(prod_next)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
