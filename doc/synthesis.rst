@@ -438,7 +438,10 @@ PE), clock gates instead of hold multiplexers on the bank, operand, flag
 and product registers, Brent-Kung prefix adders (``nh_add_bk``) for the
 accumulator add, the significand add, the rounding increment and the
 product exponent, the carry-save multiplier ``nh_mul_csa`` instead of the
-generic multiplier map, and one injection XOR per PE instead of two.
+generic multiplier map, one injection XOR per PE instead of two, one
+AND-OR bank read select per PE for the INT8 base and the FP32 partial sum,
+and the FP32 adder's magnitude compare on the raw operands (DAZ applied to
+the swapped significands).
 
 Whole blocks, flattened, as the targets run them (before: commit cf2e281;
 after: this design)::
@@ -450,9 +453,9 @@ after: this design)::
 Block         Design      Slack (ps)   Cells    Area (um2)
 ============  ==========  ===========  =======  ===========
 pe_pair       before      1,422.0      7,133    867
-pe_pair       after       707.1        5,355    674
+pe_pair       after       718.1        4,711    615
 array_small   before      1,115.9      54,742   6,660
-array_small   after       561.8        40,876   5,160
+array_small   after       531.9        37,124   4,840
 ============  ==========  ===========  =======  ===========
 
 The pe_pair figures before are those of a rerun of commit cf2e281 (the
@@ -467,42 +470,37 @@ instances:
 ==============================  ======  ===========  ==========  ===========  ==========
 Module                          Inst.   Before/inst  Before      After/inst   After
 ==============================  ======  ===========  ==========  ===========  ==========
-``nh_pe_mul`` (own)             16      890          14,240      98           1,568
+``nh_pe_mul`` (own)             16      890          14,240      79           1,264
 ``nh_mul_csa`` (with its adder) 16      --           --          594          9,504
-``nh_pe_acc`` (own)             16      1,751        28,016      1,104        17,664
+``nh_pe_acc`` (own)             16      1,751        28,016      836          13,376
 ``nh_add_bk`` (accumulator)     16      --           --          215          3,440
 ``nh_pe_bf16`` (own)            8       680          5,440       350          2,800
 ``nh_add_bk`` (exponent)        8       --           --          48           384
-``nh_fp32_add`` (own)           8       2,197        17,576      1,374        10,992
+``nh_fp32_add`` (own)           8       2,197        17,576      1,273        10,184
 ``nh_add_bk`` (significand)     8       --           --          162          1,296
 ``nh_add_bk`` (rounding)        8       --           --          189          1,512
 ``nh_lzc``                      8       57           456         57           456
-``nh_clock_gate``               144     --           --          3            432
+``nh_clock_gate``               176     --           --          3            528
 ``nh_mac_array`` (own)          1       144          144         712          712
-Total                                                65,872                   50,760
+Total                                                65,872                   45,456
 ==============================  ======  ===========  ==========  ===========  ==========
 
 With the hierarchy kept an adder with a constant operand (the rounding
 increment) keeps its full network, and the flat figures are lower. Worst
-setup slack with the hierarchy kept: 1,233.9 ps before, 486.0 ps after.
+setup slack with the hierarchy kept: 1,233.9 ps before, 494.8 ps after.
 
-Result: the smallcell array is 40,876 cells, 25% below the 54,742 before
-but still 876 cells (about 2%) above the 40,000 of the layout rule; it was
-not laid out. What remains per pair is mostly arithmetic and storage that
-the function needs at the stated rate: two 9x9 multipliers, two 32-bit
-accumulator adders, one FP32 adder (compare, two shifters, leading-zero
-count, significand add and rounding), the product former, and eight 32-bit
-bank registers (two banks of E and O per output, since the drain of one
-tile overlaps the accumulation of the next) with their write, read and
-drain selects. Both blocks keep positive slack at 2,500 ps. The worst
-paths of the pair (in2reg 707.1 ps from the injection target input, reg2reg
-742.0 ps from the k-step valid) end at the enable latch of a clock gate (a
-bank register's, the product register's), which OpenSTA times against the
-latch's opening edge at half the period; the gating checks keep 1,189.5
-ps. In the array the worst in2reg path (561.8 ps, from ``inj_col``) is of
-the same kind, and the worst flop-to-flop path (596.6 ps) is the FP32
-adder's first clock stage, from the partial-sum read select through the
-read, compare, swap, alignment and add into the adder's stage register.
+Result: the smallcell array is 37,124 cells, 32% below the 54,742 before
+and within the 40,000 of the layout rule (the pair 4,711 against 7,133);
+it has not been laid out (``make pnr-array`` not run). Both blocks keep
+positive slack at 2,500 ps. The worst paths of the pair (in2reg 718.1 ps
+from the injection target input, reg2reg 788.2 ps from the first-k-step
+clear register) end at the enable latch of a bank register's clock gate,
+which OpenSTA times against the latch's opening edge at half the period;
+the gating checks keep 1,189.5 ps. In the array the worst in2reg path
+(531.9 ps, from ``inj_col``) is of the same kind, and the worst
+flop-to-flop path (542.9 ps) is the FP32 adder's first clock stage, from
+the partial-sum read select through the read, compare, swap, alignment and
+add into the adder's stage register.
 
 Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
 the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the

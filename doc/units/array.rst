@@ -75,10 +75,9 @@ One multiplier in stage 2, one 32-bit adder in stage 3 (400 MHz on ASAP7:
 9x9 multiply well under the 1.5 ns of a 16x16, 32-bit add about 1.1 ns).
 Valids are reset; operands, products, flags and sums are datapath registers
 with enables (no reset). The enables of the operand, flag and product
-registers of stages 1 and 2 and of every bank register are clock gates
-(``nh_clock_gate``, one per register), so these registers have no hold
-multiplexer; the stage-2 flags and the BF16 low-beat bits keep plain
-enables.
+registers of stages 1 and 2, of the BF16 low-beat bits and of every bank
+register are clock gates (``nh_clock_gate``, one per register), so these
+registers have no hold multiplexer.
 
 Two accumulator banks
 ---------------------
@@ -216,8 +215,10 @@ commands, and the sequencer does not overlap the k-steps of two commands.
 INT8 k-steps. In INT8 k-steps (``k_fp`` = 0) the multiplier, the INT8
 adder, the banks and ``tile_done`` work as in the PE pipeline above; the
 product former and FP32 adder are idle, and the INT8 adder ignores BF16
-beats. The even bank read multiplexer serves both: the INT8 adder's bank in
-an INT8 step, the FP32 adder's read otherwise. Each PE writes one value per
+beats. One bank read select (an AND-OR of the four bank registers with
+one-hot terms) serves both: the INT8 adder's bank in an INT8 step (none on
+the tile's first k-step, whose base is zero), the FP32 adder's partial sum
+otherwise. Each PE writes one value per
 cycle into its banks (the INT8 sum, an FP32 adder result, or ``+0`` for the
 first k-step's clear): a PE's clear and an adder result for the same PE
 never fall in one cycle, since its high beats are at least two cycles
@@ -312,8 +313,9 @@ k-steps, drain shift copies equal, no k-step into a bank being drained).
 The array has no unit test bench of its own.
 
 Area rework of the pair (two-stage FP32 accumulation, one bank write per
-PE and cycle, per-bank drain chains, clock-gated registers, Brent-Kung
-adders, the carry-save multiplier, one injection XOR): run on the
+PE and cycle, one bank read select, per-bank drain chains, clock-gated
+registers, Brent-Kung adders, the carry-save multiplier, one injection
+XOR, the FP32 adder's compare on the raw magnitudes): run on the
 smallcell with ``python3 dv/run_tests.py --config smallcell -k NAME
 --jobs 2 --no-units --no-pytest`` for each of ``test_bf16_gemm_random``,
 ``test_bf16_conv_random``, ``test_bf16_dwconv_random``,

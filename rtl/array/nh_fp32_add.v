@@ -65,24 +65,26 @@ module nh_fp32_add #(
   // -------------------------------------------------------------------------
   wire [       7:0] ea = in_a[30:23];
   wire [       7:0] eb = in_b[30:23];
-  wire              a_zero = (ea == 8'd0);
-  wire              b_zero = (eb == 8'd0);
   wire              a_inf = (ea == EXP_MAX) & (in_a[22:0] == 23'd0);
   wire              b_inf = (eb == EXP_MAX) & (in_b[22:0] == 23'd0);
   wire              a_nan = (ea == EXP_MAX) & (in_a[22:0] != 23'd0);
   wire              b_nan = (eb == EXP_MAX) & (in_b[22:0] != 23'd0);
-  wire [      30:0] mag_a = a_zero ? 31'd0 : in_a[30:0];
-  wire [      30:0] mag_b = b_zero ? 31'd0 : in_b[30:0];
-  wire              a_ge = (mag_a >= mag_b);
-  wire [      30:0] mag_l = a_ge ? mag_a : mag_b;
-  wire [      30:0] mag_s = a_ge ? mag_b : mag_a;
+  // DAZ: the compare and swap use the raw magnitudes (an operand with a
+  // zero exponent field is smaller than any other with a nonzero one, and
+  // two of them give a zero sum either way); the fraction of a swapped
+  // operand with a zero exponent field is then cleared with its hidden bit.
+  wire              a_ge = (in_a[30:0] >= in_b[30:0]);
+  wire [      30:0] mag_l = a_ge ? in_a[30:0] : in_b[30:0];
+  wire [      30:0] mag_s = a_ge ? in_b[30:0] : in_a[30:0];
+  wire              hid_l = (mag_l[30:23] != 8'd0);
+  wire              hid_s = (mag_s[30:23] != 8'd0);
   wire [ SPC_W-1:0] spc_in;
   wire [  S1_W-1:0] s1_d;
   wire [  S1_W-1:0] s1_q;
   wire              s1_valid;
 
-  // A zero magnitude has a zero exponent field, so its significand is zero
-  // and the exponent difference is the larger operand's exponent.
+  // A zero or DAZ operand has a zero exponent field, so its significand is
+  // zero and the exponent difference is the larger operand's exponent.
   assign spc_in = {
     a_nan | b_nan | (a_inf & b_inf & (in_a[31] ^ in_b[31])),
     a_inf | b_inf,
@@ -90,10 +92,10 @@ module nh_fp32_add #(
     in_a[31] & in_b[31]
   };
   assign s1_d = {
-    (mag_l[30:23] != 8'd0),
-    mag_l[22:0],
-    (mag_s[30:23] != 8'd0),
-    mag_s[22:0],
+    hid_l,
+    mag_l[22:0] & {23{hid_l}},
+    hid_s,
+    mag_s[22:0] & {23{hid_s}},
     mag_l[30:23],
     mag_l[30:23] - mag_s[30:23],
     a_ge ? in_a[31] : in_b[31],

@@ -68,14 +68,13 @@ module nh_pe_acc #(
   reg  [ACC_W-1:0] sum_term;
   reg  [ACC_W-1:0] sum_base;
   reg  [ACC_W-1:0] sum_new;
-  wire [ACC_W-1:0] even_sel;
+  wire [      3:0] rd_sel;
   wire [ACC_W-1:0] wr_data;
   wire [ACC_W-1:0] sum_add;
   // The carry out of the add is dropped: sums wrap modulo 2^32.
   /* verilator lint_off UNUSEDSIGNAL */
   wire             sum_carry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             even_bank;
   wire             inj_prod;
   wire             inj_acc;
   wire             acc_step;
@@ -86,21 +85,25 @@ module nh_pe_acc #(
   assign inj_acc  = prod_k_valid & prod_k_inj & prod_k_last & inj_sel & inj_tgt;
   assign acc_step = prod_k_valid & (prod_k_first | prod_valid | inj_acc);
 
-  // One even-bank read serves both formats: the INT8 adder's bank in an
-  // INT8 step, the FP32 adder's partial-sum read otherwise (no BF16 read
-  // falls in an INT8 step). The partial-sum read is one AND-OR select with
-  // one-hot terms: the even read, odd bank 0 or odd bank 1, or nothing.
-  assign even_bank = prod_k_valid ? prod_k_bank : rd_bank;
-  assign even_sel  = even_bank ? g_bank[1].even_reg : g_bank[0].even_reg;
-  assign rd_data   = (even_sel & {ACC_W{rd_en & ~rd_odd}}) |
-      (g_bank[0].odd_reg & {ACC_W{rd_en & rd_odd & ~rd_bank}}) |
-      (g_bank[1].odd_reg & {ACC_W{rd_en & rd_odd & rd_bank}});
+  // One bank read serves both formats, an AND-OR select with one-hot
+  // terms: in an INT8 step the INT8 adder's bank (nothing on the tile's
+  // first k-step, whose base is zero), otherwise the FP32 adder's partial
+  // sum (E or O of bank rd_bank, or nothing). No BF16 read falls in an
+  // INT8 step (the format changes only between commands); the pair uses
+  // rd_data only for an FP32 addition.
+  assign rd_sel = prod_k_valid ?
+      {2'b00, ~prod_k_first & prod_k_bank, ~prod_k_first & ~prod_k_bank} :
+      {rd_en & rd_odd & rd_bank, rd_en & rd_odd & ~rd_bank, rd_en & ~rd_odd & rd_bank,
+       rd_en & ~rd_odd & ~rd_bank};
+  assign rd_data = (g_bank[0].even_reg & {ACC_W{rd_sel[0]}}) |
+      (g_bank[1].even_reg & {ACC_W{rd_sel[1]}}) | (g_bank[0].odd_reg & {ACC_W{rd_sel[2]}}) |
+      (g_bank[1].odd_reg & {ACC_W{rd_sel[3]}});
 
   // One 32-bit add. The first k-step of a tile replaces the bank's sum;
   // later k-steps add their product modulo 2^32.
   always @* begin
     sum_term = prod_valid ? {{(ACC_W - PROD_W) {prod[PROD_W-1]}}, prod} : {ACC_W{1'b0}};
-    sum_base = prod_k_first ? {ACC_W{1'b0}} : even_sel;
+    sum_base = rd_data;
   end
 
   // Both injection targets XOR the mask into the sum the k-step writes: on

@@ -113,6 +113,8 @@ module nh_pe_mul #(
   wire              a_gclk;
   wire              b_gclk;
   wire              prod_gclk;
+  wire              s2_gclk;
+  wire              lo_gclk;
 
   // Stage 1: valids are control state; operands and flags load only with a
   // valid k-step so idle cycles do not toggle the datapath.
@@ -220,23 +222,33 @@ module nh_pe_mul #(
     prod_reg <= prod_next;
   end
 
-  always @(posedge clk) begin
-    if (int_step) begin
-      s2_first_reg <= k_first_reg;
-      s2_bank_reg  <= k_bank_reg;
-      s2_last_reg  <= k_last_reg;
-      s2_inj_reg   <= k_inj_reg;
-    end
+  nh_clock_gate u_s2_cg (
+      .clk    (clk),
+      .en     (int_step),
+      .test_en(1'b0),
+      .gclk   (s2_gclk)
+  );
+
+  nh_clock_gate u_lo_cg (
+      .clk    (clk),
+      .en     (bf_lo),
+      .test_en(1'b0),
+      .gclk   (lo_gclk)
+  );
+
+  always @(posedge s2_gclk) begin
+    s2_first_reg <= k_first_reg;
+    s2_bank_reg  <= k_bank_reg;
+    s2_last_reg  <= k_last_reg;
+    s2_inj_reg   <= k_inj_reg;
   end
 
-  always @(posedge clk) begin
-    if (bf_lo) begin
-      lo_a_e0_reg  <= a_reg[7];
-      lo_b_e0_reg  <= b_reg[7];
-      lo_a_mnz_reg <= |a_reg[6:0];
-      lo_b_mnz_reg <= |b_reg[6:0];
-      lo_first_reg <= k_first_reg;
-    end
+  always @(posedge lo_gclk) begin
+    lo_a_e0_reg  <= a_reg[7];
+    lo_b_e0_reg  <= b_reg[7];
+    lo_a_mnz_reg <= |a_reg[6:0];
+    lo_b_mnz_reg <= |b_reg[6:0];
+    lo_first_reg <= k_first_reg;
   end
 
   assign a_out        = a_reg;
