@@ -315,8 +315,8 @@ The array has no unit test bench of its own.
 Simulation cost of the rework: a stand-alone Verilator model of the 32x16
 array (the suite's build options, driven by a C++ loop for 20,000 cycles of
 INT8 and BF16 beats) took 8.0 s of CPU against 2.8 s for the design before
-it. It was measured on a step of the rework with six clock gates per PE
-(the final design has eight, and the carry-save multiplier); each
+it. It was measured on a step of the rework with eight clock gates per PE
+(the final design has ten, and the carry-save multiplier); each
 clock-gated register is a clock domain of its own for Verilator, the likely
 cause. The macrocell tests were not timed on the final design.
 
