@@ -90,7 +90,7 @@ module nh_pe_mul #(
   reg               b_valid_reg;
   // Stage 2: product and its flags
   reg  [PROD_W-1:0] prod_reg;
-  reg  [PROD_W-1:0] prod_next;
+  wire [PROD_W-1:0] prod_next;
   reg               prod_valid_reg;
   reg               s2_valid_reg;
   reg               s2_first_reg;
@@ -109,6 +109,12 @@ module nh_pe_mul #(
   wire              int_step;
   wire              bf_lo;
   wire              bf_hi;
+  wire              k_gclk;
+  wire              a_gclk;
+  wire              b_gclk;
+  wire              prod_gclk;
+  wire              s2_gclk;
+  wire              lo_gclk;
 
   // Stage 1: valids are control state; operands and flags load only with a
   // valid k-step so idle cycles do not toggle the datapath.
@@ -124,27 +130,45 @@ module nh_pe_mul #(
     end
   end
 
-  always @(posedge clk) begin
-    if (k_valid_in) begin
-      k_first_reg <= k_first_in;
-      k_last_reg  <= k_last_in;
-      k_bank_reg  <= k_bank_in;
-      k_fp_reg    <= k_fp_in;
-      k_hi_reg    <= k_hi_in;
-      k_inj_reg   <= k_inj_in;
-    end
+  // The flag, operand and product registers are on gated clocks
+  // (nh_clock_gate, enabled by the valid that loads them), so they have no
+  // hold multiplexers.
+  nh_clock_gate u_k_cg (
+      .clk    (clk),
+      .en     (k_valid_in),
+      .test_en(1'b0),
+      .gclk   (k_gclk)
+  );
+
+  nh_clock_gate u_a_cg (
+      .clk    (clk),
+      .en     (a_valid_in),
+      .test_en(1'b0),
+      .gclk   (a_gclk)
+  );
+
+  nh_clock_gate u_b_cg (
+      .clk    (clk),
+      .en     (b_valid_in),
+      .test_en(1'b0),
+      .gclk   (b_gclk)
+  );
+
+  always @(posedge k_gclk) begin
+    k_first_reg <= k_first_in;
+    k_last_reg  <= k_last_in;
+    k_bank_reg  <= k_bank_in;
+    k_fp_reg    <= k_fp_in;
+    k_hi_reg    <= k_hi_in;
+    k_inj_reg   <= k_inj_in;
   end
 
-  always @(posedge clk) begin
-    if (a_valid_in) begin
-      a_reg <= a_in;
-    end
+  always @(posedge a_gclk) begin
+    a_reg <= a_in;
   end
 
-  always @(posedge clk) begin
-    if (b_valid_in) begin
-      b_reg <= b_in;
-    end
+  always @(posedge b_gclk) begin
+    b_reg <= b_in;
   end
 
   // Stage 2: one 9x9 signed multiply. A k-step without both operands
@@ -165,8 +189,17 @@ module nh_pe_mul #(
       mul_a = {{(OPD_W - 8) {1'b0}}, 1'b1, a_reg[6:0]};
       mul_b = {{(OPD_W - 8) {1'b0}}, 1'b1, b_reg[6:0]};
     end
-    prod_next = $signed(mul_a) * $signed(mul_b);
   end
+
+  // Signed multiplier: Baugh-Wooley partial products, carry-save tree and
+  // one prefix adder (fewer cells than the generic multiplier map).
+  nh_mul_csa #(
+      .W(OPD_W)
+  ) u_mul (
+      .a(mul_a),
+      .b(mul_b),
+      .p(prod_next)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -178,29 +211,44 @@ module nh_pe_mul #(
     end
   end
 
-  always @(posedge clk) begin
-    if (mac_en && !bf_hi) begin
-      prod_reg <= prod_next;
-    end
+  nh_clock_gate u_prod_cg (
+      .clk    (clk),
+      .en     (mac_en & ~bf_hi),
+      .test_en(1'b0),
+      .gclk   (prod_gclk)
+  );
+
+  always @(posedge prod_gclk) begin
+    prod_reg <= prod_next;
   end
 
-  always @(posedge clk) begin
-    if (int_step) begin
-      s2_first_reg <= k_first_reg;
-      s2_bank_reg  <= k_bank_reg;
-      s2_last_reg  <= k_last_reg;
-      s2_inj_reg   <= k_inj_reg;
-    end
+  nh_clock_gate u_s2_cg (
+      .clk    (clk),
+      .en     (int_step),
+      .test_en(1'b0),
+      .gclk   (s2_gclk)
+  );
+
+  nh_clock_gate u_lo_cg (
+      .clk    (clk),
+      .en     (bf_lo),
+      .test_en(1'b0),
+      .gclk   (lo_gclk)
+  );
+
+  always @(posedge s2_gclk) begin
+    s2_first_reg <= k_first_reg;
+    s2_bank_reg  <= k_bank_reg;
+    s2_last_reg  <= k_last_reg;
+    s2_inj_reg   <= k_inj_reg;
   end
 
-  always @(posedge clk) begin
-    if (bf_lo) begin
-      lo_a_e0_reg  <= a_reg[7];
-      lo_b_e0_reg  <= b_reg[7];
-      lo_a_mnz_reg <= |a_reg[6:0];
-      lo_b_mnz_reg <= |b_reg[6:0];
-      lo_first_reg <= k_first_reg;
-    end
+  always @(posedge lo_gclk) begin
+    lo_a_e0_reg  <= a_reg[7];
+    lo_b_e0_reg  <= b_reg[7];
+    lo_a_mnz_reg <= |a_reg[6:0];
+    lo_b_mnz_reg <= |b_reg[6:0];
+    lo_first_reg <= k_first_reg;
   end
 
   assign a_out        = a_reg;
