@@ -90,6 +90,7 @@ rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_src.v
 rtl/vector/nh_vec_unpack.v
 rtl/vector/nh_vec_incvt.v
+rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v

@@ -45,7 +45,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # (a flop's clock-to-output and local wiring). The bank has the smallcell
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
-SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
+SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
+              vec_eng vector spad_bank cmdproc fault_mgr \
               dma imptab topk select
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
@@ -75,6 +76,15 @@ SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
 SYN_PARAMS_vec_incvt   := VEC_LANES=4
 SYN_PORT_PCT_vec_incvt := 10
+SYN_TOP_vec_eng        := nh_vec_eng
+SYN_PARAMS_vec_eng     := ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_PORT_PCT_vec_eng   := 10
+# The whole vector unit, smallcell parameters, its function table as a
+# macro; it sits between registered unit ports, so 40% as for the units.
+SYN_TOP_vector         := nh_vector
+SYN_PARAMS_vector      := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_PORT_PCT_vector    := 40
+SYN_RAMS_vector        := 1
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10

@@ -20,6 +20,8 @@ module nh_vec_cmd_chk #(
     input logic vtok_done,
     input logic vev_valid,
     input logic vld_busy,
+    input logic vrun,
+    input logic run_fin,
     input logic ld_start,
     input logic ld_done,
     input logic [STAGES:1] tok_valid,
@@ -70,9 +72,15 @@ module nh_vec_cmd_chk #(
   a_tok_spacing :
   assert property ((tok_valid & (tok_valid >> 1)) == '0);
   a_tok_count :
-  assert property (vcnt == VCNT_W'(vcmd_pend) + VCNT_W'(vld_busy) + VCNT_W'($countones(tok_valid)));
+  assert property (vcnt == VCNT_W'(vcmd_pend) + VCNT_W'(vld_busy) + VCNT_W'(vrun) +
+                   VCNT_W'($countones(
+      tok_valid
+  )));
   a_one_held :
-  assert property (!(vcmd_pend && vld_busy));
+  assert property ($onehot0({vcmd_pend, vld_busy, vrun}));
+  // A VEC completes alone (the token before it has completed long before)
+  a_run_tok_apart :
+  assert property (!(run_fin && vtok_done));
 
   // Table loads: started once per held load, a completion only for one, and
   // never in the cycle a token completes

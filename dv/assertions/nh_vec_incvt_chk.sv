@@ -1,6 +1,6 @@
 // nh_vec_incvt_chk: concurrent assertions for nh_vec_incvt (bound in
 // nh_vec_src_binds.sv). Output register held under back-pressure; a vector
-// is taken only when the register is free or taken in that cycle.
+// is taken only when the first register is free or moves on in that cycle.
 module nh_vec_incvt_chk #(
     parameter integer DW = 1024
 ) (
@@ -9,6 +9,7 @@ module nh_vec_incvt_chk #(
     input logic abort_req,
     input logic in_valid,
     input logic in_ready,
+    input logic v1,
     input logic out_valid,
     input logic out_ready,
     input logic [DW-1:0] out_data,
@@ -41,6 +42,6 @@ module nh_vec_incvt_chk #(
       out_last
   ));
   a_take_free :
-  assert property (in_valid && in_ready |-> !out_valid || out_ready);
+  assert property (in_valid && in_ready |-> !v1 || !out_valid || out_ready);
 
 endmodule

@@ -53,6 +53,7 @@ bind nh_vec_incvt nh_vec_incvt_chk #(
     .abort_req(abort_req),
     .in_valid(in_valid),
     .in_ready(in_ready),
+    .v1(v1_reg),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),

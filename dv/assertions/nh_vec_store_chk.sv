@@ -79,7 +79,8 @@ module nh_vec_store_chk #(
   a_room :
   assert property (wr_valid |-> occupancy + wr_nb <= PTR_W'(SLOTS));
   a_wr_nb :
-  assert property (wr_valid |-> wr_nb >= PTR_W'(1) && wr_nb <= PTR_W'(NB32));
+  // Up to NB32 beats, or 2 NB32 for a transposed VEC item (a word per element)
+  assert property (wr_valid |-> wr_nb >= PTR_W'(1) && wr_nb <= PTR_W'(2 * NB32));
   a_free_alloc :
   assert property (slot_free |-> occupancy != '0);
 

@@ -44,6 +44,9 @@ bind nh_vector nh_vector_chk #(
     .dr_accept(dr_accept),
     .atok_inject(atok_inject),
     .vtok_inject(vtok_inject),
+    .vinj(vinj),
+    .it_valid(it_valid),
+    .it_cost(it_cost),
     .tile_ready(tile_ready),
     .tile_desc_err(tile_desc_err),
     .tile_cost(tile_cost),
@@ -56,7 +59,8 @@ bind nh_vector nh_vector_chk #(
     .tile_in_fp32(tile_in_fp32),
     .vec_rsp_valid(vec_rsp_valid),
     .prm_dl_last(prm_dl_last),
-    .ftab_dl_last(ftab_dl_last)
+    .ftab_dl_last(ftab_dl_last),
+    .eng_rsp_due(eng_rsp_due)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),
@@ -75,6 +79,8 @@ bind nh_vec_cmd nh_vec_cmd_chk #(
     .vtok_done(vtok_done),
     .vev_valid(vev_valid),
     .vld_busy(vld_busy_reg),
+    .vrun(vrun_reg),
+    .run_fin(run_fin),
     .ld_start(ld_start),
     .ld_done(ld_done),
     .tok_valid(tok_valid_reg),

@@ -32,9 +32,12 @@ module nh_vector_chk #(
     input logic dr_accept,
     input logic atok_inject,
     input logic vtok_inject,
+    input logic vinj,
+    input logic it_valid,
     input logic tile_ready,
     input logic tile_desc_err,
     input logic [CRED_W-1:0] tile_cost,
+    input logic [CRED_W-1:0] it_cost,
     input logic last_vec,
     input logic [ROWS_W-1:0] rcnt_reg,
     input logic [CRED_W-1:0] credit_reg,
@@ -44,7 +47,8 @@ module nh_vector_chk #(
     input logic tile_in_fp32,
     input logic [L-1:0] vec_rsp_valid,
     input logic [L-1:0] prm_dl_last,
-    input logic ftab_dl_last
+    input logic ftab_dl_last,
+    input logic [L-1:0] eng_rsp_due
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -103,7 +107,10 @@ module nh_vector_chk #(
 
   // One pipeline source per cycle
   a_src_onehot :
-  assert property ($onehot0({dr_accept, atok_inject, vtok_inject}));
+  assert property ($onehot0({dr_accept, atok_inject, vtok_inject, vinj}));
+  // The two VECTOR sources belong to different commands (one held at a time)
+  a_vec_src_excl :
+  assert property (!(vcmd_pend && it_valid));
 
   // The drain's FP32 flag agrees with the tile's input format
   a_dr_fp :
@@ -113,16 +120,21 @@ module nh_vector_chk #(
   // so a held VECTOR command enters in it
   a_vec_slot :
   assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
+  // In the reserved cycle a VEC item with slot credit enters
+  a_vec_slot_item :
+  assert property (vec_slot && it_valid && (credit_reg >= it_cost) && !abort_req |-> vinj);
   a_vec_slot_ready :
   assert property (vec_slot |-> !dr_ready);
 
   // Each VEC read response matches a granted read in its cycle: a parameter
-  // read on any lane, or a function-table image read on lane 0. The two
-  // kinds share lane 0's request register, so they are never due together.
+  // read on any lane, a function-table image read on lane 0 or an operand
+  // read of the stream engine. The kinds share each lane's request
+  // register, so no two are due together.
   a_rsp_expected :
-  assert property (vec_rsp_valid == (prm_dl_last | {{(L - 1) {1'b0}}, ftab_dl_last}));
+  assert property (vec_rsp_valid == (prm_dl_last | eng_rsp_due | {{(L - 1) {1'b0}}, ftab_dl_last}));
   a_rsp_one_kind :
-  assert property (!(prm_dl_last[0] && ftab_dl_last));
+  assert property (!(prm_dl_last[0] && ftab_dl_last) && !(ftab_dl_last && eng_rsp_due[0]) &&
+                   ((prm_dl_last & eng_rsp_due) == '0));
 
   // Abort: nothing requested while it is high; quiesced only under abort
   a_abort_no_req :

@@ -1,21 +1,21 @@
 // nh_vec_cmd: VECTOR engine issue port and fault event port of the vector unit.
-// Function: decodes an accepted VECTOR command. An FTAB_LOAD without a
-// descriptor error is held while nh_vec_ftab loads its regions and completes
-// with OK or POISON. Every other command asks the owner for a pipeline cycle
-// (vcmd_pend); in the granted cycle it enters as a token, moves through a
-// delay line aligned with the pipeline's stage registers and completes at
-// stage 6 with DESC_ERR (descriptor error), FTAB (a VEC that needs a region
-// never loaded) or NO_ENGINE (a legal VEC: its operations are not in this
-// release), each with its fault event. The fault event port carries the
-// parameter poison events of nh_vec_param first; a VECTOR event that meets
-// one is held for one cycle.
+// Function: decodes an accepted VECTOR command. A legal FTAB_LOAD is held
+// while nh_vec_ftab loads its regions; a legal VEC of an operation that the
+// stream engine runs is held while nh_vec_eng runs it (veng_start); each
+// completes with OK or POISON (with a POISON event). Every other command
+// asks the owner for a pipeline cycle (vcmd_pend); in the granted cycle it
+// enters as a token, moves through a delay line and completes with DESC_ERR,
+// FTAB (a region never loaded) or NO_ENGINE (an operation not built), each
+// with its fault event. The fault event port carries the parameter poison
+// events of nh_vec_param first; a VECTOR event that meets one is held for
+// one cycle.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready from a flop, low while a command
-// is held or loading); vtok_inject is the owner's grant of vcmd_pend.
+// is held, loading or running); vtok_inject is the owner's grant of vcmd_pend.
 // Latency: a token completes STAGES + 1 cycles after vtok_inject; a load one
-// cycle after ld_done.
-// Abort: the held command, the load and the tokens are dropped in the first
-// cycle, so no completion or new event follows; an event already held for
-// the fault port is still reported in the next cycle.
+// cycle after ld_done; a VEC one cycle after veng_done.
+// Abort: the held command, the load, the VEC and the tokens are dropped in
+// the first cycle, so no completion or new event follows; an event already
+// held for the fault port is still reported in the next cycle.
 `include "nh_defs.vh"
 
 module nh_vec_cmd #(
@@ -53,6 +53,15 @@ module nh_vec_cmd #(
     input wire ld_done,
     input wire ld_poison,
     input wire [`NH_FLT_INFO_W-1:0] ld_pois_info,
+    // VEC stream engine: load the descriptor (acceptance), start, progress
+    // (items entering the pipeline), completion with status and the poison
+    // address
+    output wire veng_load,
+    output reg veng_start,
+    input wire veng_progress,
+    input wire veng_done,
+    input wire [`NH_ST_W-1:0] veng_status,
+    input wire [`NH_FLT_INFO_W-1:0] veng_pois_info,
     // Parameter poison events of nh_vec_param
     input wire pflt_valid,
     input wire [7:0] pflt_job,
@@ -125,6 +134,17 @@ module nh_vec_cmd #(
     endcase
   end
 
+  // Operations the stream engine runs (every other legal VEC: NO_ENGINE)
+  reg vop_built;
+
+  always @* begin
+    case (vop)
+      `NH_VOP_CVT, `NH_VOP_ADD, `NH_VOP_MUL, `NH_VOP_AFFINE, `NH_VOP_REQUANT:
+      vop_built = 1'b1;
+      default: vop_built = 1'b0;
+    endcase
+  end
+
   wire vop_two = (vop == `NH_VOP_ADD) || (vop == `NH_VOP_MUL);
   wire vec_b_bad = (b_mode == 2'd3) || (vop_two != (b_mode != `NH_VB_NONE));
   wire vec_pcol_bad = w2[`NH_VEC_PCOL] && (vop != `NH_VOP_AFFINE);
@@ -143,6 +163,7 @@ module nh_vec_cmd #(
   wire ftl_err = (ftl_regions == {NREG{1'b0}}) || (|w2[31:`NH_FTL_CTRL_RSVD_LSB]) ||
       (|w3[2:0]) || kl_bad;
   wire ftl_go = is_ftl && !ftl_err;
+  wire vec_go = !is_ftl && !vec_err && (vec_missing == {NREG{1'b0}}) && vop_built;
 
   // Outcome of a command that completes as a token
   reg [ST_W-1:0] dec_status;
@@ -170,18 +191,24 @@ module nh_vec_cmd #(
   reg vcmd_pend_next;
   reg vld_busy_reg;
   reg vld_busy_next;
+  reg vrun_reg;
+  reg vrun_next;
   reg [7:0] vcmd_job_reg;
   reg [TOK_W-1:0] vcmd_tok_reg;
   wire cmd_accept = cmd_valid && cmd_ready && !abort_req;
   wire vtok_grant = vtok_inject && vcmd_pend_reg && !abort_req;
   wire ld_fin = vld_busy_reg && ld_done && !abort_req;
+  wire run_fin = vrun_reg && veng_done && !abort_req;
+  assign veng_load = cmd_accept && vec_go;
 
   always @* begin
-    vcmd_pend_next = (cmd_accept && !ftl_go) || (vcmd_pend_reg && !vtok_grant);
+    vcmd_pend_next = (cmd_accept && !ftl_go && !vec_go) || (vcmd_pend_reg && !vtok_grant);
     vld_busy_next = (cmd_accept && ftl_go) || (vld_busy_reg && !ld_fin);
+    vrun_next = (cmd_accept && vec_go) || (vrun_reg && !run_fin);
     if (abort_req) begin
       vcmd_pend_next = 1'b0;
       vld_busy_next = 1'b0;
+      vrun_next = 1'b0;
     end
   end
 
@@ -189,13 +216,17 @@ module nh_vec_cmd #(
     if (rst) begin
       vcmd_pend_reg <= 1'b0;
       vld_busy_reg <= 1'b0;
+      vrun_reg <= 1'b0;
       cmd_ready <= 1'b0;
       ld_start <= 1'b0;
+      veng_start <= 1'b0;
     end else begin
       vcmd_pend_reg <= vcmd_pend_next;
       vld_busy_reg <= vld_busy_next;
-      cmd_ready <= !abort_req && !vcmd_pend_next && !vld_busy_next;
+      vrun_reg <= vrun_next;
+      cmd_ready <= !abort_req && !vcmd_pend_next && !vld_busy_next && !vrun_next;
       ld_start <= cmd_accept && ftl_go;
+      veng_start <= veng_load;
     end
   end
 
@@ -247,16 +278,17 @@ module nh_vec_cmd #(
   wire [FLT_W-1:0] done_src = done_pay[VDET_W+:FLT_W];
   wire [INFO_W-1:0] done_info = {{(INFO_W - VDET_W) {1'b0}}, done_pay[VDET_W-1:0]};
 
-  assign vcmd_active = vcmd_pend_reg || vld_busy_reg || (|tok_valid_reg);
+  assign vcmd_active = vcmd_pend_reg || vld_busy_reg || vrun_reg || (|tok_valid_reg);
 
   // -------------------------------------------------------------------------
   // Completion, busy and progress. A load completes at least 64 cycles after
   // its acceptance and the token before it six cycles after entry, so the
-  // two never complete in one cycle and completions stay in command order.
+  // two never complete in one cycle and completions stay in command order;
+  // a VEC is held alone until it completes, as a load is.
   // -------------------------------------------------------------------------
   reg [VCNT_W-1:0] vcnt_reg;
   reg [VCNT_W-1:0] vcnt_next;
-  wire cmd_done = vtok_done || ld_fin;
+  wire cmd_done = vtok_done || ld_fin || run_fin;
 
   always @* begin
     vcnt_next = vcnt_reg;
@@ -280,7 +312,7 @@ module nh_vec_cmd #(
       vcnt_reg <= vcnt_next;
       busy <= vcnt_next != {VCNT_W{1'b0}};
       cpl_valid <= cmd_done;
-      progress <= cmd_done;
+      progress <= cmd_done || (vrun_reg && veng_progress && !abort_req);
     end
   end
 
@@ -289,6 +321,8 @@ module nh_vec_cmd #(
       cpl_status <= done_status;
     end else if (ld_fin) begin
       cpl_status <= ld_poison ? `NH_ST_POISON : `NH_ST_OK;
+    end else if (run_fin) begin
+      cpl_status <= veng_status;
     end
   end
 
@@ -298,10 +332,12 @@ module nh_vec_cmd #(
   // at least two cycles apart and poison events at least NH_SPAD_RD_LAT
   // cycles apart, so the holding register never needs a second entry.
   // -------------------------------------------------------------------------
-  wire vev_valid = vtok_done || (ld_fin && ld_poison);
+  wire run_pois = run_fin && (veng_status == `NH_ST_POISON);
+  wire vev_valid = vtok_done || (ld_fin && ld_poison) || run_pois;
   wire [FLT_W-1:0] vev_src = vtok_done ? done_src : `NH_FLT_POISON;
   wire [7:0] vev_job = vtok_done ? done_job : vcmd_job_reg;
-  wire [INFO_W-1:0] vev_info = vtok_done ? done_info : ld_pois_info;
+  wire [INFO_W-1:0] vev_pois_info = vrun_reg ? veng_pois_info : ld_pois_info;
+  wire [INFO_W-1:0] vev_info = vtok_done ? done_info : vev_pois_info;
   reg vflt_pend_reg;
   reg vflt_pend_next;
   reg [FLT_W-1:0] vflt_src_reg;

@@ -4,13 +4,17 @@
 // +infinity, zero point, saturation to int8 or uint8 and clip, or the biased
 // INT32 sum) and the floating-point path (f = fl(acc + bias) for FP32 sums
 // or f = fl(wrap32(acc + bias)) for INT32 sums, v = fl(f * scale), then
-// FP32, BF16, INT32 or INT8 output).
+// FP32, BF16, INT32 or INT8 output). VEC items take the integer path
+// (REQUANT, and the raw word of a CVT to FP32) or the VEC floating-point
+// path: t = fl(fl(x * m) + a) in a multiplier and an adder of their own,
+// the FP32 clip, then the output conversion shared with the drain.
 // Latency: ten registers; the output stage is the combinational result
 // out_result, which the store captures into its output slots. Integer path:
 // registers 1 to 5, then four delay registers and register 10 (the output
 // register of nh_vec_fpcvt, which takes the integer word as a bypass).
 // Floating-point path: register 1, adder (fl(acc + bias) or fl(v)) 2 to 5,
-// multiplier 6 to 8, output conversion 9 and 10.
+// multiplier 6 to 8, output conversion 9 and 10. VEC floating-point path:
+// register 1, multiplier 2 to 4, adder 5 to 8, clip and conversion 9, 10.
 // Handshakes: none. Register k loads when st_en[k-1] is high (the stage
 // holds a data vector); there is no stall. Per-vector configuration comes
 // from the owner's metadata pipeline, aligned by stage.
@@ -23,6 +27,8 @@ module nh_vec_lane (
     // (the other path's registers of that stage hold, saving their toggles)
     input wire [9:0] st_en,
     input wire [9:0] st_fp,
+    // The vector entering register k takes the VEC floating-point path
+    input wire [9:0] st_vf,
     // Register 1 operands (the accepted drain vector and its column's
     // parameters) and configuration
     input wire [31:0] s1_acc,
@@ -45,6 +51,13 @@ module nh_vec_lane (
     input wire [1:0] s9_fmt,
     input wire [1:0] s10_fmt,
     input wire s10_int,
+    // FP32 clip of the VEC item in register 8 (entering register 9) and the
+    // command's bounds (held for the whole command)
+    input wire s9_clip,
+    input wire [31:0] clip_lo,
+    input wire [31:0] clip_hi,
+    // The command's CLIP_LO lies above CLIP_HI in the FP32 order (neither NaN)
+    input wire clip_inv,
     // Output stage configuration (vector held in register 10): pass the word
     // whole (INT32, BF16, FP32), output zero point, the thresholds of u at
     // and above which the result is the upper bound and below which it is
@@ -272,10 +285,78 @@ module nh_vec_lane (
       .p  (fp_v)
   );
 
+  // -------------------------------------------------------------------------
+  // VEC floating-point path: t = fl(fl(x * m) + a); x in v_reg, m in
+  // mult_reg, a in fbias_reg (register 1). The addend travels beside the
+  // multiplier (registers 2 to 4) to meet the product at the adder.
+  // -------------------------------------------------------------------------
+  wire [31:0] vf_p;
+  wire [31:0] vf_t;
+  reg [31:0] vadd_reg[0:2];
+  integer q;
+
+  nh_vec_fpmul u_vf_mul (
+      .clk(clk),
+      .en (st_en[3:1] & st_vf[3:1]),
+      .a  (v_reg),
+      .b  (mult_reg),
+      .p  (vf_p)
+  );
+
+  always @(posedge clk) begin
+    if (st_en[1] && st_vf[1]) begin
+      vadd_reg[0] <= fbias_reg;
+    end
+    for (q = 1; q < 3; q = q + 1) begin
+      if (st_en[1+q] && st_vf[1+q]) begin
+        vadd_reg[q] <= vadd_reg[q-1];
+      end
+    end
+  end
+
+  nh_vec_fpadd u_vf_add (
+      .clk(clk),
+      .en (st_en[7:4] & st_vf[7:4]),
+      .a  (vf_p),
+      .b  (vadd_reg[2]),
+      .cvt(1'b0),
+      .s  (vf_t)
+  );
+
+  // FP32 clip: t1 = lo if t < lo else t; then hi if t1 > hi else t1, under
+  // the order with -0 < +0, a comparison with NaN false. t is a lane result
+  // (no subnormal; NaN canonical); bounds with a zero exponent field are
+  // zero of their sign. The second compare is taken on t or, when t is
+  // replaced, on lo (precomputed as clip_inv), so both compares run in
+  // parallel ahead of the conversion's shifter.
+  wire [31:0] lo_z = (clip_lo[30:23] == 8'd0) ? {clip_lo[31], 31'd0} : clip_lo;
+  wire [31:0] hi_z = (clip_hi[30:23] == 8'd0) ? {clip_hi[31], 31'd0} : clip_hi;
+  wire t_nan = (vf_t[30:23] == 8'hFF) && (vf_t[22:0] != 23'd0);
+  wire lo_nan = (lo_z[30:23] == 8'hFF) && (lo_z[22:0] != 23'd0);
+  wire hi_nan = (hi_z[30:23] == 8'hFF) && (hi_z[22:0] != 23'd0);
+  // Order keys: unsigned compare of the keys is the FP32 order
+  wire [31:0] key_t = vf_t[31] ? ~vf_t : {1'b1, vf_t[30:0]};
+  wire [31:0] key_lo = lo_z[31] ? ~lo_z : {1'b1, lo_z[30:0]};
+  wire [31:0] key_hi = hi_z[31] ? ~hi_z : {1'b1, hi_z[30:0]};
+  wire t_below = !t_nan && !lo_nan && (key_t < key_lo);
+  wire t_above = !t_nan && !hi_nan && (key_t > key_hi);
+  reg [31:0] vf_clip;
+
+  always @* begin
+    vf_clip = vf_t;
+    if (s9_clip) begin
+      if (t_below ? clip_inv : t_above) begin
+        vf_clip = hi_z;
+      end else if (t_below) begin
+        vf_clip = lo_z;
+      end
+    end
+  end
+
   nh_vec_fpcvt u_fpcvt (
       .clk     (clk),
-      .en      ({st_en[9], st_en[8] && st_fp[8]}),
-      .v       (fp_v),
+      .en      ({st_en[9], st_en[8] && (st_fp[8] || st_vf[8])}),
+      .v       (st_vf[8] ? vf_clip : fp_v),
       .s1_fmt  (s9_fmt),
       .s2_fmt  (s10_fmt),
       .s2_byp  (s10_int),

@@ -34,12 +34,12 @@ module nh_vec_src #(
     // Abort (engine issue port)
     input wire abort_req,
     // Walk start: word address of row 0, row stride in words, rows, words
-    // per row (1 .. 2^16 - 1)
+    // per row (1 .. 2^17 - 1: a row of per-column records is 2 COLS words)
     input wire start,
     input wire [WADDR_W-1:0] st_word,
     input wire [WADDR_W-1:0] st_stride,
     input wire [15:0] st_rows,
-    input wire [15:0] st_nwr,
+    input wire [16:0] st_nwr,
     // No walk, no taken read, no read in flight
     output wire idle,
     // Read requests into the store's request registers, per lane
@@ -53,6 +53,8 @@ module nh_vec_src #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
     input wire [L-1:0] vec_rsp_poison,
+    // A response to this reader is due in this cycle, per lane
+    output wire [L-1:0] rsp_due,
     // Beat output: data, lanes holding a word, row end, last beat, poison and
     // the word address of the beat's lowest poisoned lane
     output reg out_valid,
@@ -67,9 +69,9 @@ module nh_vec_src #(
 
   localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer DL = `NH_SPAD_RD_LAT;
-  // Word index within a row, one bit above the 16-bit count so that index
+  // Word index within a row, one bit above the 17-bit count so that index
   // plus L never wraps
-  localparam integer WIX_W = 17;
+  localparam integer WIX_W = 18;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer ENT_W = 1 + WADDR_W + WORD_W;
@@ -377,6 +379,7 @@ module nh_vec_src #(
     end
   endgenerate
 
+  assign rsp_due = lane_due;
   assign idle = !act_reg && !(|lane_infl) && !(|lane_dl_busy);
 
 endmodule

@@ -2,13 +2,18 @@
 // Function: holds pipeline results in SLOTS output slots of one beat each
 // (L words, lane j owns word j of a beat). An INT8 vector fills one slot,
 // a BF16 vector NB16 and an INT32 or FP32 vector NB32 consecutive slots, an
-// ARRAY token one slot with no word. Lane j walks the slots in order with its own pointer, builds word
-// address and byte mask (rows >= ti_rows and columns >= ti_cols are not
-// written; a word with no byte is skipped), and issues the word through its
+// ARRAY token one slot with no word; a transposed VEC item fills NBT = 2
+// NB32 slots, one element per word (element k of the item goes to word
+// base + k * C_STRIDE at byte offset boff). Lane j walks the slots in order
+// with its own pointer, builds word address and byte mask (rows and columns
+// past the item's counts are not written; a word with no byte is skipped),
+// and issues the word through its
 // request register. Parameter reads of nh_vec_param take priority when the
-// register is loaded. A slot frees when every lane has passed it and no
-// request register holds its word, i.e. all its writes were granted; a freed
-// slot that carries a completion pulses array_cpl_valid one cycle later.
+// register is loaded; function-table image reads (lane 0) and VEC operand
+// reads take turns with the output writes. A slot frees when every lane has
+// passed it and no request register holds its word, i.e. all its writes were
+// granted; a freed slot that carries a completion pulses array_cpl_valid
+// (ARRAY item) or vec_cpl_valid (VEC item) one cycle later.
 // Handshakes: vec_req_valid/vec_req_ready per lane (request registered,
 // held stable until granted); wr_valid has no ready: the owner issues into
 // the pipeline only against slot credits (slot_free returns one per cycle).
@@ -25,7 +30,8 @@ module nh_vec_store #(
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
     parameter integer L            = VEC_SP_LANES,
-    parameter integer RPV          = VEC_LANES / ARRAY_COLS
+    parameter integer RPV          = VEC_LANES / ARRAY_COLS,
+    parameter integer TC_W         = $clog2(VEC_LANES + 1)
 ) (
     input wire clk,
     input wire rst,
@@ -39,14 +45,26 @@ module nh_vec_store #(
     input wire [VEC_LANES*32-1:0] wr_result,
     input wire [RPV*WADDR_W-1:0] wr_row_word,
     input wire [RPV-1:0] wr_row_en,
-    input wire [COLS_W-1:0] wr_cols,
+    // Columns to write in each row of the item (ARRAY tiles: ti_cols in all)
+    input wire [RPV*COLS_W-1:0] wr_cols,
     input wire wr_cpl,
+    // The item belongs to a VEC command (its completion is vec_cpl_valid)
+    input wire wr_vec,
+    // Transposed VEC item: element k at word wr_row_word[0] + k * C_STRIDE
+    // (offsets in t_koff), byte offset wr_boff; elements below wr_tcnt
+    input wire wr_trans,
+    input wire [2:0] wr_boff,
+    input wire [TC_W-1:0] wr_tcnt,
+    input wire [VEC_LANES*WADDR_W-1:0] t_koff,
     input wire [`NH_ST_W-1:0] wr_status,
     // Slot credit return (one slot freed this cycle)
     output wire slot_free,
     // ARRAY command completion
     output reg array_cpl_valid,
     output reg [`NH_ST_W-1:0] array_cpl_status,
+    // VEC command completion (its last item's writes all granted)
+    output reg vec_cpl_valid,
+    output reg [`NH_ST_W-1:0] vec_cpl_status,
     // Parameter read requests from nh_vec_param
     input wire [L-1:0] prd_valid,
     input wire [L*WADDR_W-1:0] prd_addr,
@@ -57,6 +75,11 @@ module nh_vec_store #(
     input wire [WADDR_W-1:0] tbl_addr,
     output wire tbl_take,
     output wire tbl_grant,
+    // VEC operand reads of the stream engine, per lane
+    input wire [L-1:0] ord_valid,
+    input wire [L*WADDR_W-1:0] ord_addr,
+    output wire [L-1:0] ord_take,
+    output wire [L-1:0] ord_grant,
     // Scratchpad VEC client requests
     output wire [L-1:0] vec_req_valid,
     input wire [L-1:0] vec_req_ready,
@@ -82,6 +105,10 @@ module nh_vec_store #(
   localparam integer NB32 = (VEC_LANES * 4) / (L * 8);
   localparam integer NB16 = (NB32 > 1) ? NB32 / 2 : 1;
   localparam integer BEAT_W = (NB32 > 1) ? $clog2(NB32) : 1;
+  // Beats of a transposed item (one element per word) and their index width
+  localparam integer NBT = 2 * NB32;
+  localparam integer BEATT_W = $clog2(NBT);
+  localparam [PTR_W-1:0] NBT_PTR = NBT[PTR_W-1:0];
   localparam integer BEAT16_W_EXP = (NB32 > 2) ? $clog2(NB32 / 2) : 1;
   localparam integer BEAT16_W = (BEAT16_W_EXP < BEAT_W) ? BEAT16_W_EXP : BEAT_W;
   // BF16 tables have a power-of-two size; entries at or above NB16 are unused.
@@ -120,7 +147,8 @@ module nh_vec_store #(
   reg [PTR_W-1:0] wr_ptr_next;
   reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] base_ptr_next;
-  wire [PTR_W-1:0] wr_nb = (wr_sz == SZ1) ? ONE_PTR : ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR);
+  wire [PTR_W-1:0] wr_nb = wr_trans ? NBT_PTR : ((wr_sz == SZ1) ? ONE_PTR :
+      ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR));
 
   always @* begin
     wr_ptr_next = wr_ptr_reg;
@@ -150,10 +178,14 @@ module nh_vec_store #(
   reg [BEAT_DW-1:0] slot_data_reg[0:SLOTS-1];
   reg [RPV*WADDR_W-1:0] slot_row_word_reg[0:SLOTS-1];
   reg [RPV-1:0] slot_row_en_reg[0:SLOTS-1];
-  reg [COLS_W-1:0] slot_cols_reg[0:SLOTS-1];
+  reg [RPV*COLS_W-1:0] slot_cols_reg[0:SLOTS-1];
+  reg slot_vec_reg[0:SLOTS-1];
   reg [1:0] slot_sz_reg[0:SLOTS-1];
   reg slot_c_half_reg[0:SLOTS-1];
-  reg [BEAT_W-1:0] slot_beat_reg[0:SLOTS-1];
+  reg [BEATT_W-1:0] slot_beat_reg[0:SLOTS-1];
+  reg slot_trans_reg[0:SLOTS-1];
+  reg [2:0] slot_boff_reg[0:SLOTS-1];
+  reg [TC_W-1:0] slot_tcnt_reg[0:SLOTS-1];
   reg slot_cpl_reg[0:SLOTS-1];
   reg [`NH_ST_W-1:0] slot_status_reg[0:SLOTS-1];
 
@@ -162,6 +194,7 @@ module nh_vec_store #(
   wire [BEAT_DW-1:0] beat8;
   wire [BEAT_DW-1:0] beat16[0:NB16_TAB-1];
   wire [BEAT_DW-1:0] beat32[0:NB32-1];
+  wire [BEAT_DW-1:0] beatt[0:NBT-1];
 
   genvar b;
   genvar i;
@@ -175,6 +208,13 @@ module nh_vec_store #(
     end
     for (i = 0; i < NB32; i = i + 1) begin : g_beat32
       assign beat32[i] = wr_result[i*BEAT_DW+:BEAT_DW];
+    end
+    // Transposed beat i: word j holds element i*L + j in its low 32 bits
+    for (i = 0; i < NBT; i = i + 1) begin : g_beatt
+      genvar w;
+      for (w = 0; w < L; w = w + 1) begin : g_word
+        assign beatt[i][w*WORD_W+:WORD_W] = {32'd0, wr_result[(i*L+w)*32+:32]};
+      end
     end
     for (i = 0; i < NB16_TAB; i = i + 1) begin : g_beat16
       genvar h;
@@ -196,19 +236,23 @@ module nh_vec_store #(
       wire [SLOT_AW-1:0] off = S_IDX - wr_ptr_reg[SLOT_AW-1:0];
       wire in_range = {1'b0, off} < wr_nb;
       wire we = wr_valid && in_range;
-      wire [BEAT_W-1:0] beat = off[BEAT_W-1:0];
+      wire [BEATT_W-1:0] beat = off[BEATT_W-1:0];
       wire is_last = {1'b0, off} == (wr_nb - ONE_PTR);
 
       always @(posedge clk) begin
         if (we) begin
-          slot_data_reg[s] <= (wr_sz == SZ1) ? beat8 :
-              ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat]);
+          slot_data_reg[s] <= wr_trans ? beatt[beat] : ((wr_sz == SZ1) ? beat8 :
+              ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat[BEAT_W-1:0]]));
           slot_row_word_reg[s] <= wr_row_word;
           slot_row_en_reg[s] <= wr_row_en;
           slot_cols_reg[s] <= wr_cols;
+          slot_vec_reg[s] <= wr_vec;
           slot_sz_reg[s] <= wr_sz;
           slot_c_half_reg[s] <= wr_c_half;
           slot_beat_reg[s] <= beat;
+          slot_trans_reg[s] <= wr_trans;
+          slot_boff_reg[s] <= wr_boff;
+          slot_tcnt_reg[s] <= wr_tcnt;
           slot_cpl_reg[s] <= wr_cpl && is_last;
           slot_status_reg[s] <= wr_status;
         end
@@ -253,6 +297,7 @@ module nh_vec_store #(
       reg r_valid_next;
       reg r_param_reg;
       reg r_tbl_reg;
+      reg r_ord_reg;
       // Table reads and output writes take turns on lane 0
       reg tbl_turn_reg;
       reg [PTR_W-1:0] r_slot_reg;
@@ -264,19 +309,35 @@ module nh_vec_store #(
       wire [SLOT_AW-1:0] cur = fp_reg[SLOT_AW-1:0];
       wire avail = fp_reg != wr_ptr_reg;
       wire [1:0] cur_sz = slot_sz_reg[cur];
-      wire cur_half = HALF_EN && (cur_sz == SZ1) && slot_c_half_reg[cur];
-      wire [BEAT_W-1:0] cur_beat = slot_beat_reg[cur];
+      wire cur_half = HALF_EN && (cur_sz == SZ1) && slot_c_half_reg[cur] && !slot_trans_reg[cur];
+      wire [BEATT_W-1:0] cur_beatt = slot_beat_reg[cur];
+      wire [BEAT_W-1:0] cur_beat = cur_beatt[BEAT_W-1:0];
+      wire cur_trans = slot_trans_reg[cur];
+      wire [2:0] cur_boff = slot_boff_reg[cur];
+      wire [TC_W-1:0] cur_tcnt = slot_tcnt_reg[cur];
+      // Transposed: offset of element i*L + j and its enable
+      wire [WADDR_W-1:0] kt_tab[0:NBT-1];
+      wire [NBT-1:0] kt_on;
+      for (t = 0; t < NBT; t = t + 1) begin : g_ktab
+        localparam integer K = t * L + j;
+        localparam [TC_W:0] K_C = K[TC_W:0];
+        assign kt_tab[t] = t_koff[K*WADDR_W+:WADDR_W];
+        assign kt_on[t] = K_C < {1'b0, cur_tcnt};
+      end
       wire [RPV*WADDR_W-1:0] cur_row_word = slot_row_word_reg[cur];
       wire [RPV-1:0] cur_row_en = slot_row_en_reg[cur];
-      wire [COLS_W-1:0] cur_cols = slot_cols_reg[cur];
+      wire [WADDR_W-1:0] cur_taddr = cur_row_word[0+:WADDR_W] + kt_tab[cur_beatt];
+      wire cur_ton = kt_on[cur_beatt] && cur_row_en[0];
+      wire [RPV*COLS_W-1:0] cur_cols_all = slot_cols_reg[cur];
       wire [WORD_W-1:0] cur_word = slot_data_reg[cur][j*WORD_W+:WORD_W];
       wire [RO_W-1:0] cur_ro = (cur_sz == SZ1) ? RO8[RO_W-1:0] :
           ((cur_sz == SZ2) ? ro16_tab[cur_beat[BEAT16_W-1:0]] : ro32_tab[cur_beat]);
       wire [CW_W-1:0] cur_cw = (cur_sz == SZ1) ? CW8[CW_W-1:0] :
           ((cur_sz == SZ2) ? cw16_tab[cur_beat[BEAT16_W-1:0]] : cw32_tab[cur_beat]);
       wire cur_row_on = cur_row_en[cur_ro];
-      wire [WADDR_W-1:0] cur_addr = cur_row_word[cur_ro*WADDR_W+:WADDR_W] +
-          {{(WADDR_W - CW_W) {1'b0}}, cur_cw};
+      wire [COLS_W-1:0] cur_cols = cur_cols_all[cur_ro*COLS_W+:COLS_W];
+      wire [WADDR_W-1:0] cur_addr = cur_trans ? cur_taddr :
+          (cur_row_word[cur_ro*WADDR_W+:WADDR_W] + {{(WADDR_W - CW_W) {1'b0}}, cur_cw});
       wire [CIDX_W:0] cols_ext = {{(CIDX_W + 1 - COLS_W) {1'b0}}, cur_cols};
       reg [MASK_W-1:0] cur_mask;
       integer m;
@@ -285,7 +346,16 @@ module nh_vec_store #(
       // (INT32, FP32).
       always @* begin
         for (m = 0; m < MASK_W; m = m + 1) begin
-          if (cur_sz == SZ1) begin
+          if (cur_trans) begin
+            // size bytes from the byte offset
+            if (cur_sz == SZ1) begin
+              cur_mask[m] = cur_ton && (m[2:0] == cur_boff);
+            end else if (cur_sz == SZ2) begin
+              cur_mask[m] = cur_ton && (m[2:1] == cur_boff[2:1]);
+            end else begin
+              cur_mask[m] = cur_ton && (m[2] == cur_boff[2]);
+            end
+          end else if (cur_sz == SZ1) begin
             cur_mask[m] = cur_row_on && ({1'b0, cur_cw, m[2:0]} < cols_ext);
           end else if (cur_sz == SZ2) begin
             cur_mask[m] = cur_row_on && ({2'b00, cur_cw, m[2:1]} < cols_ext);
@@ -301,12 +371,16 @@ module nh_vec_store #(
       wire take_param = r_free && prd_valid[j] && !abort_req;
       wire take_tbl = r_free && !prd_valid[j] && tbl_want && (!avail || !tbl_turn_reg) &&
           !abort_req;
-      wire take_store = r_free && !prd_valid[j] && avail && !take_tbl && !abort_req;
+      // A table load and a VEC never run together (one VECTOR command at a
+      // time), so operand reads and table reads share the turn flag.
+      wire take_ord = r_free && !prd_valid[j] && !tbl_want && ord_valid[j] &&
+          (!avail || !tbl_turn_reg) && !abort_req;
+      wire take_store = r_free && !prd_valid[j] && avail && !take_tbl && !take_ord && !abort_req;
 
       always @* begin
         r_valid_next = r_valid_reg;
         if (r_free) begin
-          r_valid_next = take_param || take_tbl || (take_store && (|cur_mask));
+          r_valid_next = take_param || take_tbl || take_ord || (take_store && (|cur_mask));
         end
         if (abort_req) begin
           r_valid_next = 1'b0;
@@ -335,9 +409,11 @@ module nh_vec_store #(
         if (rst) begin
           r_param_reg <= 1'b0;
           r_tbl_reg <= 1'b0;
-        end else if (take_param || take_tbl || take_store) begin
+          r_ord_reg <= 1'b0;
+        end else if (take_param || take_tbl || take_ord || take_store) begin
           r_param_reg <= take_param;
           r_tbl_reg <= take_tbl;
+          r_ord_reg <= take_ord;
         end
       end
 
@@ -345,8 +421,8 @@ module nh_vec_store #(
       always @(posedge clk) begin
         if (rst || abort_req) begin
           tbl_turn_reg <= 1'b0;
-        end else if (take_tbl || take_store) begin
-          tbl_turn_reg <= take_tbl;
+        end else if (take_tbl || take_ord || take_store) begin
+          tbl_turn_reg <= take_tbl || take_ord;
         end
       end
 
@@ -355,17 +431,23 @@ module nh_vec_store #(
           r_addr_reg <= prd_addr[j*WADDR_W+:WADDR_W];
         end else if (take_tbl) begin
           r_addr_reg <= tbl_addr;
+        end else if (take_ord) begin
+          r_addr_reg <= ord_addr[j*WADDR_W+:WADDR_W];
         end else if (take_store) begin
           r_slot_reg <= fp_reg;
           r_addr_reg <= cur_addr;
-          r_wdata_reg <= cur_half ? {cur_word[WORD_W/2-1:0], {(WORD_W / 2) {1'b0}}} : cur_word;
+          r_wdata_reg <= cur_trans ? (cur_word << {cur_boff, 3'b000}) :
+              (cur_half ? {cur_word[WORD_W/2-1:0], {(WORD_W / 2) {1'b0}}} : cur_word);
           r_wmask_reg <= cur_half ? {cur_mask[MASK_W/2-1:0], {(MASK_W / 2) {1'b0}}} : cur_mask;
         end
       end
 
       assign prd_take[j] = take_param;
       assign prd_grant[j] = grant && r_param_reg;
-      assign store_grant[j] = grant && !r_param_reg && !r_tbl_reg;
+      wire r_read = r_param_reg || r_tbl_reg || r_ord_reg;
+      assign store_grant[j] = grant && !r_read;
+      assign ord_take[j] = take_ord;
+      assign ord_grant[j] = grant && r_ord_reg;
       if (j == 0) begin : g_tbl
         assign tbl_take = take_tbl;
         assign tbl_grant = grant && r_tbl_reg;
@@ -373,12 +455,12 @@ module nh_vec_store #(
       // Lane j has granted every word of the base slot.
       assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;
       assign lane_clear[j] = (lane_fp[j*PTR_W+:PTR_W] != base_ptr_reg) &&
-          !(r_valid_reg && !r_param_reg && !r_tbl_reg && (r_slot_reg == base_ptr_reg));
+          !(r_valid_reg && !r_read && (r_slot_reg == base_ptr_reg));
 
       // The request is dropped in the cycle abort_req rises, so no write is
       // granted once abort is asserted.
       assign vec_req_valid[j] = r_valid_reg && !abort_req;
-      assign vec_req_write[j] = !r_param_reg && !r_tbl_reg;
+      assign vec_req_write[j] = !r_read;
       assign vec_req_addr[j*WADDR_W+:WADDR_W] = r_addr_reg;
       assign vec_req_wdata[j*WORD_W+:WORD_W] = r_wdata_reg;
       assign vec_req_wmask[j*MASK_W+:MASK_W] = r_wmask_reg;
@@ -391,17 +473,23 @@ module nh_vec_store #(
   wire base_alloc = base_ptr_reg != wr_ptr_reg;
   assign slot_free = base_alloc && (&lane_clear) && !abort_req;
 
+  wire [SLOT_AW-1:0] base_slot = base_ptr_reg[SLOT_AW-1:0];
+  wire base_cpl = slot_free && slot_cpl_reg[base_slot];
+
   always @(posedge clk) begin
     if (rst) begin
       array_cpl_valid <= 1'b0;
+      vec_cpl_valid <= 1'b0;
     end else begin
-      array_cpl_valid <= slot_free && slot_cpl_reg[base_ptr_reg[SLOT_AW-1:0]];
+      array_cpl_valid <= base_cpl && !slot_vec_reg[base_slot];
+      vec_cpl_valid <= base_cpl && slot_vec_reg[base_slot];
     end
   end
 
   always @(posedge clk) begin
     if (slot_free) begin
-      array_cpl_status <= slot_status_reg[base_ptr_reg[SLOT_AW-1:0]];
+      array_cpl_status <= slot_status_reg[base_slot];
+      vec_cpl_status <= slot_status_reg[base_slot];
     end
   end
 

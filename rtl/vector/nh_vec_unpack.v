@@ -30,7 +30,8 @@ module nh_vec_unpack #(
     // Walk configuration: element size (NH_VSZ_1, NH_VSZ_2, NH_VSZ_4), COLS
     input wire cfg_load,
     input wire [1:0] cfg_sz,
-    input wire [15:0] cfg_cols,
+    // Elements per row: COLS, or 2 COLS or 4 COLS words of per-column records
+    input wire [17:0] cfg_cols,
     // Beats of nh_vec_src
     input wire in_valid,
     output wire in_ready,
@@ -56,7 +57,7 @@ module nh_vec_unpack #(
   localparam integer BUF_W = K_MAX * L * WORD_W;
   localparam integer KC_W = (K_MAX > 1) ? $clog2(K_MAX) : 1;
   localparam integer MC_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
-  localparam integer COL_W = 17;
+  localparam integer COL_W = 19;
   localparam [1:0] SZ1 = 2'd0;
   localparam [1:0] SZ2 = 2'd1;
   localparam [COL_W-1:0] VL_COL = VEC_LANES[COL_W-1:0];

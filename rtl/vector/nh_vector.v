@@ -6,9 +6,10 @@
 // FP32 scale, FP32, BF16, INT32 or INT8 output), and stores the results
 // row-major through the VEC scratchpad lanes. Pipeline sources, in priority
 // order: the drain, the ARRAY descriptor-error entries (a token with no data),
-// and standalone VECTOR command tokens (nh_vec_cmd), which take a reserved
-// cycle after waiting 15 held cycles. FTAB_LOAD fills the function table
-// (nh_vec_ftab) through scratchpad lane 0 beside the output writes.
+// and the VECTOR sources (command tokens of nh_vec_cmd, VEC items of the
+// stream engine nh_vec_eng), which take a reserved cycle after waiting 15
+// cycles. FTAB_LOAD fills the function table (nh_vec_ftab) and VEC operand
+// reads share the scratchpad lanes with the output writes.
 // Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
 // each ready from a flop; dr_ready is high only while the output slots have
 // credit for the vector's result, so nothing stalls inside the pipeline.
@@ -126,6 +127,9 @@ module nh_vector #(
   localparam [CRED_W-1:0] NB32_CRED = NB32[CRED_W-1:0];
   localparam [CRED_W-1:0] NB16_CRED = NB16[CRED_W-1:0];
   localparam [CRED_W-1:0] ONE_CRED = 1;
+  localparam integer NBT = 2 * NB32;
+  localparam [CRED_W-1:0] NBT_CRED = NBT[CRED_W-1:0];
+  localparam integer TC_W = $clog2(VEC_LANES + 1);
   localparam [ROWS_W-1:0] RPV_ROWS = RPV[ROWS_W-1:0];
   localparam integer LAST_R0_I = ARRAY_ROWS - RPV;
   localparam [ROWS_W-1:0] LAST_R0 = LAST_R0_I[ROWS_W-1:0];
@@ -286,6 +290,25 @@ module nh_vector #(
 
   wire dr_accept = dr_valid && dr_ready && !abort_req;
   wire vcmd_pend;
+  // VEC stream engine item and its slot cost (its output format)
+  wire it_valid;
+  wire [1:0] k_fmt;
+  reg [CRED_W-1:0] it_cost;
+
+  wire k_trans;
+
+  always @* begin
+    case (k_fmt)
+      `NH_OUT_INT8: it_cost = ONE_CRED;
+      `NH_OUT_BF16: it_cost = NB16_CRED;
+      default: it_cost = NB32_CRED;
+    endcase
+    // Transposed: one element per word, 2 NB32 slots
+    if (k_trans) begin
+      it_cost = NBT_CRED;
+    end
+  end
+
   // VECTOR window: a held VECTOR command that has waited VEC_WIN - 1 cycles
   // behind the other sources takes the next cycle (vec_slot): dr_ready is
   // low in it and no ARRAY token enters, so the wait is at most VEC_WIN
@@ -296,10 +319,14 @@ module nh_vector #(
   wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) &&
       !vec_slot && !abort_req;
   wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !abort_req;
+  // A VEC item enters in a cycle the drain and the ARRAY token leave free,
+  // against slot credits; the window reserves a cycle for it as for a token.
+  wire vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !abort_req;
+  wire vwant = vcmd_pend || it_valid;
 
   always @* begin
     vwait_next = vwait_reg;
-    if (!vcmd_pend || vtok_inject || abort_req) begin
+    if (!vwant || vtok_inject || vinj || abort_req) begin
       vwait_next = {VWAIT_W{1'b0}};
     end else if (!vec_slot) begin
       vwait_next = vwait_reg + VWAIT_ONE;
@@ -320,6 +347,8 @@ module nh_vector #(
       credit_cost = tile_cost;
     end else if (atok_inject) begin
       credit_cost = ONE_CRED;
+    end else if (vinj) begin
+      credit_cost = it_cost;
     end
   end
 
@@ -434,6 +463,12 @@ module nh_vector #(
   wire tbl_take;
   wire tbl_grant;
   wire ftab_rd_pending;
+  // VEC stream engine control
+  wire veng_load;
+  wire veng_start;
+  wire veng_done;
+  wire [`NH_ST_W-1:0] veng_status;
+  wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
 
   nh_vec_cmd #(
       .TAG_W  (TAG_W),
@@ -461,6 +496,12 @@ module nh_vector #(
       .ld_done     (ld_done),
       .ld_poison   (ld_poison),
       .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
+      .veng_load   (veng_load),
+      .veng_start  (veng_start),
+      .veng_progress(vinj),
+      .veng_done   (veng_done),
+      .veng_status (veng_status),
+      .veng_pois_info(veng_pois_info),
       .pflt_valid  (pflt_valid),
       .pflt_job    (pflt_job),
       .pflt_info   (pflt_info),
@@ -468,6 +509,95 @@ module nh_vector #(
       .flt_src     (flt_src),
       .flt_job     (flt_job),
       .flt_info    (flt_info)
+  );
+
+  // -------------------------------------------------------------------------
+  // VEC stream engine: operand walks and items
+  // -------------------------------------------------------------------------
+  wire eng_active;
+  wire [L-1:0] ord_valid;
+  wire [L*WADDR_W-1:0] ord_addr;
+  wire [L-1:0] ord_take;
+  wire [L-1:0] ord_grant;
+  // Responses due to the walks (checker)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] eng_rsp_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VEC_LANES*32-1:0] it_x;
+  wire [VEC_LANES*32-1:0] it_m;
+  wire [VEC_LANES*32-1:0] it_a;
+  wire [VEC_LANES*6-1:0] it_shift;
+  wire [RPV*WADDR_W-1:0] it_row_word;
+  wire [RPV-1:0] it_row_en;
+  wire [RPV*COLS_W-1:0] it_cols;
+  wire it_c_half;
+  wire [2:0] it_boff;
+  wire [TC_W-1:0] it_tcnt;
+  wire [VEC_LANES*WADDR_W-1:0] t_koff;
+  wire it_cpl;
+  wire [`NH_ST_W-1:0] it_status;
+  wire k_vf;
+  wire k_pass;
+  wire [7:0] k_zp;
+  wire [10:0] k_thr_hi;
+  wire [10:0] k_thr_lo;
+  wire [7:0] k_out_hi;
+  wire [7:0] k_out_lo;
+  wire k_clip;
+  wire [31:0] k_clip_lo;
+  wire [31:0] k_clip_hi;
+  wire k_clip_inv;
+
+  nh_vec_eng #(
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_eng (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .cmd_desc      (cmd_desc),
+      .eng_load      (veng_load),
+      .eng_start     (veng_start),
+      .eng_active    (eng_active),
+      .ord_valid     (ord_valid),
+      .ord_addr      (ord_addr),
+      .ord_take      (ord_take),
+      .ord_grant     (ord_grant),
+      .vec_rsp_valid (vec_rsp_valid),
+      .vec_rsp_rdata (vec_rsp_rdata),
+      .vec_rsp_poison(vec_rsp_poison),
+      .rsp_due       (eng_rsp_due),
+      .it_valid      (it_valid),
+      .it_take       (vinj),
+      .it_x          (it_x),
+      .it_m          (it_m),
+      .it_a          (it_a),
+      .it_shift      (it_shift),
+      .it_row_word   (it_row_word),
+      .it_row_en     (it_row_en),
+      .it_cols       (it_cols),
+      .it_c_half     (it_c_half),
+      .it_boff       (it_boff),
+      .it_tcnt       (it_tcnt),
+      .t_koff        (t_koff),
+      .it_cpl        (it_cpl),
+      .it_status     (it_status),
+      .k_vf          (k_vf),
+      .k_pass        (k_pass),
+      .k_fmt         (k_fmt),
+      .k_zp          (k_zp),
+      .k_thr_hi      (k_thr_hi),
+      .k_thr_lo      (k_thr_lo),
+      .k_out_hi      (k_out_hi),
+      .k_out_lo      (k_out_lo),
+      .k_clip        (k_clip),
+      .k_clip_lo     (k_clip_lo),
+      .k_clip_hi     (k_clip_hi),
+      .k_clip_inv    (k_clip_inv),
+      .k_trans       (k_trans),
+      .pois_info     (veng_pois_info)
   );
 
   // -------------------------------------------------------------------------
@@ -507,7 +637,7 @@ module nh_vector #(
   localparam integer M_STATUS = 0;
   localparam integer M_CPL = M_STATUS + `NH_ST_W;
   localparam integer M_COLS = M_CPL + 1;
-  localparam integer M_ROW_EN = M_COLS + COLS_W;
+  localparam integer M_ROW_EN = M_COLS + RPV * COLS_W;
   localparam integer M_ROW_WORD = M_ROW_EN + RPV;
   localparam integer M_OUT_LO = M_ROW_WORD + RPV * WADDR_W;
   localparam integer M_OUT_HI = M_OUT_LO + 8;
@@ -519,7 +649,15 @@ module nh_vector #(
   localparam integer M_FMT = M_C_HALF + 1;
   localparam integer M_FP = M_FMT + 2;
   localparam integer M_CVT = M_FP + 1;
-  localparam integer META_W = M_CVT + 1;
+  // VEC item, its VEC floating-point path, its FP32 clip
+  localparam integer M_VEC = M_CVT + 1;
+  localparam integer M_VF = M_VEC + 1;
+  localparam integer M_CLIP = M_VF + 1;
+  // Transposed VEC store: flag, byte offset, element count
+  localparam integer M_TRANS = M_CLIP + 1;
+  localparam integer M_BOFF = M_TRANS + 1;
+  localparam integer M_TCNT = M_BOFF + 3;
+  localparam integer META_W = M_TCNT + TC_W;
 
   reg [`NH_ST_W-1:0] in_status;
   always @* begin
@@ -532,7 +670,13 @@ module nh_vector #(
   end
 
   wire in_cpl = tile_release && tile_last;
-  wire [META_W-1:0] meta_in = {
+  wire [META_W-1:0] meta_tile = {
+    {TC_W{1'b0}},
+    3'd0,
+    1'b0,
+    1'b0,
+    1'b0,
+    1'b0,
     !tile_in_fp32,
     tile_fp,
     tile_fmt,
@@ -545,10 +689,36 @@ module nh_vector #(
     tile_out_lo,
     in_row_word,
     in_row_en,
-    tile_cols,
+    {RPV{tile_cols}},
     in_cpl,
     in_status
   };
+  // A VEC item: REQUANT and the raw CVT word take the integer path (the raw
+  // word as an INT32 pass), every other OP the VEC floating-point path.
+  wire [META_W-1:0] meta_vec = {
+    it_tcnt,
+    it_boff,
+    k_trans,
+    k_clip,
+    k_vf,
+    1'b1,
+    1'b0,
+    1'b0,
+    k_fmt,
+    it_c_half,
+    k_pass,
+    k_zp,
+    k_thr_hi,
+    k_thr_lo,
+    k_out_hi,
+    k_out_lo,
+    it_row_word,
+    it_row_en,
+    it_cols,
+    it_cpl,
+    it_status
+  };
+  wire [META_W-1:0] meta_in = vinj ? meta_vec : meta_tile;
 
   // Item kind per stage register (control, reset): data vector or ARRAY
   // token. VECTOR tokens move in nh_vec_cmd's delay line.
@@ -562,13 +732,14 @@ module nh_vector #(
       kvec_reg <= {STAGES{1'b0}};
       katok_reg <= {STAGES{1'b0}};
     end else begin
-      kvec_reg <= {kvec_reg[STAGES-1:1], dr_accept};
+      kvec_reg <= {kvec_reg[STAGES-1:1], dr_accept || vinj};
       katok_reg <= {katok_reg[STAGES-1:1], atok_inject};
     end
   end
 
   wire [STAGES:1] stage_valid = kvec_reg | katok_reg;
-  wire item_inject = dr_accept || atok_inject;
+  wire data_inject = dr_accept || vinj;
+  wire item_inject = data_inject || atok_inject;
 
   always @(posedge clk) begin
     if (item_inject) begin
@@ -586,11 +757,16 @@ module nh_vector #(
   wire m4_int32 = meta_reg[4][M_INT32];
   wire [1:0] m8_fmt = meta_reg[8][M_FMT+:2];
   wire [1:0] m9_fmt = meta_reg[9][M_FMT+:2];
-  wire m9_int = !meta_reg[9][M_FP];
+  wire m9_int = !meta_reg[9][M_FP] && !meta_reg[9][M_VF];
+  wire m8_clip = meta_reg[8][M_CLIP];
   wire [META_W-1:0] m5 = meta_reg[STAGES];
   wire [`NH_ST_W-1:0] m5_status = m5[M_STATUS+:`NH_ST_W];
   wire m5_cpl = m5[M_CPL];
-  wire [COLS_W-1:0] m5_cols = m5[M_COLS+:COLS_W];
+  wire [RPV*COLS_W-1:0] m5_cols = m5[M_COLS+:RPV*COLS_W];
+  wire m5_vec = m5[M_VEC];
+  wire m5_trans = m5[M_TRANS];
+  wire [2:0] m5_boff = m5[M_BOFF+:3];
+  wire [TC_W-1:0] m5_tcnt = m5[M_TCNT+:TC_W];
   wire [RPV-1:0] m5_row_en = m5[M_ROW_EN+:RPV];
   wire [RPV*WADDR_W-1:0] m5_row_word = m5[M_ROW_WORD+:RPV*WADDR_W];
   wire [7:0] m5_out_lo = m5[M_OUT_LO+:8];
@@ -618,34 +794,50 @@ module nh_vector #(
   // Path of the vector entering each lane register: register 1 takes the
   // presented tile's, register k the one held in register k - 1.
   wire [STAGES-1:0] st_fp;
-  assign st_fp[0] = tile_fp;
+  wire [STAGES-1:0] st_vf;
+  assign st_fp[0] = tile_fp && !vinj;
+  assign st_vf[0] = k_vf && vinj;
   genvar sr;
   generate
     for (sr = 1; sr < STAGES; sr = sr + 1) begin : g_st_fp
       assign st_fp[sr] = meta_reg[sr][M_FP];
+      assign st_vf[sr] = meta_reg[sr][M_VF];
     end
   endgenerate
+  // Register 1 configuration of a VEC item: REQUANT adds the record's bias
+  // as an INT32 sum does; the VEC floating-point path takes x, m and a
+  // unchanged (in_fp32 keeps x out of the INT32 bias add); the raw CVT word
+  // passes as an INT32 output with the multiplier 1.
+  wire s1_bias_en = vinj ? !k_pass : tile_bias_en;
+  wire s1_int32 = vinj ? k_pass : tile_int32;
+  wire s1_fp = tile_fp && !vinj;
+  wire s1_in_fp32 = vinj ? k_vf : tile_in_fp32;
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
       localparam integer COL = ln % ARRAY_COLS;
       nh_vec_lane u_lane (
           .clk       (clk),
-          .st_en     ({kvec_reg[STAGES-1:1], dr_accept}),
+          .st_en     ({kvec_reg[STAGES-1:1], data_inject}),
           .st_fp     (st_fp),
-          .s1_acc    (dr_data[ln*32+:32]),
-          .s1_bias   (tile_bias[COL*32+:32]),
-          .s1_bias_en(tile_bias_en),
-          .s1_mult   (tile_mult[COL*32+:32]),
-          .s1_shift  (tile_shift[COL*6+:6]),
-          .s1_int32  (tile_int32),
-          .s1_fp     (tile_fp),
-          .s1_in_fp32(tile_in_fp32),
+          .st_vf     (st_vf),
+          .s1_acc    (vinj ? it_x[ln*32+:32] : dr_data[ln*32+:32]),
+          .s1_bias   (vinj ? it_a[ln*32+:32] : tile_bias[COL*32+:32]),
+          .s1_bias_en(s1_bias_en),
+          .s1_mult   (vinj ? it_m[ln*32+:32] : tile_mult[COL*32+:32]),
+          .s1_shift  (vinj ? it_shift[ln*6+:6] : tile_shift[COL*6+:6]),
+          .s1_int32  (s1_int32),
+          .s1_fp     (s1_fp),
+          .s1_in_fp32(s1_in_fp32),
           .s2_cvt    (m1_cvt),
           .s5_int32  (m4_int32),
           .s9_fmt    (m8_fmt),
           .s10_fmt   (m9_fmt),
           .s10_int   (m9_int),
+          .s9_clip   (m8_clip),
+          .clip_lo   (k_clip_lo),
+          .clip_hi   (k_clip_hi),
+          .clip_inv  (k_clip_inv),
           .out_pass  (m5_pass),
           .out_zp    (m5_zp),
           .out_thr_hi(m5_thr_hi),
@@ -683,10 +875,17 @@ module nh_vector #(
       .wr_row_en       (m5_row_en),
       .wr_cols         (m5_cols),
       .wr_cpl          (m5_cpl),
+      .wr_vec          (m5_vec),
+      .wr_trans        (m5_trans && kvec_reg[STAGES]),
+      .wr_boff         (m5_boff),
+      .wr_tcnt         (m5_tcnt),
+      .t_koff          (t_koff),
       .wr_status       (m5_status),
       .slot_free       (slot_free),
       .array_cpl_valid (array_cpl_valid),
       .array_cpl_status(array_cpl_status),
+      .vec_cpl_valid   (veng_done),
+      .vec_cpl_status  (veng_status),
       .prd_valid       (prd_valid),
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
@@ -695,6 +894,10 @@ module nh_vector #(
       .tbl_addr        (tbl_addr),
       .tbl_take        (tbl_take),
       .tbl_grant       (tbl_grant),
+      .ord_valid       (ord_valid),
+      .ord_addr        (ord_addr),
+      .ord_take        (ord_take),
+      .ord_grant       (ord_grant),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
@@ -708,7 +911,19 @@ module nh_vector #(
   // -------------------------------------------------------------------------
   // Busy, progress and quiesce
   // -------------------------------------------------------------------------
-  wire pipe_array = |stage_valid;
+  // Pipeline stages holding ARRAY work, and VEC items
+  reg [STAGES:1] kvv_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      kvv_reg <= {STAGES{1'b0}};
+    end else begin
+      kvv_reg <= {kvv_reg[STAGES-1:1], vinj};
+    end
+  end
+
+  wire pipe_array = |(stage_valid & ~kvv_reg);
+  wire pipe_vec = |kvv_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -719,7 +934,7 @@ module nh_vector #(
       array_busy <= prm_busy || pipe_array || st_busy;
       array_progress <= dr_accept || st_progress;
       quiesced <= abort_req && !prm_rd_pending && !ftab_rd_pending && !prm_busy &&
-          !pipe_array && !st_busy && !vcmd_active;
+          !pipe_array && !pipe_vec && !st_busy && !vcmd_active && !eng_active;
     end
   end
 

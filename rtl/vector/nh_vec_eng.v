@@ -1,0 +1,710 @@
+// nh_vec_eng: VEC stream engine (operand walks, vector join, item store info).
+// Function: runs one VEC of the elementwise operations CVT, ADD, MUL, AFFINE
+// and REQUANT. At start it walks A, B (tensor or row 0 for every row) and the
+// per-column records P (AFFINE with PCOL: FP32 pairs; REQUANT: ARRAY
+// records) with one nh_vec_src each, forms lane vectors (nh_vec_unpack),
+// converts A and B (nh_vec_incvt), gathers the P vectors that belong to one
+// A vector, and presents one item per A vector: per lane the operand x and
+// the multiplier m and addend a of t = fl(fl(x * m) + a), or the REQUANT
+// record, with the item's row addresses, column counts and completion flag.
+// The read requests of the three walks share each scratchpad lane's operand
+// read port of nh_vec_store, in turns. A poisoned word stops the items: the
+// other walks are read to their end and dropped, then one item with no row
+// enabled carries the completion with POISON.
+// Handshakes: it_valid/it_take (the owner takes an item against slot credits
+// in a pipeline cycle); ord_valid/ord_take/ord_grant per lane.
+// Latency: read grant to item at least NH_SPAD_RD_LAT + 5 cycles (FIFO,
+// beat, vector, two conversion registers).
+// Abort: every walk, buffer and flag clears in the first cycle; active stays
+// high until no read is in flight.
+`include "nh_defs.vh"
+
+module nh_vec_eng #(
+    parameter integer ARRAY_COLS   = 16,
+    parameter integer VEC_LANES    = 32,
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
+    parameter integer L            = VEC_SP_LANES,
+    parameter integer RPV          = VEC_LANES / ARRAY_COLS,
+    parameter integer TC_W         = $clog2(VEC_LANES + 1)
+) (
+    input wire clk,
+    input wire rst,
+    // Abort (engine issue port)
+    input wire abort_req,
+    // Command: descriptor sampled at eng_load (acceptance), walks started at
+    // eng_start (the next cycle)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`NH_DESC_W-1:0] cmd_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire eng_load,
+    input wire eng_start,
+    // Walks running or reads in flight (quiesce and the next start)
+    output wire eng_active,
+    // Operand read requests into the store's request registers, per lane
+    output wire [L-1:0] ord_valid,
+    output wire [L*WADDR_W-1:0] ord_addr,
+    input wire [L-1:0] ord_take,
+    input wire [L-1:0] ord_grant,
+    // Scratchpad VEC client responses; the responses due to the walks (checker)
+    input wire [L-1:0] vec_rsp_valid,
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_poison,
+    output wire [L-1:0] rsp_due,
+    // Item: lane operands, path and store information
+    output wire it_valid,
+    input wire it_take,
+    output reg [VEC_LANES*32-1:0] it_x,
+    output reg [VEC_LANES*32-1:0] it_m,
+    output reg [VEC_LANES*32-1:0] it_a,
+    output reg [VEC_LANES*6-1:0] it_shift,
+    output wire [RPV*WADDR_W-1:0] it_row_word,
+    output wire [RPV-1:0] it_row_en,
+    output wire [RPV*COLS_W-1:0] it_cols,
+    output wire it_c_half,
+    // Transposed store: element k at it_row_word[0] + t_koff[k], byte offset
+    // it_boff, elements below it_tcnt
+    output wire [2:0] it_boff,
+    output wire [TC_W-1:0] it_tcnt,
+    output reg [VEC_LANES*WADDR_W-1:0] t_koff,
+    output wire it_cpl,
+    output wire [`NH_ST_W-1:0] it_status,
+    // Command constants (held from eng_load to the completion): path, output
+    // format and the output stage's constants, FP32 clip
+    output reg k_vf,
+    output reg k_pass,
+    output reg [1:0] k_fmt,
+    output reg [7:0] k_zp,
+    output reg [10:0] k_thr_hi,
+    output reg [10:0] k_thr_lo,
+    output reg [7:0] k_out_hi,
+    output reg [7:0] k_out_lo,
+    output reg k_clip,
+    output reg [31:0] k_clip_lo,
+    output reg [31:0] k_clip_hi,
+    output reg k_clip_inv,
+    output reg k_trans,
+    // Byte address of the first poisoned word (valid with a POISON item)
+    output wire [`NH_FLT_INFO_W-1:0] pois_info
+);
+
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer VL = VEC_LANES;
+  localparam integer AC = ARRAY_COLS;
+  // P vectors per A vector: two for FP32 pairs, four for ARRAY records
+  localparam integer NPV = 4;
+  localparam integer CB_W = 19;
+  localparam integer CC_W = 17;
+  localparam [31:0] FP_ONE = 32'h3F80_0000;
+  localparam [31:0] FP_NZERO = 32'h8000_0000;
+  localparam [1:0] SZ1 = 2'd0;
+  localparam [1:0] SZ2 = 2'd1;
+  localparam [1:0] SZ4 = 2'd2;
+  localparam [CC_W-1:0] VL_CC = VL[CC_W-1:0];
+  localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
+  localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+
+  generate
+    if (L != VEC_SP_LANES || WADDR_W != WADDR_EXP || COLS_W != COLS_EXP ||
+        RPV * ARRAY_COLS != VEC_LANES || VEC_LANES < 4 ||
+        WADDR_W + 3 > `NH_FLT_INFO_W) begin : g_param_check
+      $fatal(1, "nh_vec_eng: illegal lane, column or scratchpad parameters");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Command fields, sampled at acceptance
+  // -------------------------------------------------------------------------
+  // The reserved bits are nh_vec_cmd's
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] w2 = cmd_desc[2*32+:32];
+  wire [31:0] w15 = cmd_desc[`NH_VEC_Q_WORD*32+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] w3 = cmd_desc[3*32+:32];
+  wire [7:0] d_op = w2[`NH_VEC_OP];
+  wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
+  wire d_clip_en = w2[`NH_VEC_CLIP_EN];
+  wire d_rq = d_op == `NH_VOP_REQUANT;
+  wire d_pass = (d_op == `NH_VOP_CVT) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
+
+  reg [7:0] op_reg;
+  reg [1:0] a_fmt_reg;
+  reg [1:0] b_fmt_reg;
+  reg a_sgn_reg;
+  reg b_sgn_reg;
+  reg b_row_reg;
+  reg pcol_reg;
+  reg [15:0] rows_reg;
+  reg [15:0] cols_reg;
+  reg [WADDR_W-1:0] a_word_reg;
+  reg [WADDR_W-1:0] a_stride_reg;
+  reg [WADDR_W-1:0] b_word_reg;
+  reg [WADDR_W-1:0] b_stride_reg;
+  reg [WADDR_W-1:0] c_word_reg;
+  reg [WADDR_W-1:0] c_stride_reg;
+  reg [WADDR_W-1:0] p_word_reg;
+  reg [31:0] scale_reg;
+  reg [31:0] bias_reg;
+  reg k_rq;
+
+  always @(posedge clk) begin
+    if (eng_load) begin
+      op_reg <= d_op;
+      a_fmt_reg <= w2[`NH_VEC_A_FMT];
+      b_fmt_reg <= w2[`NH_VEC_B_FMT];
+      a_sgn_reg <= w2[`NH_VEC_A_SIGNED];
+      b_sgn_reg <= w2[`NH_VEC_B_SIGNED];
+      b_row_reg <= w2[`NH_VEC_B_MODE] == `NH_VB_ROW;
+      pcol_reg <= w2[`NH_VEC_PCOL];
+      rows_reg <= w3[`NH_VEC_ROWS];
+      cols_reg <= w3[`NH_VEC_COLS];
+      a_word_reg <= cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W];
+      a_stride_reg <= cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W];
+      b_word_reg <= cmd_desc[`NH_VEC_B_ADDR_WORD*32+3+:WADDR_W];
+      b_stride_reg <= cmd_desc[`NH_VEC_B_STRIDE_WORD*32+3+:WADDR_W];
+      c_word_reg <= cmd_desc[`NH_VEC_C_ADDR_WORD*32+3+:WADDR_W];
+      c_stride_reg <= cmd_desc[`NH_VEC_C_STRIDE_WORD*32+3+:WADDR_W];
+      p_word_reg <= cmd_desc[`NH_VEC_P_ADDR_WORD*32+3+:WADDR_W];
+      scale_reg <= cmd_desc[`NH_VEC_SCALE_WORD*32+:32];
+      bias_reg <= cmd_desc[`NH_VEC_BIAS_WORD*32+:32];
+    end
+  end
+
+  wire op_add = op_reg == `NH_VOP_ADD;
+  wire op_mul = op_reg == `NH_VOP_MUL;
+  wire op_aff = op_reg == `NH_VOP_AFFINE;
+  wire use_b = op_add || op_mul;
+  wire use_p = (op_aff && pcol_reg) || k_rq;
+
+  // Output stage constants (as nh_vec_param forms them for a tile): values in
+  // the output's signedness, 10 bits; thresholds 2 * (HI - ZP) + 1 and
+  // 2 * (LO - ZP) - 1; LO above HI yields HI (upper threshold least value).
+  // REQUANT clips with the byte bounds; every other OP saturates only.
+  localparam integer THR_W = 11;
+  localparam integer OV_W = THR_W - 1;
+  localparam [THR_W-1:0] THR_MIN = {1'b1, {(THR_W - 1) {1'b0}}};
+  localparam [OV_W-1:0] SAT_LO_S = -128;
+  localparam [OV_W-1:0] SAT_HI_S = 127;
+  localparam [OV_W-1:0] SAT_LO_U = 0;
+  localparam [OV_W-1:0] SAT_HI_U = 255;
+  wire d_osgn = w2[`NH_VEC_OUT_SIGNED];
+  wire [7:0] d_zp8 = w15[`NH_VEC_OUT_ZP];
+  wire [7:0] d_qlo8 = w15[`NH_VEC_QCLIP_LO];
+  wire [7:0] d_qhi8 = w15[`NH_VEC_QCLIP_HI];
+  wire [OV_W-1:0] d_zp = {{(OV_W - 8) {d_osgn && d_zp8[7]}}, d_zp8};
+  wire [OV_W-1:0] d_qlo = {{(OV_W - 8) {d_osgn && d_qlo8[7]}}, d_qlo8};
+  wire [OV_W-1:0] d_qhi = {{(OV_W - 8) {d_osgn && d_qhi8[7]}}, d_qhi8};
+  wire d_qclip = d_rq && d_clip_en;
+  wire [OV_W-1:0] d_lo = d_qclip ? d_qlo : (d_osgn ? SAT_LO_S : SAT_LO_U);
+  wire [OV_W-1:0] d_hi = d_qclip ? d_qhi : (d_osgn ? SAT_HI_S : SAT_HI_U);
+  wire d_inv = $signed(d_lo) > $signed(d_hi);
+  wire [OV_W-1:0] d_hi_diff = d_hi - d_zp;
+  wire [OV_W-1:0] d_lo_diff = d_lo + ~d_zp;
+
+  // FP32 clip bounds: zero exponent fields are zeros; CLIP_LO above CLIP_HI
+  // (neither NaN) is precomputed for the lanes' second compare.
+  wire [31:0] d_clo = cmd_desc[`NH_VEC_CLIP_LO_WORD*32+:32];
+  wire [31:0] d_chi = cmd_desc[`NH_VEC_CLIP_HI_WORD*32+:32];
+  wire [31:0] d_clo_z = (d_clo[30:23] == 8'd0) ? {d_clo[31], 31'd0} : d_clo;
+  wire [31:0] d_chi_z = (d_chi[30:23] == 8'd0) ? {d_chi[31], 31'd0} : d_chi;
+  wire d_clo_nan = (d_clo_z[30:23] == 8'hFF) && (d_clo_z[22:0] != 23'd0);
+  wire d_chi_nan = (d_chi_z[30:23] == 8'hFF) && (d_chi_z[22:0] != 23'd0);
+  wire [31:0] d_key_lo = d_clo_z[31] ? ~d_clo_z : {1'b1, d_clo_z[30:0]};
+  wire [31:0] d_key_hi = d_chi_z[31] ? ~d_chi_z : {1'b1, d_chi_z[30:0]};
+
+  always @(posedge clk) begin
+    if (eng_load) begin
+      k_vf <= !d_rq && !d_pass;
+      k_pass <= d_pass;
+      k_rq <= d_rq;
+      k_fmt <= d_out_fmt;
+      k_zp <= d_zp8;
+      k_thr_hi <= d_inv ? THR_MIN : {d_hi_diff, 1'b1};
+      k_thr_lo <= {d_lo_diff, 1'b1};
+      k_out_hi <= d_hi[7:0];
+      k_out_lo <= d_lo[7:0];
+      k_clip <= d_clip_en && !d_rq;
+      k_clip_lo <= d_clo;
+      k_clip_hi <= d_chi;
+      k_clip_inv <= !d_clo_nan && !d_chi_nan && (d_key_lo > d_key_hi);
+      k_trans <= w2[`NH_VEC_TRANSPOSE];
+    end
+  end
+
+  // Element sizes (NH_VSZ_*) and words per row of a format
+  function automatic [1:0] fmt_sz;
+    input [1:0] f;
+    begin
+      case (f)
+        `NH_VF_INT8: fmt_sz = SZ1;
+        `NH_VF_BF16: fmt_sz = SZ2;
+        default: fmt_sz = SZ4;
+      endcase
+    end
+  endfunction
+
+  function automatic [16:0] row_words;
+    input [15:0] c;
+    input [1:0] f;
+    begin
+      case (f)
+        `NH_VF_INT8: row_words = ({1'b0, c} + 17'd7) >> 3;
+        `NH_VF_BF16: row_words = ({1'b0, c} + 17'd3) >> 2;
+        default: row_words = ({1'b0, c} + 17'd1) >> 1;
+      endcase
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Walks: A, B and P readers, vector formers, input conversion
+  // -------------------------------------------------------------------------
+  localparam integer NS = 3;
+  wire [NS-1:0] s_start = {eng_start && use_p, eng_start && use_b, eng_start};
+  wire [NS*WADDR_W-1:0] s_word = {p_word_reg, b_word_reg, a_word_reg};
+  wire [WADDR_W-1:0] b_stride = b_row_reg ? {WADDR_W{1'b0}} : b_stride_reg;
+  wire [NS*WADDR_W-1:0] s_stride = {{WADDR_W{1'b0}}, b_stride, a_stride_reg};
+  wire [16:0] p_nwr = k_rq ? {cols_reg, 1'b0} : {1'b0, cols_reg};
+  wire [NS*17-1:0] s_nwr = {p_nwr, row_words(cols_reg, b_fmt_reg), row_words(cols_reg, a_fmt_reg)};
+  wire [NS*2-1:0] s_sz = {SZ4, fmt_sz(b_fmt_reg), fmt_sz(a_fmt_reg)};
+  wire [17:0] p_cols = k_rq ? {cols_reg, 2'b00} : {1'b0, cols_reg, 1'b0};
+  wire [NS*18-1:0] s_cols = {p_cols, 2'b00, cols_reg, 2'b00, cols_reg};
+  wire [NS-1:0] s_idle;
+  wire [NS*L-1:0] s_srd_valid;
+  wire [NS*L*WADDR_W-1:0] s_srd_addr;
+  reg [NS*L-1:0] s_srd_take;
+  reg [NS*L-1:0] s_srd_grant;
+  wire [NS*L-1:0] s_due;
+  wire [NS*WADDR_W-1:0] s_pois_word;
+  // Vectors of the formers
+  wire [NS-1:0] u_valid;
+  wire [NS-1:0] u_ready;
+  wire [NS*VL*32-1:0] u_data;
+  wire [NS-1:0] u_row_end;
+  wire [NS-1:0] u_last;
+  wire [NS-1:0] u_poison;
+
+  genvar si;
+  generate
+    for (si = 0; si < NS; si = si + 1) begin : g_walk
+      wire b_valid;
+      wire b_ready;
+      wire [L*WORD_W-1:0] b_data;
+      wire b_row_end;
+      wire b_last;
+      wire b_poison;
+      // Beat lanes: the former counts columns, not lanes
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [L-1:0] b_lanes;
+      wire [VL-1:0] v_en;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      nh_vec_src #(
+          .SPAD_KB     (SPAD_KB),
+          .VEC_SP_LANES(VEC_SP_LANES)
+      ) u_src (
+          .clk          (clk),
+          .rst          (rst),
+          .abort_req    (abort_req),
+          .start        (s_start[si]),
+          .st_word      (s_word[si*WADDR_W+:WADDR_W]),
+          .st_stride    (s_stride[si*WADDR_W+:WADDR_W]),
+          .st_rows      (rows_reg),
+          .st_nwr       (s_nwr[si*17+:17]),
+          .idle         (s_idle[si]),
+          .srd_valid    (s_srd_valid[si*L+:L]),
+          .srd_addr     (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
+          .srd_take     (s_srd_take[si*L+:L]),
+          .srd_grant    (s_srd_grant[si*L+:L]),
+          .vec_rsp_valid(vec_rsp_valid),
+          .vec_rsp_rdata(vec_rsp_rdata),
+          .vec_rsp_poison(vec_rsp_poison),
+          .rsp_due      (s_due[si*L+:L]),
+          .out_valid    (b_valid),
+          .out_ready    (b_ready),
+          .out_data     (b_data),
+          .out_lanes    (b_lanes),
+          .out_row_end  (b_row_end),
+          .out_last     (b_last),
+          .out_poison   (b_poison),
+          .out_pois_word(s_pois_word[si*WADDR_W+:WADDR_W])
+      );
+
+      nh_vec_unpack #(
+          .VEC_LANES   (VEC_LANES),
+          .VEC_SP_LANES(VEC_SP_LANES)
+      ) u_unpack (
+          .clk        (clk),
+          .rst        (rst),
+          .abort_req  (abort_req),
+          .cfg_load   (eng_start),
+          .cfg_sz     (s_sz[si*2+:2]),
+          .cfg_cols   (s_cols[si*18+:18]),
+          .in_valid   (b_valid),
+          .in_ready   (b_ready),
+          .in_data    (b_data),
+          .in_row_end (b_row_end),
+          .in_last    (b_last),
+          .in_poison  (b_poison),
+          .out_valid  (u_valid[si]),
+          .out_ready  (u_ready[si]),
+          .out_data   (u_data[si*VL*32+:VL*32]),
+          .out_en     (v_en),
+          .out_row_end(u_row_end[si]),
+          .out_last   (u_last[si]),
+          .out_poison (u_poison[si])
+      );
+    end
+  endgenerate
+
+  assign rsp_due = s_due[0+:L] | s_due[L+:L] | s_due[2*L+:L];
+
+  // Input conversion of A (REQUANT keeps the INT32 value) and B
+  wire [1:0] c_valid;
+  reg [1:0] c_ready;
+  wire [2*VL*32-1:0] c_data;
+  // B's rows end with A's
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] c_row_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] c_last;
+  wire [1:0] c_poison;
+  wire [1:0] c_fmt[0:1];
+  wire [1:0] c_sgn = {b_sgn_reg, a_sgn_reg};
+  wire [1:0] c_raw = {1'b0, k_rq};
+  assign c_fmt[0] = a_fmt_reg;
+  assign c_fmt[1] = b_fmt_reg;
+
+  genvar ci;
+  generate
+    for (ci = 0; ci < 2; ci = ci + 1) begin : g_cvt
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire c_int;
+      wire [VL-1:0] c_en;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      nh_vec_incvt #(
+          .VEC_LANES(VEC_LANES)
+      ) u_incvt (
+          .clk        (clk),
+          .rst        (rst),
+          .abort_req  (abort_req),
+          .fmt        (c_fmt[ci]),
+          .sgn        (c_sgn[ci]),
+          .int_raw    (c_raw[ci]),
+          .in_valid   (u_valid[ci]),
+          .in_ready   (u_ready[ci]),
+          .in_data    (u_data[ci*VL*32+:VL*32]),
+          .in_en      ({VL{1'b1}}),
+          .in_row_end (u_row_end[ci]),
+          .in_last    (u_last[ci]),
+          .in_poison  (u_poison[ci]),
+          .out_valid  (c_valid[ci]),
+          .out_ready  (c_ready[ci]),
+          .out_data   (c_data[ci*VL*32+:VL*32]),
+          .out_int    (c_int),
+          .out_en     (c_en),
+          .out_row_end(c_row_end[ci]),
+          .out_last   (c_last[ci]),
+          .out_poison (c_poison[ci])
+      );
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Read port sharing: per lane the walks take the operand read port in
+  // turn; the owner of the read in the request register gets the grant.
+  // -------------------------------------------------------------------------
+  genvar j;
+  generate
+    for (j = 0; j < L; j = j + 1) begin : g_port
+      reg [1:0] turn_reg;
+      reg [1:0] own_reg;
+      reg [1:0] sel;
+      reg [WADDR_W-1:0] sel_addr;
+      wire [NS-1:0] want = {s_srd_valid[2*L+j], s_srd_valid[L+j], s_srd_valid[j]};
+      // want rotated so that bit 0 is the walk of the turn (bit 2 is the
+      // walk taken when neither of the others wants)
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [NS-1:0] want_rot = (turn_reg == 2'd1) ? {want[0], want[2:1]} :
+          ((turn_reg == 2'd2) ? {want[1:0], want[2]} : want);
+      /* verilator lint_on UNUSEDSIGNAL */
+      integer k;
+
+      // Round robin: the first wanting walk at or after the turn
+      always @* begin
+        if (want_rot[0]) begin
+          sel = turn_reg;
+        end else if (want_rot[1]) begin
+          sel = (turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1;
+        end else begin
+          sel = (turn_reg == 2'd0) ? 2'd2 : turn_reg - 2'd1;
+        end
+      end
+
+      always @* begin
+        case (sel)
+          2'd1: sel_addr = s_srd_addr[L*WADDR_W+j*WADDR_W+:WADDR_W];
+          2'd2: sel_addr = s_srd_addr[2*L*WADDR_W+j*WADDR_W+:WADDR_W];
+          default: sel_addr = s_srd_addr[j*WADDR_W+:WADDR_W];
+        endcase
+      end
+
+      always @* begin
+        for (k = 0; k < NS; k = k + 1) begin
+          s_srd_take[k*L+j] = ord_take[j] && (sel == k[1:0]);
+          s_srd_grant[k*L+j] = ord_grant[j] && (own_reg == k[1:0]);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || abort_req) begin
+          turn_reg <= 2'd0;
+        end else if (ord_take[j]) begin
+          turn_reg <= (sel == 2'd2) ? 2'd0 : sel + 2'd1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ord_take[j]) begin
+          own_reg <= sel;
+        end
+      end
+
+      assign ord_valid[j] = |want;
+      assign ord_addr[j*WADDR_W+:WADDR_W] = sel_addr;
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // P gather: the P vectors of one A vector (two or four, fewer at a row end)
+  // -------------------------------------------------------------------------
+  reg [VL*32-1:0] pbuf_reg[0:NPV-1];
+  reg [1:0] pcnt_reg;
+  reg pfull_reg;
+  reg ppois_reg;
+  reg plast_reg;
+  wire p_pop;
+  wire [1:0] p_npv_last = k_rq ? 2'd3 : 2'd1;
+  wire p_in = u_valid[2] && !pfull_reg && !abort_req;
+  wire p_close = (pcnt_reg == p_npv_last) || u_row_end[2] || u_poison[2];
+  assign u_ready[2] = !pfull_reg && !abort_req;
+  integer pv;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      pcnt_reg <= 2'd0;
+      pfull_reg <= 1'b0;
+    end else begin
+      if (p_in) begin
+        pcnt_reg <= p_close ? 2'd0 : pcnt_reg + 2'd1;
+        pfull_reg <= p_close;
+      end else if (p_pop) begin
+        pfull_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (pv = 0; pv < NPV; pv = pv + 1) begin
+      if (p_in && (pcnt_reg == pv[1:0])) begin
+        pbuf_reg[pv] <= u_data[2*VL*32+:VL*32];
+      end
+    end
+    if (p_in && p_close) begin
+      ppois_reg <= u_poison[2];
+      plast_reg <= u_last[2];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Join: one item per A vector with its B vector and its P vectors
+  // -------------------------------------------------------------------------
+  reg run_reg;
+  reg pois_reg;
+  reg [NS-1:0] end_reg;
+  reg [WADDR_W-1:0] pois_word_reg;
+  wire a_v = c_valid[0];
+  wire b_v = c_valid[1] || !use_b;
+  wire p_v = pfull_reg || !use_p;
+  wire a_p = c_poison[0];
+  wire b_p = use_b && c_poison[1];
+  wire p_p = use_p && ppois_reg;
+  wire join_v = run_reg && !pois_reg && a_v && b_v && p_v;
+  wire join_pois = a_p || b_p || p_p;
+  wire pois_hit = join_v && join_pois && !abort_req;
+  wire take_n = it_take && !pois_reg && !abort_req;
+  wire take_end = it_take && pois_reg && !abort_req;
+  // After a poisoned item every walk is read to its end and dropped.
+  wire [NS-1:0] s_have = {pfull_reg, c_valid[1], c_valid[0]};
+  wire [NS-1:0] drain_pop = {NS{pois_reg}} & ~end_reg & s_have;
+  wire [NS-1:0] pop = ({NS{take_n || pois_hit}} & {use_p, use_b, 1'b1}) |
+      (drain_pop & {NS{!abort_req}});
+  wire [NS-1:0] pop_last = {plast_reg, c_last[1], c_last[0]};
+  assign p_pop = pop[2];
+
+  always @* begin
+    c_ready = pop[1:0];
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      run_reg <= 1'b0;
+      pois_reg <= 1'b0;
+      end_reg <= {NS{1'b1}};
+    end else if (eng_start) begin
+      run_reg <= 1'b1;
+      pois_reg <= 1'b0;
+      end_reg <= {!use_p, !use_b, 1'b0};
+    end else begin
+      if ((take_n && c_last[0]) || take_end) begin
+        run_reg <= 1'b0;
+      end
+      if (pois_hit) begin
+        pois_reg <= 1'b1;
+      end else if (take_end) begin
+        pois_reg <= 1'b0;
+      end
+      end_reg <= end_reg | (pop & pop_last);
+    end
+  end
+
+  // Word address of the first poisoned word: A's, else B's, else P's
+  always @(posedge clk) begin
+    if (pois_hit) begin
+      pois_word_reg <= a_p ? s_pois_word[0+:WADDR_W] :
+          (b_p ? s_pois_word[WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
+    end
+  end
+
+  assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
+  assign it_valid = run_reg && (pois_reg ? (&end_reg) : (join_v && !join_pois));
+  assign it_cpl = pois_reg || c_last[0];
+  assign it_status = pois_reg ? `NH_ST_POISON : `NH_ST_OK;
+  assign eng_active = run_reg || !(&s_idle);
+
+  // -------------------------------------------------------------------------
+  // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
+  // record (bias, multiplier, shift)
+  // -------------------------------------------------------------------------
+  wire [NPV*VL*32-1:0] pflat = {pbuf_reg[3], pbuf_reg[2], pbuf_reg[1], pbuf_reg[0]};
+  integer e;
+
+  always @* begin
+    for (e = 0; e < VL; e = e + 1) begin
+      it_x[e*32+:32] = c_data[e*32+:32];
+      it_shift[e*6+:6] = (|pflat[(4*e+2)*32+6+:2]) ? 6'd63 : pflat[(4*e+2)*32+:6];
+      if (k_rq) begin
+        it_m[e*32+:32] = pflat[(4*e+1)*32+:32];
+        it_a[e*32+:32] = pflat[(4*e)*32+:32];
+      end else if (op_aff) begin
+        it_m[e*32+:32] = pcol_reg ? pflat[(2*e)*32+:32] : scale_reg;
+        it_a[e*32+:32] = pcol_reg ? pflat[(2*e+1)*32+:32] : bias_reg;
+      end else if (op_mul) begin
+        it_m[e*32+:32] = c_data[VL*32+e*32+:32];
+        it_a[e*32+:32] = FP_NZERO;
+      end else if (op_add) begin
+        it_m[e*32+:32] = FP_ONE;
+        it_a[e*32+:32] = c_data[VL*32+e*32+:32];
+      end else begin
+        it_m[e*32+:32] = FP_ONE;
+        it_a[e*32+:32] = FP_NZERO;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Store information: row of C, first column of the vector; the vector's
+  // elements are RPV rows of ARRAY_COLS lanes for the store
+  // -------------------------------------------------------------------------
+  reg [WADDR_W-1:0] crow_reg;
+  reg [CC_W-1:0] ccol_reg;
+  reg [CB_W-1:0] cbyte_reg;
+  wire [1:0] o_sz = fmt_sz(k_fmt);
+  localparam [CB_W-1:0] VL_B1 = VL[CB_W-1:0];
+  wire [CB_W-1:0] vl_bytes = (o_sz == SZ1) ? VL_B1 : ((o_sz == SZ2) ? VL_B1 << 1 : VL_B1 << 2);
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      crow_reg <= c_word_reg;
+      ccol_reg <= {CC_W{1'b0}};
+      cbyte_reg <= {CB_W{1'b0}};
+    end else if (take_n) begin
+      if (c_row_end[0]) begin
+        crow_reg <= crow_reg + c_stride_reg;
+        ccol_reg <= {CC_W{1'b0}};
+        cbyte_reg <= {CB_W{1'b0}};
+      end else begin
+        ccol_reg <= ccol_reg + VL_CC;
+        cbyte_reg <= cbyte_reg + vl_bytes;
+      end
+    end
+  end
+
+  wire [CC_W-1:0] rem = {1'b0, cols_reg} - ccol_reg;
+  assign it_c_half = cbyte_reg[2] && !k_trans;
+
+  // Transposed: C row of column c0 (tcol), byte r * size within it (trow);
+  // the offsets k * C_STRIDE of the vector's elements are formed once at
+  // start (constant multiples of the stride).
+  localparam integer VL_LOG = $clog2(VL);
+  localparam [TC_W-1:0] VL_TC = VL[TC_W-1:0];
+  reg [WADDR_W-1:0] tcol_reg;
+  reg [CB_W-1:0] trow_reg;
+  wire [CB_W-1:0] o_bytes = (o_sz == SZ1) ? 19'd1 : ((o_sz == SZ2) ? 19'd2 : 19'd4);
+  integer kk;
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      for (kk = 0; kk < VL; kk = kk + 1) begin
+        t_koff[kk*WADDR_W+:WADDR_W] <= c_stride_reg * kk[WADDR_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      tcol_reg <= c_word_reg;
+      trow_reg <= {CB_W{1'b0}};
+    end else if (take_n) begin
+      if (c_row_end[0]) begin
+        tcol_reg <= c_word_reg;
+        trow_reg <= trow_reg + o_bytes;
+      end else begin
+        tcol_reg <= tcol_reg + (c_stride_reg << VL_LOG);
+      end
+    end
+  end
+
+  wire [WADDR_W-1:0] t_base = tcol_reg + trow_reg[3+:WADDR_W];
+  assign it_boff = trow_reg[2:0];
+  assign it_tcnt = (rem >= {{(CC_W - TC_W) {1'b0}}, VL_TC}) ? VL_TC : rem[TC_W-1:0];
+
+  genvar r;
+  generate
+    for (r = 0; r < RPV; r = r + 1) begin : g_row
+      localparam integer R_LO_I = r * AC;
+      localparam integer R_HI_I = (r + 1) * AC;
+      localparam [CC_W-1:0] R_LO = R_LO_I[CC_W-1:0];
+      localparam [CC_W-1:0] R_HI = R_HI_I[CC_W-1:0];
+      localparam [CB_W-1:0] R_B1 = R_LO_I[CB_W-1:0];
+      localparam [COLS_W-1:0] AC_C = AC[COLS_W-1:0];
+      wire [CB_W-1:0] r_off = (o_sz == SZ1) ? R_B1 : ((o_sz == SZ2) ? R_B1 << 1 : R_B1 << 2);
+      // Word part of the byte offset; the count of a row is at most ARRAY_COLS
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CB_W-1:0] r_byte = cbyte_reg + r_off;
+      wire [CC_W-1:0] r_rem = rem - R_LO;
+      /* verilator lint_on UNUSEDSIGNAL */
+      if (r == 0) begin : g_r0
+        assign it_row_word[0+:WADDR_W] = k_trans ? t_base : crow_reg + r_byte[3+:WADDR_W];
+      end else begin : g_rk
+        assign it_row_word[r*WADDR_W+:WADDR_W] = crow_reg + r_byte[3+:WADDR_W];
+      end
+      assign it_row_en[r] = !pois_reg && (rem > R_LO);
+      assign it_cols[r*COLS_W+:COLS_W] = (rem >= R_HI) ? AC_C : r_rem[COLS_W-1:0];
+    end
+  endgenerate
+
+endmodule
