@@ -17,23 +17,22 @@ event ports, "Compute path"), with the tile information's input format
 Built for the standalone vector commands (specified in "VECTOR commands",
 "Function table" and "Vector numerics" of :doc:`../descriptors`): the
 function table RAM with FTAB_LOAD, its loaded bits and poison handling, the
-descriptor checks of VEC and FTAB_LOAD, and the not-loaded check of a VEC
-(status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event); see "Function table"
-and "VECTOR commands" below.
+descriptor checks of VEC and FTAB_LOAD, the not-loaded check of a VEC
+(status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event), and the VEC stream
+engine with the elementwise operations CVT, ADD, MUL, AFFINE (with and
+without PCOL) and REQUANT, the FP32 clip, the output stage and row-major and
+transposed stores; see "Function table", "VECTOR commands" and "VEC stream
+engine" below.
 
 Not built in this release:
 
-* the VEC operations themselves (of the VEC stream engine only the operand
-  reader ``nh_vec_src``, the vector former ``nh_vec_unpack`` and the input
-  conversion ``nh_vec_incvt`` are built, not instantiated: "VEC operand
-  reader" below): the read side of the function table and
-  the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
-  square root, the VEC stream engine (operand reads, input conversion), the
-  elementwise operations, the row reductions, softmax, layer norm and
-  transposed stores. Their planned structure is in "Planned: function table
-  evaluation and VEC operations" below. A VEC that passes the descriptor and
-  region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
-  fault event and writes nothing;
+* the VEC operations that evaluate the function table or reduce rows: EXP,
+  GELU, SILU, RECIP, RSQRT, RMAX, RSUM, SOFTMAX and LAYERNORM (the read side
+  of the function table, the function evaluation and the row reductions).
+  Their planned structure is in "Planned: function table evaluation and VEC
+  operations" below. Such a VEC that passes the descriptor and region checks
+  completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC`` fault event and
+  writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
   port");
 * the importance-table feed from the PV drain (head scores), which belongs to
@@ -67,16 +66,21 @@ nh_vec_fpadd     FP32 adder of the lane, also INT32 to FP32 conversion (four
 nh_vec_fpmul     FP32 multiplier of the lane (three registers)
 nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
                  the INT8 pre-value (two registers)
-nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
-                 request registers, slot credits, ARRAY completion
-nh_vec_src       VEC operand reader (not instantiated in this release): row
-                 walk of one operand through the VEC scratchpad lanes, tag
-                 delay lines, response FIFOs, beat output
-nh_vec_unpack    VEC beats to lane vectors (not instantiated in this
-                 release): gathers or cuts beats into vectors of
-                 ``VEC_LANES`` raw elements with element enables
-nh_vec_incvt     VEC input conversion (not instantiated in this release):
-                 INT8, BF16 and FP32 elements to FP32 operands, INT32 flagged
+nh_vec_store     output slots, store packing and byte masks (row-major and
+                 transposed), VEC scratchpad request registers, slot
+                 credits, ARRAY and VEC completion
+nh_vec_eng       VEC stream engine: command fields, the walks of A, B and
+                 P, their read port sharing, P gather, join, lane operands,
+                 store addresses, poison
+nh_vec_src       VEC operand reader (three in ``nh_vec_eng``): row walk of
+                 one operand through the VEC scratchpad lanes, tag delay
+                 lines, response FIFOs, beat output
+nh_vec_unpack    VEC beats to lane vectors (three in ``nh_vec_eng``):
+                 gathers or cuts beats into vectors of ``VEC_LANES`` raw
+                 elements with element enables
+nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng``): INT8,
+                 BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
+                 the integer (REQUANT)
 ================ ==============================================================
 
 Parameters
@@ -678,15 +682,155 @@ depthwise convolution tests). The floating-point path cannot be reached at
 the top level in this release (the operand sequencer rejects its formats),
 so no test in the suite exercises it yet.
 
-VEC operand reader (built, not wired)
--------------------------------------
+VEC stream engine
+-----------------
+
+``nh_vec_eng`` runs a VEC of the operations CVT, ADD, MUL, AFFINE (with or
+without PCOL) and REQUANT, row-major or with TRANSPOSE. ``nh_vec_cmd``
+decodes the descriptor at acceptance; a legal VEC of one of these operations
+whose regions are loaded is held (``vrun``, ``cmd_ready`` low) while the
+engine runs it: the engine samples the descriptor in the accepting cycle
+(``veng_load``) and starts its walks in the next (``veng_start``). The
+command completes one cycle after the store frees the slot of its last item
+(``vec_cpl_valid``), with OK, or POISON and an ``NH_FLT_POISON`` event whose
+``flt_info`` is the byte address of the first poisoned word. Every other
+legal VEC still completes as a token with ``NH_ST_NO_ENGINE``.
+
+Walks. Three operand readers ``nh_vec_src``, each followed by a vector
+former ``nh_vec_unpack``:
+
+=== ================================== ========== ================ ===========
+    Tensor                             Row stride Words per row    Element
+=== ================================== ========== ================ ===========
+A   ``A_ADDR``, ROWS rows              A_STRIDE   ``ceil(COLS *    A_FMT
+                                                  size / 8)``
+B   ``B_ADDR`` (ADD, MUL)              B_STRIDE,  as A, B's size   B_FMT
+                                       or 0 for
+                                       B_MODE 2
+P   ``P_ADDR`` (AFFINE with PCOL,      0 (read    COLS (pairs) or  4 bytes
+    REQUANT), once per row of A        again per  ``2 * COLS``
+                                       row)       (records)
+=== ================================== ========== ================ ===========
+
+A and B pass the input conversion ``nh_vec_incvt`` (two registers: INT8,
+BF16 and FP32 as before; INT32 becomes ``fl(value)``, rounded to nearest
+even in the second register, or stays the integer for REQUANT). P's words
+are taken as they are: a P vector is ``VEC_LANES`` words, and the P gather
+collects the two (pairs) or four (records) P vectors of one A vector, fewer
+at the end of a row (the row's last A vector needs no more). Per lane ``e``
+the pair of column ``c`` is words ``2e`` and ``2e + 1`` of the gathered
+vectors, the record words ``4e`` (bias), ``4e + 1`` (multiplier) and byte 0
+of ``4e + 2`` (shift, stored as 63 when 64 or more as for the ARRAY
+records); these are wiring, no multiplexer.
+
+Read port. The three readers share each scratchpad lane's request register
+of ``nh_vec_store`` through an operand read port (``ord_*``): per lane a
+round robin picks the reader, the store's request register takes the read
+(a third kind of request beside the parameter reads and the output writes;
+it shares the table reads' turn flag, since a table load and a VEC never run
+together), and the grant is routed to the reader that owns the register. So
+operand reads and output writes alternate when both wait, and neither
+starves the other; parameter reads of the drain still go first.
+
+Join. An item is ready when A's vector, B's (ADD, MUL) and the gathered P
+vectors (PCOL, REQUANT) are all present; it is taken when ``nh_vector``
+injects it. Per lane the item carries ``x`` (A's element), ``m`` and ``a``:
+
+============== ========================== ===================================
+OP             m                          a
+============== ========================== ===================================
+CVT            1.0                        -0
+ADD            1.0                        y (B's element)
+MUL            y                          -0
+AFFINE         SCALE, or the pair's s     BIAS, or the pair's b
+REQUANT        the record's multiplier    the record's bias (shift beside)
+============== ========================== ===================================
+
+Datapath choice. The drain's floating-point path adds and then multiplies;
+AFFINE needs ``fl(fl(x * s) + b)``, the other order. The VEC items get a
+floating-point path of their own in each lane, beside registers 2 to 8:
+a multiplier ``nh_vec_fpmul`` (registers 2 to 4) and an adder
+``nh_vec_fpadd`` (registers 5 to 8), ``t = fl(fl(x * m) + a)``, with ``a``
+carried beside the multiplier. For every OP of the table the two ``fl``
+give exactly the specified result: ``x * 1.0`` and ``z + (-0)`` are exact
+(``-0 + -0 = -0``, ``+0 + -0 = +0``), and only NaN payloads change (to the
+canonical NaN). The path has the latency of the drain's, so every item
+still takes ten registers and the items leave in order. Its cost per lane is
+one more FP32 multiplier and adder and 96 bits of addend delay (see
+"Timing" for the lane's figures). REQUANT takes the integer path with the
+record's bias, multiplier and shift exactly as an ARRAY tile (the bias is
+always added); a CVT to FP32 without CLIP_EN stores ``x`` bit for bit (a
+NaN keeps its payload, as the model's ``t = x``), so it takes the integer
+path as an INT32 pass (multiplier 1) of the converted word.
+
+FP32 clip. Between the adder's register 8 and the output conversion's
+register 9 (combinational, in front of its shifter): ``t1 = CLIP_LO`` when
+``t < CLIP_LO``, then ``CLIP_HI`` when ``t1 > CLIP_HI``, under the order of
+the keys ``s ? ~v : v | 2^31`` (so ``-0 < +0``), each comparison false with
+a NaN operand; bounds with a zero exponent field are zeros of their sign.
+The second comparison is taken on ``t`` or, when ``t`` was replaced, on
+``CLIP_LO`` (``CLIP_LO > CLIP_HI``, computed once per command), so both
+comparisons run in parallel. The output stage is the drain's: FP32, BF16,
+INT32 or ``int32(t) + OUT_ZP`` saturated (the thresholds of the integer
+path, formed per command from OUT_ZP and OUT_SIGNED, and for REQUANT with
+CLIP_EN from QCLIP_LO and QCLIP_HI).
+
+Source and rates. Items enter register 1 in cycles that the drain and the
+ARRAY tokens leave free, against slot credits (1 slot INT8, ``NB16`` BF16,
+``NB32`` INT32 and FP32, ``2 * NB32`` transposed), and the VECTOR window
+reserves one cycle in 16 for a waiting item as for a token: a VEC runs
+beside a streaming drain at one item per 16 cycles at least. The scratchpad
+lanes move reads and writes together, so a VEC runs at the rate of
+"Rates" of the VECTOR commands, less the cycles of the drain's writes:
+INT8 to INT8 one vector per two cycles, FP32 to FP32 one per ``2 * NB32``
+cycles.
+
+Store. A row-major item is its vector's ``RPV`` groups of ``ARRAY_COLS``
+elements, stored as the rows of a tile: group ``k`` of the vector at column
+``c0`` of row ``r`` starts at byte ``C_ADDR + r * C_STRIDE + (c0 + k *
+ARRAY_COLS) * size``, with its own column count (the store's column count is
+per row since this release). ``c0 * size`` is a multiple of 8 except for
+INT8 in smallcell (4 lanes), whose odd vectors move to bytes 4..7 of the
+word (the store's half-word path of 4-column tiles).
+
+TRANSPOSE: element ``(r, c)`` at ``C_ADDR + c * C_STRIDE + r * size``. Each
+element of a vector is one word of its own, with the byte mask of its
+``size`` bytes at byte ``(r * size) mod 8``: a transposed item takes ``2 *
+NB32`` slots (``VEC_LANES / L`` beats of ``L`` words), lane ``j`` of beat
+``i`` writing element ``i * L + j`` at word ``base + (i * L + j) *
+C_STRIDE / 8``. The offsets ``k * C_STRIDE / 8`` (``k < VEC_LANES``) are
+formed once per command at start; ``base`` walks by ``VEC_LANES *
+C_STRIDE / 8`` per vector and, per row, by ``size`` bytes. Every word is a
+partial write (a read-modify-write in the bank), one element per lane and
+cycle: a transposed VEC runs at ``L`` elements per cycle, slower than the
+corner-turn buffer of "Planned: function table evaluation and VEC
+operations", which is not built.
+
+Poison. A poisoned word stops its reader at that beat and arrives at the
+join as a vector with the poison flag. The first such item is not injected;
+the engine reads the other walks to their end and drops their vectors (so
+every reader is idle for the next command), then injects one item with no
+row enabled that carries the completion with POISON. Items before the
+poisoned one are written, nothing after it: for a word of row ``r`` the rows
+before ``r`` are written and of row ``r`` the vectors before the one that
+reads the word.
+
+Abort. The readers, formers, conversions, the P gather, the join and the
+counters clear in the first cycle; the readers' delay lines are not cleared,
+and ``quiesced`` waits for them (``eng_active``). Busy and progress:
+``busy`` stays high while the VEC is held; ``progress`` pulses with every
+item entering the pipeline and with the completion (a long VEC keeps the
+watchdog fed). ``array_busy`` counts only ARRAY items in the pipeline; the
+output slots are shared, so a slot held by a VEC item keeps ``array_busy``
+high too.
+
+VEC operand reader, vector former and input conversion
+------------------------------------------------------
 
 ``nh_vec_src`` reads one operand tensor of a VEC (A, B or the per-column
-records) for the stream engine of "Planned: function table evaluation and
-VEC operations" below. It is in the file list, linted, synthesized alone and
-carries a bound checker, but no unit instantiates it in this release: the
-input conversion, the pipeline source, the VEC store and the completion that
-would consume its beats are not built, so no top-level test reaches it.
+records) for the stream engine above (three instances in ``nh_vec_eng``).
+Its words per row take 17 bits (a row of REQUANT records is ``2 * COLS``
+words).
 
 Walk. The owner starts a walk (``start``, taken only while ``idle``) with the
 word address of row 0 (``X_ADDR / 8``), the row stride in words
@@ -744,8 +888,8 @@ comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
 file): the output register holds its vector under back-pressure, the element
 enables are a non-empty prefix, a beat is taken only into a free buffer or one
 that gives its last vector in that cycle, and the configuration is loaded only
-while no beat is held. Since none of these modules is instantiated, their
-checkers run in no test of the suite.
+while no beat is held. The three modules are instantiated in ``nh_vec_eng``,
+so their checkers run in every top-level test.
 
 Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
 into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4
@@ -769,11 +913,14 @@ Input conversion. ``nh_vec_incvt`` turns the raw elements into the lanes'
 operands as "Input conversion" of the VECTOR commands asks: INT8 in its
 signedness to FP32 exactly (leading-one normalization of the magnitude), BF16
 widened, FP32 as it is, each with a zero exponent field giving zero of its
-sign. INT32 leaves as the integer with ``out_int`` set: its ``fl()`` is the
-lane adder's INT32 conversion (and REQUANT takes the integer itself). One
-pipeline register; ``in_ready`` is high while the register is empty or taken
-in that cycle. Checker ``nh_vec_incvt_chk``: the register holds its vector
-under back-pressure and takes one only when free.
+sign. INT32 becomes ``fl(value)``: register 1 holds the magnitude and its
+leading-zero count, register 2 the normalized significand rounded to
+nearest even (the exponent is 158 minus the count; ``2^31`` is exact); with
+``int_raw`` (REQUANT) the integer leaves as it is with ``out_int`` set. Two
+pipeline registers; ``in_ready`` is high while the first is empty or moves
+on in that cycle. Checker ``nh_vec_incvt_chk``: the output register holds
+its vector under back-pressure, and a vector is taken only when the first
+register is free or moves on.
 
 What was run: Verilator ``-Wall`` and slang on the three modules alone with the
 macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
