@@ -85,6 +85,13 @@ rtl/vector/nh_vec_fpadd.v
 rtl/vector/nh_vec_fpmul.v
 rtl/vector/nh_vec_fpcvt.v
 rtl/vector/nh_vec_ftab.v
+rtl/vector/nh_vec_ftws.v
+rtl/vector/nh_vec_fnu_dec.v
+rtl/vector/nh_vec_fnu_tau.v
+rtl/vector/nh_vec_fnu_eval.v
+rtl/vector/nh_vec_fnu_lane.v
+rtl/vector/nh_vec_fnu_row.v
+rtl/vector/nh_vec_fnu.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_src.v

@@ -298,10 +298,29 @@
 `define NH_FTAB_SEGS 64
 `define NH_FTAB_WORDS 256
 `define NH_FTAB_TAU_BITS 17      // fraction bits below the segment index
+`define NH_FTAB_ADDR_W 8       // table word address: region, segment
 `define NH_FTAB_R_EXP2 2'd0    // 2^f, f in [0, 1)
 `define NH_FTAB_R_RECIP 2'd1    // 1 / u, u in [1, 2)
 `define NH_FTAB_R_RSQRT_E 2'd2    // 1 / sqrt(u), u in [1, 2)
 `define NH_FTAB_R_RSQRT_O 2'd3    // 1 / sqrt(2u), u in [1, 2)
+// Table read port: a read accepted in cycle t returns its word in t + 2
+// (the RAM's read register, then the port's output register).
+`define NH_FTAB_RD_LAT 2
+// Function evaluation unit (nh_vec_fnu): function codes of a lane vector or
+// a row request, and the fixed latency of the lane path in cycles.
+`define NH_FNU_FN_W 2
+`define NH_FNU_EXP 2'd0    // exp from the reduced argument t = fl(x * LOG2E)
+`define NH_FNU_RECIP 2'd1    // recip(x)
+`define NH_FNU_RSQRT 2'd2    // rsqrt(x)
+`define NH_FNU_PASS 2'd3    // x unchanged
+`define NH_FNU_LAT 11
+// Result classes of a decoded argument (inside nh_vec_fnu)
+`define NH_FNU_CLS_W 3
+`define NH_FNU_CLS_NORM 3'd0    // scale2 of the table value
+`define NH_FNU_CLS_NAN 3'd1    // canonical NaN
+`define NH_FNU_CLS_INF 3'd2    // infinity of the carried sign
+`define NH_FNU_CLS_ZERO 3'd3    // zero of the carried sign
+`define NH_FNU_CLS_PASS 3'd4    // the argument itself
 
 // ---------------------------------------------------------------------------
 // SELECT-class bodies (SELECT, IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD)

@@ -8,6 +8,11 @@
 // it to word 64g + i of its region (one RAM write per cycle). After the last
 // write ld_done pulses; the loaded bits are set at the same edge unless a
 // response was poisoned (ld_poison, ld_pois_addr: byte address of the first).
+// Read port (ft_rd_*, the function evaluation unit): a read is accepted
+// (ft_rd_valid and ft_rd_ready) only while no load starts or runs and no
+// RAM write is due, and its word is on ft_rd_data with ft_rd_rvalid
+// NH_FTAB_RD_LAT cycles later (the RAM's read register, then an output
+// register). So reads never meet a load's writes.
 // Handshakes: ld_start only while idle (ld_busy low); tbl_take and tbl_grant
 // from the store's lane 0 request register.
 // Latency: ld_done follows the grant of the last read by NH_SPAD_RD_LAT + 2.
@@ -46,7 +51,13 @@ module nh_vec_ftab #(
     // Reads granted and not yet answered (quiesce)
     output wire rd_pending,
     // Expected response in this cycle (checker)
-    output wire dl_last_valid
+    output wire dl_last_valid,
+    // Table read port
+    input wire ft_rd_valid,
+    output wire ft_rd_ready,
+    input wire [`NH_FTAB_ADDR_W-1:0] ft_rd_addr,
+    output wire ft_rd_rvalid,
+    output wire [`NH_SPAD_WORD_W-1:0] ft_rd_data
 );
 
   localparam integer NREG = `NH_FTAB_REGIONS;
@@ -65,7 +76,8 @@ module nh_vec_ftab #(
   generate
     if (WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || NREG != 4 ||
         `NH_FTAB_WORDS != NREG * `NH_FTAB_SEGS || (1 << SEG_W) != `NH_FTAB_SEGS ||
-        WADDR_W < CNT_W || DL < 2) begin : g_param_check
+        WADDR_W < CNT_W || DL < 2 || TADDR_W != `NH_FTAB_ADDR_W ||
+        `NH_FTAB_RD_LAT != 2) begin : g_param_check
       $fatal(1, "nh_vec_ftab: illegal SPAD_KB or function-table layout");
     end
   endgenerate
@@ -248,22 +260,52 @@ module nh_vec_ftab #(
     end
   end
 
-  // The read side of the table is used by the lanes' function evaluation,
-  // which is not in this release; the output is left unconnected.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // -------------------------------------------------------------------------
+  // Read port. A read is refused from the cycle a load starts until its
+  // completion and while a RAM write is due (a write after an abort), so
+  // the one-port RAM never sees both and a read never returns a word of a
+  // load in progress.
+  // -------------------------------------------------------------------------
+  wire ram_wr = wr_valid_reg && !abort_req;
+  wire rd_fire = ft_rd_valid && ft_rd_ready;
+  wire [WORD_W-1:0] ram_rdata;
+  reg rd_ram_reg;
+  reg rd_out_reg;
+  reg [WORD_W-1:0] rd_data_reg;
+
+  assign ft_rd_ready = !(ld_start || ld_busy || wr_valid_reg);
+
   nh_ram_sp #(
       .WORDS(`NH_FTAB_WORDS),
       .W    (WORD_W)
   ) u_ram (
       .clk  (clk),
       .rst  (rst),
-      .ce   (wr_valid_reg && !abort_req),
-      .we   (1'b1),
-      .addr (wr_taddr_reg),
+      .ce   (ram_wr || rd_fire),
+      .we   (ram_wr),
+      .addr (ram_wr ? wr_taddr_reg : ft_rd_addr),
       .wdata(wr_data_reg),
-      .rdata()
+      .rdata(ram_rdata)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_ram_reg <= 1'b0;
+      rd_out_reg <= 1'b0;
+    end else begin
+      rd_ram_reg <= rd_fire;
+      rd_out_reg <= rd_ram_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_ram_reg) begin
+      rd_data_reg <= ram_rdata;
+    end
+  end
+
+  assign ft_rd_rvalid = rd_out_reg;
+  assign ft_rd_data = rd_data_reg;
 
   // -------------------------------------------------------------------------
   // Poison, completion and loaded bits

@@ -434,6 +434,13 @@ module nh_vector #(
   wire tbl_take;
   wire tbl_grant;
   wire ftab_rd_pending;
+  // Table read port: its reader (the function evaluation unit) is not
+  // instantiated in this release, so no read is requested.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ft_rd_ready;
+  wire ft_rd_rvalid;
+  wire [`NH_SPAD_WORD_W-1:0] ft_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_cmd #(
       .TAG_W  (TAG_W),
@@ -496,7 +503,12 @@ module nh_vector #(
       .rsp_rdata    (vec_rsp_rdata[0+:`NH_SPAD_WORD_W]),
       .rsp_poison   (vec_rsp_poison[0]),
       .rd_pending   (ftab_rd_pending),
-      .dl_last_valid(ftab_dl_last)
+      .dl_last_valid(ftab_dl_last),
+      .ft_rd_valid  (1'b0),
+      .ft_rd_ready  (ft_rd_ready),
+      .ft_rd_addr   ({`NH_FTAB_ADDR_W{1'b0}}),
+      .ft_rd_rvalid (ft_rd_rvalid),
+      .ft_rd_data   (ft_rd_data)
   );
 
   // -------------------------------------------------------------------------

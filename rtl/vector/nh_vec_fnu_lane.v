@@ -1,0 +1,110 @@
+// nh_vec_fnu_lane: one lane of the function evaluation unit's lane path.
+// Function: y = exp(t), recip(x), rsqrt(x) or x (fn) as "Vector numerics"
+// defines them, with the segment read from the working set: the argument
+// decode (nh_vec_fnu_dec), a 64:1 multiplexer of 64-bit words in each of
+// the two working-set slots, then the slot of the segment's region (the
+// region of fn, for RSQRT by the exponent's parity) and the evaluation
+// (nh_vec_fnu_eval).
+// Latency: eleven registers: decode (1, 2), the two slot multiplexers and
+// tau (3), evaluation (4 to 11). Register k loads when en[k-1] is high.
+// Handshakes: none; nothing stalls. The working set must hold the region
+// read by register 3 in the cycle it loads (the unit's ws_ready rule).
+`include "nh_defs.vh"
+
+module nh_vec_fnu_lane #(
+    // Working-set words per slot (one region)
+    parameter integer SEGS = `NH_FTAB_SEGS
+) (
+    input wire clk,
+    // Register enables (bit k-1 loads register k)
+    input wire [`NH_FNU_LAT-1:0] en,
+    // Function code and argument, sampled by register 1
+    input wire [`NH_FNU_FN_W-1:0] fn,
+    input wire [31:0] x,
+    // Working set: slot s word i in bits 64 * (SEGS * s + i) and up
+    input wire [2*SEGS*`NH_SPAD_WORD_W-1:0] ws_data,
+    // Bit g high: region g is held in slot 1 (else in slot 0)
+    input wire [`NH_FTAB_REGIONS-1:0] rgn_slot1,
+    // Result, held in register 11
+    output wire [31:0] y
+);
+
+  localparam integer DEC_REGS = 2;
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer SLOT_W = SEGS * WORD_W;
+  localparam integer SEG_W = `NH_FTAB_SEG_BITS;
+  localparam integer TB = `NH_FTAB_TAU_BITS;
+
+  generate
+    if (SEGS != (1 << SEG_W) || SEG_W + TB != 23) begin : g_param_check
+      $fatal(1, "nh_vec_fnu_lane: function-table layout does not match the FP32 fraction");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Registers 1 and 2: decode
+  // -------------------------------------------------------------------------
+  wire [22:0] frac;
+  wire [1:0] region;
+  wire [`NH_FNU_CLS_W-1:0] cls;
+  wire [31:0] aux;
+
+  nh_vec_fnu_dec u_dec (
+      .clk   (clk),
+      .en    (en[DEC_REGS-1:0]),
+      .fn    (fn),
+      .x     (x),
+      .frac  (frac),
+      .region(region),
+      .cls   (cls),
+      .aux   (aux)
+  );
+
+  // -------------------------------------------------------------------------
+  // Register 3: segment of each slot, slot of the region, tau
+  // -------------------------------------------------------------------------
+  wire [SEG_W-1:0] seg = frac[22:TB];
+  wire [SLOT_W-1:0] slot0 = ws_data[SLOT_W-1:0];
+  wire [SLOT_W-1:0] slot1 = ws_data[2*SLOT_W-1:SLOT_W];
+  wire [31:0] tau_next;
+
+  nh_vec_fnu_tau u_tau (
+      .low(frac[TB-1:0]),
+      .tau(tau_next)
+  );
+
+  reg [WORD_W-1:0] r3_w0;
+  reg [WORD_W-1:0] r3_w1;
+  reg r3_sel1;
+  reg [31:0] r3_tau;
+  reg [`NH_FNU_CLS_W-1:0] r3_cls;
+  reg [31:0] r3_aux;
+
+  always @(posedge clk) begin
+    if (en[DEC_REGS]) begin
+      r3_w0 <= slot0[seg*WORD_W+:WORD_W];
+      r3_w1 <= slot1[seg*WORD_W+:WORD_W];
+      r3_sel1 <= rgn_slot1[region];
+      r3_tau <= tau_next;
+      r3_cls <= cls;
+      r3_aux <= aux;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Registers 4 to 11: evaluation of the word of the region's slot
+  // -------------------------------------------------------------------------
+  wire [WORD_W-1:0] word = r3_sel1 ? r3_w1 : r3_w0;
+
+  nh_vec_fnu_eval u_eval (
+      .clk(clk),
+      .en (en[`NH_FNU_LAT-1:DEC_REGS+1]),
+      .c0 (word[31:0]),
+      .c1 (word[63:32]),
+      .tau(r3_tau),
+      .cls(r3_cls),
+      .aux(r3_aux),
+      .y  (y)
+  );
+
+endmodule
