@@ -45,8 +45,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # (a flop's clock-to-output and local wiring). The bank has the smallcell
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
-SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
-              dma imptab topk select
+SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt vec_fnu \
+              vec_fnu_lane vec_ftws spad_bank cmdproc fault_mgr dma imptab topk select
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -75,6 +75,17 @@ SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
 SYN_PARAMS_vec_incvt   := VEC_LANES=4
 SYN_PORT_PCT_vec_incvt := 10
+# Function evaluation unit: the whole unit with the smallcell's 4 lanes, one
+# of its lanes and its working set (inside the vector unit: 10%).
+SYN_TOP_vec_fnu        := nh_vec_fnu
+SYN_PARAMS_vec_fnu     := LANES=4
+SYN_PORT_PCT_vec_fnu   := 10
+SYN_TOP_vec_fnu_lane   := nh_vec_fnu_lane
+SYN_PARAMS_vec_fnu_lane :=
+SYN_PORT_PCT_vec_fnu_lane := 10
+SYN_TOP_vec_ftws       := nh_vec_ftws
+SYN_PARAMS_vec_ftws    :=
+SYN_PORT_PCT_vec_ftws  := 10
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10

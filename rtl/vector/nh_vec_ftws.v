@@ -169,7 +169,8 @@ module nh_vec_ftws (
       fill_slot_reg <= 1'b0;
       fill_g_reg <= 2'd0;
       iss_reg <= {CNT_W{1'b0}};
-      ready_reg <= 1'b0;
+      // No region is needed after reset.
+      ready_reg <= 1'b1;
     end else begin
       tag_v_reg <= tag_v_next;
       tag_g_reg[0] <= tag_g_next[0];
