@@ -98,8 +98,11 @@ module nh_vec_fnu #(
   assign ft_rd_addr = pick_row ? row_rd_addr : rf_addr;
 
   // -------------------------------------------------------------------------
-  // Working set
+  // Working set. Lane vectors read their segments in register 3, so a
+  // refill may not start while a vector is accepted or in register 1 or 2.
   // -------------------------------------------------------------------------
+  reg [LAT-1:0] v_reg;
+  wire lane_busy = in_valid || v_reg[0] || v_reg[1];
   wire [WS_W-1:0] ws_data;
   wire [`NH_FTAB_REGIONS-1:0] rgn_slot1;
 
@@ -111,6 +114,7 @@ module nh_vec_fnu #(
       .ws_ready   (ws_ready),
       .inv_valid  (inv_valid),
       .inv_regions(inv_regions),
+      .lane_busy  (lane_busy),
       .rd_valid   (rf_valid),
       .rd_addr    (rf_addr),
       .rd_grant   (rf_grant),
@@ -125,7 +129,6 @@ module nh_vec_fnu #(
   // -------------------------------------------------------------------------
   // Lane path: one valid bit per register, shared by the lanes (enables)
   // -------------------------------------------------------------------------
-  reg [LAT-1:0] v_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -13,8 +13,9 @@
 // Latency: a refill of one region takes 64 granted reads and
 // NH_FTAB_RD_LAT + 1 cycles after the last grant; ws_ready follows the tag
 // by one cycle. At most two regions can be needed at once.
-// Hazard: a slot is written only while its tag is not valid, and only a
-// slot that holds no region of the current need is refilled.
+// Hazard: a slot is written only while its tag is not valid, only a slot
+// that holds no region of the current need is refilled, and a refill starts
+// only while lane_busy is low (no lane vector before its segment read).
 `include "nh_defs.vh"
 
 module nh_vec_ftws (
@@ -27,6 +28,8 @@ module nh_vec_ftws (
     // An FTAB_LOAD of these regions starts
     input wire inv_valid,
     input wire [`NH_FTAB_REGIONS-1:0] inv_regions,
+    // A lane vector is accepted or has not yet read its segment
+    input wire lane_busy,
     // Refill reads of the table
     output wire rd_valid,
     output wire [7:0] rd_addr,
@@ -103,7 +106,10 @@ module nh_vec_ftws (
   wire free0 = !tag_v_reg[0] || !need_reg[tag_g_reg[0]];
   wire free1 = !tag_v_reg[1] || !need_reg[tag_g_reg[1]];
   wire [NREG-1:0] missing = need_reg & ~held_now;
-  wire start = !fill_reg && (missing != {NREG{1'b0}}) && (free0 || free1);
+  // A refill starts only while no lane vector is between its acceptance and
+  // its segment read: the victim's tag, and with it the slot a vector of the
+  // previous command selects, changes at the start.
+  wire start = !fill_reg && !lane_busy && (missing != {NREG{1'b0}}) && (free0 || free1);
   wire start_slot = !free0;
   wire [1:0] start_g = lowest(missing);
   // A refill whose region is no longer needed stops issuing.
