@@ -52,6 +52,7 @@ module nh_vec_fnu_eval (
   reg [`NH_FNU_CLS_W-1:0] cls_reg[0:META_REGS-1];
   reg [31:0] aux_reg[0:META_REGS-1];
   integer i;
+  integer j;
 
   always @(posedge clk) begin
     if (en[0]) begin
@@ -69,10 +70,10 @@ module nh_vec_fnu_eval (
       cls_reg[0] <= cls;
       aux_reg[0] <= aux;
     end
-    for (i = 1; i < META_REGS; i = i + 1) begin
-      if (en[i]) begin
-        cls_reg[i] <= cls_reg[i-1];
-        aux_reg[i] <= aux_reg[i-1];
+    for (j = 1; j < META_REGS; j = j + 1) begin
+      if (en[j]) begin
+        cls_reg[j] <= cls_reg[j-1];
+        aux_reg[j] <= aux_reg[j-1];
       end
     end
   end
