@@ -469,6 +469,13 @@ module nh_vector #(
   wire veng_done;
   wire [`NH_ST_W-1:0] veng_status;
   wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
+  // Table read port: its reader (the function evaluation unit) is not
+  // instantiated in this release, so no read is requested.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ft_rd_ready;
+  wire ft_rd_rvalid;
+  wire [`NH_SPAD_WORD_W-1:0] ft_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_cmd #(
       .TAG_W  (TAG_W),
@@ -626,7 +633,12 @@ module nh_vector #(
       .rsp_rdata    (vec_rsp_rdata[0+:`NH_SPAD_WORD_W]),
       .rsp_poison   (vec_rsp_poison[0]),
       .rd_pending   (ftab_rd_pending),
-      .dl_last_valid(ftab_dl_last)
+      .dl_last_valid(ftab_dl_last),
+      .ft_rd_valid  (1'b0),
+      .ft_rd_ready  (ft_rd_ready),
+      .ft_rd_addr   ({`NH_FTAB_ADDR_W{1'b0}}),
+      .ft_rd_rvalid (ft_rd_rvalid),
+      .ft_rd_data   (ft_rd_data)
   );
 
   // -------------------------------------------------------------------------
