@@ -90,6 +90,10 @@ rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_src.v
 rtl/vector/nh_vec_unpack.v
 rtl/vector/nh_vec_incvt.v
+rtl/vector/nh_vec_red_fmax.v
+rtl/vector/nh_vec_red_lane.v
+rtl/vector/nh_vec_red_cadd.v
+rtl/vector/nh_vec_red.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v

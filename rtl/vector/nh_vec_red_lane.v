@@ -1,0 +1,131 @@
+// nh_vec_red_lane: one lane of the row-reduction unit: accumulation adder and
+// two sets of NH_VEC_RED_DEPTH = 4 FP32 partial registers.
+// Function: a row uses one set. SUM: vector v of the row adds its element to
+// partial k = v mod 4 of the set, fl(P_k + x), with +0 in place of P_k for the
+// first use of each partial (v < 4) and -0 (adds nothing) for a disabled
+// element. MAX: the element (-inf when disabled) passes the adder with -0,
+// which flushes a subnormal to zero and makes a NaN canonical, and partial 0
+// keeps the larger of it and its value (the first vector of the row loads
+// it). The combination writes partial 0 of a set (held sums, maximum tree)
+// and reads either set through two read ports.
+// Latency: the adder has four registers; partial k is written in cycle t + 4
+// for a vector taken in cycle t, and the next vector of that partial, taken
+// in t + 4 at the earliest, reads the adder output (bypass) in that cycle.
+// Handshakes: none; the row-reduction control sequences every port.
+`include "nh_defs.vh"
+
+module nh_vec_red_lane (
+    input wire clk,
+    // Accumulation input (cycle t): vector taken, operation, set, partial,
+    // first use of the partial, bypass of the adder output, element
+    input wire take,
+    input wire acc_max,
+    input wire acc_set,
+    input wire [1:0] acc_k,
+    input wire acc_fu,
+    input wire acc_byp,
+    input wire in_en,
+    input wire [31:0] in_data,
+    // Adder stage valids (registers 1 to 3 hold a vector)
+    input wire [2:0] st_v,
+    // Partial write (cycle t + 4): valid, operation, set, partial, first
+    // vector of a MAX row
+    input wire wr_v,
+    input wire wr_max,
+    input wire wr_set,
+    input wire [1:0] wr_k,
+    input wire wr_first,
+    // Combination write of partial 0 of a set
+    input wire cw_en,
+    input wire cw_set,
+    input wire [31:0] cw_data,
+    // Read ports: the four partials of set rs_sum, partial 0 of set rs_max
+    input wire rs_sum,
+    output wire [4*32-1:0] q_sum,
+    input wire rs_max,
+    output wire [31:0] q_max
+);
+
+  localparam integer DEPTH = 4;
+  localparam integer PARTS = 2 * DEPTH;
+  localparam [31:0] FP32_PZERO = 32'h0000_0000;
+  localparam [31:0] FP32_NZERO = 32'h8000_0000;
+  localparam [31:0] FP32_NINF = 32'hFF80_0000;
+
+  generate
+    if (`NH_VEC_RED_DEPTH != DEPTH) begin : g_param_check
+      $fatal(1, "nh_vec_red_lane: the lane combination is built for NH_VEC_RED_DEPTH = 4");
+    end
+  endgenerate
+
+  // Partial registers, index {set, k}
+  reg  [31:0] part_reg    [0:PARTS-1];
+  wire [31:0] sum;
+
+  // -------------------------------------------------------------------------
+  // Accumulation adder operands
+  // -------------------------------------------------------------------------
+  wire [31:0] part_acc = part_reg[{acc_set, acc_k}];
+  wire [31:0] sum_op = acc_fu ? FP32_PZERO : (acc_byp ? sum : part_acc);
+  wire [31:0] elem_sum = in_en ? in_data : FP32_NZERO;
+  wire [31:0] elem_max = in_en ? in_data : FP32_NINF;
+  wire [31:0] add_a = acc_max ? elem_max : sum_op;
+  wire [31:0] add_b = acc_max ? FP32_NZERO : elem_sum;
+
+  nh_vec_fpadd u_add (
+      .clk(clk),
+      .en ({st_v, take}),
+      .a  (add_a),
+      .b  (add_b),
+      .cvt(1'b0),
+      .s  (sum)
+  );
+
+  // -------------------------------------------------------------------------
+  // Partial writes
+  // -------------------------------------------------------------------------
+  // MAX: partial 0 takes the larger of its value (-inf for the first vector
+  // of the row, so that the element itself is loaded) and the element.
+  wire [31:0] part_max = wr_first ? FP32_NINF : part_reg[{wr_set, 2'd0}];
+  wire [31:0] max_y;
+
+  nh_vec_red_fmax u_max (
+      .a(part_max),
+      .b(sum),
+      .y(max_y)
+  );
+
+  // The accumulating row and the combined row are in different sets, so a
+  // partial write and a combination write never meet on one register.
+  wire max_load = wr_v && wr_max;
+
+  genvar p;
+  generate
+    for (p = 0; p < PARTS; p = p + 1) begin : g_part
+      localparam integer P_SET = p / DEPTH;
+      localparam integer P_K = p % DEPTH;
+      wire set_hit_wr = wr_set == P_SET[0];
+      wire set_hit_cw = cw_set == P_SET[0];
+      wire sum_load = wr_v && !wr_max && set_hit_wr && (wr_k == P_K[1:0]);
+      wire max_hit = (P_K == 0) && max_load && set_hit_wr;
+      wire cw_hit = (P_K == 0) && cw_en && set_hit_cw;
+      wire load = sum_load || max_hit || cw_hit;
+      wire [31:0] data = cw_hit ? cw_data : (max_hit ? max_y : sum);
+      always @(posedge clk) begin
+        if (load) begin
+          part_reg[p] <= data;
+        end
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Read ports
+  // -------------------------------------------------------------------------
+  assign q_sum[0+:32]  = part_reg[{rs_sum, 2'd0}];
+  assign q_sum[32+:32] = part_reg[{rs_sum, 2'd1}];
+  assign q_sum[64+:32] = part_reg[{rs_sum, 2'd2}];
+  assign q_sum[96+:32] = part_reg[{rs_sum, 2'd3}];
+  assign q_max = part_reg[{rs_max, 2'd0}];
+
+endmodule
