@@ -45,7 +45,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # (a flop's clock-to-output and local wiring). The bank has the smallcell
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
-SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
+SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt vec_red \
+              spad_bank cmdproc fault_mgr \
               dma imptab topk select
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
@@ -75,6 +76,11 @@ SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
 SYN_PARAMS_vec_incvt   := VEC_LANES=4
 SYN_PORT_PCT_vec_incvt := 10
+# Row-reduction unit, smallcell lanes; the macrocell figure is the same block
+# with SYN_PARAMS_vec_red="LANES=32 TAG_W=8" on the command line.
+SYN_TOP_vec_red        := nh_vec_red
+SYN_PARAMS_vec_red     := LANES=4 TAG_W=8
+SYN_PORT_PCT_vec_red   := 10
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10

@@ -49,7 +49,7 @@ module nh_vec_red #(
   localparam [1:0] SET_FREE = 2'd0;  // no row
   localparam [1:0] SET_ACC = 2'd1;  // row accumulating
   localparam [1:0] SET_FULL = 2'd2;  // row complete, waiting for the combination
-  localparam [1:0] SET_COMB = 2'd3;  // combination running, until its result
+  localparam [1:0] SET_COMB = 2'd3;  // combination reading the set
   localparam integer LOG2N = $clog2(LANES);
   localparam integer PAIRS = LANES / 2;
   // Combination schedule of a SUM row, in cycles after its start (step 0):
@@ -115,12 +115,18 @@ module nh_vec_red #(
   reg             cset_next;
   reg  [PUSH_SUM:0] sum_tok_reg;
   reg  [PUSH_SUM:0] sum_tok_next;
-  reg  [PUSH_SUM:0] sum_tset_reg;
+  reg  [ ST_PAIR:0] sum_tset_reg;  // set of a SUM row, up to its release
   reg  [PUSH_MAX:0] max_tok_reg;
   reg  [PUSH_MAX:0] max_tok_next;
   reg  [PUSH_MAX:0] max_tset_reg;
   reg  [     1:0] resv_reg;
   reg  [     1:0] resv_next;
+  // Tags of the rows in combination, in row order (at most two)
+  reg  [TAG_W-1:0] ctag_reg      [0:1];
+  reg             ctag_wp_reg;
+  reg             ctag_wp_next;
+  reg             ctag_rp_reg;
+  reg             ctag_rp_next;
   // Output buffer: head (the out_* ports) and one spare entry
   reg             out_valid_next;
   reg             sp_valid_reg;
@@ -222,9 +228,8 @@ module nh_vec_red #(
   wire            push_sum = sum_tok_reg[PUSH_SUM];
   wire            push_max = max_tok_reg[PUSH_MAX];
   wire            push = push_sum || push_max;
-  wire            push_set = push_sum ? sum_tset_reg[PUSH_SUM] : max_tset_reg[PUSH_MAX];
   wire [    31:0] push_value = push_sum ? s_pair0 : q_max0;
-  wire [TAG_W-1:0] push_tag = set_tag_reg[push_set];
+  wire [TAG_W-1:0] push_tag = ctag_reg[ctag_rp_reg];
   wire            pop = out_valid && out_ready;
   // Head and spare load (data registers)
   reg             head_load;
@@ -259,12 +264,26 @@ module nh_vec_red #(
     end
   end
 
+  // resv counts the rows started and not yet taken from the output, so
+  // the output never overflows and at most two tags wait in ctag.
   always @* begin
     resv_next = resv_reg + {1'b0, start} - {1'b0, pop};
+    ctag_wp_next = ctag_wp_reg ^ start;
+    ctag_rp_next = ctag_rp_reg ^ push;
     if (abort_req) begin
       resv_next = 2'd0;
+      ctag_wp_next = 1'b0;
+      ctag_rp_next = 1'b0;
     end
   end
+
+  // A SUM row's set is last read in the pair step (the tree reads adder
+  // outputs only) and is released after it; a MAX row's set when its result
+  // is read.
+  wire rel_sum = sum_tok_reg[ST_PAIR];
+  wire rel_sum_set = sum_tset_reg[ST_PAIR];
+  wire rel_max = max_tok_reg[PUSH_MAX];
+  wire rel_max_set = max_tset_reg[PUSH_MAX];
 
   // -------------------------------------------------------------------------
   // Set states, used partials, row tag and operation
@@ -286,7 +305,7 @@ module nh_vec_red #(
       if (start && (cset_reg == i[0])) begin
         set_st_next[i] = SET_COMB;
       end
-      if (push && (push_set == i[0])) begin
+      if ((rel_sum && (rel_sum_set == i[0])) || (rel_max && (rel_max_set == i[0]))) begin
         set_st_next[i] = SET_FREE;
       end
       if (abort_req) begin
@@ -300,8 +319,8 @@ module nh_vec_red #(
   // -------------------------------------------------------------------------
   always @* begin
     in_ready_next = !abort_req && (row_open_next || (set_st_next[acc_set_next] == SET_FREE));
-    idle_next = (set_st_next[0] == SET_FREE) && (set_st_next[1] == SET_FREE) && !out_valid_next &&
-        !sp_valid_next;
+    idle_next = (set_st_next[0] == SET_FREE) && (set_st_next[1] == SET_FREE) &&
+        !(|sum_tok_next) && !(|max_tok_next) && !out_valid_next && !sp_valid_next;
   end
 
   // -------------------------------------------------------------------------
@@ -321,6 +340,8 @@ module nh_vec_red #(
       sum_tok_reg <= {(PUSH_SUM + 1) {1'b0}};
       max_tok_reg <= {(PUSH_MAX + 1) {1'b0}};
       resv_reg <= 2'd0;
+      ctag_wp_reg <= 1'b0;
+      ctag_rp_reg <= 1'b0;
       out_valid <= 1'b0;
       sp_valid_reg <= 1'b0;
       for (i = 0; i < 2; i = i + 1) begin
@@ -340,6 +361,8 @@ module nh_vec_red #(
       sum_tok_reg <= sum_tok_next;
       max_tok_reg <= max_tok_next;
       resv_reg <= resv_next;
+      ctag_wp_reg <= ctag_wp_next;
+      ctag_rp_reg <= ctag_rp_next;
       out_valid <= out_valid_next;
       sp_valid_reg <= sp_valid_next;
       for (i = 0; i < 2; i = i + 1) begin
@@ -366,13 +389,14 @@ module nh_vec_red #(
       end
     end
     if (start) begin
+      ctag_reg[ctag_wp_reg] <= set_tag_reg[cset_reg];
       if (cand_max) begin
         max_tset_reg[0] <= cset_reg;
       end else begin
         sum_tset_reg[0] <= cset_reg;
       end
     end
-    for (i = 1; i <= PUSH_SUM; i = i + 1) begin
+    for (i = 1; i <= ST_PAIR; i = i + 1) begin
       if (sum_tok_reg[i-1]) begin
         sum_tset_reg[i] <= sum_tset_reg[i-1];
       end
