@@ -795,6 +795,218 @@ INT8 value in both signednesses against the value's float64 widened to FP32,
 random FP32, BF16 and INT32 words); it is not part of the suite and is not a
 verification of them: no test of the suite covers them.
 
+Row reduction unit
+------------------
+
+``nh_vec_red`` forms one FP32 result per row of a VEC row operation: the
+row sum (RSUM, and the sums of SOFTMAX pass 2 and of both LAYERNORM passes)
+and the row maximum (RMAX, SOFTMAX pass 1), bit for bit in the order of
+"Vector numerics" of :doc:`../descriptors`. It is in the file list, linted,
+synthesized alone and carries a bound checker; the VEC stream engine
+instantiates it, and until it does no test of the suite reaches it.
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_vec_red       control: row walk, two sets of partial registers and their
+                 states, combination schedule, in-order results, output
+                 buffer, abort and idle; instances of the parts below
+nh_vec_red_lane  one lane (``LANES`` instances): accumulation adder
+                 (``nh_vec_fpadd``), two sets of four FP32 partial registers,
+                 bypass, running maximum, combination write and read ports
+nh_vec_red_cadd  one combination adder (``LANES / 2`` instances, one per lane
+                 pair): one-hot operand multiplexers of the schedule's steps,
+                 ``nh_vec_fpadd``, valid pipeline
+nh_vec_red_fmax  larger of two FP32 values (-0 < +0, NaN above everything)
+================ ==============================================================
+
+Interface. Parameters ``LANES`` (``VEC_LANES``: 32 macrocell, 4 smallcell;
+a power of two from 4 to 32, checked at elaboration) and ``TAG_W`` (at least
+1). Ports:
+
+* ``clk``, ``rst`` (synchronous, active high); ``abort_req`` (clears every
+  control register in the first cycle) and ``idle`` (a flop: no row held,
+  no combination running, no result buffered), the owner's quiesce
+  condition.
+* Input: ``in_valid``, ``in_ready`` (a flop), ``in_op`` (0 SUM, 1 MAX,
+  taken with the row's first vector), ``in_first`` and ``in_last`` (first
+  and last vector of a row; a row of one vector has both), ``in_en``
+  (``LANES`` element enables: element ``e`` of vector ``v`` of the row is
+  column ``c = v * LANES + e``; a disabled element, past COLS, adds nothing),
+  ``in_data`` (``LANES * 32`` bits, element ``e`` in bits ``32e`` and up,
+  FP32 after input conversion) and ``in_tag`` (``TAG_W`` bits, taken with
+  the row's first vector and returned with its result).
+* Output: ``out_valid``, ``out_ready``, ``out_value`` (FP32) and ``out_tag``,
+  all from flops (the head of a two-entry buffer); one result per row, in
+  row order.
+
+``in_ready`` is high during every row; it is low only between rows, while
+the set that the next row would use still holds an earlier row (the
+end-of-row combination of short rows catching up, or results held by
+``out_ready``). A row's first vector is the vector after a last one (or
+after reset or abort); the checker asserts that ``in_first`` agrees.
+
+Accumulation. A row uses one of two sets of partial registers (rows
+alternate). Lane ``j`` holds the partials ``P_j``, ``P_{j+N}``,
+``P_{j+2N}`` and ``P_{j+3N}`` (``N = LANES``) as partials 0 to 3 of the
+set. Vector ``v`` of a SUM row enters the lane adder as ``fl(P_k + x)``
+with ``k = v mod 4`` (``NH_VEC_RED_DEPTH`` = 4; a two-bit counter), with
+``+0`` in place of ``P_k`` for the first four vectors (the partials start at
+``+0``) and ``-0`` in place of a disabled element (``x + (-0) = x`` for
+every ``x``, so the partial is unchanged, and ``+0 + (-0) = +0``). The adder
+has four registers, so the result is written to the partial in cycle
+``t + 4``; the next vector of that partial is taken in ``t + 4`` at the
+earliest, and in that cycle it takes the adder output instead of the
+register (bypass). A gap in the input changes nothing: the partial of a
+vector is its index, not its cycle. The partials that no vector reached
+(rows of fewer than four vectors) are left as they are and read as ``+0``
+by the combination (three used bits per set), so no register is cleared
+and none relies on its reset value.
+
+For a MAX row the element (``-inf`` when disabled) passes the same adder
+with ``-0``: the result is the element with a subnormal made zero of its
+sign and a NaN made ``0x7FC00000``, four cycles later, in step with the SUM
+writes. Partial 0 then keeps the larger of its value and that result (the
+first vector of the row loads it), under the order of ``max`` in "Vector
+numerics": on the adder's results that order is the unsigned order of a
+key (sign set: all bits inverted; else the sign bit set), in which ``-0 <
++0`` and the canonical NaN lies above ``+inf``, so one 32-bit compare per
+lane gives ``NaN if any element is NaN``. Because both kinds of row write
+their partials four cycles after the vector, the rows of one set are
+written in order whatever their kinds.
+
+Sets. Each set is FREE, ACC (its row accumulating: from the first vector),
+FULL (the last vector's result written; the row waits for the combination)
+or COMB (the combination reads it). A first vector is taken only into a FREE
+set, so the accumulating row and the combined row are always in different
+sets, and a partial write and a combination write never meet on a register
+(asserted). A SUM row's set is released after the pair step (step 11 below:
+the tree reads adder outputs only); a MAX row's set when its result is read.
+
+Combination of a SUM row. ``LANES / 2`` adders; adder ``i`` serves lanes
+``a = 2i`` and ``b = 2i + 1`` of the row's set, and its operands come from
+one-hot multiplexers (five inputs for the first operand, six for the
+second) selected by the step. The schedule, in cycles after the start (step
+0), is fixed:
+
+======== ===================================================================
+Step     Operation of adder ``i``
+======== ===================================================================
+0, 1     ``X = fl(P_0 + P_1)`` of lane a, then of lane b
+2, 3     ``Y = fl(P_2 + P_3)`` of lane a, then of lane b
+4, 5     X of lane a, then of lane b, written to partial 0 of its lane
+6, 7     ``S = fl(X + Y)`` of lane a, then of lane b (X from partial 0, Y the
+         adder output of that cycle)
+10       S of lane a written to partial 0 of lane a
+11       ``fl(S_a + S_b)``: level 1 of the lane tree (``S'_i``)
+7 + 4l   level ``l`` of the tree (``l`` = 2 .. log2 N): adder ``i < N / 2^l``
+         adds the outputs of adders ``2i`` and ``2i + 1``
+11 + 4 * the result leaves adder 0 (step 19 for 4 lanes, 31 for 32)
+log2 N
+======== ===================================================================
+
+These are exactly the adds of "Vector numerics": ``S_j = fl(fl(P_j +
+P_{j+N}) + fl(P_{j+2N} + P_{j+3N}))`` and the pairwise tree ``S'_i =
+fl(S_{2i} + S_{2i+1})`` level by level, each add with its operands in the
+specified roles. Every operand is a register (a partial or an adder
+output), so an add has only its operand multiplexer in front of the adder's
+first register.
+
+Combination of a MAX row: the lane maxima are in partial 0 of the set; in
+each of the steps 0 to ``log2 N - 1`` the ``N / 2`` comparators write
+partial 0 of lane ``i`` with the larger of lanes ``2i`` and ``2i + 1``
+(all at once, in place), so after ``log2 N`` steps lane 0 holds the row
+maximum, which is read at step ``log2 N``. The maximum does not depend on
+order.
+
+Order and start. The sets are combined in row order. A step of the schedule
+is a token in a shift register (one for SUM, ``12 + 4 log2 N`` stages, one
+for MAX, ``1 + log2 N`` stages) that carries its set, so the step decode is
+the stage. A SUM combination starts when the row's set is FULL, the adders
+have issued the last tree level of the previous SUM (starts at least ``8 +
+4 log2 N`` cycles apart: 16 in smallcell, 28 in macrocell) and no MAX is in
+its comparator steps; a MAX starts when no MAX is in its comparator steps
+and at least ``12 + 3 log2 N`` cycles after the previous SUM started, so
+that its result follows every earlier SUM result. Both need a free output entry: a
+counter of rows started and not yet taken from the output is at most 2,
+which also bounds the row tags waiting beside the combination (a two-entry
+queue written at the start and read with the result) and keeps the output
+buffer from overflowing without stopping the schedule.
+
+Rates and latency (from the schedule; ``V`` vectors per row, every vector
+offered at once, ``out_ready`` high):
+
+============================================ =================================
+Event                                        Cycles
+============================================ =================================
+vectors of one row                           one per cycle
+SUM row, last vector taken to ``out_valid``  ``18 + 4 log2 N``: 26 (4 lanes),
+                                             38 (32 lanes)
+MAX row, last vector taken to ``out_valid``  ``7 + log2 N``: 9, 12
+SUM rows in sequence, cycles per row         ``max(V, 8 + 4 log2 N, (V + 17) /
+                                             2)``: ``V`` from 17 vectors (4
+                                             lanes) and from 28 (32 lanes);
+                                             16 and 28 for shorter rows
+MAX rows in sequence, cycles per row         ``max(V, (V + 6 + log2 N) / 2)``:
+                                             ``V`` from 8 (4 lanes) and 11
+                                             (32 lanes) vectors; 4.5 and 6
+                                             for rows of one vector
+============================================ =================================
+
+The ``(V + 17) / 2`` and ``(V + 6 + log2 N) / 2`` terms are the two sets: a
+row's set is free again 18 (SUM) or ``7 + log2 N`` (MAX) cycles after its
+last vector, and the row after next waits for it. Rows longer than the
+combination therefore run at the input rate with the combination hidden
+behind the next row; a row of 128 columns in macrocell (4 vectors) gives one
+SUM result per 28 cycles. The input reaches one vector per cycle only for
+INT8 A; FP32 A arrives at one vector per ``NB32`` cycles ("Rates" of
+:doc:`../descriptors`), which hides the combination of shorter rows.
+
+Cost. The choice was between a second set of partial registers with one
+combination adder per lane and shared adders; the unit has the second set
+(``2 * 4 * LANES`` partial registers of 32 bits) and ``LANES / 2`` shared
+adders; the X and S values of the schedule are held in partial 0 of their
+lane, which the pair's adder has read by then, so there are no hold
+registers. One more adder per lane pair would shorten the schedule
+by two cycles only, the tree levels being the dependent chain. ``make
+syn-block-vec_red`` (4 lanes, ``TAG_W`` 8, 10% port delay, Yosys and
+OpenSTA on ASAP7 at the slow corner, 2,500 ps, before placement): 24,424
+cells, 3,026 um2, worst slack 791.2 ps (input to register, the element
+into the lane adder's alignment; register to register 939.4 ps, register
+to output 2,136.1 ps). One ``nh_vec_fpadd`` alone is 2,465 cells, so the six
+adders are about 15,000 of them. The 32-lane unit (the same block with
+``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"``) was not run to completion.
+
+Abort and idle. ``abort_req`` returns the row walk, the sets, the stage
+valids, the tokens, the counters and the output buffer to reset in the first
+cycle (a handshake in that cycle is dropped; ``in_ready`` is low from the
+next cycle); the data registers are not cleared, and nothing reads them
+before a new row writes them (the used bits and the first-vector selects
+stand for the start values). ``idle`` is high from the cycle after abort
+rises.
+
+Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
+held under back-pressure; ``in_first`` exactly when no row is open and
+``in_ready`` high within a row; a first vector only into a FREE set, partial
+writes only into an ACC set, combination writes only into a COMB set and
+never from the adders and the comparators at once; at most one SUM token in
+the adders' steps and one MAX token; one result per cycle, always with room
+in the output buffer; never more results than rows, at most two rows in
+combination; ``idle`` only with nothing held; everything clear after abort.
+Since no module instantiates the unit, the checker runs in no test of the
+suite.
+
+What was run: Verilator ``-Wall`` and slang on the unit alone with 4 and 32
+lanes, the format check, ``make lint``, ``make elab`` and the block
+synthesis above. A scratch simulation outside the suite (random rows of 1
+to 120 vectors, SUM and MAX mixed, partial last vectors with junk under the
+disabled elements, signed zeros, subnormals, infinities and NaN, random
+input gaps and output back-pressure, aborts in the middle, both lane
+counts, with the checker bound) compared each result with the row sum and
+maximum of the reference model and measured the rates above; it is not part
+of the suite and is not a verification of the unit: the top-level tests of
+RMAX, RSUM, SOFTMAX and LAYERNORM check it once the stream engine is wired.
+
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------
 
@@ -845,18 +1057,10 @@ with their own row addresses: row-major as for tiles, or transposed through
 a corner-turn buffer of ``8 / size`` rows so that every written word is
 whole (one beat per ``8 / size`` vectors).
 
-Row reductions. Each lane keeps ``NH_VEC_RED_DEPTH`` = 4 FP32 partial sums
-used in turn (element ``c`` of the row goes to lane ``c mod N``, partial
-``(c / N) mod 4``), so the lane's four-register adder is a loop of four
-cycles and takes one element per cycle; at the row's end the lanes combine
-their partials (two adds) and a pairwise tree across lanes (``log2 N`` adds,
-lane ``2i`` taking lane ``2i + 1``'s value through a shift network) forms
-the sum in the order of "Vector numerics". The maximum is exact in any order
-and uses a comparator per lane and the same tree. The end-of-row combination
-takes ``(2 + log2 N)`` adder passes of four cycles (28 in macrocell, 16 in
-smallcell), overlapped with the next row's first pass by a second set of
-partial registers. SOFTMAX and LAYERNORM make three passes per row over A
-(the scratchpad is read three times; no row buffer).
+Row reductions. Built as the row reduction unit ``nh_vec_red`` ("Row
+reduction unit" above), which the stream engine instantiates. SOFTMAX and
+LAYERNORM make three passes per row over A (the scratchpad is read three
+times; no row buffer).
 
 Planned: attention sequencer port
 ---------------------------------
