@@ -46,7 +46,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
-              vec_eng vector vec_fnu vec_fnu_lane vec_ftws spad_bank cmdproc fault_mgr \
+              vec_eng vector vec_fnu vec_fnu_lane vec_ftws vec_red spad_bank cmdproc fault_mgr \
               dma imptab topk select
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
@@ -96,6 +96,11 @@ SYN_PORT_PCT_vec_fnu_lane := 10
 SYN_TOP_vec_ftws       := nh_vec_ftws
 SYN_PARAMS_vec_ftws    :=
 SYN_PORT_PCT_vec_ftws  := 10
+# Row-reduction unit, smallcell lanes; the macrocell figure is the same block
+# with SYN_PARAMS_vec_red="LANES=32 TAG_W=8" on the command line.
+SYN_TOP_vec_red        := nh_vec_red
+SYN_PARAMS_vec_red     := LANES=4 TAG_W=8
+SYN_PORT_PCT_vec_red   := 10
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10
