@@ -45,6 +45,7 @@ bind nh_vector nh_vector_chk #(
     .atok_inject(atok_inject),
     .vtok_inject(vtok_inject),
     .vinj(vinj),
+    .reent(reent),
     .it_valid(it_valid),
     .it_cost(it_cost),
     .tile_ready(tile_ready),

@@ -33,6 +33,7 @@ module nh_vector_chk #(
     input logic atok_inject,
     input logic vtok_inject,
     input logic vinj,
+    input logic reent,
     input logic it_valid,
     input logic tile_ready,
     input logic tile_desc_err,
@@ -107,7 +108,7 @@ module nh_vector_chk #(
 
   // One pipeline source per cycle
   a_src_onehot :
-  assert property ($onehot0({dr_accept, atok_inject, vtok_inject, vinj}));
+  assert property ($onehot0({dr_accept, atok_inject, vtok_inject, vinj, reent}));
   // The two VECTOR sources belong to different commands (one held at a time)
   a_vec_src_excl :
   assert property (!(vcmd_pend && it_valid));
@@ -122,7 +123,11 @@ module nh_vector_chk #(
   assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
   // In the reserved cycle a VEC item with slot credit enters
   a_vec_slot_item :
-  assert property (vec_slot && it_valid && (credit_reg >= it_cost) && !abort_req |-> vinj);
+  assert property (vec_slot && it_valid && (credit_reg >= it_cost) && !reent && !abort_req |->
+                   vinj);
+  // A function result's re-entry cycle has no drain vector
+  a_reent_no_drain :
+  assert property (reent |-> !dr_ready);
   a_vec_slot_ready :
   assert property (vec_slot |-> !dr_ready);
 

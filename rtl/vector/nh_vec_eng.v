@@ -72,6 +72,15 @@ module nh_vec_eng #(
     output reg [VEC_LANES*WADDR_W-1:0] t_koff,
     output wire it_cpl,
     output wire [`NH_ST_W-1:0] it_status,
+    // Function item (EXP, RECIP, RSQRT): its first pass forms the argument
+    // of the function evaluation unit and its result re-enters the pipeline
+    output wire it_p1,
+    // Function evaluation: working set request and ready, and function items
+    // still in flight (the POISON item waits for them)
+    output wire [`NH_FTAB_REGIONS-1:0] ws_regions,
+    output wire ws_req,
+    input wire ws_ready,
+    input wire fn_busy,
     // Command constants (held from eng_load to the completion): path, output
     // format and the output stage's constants, FP32 clip
     output reg k_vf,
@@ -87,6 +96,8 @@ module nh_vec_eng #(
     output reg [31:0] k_clip_hi,
     output reg k_clip_inv,
     output reg k_trans,
+    output reg k_fn,
+    output reg [`NH_FNU_FN_W-1:0] k_fnc,
     // Byte address of the first poisoned word (valid with a POISON item)
     output wire [`NH_FLT_INFO_W-1:0] pois_info
 );
@@ -100,6 +111,7 @@ module nh_vec_eng #(
   localparam integer CC_W = 17;
   localparam [31:0] FP_ONE = 32'h3F80_0000;
   localparam [31:0] FP_NZERO = 32'h8000_0000;
+  localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
   localparam [1:0] SZ1 = 2'd0;
   localparam [1:0] SZ2 = 2'd1;
   localparam [1:0] SZ4 = 2'd2;
@@ -128,6 +140,7 @@ module nh_vec_eng #(
   wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
   wire d_clip_en = w2[`NH_VEC_CLIP_EN];
   wire d_rq = d_op == `NH_VOP_REQUANT;
+  wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT);
   wire d_pass = (d_op == `NH_VOP_CVT) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
 
   reg [7:0] op_reg;
@@ -176,6 +189,7 @@ module nh_vec_eng #(
   wire op_add = op_reg == `NH_VOP_ADD;
   wire op_mul = op_reg == `NH_VOP_MUL;
   wire op_aff = op_reg == `NH_VOP_AFFINE;
+  wire op_exp = op_reg == `NH_VOP_EXP;
   wire use_b = op_add || op_mul;
   wire use_p = (op_aff && pcol_reg) || k_rq;
 
@@ -231,6 +245,9 @@ module nh_vec_eng #(
       k_clip_hi <= d_chi;
       k_clip_inv <= !d_clo_nan && !d_chi_nan && (d_key_lo > d_key_hi);
       k_trans <= w2[`NH_VEC_TRANSPOSE];
+      k_fn <= d_fn;
+      k_fnc <= (d_op == `NH_VOP_EXP) ? `NH_FNU_EXP :
+          ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);
     end
   end
 
@@ -532,7 +549,8 @@ module nh_vec_eng #(
   wire a_p = c_poison[0];
   wire b_p = use_b && c_poison[1];
   wire p_p = use_p && ppois_reg;
-  wire join_v = run_reg && !pois_reg && a_v && b_v && p_v;
+  // A function item waits for the working set of its regions.
+  wire join_v = run_reg && !pois_reg && a_v && b_v && p_v && (!k_fn || ws_ready);
   wire join_pois = a_p || b_p || p_p;
   wire pois_hit = join_v && join_pois && !abort_req;
   wire take_n = it_take && !pois_reg && !abort_req;
@@ -580,7 +598,10 @@ module nh_vec_eng #(
   end
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
-  assign it_valid = run_reg && (pois_reg ? (&end_reg) : (join_v && !join_pois));
+  assign it_valid = run_reg && (pois_reg ? ((&end_reg) && !fn_busy) : (join_v && !join_pois));
+  assign it_p1 = k_fn && !pois_reg;
+  assign ws_req = eng_start && k_fn;
+  assign ws_regions = op_exp ? 4'b0001 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100);
   assign it_cpl = pois_reg || c_last[0];
   assign it_status = pois_reg ? `NH_ST_POISON : `NH_ST_OK;
   assign eng_active = run_reg || !(&s_idle);
@@ -602,6 +623,10 @@ module nh_vec_eng #(
       end else if (op_aff) begin
         it_m[e*32+:32] = pcol_reg ? pflat[(2*e)*32+:32] : scale_reg;
         it_a[e*32+:32] = pcol_reg ? pflat[(2*e+1)*32+:32] : bias_reg;
+      end else if (op_exp) begin
+        // First pass of EXP: t = fl(x * LOG2E)
+        it_m[e*32+:32] = FP_LOG2E;
+        it_a[e*32+:32] = FP_NZERO;
       end else if (op_mul) begin
         it_m[e*32+:32] = c_data[VL*32+e*32+:32];
         it_a[e*32+:32] = FP_NZERO;

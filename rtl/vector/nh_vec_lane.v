@@ -69,6 +69,9 @@ module nh_vec_lane (
     input wire [10:0] out_thr_lo,
     input wire [7:0] out_hi,
     input wire [7:0] out_lo,
+    // VEC floating-point path result of register 8 (before the clip): the
+    // reduced argument of a function item, for the function evaluation unit
+    output wire [31:0] vf_result,
     // Output stage result: the word (INT32, FP32, BF16 in bits 15:0), or
     // the output byte in bits 7:0 (bits 31:8 are then not used)
     output wire [31:0] out_result
@@ -322,6 +325,8 @@ module nh_vec_lane (
       .cvt(1'b0),
       .s  (vf_t)
   );
+
+  assign vf_result = vf_t;
 
   // FP32 clip: t1 = lo if t < lo else t; then hi if t1 > hi else t1, under
   // the order with -0 < +0, a comparison with NaN false. t is a lane result

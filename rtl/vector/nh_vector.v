@@ -296,6 +296,10 @@ module nh_vector #(
   reg [CRED_W-1:0] it_cost;
 
   wire k_trans;
+  // Re-entry of a function item's result (the function evaluation unit's
+  // output) into register 1, in this cycle and in the next
+  wire reent;
+  wire reent_next;
 
   always @* begin
     case (k_fmt)
@@ -317,11 +321,12 @@ module nh_vector #(
   reg [VWAIT_W-1:0] vwait_next;
   wire vec_slot = vwait_reg == VWAIT_LAST;
   wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) &&
-      !vec_slot && !abort_req;
-  wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !abort_req;
+      !vec_slot && !reent && !abort_req;
+  wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !reent && !abort_req;
   // A VEC item enters in a cycle the drain and the ARRAY token leave free,
   // against slot credits; the window reserves a cycle for it as for a token.
-  wire vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !abort_req;
+  wire vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !reent &&
+      !abort_req;
   wire vwant = vcmd_pend || it_valid;
 
   always @* begin
@@ -360,10 +365,11 @@ module nh_vector #(
   end
 
   // Drain ready for the next cycle: the tile presented next cycle is loaded,
-  // is not a descriptor-error entry, and its vector's slots are free.
+  // is not a descriptor-error entry, its vector's slots are free, and the
+  // next cycle is neither the VECTOR slot nor a function result's re-entry.
   always @* begin
     dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
-        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST);
+        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST) && !reent_next;
   end
 
   always @(posedge clk) begin
@@ -469,13 +475,12 @@ module nh_vector #(
   wire veng_done;
   wire [`NH_ST_W-1:0] veng_status;
   wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
-  // Table read port: its reader (the function evaluation unit) is not
-  // instantiated in this release, so no read is requested.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Table read port of the function evaluation unit
+  wire ft_rd_valid;
   wire ft_rd_ready;
+  wire [`NH_FTAB_ADDR_W-1:0] ft_rd_addr;
   wire ft_rd_rvalid;
   wire [`NH_SPAD_WORD_W-1:0] ft_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_cmd #(
       .TAG_W  (TAG_W),
@@ -541,6 +546,16 @@ module nh_vector #(
   wire [2:0] it_boff;
   wire [TC_W-1:0] it_tcnt;
   wire [VEC_LANES*WADDR_W-1:0] t_koff;
+  wire it_p1;
+  wire [`NH_FTAB_REGIONS-1:0] ws_regions;
+  wire ws_req;
+  wire ws_ready;
+  wire fn_busy;
+  // The function code is the fnu's per vector; k_fn only selects it_p1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire k_fn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`NH_FNU_FN_W-1:0] k_fnc;
   wire it_cpl;
   wire [`NH_ST_W-1:0] it_status;
   wire k_vf;
@@ -591,6 +606,11 @@ module nh_vector #(
       .t_koff        (t_koff),
       .it_cpl        (it_cpl),
       .it_status     (it_status),
+      .it_p1         (it_p1),
+      .ws_regions    (ws_regions),
+      .ws_req        (ws_req),
+      .ws_ready      (ws_ready),
+      .fn_busy       (fn_busy),
       .k_vf          (k_vf),
       .k_pass        (k_pass),
       .k_fmt         (k_fmt),
@@ -604,6 +624,8 @@ module nh_vector #(
       .k_clip_hi     (k_clip_hi),
       .k_clip_inv    (k_clip_inv),
       .k_trans       (k_trans),
+      .k_fn          (k_fn),
+      .k_fnc         (k_fnc),
       .pois_info     (veng_pois_info)
   );
 
@@ -634,9 +656,9 @@ module nh_vector #(
       .rsp_poison   (vec_rsp_poison[0]),
       .rd_pending   (ftab_rd_pending),
       .dl_last_valid(ftab_dl_last),
-      .ft_rd_valid  (1'b0),
+      .ft_rd_valid  (ft_rd_valid),
       .ft_rd_ready  (ft_rd_ready),
-      .ft_rd_addr   ({`NH_FTAB_ADDR_W{1'b0}}),
+      .ft_rd_addr   (ft_rd_addr),
       .ft_rd_rvalid (ft_rd_rvalid),
       .ft_rd_data   (ft_rd_data)
   );
@@ -669,7 +691,9 @@ module nh_vector #(
   localparam integer M_TRANS = M_CLIP + 1;
   localparam integer M_BOFF = M_TRANS + 1;
   localparam integer M_TCNT = M_BOFF + 3;
-  localparam integer META_W = M_TCNT + TC_W;
+  // First pass of a function item (leaves after register 8 for the fnu)
+  localparam integer M_P1 = M_TCNT + TC_W;
+  localparam integer META_W = M_P1 + 1;
 
   reg [`NH_ST_W-1:0] in_status;
   always @* begin
@@ -683,6 +707,7 @@ module nh_vector #(
 
   wire in_cpl = tile_release && tile_last;
   wire [META_W-1:0] meta_tile = {
+    1'b0,
     {TC_W{1'b0}},
     3'd0,
     1'b0,
@@ -708,6 +733,7 @@ module nh_vector #(
   // A VEC item: REQUANT and the raw CVT word take the integer path (the raw
   // word as an INT32 pass), every other OP the VEC floating-point path.
   wire [META_W-1:0] meta_vec = {
+    it_p1,
     it_tcnt,
     it_boff,
     k_trans,
@@ -730,10 +756,13 @@ module nh_vector #(
     it_cpl,
     it_status
   };
-  wire [META_W-1:0] meta_in = vinj ? meta_vec : meta_tile;
+  // A re-entering function result takes its first pass's metadata.
+  wire [META_W-1:0] meta_fn;
+  wire [META_W-1:0] meta_in = reent ? meta_fn : (vinj ? meta_vec : meta_tile);
 
   // Item kind per stage register (control, reset): data vector or ARRAY
   // token. VECTOR tokens move in nh_vec_cmd's delay line.
+  wire data_inject = dr_accept || vinj || reent;
   reg [STAGES:1] kvec_reg;
   reg [STAGES:1] katok_reg;
   reg [META_W-1:0] meta_reg[1:STAGES];
@@ -744,13 +773,15 @@ module nh_vector #(
       kvec_reg <= {STAGES{1'b0}};
       katok_reg <= {STAGES{1'b0}};
     end else begin
-      kvec_reg <= {kvec_reg[STAGES-1:1], dr_accept || vinj};
+      // A first pass leaves after register 8 (the fnu takes its argument).
+      kvec_reg <= {
+        kvec_reg[STAGES-1:9], kvec_reg[8] && !meta_reg[8][M_P1], kvec_reg[7:1], data_inject
+      };
       katok_reg <= {katok_reg[STAGES-1:1], atok_inject};
     end
   end
 
   wire [STAGES:1] stage_valid = kvec_reg | katok_reg;
-  wire data_inject = dr_accept || vinj;
   wire item_inject = data_inject || atok_inject;
 
   always @(posedge clk) begin
@@ -803,12 +834,14 @@ module nh_vector #(
   // Lanes: lane l is row r0 + l / ARRAY_COLS, column l % ARRAY_COLS
   // -------------------------------------------------------------------------
   wire [VEC_LANES*32-1:0] lane_result;
+  // VEC floating-point results of register 8 (function arguments)
+  wire [VEC_LANES*32-1:0] lane_vf;
   // Path of the vector entering each lane register: register 1 takes the
   // presented tile's, register k the one held in register k - 1.
   wire [STAGES-1:0] st_fp;
   wire [STAGES-1:0] st_vf;
   assign st_fp[0] = tile_fp && !vinj;
-  assign st_vf[0] = k_vf && vinj;
+  assign st_vf[0] = (k_vf && vinj) || reent;
   genvar sr;
   generate
     for (sr = 1; sr < STAGES; sr = sr + 1) begin : g_st_fp
@@ -820,10 +853,17 @@ module nh_vector #(
   // as an INT32 sum does; the VEC floating-point path takes x, m and a
   // unchanged (in_fp32 keeps x out of the INT32 bias add); the raw CVT word
   // passes as an INT32 output with the multiplier 1.
-  wire s1_bias_en = vinj ? !k_pass : tile_bias_en;
-  wire s1_int32 = vinj ? k_pass : tile_int32;
-  wire s1_fp = tile_fp && !vinj;
-  wire s1_in_fp32 = vinj ? k_vf : tile_in_fp32;
+  wire vsrc = vinj || reent;
+  wire s1_bias_en = reent || (vinj ? !k_pass : tile_bias_en);
+  wire s1_int32 = !reent && (vinj ? k_pass : tile_int32);
+  wire s1_fp = tile_fp && !vsrc;
+  wire s1_in_fp32 = reent || (vinj ? k_vf : tile_in_fp32);
+  // Operands of register 1: a function result re-enters as x with m = 1.0
+  // and a = -0 (t = y exactly), then the clip and the output stage.
+  wire [VEC_LANES*32-1:0] fnu_y;
+  wire [VEC_LANES*32-1:0] v1_x = reent ? fnu_y : it_x;
+  wire [VEC_LANES*32-1:0] v1_m = reent ? {VEC_LANES{32'h3F80_0000}} : it_m;
+  wire [VEC_LANES*32-1:0] v1_a = reent ? {VEC_LANES{32'h8000_0000}} : it_a;
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
@@ -833,10 +873,10 @@ module nh_vector #(
           .st_en     ({kvec_reg[STAGES-1:1], data_inject}),
           .st_fp     (st_fp),
           .st_vf     (st_vf),
-          .s1_acc    (vinj ? it_x[ln*32+:32] : dr_data[ln*32+:32]),
-          .s1_bias   (vinj ? it_a[ln*32+:32] : tile_bias[COL*32+:32]),
+          .s1_acc    (vsrc ? v1_x[ln*32+:32] : dr_data[ln*32+:32]),
+          .s1_bias   (vsrc ? v1_a[ln*32+:32] : tile_bias[COL*32+:32]),
           .s1_bias_en(s1_bias_en),
-          .s1_mult   (vinj ? it_m[ln*32+:32] : tile_mult[COL*32+:32]),
+          .s1_mult   (vsrc ? v1_m[ln*32+:32] : tile_mult[COL*32+:32]),
           .s1_shift  (vinj ? it_shift[ln*6+:6] : tile_shift[COL*6+:6]),
           .s1_int32  (s1_int32),
           .s1_fp     (s1_fp),
@@ -856,10 +896,99 @@ module nh_vector #(
           .out_thr_lo(m5_thr_lo),
           .out_hi    (m5_out_hi),
           .out_lo    (m5_out_lo),
+          .vf_result (lane_vf[ln*32+:32]),
           .out_result(lane_result[ln*32+:32])
       );
     end
   endgenerate
+
+  // -------------------------------------------------------------------------
+  // Function evaluation (EXP, RECIP, RSQRT): a function item's first pass
+  // forms the argument (EXP: t = fl(x * LOG2E); RECIP, RSQRT: x) in the VEC
+  // floating-point path; in register 8 it goes to nh_vec_fnu and leaves the
+  // pipeline. FNU_LAT cycles later its result re-enters register 1 with the
+  // first pass's metadata (its slots were reserved at the first pass); that
+  // cycle is kept free of every other source (dr_ready is low in it).
+  // -------------------------------------------------------------------------
+  localparam integer FNU_LAT = `NH_FNU_LAT;
+  wire fnu_in = kvec_reg[8] && meta_reg[8][M_P1] && !abort_req;
+  reg [FNU_LAT:1] fdl_valid_reg;
+  reg [META_W-1:0] fdl_meta_reg[1:FNU_LAT];
+  // First passes in registers 1 to 8
+  reg [8:1] p1_reg;
+  integer fd;
+
+  generate
+    if (FNU_LAT < 2) begin : g_fnu_check
+      $fatal(1, "nh_vector: the function evaluation latency must be at least 2");
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      fdl_valid_reg <= {FNU_LAT{1'b0}};
+      p1_reg <= 8'd0;
+    end else begin
+      fdl_valid_reg <= {fdl_valid_reg[FNU_LAT-1:1], fnu_in};
+      p1_reg <= {p1_reg[7:1], vinj && it_p1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fnu_in) begin
+      fdl_meta_reg[1] <= meta_reg[8];
+    end
+    for (fd = 2; fd <= FNU_LAT; fd = fd + 1) begin
+      if (fdl_valid_reg[fd-1]) begin
+        fdl_meta_reg[fd] <= fdl_meta_reg[fd-1];
+      end
+    end
+  end
+
+  assign reent = fdl_valid_reg[FNU_LAT] && !abort_req;
+  assign reent_next = fdl_valid_reg[FNU_LAT-1];
+  assign fn_busy = (|p1_reg) || (|fdl_valid_reg);
+  // The first-pass flag (the top bit) is cleared for the re-entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [META_W-1:0] fdl_last = fdl_meta_reg[FNU_LAT];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign meta_fn = {1'b0, fdl_last[META_W-2:0]};
+  // Lane-path results come exactly FNU_LAT cycles after in_valid: the delay
+  // line above says when; the row path is not used by these operations.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fnu_out_valid;
+  wire fnu_row_ready;
+  wire fnu_row_out_valid;
+  wire [31:0] fnu_row_out_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_vec_fnu #(
+      .LANES(VEC_LANES)
+  ) u_fnu (
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (fnu_in),
+      .in_fn        (k_fnc),
+      .in_x         (lane_vf),
+      .out_valid    (fnu_out_valid),
+      .out_y        (fnu_y),
+      .row_valid    (1'b0),
+      .row_ready    (fnu_row_ready),
+      .row_fn       (`NH_FNU_PASS),
+      .row_x        (32'd0),
+      .row_out_valid(fnu_row_out_valid),
+      .row_out_y    (fnu_row_out_y),
+      .ws_regions   (ws_regions),
+      .ws_req       (ws_req),
+      .ws_ready     (ws_ready),
+      .inv_valid    (ld_start),
+      .inv_regions  (ld_regions),
+      .ft_rd_valid  (ft_rd_valid),
+      .ft_rd_ready  (ft_rd_ready),
+      .ft_rd_addr   (ft_rd_addr),
+      .ft_rd_rvalid (ft_rd_rvalid),
+      .ft_rd_data   (ft_rd_data)
+  );
 
   // -------------------------------------------------------------------------
   // Stage 6: results into the output slots
@@ -930,12 +1059,12 @@ module nh_vector #(
     if (rst || abort_req) begin
       kvv_reg <= {STAGES{1'b0}};
     end else begin
-      kvv_reg <= {kvv_reg[STAGES-1:1], vinj};
+      kvv_reg <= {kvv_reg[STAGES-1:1], vinj || reent};
     end
   end
 
   wire pipe_array = |(stage_valid & ~kvv_reg);
-  wire pipe_vec = |kvv_reg;
+  wire pipe_vec = |kvv_reg || fn_busy;
 
   always @(posedge clk) begin
     if (rst) begin
