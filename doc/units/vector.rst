@@ -20,19 +20,18 @@ function table RAM with FTAB_LOAD, its loaded bits and poison handling, the
 descriptor checks of VEC and FTAB_LOAD, the not-loaded check of a VEC
 (status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event), and the VEC stream
 engine with the elementwise operations CVT, ADD, MUL, AFFINE (with and
-without PCOL) and REQUANT, the FP32 clip, the output stage and row-major and
-transposed stores; see "Function table", "VECTOR commands" and "VEC stream
-engine" below.
+without PCOL), REQUANT, EXP, RECIP and RSQRT (through the function
+evaluation unit), the row reductions RMAX and RSUM (through the row-reduction
+unit), the FP32 clip, the output stage and row-major and transposed stores;
+see "Function table", "VECTOR commands", "VEC stream engine" and "Function
+evaluation and row reductions" below.
 
 Not built in this release:
 
-* the VEC operations that evaluate the function table or reduce rows: EXP,
-  GELU, SILU, RECIP, RSQRT, RMAX, RSUM, SOFTMAX and LAYERNORM (the read side
-  of the function table, the function evaluation and the row reductions).
-  Their planned structure is in "Planned: function table evaluation and VEC
-  operations" below. Such a VEC that passes the descriptor and region checks
-  completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC`` fault event and
-  writes nothing;
+* the VEC operations SILU, GELU, SOFTMAX and LAYERNORM (multi-pass items
+  and the three row passes). Such a VEC that passes the descriptor and
+  region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
+  fault event and writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
   port");
 * the importance-table feed from the PV drain (head scores), which belongs to
@@ -509,9 +508,13 @@ one is held). At acceptance it decodes the descriptor:
   KL_HEADS). Then the regions of the OP ("Regions used") are compared with
   the loaded bits at acceptance; the VEC waits for every older FTAB_LOAD in
   the command processor, and a load sets its bits two cycles before its
-  completion, so the bits seen are those of every older load.
+  completion, so the bits seen are those of every older load. A legal VEC
+  whose regions are loaded and whose OP the stream engine runs (CVT, ADD,
+  MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX, RSUM) is held while
+  ``nh_vec_eng`` runs it ("VEC stream engine" below) and completes one
+  cycle after its last item's slot is freed, with OK or POISON.
 
-Every command but a legal FTAB_LOAD enters the pipeline as a token in the
+Every other command enters the pipeline as a token in the
 first cycle in which no drain vector and no ARRAY token enters, which the
 VECTOR window (above) guarantees within ``VEC_WIN`` cycles. The token moves
 through a delay line of five registers of its own (it carries no data and
@@ -527,12 +530,13 @@ descriptor error          DESC_ERR    ``NH_FLT_DESC``: opcode in bits 7:0, queue
                                       slot (``cmd_tag``) in bits 11:8
 region never loaded       FTAB        ``NH_FLT_FTAB``: missing regions in bits
                                       3:0, OP in bits 15:8, slot in bits 19:16
-legal VEC (not built)     NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
+legal VEC, OP not built   NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
+                                      (SILU, GELU, SOFTMAX, LAYERNORM)
 ========================= =========== ==========================================
 
 The engine does not receive the descriptor's address. ``busy`` is high while a
-VECTOR command is held, loading or in the pipeline; ``progress`` pulses with
-each completion. A second command can be accepted while the first token is in
+VECTOR command is held, loading, running or in the pipeline; ``progress``
+pulses with each completion and with each VEC item entering the pipeline. A second command can be accepted while the first token is in
 the pipeline, so tokens are at least two cycles apart; a load completes at
 least 64 cycles after its acceptance, so a load and a token never complete in
 one cycle and completions stay in command order.
@@ -823,6 +827,55 @@ item entering the pipeline and with the completion (a long VEC keeps the
 watchdog fed). ``array_busy`` counts only ARRAY items in the pipeline; the
 output slots are shared, so a slot held by a VEC item keeps ``array_busy``
 high too.
+
+Function evaluation and row reductions
+--------------------------------------
+
+The function evaluation unit ``nh_vec_fnu`` and the row-reduction unit
+``nh_vec_red`` have pages of their own sections below; this section is how
+the stream engine and the pipeline use them.
+
+EXP, RECIP, RSQRT. A function item takes two passes through register 1. The
+first pass forms the argument in the VEC floating-point path: EXP ``t =
+fl(x * LOG2E)`` (``m = LOG2E = 0x3FB8AA3B``, ``a = -0``), RECIP and RSQRT
+``x`` (``m = 1.0``, ``a = -0``; ``x * 1.0 + -0`` is ``x`` exactly, NaN made
+canonical, which the evaluation maps to NaN anyway). In register 8 the
+argument goes to ``nh_vec_fnu`` (``in_valid``, the command's function code)
+and the item leaves the pipeline (it writes no slot). Its metadata moves in
+a delay line of ``FNU_LAT`` registers (the unit's parameter), so when the
+unit's result comes out, exactly ``FNU_LAT`` cycles later, it re-enters
+register 1 as a second pass with that metadata: ``x = y``, ``m = 1.0``,
+``a = -0`` (so ``t = y``), then the FP32 clip and the output stage. That
+cycle is kept free: ``dr_ready`` is low in it (computed a cycle ahead from
+the delay line), and no ARRAY token, VECTOR token or VEC item enters in it.
+The output slots are reserved at the first pass and the second costs none,
+so no credit is needed at re-entry; items of one command leave in order
+(every first pass takes the same ``8 + FNU_LAT`` cycles to its re-entry).
+A function VEC therefore takes two pipeline cycles per vector (the
+scratchpad's words are the tighter bound in both configurations).
+``ws_req`` (with the command's regions: EXP 0001, RECIP 0010, RSQRT 1100)
+pulses when the engine starts, and items enter only while ``ws_ready`` is
+high; ``inv_valid`` pulses with each table load's start with its regions.
+The unit's table read port is wired to ``nh_vec_ftab``; its row path is not
+used (SOFTMAX and LAYERNORM are not built). The POISON item of a function
+VEC waits until no first pass is in flight, so it completes after every
+written vector.
+
+RMAX, RSUM. A's vectors (after the input conversion, with their element
+enables) go to ``nh_vec_red`` with the row's first and last flags (``in_op``
+1 for RMAX, 0 for RSUM), instead of the join; each row's result is an item
+of one element (lane 0) for column 0 of C: element ``r`` at ``C_ADDR + r *
+C_STRIDE``, or with TRANSPOSE at ``C_ADDR + r * size`` (a transposed item of
+one element). The item passes the output stage as a CVT of the result (to
+FP32 without CLIP_EN the word itself, as for CVT). A poisoned vector closes
+its row in the unit (as its last vector); the results of the rows before it
+are written, that row's result is dropped, and then the POISON item
+completes the command.
+
+Not built: SILU and GELU (multi-pass items through the lane and the
+function unit), SOFTMAX and LAYERNORM (three passes per row with the row
+path's ``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
+NO_ENGINE.
 
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------

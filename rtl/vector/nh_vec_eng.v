@@ -1,22 +1,21 @@
 // nh_vec_eng: VEC stream engine (operand walks, vector join, item store info).
-// Function: runs one VEC of the elementwise operations CVT, ADD, MUL, AFFINE
-// and REQUANT. At start it walks A, B (tensor or row 0 for every row) and the
-// per-column records P (AFFINE with PCOL: FP32 pairs; REQUANT: ARRAY
-// records) with one nh_vec_src each, forms lane vectors (nh_vec_unpack),
-// converts A and B (nh_vec_incvt), gathers the P vectors that belong to one
-// A vector, and presents one item per A vector: per lane the operand x and
-// the multiplier m and addend a of t = fl(fl(x * m) + a), or the REQUANT
-// record, with the item's row addresses, column counts and completion flag.
-// The read requests of the three walks share each scratchpad lane's operand
-// read port of nh_vec_store, in turns. A poisoned word stops the items: the
-// other walks are read to their end and dropped, then one item with no row
-// enabled carries the completion with POISON.
+// Function: runs one VEC of CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP,
+// RSQRT, RMAX or RSUM. It walks A, B (tensor or row 0 for every row) and the
+// per-column records P (AFFINE with PCOL, REQUANT) with one nh_vec_src each,
+// forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt) and
+// gathers the P vectors of one A vector. Elementwise: one item per A vector,
+// per lane x and m, a of t = fl(fl(x * m) + a) (a function's first pass:
+// its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
+// nh_vec_red and each row result is an item of one element. Items carry
+// row addresses, column counts (or the transposed base) and completion. The
+// walks share each lane's operand read port of nh_vec_store in turns. A
+// poisoned word stops the items: the other walks are read to their end and
+// dropped, then an item with no row enabled completes with POISON.
 // Handshakes: it_valid/it_take (the owner takes an item against slot credits
 // in a pipeline cycle); ord_valid/ord_take/ord_grant per lane.
-// Latency: read grant to item at least NH_SPAD_RD_LAT + 5 cycles (FIFO,
-// beat, vector, two conversion registers).
-// Abort: every walk, buffer and flag clears in the first cycle; active stays
-// high until no read is in flight.
+// Latency: read grant to item at least NH_SPAD_RD_LAT + 5 cycles.
+// Abort: every walk, buffer, the reduction unit and every flag clear in the
+// first cycle; active stays high until no read is in flight.
 `include "nh_defs.vh"
 
 module nh_vec_eng #(
@@ -141,7 +140,10 @@ module nh_vec_eng #(
   wire d_clip_en = w2[`NH_VEC_CLIP_EN];
   wire d_rq = d_op == `NH_VOP_REQUANT;
   wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT);
-  wire d_pass = (d_op == `NH_VOP_CVT) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
+  wire d_red = (d_op == `NH_VOP_RMAX) || (d_op == `NH_VOP_RSUM);
+  // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
+  // to FP32 without the clip
+  wire d_pass = ((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
 
   reg [7:0] op_reg;
   reg [1:0] a_fmt_reg;
@@ -162,6 +164,8 @@ module nh_vec_eng #(
   reg [31:0] scale_reg;
   reg [31:0] bias_reg;
   reg k_rq;
+  reg k_red;
+  reg k_rmax;
 
   always @(posedge clk) begin
     if (eng_load) begin
@@ -232,6 +236,8 @@ module nh_vec_eng #(
   always @(posedge clk) begin
     if (eng_load) begin
       k_vf <= !d_rq && !d_pass;
+      k_red <= d_red;
+      k_rmax <= d_op == `NH_VOP_RMAX;
       k_pass <= d_pass;
       k_rq <= d_rq;
       k_fmt <= d_out_fmt;
@@ -302,6 +308,10 @@ module nh_vec_eng #(
   wire [NS-1:0] u_row_end;
   wire [NS-1:0] u_last;
   wire [NS-1:0] u_poison;
+  // Element enables (P's vectors are gathered whole)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NS*VL-1:0] u_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar si;
   generate
@@ -315,7 +325,6 @@ module nh_vec_eng #(
       // Beat lanes: the former counts columns, not lanes
       /* verilator lint_off UNUSEDSIGNAL */
       wire [L-1:0] b_lanes;
-      wire [VL-1:0] v_en;
       /* verilator lint_on UNUSEDSIGNAL */
 
       nh_vec_src #(
@@ -368,7 +377,7 @@ module nh_vec_eng #(
           .out_valid  (u_valid[si]),
           .out_ready  (u_ready[si]),
           .out_data   (u_data[si*VL*32+:VL*32]),
-          .out_en     (v_en),
+          .out_en     (u_en[si*VL+:VL]),
           .out_row_end(u_row_end[si]),
           .out_last   (u_last[si]),
           .out_poison (u_poison[si])
@@ -388,6 +397,10 @@ module nh_vec_eng #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] c_last;
   wire [1:0] c_poison;
+  // Element enables of B (B's columns are A's)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*VL-1:0] c_en;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] c_fmt[0:1];
   wire [1:0] c_sgn = {b_sgn_reg, a_sgn_reg};
   wire [1:0] c_raw = {1'b0, k_rq};
@@ -399,7 +412,6 @@ module nh_vec_eng #(
     for (ci = 0; ci < 2; ci = ci + 1) begin : g_cvt
       /* verilator lint_off UNUSEDSIGNAL */
       wire c_int;
-      wire [VL-1:0] c_en;
       /* verilator lint_on UNUSEDSIGNAL */
 
       nh_vec_incvt #(
@@ -414,7 +426,7 @@ module nh_vec_eng #(
           .in_valid   (u_valid[ci]),
           .in_ready   (u_ready[ci]),
           .in_data    (u_data[ci*VL*32+:VL*32]),
-          .in_en      ({VL{1'b1}}),
+          .in_en      (u_en[ci*VL+:VL]),
           .in_row_end (u_row_end[ci]),
           .in_last    (u_last[ci]),
           .in_poison  (u_poison[ci]),
@@ -422,7 +434,7 @@ module nh_vec_eng #(
           .out_ready  (c_ready[ci]),
           .out_data   (c_data[ci*VL*32+:VL*32]),
           .out_int    (c_int),
-          .out_en     (c_en),
+          .out_en     (c_en[ci*VL+:VL]),
           .out_row_end(c_row_end[ci]),
           .out_last   (c_last[ci]),
           .out_poison (c_poison[ci])
@@ -550,16 +562,95 @@ module nh_vec_eng #(
   wire b_p = use_b && c_poison[1];
   wire p_p = use_p && ppois_reg;
   // A function item waits for the working set of its regions.
-  wire join_v = run_reg && !pois_reg && a_v && b_v && p_v && (!k_fn || ws_ready);
+  wire join_v = run_reg && !pois_reg && !k_red && a_v && b_v && p_v && (!k_fn || ws_ready);
   wire join_pois = a_p || b_p || p_p;
-  wire pois_hit = join_v && join_pois && !abort_req;
-  wire take_n = it_take && !pois_reg && !abort_req;
-  wire take_end = it_take && pois_reg && !abort_req;
+  wire pois_hit_j = join_v && join_pois && !abort_req;
+  // The item that ends the command with POISON (for RMAX and RSUM once the
+  // rows before the poisoned one have left the reduction unit)
+  wire it_end;
+  wire take_n = it_take && !it_end && !abort_req;
+  wire take_end = it_take && it_end && !abort_req;
+
+  // -------------------------------------------------------------------------
+  // Row reductions (RMAX, RSUM): A's vectors go to nh_vec_red; its row
+  // results are the items (one element, column 0 of C). A poisoned vector
+  // closes its row in the unit; that row's result is dropped.
+  // -------------------------------------------------------------------------
+  reg rfirst_reg;
+  reg [15:0] rfed_reg;
+  reg [15:0] rres_reg;
+  reg [15:0] prow_reg;
+  wire red_idle;
+  wire red_in_ready;
+  wire red_out_valid;
+  wire [31:0] red_out_value;
+  // Rows leave in order: the tag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire red_out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire red_in_valid = run_reg && k_red && !pois_reg && c_valid[0];
+  wire red_take = red_in_valid && red_in_ready && !abort_req;
+  wire red_row_end = c_row_end[0] || c_poison[0];
+  wire pois_hit_r = red_take && c_poison[0];
+  wire pois_hit = pois_hit_j || pois_hit_r;
+  wire red_pre = k_red && run_reg && red_out_valid && (!pois_reg || (rres_reg < prow_reg));
+  wire red_drop = k_red && pois_reg && red_out_valid && (rres_reg == prow_reg) && !abort_req;
+  wire red_out_ready = (take_n && k_red) || red_drop;
+  assign it_end = pois_reg && (!k_red || (rres_reg > prow_reg));
+
+  nh_vec_red #(
+      .LANES(VEC_LANES),
+      .TAG_W(1)
+  ) u_red (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .idle     (red_idle),
+      .in_valid (red_in_valid),
+      .in_ready (red_in_ready),
+      .in_op    (k_rmax),
+      .in_first (rfirst_reg),
+      .in_last  (red_row_end),
+      .in_en    (c_en[0+:VL]),
+      .in_data  (c_data[0+:VL*32]),
+      .in_tag   (1'b0),
+      .out_valid(red_out_valid),
+      .out_ready(red_out_ready),
+      .out_value(red_out_value),
+      .out_tag  (red_out_tag)
+  );
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      rfirst_reg <= 1'b1;
+      rfed_reg <= 16'd0;
+      rres_reg <= 16'd0;
+    end else begin
+      if (red_take) begin
+        rfirst_reg <= red_row_end;
+        if (red_row_end && !c_poison[0]) begin
+          rfed_reg <= rfed_reg + 16'd1;
+        end
+      end
+      if (red_out_valid && red_out_ready) begin
+        rres_reg <= rres_reg + 16'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pois_hit_r) begin
+      prow_reg <= rfed_reg;
+    end else if (pois_hit_j) begin
+      prow_reg <= 16'd0;
+    end
+  end
+
   // After a poisoned item every walk is read to its end and dropped.
   wire [NS-1:0] s_have = {pfull_reg, c_valid[1], c_valid[0]};
   wire [NS-1:0] drain_pop = {NS{pois_reg}} & ~end_reg & s_have;
-  wire [NS-1:0] pop = ({NS{take_n || pois_hit}} & {use_p, use_b, 1'b1}) |
-      (drain_pop & {NS{!abort_req}});
+  wire [NS-1:0] pop = ({NS{(take_n && !k_red) || pois_hit_j}} & {use_p, use_b, 1'b1}) |
+      {2'b00, red_take} | (drain_pop & {NS{!abort_req}});
   wire [NS-1:0] pop_last = {plast_reg, c_last[1], c_last[0]};
   assign p_pop = pop[2];
 
@@ -577,7 +668,7 @@ module nh_vec_eng #(
       pois_reg <= 1'b0;
       end_reg <= {!use_p, !use_b, 1'b0};
     end else begin
-      if ((take_n && c_last[0]) || take_end) begin
+      if ((take_n && it_cpl) || take_end) begin
         run_reg <= 1'b0;
       end
       if (pois_hit) begin
@@ -598,13 +689,14 @@ module nh_vec_eng #(
   end
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
-  assign it_valid = run_reg && (pois_reg ? ((&end_reg) && !fn_busy) : (join_v && !join_pois));
-  assign it_p1 = k_fn && !pois_reg;
+  assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy) :
+      (k_red ? red_pre : (join_v && !join_pois)));
+  assign it_p1 = k_fn && !it_end;
   assign ws_req = eng_start && k_fn;
   assign ws_regions = op_exp ? 4'b0001 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100);
-  assign it_cpl = pois_reg || c_last[0];
-  assign it_status = pois_reg ? `NH_ST_POISON : `NH_ST_OK;
-  assign eng_active = run_reg || !(&s_idle);
+  assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : c_last[0]);
+  assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
+  assign eng_active = run_reg || !(&s_idle) || !red_idle;
 
   // -------------------------------------------------------------------------
   // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
@@ -615,7 +707,7 @@ module nh_vec_eng #(
 
   always @* begin
     for (e = 0; e < VL; e = e + 1) begin
-      it_x[e*32+:32] = c_data[e*32+:32];
+      it_x[e*32+:32] = (k_red && (e == 0)) ? red_out_value : c_data[e*32+:32];
       it_shift[e*6+:6] = (|pflat[(4*e+2)*32+6+:2]) ? 6'd63 : pflat[(4*e+2)*32+:6];
       if (k_rq) begin
         it_m[e*32+:32] = pflat[(4*e+1)*32+:32];
@@ -657,7 +749,7 @@ module nh_vec_eng #(
       ccol_reg <= {CC_W{1'b0}};
       cbyte_reg <= {CB_W{1'b0}};
     end else if (take_n) begin
-      if (c_row_end[0]) begin
+      if (c_row_end[0] || k_red) begin
         crow_reg <= crow_reg + c_stride_reg;
         ccol_reg <= {CC_W{1'b0}};
         cbyte_reg <= {CB_W{1'b0}};
@@ -668,7 +760,9 @@ module nh_vec_eng #(
     end
   end
 
-  wire [CC_W-1:0] rem = {1'b0, cols_reg} - ccol_reg;
+  // A row result is one element (column 0)
+  wire [15:0] cols_eff = k_red ? 16'd1 : cols_reg;
+  wire [CC_W-1:0] rem = {1'b0, cols_eff} - ccol_reg;
   assign it_c_half = cbyte_reg[2] && !k_trans;
 
   // Transposed: C row of column c0 (tcol), byte r * size within it (trow);
@@ -694,7 +788,7 @@ module nh_vec_eng #(
       tcol_reg <= c_word_reg;
       trow_reg <= {CB_W{1'b0}};
     end else if (take_n) begin
-      if (c_row_end[0]) begin
+      if (c_row_end[0] || k_red) begin
         tcol_reg <= c_word_reg;
         trow_reg <= trow_reg + o_bytes;
       end else begin
@@ -727,7 +821,7 @@ module nh_vec_eng #(
       end else begin : g_rk
         assign it_row_word[r*WADDR_W+:WADDR_W] = crow_reg + r_byte[3+:WADDR_W];
       end
-      assign it_row_en[r] = !pois_reg && (rem > R_LO);
+      assign it_row_en[r] = !it_end && (rem > R_LO);
       assign it_cols[r*COLS_W+:COLS_W] = (rem >= R_HI) ? AC_C : r_rem[COLS_W-1:0];
     end
   endgenerate

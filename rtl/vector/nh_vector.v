@@ -1,22 +1,21 @@
 // nh_vector: vector unit, drain post-processing path and VECTOR engine port.
 // Function: pairs drained tiles with tile information in order, processes
 // each drain vector in VEC_LANES lanes of a ten-register pipeline (integer
-// path: bias, 64-bit product, rounding shift, zero point, saturation, clip or
-// INT32 pass-through; floating-point path: FP32 bias add or INT32 conversion,
-// FP32 scale, FP32, BF16, INT32 or INT8 output), and stores the results
-// row-major through the VEC scratchpad lanes. Pipeline sources, in priority
-// order: the drain, the ARRAY descriptor-error entries (a token with no data),
+// path: bias, product, rounding shift, zero point, saturation, clip or INT32
+// pass; floating-point path: FP32 bias add or INT32 conversion, scale, FP32,
+// BF16, INT32 or INT8 output), and stores the results through the VEC
+// scratchpad lanes. Pipeline sources, in priority order: function results
+// re-entering from nh_vec_fnu, the drain, the ARRAY descriptor-error entries,
 // and the VECTOR sources (command tokens of nh_vec_cmd, VEC items of the
 // stream engine nh_vec_eng), which take a reserved cycle after waiting 15
-// cycles. FTAB_LOAD fills the function table (nh_vec_ftab) and VEC operand
-// reads share the scratchpad lanes with the output writes.
+// cycles. FTAB_LOAD fills the function table (nh_vec_ftab); VEC operand reads
+// share the scratchpad lanes with the output writes.
 // Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
 // each ready from a flop; dr_ready is high only while the output slots have
 // credit for the vector's result, so nothing stalls inside the pipeline.
-// Latency: a drain vector accepted in cycle t is in an output slot at t + 11
-// and requested from t + 12; array_cpl_valid pulses two cycles after the
-// grant of a command's last write, in command order; a VECTOR token enters
-// at most 16 cycles after acceptance and cpl_valid pulses 6 cycles later.
+// Latency: a drain vector accepted in cycle t is in an output slot at t + 11;
+// array_cpl_valid pulses two cycles after the grant of a command's last
+// write; a VECTOR token enters at most 16 cycles after acceptance.
 // Abort: every queue and pipeline stage is dropped and no request is presented
 // from the cycle abort_req rises; quiesced rises once no read is outstanding.
 `include "nh_defs.vh"
