@@ -446,6 +446,17 @@ cells, 146 um2.
 The vector lane was rerun on the same design, unchanged: 919.6 ps, 16,795
 cells, 2,120 um2.
 
+VEC stream engine (``make syn-block-vec_eng``, ``nh_vec_eng`` with the
+smallcell parameters: 4 lanes, 4 array columns, one scratchpad lane, 16 KiB;
+10% port delay; it holds the three operand readers, vector formers, the two
+input conversions and the row-reduction unit), run on the design that added
+it: worst slack 887.1 ps (in2out 1,794.6, in2reg 1,423.6, reg2out 1,039.2,
+reg2reg 887.1), 56,121 cells, no macro, 7,302 um2. The vector lane with the
+VEC floating-point path, same run: 841.5 ps (in2out 1,297.2, in2reg 841.5,
+reg2out 1,424.0, reg2reg 896.3), 23,440 cells, 2,960 um2 (16,795 cells
+before the VEC path). The input conversion's INT32 rounding register and the
+readers' wider word counts were not rerun as blocks of their own.
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

@@ -658,7 +658,13 @@ too (``make syn-block-vec_ftab``, smallcell scratchpad size, 10% port
 delay): 560 cells, 87 um2, worst slack 1,812.1 ps (register to out); its RAM
 has no reader in this release and is removed by synthesis, so no macro is
 counted. The lane, rerun on the same design, is unchanged (919.6 ps, 16,795
-cells). The rest of the unit is timed inside the whole configuration.
+cells). With the VEC floating-point path (its multiplier, adder, addend delay
+and the FP32 clip in front of the output conversion; same flow, run on this
+design): 23,440 cells, 2,960 um2, worst slack 841.5 ps (in to register;
+register to register 896.3 ps, register to out 1,424.0 ps, in to out
+1,297.2 ps), so the VEC path costs about 6,600 cells and 840 um2 per lane
+(4 lanes in the smallcell, 32 in the macrocell). The rest of the unit is
+timed inside the whole configuration.
 
 Checkers
 --------
@@ -679,7 +685,15 @@ and response counts within the load, RAM writes only for a response, the
 loaded bits set only for the load's own regions at the end of a load
 without poison or abort and cleared only when a load starts; scratchpad requests stable until granted, none under
 abort, no write without a byte enable; slot occupancy within ``SLOTS``,
-each item's slot count between 1 and ``NB32``. The
+each item's slot count between 1 and ``NB32`` (``2 * NB32`` for a
+transposed VEC item). For the stream engine: one source per cycle among the
+drain, the ARRAY token, the VECTOR token, the VEC item and the function
+re-entry; a VECTOR token and a VEC item never wait together; in the VECTOR
+slot a waiting VEC item with slot credit enters; a re-entry cycle has no
+drain vector; every read response is due to exactly one of the parameter
+reads, the table reads and the engine's walks; one VECTOR command held,
+loading or running at a time, and a VEC never completes with a token.
+The
 unit has no test bench of its own; its results are checked at the top level
 against the reference model and onnxruntime (random GEMM, convolution and
 depthwise convolution tests). The floating-point path cannot be reached at
@@ -876,6 +890,27 @@ Not built: SILU and GELU (multi-pass items through the lane and the
 function unit), SOFTMAX and LAYERNORM (three passes per row with the row
 path's ``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
 NO_ENGINE.
+
+What was run on the stream engine: Verilator ``-Wall`` and slang on both
+configurations, the format check, ``make syn-block-vec_eng`` and ``make
+syn-block-vec_lane`` (figures in "Timing" and :doc:`../synthesis`). In the
+suite (smallcell), the drain tests named gemm, conv, requant,
+``int8_fp_outputs`` and bf16, ``test_desc_errors`` and ``test_vec_poison``
+pass with the engine wired; ``test_vec_ops``, ``test_vec_ftab``,
+``test_vec_ftab_bounds`` and ``test_vec_abort`` still fail (they run SILU,
+GELU, SOFTMAX or LAYERNORM), and ``test_vec_ftab_checks``,
+``test_vec_drain_wait`` and ``test_vector_during_drain``, which expect a
+legal CVT to complete with NO_ENGINE, now fail (known failures, with their
+reasons). Scratch simulations outside the suite (not a verification) ran
+every elementwise OP with every A format and output format, ADD and MUL
+with mixed formats and both B modes, AFFINE scalar with clip and per-column,
+REQUANT in both signednesses with byte clip, all of them also transposed,
+EXP, RECIP and RSQRT (with a transposed BF16 output, an INT8 output with
+clip and an INT32 output), RMAX and RSUM (transposed, clipped, INT8 and
+INT32 outputs), each over rows of ``3 * VEC_LANES + 1`` elements against the
+model bit for bit, and a poisoned A word in an ADD, an EXP and an RSUM (rows
+before it written, nothing after, POISON status and events), in the
+smallcell.
 
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------

@@ -67,7 +67,11 @@ and ml-dtypes transaction-level model and onnxruntime.
   path** (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8
   and BF16 layers); a VECTOR command enters within 16 cycles of a long
   drain; the **function table** RAM with FTAB_LOAD, its descriptor checks and
-  the FTAB fault of a VEC that needs a region never loaded.
+  the FTAB fault of a VEC that needs a region never loaded; the **VEC stream
+  engine**: CVT, ADD, MUL (tensor or row-broadcast B), AFFINE (scalar or
+  per-column), REQUANT, EXP, RECIP and RSQRT (through the function evaluation
+  unit), RMAX and RSUM (through the row-reduction unit), the FP32 clip, every
+  output format, row-major and transposed stores, POISON of an operand word.
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -205,17 +209,13 @@ are reserved):
   vector unit and DMA channels, the DMA gather window, the grouped matmul
   with contiguous groups and the 4-bit A operand that the sequencer needs
   are not built either.
-- Standalone VEC operations: the stream engine that reads scratchpad
-  tensors through the lanes and stores the results, the table evaluation of
-  exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
-  row reductions (maximum, sum, softmax, layer norm) and transposed stores.
-  A legal VEC whose regions are loaded completes with NO_ENGINE and a
-  descriptor fault and writes nothing. Built: FTAB_LOAD and the table RAM
-  (written only, so synthesis removes it), the VEC and FTAB_LOAD descriptor
-  checks and the FTAB status; three parts of the stream engine's read side
-  (`nh_vec_src` operand reader, `nh_vec_unpack`, `nh_vec_incvt`) are
-  linted, synthesized and checked by their own checkers but not
-  instantiated, so no test reaches them.
+- VEC operations SILU and GELU (multi-pass items through the lane and the
+  function evaluation unit) and SOFTMAX and LAYERNORM (three row passes with
+  the unit's row path): a legal VEC of these completes with NO_ENGINE and a
+  descriptor fault and writes nothing. The model's VEC operations stay off
+  (`ModelConfig.vector_ops`) until they are built.
+- ARRAY tiles with C_TRANS (transposed output): the tile information's
+  `ti_c_trans` port is not added to the vector unit.
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   row-major operands only (`test_matmul_keep`): BF16, K-major layouts, a
   pruned first or last head, a fully pruned tile and K beyond 16 heads are
@@ -230,8 +230,16 @@ Failing tests (also in `dv/known_failures.txt`):
   8-cycle group (65,528 bubble cycles), so BF16 runs at half the rate the
   operand sequencer page states.
 - `test_vec_ops` (both configurations), `test_vec_ftab`,
-  `test_vec_ftab_bounds`, `test_vec_abort`: the VEC operations are not
-  built (above), so their commands complete with NO_ENGINE.
+  `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
+  LAYERNORM are not built (above), so those commands complete with
+  NO_ENGINE.
+- `test_vec_ftab_checks`, `test_vec_drain_wait` and
+  `test_vector_during_drain` (both configurations where they run) check
+  the vector unit without VEC operations: they expect NO_ENGINE for a legal
+  CVT (and RECIP), which now runs and writes its result (in the two drain
+  tests a 1 x 4 FP32 CVT at address 0, over the MATMUL's live data, and a
+  completion six cycles after entry). The tests need the built operations'
+  outcomes.
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`, about 40 minutes with one module per
@@ -304,8 +312,19 @@ Weaknesses:
   record is written). The injection target and mask are now gated per pair
   column; the last macrocell run reports only its five worst paths, all
   elsewhere, so the slack of the injection paths is not known.
-- `test_vec_drain_wait` passes, but the longest VECTOR wait its drains
-  produced was 5 cycles: the 16-cycle window itself was not reached.
+- Transposed VEC stores write one element per word (a partial write each),
+  `VEC_SP_LANES` elements per cycle; the corner-turn buffer that would write
+  whole words is not built.
+- A function VEC (EXP, RECIP, RSQRT) takes two pipeline cycles per vector
+  (the argument pass and the re-entry of the result).
+- The VEC items' own floating-point path (multiplier and adder per lane, for
+  AFFINE's multiply-then-add order) costs about 6,600 cells and 840 um2 per
+  lane (`make syn-block-vec_lane`: 23,440 cells against 16,795).
+- `nh_vector` (about 1,080 lines) and `nh_vec_eng` (about 830) are past the
+  coding standard's 600 lines of logic and are to be split (the function
+  re-entry and the row-reduction control are the parts to move out).
+- `array_busy` stays high while a VEC item holds an output slot (the slots
+  are shared and not tagged by kind for busy).
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
   slots for bank conflicts (7 before); the matmul target still passes.
 - The smallcell DMA keeps at most 64 read beats in flight (16-beat bursts,
