@@ -299,6 +299,8 @@ module nh_vector #(
   // output) into register 1, in this cycle and in the next
   wire reent;
   wire reent_next;
+  // A re-entry is due (register 1's data select; reent adds the abort)
+  wire sel_fn;
 
   always @* begin
     case (k_fmt)
@@ -852,17 +854,23 @@ module nh_vector #(
   // as an INT32 sum does; the VEC floating-point path takes x, m and a
   // unchanged (in_fp32 keeps x out of the INT32 bias add); the raw CVT word
   // passes as an INT32 output with the multiplier 1.
-  wire vsrc = vinj || reent;
-  wire s1_bias_en = reent || (vinj ? !k_pass : tile_bias_en);
-  wire s1_int32 = !reent && (vinj ? k_pass : tile_int32);
-  wire s1_fp = tile_fp && !vsrc;
-  wire s1_in_fp32 = reent || (vinj ? k_vf : tile_in_fp32);
+  // Data selects of register 1, from flops and dr_valid only (the enables
+  // carry the source decision): the drain's vector when it is offered to a
+  // ready input, else the re-entering result when one is due, else the VEC
+  // item. Whenever a source enters, its select is the one that is high (a
+  // VEC item or a re-entry enters only without a drain transfer, and they
+  // exclude each other), so the selects stay off the bias adder's path.
+  wire sel_drain = dr_valid && dr_ready;
+  wire s1_bias_en = sel_drain ? tile_bias_en : (sel_fn || !k_pass);
+  wire s1_int32 = sel_drain ? tile_int32 : (!sel_fn && k_pass);
+  wire s1_fp = sel_drain && tile_fp;
+  wire s1_in_fp32 = sel_drain ? tile_in_fp32 : (sel_fn || k_vf);
   // Operands of register 1: a function result re-enters as x with m = 1.0
   // and a = -0 (t = y exactly), then the clip and the output stage.
   wire [VEC_LANES*32-1:0] fnu_y;
-  wire [VEC_LANES*32-1:0] v1_x = reent ? fnu_y : it_x;
-  wire [VEC_LANES*32-1:0] v1_m = reent ? {VEC_LANES{32'h3F80_0000}} : it_m;
-  wire [VEC_LANES*32-1:0] v1_a = reent ? {VEC_LANES{32'h8000_0000}} : it_a;
+  wire [VEC_LANES*32-1:0] v1_x = sel_fn ? fnu_y : it_x;
+  wire [VEC_LANES*32-1:0] v1_m = sel_fn ? {VEC_LANES{32'h3F80_0000}} : it_m;
+  wire [VEC_LANES*32-1:0] v1_a = sel_fn ? {VEC_LANES{32'h8000_0000}} : it_a;
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
@@ -872,11 +880,11 @@ module nh_vector #(
           .st_en     ({kvec_reg[STAGES-1:1], data_inject}),
           .st_fp     (st_fp),
           .st_vf     (st_vf),
-          .s1_acc    (vsrc ? v1_x[ln*32+:32] : dr_data[ln*32+:32]),
-          .s1_bias   (vsrc ? v1_a[ln*32+:32] : tile_bias[COL*32+:32]),
+          .s1_acc    (sel_drain ? dr_data[ln*32+:32] : v1_x[ln*32+:32]),
+          .s1_bias   (sel_drain ? tile_bias[COL*32+:32] : v1_a[ln*32+:32]),
           .s1_bias_en(s1_bias_en),
-          .s1_mult   (vsrc ? v1_m[ln*32+:32] : tile_mult[COL*32+:32]),
-          .s1_shift  (vinj ? it_shift[ln*6+:6] : tile_shift[COL*6+:6]),
+          .s1_mult   (sel_drain ? tile_mult[COL*32+:32] : v1_m[ln*32+:32]),
+          .s1_shift  (sel_drain ? tile_shift[COL*6+:6] : it_shift[ln*6+:6]),
           .s1_int32  (s1_int32),
           .s1_fp     (s1_fp),
           .s1_in_fp32(s1_in_fp32),
@@ -944,7 +952,8 @@ module nh_vector #(
     end
   end
 
-  assign reent = fdl_valid_reg[FNU_LAT] && !abort_req;
+  assign sel_fn = fdl_valid_reg[FNU_LAT];
+  assign reent = sel_fn && !abort_req;
   assign reent_next = fdl_valid_reg[FNU_LAT-1];
   assign fn_busy = (|p1_reg) || (|fdl_valid_reg);
   // The first-pass flag (the top bit) is cleared for the re-entry.
