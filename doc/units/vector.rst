@@ -844,7 +844,10 @@ a power of two from 4 to 32, checked at elaboration) and ``TAG_W`` (at least
 the set that the next row would use still holds an earlier row (the
 end-of-row combination of short rows catching up, or results held by
 ``out_ready``). A row's first vector is the vector after a last one (or
-after reset or abort); the checker asserts that ``in_first`` agrees.
+after reset or abort); the checker asserts that ``in_first`` agrees. A
+row that has to end early (a poisoned read) ends with ``in_last`` on the
+vector in hand; its result still comes out in order, with its tag, for the
+owner to drop.
 
 Accumulation. A row uses one of two sets of partial registers (rows
 alternate). Lane ``j`` holds the partials ``P_j``, ``P_{j+N}``,
@@ -973,9 +976,13 @@ syn-block-vec_red`` (4 lanes, ``TAG_W`` 8, 10% port delay, Yosys and
 OpenSTA on ASAP7 at the slow corner, 2,500 ps, before placement): 24,424
 cells, 3,026 um2, worst slack 791.2 ps (input to register, the element
 into the lane adder's alignment; register to register 939.4 ps, register
-to output 2,136.1 ps). One ``nh_vec_fpadd`` alone is 2,465 cells, so the six
-adders are about 15,000 of them. The 32-lane unit (the same block with
-``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"``) was not run to completion.
+to output 2,136.1 ps). One ``nh_vec_fpadd`` synthesized alone the same way is
+2,465 cells, so the six adders are about 15,000 of them. The 32-lane unit (the same block with
+``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`` on the command line): 183,048
+cells, 22,600 um2, worst slack 624.7 ps (input to register; register to
+register 737.7 ps, register to output 2,138.0 ps). Counted at the
+standalone adder's 2,465 cells, the 48 adders make about 118,000 of them;
+the 256 partial registers are 8,192 flops.
 
 Abort and idle. ``abort_req`` returns the row walk, the sets, the stage
 valids, the tokens, the counters and the output buffer to reset in the first
@@ -997,8 +1004,13 @@ Since no module instantiates the unit, the checker runs in no test of the
 suite.
 
 What was run: Verilator ``-Wall`` and slang on the unit alone with 4 and 32
-lanes, the format check, ``make lint``, ``make elab`` and the block
-synthesis above. A scratch simulation outside the suite (random rows of 1
+lanes, the elaboration checks of ``make elab`` (no latch, loop, undriven or
+multiply driven net) on the unit alone with 4 and 32 lanes, ``make lint``
+and ``make elab`` (the configurations, which do not instantiate the unit),
+the block synthesis above, and the smallcell top-level test build with the
+checker bound to no instance: the smallcell tests named ``vec`` pass as
+before (the four VEC tests listed as known failures still fail: the
+operations are not wired). A scratch simulation outside the suite (random rows of 1
 to 120 vectors, SUM and MAX mixed, partial last vectors with junk under the
 disabled elements, signed zeros, subnormals, infinities and NaN, random
 input gaps and output back-pressure, aborts in the middle, both lane
