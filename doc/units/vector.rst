@@ -795,6 +795,256 @@ INT8 value in both signednesses against the value's float64 widened to FP32,
 random FP32, BF16 and INT32 words); it is not part of the suite and is not a
 verification of them: no test of the suite covers them.
 
+Function evaluation unit
+------------------------
+
+``nh_vec_fnu`` evaluates ``exp``, ``recip`` and ``rsqrt`` of "Vector
+numerics" in :doc:`../descriptors`, bit exact for every table contents, on
+two paths: the lane path (``LANES`` elements per cycle, for the elementwise
+operations and the per-element passes of SOFTMAX, SILU and GELU) and the row
+path (one scalar at a time, for SOFTMAX's ``recip(l)`` and LAYERNORM's
+``rsqrt(var + EPS)``). It is built, linted, synthesized alone and carries
+bound checkers; the VEC stream engine that instantiates it is not in this
+release, so no top-level test reaches it (and its checkers run in none).
+
+Modules:
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_vec_fnu       top: working set, ``LANES`` lane instances and their valid
+                 bits, row path, table read port shared by refills and row
+                 reads
+nh_vec_ftws      working set: two slots of one region each (flops), tags,
+                 the regions of the current command, refill reads
+nh_vec_fnu_lane  one lane: decode, two 64:1 slot multiplexers, evaluation
+nh_vec_fnu_row   row path: decode held while its read waits, read delay
+                 line, evaluation
+nh_vec_fnu_dec   argument decode (``T``, ``k``, ``F``, region, result class)
+nh_vec_fnu_tau   ``tau`` as an FP32 value (leading-zero count and shift)
+nh_vec_fnu_eval  ``fl(c0 + fl(c1 * tau))`` with ``nh_vec_fpmul`` and
+                 ``nh_vec_fpadd``, then ``scale2`` and the class result
+================ ==============================================================
+
+Parameters: ``LANES`` (``VEC_LANES``: 32 in macrocell, 4 in smallcell; 1 to
+64) and ``FNU_LAT``, the lane path's latency, which defaults to
+``NH_FNU_LAT`` = 11 and stops elaboration if set to anything else: the
+instantiator reads it (or the define) to align its own metadata.
+
+Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
+``RSQRT`` 2, ``PASS`` 3):
+
+* ``clk``, ``rst`` (synchronous, active high).
+* Lane path: ``in_valid``, ``in_fn``, ``in_x`` (``LANES`` FP32 words, lane
+  ``l`` in bits ``32l`` and up) to ``out_valid``, ``out_y`` exactly
+  ``FNU_LAT`` cycles later; one vector per cycle, no back-pressure, no stall.
+  For EXP, ``in_x`` is the reduced argument ``t = fl(x * LOG2E)`` that the
+  lane has formed; PASS returns ``in_x`` unchanged. ``in_valid`` only while
+  ``ws_ready`` is high (checked: a vector's regions are held from its
+  acceptance to its segment read).
+* Row path: ``row_valid``, ``row_ready`` (a flop), ``row_fn``, ``row_x`` to
+  ``row_out_valid`` (a pulse, no back-pressure), ``row_out_y``, in request
+  order. A request is held stable until accepted (checked).
+* Working set: ``ws_regions`` (4-bit region mask) with the pulse ``ws_req``
+  at the start of a command; ``ws_ready`` (a flop) is high, from the cycle
+  after ``ws_req``, while every region of the mask is held. The masks of the
+  lane path: EXP ``{EXP2}``; RECIP ``{RECIP}``; RSQRT ``{RSQRT_E, RSQRT_O}``;
+  SOFTMAX, SILU and GELU ``{EXP2, RECIP}``; LAYERNORM and every other OP none
+  (the row path needs no working set). At most two regions (checked).
+  ``inv_valid`` with ``inv_regions``: an FTAB_LOAD of those regions starts
+  (connect ``nh_vec_cmd``'s ``ld_start`` and ``ld_regions``); it must come no
+  later than the load's start.
+* Table read port to ``nh_vec_ftab``: ``ft_rd_valid``, ``ft_rd_ready``,
+  ``ft_rd_addr`` (``NH_FTAB_ADDR_W`` = 8 bits: region, segment),
+  ``ft_rd_rvalid``, ``ft_rd_data`` (64 bits), the word returned
+  ``NH_FTAB_RD_LAT`` = 2 cycles after the accepting cycle.
+
+Numerics. The decode (two registers) splits the argument as "Vector
+numerics" defines, with subnormal arguments taken as zero of their sign:
+
+* EXP: ``t >= 128`` (biased exponent 134 or more, ``+inf`` included) gives
+  ``+inf``; ``t < -126`` (a negative ``t`` of exponent 134 or more, or of
+  exponent 133 with a fraction field above ``0x7C0000``, ``-inf`` included)
+  gives ``+0``; NaN gives NaN. Otherwise ``|t| * 2^23 = M * 2^(e - 127)``
+  with the 24-bit significand ``M``: register 1 shifts ``M`` (placed at bits
+  29:6) right by ``133 - e`` (clamped to 30) into a 30-bit magnitude and a
+  sticky bit of every bit shifted out; register 2 forms ``T`` = magnitude for
+  ``t >= 0`` and ``T = -(magnitude + sticky)`` (one 32-bit add) for ``t <
+  0``, which is ``floor(t * 2^23)`` exactly, then ``k = T >> 23``
+  (arithmetic, in [-126, 127]) and ``F = T mod 2^23``.
+* RECIP: ``F`` is the fraction field, ``k = -E = 127 - e``, and the result's
+  sign is flipped by the argument's; ``±0`` gives ``±inf``, ``±inf`` gives
+  ``±0``.
+* RSQRT: region RSQRT_E for even ``E`` (odd biased exponent ``e``), else
+  RSQRT_O; ``k = -floor(E / 2) = (128 - e) >> 1`` (arithmetic), exact for
+  both parities; ``+0`` gives ``+inf``, ``-0`` (and a negative subnormal)
+  ``-inf``, ``+inf`` gives ``+0``, every other negative argument NaN.
+
+The lookup takes segment ``i = F >> 17`` and ``tau = (F mod 2^17) / 2^17``,
+formed exactly as an FP32 value (``+0`` for a zero field, else exponent ``126
+-`` leading zeros of the 17-bit field), and computes ``T_g(F) = fl(c0 +
+fl(c1 * tau))`` with the lane's FP32 multiplier and adder (the multiply
+first, both under "Floating-point conventions"). ``scale2(y, k)`` is an
+exponent add: for a normal ``y`` the biased exponent ``e_y + k`` (in [-126,
+381]) gives infinity at 255 or more and zero of the sign at 0 or less, else
+the word with the new exponent (``y * 2^k`` is exact, so no rounding is
+involved); a NaN ``y`` gives ``0x7FC00000``, an infinite or zero ``y`` keeps
+its kind. For RECIP the sign flip applies to every result but NaN. The
+special results of the argument (class NaN, infinity or zero of a carried
+sign, or PASS) replace the table result in the same register.
+
+Lane path, registers from the accepting cycle (cycle 0):
+
+==== ============================================== ============================
+Reg  Operation (per lane)                           Register and width
+==== ============================================== ============================
+1    classes, sign flip; EXP: 60-bit right shift    word 32 (sign, sticky, EXP
+     with sticky                                    magnitude, or the argument),
+                                                    class 3, flip, function 2
+2    ``T`` (32-bit conditional negation), ``k``,    ``F`` 23, region 2, class 3,
+     ``F``, region (RSQRT by the exponent's         aux 32 (flip and ``k``, or
+     parity)                                        the PASS argument)
+3    segment ``F[22:17]`` in each slot (two 64:1    two words 64, slot bit,
+     multiplexers of 64 bits), slot of the          ``tau`` 32, class, aux
+     region, ``tau``
+4-6  ``fl(c1 * tau)`` (``nh_vec_fpmul``; the slot   ``c0``, class and aux beside
+     bit selects the word at its input)             it
+7-10 ``fl(c0 + product)`` (``nh_vec_fpadd``)        class and aux beside it
+11   ``scale2``, sign flip, class result            ``out_y`` lane word 32
+==== ============================================== ============================
+
+One valid bit per register, shared by the lanes, is each register's enable;
+``out_valid`` is the eleventh. Timing split: register 1 holds an 8-bit
+subtract and a 5-level shifter, register 2 one 32-bit add, register 3 six
+levels of 2:1 multiplexers (the heavy fan-out of the segment index and of the
+working-set words) beside a 17-bit leading-zero count, then the multiplier's
+three and the adder's four stages of the lane's floating-point path, and a
+10-bit exponent add with its compares.
+
+Working set. Two slots of one region each: 2 x 64 words of 64 bits (8,192
+flops), shared by every lane, each slot with a tag (region, valid). The
+current need is the mask of the last ``ws_req``. While a needed region is
+not held and no refill runs, a refill starts: the lowest missing region goes
+into the lowest slot that holds no needed region (there is one when at most
+two regions are needed), whose tag turns not valid at once. The refill
+offers its 64 reads in order on the read port; each granted read enters a
+delay line of ``NH_FTAB_RD_LAT`` stages (slot, segment) whose last stage
+writes the returning word into its slot word. The tag turns valid when all
+64 reads are granted and the delay line is empty, and ``ws_ready`` follows a
+cycle later. A refill of one region therefore takes 64 grants plus three
+cycles, about 67 cycles when the port is free; a command that changes both
+regions waits about 134 cycles, and one whose regions are held waits none
+(``ws_ready`` is high in the cycle after ``ws_req``).
+
+Hazards of the working set:
+
+* A slot word is written only while the slot's tag is not valid (checked),
+  and a tag turns valid only when no refill read is in flight, so a lane
+  never reads a word being replaced. A refill only takes a slot that holds
+  no region of the current need, so the current command's words never
+  change.
+* A lane vector selects its slot and reads its segment in register 3, two
+  cycles after acceptance, and a refill start changes the victim's tag (and
+  so the slot a region maps to). A refill therefore starts only in a cycle
+  with no vector accepted or in register 1 or 2, and its first word is
+  written ``NH_FTAB_RD_LAT`` cycles after that; so ``ws_req`` may come as
+  early as the cycle of the previous command's last ``in_valid``, and a new
+  command's first refill waits at most three cycles for the previous
+  command's vectors.
+* ``inv_valid`` clears the tags of ``inv_regions`` and restarts a refill of
+  such a region from its first word; reads already granted still write the
+  slot (its tag is not valid), and the words read again return later and
+  overwrite them. The read port refuses reads while a load runs, so the
+  restarted refill reads the new contents. A refill whose region drops out
+  of the need stops issuing. An FTAB_LOAD and a VEC never overlap (a VEC
+  waits for older loads), so a command's regions are not invalidated while
+  it runs; if one were, ``ws_ready`` would fall and the refill would run
+  again after the load.
+* Refills continue through an abort (the unit has no abort input and holds
+  no command state); they only read the table. Lane vectors in flight leave
+  ``FNU_LAT`` cycles after acceptance and row requests accepted before an
+  abort are answered; the instantiator drops them (it knows how many it
+  issued).
+
+Multiplexer choice and cost. Every lane needs one segment of its region per
+cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so
+each lane selects among all 128 words of the two slots: per lane two 64:1
+multiplexers of 64 bits (63 x 64 two-input multiplexer bits each) registered
+in register 3, and a 2:1 of 64 bits at the multiplier's input: 8,128
+two-input multiplexer bits per lane, about 260,000 for the macrocell's 32
+lanes, with 192 flops per lane for the selected words. Alternatives: one
+region (4,096 bits) in flops would halve the multiplexers but makes RSQRT,
+SOFTMAX, SILU and GELU refill between passes or per vector; copies of the
+RAM are excluded by the architecture (one table RAM). Synthesis figures are
+in the timing paragraph below.
+
+Row path. Register 1 accepts a request when empty (``row_ready`` is a flop,
+so one request per two cycles at most), register 2 holds the decoded request
+and its read (address region and segment) until granted, a delay line of
+``NH_FTAB_RD_LAT`` registers carries ``tau``, the class and aux to the word's
+arrival, and ``nh_vec_fnu_eval`` (eight registers) evaluates it. Every
+request reads the table, special cases and PASS too, so the pipeline after
+the grant is fixed and results leave in request order, ``row_out_valid``
+12 cycles after acceptance when the read is granted at once. Refill reads and
+row reads share the port: when both wait they take turns (a flag flips on
+each grant), so a row request waits at most one refill read and a refill is
+never starved.
+
+Table read port (``nh_vec_ftab``). ``ft_rd_ready`` is low while a load starts
+(``ld_start``) or runs (``ld_busy``) and while a RAM write is due, so reads
+and load writes never share the one-port RAM in a cycle and no read returns a
+word of a load in progress. An accepted read addresses the RAM in that
+cycle; the RAM's read register holds the word in the next, and an output
+register presents it with ``ft_rd_rvalid`` one cycle later (the RAM output
+is registered before it fans out to the working-set flops). The FTAB_LOAD
+path and the loaded bits are unchanged. ``nh_vector`` of this release ties
+``ft_rd_valid`` low.
+
+Checkers: ``nh_vec_fnu_chk`` (a lane vector's regions held at acceptance and
+at its segment read, the latency of ``out_valid``, at most two regions per
+request, row requests stable until accepted and no result without an open
+request, one grant per accepted read, a returned word exactly when a refill
+or row word is due), ``nh_vec_ftws_chk`` (slot writes only to a slot whose
+tag is not valid, no region valid in two slots, a tag turns valid only at
+the end of its slot's refill with every read issued, refill reads only
+within a refill, ``ws_ready`` exactly when the need is held) and
+``nh_vec_ftab_rd_chk`` (no read accepted while a load starts or runs or a
+RAM write is due, the word two cycles after acceptance), bound by
+``nh_vec_fnu_binds``. The table's read checker runs in every top-level test
+(the port is idle there); the other two are bound to no instance in this
+release.
+
+Timing and cost (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps, before
+placement; the blocks sit inside the vector unit, so their ports take 10% of
+the period as input and output delay): ``make syn-block-vec_fnu`` (4 lanes,
+the smallcell): 128,341 cells, 15,600 um2, worst slack 933.9 ps (input to
+register; register to register 950.4 ps, register to output 1,803.0 ps).
+``make syn-block-vec_fnu_lane`` (one lane): 26,910 cells, 2,670 um2 (1,006
+flops), worst slack 1,064.2 ps (register to register: the slot bit through
+the 2:1 word select into the multiplier's partial products; input to
+register 1,375.5 ps, register to output 2,141.5 ps). ``make
+syn-block-vec_ftws`` (the working set): 28,150 cells, 4,700 um2, worst
+slack 1,778.7 ps. ``make syn-block-vec_ftab`` with the read port: 1,337
+cells, two 256 x 32 SRAM macros (the table RAM, which now has a reader and
+is kept), 746 um2, worst slack 1,814.2 ps (register to output). The 32-lane
+unit was not synthesized (the run was stopped for lack of memory on the
+machine); from the blocks it is about 32 x 26,910 + 28,150, some 890,000
+cells and 90,000 um2 before placement, of which the lanes' slot
+multiplexers are the largest part: this is the cost of full-rate lookup of
+two regions.
+
+What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
+and 32 lanes; ``make lint`` and ``make elab``; the format check; the
+smallcell tests whose names contain ``vec_`` (3 pass, the 4 listed as known
+failures fail as before). A scratch simulation outside the suite (4 lanes,
+the generated table image and random table words including NaN, infinite,
+zero and subnormal coefficients, random and boundary arguments of all four
+functions, random read-port back-pressure, loads with invalidation during
+refills, row requests beside the lane path, the checkers bound) compared
+every result with the functions of the reference model and found no
+difference; it is not part of the suite and is not a verification of the
+unit.
+
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------
 
@@ -802,37 +1052,12 @@ Not built in this release; the structure that the specification's formats
 and numerics were written for. The table storage and its load are built
 ("Function table" above).
 
-Full-rate lookup. The lanes need one segment each per cycle: ``VEC_LANES``
-independent reads of the table every cycle. A RAM gives one read per cycle,
-so the choices are copies of the RAM (excluded: the architecture lists one
-table RAM), one RAM word holding all 64 segments of a region (4,096 bits per
-word, wider than any macro, and read every cycle), or flops. The design takes
-flops: a working set of one 64-word region (4,096 bits) in flops, shared by
-all lanes, refilled from the RAM when a command needs a region that it does
-not hold (64 RAM reads, once per command that changes the region; a tag says
-which region it holds; FTAB_LOAD of that region invalidates the tag). Each
-lane reads its segment with a 64:1 multiplexer of 64 bits, in two registered
-8:1 levels. The per-row lookups (SOFTMAX's ``recip(l)``, LAYERNORM's
-``rsqrt``) are one per row: they read the RAM itself between refills, so
-SOFTMAX holds EXP2 in the working set and LAYERNORM needs none. Cost per
-lane: 4,032 two-input multiplexer bits; in macrocell about 129,000 for 32
-lanes.
-
-Evaluation in the lane. An evaluation stage ``nh_vec_func`` follows the
-lane's multiplier: the lane forms the reduced argument with its own adder and
-multiplier (``t = fl(x * LOG2E)`` for ``exp``, with SCALE forced to LOG2E;
-``x`` itself, scale 1.0, for ``recip`` and ``rsqrt``), and the evaluation
-stage splits it (``k`` and ``F`` of ``exp`` by a shifter as in the output
-conversion; ``E`` and ``F`` of the others from the bits), reads the segment,
-computes ``fl(c1 * tau)`` and ``fl(c0 + ...)`` with a second multiplier and
-adder, and scales by ``2^k`` (an exponent add with overflow and flush). EXP,
-RECIP and RSQRT run at one vector per cycle. SILU takes two passes of a
-vector through lane and evaluation stage (``e = exp(-x)``; then ``d = fl(1 +
-e)``, ``recip(d)`` and the product with ``x``, the recip region read on the
-second pass), GELU three (``z``; ``exp(-z)``; the reciprocal and product); a
-pass is a pipeline item, so both hold the working set of the region of each
-pass in turn or read the second region from the RAM, and run at one vector
-per two or three cycles.
+Table lookup and evaluation: built as the function evaluation unit
+(``nh_vec_fnu``, "Function evaluation unit" above), which the stream engine
+instantiates: the lanes' EXP, RECIP and RSQRT at one vector per cycle from a
+working set of two regions, SILU's and GELU's exp and reciprocal passes as
+lane items of the same command (both regions held), and the per-row
+``recip`` and ``rsqrt`` on its row path.
 
 VEC stream engine. A reader walks A (and B) row by row through the VEC
 scratchpad lanes (the request registers take reads beside the writes), with
