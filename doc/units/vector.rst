@@ -848,9 +848,10 @@ Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
 * Working set: ``ws_regions`` (4-bit region mask) with the pulse ``ws_req``
   at the start of a command; ``ws_ready`` (a flop) is high, from the cycle
   after ``ws_req``, while every region of the mask is held. The masks of the
-  lane path: EXP ``{EXP2}``; RECIP ``{RECIP}``; RSQRT ``{RSQRT_E, RSQRT_O}``;
-  SOFTMAX, SILU and GELU ``{EXP2, RECIP}``; LAYERNORM and every other OP none
-  (the row path needs no working set). At most two regions (checked).
+  lane path: EXP and SOFTMAX ``{EXP2}`` (SOFTMAX's ``recip(l)`` takes the
+  row path); RECIP ``{RECIP}``; RSQRT ``{RSQRT_E, RSQRT_O}``; SILU and GELU
+  ``{EXP2, RECIP}``; LAYERNORM and every other OP none (the row path needs no
+  working set). At most two regions (checked).
   ``inv_valid`` with ``inv_regions``: an FTAB_LOAD of those regions starts
   (connect ``nh_vec_cmd``'s ``ld_start`` and ``ld_regions``); it must come no
   later than the load's start.
@@ -931,10 +932,12 @@ offers its 64 reads in order on the read port; each granted read enters a
 delay line of ``NH_FTAB_RD_LAT`` stages (slot, segment) whose last stage
 writes the returning word into its slot word. The tag turns valid when all
 64 reads are granted and the delay line is empty, and ``ws_ready`` follows a
-cycle later. A refill of one region therefore takes 64 grants plus three
-cycles, about 67 cycles when the port is free; a command that changes both
-regions waits about 134 cycles, and one whose regions are held waits none
-(``ws_ready`` is high in the cycle after ``ws_req``).
+cycle later. With the port free every cycle, ``ws_ready`` rises 69 cycles
+after ``ws_req`` for one missing region and about 137 for two; row reads
+take turns with the refill, so under a saturated row path (one request per
+two cycles) the refill gets half the port and takes about twice as long. A
+command whose regions are held waits none (``ws_ready`` is high in the cycle
+after ``ws_req``).
 
 Hazards of the working set:
 
