@@ -1037,9 +1037,11 @@ multiplexers are the largest part: this is the cost of full-rate lookup of
 two regions.
 
 What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
-and 32 lanes; ``make lint`` and ``make elab``; the format check; the
-smallcell tests whose names contain ``vec_`` (3 pass, the 4 listed as known
-failures fail as before). A scratch simulation outside the suite (4 lanes,
+and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
+(32 lanes: no latch, loop, undriven or multiply driven net); ``make lint``
+and ``make elab`` (the format check included); the smallcell tests whose
+names contain ``vec_``, which build the table's read checker (3 pass, the 4
+listed as known failures fail as before). A scratch simulation outside the suite (4 lanes,
 the generated table image and random table words including NaN, infinite,
 zero and subnormal coefficients, random and boundary arguments of all four
 functions, random read-port back-pressure, loads with invalidation during
