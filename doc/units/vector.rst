@@ -1029,12 +1029,17 @@ register 1,375.5 ps, register to output 2,141.5 ps). ``make
 syn-block-vec_ftws`` (the working set): 28,150 cells, 4,700 um2, worst
 slack 1,778.7 ps. ``make syn-block-vec_ftab`` with the read port: 1,337
 cells, two 256 x 32 SRAM macros (the table RAM, which now has a reader and
-is kept), 746 um2, worst slack 1,814.2 ps (register to output). The 32-lane
-unit was not synthesized (the run was stopped for lack of memory on the
-machine); from the blocks it is about 32 x 26,910 + 28,150, some 890,000
-cells and 90,000 um2 before placement, of which the lanes' slot
-multiplexers are the largest part: this is the cost of full-rate lookup of
-two regions.
+is kept), 746 um2, worst slack 1,814.2 ps (register to output). The
+macrocell's 32 lanes (``make syn-block-vec_fnu SYN_PARAMS_vec_fnu=LANES=32``
+with ``FLATTEN=0``: the hierarchy kept, one lane mapped once and used 32
+times, no optimization across module ports): 824,607 cells (43,503 flops),
+90,400 um2, worst slack 1,097.4 ps (register to register; input to register
+1,131.9 ps, register to output 1,782.0 ps). Of a lane's 24,550 cells there,
+about 15,400 are its own logic (the two slot multiplexers with their
+registers and the word select), 6,750 the multiplier and adder, 870 the
+decode; the working set is 28,150. The slot multiplexers are the cost of
+full-rate lookup of two regions: about 14% of the macrocell's area (see the
+synthesis page).
 
 What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
 and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
