@@ -1038,8 +1038,8 @@ times, no optimization across module ports): 824,607 cells (43,503 flops),
 about 15,400 are its own logic (the two slot multiplexers with their
 registers and the word select), 6,750 the multiplier and adder, 870 the
 decode; the working set is 28,150. The slot multiplexers are the cost of
-full-rate lookup of two regions: about 14% of the macrocell's area (see the
-synthesis page).
+full-rate lookup of two regions: the unit is about 14% of the area of the
+macrocell synthesized without it (666,000 um2, synthesis page).
 
 What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
 and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
