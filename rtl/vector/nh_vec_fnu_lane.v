@@ -73,6 +73,24 @@ module nh_vec_fnu_lane #(
       .tau(tau_next)
   );
 
+  // Each slot's word is an AND-OR of its 64 words under the one-hot
+  // segment: one decode per lane, then every data bit an OR of 64 gated
+  // bits (AND-OR cells and an OR tree, shallower and smaller than a tree of
+  // 2:1 multiplexers).
+  wire [SEGS-1:0] seg_hot = {{(SEGS - 1) {1'b0}}, 1'b1} << seg;
+  reg [WORD_W-1:0] w0_next;
+  reg [WORD_W-1:0] w1_next;
+  integer i;
+
+  always @* begin
+    w0_next = {WORD_W{1'b0}};
+    w1_next = {WORD_W{1'b0}};
+    for (i = 0; i < SEGS; i = i + 1) begin
+      w0_next = w0_next | (slot0[i*WORD_W+:WORD_W] & {WORD_W{seg_hot[i]}});
+      w1_next = w1_next | (slot1[i*WORD_W+:WORD_W] & {WORD_W{seg_hot[i]}});
+    end
+  end
+
   reg [WORD_W-1:0] r3_w0;
   reg [WORD_W-1:0] r3_w1;
   reg r3_sel1;
@@ -82,8 +100,8 @@ module nh_vec_fnu_lane #(
 
   always @(posedge clk) begin
     if (en[DEC_REGS]) begin
-      r3_w0 <= slot0[seg*WORD_W+:WORD_W];
-      r3_w1 <= slot1[seg*WORD_W+:WORD_W];
+      r3_w0 <= w0_next;
+      r3_w1 <= w1_next;
       r3_sel1 <= rgn_slot1[region];
       r3_tau <= tau_next;
       r3_cls <= cls;
