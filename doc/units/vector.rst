@@ -817,7 +817,7 @@ nh_vec_fnu       top: working set, ``LANES`` lane instances and their valid
                  reads
 nh_vec_ftws      working set: two slots of one region each (flops), tags,
                  the regions of the current command, refill reads
-nh_vec_fnu_lane  one lane: decode, two 64:1 slot multiplexers, evaluation
+nh_vec_fnu_lane  one lane: decode, a 64-word select in each slot, evaluation
 nh_vec_fnu_row   row path: decode held while its read waits, read delay
                  line, evaluation
 nh_vec_fnu_dec   argument decode (``T``, ``k``, ``F``, region, result class)
@@ -905,9 +905,9 @@ Reg  Operation (per lane)                           Register and width
 2    ``T`` (32-bit conditional negation), ``k``,    ``F`` 23, region 2, class 3,
      ``F``, region (RSQRT by the exponent's         aux 32 (flip and ``k``, or
      parity)                                        the PASS argument)
-3    segment ``F[22:17]`` in each slot (two 64:1    two words 64, slot bit,
-     multiplexers of 64 bits), slot of the          ``tau`` 32, class, aux
-     region, ``tau``
+3    segment ``F[22:17]`` in each slot (one-hot     two words 64, slot bit,
+     decode, AND-OR of 64 words of 64 bits),        ``tau`` 32, class, aux
+     slot of the region, ``tau``
 4-6  ``fl(c1 * tau)`` (``nh_vec_fpmul``; the slot   ``c0``, class and aux beside
      bit selects the word at its input)             it
 7-10 ``fl(c0 + product)`` (``nh_vec_fpadd``)        class and aux beside it
@@ -916,9 +916,10 @@ Reg  Operation (per lane)                           Register and width
 
 One valid bit per register, shared by the lanes, is each register's enable;
 ``out_valid`` is the eleventh. Timing split: register 1 holds an 8-bit
-subtract and a 5-level shifter, register 2 one 32-bit add, register 3 six
-levels of 2:1 multiplexers (the heavy fan-out of the segment index and of the
-working-set words) beside a 17-bit leading-zero count, then the multiplier's
+subtract and a 5-level shifter, register 2 one 32-bit add, register 3 a
+6-to-64 decode and an OR of 64 gated bits per data bit (the heavy fan-out of
+the decoded segment and of the working-set words) beside a 17-bit
+leading-zero count, then the multiplier's
 three and the adder's four stages of the lane's floating-point path, and a
 10-bit exponent add with its compares.
 
@@ -971,14 +972,18 @@ Hazards of the working set:
 
 Multiplexer choice and cost. Every lane needs one segment of its region per
 cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so
-each lane selects among all 128 words of the two slots: per lane two 64:1
-multiplexers of 64 bits (63 x 64 two-input multiplexer bits each) registered
-in register 3, and a 2:1 of 64 bits at the multiplier's input: 8,128
-two-input multiplexer bits per lane, about 260,000 for the macrocell's 32
-lanes, with 192 flops per lane for the selected words. Alternatives: one
-region (4,096 bits) in flops would halve the multiplexers but makes RSQRT,
-SOFTMAX, SILU and GELU refill between passes or per vector; copies of the
-RAM are excluded by the architecture (one table RAM). Synthesis figures are
+each lane selects among all 128 words of the two slots: per lane a 64-word
+select of 64 bits in each slot, registered in register 3, and a 2:1 of 64
+bits at the multiplier's input, with 192 flops per lane for the selected
+words. The select is written as a one-hot decode of the segment (one per
+lane) and, per data bit, an OR of the 64 words' bits each gated by its
+decode bit: 2 x 64 x 64 gated bits per lane, mapped to AND-OR cells and OR
+trees. Written as a tree of 2:1 multiplexers (8,128 multiplexer bits per
+lane) the lane synthesized to 26,910 cells and 2,670 um2; the AND-OR form
+gives 14,385 cells and 1,830 um2 with the same slack. Alternatives: one
+region (4,096 bits) in flops would halve the select but makes RSQRT, SILU
+and GELU refill between passes or per vector; copies of the RAM are excluded
+by the architecture (one table RAM). Synthesis figures are
 in the timing paragraph below.
 
 Row path. Register 1 accepts a request when empty (``row_ready`` is a flop,

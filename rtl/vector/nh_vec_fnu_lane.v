@@ -1,12 +1,12 @@
 // nh_vec_fnu_lane: one lane of the function evaluation unit's lane path.
 // Function: y = exp(t), recip(x), rsqrt(x) or x (fn) as "Vector numerics"
 // defines them, with the segment read from the working set: the argument
-// decode (nh_vec_fnu_dec), a 64:1 multiplexer of 64-bit words in each of
-// the two working-set slots, then the slot of the segment's region (the
+// decode (nh_vec_fnu_dec), a select of one of 64 words of 64 bits in each
+// of the two working-set slots, then the slot of the segment's region (the
 // region of fn, for RSQRT by the exponent's parity) and the evaluation
 // (nh_vec_fnu_eval).
-// Latency: eleven registers: decode (1, 2), the two slot multiplexers and
-// tau (3), evaluation (4 to 11). Register k loads when en[k-1] is high.
+// Latency: eleven registers: decode (1, 2), the two slot selects and tau
+// (3), evaluation (4 to 11). Register k loads when en[k-1] is high.
 // Handshakes: none; nothing stalls. The working set must hold the region
 // read by register 3 in the cycle it loads (the unit's ws_ready rule).
 `include "nh_defs.vh"
