@@ -980,7 +980,7 @@ lane) and, per data bit, an OR of the 64 words' bits each gated by its
 decode bit: 2 x 64 x 64 gated bits per lane, mapped to AND-OR cells and OR
 trees. Written as a tree of 2:1 multiplexers (8,128 multiplexer bits per
 lane) the lane synthesized to 26,910 cells and 2,670 um2; the AND-OR form
-gives 14,385 cells and 1,830 um2 with the same slack. Alternatives: one
+gives 14,385 cells and 1,830 um2 with about the same slack. Alternatives: one
 region (4,096 bits) in flops would halve the select but makes RSQRT, SILU
 and GELU refill between passes or per vector; copies of the RAM are excluded
 by the architecture (one table RAM). Synthesis figures are
@@ -1025,26 +1025,27 @@ release.
 Timing and cost (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps, before
 placement; the blocks sit inside the vector unit, so their ports take 10% of
 the period as input and output delay): ``make syn-block-vec_fnu`` (4 lanes,
-the smallcell): 128,341 cells, 15,600 um2, worst slack 933.9 ps (input to
-register; register to register 950.4 ps, register to output 1,803.0 ps).
-``make syn-block-vec_fnu_lane`` (one lane): 26,910 cells, 2,670 um2 (1,006
-flops), worst slack 1,064.2 ps (register to register: the slot bit through
-the 2:1 word select into the multiplier's partial products; input to
-register 1,375.5 ps, register to output 2,141.5 ps). ``make
-syn-block-vec_ftws`` (the working set): 28,150 cells, 4,700 um2, worst
-slack 1,778.7 ps. ``make syn-block-vec_ftab`` with the read port: 1,337
-cells, two 256 x 32 SRAM macros (the table RAM, which now has a reader and
-is kept), 746 um2, worst slack 1,814.2 ps (register to output). The
-macrocell's 32 lanes (``make syn-block-vec_fnu SYN_PARAMS_vec_fnu=LANES=32``
-with ``FLATTEN=0``: the hierarchy kept, one lane mapped once and used 32
-times, no optimization across module ports): 824,607 cells (43,503 flops),
-90,400 um2, worst slack 1,097.4 ps (register to register; input to register
-1,131.9 ps, register to output 1,782.0 ps). Of a lane's 24,550 cells there,
-about 15,400 are its own logic (the two slot multiplexers with their
-registers and the word select), 6,750 the multiplier and adder, 870 the
-decode; the working set is 28,150. The slot multiplexers are the cost of
-full-rate lookup of two regions: the unit is about 14% of the area of the
-macrocell synthesized without it (666,000 um2, synthesis page).
+the smallcell): 92,819 cells, 12,900 um2, worst slack 863.3 ps (input to
+register: the table word into the row path's multiplier; register to
+register 1,004.7 ps, register to output 1,753.3 ps). ``make
+syn-block-vec_fnu_lane`` (one lane): 14,385 cells, 1,830 um2 (1,006 flops),
+worst slack 1,016.1 ps (register to register: the slot bit through the 2:1
+word select into the multiplier's partial products; input to register
+1,434.6 ps, register to output 2,141.5 ps). ``make syn-block-vec_ftws`` (the
+working set): 28,150 cells, 4,700 um2, worst slack 1,778.7 ps. ``make
+syn-block-vec_ftab`` with the read port: 1,337 cells, two 256 x 32 SRAM
+macros (the table RAM, which now has a reader and is kept), 746 um2, worst
+slack 1,814.2 ps (register to output). The macrocell's 32 lanes (``make
+syn-block-vec_fnu SYN_PARAMS_vec_fnu=LANES=32`` with ``FLATTEN=0``: the
+hierarchy kept, one lane mapped once and used 32 times, no optimization
+across module ports): 582,408 cells (43,503 flops), 72,600 um2, worst slack
+1,085.2 ps (register to register; input to register 1,114.8 ps, register to
+output 1,782.0 ps). Of a lane's 17,000 cells there, 7,560 are its own logic
+(the two slot selects with their registers and the word select), 6,940 the
+multiplier and adder, 840 the decode; the working set is 28,150. The slot
+selects are the cost of full-rate lookup of two regions: the unit is about
+11% of the area of the macrocell synthesized without it (666,000 um2,
+synthesis page).
 
 What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
 and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
