@@ -1041,8 +1041,10 @@ hierarchy kept, one lane mapped once and used 32 times, no optimization
 across module ports): 582,408 cells (43,503 flops), 72,600 um2, worst slack
 1,085.2 ps (register to register; input to register 1,114.8 ps, register to
 output 1,782.0 ps). Of a lane's 17,000 cells there, 7,560 are its own logic
-(the two slot selects with their registers and the word select), 6,940 the
-multiplier and adder, 840 the decode; the working set is 28,150. The slot
+(the two slot selects with their registers and the word select), 7,015 the
+multiplier and adder, 1,400 the rest of the evaluation (``c0``, class and
+aux registers, ``scale2``), 840 the decode, 194 ``tau``; the working set is
+28,150. The slot
 selects are the cost of full-rate lookup of two regions: the unit is about
 11% of the area of the macrocell synthesized without it (666,000 um2,
 synthesis page).
