@@ -457,6 +457,19 @@ reg2out 1,424.0, reg2reg 896.3), 23,440 cells, 2,960 um2 (16,795 cells
 before the VEC path). The input conversion's INT32 rounding register and the
 readers' wider word counts were not rerun as blocks of their own.
 
+The whole vector unit as a block (``make syn-block-vector``, ``nh_vector``
+with the smallcell parameters, its function table as a macro, 40% port
+delay as for the units), run on this design: 290,306 cells, 2 macros,
+37,200 um2, worst slack -53.1 ps (VIOLATED, in2reg: from ``dr_valid``, 1,000
+ps after the edge, through register 1's data select into the 32-bit bias
+add of a lane; in2out 33.7, reg2out 1,315.8, reg2reg 698.9). Before the
+data selects were taken from ``dr_valid`` and ``dr_ready`` alone the same
+path started at ``abort_req`` and missed by 209.9 ps. At the top level
+``dr_valid`` leaves a flop of the accumulator, so the 40% input delay is the
+pessimistic bound of the block flow; the path is not fixed in the RTL (the
+drain's bias add ahead of the select, or a register on the drain input,
+would remove it).
+
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:

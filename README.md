@@ -182,7 +182,9 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | DMA alone (smallcell), with the keep-list readers, before the staging-buffer rework | 135,454 cells, slack 180.6 ps | `make syn-block-dma` |
 | SELECT engine (smallcell): whole, importance tables, selector | 34,970 cells, +211.5 ps; 16,701 cells, +101.6 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16; 4x4 array with BF16 | 7,385 cells (2,821 INT8 only), 1,306.3 ps; 54,742 cells (21,438), 1,115.9 ps | `make syn-block-pe_pair`, `-array_small` |
-| vector lane with the FP32 path; function-table load engine | 16,795 cells (8,667 INT8 only), 919.6 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit) | 56,121 cells, 7,302 um2, 887.1 ps | `make syn-block-vec_eng` |
+| whole vector unit (smallcell, 40% port delay) | 290,306 cells, 2 macros, 37,200 um2; -53.1 ps (VIOLATED, in2reg: `dr_valid` through register 1's data select into the bias add; reg2reg 698.9 ps) | `make syn-block-vector` |
 | whole smallcell | 460,467 cells, 28 SRAM macros, 74,100 um2; `clk` 685.1 ps on flop endpoints (late clock-gate enables borrow into their latch, gating checks 1,002.2 ps), `clk_reg` 5,753.0 ps (343,762 cells at the start of this release, 289,364 after the command processor and staging-buffer rework) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (final design) | 3,467,770 cells, 134 SRAM macros, 666,000 um2; `clk` -1,662.5 ps (VIOLATED): from a drain shift register copy through the drained accumulators into the checksum tree of `nh_accum` (the drain bank select at -2,204.4 ps and the injection broadcast at -3,078.1 ps, the worst paths of two earlier runs, are fixed in the RTL); `clk_reg` 5,753.0 ps | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
@@ -325,6 +327,14 @@ Weaknesses:
   re-entry and the row-reduction control are the parts to move out).
 - `array_busy` stays high while a VEC item holds an output slot (the slots
   are shared and not tagged by kind for busy).
+- `make syn-block-vector` (the whole vector unit, 40% port delay) misses
+  2,500 ps by 53.1 ps on `dr_valid` through register 1's data select into
+  the lanes' bias add (an input-delay bound; at the top level `dr_valid`
+  leaves a flop). Not fixed in the RTL.
+- The macrocell was not simulated with the stream engine: its model did not
+  finish building in the time available, so `test_matmul_target` was not
+  rerun (last figure 32,904 cycles before this work) and the VEC operations
+  ran in the smallcell only.
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
   slots for bank conflicts (7 before); the matmul target still passes.
 - The smallcell DMA keeps at most 64 read beats in flight (16-beat bursts,
