@@ -88,11 +88,23 @@ rtl/vector/nh_vec_fpadd.v
 rtl/vector/nh_vec_fpmul.v
 rtl/vector/nh_vec_fpcvt.v
 rtl/vector/nh_vec_ftab.v
+rtl/vector/nh_vec_ftws.v
+rtl/vector/nh_vec_fnu_dec.v
+rtl/vector/nh_vec_fnu_tau.v
+rtl/vector/nh_vec_fnu_eval.v
+rtl/vector/nh_vec_fnu_lane.v
+rtl/vector/nh_vec_fnu_row.v
+rtl/vector/nh_vec_fnu.v
 rtl/vector/nh_vec_lane.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_src.v
 rtl/vector/nh_vec_unpack.v
 rtl/vector/nh_vec_incvt.v
+rtl/vector/nh_vec_red_fmax.v
+rtl/vector/nh_vec_red_lane.v
+rtl/vector/nh_vec_red_cadd.v
+rtl/vector/nh_vec_red.v
+rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v

@@ -45,7 +45,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # (a flop's clock-to-output and local wiring). The bank has the smallcell
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
-SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt spad_bank cmdproc fault_mgr \
+SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
+              vec_eng vector vec_fnu vec_fnu_lane vec_ftws vec_red spad_bank cmdproc fault_mgr \
               dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
@@ -75,6 +76,31 @@ SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
 SYN_PARAMS_vec_incvt   := VEC_LANES=4
 SYN_PORT_PCT_vec_incvt := 10
+SYN_TOP_vec_eng        := nh_vec_eng
+SYN_PARAMS_vec_eng     := ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_PORT_PCT_vec_eng   := 10
+# The whole vector unit, smallcell parameters, its function table as a
+# macro; it sits between registered unit ports, so 40% as for the units.
+SYN_TOP_vector         := nh_vector
+SYN_PARAMS_vector      := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_PORT_PCT_vector    := 40
+SYN_RAMS_vector        := 1
+# Function evaluation unit: the whole unit with the smallcell's 4 lanes, one
+# of its lanes and its working set (inside the vector unit: 10%).
+SYN_TOP_vec_fnu        := nh_vec_fnu
+SYN_PARAMS_vec_fnu     := LANES=4
+SYN_PORT_PCT_vec_fnu   := 10
+SYN_TOP_vec_fnu_lane   := nh_vec_fnu_lane
+SYN_PARAMS_vec_fnu_lane :=
+SYN_PORT_PCT_vec_fnu_lane := 10
+SYN_TOP_vec_ftws       := nh_vec_ftws
+SYN_PARAMS_vec_ftws    :=
+SYN_PORT_PCT_vec_ftws  := 10
+# Row-reduction unit, smallcell lanes; the macrocell figure is the same block
+# with SYN_PARAMS_vec_red="LANES=32 TAG_W=8" on the command line.
+SYN_TOP_vec_red        := nh_vec_red
+SYN_PARAMS_vec_red     := LANES=4 TAG_W=8
+SYN_PORT_PCT_vec_red   := 10
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
 SYN_PORT_PCT_spad_bank := 10

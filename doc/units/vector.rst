@@ -17,21 +17,19 @@ event ports, "Compute path"), with the tile information's input format
 Built for the standalone vector commands (specified in "VECTOR commands",
 "Function table" and "Vector numerics" of :doc:`../descriptors`): the
 function table RAM with FTAB_LOAD, its loaded bits and poison handling, the
-descriptor checks of VEC and FTAB_LOAD, and the not-loaded check of a VEC
-(status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event); see "Function table"
-and "VECTOR commands" below.
+descriptor checks of VEC and FTAB_LOAD, the not-loaded check of a VEC
+(status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event), and the VEC stream
+engine with the elementwise operations CVT, ADD, MUL, AFFINE (with and
+without PCOL), REQUANT, EXP, RECIP and RSQRT (through the function
+evaluation unit), the row reductions RMAX and RSUM (through the row-reduction
+unit), the FP32 clip, the output stage and row-major and transposed stores;
+see "Function table", "VECTOR commands", "VEC stream engine" and "Function
+evaluation and row reductions" below.
 
 Not built in this release:
 
-* the VEC operations themselves (of the VEC stream engine only the operand
-  reader ``nh_vec_src``, the vector former ``nh_vec_unpack`` and the input
-  conversion ``nh_vec_incvt`` are built, not instantiated: "VEC operand
-  reader" below): the read side of the function table and
-  the lanes' table evaluation of exp, GELU, SiLU, reciprocal and reciprocal
-  square root, the VEC stream engine (operand reads, input conversion), the
-  elementwise operations, the row reductions, softmax, layer norm and
-  transposed stores. Their planned structure is in "Planned: function table
-  evaluation and VEC operations" below. A VEC that passes the descriptor and
+* the VEC operations SILU, GELU, SOFTMAX and LAYERNORM (multi-pass items
+  and the three row passes). Such a VEC that passes the descriptor and
   region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
   fault event and writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
@@ -67,16 +65,21 @@ nh_vec_fpadd     FP32 adder of the lane, also INT32 to FP32 conversion (four
 nh_vec_fpmul     FP32 multiplier of the lane (three registers)
 nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
                  the INT8 pre-value (two registers)
-nh_vec_store     output slots, store packing and byte masks, VEC scratchpad
-                 request registers, slot credits, ARRAY completion
-nh_vec_src       VEC operand reader (not instantiated in this release): row
-                 walk of one operand through the VEC scratchpad lanes, tag
-                 delay lines, response FIFOs, beat output
-nh_vec_unpack    VEC beats to lane vectors (not instantiated in this
-                 release): gathers or cuts beats into vectors of
-                 ``VEC_LANES`` raw elements with element enables
-nh_vec_incvt     VEC input conversion (not instantiated in this release):
-                 INT8, BF16 and FP32 elements to FP32 operands, INT32 flagged
+nh_vec_store     output slots, store packing and byte masks (row-major and
+                 transposed), VEC scratchpad request registers, slot
+                 credits, ARRAY and VEC completion
+nh_vec_eng       VEC stream engine: command fields, the walks of A, B and
+                 P, their read port sharing, P gather, join, lane operands,
+                 store addresses, poison
+nh_vec_src       VEC operand reader (three in ``nh_vec_eng``): row walk of
+                 one operand through the VEC scratchpad lanes, tag delay
+                 lines, response FIFOs, beat output
+nh_vec_unpack    VEC beats to lane vectors (three in ``nh_vec_eng``):
+                 gathers or cuts beats into vectors of ``VEC_LANES`` raw
+                 elements with element enables
+nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng``): INT8,
+                 BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
+                 the integer (REQUANT)
 ================ ==============================================================
 
 Parameters
@@ -505,9 +508,13 @@ one is held). At acceptance it decodes the descriptor:
   KL_HEADS). Then the regions of the OP ("Regions used") are compared with
   the loaded bits at acceptance; the VEC waits for every older FTAB_LOAD in
   the command processor, and a load sets its bits two cycles before its
-  completion, so the bits seen are those of every older load.
+  completion, so the bits seen are those of every older load. A legal VEC
+  whose regions are loaded and whose OP the stream engine runs (CVT, ADD,
+  MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX, RSUM) is held while
+  ``nh_vec_eng`` runs it ("VEC stream engine" below) and completes one
+  cycle after its last item's slot is freed, with OK or POISON.
 
-Every command but a legal FTAB_LOAD enters the pipeline as a token in the
+Every other command enters the pipeline as a token in the
 first cycle in which no drain vector and no ARRAY token enters, which the
 VECTOR window (above) guarantees within ``VEC_WIN`` cycles. The token moves
 through a delay line of five registers of its own (it carries no data and
@@ -523,12 +530,13 @@ descriptor error          DESC_ERR    ``NH_FLT_DESC``: opcode in bits 7:0, queue
                                       slot (``cmd_tag``) in bits 11:8
 region never loaded       FTAB        ``NH_FLT_FTAB``: missing regions in bits
                                       3:0, OP in bits 15:8, slot in bits 19:16
-legal VEC (not built)     NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
+legal VEC, OP not built   NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
+                                      (SILU, GELU, SOFTMAX, LAYERNORM)
 ========================= =========== ==========================================
 
 The engine does not receive the descriptor's address. ``busy`` is high while a
-VECTOR command is held, loading or in the pipeline; ``progress`` pulses with
-each completion. A second command can be accepted while the first token is in
+VECTOR command is held, loading, running or in the pipeline; ``progress``
+pulses with each completion and with each VEC item entering the pipeline. A second command can be accepted while the first token is in
 the pipeline, so tokens are at least two cycles apart; a load completes at
 least 64 cycles after its acceptance, so a load and a token never complete in
 one cycle and completions stay in command order.
@@ -650,7 +658,13 @@ too (``make syn-block-vec_ftab``, smallcell scratchpad size, 10% port
 delay): 560 cells, 87 um2, worst slack 1,812.1 ps (register to out); its RAM
 has no reader in this release and is removed by synthesis, so no macro is
 counted. The lane, rerun on the same design, is unchanged (919.6 ps, 16,795
-cells). The rest of the unit is timed inside the whole configuration.
+cells). With the VEC floating-point path (its multiplier, adder, addend delay
+and the FP32 clip in front of the output conversion; same flow, run on this
+design): 23,440 cells, 2,960 um2, worst slack 841.5 ps (in to register;
+register to register 896.3 ps, register to out 1,424.0 ps, in to out
+1,297.2 ps), so the VEC path costs about 6,600 cells and 840 um2 per lane
+(4 lanes in the smallcell, 32 in the macrocell). The rest of the unit is
+timed inside the whole configuration.
 
 Checkers
 --------
@@ -671,22 +685,240 @@ and response counts within the load, RAM writes only for a response, the
 loaded bits set only for the load's own regions at the end of a load
 without poison or abort and cleared only when a load starts; scratchpad requests stable until granted, none under
 abort, no write without a byte enable; slot occupancy within ``SLOTS``,
-each item's slot count between 1 and ``NB32``. The
+each item's slot count between 1 and ``NB32`` (``2 * NB32`` for a
+transposed VEC item). For the stream engine: one source per cycle among the
+drain, the ARRAY token, the VECTOR token, the VEC item and the function
+re-entry; a VECTOR token and a VEC item never wait together; in the VECTOR
+slot a waiting VEC item with slot credit enters; a re-entry cycle has no
+drain vector; every read response is due to exactly one of the parameter
+reads, the table reads and the engine's walks; one VECTOR command held,
+loading or running at a time, and a VEC never completes with a token.
+The
 unit has no test bench of its own; its results are checked at the top level
 against the reference model and onnxruntime (random GEMM, convolution and
 depthwise convolution tests). The floating-point path cannot be reached at
 the top level in this release (the operand sequencer rejects its formats),
 so no test in the suite exercises it yet.
 
-VEC operand reader (built, not wired)
--------------------------------------
+VEC stream engine
+-----------------
+
+``nh_vec_eng`` runs a VEC of the operations CVT, ADD, MUL, AFFINE (with or
+without PCOL) and REQUANT, row-major or with TRANSPOSE. ``nh_vec_cmd``
+decodes the descriptor at acceptance; a legal VEC of one of these operations
+whose regions are loaded is held (``vrun``, ``cmd_ready`` low) while the
+engine runs it: the engine samples the descriptor in the accepting cycle
+(``veng_load``) and starts its walks in the next (``veng_start``). The
+command completes one cycle after the store frees the slot of its last item
+(``vec_cpl_valid``), with OK, or POISON and an ``NH_FLT_POISON`` event whose
+``flt_info`` is the byte address of the first poisoned word. Every other
+legal VEC still completes as a token with ``NH_ST_NO_ENGINE``.
+
+Walks. Three operand readers ``nh_vec_src``, each followed by a vector
+former ``nh_vec_unpack``:
+
+=== ================================== ========== ================ ===========
+    Tensor                             Row stride Words per row    Element
+=== ================================== ========== ================ ===========
+A   ``A_ADDR``, ROWS rows              A_STRIDE   ``ceil(COLS *    A_FMT
+                                                  size / 8)``
+B   ``B_ADDR`` (ADD, MUL)              B_STRIDE,  as A, B's size   B_FMT
+                                       or 0 for
+                                       B_MODE 2
+P   ``P_ADDR`` (AFFINE with PCOL,      0 (read    COLS (pairs) or  4 bytes
+    REQUANT), once per row of A        again per  ``2 * COLS``
+                                       row)       (records)
+=== ================================== ========== ================ ===========
+
+A and B pass the input conversion ``nh_vec_incvt`` (two registers: INT8,
+BF16 and FP32 as before; INT32 becomes ``fl(value)``, rounded to nearest
+even in the second register, or stays the integer for REQUANT). P's words
+are taken as they are: a P vector is ``VEC_LANES`` words, and the P gather
+collects the two (pairs) or four (records) P vectors of one A vector, fewer
+at the end of a row (the row's last A vector needs no more). Per lane ``e``
+the pair of column ``c`` is words ``2e`` and ``2e + 1`` of the gathered
+vectors, the record words ``4e`` (bias), ``4e + 1`` (multiplier) and byte 0
+of ``4e + 2`` (shift, stored as 63 when 64 or more as for the ARRAY
+records); these are wiring, no multiplexer.
+
+Read port. The three readers share each scratchpad lane's request register
+of ``nh_vec_store`` through an operand read port (``ord_*``): per lane a
+round robin picks the reader, the store's request register takes the read
+(a third kind of request beside the parameter reads and the output writes;
+it shares the table reads' turn flag, since a table load and a VEC never run
+together), and the grant is routed to the reader that owns the register. So
+operand reads and output writes alternate when both wait, and neither
+starves the other; parameter reads of the drain still go first.
+
+Join. An item is ready when A's vector, B's (ADD, MUL) and the gathered P
+vectors (PCOL, REQUANT) are all present; it is taken when ``nh_vector``
+injects it. Per lane the item carries ``x`` (A's element), ``m`` and ``a``:
+
+============== ========================== ===================================
+OP             m                          a
+============== ========================== ===================================
+CVT            1.0                        -0
+ADD            1.0                        y (B's element)
+MUL            y                          -0
+AFFINE         SCALE, or the pair's s     BIAS, or the pair's b
+REQUANT        the record's multiplier    the record's bias (shift beside)
+============== ========================== ===================================
+
+Datapath choice. The drain's floating-point path adds and then multiplies;
+AFFINE needs ``fl(fl(x * s) + b)``, the other order. The VEC items get a
+floating-point path of their own in each lane, beside registers 2 to 8:
+a multiplier ``nh_vec_fpmul`` (registers 2 to 4) and an adder
+``nh_vec_fpadd`` (registers 5 to 8), ``t = fl(fl(x * m) + a)``, with ``a``
+carried beside the multiplier. For every OP of the table the two ``fl``
+give exactly the specified result: ``x * 1.0`` and ``z + (-0)`` are exact
+(``-0 + -0 = -0``, ``+0 + -0 = +0``), and only NaN payloads change (to the
+canonical NaN). The path has the latency of the drain's, so every item
+still takes ten registers and the items leave in order. Its cost per lane is
+one more FP32 multiplier and adder and 96 bits of addend delay (see
+"Timing" for the lane's figures). REQUANT takes the integer path with the
+record's bias, multiplier and shift exactly as an ARRAY tile (the bias is
+always added); a CVT to FP32 without CLIP_EN stores ``x`` bit for bit (a
+NaN keeps its payload, as the model's ``t = x``), so it takes the integer
+path as an INT32 pass (multiplier 1) of the converted word.
+
+FP32 clip. Between the adder's register 8 and the output conversion's
+register 9 (combinational, in front of its shifter): ``t1 = CLIP_LO`` when
+``t < CLIP_LO``, then ``CLIP_HI`` when ``t1 > CLIP_HI``, under the order of
+the keys ``s ? ~v : v | 2^31`` (so ``-0 < +0``), each comparison false with
+a NaN operand; bounds with a zero exponent field are zeros of their sign.
+The second comparison is taken on ``t`` or, when ``t`` was replaced, on
+``CLIP_LO`` (``CLIP_LO > CLIP_HI``, computed once per command), so both
+comparisons run in parallel. The output stage is the drain's: FP32, BF16,
+INT32 or ``int32(t) + OUT_ZP`` saturated (the thresholds of the integer
+path, formed per command from OUT_ZP and OUT_SIGNED, and for REQUANT with
+CLIP_EN from QCLIP_LO and QCLIP_HI).
+
+Source and rates. Items enter register 1 in cycles that the drain and the
+ARRAY tokens leave free, against slot credits (1 slot INT8, ``NB16`` BF16,
+``NB32`` INT32 and FP32, ``2 * NB32`` transposed), and the VECTOR window
+reserves one cycle in 16 for a waiting item as for a token: a VEC runs
+beside a streaming drain at one item per 16 cycles at least. The scratchpad
+lanes move reads and writes together, so a VEC runs at the rate of
+"Rates" of the VECTOR commands, less the cycles of the drain's writes:
+INT8 to INT8 one vector per two cycles, FP32 to FP32 one per ``2 * NB32``
+cycles.
+
+Store. A row-major item is its vector's ``RPV`` groups of ``ARRAY_COLS``
+elements, stored as the rows of a tile: group ``k`` of the vector at column
+``c0`` of row ``r`` starts at byte ``C_ADDR + r * C_STRIDE + (c0 + k *
+ARRAY_COLS) * size``, with its own column count (the store's column count is
+per row since this release). ``c0 * size`` is a multiple of 8 except for
+INT8 in smallcell (4 lanes), whose odd vectors move to bytes 4..7 of the
+word (the store's half-word path of 4-column tiles).
+
+TRANSPOSE: element ``(r, c)`` at ``C_ADDR + c * C_STRIDE + r * size``. Each
+element of a vector is one word of its own, with the byte mask of its
+``size`` bytes at byte ``(r * size) mod 8``: a transposed item takes ``2 *
+NB32`` slots (``VEC_LANES / L`` beats of ``L`` words), lane ``j`` of beat
+``i`` writing element ``i * L + j`` at word ``base + (i * L + j) *
+C_STRIDE / 8``. The offsets ``k * C_STRIDE / 8`` (``k < VEC_LANES``) are
+formed once per command at start; ``base`` walks by ``VEC_LANES *
+C_STRIDE / 8`` per vector and, per row, by ``size`` bytes. Every word is a
+partial write (a read-modify-write in the bank), one element per lane and
+cycle: a transposed VEC runs at ``L`` elements per cycle, slower than the
+corner-turn buffer of "Planned: function table evaluation and VEC
+operations", which is not built.
+
+Poison. A poisoned word stops its reader at that beat and arrives at the
+join as a vector with the poison flag. The first such item is not injected;
+the engine reads the other walks to their end and drops their vectors (so
+every reader is idle for the next command), then injects one item with no
+row enabled that carries the completion with POISON. Items before the
+poisoned one are written, nothing after it: for a word of row ``r`` the rows
+before ``r`` are written and of row ``r`` the vectors before the one that
+reads the word.
+
+Abort. The readers, formers, conversions, the P gather, the join and the
+counters clear in the first cycle; the readers' delay lines are not cleared,
+and ``quiesced`` waits for them (``eng_active``). Busy and progress:
+``busy`` stays high while the VEC is held; ``progress`` pulses with every
+item entering the pipeline and with the completion (a long VEC keeps the
+watchdog fed). ``array_busy`` counts only ARRAY items in the pipeline; the
+output slots are shared, so a slot held by a VEC item keeps ``array_busy``
+high too.
+
+Function evaluation and row reductions
+--------------------------------------
+
+The function evaluation unit ``nh_vec_fnu`` and the row-reduction unit
+``nh_vec_red`` have pages of their own sections below; this section is how
+the stream engine and the pipeline use them.
+
+EXP, RECIP, RSQRT. A function item takes two passes through register 1. The
+first pass forms the argument in the VEC floating-point path: EXP ``t =
+fl(x * LOG2E)`` (``m = LOG2E = 0x3FB8AA3B``, ``a = -0``), RECIP and RSQRT
+``x`` (``m = 1.0``, ``a = -0``; ``x * 1.0 + -0`` is ``x`` exactly, NaN made
+canonical, which the evaluation maps to NaN anyway). In register 8 the
+argument goes to ``nh_vec_fnu`` (``in_valid``, the command's function code)
+and the item leaves the pipeline (it writes no slot). Its metadata moves in
+a delay line of ``FNU_LAT`` registers (the unit's parameter), so when the
+unit's result comes out, exactly ``FNU_LAT`` cycles later, it re-enters
+register 1 as a second pass with that metadata: ``x = y``, ``m = 1.0``,
+``a = -0`` (so ``t = y``), then the FP32 clip and the output stage. That
+cycle is kept free: ``dr_ready`` is low in it (computed a cycle ahead from
+the delay line), and no ARRAY token, VECTOR token or VEC item enters in it.
+The output slots are reserved at the first pass and the second costs none,
+so no credit is needed at re-entry; items of one command leave in order
+(every first pass takes the same ``8 + FNU_LAT`` cycles to its re-entry).
+A function VEC therefore takes two pipeline cycles per vector (the
+scratchpad's words are the tighter bound in both configurations).
+``ws_req`` (with the command's regions: EXP 0001, RECIP 0010, RSQRT 1100)
+pulses when the engine starts, and items enter only while ``ws_ready`` is
+high; ``inv_valid`` pulses with each table load's start with its regions.
+The unit's table read port is wired to ``nh_vec_ftab``; its row path is not
+used (SOFTMAX and LAYERNORM are not built). The POISON item of a function
+VEC waits until no first pass is in flight, so it completes after every
+written vector.
+
+RMAX, RSUM. A's vectors (after the input conversion, with their element
+enables) go to ``nh_vec_red`` with the row's first and last flags (``in_op``
+1 for RMAX, 0 for RSUM), instead of the join; each row's result is an item
+of one element (lane 0) for column 0 of C: element ``r`` at ``C_ADDR + r *
+C_STRIDE``, or with TRANSPOSE at ``C_ADDR + r * size`` (a transposed item of
+one element). The item passes the output stage as a CVT of the result (to
+FP32 without CLIP_EN the word itself, as for CVT). A poisoned vector closes
+its row in the unit (as its last vector); the results of the rows before it
+are written, that row's result is dropped, and then the POISON item
+completes the command.
+
+Not built: SILU and GELU (multi-pass items through the lane and the
+function unit), SOFTMAX and LAYERNORM (three passes per row with the row
+path's ``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
+NO_ENGINE.
+
+What was run on the stream engine: Verilator ``-Wall`` and slang on both
+configurations, the format check, ``make syn-block-vec_eng`` and ``make
+syn-block-vec_lane`` (figures in "Timing" and :doc:`../synthesis`). In the
+suite (smallcell), the drain tests named gemm, conv, requant,
+``int8_fp_outputs`` and bf16, ``test_desc_errors`` and ``test_vec_poison``
+pass with the engine wired; ``test_vec_ops``, ``test_vec_ftab``,
+``test_vec_ftab_bounds`` and ``test_vec_abort`` still fail (they run SILU,
+GELU, SOFTMAX or LAYERNORM), and ``test_vec_ftab_checks``,
+``test_vec_drain_wait`` and ``test_vector_during_drain``, which expect a
+legal CVT to complete with NO_ENGINE, now fail (known failures, with their
+reasons). Scratch simulations outside the suite (not a verification) ran
+every elementwise OP with every A format and output format, ADD and MUL
+with mixed formats and both B modes, AFFINE scalar with clip and per-column,
+REQUANT in both signednesses with byte clip, all of them also transposed,
+EXP, RECIP and RSQRT (with a transposed BF16 output, an INT8 output with
+clip and an INT32 output), RMAX and RSUM (transposed, clipped, INT8 and
+INT32 outputs), each over rows of ``3 * VEC_LANES + 1`` elements against the
+model bit for bit, and a poisoned A word in an ADD, an EXP and an RSUM (rows
+before it written, nothing after, POISON status and events), in the
+smallcell.
+
+VEC operand reader, vector former and input conversion
+------------------------------------------------------
 
 ``nh_vec_src`` reads one operand tensor of a VEC (A, B or the per-column
-records) for the stream engine of "Planned: function table evaluation and
-VEC operations" below. It is in the file list, linted, synthesized alone and
-carries a bound checker, but no unit instantiates it in this release: the
-input conversion, the pipeline source, the VEC store and the completion that
-would consume its beats are not built, so no top-level test reaches it.
+records) for the stream engine above (three instances in ``nh_vec_eng``).
+Its words per row take 17 bits (a row of REQUANT records is ``2 * COLS``
+words).
 
 Walk. The owner starts a walk (``start``, taken only while ``idle``) with the
 word address of row 0 (``X_ADDR / 8``), the row stride in words
@@ -744,8 +976,8 @@ comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
 file): the output register holds its vector under back-pressure, the element
 enables are a non-empty prefix, a beat is taken only into a free buffer or one
 that gives its last vector in that cycle, and the configuration is loaded only
-while no beat is held. Since none of these modules is instantiated, their
-checkers run in no test of the suite.
+while no beat is held. The three modules are instantiated in ``nh_vec_eng``,
+so their checkers run in every top-level test.
 
 Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row
 into lane vectors of ``VEC_LANES`` elements of the operand's size (1, 2 or 4
@@ -769,11 +1001,14 @@ Input conversion. ``nh_vec_incvt`` turns the raw elements into the lanes'
 operands as "Input conversion" of the VECTOR commands asks: INT8 in its
 signedness to FP32 exactly (leading-one normalization of the magnitude), BF16
 widened, FP32 as it is, each with a zero exponent field giving zero of its
-sign. INT32 leaves as the integer with ``out_int`` set: its ``fl()`` is the
-lane adder's INT32 conversion (and REQUANT takes the integer itself). One
-pipeline register; ``in_ready`` is high while the register is empty or taken
-in that cycle. Checker ``nh_vec_incvt_chk``: the register holds its vector
-under back-pressure and takes one only when free.
+sign. INT32 becomes ``fl(value)``: register 1 holds the magnitude and its
+leading-zero count, register 2 the normalized significand rounded to
+nearest even (the exponent is 158 minus the count; ``2^31`` is exact); with
+``int_raw`` (REQUANT) the integer leaves as it is with ``out_int`` set. Two
+pipeline registers; ``in_ready`` is high while the first is empty or moves
+on in that cycle. Checker ``nh_vec_incvt_chk``: the output register holds
+its vector under back-pressure, and a vector is taken only when the first
+register is free or moves on.
 
 What was run: Verilator ``-Wall`` and slang on the three modules alone with the
 macrocell (``VEC_SP_LANES`` 4, 512 KiB, 32 lanes) and smallcell (1, 16 KiB,
@@ -795,6 +1030,498 @@ INT8 value in both signednesses against the value's float64 widened to FP32,
 random FP32, BF16 and INT32 words); it is not part of the suite and is not a
 verification of them: no test of the suite covers them.
 
+Row reduction unit
+------------------
+
+``nh_vec_red`` forms one FP32 result per row of a VEC row operation: the
+row sum (RSUM, and the sums of SOFTMAX pass 2 and of both LAYERNORM passes)
+and the row maximum (RMAX, SOFTMAX pass 1), bit for bit in the order of
+"Vector numerics" of :doc:`../descriptors`. It is in the file list, linted,
+synthesized alone and carries a bound checker; the VEC stream engine
+instantiates it, and until it does no test of the suite reaches it.
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_vec_red       control: row walk, two sets of partial registers and their
+                 states, combination schedule, in-order results, output
+                 buffer, abort and idle; instances of the parts below
+nh_vec_red_lane  one lane (``LANES`` instances): accumulation adder
+                 (``nh_vec_fpadd``), two sets of four FP32 partial registers,
+                 bypass, running maximum, combination write and read ports
+nh_vec_red_cadd  one combination adder (``LANES / 2`` instances, one per lane
+                 pair): one-hot operand multiplexers of the schedule's steps,
+                 ``nh_vec_fpadd``, valid pipeline
+nh_vec_red_fmax  larger of two FP32 values (-0 < +0, NaN above everything)
+================ ==============================================================
+
+Interface. Parameters ``LANES`` (``VEC_LANES``: 32 macrocell, 4 smallcell;
+a power of two from 4 to 32, checked at elaboration) and ``TAG_W`` (at least
+1). Ports:
+
+* ``clk``, ``rst`` (synchronous, active high); ``abort_req`` (clears every
+  control register in the first cycle) and ``idle`` (a flop: no row held,
+  no combination running, no result buffered), the owner's quiesce
+  condition.
+* Input: ``in_valid``, ``in_ready`` (a flop), ``in_op`` (0 SUM, 1 MAX,
+  taken with the row's first vector), ``in_first`` and ``in_last`` (first
+  and last vector of a row; a row of one vector has both), ``in_en``
+  (``LANES`` element enables: element ``e`` of vector ``v`` of the row is
+  column ``c = v * LANES + e``; a disabled element, past COLS, adds nothing),
+  ``in_data`` (``LANES * 32`` bits, element ``e`` in bits ``32e`` and up,
+  FP32 after input conversion) and ``in_tag`` (``TAG_W`` bits, taken with
+  the row's first vector and returned with its result).
+* Output: ``out_valid``, ``out_ready``, ``out_value`` (FP32) and ``out_tag``,
+  all from flops (the head of a two-entry buffer); one result per row, in
+  row order.
+
+``in_ready`` is high during every row; it is low only between rows, while
+the set that the next row would use still holds an earlier row (the
+end-of-row combination of short rows catching up, or results held by
+``out_ready``). A row's first vector is the vector after a last one (or
+after reset or abort); the checker asserts that ``in_first`` agrees. A
+row that has to end early (a poisoned read) ends with ``in_last`` on the
+vector in hand; its result still comes out in order, with its tag, for the
+owner to drop.
+
+Accumulation. A row uses one of two sets of partial registers (rows
+alternate). Lane ``j`` holds the partials ``P_j``, ``P_{j+N}``,
+``P_{j+2N}`` and ``P_{j+3N}`` (``N = LANES``) as partials 0 to 3 of the
+set. Vector ``v`` of a SUM row enters the lane adder as ``fl(P_k + x)``
+with ``k = v mod 4`` (``NH_VEC_RED_DEPTH`` = 4; a two-bit counter), with
+``+0`` in place of ``P_k`` for the first four vectors (the partials start at
+``+0``) and ``-0`` in place of a disabled element (``x + (-0) = x`` for
+every ``x``, so the partial is unchanged, and ``+0 + (-0) = +0``). The adder
+has four registers, so the result is written to the partial in cycle
+``t + 4``; the next vector of that partial is taken in ``t + 4`` at the
+earliest, and in that cycle it takes the adder output instead of the
+register (bypass). A gap in the input changes nothing: the partial of a
+vector is its index, not its cycle. The partials that no vector reached
+(rows of fewer than four vectors) are left as they are and read as ``+0``
+by the combination (three used bits per set), so no register is cleared
+and none relies on its reset value.
+
+For a MAX row the element (``-inf`` when disabled) passes the same adder
+with ``-0``: the result is the element with a subnormal made zero of its
+sign and a NaN made ``0x7FC00000``, four cycles later, in step with the SUM
+writes. Partial 0 then keeps the larger of its value and that result (the
+first vector of the row loads it), under the order of ``max`` in "Vector
+numerics": on the adder's results that order is the unsigned order of a
+key (sign set: all bits inverted; else the sign bit set), in which ``-0 <
++0`` and the canonical NaN lies above ``+inf``, so one 32-bit compare per
+lane gives ``NaN if any element is NaN``. Because both kinds of row write
+their partials four cycles after the vector, the rows of one set are
+written in order whatever their kinds.
+
+Sets. Each set is FREE, ACC (its row accumulating: from the first vector),
+FULL (the last vector's result written; the row waits for the combination)
+or COMB (the combination reads it). A first vector is taken only into a FREE
+set, so the accumulating row and the combined row are always in different
+sets, and a partial write and a combination write never meet on a register
+(asserted). A SUM row's set is released after the pair step (step 11 below:
+the tree reads adder outputs only); a MAX row's set when its result is read.
+
+Combination of a SUM row. ``LANES / 2`` adders; adder ``i`` serves lanes
+``a = 2i`` and ``b = 2i + 1`` of the row's set, and its operands come from
+one-hot multiplexers (five inputs for the first operand, six for the
+second) selected by the step. The schedule, in cycles after the start (step
+0), is fixed:
+
+======== ===================================================================
+Step     Operation of adder ``i``
+======== ===================================================================
+0, 1     ``X = fl(P_0 + P_1)`` of lane a, then of lane b
+2, 3     ``Y = fl(P_2 + P_3)`` of lane a, then of lane b
+4, 5     X of lane a, then of lane b, written to partial 0 of its lane
+6, 7     ``S = fl(X + Y)`` of lane a, then of lane b (X from partial 0, Y the
+         adder output of that cycle)
+10       S of lane a written to partial 0 of lane a
+11       ``fl(S_a + S_b)``: level 1 of the lane tree (``S'_i``)
+7 + 4l   level ``l`` of the tree (``l`` = 2 .. log2 N): adder ``i < N / 2^l``
+         adds the outputs of adders ``2i`` and ``2i + 1``
+11 + 4 * the result leaves adder 0 (step 19 for 4 lanes, 31 for 32)
+log2 N
+======== ===================================================================
+
+These are exactly the adds of "Vector numerics": ``S_j = fl(fl(P_j +
+P_{j+N}) + fl(P_{j+2N} + P_{j+3N}))`` and the pairwise tree ``S'_i =
+fl(S_{2i} + S_{2i+1})`` level by level, each add with its operands in the
+specified roles. Every operand is a register (a partial or an adder
+output), so an add has only its operand multiplexer in front of the adder's
+first register.
+
+Combination of a MAX row: the lane maxima are in partial 0 of the set; in
+each of the steps 0 to ``log2 N - 1`` the ``N / 2`` comparators write
+partial 0 of lane ``i`` with the larger of lanes ``2i`` and ``2i + 1``
+(all at once, in place), so after ``log2 N`` steps lane 0 holds the row
+maximum, which is read at step ``log2 N``. The maximum does not depend on
+order.
+
+Order and start. The sets are combined in row order. A step of the schedule
+is a token in a shift register (one for SUM, ``12 + 4 log2 N`` stages, one
+for MAX, ``1 + log2 N`` stages) that carries its set, so the step decode is
+the stage. A SUM combination starts when the row's set is FULL, the adders
+have issued the last tree level of the previous SUM (starts at least ``8 +
+4 log2 N`` cycles apart: 16 in smallcell, 28 in macrocell) and no MAX is in
+its comparator steps; a MAX starts when no MAX is in its comparator steps
+and at least ``12 + 3 log2 N`` cycles after the previous SUM started, so
+that its result follows every earlier SUM result. Both need a free output entry: a
+counter of rows started and not yet taken from the output is at most 2,
+which also bounds the row tags waiting beside the combination (a two-entry
+queue written at the start and read with the result) and keeps the output
+buffer from overflowing without stopping the schedule.
+
+Rates and latency (from the schedule; ``V`` vectors per row, every vector
+offered at once, ``out_ready`` high):
+
+============================================ =================================
+Event                                        Cycles
+============================================ =================================
+vectors of one row                           one per cycle
+SUM row, last vector taken to ``out_valid``  ``18 + 4 log2 N``: 26 (4 lanes),
+                                             38 (32 lanes)
+MAX row, last vector taken to ``out_valid``  ``7 + log2 N``: 9, 12
+SUM rows in sequence, cycles per row         ``max(V, 8 + 4 log2 N, (V + 17) /
+                                             2)``: ``V`` from 17 vectors (4
+                                             lanes) and from 28 (32 lanes);
+                                             16 and 28 for shorter rows
+MAX rows in sequence, cycles per row         ``max(V, (V + 6 + log2 N) / 2)``:
+                                             ``V`` from 8 (4 lanes) and 11
+                                             (32 lanes) vectors; 4.5 and 6
+                                             for rows of one vector
+============================================ =================================
+
+The ``(V + 17) / 2`` and ``(V + 6 + log2 N) / 2`` terms are the two sets: a
+row's set is free again 18 (SUM) or ``7 + log2 N`` (MAX) cycles after its
+last vector, and the row after next waits for it. Rows longer than the
+combination therefore run at the input rate with the combination hidden
+behind the next row; a row of 128 columns in macrocell (4 vectors) gives one
+SUM result per 28 cycles. The input reaches one vector per cycle only for
+INT8 A; FP32 A arrives at one vector per ``NB32`` cycles ("Rates" of
+:doc:`../descriptors`), which hides the combination of shorter rows.
+
+Cost. The choice was between a second set of partial registers with one
+combination adder per lane and shared adders; the unit has the second set
+(``2 * 4 * LANES`` partial registers of 32 bits) and ``LANES / 2`` shared
+adders; the X and S values of the schedule are held in partial 0 of their
+lane, which the pair's adder has read by then, so there are no hold
+registers. One more adder per lane pair would shorten the schedule
+by two cycles only, the tree levels being the dependent chain. ``make
+syn-block-vec_red`` (4 lanes, ``TAG_W`` 8, 10% port delay, Yosys and
+OpenSTA on ASAP7 at the slow corner, 2,500 ps, before placement): 24,424
+cells, 3,026 um2, worst slack 791.2 ps (input to register, the element
+into the lane adder's alignment; register to register 939.4 ps, register
+to output 2,136.1 ps). One ``nh_vec_fpadd`` synthesized alone the same way is
+2,465 cells, so the six adders are about 15,000 of them. The 32-lane unit (the same block with
+``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`` on the command line): 183,048
+cells, 22,600 um2, worst slack 624.7 ps (input to register; register to
+register 737.7 ps, register to output 2,138.0 ps). Counted at the
+standalone adder's 2,465 cells, the 48 adders make about 118,000 of them;
+the 256 partial registers are 8,192 flops.
+
+Abort and idle. ``abort_req`` returns the row walk, the sets, the stage
+valids, the tokens, the counters and the output buffer to reset in the first
+cycle (a handshake in that cycle is dropped; ``in_ready`` is low from the
+next cycle); the data registers are not cleared, and nothing reads them
+before a new row writes them (the used bits and the first-vector selects
+stand for the start values). ``idle`` is high from the cycle after abort
+rises.
+
+Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
+held under back-pressure; ``in_first`` exactly when no row is open and
+``in_ready`` high within a row; a first vector only into a FREE set, partial
+writes only into an ACC set, combination writes only into a COMB set and
+never from the adders and the comparators at once; at most one SUM token in
+the adders' steps and one MAX token; one result per cycle, always with room
+in the output buffer; never more results than rows, at most two rows in
+combination; ``idle`` only with nothing held; everything clear after abort.
+Since no module instantiates the unit, the checker runs in no test of the
+suite.
+
+What was run: Verilator ``-Wall`` and slang on the unit alone with 4 and 32
+lanes, the elaboration checks of ``make elab`` (no latch, loop, undriven or
+multiply driven net) on the unit alone with 4 and 32 lanes, ``make lint``
+and ``make elab`` (the configurations, which do not instantiate the unit),
+the block synthesis above, and the smallcell top-level test build with the
+checker bound to no instance: the smallcell tests named ``vec`` pass as
+before (the four VEC tests listed as known failures still fail: the
+operations are not wired). A scratch simulation outside the suite (random rows of 1
+to 120 vectors, SUM and MAX mixed, partial last vectors with junk under the
+disabled elements, signed zeros, subnormals, infinities and NaN, random
+input gaps and output back-pressure, aborts in the middle, both lane
+counts, with the checker bound) compared each result with the row sum and
+maximum of the reference model and measured the rates above; it is not part
+of the suite and is not a verification of the unit: the top-level tests of
+RMAX, RSUM, SOFTMAX and LAYERNORM check it once the stream engine is wired.
+
+Function evaluation unit
+------------------------
+
+``nh_vec_fnu`` evaluates ``exp``, ``recip`` and ``rsqrt`` of "Vector
+numerics" in :doc:`../descriptors`, bit exact for every table contents, on
+two paths: the lane path (``LANES`` elements per cycle, for the elementwise
+operations and the per-element passes of SOFTMAX, SILU and GELU) and the row
+path (one scalar at a time, for SOFTMAX's ``recip(l)`` and LAYERNORM's
+``rsqrt(var + EPS)``). It is built, linted, synthesized alone and carries
+bound checkers; the VEC stream engine that instantiates it is not in this
+release, so no top-level test reaches it (and its checkers run in none).
+
+Modules:
+
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_vec_fnu       top: working set, ``LANES`` lane instances and their valid
+                 bits, row path, table read port shared by refills and row
+                 reads
+nh_vec_ftws      working set: two slots of one region each (flops), tags,
+                 the regions of the current command, refill reads
+nh_vec_fnu_lane  one lane: decode, a 64-word select in each slot, evaluation
+nh_vec_fnu_row   row path: decode held while its read waits, read delay
+                 line, evaluation
+nh_vec_fnu_dec   argument decode (``T``, ``k``, ``F``, region, result class)
+nh_vec_fnu_tau   ``tau`` as an FP32 value (leading-zero count and shift)
+nh_vec_fnu_eval  ``fl(c0 + fl(c1 * tau))`` with ``nh_vec_fpmul`` and
+                 ``nh_vec_fpadd``, then ``scale2`` and the class result
+================ ==============================================================
+
+Parameters: ``LANES`` (``VEC_LANES``: 32 in macrocell, 4 in smallcell; 1 to
+64) and ``FNU_LAT``, the lane path's latency, which defaults to
+``NH_FNU_LAT`` = 11 and stops elaboration if set to anything else: the
+instantiator reads it (or the define) to align its own metadata.
+
+Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
+``RSQRT`` 2, ``PASS`` 3):
+
+* ``clk``, ``rst`` (synchronous, active high).
+* Lane path: ``in_valid``, ``in_fn``, ``in_x`` (``LANES`` FP32 words, lane
+  ``l`` in bits ``32l`` and up) to ``out_valid``, ``out_y`` exactly
+  ``FNU_LAT`` cycles later; one vector per cycle, no back-pressure, no stall.
+  For EXP, ``in_x`` is the reduced argument ``t = fl(x * LOG2E)`` that the
+  lane has formed; PASS returns ``in_x`` unchanged. ``in_valid`` only while
+  ``ws_ready`` is high (checked: a vector's regions are held from its
+  acceptance to its segment read).
+* Row path: ``row_valid``, ``row_ready`` (a flop), ``row_fn``, ``row_x`` to
+  ``row_out_valid`` (a pulse, no back-pressure), ``row_out_y``, in request
+  order. A request is held stable until accepted (checked).
+* Working set: ``ws_regions`` (4-bit region mask) with the pulse ``ws_req``
+  at the start of a command; ``ws_ready`` (a flop) is high, from the cycle
+  after ``ws_req``, while every region of the mask is held. The masks of the
+  lane path: EXP and SOFTMAX ``{EXP2}`` (SOFTMAX's ``recip(l)`` takes the
+  row path); RECIP ``{RECIP}``; RSQRT ``{RSQRT_E, RSQRT_O}``; SILU and GELU
+  ``{EXP2, RECIP}``; LAYERNORM and every other OP none (the row path needs no
+  working set). At most two regions (checked).
+  ``inv_valid`` with ``inv_regions``: an FTAB_LOAD of those regions starts
+  (connect ``nh_vec_cmd``'s ``ld_start`` and ``ld_regions``); it must come no
+  later than the load's start.
+* Table read port to ``nh_vec_ftab``: ``ft_rd_valid``, ``ft_rd_ready``,
+  ``ft_rd_addr`` (``NH_FTAB_ADDR_W`` = 8 bits: region, segment),
+  ``ft_rd_rvalid``, ``ft_rd_data`` (64 bits), the word returned
+  ``NH_FTAB_RD_LAT`` = 2 cycles after the accepting cycle.
+
+Numerics. The decode (two registers) splits the argument as "Vector
+numerics" defines, with subnormal arguments taken as zero of their sign:
+
+* EXP: ``t >= 128`` (biased exponent 134 or more, ``+inf`` included) gives
+  ``+inf``; ``t < -126`` (a negative ``t`` of exponent 134 or more, or of
+  exponent 133 with a fraction field above ``0x7C0000``, ``-inf`` included)
+  gives ``+0``; NaN gives NaN. Otherwise ``|t| * 2^23 = M * 2^(e - 127)``
+  with the 24-bit significand ``M``: register 1 shifts ``M`` (placed at bits
+  29:6) right by ``133 - e`` (clamped to 30) into a 30-bit magnitude and a
+  sticky bit of every bit shifted out; register 2 forms ``T`` = magnitude for
+  ``t >= 0`` and ``T = -(magnitude + sticky)`` (one 32-bit add) for ``t <
+  0``, which is ``floor(t * 2^23)`` exactly, then ``k = T >> 23``
+  (arithmetic, in [-126, 127]) and ``F = T mod 2^23``.
+* RECIP: ``F`` is the fraction field, ``k = -E = 127 - e``, and the result's
+  sign is flipped by the argument's; ``±0`` gives ``±inf``, ``±inf`` gives
+  ``±0``.
+* RSQRT: region RSQRT_E for even ``E`` (odd biased exponent ``e``), else
+  RSQRT_O; ``k = -floor(E / 2) = (128 - e) >> 1`` (arithmetic), exact for
+  both parities; ``+0`` gives ``+inf``, ``-0`` (and a negative subnormal)
+  ``-inf``, ``+inf`` gives ``+0``, every other negative argument NaN.
+
+The lookup takes segment ``i = F >> 17`` and ``tau = (F mod 2^17) / 2^17``,
+formed exactly as an FP32 value (``+0`` for a zero field, else exponent ``126
+-`` leading zeros of the 17-bit field), and computes ``T_g(F) = fl(c0 +
+fl(c1 * tau))`` with the lane's FP32 multiplier and adder (the multiply
+first, both under "Floating-point conventions"). ``scale2(y, k)`` is an
+exponent add: for a normal ``y`` the biased exponent ``e_y + k`` (in [-126,
+381]) gives infinity at 255 or more and zero of the sign at 0 or less, else
+the word with the new exponent (``y * 2^k`` is exact, so no rounding is
+involved); a NaN ``y`` gives ``0x7FC00000``, an infinite or zero ``y`` keeps
+its kind. For RECIP the sign flip applies to every result but NaN. The
+special results of the argument (class NaN, infinity or zero of a carried
+sign, or PASS) replace the table result in the same register.
+
+Lane path, registers from the accepting cycle (cycle 0):
+
+==== ============================================== ============================
+Reg  Operation (per lane)                           Register and width
+==== ============================================== ============================
+1    classes, sign flip; EXP: 60-bit right shift    word 32 (sign, sticky, EXP
+     with sticky                                    magnitude, or the argument),
+                                                    class 3, flip, function 2
+2    ``T`` (32-bit conditional negation), ``k``,    ``F`` 23, region 2, class 3,
+     ``F``, region (RSQRT by the exponent's         aux 32 (flip and ``k``, or
+     parity)                                        the PASS argument)
+3    segment ``F[22:17]`` in each slot (one-hot     two words 64, slot bit,
+     decode, AND-OR of 64 words of 64 bits),        ``tau`` 32, class, aux
+     slot of the region, ``tau``
+4-6  ``fl(c1 * tau)`` (``nh_vec_fpmul``; the slot   ``c0``, class and aux beside
+     bit selects the word at its input)             it
+7-10 ``fl(c0 + product)`` (``nh_vec_fpadd``)        class and aux beside it
+11   ``scale2``, sign flip, class result            ``out_y`` lane word 32
+==== ============================================== ============================
+
+One valid bit per register, shared by the lanes, is each register's enable;
+``out_valid`` is the eleventh. Timing split: register 1 holds an 8-bit
+subtract and a 5-level shifter, register 2 one 32-bit add, register 3 a
+6-to-64 decode and an OR of 64 gated bits per data bit (the heavy fan-out of
+the decoded segment and of the working-set words) beside a 17-bit
+leading-zero count, then the multiplier's
+three and the adder's four stages of the lane's floating-point path, and a
+10-bit exponent add with its compares.
+
+Working set. Two slots of one region each: 2 x 64 words of 64 bits (8,192
+flops), shared by every lane, each slot with a tag (region, valid). The
+current need is the mask of the last ``ws_req``. While a needed region is
+not held and no refill runs, a refill starts: the lowest missing region goes
+into the lowest slot that holds no needed region (there is one when at most
+two regions are needed), whose tag turns not valid at once. The refill
+offers its 64 reads in order on the read port; each granted read enters a
+delay line of ``NH_FTAB_RD_LAT`` stages (slot, segment) whose last stage
+writes the returning word into its slot word. The tag turns valid when all
+64 reads are granted and the delay line is empty, and ``ws_ready`` follows a
+cycle later. With the port free every cycle, ``ws_ready`` rises 69 cycles
+after ``ws_req`` for one missing region and about 137 for two; row reads
+take turns with the refill, so under a saturated row path (one request per
+two cycles) the refill gets half the port and takes about twice as long. A
+command whose regions are held waits none (``ws_ready`` is high in the cycle
+after ``ws_req``).
+
+Hazards of the working set:
+
+* A slot word is written only while the slot's tag is not valid (checked),
+  and a tag turns valid only when no refill read is in flight, so a lane
+  never reads a word being replaced. A refill only takes a slot that holds
+  no region of the current need, so the current command's words never
+  change.
+* A lane vector selects its slot and reads its segment in register 3, two
+  cycles after acceptance, and a refill start changes the victim's tag (and
+  so the slot a region maps to). A refill therefore starts only in a cycle
+  with no vector accepted or in register 1 or 2, and its first word is
+  written ``NH_FTAB_RD_LAT`` cycles after that; so ``ws_req`` may come as
+  early as the cycle of the previous command's last ``in_valid``, and a new
+  command's first refill waits at most three cycles for the previous
+  command's vectors.
+* ``inv_valid`` clears the tags of ``inv_regions`` and restarts a refill of
+  such a region from its first word; reads already granted still write the
+  slot (its tag is not valid), and the words read again return later and
+  overwrite them. The read port refuses reads while a load runs, so the
+  restarted refill reads the new contents. A refill whose region drops out
+  of the need stops issuing. An FTAB_LOAD and a VEC never overlap (a VEC
+  waits for older loads), so a command's regions are not invalidated while
+  it runs; if one were, ``ws_ready`` would fall and the refill would run
+  again after the load.
+* Refills continue through an abort (the unit has no abort input and holds
+  no command state); they only read the table. Lane vectors in flight leave
+  ``FNU_LAT`` cycles after acceptance and row requests accepted before an
+  abort are answered; the instantiator drops them (it knows how many it
+  issued).
+
+Multiplexer choice and cost. Every lane needs one segment of its region per
+cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so
+each lane selects among all 128 words of the two slots: per lane a 64-word
+select of 64 bits in each slot, registered in register 3, and a 2:1 of 64
+bits at the multiplier's input, with 192 flops per lane for the selected
+words. The select is written as a one-hot decode of the segment (one per
+lane) and, per data bit, an OR of the 64 words' bits each gated by its
+decode bit: 2 x 64 x 64 gated bits per lane, mapped to AND-OR cells and OR
+trees. Written as a tree of 2:1 multiplexers (8,128 multiplexer bits per
+lane) the lane synthesized to 26,910 cells and 2,670 um2; the AND-OR form
+gives 14,385 cells and 1,830 um2 with about the same slack. Alternatives: one
+region (4,096 bits) in flops would halve the select but makes RSQRT, SILU
+and GELU refill between passes or per vector; copies of the RAM are excluded
+by the architecture (one table RAM). Synthesis figures are
+in the timing paragraph below.
+
+Row path. Register 1 accepts a request when empty (``row_ready`` is a flop,
+so one request per two cycles at most), register 2 holds the decoded request
+and its read (address region and segment) until granted, a delay line of
+``NH_FTAB_RD_LAT`` registers carries ``tau``, the class and aux to the word's
+arrival, and ``nh_vec_fnu_eval`` (eight registers) evaluates it. Every
+request reads the table, special cases and PASS too, so the pipeline after
+the grant is fixed and results leave in request order, ``row_out_valid``
+12 cycles after acceptance when the read is granted at once. Refill reads and
+row reads share the port: when both wait they take turns (a flag flips on
+each grant), so a row request waits at most one refill read and a refill is
+never starved.
+
+Table read port (``nh_vec_ftab``). ``ft_rd_ready`` is low while a load starts
+(``ld_start``) or runs (``ld_busy``) and while a RAM write is due, so reads
+and load writes never share the one-port RAM in a cycle and no read returns a
+word of a load in progress. An accepted read addresses the RAM in that
+cycle; the RAM's read register holds the word in the next, and an output
+register presents it with ``ft_rd_rvalid`` one cycle later (the RAM output
+is registered before it fans out to the working-set flops). The FTAB_LOAD
+path and the loaded bits are unchanged. ``nh_vector`` of this release ties
+``ft_rd_valid`` low.
+
+Checkers: ``nh_vec_fnu_chk`` (a lane vector's regions held at acceptance and
+at its segment read, the latency of ``out_valid``, at most two regions per
+request, row requests stable until accepted and no result without an open
+request, one grant per accepted read, a returned word exactly when a refill
+or row word is due), ``nh_vec_ftws_chk`` (slot writes only to a slot whose
+tag is not valid, no region valid in two slots, a tag turns valid only at
+the end of its slot's refill with every read issued, refill reads only
+within a refill, ``ws_ready`` exactly when the need is held) and
+``nh_vec_ftab_rd_chk`` (no read accepted while a load starts or runs or a
+RAM write is due, the word two cycles after acceptance), bound by
+``nh_vec_fnu_binds``. The table's read checker runs in every top-level test
+(the port is idle there); the other two are bound to no instance in this
+release.
+
+Timing and cost (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps, before
+placement; the blocks sit inside the vector unit, so their ports take 10% of
+the period as input and output delay): ``make syn-block-vec_fnu`` (4 lanes,
+the smallcell): 92,819 cells, 12,900 um2, worst slack 863.3 ps (input to
+register: the table word into the row path's multiplier; register to
+register 1,004.7 ps, register to output 1,753.3 ps). ``make
+syn-block-vec_fnu_lane`` (one lane): 14,385 cells, 1,830 um2 (1,006 flops),
+worst slack 1,016.1 ps (register to register: the slot bit through the 2:1
+word select into the multiplier's partial products; input to register
+1,434.6 ps, register to output 2,141.5 ps). ``make syn-block-vec_ftws`` (the
+working set): 28,150 cells, 4,700 um2, worst slack 1,778.7 ps. ``make
+syn-block-vec_ftab`` with the read port: 1,337 cells, two 256 x 32 SRAM
+macros (the table RAM, which now has a reader and is kept), 746 um2, worst
+slack 1,814.2 ps (register to output). The macrocell's 32 lanes (``make
+syn-block-vec_fnu SYN_PARAMS_vec_fnu=LANES=32`` with ``FLATTEN=0``: the
+hierarchy kept, one lane mapped once and used 32 times, no optimization
+across module ports): 582,408 cells (43,503 flops), 72,600 um2, worst slack
+1,085.2 ps (register to register; input to register 1,114.8 ps, register to
+output 1,782.0 ps). Of a lane's 17,000 cells there, 7,560 are its own logic
+(the two slot selects with their registers and the word select), 7,015 the
+multiplier and adder, 1,400 the rest of the evaluation (``c0``, class and
+aux registers, ``scale2``), 840 the decode, 194 ``tau``; the working set is
+28,150. The slot
+selects are the cost of full-rate lookup of two regions: the unit is about
+11% of the area of the macrocell synthesized without it (666,000 um2,
+synthesis page).
+
+What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
+and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
+(32 lanes: no latch, loop, undriven or multiply driven net); ``make lint``
+and ``make elab`` (the format check included); the smallcell tests whose
+names contain ``vec_``, which build the table's read checker (3 pass, the 4
+listed as known failures fail as before). A scratch simulation outside the suite (4 lanes,
+the generated table image and random table words including NaN, infinite,
+zero and subnormal coefficients, random and boundary arguments of all four
+functions, random read-port back-pressure, loads with invalidation during
+refills, row requests beside the lane path, the checkers bound) compared
+every result with the functions of the reference model and found no
+difference; it is not part of the suite and is not a verification of the
+unit.
+
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------
 
@@ -802,37 +1529,12 @@ Not built in this release; the structure that the specification's formats
 and numerics were written for. The table storage and its load are built
 ("Function table" above).
 
-Full-rate lookup. The lanes need one segment each per cycle: ``VEC_LANES``
-independent reads of the table every cycle. A RAM gives one read per cycle,
-so the choices are copies of the RAM (excluded: the architecture lists one
-table RAM), one RAM word holding all 64 segments of a region (4,096 bits per
-word, wider than any macro, and read every cycle), or flops. The design takes
-flops: a working set of one 64-word region (4,096 bits) in flops, shared by
-all lanes, refilled from the RAM when a command needs a region that it does
-not hold (64 RAM reads, once per command that changes the region; a tag says
-which region it holds; FTAB_LOAD of that region invalidates the tag). Each
-lane reads its segment with a 64:1 multiplexer of 64 bits, in two registered
-8:1 levels. The per-row lookups (SOFTMAX's ``recip(l)``, LAYERNORM's
-``rsqrt``) are one per row: they read the RAM itself between refills, so
-SOFTMAX holds EXP2 in the working set and LAYERNORM needs none. Cost per
-lane: 4,032 two-input multiplexer bits; in macrocell about 129,000 for 32
-lanes.
-
-Evaluation in the lane. An evaluation stage ``nh_vec_func`` follows the
-lane's multiplier: the lane forms the reduced argument with its own adder and
-multiplier (``t = fl(x * LOG2E)`` for ``exp``, with SCALE forced to LOG2E;
-``x`` itself, scale 1.0, for ``recip`` and ``rsqrt``), and the evaluation
-stage splits it (``k`` and ``F`` of ``exp`` by a shifter as in the output
-conversion; ``E`` and ``F`` of the others from the bits), reads the segment,
-computes ``fl(c1 * tau)`` and ``fl(c0 + ...)`` with a second multiplier and
-adder, and scales by ``2^k`` (an exponent add with overflow and flush). EXP,
-RECIP and RSQRT run at one vector per cycle. SILU takes two passes of a
-vector through lane and evaluation stage (``e = exp(-x)``; then ``d = fl(1 +
-e)``, ``recip(d)`` and the product with ``x``, the recip region read on the
-second pass), GELU three (``z``; ``exp(-z)``; the reciprocal and product); a
-pass is a pipeline item, so both hold the working set of the region of each
-pass in turn or read the second region from the RAM, and run at one vector
-per two or three cycles.
+Table lookup and evaluation: built as the function evaluation unit
+(``nh_vec_fnu``, "Function evaluation unit" above), which the stream engine
+instantiates: the lanes' EXP, RECIP and RSQRT at one vector per cycle from a
+working set of two regions, SILU's and GELU's exp and reciprocal passes as
+lane items of the same command (both regions held), and the per-row
+``recip`` and ``rsqrt`` on its row path.
 
 VEC stream engine. A reader walks A (and B) row by row through the VEC
 scratchpad lanes (the request registers take reads beside the writes), with
@@ -845,18 +1547,10 @@ with their own row addresses: row-major as for tiles, or transposed through
 a corner-turn buffer of ``8 / size`` rows so that every written word is
 whole (one beat per ``8 / size`` vectors).
 
-Row reductions. Each lane keeps ``NH_VEC_RED_DEPTH`` = 4 FP32 partial sums
-used in turn (element ``c`` of the row goes to lane ``c mod N``, partial
-``(c / N) mod 4``), so the lane's four-register adder is a loop of four
-cycles and takes one element per cycle; at the row's end the lanes combine
-their partials (two adds) and a pairwise tree across lanes (``log2 N`` adds,
-lane ``2i`` taking lane ``2i + 1``'s value through a shift network) forms
-the sum in the order of "Vector numerics". The maximum is exact in any order
-and uses a comparator per lane and the same tree. The end-of-row combination
-takes ``(2 + log2 N)`` adder passes of four cycles (28 in macrocell, 16 in
-smallcell), overlapped with the next row's first pass by a second set of
-partial registers. SOFTMAX and LAYERNORM make three passes per row over A
-(the scratchpad is read three times; no row buffer).
+Row reductions. Built as the row reduction unit ``nh_vec_red`` ("Row
+reduction unit" above), which the stream engine instantiates. SOFTMAX and
+LAYERNORM make three passes per row over A (the scratchpad is read three
+times; no row buffer).
 
 Planned: attention sequencer port
 ---------------------------------

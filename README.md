@@ -72,7 +72,11 @@ and ml-dtypes transaction-level model and onnxruntime.
   path** (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8
   and BF16 layers); a VECTOR command enters within 16 cycles of a long
   drain; the **function table** RAM with FTAB_LOAD, its descriptor checks and
-  the FTAB fault of a VEC that needs a region never loaded.
+  the FTAB fault of a VEC that needs a region never loaded; the **VEC stream
+  engine**: CVT, ADD, MUL (tensor or row-broadcast B), AFFINE (scalar or
+  per-column), REQUANT, EXP, RECIP and RSQRT (through the function evaluation
+  unit), RMAX and RSUM (through the row-reduction unit), the FP32 clip, every
+  output format, row-major and transposed stores, POISON of an operand word.
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -186,7 +190,9 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | operand sequencer alone (smallcell), with the B lead and the MATMUL mode word | 45,851 cells, slack 88.0 ps (an input-to-output path; register to register 1,293.2 ps); 44,509 cells, 117.5 ps (1,464.9 ps) before both | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables, selector | 34,970 cells, +211.5 ps; 16,701 cells, +101.6 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16; 4x4 array with BF16 | 7,385 cells (2,821 INT8 only), 1,306.3 ps; 54,742 cells (21,438), 1,115.9 ps | `make syn-block-pe_pair`, `-array_small` |
-| vector lane with the FP32 path; function-table load engine | 16,795 cells (8,667 INT8 only), 919.6 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit) | 56,121 cells, 7,302 um2, 887.1 ps | `make syn-block-vec_eng` |
+| whole vector unit (smallcell, 40% port delay) | 290,306 cells, 2 macros, 37,200 um2; -53.1 ps (VIOLATED, in2reg: `dr_valid` through register 1's data select into the bias add; reg2reg 698.9 ps) | `make syn-block-vector` |
 | whole smallcell | 460,467 cells, 28 SRAM macros, 74,100 um2; `clk` 685.1 ps on flop endpoints (late clock-gate enables borrow into their latch, gating checks 1,002.2 ps), `clk_reg` 5,753.0 ps (343,762 cells at the start of this release, 289,364 after the command processor and staging-buffer rework) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (final design) | 3,467,770 cells, 134 SRAM macros, 666,000 um2; `clk` -1,662.5 ps (VIOLATED): from a drain shift register copy through the drained accumulators into the checksum tree of `nh_accum` (the drain bank select at -2,204.4 ps and the injection broadcast at -3,078.1 ps, the worst paths of two earlier runs, are fixed in the RTL); `clk_reg` 5,753.0 ps | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
@@ -233,17 +239,13 @@ are reserved):
   leaves them unconnected there), so it stores a C_TRANS tile row-major at
   the transposed tile address and writes the pruned columns of a grouped
   matmul with their zero sums.
-- Standalone VEC operations: the stream engine that reads scratchpad
-  tensors through the lanes and stores the results, the table evaluation of
-  exp, GELU, SiLU, reciprocal and rsqrt (the function table's read side),
-  row reductions (maximum, sum, softmax, layer norm) and transposed stores.
-  A legal VEC whose regions are loaded completes with NO_ENGINE and a
-  descriptor fault and writes nothing. Built: FTAB_LOAD and the table RAM
-  (written only, so synthesis removes it), the VEC and FTAB_LOAD descriptor
-  checks and the FTAB status; three parts of the stream engine's read side
-  (`nh_vec_src` operand reader, `nh_vec_unpack`, `nh_vec_incvt`) are
-  linted, synthesized and checked by their own checkers but not
-  instantiated, so no test reaches them.
+- VEC operations SILU and GELU (multi-pass items through the lane and the
+  function evaluation unit) and SOFTMAX and LAYERNORM (three row passes with
+  the unit's row path): a legal VEC of these completes with NO_ENGINE and a
+  descriptor fault and writes nothing. The model's VEC operations stay off
+  (`ModelConfig.vector_ops`) until they are built.
+- ARRAY tiles with C_TRANS (transposed output): the tile information's
+  `ti_c_trans` port is not added to the vector unit.
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   row-major operands only (`test_matmul_keep`): BF16, K-major layouts, a
   pruned first or last head, a fully pruned tile and K beyond 16 heads are
@@ -253,15 +255,16 @@ are reserved):
 
 Failing tests (also in `dv/known_failures.txt`):
 - `test_vec_ops` (both configurations), `test_vec_ftab`,
-  `test_vec_ftab_bounds`, `test_vec_abort`: the VEC operations are not
-  built (above), so their commands complete with NO_ENGINE.
-- `attn/test_attn_seq_nibble`, `attn/test_attn_seq_refetch_err`,
-  `attn/test_attn_seq_abort`, `attn/test_attn_seq_random` (both
-  configurations): on every NIBBLE command the sequencer's ATT_FLAG
-  sub-command carries A = the score buffer and A stride `4*TP`, and its
-  low-plane QK^T (LA) sets A_SIGNED; the attention sequencer page lists
-  neither (unlisted fields are zero; the low plane is unsigned). Every
-  other check of these tests passes.
+  `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
+  LAYERNORM are not built (above), so those commands complete with
+  NO_ENGINE.
+- `test_vec_ftab_checks`, `test_vec_drain_wait` and
+  `test_vector_during_drain` (both configurations where they run) check
+  the vector unit without VEC operations: they expect NO_ENGINE for a legal
+  CVT (and RECIP), which now runs and writes its result (in the two drain
+  tests a 1 x 4 FP32 CVT at address 0, over the MATMUL's live data, and a
+  completion six cycles after entry). The tests need the built operations'
+  outcomes.
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`, about 40 minutes with one module per
@@ -343,8 +346,27 @@ Weaknesses:
   record is written). The injection target and mask are now gated per pair
   column; the last macrocell run reports only its five worst paths, all
   elsewhere, so the slack of the injection paths is not known.
-- `test_vec_drain_wait` passes, but the longest VECTOR wait its drains
-  produced was 5 cycles: the 16-cycle window itself was not reached.
+- Transposed VEC stores write one element per word (a partial write each),
+  `VEC_SP_LANES` elements per cycle; the corner-turn buffer that would write
+  whole words is not built.
+- A function VEC (EXP, RECIP, RSQRT) takes two pipeline cycles per vector
+  (the argument pass and the re-entry of the result).
+- The VEC items' own floating-point path (multiplier and adder per lane, for
+  AFFINE's multiply-then-add order) costs about 6,600 cells and 840 um2 per
+  lane (`make syn-block-vec_lane`: 23,440 cells against 16,795).
+- `nh_vector` (about 1,080 lines) and `nh_vec_eng` (about 830) are past the
+  coding standard's 600 lines of logic and are to be split (the function
+  re-entry and the row-reduction control are the parts to move out).
+- `array_busy` stays high while a VEC item holds an output slot (the slots
+  are shared and not tagged by kind for busy).
+- `make syn-block-vector` (the whole vector unit, 40% port delay) misses
+  2,500 ps by 53.1 ps on `dr_valid` through register 1's data select into
+  the lanes' bias add (an input-delay bound; at the top level `dr_valid`
+  leaves a flop). Not fixed in the RTL.
+- The macrocell was not simulated with the stream engine: its model did not
+  finish building in the time available, so `test_matmul_target` was not
+  rerun (last figure 32,904 cycles before this work) and the VEC operations
+  ran in the smallcell only.
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
   slots for bank conflicts (7 before); the matmul target still passes.
 - The smallcell DMA keeps at most 64 read beats in flight (16-beat bursts,
