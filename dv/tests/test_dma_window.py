@@ -102,11 +102,13 @@ class TestDmaWindow(NhSelectTest):
             gather = n % 2 == 0
             if gather:
                 # The dense region starts from known bytes, so that a row
-                # moved to a wrong place shows in the copy.
+                # moved to a wrong place shows in the copy. The gather is
+                # fenced behind the fill: the two run on different channels,
+                # which issue out of order.
                 body.append(self.bytes_in(job, 3, self.fill_random(dense), spad, fence=True))
                 body.append(D.dma(job, 1, "rd", mem, spad, row_bytes, rows=rows, planes=planes,
                                   mem_rs=mem_rs, mem_ps=mem_ps, spad_rs=spad_rs, spad_ps=spad_ps,
-                                  max_len=max_len, gather=True, **flags))
+                                  max_len=max_len, gather=True, fence=True, **flags))
                 out, _ = self.spad_out(job, 2, spad, dense, fence=True)
                 body.append(out)
             else:
