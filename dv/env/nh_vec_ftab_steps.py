@@ -18,6 +18,12 @@ class NhVecFtabSteps(NhVecTest):
     CYCLE_LIMIT = 300_000
     RING_SIZES = (64, 16)
 
+    def vec_status(self, op):
+        """Status of a legal VEC whose regions are loaded: OK when the
+        model's configuration builds ``op``, NO_ENGINE otherwise."""
+        built = self.model.cfg.vec_op_built(V.OP_NAMES[op])
+        return D.ST_OK if built else D.ST_NO_ENGINE
+
     def functions(self, job, a, c0, ops):
         """One VEC per OP over A (FP32, ROWS x COLS), outputs from ``c0``."""
         descs = []
@@ -72,14 +78,14 @@ class NhVecFtabSteps(NhVecTest):
         # A second image address: the DMA of the second image may run while
         # the first FTAB_LOAD still reads the first one.
         body += self.table_load(job, table + 0x400, regions=0xC, words=words)
-        body += self.functions(job, a, out + len(ops) * 4 * COLS * ROWS, ["rsqrt", "layernorm"])
+        second = ["rsqrt", "layernorm"]
+        body += self.functions(job, a, out + len(ops) * 4 * COLS * ROWS, second)
         nbytes = (len(ops) + 2) * 4 * COLS * ROWS
         body.append(self.store(job, out, nbytes, fence=True)[0])
         await self.run_job(job, body, "memory after partial loads", status=D.ST_DESC_ERR)
         statuses = [e.status for e in self.model.log if e.op in ("VEC", "FTAB_LOAD")][-15:]
-        vec_ok = D.ST_OK if self.VECTOR_OPS else D.ST_NO_ENGINE
-        expect = ([D.ST_DESC_ERR] * 3 + [D.ST_OK, vec_ok, vec_ok] + [D.ST_FTAB] * 6
-                  + [D.ST_OK, vec_ok, vec_ok])
+        expect = ([D.ST_DESC_ERR] * 3 + [D.ST_OK] + [self.vec_status(op) for op in ops[:2]]
+                  + [D.ST_FTAB] * 6 + [D.ST_OK] + [self.vec_status(op) for op in second])
         self.sb.expect(statuses == expect, f"model statuses {statuses}, expected {expect}")
         for src in (D.FLT_DESC, D.FLT_FTAB):
             count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * src)
@@ -90,7 +96,11 @@ class NhVecFtabSteps(NhVecTest):
         # Part three: all regions, every function.
         job = 3
         body = self.table_load(job, table)
-        body += self.functions(job, a, out, ["exp", "gelu", "silu", "recip", "rsqrt",
-                                             "softmax", "layernorm"])
+        every = ["exp", "gelu", "silu", "recip", "rsqrt", "softmax", "layernorm"]
+        body += self.functions(job, a, out, every)
         body.append(self.store(job, out, 7 * 4 * COLS * ROWS, fence=True)[0])
         await self.run_job(job, body, "memory after a full load")
+        statuses = [e.status for e in self.model.log if e.op in ("VEC", "FTAB_LOAD")][-8:]
+        expect = [D.ST_OK] + [self.vec_status(op) for op in every]
+        self.sb.expect(statuses == expect, f"model statuses after a full load {statuses}, "
+                       f"expected {expect}")

@@ -22,9 +22,10 @@ class NhVecTest(NhBaseTest):
     """NhBaseTest with the model's VEC and FTAB_LOAD on and helpers that move
     tensors between memory and the scratchpad around vector commands."""
 
-    # The model's VEC operations: on (the specification), or off for the
-    # vector unit of this release (descriptor checks, FTAB_LOAD and FTAB
-    # status only; a legal VEC completes with NO_ENGINE).
+    # The model's VEC operations (ModelConfig.vector_ops): on (the
+    # specification), off (descriptor checks, FTAB_LOAD and FTAB status
+    # only; a legal VEC completes with NO_ENGINE) or the set of OPs built
+    # (nh_vec.VEC_OPS_BUILT for the vector unit of this release).
     VECTOR_OPS = True
 
     def make_model(self):

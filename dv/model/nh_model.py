@@ -53,6 +53,11 @@ ERROR_SIDES = ("read", "write", "both")
 
 CTRL_OPS = (d.OP_NOP, d.OP_JOB_BEGIN, d.OP_JOB_END, d.OP_FENCE)
 NO_ENGINE_OPS = (d.OP_VEC, d.OP_FTAB_LOAD, d.OP_ATTN)
+# Names of the VEC OP codes (VECTOR commands, Function table, and the
+# attention sequencer's sub-operations), as ModelConfig.vector_ops names them.
+VEC_OP_CODE_NAMES = dict(nh_vec.OP_CODE_NAMES)
+VEC_OP_CODE_NAMES.update({code: name.upper() for name, code in nh_vec_att.ATT_NAMES.items()})
+VEC_OP_NAMES = frozenset(VEC_OP_CODE_NAMES.values())
 ARRAY_OPS = {d.OP_MATMUL: "matmul", d.OP_CONV: "conv", d.OP_DWCONV: "dwconv"}
 
 
@@ -82,9 +87,13 @@ class ModelConfig:
     mem_size: int = 16 << 20
     # Longest AXI burst of the configuration in beats (MAX_BURST_BEATS)
     max_burst_beats: int = 256
-    # VEC operations run as the specification defines them; False (the
-    # vector unit of this release): a legal VEC completes with NO_ENGINE
-    vector_ops: bool = False
+    # VEC operations that run as the specification defines them: True (every
+    # OP), False (none) or a frozenset of the OP names built
+    # (nh_vec.VEC_OPS_BUILT: the vector unit of this release; ATT_P1,
+    # ATT_FLAG, ATT_P2 and ATT_IMP name the attention sub-operations). A
+    # legal VEC whose OP is not built completes with NO_ENGINE and a DESC
+    # event and writes nothing.
+    vector_ops: object = False
     # ATTN runs as the attention sequencer page defines it; False (no
     # attention sequencer in this release): it completes with NO_ENGINE
     attn_engine: bool = False
@@ -95,6 +104,18 @@ class ModelConfig:
     # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
     # (False: every VECTOR command completes with NO_ENGINE)
     vector_table: bool = True
+
+    def __post_init__(self):
+        if not isinstance(self.vector_ops, bool):
+            names = {str(n).upper() for n in self.vector_ops}
+            unknown = names - VEC_OP_NAMES
+            if unknown:
+                raise ValueError(f"vector_ops: no VEC operation {sorted(unknown)}")
+
+    def vec_op_built(self, op):
+        """True when the VEC OP code ``op`` runs under ``vector_ops``."""
+        name = VEC_OP_CODE_NAMES.get(op)
+        return name is not None and nh_vec.op_built(self.vector_ops, name)
 
     @classmethod
     def macrocell(cls, mem_size=16 << 20):
@@ -668,8 +689,9 @@ class NpuModel:
                 self._mark_spad(f["c"] + m * f["c_stride"], width)
             if f["imp_head"]:
                 self.imp_undet = True
-        elif (opcode == d.OP_VEC and self.cfg.vector_ops
-              and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) in nh_vec_att.ATT_OPS):
+        elif (opcode == d.OP_VEC
+              and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) in nh_vec_att.ATT_OPS
+              and self.cfg.vec_op_built(d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP))):
             ranges, tables = nh_vec_att.att_footprint(words, self.cfg.max_heads)
             for addr, length in ranges:
                 self._mark_spad(addr, length)
@@ -677,7 +699,7 @@ class NpuModel:
                 self.imp_undet = True
         elif opcode == d.OP_VEC and self.cfg.vector_ops:
             f = nh_vec.decode_vec(words)
-            if nh_vec.check_vec(f):
+            if nh_vec.check_vec(f) and self.cfg.vec_op_built(f["op"]):
                 for addr, length in nh_vec.vec_footprint(f):
                     self._mark_spad(addr, length)
         elif opcode == d.OP_FTAB_LOAD and (self.cfg.vector_ops or self.cfg.vector_table):
@@ -1068,7 +1090,8 @@ class NpuModel:
     def _vector(self, ring, index, words, name, opcode):
         """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
         words_op = d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP)
-        if opcode == d.OP_VEC and self.cfg.vector_ops and words_op in nh_vec_att.ATT_OPS:
+        if opcode == d.OP_VEC and words_op in nh_vec_att.ATT_OPS and self.cfg.vec_op_built(
+                words_op):
             res = nh_vec_att.execute_att(self.spad_np, self._spad_indet, self.ftab, self.imp,
                                          words, self.cfg)
             if res.flags is not None:

@@ -41,6 +41,11 @@ REGIONS_USED = {
     d.VOP_LAYERNORM: (1 << R_RSQRT_E) | (1 << R_RSQRT_O),
 }
 ELEMENTWISE_LIMIT = 0x10  # OP below: elementwise
+# The VEC operations the vector unit of this release runs (the vector unit
+# page, "VECTOR commands"); every other legal VEC completes with NO_ENGINE.
+# TRANSPOSE is a field of these operations, not an operation of its own.
+VEC_OPS_BUILT = frozenset({"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP", "RSQRT",
+                           "RMAX", "RSUM"})
 
 
 def _code(value, names):
@@ -469,12 +474,26 @@ def _read_ranges(f):
     return reads
 
 
+def op_built(operations, name):
+    """True when the OP called ``name`` (upper case, as in the Function
+    table of VECTOR commands) runs under ``operations``: a bool (every OP or
+    none) or a collection of the names of the OPs built."""
+    if isinstance(operations, bool):
+        return operations
+    return name.upper() in {n.upper() for n in operations}
+
+
+OP_CODE_NAMES = {code: name.upper() for name, code in OP_NAMES.items()}
+
+
 def execute_vec(spad, undet, table, words, lanes, operations=True):
     """Run one VEC on the scratchpad image (and its not-determined mask);
     returns a ``VecResult``. ``lanes`` is VEC_LANES of the configuration.
-    Without ``operations`` (a vector unit with the descriptor checks and the
-    function table but no VEC operations) a legal VEC whose regions are
-    loaded completes with NO_ENGINE and writes nothing."""
+    ``operations``: True (every OP runs), False (a vector unit with the
+    descriptor checks and the function table but no VEC operations) or the
+    names of the OPs built (``VEC_OPS_BUILT`` for this release). A legal VEC
+    whose regions are loaded and whose OP is not built completes with
+    NO_ENGINE and writes nothing."""
     f = decode_vec(words)
     if not check_vec(f) or kl_reader_bits(words):
         # The vector unit's DESC event: opcode and the queue slot (not modelled).
@@ -489,7 +508,7 @@ def execute_vec(spad, undet, table, words, lanes, operations=True):
     if missing:
         # Info: missing regions, OP and the queue slot (bits 19:16, not modelled).
         return VecResult(d.ST_FTAB, d.FLT_FTAB, missing | (op << 8), info_specified=False)
-    if not operations:
+    if not op_built(operations, OP_CODE_NAMES[op]):
         return VecResult(d.ST_NO_ENGINE, d.FLT_DESC, d.OP_VEC, info_specified=False)
     rows, cols = f["rows"], f["cols"]
     a_addr = _addr(f["a"], f["a_stride"], rows, cols, SIZES[f["a_fmt"]])

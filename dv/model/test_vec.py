@@ -539,6 +539,86 @@ def test_vector_ops_off_gives_no_engine():
     assert sts == [d.ST_NO_ENGINE, d.ST_NO_ENGINE]
 
 
+def _partial_descs(x_addr, p_addr, q_addr, out0):
+    """One legal VEC per OP of the Function table (FP32 A of 2 x 8 at
+    ``x_addr``, REQUANT on INT32 A at ``q_addr``, parameters at ``p_addr``),
+    outputs 0x100 apart from ``out0``; returns [(name, descriptor, out)]."""
+    descs = []
+    for i, name in enumerate(sorted(v.OP_NAMES, key=v.OP_NAMES.get)):
+        out = out0 + 0x100 * i
+        if name in ("add", "mul"):
+            desc = v.vec(1, name, 2, 8, x_addr, 32, out, 32, b=x_addr, b_stride=32,
+                         b_mode="tensor")
+        elif name == "requant":
+            desc = v.vec(1, name, 2, 8, q_addr, 32, out, 8, a_fmt="int32", out_fmt="int8",
+                         p=p_addr, out_signed=True)
+        else:
+            desc = v.vec(1, name, 2, 8, x_addr, 32, out, 32, p=p_addr, scale=0.125, bias=1e-5)
+        descs.append((name.upper(), desc, out))
+    return descs
+
+
+def test_partial_vector_ops():
+    """vector_ops as the set of the release's built OPs (VEC_OPS_BUILT):
+    every built OP completes OK with the results of the model with every
+    OP, every other legal VEC with NO_ENGINE and a DESC event (info the
+    VEC opcode) and writes nothing; a VEC that needs a region never loaded
+    still completes with FTAB, built or not; an attention sub-operation not
+    in the set is the reserved OP code (DESC_ERR); a name that is no OP is
+    refused."""
+    assert v.VEC_OPS_BUILT == {"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP",
+                               "RSQRT", "RMAX", "RSUM"}
+    rng = np.random.default_rng(SEED_VEC + 60)
+    x = (rng.normal(size=(2, 8)) + 2.0).astype(np.float32)
+    q = rng.integers(-(1 << 20), 1 << 20, size=(2, 8)).astype("<i4")
+    params = d.param_records(rng.integers(-100, 100, size=8).tolist(),
+                             rng.integers(1 << 29, 1 << 31, size=8).tolist(),
+                             rng.integers(0, 16, size=8).tolist(), 0)
+    descs = _partial_descs(0, 0x200, 0x400, 0x800)
+    assert len(descs) == 14
+    models = {}
+    for ops in (True, v.VEC_OPS_BUILT):
+        cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(), vector_ops=ops)
+        model = nh_model.NpuModel(cfg)
+        put(model, 0, x)
+        model.spad_write(0x200, params)
+        put(model, 0x400, q)
+        before = bytes(model.spad_read(0x800, 0x100 * len(descs)))
+        sts = run(model, with_table(model) + [desc for _, desc, _ in descs], sev_log=True)
+        models[ops] = (model, sts, before)
+    full, full_sts, _ = models[True]
+    part, part_sts, before = models[v.VEC_OPS_BUILT]
+    assert full_sts == [d.ST_OK] * (1 + len(descs))
+    assert part_sts[0] == d.ST_OK
+    no_engine = []
+    for (name, _, out), st in zip(descs, part_sts[1:]):
+        got = bytes(part.spad_read(out, 0x100))
+        if name in v.VEC_OPS_BUILT:
+            assert st == d.ST_OK, name
+            assert got == bytes(full.spad_read(out, 0x100)), name
+        else:
+            no_engine.append(name)
+            assert st == d.ST_NO_ENGINE, name
+            assert got == before[out - 0x800:out - 0x700], name
+    assert sorted(no_engine) == ["GELU", "LAYERNORM", "SILU", "SOFTMAX"]
+    ev = [(e.src, e.info) for e in part.faults.events]
+    assert ev == [(d.FLT_DESC, d.OP_VEC)] * 4
+    assert not full.faults.events
+    # Regions never loaded: FTAB before NO_ENGINE, for built and unbuilt OPs.
+    model = nh_model.NpuModel(dataclasses.replace(nh_model.ModelConfig.smallcell(),
+                                                  vector_ops=v.VEC_OPS_BUILT))
+    sts = run(model, [v.vec(1, "exp", 1, 8, 0, 32, 0x100, 32),
+                      v.vec(1, "silu", 1, 8, 0, 32, 0x100, 32),
+                      v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32),
+                      v.vec(1, d.VOP_ATT_P1, 1, 8, 0, 32, 0x100, 32, a_fmt="int32")],
+              sev_log=True)
+    assert sts == [d.ST_FTAB, d.ST_FTAB, d.ST_OK, d.ST_DESC_ERR]
+    assert model.cfg.vec_op_built(d.VOP_CVT) and not model.cfg.vec_op_built(d.VOP_SILU)
+    assert not model.cfg.vec_op_built(d.VOP_ATT_P1)
+    with pytest.raises(ValueError):
+        dataclasses.replace(nh_model.ModelConfig.smallcell(), vector_ops=frozenset({"CVTX"}))
+
+
 def test_kl_reader_bits_are_descriptor_errors():
     model = new_model()
     model.spad_write(IMG, v.image_bytes(image_words()))

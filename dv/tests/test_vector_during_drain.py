@@ -1,12 +1,26 @@
 """Standalone VECTOR commands issued while a long MATMUL drains.
 
 The vector unit takes the drain stream first and a standalone VECTOR command
-in the remaining cycles (Architecture, section "Compute path"). The
-operations of VEC are not in this release: a legal VEC completes with
-NO_ENGINE and a DESC fault event whose info holds the opcode in bits 7:0
-(Faults, DESC of the vector unit); an FTAB_LOAD with REGIONS zero is a
-descriptor error, also completed as a token with a DESC event. DESC is set
-to log severity here, so the job goes on.
+in the remaining cycles (Architecture, section "Compute path"). CVT is one
+of the VEC operations of this release (the vector unit page, "VECTOR
+commands"), so the legal CVT of each batch runs and writes its result; the
+model runs with the release's built operations (``VEC_OPS_BUILT``) and
+gives every expected status and memory value. Each CVT reads and writes a
+private scratch region above the MATMUL's operands and output (loaded before
+the MATMUL, which is fenced), so a CVT accepted during the drain has no
+data in common with it. An FTAB_LOAD with REGIONS zero is a descriptor
+error, completed as a token with a DESC event whose info holds the opcode in
+bits 7:0 (Faults, DESC of the vector unit). DESC is set to log severity
+here, so the job goes on.
+
+Changed since the vector unit ran no VEC operation: the CVTs complete OK
+(the model's status) instead of NO_ENGINE and have their own input and
+output region, stored to memory at the end of the job and checked there;
+the six-cycle token timing is checked on the tokens (the FTAB_LOADs), since
+a CVT is no longer a token; the vector unit's writes may lie in the
+MATMUL's output rows or in the CVTs' output words and nowhere else, and
+every CVT output word is written; the first DESC event is the first command
+the model completes with a DESC event (the first FTAB_LOAD).
 
 Three jobs: a 64 x 64 x 16 INT8 MATMUL (256 tiles of the smallcell), a
 32 x 32 x 40 INT32 MATMUL (the drain held to one vector per INT32 beat
@@ -18,18 +32,22 @@ has passed a further share of the command's vectors, a batch of VEC and
 FTAB_LOAD descriptors (one VEC signalling a semaphore that a NOP waits on);
 then the DMA-out of the result and JOB_END. Checks per job: every VECTOR
 command is accepted and completes while drain vectors are still being
-accepted, with its status (NO_ENGINE or DESC_ERR) at the engine's
-completion port, six cycles after the first cycle after its acceptance in
-which no drain vector entered (the vector unit's page, "VECTOR commands");
-the completion record's status against the model; the MATMUL result
-against the model (whole
-memory image) and onnxruntime; every scratchpad write of the vector unit
-lies inside the MATMUL's output rows; the fault capture, FLT_STATUS,
+accepted, with the model's status (OK for the CVT, DESC_ERR for the
+FTAB_LOAD) at the engine's completion port; each token (FTAB_LOAD)
+completes six cycles after the first cycle after its acceptance in which no
+drain vector entered (the vector unit's page, "VECTOR commands"); the
+completion record's status against the model; the MATMUL result and the
+CVT results against the model (whole memory image) and the MATMUL result
+against onnxruntime; every scratchpad write of the vector unit lies inside
+the MATMUL's output rows or the CVTs' output words, and each CVT output
+word is written; the fault capture, FLT_STATUS,
 IRQ_STATUS, the DESC event count and the ring registers against the model,
 and the first DESC event's opcode field. A last job copies the whole
 scratchpad to memory, which is compared with the model's scratchpad: nothing
 else was written.
 """
+
+import dataclasses
 
 import cocotb
 import numpy as np
@@ -46,6 +64,8 @@ SEED_VECTOR_DRAIN = 0x7EC5
 # Shares of a command's drain vectors after which a batch is submitted.
 BATCH_AT = (0.1, 0.3, 0.5, 0.7)
 VEC_SEM = 3
+CVT_COLS = 4  # each CVT: one row of four FP32 elements
+CVT_OUT = 64  # offset of the CVT outputs in the private region
 
 
 def _int(handle):
@@ -117,6 +137,11 @@ class TestVectorDuringDrain(NhBaseTest):
     INIT_LIMIT = 40_000
     RING_SIZES = (64, 16)
 
+    def make_model(self):
+        model = super().make_model()
+        model.cfg = dataclasses.replace(model.cfg, vector_ops=V.VEC_OPS_BUILT)
+        return model
+
     async def body(self):
         sev0 = D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC)) | (D.SEV_LOG << (2 * D.FLT_DESC))
         await self.reg_wr(D.REG_FLT_SEV0, sev0)
@@ -137,17 +162,21 @@ class TestVectorDuringDrain(NhBaseTest):
         mon.stop()
         await self.dump_scratchpad(0x4F)
 
-    def vector_batch(self, job, index):
-        """Two or three VECTOR-class descriptors; the last batch's first VEC
-        signals VEC_SEM."""
+    def vector_batch(self, job, index, region, first_cvt):
+        """Two or three VECTOR-class descriptors; the last batch's first one
+        signals VEC_SEM. The CVTs read the private region's input and write
+        output ``first_cvt``, ``first_cvt + 1``... of it."""
         ops = [D.OP_VEC, D.OP_FTAB_LOAD] if index % 2 == 0 else [D.OP_FTAB_LOAD, D.OP_VEC,
                                                                    D.OP_VEC]
         descs = []
+        cvt = first_cvt
         for j, op in enumerate(ops):
             hdr = {"signal": VEC_SEM} if index == len(BATCH_AT) - 1 and j == 0 else {}
             if op == D.OP_VEC:
-                # A legal CVT of one row (NO_ENGINE: it reads and writes nothing).
-                descs.append(V.vec(job, "cvt", 1, 4, 0, 8, 0, 8, **hdr))
+                # A legal CVT of one row, on the private region.
+                descs.append(V.vec(job, "cvt", 1, CVT_COLS, region, 8,
+                                   region + CVT_OUT + 4 * CVT_COLS * cvt, 8, **hdr))
+                cvt += 1
             else:
                 descs.append(D.opcode_only(op, job, **hdr))  # REGIONS zero
         return descs, ops
@@ -160,16 +189,29 @@ class TestVectorDuringDrain(NhBaseTest):
 
     async def run_job(self, job, case, mon):
         ring = 0
-        case.place(self.builder, 0, self.cfg.spad_bytes)
+        free = case.place(self.builder, 0, self.cfg.spad_bytes)
+        region = -(-free // 64) * 64
         loads_mm_out = case.descriptors(job)
         head, out = loads_mm_out[:-1], loads_mm_out[-1]
-        batches = [self.vector_batch(job, i) for i in range(len(BATCH_AT))]
+        # The CVTs' input, loaded before the (fenced) MATMUL; its own
+        # generator, so the MATMUL cases are those of the test's seed.
+        cvt_in = np.random.default_rng(SEED_VECTOR_DRAIN + job).normal(size=CVT_COLS)
+        cvt_in = cvt_in.astype(np.float32).tobytes()
+        head = [D.dma(job, 0, "rd", self.builder.put(cvt_in), region, len(cvt_in))] + list(head)
+        batches = []
+        cvts = 0
+        for i in range(len(BATCH_AT)):
+            batches.append(self.vector_batch(job, i, region, cvts))
+            cvts += batches[-1][1].count(D.OP_VEC)
         body = list(head)
         opcodes = []
         for descs, ops in batches:
             body += descs
             opcodes += ops
-        body += [D.nop(job, wait=VEC_SEM), out]
+        cvt_bytes = 4 * CVT_COLS * cvts
+        cvt_mem = self.builder.alloc(cvt_bytes)
+        body += [D.nop(job, wait=VEC_SEM), out,
+                 D.dma(job, 1, "wr", cvt_mem, region + CVT_OUT, cvt_bytes, fence=True)]
         descs, rec = self.builder.job(job, body)
         first = len(head) + 1  # JOB_BEGIN, loads, MATMUL
         total = self.vectors_of(case)
@@ -196,11 +238,13 @@ class TestVectorDuringDrain(NhBaseTest):
         self.sb.expect(len(accepts) == len(opcodes) and len(cpls) == len(opcodes),
                        f"{what}: {len(accepts)} VECTOR commands accepted and {len(cpls)} "
                        f"completed, {len(opcodes)} issued")
-        expect = [D.ST_NO_ENGINE if op == D.OP_VEC else D.ST_DESC_ERR for op in opcodes]
+        expect = self.model_statuses(job, len(opcodes))
+        spec = [D.ST_OK if op == D.OP_VEC else D.ST_DESC_ERR for op in opcodes]
+        self.sb.expect(expect == spec, f"{what}: model VECTOR statuses {expect}, expected "
+                       f"OK (built CVT) and DESC_ERR (FTAB_LOAD) {spec}")
         bad = [(c, s, e) for (c, s), e in zip(cpls, expect) if s != e]
-        self.sb.expect(not bad, f"{what}: VECTOR completions with another status than "
-                       f"NO_ENGINE (VEC) or DESC_ERR (FTAB_LOAD) (cycle, status, expected): "
-                       f"{bad[:4]}")
+        self.sb.expect(not bad, f"{what}: VECTOR completions with another status than the "
+                       f"model's (cycle, status, expected): {bad[:4]}")
         if drain:
             inside = [c for c, _ in cpls if drain[0] < c < drain[-1]]
             self.sb.expect(len(inside) == len(cpls),
@@ -210,13 +254,16 @@ class TestVectorDuringDrain(NhBaseTest):
             print(f"VECTOR DURING DRAIN: {self.cfg.name} job {job}: {len(drain)} drain vectors "
                   f"in cycles {drain[0]}..{drain[-1]}, {len(cpls)} VECTOR commands completed "
                   f"at {[c for c, _ in cpls]}, {len(inside)} of them inside the drain")
-        self.check_token_timing(drain, accepts, cpls, what)
-        self.check_writes(case, mon.vec_writes[writes0:], what)
+        tokens = [(a, c) for a, c, op in zip(accepts, cpls, opcodes) if op != D.OP_VEC]
+        self.check_token_timing(drain, [a for a, _ in tokens], [c for _, c in tokens], what)
+        cvt_words = set(range((region + CVT_OUT) >> 3, (region + CVT_OUT + cvt_bytes) >> 3))
+        self.check_writes(case, mon.vec_writes[writes0:], what, cvt_words)
         exp_rec = next(r for r in self.model.records if r.addr == rec)
         self.check_record(rec, job, exp_rec.status)
         self.check_memory(f"memory after {what}")
         self.check_case_onnx(job, case)
-        await self.check_faults(job, opcodes, what)
+        first_event = next(op for op, st in zip(opcodes, expect) if st != D.ST_OK)
+        await self.check_faults(job, first_event, what)
         await self.check_ring_regs()
         await self.clear_faults()
 
@@ -224,6 +271,11 @@ class TestVectorDuringDrain(NhBaseTest):
         self.env.watchdog.waiting_for = f"job {job}: {count} drain vectors"
         while len(mon.drain) < count:
             await RisingEdge(self.dut.clk)
+
+    def model_statuses(self, job, count):
+        """The model's statuses of the job's last ``count`` VECTOR commands."""
+        log = [e.status for e in self.model.log if e.op in ("VEC", "FTAB_LOAD")]
+        return log[-count:]
 
     def check_token_timing(self, drain, accepts, cpls, what):
         """The vector unit's page: a held VECTOR command enters the pipeline
@@ -246,9 +298,10 @@ class TestVectorDuringDrain(NhBaseTest):
                        f"cycle without a drain vector (accepted, expected entry, completion): "
                        f"{late[:4]}")
 
-    def check_writes(self, case, writes, what):
-        """Every granted vector-unit write lies in a word of the output rows."""
-        words = set()
+    def check_writes(self, case, writes, what, cvt_words):
+        """Every granted vector-unit write lies in a word of the output rows
+        or of the CVTs' outputs; every CVT output word is written."""
+        words = set(cvt_words)
         for m in range(case.m_rows):
             lo = case.c_spad + m * case.c_stride
             hi = lo + case.out_width()
@@ -256,13 +309,17 @@ class TestVectorDuringDrain(NhBaseTest):
         outside = sorted(set(w for w in writes if w not in words))
         self.sb.expect(bool(writes) and not outside,
                        f"{what}: {len(writes)} vector-unit writes, {len(outside)} words outside "
-                       f"the output rows (first {[hex(w << 3) for w in outside[:4]]})")
+                       f"the output rows and the CVT outputs (first "
+                       f"{[hex(w << 3) for w in outside[:4]]})")
+        missed = sorted(cvt_words - set(writes))
+        self.sb.expect(not missed, f"{what}: CVT output words not written by the vector unit: "
+                       f"{[hex(w << 3) for w in missed[:4]]}")
 
-    async def check_faults(self, job, opcodes, what):
+    async def check_faults(self, job, first_op, what):
         got = await self.check_fault_record(f"{what}: fault record")
-        self.sb.expect(got["src"] == D.FLT_DESC and got["info"] & 0xFF == opcodes[0],
+        self.sb.expect(got["src"] == D.FLT_DESC and got["info"] & 0xFF == first_op,
                        f"{what}: first fault source {got['src']} info {got['info']:#x}, "
-                       f"expected DESC with opcode {opcodes[0]:#x} in bits 7:0")
+                       f"expected DESC with opcode {first_op:#x} in bits 7:0")
         count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
         exp = self.model.faults.counts[D.FLT_DESC]
         self.sb.expect(count & 0xFFFF == exp,
