@@ -401,8 +401,9 @@ drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
 
 The VEC sub-operations of the attention sequencer (``nh_vec_att``, run
-with ``ModelConfig.vector_ops`` as the other VEC operations; without it they
-are the descriptor errors of the reserved OP codes): ATT_P1 continues the
+with ``ModelConfig.vector_ops`` as the other VEC operations: True or a set
+that names them; otherwise they are the descriptor errors of the reserved OP
+codes): ATT_P1 continues the
 pass-1 state of each row at ``P + 8r`` over COLS positions in chunks of
 ``R = ARRAY_ROWS`` (from ``m = -inf``, ``l = +0`` with ATT_INIT), with
 B_MODE 1 on the integer scores ``a + b`` (wrapping) stored to C; ATT_FLAG
@@ -508,11 +509,20 @@ below, and a test that depends on one should say so:
   every region an FTAB_LOAD of that job names has an unknown state, and a
   later VEC that needs it raises ``NotModelled`` until the region is loaded
   again.
-* ``ModelConfig.vector_ops`` selects the VEC operations of the
-  specification (True) or a vector unit without them (False, the default
-  while the RTL has none): a legal VEC whose regions are loaded then
-  completes with NO_ENGINE and a DESC event with its opcode, while the
-  descriptor checks, FTAB_LOAD and the FTAB status stay.
+* ``ModelConfig.vector_ops`` selects the VEC operations that run: True
+  (every operation of the specification), False (none; the default) or a
+  frozenset of the OP names built, as the Function table of "VECTOR
+  commands" spells them in upper case (ATT_P1, ATT_FLAG, ATT_P2 and ATT_IMP
+  for the attention sub-operations; another name is refused with
+  ``ValueError``). ``nh_vec.VEC_OPS_BUILT`` is the set of the vector unit
+  of this release: CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX
+  and RSUM (TRANSPOSE is a field of these). A legal VEC whose regions are
+  loaded and whose OP is not built completes with NO_ENGINE and a DESC
+  event with its opcode and writes nothing (a VEC that needs a region never
+  loaded completes with FTAB first, built or not), while the descriptor
+  checks, FTAB_LOAD and the FTAB status stay; an attention sub-operation
+  not in the set is the reserved OP code (DESC_ERR). An aborted job marks
+  only the scratchpad bytes of the built operations not determined.
   ``ModelConfig.vector_table`` False models a vector unit without the
   function table as well (every VECTOR command completes with NO_ENGINE).
 * The FTAB event's info holds the queue slot in bits 19:16, which the model
@@ -716,7 +726,10 @@ mask, descriptor errors, ADD, MUL (row broadcast), CVT and AFFINE in six
 format combinations against fractions, AFFINE with per-column pairs, clip
 and transposed store, REQUANT against the integer formula, softmax and
 layer norm in both configurations against float64, RMAX, RSUM with a
-transposed store, BF16 exp in place, and ``vector_ops=False``.
+transposed store, BF16 exp in place, ``vector_ops=False`` and
+``vector_ops=VEC_OPS_BUILT`` (each built OP's results equal those with
+every OP, the other four NO_ENGINE with a DESC event and no write, FTAB
+before NO_ENGINE, an unknown name refused).
 ``dv/model/test_attn_model.py`` compares ATTN rows with a scalar float32
 evaluation of the chunked pass 1 and pass 2 (bit for bit, chunks of 4, 16
 and 32) and the scores with ``fl(fp32(si) * SCALE)``; checks that the

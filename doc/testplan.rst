@@ -462,12 +462,15 @@ Compute path
        addressing
    * - test_vector_during_drain (0x7EC5)
      - s
-     - Legal VEC descriptors (NO_ENGINE) and FTAB_LOAD descriptors with
-       REGIONS zero (DESC_ERR) issued while long MATMULs drain (INT8 and INT32
-       outputs): each accepted and completed with its status while drain
-       vectors still enter, six cycles after the first free pipeline cycle;
-       DESC events with the opcode; results unchanged and no scratchpad
-       write outside the output rows.
+     - Legal CVT descriptors (built: OK, on a private scratch region above
+       the MATMUL's data) and FTAB_LOAD descriptors with REGIONS zero
+       (DESC_ERR) issued while long MATMULs drain (INT8 and INT32 outputs):
+       each accepted and completed with the model's status while drain
+       vectors still enter, each token six cycles after the first free
+       pipeline cycle; DESC events with the opcode; MATMUL and CVT results
+       against the model, no scratchpad write outside the output rows and
+       the CVT outputs, every CVT output word written. The model runs with
+       the release's built VEC operations.
      - model; onnxruntime; vector unit page
 
 Floating point and vector commands
@@ -564,10 +567,13 @@ exactly and run as FP32 MatMul and Conv).
      - model; descriptor formats ("VECTOR commands")
    * - test_vec_ftab_checks (0xF7AC)
      - s
-     - The steps of test_vec_ftab with the model's VEC operations off (the
-       vector unit of this release): FTAB status and event, FTAB_LOAD
-       errors and partial loads as there; a legal VEC with its regions
-       loaded completes with NO_ENGINE and writes nothing.
+     - The steps of test_vec_ftab with the model's VEC operations set to
+       the release's built ones (``VEC_OPS_BUILT``): FTAB status and event,
+       FTAB_LOAD errors and partial loads as there; a legal VEC of a built
+       OP with its regions loaded (CVT, EXP, RECIP, RSQRT) completes OK with
+       the model's results, one of SILU, GELU, SOFTMAX, LAYERNORM with
+       NO_ENGINE and writes nothing; the model's statuses after the partial
+       and the full loads.
      - model; descriptor formats ("VECTOR commands")
    * - test_vec_ftab_bounds (0xB0DD)
      - s
@@ -578,11 +584,15 @@ exactly and run as FP32 MatMul and Conv).
      - model; float64 against the error-bound table
    * - test_vec_drain_wait (0x7E16)
      - s, m
-     - Legal VEC (NO_ENGINE in this release) and REGIONS-zero FTAB_LOAD
-       (DESC_ERR) descriptors submitted at six shares of the drain of an INT8 64x64x2 MATMUL and a BF16
-       MATMUL with FP32 output: each completes at most 16 + 6 cycles after
-       its acceptance; at least one was held behind drain vectors in every
-       cycle before its entry; the longest wait is printed.
+     - Legal CVT (built: OK, on a private scratch region above the
+       MATMUL's data) and REGIONS-zero FTAB_LOAD (DESC_ERR) descriptors
+       submitted at six shares of the drain of an INT8 64x64x2 MATMUL and a
+       BF16 MATMUL with FP32 output: each enters the pipeline 1 to 16
+       cycles after its acceptance (a token: its completion less six; the
+       CVT: its item's progress pulse) and completes with the model's
+       status; at least one was held behind drain vectors in every cycle
+       before its entry; the longest wait is printed; MATMUL and CVT
+       results against the model.
      - VECTOR window of the vector unit page; model; onnxruntime; float64
    * - test_vec_abort (0x7EAB)
      - s

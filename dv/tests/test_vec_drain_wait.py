@@ -28,14 +28,15 @@ to back) and a BF16 MATMUL of 32 x 32 x 4 with FP32 output (the
 floating-point drain path). While each drains, batches of VEC and FTAB_LOAD
 descriptors are submitted at fixed shares of its drain vectors. Checks:
 every VECTOR command is accepted, completes with the model's status and
-enters the pipeline 1 to 16 cycles after its acceptance; at least one command of the INT8 job
-was held behind drain vectors in every cycle before its entry for more than
-one cycle (the wait the window bounds was exercised); the longest wait is
-printed (a drain with no gap for 16 cycles, which the window alone ends, is
-not guaranteed by these jobs: the printed figure says whether it occurred); the drain delivered every vector and the results (the MATMUL's and the
-CVTs') match the model bit for bit (and onnxruntime for the INT8 job); the
-job records and the
-fault record match the model.
+enters the pipeline 1 to 16 cycles after its acceptance; at least one
+command of the INT8 job was held behind drain vectors in every cycle before
+its entry for more than one cycle (the wait the window bounds was
+exercised); the longest wait is printed (a drain with no gap for 16 cycles,
+which the window alone ends, is not guaranteed by these jobs: the printed
+figure says whether it occurred); the drain delivered every vector and the
+results (the MATMUL's and the CVTs') match the model bit for bit (and
+onnxruntime for the INT8 job); the job records and the fault record match
+the model.
 """
 
 import dataclasses
