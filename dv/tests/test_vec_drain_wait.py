@@ -70,7 +70,8 @@ def _int(handle):
 
 class VectorPortMonitor:
     """Drain vectors accepted, VECTOR commands accepted and completed (with
-    status) and the VECTOR engine's progress pulses, sampled once per core
+    status), the VECTOR engine's progress pulses and the vector unit's
+    granted scratchpad reads (cycle, word address), sampled once per core
     cycle. Drives nothing."""
 
     def __init__(self, top, clk, clocks):
@@ -81,6 +82,7 @@ class VectorPortMonitor:
         self.accept = []
         self.cpl = []
         self.progress = []
+        self.reads = []
         self._task = None
 
     def start(self):
@@ -95,6 +97,9 @@ class VectorPortMonitor:
         top = self.top
         eng = D.ENG_VECTOR
         st_w = D.ST_W
+        lanes = len(top.vec_req_valid)
+        waddr_w = len(top.vec_req_addr) // lanes
+        mask = (1 << waddr_w) - 1
         while True:
             await RisingEdge(self.clk)
             await ReadOnly()
@@ -108,6 +113,13 @@ class VectorPortMonitor:
                 self.cpl.append((cycle, status))
             if _int(top.eng_progress) >> eng & 1:
                 self.progress.append(cycle)
+            granted = (_int(top.vec_req_valid) & _int(top.vec_req_ready)
+                       & ~_int(top.vec_req_write))
+            if granted:
+                addrs = _int(top.vec_req_addr)
+                for lane in range(lanes):
+                    if granted >> lane & 1:
+                        self.reads.append((cycle, addrs >> (lane * waddr_w) & mask))
 
 
 @pyuvm.test()
@@ -182,6 +194,7 @@ class TestVecDrainWait(NhFpTest):
         total = self.vectors_of(case)
         drain0, accept0, cpl0 = len(mon.drain), len(mon.accept), len(mon.cpl)
         progress0 = len(mon.progress)
+        reads0 = len(mon.reads)
         first = len(head) + 1
         await self.submit(0, descs[:first])
         pos = first
@@ -213,10 +226,16 @@ class TestVecDrainWait(NhFpTest):
                        f"expected OK (built CVT) and DESC_ERR (FTAB_LOAD) {spec}")
         cpl_cycles = {c + d for c, _ in cpls for d in (0, 1)}
         progress = [c for c in mon.progress[progress0:] if c not in cpl_cycles]
+        # Grants of the CVTs' operand reads (their input words): printed only.
+        a_words = set(range(region >> 3, (region + 4 * CVT_COLS + 7) >> 3))
+        a_reads = [c for c, w in mon.reads[reads0:] if w in a_words]
+        cvt_times = []
         for op, exp, accept, (cpl, status) in zip(opcodes, model_sts, accepts, cpls):
             if op == D.OP_VEC:
                 # The CVT's item entry: its first progress pulse after acceptance.
                 entry = next((c for c in progress if accept < c < cpl), cpl)
+                read = next((c for c in a_reads if accept < c < cpl), None)
+                cvt_times.append((accept, read, entry, cpl))
             else:
                 entry = cpl - TOKEN_LATENCY
             wait = entry - accept
@@ -227,6 +246,8 @@ class TestVecDrainWait(NhFpTest):
                            f"{what}: VECTOR command accepted at {accept} entered at {entry} "
                            f"(completion {cpl}): wait {wait}, bound {VEC_WIN}")
         self.logger.info(f"{what}: waits {waits}")
+        print(f"VECTOR WAIT: {self.cfg.name}: {what}: CVT (acceptance, first operand read "
+              f"grant, entry, completion): {cvt_times}")
         exp_rec = next(r for r in self.model.records if r.addr == rec)
         self.check_record(rec, job, exp_rec.status)
         self.check_memory(f"memory after {what}")

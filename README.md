@@ -258,13 +258,13 @@ Failing tests (also in `dv/known_failures.txt`):
   `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
   LAYERNORM are not built (above), so those commands complete with
   NO_ENGINE.
-- `test_vec_ftab_checks`, `test_vec_drain_wait` and
-  `test_vector_during_drain` (both configurations where they run) check
-  the vector unit without VEC operations: they expect NO_ENGINE for a legal
-  CVT (and RECIP), which now runs and writes its result (in the two drain
-  tests a 1 x 4 FP32 CVT at address 0, over the MATMUL's live data, and a
-  completion six cycles after entry). The tests need the built operations'
-  outcomes.
+- `test_vec_drain_wait` (smallcell run; macrocell not run with the built
+  operations): the built CVT (1 x 4 FP32 on a private scratch region, its
+  status and results as the model's) enters the pipeline 18 to 49 cycles
+  after its acceptance behind a streaming drain (operand read granted 3 to
+  12 cycles after acceptance, item entering 13 to 46 cycles after that),
+  over the 16 held cycles of the vector unit page's VECTOR window; the
+  FTAB_LOAD tokens enter within the bound.
 
 Targets, sign-off and flow:
 - Macrocell synthesis (`make synth`, about 40 minutes with one module per
