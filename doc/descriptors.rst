@@ -362,9 +362,24 @@ w13  2:1     A_PLANE: 0 INT8 A bytes; 1 A is a high nibble plane (4-bit signed
              elements); 2 A is a low nibble plane (4-bit unsigned elements);
              3 reserved (descriptor error)
 w13  3       C_TRANS: transposed output
-w13  15:4    reserved (zero; descriptor error otherwise)
+w13  4       A_GKMAJOR (GROUPED only): A is K-major per group
+w13  5       B_GSTRIDE (GROUPED only): group ``n`` of B starts ``n*B_stride``
+w13  6       ACC_C (GROUPED only): the drain adds an INT32 partial to ``acc``
+w13  7       FP_PATH: INT8 and INT32 outputs take the floating-point output path
+w13  8       IMP_HEAD (GROUPED only): column sums of ``|v|`` as head scores
+w13  15:9    reserved (zero; descriptor error otherwise)
 w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
+w14  15:0    GROUP_SKIP (GROUPED): group ``n < 16`` with bit ``n`` set is skipped
+w14  31:16   A_GSTRIDE (GROUPED): bytes between the groups of a K-major A
+             (zero without A_GKMAJOR)
+w15          ACC (ACC_C): scratchpad byte address of the INT32 partial
+w3   31:16   ACC_STRIDE (ACC_C): bytes between the partial's rows (C_TRANS:
+             columns)
 ==== ======= ===================================================================
+
+With GROUPED, word 14 holds GROUP_SKIP and A_GSTRIDE instead of HEAD_N and
+HEAD_K (HM_N and HM_K are errors there); word 15 and word 3 bits 31:16 have
+no other use in a MATMUL.
 
 * GROUPED: ``acc(m,n) = sum over k in [n*GROUP_K, (n+1)*GROUP_K) of
   (a(m,k) - A_ZP) * (B[k] - zb(n))``: B is one vector of ``N*GROUP_K``
@@ -388,9 +403,38 @@ w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
 * C_TRANS: output element ``(m, n)`` is stored at ``C + n*C_stride +
   m*size`` instead of ``C + m*C_stride + n*size``, for every OUT_FMT
   (C_stride: bytes between output columns, a multiple of 8 as before).
+* A_GKMAJOR: ``a(m, n*GROUP_K + j) = A[j*A_stride + n*A_GSTRIDE + m]``
+  (group ``n`` of A is K-major, its row vectors ``A_GSTRIDE`` bytes after
+  those of group ``n-1``; the PV of single-query attention reads the V
+  chunk ``[token][head][dim]`` this way, rows = dimensions). A_GSTRIDE is
+  a multiple of 8 (an alignment error otherwise, as for the other strides)
+  and zero without A_GKMAJOR; A_PLANE nonzero with A_GKMAJOR is a
+  descriptor error.
+* B_GSTRIDE: ``b(n*GROUP_K + j, n) = B[n*B_stride + j]`` (clear: ``B[k]``).
+* GROUP_SKIP: the group of a column ``n < 16`` with its bit set is not run
+  and its output column is not written, as for a pruned head of KL_HEADS
+  (both apply).
+* ACC_C: ``acc'(m, n) = wrap32(acc(m, n) + partial)`` with the INT32
+  partial at ``ACC + m*ACC_STRIDE + 4n`` (C_TRANS: ``ACC + n*ACC_STRIDE +
+  4m``), before the bias and the output path. ACC and ACC_STRIDE are
+  multiples of 8 (alignment error otherwise). The drain's partial reads of
+  a tile are ordered after the stores of every earlier tile of the unit, so
+  a chain of MATMULs may store and reread one partial in place.
+* FP_PATH (any MATMUL): an INT8 or INT32 output takes the floating-point
+  output path (record bytes 4..7 an FP32 scale) instead of the integer path.
+* IMP_HEAD: the vector unit sums ``|v|`` (the FP32 ``v`` of the
+  floating-point output path) of each column not skipped, over the rows in
+  ascending order, each add ``fl`` from ``+0``, and sends the column's sum
+  as the score of head ``n`` once its last row tile has drained.
+
+A_GKMAJOR, B_GSTRIDE, ACC_C and IMP_HEAD without GROUPED are descriptor
+errors. ACC_C needs INT8 input, which GROUPED requires already. The
+operand sequencer implements A_GKMAJOR, B_GSTRIDE and GROUP_SKIP and passes
+ACC_C, FP_PATH and IMP_HEAD to the vector unit in the tile information
+(:doc:`interfaces`, "Compute path").
 
 The checks of these fields are those of the operand sequencer page
-(check bits 8, 10 and 11 of the descriptor fault's info field).
+(check bits 1, 8, 10 and 11 of the descriptor fault's info field).
 
 Parameter record of output channel ``n`` at ``P + 16n``: bytes 0..3 bias
 (int32), 4..7 multiplier (int32, Q31), byte 8 shift (0..31 in normal use;

@@ -397,8 +397,30 @@ ti_c_trans     1               the command's C_TRANS (MATMUL mode word): element
 ti_col_mask    COLS            columns of the tile to write (bit c for column c,
                                with c below ``ti_cols``): all ones except for
                                the pruned head columns of a GROUPED MATMUL with
-                               KL_HEADS; zero with ti_desc_err
+                               KL_HEADS and its GROUP_SKIP columns; zero with
+                               ti_desc_err
+ti_acc_en      1               the command's ACC_C (GROUPED MATMUL): the drain
+                               adds the INT32 partial of each element to its
+                               sum before the output path
+ti_acc_addr    SPAD_BADDR_W    byte address of the partial of the tile's element
+                               (row 0, column 0): ``ACC + m0*ACC_STRIDE +
+                               4*n0``, or with ``ti_c_trans`` ``ACC +
+                               n0*ACC_STRIDE + 4*m0``; element (r, c) is at
+                               ``ti_acc_addr + r*ti_acc_stride + 4c`` (with
+                               ``ti_c_trans``: ``+ c*ti_acc_stride + 4r``)
+ti_acc_stride  SPAD_BADDR_W    the command's ACC_STRIDE (bytes between partial
+                               rows, or columns with ``ti_c_trans``)
+ti_fp_path     1               the command's FP_PATH (MATMUL): an INT8 or INT32
+                               output takes the floating-point output path
+ti_imp_head    1               the command's IMP_HEAD (GROUPED MATMUL): the
+                               column sums of ``|v|`` go out as head scores
+ti_col0        16              the tile's first output column ``n0`` (the head
+                               of column c is ``ti_col0 + c``)
 ============== =============== ================================================
+
+With ti_desc_err, ``ti_acc_addr`` and ``ti_col0`` are zero; ``ti_acc_en``,
+``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` carry the descriptor's
+fields there and mean nothing (no tile follows).
 
 Accumulator drain to vector unit (valid/ready; the drain waits, the array
 never does):

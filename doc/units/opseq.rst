@@ -17,7 +17,8 @@ Blocks
 Module             Function
 ================== ============================================================
 nh_opseq           Top: instances, issue port status (``quiesced``,
-                   ``progress``), the scratchpad write fields tied to zero.
+                   ``progress``), the scratchpad write fields tied to zero,
+                   the tile order FIFO (section "Tile information").
 nh_opseq_cmd       Command intake: descriptor checks, command state, the
                    registered command fields, the stride products.
 nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
@@ -109,7 +110,8 @@ Command flow
    === ===========================================================================
    0   opcode is not MATMUL, CONV or DWCONV
    1   A, B, C or P address, A, B or C stride, or (CONV/DWCONV) image stride
-       not a multiple of 8
+       not a multiple of 8; GROUPED MATMUL: A_GSTRIDE (A_GKMAJOR), or ACC or
+       ACC_STRIDE (ACC_C), not a multiple of 8
    2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
@@ -121,14 +123,17 @@ Command flow
        the vector unit's floating-point output path)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (CONV/DWCONV word 13 bits 31:24; MATMUL
-       mode word bits 15:4, or A_PLANE 3), or a keep-list flag combination is
+       mode word bits 15:9, or A_PLANE 3), or a keep-list flag combination is
        illegal (section "Keep list and head mask")
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
    10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
        IN_FMT BF16; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16, HM_N or
        HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
-       nibble-plane A, transposed output")
+       nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE, ACC_C or
+       IMP_HEAD without GROUPED; a nonzero A_GSTRIDE without A_GKMAJOR;
+       A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 (section
+       "Attention extensions of the grouped MATMUL")
    11  GROUPED: K different from ``N*GROUP_K`` (a shift-and-add product in
        setup; the event follows setup, as for bit 9)
    === ===========================================================================
@@ -509,8 +514,11 @@ operand anywhere in the command reaches the last entry's ``ti_poison``.
 ``ti_c_addr`` is ``C + m0*C_stride + n0*size`` (size 1 for INT8, 2 for
 BF16, 4 for INT32 and FP32 outputs), or with C_TRANS ``C + n0*C_stride +
 m0*size`` (``ti_c_trans`` set). ``ti_col_mask`` is the tile's kept-column
-mask of a GROUPED MATMUL with a head mask, all ones otherwise (zero on a
-descriptor-error entry). With
+mask of a GROUPED MATMUL with a head mask or GROUP_SKIP, all ones otherwise
+(zero on a descriptor-error entry). ``ti_acc_addr`` and ``ti_col0`` come
+from the tile order FIFO, the other new fields (``ti_acc_en``,
+``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``) are the command's
+(section "Attention extensions of the grouped MATMUL"). With
 ``ARRAY_COLS`` below 8 (smallcell) and INT8 output, ``n0`` is a multiple of
 ``ARRAY_COLS`` only, so ``ti_c_addr`` of a tile with ``n0 mod 8 = 4`` is 4 bytes
 past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
@@ -871,7 +879,113 @@ output columns; ``ti_c_trans`` is set on every entry of the command. The
 vector unit stores such a tile column by column (:doc:`vector`); the
 vector unit of this release does not take ``ti_c_trans`` or ``ti_col_mask``
 yet (the top level leaves both unconnected there), so it stores every tile
-row-major and writes every column.
+row-major and writes every column; nor does it take ``ti_acc_en``,
+``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head`` or
+``ti_col0`` (unconnected wires of the top level too), so ACC_C adds no
+partial, FP_PATH is ignored and IMP_HEAD sends no head score.
+
+Attention extensions of the grouped MATMUL
+------------------------------------------
+
+The QK^T and PV sub-commands of single-query attention (:doc:`attn`,
+"Single query (decode)" and "Extensions of other units") add these fields
+to the GROUPED MATMUL (:doc:`../descriptors`, "ARRAY: MATMUL, CONV,
+DWCONV"); each one zero gives the grouped MATMUL above. They are registered
+at acceptance (``a_gkmajor``, ``a_gstride``, ``b_gstride``, ``group_skip``,
+``acc_en``, ``acc_base``, ``acc_stride`` in ``nh_opseq_cmd``); their checks
+are bits 1 and 10 of the check table.
+
+A_GKMAJOR (``a(m, n*GROUP_K + j) = A[j*A_stride + n*A_GSTRIDE + m]``). The A
+side takes COL groups, the K-major vectors of the A_KMAJOR path: slot ``i``
+of a group reads, per lane ``l``, the word ``base + i*A_stride + 8l`` and
+the corner turn writes its bytes into byte column ``sb + i`` of the lane's
+eight lines. The k loop keeps the column's A base ``A + m0 + n*A_GSTRIDE``
+(the tile loop adds ``n0*A_GSTRIDE``, walked by ``ARRAY_COLS*A_GSTRIDE`` per
+column block, to the row tile's ``A + m0``; the k loop adds A_GSTRIDE per
+column). The first group of a column starts at that base; a later group of
+the same column carries ``ga_cont`` and starts at the A side's running
+k-step address, which the previous group left one A stride past its last
+k-step, so no ``len*A_stride`` product is needed. A_GSTRIDE is a multiple
+of 8 (check bit 1), so with ``m0`` a multiple of ``ARRAY_ROWS`` every COL
+word of the macrocell is aligned; in the smallcell (four lines in one
+word) the lines start at byte 0 or 4 of the word, as for A_KMAJOR.
+
+B_GSTRIDE (``b(n*GROUP_K + j, n) = B[n*B_stride + j]``). The B side still
+reads one BCAST word per group, at the byte address ``B + n*B_stride + j``
+of the group's first element (the tile loop hands over ``B + n0*B_stride``,
+the k loop adds B_stride per column and keeps ``j``, the k-step within the
+column). Every BCAST word is rotated in the loader so that the byte at the
+address's offset lands in byte column ``sb`` of the group (a rotation by
+``offset - sb`` bytes; zero for the plain grouped B at ``B + k``, and for
+DWCONV, whose offsets are now byte addresses too).
+
+Group boundaries. A group lies inside one word of every side that reads
+whole words in its k order: a row-major A and a B at ``B + k`` end it at a
+word boundary of ``k``, a B_GSTRIDE B at a word boundary of ``j``, and the
+column end ends it too. The group's first byte column ``sb`` is ``k mod 8``,
+except for A_GKMAJOR with B_GSTRIDE, where only ``j`` boundaries split and
+``sb = j mod 8`` (the COL side places a group at any byte column).
+
+* PV (A_GKMAJOR and B_GSTRIDE): groups of eight k-steps from ``j = 0`` of
+  every column, so ``GROUP_K`` a multiple of 8 runs at ``ARRAY_ROWS`` MACs
+  per cycle; a column's last group of ``GROUP_K mod 8`` k-steps takes
+  ``len`` slots.
+* B_GSTRIDE with a row-major A and ``GROUP_K`` not a multiple of 8: the
+  ``k`` and ``j`` boundaries differ from the second column on, so a column
+  splits into groups of at most ``8 - (k mod 8)`` and ``8 - (j mod 8)``
+  k-steps: correct, at a lower rate (each group takes a full ROW group's
+  slots on the A side).
+* A_GKMAJOR with B at ``B + k``: ``k`` boundaries, as the plain grouped
+  MATMUL.
+
+GROUP_SKIP. The k loop's kept-column mask of a tile also clears column
+``c`` when ``n0 + c < 16`` and GROUP_SKIP bit ``n0 + c`` is set (with or
+without KL_HEADS, both masks apply). A skipped column costs one k-loop
+cycle, its k range is walked past and its A and B bases step as for a
+pruned head; the mask goes into ``ti_col_mask``, and a tile whose columns
+are all skipped pushes the zero group.
+
+ACC_C, FP_PATH, IMP_HEAD. The operand sequencer computes nothing for them:
+they go to the vector unit in the tile information. ``ti_acc_addr`` is
+walked by the tile loop beside the output address (element size 4, stride
+ACC_STRIDE, transposed with C_TRANS): ``ACC + m0*ACC_STRIDE + 4*n0`` or
+``ACC + n0*ACC_STRIDE + 4*m0``; ``ti_col0`` is ``n0``. Both travel from the
+k loop's take of a tile to the tile's end at the emitter in the tile order
+FIFO of ``nh_opseq`` (eight entries: the k loop holds one tile and the
+emitter queue the last groups of at most four more), and enter the tile
+information entry with the emitter's fields. ``ti_acc_en``,
+``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` are the command's.
+
+Cycles of the target's chunk (macrocell, 32 tokens, 16 heads, D = 64; from
+the attention sequencer page's sub-commands, computed from the rates above,
+not measured: no test runs these commands in the macrocell):
+
+============ ===================================== ============================
+Command      Shape                                 k-step cycles
+============ ===================================== ============================
+QK^T A(c)    M = 32 tokens, N = 16 heads, GROUP_K  16 columns x 8 groups of 8:
+             = 64, A = K buffer rows of 1,024      1,024 at full rate; 2,048
+             bytes (row-major), B = Q              with the bank conflicts of
+                                                   the K buffer rows (below)
+PV(c, U)     M = 64 dimensions (two row tiles), N  2 tiles x 16 columns x 4
+             = 16 heads, GROUP_K = 32, A_GKMAJOR   groups of 8: 1,024
+             (A_GSTRIDE 64, A stride 1,024),
+             B_GSTRIDE (B stride TP)
+============ ===================================== ============================
+
+Both are ``32*16*64`` MACs at ``ARRAY_ROWS = 32`` MACs per cycle; each
+command adds about 130 cycles of setup, first load, skew and drain
+(section "Latency" and the cycle budget of the matmul target; the grouped
+setup adds the ``N*GROUP_K`` product, at most 16 cycles, beside the stride
+products). The PV's COL slots read four consecutive words per k-step (one
+per lane), which fall in four different banks, so it runs without bank
+conflicts. The QK^T's row-major A reads word column ``g`` of 32 rows 1,024
+bytes (128 words) apart: the bank ``a[3:0] ^ a[7:4]`` of row ``m`` depends on
+``m[0]`` only, so the four lanes of a slot fall in two banks and every slot
+takes two cycles: the QK^T of a chunk runs at half rate (about 2,048 + 130
+cycles). A K buffer row stride padded by one word (``EK + 8`` bytes) would
+put the four rows of a slot in four banks; the attention sequencer of this
+release uses ``EK``.
 
 Checksum fault injection
 ------------------------

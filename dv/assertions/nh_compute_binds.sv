@@ -33,6 +33,10 @@ bind nh_opseq nh_opseq_chk #(
     .ti_desc_err  (ti_desc_err),
     .ti_push      (u_ti.ti_push),
     .ti_push_poison(u_ti.ti_in_poison),
+    .tt_push      (tt_push),
+    .tt_ready     (tt_ready),
+    .tt_valid     (tt_valid),
+    .tile_end     (tile_end),
     .flt_valid    (flt_valid),
     .flt_src      (flt_src),
     .k_valid0     (arr_k_valid[0]),
@@ -152,6 +156,11 @@ bind nh_opseq_kloop nh_opseq_kloop_chk #(
     .ge_len   (ge_len),
     .ge_cb    (ge_cb),
     .ge_cmask (ge_cmask),
+    .ga_kind  (ga_kind),
+    .ga_cont  (ga_cont),
+    .gb_off   (gb_goff[2:0]),
+    .gb_sb    (gb_sb),
+    .gb_len   (gb_len),
     .walking  (state_reg == K_GRP),
     .cur_kept (cur_kept)
 );

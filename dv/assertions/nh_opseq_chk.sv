@@ -8,6 +8,8 @@
 // the command carries ti_poison), and the checksum: each tile's expected
 // sum equals an independent sum of the E2 operands, the expected-sum FIFO
 // never overflows or underflows, and one pending checksum event at most.
+// The tile order FIFO (ACC_C partial address and first column per tile)
+// never refuses a push and holds an entry at every tile end.
 `include "nh_defs.vh"
 
 module nh_opseq_chk #(
@@ -47,6 +49,11 @@ module nh_opseq_chk #(
     // Tile information pushes (FIFO input) and their poison flag
     input logic                      ti_push,
     input logic                      ti_push_poison,
+    // Tile order FIFO: push at the k loop's take, pop at the tile's end
+    input logic                      tt_push,
+    input logic                      tt_ready,
+    input logic                      tt_valid,
+    input logic                      tile_end,
     // Fault events
     input logic                      flt_valid,
     input logic [     `NH_FLT_W-1:0] flt_src,
@@ -107,6 +114,12 @@ module nh_opseq_chk #(
   assert property (ti_valid && !ti_ready && !abort_req |=> abort_req || (ti_valid && $stable(
       ti_payload
   )));
+
+  a_tt_no_overflow :
+  assert property (tt_push |-> tt_ready);
+
+  a_tt_entry_at_end :
+  assert property (tile_end |-> tt_valid);
 
   a_ti_desc_err_last :
   assert property (ti_valid && ti_desc_err |-> ti_last);

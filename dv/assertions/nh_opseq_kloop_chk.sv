@@ -6,9 +6,13 @@
 // offered to no queue; the groups pushed to the emitter form tiles, the
 // first flag on the first push after a last flag (or after reset or abort);
 // a GROUPED MATMUL group lies inside one word (sb + len <= 8) and feeds a
-// kept column of its tile.
+// kept column of its tile; an A group that continues its column's k-step
+// address (A_GKMAJOR) is a K-major (COL) group of a GROUPED MATMUL, and a
+// B BCAST word's first element byte and the group's first byte column stay
+// inside one word with the group's length.
 // Cover points: a pruned group walked, a zero group pushed, a GROUPED group
-// shorter than a word, a pruned GROUPED column.
+// shorter than a word, a pruned GROUPED column, a continued A_GKMAJOR group,
+// a B word rotated (B_GSTRIDE element offset differing from sb).
 `include "nh_defs.vh"
 
 module nh_opseq_kloop_chk #(
@@ -34,6 +38,12 @@ module nh_opseq_kloop_chk #(
     input logic [3:0] ge_len,
     input logic [$clog2(COLS)-1:0] ge_cb,
     input logic [COLS-1:0] ge_cmask,
+    // A side kind and continuation, B group's byte offset and first column
+    input logic [1:0] ga_kind,
+    input logic ga_cont,
+    input logic [2:0] gb_off,
+    input logic [2:0] gb_sb,
+    input logic [3:0] gb_len,
     // Walk state
     input logic walking,
     input logic cur_kept
@@ -92,6 +102,13 @@ module nh_opseq_kloop_chk #(
   a_grouped_kept_col :
   assert property (grouped && ge_push && !ge_zero |-> ge_cmask[ge_cb]);
 
+  // Group kinds of nh_opseq_fetch: COL is 1.
+  a_cont_col :
+  assert property (ga_push && ga_cont |-> grouped && (ga_kind == 2'd1));
+  a_b_off_in_word :
+  assert property (grouped && gb_push |-> ({1'b0, gb_off} + gb_len <= 4'd8) &&
+                   ({1'b0, gb_sb} + gb_len <= 4'd8));
+
   c_pruned_walked :
   cover property (walking && !cur_kept);
   c_zero_group :
@@ -100,5 +117,9 @@ module nh_opseq_kloop_chk #(
   cover property (grouped && ge_push && !ge_zero && (ge_len != 4'd8));
   c_grouped_pruned :
   cover property (grouped && walking && !cur_kept);
+  c_a_cont :
+  cover property (ga_push && ga_cont);
+  c_b_rotated :
+  cover property (grouped && gb_push && (gb_off != gb_sb));
 
 endmodule

@@ -89,6 +89,12 @@ module nh_opseq #(
     output wire [                             3:0]  ti_in_fmt,
     output wire                                     ti_c_trans,
     output wire [                  ARRAY_COLS-1:0]  ti_col_mask,
+    output wire                                     ti_acc_en,
+    output wire [     $clog2(SPAD_KB*128)+3-1:0]    ti_acc_addr,
+    output wire [     $clog2(SPAD_KB*128)+3-1:0]    ti_acc_stride,
+    output wire                                     ti_fp_path,
+    output wire                                     ti_imp_head,
+    output wire [                            15:0]  ti_col0,
     // Checksum fault injection (register file)
     input  wire                                     csum_inj_arm,
     input  wire                                     csum_inj_tgt,
@@ -125,7 +131,12 @@ module nh_opseq #(
   localparam integer CCNT_W = $clog2(COLS + 1);
   // Tile information entry width: the bound checker compares whole entries
   /* verilator lint_off UNUSEDPARAM */
-  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 + COLS;
+  localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 + COLS +
+      3 + 2 * BA_W + 16;
+  // Tiles between the k loop's take and the tile's end at the emitter: the
+  // k loop's tile and at most one per group of the emitter queue
+  localparam integer TT_DEPTH = 8;
+  localparam integer TT_W = BA_W + 16;
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 12;
   // OPA lane 0 (the keep-list header read)
@@ -169,6 +180,13 @@ module nh_opseq #(
   wire [       1:0] a_plane;
   wire              c_trans;
   wire [      15:0] group_k;
+  wire              a_gkmajor;
+  wire [  BA_W-1:0] a_gstride;
+  wire              b_gstride;
+  wire [      15:0] group_skip;
+  wire              acc_en;
+  wire [  BA_W-1:0] acc_base;
+  wire [  BA_W-1:0] acc_stride;
   wire              a_nib;
   wire              a_nib_signed;
   wire [       1:0] out_shift;
@@ -258,6 +276,13 @@ module nh_opseq #(
       .a_plane   (a_plane),
       .c_trans   (c_trans),
       .group_k   (group_k),
+      .a_gkmajor (a_gkmajor),
+      .a_gstride (a_gstride),
+      .b_gstride (b_gstride),
+      .group_skip(group_skip),
+      .acc_en    (acc_en),
+      .acc_base  (acc_base),
+      .acc_stride(acc_stride),
       .out_shift (out_shift),
       .a_zp      (a_zp),
       .a_base    (a_base),
@@ -373,6 +398,7 @@ module nh_opseq #(
   wire [        BA_W-1:0]  t_b_nbase;
   wire [        BA_W-1:0]  t_p_nbase;
   wire [        BA_W-1:0]  t_c_addr;
+  wire [        BA_W-1:0]  t_acc_addr;
   wire                     t_last;
   wire                     t_block_first;
 
@@ -399,6 +425,10 @@ module nh_opseq #(
       .img_stride   (img_stride),
       .sh_as        (sh_as),
       .sw_cp        (sw_cp),
+      .a_gstride    (a_gstride),
+      .b_gstride    (b_gstride),
+      .acc_base     (acc_base),
+      .acc_stride   (acc_stride),
       .dim_m        (dim_m),
       .dim_n        (dim_n),
       .dim_batch    (dim_batch),
@@ -435,6 +465,7 @@ module nh_opseq #(
       .t_b_nbase    (t_b_nbase),
       .t_p_nbase    (t_p_nbase),
       .t_c_addr     (t_c_addr),
+      .t_acc_addr   (t_acc_addr),
       .t_last       (t_last),
       .t_block_first(t_block_first)
   );
@@ -446,6 +477,7 @@ module nh_opseq #(
   wire [        BA_W-1:0] ga_goff;
   wire [             3:0] ga_len;
   wire [             2:0] ga_sb;
+  wire                    ga_cont;
   wire [      RCNT_W-1:0] ga_lines;
   wire                    ga_tsel;
   wire                    ga_last;
@@ -513,6 +545,10 @@ module nh_opseq #(
       .hm_g          (kl_hm_g),
       .hmask         (kl_hmask),
       .a_nib         (a_nib),
+      .a_gk          (a_gkmajor),
+      .a_gstride     (a_gstride),
+      .b_gs          (b_gstride),
+      .gskip         (group_skip),
       .idle          (kloop_idle),
       .t_valid       (t_valid),
       .t_ready       (t_ready),
@@ -532,6 +568,7 @@ module nh_opseq #(
       .ga_goff       (ga_goff),
       .ga_len        (ga_len),
       .ga_sb         (ga_sb),
+      .ga_cont       (ga_cont),
       .ga_lines      (ga_lines),
       .ga_tsel       (ga_tsel),
       .ga_last       (ga_last),
@@ -596,6 +633,8 @@ module nh_opseq #(
   wire [  BA_W-1:0] ts_p_addr;
   wire              ts_last;
   wire [  COLS-1:0] ts_cmask;
+  wire [  BA_W-1:0] ts_acc_addr;
+  wire [      15:0] ts_col0;
   wire              a_poison_valid;
   wire [  BA_W-1:0] a_poison_addr;
   wire              b_poison_valid;
@@ -655,6 +694,7 @@ module nh_opseq #(
       .ga_goff       (ga_goff),
       .ga_len        (ga_len),
       .ga_sb         (ga_sb),
+      .ga_cont       (ga_cont),
       .ga_lines      (ga_lines),
       .ga_tsel       (ga_tsel),
       .ga_last       (ga_last),
@@ -742,6 +782,39 @@ module nh_opseq #(
   );
 
   // -------------------------------------------------------------------------
+  // Tile order FIFO: the ACC_C partial address and the first column of each
+  // tile, from the k loop's take to the tile's end at the emitter. Tiles
+  // end in the order the k loop takes them, one end per tile; the k loop
+  // holds one tile and the emitter queue (four groups) the ends of at most
+  // four more, so TT_DEPTH entries never refuse a push (the checker
+  // asserts it).
+  // -------------------------------------------------------------------------
+  wire            tt_push;
+  wire            tt_ready;
+  wire            tt_valid;
+  wire [TT_W-1:0] tt_data;
+  wire [$clog2(TT_DEPTH+1)-1:0] tt_count;
+
+  assign tt_push = t_valid & t_ready;
+
+  nh_fifo_flop #(
+      .W    (TT_W),
+      .DEPTH(TT_DEPTH)
+  ) u_tt_fifo (
+      .clk    (clk),
+      .rst    (rst | flush),
+      .s_valid(tt_push),
+      .s_ready(tt_ready),
+      .s_data ({t_acc_addr, t_n0}),
+      .m_valid(tt_valid),
+      .m_ready(tile_end),
+      .m_data (tt_data),
+      .count  (tt_count)
+  );
+
+  assign {ts_acc_addr, ts_col0} = tt_data;
+
+  // -------------------------------------------------------------------------
   // Tile information and fault events
   // -------------------------------------------------------------------------
   wire fetch_quiet;
@@ -779,6 +852,8 @@ module nh_opseq #(
       .ts_p_addr     (ts_p_addr),
       .ts_last       (ts_last),
       .ts_cmask      (ts_cmask),
+      .ts_acc_addr   (ts_acc_addr),
+      .ts_col0       (ts_col0),
       .ti_ok         (ti_ok),
       .a_poison_valid(a_poison_valid),
       .a_poison_addr (a_poison_addr),
@@ -811,6 +886,12 @@ module nh_opseq #(
       .ti_in_fmt     (ti_in_fmt),
       .ti_c_trans    (ti_c_trans),
       .ti_col_mask   (ti_col_mask),
+      .ti_acc_en     (ti_acc_en),
+      .ti_acc_addr   (ti_acc_addr),
+      .ti_acc_stride (ti_acc_stride),
+      .ti_fp_path    (ti_fp_path),
+      .ti_imp_head   (ti_imp_head),
+      .ti_col0       (ti_col0),
       .flt_valid     (flt_valid),
       .flt_src       (flt_src),
       .flt_job       (flt_job),
@@ -847,7 +928,9 @@ module nh_opseq #(
   // The queue slot is not needed: the vector unit completes ARRAY commands
   // in order. tile_start (a bank credit taken) feeds the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_tag) ^ tile_start;
+  // The tile order FIFO's status feeds the bound checker only; the command's
+  // ACC_C enable travels in the tile information entries (nh_opseq_ti).
+  wire unused_ok = (^cmd_tag) ^ tile_start ^ tt_ready ^ tt_valid ^ (^tt_count) ^ acc_en;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

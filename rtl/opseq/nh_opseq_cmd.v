@@ -13,7 +13,8 @@
 // descriptor error too (late_derr, check bit 9), and so is a GROUPED
 // MATMUL whose K differs from N*GROUP_K (a shift-and-add product in setup,
 // check bit 11). MATMUL word 13 is the mode word: GROUPED, A_PLANE, C_TRANS,
-// GROUP_K.
+// A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD, GROUP_K; with GROUPED,
+// word 14 holds GROUP_SKIP and A_GSTRIDE, word 15 ACC, word 3 ACC_STRIDE.
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
 // command is accepted in the cycle after run_done or derr_taken.
 // Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
@@ -69,6 +70,16 @@ module nh_opseq_cmd #(
     output reg  [           1:0] a_plane,
     output reg                   c_trans,
     output reg  [          15:0] group_k,
+    // Grouped A K-major per group (A_GKMAJOR) with the byte step between
+    // groups, groups of B a B stride apart (B_GSTRIDE), skipped groups
+    output reg                   a_gkmajor,
+    output reg  [      BA_W-1:0] a_gstride,
+    output reg                   b_gstride,
+    output reg  [          15:0] group_skip,
+    // INT32 partial added by the drain (ACC_C): base and stride
+    output reg                   acc_en,
+    output reg  [      BA_W-1:0] acc_base,
+    output reg  [      BA_W-1:0] acc_stride,
     output reg  [           1:0] out_shift,
     output reg  [           7:0] a_zp,
     output reg  [      BA_W-1:0] a_base,
@@ -119,7 +130,11 @@ module nh_opseq_cmd #(
   localparam integer MODE_GROUPED = 0;
   localparam integer MODE_A_PLANE_LO = 1;
   localparam integer MODE_C_TRANS = 3;
-  localparam integer MODE_RSVD_LO = 4;
+  localparam integer MODE_A_GKMAJOR = 4;
+  localparam integer MODE_B_GSTRIDE = 5;
+  localparam integer MODE_ACC_C = 6;
+  localparam integer MODE_IMP_HEAD = 8;
+  localparam integer MODE_RSVD_LO = 9;
   localparam integer MODE_RSVD_HI = 15;
   localparam integer MODE_GROUP_K_LO = 16;
   localparam [1:0] PLANE_RSVD = 2'd3;
@@ -189,6 +204,24 @@ module nh_opseq_cmd #(
   wire [       1:0] d_plane = d_mm ? w13[MODE_A_PLANE_LO+:2] : 2'd0;
   wire              d_c_trans = d_mm & w13[MODE_C_TRANS];
   wire [      15:0] d_group_k = d_mm ? w13[MODE_GROUP_K_LO+:16] : 16'd0;
+  // Attention extensions (GROUPED only, except FP_PATH): word 14 is
+  // GROUP_SKIP and A_GSTRIDE, word 15 ACC and word 3 bits 31:16 ACC_STRIDE.
+  wire              d_a_gk = d_mm & w13[MODE_A_GKMAJOR];
+  wire              d_b_gs = d_mm & w13[MODE_B_GSTRIDE];
+  wire              d_acc_c = d_mm & w13[MODE_ACC_C];
+  wire              d_imp_head = d_mm & w13[MODE_IMP_HEAD];
+  wire [      15:0] d_a_gstride = w14[31:16];
+  wire [      15:0] d_acc_stride = w3[31:16];
+  // A_GKMAJOR: A_GSTRIDE is a byte step between the groups' row vectors,
+  // which must start on whole words as every A address (alignment check).
+  wire              d_ext_align = d_grouped & ((d_a_gk & (|d_a_gstride[2:0])) |
+      (d_acc_c & ((|w15[2:0]) | (|d_acc_stride[2:0]))));
+  // GROUPED-only bits without GROUPED; A_GSTRIDE without A_GKMAJOR;
+  // A_GKMAJOR with a nibble plane. ACC_C needs INT8 input, which GROUPED
+  // already requires.
+  wire              d_ext_bad = d_mm & ((~d_grouped & (d_a_gk | d_b_gs | d_acc_c | d_imp_head)) |
+      (d_grouped & ~d_a_gk & (d_a_gstride != 16'd0)) | (d_a_gk & (d_plane != 2'd0)) |
+      (d_acc_c & d_bf16));
   wire              d_mode_rsvd = d_mm & ((|w13[MODE_RSVD_HI:MODE_RSVD_LO]) |
       (d_plane == PLANE_RSVD));
   // A nibble plane: no A zero point, row-major A, INT8. GROUPED: a nonzero
@@ -196,7 +229,7 @@ module nh_opseq_cmd #(
   wire              d_mode_bad = ((d_plane != 2'd0) & ((w2[`NH_AR_A_ZP] != 8'd0) |
       w2[`NH_AR_A_KMAJOR] | d_bf16)) |
       (d_grouped & ((d_group_k == 16'd0) | w2[`NH_AR_A_KMAJOR] | d_bf16 | w2[`NH_AR_HM_N] |
-                    w2[`NH_AR_HM_K])) | (~d_grouped & (d_group_k != 16'd0));
+                    w2[`NH_AR_HM_K])) | (~d_grouped & (d_group_k != 16'd0)) | d_ext_bad;
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
 
@@ -204,7 +237,7 @@ module nh_opseq_cmd #(
     chk_v = {CHK_NUM{1'b0}};
     chk_v[CHK_OPCODE] = ~(d_mm | d_conv);
     chk_v[CHK_ALIGN] = (|w4[2:0]) | (|w5[2:0]) | (|w6[2:0]) | (|w7[2:0]) | (|w8[2:0]) |
-        (|w9[2:0]) | (|w10[2:0]) | (d_conv & (|w15[2:0]));
+        (|w9[2:0]) | (|w10[2:0]) | (d_conv & (|w15[2:0])) | d_ext_align;
     chk_v[CHK_PITCH] = d_conv & ((|d_pitch[2:0]) | ({1'b0, d_pitch} < {d_bf16 & d_k[15], d_kb}));
     chk_v[CHK_ZERO] = (d_n == 16'd0) | (d_k == 16'd0) |
         (d_mm & (w11[`NH_AR_M] == 16'd0)) |
@@ -336,6 +369,12 @@ module nh_opseq_cmd #(
       a_plane   <= d_plane;
       c_trans   <= d_c_trans;
       group_k   <= d_group_k;
+      a_gkmajor <= d_grouped & d_a_gk;
+      b_gstride <= d_grouped & d_b_gs;
+      acc_en    <= d_grouped & d_acc_c;
+      // GROUP_SKIP and A_GSTRIDE share word 14 with HEAD_N and HEAD_K, which
+      // a GROUPED MATMUL does not use.
+      group_skip <= d_grouped ? w14[15:0] : 16'd0;
     end
   end
 
@@ -349,6 +388,7 @@ module nh_opseq_cmd #(
       b_stride   <= w9[BA_W-1:0];
       c_stride   <= w10[BA_W-1:0];
       img_stride <= w15[BA_W-1:0];
+      acc_base   <= w15[BA_W-1:0];
     end
   end
 
@@ -367,6 +407,17 @@ module nh_opseq_cmd #(
       sw_reg      <= w13[`NH_AR_SW];
       dh_reg      <= w13[`NH_AR_DH];
       dwl_reg     <= w13[`NH_AR_DW];
+    end
+  end
+
+  // Byte steps of 16 bits widened (or cut) to the scratchpad address width.
+  wire [BA_W+16-1:0] a_gstride_wide = {{BA_W{1'b0}}, (d_grouped & d_a_gk) ? d_a_gstride : 16'd0};
+  wire [BA_W+16-1:0] acc_stride_wide = {{BA_W{1'b0}}, d_acc_stride};
+
+  always @(posedge clk) begin
+    if (accept) begin
+      a_gstride  <= a_gstride_wide[BA_W-1:0];
+      acc_stride <= acc_stride_wide[BA_W-1:0];
     end
   end
 
@@ -477,7 +528,7 @@ module nh_opseq_cmd #(
   // not used here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = (^cmd_desc) ^ (^pitch_wide) ^ (^w0) ^ (^w1) ^ (^w4) ^ (^w5) ^ (^w6) ^ (^w7) ^
-      (^w8) ^ (^w9) ^ (^w10) ^ (^w15) ^ (^w2) ^ (^w3);
+      (^w8) ^ (^w9) ^ (^w10) ^ (^w15) ^ (^w2) ^ (^w3) ^ (^a_gstride_wide) ^ (^acc_stride_wide);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -9,7 +9,10 @@
 // vectors), BCAST (one word written to every line: depthwise scalars),
 // COL2 (K-major BF16: per element k-step two bytes per line, so two words
 // per 8 lines, or one word of four lines, per k-step; byte pair j of a word
-// fills byte columns e, e+1 of line j of its half).
+// fills byte columns e, e+1 of line j of its half). A BCAST word is
+// rotated so that the byte at the group's offset lands in byte column sb;
+// a COL group with g_cont starts at the running k-step address that the
+// previous group left (the next k-step of the same grouped column).
 // Latency: first read one cycle after the group is queued; a half is ready
 // NH_SPAD_RD_LAT + 2 cycles after its last read is granted.
 // Handshakes: g_valid/g_ready (group queue); lanes of one side issue a slot
@@ -43,6 +46,7 @@ module nh_opseq_fetch #(
     input  wire [            BA_W-1:0]   g_goff,
     input  wire [                 3:0]   g_len,
     input  wire [                 2:0]   g_sb,
+    input  wire                          g_cont,
     input  wire [ $clog2(LINES+1)-1:0]   g_lines,
     input  wire                          g_tsel,
     input  wire                          g_last,
@@ -94,7 +98,7 @@ module nh_opseq_fetch #(
   localparam PERM = (ROW_ORDER != 0) && (SLOTS == 8);
   localparam integer DL = `NH_SPAD_RD_LAT;
   localparam integer TAG_W = 2 + LINE_W + 3 + 3 + 1;
-  localparam integer GD_W = 2 + BA_W + 4 + 3 + LCNT_W + 1 + 1;
+  localparam integer GD_W = 2 + BA_W + 4 + 3 + 1 + LCNT_W + 1 + 1;
   localparam integer RF_W = TAG_W + 1 + 64;
   localparam integer RSV_W = $clog2(RSP_DEPTH + 1);
   localparam integer GRP_DEPTH = 4;
@@ -126,6 +130,7 @@ module nh_opseq_fetch #(
   wire [BA_W-1:0]   h_goff;
   wire [     3:0]   h_len;
   wire [     2:0]   h_sb;
+  wire              h_cont;
   wire [LCNT_W-1:0] h_lines;
   wire              h_tsel;
   wire              h_last;
@@ -138,14 +143,14 @@ module nh_opseq_fetch #(
       .rst    (rst | flush),
       .s_valid(g_valid),
       .s_ready(g_ready),
-      .s_data ({g_kind, g_goff, g_len, g_sb, g_lines, g_tsel, g_last}),
+      .s_data ({g_kind, g_goff, g_len, g_sb, g_cont, g_lines, g_tsel, g_last}),
       .m_valid(gq_valid),
       .m_ready(gq_pop),
       .m_data (gq_data),
       .count  (gq_count)
   );
 
-  assign {h_kind, h_goff, h_len, h_sb, h_lines, h_tsel, h_last} = gq_data;
+  assign {h_kind, h_goff, h_len, h_sb, h_cont, h_lines, h_tsel, h_last} = gq_data;
 
   // -------------------------------------------------------------------------
   // Slot sequencing: all lanes of the side issue one slot together.
@@ -189,7 +194,7 @@ module nh_opseq_fetch #(
       assign row_slot = slot_reg;
     end
   endgenerate
-  assign slot_addr    = (slot_reg == {SLOT_W{1'b0}}) ? h_goff : col_addr_reg;
+  assign slot_addr    = ((slot_reg == {SLOT_W{1'b0}}) && !h_cont) ? h_goff : col_addr_reg;
   // With pacing, both sides issue their slots in the same cycle, so the two
   // sides keep a fixed phase and a bank-aware line order stays conflict
   // free; nh_opseq_pace grants the slot.
@@ -444,6 +449,10 @@ module nh_opseq_fetch #(
   wire [   LANES-1:0] hd_gend;
   wire [   LANES-1:0] hd_real;
   wire [      63:0]   hd_data  [0:LANES-1];
+  wire [       2:0]   bc_rot;
+  wire [     127:0]   bc_pair;
+  wire [     127:0]   bc_shift;
+  wire [      63:0]   bc_word;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_head
@@ -460,6 +469,13 @@ module nh_opseq_fetch #(
       assign rf_pop[l]  = rf_valid[l] & ~flush & ~grp_done_reg[l];
     end
   endgenerate
+
+  // BCAST: byte loff of the word (the group's first element) goes to byte
+  // column e (the group's sb): a rotation by loff - e bytes.
+  assign bc_rot   = hd_loff[0] - hd_e[0];
+  assign bc_pair  = {hd_data[0], hd_data[0]};
+  assign bc_shift = bc_pair >> {bc_rot, 3'b000};
+  assign bc_word  = bc_shift[63:0];
 
   // The half is complete in the cycle its last words are written, so a
   // release in that cycle swaps without a bubble (the writes land in the
@@ -523,7 +539,7 @@ module nh_opseq_fetch #(
           end
           if (rf_pop[0] && hd_real[0] && hd_kind[0] == KIND_BCAST) begin
             we[y]      = 1'b1;
-            wd[y*8+:8] = hd_data[0][y*8+:8];
+            wd[y*8+:8] = bc_word[y*8+:8];
           end
         end
       end
@@ -564,7 +580,7 @@ module nh_opseq_fetch #(
   assign progress      = |(req_valid & req_ready);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^gq_count) ^ h_len[3];
+  wire unused_ok = (^gq_count) ^ h_len[3] ^ (^bc_shift[127:64]);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,8 +16,15 @@
 // tile's columns are walked in order, each column's k range in groups that
 // end at a word boundary or at the column's end (ROW A, BCAST B at B + k,
 // one column per group); columns of pruned heads (hm_g) are skipped in one
-// cycle each. A nibble-plane A (a_nib) reads the word that holds element k
-// at byte k/2 and tells the emitter which half of it the group uses.
+// cycle each, and so are the columns below 16 named by group_skip. A
+// nibble-plane A (a_nib) reads the word that holds element k at byte k/2
+// and tells the emitter which half of it the group uses. A_GKMAJOR: A is
+// K-major per group (COL groups from A + m0 + n*A_GSTRIDE; a group that
+// continues its column continues the A side's running k-step address).
+// B_GSTRIDE: the B element j of column n is at B + n*B_stride + j (BCAST of
+// that word, which the B side rotates to the group's byte column). A group
+// ends where a word of any side it reads ends: at a k word boundary (row-
+// major A or B at B + k) and at a j word boundary (B_GSTRIDE).
 // Latency: one group per cycle while all three queues have room; a pruned
 // group takes one cycle and needs no queue room.
 // Handshakes: t_valid/t_ready (tile), ga/gb/ge valid/ready (group queues);
@@ -64,6 +71,12 @@ module nh_opseq_kloop #(
     input  wire                            hm_g,
     input  wire [                    15:0] hmask,
     input  wire                            a_nib,
+    // GROUPED: A K-major per group with its group step, B groups a B stride
+    // apart, groups skipped as pruned heads (bit n for column n < 16)
+    input  wire                            a_gk,
+    input  wire [                BA_W-1:0] a_gstride,
+    input  wire                            b_gs,
+    input  wire [                    15:0] gskip,
     output wire                            idle,
     // Tile from the tile loop
     input  wire                            t_valid,
@@ -85,6 +98,7 @@ module nh_opseq_kloop #(
     output wire [                BA_W-1:0] ga_goff,
     output wire [                     3:0] ga_len,
     output wire [                     2:0] ga_sb,
+    output wire                            ga_cont,
     output wire [$clog2(ARRAY_ROWS+1)-1:0] ga_lines,
     output wire                            ga_tsel,
     output wire                            ga_last,
@@ -218,6 +232,16 @@ module nh_opseq_kloop #(
   wire [WIDE_W-1:0] gk_word;
   wire [WIDE_W-1:0] gk_nib_word;
   wire [WIDE_W-1:0] a_off_nib;
+  // GROUPED column walk of A_GKMAJOR and B_GSTRIDE: the column's A and B
+  // bases and the k-step j within the column
+  reg  [  BA_W-1:0] acol_reg;
+  reg  [  BA_W-1:0] bcol_reg;
+  reg  [   C_W-1:0] gj_reg;
+  wire [       3:0] g_klim;
+  wire [       3:0] g_jlim;
+  wire [  BA_W-1:0] gj_b;
+  wire [WIDE_W-1:0] gj_wide;
+  wire [WIDE_W-1:0] gk_byte;
   integer c;
 
   // Depthwise channel range of the tile, in elements (INT8) or bytes (BF16).
@@ -271,9 +295,13 @@ module nh_opseq_kloop #(
   assign gk_w        = {1'b0, group_k};
   assign gbase_d     = !t_block_first ? gbase_reg : ((t_n0 == 16'd0) ? {C_W{1'b0}} :
       gbase_reg + (gk_w << CB_LOG));
-  // A group ends at the next word boundary or at the column's end.
+  // A group ends at the next word boundary of every side that reads words
+  // in k (row-major A, B at B + k) or in j (B_GSTRIDE), or at the column's
+  // end. A_GKMAJOR with B_GSTRIDE splits at j boundaries only.
   assign g_rem       = gend_reg - gk_cur_reg;
-  assign g_wlen      = 4'd8 - {1'b0, gk_cur_reg[2:0]};
+  assign g_klim      = (a_gk && b_gs) ? 4'd8 : (4'd8 - {1'b0, gk_cur_reg[2:0]});
+  assign g_jlim      = b_gs ? (4'd8 - {1'b0, gj_reg[2:0]}) : 4'd8;
+  assign g_wlen      = (g_klim < g_jlim) ? g_klim : g_jlim;
   assign g_col_end   = (g_rem <= {{(C_W - 4) {1'b0}}, g_wlen});
   assign g_len       = g_col_end ? g_rem[3:0] : g_wlen;
   assign g_col_kept  = cmask_reg[gcol_reg[CB_W-1:0]];
@@ -287,7 +315,8 @@ module nh_opseq_kloop #(
   // n0 + c kept (heads at or above 16 are kept).
   always @* begin
     for (c = 0; c < COLS; c = c + 1) begin
-      cmask_d[c] = (c < t_cols) & (~hm_g | ((t_n0 + c[15:0]) >= 16'd16) | hmask[t_n0[3:0]+c[3:0]]);
+      cmask_d[c] = (c < t_cols) & (~hm_g | ((t_n0 + c[15:0]) >= 16'd16) | hmask[t_n0[3:0]+c[3:0]]) &
+          (((t_n0 + c[15:0]) >= 16'd16) | ~gskip[t_n0[3:0]+c[3:0]]);
     end
   end
 
@@ -305,6 +334,24 @@ module nh_opseq_kloop #(
         gend_reg   <= gend_reg + gk_w;
       end else begin
         gk_cur_reg <= gk_cur_reg + {{(C_W - 4) {1'b0}}, g_len};
+      end
+    end
+  end
+
+  // Column bases of A_GKMAJOR (A + m0 + n*A_GSTRIDE) and B_GSTRIDE (B +
+  // n*B_stride), one add per column; j restarts at each column.
+  always @(posedge clk) begin
+    if (take_tile) begin
+      acol_reg <= t_a_mbase;
+      bcol_reg <= t_b_nbase;
+      gj_reg   <= {C_W{1'b0}};
+    end else if (walk_step && grouped) begin
+      if (!g_col_kept || g_col_end) begin
+        acol_reg <= acol_reg + a_gstride;
+        bcol_reg <= bcol_reg + b_stride;
+        gj_reg   <= {C_W{1'b0}};
+      end else begin
+        gj_reg <= gj_reg + {{(C_W - 4) {1'b0}}, g_len};
       end
     end
   end
@@ -411,15 +458,22 @@ module nh_opseq_kloop #(
 
   // A side
   assign ga_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & gb_ready & ge_ready;
-  assign ga_kind  = a_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW;
+  assign ga_kind  = (a_kmajor || (grouped && a_gk)) ? (bf16 ? KIND_COL2 : KIND_COL) : KIND_ROW;
   // A nibble plane: element k is in byte k/2, so a group reads the word at
   // byte (k0/2) rounded down to a word (two groups of eight per word).
   assign a_off_nib = {1'b0, c0_wide[WIDE_W-1:4], 3'b000};
-  assign ga_goff  = grouped ? (a_nib ? gk_nib_word[BA_W-1:0] : gk_word[BA_W-1:0]) :
+  assign ga_goff  = grouped ? (a_gk ? acol_reg : (a_nib ? gk_nib_word[BA_W-1:0] :
+                                                  gk_word[BA_W-1:0])) :
       (a_kb_reg + (a_kmajor ? a_cacc_reg : (dw ? c0_word_b :
                                             (a_nib ? a_off_nib[BA_W-1:0] : c0_b))));
   assign ga_len   = len;
-  assign ga_sb    = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
+  // The group's first byte column: k mod 8, or j mod 8 where only j
+  // boundaries split (A_GKMAJOR with B_GSTRIDE).
+  assign ga_sb    = grouped ? ((a_gk && b_gs) ? gj_reg[2:0] : gk_cur_reg[2:0]) :
+      (dw ? c0_reg[2:0] : 3'd0);
+  // A_GKMAJOR: a group after the first of its column continues at the A
+  // side's running k-step address.
+  assign ga_cont  = grouped & a_gk & (gj_reg != {C_W{1'b0}});
   assign ga_lines = rows_reg;
   assign ga_tsel  = sel_reg;
   assign ga_last  = kept_last;
@@ -428,18 +482,24 @@ module nh_opseq_kloop #(
   assign gb_valid = (state_reg == K_GRP) & cur_kept & ~zero_reg & ga_ready & ge_ready;
   assign gb_kind  = (dw || grouped) ? KIND_BCAST : (b_kmajor ? (bf16 ? KIND_COL2 : KIND_COL) :
       KIND_ROW);
-  // GROUPED: B is one vector of N*GROUP_K elements, element k at B + k.
-  assign gb_goff  = grouped ? (b_base + gk_word[BA_W-1:0]) : (b_kb_reg + (b_kmajor ? b_cacc_reg :
-      (dw ? c0_word_b : c0_b)));
+  // GROUPED: B is one vector of N*GROUP_K elements, element k at B + k, or
+  // with B_GSTRIDE element j of column n at B + n*B_stride + j. A BCAST
+  // offset is the byte address of the group's first element: the B side
+  // rotates the word so that this byte lands in byte column sb.
+  assign gj_wide  = {{(WIDE_W - C_W) {1'b0}}, gj_reg};
+  assign gj_b     = gj_wide[BA_W-1:0];
+  assign gk_byte  = gk_wide;
+  assign gb_goff  = grouped ? (b_gs ? (bcol_reg + gj_b) : (b_base + gk_byte[BA_W-1:0])) :
+      (b_kb_reg + (b_kmajor ? b_cacc_reg : c0_b));
   assign gb_len   = len;
-  assign gb_sb    = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
+  assign gb_sb    = ga_sb;
   assign gb_lines = cols_reg;
   assign gb_tsel  = sel_reg;
   assign gb_last  = kept_last;
 
   // Emitter
   assign ge_valid       = (state_reg == K_GRP) & cur_kept & (zero_reg | (ga_ready & gb_ready));
-  assign ge_sb          = grouped ? gk_cur_reg[2:0] : (dw ? c0_reg[2:0] : 3'd0);
+  assign ge_sb          = ga_sb;
   assign ge_len         = len;
   assign ge_cb          = grouped ? gcol_reg[CB_W-1:0] : (dw ? cb_rel : {CB_W{1'b0}});
   assign ge_tfirst      = first_reg;
@@ -458,7 +518,7 @@ module nh_opseq_kloop #(
   // Offsets wrap modulo the scratchpad size: channel bits above it are unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = (^c0_wide) ^ (^c0_word_wide) ^ (^a_off_nib) ^ (^gk_word) ^ (^gk_nib_word) ^
-      (^gk_wide);
+      (^gk_wide) ^ (^gj_wide) ^ (^gk_byte) ^ (^c0_word_b);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

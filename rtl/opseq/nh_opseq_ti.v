@@ -10,7 +10,9 @@
 // byte address) and NH_FLT_CHECKSUM for each tile whose drained sum differs
 // from its operand checksum (info from nh_opseq_csum). Each entry carries
 // the command's C_TRANS (ti_c_trans) and the tile's written columns
-// (ti_col_mask: the kept columns of a GROUPED MATMUL's head mask).
+// (ti_col_mask: the kept columns of a GROUPED MATMUL's head mask and
+// GROUP_SKIP), the command's ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, and
+// the tile's partial address (ti_acc_addr) and first column (ti_col0).
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause); a checksum event that meets a
 // descriptor or poison event waits one cycle in a pending register.
@@ -55,6 +57,8 @@ module nh_opseq_ti #(
     input  wire [                BA_W-1:0] ts_p_addr,
     input  wire                            ts_last,
     input  wire [          ARRAY_COLS-1:0] ts_cmask,
+    input  wire [                BA_W-1:0] ts_acc_addr,
+    input  wire [                    15:0] ts_col0,
     output wire                            ti_ok,
     // Poisoned responses of the operand sides
     input  wire                            a_poison_valid,
@@ -91,6 +95,12 @@ module nh_opseq_ti #(
     output wire [                     3:0] ti_in_fmt,
     output wire                            ti_c_trans,
     output wire [          ARRAY_COLS-1:0] ti_col_mask,
+    output wire                            ti_acc_en,
+    output wire [                BA_W-1:0] ti_acc_addr,
+    output wire [                BA_W-1:0] ti_acc_stride,
+    output wire                            ti_fp_path,
+    output wire                            ti_imp_head,
+    output wire [                    15:0] ti_col0,
     // Fault events
     output wire                            flt_valid,
     output wire [           `NH_FLT_W-1:0] flt_src,
@@ -101,7 +111,7 @@ module nh_opseq_ti #(
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 +
-      ARRAY_COLS;
+      ARRAY_COLS + 3 + 2 * BA_W + 16;
   localparam integer TI_DEPTH = 4;
 
   generate
@@ -120,6 +130,19 @@ module nh_opseq_ti #(
   wire [31:0] w13 = cmd_desc[`NH_DW(`NH_AR_KERN_WORD)];
   // MATMUL mode word bit 3: C_TRANS (CONV and DWCONV have kernel fields there)
   localparam integer MODE_C_TRANS = 3;
+  // GROUPED MATMUL: ACC_C and IMP_HEAD; any MATMUL: FP_PATH
+  localparam integer MODE_GROUPED = 0;
+  localparam integer MODE_ACC_C = 6;
+  localparam integer MODE_FP_PATH = 7;
+  localparam integer MODE_IMP_HEAD = 8;
+  wire        d_mm = (w0[`NH_HDR_OPCODE] == `NH_OP_MATMUL);
+  wire        d_grp = d_mm & w13[MODE_GROUPED];
+  // ACC_STRIDE (word 3 bits 31:16) in the scratchpad address width
+  wire [BA_W+16-1:0] acc_stride_wide = {{BA_W{1'b0}}, w3[31:16]};
+  reg         acc_en_reg;
+  reg         fp_path_reg;
+  reg         imp_head_reg;
+  reg  [BA_W-1:0] acc_stride_reg;
   reg         c_trans_reg;
   reg  [ 7:0] job_reg;
   reg  [ 1:0] out_fmt_reg;
@@ -143,6 +166,10 @@ module nh_opseq_ti #(
       clip_lo_reg    <= w3[`NH_AR_CLIP_LO];
       clip_hi_reg    <= w3[`NH_AR_CLIP_HI];
       c_trans_reg    <= (w0[`NH_HDR_OPCODE] == `NH_OP_MATMUL) & w13[MODE_C_TRANS];
+      acc_en_reg     <= d_grp & w13[MODE_ACC_C];
+      fp_path_reg    <= d_mm & w13[MODE_FP_PATH];
+      imp_head_reg   <= d_grp & w13[MODE_IMP_HEAD];
+      acc_stride_reg <= acc_stride_wide[BA_W-1:0];
     end
   end
 
@@ -156,6 +183,10 @@ module nh_opseq_ti #(
   reg  [  BA_W-1:0] hold_p_addr_reg;
   reg  [ARRAY_COLS-1:0] hold_cmask_reg;
   reg  [ARRAY_COLS-1:0] ti_in_cmask;
+  reg  [  BA_W-1:0] hold_acc_addr_reg;
+  reg  [      15:0] hold_col0_reg;
+  reg  [  BA_W-1:0] ti_in_acc_addr;
+  reg  [      15:0] ti_in_col0;
   reg               poison_reg;
   reg               ti_push;
   reg  [RCNT_W-1:0] ti_in_rows;
@@ -184,6 +215,8 @@ module nh_opseq_ti #(
     ti_in_c_addr = ts_c_addr;
     ti_in_p_addr = ts_p_addr;
     ti_in_cmask  = ts_cmask;
+    ti_in_acc_addr = ts_acc_addr;
+    ti_in_col0   = ts_col0;
     ti_in_last   = 1'b0;
     ti_in_err    = 1'b0;
     if (in_derr) begin
@@ -193,6 +226,8 @@ module nh_opseq_ti #(
       ti_in_c_addr = c_base;
       ti_in_p_addr = p_base;
       ti_in_cmask  = {ARRAY_COLS{1'b0}};
+      ti_in_acc_addr = {BA_W{1'b0}};
+      ti_in_col0   = 16'd0;
       ti_in_last   = 1'b1;
       ti_in_err    = 1'b1;
     end else if (hold_push) begin
@@ -202,6 +237,8 @@ module nh_opseq_ti #(
       ti_in_c_addr = hold_c_addr_reg;
       ti_in_p_addr = hold_p_addr_reg;
       ti_in_cmask  = hold_cmask_reg;
+      ti_in_acc_addr = hold_acc_addr_reg;
+      ti_in_col0   = hold_col0_reg;
       ti_in_last   = 1'b1;
     end else if (tile_end && !ts_last) begin
       ti_push = 1'b1;
@@ -221,6 +258,12 @@ module nh_opseq_ti #(
       .s_valid(ti_push),
       .s_ready(fifo_ready),
       .s_data ({
+        acc_en_reg,
+        ti_in_acc_addr,
+        acc_stride_reg,
+        fp_path_reg,
+        imp_head_reg,
+        ti_in_col0,
         c_trans_reg,
         ti_in_cmask,
         in_fmt_reg,
@@ -247,7 +290,8 @@ module nh_opseq_ti #(
       .count  (fifo_count)
   );
 
-  assign {ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
+  assign {ti_acc_en, ti_acc_addr, ti_acc_stride, ti_fp_path, ti_imp_head, ti_col0,
+          ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
           ti_cols, ti_out_fmt, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
           ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
 
@@ -269,6 +313,8 @@ module nh_opseq_ti #(
       hold_c_addr_reg <= ts_c_addr;
       hold_p_addr_reg <= ts_p_addr;
       hold_cmask_reg  <= ts_cmask;
+      hold_acc_addr_reg <= ts_acc_addr;
+      hold_col0_reg   <= ts_col0;
     end
   end
 
@@ -369,7 +415,8 @@ module nh_opseq_ti #(
 
   // Other descriptor words are decoded by the command intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13);
+  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13) ^
+      (^acc_stride_wide);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

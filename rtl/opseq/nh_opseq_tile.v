@@ -14,7 +14,10 @@
 // per cycle in ST_SKIP, and the last kept block ends the command. With a
 // transposed output (c_trans) output element (m, n) is at C + n*C_stride +
 // m*size, so the row walk steps the output address by the element size and
-// a column block by ARRAY_COLS*C_stride.
+// a column block by ARRAY_COLS*C_stride. The INT32 partial of ACC_C is
+// walked the same way (element size 4, ACC_STRIDE) into t_acc_addr. A
+// GROUPED A_GKMAJOR tile's A base adds n0*A_GSTRIDE (walked per block), a
+// B_GSTRIDE tile's B base is B + n0*B_stride.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides (or,
 // for a zero group, by the k loop).
@@ -46,6 +49,12 @@ module nh_opseq_tile #(
     input  wire [                BA_W-1:0] img_stride,
     input  wire [                BA_W-1:0] sh_as,
     input  wire [                BA_W-1:0] sw_cp,
+    // GROUPED: byte step between the groups of A (A_GKMAJOR, else zero),
+    // groups of B a B stride apart; ACC_C partial base and stride
+    input  wire [                BA_W-1:0] a_gstride,
+    input  wire                            b_gstride,
+    input  wire [                BA_W-1:0] acc_base,
+    input  wire [                BA_W-1:0] acc_stride,
     input  wire [                    15:0] dim_m,
     input  wire [                    15:0] dim_n,
     input  wire [                    15:0] dim_batch,
@@ -87,6 +96,7 @@ module nh_opseq_tile #(
     output wire [                BA_W-1:0] t_b_nbase,
     output wire [                BA_W-1:0] t_p_nbase,
     output wire [                BA_W-1:0] t_c_addr,
+    output wire [                BA_W-1:0] t_acc_addr,
     output wire                            t_last,
     output wire                            t_block_first
 );
@@ -147,6 +157,8 @@ module nh_opseq_tile #(
   reg  [  BA_W-1:0] p_nb_reg;
   reg  [  BA_W-1:0] c_noff_reg;
   reg  [  BA_W-1:0] b_kn_reg;
+  reg  [  BA_W-1:0] a_gblk_reg;
+  reg  [  BA_W-1:0] acc_noff_reg;
   // Row walker
   reg  [      15:0] m_reg;
   reg  [      15:0] ox_reg;
@@ -156,6 +168,8 @@ module nh_opseq_tile #(
   reg  [  BA_W-1:0] line_reg;
   reg  [  BA_W-1:0] imga_reg;
   reg  [  BA_W-1:0] crow_reg;
+  reg  [  BA_W-1:0] accrow_reg;
+  reg  [  BA_W-1:0] acctile_reg;
   reg  [  BA_W-1:0] a_mb_reg;
   reg               pix_end_reg;
   reg  [RCNT_W-1:0] rows_reg;
@@ -171,6 +185,7 @@ module nh_opseq_tile #(
   reg  [  BA_W-1:0] hbnb_reg;
   reg  [  BA_W-1:0] hpnb_reg;
   reg  [  BA_W-1:0] hc_reg;
+  reg  [  BA_W-1:0] hacc_reg;
   reg               hlast_reg;
   reg               hbf_reg;
   wire              walk;
@@ -183,6 +198,8 @@ module nh_opseq_tile #(
   wire [  BA_W-1:0] bcol_step;
   wire [  BA_W-1:0] c_row_step;
   wire [  BA_W-1:0] c_blk_step;
+  wire [  BA_W-1:0] acc_row_step;
+  wire [  BA_W-1:0] acc_blk_step;
   reg               reset_walker;
 
   assign walk       = (state_reg == ST_WALK);
@@ -198,6 +215,9 @@ module nh_opseq_tile #(
   // Output address steps per row and per column block.
   assign c_row_step = c_trans ? ({{(BA_W - 1) {1'b0}}, 1'b1} << out_shift) : c_stride;
   assign c_blk_step = c_trans ? (c_stride << CB_LOG) : (COLS_B << out_shift);
+  // The ACC_C partial is INT32: four bytes per element.
+  assign acc_row_step = c_trans ? {{(BA_W - 3) {1'b0}}, 3'd4} : acc_stride;
+  assign acc_blk_step = c_trans ? (acc_stride << CB_LOG) : (COLS_B << 2);
   // Head mask: the block after this one belongs to head nx_head; a block is
   // the last when no kept head with columns follows it.
   assign cih_step    = cih_reg + COLS16;
@@ -299,6 +319,8 @@ module nh_opseq_tile #(
       p_nb_reg      <= p_base;
       c_noff_reg    <= {BA_W{1'b0}};
       b_kn_reg      <= b_base;
+      a_gblk_reg    <= {BA_W{1'b0}};
+      acc_noff_reg  <= {BA_W{1'b0}};
     end else if (walk_end) begin
       blk_first_reg <= 1'b0;
       if (reset_walker) begin
@@ -308,6 +330,8 @@ module nh_opseq_tile #(
         p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
         c_noff_reg    <= c_noff_reg + c_blk_step;
         b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
+        a_gblk_reg    <= a_gblk_reg + (a_gstride << CB_LOG);
+        acc_noff_reg  <= acc_noff_reg + acc_blk_step;
       end
     end else if (blk_step) begin
       // A pruned head's block: every base steps by one block of columns.
@@ -317,6 +341,8 @@ module nh_opseq_tile #(
       p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
       c_noff_reg    <= c_noff_reg + c_blk_step;
       b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
+      a_gblk_reg    <= a_gblk_reg + (a_gstride << CB_LOG);
+      acc_noff_reg  <= acc_noff_reg + acc_blk_step;
     end
   end
 
@@ -332,9 +358,11 @@ module nh_opseq_tile #(
       line_reg    <= a_base;
       imga_reg    <= a_base;
       crow_reg    <= c_base;
+      accrow_reg  <= acc_base;
       pix_end_reg <= 1'b0;
     end else if (row_wr) begin
-      crow_reg <= crow_reg + c_row_step;
+      crow_reg   <= crow_reg + c_row_step;
+      accrow_reg <= accrow_reg + acc_row_step;
       if (!last_pix) begin
         m_reg <= m_reg + 16'd1;
       end
@@ -376,6 +404,7 @@ module nh_opseq_tile #(
       rows_reg  <= {RCNT_W{1'b0}};
       bcol_reg  <= b_nb_reg;
       ctile_reg <= crow_reg;
+      acctile_reg <= accrow_reg;
     end else if (walk) begin
       if (row_wr) begin
         rows_reg <= rows_reg + 1'b1;
@@ -393,10 +422,11 @@ module nh_opseq_tile #(
       hrows_reg <= rows_reg + {{(RCNT_W - 1) {1'b0}}, row_wr};
       hcols_reg <= (n_left <= COLS16) ? n_left[CCNT_W-1:0] : COLS_C;
       hn0_reg   <= n0_reg;
-      hamb_reg  <= a_mb_reg;
-      hbnb_reg  <= b_kn_reg;
+      hamb_reg  <= a_mb_reg + a_gblk_reg;
+      hbnb_reg  <= b_gstride ? b_nb_reg : b_kn_reg;
       hpnb_reg  <= p_nb_reg;
       hc_reg    <= ctile_reg + c_noff_reg;
+      hacc_reg  <= acctile_reg + acc_noff_reg;
       hlast_reg <= (pix_end_reg | (row_wr & last_pix)) & blk_last;
       hbf_reg   <= blk_first_reg;
     end
@@ -420,6 +450,7 @@ module nh_opseq_tile #(
   assign t_b_nbase     = hbnb_reg;
   assign t_p_nbase     = hpnb_reg;
   assign t_c_addr      = hc_reg;
+  assign t_acc_addr    = hacc_reg;
   assign t_last        = hlast_reg;
   assign t_block_first = hbf_reg;
 

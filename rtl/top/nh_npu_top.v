@@ -599,12 +599,20 @@ module nh_npu_top #(
   wire [                        7:0]   ti_job;
   wire                                 ti_desc_err;
   wire [                        3:0]   ti_in_fmt;
-  // Transposed output and written columns of a tile: the vector unit of this
-  // release does not take them yet (its store of C_TRANS tiles and of column
-  // masks is not built).
+  // Transposed output, written columns, the ACC_C partial, the floating-
+  // point output path of INT8 and INT32 outputs, the head sums and the
+  // tile's first column: the vector unit of this release does not take them
+  // yet (its C_TRANS and column-mask stores, partial reads, FP_PATH and
+  // IMP_HEAD are not built).
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                 ti_c_trans;
   wire [                 ARRAY_COLS-1:0] ti_col_mask;
+  wire                                 ti_acc_en;
+  wire [               SPAD_BADDR_W-1:0] ti_acc_addr;
+  wire [               SPAD_BADDR_W-1:0] ti_acc_stride;
+  wire                                 ti_fp_path;
+  wire                                 ti_imp_head;
+  wire [                          15:0] ti_col0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                 csum_inj_arm;
   wire                                 csum_inj_tgt;
@@ -1063,6 +1071,12 @@ module nh_npu_top #(
       .ti_in_fmt     (ti_in_fmt),
       .ti_c_trans    (ti_c_trans),
       .ti_col_mask   (ti_col_mask),
+      .ti_acc_en     (ti_acc_en),
+      .ti_acc_addr   (ti_acc_addr),
+      .ti_acc_stride (ti_acc_stride),
+      .ti_fp_path    (ti_fp_path),
+      .ti_imp_head   (ti_imp_head),
+      .ti_col0       (ti_col0),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
       .csum_inj_row  (csum_inj_row),
