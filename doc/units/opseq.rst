@@ -1065,13 +1065,29 @@ cases fail only because the vector unit writes the pruned columns
 (``ti_col_mask`` is not taken there); the transposed-output test fails
 because the vector unit stores C_TRANS tiles row-major.
 
+Attention extensions. With A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the new
+tile information in place, the smallcell tests ``test_desc_errors``,
+``test_ext_desc_errors``, ``test_gemm_random``, ``test_gemm_layouts``,
+``test_conv_random``, ``test_dwconv_random``, the seven ``test_bf16_*``
+tests, the four ``test_array_*`` tests, ``test_matmul_keep``,
+``test_pruned_layers``, ``test_pruned_tokens``, ``test_checksum_inj``,
+``test_int8_fp_outputs``, the three ``test_requant_*`` tests and
+``test_matmul_nibble`` pass; ``test_matmul_grouped`` fails as before, only in
+its head-mask cases (the vector unit writes the pruned columns). No
+macrocell test was run with these changes.
+
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
 that a paired slot has the same slot index on both sides, that A issues
 only while B is a group ahead and B only together with A then, and that
 the A group queue holds exactly the lead's groups more than the B queue.
 ``nh_opseq_kloop_chk`` also asserts that a GROUPED group lies inside one
-word and feeds a kept column of its tile.
+word and feeds a kept column of its tile, that a continued A group
+(``ga_cont``) is a COL group of a GROUPED MATMUL, and that a grouped B
+word's element offset and the group's first byte column both leave the
+group inside one word; it covers a continued A_GKMAJOR group and a rotated
+B word. ``nh_opseq_chk`` asserts that the tile order FIFO never refuses a
+push and holds an entry at every tile end.
 
 ``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
 header read holds OPA lane 0 with a stable address until granted and only
