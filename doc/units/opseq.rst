@@ -678,10 +678,12 @@ Timing
 ------
 
 The sequencer is timed as one block with the smallcell parameters
-(``make syn-block-opseq``: 45,851 cells, worst slack 88.0 ps on the
-combinational ``abort_req`` to ``csum_inj_taken`` path with 40% port
-delays, register to register 1,293.2 ps; :doc:`../synthesis`) and inside
-the whole configurations. By construction the stages with the most logic are
+(``make syn-block-opseq`` with the attention extensions: 51,745 cells,
+6,980 um2, worst slack 165.5 ps on the combinational ``abort_req`` to
+``csum_inj_taken`` path with 40% port delays, register to register
+1,370.7 ps, input to register 666.9 ps, register to output 827.0 ps;
+before them 45,851 cells and 88.0 ps; :doc:`../synthesis` lists the
+earlier run) and inside the whole configurations. By construction the stages with the most logic are
 in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
 the request register, and the grant-to-slot-issue path of the paced sides,
 which starts at the scratchpad's combinational grant.
