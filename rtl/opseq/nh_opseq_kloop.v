@@ -250,7 +250,8 @@ module nh_opseq_kloop #(
       ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols});
 
   assign take_tile = (state_reg == K_IDLE) & t_valid;
-  assign push_grp  = (state_reg == K_GRP) & cur_kept & ge_ready & (zero_reg | (ga_ready & gb_ready));
+  assign push_grp  = (state_reg == K_GRP) & cur_kept & ge_ready &
+      (zero_reg | (ga_ready & gb_ready));
   assign skip_grp  = (state_reg == K_GRP) & ~cur_kept;
   assign walk_step = push_grp | skip_grp;
   assign c_step    = (dw && !bf16) ? DGW_C : EIGHT_C;
