@@ -583,6 +583,12 @@ multiple of 8                                              ``len < 8`` runs at
                                                            ``len/8`` (macrocell)
 MATMUL, A nibble plane         as INT8       as INT8       the A side reads each A
                                                            word for two groups
+MATMUL GROUPED, A_GKMAJOR and  32            4             COL A (``len`` slots per
+B_GSTRIDE, GROUP_K a multiple                              group), one column per
+of 8 (the PV)                                              k-step
+MATMUL GROUPED, B_GSTRIDE,     below 32      below 4       groups split at the ``k``
+row-major A, GROUP_K not a                                 and the ``j`` word
+multiple of 8                                              boundaries
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
