@@ -1084,6 +1084,22 @@ tests, the four ``test_array_*`` tests, ``test_matmul_keep``,
 its head-mask cases (the vector unit writes the pruned columns). No
 macrocell test was run with these changes.
 
+The tests of these fields (smallcell, written from the attention sequencer
+page) were run on this RTL. ``test_matmul_gkmajor``: every case without
+C_TRANS (random shapes with GROUP_K 1 and 6, A_GKMAJOR alone with B at
+``B + k``, GROUP_SKIP, a keep list) matches NumPy in every kept element; the
+C_TRANS cases differ from NumPy (the vector unit stores those tiles
+row-major, so their values were not checked in place), and the GROUP_SKIP
+and KL_HEADS cases fail because it writes the skipped columns.
+``test_matmul_acc_c`` and ``test_matmul_imp_head`` fail as the vector unit
+takes neither ACC_C, FP_PATH nor IMP_HEAD yet (no partial added, integer
+output path, head table zero). ``test_att_ext_desc_errors``: every MATMUL
+case completes with DESC_ERR and the fault record of the aborted case
+matches the model; the test fails on its VEC cases (not built) and on a
+memory difference of the copied output region in every job. The B word
+rotation of B_GSTRIDE with a row-major A and ``GROUP_K`` not a multiple of
+8 is run by no test (``B_GSTRIDE alone`` has ``GROUP_K`` 8).
+
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
 that a paired slot has the same slot index on both sides, that A issues
