@@ -17,7 +17,8 @@ Blocks
 Module             Function
 ================== ============================================================
 nh_opseq           Top: instances, issue port status (``quiesced``,
-                   ``progress``), the scratchpad write fields tied to zero.
+                   ``progress``), the scratchpad write fields tied to zero,
+                   the tile order FIFO (section "Tile information").
 nh_opseq_cmd       Command intake: descriptor checks, command state, the
                    registered command fields, the stride products.
 nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
@@ -109,7 +110,8 @@ Command flow
    === ===========================================================================
    0   opcode is not MATMUL, CONV or DWCONV
    1   A, B, C or P address, A, B or C stride, or (CONV/DWCONV) image stride
-       not a multiple of 8
+       not a multiple of 8; GROUPED MATMUL: A_GSTRIDE (A_GKMAJOR), or ACC or
+       ACC_STRIDE (ACC_C), not a multiple of 8
    2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
@@ -121,14 +123,17 @@ Command flow
        the vector unit's floating-point output path)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (CONV/DWCONV word 13 bits 31:24; MATMUL
-       mode word bits 15:4, or A_PLANE 3), or a keep-list flag combination is
+       mode word bits 15:9, or A_PLANE 3), or a keep-list flag combination is
        illegal (section "Keep list and head mask")
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
    10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
        IN_FMT BF16; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16, HM_N or
        HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
-       nibble-plane A, transposed output")
+       nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE, ACC_C or
+       IMP_HEAD without GROUPED; a nonzero A_GSTRIDE without A_GKMAJOR;
+       A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 (section
+       "Attention extensions of the grouped MATMUL")
    11  GROUPED: K different from ``N*GROUP_K`` (a shift-and-add product in
        setup; the event follows setup, as for bit 9)
    === ===========================================================================
@@ -509,8 +514,11 @@ operand anywhere in the command reaches the last entry's ``ti_poison``.
 ``ti_c_addr`` is ``C + m0*C_stride + n0*size`` (size 1 for INT8, 2 for
 BF16, 4 for INT32 and FP32 outputs), or with C_TRANS ``C + n0*C_stride +
 m0*size`` (``ti_c_trans`` set). ``ti_col_mask`` is the tile's kept-column
-mask of a GROUPED MATMUL with a head mask, all ones otherwise (zero on a
-descriptor-error entry). With
+mask of a GROUPED MATMUL with a head mask or GROUP_SKIP, all ones otherwise
+(zero on a descriptor-error entry). ``ti_acc_addr`` and ``ti_col0`` come
+from the tile order FIFO, the other new fields (``ti_acc_en``,
+``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``) are the command's
+(section "Attention extensions of the grouped MATMUL"). With
 ``ARRAY_COLS`` below 8 (smallcell) and INT8 output, ``n0`` is a multiple of
 ``ARRAY_COLS`` only, so ``ti_c_addr`` of a tile with ``n0 mod 8 = 4`` is 4 bytes
 past a word boundary; in macrocell every ``ti_c_addr`` is a multiple of 8.
@@ -575,6 +583,12 @@ multiple of 8                                              ``len < 8`` runs at
                                                            ``len/8`` (macrocell)
 MATMUL, A nibble plane         as INT8       as INT8       the A side reads each A
                                                            word for two groups
+MATMUL GROUPED, A_GKMAJOR and  32            4             COL A (``len`` slots per
+B_GSTRIDE, GROUP_K a multiple                              group), one column per
+of 8 (the PV)                                              k-step
+MATMUL GROUPED, B_GSTRIDE,     below 32      below 4       groups split at the ``k``
+row-major A, GROUP_K not a                                 and the ``j`` word
+multiple of 8                                              boundaries
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
@@ -670,10 +684,12 @@ Timing
 ------
 
 The sequencer is timed as one block with the smallcell parameters
-(``make syn-block-opseq``: 45,851 cells, worst slack 88.0 ps on the
-combinational ``abort_req`` to ``csum_inj_taken`` path with 40% port
-delays, register to register 1,293.2 ps; :doc:`../synthesis`) and inside
-the whole configurations. By construction the stages with the most logic are
+(``make syn-block-opseq`` with the attention extensions: 51,745 cells,
+6,980 um2, worst slack 165.5 ps on the combinational ``abort_req`` to
+``csum_inj_taken`` path with 40% port delays, register to register
+1,370.7 ps, input to register 666.9 ps, register to output 827.0 ps;
+before them 45,851 cells and 88.0 ps; :doc:`../synthesis` lists the
+earlier run) and inside the whole configurations. By construction the stages with the most logic are
 in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
 the request register, and the grant-to-slot-issue path of the paced sides,
 which starts at the scratchpad's combinational grant.
@@ -871,7 +887,113 @@ output columns; ``ti_c_trans`` is set on every entry of the command. The
 vector unit stores such a tile column by column (:doc:`vector`); the
 vector unit of this release does not take ``ti_c_trans`` or ``ti_col_mask``
 yet (the top level leaves both unconnected there), so it stores every tile
-row-major and writes every column.
+row-major and writes every column; nor does it take ``ti_acc_en``,
+``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head`` or
+``ti_col0`` (unconnected wires of the top level too), so ACC_C adds no
+partial, FP_PATH is ignored and IMP_HEAD sends no head score.
+
+Attention extensions of the grouped MATMUL
+------------------------------------------
+
+The QK^T and PV sub-commands of single-query attention (:doc:`attn`,
+"Single query (decode)" and "Extensions of other units") add these fields
+to the GROUPED MATMUL (:doc:`../descriptors`, "ARRAY: MATMUL, CONV,
+DWCONV"); each one zero gives the grouped MATMUL above. They are registered
+at acceptance (``a_gkmajor``, ``a_gstride``, ``b_gstride``, ``group_skip``,
+``acc_en``, ``acc_base``, ``acc_stride`` in ``nh_opseq_cmd``); their checks
+are bits 1 and 10 of the check table.
+
+A_GKMAJOR (``a(m, n*GROUP_K + j) = A[j*A_stride + n*A_GSTRIDE + m]``). The A
+side takes COL groups, the K-major vectors of the A_KMAJOR path: slot ``i``
+of a group reads, per lane ``l``, the word ``base + i*A_stride + 8l`` and
+the corner turn writes its bytes into byte column ``sb + i`` of the lane's
+eight lines. The k loop keeps the column's A base ``A + m0 + n*A_GSTRIDE``
+(the tile loop adds ``n0*A_GSTRIDE``, walked by ``ARRAY_COLS*A_GSTRIDE`` per
+column block, to the row tile's ``A + m0``; the k loop adds A_GSTRIDE per
+column). The first group of a column starts at that base; a later group of
+the same column carries ``ga_cont`` and starts at the A side's running
+k-step address, which the previous group left one A stride past its last
+k-step, so no ``len*A_stride`` product is needed. A_GSTRIDE is a multiple
+of 8 (check bit 1), so with ``m0`` a multiple of ``ARRAY_ROWS`` every COL
+word of the macrocell is aligned; in the smallcell (four lines in one
+word) the lines start at byte 0 or 4 of the word, as for A_KMAJOR.
+
+B_GSTRIDE (``b(n*GROUP_K + j, n) = B[n*B_stride + j]``). The B side still
+reads one BCAST word per group, at the byte address ``B + n*B_stride + j``
+of the group's first element (the tile loop hands over ``B + n0*B_stride``,
+the k loop adds B_stride per column and keeps ``j``, the k-step within the
+column). Every BCAST word is rotated in the loader so that the byte at the
+address's offset lands in byte column ``sb`` of the group (a rotation by
+``offset - sb`` bytes; zero for the plain grouped B at ``B + k``, and for
+DWCONV, whose offsets are now byte addresses too).
+
+Group boundaries. A group lies inside one word of every side that reads
+whole words in its k order: a row-major A and a B at ``B + k`` end it at a
+word boundary of ``k``, a B_GSTRIDE B at a word boundary of ``j``, and the
+column end ends it too. The group's first byte column ``sb`` is ``k mod 8``,
+except for A_GKMAJOR with B_GSTRIDE, where only ``j`` boundaries split and
+``sb = j mod 8`` (the COL side places a group at any byte column).
+
+* PV (A_GKMAJOR and B_GSTRIDE): groups of eight k-steps from ``j = 0`` of
+  every column, so ``GROUP_K`` a multiple of 8 runs at ``ARRAY_ROWS`` MACs
+  per cycle; a column's last group of ``GROUP_K mod 8`` k-steps takes
+  ``len`` slots.
+* B_GSTRIDE with a row-major A and ``GROUP_K`` not a multiple of 8: the
+  ``k`` and ``j`` boundaries differ from the second column on, so a column
+  splits into groups of at most ``8 - (k mod 8)`` and ``8 - (j mod 8)``
+  k-steps: correct, at a lower rate (each group takes a full ROW group's
+  slots on the A side).
+* A_GKMAJOR with B at ``B + k``: ``k`` boundaries, as the plain grouped
+  MATMUL.
+
+GROUP_SKIP. The k loop's kept-column mask of a tile also clears column
+``c`` when ``n0 + c < 16`` and GROUP_SKIP bit ``n0 + c`` is set (with or
+without KL_HEADS, both masks apply). A skipped column costs one k-loop
+cycle, its k range is walked past and its A and B bases step as for a
+pruned head; the mask goes into ``ti_col_mask``, and a tile whose columns
+are all skipped pushes the zero group.
+
+ACC_C, FP_PATH, IMP_HEAD. The operand sequencer computes nothing for them:
+they go to the vector unit in the tile information. ``ti_acc_addr`` is
+walked by the tile loop beside the output address (element size 4, stride
+ACC_STRIDE, transposed with C_TRANS): ``ACC + m0*ACC_STRIDE + 4*n0`` or
+``ACC + n0*ACC_STRIDE + 4*m0``; ``ti_col0`` is ``n0``. Both travel from the
+k loop's take of a tile to the tile's end at the emitter in the tile order
+FIFO of ``nh_opseq`` (eight entries: the k loop holds one tile and the
+emitter queue the last groups of at most four more), and enter the tile
+information entry with the emitter's fields. ``ti_acc_en``,
+``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` are the command's.
+
+Cycles of the target's chunk (macrocell, 32 tokens, 16 heads, D = 64; from
+the attention sequencer page's sub-commands, computed from the rates above,
+not measured: no test runs these commands in the macrocell):
+
+============ ===================================== ============================
+Command      Shape                                 k-step cycles
+============ ===================================== ============================
+QK^T A(c)    M = 32 tokens, N = 16 heads, GROUP_K  16 columns x 8 groups of 8:
+             = 64, A = K buffer rows of 1,024      1,024 at full rate; 2,048
+             bytes (row-major), B = Q              with the bank conflicts of
+                                                   the K buffer rows (below)
+PV(c, U)     M = 64 dimensions (two row tiles), N  2 tiles x 16 columns x 4
+             = 16 heads, GROUP_K = 32, A_GKMAJOR   groups of 8: 1,024
+             (A_GSTRIDE 64, A stride 1,024),
+             B_GSTRIDE (B stride TP)
+============ ===================================== ============================
+
+Both are ``32*16*64`` MACs at ``ARRAY_ROWS = 32`` MACs per cycle; each
+command adds about 130 cycles of setup, first load, skew and drain
+(section "Latency" and the cycle budget of the matmul target; the grouped
+setup adds the ``N*GROUP_K`` product, at most 16 cycles, beside the stride
+products). The PV's COL slots read four consecutive words per k-step (one
+per lane), which fall in four different banks, so it runs without bank
+conflicts. The QK^T's row-major A reads word column ``g`` of 32 rows 1,024
+bytes (128 words) apart: the bank ``a[3:0] ^ a[7:4]`` of row ``m`` depends on
+``m[0]`` only, so the four lanes of a slot fall in two banks and every slot
+takes two cycles: the QK^T of a chunk runs at half rate (about 2,048 + 130
+cycles). A K buffer row stride padded by one word (``EK + 8`` bytes) would
+put the four rows of a slot in four banks; the attention sequencer of this
+release uses ``EK``.
 
 Checksum fault injection
 ------------------------
@@ -951,13 +1073,45 @@ cases fail only because the vector unit writes the pruned columns
 (``ti_col_mask`` is not taken there); the transposed-output test fails
 because the vector unit stores C_TRANS tiles row-major.
 
+Attention extensions. With A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the new
+tile information in place, the smallcell tests ``test_desc_errors``,
+``test_ext_desc_errors``, ``test_gemm_random``, ``test_gemm_layouts``,
+``test_conv_random``, ``test_dwconv_random``, the seven ``test_bf16_*``
+tests, the four ``test_array_*`` tests, ``test_matmul_keep``,
+``test_pruned_layers``, ``test_pruned_tokens``, ``test_checksum_inj``,
+``test_int8_fp_outputs``, the three ``test_requant_*`` tests and
+``test_matmul_nibble`` pass; ``test_matmul_grouped`` fails as before, only in
+its head-mask cases (the vector unit writes the pruned columns). No
+macrocell test was run with these changes.
+
+The tests of these fields (smallcell, written from the attention sequencer
+page) were run on this RTL. ``test_matmul_gkmajor``: every case without
+C_TRANS (random shapes with GROUP_K 1 and 6, A_GKMAJOR alone with B at
+``B + k``, GROUP_SKIP, a keep list) matches NumPy in every kept element; the
+C_TRANS cases differ from NumPy (the vector unit stores those tiles
+row-major, so their values were not checked in place), and the GROUP_SKIP
+and KL_HEADS cases fail because it writes the skipped columns.
+``test_matmul_acc_c`` and ``test_matmul_imp_head`` fail as the vector unit
+takes neither ACC_C, FP_PATH nor IMP_HEAD yet (no partial added, integer
+output path, head table zero). ``test_att_ext_desc_errors``: every MATMUL
+case completes with DESC_ERR and the fault record of the aborted case
+matches the model; the test fails on its VEC cases (not built) and on a
+memory difference of the copied output region in every job. The B word
+rotation of B_GSTRIDE with a row-major A and ``GROUP_K`` not a multiple of
+8 is run by no test (``B_GSTRIDE alone`` has ``GROUP_K`` 8).
+
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
 that a paired slot has the same slot index on both sides, that A issues
 only while B is a group ahead and B only together with A then, and that
 the A group queue holds exactly the lead's groups more than the B queue.
 ``nh_opseq_kloop_chk`` also asserts that a GROUPED group lies inside one
-word and feeds a kept column of its tile.
+word and feeds a kept column of its tile, that a continued A group
+(``ga_cont``) is a COL group of a GROUPED MATMUL, and that a grouped B
+word's element offset and the group's first byte column both leave the
+group inside one word; it covers a continued A_GKMAJOR group and a rotated
+B word. ``nh_opseq_chk`` asserts that the tile order FIFO never refuses a
+push and holds an entry at every tile end.
 
 ``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
 header read holds OPA lane 0 with a stable address until granted and only
