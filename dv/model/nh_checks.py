@@ -177,6 +177,8 @@ def mode_ok(f):
             return False
         if f["acc_c"] and (f["acc"] % 8 or f["acc_stride"] % 8):
             return False
+        if f["a_gstride"] % 8:
+            return False
     elif f["group_k"] or grouped_only:
         return False
     if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
