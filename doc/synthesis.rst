@@ -153,7 +153,27 @@ Measured results
 This release
 ~~~~~~~~~~~~
 
-Final design (commit 82ad4e9: the SELECT engine, the keep-list readers of
+Design with the VEC stream engine, the function evaluation and row-reduction
+units, the attention sequencer (not enabled), the DMA's shared keep-list
+reader and window, the operand sequencer's mode word and the reworked MAC
+array (commit 76ab907; the later operand sequencer fields A_GKMAJOR,
+B_GSTRIDE, GROUP_SKIP and the attention tile information are not in it),
+run on a clean copy of that commit:
+
+* ``make synth`` (macrocell): 4,052,669 cells, 136 SRAM macros, 762,000
+  um2 (Yosys 35 minutes of wall time). Worst setup slack: ``clk`` -181.7
+  ps (VIOLATED, total negative slack -101.8 ns), ``clk_reg`` 5,753.0 ps,
+  clock gating checks 389.7 ps. The worst paths start at the VEC engine's
+  row-first flag (``rfirst_reg`` of ``nh_vec_eng``) and run through the
+  row-reduction unit's partial-sum index and bypass select (``acc_k``,
+  ``acc_byp``: one AND gate driving 192 loads, unbuffered before placement,
+  1,373 ps of slew) into the first stage of a lane adder (``s1_small_al``
+  of ``nh_vec_fpadd``). Not fixed in the RTL: forming the bypass select in
+  each lane, or registering the row-first flag one cycle earlier, removes
+  the fanout. The drain-to-checksum path of the run below (-1,662.5 ps) is
+  gone: the drained vector is registered before the checksum tree.
+
+Final design of the previous figures (commit 82ad4e9: the SELECT engine, the keep-list readers of
 the DMA and the operand sequencer, the BF16 datapath, the floating-point
 lanes and the function-table load engine, the per-column drain bank select
 and the per-pair-column injection gating), run on a clean copy of that

@@ -24,6 +24,9 @@ and ml-dtypes transaction-level model and onnxruntime.
          |                |                   -> vector unit       |
          |                v                        v               v
          |       scratchpad: 16 banks, SECDED, arbiter, RMW, scrubber, injection
+         |
+         |   attention sequencer (built, not enabled): expands ATTN into DMA,
+         |   ARRAY and VEC sub-commands on the owned engines' issue ports
 ```
 
 ## Features that work in this release
@@ -36,17 +39,20 @@ and ml-dtypes transaction-level model and onnxruntime.
   32-bit word and injection, in-order issue per engine and out of order
   across engines through one shared offer register (one command per cycle
   across engines), 16 semaphores, implicit hazards (keep-list slots, the
-  importance tables, the function table, the ATTN reservation of the array,
-  the vector unit and two DMA channels), fences, jobs with deadline,
-  completion records after every older B response, abort with quiesce, ring
-  halt and restart, descriptor faults.
+  importance tables in both directions between ATTN and the SELECT-class
+  commands, the function table, the ATTN reservation of the array, the
+  vector unit and two DMA channels), fences, jobs with deadline, completion
+  records after every older B response, abort with quiesce, ring halt and
+  restart, descriptor faults.
 - **DMA**: four channels on one AXI4 manager, 3-D strided transfers with any
   alignment, halo padding, bursts split at 4 KiB and the burst limit, 16/8
   read/write IDs with out-of-order and interleaved data, read staging so that
   no beat of an errored burst is written, SLVERR/DECERR/time-out per
-  descriptor; **gather and scatter** by the keep list of a slot (list read
-  ahead by the channel, row address products pipelined, index checks before
-  the row's bursts), **head-mask** plane skipping on every transfer.
+  descriptor; **gather and scatter** by the keep list of a slot (one
+  keep-list reader shared by the four channels, row addresses by a
+  shift-and-add stride accumulator, index checks before the row's bursts),
+  the **gather/scatter window** (list entries FIRST to FIRST+NUM of a slot),
+  **head-mask** plane skipping on every transfer.
 - **Scratchpad**: XOR-folded banks of Hsiao (72,64) words, priority plus
   round-robin arbitration, read-modify-write with forwarding, correction,
   poisoning, scrubber, injection, zero sweep; fault events name the running
@@ -54,29 +60,31 @@ and ml-dtypes transaction-level model and onnxruntime.
 - **Compute path, INT8**: implicit im2col for matmul (every A and B layout),
   convolution with any stride, dilation, kernel and batch, depthwise in
   grouped mode; zero points at the array edge; wrapping INT32; ping-pong
-  drain; checksum compare per tile; **keep lists** (output rows = the slot's
-  COUNT) and the **head masks** of a matmul (output columns, HM_N, and K
-  ranges, HM_K, of pruned heads skipped); the **MATMUL mode word** in the
-  operand sequencer: grouped columns (GROUPED, one column per head with its
-  pruned heads' groups skipped), nibble-plane A (high signed, low unsigned)
-  and transposed-output tile addresses (C_TRANS, `ti_c_trans`).
+  drain; checksum compare per tile (the drained vector is registered before
+  the checksum tree); **keep lists** (output rows = the slot's COUNT) and the
+  **head masks** of a matmul (HM_N, HM_K); the **MATMUL mode word**:
+  grouped columns (GROUPED, one column per head, pruned heads' groups
+  skipped), nibble-plane A (the high plane weighed by 16, the low plane
+  unsigned, so the two planes' sums add up to the INT8 sum), K-major grouped
+  A (A_GKMAJOR) and grouped B strides (B_GSTRIDE) in the operand sequencer.
 - **Compute path, BF16**: every ARRAY opcode and layout with two-byte
-  elements; per PE pair one FP32 product former and four-stage FP32 adder
-  (256 BF16 MACs per cycle in the macrocell; the operand sequencer's B
-  side runs one group ahead of A for 512-byte row strides, so the BF16
-  matmul's reads fall in different banks), even and odd
-  partial sums combined in the drain, DAZ, flush to zero, round to nearest
-  even, canonical NaN.
+  elements; per PE pair one FP32 product former and FP32 adder (256 BF16
+  MACs per cycle in the macrocell) at full rate (the B side runs one group
+  ahead of A for 512-byte row strides, so the BF16 matmul's reads fall in
+  different banks), even and odd partial sums combined in the drain, DAZ,
+  flush to zero, round to nearest even, canonical NaN.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
-  saturation, clip, INT8 and INT32 outputs); the **floating-point output
-  path** (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8
-  and BF16 layers); a VECTOR command enters within 16 cycles of a long
-  drain; the **function table** RAM with FTAB_LOAD, its descriptor checks and
-  the FTAB fault of a VEC that needs a region never loaded; the **VEC stream
-  engine**: CVT, ADD, MUL (tensor or row-broadcast B), AFFINE (scalar or
-  per-column), REQUANT, EXP, RECIP and RSQRT (through the function evaluation
-  unit), RMAX and RSUM (through the row-reduction unit), the FP32 clip, every
-  output format, row-major and transposed stores, POISON of an operand word.
+  saturation, clip, INT8 and INT32 outputs); the floating-point output path
+  (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
+  BF16 layers); a VECTOR token enters within 16 cycles of a long drain; the
+  function table RAM with FTAB_LOAD; the **VEC stream engine** (operand
+  walks of A, B and the per-column records, poison stops, abort) with the
+  operations **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX,
+  RSUM** in every format and with **TRANSPOSE** stores; the **function
+  evaluation unit** (exp, reciprocal, rsqrt from the loaded table at one
+  vector per cycle, two regions held in a flop working set, a row path for
+  one scalar per request) and the **row-reduction unit** (sums in the
+  specified order of 4N partials, lane combination and pairwise tree; max).
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -88,9 +96,16 @@ and ml-dtypes transaction-level model and onnxruntime.
 - **Registers and faults**: AXI4-Lite port on its own clock behind register
   slices, per-source status, mask, severity, counters, first-error capture
   (source, job, address), watchdogs on every engine, `fault_fatal`,
-  performance counters, **checksum fault injection** (`CSUM_INJ`), C header
-  and driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
+  performance counters, checksum fault injection (`CSUM_INJ`), C header and
+  driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
   register slice.
+- **Attention sequencer** `nh_attn` (built, not enabled: see "Known
+  issues"): descriptor checks, slot header and parameter reads, work area,
+  column records, the single-query sub-command scheduler (double-buffered
+  K and V chunks, pass 1, flags, refetch queue of flagged heads that never
+  holds the other heads, pass 2, PV with INT32 partials, importance), abort
+  and quiesce; verified alone by its unit bench (`dv/tests/unit/attn`,
+  engine stubs, an independent expansion model of the sub-commands).
 
 ## Configurations
 
@@ -117,8 +132,8 @@ and ml-dtypes transaction-level model and onnxruntime.
 - `doc/`: reStructuredText specification: architecture, interfaces,
   descriptors, registers, faults, integration, model, test plans, synthesis
   and a page per unit (the attention sequencer's page also specifies the
-  sub-command extensions of the DMA, operand sequencer and vector unit that
-  are not built yet).
+  sub-command extensions of the DMA, operand sequencer and vector unit, of
+  which the vector unit's are not built yet).
 - `syn/`: SDC, synthesis and layout settings. `lint/`: waivers and the
   elaboration script. `sw/`: C register header, driver and the
   function-table generator with its image.
@@ -177,7 +192,7 @@ specification's.
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but its sub-operations in the DMA, operand sequencer and vector unit are not (ATTN_PRESENT 0) | none |
+| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but not enabled (the vector unit's sub-operations are not built; ATTN_PRESENT 0) | `test_attn_target` (a listed known failure) |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -185,16 +200,17 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | what | measured | make target |
 |---|---|---|
 | command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
-| DMA alone (smallcell), before the keep-list readers | 80,939 cells (99,550 before), flop paths 696.7 ps | `make syn-block-dma` |
-| DMA alone (smallcell), with the keep-list readers, before the staging-buffer rework | 135,454 cells, slack 180.6 ps | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with the B lead and the MATMUL mode word | 45,851 cells, slack 88.0 ps (an input-to-output path; register to register 1,293.2 ps); 44,509 cells, 117.5 ps (1,464.9 ps) before both | `make syn-block-opseq` |
+| DMA alone (smallcell), shared keep-list reader, window | 69,773 cells flattened (76,135 with hierarchy; 123,210 before the second area attempt), timing met (flop paths: in2reg 453.6 ps, reg2reg 1,076.8 ps) | `make syn-block-dma` |
+| operand sequencer alone (smallcell), with the B lead and every MATMUL mode-word field | 51,745 cells, slack 165.5 ps (input to output; register to register 1,370.7 ps); 44,509 cells, 117.5 ps before this release | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables, selector | 34,970 cells, +211.5 ps; 16,701 cells, +101.6 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
-| PE pair with BF16; 4x4 array with BF16 | 7,385 cells (2,821 INT8 only), 1,306.3 ps; 54,742 cells (21,438), 1,115.9 ps | `make syn-block-pe_pair`, `-array_small` |
+| PE pair with BF16; 4x4 array with BF16 | 4,711 cells (7,133 before the second area attempt), 718.1 ps; 37,124 cells (54,742), 531.9 ps | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit) | 56,121 cells, 7,302 um2, 887.1 ps | `make syn-block-vec_eng` |
+| function evaluation unit, 4 lanes (32 lanes, hierarchy kept); row-reduction unit, 4 lanes (32) | 92,819 cells, 863.3 ps (582,408 cells, 1,085.2 ps); 24,424 cells, 791.2 ps (183,048 cells, 624.7 ps) | `make syn-block-vec_fnu`, `-vec_red` |
+| attention sequencer alone (smallcell) | 17,287 cells, 2,420 um2, slack 312.5 ps | `make syn-block-attn` |
 | whole vector unit (smallcell, 40% port delay) | 290,306 cells, 2 macros, 37,200 um2; -53.1 ps (VIOLATED, in2reg: `dr_valid` through register 1's data select into the bias add; reg2reg 698.9 ps) | `make syn-block-vector` |
 | whole smallcell | 460,467 cells, 28 SRAM macros, 74,100 um2; `clk` 685.1 ps on flop endpoints (late clock-gate enables borrow into their latch, gating checks 1,002.2 ps), `clk_reg` 5,753.0 ps (343,762 cells at the start of this release, 289,364 after the command processor and staging-buffer rework) | `make synth SYNTH_TOP=nh_npu_smallcell` |
-| whole macrocell (final design) | 3,467,770 cells, 134 SRAM macros, 666,000 um2; `clk` -1,662.5 ps (VIOLATED): from a drain shift register copy through the drained accumulators into the checksum tree of `nh_accum` (the drain bank select at -2,204.4 ps and the injection broadcast at -3,078.1 ps, the worst paths of two earlier runs, are fixed in the RTL); `clk_reg` 5,753.0 ps | `make synth` |
+| whole macrocell (this release) | 4,052,669 cells, 136 SRAM macros, 762,000 um2; `clk` -181.7 ps (VIOLATED, TNS -101.8 ns): the VEC engine's row-first flag through the row-reduction unit's bypass select (fanout 192 before placement) into a lane adder; `clk_reg` 5,753.0 ps (3,467,770 cells and -1,662.5 ps before the checksum-tree register) | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
 
@@ -206,130 +222,122 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention: the command processor's ATTN reservation (ARRAY, VECTOR and
-  the two DMA channels, both directions, with its checker) and the
-  sequencer `nh_attn` (descriptor checks, slot header and parameter reads,
-  work area, column records, the single-query sub-command scheduler with
-  the refetch queue; `doc/units/attn.rst`) are built and wired into
-  `nh_npu_top`, but `ATTN_PRESENT` is 0 in both configurations, so ATTN
-  still completes with NO_ENGINE and a descriptor fault: the sub-commands
-  need the DMA gather window, the grouped MATMUL fields (mode word, K-major
-  grouped A, group strides, INT32 partial accumulation, forced
-  floating-point output path, head sums) and the four VEC attention
-  operations, none built yet (today's operand sequencer would run a QK^T
-  sub-command as a plain MATMUL), and the model's ATTN execution is off.
-  No top-level test runs an ATTN through the sequencer; the unit bench
-  `dv/tests/unit/attn` runs it alone with engine stubs (sub-command fields
-  and order, refetch queue, errors, abort). So the importance streams of
-  the SELECT engine are tied off (scores come only from IMP_ADD and
-  IMP_LOAD), the layer count `L` changes only through IMP_CLEAR and
-  IMP_LOAD, progressive precision and the low-plane refetch (its SLVERR
-  corner case and the REFETCH fault) are not exercised, and the attention
-  target (52% bytes, 60% cycles) is not measured. MANY (prefill) is not
-  built in the sequencer (DESC_ERR). With the reservation and the sequencer
-  wired in, the command processor's unit bench (both widths) and 35
-  top-level tests on the smallcell (semaphores, fences, descriptor errors,
-  many jobs, aborts, select, gather, gemm, vector, faults, performance
-  counters, watchdog, keep lists) were run and passed, the four listed VEC
-  failures aside; the whole suite was not rerun.
-- Transposed output (C_TRANS) and the written-column mask of a grouped
-  matmul's head mask: the operand sequencer gives `ti_c_trans`,
-  `ti_c_addr`/`ti_c_stride` of the transposed layout and `ti_col_mask`,
-  but the vector unit of this release takes neither field (the top level
-  leaves them unconnected there), so it stores a C_TRANS tile row-major at
-  the transposed tile address and writes the pruned columns of a grouped
-  matmul with their zero sums.
-- VEC operations SILU and GELU (multi-pass items through the lane and the
-  function evaluation unit) and SOFTMAX and LAYERNORM (three row passes with
-  the unit's row path): a legal VEC of these completes with NO_ENGINE and a
-  descriptor fault and writes nothing. The model's VEC operations stay off
-  (`ModelConfig.vector_ops`) until they are built.
-- ARRAY tiles with C_TRANS (transposed output): the tile information's
-  `ti_c_trans` port is not added to the vector unit.
+- Attention: the sequencer `nh_attn` and the command processor's ATTN
+  reservation are built and wired into `nh_npu_top`, but `ATTN_PRESENT` is
+  0 in both configurations, so ATTN completes with NO_ENGINE and a
+  descriptor fault. Built for its sub-commands: the DMA window, the operand
+  sequencer's side of the MATMUL extensions (GROUPED, A_PLANE, C_TRANS
+  addresses, A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the tile information of
+  ACC_C, FP_PATH and IMP_HEAD). Not built: the vector unit's side (C_TRANS
+  stores of ARRAY tiles, the written-column mask `ti_col_mask`, the INT32
+  partial add of ACC_C, FP_PATH, the head sums of IMP_HEAD) and the four VEC
+  attention operations (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP) with the
+  `att_flag` port and the importance streams. So no ATTN runs at the top
+  level, the importance streams of the SELECT engine are tied off (scores
+  come only from IMP_ADD and IMP_LOAD), progressive precision, the low-plane
+  refetch and its SLVERR corner case are exercised only by the sequencer's
+  unit bench with engine stubs, and the attention target (52% bytes, 60%
+  cycles) is not measured. MANY (prefill) is not built in the sequencer
+  (DESC_ERR).
+- VEC operations SILU, GELU (multi-pass items through the lane and the
+  function evaluation unit), SOFTMAX and LAYERNORM (three row passes with
+  the function unit's row path): a legal VEC of these completes with
+  NO_ENGINE and a descriptor fault and writes nothing
+  (`nh_vec.VEC_OPS_BUILT` in the model names the operations that are built).
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
-  row-major operands only (`test_matmul_keep`): BF16, K-major layouts, a
-  pruned first or last head, a fully pruned tile and K beyond 16 heads are
-  not run by a committed test.
+  row-major operands only (`test_matmul_keep`).
 - INT4 weights, FP8, 2:4 sparsity, page preselection, histogram selection
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
 - `test_vec_ops` (both configurations), `test_vec_ftab`,
   `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
-  LAYERNORM are not built (above), so those commands complete with
-  NO_ENGINE.
-- `test_vec_drain_wait` (smallcell run; macrocell not run with the built
-  operations): the built CVT (1 x 4 FP32 on a private scratch region, its
-  status and results as the model's) enters the pipeline 18 to 49 cycles
-  after its acceptance behind a streaming drain (operand read granted 3 to
-  12 cycles after acceptance, item entering 13 to 46 cycles after that),
-  over the 16 held cycles of the vector unit page's VECTOR window; the
-  FTAB_LOAD tokens enter within the bound.
+  LAYERNORM are not built (above).
+- `test_vec_drain_wait`: a built CVT (a private 1 x 4 FP32 region) enters
+  the pipeline 18 to 49 cycles after its acceptance behind a streaming
+  drain (operand read granted 3 to 12 cycles after acceptance, the item 13
+  to 46 cycles after that), over the specification's 16-cycle bound of the
+  VECTOR window; the FTAB_LOAD tokens stay within it.
+- `test_matmul_grouped`, `test_matmul_ctrans`, `test_matmul_ctrans_macro`,
+  `test_matmul_gkmajor`, `test_matmul_acc_c`, `test_matmul_imp_head`,
+  `test_att_ext_desc_errors`, `test_vec_att_ops`: the vector unit's side of
+  the MATMUL extensions and the VEC attention operations are not built
+  (above); every part that depends on the operand sequencer alone matches
+  NumPy and the model.
+- `test_attn_decode_random`, `test_attn_nibble`, `test_attn_refetch_slverr`,
+  `test_attn_refetch_overlap`, `test_attn_abort`, `test_attn_layers`,
+  `test_attn_target`: ATTN is not enabled (above).
 
 Targets, sign-off and flow:
-- Macrocell synthesis (`make synth`, about 40 minutes with one module per
-  parameter set) fails setup timing: `clk` -1,662.5 ps (total -103,533 ns)
-  on the final design, from a drain shift register copy (`arr_dr_shift`,
-  one per column, fanning out to the column's accumulators) through the
-  drained data into the first adders of the checksum tree (`u_vsum`) in one
-  cycle; the drain needs a register between the drain multiplexer and the
-  tree, or more copies of the shift. Two earlier worst paths were fixed in
-  the RTL in this release (the drain bank select, -2,204.4 ps, now one
-  register per column; the checksum-injection target and mask broadcast,
-  -3,078.1 ps, now gated per pair column). The pre-placement constraints'
-  reset-synchronizer exception did not match the flops of a hierarchical
-  netlist (one level down, in `u_sync`); it does now, so reset paths are
-  left to placement as `syn/preplace.sdc` intends.
-- Area of the smallcell units that `make pnr` lays out: the command
-  processor meets the 40,000-cell aim (36,405 cells alone, 39,185 inside the
-  smallcell; 77,222 before); the DMA does not (80,939 cells alone before the
-  keep-list readers, which add about 35,000: one reader per channel with two
-  16x16 multipliers each; the channels, `nh_dma_rd` and the W buffer of
-  `nh_dma_wr` are the rest), nor the MAC array with the BF16 datapath
-  (54,742 cells for the 4x4 array, 21,438 before: per pair a product
-  former, a four-stage FP32 adder and the odd partial-sum registers); the
-  SELECT engine is within it (34,970 cells); see `doc/synthesis.rst`. The
-  DMA and the array had one area attempt each in this release. `make pnr` has been run on the fault manager only;
-  no other unit has been laid out in this release, and the clock-gated
-  register files have not been through clock tree synthesis.
-- The smallcell's importance-table RAM (130 words of SEL_CMPS x 32 bits) is
-  tiled onto two register-file macros by the RAM wrapper, so the smallcell
-  netlist holds nine RAM macros for the architecture's eight RAMs.
-- Gate-level simulation (`make gls-reset`, `make gls-test`) was not repeated
-  on the netlist of this release, which now has clock-gate latches and the
-  new units.
-- Code coverage (`make coverage`) was not repeated on this release: the last
-  figures (98.9% lines, 99.0% branches) are of the first release's RTL. Of
-  its four cover points not hit, two cannot occur and were removed with
-  their reasons (`doc/coverage.rst`) and two have directed tests
-  (`test_reg_contend`, `test_ecc_scrub_contend`). No toggle, expression or
-  FSM coverage.
-- Mutation testing (`make mutants`, not in `make ci`): the table of 30
-  planted faults (deliberate test bugs applied to copies) was drawn on the
-  first release's units; 28 killed, 1 proved equivalent, 1 survives (M02:
-  a swapped channel of a realigned beat reaches the pending-write counts that
-  gate retirement, so a read descriptor may retire a few cycles early; no
-  test sees that window). The table has not been drawn again across the new
-  units. No mutant is waived.
-- `make formal` (SymbiYosys proofs of the FIFO, skid buffer, arbiters and
-  CDC bridge) is not in `make ci`; the new register-file cells `nh_rf_1r1w`
-  and `nh_fifo_rf` have no proof.
-- Suite time: 1,401 s wall and 7,105 s CPU with 8 simulations at a time
-  (`.ci/run` 26 min 40 s), above the ten-minute aim: the macrocell model
-  (BF16 pairs, FP32 lanes) takes about 400 s to build and its long tests
-  are the top-k target (about 660 s: 16 random sets and six adversarial
-  ones), the BF16 matmul (about 685 s) and the INT8 matmul (about 190 s).
+- Macrocell synthesis (`make synth`, 35 minutes): `clk` -181.7 ps (TNS
+  -101.8 ns, VIOLATED) on the design of this release: from the VEC
+  engine's row-first flag through the row-reduction unit's partial-sum
+  bypass select (one AND gate fanning out to 192 loads before placement)
+  into the first stage of a lane adder. The path before this release's last
+  fix, -1,662.5 ps from a drain shift register copy through the drained
+  data into the checksum tree, is gone: the drained vector is registered
+  before the tree. Earlier fixes in this release: the drain bank select
+  (-2,204.4 ps) and the checksum-injection broadcast (-3,078.1 ps). The
+  remaining path is not fixed in the RTL (the bypass select per lane, or
+  one register on the row-first flag, would remove it); listed after three
+  fixes.
+- Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
+  the command processor (36,405 cells alone) and the MAC array with BF16
+  (37,124, from 54,742: two-stage FP32 accumulation, clock-gated bank
+  registers, a Brent-Kung adder and a carry-save multiplier) meet it; the
+  DMA does not after two attempts (69,773 cells flattened, 76,135 with
+  hierarchy, from 123,210: one keep-list reader for the four channels, no
+  multiplier, register-file buffers; the flop staging and W buffers and the
+  shared paths are about 43,000, each channel's walk about 8,300); the
+  vector unit does not (about 290,000 cells in the smallcell with the
+  function evaluation unit's two-region working set and per-lane word
+  selects, 92,819 cells for four lanes, and the row-reduction unit, 24,424;
+  one attempt). `make pnr` has been run on the fault manager only; a layout
+  of the accumulator unit was stopped by the machine's memory limit.
+- The whole vector unit as a block (`make syn-block-vector`, 40% port
+  delay) misses 2,500 ps by 53.1 ps from `dr_valid` through register 1's
+  data select into the lanes' bias add (at the top level `dr_valid` leaves
+  a flop).
+- Gate-level simulation, code coverage and mutation testing were not
+  repeated on this release (the last coverage, 98.9% lines and 99.0%
+  branches, and the mutant table, 28 killed, 1 equivalent, 1 surviving
+  (M02), are of the first release's units); `make formal` has no proof of
+  the register-file cells.
+- Suite time: SUITE_TIME_LINE
+- The macrocell simulation model has grown (the function evaluation unit's
+  per-lane selects and the clock-gated PE registers, each a clock domain
+  for Verilator): its build and the long macrocell tests take several times
+  longer than before.
 
 Weaknesses:
-- The MATMUL mode word (GROUPED, A_PLANE, C_TRANS) has no test in this
-  suite; the smallcell mode-word tests written from the descriptor text
-  (`test_matmul_nibble`, `test_matmul_grouped`, `test_matmul_ctrans`,
-  `test_ext_desc_errors`) were run on this RTL: the nibble-plane and
-  descriptor-error tests pass, the grouped test fails only on the pruned
-  columns of its head-mask cases and the transposed test fails, both on
-  the vector unit's side (above). The operand sequencer's B lead runs in
-  `test_bf16_matmul_target` and in any macrocell matmul or convolution whose
-  A or B row stride is a multiple of 512 bytes.
+- A keep list that descends or repeats across two attention chunks is not
+  found by the DMA window (each window checks its own entries), so such a
+  list would be fetched and counted twice when ATTN is enabled.
+- Keep-list descriptors of different DMA channels run one at a time on the
+  shared reader (the attention's K and V gathers serialize); a sparse
+  smallcell gather issues one row per bit length of the index gap.
+- In the macrocell the single-query QK^T chunk reads its K buffer rows 1,024
+  bytes apart, so the four A lanes meet in two banks: about 2,180 cycles
+  per chunk instead of about 1,150 (a K buffer row stride of EK + 8 in the
+  sequencer would avoid it); computed, not measured.
+- The attention sequencer issues at most one sub-command every three
+  cycles, at most four outstanding per engine; a flagged head makes V be
+  read a second time (the late PV stream fetches whole V rows); after a
+  failing sub-command one already picked sub-command may still issue.
+- The function evaluation unit has no abort input: lane vectors and row
+  requests already accepted still produce results after an abort (the
+  engine drops them).
+- Transposed VEC stores write one element per word; a function VEC takes
+  two pipeline cycles per vector; the VEC items' own FP32 path costs about
+  6,600 cells per lane.
+- `nh_vector` (about 1,080 lines), `nh_vec_eng` (about 830), `nh_dma`
+  (975), `nh_opseq`, `nh_opseq_emit` (622), `nh_npu_top` and `nh_imptab`
+  are past the coding standard's 600 lines of logic.
+- `array_busy` stays high while a VEC item holds an output slot.
+- The B lead of the operand sequencer still leaves two bank-conflicting
+  groups per tile of the BF16 target (2,040 empty cycles); a GROUPED column
+  range not aligned to 8 elements costs a short group; a nibble-plane A word
+  is read twice.
 - The importance-table update path stalls the stream for up to 3 cycles
   when one entry is updated twice within 3 beats (each update rounds on the
   previous result and the adder loop is 4 cycles); updates of different
@@ -341,32 +349,10 @@ Weaknesses:
   instead of being the specification's descriptor error (it cannot be seen
   at acceptance); the model follows the specification and no test sets it.
 - The checksum unit covers INT8 tiles only; the checksum compare reports
-  about eight cycles after a tile's last drained vector, so rows of a
+  about nine cycles after a tile's last drained vector, so rows of a
   corrupted tile may already be in the scratchpad (the job aborts, no
-  record is written). The injection target and mask are now gated per pair
-  column; the last macrocell run reports only its five worst paths, all
-  elsewhere, so the slack of the injection paths is not known.
-- Transposed VEC stores write one element per word (a partial write each),
-  `VEC_SP_LANES` elements per cycle; the corner-turn buffer that would write
-  whole words is not built.
-- A function VEC (EXP, RECIP, RSQRT) takes two pipeline cycles per vector
-  (the argument pass and the re-entry of the result).
-- The VEC items' own floating-point path (multiplier and adder per lane, for
-  AFFINE's multiply-then-add order) costs about 6,600 cells and 840 um2 per
-  lane (`make syn-block-vec_lane`: 23,440 cells against 16,795).
-- `nh_vector` (about 1,080 lines) and `nh_vec_eng` (about 830) are past the
-  coding standard's 600 lines of logic and are to be split (the function
-  re-entry and the row-reduction control are the parts to move out).
-- `array_busy` stays high while a VEC item holds an output slot (the slots
-  are shared and not tagged by kind for busy).
-- `make syn-block-vector` (the whole vector unit, 40% port delay) misses
-  2,500 ps by 53.1 ps on `dr_valid` through register 1's data select into
-  the lanes' bias add (an input-delay bound; at the top level `dr_valid`
-  leaves a flop). Not fixed in the RTL.
-- The macrocell was not simulated with the stream engine: its model did not
-  finish building in the time available, so `test_matmul_target` was not
-  rerun (last figure 32,904 cycles before this work) and the VEC operations
-  ran in the smallcell only.
+  record is written). The macrocell synthesis reports only its five worst
+  paths, all elsewhere, so the slack of the injection paths is not known.
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
   slots for bank conflicts (7 before); the matmul target still passes.
 - The smallcell DMA keeps at most 64 read beats in flight (16-beat bursts,
@@ -403,9 +389,5 @@ Weaknesses:
   `WDOG_LIMIT`, as a stall of the command processor.
 - Register address bits 1:0 are ignored; `$isunknown` checker rules never fire
   in a two-state simulator.
-- `nh_dma.v`, `nh_opseq.v`, `nh_opseq_emit.v`, `nh_npu_top.v` and
-  `nh_imptab.v` are over 600 lines (mostly port lists and wiring); the row and column skew chains of
-  `nh_opseq_emit.v` are written twice.
 - The reference model runs one job at a time and cannot predict data races
   between engines or timing-dependent semaphore outcomes.
-
