@@ -96,6 +96,7 @@ rtl/vector/nh_vec_fnu_lane.v
 rtl/vector/nh_vec_fnu_row.v
 rtl/vector/nh_vec_fnu.v
 rtl/vector/nh_vec_lane.v
+rtl/vector/nh_vec_mpass.v
 rtl/vector/nh_vec_param.v
 rtl/vector/nh_vec_src.v
 rtl/vector/nh_vec_unpack.v

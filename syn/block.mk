@@ -46,8 +46,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
-              vec_eng vector vec_fnu vec_fnu_lane vec_ftws vec_red spad_bank cmdproc fault_mgr \
-              dma imptab topk select attn opseq
+              vec_eng vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank cmdproc \
+              fault_mgr dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
 SYN_PORT_PCT_pe_mul    := 10
@@ -96,6 +96,11 @@ SYN_PORT_PCT_vec_fnu_lane := 10
 SYN_TOP_vec_ftws       := nh_vec_ftws
 SYN_PARAMS_vec_ftws    :=
 SYN_PORT_PCT_vec_ftws  := 10
+# Multi-pass sequencing (SILU, GELU) with its two operand FIFOs, smallcell
+# lanes (inside the vector unit: 10%).
+SYN_TOP_vec_mpass      := nh_vec_mpass
+SYN_PARAMS_vec_mpass   := LANES=4
+SYN_PORT_PCT_vec_mpass := 10
 # Row-reduction unit, smallcell lanes; the macrocell figure is the same block
 # with SYN_PARAMS_vec_red="LANES=32 TAG_W=8" on the command line.
 SYN_TOP_vec_red        := nh_vec_red

@@ -20,16 +20,17 @@ function table RAM with FTAB_LOAD, its loaded bits and poison handling, the
 descriptor checks of VEC and FTAB_LOAD, the not-loaded check of a VEC
 (status ``NH_ST_FTAB`` with an ``NH_FLT_FTAB`` event), and the VEC stream
 engine with the elementwise operations CVT, ADD, MUL, AFFINE (with and
-without PCOL), REQUANT, EXP, RECIP and RSQRT (through the function
-evaluation unit), the row reductions RMAX and RSUM (through the row-reduction
+without PCOL), REQUANT, EXP, RECIP, RSQRT, SILU and GELU (through the
+function evaluation unit, SILU and GELU as multi-pass items), the row
+reductions RMAX and RSUM (through the row-reduction
 unit), the FP32 clip, the output stage and row-major and transposed stores;
 see "Function table", "VECTOR commands", "VEC stream engine" and "Function
 evaluation and row reductions" below.
 
 Not built in this release:
 
-* the VEC operations SILU, GELU, SOFTMAX and LAYERNORM (multi-pass items
-  and the three row passes). Such a VEC that passes the descriptor and
+* the VEC operations SOFTMAX and LAYERNORM (the three row passes). Such a
+  VEC that passes the descriptor and
   region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
   fault event and writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
@@ -531,7 +532,7 @@ descriptor error          DESC_ERR    ``NH_FLT_DESC``: opcode in bits 7:0, queue
 region never loaded       FTAB        ``NH_FLT_FTAB``: missing regions in bits
                                       3:0, OP in bits 15:8, slot in bits 19:16
 legal VEC, OP not built   NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
-                                      (SILU, GELU, SOFTMAX, LAYERNORM)
+                                      (SOFTMAX, LAYERNORM)
 ========================= =========== ==========================================
 
 The engine does not receive the descriptor's address. ``busy`` is high while a
@@ -872,8 +873,55 @@ pulses when the engine starts, and items enter only while ``ws_ready`` is
 high; ``inv_valid`` pulses with each table load's start with its regions.
 The unit's table read port is wired to ``nh_vec_ftab``; its row path is not
 used (SOFTMAX and LAYERNORM are not built). The POISON item of a function
-VEC waits until no first pass is in flight, so it completes after every
+VEC waits until no looping pass is in flight, so it completes after every
 written vector.
+
+SILU, GELU. A multi-pass item loops through the fnu more than once: each
+re-entry carries a pass number (3 bits of the item's metadata, 0 at the
+first pass) and, unless it is the OP's last pass, leaves again after
+register 8 for the fnu. ``nh_vec_mpass`` names the fnu function of the pass
+in register 8 and gives each re-entry its ``m`` and ``a`` (with ``x`` the
+fnu's result), so every ``fl`` of "Vector numerics" is one operation of the
+VEC floating-point path, in the specified order:
+
+==== ======================== =============== ==========================
+OP   pass: t = fl(fl(x*m)+a)  fnu             specified value
+==== ======================== =============== ==========================
+SILU 0: x * -LOG2E + -0       EXP             ``e = exp(fl(-x))``
+SILU 1: e * 1.0 + 1.0         RECIP           ``d = fl(1 + e)``
+SILU 2: r * x' + -0           (output stage)  ``y = fl(x * recip(d))``
+GELU 0: x * x + -0            PASS            ``q = fl(x * x)``
+GELU 1: q * C2 + C1           PASS            ``a = fl(C1 + fl(C2 * q))``
+GELU 2: a * x + -0            PASS            ``z = fl(x * a)``
+GELU 3: z * -LOG2E + -0       EXP             ``e = exp(fl(-z))``
+GELU 4: e * 1.0 + 1.0         RECIP           ``d = fl(1 + e)``
+GELU 5: r * x' + -0           (output stage)  ``y = fl(x * recip(d))``
+==== ======================== =============== ==========================
+
+Exactness: ``exp`` reduces its argument as ``fl(v * LOG2E)``; with ``v =
+fl(-x)`` (exact) that is ``fl(x * -LOG2E)`` (round to nearest even is
+symmetric), so the negation and the reduction are one multiply; adding
+``-0`` and multiplying by 1.0 are exact; the products and sums commute.
+``x'`` is ``x`` except ``-0`` for ``x = -inf``, which gives the specified
+``-0`` (``r`` is ``+0`` there, and ``-inf * +0`` would be NaN); GELU's pass
+2 takes ``x`` itself (``z = -inf`` for ``x = -inf``). A GELU pass that only
+forms a value goes through the fnu as PASS, so every loop has the same
+latency and the items of a command stay in order.
+
+Operand FIFOs. ``x`` (GELU) and ``x'`` (both) are written at the first pass
+into two FIFOs of 16 vectors (``nh_ram_1r1w``, flops in smallcell, the
+register-file macro in macrocell) and read in the cycle before the
+re-entry that takes them (from the fnu delay line's next-to-last stage), so
+the read data is presented in the re-entry cycle. Items loop in order and
+every loop takes ``8 + FNU_LAT`` cycles, so each read takes the oldest
+entry. A SILU or GELU item enters only while fewer than 16 items are between
+their first and last pass. Rates: three (SILU) and six (GELU) pipeline
+cycles per vector, and at most 16 vectors in 38 (SILU) or 95 (GELU) cycles
+of loops; the scratchpad's words bound FP32 rows more tightly. The function
+code to the fnu is per vector (from the pass number), the regions ``{EXP2,
+RECIP}`` are held for the whole command. Abort empties the FIFOs in the
+first cycle, as it drops the delay line. A bound checker
+(``nh_vec_mpass_chk``) covers the FIFO occupancy and the read order.
 
 RMAX, RSUM. A's vectors (after the input conversion, with their element
 enables) go to ``nh_vec_red`` with the row's first and last flags (``in_op``
@@ -886,9 +934,8 @@ its row in the unit (as its last vector); the results of the rows before it
 are written, that row's result is dropped, and then the POISON item
 completes the command.
 
-Not built: SILU and GELU (multi-pass items through the lane and the
-function unit), SOFTMAX and LAYERNORM (three passes per row with the row
-path's ``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
+Not built: SOFTMAX and LAYERNORM (three passes per row with the row path's
+``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
 NO_ENGINE.
 
 What was run on the stream engine: Verilator ``-Wall`` and slang on both

@@ -1,6 +1,6 @@
 // nh_vec_eng: VEC stream engine (operand walks, vector join, item store info).
 // Function: runs one VEC of CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP,
-// RSQRT, RMAX or RSUM. It walks A, B (tensor or row 0 for every row) and the
+// RSQRT, SILU, GELU, RMAX or RSUM. It walks A, B (tensor or row 0 for every row) and the
 // per-column records P (AFFINE with PCOL, REQUANT) with one nh_vec_src each,
 // forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt) and
 // gathers the P vectors of one A vector. Elementwise: one item per A vector,
@@ -97,6 +97,9 @@ module nh_vec_eng #(
     output reg k_trans,
     output reg k_fn,
     output reg [`NH_FNU_FN_W-1:0] k_fnc,
+    // Multi-pass function items: SILU (three passes), GELU (six passes)
+    output reg k_silu,
+    output reg k_gelu,
     // Byte address of the first poisoned word (valid with a POISON item)
     output wire [`NH_FLT_INFO_W-1:0] pois_info
 );
@@ -111,6 +114,7 @@ module nh_vec_eng #(
   localparam [31:0] FP_ONE = 32'h3F80_0000;
   localparam [31:0] FP_NZERO = 32'h8000_0000;
   localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
+  localparam [31:0] FP_NLOG2E = 32'hBFB8_AA3B;
   localparam [1:0] SZ1 = 2'd0;
   localparam [1:0] SZ2 = 2'd1;
   localparam [1:0] SZ4 = 2'd2;
@@ -139,7 +143,9 @@ module nh_vec_eng #(
   wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
   wire d_clip_en = w2[`NH_VEC_CLIP_EN];
   wire d_rq = d_op == `NH_VOP_REQUANT;
-  wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT);
+  wire d_mp = (d_op == `NH_VOP_SILU) || (d_op == `NH_VOP_GELU);
+  wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT) ||
+      d_mp;
   wire d_red = (d_op == `NH_VOP_RMAX) || (d_op == `NH_VOP_RSUM);
   // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
   // to FP32 without the clip
@@ -254,6 +260,8 @@ module nh_vec_eng #(
       k_fn <= d_fn;
       k_fnc <= (d_op == `NH_VOP_EXP) ? `NH_FNU_EXP :
           ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);
+      k_silu <= d_op == `NH_VOP_SILU;
+      k_gelu <= d_op == `NH_VOP_GELU;
     end
   end
 
@@ -693,7 +701,8 @@ module nh_vec_eng #(
       (k_red ? red_pre : (join_v && !join_pois)));
   assign it_p1 = k_fn && !it_end;
   assign ws_req = eng_start && k_fn;
-  assign ws_regions = op_exp ? 4'b0001 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100);
+  assign ws_regions = (k_silu || k_gelu) ? 4'b0011 :
+      (op_exp ? 4'b0001 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100));
   assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : c_last[0]);
   assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
   assign eng_active = run_reg || !(&s_idle) || !red_idle;
@@ -718,6 +727,15 @@ module nh_vec_eng #(
       end else if (op_exp) begin
         // First pass of EXP: t = fl(x * LOG2E)
         it_m[e*32+:32] = FP_LOG2E;
+        it_a[e*32+:32] = FP_NZERO;
+      end else if (k_silu) begin
+        // First pass of SILU: the exp argument fl(fl(-x) * LOG2E), which is
+        // fl(x * -LOG2E) exactly (the negation is exact, rounding symmetric)
+        it_m[e*32+:32] = FP_NLOG2E;
+        it_a[e*32+:32] = FP_NZERO;
+      end else if (k_gelu) begin
+        // First pass of GELU: q = fl(x * x)
+        it_m[e*32+:32] = c_data[e*32+:32];
         it_a[e*32+:32] = FP_NZERO;
       end else if (op_mul) begin
         it_m[e*32+:32] = c_data[VL*32+e*32+:32];

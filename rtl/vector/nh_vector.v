@@ -326,8 +326,10 @@ module nh_vector #(
   wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !reent && !abort_req;
   // A VEC item enters in a cycle the drain and the ARRAY token leave free,
   // against slot credits; the window reserves a cycle for it as for a token.
+  // A SILU or GELU item also needs an entry in the multi-pass FIFOs.
+  wire mp_room;
   wire vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !reent &&
-      !abort_req;
+      !abort_req && mp_room;
   wire vwant = vcmd_pend || it_valid;
 
   always @* begin
@@ -557,6 +559,8 @@ module nh_vector #(
   wire k_fn;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`NH_FNU_FN_W-1:0] k_fnc;
+  wire k_silu;
+  wire k_gelu;
   wire it_cpl;
   wire [`NH_ST_W-1:0] it_status;
   wire k_vf;
@@ -627,6 +631,8 @@ module nh_vector #(
       .k_trans       (k_trans),
       .k_fn          (k_fn),
       .k_fnc         (k_fnc),
+      .k_silu        (k_silu),
+      .k_gelu        (k_gelu),
       .pois_info     (veng_pois_info)
   );
 
@@ -692,8 +698,11 @@ module nh_vector #(
   localparam integer M_TRANS = M_CLIP + 1;
   localparam integer M_BOFF = M_TRANS + 1;
   localparam integer M_TCNT = M_BOFF + 3;
-  // First pass of a function item (leaves after register 8 for the fnu)
-  localparam integer M_P1 = M_TCNT + TC_W;
+  // Pass of a function item (0 the first) and whether it leaves after
+  // register 8 for the fnu
+  localparam integer PS_W = 3;
+  localparam integer M_PS = M_TCNT + TC_W;
+  localparam integer M_P1 = M_PS + PS_W;
   localparam integer META_W = M_P1 + 1;
 
   reg [`NH_ST_W-1:0] in_status;
@@ -709,6 +718,7 @@ module nh_vector #(
   wire in_cpl = tile_release && tile_last;
   wire [META_W-1:0] meta_tile = {
     1'b0,
+    {PS_W{1'b0}},
     {TC_W{1'b0}},
     3'd0,
     1'b0,
@@ -735,6 +745,7 @@ module nh_vector #(
   // word as an INT32 pass), every other OP the VEC floating-point path.
   wire [META_W-1:0] meta_vec = {
     it_p1,
+    {PS_W{1'b0}},
     it_tcnt,
     it_boff,
     k_trans,
@@ -869,8 +880,10 @@ module nh_vector #(
   // and a = -0 (t = y exactly), then the clip and the output stage.
   wire [VEC_LANES*32-1:0] fnu_y;
   wire [VEC_LANES*32-1:0] v1_x = sel_fn ? fnu_y : it_x;
-  wire [VEC_LANES*32-1:0] v1_m = sel_fn ? {VEC_LANES{32'h3F80_0000}} : it_m;
-  wire [VEC_LANES*32-1:0] v1_a = sel_fn ? {VEC_LANES{32'h8000_0000}} : it_a;
+  wire [VEC_LANES*32-1:0] re_m;
+  wire [VEC_LANES*32-1:0] re_a;
+  wire [VEC_LANES*32-1:0] v1_m = sel_fn ? re_m : it_m;
+  wire [VEC_LANES*32-1:0] v1_a = sel_fn ? re_a : it_a;
   genvar ln;
   generate
     for (ln = 0; ln < VEC_LANES; ln = ln + 1) begin : g_lane
@@ -920,6 +933,11 @@ module nh_vector #(
   localparam integer FNU_LAT = `NH_FNU_LAT;
   wire fnu_in = kvec_reg[8] && meta_reg[8][M_P1] && !abort_req;
   reg [FNU_LAT:1] fdl_valid_reg;
+  // Next pass of the re-entering item, whether it loops again, and the fnu
+  // function of the item in register 8 (nh_vec_mpass)
+  wire [PS_W-1:0] re_pass;
+  wire re_p1;
+  wire [`NH_FNU_FN_W-1:0] fn8;
   reg [META_W-1:0] fdl_meta_reg[1:FNU_LAT];
   // First passes in registers 1 to 8
   reg [8:1] p1_reg;
@@ -937,7 +955,7 @@ module nh_vector #(
       p1_reg <= 8'd0;
     end else begin
       fdl_valid_reg <= {fdl_valid_reg[FNU_LAT-1:1], fnu_in};
-      p1_reg <= {p1_reg[7:1], vinj && it_p1};
+      p1_reg <= {p1_reg[7:1], (vinj && it_p1) || (reent && re_p1)};
     end
   end
 
@@ -956,11 +974,37 @@ module nh_vector #(
   assign reent = sel_fn && !abort_req;
   assign reent_next = fdl_valid_reg[FNU_LAT-1];
   assign fn_busy = (|p1_reg) || (|fdl_valid_reg);
-  // The first-pass flag (the top bit) is cleared for the re-entry.
+  // The re-entry takes the next pass and loops again unless it is the last.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [META_W-1:0] fdl_last = fdl_meta_reg[FNU_LAT];
+  wire [META_W-1:0] fdl_prev = fdl_meta_reg[FNU_LAT-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  assign meta_fn = {1'b0, fdl_last[META_W-2:0]};
+  assign meta_fn = {re_p1, re_pass, fdl_last[M_PS-1:0]};
+
+  nh_vec_mpass #(
+      .LANES(VEC_LANES),
+      .DEPTH(16),
+      .PS_W (PS_W)
+  ) u_mpass (
+      .clk       (clk),
+      .rst       (rst),
+      .abort_req (abort_req),
+      .k_silu    (k_silu),
+      .k_gelu    (k_gelu),
+      .k_fnc     (k_fnc),
+      .inj_valid (vinj && it_p1 && (k_silu || k_gelu)),
+      .inj_x     (it_x),
+      .inj_room  (mp_room),
+      .p8_pass   (meta_reg[8][M_PS+:PS_W]),
+      .fn8       (fn8),
+      .rn_valid  (reent_next),
+      .rn_pass   (fdl_prev[M_PS+:PS_W]),
+      .re_pass_in(fdl_last[M_PS+:PS_W]),
+      .re_pass   (re_pass),
+      .re_p1     (re_p1),
+      .re_m      (re_m),
+      .re_a      (re_a)
+  );
   // Lane-path results come exactly FNU_LAT cycles after in_valid: the delay
   // line above says when; the row path is not used by these operations.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -976,7 +1020,7 @@ module nh_vector #(
       .clk          (clk),
       .rst          (rst),
       .in_valid     (fnu_in),
-      .in_fn        (k_fnc),
+      .in_fn        (fn8),
       .in_x         (lane_vf),
       .out_valid    (fnu_out_valid),
       .out_y        (fnu_y),
