@@ -943,12 +943,7 @@ configurations, the format check, ``make syn-block-vec_eng`` and ``make
 syn-block-vec_lane`` (figures in "Timing" and :doc:`../synthesis`). In the
 suite (smallcell), the drain tests named gemm, conv, requant,
 ``int8_fp_outputs`` and bf16, ``test_desc_errors`` and ``test_vec_poison``
-pass with the engine wired; ``test_vec_ops``, ``test_vec_ftab``,
-``test_vec_ftab_bounds`` and ``test_vec_abort`` still fail (they run SILU,
-GELU, SOFTMAX or LAYERNORM), and ``test_vec_ftab_checks``,
-``test_vec_drain_wait`` and ``test_vector_during_drain``, which expect a
-legal CVT to complete with NO_ENGINE, now fail (known failures, with their
-reasons). Scratch simulations outside the suite (not a verification) ran
+pass with the engine wired. Scratch simulations outside the suite (not a verification) ran
 every elementwise OP with every A format and output format, ADD and MUL
 with mixed formats and both B modes, AFFINE scalar with clip and per-column,
 REQUANT in both signednesses with byte clip, all of them also transposed,
@@ -958,6 +953,21 @@ INT32 outputs), each over rows of ``3 * VEC_LANES + 1`` elements against the
 model bit for bit, and a poisoned A word in an ADD, an EXP and an RSUM (rows
 before it written, nothing after, POISON status and events), in the
 smallcell.
+
+What was run with SILU and GELU (``nh_vec_mpass`` wired, its checker
+bound): Verilator ``-Wall`` and slang on both configurations, the format
+check, ``make syn-block-vec_mpass`` (smallcell lanes: 22,794 cells, 3,190
+um2, +915.3 ps slack at 2,500 ps; nearly all of it the two FIFOs' 4,096
+flops and their read multiplexers, which the macrocell maps to register-file
+macros). In the suite (smallcell): ``test_vec_ftab_bounds`` (EXP, RECIP, RSQRT,
+SILU and GELU over every exponent field of both signs, against the model
+and the error bounds) and
+``test_vec_ftab_checks`` pass, as do ``test_vec_poison``,
+``test_vector_during_drain`` and the drain tests named gemm, conv, requant,
+``int8_fp_outputs`` and bf16;
+``test_vec_ops``, ``test_vec_ftab`` and ``test_vec_abort`` still fail (they
+run SOFTMAX or LAYERNORM, known failures), and ``test_vec_drain_wait``
+fails as before (known failure). Not run: the macrocell simulations.
 
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------

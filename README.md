@@ -239,11 +239,14 @@ are reserved):
   leaves them unconnected there), so it stores a C_TRANS tile row-major at
   the transposed tile address and writes the pruned columns of a grouped
   matmul with their zero sums.
-- VEC operations SILU and GELU (multi-pass items through the lane and the
-  function evaluation unit) and SOFTMAX and LAYERNORM (three row passes with
-  the unit's row path): a legal VEC of these completes with NO_ENGINE and a
-  descriptor fault and writes nothing. The model's VEC operations stay off
-  (`ModelConfig.vector_ops`) until they are built.
+- VEC operations SOFTMAX and LAYERNORM (three row passes with the function
+  evaluation unit's row path): a legal VEC of these completes with
+  NO_ENGINE and a descriptor fault and writes nothing. The model's built
+  set (`VEC_OPS_BUILT`) leaves them out until they are built.
+- The model's unit test `test_partial_vector_ops` (pytest suite
+  `dv/model/test_vec.py`) asserts the built set of the previous release
+  (without SILU and GELU) and fails since SILU and GELU are built; the test
+  needs the new set.
 - ARRAY tiles with C_TRANS (transposed output): the tile information's
   `ti_c_trans` port is not added to the vector unit.
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
@@ -254,16 +257,13 @@ are reserved):
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
-- `test_vec_ops` (both configurations), `test_vec_ftab`,
-  `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
-  LAYERNORM are not built (above), so those commands complete with
-  NO_ENGINE.
-- `test_vec_ftab_checks`, `test_vec_drain_wait` and
-  `test_vector_during_drain` (both configurations where they run) check
-  the vector unit without VEC operations: they expect NO_ENGINE for a legal
-  CVT (and RECIP), which now runs and writes its result (in the two drain
-  tests a 1 x 4 FP32 CVT at address 0, over the MATMUL's live data, and a
-  completion six cycles after entry). The tests need the built operations'
+- `test_vec_ops` (both configurations), `test_vec_ftab`, `test_vec_abort`:
+  SOFTMAX or LAYERNORM are not built (above), so those commands complete
+  with NO_ENGINE.
+- `test_vec_drain_wait` (both configurations where it runs): it expects
+  NO_ENGINE for its legal CVT, which now runs and writes its result (a
+  1 x 4 FP32 CVT at address 0, over the MATMUL's live data, and a
+  completion six cycles after entry); the test needs the built operations'
   outcomes.
 
 Targets, sign-off and flow:
