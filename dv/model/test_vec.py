@@ -567,7 +567,7 @@ def test_partial_vector_ops():
     in the set is the reserved OP code (DESC_ERR); a name that is no OP is
     refused."""
     assert v.VEC_OPS_BUILT == {"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP",
-                               "RSQRT", "RMAX", "RSUM"}
+                               "RSQRT", "SILU", "GELU", "RMAX", "RSUM"}
     rng = np.random.default_rng(SEED_VEC + 60)
     x = (rng.normal(size=(2, 8)) + 2.0).astype(np.float32)
     q = rng.integers(-(1 << 20), 1 << 20, size=(2, 8)).astype("<i4")

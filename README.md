@@ -79,8 +79,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   BF16 layers); a VECTOR token enters within 16 cycles of a long drain; the
   function table RAM with FTAB_LOAD; the **VEC stream engine** (operand
   walks of A, B and the per-column records, poison stops, abort) with the
-  operations **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX,
-  RSUM** in every format and with **TRANSPOSE** stores; the **function
+  operations **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU,
+  GELU, RMAX, RSUM** in every format and with **TRANSPOSE** stores (SILU and
+  GELU as multi-pass items through the lane and the function unit); the **function
   evaluation unit** (exp, reciprocal, rsqrt from the loaded table at one
   vector per cycle, two regions held in a flop working set, a row path for
   one scalar per request) and the **row-reduction unit** (sums in the
@@ -239,9 +240,8 @@ are reserved):
   unit bench with engine stubs, and the attention target (52% bytes, 60%
   cycles) is not measured. MANY (prefill) is not built in the sequencer
   (DESC_ERR).
-- VEC operations SILU, GELU (multi-pass items through the lane and the
-  function evaluation unit), SOFTMAX and LAYERNORM (three row passes with
-  the function unit's row path): a legal VEC of these completes with
+- VEC operations SOFTMAX and LAYERNORM (three row passes with the function
+  evaluation unit's row path): a legal VEC of these completes with
   NO_ENGINE and a descriptor fault and writes nothing
   (`nh_vec.VEC_OPS_BUILT` in the model names the operations that are built).
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
@@ -250,9 +250,8 @@ are reserved):
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
-- `test_vec_ops` (both configurations), `test_vec_ftab`,
-  `test_vec_ftab_bounds`, `test_vec_abort`: SILU, GELU, SOFTMAX or
-  LAYERNORM are not built (above).
+- `test_vec_ops` (both configurations), `test_vec_ftab`, `test_vec_abort`:
+  SOFTMAX or LAYERNORM are not built (above).
 - `test_vec_drain_wait`: a built CVT (a private 1 x 4 FP32 region) enters
   the pipeline 18 to 49 cycles after its acceptance behind a streaming
   drain (operand read granted 3 to 12 cycles after acceptance, the item 13
