@@ -600,7 +600,7 @@ def test_partial_vector_ops():
             no_engine.append(name)
             assert st == d.ST_NO_ENGINE, name
             assert got == before[out - 0x800:out - 0x700], name
-    assert sorted(no_engine) == ["GELU", "LAYERNORM", "SILU", "SOFTMAX"]
+    assert sorted(no_engine) == ["LAYERNORM", "SOFTMAX"]
     ev = [(e.src, e.info) for e in part.faults.events]
     assert ev == [(d.FLT_DESC, d.OP_VEC)] * 4
     assert not full.faults.events
