@@ -602,7 +602,7 @@ def test_partial_vector_ops():
             assert got == before[out - 0x800:out - 0x700], name
     assert sorted(no_engine) == ["LAYERNORM", "SOFTMAX"]
     ev = [(e.src, e.info) for e in part.faults.events]
-    assert ev == [(d.FLT_DESC, d.OP_VEC)] * 4
+    assert ev == [(d.FLT_DESC, d.OP_VEC)] * len(no_engine)
     assert not full.faults.events
     # Regions never loaded: FTAB before NO_ENGINE, for built and unbuilt OPs.
     model = nh_model.NpuModel(dataclasses.replace(nh_model.ModelConfig.smallcell(),
@@ -613,7 +613,7 @@ def test_partial_vector_ops():
                       v.vec(1, d.VOP_ATT_P1, 1, 8, 0, 32, 0x100, 32, a_fmt="int32")],
               sev_log=True)
     assert sts == [d.ST_FTAB, d.ST_FTAB, d.ST_OK, d.ST_DESC_ERR]
-    assert model.cfg.vec_op_built(d.VOP_CVT) and not model.cfg.vec_op_built(d.VOP_SILU)
+    assert model.cfg.vec_op_built(d.VOP_CVT) and not model.cfg.vec_op_built(d.VOP_SOFTMAX)
     assert not model.cfg.vec_op_built(d.VOP_ATT_P1)
     with pytest.raises(ValueError):
         dataclasses.replace(nh_model.ModelConfig.smallcell(), vector_ops=frozenset({"CVTX"}))
