@@ -172,6 +172,16 @@ run on a clean copy of that commit:
   each lane, or registering the row-first flag one cycle earlier, removes
   the fanout. The drain-to-checksum path of the run below (-1,662.5 ps) is
   gone: the drained vector is registered before the checksum tree.
+* ``make synth SYNTH_TOP=nh_npu_smallcell`` (same commit): 633,629 cells,
+  30 SRAM macros (four scratchpad banks of six ``fakeram7_256x32`` each, the
+  importance table and the function table on two ``fakeregfile_128x64``
+  each, the two selector FIFOs on one each: the architecture's eight RAMs,
+  tiled by the wrapper; the function table is now read, so synthesis keeps
+  it), 98,900 um2 (11 minutes of wall time). Setup met on both clocks: the
+  summary's ``clk`` 0.0 ps is the latch borrow of late clock-gate enables
+  (clock gating checks 768.8 ps), ``clk_reg`` 5,753.0 ps; the flop-endpoint
+  slack was not extracted on this run. The per-module table below is of the
+  earlier design.
 
 Final design of the previous figures (commit 82ad4e9: the SELECT engine, the keep-list readers of
 the DMA and the operand sequencer, the BF16 datapath, the floating-point

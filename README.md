@@ -210,7 +210,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | function evaluation unit, 4 lanes (32 lanes, hierarchy kept); row-reduction unit, 4 lanes (32) | 92,819 cells, 863.3 ps (582,408 cells, 1,085.2 ps); 24,424 cells, 791.2 ps (183,048 cells, 624.7 ps) | `make syn-block-vec_fnu`, `-vec_red` |
 | attention sequencer alone (smallcell) | 17,287 cells, 2,420 um2, slack 312.5 ps | `make syn-block-attn` |
 | whole vector unit (smallcell, 40% port delay) | 290,306 cells, 2 macros, 37,200 um2; -53.1 ps (VIOLATED, in2reg: `dr_valid` through register 1's data select into the bias add; reg2reg 698.9 ps) | `make syn-block-vector` |
-| whole smallcell | 460,467 cells, 28 SRAM macros, 74,100 um2; `clk` 685.1 ps on flop endpoints (late clock-gate enables borrow into their latch, gating checks 1,002.2 ps), `clk_reg` 5,753.0 ps (343,762 cells at the start of this release, 289,364 after the command processor and staging-buffer rework) | `make synth SYNTH_TOP=nh_npu_smallcell` |
+| whole smallcell (this release) | 633,629 cells, 30 SRAM macros (the eight RAMs, tiled), 98,900 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 768.8 ps; the flop-endpoint slack was not extracted on this run), `clk_reg` 5,753.0 ps (460,467 cells and 685.1 ps on flop endpoints before the VEC units) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (this release) | 4,052,669 cells, 136 SRAM macros, 762,000 um2; `clk` -181.7 ps (VIOLATED, TNS -101.8 ns): the VEC engine's row-first flag through the row-reduction unit's bypass select (fanout 192 before placement) into a lane adder; `clk_reg` 5,753.0 ps (3,467,770 cells and -1,662.5 ps before the checksum-tree register) | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
