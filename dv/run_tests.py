@@ -18,9 +18,10 @@ The suite has three parts:
 A test module names its configurations with a module-level tuple
 CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
 top-level tests default to smallcell, unit tests to every configuration of
-their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds,
-and EXPECT_LOG, a text its simulation log must contain to pass (a checker's
-self-test names the assertion it expects to fire).
+their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds
+(default 420, 1,500 for a top-level test on the macrocell), and EXPECT_LOG, a
+text its simulation log must contain to pass (a checker's self-test names the
+assertion it expects to fire).
 
 Every build has assertions on, X values randomized on a fixed seed per
 configuration, and runs with --jobs make jobs. Each top-level configuration
@@ -108,6 +109,12 @@ TOPLEVEL = {cfg: f"nh_npu_{cfg}" for cfg in CONFIGS}
 # other test's seed).
 VERILATOR_SEED = {"smallcell": 1711, "macrocell": 2903}
 DEFAULT_TIMEOUT_S = 420
+# The macrocell model (32 vector lanes with their function-table selects,
+# 512 PE pairs with clock-gated registers) simulates several times slower
+# per cycle than the smallcell: its tests get a longer wall-clock guard.
+# The limit only stops a hung simulation; every test ends on its own cycle
+# watchdog first.
+MACRO_DEFAULT_TIMEOUT_S = 1500
 PYTEST_TIMEOUT_S = 300
 BUILD_ARGS = [
     "--assert",
@@ -316,7 +323,10 @@ def discover(args, build_root):
             spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
                             build_root / cfg / name)
             spec["expect_log"] = settings.get("EXPECT_LOG")
-            items.append(Item(name, "top", cfg, builds[key], spec, timeout))
+            cfg_timeout = timeout
+            if cfg == "macrocell" and not settings.get("TIMEOUT_S"):
+                cfg_timeout = MACRO_DEFAULT_TIMEOUT_S
+            items.append(Item(name, "top", cfg, builds[key], spec, cfg_timeout))
 
     # Unit test benches.
     for toml_path in sorted(UNIT_DIR.glob("*/unit.toml")) if not args.no_units else []:
