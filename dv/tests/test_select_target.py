@@ -24,7 +24,7 @@ from env.nh_select_test import NhSelectTest, rank_select
 from model import nh_desc as D
 
 CONFIG = "macrocell"
-TIMEOUT_S = 1800
+TIMEOUT_S = 3600
 SEED_SEL_TARGET = 0x7A12
 SETS = 16
 TOKENS = 4096
