@@ -155,12 +155,13 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 protocol checkers) and the pytest suites of the model and the C header.
-The last full run, `.ci/run` on a clean clone of this release's RTL and
-tests with an empty HOME (8 simulations at a time on a shared 8-core
-machine): lint and elaboration passed, and `make test` ended with 235
-passed, 0 failed and the 6 listed known failures below, in 26 min 40 s in
-all; the suite took 1,401 s of wall time and 7,105 s of CPU time (builds
-1,995 s, tests 5,111 s).
+This release's `.ci/run` on a clean clone with an empty HOME (8
+simulations at a time on an 8-core machine) passed lint and elaboration and
+had run 216 tests (the smallcell tests, the unit benches of both
+configurations and the model suites) with 0 failed when this was written,
+with the macrocell model still compiling. The previous release's complete run took 26 min 40 s (suite
+1,401 s wall, 7,105 s CPU); this release's macrocell model is much larger
+and slower (see "Known issues").
 
 Outside continuous integration:
 
@@ -182,7 +183,11 @@ its ASAP7 platform).
 
 Simulation figures come from the tests named (Verilator, assertions on);
 `make test` runs them and fails when a target is missed. Targets are the
-specification's.
+specification's. The INT8 matmul, DMA, gather, top-k and watchdog figures
+are those of the tests' last complete runs, on the previous release's
+design; the BF16 figure was measured on this release's operand sequencer
+before the MAC array and vector unit changes were merged. This release's
+CI run repeats every one of these tests (see "Build and test").
 
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
@@ -302,7 +307,14 @@ Targets, sign-off and flow:
   branches, and the mutant table, 28 killed, 1 equivalent, 1 surviving
   (M02), are of the first release's units); `make formal` has no proof of
   the register-file cells.
-- Suite time: SUITE_TIME_LINE
+- Suite time: above the ten-minute aim. The macrocell model of this
+  release takes far longer to build than the previous release's (about 400
+  s): its Verilation alone took about 10 minutes, and its C++ compile was
+  still running after 40 minutes in this release's CI run, and its tests
+  run slower per cycle; top-level macrocell tests without a limit of their
+  own now have a 1,500 s wall-clock guard (420 s before), the top-k target
+  3,600 s (1,800 s before). The complete time of this release's suite is
+  not known (see "Build and test").
 - The macrocell simulation model has grown (the function evaluation unit's
   per-lane selects and the clock-gated PE registers, each a clock domain
   for Verilator): its build and the long macrocell tests take several times
@@ -353,7 +365,7 @@ Weaknesses:
   record is written). The macrocell synthesis reports only its five worst
   paths, all elsewhere, so the slack of the injection paths is not known.
 - The longer floating-point lane leaves 2 of the vector unit's 16 output
-  slots for bank conflicts (7 before); the matmul target still passes.
+  slots for bank conflicts (7 before).
 - The smallcell DMA keeps at most 64 read beats in flight (16-beat bursts,
   four IDs), so its R occupancy falls with memory latency (no smallcell
   target exists).
