@@ -154,14 +154,14 @@ make ci        # all three, as continuous integration runs them (.ci/run)
 
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
-protocol checkers) and the pytest suites of the model and the C header.
+attention sequencer, protocol checkers) and the pytest suites of the model and the C header.
 This release's `.ci/run` on a clean clone with an empty HOME (8
 simulations at a time on an 8-core machine) passed lint and elaboration and
 had run 216 tests (the smallcell tests, the unit benches of both
 configurations and the model suites) with 0 failed when this was written,
-with the macrocell model still compiling. The previous release's complete run took 26 min 40 s (suite
-1,401 s wall, 7,105 s CPU); this release's macrocell model is much larger
-and slower (see "Known issues").
+with the macrocell model still compiling. The previous release's complete
+run took 26 min 40 s (suite 1,401 s wall, 7,105 s CPU); this release's
+macrocell model is much larger and slower (see "Known issues").
 
 Outside continuous integration:
 
