@@ -111,7 +111,7 @@ class TestAttExtDescErrors(NhSelectTest):
 
     def setup_body(self, job):
         recs = D.param_records([7, -9], [1 << 29, 1 << 29], [3, 3], [0, 0])
-        return [self.bytes_in(job, 2, self.fill_random(0x300), 0x800),
+        return [self.bytes_in(job, 2, self.fill_random(0x200), 0x800),
                 self.bytes_in(job, 3, recs, 0xB00),
                 self.bytes_in(job, 0, self.fill_random(0x40), OUT),
                 self.bytes_in(job, 1, self.fill_random(0x80), 0xB80),
