@@ -125,6 +125,10 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O2",
 ]
+TOP_PUBLIC_ARGS = [
+    "--no-public-flat-rw",
+    str(DV_DIR / "env" / "nh_public.vlt"),
+]
 # Line points (blocks, case items) with the if/else and ?: branch points, and
 # the cover property statements; toggle coverage is left off.
 COVERAGE_ARGS = [
@@ -436,6 +440,13 @@ def build_one(build, jobs):
     import cocotb_tools.runner as cr
 
     extra = COVERAGE_ARGS if build.coverage else []
+    if build.key[0] == "top":
+        # Only the signals the testbench touches are public (the wrapper,
+        # nh_npu_top and the bound protocol checkers): with every signal
+        # public, as cocotb's runner asks, the macrocell's symbol table alone
+        # is hundreds of megabytes of C++. Unit benches keep every signal
+        # public.
+        extra = extra + TOP_PUBLIC_ARGS
     cr.MAX_PARALLEL_BUILD_JOBS = jobs
     build.log_dir.mkdir(parents=True, exist_ok=True)
     if build.coverage:
