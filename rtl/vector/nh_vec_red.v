@@ -98,6 +98,11 @@ module nh_vec_red #(
   reg             vfu_next;
   reg             row_max_reg;
   reg             row_max_next;
+  // Operand selects of the next vector's lane adds (from the next state)
+  reg             zero_reg;
+  reg             zero_next;
+  reg             byp_reg;
+  reg             byp_next;
   // Sets
   reg  [     1:0] set_st_reg     [0:1];
   reg  [     1:0] set_st_next    [0:1];
@@ -137,11 +142,20 @@ module nh_vec_red #(
   // -------------------------------------------------------------------------
   // Accumulation: vector taken, its partial and first use, bypass
   // -------------------------------------------------------------------------
+  // A vector is a row's first exactly when no row is open (the checker
+  // compares in_first with it), so the row state stands for in_first: the
+  // lane operand selects then come from registers, formed a cycle ahead from
+  // the next state, and in_first (a port driving every lane) is not on the
+  // path into the lane adders.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire            unused_first = in_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire            take = in_valid && in_ready && !abort_req;
+  wire            first = !row_open_reg;
   wire            in_max = in_op == OP_MAX;
-  wire            acc_max = in_first ? in_max : row_max_reg;
-  wire [     1:0] acc_k = in_first ? 2'd0 : vk_reg;
-  wire            acc_fu = in_first || vfu_reg;
+  wire            acc_max = first ? in_max : row_max_reg;
+  wire [     1:0] acc_k = first ? 2'd0 : vk_reg;
+  wire            acc_fu = first || vfu_reg;
   // Stage 4 fields
   wire            wr_v = st_v_reg[4];
   wire            wr_set = st_c_reg[4][5];
@@ -149,10 +163,6 @@ module nh_vec_red #(
   wire            wr_max = st_c_reg[4][2];
   wire            wr_first = st_c_reg[4][1];
   wire            wr_last = st_c_reg[4][0];
-  // The vector of stage 4 writes the partial that this vector reads: take
-  // the adder output. A set holds one row, so the same set means the same
-  // row.
-  wire            acc_byp = wr_v && !wr_max && (wr_set == acc_set_reg) && (wr_k == acc_k);
 
   always @* begin
     row_open_next = row_open_reg;
@@ -178,6 +188,18 @@ module nh_vec_red #(
     if (abort_req) begin
       st_v_next = 4'd0;
     end
+  end
+
+  // Selects of the vector taken in the next cycle. Its first operand is a
+  // zero (+0 or -0 by acc_max) for a MAX row and a first use, and for a SUM
+  // vector past its first use the adder output when the vector entering
+  // stage 4 writes the partial it reads (a set holds one row, so the same
+  // set means the same row); the partial is then vk_next, since a first
+  // vector never reads it.
+  always @* begin
+    zero_next = !row_open_next || vfu_next || row_max_next;
+    byp_next = st_v_next[4] && !st_c_reg[3][2] && (st_c_reg[3][5] == acc_set_next) &&
+        (st_c_reg[3][4:3] == vk_next);
   end
 
   // -------------------------------------------------------------------------
@@ -293,9 +315,9 @@ module nh_vec_red #(
       set_st_next[i] = set_st_reg[i];
       set_used_next[i] = set_used_reg[i];
       if (take && (acc_set_reg == i[0])) begin
-        set_used_next[i] = (in_first ? 3'd0 : set_used_reg[i]) |
+        set_used_next[i] = (first ? 3'd0 : set_used_reg[i]) |
             {acc_k == 2'd3, acc_k == 2'd2, acc_k == 2'd1};
-        if (in_first) begin
+        if (first) begin
           set_st_next[i] = SET_ACC;
         end
       end
@@ -335,6 +357,8 @@ module nh_vec_red #(
       vk_reg <= 2'd0;
       vfu_reg <= 1'b1;
       row_max_reg <= 1'b0;
+      zero_reg <= 1'b1;
+      byp_reg <= 1'b0;
       st_v_reg <= 4'd0;
       cset_reg <= 1'b0;
       sum_tok_reg <= {(PUSH_SUM + 1) {1'b0}};
@@ -356,6 +380,8 @@ module nh_vec_red #(
       vk_reg <= vk_next;
       vfu_reg <= vfu_next;
       row_max_reg <= row_max_next;
+      zero_reg <= zero_next;
+      byp_reg <= byp_next;
       st_v_reg <= st_v_next;
       cset_reg <= cset_next;
       sum_tok_reg <= sum_tok_next;
@@ -376,12 +402,12 @@ module nh_vec_red #(
   // Data registers (enables; meaningful only under their valid or state)
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (take && in_first) begin
+    if (take && first) begin
       set_tag_reg[acc_set_reg] <= in_tag;
       set_max_reg[acc_set_reg] <= in_max;
     end
     if (take) begin
-      st_c_reg[1] <= {acc_set_reg, acc_k, acc_max, in_first, in_last};
+      st_c_reg[1] <= {acc_set_reg, acc_k, acc_max, first, in_last};
     end
     for (i = 2; i <= 4; i = i + 1) begin
       if (st_v_reg[i-1]) begin
@@ -453,9 +479,9 @@ module nh_vec_red #(
           .take    (take),
           .acc_max (acc_max),
           .acc_set (acc_set_reg),
-          .acc_k   (acc_k),
-          .acc_fu  (acc_fu),
-          .acc_byp (acc_byp),
+          .acc_k   (vk_reg),
+          .acc_zero(zero_reg),
+          .acc_byp (byp_reg),
           .in_en   (in_en[l]),
           .in_data (in_data[l*32+:32]),
           .st_v    (st_v_reg[3:1]),

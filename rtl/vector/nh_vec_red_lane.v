@@ -3,11 +3,12 @@
 // Function: a row uses one set. SUM: vector v of the row adds its element to
 // partial k = v mod 4 of the set, fl(P_k + x), with +0 in place of P_k for the
 // first use of each partial (v < 4) and -0 (adds nothing) for a disabled
-// element. MAX: the element (-inf when disabled) passes the adder with -0,
-// which flushes a subnormal to zero and makes a NaN canonical, and partial 0
-// keeps the larger of it and its value (the first vector of the row loads
-// it). The combination writes partial 0 of a set (held sums, maximum tree)
-// and reads either set through two read ports.
+// element. MAX: the element passes the adder as fl(-0 + x), which flushes a
+// subnormal to zero and makes a NaN canonical, and partial 0 keeps the
+// larger of it and its value (the first vector of the row loads it; a
+// disabled element leaves it, or loads -inf in the first vector). The
+// combination writes partial 0 of a set (held sums, maximum tree) and reads
+// either set through two read ports.
 // Latency: the adder has four registers; partial k is written in cycle t + 4
 // for a vector taken in cycle t, and the next vector of that partial, taken
 // in t + 4 at the earliest, reads the adder output (bypass) in that cycle.
@@ -16,13 +17,16 @@
 
 module nh_vec_red_lane (
     input wire clk,
-    // Accumulation input (cycle t): vector taken, operation, set, partial,
-    // first use of the partial, bypass of the adder output, element
+    // Accumulation input (cycle t): vector taken, sign of a zero first
+    // operand (1 for MAX), set and partial of a SUM vector past the first
+    // use, zero first operand (MAX, or first use), bypass of the adder
+    // output, element. acc_set, acc_k, acc_zero and acc_byp are registers
+    // of the control, so no port of the unit reaches the operand selects.
     input wire take,
     input wire acc_max,
     input wire acc_set,
     input wire [1:0] acc_k,
-    input wire acc_fu,
+    input wire acc_zero,
     input wire acc_byp,
     input wire in_en,
     input wire [31:0] in_data,
@@ -48,7 +52,6 @@ module nh_vec_red_lane (
 
   localparam integer DEPTH = 4;
   localparam integer PARTS = 2 * DEPTH;
-  localparam [31:0] FP32_PZERO = 32'h0000_0000;
   localparam [31:0] FP32_NZERO = 32'h8000_0000;
   localparam [31:0] FP32_NINF = 32'hFF80_0000;
 
@@ -65,34 +68,57 @@ module nh_vec_red_lane (
   // -------------------------------------------------------------------------
   // Accumulation adder operands
   // -------------------------------------------------------------------------
+  // SUM: fl(P_k + x), P_k as +0 (first use), the adder output (bypass) or
+  // the register. MAX: fl(-0 + x), which equals fl(x + (-0)) (the adder is
+  // commutative, signs of zero included). A disabled element is -0 in both;
+  // for MAX its enable, carried beside the adder, keeps it out of the
+  // maximum. Only the sign of the zero operand depends on the row's
+  // operation, so the operation of a first vector (a port) reaches the
+  // adder's sign logic only, not its magnitude compare.
   wire [31:0] part_acc = part_reg[{acc_set, acc_k}];
-  wire [31:0] sum_op = acc_fu ? FP32_PZERO : (acc_byp ? sum : part_acc);
-  wire [31:0] elem_sum = in_en ? in_data : FP32_NZERO;
-  wire [31:0] elem_max = in_en ? in_data : FP32_NINF;
-  wire [31:0] add_a = acc_max ? elem_max : sum_op;
-  wire [31:0] add_b = acc_max ? FP32_NZERO : elem_sum;
+  wire [31:0] part_op = acc_byp ? sum : part_acc;
+  wire [31:0] add_a = acc_zero ? {acc_max, 31'd0} : part_op;
+  wire [31:0] add_b = in_en ? in_data : FP32_NZERO;
+  wire [3:0] add_en = {st_v, take};
 
   nh_vec_fpadd u_add (
       .clk(clk),
-      .en ({st_v, take}),
+      .en (add_en),
       .a  (add_a),
       .b  (add_b),
       .cvt(1'b0),
       .s  (sum)
   );
 
+  // Element enable beside the adder registers (register 4 at the write)
+  reg [3:0] en_d_reg;
+  integer e;
+
+  always @(posedge clk) begin
+    if (add_en[0]) begin
+      en_d_reg[0] <= in_en;
+    end
+    for (e = 1; e < 4; e = e + 1) begin
+      if (add_en[e]) begin
+        en_d_reg[e] <= en_d_reg[e-1];
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Partial writes
   // -------------------------------------------------------------------------
   // MAX: partial 0 takes the larger of its value (-inf for the first vector
-  // of the row, so that the element itself is loaded) and the element.
+  // of the row, so that the element itself is loaded) and the element; a
+  // disabled element leaves that value (as a -inf element would).
   wire [31:0] part_max = wr_first ? FP32_NINF : part_reg[{wr_set, 2'd0}];
-  wire [31:0] max_y;
+  wire [31:0] max_c;
+  wire [31:0] max_y = en_d_reg[3] ? max_c : part_max;
 
   nh_vec_red_fmax u_max (
       .a(part_max),
       .b(sum),
-      .y(max_y)
+      .y(max_c)
   );
 
   // The accumulating row and the combined row are in different sets, so a
