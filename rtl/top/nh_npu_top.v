@@ -601,10 +601,7 @@ module nh_npu_top #(
   wire [                        3:0]   ti_in_fmt;
   // Transposed output, written columns, the ACC_C partial, the floating-
   // point output path of INT8 and INT32 outputs, the head sums and the
-  // tile's first column: the vector unit of this release does not take them
-  // yet (its C_TRANS and column-mask stores, partial reads, FP_PATH and
-  // IMP_HEAD are not built).
-  /* verilator lint_off UNUSEDSIGNAL */
+  // tile's first column (MATMUL mode word), to the vector unit
   wire                                 ti_c_trans;
   wire [                 ARRAY_COLS-1:0] ti_col_mask;
   wire                                 ti_acc_en;
@@ -613,7 +610,6 @@ module nh_npu_top #(
   wire                                 ti_fp_path;
   wire                                 ti_imp_head;
   wire [                          15:0] ti_col0;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                 csum_inj_arm;
   wire                                 csum_inj_tgt;
   wire [                        4:0]   csum_inj_row;
@@ -1210,6 +1206,14 @@ module nh_npu_top #(
       .ti_poison       (ti_poison),
       .ti_job          (ti_job),
       .ti_desc_err     (ti_desc_err),
+      .ti_c_trans      (ti_c_trans),
+      .ti_col_mask     (ti_col_mask),
+      .ti_acc_en       (ti_acc_en),
+      .ti_acc_addr     (ti_acc_addr),
+      .ti_acc_stride   (ti_acc_stride),
+      .ti_fp_path      (ti_fp_path),
+      .ti_imp_head     (ti_imp_head),
+      .ti_col0         (ti_col0),
       .dr_valid        (dr_valid),
       .dr_ready        (dr_ready),
       .dr_data         (dr_data),

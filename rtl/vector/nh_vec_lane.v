@@ -29,19 +29,28 @@ module nh_vec_lane (
     input wire [9:0] st_fp,
     // The vector entering register k takes the VEC floating-point path
     input wire [9:0] st_vf,
-    // Register 1 operands (the accepted drain vector and its column's
-    // parameters) and configuration
-    input wire [31:0] s1_acc,
-    input wire [31:0] s1_bias,
+    // Register 1 operands. The drain's sum and its addend (the column's bias,
+    // or with ACC_C the element's partial plus bias) have an adder of their
+    // own, so that the drain select (from dr_valid, late) follows the add:
+    // s1_sel_d picks the drain's operands, else those of a VEC item or a
+    // function re-entry (x_*). d_add and x_add: add in register 1 (INT32
+    // sums; FP32 sums take their bias in the floating-point adder).
+    input wire s1_sel_d,
+    input wire [31:0] d_acc,
+    input wire [31:0] d_bias,
+    input wire d_add,
+    input wire [31:0] x_acc,
+    input wire [31:0] x_bias,
+    input wire x_add,
+    // Bias enable of the selected source (the floating-point adder's addend)
     input wire s1_bias_en,
     // Q31 multiplier (integer path) or FP32 scale (floating-point path)
     input wire [31:0] s1_mult,
     // Shift byte clamped to 63 (every shift above 33 gives the same result)
     input wire [5:0] s1_shift,
     input wire s1_int32,
-    // Floating-point path, and its sums are FP32 (BF16 layer)
+    // Floating-point path
     input wire s1_fp,
-    input wire s1_in_fp32,
     // Adder mode of the vector in register 1: convert the INT32 sum
     input wire s2_cvt,
     // Integer path stage 5 configuration (vector held in register 4)
@@ -72,6 +81,8 @@ module nh_vec_lane (
     // VEC floating-point path result of register 8 (before the clip): the
     // reduced argument of a function item, for the function evaluation unit
     output wire [31:0] vf_result,
+    // Floating-point output path's v (register 8, before the conversion)
+    output wire [31:0] fp_result,
     // Output stage result: the word (INT32, FP32, BF16 in bits 15:0), or
     // the output byte in bits 7:0 (bits 31:8 are then not used)
     output wire [31:0] out_result
@@ -100,16 +111,17 @@ module nh_vec_lane (
   reg [31:0] fbias_next;
 
   // FP32 sums take the bias in the adder: the sum passes unchanged here.
+  // Both sources' adds run in parallel ahead of the select.
+  wire [31:0] d_v = d_add ? d_acc + d_bias : d_acc;
+  wire [31:0] x_v = x_add ? x_acc + x_bias : x_acc;
+
   always @* begin
-    v_next = s1_acc;
-    if (s1_bias_en && !s1_in_fp32) begin
-      v_next = s1_acc + s1_bias;
-    end
+    v_next = s1_sel_d ? d_v : x_v;
   end
 
   // Without BIAS_EN the adder adds -0, which leaves every FP32 sum unchanged.
   always @* begin
-    fbias_next = s1_bias;
+    fbias_next = s1_sel_d ? d_bias : x_bias;
     if (!s1_bias_en) begin
       fbias_next = {1'b1, 31'd0};
     end
@@ -327,6 +339,7 @@ module nh_vec_lane (
   );
 
   assign vf_result = vf_t;
+  assign fp_result = fp_v;
 
   // FP32 clip: t1 = lo if t < lo else t; then hi if t1 > hi else t1, under
   // the order with -0 < +0, a comparison with NaN false. t is a lane result

@@ -60,6 +60,19 @@ module nh_vec_param #(
     input wire ti_poison,
     input wire [7:0] ti_job,
     input wire ti_desc_err,
+    // MATMUL mode fields: transposed output, written columns, ACC_C partial
+    // (address and stride, 8-byte aligned), floating-point path of INT8 and
+    // INT32 outputs, head sums and the tile's first column
+    input wire ti_c_trans,
+    input wire [ARRAY_COLS-1:0] ti_col_mask,
+    input wire ti_acc_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [BADDR_W-1:0] ti_acc_addr,
+    input wire [BADDR_W-1:0] ti_acc_stride,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire ti_fp_path,
+    input wire ti_imp_head,
+    input wire [15:0] ti_col0,
     // Presented tile (oldest ready buffer)
     output wire tile_ready,
     output wire [WADDR_W-1:0] tile_c_word,
@@ -83,6 +96,13 @@ module nh_vec_param #(
     output wire tile_last,
     output wire tile_poison,
     output wire tile_desc_err,
+    output wire tile_ct,
+    output wire [ARRAY_COLS-1:0] tile_cmask,
+    output wire tile_acc_en,
+    output wire [WADDR_W-1:0] tile_acc_word,
+    output wire [WADDR_W-1:0] tile_acc_stride_word,
+    output wire tile_imp_head,
+    output wire [15:0] tile_col0,
     output wire [ARRAY_COLS*32-1:0] tile_bias,
     output wire [ARRAY_COLS*32-1:0] tile_mult,
     output wire [ARRAY_COLS*6-1:0] tile_shift,
@@ -91,6 +111,8 @@ module nh_vec_param #(
     output wire nxt_tile_ready,
     output wire [1:0] nxt_tile_fmt,
     output wire nxt_tile_desc_err,
+    output wire nxt_tile_acc_en,
+    output wire nxt_tile_imp_head,
     // Parameter read requests, one per scratchpad lane
     output wire [L-1:0] prd_valid,
     output wire [L*WADDR_W-1:0] prd_addr,
@@ -178,6 +200,14 @@ module nh_vec_param #(
   reg pb_poison_reg[0:1];
   reg [7:0] pb_job_reg[0:1];
   reg pb_desc_err_reg[0:1];
+  reg pb_ct_reg[0:1];
+  reg [ARRAY_COLS-1:0] pb_cmask_reg[0:1];
+  reg pb_acc_en_reg[0:1];
+  reg [WADDR_W-1:0] pb_acc_word_reg[0:1];
+  reg [WADDR_W-1:0] pb_acc_stride_reg[0:1];
+  reg pb_fp_path_reg[0:1];
+  reg pb_imp_head_reg[0:1];
+  reg [15:0] pb_col0_reg[0:1];
   // Poison seen on this buffer's parameter words
   reg pb_ppois_reg[0:1];
 
@@ -285,6 +315,14 @@ module nh_vec_param #(
       pb_poison_reg[fill_reg] <= ti_poison;
       pb_job_reg[fill_reg] <= ti_job;
       pb_desc_err_reg[fill_reg] <= ti_desc_err;
+      pb_ct_reg[fill_reg] <= ti_c_trans;
+      pb_cmask_reg[fill_reg] <= ti_col_mask;
+      pb_acc_en_reg[fill_reg] <= ti_acc_en;
+      pb_acc_word_reg[fill_reg] <= ti_acc_addr[BADDR_W-1:3];
+      pb_acc_stride_reg[fill_reg] <= ti_acc_stride[BADDR_W-1:3];
+      pb_fp_path_reg[fill_reg] <= ti_fp_path;
+      pb_imp_head_reg[fill_reg] <= ti_imp_head;
+      pb_col0_reg[fill_reg] <= ti_col0;
     end
   end
 
@@ -534,8 +572,9 @@ module nh_vec_param #(
   assign tile_int32 = pb_fmt_reg[use_reg] == `NH_OUT_INT32;
   assign tile_fmt = pb_fmt_reg[use_reg];
   assign tile_in_fp32 = pb_in_fp32_reg[use_reg];
-  // The floating-point path serves BF16 layers and BF16 or FP32 outputs.
-  assign tile_fp = pb_in_fp32_reg[use_reg] || pb_fmt_reg[use_reg][1];
+  // The floating-point path serves BF16 layers, BF16 or FP32 outputs and,
+  // with FP_PATH, INT8 and INT32 outputs.
+  assign tile_fp = pb_in_fp32_reg[use_reg] || pb_fmt_reg[use_reg][1] || pb_fp_path_reg[use_reg];
   assign tile_bias_en = pb_bias_en_reg[use_reg];
   assign tile_out_zp = pb_out_zp_reg[use_reg];
   assign tile_thr_hi = pb_thr_hi_reg[use_reg];
@@ -545,10 +584,19 @@ module nh_vec_param #(
   assign tile_last = pb_last_reg[use_reg];
   assign tile_poison = pb_poison_reg[use_reg] || pb_ppois_reg[use_reg];
   assign tile_desc_err = pb_desc_err_reg[use_reg];
+  assign tile_ct = pb_ct_reg[use_reg];
+  assign tile_cmask = pb_cmask_reg[use_reg];
+  assign tile_acc_en = pb_acc_en_reg[use_reg];
+  assign tile_acc_word = pb_acc_word_reg[use_reg];
+  assign tile_acc_stride_word = pb_acc_stride_reg[use_reg];
+  assign tile_imp_head = pb_imp_head_reg[use_reg];
+  assign tile_col0 = pb_col0_reg[use_reg];
 
   assign nxt_tile_ready = state_next[use_next] == ST_READY;
   assign nxt_tile_fmt = pb_fmt_reg[use_next];
   assign nxt_tile_desc_err = pb_desc_err_reg[use_next];
+  assign nxt_tile_acc_en = pb_acc_en_reg[use_next];
+  assign nxt_tile_imp_head = pb_imp_head_reg[use_next];
 
   assign prm_busy = (state_reg[0] != ST_EMPTY) || (state_reg[1] != ST_EMPTY);
   assign prm_rd_pending = |dl_busy;

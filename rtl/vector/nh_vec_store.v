@@ -17,6 +17,11 @@
 // Handshakes: vec_req_valid/vec_req_ready per lane (request registered,
 // held stable until granted); wr_valid has no ready: the owner issues into
 // the pipeline only against slot credits (slot_free returns one per cycle).
+// A transposed tile (C_TRANS) group ends with wr_ct: its NBC = ARRAY_COLS
+// / L beats of whole column words from nh_vec_ctbuf fill NBC slots at once,
+// each word with its own address; byte m of column word c is row m / size of
+// the group, written when below wr_ct_vrows and the column is kept. Every
+// tile write also drops the columns whose wr_cmask bit is clear.
 // Latency: a slot written in cycle t is requested from cycle t + 1.
 `include "nh_defs.vh"
 
@@ -31,7 +36,8 @@ module nh_vec_store #(
     parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
     parameter integer L            = VEC_SP_LANES,
     parameter integer RPV          = VEC_LANES / ARRAY_COLS,
-    parameter integer TC_W         = $clog2(VEC_LANES + 1)
+    parameter integer TC_W         = $clog2(VEC_LANES + 1),
+    parameter integer WORD_W       = `NH_SPAD_WORD_W
 ) (
     input wire clk,
     input wire rst,
@@ -57,6 +63,13 @@ module nh_vec_store #(
     input wire [TC_W-1:0] wr_tcnt,
     input wire [VEC_LANES*WADDR_W-1:0] t_koff,
     input wire [`NH_ST_W-1:0] wr_status,
+    // Transposed tile group end: column words and their addresses, valid
+    // rows of the group; kept columns of the item (ARRAY items)
+    input wire wr_ct,
+    input wire [ARRAY_COLS*WORD_W-1:0] wr_ct_words,
+    input wire [ARRAY_COLS*WADDR_W-1:0] wr_ct_addr,
+    input wire [3:0] wr_ct_vrows,
+    input wire [ARRAY_COLS-1:0] wr_cmask,
     // Slot credit return (one slot freed this cycle)
     output wire slot_free,
     // ARRAY command completion
@@ -92,7 +105,6 @@ module nh_vec_store #(
     output wire st_progress
 );
 
-  localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer MASK_W = `NH_SPAD_MASK_W;
   localparam integer BEAT_DW = L * WORD_W;
   localparam integer SLOT_AW = $clog2(SLOTS);
@@ -109,6 +121,12 @@ module nh_vec_store #(
   localparam integer NBT = 2 * NB32;
   localparam integer BEATT_W = $clog2(NBT);
   localparam [PTR_W-1:0] NBT_PTR = NBT[PTR_W-1:0];
+  // Beats of a transposed tile group (one column word per lane and beat)
+  localparam integer NBC = ARRAY_COLS / L;
+  localparam [PTR_W-1:0] NBC_PTR = NBC[PTR_W-1:0];
+  // Address words per slot: one per row of a vector, or one per lane for a
+  // transposed tile group's beat
+  localparam integer NAW = (RPV > L) ? RPV : L;
   localparam integer BEAT16_W_EXP = (NB32 > 2) ? $clog2(NB32 / 2) : 1;
   localparam integer BEAT16_W = (BEAT16_W_EXP < BEAT_W) ? BEAT16_W_EXP : BEAT_W;
   // BF16 tables have a power-of-two size; entries at or above NB16 are unused.
@@ -135,7 +153,8 @@ module nh_vec_store #(
         NB32 * L * WORD_W != VEC_LANES * 32 || NB16 * L * WORD_W != VEC_LANES * 16 || RPV * ARRAY_COLS != VEC_LANES ||
         (RPV > 1 && (ARRAY_COLS % 8) != 0) || (ARRAY_COLS % 4) != 0 ||
         L != VEC_SP_LANES || WADDR_W != WADDR_EXP || COLS_W != COLS_EXP ||
-        (HALF_EN && (ARRAY_COLS != 4 || L != 1))) begin : g_param_check
+        (HALF_EN && (ARRAY_COLS != 4 || L != 1)) || (ARRAY_COLS % L) != 0 || NBC > NBT ||
+        WORD_W != `NH_SPAD_WORD_W) begin : g_param_check
       $fatal(1, "nh_vec_store: illegal lane, column or slot parameters");
     end
   endgenerate
@@ -147,8 +166,8 @@ module nh_vec_store #(
   reg [PTR_W-1:0] wr_ptr_next;
   reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] base_ptr_next;
-  wire [PTR_W-1:0] wr_nb = wr_trans ? NBT_PTR : ((wr_sz == SZ1) ? ONE_PTR :
-      ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR));
+  wire [PTR_W-1:0] wr_nb = wr_ct ? NBC_PTR : (wr_trans ? NBT_PTR : ((wr_sz == SZ1) ? ONE_PTR :
+      ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR)));
 
   always @* begin
     wr_ptr_next = wr_ptr_reg;
@@ -176,7 +195,10 @@ module nh_vec_store #(
   // Slot storage (datapath, no reset): beat data and store information
   // -------------------------------------------------------------------------
   reg [BEAT_DW-1:0] slot_data_reg[0:SLOTS-1];
-  reg [RPV*WADDR_W-1:0] slot_row_word_reg[0:SLOTS-1];
+  reg [NAW*WADDR_W-1:0] slot_row_word_reg[0:SLOTS-1];
+  reg slot_ct_reg[0:SLOTS-1];
+  reg [3:0] slot_ctv_reg[0:SLOTS-1];
+  reg [ARRAY_COLS-1:0] slot_cmask_reg[0:SLOTS-1];
   reg [RPV-1:0] slot_row_en_reg[0:SLOTS-1];
   reg [RPV*COLS_W-1:0] slot_cols_reg[0:SLOTS-1];
   reg slot_vec_reg[0:SLOTS-1];
@@ -195,6 +217,9 @@ module nh_vec_store #(
   wire [BEAT_DW-1:0] beat16[0:NB16_TAB-1];
   wire [BEAT_DW-1:0] beat32[0:NB32-1];
   wire [BEAT_DW-1:0] beatt[0:NBT-1];
+  // Transposed tile group: beat i holds the column words i*L .. i*L + L - 1
+  wire [BEAT_DW-1:0] beatc[0:NBT-1];
+  wire [L*WADDR_W-1:0] addrc[0:NBT-1];
 
   genvar b;
   genvar i;
@@ -214,6 +239,15 @@ module nh_vec_store #(
       genvar w;
       for (w = 0; w < L; w = w + 1) begin : g_word
         assign beatt[i][w*WORD_W+:WORD_W] = {32'd0, wr_result[(i*L+w)*32+:32]};
+      end
+    end
+    for (i = 0; i < NBT; i = i + 1) begin : g_beatc
+      if (i < NBC) begin : g_used
+        assign beatc[i] = wr_ct_words[i*BEAT_DW+:BEAT_DW];
+        assign addrc[i] = wr_ct_addr[i*L*WADDR_W+:L*WADDR_W];
+      end else begin : g_unused
+        assign beatc[i] = {BEAT_DW{1'b0}};
+        assign addrc[i] = {(L * WADDR_W) {1'b0}};
       end
     end
     for (i = 0; i < NB16_TAB; i = i + 1) begin : g_beat16
@@ -241,9 +275,13 @@ module nh_vec_store #(
 
       always @(posedge clk) begin
         if (we) begin
-          slot_data_reg[s] <= wr_trans ? beatt[beat] : ((wr_sz == SZ1) ? beat8 :
-              ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat[BEAT_W-1:0]]));
-          slot_row_word_reg[s] <= wr_row_word;
+          slot_data_reg[s] <= wr_ct ? beatc[beat] : (wr_trans ? beatt[beat] : ((wr_sz == SZ1) ?
+              beat8 : ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat[BEAT_W-1:0]])));
+          slot_row_word_reg[s] <= wr_ct ? {{((NAW - L) * WADDR_W) {1'b0}}, addrc[beat]} :
+              {{((NAW - RPV) * WADDR_W) {1'b0}}, wr_row_word};
+          slot_ct_reg[s] <= wr_ct;
+          slot_ctv_reg[s] <= wr_ct_vrows;
+          slot_cmask_reg[s] <= wr_cmask;
           slot_row_en_reg[s] <= wr_row_en;
           slot_cols_reg[s] <= wr_cols;
           slot_vec_reg[s] <= wr_vec;
@@ -324,7 +362,26 @@ module nh_vec_store #(
         assign kt_tab[t] = t_koff[K*WADDR_W+:WADDR_W];
         assign kt_on[t] = K_C < {1'b0, cur_tcnt};
       end
-      wire [RPV*WADDR_W-1:0] cur_row_word = slot_row_word_reg[cur];
+      wire [NAW*WADDR_W-1:0] cur_row_word = slot_row_word_reg[cur];
+      // Transposed tile group: column cur_beatt * L + j of the tile, its
+      // word address, whether it is written, and the group's valid rows
+      wire cur_ct = slot_ct_reg[cur];
+      wire [3:0] cur_ctv = slot_ctv_reg[cur];
+      wire [ARRAY_COLS-1:0] cur_cmask = slot_cmask_reg[cur];
+      wire [WADDR_W-1:0] cur_caddr = cur_row_word[j*WADDR_W+:WADDR_W];
+      wire [NBT-1:0] kc_on;
+      for (t = 0; t < NBT; t = t + 1) begin : g_ctab
+        localparam integer KC = t * L + j;
+        localparam [COLS_W:0] KC_C = KC[COLS_W:0];
+        if (KC < ARRAY_COLS) begin : g_col
+          assign kc_on[t] = cur_cmask[KC] && (KC_C < {1'b0, slot_cols_reg[cur][COLS_W-1:0]});
+        end else begin : g_none
+          assign kc_on[t] = 1'b0;
+        end
+      end
+      wire cur_con = kc_on[cur_beatt];
+      // Kept-column bit of each column index of a row-major word
+      wire [(1<<CIDX_W)-1:0] cmask_ext = {{((1 << CIDX_W) - ARRAY_COLS) {1'b0}}, cur_cmask};
       wire [RPV-1:0] cur_row_en = slot_row_en_reg[cur];
       wire [WADDR_W-1:0] cur_taddr = cur_row_word[0+:WADDR_W] + kt_tab[cur_beatt];
       wire cur_ton = kt_on[cur_beatt] && cur_row_en[0];
@@ -336,7 +393,7 @@ module nh_vec_store #(
           ((cur_sz == SZ2) ? cw16_tab[cur_beat[BEAT16_W-1:0]] : cw32_tab[cur_beat]);
       wire cur_row_on = cur_row_en[cur_ro];
       wire [COLS_W-1:0] cur_cols = cur_cols_all[cur_ro*COLS_W+:COLS_W];
-      wire [WADDR_W-1:0] cur_addr = cur_trans ? cur_taddr :
+      wire [WADDR_W-1:0] cur_addr = cur_ct ? cur_caddr : cur_trans ? cur_taddr :
           (cur_row_word[cur_ro*WADDR_W+:WADDR_W] + {{(WADDR_W - CW_W) {1'b0}}, cur_cw});
       wire [CIDX_W:0] cols_ext = {{(CIDX_W + 1 - COLS_W) {1'b0}}, cur_cols};
       reg [MASK_W-1:0] cur_mask;
@@ -346,7 +403,10 @@ module nh_vec_store #(
       // (INT32, FP32).
       always @* begin
         for (m = 0; m < MASK_W; m = m + 1) begin
-          if (cur_trans) begin
+          if (cur_ct) begin
+            // Row m / size of the group
+            cur_mask[m] = cur_con && ({1'b0, m[2:0] >> cur_sz} < cur_ctv);
+          end else if (cur_trans) begin
             // size bytes from the byte offset
             if (cur_sz == SZ1) begin
               cur_mask[m] = cur_ton && (m[2:0] == cur_boff);
@@ -356,11 +416,14 @@ module nh_vec_store #(
               cur_mask[m] = cur_ton && (m[2] == cur_boff[2]);
             end
           end else if (cur_sz == SZ1) begin
-            cur_mask[m] = cur_row_on && ({1'b0, cur_cw, m[2:0]} < cols_ext);
+            cur_mask[m] = cur_row_on && ({1'b0, cur_cw, m[2:0]} < cols_ext) &&
+                cmask_ext[{cur_cw, m[2:0]}];
           end else if (cur_sz == SZ2) begin
-            cur_mask[m] = cur_row_on && ({2'b00, cur_cw, m[2:1]} < cols_ext);
+            cur_mask[m] = cur_row_on && ({2'b00, cur_cw, m[2:1]} < cols_ext) &&
+                cmask_ext[{1'b0, cur_cw, m[2:1]}];
           end else begin
-            cur_mask[m] = cur_row_on && ({3'b000, cur_cw, m[2]} < cols_ext);
+            cur_mask[m] = cur_row_on && ({3'b000, cur_cw, m[2]} < cols_ext) &&
+                cmask_ext[{2'b00, cur_cw, m[2]}];
           end
         end
       end

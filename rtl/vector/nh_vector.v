@@ -73,6 +73,15 @@ module nh_vector #(
     input wire ti_poison,
     input wire [7:0] ti_job,
     input wire ti_desc_err,
+    // MATMUL mode fields of the tile (interfaces, "Compute path")
+    input wire ti_c_trans,
+    input wire [ARRAY_COLS-1:0] ti_col_mask,
+    input wire ti_acc_en,
+    input wire [BADDR_W-1:0] ti_acc_addr,
+    input wire [BADDR_W-1:0] ti_acc_stride,
+    input wire ti_fp_path,
+    input wire ti_imp_head,
+    input wire [15:0] ti_col0,
     // Accumulator drain
     input wire dr_valid,
     output reg dr_ready,
@@ -135,6 +144,10 @@ module nh_vector #(
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
   localparam integer ROWS_EXP = $clog2(ARRAY_ROWS + 1);
   localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+  // Rows of a transposed INT8 row group (log2), and RPV in 8 bits
+  localparam integer CT_GR8 = (ARRAY_ROWS < 8) ? ARRAY_ROWS : 8;
+  localparam integer CT_GR8_LOG = $clog2(CT_GR8);
+  localparam [7:0] RPV_8 = RPV[7:0];
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || (ARRAY_ROWS % 4) != 0 || (ARRAY_COLS % 4) != 0 ||
@@ -142,7 +155,8 @@ module nh_vector #(
         (ARRAY_ROWS % RPV) != 0 || ((VEC_LANES % 8) != 0 && VEC_LANES != 4) ||
         VEC_SP_LANES != SP_LANES_EXP || SPAD_KB < 1 ||
         WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || ROWS_W != ROWS_EXP ||
-        COLS_W != COLS_EXP || L != VEC_SP_LANES) begin : g_param_check
+        COLS_W != COLS_EXP || L != VEC_SP_LANES || ARRAY_ROWS > 128 || WADDR_W < 8 ||
+        RPV > 2) begin : g_param_check
       $fatal(1, "nh_vector: illegal ARRAY_ROWS, ARRAY_COLS, VEC_LANES, SPAD_KB or VEC_SP_LANES");
     end
   endgenerate
@@ -169,6 +183,17 @@ module nh_vector #(
   wire tile_last;
   wire tile_poison;
   wire tile_desc_err;
+  wire tile_ct;
+  wire [ARRAY_COLS-1:0] tile_cmask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tile_acc_en;
+  wire [WADDR_W-1:0] tile_acc_word;
+  wire [WADDR_W-1:0] tile_acc_stride_word;
+  wire tile_imp_head;
+  wire [15:0] tile_col0;
+  wire nxt_tile_acc_en;
+  wire nxt_tile_imp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ARRAY_COLS*32-1:0] tile_bias;
   wire [ARRAY_COLS*32-1:0] tile_mult;
   wire [ARRAY_COLS*6-1:0] tile_shift;
@@ -218,6 +243,14 @@ module nh_vector #(
       .ti_poison        (ti_poison),
       .ti_job           (ti_job),
       .ti_desc_err      (ti_desc_err),
+      .ti_c_trans       (ti_c_trans),
+      .ti_col_mask      (ti_col_mask),
+      .ti_acc_en        (ti_acc_en),
+      .ti_acc_addr      (ti_acc_addr),
+      .ti_acc_stride    (ti_acc_stride),
+      .ti_fp_path       (ti_fp_path),
+      .ti_imp_head      (ti_imp_head),
+      .ti_col0          (ti_col0),
       .tile_ready       (tile_ready),
       .tile_c_word      (tile_c_word),
       .tile_c_half      (tile_c_half),
@@ -237,6 +270,13 @@ module nh_vector #(
       .tile_last        (tile_last),
       .tile_poison      (tile_poison),
       .tile_desc_err    (tile_desc_err),
+      .tile_ct          (tile_ct),
+      .tile_cmask       (tile_cmask),
+      .tile_acc_en      (tile_acc_en),
+      .tile_acc_word    (tile_acc_word),
+      .tile_acc_stride_word(tile_acc_stride_word),
+      .tile_imp_head    (tile_imp_head),
+      .tile_col0        (tile_col0),
       .tile_bias        (tile_bias),
       .tile_mult        (tile_mult),
       .tile_shift       (tile_shift),
@@ -244,6 +284,8 @@ module nh_vector #(
       .nxt_tile_ready   (nxt_tile_ready),
       .nxt_tile_fmt     (nxt_tile_fmt),
       .nxt_tile_desc_err(nxt_tile_desc_err),
+      .nxt_tile_acc_en  (nxt_tile_acc_en),
+      .nxt_tile_imp_head(nxt_tile_imp_head),
       .prd_valid        (prd_valid),
       .prd_addr         (prd_addr),
       .prd_take         (prd_take),
@@ -437,6 +479,37 @@ module nh_vector #(
     end
   end
 
+  // Transposed tile (C_TRANS): row groups of GR = 8 / size rows (INT8: at
+  // most ARRAY_ROWS) form one whole word per column; the vector's index in
+  // its group, whether it opens or ends the group, the group's first word
+  // (the tile's first word plus the group index: GR * size is 8 bytes, or
+  // the only group of a 4-row INT8 tile) and its valid rows (none for a
+  // poisoned tile).
+  reg [2:0] ct_gr_log;
+  always @* begin
+    case (tile_fmt)
+      `NH_OUT_INT8: ct_gr_log = CT_GR8_LOG[2:0];
+      `NH_OUT_BF16: ct_gr_log = 3'd2;
+      default: ct_gr_log = 3'd1;
+    endcase
+  end
+  // Row arithmetic in 8 bits (ARRAY_ROWS is at most 128)
+  wire [7:0] ct_r0 = {{(8 - ROWS_W) {1'b0}}, rcnt_reg};
+  wire [7:0] ct_rows = {{(8 - ROWS_W) {1'b0}}, tile_rows};
+  wire [7:0] ct_gmask = ~(8'hFF << ct_gr_log);
+  wire [7:0] ct_rin = ct_r0 & ct_gmask;
+  wire [7:0] ct_gstart = ct_r0 & ~ct_gmask;
+  wire [7:0] ct_glast = ct_gmask & ~(RPV_8 - 8'd1);
+  wire [2:0] ct_k = ct_rin[2:0] >> RPV_LOG;
+  wire ct_first = ct_rin == 8'd0;
+  wire ct_end = ct_rin == ct_glast;
+  wire [7:0] ct_gidx = ct_gstart >> ct_gr_log;
+  wire [WADDR_W-1:0] ct_gbase = tile_c_word + {{(WADDR_W - 8) {1'b0}}, ct_gidx};
+  wire [7:0] ct_rem = ct_rows - ct_gstart;
+  wire [7:0] ct_gr = ct_gmask + 8'd1;
+  wire [3:0] ct_vrows = (tile_poison || (ct_rows <= ct_gstart)) ? 4'd0 :
+      ((ct_rem > ct_gr) ? ct_gr[3:0] : ct_rem[3:0]);
+
   // Row addresses and row enables of the vector (a poisoned tile writes nothing)
   wire [RPV*WADDR_W-1:0] in_row_word;
   wire [RPV-1:0] in_row_en;
@@ -445,7 +518,11 @@ module nh_vector #(
     for (r = 0; r < RPV; r = r + 1) begin : g_row
       localparam [ROWS_W-1:0] R_OFF = r;
       localparam [WADDR_W-1:0] R_MUL = r;
-      assign in_row_word[r*WADDR_W+:WADDR_W] = r0_word + tile_stride_word * R_MUL;
+      if (r == 0) begin : g_r0
+        assign in_row_word[0+:WADDR_W] = tile_ct ? ct_gbase : r0_word;
+      end else begin : g_rk
+        assign in_row_word[r*WADDR_W+:WADDR_W] = r0_word + tile_stride_word * R_MUL;
+      end
       assign in_row_en[r] = dr_accept && !tile_poison && ((rcnt_reg + R_OFF) < tile_rows);
     end
   endgenerate
@@ -701,7 +778,16 @@ module nh_vector #(
   // Pass of a function item (0 the first) and whether it leaves after
   // register 8 for the fnu
   localparam integer PS_W = 3;
-  localparam integer M_PS = M_TCNT + TC_W;
+  // Transposed tile: flag, vector index in its row group, group first and
+  // end, valid rows of the group, column stride (words); kept columns
+  localparam integer M_CT = M_TCNT + TC_W;
+  localparam integer M_CTK = M_CT + 1;
+  localparam integer M_CTF = M_CTK + 3;
+  localparam integer M_CTE = M_CTF + 1;
+  localparam integer M_CTV = M_CTE + 1;
+  localparam integer M_CST = M_CTV + 4;
+  localparam integer M_CMASK = M_CST + WADDR_W;
+  localparam integer M_PS = M_CMASK + ARRAY_COLS;
   localparam integer M_P1 = M_PS + PS_W;
   localparam integer META_W = M_P1 + 1;
 
@@ -719,6 +805,13 @@ module nh_vector #(
   wire [META_W-1:0] meta_tile = {
     1'b0,
     {PS_W{1'b0}},
+    tile_cmask,
+    tile_stride_word,
+    ct_vrows,
+    ct_end,
+    ct_first,
+    ct_k,
+    tile_ct,
     {TC_W{1'b0}},
     3'd0,
     1'b0,
@@ -746,6 +839,13 @@ module nh_vector #(
   wire [META_W-1:0] meta_vec = {
     it_p1,
     {PS_W{1'b0}},
+    {ARRAY_COLS{1'b1}},
+    {WADDR_W{1'b0}},
+    4'd0,
+    1'b0,
+    1'b0,
+    3'd0,
+    1'b0,
     it_tcnt,
     it_boff,
     k_trans,
@@ -848,6 +948,10 @@ module nh_vector #(
   wire [VEC_LANES*32-1:0] lane_result;
   // VEC floating-point results of register 8 (function arguments)
   wire [VEC_LANES*32-1:0] lane_vf;
+  // Floating-point output path's v of register 8 (head sums)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VEC_LANES*32-1:0] lane_fp;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Path of the vector entering each lane register: register 1 takes the
   // presented tile's, register k the one held in register k - 1.
   wire [STAGES-1:0] st_fp;
@@ -875,7 +979,10 @@ module nh_vector #(
   wire s1_bias_en = sel_drain ? tile_bias_en : (sel_fn || !k_pass);
   wire s1_int32 = sel_drain ? tile_int32 : (!sel_fn && k_pass);
   wire s1_fp = sel_drain && tile_fp;
-  wire s1_in_fp32 = sel_drain ? tile_in_fp32 : (sel_fn || k_vf);
+  // Adds of register 1: the drain's INT32 sums with BIAS_EN; a VEC item's
+  // REQUANT bias (the VEC floating-point path and re-entries pass x)
+  wire d_add = tile_bias_en && !tile_in_fp32;
+  wire x_add = !sel_fn && !k_pass && !k_vf;
   // Operands of register 1: a function result re-enters as x with m = 1.0
   // and a = -0 (t = y exactly), then the clip and the output stage.
   wire [VEC_LANES*32-1:0] fnu_y;
@@ -893,14 +1000,18 @@ module nh_vector #(
           .st_en     ({kvec_reg[STAGES-1:1], data_inject}),
           .st_fp     (st_fp),
           .st_vf     (st_vf),
-          .s1_acc    (sel_drain ? dr_data[ln*32+:32] : v1_x[ln*32+:32]),
-          .s1_bias   (sel_drain ? tile_bias[COL*32+:32] : v1_a[ln*32+:32]),
+          .s1_sel_d  (sel_drain),
+          .d_acc     (dr_data[ln*32+:32]),
+          .d_bias    (tile_bias[COL*32+:32]),
+          .d_add     (d_add),
+          .x_acc     (v1_x[ln*32+:32]),
+          .x_bias    (v1_a[ln*32+:32]),
+          .x_add     (x_add),
           .s1_bias_en(s1_bias_en),
           .s1_mult   (sel_drain ? tile_mult[COL*32+:32] : v1_m[ln*32+:32]),
           .s1_shift  (sel_drain ? tile_shift[COL*6+:6] : it_shift[ln*6+:6]),
           .s1_int32  (s1_int32),
           .s1_fp     (s1_fp),
-          .s1_in_fp32(s1_in_fp32),
           .s2_cvt    (m1_cvt),
           .s5_int32  (m4_int32),
           .s9_fmt    (m8_fmt),
@@ -917,6 +1028,7 @@ module nh_vector #(
           .out_hi    (m5_out_hi),
           .out_lo    (m5_out_lo),
           .vf_result (lane_vf[ln*32+:32]),
+          .fp_result (lane_fp[ln*32+:32]),
           .out_result(lane_result[ln*32+:32])
       );
     end
@@ -1047,7 +1159,33 @@ module nh_vector #(
   // -------------------------------------------------------------------------
   wire st_busy;
   wire st_progress;
-  wire wr_valid = kvec_reg[STAGES] || katok_reg[STAGES];
+  // A transposed tile vector goes into the corner-turn buffer; the store
+  // takes its group's column words with the group's last vector.
+  wire m5_ct = m5[M_CT] && kvec_reg[STAGES];
+  wire m5_cte = m5[M_CTE];
+  wire wr_valid = (kvec_reg[STAGES] && (!m5_ct || m5_cte)) || katok_reg[STAGES];
+  wire [ARRAY_COLS*`NH_SPAD_WORD_W-1:0] ct_words;
+  wire [ARRAY_COLS*WADDR_W-1:0] ct_addr;
+  wire [META_W-1:0] m9 = meta_reg[9];
+
+  nh_vec_ctbuf #(
+      .ARRAY_ROWS  (ARRAY_ROWS),
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .WADDR_W     (WADDR_W)
+  ) u_ctbuf (
+      .clk      (clk),
+      .ld_valid (kvec_reg[9] && m9[M_CT] && m9[M_CTF]),
+      .ld_gbase (m9[M_ROW_WORD+:WADDR_W]),
+      .ld_stride(m9[M_CST+:WADDR_W]),
+      .in_valid (m5_ct),
+      .in_sz    (m5_sz),
+      .in_k     (m5[M_CTK+:3]),
+      .in_result(lane_result),
+      .out_words(ct_words),
+      .out_addr (ct_addr)
+  );
   wire [1:0] wr_sz = kvec_reg[STAGES] ? m5_sz : 2'd0;
 
   nh_vec_store #(
@@ -1074,6 +1212,11 @@ module nh_vector #(
       .wr_tcnt         (m5_tcnt),
       .t_koff          (t_koff),
       .wr_status       (m5_status),
+      .wr_ct           (m5_ct),
+      .wr_ct_words     (ct_words),
+      .wr_ct_addr      (ct_addr),
+      .wr_ct_vrows     (m5[M_CTV+:4]),
+      .wr_cmask        (m5[M_CMASK+:ARRAY_COLS]),
       .slot_free       (slot_free),
       .array_cpl_valid (array_cpl_valid),
       .array_cpl_status(array_cpl_status),
