@@ -107,6 +107,8 @@ rtl/vector/nh_vec_red_cadd.v
 rtl/vector/nh_vec_red.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_ctbuf.v
+rtl/vector/nh_vec_acc.v
+rtl/vector/nh_vec_imph.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v

@@ -61,7 +61,12 @@ bind nh_vector nh_vector_chk #(
     .vec_rsp_valid(vec_rsp_valid),
     .prm_dl_last(prm_dl_last),
     .ftab_dl_last(ftab_dl_last),
-    .eng_rsp_due(eng_rsp_due)
+    .eng_rsp_due(eng_rsp_due),
+    .acc_rsp_due(acc_rsp_due),
+    .tile_acc_en(tile_acc_en),
+    .acc_head_valid(acc_head_valid),
+    .tile_imp_head(tile_imp_head),
+    .ihgap_zero(ihgap_reg == '0)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),

@@ -49,7 +49,15 @@ module nh_vector_chk #(
     input logic [L-1:0] vec_rsp_valid,
     input logic [L-1:0] prm_dl_last,
     input logic ftab_dl_last,
-    input logic [L-1:0] eng_rsp_due
+    input logic [L-1:0] eng_rsp_due,
+    // ACC_C partial reads: responses due, the presented tile's ACC_C flag,
+    // its head vector complete, the read ordering condition at the start
+    input logic [L-1:0] acc_rsp_due,
+    input logic tile_acc_en,
+    input logic acc_head_valid,
+    // IMP_HEAD: the presented tile's flag and the vector spacing counter
+    input logic tile_imp_head,
+    input logic ihgap_zero
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -132,14 +140,23 @@ module nh_vector_chk #(
   assert property (vec_slot |-> !dr_ready);
 
   // Each VEC read response matches a granted read in its cycle: a parameter
-  // read on any lane, a function-table image read on lane 0 or an operand
-  // read of the stream engine. The kinds share each lane's request
-  // register, so no two are due together.
+  // read on any lane, a function-table image read on lane 0, an operand
+  // read of the stream engine or an ACC_C partial read. The kinds share each
+  // lane's request register, so no two are due together.
   a_rsp_expected :
-  assert property (vec_rsp_valid == (prm_dl_last | eng_rsp_due | {{(L - 1) {1'b0}}, ftab_dl_last}));
+  assert property (vec_rsp_valid == (prm_dl_last | eng_rsp_due | acc_rsp_due |
+                                     {{(L - 1) {1'b0}}, ftab_dl_last}));
   a_rsp_one_kind :
   assert property (!(prm_dl_last[0] && ftab_dl_last) && !(ftab_dl_last && eng_rsp_due[0]) &&
-                   ((prm_dl_last & eng_rsp_due) == '0));
+                   ((prm_dl_last & eng_rsp_due) == '0) && ((acc_rsp_due & prm_dl_last) == '0) &&
+                   ((acc_rsp_due & eng_rsp_due) == '0) && !(acc_rsp_due[0] && ftab_dl_last));
+
+  // An ACC_C vector enters only with its partials complete
+  a_acc_head :
+  assert property (dr_accept && tile_acc_en |-> acc_head_valid);
+  // IMP_HEAD vectors are 4 * RPV cycles apart (one dependent add per row)
+  a_ih_spacing :
+  assert property (dr_accept && tile_imp_head |-> ihgap_zero);
 
   // Abort: nothing requested while it is high; quiesced only under abort
   a_abort_no_req :

@@ -527,12 +527,15 @@ module nh_npu_top #(
   wire                                 sel_busy;
   wire                                 sel_progress;
   wire                                 cp_job_begin;
-  // The vector unit does not drive the importance streams in this release:
-  // they are tied off.
+  // The vector unit does not drive the token stream in this release: it is
+  // tied off. The head stream carries the IMP_HEAD sums of the vector unit.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                 imp_tok_ready;
-  wire                                 imp_head_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                                 imp_head_valid;
+  wire                                 imp_head_ready;
+  wire [((MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1)-1:0] imp_head_index;
+  wire [                       31:0]   imp_head_data;
   wire                                 imp_cleared;
   wire                                 imp_layer_done;
   // The selector's own lane before the attention sequencer's merge
@@ -1169,7 +1172,8 @@ module nh_npu_top #(
       .ARRAY_COLS  (ARRAY_COLS),
       .VEC_LANES   (VEC_LANES),
       .SPAD_KB     (SPAD_KB),
-      .VEC_SP_LANES(VEC_SP_LANES)
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .MAX_HEADS   (MAX_HEADS)
   ) u_vector (
       .clk             (clk),
       .rst             (rst),
@@ -1229,6 +1233,10 @@ module nh_npu_top #(
       .vec_rsp_valid   (vec_rsp_valid),
       .vec_rsp_rdata   (vec_rsp_rdata),
       .vec_rsp_poison  (vec_rsp_poison),
+      .imp_head_valid  (imp_head_valid),
+      .imp_head_ready  (imp_head_ready),
+      .imp_head_index  (imp_head_index),
+      .imp_head_data   (imp_head_data),
       .flt_valid       (flt_valid[FP_VECTOR]),
       .flt_src         (flt_src[FP_VECTOR*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job         (flt_job[FP_VECTOR*8+:8]),
@@ -1273,10 +1281,10 @@ module nh_npu_top #(
       .imp_tok_pair  ({$clog2(MAX_TOKENS / 2) {1'b0}}),
       .imp_tok_mask  (2'b00),
       .imp_tok_data  (64'd0),
-      .imp_head_valid(1'b0),
+      .imp_head_valid(imp_head_valid),
       .imp_head_ready(imp_head_ready),
-      .imp_head_index({((MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1) {1'b0}}),
-      .imp_head_data (32'd0),
+      .imp_head_index(imp_head_index),
+      .imp_head_data (imp_head_data),
       .imp_layer_done(imp_layer_done),
       .imp_cleared   (imp_cleared),
       .flt_valid     (flt_valid[FP_SELECT]),

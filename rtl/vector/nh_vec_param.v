@@ -103,6 +103,10 @@ module nh_vec_param #(
     output wire [WADDR_W-1:0] tile_acc_stride_word,
     output wire tile_imp_head,
     output wire [15:0] tile_col0,
+    // The tile starts a column block (first tile of a command or a new n0),
+    // and a block of the same command ends before it
+    output wire tile_blk_first,
+    output wire tile_blk_flush,
     output wire [ARRAY_COLS*32-1:0] tile_bias,
     output wire [ARRAY_COLS*32-1:0] tile_mult,
     output wire [ARRAY_COLS*6-1:0] tile_shift,
@@ -208,6 +212,27 @@ module nh_vec_param #(
   reg pb_fp_path_reg[0:1];
   reg pb_imp_head_reg[0:1];
   reg [15:0] pb_col0_reg[0:1];
+  reg pb_blk_first_reg[0:1];
+  reg pb_blk_flush_reg[0:1];
+  // The previous accepted entry left its command open (not its last tile),
+  // and its first column
+  reg prev_open_reg;
+  reg [15:0] prev_col0_reg;
+  wire in_new_col = ti_col0 != prev_col0_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      prev_open_reg <= 1'b0;
+    end else if (ti_accept) begin
+      prev_open_reg <= !ti_last && !ti_desc_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ti_accept) begin
+      prev_col0_reg <= ti_col0;
+    end
+  end
   // Poison seen on this buffer's parameter words
   reg pb_ppois_reg[0:1];
 
@@ -323,6 +348,8 @@ module nh_vec_param #(
       pb_fp_path_reg[fill_reg] <= ti_fp_path;
       pb_imp_head_reg[fill_reg] <= ti_imp_head;
       pb_col0_reg[fill_reg] <= ti_col0;
+      pb_blk_first_reg[fill_reg] <= !prev_open_reg || in_new_col;
+      pb_blk_flush_reg[fill_reg] <= prev_open_reg && in_new_col;
     end
   end
 
@@ -591,6 +618,8 @@ module nh_vec_param #(
   assign tile_acc_stride_word = pb_acc_stride_reg[use_reg];
   assign tile_imp_head = pb_imp_head_reg[use_reg];
   assign tile_col0 = pb_col0_reg[use_reg];
+  assign tile_blk_first = pb_blk_first_reg[use_reg];
+  assign tile_blk_flush = pb_blk_flush_reg[use_reg];
 
   assign nxt_tile_ready = state_next[use_next] == ST_READY;
   assign nxt_tile_fmt = pb_fmt_reg[use_next];

@@ -1,27 +1,22 @@
 // nh_vec_store: output slots, store packing and the VEC scratchpad lanes.
 // Function: holds pipeline results in SLOTS output slots of one beat each
-// (L words, lane j owns word j of a beat). An INT8 vector fills one slot,
-// a BF16 vector NB16 and an INT32 or FP32 vector NB32 consecutive slots, an
-// ARRAY token one slot with no word; a transposed VEC item fills NBT = 2
-// NB32 slots, one element per word (element k of the item goes to word
-// base + k * C_STRIDE at byte offset boff). Lane j walks the slots in order
-// with its own pointer, builds word address and byte mask (rows and columns
-// past the item's counts are not written; a word with no byte is skipped),
-// and issues the word through its
-// request register. Parameter reads of nh_vec_param take priority when the
-// register is loaded; function-table image reads (lane 0) and VEC operand
-// reads take turns with the output writes. A slot frees when every lane has
-// passed it and no request register holds its word, i.e. all its writes were
-// granted; a freed slot that carries a completion pulses array_cpl_valid
-// (ARRAY item) or vec_cpl_valid (VEC item) one cycle later.
-// Handshakes: vec_req_valid/vec_req_ready per lane (request registered,
-// held stable until granted); wr_valid has no ready: the owner issues into
-// the pipeline only against slot credits (slot_free returns one per cycle).
-// A transposed tile (C_TRANS) group ends with wr_ct: its NBC = ARRAY_COLS
-// / L beats of whole column words from nh_vec_ctbuf fill NBC slots at once,
-// each word with its own address; byte m of column word c is row m / size of
-// the group, written when below wr_ct_vrows and the column is kept. Every
-// tile write also drops the columns whose wr_cmask bit is clear.
+// (L words, lane j owns word j of a beat). An INT8 vector fills one slot, a
+// BF16 vector NB16 and an INT32 or FP32 vector NB32, an ARRAY token one slot
+// with no word; a transposed VEC item NBT = 2 NB32 slots, one element per
+// word (element k at word base + k * C_STRIDE, byte offset boff); a C_TRANS
+// tile's row group (wr_ct) NBC = ARRAY_COLS / L slots of whole column words
+// (nh_vec_ctbuf), each word with its own address. Lane j walks the slots in
+// order with its own pointer, builds word address and byte mask (rows and
+// columns past the item's counts or not kept are not written; a word with no
+// byte is skipped) and issues the word through its request register.
+// Parameter reads go first, then ACC_C partial reads; function-table image
+// reads (lane 0) and VEC operand reads take turns with the output writes. A
+// slot frees when all its writes were granted (a completion of an IMP_HEAD
+// command also waits for head_idle); a freed slot with a completion pulses
+// array_cpl_valid or vec_cpl_valid one cycle later.
+// Handshakes: vec_req_valid/vec_req_ready per lane (request registered, held
+// until granted); wr_valid has no ready: the owner issues into the pipeline
+// only against slot credits (slot_free returns one per cycle).
 // Latency: a slot written in cycle t is requested from cycle t + 1.
 `include "nh_defs.vh"
 
@@ -70,6 +65,10 @@ module nh_vec_store #(
     input wire [ARRAY_COLS*WADDR_W-1:0] wr_ct_addr,
     input wire [3:0] wr_ct_vrows,
     input wire [ARRAY_COLS-1:0] wr_cmask,
+    // The item's completion waits for the head stream (IMP_HEAD command):
+    // its slot is freed only while head_idle
+    input wire wr_cplw,
+    input wire head_idle,
     // Slot credit return (one slot freed this cycle)
     output wire slot_free,
     // ARRAY command completion
@@ -88,6 +87,12 @@ module nh_vec_store #(
     input wire [WADDR_W-1:0] tbl_addr,
     output wire tbl_take,
     output wire tbl_grant,
+    // ACC_C partial reads of nh_vec_acc, per lane (after the parameter
+    // reads, ahead of the other kinds: bounded by its FIFO)
+    input wire [L-1:0] ard_valid,
+    input wire [L*WADDR_W-1:0] ard_addr,
+    output wire [L-1:0] ard_take,
+    output wire [L-1:0] ard_grant,
     // VEC operand reads of the stream engine, per lane
     input wire [L-1:0] ord_valid,
     input wire [L*WADDR_W-1:0] ord_addr,
@@ -209,6 +214,7 @@ module nh_vec_store #(
   reg [2:0] slot_boff_reg[0:SLOTS-1];
   reg [TC_W-1:0] slot_tcnt_reg[0:SLOTS-1];
   reg slot_cpl_reg[0:SLOTS-1];
+  reg slot_cplw_reg[0:SLOTS-1];
   reg [`NH_ST_W-1:0] slot_status_reg[0:SLOTS-1];
 
   // INT8 beat: byte b is lane b's result; BF16 beat i: lanes 4L*i .. 4L*i+4L-1,
@@ -292,6 +298,7 @@ module nh_vec_store #(
           slot_boff_reg[s] <= wr_boff;
           slot_tcnt_reg[s] <= wr_tcnt;
           slot_cpl_reg[s] <= wr_cpl && is_last;
+          slot_cplw_reg[s] <= wr_cplw;
           slot_status_reg[s] <= wr_status;
         end
       end
@@ -336,6 +343,7 @@ module nh_vec_store #(
       reg r_param_reg;
       reg r_tbl_reg;
       reg r_ord_reg;
+      reg r_acc_reg;
       // Table reads and output writes take turns on lane 0
       reg tbl_turn_reg;
       reg [PTR_W-1:0] r_slot_reg;
@@ -432,18 +440,21 @@ module nh_vec_store #(
       wire r_free = !r_valid_reg || grant;
       wire tbl_want = (j == 0) && tbl_valid;
       wire take_param = r_free && prd_valid[j] && !abort_req;
-      wire take_tbl = r_free && !prd_valid[j] && tbl_want && (!avail || !tbl_turn_reg) &&
+      wire take_acc = r_free && !prd_valid[j] && ard_valid[j] && !abort_req;
+      wire pa_valid = prd_valid[j] || ard_valid[j];
+      wire take_tbl = r_free && !pa_valid && tbl_want && (!avail || !tbl_turn_reg) &&
           !abort_req;
       // A table load and a VEC never run together (one VECTOR command at a
       // time), so operand reads and table reads share the turn flag.
-      wire take_ord = r_free && !prd_valid[j] && !tbl_want && ord_valid[j] &&
+      wire take_ord = r_free && !pa_valid && !tbl_want && ord_valid[j] &&
           (!avail || !tbl_turn_reg) && !abort_req;
-      wire take_store = r_free && !prd_valid[j] && avail && !take_tbl && !take_ord && !abort_req;
+      wire take_store = r_free && !pa_valid && avail && !take_tbl && !take_ord && !abort_req;
 
       always @* begin
         r_valid_next = r_valid_reg;
         if (r_free) begin
-          r_valid_next = take_param || take_tbl || take_ord || (take_store && (|cur_mask));
+          r_valid_next = take_param || take_acc || take_tbl || take_ord ||
+              (take_store && (|cur_mask));
         end
         if (abort_req) begin
           r_valid_next = 1'b0;
@@ -473,10 +484,12 @@ module nh_vec_store #(
           r_param_reg <= 1'b0;
           r_tbl_reg <= 1'b0;
           r_ord_reg <= 1'b0;
-        end else if (take_param || take_tbl || take_ord || take_store) begin
+          r_acc_reg <= 1'b0;
+        end else if (take_param || take_acc || take_tbl || take_ord || take_store) begin
           r_param_reg <= take_param;
           r_tbl_reg <= take_tbl;
           r_ord_reg <= take_ord;
+          r_acc_reg <= take_acc;
         end
       end
 
@@ -492,6 +505,8 @@ module nh_vec_store #(
       always @(posedge clk) begin
         if (take_param) begin
           r_addr_reg <= prd_addr[j*WADDR_W+:WADDR_W];
+        end else if (take_acc) begin
+          r_addr_reg <= ard_addr[j*WADDR_W+:WADDR_W];
         end else if (take_tbl) begin
           r_addr_reg <= tbl_addr;
         end else if (take_ord) begin
@@ -507,7 +522,9 @@ module nh_vec_store #(
 
       assign prd_take[j] = take_param;
       assign prd_grant[j] = grant && r_param_reg;
-      wire r_read = r_param_reg || r_tbl_reg || r_ord_reg;
+      wire r_read = r_param_reg || r_tbl_reg || r_ord_reg || r_acc_reg;
+      assign ard_take[j] = take_acc;
+      assign ard_grant[j] = grant && r_acc_reg;
       assign store_grant[j] = grant && !r_read;
       assign ord_take[j] = take_ord;
       assign ord_grant[j] = grant && r_ord_reg;
@@ -534,7 +551,10 @@ module nh_vec_store #(
   // Slot free and completion
   // -------------------------------------------------------------------------
   wire base_alloc = base_ptr_reg != wr_ptr_reg;
-  assign slot_free = base_alloc && (&lane_clear) && !abort_req;
+  // A completion of an IMP_HEAD command waits for its last head beat.
+  wire base_wait = slot_cpl_reg[base_ptr_reg[SLOT_AW-1:0]] &&
+      slot_cplw_reg[base_ptr_reg[SLOT_AW-1:0]] && !head_idle;
+  assign slot_free = base_alloc && (&lane_clear) && !base_wait && !abort_req;
 
   wire [SLOT_AW-1:0] base_slot = base_ptr_reg[SLOT_AW-1:0];
   wire base_cpl = slot_free && slot_cpl_reg[base_slot];

@@ -4,15 +4,15 @@
 // path: bias, product, rounding shift, zero point, saturation, clip or INT32
 // pass; floating-point path: FP32 bias add or INT32 conversion, scale, FP32,
 // BF16, INT32 or INT8 output), and stores the results through the VEC
-// scratchpad lanes. Pipeline sources, in priority order: function results
-// re-entering from nh_vec_fnu, the drain, the ARRAY descriptor-error entries,
-// and the VECTOR sources (command tokens of nh_vec_cmd, VEC items of the
-// stream engine nh_vec_eng), which take a reserved cycle after waiting 15
-// cycles. FTAB_LOAD fills the function table (nh_vec_ftab); VEC operand reads
-// share the scratchpad lanes with the output writes.
-// Handshakes: ti_valid/ti_ready, dr_valid/dr_ready and cmd_valid/cmd_ready,
-// each ready from a flop; dr_ready is high only while the output slots have
-// credit for the vector's result, so nothing stalls inside the pipeline.
+// scratchpad lanes; MATMUL mode fields: C_TRANS tiles through the corner
+// turn (nh_vec_ctbuf), the kept-column mask, ACC_C partials (nh_vec_acc),
+// FP_PATH, IMP_HEAD head sums on imp_head_* (nh_vec_imph). Pipeline sources
+// in priority order: function re-entries, the drain, ARRAY descriptor-error
+// entries, the VECTOR sources (tokens of nh_vec_cmd, VEC items of nh_vec_eng;
+// a reserved cycle after 15 waiting). FTAB_LOAD fills nh_vec_ftab.
+// Handshakes: ti_valid/ti_ready, dr_valid/dr_ready, cmd_valid/cmd_ready,
+// imp_head_valid/imp_head_ready, each ready or valid from a flop; dr_ready is
+// high only with slot credit for the vector, so nothing stalls inside.
 // Latency: a drain vector accepted in cycle t is in an output slot at t + 11;
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write; a VECTOR token enters at most 16 cycles after acceptance.
@@ -26,6 +26,8 @@ module nh_vector #(
     parameter integer VEC_LANES    = 32,
     parameter integer SPAD_KB      = 512,
     parameter integer VEC_SP_LANES = 4,
+    // Entries of the head importance table (head index width HI_W)
+    parameter integer MAX_HEADS    = 16,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer BADDR_W      = WADDR_W + 3,
@@ -33,7 +35,8 @@ module nh_vector #(
     parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
     parameter integer ROW0_W       = (ARRAY_ROWS > 1) ? $clog2(ARRAY_ROWS) : 1,
     parameter integer L            = VEC_SP_LANES,
-    parameter integer TAG_W        = 4
+    parameter integer TAG_W        = 4,
+    parameter integer HI_W         = (MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1
 ) (
     input wire clk,
     input wire rst,
@@ -105,6 +108,11 @@ module nh_vector #(
     input wire [L-1:0] vec_rsp_valid,
     input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
     input wire [L-1:0] vec_rsp_poison,
+    // Head importance stream (IMP_HEAD tiles) to the importance tables
+    output wire imp_head_valid,
+    input wire imp_head_ready,
+    output wire [HI_W-1:0] imp_head_index,
+    output wire [31:0] imp_head_data,
     // Fault event port
     output wire flt_valid,
     output wire [`NH_FLT_W-1:0] flt_src,
@@ -148,6 +156,12 @@ module nh_vector #(
   localparam integer CT_GR8 = (ARRAY_ROWS < 8) ? ARRAY_ROWS : 8;
   localparam integer CT_GR8_LOG = $clog2(CT_GR8);
   localparam [7:0] RPV_8 = RPV[7:0];
+  // Spacing of IMP_HEAD vectors: 4 * RPV cycles (the head adder's latency
+  // per row)
+  localparam integer IHG = 4 * RPV;
+  localparam integer IHG_W = $clog2(IHG);
+  localparam integer IHG_LOAD_I = IHG - 1;
+  localparam [IHG_W-1:0] IHG_LOAD = IHG_LOAD_I[IHG_W-1:0];
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || (ARRAY_ROWS % 4) != 0 || (ARRAY_COLS % 4) != 0 ||
@@ -156,7 +170,9 @@ module nh_vector #(
         VEC_SP_LANES != SP_LANES_EXP || SPAD_KB < 1 ||
         WADDR_W != WADDR_EXP || BADDR_W != WADDR_W + 3 || ROWS_W != ROWS_EXP ||
         COLS_W != COLS_EXP || L != VEC_SP_LANES || ARRAY_ROWS > 128 || WADDR_W < 8 ||
-        RPV > 2) begin : g_param_check
+        RPV > 2 || MAX_HEADS < 1 || HI_W != ((MAX_HEADS > 1) ? $clog2(
+            MAX_HEADS
+        ) : 1)) begin : g_param_check
       $fatal(1, "nh_vector: illegal ARRAY_ROWS, ARRAY_COLS, VEC_LANES, SPAD_KB or VEC_SP_LANES");
     end
   endgenerate
@@ -185,15 +201,15 @@ module nh_vector #(
   wire tile_desc_err;
   wire tile_ct;
   wire [ARRAY_COLS-1:0] tile_cmask;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire tile_acc_en;
   wire [WADDR_W-1:0] tile_acc_word;
   wire [WADDR_W-1:0] tile_acc_stride_word;
   wire tile_imp_head;
   wire [15:0] tile_col0;
+  wire tile_blk_first;
+  wire tile_blk_flush;
   wire nxt_tile_acc_en;
   wire nxt_tile_imp_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ARRAY_COLS*32-1:0] tile_bias;
   wire [ARRAY_COLS*32-1:0] tile_mult;
   wire [ARRAY_COLS*6-1:0] tile_shift;
@@ -277,6 +293,8 @@ module nh_vector #(
       .tile_acc_stride_word(tile_acc_stride_word),
       .tile_imp_head    (tile_imp_head),
       .tile_col0        (tile_col0),
+      .tile_blk_first   (tile_blk_first),
+      .tile_blk_flush   (tile_blk_flush),
       .tile_bias        (tile_bias),
       .tile_mult        (tile_mult),
       .tile_shift       (tile_shift),
@@ -412,11 +430,6 @@ module nh_vector #(
   // Drain ready for the next cycle: the tile presented next cycle is loaded,
   // is not a descriptor-error entry, its vector's slots are free, and the
   // next cycle is neither the VECTOR slot nor a function result's re-entry.
-  always @* begin
-    dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
-        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST) && !reent_next;
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       credit_reg <= SLOTS_CRED;
@@ -435,6 +448,11 @@ module nh_vector #(
   reg [WADDR_W-1:0] walk_reg;
   reg cmd_poison_reg;
   reg cmd_poison_next;
+  // ACC_C: the head vector's partials, or an earlier one of the tile, were
+  // poisoned
+  wire acc_pois_w;
+  wire acc_pois = tile_acc_en && acc_pois_w;
+  reg acc_tpois_reg;
 
   wire last_vec = rcnt_reg == LAST_R0;
   wire tile_first = rcnt_reg == {ROWS_W{1'b0}};
@@ -456,7 +474,8 @@ module nh_vector #(
   always @* begin
     cmd_poison_next = cmd_poison_reg;
     if (tile_release) begin
-      cmd_poison_next = tile_last ? 1'b0 : (cmd_poison_reg || tile_poison);
+      cmd_poison_next = tile_last ? 1'b0 : (cmd_poison_reg || tile_poison || acc_tpois_reg ||
+          acc_pois);
     end
     if (abort_req) begin
       cmd_poison_next = 1'b0;
@@ -472,6 +491,114 @@ module nh_vector #(
       cmd_poison_reg <= cmd_poison_next;
     end
   end
+
+  // ACC_C: the vector's partials are complete. IMP_HEAD: the vector comes
+  // 4 * RPV cycles after the previous one (one dependent add per row and
+  // column), and a tile's first or last vector (which may move the head
+  // sums to the send buffer) only while the send buffer is free.
+  wire acc_nxt_ok;
+  wire ih_free;
+  reg [IHG_W-1:0] ihgap_reg;
+  reg [IHG_W-1:0] ihgap_next;
+  wire ih_gated_next = (rcnt_next == {ROWS_W{1'b0}}) || (rcnt_next == LAST_R0);
+
+  always @* begin
+    ihgap_next = (ihgap_reg != {IHG_W{1'b0}}) ? ihgap_reg - 1'b1 : ihgap_reg;
+    if (dr_accept && tile_imp_head) begin
+      ihgap_next = IHG_LOAD;
+    end
+    if (abort_req) begin
+      ihgap_next = {IHG_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ihgap_reg <= {IHG_W{1'b0}};
+    end else begin
+      ihgap_reg <= ihgap_next;
+    end
+  end
+
+  wire ih_ok_next = !nxt_tile_imp_head || ((ihgap_next == {IHG_W{1'b0}}) &&
+      (!ih_gated_next || ih_free));
+
+  always @* begin
+    dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
+        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST) && !reent_next &&
+        (!nxt_tile_acc_en || acc_nxt_ok) && ih_ok_next;
+  end
+
+  // -------------------------------------------------------------------------
+  // ACC_C partials (nh_vec_acc): the head vector of partials plus bias is
+  // the drain's register-1 addend. Its reads start only when no earlier
+  // ARRAY item is in the pipeline or the slots (every earlier tile's stores
+  // granted), so a chain of MATMULs rereads its partials in place.
+  // -------------------------------------------------------------------------
+  wire [VEC_LANES*32-1:0] acc_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire acc_head_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire acc_rd_pending;
+  wire [L-1:0] ard_valid;
+  wire [L*WADDR_W-1:0] ard_addr;
+  wire [L-1:0] ard_take;
+  wire [L-1:0] ard_grant;
+  // Responses due (checker); the head is complete whenever a vector of an
+  // ACC_C tile is accepted (checker)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] acc_rsp_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire acc_order_ok;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      acc_tpois_reg <= 1'b0;
+    end else if (tile_release) begin
+      acc_tpois_reg <= 1'b0;
+    end else if (dr_accept && acc_pois) begin
+      acc_tpois_reg <= 1'b1;
+    end
+  end
+
+  nh_vec_acc #(
+      .ARRAY_ROWS  (ARRAY_ROWS),
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .WADDR_W     (WADDR_W)
+  ) u_acc (
+      .clk                 (clk),
+      .rst                 (rst),
+      .abort_req           (abort_req),
+      .tile_ready          (tile_ready),
+      .tile_acc_en         (tile_acc_en),
+      .tile_desc_err       (tile_desc_err),
+      .tile_ct             (tile_ct),
+      .tile_acc_word       (tile_acc_word),
+      .tile_acc_stride_word(tile_acc_stride_word),
+      .tile_rows           (tile_rows),
+      .tile_cols           (tile_cols),
+      .tile_cmask          (tile_cmask),
+      .tile_bias_en        (tile_bias_en),
+      .tile_bias           (tile_bias),
+      .tile_release        (tile_release),
+      .order_ok            (acc_order_ok),
+      .pop                 (dr_accept && tile_acc_en),
+      .head_valid          (acc_head_valid),
+      .head_data           (acc_head),
+      .head_poison         (acc_pois_w),
+      .nxt_head_valid      (acc_nxt_ok),
+      .ard_valid           (ard_valid),
+      .ard_addr            (ard_addr),
+      .ard_take            (ard_take),
+      .ard_grant           (ard_grant),
+      .vec_rsp_valid       (vec_rsp_valid),
+      .vec_rsp_rdata       (vec_rsp_rdata),
+      .vec_rsp_poison      (vec_rsp_poison),
+      .rsp_due             (acc_rsp_due),
+      .acc_rd_pending      (acc_rd_pending)
+  );
 
   always @(posedge clk) begin
     if (dr_accept) begin
@@ -513,6 +640,8 @@ module nh_vector #(
   // Row addresses and row enables of the vector (a poisoned tile writes nothing)
   wire [RPV*WADDR_W-1:0] in_row_word;
   wire [RPV-1:0] in_row_en;
+  // Valid rows (head sums)
+  wire [RPV-1:0] in_row_ok;
   genvar r;
   generate
     for (r = 0; r < RPV; r = r + 1) begin : g_row
@@ -523,7 +652,9 @@ module nh_vector #(
       end else begin : g_rk
         assign in_row_word[r*WADDR_W+:WADDR_W] = r0_word + tile_stride_word * R_MUL;
       end
-      assign in_row_en[r] = dr_accept && !tile_poison && ((rcnt_reg + R_OFF) < tile_rows);
+      assign in_row_en[r] = dr_accept && !tile_poison && !acc_pois &&
+          ((rcnt_reg + R_OFF) < tile_rows);
+      assign in_row_ok[r] = (rcnt_reg + R_OFF) < tile_rows;
     end
   endgenerate
 
@@ -787,7 +918,19 @@ module nh_vector #(
   localparam integer M_CTV = M_CTE + 1;
   localparam integer M_CST = M_CTV + 4;
   localparam integer M_CMASK = M_CST + WADDR_W;
-  localparam integer M_PS = M_CMASK + ARRAY_COLS;
+  // IMP_HEAD: head-sum item, a tile's first or last vector (gated), first
+  // vector of a column block, first vector of a later block of the command
+  // (the previous block's sums move), the command's last vector, valid rows,
+  // kept columns (sent), first head index
+  localparam integer M_IH = M_CMASK + ARRAY_COLS;
+  localparam integer M_IHG = M_IH + 1;
+  localparam integer M_IHS = M_IHG + 1;
+  localparam integer M_IHF = M_IHS + 1;
+  localparam integer M_IHE = M_IHF + 1;
+  localparam integer M_IHR = M_IHE + 1;
+  localparam integer M_IHK = M_IHR + RPV;
+  localparam integer M_IHC = M_IHK + ARRAY_COLS;
+  localparam integer M_PS = M_IHC + HI_W;
   localparam integer M_P1 = M_PS + PS_W;
   localparam integer META_W = M_P1 + 1;
 
@@ -796,15 +939,35 @@ module nh_vector #(
     in_status = `NH_ST_OK;
     if (tile_desc_err) begin
       in_status = `NH_ST_DESC_ERR;
-    end else if (cmd_poison_reg || tile_poison) begin
+    end else if (cmd_poison_reg || tile_poison || acc_tpois_reg || acc_pois) begin
       in_status = `NH_ST_POISON;
     end
   end
 
   wire in_cpl = tile_release && tile_last;
+  // Head sums are sent for the kept columns whose head is in the table
+  wire [ARRAY_COLS-1:0] ih_kept;
+  genvar hc;
+  generate
+    for (hc = 0; hc < ARRAY_COLS; hc = hc + 1) begin : g_ih_kept
+      localparam [16:0] HC_W = hc;
+      localparam [16:0] MAXH_W = MAX_HEADS[16:0];
+      localparam [COLS_W-1:0] HC_C = hc;
+      assign ih_kept[hc] = tile_cmask[hc] && (HC_C < tile_cols) &&
+          (({1'b0, tile_col0} + HC_W) < MAXH_W);
+    end
+  endgenerate
   wire [META_W-1:0] meta_tile = {
     1'b0,
     {PS_W{1'b0}},
+    tile_col0[HI_W-1:0],
+    ih_kept,
+    in_row_ok,
+    last_vec && tile_last,
+    tile_first && tile_blk_flush,
+    tile_first && tile_blk_first,
+    tile_first || last_vec,
+    tile_imp_head,
     tile_cmask,
     tile_stride_word,
     ct_vrows,
@@ -839,6 +1002,10 @@ module nh_vector #(
   wire [META_W-1:0] meta_vec = {
     it_p1,
     {PS_W{1'b0}},
+    {HI_W{1'b0}},
+    {ARRAY_COLS{1'b0}},
+    {RPV{1'b0}},
+    5'd0,
     {ARRAY_COLS{1'b1}},
     {WADDR_W{1'b0}},
     4'd0,
@@ -949,9 +1116,7 @@ module nh_vector #(
   // VEC floating-point results of register 8 (function arguments)
   wire [VEC_LANES*32-1:0] lane_vf;
   // Floating-point output path's v of register 8 (head sums)
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [VEC_LANES*32-1:0] lane_fp;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Path of the vector entering each lane register: register 1 takes the
   // presented tile's, register k the one held in register k - 1.
   wire [STAGES-1:0] st_fp;
@@ -976,12 +1141,12 @@ module nh_vector #(
   // VEC item or a re-entry enters only without a drain transfer, and they
   // exclude each other), so the selects stay off the bias adder's path.
   wire sel_drain = dr_valid && dr_ready;
-  wire s1_bias_en = sel_drain ? tile_bias_en : (sel_fn || !k_pass);
+  wire s1_bias_en = sel_drain ? (tile_bias_en || tile_acc_en) : (sel_fn || !k_pass);
   wire s1_int32 = sel_drain ? tile_int32 : (!sel_fn && k_pass);
   wire s1_fp = sel_drain && tile_fp;
   // Adds of register 1: the drain's INT32 sums with BIAS_EN; a VEC item's
   // REQUANT bias (the VEC floating-point path and re-entries pass x)
-  wire d_add = tile_bias_en && !tile_in_fp32;
+  wire d_add = tile_acc_en || (tile_bias_en && !tile_in_fp32);
   wire x_add = !sel_fn && !k_pass && !k_vf;
   // Operands of register 1: a function result re-enters as x with m = 1.0
   // and a = -0 (t = y exactly), then the clip and the output stage.
@@ -1002,7 +1167,7 @@ module nh_vector #(
           .st_vf     (st_vf),
           .s1_sel_d  (sel_drain),
           .d_acc     (dr_data[ln*32+:32]),
-          .d_bias    (tile_bias[COL*32+:32]),
+          .d_bias    (tile_acc_en ? acc_head[ln*32+:32] : tile_bias[COL*32+:32]),
           .d_add     (d_add),
           .x_acc     (v1_x[ln*32+:32]),
           .x_bias    (v1_a[ln*32+:32]),
@@ -1155,6 +1320,42 @@ module nh_vector #(
   );
 
   // -------------------------------------------------------------------------
+  // Head sums of IMP_HEAD tiles (nh_vec_imph): |v| of register 8; a tile on
+  // the integer path has no v and adds +0
+  // -------------------------------------------------------------------------
+  wire [META_W-1:0] m8 = meta_reg[8];
+  wire ih_idle;
+  wire ih_flush_free;
+  wire ih_gate_take = dr_accept && tile_imp_head && (tile_first || last_vec);
+  assign ih_free = ih_flush_free && !ih_gate_take;
+
+  nh_vec_imph #(
+      .ARRAY_COLS(ARRAY_COLS),
+      .VEC_LANES (VEC_LANES),
+      .HI_W      (HI_W)
+  ) u_imph (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .in_valid      (kvec_reg[8] && m8[M_IH]),
+      .in_v          (lane_fp),
+      .in_rows       (m8[M_IHR+:RPV] & {RPV{m8[M_FP]}}),
+      .in_start      (m8[M_IHS]),
+      .in_flush      (m8[M_IHF]),
+      .in_end        (m8[M_IHE]),
+      .in_kept       (m8[M_IHK+:ARRAY_COLS]),
+      .in_col0       (m8[M_IHC+:HI_W]),
+      .gate_take     (ih_gate_take),
+      .in_gated      (m8[M_IHG]),
+      .flush_free    (ih_flush_free),
+      .idle          (ih_idle),
+      .imp_head_valid(imp_head_valid),
+      .imp_head_ready(imp_head_ready),
+      .imp_head_index(imp_head_index),
+      .imp_head_data (imp_head_data)
+  );
+
+  // -------------------------------------------------------------------------
   // Stage 6: results into the output slots
   // -------------------------------------------------------------------------
   wire st_busy;
@@ -1217,6 +1418,8 @@ module nh_vector #(
       .wr_ct_addr      (ct_addr),
       .wr_ct_vrows     (m5[M_CTV+:4]),
       .wr_cmask        (m5[M_CMASK+:ARRAY_COLS]),
+      .wr_cplw         (m5[M_IH]),
+      .head_idle       (ih_idle),
       .slot_free       (slot_free),
       .array_cpl_valid (array_cpl_valid),
       .array_cpl_status(array_cpl_status),
@@ -1226,6 +1429,10 @@ module nh_vector #(
       .prd_addr        (prd_addr),
       .prd_take        (prd_take),
       .prd_grant       (prd_grant),
+      .ard_valid       (ard_valid),
+      .ard_addr        (ard_addr),
+      .ard_take        (ard_take),
+      .ard_grant       (ard_grant),
       .tbl_valid       (tbl_valid),
       .tbl_addr        (tbl_addr),
       .tbl_take        (tbl_take),
@@ -1259,6 +1466,9 @@ module nh_vector #(
   end
 
   wire pipe_array = |(stage_valid & ~kvv_reg);
+  // ACC_C ordering: no ARRAY item in the pipeline and no slot in use (the
+  // slots hold VEC items too; waiting for them is conservative)
+  assign acc_order_ok = !pipe_array && !st_busy;
   wire pipe_vec = |kvv_reg || fn_busy;
 
   always @(posedge clk) begin
@@ -1267,10 +1477,10 @@ module nh_vector #(
       array_progress <= 1'b0;
       quiesced <= 1'b0;
     end else begin
-      array_busy <= prm_busy || pipe_array || st_busy;
+      array_busy <= prm_busy || pipe_array || st_busy || !ih_idle;
       array_progress <= dr_accept || st_progress;
-      quiesced <= abort_req && !prm_rd_pending && !ftab_rd_pending && !prm_busy &&
-          !pipe_array && !pipe_vec && !st_busy && !vcmd_active && !eng_active;
+      quiesced <= abort_req && !prm_rd_pending && !acc_rd_pending && !ftab_rd_pending &&
+          !prm_busy && !pipe_array && !pipe_vec && !st_busy && !vcmd_active && !eng_active;
     end
   end
 
