@@ -63,7 +63,7 @@ the script:
    assertion of a bound checker, a scoreboard error, or the testbench's
    cycle watchdog), ``survived`` when it passes, ``build error`` when the
    copy does not build, ``timeout`` when the runner's per-test wall-clock
-   limit or the script's limit of 1,800 s per mutant runs out. A build
+   limit or the script's limit of 3,600 s per mutant runs out. A build
    error or a wall-clock time-out is not a kill;
 #. for a survivor with a proof ``dv/mutants/eqy/<id>.eqy``, runs eqy with an
    unmutated copy of ``rtl/`` as gold and the mutant copy as gate; the
@@ -103,7 +103,10 @@ next state, arbitration, handshake and error flags) or datapath (data,
 addresses, fields, codes and the values that travel with them); a line is
 taken while its kind has fewer than 15 lines. A line that carries no fault
 (a line that only opens a concatenation, a bare block label) is skipped and
-listed. A mutant whose old text is gone when it runs is kept in the table as
+listed. When the design changes after the draw, a mutant whose drawn line
+is still there in a changed form is re-targeted to the line as it now reads
+(same file, same logic, a one-line change of the same kind), and its note
+in the table says so; a mutant whose line is gone is kept in the table as
 ``line changed`` and replaced by the next drawn line of the same kind.
 
 ========  ===================================================  ========================
@@ -136,136 +139,164 @@ logic lines, drew none).
 Each fault is one a designer could make: an inverted condition or term, an
 off-by-one, a wrong bit or index, a missing term or update, swapped
 operands, a copy of the neighbouring line. Every named test passes on the
-unmutated design (``make mutants-baseline``: 19 of 19 when the run was made;
-the test added for M21 was run on the unmutated design separately and
-passes).
+unmutated design (see Results for the baseline run of this release).
 
 Results
 -------
 
-All mutants run on the smallcell, which has every drawn line. Of the 30
-mutants in use, 28 are killed, 1 is proved equivalent and 1 survives (M02);
-none is waived, so ``make mutants`` fails until the survivor has its test or
-proof. The table gives the results of the runs described under Run time; M03,
-M08 and M24 were killed by tests written for them and run with
-``run_mutants.py run M08 M24 M03`` (the other mutants were not run again).
+All mutants run on the smallcell, which has every drawn line. This
+section gives the run on this release's design; the first release's run
+killed 28 of the 30 mutants in use, proved M12 equivalent and left M02 a
+survivor.
 
-=====  ===========  ========  =============================  ===============
-Id     Unit         Kind      Test                           Result
-=====  ===========  ========  =============================  ===============
-M01    DMA          datapath  dma/test_dma_four_channels     killed (a_bl_burst_cap)
-M02    DMA          datapath  dma/test_dma_four_channels     survived, see below
-M03    DMA          datapath  test_axi_wr_timeout            killed (time-out latency)
-M04    vector       control   test_gemm_random               killed (cycle watchdog)
-M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)
-M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)
-M07    DMA          control   dma/test_dma_halo              killed (scoreboard)
-M08    vector       control   test_abort_drain               killed (a_dr_row0)
-M09    registers    datapath  test_reg_map                   killed (scoreboard)
-M10    registers    datapath  test_ecc_poison                killed (scoreboard)
-M11    cmdproc      datapath  test_fault_severity            killed (record)
-M12    MAC array    datapath  test_gemm_random               equivalent (eqy), see below
-M13    cmdproc      control   cmdproc/test_cp_issue_rate     line changed
-M14    vector       control   test_gemm_random               killed (a_rsp_expected)
-M15    opseq        control   test_gemm_random               killed (memory image)
-M16    scratchpad   datapath  spad/test_spad_rmw_races       killed (scoreboard)
-M17    cmdproc      control   cmdproc/test_cp_abort          killed (ring state)
-M18    cmdproc      control   cmdproc/test_cp_order          killed (issue order)
-M19    vector       control   test_gemm_random               killed (a_credit_max)
-M20    opseq        datapath  test_gemm_layouts              killed (memory image)
-M21    cmdproc      control   test_mut_jobend_error          killed (record written)
-M22    DMA          datapath  dma/test_dma_axi_errors        killed (fault event)
-M23    vector       datapath  test_gemm_random               killed (memory image)
-M24    DMA          control   test_abort_halo                killed (write after abort)
-M25    cmdproc      control   cmdproc/test_cp_parity         killed (retire order)
-M26    DMA          control   dma/test_dma_halo              killed (scoreboard time-out)
-M27    vector       datapath  test_gemm_random               killed (memory image)
-M28    vector       datapath  test_gemm_random               killed (memory image)
-M29    scratchpad   datapath  spad/test_spad_ecc_bits        killed (event address)
-M30    opseq        control   test_desc_errors               killed (memory image)
-M31    opseq        control   test_gemm_random               killed (memory image)
-=====  ===========  ========  =============================  ===============
+What was run on this release:
 
-Five mutants first survived the test named for them and were then killed by
-another; M03, M08 and M24 are described under Survivors. The other two: M09 (``inj_double_next`` cleared when not written) survived
-``test_ecc_poison``, because the injector takes the double flag at arm time,
-and is killed by ``test_reg_map``, which reads INJ_CTRL back; M21 (the
-JOB_END descriptor error flag tied low) survived
-``cmdproc/test_cp_desc_errors``, which has no bad JOB_END, and is killed by
-``test_mut_jobend_error``, written for it (three bad JOB_END descriptors at
-log severity: no completion record may be written, then a clean job).
+* ``python3 dv/mutants/run_mutants.py check``: every old text applies but
+  M23's, whose drawn line now reads
+  ``wire at_hi = u >= $signed(out_thr_hi);`` (the threshold input of the
+  output stage renamed from ``s6_thr_hi``). M23 is re-targeted to that
+  line with the same fault (the low threshold in the high-bound compare);
+  after that, 0 of 30 mutants in use fail to apply. No drawn line is gone.
+* ``make mutants-baseline``: 20 of 20 named tests pass on the unmutated
+  design (the table as it was before M02's test changed).
+  ``dma/test_mut_dma_retire``, written for M02, passes on the unmutated
+  design (``python3 dv/run_tests.py --config smallcell -k
+  dma/test_mut_dma_retire --jobs 1 --no-pytest``): every completion
+  comes 3 cycles after the last write of its destination.
+* ``python3 dv/mutants/run_mutants.py run --jobs 1 M02`` with M02 still
+  against ``dma/test_dma_four_channels``: survived (148 s).
+* ``make mutants MUTANTS_JOBS=2``: stopped by hand after M11, at the time
+  limit of the work (M12 and M14 were being built; they and the mutants
+  after them were not run by it).
+* ``python3 dv/mutants/run_mutants.py run --jobs 2 M16 M17 M18 M22 M25
+  M26 M29`` (the unit-bench mutants left, taken before the top-level
+  ones): stopped by hand after 16 min at the time limit of the work, with
+  M16 and M17 still in their builds at a machine load of about 23; none of
+  them has a result.
 
-Survivors
----------
+=====  ===========  ========  =============================  =========================  ======
+Id     Unit         Kind      Test                           This release               Time
+=====  ===========  ========  =============================  =========================  ======
+M01    DMA          datapath  dma/test_dma_four_channels     killed (a_bl_burst_cap)    165 s
+M02    DMA          datapath  dma/test_mut_dma_retire        killed (completion before  164 s
+                                                             the last write)
+M03    DMA          datapath  test_axi_wr_timeout            killed (time-out latency)  1060 s
+M04    vector       control   test_gemm_random               timeout, see below         1442 s
+M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)           138 s
+M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)         60 s
+M07    DMA          control   dma/test_dma_halo              killed (scoreboard)        207 s
+M08    vector       control   test_abort_drain               killed (a_dr_row0)         1160 s
+M09    registers    datapath  test_reg_map                   killed (INJ_CTRL read)     1396 s
+M10    registers    datapath  test_ecc_poison                timeout (build)            1835 s
+M11    cmdproc      datapath  test_fault_severity            timeout (build)            1802 s
+M12    MAC array    datapath  test_gemm_random               not run
+M13    cmdproc      control   cmdproc/test_cp_issue_rate     line changed (not in use)
+M14    vector       control   test_gemm_random               not run
+M15    opseq        control   test_gemm_random               not run
+M16    scratchpad   datapath  spad/test_spad_rmw_races       not run
+M17    cmdproc      control   cmdproc/test_cp_abort          not run
+M18    cmdproc      control   cmdproc/test_cp_order          not run
+M19    vector       control   test_gemm_random               not run
+M20    opseq        datapath  test_gemm_layouts              not run
+M21    cmdproc      control   test_mut_jobend_error          not run
+M22    DMA          datapath  dma/test_dma_axi_errors        not run
+M23    vector       datapath  test_gemm_random               not run (re-targeted)
+M24    DMA          control   test_abort_halo                not run
+M25    cmdproc      control   cmdproc/test_cp_parity         not run
+M26    DMA          control   dma/test_dma_halo              not run
+M27    vector       datapath  test_gemm_random               not run
+M28    vector       datapath  test_gemm_random               not run
+M29    scratchpad   datapath  spad/test_spad_ecc_bits        not run
+M30    opseq        control   test_desc_errors               not run
+M31    opseq        control   test_gemm_random               not run
+=====  ===========  ========  =============================  =========================  ======
 
-M12, ``nh_mac_array.v``: ``^`` replaced by ``&`` in the reduction of the
-unused bottom-edge B outputs, a lint sink that drives nothing. Equivalent:
-eqy proves the mutated ``nh_mac_array`` (smallcell parameters) equivalent
-to the design (``dv/mutants/eqy/M12.eqy``: 6,907 partitions, each proved by
-the ``sat`` strategy's temporal induction, which is unbounded; 547 s).
+Time is the wall-clock time of the mutant (copy, build, test), two at a
+time. Summary of this release: of the 30 mutants in use, 8 are killed
+(M01, M02, M03, M05 to M09), 3 are time-outs, which are no kills (M04,
+M10, M11), and 19 were not run (M12, M14 to M31); none survives its named
+test. None is waived and none is proved
+equivalent on this release (M12's proof was not run again), so
+``make mutants`` fails. The table's result column holds this release's
+results only; a mutant not run has an empty result.
+
+M04 (``nh_vec_param.v``: the tile information fill pointer never moves)
+hangs the vector unit: ``test_gemm_random`` polls STATUS without progress.
+Its cycle watchdog is 500,000 cycles, and at the simulation speed of the
+run (about 840 cycles per second under load) the runner's per-test limit
+of 420 s ran out first, at about 351,000 cycles: a wall-clock time-out,
+which is no kill. The first release's run reached the watchdog. A test
+whose watchdog ends a hang within the runner's limit is needed, for
+example ``test_array_block_switch`` (MATMULs of three column blocks,
+watchdog 200,000 cycles; it passes on the unmutated copy in 13 s); it was
+not run against M04.
+
+M10 and M11 ran out of the script's limit of 1,800 s per mutant while
+their top-level copy was still being built (the machine's load was about
+20; one smallcell top-level build at one make job took 971 to 1,020 s at
+a load of about 13). The limit is now 3,600 s; the runner's per-test
+limit inside it is unchanged. Neither result is a kill.
+
+Survivors and the tests written for them
+----------------------------------------
 
 M02, ``nh_dma_ralign.v``: the two channel bits of the realigned main beat
-swapped. The channel travels with the beat into the scratchpad lane stage.
-The lane stage's done-channel outputs, which nothing read, have been
-removed; the channel still feeds the lane stage's per-channel counts of
-pending scratchpad writes, which gate each channel's retirement
-(``wr_idle``). The mutant swaps channels 1 and 2 consistently on the way in
-and on the way out of those counts, so the counts stay balanced but are
-kept on the wrong channel: a read descriptor of channel 1 or 2 can retire
-while its last scratchpad writes still wait in the lane FIFO (a few
-cycles), and the other channel waits for them instead. The mutant is
-therefore not equivalent; no test of the suite makes a scratchpad access
-that depends on the retired descriptor fall inside that window (not
-analysed further: the window is the lane FIFO's occupancy). eqy on
-``nh_dma`` (smallcell parameters) did not finish either: with the memories
-mapped to flops the design split into 106,368 partitions (the run was
-stopped before the proofs); with memories kept and the channel nets and
-the lanes' internal nets left unmatched it split into 25,385 partitions, of
-which 1,054 were proved by the ``sat`` strategy before the ``sby`` strategy
-stopped on a memory cell of a lane FIFO (both runs before the outputs were
-removed). The mutant stays a survivor: it needs a test that makes a
-dependent scratchpad access race the retirement, or a waiver with this
-reason.
+swapped. The channel goes with the beat into the lane issuer's data FIFO
+and feeds its per-channel counts of pending read-path writes, which gate
+each channel's retirement. The mutant swaps channels 1 and 2 consistently
+into and out of those counts, so a read descriptor of channel 1 or 2 can
+complete while its last scratchpad writes still wait in the lane issuer.
+It survives ``dma/test_dma_four_channels`` on this release too (no check
+there compares a completion with the writes). ``dma/test_mut_dma_retire``
+checks the DMA unit page's rule ("Retirement and status": a completion
+means every scratchpad write of the descriptor has been granted): a
+monitor of the DMA's scratchpad client port in the unit harness records
+every granted write, and each DIR 0 descriptor's completion must come at
+or after the last write of every word of its destination (from the
+descriptor's fields, Descriptors). To widen the window, the memory answers
+within 1 to 4 cycles and another channel's DIR 1 transfer takes the lane
+issuer's read groups in round robin with the read path's writes, which then
+queue in the lane issuer. Each channel reads beside each other channel's
+writes in turn, then all four channels run at once. With the mutant, every
+descriptor of channels 1 and 2 completes 10 cycles before its last 5
+writes (13 errors); channels 0 and 3 complete 3 cycles after their last
+write, as on the unmutated design: killed. The test runs on the smallcell
+only (it was not run on the macrocell unit bench).
 
-M03, ``nh_dma_wr.v``: the channel of a write response time-out taken from
-the ID of the last B response instead of the timed-out burst's ID. It
-survived ``dma/test_dma_timeout``, whose last B response before the
-time-out comes from the same channel. ``test_axi_wr_timeout`` drops the B of
-channel 3's first burst while channel 2 streams bursts whose B responses
-arrive up to the time-out (the test checks this from the memory agent's
-log): the mutant charges the time-out to channel 2, channel 3's descriptor
-keeps waiting, and the DMA_TIMEOUT event comes 1,419 cycles after the AW
-instead of within AXI_TIMEOUT (1,200) plus 64: killed.
+The tests written for first-release survivors stay named in the table:
+M03 survived ``dma/test_dma_timeout`` (its last B response before the
+time-out came from the same channel) and is killed by
+``test_axi_wr_timeout``, which drops the B of channel 3's first burst while
+channel 2's B responses arrive up to the time-out (on this release the
+DMA_TIMEOUT event came 1,404 cycles after the AW, limit 1,200); M08
+survived ``test_array_ecc_swap`` (abort with the drain row counter at zero)
+and is killed by ``test_abort_drain``, which aborts between two vectors of
+one tile; M24 survived ``dma/test_dma_abort`` (no halo) and is killed by
+``test_abort_halo``, which aborts with halo fill operations queued; M09
+(``inj_double_next`` cleared when not written) survived
+``test_ecc_poison`` and is killed by ``test_reg_map``, which reads INJ_CTRL
+back; M21 (the JOB_END descriptor error flag tied low) survived
+``cmdproc/test_cp_desc_errors`` and is killed by ``test_mut_jobend_error``
+(three bad JOB_END descriptors at log severity, then a clean job).
 
-M08, ``nh_vector.v``: abort no longer clears the vector unit's drain row
-counter. It survived ``test_array_ecc_swap``, whose abort comes with the
-counter at zero. ``test_abort_drain`` aborts MATMULs of many short tiles
-under drain back-pressure until a drain-port monitor has seen an abort
-arrive between two vectors of one tile (two of six rounds); the clean
-MATMUL after it then starts its first tile at a stale row and the vector
-unit's checker (``a_dr_row0``) fires: killed.
-
-M24, ``nh_dma_fill.v``: abort no longer drops a pending halo fill
-operation. It survived ``dma/test_dma_abort``, whose transfers have no halo.
-``test_abort_halo`` aborts four channels' halo reads while their fill
-operations are queued: with the mutant the held operation walks once abort
-falls and the DMA writes 12 pad words into the scratchpad after the abort:
-killed.
+M12, ``nh_mac_array.v``: ``^`` replaced by ``&`` in the reduction of the
+unused bottom-edge B outputs, a lint sink that drives nothing. On the
+first release eqy proved the mutated ``nh_mac_array`` (smallcell
+parameters) equivalent to the design (``dv/mutants/eqy/M12.eqy``: 6,907
+partitions, each proved by the ``sat`` strategy's temporal induction;
+547 s). Its line still applies; the proof was not run on this release.
 
 No mutant is waived.
 
 Run time
 --------
 
-The run of M03, M08 and M24 against their new tests took 269 s of
-wall-clock time, two at a time (114 s, 116 s and 154 s each). The run of
-2026-12-19 on an 8-core machine shared with other builds (load
-about 10), two mutants at a time: the first 30 mutants (M01 to M30) took
-1,475 s of wall-clock time and 36 min of user CPU (as ``time`` counts it).
-Builds dominate: each mutant builds its own copy, so one mutant takes 30 to
-80 s on a unit bench and 120 to 210 s on the smallcell top level (copy,
-build and test). M09 (against ``test_reg_map``) and M31 then took 208 s,
-and M21 (against ``test_mut_jobend_error``) 142 s. M12 with its eqy proof
-took 685 s (the proof alone 547 s in an earlier run). The eqy attempts on
-M02 took 13 min (ended on the memory cell) and 18 min (the partition step
-alone, 106,368 partitions; stopped there).
+This release, on an 8-core machine shared with other builds (load 13 to
+23), two mutants at a time: a unit-bench mutant takes 60 to 210 s and a
+top-level mutant 1,060 to 1,400 s, of which the smallcell top-level build
+at one make job is about 1,000 s (the design has grown since the first
+release, whose top-level mutants took 120 to 210 s). ``make
+mutants-baseline`` took 29 min (one top-level build of 971 s, then the 20
+tests; ``test_reg_map`` alone 287 s). The stopped ``make mutants`` ran
+for 85 min and finished 11 mutants. A full run of the 30 mutants at this
+load needs about 19 top-level builds, so about 3 hours at two at a time.

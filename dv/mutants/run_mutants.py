@@ -47,9 +47,12 @@ ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ("id", "file", "old", "new", "kind", "config", "test", "result", "note")
-# Wall-clock limit of one mutant (copy, build and test), in seconds. The
-# runner's own per-test limit (TIMEOUT_S of the test module) applies inside.
-MUTANT_LIMIT_S = 1800
+# Wall-clock limit of one mutant (copy, build and test), in seconds. A
+# smallcell top-level build at one make job takes 16 minutes on a loaded
+# machine and more than 30 under heavier load, so the limit leaves room for
+# it; the runner's own per-test limit (TIMEOUT_S of the test module) applies
+# inside and is unchanged.
+MUTANT_LIMIT_S = 3600
 KEEP_RESULTS = ("waived",)
 
 # ---------------------------------------------------------------- population
