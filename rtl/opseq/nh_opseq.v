@@ -627,6 +627,7 @@ module nh_opseq #(
   wire              ti_ok;
   wire              tile_start;
   wire              tile_end;
+  wire              tile_end_sel;
   wire [RCNT_W-1:0] ts_rows;
   wire [CCNT_W-1:0] ts_cols;
   wire [  BA_W-1:0] ts_c_addr;
@@ -746,6 +747,7 @@ module nh_opseq #(
       .ti_ok         (ti_ok),
       .tile_start    (tile_start),
       .tile_end      (tile_end),
+      .tile_end_sel  (tile_end_sel),
       .ts_rows       (ts_rows),
       .ts_cols       (ts_cols),
       .ts_c_addr     (ts_c_addr),
@@ -797,7 +799,7 @@ module nh_opseq #(
 
   assign tt_push = t_valid & t_ready;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (TT_W),
       .DEPTH(TT_DEPTH)
   ) u_tt_fifo (
@@ -846,6 +848,7 @@ module nh_opseq #(
       .derr_taken    (derr_taken),
       .fetch_quiet   (fetch_quiet),
       .tile_end      (tile_end),
+      .tile_end_sel  (tile_end_sel),
       .ts_rows       (ts_rows),
       .ts_cols       (ts_cols),
       .ts_c_addr     (ts_c_addr),

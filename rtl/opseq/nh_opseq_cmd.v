@@ -428,54 +428,56 @@ module nh_opseq_cmd #(
   // -------------------------------------------------------------------------
   // Setup: stride products by shift and add, all five in parallel
   // -------------------------------------------------------------------------
+  // The stride and dilation factors are 4-bit fields, so their multipliers
+  // are 4 bits wide (the cycle count depends on the factor's value only).
   nh_opseq_smul #(
       .AW(BA_W),
-      .MW(16)
+      .MW(4)
   ) u_mul_sh_as (
       .clk    (clk),
       .rst    (rst),
       .start  (setup_wait_reg),
       .mcand  (a_stride),
-      .mplier ({12'd0, sh_reg}),
+      .mplier (sh_reg),
       .done   (smul_done[0]),
       .product(sh_as)
   );
 
   nh_opseq_smul #(
       .AW(BA_W),
-      .MW(16)
+      .MW(4)
   ) u_mul_sw_cp (
       .clk    (clk),
       .rst    (rst),
       .start  (setup_wait_reg),
       .mcand  (c_pitch),
-      .mplier ({12'd0, sw_reg}),
+      .mplier (sw_reg),
       .done   (smul_done[1]),
       .product(sw_cp)
   );
 
   nh_opseq_smul #(
       .AW(BA_W),
-      .MW(16)
+      .MW(4)
   ) u_mul_dh_as (
       .clk    (clk),
       .rst    (rst),
       .start  (setup_wait_reg),
       .mcand  (a_stride),
-      .mplier ({12'd0, dh_reg}),
+      .mplier (dh_reg),
       .done   (smul_done[2]),
       .product(dh_as)
   );
 
   nh_opseq_smul #(
       .AW(BA_W),
-      .MW(16)
+      .MW(4)
   ) u_mul_dw_cp (
       .clk    (clk),
       .rst    (rst),
       .start  (setup_wait_reg),
       .mcand  (c_pitch),
-      .mplier ({12'd0, dwl_reg}),
+      .mplier (dwl_reg),
       .done   (smul_done[3]),
       .product(dw_cp)
   );

@@ -215,7 +215,7 @@ module nh_opseq_csum #(
   reg             err_bank_reg;
   reg  [BA_W-1:0] err_c_addr_reg;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (EQ_W),
       .DEPTH(EQ_DEPTH)
   ) u_exp_fifo (

@@ -79,6 +79,7 @@ module nh_opseq_emit #(
     input  wire                            ti_ok,
     output wire                            tile_start,
     output wire                            tile_end,
+    output wire                            tile_end_sel,
     output wire [$clog2(ARRAY_ROWS+1)-1:0] ts_rows,
     output wire [$clog2(ARRAY_COLS+1)-1:0] ts_cols,
     output wire [                BA_W-1:0] ts_c_addr,
@@ -164,6 +165,7 @@ module nh_opseq_emit #(
   wire              tend;
   wire              tile_ok;
   wire              fire;
+  wire              fire_sel;
   wire              glast;
   wire              grp_done;
   wire              hd_zero;
@@ -171,7 +173,7 @@ module nh_opseq_emit #(
   wire [CCNT_W-1:0] cols_m;
   wire              k_bank;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (EQ_W),
       .DEPTH(EQ_DEPTH)
   ) u_grp_fifo (
@@ -213,7 +215,8 @@ module nh_opseq_emit #(
   assign tile_ok = (~tstart | ((credit_reg != 2'd0) & (~hd_bf | zb_full))) & (~tend | ti_ok);
   // A zero group (every K group of its tile pruned by the head mask) has no
   // operand words: it waits for neither side and releases neither.
-  assign fire    = eq_valid & (hd_zero | (a_cur_valid & b_cur_valid)) & tile_ok & ~flush;
+  assign fire_sel = eq_valid & (hd_zero | (a_cur_valid & b_cur_valid)) & tile_ok;
+  assign fire     = fire_sel & ~flush;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
   assign k_bank  = tstart ? bank_ptr_reg : ~bank_ptr_reg;
@@ -259,6 +262,9 @@ module nh_opseq_emit #(
   assign zb_take     = fire & tstart & hd_bf;
   assign tile_start  = fire & tstart;
   assign tile_end    = fire & tend;
+  // The same without the abort term, for the push select of the tile
+  // information FIFO (an abort empties it at the same edge).
+  assign tile_end_sel = fire_sel & tend;
   assign ts_rows     = hd_rows;
   assign ts_cols     = hd_cols;
   assign ts_c_addr   = hd_c_addr;

@@ -135,7 +135,7 @@ module nh_opseq_fetch #(
   wire              h_tsel;
   wire              h_last;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (GD_W),
       .DEPTH(GRP_DEPTH)
   ) u_grp_fifo (
@@ -284,6 +284,7 @@ module nh_opseq_fetch #(
       reg  [        WA_W-1:0]   dl_addr_reg [0:DL-1];
       wire                      launch;
       wire                      rf_push;
+      wire                      rf_wr;
       wire                      rf_s_ready;
       wire [$clog2(RSP_DEPTH+1)-1:0] rf_count;
       integer i;
@@ -405,16 +406,21 @@ module nh_opseq_fetch #(
 
       assign dl_any[l]   = |dl_v_reg;
       assign rf_push     = dl_v_reg[DL-1] & ~flush;
+      // The queue takes the response without the abort term: an abort
+      // empties the queue at the same edge (its reset wins), and the push
+      // select then enables the entry's clock gate from registers alone,
+      // well before the gate's latch opens.
+      assign rf_wr       = dl_v_reg[DL-1];
       assign lane_poison[l] = rf_push & dl_real_reg[DL-1] & rsp_poison[l];
       assign lane_poison_addr[l*WA_W+:WA_W] = dl_addr_reg[DL-1];
 
-      nh_fifo_flop #(
+      nh_fifo_rf #(
           .W    (RF_W),
           .DEPTH(RSP_DEPTH)
       ) u_rsp_fifo (
           .clk    (clk),
           .rst    (rst | flush),
-          .s_valid(rf_push),
+          .s_valid(rf_wr),
           .s_ready(rf_s_ready),
           .s_data ({dl_tag_reg[DL-1], dl_real_reg[DL-1], rsp_rdata[l*64+:64]}),
           .m_valid(rf_valid[l]),
@@ -449,10 +455,7 @@ module nh_opseq_fetch #(
   wire [   LANES-1:0] hd_gend;
   wire [   LANES-1:0] hd_real;
   wire [      63:0]   hd_data  [0:LANES-1];
-  wire [       2:0]   bc_rot;
-  wire [     127:0]   bc_pair;
-  wire [     127:0]   bc_shift;
-  wire [      63:0]   bc_word;
+  wire [      63:0]   hd_rot   [0:LANES-1];
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_head
@@ -470,12 +473,35 @@ module nh_opseq_fetch #(
     end
   endgenerate
 
-  // BCAST: byte loff of the word (the group's first element) goes to byte
-  // column e (the group's sb): a rotation by loff - e bytes.
-  assign bc_rot   = hd_loff[0] - hd_e[0];
-  assign bc_pair  = {hd_data[0], hd_data[0]};
-  assign bc_shift = bc_pair >> {bc_rot, 3'b000};
-  assign bc_word  = bc_shift[63:0];
+  // One byte rotation per lane serves every kind: byte i of hd_rot is byte
+  // i + rot of the word. ROW and COL2 words are not rotated (COL2 takes
+  // fixed byte pairs). COL: rotation by loff, so that byte XI of the
+  // rotated word is the byte of line XI of the lane. BCAST (lane 0): byte
+  // loff of the word (the group's first element) goes to byte column e
+  // (the group's sb), a rotation by loff - e.
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_rot
+      reg  [  2:0] rot;
+      wire [127:0] pair;
+      wire [127:0] shifted;
+
+      always @* begin
+        case (hd_kind[l])
+          KIND_COL:   rot = hd_loff[l];
+          KIND_BCAST: rot = hd_loff[l] - hd_e[l];
+          default:    rot = 3'd0;
+        endcase
+      end
+
+      assign pair      = {hd_data[l], hd_data[l]};
+      assign shifted   = pair >> {rot, 3'b000};
+      assign hd_rot[l] = shifted[63:0];
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_rot = ^shifted[127:64];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // The half is complete in the cycle its last words are written, so a
   // release in that cycle swaps without a bubble (the writes land in the
@@ -515,31 +541,37 @@ module nh_opseq_fetch #(
       // COL2: word half and byte pair of this line within its lane's words
       localparam integer XH = (LANE_LINES >= 8) ? (XI / 4) : 0;
       localparam integer XJ = 2 * (XI % 4);
-      reg [ 7:0] we;
-      reg [63:0] wd;
-      reg [ 2:0] col_byte;
+      reg  [ 7:0] we;
+      reg  [63:0] wd;
+      wire [ 7:0] k_lo;
+      wire [ 7:0] k_hi;
       integer y;
 
+      // The bytes of this line from a K-major word of lane LC: COL writes
+      // byte XI of the rotated word into column e; COL2 writes bytes XJ and
+      // XJ + 1 into columns e and e + 1.
+      assign k_lo = (hd_kind[LC] == KIND_COL) ? hd_rot[LC][XI*8+:8] : hd_rot[LC][XJ*8+:8];
+      assign k_hi = (hd_kind[LC] == KIND_COL) ? hd_rot[LC][XI*8+:8] : hd_rot[LC][(XJ+1)*8+:8];
+
       always @* begin
-        col_byte = XI[2:0] + hd_loff[LC];
         for (y = 0; y < 8; y = y + 1) begin
-          we[y]        = 1'b0;
-          wd[y*8+:8]   = hd_data[LR][y*8+:8];
+          we[y]      = 1'b0;
+          wd[y*8+:8] = hd_rot[LR][y*8+:8];
           if (rf_pop[LR] && hd_real[LR] && hd_kind[LR] == KIND_ROW && hd_line[LR] == XL) begin
             we[y] = 1'b1;
           end
           if (rf_pop[LC] && hd_real[LC] && hd_kind[LC] == KIND_COL && hd_e[LC] == y[2:0]) begin
             we[y]      = 1'b1;
-            wd[y*8+:8] = hd_data[LC][col_byte*8+:8];
+            wd[y*8+:8] = k_lo;
           end
           if (rf_pop[LC] && hd_real[LC] && hd_kind[LC] == KIND_COL2 &&
               hd_loff[LC][0] == XH[0] && (hd_e[LC] == y[2:0] || hd_e[LC] + 3'd1 == y[2:0])) begin
             we[y]      = 1'b1;
-            wd[y*8+:8] = hd_data[LC][(XJ+(hd_e[LC] == y[2:0] ? 0 : 1))*8+:8];
+            wd[y*8+:8] = (hd_e[LC] == y[2:0]) ? k_lo : k_hi;
           end
           if (rf_pop[0] && hd_real[0] && hd_kind[0] == KIND_BCAST) begin
             we[y]      = 1'b1;
-            wd[y*8+:8] = bc_word[y*8+:8];
+            wd[y*8+:8] = hd_rot[0][y*8+:8];
           end
         end
       end
@@ -580,7 +612,7 @@ module nh_opseq_fetch #(
   assign progress      = |(req_valid & req_ready);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^gq_count) ^ h_len[3] ^ (^bc_shift[127:64]);
+  wire unused_ok = (^gq_count) ^ h_len[3];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,7 +16,7 @@
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause); a checksum event that meets a
 // descriptor or poison event waits one cycle in a pending register.
-// Handshakes: ti_valid/ti_ready (nh_fifo_flop, four entries); ti_ok tells
+// Handshakes: ti_valid/ti_ready (nh_fifo_rf, four entries); ti_ok tells
 // the emitter that the entry of a tile ending now can be taken.
 // Abort (flush): empties the FIFO and the hold register, pushes nothing.
 `include "nh_defs.vh"
@@ -51,6 +51,8 @@ module nh_opseq_ti #(
     input  wire                            fetch_quiet,
     // Tile end from the emitter
     input  wire                            tile_end,
+    // The same without the abort term (push select of the FIFO)
+    input  wire                            tile_end_sel,
     input  wire [$clog2(ARRAY_ROWS+1)-1:0] ts_rows,
     input  wire [$clog2(ARRAY_COLS+1)-1:0] ts_cols,
     input  wire [                BA_W-1:0] ts_c_addr,
@@ -240,7 +242,11 @@ module nh_opseq_ti #(
       ti_in_acc_addr = hold_acc_addr_reg;
       ti_in_col0   = hold_col0_reg;
       ti_in_last   = 1'b1;
-    end else if (tile_end && !ts_last) begin
+    end else if (tile_end_sel && !ts_last) begin
+      // Without the abort term: an abort empties the FIFO at the same edge
+      // (its reset wins), so nothing is pushed during an abort, and the
+      // entries' clock gates are enabled from registers alone, well before
+      // the gates' latches open.
       ti_push = 1'b1;
     end
   end
@@ -249,7 +255,7 @@ module nh_opseq_ti #(
   // last k-step is emitted.
   assign ti_in_poison = poison_reg | poison_any;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (TI_W),
       .DEPTH(TI_DEPTH)
   ) u_ti_fifo (
