@@ -407,6 +407,10 @@ Unit                    Submodule                Inst.      Before       After
 \                       ``nh_skid_buf``              5          --         783
 ======================  ======================  ======  ==========  ==========
 
+The ``nh_opseq`` rows are of that run's netlist (commit 867a2dd), before
+the later operand sequencer features and its area changes; its current
+figures are under "Operand sequencer area, second attempt" below.
+
 ``make synth`` (the macrocell ``nh_npu_macrocell``, hierarchy kept,
 instance caching), on the design of commit 0bdf024 (this release's command
 processor, AXI register slices and synthesis script; the W-builder and
@@ -646,6 +650,67 @@ with 20% of the period; the worst input-to-register path is a descriptor
 field through the acceptance-cycle checks into the fault info register.
 In the smallcell the B lead is constant off (its ROW sides are not paced),
 so synthesis removes its logic; the macrocell was not synthesized again.
+
+Operand sequencer area, second attempt (commit 13a839e against the design
+of commit 320fb4c, which has the attention extensions). ``make
+syn-block-opseq`` (flattened, 40% port delays): 51,716 cells and 6,980 um2
+before, worst slack 149.5 ps (in2out, ``abort_req`` to
+``csum_inj_taken``; in2reg 565.5, reg2out 832.9, reg2reg 1,311.2); after:
+36,753 cells and 5,800 um2, worst slack 163.7 ps on the same path (in2reg
+636.5, reg2out 795.7, reg2reg 582.4, clock gating checks 1,189.5). The
+reg2reg figure is now a clock-gate enable latch (a group queue entry of an
+operand side, from the k loop's queue head), timed against the latch's
+opening at the falling edge with no time borrowed; no path borrows. The
+earlier figure of 51,745 cells and 165.5 ps in :doc:`units/opseq` is of
+the same design in an earlier run. Per-module cells from ``FLATTEN=0 make
+syn-block-opseq SYN_BUILD=<folder>`` (the block target with the hierarchy
+kept; each row is one instance including its submodules):
+
+===============================  ==========  ==========
+Module                               Before       After
+===============================  ==========  ==========
+``nh_opseq`` (whole)                 56,060      39,776
+``nh_opseq_operands``                36,103      23,204
+\ ``nh_opseq_fetch`` (A side)        14,165       8,351
+\ \ response queue                    6,495       2,321
+\ \ group queue                         661         266
+\ ``nh_opseq_fetch`` (B side)        14,046       8,460
+\ ``nh_opseq_csum``                   3,842       3,056
+\ \ expected-sum FIFO                 1,226         440
+\ ``nh_opseq_emit``                   3,198       2,485
+\ \ group queue                       1,159         421
+\ ``nh_opseq_zp``                       786         786
+\ ``nh_opseq_pace``                      30          30
+``nh_opseq_ti``                       4,293       2,273
+\ tile information FIFO               3,026       1,008
+``nh_opseq_cmd``                      3,847       3,593
+``nh_opseq_tile``                     3,822       3,691
+``nh_opseq_kloop``                    3,705       3,541
+``nh_opseq_klhdr``                    2,826       2,832
+tile order FIFO                       1,365         543
+===============================  ==========  ==========
+
+What changed (:doc:`units/opseq`, "Operand sides, lanes and the
+corner-turn register"): every FIFO of the unit (the two 16-entry response
+queues of 76 bits, the group queues, the tile information FIFO, the tile
+order FIFO and the expected-sum FIFO) is an ``nh_fifo_rf`` clock-gated
+register file instead of ``nh_fifo_flop``, with the same ports and timing;
+the push selects of the response queues and of the tile information FIFO
+leave out the abort term (an abort empties them at the same edge), without
+which the entries' gate enables, from the ``abort_req`` input, borrowed up
+to 80 ps into their latches. The corner-turn loader rotates each lane's
+queue head once for all group kinds, so that the COL and COL2 lines take
+fixed bytes of the rotated word instead of an eight-way byte select per
+line and a pair select per byte (about 1,000 cells per side); a formal
+equivalence check of the old and new ``nh_opseq_fetch`` (Yosys
+``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) proved the two
+equal for the smallcell A and B sides and the macrocell A (32 lines, four
+lanes) and B (16 lines, two lanes) sides. The four 4-bit stride and
+dilation factors of the setup products have 4-bit multiplier registers
+(``nh_opseq_smul`` with ``MW`` 4; the cycle count depends on the factor's
+value only). The tile, k-loop and header rows differ by the run-to-run
+variation of ``abc`` only (no change there). Neither the macrocell nor the
+whole smallcell was synthesized again with these changes.
 
 VEC stream engine (``make syn-block-vec_eng``, ``nh_vec_eng`` with the
 smallcell parameters: 4 lanes, 4 array columns, one scratchpad lane, 16 KiB;

@@ -408,10 +408,25 @@ a conflict repeated in every slot would halve both sides' rate).
 The loader takes the queue heads, one word per lane per cycle, into the load
 half of the corner-turn register (``LINES x 8`` bytes, two halves): ROW
 words fill a line, COL words fill byte i of eight lines (the corner turn of
-K-major vectors), BCAST words fill every line. The load half is complete in
+K-major vectors), BCAST words fill every line. Each lane's queue head
+passes one byte rotation that serves every kind: none for ROW and COL2
+words, by the word's byte offset for COL words (byte ``i`` of the rotated
+word is then the byte of the lane's line ``i``), and by ``offset - sb`` for
+BCAST words; every line then takes fixed bytes of the rotated word (ROW and
+BCAST byte ``y`` into column ``y``; COL its own byte into column ``e``; COL2
+its byte pair into columns ``e`` and ``e + 1``). The load half is complete in
 the cycle its last word is written; if the emitter releases the current half
 in that cycle the halves swap at that edge, so consecutive groups and tiles
 follow each other without a bubble.
+
+The response queues, the group queues of both sides and of the emitter, the
+tile information FIFO, the tile order FIFO and the expected-sum FIFO of the
+checksum are ``nh_fifo_rf`` register files (one clock gate per entry, a
+one-hot read select), with the ports and the timing of ``nh_fifo_flop``.
+The push selects of the response queues and of the tile information FIFO
+leave out the abort term: an abort empties those FIFOs at the same edge, so
+nothing is pushed during an abort, and their clock-gate enables come from
+registers alone.
 
 Corner-turn timing (ROW group, eight slots): the eight reads of a lane are
 granted in cycles t..t+7, return in t+5..t+12, are written by t+13 (one
@@ -494,8 +509,8 @@ Tile information
 ----------------
 
 Entries are pushed in tile order when a tile's last k-step is emitted, into
-an ``nh_fifo_flop`` of four entries (the ``ti_*`` outputs come from its
-registers). By then every operand word of the tile has been loaded into the
+an ``nh_fifo_rf`` of four entries (the ``ti_*`` outputs come from its
+entry registers through the one-hot read select). By then every operand word of the tile has been loaded into the
 corner-turn register, so ``ti_poison`` of the entry covers every word the
 tile consumed. From the last k-step to ``tile_done`` the k-step crosses E1,
 E2, the skew and the array (about ``ARRAY_ROWS + ARRAY_COLS + 5`` cycles, 53
@@ -684,15 +699,50 @@ Timing
 ------
 
 The sequencer is timed as one block with the smallcell parameters
-(``make syn-block-opseq`` with the attention extensions: 51,745 cells,
-6,980 um2, worst slack 165.5 ps on the combinational ``abort_req`` to
-``csum_inj_taken`` path with 40% port delays, register to register
-1,370.7 ps, input to register 666.9 ps, register to output 827.0 ps;
-before them 45,851 cells and 88.0 ps; :doc:`../synthesis` lists the
-earlier run) and inside the whole configurations. By construction the stages with the most logic are
+(``make syn-block-opseq``, 40% port delays): 36,753 cells, 5,800 um2,
+worst slack 163.7 ps on the combinational ``abort_req`` to
+``csum_inj_taken`` path, register to register 582.4 ps (a clock-gate
+enable latch of a group queue entry, against the latch's opening edge, no
+time borrowed), input to register 636.5 ps, register to output 795.7 ps,
+clock gating checks 1,189.5 ps. Before the area changes below: 51,716
+cells, 6,980 um2, 149.5 ps (an earlier run of the same design gave 51,745
+cells and 165.5 ps); before the attention extensions 45,851 cells and
+88.0 ps (:doc:`../synthesis` lists the earlier runs). It is also timed
+inside the whole configurations. By construction the stages with the most logic are
 in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
 the request register, and the grant-to-slot-issue path of the paced sides,
 which starts at the scratchpad's combinational grant.
+
+Area
+----
+
+The layout rule of the requirements is at most 40,000 cells per unit
+(smallcell). ``make syn-block-opseq`` (flattened, as the layout flow
+synthesizes a unit) gives 36,753 cells; with the hierarchy kept
+(``FLATTEN=0 make syn-block-opseq SYN_BUILD=<folder>``, one section per
+module in ``<folder>/opseq/nh_opseq.v.stat``) 39,776, of them 16,811 in
+the two operand sides (2,321 in each response queue), 3,593 in the command
+intake, 3,691 in the tile loop, 3,541 in the k loop, 3,056 in the checksum,
+2,832 in the keep-list header read, 2,485 in the emitter and 2,273 in the
+tile information (:doc:`../synthesis`, "Operand sequencer area, second
+attempt", has the module table before and after). Against 51,716 cells
+(56,060 with the hierarchy kept) before:
+
+* every FIFO of the unit is an ``nh_fifo_rf`` (section "Operand sides,
+  lanes and the corner-turn register"): one clock gate per entry instead of
+  a hold multiplexer per bit, and a one-hot read select; the two response
+  queues (16 entries of 76 bits each) were 13,000 of the cells;
+* the loader's single byte rotation per lane, which lets the COL and COL2
+  lines take fixed bytes (about 1,000 cells per side; the old and new
+  ``nh_opseq_fetch`` were proved equal by a formal equivalence check with
+  the smallcell and macrocell parameters of both sides);
+* 4-bit multipliers for the 4-bit stride and dilation factors of the setup
+  products.
+
+No request, response, operand, flag or tile information changes in any
+cycle: the FIFOs have the timing of ``nh_fifo_flop``, and the loader writes
+the same bytes. The macrocell's matmul targets (32,904 and 67,743 cycles)
+were not run again; nothing in the request or operand timing changed.
 
 Checksum
 --------
@@ -1099,6 +1149,22 @@ matches the model; the test fails on its VEC cases (not built) and on a
 memory difference of the copied output region in every job. The B word
 rotation of B_GSTRIDE with a row-major A and ``GROUP_K`` not a multiple of
 8 is run by no test (``B_GSTRIDE alone`` has ``GROUP_K`` 8).
+
+Area changes (section "Area"). With the FIFOs as ``nh_fifo_rf``, the
+loader's single rotation and the 4-bit factor multipliers, the smallcell
+tests ``test_gemm_random``, ``test_gemm_layouts``, ``test_conv_random``,
+``test_dwconv_random``, the seven ``test_bf16_*`` tests, the four
+``test_array_*`` tests, the three ``test_requant_*`` tests,
+``test_checksum_inj``, ``test_pruned_layers``, ``test_pruned_tokens``, the
+three ``test_abort_*`` tests, ``test_desc_errors``, ``test_ext_desc_errors``,
+``test_int8_fp_outputs``, ``test_matmul_keep`` and ``test_matmul_nibble``
+pass. ``test_matmul_grouped``, ``test_matmul_ctrans``,
+``test_matmul_gkmajor``, ``test_matmul_acc_c`` and ``test_matmul_imp_head``
+fail as their known-failure entries state (results differ from NumPy only
+in C_TRANS cases, pruned or skipped columns written, no ACC_C partial, a
+zero head table), with no message from a bound checker; their logs were
+compared with those entries, not with a run of the earlier RTL. No
+macrocell test was run with these changes.
 
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
