@@ -124,6 +124,11 @@ BUILD_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-O2",
+    # Clock-gated registers (nh_cg_reg) simulate as their cycle-equivalent
+    # enable registers: Verilator runs every gated clock as a clock domain
+    # of its own and shares no code between the PE pairs that each own
+    # several.
+    "+define+NH_CG_REG_SIM_ENABLE",
 ]
 # Line points (blocks, case items) with the if/else and ?: branch points, and
 # the cover property statements; toggle coverage is left off.

@@ -76,8 +76,8 @@ One multiplier in stage 2, one 32-bit adder in stage 3 (400 MHz on ASAP7:
 Valids are reset; operands, products, flags and sums are datapath registers
 with enables (no reset). The enables of the operand, flag and product
 registers of stages 1 and 2, of the BF16 low-beat bits and of every bank
-register are clock gates (``nh_clock_gate``, one per register), so these
-registers have no hold multiplexer.
+register are clock gates (``nh_cg_reg``, a register on its own gated
+clock), so these registers have no hold multiplexer.
 
 Two accumulator banks
 ---------------------

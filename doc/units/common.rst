@@ -143,6 +143,27 @@ Clock gate
    waiver for it is in the file. A library clock-gating cell replaces the
    model in implementation.
 
+``nh_cg_reg`` (W, ENABLE_MODEL)
+   A W-bit register on a gated clock: ``q`` takes ``d`` at a rising edge of
+   ``clk`` where ``en`` was high and holds otherwise, with no hold
+   multiplexer. View 0 (``ENABLE_MODEL`` 0, the default: synthesis, lint,
+   gate-level simulation) is an ``nh_clock_gate`` and a register on its
+   gated clock. View 1 is the cycle-equivalent enable register; the
+   define ``NH_CG_REG_SIM_ENABLE`` selects it (``rtl/include/nh_defs.vh``),
+   and the test suite's simulation builds set it: Verilator runs every
+   gated clock as a clock domain of its own and generates the code of each
+   module instance that owns one separately, so the macrocell's 256 PE
+   pairs, with about twenty gated registers each, made most of its
+   simulation model's C++ and a large share of its run time. The views
+   agree at every rising edge of ``clk`` when ``en`` and ``d`` come from
+   logic on ``clk`` (the gate's latch holds ``en`` from the low phase, the
+   enable register samples it at the edge), which holds for every user.
+   The suite simulates view 1; view 0 is simulated only by the gate-level
+   runs of the synthesized netlist (``make gls-test``), and no formal proof
+   compares the two views. The MAC array's registers use it; the other
+   users of ``nh_clock_gate`` (register files, FIFOs) are single
+   instances.
+
 Verification status
 -------------------
 

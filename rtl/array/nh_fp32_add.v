@@ -106,12 +106,12 @@ module nh_fp32_add #(
 
   // Stage registers: valid is control state, the contents a datapath
   // register loaded with a valid operation, on a clock gated by that valid
-  // (nh_clock_gate: no hold multiplexer). Without the register the stage's
+  // (nh_cg_reg: no hold multiplexer). Without the register the stage's
   // outputs pass straight to the next stage.
   generate
     if (STAGE_REGS[0]) begin : g_s1_reg
       reg            valid_reg;
-      reg [S1_W-1:0] data_reg;
+      wire [S1_W-1:0] data_reg;
       always @(posedge clk) begin
         if (rst) begin
           valid_reg <= 1'b0;
@@ -119,16 +119,14 @@ module nh_fp32_add #(
           valid_reg <= in_valid;
         end
       end
-      wire gclk;
-      nh_clock_gate u_cg (
-          .clk    (clk),
-          .en     (in_valid),
-          .test_en(1'b0),
-          .gclk   (gclk)
+      nh_cg_reg #(
+          .W(S1_W)
+      ) u_data_reg (
+          .clk(clk),
+          .en (in_valid),
+          .d  (s1_d),
+          .q  (data_reg)
       );
-      always @(posedge gclk) begin
-        data_reg <= s1_d;
-      end
       assign s1_valid = valid_reg;
       assign s1_q     = data_reg;
     end else begin : g_s1_pass
@@ -176,7 +174,7 @@ module nh_fp32_add #(
   generate
     if (STAGE_REGS[1]) begin : g_s2_reg
       reg            valid_reg;
-      reg [S2_W-1:0] data_reg;
+      wire [S2_W-1:0] data_reg;
       always @(posedge clk) begin
         if (rst) begin
           valid_reg <= 1'b0;
@@ -184,16 +182,14 @@ module nh_fp32_add #(
           valid_reg <= s1_valid;
         end
       end
-      wire gclk;
-      nh_clock_gate u_cg (
-          .clk    (clk),
-          .en     (s1_valid),
-          .test_en(1'b0),
-          .gclk   (gclk)
+      nh_cg_reg #(
+          .W(S2_W)
+      ) u_data_reg (
+          .clk(clk),
+          .en (s1_valid),
+          .d  (s2_d),
+          .q  (data_reg)
       );
-      always @(posedge gclk) begin
-        data_reg <= s2_d;
-      end
       assign s2_valid = valid_reg;
       assign s2_q     = data_reg;
     end else begin : g_s2_pass
@@ -253,7 +249,7 @@ module nh_fp32_add #(
   generate
     if (STAGE_REGS[2]) begin : g_s3_reg
       reg            valid_reg;
-      reg [S3_W-1:0] data_reg;
+      wire [S3_W-1:0] data_reg;
       always @(posedge clk) begin
         if (rst) begin
           valid_reg <= 1'b0;
@@ -261,16 +257,14 @@ module nh_fp32_add #(
           valid_reg <= s2_valid;
         end
       end
-      wire gclk;
-      nh_clock_gate u_cg (
-          .clk    (clk),
-          .en     (s2_valid),
-          .test_en(1'b0),
-          .gclk   (gclk)
+      nh_cg_reg #(
+          .W(S3_W)
+      ) u_data_reg (
+          .clk(clk),
+          .en (s2_valid),
+          .d  (s3_d),
+          .q  (data_reg)
       );
-      always @(posedge gclk) begin
-        data_reg <= s3_d;
-      end
       assign s3_valid = valid_reg;
       assign s3_q     = data_reg;
     end else begin : g_s3_pass

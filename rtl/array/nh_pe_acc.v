@@ -135,7 +135,7 @@ module nh_pe_acc #(
   // Bank registers: a write of the cycle (INT8 sum or BF16 even partial
   // sum; BF16 odd partial sum) or one drain shift step of the finished
   // bank. The credits keep the drain off a bank being written
-  // (nh_array_chk). Each register is on its own gated clock (nh_clock_gate,
+  // (nh_array_chk). Each register is on its own gated clock (nh_cg_reg,
   // enabled by its write or shift), so it has no hold multiplexer; a
   // tile's first k-step defines every sum, so none needs a reset.
   genvar b;
@@ -144,32 +144,26 @@ module nh_pe_acc #(
       wire shift_b = dr_shift & (dr_bank == b);
       wire wr_even = (acc_step & (prod_k_bank == b)) | (fp_we & fp_wr_e & (fp_bank == b));
       wire wr_odd = fp_we & fp_wr_o & (fp_bank == b);
-      wire even_gclk;
-      wire odd_gclk;
-      reg [ACC_W-1:0] even_reg;
-      reg [ACC_W-1:0] odd_reg;
+      wire [ACC_W-1:0] even_reg;
+      wire [ACC_W-1:0] odd_reg;
 
-      nh_clock_gate u_even_cg (
-          .clk    (clk),
-          .en     (wr_even | shift_b),
-          .test_en(1'b0),
-          .gclk   (even_gclk)
+      nh_cg_reg #(
+          .W(ACC_W)
+      ) u_even_reg (
+          .clk(clk),
+          .en (wr_even | shift_b),
+          .d  (wr_even ? wr_data : dr_sum_in[b*ACC_W+:ACC_W]),
+          .q  (even_reg)
       );
 
-      nh_clock_gate u_odd_cg (
-          .clk    (clk),
-          .en     (wr_odd | shift_b),
-          .test_en(1'b0),
-          .gclk   (odd_gclk)
+      nh_cg_reg #(
+          .W(ACC_W)
+      ) u_odd_reg (
+          .clk(clk),
+          .en (wr_odd | shift_b),
+          .d  (wr_odd ? wr_data : dr_odd_in[b*ACC_W+:ACC_W]),
+          .q  (odd_reg)
       );
-
-      always @(posedge even_gclk) begin
-        even_reg <= wr_even ? wr_data : dr_sum_in[b*ACC_W+:ACC_W];
-      end
-
-      always @(posedge odd_gclk) begin
-        odd_reg <= wr_odd ? wr_data : dr_odd_in[b*ACC_W+:ACC_W];
-      end
 
       assign dr_sum_out[b*ACC_W+:ACC_W] = even_reg;
       assign dr_odd_out[b*ACC_W+:ACC_W] = odd_reg;

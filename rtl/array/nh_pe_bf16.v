@@ -155,11 +155,11 @@ module nh_pe_bf16 #(
   reg        init_pe_reg;
   reg        init_bank_reg;
   reg        init_e_reg;
-  reg        f_pe_reg;
-  reg        f_bank_reg;
-  reg        f_odd_reg;
-  reg        f_first_reg;
-  reg [31:0] f_prod_reg;
+  wire        f_pe_reg;
+  wire        f_bank_reg;
+  wire        f_odd_reg;
+  wire        f_first_reg;
+  wire [31:0] f_prod_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -179,23 +179,16 @@ module nh_pe_bf16 #(
     end
   end
 
-  // The product register is on a gated clock (no hold multiplexer).
-  wire f_gclk;
-
-  nh_clock_gate u_f_cg (
-      .clk    (clk),
-      .en     (issue),
-      .test_en(1'b0),
-      .gclk   (f_gclk)
+  // The product register is on a gated clock (nh_cg_reg: no hold
+  // multiplexer).
+  nh_cg_reg #(
+      .W(36)
+  ) u_f_reg (
+      .clk(clk),
+      .en (issue),
+      .d  ({sel, bf_bank[sel], odd, first, prod_fp}),
+      .q  ({f_pe_reg, f_bank_reg, f_odd_reg, f_first_reg, f_prod_reg})
   );
-
-  always @(posedge f_gclk) begin
-    f_pe_reg    <= sel;
-    f_bank_reg  <= bf_bank[sel];
-    f_odd_reg   <= odd;
-    f_first_reg <= first;
-    f_prod_reg  <= prod_fp;
-  end
 
   // -------------------------------------------------------------------------
   // Accumulate: fl(partial + product), partial = +0 on the first k-step

@@ -77,44 +77,38 @@ module nh_pe_mul #(
   endgenerate
 
   // Stage 1: operand and flag registers (the systolic links)
-  reg  [ OPD_W-1:0] a_reg;
+  wire [ OPD_W-1:0] a_reg;
   reg               a_valid_reg;
   reg               k_valid_reg;
-  reg               k_first_reg;
-  reg               k_last_reg;
-  reg               k_bank_reg;
-  reg               k_fp_reg;
-  reg               k_hi_reg;
-  reg               k_inj_reg;
-  reg  [ OPD_W-1:0] b_reg;
+  wire              k_first_reg;
+  wire              k_last_reg;
+  wire              k_bank_reg;
+  wire              k_fp_reg;
+  wire              k_hi_reg;
+  wire              k_inj_reg;
+  wire [ OPD_W-1:0] b_reg;
   reg               b_valid_reg;
   // Stage 2: product and its flags
-  reg  [PROD_W-1:0] prod_reg;
+  wire [PROD_W-1:0] prod_reg;
   wire [PROD_W-1:0] prod_next;
   reg               prod_valid_reg;
   reg               s2_valid_reg;
-  reg               s2_first_reg;
-  reg               s2_bank_reg;
-  reg               s2_last_reg;
-  reg               s2_inj_reg;
+  wire              s2_first_reg;
+  wire              s2_bank_reg;
+  wire              s2_last_reg;
+  wire              s2_inj_reg;
   // BF16 low-beat bits, kept until the high beat
-  reg               lo_a_e0_reg;
-  reg               lo_b_e0_reg;
-  reg               lo_a_mnz_reg;
-  reg               lo_b_mnz_reg;
-  reg               lo_first_reg;
+  wire              lo_a_e0_reg;
+  wire              lo_b_e0_reg;
+  wire              lo_a_mnz_reg;
+  wire              lo_b_mnz_reg;
+  wire              lo_first_reg;
   reg  [ OPD_W-1:0] mul_a;
   reg  [ OPD_W-1:0] mul_b;
   wire              mac_en;
   wire              int_step;
   wire              bf_lo;
   wire              bf_hi;
-  wire              k_gclk;
-  wire              a_gclk;
-  wire              b_gclk;
-  wire              prod_gclk;
-  wire              s2_gclk;
-  wire              lo_gclk;
 
   // Stage 1: valids are control state; operands and flags load only with a
   // valid k-step so idle cycles do not toggle the datapath.
@@ -131,45 +125,34 @@ module nh_pe_mul #(
   end
 
   // The flag, operand and product registers are on gated clocks
-  // (nh_clock_gate, enabled by the valid that loads them), so they have no
+  // (nh_cg_reg, enabled by the valid that loads them), so they have no
   // hold multiplexers.
-  nh_clock_gate u_k_cg (
-      .clk    (clk),
-      .en     (k_valid_in),
-      .test_en(1'b0),
-      .gclk   (k_gclk)
+  nh_cg_reg #(
+      .W(6)
+  ) u_k_reg (
+      .clk(clk),
+      .en (k_valid_in),
+      .d  ({k_first_in, k_last_in, k_bank_in, k_fp_in, k_hi_in, k_inj_in}),
+      .q  ({k_first_reg, k_last_reg, k_bank_reg, k_fp_reg, k_hi_reg, k_inj_reg})
   );
 
-  nh_clock_gate u_a_cg (
-      .clk    (clk),
-      .en     (a_valid_in),
-      .test_en(1'b0),
-      .gclk   (a_gclk)
+  nh_cg_reg #(
+      .W(OPD_W)
+  ) u_a_reg (
+      .clk(clk),
+      .en (a_valid_in),
+      .d  (a_in),
+      .q  (a_reg)
   );
 
-  nh_clock_gate u_b_cg (
-      .clk    (clk),
-      .en     (b_valid_in),
-      .test_en(1'b0),
-      .gclk   (b_gclk)
+  nh_cg_reg #(
+      .W(OPD_W)
+  ) u_b_reg (
+      .clk(clk),
+      .en (b_valid_in),
+      .d  (b_in),
+      .q  (b_reg)
   );
-
-  always @(posedge k_gclk) begin
-    k_first_reg <= k_first_in;
-    k_last_reg  <= k_last_in;
-    k_bank_reg  <= k_bank_in;
-    k_fp_reg    <= k_fp_in;
-    k_hi_reg    <= k_hi_in;
-    k_inj_reg   <= k_inj_in;
-  end
-
-  always @(posedge a_gclk) begin
-    a_reg <= a_in;
-  end
-
-  always @(posedge b_gclk) begin
-    b_reg <= b_in;
-  end
 
   // Stage 2: one 9x9 signed multiply. A k-step without both operands
   // contributes nothing (bubble). On a BF16 low beat the operands are the
@@ -211,45 +194,32 @@ module nh_pe_mul #(
     end
   end
 
-  nh_clock_gate u_prod_cg (
-      .clk    (clk),
-      .en     (mac_en & ~bf_hi),
-      .test_en(1'b0),
-      .gclk   (prod_gclk)
+  nh_cg_reg #(
+      .W(PROD_W)
+  ) u_prod_reg (
+      .clk(clk),
+      .en (mac_en & ~bf_hi),
+      .d  (prod_next),
+      .q  (prod_reg)
   );
 
-  always @(posedge prod_gclk) begin
-    prod_reg <= prod_next;
-  end
-
-  nh_clock_gate u_s2_cg (
-      .clk    (clk),
-      .en     (int_step),
-      .test_en(1'b0),
-      .gclk   (s2_gclk)
+  nh_cg_reg #(
+      .W(4)
+  ) u_s2_reg (
+      .clk(clk),
+      .en (int_step),
+      .d  ({k_first_reg, k_bank_reg, k_last_reg, k_inj_reg}),
+      .q  ({s2_first_reg, s2_bank_reg, s2_last_reg, s2_inj_reg})
   );
 
-  nh_clock_gate u_lo_cg (
-      .clk    (clk),
-      .en     (bf_lo),
-      .test_en(1'b0),
-      .gclk   (lo_gclk)
+  nh_cg_reg #(
+      .W(5)
+  ) u_lo_reg (
+      .clk(clk),
+      .en (bf_lo),
+      .d  ({a_reg[7], b_reg[7], |a_reg[6:0], |b_reg[6:0], k_first_reg}),
+      .q  ({lo_a_e0_reg, lo_b_e0_reg, lo_a_mnz_reg, lo_b_mnz_reg, lo_first_reg})
   );
-
-  always @(posedge s2_gclk) begin
-    s2_first_reg <= k_first_reg;
-    s2_bank_reg  <= k_bank_reg;
-    s2_last_reg  <= k_last_reg;
-    s2_inj_reg   <= k_inj_reg;
-  end
-
-  always @(posedge lo_gclk) begin
-    lo_a_e0_reg  <= a_reg[7];
-    lo_b_e0_reg  <= b_reg[7];
-    lo_a_mnz_reg <= |a_reg[6:0];
-    lo_b_mnz_reg <= |b_reg[6:0];
-    lo_first_reg <= k_first_reg;
-  end
 
   assign a_out        = a_reg;
   assign a_valid_out  = a_valid_reg;

@@ -8,6 +8,18 @@
 `define NH_DEFS_VH
 
 // ---------------------------------------------------------------------------
+// View of the clock-gated registers (nh_cg_reg): the clock gate and a
+// register on its gated clock, or, with NH_CG_REG_SIM_ENABLE defined (the
+// simulation builds of the test suite), the cycle-equivalent enable
+// register.
+// ---------------------------------------------------------------------------
+`ifdef NH_CG_REG_SIM_ENABLE
+`define NH_CG_REG_ENABLE_MODEL 1
+`else
+`define NH_CG_REG_ENABLE_MODEL 0
+`endif
+
+// ---------------------------------------------------------------------------
 // Descriptor geometry: 64 bytes = 16 words of 32 bits, little endian.
 // ---------------------------------------------------------------------------
 `define NH_DESC_BYTES 64
