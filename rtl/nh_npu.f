@@ -105,6 +105,7 @@ rtl/vector/nh_vec_red_fmax.v
 rtl/vector/nh_vec_red_lane.v
 rtl/vector/nh_vec_red_cadd.v
 rtl/vector/nh_vec_red.v
+rtl/vector/nh_vec_rowp.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v

@@ -23,16 +23,14 @@ engine with the elementwise operations CVT, ADD, MUL, AFFINE (with and
 without PCOL), REQUANT, EXP, RECIP, RSQRT, SILU and GELU (through the
 function evaluation unit, SILU and GELU as multi-pass items), the row
 reductions RMAX and RSUM (through the row-reduction
-unit), the FP32 clip, the output stage and row-major and transposed stores;
-see "Function table", "VECTOR commands", "VEC stream engine" and "Function
-evaluation and row reductions" below.
+unit), the row operations SOFTMAX and LAYERNORM (three row passes over A,
+``nh_vec_rowp``), the FP32 clip, the output stage and row-major and
+transposed stores; see "Function table", "VECTOR commands", "VEC stream
+engine", "Function evaluation and row reductions" and "Row operations:
+SOFTMAX and LAYERNORM" below.
 
 Not built in this release:
 
-* the VEC operations SOFTMAX and LAYERNORM (the three row passes). Such a
-  VEC that passes the descriptor and
-  region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
-  fault event and writes nothing;
 * the attention sequencer's port (planned in "Planned: attention sequencer
   port");
 * the importance-table feed from the PV drain (head scores), which belongs to
@@ -72,6 +70,12 @@ nh_vec_store     output slots, store packing and byte masks (row-major and
 nh_vec_eng       VEC stream engine: command fields, the walks of A, B and
                  P, their read port sharing, P gather, join, lane operands,
                  store addresses, poison
+nh_vec_rowp      row-pass controller of SOFTMAX and LAYERNORM (in
+                 ``nh_vec_eng``): pass of the next A vector, row scalars
+                 from the row results, the fnu's row-path requests
+nh_vec_mpass     pass sequencing of the multi-pass items (SILU, GELU, the
+                 row passes): fnu function per pass, re-entry operands,
+                 operand FIFOs
 nh_vec_src       VEC operand reader (three in ``nh_vec_eng``): row walk of
                  one operand through the VEC scratchpad lanes, tag delay
                  lines, response FIFOs, beat output
@@ -511,8 +515,8 @@ one is held). At acceptance it decodes the descriptor:
   the command processor, and a load sets its bits two cycles before its
   completion, so the bits seen are those of every older load. A legal VEC
   whose regions are loaded and whose OP the stream engine runs (CVT, ADD,
-  MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, RMAX, RSUM) is held while
-  ``nh_vec_eng`` runs it ("VEC stream engine" below) and completes one
+  MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU, GELU, RMAX, RSUM, SOFTMAX,
+  LAYERNORM) is held while ``nh_vec_eng`` runs it ("VEC stream engine" below) and completes one
   cycle after its last item's slot is freed, with OK or POISON.
 
 Every other command enters the pipeline as a token in the
@@ -532,7 +536,8 @@ descriptor error          DESC_ERR    ``NH_FLT_DESC``: opcode in bits 7:0, queue
 region never loaded       FTAB        ``NH_FLT_FTAB``: missing regions in bits
                                       3:0, OP in bits 15:8, slot in bits 19:16
 legal VEC, OP not built   NO_ENGINE   ``NH_FLT_DESC`` as for a descriptor error
-                                      (SOFTMAX, LAYERNORM)
+                                      (no such OP in this release: every
+                                      listed OP is built)
 ========================= =========== ==========================================
 
 The engine does not receive the descriptor's address. ``busy`` is high while a
@@ -871,8 +876,8 @@ scratchpad's words are the tighter bound in both configurations).
 ``ws_req`` (with the command's regions: EXP 0001, RECIP 0010, RSQRT 1100)
 pulses when the engine starts, and items enter only while ``ws_ready`` is
 high; ``inv_valid`` pulses with each table load's start with its regions.
-The unit's table read port is wired to ``nh_vec_ftab``; its row path is not
-used (SOFTMAX and LAYERNORM are not built). The POISON item of a function
+The unit's table read port is wired to ``nh_vec_ftab``; its row path serves
+the row scalars of SOFTMAX and LAYERNORM (below). The POISON item of a function
 VEC waits until no looping pass is in flight, so it completes after every
 written vector.
 
@@ -934,9 +939,7 @@ its row in the unit (as its last vector); the results of the rows before it
 are written, that row's result is dropped, and then the POISON item
 completes the command.
 
-Not built: SOFTMAX and LAYERNORM (three passes per row with the row path's
-``recip(l)`` and ``rsqrt(var + EPS)``); such a VEC completes with
-NO_ENGINE.
+SOFTMAX and LAYERNORM: "Row operations: SOFTMAX and LAYERNORM" below.
 
 What was run on the stream engine: Verilator ``-Wall`` and slang on both
 configurations, the format check, ``make syn-block-vec_eng`` and ``make
@@ -968,6 +971,123 @@ and the error bounds) and
 ``test_vec_ops``, ``test_vec_ftab`` and ``test_vec_abort`` still fail (they
 run SOFTMAX or LAYERNORM, known failures), and ``test_vec_drain_wait``
 fails as before (known failure). Not run: the macrocell simulations.
+
+Row operations: SOFTMAX and LAYERNORM
+-------------------------------------
+
+A is read three times per row, with no row buffer: the A reader
+``nh_vec_src`` walks each row three times in a row (``st_rep`` 2: row
+``r``'s words, then the same words again twice, before the row base steps
+by the stride), so the vectors reach the join as pass 1, pass 2 and pass
+3 of row 0, then of row 1, and so on. ``nh_vec_rowp`` counts the passes (a
+vector that ends its row ends the pass), holds the row scalars and says
+when the current pass may go on. Every ``fl`` of "Vector numerics" is one
+operation of the VEC floating-point path ``t = fl(fl(x * m) + a)``, of
+``nh_vec_red``, of the fnu or of ``nh_vec_rowp``'s own FP32 multiplier and
+adder, in the specified order:
+
+========= ====== ===================================== =========================
+Pass      Code   Loop: ``t = fl(fl(x * m) + a)``, then  Specified value
+========= ====== ===================================== =========================
+SOFTMAX 1 6      ``x * SCALE + -0``, register 8 to     ``s``; ``m = max(s)``
+                 ``nh_vec_red`` (MAX)
+SOFTMAX 2 4, 5   ``x * SCALE + (-m)``, fnu PASS;       ``fl(s - m)``; ``e =
+                 ``d * LOG2E + -0``, fnu EXP, result    exp(fl(s - m))``; ``l =
+                 to ``nh_vec_red`` (SUM)                sum(e)``
+SOFTMAX 3 0, 1,  as pass 2, then ``e * rl + -0``, clip  ``t = fl(e * rl)``
+          2      and output stage
+LN 1      --     A's vectors to ``nh_vec_red`` (SUM)   ``mu = fl(sum(x) *
+                 after the input conversion             INV_N)``
+LN 2      4, 5   ``x * 1.0 + (-mu)``, fnu PASS; ``d *   ``d = fl(x - mu)``, ``q
+                 d + -0``, register 8 to ``nh_vec_red`` = fl(d * d)``; ``var =
+                 (SUM)                                  fl(sum(q) * INV_N)``
+LN 3      0, 1,  ``x * 1.0 + (-mu)``, PASS; ``d * rs +  ``t = fl(fl(fl(d * rs) *
+          2      -0``, PASS; ``a * gamma + beta``,      gamma) + beta)``
+                 clip and output stage
+========= ====== ===================================== =========================
+
+The row scalars: SOFTMAX ``-m`` is the MAX result with its sign flipped (the
+unit's results are flushed and canonical, so the flip is the exact
+negation ``fl(s - m) = fl(s + (-m))`` asks for), ``rl = recip(l)`` on the
+fnu's row path; LAYERNORM ``mu = fl(sum * INV_N)`` (``nh_vec_rowp``'s
+``nh_vec_fpmul``, three registers, then the flip), ``var = fl(sum * INV_N)``
+and ``fl(var + EPS)`` (its ``nh_vec_fpadd``, four registers), then
+``rs = rsqrt(fl(var + EPS))`` on the row path. ``x * 1.0`` and ``z + -0``
+are exact (only NaN payloads change), and the loops recompute ``s``, ``e``
+and ``d`` identically in each pass. The pass codes are the item's pass
+field (3 bits) in the metadata; ``nh_vec_mpass`` names the fnu function of
+each code, the re-entry operands (``m``: ``LOG2E``, the fnu's result ``d``
+itself for ``q = fl(d * d)``, the row scalar, ``gamma``; ``a``: ``-0`` or
+``beta``) and whether the item leaves at register 8 or at the fnu's output
+for the reduction unit.
+
+Operands kept for the re-entries. A pass 3 item writes, at its first pass,
+its row scalar (``rl`` or ``rs``) into a third FIFO of ``nh_vec_mpass`` (16
+words of 32 bits) and, for LAYERNORM, its ``gamma`` and ``beta`` vectors
+(the P pairs at ``P_ADDR + 8c``, gathered as for AFFINE with PCOL and paired
+with pass 3 vectors only) into the FIFOs of ``x`` and ``x'``; each re-entry
+reads its own entry in order, so a scalar of the next row can never reach
+an item of this one. Every FIFO pointer restarts at 0 when a command starts
+(the FIFOs are empty then), so an OP that reads only some of the FIFOs
+leaves no pointer behind for the next command.
+
+Order and the reduction unit. A pass waits for its row's scalars (the join
+holds the vector; ``nh_vec_rowp``'s ``go``): pass 2 for ``-m`` or ``-mu``,
+pass 3 for ``rl`` or ``rs``. So a row's pass 3 enters only after its pass 2
+result has left ``nh_vec_red``, and the next row's pass 1 only after that:
+the unit holds at most one row of a row operation, and its input is always
+ready for the vectors that come from the pipeline (they cannot wait; the
+checker ``nh_vec_rowp_chk`` asserts it). Those vectors arrive from register
+8 (SOFTMAX pass 1, LAYERNORM pass 2) or from the fnu's output (SOFTMAX pass
+2, which then does not re-enter, so that cycle is left to the other
+sources), never both in one cycle, with their element count (the item's
+``it_tcnt``) and row end in the metadata; they take the unit's input before
+A's vectors (LAYERNORM pass 1), which wait. The row result's tag (0 pass 1,
+1 pass 2) goes with it to ``nh_vec_rowp``, which takes every result at
+once. Passes 1 and 2 write nothing: their items cost no slot credit, leave
+the pipeline at register 8 and never reach the output stage; only pass 3
+items have row enables, and C's row address steps at the end of a pass 3
+row.
+
+Rates. Pipeline cycles per vector of a row: SOFTMAX 1 + 2 + 3 = 6,
+LAYERNORM 0 + 2 + 3 = 5 (every loop takes register 1 once). The
+scratchpad moves ``3 * a + c`` words per vector (``a``, ``c``: words of one
+A and one C vector; LAYERNORM adds ``VEC_LANES`` words of pairs in pass 3)
+at ``L`` words per cycle, reads and writes together ("Rates" of the VECTOR
+commands). So FP32 to FP32 is bound by the scratchpad (16 cycles per vector
+in the macrocell, 8 in the smallcell, SOFTMAX), INT8 and BF16 rows by the
+pipeline (6 or 5 cycles per vector). Within a pass the items enter back to
+back; between passes a row waits for its scalar: from the pass's last item
+to the next pass's first about ``8 + 7 + log2 N + 2`` cycles (SOFTMAX pass
+1), ``2 * (8 + 11) + 18 + 4 log2 N + 14`` (SOFTMAX pass 2), ``18 + 4 log2 N +
+5`` (LAYERNORM pass 1) and ``8 + 11 + 8 + 18 + 4 log2 N + 22`` (LAYERNORM
+pass 2), ``N`` = ``VEC_LANES``. Rows are not overlapped, so a row costs
+about 6 (5) cycles per vector plus 100 (smallcell) to 120 (macrocell)
+cycles; long rows approach the per-vector rate, short rows are bound by
+these waits. The specification's "one vector per cycle per pass" is met by
+pass 1 only: passes 2 and 3 loop through register 1 two and three times.
+Reaching it would take a multiplier per lane between register 8 and the
+fnu (``fl(d * LOG2E)``, ``fl(d * d)``, ``fl(d * rs)``: one loop less in
+passes 2 and 3; 32 more FP32 multipliers in the macrocell) and overlapping
+the passes of consecutive rows (a second set of row scalars and two rows in
+the reduction unit); neither is built.
+
+Poison. As for the other VEC operations: a poisoned word stops its walk,
+the vector that holds it is not injected (LAYERNORM pass 1: it closes its
+row in ``nh_vec_red``), the other walks are read to their end and dropped,
+and the POISON item enters once no item is in the loops or bound for the
+reduction unit and ``nh_vec_rowp`` has no row request open. Rows before the
+poisoned word's row are written; since every pass reads the whole row, a
+poisoned word of row ``r`` stops the command in pass 1 of row ``r``, so
+nothing of row ``r`` is written. The POISON item's take clears
+``nh_vec_red`` (its abort input), which may hold an open row.
+
+Abort. The pass counter, the scalars and ``nh_vec_rowp``'s FP32 pipeline
+clear in the first cycle, as the walks and the loops do; a row request
+already held for the fnu's row path stays until it is accepted (the row
+path has no abort and its request must be stable), and its result is
+dropped. ``eng_active`` includes a held or open row request, so
+``quiesced`` waits for it.
 
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------
@@ -1607,7 +1727,8 @@ whole (one beat per ``8 / size`` vectors).
 Row reductions. Built as the row reduction unit ``nh_vec_red`` ("Row
 reduction unit" above), which the stream engine instantiates. SOFTMAX and
 LAYERNORM make three passes per row over A (the scratchpad is read three
-times; no row buffer).
+times; no row buffer): built, "Row operations: SOFTMAX and LAYERNORM"
+above.
 
 Planned: attention sequencer port
 ---------------------------------

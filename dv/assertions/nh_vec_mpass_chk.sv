@@ -3,7 +3,9 @@
 // count follows the writes and the last-pass reads and never passes DEPTH;
 // a read takes an entry that was written (the reads of x trail the writes,
 // the reads of x' trail those of x for GELU); a FIFO read happens only for a
-// multi-pass command; the pass numbers stay within the OP's passes.
+// multi-pass command; the pass numbers stay within the OP's passes. Row
+// passes (SOFTMAX, LAYERNORM): only pass 3 items are written, gamma (x) and
+// beta (x') are read together and the scalar FIFO is read only by them.
 module nh_vec_mpass_chk #(
     parameter integer DEPTH = 16,
     parameter integer PS_W  = 3
@@ -13,10 +15,13 @@ module nh_vec_mpass_chk #(
     input logic abort_req,
     input logic k_silu,
     input logic k_gelu,
+    input logic k_smax,
+    input logic k_lnorm,
     input logic inj_valid,
     input logic inj_room,
     input logic rd_x,
     input logic rd_xl,
+    input logic rd_s,
     input logic [$clog2(DEPTH):0] cnt,
     input logic [PS_W-1:0] re_pass,
     input logic rn_valid
@@ -48,7 +53,7 @@ module nh_vec_mpass_chk #(
     if (rst || abort_req) begin
       x_held <= '0;
     end else begin
-      x_held <= x_held + CNT_W'(inj_valid && k_gelu) - CNT_W'(rd_x);
+      x_held <= x_held + CNT_W'(inj_valid && (k_gelu || k_lnorm)) - CNT_W'(rd_x);
     end
   end
 
@@ -56,7 +61,8 @@ module nh_vec_mpass_chk #(
   assert property (@(posedge clk) disable iff (!rst_seen || rst) inj_valid |-> inj_room);
 
   a_inj_mp :
-  assert property (@(posedge clk) disable iff (!rst_seen || rst) inj_valid |-> k_silu || k_gelu);
+  assert property (@(posedge clk) disable iff (!rst_seen || rst)
+      inj_valid |-> k_silu || k_gelu || k_smax || k_lnorm);
 
   a_cnt_max :
   assert property (@(posedge clk) disable iff (!rst_seen || rst) cnt <= CNT_W'(DEPTH));
@@ -88,7 +94,15 @@ module nh_vec_mpass_chk #(
 
   a_rd_mp :
   assert property (@(posedge clk) disable iff (!rst_seen || rst)
-      (rd_x || rd_xl) |-> rn_valid && (k_silu || k_gelu));
+      (rd_x || rd_xl) |-> rn_valid && (k_silu || k_gelu || k_smax || k_lnorm));
+
+  // LAYERNORM reads gamma and beta of an item in one cycle.
+  a_rd_gb :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst) k_lnorm |-> rd_x == rd_xl);
+
+  a_rd_s :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst)
+      rd_s |-> rn_valid && (k_smax || k_lnorm));
 
   // The re-entry after a read of x' is the OP's last pass.
   a_pass_range :

@@ -45,7 +45,7 @@ ELEMENTWISE_LIMIT = 0x10  # OP below: elementwise
 # page, "VECTOR commands"); every other legal VEC completes with NO_ENGINE.
 # TRANSPOSE is a field of these operations, not an operation of its own.
 VEC_OPS_BUILT = frozenset({"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP", "RSQRT",
-                           "SILU", "GELU", "RMAX", "RSUM"})
+                           "SILU", "GELU", "RMAX", "RSUM", "SOFTMAX", "LAYERNORM"})
 
 
 def _code(value, names):

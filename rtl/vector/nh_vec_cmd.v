@@ -144,6 +144,7 @@ module nh_vec_cmd #(
       `NH_VOP_EXP, `NH_VOP_RECIP, `NH_VOP_RSQRT: vop_built = 1'b1;
       `NH_VOP_SILU, `NH_VOP_GELU: vop_built = 1'b1;
       `NH_VOP_RMAX, `NH_VOP_RSUM: vop_built = 1'b1;
+      `NH_VOP_SOFTMAX, `NH_VOP_LAYERNORM: vop_built = 1'b1;
       default: vop_built = 1'b0;
     endcase
   end

@@ -1,12 +1,14 @@
 // nh_vec_eng: VEC stream engine (operand walks, vector join, item store info).
 // Function: runs one VEC of CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP,
-// RSQRT, SILU, GELU, RMAX or RSUM. It walks A, B (tensor or row 0 for every row) and the
+// RSQRT, SILU, GELU, RMAX, RSUM, SOFTMAX or LAYERNORM. It walks A, B (tensor or row 0 for every row) and the
 // per-column records P (AFFINE with PCOL, REQUANT) with one nh_vec_src each,
 // forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt) and
 // gathers the P vectors of one A vector. Elementwise: one item per A vector,
 // per lane x and m, a of t = fl(fl(x * m) + a) (a function's first pass:
 // its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
-// nh_vec_red and each row result is an item of one element. Items carry
+// nh_vec_red and each row result is an item of one element. SOFTMAX,
+// LAYERNORM: A is walked three times per row; nh_vec_rowp names the pass
+// and forms the row scalars from the row results. Items carry
 // row addresses, column counts (or the transposed base) and completion. The
 // walks share each lane's operand read port of nh_vec_store in turns. A
 // poisoned word stops the items: the other walks are read to their end and
@@ -100,6 +102,31 @@ module nh_vec_eng #(
     // Multi-pass function items: SILU (three passes), GELU (six passes)
     output reg k_silu,
     output reg k_gelu,
+    // Row operations: SOFTMAX, LAYERNORM; an item's pass code (nh_vec_mpass),
+    // whether it writes no slot (passes 1 and 2), and the operands of its
+    // re-entries: the row scalar (rl or rs) and LAYERNORM's gamma and beta
+    output reg k_smax,
+    output reg k_lnorm,
+    output wire [2:0] it_pass,
+    output wire it_nowr,
+    output wire it_rend,
+    output wire [31:0] it_s,
+    output reg [VEC_LANES*32-1:0] it_g,
+    output reg [VEC_LANES*32-1:0] it_b,
+    // Pipeline results to the reduction unit (row passes; always taken):
+    // elements below pr_tcnt, row end, MAX (SOFTMAX pass 1) or SUM
+    input wire pr_valid,
+    input wire [VEC_LANES*32-1:0] pr_data,
+    input wire [TC_W-1:0] pr_tcnt,
+    input wire pr_last,
+    input wire pr_max,
+    // Function evaluation unit's row path
+    output wire row_valid,
+    input wire row_ready,
+    output wire [`NH_FNU_FN_W-1:0] row_fn,
+    output wire [31:0] row_x,
+    input wire row_out_valid,
+    input wire [31:0] row_out_y,
     // Byte address of the first poisoned word (valid with a POISON item)
     output wire [`NH_FLT_INFO_W-1:0] pois_info
 );
@@ -147,6 +174,7 @@ module nh_vec_eng #(
   wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT) ||
       d_mp;
   wire d_red = (d_op == `NH_VOP_RMAX) || (d_op == `NH_VOP_RSUM);
+  wire d_row = (d_op == `NH_VOP_SOFTMAX) || (d_op == `NH_VOP_LAYERNORM);
   // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
   // to FP32 without the clip
   wire d_pass = ((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
@@ -172,6 +200,7 @@ module nh_vec_eng #(
   reg k_rq;
   reg k_red;
   reg k_rmax;
+  reg k_row;
 
   always @(posedge clk) begin
     if (eng_load) begin
@@ -201,7 +230,7 @@ module nh_vec_eng #(
   wire op_aff = op_reg == `NH_VOP_AFFINE;
   wire op_exp = op_reg == `NH_VOP_EXP;
   wire use_b = op_add || op_mul;
-  wire use_p = (op_aff && pcol_reg) || k_rq;
+  wire use_p = (op_aff && pcol_reg) || k_rq || k_lnorm;
 
   // Output stage constants (as nh_vec_param forms them for a tile): values in
   // the output's signedness, 10 bits; thresholds 2 * (HI - ZP) + 1 and
@@ -262,6 +291,9 @@ module nh_vec_eng #(
           ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);
       k_silu <= d_op == `NH_VOP_SILU;
       k_gelu <= d_op == `NH_VOP_GELU;
+      k_smax <= d_op == `NH_VOP_SOFTMAX;
+      k_lnorm <= d_op == `NH_VOP_LAYERNORM;
+      k_row <= d_row;
     end
   end
 
@@ -347,6 +379,7 @@ module nh_vec_eng #(
           .st_stride    (s_stride[si*WADDR_W+:WADDR_W]),
           .st_rows      (rows_reg),
           .st_nwr       (s_nwr[si*17+:17]),
+          .st_rep       ((si == 0) && k_row ? 2'd2 : 2'd0),
           .idle         (s_idle[si]),
           .srd_valid    (s_srd_valid[si*L+:L]),
           .srd_addr     (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
@@ -557,20 +590,74 @@ module nh_vec_eng #(
   end
 
   // -------------------------------------------------------------------------
-  // Join: one item per A vector with its B vector and its P vectors
+  // Row passes (SOFTMAX, LAYERNORM): the pass of the next A vector, whether
+  // its row scalars are ready, and the scalars
   // -------------------------------------------------------------------------
+  localparam [1:0] RP1 = 2'd0;
+  localparam [1:0] RP3 = 2'd2;
+  localparam [2:0] PS_ROW_P1 = 3'd6;
+  localparam [2:0] PS_ROW_P2 = 3'd4;
+  localparam [2:0] PS_ROW_P3 = 3'd0;
+  wire [1:0] rp_pass;
+  wire rp_go;
+  wire [31:0] rp_neg_c;
+  wire rp_adv;
+  wire rp_busy;
+  wire red_out_valid;
+  wire [31:0] red_out_value;
+  wire red_out_tag;
   reg run_reg;
   reg pois_reg;
+  // LAYERNORM's pass 1 goes to the reduction unit; every other pass is items
+  wire rp_red = k_lnorm && (rp_pass == RP1);
+  // The item writes slots: every OP but the row passes 1 and 2
+  wire it_wr = !k_row || (rp_pass == RP3);
+
+  nh_vec_rowp u_rowp (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .start        (eng_start),
+      .k_smax       (k_smax),
+      .k_lnorm      (k_lnorm),
+      .k_inv_n      (scale_reg),
+      .k_eps        (bias_reg),
+      .adv          (rp_adv),
+      .stop         (pois_reg),
+      .pass         (rp_pass),
+      .go           (rp_go),
+      .neg_c        (rp_neg_c),
+      .s_row        (it_s),
+      .rr_valid     (k_row && red_out_valid),
+      .rr_tag       (red_out_tag),
+      .rr_value     (red_out_value),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_fn       (row_fn),
+      .row_x        (row_x),
+      .row_out_valid(row_out_valid),
+      .row_out_y    (row_out_y),
+      .busy         (rp_busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Join: one item per A vector with its B vector and its P vectors
+  // -------------------------------------------------------------------------
   reg [NS-1:0] end_reg;
   reg [WADDR_W-1:0] pois_word_reg;
+  // P pairs with LAYERNORM's pass 3 only
+  wire p_now = use_p && (!k_row || (rp_pass == RP3));
   wire a_v = c_valid[0];
   wire b_v = c_valid[1] || !use_b;
-  wire p_v = pfull_reg || !use_p;
+  wire p_v = pfull_reg || !p_now;
   wire a_p = c_poison[0];
   wire b_p = use_b && c_poison[1];
-  wire p_p = use_p && ppois_reg;
-  // A function item waits for the working set of its regions.
-  wire join_v = run_reg && !pois_reg && !k_red && a_v && b_v && p_v && (!k_fn || ws_ready);
+  wire p_p = p_now && ppois_reg;
+  // A function item waits for the working set of its regions, a row pass
+  // for its row scalars.
+  wire ws_ok = !(k_fn || k_row) || ws_ready;
+  wire join_v = run_reg && !pois_reg && !k_red && !rp_red && a_v && b_v && p_v && ws_ok &&
+      (!k_row || rp_go);
   wire join_pois = a_p || b_p || p_p;
   wire pois_hit_j = join_v && join_pois && !abort_req;
   // The item that ends the command with POISON (for RMAX and RSUM once the
@@ -580,9 +667,12 @@ module nh_vec_eng #(
   wire take_end = it_take && it_end && !abort_req;
 
   // -------------------------------------------------------------------------
-  // Row reductions (RMAX, RSUM): A's vectors go to nh_vec_red; its row
-  // results are the items (one element, column 0 of C). A poisoned vector
-  // closes its row in the unit; that row's result is dropped.
+  // Row reductions (RMAX, RSUM, LAYERNORM's pass 1): A's vectors go to
+  // nh_vec_red; RMAX and RSUM row results are the items (one element, column
+  // 0 of C). A poisoned vector closes its row in the unit; that row's result
+  // is dropped. The row passes' pipeline results (pr_*) take the unit's
+  // input before A: rows are in order and the unit holds one row at a time
+  // then, so its input is ready for them (asserted).
   // -------------------------------------------------------------------------
   reg rfirst_reg;
   reg [15:0] rfed_reg;
@@ -590,21 +680,27 @@ module nh_vec_eng #(
   reg [15:0] prow_reg;
   wire red_idle;
   wire red_in_ready;
-  wire red_out_valid;
-  wire [31:0] red_out_value;
-  // Rows leave in order: the tag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire red_out_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire red_in_valid = run_reg && k_red && !pois_reg && c_valid[0];
-  wire red_take = red_in_valid && red_in_ready && !abort_req;
+  wire cr_valid = run_reg && (k_red || rp_red) && !pois_reg && c_valid[0];
+  wire red_in_valid = pr_valid || cr_valid;
+  wire red_take = cr_valid && !pr_valid && red_in_ready && !abort_req;
   wire red_row_end = c_row_end[0] || c_poison[0];
   wire pois_hit_r = red_take && c_poison[0];
   wire pois_hit = pois_hit_j || pois_hit_r;
   wire red_pre = k_red && run_reg && red_out_valid && (!pois_reg || (rres_reg < prow_reg));
   wire red_drop = k_red && pois_reg && red_out_valid && (rres_reg == prow_reg) && !abort_req;
-  wire red_out_ready = (take_n && k_red) || red_drop;
+  wire red_out_ready = (take_n && k_red) || red_drop || k_row;
   assign it_end = pois_reg && (!k_red || (rres_reg > prow_reg));
+  // A poisoned row operation leaves rows open in the unit: it is cleared
+  // when the POISON item is taken (its in-flight items have left by then).
+  wire red_clr = take_end && k_row;
+  reg [VL-1:0] pr_en;
+  integer pe;
+
+  always @* begin
+    for (pe = 0; pe < VL; pe = pe + 1) begin
+      pr_en[pe] = pe < pr_tcnt;
+    end
+  end
 
   nh_vec_red #(
       .LANES(VEC_LANES),
@@ -612,33 +708,41 @@ module nh_vec_eng #(
   ) u_red (
       .clk      (clk),
       .rst      (rst),
-      .abort_req(abort_req),
+      .abort_req(abort_req || red_clr),
       .idle     (red_idle),
       .in_valid (red_in_valid),
       .in_ready (red_in_ready),
-      .in_op    (k_rmax),
+      .in_op    (pr_valid ? pr_max : k_rmax),
       .in_first (rfirst_reg),
-      .in_last  (red_row_end),
-      .in_en    (c_en[0+:VL]),
-      .in_data  (c_data[0+:VL*32]),
-      .in_tag   (1'b0),
+      .in_last  (pr_valid ? pr_last : red_row_end),
+      .in_en    (pr_valid ? pr_en : c_en[0+:VL]),
+      .in_data  (pr_valid ? pr_data : c_data[0+:VL*32]),
+      .in_tag   (pr_valid && !pr_max),
       .out_valid(red_out_valid),
       .out_ready(red_out_ready),
       .out_value(red_out_value),
       .out_tag  (red_out_tag)
   );
 
+  wire pr_take = pr_valid && !abort_req;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start || red_clr) begin
+      rfirst_reg <= 1'b1;
+    end else if (pr_take) begin
+      rfirst_reg <= pr_last;
+    end else if (red_take) begin
+      rfirst_reg <= red_row_end;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || abort_req || eng_start) begin
-      rfirst_reg <= 1'b1;
       rfed_reg <= 16'd0;
       rres_reg <= 16'd0;
     end else begin
-      if (red_take) begin
-        rfirst_reg <= red_row_end;
-        if (red_row_end && !c_poison[0]) begin
-          rfed_reg <= rfed_reg + 16'd1;
-        end
+      if (red_take && red_row_end && !c_poison[0]) begin
+        rfed_reg <= rfed_reg + 16'd1;
       end
       if (red_out_valid && red_out_ready) begin
         rres_reg <= rres_reg + 16'd1;
@@ -654,10 +758,13 @@ module nh_vec_eng #(
     end
   end
 
+  // The A vector that ends a pass-row: an item's, or LAYERNORM pass 1's
+  assign rp_adv = k_row && ((take_n && c_row_end[0]) || (red_take && red_row_end));
+
   // After a poisoned item every walk is read to its end and dropped.
   wire [NS-1:0] s_have = {pfull_reg, c_valid[1], c_valid[0]};
   wire [NS-1:0] drain_pop = {NS{pois_reg}} & ~end_reg & s_have;
-  wire [NS-1:0] pop = ({NS{(take_n && !k_red) || pois_hit_j}} & {use_p, use_b, 1'b1}) |
+  wire [NS-1:0] pop = ({NS{(take_n && !k_red) || pois_hit_j}} & {p_now, use_b, 1'b1}) |
       {2'b00, red_take} | (drain_pop & {NS{!abort_req}});
   wire [NS-1:0] pop_last = {plast_reg, c_last[1], c_last[0]};
   assign p_pop = pop[2];
@@ -697,30 +804,42 @@ module nh_vec_eng #(
   end
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
-  assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy) :
+  assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy && !rp_busy) :
       (k_red ? red_pre : (join_v && !join_pois)));
-  assign it_p1 = k_fn && !it_end;
-  assign ws_req = eng_start && k_fn;
-  assign ws_regions = (k_silu || k_gelu) ? 4'b0011 :
-      (op_exp ? 4'b0001 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100));
-  assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : c_last[0]);
+  assign it_p1 = !it_end && (k_row ? (rp_pass != RP1) : k_fn);
+  assign it_pass = (!k_row || it_end) ? PS_ROW_P3 : ((rp_pass == RP1) ? PS_ROW_P1 :
+      ((rp_pass == RP3) ? PS_ROW_P3 : PS_ROW_P2));
+  assign it_nowr = !it_end && !it_wr;
+  assign it_rend = c_row_end[0];
+  assign ws_req = eng_start && (k_fn || k_row);
+  assign ws_regions = (k_silu || k_gelu) ? 4'b0011 : ((op_exp || k_smax) ? 4'b0001 :
+      (k_lnorm ? 4'b0000 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100)));
+  assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : (c_last[0] && it_wr));
   assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
-  assign eng_active = run_reg || !(&s_idle) || !red_idle;
+  assign eng_active = run_reg || !(&s_idle) || !red_idle || rp_busy;
 
   // -------------------------------------------------------------------------
   // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
   // record (bias, multiplier, shift)
   // -------------------------------------------------------------------------
   wire [NPV*VL*32-1:0] pflat = {pbuf_reg[3], pbuf_reg[2], pbuf_reg[1], pbuf_reg[0]};
+  // SOFTMAX: s = fl(x * SCALE), then fl(s - m); LAYERNORM: fl(x - mu)
+  wire [31:0] row_m = k_smax ? scale_reg : FP_ONE;
+  wire [31:0] row_a = (k_smax && (rp_pass == RP1)) ? FP_NZERO : rp_neg_c;
   integer e;
 
   always @* begin
     for (e = 0; e < VL; e = e + 1) begin
       it_x[e*32+:32] = (k_red && (e == 0)) ? red_out_value : c_data[e*32+:32];
       it_shift[e*6+:6] = (|pflat[(4*e+2)*32+6+:2]) ? 6'd63 : pflat[(4*e+2)*32+:6];
+      it_g[e*32+:32] = pflat[(2*e)*32+:32];
+      it_b[e*32+:32] = pflat[(2*e+1)*32+:32];
       if (k_rq) begin
         it_m[e*32+:32] = pflat[(4*e+1)*32+:32];
         it_a[e*32+:32] = pflat[(4*e)*32+:32];
+      end else if (k_row) begin
+        it_m[e*32+:32] = row_m;
+        it_a[e*32+:32] = row_a;
       end else if (op_aff) begin
         it_m[e*32+:32] = pcol_reg ? pflat[(2*e)*32+:32] : scale_reg;
         it_a[e*32+:32] = pcol_reg ? pflat[(2*e+1)*32+:32] : bias_reg;
@@ -749,7 +868,6 @@ module nh_vec_eng #(
       end
     end
   end
-
   // -------------------------------------------------------------------------
   // Store information: row of C, first column of the vector; the vector's
   // elements are RPV rows of ARRAY_COLS lanes for the store
@@ -767,8 +885,11 @@ module nh_vec_eng #(
       ccol_reg <= {CC_W{1'b0}};
       cbyte_reg <= {CB_W{1'b0}};
     end else if (take_n) begin
+      // Every pass-row walks the columns; only written rows step C's row.
       if (c_row_end[0] || k_red) begin
-        crow_reg <= crow_reg + c_stride_reg;
+        if (it_wr) begin
+          crow_reg <= crow_reg + c_stride_reg;
+        end
         ccol_reg <= {CC_W{1'b0}};
         cbyte_reg <= {CB_W{1'b0}};
       end else begin
@@ -808,7 +929,9 @@ module nh_vec_eng #(
     end else if (take_n) begin
       if (c_row_end[0] || k_red) begin
         tcol_reg <= c_word_reg;
-        trow_reg <= trow_reg + o_bytes;
+        if (it_wr) begin
+          trow_reg <= trow_reg + o_bytes;
+        end
       end else begin
         tcol_reg <= tcol_reg + (c_stride_reg << VL_LOG);
       end
@@ -839,7 +962,7 @@ module nh_vec_eng #(
       end else begin : g_rk
         assign it_row_word[r*WADDR_W+:WADDR_W] = crow_reg + r_byte[3+:WADDR_W];
       end
-      assign it_row_en[r] = !it_end && (rem > R_LO);
+      assign it_row_en[r] = !it_end && it_wr && (rem > R_LO);
       assign it_cols[r*COLS_W+:COLS_W] = (rem >= R_HI) ? AC_C : r_rem[COLS_W-1:0];
     end
   endgenerate

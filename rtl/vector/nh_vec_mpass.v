@@ -9,12 +9,19 @@
 // d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, then
 // t = y. x' is x, or -0 for x = -inf (the specified -0 result). Two FIFOs
 // (nh_ram_1r1w, DEPTH vectors) keep x and x' of every SILU or GELU item
-// from its first pass to the re-entries that take them.
-// Handshakes: inj_valid only while inj_room; a FIFO read is issued by
+// from its first pass to the re-entries that take them. Row passes
+// (SOFTMAX, LAYERNORM; pass codes 6: pass 1, 4 and 5: pass 2, 0 to 2: pass
+// 3): SOFTMAX s = fl(x * SCALE) (6, to nh_vec_red from register 8); d =
+// fl(s - m) (4, 0: PASS), t = fl(d * LOG2E) (5, 1: EXP), e to nh_vec_red
+// from the fnu (5) or y = fl(e * rl) (2). LAYERNORM d = fl(x - mu) (4, 0:
+// PASS), q = fl(d * d) (5, to nh_vec_red), fl(d * rs) (1: PASS), fl(fl(a *
+// gamma) + beta) (2). A pass 3 item keeps its scalar (rl or rs) and gamma
+// and beta in the FIFOs (a third FIFO of one word for the scalar).
+// Handshakes: inj_valid only while inj_room (every VEC item); a FIFO read is issued by
 // rn_valid in the cycle before the re-entry, whose operands are then valid.
 // Latency: re_m and re_a one cycle after rn_valid; fn8, re_pass and re_p1
 // combinational from flops.
-// Abort: both FIFOs empty in the first cycle.
+// Abort: the FIFOs empty in the first cycle.
 `include "nh_defs.vh"
 
 module nh_vec_mpass #(
@@ -25,18 +32,42 @@ module nh_vec_mpass #(
     input wire clk,
     input wire rst,
     input wire abort_req,
+    // Start of a command: the FIFOs are empty; every pointer restarts at 0
+    // (an OP that skips a FIFO's read would leave its pointer behind)
+    input wire cmd_start,
     // Command constants: the OP (SILU, GELU or a one-loop function) and the
     // one-loop function's fnu code
     input wire k_silu,
     input wire k_gelu,
     input wire [`NH_FNU_FN_W-1:0] k_fnc,
-    // First pass of a SILU or GELU item entering register 1 with x
+    input wire k_smax,
+    input wire k_lnorm,
+    // An item entering register 1 with its pass code and x, the row scalar,
+    // gamma and beta (a SILU or GELU item, or a row pass 3 item, is written)
     input wire inj_valid,
+    input wire [PS_W-1:0] inj_pass,
     input wire [LANES*32-1:0] inj_x,
+    input wire [31:0] inj_s,
+    input wire [LANES*32-1:0] inj_g,
+    input wire [LANES*32-1:0] inj_b,
     output wire inj_room,
-    // Pass of the item in register 8 and its fnu function
+    // Pass of the item in register 8, its fnu function, and whether it leaves
+    // there for the reduction unit
     input wire [PS_W-1:0] p8_pass,
     output reg [`NH_FNU_FN_W-1:0] fn8,
+    output wire red8,
+    // The entering item, and the re-entering one, leave at register 8 for
+    // the reduction unit
+    output wire inj_red8,
+    output wire re_red8,
+    // Pass of the item at the fnu's output, and of the one a cycle before it:
+    // its result goes to the reduction unit instead of re-entering
+    input wire [PS_W-1:0] fo_pass,
+    input wire [PS_W-1:0] fp_pass,
+    output wire redf,
+    output wire redf_next,
+    // The fnu's result (LAYERNORM's q = fl(d * d) takes d as m too)
+    input wire [LANES*32-1:0] re_y,
     // Re-entry due in the next cycle, with the pass of the item that loops
     input wire rn_valid,
     input wire [PS_W-1:0] rn_pass,
@@ -56,12 +87,15 @@ module nh_vec_mpass #(
   localparam [31:0] FP_ONE = 32'h3F80_0000;
   localparam [31:0] FP_NZERO = 32'h8000_0000;
   localparam [31:0] FP_NLOG2E = 32'hBFB8_AA3B;
+  localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
   localparam [PS_W-1:0] PS_1 = 1;
   localparam [PS_W-1:0] PS_2 = 2;
   localparam [PS_W-1:0] PS_3 = 3;
   localparam [PS_W-1:0] PS_4 = 4;
   localparam [PS_W-1:0] PS_5 = 5;
+  localparam [PS_W-1:0] PS_6 = 6;
+  localparam [PS_W-1:0] PS_0 = 0;
 
   generate
     if (LANES < 1 || DEPTH < 2 || (1 << PTR_W) != DEPTH || PS_W < 3) begin : g_param_check
@@ -70,12 +104,26 @@ module nh_vec_mpass #(
   endgenerate
 
   // Last pass of the OP (the one that goes on to the output stage)
-  wire [PS_W-1:0] last_pass = k_gelu ? PS_5 : (k_silu ? PS_2 : PS_1);
+  wire k_row = k_smax || k_lnorm;
+  wire [PS_W-1:0] last_pass = k_gelu ? PS_5 : ((k_silu || k_row) ? PS_2 : PS_1);
+
+  // Row passes: items that leave at register 8 or at the fnu's output for
+  // the reduction unit
+  assign red8 = (k_row && (p8_pass == PS_6)) || (k_lnorm && (p8_pass == PS_5));
+  assign inj_red8 = (k_row && (inj_pass == PS_6)) || (k_lnorm && (inj_pass == PS_5));
+  assign re_red8 = (k_row && (re_pass == PS_6)) || (k_lnorm && (re_pass == PS_5));
+  assign redf = k_smax && (fo_pass == PS_5);
+  assign redf_next = k_smax && (fp_pass == PS_5);
 
   // fnu function of the pass in register 8
   always @* begin
     fn8 = k_fnc;
-    if (k_silu) begin
+    if (k_row) begin
+      fn8 = `NH_FNU_PASS;
+      if (k_smax && ((p8_pass == PS_1) || (p8_pass == PS_5))) begin
+        fn8 = `NH_FNU_EXP;
+      end
+    end else if (k_silu) begin
       fn8 = (p8_pass == {PS_W{1'b0}}) ? `NH_FNU_EXP : `NH_FNU_RECIP;
     end else if (k_gelu) begin
       fn8 = `NH_FNU_PASS;
@@ -88,7 +136,10 @@ module nh_vec_mpass #(
   end
 
   assign re_pass = re_pass_in + PS_1;
-  assign re_p1 = re_pass != last_pass;
+  // Row passes loop again after passes 1 (to 2) and SOFTMAX 5 (to the
+  // reduction unit)
+  assign re_p1 = k_row ? ((re_pass == PS_1) || (k_smax && (re_pass == PS_5))) :
+      (re_pass != last_pass);
 
   // -------------------------------------------------------------------------
   // FIFOs of x (GELU's z pass) and x' (the last pass of SILU and GELU).
@@ -98,11 +149,16 @@ module nh_vec_mpass #(
   // reaches an entry still to be read.
   // -------------------------------------------------------------------------
   wire [PS_W-1:0] rn_next = rn_pass + PS_1;
-  wire rd_x = rn_valid && k_gelu && (rn_next == PS_2);
-  wire rd_xl = rn_valid && (k_silu || k_gelu) && (rn_next == last_pass);
+  // A row pass 3 item reads gamma (x) and beta (x') at its last re-entry,
+  // its scalar at the re-entry that takes it (LAYERNORM 1, SOFTMAX 2).
+  wire rd_x = rn_valid && (k_gelu || k_lnorm) && (rn_next == PS_2);
+  wire rd_xl = rn_valid && (k_silu || k_gelu || k_row) && (rn_next == last_pass);
+  wire rd_s = rn_valid && ((k_smax && (rn_next == PS_2)) || (k_lnorm && (rn_next == PS_1)));
+  wire inj_w = inj_valid && (k_silu || k_gelu || (k_row && (inj_pass == PS_0)));
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rx_ptr_reg;
   reg [PTR_W-1:0] rl_ptr_reg;
+  reg [PTR_W-1:0] rs_ptr_reg;
   reg [CNT_W-1:0] cnt_reg;
   reg [CNT_W-1:0] cnt_next;
 
@@ -110,22 +166,23 @@ module nh_vec_mpass #(
 
   always @* begin
     cnt_next = cnt_reg;
-    if (inj_valid && !rd_xl) begin
+    if (inj_w && !rd_xl) begin
       cnt_next = cnt_reg + CNT_ONE;
-    end else if (!inj_valid && rd_xl) begin
+    end else if (!inj_w && rd_xl) begin
       cnt_next = cnt_reg - CNT_ONE;
     end
   end
 
   always @(posedge clk) begin
-    if (rst || abort_req) begin
+    if (rst || abort_req || cmd_start) begin
       wr_ptr_reg <= {PTR_W{1'b0}};
       rx_ptr_reg <= {PTR_W{1'b0}};
       rl_ptr_reg <= {PTR_W{1'b0}};
+      rs_ptr_reg <= {PTR_W{1'b0}};
       cnt_reg <= {CNT_W{1'b0}};
     end else begin
       cnt_reg <= cnt_next;
-      if (inj_valid) begin
+      if (inj_w) begin
         wr_ptr_reg <= wr_ptr_reg + PTR_ONE;
       end
       if (rd_x) begin
@@ -133,6 +190,9 @@ module nh_vec_mpass #(
       end
       if (rd_xl) begin
         rl_ptr_reg <= rl_ptr_reg + PTR_ONE;
+      end
+      if (rd_s) begin
+        rs_ptr_reg <= rs_ptr_reg + PTR_ONE;
       end
     end
   end
@@ -148,6 +208,10 @@ module nh_vec_mpass #(
 
   wire [LANES*32-1:0] x_rd;
   wire [LANES*32-1:0] xl_rd;
+  wire [31:0] s_rd;
+  // LAYERNORM keeps gamma in the FIFO of x and beta in that of x'
+  wire [LANES*32-1:0] x_wd = k_lnorm ? inj_g : inj_x;
+  wire [LANES*32-1:0] xl_wd = k_lnorm ? inj_b : inj_xl;
 
   nh_ram_1r1w #(
       .WORDS(DEPTH),
@@ -155,9 +219,9 @@ module nh_vec_mpass #(
   ) u_x_fifo (
       .clk    (clk),
       .rst    (rst),
-      .wr_en  (inj_valid && k_gelu),
+      .wr_en  (inj_w && (k_gelu || k_lnorm)),
       .wr_addr(wr_ptr_reg),
-      .wr_data(inj_x),
+      .wr_data(x_wd),
       .rd_en  (rd_x),
       .rd_addr(rx_ptr_reg),
       .rd_data(x_rd)
@@ -169,12 +233,26 @@ module nh_vec_mpass #(
   ) u_xl_fifo (
       .clk    (clk),
       .rst    (rst),
-      .wr_en  (inj_valid),
+      .wr_en  (inj_w && !k_smax),
       .wr_addr(wr_ptr_reg),
-      .wr_data(inj_xl),
-      .rd_en  (rd_xl),
+      .wr_data(xl_wd),
+      .rd_en  (rd_xl && !k_smax),
       .rd_addr(rl_ptr_reg),
       .rd_data(xl_rd)
+  );
+
+  nh_ram_1r1w #(
+      .WORDS(DEPTH),
+      .W    (32)
+  ) u_s_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .wr_en  (inj_w && k_row),
+      .wr_addr(wr_ptr_reg),
+      .wr_data(inj_s),
+      .rd_en  (rd_s),
+      .rd_addr(rs_ptr_reg),
+      .rd_data(s_rd)
   );
 
   // -------------------------------------------------------------------------
@@ -184,7 +262,16 @@ module nh_vec_mpass #(
   always @* begin
     re_m = {LANES{FP_ONE}};
     re_a = {LANES{FP_NZERO}};
-    if (k_silu || k_gelu) begin
+    if (k_row) begin
+      if (re_pass == PS_2) begin
+        re_m = k_lnorm ? x_rd : {LANES{s_rd}};
+        re_a = k_lnorm ? xl_rd : {LANES{FP_NZERO}};
+      end else if (re_pass == PS_5) begin
+        re_m = k_lnorm ? re_y : {LANES{FP_LOG2E}};
+      end else begin
+        re_m = k_lnorm ? {LANES{s_rd}} : {LANES{FP_LOG2E}};
+      end
+    end else if (k_silu || k_gelu) begin
       if (re_pass == last_pass) begin
         re_m = xl_rd;
       end else if (k_silu || (re_pass == PS_4)) begin

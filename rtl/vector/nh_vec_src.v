@@ -1,6 +1,7 @@
 // nh_vec_src: operand reader of the VEC stream engine (one operand tensor).
 // Function: walks ROWS rows of NWR scratchpad words each (row r starts at
-// word BASE + r*STRIDE, modulo the scratchpad) through the L VEC scratchpad
+// word BASE + r*STRIDE, modulo the scratchpad), each row REP + 1 times in
+// a row (the row passes of SOFTMAX and LAYERNORM), through the L VEC scratchpad
 // lanes: lane j reads words j, j + L, j + 2L, ... of every row, each lane
 // with its own row and word counters, so a lane held by a bank conflict does
 // not stop the others. Each lane's responses go into a DEPTH-entry FIFO; a
@@ -40,6 +41,8 @@ module nh_vec_src #(
     input wire [WADDR_W-1:0] st_stride,
     input wire [15:0] st_rows,
     input wire [16:0] st_nwr,
+    // Reads of each row minus one (0: once; 2: the three row passes)
+    input wire [1:0] st_rep,
     // No walk, no taken read, no read in flight
     output wire idle,
     // Read requests into the store's request registers, per lane
@@ -100,6 +103,7 @@ module nh_vec_src #(
   reg [WADDR_W-1:0] stride_reg;
   reg [15:0] rows_reg;
   reg [WIX_W-1:0] nwr_reg;
+  reg [1:0] rep_reg;
   wire go = start && idle && !abort_req;
   wire pop;
   wire pop_end;
@@ -129,6 +133,7 @@ module nh_vec_src #(
       stride_reg <= st_stride;
       rows_reg <= st_rows;
       nwr_reg <= {1'b0, st_nwr};
+      rep_reg <= st_rep;
     end
   end
 
@@ -137,9 +142,12 @@ module nh_vec_src #(
   // -------------------------------------------------------------------------
   reg [15:0] crow_reg;
   reg [WIX_W-1:0] cbeat_reg;
+  reg [1:0] crep_reg;
   wire [WIX_W-1:0] cbeat_end = cbeat_reg + L_WIX;
   wire crow_end = cbeat_end >= nwr_reg;
-  wire clast = crow_end && (crow_reg == rows_reg - ROW_ONE);
+  // The row steps after its last repetition.
+  wire crep_last = crep_reg == rep_reg;
+  wire clast = crow_end && crep_last && (crow_reg == rows_reg - ROW_ONE);
 
   wire [L-1:0] lane_in_beat;
   wire [L-1:0] fifo_has;
@@ -156,9 +164,13 @@ module nh_vec_src #(
     if (rst || go) begin
       crow_reg <= 16'd0;
       cbeat_reg <= {WIX_W{1'b0}};
+      crep_reg <= 2'd0;
     end else if (pop) begin
-      crow_reg <= crow_end ? crow_reg + ROW_ONE : crow_reg;
+      crow_reg <= (crow_end && crep_last) ? crow_reg + ROW_ONE : crow_reg;
       cbeat_reg <= crow_end ? {WIX_W{1'b0}} : cbeat_end;
+      if (crow_end) begin
+        crep_reg <= crep_last ? 2'd0 : crep_reg + 2'd1;
+      end
     end
   end
 
@@ -215,6 +227,7 @@ module nh_vec_src #(
       localparam [WIX_W-1:0] J_WIX = j;
       localparam [WADDR_W-1:0] J_ADDR = j;
       reg [15:0] row_reg;
+      reg [1:0] lrep_reg;
       reg [WIX_W-1:0] widx_reg;
       reg [WADDR_W-1:0] rbase_reg;
       reg [WADDR_W-1:0] addr_reg;
@@ -231,7 +244,10 @@ module nh_vec_src #(
       reg [CNT_W-1:0] fcnt_reg;
       reg [CNT_W-1:0] fcnt_next;
       wire [WIX_W-1:0] widx_step = widx_reg + L_WIX;
-      wire step_row = widx_step >= nwr_reg;
+      wire end_row = widx_step >= nwr_reg;
+      // The row base steps after the row's last repetition.
+      wire lrep_last = lrep_reg == rep_reg;
+      wire step_row = end_row && lrep_last;
       // The lane has words only when the row is longer than its index.
       wire lane_done = (row_reg == rows_reg) || (J_WIX >= nwr_reg);
       wire push = dl_valid_reg[DL-1] && act_reg && !abort_req;
@@ -256,13 +272,18 @@ module nh_vec_src #(
       always @(posedge clk) begin
         if (rst) begin
           row_reg <= 16'd0;
+          lrep_reg <= 2'd0;
           widx_reg <= {WIX_W{1'b0}};
         end else if (go) begin
           row_reg <= 16'd0;
+          lrep_reg <= 2'd0;
           widx_reg <= J_WIX;
         end else if (srd_take[j]) begin
           row_reg <= step_row ? row_reg + ROW_ONE : row_reg;
-          widx_reg <= step_row ? J_WIX : widx_step;
+          widx_reg <= end_row ? J_WIX : widx_step;
+          if (end_row) begin
+            lrep_reg <= lrep_last ? 2'd0 : lrep_reg + 2'd1;
+          end
         end
       end
 
@@ -272,7 +293,13 @@ module nh_vec_src #(
           addr_reg <= st_word + J_ADDR;
         end else if (srd_take[j]) begin
           rbase_reg <= step_row ? rbase_reg + stride_reg : rbase_reg;
-          addr_reg <= step_row ? rbase_reg + stride_reg + J_ADDR : addr_reg + L_ADDR;
+          if (step_row) begin
+            addr_reg <= rbase_reg + stride_reg + J_ADDR;
+          end else if (end_row) begin
+            addr_reg <= rbase_reg + J_ADDR;
+          end else begin
+            addr_reg <= addr_reg + L_ADDR;
+          end
         end
         if (srd_take[j]) begin
           infl_word_reg <= addr_reg;

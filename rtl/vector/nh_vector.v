@@ -295,6 +295,7 @@ module nh_vector #(
   reg [CRED_W-1:0] it_cost;
 
   wire k_trans;
+  wire it_nowr;
   // Re-entry of a function item's result (the function evaluation unit's
   // output) into register 1, in this cycle and in the next
   wire reent;
@@ -311,6 +312,10 @@ module nh_vector #(
     // Transposed: one element per word, 2 NB32 slots
     if (k_trans) begin
       it_cost = NBT_CRED;
+    end
+    // Row passes 1 and 2 leave at register 8 or through the fnu: no slot
+    if (it_nowr) begin
+      it_cost = {CRED_W{1'b0}};
     end
   end
 
@@ -563,6 +568,27 @@ module nh_vector #(
   wire k_gelu;
   wire it_cpl;
   wire [`NH_ST_W-1:0] it_status;
+  // Row passes (SOFTMAX, LAYERNORM): item pass code, row end, the operands
+  // kept for its re-entries, pipeline results to the reduction unit and
+  // the fnu's row path
+  wire k_smax;
+  wire k_lnorm;
+  wire [2:0] it_pass;
+  wire it_rend;
+  wire [31:0] it_s;
+  wire [VEC_LANES*32-1:0] it_g;
+  wire [VEC_LANES*32-1:0] it_b;
+  wire pr_valid;
+  wire [VEC_LANES*32-1:0] pr_data;
+  wire [TC_W-1:0] pr_tcnt;
+  wire pr_last;
+  wire pr_max;
+  wire fnu_row_valid;
+  wire fnu_row_ready;
+  wire [`NH_FNU_FN_W-1:0] fnu_row_fn;
+  wire [31:0] fnu_row_x;
+  wire fnu_row_out_valid;
+  wire [31:0] fnu_row_out_y;
   wire k_vf;
   wire k_pass;
   wire [7:0] k_zp;
@@ -633,6 +659,25 @@ module nh_vector #(
       .k_fnc         (k_fnc),
       .k_silu        (k_silu),
       .k_gelu        (k_gelu),
+      .k_smax        (k_smax),
+      .k_lnorm       (k_lnorm),
+      .it_pass       (it_pass),
+      .it_nowr       (it_nowr),
+      .it_rend       (it_rend),
+      .it_s          (it_s),
+      .it_g          (it_g),
+      .it_b          (it_b),
+      .pr_valid      (pr_valid),
+      .pr_data       (pr_data),
+      .pr_tcnt       (pr_tcnt),
+      .pr_last       (pr_last),
+      .pr_max        (pr_max),
+      .row_valid     (fnu_row_valid),
+      .row_ready     (fnu_row_ready),
+      .row_fn        (fnu_row_fn),
+      .row_x         (fnu_row_x),
+      .row_out_valid (fnu_row_out_valid),
+      .row_out_y     (fnu_row_out_y),
       .pois_info     (veng_pois_info)
   );
 
@@ -698,10 +743,12 @@ module nh_vector #(
   localparam integer M_TRANS = M_CLIP + 1;
   localparam integer M_BOFF = M_TRANS + 1;
   localparam integer M_TCNT = M_BOFF + 3;
+  // Last vector of its row (row passes to the reduction unit)
+  localparam integer M_REND = M_TCNT + TC_W;
   // Pass of a function item (0 the first) and whether it leaves after
   // register 8 for the fnu
   localparam integer PS_W = 3;
-  localparam integer M_PS = M_TCNT + TC_W;
+  localparam integer M_PS = M_REND + 1;
   localparam integer M_P1 = M_PS + PS_W;
   localparam integer META_W = M_P1 + 1;
 
@@ -719,6 +766,7 @@ module nh_vector #(
   wire [META_W-1:0] meta_tile = {
     1'b0,
     {PS_W{1'b0}},
+    1'b0,
     {TC_W{1'b0}},
     3'd0,
     1'b0,
@@ -745,7 +793,8 @@ module nh_vector #(
   // word as an INT32 pass), every other OP the VEC floating-point path.
   wire [META_W-1:0] meta_vec = {
     it_p1,
-    {PS_W{1'b0}},
+    it_pass,
+    it_rend,
     it_tcnt,
     it_boff,
     k_trans,
@@ -775,6 +824,8 @@ module nh_vector #(
   // Item kind per stage register (control, reset): data vector or ARRAY
   // token. VECTOR tokens move in nh_vec_cmd's delay line.
   wire data_inject = dr_accept || vinj || reent;
+  // The item in register 8 leaves for the reduction unit (nh_vec_mpass)
+  wire red8;
   reg [STAGES:1] kvec_reg;
   reg [STAGES:1] katok_reg;
   reg [META_W-1:0] meta_reg[1:STAGES];
@@ -785,9 +836,13 @@ module nh_vector #(
       kvec_reg <= {STAGES{1'b0}};
       katok_reg <= {STAGES{1'b0}};
     end else begin
-      // A first pass leaves after register 8 (the fnu takes its argument).
+      // A first pass leaves after register 8 (the fnu takes its argument),
+      // as does a row pass's result for the reduction unit.
       kvec_reg <= {
-        kvec_reg[STAGES-1:9], kvec_reg[8] && !meta_reg[8][M_P1], kvec_reg[7:1], data_inject
+        kvec_reg[STAGES-1:9],
+        kvec_reg[8] && !meta_reg[8][M_P1] && !red8,
+        kvec_reg[7:1],
+        data_inject
       };
       katok_reg <= {katok_reg[STAGES-1:1], atok_inject};
     end
@@ -939,8 +994,14 @@ module nh_vector #(
   wire re_p1;
   wire [`NH_FNU_FN_W-1:0] fn8;
   reg [META_W-1:0] fdl_meta_reg[1:FNU_LAT];
-  // First passes in registers 1 to 8
+  // First passes in registers 1 to 8, and row pass results bound for the
+  // reduction unit from register 8
   reg [8:1] p1_reg;
+  reg [8:1] r8_reg;
+  wire inj_red8;
+  wire re_red8;
+  wire redf;
+  wire redf_next;
   integer fd;
 
   generate
@@ -953,9 +1014,11 @@ module nh_vector #(
     if (rst || abort_req) begin
       fdl_valid_reg <= {FNU_LAT{1'b0}};
       p1_reg <= 8'd0;
+      r8_reg <= 8'd0;
     end else begin
       fdl_valid_reg <= {fdl_valid_reg[FNU_LAT-1:1], fnu_in};
       p1_reg <= {p1_reg[7:1], (vinj && it_p1) || (reent && re_p1)};
+      r8_reg <= {r8_reg[7:1], (vinj && inj_red8) || (reent && re_red8)};
     end
   end
 
@@ -970,15 +1033,27 @@ module nh_vector #(
     end
   end
 
-  assign sel_fn = fdl_valid_reg[FNU_LAT];
-  assign reent = sel_fn && !abort_req;
-  assign reent_next = fdl_valid_reg[FNU_LAT-1];
-  assign fn_busy = (|p1_reg) || (|fdl_valid_reg);
-  // The re-entry takes the next pass and loops again unless it is the last.
+  // Metadata of the item at the fnu's output and of the one a cycle before it
   /* verilator lint_off UNUSEDSIGNAL */
   wire [META_W-1:0] fdl_last = fdl_meta_reg[FNU_LAT];
   wire [META_W-1:0] fdl_prev = fdl_meta_reg[FNU_LAT-1];
   /* verilator lint_on UNUSEDSIGNAL */
+  // A SOFTMAX pass 2 result goes to the reduction unit and does not re-enter.
+  assign sel_fn = fdl_valid_reg[FNU_LAT] && !redf;
+  assign reent = sel_fn && !abort_req;
+  assign reent_next = fdl_valid_reg[FNU_LAT-1] && !redf_next;
+  assign fn_busy = (|p1_reg) || (|fdl_valid_reg) || (|r8_reg);
+  // Row pass results to the reduction unit: from register 8 (SOFTMAX pass
+  // 1, LAYERNORM pass 2) or from the fnu (SOFTMAX pass 2); never both in a
+  // cycle (a row's passes wait for each other's results)
+  wire pr_r8 = kvec_reg[8] && red8 && !abort_req;
+  wire pr_fo = fdl_valid_reg[FNU_LAT] && redf && !abort_req;
+  assign pr_valid = pr_r8 || pr_fo;
+  assign pr_data = pr_r8 ? lane_vf : fnu_y;
+  assign pr_tcnt = pr_r8 ? meta_reg[8][M_TCNT+:TC_W] : fdl_last[M_TCNT+:TC_W];
+  assign pr_last = pr_r8 ? meta_reg[8][M_REND] : fdl_last[M_REND];
+  assign pr_max = pr_r8 && k_smax;
+  // The re-entry takes the next pass and loops again unless it is the last.
   assign meta_fn = {re_p1, re_pass, fdl_last[M_PS-1:0]};
 
   nh_vec_mpass #(
@@ -989,14 +1064,29 @@ module nh_vector #(
       .clk       (clk),
       .rst       (rst),
       .abort_req (abort_req),
+      .cmd_start (veng_start),
       .k_silu    (k_silu),
       .k_gelu    (k_gelu),
       .k_fnc     (k_fnc),
-      .inj_valid (vinj && it_p1 && (k_silu || k_gelu)),
+      .k_smax    (k_smax),
+      .k_lnorm   (k_lnorm),
+      .inj_valid (vinj && it_p1),
+      .inj_pass  (it_pass),
       .inj_x     (it_x),
+      .inj_s     (it_s),
+      .inj_g     (it_g),
+      .inj_b     (it_b),
       .inj_room  (mp_room),
       .p8_pass   (meta_reg[8][M_PS+:PS_W]),
       .fn8       (fn8),
+      .red8      (red8),
+      .inj_red8  (inj_red8),
+      .re_red8   (re_red8),
+      .fo_pass   (fdl_last[M_PS+:PS_W]),
+      .fp_pass   (fdl_prev[M_PS+:PS_W]),
+      .redf      (redf),
+      .redf_next (redf_next),
+      .re_y      (fnu_y),
       .rn_valid  (reent_next),
       .rn_pass   (fdl_prev[M_PS+:PS_W]),
       .re_pass_in(fdl_last[M_PS+:PS_W]),
@@ -1006,12 +1096,9 @@ module nh_vector #(
       .re_a      (re_a)
   );
   // Lane-path results come exactly FNU_LAT cycles after in_valid: the delay
-  // line above says when; the row path is not used by these operations.
+  // line above says when. The row path serves the row scalars.
   /* verilator lint_off UNUSEDSIGNAL */
   wire fnu_out_valid;
-  wire fnu_row_ready;
-  wire fnu_row_out_valid;
-  wire [31:0] fnu_row_out_y;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nh_vec_fnu #(
@@ -1024,10 +1111,10 @@ module nh_vector #(
       .in_x         (lane_vf),
       .out_valid    (fnu_out_valid),
       .out_y        (fnu_y),
-      .row_valid    (1'b0),
+      .row_valid    (fnu_row_valid),
       .row_ready    (fnu_row_ready),
-      .row_fn       (`NH_FNU_PASS),
-      .row_x        (32'd0),
+      .row_fn       (fnu_row_fn),
+      .row_x        (fnu_row_x),
       .row_out_valid(fnu_row_out_valid),
       .row_out_y    (fnu_row_out_y),
       .ws_regions   (ws_regions),
