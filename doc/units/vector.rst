@@ -1089,6 +1089,27 @@ path has no abort and its request must be stable), and its result is
 dropped. ``eng_active`` includes a held or open row request, so
 ``quiesced`` waits for it.
 
+What was run with SOFTMAX and LAYERNORM: ``make lint`` (Verilator
+``-Wall`` and slang on both configurations, the format check); in the suite
+(smallcell, every checker of the suite bound, ``nh_vec_rowp_chk`` and the
+extended ``nh_vec_mpass_chk`` included) the tests named ``test_vec``
+(``test_vec_ops``, ``test_vec_ftab``, ``test_vec_abort``, ``test_vec_poison``,
+``test_vec_ftab_checks``, ``test_vec_ftab_bounds``,
+``test_vector_during_drain`` pass; ``test_vec_drain_wait`` and
+``test_vec_att_ops`` fail as listed), ``test_gemm`` (2), ``test_bf16`` (7),
+``test_int8_fp`` (1) and ``test_desc_errors`` pass. ``make
+syn-block-vec_eng`` (smallcell parameters, 10% port delay, Yosys and OpenSTA
+on ASAP7 at the slow corner, 2,500 ps, before placement): 62,840 cells,
+8,139 um2, no macro, worst slack 626.3 ps (in to register: ``pr_valid``
+through the reduction unit's input select into a lane adder's alignment;
+register to register 695.3 ps, register to output 888.9 ps, in to out
+1,764.5 ps), against 56,121 cells and 887.1 ps before (:doc:`../synthesis`);
+the difference is ``nh_vec_rowp``'s multiplier and adder and the input
+select. The input select adds to the path from ``rfirst_reg`` into the lane
+adders that the macrocell synthesis of :doc:`../synthesis` reports as its
+worst; the macrocell was not synthesized again. Not run: the macrocell
+simulations; no test measures the rates above.
+
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------
 
