@@ -559,15 +559,19 @@ def _partial_descs(x_addr, p_addr, q_addr, out0):
 
 
 def test_partial_vector_ops():
-    """vector_ops as the set of the release's built OPs (VEC_OPS_BUILT):
-    every built OP completes OK with the results of the model with every
-    OP, every other legal VEC with NO_ENGINE and a DESC event (info the
+    """vector_ops as a set of built OPs (VEC_OPS_BUILT is every OP; the test
+    takes an earlier release's partial set): every built OP completes OK
+    with the results of the model with every OP, every other legal VEC with NO_ENGINE and a DESC event (info the
     VEC opcode) and writes nothing; a VEC that needs a region never loaded
     still completes with FTAB, built or not; an attention sub-operation not
     in the set is the reserved OP code (DESC_ERR); a name that is no OP is
     refused."""
     assert v.VEC_OPS_BUILT == {"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP",
-                               "RSQRT", "SILU", "GELU", "RMAX", "RSUM"}
+                               "RSQRT", "SILU", "GELU", "RMAX", "RSUM", "SOFTMAX",
+                               "LAYERNORM"}
+    # Every OP of the release is built; the partial set of an earlier release
+    # keeps the mechanism checked.
+    partial_ops = v.VEC_OPS_BUILT - {"SOFTMAX", "LAYERNORM"}
     rng = np.random.default_rng(SEED_VEC + 60)
     x = (rng.normal(size=(2, 8)) + 2.0).astype(np.float32)
     q = rng.integers(-(1 << 20), 1 << 20, size=(2, 8)).astype("<i4")
@@ -577,7 +581,7 @@ def test_partial_vector_ops():
     descs = _partial_descs(0, 0x200, 0x400, 0x800)
     assert len(descs) == 14
     models = {}
-    for ops in (True, v.VEC_OPS_BUILT):
+    for ops in (True, partial_ops):
         cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(), vector_ops=ops)
         model = nh_model.NpuModel(cfg)
         put(model, 0, x)
@@ -587,13 +591,13 @@ def test_partial_vector_ops():
         sts = run(model, with_table(model) + [desc for _, desc, _ in descs], sev_log=True)
         models[ops] = (model, sts, before)
     full, full_sts, _ = models[True]
-    part, part_sts, before = models[v.VEC_OPS_BUILT]
+    part, part_sts, before = models[partial_ops]
     assert full_sts == [d.ST_OK] * (1 + len(descs))
     assert part_sts[0] == d.ST_OK
     no_engine = []
     for (name, _, out), st in zip(descs, part_sts[1:]):
         got = bytes(part.spad_read(out, 0x100))
-        if name in v.VEC_OPS_BUILT:
+        if name in partial_ops:
             assert st == d.ST_OK, name
             assert got == bytes(full.spad_read(out, 0x100)), name
         else:
@@ -606,7 +610,7 @@ def test_partial_vector_ops():
     assert not full.faults.events
     # Regions never loaded: FTAB before NO_ENGINE, for built and unbuilt OPs.
     model = nh_model.NpuModel(dataclasses.replace(nh_model.ModelConfig.smallcell(),
-                                                  vector_ops=v.VEC_OPS_BUILT))
+                                                  vector_ops=partial_ops))
     sts = run(model, [v.vec(1, "exp", 1, 8, 0, 32, 0x100, 32),
                       v.vec(1, "silu", 1, 8, 0, 32, 0x100, 32),
                       v.vec(1, "cvt", 1, 8, 0, 32, 0x100, 32),
