@@ -561,8 +561,9 @@ def _partial_descs(x_addr, p_addr, q_addr, out0):
 def test_partial_vector_ops():
     """vector_ops as a set of built OPs (VEC_OPS_BUILT is every OP; the test
     takes an earlier release's partial set): every built OP completes OK
-    with the results of the model with every OP, every other legal VEC with NO_ENGINE and a DESC event (info the
-    VEC opcode) and writes nothing; a VEC that needs a region never loaded
+    with the results of the model with every OP, every other legal VEC
+    with NO_ENGINE and a DESC event (info the VEC opcode) and writes
+    nothing; a VEC that needs a region never loaded
     still completes with FTAB, built or not; an attention sub-operation not
     in the set is the reserved OP code (DESC_ERR); a name that is no OP is
     refused."""
