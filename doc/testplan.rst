@@ -165,7 +165,7 @@ configuration (PASS, FAIL, or KNOWN for a failure listed in
 fail, each listed test that now passes, each listed name that matches no
 test, the wall-clock and CPU time of the run, and ``N passed, N failed``; it
 exits non-zero when a failure not listed occurs. A test that crashes, times
-out (420 s of wall clock unless its module sets ``TIMEOUT_S``), reports no
+out (900 s of wall clock unless its module sets ``TIMEOUT_S``), reports no
 result or cannot be built is a failure. Known-failure lines name the
 top-level module (``test_deadline``), the unit and module
 (``dma/test_dma_poison``) or the pytest file, optionally with ``:CONFIG``.

@@ -19,7 +19,7 @@ A test module names its configurations with a module-level tuple
 CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
 top-level tests default to smallcell, unit tests to every configuration of
 their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds
-(default 420, 1,500 for a top-level test on the macrocell), and EXPECT_LOG, a
+(default 900, 1,500 for a top-level test on the macrocell), and EXPECT_LOG, a
 text its simulation log must contain to pass (a checker's self-test names the
 assertion it expects to fire).
 
@@ -108,12 +108,13 @@ TOPLEVEL = {cfg: f"nh_npu_{cfg}" for cfg in CONFIGS}
 # cocotb seed per test (derived from the test name, so adding a test changes no
 # other test's seed).
 VERILATOR_SEED = {"smallcell": 1711, "macrocell": 2903}
-DEFAULT_TIMEOUT_S = 420
-# The macrocell model (32 vector lanes with their function-table selects,
-# 512 PE pairs with clock-gated registers) simulates several times slower
-# per cycle than the smallcell: its tests get a longer wall-clock guard.
-# The limit only stops a hung simulation; every test ends on its own cycle
-# watchdog first.
+# Wall-clock guards: they only stop a hung simulation; every test ends on
+# its own cycle watchdog first. The smallcell guard leaves room for the
+# longest smallcell tests (about 300 s alone) on a machine that is also
+# building the macrocell model. The macrocell model (32 vector lanes with
+# the function evaluation unit, 256 PE pairs) simulates several times
+# slower per cycle than the smallcell: its tests get a longer guard.
+DEFAULT_TIMEOUT_S = 900
 MACRO_DEFAULT_TIMEOUT_S = 1500
 PYTEST_TIMEOUT_S = 300
 BUILD_ARGS = [
