@@ -33,15 +33,11 @@ Not built in this release:
   VEC that passes the descriptor and
   region checks completes with ``NH_ST_NO_ENGINE`` and an ``NH_FLT_DESC``
   fault event and writes nothing;
-* the attention sequencer's port (planned in "Planned: attention sequencer
-  port");
-* the importance-table feed from the PV drain (head scores), which belongs to
-  the attention path, not in this release.
+* the attention sequencer's VEC operations and ports (planned in "Planned:
+  attention sequencer port"); the MATMUL mode fields of the drain (C_TRANS,
+  the column mask, ACC_C, FP_PATH and the IMP_HEAD head sums on
+  ``imp_head_*``) are built: section "MATMUL mode fields of the drain".
 
-The floating-point output path is built and wired, but the operand
-sequencer of this release still rejects IN_FMT BF16 and OUT_FMT BF16 and
-FP32 as descriptor errors, so at the top level only INT8 and INT32 tiles
-reach the unit (``ti_in_fmt`` is tied to ``NH_FMT_INT8`` in ``nh_npu_top``).
 
 Modules
 -------
@@ -67,8 +63,14 @@ nh_vec_fpmul     FP32 multiplier of the lane (three registers)
 nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
                  the INT8 pre-value (two registers)
 nh_vec_store     output slots, store packing and byte masks (row-major and
-                 transposed), VEC scratchpad request registers, slot
-                 credits, ARRAY and VEC completion
+                 transposed, column mask), VEC scratchpad request registers,
+                 slot credits, ARRAY and VEC completion
+nh_vec_ctbuf     corner-turn buffer of transposed (C_TRANS) tiles: column
+                 words of a row group and their addresses
+nh_vec_acc       ACC_C partial reads (ordered after earlier tiles' stores),
+                 their FIFO and the bias add
+nh_vec_imph      IMP_HEAD head sums (one FP32 adder per column), send
+                 buffer and the ``imp_head_*`` stream
 nh_vec_eng       VEC stream engine: command fields, the walks of A, B and
                  P, their read port sharing, P gather, join, lane operands,
                  store addresses, poison
@@ -98,6 +100,10 @@ are checked against their formulas. Elaboration stops (``$fatal``) unless:
 * ``ARRAY_COLS`` is a multiple of 8 when ``RPV`` is above 1 (an INT8 output row
   is then whole words);
 * ``VEC_SP_LANES = max(1, VEC_LANES / 8)``.
+* ``RPV`` is 1 or 2, ``ARRAY_ROWS`` at most 128, ``WADDR_W`` at least 8
+  (the transposed store, the ACC_C reader and the head sums), and
+  ``HI_W`` matches ``MAX_HEADS`` (the head table's entries, from
+  ``nh_npu_top``).
 
 Derived values:
 
@@ -127,8 +133,10 @@ Ports
 * ARRAY completion and status: ``array_cpl_valid``, ``array_cpl_status``,
   ``array_busy``, ``array_progress`` (the last two are ORed with the operand
   sequencer's ARRAY ``busy`` and ``progress`` at the top level).
-* Tile information: ``ti_valid``, ``ti_ready`` and the ``ti_*`` fields,
-  with ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
+* Tile information: ``ti_valid``, ``ti_ready`` and the ``ti_*`` fields
+  (the MATMUL mode fields ``ti_c_trans``, ``ti_col_mask``, ``ti_acc_en``,
+  ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head`` and
+  ``ti_col0`` included), with ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
   the fields of :doc:`../interfaces`: ``NH_FMT_BF16`` says that the tile's
   drained sums are FP32 values (the BF16 accumulation's ``acc = fl(E + O)``
   bit patterns), any other code that they are INT32 sums. The operand
@@ -140,6 +148,10 @@ Ports
   checker (``nh_npu_top`` of this release ties ``dr_fp`` to 0 and
   ``ti_in_fmt`` to INT8).
 * Scratchpad client ``vec``: ``vec_req_*`` and ``vec_rsp_*`` with ``L`` lanes.
+* Head stream (IMP_HEAD): ``imp_head_valid``, ``imp_head_ready``,
+  ``imp_head_index`` (``HI_W`` bits, from the parameter ``MAX_HEADS``),
+  ``imp_head_data`` (FP32), to the importance tables' head port
+  (:doc:`../interfaces`, "Importance update streams").
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
 Every output is driven from a flop, with one exception: ``vec_req_valid`` is
@@ -234,8 +246,9 @@ processes row ``r0 + l / ARRAY_COLS`` and column ``l mod ARRAY_COLS`` (a
 wiring constant per lane), with that column's parameters.
 
 The path is a per-tile choice: the floating-point path when the tile's
-``ti_in_fmt`` is BF16 or its ``ti_out_fmt`` is BF16 or FP32, else the
-integer path (INT8 layers with INT8 or INT32 output). The architecture's six
+``ti_in_fmt`` is BF16, its ``ti_out_fmt`` is BF16 or FP32 or its
+``ti_fp_path`` is set, else the integer path (INT8 layers with INT8 or
+INT32 output). The architecture's six
 stages are those of the integer path; the floating-point path needs ten
 (an FP32 add over four registers, a multiply over three, a conversion over
 two), and the integer path's result waits in four delay registers so that
@@ -289,6 +302,14 @@ its low byte is the sum above. The stored INT8 value is that byte.
 INT32 output uses the same registers: the multiplier is forced to 1 in stage 1,
 so stage 4 holds ``v`` sign-extended, and stage 5 passes ``p[31:0]``; the
 output stage passes it whole.
+
+Register 1 has two 32-bit adders side by side: one forms the drain's
+``acc + bias`` (or, for an ACC_C tile, ``acc + (partial + bias)``) from
+``dr_data`` and the column's flops, the other a VEC item's REQUANT bias
+add; the drain select (``dr_valid`` and the registered ``dr_ready``, late
+at the unit's port) follows the adds and drives only the 2:1 selects of
+the register inputs, so ``dr_valid`` no longer reaches the adder and its
+fan-out buffers no longer sit in front of it.
 
 Timing split: one multiplier or one wide adder per stage. Stage 1 holds the
 32-bit bias add, stage 2 the four 16 x 16 partial products side by side,
@@ -406,7 +427,9 @@ slot, a VECTOR token none (it writes no slot). ``credit`` counts the free slots 
 pipeline; it is decremented at entry and incremented by ``slot_free``.
 ``dr_ready`` is a flop computed from next-cycle state: the tile presented next
 cycle is READY and is not a descriptor-error entry, and next cycle's credit
-covers its vector and it is not the VECTOR slot. From the register stages,
+covers its vector and it is not the VECTOR slot; for an ACC_C tile its
+partials are complete, for an IMP_HEAD tile the head adders' spacing and
+send buffer allow it (section "MATMUL mode fields of the drain"). From the register stages,
 the credit loop is 14 cycles when every write is granted in its first cycle
 (entry at ``t``, slot written at the end of ``t + 10``, request register
 loaded at the end of ``t + 11`` and granted in ``t + 12``, slot freed in ``t +
@@ -489,6 +512,150 @@ freed, two cycles after the grant of the command's last write, with
 * ``NH_ST_OK`` otherwise.
 
 Completions follow the order of the tile information, which is command order.
+A command with IMP_HEAD completes only after its last head beat has been
+accepted (section "MATMUL mode fields of the drain").
+
+MATMUL mode fields of the drain
+-------------------------------
+
+The MATMUL mode word (:doc:`../descriptors`, "MATMUL mode word") reaches the
+unit in the tile information (``ti_c_trans``, ``ti_col_mask``,
+``ti_acc_en``, ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``,
+``ti_imp_head``, ``ti_col0``; :doc:`../interfaces`, "Compute path"), which
+``nh_vec_param`` keeps per buffer beside the other fields. A command with
+every field zero (all columns kept) takes exactly the path of the sections
+above: the drain's register stages, credits and rate are unchanged, and none
+of the conditions below holds for its tiles.
+
+Column mask. Every store word of a tile's row takes, per byte, the kept-column
+bit of its column (``ti_col_mask``) beside the ``ti_cols`` compare; a word
+with no kept byte is not requested, so a pruned head's column keeps its
+bytes. The mask travels with the item into its slot (``ARRAY_COLS`` bits per
+slot); VEC items carry all ones.
+
+Transposed store (C_TRANS). Element ``(r, c)`` of such a tile is at
+``ti_c_addr + c*ti_c_stride + r*size``, so one output word holds ``GR = 8 /
+size`` consecutive rows of one column (INT8: 8 rows, or the 4 rows of a
+4-row tile; BF16 4; INT32 and FP32 2). ``nh_vec_ctbuf`` is the corner-turn
+buffer: the ``GR / RPV`` drain vectors of a row group write their bytes at
+their place in the ``ARRAY_COLS`` column words (one byte register per column
+and byte); the group's last vector merges its own bytes and the store takes
+the ``ARRAY_COLS`` whole words at once into ``NBC = ARRAY_COLS / L`` slots
+(column ``i*L + j`` in word ``j`` of beat ``i``), each word with its own
+address: the group's first word (``ti_c_addr / 8`` plus the group index)
+plus ``c * ti_c_stride / 8``, formed by constant multiples of the stride
+while the group's first vector is in register 9 and registered in the
+buffer. The earlier vectors of a group write no slot. A vector's credit is
+its format's as for a row-major tile (1, ``NB16``, ``NB32``); the group's
+costs add up to ``NBC`` in both configurations (checked at elaboration), so
+the slots the group takes were reserved by its own vectors and the drain
+keeps its rate: one beat per vector on average, as row-major. In the store
+byte ``m`` of a column word is row ``m / size`` of the group, enabled when
+that row is below the group's valid rows (``ti_rows`` minus the group's
+first row, none for a poisoned tile) and the column is below ``ti_cols``
+and kept. Every word is whole except in the last group of a tile whose
+valid rows are not a multiple of ``GR`` and, in the smallcell, the INT8
+column words of 4 rows (half words at byte 0 or 4, the half-word path of
+4-column tiles). The buffer needs ``RPV`` of 1 or 2 (both configurations;
+checked).
+
+FP_PATH. The tile's path bit is the floating-point path for INT8 and INT32
+outputs too (record bytes 4..7 the FP32 scale); the path's INT32 and INT8
+conversions are those of the BF16 layers' outputs.
+
+ACC_C. ``nh_vec_acc`` reads the INT32 partial of every element of each drain
+vector of the presented tile through the VEC scratchpad lanes (a fourth kind
+of request register load, after the parameter reads and ahead of the table,
+operand and output words: it is bounded by its FIFO of two vectors), adds
+the column's bias (with BIAS_EN) as it writes the FIFO, and the head vector
+of partials plus bias replaces the bias as the addend of register 1, whose
+one add then forms ``wrap32(acc + partial + bias)`` for both output paths.
+Lane ``j`` reads word ``i*L + j`` of a vector (``i < ARRAY_COLS / L``):
+row-major, word ``w`` holds elements ``2w`` and ``2w + 1`` of the vector at
+``(ti_acc_addr + (r0 + w / WPR32) * ti_acc_stride) / 8 + w mod WPR32``
+(``WPR32 = ARRAY_COLS / 2``); transposed, word ``c`` holds column ``c`` of the
+vector's rows at ``(ti_acc_addr + c * ti_acc_stride + 4 * r0) / 8`` (both
+rows with ``RPV`` 2, the half of row ``r0`` with ``RPV`` 1). A word without
+a valid row or a kept column is not read. The word offsets are registered
+constant multiples of the stride, formed when the tile's reads start. Each
+response is registered and written with the bias add one cycle later; a
+vector is complete when every read of it has returned. ``dr_ready`` of an
+ACC_C tile also needs the head vector complete in the next cycle (a flop
+computed from next-cycle state, as the credit condition).
+
+Ordering hazard: a chain of MATMULs stores a partial and rereads it in
+place, and within the unit a tile's stores are granted only after its
+vectors leave the pipeline. The reads of a tile therefore start only when
+no ARRAY item is in the pipeline and no output slot is in use (every store
+of every earlier tile, of this command and of earlier ones, has been
+granted; a slot is freed only after all its writes are granted, and the
+slots hold VEC items too, which the condition waits for as well). The
+scratchpad applies the accesses of a bank in grant order, so every such
+read returns the stored word. The tile's own vectors enter only after its
+first reads, and each of its stores comes after the read of the same
+element. The cost is the pipeline and store latency (about 14 cycles) plus
+the read latency per ACC_C tile. A poisoned partial makes its vector write
+nothing and the command complete with POISON (no fault event of the unit:
+the scratchpad reports the word).
+
+IMP_HEAD. ``nh_vec_imph`` sums ``|v|`` (the floating-point path's ``v`` from
+register 8 of each lane, before the output conversion) per column, over the
+rows in ascending order from ``+0``, one ``fl`` add per element in one
+``nh_vec_fpadd`` per column (a dependent chain: four cycles per add). Rows
+past ``ti_rows`` add ``+0`` (which leaves every sum unchanged); a tile on the
+integer path has no ``v`` and adds ``+0``. The operand sequencer sends the
+row tiles of one column block consecutively (column blocks outer), so
+``nh_vec_param`` marks at intake the first tile of each block (the
+command's first tile, or a new ``ti_col0``); the block's sums start from
+``+0`` with its first vector and move to the send buffer when the next
+block of the command starts, or when the command's last vector has finished
+its adds. The send buffer offers each kept column (``ti_col_mask``, below
+``ti_cols``, head ``ti_col0 + c`` below ``MAX_HEADS``) in column order on
+``imp_head_valid``, ``imp_head_ready``, ``imp_head_index``,
+``imp_head_data`` (from flops), wired at the top level to the SELECT
+engine's head update port.
+
+Rates and back-pressure: ``dr_ready`` of an IMP_HEAD tile is low until
+``4 * RPV`` cycles after its previous vector (4 in smallcell, 8 in
+macrocell: one dependent add per row and column), and a tile's first or
+last vector, which may move sums, enters only while the send buffer and
+its output register are empty and no such vector is in flight; so a move
+never meets a full buffer, and the drain waits when the head stream is
+held. The command's completion (the slot of its last vector) is freed only
+once its last head beat has been accepted.
+
+What was run on these fields (smallcell only): ``make lint-slang`` (both
+configurations), ``make lint-format``, Verilator ``-Wall`` on
+``nh_npu_smallcell`` and the smallcell elaboration of ``make elab``; the
+macrocell's Verilator lint and elaboration were started and killed for lack
+of memory on the shared machine, so they were not run on this design. In
+the suite (smallcell, the new checkers bound): ``test_matmul_grouped``,
+``test_matmul_ctrans``, ``test_matmul_gkmajor``, ``test_matmul_acc_c`` and
+``test_matmul_imp_head`` pass, with every other test named ``test_matmul``,
+and the tests named ``test_gemm``, ``test_conv``, ``test_dwconv``,
+``test_bf16``, ``test_requant``, ``test_int8_fp``,
+``test_vector_during_drain``, ``test_imp``, ``test_vec``,
+``test_checksum`` and ``test_abort`` pass as before (the VEC tests listed as
+known failures fail as before). Not run: every macrocell test (among them
+``test_matmul_ctrans_macro`` and the matmul target ``test_matmul_target``:
+no cycle was added to the drain path of a command without these fields,
+whose conditions above are all true, but its figure was not measured), and
+no test drives a poisoned partial, a held head stream or an abort during an
+ACC_C or IMP_HEAD command.
+``make syn-block-vector`` (smallcell parameters, 40% port delay, Yosys and
+OpenSTA on ASAP7, slow corner, 2,500 ps), run on the design before these
+fields and on this one: before 278,558 cells, 37,900 um2, worst slack
+-78.5 ps (in2reg from ``dr_valid`` through register 1's data select into
+the bias add; the run of :doc:`../synthesis` gave -53.1 ps for the same
+path); with them 299,990 cells, 40,700 um2, worst slack -34.2 ps (TNS
+-41.7 ps; in2reg from ``dr_data`` through the 32-bit ripple-carry bias add
+into register 1: the drain select no longer lies on the path, the add of a
+port that arrives at 40% of the period remains; in2out 383.5, reg2out
+1,302.4, reg2reg 628.5 ps). A first run of this design had -95.6 ps from
+``abort_req`` through the head adders' operand select; ``abort_req`` was then
+kept out of the datapath selects and enables of ``nh_vec_acc`` and
+``nh_vec_imph``. A carry-lookahead form of the drain add (``nh_add_bk``)
+would remove the rest; it was not tried.
 
 VECTOR commands
 ---------------
@@ -693,7 +860,16 @@ re-entry; a VECTOR token and a VEC item never wait together; in the VECTOR
 slot a waiting VEC item with slot credit enters; a re-entry cycle has no
 drain vector; every read response is due to exactly one of the parameter
 reads, the table reads and the engine's walks; one VECTOR command held,
-loading or running at a time, and a VEC never completes with a token.
+loading or running at a time, and a VEC never completes with a token. For the MATMUL mode fields:
+a vector of an ACC_C tile enters only with its partials complete and
+IMP_HEAD vectors enter ``4 * RPV`` cycles apart (``nh_vector_chk``; its
+response rule counts the partial reads as a fourth kind); ``nh_vec_acc_chk``
+(a partial read is taken only when offered, granted only when taken, every
+due response arrives, the FIFO is popped only when its head is complete, a
+tile's reads start only under the ordering condition, no read under abort)
+and ``nh_vec_imph_chk`` (the head beat is held until accepted, a move of the
+sums finds the send buffer empty, a beat only for a pending column, the
+vectors' spacing at the adders), bound by ``nh_vec_drain_binds``.
 The
 unit has no test bench of its own; its results are checked at the top level
 against the reference model and onnxruntime (random GEMM, convolution and
@@ -1653,16 +1829,6 @@ evaluations of "Vector numerics" with the bounds given there.
   importance port ``imp_tok_valid``, ``imp_tok_ready``, ``imp_tok_index``,
   ``imp_tok_value`` (FP32), one per kept token, to the importance tables'
   update path.
-* Head importance: an ARRAY tile whose tile information carries a new flag
-  ``ti_imp_head`` (the PV tiles of a command with IMP_EN) is stored as usual
-  and its ``|o|`` values are summed per head in the order of the attention
-  page (queries ascending, then dimensions ascending, each add ``fl``); the
-  sum goes out on ``imp_head_valid``, ``imp_head_ready``,
-  ``imp_head_index``, ``imp_head_value`` when the head's last tile has
-  drained. That order is one dependent FP32 add per element: a four-cycle
-  adder takes one element of a head every four cycles, so these tiles drain
-  at one vector per ``4 * RPV`` cycles (8 in macrocell); a tree order would
-  keep the drain rate and is the alternative to agree.
-* Transposed INT32 store of ARRAY tiles (the score buffer ``[h][t]``): a tile
-  information flag ``ti_transpose`` with the corner-turn store of the VEC
-  stream engine.
+* Head importance and the transposed store of ARRAY tiles are built (section
+  "MATMUL mode fields of the drain"), with the order of the attention page:
+  one dependent FP32 add per element.

@@ -111,12 +111,14 @@ module nh_vec_acc #(
   // Offsets of word (j, i) from the vector's base word, per tile
   reg [WADDR_W-1:0] off_reg[0:L-1][0:NRD-1];
 
-  wire start = tile_ready && tile_acc_en && !tile_desc_err && !started_reg && order_ok &&
-      !abort_req;
+  // abort_req resets the control registers ahead of these events and gates
+  // the store's takes; it is kept out of the events themselves, which load
+  // wide datapath registers (its fan-out is the unit's port timing).
+  wire start = tile_ready && tile_acc_en && !tile_desc_err && !started_reg && order_ok;
   wire [L-1:0] lane_fin;
   wire vfin = vact_reg && (&lane_fin);
   wire room = !val_reg[wptr_reg];
-  wire alloc = started_reg && !vact_reg && (vcnt_reg != NV_C) && room && !abort_req;
+  wire alloc = started_reg && !vact_reg && (vcnt_reg != NV_C) && room;
 
   // Word enables of the vector at vr0_reg: a valid row and a kept column
   wire [7:0] rows8 = {{(8 - ROWS_W) {1'b0}}, tile_rows};
@@ -241,7 +243,7 @@ module nh_vec_acc #(
       wire cur_on = i_more && wen[j][i_idx];
       wire skip = vact_reg && i_more && !cur_on;
 
-      assign ard_valid[j] = vact_reg && cur_on && !abort_req;
+      assign ard_valid[j] = vact_reg && cur_on;
       assign ard_addr[j*WADDR_W+:WADDR_W] = vbase_reg + off_reg[j][i_idx];
       assign lane_fin[j] = !i_more;
       assign infl_w[j] = infl_reg;
@@ -292,7 +294,7 @@ module nh_vec_acc #(
       end
 
       assign rsp_due[j] = dl_valid_reg[DL-1];
-      assign rsp_hit[j] = dl_valid_reg[DL-1] && vec_rsp_valid[j] && started_reg && !abort_req;
+      assign rsp_hit[j] = dl_valid_reg[DL-1] && vec_rsp_valid[j] && started_reg;
       assign rsp_tag[j*TAG_W+:TAG_W] = dl_tag_reg[(DL-1)*TAG_W+:TAG_W];
       assign dl_busy[j] = |dl_valid_reg;
     end

@@ -84,7 +84,9 @@ module nh_vec_imph #(
   wire res_valid = iss_reg[ADD_LAT-1];
   // Row 1 of an RPV 2 vector issues as row 0's result leaves the adder.
   wire iss1 = (RPV == 2) && row1_reg && res_valid;
-  wire iss0 = in_valid && !abort_req;
+  // abort_req resets the control registers below; it stays out of the
+  // adders' operand selects and enables (its fan-out is port timing).
+  wire iss0 = in_valid;
   wire issue = iss0 || iss1;
   // The issued add is the vector's last (its result ends the chain)
   wire iss_last = iss0 ? (RPV == 1) : 1'b1;
