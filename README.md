@@ -66,7 +66,12 @@ and ml-dtypes transaction-level model and onnxruntime.
   grouped columns (GROUPED, one column per head, pruned heads' groups
   skipped), nibble-plane A (the high plane weighed by 16, the low plane
   unsigned, so the two planes' sums add up to the INT8 sum), K-major grouped
-  A (A_GKMAJOR) and grouped B strides (B_GSTRIDE) in the operand sequencer.
+  A (A_GKMAJOR) and grouped B strides (B_GSTRIDE) in the operand sequencer;
+  in the vector unit the transposed tile store (C_TRANS, whole column words
+  through a corner-turn buffer), the written-column mask of pruned heads,
+  the INT32 partial add of ACC_C (partial reads ordered after every earlier
+  tile's stores), FP_PATH, and the per-head sums of IMP_HEAD on the head
+  importance stream to the importance tables.
 - **Compute path, BF16**: every ARRAY opcode and layout with two-byte
   elements; per PE pair one FP32 product former and FP32 adder (256 BF16
   MACs per cycle in the macrocell) at full rate (the B side runs one group
@@ -78,10 +83,13 @@ and ml-dtypes transaction-level model and onnxruntime.
   (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
   BF16 layers); a VECTOR token enters within 16 cycles of a long drain; the
   function table RAM with FTAB_LOAD; the **VEC stream engine** (operand
-  walks of A, B and the per-column records, poison stops, abort) with the
-  operations **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU,
-  GELU, RMAX, RSUM** in every format and with **TRANSPOSE** stores (SILU and
-  GELU as multi-pass items through the lane and the function unit); the **function
+  walks of A, B and the per-column records, poison stops, abort) with every
+  VEC operation: **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU,
+  GELU, RMAX, RSUM, SOFTMAX, LAYERNORM** in every format and with
+  **TRANSPOSE** stores (SILU and GELU as multi-pass items through the lane
+  and the function unit; SOFTMAX and LAYERNORM as three row passes under
+  the row-pass controller, with the row scalars from the reduction unit and
+  the function unit's row path); the **function
   evaluation unit** (exp, reciprocal, rsqrt from the loaded table at one
   vector per cycle, two regions held in a flop working set, a row path for
   one scalar per request) and the **row-reduction unit** (sums in the
@@ -207,16 +215,16 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 |---|---|---|
 | command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
 | DMA alone (smallcell), shared keep-list reader, window | 69,773 cells flattened (76,135 with hierarchy; 123,210 before the second area attempt), timing met (flop paths: in2reg 453.6 ps, reg2reg 1,076.8 ps) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with the B lead and every MATMUL mode-word field | 51,745 cells, slack 165.5 ps (input to output; register to register 1,370.7 ps); 44,509 cells, 117.5 ps before this release | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with the B lead and every MATMUL mode-word field | 36,753 cells, slack 163.7 ps (39,776 with the hierarchy kept; 51,716 cells and 149.5 ps before the second area attempt: FIFOs as clock-gated register files, one byte rotation per corner-turn lane) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables, selector | 34,970 cells, +211.5 ps; 16,701 cells, +101.6 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
-| PE pair with BF16; 4x4 array with BF16 | 4,711 cells (7,133 before the second area attempt), 718.1 ps; 37,124 cells (54,742), 531.9 ps | `make syn-block-pe_pair`, `-array_small` |
+| PE pair with BF16; 4x4 array with BF16 (gated registers through `nh_cg_reg`) | 4,902 cells (7,133 before the second area attempt), 563.2 ps; 37,738 cells (54,742), 531.4 ps | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit) | 56,121 cells, 7,302 um2, 887.1 ps | `make syn-block-vec_eng` |
-| function evaluation unit, 4 lanes (32 lanes, hierarchy kept); row-reduction unit, 4 lanes (32) | 92,819 cells, 863.3 ps (582,408 cells, 1,085.2 ps); 24,424 cells, 791.2 ps (183,048 cells, 624.7 ps) | `make syn-block-vec_fnu`, `-vec_red` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM) | 62,840 cells, 8,139 um2, 626.3 ps (56,121 cells, 887.1 ps before the row operations) | `make syn-block-vec_eng` |
+| function evaluation unit, 4 lanes (32 lanes, hierarchy kept); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 92,819 cells, 863.3 ps (582,408 cells, 1,085.2 ps); 24,073 cells, 928.8 ps (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
 | attention sequencer alone (smallcell) | 17,287 cells, 2,420 um2, slack 312.5 ps | `make syn-block-attn` |
 | whole vector unit (smallcell, 40% port delay) | 290,306 cells, 2 macros, 37,200 um2; -53.1 ps (VIOLATED, in2reg: `dr_valid` through register 1's data select into the bias add; reg2reg 698.9 ps) | `make syn-block-vector` |
 | whole smallcell (this release) | 633,629 cells, 30 SRAM macros (the eight RAMs, tiled), 98,900 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 768.8 ps; the flop-endpoint slack was not extracted on this run), `clk_reg` 5,753.0 ps (460,467 cells and 685.1 ps on flop endpoints before the VEC units) | `make synth SYNTH_TOP=nh_npu_smallcell` |
-| whole macrocell (this release) | 4,052,669 cells, 136 SRAM macros, 762,000 um2; `clk` -181.7 ps (VIOLATED, TNS -101.8 ns): the VEC engine's row-first flag through the row-reduction unit's bypass select (fanout 192 before placement) into a lane adder; `clk_reg` 5,753.0 ps (3,467,770 cells and -1,662.5 ps before the checksum-tree register) | `make synth` |
+| whole macrocell (before this release's last vector-unit changes) | 4,052,669 cells, 136 SRAM macros, 762,000 um2; `clk` -181.7 ps (VIOLATED, TNS -101.8 ns): the VEC engine's row-first flag through the row-reduction unit's bypass select (fanout 192 before placement) into a lane adder, since fixed in the RTL and measured on the unit alone (row above), the whole macrocell not synthesized again; `clk_reg` 5,753.0 ps (3,467,770 cells and -1,662.5 ps before the checksum-tree register) | `make synth` |
 | fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
 
@@ -231,64 +239,58 @@ are reserved):
 - Attention: the sequencer `nh_attn` and the command processor's ATTN
   reservation are built and wired into `nh_npu_top`, but `ATTN_PRESENT` is
   0 in both configurations, so ATTN completes with NO_ENGINE and a
-  descriptor fault. Built for its sub-commands: the DMA window, the operand
-  sequencer's side of the MATMUL extensions (GROUPED, A_PLANE, C_TRANS
-  addresses, A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the tile information of
-  ACC_C, FP_PATH and IMP_HEAD). Not built: the vector unit's side (C_TRANS
-  stores of ARRAY tiles, the written-column mask `ti_col_mask`, the INT32
-  partial add of ACC_C, FP_PATH, the head sums of IMP_HEAD) and the four VEC
+  descriptor fault. Built for its sub-commands: the DMA window and every
+  MATMUL extension (GROUPED, A_PLANE, C_TRANS, A_GKMAJOR, B_GSTRIDE,
+  GROUP_SKIP, ACC_C, FP_PATH, IMP_HEAD with the head importance stream) in
+  the operand sequencer and the vector unit. Not built: the four VEC
   attention operations (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP) with the
-  `att_flag` port and the importance streams. So no ATTN runs at the top
-  level, the importance streams of the SELECT engine are tied off (scores
-  come only from IMP_ADD and IMP_LOAD), progressive precision, the low-plane
+  `att_flag` port, `ftab_loaded` and the token importance stream. So no
+  ATTN runs at the top level, the token importance stream of the SELECT
+  engine is tied off (token scores come only from IMP_ADD and IMP_LOAD),
+  progressive precision, the low-plane
   refetch and its SLVERR corner case are exercised only by the sequencer's
   unit bench with engine stubs, and the attention target (52% bytes, 60%
   cycles) is not measured. MANY (prefill) is not built in the sequencer
   (DESC_ERR).
-- VEC operations SOFTMAX and LAYERNORM (three row passes with the function
-  evaluation unit's row path): a legal VEC of these completes with
-  NO_ENGINE and a descriptor fault and writes nothing
-  (`nh_vec.VEC_OPS_BUILT` in the model names the operations that are built).
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   row-major operands only (`test_matmul_keep`).
 - INT4 weights, FP8, 2:4 sparsity, page preselection, histogram selection
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
-- `test_vec_ops` (both configurations), `test_vec_ftab`, `test_vec_abort`:
-  SOFTMAX or LAYERNORM are not built (above).
 - `test_vec_drain_wait`: a built CVT (a private 1 x 4 FP32 region) enters
   the pipeline 18 to 49 cycles after its acceptance behind a streaming
   drain (operand read granted 3 to 12 cycles after acceptance, the item 13
   to 46 cycles after that), over the specification's 16-cycle bound of the
   VECTOR window; the FTAB_LOAD tokens stay within it.
-- `test_matmul_grouped`, `test_matmul_ctrans`, `test_matmul_ctrans_macro`,
-  `test_matmul_gkmajor`, `test_matmul_acc_c`, `test_matmul_imp_head`,
-  `test_att_ext_desc_errors`, `test_vec_att_ops`: the vector unit's side of
-  the MATMUL extensions and the VEC attention operations are not built
-  (above); every part that depends on the operand sequencer alone matches
-  NumPy and the model.
+- `test_vec_att_ops`: the VEC attention operations are not built (above).
+- `test_matmul_ctrans_macro` (macrocell) stays listed: it was not run on
+  this release's C_TRANS store before its line was written.
 - `test_attn_decode_random`, `test_attn_nibble`, `test_attn_refetch_slverr`,
   `test_attn_refetch_overlap`, `test_attn_abort`, `test_attn_layers`,
   `test_attn_target`: ATTN is not enabled (above).
 
 Targets, sign-off and flow:
-- Macrocell synthesis (`make synth`, 35 minutes): `clk` -181.7 ps (TNS
-  -101.8 ns, VIOLATED) on the design of this release: from the VEC
-  engine's row-first flag through the row-reduction unit's partial-sum
-  bypass select (one AND gate fanning out to 192 loads before placement)
-  into the first stage of a lane adder. The path before this release's last
-  fix, -1,662.5 ps from a drain shift register copy through the drained
-  data into the checksum tree, is gone: the drained vector is registered
-  before the tree. Earlier fixes in this release: the drain bank select
-  (-2,204.4 ps) and the checksum-injection broadcast (-3,078.1 ps). The
-  remaining path is not fixed in the RTL (the bypass select per lane, or
-  one register on the row-first flag, would remove it); listed after three
-  fixes.
+- Macrocell synthesis (`make synth`, 35 minutes): its last run, before
+  this release's last vector-unit changes, had `clk` -181.7 ps (TNS
+  -101.8 ns, VIOLATED) from the VEC engine's row-first flag through the
+  row-reduction unit's partial-sum bypass select (one AND gate fanning out
+  to 192 loads) into a lane adder. The row-reduction unit now forms its
+  adders' operand selects in registers a cycle ahead; the 32-lane unit
+  with the hierarchy kept went from -398.0 ps to +466.1 ps at 10% port
+  delay (+1.7 ps at 40%, from `abort_req`). The whole macrocell was not
+  synthesized again after that fix and after the SOFTMAX/LAYERNORM input
+  select into the same unit (which sits on that path), the drain-side
+  MATMUL extensions and the operand sequencer's area change, so its slack
+  on this release is not known. Earlier fixes in this release: the
+  checksum-tree register (-1,662.5 ps), the drain bank select (-2,204.4
+  ps) and the checksum-injection broadcast (-3,078.1 ps).
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
   the command processor (36,405 cells alone) and the MAC array with BF16
   (37,124, from 54,742: two-stage FP32 accumulation, clock-gated bank
-  registers, a Brent-Kung adder and a carry-save multiplier) meet it; the
+  registers, a Brent-Kung adder and a carry-save multiplier; 37,738 in
+  this release's run) and the operand sequencer (36,753 cells after the
+  second attempt, from 51,716) meet it; the
   DMA does not after two attempts (69,773 cells flattened, 76,135 with
   hierarchy, from 123,210: one keep-list reader for the four channels, no
   multiplier, register-file buffers; the flop staging and W buffers and the
