@@ -7,7 +7,7 @@
 #   make mutants   the 30 planted one-line faults, each against the test named for it
 #   make gls-reset, make gls-test  gate-level simulation of the synthesized smallcell
 #   make ci     lint, elab and test one after the other (.ci/run runs the
-#               same three, with lint and elab beside the test suite)
+#               same three, with lint beside the test suite)
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
 FILELIST   := rtl/nh_npu.f
