@@ -564,8 +564,9 @@ loop, :doc:`units/imptab`). While the engine holds the table RAM (IMP_CLEAR,
 IMP_STORE, IMP_LOAD, SELECT) the streams are held. The token and head
 streams are driven by the vector unit (ATT_IMP and IMP_HEAD tiles of the
 attention sequencer's sub-commands) and ``imp_layer_done`` by the attention
-sequencer. The vector unit does not drive them in this release:
-``nh_npu_top`` ties ``imp_tok_valid`` and ``imp_head_valid`` to 0.
+sequencer. In this release the vector unit drives the head stream (IMP_HEAD
+tiles); the token stream is not built (ATT_IMP), and ``nh_npu_top`` ties
+``imp_tok_valid`` to 0.
 
 Attention sequencer
 -------------------

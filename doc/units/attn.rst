@@ -708,4 +708,5 @@ Single query, 2,048 tokens, 16 heads of dimension 64, INT8 keys, memory
 latency 100 cycles: a keep list of 1,024 random tokens reads at most 52% of
 the dense run's AXI read bytes in at most 60% of the dense run's cycles; the
 dense run should keep the AXI read data bus at least 80% busy. Not measured
-in this release (the sub-operations of the other units are not built).
+in this release (the vector unit's four attention VEC operations are not
+built, so the sequencer is not enabled).

@@ -934,13 +934,14 @@ of C_stride and a column block by ``ARRAY_COLS*C_stride`` instead of
 ``ARRAY_COLS*size``, so ``ti_c_addr`` is the address of element (tile row 0,
 tile column 0) and ``ti_c_stride`` (the command's C_stride) the bytes between
 output columns; ``ti_c_trans`` is set on every entry of the command. The
-vector unit stores such a tile column by column (:doc:`vector`); the
-vector unit of this release does not take ``ti_c_trans`` or ``ti_col_mask``
-yet (the top level leaves both unconnected there), so it stores every tile
-row-major and writes every column; nor does it take ``ti_acc_en``,
-``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head`` or
-``ti_col0`` (unconnected wires of the top level too), so ACC_C adds no
-partial, FP_PATH is ignored and IMP_HEAD sends no head score.
+vector unit stores such a tile column by column and takes the other tile
+information fields (``ti_col_mask``, ``ti_acc_en``, ``ti_acc_addr``,
+``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``, ``ti_col0``) as its page
+describes ("MATMUL mode fields of the drain" in :doc:`vector`). The test
+runs described below were made before the vector unit took these fields;
+with it, ``test_matmul_grouped``, ``test_matmul_ctrans``,
+``test_matmul_gkmajor``, ``test_matmul_acc_c`` and ``test_matmul_imp_head``
+pass (smallcell).
 
 Attention extensions of the grouped MATMUL
 ------------------------------------------
