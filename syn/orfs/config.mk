@@ -20,11 +20,11 @@ NH_TOP_dma        = nh_dma
 NH_PARAMS_dma     = AXI_DATA_W 64 AXI_ID_W 3 RD_BURSTS 4 WR_BURSTS 2 SPAD_KB 16 \
                     MAX_BURST_BEATS 16
 NH_TOP_spad       = nh_spad
-NH_PARAMS_spad    = SPAD_KB 16 SPAD_BANKS 4 DMA_LANES 1 OPA_LANES 1 OPB_LANES 1 \
+NH_PARAMS_spad    = SPAD_KB 16 SPAD_BANKS 4 DMA_LANES 1 OPA_LANES 1 OPB_LANES 2 \
                     VEC_SP_LANES 1
 NH_TOP_opseq      = nh_opseq
-NH_PARAMS_opseq   = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4 SPAD_KB 16 OPA_LANES 1 \
-                    OPB_LANES 1
+NH_PARAMS_opseq   = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4 SPAD_KB 16 SPAD_BANKS 4 \
+                    OPA_LANES 1 OPB_LANES 2
 NH_TOP_array      = nh_mac_array
 NH_PARAMS_array   = ARRAY_ROWS 4 ARRAY_COLS 4 DR_ROWS 1
 NH_TOP_accum      = nh_accum
