@@ -157,19 +157,22 @@ python3 -m pip install -r dv/requirements.txt
 make lint      # Verilator -Wall and slang on both configurations, Verible format check
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test      # the self-checking test suite; last line 'N passed, N failed'
-make ci        # all three, as continuous integration runs them (.ci/run)
+make ci        # all three, one after the other
 ```
 
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
-attention sequencer, protocol checkers) and the pytest suites of the model and the C header.
-This release's `.ci/run` on a clean clone with an empty HOME (8
-simulations at a time on an 8-core machine) passed lint and elaboration and
-had run 216 tests (the smallcell tests, the unit benches of both
-configurations and the model suites) with 0 failed when this was written,
-with the macrocell model still compiling. The previous release's complete
-run took 26 min 40 s (suite 1,401 s wall, 7,105 s CPU); this release's
-macrocell model is much larger and slower (see "Known issues").
+attention sequencer, protocol checkers) and the pytest suites of the model
+and the C header. Continuous integration (`.ci/run`) installs the pinned
+packages and runs the same three targets: the suite, with `make lint`
+beside it, then `make elab` (whose macrocell run peaks near 14 GB of
+memory). A clean clone of this release, with an empty HOME, on an 8-core
+machine shared with other builds, ran `.ci/run` (lint and elaboration both
+beside the suite in that run) in 1,816 s: 271 passed, 0 failed, 10 listed
+known failures; suite 1,815 s wall, 6,685 s CPU (builds 3,264 s, of which
+the macrocell model 1,439 s wall; tests 3,421 s). One test's line
+(`test_matmul_ctrans_macro`) was removed from the known failures after it
+passed in that run.
 
 Outside continuous integration:
 
@@ -191,11 +194,8 @@ its ASAP7 platform).
 
 Simulation figures come from the tests named (Verilator, assertions on);
 `make test` runs them and fails when a target is missed. Targets are the
-specification's. The INT8 matmul, DMA, gather, top-k and watchdog figures
-are those of the tests' last complete runs, on the previous release's
-design; the BF16 figure was measured on this release's operand sequencer
-before the MAC array and vector unit changes were merged. This release's
-CI run repeats every one of these tests (see "Build and test").
+specification's. Every simulation figure below was measured by this
+release's `.ci/run` (see "Build and test").
 
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
@@ -295,32 +295,45 @@ Targets, sign-off and flow:
   hierarchy, from 123,210: one keep-list reader for the four channels, no
   multiplier, register-file buffers; the flop staging and W buffers and the
   shared paths are about 43,000, each channel's walk about 8,300); the
-  vector unit does not (about 290,000 cells in the smallcell with the
-  function evaluation unit's two-region working set and per-lane word
-  selects, 92,819 cells for four lanes, and the row-reduction unit, 24,424;
-  one attempt). `make pnr` has been run on the fault manager only; a layout
-  of the accumulator unit was stopped by the machine's memory limit.
+  vector unit does not (299,990 cells in the smallcell with the drain-side
+  extensions, `make syn-block-vector`; the function evaluation unit with
+  its two-region working set and per-lane word selects is 92,819 cells for
+  four lanes, the row-reduction unit 24,073). An area change of the
+  function evaluation unit (its working-set words and stage registers on
+  gated clocks: 64,554 cells for four lanes, 513,186 for 32 with the
+  hierarchy kept, timing met) was measured but is not in this release: its
+  128 gated registers per lane would first have to use `nh_cg_reg`, whose
+  simulation view the suite needs. `make pnr` has been run on the fault
+  manager only; a layout of the accumulator unit was stopped by the
+  machine's memory limit.
 - The whole vector unit as a block (`make syn-block-vector`, 40% port
-  delay) misses 2,500 ps by 53.1 ps from `dr_valid` through register 1's
-  data select into the lanes' bias add (at the top level `dr_valid` leaves
+  delay) misses 2,500 ps by 34.2 ps (TNS -41.7 ps) from `dr_data` through
+  the drain's 32-bit bias add (-78.5 ps on the same run of the design
+  before the drain-side extensions; at the top level the drain data leave
   a flop).
-- Gate-level simulation, code coverage and mutation testing were not
-  repeated on this release (the last coverage, 98.9% lines and 99.0%
-  branches, and the mutant table, 28 killed, 1 equivalent, 1 surviving
-  (M02), are of the first release's units); `make formal` has no proof of
-  the register-file cells.
-- Suite time: above the ten-minute aim. The macrocell model of this
-  release takes far longer to build than the previous release's (about 400
-  s): its Verilation alone took about 10 minutes, and its C++ compile was
-  still running after 40 minutes in this release's CI run, and its tests
-  run slower per cycle; top-level macrocell tests without a limit of their
-  own now have a 1,500 s wall-clock guard (420 s before), the top-k target
-  3,600 s (1,800 s before). The complete time of this release's suite is
-  not known (see "Build and test").
-- The macrocell simulation model has grown (the function evaluation unit's
-  per-lane selects and the clock-gated PE registers, each a clock domain
-  for Verilator): its build and the long macrocell tests take several times
-  longer than before.
+- Gate-level simulation and code coverage were not repeated on this
+  release (the last coverage, 98.9% lines and 99.0% branches, is of the
+  first release's units); `make formal` has no proof of the register-file
+  cells nor of the two views of `nh_cg_reg`.
+- Mutation testing on this release was partial (`make mutants` fails):
+  M23 was re-targeted to its renamed line, M02 is now killed by a new DMA
+  bench test (`dma/test_mut_dma_retire`), and of the 30 mutants 8 were
+  killed, 3 ended in wall-clock time-outs (M04: its test's cycle watchdog
+  was not reached inside the runner's limit; M10, M11: the limit ran out
+  during the build under load), and 19 were not run; none was proved
+  equivalent again (M12's eqy proof was not rerun). `doc/mutants.rst` has
+  the table.
+- Suite time: about 30 minutes on a shared 8-core machine (see "Build and
+  test"), above the ten-minute aim. The macrocell model takes about 24
+  minutes to build: Verilation about 16 minutes (one thread), and Verilator
+  generates each of the 256 PE pairs' code separately (about 160 MB of the
+  model's 247 MB of C++), with or without gated clocks; a hierarchical
+  Verilator build of the PE pair was not tried. The suite simulates the
+  MAC array's gated registers through the enable view of `nh_cg_reg`
+  (which removed about 5,600 gated-clock triggers from the model). The
+  wall-clock guards are 900 s for smallcell tests (420 s before this
+  release), 1,500 s for macrocell tests, 3,600 s for the top-k target;
+  every test ends on its own cycle watchdog first.
 
 Weaknesses:
 - A keep list that descends or repeats across two attention chunks is not
@@ -340,10 +353,29 @@ Weaknesses:
 - The function evaluation unit has no abort input: lane vectors and row
   requests already accepted still produce results after an abort (the
   engine drops them).
+- SOFTMAX and LAYERNORM: pass 1 runs at one vector per cycle, passes 2 and
+  3 loop through the lane's register 1 (five to six pipeline cycles per
+  vector for INT8 and BF16 rows), and rows are not overlapped (about 100
+  to 120 cycles per row wait for the row's scalars); no test measures
+  their rate, and no test poisons a SOFTMAX or LAYERNORM operand. The
+  claim that the row-reduction unit's input is always free for a pass
+  result rests on rows running strictly in order, asserted in
+  `nh_vec_rowp_chk`, not proved.
+- Drain-side MATMUL extensions: an ACC_C tile's partial reads wait until
+  no ARRAY item is in the pipeline and no output slot is used (so
+  consecutive ACC_C tiles serialize, about 14 cycles plus the read latency
+  each); a poisoned partial gives POISON status but no fault event of the
+  vector unit; IMP_HEAD tiles drain at one vector per 4 x RPV cycles, head
+  indices at or above `MAX_HEADS` are not sent, and IMP_HEAD on the
+  integer output path sends sums of +0. No test poisons a partial, holds
+  the head stream or aborts during an ACC_C or IMP_HEAD command.
+- `nh_cg_reg`'s two views agree when `en` and `d` come from logic on
+  `clk`, which holds for every user; the suite simulates only the enable
+  view, the gate-level runs (not repeated on this release) the gated one.
 - Transposed VEC stores write one element per word; a function VEC takes
   two pipeline cycles per vector; the VEC items' own FP32 path costs about
   6,600 cells per lane.
-- `nh_vector` (about 1,080 lines), `nh_vec_eng` (about 830), `nh_dma`
+- `nh_vector` (about 1,490 lines), `nh_vec_eng` (about 970), `nh_dma`
   (975), `nh_opseq`, `nh_opseq_emit` (622), `nh_npu_top` and `nh_imptab`
   are past the coding standard's 600 lines of logic.
 - `array_busy` stays high while a VEC item holds an output slot.
