@@ -169,10 +169,10 @@ beside it, then `make elab` (whose macrocell run peaks near 14 GB of
 memory). A clean clone of this release, with an empty HOME, on an 8-core
 machine shared with other builds, ran `.ci/run` (lint and elaboration both
 beside the suite in that run) in 1,816 s: 271 passed, 0 failed, 10 listed
-known failures; suite 1,815 s wall, 6,685 s CPU (builds 3,264 s, of which
-the macrocell model 1,439 s wall; tests 3,421 s). One test's line
-(`test_matmul_ctrans_macro`) was removed from the known failures after it
-passed in that run.
+known failures still failing and one listed test passing
+(`test_matmul_ctrans_macro`, whose line was then removed); suite 1,815 s
+wall, 6,685 s CPU (builds 3,264 s, of which the macrocell model 1,439 s
+wall; tests 3,421 s).
 
 Outside continuous integration:
 
@@ -206,7 +206,7 @@ release's `.ci/run` (see "Build and test").
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but not enabled (the vector unit's sub-operations are not built; ATTN_PRESENT 0) | `test_attn_target` (a listed known failure) |
+| pruned single-query attention against dense | at most 52% bytes, 60% cycles | not measured: the sequencer is built but not enabled (the vector unit's four attention VEC operations are not built; ATTN_PRESENT 0) | `test_attn_target` (a listed known failure) |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -264,8 +264,6 @@ Failing tests (also in `dv/known_failures.txt`):
   to 46 cycles after that), over the specification's 16-cycle bound of the
   VECTOR window; the FTAB_LOAD tokens stay within it.
 - `test_vec_att_ops`: the VEC attention operations are not built (above).
-- `test_matmul_ctrans_macro` (macrocell) stays listed: it was not run on
-  this release's C_TRANS store before its line was written.
 - `test_attn_decode_random`, `test_attn_nibble`, `test_attn_refetch_slverr`,
   `test_attn_refetch_overlap`, `test_attn_abort`, `test_attn_layers`,
   `test_attn_target`: ATTN is not enabled (above).
