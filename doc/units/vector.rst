@@ -1470,13 +1470,22 @@ has four registers, so the result is written to the partial in cycle
 ``t + 4``; the next vector of that partial is taken in ``t + 4`` at the
 earliest, and in that cycle it takes the adder output instead of the
 register (bypass). A gap in the input changes nothing: the partial of a
-vector is its index, not its cycle. The partials that no vector reached
+vector is its index, not its cycle. The three operand selects of the lane
+adder (``+0`` in place of the partial, the bypass, and the partial index)
+are registers formed one cycle ahead from the unit's own row state (a
+row's first vector is the vector after a last one), so neither
+``in_first`` nor ``in_op`` reaches the adder's magnitude path (``in_op``
+sets only the sign of the zero operand): in the 32-lane unit with the
+hierarchy kept, as the macrocell maps it, the worst path went from
+-398.0 ps to +466.1 ps (``make syn-block-vec_red
+SYN_PARAMS_vec_red="LANES=32 TAG_W=8" FLATTEN=0``, 10% port delay; +1.7 ps
+at 40%, from ``abort_req``). The partials that no vector reached
 (rows of fewer than four vectors) are left as they are and read as ``+0``
 by the combination (three used bits per set), so no register is cleared
 and none relies on its reset value.
 
 For a MAX row the element (``-inf`` when disabled) passes the same adder
-with ``-0``: the result is the element with a subnormal made zero of its
+as ``fl(-0 + x)`` (equal to ``fl(x + (-0))`` for every 32-bit ``x``): the result is the element with a subnormal made zero of its
 sign and a NaN made ``0x7FC00000``, four cycles later, in step with the SUM
 writes. Partial 0 then keeps the larger of its value and that result (the
 first vector of the row loads it), under the order of ``max`` in "Vector
