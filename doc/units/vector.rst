@@ -1484,10 +1484,12 @@ at 40%, from ``abort_req``). The partials that no vector reached
 by the combination (three used bits per set), so no register is cleared
 and none relies on its reset value.
 
-For a MAX row the element (``-inf`` when disabled) passes the same adder
-as ``fl(-0 + x)`` (equal to ``fl(x + (-0))`` for every 32-bit ``x``): the result is the element with a subnormal made zero of its
-sign and a NaN made ``0x7FC00000``, four cycles later, in step with the SUM
-writes. Partial 0 then keeps the larger of its value and that result (the
+For a MAX row the element passes the same adder as ``fl(-0 + x)`` (equal
+to ``fl(x + (-0))`` for every 32-bit ``x``): the result is the element
+with a subnormal made zero of its sign and a NaN made ``0x7FC00000``,
+four cycles later, in step with the SUM writes; a disabled element's
+enable travels beside the adder, and such an element leaves partial 0
+unchanged. Partial 0 then keeps the larger of its value and that result (the
 first vector of the row loads it), under the order of ``max`` in "Vector
 numerics": on the adder's results that order is the unsigned order of a
 key (sign set: all bits inverted; else the sign bit set), in which ``-0 <
