@@ -126,9 +126,8 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O2",
     # Clock-gated registers (nh_cg_reg) simulate as their cycle-equivalent
-    # enable registers: Verilator runs every gated clock as a clock domain
-    # of its own and shares no code between the PE pairs that each own
-    # several.
+    # enable registers: Verilator runs every gated clock as a trigger of its
+    # own (about 5,600 in the macrocell's MAC array).
     "+define+NH_CG_REG_SIM_ENABLE",
 ]
 TOP_PUBLIC_ARGS = [

@@ -150,11 +150,10 @@ Clock gate
    gate-level simulation) is an ``nh_clock_gate`` and a register on its
    gated clock. View 1 is the cycle-equivalent enable register; the
    define ``NH_CG_REG_SIM_ENABLE`` selects it (``rtl/include/nh_defs.vh``),
-   and the test suite's simulation builds set it: Verilator runs every
-   gated clock as a clock domain of its own and generates the code of each
-   module instance that owns one separately, so the macrocell's 256 PE
-   pairs, with about twenty gated registers each, made most of its
-   simulation model's C++ and a large share of its run time. The views
+   and the test suite's simulation builds set it: Verilator evaluates every
+   gated clock as a trigger of its own (about 5,600 in the macrocell's MAC
+   array) and each gate's latch whenever ``clk`` changes, which a profile
+   of the macrocell model put at about a fifth of its run time. The views
    agree at every rising edge of ``clk`` when ``en`` and ``d`` come from
    logic on ``clk`` (the gate's latch holds ``en`` from the low phase, the
    enable register samples it at the edge), which holds for every user.

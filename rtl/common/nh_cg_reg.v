@@ -4,8 +4,8 @@
 // and holds otherwise. ENABLE_MODEL selects the view: 0 (synthesis,
 // lint, gate-level simulation) is the clock gate and a register on its
 // gated clock; 1 is the cycle-equivalent enable register for cycle-based
-// simulators, which run every gated clock as a clock domain of its own
-// and share no code between instances that each own one. The two views
+// simulators, which evaluate every gated clock as a trigger of its own
+// and its latch whenever clk changes. The two views
 // agree at every rising edge of clk as long as en and d come from logic
 // clocked by clk (the latch of the gate holds en from the low phase, the
 // enable register samples it at the edge).
