@@ -166,13 +166,15 @@ attention sequencer, protocol checkers) and the pytest suites of the model
 and the C header. Continuous integration (`.ci/run`) installs the pinned
 packages and runs the same three targets: the suite, with `make lint`
 beside it, then `make elab` (whose macrocell run peaks near 14 GB of
-memory). A clean clone of this release, with an empty HOME, on an 8-core
-machine shared with other builds, ran `.ci/run` (lint and elaboration both
-beside the suite in that run) in 1,816 s: 271 passed, 0 failed, 10 listed
-known failures still failing and one listed test passing
-(`test_matmul_ctrans_macro`, whose line was then removed); suite 1,815 s
-wall, 6,685 s CPU (builds 3,264 s, of which the macrocell model 1,439 s
-wall; tests 3,421 s).
+memory). A clean clone of this release's last code change (commit
+`f257c18`; the commits after it change documents and comments only), with
+an empty HOME, on an 8-core machine, ran `.ci/run` in 1,927 s: `make test`
+271 passed, 0 failed, 10 listed known failures still failing (suite 1,542
+s wall, 6,928 s CPU: builds 3,507 s, of which the macrocell model 1,295 s
+wall; tests 3,421 s), `make lint` and `make elab` passed. An earlier run on
+the same machine, shared then with other builds, had found
+`test_matmul_ctrans_macro` passing, and its known-failure line was
+removed.
 
 Outside continuous integration:
 
