@@ -414,15 +414,113 @@ Three sources feed stage 1, at most one per cycle:
    others enters in this cycle.
 
 VECTOR window: a held VECTOR command must not wait without bound behind the
-drain. A counter ``vwait`` counts the cycles in which a command is held and
-does not enter; when it reaches ``VEC_WIN - 1`` (``VEC_WIN`` = 16) the next
-cycle is the VECTOR slot: ``dr_ready`` is low in it (it is computed one cycle
-ahead from the counter's next value) and no ARRAY token enters, so the token
-enters in it. A held command therefore enters in one of its first
-``VEC_WIN`` held cycles, at most 16 cycles after its acceptance, whatever the
-drain does; a drain that streams without a gap loses one cycle in 16 while a
-VECTOR command waits, and none otherwise. The checker asserts that the slot
-has no drain vector and that a held command enters in it.
+drain. A counter ``vwait`` counts the cycles in which a token is held, or an
+item of a running VEC is valid, and does not enter; when it reaches
+``VEC_WIN - 1`` (``VEC_WIN`` = 16) the next cycle is the VECTOR slot:
+``dr_ready`` is low in it (it is computed one cycle ahead from the counter's
+next value) and no ARRAY token enters, so the token enters in it. A token
+therefore enters in one of its first ``VEC_WIN`` held cycles, at most 16
+cycles after its acceptance, whatever the drain does; a drain that streams
+without a gap loses one cycle in 16 while a VECTOR command waits, and none
+otherwise. The checker asserts that the slot has no drain vector and that a
+held command enters in it.
+
+First item of a VEC. A VEC that the stream engine runs enters the pipeline
+with its items, and its first item can only enter once its operands have
+been read, so the window's counter alone (which starts when the item is
+valid) would let it enter up to ``VEC_WIN`` cycles after that. For every OP
+whose first item is A's first vector (all but RMAX, RSUM and LAYERNORM,
+whose first item follows the reduction of a row) the unit keeps ``vfirst``
+from the cycle after acceptance until the first item enters, and in that
+time:
+
+* Lead reads: the engine's walks offer their first reads in their start
+  cycle (acceptance + 1), and each lane's first ``2 * NB32`` operand reads
+  take the lane's request register ahead of every other kind (parameter
+  reads, ACC_C reads, output writes; "VEC stream engine", "Read port").
+* Reserved slots: the drain is ready only when next cycle's credit covers
+  its vector plus the first item's slots (``rsv``, the item's cost: its
+  format or transposed, none for SOFTMAX's first row pass), and an ARRAY
+  token enters only with more than ``rsv`` credits. The reservation holds
+  from ``dr_ready`` of acceptance + 2 (``dr_ready`` of acceptance + 1 was
+  computed before the command was seen) and ends in the item's entry cycle,
+  where the item takes its own credits.
+* Reserved cycle: the engine's ``first_due`` says that A's first vector
+  reaches the join in the next cycle (it passes from the former into the
+  input conversion's two registers, which are empty at the start); that
+  cycle (``vfslot``) has ``dr_ready`` low and no ARRAY token, so the item
+  enters in the cycle it becomes valid. If it is not valid then (B, the P
+  vectors or the function table's working set come later) or its slots are
+  not yet free, the cycle after each cycle in which it is valid and does not
+  enter is reserved again.
+
+Worst case, from acceptance in cycle ``a``, when ``R`` is the number of
+scratchpad words that the first item's operand vectors (A's, B's and the P
+vectors') need on the most loaded lane (``R = 1`` for a CVT of four FP32
+elements in the macrocell, 2 in the smallcell; at most ``2 * NB32`` are
+lead reads):
+
+================================================ ==============================
+Event                                            Cycle
+================================================ ==============================
+first read offered and taken, on each lane       ``a + 1``
+lead read ``k`` (1 .. R) of a lane granted       ``a + 1 + k``
+item valid (``NH_SPAD_RD_LAT + 5`` after the     ``a + 11 + R``
+last grant: the response passes into the
+reader's output register, the former's gather
+and cut, two conversion registers)
+reserved slots free                              at the latest ``a + 15``
+                                                 (macrocell), ``a + 9``
+                                                 (smallcell)
+item enters (``progress`` pulses one cycle       ``max(a + 11 + R, a + 15)``
+later)                                           (macrocell), ``max(a + 11 + R,
+                                                 a + 9)`` (smallcell)
+================================================ ==============================
+
+So with ``R`` at most 4 the first item enters at most 15 cycles after its
+acceptance in the macrocell, and at most ``11 + R`` in the smallcell (13 for
+the CVT above), whatever the drain does. The slots: the drain vectors
+accepted up to ``a + 1`` are the last ones that take credit before the
+item; each vector returns its slots from 14 cycles after its entry, one per
+cycle ("credit loop" below), so the worst case is a drain that starts from a
+full credit four cycles before (16 slots in four FP32 vectors of ``NB32`` =
+4 slots, entered in ``a - 2`` to ``a + 1``), whose first vector returns its
+four slots in ``a + 12`` to ``a + 15``; in the smallcell eight vectors of 2
+slots, the first entered in ``a - 6``, return two slots by ``a + 9``.
+
+The bound assumes that every request of the unit's scratchpad lanes from
+``a + 1`` to the entry is granted in the cycle it is presented, that no
+parameter or ACC_C read is taken in that time (they go ahead of the drain's
+writes and delay the release of slots) and that the head stream is idle
+(an IMP_HEAD completion slot waits for it), and it covers items of at most
+``NB32`` slots (not transposed: a transposed FP32 item's ``2 * NB32`` slots
+are two vectors' returns) that are valid ``NH_SPAD_RD_LAT + 5`` cycles after
+their last read (not waiting for a working set). A bank conflict with a
+client of higher priority (the operand sequencer's lanes at the reset
+priorities) or a bank held by a partial write or an ECC event delays that
+request by the cycles it waits, and the entry by at most as many. A read
+that waits does not block the others of its lane longer than that; a write
+already in a lane's request register when the VEC is accepted is not
+withdrawn, so a write that waits delays the lead read behind it.
+
+Cost to the drain: one reserved cycle per VEC command (more only while the
+item's slots are not yet free, when the reservation stops the drain
+anyway), the first item's slots held for the drain from ``a + 2`` (the
+item needs them in the store in any case), and at most ``2 * NB32`` cycles of
+each lane's output writes per VEC command behind the lead reads. A delayed
+write only delays the release of its slot, so the delay reaches the drain
+port only as ``dr_ready`` low; the accumulator holds a waiting bank and never
+stops the array's accumulation for it ("Operation" in the accumulator's
+page), so a tile waits only when both banks are full. The matmul target
+runs no VEC and keeps its figure (see "Latency"). ``nh_vector_chk`` asserts
+each part (the reserved cycle has no drain vector and no ARRAY token, a
+valid first item with free slots enters in it, the cycle after a valid item
+that did not enter is reserved, the drain and the ARRAY tokens leave the
+reserved slots; ``nh_vec_store_chk``: a lead read takes a free request
+register and no other kind is taken beside it) and the bound itself: an
+item of at most ``NB32`` slots that is valid by ``a + 14`` enters by ``a +
+15`` when every request of the lanes was granted at once, no parameter or
+ACC_C read was taken and the head stream was idle from ``a + 1``.
 
 The output slots are the only buffer after the pipeline, so an item enters
 only against slot credits: an INT8 vector costs one slot, a BF16 vector
@@ -932,6 +1030,24 @@ together), and the grant is routed to the reader that owns the register. So
 operand reads and output writes alternate when both wait, and neither
 starves the other; parameter reads of the drain still go first.
 
+First item. The readers offer their first reads in their start cycle (one
+cycle after acceptance; a read taken in that cycle steps the walk from the
+start values), and a response that finds its lane's FIFO empty passes into
+the reader's output register in its own cycle. While the command's first
+item has not entered (``ord_lead``, the unit's ``vfirst``: "Sources and
+credits"), each lane's first ``LEAD_RD = 2 * NB32`` operand reads (an FP32
+vector of A and one of B: 8 in the macrocell, 4 in the smallcell) take the
+request register ahead of the parameter reads, the ACC_C reads and the
+output writes (a counter per lane, cleared while ``ord_lead`` is low); the
+reads after them, and every read once the item has entered, take turns as
+above. Read grant to item is then ``NH_SPAD_RD_LAT + 5`` cycles (the
+former's gather and cut and the two conversion registers), and the engine
+flags the cycle before A's first vector reaches the join (``first_due``,
+registered from the former's hand-over of that vector), which the unit
+reserves for the item. The lead reads delay each lane's output writes by
+at most ``LEAD_RD`` cycles per VEC command; parameter and ACC_C reads that
+wait behind them only load their buffers later.
+
 Join. An item is ready when A's vector, B's (ADD, MUL) and the gathered P
 vectors (PCOL, REQUANT) are all present; it is taken when ``nh_vector``
 injects it. Per lane the item carries ``x`` (A's element), ``m`` and ``a``:
@@ -979,7 +1095,12 @@ Source and rates. Items enter register 1 in cycles that the drain and the
 ARRAY tokens leave free, against slot credits (1 slot INT8, ``NB16`` BF16,
 ``NB32`` INT32 and FP32, ``2 * NB32`` transposed), and the VECTOR window
 reserves one cycle in 16 for a waiting item as for a token: a VEC runs
-beside a streaming drain at one item per 16 cycles at least. The scratchpad
+beside a streaming drain at one item per 16 cycles at least. The first item
+has its slots reserved from the cycle after acceptance and the cycle in
+which it becomes valid reserved, so it enters at most 15 cycles after
+acceptance when its operands need at most 4 words per lane and the
+scratchpad grants the lanes' requests at once (the worst case and all its
+assumptions in "Sources and credits"). The scratchpad
 lanes move reads and writes together, so a VEC runs at the rate of
 "Rates" of the VECTOR commands, less the cycles of the drain's writes:
 INT8 to INT8 one vector per two cycles, FP32 to FP32 one per ``2 * NB32``

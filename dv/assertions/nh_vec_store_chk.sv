@@ -1,7 +1,8 @@
 // nh_vec_store_chk: concurrent assertions for nh_vec_store (bound in
 // nh_vector_binds.sv). Scratchpad requests held stable until granted, no
 // request under abort, no write without a byte enable, slot occupancy within
-// SLOTS, every lane pointer between the free and write pointers.
+// SLOTS, every lane pointer between the free and write pointers, lead
+// operand reads ahead of every other request.
 module nh_vec_store_chk #(
     parameter integer L       = 4,
     parameter integer WADDR_W = 16,
@@ -23,7 +24,15 @@ module nh_vec_store_chk #(
     input logic [PTR_W-1:0] wr_ptr_reg,
     input logic [PTR_W-1:0] base_ptr_reg,
     input logic [L*PTR_W-1:0] fp,
-    input logic slot_free
+    input logic slot_free,
+    // Lead operand reads of a VEC's first item: offered, register free,
+    // taken, and the other kinds taken
+    input logic [L-1:0] lead,
+    input logic [L-1:0] rfree,
+    input logic [L-1:0] ord_take,
+    input logic [L-1:0] prd_take,
+    input logic [L-1:0] ard_take,
+    input logic tbl_take
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -71,6 +80,12 @@ module nh_vec_store_chk #(
     a_fp_range :
     assert property (PTR_W'(fp[j*PTR_W+:PTR_W] - base_ptr_reg) <= occupancy);
   end
+
+  // A lead read takes a free request register ahead of every other kind
+  a_lead_take :
+  assert property ((lead & rfree & ~ord_take) == '0);
+  a_lead_first :
+  assert property (((lead & (prd_take | ard_take)) == '0) && !(lead[0] && tbl_take));
 
   a_abort_no_req :
   assert property (abort_req |-> vec_req_valid == '0);

@@ -66,7 +66,15 @@ bind nh_vector nh_vector_chk #(
     .tile_acc_en(tile_acc_en),
     .acc_head_valid(acc_head_valid),
     .tile_imp_head(tile_imp_head),
-    .ihgap_zero(ihgap_reg == '0)
+    .ihgap_zero(ihgap_reg == '0),
+    .vfirst(vfirst_reg),
+    .vfslot(vfslot_reg),
+    .rsv(rsv),
+    .mp_room(mp_room),
+    .vec_req_ready(vec_req_ready),
+    .prd_take(prd_take),
+    .ard_take(ard_take),
+    .ih_idle(ih_idle)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),
@@ -137,7 +145,13 @@ bind nh_vec_store nh_vec_store_chk #(
     .wr_ptr_reg(wr_ptr_reg),
     .base_ptr_reg(base_ptr_reg),
     .fp(lane_fp),
-    .slot_free(slot_free)
+    .slot_free(slot_free),
+    .lead(lane_lead),
+    .rfree(lane_rfree),
+    .ord_take(ord_take),
+    .prd_take(prd_take),
+    .ard_take(ard_take),
+    .tbl_take(tbl_take)
 );
 bind nh_vec_ftab nh_vec_ftab_chk #(
     .WADDR_W(WADDR_W),

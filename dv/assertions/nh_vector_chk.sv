@@ -1,7 +1,8 @@
 // nh_vector_chk: concurrent assertions for nh_vector (bound in nh_vector_binds.sv).
 // Handshake stability on the tile information and drain ports, drain order
 // against the fixed vector count of a tile, credit bounds, one pipeline
-// source per cycle and abort rules. The VECTOR command port and the fault
+// source per cycle, the VECTOR window and the first item's bound, and abort
+// rules. The VECTOR command port and the fault
 // event port are checked by nh_vec_cmd_chk.
 module nh_vector_chk #(
     parameter integer VEC_LANES = 32,
@@ -57,7 +58,18 @@ module nh_vector_chk #(
     input logic acc_head_valid,
     // IMP_HEAD: the presented tile's flag and the vector spacing counter
     input logic tile_imp_head,
-    input logic ihgap_zero
+    input logic ihgap_zero,
+    // First item of a VEC: pending, its reserved cycle, its reserved slots,
+    // the multi-pass FIFO room; the drain's parameter and ACC_C reads taken,
+    // the head stream idle
+    input logic vfirst,
+    input logic vfslot,
+    input logic [CRED_W-1:0] rsv,
+    input logic mp_room,
+    input logic [L-1:0] vec_req_ready,
+    input logic [L-1:0] prd_take,
+    input logic [L-1:0] ard_take,
+    input logic ih_idle
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -133,6 +145,50 @@ module nh_vector_chk #(
   a_vec_slot_item :
   assert property (vec_slot && it_valid && (credit_reg >= it_cost) && !reent && !abort_req |->
                    vinj);
+  // First item of a VEC: its reserved cycle has no drain vector and no ARRAY
+  // token, and the item enters in it once its slots are free
+  a_vf_slot_ready :
+  assert property (vfslot |-> !dr_ready && !atok_inject);
+  a_vf_slot_item :
+  assert property (vfslot && vfirst && it_valid && (credit_reg >= it_cost) && mp_room &&
+                   !reent && !abort_req |-> vinj);
+  // A valid first item that did not enter has the next cycle reserved
+  a_vf_wait :
+  assert property (vfirst && it_valid && !vinj && !abort_req |=> vfslot || abort_req);
+  // The drain and the ARRAY tokens leave the first item's slots
+  a_vf_rsv_drain :
+  assert property (dr_accept && $past(vfirst && !vinj) |-> credit_reg >= tile_cost + $past(rsv));
+  a_vf_rsv_atok :
+  assert property (atok_inject |-> credit_reg > rsv);
+
+  // The bound of the first item ("Sources and credits", VECTOR window): an
+  // item of at most NB32 slots that is valid by the 14th cycle after its
+  // command's acceptance enters by the 15th, provided every request of the
+  // VEC lanes was granted in the cycle it was presented, no parameter or
+  // ACC_C read was taken and the head stream was idle in those cycles.
+  // vf_age is the number of cycles since acceptance while vfirst is high.
+  logic [4:0] vf_age;
+  logic vf_clean;
+  logic vf_rdy;
+  wire vf_stall = ((vec_req_valid & ~vec_req_ready) != '0) || (prd_take != '0) ||
+      (ard_take != '0) || !ih_idle;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || !vfirst) begin
+      vf_age <= 5'd1;
+      vf_clean <= 1'b1;
+      vf_rdy <= 1'b0;
+    end else begin
+      vf_age <= (vf_age == 5'd31) ? vf_age : vf_age + 5'd1;
+      vf_clean <= vf_clean && !vf_stall;
+      vf_rdy <= vf_rdy || (it_valid && (vf_age <= 5'd14));
+    end
+  end
+
+  a_vf_bound :
+  assert property (vfirst && (vf_age == 5'd15) && vf_clean && !vf_stall && vf_rdy &&
+                   (it_cost <= CRED_W'(NB32)) && !abort_req |-> vinj);
+
   // A function result's re-entry cycle has no drain vector
   a_reent_no_drain :
   assert property (reent |-> !dr_ready);

@@ -8,14 +8,14 @@
 // its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
 // nh_vec_red and each row result is an item of one element. SOFTMAX,
 // LAYERNORM: A is walked three times per row; nh_vec_rowp names the pass
-// and forms the row scalars from the row results. Items carry
-// row addresses, column counts (or the transposed base) and completion. The
-// walks share each lane's operand read port of nh_vec_store in turns. A
-// poisoned word stops the items: the other walks are read to their end and
-// dropped, then an item with no row enabled completes with POISON.
-// Handshakes: it_valid/it_take (the owner takes an item against slot credits
-// in a pipeline cycle); ord_valid/ord_take/ord_grant per lane.
-// Latency: read grant to item at least NH_SPAD_RD_LAT + 5 cycles.
+// and forms the row scalars from the row results. Items carry row addresses,
+// column counts (or the transposed base) and completion. The walks share each
+// lane's operand read port of nh_vec_store in turns. A poisoned word stops the
+// items: the other walks are read to their end and dropped, then an item with
+// no row enabled completes with POISON.
+// Handshakes: it_valid/it_take (taken against slot credits); ord_valid/
+// ord_take/ord_grant per lane. Latency: read grant to item at least
+// NH_SPAD_RD_LAT + 5 cycles; first_due: A's first vector at the join next.
 // Abort: every walk, buffer, the reduction unit and every flag clear in the
 // first cycle; active stays high until no read is in flight.
 `include "nh_defs.vh"
@@ -58,6 +58,10 @@ module nh_vec_eng #(
     // Item: lane operands, path and store information
     output wire it_valid,
     input wire it_take,
+    // A's first vector of the command enters its conversion's second
+    // register in the next cycle (the elementwise first item may then be
+    // valid; nh_vector reserves that cycle)
+    output wire first_due,
     output reg [VEC_LANES*32-1:0] it_x,
     output reg [VEC_LANES*32-1:0] it_m,
     output reg [VEC_LANES*32-1:0] it_a,
@@ -802,6 +806,30 @@ module nh_vec_eng #(
           (b_p ? s_pois_word[WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
     end
   end
+
+  // First-item prediction: the first vector of A passes from its former to
+  // its conversion in cycle x (both conversion registers are empty at the
+  // start, so it reaches the second register at x + 2); first_due is high
+  // in x + 1. Only the first vector of a command is flagged.
+  reg a_first_reg;
+  reg first_due_reg;
+  wire a_move = u_valid[0] && u_ready[0] && !abort_req;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      a_first_reg <= 1'b0;
+      first_due_reg <= 1'b0;
+    end else begin
+      if (eng_start) begin
+        a_first_reg <= 1'b1;
+      end else if (a_move) begin
+        a_first_reg <= 1'b0;
+      end
+      first_due_reg <= a_first_reg && a_move && !eng_start;
+    end
+  end
+
+  assign first_due = first_due_reg;
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
   assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy && !rp_busy) :

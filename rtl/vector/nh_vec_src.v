@@ -1,24 +1,23 @@
 // nh_vec_src: operand reader of the VEC stream engine (one operand tensor).
 // Function: walks ROWS rows of NWR scratchpad words each (row r starts at
-// word BASE + r*STRIDE, modulo the scratchpad), each row REP + 1 times in
-// a row (the row passes of SOFTMAX and LAYERNORM), through the L VEC scratchpad
-// lanes: lane j reads words j, j + L, j + 2L, ... of every row, each lane
-// with its own row and word counters, so a lane held by a bank conflict does
-// not stop the others. Each lane's responses go into a DEPTH-entry FIFO; a
-// lane takes a read only while its reads taken and not yet popped are fewer
-// than DEPTH, so a response, which cannot be held back, always finds space.
-// The beat walk pops, per row, beats of L words (lane j word j of the beat;
-// the row's last beat has only the lanes with a word) into the output
-// register. A poisoned word ends the walk: its beat is presented with
-// out_poison and out_last, nothing after it, and no read is taken after it
-// (the lanes may have read up to DEPTH words ahead; that data is dropped).
-// Handshakes: start is taken only when idle is high; srd_valid/srd_take/
-// srd_grant per lane as the parameter reads of the store's request
-// registers; out_valid/out_ready (output register, one beat per cycle).
-// Latency: response to out_valid one cycle (FIFO write) plus one (output).
+// word BASE + r*STRIDE, modulo the scratchpad), each row REP + 1 times in a
+// row (the row passes of SOFTMAX and LAYERNORM), through the L VEC lanes:
+// lane j reads words j, j + L, j + 2L, ... of every row with its own row and
+// word counters, so a lane held by a bank conflict does not stop the others.
+// Each lane's responses go into a DEPTH-entry FIFO; a lane takes a read only
+// while its reads taken and not yet popped are fewer than DEPTH, so a
+// response, which cannot be held back, always finds space. The beat walk
+// pops, per row, beats of L words (lane j word j of the beat; the row's last
+// beat has only the lanes with a word) into the output register. A poisoned
+// word ends the walk: its beat is presented with out_poison and out_last,
+// nothing after it, and no read is taken after it (the lanes may have read
+// up to DEPTH words ahead; that data is dropped).
+// Handshakes: start is taken only when idle; srd_valid/srd_take/srd_grant per
+// lane as the parameter reads of the store; out_valid/out_ready (one beat per
+// cycle). Latency: the first reads are offered in the start cycle; response
+// to out_valid one cycle (a response passes an empty FIFO).
 // Abort: the walk, the FIFOs and the output register clear in the first
-// cycle; the tag delay lines are not cleared (reads still in flight), so
-// idle rises once they are empty.
+// cycle; the tag delay lines are not cleared, so idle waits for them.
 `include "nh_defs.vh"
 
 module nh_vec_src #(
@@ -107,6 +106,12 @@ module nh_vec_src #(
   wire go = start && idle && !abort_req;
   wire pop;
   wire pop_end;
+  // Walk fields in effect: the start's in the start cycle (the first reads
+  // are offered in it), the held ones after it
+  wire [15:0] rows_c = go ? st_rows : rows_reg;
+  wire [WIX_W-1:0] nwr_c = go ? {1'b0, st_nwr} : nwr_reg;
+  wire [1:0] rep_c = go ? st_rep : rep_reg;
+  wire [WADDR_W-1:0] stride_c = go ? st_stride : stride_reg;
 
   always @* begin
     act_next = act_reg;
@@ -243,21 +248,33 @@ module nh_vec_src #(
       reg [PTR_W-1:0] rp_reg;
       reg [CNT_W-1:0] fcnt_reg;
       reg [CNT_W-1:0] fcnt_next;
-      wire [WIX_W-1:0] widx_step = widx_reg + L_WIX;
-      wire end_row = widx_step >= nwr_reg;
+      // Request walk in effect (the start values in the start cycle)
+      wire [15:0] row_c = go ? 16'd0 : row_reg;
+      wire [1:0] lrep_c = go ? 2'd0 : lrep_reg;
+      wire [WIX_W-1:0] widx_c = go ? J_WIX : widx_reg;
+      wire [WADDR_W-1:0] rbase_c = go ? st_word : rbase_reg;
+      wire [WADDR_W-1:0] addr_c = go ? st_word + J_ADDR : addr_reg;
+      wire [CNT_W-1:0] cnt_c = go ? {CNT_W{1'b0}} : cnt_reg;
+      wire [WIX_W-1:0] widx_step = widx_c + L_WIX;
+      wire end_row = widx_step >= nwr_c;
       // The row base steps after the row's last repetition.
-      wire lrep_last = lrep_reg == rep_reg;
+      wire lrep_last = lrep_c == rep_c;
       wire step_row = end_row && lrep_last;
       // The lane has words only when the row is longer than its index.
-      wire lane_done = (row_reg == rows_reg) || (J_WIX >= nwr_reg);
+      wire lane_done = (row_c == rows_c) || (J_WIX >= nwr_c);
       wire push = dl_valid_reg[DL-1] && act_reg && !abort_req;
       wire lpop = pop && lane_in_beat[j];
-      wire [ENT_W-1:0] ent = mem_reg[rp_reg];
+      wire fifo_empty = fcnt_reg == {CNT_W{1'b0}};
+      // A response that finds the FIFO empty is popped in its own cycle
+      // (it is written and read at the same pointer, which both step).
+      wire [ENT_W-1:0] ent = fifo_empty ? {
+        vec_rsp_poison[j], dl_word_reg[(DL-1)*WADDR_W+:WADDR_W], vec_rsp_rdata[j*WORD_W+:WORD_W]
+      } : mem_reg[rp_reg];
 
-      assign srd_valid[j] = act_reg && !lane_done && (cnt_reg != CNT_FULL);
-      assign srd_addr[j*WADDR_W+:WADDR_W] = addr_reg;
+      assign srd_valid[j] = (act_reg || go) && !lane_done && (cnt_c != CNT_FULL);
+      assign srd_addr[j*WADDR_W+:WADDR_W] = addr_c;
       assign lane_in_beat[j] = (cbeat_reg + J_WIX) < nwr_reg;
-      assign fifo_has[j] = fcnt_reg != {CNT_W{1'b0}};
+      assign fifo_has[j] = !fifo_empty || push;
       assign ent_pois[j] = ent[ENT_W-1];
       assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
@@ -268,53 +285,55 @@ module nh_vec_src #(
       assign lane_cnt[j*CNT_W+:CNT_W] = cnt_reg;
       assign lane_dl_busy[j] = |dl_valid_reg;
 
-      // Row, word index and address walk, one step per taken read.
+      // Row, word index and address walk, one step per taken read (a read
+      // taken in the start cycle steps from the start values).
       always @(posedge clk) begin
         if (rst) begin
           row_reg <= 16'd0;
           lrep_reg <= 2'd0;
           widx_reg <= {WIX_W{1'b0}};
+        end else if (srd_take[j]) begin
+          row_reg <= step_row ? row_c + ROW_ONE : row_c;
+          widx_reg <= end_row ? J_WIX : widx_step;
+          if (end_row) begin
+            lrep_reg <= lrep_last ? 2'd0 : lrep_c + 2'd1;
+          end else begin
+            lrep_reg <= lrep_c;
+          end
         end else if (go) begin
           row_reg <= 16'd0;
           lrep_reg <= 2'd0;
           widx_reg <= J_WIX;
-        end else if (srd_take[j]) begin
-          row_reg <= step_row ? row_reg + ROW_ONE : row_reg;
-          widx_reg <= end_row ? J_WIX : widx_step;
-          if (end_row) begin
-            lrep_reg <= lrep_last ? 2'd0 : lrep_reg + 2'd1;
-          end
         end
       end
 
       always @(posedge clk) begin
-        if (go) begin
+        if (srd_take[j]) begin
+          rbase_reg <= step_row ? rbase_c + stride_c : rbase_c;
+          if (step_row) begin
+            addr_reg <= rbase_c + stride_c + J_ADDR;
+          end else if (end_row) begin
+            addr_reg <= rbase_c + J_ADDR;
+          end else begin
+            addr_reg <= addr_c + L_ADDR;
+          end
+          infl_word_reg <= addr_c;
+        end else if (go) begin
           rbase_reg <= st_word;
           addr_reg <= st_word + J_ADDR;
-        end else if (srd_take[j]) begin
-          rbase_reg <= step_row ? rbase_reg + stride_reg : rbase_reg;
-          if (step_row) begin
-            addr_reg <= rbase_reg + stride_reg + J_ADDR;
-          end else if (end_row) begin
-            addr_reg <= rbase_reg + J_ADDR;
-          end else begin
-            addr_reg <= addr_reg + L_ADDR;
-          end
-        end
-        if (srd_take[j]) begin
-          infl_word_reg <= addr_reg;
         end
       end
 
-      // Reads taken and not yet popped: the FIFO space they reserve.
+      // Reads taken and not yet popped: the FIFO space they reserve (no pop
+      // in the start cycle: the walk is not active yet).
       always @* begin
-        cnt_next = cnt_reg;
+        cnt_next = cnt_c;
         if (srd_take[j] && !lpop) begin
-          cnt_next = cnt_reg + CNT_ONE;
+          cnt_next = cnt_c + CNT_ONE;
         end else if (lpop && !srd_take[j]) begin
-          cnt_next = cnt_reg - CNT_ONE;
+          cnt_next = cnt_c - CNT_ONE;
         end
-        if (abort_req || go || (pop && pop_end)) begin
+        if (abort_req || (pop && pop_end)) begin
           cnt_next = {CNT_W{1'b0}};
         end
       end

@@ -9,11 +9,11 @@
 // order with its own pointer, builds word address and byte mask (rows and
 // columns past the item's counts or not kept are not written; a word with no
 // byte is skipped) and issues the word through its request register.
-// Parameter reads go first, then ACC_C partial reads; function-table image
-// reads (lane 0) and VEC operand reads take turns with the output writes. A
-// slot frees when all its writes were granted (a completion of an IMP_HEAD
-// command also waits for head_idle); a freed slot with a completion pulses
-// array_cpl_valid or vec_cpl_valid one cycle later.
+// While ord_lead, a lane's first LEAD_RD operand reads go first; then parameter
+// reads, ACC_C partial reads; table reads (lane 0) and VEC operand reads take
+// turns with the output writes. A slot frees when all its writes were granted
+// (an IMP_HEAD command's completion also waits for head_idle); a freed slot
+// with a completion pulses array_cpl_valid or vec_cpl_valid one cycle later.
 // Handshakes: vec_req_valid/vec_req_ready per lane (request registered, held
 // until granted); wr_valid has no ready: the owner issues into the pipeline
 // only against slot credits (slot_free returns one per cycle).
@@ -98,6 +98,8 @@ module nh_vec_store #(
     input wire [L*WADDR_W-1:0] ord_addr,
     output wire [L-1:0] ord_take,
     output wire [L-1:0] ord_grant,
+    // A VEC's first item has not entered: its operand reads lead (level)
+    input wire ord_lead,
     // Scratchpad VEC client requests
     output wire [L-1:0] vec_req_valid,
     input wire [L-1:0] vec_req_ready,
@@ -151,6 +153,12 @@ module nh_vec_store #(
   localparam HALF_EN = (ARRAY_COLS % 8) != 0;
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
   localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
+  // Operand reads per lane that lead while a VEC's first item is pending:
+  // an FP32 vector of A and one of B
+  localparam integer LEAD_RD = 2 * NB32;
+  localparam integer LEAD_W = $clog2(LEAD_RD + 1);
+  localparam [LEAD_W-1:0] LEAD_MAX = LEAD_RD[LEAD_W-1:0];
+  localparam [LEAD_W-1:0] LEAD_ONE = 1;
 
   generate
     if ((SLOTS & (SLOTS - 1)) != 0 || SLOTS < 2 * NB32 || NB32 < 1 ||
@@ -311,6 +319,12 @@ module nh_vec_store #(
   wire [L-1:0] lane_clear;
   wire [L-1:0] store_grant;
   wire [L*PTR_W-1:0] lane_fp;
+  // Per lane, for the checker: a lead read is offered, the request register
+  // is free to take a request
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] lane_lead;
+  wire [L-1:0] lane_rfree;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
   generate
@@ -439,15 +453,21 @@ module nh_vec_store #(
       wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
       wire r_free = !r_valid_reg || grant;
       wire tbl_want = (j == 0) && tbl_valid;
-      wire take_param = r_free && prd_valid[j] && !abort_req;
-      wire take_acc = r_free && !prd_valid[j] && ard_valid[j] && !abort_req;
-      wire pa_valid = prd_valid[j] || ard_valid[j];
-      wire take_tbl = r_free && !pa_valid && tbl_want && (!avail || !tbl_turn_reg) &&
+      // Lead reads of a newly started VEC: ahead of every other kind, at most
+      // LEAD_RD per lane and command. A delayed output write only delays the
+      // release of its slot (the pipeline issues against slot credits); a
+      // delayed parameter or ACC_C read only delays its buffer's load.
+      reg [LEAD_W-1:0] lead_cnt_reg;
+      wire lead = ord_lead && ord_valid[j] && (lead_cnt_reg != LEAD_MAX);
+      wire take_param = r_free && prd_valid[j] && !lead && !abort_req;
+      wire take_acc = r_free && !prd_valid[j] && ard_valid[j] && !lead && !abort_req;
+      wire pa_valid = (prd_valid[j] || ard_valid[j]) && !lead;
+      wire take_tbl = r_free && !pa_valid && tbl_want && !lead && (!avail || !tbl_turn_reg) &&
           !abort_req;
       // A table load and a VEC never run together (one VECTOR command at a
       // time), so operand reads and table reads share the turn flag.
-      wire take_ord = r_free && !pa_valid && !tbl_want && ord_valid[j] &&
-          (!avail || !tbl_turn_reg) && !abort_req;
+      wire take_ord = r_free && ord_valid[j] && !abort_req && (lead || (!pa_valid && !tbl_want &&
+          (!avail || !tbl_turn_reg)));
       wire take_store = r_free && !pa_valid && avail && !take_tbl && !take_ord && !abort_req;
 
       always @* begin
@@ -493,6 +513,15 @@ module nh_vec_store #(
         end
       end
 
+      // Lead reads taken for the pending first item (control)
+      always @(posedge clk) begin
+        if (rst || abort_req || !ord_lead) begin
+          lead_cnt_reg <= {LEAD_W{1'b0}};
+        end else if (take_ord && lead) begin
+          lead_cnt_reg <= lead_cnt_reg + LEAD_ONE;
+        end
+      end
+
       // After a table read the next turn is the output writes' (control).
       always @(posedge clk) begin
         if (rst || abort_req) begin
@@ -520,6 +549,8 @@ module nh_vec_store #(
         end
       end
 
+      assign lane_lead[j] = lead;
+      assign lane_rfree[j] = r_free && !abort_req;
       assign prd_take[j] = take_param;
       assign prd_grant[j] = grant && r_param_reg;
       wire r_read = r_param_reg || r_tbl_reg || r_ord_reg || r_acc_reg;

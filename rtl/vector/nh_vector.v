@@ -363,20 +363,24 @@ module nh_vector #(
   // A re-entry is due (register 1's data select; reent adds the abort)
   wire sel_fn;
 
+  // Slots of an item that writes (its output format, or transposed)
+  reg [CRED_W-1:0] it_wcost;
+
   always @* begin
     case (k_fmt)
-      `NH_OUT_INT8: it_cost = ONE_CRED;
-      `NH_OUT_BF16: it_cost = NB16_CRED;
-      default: it_cost = NB32_CRED;
+      `NH_OUT_INT8: it_wcost = ONE_CRED;
+      `NH_OUT_BF16: it_wcost = NB16_CRED;
+      default: it_wcost = NB32_CRED;
     endcase
     // Transposed: one element per word, 2 NB32 slots
     if (k_trans) begin
-      it_cost = NBT_CRED;
+      it_wcost = NBT_CRED;
     end
-    // Row passes 1 and 2 leave at register 8 or through the fnu: no slot
-    if (it_nowr) begin
-      it_cost = {CRED_W{1'b0}};
-    end
+  end
+
+  // Row passes 1 and 2 leave at register 8 or through the fnu: no slot
+  always @* begin
+    it_cost = it_nowr ? {CRED_W{1'b0}} : it_wcost;
   end
 
   // VECTOR window: a held VECTOR command that has waited VEC_WIN - 1 cycles
@@ -386,8 +390,30 @@ module nh_vector #(
   reg [VWAIT_W-1:0] vwait_reg;
   reg [VWAIT_W-1:0] vwait_next;
   wire vec_slot = vwait_reg == VWAIT_LAST;
-  wire atok_inject = tile_ready && tile_desc_err && (credit_reg != {CRED_W{1'b0}}) &&
-      !vec_slot && !reent && !abort_req;
+  // First item of a VEC whose first item is A's first vector (every OP but
+  // RMAX, RSUM and LAYERNORM, whose first item follows a row reduction):
+  // from the cycle after acceptance until it enters (vfirst), its operand
+  // reads lead in the store's request registers, its slots are reserved
+  // (rsv: the drain and the ARRAY tokens leave that many credits), and the
+  // cycle in which it is valid is reserved for it (vfslot: predicted by
+  // first_due, or the cycle after it was valid and did not enter).
+  reg vfirst_reg;
+  reg vfirst_next;
+  reg vfslot_reg;
+  reg vfslot_next;
+  wire first_due;
+  // The VEC is accepted and sampled by the stream engine (nh_vec_cmd)
+  wire veng_load;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] vf_w2 = cmd_desc[2*32+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] vf_op = vf_w2[`NH_VEC_OP];
+  wire vf_direct = (vf_op != `NH_VOP_RMAX) && (vf_op != `NH_VOP_RSUM) &&
+      (vf_op != `NH_VOP_LAYERNORM);
+  // The item's slots (none for SOFTMAX's first, a row pass)
+  wire [CRED_W-1:0] rsv = vfirst_reg ? it_cost : {CRED_W{1'b0}};
+  wire atok_inject = tile_ready && tile_desc_err && (credit_reg > rsv) && !vec_slot &&
+      !vfslot_reg && !reent && !abort_req;
   wire vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !reent && !abort_req;
   // A VEC item enters in a cycle the drain and the ARRAY token leave free,
   // against slot credits; the window reserves a cycle for it as for a token.
@@ -406,11 +432,39 @@ module nh_vector #(
     end
   end
 
+  always @* begin
+    vfirst_next = vfirst_reg;
+    if (veng_load) begin
+      vfirst_next = vf_direct;
+    end else if (vinj) begin
+      vfirst_next = 1'b0;
+    end
+    if (abort_req) begin
+      vfirst_next = 1'b0;
+    end
+  end
+
+  // The reserved cycle of the first item: the drain is not ready in it and
+  // no ARRAY token enters, so the item enters unless its slots are not yet
+  // free (the slot is then reserved again in the next cycle).
+  always @* begin
+    vfslot_next = vfirst_reg && !vinj && (first_due || it_valid) && !abort_req;
+  end
+
+  // The reservation ends with the first item's entry (its own credits are
+  // then taken by credit_cost).
+  wire [CRED_W-1:0] rsv_dr = vinj ? {CRED_W{1'b0}} : rsv;
+  wire [CRED_W-1:0] nxt_need = nxt_tile_cost + rsv_dr;
+
   always @(posedge clk) begin
     if (rst) begin
       vwait_reg <= {VWAIT_W{1'b0}};
+      vfirst_reg <= 1'b0;
+      vfslot_reg <= 1'b0;
     end else begin
       vwait_reg <= vwait_next;
+      vfirst_reg <= vfirst_next;
+      vfslot_reg <= vfslot_next;
     end
   end
 
@@ -530,8 +584,8 @@ module nh_vector #(
 
   always @* begin
     dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
-        (credit_next >= nxt_tile_cost) && (vwait_next != VWAIT_LAST) && !reent_next &&
-        (!nxt_tile_acc_en || acc_nxt_ok) && ih_ok_next;
+        (credit_next >= nxt_need) && (vwait_next != VWAIT_LAST) && !vfslot_next &&
+        !reent_next && (!nxt_tile_acc_en || acc_nxt_ok) && ih_ok_next;
   end
 
   // -------------------------------------------------------------------------
@@ -686,7 +740,6 @@ module nh_vector #(
   wire tbl_grant;
   wire ftab_rd_pending;
   // VEC stream engine control
-  wire veng_load;
   wire veng_start;
   wire veng_done;
   wire [`NH_ST_W-1:0] veng_status;
@@ -832,6 +885,7 @@ module nh_vector #(
       .rsp_due       (eng_rsp_due),
       .it_valid      (it_valid),
       .it_take       (vinj),
+      .first_due     (first_due),
       .it_x          (it_x),
       .it_m          (it_m),
       .it_a          (it_a),
@@ -1528,6 +1582,7 @@ module nh_vector #(
       .ord_addr        (ord_addr),
       .ord_take        (ord_take),
       .ord_grant       (ord_grant),
+      .ord_lead        (vfirst_reg),
       .vec_req_valid   (vec_req_valid),
       .vec_req_ready   (vec_req_ready),
       .vec_req_write   (vec_req_write),
