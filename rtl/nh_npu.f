@@ -15,6 +15,7 @@ rtl/common/nh_parity.v
 rtl/common/nh_prefix_sum.v
 rtl/common/nh_ram_1r1w.v
 rtl/common/nh_ram_sp.v
+rtl/common/nh_rd_tag_dl.v
 rtl/common/nh_reset_sync.v
 rtl/common/nh_rf_1r1w.v
 rtl/common/nh_secded_dec.v

@@ -117,6 +117,31 @@ highest requested priority; no starvation: a requester held high (for
 ``nh_arb_prio_rr``: held at the highest requested level) sees fewer than N
 advancing grants to others before its own.
 
+Scratchpad read tracking
+------------------------
+
+``nh_rd_tag_dl`` (TAG_W, DL = ``NH_SPAD_RD_LAT``)
+   The tag delay line of one scratchpad read lane of a client that issues
+   its reads through a request register it does not own (the vector unit's
+   parameter reads, ACC_C partial reads and VEC operand reads go through
+   the lanes' request registers of ``nh_vec_store``). Ports: ``take`` and
+   ``take_tag`` (a read and its tag taken into the request register),
+   ``grant`` (that register's grant), ``infl`` (the taken read waits for its
+   grant), ``due`` and ``due_tag`` (the response is due in this cycle, with
+   the tag of its read), ``busy`` (a granted read is not yet answered) and
+   ``abort_req``. ``take`` sets the in-flight flag and loads the tag; the
+   flag stays set until the grant, at which the tag enters a line of DL
+   stages whose last stage is valid exactly in the response cycle: grant in
+   ``t``, ``due`` in ``t + DL``, one read per cycle. Abort clears the
+   in-flight flag but not the stages, since reads already granted are still
+   answered; the owners wait for ``busy`` to fall before they report idle
+   or quiesced. Used by ``nh_vec_param``, ``nh_vec_acc`` and ``nh_vec_src``,
+   one instance per lane. Its checker (``nh_rd_tag_dl_chk``): a read is
+   taken only while none is in flight or in its grant's cycle, a grant only
+   for a read in flight, the flag held until the grant or an abort, and
+   ``due`` exactly DL cycles after each grant (against a reference line of
+   the grants in the checker).
+
 Combinational cells
 -------------------
 
@@ -181,6 +206,8 @@ no simulation exercises them. ``nh_skid_buf`` (in the AXI slices),
 ``nh_clock_gate`` (command processor register files, ``nh_rf_1r1w``,
 ``nh_fifo_rf``), ``nh_rf_1r1w`` and ``nh_fifo_rf`` (DMA) run in every
 top-level test; ``nh_rf_1r1w`` and ``nh_fifo_rf`` have no formal proof.
+``nh_rd_tag_dl`` (vector unit) runs in every top-level test that stores
+an ARRAY tile (parameter reads) or runs a VEC; it has no formal proof.
 ``nh_ram_1r1w`` is used by the DMA and
 ``nh_ram_sp`` by the scratchpad; the SECDED cells are checked by the
 scratchpad bench against its own model of the code. There is no committed

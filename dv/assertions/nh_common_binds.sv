@@ -101,3 +101,15 @@ bind nh_cdc_req_ack nh_cdc_req_ack_chk #(
     .d_ack     (d_ack),
     .d_ack_data(d_ack_data)
 );
+
+bind nh_rd_tag_dl nh_rd_tag_dl_chk #(
+    .DL(DL)
+) u_nh_rd_tag_dl_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .abort_req(abort_req),
+    .take     (take),
+    .grant    (grant),
+    .infl     (infl_reg),
+    .due      (due)
+);

@@ -234,10 +234,10 @@ module nh_vec_acc #(
   generate
     for (j = 0; j < L; j = j + 1) begin : g_lane
       reg [I_W-1:0] i_reg;
-      reg infl_reg;
-      reg [TAG_W-1:0] infl_tag_reg;
-      reg [DL-1:0] dl_valid_reg;
-      reg [DL*TAG_W-1:0] dl_tag_reg;
+      // Taken read in flight and the tag delay line (tag: FIFO entry, read
+      // index and half of the partial)
+      wire infl;
+      wire due;
       wire [IT_W-1:0] i_idx = i_reg[IT_W-1:0];
       wire i_more = i_reg != NRD_C;
       wire cur_on = i_more && wen[j][i_idx];
@@ -246,57 +246,40 @@ module nh_vec_acc #(
       assign ard_valid[j] = vact_reg && cur_on;
       assign ard_addr[j*WADDR_W+:WADDR_W] = vbase_reg + off_reg[j][i_idx];
       assign lane_fin[j] = !i_more;
-      assign infl_w[j] = infl_reg;
+      assign infl_w[j] = infl;
 
       always @(posedge clk) begin
         if (rst || abort_req) begin
           i_reg <= NRD_C;
-          infl_reg <= 1'b0;
         end else begin
           if (alloc) begin
             i_reg <= {I_W{1'b0}};
           end else if (ard_take[j] || skip) begin
             i_reg <= i_reg + 1'b1;
           end
-          infl_reg <= ard_take[j] || (infl_reg && !ard_grant[j]);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (ard_take[j]) begin
-          infl_tag_reg <= {wptr_reg, i_idx, half_reg};
         end
       end
 
       // Not cleared by abort: the reads are still in flight in the
       // scratchpad, and quiesce waits for them.
-      always @(posedge clk) begin
-        if (rst) begin
-          dl_valid_reg <= {DL{1'b0}};
-        end else begin
-          dl_valid_reg <= {dl_valid_reg[DL-2:0], ard_grant[j] && infl_reg};
-        end
-      end
+      nh_rd_tag_dl #(
+          .TAG_W(TAG_W),
+          .DL   (DL)
+      ) u_tag_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .abort_req(abort_req),
+          .take     (ard_take[j]),
+          .take_tag ({wptr_reg, i_idx, half_reg}),
+          .grant    (ard_grant[j]),
+          .infl     (infl),
+          .due      (due),
+          .due_tag  (rsp_tag[j*TAG_W+:TAG_W]),
+          .busy     (dl_busy[j])
+      );
 
-      always @(posedge clk) begin
-        if (ard_grant[j] && infl_reg) begin
-          dl_tag_reg[0+:TAG_W] <= infl_tag_reg;
-        end
-      end
-
-      genvar d;
-      for (d = 1; d < DL; d = d + 1) begin : g_dl
-        always @(posedge clk) begin
-          if (dl_valid_reg[d-1]) begin
-            dl_tag_reg[d*TAG_W+:TAG_W] <= dl_tag_reg[(d-1)*TAG_W+:TAG_W];
-          end
-        end
-      end
-
-      assign rsp_due[j] = dl_valid_reg[DL-1];
-      assign rsp_hit[j] = dl_valid_reg[DL-1] && vec_rsp_valid[j] && started_reg;
-      assign rsp_tag[j*TAG_W+:TAG_W] = dl_tag_reg[(DL-1)*TAG_W+:TAG_W];
-      assign dl_busy[j] = |dl_valid_reg;
+      assign rsp_due[j] = due;
+      assign rsp_hit[j] = due && vec_rsp_valid[j] && started_reg;
     end
   endgenerate
 

@@ -383,20 +383,14 @@ module nh_vec_param #(
       reg [CNT_W-1:0] widx_next;
       reg [WADDR_W-1:0] addr_reg;
       reg [WADDR_W-1:0] addr_next;
-      reg infl_reg;
-      reg infl_next;
-      reg [WIDX_W-1:0] infl_widx_reg;
-      reg [DL-1:0] dl_valid_reg;
-      reg [DL*WIDX_W-1:0] dl_widx_reg;
+      // Taken read in flight and the tag delay line (tag: the word index)
+      wire [WIDX_W-1:0] due_widx;
 
       assign prd_valid[j] = ld_active && (widx_reg < ld_nw_reg);
       assign prd_addr[j*WADDR_W+:WADDR_W] = addr_reg;
-      assign infl[j] = infl_reg;
-      assign dl_last_valid[j] = dl_valid_reg[DL-1];
       assign lane_done[j] = (widx_reg >= ld_nw_reg) && !infl[j] && !dl_busy[j];
-      assign dl_busy[j] = |dl_valid_reg;
       assign rsp_hit[j] = dl_last_valid[j] && vec_rsp_valid[j] && ld_active && !abort_req;
-      assign rsp_widx[j*WIDX_W+:WIDX_W] = dl_widx_reg[(DL-1)*WIDX_W+:WIDX_W];
+      assign rsp_widx[j*WIDX_W+:WIDX_W] = due_widx;
 
       // Word index and address walk by L per taken request.
       always @* begin
@@ -408,14 +402,6 @@ module nh_vec_param #(
         end else if (prd_take[j]) begin
           widx_next = widx_reg + L_CNT;
           addr_next = addr_reg + L_ADDR;
-        end
-      end
-
-      // One taken request waits in the store's request register until granted.
-      always @* begin
-        infl_next = prd_take[j] || (infl_reg && !prd_grant[j]);
-        if (abort_req) begin
-          infl_next = 1'b0;
         end
       end
 
@@ -433,43 +419,27 @@ module nh_vec_param #(
         if (ld_wait || prd_take[j]) begin
           addr_reg <= addr_next;
         end
-        if (prd_take[j]) begin
-          infl_widx_reg <= widx_reg[WIDX_W-1:0];
-        end
       end
 
-      always @(posedge clk) begin
-        if (rst) begin
-          infl_reg <= 1'b0;
-        end else begin
-          infl_reg <= infl_next;
-        end
-      end
-
-      // The delay line is not cleared by abort: it tracks reads still in
-      // flight in the scratchpad, which quiesce waits for.
-      always @(posedge clk) begin
-        if (rst) begin
-          dl_valid_reg <= {DL{1'b0}};
-        end else begin
-          dl_valid_reg <= {dl_valid_reg[DL-2:0], prd_grant[j] && infl_reg};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (prd_grant[j] && infl_reg) begin
-          dl_widx_reg[0+:WIDX_W] <= infl_widx_reg;
-        end
-      end
-
-      genvar d;
-      for (d = 1; d < DL; d = d + 1) begin : g_dl
-        always @(posedge clk) begin
-          if (dl_valid_reg[d-1]) begin
-            dl_widx_reg[d*WIDX_W+:WIDX_W] <= dl_widx_reg[(d-1)*WIDX_W+:WIDX_W];
-          end
-        end
-      end
+      // One taken request waits in the store's request register until
+      // granted; its word index is then due with the response. The delay line
+      // is not cleared by abort: it tracks reads still in flight in the
+      // scratchpad, which quiesce waits for.
+      nh_rd_tag_dl #(
+          .TAG_W(WIDX_W),
+          .DL   (DL)
+      ) u_tag_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .abort_req(abort_req),
+          .take     (prd_take[j]),
+          .take_tag (widx_reg[WIDX_W-1:0]),
+          .grant    (prd_grant[j]),
+          .infl     (infl[j]),
+          .due      (dl_last_valid[j]),
+          .due_tag  (due_widx),
+          .busy     (dl_busy[j])
+      );
     end
   endgenerate
 

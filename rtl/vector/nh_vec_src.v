@@ -238,11 +238,11 @@ module nh_vec_src #(
       reg [WADDR_W-1:0] addr_reg;
       reg [CNT_W-1:0] cnt_reg;
       reg [CNT_W-1:0] cnt_next;
-      reg infl_reg;
-      reg infl_next;
-      reg [WADDR_W-1:0] infl_word_reg;
-      reg [DL-1:0] dl_valid_reg;
-      reg [DL*WADDR_W-1:0] dl_word_reg;
+      // Taken read in flight and the tag delay line (tag: the word address)
+      wire infl;
+      wire due;
+      wire [WADDR_W-1:0] due_word;
+      wire dl_busy;
       reg [ENT_W-1:0] mem_reg[0:DEPTH-1];
       reg [PTR_W-1:0] wp_reg;
       reg [PTR_W-1:0] rp_reg;
@@ -262,13 +262,13 @@ module nh_vec_src #(
       wire step_row = end_row && lrep_last;
       // The lane has words only when the row is longer than its index.
       wire lane_done = (row_c == rows_c) || (J_WIX >= nwr_c);
-      wire push = dl_valid_reg[DL-1] && act_reg && !abort_req;
+      wire push = due && act_reg && !abort_req;
       wire lpop = pop && lane_in_beat[j];
       wire fifo_empty = fcnt_reg == {CNT_W{1'b0}};
       // A response that finds the FIFO empty is popped in its own cycle
       // (it is written and read at the same pointer, which both step).
       wire [ENT_W-1:0] ent = fifo_empty ? {
-        vec_rsp_poison[j], dl_word_reg[(DL-1)*WADDR_W+:WADDR_W], vec_rsp_rdata[j*WORD_W+:WORD_W]
+        vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]
       } : mem_reg[rp_reg];
 
       assign srd_valid[j] = (act_reg || go) && !lane_done && (cnt_c != CNT_FULL);
@@ -278,12 +278,12 @@ module nh_vec_src #(
       assign ent_pois[j] = ent[ENT_W-1];
       assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
-      assign lane_infl[j] = infl_reg;
-      assign lane_due[j] = dl_valid_reg[DL-1];
+      assign lane_infl[j] = infl;
+      assign lane_due[j] = due;
       assign lane_push[j] = push;
       assign lane_fcnt[j*CNT_W+:CNT_W] = fcnt_reg;
       assign lane_cnt[j*CNT_W+:CNT_W] = cnt_reg;
-      assign lane_dl_busy[j] = |dl_valid_reg;
+      assign lane_dl_busy[j] = dl_busy;
 
       // Row, word index and address walk, one step per taken read (a read
       // taken in the start cycle steps from the start values).
@@ -317,7 +317,6 @@ module nh_vec_src #(
           end else begin
             addr_reg <= addr_c + L_ADDR;
           end
-          infl_word_reg <= addr_c;
         end else if (go) begin
           rbase_reg <= st_word;
           addr_reg <= st_word + J_ADDR;
@@ -338,48 +337,32 @@ module nh_vec_src #(
         end
       end
 
-      // A taken read waits in the store's request register until granted.
-      always @* begin
-        infl_next = srd_take[j] || (infl_reg && !srd_grant[j]);
-        if (abort_req) begin
-          infl_next = 1'b0;
-        end
-      end
-
       always @(posedge clk) begin
         if (rst) begin
           cnt_reg <= {CNT_W{1'b0}};
-          infl_reg <= 1'b0;
         end else begin
           cnt_reg <= cnt_next;
-          infl_reg <= infl_next;
         end
       end
 
-      // The delay line is not cleared by abort: it tracks reads still in
-      // flight in the scratchpad, which idle waits for.
-      always @(posedge clk) begin
-        if (rst) begin
-          dl_valid_reg <= {DL{1'b0}};
-        end else begin
-          dl_valid_reg <= {dl_valid_reg[DL-2:0], srd_grant[j] && infl_reg};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (srd_grant[j] && infl_reg) begin
-          dl_word_reg[0+:WADDR_W] <= infl_word_reg;
-        end
-      end
-
-      genvar d;
-      for (d = 1; d < DL; d = d + 1) begin : g_dl
-        always @(posedge clk) begin
-          if (dl_valid_reg[d-1]) begin
-            dl_word_reg[d*WADDR_W+:WADDR_W] <= dl_word_reg[(d-1)*WADDR_W+:WADDR_W];
-          end
-        end
-      end
+      // A taken read waits in the store's request register until granted;
+      // its word address is then due with the response. The delay line is not
+      // cleared by abort: it tracks reads still in flight, which idle waits for.
+      nh_rd_tag_dl #(
+          .TAG_W(WADDR_W),
+          .DL   (DL)
+      ) u_tag_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .abort_req(abort_req),
+          .take     (srd_take[j]),
+          .take_tag (addr_c),
+          .grant    (srd_grant[j]),
+          .infl     (infl),
+          .due      (due),
+          .due_tag  (due_word),
+          .busy     (dl_busy)
+      );
 
       // Response FIFO: cleared by a start, the end of the walk and abort.
       always @* begin
@@ -417,9 +400,7 @@ module nh_vec_src #(
 
       always @(posedge clk) begin
         if (push) begin
-          mem_reg[wp_reg] <= {
-            vec_rsp_poison[j], dl_word_reg[(DL-1)*WADDR_W+:WADDR_W], vec_rsp_rdata[j*WORD_W+:WORD_W]
-          };
+          mem_reg[wp_reg] <= {vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]};
         end
       end
     end
