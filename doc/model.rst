@@ -354,8 +354,12 @@ half toward positive infinity, output zero point, saturation and clip.
 Gather and scatter windows (DMA word 2 bit 6 WINDOW, word 14 FIRST and NUM)
 move the list entries ``FIRST <= j < min(FIRST + NUM, COUNT)`` only, entry
 ``j`` to or from dense scratchpad row ``j - FIRST``; the strictly ascending
-order is checked between consecutive moved entries and the ROWS bound on
-the moved entries only, so entries outside the window may hold anything.
+order is checked between consecutive moved entries and, with FIRST above 0
+and at least one entry moved, between entry FIRST-1 and the window's first
+entry (so that windows over consecutive parts of a list check the order of
+the whole list); the ROWS bound is checked on the moved entries only, so the
+other entries outside the window may hold anything. An empty window (FIRST
+at or past COUNT) compares nothing.
 The MATMUL mode word (word 13): GROUPED sums the k-steps of group ``n``
 only, with ``b(k,n) = B[k]`` (one vector of ``N*GROUP_K`` bytes, B_KMAJOR
 and the B stride ignored), skips the groups and output columns of pruned
@@ -483,7 +487,8 @@ below, and a test that depends on one should say so:
   descriptor order.
 * A gather or scatter with WINDOW still fails with DESC_ERR before any
   burst when the slot's COUNT is above ROWS (the header check of every
-  gather); only the index checks are limited to the moved entries.
+  gather); the index checks are limited to the moved entries and entry
+  FIRST-1.
 * The descriptor errors of the MATMUL mode word have no check bit in the
   operand sequencer's DESC info yet: a MATMUL that fails one of them has
   its info marked not specified. A nibble-plane A with BF16 input is not
@@ -580,17 +585,19 @@ float64 sum (``N = H' NQ`` adds) and the head delta within ``B_h + NQ D u
 work area and (IMP_EN) the tables are not determined. Readings of the page
 (written into it): a masked key and every key of a row without an unmasked
 kept key have ``P = +0``; ``Q_ZP`` applies to the nibble-plane sums; reserved
-bits and misaligned WORK or PARAM are descriptor errors; the work-area size
+bits and misaligned WORK or PARAM are descriptor errors (misaligned Q, O and
+O_STRIDE too, as the page lists); the work-area size
 takes the slot's COUNT; a missing exp or recip table region
 completes with FTAB. The work area of a single query is the page's
-("Work area"): K buffers ``2*RC*EK``, V buffers ``2*RC*E``, the score
+("Work area"): K buffers ``2*RC*KS`` (row stride ``KS = EK + 8``), V
+buffers ``2*RC*E``, the score
 buffer ``4*H*TP``, the low-score buffer ``4*TP`` (NIBBLE), the state buffer
 ``8*H``, the P buffer ``H*TP``, the O partial ``4*H*D`` and the records
 ``32*H``, each at the next multiple of 64 bytes, with ``RC = max(ARRAY_ROWS,
 8)``, ``TP = max(NC, 1)*RC`` and ``NC = ceil(T'/RC)``; every per-head region
 counts all H heads, pruned or not, so the head mask does not change the
-size (the single-query target's work area is 299,648 bytes dense and
-217,728 with its keep list of 1,024 tokens). The bound is
+size (the single-query target's work area is 300,160 bytes dense and
+218,240 with its keep list of 1,024 tokens). The bound is
 checked after the slot header and the parameter record are read, then the
 function-table regions, then (as the DMA reads the list for a chunk) the
 list's order and range, so a missing table region is reported before a bad

@@ -120,6 +120,23 @@ def fetch_rows(cfg):
     return max(cfg.array_rows, 8)
 
 
+K_ROW_PAD = 8  # bytes after each K buffer row: KS = EK + 8
+
+
+def k_row_bytes(f):
+    """``EK``: bytes per token of one K fetch (``E``, or ``E/2`` with
+    NIBBLE, one plane)."""
+    e = f["h"] * f["dim"]
+    return e // 2 if f["nibble"] else e
+
+
+def k_row_stride(f):
+    """``KS = EK + 8``: the scratchpad row stride of the K buffers (K(c)
+    writes its token rows and A(c) reads them with this stride; buffer ``b``
+    starts at ``b*RC*KS``)."""
+    return k_row_bytes(f) + K_ROW_PAD
+
+
 def work_regions(f, cfg, n_kept, h_kept=None):
     """(name, offset, size) of the single query's work-area regions
     (attention sequencer page, "Work area"), offsets from WORK, each at the
@@ -133,10 +150,9 @@ def work_regions(f, cfg, n_kept, h_kept=None):
     rc = fetch_rows(cfg)
     h, dim = f["h"], f["dim"]
     e = h * dim
-    ek = e // 2 if f["nibble"] else e
     tp = max(-(-n_kept // rc), 1) * rc
     sizes = [
-        ("k", 2 * rc * ek),
+        ("k", 2 * rc * k_row_stride(f)),
         ("v", 2 * rc * e),
         ("score", 4 * h * tp),
         ("low_score", 4 * tp if f["nibble"] else 0),
@@ -191,6 +207,9 @@ def check_static(f, cfg):
     if f["param"] % d.ATTN_PARAM_ALIGN or f["param"] + d.ATTN_PARAM_BYTES > spad:
         return False
     if f["work"] % d.ATTN_WORK_ALIGN:
+        return False
+    # The array's operand and output addresses are whole words.
+    if f["q"] % 8 or f["o"] % 8 or f["o_stride"] % 8:
         return False
     return True
 
@@ -452,7 +471,9 @@ def execute(model, words):
     (status, fault source or None, info, info_specified)."""
     cfg = model.cfg
     f = decode(words)
-    desc_err = (d.ST_DESC_ERR, d.FLT_DESC, 0, False)
+    # The sequencer's DESC event: the opcode in flt_info[7:0], the queue
+    # slot (not modelled) in 11:8.
+    desc_err = (d.ST_DESC_ERR, d.FLT_DESC, d.OP_ATTN, False)
     if not check_static(f, cfg):
         return desc_err
     par_raw = model.spad_read(f["param"], d.ATTN_PARAM_BYTES)
@@ -503,10 +524,15 @@ def execute(model, words):
     if missing:
         return (d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False)
     if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
-        # Found by the DMA while it reads the list for a chunk: the column
-        # records and fetches of earlier chunks may have been written.
+        # Found by the DMA while it reads the list for a chunk: each chunk
+        # is a gather window, which checks its own entries and, from chunk
+        # 1 on, its first entry against the previous chunk's last, so the
+        # chunks together check the whole list.  The column records and
+        # fetches of earlier chunks may have been written; the fault event
+        # is the DMA's (its MEM field, K or V: which fetch fails first is
+        # not fixed, so the info is not specified).
         model._mark_spad(f["work"], wsize)
-        return desc_err
+        return (d.ST_DESC_ERR, d.FLT_DESC, f["k"], False)
     h, dim = f["h"], f["dim"]
     row = h * dim
     q_idx = f["q"] + np.arange(f["nq"] * row, dtype=np.int64)

@@ -61,8 +61,8 @@ def plan(f, params, cfg, slot, count, head_mask, job=1):
     p = Plan(records, [], reg, tp, nc, km)
     p.f, p.params, p.cfg, p.slot, p.t_kept, p.job, p.rc = f, params, cfg, slot, t_kept, job, rc
     p.pruned = f["kl_heads"] and km != (1 << h) - 1
-    ek = h * dim // 2 if f["nibble"] else h * dim
-    p.ek = ek
+    p.ek = am.k_row_bytes(f)
+    p.ks = am.k_row_stride(f)
     out = p.before_flags
     for c in range(nc):
         out.append(_k(p, c))
@@ -90,9 +90,11 @@ def _kl_hdr(p, tokens=True, heads=False):
                 kl_heads=heads and f["kl_heads"])
 
 
-def _fetch(p, chan, mem, tstride, elem, width_head, spad, c, pruned):
+def _fetch(p, chan, mem, tstride, elem, width_head, spad, c, pruned, spad_rs=None):
     """A K(c) or V(c) style chunk fetch: ``elem`` bytes per token, or
-    ``width_head`` per head in the pruned form."""
+    ``width_head`` per head in the pruned form; scratchpad row stride
+    ``spad_rs`` (``elem`` when None)."""
+    spad_rs = elem if spad_rs is None else spad_rs
     f = p.f
     kw = dict(fence=True, max_len=255)
     if f["kl_tokens"]:
@@ -104,25 +106,30 @@ def _fetch(p, chan, mem, tstride, elem, width_head, spad, c, pruned):
     hdr = _kl_hdr(p, tokens=True, heads=pruned)
     if pruned:
         kw.update(planes=f["h"], mem_ps=width_head, spad_ps=width_head)
-        return d.dma(p.job, chan, "rd", base, spad, width_head, mem_rs=tstride, spad_rs=elem,
+        return d.dma(p.job, chan, "rd", base, spad, width_head, mem_rs=tstride, spad_rs=spad_rs,
                      **kw, **hdr)
-    return d.dma(p.job, chan, "rd", base, spad, elem, mem_rs=tstride, spad_rs=elem, **kw,
+    return d.dma(p.job, chan, "rd", base, spad, elem, mem_rs=tstride, spad_rs=spad_rs, **kw,
                  **hdr)
 
 
 def _k(p, c):
     f = p.f
     dk = f["dim"] // 2 if f["nibble"] else f["dim"]
-    spad = p.regions["k"] + (c % 2) * p.rc * p.ek
-    return _fetch(p, f["k_chan"], f["k"], f["k_tstride"], p.ek, dk, spad, c, p.pruned)
+    return _fetch(p, f["k_chan"], f["k"], f["k_tstride"], p.ek, dk, _kbuf(p, c), c, p.pruned,
+                  spad_rs=p.ks)
+
+
+def _kbuf(p, b):
+    """K buffer ``b mod 2``: it starts at ``(b mod 2)*RC*KS``."""
+    return p.regions["k"] + (b % 2) * p.rc * p.ks
 
 
 def _a(p, c):
     f, reg = p.f, p.regions
     h, dim = f["h"], f["dim"]
     hdr = _kl_hdr(p, tokens=False, heads=p.pruned) if p.pruned else {}
-    return d.matmul(p.job, reg["k"] + (c % 2) * p.rc * p.ek, f["q"], reg["score"] + 4 * c * p.rc,
-                    reg["records"], _n_c(p, c), h, h * dim, p.ek, 0, 4 * p.tp, a_signed=True,
+    return d.matmul(p.job, _kbuf(p, c), f["q"], reg["score"] + 4 * c * p.rc,
+                    reg["records"], _n_c(p, c), h, h * dim, p.ks, 0, 4 * p.tp, a_signed=True,
                     b_signed=True, out_fmt="int32", bias=False, a_zp=p.params.k_zp & 0xFF,
                     grouped=True, group_k=dim, c_trans=True, a_plane=1 if f["nibble"] else 0,
                     fence=True, **hdr)
@@ -184,7 +191,7 @@ def after_flags(p, flags):
     flagged = [x for x in range(h) if flags >> x & 1]
     for x in flagged:
         for c in range(p.nc):
-            spad = reg["k"] + (c % 2) * p.rc * p.ek
+            spad = _kbuf(p, c)
             half = dim // 2
             kw = dict(fence=True, max_len=255)
             if f["kl_tokens"]:

@@ -1315,23 +1315,28 @@ class NpuModel:
     def _read_window(self, words, f):
         """(status, KeepList) of a gather or scatter with WINDOW: the header
         check (COUNT at most ROWS) as for every gather, and the strictly
-        ascending order between consecutive entries of the window only
-        (entries outside it are not checked; indices at or above ROWS are
-        found by the caller).  The list holds every entry; ``rows_of`` takes
-        the window."""
+        ascending order between consecutive entries of the window and, with
+        FIRST > 0, between entry FIRST-1 (read for this compare only, never
+        moved) and the window's first entry, so that windows over
+        consecutive parts of one list check the whole list's order.  Other
+        entries outside the window are not checked; indices at or above
+        ROWS are found by the caller.  An empty window (FIRST at or past
+        COUNT) moves nothing and compares nothing.  The list holds every
+        entry; ``rows_of`` takes the window."""
         addr = self.slot_addr(d.get_field(words, 1, d.HDR_KL_SLOT))
         count, head_mask = struct.unpack("<HH", self.spad_read(addr, 4))
         kl_heads = bool(d.get_field(words, 1, d.HDR_KL_HEADS))
         keep = nh_imp_model.KeepList(head_mask=head_mask if kl_heads else None)
         lo, hi = nh_dma_model.window_of(f, count)
+        before = 1 if 0 < lo < hi else 0  # entry FIRST-1 is read for the compare
         if self._spad_undet_any(addr, d.KL_HDR_BYTES) or self._spad_undet_any(
-                addr + d.KL_HDR_BYTES + 2 * lo, 2 * (hi - lo)):
+                addr + d.KL_HDR_BYTES + 2 * (lo - before), 2 * (hi - lo + before)):
             raise ModelError("a keep-list reader reads a slot the model does not determine")
         if count > f["rows"]:
             return d.ST_DESC_ERR, keep
         idx = np.frombuffer(self.spad_read(addr + d.KL_HDR_BYTES, 2 * count), dtype="<u2")
         keep.indices = idx.astype(np.int64)
-        window = keep.indices[lo:hi]
+        window = keep.indices[lo - before:hi]
         if window.size > 1 and not np.all(np.diff(window) > 0):
             return d.ST_DESC_ERR, keep
         return d.ST_OK, keep

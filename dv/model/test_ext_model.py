@@ -182,12 +182,20 @@ def _window_status(indices, first, num, rows=40, count=None, raw_words=None):
 
 
 def test_window_checks_only_the_moved_entries():
-    # Entries before FIRST and after the window are out of order or out of
-    # range: they are not moved and not checked.
-    assert _window_status([30, 2, 5, 6, 99, 1], 2, 2) == d.ST_OK
-    # Ascending order is checked between moved entries only: entry 1 (2)
-    # below entry 0 (30) does not matter when the window starts at 1.
-    assert _window_status([30, 2, 5], 1, 5) == d.ST_OK
+    # Entries before FIRST-1 and after the window are out of order or out
+    # of range: they are not moved and not checked.
+    assert _window_status([30, 99, 2, 5, 6, 99, 1], 3, 2) == d.ST_OK
+    # Entry FIRST-1 is compared with the window's first entry: below it the
+    # window is legal, above it or equal to it a descriptor error, as a
+    # pair inside the window.
+    assert _window_status([30, 1, 5, 6, 99, 1], 2, 2) == d.ST_OK
+    assert _window_status([30, 2, 5], 1, 5) == d.ST_DESC_ERR
+    assert _window_status([1, 7, 5, 6], 2, 2) == d.ST_DESC_ERR
+    assert _window_status([1, 5, 5, 6], 2, 2) == d.ST_DESC_ERR
+    # Entry FIRST-1 at or above ROWS is above any legal first entry.
+    assert _window_status([1, 45, 5, 6], 2, 2) == d.ST_DESC_ERR
+    # An empty window (FIRST at or past COUNT) compares nothing.
+    assert _window_status([1, 9, 5], 3, 2) == d.ST_OK
     # A moved entry at or above ROWS, or not above the previous moved one.
     assert _window_status([1, 2, 45, 46], 1, 2) == d.ST_DESC_ERR
     assert _window_status([1, 9, 5, 6], 0, 3) == d.ST_DESC_ERR

@@ -102,6 +102,8 @@ class AttnPlan:
         self.pruned = self.km != (1 << h) - 1
         self.e = h * self.d
         self.ek = self.e // 2 if self.nibble else self.e
+        # K buffer row stride: eight bytes past each token row.
+        self.ks = self.ek + 8
         self.dk = self.d // 2 if self.nibble else self.d
         self.size = 2 if self.out_fmt == D.OUT_BF16 else 1
         self.flags = (flags & self.km) if self.nibble else 0
@@ -117,7 +119,7 @@ class AttnPlan:
     # ------------------------------------------------------------ work area
     def _regions(self):
         h, rc, tp = self.h, self.rc, self.tp
-        sizes = [("kbuf", 2 * rc * self.ek), ("vbuf", 2 * rc * self.e), ("score", 4 * h * tp),
+        sizes = [("kbuf", 2 * rc * self.ks), ("vbuf", 2 * rc * self.e), ("score", 4 * h * tp),
                  ("lowscore", 4 * tp if self.nibble else 0), ("state", 8 * h),
                  ("pbuf", h * tp), ("opart", 4 * h * self.d), ("records", 32 * h)]
         base = self.work
@@ -134,7 +136,7 @@ class AttnPlan:
         return min(self.rc, self.tp_count - c * self.rc)
 
     def kbuf(self, c):
-        return self.base["kbuf"] + (c % 2) * self.rc * self.ek
+        return self.base["kbuf"] + (c % 2) * self.rc * self.ks
 
     def vbuf(self, c):
         return self.base["vbuf"] + (c % 2) * self.rc * self.e
@@ -199,10 +201,10 @@ class AttnPlan:
     def k_desc(self, c):
         if self.pruned:
             w = self._dma(self.k_chan, c, self.k_mem, self.kbuf(c), self.dk, self.h, self.k_ts,
-                          self.ek, self.dk, True)
+                          self.ks, self.dk, True)
         else:
             w = self._dma(self.k_chan, c, self.k_mem, self.kbuf(c), self.ek, 1, self.k_ts,
-                          self.ek, 0, False)
+                          self.ks, 0, False)
         return w
 
     def v_desc(self, c):
@@ -242,7 +244,7 @@ class AttnPlan:
         if self.nibble:
             mode |= _a("PLANE_HI") << _lo(_a("MM_A_PLANE"))
         return self._mm(1, 1, D.OUT_INT32, self.k_zp, self.kbuf(c), self.q,
-                        self.base["score"] + 4 * c * self.rc, self.rec_qk, self.ek, 0,
+                        self.base["score"] + 4 * c * self.rc, self.rec_qk, self.ks, 0,
                         4 * self.tp, self.n_c(c), self.h, self.h * self.d, mode, self.d,
                         w1=self._w1(False, True) if self.pruned else 0)
 

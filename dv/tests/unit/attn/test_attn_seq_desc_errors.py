@@ -3,7 +3,8 @@ lists (H, D, T, NQ out of range; NQ above 1 or CAUSAL without MANY; NIBBLE
 with K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT;
 each reserved bit group; KL_TOKENS or KL_HEADS without KL_EN; WORK, PARAM,
 Q, O or O_STRIDE misaligned; the work area, Q, O or PARAM outside the
-scratchpad; IMP_EN before the tables were cleared; a slot COUNT above T;
+scratchpad (the work area also where it would fit without the eight bytes
+after each K buffer row); IMP_EN before the tables were cleared; a slot COUNT above T;
 MANY, not built) completes with DESC_ERR and one DESC event (opcode and
 queue slot) in the cycle of the completion, with no sub-command and no
 scratchpad write; a missing EXP2 or RECIP region completes with FTAB and
@@ -13,6 +14,7 @@ word's byte address. A legal command after them must pass."""
 import pyuvm
 
 from attn_base_test import AttnBaseTest
+from attn_seq_model import AttnPlan
 from model import nh_desc as D
 
 SEED_ATTN_SEQ_DESC_ERRORS = 0xA814
@@ -38,6 +40,12 @@ class TestAttnSeqDescErrors(AttnBaseTest):
         base = dict(h=2, d=16, t=20)
         ok = self.attn_desc(**base)
         fw = D.ATTN_FLAGS_WORD
+        # A work area that would fit without the eight bytes after each K
+        # buffer row (2*RC*EK) but not with them (2*RC*KS, KS = EK + 8).
+        plan = AttnPlan(p, ok, param=self.param_record())
+        size = plan.work_end - plan.work
+        short = size - 2 * plan.rc * (plan.ks - plan.ek)
+        tight = (top - short) // 64 * 64
         cases = [
             ("H 0", self.attn_desc(h=0, d=16, t=20), {}),
             ("H above MAX_HEADS", self.attn_desc(h=p.max_heads + 1, d=16, t=20), {}),
@@ -69,6 +77,8 @@ class TestAttnSeqDescErrors(AttnBaseTest):
                                           D.words_of(ok)[D.ATTN_O_WORD] + 4), {}),
             ("O_STRIDE not 8-byte aligned", _set(ok, D.ATTN_O_STRIDE_WORD, (31, 0), 0x44), {}),
             ("work area outside", _set(ok, D.ATTN_WORK_WORD, (31, 0), top - 64), {}),
+            ("work area outside by the K row padding",
+             _set(ok, D.ATTN_WORK_WORD, (31, 0), tight), {}),
             ("Q outside", _set(ok, D.ATTN_Q_WORD, (31, 0), top - 8), {}),
             ("O outside", _set(ok, D.ATTN_O_WORD, (31, 0), top - 8), {}),
             ("PARAM outside", _set(ok, D.ATTN_PARAM_WORD, (31, 0), top - 8), {}),
