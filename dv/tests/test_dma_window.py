@@ -10,7 +10,9 @@ whole list, one entry, the last entry with a large NUM; gathers and
 scatters each see every kind, a third of them with a head mask over
 several planes. In half of the jobs the entries outside the window are out
 of order and at or above ROWS on purpose: they must be neither moved nor
-checked. The memory agent
+checked, except entry FIRST-1 of a window that moves something: it is
+compared with the window's first entry, and is below it here
+(test_dma_window_order has the failing cases). The memory agent
 adds random latency, stalls, reordering and interleaving. Gathered rows are
 copied back to memory and the whole memory image is compared with the
 model; the AR record is checked against the window itself: no burst reads
@@ -81,9 +83,14 @@ class TestDmaWindow(NhSelectTest):
             else:
                 # Entries outside the window descending and at or above
                 # ROWS: only a reader that checks and moves the window alone
-                # gets this right.
-                moved = sorted(int(i) for i in rng.choice(rows, hi - lo, replace=False))
+                # gets this right. Entry FIRST-1 of a window that moves
+                # something is compared with the window's first entry, so
+                # it is below it.
+                moved = sorted(int(i) for i in rng.choice(range(1 if lo else 0, rows),
+                                                          hi - lo, replace=False))
                 before = [rows + 5 + lo - j for j in range(lo)]
+                if 0 < lo < hi:
+                    before[-1] = int(rng.integers(0, moved[0]))
                 after = [rows + j for j in range(count - hi)]
                 indices = before + moved + after
             heads = n % 3 == 1
