@@ -3,7 +3,15 @@
 Part one sets the DESC fault to log severity, so each job runs on: every
 job has one bad descriptor followed by a valid copy, and its completion
 record carries the first nonzero status (DESC_ERR or NO_ENGINE), checked
-against the model with the DESC fault count. Part two restores the default
+against the model with the DESC fault count. ATTN follows the
+configuration: without the attention sequencer one ATTN completes with
+NO_ENGINE; with it, ATTN descriptors with one error each of the attention
+sequencer page, "Descriptor" (H 0 or above MAX_HEADS, D 48, T 0, NQ 0,
+CAUSAL without MANY, K_CHAN equal to V_CHAN, a reserved OUT_FMT, NIBBLE
+with K_LO zero, word 15 nonzero, WORK misaligned, Q outside the
+scratchpad) complete with DESC_ERR. For each ATTN job the fault record is
+taken on its own (cleared before the job) and checked against the
+model's, and its DESC event's ``flt_info[7:0]`` is the ATTN opcode. Part two restores the default
 severity: a bad descriptor aborts its job (ring halted, no record); a
 descriptor outside a job is a fault while no job runs, with the ring state
 and fault record the model gives.
@@ -43,7 +51,50 @@ class TestDescErrors(NhBaseTest):
             ("wrong job id", D.dma((job + 1) & 0xFF, **dma_ok)),
             ("JOB_BEGIN inside a job", D.job_begin(job)),
             ("VEC with zero rows", D.opcode_only(D.OP_VEC, job)),
-            ("ATTN not present", D.opcode_only(D.OP_ATTN, job)),
+        ] + self.attn_descriptors(job)
+
+    def attn_present(self):
+        """Whether the configuration under test has the attention sequencer,
+        as the model's configuration says (the top level's ATTN_PRESENT
+        and the model's ``attn_engine`` go together)."""
+        return bool(self.model.cfg.attn_engine)
+
+    def attn_descriptors(self, job):
+        """Without the attention sequencer, an ATTN (NO_ENGINE); with it,
+        ATTN descriptors each with one error of the attention sequencer
+        page, "Descriptor" (found before any sub-command)."""
+        if not self.attn_present():
+            return [("ATTN not present", D.opcode_only(D.OP_ATTN, job))]
+        cfg = self.cfg
+        spad = cfg.spad_bytes
+        # A legal single-query ATTN over two heads of 16, its operands in
+        # the lower scratchpad (no operand is read: every case fails its
+        # static checks first).
+        ok = dict(h=2, dim=16, t=8, q=0x100, o=0x200, o_stride=32, k=self.builder.DATA_BASE,
+                  v=self.builder.DATA_BASE + 0x1000, work=0x400, param=0x300)
+
+        def attn(**kw):
+            return D.attn(job, **dict(ok, **kw))
+
+        def with_word(desc, word, value):
+            w = D.words_of(desc)
+            w[word] = value
+            return D.raw(w)
+
+        return [
+            ("ATTN H 0", attn(h=0)),
+            ("ATTN H above MAX_HEADS", attn(h=cfg.max_heads + 1)),
+            ("ATTN D 48", attn(dim=48)),
+            ("ATTN T 0", attn(t=0)),
+            ("ATTN NQ 0", attn(nq=0)),
+            ("ATTN CAUSAL without MANY", attn(causal=True)),
+            ("ATTN K_CHAN equal to V_CHAN", attn(k_chan=3, v_chan=3)),
+            ("ATTN reserved OUT_FMT 1", attn(out_fmt=1)),
+            ("ATTN reserved OUT_FMT 3", attn(out_fmt=3)),
+            ("ATTN NIBBLE with K_LO zero", attn(nibble=True, k_lo=0)),
+            ("ATTN word 15 nonzero", with_word(attn(), 15, 1)),
+            ("ATTN WORK not 64-byte aligned", attn(work=0x408)),
+            ("ATTN Q outside the scratchpad", attn(q=spad - 8)),
         ]
 
     async def body(self):
@@ -57,12 +108,23 @@ class TestDescErrors(NhBaseTest):
             copy, _, _ = self.copy_job(job, 2 * self.cfg.beat_bytes)
             descs = copy[:1] + [bad] + copy[1:]
             rec = self.builder.records[-1][0]
+            attn_case = name.startswith("ATTN")
+            if attn_case:
+                # The fault record of this job alone.
+                await self.clear_faults()
             await self.submit(0, descs)
             self.logger.info(f"job {job:#x}: {name}")
             await self.wait_ring(0)
             await self.wait_quiet(16)
             self.check_memory(f"memory after the job with '{name}'")
             jobs.append((name, job, rec))
+            if attn_case:
+                got = await self.check_fault_record(f"fault record of the job with '{name}'")
+            if attn_case and self.attn_present():
+                self.sb.expect(got["valid"] == 1 and got["src"] == D.FLT_DESC
+                               and got["job"] == job and got["info"] & 0xFF == D.OP_ATTN,
+                               f"'{name}': first-error capture {got}, a DESC event of job "
+                               f"{job:#x} with the ATTN opcode in flt_info[7:0]")
         await self.wait_quiet()
         for name, job, rec in jobs:
             exp = next(r for r in self.model.records if r.addr == rec)
