@@ -273,11 +273,14 @@ and no stalls unless stated.
      - model
    * - test_desc_errors (0xDE5C)
      - s, m
-     - DESC at log severity: eleven jobs each with one illegal descriptor
+     - DESC at log severity: jobs each with one illegal descriptor
        (unknown opcode, GATHER bit, zero row bytes, unaligned A, zero stride,
-       BF16 input, SELECT, VEC and ATTN not present, wrong job id, JOB_BEGIN
-       inside a job) before a valid copy: every record's status (DESC_ERR or
-       NO_ENGINE) and the DESC count. Default severity: the bad descriptor
+       BF16 input, SELECT, VEC not present, wrong job id, JOB_BEGIN inside a
+       job, and ATTN as the configuration has it: not present, or thirteen
+       ATTN descriptor errors of the attention sequencer page, each with its
+       own fault record and the opcode in ``flt_info[7:0]``) before a valid
+       copy: every record's status (DESC_ERR or NO_ENGINE) and the DESC
+       count. Default severity: the bad descriptor
        aborts its job; a descriptor outside a job is a fault while no job
        runs; ring state and fault record.
      - model
@@ -940,6 +943,16 @@ completes with NO_ENGINE), with the model's side of every job run.
        memory; the AR record holds only the window's rows of kept planes and
        every one of them.
      - model; window rows in the test
+   * - test_dma_window_order (0x3D0B)
+     - s
+     - Windows with FIRST above 0: the list descending or repeating from
+       entry FIRST-1 to entry FIRST (gather, scatter, a head mask):
+       DESC_ERR, the fault record and DESC count of each job, no burst in
+       the tensor, the scattered tensor unchanged; ascending there with
+       earlier entries out of order and out of range, and FIRST at COUNT
+       after a descending pair: OK; one descending case at default
+       severity: ring halted, fault record, restart.
+     - model; the untouched tensor in the test
    * - test_matmul_grouped (0x6C0B)
      - s
      - Grouped MATMUL of random N (below, at and above the array columns),
@@ -1003,7 +1016,7 @@ completes with NO_ENGINE), with the model's side of every job run.
        in the head table; token table untouched; table image copied out.
      - float32 sums of ``|v|`` in row order; model (the two compared too)
    * - test_vec_att_ops (0x7EA7)
-     - s
+     - s, m
      - ATT_P1 with ATT_INIT then from the stored state (ROW_MASK with a
        cleared row), ATT_FLAG (state before and after equal), ATT_P1 with
        B_MODE 1 in place (``a + b``), ATT_P2 into u8 rows, ATT_IMP
@@ -1011,6 +1024,36 @@ completes with NO_ENGINE), with the model's side of every job run.
        and table image copied out.
      - model (bit for bit); ``a + b``, untouched rows and columns in the
        test
+   * - test_vec_att_errors (0x7EA8)
+     - s
+     - One job per case at log severity: FTAB of ATT_P1, ATT_P2 and ATT_IMP
+       with no region loaded and with RECIP missing (ATT_FLAG and ATT_P1 OK
+       where their regions are loaded); each operation's descriptor errors
+       (words 12, 14, 15, the ROW_MASK word's high half, ROWS 0 and above
+       MAX_HEADS, ATT_INIT and ATT_KLIST where not listed, A_FMT FP32 and
+       INT8, A, P, B, C and strides not multiples of 8, ATT_FLAG COLS 2,
+       ATT_P1's B_MODE 1 formats, ATT_P2 OUT_SIGNED); the record, the fault
+       record and its info fields (opcode; missing regions and OP), state,
+       P buffer and scores copied out; the four operations legal after.
+     - model; info fields of the vector unit page
+   * - test_vec_att_poison (0x7EA9)
+     - s
+     - A double-bit error injected in a score word of row 2 (ATT_P2) and of
+       row 1, second numeric chunk (ATT_P1), SPAD_DBE and POISON at log:
+       POISON record, FLT_STATUS, POISON count, first-error capture SPAD_DBE
+       or POISON with the word; rows before the poisoned one written as the
+       model, later rows (and ATT_P1's poisoned row) not written; clean
+       ATT_P2 and ATT_P1 after.
+     - model for the written rows; poison rules of the vector unit page
+   * - test_vec_att_abort (0x7EAA)
+     - s
+     - CTRL.abort during an ATT_IMP of 768 positions with ATT_KLIST (after
+       its first token-stream beats) and during an ATT_P1 over rows of 768
+       positions (after its first reads): no vector-unit write and no token
+       beat later than 16 cycles after the abort, no write of the job in
+       memory, ring halted, fault record, no record, STATUS idle; restart
+       and ATT_P1, ATT_P2, ATT_IMP correct.
+     - model
    * - test_att_ext_desc_errors (0xDE5A)
      - s
      - At log severity: the MATMUL extension rules (GROUPED-only bits
@@ -1035,6 +1078,13 @@ completes with NO_ENGINE), with the model's side of every job run.
        mask; the low plane read only for heads with a flagged row, and for
        all their kept tokens.
      - model; flags none, some, all in the model
+   * - test_attn_keep_order (0xA70D)
+     - s
+     - A keep list of two chunks that descends, or repeats, from entry
+       ``RC-1`` to entry ``RC``: DESC_ERR with the DMA's DESC event of the
+       job (info K or V), O keeps the bytes written before, the table image
+       equals the one stored before the ATTN; the ascending list: OK.
+     - model; O and the table image before the ATTN in the test
    * - test_attn_refetch_slverr (0x5E1F)
      - s
      - SLVERR on one low-plane row of a flagged head: ring halted, DMA_RD and

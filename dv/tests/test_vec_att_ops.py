@@ -28,7 +28,7 @@ from env.nh_att_ext_test import NhAttExtTest, f32_bits
 from model import nh_desc as D
 from model import nh_vec_att as VA
 
-CONFIGS = ("smallcell",)
+CONFIGS = ("smallcell", "macrocell")
 SEED_VEC_ATT = 0x7EA7
 STRIDE = 0x80  # bytes between score rows (TP of 32 positions)
 
