@@ -576,8 +576,10 @@ test_attn_seq_refetch_err  0xA803   SLVERR, DECERR, TIMEOUT on the first and   a
                                     (REFETCH event, nothing issued, DMA
                                     status); errors of K, QK^T, pass 1, V, PV,
                                     FLAG; a clean command after each
-test_attn_seq_desc_errors  0xA814   every descriptor error of the page (33),   descriptor errors,
-                                    FTAB with EXP2, RECIP or both missing,     poisoned data
+test_attn_seq_desc_errors  0xA814   every descriptor error of the page (34:    descriptor errors,
+                                    a work area outside also by the eight      poisoned data
+                                    bytes after each K buffer row alone),
+                                    FTAB with EXP2, RECIP or both missing,
                                     POISON of the slot header and of each
                                     parameter word, then a legal command
 test_attn_seq_abort        0xA825   abort during the header reads, the record  abort drains every
