@@ -276,8 +276,9 @@ and no stalls unless stated.
      - DESC at log severity: jobs each with one illegal descriptor
        (unknown opcode, GATHER bit, zero row bytes, unaligned A, zero stride,
        BF16 input, SELECT, VEC not present, wrong job id, JOB_BEGIN inside a
-       job, and ATTN as the configuration has it: not present, or thirteen
-       ATTN descriptor errors of the attention sequencer page, each with its
+       job, and ATTN as the configuration has it: not present, or fourteen
+       ATTN descriptor errors of the attention sequencer page, one a work
+       area that fits only without the K buffer rows' padding, each with its
        own fault record and the opcode in ``flt_info[7:0]``) before a valid
        copy: every record's status (DESC_ERR or NO_ENGINE) and the DESC
        count. Default severity: the bad descriptor

@@ -9,9 +9,11 @@ NO_ENGINE; with it, ATTN descriptors with one error each of the attention
 sequencer page, "Descriptor" (H 0 or above MAX_HEADS, D 48, T 0, NQ 0,
 CAUSAL without MANY, K_CHAN equal to V_CHAN, a reserved OUT_FMT, NIBBLE
 with K_LO zero, word 15 nonzero, WORK misaligned, Q outside the
-scratchpad) complete with DESC_ERR. For each ATTN job the fault record is
-taken on its own (cleared before the job) and checked against the
-model's, and its DESC event's ``flt_info[7:0]`` is the ATTN opcode. Part two restores the default
+scratchpad, and after its parameter record was brought in, a work area
+that fits only without the eight bytes after each K buffer row) complete
+with DESC_ERR. For each ATTN job the fault record is taken on its own
+(cleared before the job) and checked against the model's, and its DESC
+event's ``flt_info[7:0]`` is the ATTN opcode. Part two restores the default
 severity: a bad descriptor aborts its job (ring halted, no record); a
 descriptor outside a job is a fault while no job runs, with the ring state
 and fault record the model gives.
@@ -20,6 +22,7 @@ and fault record the model gives.
 import pyuvm
 
 from env.nh_base_test import NhBaseTest, ring_reg
+from model import nh_attn_model as am
 from model import nh_desc as D
 
 CONFIGS = ("smallcell", "macrocell")
@@ -67,14 +70,9 @@ class TestDescErrors(NhBaseTest):
             return [("ATTN not present", D.opcode_only(D.OP_ATTN, job))]
         cfg = self.cfg
         spad = cfg.spad_bytes
-        # A legal single-query ATTN over two heads of 16, its operands in
-        # the lower scratchpad (no operand is read: every case fails its
-        # static checks first).
-        ok = dict(h=2, dim=16, t=8, q=0x100, o=0x200, o_stride=32, k=self.builder.DATA_BASE,
-                  v=self.builder.DATA_BASE + 0x1000, work=0x400, param=0x300)
 
         def attn(**kw):
-            return D.attn(job, **dict(ok, **kw))
+            return self.attn_legal(job, **kw)
 
         def with_word(desc, word, value):
             w = D.words_of(desc)
@@ -96,6 +94,50 @@ class TestDescErrors(NhBaseTest):
             ("ATTN WORK not 64-byte aligned", attn(work=0x408)),
             ("ATTN Q outside the scratchpad", attn(q=spad - 8)),
         ]
+
+    def attn_legal(self, job, **kw):
+        """A legal single-query ATTN over two heads of 16 with its operands
+        in the lower scratchpad, with the fields ``kw`` changed (no operand
+        is read: every case fails its checks first)."""
+        ok = dict(h=2, dim=16, t=8, q=0x100, o=0x200, o_stride=32, k=self.builder.DATA_BASE,
+                  v=self.builder.DATA_BASE + 0x1000, work=0x400, param=0x300)
+        return D.attn(job, **dict(ok, **kw))
+
+    def expect_attn_desc(self, got, job, name):
+        self.sb.expect(got["valid"] == 1 and got["src"] == D.FLT_DESC and got["job"] == job
+                       and got["info"] & 0xFF == D.OP_ATTN,
+                       f"'{name}': first-error capture {got}, a DESC event of job {job:#x} "
+                       "with the ATTN opcode in flt_info[7:0]")
+
+    async def attn_work_area_job(self, job):
+        """An ATTN whose work area would fit without the eight bytes after
+        each K buffer row (``2*RC*EK``) but not with them (``2*RC*KS``, ``KS
+        = EK + 8``): the bound is checked once the parameter record is read,
+        so the record is brought in first. Returns (name, job, record)."""
+        name = "ATTN work area outside by the K row padding"
+        spad = self.cfg.spad_bytes
+        words = D.words_of(self.attn_legal(job))
+        f = am.decode(words)
+        size = am.work_bytes(f, self.model.cfg, f["t"])
+        short = size - 2 * am.fetch_rows(self.model.cfg) * am.K_ROW_PAD
+        words[D.ATTN_WORK_WORD] = (spad - short) // 64 * 64
+        par = D.attn_params(0.125, 2.0, 0.01)
+        src = self.builder.put(par, offset=int(self.rng.integers(0, 8)))
+        body = [D.dma(job, 0, "rd", src, words[D.ATTN_PARAM_WORD], len(par)), D.fence(job),
+                D.raw(words)]
+        descs, rec = self.builder.job(job, body)
+        await self.clear_faults()
+        await self.submit(0, descs)
+        self.logger.info(f"job {job:#x}: {name}")
+        await self.wait_ring(0)
+        await self.wait_quiet(16)
+        self.check_memory(f"memory after the job with '{name}'")
+        got = await self.check_fault_record(f"fault record of the job with '{name}'")
+        self.expect_attn_desc(got, job, name)
+        exp = next((r.status for r in self.model.records if r.addr == rec), None)
+        self.sb.expect(exp == D.ST_DESC_ERR, f"'{name}': model status {exp}, the test expects "
+                       "DESC_ERR")
+        return name, job, rec
 
     async def body(self):
         # Part one: DESC at log severity.
@@ -121,10 +163,9 @@ class TestDescErrors(NhBaseTest):
             if attn_case:
                 got = await self.check_fault_record(f"fault record of the job with '{name}'")
             if attn_case and self.attn_present():
-                self.sb.expect(got["valid"] == 1 and got["src"] == D.FLT_DESC
-                               and got["job"] == job and got["info"] & 0xFF == D.OP_ATTN,
-                               f"'{name}': first-error capture {got}, a DESC event of job "
-                               f"{job:#x} with the ATTN opcode in flt_info[7:0]")
+                self.expect_attn_desc(got, job, name)
+        if self.attn_present():
+            jobs.append(await self.attn_work_area_job(0x40 + len(jobs)))
         await self.wait_quiet()
         for name, job, rec in jobs:
             exp = next(r for r in self.model.records if r.addr == rec)

@@ -194,4 +194,7 @@ class TestVecAttPoison(NhAttExtTest):
                 await self.restart_ring(0)
             exp = next((x.status for x in self.model.records if x.addr == rec), None)
             self.sb.expect(exp == D.ST_OK, f"clean {op}: model status {exp}, expected OK")
-            self.check_all(f"memory after the clean {op}")
+            # This job's record only: the model has OK for the poisoned jobs
+            # (it took their records' bytes from the design).
+            self.check_record(rec, job, D.ST_OK)
+            self.check_memory(f"memory after the clean {op}")
