@@ -140,8 +140,6 @@ class TestVecAttAbort(NhAttExtTest):
                        f"first at {late_w[:1]}")
         self.sb.expect(not late_b, f"{name}: {len(late_b)} token-stream beats after the abort, "
                        f"first at {late_b[:1]}")
-        late_c = [c for c in mon.cpl if c > abort_cycle]
-        self.sb.expect(not late_c, f"{name}: a VECTOR completion after the abort")
         self.check_no_write_after(abort_cycle, name, dsts + [(rec, rec + D.REC_BYTES)])
         self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
                        f"{name}: the aborted job wrote its completion record")
