@@ -200,3 +200,30 @@ def test_subcommands_compose_to_attn(name, kw):
     a = run_attn(case)
     b, _, _ = run_subcommands(case)
     compare(case, a, b)
+
+
+@pytest.mark.parametrize("name, tokens", [
+    ("descends across the chunk boundary", [1, 2, 5, 7, 8, 11, 12, 14, 3, 15, 17]),
+    ("repeats across the chunk boundary", [1, 2, 5, 7, 8, 11, 12, 14, 14, 15, 17]),
+])
+def test_keep_order_across_chunks(name, tokens):
+    """A keep list that ascends inside each chunk of RC = 8 tokens but not
+    from entry 7 to entry 8: the ATTN ends with DESC_ERR and writes no O
+    row and no table; run as sub-commands, chunk 1's K fetch (a window with
+    FIRST = 8, which compares entry 7 with entry 8) is the first to fail
+    with DESC_ERR, so the two agree."""
+    case = Case(seed=11, h=2, dim=16, t=20, tokens=tokens, imp=True)
+    model = new_model()
+    case.load(model)
+    log = run_job(model, [d.imp_clear(1, case.t, case.h), case.desc()])
+    assert [e.status for e in log if e.op == "ATTN"] == [d.ST_DESC_ERR]
+    assert model.spad_read(OADDR, case.h * case.dim) == bytes([SENT]) * (case.h * case.dim)
+    assert not np.any(model.imp.tok) and model.imp.l == 0
+    sub_model = new_model()
+    case.load(sub_model)
+    f = am.decode(d.words_of(case.desc()))
+    slot = KL_BASE + (1 << KL_SHIFT)
+    plan = sub.plan(f, case.params, sub_model.cfg, slot, len(tokens), 0)
+    k0, k1 = plan.before_flags[0], plan.before_flags[3]  # K(0), K(1)
+    log = run_job(sub_model, [k0, k1])
+    assert [e.status for e in log if e.op == "DMA"] == [d.ST_OK, d.ST_DESC_ERR]
