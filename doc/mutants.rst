@@ -157,85 +157,104 @@ What was run on this release:
   output stage renamed from ``s6_thr_hi``). M23 is re-targeted to that
   line with the same fault (the low threshold in the high-bound compare);
   after that, 0 of 30 mutants in use fail to apply. No drawn line is gone.
-* ``make mutants-baseline``: 20 of 20 named tests pass on the unmutated
-  design (the table as it was before M02's test changed).
+  Run again before the runs below: 0 of 30 do not apply.
+* ``python3 dv/mutants/run_mutants.py run --jobs 1 M02`` with M02 still
+  against ``dma/test_dma_four_channels``: survived (148 s);
   ``dma/test_mut_dma_retire``, written for M02, passes on the unmutated
   design (``python3 dv/run_tests.py --config smallcell -k
   dma/test_mut_dma_retire --jobs 1 --no-pytest``): every completion
   comes 3 cycles after the last write of its destination.
-* ``python3 dv/mutants/run_mutants.py run --jobs 1 M02`` with M02 still
-  against ``dma/test_dma_four_channels``: survived (148 s).
-* ``make mutants MUTANTS_JOBS=2``: stopped by hand after M11, at the time
-  limit of the work (M12 and M14 were being built; they and the mutants
-  after them were not run by it).
-* ``python3 dv/mutants/run_mutants.py run --jobs 2 M16 M17 M18 M22 M25
-  M26 M29`` (the unit-bench mutants left, taken before the top-level
-  ones): stopped by hand after 16 min at the time limit of the work, with
-  M16 and M17 still in their builds at a machine load of about 23; none of
-  them has a result.
+* ``make mutants MUTANTS_JOBS=2``, stopped by hand after M11: M01 to M03
+  and M05 to M09 killed; M04, M10 and M11 ended in wall-clock time-outs
+  (see below). The vector unit, operand sequencer, MAC array and top level
+  changed after that run, so its results are replaced by the runs below.
+* ``python3 dv/mutants/run_mutants.py run --jobs 2 M04 M10 M11 M12 M14
+  M15 M16 M17 M18 M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30 M31``
+  (the 19 mutants not run and the three time-outs; 5,241 s): M04, M10,
+  M11 and M14 to M31 killed. M12 survived its test; its proof, then the
+  whole array flattened with a partition per bit, was stopped by hand
+  after 34 min in its partitioning step, and the proof was rewritten (see
+  M12 below).
+* ``python3 dv/mutants/run_mutants.py run --jobs 2 M12 M03 M08 M09 M01
+  M02 M05 M06 M07`` (M12 with the new proof, the others again on this
+  design; 1,276 s): M12 equivalent (its test passes, eqy proves the
+  designs equivalent in 19 s), the eight others killed.
+* ``python3 dv/mutants/run_mutants.py baseline``: 0 of 21 named tests do
+  not pass on the unmutated design (the 20 tests of the mutants in use and
+  M13's; about 15 min, beside the run of nine).
+* ``python3 dv/mutants/run_mutants.py summary``: ``mutants: 1 equivalent,
+  29 killed, 1 line changed``, ``lines in use: 15 control, 15 datapath``,
+  ``mutants: pass``.
+
+``make mutants`` (every mutant again in one run) was not run end to end on
+this release: each of the 30 mutants in use ran once on this release's
+design by the commands above, with the script that ``make mutants`` runs.
 
 =====  ===========  ========  =============================  =========================  ======
 Id     Unit         Kind      Test                           This release               Time
 =====  ===========  ========  =============================  =========================  ======
-M01    DMA          datapath  dma/test_dma_four_channels     killed (a_bl_burst_cap)    165 s
-M02    DMA          datapath  dma/test_mut_dma_retire        killed (completion before  164 s
+M01    DMA          datapath  dma/test_dma_four_channels     killed (a_bl_burst_cap)    160 s
+M02    DMA          datapath  dma/test_mut_dma_retire        killed (completion before  168 s
                                                              the last write)
-M03    DMA          datapath  test_axi_wr_timeout            killed (time-out latency)  1060 s
-M04    vector       control   test_gemm_random               timeout, see below         1442 s
-M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)           138 s
-M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)         60 s
-M07    DMA          control   dma/test_dma_halo              killed (scoreboard)        207 s
-M08    vector       control   test_abort_drain               killed (a_dr_row0)         1160 s
-M09    registers    datapath  test_reg_map                   killed (INJ_CTRL read)     1396 s
-M10    registers    datapath  test_ecc_poison                timeout (build)            1835 s
-M11    cmdproc      datapath  test_fault_severity            timeout (build)            1802 s
-M12    MAC array    datapath  test_gemm_random               not run
+M03    DMA          datapath  test_axi_wr_timeout            killed (time-out latency)  387 s
+M04    vector       control   test_gemm_random               killed (cycle watchdog)    594 s
+M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)           143 s
+M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)         66 s
+M07    DMA          control   dma/test_dma_halo              killed (scoreboard)        215 s
+M08    vector       control   test_abort_drain               killed (a_dr_last)         364 s
+M09    registers    datapath  test_reg_map                   killed (INJ_CTRL read)     440 s
+M10    registers    datapath  test_ecc_poison                killed (scoreboard)        403 s
+M11    cmdproc      datapath  test_fault_severity            killed (record status)     414 s
+M12    MAC array    datapath  test_gemm_random               equivalent (eqy)           365 s
 M13    cmdproc      control   cmdproc/test_cp_issue_rate     line changed (not in use)
-M14    vector       control   test_gemm_random               not run
-M15    opseq        control   test_gemm_random               not run
-M16    scratchpad   datapath  spad/test_spad_rmw_races       not run
-M17    cmdproc      control   cmdproc/test_cp_abort          not run
-M18    cmdproc      control   cmdproc/test_cp_order          not run
-M19    vector       control   test_gemm_random               not run
-M20    opseq        datapath  test_gemm_layouts              not run
-M21    cmdproc      control   test_mut_jobend_error          not run
-M22    DMA          datapath  dma/test_dma_axi_errors        not run
-M23    vector       datapath  test_gemm_random               not run (re-targeted)
-M24    DMA          control   test_abort_halo                not run
-M25    cmdproc      control   cmdproc/test_cp_parity         not run
-M26    DMA          control   dma/test_dma_halo              not run
-M27    vector       datapath  test_gemm_random               not run
-M28    vector       datapath  test_gemm_random               not run
-M29    scratchpad   datapath  spad/test_spad_ecc_bits        not run
-M30    opseq        control   test_desc_errors               not run
-M31    opseq        control   test_gemm_random               not run
+M14    vector       control   test_gemm_random               killed (a_rsp_expected)    534 s
+M15    opseq        control   test_gemm_random               killed (scoreboard)        457 s
+M16    scratchpad   datapath  spad/test_spad_rmw_races       killed (scoreboard)         93 s
+M17    cmdproc      control   cmdproc/test_cp_abort          killed (ring state)         96 s
+M18    cmdproc      control   cmdproc/test_cp_order          killed (issued twice)       82 s
+M19    vector       control   test_gemm_random               killed (a_credit_max)      551 s
+M20    opseq        datapath  test_gemm_layouts              killed (scoreboard)        597 s
+M21    cmdproc      control   test_mut_jobend_error          killed (record written)    619 s
+M22    DMA          datapath  dma/test_dma_axi_errors        killed (fault event job)   274 s
+M23    vector       datapath  test_gemm_random               killed (scoreboard)        566 s
+                                                             (re-targeted)
+M24    DMA          control   test_abort_halo                killed (writes after       581 s
+                                                             the abort)
+M25    cmdproc      control   cmdproc/test_cp_parity         killed (early retire)      152 s
+M26    DMA          control   dma/test_dma_halo              killed (cycle watchdog,    339 s
+                                                             a_cmd_hold)
+M27    vector       datapath  test_gemm_random               killed (scoreboard)        389 s
+M28    vector       datapath  test_gemm_random               killed (scoreboard)        344 s
+M29    scratchpad   datapath  spad/test_spad_ecc_bits        killed (unexpected SBE)     63 s
+M30    opseq        control   test_desc_errors               killed (scoreboard)        320 s
+M31    opseq        control   test_gemm_random               killed (scoreboard)        338 s
 =====  ===========  ========  =============================  =========================  ======
 
-Time is the wall-clock time of the mutant (copy, build, test), two at a
-time. Summary of this release: of the 30 mutants in use, 8 are killed
-(M01, M02, M03, M05 to M09), 3 are time-outs, which are no kills (M04,
-M10, M11), and 19 were not run (M12, M14 to M31); none survives its named
-test. None is waived and none is proved
-equivalent on this release (M12's proof was not run again), so
-``make mutants`` fails. The table's result column holds this release's
-results only; a mutant not run has an empty result.
+Time is the wall-clock time of the mutant (copy, build, test and, for
+M12, the proof), two at a time, in the last run of each. The result in
+parentheses is the first check that failed: a bound checker's assertion,
+the scoreboard or the testbench's cycle watchdog. Summary of this
+release: of the 30 mutants in use, 29 are killed and M12 is proved
+equivalent; none is waived, and the kinds are 15 control and 15 datapath,
+so ``run_mutants.py summary`` passes. The table's result column holds this
+release's results only.
 
 M04 (``nh_vec_param.v``: the tile information fill pointer never moves)
-hangs the vector unit: ``test_gemm_random`` polls STATUS without progress.
-Its cycle watchdog is 500,000 cycles, and at the simulation speed of the
-run (about 840 cycles per second under load) the runner's per-test limit
-of 420 s ran out first, at about 351,000 cycles: a wall-clock time-out,
-which is no kill. The first release's run reached the watchdog. A test
-whose watchdog ends a hang within the runner's limit is needed, for
-example ``test_array_block_switch`` (MATMULs of three column blocks,
-watchdog 200,000 cycles; it passes on the unmutated copy in 13 s); it was
-not run against M04.
+hangs the vector unit: ``test_gemm_random`` polls STATUS without progress
+until its cycle watchdog (500,000 cycles, "waiting for ring 0 to retire")
+ends it, 190 s into the test at about 2,600 cycles per second (500,000
+cycles of 2.5 ns end at 1.25 ms of simulated time). In the earlier run
+the runner's per-test limit was 420 s and the simulation ran at about 840
+cycles per second under load, so the limit ran out first, at about
+351,000 cycles: the watchdog was not too far for the test, the wall-clock
+limit was too short for that load. With the runner's limit of 900 s for
+smallcell tests the watchdog is reached at any speed above about 560
+cycles per second. No named test reached a wall-clock limit in this
+release's last runs.
 
-M10 and M11 ran out of the script's limit of 1,800 s per mutant while
-their top-level copy was still being built (the machine's load was about
-20; one smallcell top-level build at one make job took 971 to 1,020 s at
-a load of about 13). The limit is now 3,600 s; the runner's per-test
-limit inside it is unchanged. Neither result is a kill.
+M10 and M11 had run out of the script's limit of 1,800 s per mutant while
+their top-level copy was still being built (machine load about 20). With
+the limit of 3,600 s they built in about 400 s and were killed.
 
 Survivors and the tests written for them
 ----------------------------------------
@@ -280,23 +299,47 @@ back; M21 (the JOB_END descriptor error flag tied low) survived
 (three bad JOB_END descriptors at log severity, then a clean job).
 
 M12, ``nh_mac_array.v``: ``^`` replaced by ``&`` in the reduction of the
-unused bottom-edge B outputs, a lint sink that drives nothing. On the
-first release eqy proved the mutated ``nh_mac_array`` (smallcell
-parameters) equivalent to the design (``dv/mutants/eqy/M12.eqy``: 6,907
-partitions, each proved by the ``sat`` strategy's temporal induction;
-547 s). Its line still applies; the proof was not run on this release.
+unused bottom-edge B outputs, a lint sink that drives nothing. It survives
+``test_gemm_random``. On the first release eqy proved the mutated
+``nh_mac_array`` (smallcell parameters) equivalent to the design (6,907
+partitions, each proved by the ``sat`` strategy's temporal induction; 547
+s). On this release the proof's file list lacked the files the array now
+uses (``nh_pe_bf16``, ``nh_fp32_add``, ``nh_add_bk``, ``nh_mul_csa``,
+``nh_lzc``, ``nh_cg_reg``, ``nh_clock_gate``). With them added, the
+flattened proof had not finished partitioning after 27 min (about 5,600
+fragments; a partition log of 1 GB), and the same proof in the mutant run
+was stopped by hand after 34 min. Three other forms were tried and
+stopped, none of which could end within the script's limit of 3,600 s:
+the hierarchy kept with a partition per bit (still partitioning after 22
+min); the hierarchy kept, the PE pairs as black boxes and a partition per
+bit (17,572 partitions at about 2.6 per second at one job, stopped after
+3,152 proved); the hierarchy kept and one partition per module instance
+(2,724 partitions, stopped after about 100 proved).
+
+``dv/mutants/eqy/M12.eqy`` now reads the synthesis view of the
+clock-gated registers, keeps the hierarchy, makes the PE pairs black boxes
+on both sides and proves the logic of ``nh_mac_array`` itself as one
+partition (``group *`` in its ``collect`` section). This is sound for this
+mutant: it changes one line of ``nh_mac_array.v`` and no file of the PE
+pairs, so gold and gate instantiate the same pair module, and eqy takes the
+pairs' outputs as matched free inputs and checks their inputs. The mutant
+run proved the designs equivalent in 19 s. To show that the proof can
+fail, the same proof was run on a copy whose only change was a functional
+one in ``nh_mac_array.v`` (``tile_done_fp`` taken from ``fdone_reg[3]``
+instead of ``fdone_reg[4]``): eqy did not prove that partition (FAIL).
+The proof does not show that the PE pairs themselves are unchanged; the
+script's one-line replacement in the named file does.
 
 No mutant is waived.
 
 Run time
 --------
 
-This release, on an 8-core machine shared with other builds (load 13 to
-23), two mutants at a time: a unit-bench mutant takes 60 to 210 s and a
-top-level mutant 1,060 to 1,400 s, of which the smallcell top-level build
-at one make job is about 1,000 s (the design has grown since the first
-release, whose top-level mutants took 120 to 210 s). ``make
-mutants-baseline`` took 29 min (one top-level build of 971 s, then the 20
-tests; ``test_reg_map`` alone 287 s). The stopped ``make mutants`` ran
-for 85 min and finished 11 mutants. A full run of the 30 mutants at this
-load needs about 19 top-level builds, so about 3 hours at two at a time.
+This release, on an 8-core machine shared with other builds (load 4 to
+28), two mutants at a time: a unit-bench mutant takes 63 to 340 s and a
+top-level mutant 320 to 620 s, of which the smallcell top-level build at
+one make job is 325 to 400 s. The run of 22 mutants took 5,241 s, with one
+of its two slots held for 34 min by M12's stopped proof; the run of nine
+took 1,276 s, and the baseline about 15 min beside it. A full ``make
+mutants`` (18 top-level and 12 unit-bench mutants) at this load would take
+about 80 minutes at two at a time (estimated from these runs; not run).

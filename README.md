@@ -315,14 +315,19 @@ Targets, sign-off and flow:
   release (the last coverage, 98.9% lines and 99.0% branches, is of the
   first release's units); `make formal` has no proof of the register-file
   cells nor of the two views of `nh_cg_reg`.
-- Mutation testing on this release was partial (`make mutants` fails):
-  M23 was re-targeted to its renamed line, M02 is now killed by a new DMA
-  bench test (`dma/test_mut_dma_retire`), and of the 30 mutants 8 were
-  killed, 3 ended in wall-clock time-outs (M04: its test's cycle watchdog
-  was not reached inside the runner's limit; M10, M11: the limit ran out
-  during the build under load), and 19 were not run; none was proved
-  equivalent again (M12's eqy proof was not rerun). `doc/mutants.rst` has
-  the table.
+- Mutation testing: every one of the 30 mutants in use ran on this
+  release's design (`run_mutants.py run`, two at a time): 29 are killed
+  and M12 (a lint sink of the MAC array that drives nothing) is proved
+  equivalent by eqy; none is waived, and `run_mutants.py summary` passes.
+  M04, M10 and M11, time-outs of an earlier run (the runner's limit under
+  load, the script's limit during the build), are killed with the present
+  limits. M23 was re-targeted to its renamed line, and M02 is killed by a
+  DMA bench test (`dma/test_mut_dma_retire`). M12's proof makes the PE
+  pairs black boxes (the mutant changes no file of them); the proof of the
+  whole flattened array no longer ends within the script's limit. All 21
+  named tests pass on the unmutated design (`run_mutants.py baseline`).
+  `make mutants` itself (all 30 again in one run, about 80 minutes
+  estimated) was not run end to end. `doc/mutants.rst` has the table.
 - Suite time: about 30 minutes on a shared 8-core machine (see "Build and
   test"), above the ten-minute aim. The macrocell model takes about 24
   minutes to build: Verilation about 16 minutes (one thread), and Verilator
