@@ -179,6 +179,13 @@ What was run on this release:
   M02 M05 M06 M07`` (M12 with the new proof, the others again on this
   design; 1,276 s): M12 equivalent (its test passes, eqy proves the
   designs equivalent in 19 s), the eight others killed.
+* M14 re-targeted after the runs above: the scratchpad read-tag delay line
+  of ``nh_vec_param`` (the drawn line ``assign dl_last_valid[j] =
+  dl_valid_reg[DL-1];``) moved into the common cell ``nh_rd_tag_dl``,
+  which now serves ``nh_vec_param``, ``nh_vec_acc`` and ``nh_vec_src``; the
+  same fault on its new line (``assign due = dl_valid_reg[DL-2];``).
+  ``python3 dv/mutants/run_mutants.py run --jobs 1 M14``: killed by
+  ``test_gemm_random`` (381 s).
 * ``python3 dv/mutants/run_mutants.py baseline``: 0 of 21 named tests do
   not pass on the unmutated design (the 20 tests of the mutants in use and
   M13's; about 15 min, beside the run of nine).
@@ -207,7 +214,7 @@ M10    registers    datapath  test_ecc_poison                killed (scoreboard)
 M11    cmdproc      datapath  test_fault_severity            killed (record status)     414 s
 M12    MAC array    datapath  test_gemm_random               equivalent (eqy)           365 s
 M13    cmdproc      control   cmdproc/test_cp_issue_rate     line changed (not in use)
-M14    vector       control   test_gemm_random               killed (a_rsp_expected)    534 s
+M14    common       control   test_gemm_random               killed (see below)         381 s
 M15    opseq        control   test_gemm_random               killed (scoreboard)        457 s
 M16    scratchpad   datapath  spad/test_spad_rmw_races       killed (scoreboard)         93 s
 M17    cmdproc      control   cmdproc/test_cp_abort          killed (ring state)         96 s
