@@ -214,7 +214,7 @@ M10    registers    datapath  test_ecc_poison                killed (scoreboard)
 M11    cmdproc      datapath  test_fault_severity            killed (record status)     414 s
 M12    MAC array    datapath  test_gemm_random               equivalent (eqy)           365 s
 M13    cmdproc      control   cmdproc/test_cp_issue_rate     line changed (not in use)
-M14    common       control   test_gemm_random               killed (nh_rd_tag_dl a_due) 381 s
+M14    common       control   test_gemm_random               killed (a_due)             381 s
 M15    opseq        control   test_gemm_random               killed (scoreboard)        457 s
 M16    scratchpad   datapath  spad/test_spad_rmw_races       killed (scoreboard)         93 s
 M17    cmdproc      control   cmdproc/test_cp_abort          killed (ring state)         96 s
