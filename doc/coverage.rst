@@ -3,13 +3,11 @@ Code coverage
 
 This page describes the coverage run of the test suite: how it is built and
 started, what it measures, what it leaves out, and the figures of its last
-run. The requirements (Verification and sign-off) set the goal of the
-coverage target that continuous integration adds once every unit runs at the
-top level: 90% of the RTL's lines and branches, every exclusion with a
-reason, and the test plan's cover points. Attention, the importance tables,
-top-k selection, gather and scatter and BF16 are not built in this release,
-so coverage is not a CI gate yet: ``make coverage`` measures and reports, and the 90% goal is
-printed beside the measured figure, not checked.
+run. The requirements (Verification and sign-off) set the goal: 90% of the
+RTL's lines and branches, every exclusion with a reason, and the test plan's
+cover points. Coverage is not a continuous-integration gate in this release:
+``make coverage`` measures and reports, and the 90% goal is printed beside
+the measured figure, not checked.
 
 Running
 -------
@@ -96,6 +94,9 @@ before the figures are taken, so a source arm is covered when any instance
 of any parameterization took it. Counts inside generate loops are summed
 over the instances in the same way.
 
+The report also lists every ``rtl/`` file (one module each) whose line or
+branch figure is below the goal, with both of its figures.
+
 Outputs, per data set in ``build/coverage/report/<smallcell|macrocell|both>``:
 ``summary.txt`` (the printed report), ``annotate/`` (every RTL source with
 the count of each line; ``%000000`` marks a line none of whose points was
@@ -135,128 +136,113 @@ results below) are left in the figures.
 Results
 -------
 
-The last run was ``make coverage``'s command with ``--jobs 2`` on this
-revision's tree, exported to a folder of its own so that no edit could land
-during the run, on a shared 8-core machine: 167 report lines, 167 passed and
-0 failed, 1,128 s of wall clock and 2,819 CPU seconds (1,468 s of builds,
-1,351 s of tests). 142 test runs left coverage data: 76 on smallcell (37
-top-level tests and 39 unit-bench tests) and 66 on macrocell (27 and 39).
+Smallcell only. The macrocell half of ``make coverage`` needs a macrocell
+coverage build (about 14 GB of memory), which was not run for this release:
+the figures below are of the smallcell configuration and of the unit test
+benches built on it. Measured on commit ``14b241d`` (this release's RTL;
+no later commit of the release changes ``rtl/``) with::
 
-Lines of ``rtl/`` covered, per folder (``both`` merges the two
-configurations; the last column is both configurations' top-level tests
-alone, without the unit test benches):
+    python3 dv/run_tests.py --config smallcell --coverage --jobs 2 --build-root build/signoff/cov
+    python3 dv/coverage/nh_coverage.py --build-root build/signoff/cov
 
-===========  =================  =================  =================  =================
-folder       smallcell          macrocell          both               both, top level
-===========  =================  =================  =================  =================
-rtl/accum    100.0% (90/90)     100.0% (90/90)     100.0% (90/90)     100.0% (90/90)
-rtl/array    100.0% (78/78)     100.0% (78/78)     100.0% (78/78)     100.0% (78/78)
-rtl/cmdproc  98.2% (770/784)    97.7% (766/784)    98.2% (770/784)    97.7% (766/784)
-rtl/common   95.3% (121/127)    95.3% (121/127)    95.5% (127/133)    95.5% (127/133)
-rtl/dma      99.6% (1238/1243)  99.6% (1238/1243)  99.7% (1239/1243)  98.8% (1228/1243)
-rtl/fault    100.0% (194/194)   99.5% (193/194)    100.0% (194/194)   100.0% (194/194)
-rtl/opseq    98.6% (710/720)    97.4% (701/720)    98.9% (712/720)    98.9% (712/720)
-rtl/regs     100.0% (408/408)   90.7% (370/408)    100.0% (408/408)   100.0% (408/408)
-rtl/spad     99.2% (252/254)    100.0% (254/254)   100.0% (254/254)   99.2% (252/254)
-rtl/vector   96.0% (403/420)    96.0% (403/420)    96.4% (405/420)    96.4% (405/420)
-total        98.7% (4264/4318)  97.6% (4214/4318)  98.9% (4277/4324)  98.5% (4260/4324)
-===========  =================  =================  =================  =================
+on a shared 8-core machine: 172 report lines, 172 passed and 0 failed, the
+8 listed known failures run and still failing (they add no data); 4,374 s
+of wall clock, 3,765 CPU seconds (1,822 s of builds, 1,943 s of tests). 139
+passing test runs left coverage data: 85 top-level tests and 54 unit-bench
+tests. The protocol-checker self-tests and the pytest suites hold no RTL and
+add no data.
 
-Branches of ``rtl/`` covered:
+Lines and branches of ``rtl/`` covered, per folder (the last two columns:
+the top-level tests alone, without the unit test benches):
 
-===========  =================  =================  =================  =================
-folder       smallcell          macrocell          both               both, top level
-===========  =================  =================  =================  =================
-rtl/accum    100.0% (37/37)     100.0% (37/37)     100.0% (37/37)     100.0% (37/37)
-rtl/array    100.0% (38/38)     100.0% (38/38)     100.0% (38/38)     100.0% (38/38)
-rtl/cmdproc  97.7% (335/343)    96.5% (331/343)    97.7% (335/343)    95.9% (329/343)
-rtl/common   100.0% (54/54)     100.0% (54/54)     100.0% (58/58)     100.0% (58/58)
-rtl/dma      99.2% (489/493)    99.2% (489/493)    99.4% (490/493)    98.6% (486/493)
-rtl/fault    100.0% (71/71)     98.6% (70/71)      100.0% (71/71)     100.0% (71/71)
-rtl/opseq    98.6% (345/350)    97.4% (341/350)    99.1% (347/350)    99.1% (347/350)
-rtl/regs     100.0% (174/174)   88.5% (154/174)    100.0% (174/174)   100.0% (174/174)
-rtl/spad     98.9% (93/94)      100.0% (94/94)     100.0% (94/94)     97.9% (92/94)
-rtl/vector   97.5% (197/202)    97.0% (196/202)    98.0% (198/202)    98.0% (198/202)
-total        98.8% (1833/1856)  97.2% (1804/1856)  99.0% (1842/1860)  98.4% (1830/1860)
-===========  =================  =================  =================  =================
+===========  ===================  ===================  ===================  ===================
+folder       lines                branches             lines, top level     branches, top level
+===========  ===================  ===================  ===================  ===================
+rtl/accum    100.0% (129/129)     100.0% (59/59)       100.0% (129/129)     100.0% (59/59)
+rtl/array    99.4% (154/155)      98.8% (82/83)        99.4% (154/155)      98.8% (82/83)
+rtl/attn     99.2% (644/649)      98.7% (394/399)      37.8% (245/649)      35.8% (143/399)
+rtl/cmdproc  98.6% (894/907)      98.1% (366/373)      98.0% (889/907)      96.5% (360/373)
+rtl/common   97.4% (222/228)      100.0% (97/97)       97.4% (222/228)      100.0% (97/97)
+rtl/dma      99.0% (1550/1566)    98.5% (650/660)      98.5% (1543/1566)    97.9% (646/660)
+rtl/fault    100.0% (195/195)     100.0% (71/71)       100.0% (195/195)     100.0% (71/71)
+rtl/imptab   98.4% (379/385)      97.7% (215/220)      97.9% (377/385)      96.8% (213/220)
+rtl/opseq    97.7% (1016/1040)    96.5% (576/597)      97.7% (1016/1040)    96.5% (576/597)
+rtl/regs     100.0% (458/458)     100.0% (197/197)     100.0% (458/458)     100.0% (197/197)
+rtl/spad     99.2% (259/261)      99.0% (97/98)        99.2% (259/261)      99.0% (97/98)
+rtl/top      100.0% (5/5)         100.0% (6/6)         100.0% (5/5)         100.0% (6/6)
+rtl/topk     99.3% (418/421)      98.9% (272/275)      99.3% (418/421)      98.9% (272/275)
+rtl/vector   97.4% (2164/2222)    97.5% (1224/1256)    97.4% (2164/2222)    97.5% (1224/1256)
+total        98.4% (8487/8621)    98.1% (4306/4391)    93.7% (8074/8621)    92.1% (4043/4391)
+===========  ===================  ===================  ===================  ===================
 
-Both figures are above the 90% goal in each configuration. Verilator's own
-point counts on the same data (both configurations): line points 887/892
-and branch points 1589/1604. The macrocell's register and fault figures are
-lower because, of the register and fault tests, only ``test_regs`` runs on
-both configurations; the others run on the smallcell.
+Both totals, and every folder, are above the 90% goal with the unit
+benches. At the top level alone ``rtl/attn`` is at 37.8% and 35.8%: the
+sequencer is built but not enabled there (``ATTN_PRESENT`` 0), and only its
+unit bench runs it. Verilator's own point counts on the same data: line
+points 1843/1860 and branch points 3602/3672.
 
-Lines not covered (both configurations merged), by what they do:
+Files below 90% in lines or branches, and why:
 
-* Command processor: the fetch withdrawing a descriptor read request that
-  was not yet accepted when an abort is under way; a job end that writes no
-  completion record; a completion-record write request withdrawn before it
-  is accepted, when the engines leave idle or a fault trigger arrives; the
-  quiesce counter at its saturation value; the carry into the upper word of
-  the 64-bit job cycle counter (2^32 cycles, beyond any test).
-* DMA: the ``default`` arm of the channel state machine, which no value of
-  its 2-bit state reaches (all four values are named states), and the
-  SLVERR response returned to the command processor's port when its write
-  burst times out.
-* Operand sequencer: the capture of a checksum mismatch and its fault
-  information (no test makes the drained tile differ from the checksum).
-* Vector unit: the report of a poisoned operand word and the capture of its
-  word index (no test delivers a poisoned word to the vector unit).
-* Common cells: the body of the constant function that builds the SECDED
-  encoder's row masks. Its value is taken at elaboration, so it never runs
-  in simulation, and its points stay at zero in every build.
-* Partly covered lines (some point not hit): the conditions of the arms
-  above; a ``?:`` on the fetch's beats-per-descriptor parameter, whose value
-  is not 1 in either configuration; the descriptor-error status of a job end
-  (no job end starts with a descriptor error pending); a completion-record
-  response that arrives when the engines are no longer idle; a DMA walk
-  that ends with every burst already drained; and the operand sequencer's
-  command stage holding a descriptor error that is not taken in the same
-  cycle.
+.. list-table::
+   :header-rows: 1
 
-Cover points not hit:
+   * - File
+     - Lines
+     - Branches
+     - Reason
+   * - ``rtl/array/nh_mul_csa.v``
+     - 92.3% (12/13)
+     - 75.0% (3/4)
+     - a ``?:`` on an elaboration constant (more than one row left at the last level): its other
+       arm does not occur for the widths instantiated
+   * - ``rtl/attn/nh_attn_spmux.v``
+     - 63.6% (7/11)
+     - 60.0% (6/10)
+     - the scratchpad select of the attention sequencer: at the top level the sequencer never
+       requests the scratchpad (not enabled), and the unit bench does not contain this module
+   * - ``rtl/common/nh_secded_enc.v``
+     - 0.0% (0/6)
+     - (no branch)
+     - the body of a constant function, evaluated at elaboration only
+   * - ``rtl/opseq/nh_opseq_klhdr.v``
+     - 91.0% (71/78)
+     - 85.2% (46/54)
+     - the row-count check of a CONV or DWCONV with a keep list (the products OH*OW and times
+       BATCH, states ``K_M1`` and ``K_M2``, and its error): no test runs a CONV or DWCONV with a
+       keep list. The ``K_M1`` arm has counts only from evaluations before the first reset
+       (random initial state)
+   * - ``rtl/opseq/nh_opseq_pace.v``
+     - 68.4% (13/19)
+     - 75.0% (6/8)
+     - the B-lead pacing mode exists only where ``ROW_PACE`` holds (equal A and B row slots, at
+       least eight), that is in the macrocell; it cannot occur in the smallcell
+   * - ``rtl/vector/nh_vec_fnu_eval.v``
+     - 87.5% (28/32)
+     - 89.5% (17/19)
+     - the NaN and overflow results of the scaled table value (a NaN or maximum table sum, or an
+       exponent above the FP32 range for a finite input): no test input reaches them
 
-* ``nh_axil_chk.c_rd_wr_contend`` (a register read and write waiting at once
-  on an idle port) and ``nh_spad_bank_chk.c_scrub_slot_lost`` (the scrubber
-  losing a corrected word's write-back slot to a client) were not hit in
-  the run above; each now has a directed test, ``test_reg_contend`` (a read
-  and a write started at the same register clock edge, 64 times) and
-  ``test_ecc_scrub_contend`` (sixteen corrected words scrubbed under DMA
-  traffic, with a probe that fails the test unless a slot was lost). Both
-  tests pass, and a smallcell coverage run of those two tests alone
-  (``python3 dv/run_tests.py --config smallcell -k _contend --coverage``)
-  hits both cover points. The full coverage run has not been repeated, so
-  the figures above do not include them.
+Cover points: 67 of the 74 ``cover property`` statements of
+``dv/assertions`` hit, every one of them in a build. Not hit:
 
-Cover points removed because the case cannot occur in the design:
-
-* ``nh_axi4_chk.c_w_before_aw`` (a W beat ahead of its AW on ``m_axi_*``):
-  the DMA's write path queues a burst's W beats only at its AW handshake
-  (the W order queue is pushed by the AW handshake, and the first W beat
-  follows it by 3 cycles, see the DMA unit page, "Latency"), and the
-  command processor's record writes take the same path, so no W beat can
-  lead its AW. The AXI4-Lite checker's ``c_w_before_aw`` stays: the register
-  port's manager may present W first.
-* ``nh_axi4_chk.c_rd_max_len`` (a 256-beat read burst): bursts never cross a
-  4 KiB boundary, so a burst has at most 4096 / (AXI data width / 8) beats,
-  128 in the macrocell, and the smallcell caps bursts at 16 beats
-  (``MAX_BURST_BEATS``). For the same reason ``nh_dma_chk.c_ar_cap_burst``
-  and ``nh_dma_chk.c_aw_cap_burst`` (bursts of ``MAX_BURST_BEATS`` beats)
-  cannot be hit on the macrocell, where that parameter is 256; they are
-  kept because the smallcell hits them at 16 beats.
-
+* ``nh_attn_route_chk.c_owned`` (the attention sequencer owns an engine):
+  the sequencer is not enabled at the top level, where this checker is
+  bound.
+* ``nh_opseq_pace_chk.c_lead_paired``, ``nh_opseq_pace_chk.c_lead_a_alone``:
+  the B-lead mode, macrocell only (above).
 * ``nh_spad_chk.c_all_lanes_read`` (every read lane accepted in one cycle):
-  hit on the macrocell, not on the smallcell.
+  hit on the macrocell in the first release's run, not on the smallcell in
+  either run.
+* ``nh_dma_klist_chk.c_failed_row`` (a keep-list row popped with a
+  descriptor error or poison), ``nh_opseq_kloop_chk.c_zero_group`` (a zero
+  group pushed by the k loop) and ``nh_opseq_kloop_chk.c_b_rotated`` (a
+  GROUPED B segment with a byte rotation): not reached on the smallcell;
+  whether they are reachable there, or need a test, was not analysed.
 
-At the time of that run ``dv/assertions`` held 42 cover properties, all
-instantiated in a build; 38 were hit with both configurations merged, 37 on
-the smallcell and 36 on the macrocell. Two of the four not hit have since
-been removed (above), so 40 remain.
+Exclusions: ``dv/coverage/nh_coverage.vlt`` holds no rule, so no exclusion
+needs a reason; every point counts.
 
-``rtl/`` files with no coverage point, and so in neither figure: those made
-of instances and plain assignments only (the configuration wrappers,
-``nh_npu_top``, ``nh_spad``, ``nh_pe_pair``, ``nh_reg_bridge``,
-``nh_secded_dec``, ``nh_reset_sync``), the three include files, and the
-common cells that no module instantiates in this release
-(``nh_clock_gate``, ``nh_fifo_ram``, ``nh_lzc``, ``nh_parity``,
-``nh_prefix_sum``, ``nh_skid_buf``).
+Not measured in this release: the macrocell (above), and so the figures of
+both configurations merged; the earlier run's figures (98.9% lines and
+99.0% branches, both configurations merged) are of the first release's
+units and are not comparable with these.

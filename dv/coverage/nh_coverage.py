@@ -266,6 +266,7 @@ class Result:
         self.name = name
         self.runs = runs
         self.units = {}
+        self.per_file = {}
         self.covers = {}
         self.files = set()
         line_hit = {}
@@ -275,19 +276,21 @@ class Result:
             rel = rel_path(keys["f"])
             self.files.add(rel)
             unit = self.units.setdefault(unit_of(rel), {f: [0, 0] for f in FIGURES})
+            per_file = self.per_file.setdefault(rel, {f: [0, 0] for f in FIGURES})
             kinds = [keys["t"]]
             if keys["t"] == "branch" or keys.get("o") != "block":
                 kinds.append("branches")
             for kind in kinds:
-                unit[kind][1] += 1
-                unit[kind][0] += 1 if count > 0 else 0
+                for acc in (unit, per_file):
+                    acc[kind][1] += 1
+                    acc[kind][0] += 1 if count > 0 else 0
             for line in point_lines(keys):
                 where = (rel, line)
                 line_hit[where] = line_hit.get(where, True) and count > 0
         for (rel, _), hit in line_hit.items():
-            unit = self.units[unit_of(rel)]
-            unit["lines"][1] += 1
-            unit["lines"][0] += 1 if hit else 0
+            for acc in (self.units[unit_of(rel)], self.per_file[rel]):
+                acc["lines"][1] += 1
+                acc["lines"][0] += 1 if hit else 0
 
     def total(self, kind):
         hit = sum(u[kind][0] for u in self.units.values())
@@ -362,6 +365,14 @@ def table(result, top, listed):
         verdict = "meets" if pct(hit, total) >= GOAL_PCT else "is below"
         out.append(f"  {kind}: {pct(hit, total):.1f}% measured, {verdict} the "
                    f"{GOAL_PCT:.0f}% goal")
+    # Files (modules) under the goal in either figure, with both figures.
+    low = [rel for rel in sorted(result.per_file)
+           if any(result.per_file[rel][k][1] and pct(*result.per_file[rel][k]) < GOAL_PCT
+                  for k in ("lines", "branches"))]
+    out.append(f"  rtl files below the {GOAL_PCT:.0f}% goal in lines or branches: {len(low)}")
+    for rel in low:
+        out.append(f"    {rel:<36} lines {figure(*result.per_file[rel]['lines'])}  "
+                   f"branches {figure(*result.per_file[rel]['branches'])}")
     line_pts = result.total("line")
     branch_pts = result.total("branch")
     out.append(f"  the same points as Verilator files them: line points {line_pts[0]}/"
