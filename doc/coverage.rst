@@ -239,6 +239,23 @@ Cover points: 67 of the 74 ``cover property`` statements of
   GROUPED B segment with a byte rotation): not reached on the smallcell;
   whether they are reachable there, or need a test, was not analysed.
 
+Cover points removed because the case cannot occur in the design:
+
+* ``nh_axi4_chk.c_w_before_aw`` (a W beat ahead of its AW on ``m_axi_*``):
+  the DMA's write path queues a burst's W beats only at its AW handshake
+  (the W order queue is pushed by the AW handshake, and the first W beat
+  follows it by 3 cycles, see the DMA unit page, "Latency"), and the
+  command processor's record writes take the same path, so no W beat can
+  lead its AW. The AXI4-Lite checker's ``c_w_before_aw`` stays: the register
+  port's manager may present W first.
+* ``nh_axi4_chk.c_rd_max_len`` (a 256-beat read burst): bursts never cross a
+  4 KiB boundary, so a burst has at most 4096 / (AXI data width / 8) beats,
+  128 in the macrocell, and the smallcell caps bursts at 16 beats
+  (``MAX_BURST_BEATS``). For the same reason ``nh_dma_chk.c_ar_cap_burst``
+  and ``nh_dma_chk.c_aw_cap_burst`` (bursts of ``MAX_BURST_BEATS`` beats)
+  cannot be hit on the macrocell, where that parameter is 256; they are
+  kept because the smallcell hits them at 16 beats.
+
 Exclusions: ``dv/coverage/nh_coverage.vlt`` holds no rule, so no exclusion
 needs a reason; every point counts.
 

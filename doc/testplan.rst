@@ -1120,15 +1120,46 @@ database of a coverage build):
   inside a burst), ``c_aw_wait``, ``c_w_wait``, ``c_ar_wait`` (each manager
   channel held by back-pressure), ``c_err_resp`` (an R beat with SLVERR or
   DECERR), ``c_b_err_resp`` (an error B), ``c_w_zero_strobe`` (a W beat with
-  WSTRB zero: abort drain or poisoned data), ``c_w_before_aw`` (a W beat
-  ahead of its AW), ``c_ar_4k_end`` (a read burst ending on a 4 KiB
-  boundary), ``c_rd_pool_full``, ``c_wr_pool_full`` (every read or write ID
-  of the pool in flight), ``c_rd_max_len`` (a 256-beat read burst).
+  WSTRB zero: abort drain or poisoned data), ``c_ar_4k_end`` (a read burst
+  ending on a 4 KiB boundary), ``c_rd_pool_full``, ``c_wr_pool_full`` (every
+  read or write ID of the pool in flight).
 * ``nh_axil_chk``: ``c_w_before_aw``, ``c_aw_before_w``,
   ``c_aw_w_together`` (the three write orders), ``c_slverr`` (a SLVERR
   read), ``c_b_slverr`` (a SLVERR write), ``c_r_wait``, ``c_b_wait``
   (responses held by back-pressure), ``c_rd_wr_contend`` (a read and a
   write waiting at once on an idle port).
+
+Unit checkers (the comment above each statement in its checker says what it
+reaches):
+
+* ``nh_cmdproc_chk``: ``c_abort``, ``c_attn_running``, ``c_irq``,
+  ``c_pick_back_to_back``, ``c_requeue``, ``c_two_cpl``.
+* ``nh_dma_chk``: ``c_ar_cap_burst``, ``c_aw_cap_burst``, ``c_ar_stall``,
+  ``c_full_group``, ``c_kl_wait``, ``c_quiesce``; ``nh_dma_klist_chk``:
+  ``c_full_lookahead``, ``c_failed_row``; ``nh_dma_walk_chk``:
+  ``c_kl_fail``, ``c_skip_during_rows``.
+* ``nh_spad_chk``: ``c_all_lanes_read``, ``c_dbe_event``;
+  ``nh_spad_arb_chk``: ``c_conflict``, ``c_scrub``; ``nh_spad_bank_chk``:
+  ``c_fwd_s4``, ``c_fwd_s5``, ``c_rmw_wb``, ``c_rmw_wb_cancel``,
+  ``c_scrub_slot_lost``; ``nh_spad_evt_chk``: ``c_two_events``.
+* ``nh_opseq_klhdr_chk``: ``c_header_read``, ``c_zero_rows``;
+  ``nh_opseq_kloop_chk``: ``c_a_cont``, ``c_b_rotated``,
+  ``c_grouped_pruned``, ``c_grouped_short``, ``c_pruned_walked``,
+  ``c_zero_group``; ``nh_opseq_pace_chk``: ``c_lead_paired``,
+  ``c_lead_a_alone`` (macrocell only: the B-lead mode).
+* ``nh_regs_chk``: ``c_ctrl_held_by_other``, ``c_wd_expiry``.
+* ``nh_imp_upd_chk``: ``c_hazard_hold``; ``nh_select_chk``:
+  ``c_select_busy``; ``nh_topk_chk``: ``c_emit_full``; ``nh_topk_cov``:
+  ``c_no_pass``, ``c_one_pass``, ``c_two_passes``, ``c_four_passes``,
+  ``c_keep_all``, ``c_midpoint``, ``c_pass_fifo_a``, ``c_pass_fifo_b``,
+  ``c_tie_budget_used``, ``c_tie_select_split``, ``c_tie_word_split``.
+* ``nh_attn_chk``: ``c_cpl``, ``c_offer_wait``, ``c_sub_taken``;
+  ``nh_attn_route_chk``: ``c_owned`` (needs the sequencer enabled at the
+  top level).
+
+74 cover points in all. Which were hit in the last coverage run, and why
+the others were not, is on the code coverage page (:doc:`coverage`,
+"Results").
 
 Memory agent (counted per test and printed at its end): read bursts
 returned out of order (``rd_out_of_order``) and interleaved
