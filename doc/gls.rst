@@ -34,8 +34,9 @@ Files
    written at the same edge is X, and an unknown enable or address makes
    every word it may have written X. Contents start X.
 ``dv/gls/DFFHQx4_ASAP7_75t_R.v``
-   Behavioral model of the one sequential cell of the netlist (53,074
-   instances in the smallcell), for the test run from random state: with
+   Behavioral model of the flop cell of the netlist (102,300 instances in
+   this release's smallcell, 53,074 in the first release's), for the test
+   run from random state: with
    ``+gls_random_init`` each instance starts at a pseudo-random 0 or 1
    (Icarus's ``$urandom``, the same sequence in every run), without it at
    X. The platform's model of the cell is a UDP, whose state cannot be set.
@@ -57,11 +58,11 @@ libraries of the same cells, which have the same functions. Icarus runs without 
 timing check. Icarus reports ``sorry: ifnone with an edge-sensitive path``
 for the asynchronous set/reset flop ``DFFASRHQNx1``; the netlist has none.
 
-The netlist of the smallcell instantiates 24 ``fakeram7_256x32`` macros
-(the four scratchpad banks of 512 words of 72 bits, each tiled two deep and
-three wide) and no other macro; every other array is flops. The
-register-file model serves a netlist whose DMA buffers are above the flop
-limit and mapped to that macro.
+The netlist of this release's smallcell instantiates 24 ``fakeram7_256x32``
+macros (the four scratchpad banks of 512 words of 72 bits, each tiled two
+deep and three wide) and 6 ``fakeregfile_128x64`` macros (arrays above the
+flop limit); every other array is flops. The first release's netlist had
+the 24 ``fakeram7_256x32`` macros only.
 
 Commands
 --------
@@ -137,13 +138,61 @@ Commands
 
 Outputs are under ``build/gls`` (``BUILD/gls``; ``GLS_BUILD`` overrides
 it). Synthesis of the smallcell takes several minutes, and gate-level
-simulation of its 336,293 cells is slow, so both targets reuse a netlist
-that is newer than the RTL. To reuse one that is older (the RTL changed
+simulation of its 688,156 cells (this release) is slow, so both targets
+reuse a netlist that is newer than the RTL. To reuse one that is older (the RTL changed
 after it was synthesized), name it an old file:
 ``make -o build/syn/nh_npu_smallcell/nh_npu_smallcell.v gls-reset``.
 
 Results
 -------
+
+This release
+~~~~~~~~~~~~
+
+Measured on commit ``14b241d`` (this release's RTL) on a shared 8-core
+machine, with ``BUILD`` set to a folder of its own; ``FLOW_HOME`` the
+OpenROAD flow, ``TMPDIR=/tmp``.
+
+Netlist: ``make synth SYNTH_TOP=nh_npu_smallcell`` in 24 min 17 s wall
+(1,427 s CPU, 2.4 GB peak): 688,156 cells, of them 102,300 flops (all
+``DFFHQx4_ASAP7_75t_R``), 434 clock-gate latches (``DLLx1_ASAP7_75t_R``)
+and 30 macros (24 ``fakeram7_256x32``, 6 ``fakeregfile_128x64``), 107,000
+um2. Timing (summary line): ``clk`` 0.0 ps, met: the worst paths run from
+``abort_req`` of the command processor's job unit into the clock-gate
+latches of the DMA's tag FIFO (``u_dma/u_wbld/u_tag_fifo``, an
+``nh_fifo_rf``), where the latch's time borrowing leaves zero slack; the
+gated-clock checks 774.5 ps; ``clk_reg`` 5,753.0 ps. The report lists only
+the worst paths of each group, so the slack of the flop endpoints of
+``clk`` was not extracted on this run. No per-unit table was taken from the
+Yosys report.
+
+``make gls-reset`` (``make -o <netlist>``, on the netlist above):
+**passed**, 11 min 58 s wall (679 s CPU, 6.6 GB peak), compilation
+included. All 13 control outputs were 0 or 1 at every sample, from 38,750
+ps (inside the reset) to 2,048 core cycles after the release at 205,000 ps.
+All 24 payload outputs were X at every sample, VALIDs low: the 12 of the
+first release and now also the AXI4 size, burst, lock, cache, protection
+and QoS fields, which in this release leave through the register slices of
+``m_axi_*`` (registers with enables and no reset) instead of being
+constants. The self-test (``+no_reset``) and ``+payload_x`` were not run on
+this netlist.
+
+``make gls-test GLS_INIT=x`` (every flop starts X): **passed**, 16 min 29 s
+wall, of which 154 s build and 716 s simulation for 7,917 ns (6.6 GB peak):
+3 read and 3 write bursts, the memory image, the completion record and the
+registers as the reference model expects, and 3,079 core and 536 register
+cycles checked by the unknown-value monitor with no unknown sample.
+
+``make gls-test`` with the default ``GLS_INIT=random``: **not run** on
+this release. Its build time grows with the square of the number of
+behavioral flop instances (1,140 s for the first release's 53,074 flops);
+with 102,300 it would take over an hour, more than the time available. A
+first attempt was stopped during its compilation, and a parallel run of
+``make gls-reset`` beside it was ended by the machine's memory limit (its
+compilation needs about 6.6 GB) and then run again alone (result above).
+
+First release
+~~~~~~~~~~~~~
 
 Measured on the design as it stood when its netlist was synthesized, on a
 shared machine under heavy load (wall times are long against CPU times).
@@ -215,16 +264,19 @@ Not run or not covered
 
 - Timing: no SDF back-annotation; the layout's timing is checked by the
   sign-off of ``make pnr`` (:doc:`synthesis`), not here.
-- The macrocell netlist: not simulated (it was not synthesized; see
-  :doc:`synthesis`).
+- The macrocell netlist: not simulated.
 - The SystemVerilog protocol checkers and the other bound assertions are
   not run on the netlist (no ``bind`` or concurrent assertions in Icarus);
   the unknown-value monitor and the memory agent's checks are.
 - Only the one test above runs on the netlist; the rest of the suite runs
   on the RTL in Verilator (``make test``).
-- The test from all-X state failed on the first netlist and passed on the
-  second, after the DMA change (see Results); on the second netlist the
-  reset check and the test from random state were not run.
+- First release: the test from all-X state failed on the first netlist
+  and passed on the second, after the DMA change (see Results); on the
+  second netlist the reset check and the test from random state were not
+  run.
+- This release: the reset check and the test from all-X state passed; the
+  test from random state and the reset check's ``+no_reset`` and
+  ``+payload_x`` variants were not run (see Results).
 - ``make synth`` fails when the netlist misses timing, and with it the
   netlist step of both targets; a netlist from a failed timing run can be
   used with ``make -o``.
