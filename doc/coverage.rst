@@ -142,8 +142,8 @@ the figures below are of the smallcell configuration and of the unit test
 benches built on it. Measured on commit ``14b241d`` (this release's RTL;
 no later commit of the release changes ``rtl/``) with::
 
-    python3 dv/run_tests.py --config smallcell --coverage --jobs 2 --build-root build/signoff/cov
-    python3 dv/coverage/nh_coverage.py --build-root build/signoff/cov
+    python3 dv/run_tests.py --config smallcell --coverage --jobs 2 --build-root <folder>
+    python3 dv/coverage/nh_coverage.py --build-root <folder>
 
 on a shared 8-core machine: 172 report lines, 172 passed and 0 failed, the
 8 listed known failures run and still failing (they add no data); 4,374 s
