@@ -239,10 +239,18 @@ dense scratchpad row ``j - FIRST``: for a gather, ``ROW_BYTES`` bytes move
 from ``MEM + z*mem_plane_stride + i_j*mem_row_stride`` to ``SPAD +
 z*spad_plane_stride + (j - FIRST)*spad_row_stride`` (a scatter the reverse).
 ``FIRST >= COUNT`` moves nothing and completes OK. The index checks (below
-``ROWS``, strictly ascending) apply to the moved entries only: ascending
-order is checked between consecutive moved entries, and the entries before
-``FIRST`` are not read (entry ``j`` of the slot is at byte ``8 + 2j``, so
-the reader starts at the word of entry ``FIRST``). ``COUNT`` above ``ROWS``
+``ROWS``, strictly ascending) apply to the moved entries: ascending order
+is checked between consecutive moved entries and, with ``FIRST > 0``,
+between list entry ``FIRST - 1`` and the window's first entry, which must
+be strictly greater (so consecutive windows of one list find a descent or
+repetition at their boundary as well). A first entry not above entry
+``FIRST - 1`` is a descriptor error exactly as a non-ascending pair inside
+the window (status DESC_ERR, the same fault event and info field); it is
+found before any burst of the window's first row, so nothing of the
+window is transferred. Entry ``FIRST - 1`` moves nothing; an index taken
+from a poisoned word there fails the first row with POISON. The entries
+before ``FIRST - 1`` (before ``FIRST`` when ``FIRST`` is 0) are not read
+(entry ``j`` of the slot is at byte ``8 + 2j``). ``COUNT`` above ``ROWS``
 is still a descriptor error, checked on the header before the window. A
 head mask combines with a window as with a plain gather or scatter (the
 window's rows in every kept plane). WINDOW without GATHER or SCATTER, or

@@ -125,11 +125,15 @@ H*D*size``, PARAM at ``PARAM + 16``, the work area at ``WORK`` plus the size
 of section "Work area"); IMP_EN before IMP_CLEAR or IMP_LOAD in the job; a
 slot COUNT above T (the slot header, COUNT and HEAD_MASK, is read before any
 sub-command: the work-area size depends on them). Indices not strictly
-ascending within a chunk or at or above T are found by the DMA when it reads
-the list for a chunk (each chunk is a gather window, and the window checks
-its own entries only: a list that descends or repeats across a chunk
-boundary is not found, a known weakness of this release): fetches and sub-commands of earlier chunks may have been issued,
-so the work area is not determined; the command ends with the DMA's
+ascending or at or above T are found by the DMA when it reads the list for
+a chunk: each chunk is a gather window, which checks its own entries and,
+for every chunk but the first (FIRST = ``c*RC`` above 0), also requires its
+first entry to be above the last entry of the previous chunk (list entry
+FIRST-1), so a list that descends or repeats anywhere, across a chunk
+boundary included, is found by the fetch of the chunk that holds the
+offending entry, before any of that fetch's rows is moved: fetches and
+sub-commands of earlier chunks may have been issued, so the work area is
+not determined; the command ends with the DMA's
 DESC_ERR, and O and the importance tables are not written. A command whose
 exp or recip region of the function table was never loaded completes with
 FTAB and an ``NH_FLT_FTAB`` event before any sub-command, as a VEC does
@@ -243,6 +247,13 @@ Terms
   used when some head below ``H`` is pruned, the *dense form* otherwise.
 * ``E = H*D`` bytes per token of K or V; ``EK = E`` (INT8 keys) or ``E/2``
   (NIBBLE, one plane); ``DK = D`` or ``D/2``.
+* ``KS = EK + 8``: the row stride of the K buffers in bytes, one
+  scratchpad word more than a row. With rows ``EK`` bytes apart the four A
+  lanes of a QK^T slot can meet in two scratchpad banks (the target's
+  1,024-byte rows do: about 2,180 instead of about 1,150 cycles per chunk,
+  :doc:`opseq`, "Attention extensions of the grouped MATMUL"); with
+  ``KS`` the word addresses of consecutive rows differ in their low bits
+  and the four lanes of a slot fall in four banks.
 * ``TP = max(NC, 1) * RC``: the row length of the score and P buffers.
 * ``size``: the output element size (INT8 1, BF16 2).
 * Buffer ``b = c mod 2`` of a double-buffered region (a bit of the chunk
@@ -260,10 +271,13 @@ head).
 ================ ================================= ==============================
 Region           Size (bytes)                      Use
 ================ ================================= ==============================
-K buffers        ``2*RC*EK``                       double-buffered K chunks
-                                                   ``[row][h][dk]``; the low-plane
+K buffers        ``2*RC*KS``                       double-buffered K chunks
+                                                   ``[row][h][dk]``, rows ``KS``
+                                                   bytes apart, buffer ``b`` at
+                                                   ``b*RC*KS``; the low-plane
                                                    chunks of the refetch reuse
-                                                   them ``[row][dk]``
+                                                   them ``[row][dk]`` (rows
+                                                   ``D/2`` apart)
 V buffers        ``2*RC*E``                        double-buffered V chunks
                                                    ``[row][h][d]``
 score buffer     ``4*H*TP``                        INT32 scores ``[h][t]`` (INT8
@@ -304,7 +318,9 @@ K(c), DMA on K_CHAN, chunk ``c`` of the keys into K buffer ``b``:
   KL_SLOT) and MEM = K, ROWS = T; without: MEM = ``K + c*RC*K_TSTRIDE`` (an
   address counter that adds ``K_TSTRIDE << log2(RC)`` per chunk), ROWS =
   ``n_c``;
-* SPAD = K buffer ``b``; MEM row stride K_TSTRIDE; SPAD row stride ``EK``;
+* SPAD = K buffer ``b`` (``b*RC*KS`` bytes into the K buffers); MEM row
+  stride K_TSTRIDE; SPAD row stride ``KS`` (dense and pruned forms; the
+  last 8 bytes of each row are not written);
 * dense form: ROW_BYTES = ``EK``, PLANES 1 (one burst run per token);
   pruned form: PLANES = H, ROW_BYTES = ``DK``, both plane strides ``DK``,
   ``w1`` KL_EN and KL_HEADS (pruned heads' blocks are neither read nor
@@ -314,7 +330,7 @@ A(c), ARRAY MATMUL, the chunk's scores, rows = tokens, column = head:
 
 * ``w2``: A_SIGNED, B_SIGNED, OUT_FMT INT32, IN_FMT INT8, A_ZP = K_ZP;
   ``w4`` A = K buffer ``b``; ``w5`` B = Q; ``w6`` C = score buffer ``+
-  4*c*RC``; ``w7`` P = the QK^T records; ``w8`` A stride ``EK``; ``w10`` C
+  4*c*RC``; ``w7`` P = the QK^T records; ``w8`` A stride ``KS``; ``w10`` C
   stride ``4*TP``; ``w11`` M = ``n_c``, N = H; ``w12`` K = ``H*D``;
 * ``w13``: GROUPED, GROUP_K = D, C_TRANS, A_PLANE 1 with NIBBLE (the
   high plane weighed by 16, so the stored scores are ``16*hi``, the score

@@ -331,10 +331,15 @@ read again for each kept plane.
 
 Index words. Word ``w`` of the slot (``w >= 1``) holds the indices
 ``4(w-1) .. 4(w-1)+3``; entry ``j`` is in word ``1 + floor(j/4)``. A pass
-reads the words from that of the first moved entry (``FIRST``; the entries
-before it are never read) to that of the last, ``ceil((FIRST mod 4 + n) /
-4)`` words for ``n`` moved entries, and the unpacker starts at position
-``FIRST mod 4`` of the first word. The reader keeps up to four words read
+starts at entry ``S``: ``S = FIRST - 1`` with ``WINDOW`` and ``FIRST > 0``
+(the predecessor entry of the window, read for the order check below),
+else ``S = FIRST`` (0 without ``WINDOW``); the entries before ``S`` are
+never read. It reads the words from that of entry ``S`` to that of the
+last moved entry, ``ceil((S mod 4 + n + FIRST - S) / 4)`` words for ``n``
+moved entries (one word more than without the predecessor when ``FIRST``
+is a multiple of 4), and the unpacker starts at position ``S mod 4`` of the
+first word. The predecessor takes one unpack cycle per pass and moves no
+row: it only loads the compare register of the order check. The reader keeps up to four words read
 ahead (in flight or buffered) and unpacks one index per cycle into the row
 address stages.
 
@@ -357,10 +362,16 @@ last burst: bursts of successive rows issue back to back, one per cycle,
 as long as the reader keeps ahead (four words give sixteen rows of
 look-ahead against a refill latency of about ten cycles).
 
-Index checks. An index at or above ``ROWS``, or not above the previous moved
-index of the same list pass (the first moved entry of a pass has no
-predecessor to compare), is a ``DESC_ERR``; an index taken from a poisoned
-word is a ``POISON``. Only moved entries are checked. The failure travels
+Index checks. An index at or above ``ROWS``, or not above the previous
+index of the same list pass, is a ``DESC_ERR``; an index taken from a
+poisoned word is a ``POISON``. The previous index of the first moved entry
+is list entry ``FIRST - 1`` with ``WINDOW`` and ``FIRST > 0``; without
+``WINDOW``, or with ``FIRST`` 0, the first moved entry has no predecessor
+and only the ``ROWS`` check applies to it. Only moved entries are checked
+against ``ROWS``; the predecessor is only compared with (an entry at or
+above ``ROWS`` there makes the first entry fail one of the two checks), and
+a predecessor taken from a poisoned word makes the first moved entry a
+``POISON`` (the poisoned word's address). The failure travels
 with the row address, so the walk finds it when it loads that row, before
 any burst of the row: it reports the failure with the sequence number that
 the row's first burst would have had and ends the walk. Rows before it may
@@ -373,7 +384,19 @@ word.
 
 Window. ``WINDOW`` (with ``GATHER`` or ``SCATTER``) takes ``FIRST`` and
 ``NUM`` from ``w14``; the descriptor checks above refuse it on other
-transfers and with ``NUM`` zero. ``COUNT`` above ``ROWS`` is checked on the
+transfers and with ``NUM`` zero. With ``FIRST > 0`` and at least one entry
+moved, the window's first entry must be strictly greater than list entry
+``FIRST - 1``, so that the windows ``FIRST = 0, N, 2N, ...`` of one list
+together find a descent or a repetition anywhere in it, at a window
+boundary included. A first entry that is not is a ``DESC_ERR`` exactly as
+a non-ascending pair inside the window (the same fault event, info field
+``MEM``): the failure travels with the window's first row of the first
+kept plane, so the walk ends before any burst or scratchpad write of the
+window is issued and nothing of the window is transferred in any plane.
+(A non-ascending pair inside the window fails at a later row: the rows
+before it have been moved, in the first kept plane only.) With ``FIRST``
+0, ``FIRST >= COUNT`` or a poisoned header, entry ``FIRST - 1`` is not
+read. ``COUNT`` above ``ROWS`` is checked on the
 header before the window is applied, so it is a ``DESC_ERR`` even when the
 window moves nothing. A window combines with ``KL_HEADS`` as a plain gather
 does: the same window of rows in every kept plane.
