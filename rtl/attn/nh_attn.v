@@ -166,6 +166,9 @@ module nh_attn #(
   // Bytes per token: E = H*D, EK = E or E/2 (one nibble plane)
   wire [15:0] e_bytes = {8'd0, heads} << dim_log;
   wire [15:0] ek_bytes = nibble ? {1'b0, e_bytes[15:1]} : e_bytes;
+  // K buffer row stride KS = EK + 8: one scratchpad word of padding per row,
+  // so that the A lanes of a QK^T slot read rows in different banks.
+  wire [15:0] ks_bytes = ek_bytes + `NH_AT_KS_PAD;
   wire [15:0] out_size = (out_fmt == `NH_OUT_BF16) ? 16'd2 : 16'd1;
   wire [31:0] o_bytes = {15'd0, e_bytes, 1'b0} >> (out_size == 16'd1);
 
@@ -372,7 +375,7 @@ module nh_attn #(
   reg [31:0] reg_size;
   always @* begin
     case (reg_idx_reg[2:0])
-      3'd0: reg_size = {16'd0, ek_bytes} << (RCL + 1);
+      3'd0: reg_size = {16'd0, ks_bytes} << (RCL + 1);
       3'd1: reg_size = {16'd0, e_bytes} << (RCL + 1);
       3'd2: reg_size = {htp_reg[29:0], 2'b00};
       3'd3: reg_size = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
@@ -615,7 +618,7 @@ module nh_attn #(
       .out_zp        (out_zp),
       .slot_addr     (slot_addr),
       .kb0           (base_reg[0]),
-      .kb1           (base_reg[0] + ({16'd0, ek_bytes} << RCL)),
+      .kb1           (base_reg[0] + ({16'd0, ks_bytes} << RCL)),
       .vb0           (base_reg[1]),
       .vb1           (base_reg[1] + ({16'd0, e_bytes} << RCL)),
       .sb            (base_reg[2]),
@@ -627,6 +630,7 @@ module nh_attn #(
       .recv          (base_reg[7] + {19'd0, heads, 4'd0}),
       .e_bytes       (e_bytes),
       .ek_bytes      (ek_bytes),
+      .ks_bytes      (ks_bytes),
       .tp            (tp_reg),
       .att_cmd_valid (att_cmd_valid),
       .att_cmd_ready (att_cmd_ready),

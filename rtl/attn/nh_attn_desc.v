@@ -65,6 +65,8 @@ module nh_attn_desc #(
     input  wire [              31:0] recv,
     input  wire [              15:0] e_bytes,
     input  wire [              15:0] ek_bytes,
+    // K buffer row stride KS (EK + 8)
+    input  wire [              15:0] ks_bytes,
     input  wire [              31:0] tp,
     // Descriptor and its engine
     output reg  [      `NH_DESC_W-1:0] desc,
@@ -163,12 +165,12 @@ module nh_attn_desc #(
       dw[7][`NH_DMA_PLANES] = h16;
       dw[8] = {16'd0, is_v ? v_tstride : k_tstride};
       dw[9] = {16'd0, is_v ? d16 : dk16};
-      dw[10] = {16'd0, is_v ? e_bytes : ek_bytes};
+      dw[10] = {16'd0, is_v ? e_bytes : ks_bytes};
       dw[11] = {16'd0, is_v ? d16 : dk16};
     end else begin
       dw[6][`NH_DMA_ROW_BYTES] = is_v ? e_bytes : ek_bytes;
       dw[8] = {16'd0, is_v ? v_tstride : k_tstride};
-      dw[10] = {16'd0, is_v ? e_bytes : ek_bytes};
+      dw[10] = {16'd0, is_v ? e_bytes : ks_bytes};
     end
     if (kl_tok) begin
       dw[14] = {rc16, chunk_off1[15:0]};
@@ -193,7 +195,7 @@ module nh_attn_desc #(
     if (is_a | is_la) begin
       aw[`NH_AR_B_ADDR_WORD] = is_la ? q_addr + p_head_d : q_addr;
       aw[`NH_AR_C_ADDR_WORD] = (is_la ? lb : sb) + chunk_off4;
-      aw[`NH_AR_A_STRIDE_WORD] = {16'd0, is_la ? dhalf : ek_bytes};
+      aw[`NH_AR_A_STRIDE_WORD] = {16'd0, is_la ? dhalf : ks_bytes};
       aw[`NH_AR_C_STRIDE_WORD] = tp4;
       aw[`NH_AR_DIM0_WORD] = {is_la ? 16'd1 : h16, p_n};
       aw[`NH_AR_DIM1_WORD] = {16'd0, is_la ? d16 : e_bytes};

@@ -74,6 +74,7 @@ module nh_attn_seq #(
     input  wire [               31:0] recv,
     input  wire [               15:0] e_bytes,
     input  wire [               15:0] ek_bytes,
+    input  wire [               15:0] ks_bytes,
     input  wire [               31:0] tp,
     // Owned engine issue ports
     output wire [   `NH_AT_OWN_W-1:0] att_cmd_valid,
@@ -483,6 +484,7 @@ module nh_attn_seq #(
       .recv      (recv),
       .e_bytes   (e_bytes),
       .ek_bytes  (ek_bytes),
+      .ks_bytes  (ks_bytes),
       .tp        (tp),
       .desc      (b_desc),
       .eng       (b_eng)

@@ -39,6 +39,8 @@
 `define NH_AT_MM_GROUP_SKIP 15:0    // w14
 `define NH_AT_MM_A_GSTRIDE 31:16   // w14
 `define NH_AT_MM_ACC_STRIDE 31:16   // w3; w15 is the ACC address
+// Padding of a K buffer row in bytes (KS = EK + NH_AT_KS_PAD): one word
+`define NH_AT_KS_PAD 16'd8
 `define NH_AT_PLANE_INT8 2'd0
 `define NH_AT_PLANE_HI 2'd1
 `define NH_AT_PLANE_LO 2'd2
