@@ -2,17 +2,18 @@
 // keep-list descriptor at a time). Reads the header word of keep-list slot
 // KL_SLOT (COUNT, HEAD_MASK) and, for a gather or scatter, the u16 index
 // words of the entries it moves (all COUNT, or with WINDOW the entries
-// FIRST .. min(FIRST + NUM, COUNT) - 1, from the word of entry FIRST on),
+// FIRST .. min(FIRST + NUM, COUNT) - 1; with WINDOW and FIRST > 0 also the
+// predecessor entry FIRST - 1, which moves no row and is only compared),
 // ahead of the walk: up to WORDS words in flight or buffered. Each moved
 // index of each kept plane (the list is read again per plane) is checked
-// (at or above ROWS, not above the previous moved index, poisoned word) and
+// (at or above ROWS, not above the previous index, poisoned word) and
 // turned into plane_base + index * mem_row_stride by a shift-and-add stride
 // accumulator (previous row address plus index gap times stride, one gap
 // bit per cycle) into a ROWQ-entry row address FIFO.
-// Latency: start to the header read request 2 cycles; header response to
-// hdr_valid 2 cycles; an index word response to its row address in the FIFO
-// 3 cycles plus one per gap bit above bit 0: one row per max(1, bit length
-// of the index gap) cycles.
+// Latency: start to the header read request 2, header response to hdr_valid
+// 2 cycles; index word response to its row address 3 cycles plus one per gap
+// bit above bit 0 (one row per max(1, bit length of the gap) cycles), and one
+// cycle more per pass for a predecessor.
 // Handshakes: rd_valid/rd_ready (single-word scratchpad reads, returned in
 // order as rsp_valid pulses); row_valid/row_pop (FIFO); start is a pulse,
 // stop a level (the walk has ended); abort_req or stop clear the FIFOs, and
@@ -111,6 +112,8 @@ module nh_dma_klist #(
   reg  [         4:0] a_shift_reg;
   reg  [        15:0] a_first_reg;
   reg  [        15:0] a_num_reg;
+  reg  [        15:0] a_start_reg;
+  reg                 a_pred_reg;
   reg  [   SBA_W-1:0] slot_addr_reg;
   wire [        31:0] slot_off_32;
   wire [        31:0] mps_32;
@@ -130,6 +133,12 @@ module nh_dma_klist #(
       // Without WINDOW the whole list moves: entries 0 .. COUNT - 1.
       a_first_reg  <= h_window ? h_first : 16'd0;
       a_num_reg    <= h_window ? h_num : 16'hFFFF;
+      // A window that does not start at entry 0 also reads entry FIRST - 1,
+      // its first entry's predecessor for the order check: each list pass
+      // then starts at entry FIRST - 1.
+      a_pred_reg   <= h_window && (h_first != 16'd0);
+      a_start_reg  <= (h_window && (h_first != 16'd0)) ? (h_first - 16'd1) :
+          (h_window ? h_first : 16'd0);
     end
   end
 
@@ -275,10 +284,12 @@ module nh_dma_klist #(
   wire [        31:0] first_w_32;
 
   // The list starts at slot word 1; entry j is in word 1 + j/4. A pass
-  // reads the words of entries FIRST .. FIRST + rows - 1: ceil((FIRST mod 4
-  // + rows) / 4) words from the word of entry FIRST.
-  assign first_w_32 = {18'd0, a_first_reg[15:2]};
-  assign rows_p3    = {1'b0, hdr_rows_reg} + {15'd0, a_first_reg[1:0]} + 17'd3;
+  // reads the words of entries S .. FIRST + rows - 1 (S = FIRST - 1 with a
+  // predecessor, else FIRST): ceil((S mod 4 + pred + rows) / 4) words from
+  // the word of entry S.
+  assign first_w_32 = {18'd0, a_start_reg[15:2]};
+  assign rows_p3    = {1'b0, hdr_rows_reg} + {15'd0, a_start_reg[1:0]} +
+      {16'd0, a_pred_reg} + 17'd3;
   assign held       = {1'b0, inflight_reg} + {1'b0, wf_count};
 
   always @(posedge clk) begin
@@ -332,12 +343,15 @@ module nh_dma_klist #(
   reg                 up_adv_reg;
   reg  [        15:0] up_prev_reg;
   reg  [        15:0] up_left_reg;
+  reg                 up_pred_reg;
+  reg                 up_ppois_reg;
   reg                 pa_valid_reg;
   reg  [   SBA_W-1:0] pa_reg;
   wire [   IDX_W-1:0] up_idx;
   wire                up_poison;
   wire                up_last;
   wire                emit;
+  wire                pred_step;
   reg                 u_valid_reg;
   reg                 g_valid_reg;
   wire                g_fin;
@@ -368,17 +382,25 @@ module nh_dma_klist #(
   // Rows in the address stages or the FIFO never exceed the FIFO's depth.
   assign row_credit = {2'b00, rf_count} + {{(RCNT_W + 1) {1'b0}}, u_valid_reg} +
       {{(RCNT_W + 1) {1'b0}}, g_valid_reg};
-  assign emit = run && wf_valid && !up_adv_reg && (up_pass_reg != 16'd0) &&
-      (row_credit < ROWQ_C) && u_free;
-  assign wf_pop = emit && (up_last || (up_pos_reg == 2'd3));
+  assign emit = run && wf_valid && !up_adv_reg && !up_pred_reg &&
+      (up_pass_reg != 16'd0) && (row_credit < ROWQ_C) && u_free;
+  // The predecessor of a pass is unpacked in one cycle of its own: it only
+  // loads the compare register, so it needs no row credit.
+  assign pred_step = run && wf_valid && !up_adv_reg && up_pred_reg && (up_pass_reg != 16'd0);
+  assign wf_pop = (emit && (up_last || (up_pos_reg == 2'd3))) ||
+      (pred_step && (up_pos_reg == 2'd3));
 
   // Unpack position, pass and plane base. After a pass the base steps by
   // the plane stride, once per plane, until a kept plane (one cycle each).
+  // Every pass starts at entry S, with the predecessor step first when the
+  // window has one. The plane step and the predecessor step of the next
+  // pass are exclusive (the predecessor waits for the step to end).
   always @(posedge clk) begin
     if (state_reg == S_SETUP) begin
       up_left_reg  <= hdr_rows_reg;
-      up_j_reg     <= a_first_reg;
-      up_pos_reg   <= a_first_reg[1:0];
+      up_j_reg     <= a_start_reg;
+      up_pos_reg   <= a_start_reg[1:0];
+      up_pred_reg  <= a_pred_reg;
       up_pass_reg  <= a_heads_reg ? {11'd0, kept_count} : a_planes_reg;
       up_pbase_reg <= a_mem_reg;
       up_mask_reg  <= hdr_mask_reg;
@@ -387,12 +409,19 @@ module nh_dma_klist #(
       up_pbase_reg <= up_pbase_reg + {{(AW - 32) {1'b0}}, mps_32};
       up_mask_reg  <= {1'b0, up_mask_reg[15:1]};
       up_adv_reg   <= a_heads_reg && !up_mask_reg[1];
+    end else if (pred_step) begin
+      up_prev_reg  <= up_idx;
+      up_ppois_reg <= up_poison;
+      up_pred_reg  <= 1'b0;
+      up_j_reg     <= up_j_reg + 16'd1;
+      up_pos_reg   <= up_pos_reg + 2'd1;
     end else if (emit) begin
       up_prev_reg <= up_idx;
       if (up_last) begin
         up_left_reg <= hdr_rows_reg;
-        up_j_reg    <= a_first_reg;
-        up_pos_reg  <= a_first_reg[1:0];
+        up_j_reg    <= a_start_reg;
+        up_pos_reg  <= a_start_reg[1:0];
+        up_pred_reg <= a_pred_reg;
         up_pass_reg <= up_pass_reg - 16'd1;
         up_adv_reg  <= (up_pass_reg != 16'd1);
       end else begin
@@ -413,7 +442,7 @@ module nh_dma_klist #(
     end else if (!pa_valid_reg && (state_reg == S_HWAIT) && rsp_take && rsp_poison) begin
       pa_valid_reg <= 1'b1;
       pa_reg       <= slot_addr_reg;
-    end else if (!pa_valid_reg && emit && up_poison) begin
+    end else if (!pa_valid_reg && (emit || pred_step) && up_poison) begin
       pa_valid_reg <= 1'b1;
       pa_reg       <= {list_word_reg + up_word_32[WA_W-1:0], 3'b000};
     end
@@ -443,17 +472,23 @@ module nh_dma_klist #(
   reg                 g_pois_reg;
   wire                up_bad;
   wire                up_first;
+  wire                up_rpois;
   wire [        15:0] up_gap;
   wire [      AW-1:0] g_sum;
   wire                g_push;
   wire                rf_s_ready;
   wire [    RF_W-1:0] rf_data;
 
-  // An index at or above ROWS, or not above the previous moved one of the
-  // pass (the first moved entry has no predecessor to compare).
+  // An index at or above ROWS, or not above the previous one of the pass:
+  // the previous moved entry, or for the first moved entry the window's
+  // predecessor FIRST - 1 (none without it). The first moved entry's row
+  // address still starts from the plane base (gap = index), and a poisoned
+  // predecessor makes it a poisoned row.
   assign up_first = (up_j_reg == a_first_reg);
-  assign up_bad   = (up_idx >= a_rows_reg) || (!up_first && (up_idx <= up_prev_reg));
+  assign up_bad   = (up_idx >= a_rows_reg) ||
+      ((!up_first || a_pred_reg) && (up_idx <= up_prev_reg));
   assign up_gap   = up_first ? up_idx : (up_idx - up_prev_reg);
+  assign up_rpois = up_poison || (up_first && a_pred_reg && up_ppois_reg);
 
   assign g_sum  = g_acc_reg + (g_gap_reg[0] ? g_str_reg : {AW{1'b0}});
   assign g_fin  = (g_gap_reg[15:1] == 15'd0);
@@ -481,11 +516,11 @@ module nh_dma_klist #(
 
   always @(posedge clk) begin
     if (emit) begin
-      u_gap_reg   <= (up_bad || up_poison) ? 16'd0 : up_gap;
+      u_gap_reg   <= (up_bad || up_rpois) ? 16'd0 : up_gap;
       u_first_reg <= up_first;
       u_base_reg  <= up_pbase_reg;
       u_derr_reg  <= up_bad;
-      u_pois_reg  <= up_poison;
+      u_pois_reg  <= up_rpois;
     end
   end
 
