@@ -51,6 +51,8 @@ rtl/dma/nh_dma_rd.v
 rtl/dma/nh_dma_tmr.v
 rtl/dma/nh_dma_walk.v
 rtl/dma/nh_dma_klist.v
+rtl/dma/nh_dma_ctl.v
+rtl/dma/nh_dma_dp.v
 rtl/dma/nh_dma_wbld.v
 rtl/dma/nh_dma_wr.v
 rtl/spad/nh_spad.v
