@@ -117,6 +117,8 @@ rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v
 rtl/imptab/nh_imp_upd.v
+rtl/imptab/nh_imp_fields.v
+rtl/imptab/nh_imp_ram.v
 rtl/imptab/nh_imptab.v
 rtl/topk/nh_topk_compact.v
 rtl/topk/nh_topk_part.v

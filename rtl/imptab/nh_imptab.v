@@ -1,11 +1,11 @@
 // nh_imptab: importance tables of the SELECT engine. One table RAM of
 // SEL_CMPS x 32-bit words (token scores from word 0, head scores from word
-// MAX_TOKENS/SEL_CMPS), not-pruned bits, counts T, H, W, L, candidate counts
-// and the cleared flag in flops; the update pipeline (nh_imp_upd) for the
-// attention streams and IMP_ADD; the table commands IMP_CLEAR, IMP_STORE,
-// IMP_LOAD and IMP_ADD (one at a time, started by the engine top) with their
-// scratchpad requests; the selector's port (RAM reads and not-pruned bit
-// writes while it owns the RAM).
+// MAX_TOKENS/SEL_CMPS) with the update pipeline for the attention streams
+// and IMP_ADD (nh_imp_ram, nh_imp_upd); not-pruned bits, counts T, H, W, L,
+// candidate counts and the cleared flag in flops (nh_imp_fields); here the
+// table commands IMP_CLEAR, IMP_STORE, IMP_LOAD and IMP_ADD (one at a time,
+// started by the engine top) with their scratchpad requests, and the
+// selector's port (RAM reads and not-pruned bit writes while it owns it).
 // Latency: IMP_CLEAR WORDS + 2 cycles; IMP_STORE about 2 + MAX_TOKENS/64 +
 // (MAX_TOKENS + MAX_HEADS)/2 granted words; IMP_LOAD the header round trip
 // plus one word per cycle; IMP_ADD one value per cycle. RAM ownership moves
@@ -154,10 +154,9 @@ module nh_imptab #(
   localparam [15:0] T_MAX = T_MAX_I[15:0];
   localparam integer H_MAX_I = MAX_HEADS;
   localparam [7:0] H_MAX = H_MAX_I[7:0];
+  localparam integer TBI_W = $clog2(TBW + 1);
   localparam integer E_HEAD0_I = MAX_TOKENS;
   localparam [16:0] E_HEAD0 = E_HEAD0_I[16:0];
-  localparam integer TBI_W = $clog2(TBW + 1);
-  localparam integer HWI_W = $clog2(HW + 1);
 
   generate
     if (MAX_TOKENS % 64 != 0 || MAX_HEADS > 16 || MAX_TOKENS > 65536 || WADDR_W != $clog2(
@@ -173,16 +172,6 @@ module nh_imptab #(
   reg [2:0] st_reg;
   reg [2:0] st_next;
   reg [`NH_ST_W-1:0] status_reg;
-  reg [MAX_TOKENS-1:0] tok_np_reg;
-  reg [MAX_HEADS-1:0] head_np_reg;
-  reg [15:0] t_reg;
-  reg [7:0] h_reg;
-  reg [7:0] w_reg;
-  reg [7:0] l_reg;
-  reg [16:0] tok_cand_reg;
-  reg [4:0] head_cand_reg;
-  reg cleared_reg;
-  reg own_reg;
   reg [WA_W:0] cnt_reg;  // clear walk, store RAM read counter
   reg [IX_W-1:0] idx_reg;  // image word issued (store, load), add words issued
   reg [IX_W-1:0] ridx_reg;  // image word answered (load)
@@ -197,91 +186,67 @@ module nh_imptab #(
 
   wire upd_idle;
   wire upd_wrote;
-  wire upd_rd_en;
-  wire [WA_W-1:0] upd_rd_addr;
-  wire upd_wr_en;
-  wire [WA_W-1:0] upd_wr_addr;
-  wire [DW-1:0] upd_wr_data;
+  wire eng_own;
+  wire eng_access;
 
   // -------------------------------------------------------------------------
-  // RAM ownership: the engine takes the RAM only with the update pipeline
-  // empty, and keeps it while a command or the selector needs it.
+  // Table RAM, its ownership and the update pipeline
   // -------------------------------------------------------------------------
+  // The engine needs the RAM for a clear, store or load walk and for the
+  // selector; it gets it once the update pipeline is empty.
   wire eng_need = sel_own_req || (st_reg == ST_CLEAR) || (st_reg == ST_STORE) ||
       (st_reg == ST_LHDR) || (st_reg == ST_LBODY);
-  always @(posedge clk) begin
-    if (rst) begin
-      own_reg <= 1'b0;
-    end else begin
-      own_reg <= eng_need && (own_reg || upd_idle);
-    end
-  end
-  assign sel_own = own_reg && sel_own_req;
-
-  // -------------------------------------------------------------------------
-  // Table RAM and port multiplexing
-  // -------------------------------------------------------------------------
-  reg eng_rd_en;
-  reg [WA_W-1:0] eng_rd_addr;
-  reg eng_wr_en;
-  reg [WA_W-1:0] eng_wr_addr;
-  reg [DW-1:0] eng_wr_data;
-  wire ram_rd_en = own_reg ? eng_rd_en : upd_rd_en;
-  wire [WA_W-1:0] ram_rd_addr = own_reg ? eng_rd_addr : upd_rd_addr;
-  wire ram_wr_en = own_reg ? eng_wr_en : upd_wr_en;
-  wire [WA_W-1:0] ram_wr_addr = own_reg ? eng_wr_addr : upd_wr_addr;
-  wire [DW-1:0] ram_wr_data = own_reg ? eng_wr_data : upd_wr_data;
-
-  nh_ram_1r1w #(
-      .WORDS(WORDS),
-      .W    (DW)
-  ) u_ram (
-      .clk    (clk),
-      .rst    (rst),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
-
-  // -------------------------------------------------------------------------
-  // Update pipeline and the IMP_ADD feed
-  // -------------------------------------------------------------------------
   wire add_valid;
   wire add_ready;
   wire [31:0] add_data;
+  wire st_rd;
+  wire [WA_W:0] st_rd_word;
+  wire ld_wr;
+  wire [WA_W:0] ld_wr_word;
+  reg [DW-1:0] abuf_next;
 
-  nh_imp_upd #(
+  nh_imp_ram #(
       .SEL_CMPS  (SEL_CMPS),
       .MAX_TOKENS(MAX_TOKENS),
-      .MAX_HEADS (MAX_HEADS)
-  ) u_upd (
-      .clk        (clk),
-      .rst        (rst),
-      .tok_valid  (imp_tok_valid),
-      .tok_ready  (imp_tok_ready),
-      .tok_pair   (imp_tok_pair),
-      .tok_mask   (imp_tok_mask),
-      .tok_data   (imp_tok_data),
-      .head_valid (imp_head_valid),
-      .head_ready (imp_head_ready),
-      .head_index (imp_head_index),
-      .head_data  (imp_head_data),
-      .add_valid  (add_valid),
-      .add_ready  (add_ready),
-      .add_entry  (entry_reg),
-      .add_data   (add_data),
-      .hold       (eng_need),
-      .idle       (upd_idle),
-      .wrote      (upd_wrote),
-      .ram_rd_en  (upd_rd_en),
-      .ram_rd_addr(upd_rd_addr),
-      .ram_rd_data(ram_rd_data),
-      .ram_wr_en  (upd_wr_en),
-      .ram_wr_addr(upd_wr_addr),
-      .ram_wr_data(upd_wr_data)
+      .MAX_HEADS (MAX_HEADS),
+      .WORDS     (WORDS),
+      .WA_W      (WA_W),
+      .TI_W      (TI_W),
+      .HI_W      (HI_W),
+      .EI_W      (EI_W)
+  ) u_tab_ram (
+      .clk           (clk),
+      .rst           (rst),
+      .imp_tok_valid (imp_tok_valid),
+      .imp_tok_ready (imp_tok_ready),
+      .imp_tok_pair  (imp_tok_pair),
+      .imp_tok_mask  (imp_tok_mask),
+      .imp_tok_data  (imp_tok_data),
+      .imp_head_valid(imp_head_valid),
+      .imp_head_ready(imp_head_ready),
+      .imp_head_index(imp_head_index),
+      .imp_head_data (imp_head_data),
+      .add_valid     (add_valid),
+      .add_ready     (add_ready),
+      .add_entry     (entry_reg),
+      .add_data      (add_data),
+      .upd_idle      (upd_idle),
+      .upd_wrote     (upd_wrote),
+      .eng_need      (eng_need),
+      .sel_own_req   (sel_own_req),
+      .sel_own       (sel_own),
+      .own           (eng_own),
+      .sel_rd_en     (sel_rd_en),
+      .sel_rd_addr   (sel_rd_addr),
+      .st_rd         (st_rd),
+      .st_rd_addr    (st_rd_word[WA_W-1:0]),
+      .clr_wr        (st_reg == ST_CLEAR),
+      .clr_addr      (cnt_reg[WA_W-1:0]),
+      .ld_wr         (ld_wr),
+      .ld_wr_addr    (ld_wr_word[WA_W-1:0]),
+      .ld_wr_data    (abuf_next),
+      .ram_rd_data   (ram_rd_data),
+      .eng_access    (eng_access)
   );
 
   // IMP_ADD response buffer: {poison, word}; reads are issued only with room
@@ -335,20 +300,20 @@ module nh_imptab #(
   always @* begin
     st_word = sbuf_reg[sub_reg*64+:64];
     if (idx_reg == IX_0) begin
-      st_word = {24'd0, l_reg, w_reg, h_reg, t_reg};
+      st_word = {24'd0, tab_layers, tab_warmup, tab_heads, tab_tokens};
     end else if (idx_reg == IX_1) begin
-      st_word = {{64 - MAX_HEADS{1'b0}}, head_np_reg};
+      st_word = {{64 - MAX_HEADS{1'b0}}, head_np};
     end else if (!st_scores) begin
-      st_word = tok_np_reg[tb_idx[TBI_W-1:0]*64+:64];
+      st_word = tok_np[tb_idx[TBI_W-1:0]*64+:64];
     end
   end
   wire st_word_ok = !st_scores || sbuf_valid_reg;
-  wire st_issue = (st_reg == ST_STORE) && own_reg && req_free &&
+  wire st_issue = (st_reg == ST_STORE) && eng_own && req_free &&
       (idx_reg != IX_IMG) && st_word_ok && !abort_req;
 
   // Load: header alone, then the body back to back
   wire ld_issue = req_free && !fail_reg && !abort_req && (out_reg != OUT_MAX) &&
-      (((st_reg == ST_LHDR) && own_reg && (idx_reg == IX_0)) ||
+      (((st_reg == ST_LHDR) && eng_own && (idx_reg == IX_0)) ||
        ((st_reg == ST_LBODY) && (idx_reg != IX_IMG)));
   // Add: words while responses have room
   wire add_room = ({1'b0, out_reg} + {1'b0, af_count}) < OUT_ROOM;
@@ -386,9 +351,9 @@ module nh_imptab #(
   // -------------------------------------------------------------------------
   // Store: score words read from the RAM, head words first
   // -------------------------------------------------------------------------
-  wire st_rd = (st_reg == ST_STORE) && own_reg && !sbuf_valid_reg && !rd_pend_reg &&
+  assign st_rd = (st_reg == ST_STORE) && eng_own && !sbuf_valid_reg && !rd_pend_reg &&
       (cnt_reg != CNT_WORDS);
-  wire [WA_W:0] st_rd_word = (cnt_reg < CNT_HW) ? (cnt_reg + CNT_TW) :
+  assign st_rd_word = (cnt_reg < CNT_HW) ? (cnt_reg + CNT_TW) :
       (cnt_reg - CNT_HW);
   wire st_take = st_issue && st_scores;
 
@@ -427,41 +392,6 @@ module nh_imptab #(
   wire [IX_W-1:0] rtb_idx = ridx_reg - IX_2;
   wire ld_bits = (ridx_reg >= IX_2) && (ridx_reg < IX_SCORE0);
   wire ld_score = (ridx_reg >= IX_SCORE0);
-  // Valid-token mask of image bit word j: bit b set when 64j + b < T
-  wire [IX_W+16:0] rtb_ext = {17'd0, rtb_idx};
-  wire [16:0] tb_first = {rtb_ext[10:0], 6'd0};
-  reg [63:0] tb_mask;
-  integer b;
-  reg [16:0] tb_pos;
-  always @* begin
-    tb_pos = tb_first;
-    for (b = 0; b < 64; b = b + 1) begin
-      tb_mask[b] = (tb_pos < {1'b0, t_reg});
-      tb_pos = tb_pos + 17'd1;
-    end
-  end
-  wire [63:0] tb_bits = sp_rsp_rdata & tb_mask;
-  reg [6:0] tb_pop;
-  integer pb;
-  always @* begin
-    tb_pop = 7'd0;
-    for (pb = 0; pb < 64; pb = pb + 1) begin
-      tb_pop = tb_pop + {6'd0, tb_bits[pb]};
-    end
-  end
-  reg [MAX_HEADS-1:0] hb_bits;
-  reg [4:0] hb_pop;
-  integer hb;
-  reg [7:0] hb_pos;
-  always @* begin
-    hb_pop = 5'd0;
-    hb_pos = 8'd0;
-    for (hb = 0; hb < MAX_HEADS; hb = hb + 1) begin
-      hb_bits[hb] = sp_rsp_rdata[hb] && (hb_pos < h_reg);
-      hb_pop = hb_pop + {4'd0, hb_bits[hb]};
-      hb_pos = hb_pos + 8'd1;
-    end
-  end
   // Score assembly: SPW scratchpad words into one RAM word
   reg [DW-1:0] abuf_reg;
   wire [IX_W-1:0] score_idx = ridx_reg - IX_SCORE0;
@@ -470,12 +400,11 @@ module nh_imptab #(
   wire [IX_W-1:0] score_rwi = score_idx >> SUB_SH;
   wire [IX_W+WA_W:0] score_ext = {{WA_W + 1{1'b0}}, score_rwi};
   wire [WA_W:0] score_rw = score_ext[WA_W:0];
-  reg [DW-1:0] abuf_next;
   always @* begin
     abuf_next = abuf_reg;
     abuf_next[score_sub*64+:64] = sp_rsp_rdata;
   end
-  wire ld_wr = ld_rsp && !sp_rsp_poison && (st_reg == ST_LBODY) && ld_score &&
+  assign ld_wr = ld_rsp && !sp_rsp_poison && (st_reg == ST_LBODY) && ld_score &&
       (score_sub == SUB_LAST);
 
   always @(posedge clk) begin
@@ -484,25 +413,7 @@ module nh_imptab #(
     end
   end
 
-  wire [WA_W:0] ld_wr_word = (score_rw < CNT_HW) ? (score_rw + CNT_TW) : (score_rw - CNT_HW);
-
-  // -------------------------------------------------------------------------
-  // Engine RAM port (store reads, clear and load writes, selector reads)
-  // -------------------------------------------------------------------------
-  always @* begin
-    eng_rd_en = sel_own ? sel_rd_en : st_rd;
-    eng_rd_addr = sel_own ? sel_rd_addr : st_rd_word[WA_W-1:0];
-    eng_wr_en = 1'b0;
-    eng_wr_addr = cnt_reg[WA_W-1:0];
-    eng_wr_data = {DW{1'b0}};
-    if ((st_reg == ST_CLEAR) && own_reg) begin
-      eng_wr_en = 1'b1;
-    end else if (ld_wr) begin
-      eng_wr_en = 1'b1;
-      eng_wr_addr = ld_wr_word[WA_W-1:0];
-      eng_wr_data = abuf_next;
-    end
-  end
+  assign ld_wr_word = (score_rw < CNT_HW) ? (score_rw + CNT_TW) : (score_rw - CNT_HW);
 
   // -------------------------------------------------------------------------
   // Command state machine
@@ -528,7 +439,7 @@ module nh_imptab #(
         end
       end
       ST_CLEAR: begin
-        if (own_reg && clear_last) begin
+        if (eng_own && clear_last) begin
           st_next = ST_DRAIN;
         end
       end
@@ -616,7 +527,7 @@ module nh_imptab #(
       add_rword_reg <= 17'd0;
       cmd_op_reg <= cmd_op;
     end else begin
-      if (((st_reg == ST_CLEAR) && own_reg) || st_rd) begin
+      if (((st_reg == ST_CLEAR) && eng_own) || st_rd) begin
         cnt_reg <= cnt_reg + 1'b1;
       end
       if (req_free && (st_issue || ld_issue || ad_issue)) begin
@@ -642,105 +553,59 @@ module nh_imptab #(
   // -------------------------------------------------------------------------
   // Table fields, not-pruned bits, candidate counts, cleared flag
   // -------------------------------------------------------------------------
-  wire clr_go = cmd_start && (cmd_op == OP_CLEAR);
-  // Not-pruned bits after IMP_CLEAR: index below the count
-  wire [MAX_TOKENS-1:0] clr_tok_bits;
-  wire [MAX_HEADS-1:0] clr_head_bits;
-  genvar gi;
-  generate
-    for (gi = 0; gi < MAX_TOKENS; gi = gi + 1) begin : g_clr_tok
-      localparam integer IDX_I = gi;
-      localparam [16:0] IDX = IDX_I[16:0];
-      assign clr_tok_bits[gi] = (IDX < {1'b0, cmd_tokens});
-    end
-    for (gi = 0; gi < MAX_HEADS; gi = gi + 1) begin : g_clr_head
-      localparam integer IDX_I = gi;
-      localparam [7:0] IDX = IDX_I[7:0];
-      assign clr_head_bits[gi] = (IDX < cmd_heads);
-    end
-  endgenerate
-  always @(posedge clk) begin
-    if (rst) begin
-      cleared_reg <= 1'b0;
-      l_reg <= 8'd0;
-    end else begin
-      if (job_begin) begin
-        cleared_reg <= 1'b0;
-      end else if ((st_reg == ST_DRAIN) && (st_next == ST_IDLE) && !fail_reg &&
-                   ((cmd_op_reg == OP_CLEAR) || (cmd_op_reg == OP_LOAD))) begin
-        cleared_reg <= 1'b1;
-      end
-      if (clr_go) begin
-        l_reg <= 8'd0;
-      end else if (ld_rsp && (st_reg == ST_LHDR) && !hdr_bad && !sp_rsp_poison) begin
-        l_reg <= sp_rsp_rdata[39:32];
-      end else if (imp_layer_done && (l_reg != 8'hFF)) begin
-        l_reg <= l_reg + 8'd1;
-      end
-    end
-  end
+  // Set by IMP_CLEAR and by an IMP_LOAD that completes; the table
+  // completes without failure in the cycle the drain ends.
+  wire tab_done_ok = (st_reg == ST_DRAIN) && (st_next == ST_IDLE) && !fail_reg &&
+      ((cmd_op_reg == OP_CLEAR) || (cmd_op_reg == OP_LOAD));
 
-  // Fields are table contents: defined by IMP_CLEAR or IMP_LOAD before use
-  // (the cleared flag guards every reader).
-  always @(posedge clk) begin
-    if (clr_go) begin
-      t_reg <= cmd_tokens;
-      h_reg <= cmd_heads;
-      w_reg <= cmd_warmup;
-      tok_cand_reg <= {1'b0, cmd_tokens};
-      head_cand_reg <= cmd_heads[4:0];
-      tok_np_reg <= clr_tok_bits;
-      head_np_reg <= clr_head_bits;
-    end else if (ld_rsp && !sp_rsp_poison) begin
-      if (st_reg == ST_LHDR) begin
-        if (!hdr_bad) begin
-          t_reg <= hdr_t;
-          h_reg <= hdr_h;
-          w_reg <= sp_rsp_rdata[31:24];
-          tok_cand_reg <= 17'd0;
-          head_cand_reg <= 5'd0;
-        end
-      end else if (ridx_reg == IX_1) begin
-        head_np_reg <= hb_bits;
-        head_cand_reg <= hb_pop;
-      end else if (ld_bits) begin
-        tok_np_reg[rtb_idx[TBI_W-1:0]*64+:64] <= tb_bits;
-        tok_cand_reg <= tok_cand_reg + {10'd0, tb_pop};
-      end
-    end else begin
-      if (sel_np_wr) begin
-        if (sel_np_head) begin
-          head_np_reg[sel_np_word[HWI_W-1:0]*SEL_CMPS+:SEL_CMPS] <= sel_np_bits;
-        end else begin
-          tok_np_reg[sel_np_word*SEL_CMPS+:SEL_CMPS] <= sel_np_bits;
-        end
-      end
-      if (sel_cnt_wr) begin
-        if (sel_cnt_head) begin
-          head_cand_reg <= sel_cnt[4:0];
-        end else begin
-          tok_cand_reg <= sel_cnt;
-        end
-      end
-    end
-  end
+  nh_imp_fields #(
+      .SEL_CMPS  (SEL_CMPS),
+      .MAX_TOKENS(MAX_TOKENS),
+      .MAX_HEADS (MAX_HEADS),
+      .WA_W      (WA_W),
+      .IX_W      (IX_W)
+  ) u_fields (
+      .clk           (clk),
+      .rst           (rst),
+      .job_begin     (job_begin),
+      .imp_layer_done(imp_layer_done),
+      .clr_go        (cmd_start && (cmd_op == OP_CLEAR)),
+      .cmd_tokens    (cmd_tokens),
+      .cmd_heads     (cmd_heads),
+      .cmd_warmup    (cmd_warmup),
+      .tab_done_ok   (tab_done_ok),
+      .ld_valid      (ld_rsp && !sp_rsp_poison),
+      .ld_hdr        (st_reg == ST_LHDR),
+      .ld_hdr_ok     (!hdr_bad),
+      .ld_head_word  (ridx_reg == IX_1),
+      .ld_bits       (ld_bits),
+      .ld_tbw        (rtb_idx),
+      .ld_data       (sp_rsp_rdata),
+      .sel_np_wr     (sel_np_wr),
+      .sel_np_head   (sel_np_head),
+      .sel_np_word   (sel_np_word),
+      .sel_np_bits   (sel_np_bits),
+      .sel_cnt_wr    (sel_cnt_wr),
+      .sel_cnt_head  (sel_cnt_head),
+      .sel_cnt       (sel_cnt),
+      .cleared       (imp_cleared),
+      .tok_np        (tok_np),
+      .head_np       (head_np),
+      .tab_tokens    (tab_tokens),
+      .tab_heads     (tab_heads),
+      .tab_warmup    (tab_warmup),
+      .tab_layers    (tab_layers),
+      .tok_cand      (tok_cand),
+      .head_cand     (head_cand)
+  );
 
   // Address bits below the word and counter bits above the used range
-  wire unused_bits = (^base_reg[2:0]) ^ (^tb_idx) ^ (^st_rd_word) ^ (^rtb_ext) ^ (^score_ext) ^
+  wire unused_bits = (^base_reg[2:0]) ^ (^tb_idx) ^ (^st_rd_word) ^ (^score_ext) ^
       (^ld_wr_word) ^ (^add_entry0);
 
-  assign imp_cleared = cleared_reg;
-  assign tok_np = tok_np_reg;
-  assign head_np = head_np_reg;
-  assign tab_tokens = t_reg;
-  assign tab_heads = h_reg;
-  assign tab_warmup = w_reg;
-  assign tab_layers = l_reg;
-  assign tok_cand = tok_cand_reg;
-  assign head_cand = head_cand_reg;
   assign idle = (st_reg == ST_IDLE) && upd_idle && (out_reg == OUT_0) && !sp_req_valid &&
       !af_valid;
-  assign progress = upd_wrote || (own_reg && (ram_rd_en || ram_wr_en)) || req_granted ||
+  assign progress = upd_wrote || eng_access || req_granted ||
       sp_rsp_valid;
 
 endmodule
