@@ -252,8 +252,10 @@ Terms
   lanes of a QK^T slot can meet in two scratchpad banks (the target's
   1,024-byte rows do: about 2,180 instead of about 1,150 cycles per chunk,
   :doc:`opseq`, "Attention extensions of the grouped MATMUL"); with
-  ``KS`` the word addresses of consecutive rows differ in their low bits
-  and the four lanes of a slot fall in four banks.
+  ``KS`` consecutive rows are one word further apart in the bank map and
+  the four lanes of a slot fall in four banks in all but about 2% of the
+  slots (those where the row offset carries into bit 4 of the word
+  address; computed for the target's rows, not measured).
 * ``TP = max(NC, 1) * RC``: the row length of the score and P buffers.
 * ``size``: the output element size (INT8 1, BF16 2).
 * Buffer ``b = c mod 2`` of a double-buffered region (a bit of the chunk
@@ -694,19 +696,29 @@ test of descriptor errors expect ATTN to complete with NO_ENGINE. Setting
 once the DMA window, the grouped MATMUL fields and the VEC sub-operations
 exist and the model's ATTN execution is switched on.
 
-Verification: the checkers ``nh_attn_chk`` (issue port, one offer at a
-time and only to an owned engine, offers and scratchpad requests held until
-taken and withdrawn while ``abort_req`` is high, ownership only while busy,
-fault sources) and ``nh_attn_route_chk`` (the command processor offers
-nothing to an owned engine, and an engine becomes owned only when every
-command the command processor gave it has completed) are bound in every
-top-level build; with ``ATTN_PRESENT`` 0 their properties hold trivially
-except those on the command processor's side. No test runs an ATTN command
-through the sequencer in this release (the tests of ATTN are written from
-this page by verification). ``make lint`` and ``make elab`` check the unit in
-both configurations; ``make syn-block-attn`` synthesizes it alone with the
-smallcell parameters: 17,287 cells, 2,420 um2, worst slack +312.5 ps at
-2,500 ps (in2reg; reg2reg 1,022.4 ps; :doc:`../synthesis`).
+Verification: the checkers ``nh_attn_chk`` (issue port, one offer at a time
+and only to an owned engine, offers and scratchpad requests held until taken
+and withdrawn while ``abort_req`` is high, ownership only while busy, fault
+sources) and ``nh_attn_route_chk`` (the command processor offers nothing to
+an owned engine, and an engine becomes owned only when every command the
+command processor gave it has completed) are bound in every top-level build;
+with ``ATTN_PRESENT`` 0 their properties hold trivially except those on the
+command processor's side. No top-level test runs an ATTN command through the
+sequencer in this release (the tests of ATTN are written from this page by
+verification). The sequencer's unit bench (``dv/tests/unit/attn``) passed
+all eight of its tests on the smallcell before the K buffer row stride
+``KS``; with it, all eight fail until the bench's sequence model follows
+``KS``: the K(c) SPAD row stride and A(c) A stride (``EK + 8`` instead of
+``EK``), K buffer 1 and every region after the K buffers (``2*RC*8`` bytes
+further) differ from the model, and the checks that follow
+from matching sub-commands (order rules, record writes) fail with them.
+``make lint`` and ``make elab`` check the unit in both configurations;
+``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
+17,336 cells, 2,420 um2, worst slack +160.8 ps at 2,500 ps (in2reg, from an
+engine's ``cmd_ready`` through the pick into the P register's head offset;
+reg2reg 923.8 ps; :doc:`../synthesis`). Before the K buffer row stride
+``KS`` the same target gave 17,283 cells and +274.4 ps (reg2reg 1,066.2 ps);
+the worst path does not pass through the stride's adder.
 
 Release scope
 -------------

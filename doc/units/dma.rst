@@ -15,9 +15,15 @@ Blocks
 =============== ===============================================================
 Module          Function
 =============== ===============================================================
-nh_dma          Top of the unit: four channels, response timers, fault event
-                arbitration, quiesce, performance pulses, fixed AXI
-                attributes; connects the blocks below.
+nh_dma          Top of the unit: the shared keep-list reader's owner
+                register, quiesce, performance pulses, fixed AXI attributes;
+                connects nh_dma_ctl and nh_dma_dp.
+nh_dma_ctl      Control side: the four channels and the routing of the data
+                side's done and error reports to them, the start fields of
+                the keep-list reader's owner and the reader, fault event
+                arbitration.
+nh_dma_dp       Data side: burst issue, the two response timers, read path,
+                W builder and write side, fill writer, lane issuer.
 nh_dma_chan     One channel: one-entry command queue, descriptor checks,
                 descriptor state, outstanding counters, in-order completion
                 and the channel's fault event; the request for the shared
@@ -794,18 +800,28 @@ names, with the reference model's burst split at ``min(MAX_LEN + 1,
 MAX_BURST_BEATS)``. The top-level gather tests (``test_gather_random``,
 ``test_gather_errors``, ``test_gather_abort``, ``test_gather_deadline``,
 ``test_select_gather_race``) and ``test_gather_target`` run keep-list
-descriptors through the shared reader. No test of the suite sets ``WINDOW``
-yet; its tests are to come from :doc:`../descriptors` ("DMA"), not from this
-page. With the shared reader, the stride accumulator and the window in
-place, the smallcell runs of the DMA, gather, AXI and abort tests (``python3
-dv/run_tests.py --config smallcell -k dma`` and likewise ``-k gather``, ``-k
-axi``, ``-k abort``) pass, with ``test_vec_abort`` the one listed known
-failure among them. On the macrocell, ``test_dma_target`` measures 96.0%
-(2,448 R beats in 2,550 cycles) and ``test_gather_target`` 99.2% (32,768 R
-beats in 33,030 cycles), both above 90%; these two ran on the design before
-the error merge's keep-list candidate register (a timing change with the
-same cycle behaviour) and were not run again after it. ``make lint`` and
-``make elab`` check it inside the two shipped configurations only
-(``MAX_BURST_BEATS`` 16 and 256); no target builds it with other parameters.
-The block synthesis of the flow includes the unit with the smallcell
-parameters (:doc:`../synthesis`).
+descriptors through the shared reader. ``test_dma_window`` (smallcell) runs
+gather and scatter windows against the reference model; with the check of a
+window's first entry against entry ``FIRST - 1`` (section "Window") its
+three jobs whose entries before a window with ``FIRST > 0`` descend on
+purpose (jobs 0xB3, 0xBA and 0xBB) now end with ``DESC_ERR`` and move
+nothing, while the model and the test of this release expect OK, so the test
+fails until both follow the rule; its nine other jobs complete OK as the
+model expects (the memory that job 0xB3's scatter left unwritten is reported
+again after every later job). With the split of ``nh_dma`` into
+``nh_dma_ctl`` and ``nh_dma_dp`` and that check, the smallcell runs
+``python3 dv/run_tests.py --config smallcell -k dma/ --no-pytest`` (15 unit
+tests), ``-k test_dma`` (the unit tests again, ``test_dma_random`` and
+``test_dma_window``), ``-k test_gather`` (4 tests) and ``-k
+test_select_gather_race`` pass except ``test_dma_window``; the AXI and abort
+tests were not run again after the split. Before the split, the smallcell
+runs of the DMA, gather, AXI and abort tests passed, with ``test_vec_abort``
+the one listed known failure among them. On the macrocell,
+``test_dma_target`` measures 96.0% (2,448 R beats in 2,550 cycles) and
+``test_gather_target`` 99.2% (32,768 R beats in 33,030 cycles), both above
+90%; these two ran on the design before the error merge's keep-list
+candidate register (a timing change with the same cycle behaviour) and were
+not run again after it. ``make lint`` and ``make elab`` check it inside the
+two shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target
+builds it with other parameters. The block synthesis of the flow includes
+the unit with the smallcell parameters (:doc:`../synthesis`).

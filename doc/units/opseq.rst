@@ -1023,9 +1023,9 @@ not measured: no test runs these commands in the macrocell):
 Command      Shape                                 k-step cycles
 ============ ===================================== ============================
 QK^T A(c)    M = 32 tokens, N = 16 heads, GROUP_K  16 columns x 8 groups of 8:
-             = 64, A = K buffer rows of 1,024      1,024 at full rate; 2,048
-             bytes (row-major), B = Q              with the bank conflicts of
-                                                   the K buffer rows (below)
+             = 64, A = K buffer rows of 1,024      1,024 at full rate (rows
+             bytes, 1,032 apart (row-major), B =   ``KS`` apart, below; 2,048
+             Q                                     with rows 1,024 apart)
 PV(c, U)     M = 64 dimensions (two row tiles), N  2 tiles x 16 columns x 4
              = 16 heads, GROUP_K = 32, A_GKMAJOR   groups of 8: 1,024
              (A_GSTRIDE 64, A stride 1,024),
@@ -1041,10 +1041,14 @@ per lane), which fall in four different banks, so it runs without bank
 conflicts. The QK^T's row-major A reads word column ``g`` of 32 rows 1,024
 bytes (128 words) apart: the bank ``a[3:0] ^ a[7:4]`` of row ``m`` depends on
 ``m[0]`` only, so the four lanes of a slot fall in two banks and every slot
-takes two cycles: the QK^T of a chunk runs at half rate (about 2,048 + 130
-cycles). A K buffer row stride padded by one word (``EK + 8`` bytes) would
-put the four rows of a slot in four banks; the attention sequencer of this
-release uses ``EK``.
+takes two cycles: the QK^T of a chunk would run at half rate (about 2,048
++ 130 cycles). The attention sequencer therefore pads its K buffer rows by
+one word (row stride ``KS = EK + 8``, 1,032 bytes here, attention sequencer
+page, "Terms"), which puts the four rows of a slot in four banks except
+in about 2% of the slots (24 of the 1,024 slots of a chunk for a 64-byte
+aligned buffer, where the row offset carries into bit 4 of the word
+address): the A(c) of the table reads rows ``KS`` apart and runs at about
+full rate (about 1,050 + 130 cycles; computed, not measured).
 
 Checksum fault injection
 ------------------------

@@ -336,16 +336,9 @@ Targets, sign-off and flow:
   every test ends on its own cycle watchdog first.
 
 Weaknesses:
-- A keep list that descends or repeats across two attention chunks is not
-  found by the DMA window (each window checks its own entries), so such a
-  list would be fetched and counted twice when ATTN is enabled.
 - Keep-list descriptors of different DMA channels run one at a time on the
   shared reader (the attention's K and V gathers serialize); a sparse
   smallcell gather issues one row per bit length of the index gap.
-- In the macrocell the single-query QK^T chunk reads its K buffer rows 1,024
-  bytes apart, so the four A lanes meet in two banks: about 2,180 cycles
-  per chunk instead of about 1,150 (a K buffer row stride of EK + 8 in the
-  sequencer would avoid it); computed, not measured.
 - The attention sequencer issues at most one sub-command every three
   cycles, at most four outstanding per engine; a flagged head makes V be
   read a second time (the late PV stream fetches whole V rows); after a
