@@ -18,9 +18,16 @@ Modules
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_imptab        table RAM and its port owners, not-pruned bits, counts, flag,
-                 table commands (clear walk, store and load image walks,
-                 IMP_ADD feed) and their scratchpad requests
+nh_imptab        table commands (clear walk, store and load image walks,
+                 IMP_ADD feed) and their scratchpad requests, the command
+                 state machine and status
+nh_imp_ram       table RAM (``nh_ram_1r1w``), its ownership (update pipeline
+                 or engine side) and port multiplexing, the engine's RAM
+                 accesses; holds ``nh_imp_upd``
+nh_imp_fields    table fields in flops: counts ``T``, ``H``, ``W``, ``L``,
+                 not-pruned bits, candidate counts, cleared flag; their
+                 IMP_CLEAR values and the IMP_LOAD image words (masks and
+                 population counts); the selector's writes
 nh_imp_upd       update pipeline: stream input FIFOs, source arbitration,
                  hazard hold, forwarding, two adders, write-back merge
 nh_imp_fadd      FP32 adder, three pipeline stages, DAZ, FTZ, RNE, canonical
@@ -170,11 +177,19 @@ Synthesis
 ---------
 
 ``make syn-block-imptab`` (smallcell parameters, RAM as macros, Yosys and
-OpenSTA on ASAP7, slow corner, 2,500 ps, 40% port delays): 16,701 cells, 2
-register-file macros, 2,770 um2, worst slack +101.6 ps (an input-to-output
-path of the ``progress`` pulse, registered in ``nh_select``); register to
-register +933 ps (the RAM read into the adder's first stage). The
-macrocell parameters were not synthesized as a block.
+OpenSTA on ASAP7, slow corner, 2,500 ps, 40% port delays), with the
+modules of the table above: 16,828 cells, 2 register-file macros, 2,780
+um2, worst slack +158.8 ps (an input-to-output path of the ``progress``
+pulse, registered in ``nh_select``); register to register +1,045.5 ps (the
+image word index of a load into the token candidate count). Before the
+split into ``nh_imp_ram`` and ``nh_imp_fields`` (one module holding the
+same logic) the same target gave 16,701 cells, 2,770 um2, +101.6 ps worst
+and +933.4 ps register to register; the difference is that of the
+synthesis run, not of the logic: the module before the split and the three
+after it, flattened with the block's parameters, were proven equivalent by
+Yosys (``equiv_make`` matching outputs and registers by name,
+``equiv_simple`` and ``equiv_induct``, every one of the 19,173 equivalence
+cells proven). The macrocell parameters were not synthesized as a block.
 
 Not done in this release
 ------------------------
