@@ -821,7 +821,8 @@ the one listed known failure among them. On the macrocell,
 ``test_gather_target`` 99.2% (32,768 R beats in 33,030 cycles), both above
 90%; these two ran on the design before the error merge's keep-list
 candidate register (a timing change with the same cycle behaviour) and were
-not run again after it. ``make lint`` and ``make elab`` check it inside the
+not run again after it, nor after the split of ``nh_dma`` and the check of
+the window's first entry. ``make lint`` and ``make elab`` check it inside the
 two shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target
 builds it with other parameters. The block synthesis of the flow includes
 the unit with the smallcell parameters (:doc:`../synthesis`).
