@@ -52,6 +52,8 @@ rtl/dma/nh_dma_rd.v
 rtl/dma/nh_dma_tmr.v
 rtl/dma/nh_dma_walk.v
 rtl/dma/nh_dma_klist.v
+rtl/dma/nh_dma_ctl.v
+rtl/dma/nh_dma_dp.v
 rtl/dma/nh_dma_wbld.v
 rtl/dma/nh_dma_wr.v
 rtl/spad/nh_spad.v
@@ -116,6 +118,8 @@ rtl/vector/nh_vec_store.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v
 rtl/imptab/nh_imp_upd.v
+rtl/imptab/nh_imp_fields.v
+rtl/imptab/nh_imp_ram.v
 rtl/imptab/nh_imptab.v
 rtl/topk/nh_topk_compact.v
 rtl/topk/nh_topk_part.v

@@ -15,9 +15,15 @@ Blocks
 =============== ===============================================================
 Module          Function
 =============== ===============================================================
-nh_dma          Top of the unit: four channels, response timers, fault event
-                arbitration, quiesce, performance pulses, fixed AXI
-                attributes; connects the blocks below.
+nh_dma          Top of the unit: the shared keep-list reader's owner
+                register, quiesce, performance pulses, fixed AXI attributes;
+                connects nh_dma_ctl and nh_dma_dp.
+nh_dma_ctl      Control side: the four channels and the routing of the data
+                side's done and error reports to them, the start fields of
+                the keep-list reader's owner and the reader, fault event
+                arbitration.
+nh_dma_dp       Data side: burst issue, the two response timers, read path,
+                W builder and write side, fill writer, lane issuer.
 nh_dma_chan     One channel: one-entry command queue, descriptor checks,
                 descriptor state, outstanding counters, in-order completion
                 and the channel's fault event; the request for the shared
@@ -331,10 +337,15 @@ read again for each kept plane.
 
 Index words. Word ``w`` of the slot (``w >= 1``) holds the indices
 ``4(w-1) .. 4(w-1)+3``; entry ``j`` is in word ``1 + floor(j/4)``. A pass
-reads the words from that of the first moved entry (``FIRST``; the entries
-before it are never read) to that of the last, ``ceil((FIRST mod 4 + n) /
-4)`` words for ``n`` moved entries, and the unpacker starts at position
-``FIRST mod 4`` of the first word. The reader keeps up to four words read
+starts at entry ``S``: ``S = FIRST - 1`` with ``WINDOW`` and ``FIRST > 0``
+(the predecessor entry of the window, read for the order check below),
+else ``S = FIRST`` (0 without ``WINDOW``); the entries before ``S`` are
+never read. It reads the words from that of entry ``S`` to that of the
+last moved entry, ``ceil((S mod 4 + n + FIRST - S) / 4)`` words for ``n``
+moved entries (one word more than without the predecessor when ``FIRST``
+is a multiple of 4), and the unpacker starts at position ``S mod 4`` of the
+first word. The predecessor takes one unpack cycle per pass and moves no
+row: it only loads the compare register of the order check. The reader keeps up to four words read
 ahead (in flight or buffered) and unpacks one index per cycle into the row
 address stages.
 
@@ -357,10 +368,16 @@ last burst: bursts of successive rows issue back to back, one per cycle,
 as long as the reader keeps ahead (four words give sixteen rows of
 look-ahead against a refill latency of about ten cycles).
 
-Index checks. An index at or above ``ROWS``, or not above the previous moved
-index of the same list pass (the first moved entry of a pass has no
-predecessor to compare), is a ``DESC_ERR``; an index taken from a poisoned
-word is a ``POISON``. Only moved entries are checked. The failure travels
+Index checks. An index at or above ``ROWS``, or not above the previous
+index of the same list pass, is a ``DESC_ERR``; an index taken from a
+poisoned word is a ``POISON``. The previous index of the first moved entry
+is list entry ``FIRST - 1`` with ``WINDOW`` and ``FIRST > 0``; without
+``WINDOW``, or with ``FIRST`` 0, the first moved entry has no predecessor
+and only the ``ROWS`` check applies to it. Only moved entries are checked
+against ``ROWS``; the predecessor is only compared with (an entry at or
+above ``ROWS`` there makes the first entry fail one of the two checks), and
+a predecessor taken from a poisoned word makes the first moved entry a
+``POISON`` (the poisoned word's address). The failure travels
 with the row address, so the walk finds it when it loads that row, before
 any burst of the row: it reports the failure with the sequence number that
 the row's first burst would have had and ends the walk. Rows before it may
@@ -373,7 +390,19 @@ word.
 
 Window. ``WINDOW`` (with ``GATHER`` or ``SCATTER``) takes ``FIRST`` and
 ``NUM`` from ``w14``; the descriptor checks above refuse it on other
-transfers and with ``NUM`` zero. ``COUNT`` above ``ROWS`` is checked on the
+transfers and with ``NUM`` zero. With ``FIRST > 0`` and at least one entry
+moved, the window's first entry must be strictly greater than list entry
+``FIRST - 1``, so that the windows ``FIRST = 0, N, 2N, ...`` of one list
+together find a descent or a repetition anywhere in it, at a window
+boundary included. A first entry that is not is a ``DESC_ERR`` exactly as
+a non-ascending pair inside the window (the same fault event, info field
+``MEM``): the failure travels with the window's first row of the first
+kept plane, so the walk ends before any burst or scratchpad write of the
+window is issued and nothing of the window is transferred in any plane.
+(A non-ascending pair inside the window fails at a later row: the rows
+before it have been moved, in the first kept plane only.) With ``FIRST``
+0, ``FIRST >= COUNT`` or a poisoned header, entry ``FIRST - 1`` is not
+read. ``COUNT`` above ``ROWS`` is checked on the
 header before the window is applied, so it is a ``DESC_ERR`` even when the
 window moves nothing. A window combines with ``KL_HEADS`` as a plain gather
 does: the same window of rows in every kept plane.
@@ -771,18 +800,29 @@ names, with the reference model's burst split at ``min(MAX_LEN + 1,
 MAX_BURST_BEATS)``. The top-level gather tests (``test_gather_random``,
 ``test_gather_errors``, ``test_gather_abort``, ``test_gather_deadline``,
 ``test_select_gather_race``) and ``test_gather_target`` run keep-list
-descriptors through the shared reader. No test of the suite sets ``WINDOW``
-yet; its tests are to come from :doc:`../descriptors` ("DMA"), not from this
-page. With the shared reader, the stride accumulator and the window in
-place, the smallcell runs of the DMA, gather, AXI and abort tests (``python3
-dv/run_tests.py --config smallcell -k dma`` and likewise ``-k gather``, ``-k
-axi``, ``-k abort``) pass, with ``test_vec_abort`` the one listed known
-failure among them. On the macrocell, ``test_dma_target`` measures 96.0%
-(2,448 R beats in 2,550 cycles) and ``test_gather_target`` 99.2% (32,768 R
-beats in 33,030 cycles), both above 90%; these two ran on the design before
-the error merge's keep-list candidate register (a timing change with the
-same cycle behaviour) and were not run again after it. ``make lint`` and
-``make elab`` check it inside the two shipped configurations only
-(``MAX_BURST_BEATS`` 16 and 256); no target builds it with other parameters.
-The block synthesis of the flow includes the unit with the smallcell
-parameters (:doc:`../synthesis`).
+descriptors through the shared reader. ``test_dma_window`` (smallcell) runs
+gather and scatter windows against the reference model; with the check of a
+window's first entry against entry ``FIRST - 1`` (section "Window") its
+three jobs whose entries before a window with ``FIRST > 0`` descend on
+purpose (jobs 0xB3, 0xBA and 0xBB) now end with ``DESC_ERR`` and move
+nothing, while the model and the test of this release expect OK, so the test
+fails until both follow the rule; its nine other jobs complete OK as the
+model expects (the memory that job 0xB3's scatter left unwritten is reported
+again after every later job). With the split of ``nh_dma`` into
+``nh_dma_ctl`` and ``nh_dma_dp`` and that check, the smallcell runs
+``python3 dv/run_tests.py --config smallcell -k dma/ --no-pytest`` (15 unit
+tests), ``-k test_dma`` (the unit tests again, ``test_dma_random`` and
+``test_dma_window``), ``-k test_gather`` (4 tests) and ``-k
+test_select_gather_race`` pass except ``test_dma_window``; the AXI and abort
+tests were not run again after the split. Before the split, the smallcell
+runs of the DMA, gather, AXI and abort tests passed, with ``test_vec_abort``
+the one listed known failure among them. On the macrocell,
+``test_dma_target`` measures 96.0% (2,448 R beats in 2,550 cycles) and
+``test_gather_target`` 99.2% (32,768 R beats in 33,030 cycles), both above
+90%; these two ran on the design before the error merge's keep-list
+candidate register (a timing change with the same cycle behaviour) and were
+not run again after it, nor after the split of ``nh_dma`` and the check of
+the window's first entry. ``make lint`` and ``make elab`` check it inside the
+two shipped configurations only (``MAX_BURST_BEATS`` 16 and 256); no target
+builds it with other parameters. The block synthesis of the flow includes
+the unit with the smallcell parameters (:doc:`../synthesis`).
