@@ -11,7 +11,8 @@
 // significand by the exponent into a 30-bit magnitude with a sticky bit;
 // register 2 forms T (negation of a negative magnitude with the floor
 // correction, one 32-bit add) or the exponent of the other functions.
-// Handshakes: none. Register k loads when en[k-1] is high; nothing stalls.
+// Handshakes: none. Register k loads when en[k-1] is high (on a clock
+// gated by it, nh_cg_reg); nothing stalls.
 // Outputs: aux holds the argument (PASS) or {flip, k} in bits 10:0.
 `include "nh_defs.vh"
 
@@ -113,19 +114,20 @@ module nh_vec_fnu_dec (
     endcase
   end
 
-  reg [`NH_FNU_FN_W-1:0] r1_fn;
-  reg [`NH_FNU_CLS_W-1:0] r1_cls;
-  reg r1_flip;
-  reg [31:0] r1_word;
+  localparam integer R1_W = `NH_FNU_FN_W + `NH_FNU_CLS_W + 1 + 32;
+  wire [`NH_FNU_FN_W-1:0] r1_fn;
+  wire [`NH_FNU_CLS_W-1:0] r1_cls;
+  wire r1_flip;
+  wire [31:0] r1_word;
 
-  always @(posedge clk) begin
-    if (en[0]) begin
-      r1_fn <= fn;
-      r1_cls <= cls_next;
-      r1_flip <= flip_next;
-      r1_word <= word_next;
-    end
-  end
+  nh_cg_reg #(
+      .W(R1_W)
+  ) u_r1 (
+      .clk(clk),
+      .en (en[0]),
+      .d  ({fn, cls_next, flip_next, word_next}),
+      .q  ({r1_fn, r1_cls, r1_flip, r1_word})
+  );
 
   // -------------------------------------------------------------------------
   // Register 2: T, F, k and the region
@@ -164,19 +166,21 @@ module nh_vec_fnu_dec (
     endcase
   end
 
-  reg [22:0] r2_frac;
-  reg [1:0] r2_region;
-  reg [`NH_FNU_CLS_W-1:0] r2_cls;
-  reg [31:0] r2_aux;
+  localparam integer R2_W = 23 + 2 + `NH_FNU_CLS_W + 32;
+  wire [31:0] aux_next = (r1_cls == `NH_FNU_CLS_PASS) ? r1_word : {21'd0, r1_flip, k_next};
+  wire [22:0] r2_frac;
+  wire [1:0] r2_region;
+  wire [`NH_FNU_CLS_W-1:0] r2_cls;
+  wire [31:0] r2_aux;
 
-  always @(posedge clk) begin
-    if (en[1]) begin
-      r2_frac <= frac_next;
-      r2_region <= region_next;
-      r2_cls <= r1_cls;
-      r2_aux <= (r1_cls == `NH_FNU_CLS_PASS) ? r1_word : {21'd0, r1_flip, k_next};
-    end
-  end
+  nh_cg_reg #(
+      .W(R2_W)
+  ) u_r2 (
+      .clk(clk),
+      .en (en[1]),
+      .d  ({frac_next, region_next, r1_cls, aux_next}),
+      .q  ({r2_frac, r2_region, r2_cls, r2_aux})
+  );
 
   assign frac = r2_frac;
   assign region = r2_region;

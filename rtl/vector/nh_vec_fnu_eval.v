@@ -10,6 +10,8 @@
 // beside it), nh_vec_fpadd (registers 4 to 7), the scale and class result
 // (register 8).
 // Handshakes: none. Register k loads when en[k-1] is high; nothing stalls.
+// The class, aux, c0 and result registers are on clocks gated by their
+// enables (nh_cg_reg); the multiplier's and adder's have enables.
 // Inputs: aux is {flip, k} in bits 10:0 (k signed) or the PASS argument.
 `include "nh_defs.vh"
 
@@ -48,40 +50,44 @@ module nh_vec_fnu_eval (
       .p  (prod)
   );
 
-  reg [31:0] c0_reg[0:MUL_REGS-1];
-  reg [`NH_FNU_CLS_W-1:0] cls_reg[0:META_REGS-1];
-  reg [31:0] aux_reg[0:META_REGS-1];
-  integer i;
-  integer j;
+  // Stage j of the class and aux (and c0 in the multiplier's stages) on a
+  // clock gated by en[j]: stage j's inputs in meta_in, its outputs in
+  // meta_q, c0_in and c0_q (CLS_W + 32 bits, and 32 of c0, per stage).
+  localparam integer META_W = `NH_FNU_CLS_W + 32;
+  wire [META_REGS*META_W-1:0] meta_q;
+  wire [META_REGS*META_W-1:0] meta_in = {meta_q[(META_REGS-1)*META_W-1:0], cls, aux};
+  wire [MUL_REGS*32-1:0] c0_q;
+  wire [MUL_REGS*32-1:0] c0_in = {c0_q[(MUL_REGS-1)*32-1:0], c0};
 
-  always @(posedge clk) begin
-    if (en[0]) begin
-      c0_reg[0] <= c0;
-    end
-    for (i = 1; i < MUL_REGS; i = i + 1) begin
-      if (en[i]) begin
-        c0_reg[i] <= c0_reg[i-1];
+  genvar j;
+  generate
+    for (j = 0; j < META_REGS; j = j + 1) begin : g_meta
+      if (j < MUL_REGS) begin : g_c0
+        nh_cg_reg #(
+            .W(META_W + 32)
+        ) u_reg (
+            .clk(clk),
+            .en (en[j]),
+            .d  ({c0_in[j*32+:32], meta_in[j*META_W+:META_W]}),
+            .q  ({c0_q[j*32+:32], meta_q[j*META_W+:META_W]})
+        );
+      end else begin : g_meta_only
+        nh_cg_reg #(
+            .W(META_W)
+        ) u_reg (
+            .clk(clk),
+            .en (en[j]),
+            .d  (meta_in[j*META_W+:META_W]),
+            .q  (meta_q[j*META_W+:META_W])
+        );
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (en[0]) begin
-      cls_reg[0] <= cls;
-      aux_reg[0] <= aux;
-    end
-    for (j = 1; j < META_REGS; j = j + 1) begin
-      if (en[j]) begin
-        cls_reg[j] <= cls_reg[j-1];
-        aux_reg[j] <= aux_reg[j-1];
-      end
-    end
-  end
+  endgenerate
 
   nh_vec_fpadd u_add (
       .clk(clk),
       .en (en[META_REGS-1:MUL_REGS]),
-      .a  (c0_reg[MUL_REGS-1]),
+      .a  (c0_q[(MUL_REGS-1)*32+:32]),
       .b  (prod),
       .cvt(1'b0),
       .s  (sum)
@@ -90,8 +96,8 @@ module nh_vec_fnu_eval (
   // -------------------------------------------------------------------------
   // Register 8: scale2 and the class result
   // -------------------------------------------------------------------------
-  wire [`NH_FNU_CLS_W-1:0] cls_q = cls_reg[META_REGS-1];
-  wire [31:0] aux_q = aux_reg[META_REGS-1];
+  wire [`NH_FNU_CLS_W-1:0] cls_q = meta_q[(META_REGS-1)*META_W+32+:`NH_FNU_CLS_W];
+  wire [31:0] aux_q = meta_q[(META_REGS-1)*META_W+:32];
   wire [K_W-1:0] k = aux_q[K_W-1:0];
   wire flip = aux_q[K_W];
   wire out_sign = sum[31] ^ flip;
@@ -104,7 +110,6 @@ module nh_vec_fnu_eval (
   wire exp_over = !exp_sc[K_W-1] && (exp_sc[K_W-2:0] >= 9'd255);
   wire exp_under = exp_sc[K_W-1] || (exp_sc == {K_W{1'b0}});
   reg [31:0] y_next;
-  reg [31:0] y_reg;
 
   always @* begin
     case (cls_q)
@@ -126,12 +131,13 @@ module nh_vec_fnu_eval (
     endcase
   end
 
-  always @(posedge clk) begin
-    if (en[META_REGS]) begin
-      y_reg <= y_next;
-    end
-  end
-
-  assign y = y_reg;
+  nh_cg_reg #(
+      .W(32)
+  ) u_y_reg (
+      .clk(clk),
+      .en (en[META_REGS]),
+      .d  (y_next),
+      .q  (y)
+  );
 
 endmodule

@@ -1,12 +1,13 @@
 // nh_vec_fnu_lane: one lane of the function evaluation unit's lane path.
 // Function: y = exp(t), recip(x), rsqrt(x) or x (fn) as "Vector numerics"
 // defines them, with the segment read from the working set: the argument
-// decode (nh_vec_fnu_dec), a select of one of 64 words of 64 bits in each
-// of the two working-set slots, then the slot of the segment's region (the
-// region of fn, for RSQRT by the exponent's parity) and the evaluation
-// (nh_vec_fnu_eval).
-// Latency: eleven registers: decode (1, 2), the two slot selects and tau
-// (3), evaluation (4 to 11). Register k loads when en[k-1] is high.
+// decode (nh_vec_fnu_dec), a select of one of the 128 words of 64 bits of
+// the two working-set slots by the slot of the segment's region (the region
+// of fn, for RSQRT by the exponent's parity) and the segment, and the
+// evaluation (nh_vec_fnu_eval).
+// Latency: eleven registers: decode (1, 2), the word select and tau (3),
+// evaluation (4 to 11). Register k loads when en[k-1] is high (on a clock
+// gated by it, nh_cg_reg, except in nh_vec_fpmul and nh_vec_fpadd).
 // Handshakes: none; nothing stalls. The working set must hold the region
 // read by register 3 in the cycle it loads (the unit's ws_ready rule).
 `include "nh_defs.vh"
@@ -31,9 +32,10 @@ module nh_vec_fnu_lane #(
 
   localparam integer DEC_REGS = 2;
   localparam integer WORD_W = `NH_SPAD_WORD_W;
-  localparam integer SLOT_W = SEGS * WORD_W;
   localparam integer SEG_W = `NH_FTAB_SEG_BITS;
   localparam integer TB = `NH_FTAB_TAU_BITS;
+  // Register 3: word, tau, class, aux
+  localparam integer R3_W = WORD_W + 32 + `NH_FNU_CLS_W + 32;
 
   generate
     if (SEGS != (1 << SEG_W) || SEG_W + TB != 23) begin : g_param_check
@@ -61,11 +63,9 @@ module nh_vec_fnu_lane #(
   );
 
   // -------------------------------------------------------------------------
-  // Register 3: segment of each slot, slot of the region, tau
+  // Register 3: the word of the region's slot and segment, tau
   // -------------------------------------------------------------------------
   wire [SEG_W-1:0] seg = frac[22:TB];
-  wire [SLOT_W-1:0] slot0 = ws_data[SLOT_W-1:0];
-  wire [SLOT_W-1:0] slot1 = ws_data[2*SLOT_W-1:SLOT_W];
   wire [31:0] tau_next;
 
   nh_vec_fnu_tau u_tau (
@@ -73,47 +73,40 @@ module nh_vec_fnu_lane #(
       .tau(tau_next)
   );
 
-  // Each slot's word is an AND-OR of its 64 words under the one-hot
-  // segment: one decode per lane, then every data bit an OR of 64 gated
-  // bits (AND-OR cells and an OR tree, shallower and smaller than a tree of
-  // 2:1 multiplexers).
-  wire [SEGS-1:0] seg_hot = {{(SEGS - 1) {1'b0}}, 1'b1} << seg;
-  reg [WORD_W-1:0] w0_next;
-  reg [WORD_W-1:0] w1_next;
+  // The word is an AND-OR of the 2 x 64 words of both slots under one
+  // one-hot select of {slot of the region, segment}: one decode per lane,
+  // then every data bit an OR of 128 gated bits (AND-OR cells and an OR
+  // tree, shallower and smaller than a tree of 2:1 multiplexers). The slot
+  // is chosen before the register, so register 3 holds one word.
+  wire sel1 = rgn_slot1[region];
+  wire [2*SEGS-1:0] word_hot = {{(2 * SEGS - 1) {1'b0}}, 1'b1} << {sel1, seg};
+  reg [WORD_W-1:0] word_next;
   integer i;
 
   always @* begin
-    w0_next = {WORD_W{1'b0}};
-    w1_next = {WORD_W{1'b0}};
-    for (i = 0; i < SEGS; i = i + 1) begin
-      w0_next = w0_next | (slot0[i*WORD_W+:WORD_W] & {WORD_W{seg_hot[i]}});
-      w1_next = w1_next | (slot1[i*WORD_W+:WORD_W] & {WORD_W{seg_hot[i]}});
+    word_next = {WORD_W{1'b0}};
+    for (i = 0; i < 2 * SEGS; i = i + 1) begin
+      word_next = word_next | (ws_data[i*WORD_W+:WORD_W] & {WORD_W{word_hot[i]}});
     end
   end
 
-  reg [WORD_W-1:0] r3_w0;
-  reg [WORD_W-1:0] r3_w1;
-  reg r3_sel1;
-  reg [31:0] r3_tau;
-  reg [`NH_FNU_CLS_W-1:0] r3_cls;
-  reg [31:0] r3_aux;
+  wire [WORD_W-1:0] word;
+  wire [31:0] r3_tau;
+  wire [`NH_FNU_CLS_W-1:0] r3_cls;
+  wire [31:0] r3_aux;
 
-  always @(posedge clk) begin
-    if (en[DEC_REGS]) begin
-      r3_w0 <= w0_next;
-      r3_w1 <= w1_next;
-      r3_sel1 <= rgn_slot1[region];
-      r3_tau <= tau_next;
-      r3_cls <= cls;
-      r3_aux <= aux;
-    end
-  end
+  nh_cg_reg #(
+      .W(R3_W)
+  ) u_r3 (
+      .clk(clk),
+      .en (en[DEC_REGS]),
+      .d  ({word_next, tau_next, cls, aux}),
+      .q  ({word, r3_tau, r3_cls, r3_aux})
+  );
 
   // -------------------------------------------------------------------------
-  // Registers 4 to 11: evaluation of the word of the region's slot
+  // Registers 4 to 11: evaluation of the word
   // -------------------------------------------------------------------------
-  wire [WORD_W-1:0] word = r3_sel1 ? r3_w1 : r3_w0;
-
   nh_vec_fnu_eval u_eval (
       .clk(clk),
       .en (en[`NH_FNU_LAT-1:DEC_REGS+1]),

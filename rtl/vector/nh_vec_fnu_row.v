@@ -106,11 +106,7 @@ module nh_vec_fnu_row (
   );
 
   reg [DL-1:0] dl_v_reg;
-  reg [31:0] dl_tau_reg[0:DL-1];
-  reg [`NH_FNU_CLS_W-1:0] dl_cls_reg[0:DL-1];
-  reg [31:0] dl_aux_reg[0:DL-1];
   reg [EVAL_REGS-1:0] ev_v_reg;
-  integer d;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -122,20 +118,28 @@ module nh_vec_fnu_row (
     end
   end
 
-  always @(posedge clk) begin
-    if (go) begin
-      dl_tau_reg[0] <= tau_next;
-      dl_cls_reg[0] <= cls;
-      dl_aux_reg[0] <= aux;
+  // Stage d holds {tau, class, aux} on a clock gated by the valid bit that
+  // loads it.
+  localparam integer DW = 32 + `NH_FNU_CLS_W + 32;
+  wire [DL*DW-1:0] dl_q;
+  wire [DL*DW-1:0] dl_in = {dl_q[(DL-1)*DW-1:0], tau_next, cls, aux};
+  wire [DL-1:0] dl_load = {dl_v_reg[DL-2:0], go};
+
+  genvar d;
+  generate
+    for (d = 0; d < DL; d = d + 1) begin : g_dl
+      nh_cg_reg #(
+          .W(DW)
+      ) u_dl_reg (
+          .clk(clk),
+          .en (dl_load[d]),
+          .d  (dl_in[d*DW+:DW]),
+          .q  (dl_q[d*DW+:DW])
+      );
     end
-    for (d = 1; d < DL; d = d + 1) begin
-      if (dl_v_reg[d-1]) begin
-        dl_tau_reg[d] <= dl_tau_reg[d-1];
-        dl_cls_reg[d] <= dl_cls_reg[d-1];
-        dl_aux_reg[d] <= dl_aux_reg[d-1];
-      end
-    end
-  end
+  endgenerate
+
+  wire [DW-1:0] dl_out = dl_q[(DL-1)*DW+:DW];
 
   assign rd_due = dl_v_reg[DL-1];
 
@@ -147,9 +151,9 @@ module nh_vec_fnu_row (
       .en ({ev_v_reg[EVAL_REGS-2:0], dl_v_reg[DL-1]}),
       .c0 (rd_data[31:0]),
       .c1 (rd_data[63:32]),
-      .tau(dl_tau_reg[DL-1]),
-      .cls(dl_cls_reg[DL-1]),
-      .aux(dl_aux_reg[DL-1]),
+      .tau(dl_out[DW-1-:32]),
+      .cls(dl_out[32+:`NH_FNU_CLS_W]),
+      .aux(dl_out[31:0]),
       .y  (row_out_y)
   );
 

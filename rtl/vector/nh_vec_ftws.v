@@ -1,11 +1,12 @@
 // nh_vec_ftws: working set of the function evaluation unit's lane path.
 // Function: two slots of one function-table region each (NH_FTAB_SEGS
-// 64-bit words in flops, all words presented to every lane), a tag per slot
-// (region, valid) and the regions the current command needs (ws_regions,
-// taken at ws_req). While a needed region is not held, a refill reads its
-// words through the table read port (rd_*: one request, taken at rd_grant;
-// the word returns NH_FTAB_RD_LAT cycles later on rd_data) into a slot that
-// holds no needed region; the tag is valid once every word is written.
+// 64-bit words, each a register on a gated clock (nh_cg_reg), all words
+// presented to every lane), a tag per slot (region, valid) and the regions
+// the current command needs (ws_regions, taken at ws_req). While a needed
+// region is not held, a refill reads its words through the table read port
+// (rd_*: one request, taken at rd_grant; the word returns NH_FTAB_RD_LAT
+// cycles later on rd_data) into a slot that holds no needed region; the tag
+// is valid once every word is written.
 // inv_valid drops the tags of inv_regions (an FTAB_LOAD starts) and
 // restarts a refill of such a region from its first word.
 // Handshakes: ws_req is a pulse with ws_regions; ws_ready (a flop) is high,
@@ -80,8 +81,6 @@ module nh_vec_ftws (
   reg [CNT_W-1:0] iss_next;
   reg ready_reg;
   reg [DL-1:0] dl_v_reg;
-  reg dl_slot_reg[0:DL-1];
-  reg [SEG_W-1:0] dl_seg_reg[0:DL-1];
 
   function automatic [NREG-1:0] held_of(input [NSLOT-1:0] v, input [1:0] g0, input [1:0] g1);
     begin
@@ -203,7 +202,6 @@ module nh_vec_ftws (
   // refill still write their slot: the slot's tag is not valid, and the
   // words of the restarted refill return later and overwrite them.
   // -------------------------------------------------------------------------
-  integer d;
   always @(posedge clk) begin
     if (rst) begin
       dl_v_reg <= {DL{1'b0}};
@@ -212,36 +210,47 @@ module nh_vec_ftws (
     end
   end
 
-  always @(posedge clk) begin
-    if (issue) begin
-      dl_slot_reg[0] <= fill_slot_reg;
-      dl_seg_reg[0] <= iss_reg[SEG_W-1:0];
+  // Stage d holds the slot and segment of a granted read (SEG_W + 1 bits),
+  // on a clock gated by the valid bit that loads it.
+  wire [DL*(SEG_W+1)-1:0] dl_word;
+  wire [DL-1:0] dl_load = {dl_v_reg[DL-2:0], issue};
+  wire [DL*(SEG_W+1)-1:0] dl_in = {
+    dl_word[(DL-1)*(SEG_W+1)-1:0], fill_slot_reg, iss_reg[SEG_W-1:0]
+  };
+
+  genvar d;
+  generate
+    for (d = 0; d < DL; d = d + 1) begin : g_dl
+      nh_cg_reg #(
+          .W(SEG_W + 1)
+      ) u_dl_reg (
+          .clk(clk),
+          .en (dl_load[d]),
+          .d  (dl_in[d*(SEG_W+1)+:SEG_W+1]),
+          .q  (dl_word[d*(SEG_W+1)+:SEG_W+1])
+      );
     end
-    for (d = 1; d < DL; d = d + 1) begin
-      if (dl_v_reg[d-1]) begin
-        dl_slot_reg[d] <= dl_slot_reg[d-1];
-        dl_seg_reg[d] <= dl_seg_reg[d-1];
-      end
-    end
-  end
+  endgenerate
 
   wire wr_en = dl_v_reg[DL-1];
-  wire [SEG_W:0] wr_word = {dl_slot_reg[DL-1], dl_seg_reg[DL-1]};
+  wire [SEG_W:0] wr_word = dl_word[(DL-1)*(SEG_W+1)+:SEG_W+1];
   assign rd_due = wr_en;
 
   // -------------------------------------------------------------------------
-  // Slot words (flops with a write enable each)
+  // Slot words: 64 bits each on a clock gated by the word's write select
+  // (no hold multiplexer). The select and rd_data come from flops on clk.
   // -------------------------------------------------------------------------
   genvar w;
   generate
     for (w = 0; w < NSLOT * SEGS; w = w + 1) begin : g_word
-      reg [WORD_W-1:0] word_reg;
-      always @(posedge clk) begin
-        if (wr_en && (wr_word == w)) begin
-          word_reg <= rd_data;
-        end
-      end
-      assign ws_data[w*WORD_W+:WORD_W] = word_reg;
+      nh_cg_reg #(
+          .W(WORD_W)
+      ) u_word_reg (
+          .clk(clk),
+          .en (wr_en && (wr_word == w)),
+          .d  (rd_data),
+          .q  (ws_data[w*WORD_W+:WORD_W])
+      );
     end
   endgenerate
 
