@@ -11,7 +11,8 @@
 // (register 8).
 // Handshakes: none. Register k loads when en[k-1] is high; nothing stalls.
 // The class, aux, c0 and result registers are on clocks gated by their
-// enables (nh_cg_reg); the multiplier's and adder's have enables.
+// enables (nh_cg_reg); the multiplier's and adder's have enables. Beside
+// the multiplier the PASS argument takes the place of c0.
 // Inputs: aux is {flip, k} in bits 10:0 (k signed) or the PASS argument.
 `include "nh_defs.vh"
 
@@ -34,6 +35,12 @@ module nh_vec_fnu_eval (
   localparam integer META_REGS = MUL_REGS + ADD_REGS;
   localparam integer K_W = 10;
   localparam [7:0] EXP_MAX = 8'hFF;
+  // Stage widths: beside the multiplier {class, flip and k} (and 32 bits of
+  // c0 or the PASS argument), beside the adder {class, aux}
+  localparam integer AUX_W = K_W + 1;
+  localparam integer MLO_W = `NH_FNU_CLS_W + AUX_W;
+  localparam integer META_W = `NH_FNU_CLS_W + 32;
+  localparam integer ADD_W = (META_REGS - MUL_REGS) * META_W;
 
   // -------------------------------------------------------------------------
   // Registers 1 to 7: product, c0 beside it, then the sum; class and aux
@@ -50,44 +57,53 @@ module nh_vec_fnu_eval (
       .p  (prod)
   );
 
-  // Stage j of the class and aux (and c0 in the multiplier's stages) on a
-  // clock gated by en[j]: stage j's inputs in meta_in, its outputs in
-  // meta_q, c0_in and c0_q (CLS_W + 32 bits, and 32 of c0, per stage).
-  localparam integer META_W = `NH_FNU_CLS_W + 32;
-  wire [META_REGS*META_W-1:0] meta_q;
-  wire [META_REGS*META_W-1:0] meta_in = {meta_q[(META_REGS-1)*META_W-1:0], cls, aux};
+  // The table value is used only by the class NORM, and aux bits 31:11 only
+  // by PASS (the result is aux): in the multiplier's stages the PASS
+  // argument travels in the place of c0, beside the class and aux bits
+  // 10:0 (flip and k), and aux is formed again in full for the adder's
+  // stages. Stage j is on a clock gated by en[j].
+  wire pass_in = cls == `NH_FNU_CLS_PASS;
+  // Multiplier's stages: {c0 or the PASS argument, class, aux bits 10:0}
   wire [MUL_REGS*32-1:0] c0_q;
-  wire [MUL_REGS*32-1:0] c0_in = {c0_q[(MUL_REGS-1)*32-1:0], c0};
+  wire [MUL_REGS*32-1:0] c0_in = {c0_q[(MUL_REGS-1)*32-1:0], pass_in ? aux : c0};
+  wire [MUL_REGS*MLO_W-1:0] mlo_q;
+  wire [MUL_REGS*MLO_W-1:0] mlo_in = {mlo_q[(MUL_REGS-1)*MLO_W-1:0], cls, aux[AUX_W-1:0]};
+  // Adder's stages: {class, aux}
+  wire [`NH_FNU_CLS_W-1:0] cls_m = mlo_q[(MUL_REGS-1)*MLO_W+AUX_W+:`NH_FNU_CLS_W];
+  wire [AUX_W-1:0] aux_m = mlo_q[(MUL_REGS-1)*MLO_W+:AUX_W];
+  wire [31:0] c0_m = c0_q[(MUL_REGS-1)*32+:32];
+  wire [31:0] aux_full = (cls_m == `NH_FNU_CLS_PASS) ? c0_m : {{(32 - AUX_W) {1'b0}}, aux_m};
+  wire [ADD_W-1:0] meta_q;
+  wire [ADD_W-1:0] meta_in = {meta_q[ADD_W-META_W-1:0], cls_m, aux_full};
 
   genvar j;
   generate
-    for (j = 0; j < META_REGS; j = j + 1) begin : g_meta
-      if (j < MUL_REGS) begin : g_c0
-        nh_cg_reg #(
-            .W(META_W + 32)
-        ) u_reg (
-            .clk(clk),
-            .en (en[j]),
-            .d  ({c0_in[j*32+:32], meta_in[j*META_W+:META_W]}),
-            .q  ({c0_q[j*32+:32], meta_q[j*META_W+:META_W]})
-        );
-      end else begin : g_meta_only
-        nh_cg_reg #(
-            .W(META_W)
-        ) u_reg (
-            .clk(clk),
-            .en (en[j]),
-            .d  (meta_in[j*META_W+:META_W]),
-            .q  (meta_q[j*META_W+:META_W])
-        );
-      end
+    for (j = 0; j < MUL_REGS; j = j + 1) begin : g_mul_stage
+      nh_cg_reg #(
+          .W(32 + MLO_W)
+      ) u_reg (
+          .clk(clk),
+          .en (en[j]),
+          .d  ({c0_in[j*32+:32], mlo_in[j*MLO_W+:MLO_W]}),
+          .q  ({c0_q[j*32+:32], mlo_q[j*MLO_W+:MLO_W]})
+      );
+    end
+    for (j = 0; j < META_REGS - MUL_REGS; j = j + 1) begin : g_add_stage
+      nh_cg_reg #(
+          .W(META_W)
+      ) u_reg (
+          .clk(clk),
+          .en (en[MUL_REGS+j]),
+          .d  (meta_in[j*META_W+:META_W]),
+          .q  (meta_q[j*META_W+:META_W])
+      );
     end
   endgenerate
 
   nh_vec_fpadd u_add (
       .clk(clk),
       .en (en[META_REGS-1:MUL_REGS]),
-      .a  (c0_q[(MUL_REGS-1)*32+:32]),
+      .a  (c0_m),
       .b  (prod),
       .cvt(1'b0),
       .s  (sum)
@@ -96,8 +112,8 @@ module nh_vec_fnu_eval (
   // -------------------------------------------------------------------------
   // Register 8: scale2 and the class result
   // -------------------------------------------------------------------------
-  wire [`NH_FNU_CLS_W-1:0] cls_q = meta_q[(META_REGS-1)*META_W+32+:`NH_FNU_CLS_W];
-  wire [31:0] aux_q = meta_q[(META_REGS-1)*META_W+:32];
+  wire [`NH_FNU_CLS_W-1:0] cls_q = meta_q[ADD_W-1-:`NH_FNU_CLS_W];
+  wire [31:0] aux_q = meta_q[ADD_W-META_W+:32];
   wire [K_W-1:0] k = aux_q[K_W-1:0];
   wire flip = aux_q[K_W];
   wire out_sign = sum[31] ^ flip;
