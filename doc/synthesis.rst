@@ -444,6 +444,50 @@ run on the same netlist), the worst flop path of ``clk`` is +217.3 ps:
 from the command processor's ``abort_req`` register into the W builder's
 current-burst registers (``cb_dst_reg``) of the DMA.
 
+Function evaluation unit area
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The function evaluation unit's registers with enables (working-set words,
+decode, select and evaluation stages, row-path delay line) as ``nh_cg_reg``
+cells, one 128-word select per lane instead of a 64-word select per slot
+with both words registered, and the PASS argument in ``c0``'s place beside
+the multiplier (:doc:`units/vector`, "Function evaluation unit"). Blocks
+run with the targets' commands (``make syn-block-vec_fnu``, ``make
+syn-block-vec_fnu_lane``, ``make syn-block-vec_ftws``; ``FLOW_HOME`` set,
+``TMPDIR=/tmp``), 10% port delay, flattened; "before" is the same targets
+on the design without these changes (commit 14b241d):
+
+============  ==========================  ===========  =======  ===========
+Block         Design                      Slack (ps)   Cells    Area (um2)
+============  ==========================  ===========  =======  ===========
+vec_fnu       before, 4 lanes             863.3        92,819   12,900
+vec_fnu       after, 4 lanes              569.1        68,256   10,600
+vec_fnu_lane  before                      1,016.1      14,385   1,830
+vec_fnu_lane  after                       984.2        13,123   1,670
+vec_ftws      before                      1,778.7      28,150   4,700
+vec_ftws      after                       899.0        8,874    3,070
+============  ==========================  ===========  =======  ===========
+
+Worst slack per path group after (ps): ``vec_fnu`` in2reg 569.1, reg2reg
+793.5, reg2out 1,828.8, clock gating 1,189.5; ``vec_fnu_lane`` in2reg
+984.2, reg2reg 1,232.7, reg2out 2,142.6, clock gating 1,189.5;
+``vec_ftws`` in2reg 932.0, reg2reg 899.0, reg2out 1,923.8, clock gating
+1,189.5. The reg2reg paths of ``vec_fnu`` and ``vec_ftws`` end at clock-gate
+latches, timed against the latch's opening at half the period. The
+``vec_fnu`` netlist holds 153 clock-gate latches (``DLLx1``) with their AND
+gates and 10,811 of its 12,600 flops on the gated clocks; the 1,789 others
+are control flops and the registers of ``nh_vec_fpmul`` and
+``nh_vec_fpadd``, which keep their enables. In this flattened netlist
+``abc`` buffers ``clk`` where it enters the gates' AND cells but not at
+their latches; a zero-delay gate-level simulation of it therefore shows
+gated-clock pulses at the falling edge (:doc:`units/vector`, "Function
+evaluation unit"). The other flattened blocks with clock gates were not
+examined for it.
+
+The 32-lane unit of the macrocell (``make syn-block-vec_fnu
+SYN_PARAMS_vec_fnu=LANES=32 FLATTEN=0``) was not synthesized on this
+design; the earlier design's figure is in :doc:`units/vector`.
+
 Earlier runs
 ~~~~~~~~~~~~
 

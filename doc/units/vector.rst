@@ -1647,9 +1647,10 @@ numerics" in :doc:`../descriptors`, bit exact for every table contents, on
 two paths: the lane path (``LANES`` elements per cycle, for the elementwise
 operations and the per-element passes of SOFTMAX, SILU and GELU) and the row
 path (one scalar at a time, for SOFTMAX's ``recip(l)`` and LAYERNORM's
-``rsqrt(var + EPS)``). It is built, linted, synthesized alone and carries
-bound checkers; the VEC stream engine that instantiates it is not in this
-release, so no top-level test reaches it (and its checkers run in none).
+``rsqrt(var + EPS)``). The vector unit instantiates it (the VEC stream
+engine's EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX and LAYERNORM, "VEC stream
+engine" below), and its bound checkers are compiled into every top-level
+test.
 
 Modules:
 
@@ -1659,9 +1660,11 @@ Module           Function
 nh_vec_fnu       top: working set, ``LANES`` lane instances and their valid
                  bits, row path, table read port shared by refills and row
                  reads
-nh_vec_ftws      working set: two slots of one region each (flops), tags,
-                 the regions of the current command, refill reads
-nh_vec_fnu_lane  one lane: decode, a 64-word select in each slot, evaluation
+nh_vec_ftws      working set: two slots of one region each (registers on
+                 gated clocks), tags, the regions of the current command,
+                 refill reads
+nh_vec_fnu_lane  one lane: decode, a 128-word select over both slots,
+                 evaluation
 nh_vec_fnu_row   row path: decode held while its read waits, read delay
                  line, evaluation
 nh_vec_fnu_dec   argument decode (``T``, ``k``, ``F``, region, result class)
@@ -1749,26 +1752,38 @@ Reg  Operation (per lane)                           Register and width
 2    ``T`` (32-bit conditional negation), ``k``,    ``F`` 23, region 2, class 3,
      ``F``, region (RSQRT by the exponent's         aux 32 (flip and ``k``, or
      parity)                                        the PASS argument)
-3    segment ``F[22:17]`` in each slot (one-hot     two words 64, slot bit,
-     decode, AND-OR of 64 words of 64 bits),        ``tau`` 32, class, aux
-     slot of the region, ``tau``
-4-6  ``fl(c1 * tau)`` (``nh_vec_fpmul``; the slot   ``c0``, class and aux beside
-     bit selects the word at its input)             it
+3    slot of the region and segment ``F[22:17]``    word 64, ``tau`` 32, class,
+     (one-hot decode of 7 bits, AND-OR of 128       aux
+     words of 64 bits), ``tau``
+4-6  ``fl(c1 * tau)`` (``nh_vec_fpmul``)            ``c0`` (the argument for
+                                                    PASS), class, flip and
+                                                    ``k`` beside it
 7-10 ``fl(c0 + product)`` (``nh_vec_fpadd``)        class and aux beside it
 11   ``scale2``, sign flip, class result            ``out_y`` lane word 32
 ==== ============================================== ============================
 
 One valid bit per register, shared by the lanes, is each register's enable;
-``out_valid`` is the eleventh. Timing split: register 1 holds an 8-bit
-subtract and a 5-level shifter, register 2 one 32-bit add, register 3 a
-6-to-64 decode and an OR of 64 gated bits per data bit (the heavy fan-out of
-the decoded segment and of the working-set words) beside a 17-bit
+``out_valid`` is the eleventh. The registers of the decode, of register 3
+and of the evaluation's class, aux, ``c0`` and result are ``nh_cg_reg``
+cells, one clock gate per register and lane ("Clock gate" in
+:doc:`common`): no hold multiplexer, and the simulation builds of the test
+suite run their enable view; the registers inside ``nh_vec_fpmul`` and
+``nh_vec_fpadd`` (the vector lane's too) keep their enables. A PASS
+result needs the whole argument, every other class only the sign flip and
+``k`` (aux bits 10:0): beside the multiplier the PASS argument takes the
+place of ``c0``, which only the class NORM uses, and aux is 11 bits there;
+it is 32 bits again beside the adder. Timing split: register 1 holds an
+8-bit subtract and a 5-level shifter, register 2 one 32-bit add, register 3
+a 7-to-128 decode and an OR of 128 gated bits per data bit (the heavy
+fan-out of the decoded select and of the working-set words) beside a 17-bit
 leading-zero count, then the multiplier's
 three and the adder's four stages of the lane's floating-point path, and a
 10-bit exponent add with its compares.
 
 Working set. Two slots of one region each: 2 x 64 words of 64 bits (8,192
-flops), shared by every lane, each slot with a tag (region, valid). The
+flops, each word an ``nh_cg_reg`` whose clock gate is the word's write
+select, so the words have no hold multiplexers), shared by every lane, each
+slot with a tag (region, valid). The
 current need is the mask of the last ``ws_req``. While a needed region is
 not held and no refill runs, a refill starts: the lowest missing region goes
 into the lowest slot that holds no needed region (there is one when at most
@@ -1816,15 +1831,18 @@ Hazards of the working set:
 
 Multiplexer choice and cost. Every lane needs one segment of its region per
 cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so
-each lane selects among all 128 words of the two slots: per lane a 64-word
-select of 64 bits in each slot, registered in register 3, and a 2:1 of 64
-bits at the multiplier's input, with 192 flops per lane for the selected
-words. The select is written as a one-hot decode of the segment (one per
-lane) and, per data bit, an OR of the 64 words' bits each gated by its
-decode bit: 2 x 64 x 64 gated bits per lane, mapped to AND-OR cells and OR
-trees. Written as a tree of 2:1 multiplexers (8,128 multiplexer bits per
-lane) the lane synthesized to 26,910 cells and 2,670 um2; the AND-OR form
-gives 14,385 cells and 1,830 um2 with about the same slack. Alternatives: one
+each lane selects among all 128 words of the two slots: per lane one
+128-word select of 64 bits by the region's slot and the segment, registered
+in register 3 (64 flops per lane for the selected word). The select is
+written as a one-hot decode of the 7-bit slot and segment (one per lane)
+and, per data bit, an OR of the 128 words' bits each gated by its decode
+bit: 2 x 64 x 64 gated bits per lane, mapped to AND-OR cells and OR trees.
+Written as a tree of 2:1 multiplexers (8,128 multiplexer bits per lane) the
+lane synthesized to 26,910 cells and 2,670 um2; the AND-OR form with a
+64-word select in each slot, both words registered (128 flops) and a 2:1 of
+64 bits at the multiplier's input gave 14,385 cells and 1,830 um2 with about
+the same slack. The slot's choice before the register needs one word
+register instead of two and no 2:1 multiplexer. Alternatives: one
 region (4,096 bits) in flops would halve the select but makes RSQRT, SILU
 and GELU refill between passes or per vector; copies of the RAM are excluded
 by the architecture (one table RAM). Synthesis figures are
@@ -1834,7 +1852,9 @@ Row path. Register 1 accepts a request when empty (``row_ready`` is a flop,
 so one request per two cycles at most), register 2 holds the decoded request
 and its read (address region and segment) until granted, a delay line of
 ``NH_FTAB_RD_LAT`` registers carries ``tau``, the class and aux to the word's
-arrival, and ``nh_vec_fnu_eval`` (eight registers) evaluates it. Every
+arrival, and ``nh_vec_fnu_eval`` (eight registers) evaluates it. The decode
+and delay-line registers are ``nh_cg_reg`` cells gated by their valid bits.
+Every
 request reads the table, special cases and PASS too, so the pipeline after
 the grant is fixed and results leave in request order, ``row_out_valid``
 12 cycles after acceptance when the read is granted at once. Refill reads and
@@ -1849,8 +1869,8 @@ word of a load in progress. An accepted read addresses the RAM in that
 cycle; the RAM's read register holds the word in the next, and an output
 register presents it with ``ft_rd_rvalid`` one cycle later (the RAM output
 is registered before it fans out to the working-set flops). The FTAB_LOAD
-path and the loaded bits are unchanged. ``nh_vector`` of this release ties
-``ft_rd_valid`` low.
+path and the loaded bits are unchanged. ``nh_vector`` connects the port of
+its ``nh_vec_fnu`` to its ``nh_vec_ftab``.
 
 Checkers: ``nh_vec_fnu_chk`` (a lane vector's regions held at acceptance and
 at its segment read, the latency of ``out_valid``, at most two regions per
@@ -1862,50 +1882,96 @@ the end of its slot's refill with every read issued, refill reads only
 within a refill, ``ws_ready`` exactly when the need is held) and
 ``nh_vec_ftab_rd_chk`` (no read accepted while a load starts or runs or a
 RAM write is due, the word two cycles after acceptance), bound by
-``nh_vec_fnu_binds``. The table's read checker runs in every top-level test
-(the port is idle there); the other two are bound to no instance in this
-release.
+``nh_vec_fnu_binds``; all three are compiled into every top-level test (the
+vector unit's instances). They check the control of the working set and the
+port, not the gated view of the registers, which the suite does not
+simulate.
 
 Timing and cost (Yosys and OpenSTA on ASAP7, slow corner, 2,500 ps, before
 placement; the blocks sit inside the vector unit, so their ports take 10% of
-the period as input and output delay): ``make syn-block-vec_fnu`` (4 lanes,
-the smallcell): 92,819 cells, 12,900 um2, worst slack 863.3 ps (input to
-register: the table word into the row path's multiplier; register to
-register 1,004.7 ps, register to output 1,753.3 ps). ``make
-syn-block-vec_fnu_lane`` (one lane): 14,385 cells, 1,830 um2 (1,006 flops),
-worst slack 1,016.1 ps (register to register: the slot bit through the 2:1
-word select into the multiplier's partial products; input to register
-1,434.6 ps, register to output 2,141.5 ps). ``make syn-block-vec_ftws`` (the
-working set): 28,150 cells, 4,700 um2, worst slack 1,778.7 ps. ``make
-syn-block-vec_ftab`` with the read port: 1,337 cells, two 256 x 32 SRAM
-macros (the table RAM, which now has a reader and is kept), 746 um2, worst
-slack 1,814.2 ps (register to output). The macrocell's 32 lanes (``make
-syn-block-vec_fnu SYN_PARAMS_vec_fnu=LANES=32`` with ``FLATTEN=0``: the
-hierarchy kept, one lane mapped once and used 32 times, no optimization
-across module ports): 582,408 cells (43,503 flops), 72,600 um2, worst slack
-1,085.2 ps (register to register; input to register 1,114.8 ps, register to
-output 1,782.0 ps). Of a lane's 17,000 cells there, 7,560 are its own logic
-(the two slot selects with their registers and the word select), 7,015 the
-multiplier and adder, 1,400 the rest of the evaluation (``c0``, class and
-aux registers, ``scale2``), 840 the decode, 194 ``tau``; the working set is
-28,150. The slot
-selects are the cost of full-rate lookup of two regions: the unit is about
-11% of the area of the macrocell synthesized without it (666,000 um2,
-synthesis page).
+the period as input and output delay; ``FLOW_HOME`` set to the OpenROAD
+flow, ``TMPDIR=/tmp``), this design against the one before the gated
+registers, the 128-word select and the PASS argument in ``c0``'s place:
 
-What was run: Verilator ``-Wall`` and slang on ``nh_vec_fnu`` alone with 4
-and 32 lanes; the elaboration check of ``make elab`` on ``nh_vec_fnu`` alone
-(32 lanes: no latch, loop, undriven or multiply driven net); ``make lint``
-and ``make elab`` (the format check included); the smallcell tests whose
-names contain ``vec_``, which build the table's read checker (3 pass, the 4
-listed as known failures fail as before). A scratch simulation outside the suite (4 lanes,
-the generated table image and random table words including NaN, infinite,
-zero and subnormal coefficients, random and boundary arguments of all four
-functions, random read-port back-pressure, loads with invalidation during
-refills, row requests beside the lane path, the checkers bound) compared
-every result with the functions of the reference model and found no
-difference; it is not part of the suite and is not a verification of the
-unit.
+* ``make syn-block-vec_fnu`` (4 lanes, the smallcell): 68,256 cells,
+  10,600 um2 (12,600 flops, 10,811 of them on gated clocks, 153 clock-gate
+  latches), worst slack 569.1 ps (input to register: ``ft_rd_data``, an
+  input port driving 134 loads without a buffer before placement, into the
+  row path's multiplier; register to register 793.5 ps, a gate enable into
+  its latch; register to output 1,828.8 ps; clock gating checks 1,189.5
+  ps). Before: 92,819 cells, 12,900 um2 (13,175 flops), 863.3 ps on the
+  same kind of path (register to register 1,004.7 ps, register to output
+  1,753.3 ps). The flattened netlist has one gate per register stage, not
+  per lane: the lanes' gates of a stage have the same enable and Yosys
+  merges them.
+* ``make syn-block-vec_fnu_lane`` (one lane): 13,123 cells, 1,670 um2 (878
+  flops, 11 latches), worst slack 984.2 ps (input to register: ``en`` into
+  a gate latch beside the adder; register to register 1,232.7 ps, ``tau``
+  into the multiplier's partial products; register to output 2,142.6 ps).
+  Before: 14,385 cells, 1,830 um2 (1,006 flops), 1,016.1 ps (register to
+  register: the slot bit through the 2:1 word select into the partial
+  products; input to register 1,434.6 ps, register to output 2,141.5 ps).
+  With the gated registers and the 128-word select but ``c0`` and the PASS
+  argument apart (an intermediate run): 12,884 cells, 1,690 um2, 985.5 ps.
+* ``make syn-block-vec_ftws`` (the working set): 8,874 cells, 3,070 um2
+  (130 latches), worst slack 899.0 ps (register to register: the refill
+  delay line's slot and segment through the write select into a word's gate
+  latch, timed to the latch's opening at half the period; input to register
+  932.0 ps; clock gating checks 1,189.5 ps). Before: 28,150 cells, 4,700
+  um2, 1,778.7 ps. The hold multiplexers of the 8,192 word bits (an AND
+  and an AND-OR cell each) and about 3,000 buffers of their write enables
+  are gone; the flop count is the same (8,230).
+
+The macrocell's 32 lanes (``make syn-block-vec_fnu
+SYN_PARAMS_vec_fnu=LANES=32 FLATTEN=0``: the hierarchy kept, one lane
+mapped once and used 32 times, no optimization across module ports) were
+not synthesized on this design. The earlier design gave 582,408 cells
+(43,503 flops), 72,600 um2, worst slack 1,085.2 ps (register to register;
+input to register 1,114.8 ps, register to output 1,782.0 ps). With the
+hierarchy kept the lanes' gates are not merged (one per register stage in
+each lane).
+
+The lane is mostly its 128-word select (2 x 64 x 64 gated bits) and the
+floating-point multiplier and adder; the working set is mostly its 8,192
+flops. The selects are the cost of full-rate lookup of two regions.
+``make syn-block-vec_ftab`` with the read port (not rerun): 1,337 cells,
+two 256 x 32 SRAM macros, 746 um2, worst slack 1,814.2 ps.
+
+What was run on this design: Verilator ``-Wall`` and slang on
+``nh_vec_fnu`` alone with 4 and 32 lanes, with and without
+``NH_CG_REG_SIM_ENABLE``; ``make lint CONFIGS=nh_npu_smallcell`` (the format
+check included) and ``make elab CONFIGS=nh_npu_smallcell``; the smallcell
+tests ``test_vec_ftab``, ``test_vec_ftab_checks``, ``test_vec_ftab_bounds``,
+``test_vec_ops``, ``test_vec_abort``, ``test_vec_poison``,
+``test_vector_during_drain``, ``test_bf16_gemm_random`` and
+``test_int8_fp_outputs`` (all pass; ``test_vec_drain_wait`` and
+``test_vec_att_ops`` fail as listed in the known failures; there is no unit
+bench of the vector unit). The suite simulates the enable view of
+``nh_cg_reg``. A scratch simulation outside the suite ran the unit of this
+design beside the one before it (4 lanes, same stimulus: random table
+words including NaN, infinite, zero and subnormal coefficients, random and
+boundary arguments of all four functions on both paths, working-set
+requests of every mask, loads with invalidation, random read-port
+back-pressure) and compared every output in every cycle: 300,000 cycles
+with 157,902 lane vectors and 82,953 row results, no difference in the
+enable view nor in the gated view. A flipped argument bit in one unit was
+reported as a difference, so the comparison can fail. The same comparison
+with the 4-lane netlist of ``make syn-block-vec_fnu`` in place of the new
+unit (Icarus, the platform's cell models, the gate-level runs' flop and
+latch models) first showed differences on the row path: the netlist's
+gated clocks pulsed at the falling edge of ``clk``. In the flattened block
+netlist ``abc`` buffers ``clk`` where it enters the gates' AND cells but
+not at their latches, so with zero-delay models the latch opens (and takes
+the next enable) before the AND cell's clock input falls. Ideal-clock timing
+does not see this; the library clock-gating cell that replaces the model in
+implementation has one clock input for both. With a latch model of 1 ps
+clock-to-output delay (scratch copy) the netlist agreed with the earlier
+design in every output over 20,000 cycles (11,427 lane vectors, 200 of them
+RSQRT, 5,471 row results, 15 loads). The
+earlier design's scratch comparison with the reference model's functions
+was not repeated. Not run: the macrocell tests, the gate-level runs of the
+whole smallcell (``make gls-test``), a formal equivalence check of the two
+designs.
 
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------
