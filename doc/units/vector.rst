@@ -1897,9 +1897,10 @@ registers, the 128-word select and the PASS argument in ``c0``'s place:
   10,600 um2 (12,600 flops, 10,811 of them on gated clocks, 153 clock-gate
   latches), worst slack 569.1 ps (input to register: ``ft_rd_data``, an
   input port driving 134 loads without a buffer before placement, into the
-  row path's multiplier; register to register 793.5 ps, a gate enable into
-  its latch; register to output 1,828.8 ps; clock gating checks 1,189.5
-  ps). Before: 92,819 cells, 12,900 um2 (13,175 flops), 863.3 ps on the
+  row path's multiplier; register to register 793.5 ps, the refill's region
+  register through the read-port arbitration into the gate latch of the row
+  path's register 2; register to output 1,828.8 ps; clock gating checks
+  1,189.5 ps). Before: 92,819 cells, 12,900 um2 (13,175 flops), 863.3 ps on the
   same kind of path (register to register 1,004.7 ps, register to output
   1,753.3 ps). The flattened netlist has one gate per register stage, not
   per lane: the lanes' gates of a stage have the same enable and Yosys
@@ -1914,10 +1915,11 @@ registers, the 128-word select and the PASS argument in ``c0``'s place:
   With the gated registers and the 128-word select but ``c0`` and the PASS
   argument apart (an intermediate run): 12,884 cells, 1,690 um2, 985.5 ps.
 * ``make syn-block-vec_ftws`` (the working set): 8,874 cells, 3,070 um2
-  (130 latches), worst slack 899.0 ps (register to register: the refill
-  delay line's slot and segment through the write select into a word's gate
-  latch, timed to the latch's opening at half the period; input to register
-  932.0 ps; clock gating checks 1,189.5 ps). Before: 28,150 cells, 4,700
+  (130 latches), worst slack 899.0 ps (register to register: the refill's
+  region register through the issue condition into the gate latch of the
+  delay line's first stage, timed to the latch's opening at half the
+  period; input to register 932.0 ps, ``rd_grant`` into the same latch;
+  clock gating checks 1,189.5 ps). Before: 28,150 cells, 4,700
   um2, 1,778.7 ps. The hold multiplexers of the 8,192 word bits (an AND
   and an AND-OR cell each) and about 3,000 buffers of their write enables
   are gone; the flop count is the same (8,230).
