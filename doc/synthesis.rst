@@ -488,6 +488,16 @@ The 32-lane unit of the macrocell (``make syn-block-vec_fnu
 SYN_PARAMS_vec_fnu=LANES=32 FLATTEN=0``) was not synthesized on this
 design; the earlier design's figure is in :doc:`units/vector`.
 
+``make syn-block-vector`` (the whole vector unit, smallcell parameters, 40%
+port delay) on this design: 295,889 cells, 2 macros, 40,900 um2, worst
+slack -217.0 ps (VIOLATED; in2reg from ``abort_req`` into the first stage
+of a row-reduction lane adder, ``s1_small_al`` of ``nh_vec_red``'s
+``nh_vec_fpadd``; in2out -16.2 ps, ``abort_req`` to ``vec_req_valid``;
+reg2out 1,305.0, reg2reg 675.1, clock gating 1,057.8). Neither path passes
+through the function evaluation unit; the block was not run on the design
+before these changes, so the effect of the later VEC engine changes and of
+this one on that path is not separated.
+
 Earlier runs
 ~~~~~~~~~~~~
 
