@@ -8,15 +8,15 @@ pass sequence as ordinary VEC commands:
   state over the rest (ROW_MASK with a cleared row);
 * ATT_FLAG (nothing written: the state copied out after it must equal the
   state copied out before it, and both the model's);
-* ATT_P1 with B_MODE 1 on one row (``16*a + b`` stored in place over A,
-  ATT_INIT), as the refetch rerun;
+* ATT_P1 with B_MODE 1 on one row (``a + b`` stored in place over A,
+  ATT_INIT), as the refetch rerun (A holds ``16*hi``, B ``lo``);
 * ATT_P2 into a u8 buffer, over a row set;
 * ATT_IMP without and with ATT_KLIST after an IMP_CLEAR (the token table
   image copied out).
 
 Each intermediate buffer is copied to memory, so the memory image
 comparison with the model covers every state, score and probability byte;
-besides, the rerun's integer scores are checked against ``16*a + b``
+besides, the rerun's integer scores are checked against ``a + b``
 computed here, the rows outside ROW_MASK against their previous bytes and
 the token table against the model's updates.
 """
@@ -94,11 +94,12 @@ class TestVecAttOps(NhAttExtTest):
             same = np.array_equal(before[8 * r:8 * r + 8], after[8 * r:8 * r + 8])
             self.sb.expect(same, f"state of row {r} changed after ATT_P1 (ATT_FLAG, ATT_P2 "
                            "and ATT_IMP write no state)")
-        # The rerun stores 16*a + b over its A row.
+        # The rerun stores a + b (INT32, wrapping) over its A row: A holds
+        # the high-plane score 16*hi, B the low-plane score lo.
         sc = np.frombuffer(got[scores].tobytes(), "<i4").reshape(rows, -1)
-        want = 16 * si[rerun, :cols] + lo[rerun, :cols]
+        want = (si[rerun, :cols] + lo[rerun, :cols]).astype(np.int64).astype("<i4")
         self.sb.expect(np.array_equal(sc[rerun, :cols], want),
-                       "the rerun's stored integer scores are not 16*a + b")
+                       "the rerun's stored integer scores are not a + b")
         self.sb.expect(np.array_equal(sc[rerun, cols:], si[rerun, cols:]),
                        "the rerun wrote past COLS")
         # Rows outside ROW_MASK keep their P buffer bytes.
