@@ -108,6 +108,10 @@ rtl/vector/nh_vec_red_cadd.v
 rtl/vector/nh_vec_red.v
 rtl/vector/nh_vec_rowp.v
 rtl/vector/nh_vec_eng.v
+rtl/vector/nh_vec_att_dp.v
+rtl/vector/nh_vec_att_scl.v
+rtl/vector/nh_vec_att_tok.v
+rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v
 rtl/vector/nh_vec_imph.v

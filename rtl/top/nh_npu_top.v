@@ -527,11 +527,17 @@ module nh_npu_top #(
   wire                                 sel_busy;
   wire                                 sel_progress;
   wire                                 cp_job_begin;
-  // The vector unit does not drive the token stream in this release: it is
-  // tied off. The head stream carries the IMP_HEAD sums of the vector unit.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Importance streams of the vector unit: ATT_IMP token sums, IMP_HEAD
+  // head sums. ATT_FLAG results and the loaded table regions go to the
+  // attention sequencer.
+  wire                                 imp_tok_valid;
   wire                                 imp_tok_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [$clog2(MAX_TOKENS / 2)-1:0]    imp_tok_pair;
+  wire [                        1:0]   imp_tok_mask;
+  wire [                       63:0]   imp_tok_data;
+  wire                                 att_flag_valid;
+  wire [MAX_HEADS-1:0]                 att_flag;
+  wire [`NH_FTAB_REGIONS-1:0]          vec_ftab_loaded;
   wire                                 imp_head_valid;
   wire                                 imp_head_ready;
   wire [((MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1)-1:0] imp_head_index;
@@ -1173,7 +1179,8 @@ module nh_npu_top #(
       .VEC_LANES   (VEC_LANES),
       .SPAD_KB     (SPAD_KB),
       .VEC_SP_LANES(VEC_SP_LANES),
-      .MAX_HEADS   (MAX_HEADS)
+      .MAX_HEADS   (MAX_HEADS),
+      .MAX_TOKENS  (MAX_TOKENS)
   ) u_vector (
       .clk             (clk),
       .rst             (rst),
@@ -1237,6 +1244,14 @@ module nh_npu_top #(
       .imp_head_ready  (imp_head_ready),
       .imp_head_index  (imp_head_index),
       .imp_head_data   (imp_head_data),
+      .imp_tok_valid   (imp_tok_valid),
+      .imp_tok_ready   (imp_tok_ready),
+      .imp_tok_pair    (imp_tok_pair),
+      .imp_tok_mask    (imp_tok_mask),
+      .imp_tok_data    (imp_tok_data),
+      .att_flag_valid  (att_flag_valid),
+      .att_flag        (att_flag),
+      .ftab_loaded     (vec_ftab_loaded),
       .flt_valid       (flt_valid[FP_VECTOR]),
       .flt_src         (flt_src[FP_VECTOR*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job         (flt_job[FP_VECTOR*8+:8]),
@@ -1276,11 +1291,11 @@ module nh_npu_top #(
       .sel_rsp_valid (selc_rsp_valid),
       .sel_rsp_rdata (sel_rsp_rdata),
       .sel_rsp_poison(sel_rsp_poison),
-      .imp_tok_valid (1'b0),
+      .imp_tok_valid (imp_tok_valid),
       .imp_tok_ready (imp_tok_ready),
-      .imp_tok_pair  ({$clog2(MAX_TOKENS / 2) {1'b0}}),
-      .imp_tok_mask  (2'b00),
-      .imp_tok_data  (64'd0),
+      .imp_tok_pair  (imp_tok_pair),
+      .imp_tok_mask  (imp_tok_mask),
+      .imp_tok_data  (imp_tok_data),
       .imp_head_valid(imp_head_valid),
       .imp_head_ready(imp_head_ready),
       .imp_head_index(imp_head_index),
@@ -1390,10 +1405,9 @@ module nh_npu_top #(
       .flt_src       (flt_src[FP_ATTN*`NH_FLT_W+:`NH_FLT_W]),
       .flt_job       (flt_job[FP_ATTN*8+:8]),
       .flt_info      (flt_info[FP_ATTN*`NH_FLT_INFO_W+:`NH_FLT_INFO_W]),
-      // The vector unit has no attention port in this release.
-      .att_flag_valid(1'b0),
-      .att_flag      ({MAX_HEADS{1'b0}}),
-      .ftab_loaded   ({`NH_FTAB_REGIONS{1'b0}}),
+      .att_flag_valid(att_flag_valid),
+      .att_flag      (att_flag),
+      .ftab_loaded   (vec_ftab_loaded),
       .imp_cleared   (imp_cleared),
       .imp_layer_done(imp_layer_done),
       .kl_base       (kl_base),

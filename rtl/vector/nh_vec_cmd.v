@@ -22,7 +22,9 @@ module nh_vec_cmd #(
     parameter integer TAG_W   = 4,
     // Stage registers of the vector pipeline (stage 6 is the output slot)
     parameter integer STAGES  = 5,
-    parameter integer WADDR_W = 16
+    parameter integer WADDR_W = 16,
+    // Rows of the attention VEC operations: 1 to MAX_HEADS
+    parameter integer MAX_HEADS = 16
 ) (
     input wire clk,
     input wire rst,
@@ -130,6 +132,9 @@ module nh_vec_cmd #(
       `NH_VOP_GELU, `NH_VOP_SILU, `NH_VOP_SOFTMAX: vop_need = 4'b0011;
       `NH_VOP_RECIP: vop_need = 4'b0010;
       `NH_VOP_RSQRT, `NH_VOP_LAYERNORM: vop_need = 4'b1100;
+      `NH_VOP_ATT_P1: vop_need = 4'b0001;
+      `NH_VOP_ATT_FLAG: ;
+      `NH_VOP_ATT_P2, `NH_VOP_ATT_IMP: vop_need = 4'b0011;
       default: vop_known = 1'b0;
     endcase
   end
@@ -145,6 +150,7 @@ module nh_vec_cmd #(
       `NH_VOP_SILU, `NH_VOP_GELU: vop_built = 1'b1;
       `NH_VOP_RMAX, `NH_VOP_RSUM: vop_built = 1'b1;
       `NH_VOP_SOFTMAX, `NH_VOP_LAYERNORM: vop_built = 1'b1;
+      `NH_VOP_ATT_P1, `NH_VOP_ATT_FLAG, `NH_VOP_ATT_P2, `NH_VOP_ATT_IMP: vop_built = 1'b1;
       default: vop_built = 1'b0;
     endcase
   end
@@ -159,8 +165,50 @@ module nh_vec_cmd #(
       (|w_as) || (|w_cs) || ((b_mode == `NH_VB_TENSOR) && (|w_bs));
   wire vec_rsvd_bad = (|w2[31:`NH_VEC_CTRL_RSVD_LSB]) || (|q_rsvd);
   wire vec_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_COLS] == 16'd0);
-  wire vec_err = !vop_known || vec_rsvd_bad || vec_size_bad || vec_b_bad || vec_pcol_bad ||
+  // Attention VEC operations (attention sequencer page, "VEC
+  // sub-operations"): w2 holds only OP, the formats, B_MODE and ATT_INIT
+  // (ATT_P1) or ATT_KLIST (ATT_IMP); ROWS 1 to MAX_HEADS; w13 bits 31:16,
+  // w12, w14 and w15 zero; every address a multiple of 8.
+  localparam [31:0] ATT_W2_FIXED = 32'hFFF9_C000;
+  localparam [15:0] MAXH16 = MAX_HEADS[15:0];
+  wire is_att = (vop == `NH_VOP_ATT_P1) || (vop == `NH_VOP_ATT_FLAG) ||
+      (vop == `NH_VOP_ATT_P2) || (vop == `NH_VOP_ATT_IMP);
+  wire [1:0] b_fmt = w2[`NH_VEC_B_FMT];
+  wire [31:0] att_w2_ok = ((vop == `NH_VOP_ATT_P1) ? 32'h0040_0000 : 32'd0) |
+      ((vop == `NH_VOP_ATT_IMP) ? 32'h0080_0000 : 32'd0);
+  wire att_w2_bad = |(w2 & ATT_W2_FIXED & ~att_w2_ok);
+  wire att_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_ROWS] > MAXH16) ||
+      (w3[`NH_VEC_COLS] == 16'd0);
+  wire att_words_bad = (|cmd_desc[13*32+16+:16]) || (|cmd_desc[12*32+:32]) ||
+      (|cmd_desc[14*32+:32]) || (|cmd_desc[15*32+:32]);
+  wire att_p1b = (vop == `NH_VOP_ATT_P1) && (b_mode == `NH_VB_TENSOR);
+  reg att_fmt_bad;
+
+  always @* begin
+    att_fmt_bad = 1'b0;
+    if (vop == `NH_VOP_ATT_FLAG) begin
+      att_fmt_bad = (w3[`NH_VEC_COLS] != 16'd1) || (a_fmt != 2'd0) || (b_fmt != 2'd0) ||
+          (out_fmt != 2'd0) || (b_mode != 2'd0);
+    end else begin
+      att_fmt_bad = (a_fmt != `NH_VF_INT32) || (|w_as);
+      if (att_p1b) begin
+        att_fmt_bad = att_fmt_bad || (b_fmt != `NH_VF_INT32) || (out_fmt != `NH_VF_INT32) ||
+            (|w_bs) || (|w_cs);
+      end else if ((b_mode != 2'd0) || (b_fmt != 2'd0)) begin
+        att_fmt_bad = 1'b1;
+      end else if (vop == `NH_VOP_ATT_P2) begin
+        att_fmt_bad = att_fmt_bad || (out_fmt != `NH_VF_INT8) || (|w_cs);
+      end else begin
+        att_fmt_bad = att_fmt_bad || (out_fmt != 2'd0);
+      end
+    end
+  end
+
+  wire att_err = att_w2_bad || att_size_bad || att_words_bad || att_fmt_bad || (|w_a) ||
+      (|w_b) || (|w_c) || (|w_p) || kl_bad;
+  wire gen_err = !vop_known || vec_rsvd_bad || vec_size_bad || vec_b_bad || vec_pcol_bad ||
       vec_rq_bad || vec_align_bad || kl_bad;
+  wire vec_err = is_att ? att_err : gen_err;
   wire [NREG-1:0] vec_missing = vop_need & ~ftab_loaded;
 
   wire [NREG-1:0] ftl_regions = w2[`NH_FTL_REGIONS];

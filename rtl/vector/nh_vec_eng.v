@@ -177,7 +177,10 @@ module nh_vec_eng #(
   wire d_row = (d_op == `NH_VOP_SOFTMAX) || (d_op == `NH_VOP_LAYERNORM);
   // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
   // to FP32 without the clip
-  wire d_pass = ((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en;
+  // ATT_P1 items (nh_vec_att) store raw 32-bit words the same way.
+  wire d_att_p1 = d_op == `NH_VOP_ATT_P1;
+  wire d_pass = (((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en) ||
+      d_att_p1;
 
   reg [7:0] op_reg;
   reg [1:0] a_fmt_reg;
@@ -275,7 +278,7 @@ module nh_vec_eng #(
       k_rmax <= d_op == `NH_VOP_RMAX;
       k_pass <= d_pass;
       k_rq <= d_rq;
-      k_fmt <= d_out_fmt;
+      k_fmt <= d_att_p1 ? `NH_VF_FP32 : d_out_fmt;
       k_zp <= d_zp8;
       k_thr_hi <= d_inv ? THR_MIN : {d_hi_diff, 1'b1};
       k_thr_lo <= {d_lo_diff, 1'b1};

@@ -28,6 +28,8 @@ module nh_vector #(
     parameter integer VEC_SP_LANES = 4,
     // Entries of the head importance table (head index width HI_W)
     parameter integer MAX_HEADS    = 16,
+    // Entries of the token importance table (pair index width TI_W)
+    parameter integer MAX_TOKENS   = 4096,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer BADDR_W      = WADDR_W + 3,
@@ -36,7 +38,8 @@ module nh_vector #(
     parameter integer ROW0_W       = (ARRAY_ROWS > 1) ? $clog2(ARRAY_ROWS) : 1,
     parameter integer L            = VEC_SP_LANES,
     parameter integer TAG_W        = 4,
-    parameter integer HI_W         = (MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1
+    parameter integer HI_W         = (MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1,
+    parameter integer TI_W         = $clog2(MAX_TOKENS / 2)
 ) (
     input wire clk,
     input wire rst,
@@ -113,6 +116,16 @@ module nh_vector #(
     input wire imp_head_ready,
     output wire [HI_W-1:0] imp_head_index,
     output wire [31:0] imp_head_data,
+    // Token importance stream (ATT_IMP) to the importance tables
+    output wire imp_tok_valid,
+    input wire imp_tok_ready,
+    output wire [TI_W-1:0] imp_tok_pair,
+    output wire [1:0] imp_tok_mask,
+    output wire [63:0] imp_tok_data,
+    // Attention sequencer: ATT_FLAG result and the loaded table regions
+    output wire att_flag_valid,
+    output wire [MAX_HEADS-1:0] att_flag,
+    output wire [`NH_FTAB_REGIONS-1:0] ftab_loaded,
     // Fault event port
     output wire flt_valid,
     output wire [`NH_FLT_W-1:0] flt_src,
@@ -667,7 +680,6 @@ module nh_vector #(
   // VECTOR command port and fault event port
   // -------------------------------------------------------------------------
   wire vcmd_active;
-  wire [`NH_FTAB_REGIONS-1:0] ftab_loaded;
   wire ld_start;
   wire [`NH_FTAB_REGIONS-1:0] ld_regions;
   wire [WADDR_W-1:0] ld_word;
@@ -701,7 +713,8 @@ module nh_vector #(
   nh_vec_cmd #(
       .TAG_W  (TAG_W),
       .STAGES (TOK_STAGES),
-      .WADDR_W(WADDR_W)
+      .WADDR_W(WADDR_W),
+      .MAX_HEADS(MAX_HEADS)
   ) u_cmd (
       .clk         (clk),
       .rst         (rst),
@@ -809,6 +822,28 @@ module nh_vector #(
   wire [31:0] k_clip_hi;
   wire k_clip_inv;
 
+  // The stream engine's outputs that nh_vec_att's replace while it runs
+  wire e_eng_active;
+  wire [L-1:0] e_ord_valid;
+  wire [L*WADDR_W-1:0] e_ord_addr;
+  wire [L-1:0] e_rsp_due;
+  wire e_it_valid;
+  wire [VEC_LANES*32-1:0] e_it_x;
+  wire [VEC_LANES*32-1:0] e_it_m;
+  wire [VEC_LANES*32-1:0] e_it_a;
+  wire [RPV*WADDR_W-1:0] e_it_row_word;
+  wire [RPV-1:0] e_it_row_en;
+  wire [RPV*COLS_W-1:0] e_it_cols;
+  wire e_it_c_half;
+  wire e_it_cpl;
+  wire [`NH_ST_W-1:0] e_it_status;
+  wire [`NH_FTAB_REGIONS-1:0] e_ws_regions;
+  wire e_ws_req;
+  wire e_row_valid;
+  wire [`NH_FNU_FN_W-1:0] e_row_fn;
+  wire [31:0] e_row_x;
+  wire [`NH_FLT_INFO_W-1:0] e_pois_info;
+
   nh_vec_eng #(
       .ARRAY_COLS  (ARRAY_COLS),
       .VEC_LANES   (VEC_LANES),
@@ -820,34 +855,34 @@ module nh_vector #(
       .abort_req     (abort_req),
       .cmd_desc      (cmd_desc),
       .eng_load      (veng_load),
-      .eng_start     (veng_start),
-      .eng_active    (eng_active),
-      .ord_valid     (ord_valid),
-      .ord_addr      (ord_addr),
-      .ord_take      (ord_take),
-      .ord_grant     (ord_grant),
+      .eng_start     (veng_start && !k_att),
+      .eng_active    (e_eng_active),
+      .ord_valid     (e_ord_valid),
+      .ord_addr      (e_ord_addr),
+      .ord_take      (ord_take & {L{!k_att}}),
+      .ord_grant     (ord_grant & {L{!k_att}}),
       .vec_rsp_valid (vec_rsp_valid),
       .vec_rsp_rdata (vec_rsp_rdata),
       .vec_rsp_poison(vec_rsp_poison),
-      .rsp_due       (eng_rsp_due),
-      .it_valid      (it_valid),
-      .it_take       (vinj),
-      .it_x          (it_x),
-      .it_m          (it_m),
-      .it_a          (it_a),
+      .rsp_due       (e_rsp_due),
+      .it_valid      (e_it_valid),
+      .it_take       (vinj && !k_att),
+      .it_x          (e_it_x),
+      .it_m          (e_it_m),
+      .it_a          (e_it_a),
       .it_shift      (it_shift),
-      .it_row_word   (it_row_word),
-      .it_row_en     (it_row_en),
-      .it_cols       (it_cols),
-      .it_c_half     (it_c_half),
+      .it_row_word   (e_it_row_word),
+      .it_row_en     (e_it_row_en),
+      .it_cols       (e_it_cols),
+      .it_c_half     (e_it_c_half),
       .it_boff       (it_boff),
       .it_tcnt       (it_tcnt),
       .t_koff        (t_koff),
-      .it_cpl        (it_cpl),
-      .it_status     (it_status),
+      .it_cpl        (e_it_cpl),
+      .it_status     (e_it_status),
       .it_p1         (it_p1),
-      .ws_regions    (ws_regions),
-      .ws_req        (ws_req),
+      .ws_regions    (e_ws_regions),
+      .ws_req        (e_ws_req),
       .ws_ready      (ws_ready),
       .fn_busy       (fn_busy),
       .k_vf          (k_vf),
@@ -880,14 +915,125 @@ module nh_vector #(
       .pr_tcnt       (pr_tcnt),
       .pr_last       (pr_last),
       .pr_max        (pr_max),
-      .row_valid     (fnu_row_valid),
-      .row_ready     (fnu_row_ready),
-      .row_fn        (fnu_row_fn),
-      .row_x         (fnu_row_x),
-      .row_out_valid (fnu_row_out_valid),
+      .row_valid     (e_row_valid),
+      .row_ready     (fnu_row_ready && !k_att),
+      .row_fn        (e_row_fn),
+      .row_x         (e_row_x),
+      .row_out_valid (fnu_row_out_valid && !k_att),
       .row_out_y     (fnu_row_out_y),
-      .pois_info     (veng_pois_info)
+      .pois_info     (e_pois_info)
   );
+
+  // -------------------------------------------------------------------------
+  // Attention VEC operations (nh_vec_att): ATT_P1, ATT_FLAG, ATT_P2,
+  // ATT_IMP. While one is loaded (k_att) its items, reads, working-set
+  // request, row-path requests and poison address replace the stream
+  // engine's, which is not started; the lane path of nh_vec_fnu takes its
+  // vectors (no function item is in the pipeline then).
+  // -------------------------------------------------------------------------
+  wire k_att;
+  wire a_eng_active;
+  wire [L-1:0] a_ord_valid;
+  wire [L*WADDR_W-1:0] a_ord_addr;
+  wire [L-1:0] a_rsp_due;
+  wire a_it_valid;
+  wire [VEC_LANES*32-1:0] a_it_x;
+  wire [31:0] a_it_m;
+  wire [RPV*WADDR_W-1:0] a_it_row_word;
+  wire [RPV-1:0] a_it_row_en;
+  wire [RPV*COLS_W-1:0] a_it_cols;
+  wire a_it_c_half;
+  wire a_it_cpl;
+  wire [`NH_ST_W-1:0] a_it_status;
+  wire a_ws_req;
+  wire [`NH_FTAB_REGIONS-1:0] a_ws_regions;
+  wire a_fn_valid;
+  wire [VEC_LANES*32-1:0] a_fn_x;
+  wire a_row_valid;
+  wire [`NH_FNU_FN_W-1:0] a_row_fn;
+  wire [31:0] a_row_x;
+  wire [`NH_FLT_INFO_W-1:0] a_pois_info;
+
+  nh_vec_att #(
+      .ARRAY_ROWS  (ARRAY_ROWS),
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .MAX_HEADS   (MAX_HEADS),
+      .TI_W        (TI_W)
+  ) u_att (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .cmd_desc      (cmd_desc),
+      .eng_load      (veng_load),
+      .eng_start     (veng_start),
+      .k_att         (k_att),
+      .eng_active    (a_eng_active),
+      .ord_valid     (a_ord_valid),
+      .ord_addr      (a_ord_addr),
+      .ord_take      (ord_take & {L{k_att}}),
+      .ord_grant     (ord_grant & {L{k_att}}),
+      .vec_rsp_valid (vec_rsp_valid),
+      .vec_rsp_rdata (vec_rsp_rdata),
+      .vec_rsp_poison(vec_rsp_poison),
+      .rsp_due       (a_rsp_due),
+      .it_valid      (a_it_valid),
+      .it_take       (vinj && k_att),
+      .it_x          (a_it_x),
+      .it_m          (a_it_m),
+      .it_row_word   (a_it_row_word),
+      .it_row_en     (a_it_row_en),
+      .it_cols       (a_it_cols),
+      .it_c_half     (a_it_c_half),
+      .it_cpl        (a_it_cpl),
+      .it_status     (a_it_status),
+      .ws_req        (a_ws_req),
+      .ws_regions    (a_ws_regions),
+      .ws_ready      (ws_ready),
+      .fn_valid      (a_fn_valid),
+      .fn_x          (a_fn_x),
+      .fn_y          (fnu_y),
+      .row_valid     (a_row_valid),
+      .row_ready     (fnu_row_ready && k_att),
+      .row_fn        (a_row_fn),
+      .row_x         (a_row_x),
+      .row_out_valid (fnu_row_out_valid && k_att),
+      .row_out_y     (fnu_row_out_y),
+      .att_flag_valid(att_flag_valid),
+      .att_flag      (att_flag),
+      .imp_tok_valid (imp_tok_valid),
+      .imp_tok_ready (imp_tok_ready),
+      .imp_tok_pair  (imp_tok_pair),
+      .imp_tok_mask  (imp_tok_mask),
+      .imp_tok_data  (imp_tok_data),
+      .pois_info     (a_pois_info)
+  );
+
+  // Selects between the stream engine and nh_vec_att (k_att changes only
+  // when a VEC is loaded, after the previous one completed)
+  assign eng_active = e_eng_active || a_eng_active;
+  assign ord_valid = k_att ? a_ord_valid : e_ord_valid;
+  assign ord_addr = k_att ? a_ord_addr : e_ord_addr;
+  assign eng_rsp_due = e_rsp_due | a_rsp_due;
+  assign it_valid = k_att ? a_it_valid : e_it_valid;
+  assign it_x = k_att ? a_it_x : e_it_x;
+  assign it_m = k_att ? {VEC_LANES{a_it_m}} : e_it_m;
+  assign it_a = k_att ? {VEC_LANES{32'h8000_0000}} : e_it_a;
+  assign it_row_word = k_att ? a_it_row_word : e_it_row_word;
+  assign it_row_en = k_att ? a_it_row_en : e_it_row_en;
+  assign it_cols = k_att ? a_it_cols : e_it_cols;
+  assign it_c_half = k_att ? a_it_c_half : e_it_c_half;
+  assign it_cpl = k_att ? a_it_cpl : e_it_cpl;
+  assign it_status = k_att ? a_it_status : e_it_status;
+  assign ws_req = e_ws_req || a_ws_req;
+  assign ws_regions = k_att ? a_ws_regions : e_ws_regions;
+  assign fnu_row_valid = k_att ? a_row_valid : e_row_valid;
+  assign fnu_row_fn = k_att ? a_row_fn : e_row_fn;
+  assign fnu_row_x = k_att ? a_row_x : e_row_x;
+  assign veng_pois_info = k_att ? a_pois_info : e_pois_info;
+
 
   // -------------------------------------------------------------------------
   // Function table and its load engine (image reads on scratchpad lane 0)
@@ -1383,9 +1529,9 @@ module nh_vector #(
   ) u_fnu (
       .clk          (clk),
       .rst          (rst),
-      .in_valid     (fnu_in),
-      .in_fn        (fn8),
-      .in_x         (lane_vf),
+      .in_valid     (fnu_in || a_fn_valid),
+      .in_fn        (k_att ? `NH_FNU_EXP : fn8),
+      .in_x         (k_att ? a_fn_x : lane_vf),
       .out_valid    (fnu_out_valid),
       .out_y        (fnu_y),
       .row_valid    (fnu_row_valid),

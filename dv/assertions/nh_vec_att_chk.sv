@@ -1,0 +1,119 @@
+// nh_vec_att_chk: checker of the attention VEC operations (nh_vec_att).
+// Token beats are held until accepted and never empty; ATT_FLAG's result
+// pulses once per command, before its completion item; items are held
+// until taken; the two A readers are started only when free and in turn;
+// the chunk and item credits stay within their FIFOs; IMP vectors of one
+// partial index enter at least five cycles apart.
+module nh_vec_att_chk #(
+    parameter integer TI_W   = 11,
+    parameter integer CAP    = 8,
+    parameter integer IDEPTH = 16,
+    parameter integer GI_W   = 3,
+    parameter integer CIF_W  = 4,
+    parameter integer ICNT_W = 6
+) (
+    input logic clk,
+    input logic rst,
+    input logic abort_req,
+    input logic imp_tok_valid,
+    input logic imp_tok_ready,
+    input logic [TI_W-1:0] imp_tok_pair,
+    input logic [1:0] imp_tok_mask,
+    input logic [63:0] imp_tok_data,
+    input logic att_flag_valid,
+    input logic op_flag,
+    input logic cpl_push,
+    input logic it_valid,
+    input logic it_take,
+    input logic it_cpl,
+    input logic [1:0] s_start,
+    input logic [1:0] a_busy,
+    input logic [CIF_W-1:0] cif,
+    input logic [ICNT_W-1:0] iocc,
+    input logic adm,
+    input logic op_imp,
+    input logic [GI_W-1:0] gi
+);
+
+  logic rst_seen;
+  initial rst_seen = 1'b0;
+  logic [1:0] rst_seen_hist;
+
+  initial begin
+    rst_seen_hist = 2'b00;
+  end
+
+  always @(posedge clk) begin
+    rst_seen_hist <= {rst_seen_hist[0], rst};
+    if (rst && (rst_seen_hist == 2'b11)) begin
+      rst_seen <= 1'b1;
+    end
+  end
+
+  // ATT_FLAG pulses seen since the last completion item
+  logic flag_seen;
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      flag_seen <= 1'b0;
+    end else if (cpl_push) begin
+      flag_seen <= 1'b0;
+    end else if (att_flag_valid) begin
+      flag_seen <= 1'b1;
+    end
+  end
+
+  // Partial indices of the IMP vectors admitted in the last four cycles
+  logic [GI_W:0] gi_hist[1:4];
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      for (int i = 1; i <= 4; i++) gi_hist[i] <= '0;
+    end else begin
+      gi_hist[1] <= {adm && op_imp, gi};
+      for (int i = 2; i <= 4; i++) gi_hist[i] <= gi_hist[i-1];
+    end
+  end
+  logic gi_recent;
+  always_comb begin
+    gi_recent = 1'b0;
+    for (int i = 1; i <= 4; i++) begin
+      if (gi_hist[i][GI_W] && (gi_hist[i][GI_W-1:0] == gi)) gi_recent = 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !rst_seen);
+  // Token beats: held with their contents until accepted; a mask bit set
+  a_tok_stable :
+  assert property (imp_tok_valid && !imp_tok_ready && !abort_req |=> imp_tok_valid &&
+                   $stable(imp_tok_pair) && $stable(imp_tok_mask) && $stable(imp_tok_data));
+  a_tok_mask :
+  assert property (imp_tok_valid |-> imp_tok_mask != 2'b00);
+  // One ATT_FLAG pulse per ATT_FLAG command, before its completion item
+  a_flag_once :
+  assert property (att_flag_valid |-> !flag_seen && op_flag);
+  a_flag_before_cpl :
+  assert property (cpl_push && op_flag && !abort_req |-> flag_seen || att_flag_valid);
+  // Items are held until taken
+  a_item_held :
+  assert property (it_valid && !it_take && !abort_req |=> it_valid);
+  // A reader is started only when its previous walk was read out
+  a_start_free0 :
+  assert property (s_start[0] |-> !a_busy[0]);
+  a_start_free1 :
+  assert property (s_start[1] |-> !a_busy[1]);
+  a_start_one :
+  assert property (!(s_start[0] && s_start[1]));
+  // Credits: chunks in flight and items reserved within their FIFOs
+  a_cif :
+  assert property (cif <= CAP);
+  a_iocc :
+  assert property (iocc <= IDEPTH);
+  // IMP: a partial index enters again only after five cycles
+  a_imp_spacing :
+  assert property (adm && op_imp |-> !gi_recent);
+  // A completion item comes only when no other item is waiting
+  a_cpl_last :
+  assert property (cpl_push |-> !it_valid || it_take);
+
+endmodule

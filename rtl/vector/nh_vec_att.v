@@ -1,0 +1,1210 @@
+// nh_vec_att: the attention sequencer's VEC operations ATT_P1, ATT_FLAG,
+// ATT_P2 and ATT_IMP (attention sequencer page, "VEC sub-operations").
+// Function: at the start, one cycle per row, the row bases of A, B and C
+// and the first and last row taking part (ROW_MASK); the state words (m, l)
+// of the rows taking part are read on scratchpad lane 0 (not for ATT_P1
+// with ATT_INIT). ATT_FLAG compares l with L_THR and completes. ATT_P2 and
+// ATT_IMP take recip(l) of every row on the row path first. Then one walk
+// per row taking part (ATT_IMP: per group of GRP vectors and row, walked
+// column-block-major so that the per-position sums of one group interleave)
+// through two A readers in turn (nh_vec_src and nh_vec_unpack, so that a
+// walk starts while the other is read) and one B reader (ATT_P1 low-plane
+// scores, ATT_IMP keep list). Each A vector (a + b with B_MODE 1) enters
+// nh_vec_att_dp; row scalars are nh_vec_att_scl's. Results leave as VEC
+// items of the pipeline: ATT_P1 stores a + b (raw INT32 words) and each
+// row's state after its last chunk, ATT_P2 its P vectors (the pipeline
+// forms fl(P * 255) and the u8), ATT_IMP's sums go out as token beats
+// (nh_vec_att_tok); the last item (no row) completes the command.
+// Handshakes: it_valid/it_take (the owner takes an item against slot
+// credits); ord_valid/ord_take/ord_grant per lane; imp_tok_valid/ready.
+// Latency: start to first A read about ROWS + 2 cycles (+ state reads).
+// Abort: every walk, FIFO and counter clears in the first cycle; active
+// stays high while reads or row results are due.
+`include "nh_defs.vh"
+
+module nh_vec_att #(
+    parameter integer ARRAY_ROWS   = 32,
+    parameter integer ARRAY_COLS   = 16,
+    parameter integer VEC_LANES    = 32,
+    parameter integer SPAD_KB      = 512,
+    parameter integer VEC_SP_LANES = 4,
+    parameter integer MAX_HEADS    = 16,
+    parameter integer TI_W         = 11,
+    // Derived widths (checked at elaboration; not to be overridden)
+    parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
+    parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
+    parameter integer L            = VEC_SP_LANES,
+    parameter integer RPV          = VEC_LANES / ARRAY_COLS
+) (
+    input wire clk,
+    input wire rst,
+    input wire abort_req,
+    // Command: descriptor sampled at eng_load, run from eng_start
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`NH_DESC_W-1:0] cmd_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire eng_load,
+    input wire eng_start,
+    // An attention VEC is loaded (the item selects), and work or reads due
+    output reg k_att,
+    output wire eng_active,
+    // Operand read requests into the store's request registers, per lane
+    output wire [L-1:0] ord_valid,
+    output wire [L*WADDR_W-1:0] ord_addr,
+    input wire [L-1:0] ord_take,
+    input wire [L-1:0] ord_grant,
+    input wire [L-1:0] vec_rsp_valid,
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_poison,
+    output wire [L-1:0] rsp_due,
+    // Items (row-major store; m and a constant per operation)
+    output wire it_valid,
+    input wire it_take,
+    output wire [VEC_LANES*32-1:0] it_x,
+    output wire [31:0] it_m,
+    output wire [RPV*WADDR_W-1:0] it_row_word,
+    output wire [RPV-1:0] it_row_en,
+    output wire [RPV*COLS_W-1:0] it_cols,
+    output wire it_c_half,
+    output wire it_cpl,
+    output wire [`NH_ST_W-1:0] it_status,
+    // Function evaluation unit: working set, lane path, row path
+    output wire ws_req,
+    output wire [`NH_FTAB_REGIONS-1:0] ws_regions,
+    input wire ws_ready,
+    output wire fn_valid,
+    output wire [VEC_LANES*32-1:0] fn_x,
+    input wire [VEC_LANES*32-1:0] fn_y,
+    output wire row_valid,
+    input wire row_ready,
+    output wire [`NH_FNU_FN_W-1:0] row_fn,
+    output wire [31:0] row_x,
+    input wire row_out_valid,
+    input wire [31:0] row_out_y,
+    // ATT_FLAG result (pulse before the completion)
+    output reg att_flag_valid,
+    output reg [MAX_HEADS-1:0] att_flag,
+    // Token importance stream (ATT_IMP)
+    output wire imp_tok_valid,
+    input wire imp_tok_ready,
+    output wire [TI_W-1:0] imp_tok_pair,
+    output wire [1:0] imp_tok_mask,
+    output wire [63:0] imp_tok_data,
+    // Byte address of the first poisoned word (with a POISON completion)
+    output wire [`NH_FLT_INFO_W-1:0] pois_info
+);
+
+  localparam integer VL = VEC_LANES;
+  localparam integer AC = ARRAY_COLS;
+  localparam integer WORD_W = `NH_SPAD_WORD_W;
+  localparam integer NR = MAX_HEADS;
+  localparam integer RW = (NR > 1) ? $clog2(NR) : 1;
+  localparam integer GRP = 8;
+  localparam integer GI_W = 3;
+  localparam integer CAP = 8;
+  localparam integer IDEPTH = 16;
+  localparam integer RDEPTH = 8;
+  localparam integer CW = $clog2(VL + 1);
+  localparam integer TAG_W = RW + 1 + CW + 1 + 1 + 16;
+  localparam integer DL = `NH_SPAD_RD_LAT;
+  localparam integer ICNT_W = $clog2(IDEPTH + 1) + 1;
+  localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
+  localparam [31:0] FP_NINF = 32'hFF80_0000;
+  localparam [31:0] FP_ONE = 32'h3F80_0000;
+  localparam [31:0] FP_255 = 32'h437F_0000;
+  localparam [15:0] VL16 = VL[15:0];
+  localparam [CW-1:0] VL_CW = VL[CW-1:0];
+
+  generate
+    if (VEC_LANES != ARRAY_ROWS || L != VEC_SP_LANES || WADDR_W != WADDR_EXP ||
+        RPV * ARRAY_COLS != VEC_LANES || NR < 1 || NR > 32 || TI_W > 15 ||
+        WADDR_W + 3 > `NH_FLT_INFO_W) begin : g_param_check
+      // One numeric chunk of ATT_P1 (R = ARRAY_ROWS positions) is one lane vector
+      $fatal(1, "nh_vec_att: VEC_LANES must equal ARRAY_ROWS; illegal lane parameters");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Command fields
+  // -------------------------------------------------------------------------
+  // Fields checked by nh_vec_cmd
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] w2 = cmd_desc[2*32+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] w3 = cmd_desc[3*32+:32];
+  wire [7:0] d_op = w2[`NH_VEC_OP];
+  wire d_att = (d_op[7:2] == 6'b001000);
+  reg [1:0] op_reg;
+  reg [15:0] rows_reg;
+  reg [15:0] cols_reg;
+  reg [WADDR_W-1:0] a_word_reg;
+  reg [WADDR_W-1:0] a_str_reg;
+  reg [WADDR_W-1:0] b_word_reg;
+  reg [WADDR_W-1:0] b_str_reg;
+  reg [WADDR_W-1:0] c_word_reg;
+  reg [WADDR_W-1:0] c_str_reg;
+  reg [WADDR_W-1:0] p_word_reg;
+  reg [31:0] scale_reg;
+  reg [15:0] mask_reg;
+  reg init_reg;
+  reg klist_reg;
+  reg withb_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      k_att <= 1'b0;
+    end else if (eng_load) begin
+      k_att <= d_att;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_load) begin
+      op_reg <= d_op[1:0];
+      rows_reg <= w3[`NH_VEC_ROWS];
+      cols_reg <= w3[`NH_VEC_COLS];
+      a_word_reg <= cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W];
+      a_str_reg <= cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W];
+      b_word_reg <= cmd_desc[`NH_VEC_B_ADDR_WORD*32+3+:WADDR_W];
+      b_str_reg <= cmd_desc[`NH_VEC_B_STRIDE_WORD*32+3+:WADDR_W];
+      c_word_reg <= cmd_desc[`NH_VEC_C_ADDR_WORD*32+3+:WADDR_W];
+      c_str_reg <= cmd_desc[`NH_VEC_C_STRIDE_WORD*32+3+:WADDR_W];
+      p_word_reg <= cmd_desc[`NH_VEC_P_ADDR_WORD*32+3+:WADDR_W];
+      scale_reg <= cmd_desc[`NH_VEC_SCALE_WORD*32+:32];
+      mask_reg <= cmd_desc[13*32+:16];
+      init_reg <= w2[22];
+      klist_reg <= w2[23];
+      withb_reg <= w2[`NH_VEC_B_MODE] == `NH_VB_TENSOR;
+    end
+  end
+
+  wire op_p1 = op_reg == 2'd0;
+  wire op_flag = op_reg == 2'd1;
+  wire op_p2 = op_reg == 2'd2;
+  wire op_imp = op_reg == 2'd3;
+
+  // -------------------------------------------------------------------------
+  // Phases
+  // -------------------------------------------------------------------------
+  localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_BASE = 3'd1;
+  localparam [2:0] PH_STATE = 3'd2;
+  localparam [2:0] PH_RCP = 3'd3;
+  localparam [2:0] PH_MAIN = 3'd4;
+  localparam [2:0] PH_END = 3'd5;
+  localparam [2:0] PH_CPL = 3'd6;
+  reg [2:0] ph_reg;
+  reg [2:0] ph_next;
+  reg pois_reg;
+  reg [WADDR_W-1:0] pois_word_reg;
+  wire pois_hit;
+  wire [WADDR_W-1:0] pois_hit_word;
+
+  // Row counter of the start phases
+  reg [15:0] r_reg;
+  wire [RW-1:0] r_i = r_reg[RW-1:0];
+  wire r_tp = (r_reg >= 16'd16) || mask_reg[r_reg[3:0]];
+  wire r_end = r_reg == rows_reg - 16'd1;
+
+  // Row bases and taking-part bits, first and last row taking part
+  reg [WADDR_W-1:0] abase_reg[0:NR-1];
+  reg [WADDR_W-1:0] bbase_reg[0:NR-1];
+  reg [WADDR_W-1:0] cbase_reg[0:NR-1];
+  reg [NR-1:0] tp_reg;
+  reg [WADDR_W-1:0] acur_reg;
+  reg [WADDR_W-1:0] bcur_reg;
+  reg [WADDR_W-1:0] ccur_reg;
+  reg [RW-1:0] tp_first_reg;
+  reg [RW-1:0] tp_last_reg;
+  reg tp_any_reg;
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      acur_reg <= a_word_reg;
+      bcur_reg <= b_word_reg;
+      ccur_reg <= c_word_reg;
+    end else if (ph_reg == PH_BASE) begin
+      abase_reg[r_i] <= acur_reg;
+      bbase_reg[r_i] <= bcur_reg;
+      cbase_reg[r_i] <= ccur_reg;
+      acur_reg <= acur_reg + a_str_reg;
+      bcur_reg <= bcur_reg + b_str_reg;
+      ccur_reg <= ccur_reg + c_str_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      tp_reg <= {NR{1'b0}};
+      tp_any_reg <= 1'b0;
+    end else if (ph_reg == PH_BASE) begin
+      tp_reg[r_i] <= r_tp;
+      if (r_tp) begin
+        tp_any_reg <= 1'b1;
+        tp_last_reg <= r_i;
+        if (!tp_any_reg) begin
+          tp_first_reg <= r_i;
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // State reads (lane 0): one per row taking part, responses in order
+  // -------------------------------------------------------------------------
+  reg [31:0] st_m_reg[0:NR-1];
+  reg [31:0] st_l_reg[0:NR-1];
+  reg [31:0] st_r_reg[0:NR-1];
+  reg [DL:1] sdl_v_reg;
+  reg [RW-1:0] sdl_row_reg[1:DL];
+  reg srd_own_reg;
+  reg sissue_done_reg;
+  wire st_offer = (ph_reg == PH_STATE) && !sissue_done_reg && tp_reg[r_i] && !abort_req;
+  wire st_take;
+  wire st_grant = ord_grant[0] && srd_own_reg;
+  wire st_rsp = sdl_v_reg[DL];
+  wire [WORD_W-1:0] st_word = vec_rsp_rdata[0+:WORD_W];
+  wire st_pois = st_rsp && vec_rsp_poison[0];
+  integer q;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      sdl_v_reg <= {DL{1'b0}};
+    end else begin
+      sdl_v_reg <= {sdl_v_reg[DL-1:1], st_grant};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_grant) begin
+      sdl_row_reg[1] <= sgrant_row_reg;
+    end
+    for (q = 2; q <= DL; q = q + 1) begin
+      if (sdl_v_reg[q-1]) begin
+        sdl_row_reg[q] <= sdl_row_reg[q-1];
+      end
+    end
+  end
+
+  // The delay line's first stage takes the row at the take; a read is
+  // granted in the cycle after its take at the earliest and one read is in
+  // the request register at a time, so the row is that of the grant.
+  reg [RW-1:0] sgrant_row_reg;
+  always @(posedge clk) begin
+    if (st_take) begin
+      sgrant_row_reg <= r_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_rsp && !st_pois) begin
+      st_m_reg[sdl_row_reg[DL]] <= st_word[31:0];
+      st_l_reg[sdl_row_reg[DL]] <= st_word[63:32];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Row path requests of ATT_P2 and ATT_IMP: recip(l) of every row
+  // -------------------------------------------------------------------------
+  wire ext_ready;
+  wire rs_valid;
+  wire [31:0] rs_y;
+  reg [15:0] rr_reg;
+  reg rissue_done_reg;
+  wire [RW-1:0] rr_i = rr_reg[RW-1:0];
+  wire ext_valid = (ph_reg == PH_RCP) && !rissue_done_reg;
+  wire ext_take = ext_valid && ext_ready;
+  reg [15:0] rres_row_reg;
+
+  always @(posedge clk) begin
+    if (rs_valid) begin
+      st_r_reg[rres_row_reg[RW-1:0]] <= rs_y;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Readers: A0, A1 (walks in turn) and B, with their vector formers
+  // -------------------------------------------------------------------------
+  localparam integer NS = 3;
+  reg [NS-1:0] s_start;
+  reg [WADDR_W-1:0] s_word[0:NS-1];
+  reg [16:0] s_nwr[0:NS-1];
+  reg [17:0] s_cols[0:NS-1];
+  wire [NS-1:0] s_idle;
+  wire [NS*L-1:0] s_srd_valid;
+  wire [NS*L*WADDR_W-1:0] s_srd_addr;
+  reg [NS*L-1:0] s_srd_take;
+  reg [NS*L-1:0] s_srd_grant;
+  wire [NS*L-1:0] s_due;
+  wire [NS*WADDR_W-1:0] s_pois_word;
+  wire [NS-1:0] u_valid;
+  reg [NS-1:0] u_ready;
+  wire [NS*VL*32-1:0] u_data;
+  wire [NS*VL-1:0] u_en;
+  wire [NS-1:0] u_last;
+  wire [NS-1:0] u_poison;
+  wire [NS*2-1:0] s_sz = {2'd1, 2'd2, 2'd2};
+
+  genvar si;
+  generate
+    for (si = 0; si < NS; si = si + 1) begin : g_walk
+      wire b_valid;
+      wire b_ready;
+      wire [L*WORD_W-1:0] b_data;
+      wire b_row_end;
+      wire b_last;
+      wire b_poison;
+      // Row ends: every walk is one row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [L-1:0] b_lanes;
+      wire ur_end;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      nh_vec_src #(
+          .SPAD_KB     (SPAD_KB),
+          .VEC_SP_LANES(VEC_SP_LANES)
+      ) u_src (
+          .clk           (clk),
+          .rst           (rst),
+          .abort_req     (abort_req),
+          .start         (s_start[si]),
+          .st_word       (s_word[si]),
+          .st_stride     ({WADDR_W{1'b0}}),
+          .st_rows       (16'd1),
+          .st_nwr        (s_nwr[si]),
+          .st_rep        (2'd0),
+          .idle          (s_idle[si]),
+          .srd_valid     (s_srd_valid[si*L+:L]),
+          .srd_addr      (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
+          .srd_take      (s_srd_take[si*L+:L]),
+          .srd_grant     (s_srd_grant[si*L+:L]),
+          .vec_rsp_valid (vec_rsp_valid),
+          .vec_rsp_rdata (vec_rsp_rdata),
+          .vec_rsp_poison(vec_rsp_poison),
+          .rsp_due       (s_due[si*L+:L]),
+          .out_valid     (b_valid),
+          .out_ready     (b_ready),
+          .out_data      (b_data),
+          .out_lanes     (b_lanes),
+          .out_row_end   (b_row_end),
+          .out_last      (b_last),
+          .out_poison    (b_poison),
+          .out_pois_word (s_pois_word[si*WADDR_W+:WADDR_W])
+      );
+
+      nh_vec_unpack #(
+          .VEC_LANES   (VEC_LANES),
+          .VEC_SP_LANES(VEC_SP_LANES)
+      ) u_unpack (
+          .clk        (clk),
+          .rst        (rst),
+          .abort_req  (abort_req),
+          .cfg_load   (s_start[si]),
+          .cfg_sz     (s_sz[si*2+:2]),
+          .cfg_cols   (s_cols[si]),
+          .in_valid   (b_valid),
+          .in_ready   (b_ready),
+          .in_data    (b_data),
+          .in_row_end (b_row_end),
+          .in_last    (b_last),
+          .in_poison  (b_poison),
+          .out_valid  (u_valid[si]),
+          .out_ready  (u_ready[si]),
+          .out_data   (u_data[si*VL*32+:VL*32]),
+          .out_en     (u_en[si*VL+:VL]),
+          .out_row_end(ur_end),
+          .out_last   (u_last[si]),
+          .out_poison (u_poison[si])
+      );
+    end
+  endgenerate
+
+  // Read port per lane: the state read (lane 0, start phase) first, then
+  // the readers in turn; the owner of the request register takes the grant.
+  genvar j;
+  generate
+    for (j = 0; j < L; j = j + 1) begin : g_port
+      reg [1:0] turn_reg;
+      reg [1:0] own_reg;
+      reg [1:0] sel;
+      reg [WADDR_W-1:0] sel_addr;
+      wire [NS-1:0] want = {s_srd_valid[2*L+j], s_srd_valid[L+j], s_srd_valid[j]};
+      wire st_here = (j == 0) && st_offer;
+      integer k;
+
+      always @* begin
+        if (want[turn_reg]) begin
+          sel = turn_reg;
+        end else if (want[(turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1]) begin
+          sel = (turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1;
+        end else begin
+          sel = (turn_reg == 2'd0) ? 2'd2 : turn_reg - 2'd1;
+        end
+      end
+
+      always @* begin
+        case (sel)
+          2'd1: sel_addr = s_srd_addr[L*WADDR_W+j*WADDR_W+:WADDR_W];
+          2'd2: sel_addr = s_srd_addr[2*L*WADDR_W+j*WADDR_W+:WADDR_W];
+          default: sel_addr = s_srd_addr[j*WADDR_W+:WADDR_W];
+        endcase
+      end
+
+      always @* begin
+        for (k = 0; k < NS; k = k + 1) begin
+          s_srd_take[k*L+j] = ord_take[j] && !st_here && (sel == k[1:0]);
+          s_srd_grant[k*L+j] = ord_grant[j] && (own_reg == k[1:0]) &&
+              !((j == 0) && srd_own_reg);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || abort_req) begin
+          turn_reg <= 2'd0;
+        end else if (ord_take[j] && !st_here) begin
+          turn_reg <= (sel == 2'd2) ? 2'd0 : sel + 2'd1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ord_take[j]) begin
+          own_reg <= sel;
+        end
+      end
+
+      assign ord_valid[j] = st_here || (|want);
+      assign ord_addr[j*WADDR_W+:WADDR_W] = st_here ? (p_word_reg + {{(WADDR_W - RW) {1'b0}},
+                                                                    r_i}) : sel_addr;
+    end
+  endgenerate
+
+  assign st_take = ord_take[0] && st_offer;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      srd_own_reg <= 1'b0;
+    end else if (ord_take[0]) begin
+      srd_own_reg <= st_offer;
+    end
+  end
+
+  assign rsp_due = s_due[0+:L] | s_due[L+:L] | s_due[2*L+:L] |
+      {{(L - 1) {1'b0}}, sdl_v_reg[DL]};
+
+  // -------------------------------------------------------------------------
+  // Walk generation: ATT_P1 and ATT_P2 one A walk per row taking part (and a
+  // B walk with B_MODE 1); ATT_IMP per group g of GRP vectors a B walk (keep
+  // list) and then an A walk per row taking part. A walks go to A0 and A1
+  // in turn.
+  // -------------------------------------------------------------------------
+  localparam integer GW_I = GRP * VL;
+  localparam [15:0] GW16 = GW_I[15:0];
+  reg [15:0] g_row_reg;
+  reg [15:0] g_pos_reg;
+  reg g_bdone_reg;
+  reg g_done_reg;
+  reg awk_reg;
+  reg [1:0] a_busy_reg;
+  reg b_busy_reg;
+  // Walk information per A reader
+  reg [RW-1:0] wi_row[0:1];
+  reg [1:0] wi_gfirst;
+  reg [1:0] wi_glast;
+  reg [1:0] wi_clast;
+  reg [15:0] wi_ncols[0:1];
+  reg [15:0] wi_pos0[0:1];
+  wire [RW-1:0] g_r = g_row_reg[RW-1:0];
+  wire [15:0] g_left = cols_reg - g_pos_reg;
+  wire [15:0] g_w = op_imp ? ((g_left > GW16) ? GW16 : g_left) : cols_reg;
+  wire g_lastgrp = !op_imp || (g_left <= GW16);
+  wire g_tp = tp_reg[g_r];
+  wire g_rlast = g_row_reg == rows_reg - 16'd1;
+  wire gen_on = (ph_reg == PH_MAIN) && !g_done_reg && !pois_reg && !abort_req;
+  wire need_bw = op_p1 && withb_reg && g_tp;
+  wire b_free = !b_busy_reg && s_idle[2];
+  wire [1:0] awk2 = {1'b0, awk_reg};
+  wire a_free = !a_busy_reg[awk_reg] && s_idle[awk2];
+  wire start_pb = gen_on && need_bw && !g_bdone_reg && b_free;
+  wire start_a = gen_on && g_tp && a_free && (!need_bw || g_bdone_reg || start_pb);
+  wire g_step = gen_on && (!g_tp || start_a);
+  // ATT_IMP keep list: one B walk per group, ahead of the A walks as far as
+  // the B reader's buffers go
+  reg [15:0] k_pos_reg;
+  reg k_done_reg;
+  wire [15:0] k_left = cols_reg - k_pos_reg;
+  wire [15:0] k_w = (k_left > GW16) ? GW16 : k_left;
+  wire start_kb = (ph_reg == PH_MAIN) && op_imp && klist_reg && !k_done_reg && b_free &&
+      !pois_reg && !abort_req;
+  wire start_b = start_pb || start_kb;
+  // Word offsets of a group's first position (bits above the address drop)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] gp32 = {16'd0, g_pos_reg};
+  wire [31:0] kp32 = {16'd0, k_pos_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      k_pos_reg <= 16'd0;
+      k_done_reg <= 1'b0;
+    end else if (start_kb) begin
+      k_pos_reg <= k_pos_reg + GW16;
+      k_done_reg <= k_left <= GW16;
+    end
+  end
+  // Words of the walk: INT32 A and B of ATT_P1; u16 keep list
+  wire [16:0] a_nwr = ({1'b0, g_w} + 17'd1) >> 1;
+  wire [16:0] k_nwr = ({1'b0, k_w} + 17'd3) >> 2;
+  wire [WADDR_W-1:0] a_goff = gp32[WADDR_W:1];
+  wire [WADDR_W-1:0] k_goff = kp32[WADDR_W+1:2];
+
+  always @* begin
+    s_start = {start_b, start_a && awk_reg, start_a && !awk_reg};
+    s_word[0] = abase_reg[g_r] + a_goff;
+    s_word[1] = abase_reg[g_r] + a_goff;
+    s_word[2] = op_p1 ? bbase_reg[g_r] : b_word_reg + k_goff;
+    s_nwr[0] = a_nwr;
+    s_nwr[1] = a_nwr;
+    s_nwr[2] = op_p1 ? a_nwr : k_nwr;
+    s_cols[0] = {2'b00, g_w};
+    s_cols[1] = {2'b00, g_w};
+    s_cols[2] = {2'b00, op_p1 ? g_w : k_w};
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      g_row_reg <= 16'd0;
+      g_pos_reg <= 16'd0;
+      g_bdone_reg <= 1'b0;
+      g_done_reg <= 1'b0;
+      awk_reg <= 1'b0;
+    end else begin
+      if (start_a) begin
+        awk_reg <= !awk_reg;
+      end
+      if (start_b) begin
+        g_bdone_reg <= 1'b1;
+      end
+      if (g_step) begin
+        g_bdone_reg <= 1'b0;
+        if (g_rlast) begin
+          g_row_reg <= 16'd0;
+          g_pos_reg <= g_pos_reg + GW16;
+          g_done_reg <= g_lastgrp;
+        end else begin
+          g_row_reg <= g_row_reg + 16'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_a) begin
+      wi_row[awk_reg] <= g_r;
+      wi_gfirst[awk_reg] <= g_r == tp_first_reg;
+      wi_glast[awk_reg] <= g_r == tp_last_reg;
+      wi_clast[awk_reg] <= g_lastgrp && (g_r == tp_last_reg);
+      wi_ncols[awk_reg] <= g_w;
+      wi_pos0[awk_reg] <= g_pos_reg;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Admission of A vectors into the datapath
+  // -------------------------------------------------------------------------
+  reg acur_sel;
+  reg [15:0] c0_reg;
+  reg [GI_W-1:0] gi_reg;
+  reg [CW:0] cif_reg;
+  reg [ICNT_W-1:0] iocc_reg;
+  localparam integer RO_W = $clog2(RDEPTH + 1) + 1;
+  reg [RO_W-1:0] rocc_reg;
+  reg [GI_W:0] sp_reg[1:4];
+  wire st_push;
+  wire chunk_done;
+  wire [1:0] asel2 = {1'b0, acur_sel};
+  wire [RW-1:0] av_row = wi_row[acur_sel];
+  wire av_valid = u_valid[asel2];
+  wire av_last = u_last[asel2];
+  wire av_pois = u_poison[asel2];
+  wire [VL*32-1:0] av_data = u_data[acur_sel*VL*32+:VL*32];
+  wire [VL-1:0] av_en = u_en[acur_sel*VL+:VL];
+  wire bv_need = op_p1 && withb_reg;
+  wire bv_ok = !bv_need || u_valid[2];
+  wire bv_pois = bv_need && u_poison[2];
+  wire av_cfirst = c0_reg == 16'd0;
+  wire [15:0] av_left = wi_ncols[acur_sel] - c0_reg;
+  wire [CW-1:0] av_cnt = (av_left >= VL16) ? VL_CW : av_left[CW-1:0];
+  wire av_glast = wi_glast[acur_sel];
+  wire [1:0] i_need = op_p2 ? 2'd1 : ((op_p1 && withb_reg) ? 2'd1 : 2'd0) +
+      ((op_p1 && av_last) ? 2'd1 : 2'd0);
+  wire [ICNT_W-1:0] i_need_w = {{(ICNT_W - 2) {1'b0}}, i_need};
+  localparam [ICNT_W-1:0] IDEPTH_C = IDEPTH[ICNT_W-1:0];
+  wire i_room = (iocc_reg + i_need_w) <= IDEPTH_C;
+  localparam [RO_W-1:0] RDEPTH_C = RDEPTH[RO_W-1:0];
+  localparam [CW:0] CAP_C = CAP[CW:0];
+  wire r_room = !op_imp || !av_glast || (rocc_reg < RDEPTH_C);
+  wire c_room = !op_p1 || (cif_reg < CAP_C);
+  reg sp_hit;
+  integer sk;
+
+  always @* begin
+    sp_hit = 1'b0;
+    for (sk = 1; sk <= 4; sk = sk + 1) begin
+      if (sp_reg[sk][GI_W] && (sp_reg[sk][GI_W-1:0] == gi_reg)) begin
+        sp_hit = 1'b1;
+      end
+    end
+  end
+
+  wire adm_base = (ph_reg == PH_MAIN) && !pois_reg && av_valid && bv_ok && ws_ready &&
+      !abort_req;
+  wire adm_pois = adm_base && (av_pois || bv_pois);
+  wire adm = adm_base && !av_pois && !bv_pois && i_room && r_room && c_room &&
+      !(op_imp && sp_hit) && !(op_p1 && st_push);
+  assign pois_hit = adm_pois || st_pois;
+  assign pois_hit_word = st_pois ? (p_word_reg + {{(WADDR_W - RW) {1'b0}}, sdl_row_reg[DL]}) :
+      (av_pois ? s_pois_word[acur_sel*WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
+
+  always @* begin
+    u_ready = {NS{1'b0}};
+    if (pois_reg) begin
+      // After a poisoned vector every walk is read to its end and dropped
+      u_ready = {NS{1'b1}};
+    end else begin
+      u_ready[0] = adm && !acur_sel;
+      u_ready[1] = adm && acur_sel;
+      u_ready[2] = adm && bv_need;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      acur_sel <= 1'b0;
+      c0_reg <= 16'd0;
+      gi_reg <= {GI_W{1'b0}};
+    end else if (adm || (pois_reg && u_valid[asel2])) begin
+      if (av_last) begin
+        acur_sel <= !acur_sel;
+        c0_reg <= 16'd0;
+        gi_reg <= {GI_W{1'b0}};
+      end else begin
+        c0_reg <= c0_reg + VL16;
+        gi_reg <= gi_reg + {{(GI_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  integer sq;
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      for (sq = 1; sq <= 4; sq = sq + 1) begin
+        sp_reg[sq] <= {(GI_W + 1) {1'b0}};
+      end
+    end else begin
+      sp_reg[1] <= {adm, gi_reg};
+      for (sq = 2; sq <= 4; sq = sq + 1) begin
+        sp_reg[sq] <= sp_reg[sq-1];
+      end
+    end
+  end
+
+  // Reader busy flags: set at the start of a walk, cleared when its last
+  // vector is taken (admitted or dropped)
+  wire [NS-1:0] u_pop = u_valid & u_ready;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      a_busy_reg <= 2'b00;
+      b_busy_reg <= 1'b0;
+    end else begin
+      if (s_start[0]) begin
+        a_busy_reg[0] <= 1'b1;
+      end else if (u_pop[0] && u_last[0]) begin
+        a_busy_reg[0] <= 1'b0;
+      end
+      if (s_start[1]) begin
+        a_busy_reg[1] <= 1'b1;
+      end else if (u_pop[1] && u_last[1]) begin
+        a_busy_reg[1] <= 1'b0;
+      end
+      if (s_start[2]) begin
+        b_busy_reg <= 1'b1;
+      end else if (u_pop[2] && u_last[2]) begin
+        b_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Scores: a, or a + b (wrapping) with B_MODE 1
+  reg [VL*32-1:0] av_si;
+  integer e;
+
+  always @* begin
+    for (e = 0; e < VL; e = e + 1) begin
+      av_si[e*32+:32] = av_data[e*32+:32] + (bv_need ? u_data[2*VL*32+e*32+:32] : 32'd0);
+    end
+  end
+
+  wire [31:0] row_m = st_m_reg[av_row];
+  wire [31:0] in_m = (op_p1 && init_reg) ? FP_NINF : row_m;
+  // Bit 16: ATT_IMP the command's last vector, ATT_P1 the row's last chunk
+  wire av_end = op_imp ? (wi_clast[acur_sel] && av_last) : av_last;
+  wire [TAG_W-1:0] in_tag = {av_row, av_cfirst, av_cnt, av_glast, av_end,
+                             wi_pos0[acur_sel] + c0_reg};
+
+  // -------------------------------------------------------------------------
+  // Datapath and row scalars
+  // -------------------------------------------------------------------------
+  wire rec_valid;
+  wire [31:0] rec_m;
+  wire [31:0] rec_mp;
+  wire [31:0] rec_tm;
+  wire [TAG_W-1:0] rec_tag;
+  wire cs_valid;
+  wire [31:0] cs_value;
+  wire p_valid;
+  wire s_valid;
+  wire [VL*32-1:0] out_v;
+  // Element enables of the results: the tag's counts are used instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VL-1:0] out_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAG_W-1:0] out_tag;
+  wire dp_busy;
+  wire scl_busy;
+  wire [RW-1:0] lq_row;
+  wire [RW-1:0] st_row;
+  wire [31:0] st_m;
+  wire [31:0] st_l;
+  wire [31:0] lq_l = init_reg ? 32'd0 : st_l_reg[lq_row];
+
+  nh_vec_att_dp #(
+      .LANES(VEC_LANES),
+      .TAG_W(TAG_W),
+      .GRP  (GRP),
+      .GI_W (GI_W)
+  ) u_dp (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .k_p1     (op_p1),
+      .k_imp    (op_imp),
+      .k_scale  (scale_reg),
+      .in_valid (adm),
+      .in_a     (av_si),
+      .in_en    (av_en),
+      .in_m     (in_m),
+      .in_r     (st_r_reg[av_row]),
+      .in_mninf (row_m == FP_NINF),
+      .in_cfirst(av_cfirst),
+      .in_gi    (gi_reg),
+      .in_gfirst(wi_gfirst[acur_sel]),
+      .in_tag   (in_tag),
+      .fn_valid (fn_valid),
+      .fn_x     (fn_x),
+      .fn_y     (fn_y),
+      .rec_valid(rec_valid),
+      .rec_m    (rec_m),
+      .rec_mp   (rec_mp),
+      .rec_tm   (rec_tm),
+      .rec_tag  (rec_tag),
+      .cs_valid (cs_valid),
+      .cs_value (cs_value),
+      .p_valid  (p_valid),
+      .s_valid  (s_valid),
+      .out_v    (out_v),
+      .out_en   (out_en),
+      .out_tag  (out_tag),
+      .busy     (dp_busy)
+  );
+
+  // Tag fields: row, first vector of the walk, element count, last row of a
+  // group, the command's last vector, position of lane 0
+  wire [RW-1:0] rt_row = rec_tag[TAG_W-1-:RW];
+  wire rt_cfirst = rec_tag[TAG_W-RW-1];
+  wire [CW-1:0] ot_cnt = out_tag[TAG_W-RW-2-:CW];
+  wire rt_clast = rec_tag[16];
+  wire [RW-1:0] ot_row = out_tag[TAG_W-1-:RW];
+  wire ot_cfirst = out_tag[TAG_W-RW-1];
+  wire ot_glast = out_tag[17];
+  wire ot_last = out_tag[16];
+  wire [15:0] ot_pos0 = out_tag[15:0];
+
+  nh_vec_att_scl #(
+      .RW (RW),
+      .CAP(CAP)
+  ) u_scl (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .k_p1         (op_p1),
+      .rec_valid    (rec_valid),
+      .rec_row      (rt_row),
+      .rec_cfirst   (rt_cfirst),
+      .rec_clast    (rt_clast),
+      .rec_m        (rec_m),
+      .rec_mp       (rec_mp),
+      .rec_tm       (rec_tm),
+      .cs_valid     (cs_valid),
+      .cs_value     (cs_value),
+      .lq_row       (lq_row),
+      .lq_l         (lq_l),
+      .st_valid     (st_push),
+      .st_row       (st_row),
+      .st_m         (st_m),
+      .st_l         (st_l),
+      .chunk_done   (chunk_done),
+      .ext_valid    (ext_valid),
+      .ext_ready    (ext_ready),
+      .ext_fn       (`NH_FNU_RECIP),
+      .ext_x        (st_l_reg[rr_i]),
+      .rs_valid     (rs_valid),
+      .rs_y         (rs_y),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_fn       (row_fn),
+      .row_x        (row_x),
+      .row_out_valid(row_out_valid),
+      .row_out_y    (row_out_y),
+      .busy         (scl_busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Items: ATT_P1 a + b rows (at admission) and row states, ATT_P2 P
+  // vectors, the completion item; row-major, size 4 or 1 bytes
+  // -------------------------------------------------------------------------
+  localparam integer IW = VL * 32 + RPV * (WADDR_W + 1 + COLS_W) + 2 + `NH_ST_W;
+  reg [15:0] oc0_reg;
+  reg i_push;
+  reg [VL*32-1:0] i_x;
+  reg [WADDR_W-1:0] i_base;
+  reg [15:0] i_c0;
+  reg [CW-1:0] i_cnt;
+  reg i_b1;
+  reg i_cpl;
+  reg [`NH_ST_W-1:0] i_st;
+  reg cpl_push;
+  wire i_pop = it_take;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      oc0_reg <= 16'd0;
+    end else if (p_valid) begin
+      oc0_reg <= (ot_cfirst ? 16'd0 : oc0_reg) + VL16;
+    end
+  end
+
+  always @* begin
+    i_push = 1'b0;
+    i_x = out_v;
+    i_base = cbase_reg[ot_row];
+    i_c0 = ot_cfirst ? 16'd0 : oc0_reg;
+    i_cnt = ot_cnt;
+    i_b1 = 1'b1;
+    i_cpl = 1'b0;
+    i_st = `NH_ST_OK;
+    if (cpl_push) begin
+      i_push = 1'b1;
+      i_cnt = {CW{1'b0}};
+      i_cpl = 1'b1;
+      i_st = pois_reg ? `NH_ST_POISON : `NH_ST_OK;
+    end else if (st_push) begin
+      i_push = 1'b1;
+      i_x = {{(VL * 32 - 64) {1'b0}}, st_l, st_m};
+      i_base = p_word_reg + {{(WADDR_W - RW) {1'b0}}, st_row};
+      i_c0 = 16'd0;
+      i_cnt = 2;
+      i_b1 = 1'b0;
+    end else if (adm && op_p1 && withb_reg) begin
+      i_push = 1'b1;
+      i_x = av_si;
+      i_base = cbase_reg[av_row];
+      i_c0 = c0_reg;
+      i_cnt = av_cnt;
+      i_b1 = 1'b0;
+    end else if (p_valid) begin
+      i_push = 1'b1;
+    end
+  end
+
+  // Row-major store information of the item: group k of ARRAY_COLS elements
+  // at byte (c0 + k * ARRAY_COLS) * size of its row
+  reg [RPV*WADDR_W-1:0] i_rw;
+  reg [RPV-1:0] i_ren;
+  reg [RPV*COLS_W-1:0] i_cols;
+  // Only the word part of the byte offset and the count's low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [18:0] i_byte;
+  reg [15:0] i_rem;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [18:0] i_goff;
+  reg [15:0] i_gcol;
+  localparam [15:0] AC16 = AC[15:0];
+  integer g;
+  always @* begin
+    for (g = 0; g < RPV; g = g + 1) begin
+      i_gcol = AC16 * g[15:0];
+      i_goff = {3'd0, i_c0} + {3'd0, i_gcol};
+      i_byte = i_b1 ? i_goff : (i_goff << 2);
+      i_rw[g*WADDR_W+:WADDR_W] = i_base + i_byte[3+:WADDR_W];
+      i_ren[g] = {{(16 - CW) {1'b0}}, i_cnt} > i_gcol;
+      i_rem = {{(16 - CW) {1'b0}}, i_cnt} - i_gcol;
+      i_cols[g*COLS_W+:COLS_W] = (i_rem >= AC16) ? AC[COLS_W-1:0] : i_rem[COLS_W-1:0];
+    end
+  end
+  wire i_half = i_b1 && i_c0[2];
+
+  wire [IW-1:0] if_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire if_s_ready;
+  wire [$clog2(IDEPTH+1)-1:0] if_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_fifo_flop #(
+      .W    (IW),
+      .DEPTH(IDEPTH)
+  ) u_items (
+      .clk    (clk),
+      .rst    (rst || abort_req || eng_start),
+      .s_valid(i_push),
+      .s_ready(if_s_ready),
+      .s_data ({i_x, i_rw, i_ren, i_cols, i_half, i_cpl, i_st}),
+      .m_valid(it_valid),
+      .m_ready(i_pop),
+      .m_data (if_out),
+      .count  (if_cnt)
+  );
+
+  assign it_status = if_out[`NH_ST_W-1:0];
+  assign it_cpl = if_out[`NH_ST_W];
+  assign it_c_half = if_out[`NH_ST_W+1];
+  assign it_cols = if_out[`NH_ST_W+2+:RPV*COLS_W];
+  assign it_row_en = if_out[`NH_ST_W+2+RPV*COLS_W+:RPV];
+  assign it_row_word = if_out[`NH_ST_W+2+RPV*COLS_W+RPV+:RPV*WADDR_W];
+  assign it_x = if_out[IW-1-:VL*32];
+  assign it_m = op_p2 ? FP_255 : FP_ONE;
+
+  // Item slots reserved or held: admission reserves, a take frees
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      iocc_reg <= {ICNT_W{1'b0}};
+    end else begin
+      iocc_reg <= iocc_reg + (adm ? i_need_w : {ICNT_W{1'b0}}) -
+          ((i_pop && !it_cpl) ? {{(ICNT_W - 1) {1'b0}}, 1'b1} : {ICNT_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      cif_reg <= {(CW + 1) {1'b0}};
+    end else begin
+      cif_reg <= cif_reg + {{CW{1'b0}}, adm && op_p1} - {{CW{1'b0}}, chunk_done};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // ATT_IMP: sums of a group's last row into the result FIFO, then token
+  // beats (keep-list tokens from the B reader)
+  // -------------------------------------------------------------------------
+  localparam integer RFW = VL * 32 + CW + 16 + 1;
+  wire rf_valid;
+  wire rf_pop;
+  wire [RFW-1:0] rf_out;
+  wire tok_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rf_s_ready;
+  wire [$clog2(RDEPTH+1)-1:0] rf_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_fifo_flop #(
+      .W    (RFW),
+      .DEPTH(RDEPTH)
+  ) u_res (
+      .clk    (clk),
+      .rst    (rst || abort_req || eng_start),
+      .s_valid(s_valid && ot_glast && !pois_reg),
+      .s_ready(rf_s_ready),
+      .s_data ({out_v, ot_cnt, ot_pos0, ot_last}),
+      .m_valid(rf_valid),
+      .m_ready(rf_pop),
+      .m_data (rf_out),
+      .count  (rf_cnt)
+  );
+
+  wire k_ok = !klist_reg || (u_valid[2] && !u_poison[2]);
+  wire tok_in_ready;
+  // After poison the sums still held are dropped
+  assign rf_pop = tok_in_ready || (pois_reg && rf_valid);
+  wire kl_pois = op_imp && klist_reg && u_valid[2] && u_poison[2] && !pois_reg;
+
+  nh_vec_att_tok #(
+      .LANES(VEC_LANES),
+      .TI_W (TI_W)
+  ) u_tok (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .in_flush     (pois_reg),
+      .k_klist      (klist_reg),
+      .in_valid     (rf_valid && k_ok && op_imp && !pois_reg),
+      .in_ready     (tok_in_ready),
+      .in_v         (rf_out[RFW-1-:VL*32]),
+      .in_cnt       (rf_out[17+:CW]),
+      .in_ktok      (u_data[2*VL*32+:VL*32]),
+      .in_pos0      (rf_out[16:1]),
+      .in_last      (rf_out[0]),
+      .imp_tok_valid(imp_tok_valid),
+      .imp_tok_ready(imp_tok_ready),
+      .imp_tok_pair (imp_tok_pair),
+      .imp_tok_mask (imp_tok_mask),
+      .imp_tok_data (imp_tok_data),
+      .idle         (tok_idle)
+  );
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      rocc_reg <= {RO_W{1'b0}};
+    end else begin
+      rocc_reg <= rocc_reg + {{(RO_W - 1) {1'b0}}, adm && op_imp && av_glast} -
+          {{(RO_W - 1) {1'b0}}, rf_pop};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Phase control
+  // -------------------------------------------------------------------------
+  wire walks_idle = (&s_idle) && (a_busy_reg == 2'b00) && !b_busy_reg;
+  wire st_idle = !(|sdl_v_reg);
+  wire all_done = walks_idle && !dp_busy && !scl_busy && !it_valid && (iocc_reg == 0) &&
+      !rf_valid && tok_idle && st_idle;
+  wire flag_go = (ph_reg == PH_STATE) && op_flag && sissue_done_reg && st_idle && !pois_reg;
+
+  always @* begin
+    ph_next = ph_reg;
+    cpl_push = 1'b0;
+    case (ph_reg)
+      PH_IDLE: if (eng_start && k_att) ph_next = PH_BASE;
+      PH_BASE: if (r_end) ph_next = (op_p1 && init_reg) ? PH_MAIN : PH_STATE;
+      PH_STATE: begin
+        if (pois_reg) begin
+          ph_next = PH_END;
+        end else if (sissue_done_reg && st_idle) begin
+          ph_next = op_flag ? PH_END : (op_p1 ? PH_MAIN : PH_RCP);
+        end
+      end
+      PH_RCP: if (rissue_done_reg && (rres_row_reg == rows_reg) && !scl_busy) ph_next = PH_MAIN;
+      PH_MAIN: if (pois_reg || (g_done_reg && all_done)) ph_next = PH_END;
+      PH_END: begin
+        if (all_done) begin
+          cpl_push = 1'b1;
+          ph_next = PH_CPL;
+        end
+      end
+      PH_CPL: if (it_valid && i_pop) ph_next = PH_IDLE;
+      default: ph_next = PH_IDLE;
+    endcase
+  end
+
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      ph_reg <= PH_IDLE;
+    end else begin
+      ph_reg <= ph_next;
+    end
+  end
+
+  // Row counters of the base and state phases, the recip requests
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      r_reg <= 16'd0;
+      sissue_done_reg <= 1'b0;
+    end else if (ph_reg == PH_BASE) begin
+      r_reg <= r_end ? 16'd0 : r_reg + 16'd1;
+    end else if ((ph_reg == PH_STATE) && !sissue_done_reg && (!tp_reg[r_i] || st_take)) begin
+      r_reg <= r_reg + 16'd1;
+      sissue_done_reg <= r_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      rr_reg <= 16'd0;
+      rissue_done_reg <= 1'b0;
+      rres_row_reg <= 16'd0;
+    end else begin
+      if (ext_take) begin
+        rr_reg <= rr_reg + 16'd1;
+        rissue_done_reg <= rr_reg == rows_reg - 16'd1;
+      end
+      if (rs_valid) begin
+        rres_row_reg <= rres_row_reg + 16'd1;
+      end
+    end
+  end
+
+  // Poison: the first poisoned word stops the command
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      pois_reg <= 1'b0;
+    end else if ((pois_hit || kl_pois) && (ph_reg != PH_IDLE)) begin
+      pois_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((pois_hit || kl_pois) && !pois_reg) begin
+      pois_word_reg <= kl_pois && !pois_hit ? s_pois_word[2*WADDR_W+:WADDR_W] : pois_hit_word;
+    end
+  end
+
+  assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
+
+  // ATT_FLAG: l > L_THR as FP32 values (zeros equal, false with a NaN)
+  function automatic [31:0] okey;
+    input [31:0] x;
+    reg [31:0] z;
+    begin
+      z = (x[30:23] == 8'd0) ? 32'd0 : x;
+      okey = z[31] ? ~z : {1'b1, z[30:0]};
+    end
+  endfunction
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic is_nan;
+    input [31:0] x;
+    is_nan = (x[30:23] == 8'hFF) && (x[22:0] != 23'd0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [MAX_HEADS-1:0] flag_v;
+  integer fr;
+  always @* begin
+    for (fr = 0; fr < MAX_HEADS; fr = fr + 1) begin
+      flag_v[fr] = (fr < rows_reg) && tp_reg[fr] && !is_nan(st_l_reg[fr]) &&
+          !is_nan(scale_reg) && (okey(st_l_reg[fr]) > okey(scale_reg));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      att_flag_valid <= 1'b0;
+    end else begin
+      att_flag_valid <= flag_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flag_go) begin
+      att_flag <= flag_v;
+    end
+  end
+
+  // Function table working set: EXP2 (ATT_P1), EXP2 and RECIP (ATT_P2,
+  // ATT_IMP); ATT_FLAG needs none
+  assign ws_req = eng_start && k_att && !op_flag;
+  assign ws_regions = op_p1 ? 4'b0001 : 4'b0011;
+
+  assign eng_active = (ph_reg != PH_IDLE) || !(&s_idle) || dp_busy || scl_busy || !st_idle ||
+      !tok_idle;
+
+endmodule
