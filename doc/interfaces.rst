@@ -564,9 +564,9 @@ loop, :doc:`units/imptab`). While the engine holds the table RAM (IMP_CLEAR,
 IMP_STORE, IMP_LOAD, SELECT) the streams are held. The token and head
 streams are driven by the vector unit (ATT_IMP and IMP_HEAD tiles of the
 attention sequencer's sub-commands) and ``imp_layer_done`` by the attention
-sequencer. In this release the vector unit drives the head stream (IMP_HEAD
-tiles); the token stream is not built (ATT_IMP), and ``nh_npu_top`` ties
-``imp_tok_valid`` to 0.
+sequencer. Both streams are built: the vector unit drives the head stream
+(IMP_HEAD tiles) and the token stream (ATT_IMP, its pair beats formed by
+``nh_vec_att_tok``), and ``nh_npu_top`` wires both to the SELECT engine.
 
 Attention sequencer
 -------------------
@@ -599,9 +599,9 @@ imp_layer_done      1              out     pulse: an ATTN with IMP_EN completed
 kl_base, kl_shift   as SELECT      in      registers KL_BASE and KL_SHIFT
 =================== ============== ======= ======================================
 
-The vector unit does not drive ``att_flag_valid``, ``att_flag`` and
-``ftab_loaded`` in this release: ``nh_npu_top`` ties them to 0 (so a legal
-ATTN would complete with FTAB).
+The vector unit drives ``att_flag_valid``, ``att_flag`` (ATT_FLAG) and
+``ftab_loaded`` (the loaded bits of its function table, flops);
+``nh_npu_top`` wires them to the sequencer.
 
 Common cells
 ------------

@@ -111,6 +111,8 @@ rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v
+rtl/vector/nh_vec_att_rd.v
+rtl/vector/nh_vec_att_item.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v

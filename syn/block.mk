@@ -46,7 +46,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # size (512 rows, five client lanes) with its RAM as SRAM macros; the
 # function table has the smallcell scratchpad size (16 KiB).
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
-              vec_eng vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank cmdproc \
+              vec_eng vec_att vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank \
+              cmdproc \
               fault_mgr dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_PARAMS_pe_mul      :=
@@ -98,6 +99,12 @@ SYN_PARAMS_vec_ftws    :=
 SYN_PORT_PCT_vec_ftws  := 10
 # Multi-pass sequencing (SILU, GELU) with its two operand FIFOs, smallcell
 # lanes (inside the vector unit: 10%).
+# Attention VEC operations (readers, datapath, row scalars, token beats),
+# smallcell lanes, inside the vector unit.
+SYN_TOP_vec_att        := nh_vec_att
+SYN_PARAMS_vec_att     := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1 \
+                          MAX_HEADS=4 TI_W=7
+SYN_PORT_PCT_vec_att   := 10
 SYN_TOP_vec_mpass      := nh_vec_mpass
 SYN_PARAMS_vec_mpass   := LANES=4
 SYN_PORT_PCT_vec_mpass := 10

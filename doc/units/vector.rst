@@ -29,12 +29,12 @@ transposed stores; see "Function table", "VECTOR commands", "VEC stream
 engine", "Function evaluation and row reductions" and "Row operations:
 SOFTMAX and LAYERNORM" below.
 
-Not built in this release:
-
-* the attention sequencer's VEC operations and ports (planned in "Planned:
-  attention sequencer port"); the MATMUL mode fields of the drain (C_TRANS,
-  the column mask, ACC_C, FP_PATH and the IMP_HEAD head sums on
-  ``imp_head_*``) are built: section "MATMUL mode fields of the drain".
+The attention sequencer's VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
+ATT_IMP, the ``att_flag`` port, ``ftab_loaded`` and the token stream on
+``imp_tok_*`` are built (``nh_vec_att``, section "Attention VEC
+operations"), as are the MATMUL mode fields of the drain (C_TRANS, the
+column mask, ACC_C, FP_PATH and the IMP_HEAD head sums on ``imp_head_*``):
+section "MATMUL mode fields of the drain".
 
 
 Modules
@@ -87,6 +87,9 @@ nh_vec_unpack    VEC beats to lane vectors (three in ``nh_vec_eng``):
 nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng``): INT8,
                  BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
                  the integer (REQUANT)
+nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
+                 ATT_IMP (with ``nh_vec_att_dp``, ``nh_vec_att_scl`` and
+                 ``nh_vec_att_tok``; section "Attention VEC operations")
 ================ ==============================================================
 
 Parameters
@@ -673,7 +676,7 @@ one is held). At acceptance it decodes the descriptor:
   below) and completes one cycle after the engine's ``ld_done`` with
   ``NH_ST_OK`` or ``NH_ST_POISON``; it takes no pipeline cycle.
 * VEC: every descriptor error of "VECTOR commands" in :doc:`../descriptors`
-  (an OP not listed, the reserved OP codes 0x20 to 0x23 included, reserved
+  (an OP not listed, reserved
   bits of ``w2`` or ``w15``, ROWS or COLS zero, B_MODE 3 or not matching the
   OP, PCOL off AFFINE, REQUANT formats, an A, B, C or P address or an A or
   C stride not a multiple of 8, the B stride only with B_MODE 1, KL_TOKENS or
@@ -684,7 +687,10 @@ one is held). At acceptance it decodes the descriptor:
   whose regions are loaded and whose OP the stream engine runs (CVT, ADD,
   MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU, GELU, RMAX, RSUM, SOFTMAX,
   LAYERNORM) is held while ``nh_vec_eng`` runs it ("VEC stream engine" below) and completes one
-  cycle after its last item's slot is freed, with OK or POISON.
+  cycle after its last item's slot is freed, with OK or POISON. ATT_P1,
+  ATT_FLAG, ATT_P2 and ATT_IMP have the descriptor rules of the attention
+  sequencer page and run on ``nh_vec_att`` the same way (section "Attention
+  VEC operations").
 
 Every other command enters the pipeline as a token in the
 first cycle in which no drain vector and no ARRAY token enters, which the
@@ -1938,50 +1944,159 @@ LAYERNORM make three passes per row over A (the scratchpad is read three
 times; no row buffer): built, "Row operations: SOFTMAX and LAYERNORM"
 above.
 
-Planned: attention sequencer port
----------------------------------
+Attention VEC operations
+------------------------
 
-The descriptor fields of these operations, the ports and the head sums
-are fixed on the attention sequencer page ("VEC sub-operations", "Ports",
-"Extensions of other units"), which takes precedence over this outline
-where they differ (for example, the token stream uses the importance
-tables' pair beats). The attention sequencer owns the
-VECTOR engine while an ATTN command runs and issues VEC sub-commands on its
-issue port (the top level routes ``cmd_*`` and ``cpl_*`` to it), so the
-vector unit needs no second command port. It needs four VEC operations, with
-codes reserved in "VECTOR commands" of :doc:`../descriptors` (0x20 to 0x23,
-descriptor errors until built), and one port back to the sequencer and two to
-the importance tables. ``exp`` and ``recip`` are the function-table
-evaluations of "Vector numerics" with the bounds given there.
+``nh_vec_att`` runs the four VEC operations of the attention sequencer,
+ATT_P1 (0x20), ATT_FLAG (0x21), ATT_P2 (0x22) and ATT_IMP (0x23), with the
+fields, descriptor errors and numerics of the attention sequencer page
+("VEC sub-operations", "Numerics"), which this section does not repeat.
+``nh_vec_cmd`` checks their descriptors (the rules of that page with the
+readings of the reference model: every ``w2`` bit but OP, the formats,
+B_MODE and ATT_INIT (ATT_P1) or ATT_KLIST (ATT_IMP) zero, ROWS 1 to
+MAX_HEADS, ``w13`` bits 31:16, ``w12``, ``w14`` and ``w15`` zero, the
+formats per operation, every address a multiple of 8), compares their
+regions with the loaded bits (ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
+RECIP; ATT_FLAG none) and holds a legal one while ``nh_vec_att`` runs it;
+the stream engine samples the descriptor (its output constants) but is
+not started.
 
-* ATT_P1 (0x20), the pass-1 update of one key chunk: A is the chunk's INT32
-  scores ``[row][position]`` (ROWS rows of ``(query, head)``, COLS positions
-  up to ``R``); with B (B_MODE 1) the low-plane scores, and the integer score
-  is ``a + b`` (INT32; A holds ``16*hi``); ``s = fl(fp32(si) * SCALE)``; a causally masked key
-  gives ``s = -inf`` (the mask's query position and row mapping take the
-  fields w13 and w14). The state of row ``r`` is the FP32 pair ``m, l`` at
-  ``P_ADDR + 8r`` (the state buffer). Per row: ``cm`` = maximum of the
-  chunk's ``s``; ``m' = max(m, cm)``; ``cs`` = pairwise tree sum of
-  ``exp(fl(s - m'))`` over positions ``0 .. R-1`` (``R`` as in the attention
-  page, positions past COLS contribute ``+0``); ``l = fl(fl(l * exp(fl(m -
-  m'))) + cs)``; ``m = m'``; the pair is written back. The lanes hold one row
-  of ``R`` positions per vector in macrocell (``R = ARRAY_ROWS = VEC_LANES``)
-  and the tree is the reduction tree of the row operations; the two
-  ``exp`` of the state update are a second pass of one element per row.
-* ATT_FLAG (0x21): for every row of the state buffer, ``flag = l > L_THR``
-  (FP32 comparison; L_THR in SCALE); the flags are returned on
-  ``att_flag_valid`` (pulse, once per command, before its completion) and
-  ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit ``r``); nothing is
-  written.
-* ATT_P2 (0x22), pass 2 of a row set: ``r = recip(l)`` per row (one RAM
-  lookup per row), ``P = fl(exp(fl(s - m)) * r)``, ``pq = u8(fl(P * 255))``
-  (round to nearest even, saturate to [0, 255]) into C (INT8 unsigned).
-* ATT_IMP (0x23), the token-importance pass: recomputes ``P`` as ATT_P2 and
-  sums it per token over the rows in ascending row order (heads, then
-  queries), each add ``fl``, and sends ``(t, delta(t))`` on the token
-  importance port ``imp_tok_valid``, ``imp_tok_ready``, ``imp_tok_index``,
-  ``imp_tok_value`` (FP32), one per kept token, to the importance tables'
-  update path.
-* Head importance and the transposed store of ARRAY tiles are built (section
-  "MATMUL mode fields of the drain"), with the order of the attention page:
-  one dependent FP32 add per element.
+================ ==============================================================
+Module           Function
+================ ==============================================================
+nh_vec_att       command fields, phases, row bases, state reads, the recip
+                 requests, the A and B readers (two ``nh_vec_src`` and
+                 ``nh_vec_unpack`` pairs for A, used in turn, one for B) and
+                 their read-port sharing, walk generation, admission with
+                 credits, items, ATT_FLAG, poison
+nh_vec_att_dp    the vector datapath (below), fixed latency, no stall
+nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
+                 per-chunk update of ``l``
+nh_vec_att_tok   ATT_IMP's token beats on ``imp_tok_*``
+================ ==============================================================
+
+Structure. While one of the four is loaded (``k_att``), ``nh_vector``
+takes the items, the operand read requests, the working-set request, the
+row-path requests and the poison address from ``nh_vec_att`` instead of the
+stream engine, and the lane path of ``nh_vec_fnu`` takes its vectors (no
+function item of the pipeline is in flight then; the drain never uses the
+unit). ``R = ARRAY_ROWS`` equals ``VEC_LANES`` in both configurations
+(checked at elaboration), so one numeric chunk of ATT_P1 is one lane
+vector. The phases of a command: the row bases of A, B and C (one row per
+cycle, one adder each, no multiply) with the rows taking part (ROW_MASK)
+and the first and last of them; the state words ``(m, l)`` of the rows
+taking part, one 64-bit word per row at ``P + 8r``, read on scratchpad
+lane 0 (not for ATT_P1 with ATT_INIT); ATT_P2 and ATT_IMP then ask the row
+path for ``recip(l)`` of each row; then the walks. A row outside ROW_MASK is
+neither read nor written. ATT_FLAG compares ``l`` with L_THR (FP32, zeros
+equal, false with a NaN) after the state reads, pulses ``att_flag_valid``
+with ``att_flag`` and completes.
+
+Walks. One A walk per row taking part (ATT_IMP: per group of 8 vectors of
+positions and per row, so the walk is column-block-major: the rows of one
+group follow each other and the position sums of the group interleave),
+given to the two A readers in turn, so that a walk is requested while the
+other is read and the restart of a reader is hidden. ATT_P1 with B_MODE 1
+reads the B row with each A row; ATT_IMP with ATT_KLIST reads the keep list
+of each group (u16 elements) on the B reader, ahead of the sums as far as
+its buffers go.
+
+Datapath (``nh_vec_att_dp``, per lane; registers in brackets): ``x =
+fl(a)`` (``nh_vec_fpadd`` conversion, 4), ``s = fl(x * SCALE)``
+(``nh_vec_fpmul``, 3), the chunk maximum ``cm`` of the enabled ``s`` (a tree
+of ``nh_vec_red_fmax``, one level per register; positions past COLS are
+``-inf``), ``m' = max(m, cm)`` (1; ``m`` the stored ``m`` made canonical at a
+row's first chunk or ``-inf`` with ATT_INIT, else the previous chunk's
+``m'``, so chunks of one row loop in one register), ``d = fl(s + (-m'))``
+(4), ``t = fl(d * LOG2E)`` (3), ``e = exp(t)`` on the lane path of
+``nh_vec_fnu`` (``NH_FNU_LAT``). Beside ``d`` and ``t`` the same adder and
+multiplier form ATT_P1's rescale argument ``fl(fl(m + (-m')) * LOG2E)`` of
+the chunk. ATT_P1 then sums ``e`` in a pairwise tree (positions past COLS
+``+0``; ``log2 VEC_LANES`` levels of adders, 4 registers each): ``cs``.
+ATT_P2 and ATT_IMP take ``m`` as stored and ``P = fl(e * recip(l))`` (3;
+``+0`` for a row with ``m = -inf``); ATT_IMP adds ``P`` to the position's
+partial sum, ``fl(acc + P)`` (4) with ``acc = +0`` at the first row taking
+part, in one partial register per vector of the group. So every ``fl`` of
+the page is one operation of these units, in the specified order.
+
+Row scalars (``nh_vec_att_scl``, ATT_P1). Each chunk's record ``(row, m,
+m', rescale argument)`` asks the row path for ``exp`` (requests held in a
+register until accepted, one per two cycles), and with its result and the
+chunk's ``cs`` the update ``l = fl(fl(l * rescale) + cs)`` runs, one chunk
+at a time (one multiplier and one adder, 8 cycles a chunk), ``l`` taken from
+the previous chunk of the row or, at a row's first chunk, the stored ``l``
+(``+0`` with ATT_INIT). A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
+as they were. After a row's last chunk the row's state is an item.
+
+Items. Results leave through the pipeline as VEC items against slot
+credits, as the stream engine's do: ATT_P1 stores ``a + b`` (B_MODE 1) and
+each row's state ``(m, l)`` as raw 32-bit words (the INT32 pass of CVT to
+FP32); ATT_P2 gives each ``P`` vector with ``m = 255.0``, ``a = -0``, so the
+lane forms ``fl(P * 255)`` and the INT8 output stage (OUT_SIGNED 0, OUT_ZP
+0) rounds to nearest even, saturates to [0, 255] and maps NaN to 0; the
+command's last item has no row and carries the completion (OK or
+POISON). Items wait in a FIFO of 16; a vector is admitted only with room
+reserved for its items (ATT_P1 also at most 8 chunks in flight, ATT_IMP
+room for its group's sums in a FIFO of 8), since the datapath does not
+stall. ATT_IMP's sums of a group's last row go to ``nh_vec_att_tok``, which
+walks the positions in order: two consecutive positions with tokens ``2p``
+and ``2p + 1`` are one beat with mask ``2'b11``, any other token a beat of
+its own (a vector's last position with an even token waits for the next
+vector's first); the token is the position or, with ATT_KLIST, the list's
+entry. The completion item follows the last accepted beat.
+
+Hazard of ATT_IMP: a vector reads its partial three registers after the
+exp and writes it four later; two vectors of the same partial are admitted
+at least five cycles apart (a four-entry history of the admitted indices;
+a group of fewer than five vectors waits), so every read sees the previous
+row's sum.
+
+Poison. A poisoned state word, A, B or keep-list word stops the walks: no
+vector is admitted after it, the other walks are read to their end and
+dropped, the vectors in flight finish and their items are written, then the
+completion item carries POISON with the first poisoned word's byte address
+(``NH_FLT_POISON`` as for the other VEC operations). Abort: the phases,
+walks, FIFOs, counters and the datapath's valid bits clear in the first
+cycle; a row-path request already held stays until accepted and the row
+results still due are counted and dropped; ``eng_active`` stays high for
+them and for the readers' delay lines, so ``quiesced`` waits.
+
+Ports (``nh_vector``): ``att_flag_valid`` (a flop, one pulse per ATT_FLAG,
+before its completion), ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit
+``r``), ``ftab_loaded`` (the loaded bits of ``nh_vec_ftab``, flops), and the
+token stream ``imp_tok_valid``, ``imp_tok_ready``, ``imp_tok_pair``
+(``clog2(MAX_TOKENS / 2)`` bits), ``imp_tok_mask``, ``imp_tok_data``
+(:doc:`../interfaces`, "Importance update streams"); ``nh_npu_top`` wires
+the first three to ``nh_attn`` and the stream to the SELECT engine.
+Checker ``nh_vec_att_chk`` (``nh_vec_att_binds``): token beats held until
+accepted and never empty, one ATT_FLAG pulse per ATT_FLAG before its
+completion item, items held until taken, an A reader started only when its
+previous walk was read out, the chunk and item credits within their FIFOs,
+the ATT_IMP spacing of a partial index, the completion item last; the
+readers' and formers' own checkers are bound to the new instances too.
+
+Rates (cycles; scratchpad grants at once, no drain beside it). The
+datapath takes one vector per cycle; latency from admission: the chunk
+record ``16 + log2 VEC_LANES`` cycles, ``e`` ``27 + log2 VEC_LANES``, ``P``
+``30 + log2 VEC_LANES``, ``cs`` ``28 + 5 log2 VEC_LANES``. An INT32 vector
+is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
+one vector per ``NB32`` cycles; ATT_P2's u8 items take one slot and one
+write each. Estimated from the structure (not measured in this release):
+ATT_P1 over one chunk of 16 rows in the macrocell, about ``16 + 16 * 2``
+cycles of row bases and state reads, then the rows' vectors at one per 4
+cycles, each chunk's update 8 cycles after its inputs (16 chunks, 128
+cycles) and about 90 cycles of latency: about 300 cycles. A long single-row
+ATT_P1 (the refetch rerun) is bound by the update loop: 8 cycles per chunk
+of ``VEC_LANES`` positions (2,048 positions: 64 chunks, about 600 cycles).
+ATT_P2 over 16 rows of 2,048 positions: 1,024 vectors at one per 4 cycles
+(the INT32 reads; the u8 writes share the lanes), about 5,100 cycles.
+ATT_IMP: the same reads, 16 groups of 8 vectors with the token beats of
+each group (1,024 beats) overlapping the next group's reads, about 5,200
+cycles.
+
+Known weaknesses: the datapath has its own FP32 units per lane (three
+adders, three multipliers) and a tree of ``VEC_LANES - 1`` adders instead of
+looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
+area is the cost of keeping one vector per cycle without touching the
+pipeline's loop schedule (figures below). ATT_IMP over ROWS rows none of
+which takes part sends no beat (the model sends ``+0`` for every position).

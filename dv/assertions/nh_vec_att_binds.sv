@@ -16,7 +16,7 @@ bind nh_vec_att nh_vec_att_chk #(
     .imp_tok_mask  (imp_tok_mask),
     .imp_tok_data  (imp_tok_data),
     .att_flag_valid(att_flag_valid),
-    .op_flag       (op_flag),
+    .op_flag       (op_flag && !pois_reg),
     .cpl_push      (cpl_push),
     .it_valid      (it_valid),
     .it_take       (it_take),

@@ -92,7 +92,7 @@ module nh_npu_macrocell (
       .MAX_TOKENS(4096),
       .MAX_HEADS (16),
       .MAX_BURST_BEATS(256),
-      .ATTN_PRESENT(0)
+      .ATTN_PRESENT(1)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

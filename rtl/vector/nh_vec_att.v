@@ -95,7 +95,6 @@ module nh_vec_att #(
 );
 
   localparam integer VL = VEC_LANES;
-  localparam integer AC = ARRAY_COLS;
   localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer NR = MAX_HEADS;
   localparam integer RW = (NR > 1) ? $clog2(NR) : 1;
@@ -257,11 +256,10 @@ module nh_vec_att #(
   reg [31:0] st_r_reg[0:NR-1];
   reg [DL:1] sdl_v_reg;
   reg [RW-1:0] sdl_row_reg[1:DL];
-  reg srd_own_reg;
   reg sissue_done_reg;
   wire st_offer = (ph_reg == PH_STATE) && !sissue_done_reg && tp_reg[r_i] && !abort_req;
   wire st_take;
-  wire st_grant = ord_grant[0] && srd_own_reg;
+  wire st_grant;
   wire st_rsp = sdl_v_reg[DL];
   wire [WORD_W-1:0] st_word = vec_rsp_rdata[0+:WORD_W];
   wire st_pois = st_rsp && vec_rsp_poison[0];
@@ -323,7 +321,7 @@ module nh_vec_att #(
   end
 
   // -------------------------------------------------------------------------
-  // Readers: A0, A1 (walks in turn) and B, with their vector formers
+  // Readers: A0, A1 (walks in turn) and B, and the state read (lane 0)
   // -------------------------------------------------------------------------
   localparam integer NS = 3;
   reg [NS-1:0] s_start;
@@ -331,11 +329,6 @@ module nh_vec_att #(
   reg [16:0] s_nwr[0:NS-1];
   reg [17:0] s_cols[0:NS-1];
   wire [NS-1:0] s_idle;
-  wire [NS*L-1:0] s_srd_valid;
-  wire [NS*L*WADDR_W-1:0] s_srd_addr;
-  reg [NS*L-1:0] s_srd_take;
-  reg [NS*L-1:0] s_srd_grant;
-  wire [NS*L-1:0] s_due;
   wire [NS*WADDR_W-1:0] s_pois_word;
   wire [NS-1:0] u_valid;
   reg [NS-1:0] u_ready;
@@ -343,153 +336,47 @@ module nh_vec_att #(
   wire [NS*VL-1:0] u_en;
   wire [NS-1:0] u_last;
   wire [NS-1:0] u_poison;
-  wire [NS*2-1:0] s_sz = {2'd1, 2'd2, 2'd2};
+  wire [L-1:0] rd_due;
+  // Element sizes: INT32 scores (NH_VSZ 2), the u16 keep list (1)
+  wire [NS*2-1:0] s_sz = {op_p1 ? 2'd2 : 2'd1, 2'd2, 2'd2};
 
-  genvar si;
-  generate
-    for (si = 0; si < NS; si = si + 1) begin : g_walk
-      wire b_valid;
-      wire b_ready;
-      wire [L*WORD_W-1:0] b_data;
-      wire b_row_end;
-      wire b_last;
-      wire b_poison;
-      // Row ends: every walk is one row
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [L-1:0] b_lanes;
-      wire ur_end;
-      /* verilator lint_on UNUSEDSIGNAL */
+  nh_vec_att_rd #(
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_rd (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .s_start       (s_start),
+      .s_word        ({s_word[2], s_word[1], s_word[0]}),
+      .s_nwr         ({s_nwr[2], s_nwr[1], s_nwr[0]}),
+      .s_cols        ({s_cols[2], s_cols[1], s_cols[0]}),
+      .s_sz          (s_sz),
+      .s_idle        (s_idle),
+      .s_pois_word   (s_pois_word),
+      .u_valid       (u_valid),
+      .u_ready       (u_ready),
+      .u_data        (u_data),
+      .u_en          (u_en),
+      .u_last        (u_last),
+      .u_poison      (u_poison),
+      .st_offer      (st_offer),
+      .st_addr       (p_word_reg + {{(WADDR_W - RW) {1'b0}}, r_i}),
+      .st_take       (st_take),
+      .st_grant      (st_grant),
+      .ord_valid     (ord_valid),
+      .ord_addr      (ord_addr),
+      .ord_take      (ord_take),
+      .ord_grant     (ord_grant),
+      .vec_rsp_valid (vec_rsp_valid),
+      .vec_rsp_rdata (vec_rsp_rdata),
+      .vec_rsp_poison(vec_rsp_poison),
+      .rsp_due       (rd_due)
+  );
 
-      nh_vec_src #(
-          .SPAD_KB     (SPAD_KB),
-          .VEC_SP_LANES(VEC_SP_LANES)
-      ) u_src (
-          .clk           (clk),
-          .rst           (rst),
-          .abort_req     (abort_req),
-          .start         (s_start[si]),
-          .st_word       (s_word[si]),
-          .st_stride     ({WADDR_W{1'b0}}),
-          .st_rows       (16'd1),
-          .st_nwr        (s_nwr[si]),
-          .st_rep        (2'd0),
-          .idle          (s_idle[si]),
-          .srd_valid     (s_srd_valid[si*L+:L]),
-          .srd_addr      (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
-          .srd_take      (s_srd_take[si*L+:L]),
-          .srd_grant     (s_srd_grant[si*L+:L]),
-          .vec_rsp_valid (vec_rsp_valid),
-          .vec_rsp_rdata (vec_rsp_rdata),
-          .vec_rsp_poison(vec_rsp_poison),
-          .rsp_due       (s_due[si*L+:L]),
-          .out_valid     (b_valid),
-          .out_ready     (b_ready),
-          .out_data      (b_data),
-          .out_lanes     (b_lanes),
-          .out_row_end   (b_row_end),
-          .out_last      (b_last),
-          .out_poison    (b_poison),
-          .out_pois_word (s_pois_word[si*WADDR_W+:WADDR_W])
-      );
+  assign rsp_due = rd_due | {{(L - 1) {1'b0}}, sdl_v_reg[DL]};
 
-      nh_vec_unpack #(
-          .VEC_LANES   (VEC_LANES),
-          .VEC_SP_LANES(VEC_SP_LANES)
-      ) u_unpack (
-          .clk        (clk),
-          .rst        (rst),
-          .abort_req  (abort_req),
-          .cfg_load   (s_start[si]),
-          .cfg_sz     (s_sz[si*2+:2]),
-          .cfg_cols   (s_cols[si]),
-          .in_valid   (b_valid),
-          .in_ready   (b_ready),
-          .in_data    (b_data),
-          .in_row_end (b_row_end),
-          .in_last    (b_last),
-          .in_poison  (b_poison),
-          .out_valid  (u_valid[si]),
-          .out_ready  (u_ready[si]),
-          .out_data   (u_data[si*VL*32+:VL*32]),
-          .out_en     (u_en[si*VL+:VL]),
-          .out_row_end(ur_end),
-          .out_last   (u_last[si]),
-          .out_poison (u_poison[si])
-      );
-    end
-  endgenerate
-
-  // Read port per lane: the state read (lane 0, start phase) first, then
-  // the readers in turn; the owner of the request register takes the grant.
-  genvar j;
-  generate
-    for (j = 0; j < L; j = j + 1) begin : g_port
-      reg [1:0] turn_reg;
-      reg [1:0] own_reg;
-      reg [1:0] sel;
-      reg [WADDR_W-1:0] sel_addr;
-      wire [NS-1:0] want = {s_srd_valid[2*L+j], s_srd_valid[L+j], s_srd_valid[j]};
-      wire st_here = (j == 0) && st_offer;
-      integer k;
-
-      always @* begin
-        if (want[turn_reg]) begin
-          sel = turn_reg;
-        end else if (want[(turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1]) begin
-          sel = (turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1;
-        end else begin
-          sel = (turn_reg == 2'd0) ? 2'd2 : turn_reg - 2'd1;
-        end
-      end
-
-      always @* begin
-        case (sel)
-          2'd1: sel_addr = s_srd_addr[L*WADDR_W+j*WADDR_W+:WADDR_W];
-          2'd2: sel_addr = s_srd_addr[2*L*WADDR_W+j*WADDR_W+:WADDR_W];
-          default: sel_addr = s_srd_addr[j*WADDR_W+:WADDR_W];
-        endcase
-      end
-
-      always @* begin
-        for (k = 0; k < NS; k = k + 1) begin
-          s_srd_take[k*L+j] = ord_take[j] && !st_here && (sel == k[1:0]);
-          s_srd_grant[k*L+j] = ord_grant[j] && (own_reg == k[1:0]) &&
-              !((j == 0) && srd_own_reg);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst || abort_req) begin
-          turn_reg <= 2'd0;
-        end else if (ord_take[j] && !st_here) begin
-          turn_reg <= (sel == 2'd2) ? 2'd0 : sel + 2'd1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (ord_take[j]) begin
-          own_reg <= sel;
-        end
-      end
-
-      assign ord_valid[j] = st_here || (|want);
-      assign ord_addr[j*WADDR_W+:WADDR_W] = st_here ? (p_word_reg + {{(WADDR_W - RW) {1'b0}},
-                                                                    r_i}) : sel_addr;
-    end
-  endgenerate
-
-  assign st_take = ord_take[0] && st_offer;
-
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      srd_own_reg <= 1'b0;
-    end else if (ord_take[0]) begin
-      srd_own_reg <= st_offer;
-    end
-  end
-
-  assign rsp_due = s_due[0+:L] | s_due[L+:L] | s_due[2*L+:L] |
-      {{(L - 1) {1'b0}}, sdl_v_reg[DL]};
 
   // -------------------------------------------------------------------------
   // Walk generation: ATT_P1 and ATT_P2 one A walk per row taking part (and a
@@ -621,6 +508,7 @@ module nh_vec_att #(
   reg [GI_W:0] sp_reg[1:4];
   wire st_push;
   wire chunk_done;
+  wire tok_in_ready;
   wire [1:0] asel2 = {1'b0, acur_sel};
   wire [RW-1:0] av_row = wi_row[acur_sel];
   wire av_valid = u_valid[asel2];
@@ -673,7 +561,9 @@ module nh_vec_att #(
     end else begin
       u_ready[0] = adm && !acur_sel;
       u_ready[1] = adm && acur_sel;
-      u_ready[2] = adm && bv_need;
+      // B: the low-plane scores with their A vector, the keep list with
+      // the token beats of its sums
+      u_ready[2] = (adm && bv_need) || (op_imp && klist_reg && tok_in_ready);
     end
   end
 
@@ -873,7 +763,6 @@ module nh_vec_att #(
   // Items: ATT_P1 a + b rows (at admission) and row states, ATT_P2 P
   // vectors, the completion item; row-major, size 4 or 1 bytes
   // -------------------------------------------------------------------------
-  localparam integer IW = VL * 32 + RPV * (WADDR_W + 1 + COLS_W) + 2 + `NH_ST_W;
   reg [15:0] oc0_reg;
   reg i_push;
   reg [VL*32-1:0] i_x;
@@ -927,61 +816,32 @@ module nh_vec_att #(
     end
   end
 
-  // Row-major store information of the item: group k of ARRAY_COLS elements
-  // at byte (c0 + k * ARRAY_COLS) * size of its row
-  reg [RPV*WADDR_W-1:0] i_rw;
-  reg [RPV-1:0] i_ren;
-  reg [RPV*COLS_W-1:0] i_cols;
-  // Only the word part of the byte offset and the count's low bits are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [18:0] i_byte;
-  reg [15:0] i_rem;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [18:0] i_goff;
-  reg [15:0] i_gcol;
-  localparam [15:0] AC16 = AC[15:0];
-  integer g;
-  always @* begin
-    for (g = 0; g < RPV; g = g + 1) begin
-      i_gcol = AC16 * g[15:0];
-      i_goff = {3'd0, i_c0} + {3'd0, i_gcol};
-      i_byte = i_b1 ? i_goff : (i_goff << 2);
-      i_rw[g*WADDR_W+:WADDR_W] = i_base + i_byte[3+:WADDR_W];
-      i_ren[g] = {{(16 - CW) {1'b0}}, i_cnt} > i_gcol;
-      i_rem = {{(16 - CW) {1'b0}}, i_cnt} - i_gcol;
-      i_cols[g*COLS_W+:COLS_W] = (i_rem >= AC16) ? AC[COLS_W-1:0] : i_rem[COLS_W-1:0];
-    end
-  end
-  wire i_half = i_b1 && i_c0[2];
-
-  wire [IW-1:0] if_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire if_s_ready;
-  wire [$clog2(IDEPTH+1)-1:0] if_cnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nh_fifo_flop #(
-      .W    (IW),
-      .DEPTH(IDEPTH)
-  ) u_items (
-      .clk    (clk),
-      .rst    (rst || abort_req || eng_start),
-      .s_valid(i_push),
-      .s_ready(if_s_ready),
-      .s_data ({i_x, i_rw, i_ren, i_cols, i_half, i_cpl, i_st}),
-      .m_valid(it_valid),
-      .m_ready(i_pop),
-      .m_data (if_out),
-      .count  (if_cnt)
+  nh_vec_att_item #(
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .DEPTH       (IDEPTH)
+  ) u_item (
+      .clk        (clk),
+      .rst        (rst || abort_req || eng_start),
+      .in_push    (i_push),
+      .in_x       (i_x),
+      .in_base    (i_base),
+      .in_c0      (i_c0),
+      .in_cnt     (i_cnt),
+      .in_b1      (i_b1),
+      .in_cpl     (i_cpl),
+      .in_status  (i_st),
+      .it_valid   (it_valid),
+      .it_take    (i_pop),
+      .it_x       (it_x),
+      .it_row_word(it_row_word),
+      .it_row_en  (it_row_en),
+      .it_cols    (it_cols),
+      .it_c_half  (it_c_half),
+      .it_cpl     (it_cpl),
+      .it_status  (it_status)
   );
-
-  assign it_status = if_out[`NH_ST_W-1:0];
-  assign it_cpl = if_out[`NH_ST_W];
-  assign it_c_half = if_out[`NH_ST_W+1];
-  assign it_cols = if_out[`NH_ST_W+2+:RPV*COLS_W];
-  assign it_row_en = if_out[`NH_ST_W+2+RPV*COLS_W+:RPV];
-  assign it_row_word = if_out[`NH_ST_W+2+RPV*COLS_W+RPV+:RPV*WADDR_W];
-  assign it_x = if_out[IW-1-:VL*32];
   assign it_m = op_p2 ? FP_255 : FP_ONE;
 
   // Item slots reserved or held: admission reserves, a take frees
@@ -1032,7 +892,6 @@ module nh_vec_att #(
   );
 
   wire k_ok = !klist_reg || (u_valid[2] && !u_poison[2]);
-  wire tok_in_ready;
   // After poison the sums still held are dropped
   assign rf_pop = tok_in_ready || (pois_reg && rf_valid);
   wire kl_pois = op_imp && klist_reg && u_valid[2] && u_poison[2] && !pois_reg;

@@ -240,18 +240,18 @@ module nh_vec_att_dp #(
   // previous chunk's m' (chunks of a row are consecutive)
   // -------------------------------------------------------------------------
   reg [LANES*32-1:0] mx_reg[1:LV];
-  reg [LANES*32-1:0] mx_in[1:LV];
+  reg [LANES*32-1:0] mx1_in;
+  // Level inputs: level 1 the enabled s, level l the pairs of level l - 1
+  wire [LANES*32-1:0] mx_in[1:LV];
   integer lv;
   integer e;
 
   always @* begin
-    for (lv = 1; lv <= LV; lv = lv + 1) begin
-      mx_in[lv] = {(LANES * 32) {1'b0}};
-    end
     for (e = 0; e < LANES; e = e + 1) begin
-      mx_in[1][e*32+:32] = f_en(c_reg[7])[e] ? s_v[e*32+:32] : FP_NINF;
+      mx1_in[e*32+:32] = f_en(c_reg[7])[e] ? s_v[e*32+:32] : FP_NINF;
     end
   end
+  assign mx_in[1] = mx1_in;
 
   genvar gl;
   genvar gp;
@@ -264,10 +264,9 @@ module nh_vec_att_dp #(
             .b(mx_reg[gl-1][(2*gp+1)*32+:32]),
             .y(y)
         );
-        always @* begin
-          mx_in[gl][gp*32+:32] = y;
-        end
+        assign mx_in[gl][gp*32+:32] = y;
       end
+      assign mx_in[gl][LANES*32-1:(LANES>>(gl-1))*32] = {((LANES - (LANES >> (gl - 1))) * 32) {1'b0}};
     end
   endgenerate
 
