@@ -85,8 +85,13 @@ module nh_vec_att_chk #(
   default disable iff (rst || !rst_seen);
   // Token beats: held with their contents until accepted; a mask bit set
   a_tok_stable :
-  assert property (imp_tok_valid && !imp_tok_ready && !abort_req |=> imp_tok_valid &&
-                   $stable(imp_tok_pair) && $stable(imp_tok_mask) && $stable(imp_tok_data));
+  assert property (imp_tok_valid && !imp_tok_ready && !abort_req |=> imp_tok_valid && $stable(
+      imp_tok_pair
+  ) && $stable(
+      imp_tok_mask
+  ) && $stable(
+      imp_tok_data
+  ));
   a_tok_mask :
   assert property (imp_tok_valid |-> imp_tok_mask != 2'b00);
   // One ATT_FLAG pulse per ATT_FLAG command, before its completion item

@@ -257,6 +257,7 @@ module nh_vec_att #(
   reg [DL:1] sdl_v_reg;
   reg [RW-1:0] sdl_row_reg[1:DL];
   reg sissue_done_reg;
+  reg [RW-1:0] sgrant_row_reg;
   wire st_offer = (ph_reg == PH_STATE) && !sissue_done_reg && tp_reg[r_i] && !abort_req;
   wire st_take;
   wire st_grant;
@@ -287,7 +288,6 @@ module nh_vec_att #(
   // The delay line's first stage takes the row at the take; a read is
   // granted in the cycle after its take at the earliest and one read is in
   // the request register at a time, so the row is that of the grant.
-  reg [RW-1:0] sgrant_row_reg;
   always @(posedge clk) begin
     if (st_take) begin
       sgrant_row_reg <= r_i;
@@ -324,10 +324,10 @@ module nh_vec_att #(
   // Readers: A0, A1 (walks in turn) and B, and the state read (lane 0)
   // -------------------------------------------------------------------------
   localparam integer NS = 3;
-  reg [NS-1:0] s_start;
-  reg [WADDR_W-1:0] s_word[0:NS-1];
-  reg [16:0] s_nwr[0:NS-1];
-  reg [17:0] s_cols[0:NS-1];
+  wire [NS-1:0] s_start;
+  wire [3*WADDR_W-1:0] s_word_f;
+  wire [3*17-1:0] s_nwr_f;
+  wire [3*18-1:0] s_cols_f;
   wire [NS-1:0] s_idle;
   wire [NS*WADDR_W-1:0] s_pois_word;
   wire [NS-1:0] u_valid;
@@ -349,9 +349,9 @@ module nh_vec_att #(
       .rst           (rst),
       .abort_req     (abort_req),
       .s_start       (s_start),
-      .s_word        ({s_word[2], s_word[1], s_word[0]}),
-      .s_nwr         ({s_nwr[2], s_nwr[1], s_nwr[0]}),
-      .s_cols        ({s_cols[2], s_cols[1], s_cols[0]}),
+      .s_word        (s_word_f),
+      .s_nwr         (s_nwr_f),
+      .s_cols        (s_cols_f),
       .s_sz          (s_sz),
       .s_idle        (s_idle),
       .s_pois_word   (s_pois_word),
@@ -379,121 +379,81 @@ module nh_vec_att #(
 
 
   // -------------------------------------------------------------------------
-  // Walk generation: ATT_P1 and ATT_P2 one A walk per row taking part (and a
-  // B walk with B_MODE 1); ATT_IMP per group g of GRP vectors a B walk (keep
-  // list) and then an A walk per row taking part. A walks go to A0 and A1
-  // in turn.
+  // Walk generation (nh_vec_att_walk)
   // -------------------------------------------------------------------------
-  localparam integer GW_I = GRP * VL;
-  localparam [15:0] GW16 = GW_I[15:0];
-  reg [15:0] g_row_reg;
-  reg [15:0] g_pos_reg;
-  reg g_bdone_reg;
-  reg g_done_reg;
-  reg awk_reg;
-  reg [1:0] a_busy_reg;
-  reg b_busy_reg;
-  // Walk information per A reader
-  reg [RW-1:0] wi_row[0:1];
-  reg [1:0] wi_gfirst;
-  reg [1:0] wi_glast;
-  reg [1:0] wi_clast;
-  reg [15:0] wi_ncols[0:1];
-  reg [15:0] wi_pos0[0:1];
-  wire [RW-1:0] g_r = g_row_reg[RW-1:0];
-  wire [15:0] g_left = cols_reg - g_pos_reg;
-  wire [15:0] g_w = op_imp ? ((g_left > GW16) ? GW16 : g_left) : cols_reg;
-  wire g_lastgrp = !op_imp || (g_left <= GW16);
-  wire g_tp = tp_reg[g_r];
-  wire g_rlast = g_row_reg == rows_reg - 16'd1;
-  wire gen_on = (ph_reg == PH_MAIN) && !g_done_reg && !pois_reg && !abort_req;
-  wire need_bw = op_p1 && withb_reg && g_tp;
-  wire b_free = !b_busy_reg && s_idle[2];
-  wire [1:0] awk2 = {1'b0, awk_reg};
-  wire a_free = !a_busy_reg[awk_reg] && s_idle[awk2];
-  wire start_pb = gen_on && need_bw && !g_bdone_reg && b_free;
-  wire start_a = gen_on && g_tp && a_free && (!need_bw || g_bdone_reg || start_pb);
-  wire g_step = gen_on && (!g_tp || start_a);
-  // ATT_IMP keep list: one B walk per group, ahead of the A walks as far as
-  // the B reader's buffers go
-  reg [15:0] k_pos_reg;
-  reg k_done_reg;
-  wire [15:0] k_left = cols_reg - k_pos_reg;
-  wire [15:0] k_w = (k_left > GW16) ? GW16 : k_left;
-  wire start_kb = (ph_reg == PH_MAIN) && op_imp && klist_reg && !k_done_reg && b_free &&
-      !pois_reg && !abort_req;
-  wire start_b = start_pb || start_kb;
-  // Word offsets of a group's first position (bits above the address drop)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] gp32 = {16'd0, g_pos_reg};
-  wire [31:0] kp32 = {16'd0, k_pos_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      k_pos_reg <= 16'd0;
-      k_done_reg <= 1'b0;
-    end else if (start_kb) begin
-      k_pos_reg <= k_pos_reg + GW16;
-      k_done_reg <= k_left <= GW16;
-    end
-  end
-  // Words of the walk: INT32 A and B of ATT_P1; u16 keep list
-  wire [16:0] a_nwr = ({1'b0, g_w} + 17'd1) >> 1;
-  wire [16:0] k_nwr = ({1'b0, k_w} + 17'd3) >> 2;
-  wire [WADDR_W-1:0] a_goff = gp32[WADDR_W:1];
-  wire [WADDR_W-1:0] k_goff = kp32[WADDR_W+1:2];
+  wire [1:0] a_busy_reg;
+  wire b_busy_reg;
+  wire g_done_reg;
+  wire [2*RW-1:0] wi_row_f;
+  wire [1:0] wi_gfirst;
+  wire [1:0] wi_glast;
+  wire [1:0] wi_clast;
+  wire [2*16-1:0] wi_ncols_f;
+  wire [2*16-1:0] wi_pos0_f;
+  wire [NS-1:0] u_pop = u_valid & u_ready;
+  reg [NR*WADDR_W-1:0] abase_f;
+  reg [NR*WADDR_W-1:0] bbase_f;
+  integer bf;
 
   always @* begin
-    s_start = {start_b, start_a && awk_reg, start_a && !awk_reg};
-    s_word[0] = abase_reg[g_r] + a_goff;
-    s_word[1] = abase_reg[g_r] + a_goff;
-    s_word[2] = op_p1 ? bbase_reg[g_r] : b_word_reg + k_goff;
-    s_nwr[0] = a_nwr;
-    s_nwr[1] = a_nwr;
-    s_nwr[2] = op_p1 ? a_nwr : k_nwr;
-    s_cols[0] = {2'b00, g_w};
-    s_cols[1] = {2'b00, g_w};
-    s_cols[2] = {2'b00, op_p1 ? g_w : k_w};
-  end
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      g_row_reg <= 16'd0;
-      g_pos_reg <= 16'd0;
-      g_bdone_reg <= 1'b0;
-      g_done_reg <= 1'b0;
-      awk_reg <= 1'b0;
-    end else begin
-      if (start_a) begin
-        awk_reg <= !awk_reg;
-      end
-      if (start_b) begin
-        g_bdone_reg <= 1'b1;
-      end
-      if (g_step) begin
-        g_bdone_reg <= 1'b0;
-        if (g_rlast) begin
-          g_row_reg <= 16'd0;
-          g_pos_reg <= g_pos_reg + GW16;
-          g_done_reg <= g_lastgrp;
-        end else begin
-          g_row_reg <= g_row_reg + 16'd1;
-        end
-      end
+    for (bf = 0; bf < NR; bf = bf + 1) begin
+      abase_f[bf*WADDR_W+:WADDR_W] = abase_reg[bf];
+      bbase_f[bf*WADDR_W+:WADDR_W] = bbase_reg[bf];
     end
   end
 
-  always @(posedge clk) begin
-    if (start_a) begin
-      wi_row[awk_reg] <= g_r;
-      wi_gfirst[awk_reg] <= g_r == tp_first_reg;
-      wi_glast[awk_reg] <= g_r == tp_last_reg;
-      wi_clast[awk_reg] <= g_lastgrp && (g_r == tp_last_reg);
-      wi_ncols[awk_reg] <= g_w;
-      wi_pos0[awk_reg] <= g_pos_reg;
-    end
-  end
+  nh_vec_att_walk #(
+      .VEC_LANES(VEC_LANES),
+      .NR       (NR),
+      .GRP      (GRP),
+      .WADDR_W  (WADDR_W),
+      .RW       (RW)
+  ) u_walk (
+      .clk       (clk),
+      .rst       (rst),
+      .abort_req (abort_req),
+      .eng_start (eng_start),
+      .main      (ph_reg == PH_MAIN),
+      .pois      (pois_reg),
+      .op_p1     (op_p1),
+      .op_imp    (op_imp),
+      .withb     (withb_reg),
+      .klist     (klist_reg),
+      .rows      (rows_reg),
+      .cols      (cols_reg),
+      .b_word    (b_word_reg),
+      .tp        (tp_reg),
+      .tp_first  (tp_first_reg),
+      .tp_last   (tp_last_reg),
+      .abase     (abase_f),
+      .bbase     (bbase_f),
+      .s_idle    (s_idle),
+      .u_pop     (u_pop),
+      .u_last    (u_last),
+      .s_start   (s_start),
+      .s_word    (s_word_f),
+      .s_nwr     (s_nwr_f),
+      .s_cols    (s_cols_f),
+      .a_busy    (a_busy_reg),
+      .b_busy    (b_busy_reg),
+      .g_done_reg(g_done_reg),
+      .wi_row    (wi_row_f),
+      .wi_gfirst (wi_gfirst),
+      .wi_glast  (wi_glast),
+      .wi_clast  (wi_clast),
+      .wi_ncols  (wi_ncols_f),
+      .wi_pos0   (wi_pos0_f)
+  );
+
+  wire [RW-1:0] wi_row[0:1];
+  wire [15:0] wi_ncols[0:1];
+  wire [15:0] wi_pos0[0:1];
+  assign wi_row[0] = wi_row_f[0+:RW];
+  assign wi_row[1] = wi_row_f[RW+:RW];
+  assign wi_ncols[0] = wi_ncols_f[0+:16];
+  assign wi_ncols[1] = wi_ncols_f[16+:16];
+  assign wi_pos0[0] = wi_pos0_f[0+:16];
+  assign wi_pos0[1] = wi_pos0_f[16+:16];
 
   // -------------------------------------------------------------------------
   // Admission of A vectors into the datapath
@@ -594,33 +554,6 @@ module nh_vec_att #(
       sp_reg[1] <= {adm, gi_reg};
       for (sq = 2; sq <= 4; sq = sq + 1) begin
         sp_reg[sq] <= sp_reg[sq-1];
-      end
-    end
-  end
-
-  // Reader busy flags: set at the start of a walk, cleared when its last
-  // vector is taken (admitted or dropped)
-  wire [NS-1:0] u_pop = u_valid & u_ready;
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      a_busy_reg <= 2'b00;
-      b_busy_reg <= 1'b0;
-    end else begin
-      if (s_start[0]) begin
-        a_busy_reg[0] <= 1'b1;
-      end else if (u_pop[0] && u_last[0]) begin
-        a_busy_reg[0] <= 1'b0;
-      end
-      if (s_start[1]) begin
-        a_busy_reg[1] <= 1'b1;
-      end else if (u_pop[1] && u_last[1]) begin
-        a_busy_reg[1] <= 1'b0;
-      end
-      if (s_start[2]) begin
-        b_busy_reg <= 1'b1;
-      end else if (u_pop[2] && u_last[2]) begin
-        b_busy_reg <= 1'b0;
       end
     end
   end
@@ -817,10 +750,10 @@ module nh_vec_att #(
   end
 
   nh_vec_att_item #(
-      .ARRAY_COLS  (ARRAY_COLS),
-      .VEC_LANES   (VEC_LANES),
-      .SPAD_KB     (SPAD_KB),
-      .DEPTH       (IDEPTH)
+      .ARRAY_COLS(ARRAY_COLS),
+      .VEC_LANES (VEC_LANES),
+      .SPAD_KB   (SPAD_KB),
+      .DEPTH     (IDEPTH)
   ) u_item (
       .clk        (clk),
       .rst        (rst || abort_req || eng_start),
@@ -933,7 +866,19 @@ module nh_vec_att #(
   // Phase control
   // -------------------------------------------------------------------------
   wire walks_idle = (&s_idle) && (a_busy_reg == 2'b00) && !b_busy_reg;
-  wire st_idle = !(|sdl_v_reg);
+  // A state read taken by the request register and not yet granted is in
+  // no delay-line stage: it is pending here until its grant
+  reg st_pend_reg;
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      st_pend_reg <= 1'b0;
+    end else if (st_take) begin
+      st_pend_reg <= 1'b1;
+    end else if (st_grant) begin
+      st_pend_reg <= 1'b0;
+    end
+  end
+  wire st_idle = !st_pend_reg && !(|sdl_v_reg);
   wire all_done = walks_idle && !dp_busy && !scl_busy && !it_valid && (iocc_reg == 0) &&
       !rf_valid && tok_idle && st_idle;
   wire flag_go = (ph_reg == PH_STATE) && op_flag && sissue_done_reg && st_idle && !pois_reg;
@@ -1039,8 +984,8 @@ module nh_vec_att #(
   integer fr;
   always @* begin
     for (fr = 0; fr < MAX_HEADS; fr = fr + 1) begin
-      flag_v[fr] = (fr < rows_reg) && tp_reg[fr] && !is_nan(st_l_reg[fr]) &&
-          !is_nan(scale_reg) && (okey(st_l_reg[fr]) > okey(scale_reg));
+      flag_v[fr] = (fr < rows_reg) && tp_reg[fr] && !is_nan(st_l_reg[fr]) && !is_nan(scale_reg) &&
+          (okey(st_l_reg[fr]) > okey(scale_reg));
     end
   end
 

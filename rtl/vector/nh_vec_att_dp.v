@@ -248,7 +248,7 @@ module nh_vec_att_dp #(
 
   always @* begin
     for (e = 0; e < LANES; e = e + 1) begin
-      mx1_in[e*32+:32] = f_en(c_reg[7])[e] ? s_v[e*32+:32] : FP_NINF;
+      mx1_in[e*32+:32] = f_en(c_reg[7]) [e] ? s_v[e*32+:32] : FP_NINF;
     end
   end
   assign mx_in[1] = mx1_in;
@@ -266,7 +266,8 @@ module nh_vec_att_dp #(
         );
         assign mx_in[gl][gp*32+:32] = y;
       end
-      assign mx_in[gl][LANES*32-1:(LANES>>(gl-1))*32] = {((LANES - (LANES >> (gl - 1))) * 32) {1'b0}};
+      localparam integer NPAD = (LANES - (LANES >> (gl - 1))) * 32;
+      assign mx_in[gl][LANES*32-1:(LANES>>(gl-1))*32] = {NPAD{1'b0}};
     end
   endgenerate
 
@@ -357,7 +358,7 @@ module nh_vec_att_dp #(
 
   always @* begin
     for (e = 0; e < LANES; e = e + 1) begin
-      e_v[e*32+:32] = f_en(c_reg[FO])[e] ? fn_y[e*32+:32] : 32'd0;
+      e_v[e*32+:32] = f_en(c_reg[FO]) [e] ? fn_y[e*32+:32] : 32'd0;
     end
   end
 

@@ -165,7 +165,7 @@ module nh_vec_att_rd #(
       always @* begin
         if (want[turn_reg]) begin
           sel = turn_reg;
-        end else if (want[(turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1]) begin
+        end else if (want[(turn_reg==2'd2)?2'd0 : turn_reg+2'd1]) begin
           sel = (turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1;
         end else begin
           sel = (turn_reg == 2'd0) ? 2'd2 : turn_reg - 2'd1;

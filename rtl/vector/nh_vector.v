@@ -711,8 +711,8 @@ module nh_vector #(
   wire [`NH_SPAD_WORD_W-1:0] ft_rd_data;
 
   nh_vec_cmd #(
-      .TAG_W  (TAG_W),
-      .STAGES (TOK_STAGES),
+      .TAG_W(TAG_W),
+      .STAGES(TOK_STAGES),
       .WADDR_W(WADDR_W),
       .MAX_HEADS(MAX_HEADS)
   ) u_cmd (
