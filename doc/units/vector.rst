@@ -2075,28 +2075,47 @@ previous walk was read out, the chunk and item credits within their FIFOs,
 the ATT_IMP spacing of a partial index, the completion item last; the
 readers' and formers' own checkers are bound to the new instances too.
 
-Rates (cycles; scratchpad grants at once, no drain beside it). The
-datapath takes one vector per cycle; latency from admission: the chunk
-record ``16 + log2 VEC_LANES`` cycles, ``e`` ``27 + log2 VEC_LANES``, ``P``
-``30 + log2 VEC_LANES``, ``cs`` ``28 + 5 log2 VEC_LANES``. An INT32 vector
-is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
-one vector per ``NB32`` cycles; ATT_P2's u8 items take one slot and one
-write each. Estimated from the structure (not measured in this release):
-ATT_P1 over one chunk of 16 rows in the macrocell, about ``16 + 16 * 2``
-cycles of row bases and state reads, then the rows' vectors at one per 4
-cycles, each chunk's update 8 cycles after its inputs (16 chunks, 128
-cycles) and about 90 cycles of latency: about 300 cycles. A long single-row
-ATT_P1 (the refetch rerun) is bound by the update loop: 8 cycles per chunk
-of ``VEC_LANES`` positions (2,048 positions: 64 chunks, about 600 cycles).
-ATT_P2 over 16 rows of 2,048 positions: 1,024 vectors at one per 4 cycles
-(the INT32 reads; the u8 writes share the lanes), about 5,100 cycles.
-ATT_IMP: the same reads, 16 groups of 8 vectors with the token beats of
-each group (1,024 beats) overlapping the next group's reads, about 5,200
-cycles.
+Rates (cycles from the VEC's issue to its completion). The datapath
+takes one vector per cycle; its latency from admission is ``16 + log2
+VEC_LANES`` cycles to the chunk record, ``27 + log2 VEC_LANES`` to ``e``,
+``30 + log2 VEC_LANES`` to ``P`` and ``28 + 5 log2 VEC_LANES`` to ``cs``. An
+INT32 vector is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A
+is read at one vector per ``NB32`` cycles at best; ATT_P2's u8 items take one
+slot and one write each. Measured in the smallcell (4 lanes, one scratchpad
+lane, every operation checked against the model bit for bit; a simulation
+outside the suite): ATT_P1 over 4 rows of one chunk with ATT_INIT, 159
+cycles; ATT_P1 over one row of 256 positions (64 chunks), 584 cycles (about
+9 cycles per chunk: the update loop); ATT_P2 over 4 rows of 256 positions,
+962 cycles (256 vectors; the one lane moves 3 words per vector); ATT_IMP over
+the same rows, 656 cycles. Macrocell, estimated from the same structure and
+not measured: ATT_P1 over one chunk of 16 rows about 300 cycles (16 cycles
+of row bases, about 25 of state reads, the 16 vectors at one per 4 cycles,
+about 90 of latency and 8 cycles per chunk update), well under the 1,024
+cycles of the next chunk's K fetch; a single-row ATT_P1 of 2,048 positions
+(the refetch rerun) about 600 cycles (64 chunks, 8 cycles each); ATT_P2 over
+16 rows of 2,048 positions about 5,100 cycles (1,024 vectors of 4 read beats
+and one write beat); ATT_IMP about 4,500 (the same reads, the token beats of
+a group overlapping the next group's reads).
+
+What was run: Verilator ``-Wall`` and slang on ``nh_vec_att`` with the
+smallcell and the macrocell parameters and on ``nh_npu_smallcell``; the
+format check; in the suite (smallcell, every checker bound, ATTN_PRESENT 1):
+the tests named ``test_vec`` (``test_vec_att_ops`` fails only on its own
+check that the rerun stores ``16*a + b``, where the attention sequencer page
+and the model store ``a + b``; its memory image and token table match the
+model), ``test_attn`` (the six smallcell ATTN tests pass),
+``test_matmul``, ``test_bf16``, ``test_gemm``, ``test_select``, ``test_imp``,
+``test_desc_errors`` (fails only in its case "ATTN not present", which
+expects NO_ENGINE). ``make syn-block-vec_att`` (smallcell parameters, 10%
+port delay, 2,500 ps, before placement): 155,576 cells, 20,700 um2, no
+macro, worst slack +561.6 ps (input to register; register to register
+693.0 ps). ``make syn-block-vec_eng`` after the change: 62,835 cells, 8,090
+um2, +728.8 ps. Not run: the macrocell simulations of these operations.
 
 Known weaknesses: the datapath has its own FP32 units per lane (three
 adders, three multipliers) and a tree of ``VEC_LANES - 1`` adders instead of
 looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
-area is the cost of keeping one vector per cycle without touching the
-pipeline's loop schedule (figures below). ATT_IMP over ROWS rows none of
+area (155,576 cells in the smallcell, about 2.5 times the stream engine)
+is the cost of keeping one vector per cycle without touching the pipeline's
+loop schedule, and grows with ``VEC_LANES`` in the macrocell. ATT_IMP over ROWS rows none of
 which takes part sends no beat (the model sends ``+0`` for every position).
