@@ -822,6 +822,10 @@ module nh_vector #(
   wire [31:0] k_clip_hi;
   wire k_clip_inv;
 
+  // An attention VEC is loaded (nh_vec_att); the function evaluation unit's
+  // lane results (declared here for nh_vec_att, which comes before the lanes)
+  wire k_att;
+  wire [VEC_LANES*32-1:0] fnu_y;
   // The stream engine's outputs that nh_vec_att's replace while it runs
   wire e_eng_active;
   wire [L-1:0] e_ord_valid;
@@ -931,7 +935,6 @@ module nh_vector #(
   // engine's, which is not started; the lane path of nh_vec_fnu takes its
   // vectors (no function item is in the pipeline then).
   // -------------------------------------------------------------------------
-  wire k_att;
   wire a_eng_active;
   wire [L-1:0] a_ord_valid;
   wire [L*WADDR_W-1:0] a_ord_addr;
@@ -1351,7 +1354,6 @@ module nh_vector #(
   wire x_add = !sel_fn && !k_pass && !k_vf;
   // Operands of register 1: a function result re-enters as x with m = 1.0
   // and a = -0 (t = y exactly), then the clip and the output stage.
-  wire [VEC_LANES*32-1:0] fnu_y;
   wire [VEC_LANES*32-1:0] v1_x = sel_fn ? fnu_y : it_x;
   wire [VEC_LANES*32-1:0] re_m;
   wire [VEC_LANES*32-1:0] re_a;
