@@ -88,8 +88,9 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng``): INT8,
                  BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
                  the integer (REQUANT)
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
-                 ATT_IMP (with ``nh_vec_att_dp``, ``nh_vec_att_scl`` and
-                 ``nh_vec_att_tok``; section "Attention VEC operations")
+                 ATT_IMP (with ``nh_vec_att_rd``, ``nh_vec_att_walk``,
+                 ``nh_vec_att_dp``, ``nh_vec_att_scl``, ``nh_vec_att_item``
+                 and ``nh_vec_att_tok``; section "Attention VEC operations")
 ================ ==============================================================
 
 Parameters
@@ -1965,10 +1966,14 @@ not started.
 Module           Function
 ================ ==============================================================
 nh_vec_att       command fields, phases, row bases, state reads, the recip
-                 requests, the A and B readers (two ``nh_vec_src`` and
-                 ``nh_vec_unpack`` pairs for A, used in turn, one for B) and
-                 their read-port sharing, walk generation, admission with
-                 credits, items, ATT_FLAG, poison
+                 requests, admission with credits, the items' sources,
+                 ATT_FLAG, poison
+nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
+                 ``nh_vec_unpack`` pairs for A, used in turn, one for B),
+                 the state read on lane 0, their read-port sharing
+nh_vec_att_walk  walk generation and each A reader's walk information
+nh_vec_att_item  item store information (row-major groups) and the item
+                 FIFO
 nh_vec_att_dp    the vector datapath (below), fixed latency, no stall
 nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
                  per-chunk update of ``l``
