@@ -2103,8 +2103,11 @@ and one write beat); ATT_IMP about 4,500 (the same reads, the token beats of
 a group overlapping the next group's reads).
 
 What was run: Verilator ``-Wall`` and slang on ``nh_vec_att`` with the
-smallcell and the macrocell parameters and on ``nh_npu_smallcell``; the
-format check; in the suite (smallcell, every checker bound, ATTN_PRESENT 1):
+smallcell and the macrocell parameters; ``make lint`` and ``make elab`` on
+``nh_npu_smallcell`` (the format check included); in the suite (smallcell,
+every checker bound, ATTN_PRESENT 1), besides the tests named conv,
+requant, int8, pruned, abort, watchdog, perf, array and ``desc_errors``
+(``test_att_ext_desc_errors`` included), which pass:
 the tests named ``test_vec`` (``test_vec_att_ops`` fails only on its own
 check that the rerun stores ``16*a + b``, where the attention sequencer page
 and the model store ``a + b``; its memory image and token table match the
