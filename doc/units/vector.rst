@@ -2106,8 +2106,9 @@ What was run: Verilator ``-Wall`` and slang on ``nh_vec_att`` with the
 smallcell and the macrocell parameters; ``make lint`` and ``make elab`` on
 ``nh_npu_smallcell`` (the format check included); in the suite (smallcell,
 every checker bound, ATTN_PRESENT 1), besides the tests named conv,
-requant, int8, pruned, abort, watchdog, perf, array and ``desc_errors``
-(``test_att_ext_desc_errors`` included), which pass:
+requant, int8, pruned, abort, watchdog, perf and array and
+``test_ext_desc_errors``, ``test_att_ext_desc_errors`` and
+``test_select_desc_errors``, which pass:
 the tests named ``test_vec`` (``test_vec_att_ops`` fails only on its own
 check that the rerun stores ``16*a + b``, where the attention sequencer page
 and the model store ``a + b``; its memory image and token table match the
