@@ -48,6 +48,8 @@ module nh_vec_att #(
     // An attention VEC is loaded (the item selects), and work or reads due
     output reg k_att,
     output wire eng_active,
+    // A vector entered the datapath (progress of the VECTOR engine)
+    output wire vec_progress,
     // Operand read requests into the store's request registers, per lane
     output wire [L-1:0] ord_valid,
     output wire [L*WADDR_W-1:0] ord_addr,
@@ -510,6 +512,7 @@ module nh_vec_att #(
   wire adm = adm_base && !av_pois && !bv_pois && i_room && r_room && c_room &&
       !(op_imp && sp_hit) && !(op_p1 && st_push);
   assign pois_hit = adm_pois || st_pois;
+  assign vec_progress = adm;
   assign pois_hit_word = st_pois ? (p_word_reg + {{(WADDR_W - RW) {1'b0}}, sdl_row_reg[DL]}) :
       (av_pois ? s_pois_word[acur_sel*WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
 

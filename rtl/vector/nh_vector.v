@@ -703,6 +703,8 @@ module nh_vector #(
   wire veng_done;
   wire [`NH_ST_W-1:0] veng_status;
   wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
+  // A vector of an attention VEC entered nh_vec_att's datapath (progress)
+  wire a_progress;
   // Table read port of the function evaluation unit
   wire ft_rd_valid;
   wire ft_rd_ready;
@@ -739,7 +741,7 @@ module nh_vector #(
       .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
       .veng_load   (veng_load),
       .veng_start  (veng_start),
-      .veng_progress(vinj),
+      .veng_progress(vinj || a_progress),
       .veng_done   (veng_done),
       .veng_status (veng_status),
       .veng_pois_info(veng_pois_info),
@@ -974,6 +976,7 @@ module nh_vector #(
       .eng_start     (veng_start),
       .k_att         (k_att),
       .eng_active    (a_eng_active),
+      .vec_progress  (a_progress),
       .ord_valid     (a_ord_valid),
       .ord_addr      (a_ord_addr),
       .ord_take      (ord_take & {L{k_att}}),
