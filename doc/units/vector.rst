@@ -2064,7 +2064,9 @@ completion item carries POISON with the first poisoned word's byte address
 walks, FIFOs, counters and the datapath's valid bits clear in the first
 cycle; a row-path request already held stays until accepted and the row
 results still due are counted and dropped; ``eng_active`` stays high for
-them and for the readers' delay lines, so ``quiesced`` waits.
+them and for the readers' delay lines, so ``quiesced`` waits. The VECTOR
+``progress`` pulses with each vector admitted to the datapath and each item
+entering the pipeline, so a long ATT_P2 or ATT_IMP keeps the watchdog fed.
 
 Ports (``nh_vector``): ``att_flag_valid`` (a flop, one pulse per ATT_FLAG,
 before its completion), ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit
