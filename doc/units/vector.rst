@@ -2121,7 +2121,12 @@ expects NO_ENGINE). ``make syn-block-vec_att`` (smallcell parameters, 10%
 port delay, 2,500 ps, before placement): 155,576 cells, 20,700 um2, no
 macro, worst slack +561.6 ps (input to register; register to register
 693.0 ps). ``make syn-block-vec_eng`` after the change: 62,835 cells, 8,090
-um2, +728.8 ps. Not run: the macrocell simulations of these operations.
+um2, +728.8 ps. ``make syn-block-vector`` (the whole unit, smallcell, 40%
+port delay): 487,204 cells, 2 macros, 65,400 um2, worst slack -278.9 ps
+(VIOLATED, input to register: ``abort_req`` through the function result's
+re-entry select into a lane adder of the row-reduction unit; register to
+register +536.3 ps), against 290,306 cells, 37,200 um2 and -53.1 ps before.
+Not run: the macrocell simulations of these operations.
 
 Known weaknesses: the datapath has its own FP32 units per lane (three
 adders, three multipliers) and a tree of ``VEC_LANES - 1`` adders instead of
