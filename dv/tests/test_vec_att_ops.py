@@ -95,9 +95,10 @@ class TestVecAttOps(NhAttExtTest):
             self.sb.expect(same, f"state of row {r} changed after ATT_P1 (ATT_FLAG, ATT_P2 "
                            "and ATT_IMP write no state)")
         # The rerun stores a + b (INT32, wrapping) over its A row: A holds
-        # the high-plane score 16*hi, B the low-plane score lo.
+        # the high-plane score 16*hi, B (row 0 of the low-score buffer, as
+        # the sequencer's rerun reads it) the low-plane score lo.
         sc = np.frombuffer(got[scores].tobytes(), "<i4").reshape(rows, -1)
-        want = (si[rerun, :cols] + lo[rerun, :cols]).astype(np.int64).astype("<i4")
+        want = (si[rerun, :cols] + lo[0, :cols]).astype(np.int64).astype("<i4")
         self.sb.expect(np.array_equal(sc[rerun, :cols], want),
                        "the rerun's stored integer scores are not a + b")
         self.sb.expect(np.array_equal(sc[rerun, cols:], si[rerun, cols:]),
