@@ -1,17 +1,15 @@
 Attention sequencer
 ===================
 
-Status: the command processor's reservation is built; the sequencer
-``nh_attn`` is built for the single-query path described below and wired
-into ``nh_npu_top`` behind the parameter ``ATTN_PRESENT``, which is 0 in
-both shipped configurations, so the command processor still completes ATTN
-with NO_ENGINE and no ATTN reaches the sequencer (see "Implementation" for
-why). The sub-operations it issues to the DMA, the operand sequencer and
-the vector unit are specified here and in :doc:`../descriptors` but not yet
-built in those units. This page fixes the command, the sub-command sequence,
-the scratchpad work area, the numerics and the interfaces; items marked
-*needs* are extensions of other units, collected with their exact fields in
-"Extensions of other units".
+Status: built for the single-query path described below and enabled
+(``ATTN_PRESENT`` 1) in both shipped configurations: the command
+processor's reservation, the sequencer ``nh_attn`` in ``nh_npu_top``, and
+every sub-operation it issues to the DMA (the gather window), the operand
+sequencer and the vector unit (the MATMUL extensions and the four VEC
+sub-operations). MANY (prefill) is not built (section "Release scope").
+This page fixes the command, the sub-command sequence, the scratchpad work
+area, the numerics and the interfaces; the fields it needs from other units
+are collected in "Extensions of other units".
 
 Function
 --------
@@ -259,7 +257,9 @@ Terms
 * ``TP = max(NC, 1) * RC``: the row length of the score and P buffers.
 * ``size``: the output element size (INT8 1, BF16 2).
 * Buffer ``b = c mod 2`` of a double-buffered region (a bit of the chunk
-  counter).
+  counter); for the refetch sub-commands KL and LA, ``b`` is the parity of
+  the sub-command's place in the refetch sequence ``(h, c)`` (section
+  "Progressive precision"), so the double-buffer rule runs across heads.
 
 Work area
 ---------
@@ -393,6 +393,7 @@ completed sub-commands, not a search):
   waiting for P1(c).
 * V(0) and V(1) once K(NC-1) has been issued (the V buffers are free during
   pass 1); V(c), ``c >= 2``, when PV(c-2, U) completed.
+* With ``T' = 0`` no P1, FLAG, P2 or IMP is issued (``F = 0``).
 * FLAG when P1(NC-1) completed; P2(U) when FLAG completed (without NIBBLE:
   when P1(NC-1) completed), skipped when ``U = 0``.
 * PV(c, U) when V(c) and P2(U) completed and PV(c-1, U) completed (the ACC_C
@@ -418,6 +419,7 @@ vector unit and V_CHAN, so other heads never wait for a refetch.
   double-buffer rule of K(c) applies with LA in place of A, over the
   refetch sequence ``(h, c)`` in order.
 * LA(h, c), ARRAY MATMUL: ``w13`` GROUPED, GROUP_K = D, A_PLANE 2, C_TRANS;
+  ``w2`` A_SIGNED 0 (the low plane is unsigned), B_SIGNED 1 (Q is int8);
   A = K buffer ``b``, A stride ``D/2``, A_ZP 0, B = ``Q + h*D``, P = the
   QK^T records, C = low-score buffer ``+ 4*c*RC``, C stride ``4*TP``, M =
   ``n_c``, N = 1, K = D, OUT_FMT INT32. When KL(h, c) completed and, for
@@ -685,16 +687,9 @@ command except REFETCH, which is raised when the failing completion
 arrives; the command's own event leaves in the cycle of its ``cpl_valid``.
 The sequencer has fault port 6 of the fault manager (``FLT_PORTS`` is 7).
 
-Why ``ATTN_PRESENT`` is 0 in this release: (i) the operand sequencer of
-this release ignores MATMUL ``w13`` (unused fields are ignored), so a QK^T
-or PV sub-command would run as a plain MATMUL whose rows land at ``C +
-m*C_stride``, past the score buffer; the sequencer must not be enabled
-before the operand sequencer checks the mode word; (ii) the reference
-model's configuration of this release (``attn_engine`` off) and the top-level
-test of descriptor errors expect ATTN to complete with NO_ENGINE. Setting
-``ATTN_PRESENT`` to 1 in the configuration wrappers is the integration step
-once the DMA window, the grouped MATMUL fields and the VEC sub-operations
-exist and the model's ATTN execution is switched on.
+``ATTN_PRESENT`` is 1 in both configuration wrappers; with 0 the command
+processor completes ATTN with NO_ENGINE and a descriptor fault, and the
+reference model's configuration (``attn_engine``) must then be off too.
 
 Verification: the checkers ``nh_attn_chk`` (issue port, one offer at a time
 and only to an owned engine, offers and scratchpad requests held until taken

@@ -2,10 +2,12 @@
 
 Nuthatch-NPU is a neural inference engine IP for base-station baseband SoCs:
 a 32x16 output-stationary MAC array (512 INT8 or 256 BF16 MACs per cycle)
-with implicit-im2col convolution, a 512 KiB SECDED scratchpad, a
-four-channel AXI4 DMA with keep-list gather and scatter, a descriptor-ring
-command processor, importance tables and a top-k selector for cascade token
-and head pruning, and fault supervision with per-job deadlines. It is
+with implicit-im2col convolution, single-query attention with online
+softmax over key chunks and progressive-precision keys, a 512 KiB SECDED
+scratchpad, a four-channel AXI4 DMA with keep-list gather and scatter, a
+descriptor-ring command processor, importance tables and a top-k selector
+for cascade token and head pruning, and fault supervision with per-job
+deadlines. It is
 written in Verilog-2005 and verified with pyuvm on cocotb against a NumPy
 and ml-dtypes transaction-level model and onnxruntime.
 
@@ -25,8 +27,8 @@ and ml-dtypes transaction-level model and onnxruntime.
          |                v                        v               v
          |       scratchpad: 16 banks, SECDED, arbiter, RMW, scrubber, injection
          |
-         |   attention sequencer (built, not enabled): expands ATTN into DMA,
-         |   ARRAY and VEC sub-commands on the owned engines' issue ports
+         |   attention sequencer: expands ATTN into DMA, ARRAY and VEC
+         |   sub-commands on the owned engines' issue ports
 ```
 
 ## Features that work in this release
@@ -51,7 +53,8 @@ and ml-dtypes transaction-level model and onnxruntime.
   descriptor; **gather and scatter** by the keep list of a slot (one
   keep-list reader shared by the four channels, row addresses by a
   shift-and-add stride accumulator, index checks before the row's bursts),
-  the **gather/scatter window** (list entries FIRST to FIRST+NUM of a slot),
+  the **gather/scatter window** (list entries FIRST to FIRST+NUM of a slot,
+  ascending also against entry FIRST-1),
   **head-mask** plane skipping on every transfer.
 - **Scratchpad**: XOR-folded banks of Hsiao (72,64) words, priority plus
   round-robin arbitration, read-modify-write with forwarding, correction,
@@ -81,7 +84,8 @@ and ml-dtypes transaction-level model and onnxruntime.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
   saturation, clip, INT8 and INT32 outputs); the floating-point output path
   (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
-  BF16 layers); a VECTOR token enters within 16 cycles of a long drain; the
+  BF16 layers); a VECTOR token, and the first item of a VEC operation,
+  enters within 16 cycles of its acceptance behind a streaming drain; the
   function table RAM with FTAB_LOAD; the **VEC stream engine** (operand
   walks of A, B and the per-column records, poison stops, abort) with every
   VEC operation: **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU,
@@ -93,7 +97,12 @@ and ml-dtypes transaction-level model and onnxruntime.
   evaluation unit** (exp, reciprocal, rsqrt from the loaded table at one
   vector per cycle, two regions held in a flop working set, a row path for
   one scalar per request) and the **row-reduction unit** (sums in the
-  specified order of 4N partials, lane combination and pairwise tree; max).
+  specified order of 4N partials, lane combination and pairwise tree; max);
+  the four **attention VEC operations** ATT_P1 (pass 1: running maximum and
+  normalizer per row across chunks, with the low-plane rerun), ATT_FLAG
+  (progressive-precision flags to the sequencer), ATT_P2 (probabilities as
+  the PV operand) and ATT_IMP (token importance summed over heads, pair
+  beats on the token importance stream).
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -108,13 +117,16 @@ and ml-dtypes transaction-level model and onnxruntime.
   performance counters, checksum fault injection (`CSUM_INJ`), C header and
   driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
   register slice.
-- **Attention sequencer** `nh_attn` (built, not enabled: see "Known
-  issues"): descriptor checks, slot header and parameter reads, work area,
-  column records, the single-query sub-command scheduler (double-buffered
-  K and V chunks, pass 1, flags, refetch queue of flagged heads that never
-  holds the other heads, pass 2, PV with INT32 partials, importance), abort
-  and quiesce; verified alone by its unit bench (`dv/tests/unit/attn`,
-  engine stubs, an independent expansion model of the sub-commands).
+- **Attention** (ATTN, single query): the sequencer `nh_attn` with
+  descriptor checks, slot header and parameter reads, work area, column
+  records, and the sub-command scheduler (double-buffered K and V chunks
+  with K rows `EK + 8` bytes apart, QK^T in grouped mode, pass 1, flags,
+  refetch queue of flagged heads that never holds the other heads, pass 2,
+  PV with INT32 partials, token and head importance), abort and quiesce;
+  keep lists and head masks; INT8 or BF16 output. Run at the top level
+  against the model (`test_attn_*`) and alone by its unit bench
+  (`dv/tests/unit/attn`, engine stubs, an independent expansion model of
+  the sub-commands).
 
 ## Configurations
 
@@ -141,8 +153,7 @@ and ml-dtypes transaction-level model and onnxruntime.
 - `doc/`: reStructuredText specification: architecture, interfaces,
   descriptors, registers, faults, integration, model, test plans, synthesis
   and a page per unit (the attention sequencer's page also specifies the
-  sub-command extensions of the DMA, operand sequencer and vector unit, of
-  which the vector unit's are not built yet).
+  sub-command extensions of the DMA, operand sequencer and vector unit).
 - `syn/`: SDC, synthesis and layout settings. `lint/`: waivers and the
   elaboration script. `sw/`: C register header, driver and the
   function-table generator with its image.
