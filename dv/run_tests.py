@@ -24,13 +24,18 @@ text its simulation log must contain to pass (a checker's self-test names the
 assertion it expects to fire).
 
 Every build has assertions on, X values randomized on a fixed seed per
-configuration, and runs with --jobs make jobs. Each top-level configuration
-and each unit configuration is built once and shared by all its tests. Each
-test runs in its own simulator process on fixed seeds. Builds run two at a
-time, the two top levels first and then the unit benches, each group by
-its build time plus its longest test, largest first (the macrocell top
-level starts at once beside the smallcell), while the tests of finished
-builds already run, --jobs at a time, longest first. Expected times are
+configuration, and runs with --jobs make jobs. The macrocell top level is
+Verilated hierarchically: each block of dv/env/nh_hier.vlt (the PE pair) is
+Verilated and compiled once, as a library that every instance of it uses
+(--flat builds it without blocks, every instance in the top model's own
+code, as the smallcell top level and the unit benches are always built).
+Each top-level configuration and each unit configuration is built once and
+shared by all its tests. Each test runs in its own simulator process on
+fixed seeds. Builds run two at a time, the two top levels first and then
+the unit benches, each group by its build time plus its longest test,
+largest first (the macrocell top level starts at once beside the
+smallcell), while the tests of finished builds already run, --jobs at a
+time, longest first. Expected times are
 those of the previous run, kept in the build folder; where the build folder
 has none (a clean clone), those of dv/test_times.txt, which --save-times
 writes from a full run.
@@ -133,6 +138,23 @@ BUILD_ARGS = [
 TOP_PUBLIC_ARGS = [
     "--no-public-flat-rw",
     str(DV_DIR / "env" / "nh_public.vlt"),
+]
+# Hierarchical Verilation of the macrocell's top level: the hierarchical
+# blocks of dv/env/nh_hier.vlt (the PE pair) are each Verilated and compiled
+# once and instantiated by every position that uses them, instead of each of
+# the 256 PE pairs being optimized into the top model's code on its own
+# (most of that model's C++ and of its Verilation time). Each call into a
+# block costs simulation time, so the smallcell (eight pairs) is built
+# without blocks; --flat builds the macrocell so too.
+HIER_CONFIGS = ("macrocell",)
+TOP_HIER_ARGS = [
+    "--hierarchical",
+    str(DV_DIR / "env" / "nh_hier.vlt"),
+    # Without a parameter file Verilator 5.052 does not substitute a
+    # parameterized block's library in the top model's Verilation, and
+    # flattens the block there as before (see the file's comment).
+    "--hierarchical-params-file",
+    str(DV_DIR / "env" / "nh_hier_params.vlt"),
 ]
 # Line points (blocks, case items) with the if/else and ?: branch points, and
 # the cover property statements; toggle coverage is left off.
@@ -304,7 +326,7 @@ def discover(args, build_root):
     wanted = CONFIGS if args.config == "all" else (args.config,)
 
     def selected(ident):
-        return not args.pattern or args.pattern in ident
+        return not args.patterns or any(p in ident for p in args.patterns)
 
     # Top-level tests.
     tests_dir = Path(args.tests_dir).resolve()
@@ -440,7 +462,7 @@ def write_times(path, durations):
 
 
 # ---------------------------------------------------------------- building
-def build_one(build, jobs):
+def build_one(build, jobs, flat=False):
     """Build one configuration; sets build.ok and build.message."""
     import cocotb_tools.runner as cr
 
@@ -452,6 +474,11 @@ def build_one(build, jobs):
         # is hundreds of megabytes of C++. Unit benches keep every signal
         # public.
         extra = extra + TOP_PUBLIC_ARGS
+        if build.cfg in HIER_CONFIGS and not flat:
+            # -j sets the threads of a Verilation and the make jobs, but the
+            # block and top-model Verilations that --hierarchical starts
+            # are not given it: they get the threads by --verilate-jobs.
+            extra = extra + TOP_HIER_ARGS + ["--verilate-jobs", str(jobs)]
     cr.MAX_PARALLEL_BUILD_JOBS = jobs
     build.log_dir.mkdir(parents=True, exist_ok=True)
     if build.coverage:
@@ -705,7 +732,7 @@ class Scheduler:
                     build.ok, build.message = True, "reused"
                 else:
                     t0 = time.time()
-                    build_one(build, self.args.jobs)
+                    build_one(build, self.args.jobs, self.args.flat)
                     build.secs = time.time() - t0
                     self.report(f"BUILD {build.key[0]} {build.cfg}: {build.message} "
                                 f"({build.secs:.0f} s)")
@@ -754,9 +781,10 @@ class Scheduler:
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", choices=CONFIGS + ("all",), default="all")
-    ap.add_argument("-k", dest="pattern", default=None,
+    ap.add_argument("-k", dest="patterns", action="append", default=None,
                     help="run only tests whose name (unit/module for unit tests, the path "
-                    "for pytest suites) contains this pattern")
+                    "for pytest suites) contains this pattern; may be given more than "
+                    "once (a test is run when its name contains any of them)")
     ap.add_argument("--jobs", type=int, default=2,
                     help="make jobs per build and tests run at once (default 2)")
     ap.add_argument("--filelist", default=str(DEFAULT_FILELIST),
@@ -770,6 +798,9 @@ def main():
                     help="folder of the bound checkers of the top level (default dv/assertions)")
     ap.add_argument("--no-build", action="store_true",
                     help="reuse the existing builds where they exist")
+    ap.add_argument("--flat", action="store_true",
+                    help="build the macrocell top level without hierarchical Verilation "
+                    "(dv/env/nh_hier.vlt)")
     ap.add_argument("--no-units", action="store_true", help="leave out the unit test benches")
     ap.add_argument("--no-pytest", action="store_true", help="leave out the pytest suites")
     ap.add_argument("--coverage", action="store_true",
@@ -865,7 +896,7 @@ def main():
         durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
     except OSError:
         pass
-    if args.save_times and not args.pattern and args.config == "all" and not args.coverage:
+    if args.save_times and not args.patterns and args.config == "all" and not args.coverage:
         write_times(TIMES_FILE, durations)
 
     idents = {i.ident for i in items} | {i.label for i in items}
@@ -873,7 +904,7 @@ def main():
           "still failing)")
     for key in sorted(set(now_passing)):
         print(f"known failure now passes, remove it from dv/known_failures.txt: {key}")
-    if not args.pattern and args.config == "all":
+    if not args.patterns and args.config == "all":
         all_ids = idents
         for key in sorted(known):
             if key not in all_ids:
