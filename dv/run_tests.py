@@ -28,7 +28,8 @@ configuration, and runs with --jobs make jobs. The macrocell top level is
 Verilated hierarchically: each block of dv/env/nh_hier.vlt (the PE pair) is
 Verilated and compiled once, as a library that every instance of it uses
 (--flat builds it without blocks, every instance in the top model's own
-code, as the smallcell top level and the unit benches are always built).
+code, as the smallcell top level, the unit benches and every coverage build
+are always built).
 Each top-level configuration and each unit configuration is built once and
 shared by all its tests. Each test runs in its own simulator process on
 fixed seeds. Builds run two at a time, the two top levels first and then
@@ -474,10 +475,14 @@ def build_one(build, jobs, flat=False):
         # is hundreds of megabytes of C++. Unit benches keep every signal
         # public.
         extra = extra + TOP_PUBLIC_ARGS
-        if build.cfg in HIER_CONFIGS and not flat:
+        if build.cfg in HIER_CONFIGS and not flat and not build.coverage:
             # -j sets the threads of a Verilation and the make jobs, but the
             # block and top-model Verilations that --hierarchical starts
             # are not given it: they get the threads by --verilate-jobs.
+            # Coverage builds have no blocks: a block library's coverage
+            # counters come out wrong (a smallcell coverage build with the
+            # PE pair as a block counted billions of hits on lines of
+            # nh_pe_bf16 that the same test never reaches without blocks).
             extra = extra + TOP_HIER_ARGS + ["--verilate-jobs", str(jobs)]
     cr.MAX_PARALLEL_BUILD_JOBS = jobs
     build.log_dir.mkdir(parents=True, exist_ok=True)
