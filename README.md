@@ -176,6 +176,32 @@ the same machine, shared then with other builds, had found
 `test_matmul_ctrans_macro` passing, and its known-failure line was
 removed.
 
+Since that run the macrocell top level is built with hierarchical
+Verilation: `dv/env/nh_hier.vlt` makes the PE pair a hierarchical block,
+Verilated and compiled once, whose library serves all 256 pair positions
+(`python3 dv/run_tests.py --flat` builds the macrocell as before). The
+smallcell top level, the unit benches and every coverage build have no
+block. Verilator 5.052 uses a parameterized block's library in the top
+model only when it is given a parameter file (`dv/env/nh_hier_params.vlt`,
+which declares nothing); without one it builds every pair into the top
+model again. Measured on this release with `--jobs 4` on the 8-core
+machine while it also ran other builds and syntheses (load average 5 to 9):
+the macrocell build took 521 s wall and 1,246 s CPU (top-model Verilation
+143 s, 123 MB of C++), against 1,704 s wall and 2,739 s CPU (Verilation
+792 s, 8.6 GB, 247 MB of C++) for the build without the block, started
+while the first one's tests ran. `test_matmul_target`, `test_gemm_macro`, `test_bf16_macro`,
+`test_dma_target` and `test_array_contention` passed on the model with the
+block with the cycle counts of the table below (163, 56, 39, 40 and 337 s
+CPU); `test_matmul_target` took 175 s CPU on the model without it and,
+run beside it, 200 s on the model with it (calls into the block's library
+for every pair).
+On the smallcell (load average 17 to 28, `--jobs 2`) the block saved
+little (build 336 s CPU against 350 s) and slowed the array tests
+(`test_array_contention` 24 and 30 s CPU against 19 and 28 s), and a
+smallcell coverage build with the block counted wrong hits in it (billions
+on lines of `nh_pe_bf16` that the test never reaches), hence no block
+there. The suite as a whole was not run with the block.
+
 Outside continuous integration:
 
 ```
