@@ -94,9 +94,10 @@ class ModelConfig:
     # legal VEC whose OP is not built completes with NO_ENGINE and a DESC
     # event and writes nothing.
     vector_ops: object = False
-    # ATTN runs as the attention sequencer page defines it; False (no
-    # attention sequencer in this release): it completes with NO_ENGINE
-    attn_engine: bool = False
+    # ATTN runs as the attention sequencer page defines it (the release:
+    # ATTN_PRESENT 1 in both configurations); False (a configuration
+    # without the attention sequencer): it completes with NO_ENGINE
+    attn_engine: bool = True
     # MANY (prefill) runs as the model's reading of the page's outline;
     # False (the page's release scope): a MANY ATTN that passes the checks
     # completes with DESC_ERR

@@ -6,6 +6,7 @@ against onnxruntime and NumPy, requantization against a Python integer
 evaluation of the formula, and DMA transfers against a byte-by-byte loop.
 """
 
+import dataclasses
 import struct
 import sys
 from pathlib import Path
@@ -657,7 +658,9 @@ def test_abort_halts_ring_and_other_ring_continues():
 
 
 def test_no_engine_and_descriptor_errors():
-    model = _new_model()
+    # A configuration without the attention sequencer: ATTN has no engine.
+    model = _new_model(dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=4 << 20),
+                                           attn_engine=False))
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
     body = [
         d.opcode_only(d.OP_ATTN, 3),
@@ -842,8 +845,11 @@ def test_cmdq_parity_info_is_descriptor_address():
 def test_engine_descriptor_error_info():
     """Fault sources, info table: a DMA's DESC event carries its MEM field,
     the operand sequencer's the vector of failed checks, the vector unit's
-    its opcode (the queue slot is not modelled)."""
-    model = _new_model()
+    its opcode (the queue slot is not modelled); in a configuration without
+    the attention sequencer an ATTN's event is the command processor's (the
+    descriptor address)."""
+    model = _new_model(dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=4 << 20),
+                                           attn_engine=False))
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
     body = [
         d.dma(1, 2, "rd", 0x12_3456_789A, 0, 0),  # zero ROW_BYTES
