@@ -2,7 +2,8 @@
 #   make lint   Verilator -Wall and slang on each configuration, Verible format check
 #   make elab   Yosys (read_slang) elaboration checks on each configuration
 #   make test   the self-checking test suite (dv/run_tests.py)
-#   make formal SymbiYosys proofs of the FIFO, skid buffer, arbiter and CDC cells
+#   make formal SymbiYosys proofs of the FIFO, register-file, skid buffer, arbiter and CDC
+#               cells and of the clock-gated register's two views
 #   make coverage  the suite with Verilator line and branch coverage, report per unit
 #   make mutants   the 30 planted one-line faults, each against the test named for it
 #   make gls-reset, make gls-test  gate-level simulation of the synthesized smallcell

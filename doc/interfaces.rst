@@ -633,6 +633,10 @@ nh_fifo_rf           (W, DEPTH) same ports as nh_fifo_flop; gated entry clocks,
                      one-hot head pointer
 nh_rf_1r1w           (WORDS, W) same ports as nh_ram_1r1w; up to 4,096 bits a
                      clock-gated flop register file, above it nh_ram_1r1w
+nh_rd_tag_dl         (TAG_W, DL) ``abort_req``, ``take``, ``take_tag``, ``grant``,
+                     ``infl``, ``due``, ``due_tag``, ``busy``: the tag delay line
+                     of one scratchpad read lane (``due`` valid in the cycle
+                     of the read's response, DL cycles after its grant)
 nh_axi4_slice        (ADDR_W, DATA_W, ID_W) ``s_axi_*`` and ``m_axi_*`` of all five
                      channels: one skid buffer per channel
 nh_axil_slice        (ADDR_W) ``s_axil_*`` and ``m_axil_*``: one skid buffer per

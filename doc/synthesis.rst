@@ -153,6 +153,46 @@ Measured results
 This release
 ~~~~~~~~~~~~
 
+Whole configurations on the design of commit 14b241d (the function
+evaluation unit's area change, the attention VEC operations, the VECTOR
+window's first-item bound, the K buffer row stride and the split DMA and
+importance-table modules came after it, so they are not in these
+netlists), run on clean copies of that commit with the targets' commands:
+
+* ``make synth`` (macrocell): finished, 98 minutes of Yosys wall time on
+  the shared machine. 4,203,632 cells, of them 400,803 flops and 5,946
+  clock-gate latches, and 168 SRAM macros (64 ``fakeram7_2048x39``, 104
+  ``fakeregfile_128x64``); 792,156 um2, of which 146,093 um2 sequential.
+  Setup met on both clocks: ``clk`` +179.9 ps on flop endpoints (from the
+  command processor's ``abort_req`` register into the fill counter of the
+  operand sequencer's A-side group FIFO, ``u_fetch_a/u_grp_fifo``), the
+  summary's ``clk 0.0`` being the latch borrow of late clock-gate enables
+  (the DMA W builder's tag FIFO, from ``abort_req``), clock gating checks
+  +404.3 ps, ``clk_reg`` +5,753.0 ps. The flop-endpoint figure comes from
+  OpenSTA on the same netlist, libraries and constraints with
+  ``report_checks -path_delay max -to [all_registers -edge_triggered
+  -data_pins]``. So the -181.7 ps path of the earlier run (below) is fixed
+  in the RTL, as is every earlier failing path.
+* ``make synth SYNTH_TOP=nh_npu_smallcell``: 688,156 cells, 102,300 flops,
+  434 clock-gate latches, 30 SRAM macros, 107,000 um2 (24 minutes). Setup
+  met: ``clk`` +500.3 ps on flop endpoints (measured as above; from
+  ``abort_req`` into the same FIFO's counter, then +507.1 ps into the
+  row-reduction unit's lane adder), the summary's 0.0 ps the same latch
+  borrow, clock gating checks 774.5 ps, ``clk_reg`` 5,753.0 ps. This
+  netlist passed ``make gls-reset`` and ``make gls-test GLS_INIT=x``
+  (:doc:`gls`).
+
+Block figures of the later units are in their sections below and in the
+units' pages; the attention VEC operations (``make syn-block-vec_att``,
+smallcell lanes): 155,576 cells, 20,700 um2, +561.6 ps; the whole vector
+unit with them (``make syn-block-vector``, 40% port delay): 487,204 cells,
+65,400 um2, -278.9 ps (VIOLATED, in2reg from ``abort_req`` through the
+function result's re-entry select into a lane adder of the row-reduction
+unit; reg2reg +536.3 ps). Neither configuration was synthesized with them.
+
+Earlier runs of this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Design with the VEC stream engine, the function evaluation and row-reduction
 units, the attention sequencer (not enabled), the DMA's shared keep-list
 reader and window, the operand sequencer's mode word and the reworked MAC

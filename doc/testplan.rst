@@ -132,9 +132,13 @@ the log (``EXPECT_LOG``):
 Running
 -------
 
-``python3 dv/run_tests.py [--config smallcell|macrocell|all] [-k PATTERN]
+``python3 dv/run_tests.py [--config smallcell|macrocell|all] [-k PATTERN]...
 [--jobs N] [--build-root DIR] [--no-build] [--no-units] [--no-pytest]
-[--coverage]``; ``make test`` runs it with ``--config all --jobs $(JOBS)``,
+[--coverage] [--flat]``; ``-k`` may be given more than once (a test runs
+when its name contains any of the patterns); ``--flat`` builds the
+macrocell model without the hierarchical block of the PE pair
+(``dv/env/nh_hier.vlt``; coverage builds are always flat). ``make test``
+runs it with ``--config all --jobs $(JOBS)``,
 ``JOBS`` being the machine's core count unless given. ``--jobs`` defaults to
 2; builds and logs go to ``build/dv`` unless ``--build-root`` names another
 folder. With ``--coverage`` every build collects Verilator's line and user

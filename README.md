@@ -216,7 +216,7 @@ there. The suite as a whole was not run with the block.
 Outside continuous integration:
 
 ```
-make formal        # SymbiYosys proofs of the FIFOs, skid buffer, arbiters, CDC bridge
+make formal        # SymbiYosys proofs of common cells (FIFOs, register files, arbiters, CDC, nh_cg_reg)
 make coverage      # the suite with line, branch and cover-point coverage
 make mutants       # the planted-fault table (deliberate test bugs, applied to copies)
 make syn-blocks    # Yosys + OpenSTA on ASAP7 of the blocks of syn/block.mk
@@ -275,83 +275,54 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention: the sequencer `nh_attn` and the command processor's ATTN
-  reservation are built and wired into `nh_npu_top`, but `ATTN_PRESENT` is
-  0 in both configurations, so ATTN completes with NO_ENGINE and a
-  descriptor fault. Built for its sub-commands: the DMA window and every
-  MATMUL extension (GROUPED, A_PLANE, C_TRANS, A_GKMAJOR, B_GSTRIDE,
-  GROUP_SKIP, ACC_C, FP_PATH, IMP_HEAD with the head importance stream) in
-  the operand sequencer and the vector unit. Not built: the four VEC
-  attention operations (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP) with the
-  `att_flag` port, `ftab_loaded` and the token importance stream. So no
-  ATTN runs at the top level, the token importance stream of the SELECT
-  engine is tied off (token scores come only from IMP_ADD and IMP_LOAD),
-  progressive precision, the low-plane
-  refetch and its SLVERR corner case are exercised only by the sequencer's
-  unit bench with engine stubs, and the attention target (52% bytes, 60%
-  cycles) is not measured. MANY (prefill) is not built in the sequencer
-  (DESC_ERR).
+- Attention with many queries (MANY, prefill) and its causal mask: a MANY
+  ATTN that passes the descriptor checks completes with DESC_ERR. The
+  single-query path (decode) is built and enabled.
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   row-major operands only (`test_matmul_keep`).
 - INT4 weights, FP8, 2:4 sparsity, page preselection, histogram selection
   and lockstep command processors (next release): codes reserved only.
 
 Failing tests (also in `dv/known_failures.txt`):
-- `test_vec_drain_wait`: a built CVT (a private 1 x 4 FP32 region) enters
-  the pipeline 18 to 49 cycles after its acceptance behind a streaming
-  drain (operand read granted 3 to 12 cycles after acceptance, the item 13
-  to 46 cycles after that), over the specification's 16-cycle bound of the
-  VECTOR window; the FTAB_LOAD tokens stay within it.
-- `test_vec_att_ops`: the VEC attention operations are not built (above).
-- `test_attn_decode_random`, `test_attn_nibble`, `test_attn_refetch_slverr`,
-  `test_attn_refetch_overlap`, `test_attn_abort`, `test_attn_layers`,
-  `test_attn_target`: ATTN is not enabled (above).
+@@FAILING@@
 
 Targets, sign-off and flow:
-- Macrocell synthesis (`make synth`, 35 minutes): its last run, before
-  this release's last vector-unit changes, had `clk` -181.7 ps (TNS
-  -101.8 ns, VIOLATED) from the VEC engine's row-first flag through the
-  row-reduction unit's partial-sum bypass select (one AND gate fanning out
-  to 192 loads) into a lane adder. The row-reduction unit now forms its
-  adders' operand selects in registers a cycle ahead; the 32-lane unit
-  with the hierarchy kept went from -398.0 ps to +466.1 ps at 10% port
-  delay (+1.7 ps at 40%, from `abort_req`). The whole macrocell was not
-  synthesized again after that fix and after the SOFTMAX/LAYERNORM input
-  select into the same unit (which sits on that path), the drain-side
-  MATMUL extensions and the operand sequencer's area change, so its slack
-  on this release is not known. Earlier fixes in this release: the
-  checksum-tree register (-1,662.5 ps), the drain bank select (-2,204.4
-  ps) and the checksum-injection broadcast (-3,078.1 ps).
+@@ATTN_TARGET@@
+- Macrocell synthesis (`make synth`) was run on the design before this
+  release's last units (commit 14b241d: 4,203,632 cells, setup met, `clk`
+  +179.9 ps on flop endpoints; `doc/synthesis.rst`). Not synthesized as
+  whole configurations: the attention VEC operations (about 155,600 cells
+  for the smallcell's four lanes, so several hundred thousand more in the
+  macrocell), the function evaluation unit's area change, the VECTOR
+  window's first-item logic, the K buffer stride and the module splits.
+  The whole vector unit as a block (`make syn-block-vector`, 40% port
+  delay) misses 2,500 ps by 278.9 ps from `abort_req` (an input at 40% of
+  the period there; a flop at the top level) through the function result's
+  re-entry select into a lane adder of the row-reduction unit.
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
-  the command processor (36,405 cells alone) and the MAC array with BF16
-  (37,124, from 54,742: two-stage FP32 accumulation, clock-gated bank
-  registers, a Brent-Kung adder and a carry-save multiplier; 37,738 in
-  this release's run) and the operand sequencer (36,753 cells after the
-  second attempt, from 51,716) meet it; the
-  DMA does not after two attempts (69,773 cells flattened, 76,135 with
-  hierarchy, from 123,210: one keep-list reader for the four channels, no
-  multiplier, register-file buffers; the flop staging and W buffers and the
-  shared paths are about 43,000, each channel's walk about 8,300); the
-  vector unit does not (299,990 cells in the smallcell with the drain-side
-  extensions, `make syn-block-vector`; the function evaluation unit with
-  its two-region working set and per-lane word selects is 92,819 cells for
-  four lanes, the row-reduction unit 24,073). An area change of the
-  function evaluation unit (its working-set words and stage registers on
-  gated clocks: 64,554 cells for four lanes, 513,186 for 32 with the
-  hierarchy kept, timing met) was measured but is not in this release: its
-  128 gated registers per lane would first have to use `nh_cg_reg`, whose
-  simulation view the suite needs. `make pnr` has been run on the fault
-  manager only; a layout of the accumulator unit was stopped by the
-  machine's memory limit.
-- The whole vector unit as a block (`make syn-block-vector`, 40% port
-  delay) misses 2,500 ps by 34.2 ps (TNS -41.7 ps) from `dr_data` through
-  the drain's 32-bit bias add (-78.5 ps on the same run of the design
-  before the drain-side extensions; at the top level the drain data leave
-  a flop).
-- Gate-level simulation and code coverage were not repeated on this
-  release (the last coverage, 98.9% lines and 99.0% branches, is of the
-  first release's units); `make formal` has no proof of the register-file
-  cells nor of the two views of `nh_cg_reg`.
+  the command processor (36,405 cells alone), the MAC array with BF16
+  (37,738), the operand sequencer (36,753 after its second attempt) and
+  the attention sequencer (17,336) meet it; the DMA does not after two
+  attempts (69,570 cells flattened after the split into control and data
+  sides; 123,210 before the first attempt); the vector unit does not
+  (487,204 cells with the attention VEC operations, `make
+  syn-block-vector`): the attention operations' datapath alone is 155,576
+  cells (`make syn-block-vec_att`: its own FP32 adders, multipliers and a
+  lane tree per lane instead of the lanes' VEC path and the row-reduction
+  unit), the function evaluation unit 68,256 after its area change (92,819
+  before: working-set words and stage registers as gated `nh_cg_reg`, one
+  128-word select per lane), the row-reduction unit 24,073. `make pnr` has
+  been run on the fault manager only (first release); no unit layout was
+  run on this release (a 60,000-cell layout needs about 18 GB, more than
+  the machine had free beside the builds).
+- Code coverage of this release was measured on the smallcell only (98.4%
+  lines, 98.1% branches, 67 of 74 cover points; six files under 90%, each
+  with its reason in `doc/coverage.rst`); the macrocell half was not run.
+  Gate-level simulation of the smallcell netlist (14b241d): `make
+  gls-reset` and `make gls-test GLS_INIT=x` pass; the random-start
+  `make gls-test` was not run (its build grows with the square of the flop
+  count). `make formal` proves the register-file cells and the equivalence
+  of `nh_cg_reg`'s two views besides the earlier cells.
 - Mutation testing: every one of the 30 mutants in use ran on this
   release's design (`run_mutants.py run`, two at a time): 29 are killed
   and M12 (a lint sink of the MAC array that drives nothing) is proved
@@ -405,14 +376,44 @@ Weaknesses:
   integer output path sends sums of +0. No test poisons a partial, holds
   the head stream or aborts during an ACC_C or IMP_HEAD command.
 - `nh_cg_reg`'s two views agree when `en` and `d` come from logic on
-  `clk`, which holds for every user; the suite simulates only the enable
-  view, the gate-level runs (not repeated on this release) the gated one.
+  `clk`, which holds for every user (`make formal` proves the equivalence
+  with a free clock); the suite simulates only the enable view, the
+  gate-level runs the gated one. A zero-delay gate-level simulation of a
+  flattened block netlist (the function evaluation unit alone) showed a
+  race in the clock-gate cell: the flow buffers `clk` at the gate's AND
+  but not at its latch, so with zero cell delays the latch opens before
+  the AND's clock falls and the gated clock pulses; ideal-clock timing does
+  not report it. The whole-smallcell gate-level runs passed.
+- Attention VEC operations: ATT_IMP with no row taking part (every head
+  pruned, IMP_EN set) sends no token beats, where the specification asks
+  for one update of `+0` per kept token (the table differs only for a
+  stored `-0` or a NaN payload); their rates were measured in the
+  smallcell only (ATT_P1 over 4 rows of one chunk 159 cycles, a 256-position
+  rerun 584, ATT_P2 and ATT_IMP over 4 x 256 positions 962 and 656), the
+  macrocell rates are estimates; no test poisons the state buffer or the
+  keep list of an attention VEC operation.
+- The VECTOR window's 16-cycle bound for a VEC's first item assumes the
+  first reads are granted when presented (no bank conflict with a
+  higher-priority client, no parameter or ACC_C read and an idle head
+  stream meanwhile); in the smallcell two CVTs of `test_vec_drain_wait`
+  entered at exactly 16 cycles after losing bank conflicts to the operand
+  sequencer, so the test's margin is zero.
+- The macrocell simulation model is built with Verilator's hierarchical
+  verilation (the PE pair as a block), which needs the internal option
+  `--hierarchical-params-file` (an empty file) for Verilator 5.052 to use
+  the block; a later Verilator may change it (`dv/run_tests.py --flat`
+  builds the former model). Coverage builds stay flat (the block's
+  coverage counters are wrong).
+- M12's equivalence proof makes the PE pairs black boxes; it is sound
+  because the mutant changes `nh_mac_array.v` only, which the mutant
+  runner guarantees and the proof file does not check.
 - Transposed VEC stores write one element per word; a function VEC takes
   two pipeline cycles per vector; the VEC items' own FP32 path costs about
   6,600 cells per lane.
-- `nh_vector` (about 1,490 lines), `nh_vec_eng` (about 970), `nh_dma`
-  (975), `nh_opseq`, `nh_opseq_emit` (622), `nh_npu_top` and `nh_imptab`
-  are past the coding standard's 600 lines of logic.
+- Past the coding standard's 600 lines of logic (non-comment lines):
+  `nh_vector` (1,478), `nh_npu_top` (1,277), `nh_vec_att` (858),
+  `nh_opseq` (836), `nh_vec_eng` (811); `nh_dma_dp` (597), `nh_dma_walk`
+  (587) and `nh_attn_seq` (576) are close to it.
 - `array_busy` stays high while a VEC item holds an output slot.
 - The B lead of the operand sequencer still leaves two bank-conflicting
   groups per tile of the BF16 target (2,040 empty cycles); a GROUPED column
