@@ -1,25 +1,22 @@
 // nh_vec_att: the attention sequencer's VEC operations ATT_P1, ATT_FLAG,
 // ATT_P2 and ATT_IMP (attention sequencer page, "VEC sub-operations").
-// Function: at the start, one cycle per row, the row bases of A, B and C
-// and the first and last row taking part (ROW_MASK); the state words (m, l)
-// of the rows taking part are read on scratchpad lane 0 (not for ATT_P1
-// with ATT_INIT). ATT_FLAG compares l with L_THR and completes. ATT_P2 and
-// ATT_IMP take recip(l) of every row on the row path first. Then one walk
-// per row taking part (ATT_IMP: per group of GRP vectors and row, walked
-// column-block-major so that the per-position sums of one group interleave)
-// through two A readers in turn (nh_vec_src and nh_vec_unpack, so that a
-// walk starts while the other is read) and one B reader (ATT_P1 low-plane
-// scores, ATT_IMP keep list). Each A vector (a + b with B_MODE 1) enters
-// nh_vec_att_dp; row scalars are nh_vec_att_scl's. Results leave as VEC
-// items of the pipeline: ATT_P1 stores a + b (raw INT32 words) and each
-// row's state after its last chunk, ATT_P2 its P vectors (the pipeline
-// forms fl(P * 255) and the u8), ATT_IMP's sums go out as token beats
-// (nh_vec_att_tok); the last item (no row) completes the command.
-// Handshakes: it_valid/it_take (the owner takes an item against slot
-// credits); ord_valid/ord_take/ord_grant per lane; imp_tok_valid/ready.
+// Function: at the start, one cycle per row, the row bases of A, B and C and
+// the first and last row taking part (ROW_MASK); the state words (m, l) are
+// read on scratchpad lane 0 (not for ATT_P1 with ATT_INIT). ATT_FLAG compares
+// l with L_THR and completes; ATT_P2 and ATT_IMP first take recip(l) of every
+// row on the row path. Then one walk per row (ATT_IMP: per group of GRP
+// vectors and row, column-block-major, so that the per-position sums of a
+// group interleave) through two A readers in turn and one B reader (low-plane
+// scores, keep list). Each A vector (a + b with B_MODE 1) enters
+// nh_vec_att_dp with nh_vec_att_scl's row scalars. Results leave as pipeline
+// items: ATT_P1 stores a + b and each row's state after its last chunk,
+// ATT_P2 its P vectors (the pipeline forms fl(P * 255) and the u8), ATT_IMP
+// its sums as token beats (nh_vec_att_tok); a last item completes the command.
+// Handshakes: it_valid/it_take against slot credits; ord_valid/ord_take/
+// ord_grant per lane; imp_tok_valid/ready.
 // Latency: start to first A read about ROWS + 2 cycles (+ state reads).
-// Abort: every walk, FIFO and counter clears in the first cycle; active
-// stays high while reads or row results are due.
+// Abort: walks, FIFOs and counters clear in the first cycle; active stays
+// high while reads or row results are due.
 `include "nh_defs.vh"
 
 module nh_vec_att #(
