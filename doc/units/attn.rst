@@ -697,16 +697,22 @@ and withdrawn while ``abort_req`` is high, ownership only while busy, fault
 sources) and ``nh_attn_route_chk`` (the command processor offers nothing to
 an owned engine, and an engine becomes owned only when every command the
 command processor gave it has completed) are bound in every top-level build;
-with ``ATTN_PRESENT`` 0 their properties hold trivially except those on the
-command processor's side. No top-level test runs an ATTN command through the
-sequencer in this release (the tests of ATTN are written from this page by
-verification). The sequencer's unit bench (``dv/tests/unit/attn``) passed
-all eight of its tests on the smallcell before the K buffer row stride
-``KS``; with it, all eight fail until the bench's sequence model follows
-``KS``: the K(c) SPAD row stride and A(c) A stride (``EK + 8`` instead of
-``EK``), K buffer 1 and every region after the K buffers (``2*RC*8`` bytes
-further) differ from the model, and the checks that follow
-from matching sub-commands (order rules, record writes) fail with them.
+the properties of both hold with ``ATTN_PRESENT`` 1. Top-level tests
+(written from this page, the model giving every expected value, on the
+smallcell): ``test_attn_decode_random`` (dense, keep lists, head masks, both
+output formats), ``test_attn_nibble`` (progressive precision with flagged
+heads), ``test_attn_refetch_slverr`` (a low-plane refetch that returns
+SLVERR: REFETCH and DMA records, nothing written after the abort),
+``test_attn_refetch_overlap`` (low-plane bursts delayed by thousands of
+cycles while the array computes other heads), ``test_attn_abort``
+(software abort and deadline expiry in each phase),
+``test_attn_layers`` (importance streams over two layers, then SELECT and
+a pruned layer) and ``test_attn_keep_order`` (a list descending across two chunks ends
+with the DMA's DESC_ERR); ``test_attn_target`` on the macrocell (below).
+All pass in this release's suite. The sequencer's unit bench
+(``dv/tests/unit/attn``, engine stubs and an independent expansion model
+of the sub-commands, ``KS`` included) passes its eight tests on both
+configurations.
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
 17,336 cells, 2,420 um2, worst slack +160.8 ps at 2,500 ps (in2reg, from an
@@ -730,6 +736,10 @@ Targets (macrocell)
 Single query, 2,048 tokens, 16 heads of dimension 64, INT8 keys, memory
 latency 100 cycles: a keep list of 1,024 random tokens reads at most 52% of
 the dense run's AXI read bytes in at most 60% of the dense run's cycles; the
-dense run should keep the AXI read data bus at least 80% busy. Not measured
-in this release (the vector unit's four attention VEC operations are not
-built, so the sequencer is not enabled).
+dense run should keep the AXI read data bus at least 80% busy. Measured by
+``test_attn_target`` (macrocell, in ``make test``): the dense run takes
+222,173 cycles and reads 4,325,376 bytes (read-bus occupancy 60.8%, below
+the 80% asked of it: pass 1 over K and pass 2 with PV over V run one after
+the other, only V's first chunks prefetched); the keep-list run takes
+113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
+targets met.
