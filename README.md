@@ -187,7 +187,7 @@ parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
 A clean clone of this release (commit d9b96ce, the code of the release but
 for the model's ATTN default and two model self-tests, below), with an
-empty HOME, on the 8-core machine, ran `.ci/run` in @@CIWALL@@ s: `make test`
+empty HOME, on the 8-core machine, ran `.ci/run` in 3,376 s: `make test`
 285 passed, 2 failed, no listed known failure (suite 2,926 s wall, 11,000 s
 CPU: builds 3,147 s, of which the macrocell top level 865 s wall with the
 hierarchical block; tests 7,853 s; `test_attn_target` alone 1,583 s, the
