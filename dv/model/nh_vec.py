@@ -42,10 +42,12 @@ REGIONS_USED = {
 }
 ELEMENTWISE_LIMIT = 0x10  # OP below: elementwise
 # The VEC operations the vector unit of this release runs (the vector unit
-# page, "VECTOR commands"); every other legal VEC completes with NO_ENGINE.
+# page, "VECTOR commands", and the attention sequencer page's four
+# sub-operations); every other legal VEC completes with NO_ENGINE.
 # TRANSPOSE is a field of these operations, not an operation of its own.
 VEC_OPS_BUILT = frozenset({"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP", "RSQRT",
-                           "SILU", "GELU", "RMAX", "RSUM", "SOFTMAX", "LAYERNORM"})
+                           "SILU", "GELU", "RMAX", "RSUM", "SOFTMAX", "LAYERNORM",
+                           "ATT_P1", "ATT_FLAG", "ATT_P2", "ATT_IMP"})
 
 
 def _code(value, names):

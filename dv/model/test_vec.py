@@ -569,10 +569,11 @@ def test_partial_vector_ops():
     refused."""
     assert v.VEC_OPS_BUILT == {"CVT", "ADD", "MUL", "AFFINE", "REQUANT", "EXP", "RECIP",
                                "RSQRT", "SILU", "GELU", "RMAX", "RSUM", "SOFTMAX",
-                               "LAYERNORM"}
+                               "LAYERNORM", "ATT_P1", "ATT_FLAG", "ATT_P2", "ATT_IMP"}
     # Every OP of the release is built; the partial set of an earlier release
     # keeps the mechanism checked.
-    partial_ops = v.VEC_OPS_BUILT - {"SOFTMAX", "LAYERNORM"}
+    partial_ops = v.VEC_OPS_BUILT - {"SOFTMAX", "LAYERNORM", "ATT_P1", "ATT_FLAG", "ATT_P2",
+                                     "ATT_IMP"}
     rng = np.random.default_rng(SEED_VEC + 60)
     x = (rng.normal(size=(2, 8)) + 2.0).astype(np.float32)
     q = rng.integers(-(1 << 20), 1 << 20, size=(2, 8)).astype("<i4")

@@ -186,7 +186,8 @@ parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
 A clean clone of this release (commit d9b96ce, the code of the release but
-for the model's ATTN default and two model self-tests, below), with an
+for the model's ATTN default, its list of built VEC operations and three
+model self-tests, below), with an
 empty HOME, on the 8-core machine, ran `.ci/run` in 3,376 s: `make test`
 285 passed, 2 failed, no listed known failure (suite 2,926 s wall, 11,000 s
 CPU: builds 3,147 s, of which the macrocell top level 865 s wall with the
@@ -195,7 +196,9 @@ suite's longest path), `make lint` and `make elab` passed. The two
 failures were `test_desc_errors` on both configurations: the model's
 configuration then still ran ATTN as absent (NO_ENGINE). With the model's
 default changed (ATTN runs, `ATTN_PRESENT` 1 in both configurations) and
-the two model self-tests of an ATTN-less configuration naming one, the
+the two model self-tests of an ATTN-less configuration naming one, and
+the four attention operations added to the model's built VEC operations
+(`VEC_OPS_BUILT`; no test with that set issues them), the
 model's pytest suite passes (460 tests) and `test_desc_errors` passes on
 the smallcell and on the macrocell model of that clone (an earlier run of
 the whole smallcell suite on the same design had 184 of its 185 tests
