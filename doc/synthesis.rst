@@ -103,7 +103,8 @@ Targets
    The stock OpenROAD flow on the smallcell. The smallcell synthesizes to
    far more than 40,000 cells (see below), so each unit, a child of
    ``nh_npu_top`` with the smallcell parameters (``PNR_UNITS``: regs,
-   cmdproc, dma, spad, opseq, array, accum, vector; none is repeated), is
+   cmdproc, dma, spad, opseq, array, accum, vector, select, attn; none is
+   repeated), is
    laid out on its own from the one configuration and the one constraint
    file, then checked by ``syn/orfs/signoff.tcl``::
 

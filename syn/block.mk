@@ -260,7 +260,7 @@ synth:
 # extracted parasitics, every signal net routed, no detailed-route violation.
 # make pnr-U runs one unit U; make pnr-fault_mgr lays out the fault manager,
 # the largest part of the register unit, on its own.
-PNR_UNITS ?= regs cmdproc dma spad opseq array accum vector
+PNR_UNITS ?= regs cmdproc dma spad opseq array accum vector select attn
 PNR_WORK  ?= $(abspath $(BUILD)/orfs)
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_WORK)

@@ -31,6 +31,10 @@ NH_TOP_accum      = nh_accum
 NH_PARAMS_accum   = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4
 NH_TOP_vector     = nh_vector
 NH_PARAMS_vector  = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4 SPAD_KB 16 VEC_SP_LANES 1
+NH_TOP_select     = nh_select
+NH_PARAMS_select  = SEL_CMPS 2 MAX_TOKENS 256 MAX_HEADS 4 SPAD_KB 16
+NH_TOP_attn       = nh_attn
+NH_PARAMS_attn    = ARRAY_ROWS 4 SPAD_KB 16 MAX_TOKENS 256 MAX_HEADS 4 WADDR_W 11 BADDR_W 14
 # The fault manager, the largest part of the register unit, can also be laid
 # out on its own (it has the same parameters in both configurations).
 NH_TOP_fault_mgr    = nh_fault_mgr
