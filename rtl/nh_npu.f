@@ -110,6 +110,8 @@ rtl/vector/nh_vec_red_lane.v
 rtl/vector/nh_vec_red_cadd.v
 rtl/vector/nh_vec_red.v
 rtl/vector/nh_vec_rowp.v
+rtl/vector/nh_vec_eng_walk.v
+rtl/vector/nh_vec_eng_item.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att_scl.v
@@ -122,6 +124,11 @@ rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v
 rtl/vector/nh_vec_imph.v
 rtl/vector/nh_vec_store.v
+rtl/vector/nh_vec_seq.v
+rtl/vector/nh_vec_issue.v
+rtl/vector/nh_vec_pipe.v
+rtl/vector/nh_vec_out.v
+rtl/vector/nh_vec_core.v
 rtl/vector/nh_vector.v
 rtl/imptab/nh_imp_fadd.v
 rtl/imptab/nh_imp_upd.v

@@ -43,8 +43,22 @@ Modules
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vector        top: pipeline sources and credits, tile walk (row addresses),
-                 metadata pipeline, lane instances, busy and quiesce
+nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core`` (wiring only)
+nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
+                 ``nh_vec_att`` and the select between their items,
+                 ``nh_vec_ftab``; the metadata word of a VEC item
+nh_vec_core      drain path and pipeline: ``nh_vec_param``,
+                 ``nh_vec_issue``, ``nh_vec_pipe``, ``nh_vec_out``; busy,
+                 progress and quiesce
+nh_vec_issue     pipeline sources and credits, the VECTOR window and the
+                 first item's reservation, tile walk (row addresses), ACC_C
+                 reads (``nh_vec_acc``), C_TRANS row groups, the metadata
+                 word of a drain vector
+nh_vec_pipe      metadata pipeline (field offsets in ``nh_vec_meta.vh``),
+                 register 1's data selects, lane instances, the function
+                 loop (``nh_vec_mpass``, ``nh_vec_fnu``), row-pass results
+nh_vec_out       output stage: ``nh_vec_imph``, ``nh_vec_ctbuf``,
+                 ``nh_vec_store``
 nh_vec_cmd       VECTOR engine issue port (descriptor checks of VEC and
                  FTAB_LOAD, held command, token delay line, table load
                  start, completion, busy) and the unit's fault event port
@@ -69,22 +83,24 @@ nh_vec_acc       ACC_C partial reads (ordered after earlier tiles' stores),
                  their FIFO and the bias add
 nh_vec_imph      IMP_HEAD head sums (one FP32 adder per column), send
                  buffer and the ``imp_head_*`` stream
-nh_vec_eng       VEC stream engine: command fields, the walks of A, B and
-                 P, their read port sharing, P gather, join, lane operands,
-                 store addresses, poison
+nh_vec_eng       VEC stream engine: command fields, join, row passes,
+                 row reductions (``nh_vec_red``), poison
+nh_vec_eng_walk  the walks of A, B and P (``nh_vec_src``, ``nh_vec_unpack``,
+                 ``nh_vec_incvt``), their read port sharing, P gather
+nh_vec_eng_item  lane operands and store addresses of VEC items
 nh_vec_rowp      row-pass controller of SOFTMAX and LAYERNORM (in
                  ``nh_vec_eng``): pass of the next A vector, row scalars
                  from the row results, the fnu's row-path requests
 nh_vec_mpass     pass sequencing of the multi-pass items (SILU, GELU, the
                  row passes): fnu function per pass, re-entry operands,
                  operand FIFOs
-nh_vec_src       VEC operand reader (three in ``nh_vec_eng``): row walk of
+nh_vec_src       VEC operand reader (three in ``nh_vec_eng_walk``): row walk of
                  one operand through the VEC scratchpad lanes, tag delay
                  lines, response FIFOs, beat output
-nh_vec_unpack    VEC beats to lane vectors (three in ``nh_vec_eng``):
+nh_vec_unpack    VEC beats to lane vectors (three in ``nh_vec_eng_walk``):
                  gathers or cuts beats into vectors of ``VEC_LANES`` raw
                  elements with element enables
-nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng``): INT8,
+nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
                  BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
                  the integer (REQUANT)
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
@@ -1418,7 +1434,7 @@ VEC operand reader, vector former and input conversion
 ------------------------------------------------------
 
 ``nh_vec_src`` reads one operand tensor of a VEC (A, B or the per-column
-records) for the stream engine above (three instances in ``nh_vec_eng``).
+records) for the stream engine above (three instances in ``nh_vec_eng_walk``).
 Its words per row take 17 bits (a row of REQUANT records is ``2 * COLS``
 words).
 
@@ -1478,7 +1494,7 @@ comes only while idle. Checker ``nh_vec_unpack_chk`` (bound in the same
 file): the output register holds its vector under back-pressure, the element
 enables are a non-empty prefix, a beat is taken only into a free buffer or one
 that gives its last vector in that cycle, and the configuration is loaded only
-while no beat is held. The three modules are instantiated in ``nh_vec_eng``,
+while no beat is held. The three modules are instantiated in ``nh_vec_eng_walk``,
 so their checkers run in every top-level test.
 
 Vector former. ``nh_vec_unpack`` takes the reader's beats and cuts each row

@@ -331,6 +331,11 @@
 `define NH_FNU_RSQRT 2'd2    // rsqrt(x)
 `define NH_FNU_PASS 2'd3    // x unchanged
 `define NH_FNU_LAT 11
+// Width of the vector pipeline's metadata word (fields in
+// nh_vec_meta.vh) from rows per vector, column-count width, word-address
+// width, element-count width, array columns and head-index width
+`define NH_VEC_META_W(RPV, CW, WW, TW, AC, HW) \
+  (`NH_ST_W + 80 + (RPV) * ((CW) + (WW) + 2) + (TW) + (WW) + 2 * (AC) + (HW))
 // Result classes of a decoded argument (inside nh_vec_fnu)
 `define NH_FNU_CLS_W 3
 `define NH_FNU_CLS_NORM 3'd0    // scale2 of the table value

@@ -1,9 +1,9 @@
 // nh_vec_eng: VEC stream engine (operand walks, vector join, item store info).
 // Function: runs one VEC of CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP,
-// RSQRT, SILU, GELU, RMAX, RSUM, SOFTMAX or LAYERNORM. It walks A, B (tensor or row 0 for every row) and the
-// per-column records P (AFFINE with PCOL, REQUANT) with one nh_vec_src each,
-// forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt) and
-// gathers the P vectors of one A vector. Elementwise: one item per A vector,
+// RSQRT, SILU, GELU, RMAX, RSUM, SOFTMAX or LAYERNORM. nh_vec_eng_walk walks
+// A, B (tensor, or row 0 for every row) and the per-column records P (AFFINE
+// with PCOL, REQUANT) and gathers the P vectors of one A vector;
+// nh_vec_eng_item forms the lane operands. Elementwise: one item per A vector,
 // per lane x and m, a of t = fl(fl(x * m) + a) (a function's first pass:
 // its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
 // nh_vec_red and each row result is an item of one element. SOFTMAX,
@@ -62,10 +62,10 @@ module nh_vec_eng #(
     // register in the next cycle (the elementwise first item may then be
     // valid; nh_vector reserves that cycle)
     output wire first_due,
-    output reg [VEC_LANES*32-1:0] it_x,
-    output reg [VEC_LANES*32-1:0] it_m,
-    output reg [VEC_LANES*32-1:0] it_a,
-    output reg [VEC_LANES*6-1:0] it_shift,
+    output wire [VEC_LANES*32-1:0] it_x,
+    output wire [VEC_LANES*32-1:0] it_m,
+    output wire [VEC_LANES*32-1:0] it_a,
+    output wire [VEC_LANES*6-1:0] it_shift,
     output wire [RPV*WADDR_W-1:0] it_row_word,
     output wire [RPV-1:0] it_row_en,
     output wire [RPV*COLS_W-1:0] it_cols,
@@ -74,7 +74,7 @@ module nh_vec_eng #(
     // it_boff, elements below it_tcnt
     output wire [2:0] it_boff,
     output wire [TC_W-1:0] it_tcnt,
-    output reg [VEC_LANES*WADDR_W-1:0] t_koff,
+    output wire [VEC_LANES*WADDR_W-1:0] t_koff,
     output wire it_cpl,
     output wire [`NH_ST_W-1:0] it_status,
     // Function item (EXP, RECIP, RSQRT): its first pass forms the argument
@@ -115,8 +115,8 @@ module nh_vec_eng #(
     output wire it_nowr,
     output wire it_rend,
     output wire [31:0] it_s,
-    output reg [VEC_LANES*32-1:0] it_g,
-    output reg [VEC_LANES*32-1:0] it_b,
+    output wire [VEC_LANES*32-1:0] it_g,
+    output wire [VEC_LANES*32-1:0] it_b,
     // Pipeline results to the reduction unit (row passes; always taken):
     // elements below pr_tcnt, row end, MAX (SOFTMAX pass 1) or SUM
     input wire pr_valid,
@@ -135,21 +135,11 @@ module nh_vec_eng #(
     output wire [`NH_FLT_INFO_W-1:0] pois_info
 );
 
-  localparam integer WORD_W = `NH_SPAD_WORD_W;
   localparam integer VL = VEC_LANES;
-  localparam integer AC = ARRAY_COLS;
   // P vectors per A vector: two for FP32 pairs, four for ARRAY records
   localparam integer NPV = 4;
-  localparam integer CB_W = 19;
-  localparam integer CC_W = 17;
-  localparam [31:0] FP_ONE = 32'h3F80_0000;
-  localparam [31:0] FP_NZERO = 32'h8000_0000;
-  localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
-  localparam [31:0] FP_NLOG2E = 32'hBFB8_AA3B;
-  localparam [1:0] SZ1 = 2'd0;
-  localparam [1:0] SZ2 = 2'd1;
-  localparam [1:0] SZ4 = 2'd2;
-  localparam [CC_W-1:0] VL_CC = VL[CC_W-1:0];
+  // Operand readers: A, B and P
+  localparam integer NS = 3;
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
   localparam integer COLS_EXP = $clog2(ARRAY_COLS + 1);
 
@@ -303,298 +293,86 @@ module nh_vec_eng #(
       k_row <= d_row;
     end
   end
-
-  // Element sizes (NH_VSZ_*) and words per row of a format
-  function automatic [1:0] fmt_sz;
-    input [1:0] f;
-    begin
-      case (f)
-        `NH_VF_INT8: fmt_sz = SZ1;
-        `NH_VF_BF16: fmt_sz = SZ2;
-        default: fmt_sz = SZ4;
-      endcase
-    end
-  endfunction
-
-  function automatic [16:0] row_words;
-    input [15:0] c;
-    input [1:0] f;
-    begin
-      case (f)
-        `NH_VF_INT8: row_words = ({1'b0, c} + 17'd7) >> 3;
-        `NH_VF_BF16: row_words = ({1'b0, c} + 17'd3) >> 2;
-        default: row_words = ({1'b0, c} + 17'd1) >> 1;
-      endcase
-    end
-  endfunction
-
-  // -------------------------------------------------------------------------
-  // Walks: A, B and P readers, vector formers, input conversion
-  // -------------------------------------------------------------------------
-  localparam integer NS = 3;
-  wire [NS-1:0] s_start = {eng_start && use_p, eng_start && use_b, eng_start};
-  wire [NS*WADDR_W-1:0] s_word = {p_word_reg, b_word_reg, a_word_reg};
-  wire [WADDR_W-1:0] b_stride = b_row_reg ? {WADDR_W{1'b0}} : b_stride_reg;
-  wire [NS*WADDR_W-1:0] s_stride = {{WADDR_W{1'b0}}, b_stride, a_stride_reg};
-  wire [16:0] p_nwr = k_rq ? {cols_reg, 1'b0} : {1'b0, cols_reg};
-  wire [NS*17-1:0] s_nwr = {p_nwr, row_words(cols_reg, b_fmt_reg), row_words(cols_reg, a_fmt_reg)};
-  wire [NS*2-1:0] s_sz = {SZ4, fmt_sz(b_fmt_reg), fmt_sz(a_fmt_reg)};
-  wire [17:0] p_cols = k_rq ? {cols_reg, 2'b00} : {1'b0, cols_reg, 1'b0};
-  wire [NS*18-1:0] s_cols = {p_cols, 2'b00, cols_reg, 2'b00, cols_reg};
+  // cross-module wires
   wire [NS-1:0] s_idle;
-  wire [NS*L-1:0] s_srd_valid;
-  wire [NS*L*WADDR_W-1:0] s_srd_addr;
-  reg [NS*L-1:0] s_srd_take;
-  reg [NS*L-1:0] s_srd_grant;
-  wire [NS*L-1:0] s_due;
   wire [NS*WADDR_W-1:0] s_pois_word;
-  // Vectors of the formers
-  wire [NS-1:0] u_valid;
-  wire [NS-1:0] u_ready;
-  wire [NS*VL*32-1:0] u_data;
-  wire [NS-1:0] u_row_end;
-  wire [NS-1:0] u_last;
-  wire [NS-1:0] u_poison;
-  // Element enables (P's vectors are gathered whole)
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NS*VL-1:0] u_en;
+  wire [NS-1:0] u_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar si;
-  generate
-    for (si = 0; si < NS; si = si + 1) begin : g_walk
-      wire b_valid;
-      wire b_ready;
-      wire [L*WORD_W-1:0] b_data;
-      wire b_row_end;
-      wire b_last;
-      wire b_poison;
-      // Beat lanes: the former counts columns, not lanes
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [L-1:0] b_lanes;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      nh_vec_src #(
-          .SPAD_KB     (SPAD_KB),
-          .VEC_SP_LANES(VEC_SP_LANES)
-      ) u_src (
-          .clk          (clk),
-          .rst          (rst),
-          .abort_req    (abort_req),
-          .start        (s_start[si]),
-          .st_word      (s_word[si*WADDR_W+:WADDR_W]),
-          .st_stride    (s_stride[si*WADDR_W+:WADDR_W]),
-          .st_rows      (rows_reg),
-          .st_nwr       (s_nwr[si*17+:17]),
-          .st_rep       ((si == 0) && k_row ? 2'd2 : 2'd0),
-          .idle         (s_idle[si]),
-          .srd_valid    (s_srd_valid[si*L+:L]),
-          .srd_addr     (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
-          .srd_take     (s_srd_take[si*L+:L]),
-          .srd_grant    (s_srd_grant[si*L+:L]),
-          .vec_rsp_valid(vec_rsp_valid),
-          .vec_rsp_rdata(vec_rsp_rdata),
-          .vec_rsp_poison(vec_rsp_poison),
-          .rsp_due      (s_due[si*L+:L]),
-          .out_valid    (b_valid),
-          .out_ready    (b_ready),
-          .out_data     (b_data),
-          .out_lanes    (b_lanes),
-          .out_row_end  (b_row_end),
-          .out_last     (b_last),
-          .out_poison   (b_poison),
-          .out_pois_word(s_pois_word[si*WADDR_W+:WADDR_W])
-      );
-
-      nh_vec_unpack #(
-          .VEC_LANES   (VEC_LANES),
-          .VEC_SP_LANES(VEC_SP_LANES)
-      ) u_unpack (
-          .clk        (clk),
-          .rst        (rst),
-          .abort_req  (abort_req),
-          .cfg_load   (eng_start),
-          .cfg_sz     (s_sz[si*2+:2]),
-          .cfg_cols   (s_cols[si*18+:18]),
-          .in_valid   (b_valid),
-          .in_ready   (b_ready),
-          .in_data    (b_data),
-          .in_row_end (b_row_end),
-          .in_last    (b_last),
-          .in_poison  (b_poison),
-          .out_valid  (u_valid[si]),
-          .out_ready  (u_ready[si]),
-          .out_data   (u_data[si*VL*32+:VL*32]),
-          .out_en     (u_en[si*VL+:VL]),
-          .out_row_end(u_row_end[si]),
-          .out_last   (u_last[si]),
-          .out_poison (u_poison[si])
-      );
-    end
-  endgenerate
-
-  assign rsp_due = s_due[0+:L] | s_due[L+:L] | s_due[2*L+:L];
-
-  // Input conversion of A (REQUANT keeps the INT32 value) and B
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NS-1:0] u_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] c_valid;
   reg [1:0] c_ready;
   wire [2*VL*32-1:0] c_data;
-  // B's rows end with A's
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] c_row_end;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] c_last;
   wire [1:0] c_poison;
-  // Element enables of B (B's columns are A's)
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*VL-1:0] c_en;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] c_fmt[0:1];
-  wire [1:0] c_sgn = {b_sgn_reg, a_sgn_reg};
-  wire [1:0] c_raw = {1'b0, k_rq};
-  assign c_fmt[0] = a_fmt_reg;
-  assign c_fmt[1] = b_fmt_reg;
+  wire  pfull_reg;
+  wire  ppois_reg;
+  wire  plast_reg;
+  wire  p_pop;
+  wire [NPV*VL*32-1:0] pflat;
+  wire [1:0] o_sz;
 
-  genvar ci;
-  generate
-    for (ci = 0; ci < 2; ci = ci + 1) begin : g_cvt
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire c_int;
-      /* verilator lint_on UNUSEDSIGNAL */
+  nh_vec_eng_walk #(
+      .VEC_LANES(VEC_LANES),
+      .SPAD_KB(SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .WADDR_W(WADDR_W),
+      .L(L)
+  ) u_walk (
+      .clk(clk),
+      .abort_req(abort_req),
+      .eng_start(eng_start),
+      .ord_grant(ord_grant),
+      .ord_take(ord_take),
+      .rst(rst),
+      .vec_rsp_poison(vec_rsp_poison),
+      .vec_rsp_rdata(vec_rsp_rdata),
+      .vec_rsp_valid(vec_rsp_valid),
+      .a_fmt_reg(a_fmt_reg),
+      .a_sgn_reg(a_sgn_reg),
+      .a_stride_reg(a_stride_reg),
+      .a_word_reg(a_word_reg),
+      .b_fmt_reg(b_fmt_reg),
+      .b_row_reg(b_row_reg),
+      .b_sgn_reg(b_sgn_reg),
+      .b_stride_reg(b_stride_reg),
+      .b_word_reg(b_word_reg),
+      .c_ready(c_ready),
+      .cols_reg(cols_reg),
+      .k_fmt(k_fmt),
+      .k_row(k_row),
+      .k_rq(k_rq),
+      .p_pop(p_pop),
+      .p_word_reg(p_word_reg),
+      .rows_reg(rows_reg),
+      .use_b(use_b),
+      .use_p(use_p),
+      .s_idle(s_idle),
+      .s_pois_word(s_pois_word),
+      .u_valid(u_valid),
+      .u_ready(u_ready),
+      .c_valid(c_valid),
+      .c_data(c_data),
+      .c_row_end(c_row_end),
+      .c_last(c_last),
+      .c_poison(c_poison),
+      .c_en(c_en),
+      .pfull_reg(pfull_reg),
+      .ppois_reg(ppois_reg),
+      .plast_reg(plast_reg),
+      .pflat(pflat),
+      .o_sz(o_sz),
+      .ord_valid(ord_valid),
+      .ord_addr(ord_addr),
+      .rsp_due(rsp_due)
+  );
 
-      nh_vec_incvt #(
-          .VEC_LANES(VEC_LANES)
-      ) u_incvt (
-          .clk        (clk),
-          .rst        (rst),
-          .abort_req  (abort_req),
-          .fmt        (c_fmt[ci]),
-          .sgn        (c_sgn[ci]),
-          .int_raw    (c_raw[ci]),
-          .in_valid   (u_valid[ci]),
-          .in_ready   (u_ready[ci]),
-          .in_data    (u_data[ci*VL*32+:VL*32]),
-          .in_en      (u_en[ci*VL+:VL]),
-          .in_row_end (u_row_end[ci]),
-          .in_last    (u_last[ci]),
-          .in_poison  (u_poison[ci]),
-          .out_valid  (c_valid[ci]),
-          .out_ready  (c_ready[ci]),
-          .out_data   (c_data[ci*VL*32+:VL*32]),
-          .out_int    (c_int),
-          .out_en     (c_en[ci*VL+:VL]),
-          .out_row_end(c_row_end[ci]),
-          .out_last   (c_last[ci]),
-          .out_poison (c_poison[ci])
-      );
-    end
-  endgenerate
-
-  // -------------------------------------------------------------------------
-  // Read port sharing: per lane the walks take the operand read port in
-  // turn; the owner of the read in the request register gets the grant.
-  // -------------------------------------------------------------------------
-  genvar j;
-  generate
-    for (j = 0; j < L; j = j + 1) begin : g_port
-      reg [1:0] turn_reg;
-      reg [1:0] own_reg;
-      reg [1:0] sel;
-      reg [WADDR_W-1:0] sel_addr;
-      wire [NS-1:0] want = {s_srd_valid[2*L+j], s_srd_valid[L+j], s_srd_valid[j]};
-      // want rotated so that bit 0 is the walk of the turn (bit 2 is the
-      // walk taken when neither of the others wants)
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [NS-1:0] want_rot = (turn_reg == 2'd1) ? {want[0], want[2:1]} :
-          ((turn_reg == 2'd2) ? {want[1:0], want[2]} : want);
-      /* verilator lint_on UNUSEDSIGNAL */
-      integer k;
-
-      // Round robin: the first wanting walk at or after the turn
-      always @* begin
-        if (want_rot[0]) begin
-          sel = turn_reg;
-        end else if (want_rot[1]) begin
-          sel = (turn_reg == 2'd2) ? 2'd0 : turn_reg + 2'd1;
-        end else begin
-          sel = (turn_reg == 2'd0) ? 2'd2 : turn_reg - 2'd1;
-        end
-      end
-
-      always @* begin
-        case (sel)
-          2'd1: sel_addr = s_srd_addr[L*WADDR_W+j*WADDR_W+:WADDR_W];
-          2'd2: sel_addr = s_srd_addr[2*L*WADDR_W+j*WADDR_W+:WADDR_W];
-          default: sel_addr = s_srd_addr[j*WADDR_W+:WADDR_W];
-        endcase
-      end
-
-      always @* begin
-        for (k = 0; k < NS; k = k + 1) begin
-          s_srd_take[k*L+j] = ord_take[j] && (sel == k[1:0]);
-          s_srd_grant[k*L+j] = ord_grant[j] && (own_reg == k[1:0]);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst || abort_req) begin
-          turn_reg <= 2'd0;
-        end else if (ord_take[j]) begin
-          turn_reg <= (sel == 2'd2) ? 2'd0 : sel + 2'd1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (ord_take[j]) begin
-          own_reg <= sel;
-        end
-      end
-
-      assign ord_valid[j] = |want;
-      assign ord_addr[j*WADDR_W+:WADDR_W] = sel_addr;
-    end
-  endgenerate
-
-  // -------------------------------------------------------------------------
-  // P gather: the P vectors of one A vector (two or four, fewer at a row end)
-  // -------------------------------------------------------------------------
-  reg [VL*32-1:0] pbuf_reg[0:NPV-1];
-  reg [1:0] pcnt_reg;
-  reg pfull_reg;
-  reg ppois_reg;
-  reg plast_reg;
-  wire p_pop;
-  wire [1:0] p_npv_last = k_rq ? 2'd3 : 2'd1;
-  wire p_in = u_valid[2] && !pfull_reg && !abort_req;
-  wire p_close = (pcnt_reg == p_npv_last) || u_row_end[2] || u_poison[2];
-  assign u_ready[2] = !pfull_reg && !abort_req;
-  integer pv;
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      pcnt_reg <= 2'd0;
-      pfull_reg <= 1'b0;
-    end else begin
-      if (p_in) begin
-        pcnt_reg <= p_close ? 2'd0 : pcnt_reg + 2'd1;
-        pfull_reg <= p_close;
-      end else if (p_pop) begin
-        pfull_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (pv = 0; pv < NPV; pv = pv + 1) begin
-      if (p_in && (pcnt_reg == pv[1:0])) begin
-        pbuf_reg[pv] <= u_data[2*VL*32+:VL*32];
-      end
-    end
-    if (p_in && p_close) begin
-      ppois_reg <= u_poison[2];
-      plast_reg <= u_last[2];
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Row passes (SOFTMAX, LAYERNORM): the pass of the next A vector, whether
@@ -849,153 +627,59 @@ module nh_vec_eng #(
   assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
   assign eng_active = run_reg || !(&s_idle) || !red_idle || rp_busy;
 
-  // -------------------------------------------------------------------------
-  // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
-  // record (bias, multiplier, shift)
-  // -------------------------------------------------------------------------
-  wire [NPV*VL*32-1:0] pflat = {pbuf_reg[3], pbuf_reg[2], pbuf_reg[1], pbuf_reg[0]};
-  // SOFTMAX: s = fl(x * SCALE), then fl(s - m); LAYERNORM: fl(x - mu)
-  wire [31:0] row_m = k_smax ? scale_reg : FP_ONE;
-  wire [31:0] row_a = (k_smax && (rp_pass == RP1)) ? FP_NZERO : rp_neg_c;
-  integer e;
 
-  always @* begin
-    for (e = 0; e < VL; e = e + 1) begin
-      it_x[e*32+:32] = (k_red && (e == 0)) ? red_out_value : c_data[e*32+:32];
-      it_shift[e*6+:6] = (|pflat[(4*e+2)*32+6+:2]) ? 6'd63 : pflat[(4*e+2)*32+:6];
-      it_g[e*32+:32] = pflat[(2*e)*32+:32];
-      it_b[e*32+:32] = pflat[(2*e+1)*32+:32];
-      if (k_rq) begin
-        it_m[e*32+:32] = pflat[(4*e+1)*32+:32];
-        it_a[e*32+:32] = pflat[(4*e)*32+:32];
-      end else if (k_row) begin
-        it_m[e*32+:32] = row_m;
-        it_a[e*32+:32] = row_a;
-      end else if (op_aff) begin
-        it_m[e*32+:32] = pcol_reg ? pflat[(2*e)*32+:32] : scale_reg;
-        it_a[e*32+:32] = pcol_reg ? pflat[(2*e+1)*32+:32] : bias_reg;
-      end else if (op_exp) begin
-        // First pass of EXP: t = fl(x * LOG2E)
-        it_m[e*32+:32] = FP_LOG2E;
-        it_a[e*32+:32] = FP_NZERO;
-      end else if (k_silu) begin
-        // First pass of SILU: the exp argument fl(fl(-x) * LOG2E), which is
-        // fl(x * -LOG2E) exactly (the negation is exact, rounding symmetric)
-        it_m[e*32+:32] = FP_NLOG2E;
-        it_a[e*32+:32] = FP_NZERO;
-      end else if (k_gelu) begin
-        // First pass of GELU: q = fl(x * x)
-        it_m[e*32+:32] = c_data[e*32+:32];
-        it_a[e*32+:32] = FP_NZERO;
-      end else if (op_mul) begin
-        it_m[e*32+:32] = c_data[VL*32+e*32+:32];
-        it_a[e*32+:32] = FP_NZERO;
-      end else if (op_add) begin
-        it_m[e*32+:32] = FP_ONE;
-        it_a[e*32+:32] = c_data[VL*32+e*32+:32];
-      end else begin
-        it_m[e*32+:32] = FP_ONE;
-        it_a[e*32+:32] = FP_NZERO;
-      end
-    end
-  end
-  // -------------------------------------------------------------------------
-  // Store information: row of C, first column of the vector; the vector's
-  // elements are RPV rows of ARRAY_COLS lanes for the store
-  // -------------------------------------------------------------------------
-  reg [WADDR_W-1:0] crow_reg;
-  reg [CC_W-1:0] ccol_reg;
-  reg [CB_W-1:0] cbyte_reg;
-  wire [1:0] o_sz = fmt_sz(k_fmt);
-  localparam [CB_W-1:0] VL_B1 = VL[CB_W-1:0];
-  wire [CB_W-1:0] vl_bytes = (o_sz == SZ1) ? VL_B1 : ((o_sz == SZ2) ? VL_B1 << 1 : VL_B1 << 2);
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      crow_reg <= c_word_reg;
-      ccol_reg <= {CC_W{1'b0}};
-      cbyte_reg <= {CB_W{1'b0}};
-    end else if (take_n) begin
-      // Every pass-row walks the columns; only written rows step C's row.
-      if (c_row_end[0] || k_red) begin
-        if (it_wr) begin
-          crow_reg <= crow_reg + c_stride_reg;
-        end
-        ccol_reg <= {CC_W{1'b0}};
-        cbyte_reg <= {CB_W{1'b0}};
-      end else begin
-        ccol_reg <= ccol_reg + VL_CC;
-        cbyte_reg <= cbyte_reg + vl_bytes;
-      end
-    end
-  end
-
-  // A row result is one element (column 0)
-  wire [15:0] cols_eff = k_red ? 16'd1 : cols_reg;
-  wire [CC_W-1:0] rem = {1'b0, cols_eff} - ccol_reg;
-  assign it_c_half = cbyte_reg[2] && !k_trans;
-
-  // Transposed: C row of column c0 (tcol), byte r * size within it (trow);
-  // the offsets k * C_STRIDE of the vector's elements are formed once at
-  // start (constant multiples of the stride).
-  localparam integer VL_LOG = $clog2(VL);
-  localparam [TC_W-1:0] VL_TC = VL[TC_W-1:0];
-  reg [WADDR_W-1:0] tcol_reg;
-  reg [CB_W-1:0] trow_reg;
-  wire [CB_W-1:0] o_bytes = (o_sz == SZ1) ? 19'd1 : ((o_sz == SZ2) ? 19'd2 : 19'd4);
-  integer kk;
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      for (kk = 0; kk < VL; kk = kk + 1) begin
-        t_koff[kk*WADDR_W+:WADDR_W] <= c_stride_reg * kk[WADDR_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      tcol_reg <= c_word_reg;
-      trow_reg <= {CB_W{1'b0}};
-    end else if (take_n) begin
-      if (c_row_end[0] || k_red) begin
-        tcol_reg <= c_word_reg;
-        if (it_wr) begin
-          trow_reg <= trow_reg + o_bytes;
-        end
-      end else begin
-        tcol_reg <= tcol_reg + (c_stride_reg << VL_LOG);
-      end
-    end
-  end
-
-  wire [WADDR_W-1:0] t_base = tcol_reg + trow_reg[3+:WADDR_W];
-  assign it_boff = trow_reg[2:0];
-  assign it_tcnt = (rem >= {{(CC_W - TC_W) {1'b0}}, VL_TC}) ? VL_TC : rem[TC_W-1:0];
-
-  genvar r;
-  generate
-    for (r = 0; r < RPV; r = r + 1) begin : g_row
-      localparam integer R_LO_I = r * AC;
-      localparam integer R_HI_I = (r + 1) * AC;
-      localparam [CC_W-1:0] R_LO = R_LO_I[CC_W-1:0];
-      localparam [CC_W-1:0] R_HI = R_HI_I[CC_W-1:0];
-      localparam [CB_W-1:0] R_B1 = R_LO_I[CB_W-1:0];
-      localparam [COLS_W-1:0] AC_C = AC[COLS_W-1:0];
-      wire [CB_W-1:0] r_off = (o_sz == SZ1) ? R_B1 : ((o_sz == SZ2) ? R_B1 << 1 : R_B1 << 2);
-      // Word part of the byte offset; the count of a row is at most ARRAY_COLS
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CB_W-1:0] r_byte = cbyte_reg + r_off;
-      wire [CC_W-1:0] r_rem = rem - R_LO;
-      /* verilator lint_on UNUSEDSIGNAL */
-      if (r == 0) begin : g_r0
-        assign it_row_word[0+:WADDR_W] = k_trans ? t_base : crow_reg + r_byte[3+:WADDR_W];
-      end else begin : g_rk
-        assign it_row_word[r*WADDR_W+:WADDR_W] = crow_reg + r_byte[3+:WADDR_W];
-      end
-      assign it_row_en[r] = !it_end && it_wr && (rem > R_LO);
-      assign it_cols[r*COLS_W+:COLS_W] = (rem >= R_HI) ? AC_C : r_rem[COLS_W-1:0];
-    end
-  endgenerate
+  nh_vec_eng_item #(
+      .ARRAY_COLS(ARRAY_COLS),
+      .VEC_LANES(VEC_LANES),
+      .SPAD_KB(SPAD_KB),
+      .WADDR_W(WADDR_W),
+      .COLS_W(COLS_W),
+      .RPV(RPV),
+      .TC_W(TC_W)
+  ) u_item (
+      .clk(clk),
+      .eng_start(eng_start),
+      .bias_reg(bias_reg),
+      .c_stride_reg(c_stride_reg),
+      .c_word_reg(c_word_reg),
+      .cols_reg(cols_reg),
+      .it_end(it_end),
+      .it_wr(it_wr),
+      .k_gelu(k_gelu),
+      .k_red(k_red),
+      .k_row(k_row),
+      .k_rq(k_rq),
+      .k_silu(k_silu),
+      .k_smax(k_smax),
+      .k_trans(k_trans),
+      .op_add(op_add),
+      .op_aff(op_aff),
+      .op_exp(op_exp),
+      .op_mul(op_mul),
+      .pcol_reg(pcol_reg),
+      .red_out_value(red_out_value),
+      .rp_neg_c(rp_neg_c),
+      .rp_pass(rp_pass),
+      .scale_reg(scale_reg),
+      .take_n(take_n),
+      .c_data(c_data),
+      .c_row_end(c_row_end),
+      .o_sz(o_sz),
+      .pflat(pflat),
+      .it_x(it_x),
+      .it_m(it_m),
+      .it_a(it_a),
+      .it_shift(it_shift),
+      .it_row_word(it_row_word),
+      .it_row_en(it_row_en),
+      .it_cols(it_cols),
+      .it_c_half(it_c_half),
+      .it_boff(it_boff),
+      .it_tcnt(it_tcnt),
+      .t_koff(t_koff),
+      .it_g(it_g),
+      .it_b(it_b)
+  );
 
 endmodule
+

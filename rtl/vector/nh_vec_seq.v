@@ -1,0 +1,551 @@
+// nh_vec_seq: VECTOR command side of the vector unit.
+// Function: the VECTOR engine port and fault event port (nh_vec_cmd), the
+// VEC stream engine (nh_vec_eng), the attention VEC operations (nh_vec_att),
+// which replace the engine's items, reads, working-set and row requests
+// while one is loaded (k_att), and the function table with its load engine
+// (nh_vec_ftab, image reads on scratchpad lane 0). Forms the metadata word
+// of a VEC item (meta_vec, fields in nh_vec_meta.vh) for the pipeline.
+// Handshakes: cmd_valid/cmd_ready; items it_valid, taken by vinj against the
+// slot credits of nh_vec_issue; operand reads ord_valid/ord_take/ord_grant
+// and table reads tbl_valid/tbl_take/tbl_grant per lane through the store.
+// Latency: as its sub-units; a VECTOR token completes six cycles after it
+// enters (nh_vec_cmd's delay line).
+// Abort: every sub-unit clears its state in the cycle abort_req is high;
+// vcmd_active, eng_active and ftab_rd_pending stay high until no read is
+// outstanding.
+`include "nh_defs.vh"
+
+module nh_vec_seq #(
+    parameter integer ARRAY_ROWS = 32,
+    parameter integer ARRAY_COLS = 16,
+    parameter integer VEC_LANES = 32,
+    parameter integer SPAD_KB = 512,
+    parameter integer VEC_SP_LANES = 4,
+    parameter integer MAX_HEADS = 16,
+    parameter integer MAX_TOKENS = 4096,
+    parameter integer WADDR_W = $clog2(SPAD_KB * 128),
+    parameter integer BADDR_W = WADDR_W + 3,
+    parameter integer COLS_W = $clog2(ARRAY_COLS + 1),
+    parameter integer L = VEC_SP_LANES,
+    parameter integer TAG_W = 4,
+    parameter integer HI_W = (MAX_HEADS > 1) ? $clog2(MAX_HEADS) : 1,
+    parameter integer TI_W = $clog2(MAX_TOKENS / 2),
+    // Metadata word width (checked at elaboration; not to be overridden)
+    parameter integer META_W =
+        `NH_VEC_META_W(VEC_LANES / ARRAY_COLS, COLS_W, WADDR_W, $clog2(VEC_LANES + 1),
+                       ARRAY_COLS, HI_W),
+    parameter integer TC_W = $clog2(VEC_LANES + 1)
+) (
+    // Clock, reset and abort
+    input wire clk,
+    input wire abort_req,
+    input wire rst,
+    // VECTOR engine issue port
+    input wire [`NH_DESC_W-1:0] cmd_desc,
+    input wire [TAG_W-1:0] cmd_tag,
+    input wire cmd_valid,
+    output wire cmd_ready,
+    output wire cpl_valid,
+    output wire [`NH_ST_W-1:0] cpl_status,
+    output wire busy,
+    output wire progress,
+    // Token importance stream (ATT_IMP) to the importance tables
+    input wire imp_tok_ready,
+    output wire imp_tok_valid,
+    output wire [TI_W-1:0] imp_tok_pair,
+    output wire [1:0] imp_tok_mask,
+    output wire [63:0] imp_tok_data,
+    // Scratchpad VEC client
+    input wire [L-1:0] vec_rsp_poison,
+    input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
+    input wire [L-1:0] vec_rsp_valid,
+    // Drain post-processing path and lane pipeline (nh_vec_core)
+    input wire fn_busy,
+    input wire fnu_row_out_valid,
+    input wire [31:0] fnu_row_out_y,
+    input wire fnu_row_ready,
+    input wire [VEC_LANES*32-1:0] fnu_y,
+    input wire [`NH_FTAB_ADDR_W-1:0] ft_rd_addr,
+    input wire ft_rd_valid,
+    input wire [L-1:0] ord_grant,
+    input wire [L-1:0] ord_take,
+    input wire [`NH_FLT_INFO_W-1:0] pflt_info,
+    input wire [7:0] pflt_job,
+    input wire pflt_valid,
+    input wire [VEC_LANES*32-1:0] pr_data,
+    input wire pr_last,
+    input wire pr_max,
+    input wire [TC_W-1:0] pr_tcnt,
+    input wire pr_valid,
+    input wire tbl_grant,
+    input wire tbl_take,
+    input wire veng_done,
+    input wire [`NH_ST_W-1:0] veng_status,
+    input wire vinj,
+    input wire vtok_inject,
+    input wire ws_ready,
+    output wire vcmd_pend,
+    output wire it_valid,
+    output wire [1:0] k_fmt,
+    output wire k_trans,
+    output wire it_nowr,
+    output wire first_due,
+    output wire veng_load,
+    output wire vcmd_active,
+    output wire ld_start,
+    output wire [`NH_FTAB_REGIONS-1:0] ld_regions,
+    output wire tbl_valid,
+    output wire [WADDR_W-1:0] tbl_addr,
+    output wire ftab_rd_pending,
+    output wire veng_start,
+    output wire ft_rd_ready,
+    output wire ft_rd_rvalid,
+    output wire [`NH_SPAD_WORD_W-1:0] ft_rd_data,
+    output wire eng_active,
+    output wire [L-1:0] ord_valid,
+    output wire [L*WADDR_W-1:0] ord_addr,
+    output wire [VEC_LANES*32-1:0] it_x,
+    output wire [VEC_LANES*32-1:0] it_m,
+    output wire [VEC_LANES*32-1:0] it_a,
+    output wire [VEC_LANES*6-1:0] it_shift,
+    output wire [VEC_LANES*WADDR_W-1:0] t_koff,
+    output wire it_p1,
+    output wire [`NH_FTAB_REGIONS-1:0] ws_regions,
+    output wire ws_req,
+    output wire [`NH_FNU_FN_W-1:0] k_fnc,
+    output wire k_silu,
+    output wire k_gelu,
+    output wire k_smax,
+    output wire k_lnorm,
+    output wire [2:0] it_pass,
+    output wire [31:0] it_s,
+    output wire [VEC_LANES*32-1:0] it_g,
+    output wire [VEC_LANES*32-1:0] it_b,
+    output wire fnu_row_valid,
+    output wire [`NH_FNU_FN_W-1:0] fnu_row_fn,
+    output wire [31:0] fnu_row_x,
+    output wire k_vf,
+    output wire k_pass,
+    output wire [31:0] k_clip_lo,
+    output wire [31:0] k_clip_hi,
+    output wire k_clip_inv,
+    output wire k_att,
+    output wire a_fn_valid,
+    output wire [VEC_LANES*32-1:0] a_fn_x,
+    output wire [META_W-1:0] meta_vec,
+    // Attention sequencer: ATT_FLAG result and the loaded table regions
+    output wire att_flag_valid,
+    output wire [MAX_HEADS-1:0] att_flag,
+    output wire [`NH_FTAB_REGIONS-1:0] ftab_loaded,
+    // Fault event port
+    output wire flt_valid,
+    output wire [`NH_FLT_W-1:0] flt_src,
+    output wire [7:0] flt_job,
+    output wire [`NH_FLT_INFO_W-1:0] flt_info
+);
+
+  generate
+    if (WADDR_W != ($clog2(
+            SPAD_KB * 128
+        )) || BADDR_W != (WADDR_W + 3) || COLS_W != ($clog2(
+            ARRAY_COLS + 1
+        )) || L != (VEC_SP_LANES) || TAG_W != (4) || HI_W != ((MAX_HEADS > 1) ? $clog2(
+            MAX_HEADS
+        ) : 1) || TI_W != ($clog2(
+            MAX_TOKENS / 2
+        )) || TC_W != ($clog2(
+            VEC_LANES + 1
+        ))) begin : g_param_check
+      $fatal(1, "nh_vec_seq: derived parameters overridden");
+    end
+  endgenerate
+
+  localparam integer RPV = VEC_LANES / ARRAY_COLS;
+  localparam integer TOK_STAGES = 5;
+  `include "nh_vec_meta.vh"
+
+  generate
+    if (META_W != M_P1 + 1) begin : g_meta_check
+      $fatal(1, "nh_vec_seq: META_W does not match the metadata fields");
+    end
+  endgenerate
+  // -------------------------------------------------------------------------
+  // VECTOR command port and fault event port
+  // -------------------------------------------------------------------------
+  wire [WADDR_W-1:0] ld_word;
+  // Checker signals: the engine is idle whenever nh_vec_cmd starts a load
+  // (one command held); a table read response is due
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ld_busy;
+  wire ftab_dl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ld_done;
+  wire ld_poison;
+  wire [BADDR_W-1:0] ld_pois_addr;
+  // VEC stream engine control
+  wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
+  // A vector of an attention VEC entered nh_vec_att's datapath (progress)
+  wire a_progress;
+  // Table read port of the function evaluation unit
+
+  nh_vec_cmd #(
+      .TAG_W(TAG_W),
+      .STAGES(TOK_STAGES),
+      .WADDR_W(WADDR_W),
+      .MAX_HEADS(MAX_HEADS)
+  ) u_cmd (
+      .clk         (clk),
+      .rst         (rst),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_desc    (cmd_desc),
+      .cmd_tag     (cmd_tag),
+      .cpl_valid   (cpl_valid),
+      .cpl_status  (cpl_status),
+      .busy        (busy),
+      .progress    (progress),
+      .abort_req   (abort_req),
+      .vcmd_pend   (vcmd_pend),
+      .vtok_inject (vtok_inject),
+      .vcmd_active (vcmd_active),
+      .ftab_loaded (ftab_loaded),
+      .ld_start    (ld_start),
+      .ld_regions  (ld_regions),
+      .ld_word     (ld_word),
+      .ld_done     (ld_done),
+      .ld_poison   (ld_poison),
+      .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
+      .veng_load   (veng_load),
+      .veng_start  (veng_start),
+      .veng_progress(vinj || a_progress),
+      .veng_done   (veng_done),
+      .veng_status (veng_status),
+      .veng_pois_info(veng_pois_info),
+      .pflt_valid  (pflt_valid),
+      .pflt_job    (pflt_job),
+      .pflt_info   (pflt_info),
+      .flt_valid   (flt_valid),
+      .flt_src     (flt_src),
+      .flt_job     (flt_job),
+      .flt_info    (flt_info)
+  );
+
+  // -------------------------------------------------------------------------
+  // VEC stream engine: operand walks and items
+  // -------------------------------------------------------------------------
+  // Responses due to the walks (checker)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] eng_rsp_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RPV*WADDR_W-1:0] it_row_word;
+  wire [RPV-1:0] it_row_en;
+  wire [RPV*COLS_W-1:0] it_cols;
+  wire it_c_half;
+  wire [2:0] it_boff;
+  wire [TC_W-1:0] it_tcnt;
+  // The function code is the fnu's per vector; k_fn only selects it_p1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire k_fn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire it_cpl;
+  wire [`NH_ST_W-1:0] it_status;
+  // Row passes (SOFTMAX, LAYERNORM): item pass code, row end, the operands
+  // kept for its re-entries, pipeline results to the reduction unit and
+  // the fnu's row path
+  wire it_rend;
+  wire [7:0] k_zp;
+  wire [10:0] k_thr_hi;
+  wire [10:0] k_thr_lo;
+  wire [7:0] k_out_hi;
+  wire [7:0] k_out_lo;
+  wire k_clip;
+
+  // An attention VEC is loaded (nh_vec_att); the function evaluation unit's
+  // lane results (declared here for nh_vec_att, which comes before the lanes)
+  // The stream engine's outputs that nh_vec_att's replace while it runs
+  wire e_eng_active;
+  wire [L-1:0] e_ord_valid;
+  wire [L*WADDR_W-1:0] e_ord_addr;
+  wire [L-1:0] e_rsp_due;
+  wire e_it_valid;
+  wire [VEC_LANES*32-1:0] e_it_x;
+  wire [VEC_LANES*32-1:0] e_it_m;
+  wire [VEC_LANES*32-1:0] e_it_a;
+  wire [RPV*WADDR_W-1:0] e_it_row_word;
+  wire [RPV-1:0] e_it_row_en;
+  wire [RPV*COLS_W-1:0] e_it_cols;
+  wire e_it_c_half;
+  wire e_it_cpl;
+  wire [`NH_ST_W-1:0] e_it_status;
+  wire [`NH_FTAB_REGIONS-1:0] e_ws_regions;
+  wire e_ws_req;
+  wire e_row_valid;
+  wire [`NH_FNU_FN_W-1:0] e_row_fn;
+  wire [31:0] e_row_x;
+  wire [`NH_FLT_INFO_W-1:0] e_pois_info;
+
+  nh_vec_eng #(
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_eng (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .cmd_desc      (cmd_desc),
+      .eng_load      (veng_load),
+      .eng_start     (veng_start && !k_att),
+      .eng_active    (e_eng_active),
+      .ord_valid     (e_ord_valid),
+      .ord_addr      (e_ord_addr),
+      .ord_take      (ord_take & {L{!k_att}}),
+      .ord_grant     (ord_grant & {L{!k_att}}),
+      .vec_rsp_valid (vec_rsp_valid),
+      .vec_rsp_rdata (vec_rsp_rdata),
+      .vec_rsp_poison(vec_rsp_poison),
+      .rsp_due       (e_rsp_due),
+      .it_valid      (e_it_valid),
+      .it_take       (vinj && !k_att),
+      .first_due     (first_due),
+      .it_x          (e_it_x),
+      .it_m          (e_it_m),
+      .it_a          (e_it_a),
+      .it_shift      (it_shift),
+      .it_row_word   (e_it_row_word),
+      .it_row_en     (e_it_row_en),
+      .it_cols       (e_it_cols),
+      .it_c_half     (e_it_c_half),
+      .it_boff       (it_boff),
+      .it_tcnt       (it_tcnt),
+      .t_koff        (t_koff),
+      .it_cpl        (e_it_cpl),
+      .it_status     (e_it_status),
+      .it_p1         (it_p1),
+      .ws_regions    (e_ws_regions),
+      .ws_req        (e_ws_req),
+      .ws_ready      (ws_ready),
+      .fn_busy       (fn_busy),
+      .k_vf          (k_vf),
+      .k_pass        (k_pass),
+      .k_fmt         (k_fmt),
+      .k_zp          (k_zp),
+      .k_thr_hi      (k_thr_hi),
+      .k_thr_lo      (k_thr_lo),
+      .k_out_hi      (k_out_hi),
+      .k_out_lo      (k_out_lo),
+      .k_clip        (k_clip),
+      .k_clip_lo     (k_clip_lo),
+      .k_clip_hi     (k_clip_hi),
+      .k_clip_inv    (k_clip_inv),
+      .k_trans       (k_trans),
+      .k_fn          (k_fn),
+      .k_fnc         (k_fnc),
+      .k_silu        (k_silu),
+      .k_gelu        (k_gelu),
+      .k_smax        (k_smax),
+      .k_lnorm       (k_lnorm),
+      .it_pass       (it_pass),
+      .it_nowr       (it_nowr),
+      .it_rend       (it_rend),
+      .it_s          (it_s),
+      .it_g          (it_g),
+      .it_b          (it_b),
+      .pr_valid      (pr_valid),
+      .pr_data       (pr_data),
+      .pr_tcnt       (pr_tcnt),
+      .pr_last       (pr_last),
+      .pr_max        (pr_max),
+      .row_valid     (e_row_valid),
+      .row_ready     (fnu_row_ready && !k_att),
+      .row_fn        (e_row_fn),
+      .row_x         (e_row_x),
+      .row_out_valid (fnu_row_out_valid && !k_att),
+      .row_out_y     (fnu_row_out_y),
+      .pois_info     (e_pois_info)
+  );
+
+  // -------------------------------------------------------------------------
+  // Attention VEC operations (nh_vec_att): ATT_P1, ATT_FLAG, ATT_P2,
+  // ATT_IMP. While one is loaded (k_att) its items, reads, working-set
+  // request, row-path requests and poison address replace the stream
+  // engine's, which is not started; the lane path of nh_vec_fnu takes its
+  // vectors (no function item is in the pipeline then).
+  // -------------------------------------------------------------------------
+  wire a_eng_active;
+  wire [L-1:0] a_ord_valid;
+  wire [L*WADDR_W-1:0] a_ord_addr;
+  wire [L-1:0] a_rsp_due;
+  wire a_it_valid;
+  wire [VEC_LANES*32-1:0] a_it_x;
+  wire [31:0] a_it_m;
+  wire [RPV*WADDR_W-1:0] a_it_row_word;
+  wire [RPV-1:0] a_it_row_en;
+  wire [RPV*COLS_W-1:0] a_it_cols;
+  wire a_it_c_half;
+  wire a_it_cpl;
+  wire [`NH_ST_W-1:0] a_it_status;
+  wire a_ws_req;
+  wire [`NH_FTAB_REGIONS-1:0] a_ws_regions;
+  wire a_row_valid;
+  wire [`NH_FNU_FN_W-1:0] a_row_fn;
+  wire [31:0] a_row_x;
+  wire [`NH_FLT_INFO_W-1:0] a_pois_info;
+
+  nh_vec_att #(
+      .ARRAY_ROWS  (ARRAY_ROWS),
+      .ARRAY_COLS  (ARRAY_COLS),
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES),
+      .MAX_HEADS   (MAX_HEADS),
+      .TI_W        (TI_W)
+  ) u_att (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .cmd_desc      (cmd_desc),
+      .eng_load      (veng_load),
+      .eng_start     (veng_start),
+      .k_att         (k_att),
+      .eng_active    (a_eng_active),
+      .vec_progress  (a_progress),
+      .ord_valid     (a_ord_valid),
+      .ord_addr      (a_ord_addr),
+      .ord_take      (ord_take & {L{k_att}}),
+      .ord_grant     (ord_grant & {L{k_att}}),
+      .vec_rsp_valid (vec_rsp_valid),
+      .vec_rsp_rdata (vec_rsp_rdata),
+      .vec_rsp_poison(vec_rsp_poison),
+      .rsp_due       (a_rsp_due),
+      .it_valid      (a_it_valid),
+      .it_take       (vinj && k_att),
+      .it_x          (a_it_x),
+      .it_m          (a_it_m),
+      .it_row_word   (a_it_row_word),
+      .it_row_en     (a_it_row_en),
+      .it_cols       (a_it_cols),
+      .it_c_half     (a_it_c_half),
+      .it_cpl        (a_it_cpl),
+      .it_status     (a_it_status),
+      .ws_req        (a_ws_req),
+      .ws_regions    (a_ws_regions),
+      .ws_ready      (ws_ready),
+      .fn_valid      (a_fn_valid),
+      .fn_x          (a_fn_x),
+      .fn_y          (fnu_y),
+      .row_valid     (a_row_valid),
+      .row_ready     (fnu_row_ready && k_att),
+      .row_fn        (a_row_fn),
+      .row_x         (a_row_x),
+      .row_out_valid (fnu_row_out_valid && k_att),
+      .row_out_y     (fnu_row_out_y),
+      .att_flag_valid(att_flag_valid),
+      .att_flag      (att_flag),
+      .imp_tok_valid (imp_tok_valid),
+      .imp_tok_ready (imp_tok_ready),
+      .imp_tok_pair  (imp_tok_pair),
+      .imp_tok_mask  (imp_tok_mask),
+      .imp_tok_data  (imp_tok_data),
+      .pois_info     (a_pois_info)
+  );
+
+  // Selects between the stream engine and nh_vec_att (k_att changes only
+  // when a VEC is loaded, after the previous one completed)
+  assign eng_active = e_eng_active || a_eng_active;
+  assign ord_valid = k_att ? a_ord_valid : e_ord_valid;
+  assign ord_addr = k_att ? a_ord_addr : e_ord_addr;
+  assign eng_rsp_due = e_rsp_due | a_rsp_due;
+  assign it_valid = k_att ? a_it_valid : e_it_valid;
+  assign it_x = k_att ? a_it_x : e_it_x;
+  assign it_m = k_att ? {VEC_LANES{a_it_m}} : e_it_m;
+  assign it_a = k_att ? {VEC_LANES{32'h8000_0000}} : e_it_a;
+  assign it_row_word = k_att ? a_it_row_word : e_it_row_word;
+  assign it_row_en = k_att ? a_it_row_en : e_it_row_en;
+  assign it_cols = k_att ? a_it_cols : e_it_cols;
+  assign it_c_half = k_att ? a_it_c_half : e_it_c_half;
+  assign it_cpl = k_att ? a_it_cpl : e_it_cpl;
+  assign it_status = k_att ? a_it_status : e_it_status;
+  assign ws_req = e_ws_req || a_ws_req;
+  assign ws_regions = k_att ? a_ws_regions : e_ws_regions;
+  assign fnu_row_valid = k_att ? a_row_valid : e_row_valid;
+  assign fnu_row_fn = k_att ? a_row_fn : e_row_fn;
+  assign fnu_row_x = k_att ? a_row_x : e_row_x;
+  assign veng_pois_info = k_att ? a_pois_info : e_pois_info;
+
+
+  // -------------------------------------------------------------------------
+  // Function table and its load engine (image reads on scratchpad lane 0)
+  // -------------------------------------------------------------------------
+
+  nh_vec_ftab #(
+      .SPAD_KB(SPAD_KB)
+  ) u_ftab (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .ld_start     (ld_start),
+      .ld_regions   (ld_regions),
+      .ld_word      (ld_word),
+      .ld_busy      (ld_busy),
+      .ld_done      (ld_done),
+      .ld_poison    (ld_poison),
+      .ld_pois_addr (ld_pois_addr),
+      .loaded       (ftab_loaded),
+      .tbl_valid    (tbl_valid),
+      .tbl_addr     (tbl_addr),
+      .tbl_take     (tbl_take),
+      .tbl_grant    (tbl_grant),
+      .rsp_valid    (vec_rsp_valid[0]),
+      .rsp_rdata    (vec_rsp_rdata[0+:`NH_SPAD_WORD_W]),
+      .rsp_poison   (vec_rsp_poison[0]),
+      .rd_pending   (ftab_rd_pending),
+      .dl_last_valid(ftab_dl_last),
+      .ft_rd_valid  (ft_rd_valid),
+      .ft_rd_ready  (ft_rd_ready),
+      .ft_rd_addr   (ft_rd_addr),
+      .ft_rd_rvalid (ft_rd_rvalid),
+      .ft_rd_data   (ft_rd_data)
+  );
+
+  // A VEC item: REQUANT and the raw CVT word take the integer path (the raw
+  // word as an INT32 pass), every other OP the VEC floating-point path.
+  assign meta_vec = {
+    it_p1,
+    it_pass,
+    {HI_W{1'b0}},
+    {ARRAY_COLS{1'b0}},
+    {RPV{1'b0}},
+    5'd0,
+    {ARRAY_COLS{1'b1}},
+    {WADDR_W{1'b0}},
+    4'd0,
+    1'b0,
+    1'b0,
+    3'd0,
+    1'b0,
+    it_rend,
+    it_tcnt,
+    it_boff,
+    k_trans,
+    k_clip,
+    k_vf,
+    1'b1,
+    1'b0,
+    1'b0,
+    k_fmt,
+    it_c_half,
+    k_pass,
+    k_zp,
+    k_thr_hi,
+    k_thr_lo,
+    k_out_hi,
+    k_out_lo,
+    it_row_word,
+    it_row_en,
+    it_cols,
+    it_cpl,
+    it_status
+  };
+
+endmodule
