@@ -74,6 +74,32 @@ waived, at most two are waived, and the kinds are split 15 and 15.
 ``make mutants-baseline`` runs every named test once on an unmutated copy:
 a test that fails there cannot kill anything.
 
+What continuous integration runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` runs ``make mutants-ci`` (``run_mutants.py ci``), not ``make
+mutants``: the whole table costs about 80 minutes of two slots (see Run
+time), more than the run's budget. ``make mutants-ci``
+
+#. checks that the old text of every one of the 30 mutants in use still
+   matches exactly one place of its file (``run_mutants.py check``): a
+   changed drawn line fails the run until its row is re-targeted;
+#. runs a fixed subset of six mutants, the same in every run
+   (``CI_MUTANTS`` in ``dv/mutants/mutants.mk``): M17, M18 and M25 (command
+   processor, control) and M06, M16 and M29 (SECDED encoder and scratchpad
+   bank, datapath), three at a time, each against its named unit-bench test
+   on the smallcell, exactly as ``make mutants`` runs it;
+#. fails unless each of the six is killed (or proved equivalent) in this
+   run. It does not write the table: the result column stays that of the
+   last full run.
+
+The six are the mutants whose named tests are unit benches with the
+shortest builds (the command processor and scratchpad benches, 63 to
+152 s each in the last full run), half control and half datapath. The
+other 24 mutants, among them every mutant of a top-level test (a
+smallcell top-level copy to build each), run only in ``make mutants``,
+outside continuous integration.
+
 The draw
 --------
 
@@ -186,6 +212,13 @@ What was run on this release:
   same fault on its new line (``assign due = dl_valid_reg[DL-2];``).
   ``python3 dv/mutants/run_mutants.py run --jobs 1 M14``: killed by
   ``test_gemm_random`` (381 s).
+* M22 re-targeted later: its drawn line (``flt_job_sel  = 8'd0;``, the fault
+  event's job select) moved from ``nh_dma.v`` into ``nh_dma_ctl.v`` when the
+  DMA was split into its control and data sides, so ``run_mutants.py
+  check`` no longer found it; the same fault on the same line in its new
+  file. ``python3 dv/mutants/run_mutants.py run --jobs 1 M22``: killed by
+  ``dma/test_dma_axi_errors`` (missing fault events of jobs 0x60 and 0x62,
+  230 s).
 * ``python3 dv/mutants/run_mutants.py baseline``: 0 of 21 named tests do
   not pass on the unmutated design (the 20 tests of the mutants in use and
   M13's; about 15 min, beside the run of nine).
@@ -222,7 +255,7 @@ M18    cmdproc      control   cmdproc/test_cp_order          killed (issued twic
 M19    vector       control   test_gemm_random               killed (a_credit_max)      551 s
 M20    opseq        datapath  test_gemm_layouts              killed (scoreboard)        597 s
 M21    cmdproc      control   test_mut_jobend_error          killed (record written)    619 s
-M22    DMA          datapath  dma/test_dma_axi_errors        killed (fault event job)   274 s
+M22    DMA          datapath  dma/test_dma_axi_errors        killed (fault event job)   230 s
 M23    vector       datapath  test_gemm_random               killed (scoreboard)        566 s
                                                              (re-targeted)
 M24    DMA          control   test_abort_halo                killed (writes after       581 s
