@@ -12,6 +12,11 @@ applied to a copy of the design and run against the test that should catch it.
   run_mutants.py baseline          run every named test once on one unmutated
                                    copy (a test that fails there kills nothing)
   run_mutants.py summary           count the results of the table
+  run_mutants.py ci IDS...         the continuous-integration form: check that
+                                   every mutant in use still applies, run the
+                                   IDS given, write nothing back, and fail
+                                   unless each of them is killed (or proved
+                                   equivalent) in this run
 
 For each mutant the repository's rtl/ and dv/ are copied to
 build/mutants/<id>/, the old text is replaced by the new text in the copy
@@ -54,6 +59,10 @@ COLUMNS = ("id", "file", "old", "new", "kind", "config", "test", "result", "note
 # inside and is unchanged.
 MUTANT_LIMIT_S = 3600
 KEEP_RESULTS = ("waived",)
+# Process groups of the runs in progress (each runner and eqy in a session
+# of its own): a terminated script terminates them, and a runner then stops
+# its simulators.
+RUNNING = set()
 
 # ---------------------------------------------------------------- population
 DECL = re.compile(r"^(input|output|inout|parameter|localparam|reg|wire|integer|genvar|real|"
@@ -193,12 +202,18 @@ def run_runner(copy, cfg, test, log_path):
     with open(log_path, "w") as log:
         proc = subprocess.Popen(cmd, cwd=str(copy), stdout=log, stderr=subprocess.STDOUT,
                                 start_new_session=True)
+        RUNNING.add(proc.pid)
         try:
             proc.wait(timeout=MUTANT_LIMIT_S)
         except subprocess.TimeoutExpired:
+            # TERM first: the runner stops its simulators, then the group goes.
+            os.killpg(proc.pid, signal.SIGTERM)
+            time.sleep(2)
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
             return None, True
+        finally:
+            RUNNING.discard(proc.pid)
     text = Path(log_path).read_text(errors="replace")
     ident = test
     results = [ln for ln in text.splitlines()
@@ -262,12 +277,15 @@ def prove_equivalent(copy, proof):
     with open(work / "eqy.log", "w") as log:
         proc = subprocess.Popen(["eqy", "-j", "2", "-d", "work", str(proof)], cwd=str(work),
                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        RUNNING.add(proc.pid)
         try:
             code = proc.wait(timeout=MUTANT_LIMIT_S)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
             return False
+        finally:
+            RUNNING.discard(proc.pid)
     text = (work / "eqy.log").read_text(errors="replace")
     return code == 0 and "Successfully proved designs equivalent" in text
 
@@ -293,6 +311,43 @@ def cmd_run(args):
             write_table(rows)
     print(f"wall time {time.time() - t0:.0f} s")
     return cmd_summary(args)
+
+
+def cmd_ci(args):
+    """Every mutant in use still applies (check), then the named mutants run
+    and each must be killed or proved equivalent now; the table is not
+    written (its results are those of the last full run)."""
+    rows = {r["id"]: r for r in read_table()}
+    bad = [i for i in args.ids if i not in rows]
+    if bad:
+        print(f"no such mutant: {' '.join(bad)}")
+        return 2
+    unusable = [i for i in args.ids if rows[i]["result"] in KEEP_RESULTS + ("line changed",)]
+    if unusable:
+        print(f"mutants not in use (waived or line changed): {' '.join(unusable)}")
+        return 2
+    check_rc = cmd_check(args)
+    WORK.mkdir(parents=True, exist_ok=True)
+    t0 = time.time()
+    failed = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_mutant, rows[i]) for i in args.ids]
+        for fut in futures:
+            row, result, line, secs = fut.result()
+            print(f"{row['id']:>4} {result:<13} {secs:5.0f} s  {row['test']}  {line}",
+                  flush=True)
+            if result not in ("killed", "equivalent"):
+                failed.append(row["id"])
+    kinds = {}
+    for i in args.ids:
+        kinds[rows[i]["kind"]] = kinds.get(rows[i]["kind"], 0) + 1
+    print(f"wall time {time.time() - t0:.0f} s; run: " + ", ".join(
+        f"{v} {k}" for k, v in sorted(kinds.items())))
+    if failed:
+        print(f"not killed in this run: {' '.join(failed)}")
+    ok = not failed and check_rc == 0
+    print("mutants (ci): " + ("pass" if ok else "FAIL"))
+    return 0 if ok else 1
 
 
 def cmd_check(_args):
@@ -353,12 +408,26 @@ def cmd_summary(_args):
     return 0 if ok else 1
 
 
+def stop(signum, _frame):
+    """SIGTERM: terminate the runs in progress, then exit."""
+    for pgid in list(RUNNING):
+        try:
+            os.killpg(pgid, signal.SIGTERM)
+        except OSError:
+            pass
+    os._exit(128 + signum)
+
+
 def main():
+    signal.signal(signal.SIGTERM, stop)
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     sub = ap.add_subparsers(dest="cmd", required=True)
     sub.add_parser("list")
     p = sub.add_parser("run")
     p.add_argument("ids", nargs="*")
+    p.add_argument("--jobs", type=int, default=2, help="mutants at once (default 2)")
+    p = sub.add_parser("ci")
+    p.add_argument("ids", nargs="+")
     p.add_argument("--jobs", type=int, default=2, help="mutants at once (default 2)")
     sub.add_parser("check")
     sub.add_parser("baseline")
@@ -370,6 +439,8 @@ def main():
         return cmd_run(args)
     if args.cmd == "check":
         return cmd_check(args)
+    if args.cmd == "ci":
+        return cmd_ci(args)
     if args.cmd == "baseline":
         return cmd_baseline(args)
     return cmd_summary(args)
