@@ -23,6 +23,17 @@ their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds
 text its simulation log must contain to pass (a checker's self-test names the
 assertion it expects to fire).
 
+A top-level module may also set PARTS, a tuple of part names (or
+tuple(SOME_DICT) of a module-level dict literal), and define combine(): its
+independent measurements then run as separate simulator processes, one per
+part and configuration (same seed, so the same stimulus; NH_PART names the
+part and NH_PART_FILE the file for its figures), scheduled like any test
+(report line MODULE[PART]), and when every part has ended, the module's
+line is its combine step: it fails when a part failed or left no figures,
+and otherwise runs combine({part: figures}) in a fresh process, which
+prints the module's TARGET lines and returns the failures (dv/env/nh_parts.py).
+A part's wall-clock limit is the module's TIMEOUT_S.
+
 Every build has assertions on, X values randomized on a fixed seed per
 configuration, and runs with --jobs make jobs. The macrocell top level is
 Verilated hierarchically: each block of dv/env/nh_hier.vlt (the PE pair) is
@@ -70,6 +81,17 @@ the coverage was measured (2 when verilator_coverage is missing, a passing
 test left no coverage.dat, the RTL changed between builds or a database
 cannot be read), not whether every test passed: the closing line still
 counts the failures, and make test is their gate.
+
+With --coverage-in CONFIG (make test-coverage, continuous integration) the
+suite runs as make test does, and its exit status counts the failures, but
+the builds of that configuration that contain RTL are the coverage builds
+described above, used by the tests themselves, so that the coverage comes
+from the suite's own run. After the suite the data of those tests are
+merged and reported as with --coverage (in BUILD_ROOT/report), and the
+totals of lines and branches are checked against the 90% goal. Exit status:
+1 when a test failed, plus 2 when the coverage cannot be measured, plus 4
+when a total is below the goal; the last line says "coverage (CONFIG): PASS"
+or FAIL.
 """
 
 import argparse
@@ -199,20 +221,41 @@ def assertion_sources(folder):
 
 
 def module_settings(path):
-    """CONFIG, CONFIGS, TIMEOUT_S and EXPECT_LOG assignments of a test module,
-    read without importing it."""
+    """CONFIG, CONFIGS, TIMEOUT_S, EXPECT_LOG and PARTS assignments of a test
+    module, read without importing it (PARTS may also be a tuple() of a
+    dict's keys)."""
     found = {}
     for node in ast.parse(path.read_text()).body:
         if not isinstance(node, ast.Assign):
             continue
         for tgt in node.targets:
             if isinstance(tgt, ast.Name) and tgt.id in ("CONFIG", "CONFIGS", "TIMEOUT_S",
-                                                         "EXPECT_LOG"):
+                                                         "EXPECT_LOG", "PARTS"):
                 try:
                     found[tgt.id] = ast.literal_eval(node.value)
                 except ValueError:
                     found[tgt.id] = None
+                if (tgt.id == "PARTS" and found[tgt.id] is None
+                        and isinstance(node.value, ast.Call)
+                        and isinstance(node.value.func, ast.Name)
+                        and node.value.func.id == "tuple" and len(node.value.args) == 1
+                        and isinstance(node.value.args[0], ast.Name)):
+                    found[tgt.id] = tuple(dict_keys(path, node.value.args[0].id) or ())
     return found
+
+
+def dict_keys(path, name):
+    """Keys of the module-level dict literal ``name`` of a test module, or
+    None."""
+    for node in ast.parse(path.read_text()).body:
+        if (isinstance(node, ast.Assign) and len(node.targets) == 1
+                and isinstance(node.targets[0], ast.Name) and node.targets[0].id == name
+                and isinstance(node.value, ast.Dict)):
+            try:
+                return [ast.literal_eval(k) for k in node.value.keys]
+            except ValueError:
+                return None
+    return None
 
 
 def test_configs(settings, default):
@@ -278,6 +321,11 @@ class Item:
         self.cpu = 0.0
         self.detail = ""
         self.results_lines = []
+        # A part of a module with PARTS: its name and the module's combine
+        # item; a combine item: its parts.
+        self.part = None
+        self.parent = None
+        self.parts = []
 
     @property
     def label(self):
@@ -311,10 +359,11 @@ def rtl_digest():
             for path in sorted((ROOT / "rtl").rglob("*")) if path.is_file()}
 
 
-def enable_coverage(builds, items):
-    """Coverage builds for every build with RTL, a coverage file per test."""
+def enable_coverage(builds, items, configs=CONFIGS):
+    """Coverage builds for every build with RTL of the configurations
+    ``configs``, a coverage file per test of them."""
     for build in builds:
-        build.coverage = has_rtl(build.sources)
+        build.coverage = has_rtl(build.sources) and build.cfg in configs
     for item in items:
         if item.spec is not None and item.build is not None and item.build.coverage:
             item.spec["coverage"] = str(Path(item.spec["test_dir"]) / "coverage.dat")
@@ -352,12 +401,21 @@ def discover(args, build_root):
                                    top_sources[1])
                 builds[key] = Build(key, cfg, TOPLEVEL[cfg], top_sources[0], top_sources[1],
                                     {}, build_root / cfg / "sim_build", build_root / cfg)
-            spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
-                            build_root / cfg / name)
-            spec["expect_log"] = settings.get("EXPECT_LOG")
             cfg_timeout = timeout
             if cfg == "macrocell" and not settings.get("TIMEOUT_S"):
                 cfg_timeout = MACRO_DEFAULT_TIMEOUT_S
+            parts = settings.get("PARTS")
+            if "PARTS" in settings and (not parts or not all(isinstance(p, str)
+                                                             for p in parts)):
+                items.append(Item(name, "top", cfg, error=f"PARTS unreadable: {parts!r}"))
+                continue
+            if parts:
+                items += part_items(name, cfg, tests_dir, builds[key], build_root, parts,
+                                    settings, cfg_timeout)
+                continue
+            spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
+                            build_root / cfg / name)
+            spec["expect_log"] = settings.get("EXPECT_LOG")
             items.append(Item(name, "top", cfg, builds[key], spec, cfg_timeout))
 
     # Unit test benches.
@@ -407,6 +465,27 @@ def discover(args, build_root):
                     items.append(Item(ident, "pytest", None, timeout=PYTEST_TIMEOUT_S))
 
     return list(builds.values()), items
+
+
+def part_items(name, cfg, tests_dir, build, build_root, parts, settings, timeout):
+    """One simulator item per part of a module with PARTS (same module seed,
+    so the same stimulus; NH_PART names the part) and the module's combine
+    item, which runs when every part has ended."""
+    combine = Item(name, "combine", cfg, build, None, PYTEST_TIMEOUT_S)
+    combine.spec_dir = build_root / cfg / name
+    found = []
+    for part in parts:
+        spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, build,
+                        build_root / cfg / name / part)
+        spec["expect_log"] = settings.get("EXPECT_LOG")
+        spec["part"] = part
+        spec["part_file"] = str(build_root / cfg / name / part / "part.json")
+        item = Item(f"{name}[{part}]", "top", cfg, build, spec, timeout)
+        item.part = part
+        item.parent = combine
+        combine.parts.append(item)
+        found.append(item)
+    return found + [combine]
 
 
 def build_order(builds, items, durations):
@@ -534,6 +613,9 @@ def child_main(spec):
         # them the order in which coroutines start) repeat from run to run.
         "PYTHONHASHSEED": "0",
     }
+    if spec.get("part"):
+        env["NH_PART"] = spec["part"]
+        env["NH_PART_FILE"] = spec["part_file"]
     runner.test(
         test_module=spec["module"],
         hdl_toplevel=spec["toplevel"],
@@ -627,7 +709,7 @@ def run_sim(item):
     spec = item.spec
     test_dir = Path(spec["test_dir"])
     test_dir.mkdir(parents=True, exist_ok=True)
-    for stale in (spec["results"], spec.get("coverage")):
+    for stale in (spec["results"], spec.get("coverage"), spec.get("part_file")):
         try:
             if stale:
                 os.unlink(stale)
@@ -688,11 +770,69 @@ def run_pytest(item, build_root):
     return "PASS", f"{tests} tests"
 
 
+def run_combine(item):
+    """The combine step of a module with PARTS: every part must have passed
+    and left its figures; the module's combine() then decides."""
+    failed = [p.part for p in item.parts if p.status != "PASS"]
+    if failed:
+        return "FAIL", f"part(s) {', '.join(failed)} did not pass"
+    missing = [p.part for p in item.parts if not Path(p.spec["part_file"]).is_file()]
+    if missing:
+        return "FAIL", f"part(s) {', '.join(missing)} left no figures"
+    out_dir = Path(item.spec_dir)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    result = out_dir / "combine.json"
+    try:
+        os.unlink(result)
+    except OSError:
+        pass
+    first = item.parts[0].spec
+    job = {"module": first["module"], "tests_dir": first["tests_dir"], "cfg": item.cfg,
+           "parts": {p.part: p.spec["part_file"] for p in item.parts},
+           "result": str(result)}
+    log = out_dir / "combine.log"
+    cmd = [sys.executable, str(Path(__file__).resolve()), "--combine", json.dumps(job)]
+    code, item.secs, item.cpu = run_process(cmd, log, item.timeout, cwd=str(ROOT))
+    item.results_lines = result_lines(log)
+    if code is None:
+        return "FAIL", f"combine timed out after {item.timeout} s; see {log}"
+    try:
+        failures = json.loads(result.read_text())["failures"]
+    except (OSError, ValueError, KeyError, TypeError):
+        return "FAIL", f"combine left no result (exit {code}); see {log}"
+    if failures or code != 0:
+        return "FAIL", f"{'; '.join(failures) or 'combine failed'}; see {log}"
+    return "PASS", f"{len(item.parts)} parts"
+
+
+def combine_main(job):
+    """Run a module's combine() on its parts' figures (called in a fresh
+    subprocess); writes {"failures": [...]} to the result file."""
+    sys.path[0:0] = [str(job["tests_dir"]), str(DV_DIR)]
+    os.environ["NH_CONFIG"] = job["cfg"]
+    import importlib
+
+    from env import nh_parts
+
+    module = importlib.import_module(job["module"])
+    figures = nh_parts.read(job["parts"])
+    missing = [p for p in module.PARTS if p not in figures]
+    if missing:
+        failures = [f"no figures of part(s) {', '.join(missing)}"]
+    else:
+        failures = [str(f) for f in module.combine(figures)]
+    for f in failures:
+        print(f"combine: {f}")
+    Path(job["result"]).write_text(json.dumps({"failures": failures}))
+
+
 def run_item(item, build_root):
     if item.error:
         return "FAIL", item.error
     if item.kind == "pytest":
         return run_pytest(item, build_root)
+    if item.kind == "combine":
+        return run_combine(item)
     if not item.build.ok:
         return "FAIL", f"cannot build {item.build.key[0]} {item.cfg}: {item.build.message}"
     return run_sim(item)
@@ -716,13 +856,16 @@ class Scheduler:
 
     def _push(self, item):
         expected = self.durations.get(item.label, 30.0)
+        if item.kind == "combine":
+            # Ready only when its parts have ended: first in line then.
+            expected = float("inf")
         heapq.heappush(self.ready, (-expected, self.seq, item))
         self.seq += 1
 
     def _release(self, build):
         with self.cond:
             for item in self.items:
-                if item.build is build:
+                if item.build is build and item.kind != "combine":
                     self._push(item)
             self.cond.notify_all()
 
@@ -759,6 +902,11 @@ class Scheduler:
             item.status, item.detail = run_item(item, self.build_root)
             self.report(item)
             with self.cond:
+                # A module's combine step runs once every part has ended
+                # (passed or not: it reports the failed ones).
+                parent = item.parent
+                if parent is not None and all(p.status is not None for p in parent.parts):
+                    self._push(parent)
                 self.cond.notify_all()
 
     def run(self):
@@ -812,20 +960,52 @@ def main():
                     help="build with line and user coverage, then merge and print the line, "
                     "branch and cover-point coverage; the exit status then says only whether "
                     "the coverage could be measured")
+    ap.add_argument("--coverage-in", action="append", choices=CONFIGS, default=None,
+                    help="the suite as without it (its exit status counts the failures), "
+                    "but the builds of this configuration (top level and unit benches) are "
+                    "coverage builds, used by their tests, so the coverage comes from the "
+                    "suite's own run; after it the coverage of those tests is merged, "
+                    "printed and checked against the 90%% goal of lines and branches "
+                    "(exit status: 1 for failed tests, plus 2 when the coverage cannot be "
+                    "measured, plus 4 when a total is below the goal); may be repeated")
     ap.add_argument("--save-times", action="store_true",
                     help="after a full run (--config all, no -k), write its CPU times to "
                     "dv/test_times.txt, the expected times of a clean clone")
     ap.add_argument("--child", default=None, help=argparse.SUPPRESS)
+    ap.add_argument("--combine", default=None, help=argparse.SUPPRESS)
     args = ap.parse_args()
 
     if args.child is not None:
         child_main(json.loads(args.child))
         return 0
+    if args.combine is not None:
+        combine_main(json.loads(args.combine))
+        return 0
 
+    def stop(signum, _frame):
+        # A terminated runner (a CI run's overall limit) takes its tests'
+        # simulators, each in a session of its own, with it.
+        CHILDREN.kill_all()
+        os._exit(128 + signum)
+
+    signal.signal(signal.SIGTERM, stop)
     if args.build_root is None:
         args.build_root = str(COVERAGE_ROOT if args.coverage else BUILD_ROOT)
     build_root = Path(args.build_root).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
+    coverage_tool_error = None
+    if args.coverage_in:
+        if args.coverage:
+            print("--coverage-in and --coverage exclude each other")
+            return 2
+        sys.path.insert(0, str(COVERAGE_DIR))
+        import nh_coverage
+        # The suite runs whatever the tool's state: its failures still count.
+        try:
+            nh_coverage.check_tool()
+        except nh_coverage.CoverageError as err:
+            coverage_tool_error = str(err)
+            print(f"coverage cannot be measured: {err}")
     if args.coverage:
         sys.path.insert(0, str(COVERAGE_DIR))
         import nh_coverage
@@ -839,6 +1019,8 @@ def main():
     builds, items = discover(args, build_root)
     if args.coverage:
         enable_coverage(builds, items)
+    elif args.coverage_in:
+        enable_coverage(builds, items, tuple(args.coverage_in))
     durations_file = build_root / "durations.json"
     durations = read_times(TIMES_FILE)
     try:
@@ -851,7 +1033,10 @@ def main():
     now_passing = []
 
     def known_reason(item):
-        for key in (item.label, item.ident):
+        keys = [item.label, item.ident]
+        if item.parent is not None:
+            keys += [item.parent.label, item.parent.ident]
+        for key in keys:
             if key in known:
                 return key, known[key]
         return None, None
@@ -901,7 +1086,8 @@ def main():
         durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
     except OSError:
         pass
-    if args.save_times and not args.patterns and args.config == "all" and not args.coverage:
+    if (args.save_times and not args.patterns and args.config == "all" and not args.coverage
+            and not args.coverage_in):
         write_times(TIMES_FILE, durations)
 
     idents = {i.ident for i in items} | {i.label for i in items}
@@ -925,12 +1111,35 @@ def main():
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     if args.coverage:
         return coverage_report(items, build_root, nh_coverage)
-    return 1 if counts["failed"] > 0 else 0
+    rc = 1 if counts["failed"] > 0 else 0
+    if args.coverage_in:
+        if coverage_tool_error is not None:
+            print(f"coverage: FAIL (cannot be measured: {coverage_tool_error})")
+            return rc | 2
+        results = {}
+        cov_rc = coverage_report(items, build_root, nh_coverage, results)
+        if cov_rc:
+            print("coverage: FAIL (cannot be measured, see above)")
+            return rc | 2
+        # Every configuration asked for must have a report; the checked one
+        # is all of them merged.
+        want = "both" if len(set(args.coverage_in)) > 1 else args.coverage_in[0]
+        missing = [c for c in set(args.coverage_in) | {want} if c not in results]
+        if missing:
+            print(f"coverage: FAIL (no report of {', '.join(sorted(missing))})")
+            return rc | 2
+        failures = nh_coverage.goal_failures(results[want])
+        for f in failures:
+            print(f"coverage: {f}")
+        print(f"coverage ({want}): {'FAIL' if failures else 'PASS'}")
+        return rc | (4 if failures else 0)
+    return rc
 
 
-def coverage_report(items, build_root, nh_coverage):
+def coverage_report(items, build_root, nh_coverage, results=None):
     """Merge the coverage of the passing tests and print it; 0 when the
-    coverage was measured, 2 when it could not be."""
+    coverage was measured, 2 when it could not be. ``results`` (a dict), when
+    given, receives the Result of each data set reported."""
     sets = {cfg: ([], []) for cfg in CONFIGS}
     missing = []
     left_out = []
@@ -960,7 +1169,9 @@ def coverage_report(items, build_root, nh_coverage):
         return 2
     try:
         snapshots = {name: json.loads(path.read_text()) for name, path in digests.items()}
-        nh_coverage.report(sets, build_root / "report", snapshots)
+        found = nh_coverage.report(sets, build_root / "report", snapshots)
+        if results is not None:
+            results.update(found)
     except (OSError, ValueError) as err:
         print(f"coverage cannot be measured: unreadable source digest: {err}")
         return 2

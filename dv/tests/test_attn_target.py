@@ -11,7 +11,13 @@ dense run's read-bus occupancy (R beats over its cycles) is reported (the
 attention sequencer page expects at least 80%). O of both runs is compared
 with the model (DESC faults log only, so that both runs happen whatever
 the first one's status; a run whose record is not OK is not measured).
-Prints one line "ATTN TARGET ...".
+
+The two runs are the module's parts ``dense`` and ``pruned`` (env.nh_parts):
+the runner runs each in a simulator process of its own, from the same seed
+and so on the same operands, placement and keep list, each after its own
+reset and function-table load; ``combine`` compares the pruned run's
+figures with the dense run's and prints one line "ATTN TARGET ...". A part
+that fails or is missing fails the test.
 """
 
 import dataclasses
@@ -19,6 +25,7 @@ import dataclasses
 import numpy as np
 import pyuvm
 
+from env import nh_parts
 from env.nh_attn_test import NhAttnTest
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
@@ -29,6 +36,30 @@ SEED_ATTN_TARGET = 0xA7A6
 TOKENS, HEADS, DIM, KEPT = 2048, 16, 64, 1024
 BYTES_LIMIT = 0.52
 CYCLES_LIMIT = 0.60
+PARTS = ("dense", "pruned")
+
+
+def combine(figures):
+    """The target's comparison of the pruned run with the dense run; prints
+    the result line and returns the failures."""
+    dense, pruned = figures["dense"], figures["pruned"]
+    c0, r0, beats0 = dense["cycles"], dense["read_bytes"], dense["r_beats"]
+    c1, r1 = pruned["cycles"], pruned["read_bytes"]
+    occupancy = beats0 / c0 if c0 else float("nan")
+    cyc = c1 / c0 if c0 else float("inf")
+    byt = r1 / r0 if r0 else float("inf")
+    print(f"ATTN TARGET: {TOKENS} tokens, {HEADS} heads, D {DIM}, latency 100: dense "
+          f"{c0} cycles, {r0} read bytes, read-bus occupancy {occupancy:.3f}; keep list of "
+          f"{KEPT}: {c1} cycles ({cyc:.3f} of dense, limit {CYCLES_LIMIT}), {r1} read "
+          f"bytes ({byt:.3f}, limit {BYTES_LIMIT})")
+    failures = []
+    if not byt <= BYTES_LIMIT:
+        failures.append(f"read bytes {byt:.3f} of dense, above {BYTES_LIMIT}")
+    if not cyc <= CYCLES_LIMIT:
+        failures.append(f"cycles {cyc:.3f} of dense, above {CYCLES_LIMIT}")
+    if not np.isfinite(occupancy):
+        failures.append("no dense read-bus occupancy")
+    return failures
 
 
 @pyuvm.test()
@@ -66,19 +97,14 @@ class TestAttnTarget(NhAttnTest):
         # The same operands and placement with the keep list (its work area
         # is smaller than the dense one, which holds it).
         sparse = dataclasses.replace(dense, tokens=kept)
-        a = await self.run_once(0x11, dense, "the dense run")
-        b = await self.run_once(0x12, sparse, "the keep-list run")
-        if a is None or b is None:
-            print("ATTN TARGET: not measured (a run failed)")
-            return
-        (c0, r0, beats0), (c1, r1, _) = a, b
-        occupancy = beats0 / c0 if c0 else 0.0
-        cyc = c1 / c0 if c0 else float("inf")
-        byt = r1 / r0 if r0 else float("inf")
-        print(f"ATTN TARGET: {TOKENS} tokens, {HEADS} heads, D {DIM}, latency 100: dense "
-              f"{c0} cycles, {r0} read bytes, read-bus occupancy {occupancy:.3f}; keep list of "
-              f"{KEPT}: {c1} cycles ({cyc:.3f} of dense, limit {CYCLES_LIMIT}), {r1} read "
-              f"bytes ({byt:.3f}, limit {BYTES_LIMIT})")
-        self.sb.expect(byt <= BYTES_LIMIT, f"read bytes {byt:.3f} of dense, above {BYTES_LIMIT}")
-        self.sb.expect(cyc <= CYCLES_LIMIT, f"cycles {cyc:.3f} of dense, above {CYCLES_LIMIT}")
-        self.sb.expect(bool(np.isfinite(occupancy)), "no dense read-bus occupancy")
+        runs = {"dense": (0x11, dense, "the dense run"),
+                "pruned": (0x12, sparse, "the keep-list run")}
+        figures = {}
+        for part in nh_parts.selected(PARTS):
+            job, case, what = runs[part]
+            res = await self.run_once(job, case, what)
+            figures[part] = None if res is None else dict(
+                cycles=res[0], read_bytes=res[1], r_beats=res[2])
+            if res is None:
+                print(f"ATTN TARGET: {part} run not measured (it failed)")
+        nh_parts.finish(self, figures, combine)

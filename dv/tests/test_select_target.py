@@ -14,11 +14,18 @@ many ties just below the 512th) are run the same way and their cycles and
 the worst case are printed (the specification states no bound for them).
 Every slot is checked against the rank rule computed here and the memory
 image against the model.
+
+The sets run as the module's parts (env.nh_parts), four random sets or
+three adversarial sets each, every part in a simulator process of its own
+after its own reset; each set keeps its seed and job id. ``combine``
+averages the cycles of the sixteen random sets over all parts and prints
+the two result lines; a part that fails or is missing fails the test.
 """
 
 import numpy as np
 import pyuvm
 
+from env import nh_parts
 from env.nh_mem_config import NhMemConfig
 from env.nh_select_test import NhSelectTest, rank_select
 from model import nh_desc as D
@@ -30,6 +37,48 @@ SETS = 16
 TOKENS = 4096
 K = 512
 TARGET_CYCLES = 2000
+ADVERSARIAL = 6
+# Part name: (first random set, random sets, first adversarial set,
+# adversarial sets).
+PART_SETS = {
+    "random0-3": (0, 4, 0, 0),
+    "random4-7": (4, 4, 0, 0),
+    "random8-11": (8, 4, 0, 0),
+    "random12-15": (12, 4, 0, 0),
+    "adversarial0-2": (0, 0, 0, 3),
+    "adversarial3-5": (0, 0, 3, 3),
+}
+PARTS = tuple(PART_SETS)
+
+
+def combine(figures):
+    """Average of the sixteen random sets' cycles over every part, the
+    adversarial sets' cycles and their worst; prints both result lines and
+    returns the failures."""
+    cycles = {}
+    adv = {}
+    for part in PARTS:
+        for n, c in figures[part]["random"]:
+            cycles[int(n)] = c
+        for m, name, c in figures[part]["adversarial"]:
+            adv[int(m)] = (name, c)
+    measured = [cycles[n] for n in sorted(cycles) if cycles[n] is not None]
+    avg = sum(measured) / len(measured) if measured else float("inf")
+    adv_list = [adv[m] for m in sorted(adv)]
+    worst = max(((name, c) for name, c in adv_list if c is not None),
+                key=lambda x: x[1], default=(None, -1))
+    print(f"TOPK TARGET: top-{K} of {TOKENS}, {len(measured)} random sets, average "
+          f"{avg:.0f} cycles from SELECT issue to completion (min {min(measured or [0])}, "
+          f"max {max(measured or [0])}; target at most {TARGET_CYCLES})")
+    print(f"TOPK ADVERSARIAL: {adv_list}; worst {worst[0]} with {worst[1]} cycles")
+    failures = []
+    if len(measured) != SETS or sorted(cycles) != list(range(SETS)):
+        failures.append(f"{len(measured)} of {SETS} selects measured")
+    if len(adv) != ADVERSARIAL:
+        failures.append(f"{len(adv)} of {ADVERSARIAL} adversarial sets run")
+    if not avg <= TARGET_CYCLES:
+        failures.append(f"average select {avg:.0f} cycles above {TARGET_CYCLES}")
+    return failures
 
 
 @pyuvm.test()
@@ -84,26 +133,20 @@ class TestSelectTarget(NhSelectTest):
         return spans[0][1] - spans[0][0] if spans else None
 
     async def body(self):
-        cycles = []
-        for n in range(SETS):
-            c = await self.one_select(0x10 + n, self.random_set(n), f"random set {n}")
-            if c is not None:
-                cycles.append(c)
-            self.logger.info(f"random set {n}: {c} cycles")
-        self.check_all("memory after the random sets")
-        worst = (None, -1)
-        adv = []
-        for m, (name, values) in enumerate(self.adversarial_sets()):
-            c = await self.one_select(0x40 + m, values, name)
-            adv.append((name, c))
-            if c is not None and c > worst[1]:
-                worst = (name, c)
-        self.check_all("memory after the adversarial sets")
-        avg = sum(cycles) / len(cycles) if cycles else float("inf")
-        print(f"TOPK TARGET: top-{K} of {TOKENS}, {len(cycles)} random sets, average "
-              f"{avg:.0f} cycles from SELECT issue to completion (min {min(cycles or [0])}, "
-              f"max {max(cycles or [0])}; target at most {TARGET_CYCLES})")
-        print(f"TOPK ADVERSARIAL: {adv}; worst {worst[0]} with {worst[1]} cycles")
-        self.sb.expect(len(cycles) == SETS, f"{len(cycles)} of {SETS} selects measured")
-        self.sb.expect(avg <= TARGET_CYCLES, f"average select {avg:.0f} cycles above "
-                       f"{TARGET_CYCLES}")
+        figures = {}
+        sets = self.adversarial_sets()
+        for part in nh_parts.selected(PARTS):
+            first, count, adv_first, adv_count = PART_SETS[part]
+            random = []
+            for n in range(first, first + count):
+                c = await self.one_select(0x10 + n, self.random_set(n), f"random set {n}")
+                random.append((n, c))
+                self.logger.info(f"random set {n}: {c} cycles")
+            adversarial = []
+            for m in range(adv_first, adv_first + adv_count):
+                name, values = sets[m]
+                c = await self.one_select(0x40 + m, values, name)
+                adversarial.append((m, name, c))
+            self.check_all(f"memory after the sets of part {part}")
+            figures[part] = dict(random=random, adversarial=adversarial)
+        nh_parts.finish(self, figures, combine)
