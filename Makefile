@@ -7,8 +7,13 @@
 #   make coverage  the suite with Verilator line and branch coverage, report per unit
 #   make mutants   the 30 planted one-line faults, each against the test named for it
 #   make gls-reset, make gls-test  gate-level simulation of the synthesized smallcell
-#   make ci     lint, elab and test one after the other (.ci/run runs the
-#               same three, with lint beside the test suite)
+#   make test-coverage  make test with the smallcell builds (top level and unit
+#               benches) as coverage builds, then the coverage report of those
+#               tests checked against the 90% goal (continuous integration's
+#               form of test and coverage: the tests run once)
+#   make mutants-ci     the stated subset of the mutants (CI_MUTANTS), each killed now
+#   make ci     lint, elab and test one after the other (.ci/run runs lint,
+#               test-coverage, formal and mutants-ci side by side, then elab)
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
 FILELIST   := rtl/nh_npu.f
@@ -23,7 +28,8 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include dv/gls/gls.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test model-test ci clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-coverage model-test ci \
+        clean
 
 all: lint elab test
 
@@ -60,6 +66,12 @@ model-test:
 
 test:
 	python3 dv/run_tests.py --config all --jobs $(JOBS)
+
+# Exit status of the runner: 1 for failed tests, plus 2 when the coverage
+# cannot be measured, plus 4 when a total is below the goal.
+test-coverage:
+	python3 dv/run_tests.py --config all --jobs $(JOBS) --coverage-in smallcell \
+	  --build-root $(BUILD)/ci
 
 ci: lint elab test
 

@@ -5,9 +5,10 @@ This page describes the coverage run of the test suite: how it is built and
 started, what it measures, what it leaves out, and the figures of its last
 run. The requirements (Verification and sign-off) set the goal: 90% of the
 RTL's lines and branches, every exclusion with a reason, and the test plan's
-cover points. Coverage is not a continuous-integration gate in this release:
-``make coverage`` measures and reports, and the 90% goal is printed beside
-the measured figure, not checked.
+cover points. ``make coverage`` measures and reports both configurations,
+and the 90% goal is printed beside the measured figure, not checked.
+Continuous integration measures the smallcell half from the suite's own run
+and checks the goal (below).
 
 Running
 -------
@@ -36,6 +37,39 @@ on a failing test: the runner still prints every test and the
 closing ``N passed, N failed`` line, and ``make test`` is the gate for test
 failures. Builds and test logs go to ``build/coverage/<configuration>`` and
 ``build/coverage/unit``; the reports go to ``build/coverage/report``.
+
+In continuous integration
+-------------------------
+
+``.ci/run`` does not run the suite twice. It runs ``make test-coverage``::
+
+    python3 dv/run_tests.py --config all --jobs N --coverage-in smallcell --build-root build/ci
+
+which is ``make test``'s run (every test of both configurations, unit
+benches and pytest suites, exit status non-zero on any failure) in which the
+smallcell builds that contain RTL (the top level and the unit benches built
+on the smallcell) are the coverage builds described below, with assertions
+on as in every build; the smallcell tests run on them and each writes its
+``coverage.dat``. The macrocell builds are the usual hierarchical ones
+without coverage: a macrocell coverage build is flat (about 14 GB of
+memory, and longer than the hierarchical build, which already lies on the
+run's longest path), so the macrocell half is not measured in continuous
+integration. After the suite the runner merges the data of the smallcell
+tests that passed, prints and writes the report of the smallcell data set
+(``build/ci/report/smallcell``) and checks it:
+
+* it fails (exit status bit 2) when the coverage cannot be measured: the
+  tool is missing, a passing smallcell test left no data, the RTL changed
+  between builds, a database cannot be read, or the smallcell report is
+  missing;
+* it fails (bit 4) when the total of lines or of branches of ``rtl/`` is
+  below 90%;
+* the cover points are printed, hit and not hit, and are not checked: seven
+  of them are not hit on the smallcell (Results), so a check of every
+  cover point would fail every run.
+
+The last line of the run says ``coverage (smallcell): PASS`` or ``FAIL``;
+``.ci/run`` fails on a missing or failing verdict.
 
 Build and collection
 --------------------

@@ -161,6 +161,20 @@ runs:
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py`` and ``dv/checks/test_*.py``.
 
+A top-level module may declare ``PARTS`` (names of independent
+measurements) and a ``combine`` function: each part then runs as a
+simulator process of its own (report line ``MODULE[PART]``, the module's
+seed, ``NH_PART`` naming the part), and the module's own line is its
+combine step, run once every part has ended. The combine step fails when a
+part failed or left no figures; otherwise the module's ``combine`` takes
+every part's figures, prints the TARGET lines and returns the figures
+missed, each a failure (``dv/env/nh_parts.py``). Run without ``NH_PART``,
+the module runs its parts one after the other in one process and checks the
+same figures. ``--coverage-in smallcell`` (``make test-coverage``, run by
+continuous integration) runs the suite as ``make test`` with the smallcell
+builds compiled for coverage, so that the coverage comes from the tests of
+the suite's own run (:doc:`coverage`).
+
 Builds run one after another with ``--jobs`` make jobs while the tests of
 finished builds already run, ``--jobs`` at a time, longest first (by the CPU
 time each took in the previous run). The runner prints one line per test and
@@ -911,7 +925,9 @@ score descending, then index ascending). Each test is listed in
      - m
      - Top-512 of 4,096 on sixteen random sets: average SELECT
        issue-to-completion cycles at most 2,000 (printed), six adversarial
-       sets printed with the worst.
+       sets printed with the worst. Six parts (four random sets or three
+       adversarial sets each, one simulator process each); the average is
+       taken over all sixteen sets by the module's combine step.
      - target of the requirements; rank rule
    * - test_gather_target (0x9A40)
      - m
@@ -1123,7 +1139,9 @@ completes with NO_ENGINE), with the model's side of every job run.
      - Single query, 2,048 tokens, 16 heads, D 64, 100-cycle latency: keep
        list of 1,024 random tokens against dense, read bytes at most 0.52
        and cycles at most 0.60 of dense; the dense read-bus occupancy
-       printed ("ATTN TARGET").
+       printed ("ATTN TARGET"). Two parts, ``dense`` and ``pruned`` (one
+       simulator process each, same operands from the same seed); the
+       combine step compares the pruned run's figures with the dense run's.
      - target of the requirements; model
 
 Unit test benches and pytest suites

@@ -428,7 +428,8 @@ def report(sets, out_root, snapshots=None, emit=print):
     """sets: {name: (inputs, top-level inputs)}; snapshots: {build: {rtl
     file: SHA-256}} of the builds that made the inputs, or None when not
     known. Prints and writes the report of each set and of all sets merged.
-    Raises CoverageError."""
+    Returns {set name: Result} of every data set reported ("both" for all
+    sets merged when there are several). Raises CoverageError."""
     check_tool()
     listed = source_covers()
     out_root = Path(out_root)
@@ -462,6 +463,7 @@ def report(sets, out_root, snapshots=None, emit=print):
         if edited:
             emit(f"coverage: {len(edited)} rtl files changed since the coverage builds; "
                  f"their annotation does not line up: {', '.join(edited)}")
+    results = {}
     for name, inputs, top_inputs in jobs:
         out_dir = out_root / name
         # The input list, so that this report can be rebuilt from the same data.
@@ -469,6 +471,7 @@ def report(sets, out_root, snapshots=None, emit=print):
         (out_dir / "inputs.txt").write_text(
             "".join(f"{'top' if p in top_inputs else 'unit'} {p}\n" for p in inputs))
         result, top = analyse(name, inputs, top_inputs, out_dir)
+        results[name] = result
         lines = table(result, top, listed)
         (out_dir / "summary.txt").write_text("\n".join(lines) + "\n")
         (out_dir / "points.txt").write_text("".join(
@@ -477,6 +480,21 @@ def report(sets, out_root, snapshots=None, emit=print):
         for line in lines:
             emit(line)
         emit(f"  annotated sources: {out_dir / 'annotate'}")
+    return results
+
+
+def goal_failures(result):
+    """The figures of ``result`` below the goal (the total of lines and of
+    branches of rtl/), as messages; empty when both meet it."""
+    failures = []
+    for kind in ("lines", "branches"):
+        hit, total = result.total(kind)
+        if not total:
+            failures.append(f"{result.name}: no {kind} of rtl/ measured")
+        elif pct(hit, total) < GOAL_PCT:
+            failures.append(f"{result.name}: {kind} {pct(hit, total):.1f}% "
+                            f"({hit}/{total}), below the {GOAL_PCT:.0f}% goal")
+    return failures
 
 
 def main():
