@@ -169,15 +169,25 @@ make lint      # Verilator -Wall and slang on both configurations, Verible forma
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test      # the self-checking test suite; last line 'N passed, N failed'
 make ci        # all three, one after the other
+make formal    # SymbiYosys proofs of common cells (FIFOs, register files, arbiters, CDC, nh_cg_reg)
+make test-coverage  # make test with the smallcell builds compiled for coverage, then the 90% check
+make mutants-ci     # every mutant still applies; six fixed mutants each killed in this run
 ```
 
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 attention sequencer, protocol checkers) and the pytest suites of the model
 and the C header. Continuous integration (`.ci/run`) installs the pinned
-packages and runs the same three targets: the suite, with `make lint`
-beside it, then `make elab` (whose macrocell run peaks near 14 GB of
-memory). The macrocell top level is built with hierarchical Verilation:
+packages and runs six checks: `make test-coverage` (the suite, whose
+smallcell builds are coverage builds used by the tests themselves, so the
+tests run once; after it the smallcell line and branch coverage is checked
+against the 90% goal, `doc/coverage.rst`), with `make lint`, `make formal`
+and `make mutants-ci` (`doc/mutants.rst`, "What continuous integration
+runs") beside it, then `make elab` (whose macrocell run peaks near 14 GB of
+memory). It fails when a check fails, a tool is missing, a check's verdict
+line is missing, or the run reaches 60 minutes (then the checks still
+running are stopped). The macrocell coverage, the 24 other mutants and
+`make pnr` are not part of it. The macrocell top level is built with hierarchical Verilation:
 `dv/env/nh_hier.vlt` makes the PE pair a hierarchical block, Verilated and
 compiled once, whose library serves all 256 pair positions (`python3
 dv/run_tests.py --flat` builds the macrocell as before; the smallcell, the
@@ -207,9 +217,8 @@ passing, all but `test_desc_errors`).
 Outside continuous integration:
 
 ```
-make formal        # SymbiYosys proofs of common cells (FIFOs, register files, arbiters, CDC, nh_cg_reg)
-make coverage      # the suite with line, branch and cover-point coverage
-make mutants       # the planted-fault table (deliberate test bugs, applied to copies)
+make coverage      # the suite with line, branch and cover-point coverage, both configurations
+make mutants       # the whole planted-fault table (deliberate test bugs, applied to copies)
 make syn-blocks    # Yosys + OpenSTA on ASAP7 of the blocks of syn/block.mk
 make synth SYNTH_TOP=nh_npu_smallcell   # a whole configuration (default: macrocell)
 make pnr-fault_mgr # OpenROAD flow and WC/BC sign-off of one unit (make pnr: all)
@@ -437,7 +446,9 @@ Weaknesses:
   target exists).
 - With the shared offer register, an engine that lowers `cmd_ready` without
   taking a command would hold off offers to every engine (every engine of
-  this release keeps it high until it takes one).
+  this release keeps it high until it takes one; `nh_eng_port_chk` asserts
+  it on the issue port of the DMA's four channels, the operand sequencer,
+  the vector unit, the SELECT engine and the attention sequencer).
 - A single engine takes a command every second cycle; descriptor fetch is
   one burst of up to four descriptors per memory round trip, not limited by
   `MAX_BURST_BEATS`; ring-0 priority may discard and refetch prefetched
