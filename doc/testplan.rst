@@ -59,6 +59,20 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   its start if either checker instance is missing from the design
   hierarchy, so no test runs without them. A failing assertion stops the
   simulation and fails the test.
+* Issue-port checker (``nh_eng_port_chk``, bound by
+  ``nh_eng_port_binds.sv`` to every engine with a command issue port: the
+  DMA's four channel ports, the operand sequencer, the vector unit, the
+  SELECT engine and the attention sequencer): ``a_ready_held``, an engine's
+  ``cmd_ready``, once high, stays high until a command is taken or
+  ``abort_req`` is high (interfaces, "Engine issue ports"; the command
+  processor's single offer register would otherwise hold off every other
+  engine). The SELECT engine, attention sequencer and DMA unit benches
+  compile it too, so their driven issue ports are checked alone. Its
+  self-test bench (``dv/tests/unit/port_chk``: the checker alone with two
+  ports) runs legal traffic (ready held until a take, ready falling after a
+  take, during ``abort_req`` and in reset, an offer waiting for ready) and
+  a port that lowers ``cmd_ready`` on its own, which must stop the
+  simulation with ``a_ready_held`` (``EXPECT_LOG``).
 
 Every test starts from random initial state (Verilator ``--x-assign
 unique --x-initial unique``, ``+verilator+rand+reset+2`` on a fixed seed per
@@ -174,6 +188,17 @@ same figures. ``--coverage-in smallcell`` (``make test-coverage``, run by
 continuous integration) runs the suite as ``make test`` with the smallcell
 builds compiled for coverage, so that the coverage comes from the tests of
 the suite's own run (:doc:`coverage`).
+
+The macrocell runs the targets and the tests of what the smallcell lacks
+(the 32 x 16 array and its B-lead pacing, 256-bit AXI with 16 read IDs, 16
+banks, 32 vector lanes, 4,096 tokens and 16 heads); tests that name both
+configurations run the same stimulus, sized from the configuration, on
+each. No macrocell test was moved to the smallcell in this release: a move
+needs the smallcell run to cover the same lines and cases as the macrocell
+run it replaces, and the macrocell coverage of this release was not
+measured (:doc:`coverage`, Results), so no test could be shown to qualify.
+No test or case was dropped or shortened for suite time; the targets'
+independent measurements run in parallel as parts instead.
 
 Builds run one after another with ``--jobs`` make jobs while the tests of
 finished builds already run, ``--jobs`` at a time, longest first (by the CPU
@@ -1229,8 +1254,11 @@ reaches):
 * ``nh_attn_chk``: ``c_cpl``, ``c_offer_wait``, ``c_sub_taken``;
   ``nh_attn_route_chk``: ``c_owned`` (needs the sequencer enabled at the
   top level).
+* ``nh_eng_port_chk``: ``c_ready_waited`` (a command taken on an engine's
+  issue port after ``cmd_ready`` waited for it; one point summed over the
+  engines' ports).
 
-74 cover points in all. Which were hit in the last coverage run, and why
+75 cover points in all. Which were hit in the last coverage run, and why
 the others were not, is on the code coverage page (:doc:`coverage`,
 "Results").
 
