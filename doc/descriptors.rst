@@ -94,9 +94,9 @@ JOB_BEGIN   0x01   CTRL      job start, deadline
 JOB_END     0x02   CTRL      fence, completion record
 FENCE       0x03   CTRL      wait for every older command
 DMA         0x10   DMA0..3   3-D transfer, halo, gather, scatter, head mask
-MATMUL      0x20   ARRAY     INT8 or BF16, keep list, head mask
-CONV        0x21   ARRAY     INT8 or BF16, keep list
-DWCONV      0x22   ARRAY     INT8 or BF16, keep list
+MATMUL      0x20   ARRAY     INT8, INT4 weights or BF16, keep list, head mask
+CONV        0x21   ARRAY     INT8, INT4 weights or BF16, keep list
+DWCONV      0x22   ARRAY     INT8, INT4 weights or BF16, keep list
 VEC         0x30   VECTOR    standalone vector operation (vector unit page)
 FTAB_LOAD   0x31   VECTOR    function table load (vector unit page)
 SELECT      0x40   SELECT    top-k of token or head scores into a keep-list slot
@@ -284,8 +284,9 @@ w2   3       A_KMAJOR: A stored [K][M] (MATMUL only; else [M][K])
 w2   5:4     OUT_FMT: 0 INT8, 1 INT32, 2 BF16, 3 FP32
 w2   6       BIAS_EN
 w2   7       CLIP_EN (INT8 output)
-w2   11:8    IN_FMT: 0 INT8; 1 BF16; 2 INT4, 3 FP8 E4M3, 4 FP8 E5M2
-             reserved for the next release (descriptor error)
+w2   11:8    IN_FMT: 0 INT8; 1 BF16; 2 INT4 weights (INT8 A, INT4 B,
+             section "INT4 weights"); 3 FP8 E4M3, 4 FP8 E5M2 reserved
+             (descriptor error); 5..15 descriptor error
 w2   12      SPARSE: 2:4 structured sparsity, reserved for the next release
 w2   13      OUT_SIGNED: INT8 output is int8 (else uint8)
 w2   14      HM_N (MATMUL with KL_HEADS): skip the output columns of pruned
@@ -320,7 +321,8 @@ multiples of 8 bytes, and C_PITCH is a multiple of 8 (a descriptor error
 otherwise). Edge tiles of any M, N and K are masked in the array, never padded
 in memory. Unused fields of an opcode are ignored.
 
-Element size: one byte for INT8, two bytes (little endian) for BF16; every
+Element size: one byte for INT8, two bytes (little endian) for BF16, half a
+byte for an INT4 weight (section "INT4 weights" below); every
 address formula below counts elements, so a BF16 operand's byte offset is
 twice the element offset (``C_PITCH``, the strides and the image stride stay
 in bytes). BF16 operands have no zero points: A_ZP, the records' B zero
@@ -394,7 +396,7 @@ no other use in a MATMUL.
   elements at ``B`` (B_KMAJOR and the B stride are ignored) and ``a(m,k)``
   is row-major (``A[m*A_stride + k]``, the group's elements contiguous in
   the row). K must equal ``N*GROUP_K``. Descriptor errors: GROUP_K zero,
-  A_KMAJOR, IN_FMT BF16, HM_N or HM_K set, or K different from
+  A_KMAJOR, IN_FMT BF16 or INT4, HM_N or HM_K set, or K different from
   ``N*GROUP_K``; a nonzero GROUP_K without GROUPED. With KL_EN and
   KL_HEADS (no HM_N or HM_K), the slot's HEAD_MASK holds one head per output
   column: the group of a pruned head ``n`` (bit ``n`` clear, ``n < 16``;
@@ -449,8 +451,57 @@ The checks of these fields are those of the operand sequencer page
 Parameter record of output channel ``n`` at ``P + 16n``: bytes 0..3 bias
 (int32), 4..7 multiplier (int32, Q31), byte 8 shift (0..31 in normal use;
 every byte 0..255 is defined by the formula below), byte 9 B zero
-point ``zb(n)`` in B's signedness, bytes 10..15 zero. The record is read for
-every ARRAY command (B zero points are always applied).
+point ``zb(n)`` in B's signedness (IN_FMT INT4: bits 3:0 of byte 9 are a
+4-bit zero point in B's signedness, bits 7:4 are ignored), bytes 10..15
+zero. The record is read for every ARRAY command (B zero points are always
+applied).
+
+INT4 weights
+------------
+
+IN_FMT = 2 (``NH_FMT_INT4``): A is INT8 exactly as for IN_FMT INT8 (A_SIGNED,
+A_ZP, both A layouts); B holds 4-bit weights, two per byte.
+
+* Packing: two adjacent output channels share a byte. Channel ``2p`` is in
+  bits 3:0 and channel ``2p+1`` in bits 7:4 of the byte that the INT8
+  formula of the mode gives for channel ``p``: the INT4 weight tensor of
+  ``N`` output channels is stored as an INT8 tensor of ``ceil(N/2)``
+  packed channels. With N odd, bits 7:4 of the last packed channel's bytes
+  are ignored.
+* Sign: B_SIGNED set, each nibble is a two's-complement int4 (-8..7);
+  clear, an unsigned uint4 (0..15). The zero point ``zb(n)`` is bits 3:0 of
+  record byte 9, in the same signedness (bits 7:4 ignored).
+* Operands (``nib(x, h)`` is bits ``4h+3 .. 4h`` of byte x):
+
+  * MATMUL: ``b(k,n) = nib(B[(n>>1)*B_stride + k], n&1)``; B_KMAJOR:
+    ``nib(B[k*B_stride + (n>>1)], n&1)``. So a [N][K] weight matrix is
+    ``ceil(N/2)`` rows of K bytes, byte k of row p holding channels 2p and
+    2p+1 of k-step k, and a [K][N] one is K rows of ``ceil(N/2)`` bytes
+    (consecutive channels of a row packed low nibble first).
+  * CONV: ``b(k,n) = nib(B[(n>>1)*B_stride + (ky*KW + kx)*C_PITCH + c],
+    n&1)`` or, B_KMAJOR, ``nib(B[((ky*KW + kx)*C_PITCH + c)*B_stride +
+    (n>>1)], n&1)``.
+  * DWCONV: ``w(ky,kx,n) = nib(B[(ky*KW + kx)*B_stride + (n>>1)], n&1)``.
+
+* Accumulation: ``acc(m,n) = sum over k of (a(m,k) - A_ZP) * (b(k,n) -
+  zb(n))`` modulo 2^32, with ``b(k,n) - zb(n)`` a 5-bit signed value
+  (-15..15), exactly. This equals ONNX MatMulInteger and ConvInteger on the
+  weights and zero points widened to int8 (B_SIGNED) or uint8 (element
+  value unchanged). Bias, requantization, the floating-point output path
+  (FP_PATH, BF16 and FP32 outputs), clip and every OUT_FMT are those of INT8
+  inputs; the output tensor and the parameter records (one per output
+  channel at ``P + 16n``) are laid out as for INT8.
+* Modes: every MATMUL layout (A [M][K] or [K][M], B [N][K] or [K][N]),
+  C_TRANS and FP_PATH, CONV (any stride, dilation, kernel, batch, either B
+  layout), DWCONV, the keep list (KL_TOKENS) and both head masks. With
+  HM_N, HEAD_N must be a nonzero multiple of ``2*ARRAY_COLS`` (a column
+  block of INT4 weights is ``2*ARRAY_COLS`` channels; descriptor error
+  otherwise). GROUPED (whose B is an activation vector, not weights) and
+  A_PLANE are descriptor errors with INT4, and so are the fields that need
+  GROUPED.
+* Alignment: the B address and B stride are multiples of 8 as for INT8;
+  ``C_PITCH`` and the A side are unchanged. Rates per mode are in the
+  operand sequencer page ("INT4 weights").
 
 Numerics
 --------

@@ -438,7 +438,9 @@ dr_fp          1                the vector is FP32 (a BF16-input tile); always
                                 tile's entry, which the vector unit uses
 ============== ================ ==============================================
 
-A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order.
+A tile drains as ``ARRAY_ROWS*ARRAY_COLS/VEC_LANES`` vectors in row order;
+an INT4 tile as one or two such tiles (its lower and upper halves, each
+with its own entry; :doc:`units/accum`, "INT4 tiles").
 The vector unit pairs the drained tiles with tile information entries in
 order (an entry with ti_desc_err has no drained tile).
 
@@ -457,17 +459,23 @@ arr_k_first      ROWS             seq>array first k-step of a tile: new sum
 arr_k_last       ROWS             seq>array last k-step of a tile
 arr_k_bank       ROWS             seq>array accumulator bank of the tile
 arr_k_fp         ROWS             seq>array BF16 beat (one byte of a BF16 element)
-arr_k_hi         ROWS             seq>array high byte of the BF16 element
+arr_k_hi         ROWS             seq>array high byte of the BF16 element; INT4:
+                                            the tile has an upper half
+arr_k_i4         ROWS             seq>array INT4 k-step (two weights per column)
 arr_k_inj        ROWS             seq>array checksum injection: the chosen row,
                                             first and last k-step of the tile
 arr_inj_col      5                seq>array injection: PE column
 arr_inj_tgt      1                seq>array injection: 0 product, 1 accumulator
 arr_inj_mask     32               seq>array injection: XOR mask
-arr_b            COLS*9           seq>array B operand per column, 9-bit signed
+arr_b            COLS*10          seq>array B operand per column: 9-bit signed in
+                                            bits 8:0; INT4: two 5-bit signed
+                                            weights ``{w1, w0}``
 arr_b_valid      COLS             seq>array column holds a valid B operand
 tile_done        1                array>acc pulse: the tile's sums are final
 tile_done_bank   1                array>acc bank of that tile
 tile_done_fp     1                array>acc that tile is BF16 (FP32 partial sums)
+tile_done_i4     1                array>acc that tile is INT4 (two outputs per PE)
+tile_done_wide   1                array>acc INT4: the tile has an upper half
 arr_dr_shift     COLS             acc>array shift the drained bank one step toward
                                             row 0 (one register copy per column)
 arr_dr_bank      COLS             acc>array bank being drained (one register copy per
@@ -475,7 +483,7 @@ arr_dr_bank      COLS             acc>array bank being drained (one register cop
 arr_dr_data      VEC_LANES*32     array>acc rows 0..VEC_LANES/COLS-1 of that bank
                                             (BF16: the even partial sums E)
 arr_dr_data_odd  VEC_LANES*32     array>acc BF16: the odd partial sums O of those
-                                            rows
+                                            rows; INT4: the second outputs O
 credit_ret       1                acc>seq   pulse: one accumulator bank drained
 dr_sum_valid     1                acc>seq   pulse: a drained tile's sum is ready
                                             (tiles in order)

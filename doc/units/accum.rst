@@ -38,6 +38,8 @@ Signal           Width           Meaning
 tile_done        1               pulse from the array: a tile's sums are final
 tile_done_bank   1               its bank
 tile_done_fp     1               that tile is BF16 (two FP32 partial sums)
+tile_done_i4     1               that tile is INT4 (two outputs per PE)
+tile_done_wide   1               INT4: the tile's upper half holds outputs
 arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
 arr_dr_bank      ARRAY_COLS      one register copy per column: bank being shifted
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
@@ -45,7 +47,8 @@ arr_dr_data_odd  VEC_LANES*32    BF16: the odd partial sums of those rows
 credit_ret       1               pulse to the sequencer: one bank drained
 dr_sum_valid     1               pulse to the sequencer: a tile's drained sum
 dr_sum           32              the sum of the tile's ARRAY_ROWS x ARRAY_COLS
-                                 INT32 accumulators modulo 2^32
+                                 INT32 accumulators (INT4: of both halves)
+                                 modulo 2^32
 ================ =============== ==============================================
 
 Operation
@@ -185,6 +188,46 @@ patterns for a BF16 tile); the sequencer does not compare a BF16 tile's sum.
 Abort clears the FP32 pipeline's valids with the rest of the unit; the
 quiesce wait (``ARRAY_ROWS + ARRAY_COLS + 12`` cycles) also covers the
 BF16 pipelines of the array.
+
+INT4 tiles
+----------
+
+An INT4 tile (``tile_done_i4``) is ``ARRAY_ROWS x 2*ARRAY_COLS`` outputs:
+PE (r, c) holds channel ``n0+2c`` in its bank register ``E`` and
+``n0+2c+1`` in its odd bank register ``O`` (:doc:`array`, "INT4 weights at
+double rate"). The drain delivers it to the vector unit as two ordinary
+tiles of ``ARRAY_COLS`` channels, the lower half (channels ``n0 ..
+n0+ARRAY_COLS-1``) and then, when ``tile_done_wide`` is set, the upper half
+(channels ``n0+ARRAY_COLS ..``), each with its own tile information entry
+(:doc:`opseq`, "INT4 weights"), so the vector unit's interface, its
+per-column parameter records and its stores are those of INT8 tiles.
+
+* Steps: ``ARRAY_ROWS/DR_ROWS`` steps of the lower half, in row order,
+  then (wide tiles) as many of the upper half: 32 steps per wide tile in
+  macrocell, 8 in smallcell. A step of half h drives ``arr_dr_shift`` of
+  columns ``c`` with ``c >= ARRAY_COLS/2`` equal to h only; the other
+  columns hold their sums.
+* Vector: lane ``(d, j)`` (row d of the step, channel ``j`` of the half,
+  ``lane = d*ARRAY_COLS + j``) takes, of column ``h*ARRAY_COLS/2 + j/2``
+  at row d, ``E`` for even ``j`` and ``O`` for odd ``j`` (``arr_dr_data``
+  and ``arr_dr_data_odd``). The vector is pushed into the output FIFO in
+  the cycle of its shift with ``dr_fp`` = 0, as an INT8 vector, and
+  ``dr_row0`` and ``dr_last`` mark row 0 and the last row of each half.
+* Credit: ``credit_ret`` pulses once, after the tile's last vector (the
+  last of the upper half, or of the lower half of a tile without one).
+* Checksum: the drained-tile sum restarts at the first vector of the lower
+  half and covers every vector of both halves; one ``dr_sum_valid`` per
+  INT4 tile, after its last vector, compared with the expected sum of the
+  whole tile (:doc:`opseq`, "INT4 weights"). The upper half of a tile
+  without one is never shifted or summed; its PEs hold zero sums (masked
+  operands).
+* Drain time: a wide INT4 tile takes twice the drain steps of an INT8 tile
+  (32 cycles in macrocell against 256 k-step cycles per tile of the
+  256x256x256 target). The credit analysis above holds with
+  ``2*ARRAY_ROWS/DR_ROWS`` drain cycles: a tile of more than about 90
+  k-steps (macrocell) never waits for a credit while the vector unit takes
+  one vector per cycle. The target's 64 tiles give the vector unit 2,048
+  vectors in about 16,400 cycles (INT8: 2,048 in about 32,800).
 
 Latency
 -------

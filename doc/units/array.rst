@@ -21,11 +21,14 @@ nh_pe_pair      PE (r, 2j) and PE (r, 2j+1): the A link from the left PE to
                 the right PE, and per PE one multiplier and one accumulator
                 joined by the product path. The BF16 boundary (below).
 nh_pe_mul       Stages 1 and 2 of one PE: operand and flag links, 9x9 signed
-                multiply, the product register with its valid and flags.
+                multiply, the 9x5 multiply of the second INT4 weight, the
+                product registers with their valid and flags.
 nh_pe_acc       Stage 3 of one PE: two 32-bit accumulator banks, the 32-bit
                 adder, one drain shift step per bank chain; the two
-                odd-partial-sum bank registers of BF16 and their drain
-                chains; the partial-sum read and write; checksum injection.
+                odd bank registers (BF16 odd partial sums, INT4 second
+                outputs) and their drain chains, the second 32-bit adder
+                of INT4; the partial-sum read and write; checksum
+                injection.
 nh_pe_bf16      BF16 datapath of a pair: product former, the pair's product
                 register, partial-sum read and write, parity per output.
 nh_fp32_add     FP32 adder, four logic stages with a parameter choosing the
@@ -33,9 +36,9 @@ nh_fp32_add     FP32 adder, four logic stages with a parameter choosing the
                 into the caller's register): DAZ, FTZ, round to nearest
                 even, canonical NaN. The drain uses all three registers, the
                 pair one.
-nh_mul_csa      Signed multiplier of a PE: modified Baugh-Wooley partial
-                products, a carry-save tree of 3:2 compressors and one
-                ``nh_add_bk``.
+nh_mul_csa      Signed W x WB multiplier of a PE (9x9, and 9x5 for the second
+                INT4 weight): modified Baugh-Wooley partial products, a
+                carry-save tree of 3:2 compressors and one ``nh_add_bk``.
 nh_add_bk       Adder with a Brent-Kung carry network (about 2W prefix cells
                 in 2 log2(W) - 1 levels): the multiplier's final add, the
                 PE's 32-bit accumulator add, the FP32 significand add and
@@ -224,23 +227,117 @@ first k-step's clear): a PE's clear and an adder result for the same PE
 never fall in one cycle, since its high beats are at least two cycles
 apart (checked by ``nh_pe_bf16_chk``).
 
-Checksum. The checksum unit covers INT8 tiles only: the drained sums of a
-BF16 tile are FP32 bit patterns, so the sequencer skips its compare
-(:doc:`opseq`, "BF16").
+Checksum. The checksum unit covers INT8 and INT4 tiles only: the drained
+sums of a BF16 tile are FP32 bit patterns, so the sequencer skips its
+compare (:doc:`opseq`, "BF16").
 
-Room for INT4 weights
----------------------
+INT4 weights at double rate
+---------------------------
 
-Two MACs per PE per cycle with INT4 weights: B carries two 5-bit signed
-weights (after the zero point) of k-steps k and k+1 in its 9-bit link plus
-one more bit, and A carries the two activations of k and k+1 (the A link
-widened to two 9-bit values, taken from bytes 2j and 2j+1 of the
-corner-turn word). The multiplier becomes two 9x5 partial-product arrays (the
-9x9 array split along the B bits), whose sum enters the same 32-bit adder.
-The accumulator, banks, drain and flags are unchanged. Full double rate also
-needs twice the A words per cycle (eight instead of four words per cycle in
-macrocell), that is twice the OPA lanes or A reuse across column blocks; this
-is a sizing decision of the next release.
+With INT4 weights (IN_FMT = 2, :doc:`../descriptors`, "INT4 weights") each
+PE forms two products per cycle from one activation and accumulates them
+into two outputs: the array does ``2 x ARRAY_ROWS x ARRAY_COLS``
+multiply-accumulates per cycle, 1,024 in macrocell and 32 in smallcell.
+
+Mapping. An INT4 tile is ``ARRAY_ROWS`` output rows by ``2*ARRAY_COLS``
+output channels ``n0 .. n0 + 2*ARRAY_COLS - 1``. PE (r, c) holds outputs
+(m0+r, n0+2c) and (m0+r, n0+2c+1): the two channels of packed column
+``n0/2 + c``, that is of one weight byte. The A side is unchanged (row r
+carries ``a(m0+r, k)``, one 9-bit operand per k-step); column c's B link
+carries both weights of k-step k after their zero points,
+``w0 = b(k, n0+2c) - zb(n0+2c)`` and ``w1 = b(k, n0+2c+1) - zb(n0+2c+1)``,
+each a 5-bit signed value, as ``{w1, w0}`` in the link's ten bits.
+
+Why two output columns per PE and not two k-steps per PE: two k-steps per
+PE and cycle would need two activations per row and cycle, that is twice
+the A words per cycle (eight instead of four in macrocell, more than the
+four OPA lanes and the scratchpad's six operand words per cycle), an A link
+of two operands and a corner turn emitting two byte columns per cycle. Two
+output columns per PE reuse each activation for both weights of a byte:
+the operand sides read the same words per cycle as for INT8 (A
+``ARRAY_ROWS/8`` words, B ``ARRAY_COLS/8`` words: ``ARRAY_COLS`` bytes carry
+``2*ARRAY_COLS`` weights), the A link and the A side are unchanged, and the
+B link grows by one bit. The cost is on the output side: twice the
+accumulators (the BF16 odd bank registers serve as the second accumulator,
+so no register is added), a second 32-bit adder per PE, and twice the drain
+steps per tile (:doc:`accum`, "INT4 tiles").
+
+Links and flags. ``arr_b`` is ``ARRAY_COLS`` x 10 bits (``BOPD_W = 10``);
+INT8 and BF16 k-steps use bits 8:0 (bit 9 is zero and ignored). A new
+k-step flag ``k_i4`` travels with the other flags (``arr_k_i4``, one per
+row, skewed as they are, and one flag register more per PE). In an INT4
+k-step ``k_fp`` is 0 and ``k_hi`` has a meaning of its own: it is set on
+every k-step of a tile whose upper half (channels ``n0 + ARRAY_COLS`` and
+above) holds at least one output channel (``N > n0 + ARRAY_COLS``), which
+the array reports with the tile's completion (below). ``b_valid`` of
+column c is set when channel ``n0+2c`` exists; a missing channel
+``n0+2c+1`` (N odd) arrives with ``w1 = 0``, and masked rows and columns as
+for INT8.
+
+PE datapath (INT4 k-step, ``k_valid``, ``k_i4``):
+
+========= ========== ======================================================
+Stage     Module     Work
+========= ========== ======================================================
+1 (link)  nh_pe_mul  ``a_reg`` (9 bits), ``b_reg`` (10 bits), flags with
+                     ``k_i4``, as for INT8
+2         nh_pe_mul  ``prod_reg = a x sext(w0)`` in the PE's 9x9 multiplier
+                     (its B operand is ``w0`` sign-extended to 9 bits
+                     instead of ``b``, one more input of its operand
+                     multiplexer); ``prod1_reg = a x w1`` (14-bit signed)
+                     in a 9x5 multiplier (``nh_mul_csa`` with a 5-bit B
+                     operand); both with the product valid of the PE
+3         nh_pe_acc  bank register ``E`` (the INT8 bank register of the
+                     tile's bank): ``E = prod`` on the tile's first k-step,
+                     else ``E + prod``; bank register ``O`` (the odd bank
+                     register that BF16 uses): ``O = prod1`` or
+                     ``O + prod1``, through a second 32-bit adder; both
+                     modulo 2^32, in the same cycle
+========= ========== ======================================================
+
+A k-step without a valid product at the PE adds nothing to either sum;
+on the tile's first k-step it writes 0 into both. INT8 and BF16 k-steps do
+not use the 9x5 multiplier or the second adder, so their datapath, timing
+and results are unchanged (BF16 bit exact: the product former, the FP32
+adder and the partial-sum order are not touched). The stage-2 and stage-3
+registers added (``prod1_reg``, 14 bits) are clock-gated like the others.
+One multiplier per product in stage 2 and one 32-bit adder per sum in
+stage 3, so the 400 MHz budget of the INT8 stages holds (:doc:`../synthesis`,
+"MAC array area", INT4 rows).
+
+Accumulation and wrap: ``E`` of PE (r, c) is ``acc(m0+r, n0+2c)`` and ``O``
+is ``acc(m0+r, n0+2c+1)``, each ``sum over k of a * w`` modulo 2^32, the
+INT8 rule (:doc:`../descriptors`, "INT4 weights").
+
+Drain. The ``E`` and ``O`` registers of a bank shift up their two chains
+(the INT8 chain and the odd chain of BF16) with ``dr_shift`` and
+``dr_bank``. For an INT4 tile the drain control shifts the left half of
+the columns (``c < ARRAY_COLS/2``: channels ``n0 .. n0 + ARRAY_COLS - 1``)
+for the tile's first ``ARRAY_ROWS/DR_ROWS`` steps and the right half
+(channels ``n0 + ARRAY_COLS`` and above) for the next ones, through the
+per-column ``dr_shift`` copies, which for INT4 are no longer all equal;
+the other half holds its sums. ``dr_data`` and ``dr_data_odd`` are the E
+and O of rows 0..DR_ROWS-1 of every column as before; the drain control
+interleaves them into lanes (:doc:`accum`, "INT4 tiles").
+
+Tile completion. ``tile_done`` of an INT4 tile comes as for INT8 (two
+registers after the last k-step left the last PE's stage 1; both sums are
+written then) with ``tile_done_i4`` high and ``tile_done_wide`` equal to
+that k-step's ``k_hi`` (the tile has an upper half to drain).
+
+Checksum. An INT4 tile is covered as an INT8 one: the expected sum is
+formed from the A operands and the sums ``w0 + w1`` of each column
+(:doc:`opseq`, "INT4 weights"), and the drain side sums both halves. A
+single wrong bit of any ``E`` or ``O`` register of the tile is detected.
+Checksum injection on an INT4 tile corrupts the chosen PE's ``E`` (product
+``prod`` of the first k-step, or the last k-step's ``E`` sum), that is
+output channel ``n0 + 2*inj_col``; ``O`` is never injected.
+
+Rates of the modes (``2*ARRAY_ROWS*ARRAY_COLS`` at most) and the operand
+layouts are in :doc:`opseq` ("INT4 weights"). DWCONV does not double: each
+output channel needs an activation of its own channel, and the row carries
+one activation per cycle, so an INT4 DWCONV k-step feeds one of the two
+sums of one PE column (``ARRAY_ROWS`` MACs per cycle, the INT8 rate).
 
 Checksum taps
 -------------

@@ -85,7 +85,12 @@ arr_k_valid      ROWS            a k-step passes row r's edge (skewed flags)
 arr_k_first      ROWS            first k-step of a tile: start a new sum
 arr_k_last       ROWS            last k-step of a tile
 arr_k_bank       ROWS            accumulator bank of the tile
-arr_b            COLS*9          B operand of column c, skewed by c cycles
+arr_k_fp         ROWS            BF16 byte step
+arr_k_hi         ROWS            BF16: high byte; INT4: the tile has an upper
+                                 half (section "INT4 weights")
+arr_k_i4         ROWS            INT4 k-step: B holds two 5-bit weights
+arr_b            COLS*10         B operand of column c, skewed by c cycles
+                                 (INT8, BF16: bits 8:0; INT4: ``{w1, w0}``)
 arr_b_valid      COLS            column c holds a valid B operand
 credit_ret       1               pulse from nh_accum: one bank drained
 dr_sum_valid     1               pulse from nh_accum: a drained tile's sum
@@ -115,7 +120,7 @@ Command flow
    2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
-   4   IN_FMT is neither INT8 nor BF16; or BF16 with a nonzero A_ZP,
+   4   IN_FMT is none of INT8, BF16 and INT4; or BF16 with a nonzero A_ZP,
        A_SIGNED or B_SIGNED, or with K (MATMUL) or C (CONV, DWCONV) above
        32767 (section "BF16")
    5   SPARSE set
@@ -124,7 +129,8 @@ Command flow
    7   DWCONV with N different from C
    8   a reserved field is nonzero (CONV/DWCONV word 13 bits 31:24; MATMUL
        mode word bits 15:9, or A_PLANE 3), or a keep-list flag combination is
-       illegal (section "Keep list and head mask")
+       illegal (section "Keep list and head mask"), or INT4 with HM_N and a
+       HEAD_N that is not a multiple of ``2*ARRAY_COLS``
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
    10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
@@ -133,7 +139,8 @@ Command flow
        nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE, ACC_C or
        IMP_HEAD without GROUPED; a nonzero A_GSTRIDE without A_GKMAJOR;
        A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 (section
-       "Attention extensions of the grouped MATMUL")
+       "Attention extensions of the grouped MATMUL"); IN_FMT INT4 with
+       GROUPED or a nonzero A_PLANE (section "INT4 weights")
    11  GROUPED: K different from ``N*GROUP_K`` (a shift-and-add product in
        setup; the event follows setup, as for bit 9)
    === ===========================================================================
@@ -604,6 +611,10 @@ of 8 (the PV)                                              k-step
 MATMUL GROUPED, B_GSTRIDE,     below 32      below 4       groups split at the ``k``
 row-major A, GROUP_K not a                                 and the ``j`` word
 multiple of 8                                              boundaries
+INT4 MATMUL, CONV (any         1,024         32            as the INT8 row (two
+layout), and their last                                    MACs per PE and k-step);
+groups                                                     section "INT4 weights"
+INT4 DWCONV                    32            4             as INT8 DWCONV
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
@@ -792,7 +803,7 @@ Limitations
   block longer than the parameter lane's reads (a few tens of k-step
   cycles); a command of short blocks (one row tile of a small K) waits for
   them at each block start.
-* Not in this release: INT4 weights.
+* INT4 DWCONV runs at the INT8 rate (section "INT4 weights").
 * GROUPED MATMUL: a column range that does not start or end on a word
   boundary adds a short group, which takes a full group's A slots.
 * A nibble plane: the A side reads each A word twice (once per group of
@@ -871,6 +882,125 @@ layout, and DWCONV in grouped mode.
   banks; the B side runs one group ahead of the A side there (the B lead,
   section "Operand sides, lanes and the corner-turn register"), which
   leaves a bank conflict in two of the 64 groups of a row.
+
+INT4 weights
+------------
+
+With IN_FMT = INT4 (:doc:`../descriptors`, "INT4 weights") the A side
+works as for INT8 and the B side reads packed weight bytes; each PE
+column takes one byte per k-step, the weights of two adjacent output
+channels, and the array forms two MACs per PE and k-step (:doc:`array`,
+"INT4 weights at double rate"). Every MATMUL layout, C_TRANS, FP_PATH,
+CONV, DWCONV, the keep list and both head masks run in INT4; GROUPED and
+A_PLANE are descriptor errors (check bit 10), as are HM_N with a HEAD_N
+that is not a multiple of ``2*ARRAY_COLS`` (check bit 8) and IN_FMT codes
+3 and above (check bit 4).
+
+Tiles and the walk. A tile is ``ARRAY_ROWS`` output rows by ``2*ARRAY_COLS``
+output channels: column blocks are ``n0 = 0, 2*COLS, ...`` and PE column c
+holds channels ``n0+2c`` and ``n0+2c+1``, packed column ``p = n0/2 + c``.
+The B side reads packed columns exactly as INT8 reads columns, with
+``p0 = n0/2`` for ``n0`` and ``ceil(N/2)`` for ``N``:
+
+============ ================================ ===================================
+Side         Kind                             Address of a word (INT4)
+============ ================================ ===================================
+B [N][K]     ROW, line c                      ``B + (p0+c)*B_stride + k0``
+                                              (MATMUL) or ``+ (ky*KW+kx)*C_PITCH
+                                              + c0`` (CONV)
+B [K][N]     COL                              ``B + p0 + (k0+i)*B_stride + 8w``
+                                              (MATMUL), ``B + p0 + ((ky*KW+kx)*
+                                              C_PITCH + c0+i)*B_stride + 8w``
+                                              (CONV)
+B DWCONV     BCAST                            ``B + (ky*KW+kx)*B_stride +
+                                              ((c0 >> 1) & ~7)``
+============ ================================ ===================================
+
+So the B side reads ``ceil(min(2*COLS, N - n0)/2)`` lines per tile (ROW), or
+the K-major vector's ``COLS`` bytes per k-step (COL), the same words per
+cycle as an INT8 command: A ``ARRAY_ROWS/8`` and B ``ARRAY_COLS/8`` words per
+cycle at full rate in macrocell. The A side, its addresses and the k-step
+loop (groups of eight k-steps, ``len``, ``sb``, the K-range head mask) are
+those of INT8. The tile loop steps the output address by ``2*COLS*size``
+per block (C_TRANS: ``2*COLS*C_stride``) and the parameter address by
+``32*COLS``; with HM_N a block of ``2*COLS`` channels lies in one head.
+
+DWCONV. The channel walk covers the tile's ``2*COLS`` channels ``n0 ..
+min(N, n0 + 2*COLS)``, in groups of up to eight channels inside one A word
+(as INT8: ``c0`` steps by 8, ``len = min(8, end - c0)``). The group's B word
+holds channels ``(c0 & ~15) .. (c0 & ~15) + 15``, and its k-step j (channel
+``ch = c0 + j``) takes byte ``(ch >> 1) mod 8`` of that word, nibble
+``ch & 1``, into the same nibble (``w0`` or ``w1``) of column ``(ch - n0) >> 1``;
+the other nibble of that column and every other column carry no weight
+(the column's other weight is 0, the others have no valid B). One output
+is updated per k-step: ``ARRAY_ROWS`` MACs per cycle, the INT8 rate. The A
+row carries one activation per cycle, and a depthwise output needs the
+activation of its own channel, so the second product of a PE would need a
+second activation per row and cycle (the A bandwidth that the design
+avoids).
+
+Zero points. The parameter lane reads ``min(2*COLS, N - n0)`` records per
+block (channel ``n0 + j`` at ``P + 16*(n0+j) + 8``) and writes bits 3:0 of
+byte 1 of each word into nibble j of the next-block zero-point register
+(bits ``4j+3 .. 4j``: the register keeps its ``8*COLS`` bits).
+
+E2 (emitter). For an INT4 k-step the B byte ``x`` of column c gives
+``w0 = {s & x[3], x[3:0]} - {s & zb0[3], zb0}`` and ``w1 = {s & x[7],
+x[7:4]} - {s & zb1[3], zb1}`` (``s`` = B_SIGNED, ``zb0``, ``zb1`` the
+nibbles 2c and 2c+1 of the current zero points), each a 5-bit signed
+value. Column c is valid when channel ``n0+2c`` is below N (``ti_cols`` of
+the packed columns); ``w1`` is forced to 0 when channel ``n0+2c+1`` is at
+or above N, and in DWCONV the nibble that the k-step does not feed is 0.
+The A operand, the masks of rows and the skew are those of INT8. Every
+k-step of the command carries ``k_i4``; ``k_hi`` is set on every k-step of a
+tile with ``N > n0 + COLS`` (a wide tile).
+
+Checksum. The B tree sums, per k-step, ``w0 + w1`` of each valid column
+(a 6-bit value per column; 10 bits in macrocell), the A tree as for INT8, so
+the tile's expected sum is ``sum over k of (sum over r of a) x (sum over c
+of (w0 + w1))``, which equals the sum of all ``2 x ROWS x COLS``
+accumulators of the tile modulo 2^32 (:doc:`accum`, "Checksum" and "INT4
+tiles"). One expected sum per INT4 tile; the event's address is the
+tile's ``ti_c_addr`` of its lower half. Injection (CSUM_INJ) works on INT4
+tiles as on INT8 tiles; the chosen column is a PE column.
+
+Tile information. An INT4 tile gives two entries in tile order, pushed in
+consecutive cycles at the tile's end (``ti_ok`` requires room for both):
+the lower half, with ``ti_c_addr = C + m0*C_stride + n0*size``, ``ti_p_addr
+= P + 16*n0``, ``ti_cols = min(COLS, N - n0)``, ``ti_col0 = n0``, and, for a
+wide tile, the upper half with ``n0 + COLS`` in place of ``n0`` in each of
+them (C_TRANS: ``C + (n0 + COLS)*C_stride + m0*size``) and ``ti_cols =
+min(COLS, N - n0 - COLS)``. ``ti_rows``, the format fields and the
+command's fields are the same in both; ``ti_in_fmt`` is INT4 (the vector
+unit takes it as an integer input). ``ti_last`` is on the command's last
+entry only (the upper half of its last tile, or the lower half of a last
+tile that is not wide), which waits in the hold register as before; a
+``ti_poison`` covers both entries of a tile. The drain delivers the halves
+in the same order (:doc:`accum`, "INT4 tiles"), so each vector of the drain
+meets its own entry and the vector unit sees two ordinary tiles.
+
+Rate. A tile of K k-steps computes ``2 x ROWS x COLS x K`` MACs in K
+k-step cycles: 1,024 MACs per cycle in macrocell and 32 in smallcell for
+every MATMUL and CONV layout, with the INT8 limits per group (a last group
+of L k-steps at ``L/8`` of it on a ROW side, conv channel groups below
+eight). Tiles are twice as wide, so an INT4 command has half the tiles of
+the INT8 command of the same shape; per tile the drain takes twice the
+steps (32 in macrocell), which the bank credits hide behind a tile of more
+than about 90 k-steps.
+
+Target (macrocell): INT4 256x256x256 with A [M][K] and B [N][K] (128
+packed rows of 256 bytes) resident at the INT8 target's placement (A at
+0x00000, B at 0x10000), INT8 output; at most 19,000 cycles from issue to
+completion, 16,384 ideal (8 row tiles x 8 column blocks x 256 k-steps).
+The B lines of a block are packed rows ``p0 .. p0+15`` with ``p0`` a
+multiple of 16 and 256 bytes apart, so the bank schedule of the INT8 target
+(section "Bank schedule and cycle analysis of the matmul target") holds
+unchanged and the operand reads are conflict free. Budget (computed, not
+measured): 16,384 k-step cycles, 56 cycles to the first k-step, about 91
+from the last k-step to completion (the INT8 figure of 75 plus the 16
+drain steps of the last tile's upper half): about 16,531 cycles. The
+parameter lane reads 32 records per block against 2,048 k-step cycles per
+block.
 
 Grouped MATMUL, nibble-plane A, transposed output
 -------------------------------------------------
