@@ -393,6 +393,19 @@ the integer output path (INT8 or INT32 output without FP_PATH) has no
 ``v`` and raises ``NotModelled``, as does a head column at or above the
 head table's size.
 
+INT4 weights (IN_FMT INT4, "INT4 weights") take the INT8 formulas with the
+packed channel ``n >> 1`` in B's address and nibble ``n & 1`` of the byte
+(bits 3:0 for an even channel) in B's signedness, and the zero point from
+bits 3:0 of record byte 9 (``nh_numerics.b_channel``, ``b_values``,
+``b_zero_point``); the accumulators are exact and wrap as for INT8, on every
+layout, convolution, depthwise convolution, keep list and head mask, on the
+integer and the floating-point output path. GROUPED, A_PLANE and HM_N with
+a HEAD_N that is not a multiple of ``2*ARRAY_COLS`` are descriptor errors
+with INT4 weights; the FP8 codes stay reserved. ``nh_desc.pack_int4`` packs
+weights as software stores them. ``dv/model/test_int4_model.py`` checks the
+accumulators against onnxruntime's MatMulInteger and ConvInteger on the
+weights widened to int8 or uint8 and against NumPy.
+
 BF16 inputs and BF16 or FP32 outputs follow "Floating-point conventions",
 "BF16 accumulation" and "Floating-point output path" bit for bit. Values are
 bit patterns; products and integer conversions are formed exactly in float64

@@ -403,6 +403,37 @@ Compute path
        B, signed and unsigned operands, zero points, bias, per-channel
        requantization, clip, INT8 and INT32 outputs, stressed memory.
      - model; INT32 against MatMulInteger
+   * - test_int4_gemm_random (0x1404)
+     - s, m
+     - Random matmuls with INT4 weights (packed two channels per byte, odd
+       channel counts, 4-bit zero points with random bits 7:4 of record
+       byte 9), both layouts of A and B, signed and unsigned operands,
+       bias, requantization, clip, INT8 and INT32 outputs, stressed memory.
+     - model; INT32 against MatMulInteger on weights widened to int8
+   * - test_int4_conv_random (0x2404)
+     - s, m
+     - Random convolutions (kernel, stride, dilation, batch, halo, both
+       weight layouts) and depthwise convolutions with INT4 weights, INT8
+       and INT32 outputs, stressed memory.
+     - model; INT32 against ConvInteger on weights widened to int8
+   * - test_int4_modes (0x4E44)
+     - s
+     - INT4 weights with a keep list (COUNT below M, INT8 output), HM_N with
+       HEAD_N = 2*ARRAY_COLS, HM_K, both together, C_TRANS, FP_PATH, FP32 and
+       BF16 outputs; descriptor errors: HM_N with HEAD_N = ARRAY_COLS,
+       GROUPED, A_PLANE, the reserved FP8 codes.
+     - model; INT32 against NumPy on the unpacked weights
+   * - test_int4_abort_drain (0xAD84)
+     - s
+     - The rounds of test_abort_drain with INT4 weights: CTRL.abort inside
+       the two-half drain of an INT4 tile under drain back-pressure, then a
+       clean INT4 MATMUL.
+     - model; MatMulInteger
+   * - test_int4_matmul_target (0x1900)
+     - m
+     - INT4-weight 256x256x256, operands resident, INT8 output: issue to
+       completion at most 19,000 cycles (16,384 ideal), PERF_BUSY too.
+     - target of the specification; model; MatMulInteger
    * - test_gemm_layouts (0x6E35)
      - s
      - Every combination of A and B layout and signedness with edge tiles,

@@ -23,6 +23,13 @@ class NhArrayCase:
     ``onnx_int32()`` is the independent accumulator reference (onnxruntime)
     with bias added modulo 2^32, for INT32 outputs.
 
+    With ``p["in_fmt"] == "int4"`` the weights are INT4 (-8..7 signed, 0..15
+    unsigned) with 4-bit zero points, packed two channels per byte as the
+    specification's "INT4 weights" lays them out (the unused high nibble of
+    an odd channel count, and bits 7:4 of record byte 9, hold random
+    nibbles, which the hardware ignores); the references take the weights
+    widened to int8 or uint8.
+
     Convolution inputs are NHWC. With ``halo_dma`` the memory holds the
     unpadded image and the DMA adds the halo with the input zero point as pad
     byte (C a multiple of 8, so that the pixel pitch equals C); otherwise the
@@ -116,7 +123,25 @@ class NhArrayCase:
         p["clip"] = None
         return p
 
+    @property
+    def int4(self):
+        return self.p.get("in_fmt", "int8") == "int4"
+
     # ------------------------------------------------------------ operands
+    def _weights(self, signed, shape):
+        """Weights: INT8 bytes, or INT4 values held in int8/uint8 arrays."""
+        if not self.int4:
+            return self._int8(signed, shape)
+        lo, hi = (-8, 8) if signed else (0, 16)
+        return self.rng.integers(lo, hi, size=shape).astype(np.int8 if signed else np.uint8)
+
+    def _packed(self, w, axis_last):
+        """``w`` with its channel axis last, packed two per byte (INT4) or as
+        bytes (INT8)."""
+        if not self.int4:
+            return np.ascontiguousarray(w).view(np.uint8)
+        return nh_desc.pack_int4(w, fill=int(self.rng.integers(0, 16)))
+
     def _int8(self, signed, shape):
         lo, hi = (-128, 128) if signed else (0, 256)
         dtype = np.int8 if signed else np.uint8
@@ -127,7 +152,7 @@ class NhArrayCase:
         rng = self.rng
         if self.kind == "matmul":
             self.a = self._int8(p["a_signed"], (p["m"], p["k"]))
-            self.b = self._int8(p["b_signed"], (p["k"], p["n"]))
+            self.b = self._weights(p["b_signed"], (p["k"], p["n"]))
             ksum = p["k"]
         else:
             pt, pb, pl, pr = p.get("pad", (0, 0, 0, 0))
@@ -140,14 +165,18 @@ class NhArrayCase:
             self.xp = np.full((p["batch"], self.hp, self.wp, p["c"]), zp, dtype=self.x.dtype)
             self.xp[:, pt:pt + p["h"], pl:pl + p["w"], :] = self.x
             if self.kind == "conv":
-                self.wt = self._int8(p["b_signed"], (p["n"], p["kh"], p["kw"], p["c"]))
+                self.wt = self._weights(p["b_signed"], (p["n"], p["kh"], p["kw"], p["c"]))
                 ksum = p["kh"] * p["kw"] * p["c"]
             else:
-                self.wt = self._int8(p["b_signed"], (p["kh"], p["kw"], p["c"]))
+                self.wt = self._weights(p["b_signed"], (p["kh"], p["kw"], p["c"]))
                 ksum = p["kh"] * p["kw"]
         n = p["n"]
-        self.b_zp = (rng.integers(-128, 128, size=n) if p["b_signed"] else rng.integers(
-            0, 256, size=n)).astype(np.int64)
+        if self.int4:
+            self.b_zp = (rng.integers(-8, 8, size=n) if p["b_signed"] else rng.integers(
+                0, 16, size=n)).astype(np.int64)
+        else:
+            self.b_zp = (rng.integers(-128, 128, size=n) if p["b_signed"] else rng.integers(
+                0, 256, size=n)).astype(np.int64)
         # Requantization parameters sized from the operand statistics, so that
         # most outputs land inside the output range and some saturate.
         if self.kind == "matmul":
@@ -208,19 +237,27 @@ class NhArrayCase:
                 img = np.zeros((p["m"], self.a_stride), dtype=np.uint8)
                 img[:, :p["k"]] = self.a.view(np.uint8)
             self._load(builder, img, salloc, "a")
+            packed = self._packed(self.b, True)  # [K][N bytes]
+            cols = packed.shape[1]
             if p["b_kmajor"]:
-                self.b_stride = _round_up(p["n"], 8)
+                self.b_stride = _round_up(cols, 8)
                 img = np.zeros((p["k"], self.b_stride), dtype=np.uint8)
-                img[:, :p["n"]] = self.b.view(np.uint8)
+                img[:, :cols] = packed
             else:
                 self.b_stride = _round_up(p["k"], 8)
-                img = np.zeros((p["n"], self.b_stride), dtype=np.uint8)
-                img[:, :p["k"]] = self.b.T.view(np.uint8)
+                img = np.zeros((cols, self.b_stride), dtype=np.uint8)
+                img[:, :p["k"]] = packed.T
             self._load(builder, img, salloc, "b")
         else:
             self._place_conv(builder, salloc)
         recs = nh_desc.param_records(self.bias_v.tolist(), self.mult.tolist(),
                                      self.shift.tolist(), self.b_zp.tolist())
+        if self.int4:
+            # Bits 7:4 of the 4-bit zero point's byte are ignored: random.
+            recs = bytearray(recs)
+            for ch in range(p["n"]):
+                recs[16 * ch + 9] = (recs[16 * ch + 9] & 15) | (int(self.rng.integers(0, 16)) << 4)
+            recs = bytes(recs)
         self._load(builder, np.frombuffer(recs, dtype=np.uint8).reshape(1, -1), salloc, "p")
         self.c_stride = _round_up(self.out_width(), 8)
         self.c_spad = salloc(self.m_rows * self.c_stride)
@@ -260,22 +297,25 @@ class NhArrayCase:
             self._load(builder, img.reshape(p["batch"] * self.hp, self.a_stride), salloc, "a")
         if self.kind == "conv":
             taps = p["kh"] * p["kw"]
+            # [taps][C][N bytes]: the weights of k = (tap, c), channels last.
+            packed = self._packed(self.wt.reshape(p["n"], taps, p["c"]).transpose(1, 2, 0), True)
+            cols = packed.shape[2]
             if p["b_kmajor"]:
-                self.b_stride = _round_up(p["n"], 8)
+                self.b_stride = _round_up(cols, 8)
                 img = np.zeros((taps * self.c_pitch, self.b_stride), dtype=np.uint8)
-                w = self.wt.view(np.uint8).reshape(p["n"], taps, p["c"])
                 for t in range(taps):
-                    img[t * self.c_pitch:t * self.c_pitch + p["c"], :p["n"]] = w[:, t, :].T
+                    img[t * self.c_pitch:t * self.c_pitch + p["c"], :cols] = packed[t]
             else:
                 self.b_stride = taps * self.c_pitch
-                img = np.zeros((p["n"], taps, self.c_pitch), dtype=np.uint8)
-                img[:, :, :p["c"]] = self.wt.view(np.uint8).reshape(p["n"], taps, p["c"])
-                img = img.reshape(p["n"], self.b_stride)
+                img = np.zeros((cols, taps, self.c_pitch), dtype=np.uint8)
+                img[:, :, :p["c"]] = packed.transpose(2, 0, 1)
+                img = img.reshape(cols, self.b_stride)
         else:
             taps = p["kh"] * p["kw"]
-            self.b_stride = _round_up(p["c"], 8)
+            packed = self._packed(self.wt.reshape(taps, p["c"]), True)
+            self.b_stride = _round_up(packed.shape[1], 8)
             img = np.zeros((taps, self.b_stride), dtype=np.uint8)
-            img[:, :p["c"]] = self.wt.view(np.uint8).reshape(taps, p["c"])
+            img[:, :packed.shape[1]] = packed
         self._load(builder, img, salloc, "b")
 
     # ------------------------------------------------------------ descriptors
@@ -316,7 +356,7 @@ class NhArrayCase:
         common = dict(
             a_signed=p["a_signed"], b_signed=p["b_signed"], b_kmajor=p["b_kmajor"],
             out_fmt=p["out_fmt"], out_signed=p["out_signed"], bias=p["bias"], clip=p["clip"],
-            a_zp=p["a_zp"], out_zp=p["out_zp"],
+            a_zp=p["a_zp"], out_zp=p["out_zp"], in_fmt=p.get("in_fmt", "int8"),
         )  # yapf: disable
         common.update(hdr)
         if self.kind == "matmul":

@@ -16,16 +16,22 @@ def _round_up(value, align):
 class NhArrayTest(NhBaseTest):
     """NhBaseTest with the compute-path monitor and the tile and k-step
     counts that the operand sequencer's specification gives for a command
-    (output tiles of ARRAY_ROWS rows by ARRAY_COLS channels; MATMUL K k-steps
-    per tile, CONV KH*KW*C, DWCONV KH*KW per channel of the tile)."""
+    (output tiles of ARRAY_ROWS rows by ARRAY_COLS channels, by 2*ARRAY_COLS
+    channels with INT4 weights; MATMUL K k-steps per tile, CONV KH*KW*C,
+    DWCONV KH*KW per channel of the tile)."""
 
     def start_monitor(self, **kwargs):
         self.monitor = NhArrayMonitor(self.dut, self.env.clocks, **kwargs).start()
         return self.monitor
 
+    def tile_cols(self, case):
+        """Output channels of one tile: an INT4 tile holds two channels per
+        PE column (array page, "INT4 weights at double rate")."""
+        return self.cfg.array_cols * (2 if case.int4 else 1)
+
     def expected_tiles(self, case):
         rows = _ceil_div(case.m_rows, self.cfg.array_rows)
-        return rows * _ceil_div(case.p["n"], self.cfg.array_cols)
+        return rows * _ceil_div(case.p["n"], self.tile_cols(case))
 
     def expected_ksteps(self, case):
         """k-steps of the command at row 0's edge."""

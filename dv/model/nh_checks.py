@@ -183,6 +183,10 @@ def mode_ok(f):
         return False
     if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
         return False
+    if f["in_fmt"] == d.FMT_INT4 and (f["grouped"] or f["a_plane"]):
+        # GROUPED takes an activation vector as B, and A_PLANE is an INT8
+        # operand form: neither is defined with INT4 weights.
+        return False
     return True
 
 
@@ -206,8 +210,8 @@ def array_check_bits(f, words, opcode):
     sizes += ["batch", "oh", "ow", "kh", "kw", "sh", "sw", "dh", "dw"] if conv else ["m"]
     if any(f[name] == 0 for name in sizes):
         bits |= CHK_ZERO
-    if f["in_fmt"] not in (d.FMT_INT8, d.FMT_BF16):
-        bits |= CHK_IN_FMT  # INT4 and FP8: next release
+    if f["in_fmt"] not in (d.FMT_INT8, d.FMT_BF16, d.FMT_INT4):
+        bits |= CHK_IN_FMT  # FP8: reserved
     if bf16 and (f["a_zp"] or f["a_signed"] or f["b_signed"]):
         bits |= CHK_IN_FMT  # BF16 operands have no zero points or signedness flags
     if f["sparse"]:
@@ -261,7 +265,9 @@ def array_keep_ok(f, words, opcode, array_cols):
         return False
     head_n = d.get_field(words, d.AR_OUT_WORD, d.AR_HEAD_N)
     head_k = d.get_field(words, d.AR_OUT_WORD, d.AR_HEAD_K)
-    if hm_n and (head_n == 0 or head_n % array_cols):
+    # A column block of INT4 weights is 2*ARRAY_COLS channels.
+    block = 2 * array_cols if f["in_fmt"] == d.FMT_INT4 else array_cols
+    if hm_n and (head_n == 0 or head_n % block):
         return False
     if hm_k and (head_k == 0 or head_k % 8):
         return False

@@ -30,6 +30,8 @@ import re
 import struct
 from pathlib import Path
 
+import numpy as np
+
 # ---------------------------------------------------------------------------
 # Definitions parsed from the Verilog headers
 # ---------------------------------------------------------------------------
@@ -58,7 +60,7 @@ _REQUIRED = (
     "NH_AR_KERN_WORD NH_AR_KH NH_AR_KW NH_AR_SH NH_AR_SW NH_AR_DH NH_AR_DW "
     "NH_AR_OUT_WORD NH_AR_OH NH_AR_OW NH_AR_IMG_WORD NH_AR_PITCH_WORD "
     "NH_AR_C_PITCH "
-    "NH_FMT_INT8 NH_FMT_BF16 NH_OUT_INT8 NH_OUT_INT32 NH_OUT_BF16 NH_OUT_FP32 NH_PREC_BYTES "
+    "NH_FMT_INT8 NH_FMT_BF16 NH_FMT_INT4 NH_OUT_INT8 NH_OUT_INT32 NH_OUT_BF16 NH_OUT_FP32 NH_PREC_BYTES "
     "NH_ST_OK NH_ST_DESC_ERR NH_ST_NO_ENGINE NH_ST_AXI_SLVERR NH_ST_AXI_DECERR "
     "NH_ST_AXI_TIMEOUT NH_ST_POISON NH_ST_ABORTED "
     "NH_FLT_NUM NH_FLT_CMDQ_PARITY NH_FLT_DESC NH_FLT_FETCH NH_FLT_CPL_WRITE "
@@ -413,7 +415,7 @@ def dma(
 # ---------------------------------------------------------------------------
 
 _OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16, "fp32": OUT_FP32}
-_IN_FMT_NAMES = {"int8": FMT_INT8, "bf16": FMT_BF16}
+_IN_FMT_NAMES = {"int8": FMT_INT8, "bf16": FMT_BF16, "int4": FMT_INT4}
 
 
 def out_fmt_code(fmt):
@@ -894,6 +896,25 @@ def param_records(bias, mult, shift, b_zp):
             raise ValueError(f"b_zp {zp_n} is not a byte")
         out += struct.pack("<iiBB6x", bias_n, mult_n, shift_n, zp_n & 0xFF)
     return bytes(out)
+
+
+def pack_int4(weights, fill=None):
+    """Pack 4-bit weights two per byte along the last axis (Descriptors,
+    jobs and numerics, "INT4 weights"): channel ``2p`` in bits 3:0 and
+    channel ``2p+1`` in bits 7:4 of byte ``p``. ``weights`` holds int4
+    (-8..7) or uint4 (0..15) values; with an odd channel count the unused
+    high nibble of the last byte is ``fill`` (0 by default, any nibble:
+    the hardware ignores it). Returns uint8 bytes with ``ceil(N/2)`` on the
+    last axis."""
+    w = np.asarray(weights, dtype=np.int64)
+    if w.size and (w.min() < -8 or w.max() > 15):
+        raise ValueError("INT4 weights must lie in -8..15")
+    n = w.shape[-1]
+    if n % 2:
+        pad = np.full(w.shape[:-1] + (1,), 0 if fill is None else fill, dtype=np.int64)
+        w = np.concatenate([w, pad], axis=-1)
+    nib = w & 15
+    return (nib[..., 0::2] | (nib[..., 1::2] << 4)).astype(np.uint8)
 
 
 # ---------------------------------------------------------------------------

@@ -30,6 +30,8 @@ from fractions import Fraction
 
 import numpy as np
 
+from . import nh_desc as d
+
 FP32_QNAN = 0x7FC00000
 BF16_QNAN = 0x7FC0
 FP32_SIGN = 0x80000000
@@ -225,6 +227,9 @@ def array_index(f, kind, elem):
     elements (the reading this model takes for BF16)."""
     m_idx = np.arange(f["m"], dtype=np.int64)
     n_idx = np.arange(f["n"], dtype=np.int64)
+    # B byte column of channel n: INT4 weights pack channels 2p and 2p+1 in
+    # the byte of channel p (elements of one byte).
+    b_col = n_idx >> 1 if f.get("in_fmt") == d.FMT_INT4 else n_idx
     if kind == "matmul":
         k_idx = np.arange(f["k"], dtype=np.int64)
         if f["a_kmajor"]:
@@ -232,9 +237,9 @@ def array_index(f, kind, elem):
         else:
             a_index = f["a"] + m_idx[:, None] * f["a_stride"] + elem * k_idx[None, :]
         if f["b_kmajor"]:
-            b_index = f["b"] + k_idx[:, None] * f["b_stride"] + elem * n_idx[None, :]
+            b_index = f["b"] + k_idx[:, None] * f["b_stride"] + elem * b_col[None, :]
         else:
-            b_index = f["b"] + n_idx[None, :] * f["b_stride"] + elem * k_idx[:, None]
+            b_index = f["b"] + b_col[None, :] * f["b_stride"] + elem * k_idx[:, None]
         return a_index, b_index
     img = np.arange(f["batch"], dtype=np.int64)
     oy = np.arange(f["oh"], dtype=np.int64)
@@ -249,17 +254,17 @@ def array_index(f, kind, elem):
     if kind == "dwconv":
         a_index = (f["a"] + pix[:, None, None] + tap_off[None, :, None]
                    + elem * n_idx[None, None, :])
-        w_index = f["b"] + tap[:, None] * f["b_stride"] + elem * n_idx[None, :]
+        w_index = f["b"] + tap[:, None] * f["b_stride"] + elem * b_col[None, :]
         return a_index, w_index
     chans = np.arange(f["k"], dtype=np.int64)
     k_in = (tap_off[:, None] + elem * chans[None, :]).reshape(-1)
     a_index = f["a"] + pix[:, None] + k_in[None, :]
     if f["b_kmajor"]:
         k_row = (tap[:, None] * (f["c_pitch"] // elem) + chans[None, :]).reshape(-1)
-        b_index = f["b"] + k_row[:, None] * f["b_stride"] + elem * n_idx[None, :]
+        b_index = f["b"] + k_row[:, None] * f["b_stride"] + elem * b_col[None, :]
     else:
         k_w = (tap[:, None] * f["c_pitch"] + elem * chans[None, :]).reshape(-1)
-        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_w[:, None]
+        b_index = f["b"] + b_col[None, :] * f["b_stride"] + k_w[:, None]
     return a_index, b_index
 
 

@@ -1036,7 +1036,7 @@ class NpuModel:
                 undet = nh_fp.fp_undetermined(self._spad_indet, f, kind,
                                               f["in_fmt"] == d.FMT_BF16, elem_bytes)
         else:
-            bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"])
+            bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"], f)
             acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
             v = nh_numerics.wrap32(acc + bias[None, :]) if f["bias_en"] else acc
             if f["out_fmt"] == d.OUT_INT32:
@@ -1125,7 +1125,7 @@ class NpuModel:
                 return None
             acc = nh_fp.bf16_accumulate(spad, f, kind, k_keep)
         else:
-            b_zp = nh_numerics.as_signed8(zb_raw, f["b_signed"])
+            b_zp = nh_numerics.b_zero_point(zb_raw, f)
             acc = nh_numerics.accumulate(spad, f, kind, b_zp)
             if k_keep is not None:
                 raise NotModelled("INT8 floating-point path with a head mask over K")

@@ -37,8 +37,47 @@ def _gather(spad, index):
     return spad[np.asarray(index, dtype=np.int64) % spad.size].astype(np.int64)
 
 
-def params(spad, p_addr, n_count, b_signed):
-    """Per-channel (bias, mult, shift, b_zp) arrays from the parameter records."""
+def int4(f):
+    """True for an ARRAY command with INT4 weights (IN_FMT INT4)."""
+    return f.get("in_fmt") == d.FMT_INT4
+
+
+def b_channel(f, n_idx):
+    """Byte column of output channel ``n`` in the INT8 formulas of B: the
+    channel itself, or with INT4 weights the packed channel ``n >> 1``
+    (Descriptors, jobs and numerics, "INT4 weights")."""
+    return n_idx >> 1 if int4(f) else n_idx
+
+
+def b_values(raw, f):
+    """Weights b(k,n) from the bytes ``raw`` that the B index gives, with
+    channels n on the last axis: INT8 bytes in B's signedness, or with INT4
+    weights nibble ``n & 1`` of each byte (bits 3:0 for even n, 7:4 for odd
+    n) in B's signedness."""
+    raw = np.asarray(raw, dtype=np.int64)
+    if not int4(f):
+        return as_signed8(raw, f["b_signed"])
+    shift = 4 * (np.arange(raw.shape[-1], dtype=np.int64) & 1)
+    nib = (raw >> shift) & 15
+    if f["b_signed"]:
+        return np.where(nib >= 8, nib - 16, nib)
+    return nib
+
+
+def b_zero_point(raw9, f):
+    """B zero points from record byte 9: the byte in B's signedness, or with
+    INT4 weights its bits 3:0 in B's signedness (bits 7:4 ignored)."""
+    raw9 = np.asarray(raw9, dtype=np.int64)
+    if not int4(f):
+        return as_signed8(raw9, f["b_signed"])
+    nib = raw9 & 15
+    return np.where(nib >= 8, nib - 16, nib) if f["b_signed"] else nib
+
+
+def params(spad, p_addr, n_count, b_signed, f=None):
+    """Per-channel (bias, mult, shift, b_zp) arrays from the parameter
+    records (``f`` the command's fields: INT4 weights take a 4-bit zero
+    point)."""
     base = p_addr + 16 * np.arange(n_count, dtype=np.int64)
     raw = _gather(spad, base[:, None] + np.arange(16, dtype=np.int64)[None, :])
     bias = raw[:, 0] | (raw[:, 1] << 8) | (raw[:, 2] << 16) | (raw[:, 3] << 24)
@@ -46,7 +85,7 @@ def params(spad, p_addr, n_count, b_signed):
     bias = np.where(bias >= (1 << 31), bias - INT32_MOD, bias)
     mult = np.where(mult >= (1 << 31), mult - INT32_MOD, mult)
     shift = raw[:, 8]
-    b_zp = as_signed8(raw[:, 9], b_signed)
+    b_zp = b_zero_point(raw[:, 9], dict(f or {}, b_signed=b_signed))
     return bias, mult, shift, b_zp
 
 
@@ -70,10 +109,11 @@ def matmul_index(f):
         a_index = f["a"] + k_idx[None, :] * f["a_stride"] + m_idx[:, None]
     else:
         a_index = f["a"] + m_idx[:, None] * f["a_stride"] + k_idx[None, :]
+    b_col = b_channel(f, n_idx)
     if f["b_kmajor"]:
-        b_index = f["b"] + k_idx[:, None] * f["b_stride"] + n_idx[None, :]
+        b_index = f["b"] + k_idx[:, None] * f["b_stride"] + b_col[None, :]
     else:
-        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_idx[:, None]
+        b_index = f["b"] + b_col[None, :] * f["b_stride"] + k_idx[:, None]
     return a_index, b_index
 
 
@@ -106,11 +146,11 @@ def conv_index(f):
     k_in = (offset[:, None] + chans[None, :]).reshape(-1)
     k_w = (tap[:, None] * f["c_pitch"] + chans[None, :]).reshape(-1)
     a_index = f["a"] + _pixel_base(f)[:, None] + k_in[None, :]
-    n_idx = np.arange(f["n"], dtype=np.int64)
+    b_col = b_channel(f, np.arange(f["n"], dtype=np.int64))
     if f["b_kmajor"]:
-        b_index = f["b"] + k_w[:, None] * f["b_stride"] + n_idx[None, :]
+        b_index = f["b"] + k_w[:, None] * f["b_stride"] + b_col[None, :]
     else:
-        b_index = f["b"] + n_idx[None, :] * f["b_stride"] + k_w[:, None]
+        b_index = f["b"] + b_col[None, :] * f["b_stride"] + k_w[:, None]
     return a_index, b_index
 
 
@@ -121,7 +161,7 @@ def dwconv_index(f):
     a_index = (
         f["a"] + _pixel_base(f)[:, None, None] + offset[None, :, None] + chans[None, None, :]
     )
-    w_index = f["b"] + tap[:, None] * f["b_stride"] + chans[None, :]
+    w_index = f["b"] + tap[:, None] * f["b_stride"] + b_channel(f, chans)[None, :]
     return a_index, w_index
 
 
@@ -252,7 +292,7 @@ def accumulate(spad, f, opcode_kind, b_zp, k_keep=None):
     a_index, b_index = _INDEX[opcode_kind](f)
     a_index = a_index[:f["m"]]
     a_val = as_signed8(_gather(spad, a_index), f["a_signed"])
-    b_val = as_signed8(_gather(spad, b_index), f["b_signed"])
+    b_val = b_values(_gather(spad, b_index), f)
     if k_keep is not None:
         # A skipped term contributes nothing: its A difference is taken as 0.
         a_val = np.where(k_keep[None, :], a_val, a_zp)

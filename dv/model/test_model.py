@@ -682,7 +682,7 @@ def test_no_engine_and_descriptor_errors():
     d.dma(1, 0, "wr", 0, 0, 1, pad=(1, 0, 0, 0)),  # halo on a write
     d.dma(1, 0, "rd", 0, 0, 1, gather=True),  # gather is reserved this release
     d.matmul(1, 4, 8, 16, 24, 1, 1, 1, 8, 8, 8),  # A address not 8-aligned
-    d.matmul(1, 0, 8, 16, 24, 1, 1, 1, 8, 8, 8, in_fmt=2),  # INT4 input: next release
+    d.matmul(1, 0, 8, 16, 24, 1, 1, 1, 8, 8, 8, in_fmt=3),  # FP8 E4M3 input: reserved
     d.nop(2),  # job id differs from the running job
 ])
 def test_descriptor_error_aborts(desc):
@@ -853,7 +853,7 @@ def test_engine_descriptor_error_info():
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
     body = [
         d.dma(1, 2, "rd", 0x12_3456_789A, 0, 0),  # zero ROW_BYTES
-        d.matmul(1, 4, 8, 16, 24, 0, 1, 1, 8, 8, 8, in_fmt=2),  # align, zero M, INT4
+        d.matmul(1, 4, 8, 16, 24, 0, 1, 1, 8, 8, 8, in_fmt=4),  # align, zero M, FP8 E5M2
         d.conv(1, 0, 8, 16, 24, n=2, cin=16, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
                b_stride=8, c_stride=8, img_stride=8, c_pitch=8, in_fmt=3),  # pitch, FP8
         d.dwconv(1, 0, 8, 16, 24, ch=2, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
