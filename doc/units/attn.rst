@@ -138,9 +138,13 @@ FTAB and an ``NH_FLT_FTAB`` event before any sub-command, as a VEC does
 (``flt_info`` bits 3:0 the missing regions, 15:8 the opcode 0x50, 19:16 the
 queue slot). A poisoned word of the slot header or the parameter record
 ends the command with POISON and an ``NH_FLT_POISON`` event (the word's
-scratchpad byte address) before any sub-command. In this release MANY is
-not built: a MANY command that passes the checks above completes with
-DESC_ERR and a DESC event before any sub-command (see "Release scope").
+scratchpad byte address) before any sub-command. MANY adds these
+descriptor errors: with KL_TOKENS, ``Q_POS0 + NQ`` above COUNT; with NIBBLE,
+``H * T'`` above 65535; the MANY work area (section "Many queries
+(prefill)") outside the scratchpad. In this release a MANY command with
+NIBBLE or IMP_EN that passes the checks above completes with DESC_ERR and
+a DESC event before any sub-command (those two MANY paths are not built,
+see "Release scope").
 The DESC event of the sequencer carries the opcode in ``flt_info[7:0]`` and
 the queue slot in ``flt_info[11:8]``, like the vector unit's.
 
@@ -162,7 +166,8 @@ kept token ``t``:
   ``fl(a - b)`` below is ``fl(a + (-b))``; ``max`` is the vector unit's
   (``-0 < +0``, NaN if any element is NaN).
 * Pass 1, per row ``(q,h)``, over the chunks ``c`` of ``R`` kept tokens in
-  list order (``R = ARRAY_ROWS`` for one query, ``ARRAY_COLS`` for many):
+  list order (``R = ARRAY_ROWS``, one vector of the vector unit's lanes, in
+  both modes; MANY: section "Many queries (prefill)"):
   ``m`` starts at ``-inf`` and ``l`` at ``+0``; ``cm`` = the maximum of the
   chunk's scores (positions in the list only); ``m' = max(m, cm)``; if
   ``m'`` is ``-inf`` (every score so far masked) the chunk leaves ``m`` and
@@ -188,14 +193,15 @@ kept token ``t``:
   pruned heads are not written. A row without an unmasked kept key has ``oi
   = 0`` and ``o = fl(0 * OUT_SCALE)``.
 * Token importance (IMP_EN): ``delta(t)`` = the sum, from ``+0``, of ``P``
-  (pass 2's values) over the kept heads in ascending order and, within a
-  head, over the queries in ascending order, each add ``fl``; the table
+  (pass 2's values) over the kept heads in ascending order, each add ``fl``
+  (MANY: the order of section "Many queries (prefill)"); the table
   update is ``s_t[t] = fl(s_t[t] + delta(t))``, one update per kept token
   per command (also for a token at or above the tables' ``T``).
 * Head importance (IMP_EN): for each kept head ``h``, ``delta_h`` = the sum,
-  from ``+0``, of ``|o(q,h,d)|`` (the FP32 ``o`` before the output
-  conversion) over ``q`` ascending and, within a query, ``d`` ascending,
-  each add ``fl``; ``s_h[h] = fl(s_h[h] + delta_h)``.
+  from ``+0``, of ``|o(h,d)|`` (the FP32 ``o`` before the output
+  conversion) over ``d`` ascending, each add ``fl``; ``s_h[h] = fl(s_h[h] +
+  delta_h)`` (MANY: ``D`` updates per pair, section "Many queries
+  (prefill)").
 * The importance layer count ``L`` of the tables increments (``L = min(L +
   1, 255)``) when the command completes with OK and IMP_EN is set.
 
@@ -303,8 +309,8 @@ QK^T record of every column has bias 0, multiplier 0, shift 0 and B zero
 point Q_ZP; the PV record has bias 0, bytes 4..7 OUT_SCALE (the FP32 scale
 of the floating-point output path) and B zero point 0. The sequencer checks
 that the work area lies inside the scratchpad. The work area's contents
-after the command are not specified. The regions of MANY are not fixed in
-this release.
+after the command are not specified. MANY has a work area of its own
+(section "Many queries (prefill)").
 
 Single query (decode)
 ---------------------
@@ -462,14 +468,257 @@ raised its own fault event with the ATTN's job id.
 Many queries (prefill)
 ----------------------
 
-Per kept head and block of ``ARRAY_ROWS`` queries: QK^T as a MATMUL with
-rows = queries and columns = ``ARRAY_COLS`` keys (B from the K rows through
-the corner-turn), the same two passes per query row over key chunks of
-``ARRAY_COLS``, the causal mask applied by the pass-1 and pass-2 operations
-from Q_POS0, and PV with rows = queries and columns = dimensions. Token
-importance accumulates per token into a delta buffer of the work area in the
-order above and is streamed once at the end. Not built in this release;
-its sub-command fields and work area are not fixed.
+A MANY command runs the attention of ``NQ`` queries, in blocks of
+``QB = ARRAY_ROWS`` queries, over keys and values that stay resident in the
+work area for the whole command. The sub-commands carry the ATTN's job id,
+tag and no semaphore fields, as in decode; unlisted fields are zero.
+
+Query rows and positions. Query ``q`` (``0 <= q < NQ``) is row ``q`` of Q
+(``Q + q*H*D``) and row ``q`` of O (``O + q*O_STRIDE``). Its position is
+``p(q) = Q_POS0 + q``: without KL_TOKENS a token index, with KL_TOKENS a
+list position (query ``q`` is the kept token ``i_(Q_POS0 + q)``: Q holds the
+rows of the kept tokens, as a pruned layer of a cascade job computes them,
+and row ``q`` is the query of list position ``Q_POS0 + q``). Keys are the
+kept tokens in list order (position ``t`` is token ``t`` without KL_TOKENS,
+token ``i_t`` with it). With KL_TOKENS, ``Q_POS0 + NQ`` above COUNT is a
+descriptor error (found after the slot header read, before any
+sub-command); so a MANY command always has ``T' >= 1``. A long prompt runs
+as several ATTN commands with consecutive ``Q_POS0``.
+
+Causal rule (CAUSAL): key position ``t`` is excluded from query ``q``
+(``s = -inf``) when ``t > p(q)``. Without KL_TOKENS this compares token
+indices; with KL_TOKENS it compares list positions, which is the same as
+comparing the token indices ``i_t > i_(Q_POS0 + q)`` because the list is
+strictly ascending. So the rule is always "a key whose token index is
+after the query's token" and needs no read of the list.
+
+Blocks and keys of a block. Block ``b`` holds queries ``q0 = b*QB`` to
+``q0 + QB_b - 1``, ``QB_b = min(QB, NQ - q0)`` (the last block may be
+partial); ``NB = ceil(NQ / QB)`` blocks, counted by subtracting ``QB``. Its
+first position is ``QP_b = Q_POS0 + q0``. The block's keys are the
+positions ``[0, n_b)``:
+
+* without CAUSAL ``n_b = T'``;
+* with CAUSAL ``n_b = min(T', QP_b + QB_b)``: every position at or after
+  ``n_b`` lies after every query of the block, so it is neither fetched for
+  the block nor computed; positions below ``n_b`` after a row's own
+  position are masked inside the VEC operations.
+
+``n_b`` never decreases with ``b``; ``n_max = n_(NB-1)`` positions are
+fetched, in ``NF = ceil(n_max / RC)`` fetch chunks (chunk ``c`` holds
+positions ``[c*RC, c*RC + n_c)``, ``n_c = min(RC, n_max - c*RC)``), so a
+chunk wholly after every query of the command is not fetched at all.
+
+Pairs. The sequencer walks the pairs ``(b, h)`` of a block ``b`` and a kept
+head ``h`` (``KM``), blocks ascending and, within a block, kept heads
+ascending; ``j`` is the pair's place in that walk (``j = 0, 1, ...``) and
+``s = j mod 2`` its slot (the slot bit toggles per pair). One pair is one
+QK^T MATMUL over all ``n_b`` keys, the passes of its ``QB_b`` rows and one
+PV MATMUL over all ``n_b`` keys: the numeric chunk of ``R`` positions stays
+inside the VEC operations and the fetch chunk inside the DMA stream, so
+the array runs large sub-commands and the INT32 PV sums accumulate inside
+the array over the whole row (no partial sums in the work area).
+
+MANY work area (regions in this order, each starting at the next multiple
+of 64 bytes from WORK; ``TP = max(NC, 1) * RC`` with ``NC = ceil(T'/RC)`` as
+in decode; ``EK``, ``DK`` and ``KS`` as in "Terms"):
+
+================ ================================= ==============================
+Region           Size (bytes)                      Use
+================ ================================= ==============================
+K region         ``NC*RC*KS``                      every kept token's keys
+                                                   ``[t][h][dk]``, rows ``KS``
+                                                   apart (NIBBLE: the high plane)
+V region         ``NC*RC*E``                       every kept token's values
+                                                   ``[t][h][d]``, rows ``E`` apart
+score slots      ``2*4*QB*TP``                     INT32 scores ``[q][t]`` of a
+                                                   pair, slot ``s`` at
+                                                   ``s*4*QB*TP``, rows ``4*TP``
+                                                   apart
+state slots      ``2*8*QB``                        ``m``, ``l`` of row ``r`` at
+                                                   ``s*8*QB + 8r``
+P slots          ``2*QB*TP``                       u8 ``pq`` ``[q][t]``, slot
+                                                   ``s`` at ``s*QB*TP``, rows
+                                                   ``TP`` apart
+records          ``16*QB + 16*D`` (``+ 16*H``      QK^T records (``QB``), MANY PV
+                 with NIBBLE)                      records (``D``), then with
+                                                   NIBBLE the decode PV records
+                                                   (``H``)
+delta buffer     ``4*TP`` (IMP_EN)                 FP32 token deltas ``[t]``
+low-plane buffer ``NC*RC*DK`` (NIBBLE)             one head's low plane
+                                                   ``[t][dk]``, rows ``D/2``
+                                                   apart
+low-score buffer ``4*TP`` (NIBBLE)                 INT32 low-plane scores of one
+                                                   flagged row ``[t]``
+================ ================================= ==============================
+
+Records (written by the sequencer before the first sub-command, two
+scratchpad words each): every QK^T record has bias 0, multiplier 0, shift 0
+and B zero point Q_ZP; every MANY PV record bias 0, bytes 4..7 OUT_SCALE and
+B zero point V_ZP; the decode PV records (NIBBLE) are those of decode. The
+work area must lie inside the scratchpad (a descriptor error otherwise,
+with the regions above): the resident K and V regions bound ``T'`` by the
+scratchpad, for example about 880 tokens of 4 heads of dimension 64 in the
+macrocell (``T' * (KS + E) + 40*QB*TP`` bytes within 512 KiB), and software
+runs a longer sequence in query groups of several commands only when its
+keys fit. The work area's contents after the command are not specified.
+
+Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
+
+* K(c), DMA on K_CHAN, ``c < NF``: as decode's K(c) (dense or gather
+  window, dense or pruned form, ``ROWS = n_c`` dense), with SPAD = K region
+  ``+ c*RC*KS``.
+* V(c), DMA on V_CHAN: as decode's V(c), SPAD = V region ``+ c*RC*E``.
+* QK(j), ARRAY MATMUL (plain, not GROUPED), rows = keys, columns = queries:
+  ``w2`` A_SIGNED, B_SIGNED, OUT_FMT INT32, IN_FMT INT8, A_ZP = K_ZP; ``w4``
+  A = K region ``+ h*DK`` (row-major: ``a(t, d)`` is key element ``d`` of
+  head ``h`` of position ``t``); ``w8`` A stride ``KS``; ``w5`` B = ``Q +
+  q0*QS + h*D`` (``b(d, q)`` the query element, K contiguous), ``w9`` B
+  stride ``QS``; ``w7`` P = the QK^T records (column ``q`` uses record
+  ``q``: zero point Q_ZP); ``w6`` C = score slot ``s``, ``w10`` C stride
+  ``4*TP``; ``w11`` M = ``n_b``, N = ``QB_b``; ``w12`` K = D; ``w13``
+  C_TRANS (score ``(t, q)`` at ``C + q*4*TP + 4t``: the buffer is
+  ``[q][t]``), with NIBBLE also A_PLANE 1 (the stored scores are ``16*hi``).
+  The keys are the A operand so that K_ZP is the per-tensor A zero point
+  and the high plane is the A side's nibble plane; the array does the same
+  MACs as with queries as rows.
+* P1(j), VEC ATT_P1: ROWS = ``QB_b``, COLS = ``n_b``, A = score slot ``s``,
+  A stride ``4*TP``, P = state slot ``s``, SCALE, ATT_INIT, ROW_MASK all
+  rows, MANY fields MANY, CAUSAL (the ATTN's), QPOS = ``QP_b``.
+* FLAG(j) (NIBBLE), VEC ATT_FLAG: ROWS = ``QB_b``, P = state slot ``s``,
+  SCALE = L_THR, MANY; the flags ``F_j`` (bit ``r``, ``ARRAY_ROWS`` bits)
+  come back on ``att_flag``. Without NIBBLE ``F_j = 0``.
+* P2(j), VEC ATT_P2: ROWS = ``QB_b``, COLS = ``n_b``, A, P as P1, C = P
+  slot ``s``, C stride ``TP``, SCALE, MANY, CAUSAL, QPOS = ``QP_b``,
+  ROW_MASK = ``~F_j`` (with MANY a row outside ROW_MASK has ``pq = 0``
+  written at its ``n_b`` positions, so its PV output is zero).
+* PV(j), ARRAY MATMUL (plain), rows = queries, columns = dimensions:
+  ``w2`` A_SIGNED 0 (P is u8), A_ZP 0, B_SIGNED 1, B_KMAJOR, IN_FMT INT8,
+  the ATTN's OUT_FMT, OUT_SIGNED and OUT_ZP; ``w4`` A = P slot ``s``, ``w8``
+  A stride ``TP``; ``w5`` B = V region ``+ h*D``, ``w9`` B stride ``E``
+  (``b(t, d) = v(t, h, d)``); ``w7`` P = the MANY PV records (zero point
+  V_ZP, scale OUT_SCALE); ``w6`` C = ``O + q0*O_STRIDE + h*D*size``, ``w10``
+  C stride O_STRIDE; ``w11`` M = ``QB_b``, N = D; ``w12`` K = ``n_b``;
+  ``w13`` FP_PATH and, with IMP_EN, IMP_HEAD with ``w14`` IMP_HIDX = ``h``
+  (section "Extensions of other units").
+* IMP(j) (IMP_EN), VEC ATT_IMP with DELTA: ROWS = ``QB_b``, COLS =
+  ``n_b``, A = score slot ``s``, A stride ``4*TP``, P = state slot ``s``,
+  SCALE, MANY, CAUSAL, QPOS = ``QP_b``, ``w15`` the delta buffer, INIT_FROM
+  = ``n_(b-1)`` for the first kept head of block ``b`` (0 for ``b = 0``),
+  ``n_b`` for the others (positions never accumulated before start from
+  ``+0``).
+* TS (IMP_EN), VEC ATT_IMP with STREAM, once after the last IMP: ROWS 1,
+  COLS = ``T'``, A = the delta buffer, VALID = ``n_max``; with KL_TOKENS
+  ATT_KLIST and B = ``SLOT + 8``. Every kept token gets one update per
+  command, ``+0`` for the positions no block reached.
+
+Issue rules (each a compare of counters of issued and completed
+sub-commands; "pair ``j - 2`` done" means its PV, its IMP and every
+sub-command of its refetch rows completed):
+
+* K(c) in order, from the command's start; V(c) once K(c) has been issued,
+  so K's bursts come first on the shared AXI read bus. No buffer is
+  reused, so fetches need no other condition.
+* QK(j) when ``ceil(n_b / RC)`` K chunks have completed and, for ``j >= 2``,
+  pair ``j - 2`` is done (slot ``s`` free). So QK(j+1) runs on the array
+  while the vector unit runs P1(j) and P2(j), and the array and the vector
+  unit work on different pairs.
+* P1(j) when QK(j) completed; FLAG(j) when P1(j) completed; P2(j) when
+  FLAG(j) completed (without NIBBLE: when P1(j) completed).
+* PV(j) when P2(j) completed and ``ceil(n_b / RC)`` V chunks completed.
+* IMP(j) when P2(j) completed, every refetch row of pair ``j`` has its R1
+  completed, and IMP(j-1) completed (the delta buffer is updated in pair
+  order). TS when the last pair's IMP completed.
+* The command completes when every issued sub-command completed; with
+  IMP_EN and OK it pulses ``imp_layer_done``.
+
+Pick order of the scheduler: K, V, QK, PV, P1, FLAG, P2, the refetch
+sub-commands, IMP, TS; one sub-command per pick, as in decode.
+
+Progressive precision per row (NIBBLE). A flagged row ``(j, r)`` (bit ``r``
+of ``F_j``, query ``q0 + r`` of head ``h``) is recomputed on its own; the
+refetch queue takes the flagged rows in pair order and, within a pair, row
+order, one row at a time, while the main stream goes on with the other
+rows of the pair (P2 and PV without the flagged rows) and with later pairs:
+
+* KL(j), DMA on K_CHAN, once per pair with ``F_j`` nonzero: head ``h``'s
+  low plane of positions ``[0, n_b)`` into the low-plane buffer (MEM =
+  ``K_LO + h*D/2``, ROW_BYTES ``D/2``, PLANES 1, SPAD row stride ``D/2``,
+  ``n_b`` rows in chunks of ``RC`` as K(c), one DMA sub-command per chunk),
+  when FLAG(j) completed and the previous flagged pair's last LA
+  completed (one low-plane buffer).
+* LA(j, r), ARRAY MATMUL as decode's LA with A = the low-plane buffer, B =
+  ``Q + (q0 + r)*QS + h*D``, C = the low-score buffer, M = ``n_b``, when
+  KL(j) completed and the previous refetch row's R1 completed.
+* R1(j, r), VEC ATT_P1 rerun of row ``r``: ROWS 1, COLS ``n_b``, A = C =
+  score slot ``s`` ``+ r*4*TP`` (OUT_FMT INT32: the scores ``16*hi + lo``
+  replace ``16*hi``), B_MODE 1 with B = the low-score buffer, P = state slot
+  ``s`` ``+ 8r``, ATT_INIT, MANY, CAUSAL, QPOS = ``QP_b + r``, when LA(j, r)
+  completed.
+* P2R(j, r), VEC ATT_P2 of the row: ROWS 1, A as R1, P = state slot ``s``
+  ``+ 8r``, C = P slot ``s`` ``+ r*TP``, MANY, CAUSAL, QPOS = ``QP_b + r``,
+  when R1(j, r) completed.
+* PVR(j, r), ARRAY MATMUL, the row's output through the grouped form of
+  decode's PV with one computed column: GROUPED, GROUP_K = ``n_b``, N =
+  ``h + 1`` with GROUP_SKIP = the heads below ``h`` (column ``h`` is the
+  row), C_TRANS, A_GKMAJOR (A = V region, A stride ``E``, A_GSTRIDE ``D``,
+  A_ZP = V_ZP, A_SIGNED), B_GSTRIDE with B = P slot ``s`` ``+ r*TP`` and B
+  stride 0, M = D, K = ``(h + 1)*n_b``, P = the decode PV records, C = ``O +
+  (q0 + r)*O_STRIDE``, C stride ``D*size``, the ATTN's output format,
+  FP_PATH and, with IMP_EN, IMP_HEAD (its one column is head ``h``), when
+  P2R(j, r) and PV(j) completed (the row's zero output from PV(j) is
+  written first and replaced). With NIBBLE, ``H * T'`` above 65535 is a
+  descriptor error (K of PVR).
+
+A refetch sub-command that fails ends the command as in decode (REFETCH
+event with ``flt_info = K_LO + h*D/2``). A flagged row holds no other row,
+block or head: only pair ``j + 2`` waits for it, through slot ``s``.
+
+Numerics of MANY. Section "Numerics" applies per row ``(q, h)`` with the
+row's positions ``[0, n_b)`` of its block in numeric chunks of ``R``
+positions from position 0 (a masked position inside ``[0, n_b)`` takes part
+with ``s = -inf``; positions at or after ``n_b`` do not exist for the row).
+The flag of a row uses its own ``l``. The orders of the importance updates:
+
+* Token importance: ``delta(t)`` starts at ``+0`` and adds ``P(q, h, t)``
+  (pass 2's values; ``+0`` for a masked position) for the pairs in walk
+  order (blocks ascending, within a block kept heads ascending) and, within
+  a pair, the block's queries ascending, over the pairs whose ``n_b`` is
+  above ``t``, each add ``fl``; then ``s_t[token(t)] = fl(s_t[token(t)] +
+  delta(t))`` once per kept position per command (``delta = +0`` where no
+  block reached ``t``).
+* Head importance: for each pair in walk order and each dimension ``d``
+  ascending, ``cs = `` the sum from ``+0`` of ``|o(q, h, d)|`` over the
+  block's queries ascending, each add ``fl``, and ``s_h[h] = fl(s_h[h] +
+  cs)`` (``D`` table updates per pair). With NIBBLE a flagged row adds
+  ``+0`` in its pair's sums (its PV output is zero) and, when its PVR
+  drains, one more update ``s_h[h] = fl(s_h[h] + cs_r)`` with ``cs_r`` the
+  sum from ``+0`` of ``|o(q, h, d)|`` over ``d`` ascending; the flagged rows'
+  updates follow the PV of their pair in refetch order, which the table
+  sees in that order because the ARRAY engine runs its sub-commands in issue
+  order.
+
+The reference model follows these definitions bit for bit.
+
+Faults of MANY: as decode (descriptor errors before any sub-command, FTAB,
+POISON, the owned engines' failures, REFETCH); after a failing completion
+nothing more is issued and the command completes with the first nonzero
+status once the issued sub-commands completed. O rows and importance
+updates of pairs not yet run are not written.
+
+Cycles of the prefill target (macrocell, 64 queries, 256 tokens, 4 heads,
+D = 64, INT8 keys, latency 100; computed from the rates of the array and
+vector pages, not measured): 8 pairs; QK(j) and PV(j) are ``32*256*64``
+MACs each, 1,024 array cycles plus about 130 of setup and drain; P1 over
+32 rows of 256 positions reads 256 INT32 vectors at 4 beats each (about
+1,150 cycles with its setup), P2 about 1,400 (4 read beats and one write
+beat per vector), so the vector unit's about 2,550 cycles per pair bound
+the loop (the array needs about 2,300); K and V (64 KiB each) are read once,
+and QK(0) waits for all of K (about 2,200 cycles). Total about 2,200 +
+8*2,550 + 1,200 = 23,800 cycles for ``8*2*524,288`` MACs: about 69%
+utilization. Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``, two chunks
+of K and V fetched, about 600 cycles per pair: about 5,500 cycles, 23% of
+the causal-off run.
 
 Ports
 -----
@@ -501,7 +750,7 @@ att_rsp_*                          in      parameter reads, record writes
 flt_*               (event port)   out     DESC, FTAB, POISON, REFETCH
 att_flag_valid      1              in      pulse from the vector unit: flags of
                                            the ATT_FLAG in progress
-att_flag            MAX_HEADS      in      row ``r`` flagged in bit ``r``
+att_flag            FLAG_W         in      row ``r`` flagged in bit ``r``
 ftab_loaded         4              in      the vector unit's loaded regions
                                            (level, registered)
 imp_cleared         1              in      from the SELECT engine
@@ -580,9 +829,23 @@ today's behavior is unchanged.
     ``ti_acc_en``, ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``,
     ``ti_imp_head`` and ``ti_col0`` (the tile's first column, for the head
     index).
+  * ``w13`` bit 8 IMP_HEAD without GROUPED (the PV of MANY): ``w14`` bits
+    7:0 IMP_HIDX, bits 31:8 zero, HM_N and HM_K clear (descriptor errors
+    otherwise); every column's sum (over the rows of its column block in
+    ascending order, each add ``fl`` from ``+0``) is sent as an update of
+    head IMP_HIDX, columns in ascending order; tile information
+    ``ti_imp_hidx`` and ``ti_imp_one`` (every column to one head). Not
+    built in this release (the operand sequencer's tile information and the
+    vector unit's parameter buffer do not carry the two fields yet), which
+    is why MANY with IMP_EN is refused.
+  * MANY needs no other MATMUL field: its QK^T is a plain MATMUL with
+    A_PLANE (NIBBLE) and C_TRANS, its PV a plain MATMUL with B_KMAJOR and
+    FP_PATH, its row recompute the grouped forms of decode (GROUP_SKIP
+    below the row's head, B_GSTRIDE with B stride 0).
   * ``w13`` bits 15:9 stay reserved.
-* VECTOR: the four VEC operations of section "VEC sub-operations", the
-  ``att_flag_valid``/``att_flag`` port, the ``ftab_loaded`` output, the
+* VECTOR: the four VEC operations of section "VEC sub-operations" with
+  their MANY fields, the ``att_flag_valid``/``att_flag`` port
+  (``FLAG_W = max(MAX_HEADS, ARRAY_ROWS)`` bits), the ``ftab_loaded`` output, the
   token stream on ``imp_tok_*`` (ATT_IMP) and the head stream on
   ``imp_head_*`` (IMP_HEAD tiles).
 * Command processor: the reservation (built).
@@ -596,8 +859,8 @@ stride; ``w10`` P = the state buffer of row 0 (``m`` of row ``r`` at ``P +
 8r``, ``l`` at ``P + 8r + 4``, FP32); ``w11`` SCALE (FP32); ``w13`` bits 15:0
 ROW_MASK (row ``r < 16`` with a clear bit is neither read nor written and
 takes no part in sums and flags; rows at or above 16 always take part) and
-bits 31:16 zero; ``w12``, ``w14``, ``w15`` zero (reserved for MANY's causal
-mask); ``w2`` bit 22 ATT_INIT and bit 23 ATT_KLIST (only where listed; zero
+bits 31:16 zero (without MANY); ``w12``, ``w14``, ``w15`` zero without
+MANY (below); ``w2`` bit 22 ATT_INIT and bit 23 ATT_KLIST (only where listed; zero
 otherwise); A_FMT INT32 (``NH_VF_INT32``) for ATT_P1, ATT_P2 and ATT_IMP;
 addresses and strides multiples of 8. Any other value is a descriptor error
 of the vector unit. Regions used: ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
@@ -629,6 +892,44 @@ RECIP; ATT_FLAG none (FTAB status as a VEC).
   with mask ``2'b11``, any other token a beat of its own with one mask bit;
   tokens in position order. The command completes after its last beat is
   accepted.
+
+MANY fields of the four operations (``w14`` bit 0 MANY; every field below
+zero without it, a descriptor error of the vector unit otherwise):
+
+* ``w14`` bit 0 MANY: rows are the queries of one head; ROWS is 1 to
+  ``ARRAY_ROWS`` (instead of MAX_HEADS) and ROW_MASK is 32 bits, rows 0..15
+  in ``w13`` bits 15:0 and rows 16..31 in ``w13`` bits 31:16 (every row
+  below ROWS is covered, since ``ARRAY_ROWS <= 32``). ATT_FLAG's flags go
+  out on ``att_flag`` (``FLAG_W`` bits, row ``r`` in bit ``r``). ATT_P2 with
+  MANY writes ``pq = 0`` at the COLS positions of a row below ROWS that is
+  outside ROW_MASK (its state is not read); the other operations leave such
+  a row alone, as without MANY.
+* ``w14`` bit 1 CAUSAL (MANY only): position ``t`` of row ``r`` is masked
+  when ``t > QPOS + r`` (17-bit unsigned compare), ``QPOS`` = ``w12`` bits
+  16:0 (``w12`` bits 31:17 zero; ``w12`` zero without CAUSAL). A masked
+  position has ``s = -inf`` in every operation: in ATT_P1 it takes part in
+  its chunk's maximum and sum as ``-inf`` and ``exp(-inf) = +0`` (ATT_P1
+  with B_MODE 1 still stores ``a + b`` at it), in ATT_P2 ``pq = 0``, in
+  ATT_IMP ``P = +0``, which is added like any ``P``.
+* ``w14`` bit 2 DELTA (ATT_IMP with MANY): the per-position sum over the
+  rows in ascending order starts, for position ``t < INIT_FROM`` (``w14``
+  bits 31:16), from the FP32 word at ``w15 + 4t`` (the delta buffer, a
+  multiple of 8) and for ``t >= INIT_FROM`` from ``+0``; each add ``fl``;
+  the result is written to ``w15 + 4t``; no beat goes out on ``imp_tok_*``.
+  ATT_KLIST must be clear. Two positions share a word: the operation
+  writes whole words (both positions of a pair, the odd position of a
+  last odd COLS written as ``+0`` in the upper half), so COLS rounds up to
+  an even number of words written.
+* ``w14`` bit 3 STREAM (ATT_IMP with MANY, DELTA clear, ROWS 1, CAUSAL
+  clear, SCALE and P zero): no exp, no reciprocal; the value of position
+  ``t`` is the FP32 word at ``A + 4t`` for ``t < VALID`` (``w14`` bits
+  31:16) and ``+0`` (not read) for ``t >= VALID``; the values go out on
+  ``imp_tok_*`` as ATT_IMP's sums do (pairs, ATT_KLIST tokens), and the
+  command completes after its last beat is accepted.
+* ``w15`` is zero except with DELTA; ``w14`` bits 15:4 are zero, bits
+  31:16 zero except with DELTA or STREAM. DELTA and STREAM together are a
+  descriptor error. Regions used are those of the operation (STREAM:
+  none).
 
 The importance ports of the SELECT engine (:doc:`../interfaces`,
 "Importance update streams") are driven by the vector unit; the sequencer
@@ -726,8 +1027,11 @@ Release scope
 
 Built first: single query, dense or with a keep list (KL_TOKENS), with or
 without the head mask (KL_HEADS), IMP_EN, and NIBBLE with the refetch queue
-that never stalls other heads. Not built: MANY (prefill), which completes
-with DESC_ERR. Section "Implementation" states what the RTL of this release
+that never stalls other heads. MANY (prefill) is specified in section
+"Many queries (prefill)"; its sequencer path is not built yet: every MANY
+command completes with DESC_ERR. Not built either: the MANY fields of the
+VEC operations and non-grouped IMP_HEAD (section "Extensions of other
+units"). Section "Implementation" states what the RTL of this release
 does.
 
 Targets (macrocell)
@@ -743,3 +1047,12 @@ the 80% asked of it: pass 1 over K and pass 2 with PV over V run one after
 the other, only V's first chunks prefetched); the keep-list run takes
 113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
 targets met.
+
+Prefill (MANY), 64 queries with Q_POS0 = 0 over 256 tokens, 4 heads of
+dimension 64, INT8 keys, dense, NIBBLE and IMP_EN clear, memory latency
+100 cycles: with CAUSAL clear the MAC array utilization over the command
+(the MACs of QK^T and PV, ``2 * 64*256*64*4``, divided by 512 times the
+cycles from the ATTN's issue to its completion) is at least 50%; the same
+command with CAUSAL set takes at most 60% of the cycles of the run without
+it. Not measured in this release (section "Many queries (prefill)" gives
+the computed figures).
