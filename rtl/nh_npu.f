@@ -138,6 +138,8 @@ rtl/attn/nh_attn_spmux.v
 rtl/attn/nh_attn_desc.v
 rtl/attn/nh_attn_cpl.v
 rtl/attn/nh_attn_seq.v
+rtl/attn/nh_attn_many.v
+rtl/attn/nh_attn_many_desc.v
 rtl/attn/nh_attn.v
 rtl/top/nh_npu_top.v
 rtl/top/nh_npu_macrocell.v

@@ -6,7 +6,8 @@ Status: built for the single-query path described below and enabled
 processor's reservation, the sequencer ``nh_attn`` in ``nh_npu_top``, and
 every sub-operation it issues to the DMA (the gather window), the operand
 sequencer and the vector unit (the MATMUL extensions and the four VEC
-sub-operations). MANY (prefill) is not built (section "Release scope").
+sub-operations). MANY (prefill) is built in part (section "Release
+scope").
 This page fixes the command, the sub-command sequence, the scratchpad work
 area, the numerics and the interfaces; the fields it needs from other units
 are collected in "Extensions of other units".
@@ -583,8 +584,12 @@ Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
   and the high plane is the A side's nibble plane; the array does the same
   MACs as with queries as rows.
 * P1(j), VEC ATT_P1: ROWS = ``QB_b``, COLS = ``n_b``, A = score slot ``s``,
-  A stride ``4*TP``, P = state slot ``s``, SCALE, ATT_INIT, ROW_MASK all
-  rows, MANY fields MANY, CAUSAL (the ATTN's), QPOS = ``QP_b``.
+  A stride ``4*TP``, P = state slot ``s``, SCALE, ATT_INIT, ROW_MASK the
+  ``QB_b`` rows (bits ``0..QB_b-1``), CAUSAL (the ATTN's) with QPOS =
+  ``QP_b``; the MANY bit is set when CAUSAL is or ``QB_b`` is above
+  MAX_HEADS (then ROW_MASK has 32 bits), else the operation is the decode
+  one over ``QB_b`` rows. The same rule sets MANY on every VEC of the
+  command.
 * FLAG(j) (NIBBLE), VEC ATT_FLAG: ROWS = ``QB_b``, P = state slot ``s``,
   SCALE = L_THR, MANY; the flags ``F_j`` (bit ``r``, ``ARRAY_ROWS`` bits)
   come back on ``att_flag``. Without NIBBLE ``F_j = 0``.
@@ -750,7 +755,9 @@ att_rsp_*                          in      parameter reads, record writes
 flt_*               (event port)   out     DESC, FTAB, POISON, REFETCH
 att_flag_valid      1              in      pulse from the vector unit: flags of
                                            the ATT_FLAG in progress
-att_flag            FLAG_W         in      row ``r`` flagged in bit ``r``
+att_flag            MAX_HEADS      in      row ``r`` flagged in bit ``r``
+                                           (``FLAG_W`` bits once MANY with
+                                           NIBBLE is built)
 ftab_loaded         4              in      the vector unit's loaded regions
                                            (level, registered)
 imp_cleared         1              in      from the SELECT engine
@@ -894,7 +901,10 @@ RECIP; ATT_FLAG none (FTAB status as a VEC).
   accepted.
 
 MANY fields of the four operations (``w14`` bit 0 MANY; every field below
-zero without it, a descriptor error of the vector unit otherwise):
+zero without it, a descriptor error of the vector unit otherwise; the
+sequencer sets MANY only on the operations that use one of the fields, so
+a MANY command without CAUSAL and with ``ARRAY_ROWS <= MAX_HEADS``, as in
+the smallcell, issues decode-form operations):
 
 * ``w14`` bit 0 MANY: rows are the queries of one head; ROWS is 1 to
   ``ARRAY_ROWS`` (instead of MAX_HEADS) and ROW_MASK is 32 bits, rows 0..15
@@ -938,24 +948,30 @@ drives only ``imp_layer_done`` and reads ``imp_cleared``.
 Implementation
 --------------
 
-================ ==============================================================
-Module           Function
-================ ==============================================================
-nh_attn          ATTN issue port, command fields, static checks, slot header
-                 and parameter reads, the checks that depend on them, region
-                 sizes and bases, column record writes, status, fault events,
-                 ownership, completion and ``imp_layer_done``
-nh_attn_seq      sub-command scheduler: issue counters of each stream and the
-                 issue rules, head sets of the refetch queue, pick, P
-                 register, offer register, end of the command
-nh_attn_cpl      completion tracking: FIFOs of the issued types
-                 (``nh_fifo_flop``, four entries per owned engine), completion
-                 counters, first failing status
-nh_attn_desc     descriptor builder (combinational, between the P register
-                 and the offer register)
-nh_attn_spmux    merge of the sequencer's scratchpad lane into the selector's
-                 client port ``sel``, response owner shift register
-================ ==============================================================
+================= =============================================================
+Module            Function
+================= =============================================================
+nh_attn           ATTN issue port, command fields, static checks, slot header
+                  and parameter reads, the checks that depend on them, region
+                  sizes and bases, column record writes, status, fault events,
+                  ownership, completion and ``imp_layer_done``
+nh_attn_seq       decode sub-command scheduler: issue counters of each stream and the
+                  issue rules, head sets of the refetch queue, pick, P
+                  register, offer register, end of the command
+nh_attn_cpl       completion tracking: FIFOs of the issued types
+                  (``nh_fifo_flop``, four entries per owned engine), completion
+                  counters, first failing status
+nh_attn_desc      descriptor builder (combinational, between the P register
+                  and the offer register)
+nh_attn_many      MANY scheduler: setup (``n_max``, ``NF``), the pair walk of
+                  the QK^T stream and its pipelined block fields, the
+                  two-entry slot table, issue counters and rules, pick, P
+                  register, offer register, end of the command; its own
+                  ``nh_attn_cpl``
+nh_attn_many_desc descriptor builder of the MANY sub-commands
+nh_attn_spmux     merge of the sequencer's scratchpad lane into the selector's
+                  client port ``sel``, response owner shift register
+================= =============================================================
 
 Command steps (one command at a time; these run once per command, so they
 are sequential): accept; static checks (one cycle, registered); up to three
@@ -1027,12 +1043,19 @@ Release scope
 
 Built first: single query, dense or with a keep list (KL_TOKENS), with or
 without the head mask (KL_HEADS), IMP_EN, and NIBBLE with the refetch queue
-that never stalls other heads. MANY (prefill) is specified in section
-"Many queries (prefill)"; its sequencer path is not built yet: every MANY
-command completes with DESC_ERR. Not built either: the MANY fields of the
-VEC operations and non-grouped IMP_HEAD (section "Extensions of other
-units"). Section "Implementation" states what the RTL of this release
-does.
+that never stalls other heads. MANY (prefill), section "Many queries
+(prefill)": built in the sequencer (``nh_attn_many``) for dense keys, keep
+lists (KL_TOKENS), head masks (KL_HEADS), CAUSAL with the chunk skipping,
+any NQ (partial last block) and INT8 or BF16 output: the MANY work area,
+records and bounds, the K and V fetches, QK^T, ATT_P1, ATT_P2 and PV with
+their issue rules. Not built: MANY with NIBBLE (the per-row refetch) or
+with IMP_EN (the delta buffer, the final stream and the non-grouped
+IMP_HEAD), which complete with DESC_ERR before any sub-command. The VEC
+operations' MANY fields belong to the vector unit (its page says what it
+builds); without them a VEC that carries one (CAUSAL, or ROWS above
+MAX_HEADS as in the macrocell) fails with the vector unit's DESC_ERR,
+which ends the ATTN with that status. Section "Implementation" states what
+the RTL of this release does.
 
 Targets (macrocell)
 -------------------

@@ -11,7 +11,9 @@
 // while idle), scratchpad client rules (requests from flops, gated by
 // abort_req), fault events one per cycle. Abort: requests and offers are
 // withdrawn in the cycle abort_req rises, quiesced rises once the reads in
-// flight are answered. MANY is not built (DESC_ERR).
+// flight are answered. MANY commands run in nh_attn_many (its own work
+// area, records and bounds, four products in S_MUL); MANY with NIBBLE or
+// IMP_EN ends in DESC_ERR.
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
@@ -81,13 +83,21 @@ module nh_attn #(
   localparam [15:0] RC16 = RC[15:0];
   localparam integer LAT = `NH_SPAD_RD_LAT;
   localparam integer NREG = 8;  // work-area regions
+  // MANY: query block of ARRAY_ROWS rows
+  localparam integer QB = ARRAY_ROWS;
+  localparam integer QBL = $clog2(QB);
+  localparam integer QB_REC_I = QB * 16;  // bytes of QB records, or of two state slots
+  localparam integer QB_ST_I = QB * 8;  // bytes of one state slot
+  localparam [31:0] QB_REC = QB_REC_I[31:0];
+  localparam [31:0] QB_ST = QB_ST_I[31:0];
 
   generate
     if (WADDR_W != $clog2(
             SPAD_KB * 128
         ) || BADDR_W != WADDR_W + 3 || (1 << RCL) != RC || MAX_HEADS > 16 || MAX_HEADS < 1 ||
-            MAX_TOKENS > 65535 || MAX_TOKENS < 1) begin : g_check_params
-      $fatal(1, "nh_attn: WADDR_W, BADDR_W, a power-of-two chunk, 1..16 heads, tokens");
+            MAX_TOKENS > 65535 || MAX_TOKENS < 1 || (1 << QBL) != QB || QB > 32 ||
+            QB < 4) begin : g_check_params
+      $fatal(1, "nh_attn: WADDR_W, BADDR_W, power-of-two chunk and block, heads, tokens");
     end
   endgenerate
 
@@ -102,6 +112,7 @@ module nh_attn #(
   localparam [3:0] S_WRITE = 4'd7;
   localparam [3:0] S_RUN = 4'd8;
   localparam [3:0] S_END = 4'd9;
+  localparam [3:0] S_MUL = 4'd10;
 
   reg [3:0] state_reg;
   reg [3:0] state_next;
@@ -157,8 +168,7 @@ module nh_attn #(
   wire [15:0] v_tstride = w12[`NH_ATTN_V_TSTRIDE];
   wire [31:0] work = d_reg[`NH_DW(`NH_ATTN_WORK_WORD)];
   wire [31:0] param = d_reg[`NH_DW(`NH_ATTN_PARAM_WORD)];
-  // Q_POS0 matters only with CAUSAL, which MANY alone allows.
-  wire unused_qpos = ^w4[`NH_ATTN_Q_POS0];
+  wire [15:0] q_pos0 = w4[`NH_ATTN_Q_POS0];
 
   // Head dimension one-hot (16, 32, 64, 128) and its log2
   wire d_ok = (dim == 8'd16) | (dim == 8'd32) | (dim == 8'd64) | (dim == 8'd128);
@@ -209,7 +219,7 @@ module nh_attn #(
   reg [63:0] req_wdata_reg;
   reg [1:0] rd_sent_reg;  // reads issued: 0 slot header, 1, 2 the record
   reg [1:0] rd_got_reg;
-  reg [7:0] wr_idx_reg;  // record and zero words written
+  reg [8:0] wr_idx_reg;  // record and zero words written
   reg [LAT:0] rd_pend_reg;  // reads in flight, one bit per cycle
   reg [63:0] hdr_reg;
   reg [63:0] par0_reg;
@@ -240,15 +250,20 @@ module nh_attn #(
   reg ftab_bad_reg;
   reg wend_bad_reg;
 
-  wire [7:0] n_rec_words = {heads[5:0], 2'b00};
-  wire [7:0] n_zero_words = (nc_reg == 16'd0) ? heads : 8'd0;
-  wire [7:0] n_wr_words = n_rec_words + n_zero_words;
+  // Record words: decode H QK^T and H PV records; MANY QB QK^T and D PV
+  // records (its records region, base 5). Two words per record.
+  localparam integer QB_WORDS_I = QB * 2;
+  localparam [8:0] QB_WORDS = QB_WORDS_I[8:0];
+  wire [8:0] n_rec_words = many ? (QB_WORDS + {dim, 1'b0}) : {1'b0, heads[5:0], 2'b00};
+  wire [8:0] n_zero_words = (!many && nc_reg == 16'd0) ? {1'b0, heads} : 9'd0;
+  wire [8:0] n_wr_words = n_rec_words + n_zero_words;
   wire in_rec = (wr_idx_reg < n_rec_words);
-  wire [7:0] zero_head = wr_idx_reg - n_rec_words;
-  wire rec_pv = (wr_idx_reg >= {1'b0, heads[5:0], 1'b0});
-  wire [31:0] rec_word_addr = base_reg[7] + {21'd0, wr_idx_reg, 3'b000};
+  wire [8:0] zero_head = wr_idx_reg - n_rec_words;
+  wire rec_pv = many ? (wr_idx_reg >= QB_WORDS) : (wr_idx_reg >= {2'b00, heads[5:0], 1'b0});
+  wire [31:0] rec_base = many ? base_reg[5] : base_reg[7];
+  wire [31:0] rec_word_addr = rec_base + {20'd0, wr_idx_reg, 3'b000};
   // T' = 0: row h of the P buffer starts at PB + h*RC (TP = RC)
-  wire [31:0] zero_word_addr = base_reg[5] + ({24'd0, zero_head} << RCL);
+  wire [31:0] zero_word_addr = base_reg[5] + ({23'd0, zero_head} << RCL);
   wire [31:0] wr_addr_byte = in_rec ? rec_word_addr : zero_word_addr;
   wire [7:0] q_zp = par1_reg[39:32];
   wire [7:0] k_zp = par1_reg[47:40];
@@ -258,8 +273,9 @@ module nh_attn #(
   wire [31:0] l_thr = par0_reg[63:32];
   wire [31:0] out_scale = par1_reg[31:0];
   // QK^T record: B zero point Q_ZP in byte 9; PV record: FP32 scale in
-  // bytes 4..7.
-  wire [63:0] rec_data = rec_pv ? (wr_idx_reg[0] ? 64'd0 : {out_scale, 32'd0}) :
+  // bytes 4..7, B zero point 0 (decode) or V_ZP (MANY, V is the B side).
+  wire [7:0] pv_zp = many ? v_zp : 8'd0;
+  wire [63:0] rec_data = rec_pv ? (wr_idx_reg[0] ? {48'd0, pv_zp, 8'd0} : {out_scale, 32'd0}) :
       (wr_idx_reg[0] ? {48'd0, q_zp, 8'd0} : 64'd0);
   wire [63:0] wr_data_next = in_rec ? rec_data : 64'd0;
 
@@ -267,16 +283,16 @@ module nh_attn #(
     if (rst || abort_req) begin
       req_valid_reg <= 1'b0;
       rd_sent_reg <= 2'd0;
-      wr_idx_reg <= 8'd0;
+      wr_idx_reg <= 9'd0;
     end else begin
       if (state_reg == S_CHECK) begin
         rd_sent_reg <= rd_first;
-        wr_idx_reg <= 8'd0;
+        wr_idx_reg <= 9'd0;
       end
       if (req_taken) begin
         req_valid_reg <= 1'b0;
         if (req_write_reg) begin
-          wr_idx_reg <= wr_idx_reg + 8'd1;
+          wr_idx_reg <= wr_idx_reg + 9'd1;
         end else begin
           rd_sent_reg <= rd_sent_reg + 2'd1;
         end
@@ -357,11 +373,15 @@ module nh_attn #(
   wire [15:0] nlast_next = {{(16 - RCL) {1'b0}}, kept_next[RCL-1:0]};
   wire [15:0] hmask_valid = (heads >= 8'd16) ? 16'hFFFF : ((16'd1 << heads[3:0]) - 16'd1);
   wire [15:0] km_next = (kl_head ? head_mask : 16'hFFFF) & hmask_valid;
+  wire [16:0] q_end_all = {1'b0, q_pos0} + {1'b0, nq};
 
   always @(posedge clk) begin
     if (state_reg == S_CHECK2) begin
-      check2_bad_reg <= many | (nibble & (k_zp != 8'd0)) | (imp_en & ~imp_cleared) |
-          (kl_tok & (count > tokens));
+      // MANY: NIBBLE and IMP_EN are not built; with a keep list the
+      // queries are kept tokens, Q_POS0 + NQ at most COUNT.
+      check2_bad_reg <= (many & (nibble | imp_en)) | (nibble & (k_zp != 8'd0)) |
+          (imp_en & ~imp_cleared) | (kl_tok & (count > tokens)) |
+          (many & kl_tok & (q_end_all > {1'b0, count}));
       kept_reg <= kept_next;
       nc_reg <= nc_next;
       nlast_reg <= (nlast_next == 16'd0) ? RC16 : nlast_next;
@@ -371,18 +391,80 @@ module nh_attn #(
     end
   end
 
-  // Region sizes in the page's order
+  // MANY: four products in S_MUL, one per cycle on one multiplier: the K
+  // and V regions (TP*KS, TP*E), the Q bytes (NQ*E) and the O rows before
+  // the last ((NQ-1)*O_STRIDE, O_STRIDE below 1 MiB or the bound fails).
+  reg [1:0] mul_idx_reg;
+  reg [31:0] prod_k_reg;
+  reg [31:0] prod_v_reg;
+  reg [31:0] q_bytes_reg;
+  reg [36:0] o_rows_reg;
+  reg [19:0] mul_a;
+  reg [16:0] mul_b;
+  always @* begin
+    case (mul_idx_reg)
+      2'd0: begin
+        mul_a = {4'd0, ks_bytes};
+        mul_b = tp_reg[16:0];
+      end
+      2'd1: begin
+        mul_a = {4'd0, e_bytes};
+        mul_b = tp_reg[16:0];
+      end
+      2'd2: begin
+        mul_a = {4'd0, e_bytes};
+        mul_b = {1'b0, nq};
+      end
+      default: begin
+        mul_a = o_stride[19:0];
+        mul_b = {1'b0, nq - 16'd1};
+      end
+    endcase
+  end
+  wire [36:0] mul_p = {17'd0, mul_a} * {20'd0, mul_b};
+
+  always @(posedge clk) begin
+    if (state_reg == S_CHECK2) begin
+      mul_idx_reg <= 2'd0;
+    end else if (state_reg == S_MUL) begin
+      mul_idx_reg <= mul_idx_reg + 2'd1;
+      case (mul_idx_reg)
+        2'd0: prod_k_reg <= mul_p[31:0];
+        2'd1: prod_v_reg <= mul_p[31:0];
+        2'd2: q_bytes_reg <= mul_p[31:0];
+        default: o_rows_reg <= mul_p;
+      endcase
+    end
+  end
+
+  // Region sizes in the page's order (decode; MANY: K and V regions, score,
+  // state and P slots, records)
   reg [31:0] reg_size;
+  reg [31:0] reg_size_one;
   always @* begin
     case (reg_idx_reg[2:0])
-      3'd0: reg_size = {16'd0, ks_bytes} << (RCL + 1);
-      3'd1: reg_size = {16'd0, e_bytes} << (RCL + 1);
-      3'd2: reg_size = {htp_reg[29:0], 2'b00};
-      3'd3: reg_size = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
-      3'd4: reg_size = {21'd0, heads, 3'b000};
-      3'd5: reg_size = htp_reg;
-      3'd6: reg_size = {14'd0, e_bytes, 2'b00};
-      default: reg_size = {19'd0, heads, 5'b00000};
+      3'd0: reg_size = prod_k_reg;
+      3'd1: reg_size = prod_v_reg;
+      3'd2: reg_size = tp_reg << (QBL + 3);
+      3'd3: reg_size = QB_REC;
+      3'd4: reg_size = tp_reg << (QBL + 1);
+      3'd5: reg_size = QB_REC + {20'd0, dim, 4'd0};
+      default: reg_size = 32'd0;
+    endcase
+    if (!many) begin
+      reg_size = reg_size_one;
+    end
+  end
+  always @* begin
+    case (reg_idx_reg[2:0])
+      3'd0: reg_size_one = {16'd0, ks_bytes} << (RCL + 1);
+      3'd1: reg_size_one = {16'd0, e_bytes} << (RCL + 1);
+      3'd2: reg_size_one = {htp_reg[29:0], 2'b00};
+      3'd3: reg_size_one = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
+      3'd4: reg_size_one = {21'd0, heads, 3'b000};
+      3'd5: reg_size_one = htp_reg;
+      3'd6: reg_size_one = {14'd0, e_bytes, 2'b00};
+      default: reg_size_one = {19'd0, heads, 5'b00000};
     endcase
   end
 
@@ -417,9 +499,28 @@ module nh_attn #(
     end
   end
 
+  // MANY bounds: Q ends at Q + NQ*E, O at O + (NQ-1)*O_STRIDE + E*size.
+  wire [36:0] o_end_many = {5'd0, o_addr} + o_rows_reg + {5'd0, o_bytes};
+  wire many_bound_bad = (({1'b0, q_addr} + {1'b0, q_bytes_reg}) > SPAD_END) |
+      ((|o_stride[31:20]) & (nq != 16'd1)) | (o_end_many > {4'd0, SPAD_END});
+  // Second slots of the MANY score, state and P regions; PV records
+  reg [31:0] sb1_reg;
+  reg [31:0] st1_reg;
+  reg [31:0] pb1_reg;
+  reg [31:0] recv_reg;
+
   always @(posedge clk) begin
     if (state_reg == S_CHECK3) begin
-      wend_bad_reg <= ({1'b0, work} + {1'b0, wend_reg}) > SPAD_END;
+      sb1_reg <= base_reg[2] + (tp_reg << (QBL + 2));
+      st1_reg <= base_reg[3] + QB_ST;
+      pb1_reg <= base_reg[4] + (tp_reg << QBL);
+      recv_reg <= base_reg[5] + QB_REC;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == S_CHECK3) begin
+      wend_bad_reg <= (({1'b0, work} + {1'b0, wend_reg}) > SPAD_END) | (many & many_bound_bad);
       ftab_bad_reg <= ~ftab_loaded[`NH_FTAB_R_EXP2] | ~ftab_loaded[`NH_FTAB_R_RECIP];
     end
   end
@@ -427,12 +528,27 @@ module nh_attn #(
   // ---------------------------------------------------------------------
   // Command state
   // ---------------------------------------------------------------------
-  wire seq_done;
-  wire [`NH_ST_W-1:0] seq_status;
+  // Decode (nh_attn_seq) and MANY (nh_attn_many) schedulers: one of the
+  // two runs a command; the other's offer and results stay low.
+  wire dec_done;
+  wire [`NH_ST_W-1:0] dec_status;
   wire seq_refetch_err;
   wire [`NH_AXI_ADDR_W-1:0] seq_refetch_info;
-  wire seq_progress;
+  wire dec_progress;
   wire seq_running;
+  wire [`NH_AT_OWN_W-1:0] dec_cmd_valid;
+  wire [`NH_DESC_W-1:0] dec_cmd_desc;
+  wire many_done;
+  wire [`NH_ST_W-1:0] many_status;
+  wire many_progress;
+  wire many_running;
+  wire [`NH_AT_OWN_W-1:0] many_cmd_valid;
+  wire [`NH_DESC_W-1:0] many_cmd_desc;
+  wire seq_done = dec_done | many_done;
+  wire [`NH_ST_W-1:0] seq_status = many ? many_status : dec_status;
+  wire seq_progress = dec_progress | many_progress;
+  assign att_cmd_valid = dec_cmd_valid | many_cmd_valid;
+  assign att_cmd_desc = many_running ? many_cmd_desc : dec_cmd_desc;
   reg [`NH_ST_W-1:0] st_reg;
   reg [`NH_FLT_W-1:0] ev_src_reg;
   reg ev_en_reg;
@@ -451,7 +567,8 @@ module nh_attn #(
       S_READ: if (static_bad_reg) state_next = S_END;
         else if (rd_sent_reg == 2'd3) state_next = S_WAIT;
       S_WAIT: if (rd_done && rd_pend_reg == {(LAT + 1) {1'b0}}) state_next = S_CHECK2;
-      S_CHECK2: state_next = poison_reg ? S_END : S_SIZE;
+      S_CHECK2: state_next = poison_reg ? S_END : (many ? S_MUL : S_SIZE);
+      S_MUL: if (mul_idx_reg == 2'd3) state_next = S_SIZE;
       S_SIZE: if (check2_bad_reg) state_next = S_END;
         else if (reg_idx_reg == 4'd8) state_next = S_CHECK3;
       S_CHECK3: state_next = S_WRITE;
@@ -529,6 +646,8 @@ module nh_attn #(
 
   // Completion, layer count, ownership
   wire seq_start = (state_reg == S_WRITE) && wr_done && !wend_bad_reg && !ftab_bad_reg;
+  wire dec_start = seq_start & ~many;
+  wire many_start = seq_start & many;
   always @(posedge clk) begin
     if (rst || abort_req) begin
       cpl_valid <= 1'b0;
@@ -585,7 +704,7 @@ module nh_attn #(
       .clk           (clk),
       .rst           (rst),
       .abort_req     (abort_req),
-      .start         (seq_start),
+      .start         (dec_start),
       .job           (job),
       .kl_slot       (kl_slot),
       .kl_tok        (kl_tok),
@@ -632,19 +751,80 @@ module nh_attn #(
       .ek_bytes      (ek_bytes),
       .ks_bytes      (ks_bytes),
       .tp            (tp_reg),
-      .att_cmd_valid (att_cmd_valid),
+      .att_cmd_valid (dec_cmd_valid),
       .att_cmd_ready (att_cmd_ready),
-      .att_cmd_desc  (att_cmd_desc),
+      .att_cmd_desc  (dec_cmd_desc),
       .att_cpl_valid (att_cpl_valid),
       .att_cpl_status(att_cpl_status),
       .att_flag_valid(att_flag_valid),
       .att_flag      (att_flag),
-      .done          (seq_done),
-      .done_status   (seq_status),
+      .done          (dec_done),
+      .done_status   (dec_status),
       .refetch_err   (seq_refetch_err),
       .refetch_info  (seq_refetch_info),
-      .progress      (seq_progress),
+      .progress      (dec_progress),
       .running       (seq_running)
+  );
+
+  nh_attn_many #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .RCL       (RCL),
+      .MAX_HEADS (MAX_HEADS)
+  ) u_many (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .start         (many_start),
+      .job           (job),
+      .kl_slot       (kl_slot),
+      .kl_tok        (kl_tok),
+      .pruned        (pruned_reg),
+      .causal        (causal),
+      .out_fmt       (out_fmt),
+      .out_signed    (out_signed),
+      .k_chan        (k_chan),
+      .v_chan        (v_chan),
+      .heads         (heads),
+      .dim           (dim),
+      .dim_log       (dim_log),
+      .tokens        (tokens),
+      .kept          (kept_reg),
+      .kept_heads    (km_reg),
+      .nq            (nq),
+      .q_pos0        (q_pos0),
+      .k_tstride     (k_tstride),
+      .v_tstride     (v_tstride),
+      .k_addr        (k_addr),
+      .v_addr        (v_addr),
+      .q_addr        (q_addr),
+      .o_addr        (o_addr),
+      .o_stride      (o_stride),
+      .scale         (scale),
+      .k_zp          (k_zp),
+      .out_zp        (out_zp),
+      .kreg          (base_reg[0]),
+      .vreg          (base_reg[1]),
+      .sb0           (base_reg[2]),
+      .sb1           (sb1_reg),
+      .st0           (base_reg[3]),
+      .st1           (st1_reg),
+      .pb0           (base_reg[4]),
+      .pb1           (pb1_reg),
+      .recq          (base_reg[5]),
+      .recv          (recv_reg),
+      .e_bytes       (e_bytes),
+      .ek_bytes      (ek_bytes),
+      .ks_bytes      (ks_bytes),
+      .tp            (tp_reg),
+      .att_cmd_valid (many_cmd_valid),
+      .att_cmd_ready (att_cmd_ready),
+      .att_cmd_desc  (many_cmd_desc),
+      .att_cpl_valid (att_cpl_valid),
+      .att_cpl_status(att_cpl_status),
+      .done          (many_done),
+      .done_status   (many_status),
+      .progress      (many_progress),
+      .running       (many_running)
   );
 
   wire unused_run = seq_running;
@@ -652,7 +832,7 @@ module nh_attn #(
   // reserved bits; the job and the opcode are known), the slot header's
   // reserved word, and address bits above the scratchpad.
   wire unused_fields = ^{cmd_w2[31:12], cmd_w2[7:0], w0[31:16], w0[7:0], w1[31:7],
-                         o_stride[31:3], hdr_reg[63:32], wr_addr_byte, kept_rc[2:0],
+                         hdr_reg[63:32], wr_addr_byte, kept_rc[2:0],
                          nc_shift[16]};
 
 endmodule

@@ -50,6 +50,18 @@
 `define NH_AT_VEC_KLIST 23      // w2: ATT_IMP token of position t is B[t]
 `define NH_AT_VEC_MASK_WORD 13
 `define NH_AT_VEC_ROW_MASK 15:0
+// MANY fields: w12 QPOS (16:0); w14 bit 0 MANY, 1 CAUSAL, 2 DELTA, 3 STREAM,
+// 31:16 INIT_FROM (DELTA) or VALID (STREAM); w15 the delta buffer (DELTA);
+// with MANY, w13 bits 31:16 are ROW_MASK bits of rows 16..31
+`define NH_AT_VEC_QPOS_WORD 12
+`define NH_AT_VEC_QPOS 16:0
+`define NH_AT_VEC_MANY_WORD 14
+`define NH_AT_VEC_MANY 0
+`define NH_AT_VEC_CAUSAL 1
+`define NH_AT_VEC_DELTA 2
+`define NH_AT_VEC_STREAM 3
+`define NH_AT_VEC_FROM 31:16
+`define NH_AT_VEC_DELTA_WORD 15
 
 // Owned engine issue ports: DMA0..DMA3, ARRAY, VECTOR
 `define NH_AT_OWN_W 6
