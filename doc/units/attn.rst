@@ -513,7 +513,9 @@ chunk wholly after every query of the command is not fetched at all.
 Pairs. The sequencer walks the pairs ``(b, h)`` of a block ``b`` and a kept
 head ``h`` (``KM``), blocks ascending and, within a block, kept heads
 ascending; ``j`` is the pair's place in that walk (``j = 0, 1, ...``) and
-``s = j mod 2`` its slot (the slot bit toggles per pair). One pair is one
+``s = j mod 2`` its slot (the slot bit toggles per pair); with no kept head
+there is no pair, nothing is fetched or written, and the command completes
+OK. One pair is one
 QK^T MATMUL over all ``n_b`` keys, the passes of its ``QB_b`` rows and one
 PV MATMUL over all ``n_b`` keys: the numeric chunk of ``R`` positions stays
 inside the VEC operations and the fetch chunk inside the DMA stream, so
@@ -583,20 +585,29 @@ Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
   The keys are the A operand so that K_ZP is the per-tensor A zero point
   and the high plane is the A side's nibble plane; the array does the same
   MACs as with queries as rows.
-* P1(j), VEC ATT_P1: ROWS = ``QB_b``, COLS = ``n_b``, A = score slot ``s``,
-  A stride ``4*TP``, P = state slot ``s``, SCALE, ATT_INIT, ROW_MASK the
-  ``QB_b`` rows (bits ``0..QB_b-1``), CAUSAL (the ATTN's) with QPOS =
-  ``QP_b``; the MANY bit is set when CAUSAL is or ``QB_b`` is above
-  MAX_HEADS (then ROW_MASK has 32 bits), else the operation is the decode
-  one over ``QB_b`` rows. The same rule sets MANY on every VEC of the
-  command.
-* FLAG(j) (NIBBLE), VEC ATT_FLAG: ROWS = ``QB_b``, P = state slot ``s``,
-  SCALE = L_THR, MANY; the flags ``F_j`` (bit ``r``, ``ARRAY_ROWS`` bits)
-  come back on ``att_flag``. Without NIBBLE ``F_j = 0``.
-* P2(j), VEC ATT_P2: ROWS = ``QB_b``, COLS = ``n_b``, A, P as P1, C = P
-  slot ``s``, C stride ``TP``, SCALE, MANY, CAUSAL, QPOS = ``QP_b``,
-  ROW_MASK = ``~F_j`` (with MANY a row outside ROW_MASK has ``pq = 0``
-  written at its ``n_b`` positions, so its PV output is zero).
+* Row groups of the passes: the VEC operations take at most MAX_HEADS rows
+  (the vector unit's row state), so the passes of a pair run per row group
+  of ``VR`` rows, ``VR`` the largest power of two of at most
+  ``min(ARRAY_ROWS, MAX_HEADS)`` (4 in the smallcell, 16 in the
+  macrocell): group ``g`` holds rows ``r0 = g*VR`` to ``r0 + VR_g - 1``,
+  ``VR_g = min(VR, QB_b - r0)``, ``G_j = ceil(QB_b / VR)`` groups. The
+  offsets of group ``g`` are counters (``r0*4*TP`` and ``r0*TP`` add
+  ``VR*4*TP`` and ``VR*TP`` per group).
+* P1(j, g), VEC ATT_P1: ROWS = ``VR_g``, COLS = ``n_b``, A = score slot
+  ``s`` ``+ r0*4*TP``, A stride ``4*TP``, P = state slot ``s`` ``+ 8*r0``,
+  SCALE, ATT_INIT, ROW_MASK the ``VR_g`` rows (bits ``0..VR_g-1``), with
+  CAUSAL the MANY bit, CAUSAL and QPOS = ``QP_b + r0``; without CAUSAL
+  the operation is the decode one over ``VR_g`` rows (MANY clear: the
+  sequencer sets MANY only on an operation that uses a MANY field).
+* FLAG(j, g) (NIBBLE), VEC ATT_FLAG: ROWS = ``VR_g``, P as P1(j, g),
+  SCALE = L_THR; the flags of the group (bit ``r - r0``) come back on
+  ``att_flag``; ``F_j`` collects the groups' flags. Without NIBBLE ``F_j =
+  0``.
+* P2(j, g), VEC ATT_P2: ROWS = ``VR_g``, COLS = ``n_b``, A and P as P1(j,
+  g), C = P slot ``s`` ``+ r0*TP``, C stride ``TP``, SCALE, CAUSAL and QPOS
+  as P1(j, g), ROW_MASK the group's rows outside ``F_j``; with a flagged
+  row the MANY bit is set and a row outside ROW_MASK has ``pq = 0``
+  written at its ``n_b`` positions, so its PV output is zero.
 * PV(j), ARRAY MATMUL (plain), rows = queries, columns = dimensions:
   ``w2`` A_SIGNED 0 (P is u8), A_ZP 0, B_SIGNED 1, B_KMAJOR, IN_FMT INT8,
   the ATTN's OUT_FMT, OUT_SIGNED and OUT_ZP; ``w4`` A = P slot ``s``, ``w8``
@@ -626,12 +637,16 @@ sub-command of its refetch rows completed):
   reused, so fetches need no other condition.
 * QK(j) when ``ceil(n_b / RC)`` K chunks have completed and, for ``j >= 2``,
   pair ``j - 2`` is done (slot ``s`` free). So QK(j+1) runs on the array
-  while the vector unit runs P1(j) and P2(j), and the array and the vector
-  unit work on different pairs.
-* P1(j) when QK(j) completed; FLAG(j) when P1(j) completed; P2(j) when
-  FLAG(j) completed (without NIBBLE: when P1(j) completed).
-* PV(j) when P2(j) completed and ``ceil(n_b / RC)`` V chunks completed.
-* IMP(j) when P2(j) completed, every refetch row of pair ``j`` has its R1
+  while the vector unit runs the passes of pair j, and the array and the
+  vector unit work on different pairs.
+* P1(j, g) when QK(j) completed; FLAG(j, g) when P1(j, g) completed;
+  P2(j, g) when FLAG(j, g) completed (without NIBBLE: when P1(j, g)
+  completed). ATT_P2 takes the groups in the order of ATT_P1, so this is a
+  compare of the two operations' counts.
+* PV(j) when the ``G_j`` P2 groups of pair ``j`` completed (the P2
+  completions reach the sum of ``G`` over the pairs up to ``j``) and
+  ``ceil(n_b / RC)`` V chunks completed.
+* IMP(j) when the P2 groups of pair ``j`` completed, every refetch row of pair ``j`` has its R1
   completed, and IMP(j-1) completed (the delta buffer is updated in pair
   order). TS when the last pair's IMP completed.
 * The command completes when every issued sub-command completed; with
@@ -715,15 +730,15 @@ Cycles of the prefill target (macrocell, 64 queries, 256 tokens, 4 heads,
 D = 64, INT8 keys, latency 100; computed from the rates of the array and
 vector pages, not measured): 8 pairs; QK(j) and PV(j) are ``32*256*64``
 MACs each, 1,024 array cycles plus about 130 of setup and drain; P1 over
-32 rows of 256 positions reads 256 INT32 vectors at 4 beats each (about
-1,150 cycles with its setup), P2 about 1,400 (4 read beats and one write
-beat per vector), so the vector unit's about 2,550 cycles per pair bound
-the loop (the array needs about 2,300); K and V (64 KiB each) are read once,
-and QK(0) waits for all of K (about 2,200 cycles). Total about 2,200 +
-8*2,550 + 1,200 = 23,800 cycles for ``8*2*524,288`` MACs: about 69%
-utilization. Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``, two chunks
-of K and V fetched, about 600 cycles per pair: about 5,500 cycles, 23% of
-the causal-off run.
+two groups of 16 rows of 256 positions reads 256 INT32 vectors at 4 beats
+each (about 1,300 cycles with the two setups), P2 about 1,550 (4 read beats
+and one write beat per vector), so the vector unit's about 2,850 cycles per
+pair bound the loop (the array needs about 2,300); K and V (64 KiB each)
+are read once, and QK(0) waits for all of K (about 2,200 cycles). Total
+about 2,200 + 8*2,850 + 1,200 = 26,200 cycles for ``8*2*524,288`` MACs:
+about 62% utilization. Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``,
+two chunks of K and V fetched, about 700 cycles per pair: about 6,500
+cycles, 25% of the causal-off run.
 
 Ports
 -----
@@ -756,8 +771,6 @@ flt_*               (event port)   out     DESC, FTAB, POISON, REFETCH
 att_flag_valid      1              in      pulse from the vector unit: flags of
                                            the ATT_FLAG in progress
 att_flag            MAX_HEADS      in      row ``r`` flagged in bit ``r``
-                                           (``FLAG_W`` bits once MANY with
-                                           NIBBLE is built)
 ftab_loaded         4              in      the vector unit's loaded regions
                                            (level, registered)
 imp_cleared         1              in      from the SELECT engine
@@ -851,8 +864,7 @@ today's behavior is unchanged.
     below the row's head, B_GSTRIDE with B stride 0).
   * ``w13`` bits 15:9 stay reserved.
 * VECTOR: the four VEC operations of section "VEC sub-operations" with
-  their MANY fields, the ``att_flag_valid``/``att_flag`` port
-  (``FLAG_W = max(MAX_HEADS, ARRAY_ROWS)`` bits), the ``ftab_loaded`` output, the
+  their MANY fields, the ``att_flag_valid``/``att_flag`` port, the ``ftab_loaded`` output, the
   token stream on ``imp_tok_*`` (ATT_IMP) and the head stream on
   ``imp_head_*`` (IMP_HEAD tiles).
 * Command processor: the reservation (built).
@@ -903,17 +915,14 @@ RECIP; ATT_FLAG none (FTAB status as a VEC).
 MANY fields of the four operations (``w14`` bit 0 MANY; every field below
 zero without it, a descriptor error of the vector unit otherwise; the
 sequencer sets MANY only on the operations that use one of the fields, so
-a MANY command without CAUSAL and with ``ARRAY_ROWS <= MAX_HEADS``, as in
-the smallcell, issues decode-form operations):
+a MANY command without CAUSAL, NIBBLE and IMP_EN issues decode-form
+operations):
 
-* ``w14`` bit 0 MANY: rows are the queries of one head; ROWS is 1 to
-  ``ARRAY_ROWS`` (instead of MAX_HEADS) and ROW_MASK is 32 bits, rows 0..15
-  in ``w13`` bits 15:0 and rows 16..31 in ``w13`` bits 31:16 (every row
-  below ROWS is covered, since ``ARRAY_ROWS <= 32``). ATT_FLAG's flags go
-  out on ``att_flag`` (``FLAG_W`` bits, row ``r`` in bit ``r``). ATT_P2 with
-  MANY writes ``pq = 0`` at the COLS positions of a row below ROWS that is
-  outside ROW_MASK (its state is not read); the other operations leave such
-  a row alone, as without MANY.
+* ``w14`` bit 0 MANY: rows are queries of one head (ROWS 1..MAX_HEADS
+  and ROW_MASK as without MANY). ATT_P2 with MANY writes ``pq = 0`` at the
+  COLS positions of a row below ROWS that is outside ROW_MASK (its state
+  is not read); the other operations leave such a row alone, as without
+  MANY.
 * ``w14`` bit 1 CAUSAL (MANY only): position ``t`` of row ``r`` is masked
   when ``t > QPOS + r`` (17-bit unsigned compare), ``QPOS`` = ``w12`` bits
   16:0 (``w12`` bits 31:17 zero; ``w12`` zero without CAUSAL). A masked
@@ -983,7 +992,25 @@ one region per cycle with one adder (``H*TP`` from a 17 x 8 product in the
 first cycle); the work-area bound and the function-table check; ``4*H``
 record words (and ``H`` zero words with ``T' = 0``); then the scheduler.
 From acceptance to the first sub-command offer: about ``22 + 4*H`` cycles
-with every scratchpad access granted at once.
+with every scratchpad access granted at once. A MANY command adds four
+cycles of products (``TP*KS``, ``TP*E``, ``NQ*E`` and ``(NQ-1)*O_STRIDE``
+on one 20 x 17 multiplier, for the K and V regions and the Q and O bounds)
+and writes ``2*(QB + D)`` record words instead of ``4*H``; its scheduler
+then spends three setup cycles (``n_max``, ``NF``) before the first pick.
+
+MANY scheduler (``nh_attn_many``): the pair walk holds the head, the
+remaining queries, ``QP_b`` and the Q and O row addresses of the block
+(each block step adds ``QB*H*D`` and ``QB*O_STRIDE``, no multiply); the
+block's ``QB_b``, ``QP_b + QB_b``, ``n_b`` and its chunk count follow in
+four register stages, and QK^T is not picked in the four cycles after a
+block step. At the pick of QK(j) the pair's fields go into entry ``j mod
+2`` of the slot table, which P1, P2 and PV of the pair read; the entry is
+rewritten only by QK(j+2), which waits for PV(j). The two passes walk
+the row groups with offset counters. P2 completions are the vector
+engine's completions minus the P1 ones (``nh_attn_cpl`` counts P1). The
+pick, P register and offer register are those of decode, in a second
+copy: the two schedulers never run at once, and ``nh_attn`` takes the
+offer and the descriptor of the running one.
 
 Scheduler: each cycle in which nothing is in the P or offer register, the
 first eligible sub-command in the order K, KL, V, VL, A, LA, PV, PVL, P1,
@@ -1052,8 +1079,8 @@ their issue rules. Not built: MANY with NIBBLE (the per-row refetch) or
 with IMP_EN (the delta buffer, the final stream and the non-grouped
 IMP_HEAD), which complete with DESC_ERR before any sub-command. The VEC
 operations' MANY fields belong to the vector unit (its page says what it
-builds); without them a VEC that carries one (CAUSAL, or ROWS above
-MAX_HEADS as in the macrocell) fails with the vector unit's DESC_ERR,
+builds); without them a VEC that carries one (CAUSAL) fails with the
+vector unit's DESC_ERR,
 which ends the ATTN with that status. Section "Implementation" states what
 the RTL of this release does.
 

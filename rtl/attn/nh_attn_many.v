@@ -3,7 +3,8 @@
 // sub-commands of the attention sequencer page, "Many queries (prefill)":
 // the K and V fetch chunks into their resident regions and, per pair of a
 // query block and a kept head (blocks ascending, heads ascending), one
-// QK^T MATMUL over the block's keys, ATT_P1, ATT_P2 and one PV MATMUL.
+// QK^T MATMUL over the block's keys, ATT_P1 and ATT_P2 per row group of
+// at most MAX_HEADS rows, and one PV MATMUL.
 // Every issue rule is a compare of issue and completion counters; the two
 // slots of the score, state and P buffers let the array run QK^T of pair
 // j+1 while the vector unit runs the passes of pair j. The pair walk of the
@@ -86,6 +87,12 @@ module nh_attn_many #(
 
   localparam integer QB = ARRAY_ROWS;
   localparam integer QBL = $clog2(QB);
+  // Row group of the VEC passes: the largest power of two of at most
+  // min(QB, MAX_HEADS) rows
+  localparam integer VR_MAX = (QB < MAX_HEADS) ? QB : MAX_HEADS;
+  localparam integer VRL = $clog2(VR_MAX + 1) - 1;
+  localparam integer VR = 1 << VRL;
+  localparam [5:0] VR6 = VR[5:0];
   localparam integer RC = 1 << RCL;
   localparam integer TW = `NH_AT_TYPE_W;
   localparam integer FW = TW + 1 + 4;  // completion FIFO entry: type, last, head
@@ -232,6 +239,7 @@ module nh_attn_many #(
   reg it_done_reg;
   reg [2:0] settle_reg;
   reg [5:0] it_qb_reg;
+  reg [5:0] it_ng_reg;
   reg [16:0] it_qend_reg;
   reg [15:0] it_nb_reg;
   reg [15:0] it_nk_reg;
@@ -247,10 +255,12 @@ module nh_attn_many #(
   // Block fields: rows QB_b, end position QP_b + QB_b, keys n_b and the
   // fetch chunks they need, one register stage each.
   wire [5:0] qb_next = last_block ? it_rem_reg[5:0] : QB17[5:0];
+  wire [5:0] ng_round = it_qb_reg + (VR6 - 6'd1);
   wire [16:0] nk_rc = {1'b0, it_nb_reg} + RC_M1;
   wire [16:0] nk_shift = nk_rc >> RCL;
   always @(posedge clk) begin
     it_qb_reg <= qb_next;
+    it_ng_reg <= ng_round >> VRL;
     it_qend_reg <= it_qp_reg + {11'd0, it_qb_reg};
     it_nb_reg <= (causal && (it_qend_reg < {1'b0, kept})) ? it_qend_reg[15:0] : kept;
     it_nk_reg <= nk_shift[15:0];
@@ -259,12 +269,19 @@ module nh_attn_many #(
   // ---------------------------------------------------------------------
   // Streams: issue counters, slot table
   // ---------------------------------------------------------------------
-  reg [15:0] k_i_reg, v_i_reg, qk_i_reg, p1_i_reg, p2_i_reg, pv_i_reg;
+  reg [15:0] k_i_reg, v_i_reg, qk_i_reg, pv_i_reg;
+  // Row-group walks of the two passes: pair, first row of the group and
+  // its score and P offsets; ATT_P2 also counts its groups (the same
+  // sequence as ATT_P1's), PV the groups of the pairs before its own.
+  reg [15:0] p1_j_reg, p2_j_reg, p2_ops_reg, pv_base_reg;
+  reg [5:0] p1_r0_reg, p2_r0_reg;
+  reg [31:0] p1_soff_reg, p2_soff_reg, p2_poff_reg;
   reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg;
   reg [31:0] k_spad_reg, v_spad_reg;
   // Slot table, entry j mod 2 written at the pick of QK(j)
   reg [3:0] sl_h_reg[0:1];
   reg [5:0] sl_qb_reg[0:1];
+  reg [5:0] sl_ng_reg[0:1];
   reg [16:0] sl_qp_reg[0:1];
   reg [15:0] sl_nb_reg[0:1];
   reg [15:0] sl_nk_reg[0:1];
@@ -276,10 +293,11 @@ module nh_attn_many #(
   wire e_v = (v_i_reg < nf_reg) & (v_i_reg < k_i_reg);
   wire e_qk = ~it_done_reg & (settle_reg == 3'd0) & (k_c >= it_nk_reg) &
       ((qk_i_reg < 16'd2) | (pv_c >= qk_prev));
-  wire e_p1 = (p1_i_reg < qk_c);
-  wire e_p2 = (p2_i_reg < p1_c);
+  wire e_p1 = (p1_j_reg < qk_c);
+  wire e_p2 = (p2_ops_reg < p1_c);
   wire pv_s = pv_i_reg[0];
-  wire e_pv = (pv_i_reg < p2_c) & (v_c >= sl_nk_reg[pv_s]);
+  wire [15:0] pv_need = pv_base_reg + {10'd0, sl_ng_reg[pv_s]};
+  wire e_pv = (pv_i_reg < qk_c) & (p2_c >= pv_need) & (v_c >= sl_nk_reg[pv_s]);
 
   wire go_k = att_cmd_ready[{1'b0, k_chan}] & f_room[PK];
   wire go_v = att_cmd_ready[{1'b0, v_chan}] & f_room[PV];
@@ -332,8 +350,8 @@ module nh_attn_many #(
   reg pick_s;
   always @* begin
     case (pick_type)
-      `NH_AT_P1: pick_s = p1_i_reg[0];
-      `NH_AT_P2U: pick_s = p2_i_reg[0];
+      `NH_AT_P1: pick_s = p1_j_reg[0];
+      `NH_AT_P2U: pick_s = p2_j_reg[0];
       `NH_AT_PV: pick_s = pv_i_reg[0];
       default: pick_s = qk_i_reg[0];
     endcase
@@ -345,6 +363,18 @@ module nh_attn_many #(
   wire [31:0] pick_qrow = is_qk ? it_qrow_reg : sl_qrow_reg[pick_s];
   wire [31:0] pick_orow = sl_orow_reg[pick_s];
   wire [15:0] pick_n = is_fetch ? (f_last ? nflast_reg : RC16) : pick_nb;
+  // Row group of a pass: first row, rows, score and P offsets; last group
+  // of its pair when at most VR rows remain.
+  wire is_p1 = (pick_type == `NH_AT_P1);
+  wire is_p2 = (pick_type == `NH_AT_P2U);
+  wire [5:0] pick_r0 = is_p1 ? p1_r0_reg : (is_p2 ? p2_r0_reg : 6'd0);
+  wire [5:0] g_left = pick_qb - pick_r0;
+  wire g_last = (g_left <= VR6);
+  wire [5:0] pick_rows = (is_p1 | is_p2) ? (g_last ? g_left : VR6) : pick_qb;
+  wire [31:0] pick_soff = is_p1 ? p1_soff_reg : (is_p2 ? p2_soff_reg : 32'd0);
+  wire [31:0] pick_poff = is_p2 ? p2_poff_reg : 32'd0;
+  wire [31:0] g_soff_step = tp << (VRL + 2);
+  wire [31:0] g_poff_step = tp << VRL;
 
   // ---------------------------------------------------------------------
   // P register, descriptor build, offer register
@@ -356,6 +386,9 @@ module nh_attn_many #(
   reg [31:0] p_spad_reg;
   reg p_slot_reg;
   reg [5:0] p_rows_reg;
+  reg [5:0] p_r0_reg;
+  reg [31:0] p_soff_reg;
+  reg [31:0] p_poff_reg;
   reg [16:0] p_qp_reg;
   reg [31:0] p_head_d_reg;
   reg [31:0] p_qrow_reg;
@@ -381,7 +414,10 @@ module nh_attn_many #(
           (kl_tok ? v_addr : v_mem_reg);
       p_spad_reg <= (pick_type == `NH_AT_K) ? k_spad_reg : v_spad_reg;
       p_slot_reg <= pick_s;
-      p_rows_reg <= pick_qb;
+      p_rows_reg <= pick_rows;
+      p_r0_reg <= pick_r0;
+      p_soff_reg <= pick_soff;
+      p_poff_reg <= pick_poff;
       p_qp_reg <= pick_qp;
       p_head_d_reg <= head_d;
       p_qrow_reg <= pick_qrow;
@@ -392,9 +428,7 @@ module nh_attn_many #(
   wire [`NH_DESC_W-1:0] b_desc;
   wire [2:0] b_eng;
 
-  nh_attn_many_desc #(
-      .MAX_HEADS(MAX_HEADS)
-  ) u_desc (
+  nh_attn_many_desc u_desc (
       .p_type    (p_type_reg),
       .p_first   (p_first_reg),
       .p_n       (p_n_reg),
@@ -402,6 +436,9 @@ module nh_attn_many #(
       .p_spad    (p_spad_reg),
       .p_slot    (p_slot_reg),
       .p_rows    (p_rows_reg),
+      .p_r0      (p_r0_reg),
+      .p_soff    (p_soff_reg),
+      .p_poff    (p_poff_reg),
       .p_qp      (p_qp_reg),
       .p_head_d  (p_head_d_reg),
       .p_qrow    (p_qrow_reg),
@@ -479,18 +516,53 @@ module nh_attn_many #(
       k_i_reg <= 16'd0;
       v_i_reg <= 16'd0;
       qk_i_reg <= 16'd0;
-      p1_i_reg <= 16'd0;
-      p2_i_reg <= 16'd0;
       pv_i_reg <= 16'd0;
     end else if (pick) begin
       case (pick_type)
         `NH_AT_K: k_i_reg <= k_i_reg + ONE;
         `NH_AT_V: v_i_reg <= v_i_reg + ONE;
         `NH_AT_A: qk_i_reg <= qk_i_reg + ONE;
-        `NH_AT_P1: p1_i_reg <= p1_i_reg + ONE;
-        `NH_AT_P2U: p2_i_reg <= p2_i_reg + ONE;
-        default: pv_i_reg <= pv_i_reg + ONE;
+        `NH_AT_PV: pv_i_reg <= pv_i_reg + ONE;
+        default: pv_i_reg <= pv_i_reg;
       endcase
+    end
+  end
+
+  // Row-group walks: the next group of the pair, or group 0 of the next
+  // pair.
+  always @(posedge clk) begin
+    if (rst || abort_req || start) begin
+      p1_j_reg <= 16'd0;
+      p1_r0_reg <= 6'd0;
+      p1_soff_reg <= 32'd0;
+    end else if (pick && is_p1) begin
+      p1_j_reg <= p1_j_reg + {15'd0, g_last};
+      p1_r0_reg <= g_last ? 6'd0 : p1_r0_reg + VR6;
+      p1_soff_reg <= g_last ? 32'd0 : p1_soff_reg + g_soff_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || start) begin
+      p2_j_reg <= 16'd0;
+      p2_r0_reg <= 6'd0;
+      p2_soff_reg <= 32'd0;
+      p2_poff_reg <= 32'd0;
+      p2_ops_reg <= 16'd0;
+    end else if (pick && is_p2) begin
+      p2_j_reg <= p2_j_reg + {15'd0, g_last};
+      p2_r0_reg <= g_last ? 6'd0 : p2_r0_reg + VR6;
+      p2_soff_reg <= g_last ? 32'd0 : p2_soff_reg + g_soff_step;
+      p2_poff_reg <= g_last ? 32'd0 : p2_poff_reg + g_poff_step;
+      p2_ops_reg <= p2_ops_reg + ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || abort_req || start) begin
+      pv_base_reg <= 16'd0;
+    end else if (pick && pick_type == `NH_AT_PV) begin
+      pv_base_reg <= pv_need;
     end
   end
 
@@ -552,6 +624,7 @@ module nh_attn_many #(
     if (pick_qk) begin
       sl_h_reg[qk_i_reg[0]] <= it_h_reg;
       sl_qb_reg[qk_i_reg[0]] <= it_qb_reg;
+      sl_ng_reg[qk_i_reg[0]] <= it_ng_reg;
       sl_qp_reg[qk_i_reg[0]] <= it_qp_reg;
       sl_nb_reg[qk_i_reg[0]] <= it_nb_reg;
       sl_nk_reg[qk_i_reg[0]] <= it_nk_reg;
@@ -605,6 +678,6 @@ module nh_attn_many #(
   end
 
   wire unused_fields = ^{nmax_rc[RCL-1:0], nf_shift[16], nk_rc[RCL-1:0], nk_shift[16],
-                         it_qend_reg[16]};
+                         it_qend_reg[16], ng_round[VRL-1:0]};
 
 endmodule

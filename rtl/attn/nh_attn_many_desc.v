@@ -4,17 +4,15 @@
 // DMA, MATMUL or VEC descriptor of the attention sequencer page, "Many
 // queries (prefill)" (K and V fetch chunks into the resident regions; QK^T
 // as a plain MATMUL with the keys as A rows and C_TRANS; ATT_P1 and ATT_P2
-// over the block's rows; PV as a plain MATMUL with B_KMAJOR and FP_PATH),
+// over a row group of the block; PV as a plain MATMUL with B_KMAJOR and FP_PATH),
 // and the owned engine it goes to (0..3 a DMA channel, 4 ARRAY, 5 VECTOR).
-// The VEC MANY field (w14 bit 0) is set only where a MANY field is used:
-// CAUSAL or more rows than MAX_HEADS. Latency: 0 cycles (registered in the
+// The VEC MANY field (w14 bit 0) is set only where a MANY field is used
+// (CAUSAL). Latency: 0 cycles (registered in the
 // offer register of nh_attn_many). No handshake.
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
-module nh_attn_many_desc #(
-    parameter integer MAX_HEADS = 16
-) (
+module nh_attn_many_desc (
     // Picked sub-command
     input  wire [ `NH_AT_TYPE_W-1:0] p_type,
     input  wire [              15:0] p_first,
@@ -23,6 +21,9 @@ module nh_attn_many_desc #(
     input  wire [              31:0] p_spad,
     input  wire                      p_slot,
     input  wire [               5:0] p_rows,
+    input  wire [               5:0] p_r0,
+    input  wire [              31:0] p_soff,
+    input  wire [              31:0] p_poff,
     input  wire [              16:0] p_qp,
     input  wire [              31:0] p_head_d,
     input  wire [              31:0] p_qrow,
@@ -69,7 +70,6 @@ module nh_attn_many_desc #(
   localparam [2:0] ENG_ARRAY = 3'd4;
   localparam [2:0] ENG_VECTOR = 3'd5;
   localparam [7:0] MAX_LEN_ALL = 8'd255;
-  localparam [5:0] MAX_HEADS_ROWS = MAX_HEADS[5:0];
 
   wire is_k = (p_type == `NH_AT_K);
   wire is_v = (p_type == `NH_AT_V);
@@ -86,9 +86,10 @@ module nh_attn_many_desc #(
   wire out_bf16 = (out_fmt == `NH_OUT_BF16);
   // h*D*size: the head's first output element of a query row
   wire [31:0] head_o = out_bf16 ? {p_head_d[30:0], 1'b0} : p_head_d;
-  // Rows taking part: every row of the block (ROWS at most 32)
-  wire [31:0] row_mask = (p_rows >= 6'd32) ? 32'hFFFF_FFFF : ((32'd1 << p_rows) - 32'd1);
-  wire vec_many = causal | (p_rows > MAX_HEADS_ROWS);
+  // Rows taking part: every row of the group (ROWS at most MAX_HEADS)
+  wire [15:0] row_mask = (p_rows >= 6'd16) ? 16'hFFFF : ((16'd1 << p_rows[3:0]) - 16'd1);
+  wire vec_many = causal;
+  wire [31:0] st_off = {23'd0, p_r0, 3'b000};
 
   // Header words
   reg [31:0] w0;
@@ -191,7 +192,7 @@ module nh_attn_many_desc #(
     end
   end
 
-  // VEC body: ATT_P1 (ATT_INIT) or ATT_P2 over the block's rows
+  // VEC body: ATT_P1 (ATT_INIT) or ATT_P2 over a row group
   reg [31:0] vw[2:15];
   always @* begin
     for (i = 2; i < 16; i = i + 1) vw[i] = 32'd0;
@@ -200,17 +201,17 @@ module nh_attn_many_desc #(
     vw[2][`NH_AT_VEC_INIT] = is_p1;
     vw[3][`NH_VEC_ROWS] = rows16;
     vw[3][`NH_VEC_COLS] = p_n;
-    vw[`NH_VEC_A_ADDR_WORD] = p_slot ? sb1 : sb0;
+    vw[`NH_VEC_A_ADDR_WORD] = (p_slot ? sb1 : sb0) + p_soff;
     vw[`NH_VEC_A_STRIDE_WORD] = tp4;
-    vw[`NH_VEC_P_ADDR_WORD] = p_slot ? st1 : st0;
+    vw[`NH_VEC_P_ADDR_WORD] = (p_slot ? st1 : st0) + st_off;
     vw[`NH_VEC_SCALE_WORD] = scale;
-    vw[`NH_AT_VEC_MASK_WORD] = vec_many ? row_mask : {16'd0, row_mask[15:0]};
+    vw[`NH_AT_VEC_MASK_WORD][`NH_AT_VEC_ROW_MASK] = row_mask;
     if (!is_p1) begin
       vw[2][`NH_VEC_OUT_FMT] = `NH_VF_INT8;
-      vw[`NH_VEC_C_ADDR_WORD] = p_slot ? pb1 : pb0;
+      vw[`NH_VEC_C_ADDR_WORD] = (p_slot ? pb1 : pb0) + p_poff;
       vw[`NH_VEC_C_STRIDE_WORD] = tp;
     end
-    vw[`NH_AT_VEC_QPOS_WORD][`NH_AT_VEC_QPOS] = causal ? p_qp : 17'd0;
+    vw[`NH_AT_VEC_QPOS_WORD][`NH_AT_VEC_QPOS] = causal ? (p_qp + {11'd0, p_r0}) : 17'd0;
     vw[`NH_AT_VEC_MANY_WORD][`NH_AT_VEC_MANY] = vec_many;
     vw[`NH_AT_VEC_MANY_WORD][`NH_AT_VEC_CAUSAL] = causal;
   end
