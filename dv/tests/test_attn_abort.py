@@ -15,21 +15,18 @@ after the abort request, STATUS idle; then RING_CTRL.restart and a normal
 ATTN job whose outputs and table image match the model.
 """
 
-import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
 
-from env.nh_attn_test import NhAttnTest, f32_bits
+from env.nh_attn_abort_test import NhAttnAbortTest
+from env.nh_attn_test import f32_bits
 from env.nh_mem_config import NhMemConfig
-from model import nh_desc as D
 
 CONFIGS = ("smallcell",)
 SEED_ATTN_ABORT = 0xAB07
-PHASES = ("pass 1", "refetch", "pass 2", "tail")
 
 
 @pyuvm.test()
-class TestAttnAbort(NhAttnTest):
+class TestAttnAbort(NhAttnAbortTest):
     """Abort and deadline during each ATTN phase."""
 
     SEED = SEED_ATTN_ABORT
@@ -43,125 +40,5 @@ class TestAttnAbort(NhAttnTest):
                              l_thr=f32_bits(0.5))
         return self.place(c)
 
-    def job_body(self, job, c):
-        """IMP_CLEAR, the ATTN and its output copies; also the (lo, hi)
-        memory ranges of the copies."""
-        body = [D.imp_clear(job, c.t, c.h, 0)] + self.attn_descs(job, c)
-        body += self.outputs_out(job, c)
-        return body, list(self.out_ranges)
-
-    async def watch_abort(self):
-        edge = FallingEdge(self.dut.clk)
-        while self.abort_rise is None:
-            await edge
-            if int(self.dut.u_top.abort_req.value):
-                self.abort_rise = self.env.clocks.cycle - 1
-
-    def first_ar(self, start, lo, hi):
-        for b in self.mem.rd_log[start:]:
-            if lo <= b["addr"] < hi:
-                return b["ar_cycle"]
-        return None
-
-    async def wait_ar(self, start, lo, hi, limit=200_000):
-        t0 = self.cycle
-        while self.first_ar(start, lo, hi) is None and self.cycle - t0 < limit:
-            await self.cycles(2)
-
-    def ranges(self, c):
-        """(lo, hi) byte ranges of K, the low plane and V in memory."""
-        return {"pass 1": (c.k_mem, c.k_mem + c.t * c.k_ts),
-                "refetch": (c.klo_mem, c.klo_mem + c.t * c.k_ts),
-                "pass 2": (c.v_mem, c.v_mem + c.t * c.h * c.dim)}
-
-    async def reference(self):
-        """Cycles of each phase from the job's start (JOB_BEGIN issue),
-        measured on an un-aborted run; None when it fails."""
-        c = self.new_case()
-        job = 0x60
-        body, _ = self.job_body(job, c)
-        descs, rec = self.builder.job(job, body)
-        first_rd = len(self.mem.rd_log)
-        self.engines.clear()
-        await self.submit(0, descs)
-        ok = await self.wait_done(job, rec, "the reference run")
-        if not ok:
-            return None
-        count = int.from_bytes(self.mem.read_bytes(rec + 8, 8), "little")
-        rec_aw = self.record_write_cycle(rec)
-        start = rec_aw - count
-        spans = self.engines.spans(D.ENG_ATTN)
-        marks = {p: self.first_ar(first_rd, *r) for p, r in self.ranges(c).items()}
-        if spans:
-            issue, done = spans[-1][0], spans[-1][1]
-            marks["tail"] = issue + (done - issue) * 9 // 10
-        self.logger.info(f"reference: job start {start}, marks {marks}, ATTN spans {spans}")
-        if any(v is None for v in marks.values()) or len(marks) < len(PHASES):
-            self.sb.expect(False, f"reference run: a phase was not seen: {marks}")
-            return None
-        return {p: v - start for p, v in marks.items()}
-
-    async def wait_done(self, job, rec, what):
-        _, state = await self.wait_ring(0)
-        await self.wait_quiet()
-        self.model.run()
-        if state == D.RING_ST_HALTED:
-            self.sb.expect(False, f"{what}: ring 0 halted, fault record {await self.fault_record()}")
-            return False
-        self.check_record(rec, job, D.ST_OK)
-        self.check_all(f"memory after {what}")
-        return True
-
-    async def aborted_job(self, job, phase, offsets, deadline):
-        c = self.new_case()
-        body, dsts = self.job_body(job, c)
-        descs, rec = self.builder.job(job, body, deadline=offsets[phase] if deadline else 0)
-        dsts.append((rec, rec + D.REC_BYTES))
-        self.model.abort_job(job, src=D.FLT_DEADLINE if deadline else D.FLT_SW_ABORT)
-        self.abort_rise = None
-        watcher = cocotb.start_soon(self.watch_abort())
-        first_rd = len(self.mem.rd_log)
-        await self.submit(0, descs)
-        kind = "deadline" if deadline else "software abort"
-        if not deadline:
-            if phase == "tail":
-                await self.cycles(offsets[phase])
-            else:
-                await self.wait_ar(first_rd, *self.ranges(c)[phase])
-            await self.regs.wr(D.REG_CTRL, 0x3)
-        _, state = await self.wait_ring(0)
-        await self.wait_status_idle()
-        await self.wait_quiet()
-        watcher.cancel()
-        self.model.run()
-        what = f"{kind} in {phase}"
-        self.sb.expect(state == D.RING_ST_HALTED, f"{what}: ring 0 state {state}")
-        self.sb.expect(self.abort_rise is not None, f"{what}: abort_req never rose")
-        if self.abort_rise is not None:
-            self.check_no_write_after(self.abort_rise, what, dsts)
-        self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
-                       f"{what}: the aborted job wrote its completion record")
-        await self.check_fault_record(f"fault record after the {what}")
-        await self.check_ring_regs()
-        self.check_memory(f"memory after the {what}")
-        await self.clear_faults()
-        await self.restart_ring(0)
-        self.model.run()
-
     async def body(self):
-        await self.load_table()
-        offsets = await self.reference()
-        if offsets is None:
-            return
-        job = 0x61
-        for phase in PHASES:
-            for deadline in (False, True):
-                await self.aborted_job(job, phase, offsets, deadline)
-                # The next job runs correctly.
-                c = self.new_case()
-                body, _ = self.job_body(job + 1, c)
-                descs, rec = self.builder.job(job + 1, body)
-                await self.submit(0, descs)
-                if not await self.wait_done(job + 1, rec, f"the job after the {phase} abort"):
-                    return
-                job += 2
+        await self.run_phases(0x60)

@@ -1,0 +1,158 @@
+"""Base class of the ATTN abort tests: a reference run that finds the cycles
+of each phase of a command (the first high-plane K read of pass 1, the first
+low-plane read of the refetch, the first V read of pass 2 and PV, nine
+tenths of the command for the tail), then jobs aborted by software or by
+their deadline at each of those points, each checked against the model
+(fault record, no write of the job after the abort request, STATUS idle,
+ring state) and followed by a normal job. A test gives ``new_case`` (a
+placed case whose threshold flags every row) and the ``PHASES`` it aborts
+in; ``job_body`` is the IMP_CLEAR, the command and its output copies."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from env.nh_attn_test import NhAttnTest
+from model import nh_desc as D
+
+PHASES = ("pass 1", "refetch", "pass 2", "tail")
+
+
+class NhAttnAbortTest(NhAttnTest):
+    """Abort and deadline during each phase of an ATTN command."""
+
+    PHASES = PHASES
+
+    def new_case(self):
+        raise NotImplementedError
+
+    def command_descs(self, job, c):
+        """The command's descriptors (Q, parameters, slot, the ATTN)."""
+        return self.attn_descs(job, c)
+
+    def command_outputs(self, job, c):
+        return self.outputs_out(job, c)
+
+    def job_body(self, job, c):
+        """IMP_CLEAR, the ATTN and its output copies; also the (lo, hi)
+        memory ranges of the copies."""
+        body = [D.imp_clear(job, c.t, c.h, 0)] + self.command_descs(job, c)
+        body += self.command_outputs(job, c)
+        return body, list(self.out_ranges)
+
+    async def watch_abort(self):
+        edge = FallingEdge(self.dut.clk)
+        while self.abort_rise is None:
+            await edge
+            if int(self.dut.u_top.abort_req.value):
+                self.abort_rise = self.env.clocks.cycle - 1
+
+    def first_ar(self, start, lo, hi):
+        for b in self.mem.rd_log[start:]:
+            if lo <= b["addr"] < hi:
+                return b["ar_cycle"]
+        return None
+
+    async def wait_ar(self, start, lo, hi, limit=200_000):
+        t0 = self.cycle
+        while self.first_ar(start, lo, hi) is None and self.cycle - t0 < limit:
+            await self.cycles(2)
+
+    def ranges(self, c):
+        """(lo, hi) byte ranges of K, the low plane and V in memory."""
+        return {"pass 1": (c.k_mem, c.k_mem + c.t * c.k_ts),
+                "refetch": (c.klo_mem, c.klo_mem + c.t * c.k_ts),
+                "pass 2": (c.v_mem, c.v_mem + c.t * c.h * c.dim)}
+
+    async def reference(self, job):
+        """Cycles of each phase from the job's start (JOB_BEGIN issue),
+        measured on an un-aborted run; None when it fails."""
+        c = self.new_case()
+        body, _ = self.job_body(job, c)
+        descs, rec = self.builder.job(job, body)
+        first_rd = len(self.mem.rd_log)
+        self.engines.clear()
+        await self.submit(0, descs)
+        ok = await self.wait_done(job, rec, "the reference run")
+        if not ok:
+            return None
+        count = int.from_bytes(self.mem.read_bytes(rec + 8, 8), "little")
+        rec_aw = self.record_write_cycle(rec)
+        start = rec_aw - count
+        spans = self.engines.spans(D.ENG_ATTN)
+        marks = {p: self.first_ar(first_rd, *r) for p, r in self.ranges(c).items()}
+        if spans:
+            issue, done = spans[-1][0], spans[-1][1]
+            marks["tail"] = issue + (done - issue) * 9 // 10
+        self.logger.info(f"reference: job start {start}, marks {marks}, ATTN spans {spans}")
+        if any(v is None for v in marks.values()) or len(marks) < len(self.PHASES):
+            self.sb.expect(False, f"reference run: a phase was not seen: {marks}")
+            return None
+        return {p: v - start for p, v in marks.items()}
+
+    async def wait_done(self, job, rec, what):
+        _, state = await self.wait_ring(0)
+        await self.wait_quiet()
+        self.model.run()
+        if state == D.RING_ST_HALTED:
+            flt = await self.fault_record()
+            self.sb.expect(False, f"{what}: ring 0 halted, fault record {flt}")
+            return False
+        self.check_record(rec, job, D.ST_OK)
+        self.check_all(f"memory after {what}")
+        return True
+
+    async def aborted_job(self, job, phase, offsets, deadline):
+        c = self.new_case()
+        body, dsts = self.job_body(job, c)
+        descs, rec = self.builder.job(job, body, deadline=offsets[phase] if deadline else 0)
+        dsts.append((rec, rec + D.REC_BYTES))
+        self.model.abort_job(job, src=D.FLT_DEADLINE if deadline else D.FLT_SW_ABORT)
+        self.abort_rise = None
+        watcher = cocotb.start_soon(self.watch_abort())
+        first_rd = len(self.mem.rd_log)
+        await self.submit(0, descs)
+        kind = "deadline" if deadline else "software abort"
+        if not deadline:
+            if phase == "tail":
+                await self.cycles(offsets[phase])
+            else:
+                await self.wait_ar(first_rd, *self.ranges(c)[phase])
+            await self.regs.wr(D.REG_CTRL, 0x3)
+        _, state = await self.wait_ring(0)
+        await self.wait_status_idle()
+        await self.wait_quiet()
+        watcher.cancel()
+        self.model.run()
+        what = f"{kind} in {phase}"
+        self.sb.expect(state == D.RING_ST_HALTED, f"{what}: ring 0 state {state}")
+        self.sb.expect(self.abort_rise is not None, f"{what}: abort_req never rose")
+        if self.abort_rise is not None:
+            self.check_no_write_after(self.abort_rise, what, dsts)
+        self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
+                       f"{what}: the aborted job wrote its completion record")
+        await self.check_fault_record(f"fault record after the {what}")
+        await self.check_ring_regs()
+        self.check_memory(f"memory after the {what}")
+        await self.clear_faults()
+        await self.restart_ring(0)
+        self.model.run()
+
+    async def run_phases(self, first_job):
+        """The reference run, then for each phase a software abort and a
+        deadline expiry, each followed by a normal job."""
+        await self.load_table()
+        offsets = await self.reference(first_job)
+        if offsets is None:
+            return
+        job = first_job + 1
+        for phase in self.PHASES:
+            for deadline in (False, True):
+                await self.aborted_job(job, phase, offsets, deadline)
+                # The next job runs correctly.
+                c = self.new_case()
+                body, _ = self.job_body(job + 1, c)
+                descs, rec = self.builder.job(job + 1, body)
+                await self.submit(0, descs)
+                if not await self.wait_done(job + 1, rec, f"the job after the {phase} abort"):
+                    return
+                job += 2

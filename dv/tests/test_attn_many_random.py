@@ -1,0 +1,120 @@
+"""MANY (prefill) ATTN on random shapes against the model.
+
+Each job runs one MANY ATTN command: random H, D and T, a random query count
+(partial query blocks of ARRAY_ROWS included), a random Q_POS0, the causal
+mask on or off, no keep list, a random keep list or one token, head masks
+with pruned heads, INT8 keys or NIBBLE planes with a threshold that flags
+no row, about half of the (query, head) rows or every row, IMP_EN (an
+IMP_CLEAR before, the table image copied out after), INT8 and BF16 outputs,
+random zero points and K and V channels. The memory agent adds random
+latency, stalls, reordering and interleaving (R and B back-pressure
+included). O (every query row, with the bytes of pruned heads, which keep
+their previous content) and the table image are copied to memory and the
+whole memory image is compared with the model bit for bit. Jobs are drawn
+until the cycle budget is spent. DESC faults log only, so that every job
+runs whatever its status. The macrocell runs a smaller budget of small
+commands.
+"""
+
+import pyuvm
+
+from env.nh_attn_many_test import NhAttnManyTest
+from model import nh_attn_model as am
+from model import nh_desc as D
+
+CONFIGS = ("smallcell", "macrocell")
+SEED_ATTN_MANY = 0x3A4E
+# Core cycles of ATTN jobs per configuration (the test stops drawing jobs
+# once the jobs run so far have spent it).
+CYCLE_BUDGET = {"smallcell": 60_000, "macrocell": 30_000}
+MAX_JOBS = 24
+THRESHOLDS = ("none", "some", "all")
+
+
+@pyuvm.test()
+class TestAttnManyRandom(NhAttnManyTest):
+    """MANY attention: random shapes, query counts, causal mask, keep lists,
+    head masks, nibble planes."""
+
+    SEED = SEED_ATTN_MANY
+    CLOCK_RATIO = None
+    CYCLE_LIMIT = 1_500_000
+
+    def tokens_of(self, kind, t):
+        rng = self.rng
+        if kind == 0:
+            return None
+        if kind == 1:
+            count = int(rng.integers(1, t + 1))
+            return sorted(int(i) for i in rng.choice(t, count, replace=False))
+        if kind == 2:
+            return list(range(t))
+        return [int(rng.integers(0, t))]
+
+    def draw(self, n):
+        """The n-th job's case (ValueError: it does not fit; drawn again)."""
+        rng, cfg = self.rng, self.cfg
+        macro = cfg.name == "macrocell"
+        h = int(rng.integers(1, (4 if macro else cfg.max_heads) + 1))
+        dim = int(rng.choice([16, 32] if macro else [16, 16, 32]))
+        t = int(rng.integers(1, (72 if macro else 40) + 1))
+        rows = cfg.array_rows
+        # Query counts around whole blocks: one row, a partial block, whole
+        # blocks, whole blocks and a partial one.
+        nq = int(rng.choice([1, int(rng.integers(2, rows + 1)), rows,
+                             int(rng.integers(rows + 1, 3 * rows))]))
+        nq = min(nq, 40 if macro else 10)
+        causal = bool(n % 2)
+        q_pos0 = int(rng.integers(0, t)) if causal and n % 4 == 1 else int(rng.integers(0, 2 * t))
+        tokens = self.tokens_of(n % 4, t)
+        head_mask = int(rng.integers(0, 1 << h)) | 1 if n % 3 == 1 else None
+        nibble = n % 3 != 2
+        c = self.random_many_case(
+            h, dim, t, nq, tokens=tokens, head_mask=head_mask, nibble=nibble, imp=n % 2 == 0,
+            causal=causal, q_pos0=q_pos0, out_fmt="bf16" if n % 4 == 3 else "int8",
+            q_zp=int(rng.integers(-4, 5)), k_zp=0 if nibble else int(rng.integers(-4, 5)),
+            v_zp=int(rng.integers(-4, 5)), out_zp=int(rng.integers(-9, 9)))
+        if nibble:
+            c.l_thr = self.threshold(c, THRESHOLDS[n % 3])
+        return self.place_many(c)
+
+    async def body(self):
+        rng, cfg = self.rng, self.cfg
+        await self.load_table()
+        await self.log_desc()
+        budget = CYCLE_BUDGET[cfg.name]
+        spent = 0
+        flagged = set()
+        n = 0
+        while spent < budget and n < MAX_JOBS:
+            job = 0x20 + n
+            try:
+                c = self.draw(n)
+            except ValueError as err:
+                self.logger.info(f"job {job:#x}: drawn again ({err})")
+                continue
+            k_chan = int(rng.integers(0, 4))
+            v_chan = (k_chan + int(rng.integers(1, 4))) % 4
+            body = [D.imp_clear(job, c.t, c.h, 0)] if c.imp else []
+            body += self.many_descs(job, c, slot=n % 4, k_chan=k_chan, v_chan=v_chan)
+            body += self.many_outputs_out(job, c)
+            what = f"job {job:#x}: {self.describe(c)}, K on {k_chan}, V on {v_chan}"
+            self.logger.info(what)
+            t0 = self.cycle
+            await self.run_attn_job(job, body, what)
+            spent += self.cycle - t0
+            res = self.attn_result()
+            if res is not None and c.nibble:
+                # Rows without an unmasked kept key are never flagged.
+                live = res.m_hi != am.NEG_INF
+                got = int(res.flags[live].sum())
+                flagged.add("none" if got == 0 else "all" if got == int(live.sum()) else "some")
+            if self.halted:
+                break
+            n += 1
+        self.logger.info(f"{n} MANY jobs in {spent} cycles; flagged row sets seen: {flagged}")
+        if n >= 9:
+            self.sb.expect(flagged == set(THRESHOLDS), f"flagged row sets {flagged}: none, some "
+                           "and all expected")
+        self.sb.expect(n >= 4, f"only {n} MANY jobs ran within the cycle budget")
+        self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
