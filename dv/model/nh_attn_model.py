@@ -378,6 +378,14 @@ def compute(table, params, qv, v, tokens, heads, r, k=None, k_hi=None, k_lo=None
                       o=o, tok_delta=tok_delta, head_delta=head_delta)
 
 
+def compute_many(table, params, qv, v, tokens, heads, cfg, causal=False, q_pos0=0, k=None,
+                 k_hi=None, k_lo=None):
+    """One MANY ATTN on integer arrays (the arguments of ``compute``; ``cfg``
+    the configuration): key chunks of ``ARRAY_COLS``."""
+    return compute(table, params, qv, v, tokens, heads, chunk_rows(cfg, True), k=k, k_hi=k_hi,
+                   k_lo=k_lo, causal=causal, q_pos0=q_pos0)
+
+
 def store_bytes(o, out_fmt, out_signed, out_zp):
     """Stored bytes of FP32 outputs ``o`` [..., D]: [..., D * size]."""
     if out_fmt == d.OUT_BF16:
