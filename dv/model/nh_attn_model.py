@@ -21,8 +21,10 @@ sum; reserved descriptor bits and a misaligned WORK or PARAM are descriptor
 errors; an ATTN whose exp or recip table region is not loaded completes
 with FTAB. The single query's work area is the page's section "Work area"
 (its size takes the slot's COUNT, and every per-head region all H heads);
-MANY completes with DESC_ERR unless the configuration's ``attn_many`` asks
-for the model's reading of the prefill outline.
+MANY follows the page's section "Many queries (prefill)" (query blocks,
+the positions ``[0, n_b)`` of each block, per-row refetch, the importance
+orders of the pairs) as far as the configuration's ``attn_many`` builds it;
+the rest completes with DESC_ERR.
 """
 
 import struct
@@ -106,9 +108,16 @@ class AttnParams:
         return cls(scale, l_thr, out_scale, q_zp, k_zp, v_zp, out_zp)
 
 
-def chunk_rows(cfg, many):
-    """``R``: kept tokens per key chunk."""
-    return cfg.array_cols if many else cfg.array_rows
+def chunk_rows(cfg, many=False):
+    """``R = ARRAY_ROWS``: positions per numeric chunk of pass 1, in both
+    modes (one vector of the vector unit's lanes); ``many`` is kept for the
+    callers' signature."""
+    return cfg.array_rows
+
+
+def query_block(cfg):
+    """``QB = ARRAY_ROWS``: queries per block of MANY."""
+    return cfg.array_rows
 
 
 def _round_up(x, n):
@@ -144,9 +153,9 @@ def work_regions(f, cfg, n_kept, h_kept=None):
     no space.  ``n_kept`` is ``T'`` (the slot's COUNT with KL_TOKENS, else
     T); every per-head region has a row for each of the H heads, pruned or
     not, so ``h_kept`` does not enter (kept for the callers' signature).
-    MANY has no fixed work area (an empty list)."""
+    MANY has a work area of its own (``many_regions``)."""
     if f["many"]:
-        return []
+        return many_regions(f, cfg, n_kept)
     rc = fetch_rows(cfg)
     h, dim = f["h"], f["dim"]
     e = h * dim
@@ -169,6 +178,41 @@ def work_regions(f, cfg, n_kept, h_kept=None):
             out.append((name, off, size))
             off += size
     return out
+
+
+def _layout(sizes):
+    out = []
+    off = 0
+    for name, size in sizes:
+        if size:
+            off = _round_up(off, d.ATTN_WORK_ALIGN)
+            out.append((name, off, size))
+            off += size
+    return out
+
+
+def many_regions(f, cfg, n_kept):
+    """(name, offset, size) of the MANY work area (attention sequencer page,
+    "Many queries (prefill)"), offsets from WORK, each at the next multiple
+    of 64 bytes, in the page's order; ``n_kept`` is ``T'``."""
+    rc = fetch_rows(cfg)
+    qb = query_block(cfg)
+    h, dim = f["h"], f["dim"]
+    e = h * dim
+    nc = -(-n_kept // rc)
+    tp = max(nc, 1) * rc
+    nib = f["nibble"]
+    return _layout([
+        ("k", nc * rc * k_row_stride(f)),
+        ("v", nc * rc * e),
+        ("score", 2 * 4 * qb * tp),
+        ("state", 2 * 8 * qb),
+        ("p", 2 * qb * tp),
+        ("records", 16 * qb + 16 * dim + (16 * h if nib else 0)),
+        ("delta", 4 * tp if f["imp"] else 0),
+        ("low_plane", nc * rc * (dim // 2) if nib else 0),
+        ("low_score", 4 * tp if nib else 0),
+    ])
 
 
 def work_bytes(f, cfg, n_kept, h_kept=None):
@@ -281,7 +325,8 @@ class AttnResult:
     tokens; ``flags``, ``m``, ``l`` [H', NQ]; ``oi``, ``o`` [H', NQ, D];
     ``tok_delta`` [n]; ``head_delta`` [H'].  ``s`` are the scores pass 2
     used (the recomputed ones for flagged rows); ``m_hi`` and ``l_hi`` the
-    high-plane pass-1 state (NIBBLE)."""
+    high-plane pass-1 state (NIBBLE); ``head_updates`` (MANY) the values
+    added to each kept head's score in the order the table sees them."""
 
     si: np.ndarray
     s: np.ndarray
@@ -296,6 +341,7 @@ class AttnResult:
     o: np.ndarray
     tok_delta: np.ndarray
     head_delta: np.ndarray
+    head_updates: object = None
 
 
 def causal_mask(tokens, nq, q_pos0, causal):
@@ -378,12 +424,88 @@ def compute(table, params, qv, v, tokens, heads, r, k=None, k_hi=None, k_lo=None
                       o=o, tok_delta=tok_delta, head_delta=head_delta)
 
 
+def many_blocks(nq, n_kept, q_pos0, causal, qb):
+    """(q0, QB_b, n_b) of every query block of a MANY command: block ``b``
+    holds queries ``q0 = b*QB`` to ``q0 + QB_b - 1``; its keys are the list
+    positions ``[0, n_b)``, ``n_b = T'`` or, with CAUSAL, ``min(T', Q_POS0 +
+    q0 + QB_b)``."""
+    out = []
+    for q0 in range(0, nq, qb):
+        qbb = min(qb, nq - q0)
+        nb = min(n_kept, q_pos0 + q0 + qbb) if causal else n_kept
+        out.append((q0, qbb, nb))
+    return out
+
+
 def compute_many(table, params, qv, v, tokens, heads, cfg, causal=False, q_pos0=0, k=None,
                  k_hi=None, k_lo=None):
     """One MANY ATTN on integer arrays (the arguments of ``compute``; ``cfg``
-    the configuration): key chunks of ``ARRAY_COLS``."""
-    return compute(table, params, qv, v, tokens, heads, chunk_rows(cfg, True), k=k, k_hi=k_hi,
-                   k_lo=k_lo, causal=causal, q_pos0=q_pos0)
+    the configuration), as the page's section "Many queries (prefill)"
+    defines it: query ``q`` has the list position ``Q_POS0 + q``; per block
+    of ``QB`` queries the rows run over the block's positions ``[0, n_b)`` in
+    numeric chunks of ``R`` from position 0 (positions at or after ``n_b`` do
+    not exist for the block: their ``P`` and ``pq`` are 0, ``s`` is -inf);
+    a flagged (query, head) row is recomputed on its own.  The importance
+    orders: ``tok_delta`` adds ``P`` for the pairs (block, kept head) in walk
+    order and the block's queries ascending, over the pairs whose ``n_b`` is
+    above the position; ``head_updates[i]`` lists, in the order the table
+    sees them, the values added to the score of kept head ``i``: for each of
+    its pairs the ``D`` sums over the block's queries (a flagged row adds
+    +0), then one sum over ``d`` per flagged row of the pair, in row order.
+    ``head_delta`` is their sum in that order from +0 (for reports only)."""
+    tokens = np.asarray(tokens, dtype=np.int64)
+    heads = np.asarray(heads, dtype=np.int64)
+    nq, n, hk = qv.shape[0], tokens.size, heads.size
+    dim = v.shape[2]
+    r = chunk_rows(cfg, True)
+    nibble = k is None
+    gathered = {"v": v[tokens]}
+    if nibble:
+        gathered.update(k_hi=k_hi[tokens], k_lo=k_lo[tokens])
+    else:
+        gathered["k"] = k[tokens]
+    shape = (hk, nq, n)
+    out = dict(si=np.zeros(shape, np.int64), s=np.full(shape, NEG_INF, np.uint32),
+               p=np.zeros(shape, np.uint32), pq=np.zeros(shape, np.uint8),
+               flags=np.zeros((hk, nq), bool), m=np.zeros((hk, nq), np.uint32),
+               l=np.zeros((hk, nq), np.uint32), m_hi=np.zeros((hk, nq), np.uint32),
+               l_hi=np.zeros((hk, nq), np.uint32), oi=np.zeros((hk, nq, dim), np.int64),
+               o=np.zeros((hk, nq, dim), np.uint32))
+    tok_delta = np.zeros(n, dtype=np.uint32)
+    head_updates = [[] for _ in range(hk)]
+    for q0, qbb, nb in many_blocks(nq, n, q_pos0, causal, query_block(cfg)):
+        rows = slice(q0, q0 + qbb)
+        keys = {name: arr[:nb] for name, arr in gathered.items() if name != "v"}
+        # Positions are list positions: the block's keys are positions
+        # 0..n_b-1 and the causal rule compares them with Q_POS0 + q.
+        res = compute(table, params, qv[rows], gathered["v"][:nb], np.arange(nb), heads, r,
+                      causal=causal, q_pos0=q_pos0 + q0, **keys)
+        for name in ("si", "s", "p", "pq"):
+            out[name][:, rows, :nb] = getattr(res, name)
+        for name in ("flags", "m", "l", "m_hi", "l_hi", "oi", "o"):
+            out[name][:, rows] = getattr(res, name)
+        mag = (res.o & 0x7FFFFFFF).astype(np.uint32)
+        for i in range(hk):
+            for qq in range(qbb):
+                tok_delta[:nb] = fp.fp32_add(tok_delta[:nb], res.p[i, qq])
+            flagged = res.flags[i]
+            cs = np.zeros(dim, dtype=np.uint32)
+            for qq in range(qbb):
+                # A flagged row's PV output is zero (its pq are 0 in the
+                # pair's P2): it adds +0 here and its own update follows.
+                cs = fp.fp32_add(cs, np.where(flagged[qq], 0, mag[i, qq]).astype(np.uint32))
+            head_updates[i] += [np.uint32(x) for x in cs]
+            for qq in np.flatnonzero(flagged):
+                acc = np.uint32(0)
+                for dd in range(dim):
+                    acc = fp.fp32_add(acc, mag[i, qq, dd])
+                head_updates[i].append(np.uint32(acc))
+    head_delta = np.zeros(hk, dtype=np.uint32)
+    for i in range(hk):
+        for x in head_updates[i]:
+            head_delta[i] = fp.fp32_add(head_delta[i], x)
+    return AttnResult(tok_delta=tok_delta, head_delta=head_delta,
+                      head_updates=[np.array(u, dtype=np.uint32) for u in head_updates], **out)
 
 
 def store_bytes(o, out_fmt, out_signed, out_zp):
@@ -462,12 +584,21 @@ def footprint(model, words):
     for qq in range(f["nq"]):
         model._mark_spad(f["o"] + qq * f["o_stride"], row)
     size = work_bytes(f, model.cfg, f["t"])
-    if f["many"] and f["work"] < model.cfg.spad_bytes:
-        size = model.cfg.spad_bytes - f["work"]
     if size:
         model._mark_spad(f["work"], size)
     if f["imp"]:
         model.imp_undet = True
+
+
+def many_built(cfg, f):
+    """True when the configuration's sequencer runs the MANY command ``f``
+    (``ModelConfig.attn_many``: False, none; "dense", every MANY command
+    but those with NIBBLE or IMP_EN, which the page's release refuses with
+    DESC_ERR; True, every one as the page specifies it)."""
+    mode = getattr(cfg, "attn_many", False)
+    if mode == "dense":
+        return not (f["nibble"] or f["imp"])
+    return bool(mode)
 
 
 def _spad_undet(model, idx):
@@ -512,17 +643,13 @@ def execute(model, words):
     heads = np.array([h for h in range(f["h"])
                       if head_mask is None or h >= MASK_HEADS or head_mask >> h & 1],
                      dtype=np.int64)
-    if f["many"] and not getattr(cfg, "attn_many", False):
-        # MANY is not built in this release: DESC_ERR once the checks that
-        # need the slot and the parameter record have passed.
+    if f["many"] and f["kl_tokens"] and f["q_pos0"] + f["nq"] > tokens.size:
+        # The queries are the kept tokens at list positions Q_POS0 + q.
+        return desc_err
+    if f["many"] and f["nibble"] and f["h"] * tokens.size > 0xFFFF:
         return desc_err
     wsize = work_bytes(f, cfg, tokens.size)
-    if f["many"]:
-        # The regions of MANY are not fixed: the model's prefill (with
-        # ``attn_many``) bounds none and leaves the area from WORK to the
-        # end of the scratchpad not determined.
-        wsize = cfg.spad_bytes - f["work"] if f["work"] < cfg.spad_bytes else 0
-    elif f["work"] + wsize > cfg.spad_bytes:
+    if f["work"] + wsize > cfg.spad_bytes:
         return desc_err
     table = model.ftab
     if any(REGIONS_USED >> g & 1 and table.unknown[g] for g in range(d.FTAB_REGIONS)):
@@ -531,6 +658,10 @@ def execute(model, words):
                   if REGIONS_USED >> g & 1 and not table.loaded[g])
     if missing:
         return (d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False)
+    if f["many"] and not many_built(cfg, f):
+        # A MANY path the configuration's sequencer does not build:
+        # DESC_ERR once every check above has passed.
+        return desc_err
     if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
         # Found by the DMA while it reads the list for a chunk: each chunk
         # is a gather window, which checks its own entries and, from chunk
@@ -549,6 +680,11 @@ def execute(model, words):
     qv = model.spad_np[q_idx].view(np.int8).astype(np.int64).reshape(f["nq"], h, dim)
     reads = []
     mem = model.mem_np
+    fetched = tokens
+    if f["many"]:
+        # Positions at or after n_max (every block's n_b) are not fetched.
+        blocks = many_blocks(f["nq"], tokens.size, f["q_pos0"], f["causal"], query_block(cfg))
+        fetched = tokens[:blocks[-1][2]]
     if f["nibble"]:
         idx_hi, raw_hi = _gather(mem, f["k"], f["k_tstride"], np.arange(f["t"]), row // 2)
         idx_lo, raw_lo = _gather(mem, f["k_lo"], f["k_tstride"], np.arange(f["t"]), row // 2)
@@ -556,12 +692,12 @@ def execute(model, words):
         k_hi = np.where(k_hi >= 8, k_hi - 16, k_hi)
         k_lo = _planes_of(raw_lo.astype(np.int64), h, dim)
         keys = {"k_hi": k_hi, "k_lo": k_lo}
-        reads += [idx_hi[tokens], idx_lo[tokens]]
+        reads += [idx_hi[fetched], idx_lo[fetched]]
     else:
         idx_k = f["k"] + np.arange(f["t"])[:, None] * f["k_tstride"] + np.arange(row)[None, :]
         idx_k = np.minimum(idx_k, cfg.mem_size - 1) if idx_k.size else idx_k
         keys = {"k": mem[idx_k].view(np.int8).astype(np.int64).reshape(f["t"], h, dim)}
-        reads.append(idx_k[tokens])
+        reads.append(idx_k[fetched])
     idx_v = f["v"] + np.arange(f["t"])[:, None] * f["v_tstride"] + np.arange(row)[None, :]
     for base, tstride, width in ((f["k"], f["k_tstride"], row // (2 if f["nibble"] else 1)),
                                  (f["v"], f["v_tstride"], row)):
@@ -572,11 +708,15 @@ def execute(model, words):
         f["k_lo"], f["k_lo"] + (f["t"] - 1) * f["k_tstride"] + row // 2, False) is not None
     v = mem[np.minimum(idx_v, cfg.mem_size - 1)].view(np.int8).astype(np.int64)
     v = v.reshape(f["t"], h, dim)
-    reads.append(idx_v[tokens])
+    reads.append(idx_v[fetched])
     if any(model._mem_indet[np.minimum(x, cfg.mem_size - 1)].any() for x in reads if x.size):
         raise NotModelled("ATTN keys or values the model does not determine")
-    res = compute(table, params, qv, v, tokens, heads, chunk_rows(cfg, f["many"]),
-                  causal=f["causal"], q_pos0=f["q_pos0"], **keys)
+    if f["many"]:
+        res = compute_many(table, params, qv, v, tokens, heads, cfg, causal=f["causal"],
+                           q_pos0=f["q_pos0"], **keys)
+    else:
+        res = compute(table, params, qv, v, tokens, heads, chunk_rows(cfg),
+                      causal=f["causal"], q_pos0=f["q_pos0"], **keys)
     if low_plane_error:
         failed = refetch_error(model, f, tokens, heads, res)
         if failed is not None:
@@ -597,7 +737,13 @@ def execute(model, words):
         imp = model.imp
         if tokens.size:
             imp.tok[tokens] = fp.fp32_add(imp.tok[tokens], res.tok_delta)
-        if heads.size:
+        if res.head_updates is not None:
+            # MANY: D table updates per pair (and one per flagged row), in
+            # the order the table sees them.
+            for i, hh in enumerate(heads):
+                for x in res.head_updates[i]:
+                    imp.head[hh] = fp.fp32_add(imp.head[hh], x)
+        elif heads.size:
             imp.head[heads] = fp.fp32_add(imp.head[heads], res.head_delta)
         imp.l = min(imp.l + 1, 255)
     model.attn_last = res
@@ -621,18 +767,28 @@ def refetch_bursts(model, f, tokens, head):
 def refetch_error(model, f, tokens, heads, res):
     """The failed low-plane refetch, or None when every refetch of a
     flagged head answers OKAY.  The flagged heads are refetched in
-    ascending order; the first burst that answers an error fails the
+    ascending order (MANY: the pairs with a flagged row in walk order, each
+    over its block's positions ``[0, n_b)``, section "Many queries
+    (prefill)"); the first burst that answers an error fails the
     command: the DMA's fault event (its source, the burst's AxADDR), then
     ``NH_FLT_REFETCH`` with ``flt_info = K_LO + h*D/2``, the command's
     status the DMA's.  Nothing more is written: the
     output rows, the work area and (IMP_EN) the tables are not determined,
     since the unflagged heads' pass 2 may have run meanwhile."""
-    flagged = [int(heads[i]) for i in range(heads.size) if res.flags[i].any()]
+    if f["many"]:
+        # Per pair (block, kept head) in walk order with a flagged row: one
+        # low-plane fetch of the head over the block's positions [0, n_b).
+        blocks = many_blocks(f["nq"], tokens.size, f["q_pos0"], f["causal"],
+                             query_block(model.cfg))
+        flagged = [(int(heads[i]), tokens[:nb]) for q0, qbb, nb in blocks
+                   for i in range(heads.size) if res.flags[i, q0:q0 + qbb].any()]
+    else:
+        flagged = [(int(heads[i]), tokens) for i in range(heads.size) if res.flags[i].any()]
     beat = model.cfg.beat_bytes
     statuses = {"slverr": (d.ST_AXI_SLVERR, d.FLT_DMA_RD), "decerr": (d.ST_AXI_DECERR, d.FLT_DMA_RD),
                 "timeout": (d.ST_AXI_TIMEOUT, d.FLT_DMA_TIMEOUT)}
-    for head in flagged:
-        for burst in refetch_bursts(model, f, tokens, head):
+    for head, keys in flagged:
+        for burst in refetch_bursts(model, f, keys, head):
             kind = model._error_of(*burst.span(beat), False)
             if kind is None:
                 continue

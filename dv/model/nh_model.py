@@ -98,10 +98,11 @@ class ModelConfig:
     # ATTN_PRESENT 1 in both configurations); False (a configuration
     # without the attention sequencer): it completes with NO_ENGINE
     attn_engine: bool = True
-    # MANY (prefill) runs as the model's reading of the page's outline;
-    # False (the page's release scope): a MANY ATTN that passes the checks
-    # completes with DESC_ERR
-    attn_many: bool = False
+    # MANY (prefill) as the attention sequencer page specifies it: False (no
+    # MANY path built: a MANY ATTN that passes the checks completes with
+    # DESC_ERR), "dense" (MANY built without NIBBLE and IMP_EN, which
+    # complete with DESC_ERR) or True (every MANY command)
+    attn_many: object = False
     # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
     # (False: every VECTOR command completes with NO_ENGINE)
     vector_table: bool = True

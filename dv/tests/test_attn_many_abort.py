@@ -46,8 +46,9 @@ class TestAttnManyAbort(_ManyAbortBase):
         cfg = self.cfg
         tokens = sorted(int(i) for i in self.rng.choice(TOKENS, TOKENS - 8, replace=False))
         nq = 2 * cfg.array_rows + 1
+        # Queries at list positions 16..24 of the 28 kept tokens.
         c = self.random_many_case(cfg.max_heads, 16, TOKENS, nq, tokens=tokens, nibble=True,
-                                  imp=True, causal=True, q_pos0=TOKENS - nq - 3)
+                                  imp=True, causal=True, q_pos0=len(tokens) - nq - 3)
         c.l_thr = self.threshold(c, "all")
         return self.place_many(c)
 

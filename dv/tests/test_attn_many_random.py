@@ -1,8 +1,9 @@
 """MANY (prefill) ATTN on random shapes against the model.
 
 Each job runs one MANY ATTN command: random H, D and T, a random query count
-(partial query blocks of ARRAY_ROWS included), a random Q_POS0, the causal
-mask on or off, no keep list, a random keep list or one token, head masks
+(partial query blocks of ARRAY_ROWS included), a random Q_POS0 (with a keep
+list a list position with Q_POS0 + NQ at most COUNT), the causal mask on or
+off, no keep list, a random keep list, every token or one token, head masks
 with pruned heads, INT8 keys or NIBBLE planes with a threshold that flags
 no row, about half of the (query, head) rows or every row, IMP_EN (an
 IMP_CLEAR before, the table image copied out after), INT8 and BF16 outputs,
@@ -52,7 +53,8 @@ class TestAttnManyRandom(NhAttnManyTest):
         return [int(rng.integers(0, t))]
 
     def draw(self, n):
-        """The n-th job's case (ValueError: it does not fit; drawn again)."""
+        """The n-th job's case and its threshold kind (None without NIBBLE);
+        ValueError: it does not fit, drawn again."""
         rng, cfg = self.rng, self.cfg
         macro = cfg.name == "macrocell"
         h = int(rng.integers(1, (4 if macro else cfg.max_heads) + 1))
@@ -64,19 +66,30 @@ class TestAttnManyRandom(NhAttnManyTest):
         nq = int(rng.choice([1, int(rng.integers(2, rows + 1)), rows,
                              int(rng.integers(rows + 1, 3 * rows))]))
         nq = min(nq, 40 if macro else 10)
-        causal = bool(n % 2)
-        q_pos0 = int(rng.integers(0, t)) if causal and n % 4 == 1 else int(rng.integers(0, 2 * t))
+        causal = bool(rng.random() < 0.5)
         tokens = self.tokens_of(n % 4, t)
+        count = t if tokens is None else len(tokens)
+        # With a keep list the queries are list positions Q_POS0 + q, at
+        # most COUNT (a descriptor error otherwise); without one Q_POS0 is a
+        # token position, now and then past T (every key visible).
+        if tokens is not None:
+            nq = min(nq, count)
+            q_pos0 = int(rng.integers(0, count - nq + 1))
+        else:
+            q_pos0 = int(rng.integers(0, t + (t if n % 5 == 4 else 0)))
         head_mask = int(rng.integers(0, 1 << h)) | 1 if n % 3 == 1 else None
-        nibble = n % 3 != 2
+        nibble = bool(rng.random() < 0.4)
         c = self.random_many_case(
-            h, dim, t, nq, tokens=tokens, head_mask=head_mask, nibble=nibble, imp=n % 2 == 0,
+            h, dim, t, nq, tokens=tokens, head_mask=head_mask, nibble=nibble,
+            imp=bool(rng.random() < 0.4),
             causal=causal, q_pos0=q_pos0, out_fmt="bf16" if n % 4 == 3 else "int8",
             q_zp=int(rng.integers(-4, 5)), k_zp=0 if nibble else int(rng.integers(-4, 5)),
             v_zp=int(rng.integers(-4, 5)), out_zp=int(rng.integers(-9, 9)))
+        kind = None
         if nibble:
-            c.l_thr = self.threshold(c, THRESHOLDS[n % 3])
-        return self.place_many(c)
+            kind = THRESHOLDS[len(self.kinds) % 3]
+            c.l_thr = self.threshold(c, kind)
+        return self.place_many(c), kind
 
     async def body(self):
         rng, cfg = self.rng, self.cfg
@@ -85,13 +98,15 @@ class TestAttnManyRandom(NhAttnManyTest):
         budget = CYCLE_BUDGET[cfg.name]
         spent = 0
         flagged = set()
-        n = 0
-        while spent < budget and n < MAX_JOBS:
+        self.kinds = []
+        n = redraws = 0
+        while spent < budget and n < MAX_JOBS and redraws < 4 * MAX_JOBS:
             job = 0x20 + n
             try:
-                c = self.draw(n)
+                c, kind = self.draw(n)
             except ValueError as err:
                 self.logger.info(f"job {job:#x}: drawn again ({err})")
+                redraws += 1
                 continue
             k_chan = int(rng.integers(0, 4))
             v_chan = (k_chan + int(rng.integers(1, 4))) % 4
@@ -101,11 +116,15 @@ class TestAttnManyRandom(NhAttnManyTest):
             what = f"job {job:#x}: {self.describe(c)}, K on {k_chan}, V on {v_chan}"
             self.logger.info(what)
             t0 = self.cycle
+            self.model.attn_last = None
             await self.run_attn_job(job, body, what)
             spent += self.cycle - t0
             res = self.attn_result()
+            if kind is not None:
+                self.kinds.append(kind)
             if res is not None and c.nibble:
-                # Rows without an unmasked kept key are never flagged.
+                # A row without an unmasked kept key is never flagged (no
+                # MANY row is such a row: position 0 is never masked).
                 live = res.m_hi != am.NEG_INF
                 got = int(res.flags[live].sum())
                 flagged.add("none" if got == 0 else "all" if got == int(live.sum()) else "some")
@@ -113,8 +132,9 @@ class TestAttnManyRandom(NhAttnManyTest):
                 break
             n += 1
         self.logger.info(f"{n} MANY jobs in {spent} cycles; flagged row sets seen: {flagged}")
-        if n >= 9:
-            self.sb.expect(flagged == set(THRESHOLDS), f"flagged row sets {flagged}: none, some "
-                           "and all expected")
+        # Each threshold kind drawn gave its flagged set (some: neither none
+        # nor all rows of the command).
+        self.sb.expect(flagged == set(self.kinds), f"flagged row sets {flagged}, thresholds "
+                       f"drawn {sorted(set(self.kinds))}")
         self.sb.expect(n >= 4, f"only {n} MANY jobs ran within the cycle budget")
         self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")

@@ -7,7 +7,9 @@ cycles are the ATTN command's issue to its completion on the engine ports):
 * causal off: MAC utilization = (MACs of QK^T and PV, 2 * 64 * 256 * 4 * 64)
   / (512 * cycles) at least 50%;
 * causal on, the same operands, Q_POS0 = 64: at most 60% of the causal-off
-  run's cycles.
+  run's cycles;
+* causal on, Q_POS0 = 0 (the command the attention sequencer page names for
+  its target): at most 60% of the causal-off run's cycles.
 
 Q_POS0 = 64 makes the causal run the second 64-query command of a
 256-token prompt whose K and V are all projected (queries at positions 64
@@ -73,18 +75,22 @@ class TestAttnPrefillTarget(NhAttnManyTest):
         await self.log_desc()
         dense = self.place_many(self.random_many_case(HEADS, DIM, TOKENS, QUERIES))
         causal = dataclasses.replace(dense, causal=True, q_pos0=Q_POS0_CAUSAL)
+        first = dataclasses.replace(dense, causal=True, q_pos0=0)
         macs = self.macs(dense)
         c0 = await self.run_once(0x11, dense, "the causal-off run")
-        c1 = await self.run_once(0x12, causal, "the causal run")
-        if c0 is None or c1 is None:
+        c1 = await self.run_once(0x12, causal, f"the causal run at Q_POS0 {Q_POS0_CAUSAL}")
+        c2 = await self.run_once(0x13, first, "the causal run at Q_POS0 0")
+        if c0 is None or c1 is None or c2 is None:
             print("PREFILL TARGET: not measured (a run failed)")
             return
         util = macs / (MACS_PER_CYCLE * c0)
-        ratio = c1 / c0
+        ratio, ratio0 = c1 / c0, c2 / c0
         print(f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
               f"latency 100: causal off {c0} cycles, {macs} MACs, MAC utilization {util:.3f} "
               f"(limit {UTIL_LIMIT}); causal on, Q_POS0 {Q_POS0_CAUSAL}: {c1} cycles "
-              f"({ratio:.3f} of causal off, limit {CAUSAL_LIMIT})")
+              f"({ratio:.3f} of causal off, limit {CAUSAL_LIMIT}); causal on, Q_POS0 0: {c2} "
+              f"cycles ({ratio0:.3f})")
         self.sb.expect(util >= UTIL_LIMIT, f"MAC utilization {util:.3f}, below {UTIL_LIMIT}")
-        self.sb.expect(ratio <= CAUSAL_LIMIT, f"causal run {ratio:.3f} of the causal-off cycles, "
-                       f"above {CAUSAL_LIMIT}")
+        for q0, r in ((Q_POS0_CAUSAL, ratio), (0, ratio0)):
+            self.sb.expect(r <= CAUSAL_LIMIT, f"causal run at Q_POS0 {q0}: {r:.3f} of the "
+                           f"causal-off cycles, above {CAUSAL_LIMIT}")
