@@ -601,11 +601,41 @@ size (the single-query target's work area is 300,160 bytes dense and
 checked after the slot header and the parameter record are read, then the
 function-table regions, then (as the DMA reads the list for a chunk) the
 list's order and range, so a missing table region is reported before a bad
-list. MANY is not built in this release: a MANY ATTN that passes the checks
-before the work-area bound completes with DESC_ERR; with
-``ModelConfig.attn_many`` the model runs its reading of the prefill outline
-(no work-area bound, the scratchpad from WORK up not determined), which the
-self-tests of the numerics use. The composed sub-commands of the page's
+list.
+
+MANY (prefill) follows the page's section "Many queries (prefill)"
+(``compute_many``): query ``q`` is the list position ``Q_POS0 + q`` (with
+KL_TOKENS the kept token ``i_(Q_POS0+q)``, row ``q`` of Q); blocks of
+``QB = ARRAY_ROWS`` queries, block ``b`` over the positions ``[0, n_b)``
+with ``n_b = T'`` or, with CAUSAL, ``min(T', Q_POS0 + q0 + QB_b)``; each
+(query, head) row runs pass 1 and pass 2 over its block's positions in
+numeric chunks of ``R = ARRAY_ROWS`` from position 0 (a position after the
+query's own is masked; positions at or after ``n_b`` do not exist for the
+row: ``P = 0``, ``s = -inf``); a NIBBLE row is flagged on its own ``l`` and
+recomputed alone. Token importance: ``delta(t)`` adds ``P`` from ``+0`` for
+the pairs (block, kept head) in walk order and the block's queries
+ascending, over the pairs whose ``n_b`` is above ``t``, then one table
+update per kept position; head importance: per pair ``D`` table updates
+(``d`` ascending, each the sum over the block's queries ascending, a flagged
+row adding ``+0``), then one update per flagged row of the pair (its sum
+over ``d``), right after its pair's (the model's reading: the page leaves
+open whether a flagged row's update can follow a later pair of the same
+head). The work area is the page's MANY table (K and V regions
+``NC*RC*KS`` and ``NC*RC*E``, score slots ``2*4*QB*TP``, state slots
+``2*8*QB``, P slots ``2*QB*TP``, records ``16*QB + 16*D`` plus ``16*H`` with
+NIBBLE, the delta buffer ``4*TP`` with IMP_EN, the low-plane buffer
+``NC*RC*D/2`` and the low-score buffer ``4*TP`` with NIBBLE), bounded like
+decode's; only the positions below every block's ``n_b`` are read; a
+refetch error is searched in the pairs with a flagged row in walk order,
+each over its block's positions. MANY's descriptor errors: ``Q_POS0 + NQ``
+above COUNT with KL_TOKENS, ``H * T'`` above 65535 with NIBBLE, the MANY
+work area outside the scratchpad. ``ModelConfig.attn_many`` says which MANY
+commands the configuration's sequencer runs: False (none: DESC_ERR once the
+checks have passed, the default of this release), ``"dense"`` (all but
+those with NIBBLE or IMP_EN, which the page's release refuses with
+DESC_ERR after the function-table check) or True (every MANY command, as
+the page specifies it: the MANY top-level tests and
+``dv/model/test_attn_many_model.py`` use it). The composed sub-commands of the page's
 NIBBLE sequence give the ATTN of "Numerics": the high-plane QK^T (an INT32
 MATMUL with A_PLANE 1, whose operands are 16 times the signed nibbles)
 stores ``16*hi``, the score of an unflagged row, in the score buffer, and
@@ -759,6 +789,25 @@ each configuration (macrocell single query) and the causal mask from
 against the float32 table updates and ``L``, IMP_EN without IMP_CLEAR,
 NO_ENGINE with the engine off, FTAB without the table, 28 descriptor errors
 and a legal command, and the reservation of the K channel.
+
+``dv/model/test_attn_many_model.py`` checks the MANY path: ``P``, ``pq``
+and ``o`` of every (query, head) row against a float64 attention within the
+page's bound, each row with the chunks of its block's ``n_b`` positions
+(smallcell and macrocell shapes, several blocks, partial blocks, CAUSAL
+with and without Q_POS0, keep lists, head masks); each block equal to a
+one-block computation on its own keys, positions at or after ``n_b`` with
+``P = 0``; with a keep list, queries at list positions and the causal rule
+by list position, equal to a dense command on the kept rows and excluding
+exactly the keys whose token index is after the query's; the token delta
+and the head table against scalar float32 loops in the page's pair order
+(bit for bit, with and without flagged rows) and against float64 within
+the stated bounds; flags per row on the row's own high-plane ``l``, flagged
+rows equal to the INT8-key result and unflagged rows to the ``16*k_hi``
+result; the MANY work-area regions; through the command execution, output
+rows (pruned head untouched), token and head tables and the work area not
+determined; the MANY descriptor errors; the built sets of ``attn_many``;
+and a refetch SLVERR found in pair order, an error on a position no block
+fetches never seen.
 
 ``dv/model/test_ext_model.py`` checks the window and mode-word encoders
 against the bit positions of the formats; gathers and scatters with random

@@ -1125,6 +1125,60 @@ completes with NO_ENGINE), with the model's side of every job run.
        and cycles at most 0.60 of dense; the dense read-bus occupancy
        printed ("ATTN TARGET").
      - target of the requirements; model
+   * - test_attn_many_random (0x3A4E)
+     - s, m
+     - MANY ATTN drawn until a cycle budget is spent (60,000 smallcell,
+       30,000 macrocell cycles, at most 24 jobs): random H, D, T, query
+       counts of one row, a partial block, whole blocks and more, Q_POS0
+       (a list position with a keep list, Q_POS0 + NQ at most COUNT),
+       CAUSAL on and off, no list, random lists, every token, one token,
+       head masks, NIBBLE thresholds that flag no (query, head) row, about
+       half of them and every row, IMP_EN with the table image, INT8 and
+       BF16 outputs, random zero points and channels, stressed memory; every
+       threshold kind drawn gives its flagged set in the model.
+     - model (bit for bit)
+   * - test_attn_many_abort (0xAB3A)
+     - s
+     - A MANY NIBBLE IMP_EN CAUSAL command over a keep list (two blocks and a
+       partial one, every row flagged): CTRL.abort and deadline expiry in
+       QK^T and pass 1, the refetch, pass 2 and PV, and the tail: ring
+       halted, fault record, no write of the job after abort_req, STATUS
+       idle, restart and a correct MANY job.
+     - model
+   * - test_attn_many_refetch_slverr (0x5E3A)
+     - s
+     - SLVERR on one low-plane row of a MANY command whose rows are all
+       flagged: DMA_RD and REFETCH in FLT_STATUS and in the model's events
+       in that order, first-error capture with the job, no record, no write
+       after the failing burst, STATUS idle; restart and the same command
+       again correct.
+     - model; the AxADDR from the error region
+   * - test_attn_prefill_target (0x9F11)
+     - m
+     - MANY, 64 queries over 256 tokens, 4 heads, D 64, INT8 keys, 100-cycle
+       latency: MAC utilization (MACs of QK^T and PV over 512 times the
+       command's cycles) at least 0.50 with CAUSAL clear; with CAUSAL at
+       Q_POS0 64 (a middle command of a 256-token prompt) and at Q_POS0 0
+       (the attention sequencer page's command) at most 0.60 of the
+       causal-off cycles; figures printed ("PREFILL TARGET").
+     - target of the attention sequencer page; model
+   * - test_attn_cascade_job (0xCA5C)
+     - s, m
+     - One encoder job of three layers (Q, K, V projections, MANY ATTN with
+       IMP_EN, output projection, two feed-forward matmuls with GELU), a
+       head and a token SELECT after the warm-up layer and after the second
+       layer; pruned layers on the kept rows only (keep-list M, HM_N and
+       HM_K) and ATTN with KL_TOKENS and KL_HEADS: every layer's Q, O and
+       output, K and V tensors, slots and table image; no AXI read of a
+       pruned token's row or a pruned head's block after its SELECT.
+     - model; the AXI read record
+   * - test_attn_cascade_decode (0xCA5D)
+     - s
+     - The same layers as decode steps over a K/V cache (single-query ATTN,
+       M = 1 projections with HM_N and HM_K after the SELECTs), four layers,
+       warm-up two: outputs, cache rows, slots, table image; no read of a
+       pruned token's cache row or a pruned head's block after its SELECT.
+     - model; the AXI read record
 
 Unit test benches and pytest suites
 -----------------------------------
@@ -1160,7 +1214,14 @@ the sub-commands of the page's single-query sequence, run by the model's own
 DMA, MATMUL and VEC semantics, give exactly the ATTN's output rows and
 importance tables (dense, keep list with head mask, BF16 with IMP_EN);
 ``dv/model/test_attn_compose_nibble_model.py`` the same for NIBBLE (flags
-none, some and all heads, with the low-plane rerun); ``dv/checks/test_sw_header.py`` checks
+none, some and all heads, with the low-plane rerun);
+``dv/model/test_attn_many_model.py`` the MANY path: every (query, head) row
+against float64 within the page's bound over its block's positions, the
+blocks and their ``n_b``, list-position queries and the causal rule with a
+keep list, the token and head importance orders of the pairs against scalar
+float32 loops, the per-row NIBBLE recompute, the MANY work area, the MANY
+descriptor errors, the release's built set and a refetch error in pair
+order; ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.
@@ -1210,9 +1271,16 @@ reaches):
   ``c_tie_budget_used``, ``c_tie_select_split``, ``c_tie_word_split``.
 * ``nh_attn_chk``: ``c_cpl``, ``c_offer_wait``, ``c_sub_taken``;
   ``nh_attn_route_chk``: ``c_owned`` (needs the sequencer enabled at the
-  top level).
+  top level); ``nh_attn_many_cov`` (from the sequencer's ports: a QK^T
+  sub-command of MANY is the plain MATMUL with C_TRANS, an LA the grouped
+  MATMUL of the low plane): ``c_many_skip_chunk`` (a QK^T of a CAUSAL
+  command without a keep list whose ``n_b`` leaves at least one numeric
+  chunk of keys out), ``c_many_partial_block`` (a QK^T of fewer than
+  ARRAY_ROWS queries), ``c_many_refetch_overlap`` (a QK^T or MANY PV taken
+  by the ARRAY engine while the LA of a flagged row is outstanding on it);
+  reached by test_attn_many_random once the MANY path is built.
 
-74 cover points in all. Which were hit in the last coverage run, and why
+77 cover points in all. Which were hit in the last coverage run, and why
 the others were not, is on the code coverage page (:doc:`coverage`,
 "Results").
 

@@ -63,6 +63,16 @@ class NhAttnAbortTest(NhAttnTest):
                 "refetch": (c.klo_mem, c.klo_mem + c.t * c.k_ts),
                 "pass 2": (c.v_mem, c.v_mem + c.t * c.h * c.dim)}
 
+    def phase_marks(self, c, first_rd, start):
+        """Cycles of the phases' first events in a run that started at
+        cycle ``start`` (reads from ``first_rd`` of the read log on): the
+        first read burst of each memory range."""
+        return {p: self.first_ar(first_rd, *r) for p, r in self.ranges(c).items()}
+
+    async def wait_phase(self, c, phase, first_rd, start):
+        """Until the phase's first event of the run started at ``start``."""
+        await self.wait_ar(first_rd, *self.ranges(c)[phase])
+
     async def reference(self, job):
         """Cycles of each phase from the job's start (JOB_BEGIN issue),
         measured on an un-aborted run; None when it fails."""
@@ -71,6 +81,7 @@ class NhAttnAbortTest(NhAttnTest):
         descs, rec = self.builder.job(job, body)
         first_rd = len(self.mem.rd_log)
         self.engines.clear()
+        t0 = self.cycle
         await self.submit(0, descs)
         ok = await self.wait_done(job, rec, "the reference run")
         if not ok:
@@ -79,7 +90,7 @@ class NhAttnAbortTest(NhAttnTest):
         rec_aw = self.record_write_cycle(rec)
         start = rec_aw - count
         spans = self.engines.spans(D.ENG_ATTN)
-        marks = {p: self.first_ar(first_rd, *r) for p, r in self.ranges(c).items()}
+        marks = self.phase_marks(c, first_rd, t0)
         if spans:
             issue, done = spans[-1][0], spans[-1][1]
             marks["tail"] = issue + (done - issue) * 9 // 10
@@ -110,13 +121,14 @@ class NhAttnAbortTest(NhAttnTest):
         self.abort_rise = None
         watcher = cocotb.start_soon(self.watch_abort())
         first_rd = len(self.mem.rd_log)
+        t0 = self.cycle
         await self.submit(0, descs)
         kind = "deadline" if deadline else "software abort"
         if not deadline:
             if phase == "tail":
                 await self.cycles(offsets[phase])
             else:
-                await self.wait_ar(first_rd, *self.ranges(c)[phase])
+                await self.wait_phase(c, phase, first_rd, t0)
             await self.regs.wr(D.REG_CTRL, 0x3)
         _, state = await self.wait_ring(0)
         await self.wait_status_idle()

@@ -4,12 +4,14 @@ phase, against the model.
 The command: NIBBLE keys with a threshold that flags every (query, head)
 row, the causal mask on, two query blocks and a partial one, a keep list,
 IMP_EN, so that it has every phase. A reference run gives the cycles, from
-the job's start, of the first high-plane K read (QK^T and pass 1), the
-first low-plane read (refetch), the first V read (pass 2 and PV) and nine
-tenths of the command (the tail: the last PV and the importance stream).
-For each phase one job is aborted by software (CTRL.abort when the phase's
-first read burst is seen, or at the tail's point) and one by its deadline
-(the JOB_BEGIN deadline set to the same point of the reference run). After
+the job's start, of the first high-plane K read (the fetch), the first QK^T
+sub-command taken by the ARRAY engine (QK^T and pass 1), the first
+low-plane read (the refetch), the first PV sub-command (pass 2 and PV), the
+first ATT_IMP on the VECTOR engine (the importance pass) and nine tenths of
+the command (the tail: the last pairs and the token stream). For each
+phase one job is aborted by software (CTRL.abort when the phase's first
+event is seen, or at the tail's point) and one by its deadline (the
+JOB_BEGIN deadline set to the same point of the reference run). After
 each abort: ring 0 halted, the model's fault record (SW_ABORT or DEADLINE
 with the job's id), no write of the job (its output copies and record)
 after the abort request, STATUS idle (the sequencer and its owned engines
@@ -21,6 +23,7 @@ import pyuvm
 
 from env.nh_attn_abort_test import NhAttnAbortTest
 from env.nh_attn_many_test import NhAttnManyTest
+from env.nh_attn_subcmd_monitor import NhAttnSubcmdMonitor
 from env.nh_mem_config import NhMemConfig
 
 CONFIGS = ("smallcell",)
@@ -38,6 +41,36 @@ class TestAttnManyAbort(_ManyAbortBase):
 
     SEED = SEED_ATTN_MANY_ABORT
     CYCLE_LIMIT = 1_500_000
+    # The fetch starts at the first K read; QK^T and pass 1, PV, and the
+    # importance pass at their first sub-command on the ARRAY or VECTOR
+    # engine (K and V stream together at the start, so V's first read marks
+    # no later phase); the refetch at the first low-plane read.
+    PHASES = ("fetch", "QK^T", "refetch", "PV", "importance", "tail")
+    SUBCMDS = {"QK^T": "qk", "PV": "pv", "importance": "imp"}
+
+    async def bring_up(self, enable=True):
+        if getattr(self, "subcmds", None) is None:
+            self.subcmds = NhAttnSubcmdMonitor(self.dut, self.env.clocks).start()
+        await super().bring_up(enable)
+
+    def ranges(self, c):
+        return {"fetch": (c.k_mem, c.k_mem + c.t * c.k_ts),
+                "refetch": (c.klo_mem, c.klo_mem + c.t * c.k_ts)}
+
+    def phase_marks(self, c, first_rd, start):
+        marks = super().phase_marks(c, first_rd, start)
+        for phase, kind in self.SUBCMDS.items():
+            marks[phase] = self.subcmds.first(kind, after=start)
+        return marks
+
+    async def wait_phase(self, c, phase, first_rd, start):
+        if phase not in self.SUBCMDS:
+            await super().wait_phase(c, phase, first_rd, start)
+            return
+        t0 = self.cycle
+        while self.subcmds.first(self.SUBCMDS[phase], after=start) is None \
+                and self.cycle - t0 < 200_000:
+            await self.cycles(2)
 
     def mem_config(self):
         return NhMemConfig(rd_lat=(10, 30), wr_lat=(5, 20), r_stall=0.05, w_stall=0.05)
