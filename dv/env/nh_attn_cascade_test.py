@@ -68,22 +68,34 @@ class NhAttnCascadeTest(NhAttnManyTest):
         return model
 
     # ------------------------------------------------------------ data
+    # Typical magnitude (standard deviation) of each matmul's INT8 input:
+    # the layer input (uniform in layer 0, requantized later), O (a
+    # probability-weighted mean of V), the output projection and GELU's
+    # output (about half of it zero).
+    INPUT_STD = {"q": 40, "k": 40, "v": 40, "o": 12, "w1": 40, "w2": 25}
+    OUTPUT_STD = 40
+
     def make_weights(self):
-        """Per layer: weights [N][K] and parameter records (requantization
-        to about 7 significant bits of the accumulator) of the Q, K, V and
-        output projections and the two feed-forward matmuls."""
+        """Per layer: weights [N][K] and parameter records of the Q, K, V
+        and output projections and the two feed-forward matmuls. The
+        requantization (multiplier 0.5, a shift per matmul) brings the
+        accumulator, of standard deviation about sqrt(K) * input * 74 with
+        uniform weights, to about ``OUTPUT_STD``, so that no layer's
+        tensors collapse to zero or saturate."""
         rng, s = self.rng, self.shape
         dims = {"q": (s.e, s.dm), "k": (s.e, s.dm), "v": (s.e, s.dm), "o": (s.dm, s.e),
                 "w1": (s.f, s.dm), "w2": (s.dm, s.f)}
         self.weights = []
-        for _ in range(s.layers):
-            layer = {}
+        for layer in range(s.layers):
+            entry = {}
             for name, (n, k) in dims.items():
-                shift = 6 + int(np.log2(k)) // 2 + 2
+                std_in = 74 if layer == 0 and name in ("q", "k", "v") else self.INPUT_STD[name]
+                acc = np.sqrt(k) * std_in * 74
+                shift = int(np.clip(np.round(np.log2(acc / (2 * self.OUTPUT_STD))), 0, 31))
                 w = rng.integers(-128, 128, (n, k)).astype(np.int8)
                 p = D.param_records(rng.integers(-500, 500, n), 1 << 30, shift, 0)
-                layer[name] = (w, p, n, k)
-            self.weights.append(layer)
+                entry[name] = (w, p, n, k)
+            self.weights.append(entry)
 
     def layout(self, rows=None):
         """Scratchpad buffers from 0 up for ``rows`` token rows (default T):

@@ -80,17 +80,21 @@ class TestAttnPrefillTarget(NhAttnManyTest):
         c0 = await self.run_once(0x11, dense, "the causal-off run")
         c1 = await self.run_once(0x12, causal, f"the causal run at Q_POS0 {Q_POS0_CAUSAL}")
         c2 = await self.run_once(0x13, first, "the causal run at Q_POS0 0")
-        if c0 is None or c1 is None or c2 is None:
-            print("PREFILL TARGET: not measured (a run failed)")
+        if c0 is None:
+            print("PREFILL TARGET: not measured (the causal-off run failed)")
             return
         util = macs / (MACS_PER_CYCLE * c0)
-        ratio, ratio0 = c1 / c0, c2 / c0
-        print(f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
-              f"latency 100: causal off {c0} cycles, {macs} MACs, MAC utilization {util:.3f} "
-              f"(limit {UTIL_LIMIT}); causal on, Q_POS0 {Q_POS0_CAUSAL}: {c1} cycles "
-              f"({ratio:.3f} of causal off, limit {CAUSAL_LIMIT}); causal on, Q_POS0 0: {c2} "
-              f"cycles ({ratio0:.3f})")
+        line = (f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
+                f"latency 100: causal off {c0} cycles, {macs} MACs, MAC utilization {util:.3f} "
+                f"(limit {UTIL_LIMIT})")
         self.sb.expect(util >= UTIL_LIMIT, f"MAC utilization {util:.3f}, below {UTIL_LIMIT}")
-        for q0, r in ((Q_POS0_CAUSAL, ratio), (0, ratio0)):
-            self.sb.expect(r <= CAUSAL_LIMIT, f"causal run at Q_POS0 {q0}: {r:.3f} of the "
-                           f"causal-off cycles, above {CAUSAL_LIMIT}")
+        for q0, cyc in ((Q_POS0_CAUSAL, c1), (0, c2)):
+            if cyc is None:
+                line += f"; causal on, Q_POS0 {q0}: not measured (the run failed)"
+                continue
+            ratio = cyc / c0
+            line += (f"; causal on, Q_POS0 {q0}: {cyc} cycles ({ratio:.3f} of causal off, "
+                     f"limit {CAUSAL_LIMIT})")
+            self.sb.expect(ratio <= CAUSAL_LIMIT, f"causal run at Q_POS0 {q0}: {ratio:.3f} of "
+                           f"the causal-off cycles, above {CAUSAL_LIMIT}")
+        print(line)

@@ -4,8 +4,10 @@ with K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT;
 each reserved bit group; KL_TOKENS or KL_HEADS without KL_EN; WORK, PARAM,
 Q, O or O_STRIDE misaligned; the work area, Q, O or PARAM outside the
 scratchpad (the work area also where it would fit without the eight bytes
-after each K buffer row); IMP_EN before the tables were cleared; a slot COUNT above T;
-MANY, not built) completes with DESC_ERR and one DESC event (opcode and
+after each K buffer row); IMP_EN before the tables were cleared; a slot
+COUNT above T; MANY with KL_TOKENS and Q_POS0 + NQ above COUNT; the MANY
+work area outside the scratchpad; MANY with NIBBLE or IMP_EN, not built in
+this release) completes with DESC_ERR and one DESC event (opcode and
 queue slot) in the cycle of the completion, with no sub-command and no
 scratchpad write; a missing EXP2 or RECIP region completes with FTAB and
 its event; a poisoned slot header or parameter word with POISON and the
@@ -85,7 +87,15 @@ class TestAttnSeqDescErrors(AttnBaseTest):
             ("IMP_EN before IMP_CLEAR", self.attn_desc(imp=True, **base), dict(imp_cleared=0)),
             ("COUNT above T", self.attn_desc(slot=0, kl_tokens=True, **base),
              dict(slot_count=base["t"] + 1)),
-            ("MANY (not built)", self.attn_desc(many=True, nq=2, **base), {}),
+            ("MANY, Q_POS0 + NQ above COUNT",
+             self.attn_desc(many=True, nq=3, q_pos0=3, slot=0, kl_tokens=True, **base),
+             dict(slot_count=5)),
+            ("MANY work area outside", _set(self.attn_desc(many=True, nq=2, **base),
+                                            D.ATTN_WORK_WORD, (31, 0), top - 64), {}),
+            ("MANY with NIBBLE (not built)", self.attn_desc(many=True, nq=2, nibble=True, **base),
+             {}),
+            ("MANY with IMP_EN (not built)", self.attn_desc(many=True, nq=2, imp=True, **base),
+             {}),
         ]
         job = 0x21
         for name, desc, kw in cases:
