@@ -1318,7 +1318,14 @@ BF16 and the standalone vector operations are tested where the sections
 above say so. Attention, progressive precision and low-plane refetch errors
 have the tests of "Attention sub-commands and attention", which fail on this
 release's RTL (no attention sequencer): they are written and run, not
-verified. The importance-table,
+verified. The MANY (prefill) tests (test_attn_many_random,
+test_attn_many_abort, test_attn_many_refetch_slverr,
+test_attn_prefill_target, test_attn_cascade_job) test the whole of the
+attention sequencer page's MANY; the sequencer builds MANY without NIBBLE
+and IMP_EN, and CAUSAL needs the vector unit's MANY fields, so those parts
+fail with DESC_ERR and are listed in ``dv/known_failures.txt``: the dense
+MANY path is verified by the random test's dense jobs, the MANY NIBBLE,
+IMP_EN and CAUSAL paths are written and run, not verified. The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
 verified only where those tests pass (see ``dv/known_failures.txt``). The checksum unit is built and
