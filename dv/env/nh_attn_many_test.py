@@ -8,11 +8,11 @@ import dataclasses
 
 import numpy as np
 
-from env.nh_attn_test import OUT_SIZE, AttnCase, NhAttnTest, f32_bits
+from env.nh_attn_test import AttnCase, NhAttnTest, f32_bits
+from env.nh_vec_test import image_words
 from model import nh_attn_model as am
 from model import nh_desc as D
 from model import nh_vec
-from env.nh_vec_test import image_words
 
 
 @dataclasses.dataclass
@@ -176,6 +176,3 @@ class NhAttnManyTest(NhAttnTest):
         return (f"H={c.h} D={c.dim} T={c.t} NQ={c.nq} Q_POS0={c.q_pos0} causal={int(c.causal)} "
                 f"kept {c.kept_tokens} tokens, {c.kept_heads} heads, NIBBLE={int(c.nibble)} "
                 f"IMP_EN={int(c.imp)} {c.out_fmt}")
-
-
-__all__ = ["ManyCase", "NhAttnManyTest", "OUT_SIZE"]
