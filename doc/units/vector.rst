@@ -183,6 +183,216 @@ Dataflow
                                            v                  (parameter reads first)
                                   array_cpl_valid/status
 
+Lane datapath, reduction tree and operation classes
+---------------------------------------------------
+
+This section is the unit's arithmetic structure: every operation of the
+unit (the drain's post-processing, every VEC operation and the four
+attention VEC operations) is a sequence of control words through the same
+lane pipeline, the same reduction tree and the same row-scalar path.
+Sections below describe each operation's control; where a section still
+names arithmetic of its own, "Status in this release" at the end of this
+section says what is built.
+
+Lane pipeline. Each of the ``VEC_LANES`` lanes has one pipeline of six
+stages; a stage is one or more registers, one multiplier or one wide adder
+per register (ten registers in all, so every item leaves in entry order):
+
+===== ============================== ============ ================================
+Stage Function                       Registers    Unit
+===== ============================== ============ ================================
+1     operand select; INT32 bias add 1            two 32-bit adders (drain, VEC)
+      (drain, REQUANT)
+2     FP32 multiply ``fl(x * m)``    3            one ``nh_vec_fpmul``
+3     FP32 add ``fl(u + a)``, also   4            one ``nh_vec_fpadd``
+      INT32 to FP32
+4     compare and select: FP32 clip, --           two 32-bit key compares
+      maximum against a row scalar   (in front of
+                                     stage 5)
+5     output conversion: FP32,       2            ``nh_vec_fpcvt``
+      BF16, INT32, INT8 pre-value
+6     output stage: INT8 byte,       --           8-bit add, two 11-bit compares
+      zero point, saturation         (output)
+===== ============================== ============ ================================
+
+Stages 2 and 3 are the lane's only FP32 multiplier and adder. Each control
+word names the order of the two: MA, ``t = fl(fl(x * m) + a)`` (the
+multiplier in registers 2 to 4, the adder in 5 to 8: every VEC and
+attention item), or AM, ``t = fl(fl(x + a) * m)`` (the adder in registers 2
+to 5, the multiplier in 6 to 8: the drain's floating-point path, ``f =
+fl(v + bias)`` then ``fl(f * scale)``). Both orders end in register 8, so
+the latency is one. Each operation is one ``fl`` of its own, so the
+specified roundings stay: no fused multiply-add. ``x * 1.0``, ``z + (-0)``
+and ``z * 1.0`` are exact (only NaN payloads change to the canonical NaN),
+so a control word that needs only one of the two passes the other.
+
+Order hazard: an MA item entering register 1 in cycle ``c`` has the adder's
+first register in ``c + 4``, an AM item entering in ``c'`` in ``c' + 1``,
+and the multiplier's in ``c + 1`` and ``c' + 5``. So an AM item must not
+enter in ``c + 3`` after an MA item (the adder), nor an MA item in ``c' +
+4`` after an AM item (the multiplier). The source select keeps a four-bit
+history of the entries' orders: a VEC or attention item is not taken four
+cycles after a floating-point drain vector, and a floating-point drain
+vector is not accepted three cycles after an MA item (``dr_ready`` is
+computed a cycle ahead from the history, as for the re-entry cycles). The
+integer path's drain vectors use neither unit and are not held. Cost: a VEC
+item beside a streaming floating-point drain takes two drain cycles instead
+of one.
+
+INT8 requantization. The integer path (stage 1's bias add, the four 16 x
+16 partial products, the 48-bit product add, the rounding shifter and the
+output stage) stays beside the floating-point units: the INT32 x Q31
+product needs 64 exact bits, which the FP32 multiplier (24 x 24
+significands) does not give, and its partial products are 16 x 16 (about
+1,500 cells per lane of the smallcell's 16,795, against about 6,600 for
+one FP32 multiplier and adder: ``make syn-block-vec_lane``, "Timing"). The
+integer path's registers hold their contents for floating-point items and
+the floating-point registers for integer items (enables from the item's
+path bit).
+
+Loops. An operation that needs more than one multiply or add per element
+re-enters register 1 through the function evaluation unit's lane path
+(``FNU_LAT`` = 11 cycles, with PASS where no function is evaluated), as
+"Function evaluation and row reductions" describes: a loop costs one lane
+cycle (one entry into register 1) and ``8 + FNU_LAT`` = 19 cycles of
+latency. The lane cycles per vector of each operation below are its
+entries into register 1; the re-entry cycles are kept free of other
+sources.
+
+Reduction tree. ``nh_vec_red`` is the unit's only reduction: RMAX, RSUM,
+SOFTMAX (maximum, sum), LAYERNORM (both sums) and the attention chunk
+maximum ``cm`` and chunk sum ``cs`` of ATT_P1. Its adders are ``LANES``
+accumulation adders (one per lane), ``LANES / 2`` pair adders (a row's
+partial combination ``S_j = fl(fl(P_j + P_{j+N}) + fl(P_{j+2N} +
+P_{j+3N}))``, and level 1 of the pairwise tree) and ``LANES / 2 - 1`` tree
+adders (levels 2 to ``log2 N``, one register stage group per level,
+pipelined), ``2 LANES - 1`` FP32 adders in all. The maximum has one
+comparator per lane pair and the tree's levels as comparators. The order
+of every add is that of "Vector numerics" (row sums) and of the attention
+sequencer page (chunk sum: position ``2i`` left of ``2i + 1`` at every
+level). A row of one vector (an attention chunk, ``R = ARRAY_ROWS =
+VEC_LANES``) skips the partial combination: its partials 1 to 3 are
+``+0`` and ``P_0 = fl(+0 + x)`` is ``x`` for every ``x`` but ``-0`` and
+subnormals (made ``+0``), so ``S_j = P_0`` and the tree is the pairwise
+tree of the page exactly for the chunk's ``e`` values, which the function
+unit returns flushed and never ``-0``; one-vector rows enter the tree at
+one per cycle. A row of more vectors takes the pair adders for 8 cycles
+(the steps of "Row reduction unit"); rows of one operation are combined in
+order, and a one-vector row waits for a multi-vector row's pair steps.
+
+Row scalars. One scalar FP32 multiplier and adder (``nh_vec_rowp``) form
+every row scalar: LAYERNORM's ``mu``, ``var`` and ``fl(var + EPS)``,
+ATT_P1's ``fl(fl(m + (-m')) * LOG2E)`` and ``l = fl(fl(l * exp(...)) +
+cs)``; ``max(m, cm)`` is its compare; ``recip``, ``rsqrt`` and the
+rescale ``exp`` take the function unit's row path. Two rows' scalars are
+held (the current row's and the next row's), so the next row's first pass
+runs while the current row's later passes wait for or use their scalars.
+
+Operation classes and their control (one row of a table is one entry into
+register 1; ``s``, ``m``, ``l``, ``r = recip(l)``, ``rl``, ``rs``, ``mu``
+as in "Row operations" and the attention sequencer page):
+
+============ ============================================== =========== =======
+Class        Control words (order MA unless AM is named)    Lane cycles Loops
+                                                            per vector
+============ ============================================== =========== =======
+drain, FP    AM: ``fl(fl(v + bias) * scale)``               1           0
+drain, INT   integer path                                   1           0
+CVT, ADD,    ``x * m + a`` (table of "VEC stream engine");  1           0
+MUL,         REQUANT: the integer path
+AFFINE,
+REQUANT
+EXP, RECIP,  argument, then the result through the output   2           1
+RSQRT
+SILU, GELU   the pass tables of "Function evaluation and    3, 6        2, 5
+             row reductions"
+RMAX, RSUM   input conversion to the tree (no lane cycle)   0           0
+SOFTMAX      1: ``x*SCALE + -0`` to the tree (MAX); 2:      1 + 2 + 3   0, 1, 2
+             ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP to
+             the tree (SUM); 3: as 2, ``e*rl + -0``, output
+LAYERNORM    1: to the tree (SUM); 2: ``x*1.0 + (-mu)``,    0 + 2 + 3   0, 1, 2
+             ``d*d + -0`` to the tree; 3: ``x*1.0 +
+             (-mu)``, ``d*rs + -0``, ``a*gamma + beta``
+ATT_P1       1: ``x*SCALE + -0`` to the tree (MAX, one-     1 + 2       0, 1
+             vector row: ``cm``); 2: ``x*SCALE + (-m')``,
+             ``d*LOG2E + -0``, EXP to the tree (SUM:
+             ``cs``); ``a + b`` stored by the integer path
+ATT_P2       ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     4           3
+             ``e*r + -0``, PASS, ``P*255 + -0``, u8 output
+ATT_IMP      ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     3           2
+             ``e*r + acc``: the position's delta ``fl(acc
+             + P)`` (``acc`` the delta buffer's entry)
+============ ============================================== =========== =======
+
+``x`` of the attention operations is ``fl(fp32(a))``, the input
+conversion's INT32 to FP32 (rounded to nearest even), and a masked or
+absent position enters the tree disabled (``-inf`` for MAX, no addend for
+SUM) and stores ``P = +0``. ATT_IMP's ``fl(fl(e * r) + acc)`` is the
+page's ``fl(acc + P)`` (FP32 addition commutes); ``acc`` is ``+0`` for the
+first row taking part, and the position's delta buffer entry is read three
+loops after its previous write at the earliest, so rows of one position
+are at least ``3 * 19`` cycles apart or wait. A row with ``m = -inf``
+gives ``P = +0`` and an ATT_IMP add of ``+0``. ATT_IMP over rows none of
+which takes part still sends one ``+0`` update per position (per kept
+token with ATT_KLIST), in position order, as the page specifies.
+
+Rates. With one multiplier per lane the lane cycles of the table are the
+bound: an element whose specified value has ``k`` dependent multiplies
+takes ``k`` entries, since each ``fl`` is its own rounding. SOFTMAX pass 2
+and ATT_P1 pass 2 have two (``SCALE``, ``LOG2E``), SOFTMAX pass 3 and
+ATT_IMP three, ATT_P2 four (``SCALE``, ``LOG2E``, ``r``, 255). One vector
+per cycle in every pass would need as many multipliers per lane, or a
+changed order of operations (the reference model's numerics); neither is
+specified. The scratchpad moves ``L`` words per cycle, reads and writes
+together. Cycles from a VEC's issue to its completion, ``V`` vectors per
+row, ``N`` rows, ``k`` the lane cycles per vector, ``W`` the words of one
+vector's reads and writes (A, B, P and C; INT8 and BF16 vectors are one
+beat of ``L`` words, INT32 and FP32 ``NB32`` beats), ``D`` the drain's
+vectors in that time, ``Q = 8 + FNU_LAT`` = 19 a loop's latency, ``T =
+18 + 4 log2 VEC_LANES`` the tree's SUM latency:
+
+============== ================================================================
+Class          Bound (cycles, no back-pressure, no abort)
+============== ================================================================
+elementwise    ``max(k N V, W N V / L) + D + 40``
+function       ``max(k N V, W N V / L) + D + 40 + (loops) * Q``; SILU and GELU
+               also at most 16 vectors between first and last pass
+RMAX, RSUM     ``max(N V, W N V / L, N (8 + 4 log2 VEC_LANES)) + T + 40``
+SOFTMAX,       ``max(k N V, W N V / L) + D + 2 (T + Q) + 60``, ``k`` = 6 (SOFTMAX)
+LAYERNORM      and 5 (LAYERNORM): the next row's first pass overlaps this row's
+               later passes, so the scalar waits (``T + Q`` each) count once
+ATT_P1         ``max(3 N C, NB32 (1 + B) N C / L') + 2 T + 2 Q + 60`` with ``C``
+               chunks per row, ``B`` 1 with B_MODE 1, ``L'`` = 1 beat per cycle
+ATT_P2         ``max(4 N V, (NB32 + 1) N V) + 4 Q + 60`` plus the state reads
+               and recips (``N`` + 20)
+ATT_IMP        ``max(3 N V, NB32 N V) + 3 Q + 60`` plus the state reads and
+               recips, and the token beats of the last group
+============== ================================================================
+
+In the macrocell an INT32 vector is 4 beats, so ATT_P1, ATT_P2 and ATT_IMP
+are bound by their reads (4, 5 and 4 cycles per vector) at or above the
+lane cycles; in the smallcell (2 beats) by the lane cycles.
+
+Numerics. Every ``fl`` of "Vector numerics" and of the attention
+sequencer page's "Numerics" is one operation of the lane's multiplier or
+adder, of the tree, of the row-scalar unit or of the function unit, in the
+specified order and with the specified operands, so the results are bit for
+bit those of the reference model; no order changes.
+
+Status in this release: built are the lane's integer path and the two
+floating-point paths of "Pipeline" and "VEC stream engine" (a drain path,
+add then multiply, and a VEC path, multiply then add: two FP32 multipliers
+and two adders per lane), the reduction unit of "Row reduction unit" (its
+tree on the scheduled pair adders), the row passes without overlap (rates
+of "Row operations"), and the attention operations on ``nh_vec_att_dp``
+("Attention VEC operations": its own conversion adder, two multipliers and
+subtract, the rescale adder and multiplier, a maximum tree and a sum tree,
+at one vector per cycle), with ATT_IMP's ``+0`` updates of a command in
+which no row takes part. Not built: the lane's single multiplier and adder
+with the order hazard, the pipelined tree levels, the two sets of row
+scalars, the attention operations on the lane path and the rates above;
+the figures of :doc:`../synthesis` are those of the built design.
+
 Tile information and parameter prefetch
 ---------------------------------------
 
