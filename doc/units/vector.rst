@@ -302,24 +302,26 @@ CVT, ADD,    ``x * m + a`` (table of "VEC stream engine");  1           0
 MUL,         REQUANT: the integer path
 AFFINE,
 REQUANT
-EXP, RECIP,  argument, then the result through the output   2           1
-RSQRT
+EXP, RECIP,  argument, then the unit's result to stage 4    1           1
+RSQRT        and the output
 SILU, GELU   the pass tables of "Function evaluation and    3, 6        2, 5
-             row reductions"
+             row reductions", the last result to stage 4
 RMAX, RSUM   input conversion to the tree (no lane cycle)   0           0
 SOFTMAX      1: ``x*SCALE + -0`` to the tree (MAX); 2:      1 + 2 + 3   0, 1, 2
              ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP to
              the tree (SUM); 3: as 2, ``e*rl + -0``, output
-LAYERNORM    1: to the tree (SUM); 2: ``x*1.0 + (-mu)``,    0 + 2 + 3   0, 1, 2
-             ``d*d + -0`` to the tree; 3: ``x*1.0 +
-             (-mu)``, ``d*rs + -0``, ``a*gamma + beta``
+LAYERNORM    1: to the tree (SUM); 2: AM ``fl(fl(x +        0 + 1 + 2   0, 0, 1
+             (-mu)) * d)`` (the multiplier's second
+             operand the adder's result) to the tree; 3:
+             AM ``fl(fl(x + (-mu)) * rs)``, then ``a*gamma
+             + beta``
 ATT_P1       1: ``x*SCALE + -0`` to the tree (MAX, one-     1 + 2       0, 1
              vector row: ``cm``); 2: ``x*SCALE + (-m')``,
              ``d*LOG2E + -0``, EXP to the tree (SUM:
              ``cs``); ``a + b`` stored by the integer path
 ATT_P2       ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     4           3
              ``e*r + -0``, PASS, ``P*255 + -0``, u8 output
-ATT_IMP      ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     3           2
+ATT_IMP      ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     3           3
              ``e*r + acc``: the position's delta ``fl(acc
              + P)`` (``acc`` the delta buffer's entry)
 ============ ============================================== =========== =======
@@ -336,42 +338,88 @@ gives ``P = +0`` and an ATT_IMP add of ``+0``. ATT_IMP over rows none of
 which takes part still sends one ``+0`` update per position (per kept
 token with ATT_KLIST), in position order, as the page specifies.
 
-Rates. With one multiplier per lane the lane cycles of the table are the
-bound: an element whose specified value has ``k`` dependent multiplies
-takes ``k`` entries, since each ``fl`` is its own rounding. SOFTMAX pass 2
-and ATT_P1 pass 2 have two (``SCALE``, ``LOG2E``), SOFTMAX pass 3 and
-ATT_IMP three, ATT_P2 four (``SCALE``, ``LOG2E``, ``r``, 255). One vector
-per cycle in every pass would need as many multipliers per lane, or a
-changed order of operations (the reference model's numerics); neither is
-specified. The scratchpad moves ``L`` words per cycle, reads and writes
-together. Cycles from a VEC's issue to its completion, ``V`` vectors per
-row, ``N`` rows, ``k`` the lane cycles per vector, ``W`` the words of one
-vector's reads and writes (A, B, P and C; INT8 and BF16 vectors are one
-beat of ``L`` words, INT32 and FP32 ``NB32`` beats), ``D`` the drain's
-vectors in that time, ``Q = 8 + FNU_LAT`` = 19 a loop's latency, ``T =
-18 + 4 log2 VEC_LANES`` the tree's SUM latency:
+Rates. The specification's rate is one vector per lane cycle for every
+elementwise operation, every function operation, every SOFTMAX and
+LAYERNORM pass (the next row's first pass overlapping the current row's
+later passes) and the attention operations. With one multiplier and one
+adder per lane, an element whose specified value needs ``k`` dependent
+multiplies (or adds) takes ``k`` entries into register 1, since each
+``fl`` is its own rounding; such an operation's rate is ``k`` lane cycles
+per vector, for the reason given. The function unit's result of an
+operation's last loop goes to stage 4 (the clip) and the output conversion
+directly, with its metadata from the loop's delay line, without another
+entry into register 1. Target and built rates (lane cycles per vector; the
+built design is that of "Status in this release"):
+
+============== ======= ======= ================================================
+Class          Target  Built   Reason for a target above 1
+============== ======= ======= ================================================
+drain, FP, INT 1       1
+elementwise    1       1
+EXP, RECIP,    1       2       (built: the result re-enters register 1)
+RSQRT
+SILU           3       3       two table evaluations, a multiply after the
+                               second (``fl(x * recip(d))``)
+GELU           6       6       five dependent multiplies (``x * x``, ``q *
+                               C2``, ``x * a``, ``z * -LOG2E``, ``r * x``)
+RMAX, RSUM     1       1       (no lane cycle: the tree takes the vector)
+SOFTMAX pass 1 1       1
+SOFTMAX pass 2 2       2       ``fl(x * SCALE)`` and ``fl(d * LOG2E)``
+SOFTMAX pass 3 3       3       as pass 2, then ``fl(e * rl)``
+LAYERNORM 1    1       1       (no lane cycle)
+LAYERNORM 2    1       2       (built: a loop for ``d``); AM order with the
+                               multiplier's second operand the adder's result
+LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)``
+ATT_P1         3       1       ``fl(x * SCALE)`` before the chunk maximum, then
+                               again with ``fl(d * LOG2E)`` (built: its own
+                               datapath, ``nh_vec_att_dp``)
+ATT_P2         4       1       ``SCALE``, ``LOG2E``, ``r`` and 255 (built: as
+                               ATT_P1)
+ATT_IMP        3       1       ``SCALE``, ``LOG2E``, ``r`` (built: as ATT_P1)
+============== ======= ======= ================================================
+
+In the macrocell an INT32 vector is four beats of the scratchpad, so the
+attention operations are bound by their reads at 4 (ATT_P1, ATT_IMP) and 5
+(ATT_P2, with its u8 write) cycles per vector, at or above their lane
+cycles; in the smallcell (two beats) by the lane cycles.
+
+Bounds that a test can check, cycles from a VEC's issue to its
+completion, no back-pressure, no abort, no drain (a drain of ``D`` vectors
+in that time adds ``D``): ``V`` vectors per row, ``N`` rows, ``k`` the lane
+cycles per vector of the operation (the sum over the passes for SOFTMAX and
+LAYERNORM), ``W`` the scratchpad words of one vector's reads and writes (A,
+B, P and C; INT8 and BF16 vectors are one beat of ``L`` words, INT32 and
+FP32 ``NB32`` beats, transposed stores ``2 * NB32``), ``Q = 8 + FNU_LAT`` =
+19 a loop's latency, ``T = 18 + 4 log2 VEC_LANES`` the tree's SUM
+latency (26 smallcell, 38 macrocell), ``J`` the loops of the operation:
 
 ============== ================================================================
-Class          Bound (cycles, no back-pressure, no abort)
+Class          Bound (cycles)
 ============== ================================================================
-elementwise    ``max(k N V, W N V / L) + D + 40``
-function       ``max(k N V, W N V / L) + D + 40 + (loops) * Q``; SILU and GELU
-               also at most 16 vectors between first and last pass
-RMAX, RSUM     ``max(N V, W N V / L, N (8 + 4 log2 VEC_LANES)) + T + 40``
-SOFTMAX,       ``max(k N V, W N V / L) + D + 2 (T + Q) + 60``, ``k`` = 6 (SOFTMAX)
-LAYERNORM      and 5 (LAYERNORM): the next row's first pass overlaps this row's
-               later passes, so the scalar waits (``T + Q`` each) count once
-ATT_P1         ``max(3 N C, NB32 (1 + B) N C / L') + 2 T + 2 Q + 60`` with ``C``
-               chunks per row, ``B`` 1 with B_MODE 1, ``L'`` = 1 beat per cycle
-ATT_P2         ``max(4 N V, (NB32 + 1) N V) + 4 Q + 60`` plus the state reads
-               and recips (``N`` + 20)
-ATT_IMP        ``max(3 N V, NB32 N V) + 3 Q + 60`` plus the state reads and
-               recips, and the token beats of the last group
+elementwise    ``max(k N V, W N V / L) + 29 + J Q``: 29 = first item entry
+and function   (at most 15 after issue), the ten registers, the store and the
+               completion
+RMAX, RSUM     ``max(N V, W N V / L, N (8 + 4 log2 VEC_LANES)) + T + 29``
+SOFTMAX,       ``max(k N V, W N V / L) + 2 (T + Q) + 2 Q + 29``: with the rows
+LAYERNORM      overlapped a row's scalar waits (one ``T + Q`` after pass 1 and
+               one after pass 2) count once, not per row
+ATT_P1         ``max(k N V, (1 + B) NB32 N V) + 2 T + 2 Q + 29 + S`` with ``B``
+               1 for B_MODE 1
+ATT_P2,        ``max(k N V, NB32 N V + C) + J Q + 29 + S + R``, ``C`` the u8
+ATT_IMP        writes (ATT_P2) or the token beats of the last group (ATT_IMP)
 ============== ================================================================
 
-In the macrocell an INT32 vector is 4 beats, so ATT_P1, ATT_P2 and ATT_IMP
-are bound by their reads (4, 5 and 4 cycles per vector) at or above the
-lane cycles; in the smallcell (2 beats) by the lane cycles.
+``S`` is the start: ``N`` cycles of row bases and, unless ATT_INIT, the
+state reads (``N + NH_SPAD_RD_LAT + 4``); ``R`` the recips of ATT_P2 and
+ATT_IMP (``N`` row-path requests, 12 cycles each at most, one at a time:
+``12 N``). Poison: a poisoned word of row ``r`` stops SOFTMAX and LAYERNORM
+in pass 1 of row ``r`` with the rows before ``r`` written and nothing of
+row ``r`` or later rows, also with the rows overlapped: a row's pass 3
+items, its only writes, enter only after its pass 1 and pass 2 completed
+without poison, a later row's pass 1 writes nothing, and a poisoned vector
+in row ``r + 1``'s pass 1 stops admissions of row ``r + 1`` only, so that
+row ``r``'s later passes complete and are written before the POISON
+completion.
 
 Numerics. Every ``fl`` of "Vector numerics" and of the attention
 sequencer page's "Numerics" is one operation of the lane's multiplier or
