@@ -116,6 +116,8 @@ rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v
 rtl/vector/nh_vec_att_rd.v
 rtl/vector/nh_vec_att_item.v
+rtl/vector/nh_vec_att_rows.v
+rtl/vector/nh_vec_att_imp.v
 rtl/vector/nh_vec_att_walk.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v

@@ -1996,7 +1996,12 @@ cycle (a handshake in that cycle is dropped; ``in_ready`` is low from the
 next cycle); the data registers are not cleared, and nothing reads them
 before a new row writes them (the used bits and the first-vector selects
 stand for the start values). ``idle`` is high from the cycle after abort
-rises.
+rises. The lane adders' data registers load on ``in_valid`` and ``in_ready``
+alone, without the abort term: a vector offered in the abort cycle loads
+the first adder register, and its cleared stage valid keeps it from going
+further, so ``abort_req``, which arrives late at the unit's port, reaches
+only control state and not the enables of the adders' alignment registers
+(``make syn-block-vec_red``: in to register 954.3 ps, against 791.2 ps).
 
 Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
 held under back-pressure; ``in_first`` exactly when no row is open and
@@ -2403,7 +2408,8 @@ fields, descriptor errors and numerics of the attention sequencer page
 readings of the reference model: every ``w2`` bit but OP, the formats,
 B_MODE and ATT_INIT (ATT_P1) or ATT_KLIST (ATT_IMP) zero, ROWS 1 to
 MAX_HEADS, ``w13`` bits 31:16, ``w12``, ``w14`` and ``w15`` zero, the
-formats per operation, every address a multiple of 8), compares their
+formats per operation, every address a multiple of 8)
+compares their
 regions with the loaded bits (ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
 RECIP; ATT_FLAG none) and holds a legal one while ``nh_vec_att`` runs it;
 the stream engine samples the descriptor (its output constants) but is
@@ -2412,9 +2418,11 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       command fields, phases, row bases, state reads, the recip
-                 requests, admission with credits, the items' sources,
-                 ATT_FLAG, poison
+nh_vec_att       command fields, phases, admission with credits, the causal
+                 mask, the items' sources (ATT_P2's ``pq = 0`` rows of
+                 MANY), poison
+nh_vec_att_rows  row bases, the rows taking part, the state reads on lane 0,
+                 the recip requests and their results, ATT_FLAG's compare
 nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  ``nh_vec_unpack`` pairs for A, used in turn, one for B),
                  the state read on lane 0, their read-port sharing
@@ -2424,8 +2432,29 @@ nh_vec_att_item  item store information (row-major groups) and the item
 nh_vec_att_dp    the vector datapath (below), fixed latency, no stall
 nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
                  per-chunk update of ``l``
+nh_vec_att_imp   ATT_IMP's result FIFO, the ``+0`` sums of a command in
+                 which no row takes part, the keep-list pairing
 nh_vec_att_tok   ATT_IMP's token beats on ``imp_tok_*``
 ================ ==============================================================
+
+MANY fields (attention sequencer page, "VEC sub-operations", MANY fields),
+taken from the descriptor by ``nh_vec_att``: MANY (``w14`` bit 0) makes
+ROW_MASK 32 bits (``w13``) and lets ROWS go to ``FLAG_W``, a parameter of
+``nh_vec_att`` (``max(MAX_HEADS, ARRAY_ROWS)`` when the instantiator passes
+it; its default ``MAX_HEADS`` is what ``nh_vector`` passes in this release,
+which equals ``ARRAY_ROWS`` in the smallcell); CAUSAL (``w14`` bit 1, QPOS
+in ``w12`` bits 16:0) masks lane ``e`` of a vector at position ``p`` of row
+``r`` when ``p + e > QPOS + r`` (one 19-bit difference per vector and a
+compare per lane at admission), and the datapath puts ``-inf`` in place of
+``s`` at a masked lane in the register that holds ``fl(x * SCALE)``, before
+the chunk maximum and the subtraction, so ``d = -inf``, ``e = exp(-inf) =
++0``, ``P = +0`` follow from the same operations (a mask bit per lane
+travels seven registers beside the conversion and the multiplier); ATT_P2
+with MANY writes ``pq = 0`` at the COLS positions of each row below ROWS
+outside ROW_MASK, as items of ``+0`` after the command's other items
+(``fl(+0 * 255)`` gives 0). ``nh_vec_cmd`` does not accept a MANY
+descriptor yet (``w12``, ``w14`` and ``w15`` must be zero), so none of
+this runs; DELTA (``w14`` bit 2) and STREAM (bit 3) are not built.
 
 Structure. While one of the four is loaded (``k_att``), ``nh_vector``
 takes the items, the operand read requests, the working-set request, the
@@ -2581,4 +2610,8 @@ looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
 area (155,576 cells in the smallcell, about 2.5 times the stream engine)
 is the cost of keeping one vector per cycle without touching the pipeline's
 loop schedule, and grows with ``VEC_LANES`` in the macrocell. ATT_IMP over ROWS rows none of
-which takes part sends no beat (the model sends ``+0`` for every position).
+which takes part sends one ``+0`` update per position (per kept token with
+ATT_KLIST), in position order: ``nh_vec_att_imp`` pushes one vector of
+``+0`` per ``VEC_LANES`` positions into the result FIFO (against its room
+count, as the admitted sums), and the token unit pairs them with the keep
+list as it does the sums.

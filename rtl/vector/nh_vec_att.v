@@ -27,6 +27,9 @@ module nh_vec_att #(
     parameter integer VEC_SP_LANES = 4,
     parameter integer MAX_HEADS    = 16,
     parameter integer TI_W         = 11,
+    // att_flag bits (rows 0 to FLAG_W - 1; MANY's ATT_FLAG is checked to
+    // have at most FLAG_W rows)
+    parameter integer FLAG_W       = MAX_HEADS,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer COLS_W       = $clog2(ARRAY_COLS + 1),
@@ -81,8 +84,8 @@ module nh_vec_att #(
     input wire row_out_valid,
     input wire [31:0] row_out_y,
     // ATT_FLAG result (pulse before the completion)
-    output reg att_flag_valid,
-    output reg [MAX_HEADS-1:0] att_flag,
+    output wire att_flag_valid,
+    output wire [FLAG_W-1:0] att_flag,
     // Token importance stream (ATT_IMP)
     output wire imp_tok_valid,
     input wire imp_tok_ready,
@@ -95,7 +98,8 @@ module nh_vec_att #(
 
   localparam integer VL = VEC_LANES;
   localparam integer WORD_W = `NH_SPAD_WORD_W;
-  localparam integer NR = MAX_HEADS;
+  // Rows: MAX_HEADS heads, or with MANY up to ARRAY_ROWS queries of a head
+  localparam integer NR = (ARRAY_ROWS > MAX_HEADS) ? ARRAY_ROWS : MAX_HEADS;
   localparam integer RW = (NR > 1) ? $clog2(NR) : 1;
   localparam integer GRP = 8;
   localparam integer GI_W = 3;
@@ -104,7 +108,6 @@ module nh_vec_att #(
   localparam integer RDEPTH = 8;
   localparam integer CW = $clog2(VL + 1);
   localparam integer TAG_W = RW + 1 + CW + 1 + 1 + 16;
-  localparam integer DL = `NH_SPAD_RD_LAT;
   localparam integer ICNT_W = $clog2(IDEPTH + 1) + 1;
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
   localparam [31:0] FP_NINF = 32'hFF80_0000;
@@ -115,7 +118,7 @@ module nh_vec_att #(
 
   generate
     if (VEC_LANES != ARRAY_ROWS || L != VEC_SP_LANES || WADDR_W != WADDR_EXP ||
-        RPV * ARRAY_COLS != VEC_LANES || NR < 1 || NR > 32 || TI_W > 15 ||
+        RPV * ARRAY_COLS != VEC_LANES || NR > 32 || FLAG_W < MAX_HEADS || FLAG_W > NR || TI_W > 15 ||
         WADDR_W + 3 > `NH_FLT_INFO_W) begin : g_param_check
       // One numeric chunk of ATT_P1 (R = ARRAY_ROWS positions) is one lane vector
       $fatal(1, "nh_vec_att: VEC_LANES must equal ARRAY_ROWS; illegal lane parameters");
@@ -143,7 +146,10 @@ module nh_vec_att #(
   reg [WADDR_W-1:0] c_str_reg;
   reg [WADDR_W-1:0] p_word_reg;
   reg [31:0] scale_reg;
-  reg [15:0] mask_reg;
+  reg [31:0] mask_reg;
+  reg many_reg;
+  reg causal_reg;
+  reg [16:0] qpos_reg;
   reg init_reg;
   reg klist_reg;
   reg withb_reg;
@@ -169,7 +175,10 @@ module nh_vec_att #(
       c_str_reg <= cmd_desc[`NH_VEC_C_STRIDE_WORD*32+3+:WADDR_W];
       p_word_reg <= cmd_desc[`NH_VEC_P_ADDR_WORD*32+3+:WADDR_W];
       scale_reg <= cmd_desc[`NH_VEC_SCALE_WORD*32+:32];
-      mask_reg <= cmd_desc[13*32+:16];
+      mask_reg <= cmd_desc[13*32+:32];
+      many_reg <= cmd_desc[14*32];
+      causal_reg <= cmd_desc[14*32+1];
+      qpos_reg <= cmd_desc[12*32+:17];
       init_reg <= w2[22];
       klist_reg <= w2[23];
       withb_reg <= w2[`NH_VEC_B_MODE] == `NH_VB_TENSOR;
@@ -198,126 +207,98 @@ module nh_vec_att #(
   wire pois_hit;
   wire [WADDR_W-1:0] pois_hit_word;
 
-  // Row counter of the start phases
-  reg [15:0] r_reg;
-  wire [RW-1:0] r_i = r_reg[RW-1:0];
-  wire r_tp = (r_reg >= 16'd16) || mask_reg[r_reg[3:0]];
-  wire r_end = r_reg == rows_reg - 16'd1;
-
-  // Row bases and taking-part bits, first and last row taking part
-  reg [WADDR_W-1:0] abase_reg[0:NR-1];
-  reg [WADDR_W-1:0] bbase_reg[0:NR-1];
-  reg [WADDR_W-1:0] cbase_reg[0:NR-1];
-  reg [NR-1:0] tp_reg;
-  reg [WADDR_W-1:0] acur_reg;
-  reg [WADDR_W-1:0] bcur_reg;
-  reg [WADDR_W-1:0] ccur_reg;
-  reg [RW-1:0] tp_first_reg;
-  reg [RW-1:0] tp_last_reg;
-  reg tp_any_reg;
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      acur_reg <= a_word_reg;
-      bcur_reg <= b_word_reg;
-      ccur_reg <= c_word_reg;
-    end else if (ph_reg == PH_BASE) begin
-      abase_reg[r_i] <= acur_reg;
-      bbase_reg[r_i] <= bcur_reg;
-      cbase_reg[r_i] <= ccur_reg;
-      acur_reg <= acur_reg + a_str_reg;
-      bcur_reg <= bcur_reg + b_str_reg;
-      ccur_reg <= ccur_reg + c_str_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      tp_reg <= {NR{1'b0}};
-      tp_any_reg <= 1'b0;
-    end else if (ph_reg == PH_BASE) begin
-      tp_reg[r_i] <= r_tp;
-      if (r_tp) begin
-        tp_any_reg <= 1'b1;
-        tp_last_reg <= r_i;
-        if (!tp_any_reg) begin
-          tp_first_reg <= r_i;
-        end
-      end
-    end
-  end
-
   // -------------------------------------------------------------------------
-  // State reads (lane 0): one per row taking part, responses in order
+  // Row bases, rows taking part, state reads, recips, ATT_FLAG
   // -------------------------------------------------------------------------
-  reg [31:0] st_m_reg[0:NR-1];
-  reg [31:0] st_l_reg[0:NR-1];
-  reg [31:0] st_r_reg[0:NR-1];
-  reg [DL:1] sdl_v_reg;
-  reg [RW-1:0] sdl_row_reg[1:DL];
-  reg sissue_done_reg;
-  reg [RW-1:0] sgrant_row_reg;
-  wire st_offer = (ph_reg == PH_STATE) && !sissue_done_reg && tp_reg[r_i] && !abort_req;
+  wire r_end;
+  wire [NR*WADDR_W-1:0] abase_f;
+  wire [NR*WADDR_W-1:0] bbase_f;
+  wire [NR*WADDR_W-1:0] cbase_f;
+  wire [NR-1:0] tp_reg;
+  wire [RW-1:0] tp_first_reg;
+  wire [RW-1:0] tp_last_reg;
+  wire tp_any_reg;
+  wire [WADDR_W-1:0] st_addr;
+  wire st_offer;
   wire st_take;
   wire st_grant;
-  wire st_rsp = sdl_v_reg[DL];
-  wire [WORD_W-1:0] st_word = vec_rsp_rdata[0+:WORD_W];
-  wire st_pois = st_rsp && vec_rsp_poison[0];
-  integer q;
-
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      sdl_v_reg <= {DL{1'b0}};
-    end else begin
-      sdl_v_reg <= {sdl_v_reg[DL-1:1], st_grant};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (st_grant) begin
-      sdl_row_reg[1] <= sgrant_row_reg;
-    end
-    for (q = 2; q <= DL; q = q + 1) begin
-      if (sdl_v_reg[q-1]) begin
-        sdl_row_reg[q] <= sdl_row_reg[q-1];
-      end
-    end
-  end
-
-  // The delay line's first stage takes the row at the take; a read is
-  // granted in the cycle after its take at the earliest and one read is in
-  // the request register at a time, so the row is that of the grant.
-  always @(posedge clk) begin
-    if (st_take) begin
-      sgrant_row_reg <= r_i;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (st_rsp && !st_pois) begin
-      st_m_reg[sdl_row_reg[DL]] <= st_word[31:0];
-      st_l_reg[sdl_row_reg[DL]] <= st_word[63:32];
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Row path requests of ATT_P2 and ATT_IMP: recip(l) of every row
-  // -------------------------------------------------------------------------
+  wire st_rsp;
+  wire sissue_done_reg;
+  wire st_idle;
+  wire st_pois;
+  wire [WADDR_W-1:0] st_pois_word;
+  wire [NR*32-1:0] st_m_f;
+  wire [NR*32-1:0] st_l_f;
+  wire [NR*32-1:0] st_r_f;
+  wire ext_valid;
   wire ext_ready;
+  wire [31:0] ext_x;
   wire rs_valid;
   wire [31:0] rs_y;
-  reg [15:0] rr_reg;
-  reg rissue_done_reg;
-  wire [RW-1:0] rr_i = rr_reg[RW-1:0];
-  wire ext_valid = (ph_reg == PH_RCP) && !rissue_done_reg;
-  wire ext_take = ext_valid && ext_ready;
-  reg [15:0] rres_row_reg;
+  wire rcp_done;
+  wire flag_go;
+  // Rows at or above FLAG_W have no flag bit (MANY's ATT_FLAG has fewer rows)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NR-1:0] flag_rows;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign att_flag = flag_rows[FLAG_W-1:0];
 
-  always @(posedge clk) begin
-    if (rs_valid) begin
-      st_r_reg[rres_row_reg[RW-1:0]] <= rs_y;
-    end
-  end
+  nh_vec_att_rows #(
+      .NR     (NR),
+      .RW     (RW),
+      .WADDR_W(WADDR_W)
+  ) u_rows (
+      .clk           (clk),
+      .rst           (rst),
+      .abort_req     (abort_req),
+      .eng_start     (eng_start),
+      .rows          (rows_reg),
+      .mask          (mask_reg),
+      .many          (many_reg),
+      .a_word        (a_word_reg),
+      .a_str         (a_str_reg),
+      .b_word        (b_word_reg),
+      .b_str         (b_str_reg),
+      .c_word        (c_word_reg),
+      .c_str         (c_str_reg),
+      .p_word        (p_word_reg),
+      .l_thr         (scale_reg),
+      .ph_base       (ph_reg == PH_BASE),
+      .ph_state      (ph_reg == PH_STATE),
+      .ph_rcp        (ph_reg == PH_RCP),
+      .base_end      (r_end),
+      .abase         (abase_f),
+      .bbase         (bbase_f),
+      .cbase         (cbase_f),
+      .tp            (tp_reg),
+      .tp_first      (tp_first_reg),
+      .tp_last       (tp_last_reg),
+      .tp_any        (tp_any_reg),
+      .st_offer      (st_offer),
+      .st_addr       (st_addr),
+      .st_take       (st_take),
+      .st_grant      (st_grant),
+      .rsp0_rdata    (vec_rsp_rdata[0+:WORD_W]),
+      .rsp0_poison   (vec_rsp_poison[0]),
+      .st_rsp        (st_rsp),
+      .st_issued     (sissue_done_reg),
+      .st_idle       (st_idle),
+      .st_pois       (st_pois),
+      .st_pois_word  (st_pois_word),
+      .st_m          (st_m_f),
+      .st_l          (st_l_f),
+      .st_r          (st_r_f),
+      .ext_valid     (ext_valid),
+      .ext_ready     (ext_ready),
+      .ext_x         (ext_x),
+      .rs_valid      (rs_valid),
+      .rs_y          (rs_y),
+      .rcp_done      (rcp_done),
+      .flag_go       (flag_go),
+      .att_flag_valid(att_flag_valid),
+      .att_flag      (flag_rows)
+  );
+
 
   // -------------------------------------------------------------------------
   // Readers: A0, A1 (walks in turn) and B, and the state read (lane 0)
@@ -361,7 +342,7 @@ module nh_vec_att #(
       .u_last        (u_last),
       .u_poison      (u_poison),
       .st_offer      (st_offer),
-      .st_addr       (p_word_reg + {{(WADDR_W - RW) {1'b0}}, r_i}),
+      .st_addr       (st_addr),
       .st_take       (st_take),
       .st_grant      (st_grant),
       .ord_valid     (ord_valid),
@@ -374,7 +355,7 @@ module nh_vec_att #(
       .rsp_due       (rd_due)
   );
 
-  assign rsp_due = rd_due | {{(L - 1) {1'b0}}, sdl_v_reg[DL]};
+  assign rsp_due = rd_due | {{(L - 1) {1'b0}}, st_rsp};
 
 
   // -------------------------------------------------------------------------
@@ -390,16 +371,6 @@ module nh_vec_att #(
   wire [2*16-1:0] wi_ncols_f;
   wire [2*16-1:0] wi_pos0_f;
   wire [NS-1:0] u_pop = u_valid & u_ready;
-  reg [NR*WADDR_W-1:0] abase_f;
-  reg [NR*WADDR_W-1:0] bbase_f;
-  integer bf;
-
-  always @* begin
-    for (bf = 0; bf < NR; bf = bf + 1) begin
-      abase_f[bf*WADDR_W+:WADDR_W] = abase_reg[bf];
-      bbase_f[bf*WADDR_W+:WADDR_W] = bbase_reg[bf];
-    end
-  end
 
   nh_vec_att_walk #(
       .VEC_LANES(VEC_LANES),
@@ -462,12 +433,12 @@ module nh_vec_att #(
   reg [GI_W-1:0] gi_reg;
   reg [CW:0] cif_reg;
   reg [ICNT_W-1:0] iocc_reg;
-  localparam integer RO_W = $clog2(RDEPTH + 1) + 1;
-  reg [RO_W-1:0] rocc_reg;
   reg [GI_W:0] sp_reg[1:4];
   wire st_push;
   wire chunk_done;
-  wire tok_in_ready;
+  wire imp_room;
+  wire kb_take;
+  wire kl_pois;
   wire [1:0] asel2 = {1'b0, acur_sel};
   wire [RW-1:0] av_row = wi_row[acur_sel];
   wire av_valid = u_valid[asel2];
@@ -487,9 +458,8 @@ module nh_vec_att #(
   wire [ICNT_W-1:0] i_need_w = {{(ICNT_W - 2) {1'b0}}, i_need};
   localparam [ICNT_W-1:0] IDEPTH_C = IDEPTH[ICNT_W-1:0];
   wire i_room = (iocc_reg + i_need_w) <= IDEPTH_C;
-  localparam [RO_W-1:0] RDEPTH_C = RDEPTH[RO_W-1:0];
   localparam [CW:0] CAP_C = CAP[CW:0];
-  wire r_room = !op_imp || !av_glast || (rocc_reg < RDEPTH_C);
+  wire r_room = !op_imp || !av_glast || imp_room;
   wire c_room = !op_p1 || (cif_reg < CAP_C);
   reg sp_hit;
   integer sk;
@@ -510,7 +480,7 @@ module nh_vec_att #(
       !(op_imp && sp_hit) && !(op_p1 && st_push);
   assign pois_hit = adm_pois || st_pois;
   assign vec_progress = adm;
-  assign pois_hit_word = st_pois ? (p_word_reg + {{(WADDR_W - RW) {1'b0}}, sdl_row_reg[DL]}) :
+  assign pois_hit_word = st_pois ? st_pois_word :
       (av_pois ? s_pois_word[acur_sel*WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
 
   always @* begin
@@ -523,7 +493,7 @@ module nh_vec_att #(
       u_ready[1] = adm && acur_sel;
       // B: the low-plane scores with their A vector, the keep list with
       // the token beats of its sums
-      u_ready[2] = (adm && bv_need) || (op_imp && klist_reg && tok_in_ready);
+      u_ready[2] = (adm && bv_need) || kb_take;
     end
   end
 
@@ -568,12 +538,26 @@ module nh_vec_att #(
     end
   end
 
-  wire [31:0] row_m = st_m_reg[av_row];
+  wire [31:0] row_m = st_m_f[av_row*32+:32];
   wire [31:0] in_m = (op_p1 && init_reg) ? FP_NINF : row_m;
   // Bit 16: ATT_IMP the command's last vector, ATT_P1 the row's last chunk
   wire av_end = op_imp ? (wi_clast[acur_sel] && av_last) : av_last;
-  wire [TAG_W-1:0] in_tag = {av_row, av_cfirst, av_cnt, av_glast, av_end,
-                             wi_pos0[acur_sel] + c0_reg};
+  wire [15:0] av_pos = wi_pos0[acur_sel] + c0_reg;
+  wire [TAG_W-1:0] in_tag = {av_row, av_cfirst, av_cnt, av_glast, av_end, av_pos};
+
+  // CAUSAL (MANY): position t of row r is masked when t > QPOS + r, so lane
+  // e of the vector at av_pos is masked when e > QPOS + r - av_pos (all
+  // lanes when that difference is negative)
+  wire signed [18:0] cm_diff = $signed({2'b00, qpos_reg}) + $signed({{(19 - RW) {1'b0}}, av_row}) -
+      $signed({3'b000, av_pos});
+  reg [VL-1:0] av_cmask;
+  integer cl;
+
+  always @* begin
+    for (cl = 0; cl < VL; cl = cl + 1) begin
+      av_cmask[cl] = causal_reg && ($signed({{13{cm_diff[18]}}, cm_diff}) < cl);
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Datapath and row scalars
@@ -599,7 +583,7 @@ module nh_vec_att #(
   wire [RW-1:0] st_row;
   wire [31:0] st_m;
   wire [31:0] st_l;
-  wire [31:0] lq_l = init_reg ? 32'd0 : st_l_reg[lq_row];
+  wire [31:0] lq_l = init_reg ? 32'd0 : st_l_f[lq_row*32+:32];
 
   nh_vec_att_dp #(
       .LANES(VEC_LANES),
@@ -616,8 +600,9 @@ module nh_vec_att #(
       .in_valid (adm),
       .in_a     (av_si),
       .in_en    (av_en),
+      .in_cmask (av_cmask),
       .in_m     (in_m),
-      .in_r     (st_r_reg[av_row]),
+      .in_r     (st_r_f[av_row*32+:32]),
       .in_mninf (row_m == FP_NINF),
       .in_cfirst(av_cfirst),
       .in_gi    (gi_reg),
@@ -680,7 +665,7 @@ module nh_vec_att #(
       .ext_valid    (ext_valid),
       .ext_ready    (ext_ready),
       .ext_fn       (`NH_FNU_RECIP),
-      .ext_x        (st_l_reg[rr_i]),
+      .ext_x        (ext_x),
       .rs_valid     (rs_valid),
       .rs_y         (rs_y),
       .row_valid    (row_valid),
@@ -697,6 +682,42 @@ module nh_vec_att #(
   // vectors, the completion item; row-major, size 4 or 1 bytes
   // -------------------------------------------------------------------------
   reg [15:0] oc0_reg;
+
+  // ATT_P2 with MANY: the rows below ROWS outside ROW_MASK get pq = 0 at
+  // their COLS positions, as items of +0 (the pipeline's fl(+0 * 255) and
+  // u8 give 0), after every other item of the command has been taken
+  wire all_done;
+  reg [15:0] z2_row_reg;
+  reg [15:0] z2_c0_reg;
+  reg z2_go_reg;
+  reg z2_done_reg;
+  wire z2_due = op_p2 && many_reg && !pois_reg && !z2_done_reg;
+  wire [15:0] z2_left = cols_reg - z2_c0_reg;
+  wire [CW-1:0] z2_cnt = (z2_left >= VL16) ? VL_CW : z2_left[CW-1:0];
+  wire z2_skip = tp_reg[z2_row_reg[RW-1:0]] || (cols_reg == 16'd0);
+  wire z2_run = (ph_reg == PH_END) && z2_due && z2_go_reg;
+  wire z2_push = z2_run && !z2_skip && (iocc_reg < IDEPTH_C);
+  wire z2_rstep = (z2_run && z2_skip) || (z2_push && (z2_left <= VL16));
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      z2_row_reg <= 16'd0;
+      z2_c0_reg <= 16'd0;
+      z2_go_reg <= 1'b0;
+      z2_done_reg <= 1'b0;
+    end else begin
+      if ((ph_reg == PH_END) && all_done) begin
+        z2_go_reg <= 1'b1;
+      end
+      if (z2_rstep) begin
+        z2_row_reg <= z2_row_reg + 16'd1;
+        z2_c0_reg <= 16'd0;
+        z2_done_reg <= z2_row_reg == rows_reg - 16'd1;
+      end else if (z2_push) begin
+        z2_c0_reg <= z2_c0_reg + VL16;
+      end
+    end
+  end
   reg i_push;
   reg [VL*32-1:0] i_x;
   reg [WADDR_W-1:0] i_base;
@@ -719,7 +740,7 @@ module nh_vec_att #(
   always @* begin
     i_push = 1'b0;
     i_x = out_v;
-    i_base = cbase_reg[ot_row];
+    i_base = cbase_f[ot_row*WADDR_W+:WADDR_W];
     i_c0 = ot_cfirst ? 16'd0 : oc0_reg;
     i_cnt = ot_cnt;
     i_b1 = 1'b1;
@@ -740,12 +761,18 @@ module nh_vec_att #(
     end else if (adm && op_p1 && withb_reg) begin
       i_push = 1'b1;
       i_x = av_si;
-      i_base = cbase_reg[av_row];
+      i_base = cbase_f[av_row*WADDR_W+:WADDR_W];
       i_c0 = c0_reg;
       i_cnt = av_cnt;
       i_b1 = 1'b0;
     end else if (p_valid) begin
       i_push = 1'b1;
+    end else if (z2_push) begin
+      i_push = 1'b1;
+      i_x = {(VL * 32) {1'b0}};
+      i_base = cbase_f[z2_row_reg[RW-1:0]*WADDR_W+:WADDR_W];
+      i_c0 = z2_c0_reg;
+      i_cnt = z2_cnt;
     end
   end
 
@@ -782,7 +809,8 @@ module nh_vec_att #(
     if (rst || abort_req || eng_start) begin
       iocc_reg <= {ICNT_W{1'b0}};
     end else begin
-      iocc_reg <= iocc_reg + (adm ? i_need_w : {ICNT_W{1'b0}}) -
+      iocc_reg <= iocc_reg + (adm ? i_need_w : {ICNT_W{1'b0}}) +
+          {{(ICNT_W - 1) {1'b0}}, z2_push} -
           ((i_pop && !it_cpl) ? {{(ICNT_W - 1) {1'b0}}, 1'b1} : {ICNT_W{1'b0}});
     end
   end
@@ -796,92 +824,54 @@ module nh_vec_att #(
   end
 
   // -------------------------------------------------------------------------
-  // ATT_IMP: sums of a group's last row into the result FIFO, then token
-  // beats (keep-list tokens from the B reader)
+  // ATT_IMP: sums of a group's last row (or +0 when no row takes part) to
+  // token beats (keep-list tokens from the B reader)
   // -------------------------------------------------------------------------
-  localparam integer RFW = VL * 32 + CW + 16 + 1;
-  wire rf_valid;
-  wire rf_pop;
-  wire [RFW-1:0] rf_out;
-  wire tok_idle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rf_s_ready;
-  wire [$clog2(RDEPTH+1)-1:0] rf_cnt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire imp_busy;
 
-  nh_fifo_flop #(
-      .W    (RFW),
-      .DEPTH(RDEPTH)
-  ) u_res (
-      .clk    (clk),
-      .rst    (rst || abort_req || eng_start),
-      .s_valid(s_valid && ot_glast && !pois_reg),
-      .s_ready(rf_s_ready),
-      .s_data ({out_v, ot_cnt, ot_pos0, ot_last}),
-      .m_valid(rf_valid),
-      .m_ready(rf_pop),
-      .m_data (rf_out),
-      .count  (rf_cnt)
-  );
-
-  wire k_ok = !klist_reg || (u_valid[2] && !u_poison[2]);
-  // After poison the sums still held are dropped
-  assign rf_pop = tok_in_ready || (pois_reg && rf_valid);
-  wire kl_pois = op_imp && klist_reg && u_valid[2] && u_poison[2] && !pois_reg;
-
-  nh_vec_att_tok #(
+  nh_vec_att_imp #(
       .LANES(VEC_LANES),
-      .TI_W (TI_W)
-  ) u_tok (
+      .TI_W (TI_W),
+      .DEPTH(RDEPTH)
+  ) u_imp (
       .clk          (clk),
       .rst          (rst),
       .abort_req    (abort_req),
-      .in_flush     (pois_reg),
+      .eng_start    (eng_start),
+      .main         (ph_reg == PH_MAIN),
+      .k_imp        (op_imp),
       .k_klist      (klist_reg),
-      .in_valid     (rf_valid && k_ok && op_imp && !pois_reg),
-      .in_ready     (tok_in_ready),
-      .in_v         (rf_out[RFW-1-:VL*32]),
-      .in_cnt       (rf_out[17+:CW]),
-      .in_ktok      (u_data[2*VL*32+:VL*32]),
-      .in_pos0      (rf_out[16:1]),
-      .in_last      (rf_out[0]),
+      .pois         (pois_reg),
+      .none_tp      (!tp_any_reg),
+      .cols         (cols_reg),
+      .adm_glast    (adm && op_imp && av_glast),
+      .r_room       (imp_room),
+      .s_valid      (s_valid && ot_glast),
+      .s_v          (out_v),
+      .s_cnt        (ot_cnt),
+      .s_pos0       (ot_pos0),
+      .s_last       (ot_last),
+      .kb_valid     (u_valid[2]),
+      .kb_poison    (u_poison[2]),
+      .kb_data      (u_data[2*VL*32+:VL*32]),
+      .kb_take      (kb_take),
+      .kl_pois      (kl_pois),
+      .busy         (imp_busy),
       .imp_tok_valid(imp_tok_valid),
       .imp_tok_ready(imp_tok_ready),
       .imp_tok_pair (imp_tok_pair),
       .imp_tok_mask (imp_tok_mask),
-      .imp_tok_data (imp_tok_data),
-      .idle         (tok_idle)
+      .imp_tok_data (imp_tok_data)
   );
 
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      rocc_reg <= {RO_W{1'b0}};
-    end else begin
-      rocc_reg <= rocc_reg + {{(RO_W - 1) {1'b0}}, adm && op_imp && av_glast} -
-          {{(RO_W - 1) {1'b0}}, rf_pop};
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Phase control
   // -------------------------------------------------------------------------
   wire walks_idle = (&s_idle) && (a_busy_reg == 2'b00) && !b_busy_reg;
-  // A state read taken by the request register and not yet granted is in
-  // no delay-line stage: it is pending here until its grant
-  reg st_pend_reg;
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      st_pend_reg <= 1'b0;
-    end else if (st_take) begin
-      st_pend_reg <= 1'b1;
-    end else if (st_grant) begin
-      st_pend_reg <= 1'b0;
-    end
-  end
-  wire st_idle = !st_pend_reg && !(|sdl_v_reg);
-  wire all_done = walks_idle && !dp_busy && !scl_busy && !it_valid && (iocc_reg == 0) &&
-      !rf_valid && tok_idle && st_idle;
-  wire flag_go = (ph_reg == PH_STATE) && op_flag && sissue_done_reg && st_idle && !pois_reg;
+  assign all_done = walks_idle && !dp_busy && !scl_busy && !it_valid && (iocc_reg == 0) &&
+      !imp_busy && st_idle;
+  assign flag_go = (ph_reg == PH_STATE) && op_flag && sissue_done_reg && st_idle && !pois_reg;
 
   always @* begin
     ph_next = ph_reg;
@@ -896,10 +886,10 @@ module nh_vec_att #(
           ph_next = op_flag ? PH_END : (op_p1 ? PH_MAIN : PH_RCP);
         end
       end
-      PH_RCP: if (rissue_done_reg && (rres_row_reg == rows_reg) && !scl_busy) ph_next = PH_MAIN;
+      PH_RCP: if (rcp_done && !scl_busy) ph_next = PH_MAIN;
       PH_MAIN: if (pois_reg || (g_done_reg && all_done)) ph_next = PH_END;
       PH_END: begin
-        if (all_done) begin
+        if (all_done && !z2_due) begin
           cpl_push = 1'b1;
           ph_next = PH_CPL;
         end
@@ -918,34 +908,6 @@ module nh_vec_att #(
     end
   end
 
-  // Row counters of the base and state phases, the recip requests
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      r_reg <= 16'd0;
-      sissue_done_reg <= 1'b0;
-    end else if (ph_reg == PH_BASE) begin
-      r_reg <= r_end ? 16'd0 : r_reg + 16'd1;
-    end else if ((ph_reg == PH_STATE) && !sissue_done_reg && (!tp_reg[r_i] || st_take)) begin
-      r_reg <= r_reg + 16'd1;
-      sissue_done_reg <= r_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      rr_reg <= 16'd0;
-      rissue_done_reg <= 1'b0;
-      rres_row_reg <= 16'd0;
-    end else begin
-      if (ext_take) begin
-        rr_reg <= rr_reg + 16'd1;
-        rissue_done_reg <= rr_reg == rows_reg - 16'd1;
-      end
-      if (rs_valid) begin
-        rres_row_reg <= rres_row_reg + 16'd1;
-      end
-    end
-  end
 
   // Poison: the first poisoned word stops the command
   always @(posedge clk) begin
@@ -964,44 +926,6 @@ module nh_vec_att #(
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
 
-  // ATT_FLAG: l > L_THR as FP32 values (zeros equal, false with a NaN)
-  function automatic [31:0] okey;
-    input [31:0] x;
-    reg [31:0] z;
-    begin
-      z = (x[30:23] == 8'd0) ? 32'd0 : x;
-      okey = z[31] ? ~z : {1'b1, z[30:0]};
-    end
-  endfunction
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic is_nan;
-    input [31:0] x;
-    is_nan = (x[30:23] == 8'hFF) && (x[22:0] != 23'd0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [MAX_HEADS-1:0] flag_v;
-  integer fr;
-  always @* begin
-    for (fr = 0; fr < MAX_HEADS; fr = fr + 1) begin
-      flag_v[fr] = (fr < rows_reg) && tp_reg[fr] && !is_nan(st_l_reg[fr]) && !is_nan(scale_reg) &&
-          (okey(st_l_reg[fr]) > okey(scale_reg));
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      att_flag_valid <= 1'b0;
-    end else begin
-      att_flag_valid <= flag_go;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flag_go) begin
-      att_flag <= flag_v;
-    end
-  end
 
   // Function table working set: EXP2 (ATT_P1), EXP2 and RECIP (ATT_P2,
   // ATT_IMP); ATT_FLAG needs none
@@ -1009,6 +933,6 @@ module nh_vec_att #(
   assign ws_regions = op_p1 ? 4'b0001 : 4'b0011;
 
   assign eng_active = (ph_reg != PH_IDLE) || !(&s_idle) || dp_busy || scl_busy || !st_idle ||
-      !tok_idle;
+      imp_busy;
 
 endmodule

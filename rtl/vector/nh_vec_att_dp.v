@@ -1,7 +1,7 @@
 // nh_vec_att_dp: vector datapath of the attention VEC operations.
 // Function: per lane of an INT32 score vector, x = fl(a) (nh_vec_fpadd
-// conversion), s = fl(x * SCALE), d = fl(s - m), t = fl(d * LOG2E), e =
-// exp(t) on the lane path of nh_vec_fnu. ATT_P1 (in_p1): m is the row's
+// conversion), s = fl(x * SCALE) (-inf at a causally masked position),
+// d = fl(s - m), t = fl(d * LOG2E), e = exp(t) on the lane path of nh_vec_fnu. ATT_P1 (in_p1): m is the row's
 // running maximum m' = max(m, cm), cm the maximum of the enabled s (a tree
 // of nh_vec_red_fmax, one level per register), with the loop m' -> m of the
 // chunks of one row in one register; beside it dm = fl(m - m') and tm =
@@ -38,6 +38,8 @@ module nh_vec_att_dp #(
     input wire in_valid,
     input wire [LANES*32-1:0] in_a,
     input wire [LANES-1:0] in_en,
+    // Causally masked positions (MANY with CAUSAL): s = -inf
+    input wire [LANES-1:0] in_cmask,
     input wire [31:0] in_m,
     input wire [31:0] in_r,
     input wire in_mninf,
@@ -99,6 +101,20 @@ module nh_vec_att_dp #(
       v_reg <= {NSTX{1'b0}};
     end else begin
       v_reg <= {v_reg[NSTX-1:1], in_valid};
+    end
+  end
+
+  // The causal mask is needed up to stage 7 (s) only
+  reg [LANES-1:0] cm_reg[1:7];
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      cm_reg[1] <= in_cmask;
+    end
+    for (k = 2; k <= 7; k = k + 1) begin
+      if (v_reg[k-1]) begin
+        cm_reg[k] <= cm_reg[k-1];
+      end
     end
   end
 
@@ -241,6 +257,9 @@ module nh_vec_att_dp #(
   // -------------------------------------------------------------------------
   reg [LANES*32-1:0] mx_reg[1:LV];
   reg [LANES*32-1:0] mx1_in;
+  // s with the causally masked positions -inf: in the chunk maximum, and in
+  // d = fl(-inf - m') = -inf, so that exp gives +0 for them
+  reg [LANES*32-1:0] sm_v;
   // Level inputs: level 1 the enabled s, level l the pairs of level l - 1
   wire [LANES*32-1:0] mx_in[1:LV];
   integer lv;
@@ -248,7 +267,13 @@ module nh_vec_att_dp #(
 
   always @* begin
     for (e = 0; e < LANES; e = e + 1) begin
-      mx1_in[e*32+:32] = f_en(c_reg[7]) [e] ? s_v[e*32+:32] : FP_NINF;
+      sm_v[e*32+:32] = cm_reg[7][e] ? FP_NINF : s_v[e*32+:32];
+    end
+  end
+
+  always @* begin
+    for (e = 0; e < LANES; e = e + 1) begin
+      mx1_in[e*32+:32] = f_en(c_reg[7]) [e] ? sm_v[e*32+:32] : FP_NINF;
     end
   end
   assign mx_in[1] = mx1_in;
@@ -278,7 +303,7 @@ module nh_vec_att_dp #(
       end
     end
     if (v_reg[7]) begin
-      sdl_reg[0] <= s_v;
+      sdl_reg[0] <= sm_v;
     end
     for (lv = 1; lv <= LV; lv = lv + 1) begin
       if (v_reg[7+lv]) begin

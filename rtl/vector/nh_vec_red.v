@@ -151,6 +151,11 @@ module nh_vec_red #(
   wire            unused_first = in_first;
   /* verilator lint_on UNUSEDSIGNAL */
   wire            take = in_valid && in_ready && !abort_req;
+  // The lane adders' data registers load without the abort term (a vector
+  // taken in the abort cycle loads them, and its cleared stage valids keep
+  // it from going further), so abort_req, late at the unit's port, drives
+  // only control state and not the adders' enables.
+  wire            take_data = in_valid && in_ready;
   wire            first = !row_open_reg;
   wire            in_max = in_op == OP_MAX;
   wire            acc_max = first ? in_max : row_max_reg;
@@ -476,7 +481,7 @@ module nh_vec_red #(
       end
       nh_vec_red_lane u_lane (
           .clk     (clk),
-          .take    (take),
+          .take    (take_data),
           .acc_max (acc_max),
           .acc_set (acc_set_reg),
           .acc_k   (vk_reg),
