@@ -199,6 +199,264 @@ Dataflow
                                            v                  (parameter reads first)
                                   array_cpl_valid/status
 
+Lane datapath, reduction tree and operation classes
+---------------------------------------------------
+
+This section is the unit's arithmetic structure: every operation of the
+unit (the drain's post-processing, every VEC operation and the four
+attention VEC operations) is a sequence of control words through the same
+lane pipeline, the same reduction tree and the same row-scalar path.
+Sections below describe each operation's control; where a section still
+names arithmetic of its own, "Status in this release" at the end of this
+section says what is built.
+
+Lane pipeline. Each of the ``VEC_LANES`` lanes has one pipeline of six
+stages; a stage is one or more registers, one multiplier or one wide adder
+per register (ten registers in all, so every item leaves in entry order):
+
+===== ============================== ============ ================================
+Stage Function                       Registers    Unit
+===== ============================== ============ ================================
+1     operand select; INT32 bias add 1            two 32-bit adders (drain, VEC)
+      (drain, REQUANT)
+2     FP32 multiply ``fl(x * m)``    3            one ``nh_vec_fpmul``
+3     FP32 add ``fl(u + a)``, also   4            one ``nh_vec_fpadd``
+      INT32 to FP32
+4     compare and select: FP32 clip, --           two 32-bit key compares
+      maximum against a row scalar   (in front of
+                                     stage 5)
+5     output conversion: FP32,       2            ``nh_vec_fpcvt``
+      BF16, INT32, INT8 pre-value
+6     output stage: INT8 byte,       --           8-bit add, two 11-bit compares
+      zero point, saturation         (output)
+===== ============================== ============ ================================
+
+Stages 2 and 3 are the lane's only FP32 multiplier and adder. Each control
+word names the order of the two: MA, ``t = fl(fl(x * m) + a)`` (the
+multiplier in registers 2 to 4, the adder in 5 to 8: every VEC and
+attention item), or AM, ``t = fl(fl(x + a) * m)`` (the adder in registers 2
+to 5, the multiplier in 6 to 8: the drain's floating-point path, ``f =
+fl(v + bias)`` then ``fl(f * scale)``). Both orders end in register 8, so
+the latency is one. Each operation is one ``fl`` of its own, so the
+specified roundings stay: no fused multiply-add. ``x * 1.0``, ``z + (-0)``
+and ``z * 1.0`` are exact (only NaN payloads change to the canonical NaN),
+so a control word that needs only one of the two passes the other.
+
+Order hazard: an MA item entering register 1 in cycle ``c`` has the adder's
+first register in ``c + 4``, an AM item entering in ``c'`` in ``c' + 1``,
+and the multiplier's in ``c + 1`` and ``c' + 5``. So an AM item must not
+enter in ``c + 3`` after an MA item (the adder), nor an MA item in ``c' +
+4`` after an AM item (the multiplier). The source select keeps a four-bit
+history of the entries' orders: a VEC or attention item is not taken four
+cycles after a floating-point drain vector, and a floating-point drain
+vector is not accepted three cycles after an MA item (``dr_ready`` is
+computed a cycle ahead from the history, as for the re-entry cycles). The
+integer path's drain vectors use neither unit and are not held. Cost: a VEC
+item beside a streaming floating-point drain takes two drain cycles instead
+of one.
+
+INT8 requantization. The integer path (stage 1's bias add, the four 16 x
+16 partial products, the 48-bit product add, the rounding shifter and the
+output stage) stays beside the floating-point units: the INT32 x Q31
+product needs 64 exact bits, which the FP32 multiplier (24 x 24
+significands) does not give, and its partial products are 16 x 16 (about
+1,500 cells per lane of the smallcell's 16,795, against about 6,600 for
+one FP32 multiplier and adder: ``make syn-block-vec_lane``, "Timing"). The
+integer path's registers hold their contents for floating-point items and
+the floating-point registers for integer items (enables from the item's
+path bit).
+
+Loops. An operation that needs more than one multiply or add per element
+re-enters register 1 through the function evaluation unit's lane path
+(``FNU_LAT`` = 11 cycles, with PASS where no function is evaluated), as
+"Function evaluation and row reductions" describes: a loop costs one lane
+cycle (one entry into register 1) and ``8 + FNU_LAT`` = 19 cycles of
+latency. The lane cycles per vector of each operation below are its
+entries into register 1; the re-entry cycles are kept free of other
+sources.
+
+Reduction tree. ``nh_vec_red`` is the unit's only reduction: RMAX, RSUM,
+SOFTMAX (maximum, sum), LAYERNORM (both sums) and the attention chunk
+maximum ``cm`` and chunk sum ``cs`` of ATT_P1. Its adders are ``LANES``
+accumulation adders (one per lane), ``LANES / 2`` pair adders (a row's
+partial combination ``S_j = fl(fl(P_j + P_{j+N}) + fl(P_{j+2N} +
+P_{j+3N}))``, and level 1 of the pairwise tree) and ``LANES / 2 - 1`` tree
+adders (levels 2 to ``log2 N``, one register stage group per level,
+pipelined), ``2 LANES - 1`` FP32 adders in all. The maximum has one
+comparator per lane pair and the tree's levels as comparators. The order
+of every add is that of "Vector numerics" (row sums) and of the attention
+sequencer page (chunk sum: position ``2i`` left of ``2i + 1`` at every
+level). A row of one vector (an attention chunk, ``R = ARRAY_ROWS =
+VEC_LANES``) skips the partial combination: its partials 1 to 3 are
+``+0`` and ``P_0 = fl(+0 + x)`` is ``x`` for every ``x`` but ``-0`` and
+subnormals (made ``+0``), so ``S_j = P_0`` and the tree is the pairwise
+tree of the page exactly for the chunk's ``e`` values, which the function
+unit returns flushed and never ``-0``; one-vector rows enter the tree at
+one per cycle. A row of more vectors takes the pair adders for 8 cycles
+(the steps of "Row reduction unit"); rows of one operation are combined in
+order, and a one-vector row waits for a multi-vector row's pair steps.
+
+Row scalars. One scalar FP32 multiplier and adder (``nh_vec_rowp``) form
+every row scalar: LAYERNORM's ``mu``, ``var`` and ``fl(var + EPS)``,
+ATT_P1's ``fl(fl(m + (-m')) * LOG2E)`` and ``l = fl(fl(l * exp(...)) +
+cs)``; ``max(m, cm)`` is its compare; ``recip``, ``rsqrt`` and the
+rescale ``exp`` take the function unit's row path. Two rows' scalars are
+held (the current row's and the next row's), so the next row's first pass
+runs while the current row's later passes wait for or use their scalars.
+
+Operation classes and their control (one row of a table is one entry into
+register 1; ``s``, ``m``, ``l``, ``r = recip(l)``, ``rl``, ``rs``, ``mu``
+as in "Row operations" and the attention sequencer page):
+
+============ ============================================== =========== =======
+Class        Control words (order MA unless AM is named)    Lane cycles Loops
+                                                            per vector
+============ ============================================== =========== =======
+drain, FP    AM: ``fl(fl(v + bias) * scale)``               1           0
+drain, INT   integer path                                   1           0
+CVT, ADD,    ``x * m + a`` (table of "VEC stream engine");  1           0
+MUL,         REQUANT: the integer path
+AFFINE,
+REQUANT
+EXP, RECIP,  argument, then the unit's result to stage 4    1           1
+RSQRT        and the output
+SILU, GELU   the pass tables of "Function evaluation and    3, 6        2, 5
+             row reductions", the last result to stage 4
+RMAX, RSUM   input conversion to the tree (no lane cycle)   0           0
+SOFTMAX      1: ``x*SCALE + -0`` to the tree (MAX); 2:      1 + 2 + 3   0, 1, 2
+             ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP to
+             the tree (SUM); 3: as 2, ``e*rl + -0``, output
+LAYERNORM    1: to the tree (SUM); 2: AM ``fl(fl(x +        0 + 1 + 2   0, 0, 1
+             (-mu)) * d)`` (the multiplier's second
+             operand the adder's result) to the tree; 3:
+             AM ``fl(fl(x + (-mu)) * rs)``, then ``a*gamma
+             + beta``
+ATT_P1       1: ``x*SCALE + -0`` to the tree (MAX, one-     1 + 2       0, 1
+             vector row: ``cm``); 2: ``x*SCALE + (-m')``,
+             ``d*LOG2E + -0``, EXP to the tree (SUM:
+             ``cs``); ``a + b`` stored by the integer path
+ATT_P2       ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     4           3
+             ``e*r + -0``, PASS, ``P*255 + -0``, u8 output
+ATT_IMP      ``x*SCALE + (-m)``, ``d*LOG2E + -0``, EXP,     3           3
+             ``e*r + acc``: the position's delta ``fl(acc
+             + P)`` (``acc`` the delta buffer's entry)
+============ ============================================== =========== =======
+
+``x`` of the attention operations is ``fl(fp32(a))``, the input
+conversion's INT32 to FP32 (rounded to nearest even), and a masked or
+absent position enters the tree disabled (``-inf`` for MAX, no addend for
+SUM) and stores ``P = +0``. ATT_IMP's ``fl(fl(e * r) + acc)`` is the
+page's ``fl(acc + P)`` (FP32 addition commutes); ``acc`` is ``+0`` for the
+first row taking part, and the position's delta buffer entry is read three
+loops after its previous write at the earliest, so rows of one position
+are at least ``3 * 19`` cycles apart or wait. A row with ``m = -inf``
+gives ``P = +0`` and an ATT_IMP add of ``+0``. ATT_IMP over rows none of
+which takes part still sends one ``+0`` update per position (per kept
+token with ATT_KLIST), in position order, as the page specifies.
+
+Rates. The specification's rate is one vector per lane cycle for every
+elementwise operation, every function operation, every SOFTMAX and
+LAYERNORM pass (the next row's first pass overlapping the current row's
+later passes) and the attention operations. With one multiplier and one
+adder per lane, an element whose specified value needs ``k`` dependent
+multiplies (or adds) takes ``k`` entries into register 1, since each
+``fl`` is its own rounding; such an operation's rate is ``k`` lane cycles
+per vector, for the reason given. The function unit's result of an
+operation's last loop goes to stage 4 (the clip) and the output conversion
+directly, with its metadata from the loop's delay line, without another
+entry into register 1. Target and built rates (lane cycles per vector; the
+built design is that of "Status in this release"):
+
+============== ======= ======= ================================================
+Class          Target  Built   Reason for a target above 1
+============== ======= ======= ================================================
+drain, FP, INT 1       1
+elementwise    1       1
+EXP, RECIP,    1       2       (built: the result re-enters register 1)
+RSQRT
+SILU           3       3       two table evaluations, a multiply after the
+                               second (``fl(x * recip(d))``)
+GELU           6       6       five dependent multiplies (``x * x``, ``q *
+                               C2``, ``x * a``, ``z * -LOG2E``, ``r * x``)
+RMAX, RSUM     1       1       (no lane cycle: the tree takes the vector)
+SOFTMAX pass 1 1       1
+SOFTMAX pass 2 2       2       ``fl(x * SCALE)`` and ``fl(d * LOG2E)``
+SOFTMAX pass 3 3       3       as pass 2, then ``fl(e * rl)``
+LAYERNORM 1    1       1       (no lane cycle)
+LAYERNORM 2    1       2       (built: a loop for ``d``); AM order with the
+                               multiplier's second operand the adder's result
+LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)``
+ATT_P1         3       1       ``fl(x * SCALE)`` before the chunk maximum, then
+                               again with ``fl(d * LOG2E)`` (built: its own
+                               datapath, ``nh_vec_att_dp``)
+ATT_P2         4       1       ``SCALE``, ``LOG2E``, ``r`` and 255 (built: as
+                               ATT_P1)
+ATT_IMP        3       1       ``SCALE``, ``LOG2E``, ``r`` (built: as ATT_P1)
+============== ======= ======= ================================================
+
+In the macrocell an INT32 vector is four beats of the scratchpad, so the
+attention operations are bound by their reads at 4 (ATT_P1, ATT_IMP) and 5
+(ATT_P2, with its u8 write) cycles per vector, at or above their lane
+cycles; in the smallcell (two beats) by the lane cycles.
+
+Bounds that a test can check, cycles from a VEC's issue to its
+completion, no back-pressure, no abort, no drain (a drain of ``D`` vectors
+in that time adds ``D``): ``V`` vectors per row, ``N`` rows, ``k`` the lane
+cycles per vector of the operation (the sum over the passes for SOFTMAX and
+LAYERNORM), ``W`` the scratchpad words of one vector's reads and writes (A,
+B, P and C; INT8 and BF16 vectors are one beat of ``L`` words, INT32 and
+FP32 ``NB32`` beats, transposed stores ``2 * NB32``), ``Q = 8 + FNU_LAT`` =
+19 a loop's latency, ``T = 18 + 4 log2 VEC_LANES`` the tree's SUM
+latency (26 smallcell, 38 macrocell), ``J`` the loops of the operation:
+
+============== ================================================================
+Class          Bound (cycles)
+============== ================================================================
+elementwise    ``max(k N V, W N V / L) + 29 + J Q``: 29 = first item entry
+and function   (at most 15 after issue), the ten registers, the store and the
+               completion
+RMAX, RSUM     ``max(N V, W N V / L, N (8 + 4 log2 VEC_LANES)) + T + 29``
+SOFTMAX,       ``max(k N V, W N V / L) + 2 (T + Q) + 2 Q + 29``: with the rows
+LAYERNORM      overlapped a row's scalar waits (one ``T + Q`` after pass 1 and
+               one after pass 2) count once, not per row
+ATT_P1         ``max(k N V, (1 + B) NB32 N V) + 2 T + 2 Q + 29 + S`` with ``B``
+               1 for B_MODE 1
+ATT_P2,        ``max(k N V, NB32 N V + C) + J Q + 29 + S + R``, ``C`` the u8
+ATT_IMP        writes (ATT_P2) or the token beats of the last group (ATT_IMP)
+============== ================================================================
+
+``S`` is the start: ``N`` cycles of row bases and, unless ATT_INIT, the
+state reads (``N + NH_SPAD_RD_LAT + 4``); ``R`` the recips of ATT_P2 and
+ATT_IMP (``N`` row-path requests, 12 cycles each at most, one at a time:
+``12 N``). Poison: a poisoned word of row ``r`` stops SOFTMAX and LAYERNORM
+in pass 1 of row ``r`` with the rows before ``r`` written and nothing of
+row ``r`` or later rows, also with the rows overlapped: a row's pass 3
+items, its only writes, enter only after its pass 1 and pass 2 completed
+without poison, a later row's pass 1 writes nothing, and a poisoned vector
+in row ``r + 1``'s pass 1 stops admissions of row ``r + 1`` only, so that
+row ``r``'s later passes complete and are written before the POISON
+completion.
+
+Numerics. Every ``fl`` of "Vector numerics" and of the attention
+sequencer page's "Numerics" is one operation of the lane's multiplier or
+adder, of the tree, of the row-scalar unit or of the function unit, in the
+specified order and with the specified operands, so the results are bit for
+bit those of the reference model; no order changes.
+
+Status in this release: built are the lane's integer path and the two
+floating-point paths of "Pipeline" and "VEC stream engine" (a drain path,
+add then multiply, and a VEC path, multiply then add: two FP32 multipliers
+and two adders per lane), the reduction unit of "Row reduction unit" (its
+tree on the scheduled pair adders), the row passes without overlap (rates
+of "Row operations"), and the attention operations on ``nh_vec_att_dp``
+("Attention VEC operations": its own conversion adder, two multipliers and
+subtract, the rescale adder and multiplier, a maximum tree and a sum tree,
+at one vector per cycle), with ATT_IMP's ``+0`` updates of a command in
+which no row takes part. Not built: the lane's single multiplier and adder
+with the order hazard, the pipelined tree levels, the two sets of row
+scalars, the attention operations on the lane path and the rates above;
+the figures of :doc:`../synthesis` are those of the built design.
+
 Tile information and parameter prefetch
 ---------------------------------------
 
@@ -1754,7 +2012,12 @@ cycle (a handshake in that cycle is dropped; ``in_ready`` is low from the
 next cycle); the data registers are not cleared, and nothing reads them
 before a new row writes them (the used bits and the first-vector selects
 stand for the start values). ``idle`` is high from the cycle after abort
-rises.
+rises. The lane adders' data registers load on ``in_valid`` and ``in_ready``
+alone, without the abort term: a vector offered in the abort cycle loads
+the first adder register, and its cleared stage valid keeps it from going
+further, so ``abort_req``, which arrives late at the unit's port, reaches
+only control state and not the enables of the adders' alignment registers
+(``make syn-block-vec_red``: in to register 954.3 ps, against 791.2 ps).
 
 Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
 held under back-pressure; ``in_first`` exactly when no row is open and
@@ -2161,7 +2424,8 @@ fields, descriptor errors and numerics of the attention sequencer page
 readings of the reference model: every ``w2`` bit but OP, the formats,
 B_MODE and ATT_INIT (ATT_P1) or ATT_KLIST (ATT_IMP) zero, ROWS 1 to
 MAX_HEADS, ``w13`` bits 31:16, ``w12``, ``w14`` and ``w15`` zero, the
-formats per operation, every address a multiple of 8), compares their
+formats per operation, every address a multiple of 8)
+compares their
 regions with the loaded bits (ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
 RECIP; ATT_FLAG none) and holds a legal one while ``nh_vec_att`` runs it;
 the stream engine samples the descriptor (its output constants) but is
@@ -2170,9 +2434,11 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       command fields, phases, row bases, state reads, the recip
-                 requests, admission with credits, the items' sources,
-                 ATT_FLAG, poison
+nh_vec_att       command fields, phases, admission with credits, the causal
+                 mask, the items' sources (ATT_P2's ``pq = 0`` rows of
+                 MANY), poison
+nh_vec_att_rows  row bases, the rows taking part, the state reads on lane 0,
+                 the recip requests and their results, ATT_FLAG's compare
 nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  ``nh_vec_unpack`` pairs for A, used in turn, one for B),
                  the state read on lane 0, their read-port sharing
@@ -2182,8 +2448,29 @@ nh_vec_att_item  item store information (row-major groups) and the item
 nh_vec_att_dp    the vector datapath (below), fixed latency, no stall
 nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
                  per-chunk update of ``l``
+nh_vec_att_imp   ATT_IMP's result FIFO, the ``+0`` sums of a command in
+                 which no row takes part, the keep-list pairing
 nh_vec_att_tok   ATT_IMP's token beats on ``imp_tok_*``
 ================ ==============================================================
+
+MANY fields (attention sequencer page, "VEC sub-operations", MANY fields),
+taken from the descriptor by ``nh_vec_att``: MANY (``w14`` bit 0) makes
+ROW_MASK 32 bits (``w13``) and lets ROWS go to ``FLAG_W``, a parameter of
+``nh_vec_att`` (``max(MAX_HEADS, ARRAY_ROWS)`` when the instantiator passes
+it; its default ``MAX_HEADS`` is what ``nh_vector`` passes in this release,
+which equals ``ARRAY_ROWS`` in the smallcell); CAUSAL (``w14`` bit 1, QPOS
+in ``w12`` bits 16:0) masks lane ``e`` of a vector at position ``p`` of row
+``r`` when ``p + e > QPOS + r`` (one 19-bit difference per vector and a
+compare per lane at admission), and the datapath puts ``-inf`` in place of
+``s`` at a masked lane in the register that holds ``fl(x * SCALE)``, before
+the chunk maximum and the subtraction, so ``d = -inf``, ``e = exp(-inf) =
++0``, ``P = +0`` follow from the same operations (a mask bit per lane
+travels seven registers beside the conversion and the multiplier); ATT_P2
+with MANY writes ``pq = 0`` at the COLS positions of each row below ROWS
+outside ROW_MASK, as items of ``+0`` after the command's other items
+(``fl(+0 * 255)`` gives 0). ``nh_vec_cmd`` does not accept a MANY
+descriptor yet (``w12``, ``w14`` and ``w15`` must be zero), so none of
+this runs; DELTA (``w14`` bit 2) and STREAM (bit 3) are not built.
 
 Structure. While one of the four is loaded (``k_att``), ``nh_vector``
 takes the items, the operand read requests, the working-set request, the
@@ -2339,4 +2626,8 @@ looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
 area (155,576 cells in the smallcell, about 2.5 times the stream engine)
 is the cost of keeping one vector per cycle without touching the pipeline's
 loop schedule, and grows with ``VEC_LANES`` in the macrocell. ATT_IMP over ROWS rows none of
-which takes part sends no beat (the model sends ``+0`` for every position).
+which takes part sends one ``+0`` update per position (per kept token with
+ATT_KLIST), in position order: ``nh_vec_att_imp`` pushes one vector of
+``+0`` per ``VEC_LANES`` positions into the result FIFO (against its room
+count, as the admitted sums), and the token unit pairs them with the keep
+list as it does the sums.
