@@ -608,6 +608,35 @@ exactly and run as FP32 MatMul and Conv).
        after it, no memory write, ring halted, fault record; then EXP,
        SOFTMAX and CVT on the table loaded before the abort.
      - model
+   * - test_vec_rate (0x7E8A)
+     - m
+     - Cycles from issue to completion of each VEC class, printed and each at
+       most the specification's bound (vectors at ``max(lane passes, words /
+       VEC_SP_LANES)`` cycles each plus the vector unit page's latency):
+       CVT, ADD, MUL with a row-broadcast B and AFFINE over 16 rows of 256
+       INT8 elements; EXP, SILU and GELU to INT8, RECIP and RSQRT to BF16;
+       SOFTMAX and LAYERNORM over 16 rows of 128 (one vector per cycle per
+       pass, rows overlapped); a transposed CVT in whole words; ATT_P1 with
+       ATT_INIT, ATT_P2 and ATT_IMP over 16 rows of 256 positions.
+     - rates of the specification; model (bit for bit)
+   * - test_vec_abort_classes (0x7EAC)
+     - s
+     - CTRL.abort (after the first vector writes) and a JOB_BEGIN deadline
+       (middle of a reference run's span) during an ADD, a GELU, a SOFTMAX,
+       a LAYERNORM, a transposed CVT and an ATT_P2: no vector-unit write
+       granted from the cycle ``abort_req`` rises (scratchpad write
+       monitor), no write of the job in memory, ring halted, fault record
+       (SW_ABORT, DEADLINE), no record, STATUS idle; the class's job
+       correct after each abort.
+     - model; abort rules of the vector unit page
+   * - test_vec_drain_race (0x7ED7)
+     - s
+     - A VEC submitted after a tenth of a 32x32x16 MATMUL's drain, on its
+       own scratchpad region, for each drain output format: INT8 against a
+       SOFTMAX, INT32 against an ADD with a BF16 row, BF16 against a GELU,
+       FP32 against a LAYERNORM; drain vectors accepted while the VEC ran
+       (printed); both results bit for bit.
+     - model; onnxruntime; float64
 
 Faults, ECC, watchdogs and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -722,6 +751,17 @@ Faults, ECC, watchdogs and counters
        capture SPAD_DBE (client VEC, word, job) or POISON (job, address);
        clean MATMUL afterwards.
      - vector unit page; fault table; model; onnxruntime
+   * - test_vec_softmax_poison (0x7E5F)
+     - s
+     - A double-bit error injected in an A word of a SOFTMAX (row 3) and of a
+       LAYERNORM (row 2) and in a ``gamma``/``beta`` pair word, POISON at
+       log: POISON record, FLT_STATUS, POISON count, irq_fault, capture
+       SPAD_DBE or POISON with the word; rows before the poisoned row as the
+       model, the poisoned row and later rows not written, no vector write
+       after the completion, STATUS idle; a SOFTMAX poisoned at abort
+       severity (ring halted, no write from ``abort_req``, fault record);
+       clean SOFTMAX and LAYERNORM after each case.
+     - model for the written rows; poison rules of the vector unit page
    * - test_reg_contend (0x4C0D)
      - s, m
      - 64 register reads and writes started at the same register clock edge
@@ -1059,6 +1099,16 @@ completes with NO_ENGINE), with the model's side of every job run.
        memory, ring halted, fault record, no record, STATUS idle; restart
        and ATT_P1, ATT_P2, ATT_IMP correct.
      - model
+   * - test_vec_att_state_poison (0x7EAD)
+     - s
+     - A double-bit error injected in the state word of row 2 of an ATT_P1
+       and of row 1 of an ATT_P2 (from the stored state) and in the keep-list
+       word of positions 40 to 43 of an ATT_IMP with ATT_KLIST, POISON at
+       log: POISON record, FLT_STATUS, POISON count, capture SPAD_DBE or
+       POISON with the word; no state and no P byte written (the state is
+       read before any vector); no token score of the later groups, every
+       other the model's or zero; clean operations after.
+     - model for the written scores; poison rules of the vector unit page
    * - test_att_ext_desc_errors (0xDE5A)
      - s
      - At log severity: the MATMUL extension rules (GROUPED-only bits
