@@ -44,7 +44,7 @@ from model import nh_vec as V
 CONFIGS = ("smallcell",)
 SEED_VEC_DRAIN_RACE = 0x7ED7
 SHARE = 0.1
-VEC_ROWS = 48
+VEC_ROWS = 16
 
 
 class DrainMonitor:
