@@ -190,7 +190,6 @@ class TestVecRate(NhAttExtTest):
         g, g_st = self.new_input(rows, cols, "int8", lo=-20, hi=21)
         pos, p_st = self.new_input(rows, cols, "int8", lo=1, hi=100)
         w8 = self.vwords("int8")
-        w16 = self.vwords("bf16")
         cases = []
         for op, src, out_fmt, loops in (("exp", (a, a_st), "int8", 1),
                                         ("recip", (a, a_st), "bf16", 1),
