@@ -71,6 +71,15 @@ tests that passed, prints and writes the report of the smallcell data set
 The last line of the run says ``coverage (smallcell): PASS`` or ``FAIL``;
 ``.ci/run`` fails on a missing or failing verdict.
 
+What was run of this form: the runner's ``--coverage-in smallcell`` on the
+command processor and scratchpad unit benches alone (``python3
+dv/run_tests.py --config smallcell -k spad/ -k cmdproc/ --no-pytest --jobs 3
+--coverage-in smallcell``: 25 passed, their data merged, 97.4% of the
+lines and 97.0% of the branches of the files those benches contain,
+``coverage (smallcell): PASS``). The whole suite in this form (``make
+test-coverage``) was not run: its smallcell coverage build did not finish
+on the loaded machine.
+
 Build and collection
 --------------------
 

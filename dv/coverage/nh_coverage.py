@@ -342,8 +342,8 @@ def analyse(name, inputs, top_inputs, out_dir):
 def table(result, top, listed):
     """The report lines of one data set."""
     out = [f"coverage {result.name}: {result.runs} passing test runs merged; goal "
-           f"{GOAL_PCT:.0f}% of the lines and of the branches of rtl/ (not a gate in "
-           "this release)"]
+           f"{GOAL_PCT:.0f}% of the lines and of the branches of rtl/ (checked by "
+           "run_tests.py --coverage-in, not by make coverage)"]
     cols = ["lines", "branches"] + (["lines, top", "branches, top"] if top else [])
     out.append(f"  {'folder':<13}" + "".join(f" {c:<18}" for c in cols))
     for unit in sorted(result.units) + ["total"]:
