@@ -342,16 +342,34 @@ Targets, sign-off and flow:
   named tests pass on the unmutated design (`run_mutants.py baseline`).
   `make mutants` itself (all 30 again in one run, about 80 minutes
   estimated) was not run end to end. `doc/mutants.rst` has the table.
-- Suite time: 2,926 s wall on the 8-core machine (see "Build and test"),
-  far above the ten-minute aim: `test_attn_target` simulates about 336,000
-  macrocell cycles at about 215 cycles per second (1,583 s) and sets the
-  suite's longest path; `test_select_target` (667 s) and
-  `test_bf16_matmul_target` (450 s) come next. The hierarchical build of
-  the PE pair cut the macrocell model's build (865 s wall in that run,
-  about 1,300 s before), at up to 14% slower macrocell simulation. The
-  wall-clock guards are 900 s for smallcell tests, 1,500 s for macrocell
-  tests, 3,600 s for the top-k and attention targets; every test ends on
-  its own cycle watchdog first.
+- Suite time: 2,926 s wall on the 8-core machine (see "Build and test"; a
+  run before the targets' parts), far above the ten-minute aim. A
+  macrocell test's time is the Verilated model's: on the smallcell the
+  Python side (cocotb's scheduler, the cocotbext-axi channels and their
+  stall generators, the agents and monitors) takes about a third of a
+  test's CPU time (perf by shared object on three smallcell tests:
+  `libpython` 31 to 33%, the model 60 to 62%; cProfile of
+  `test_dma_random`: about 11 task resumptions per simulated cycle, more
+  than half of them the channels' stall generators), 165 to 240 us of CPU
+  per simulated cycle on the loaded machine. The agents and monitors are
+  the same on the macrocell, so that cost is estimated at under 5% of the
+  macrocell model's 4.6 ms per cycle (215 cycles per second in the run
+  above); the macrocell model itself was not profiled (its build did not
+  finish on the loaded machine). `test_attn_target` runs its dense and
+  pruned runs as two parts in parallel and `test_select_target` its sets as
+  six parts (`dv/env/nh_parts.py`), so the suite's longest path becomes the
+  macrocell build (865 s) and the dense run alone (about 222,000 of the
+  336,000 cycles of the former test, about 1,050 s at that rate; estimated,
+  not measured: no macrocell test ran after the change). With lint,
+  formal and the mutants' subset beside the suite and elab after it,
+  `.ci/run` is estimated at about 40 minutes on an idle 8-core machine
+  (about 13,000 CPU seconds: the suite's 11,000, the smallcell coverage
+  builds, `make formal`, six mutants) and was not run; on a 2-core machine
+  the same work needs more than 100 minutes, so the run reaches its
+  60-minute limit there and fails. The wall-clock guards are 900 s for
+  smallcell tests, 1,500 s for macrocell tests, 3,600 s per part or test
+  of the top-k, BF16 matmul and attention targets; every test ends on its
+  own cycle watchdog first.
 
 Weaknesses:
 - Keep-list descriptors of different DMA channels run one at a time on the
