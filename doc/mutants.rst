@@ -87,7 +87,8 @@ time), more than the run's budget. ``make mutants-ci``
 #. runs a fixed subset of six mutants, the same in every run
    (``CI_MUTANTS`` in ``dv/mutants/mutants.mk``): M17, M18 and M25 (command
    processor, control) and M06, M16 and M29 (SECDED encoder and scratchpad
-   bank, datapath), three at a time, each against its named unit-bench test
+   bank, datapath), three at a time (two on a machine of fewer than eight
+   cores), each against its named unit-bench test
    on the smallcell, exactly as ``make mutants`` runs it;
 #. fails unless each of the six is killed (or proved equivalent) in this
    run. It does not write the table: the result column stays that of the
@@ -96,6 +97,9 @@ time), more than the run's budget. ``make mutants-ci``
 The six are the mutants whose named tests are unit benches with the
 shortest builds (the command processor and scratchpad benches, 63 to
 152 s each in the last full run), half control and half datapath. The
+form was run on two of them (``python3 dv/mutants/run_mutants.py ci M29
+M18 --jobs 2``: both killed, 96 and 102 s, ``mutants (ci): pass``); the
+whole ``make mutants-ci`` was not run. The
 other 24 mutants, among them every mutant of a top-level test (a
 smallcell top-level copy to build each), run only in ``make mutants``,
 outside continuous integration.
