@@ -363,8 +363,9 @@ Targets, sign-off and flow:
   not measured: no macrocell test ran after the change). With lint,
   formal and the mutants' subset beside the suite and elab after it,
   `.ci/run` is estimated at about 40 minutes on an idle 8-core machine
-  (about 13,000 CPU seconds: the suite's 11,000, the smallcell coverage
-  builds, `make formal`, six mutants) and was not run; on a 2-core machine
+  (about 14,000 CPU seconds: the suite's 11,000, the parts' extra
+  bring-ups, the smallcell coverage builds, lint, `make formal`, six
+  mutants and elab) and was not run; on a 2-core machine
   the same work needs more than 100 minutes, so the run reaches its
   60-minute limit there and fails. The wall-clock guards are 900 s for
   smallcell tests, 1,500 s for macrocell tests, 3,600 s per part or test
