@@ -785,7 +785,8 @@ def refetch_error(model, f, tokens, heads, res):
     else:
         flagged = [(int(heads[i]), tokens) for i in range(heads.size) if res.flags[i].any()]
     beat = model.cfg.beat_bytes
-    statuses = {"slverr": (d.ST_AXI_SLVERR, d.FLT_DMA_RD), "decerr": (d.ST_AXI_DECERR, d.FLT_DMA_RD),
+    statuses = {"slverr": (d.ST_AXI_SLVERR, d.FLT_DMA_RD),
+                "decerr": (d.ST_AXI_DECERR, d.FLT_DMA_RD),
                 "timeout": (d.ST_AXI_TIMEOUT, d.FLT_DMA_TIMEOUT)}
     for head, keys in flagged:
         for burst in refetch_bursts(model, f, keys, head):
