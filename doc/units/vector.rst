@@ -455,7 +455,18 @@ at one vector per cycle), with ATT_IMP's ``+0`` updates of a command in
 which no row takes part. Not built: the lane's single multiplier and adder
 with the order hazard, the pipelined tree levels, the two sets of row
 scalars, the attention operations on the lane path and the rates above;
-the figures of :doc:`../synthesis` are those of the built design.
+the figures of :doc:`../synthesis` are those of the built design. The
+order hazard also changes two statements of "Sources and credits" that the
+checker ``nh_vector_chk`` asserts: an item with its slot credit enters in
+the VECTOR slot and in its reserved first-item cycle, and the first item
+enters at most 15 cycles after acceptance. Four cycles after a
+floating-point drain vector the item cannot enter, so beside a
+floating-point drain both take up to four cycles more (the reserved cycle
+repeats, and the drain is not ready in it, so the item enters at the latest
+four cycles later); those statements and their properties are to be
+restated with the single multiplier and adder. ``nh_vec_att`` has 796
+lines of logic, above the coding standard's 600: its admission and its
+item sources are the next parts to move into modules of their own.
 
 Tile information and parameter prefetch
 ---------------------------------------
@@ -2424,7 +2435,12 @@ fields, descriptor errors and numerics of the attention sequencer page
 readings of the reference model: every ``w2`` bit but OP, the formats,
 B_MODE and ATT_INIT (ATT_P1) or ATT_KLIST (ATT_IMP) zero, ROWS 1 to
 MAX_HEADS, ``w13`` bits 31:16, ``w12``, ``w14`` and ``w15`` zero, the
-formats per operation, every address a multiple of 8)
+formats per operation, every address a multiple of 8; with MANY, ``w14``
+bit 0, ROWS 1 to ``MANY_ROWS`` (its parameter, ``ARRAY_ROWS``; ATT_FLAG at
+most MAX_HEADS, the width of ``att_flag``), ``w13`` bits 31:16 the rows 16
+to 31 of ROW_MASK, CAUSAL, ``w14`` bit 1, with QPOS in ``w12`` bits 16:0
+and bits 31:17 zero; DELTA and STREAM, ``w14`` bits 2 and 3, are not built
+and are descriptor errors, as is any other bit of ``w14`` and ``w15``)
 compares their
 regions with the loaded bits (ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
 RECIP; ATT_FLAG none) and holds a legal one while ``nh_vec_att`` runs it;
@@ -2468,9 +2484,9 @@ the chunk maximum and the subtraction, so ``d = -inf``, ``e = exp(-inf) =
 travels seven registers beside the conversion and the multiplier); ATT_P2
 with MANY writes ``pq = 0`` at the COLS positions of each row below ROWS
 outside ROW_MASK, as items of ``+0`` after the command's other items
-(``fl(+0 * 255)`` gives 0). ``nh_vec_cmd`` does not accept a MANY
-descriptor yet (``w12``, ``w14`` and ``w15`` must be zero), so none of
-this runs; DELTA (``w14`` bit 2) and STREAM (bit 3) are not built.
+(``fl(+0 * 255)`` gives 0). DELTA (``w14`` bit 2) and STREAM (bit 3) are
+not built (descriptor errors): the attention sequencer issues them only for
+MANY with IMP_EN, which it does not run in this release.
 
 Structure. While one of the four is loaded (``k_att``), ``nh_vector``
 takes the items, the operand read requests, the working-set request, the

@@ -118,7 +118,8 @@ module nh_vec_att #(
 
   generate
     if (VEC_LANES != ARRAY_ROWS || L != VEC_SP_LANES || WADDR_W != WADDR_EXP ||
-        RPV * ARRAY_COLS != VEC_LANES || NR > 32 || FLAG_W < MAX_HEADS || FLAG_W > NR || TI_W > 15 ||
+        RPV * ARRAY_COLS != VEC_LANES || NR > 32 || FLAG_W < MAX_HEADS || FLAG_W > NR ||
+        TI_W > 15 ||
         WADDR_W + 3 > `NH_FLT_INFO_W) begin : g_param_check
       // One numeric chunk of ATT_P1 (R = ARRAY_ROWS positions) is one lane vector
       $fatal(1, "nh_vec_att: VEC_LANES must equal ARRAY_ROWS; illegal lane parameters");

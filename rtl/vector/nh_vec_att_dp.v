@@ -1,7 +1,8 @@
 // nh_vec_att_dp: vector datapath of the attention VEC operations.
 // Function: per lane of an INT32 score vector, x = fl(a) (nh_vec_fpadd
-// conversion), s = fl(x * SCALE) (-inf at a causally masked position),
-// d = fl(s - m), t = fl(d * LOG2E), e = exp(t) on the lane path of nh_vec_fnu. ATT_P1 (in_p1): m is the row's
+// conversion), s = fl(x * SCALE) (-inf at a causally masked position), d =
+// fl(s - m), t = fl(d * LOG2E), e = exp(t) on nh_vec_fnu's lane path. ATT_P1
+// (in_p1): m is the row's
 // running maximum m' = max(m, cm), cm the maximum of the enabled s (a tree
 // of nh_vec_red_fmax, one level per register), with the loop m' -> m of the
 // chunks of one row in one register; beside it dm = fl(m - m') and tm =

@@ -23,8 +23,11 @@ module nh_vec_cmd #(
     // Stage registers of the vector pipeline (stage 6 is the output slot)
     parameter integer STAGES  = 5,
     parameter integer WADDR_W = 16,
-    // Rows of the attention VEC operations: 1 to MAX_HEADS
-    parameter integer MAX_HEADS = 16
+    // Rows of the attention VEC operations: 1 to MAX_HEADS, with MANY 1 to
+    // MANY_ROWS (ARRAY_ROWS; ATT_FLAG with MANY at most MAX_HEADS, the
+    // att_flag bits of this release)
+    parameter integer MAX_HEADS = 16,
+    parameter integer MANY_ROWS = MAX_HEADS
 ) (
     input wire clk,
     input wire rst,
@@ -168,7 +171,11 @@ module nh_vec_cmd #(
   // Attention VEC operations (attention sequencer page, "VEC
   // sub-operations"): w2 holds only OP, the formats, B_MODE and ATT_INIT
   // (ATT_P1) or ATT_KLIST (ATT_IMP); ROWS 1 to MAX_HEADS; w13 bits 31:16,
-  // w12, w14 and w15 zero; every address a multiple of 8.
+  // w12, w14 and w15 zero; every address a multiple of 8. MANY (w14 bit 0):
+  // ROWS 1 to MANY_ROWS, w13 bits 31:16 rows 16..31 of ROW_MASK, CAUSAL
+  // (w14 bit 1) with QPOS in w12 bits 16:0 (w12 zero without it); DELTA and
+  // STREAM (w14 bits 2 and 3) are not built and are descriptor errors, as is
+  // every other bit of w14 and w15.
   localparam [31:0] ATT_W2_FIXED = 32'hFFF9_C000;
   localparam [15:0] MAXH16 = MAX_HEADS[15:0];
   wire is_att = (vop == `NH_VOP_ATT_P1) || (vop == `NH_VOP_ATT_FLAG) ||
@@ -177,10 +184,15 @@ module nh_vec_cmd #(
   wire [31:0] att_w2_ok = ((vop == `NH_VOP_ATT_P1) ? 32'h0040_0000 : 32'd0) |
       ((vop == `NH_VOP_ATT_IMP) ? 32'h0080_0000 : 32'd0);
   wire att_w2_bad = |(w2 & ATT_W2_FIXED & ~att_w2_ok);
-  wire att_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_ROWS] > MAXH16) ||
+  localparam [15:0] MANY16 = MANY_ROWS[15:0];
+  wire att_many = cmd_desc[14*32];
+  wire att_causal = cmd_desc[14*32+1];
+  wire [15:0] att_rmax = (att_many && (vop != `NH_VOP_ATT_FLAG)) ? MANY16 : MAXH16;
+  wire att_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_ROWS] > att_rmax) ||
       (w3[`NH_VEC_COLS] == 16'd0);
-  wire att_words_bad = (|cmd_desc[13*32+16+:16]) || (|cmd_desc[12*32+:32]) ||
-      (|cmd_desc[14*32+:32]) || (|cmd_desc[15*32+:32]);
+  wire att_words_bad = (!att_many && (|cmd_desc[13*32+16+:16])) ||
+      (att_causal ? (|cmd_desc[12*32+17+:15]) : (|cmd_desc[12*32+:32])) ||
+      (att_causal && !att_many) || (|cmd_desc[14*32+2+:30]) || (|cmd_desc[15*32+:32]);
   wire att_p1b = (vop == `NH_VOP_ATT_P1) && (b_mode == `NH_VB_TENSOR);
   reg att_fmt_bad;
 

@@ -192,7 +192,8 @@ module nh_vec_seq #(
       .TAG_W(TAG_W),
       .STAGES(TOK_STAGES),
       .WADDR_W(WADDR_W),
-      .MAX_HEADS(MAX_HEADS)
+      .MAX_HEADS(MAX_HEADS),
+      .MANY_ROWS(ARRAY_ROWS)
   ) u_cmd (
       .clk         (clk),
       .rst         (rst),
