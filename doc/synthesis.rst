@@ -538,6 +538,39 @@ through the function evaluation unit; the block was not run on the design
 before these changes, so the effect of the later VEC engine changes and of
 this one on that path is not separated.
 
+Vector unit datapath: attention operations and row reductions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target structure of the vector unit's arithmetic (one FP32 multiplier
+and one adder per lane for every operation, one reduction tree) is in
+:doc:`units/vector`, "Lane datapath, reduction tree and operation
+classes", with what is built. Blocks run with the targets' commands
+(``FLOW_HOME`` set, ``TMPDIR=/tmp``, ``SYN_BUILD`` a build folder of
+one's own); "before" is the figure of the design before these changes as
+the pages record it:
+
+============  ============================  ===========  =======  ===========
+Block         Design                        Slack (ps)   Cells    Area (um2)
+============  ============================  ===========  =======  ===========
+vec_red       before                        791.2        24,424   3,026
+vec_red       after (abort-free enables)    954.3        24,202   2,970
+vec_att       before                        561.6        155,576  20,700
+vector        before (40% port delay)       -278.9       487,204  65,400
+============  ============================  ===========  =======  ===========
+
+``make syn-block-vec_red`` after: in2reg 954.3, reg2reg 1,009.6, reg2out
+2,136.3 ps. ``make syn-block-vec_att`` was started on the changed design
+and ended without a result on the shared machine; ``make
+syn-block-vector`` on the changed design (before the split of
+``nh_vector``, which changes no logic) had not finished its mapping after
+an hour of wall time on the shared machine and has no figure here. Not run:
+``make syn-block-vec_lane`` (the lane is unchanged in this step), the
+macrocell parameters of any of these blocks. The aims of the review, the
+whole smallcell vector unit at most 120,000 cells with no sub-unit above
+40,000 and the 2,500 ps period met, are not reached: the lane's two FP32
+paths and the attention datapath's own units (``nh_vec_att_dp``) are still
+built side by side (:doc:`units/vector`, "Status in this release").
+
 Earlier runs
 ~~~~~~~~~~~~
 
