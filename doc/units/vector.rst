@@ -1341,6 +1341,16 @@ itself for ``q = fl(d * d)``, the row scalar, ``gamma``; ``a``: ``-0`` or
 ``beta``) and whether the item leaves at register 8 or at the fnu's output
 for the reduction unit.
 
+Results to the reduction unit. ``nh_vec_pipe`` presents a row pass's
+result (register 8's, or the fnu's for SOFTMAX pass 2) with ``pr_valid``,
+which carries the abort, and ``pr_sel``, the same term without it; the
+result's data, element count, row end and MAX flag are selected by the
+abort-free terms in ``nh_vec_pipe``, and the reduction unit's input selects
+in ``nh_vec_eng`` (data, enables, operation, row end) by ``pr_sel``, so
+``abort_req`` reaches the unit's valid and takes only, not the data selects
+in front of its lane adders. Outside an abort ``pr_sel`` equals
+``pr_valid``, so the results are unchanged.
+
 Operands kept for the re-entries. A pass 3 item writes, at its first pass,
 its row scalar (``rl`` or ``rs``) into a third FIFO of ``nh_vec_mpass`` (16
 words of 32 bits) and, for LAYERNORM, its ``gamma`` and ``beta`` vectors
@@ -1826,6 +1836,12 @@ Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
 ``RSQRT`` 2, ``PASS`` 3):
 
 * ``clk``, ``rst`` (synchronous, active high).
+* ``abort_req``: the vector unit's abort. While it is high no lane vector
+  and no row request is taken, no register of either path loads (the valid
+  bits that are the registers' enables are masked) and every valid bit
+  clears, so nothing taken before an abort gives a result: ``out_valid``
+  and ``row_out_valid`` are low from the cycle after it rises, and
+  ``row_ready`` is low then too.
 * Lane path: ``in_valid``, ``in_fn``, ``in_x`` (``LANES`` FP32 words, lane
   ``l`` in bits ``32l`` and up) to ``out_valid``, ``out_y`` exactly
   ``FNU_LAT`` cycles later; one vector per cycle, no back-pressure, no stall.
@@ -1967,11 +1983,13 @@ Hazards of the working set:
   waits for older loads), so a command's regions are not invalidated while
   it runs; if one were, ``ws_ready`` would fall and the refill would run
   again after the load.
-* Refills continue through an abort (the unit has no abort input and holds
-  no command state); they only read the table. Lane vectors in flight leave
-  ``FNU_LAT`` cycles after acceptance and row requests accepted before an
-  abort are answered; the instantiator drops them (it knows how many it
-  issued).
+* Refills continue through an abort (they only read the table and hold
+  no command state). An abort clears the lane path's valid bits and the row
+  path's request, decode and evaluation valid bits in its first cycle, and
+  no register loads while it is high. No new row read is offered during an
+  abort; a row read granted before it still returns its word (the read
+  delay line's valid bits are not cleared, so the word is recognized as due)
+  and the word is dropped.
 
 Multiplexer choice and cost. Every lane needs one segment of its region per
 cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so
@@ -2118,6 +2136,50 @@ earlier design's scratch comparison with the reference model's functions
 was not repeated. Not run: the macrocell tests, the gate-level runs of the
 whole smallcell (``make gls-test``), a formal equivalence check of the two
 designs.
+
+Planned: structure of the function evaluation unit
+---------------------------------------------------
+
+Not built in this release. The unit above costs 68,256 cells for four lanes
+(``make syn-block-vec_fnu``, :doc:`../synthesis`): the working set (8,874
+cells, 8,192 flops, ``make syn-block-vec_ftws``) and per lane 13,123 cells
+(``make syn-block-vec_fnu_lane``): the 128-word select of 64 bits (2 x 64 x
+64 gated bits), the decode and the evaluation's own FP32 multiplier and
+adder (``nh_vec_fnu_eval``). A function item also
+passes register 1 twice (its argument pass and the re-entry of the result),
+so a function VEC takes two pipeline cycles per vector. The structure this
+specification recommends for the next step keeps the table contents, the
+segment index, ``tau`` and ``fl(c0 + fl(c1 * tau))`` bit exact, so the
+reference model and the bounds test stay as they are:
+
+* Evaluation in the lane. The fnu keeps the decode, the segment select, the
+  ``tau`` formation and the class; the item's re-entry carries ``x = tau``,
+  ``m = c1``, ``a = c0`` into the lane's own multiply-add, whose two
+  roundings are the ones "Vector numerics" defines, and ``scale2``, the sign
+  flip and the class result (an exponent add and compares) move into the
+  lane's output stage, controlled by ``k`` and the class in the metadata.
+  This removes ``LANES`` FP32 multipliers and adders (the arithmetic the
+  lane already has) and shortens the loop from ``NH_FNU_LAT`` = 11 to the
+  three cycles of decode and select.
+* One pass for RECIP and RSQRT. Their argument needs no arithmetic, so the
+  decode and select can sit in front of register 1 and the item enters the
+  lanes once, at one vector per cycle. EXP needs ``fl(x * LOG2E)`` before
+  its table read and then the table's multiply and add: two multiplies per
+  element on one multiplier, so its rate would stay two cycles per vector,
+  to be stated beside the target.
+* Table read. The working set stays shared by the lanes; each lane keeps a
+  select over both slots, because RSQRT takes RSQRT_E or RSQRT_O by its own
+  element's exponent parity in the same vector. A 64-word select (one
+  region per lane) would halve it but makes RSQRT two passes; per-lane
+  copies of the segments cost more flops than the shared select; a banked
+  table needs more than the one table RAM of the architecture's list.
+  Range reduction with a shorter table (for example ``2^f`` from a 16-entry
+  table and a correction) would cut the select further but changes the
+  table contents and the numerics, so it is a change of the model and of
+  the bounds, not of this unit alone.
+
+Not synthesized: what is left for four lanes is the working set, four
+selects and four decodes; the select remains the largest part.
 
 Planned: function table evaluation and VEC operations
 -----------------------------------------------------

@@ -5,6 +5,7 @@ bind nh_vec_fnu nh_vec_fnu_chk #(
 ) u_nh_vec_fnu_chk (
     .clk          (clk),
     .rst          (rst),
+    .abort_req    (abort_req),
     .in_valid     (in_valid),
     .in_fn        (in_fn),
     .out_valid    (out_valid),

@@ -120,6 +120,8 @@ module nh_vec_eng #(
     // Pipeline results to the reduction unit (row passes; always taken):
     // elements below pr_tcnt, row end, MAX (SOFTMAX pass 1) or SUM
     input wire pr_valid,
+    // pr_valid without the abort (selects the reduction unit's data)
+    input wire pr_sel,
     input wire [VEC_LANES*32-1:0] pr_data,
     input wire [TC_W-1:0] pr_tcnt,
     input wire pr_last,
@@ -497,11 +499,11 @@ module nh_vec_eng #(
       .idle     (red_idle),
       .in_valid (red_in_valid),
       .in_ready (red_in_ready),
-      .in_op    (pr_valid ? pr_max : k_rmax),
+      .in_op    (pr_sel ? pr_max : k_rmax),
       .in_first (rfirst_reg),
-      .in_last  (pr_valid ? pr_last : red_row_end),
-      .in_en    (pr_valid ? pr_en : c_en[0+:VL]),
-      .in_data  (pr_valid ? pr_data : c_data[0+:VL*32]),
+      .in_last  (pr_sel ? pr_last : red_row_end),
+      .in_en    (pr_sel ? pr_en : c_en[0+:VL]),
+      .in_data  (pr_sel ? pr_data : c_data[0+:VL*32]),
       .in_tag   (pr_valid && !pr_max),
       .out_valid(red_out_valid),
       .out_ready(red_out_ready),

@@ -15,6 +15,9 @@
 // Latency: out_valid and out_y exactly FNU_LAT (NH_FNU_LAT = 11) cycles
 // after in_valid; row_out_valid 12 cycles after acceptance when its read is
 // granted at once; results in request order.
+// Abort: while abort_req is high no vector or row request is taken, no
+// register of either path loads and every valid bit clears: nothing taken
+// before it leaves. Refills go on (they only read the table).
 `include "nh_defs.vh"
 
 module nh_vec_fnu #(
@@ -24,6 +27,8 @@ module nh_vec_fnu #(
 ) (
     input wire clk,
     input wire rst,
+    // Abort of the vector unit
+    input wire abort_req,
     // Lane path
     input wire in_valid,
     input wire [`NH_FNU_FN_W-1:0] in_fn,
@@ -131,14 +136,15 @@ module nh_vec_fnu #(
   // -------------------------------------------------------------------------
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || abort_req) begin
       v_reg <= {LAT{1'b0}};
     end else begin
       v_reg <= {v_reg[LAT-2:0], in_valid};
     end
   end
 
-  wire [LAT-1:0] lane_en = {v_reg[LAT-2:0], in_valid};
+  // No register loads while abort_req is high (the enables are clock gates)
+  wire [LAT-1:0] lane_en = {v_reg[LAT-2:0], in_valid} & {LAT{!abort_req}};
 
   genvar l;
   generate
@@ -163,6 +169,7 @@ module nh_vec_fnu #(
   nh_vec_fnu_row u_row (
       .clk          (clk),
       .rst          (rst),
+      .abort_req    (abort_req),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
       .row_fn       (row_fn),

@@ -73,6 +73,8 @@ module nh_vec_pipe #(
     output wire ws_ready,
     output wire fn_busy,
     output wire pr_valid,
+    // A row-pass result is presented, abort not applied (the data selects)
+    output wire pr_sel,
     output wire [VEC_LANES*32-1:0] pr_data,
     output wire [TC_W-1:0] pr_tcnt,
     output wire pr_last,
@@ -361,14 +363,16 @@ module nh_vec_pipe #(
   assign fn_busy = (|p1_reg) || (|fdl_valid_reg) || (|r8_reg);
   // Row pass results to the reduction unit: from register 8 (SOFTMAX pass
   // 1, LAYERNORM pass 2) or from the fnu (SOFTMAX pass 2); never both in a
-  // cycle (a row's passes wait for each other's results)
-  wire pr_r8 = kvec_reg[8] && red8 && !abort_req;
-  wire pr_fo = fdl_valid_reg[FNU_LAT] && redf && !abort_req;
-  assign pr_valid = pr_r8 || pr_fo;
-  assign pr_data = pr_r8 ? lane_vf : fnu_y;
-  assign pr_tcnt = pr_r8 ? meta_reg[8][M_TCNT+:TC_W] : fdl_last[M_TCNT+:TC_W];
-  assign pr_last = pr_r8 ? meta_reg[8][M_REND] : fdl_last[M_REND];
-  assign pr_max = pr_r8 && k_smax;
+  // cycle (a row's passes wait for each other's results). The data selects
+  // take the abort-free terms, so abort_req reaches only pr_valid.
+  wire pr_r8_sel = kvec_reg[8] && red8;
+  wire pr_fo_sel = fdl_valid_reg[FNU_LAT] && redf;
+  assign pr_sel = pr_r8_sel || pr_fo_sel;
+  assign pr_valid = pr_sel && !abort_req;
+  assign pr_data = pr_r8_sel ? lane_vf : fnu_y;
+  assign pr_tcnt = pr_r8_sel ? meta_reg[8][M_TCNT+:TC_W] : fdl_last[M_TCNT+:TC_W];
+  assign pr_last = pr_r8_sel ? meta_reg[8][M_REND] : fdl_last[M_REND];
+  assign pr_max = pr_r8_sel && k_smax;
   // The re-entry takes the next pass and loops again unless it is the last.
   assign meta_fn = {re_p1, re_pass, fdl_last[M_PS-1:0]};
 
@@ -422,6 +426,7 @@ module nh_vec_pipe #(
   ) u_fnu (
       .clk          (clk),
       .rst          (rst),
+      .abort_req    (abort_req),
       .in_valid     (fnu_in || a_fn_valid),
       .in_fn        (k_att ? `NH_FNU_EXP : fn8),
       .in_x         (k_att ? a_fn_x : lane_vf),

@@ -223,6 +223,7 @@ module nh_vector #(
   wire [VEC_LANES*32-1:0] it_g;
   wire [VEC_LANES*32-1:0] it_b;
   wire  pr_valid;
+  wire  pr_sel;
   wire [VEC_LANES*32-1:0] pr_data;
   wire [TC_W-1:0] pr_tcnt;
   wire  pr_last;
@@ -360,6 +361,7 @@ module nh_vector #(
       .ws_ready(ws_ready),
       .fn_busy(fn_busy),
       .pr_valid(pr_valid),
+      .pr_sel(pr_sel),
       .pr_data(pr_data),
       .pr_tcnt(pr_tcnt),
       .pr_last(pr_last),
@@ -429,6 +431,7 @@ module nh_vector #(
       .pr_max(pr_max),
       .pr_tcnt(pr_tcnt),
       .pr_valid(pr_valid),
+      .pr_sel(pr_sel),
       .tbl_grant(tbl_grant),
       .tbl_take(tbl_take),
       .veng_done(veng_done),
