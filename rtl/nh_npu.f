@@ -68,6 +68,7 @@ rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
 rtl/opseq/nh_opseq_klhdr.v
 rtl/opseq/nh_opseq_csum.v
+rtl/opseq/nh_opseq_datapath.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v

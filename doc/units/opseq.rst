@@ -16,9 +16,13 @@ Blocks
 ================== ============================================================
 Module             Function
 ================== ============================================================
-nh_opseq           Top: instances, issue port status (``quiesced``,
-                   ``progress``), the scratchpad write fields tied to zero,
-                   the tile order FIFO (section "Tile information").
+nh_opseq           Top: command intake and keep-list header instances,
+                   the sharing of OPA lane 0, the tile information
+                   instance, issue port status (``quiesced``,
+                   ``progress``), the scratchpad write fields tied to zero.
+nh_opseq_datapath  Tile walk and operand path: the tile loop, the k-step
+                   loop and the operand path instances, the tile order
+                   FIFO (section "Tile information").
 nh_opseq_cmd       Command intake: descriptor checks, command state, the
                    registered command fields, the stride products.
 nh_opseq_smul      Sequential shift-and-add multiplier (one adder) for the
@@ -1140,7 +1144,7 @@ walked by the tile loop beside the output address (element size 4, stride
 ACC_STRIDE, transposed with C_TRANS): ``ACC + m0*ACC_STRIDE + 4*n0`` or
 ``ACC + n0*ACC_STRIDE + 4*m0``; ``ti_col0`` is ``n0``. Both travel from the
 k loop's take of a tile to the tile's end at the emitter in the tile order
-FIFO of ``nh_opseq`` (eight entries: the k loop holds one tile and the
+FIFO of ``nh_opseq_datapath`` (eight entries: the k loop holds one tile and the
 emitter queue the last groups of at most four more), and enter the tile
 information entry with the emitter's fields. ``ti_acc_en``,
 ``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` are the command's.

@@ -1,6 +1,7 @@
 // nh_opseq: operand sequencer, the ARRAY engine's issue port.
 // Function: takes MATMUL, CONV and DWCONV descriptors (nh_opseq_cmd: checks,
-// command fields, stride products), walks output tiles (nh_opseq_tile) and
+// command fields, stride products) and its keep-list header (nh_opseq_klhdr);
+// its datapath (nh_opseq_datapath) walks output tiles (nh_opseq_tile) and
 // k-step groups (nh_opseq_kloop), fetches A and B through the OPA and OPB
 // lanes into double-buffered corner-turn registers (nh_opseq_fetch) and the
 // B zero points through the last OPB lane (nh_opseq_zp), emits skewed,
@@ -133,10 +134,6 @@ module nh_opseq #(
   /* verilator lint_off UNUSEDPARAM */
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 + COLS +
       3 + 2 * BA_W + 16;
-  // Tiles between the k loop's take and the tile's end at the emitter: the
-  // k loop's tile and at most one per group of the emitter queue
-  localparam integer TT_DEPTH = 8;
-  localparam integer TT_W = BA_W + 16;
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 12;
   // OPA lane 0 (the keep-list header read)
@@ -187,8 +184,6 @@ module nh_opseq #(
   wire              acc_en;
   wire [  BA_W-1:0] acc_base;
   wire [  BA_W-1:0] acc_stride;
-  wire              a_nib;
-  wire              a_nib_signed;
   wire [       1:0] out_shift;
   wire [       7:0] a_zp;
   wire [  BA_W-1:0] a_base;
@@ -360,248 +355,8 @@ module nh_opseq #(
   );
 
   // -------------------------------------------------------------------------
-  // Tile loop and k-step loop
-  // -------------------------------------------------------------------------
-  // K-major sides advance by the k-steps of one group per group: eight INT8
-  // or four BF16 rows of the operand.
-  wire [BA_W-1:0] a_group_step;
-
-  // A nibble plane: 1 high (signed), 2 low (unsigned)
-  assign a_nib        = (a_plane != 2'd0);
-  assign a_nib_signed = (a_plane == 2'd1);
-  wire [BA_W-1:0] b_group_step;
-
-  assign a_group_step = bf16 ? {a_stride[BA_W-3:0], 2'b00} : {a_stride[BA_W-4:0], 3'b000};
-  assign b_group_step = bf16 ? {b_stride[BA_W-3:0], 2'b00} : {b_stride[BA_W-4:0], 3'b000};
-  wire                     tile_done;
-  wire                     ta_wr_valid;
-  wire                     ta_wr_sel;
-  wire [$clog2(ROWS)-1:0]  ta_wr_idx;
-  wire [        BA_W-1:0]  ta_wr_addr;
-  wire                     tb_wr_valid;
-  wire                     tb_wr_sel;
-  wire [$clog2(COLS)-1:0]  tb_wr_idx;
-  wire [        BA_W-1:0]  tb_wr_addr;
-  wire                     rel_a_valid;
-  wire                     rel_a_sel;
-  wire                     rel_b_valid;
-  wire                     rel_b_sel;
-  wire                     zero_rel;
-  wire                     zero_rel_sel;
-  wire                     t_valid;
-  wire                     t_ready;
-  wire                     t_sel;
-  wire [      RCNT_W-1:0]  t_rows;
-  wire [      CCNT_W-1:0]  t_cols;
-  wire [              15:0] t_n0;
-  wire [        BA_W-1:0]  t_a_mbase;
-  wire [        BA_W-1:0]  t_b_nbase;
-  wire [        BA_W-1:0]  t_p_nbase;
-  wire [        BA_W-1:0]  t_c_addr;
-  wire [        BA_W-1:0]  t_acc_addr;
-  wire                     t_last;
-  wire                     t_block_first;
-
-  nh_opseq_tile #(
-      .ARRAY_ROWS(ROWS),
-      .ARRAY_COLS(COLS),
-      .BA_W      (BA_W)
-  ) u_tile (
-      .clk          (clk),
-      .rst          (rst),
-      .flush        (flush),
-      .start        (tile_go),
-      .conv         (conv),
-      .bf16         (bf16),
-      .out_shift    (out_shift),
-      .c_trans      (c_trans),
-      .a_base       (a_base),
-      .b_base       (b_base),
-      .c_base       (c_base),
-      .p_base       (p_base),
-      .a_stride     (a_stride),
-      .b_stride     (b_stride),
-      .c_stride     (c_stride),
-      .img_stride   (img_stride),
-      .sh_as        (sh_as),
-      .sw_cp        (sw_cp),
-      .a_gstride    (a_gstride),
-      .b_gstride    (b_gstride),
-      .acc_base     (acc_base),
-      .acc_stride   (acc_stride),
-      .dim_m        (dim_m),
-      .dim_n        (dim_n),
-      .dim_batch    (dim_batch),
-      .dim_oh       (dim_oh),
-      .dim_ow       (dim_ow),
-      .kl_rows_en   (kl_tokens),
-      .kl_rows      (kl_count),
-      .zero_rows    (kl_zero),
-      .hm_n         (kl_hm_n),
-      .hmask        (kl_hmask),
-      .head_n       (kl_head_n),
-      .done         (tile_done),
-      .ta_wr_valid  (ta_wr_valid),
-      .ta_wr_sel    (ta_wr_sel),
-      .ta_wr_idx    (ta_wr_idx),
-      .ta_wr_addr   (ta_wr_addr),
-      .tb_wr_valid  (tb_wr_valid),
-      .tb_wr_sel    (tb_wr_sel),
-      .tb_wr_idx    (tb_wr_idx),
-      .tb_wr_addr   (tb_wr_addr),
-      .rel_a_valid  (rel_a_valid),
-      .rel_a_sel    (rel_a_sel),
-      .rel_b_valid  (rel_b_valid),
-      .rel_b_sel    (rel_b_sel),
-      .rel_z_valid  (zero_rel),
-      .rel_z_sel    (zero_rel_sel),
-      .t_valid      (t_valid),
-      .t_ready      (t_ready),
-      .t_sel        (t_sel),
-      .t_rows       (t_rows),
-      .t_cols       (t_cols),
-      .t_n0         (t_n0),
-      .t_a_mbase    (t_a_mbase),
-      .t_b_nbase    (t_b_nbase),
-      .t_p_nbase    (t_p_nbase),
-      .t_c_addr     (t_c_addr),
-      .t_acc_addr   (t_acc_addr),
-      .t_last       (t_last),
-      .t_block_first(t_block_first)
-  );
-
-  wire                    kloop_idle;
-  wire                    ga_valid;
-  wire                    ga_ready;
-  wire [             1:0] ga_kind;
-  wire [        BA_W-1:0] ga_goff;
-  wire [             3:0] ga_len;
-  wire [             2:0] ga_sb;
-  wire                    ga_cont;
-  wire [      RCNT_W-1:0] ga_lines;
-  wire                    ga_tsel;
-  wire                    ga_last;
-  wire                    gb_valid;
-  wire                    gb_ready;
-  wire [             1:0] gb_kind;
-  wire [        BA_W-1:0] gb_goff;
-  wire [             3:0] gb_len;
-  wire [             2:0] gb_sb;
-  wire [      CCNT_W-1:0] gb_lines;
-  wire                    gb_tsel;
-  wire                    gb_last;
-  wire                    ge_valid;
-  wire                    ge_ready;
-  wire [             2:0] ge_sb;
-  wire [             3:0] ge_len;
-  wire [$clog2(COLS)-1:0] ge_cb;
-  wire                    ge_tfirst;
-  wire                    ge_tlast;
-  wire [      RCNT_W-1:0] ge_rows;
-  wire [      CCNT_W-1:0] ge_cols;
-  wire [        BA_W-1:0] ge_c_addr;
-  wire [        BA_W-1:0] ge_p_addr;
-  wire                    ge_cmd_last;
-  wire                    ge_block_first;
-  wire                    ge_zero;
-  wire                    ge_ahi;
-  wire [        COLS-1:0] ge_cmask;
-
-  // A zero group releases its tile's table halves when it is pushed: no
-  // side reads them.
-  assign zero_rel     = ge_valid & ge_ready & ge_zero;
-  assign zero_rel_sel = ga_tsel;
-
-  nh_opseq_kloop #(
-      .ARRAY_ROWS(ROWS),
-      .ARRAY_COLS(COLS),
-      .BA_W      (BA_W)
-  ) u_kloop (
-      .clk           (clk),
-      .rst           (rst),
-      .flush         (flush),
-      .conv          (conv),
-      .dw            (dw),
-      .a_kmajor      (a_kmajor),
-      .b_kmajor      (b_kmajor),
-      .bf16          (bf16),
-      .dim_k         (dim_k),
-      .dim_kh        (dim_kh),
-      .dim_kw        (dim_kw),
-      .b_base        (b_base),
-      .b_stride      (b_stride),
-      .c_pitch       (c_pitch),
-      .dh_as         (dh_as),
-      .dw_cp         (dw_cp),
-      .cp_bs         (cp_bs),
-      .as8           (a_group_step),
-      .bs8           (b_group_step),
-      .hm_k          (kl_hm_k),
-      .kmask         (kl_kmask),
-      .k_tail        (kl_k_tail),
-      .head_kw       (kl_head_kw),
-      .grouped       (grouped),
-      .group_k       (group_k),
-      .hm_g          (kl_hm_g),
-      .hmask         (kl_hmask),
-      .a_nib         (a_nib),
-      .a_gk          (a_gkmajor),
-      .a_gstride     (a_gstride),
-      .b_gs          (b_gstride),
-      .gskip         (group_skip),
-      .idle          (kloop_idle),
-      .t_valid       (t_valid),
-      .t_ready       (t_ready),
-      .t_sel         (t_sel),
-      .t_rows        (t_rows),
-      .t_cols        (t_cols),
-      .t_n0          (t_n0),
-      .t_a_mbase     (t_a_mbase),
-      .t_b_nbase     (t_b_nbase),
-      .t_p_nbase     (t_p_nbase),
-      .t_c_addr      (t_c_addr),
-      .t_last        (t_last),
-      .t_block_first (t_block_first),
-      .ga_valid      (ga_valid),
-      .ga_ready      (ga_ready),
-      .ga_kind       (ga_kind),
-      .ga_goff       (ga_goff),
-      .ga_len        (ga_len),
-      .ga_sb         (ga_sb),
-      .ga_cont       (ga_cont),
-      .ga_lines      (ga_lines),
-      .ga_tsel       (ga_tsel),
-      .ga_last       (ga_last),
-      .gb_valid      (gb_valid),
-      .gb_ready      (gb_ready),
-      .gb_kind       (gb_kind),
-      .gb_goff       (gb_goff),
-      .gb_len        (gb_len),
-      .gb_sb         (gb_sb),
-      .gb_lines      (gb_lines),
-      .gb_tsel       (gb_tsel),
-      .gb_last       (gb_last),
-      .ge_valid      (ge_valid),
-      .ge_ready      (ge_ready),
-      .ge_sb         (ge_sb),
-      .ge_len        (ge_len),
-      .ge_cb         (ge_cb),
-      .ge_tfirst     (ge_tfirst),
-      .ge_tlast      (ge_tlast),
-      .ge_rows       (ge_rows),
-      .ge_cols       (ge_cols),
-      .ge_c_addr     (ge_c_addr),
-      .ge_p_addr     (ge_p_addr),
-      .ge_cmd_last   (ge_cmd_last),
-      .ge_block_first(ge_block_first),
-      .ge_zero       (ge_zero),
-      .ge_ahi        (ge_ahi),
-      .ge_cmask      (ge_cmask)
-  );
-
-  // -------------------------------------------------------------------------
-  // Operand sides and emitter. OPA lane 0 carries the keep-list header read
-  // in setup, when the A side has no read; its response is not the A side's.
+  // OPA lane 0 carries the keep-list header read in setup, when the A side
+  // has no read; its response is not the A side's.
   // -------------------------------------------------------------------------
   wire [OPA_LANES-1:0]      op_a_req_valid;
   wire [OPA_LANES-1:0]      op_a_req_ready;
@@ -624,197 +379,163 @@ module nh_opseq #(
     end
   endgenerate
 
-  wire              ti_ok;
-  wire              tile_start;
-  wire              tile_end;
-  wire              tile_end_sel;
-  wire [RCNT_W-1:0] ts_rows;
-  wire [CCNT_W-1:0] ts_cols;
-  wire [  BA_W-1:0] ts_c_addr;
-  wire [  BA_W-1:0] ts_p_addr;
-  wire              ts_last;
-  wire [  COLS-1:0] ts_cmask;
-  wire [  BA_W-1:0] ts_acc_addr;
-  wire [      15:0] ts_col0;
-  wire              a_poison_valid;
-  wire [  BA_W-1:0] a_poison_addr;
-  wire              b_poison_valid;
-  wire [  BA_W-1:0] b_poison_addr;
-  wire              opnd_idle;
-  wire              opnd_outstanding;
-  wire              opnd_progress;
-  wire [       7:0] cmd_job;
-  wire              cs_err_valid;
-  wire [`NH_FLT_INFO_W-1:0] cs_err_info;
-  wire [       7:0] cs_err_job;
 
-  nh_opseq_operands #(
+  // -------------------------------------------------------------------------
+  // Tile walk and operand path
+  // -------------------------------------------------------------------------
+  wire                      tile_done;
+  wire                      kloop_idle;
+  wire                      ti_ok;
+  wire                      tile_start;
+  wire                      tile_end;
+  wire                      tile_end_sel;
+  wire [      RCNT_W-1:0]   ts_rows;
+  wire [      CCNT_W-1:0]   ts_cols;
+  wire [        BA_W-1:0]   ts_c_addr;
+  wire [        BA_W-1:0]   ts_p_addr;
+  wire                      ts_last;
+  wire [        COLS-1:0]   ts_cmask;
+  wire [        BA_W-1:0]   ts_acc_addr;
+  wire [            15:0]   ts_col0;
+  wire                      a_poison_valid;
+  wire [        BA_W-1:0]   a_poison_addr;
+  wire                      b_poison_valid;
+  wire [        BA_W-1:0]   b_poison_addr;
+  wire                      opnd_idle;
+  wire                      opnd_outstanding;
+  wire                      opnd_progress;
+  wire [             7:0]   cmd_job;
+  wire                      cs_err_valid;
+  wire [`NH_FLT_INFO_W-1:0] cs_err_info;
+  wire [             7:0]   cs_err_job;
+
+  nh_opseq_datapath #(
       .ARRAY_ROWS(ROWS),
       .ARRAY_COLS(COLS),
       .OPA_LANES (OPA_LANES),
       .OPB_LANES (OPB_LANES),
       .SPAD_BANKS(SPAD_BANKS),
       .BA_W      (BA_W)
-  ) u_operands (
-      .clk           (clk),
-      .rst           (rst),
-      .flush         (flush),
-      .a_signed      (a_signed),
-      .b_signed      (b_signed),
-      .a_zp          (a_zp),
-      .dw            (dw),
-      .bf16          (bf16),
-      .grouped       (grouped),
-      .a_nib         (a_nib),
-      .a_nib_signed  (a_nib_signed),
-      .csum_inj_arm  (csum_inj_arm),
-      .csum_inj_tgt  (csum_inj_tgt),
-      .csum_inj_row  (csum_inj_row),
-      .csum_inj_col  (csum_inj_col),
-      .csum_inj_mask (csum_inj_mask),
-      .csum_inj_taken(csum_inj_taken),
-      .pace          (pace),
-      .pace_lead     (pace_lead),
-      .a_stride      (a_stride),
-      .b_stride      (b_stride),
-      .ta_wr_valid   (ta_wr_valid),
-      .ta_wr_sel     (ta_wr_sel),
-      .ta_wr_idx     (ta_wr_idx),
-      .ta_wr_addr    (ta_wr_addr),
-      .tb_wr_valid   (tb_wr_valid),
-      .tb_wr_sel     (tb_wr_sel),
-      .tb_wr_idx     (tb_wr_idx),
-      .tb_wr_addr    (tb_wr_addr),
-      .rel_a_valid   (rel_a_valid),
-      .rel_a_sel     (rel_a_sel),
-      .rel_b_valid   (rel_b_valid),
-      .rel_b_sel     (rel_b_sel),
-      .ga_valid      (ga_valid),
-      .ga_ready      (ga_ready),
-      .ga_kind       (ga_kind),
-      .ga_goff       (ga_goff),
-      .ga_len        (ga_len),
-      .ga_sb         (ga_sb),
-      .ga_cont       (ga_cont),
-      .ga_lines      (ga_lines),
-      .ga_tsel       (ga_tsel),
-      .ga_last       (ga_last),
-      .gb_valid      (gb_valid),
-      .gb_ready      (gb_ready),
-      .gb_kind       (gb_kind),
-      .gb_goff       (gb_goff),
-      .gb_len        (gb_len),
-      .gb_sb         (gb_sb),
-      .gb_lines      (gb_lines),
-      .gb_tsel       (gb_tsel),
-      .gb_last       (gb_last),
-      .ge_valid      (ge_valid),
-      .ge_ready      (ge_ready),
-      .ge_sb         (ge_sb),
-      .ge_len        (ge_len),
-      .ge_cb         (ge_cb),
-      .ge_tfirst     (ge_tfirst),
-      .ge_tlast      (ge_tlast),
-      .ge_rows       (ge_rows),
-      .ge_cols       (ge_cols),
-      .ge_c_addr     (ge_c_addr),
-      .ge_p_addr     (ge_p_addr),
-      .ge_cmd_last   (ge_cmd_last),
-      .ge_block_first(ge_block_first),
-      .ge_zero       (ge_zero),
-      .ge_ahi        (ge_ahi),
-      .ge_cmask      (ge_cmask),
-      .zp_start      (tile_go),
-      .p_base        (p_base),
-      .dim_n         (dim_n),
-      .zero_rows     (kl_zero),
-      .hm_n          (kl_hm_n),
-      .hmask         (kl_hmask),
-      .head_n        (kl_head_n),
-      .opa_req_valid (op_a_req_valid),
-      .opa_req_ready (op_a_req_ready),
-      .opa_req_addr  (op_a_req_addr),
-      .opa_rsp_valid (op_a_rsp_valid),
-      .opa_rsp_rdata (opa_rsp_rdata),
-      .opa_rsp_poison(opa_rsp_poison),
-      .opb_req_valid (opb_req_valid),
-      .opb_req_ready (opb_req_ready),
-      .opb_req_addr  (opb_req_addr),
-      .opb_rsp_valid (opb_rsp_valid),
-      .opb_rsp_rdata (opb_rsp_rdata),
-      .opb_rsp_poison(opb_rsp_poison),
-      .credit_ret    (credit_ret),
-      .ti_ok         (ti_ok),
-      .tile_start    (tile_start),
-      .tile_end      (tile_end),
-      .tile_end_sel  (tile_end_sel),
-      .ts_rows       (ts_rows),
-      .ts_cols       (ts_cols),
-      .ts_c_addr     (ts_c_addr),
-      .ts_p_addr     (ts_p_addr),
-      .ts_last       (ts_last),
-      .ts_cmask      (ts_cmask),
-      .arr_a         (arr_a),
-      .arr_a_valid   (arr_a_valid),
-      .arr_k_valid   (arr_k_valid),
-      .arr_k_first   (arr_k_first),
-      .arr_k_last    (arr_k_last),
-      .arr_k_bank    (arr_k_bank),
-      .arr_k_fp      (arr_k_fp),
-      .arr_k_hi      (arr_k_hi),
-      .arr_k_inj     (arr_k_inj),
-      .arr_inj_col   (arr_inj_col),
-      .arr_inj_tgt   (arr_inj_tgt),
-      .arr_inj_mask  (arr_inj_mask),
-      .arr_b         (arr_b),
-      .arr_b_valid   (arr_b_valid),
-      .cs_job        (cmd_job),
-      .dr_sum_valid  (dr_sum_valid),
-      .dr_sum        (dr_sum),
-      .cs_err_valid  (cs_err_valid),
-      .cs_err_info   (cs_err_info),
-      .cs_err_job    (cs_err_job),
-      .a_poison_valid(a_poison_valid),
-      .a_poison_addr (a_poison_addr),
-      .b_poison_valid(b_poison_valid),
-      .b_poison_addr (b_poison_addr),
-      .idle          (opnd_idle),
-      .outstanding   (opnd_outstanding),
-      .progress      (opnd_progress)
+  ) u_datapath (
+      .clk             (clk),
+      .rst             (rst),
+      .flush           (flush),
+      .tile_go         (tile_go),
+      .conv            (conv),
+      .dw              (dw),
+      .bf16            (bf16),
+      .a_signed        (a_signed),
+      .b_signed        (b_signed),
+      .a_kmajor        (a_kmajor),
+      .b_kmajor        (b_kmajor),
+      .pace            (pace),
+      .pace_lead       (pace_lead),
+      .grouped         (grouped),
+      .a_plane         (a_plane),
+      .c_trans         (c_trans),
+      .group_k         (group_k),
+      .a_gkmajor       (a_gkmajor),
+      .a_gstride       (a_gstride),
+      .b_gstride       (b_gstride),
+      .group_skip      (group_skip),
+      .acc_base        (acc_base),
+      .acc_stride      (acc_stride),
+      .out_shift       (out_shift),
+      .a_zp            (a_zp),
+      .a_base          (a_base),
+      .b_base          (b_base),
+      .c_base          (c_base),
+      .p_base          (p_base),
+      .a_stride        (a_stride),
+      .b_stride        (b_stride),
+      .c_stride        (c_stride),
+      .img_stride      (img_stride),
+      .c_pitch         (c_pitch),
+      .dim_m           (dim_m),
+      .dim_n           (dim_n),
+      .dim_k           (dim_k),
+      .dim_batch       (dim_batch),
+      .dim_oh          (dim_oh),
+      .dim_ow          (dim_ow),
+      .dim_kh          (dim_kh),
+      .dim_kw          (dim_kw),
+      .sh_as           (sh_as),
+      .sw_cp           (sw_cp),
+      .dh_as           (dh_as),
+      .dw_cp           (dw_cp),
+      .cp_bs           (cp_bs),
+      .cmd_job         (cmd_job),
+      .kl_tokens       (kl_tokens),
+      .kl_count        (kl_count),
+      .kl_hm_n         (kl_hm_n),
+      .kl_hmask        (kl_hmask),
+      .kl_head_n       (kl_head_n),
+      .kl_hm_k         (kl_hm_k),
+      .kl_head_kw      (kl_head_kw),
+      .kl_kmask        (kl_kmask),
+      .kl_k_tail       (kl_k_tail),
+      .kl_hm_g         (kl_hm_g),
+      .kl_zero         (kl_zero),
+      .tile_done       (tile_done),
+      .kloop_idle      (kloop_idle),
+      .csum_inj_arm    (csum_inj_arm),
+      .csum_inj_tgt    (csum_inj_tgt),
+      .csum_inj_row    (csum_inj_row),
+      .csum_inj_col    (csum_inj_col),
+      .csum_inj_mask   (csum_inj_mask),
+      .csum_inj_taken  (csum_inj_taken),
+      .opa_req_valid   (op_a_req_valid),
+      .opa_req_ready   (op_a_req_ready),
+      .opa_req_addr    (op_a_req_addr),
+      .opa_rsp_valid   (op_a_rsp_valid),
+      .opa_rsp_rdata   (opa_rsp_rdata),
+      .opa_rsp_poison  (opa_rsp_poison),
+      .opb_req_valid   (opb_req_valid),
+      .opb_req_ready   (opb_req_ready),
+      .opb_req_addr    (opb_req_addr),
+      .opb_rsp_valid   (opb_rsp_valid),
+      .opb_rsp_rdata   (opb_rsp_rdata),
+      .opb_rsp_poison  (opb_rsp_poison),
+      .ti_ok           (ti_ok),
+      .tile_start      (tile_start),
+      .tile_end        (tile_end),
+      .tile_end_sel    (tile_end_sel),
+      .ts_rows         (ts_rows),
+      .ts_cols         (ts_cols),
+      .ts_c_addr       (ts_c_addr),
+      .ts_p_addr       (ts_p_addr),
+      .ts_last         (ts_last),
+      .ts_cmask        (ts_cmask),
+      .ts_acc_addr     (ts_acc_addr),
+      .ts_col0         (ts_col0),
+      .a_poison_valid  (a_poison_valid),
+      .a_poison_addr   (a_poison_addr),
+      .b_poison_valid  (b_poison_valid),
+      .b_poison_addr   (b_poison_addr),
+      .cs_err_valid    (cs_err_valid),
+      .cs_err_info     (cs_err_info),
+      .cs_err_job      (cs_err_job),
+      .opnd_idle       (opnd_idle),
+      .opnd_outstanding(opnd_outstanding),
+      .opnd_progress   (opnd_progress),
+      .arr_a           (arr_a),
+      .arr_a_valid     (arr_a_valid),
+      .arr_k_valid     (arr_k_valid),
+      .arr_k_first     (arr_k_first),
+      .arr_k_last      (arr_k_last),
+      .arr_k_bank      (arr_k_bank),
+      .arr_k_fp        (arr_k_fp),
+      .arr_k_hi        (arr_k_hi),
+      .arr_k_inj       (arr_k_inj),
+      .arr_inj_col     (arr_inj_col),
+      .arr_inj_tgt     (arr_inj_tgt),
+      .arr_inj_mask    (arr_inj_mask),
+      .arr_b           (arr_b),
+      .arr_b_valid     (arr_b_valid),
+      .credit_ret      (credit_ret),
+      .dr_sum_valid    (dr_sum_valid),
+      .dr_sum          (dr_sum)
   );
-
-  // -------------------------------------------------------------------------
-  // Tile order FIFO: the ACC_C partial address and the first column of each
-  // tile, from the k loop's take to the tile's end at the emitter. Tiles
-  // end in the order the k loop takes them, one end per tile; the k loop
-  // holds one tile and the emitter queue (four groups) the ends of at most
-  // four more, so TT_DEPTH entries never refuse a push (the checker
-  // asserts it).
-  // -------------------------------------------------------------------------
-  wire            tt_push;
-  wire            tt_ready;
-  wire            tt_valid;
-  wire [TT_W-1:0] tt_data;
-  wire [$clog2(TT_DEPTH+1)-1:0] tt_count;
-
-  assign tt_push = t_valid & t_ready;
-
-  nh_fifo_rf #(
-      .W    (TT_W),
-      .DEPTH(TT_DEPTH)
-  ) u_tt_fifo (
-      .clk    (clk),
-      .rst    (rst | flush),
-      .s_valid(tt_push),
-      .s_ready(tt_ready),
-      .s_data ({t_acc_addr, t_n0}),
-      .m_valid(tt_valid),
-      .m_ready(tile_end),
-      .m_data (tt_data),
-      .count  (tt_count)
-  );
-
-  assign {ts_acc_addr, ts_col0} = tt_data;
 
   // -------------------------------------------------------------------------
   // Tile information and fault events
@@ -931,9 +652,9 @@ module nh_opseq #(
   // The queue slot is not needed: the vector unit completes ARRAY commands
   // in order. tile_start (a bank credit taken) feeds the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The tile order FIFO's status feeds the bound checker only; the command's
-  // ACC_C enable travels in the tile information entries (nh_opseq_ti).
-  wire unused_ok = (^cmd_tag) ^ tile_start ^ tt_ready ^ tt_valid ^ (^tt_count) ^ acc_en;
+  // The command's ACC_C enable travels in the tile information entries
+  // (nh_opseq_ti).
+  wire unused_ok = (^cmd_tag) ^ tile_start ^ acc_en;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
