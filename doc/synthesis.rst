@@ -698,6 +698,38 @@ flop-to-flop path (542.9 ps) is the FP32 adder's first clock stage, from
 the partial-sum read select through the read, compare, swap, alignment and
 add into the adder's stage register.
 
+INT4 weights at double rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The INT4 datapath of the pair and the array (:doc:`units/array`, "INT4
+weights at double rate": the 9x5 multiplier of the second weight, its
+product register, the second 32-bit adder into the odd bank registers, the
+10-bit B link and the ``k_i4`` flag register per PE). Before: the design of
+the commit that moved the sequencer's datapath into ``nh_opseq_datapath``
+(INT8 and BF16 only); after: with INT4. Both run on the same machine with
+the same flow::
+
+   make syn-block-pe_pair SYN_BUILD=<folder>
+   make syn-block-array_small SYN_BUILD=<folder>
+
+============  ==========  ===========  =======  ===========
+Block         Design      Slack (ps)   Cells    Area (um2)
+============  ==========  ===========  =======  ===========
+pe_pair       before      563.2        4,902    631
+pe_pair       after       644.0        5,942    749
+array_small   before      531.4        37,738   4,910
+array_small   after       493.4        46,715   5,890
+============  ==========  ===========  =======  ===========
+
+Both blocks keep positive slack at 2,500 ps (pair: in2reg 659.9, reg2reg
+644.0 ps after; array: in2reg 493.4, reg2reg 586.7 ps after, against
+531.4 and 636.6 before); the INT4 stages are not the worst paths. The
+smallcell array grows by 8,977 cells (about 560 per PE: the 9x5
+carry-save multiplier with its 14-bit adder, the 32-bit Brent-Kung adder,
+15 flops and the odd-register write multiplexer) to 46,715, above the
+40,000 cells of the layout rule: with INT4 the smallcell array is not
+within that rule, and it has not been laid out.
+
 Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
 the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the
 design that added it: worst slack 1,812.1 ps (in2reg 1,893.6, reg2reg

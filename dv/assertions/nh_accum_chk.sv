@@ -4,7 +4,8 @@
 // abort rules, and the drained sum of each tile: equal, modulo 2^32, to an
 // independent sum of the tile's vectors as the vector unit takes them.
 // BF16: an INT8 vector and an FP32 vector never enter the FIFO in one cycle,
-// and a drained vector's dr_fp is the format of its tile's completion.
+// and a drained vector's dr_fp is the format of its tile's completion. A
+// wide INT4 tile drains as two tiles (halves) whose vectors share one sum.
 module nh_accum_chk #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer VEC_LANES  = 32,
@@ -24,6 +25,7 @@ module nh_accum_chk #(
     input logic                          dr_last,
     input logic                          dr_fp,
     input logic                          tile_done_fp,
+    input logic                          tile_done_wide,
     input logic                          int_push,
     input logic                          fp_push,
     input logic                          dr_sum_valid,
@@ -65,6 +67,7 @@ module nh_accum_chk #(
       end
       if (tile_done) begin
         fmt_q.push_back(tile_done_fp);
+        if (tile_done_wide) fmt_q.push_back(1'b0);
       end
     end
   end
@@ -122,24 +125,38 @@ module nh_accum_chk #(
 
   // Drained sums: the checker sums the vectors at the drain port, the unit
   // sums them as they leave the array; either may finish a tile first.
+  // Halves per completed tile (two for a wide INT4 tile), in tile order.
   logic [31:0] pop_acc_reg;
   logic [31:0] pop_now;
   logic [31:0] pop_queue[$];
   logic [31:0] unit_queue[$];
+  bit          halves_q[$];
+  logic        half_reg;
+  logic        tile_end_now;
   always_comb begin
     pop_now = pop_acc_reg;
-    if (dr_row0 == '0) pop_now = '0;
+    if (dr_row0 == '0 && !half_reg) pop_now = '0;
     for (int i = 0; i < VEC_LANES; i++) pop_now += dr_data[i*32+:32];
+    tile_end_now = dr_last && (half_reg || halves_q.size() == 0 || !halves_q[0]);
   end
 
   always_ff @(posedge clk) begin
     if (rst || abort_req) begin
       pop_queue.delete();
       unit_queue.delete();
+      halves_q.delete();
+      half_reg <= 1'b0;
     end else begin
+      if (tile_done) halves_q.push_back(tile_done_wide);
       if (dr_valid && dr_ready) begin
         pop_acc_reg <= pop_now;
-        if (dr_last) pop_queue.push_back(pop_now);
+        if (tile_end_now) begin
+          pop_queue.push_back(pop_now);
+          half_reg <= 1'b0;
+          if (halves_q.size() != 0) void'(halves_q.pop_front());
+        end else if (dr_last) begin
+          half_reg <= 1'b1;
+        end
       end
       if (dr_sum_valid) unit_queue.push_back(dr_sum);
       if (pop_queue.size() != 0 && unit_queue.size() != 0) begin

@@ -19,6 +19,7 @@ module nh_array_chk #(
     input logic [ARRAY_ROWS-1:0] k_fp_edge,
     input logic [ARRAY_ROWS-1:0] k_hi_edge,
     input logic [ARRAY_ROWS-1:0] k_inj_edge,
+    input logic [ARRAY_ROWS-1:0] k_i4_edge,
     input logic                  int_done,
     input logic                  fp_done,
     input logic [ARRAY_COLS-1:0] dr_shift,
@@ -51,9 +52,10 @@ module nh_array_chk #(
         assert property (k_valid_edge[r] == $past(k_valid_edge[r-1]));
         a_skew_flags :
         assert property (k_valid_edge[r] |->
-            {k_first_edge[r], k_last_edge[r], k_bank_edge[r], k_fp_edge[r], k_hi_edge[r]} ==
-            $past(
-            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1], k_fp_edge[r-1], k_hi_edge[r-1]}
+            {k_first_edge[r], k_last_edge[r], k_bank_edge[r], k_fp_edge[r], k_hi_edge[r],
+             k_i4_edge[r]} == $past(
+            {k_first_edge[r-1], k_last_edge[r-1], k_bank_edge[r-1], k_fp_edge[r-1],
+             k_hi_edge[r-1], k_i4_edge[r-1]}
         ));
       end
     end
@@ -76,8 +78,11 @@ module nh_array_chk #(
   a_bf16_lo_not_twice :
   assert property (k_valid_edge[0] && !(k_fp_edge[0] && k_hi_edge[0]) && lo_pending_reg
                    |-> k_first_edge[0]);
+  // k_hi is the BF16 high beat, or in an INT4 k-step the upper-half flag.
   a_bf16_hi_is_fp :
-  assert property (k_valid_edge[0] && k_hi_edge[0] |-> k_fp_edge[0]);
+  assert property (k_valid_edge[0] && k_hi_edge[0] |-> k_fp_edge[0] || k_i4_edge[0]);
+  a_i4_not_fp :
+  assert property (k_valid_edge[0] && k_i4_edge[0] |-> !k_fp_edge[0]);
 
   a_inj_one_row :
   assert property ($onehot0(k_inj_edge & k_valid_edge));
@@ -86,15 +91,20 @@ module nh_array_chk #(
   a_done_formats_apart :
   assert property (!(int_done && fp_done));
 
+  // Every column shifts, or (INT4) the lower or the upper half of them.
+  localparam logic [ARRAY_COLS-1:0] COLS_LO = {
+    {(ARRAY_COLS / 2) {1'b0}}, {(ARRAY_COLS / 2) {1'b1}}
+  };
   a_shift_copies :
-  assert property ((dr_shift == '0) || (dr_shift == '1));
+  assert property ((dr_shift == '0) || (dr_shift == '1) || (dr_shift == COLS_LO) ||
+                   (dr_shift == ~COLS_LO));
 
   // The bank select copies load together with the shift (no reset: they
   // agree from the first drain on).
   a_bank_copies :
-  assert property (dr_shift[0] |-> (dr_bank == '0) || (dr_bank == '1));
+  assert property ((|dr_shift) |-> (dr_bank == '0) || (dr_bank == '1));
 
   a_no_kstep_into_drained_bank :
-  assert property (dr_shift[0] |-> !(k_valid_edge[0] && (k_bank_edge[0] == dr_bank[0])));
+  assert property ((|dr_shift) |-> !(k_valid_edge[0] && (k_bank_edge[0] == dr_bank[0])));
 
 endmodule

@@ -5,11 +5,12 @@
 // an output FIFO, and returns a bank credit once the tile's last step is
 // applied. BF16 tiles (tile_done_fp): one FP32 adder per lane forms fl(E + O)
 // of the registered partial sums, pushed with dr_fp four cycles after the
-// step; a step of the other format waits until the FP32 path is empty. The
-// drain side of the checksum sums each pushed vector (adder tree, one 32-bit
-// adder per stage) and the tile's vectors modulo 2^32 for the sequencer.
-// Latency: the first shift is decided in the cycle after tile_done and
-// applied one cycle later; one vector per cycle while the FIFO has room;
+// step; a step of the other format waits until the FP32 path is empty. INT4
+// tiles: the lower half of the columns, then (wide) the upper half, each as
+// an ordinary tile of interleaved E and O sums. The checksum's drain side
+// sums each pushed vector (adder tree) and the tile's vectors modulo 2^32.
+// Latency: a shift is decided the cycle after tile_done, applied one later;
+// one vector per cycle while the FIFO has room;
 // dr_valid rises the cycle after a vector enters the FIFO; dr_sum_valid
 // pulses log2(VEC_LANES) + 2 cycles after the tile's last vector.
 // Handshakes: dr_valid/dr_ready toward the vector unit. Back-pressure never
@@ -34,6 +35,8 @@ module nh_accum #(
     input  wire                                 tile_done,
     input  wire                                 tile_done_bank,
     input  wire                                 tile_done_fp,
+    input  wire                                 tile_done_i4,
+    input  wire                                 tile_done_wide,
     output wire [               ARRAY_COLS-1:0] arr_dr_shift,
     output wire [               ARRAY_COLS-1:0] arr_dr_bank,
     input  wire [             VEC_LANES*32-1:0] arr_dr_data,
@@ -72,6 +75,11 @@ module nh_accum #(
   localparam [ROW_W-1:0] ROW_LAST = ROW_LAST_I[ROW_W-1:0];
   localparam [FREE_W-1:0] FREE_ALL = FIFO_DEPTH[FREE_W-1:0];
   localparam [FLUSH_W-1:0] FLUSH_LOAD = FLUSH_CYCLES[FLUSH_W-1:0];
+  // INT4: the columns of each half of a tile (lower half: columns below
+  // ARRAY_COLS/2, channels n0 .. n0 + ARRAY_COLS - 1)
+  localparam integer HALF = ARRAY_COLS / 2;
+  localparam [COLS-1:0] COLS_LO = {{HALF{1'b0}}, {HALF{1'b1}}};
+  localparam [COLS-1:0] COLS_HI = {{HALF{1'b1}}, {HALF{1'b0}}};
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || VEC_LANES < ARRAY_COLS ||
@@ -88,6 +96,11 @@ module nh_accum #(
   reg  [    ROW_W-1:0] iss_row_next;
   reg                  iss_bank_reg;
   reg                  iss_bank_next;
+  reg                  iss_half_reg;
+  reg                  iss_half_next;
+  wire                 iss_tlast;
+  wire                 step_i4;
+  wire                 step_wide;
   reg  [   FREE_W-1:0] free_reg;
   reg  [   FREE_W-1:0] free_next;
   reg                  shift_next;
@@ -96,12 +109,20 @@ module nh_accum #(
   // out to every accumulator of its column.
   reg  [     COLS-1:0] shift_bank_reg;
   reg                  shift_fp_reg;
+  // The applied step: valid (control), and its INT4 half and tile end
+  reg                  applied_reg;
+  reg                  shift_i4_reg;
+  reg                  shift_half_reg;
+  reg                  shift_tlast_reg;
   reg  [          1:0] bank_fp_reg;
+  reg  [          1:0] bank_i4_reg;
+  reg  [          1:0] bank_wide_reg;
   reg                  last_fp_reg;
   reg  [    GAP_W-1:0] gap_reg;
   reg  [    GAP_W-1:0] gap_next;
   wire                 step_fp;
   wire                 fmt_ok;
+  wire [     COLS-1:0] shift_cols;
   // Push labelling: row of the vector that the applied shift captures
   reg  [    ROW_W-1:0] push_row_reg;
   reg  [    ROW_W-1:0] push_row_next;
@@ -119,6 +140,9 @@ module nh_accum #(
   wire [    ROW_W-1:0] push_row;
   wire [   DATA_W-1:0] push_data;
   wire                 push_fp;
+  wire                 push_cs_first;
+  wire                 push_cs_last;
+  reg  [   DATA_W-1:0] i4_vec;
   wire                 pop;
   wire                 fifo_rst;
   wire                 fifo_s_ready;
@@ -126,12 +150,18 @@ module nh_accum #(
   wire [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
   assign done_in      = tile_done & ~abort_req;
-  assign applied      = shift_reg[0];
+  assign applied      = applied_reg;
   assign applied_last = applied & (push_row_reg == ROW_LAST);
   assign pop          = dr_valid & dr_ready;
   assign fifo_rst     = rst | abort_req;
   assign step_fp      = bank_fp_reg[iss_bank_reg];
+  assign step_i4      = bank_i4_reg[iss_bank_reg];
+  assign step_wide    = bank_wide_reg[iss_bank_reg];
+  // The tile's last step: the last row of its only or its upper half
+  assign iss_tlast    = (iss_row_reg == ROW_LAST) & (iss_half_reg | ~step_wide);
   assign fmt_ok       = (step_fp == last_fp_reg) | (gap_reg == {GAP_W{1'b0}});
+  // An INT4 step shifts the columns of its half only; the other half holds.
+  assign shift_cols   = ~step_i4 ? {COLS{1'b1}} : (iss_half_reg ? COLS_HI : COLS_LO);
 
   // Issue one shift per cycle while a finished tile waits and a FIFO entry
   // is free; the free count is reserved at issue and returned at pop. A
@@ -152,10 +182,12 @@ module nh_accum #(
   always @* begin
     iss_row_next  = iss_row_reg;
     iss_bank_next = iss_bank_reg;
+    iss_half_next = iss_half_reg;
     if (shift_next) begin
       if (iss_row_reg == ROW_LAST) begin
         iss_row_next  = {ROW_W{1'b0}};
-        iss_bank_next = ~iss_bank_reg;
+        iss_bank_next = iss_tlast ? ~iss_bank_reg : iss_bank_reg;
+        iss_half_next = ~iss_tlast;
       end else begin
         iss_row_next = iss_row_reg + ROW_STEP;
       end
@@ -164,9 +196,9 @@ module nh_accum #(
 
   always @* begin
     iss_pend_next = iss_pend_reg;
-    if (done_in && !(shift_next && iss_row_reg == ROW_LAST)) begin
+    if (done_in && !(shift_next && iss_tlast)) begin
       iss_pend_next = iss_pend_reg + 2'd1;
-    end else if (!done_in && shift_next && iss_row_reg == ROW_LAST) begin
+    end else if (!done_in && shift_next && iss_tlast) begin
       iss_pend_next = iss_pend_reg - 2'd1;
     end
   end
@@ -189,7 +221,7 @@ module nh_accum #(
 
   // The bank is free once its last step has been applied in the array.
   always @* begin
-    credit_next = applied_last;
+    credit_next = applied & shift_tlast_reg;
   end
 
   always @* begin
@@ -206,8 +238,10 @@ module nh_accum #(
       iss_pend_reg <= 2'd0;
       iss_row_reg  <= {ROW_W{1'b0}};
       iss_bank_reg <= 1'b0;
+      iss_half_reg <= 1'b0;
       free_reg     <= FREE_ALL;
       shift_reg    <= {COLS{1'b0}};
+      applied_reg  <= 1'b0;
       push_row_reg <= {ROW_W{1'b0}};
       credit_reg   <= 1'b0;
       last_fp_reg  <= 1'b0;
@@ -216,8 +250,10 @@ module nh_accum #(
       iss_pend_reg <= iss_pend_next;
       iss_row_reg  <= iss_row_next;
       iss_bank_reg <= iss_bank_next;
+      iss_half_reg <= iss_half_next;
       free_reg     <= free_next;
-      shift_reg    <= {COLS{shift_next}};
+      shift_reg    <= {COLS{shift_next}} & shift_cols;
+      applied_reg  <= shift_next;
       push_row_reg <= push_row_next;
       credit_reg   <= credit_next;
       gap_reg      <= gap_next;
@@ -230,17 +266,24 @@ module nh_accum #(
   // The bank select and format travel with the shift they belong to.
   always @(posedge clk) begin
     if (shift_next) begin
-      shift_bank_reg <= {COLS{iss_bank_reg}};
-      shift_fp_reg   <= step_fp;
+      shift_bank_reg  <= {COLS{iss_bank_reg}};
+      shift_fp_reg    <= step_fp;
+      shift_i4_reg    <= step_i4;
+      shift_half_reg  <= iss_half_reg;
+      shift_tlast_reg <= iss_tlast;
     end
   end
 
   // Format of the tile held in each bank, recorded at its completion.
   always @(posedge clk) begin
     if (rst) begin
-      bank_fp_reg <= 2'b00;
+      bank_fp_reg   <= 2'b00;
+      bank_i4_reg   <= 2'b00;
+      bank_wide_reg <= 2'b00;
     end else if (done_in) begin
-      bank_fp_reg[tile_done_bank] <= tile_done_fp;
+      bank_fp_reg[tile_done_bank]   <= tile_done_fp;
+      bank_i4_reg[tile_done_bank]   <= tile_done_i4;
+      bank_wide_reg[tile_done_bank] <= tile_done_wide;
     end
   end
 
@@ -314,13 +357,36 @@ module nh_accum #(
 
   assign fp_valid = fp_lane_valid[0];
 
-  // FIFO input: an INT8 vector in the cycle its step is applied, a BF16
-  // vector from the FP32 path (never both: fmt_ok keeps them apart).
+  // INT4 vector of the applied half h: lane (d, j) takes column
+  // h*ARRAY_COLS/2 + j/2 of row d, its E sum for even j, its O sum for odd j
+  // (channel n0 + h*ARRAY_COLS + j).
+  integer d;
+  integer j;
+  integer src;
+  always @* begin
+    i4_vec = {DATA_W{1'b0}};
+    for (d = 0; d < DR_ROWS; d = d + 1) begin
+      for (j = 0; j < COLS; j = j + 1) begin
+        src = d * COLS + (j / 2) + (shift_half_reg ? HALF : 0);
+        if ((j % 2) == 0) begin
+          i4_vec[(d*COLS+j)*32+:32] = arr_dr_data[src*32+:32];
+        end else begin
+          i4_vec[(d*COLS+j)*32+:32] = arr_dr_data_odd[src*32+:32];
+        end
+      end
+    end
+  end
+
+  // FIFO input: an INT8 or INT4 vector in the cycle its step is applied, a
+  // BF16 vector from the FP32 path (never both: fmt_ok keeps them apart).
   assign push      = (applied & ~shift_fp_reg) | fp_valid;
   assign push_fp   = fp_valid;
   assign push_row  = fp_valid ? fp_tag[ROW_W-1:0] : push_row_reg;
   assign push_last = fp_valid ? fp_tag[ROW_W] : applied_last;
-  assign push_data = fp_valid ? fp_sum : arr_dr_data;
+  assign push_data = fp_valid ? fp_sum : (shift_i4_reg ? i4_vec : arr_dr_data);
+  // Checksum tile bounds: an INT4 tile's sum covers both halves.
+  assign push_cs_first = (push_row == {ROW_W{1'b0}}) & (fp_valid | ~shift_half_reg);
+  assign push_cs_last  = fp_valid ? fp_tag[ROW_W] : (applied & shift_tlast_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -381,7 +447,7 @@ module nh_accum #(
   always @(posedge clk) begin
     if (push) begin
       vin_data_reg <= push_data;
-      vin_tag_reg  <= {push_row == {ROW_W{1'b0}}, push_last};
+      vin_tag_reg  <= {push_cs_first, push_cs_last};
     end
   end
 

@@ -7,7 +7,9 @@
 // the drained bank are the dr_data vector (lane l is row l / ARRAY_COLS,
 // column l % ARRAY_COLS).
 // BF16 k-steps (two beats each) use the pairs' FP32 datapath; the odd
-// partial sums leave on dr_data_odd beside dr_data (the even ones).
+// partial sums leave on dr_data_odd beside dr_data (the even ones). INT4
+// k-steps (k_i4) give each PE two outputs, channels n0+2c (dr_data) and
+// n0+2c+1 (dr_data_odd); tile_done_i4 and tile_done_wide mark the tile.
 // Latency: a k-step entering row r at cycle t reaches column c at t+c; the
 // sums of a tile are final, and tile_done pulses, 3 cycles (BF16: 6 cycles,
 // with tile_done_fp) after its last k-step reaches PE (ROWS-1, COLS-1).
@@ -20,6 +22,9 @@ module nh_mac_array #(
     parameter integer ARRAY_COLS = 16,
     parameter integer DR_ROWS    = 2,
     parameter integer OPD_W      = 9,
+    // B link: INT8 and BF16 bytes in bits OPD_W-1:0, or two INT4 weights
+    parameter integer W4         = 5,
+    parameter integer BOPD_W     = 2 * W4,
     parameter integer ACC_W      = 32
 ) (
     // Clock and reset
@@ -35,17 +40,20 @@ module nh_mac_array #(
     input  wire [              ARRAY_ROWS-1:0]   k_fp_edge,
     input  wire [              ARRAY_ROWS-1:0]   k_hi_edge,
     input  wire [              ARRAY_ROWS-1:0]   k_inj_edge,
+    input  wire [              ARRAY_ROWS-1:0]   k_i4_edge,
     // Checksum injection: column, target and mask of the injected tile
     input  wire [                         4:0]   inj_col,
     input  wire                                  inj_tgt,
     input  wire [                   ACC_W-1:0]   inj_mask,
     // Column edge: B operand per column (already skewed)
-    input  wire [        ARRAY_COLS*OPD_W-1:0]   b_edge,
+    input  wire [       ARRAY_COLS*BOPD_W-1:0]   b_edge,
     input  wire [              ARRAY_COLS-1:0]   b_valid_edge,
     // Tile completion: pulse with the bank whose sums are final
     output wire                                  tile_done,
     output wire                                  tile_done_bank,
     output wire                                  tile_done_fp,
+    output wire                                  tile_done_i4,
+    output wire                                  tile_done_wide,
     // Drain shift chain
     input  wire [              ARRAY_COLS-1:0]   dr_shift,
     input  wire [              ARRAY_COLS-1:0]   dr_bank,
@@ -59,8 +67,8 @@ module nh_mac_array #(
 
   generate
     if (ROWS < 1 || COLS < 2 || COLS > 32 || (COLS % 2) != 0 || DR_ROWS < 1 ||
-        (ROWS % DR_ROWS) != 0) begin : g_check_params
-      $fatal(1, "nh_mac_array: even ARRAY_COLS up to 32, DR_ROWS dividing ARRAY_ROWS");
+        (ROWS % DR_ROWS) != 0 || BOPD_W != 2 * W4 || OPD_W < 9) begin : g_check_params
+      $fatal(1, "nh_mac_array: even ARRAY_COLS up to 32, DR_ROWS dividing ARRAY_ROWS, B link");
     end
   endgenerate
 
@@ -82,7 +90,8 @@ module nh_mac_array #(
   wire             kfp_link    [0:ROWS-1][0:PAIRS];
   wire             khi_link    [0:ROWS-1][0:PAIRS];
   wire             kinj_link   [0:ROWS-1][0:PAIRS];
-  wire [OPD_W-1:0] b_link      [0:ROWS][0:COLS-1];
+  wire             ki4_link    [0:ROWS-1][0:PAIRS];
+  wire [BOPD_W-1:0] b_link     [0:ROWS][0:COLS-1];
   wire             bv_link     [0:ROWS][0:COLS-1];
   // Drain chains, one per bank: dr_sum[r][c] holds both banks of PE (r,c)
   // (bank 0 in the low half).
@@ -92,6 +101,10 @@ module nh_mac_array #(
   reg              done_d2_reg;
   reg              done_bank_d1_reg;
   reg              done_bank_d2_reg;
+  reg              done_i4_d1_reg;
+  reg              done_i4_d2_reg;
+  reg              done_wide_d1_reg;
+  reg              done_wide_d2_reg;
   reg  [      4:0] fdone_reg;
   reg  [      4:0] fdone_bank_reg;
 
@@ -108,9 +121,10 @@ module nh_mac_array #(
       assign kfp_link[r][0] = k_fp_edge[r];
       assign khi_link[r][0] = k_hi_edge[r];
       assign kinj_link[r][0] = k_inj_edge[r];
+      assign ki4_link[r][0] = k_i4_edge[r];
     end
     for (c = 0; c < COLS; c = c + 1) begin : g_col_edge
-      assign b_link[0][c]  = b_edge[c*OPD_W+:OPD_W];
+      assign b_link[0][c]  = b_edge[c*BOPD_W+:BOPD_W];
       assign bv_link[0][c] = b_valid_edge[c];
     end
     // Injection column decode, once per column for the PEs of that column
@@ -132,7 +146,7 @@ module nh_mac_array #(
         wire [4*ACC_W-1:0] sum_out;
         wire [4*ACC_W-1:0] odd_in;
         wire [4*ACC_W-1:0] odd_out;
-        wire [2*OPD_W-1:0] b_out;
+        wire [2*BOPD_W-1:0] b_out;
         wire [        1:0] bv_out;
         if (r + DR_ROWS < ROWS) begin : g_chain
           assign shift_in = {dr_sum[r+DR_ROWS][2*c+1], dr_sum[r+DR_ROWS][2*c]};
@@ -142,8 +156,10 @@ module nh_mac_array #(
           assign odd_in   = {4 * ACC_W{1'b0}};
         end
         nh_pe_pair #(
-            .OPD_W(OPD_W),
-            .ACC_W(ACC_W)
+            .OPD_W (OPD_W),
+            .W4    (W4),
+            .BOPD_W(BOPD_W),
+            .ACC_W (ACC_W)
         ) u_pair (
             .clk        (clk),
             .rst        (rst),
@@ -156,6 +172,7 @@ module nh_mac_array #(
             .k_fp_in    (kfp_link[r][c]),
             .k_hi_in    (khi_link[r][c]),
             .k_inj_in   (kinj_link[r][c]),
+            .k_i4_in    (ki4_link[r][c]),
             .a_out      (a_link[r][c+1]),
             .a_valid_out(av_link[r][c+1]),
             .k_valid_out(kv_link[r][c+1]),
@@ -165,6 +182,7 @@ module nh_mac_array #(
             .k_fp_out   (kfp_link[r][c+1]),
             .k_hi_out   (khi_link[r][c+1]),
             .k_inj_out  (kinj_link[r][c+1]),
+            .k_i4_out   (ki4_link[r][c+1]),
             .inj_hit    (inj_hit[2*c+:2]),
             .inj_tgt    (inj_tgt_pc[c]),
             .inj_mask   (inj_mask_pc[c]),
@@ -179,8 +197,8 @@ module nh_mac_array #(
             .dr_odd_in  (odd_in),
             .dr_odd_out (odd_out)
         );
-        assign b_link[r+1][2*c]    = b_out[0+:OPD_W];
-        assign b_link[r+1][2*c+1]  = b_out[OPD_W+:OPD_W];
+        assign b_link[r+1][2*c]    = b_out[0+:BOPD_W];
+        assign b_link[r+1][2*c+1]  = b_out[BOPD_W+:BOPD_W];
         assign bv_link[r+1][2*c]   = bv_out[0];
         assign bv_link[r+1][2*c+1] = bv_out[1];
         assign dr_sum[r][2*c]      = sum_out[0+:2*ACC_W];
@@ -224,15 +242,21 @@ module nh_mac_array #(
     end
   end
 
+  // The bank, the INT4 flag and (INT4) the upper-half flag of an integer
+  // completion travel with its pulse.
   always @(posedge clk) begin
     if (kv_link[ROWS-1][PAIRS]) begin
       done_bank_d1_reg <= kb_link[ROWS-1][PAIRS];
+      done_i4_d1_reg   <= ki4_link[ROWS-1][PAIRS];
+      done_wide_d1_reg <= ki4_link[ROWS-1][PAIRS] & khi_link[ROWS-1][PAIRS];
     end
   end
 
   always @(posedge clk) begin
     if (done_d1_reg) begin
       done_bank_d2_reg <= done_bank_d1_reg;
+      done_i4_d2_reg   <= done_i4_d1_reg;
+      done_wide_d2_reg <= done_wide_d1_reg;
     end
   end
 
@@ -253,6 +277,8 @@ module nh_mac_array #(
   assign tile_done      = done_d2_reg | fdone_reg[4];
   assign tile_done_bank = fdone_reg[4] ? fdone_bank_reg[4] : done_bank_d2_reg;
   assign tile_done_fp   = fdone_reg[4];
+  assign tile_done_i4   = done_d2_reg & done_i4_d2_reg;
+  assign tile_done_wide = done_d2_reg & done_wide_d2_reg;
 
   // Right-edge operands and flags, bottom-edge operands and the other rows'
   // right-edge flags leave the array unused.
@@ -265,9 +291,10 @@ module nh_mac_array #(
     wire [COLS-1:0] unused_col;
     for (u = 0; u < ROWS; u = u + 1) begin : g_unused_row
       assign unused_row[u] = ^a_link[u][PAIRS] ^ av_link[u][PAIRS] ^ kf_link[u][PAIRS] ^
-          khi_link[u][PAIRS] ^ kinj_link[u][PAIRS] ^
+          kinj_link[u][PAIRS] ^
           ((u == ROWS - 1) ? 1'b0 :
-           (kv_link[u][PAIRS] ^ kl_link[u][PAIRS] ^ kb_link[u][PAIRS] ^ kfp_link[u][PAIRS]));
+           (kv_link[u][PAIRS] ^ kl_link[u][PAIRS] ^ kb_link[u][PAIRS] ^ kfp_link[u][PAIRS] ^
+            khi_link[u][PAIRS] ^ ki4_link[u][PAIRS]));
     end
     for (u = 0; u < COLS; u = u + 1) begin : g_unused_col
       assign unused_col[u] = ^b_link[ROWS][u] ^ bv_link[ROWS][u];

@@ -1,33 +1,34 @@
-// nh_mul_csa: W x W signed multiplier, product modulo 2^(2W).
-// Function: p = a * b for two's-complement a and b. The partial products
-// are those of the modified Baugh-Wooley form (the bits of the last row
-// and the last column inverted, except a[W-1] b[W-1], and the constants
-// 2^W and 2^(2W-1) added), so every row is an unsigned bit vector; a
-// carry-save tree of 3:2 compressors reduces the W + 1 rows to two, and
-// one nh_add_bk adds those.
+// nh_mul_csa: W x WB signed multiplier, product modulo 2^(W+WB).
+// Function: p = a * b for two's-complement a (W bits) and b (WB bits). The
+// partial products are those of the modified Baugh-Wooley form (the bits
+// of the last row and the last column inverted, except a[W-1] b[WB-1],
+// and the constants 2^(W-1), 2^(WB-1) and 2^(W+WB-1) added), so every row
+// is an unsigned bit vector; a carry-save tree of 3:2 compressors reduces
+// the WB + 1 rows to two, and one nh_add_bk adds those.
 // Latency: combinational. Handshakes: none.
 `include "nh_defs.vh"
 
 module nh_mul_csa #(
-    parameter integer W = 9
+    parameter integer W  = 9,
+    parameter integer WB = W
 ) (
     // Operands
-    input  wire [  W-1:0] a,
-    input  wire [  W-1:0] b,
+    input  wire [   W-1:0] a,
+    input  wire [  WB-1:0] b,
     // Product
-    output wire [2*W-1:0] p
+    output wire [W+WB-1:0] p
 );
 
-  localparam integer PW = 2 * W;
-  // Rows: W partial-product rows and one constant row. Each 3:2 level
+  localparam integer PW = W + WB;
+  // Rows: WB partial-product rows and one constant row. Each 3:2 level
   // turns every full group of three rows into two (rows_at gives the rows
   // before a level; 8 levels bring up to 65 rows down to two).
-  localparam integer ROWS = W + 1;
+  localparam integer ROWS = WB + 1;
   localparam integer LEVELS = 8;
 
   generate
-    if (W < 2 || W > 64) begin : g_check_params
-      $fatal(1, "nh_mul_csa: W must be 2..64");
+    if (W < 2 || W > 64 || WB < 2 || WB > W) begin : g_check_params
+      $fatal(1, "nh_mul_csa: W must be 2..64 and WB 2..W");
     end
   endgenerate
 
@@ -61,10 +62,10 @@ module nh_mul_csa #(
   genvar g;
   generate
     // Partial products: row i is a[*] b[i] shifted by i.
-    for (i = 0; i < W; i = i + 1) begin : g_pp_row
+    for (i = 0; i < WB; i = i + 1) begin : g_pp_row
       for (j = 0; j < PW; j = j + 1) begin : g_pp_bit
         if (j >= i && j < i + W) begin : g_pp
-          if ((i == W - 1) != (j - i == W - 1)) begin : g_inv
+          if ((i == WB - 1) != (j - i == W - 1)) begin : g_inv
             assign pp[i][j] = ~(a[j-i] & b[i]);
           end else begin : g_pos
             assign pp[i][j] = a[j-i] & b[i];
@@ -74,9 +75,14 @@ module nh_mul_csa #(
         end
       end
     end
-    // Constant row: 2^W + 2^(2W-1).
+    // Constant row: 2^(W-1) + 2^(WB-1) + 2^(W+WB-1), that is 2^W +
+    // 2^(2W-1) when WB equals W.
     for (j = 0; j < PW; j = j + 1) begin : g_const
-      assign pp[W][j] = (j == W) || (j == PW - 1);
+      if (WB == W) begin : g_square
+        assign pp[WB][j] = (j == W) || (j == PW - 1);
+      end else begin : g_rect
+        assign pp[WB][j] = (j == W - 1) || (j == WB - 1) || (j == PW - 1);
+      end
     end
 
     // Carry-save levels.

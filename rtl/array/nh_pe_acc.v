@@ -3,7 +3,9 @@
 // 2^32 (stage 3): the first k-step of a tile starts a new sum (the product,
 // or zero without a valid product), later k-steps add a valid product.
 // Checksum injection XORs the mask into the first k-step's product term
-// or into the last k-step's sum. For BF16 the bank registers hold the even
+// or into the last k-step's sum. An INT4 k-step also adds the second
+// product (prod1) into the bank's odd register through a second 32-bit
+// adder (the PE's second output). For BF16 the bank registers hold the even
 // partial sums E and two more registers the odd ones O, written by the
 // pair's FP32 adder or cleared to +0 (fp_*) and read by it (rd_*). When
 // dr_shift is high the drain shifts bank dr_bank of both chains one step
@@ -17,8 +19,9 @@
 `include "nh_defs.vh"
 
 module nh_pe_acc #(
-    parameter integer PROD_W = 18,
-    parameter integer ACC_W  = 32
+    parameter integer PROD_W  = 18,
+    parameter integer PROD1_W = 14,
+    parameter integer ACC_W   = 32
 ) (
     // Clock
     input  wire              clk,
@@ -30,6 +33,9 @@ module nh_pe_acc #(
     input  wire              prod_k_bank,
     input  wire              prod_k_last,
     input  wire              prod_k_inj,
+    input  wire              prod_k_i4,
+    // Second INT4 product (a x w1) of the same k-step
+    input  wire [PROD1_W-1:0] prod1,
     // Checksum injection: this PE's column is the chosen one
     input  wire              inj_sel,
     input  wire              inj_tgt,
@@ -60,8 +66,8 @@ module nh_pe_acc #(
   localparam integer BANKS = 2;
 
   generate
-    if (PROD_W < 2 || ACC_W < PROD_W) begin : g_check_params
-      $fatal(1, "nh_pe_acc: ACC_W must be at least PROD_W");
+    if (PROD_W < 2 || PROD1_W < 2 || ACC_W < PROD_W || ACC_W < PROD1_W) begin : g_check_params
+      $fatal(1, "nh_pe_acc: ACC_W must be at least PROD_W and PROD1_W");
     end
   endgenerate
 
@@ -78,6 +84,15 @@ module nh_pe_acc #(
   wire             inj_prod;
   wire             inj_acc;
   wire             acc_step;
+  // Second INT4 sum: the odd register of the k-step's bank plus prod1
+  reg  [ACC_W-1:0] sum1_term;
+  wire [ACC_W-1:0] sum1_base;
+  wire [ACC_W-1:0] sum1_add;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             sum1_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             i4_step;
+  wire [ACC_W-1:0] wr_odd_data;
 
   // Injection: the product term of the tile's first k-step or the sum of
   // its last k-step, in the chosen PE only (k_inj reaches one row).
@@ -132,6 +147,30 @@ module nh_pe_acc #(
   // a clear).
   assign wr_data = prod_k_valid ? sum_new : (fp_data & {ACC_W{~fp_zero}});
 
+  // INT4: the second sum, written with the first into the odd register of
+  // the same bank. Its base is zero on the tile's first k-step; without a
+  // valid product it adds zero. No BF16 write falls in an INT4 step (the
+  // format changes only between commands).
+  assign i4_step   = acc_step & prod_k_i4;
+  assign sum1_base = prod_k_first ? {ACC_W{1'b0}} :
+      (prod_k_bank ? g_bank[1].odd_reg : g_bank[0].odd_reg);
+
+  always @* begin
+    sum1_term = prod_valid ? {{(ACC_W - PROD1_W) {prod1[PROD1_W-1]}}, prod1} : {ACC_W{1'b0}};
+  end
+
+  nh_add_bk #(
+      .W(ACC_W)
+  ) u_add1 (
+      .a (sum1_base),
+      .b (sum1_term),
+      .ci(1'b0),
+      .s (sum1_add),
+      .co(sum1_carry)
+  );
+
+  assign wr_odd_data = prod_k_valid ? sum1_add : (fp_data & {ACC_W{~fp_zero}});
+
   // Bank registers: a write of the cycle (INT8 sum or BF16 even partial
   // sum; BF16 odd partial sum) or one drain shift step of the finished
   // bank. The credits keep the drain off a bank being written
@@ -143,7 +182,7 @@ module nh_pe_acc #(
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire shift_b = dr_shift & (dr_bank == b);
       wire wr_even = (acc_step & (prod_k_bank == b)) | (fp_we & fp_wr_e & (fp_bank == b));
-      wire wr_odd = fp_we & fp_wr_o & (fp_bank == b);
+      wire wr_odd = (i4_step & (prod_k_bank == b)) | (fp_we & fp_wr_o & (fp_bank == b));
       wire [ACC_W-1:0] even_reg;
       wire [ACC_W-1:0] odd_reg;
 
@@ -161,7 +200,7 @@ module nh_pe_acc #(
       ) u_odd_reg (
           .clk(clk),
           .en (wr_odd | shift_b),
-          .d  (wr_odd ? wr_data : dr_odd_in[b*ACC_W+:ACC_W]),
+          .d  (wr_odd ? wr_odd_data : dr_odd_in[b*ACC_W+:ACC_W]),
           .q  (odd_reg)
       );
 

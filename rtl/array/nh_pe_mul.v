@@ -3,7 +3,9 @@
 // last, bank, BF16 beat, high beat, injection) from the left and passes
 // them right, registers B from the top and passes it down (stage 1), and
 // forms one 9x9 signed product per cycle (stage 2) for the PE's INT8
-// accumulator (nh_pe_acc). On the low beat of a BF16 k-step it multiplies
+// accumulator (nh_pe_acc); an INT4 k-step (k_i4) carries two 5-bit weights
+// {w1, w0} in the 10-bit B link, and the 9x9 multiplier forms a x w0 and a
+// 9x5 multiplier a x w1 (prod1). On the low beat of a BF16 k-step it multiplies
 // the two 8-bit significands (hidden bits set) instead and keeps the low
 // beat's exponent bit, mantissa-nonzero bits and first flag; in the high
 // beat's stage-1 cycle these, the high bytes and the product are the
@@ -15,7 +17,11 @@
 `include "nh_defs.vh"
 
 module nh_pe_mul #(
-    parameter integer OPD_W = 9
+    parameter integer OPD_W = 9,
+    // B link: an INT8 or BF16 byte in bits OPD_W-1:0, or two INT4 weights
+    // of W4 bits (5-bit differences after the zero points)
+    parameter integer W4     = 5,
+    parameter integer BOPD_W = 2 * W4
 ) (
     // Clock and reset
     input  wire               clk,
@@ -30,6 +36,7 @@ module nh_pe_mul #(
     input  wire               k_fp_in,
     input  wire               k_hi_in,
     input  wire               k_inj_in,
+    input  wire               k_i4_in,
     // A operand and k-step flags to the right neighbour
     output wire [  OPD_W-1:0] a_out,
     output wire               a_valid_out,
@@ -40,11 +47,12 @@ module nh_pe_mul #(
     output wire               k_fp_out,
     output wire               k_hi_out,
     output wire               k_inj_out,
+    output wire               k_i4_out,
     // B operand from the upper neighbour or the column edge
-    input  wire [  OPD_W-1:0] b_in,
+    input  wire [ BOPD_W-1:0] b_in,
     input  wire               b_valid_in,
     // B operand to the lower neighbour
-    output wire [  OPD_W-1:0] b_out,
+    output wire [ BOPD_W-1:0] b_out,
     output wire               b_valid_out,
     // Product toward the accumulator (stage 2 registers)
     output wire [2*OPD_W-1:0] prod,
@@ -54,6 +62,9 @@ module nh_pe_mul #(
     output wire               prod_k_bank,
     output wire               prod_k_last,
     output wire               prod_k_inj,
+    output wire               prod_k_i4,
+    // Second INT4 product a x w1 (stage 2 register)
+    output wire [OPD_W+W4-1:0] prod1,
     // BF16 operands of the high beat (stage 1) toward nh_pe_bf16
     output wire               bf_valid,
     output wire               bf_ops,
@@ -69,10 +80,11 @@ module nh_pe_mul #(
 );
 
   localparam integer PROD_W = 2 * OPD_W;
+  localparam integer P1_W = OPD_W + W4;
 
   generate
-    if (OPD_W < 9) begin : g_check_params
-      $fatal(1, "nh_pe_mul: OPD_W must be at least 9 (BF16 bytes and INT8 differences)");
+    if (OPD_W < 9 || BOPD_W != 2 * W4) begin : g_check_params
+      $fatal(1, "nh_pe_mul: OPD_W at least 9, BOPD_W two INT4 weights of W4 bits");
     end
   endgenerate
 
@@ -86,7 +98,8 @@ module nh_pe_mul #(
   wire              k_fp_reg;
   wire              k_hi_reg;
   wire              k_inj_reg;
-  wire [ OPD_W-1:0] b_reg;
+  wire              k_i4_reg;
+  wire [BOPD_W-1:0] b_reg;
   reg               b_valid_reg;
   // Stage 2: product and its flags
   wire [PROD_W-1:0] prod_reg;
@@ -97,6 +110,9 @@ module nh_pe_mul #(
   wire              s2_bank_reg;
   wire              s2_last_reg;
   wire              s2_inj_reg;
+  wire              s2_i4_reg;
+  wire [  P1_W-1:0] prod1_reg;
+  wire [  P1_W-1:0] prod1_next;
   // BF16 low-beat bits, kept until the high beat
   wire              lo_a_e0_reg;
   wire              lo_b_e0_reg;
@@ -128,12 +144,12 @@ module nh_pe_mul #(
   // (nh_cg_reg, enabled by the valid that loads them), so they have no
   // hold multiplexers.
   nh_cg_reg #(
-      .W(6)
+      .W(7)
   ) u_k_reg (
       .clk(clk),
       .en (k_valid_in),
-      .d  ({k_first_in, k_last_in, k_bank_in, k_fp_in, k_hi_in, k_inj_in}),
-      .q  ({k_first_reg, k_last_reg, k_bank_reg, k_fp_reg, k_hi_reg, k_inj_reg})
+      .d  ({k_first_in, k_last_in, k_bank_in, k_fp_in, k_hi_in, k_inj_in, k_i4_in}),
+      .q  ({k_first_reg, k_last_reg, k_bank_reg, k_fp_reg, k_hi_reg, k_inj_reg, k_i4_reg})
   );
 
   nh_cg_reg #(
@@ -146,7 +162,7 @@ module nh_pe_mul #(
   );
 
   nh_cg_reg #(
-      .W(OPD_W)
+      .W(BOPD_W)
   ) u_b_reg (
       .clk(clk),
       .en (b_valid_in),
@@ -165,12 +181,15 @@ module nh_pe_mul #(
   assign bf_lo    = k_valid_reg & k_fp_reg & ~k_hi_reg;
   assign bf_hi    = k_valid_reg & k_fp_reg & k_hi_reg;
 
+  // INT4: the 9x9 multiplier takes w0 sign-extended, the 9x5 one w1.
   always @* begin
     mul_a = a_reg;
-    mul_b = b_reg;
+    mul_b = b_reg[OPD_W-1:0];
     if (k_fp_reg) begin
       mul_a = {{(OPD_W - 8) {1'b0}}, 1'b1, a_reg[6:0]};
       mul_b = {{(OPD_W - 8) {1'b0}}, 1'b1, b_reg[6:0]};
+    end else if (k_i4_reg) begin
+      mul_b = {{(OPD_W - W4) {b_reg[W4-1]}}, b_reg[W4-1:0]};
     end
   end
 
@@ -182,6 +201,25 @@ module nh_pe_mul #(
       .a(mul_a),
       .b(mul_b),
       .p(prod_next)
+  );
+
+  // Second INT4 product: a x w1 (9x5 signed).
+  nh_mul_csa #(
+      .W (OPD_W),
+      .WB(W4)
+  ) u_mul1 (
+      .a(a_reg),
+      .b(b_reg[BOPD_W-1:W4]),
+      .p(prod1_next)
+  );
+
+  nh_cg_reg #(
+      .W(P1_W)
+  ) u_prod1_reg (
+      .clk(clk),
+      .en (mac_en & k_i4_reg),
+      .d  (prod1_next),
+      .q  (prod1_reg)
   );
 
   always @(posedge clk) begin
@@ -204,12 +242,12 @@ module nh_pe_mul #(
   );
 
   nh_cg_reg #(
-      .W(4)
+      .W(5)
   ) u_s2_reg (
       .clk(clk),
       .en (int_step),
-      .d  ({k_first_reg, k_bank_reg, k_last_reg, k_inj_reg}),
-      .q  ({s2_first_reg, s2_bank_reg, s2_last_reg, s2_inj_reg})
+      .d  ({k_first_reg, k_bank_reg, k_last_reg, k_inj_reg, k_i4_reg}),
+      .q  ({s2_first_reg, s2_bank_reg, s2_last_reg, s2_inj_reg, s2_i4_reg})
   );
 
   nh_cg_reg #(
@@ -230,6 +268,7 @@ module nh_pe_mul #(
   assign k_fp_out     = k_fp_reg;
   assign k_hi_out     = k_hi_reg;
   assign k_inj_out    = k_inj_reg;
+  assign k_i4_out     = k_i4_reg;
   assign b_out        = b_reg;
   assign b_valid_out  = b_valid_reg;
   assign prod         = prod_reg;
@@ -239,6 +278,8 @@ module nh_pe_mul #(
   assign prod_k_bank  = s2_bank_reg;
   assign prod_k_last  = s2_last_reg;
   assign prod_k_inj   = s2_inj_reg;
+  assign prod_k_i4    = s2_i4_reg;
+  assign prod1        = prod1_reg;
   assign bf_valid     = bf_hi;
   assign bf_ops       = a_valid_reg & b_valid_reg;
   assign bf_first     = lo_first_reg;

@@ -3,7 +3,8 @@
 // k-step flags pass from the left PE's links to the right PE's; each PE has
 // its own B link, multiplier (nh_pe_mul), two-bank accumulator (nh_pe_acc)
 // and drain chains. INT8: each multiplier's product goes to the accumulator
-// of the same PE. BF16: the pair's one product former and FP32 adder
+// of the same PE; INT4: its two products go to the PE's bank and odd bank
+// registers (two outputs per PE). BF16: the pair's one product former and FP32 adder
 // (nh_pe_bf16) take the high beat of each PE in turn and keep E in the
 // PE's bank register and O in its odd bank register. Checksum injection:
 // the PE whose inj_hit bit is set (its column is the chosen one) takes the
@@ -16,8 +17,10 @@
 `include "nh_defs.vh"
 
 module nh_pe_pair #(
-    parameter integer OPD_W = 9,
-    parameter integer ACC_W = 32
+    parameter integer OPD_W  = 9,
+    parameter integer W4     = 5,
+    parameter integer BOPD_W = 2 * W4,
+    parameter integer ACC_W  = 32
 ) (
     // Clock and reset
     input  wire               clk,
@@ -32,6 +35,7 @@ module nh_pe_pair #(
     input  wire               k_fp_in,
     input  wire               k_hi_in,
     input  wire               k_inj_in,
+    input  wire               k_i4_in,
     // A operand and k-step flags to the right neighbour
     output wire [  OPD_W-1:0] a_out,
     output wire               a_valid_out,
@@ -42,14 +46,15 @@ module nh_pe_pair #(
     output wire               k_fp_out,
     output wire               k_hi_out,
     output wire               k_inj_out,
+    output wire               k_i4_out,
     // Checksum injection (held from the injected tile's start)
     input  wire [        1:0] inj_hit,
     input  wire               inj_tgt,
     input  wire [  ACC_W-1:0] inj_mask,
     // B operands of the two columns (column 2j in the low half)
-    input  wire [2*OPD_W-1:0] b_in,
+    input  wire [2*BOPD_W-1:0] b_in,
     input  wire [        1:0] b_valid_in,
-    output wire [2*OPD_W-1:0] b_out,
+    output wire [2*BOPD_W-1:0] b_out,
     output wire [        1:0] b_valid_out,
     // Drain shift chains of the two columns (one shift copy per column),
     // one chain per bank: PE p bank b at word 2p+b
@@ -62,11 +67,12 @@ module nh_pe_pair #(
 );
 
   localparam integer PROD_W = 2 * OPD_W;
+  localparam integer PROD1_W = OPD_W + W4;
   localparam integer PES = 2;
 
   generate
-    if (OPD_W < 9 || ACC_W != 32) begin : g_check_params
-      $fatal(1, "nh_pe_pair: OPD_W at least 9, ACC_W 32");
+    if (OPD_W < 9 || ACC_W != 32 || BOPD_W != 2 * W4) begin : g_check_params
+      $fatal(1, "nh_pe_pair: OPD_W at least 9, ACC_W 32, BOPD_W two INT4 weights");
     end
   endgenerate
 
@@ -80,6 +86,7 @@ module nh_pe_pair #(
   wire              kfp_link    [0:PES];
   wire              khi_link    [0:PES];
   wire              kinj_link   [0:PES];
+  wire              ki4_link    [0:PES];
   // Product path of each PE, multiplier to accumulator
   wire [PROD_W-1:0] prod        [0:PES-1];
   wire              prod_valid  [0:PES-1];
@@ -88,6 +95,8 @@ module nh_pe_pair #(
   wire              prod_kbank  [0:PES-1];
   wire              prod_klast  [0:PES-1];
   wire              prod_kinj   [0:PES-1];
+  wire              prod_ki4    [0:PES-1];
+  wire [PROD1_W-1:0] prod1      [0:PES-1];
   // BF16 high-beat operands of both PEs and the partial-sum ports
   wire [       1:0] bf_valid;
   wire [       1:0] bf_ops;
@@ -120,12 +129,15 @@ module nh_pe_pair #(
   assign kfp_link[0] = k_fp_in;
   assign khi_link[0] = k_hi_in;
   assign kinj_link[0] = k_inj_in;
+  assign ki4_link[0] = k_i4_in;
 
   genvar p;
   generate
     for (p = 0; p < PES; p = p + 1) begin : g_pe
       nh_pe_mul #(
-          .OPD_W(OPD_W)
+          .OPD_W (OPD_W),
+          .W4    (W4),
+          .BOPD_W(BOPD_W)
       ) u_mul (
           .clk         (clk),
           .rst         (rst),
@@ -138,6 +150,7 @@ module nh_pe_pair #(
           .k_fp_in     (kfp_link[p]),
           .k_hi_in     (khi_link[p]),
           .k_inj_in    (kinj_link[p]),
+          .k_i4_in     (ki4_link[p]),
           .a_out       (a_link[p+1]),
           .a_valid_out (av_link[p+1]),
           .k_valid_out (kv_link[p+1]),
@@ -147,9 +160,10 @@ module nh_pe_pair #(
           .k_fp_out    (kfp_link[p+1]),
           .k_hi_out    (khi_link[p+1]),
           .k_inj_out   (kinj_link[p+1]),
-          .b_in        (b_in[p*OPD_W+:OPD_W]),
+          .k_i4_out    (ki4_link[p+1]),
+          .b_in        (b_in[p*BOPD_W+:BOPD_W]),
           .b_valid_in  (b_valid_in[p]),
-          .b_out       (b_out[p*OPD_W+:OPD_W]),
+          .b_out       (b_out[p*BOPD_W+:BOPD_W]),
           .b_valid_out (b_valid_out[p]),
           .prod        (prod[p]),
           .prod_valid  (prod_valid[p]),
@@ -158,6 +172,8 @@ module nh_pe_pair #(
           .prod_k_bank (prod_kbank[p]),
           .prod_k_last (prod_klast[p]),
           .prod_k_inj  (prod_kinj[p]),
+          .prod_k_i4   (prod_ki4[p]),
+          .prod1       (prod1[p]),
           .bf_valid    (bf_valid[p]),
           .bf_ops      (bf_ops[p]),
           .bf_first    (bf_first[p]),
@@ -174,8 +190,9 @@ module nh_pe_pair #(
       // INT8: each PE accumulates its own product. BF16: the shared adder
       // writes and reads this PE's partial sums.
       nh_pe_acc #(
-          .PROD_W(PROD_W),
-          .ACC_W (ACC_W)
+          .PROD_W (PROD_W),
+          .PROD1_W(PROD1_W),
+          .ACC_W  (ACC_W)
       ) u_acc (
           .clk         (clk),
           .prod        (prod[p]),
@@ -185,6 +202,8 @@ module nh_pe_pair #(
           .prod_k_bank (prod_kbank[p]),
           .prod_k_last (prod_klast[p]),
           .prod_k_inj  (prod_kinj[p]),
+          .prod_k_i4   (prod_ki4[p]),
+          .prod1       (prod1[p]),
           .inj_sel     (inj_hit[p]),
           .inj_tgt     (inj_tgt),
           .inj_mask    (inj_mask),
@@ -245,5 +264,6 @@ module nh_pe_pair #(
   assign k_fp_out    = kfp_link[PES];
   assign k_hi_out    = khi_link[PES];
   assign k_inj_out   = kinj_link[PES];
+  assign k_i4_out    = ki4_link[PES];
 
 endmodule

@@ -213,7 +213,7 @@
 // Formats
 `define NH_FMT_INT8 4'd0
 `define NH_FMT_BF16 4'd1
-`define NH_FMT_INT4 4'd2    // reserved, next release
+`define NH_FMT_INT4 4'd2    // INT4 weights (B), INT8 activations
 `define NH_FMT_FP8E4M3 4'd3    // reserved, next release
 `define NH_FMT_FP8E5M2 4'd4    // reserved, next release
 `define NH_OUT_INT8 2'd0

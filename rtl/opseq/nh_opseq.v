@@ -113,10 +113,11 @@ module nh_opseq #(
     output wire [                  ARRAY_ROWS-1:0]  arr_k_fp,
     output wire [                  ARRAY_ROWS-1:0]  arr_k_hi,
     output wire [                  ARRAY_ROWS-1:0]  arr_k_inj,
+    output wire [                  ARRAY_ROWS-1:0]  arr_k_i4,
     output wire [                             4:0]  arr_inj_col,
     output wire                                     arr_inj_tgt,
     output wire [                            31:0]  arr_inj_mask,
-    output wire [                ARRAY_COLS*9-1:0]  arr_b,
+    output wire [               ARRAY_COLS*10-1:0]  arr_b,
     output wire [                  ARRAY_COLS-1:0]  arr_b_valid,
     // Bank credit and drained tile sums from the accumulator drain
     input  wire                                     credit_ret,
@@ -167,6 +168,7 @@ module nh_opseq #(
   wire              conv;
   wire              dw;
   wire              bf16;
+  wire              i4;
   wire              a_signed;
   wire              b_signed;
   wire              a_kmajor;
@@ -261,6 +263,7 @@ module nh_opseq #(
       .conv      (conv),
       .dw        (dw),
       .bf16      (bf16),
+      .i4        (i4),
       .a_signed  (a_signed),
       .b_signed  (b_signed),
       .a_kmajor  (a_kmajor),
@@ -424,6 +427,7 @@ module nh_opseq #(
       .conv            (conv),
       .dw              (dw),
       .bf16            (bf16),
+      .i4              (i4),
       .a_signed        (a_signed),
       .b_signed        (b_signed),
       .a_kmajor        (a_kmajor),
@@ -527,6 +531,7 @@ module nh_opseq #(
       .arr_k_fp        (arr_k_fp),
       .arr_k_hi        (arr_k_hi),
       .arr_k_inj       (arr_k_inj),
+      .arr_k_i4        (arr_k_i4),
       .arr_inj_col     (arr_inj_col),
       .arr_inj_tgt     (arr_inj_tgt),
       .arr_inj_mask    (arr_inj_mask),
@@ -565,6 +570,9 @@ module nh_opseq #(
       .c_base        (c_base),
       .p_base        (p_base),
       .c_stride      (c_stride),
+      .i4            (i4),
+      .dim_n         (dim_n),
+      .out_shift     (out_shift),
       .run_done      (run_done),
       .derr_taken    (derr_taken),
       .fetch_quiet   (fetch_quiet),

@@ -58,6 +58,7 @@ module nh_opseq_cmd #(
     output reg                   conv,
     output reg                   dw,
     output reg                   bf16,
+    output reg                   i4,
     output reg                   a_signed,
     output reg                   b_signed,
     output reg                   a_kmajor,
@@ -144,6 +145,8 @@ module nh_opseq_cmd #(
   // ROW groups of eight k-steps take eight slots on both sides: paced
   localparam ROW_PACE = (A_ROW_SLOTS == B_ROW_SLOTS) && (A_ROW_SLOTS >= 8);
   localparam [15:0] COLS_MASK = ARRAY_COLS[15:0] - 16'd1;
+  // INT4 weights: a column block is 2*ARRAY_COLS channels
+  localparam [15:0] COLS2_MASK = {ARRAY_COLS[14:0], 1'b0} - 16'd1;
 
   generate
     if (CHK_W != CHK_NUM || BA_W < 8 || BA_W > 32) begin : g_check_params
@@ -188,6 +191,9 @@ module nh_opseq_cmd #(
   wire              d_bf16_bad = d_bf16 & ((w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] |
       w2[`NH_AR_B_SIGNED] | d_k[15]);
   wire [      15:0] d_kb = d_bf16 ? {d_k[14:0], 1'b0} : d_k;
+  // INT4 weights: not with GROUPED (whose B is an activation) or a nibble
+  // plane; with HM_N a block of 2*ARRAY_COLS channels lies in one head.
+  wire              d_i4 = (w2[`NH_AR_IN_FMT] == `NH_FMT_INT4);
   // log2 of the output element size: INT8 1 byte, BF16 2, INT32 and FP32 4
   reg  [       1:0] out_shift_d;
 
@@ -248,7 +254,7 @@ module nh_opseq_cmd #(
         chk_v[CHK_ZERO] = 1'b1;
       end
     end
-    chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16) | d_bf16_bad;
+    chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16 & ~d_i4) | d_bf16_bad;
     chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
     // Every OUT_FMT code is defined (BF16 and FP32 take the vector unit's
     // floating-point output path); the check bit stays for the info layout.
@@ -266,8 +272,9 @@ module nh_opseq_cmd #(
         (w2[`NH_AR_HM_N] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_n == 16'd0) |
                             ((d_head_n & COLS_MASK) != 16'd0))) |
         (w2[`NH_AR_HM_K] & (~w1[`NH_HDR_KL_HEADS] | d_conv | (d_head_k == 16'd0) |
-                            (d_head_k[2:0] != 3'd0)));
-    chk_v[CHK_MODE] = d_mode_bad;
+                            (d_head_k[2:0] != 3'd0))) |
+        (d_i4 & w2[`NH_AR_HM_N] & ((d_head_n & COLS2_MASK) != 16'd0));
+    chk_v[CHK_MODE] = d_mode_bad | (d_i4 & (d_grouped | (d_plane != 2'd0)));
     // Found in setup (late_derr)
     chk_v[CHK_GK] = 1'b0;
   end
@@ -347,6 +354,7 @@ module nh_opseq_cmd #(
       conv      <= d_conv;
       dw        <= d_dw;
       bf16      <= d_bf16;
+      i4        <= d_i4;
       a_signed  <= w2[`NH_AR_A_SIGNED];
       b_signed  <= w2[`NH_AR_B_SIGNED];
       a_kmajor  <= d_a_kmajor;

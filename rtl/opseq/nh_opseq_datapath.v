@@ -30,6 +30,7 @@ module nh_opseq_datapath #(
     input  wire                              conv,
     input  wire                              dw,
     input  wire                              bf16,
+    input  wire                              i4,
     input  wire                              a_signed,
     input  wire                              b_signed,
     input  wire                              a_kmajor,
@@ -142,10 +143,11 @@ module nh_opseq_datapath #(
     output wire [            ARRAY_ROWS-1:0] arr_k_fp,
     output wire [            ARRAY_ROWS-1:0] arr_k_hi,
     output wire [            ARRAY_ROWS-1:0] arr_k_inj,
+    output wire [            ARRAY_ROWS-1:0] arr_k_i4,
     output wire [                       4:0] arr_inj_col,
     output wire                              arr_inj_tgt,
     output wire [                      31:0] arr_inj_mask,
-    output wire [          ARRAY_COLS*9-1:0] arr_b,
+    output wire [         ARRAY_COLS*10-1:0] arr_b,
     output wire [            ARRAY_COLS-1:0] arr_b_valid,
     // Accumulator drain
     input  wire                              credit_ret,
@@ -204,6 +206,7 @@ module nh_opseq_datapath #(
   wire                     t_sel;
   wire [      RCNT_W-1:0]  t_rows;
   wire [      CCNT_W-1:0]  t_cols;
+  wire                     t_odd;
   wire [              15:0] t_n0;
   wire [        BA_W-1:0]  t_a_mbase;
   wire [        BA_W-1:0]  t_b_nbase;
@@ -226,6 +229,7 @@ module nh_opseq_datapath #(
       .bf16         (bf16),
       .out_shift    (out_shift),
       .c_trans      (c_trans),
+      .i4           (i4),
       .a_base       (a_base),
       .b_base       (b_base),
       .c_base       (c_base),
@@ -271,6 +275,7 @@ module nh_opseq_datapath #(
       .t_sel        (t_sel),
       .t_rows       (t_rows),
       .t_cols       (t_cols),
+      .t_odd        (t_odd),
       .t_n0         (t_n0),
       .t_a_mbase    (t_a_mbase),
       .t_b_nbase    (t_b_nbase),
@@ -309,6 +314,7 @@ module nh_opseq_datapath #(
   wire                    ge_tlast;
   wire [      RCNT_W-1:0] ge_rows;
   wire [      CCNT_W-1:0] ge_cols;
+  wire                    ge_odd;
   wire [        BA_W-1:0] ge_c_addr;
   wire [        BA_W-1:0] ge_p_addr;
   wire                    ge_cmd_last;
@@ -332,6 +338,7 @@ module nh_opseq_datapath #(
       .flush         (flush),
       .conv          (conv),
       .dw            (dw),
+      .i4            (i4),
       .a_kmajor      (a_kmajor),
       .b_kmajor      (b_kmajor),
       .bf16          (bf16),
@@ -365,6 +372,7 @@ module nh_opseq_datapath #(
       .t_sel         (t_sel),
       .t_rows        (t_rows),
       .t_cols        (t_cols),
+      .t_odd         (t_odd),
       .t_n0          (t_n0),
       .t_a_mbase     (t_a_mbase),
       .t_b_nbase     (t_b_nbase),
@@ -400,6 +408,7 @@ module nh_opseq_datapath #(
       .ge_tlast      (ge_tlast),
       .ge_rows       (ge_rows),
       .ge_cols       (ge_cols),
+      .ge_odd        (ge_odd),
       .ge_c_addr     (ge_c_addr),
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
@@ -429,6 +438,7 @@ module nh_opseq_datapath #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .i4            (i4),
       .grouped       (grouped),
       .a_nib         (a_nib),
       .a_nib_signed  (a_nib_signed),
@@ -482,6 +492,7 @@ module nh_opseq_datapath #(
       .ge_tlast      (ge_tlast),
       .ge_rows       (ge_rows),
       .ge_cols       (ge_cols),
+      .ge_odd        (ge_odd),
       .ge_c_addr     (ge_c_addr),
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
@@ -528,6 +539,7 @@ module nh_opseq_datapath #(
       .arr_k_fp      (arr_k_fp),
       .arr_k_hi      (arr_k_hi),
       .arr_k_inj     (arr_k_inj),
+      .arr_k_i4      (arr_k_i4),
       .arr_inj_col   (arr_inj_col),
       .arr_inj_tgt   (arr_inj_tgt),
       .arr_inj_mask  (arr_inj_mask),

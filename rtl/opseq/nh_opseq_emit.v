@@ -13,6 +13,7 @@
 // and last k-step carry k_inj, which reaches only the chosen row. GROUPED
 // MATMUL groups feed one column each (ge_cb). Nibble-plane A: byte column
 // {ahi, e[2:1]}, nibble e[0]; operand 16 x signed (high) or unsigned (low).
+// INT4 weights (k_i4): each B byte gives two 5-bit weights {w1, w0}.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -23,7 +24,10 @@ module nh_opseq_emit #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer ARRAY_COLS = 16,
     parameter integer BA_W       = 19,
-    parameter integer OPD_W      = 9
+    parameter integer OPD_W      = 9,
+    // B edge: INT8 and BF16 operands in bits OPD_W-1:0, or INT4 {w1, w0}
+    parameter integer W4         = 5,
+    parameter integer BOPD_W     = 2 * W4
 ) (
     // Clock, reset and abort flush
     input  wire                            clk,
@@ -35,6 +39,7 @@ module nh_opseq_emit #(
     input  wire [                     7:0] a_zp,
     input  wire                            dw,
     input  wire                            bf16,
+    input  wire                            i4,
     input  wire                            grouped,
     input  wire                            a_nib,
     input  wire                            a_nib_signed,
@@ -55,6 +60,7 @@ module nh_opseq_emit #(
     input  wire                            ge_tlast,
     input  wire [$clog2(ARRAY_ROWS+1)-1:0] ge_rows,
     input  wire [$clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    input  wire                            ge_odd,
     input  wire [                BA_W-1:0] ge_c_addr,
     input  wire [                BA_W-1:0] ge_p_addr,
     input  wire                            ge_cmd_last,
@@ -67,8 +73,8 @@ module nh_opseq_emit #(
     input  wire [        ARRAY_ROWS*8-1:0] a_bytes,
     input  wire                            b_cur_valid,
     input  wire [        ARRAY_COLS*8-1:0] b_bytes,
-    output wire [                     2:0] emit_e,
     output wire [                     2:0] a_emit_e,
+    output wire [                     2:0] b_emit_e,
     output wire                            release_cur,
     input  wire [        ARRAY_COLS*8-1:0] zb_next,
     input  wire                            zb_full,
@@ -96,10 +102,11 @@ module nh_opseq_emit #(
     output wire [          ARRAY_ROWS-1:0] k_fp_edge,
     output wire [          ARRAY_ROWS-1:0] k_hi_edge,
     output wire [          ARRAY_ROWS-1:0] k_inj_edge,
+    output wire [          ARRAY_ROWS-1:0] k_i4_edge,
     output wire [                     4:0] inj_col,
     output wire                            inj_tgt,
     output wire [                    31:0] inj_mask,
-    output wire [    ARRAY_COLS*OPD_W-1:0] b_edge,
+    output wire [   ARRAY_COLS*BOPD_W-1:0] b_edge,
     output wire [          ARRAY_COLS-1:0] b_valid_edge,
     // Checksum taps: the E2 registers, and the output address of the tile
     // whose last k-step is in E2
@@ -123,7 +130,8 @@ module nh_opseq_emit #(
   localparam integer RCNT_W = $clog2(ROWS + 1);
   localparam integer CCNT_W = $clog2(COLS + 1);
   localparam integer CB_W = $clog2(COLS);
-  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 2 * BA_W + 3 + 1 + COLS;
+  localparam integer EQ_W = 3 + 4 + CB_W + 2 + RCNT_W + CCNT_W + 1 + 2 * BA_W + 3 + 1 + COLS;
+  localparam integer HALF_C = COLS / 2;
   localparam integer EQ_DEPTH = 4;
   // After an injected tile's last k-step, the next injection waits until
   // that k-step has crossed E1, E2, the skew and the array.
@@ -131,8 +139,9 @@ module nh_opseq_emit #(
   localparam integer IH_W = $clog2(INJ_HOLD + 1);
 
   generate
-    if (ROWS < 4 || COLS < 4 || ROWS > 32 || COLS > 32 || OPD_W != 9) begin : g_check_params
-      $fatal(1, "nh_opseq_emit: array of 4 x 4 up to 32 x 32 and 9-bit operands");
+    if (ROWS < 4 || COLS < 4 || ROWS > 32 || COLS > 32 || OPD_W != 9 || BOPD_W != 2 * W4 ||
+        W4 != 5) begin : g_check_params
+      $fatal(1, "nh_opseq_emit: array of 4 x 4 up to 32 x 32, 9-bit and INT4 operands");
     end
   endgenerate
 
@@ -149,6 +158,7 @@ module nh_opseq_emit #(
   wire              hd_tlast;
   wire [RCNT_W-1:0] hd_rows;
   wire [CCNT_W-1:0] hd_cols;
+  wire              hd_odd;
   wire [  BA_W-1:0] hd_c_addr;
   wire [  BA_W-1:0] hd_p_addr;
   wire              hd_cmd_last;
@@ -161,6 +171,7 @@ module nh_opseq_emit #(
   reg               bank_ptr_reg;
   reg  [RCNT_W-1:0] cur_rows_reg;
   reg  [CCNT_W-1:0] cur_cols_reg;
+  reg               cur_odd_reg;
   wire              tstart;
   wire              tend;
   wire              tile_ok;
@@ -171,7 +182,9 @@ module nh_opseq_emit #(
   wire              hd_zero;
   wire [RCNT_W-1:0] rows_m;
   wire [CCNT_W-1:0] cols_m;
+  wire              odd_m;
   wire              k_bank;
+  wire [       2:0] emit_e;
 
   nh_fifo_rf #(
       .W    (EQ_W),
@@ -189,6 +202,7 @@ module nh_opseq_emit #(
         ge_tlast,
         ge_rows,
         ge_cols,
+        ge_odd,
         ge_c_addr,
         ge_p_addr,
         ge_cmd_last,
@@ -203,8 +217,8 @@ module nh_opseq_emit #(
       .count  (eq_count)
   );
 
-  assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_c_addr, hd_p_addr,
-          hd_cmd_last, hd_bf, hd_zero, hd_ahi, hd_cmask} = eq_data;
+  assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_odd, hd_c_addr,
+          hd_p_addr, hd_cmd_last, hd_bf, hd_zero, hd_ahi, hd_cmask} = eq_data;
 
   assign tstart  = hd_tfirst & (j_reg == 3'd0);
   assign glast   = (j_reg == hd_len[2:0] - 3'd1);
@@ -219,6 +233,7 @@ module nh_opseq_emit #(
   assign fire     = fire_sel & ~flush;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
+  assign odd_m   = tstart ? hd_odd : cur_odd_reg;
   assign k_bank  = tstart ? bank_ptr_reg : ~bank_ptr_reg;
 
   always @* begin
@@ -250,13 +265,18 @@ module nh_opseq_emit #(
     if (fire && tstart) begin
       cur_rows_reg <= hd_rows;
       cur_cols_reg <= hd_cols;
+      cur_odd_reg  <= hd_odd;
     end
   end
 
   assign emit_e      = hd_sb + j_reg;
+  // emit_e: the byte column of the k-step in both halves (B: b_emit_e)
   // Nibble plane: element k0 + j is in byte (k0 mod 16)/2 + (sb + j)/2 of
   // the A word (a group never crosses a B word, so k0 mod 16 = 8*ahi + sb).
   assign a_emit_e    = a_nib ? {hd_ahi, emit_e[2:1]} : emit_e;
+  // INT4 DWCONV: channel c0 + j is nibble j[0] of byte column sb + j/2 (the
+  // B word is rotated so that channel c0's byte is in column sb; c0 is even).
+  assign b_emit_e    = (i4 & dw) ? (hd_sb + {1'b0, j_reg[2:1]}) : emit_e;
   assign grp_done    = fire & glast;
   assign release_cur = grp_done & ~hd_zero;
   assign zb_take     = fire & tstart & hd_bf;
@@ -332,7 +352,11 @@ module nh_opseq_emit #(
   reg              e1_fp_reg;
   reg              e1_hi_reg;
   reg              e1_inj_reg;
+  reg              e1_i4_reg;
   reg              e1_nsel_reg;
+  reg              e1_dwi4_reg;
+  reg  [COLS-1:0]  e1_w1v_reg;
+  reg  [COLS-1:0]  w1v_next;
   reg  [ROWS-1:0]  e1_av_reg;
   reg  [COLS-1:0]  e1_bv_reg;
   reg  [ROWS*8-1:0] e1_a_reg;
@@ -348,7 +372,7 @@ module nh_opseq_emit #(
   // DWCONV column of the k-step: one channel per byte (INT8) or per two
   // byte steps (BF16). GROUPED: the group's column.
   assign dw_col = {4'd0, hd_cb} + (grouped ? {(CB_W + 4) {1'b0}} :
-      {{CB_W{1'b0}}, 1'b0, (bf16 ? {1'b0, j_reg[2:1]} : j_reg)});
+      {{CB_W{1'b0}}, 1'b0, ((bf16 | i4) ? {1'b0, j_reg[2:1]} : j_reg)});
 
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
@@ -356,6 +380,8 @@ module nh_opseq_emit #(
     end
     for (c = 0; c < COLS; c = c + 1) begin
       bv_next[c] = fire & ~hd_zero & (c < cols_m) & (~(dw | grouped) | (dw_col == c[CB_W+3:0]));
+      // INT4: the second channel of the last packed column of an odd N
+      w1v_next[c] = ~(odd_m & ({1'b0, c[CCNT_W-1:0]} == {1'b0, cols_m} - 1'b1));
     end
   end
 
@@ -377,9 +403,16 @@ module nh_opseq_emit #(
       e1_last_reg  <= tend;
       e1_bank_reg  <= k_bank;
       e1_fp_reg    <= bf16;
-      e1_hi_reg    <= bf16 & emit_e[0];
+      // BF16: the high byte; INT4: the tile has an upper half (channels n0 +
+      // ARRAY_COLS and above), more than COLS/2 packed columns
+      e1_hi_reg    <= bf16 ? emit_e[0] : (i4 & (cols_m > HALF_C[CCNT_W-1:0]));
       e1_inj_reg   <= inj_step;
-      e1_nsel_reg  <= emit_e[0];
+      e1_i4_reg    <= i4;
+      e1_w1v_reg   <= w1v_next;
+      // A nibble plane: the element's nibble; INT4 DWCONV: the channel's
+      // (w1 for an odd channel, w0 for an even one)
+      e1_nsel_reg  <= (i4 & dw) ? j_reg[0] : emit_e[0];
+      e1_dwi4_reg  <= i4 & dw;
       e1_a_reg     <= a_bytes;
       e1_b_reg     <= b_bytes;
     end
@@ -410,10 +443,15 @@ module nh_opseq_emit #(
   reg                   e2_fp_reg;
   reg                   e2_hi_reg;
   reg                   e2_inj_reg;
+  reg                   e2_i4_reg;
   reg  [      ROWS-1:0] e2_av_reg;
   reg  [      COLS-1:0] e2_bv_reg;
   reg  [ROWS*OPD_W-1:0] e2_a_reg;
-  reg  [COLS*OPD_W-1:0] e2_b_reg;
+  reg  [COLS*BOPD_W-1:0] e2_b_reg;
+  reg  [COLS*BOPD_W-1:0] b_next;
+  reg  [COLS*OPD_W-1:0] cs_b_sum;
+  reg  [        W4-1:0] w0_d;
+  reg  [        W4-1:0] w1_d;
   reg  [      BA_W-1:0] e2_c_addr_reg;
   reg  [ROWS*OPD_W-1:0] a9_next;
   reg  [COLS*OPD_W-1:0] b9_next;
@@ -449,6 +487,16 @@ module nh_opseq_emit #(
     for (c = 0; c < COLS; c = c + 1) begin
       b9_next[c*OPD_W+:OPD_W] = {b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+:8]} -
           {b_signed & zb_eff[c*8+7], zb_eff[c*8+:8]};
+      // INT4: channel n0+2c in bits 3:0, n0+2c+1 in bits 7:4, each less its
+      // 4-bit zero point (nibbles 2c and 2c+1 of the zero-point register)
+      // (INT4 DWCONV: only the nibble of the k-step's channel)
+      w0_d = ({b_signed & e1_b_reg[c*8+3], e1_b_reg[c*8+:4]} -
+              {b_signed & zb_eff[c*8+3], zb_eff[c*8+:4]}) &
+          {W4{~(e1_dwi4_reg & e1_nsel_reg)}};
+      w1_d = ({b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+4+:4]} -
+              {b_signed & zb_eff[c*8+7], zb_eff[c*8+4+:4]}) &
+          {W4{e1_w1v_reg[c] & ~(e1_dwi4_reg & ~e1_nsel_reg)}};
+      b_next[c*BOPD_W+:BOPD_W] = e1_i4_reg ? {w1_d, w0_d} : {1'b0, b9_next[c*OPD_W+:OPD_W]};
     end
   end
 
@@ -472,8 +520,9 @@ module nh_opseq_emit #(
       e2_fp_reg    <= e1_fp_reg;
       e2_hi_reg    <= e1_hi_reg;
       e2_inj_reg   <= e1_inj_reg;
+      e2_i4_reg    <= e1_i4_reg;
       e2_a_reg     <= a9_next;
-      e2_b_reg     <= b9_next;
+      e2_b_reg     <= b_next;
     end
   end
 
@@ -496,6 +545,7 @@ module nh_opseq_emit #(
   reg [ROWS-1:0] fl_fp_reg;
   reg [ROWS-1:0] fl_hi_reg;
   reg [ROWS-1:0] fl_inj_reg;
+  reg [ROWS-1:0] fl_i4_reg;
 
   always @* begin
     fl_kv_reg[0]    = e2_kv_reg;
@@ -505,6 +555,7 @@ module nh_opseq_emit #(
     fl_fp_reg[0]    = e2_fp_reg;
     fl_hi_reg[0]    = e2_hi_reg;
     fl_inj_reg[0]   = e2_inj_reg;
+    fl_i4_reg[0]    = e2_i4_reg;
   end
 
   genvar g;
@@ -526,6 +577,7 @@ module nh_opseq_emit #(
           fl_fp_reg[g]    <= fl_fp_reg[g-1];
           fl_hi_reg[g]    <= fl_hi_reg[g-1];
           fl_inj_reg[g]   <= fl_inj_reg[g-1];
+          fl_i4_reg[g]    <= fl_i4_reg[g-1];
         end
       end
     end
@@ -572,6 +624,7 @@ module nh_opseq_emit #(
       assign k_bank_edge[g]  = fl_bank_reg[g];
       assign k_fp_edge[g]    = fl_fp_reg[g];
       assign k_hi_edge[g]    = fl_hi_reg[g];
+      assign k_i4_edge[g]    = fl_i4_reg[g];
       // The injection row is held from the injected tile's start until its
       // last k-step has left the array (INJ_HOLD).
       assign k_inj_edge[g]   = fl_inj_reg[g] & (inj_row_reg == RIDX);
@@ -579,10 +632,10 @@ module nh_opseq_emit #(
 
     for (g = 0; g < COLS; g = g + 1) begin : g_col_skew
       if (g == 0) begin : g_direct
-        assign b_edge[0+:OPD_W] = e2_b_reg[0+:OPD_W];
+        assign b_edge[0+:BOPD_W] = e2_b_reg[0+:BOPD_W];
         assign b_valid_edge[0]  = e2_bv_reg[0];
       end else begin : g_delay
-        reg [OPD_W-1:0] sk_b_reg[0:g-1];
+        reg [BOPD_W-1:0] sk_b_reg[0:g-1];
         reg [      g-1:0] sk_v_reg;
         wire [     g-1:0] sk_v_shift;
         integer i;
@@ -600,7 +653,7 @@ module nh_opseq_emit #(
         end
         always @(posedge clk) begin
           if (e2_bv_reg[g]) begin
-            sk_b_reg[0] <= e2_b_reg[g*OPD_W+:OPD_W];
+            sk_b_reg[0] <= e2_b_reg[g*BOPD_W+:BOPD_W];
           end
           for (i = 1; i < g; i = i + 1) begin
             if (sk_v_reg[i-1]) begin
@@ -608,7 +661,7 @@ module nh_opseq_emit #(
             end
           end
         end
-        assign b_edge[g*OPD_W+:OPD_W] = sk_b_reg[g-1];
+        assign b_edge[g*BOPD_W+:BOPD_W] = sk_b_reg[g-1];
         assign b_valid_edge[g]        = sk_v_reg[g-1];
       end
     end
@@ -622,7 +675,17 @@ module nh_opseq_emit #(
   assign cs_av     = e2_av_reg;
   assign cs_a      = e2_a_reg;
   assign cs_bv     = e2_bv_reg;
-  assign cs_b      = e2_b_reg;
+  // Checksum B operand per column: the 9-bit operand, or (INT4) w0 + w1
+  always @* begin
+    for (c = 0; c < COLS; c = c + 1) begin
+      cs_b_sum[c*OPD_W+:OPD_W] = e2_i4_reg ?
+          ({{(OPD_W - W4) {e2_b_reg[c*BOPD_W+W4-1]}}, e2_b_reg[c*BOPD_W+:W4]} +
+           {{(OPD_W - W4) {e2_b_reg[c*BOPD_W+BOPD_W-1]}}, e2_b_reg[c*BOPD_W+W4+:W4]}) :
+          e2_b_reg[c*BOPD_W+:OPD_W];
+    end
+  end
+
+  assign cs_b      = cs_b_sum;
   assign cs_c_addr = e2_c_addr_reg;
 
   assign idle     = ~eq_valid & ~e1_kv_reg & ~e2_kv_reg;

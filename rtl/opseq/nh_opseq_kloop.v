@@ -44,6 +44,8 @@ module nh_opseq_kloop #(
     // Command constants
     input  wire                            conv,
     input  wire                            dw,
+    // INT4 weights: DWCONV reads channel c's weight from byte c/2
+    input  wire                            i4,
     input  wire                            a_kmajor,
     input  wire                            b_kmajor,
     input  wire                            bf16,
@@ -84,6 +86,7 @@ module nh_opseq_kloop #(
     input  wire                            t_sel,
     input  wire [$clog2(ARRAY_ROWS+1)-1:0] t_rows,
     input  wire [$clog2(ARRAY_COLS+1)-1:0] t_cols,
+    input  wire                            t_odd,
     input  wire [                    15:0] t_n0,
     input  wire [                BA_W-1:0] t_a_mbase,
     input  wire [                BA_W-1:0] t_b_nbase,
@@ -122,6 +125,7 @@ module nh_opseq_kloop #(
     output wire                            ge_tlast,
     output wire [$clog2(ARRAY_ROWS+1)-1:0] ge_rows,
     output wire [$clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    output wire                            ge_odd,
     output wire [                BA_W-1:0] ge_c_addr,
     output wire [                BA_W-1:0] ge_p_addr,
     output wire                            ge_cmd_last,
@@ -164,6 +168,8 @@ module nh_opseq_kloop #(
   reg               sel_reg;
   reg  [RCNT_W-1:0] rows_reg;
   reg  [CCNT_W-1:0] cols_reg;
+  // INT4: the tile's last packed column holds one channel only
+  reg               odd_reg;
   reg  [  CB_W-1:0] n0_lo_reg;
   reg  [  BA_W-1:0] pnb_reg;
   reg  [  BA_W-1:0] caddr_reg;
@@ -193,6 +199,8 @@ module nh_opseq_kloop #(
   wire [WIDE_W-1:0] c0_wide;
   wire [WIDE_W-1:0] c0_word_wide;
   wire [  BA_W-1:0] c0_b;
+  wire [  BA_W-1:0] c0_half_b;
+  wire [   C_W-1:0] dw_chans;
   wire [  BA_W-1:0] c0_word_b;
   wire [  BA_W-1:0] b_kstep;
   wire [  CB_W-1:0] cb_rel;
@@ -246,8 +254,12 @@ module nh_opseq_kloop #(
 
   // Depthwise channel range of the tile, in elements (INT8) or bytes (BF16).
   assign dw_c_start = bf16 ? {t_n0, 1'b0} : {1'b0, t_n0};
+  // INT4: 2*t_cols - t_odd channels (t_cols packed columns).
+  assign dw_chans   = i4 ? ({{(C_W - CCNT_W - 1) {1'b0}}, t_cols, 1'b0} -
+                            {{(C_W - 1) {1'b0}}, t_odd}) :
+      {{(C_W - CCNT_W) {1'b0}}, t_cols};
   assign dw_c_end   = bf16 ? ({t_n0, 1'b0} + {{(C_W - CCNT_W - 1) {1'b0}}, t_cols, 1'b0}) :
-      ({1'b0, t_n0} + {{(C_W - CCNT_W) {1'b0}}, t_cols});
+      ({1'b0, t_n0} + dw_chans);
 
   assign take_tile = (state_reg == K_IDLE) & t_valid;
   assign push_grp  = (state_reg == K_GRP) & cur_kept & ge_ready &
@@ -278,6 +290,7 @@ module nh_opseq_kloop #(
   // A depthwise group reads the aligned word that holds channel c0.
   assign c0_word_wide = {c0_wide[WIDE_W-1:3], 3'b000};
   assign c0_b      = c0_wide[BA_W-1:0];
+  assign c0_half_b = {1'b0, c0_wide[BA_W-1:1]};
   assign c0_word_b = c0_word_wide[BA_W-1:0];
   // A K-major BF16 CONV weight row is (ky*KW + kx)*(C_PITCH/2) + c, so a
   // kernel position steps by half of C_PITCH*B_stride (C_PITCH is even).
@@ -286,7 +299,9 @@ module nh_opseq_kloop #(
   // Channel c0 relative to the tile's first column (c0 - n0 < ARRAY_COLS).
   // A BF16 DWCONV walks byte offsets 2*n0 .. 2*(n0+cols), eight bytes (four
   // channels) per group; its column is half the byte offset.
-  assign cb_rel    = (bf16 ? c0_reg[CB_W:1] : c0_reg[CB_W-1:0]) - n0_lo_reg;
+  // INT4 DWCONV: the PE column of channel c0 is (c0 - n0)/2 (n0 is a
+  // multiple of 2*ARRAY_COLS there, so n0_lo_reg is zero).
+  assign cb_rel    = ((bf16 | i4) ? c0_reg[CB_W:1] : c0_reg[CB_W-1:0]) - n0_lo_reg;
 
   // -------------------------------------------------------------------------
   // GROUPED walk
@@ -386,6 +401,7 @@ module nh_opseq_kloop #(
       sel_reg     <= t_sel;
       rows_reg    <= t_rows;
       cols_reg    <= t_cols;
+      odd_reg     <= t_odd;
       n0_lo_reg   <= t_n0[CB_W-1:0];
       pnb_reg     <= t_p_nbase;
       caddr_reg   <= t_c_addr;
@@ -491,7 +507,7 @@ module nh_opseq_kloop #(
   assign gj_b     = gj_wide[BA_W-1:0];
   assign gk_byte  = gk_wide;
   assign gb_goff  = grouped ? (b_gs ? (bcol_reg + gj_b) : (b_base + gk_byte[BA_W-1:0])) :
-      (b_kb_reg + (b_kmajor ? b_cacc_reg : c0_b));
+      (b_kb_reg + (b_kmajor ? b_cacc_reg : ((dw & i4) ? c0_half_b : c0_b)));
   assign gb_len   = len;
   assign gb_sb    = ga_sb;
   assign gb_lines = cols_reg;
@@ -507,6 +523,7 @@ module nh_opseq_kloop #(
   assign ge_tlast       = kept_last;
   assign ge_rows        = rows_reg;
   assign ge_cols        = cols_reg;
+  assign ge_odd         = odd_reg;
   assign ge_c_addr      = caddr_reg;
   assign ge_p_addr      = pnb_reg;
   assign ge_cmd_last    = last_reg;

@@ -34,6 +34,7 @@ module nh_opseq_operands #(
     input  wire [                         7:0] a_zp,
     input  wire                                dw,
     input  wire                                bf16,
+    input  wire                                i4,
     input  wire                                grouped,
     input  wire                                a_nib,
     input  wire                                a_nib_signed,
@@ -92,6 +93,7 @@ module nh_opseq_operands #(
     input  wire                                ge_tlast,
     input  wire [    $clog2(ARRAY_ROWS+1)-1:0] ge_rows,
     input  wire [    $clog2(ARRAY_COLS+1)-1:0] ge_cols,
+    input  wire                                ge_odd,
     input  wire [                    BA_W-1:0] ge_c_addr,
     input  wire [                    BA_W-1:0] ge_p_addr,
     input  wire                                ge_cmd_last,
@@ -145,10 +147,11 @@ module nh_opseq_operands #(
     output wire [              ARRAY_ROWS-1:0] arr_k_fp,
     output wire [              ARRAY_ROWS-1:0] arr_k_hi,
     output wire [              ARRAY_ROWS-1:0] arr_k_inj,
+    output wire [              ARRAY_ROWS-1:0] arr_k_i4,
     output wire [                         4:0] arr_inj_col,
     output wire                                arr_inj_tgt,
     output wire [                        31:0] arr_inj_mask,
-    output wire [            ARRAY_COLS*9-1:0] arr_b,
+    output wire [           ARRAY_COLS*10-1:0] arr_b,
     output wire [              ARRAY_COLS-1:0] arr_b_valid,
     // Checksum: job of the running command, drained sums, mismatch event
     input  wire [                         7:0] cs_job,
@@ -181,8 +184,8 @@ module nh_opseq_operands #(
     end
   endgenerate
 
-  wire [        2:0] emit_e;
   wire [        2:0] a_emit_e;
+  wire [        2:0] b_emit_e;
   wire               release_cur;
   wire               a_cur_valid;
   wire [ROWS*8-1:0]  a_bytes;
@@ -307,7 +310,7 @@ module nh_opseq_operands #(
       .rsp_valid    (opb_rsp_valid[OPB_B-1:0]),
       .rsp_rdata    (opb_rsp_rdata[OPB_B*64-1:0]),
       .rsp_poison   (opb_rsp_poison[OPB_B-1:0]),
-      .emit_e       (emit_e),
+      .emit_e       (b_emit_e),
       .emit_bytes   (b_bytes),
       .cur_valid    (b_cur_valid),
       .release_cur  (release_cur),
@@ -332,6 +335,7 @@ module nh_opseq_operands #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .i4            (i4),
       .grouped       (grouped),
       .a_nib         (a_nib),
       .a_nib_signed  (a_nib_signed),
@@ -350,6 +354,7 @@ module nh_opseq_operands #(
       .ge_tlast      (ge_tlast),
       .ge_rows       (ge_rows),
       .ge_cols       (ge_cols),
+      .ge_odd        (ge_odd),
       .ge_c_addr     (ge_c_addr),
       .ge_p_addr     (ge_p_addr),
       .ge_cmd_last   (ge_cmd_last),
@@ -361,8 +366,8 @@ module nh_opseq_operands #(
       .a_bytes       (a_bytes),
       .b_cur_valid   (b_cur_valid),
       .b_bytes       (b_bytes),
-      .emit_e        (emit_e),
       .a_emit_e      (a_emit_e),
+      .b_emit_e      (b_emit_e),
       .release_cur   (release_cur),
       .zb_next       (zb_next),
       .zb_full       (zb_full),
@@ -387,6 +392,7 @@ module nh_opseq_operands #(
       .k_fp_edge     (arr_k_fp),
       .k_hi_edge     (arr_k_hi),
       .k_inj_edge    (arr_k_inj),
+      .k_i4_edge     (arr_k_i4),
       .inj_col       (arr_inj_col),
       .inj_tgt       (arr_inj_tgt),
       .inj_mask      (arr_inj_mask),
@@ -437,6 +443,7 @@ module nh_opseq_operands #(
       .start        (zp_start),
       .p_base       (p_base),
       .dim_n        (dim_n),
+      .i4           (i4),
       .zero_rows    (zero_rows),
       .hm_n         (hm_n),
       .hmask        (hmask),

@@ -12,12 +12,11 @@
 // the command's C_TRANS (ti_c_trans) and the tile's written columns
 // (ti_col_mask: the kept columns of a GROUPED MATMUL's head mask and
 // GROUP_SKIP), the command's ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, and
-// the tile's partial address (ti_acc_addr) and first column (ti_col0).
+// the tile's partial address and first column; an INT4 tile is two entries.
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause); a checksum event that meets a
 // descriptor or poison event waits one cycle in a pending register.
-// Handshakes: ti_valid/ti_ready (nh_fifo_rf, four entries); ti_ok tells
-// the emitter that the entry of a tile ending now can be taken.
+// Handshakes: ti_valid/ti_ready (nh_fifo_rf, four entries); ti_ok: room.
 // Abort (flush): empties the FIFO and the hold register, pushes nothing.
 `include "nh_defs.vh"
 
@@ -45,6 +44,11 @@ module nh_opseq_ti #(
     input  wire [                BA_W-1:0] c_base,
     input  wire [                BA_W-1:0] p_base,
     input  wire [                BA_W-1:0] c_stride,
+    // INT4 weights: a tile of 2*ARRAY_COLS channels gives two entries, the
+    // lower half (channels n0..) and the upper half (n0 + ARRAY_COLS..)
+    input  wire                            i4,
+    input  wire [                    15:0] dim_n,
+    input  wire [                     1:0] out_shift,
     output wire                            run_done,
     output wire                            derr_taken,
     // Completion of the command's reads and groups
@@ -115,6 +119,9 @@ module nh_opseq_ti #(
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 +
       ARRAY_COLS + 3 + 2 * BA_W + 16;
   localparam integer TI_DEPTH = 4;
+  localparam [15:0] COLS16 = ARRAY_COLS[15:0];
+  localparam integer CB_LOG = $clog2(ARRAY_COLS);
+  localparam [BA_W-1:0] COLS_B = ARRAY_COLS[BA_W-1:0];
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_COLS < 4 || BA_W < 8 || CHK_W > `NH_FLT_INFO_W ||
@@ -205,10 +212,55 @@ module nh_opseq_ti #(
   wire [  TI_W-1:0] fifo_out;
   wire [$clog2(TI_DEPTH+1)-1:0] fifo_count;
 
+  // INT4 tile ending now: its channels (N - n0, at most 2*ARRAY_COLS), and
+  // whether it has an upper half; the upper half's fields.
+  reg               up_valid_reg;
+  reg  [RCNT_W-1:0] up_rows_reg;
+  reg  [CCNT_W-1:0] up_cols_reg;
+  reg  [  BA_W-1:0] up_c_addr_reg;
+  reg  [  BA_W-1:0] up_p_addr_reg;
+  reg  [      15:0] up_col0_reg;
+  reg  [ARRAY_COLS-1:0] up_cmask_reg;
+  wire [      15:0] i4_left;
+  wire              i4_wide;
+  wire [CCNT_W-1:0] lo_cols;
+  wire [CCNT_W-1:0] hi_cols;
+  wire [  BA_W-1:0] hi_c_addr;
+  wire [  BA_W-1:0] hi_p_addr;
+  wire [      15:0] hi_col0;
+  wire              room2;
+  reg  [ARRAY_COLS-1:0] lo_cmask;
+  reg  [ARRAY_COLS-1:0] hi_cmask;
+  integer ci;
+
+  assign i4_left   = dim_n - ts_col0;
+  assign i4_wide   = i4 & (i4_left > COLS16);
+  assign lo_cols   = (i4 && !i4_wide) ? i4_left[CCNT_W-1:0] :
+      (i4 ? ARRAY_COLS[CCNT_W-1:0] : ts_cols);
+  assign hi_cols   = (i4_left - COLS16 >= COLS16) ? ARRAY_COLS[CCNT_W-1:0] :
+      i4_left[CCNT_W-1:0] - ARRAY_COLS[CCNT_W-1:0];
+  assign hi_c_addr = ts_c_addr + (c_trans_reg ? (c_stride << CB_LOG) : (COLS_B << out_shift));
+  assign hi_p_addr = ts_p_addr + {COLS_B[BA_W-5:0], 4'b0000};
+  assign hi_col0   = ts_col0 + COLS16;
+
+  // INT4 halves write their channels below ti_cols (the k loop's mask
+  // counts packed columns); other tiles keep the k loop's mask.
+  always @* begin
+    for (ci = 0; ci < ARRAY_COLS; ci = ci + 1) begin
+      lo_cmask[ci] = i4 ? (ci < lo_cols) : ts_cmask[ci];
+      hi_cmask[ci] = ci < hi_cols;
+    end
+  end
+  assign room2     = (fifo_count <= TI_DEPTH[$clog2(TI_DEPTH+1)-1:0] - 2'd2);
+
   assign hold_push = in_run & hold_valid_reg & fetch_quiet;
   // The command's last entry goes to the hold register, so its tile never
-  // waits for FIFO room; other tiles end only when the FIFO has room.
-  assign ti_ok     = ts_last | fifo_ready;
+  // waits for FIFO room; other tiles end only when the FIFO has room. A
+  // wide INT4 tile pushes its lower half at its end and its upper half in
+  // the next cycle (or holds it when last): it needs room for both, and no
+  // tile ends while an upper half waits.
+  assign ti_ok     = ~up_valid_reg & (ts_last ? (~i4_wide | fifo_ready) :
+                                      (i4_wide ? room2 : fifo_ready));
 
   always @* begin
     ti_push      = 1'b0;
@@ -242,12 +294,43 @@ module nh_opseq_ti #(
       ti_in_acc_addr = hold_acc_addr_reg;
       ti_in_col0   = hold_col0_reg;
       ti_in_last   = 1'b1;
-    end else if (tile_end_sel && !ts_last) begin
+    end else if (up_valid_reg) begin
+      // The upper half of a wide INT4 tile, the cycle after its lower half.
+      ti_push      = 1'b1;
+      ti_in_rows   = up_rows_reg;
+      ti_in_cols   = up_cols_reg;
+      ti_in_c_addr = up_c_addr_reg;
+      ti_in_p_addr = up_p_addr_reg;
+      ti_in_cmask  = up_cmask_reg;
+      ti_in_col0   = up_col0_reg;
+    end else if (tile_end_sel && (!ts_last || i4_wide)) begin
       // Without the abort term: an abort empties the FIFO at the same edge
       // (its reset wins), so nothing is pushed during an abort, and the
       // entries' clock gates are enabled from registers alone, well before
       // the gates' latches open.
-      ti_push = 1'b1;
+      ti_push    = 1'b1;
+      ti_in_rows  = zero_rows ? {RCNT_W{1'b0}} : ts_rows;
+      ti_in_cols  = lo_cols;
+      ti_in_cmask = lo_cmask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      up_valid_reg <= 1'b0;
+    end else begin
+      up_valid_reg <= tile_end & i4_wide & ~ts_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_end && i4_wide) begin
+      up_rows_reg   <= zero_rows ? {RCNT_W{1'b0}} : ts_rows;
+      up_cols_reg   <= hi_cols;
+      up_c_addr_reg <= hi_c_addr;
+      up_p_addr_reg <= hi_p_addr;
+      up_col0_reg   <= hi_col0;
+      up_cmask_reg  <= hi_cmask;
     end
   end
 
@@ -315,12 +398,12 @@ module nh_opseq_ti #(
   always @(posedge clk) begin
     if (tile_end && ts_last) begin
       hold_rows_reg   <= zero_rows ? {RCNT_W{1'b0}} : ts_rows;
-      hold_cols_reg   <= ts_cols;
-      hold_c_addr_reg <= ts_c_addr;
-      hold_p_addr_reg <= ts_p_addr;
-      hold_cmask_reg  <= ts_cmask;
+      hold_cols_reg   <= i4_wide ? hi_cols : lo_cols;
+      hold_c_addr_reg <= i4_wide ? hi_c_addr : ts_c_addr;
+      hold_p_addr_reg <= i4_wide ? hi_p_addr : ts_p_addr;
+      hold_cmask_reg  <= i4_wide ? hi_cmask : lo_cmask;
       hold_acc_addr_reg <= ts_acc_addr;
-      hold_col0_reg   <= ts_col0;
+      hold_col0_reg   <= i4_wide ? hi_col0 : ts_col0;
     end
   end
 

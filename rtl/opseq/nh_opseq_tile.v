@@ -39,6 +39,9 @@ module nh_opseq_tile #(
     input  wire                            bf16,
     input  wire [                     1:0] out_shift,
     input  wire                            c_trans,
+    // INT4 weights: blocks of 2*ARRAY_COLS channels on ARRAY_COLS packed
+    // B lines (two channels per weight byte)
+    input  wire                            i4,
     input  wire [                BA_W-1:0] a_base,
     input  wire [                BA_W-1:0] b_base,
     input  wire [                BA_W-1:0] c_base,
@@ -91,6 +94,7 @@ module nh_opseq_tile #(
     output wire                            t_sel,
     output wire [$clog2(ARRAY_ROWS+1)-1:0] t_rows,
     output wire [$clog2(ARRAY_COLS+1)-1:0] t_cols,
+    output wire                            t_odd,
     output wire [                    15:0] t_n0,
     output wire [                BA_W-1:0] t_a_mbase,
     output wire [                BA_W-1:0] t_b_nbase,
@@ -180,6 +184,7 @@ module nh_opseq_tile #(
   reg               hsel_reg;
   reg  [RCNT_W-1:0] hrows_reg;
   reg  [CCNT_W-1:0] hcols_reg;
+  reg               hodd_reg;
   reg  [      15:0] hn0_reg;
   reg  [  BA_W-1:0] hamb_reg;
   reg  [  BA_W-1:0] hbnb_reg;
@@ -200,6 +205,9 @@ module nh_opseq_tile #(
   wire [  BA_W-1:0] c_blk_step;
   wire [  BA_W-1:0] acc_row_step;
   wire [  BA_W-1:0] acc_blk_step;
+  wire [      15:0] blk_n;
+  wire [  BA_W-1:0] p_blk_step;
+  wire [      15:0] n_pk;
   reg               reset_walker;
 
   assign walk       = (state_reg == ST_WALK);
@@ -210,23 +218,27 @@ module nh_opseq_tile #(
       (conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
                (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1));
   assign n_left     = dim_n - n0_reg;
+  // Channels per block, and the packed B lines left (INT4: ceil(n_left/2))
+  assign blk_n      = i4 ? {COLS16[14:0], 1'b0} : COLS16;
+  assign n_pk       = i4 ? ({1'b0, n_left[15:1]} + {15'd0, n_left[0]}) : n_left;
+  assign p_blk_step = i4 ? (COLS_B << 5) : (COLS_B << 4);
   // The walk ends with line ARRAY_COLS of the block: the next block's base.
   assign bcol_step  = bcol_reg + b_stride;
   // Output address steps per row and per column block.
   assign c_row_step = c_trans ? ({{(BA_W - 1) {1'b0}}, 1'b1} << out_shift) : c_stride;
-  assign c_blk_step = c_trans ? (c_stride << CB_LOG) : (COLS_B << out_shift);
+  assign c_blk_step = (c_trans ? (c_stride << CB_LOG) : (COLS_B << out_shift)) << i4;
   // The ACC_C partial is INT32: four bytes per element.
   assign acc_row_step = c_trans ? {{(BA_W - 3) {1'b0}}, 3'd4} : acc_stride;
   assign acc_blk_step = c_trans ? (acc_stride << CB_LOG) : (COLS_B << 2);
   // Head mask: the block after this one belongs to head nx_head; a block is
   // the last when no kept head with columns follows it.
-  assign cih_step    = cih_reg + COLS16;
+  assign cih_step    = cih_reg + blk_n;
   assign head_end    = (cih_step == head_n);
   assign nx_head     = (head_end && (head_reg != HEAD_SAT)) ? head_reg + 5'd1 : head_reg;
   assign nx_kept     = nx_head[4] | hmask[nx_head[3:0]];
   assign tail_pruned = !head_reg[4] && ((hmask >> head_reg[3:0]) >> 1) == 16'd0 &&
       ({4'd0, dim_n} <= {head_n, 4'd0});
-  assign blk_last    = (n_left <= COLS16) | zero_rows | (hm_n & head_end & tail_pruned);
+  assign blk_last    = (n_left <= blk_n) | zero_rows | (hm_n & head_end & tail_pruned);
   // A skipped block steps the block state as the walk of a block would.
   assign blk_step    = (state_reg == ST_SKIP);
   assign first_skip  = hm_n & ~zero_rows & ~(hmask[0]);
@@ -324,10 +336,10 @@ module nh_opseq_tile #(
     end else if (walk_end) begin
       blk_first_reg <= 1'b0;
       if (reset_walker) begin
-        n0_reg        <= n0_reg + COLS16;
+        n0_reg        <= n0_reg + blk_n;
         blk_first_reg <= 1'b1;
         b_nb_reg      <= ({1'b0, widx_reg} < COLS_W) ? bcol_step : bcol_reg;
-        p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
+        p_nb_reg      <= p_nb_reg + p_blk_step;
         c_noff_reg    <= c_noff_reg + c_blk_step;
         b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
         a_gblk_reg    <= a_gblk_reg + (a_gstride << CB_LOG);
@@ -335,10 +347,10 @@ module nh_opseq_tile #(
       end
     end else if (blk_step) begin
       // A pruned head's block: every base steps by one block of columns.
-      n0_reg        <= n0_reg + COLS16;
+      n0_reg        <= n0_reg + blk_n;
       blk_first_reg <= 1'b1;
       b_nb_reg      <= b_nb_reg + (b_stride << CB_LOG);
-      p_nb_reg      <= p_nb_reg + {COLS_B[BA_W-5:0], 4'b0000};
+      p_nb_reg      <= p_nb_reg + p_blk_step;
       c_noff_reg    <= c_noff_reg + c_blk_step;
       b_kn_reg      <= b_kn_reg + (bf16 ? {COLS_B[BA_W-2:0], 1'b0} : COLS_B);
       a_gblk_reg    <= a_gblk_reg + (a_gstride << CB_LOG);
@@ -420,7 +432,8 @@ module nh_opseq_tile #(
     if (walk_end) begin
       hsel_reg  <= wsel_reg;
       hrows_reg <= rows_reg + {{(RCNT_W - 1) {1'b0}}, row_wr};
-      hcols_reg <= (n_left <= COLS16) ? n_left[CCNT_W-1:0] : COLS_C;
+      hcols_reg <= (n_pk <= COLS16) ? n_pk[CCNT_W-1:0] : COLS_C;
+      hodd_reg  <= i4 & (n_left < blk_n) & n_left[0];
       hn0_reg   <= n0_reg;
       hamb_reg  <= a_mb_reg + a_gblk_reg;
       hbnb_reg  <= b_gstride ? b_nb_reg : b_kn_reg;
@@ -445,6 +458,7 @@ module nh_opseq_tile #(
   assign t_sel         = hsel_reg;
   assign t_rows        = hrows_reg;
   assign t_cols        = hcols_reg;
+  assign t_odd         = hodd_reg;
   assign t_n0          = hn0_reg;
   assign t_a_mbase     = hamb_reg;
   assign t_b_nbase     = hbnb_reg;

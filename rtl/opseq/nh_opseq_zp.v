@@ -10,7 +10,9 @@
 // points, in the bank cycles the operand lanes leave free. With a column
 // head mask (hm_n) the blocks of pruned heads are passed without a read, one
 // per cycle, as the tile loop skips them; a command without output rows
-// (zero_rows) has the first block only, as in the tile loop.
+// (zero_rows) has the first block only, as in the tile loop. INT4 weights
+// (i4): blocks of 2*COLS channels, whose 4-bit zero points (bits 3:0 of
+// record byte 9) fill the register as 2*COLS nibbles.
 // Latency: first read in the cycle after start; one read per cycle while
 // the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last grant.
 // Handshakes: start (pulse, with the command's fields stable); the lane
@@ -32,6 +34,7 @@ module nh_opseq_zp #(
     input  wire                        start,
     input  wire [            BA_W-1:0] p_base,
     input  wire [                15:0] dim_n,
+    input  wire                        i4,
     input  wire                        zero_rows,
     input  wire                        hm_n,
     input  wire [                15:0] hmask,
@@ -59,8 +62,9 @@ module nh_opseq_zp #(
 );
 
   localparam integer WA_W = BA_W - 3;
-  localparam integer CB_W = $clog2(COLS);
-  localparam integer CCNT_W = $clog2(COLS + 1);
+  // Column index and count of a block: up to 2*COLS channels (INT4)
+  localparam integer CB_W = $clog2(COLS) + 1;
+  localparam integer CCNT_W = $clog2(COLS + 1) + 1;
   localparam integer BANK_W = $clog2(SPAD_BANKS);
   localparam integer DL = `NH_SPAD_RD_LAT;
   // Parameter records are 16 bytes: two words per column; zb is in word 1.
@@ -69,6 +73,7 @@ module nh_opseq_zp #(
   localparam [WA_W-1:0] SKIP_WORDS = SKIP_WORDS_I[WA_W-1:0];
   localparam [BA_W-1:0] ZP_WORD_OFF = 8;
   localparam [15:0] COLS16 = COLS[15:0];
+  localparam [CCNT_W-1:0] COLS_C = COLS[CCNT_W-1:0];
   // States
   localparam [1:0] Z_IDLE = 2'd0;
   localparam [1:0] Z_ISSUE = 2'd1;
@@ -111,6 +116,7 @@ module nh_opseq_zp #(
   wire              conflict;
   wire [BANK_W-1:0] bank;
   wire [CB_W-1:0]   arr_col;
+  wire [      15:0] blk_n;
 
   // Bank of a word address: its low bank field XOR the next one (the
   // scratchpad's mapping); the function takes the two low fields.
@@ -140,7 +146,9 @@ module nh_opseq_zp #(
   // A pruned head's block is passed in the idle state, without a read.
   assign skip        = (state_reg == Z_IDLE) & more & ~kept & ~start & ~flush;
   assign step        = block_go | skip;
-  assign cih_step    = cih_reg + COLS16;
+  // Channels per block: COLS, or 2*COLS with INT4 weights
+  assign blk_n       = i4 ? {COLS16[14:0], 1'b0} : COLS16;
+  assign cih_step    = cih_reg + blk_n;
   assign head_end    = (cih_step == head_n);
   assign kept        = ~hm_n | zero_rows | head_reg[4] | hmask[head_reg[3:0]];
   assign req_valid   = (state_reg == Z_ISSUE) & ~conflict & ~flush;
@@ -202,9 +210,9 @@ module nh_opseq_zp #(
     if (rst || flush) begin
       nleft_reg <= 16'd0;
     end else if (start) begin
-      nleft_reg <= (zero_rows && (dim_n > COLS16)) ? COLS16 : dim_n;
+      nleft_reg <= (zero_rows && (dim_n > blk_n)) ? blk_n : dim_n;
     end else if (step) begin
-      nleft_reg <= (nleft_reg > COLS16) ? nleft_reg - COLS16 : 16'd0;
+      nleft_reg <= (nleft_reg > blk_n) ? nleft_reg - blk_n : 16'd0;
     end
   end
 
@@ -224,7 +232,7 @@ module nh_opseq_zp #(
     end else if (launch) begin
       addr_reg <= addr_reg + REC_WORDS;
     end else if (skip) begin
-      addr_reg <= addr_reg + SKIP_WORDS;
+      addr_reg <= addr_reg + (SKIP_WORDS << i4);
     end
   end
 
@@ -232,7 +240,7 @@ module nh_opseq_zp #(
     if (block_go) begin
       base_reg <= addr_reg;
       col_reg  <= {CB_W{1'b0}};
-      cols_reg <= (nleft_reg > COLS16) ? COLS[CCNT_W-1:0] : nleft_reg[CCNT_W-1:0];
+      cols_reg <= (nleft_reg > blk_n) ? (COLS_C << i4) : nleft_reg[CCNT_W-1:0];
     end else if (launch) begin
       col_reg <= col_reg + 1'b1;
     end
@@ -263,13 +271,21 @@ module nh_opseq_zp #(
 
   // Zero point zb(n) is byte 9 of the record: byte 1 of its second word.
   // Columns past the block's column count are not read; the emitter masks them.
+  // INT4: channel j of the block writes bits 3:0 of the byte into nibble j
+  // (byte j/2 of the register).
   genvar c;
   generate
     for (c = 0; c < COLS; c = c + 1) begin : g_zb
       localparam [CB_W-1:0] CI = c;
+      localparam [CB_W-2:0] PI = c;
+      wire pk_hit = arrive & i4 & (arr_col[CB_W-1:1] == PI);
       always @(posedge clk) begin
-        if (arrive && arr_col == CI) begin
+        if (arrive && !i4 && arr_col == CI) begin
           zb_reg[c] <= rsp_rdata[15:8];
+        end else if (pk_hit && !arr_col[0]) begin
+          zb_reg[c][3:0] <= rsp_rdata[11:8];
+        end else if (pk_hit && arr_col[0]) begin
+          zb_reg[c][7:4] <= rsp_rdata[11:8];
         end
       end
       assign zb_next[c*8+:8] = zb_reg[c];

@@ -628,6 +628,9 @@ module nh_npu_top #(
   wire [            ARRAY_ROWS-1:0]    arr_k_fp;
   wire [            ARRAY_ROWS-1:0]    arr_k_hi;
   wire [            ARRAY_ROWS-1:0]    arr_k_inj;
+  wire [            ARRAY_ROWS-1:0]    arr_k_i4;
+  wire                                 tile_done_i4;
+  wire                                 tile_done_wide;
   wire [                        4:0]   arr_inj_col;
   wire                                 arr_inj_tgt;
   wire [                       31:0]   arr_inj_mask;
@@ -640,7 +643,8 @@ module nh_npu_top #(
   wire [            ARRAY_ROWS-1:0]    arr_k_first;
   wire [            ARRAY_ROWS-1:0]    arr_k_last;
   wire [            ARRAY_ROWS-1:0]    arr_k_bank;
-  wire [          ARRAY_COLS*9-1:0]    arr_b;
+  // B operand: an INT8 or BF16 byte's 9-bit operand, or two INT4 weights
+  wire [         ARRAY_COLS*10-1:0]    arr_b;
   wire [            ARRAY_COLS-1:0]    arr_b_valid;
   wire                                 tile_done;
   wire                                 tile_done_bank;
@@ -1097,6 +1101,7 @@ module nh_npu_top #(
       .arr_k_fp      (arr_k_fp),
       .arr_k_hi      (arr_k_hi),
       .arr_k_inj     (arr_k_inj),
+      .arr_k_i4      (arr_k_i4),
       .arr_inj_col   (arr_inj_col),
       .arr_inj_tgt   (arr_inj_tgt),
       .arr_inj_mask  (arr_inj_mask),
@@ -1126,6 +1131,7 @@ module nh_npu_top #(
       .k_fp_edge     (arr_k_fp),
       .k_hi_edge     (arr_k_hi),
       .k_inj_edge    (arr_k_inj),
+      .k_i4_edge     (arr_k_i4),
       .inj_col       (arr_inj_col),
       .inj_tgt       (arr_inj_tgt),
       .inj_mask      (arr_inj_mask),
@@ -1134,6 +1140,8 @@ module nh_npu_top #(
       .tile_done     (tile_done),
       .tile_done_bank(tile_done_bank),
       .tile_done_fp  (tile_done_fp),
+      .tile_done_i4  (tile_done_i4),
+      .tile_done_wide(tile_done_wide),
       .dr_shift      (arr_dr_shift),
       .dr_bank       (arr_dr_bank),
       .dr_data       (arr_dr_data),
@@ -1155,6 +1163,8 @@ module nh_npu_top #(
       .tile_done     (tile_done),
       .tile_done_bank(tile_done_bank),
       .tile_done_fp  (tile_done_fp),
+      .tile_done_i4  (tile_done_i4),
+      .tile_done_wide(tile_done_wide),
       .arr_dr_shift  (arr_dr_shift),
       .arr_dr_bank   (arr_dr_bank),
       .arr_dr_data   (arr_dr_data),
