@@ -730,6 +730,20 @@ carry-save multiplier with its 14-bit adder, the 32-bit Brent-Kung adder,
 40,000 cells of the layout rule: with INT4 the smallcell array is not
 within that rule, and it has not been laid out.
 
+Operand sequencer (``make syn-block-opseq SYN_BUILD=<folder>``, smallcell
+parameters, 40% port delay), before and after INT4 on the same machine:
+36,247 cells, 5,760 um2, worst slack 158.9 ps (in2out, ``abort_req`` to
+``csum_inj_taken``; reg2reg 576.5 ps) before; 37,590 cells, 5,910 um2,
+worst slack 88.4 ps (the same in2out path; reg2reg 271.3 ps) after. The
+worst register path after runs from the tile order FIFO's read select
+(``ts_col0``) through the INT4 upper-half test (``N - n0 > ARRAY_COLS``)
+of the tile information's room check, the emitter's fire and the tile
+information push into a FIFO entry's clock-gate enable latch (timed
+against the latch's opening edge); carrying that test with the tile from
+the tile loop would take it off the path. The accumulator has no block of
+its own in the flow; it is timed only inside the whole configurations,
+which were not synthesized with INT4.
+
 Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
 the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the
 design that added it: worst slack 1,812.1 ps (in2reg 1,893.6, reg2reg
