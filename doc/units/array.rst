@@ -339,6 +339,18 @@ output channel needs an activation of its own channel, and the row carries
 one activation per cycle, so an INT4 DWCONV k-step feeds one of the two
 sums of one PE column (``ARRAY_ROWS`` MACs per cycle, the INT8 rate).
 
+Area and verification of the INT4 datapath. ``make syn-block-pe_pair``
+and ``make syn-block-array_small`` before and after are in
+:doc:`../synthesis` ("INT4 weights at double rate"): the pair grows from
+4,902 to 5,942 cells and keeps positive slack; the smallcell array grows
+from 37,738 to 46,715 cells, above the 40,000 of the layout rule. The
+generalized ``nh_mul_csa`` (W x WB) was compared with the signed product
+for all 9x5 and 9x9 operand pairs in a stand-alone Icarus bench that is not
+part of the repository: no difference. The INT8 and BF16 tests of the
+array (operand sequencer page, "Verification status") pass with the INT4
+datapath in place; the INT4 tests are listed on the operand sequencer
+page ("INT4 weights").
+
 Checksum taps
 -------------
 

@@ -960,7 +960,8 @@ k-step of the command carries ``k_i4``; ``k_hi`` is set on every k-step of a
 tile with ``N > n0 + COLS`` (a wide tile).
 
 Checksum. The B tree sums, per k-step, ``w0 + w1`` of each valid column
-(a 6-bit value per column; 10 bits in macrocell), the A tree as for INT8, so
+(a 6-bit value, sign-extended to the tree's 9-bit inputs after the E2
+register; the tree is the INT8 one), the A tree as for INT8, so
 the tile's expected sum is ``sum over k of (sum over r of a) x (sum over c
 of (w0 + w1))``, which equals the sum of all ``2 x ROWS x COLS``
 accumulators of the tile modulo 2^32 (:doc:`accum`, "Checksum" and "INT4
@@ -1005,6 +1006,35 @@ from the last k-step to completion (the INT8 figure of 75 plus the 16
 drain steps of the last tile's upper half): about 16,531 cycles. The
 parameter lane reads 32 records per block against 2,048 k-step cycles per
 block.
+
+Verification status of INT4. With the INT4 datapath in place (array,
+sequencer, drain), the smallcell tests ``test_gemm_random``,
+``test_gemm_layouts``, ``test_conv_random``, ``test_dwconv_random``,
+``test_matmul_keep``, ``test_matmul_grouped``, ``test_matmul_nibble``,
+``test_matmul_gkmajor``, ``test_matmul_acc_c``, ``test_matmul_ctrans``,
+``test_bf16_gemm_random``, ``test_bf16_conv_random``,
+``test_bf16_dwconv_random``, ``test_array_no_bubble``,
+``test_array_block_switch``, ``test_array_ecc_swap``,
+``test_checksum_inj``, the three ``test_requant_*`` tests and
+``test_attn_decode_random`` pass (``python3 dv/run_tests.py --config
+smallcell -k NAME --no-units --no-pytest --jobs 2``; run before a one-line
+fix of the INT4 DWCONV B address, which an INT8 command does not use;
+``test_gemm_random`` and ``test_dwconv_random`` were run again after it
+and pass). During the design a directed smallcell bench that is not part
+of the repository compared 13 INT4 commands with NumPy element by element,
+every bound checker on: MATMUL with either B layout, signed and unsigned
+weights, random A_ZP and 4-bit zero points, N odd, below, equal to and
+above ``ARRAY_COLS`` and ``2*ARRAY_COLS`` (tiles with and without an upper
+half), K with and without a short last group; CONV with stride, dilation
+and both B layouts; DWCONV with an odd channel count and with two column
+blocks: no difference and no checker message. On the final design the
+suite's INT4 tests ``test_int4_gemm_random``, ``test_int4_conv_random``,
+``test_int4_modes`` and ``test_int4_abort_drain`` (smallcell, against the
+model and onnxruntime) pass, and so do ``test_abort_drain``,
+``test_bf16_abort_drain``, ``test_desc_errors`` and
+``test_ext_desc_errors``. Not run on this design: every macrocell test,
+among them ``test_int4_matmul_target`` (the INT4 target's cycle count is
+not measured), ``test_matmul_target`` and ``test_bf16_matmul_target``.
 
 Grouped MATMUL, nibble-plane A, transposed output
 -------------------------------------------------
