@@ -221,6 +221,11 @@ per-column parameter records and its stores are those of INT8 tiles.
   whole tile (:doc:`opseq`, "INT4 weights"). The upper half of a tile
   without one is never shifted or summed; its PEs hold zero sums (masked
   operands).
+* Checker: ``nh_accum_chk`` counts two drained tiles (halves) for a wide
+  INT4 completion and compares the unit's drained sum with its own sum of
+  both halves' vectors at the drain port. Tested at the top level by the
+  INT4 tests of the operand sequencer page ("INT4 weights"), among them
+  an abort during an INT4 drain (``test_int4_abort_drain``).
 * Drain time: a wide INT4 tile takes twice the drain steps of an INT8 tile
   (32 cycles in macrocell against 256 k-step cycles per tile of the
   256x256x256 target). The credit analysis above holds with

@@ -417,8 +417,10 @@ Tested at the top level through the operand sequencer and the drain (see
 :doc:`opseq`, "Verification status": random GEMM, convolution and depthwise
 convolution in smallcell, GEMM, convolution and the matmul target in
 macrocell, results checked against the model and onnxruntime), with
-``nh_array_chk`` bound (edge skew of the flags, operand valids inside
-k-steps, drain shift copies equal, no k-step into a bank being drained).
+``nh_array_chk`` bound (edge skew of the flags with ``k_i4``, operand
+valids inside k-steps, drain shift copies equal or, for an INT4 half, equal
+within each half of the columns, no k-step into a bank being drained, no
+INT4 k-step marked BF16).
 The array has no unit test bench of its own.
 
 Simulation cost of the rework: a stand-alone Verilator model of the 32x16
