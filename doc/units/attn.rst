@@ -793,10 +793,70 @@ Targets (macrocell)
 Single query, 2,048 tokens, 16 heads of dimension 64, INT8 keys, memory
 latency 100 cycles: a keep list of 1,024 random tokens reads at most 52% of
 the dense run's AXI read bytes in at most 60% of the dense run's cycles; the
-dense run should keep the AXI read data bus at least 80% busy. Measured by
-``test_attn_target`` (macrocell, in ``make test``): the dense run takes
-222,173 cycles and reads 4,325,376 bytes (read-bus occupancy 60.8%, below
-the 80% asked of it: pass 1 over K and pass 2 with PV over V run one after
-the other, only V's first chunks prefetched); the keep-list run takes
-113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
-targets met.
+dense run should keep the AXI read data bus at least 80% busy.
+
+Previous schedule (P2 over the whole row before the first PV, each PV
+after the previous one completed), measured by ``test_attn_target``: the
+dense run took 222,173 cycles and read 4,325,376 bytes (135,168 R beats:
+read-bus occupancy 60.8%, below the 80% asked of it); the keep-list run
+took 113,607 cycles (51.1% of dense) and read 2,162,688 bytes (50.0%).
+
+Cycle breakdown of the dense command. Phases, from the engine-port issue
+and completion cycles of the sub-commands: start (ATTN issue to the first
+K issue), pass 1 (to the completion of the last QK^T), the turn (to the
+first PV issue: P1 of the last chunk, FLAG, P2), pass 2 (to the last PV's
+completion) and the end; idle read cycles are the cycles of a phase
+without an R handshake at the AXI port. Measured on the smallcell (4
+heads of 16, 256 tokens, the same memory latency and seed scheme, the
+dense command of the same test environment; the bus is 64 bits wide with 4
+read bursts in flight, so each 64-byte K or V row is one short burst and
+the smallcell is bound by the read latency, not by the array):
+
+========== ================== ================== =====================
+Phase      previous schedule  this schedule      where the idle cycles
+           cycles / R beats   cycles / R beats   are
+========== ================== ================== =====================
+start      59 / 0             59 / 0             slot, parameter
+                                                 reads, records
+pass 1     9,439 / 2,160      9,439 / 2,160      K latency: 4 bursts of
+                                                 8 beats in flight
+turn       1,119 / 16         307 / 16           P1 of the last chunk
+                                                 and P2 (whole row
+                                                 before, one chunk now)
+pass 2     9,800 / 1,920      9,639 / 1,920      V latency, as pass 1
+end        4 / 0              4 / 0              completion
+whole      20,421 / 4,096     19,448 / 4,096     occupancy 20.1% / 21.1%
+========== ================== ================== =====================
+
+The counts come from a measurement run of the top-level test environment
+outside the suite (the engine-port monitor's spans and a count of the R
+handshakes at the AXI port, on the dense command as ``test_attn_target``
+builds it, with the tokens and heads above); it checks O against the model
+and is not a test of the suite.
+
+In the macrocell the same phases are bound differently: each K or V row is
+one 32-beat burst, 16 bursts in flight cover the latency, and pass 1 and
+pass 2 are bound by the array and by one chunk fetch per chunk (a chunk's
+fetch, about 1,024 beats plus the 100-cycle latency, starts when the chunk
+two before it has left its buffer). Computed from those rates, not
+measured: each pass takes about 64 x 1,150 cycles and the turn about 400
+(P1 of the last chunk and P2(0)) instead of the whole row's P2, so the
+dense run takes about 148,000 cycles, a read-bus occupancy of about 90%;
+the previous schedule lost a PV start and drain (about 130 cycles) and a
+completion round trip per PV chunk and the whole row's P2 (about 4,000
+cycles for 16 rows of 2,048 positions at the smallcell's measured rate per
+lane), which accounts for part of the 87,005 idle read cycles of its
+222,173. ``test_attn_target`` was not run on this schedule for this page:
+its dense and keep-list figures, the phase breakdown on the macrocell and
+whether the keep-list run stays within 52% and 60% of the new dense run
+are open (see "Known weaknesses" below).
+
+Known weaknesses of the decode path: the macrocell figures of this
+schedule (dense occupancy, keep-list bytes and cycles against the new dense
+run) are not measured; pass 2 cannot begin before pass 1 ends (section
+"Order and overlap"), so the V stream overlaps the K stream only by the
+two V buffers; the QK^T chunks keep the 1% of bank conflicts of section
+"Terms"; a flagged head reads V a second time (section "Progressive
+precision", with its cost). A keep-list run whose K and V gathers overlap
+no longer waits for one keep-list reader (:doc:`dma`, "Keep lists: gather,
+scatter and head mask": two readers).
