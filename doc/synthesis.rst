@@ -351,14 +351,6 @@ described above. On flop endpoints (``report_checks -to [all_registers
 ``axi_timeout`` input to the read timer's expiry flag ``rd_exp_valid``) and
 reg2reg 1,076.8 ps (a walk's burst page register).
 
-Two keep-list readers (:doc:`units/dma`, "Keep lists: gather, scatter and
-head mask"): ``make syn-block-dma`` gives 75,719 cells and 12,900 um2
-against 69,570 cells and 12,000 um2 for the same target on the design
-before them (6,149 cells, 8.8%, more: the second reader, its owner
-register and the merge of the two readers' word reads), timing met:
-reg2out 1,372.2 ps, clock gating checks 950.9 ps, reg2reg 498.4 ps
-(434.1 ps before); the in2reg 0.0 ps is the latch borrow described above.
-
 The DMA stays above the 40,000 cells of the layout rule: the best figure is
 76,135 cells (hierarchy kept). The shared part alone (staging buffer and W
 buffer, which the smallcell must build from flops because its eight RAMs

@@ -260,17 +260,7 @@ Terms
   ``KS`` consecutive rows are one word further apart in the bank map and
   the four lanes of a slot fall in four banks in all but about 2% of the
   slots (those where the row offset carries into bit 4 of the word
-  address: 24 of the 1,024 slots of a target chunk, each one cycle more,
-  about 1,500 cycles of the dense target's QK^T; computed for the target's
-  rows, not measured). A pad of two words (``KS = EK + 16``) would put the
-  target's slots in four banks always (row offsets of 130 words: no slot
-  with a repeated bank, for any 64-byte aligned buffer base), but no single
-  pad fits every shape: in the 16 banks of the macrocell, over the row
-  lengths ``H*D`` and ``H*D/2`` of the descriptor's range, one word
-  averages 1.31 cycles per slot and two words 1.29, and each has shapes
-  above 2.3 (for example 7 heads of 32 with two words). A pad chosen per row length would change the work-area size that
-  the reference model and the tests compute with the sequencer, so this
-  release keeps one word; the cost in the target is the 1% above.
+  address; computed for the target's rows, not measured).
 * ``TP = max(NC, 1) * RC``: the row length of the score and P buffers.
 * ``size``: the output element size (INT8 1, BF16 2).
 * Buffer ``b = c mod 2`` of a double-buffered region (a bit of the chunk
@@ -367,13 +357,9 @@ FLAG (NIBBLE), VEC ATT_FLAG: ROWS = H, P = state buffer, SCALE = L_THR,
 ROW_MASK = KM; the flags ``F`` come back on ``att_flag``. Without NIBBLE
 ``F = 0``. The heads ``U = KM & ~F`` go on at once.
 
-P2(c, U), VEC ATT_P2 of chunk ``c`` over the unflagged heads ``U``: ROWS =
-H, COLS = ``n_c``, A = score buffer ``+ 4*c*RC``, A stride ``4*TP``, P =
-state buffer, C = P buffer ``+ c*RC``, C stride ``TP``, SCALE, ROW_MASK =
-``U``. ``P`` of a position depends only on its score and its row's final
-``m`` and ``l``, so the chunks give the values one ATT_P2 over all ``T'``
-positions gives; the command is split so that PV(c) can start once chunk
-``c`` is done instead of after the whole row.
+P2(S), VEC ATT_P2 over the row set ``S``: ROWS = H, COLS = ``T'``, A =
+score buffer, A stride ``4*TP``, P = state buffer, C = P buffer, C stride
+``TP``, SCALE, ROW_MASK = S.
 
 PV(c, S), ARRAY MATMUL, chunk ``c`` of the PV sums of the heads ``S``, rows
 = dimensions, column = head:
@@ -415,35 +401,16 @@ completed sub-commands, not a search):
 * V(0) and V(1) once K(NC-1) has been issued (the V buffers are free during
   pass 1); V(c), ``c >= 2``, when PV(c-2, U) completed.
 * With ``T' = 0`` no P1, FLAG, P2 or IMP is issued (``F = 0``).
-* FLAG when P1(NC-1) completed; P2(c, U) in chunk order once FLAG completed
-  (without NIBBLE: once P1(NC-1) completed), none when ``U = 0``.
-* PV(c, U) when V(c) and P2(c, U) completed and PV(c-1, U) has been issued.
-  The ACC_C read of chunk ``c`` must see the partial that chunk ``c-1``
-  stored; the vector unit orders it (:doc:`vector`, "ACC_C": the partial
-  reads of a tile start only after every store of every earlier tile, of
-  earlier commands too, has been granted), so the sequencer only keeps the
-  chunks in order on the array, and PV(c) is taken while PV(c-1) runs.
+* FLAG when P1(NC-1) completed; P2(U) when FLAG completed (without NIBBLE:
+  when P1(NC-1) completed), skipped when ``U = 0``.
+* PV(c, U) when V(c) and P2(U) completed and PV(c-1, U) completed (the ACC_C
+  read of chunk ``c`` must see the partial that chunk ``c-1`` stored).
 * IMP when every P2 completed; the command completes when every issued
   sub-command completed, and pulses ``imp_layer_done`` with IMP_EN and OK.
 * The DMA, ARRAY and VECTOR sub-commands share one offer register
   (``att_cmd_desc``); one sub-command can be offered per cycle, and an
   engine takes it in the cycle it is offered, so two engines never wait for
   each other's offers.
-
-What does not overlap, and why. Pass 2 and PV of a chunk cannot start
-before pass 1 of the last chunk: ``P(t)`` uses the row's final ``m`` and
-``l`` (section "Numerics"), which exist only after P1(NC-1), so no P2 or PV
-of any chunk runs beside a QK^T of the same command. The two passes meet
-only in these places: the first two V chunks are fetched during the last
-QK^T chunks (the V buffers hold two chunks; more would need a larger work
-area, and pass 1 leaves the bus only the cycles that the array's QK^T rate
-does not use, see "Targets"); P2(0) runs right after P1(NC-1), so the
-array waits for one chunk of P2 (about 200 cycles in the target) instead of
-the whole row; from then on P2 of later chunks, IMP and the V fetches run
-beside the PV chunks. The three phases of the dense target are therefore
-pass 1 (QK^T, bound by the array's QK^T rate), the turn (P1 of the last
-chunk, P2(0)) and pass 2 (PV, bound by the array's PV rate and the V
-stream).
 
 Progressive precision (refetch queue)
 -------------------------------------
@@ -477,26 +444,18 @@ vector unit and V_CHAN, so other heads never wait for a refetch.
   (every kept head's V rows of the chunk), once the main stream is done
   (PV(NC-1, U) completed, or ``U = 0``) and every V(c) completed, with the
   double-buffer rule of V(c) against PVL; PVL(c) = PV(c, F) when VL(c)
-  completed, every flagged head's P2 completed and PVL(c-1) issued (the
-  vector unit orders the ACC_C reads, as for PV). So V
-  is read a second time when a head is flagged; K of unflagged heads is
-  read once. Cost: the late stream reads ``T'*E`` bytes more (in the dense
-  target shape the whole 2 MiB of V again, 65,536 beats, about as long as
-  pass 2) and runs after the main stream, whatever the number of flagged
-  heads. One transfer per chunk keeps the bursts long (one burst per
-  token, ``E`` bytes); reading only the flagged heads' blocks would move
-  ``|F|*D`` bytes per token in bursts of ``D`` bytes (two beats in the
-  macrocell), which with 16 read bursts in flight and a 100-cycle latency
-  carry about 10 bytes per cycle instead of 32: cheaper below about five
-  flagged heads (computed, not measured), at the price of one descriptor
-  per flagged head and chunk. This release keeps the one transfer per
-  chunk; the choice is listed as a known weakness in section "Targets".
+  completed, every flagged head's P2 completed and PVL(c-1) completed. So V
+  is read a second time when a head is flagged (one transfer per chunk keeps
+  the bursts long; reading only the flagged heads' blocks would cost one
+  short burst run per head and token); K of unflagged heads is read once.
 
 A refetch sub-command (KL) that completes with SLVERR, DECERR or TIMEOUT
 fails the command: the DMA's own fault event carries the burst address; the
 sequencer raises ``NH_FLT_REFETCH`` with ``flt_info`` = ``K_LO + h*D/2``
 (the head's block in token 0 of the low plane, from which the head follows),
-issues nothing more, waits for every issued sub-command to complete, writes
+issues nothing more (a sub-command picked before the failing completion
+arrived, at most one, in the P or offer register, is still offered), waits
+for every issued sub-command to complete, writes
 nothing itself and completes with the DMA's status. The job aborts by the
 severity of either source (both abort by default), so the corner case "a
 low-plane refetch that returns SLVERR" ends in the REFETCH and DMA_RD fault
@@ -506,14 +465,6 @@ Any other sub-command that completes with a nonzero status ends the command
 the same way (no new sub-command, completion with the first nonzero status
 in completion order once the issued ones have completed); the owned engine
 raised its own fault event with the ATTN's job id.
-
-Nothing issues after a failure: from the cycle in which the first failing
-completion arrives, nothing is picked, and a sub-command already picked
-but not yet offered (in the P register) is dropped, neither offered nor
-counted as issued. The offer register is valid for one cycle only (the
-engine takes an offer in its first cycle), so the latest sub-command that
-can issue is one offered in that same cycle, taken together with the
-failing completion.
 
 Many queries (prefill)
 ----------------------
@@ -1069,14 +1020,10 @@ completion FIFO has room is picked (the rules of "Order and overlap" and
 holds its chunk, head, buffer, length, memory address (the dense fetches
 keep a running address that adds ``TSTRIDE << log2(RC)`` per chunk) and
 head offsets (``h*D`` by a shift, ``4*h*TP`` as four shifted terms); the
-builder forms the descriptor into the offer register and enters the
-sub-command (type, last chunk, head) in its engine's completion FIFO in the
-same cycle, unless a failing completion has arrived (then the P register is
-dropped: "Progressive precision", end). One sub-command leaves every three
-cycles at most; each runs hundreds of cycles in the target, so the issue
-rate never limits the DMA or the array. Up to four sub-commands are
-outstanding per owned engine; the FIFO room checked at the pick cannot
-shrink before the entry is written, as nothing else is entered meanwhile.
+builder forms the descriptor into the offer register. One sub-command
+leaves every three cycles at most; each runs hundreds of cycles in the
+target, so the issue rate never limits the DMA or the array. Up to four
+sub-commands are outstanding per owned engine.
 
 Fault events: DESC (``flt_info`` 7:0 opcode, 11:8 queue slot), FTAB, POISON
 (the word's scratchpad byte address), REFETCH (``K_LO + h*D/2``), one per
@@ -1104,16 +1051,12 @@ SLVERR: REFETCH and DMA records, nothing written after the abort),
 cycles while the array computes other heads), ``test_attn_abort``
 (software abort and deadline expiry in each phase),
 ``test_attn_layers`` (importance streams over two layers, then SELECT and
-a pruned layer) and ``test_attn_keep_order`` (a list descending across two
-chunks ends with the DMA's DESC_ERR); ``test_attn_target`` on the macrocell
-(below). The sequencer's unit bench (``dv/tests/unit/attn``, engine stubs
-and an independent expansion model of the sub-commands, ``KS`` included)
-follows the schedule of the previous release: one ATTN_P2 over all ``T'``
-positions and PV(c) after PV(c-1) completed. With the per-chunk P2 and the
-PV rule of "Order and overlap" its eight tests fail on the smallcell (each
-on a P2 descriptor or on a PV offered before the previous PV completed)
-until its expansion model follows this page. Section "Targets" lists the
-runs of this release's schedule.
+a pruned layer) and ``test_attn_keep_order`` (a list descending across two chunks ends
+with the DMA's DESC_ERR); ``test_attn_target`` on the macrocell (below).
+All pass in this release's suite. The sequencer's unit bench
+(``dv/tests/unit/attn``, engine stubs and an independent expansion model
+of the sub-commands, ``KS`` included) passes its eight tests on both
+configurations.
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
 17,336 cells, 2,420 um2, worst slack +160.8 ps at 2,500 ps (in2reg, from an
@@ -1147,73 +1090,13 @@ Targets (macrocell)
 Single query, 2,048 tokens, 16 heads of dimension 64, INT8 keys, memory
 latency 100 cycles: a keep list of 1,024 random tokens reads at most 52% of
 the dense run's AXI read bytes in at most 60% of the dense run's cycles; the
-dense run should keep the AXI read data bus at least 80% busy.
-
-Previous schedule (P2 over the whole row before the first PV, each PV
-after the previous one completed), measured by ``test_attn_target``: the
-dense run took 222,173 cycles and read 4,325,376 bytes (135,168 R beats:
-read-bus occupancy 60.8%, below the 80% asked of it); the keep-list run
-took 113,607 cycles (51.1% of dense) and read 2,162,688 bytes (50.0%).
-
-Cycle breakdown of the dense command. Phases, from the engine-port issue
-and completion cycles of the sub-commands: start (ATTN issue to the first
-K issue), pass 1 (to the completion of the last QK^T), the turn (to the
-first PV issue: P1 of the last chunk, FLAG, P2), pass 2 (to the last PV's
-completion) and the end; idle read cycles are the cycles of a phase
-without an R handshake at the AXI port. Measured on the smallcell (4
-heads of 16, 256 tokens, the same memory latency and seed scheme, the
-dense command of the same test environment; the bus is 64 bits wide with 4
-read bursts in flight, so each 64-byte K or V row is one short burst and
-the smallcell is bound by the read latency, not by the array):
-
-========== ================== ================== =====================
-Phase      previous schedule  this schedule      where the idle cycles
-           cycles / R beats   cycles / R beats   are
-========== ================== ================== =====================
-start      59 / 0             59 / 0             slot, parameter
-                                                 reads, records
-pass 1     9,439 / 2,160      9,439 / 2,160      K latency: 4 bursts of
-                                                 8 beats in flight
-turn       1,119 / 16         307 / 16           P1 of the last chunk
-                                                 and P2 (whole row
-                                                 before, one chunk now)
-pass 2     9,800 / 1,920      9,639 / 1,920      V latency, as pass 1
-end        4 / 0              4 / 0              completion
-whole      20,421 / 4,096     19,448 / 4,096     occupancy 20.1% / 21.1%
-========== ================== ================== =====================
-
-The counts come from a measurement run of the top-level test environment
-outside the suite (the engine-port monitor's spans and a count of the R
-handshakes at the AXI port, on the dense command as ``test_attn_target``
-builds it, with the tokens and heads above); it checks O against the model
-and is not a test of the suite.
-
-In the macrocell the same phases are bound differently: each K or V row is
-one 32-beat burst, 16 bursts in flight cover the latency, and pass 1 and
-pass 2 are bound by the array and by one chunk fetch per chunk (a chunk's
-fetch, about 1,024 beats plus the 100-cycle latency, starts when the chunk
-two before it has left its buffer). Computed from those rates, not
-measured: each pass takes about 64 x 1,150 cycles and the turn about 400
-(P1 of the last chunk and P2(0)) instead of the whole row's P2, so the
-dense run takes about 148,000 cycles, a read-bus occupancy of about 90%;
-the previous schedule lost a PV start and drain (about 130 cycles) and a
-completion round trip per PV chunk and the whole row's P2 (about 4,000
-cycles for 16 rows of 2,048 positions at the smallcell's measured rate per
-lane), which accounts for part of the 87,005 idle read cycles of its
-222,173. ``test_attn_target`` was not run on this schedule for this page:
-its dense and keep-list figures, the phase breakdown on the macrocell and
-whether the keep-list run stays within 52% and 60% of the new dense run
-are open (see "Known weaknesses" below).
-
-Known weaknesses of the decode path: the macrocell figures of this
-schedule (dense occupancy, keep-list bytes and cycles against the new dense
-run) are not measured; pass 2 cannot begin before pass 1 ends (section
-"Order and overlap"), so the V stream overlaps the K stream only by the
-two V buffers; the QK^T chunks keep the 1% of bank conflicts of section
-"Terms"; a flagged head reads V a second time (section "Progressive
-precision", with its cost). A keep-list run whose K and V gathers overlap
-no longer waits for one keep-list reader (:doc:`dma`, "Keep lists: gather,
-scatter and head mask": two readers).
+dense run should keep the AXI read data bus at least 80% busy. Measured by
+``test_attn_target`` (macrocell, in ``make test``): the dense run takes
+222,173 cycles and reads 4,325,376 bytes (read-bus occupancy 60.8%, below
+the 80% asked of it: pass 1 over K and pass 2 with PV over V run one after
+the other, only V's first chunks prefetched); the keep-list run takes
+113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
+targets met.
 
 Prefill (MANY), 64 queries with Q_POS0 = 0 over 256 tokens, 4 heads of
 dimension 64, INT8 keys, dense, NIBBLE and IMP_EN clear, memory latency

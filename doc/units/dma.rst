@@ -15,24 +15,23 @@ Blocks
 =============== ===============================================================
 Module          Function
 =============== ===============================================================
-nh_dma          Top of the unit: the owner registers of the two keep-list
-                readers, quiesce, performance pulses, fixed AXI attributes;
+nh_dma          Top of the unit: the shared keep-list reader's owner
+                register, quiesce, performance pulses, fixed AXI attributes;
                 connects nh_dma_ctl and nh_dma_dp.
 nh_dma_ctl      Control side: the four channels and the routing of the data
-                side's done and error reports to them, the two keep-list
-                readers with the start fields of each one's owner and the
-                merge of their word reads, fault event arbitration.
+                side's done and error reports to them, the start fields of
+                the keep-list reader's owner and the reader, fault event
+                arbitration.
 nh_dma_dp       Data side: burst issue, the two response timers, read path,
                 W builder and write side, fill writer, lane issuer.
 nh_dma_chan     One channel: one-entry command queue, descriptor checks,
                 descriptor state, outstanding counters, in-order completion
-                and the channel's fault event; the request for a keep-list
-                reader.
+                and the channel's fault event; the request for the shared
+                keep-list reader.
 nh_dma_walk     3-D walk of a channel's active descriptor: destination rows,
                 burst split, fill operations, burst and fill output
                 registers; keep-list rows and skipped head planes.
-nh_dma_klist    Keep-list reader, two instances, each serving one channel at
-                a time: slot
+nh_dma_klist    Keep-list reader, one shared by the four channels: slot
                 header read, window, index word prefetch, index checks,
                 gather/scatter row addresses (a stride accumulator over
                 the index gaps).
@@ -291,30 +290,20 @@ lane issuer, a fourth round-robin source after the R path, fill groups and
 builder reads); the responses are recognized by their fixed latency
 (``NH_SPAD_RD_LAT`` after the grant) and never reach the builder.
 
-Two readers serve the four channels, each one keep-list descriptor at a
-time, so two channels gather at once (the attention sequencer's K and V
-streams run on two channels, and a V gather does not wait for the end of
-a K gather's walk). A channel whose queue head is a keep-list descriptor
-(without a descriptor error) requests a reader; while a reader is free,
-one requester that owns no reader is granted round robin, to the lowest
-free reader; it takes its descriptor in the first cycle of the grant and
-starts that reader with the descriptor's fields. A reader is free again in
-the cycle after it has started, its owner's walk has ended and it is idle
-(every read it issued has returned); an abort frees both. While both
-readers are owned, a third channel's keep-list descriptor waits at its
-queue head, and so does everything queued behind it on that channel;
-plain transfers of the other channels go on. The slot header, the row
-addresses and the poisoned word's address of a reader are seen by its
-owner only. The grant adds one cycle to the start of a keep-list
-descriptor when a reader is free, and the rest of an owner's walk when
-none is.
-
-The two readers' word reads share the lane issuer's keep-list source: a
-round-robin arbiter between the readers presents one read at a time, the
-lane carries the reader's number beside the read through the scratchpad
-latency, and each response goes to the reader that asked for it; each
-reader's responses return in its own request order. Two gathering readers
-share the source's turns; a reader needs one word per four rows.
+One reader serves the four channels, one keep-list descriptor at a time
+(the attention use runs one gather at a time). A channel whose queue head
+is a keep-list descriptor (without a descriptor error) requests the
+reader; a free reader is granted round robin to one requester, which takes
+its descriptor in the first cycle of the grant and starts the reader with
+the descriptor's fields. The reader is free again in the cycle after it
+has started, its owner's walk has ended and it is idle (every read it
+issued has returned); an abort frees it. Meanwhile another channel's
+keep-list descriptor waits at its queue head, and so does everything
+queued behind it on that channel; plain transfers of the other channels
+go on. The slot header, the row addresses and the poisoned word's address
+are seen by the owner only. The grant adds one cycle to the start of a
+keep-list descriptor when the reader is free, and the rest of the owner's
+walk when it is not.
 
 Header. Before the walk starts, the reader reads word 0 of the slot
 (``COUNT`` bytes 0..1, ``HEAD_MASK`` bytes 2..3); no burst and no fill of
@@ -440,7 +429,7 @@ limited by the R channel to one per ``b`` cycles, so gaps below ``2^b``
 cost nothing, and only lists sparser than that issue at one row per bit
 length of the gap.
 
-Abort clears both readers and frees them; their reads still in flight are
+Abort clears the reader and frees it; its reads still in flight are
 ignored and count in the reads in flight that hold ``quiesced`` low.
 
 Halo padding
@@ -681,7 +670,7 @@ register, stage A into the drain queue, D0, D1, stage AB and B into the
 FIFO, issue register), then one beat per cycle; a burst of ``n`` beats
 reaches the scratchpad about ``n + 6`` cycles after its first R beat in
 order. A burst's last beat in stage AB to the channel's count: 2 cycles.
-Keep-list descriptors add a reader's grant (one cycle when one is free),
+Keep-list descriptors add the reader's grant (one cycle when it is free),
 the slot header read before the first row (the lane issuer's grant,
 ``NH_SPAD_RD_LAT`` and two cycles: about 9 to 11 cycles with free lanes)
 and, for a gather or scatter, the first index word (the same again plus the
@@ -778,14 +767,13 @@ of the AR, builder and fault-event arbiters; a read ID allocated only when
 free; staging room and an allocation slot for every granted read burst, and
 ``RREADY`` high after reset; no push into a full data or tail FIFO; a pending
 lane request stable until granted and never a write with an empty mask; the
-owner of each keep-list reader one-hot, granted only to a requester of a
+shared keep-list reader's owner one-hot, granted only to a requester of a
 free reader, never passed from one channel to another without being freed,
-a channel owning at most one reader, and a reader started only by its
-owner, in the first cycle of the grant;
+and the reader started only by its owner, in the first cycle of the grant;
 legal completion statuses and fault sources. Cover points: a group of all
 lanes, an abort that reaches quiesce, an AR stall, read and write bursts of
-exactly ``MAX_BURST_BEATS`` beats, a channel waiting for a reader while
-another owns one, and two channels owning a reader at once.
+exactly ``MAX_BURST_BEATS`` beats, and a channel waiting for the reader
+while another owns it.
 
 ``nh_dma_klist_chk`` (bound to the ``nh_dma_klist``) asserts that a
 keep-list word read stays requested with a stable address until accepted,

@@ -1,13 +1,12 @@
 // nh_dma_binds: attaches the DMA checker and the AXI4 protocol checker to
 // every nh_dma instance.
 bind nh_dma nh_dma_chk #(
-    .AXI_DATA_W     (AXI_DATA_W),
-    .AXI_ID_W       (AXI_ID_W),
-    .RD_BURSTS      (RD_BURSTS),
-    .WR_BURSTS      (WR_BURSTS),
-    .SPAD_KB        (SPAD_KB),
-    .MAX_BURST_BEATS(MAX_BURST_BEATS),
-    .KLR            (KLR)
+    .AXI_DATA_W(AXI_DATA_W),
+    .AXI_ID_W  (AXI_ID_W),
+    .RD_BURSTS (RD_BURSTS),
+    .WR_BURSTS (WR_BURSTS),
+    .SPAD_KB   (SPAD_KB),
+    .MAX_BURST_BEATS(MAX_BURST_BEATS)
 ) u_nh_dma_chk (
     .clk          (clk),
     .rst          (rst),

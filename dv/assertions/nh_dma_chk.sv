@@ -7,10 +7,9 @@
 // allocation, read staging room reserved at every read grant (so RREADY
 // never falls), one-hot grants of the arbiters, credit rules of the read
 // data FIFOs, scratchpad lane requests held stable while pending, the
-// keep-list readers' one-hot owners (granted only when free, never passed
-// directly between channels, started only by the owner in the first cycle
-// of the grant, a channel owning at most one reader), and legal fault
-// sources and completion codes. The
+// shared keep-list reader's one-hot owner (granted only when free, never
+// passed directly between channels, started only by its owner in the first
+// cycle of the grant), and legal fault sources and completion codes. The
 // AXI4 protocol checker is bound to the same port in nh_dma_binds.
 `include "nh_defs.vh"
 
@@ -20,8 +19,7 @@ module nh_dma_chk #(
     parameter integer RD_BURSTS  = 16,
     parameter integer WR_BURSTS  = 8,
     parameter integer SPAD_KB    = 512,
-    parameter integer MAX_BURST_BEATS = 256,
-    parameter integer KLR        = 2
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     input logic                                        clk,
     input logic                                        rst,
@@ -75,10 +73,9 @@ module nh_dma_chk #(
     input logic [                                 3:0] tail_free,
     input logic                                        s2s_valid,
     input logic                                        s2s_ready,
-    // Keep-list readers: requests, one-hot owner of reader r in bits
-    // 4r+3:4r, starts
+    // Shared keep-list reader: requests, one-hot owner, starts
     input logic [                                 3:0] kl_req,
-    input logic [                           KLR*4-1:0] kl_own,
+    input logic [                                 3:0] kl_own,
     input logic [                                 3:0] kl_start
 );
 
@@ -286,41 +283,26 @@ module nh_dma_chk #(
   // ---------------------------------------------------------------------------
   // Shared keep-list reader
   // ---------------------------------------------------------------------------
-  // Per reader: a grant goes to a requester of a free reader, and the reader
-  // is freed before it is granted again: the owner never changes in one
-  // step. Only an owner starts a reader, in the first cycle of its grant
-  // (the grantee's queue head is waiting for it).
-  logic [3:0] kl_owners;
-  always_comb begin
-    kl_owners = 4'd0;
-    for (int r = 0; r < KLR; r++) kl_owners |= kl_own[r*4+:4];
-  end
+  a_kl_own_onehot :
+  assert property ($onehot0(kl_own));
+  // A grant goes to a requester of a free reader, and the reader is freed
+  // before it is granted again: the owner never changes in one step.
+  a_kl_own_to_req :
+  assert property (($past(
+      kl_own
+  ) == 4'd0 && kl_own != 4'd0) |-> (($past(
+      kl_req
+  ) & kl_own) != 4'd0));
+  a_kl_own_no_switch :
+  assert property (($past(kl_own) != 4'd0) |-> ((kl_own == $past(kl_own)) || (kl_own == 4'd0)));
+  // Only the owner starts the reader, and it does so in the first cycle of
+  // its grant (the grantee's queue head is waiting for it).
   a_kl_start_owner :
-  assert property ((kl_start & ~kl_owners) == 4'd0);
-  // The previous cycle's owner and requests are registered here: Verilator
-  // evaluates $past of a wire declared inside a generate loop from the
-  // first instance's wire, so the per-reader properties do not use $past.
-  logic [3:0] kl_req_q;
-  always_ff @(posedge clk) kl_req_q <= kl_req;
-  generate
-    for (genvar r = 0; r < KLR; r++) begin : g_kl_reader
-      wire  [3:0] own = kl_own[r*4+:4];
-      logic [3:0] own_q;
-      always_ff @(posedge clk) own_q <= own;
-      a_kl_own_onehot :
-      assert property ($onehot0(own));
-      a_kl_own_to_req :
-      assert property ((own_q == 4'd0 && own != 4'd0) |-> ((kl_req_q & own) != 4'd0));
-      a_kl_own_no_switch :
-      assert property ((own_q != 4'd0) |-> ((own == own_q) || (own == 4'd0)));
-      a_kl_grant_taken :
-      assert property ((own_q == 4'd0 && own != 4'd0 && !abort_req) |-> ((kl_start & own) == own));
-      for (genvar q = r + 1; q < KLR; q++) begin : g_other
-        a_kl_one_reader :
-        assert property ((own & kl_own[q*4+:4]) == 4'd0);
-      end
-    end
-  endgenerate
+  assert property ((kl_start & ~kl_own) == 4'd0);
+  a_kl_grant_taken :
+  assert property (($past(
+      kl_own
+  ) == 4'd0 && kl_own != 4'd0 && !abort_req) |-> (kl_start == kl_own));
 
   // Cover points: a full-lane group, an abort that reaches quiesce, an AR stall,
   // bursts of the capped length, the reader held while another channel waits.
@@ -331,10 +313,7 @@ module nh_dma_chk #(
   c_ar_stall :
   cover property (m_axi_arvalid && !m_axi_arready);
   c_kl_wait :
-  cover property ((kl_owners != 4'd0) && ((kl_req & ~kl_owners) != 4'd0));
-  // Two channels gathering at once.
-  c_kl_two :
-  cover property ((kl_owners & (kl_owners - 4'd1)) != 4'd0);
+  cover property ((kl_own != 4'd0) && ((kl_req & ~kl_own) != 4'd0));
   // Read and write bursts of the full capped length.
   c_ar_cap_burst :
   cover property (m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < RD_BURSTS) &&

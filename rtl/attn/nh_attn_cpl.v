@@ -47,7 +47,7 @@ module nh_attn_cpl (
     output reg  [                4:0] r1_c,
     output reg  [                4:0] p2h_c,
     output reg                        flag_c,
-    output reg  [               15:0] p2u_c,
+    output reg                        p2u_c,
     output reg                        imp_c
 );
 
@@ -149,7 +149,7 @@ module nh_attn_cpl (
       r1_c <= 5'd0;
       p2h_c <= 5'd0;
       flag_c <= 1'b0;
-      p2u_c <= 16'd0;
+      p2u_c <= 1'b0;
       imp_c <= 1'b0;
     end else begin
       if (f_pop[PK]) begin
@@ -175,7 +175,7 @@ module nh_attn_cpl (
           `NH_AT_R1: r1_c <= r1_c + 5'd1;
           `NH_AT_P2H: p2h_c <= p2h_c + 5'd1;
           `NH_AT_FLAG: flag_c <= 1'b1;
-          `NH_AT_P2U: p2u_c <= p2u_c + ONE;
+          `NH_AT_P2U: p2u_c <= 1'b1;
           default: imp_c <= 1'b1;
         endcase
       end

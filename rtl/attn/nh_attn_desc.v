@@ -257,14 +257,9 @@ module nh_attn_desc #(
       vw[2][`NH_AT_VEC_KLIST] = kl_tok;
       vw[`NH_VEC_B_ADDR_WORD] = kl_tok ? slot_addr + `NH_KL_HDR_BYTES : 32'd0;
     end
-    // P1 and the unflagged heads' P2 run per chunk: COLS n_c from the
-    // chunk's first position.
-    if (is_p1 | is_p2u) begin
+    if (is_p1) begin
       vw[3][`NH_VEC_COLS] = p_n;
       vw[`NH_VEC_A_ADDR_WORD] = sb + chunk_off4;
-    end
-    if (is_p2u) begin
-      vw[`NH_VEC_C_ADDR_WORD] = pb + chunk_off1;
     end
     if (is_r1) begin
       vw[2][`NH_VEC_B_FMT] = `NH_VF_INT32;

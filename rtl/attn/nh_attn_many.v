@@ -174,8 +174,7 @@ module nh_attn_many #(
   wire [15:0] k_c, v_c, qk_c, pv_c, p1_c;
   wire [15:0] kl_c, vl_c, la_c, pvl_c;
   wire [4:0] la_last_c, r1_c, p2h_c;
-  wire flag_c, imp_c;
-  wire [15:0] p2u_c;
+  wire flag_c, p2u_c, imp_c;
   reg [15:0] vec_c_reg;
 
   nh_attn_cpl u_cpl (

@@ -1,20 +1,20 @@
 // nh_attn_seq: sub-command scheduler of the attention sequencer. After
 // start it issues the single-query sub-commands of the attention sequencer
-// page (K, A, P1 per chunk; V; FLAG; P2 and PV of the unflagged heads per
-// chunk; the refetch queue KL, LA, R1, P2 of each flagged head and their
-// late V and PV stream; IMP) on the owned engines. Every issue rule is a
-// compare of issue and completion counters: the fetch of chunk c+1
-// overlaps the array and vector work of chunk c, PV(c) follows PV(c-1) on
-// the array once P2(c) and V(c) are done, flagged heads never hold up the
+// page (K, A, P1 per chunk; V; FLAG; P2 and PV of the unflagged heads; the
+// refetch queue KL, LA, R1, P2 of each flagged head and their late V and PV
+// stream; IMP) on the owned engines. Every issue rule is a compare of
+// issue and completion counters, so the fetch of chunk c+1 overlaps the
+// array and vector work of chunk c and flagged heads never hold up the
 // others. Pick (1 cycle: the first eligible type in a fixed order whose
 // engine shows ready and whose completion FIFO has room) -> P register ->
 // descriptor build -> offer register (att_cmd_valid one-hot, taken in its
-// only cycle: the engine's ready was high at the pick and stays high until
-// it takes a command), entered in the completion FIFO (nh_attn_cpl: each
-// engine completes in order) as it is offered. One sub-command per three
-// cycles at most. A nonzero status stops issuing (a picked sub-command not
-// yet offered is dropped); done pulses once nothing is outstanding, with
-// the first nonzero status (and refetch_err for a failed low-plane fetch).
+// first cycle because the engine's ready was high at the pick and stays
+// high until it takes a command). One sub-command per three cycles at most.
+// Completions (nh_attn_cpl): each owned engine completes in order, so a
+// FIFO of the issued types per engine names what each cpl_valid completes.
+// A nonzero
+// status stops issuing; done pulses once nothing is outstanding, with the
+// first nonzero status (and refetch_err for a failed low-plane fetch).
 // Abort: the offer is gated in the cycle abort_req rises and every state
 // returns to idle.
 `include "nh_defs.vh"
@@ -126,14 +126,12 @@ module nh_attn_seq #(
   reg [15:0] rk_ch_reg, la_ch_reg;
   reg [4:0] la_hd_reg, r1_i_reg, p2h_i_reg;
   reg [4:0] nflag_reg;
-  reg [15:0] p2u_i_reg;
-  reg flag_i_reg, flag_got_reg, imp_i_reg;
+  reg flag_i_reg, flag_got_reg, p2u_i_reg, imp_i_reg;
   // Completion counters (nh_attn_cpl)
   wire [15:0] k_c_reg, a_c_reg, p1_c_reg, v_c_reg, pv_c_reg;
   wire [15:0] vl_c_reg, pvl_c_reg, kl_c_reg, la_c_reg;
   wire [4:0] la_last_c_reg, r1_c_reg, p2h_c_reg;
-  wire [15:0] p2u_c_reg;
-  wire flag_c_reg, imp_c_reg;
+  wire flag_c_reg, p2u_c_reg, imp_c_reg;
   reg [15:0] flags_reg;
   reg [15:0] rk_rem_reg, la_rem_reg, r1_rem_reg, p2h_rem_reg;
   reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg, vl_mem_reg, kl_mem_reg;
@@ -144,7 +142,7 @@ module nh_attn_seq #(
   wire [15:0] unfl = kept_heads & ~flags_reg;
   wire flags_ready = no_tok | (nibble ? flag_c_reg : (p1_c_reg == nchunks));
   wire main_done = flags_ready & ((unfl == 16'd0) | (pv_c_reg == nc_pv));
-  wire p2u_ok = no_tok | (unfl == 16'd0) | (p2u_c_reg == nchunks);
+  wire p2u_ok = no_tok | (unfl == 16'd0) | p2u_c_reg;
   wire late = (flags_reg != 16'd0);
   wire p2h_all = (p2h_c_reg == nflag_reg);
   wire [`NH_AXI_ADDR_W-1:0] k_step = {24'd0, k_tstride} << RCL;
@@ -245,9 +243,9 @@ module nh_attn_seq #(
   wire e_v = (v_i_reg < nchunks) & ((v_i_reg < TWO) ? (k_i_reg == nchunks) :
       (flags_ready & (unfl != 16'd0) & (pv_c_reg >= v_prev)));
   wire e_flag = nibble & ~no_tok & ~flag_i_reg & (p1_c_reg == nchunks);
-  wire e_p2u = ~no_tok & flags_ready & (unfl != 16'd0) & (p2u_i_reg < nchunks);
-  wire e_pv = (pv_i_reg < nc_pv) & flags_ready & (unfl != 16'd0) &
-      (no_tok | ((v_c_reg > pv_i_reg) & (p2u_c_reg > pv_i_reg)));
+  wire e_p2u = ~no_tok & flags_ready & (unfl != 16'd0) & ~p2u_i_reg;
+  wire e_pv = (pv_i_reg < nc_pv) & flags_ready & (unfl != 16'd0) & p2u_ok &
+      (no_tok | (v_c_reg > pv_i_reg)) & ((pv_i_reg == 16'd0) | (pv_c_reg == pv_i_reg));
   wire e_kl = late & (rk_rem_reg != 16'd0) & (a_c_reg == nchunks) &
       ((kl_i_reg < TWO) | (la_c_reg >= kl_prev));
   wire e_la = late & (la_i_reg < kl_c_reg) & ((la_ch_reg != 16'd0) | (r1_c_reg == la_hd_reg));
@@ -255,7 +253,8 @@ module nh_attn_seq #(
   wire e_p2h = late & (p2h_i_reg < r1_c_reg);
   wire e_vl = late & (vl_i_reg < nchunks) & main_done & (v_c_reg == v_i_reg) &
       ((vl_i_reg < TWO) | (pvl_c_reg >= vl_prev));
-  wire e_pvl = late & (pvl_i_reg < nchunks) & (vl_c_reg > pvl_i_reg) & p2h_all;
+  wire e_pvl = late & (pvl_i_reg < nchunks) & (vl_c_reg > pvl_i_reg) & p2h_all &
+      ((pvl_i_reg == 16'd0) | (pvl_c_reg == pvl_i_reg));
   wire e_imp = imp_en & ~no_tok & ~imp_i_reg & p2u_ok & flags_ready & (~late | p2h_all);
 
   // Engine readiness and completion FIFO room per logical port
@@ -267,7 +266,7 @@ module nh_attn_seq #(
   reg p_valid_reg;
   reg offer_valid_reg;
   // No pick in the cycle a failing completion arrives (err_reg follows it);
-  // a sub-command picked before it and still in the P register is dropped.
+  // a sub-command picked before it (at most one: P or offer) still issues.
   wire pick_en = run_reg & ~err_reg & ~any_err & ~abort_req & ~p_valid_reg & ~offer_valid_reg;
 
   // Fixed order: memory streams first, then the array, then the vector unit.
@@ -347,7 +346,6 @@ module nh_attn_seq #(
         pick_mem = kl_tok ? v_addr : v_mem_reg;
       end
       `NH_AT_PV: pick_chunk = pv_i_reg;
-      `NH_AT_P2U: pick_chunk = p2u_i_reg;
       `NH_AT_KL: begin
         pick_chunk = rk_ch_reg;
         pick_head = rk_h;
@@ -381,6 +379,8 @@ module nh_attn_seq #(
       ((pick_type == `NH_AT_LA) ? la_i_reg[0] : pick_chunk[0]);
   wire [15:0] pick_n = (no_tok | pick_last) ? (no_tok ? ONE : nlast) : (ONE << RCL);
 
+  assign f_in = {pick_type, pick_last, pick_head};
+  assign f_push = {4{pick}} & (4'b0001 << pick_port);
 
   // ---------------------------------------------------------------------
   // P register, descriptor build, offer register
@@ -396,8 +396,6 @@ module nh_attn_seq #(
   reg [31:0] p_head_d_reg;
   reg [31:0] p_head_tp_reg;
   reg [31:0] p_head_8_reg;
-  reg [3:0] p_head_reg;
-  reg [1:0] p_port_reg;
   reg [`NH_DESC_W-1:0] offer_desc_reg;
   reg [NOWN-1:0] offer_oh_reg;
 
@@ -428,21 +426,8 @@ module nh_attn_seq #(
       p_head_d_reg <= head_d;
       p_head_tp_reg <= head_tp4;
       p_head_8_reg <= {25'd0, pick_head, 3'b000};
-      p_head_reg <= pick_head;
-      p_port_reg <= pick_port;
     end
   end
-
-  // A failing completion in the cycle the P register is full drops the
-  // picked sub-command: it is neither offered nor entered in the completion
-  // FIFO (its issue counter is not consulted again: the command ends once
-  // the issued ones have completed). So nothing is offered after the cycle
-  // of the first failing completion; the offer register is taken in its
-  // only cycle, at the latest in that cycle.
-  wire p_drop = any_err | err_reg;
-  wire p_issue = p_valid_reg & ~p_drop;
-  assign f_in = {p_type_reg, p_last_reg, p_head_reg};
-  assign f_push = {4{p_issue}} & (4'b0001 << p_port_reg);
 
   wire [`NH_DESC_W-1:0] b_desc;
   wire [2:0] b_eng;
@@ -511,7 +496,7 @@ module nh_attn_seq #(
     if (rst || abort_req || start) begin
       offer_valid_reg <= 1'b0;
       offer_oh_reg <= {NOWN{1'b0}};
-    end else if (p_issue) begin
+    end else if (p_valid_reg) begin
       offer_valid_reg <= 1'b1;
       offer_oh_reg <= {{(NOWN - 1) {1'b0}}, 1'b1} << b_eng;
     end else if (offer_taken) begin
@@ -521,7 +506,7 @@ module nh_attn_seq #(
   end
 
   always @(posedge clk) begin
-    if (p_issue) begin
+    if (p_valid_reg) begin
       offer_desc_reg <= b_desc;
     end
   end
@@ -554,7 +539,7 @@ module nh_attn_seq #(
       r1_i_reg <= 5'd0;
       p2h_i_reg <= 5'd0;
       flag_i_reg <= 1'b0;
-      p2u_i_reg <= 16'd0;
+      p2u_i_reg <= 1'b0;
       imp_i_reg <= 1'b0;
     end else if (pick) begin
       case (pick_type)
@@ -566,7 +551,7 @@ module nh_attn_seq #(
         `NH_AT_VL: vl_i_reg <= vl_i_reg + ONE;
         `NH_AT_PVL: pvl_i_reg <= pvl_i_reg + ONE;
         `NH_AT_FLAG: flag_i_reg <= 1'b1;
-        `NH_AT_P2U: p2u_i_reg <= p2u_i_reg + ONE;
+        `NH_AT_P2U: p2u_i_reg <= 1'b1;
         `NH_AT_IMP: imp_i_reg <= 1'b1;
         `NH_AT_R1: r1_i_reg <= r1_i_reg + 5'd1;
         `NH_AT_P2H: p2h_i_reg <= p2h_i_reg + 5'd1;

@@ -3,9 +3,9 @@
 // and within the scratchpad (DIR 2), with halo padding on DIR 0, over one
 // AXI4 manager shared with the command processor's memory port. Bursts are
 // at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats and never cross 4 KiB.
-// Structure: nh_dma_ctl (channels, the two keep-list readers, fault events),
+// Structure: nh_dma_ctl (channels, shared keep-list reader, fault events),
 // nh_dma_dp (burst issue, timers, read path, W builder and write side, fill,
-// lanes); here the keep-list readers' owners, quiesce, performance pulses and
+// lanes); here the keep-list reader's owner, quiesce, performance pulses and
 // the constant AXI attributes.
 // Latency: descriptor handshake to the first ARVALID 7 cycles; AR issue up
 // to one per cycle; a read burst's last R handshake to the scratchpad
@@ -118,8 +118,6 @@ module nh_dma #(
     output wire                                        m_axi_rready
 );
   localparam integer NCH = 4;
-  // Keep-list readers: two channels gather at once (K and V of attention).
-  localparam integer KLR = 2;
   localparam integer SPAD_WADDR_W = $clog2(SPAD_KB * 128);
   localparam integer SBA_W = SPAD_WADDR_W + 3;
   localparam integer BB = AXI_DATA_W / 8;
@@ -223,18 +221,15 @@ module nh_dma #(
   wire                  klr_valid;
   wire                  klr_ready;
   wire [SPAD_WADDR_W-1:0] klr_addr;
-  wire [           1:0] klr_chan;
   wire                  klr_rsp_valid;
-  wire [           1:0] klr_rsp_chan;
   wire [       NCH-1:0] ch_idle;
   wire                  dp_idle;
-  // Keep-list readers: requests, starts, walks, reader state and the owner
-  // of each reader (reader r's one-hot owner in bits 4r+3:4r)
+  // Shared keep-list reader: requests, starts, walks and reader state
   wire [       NCH-1:0] ch_kl_req;
   wire [       NCH-1:0] ch_kl_start;
   wire [       NCH-1:0] ch_kl_walk_busy;
-  wire [       KLR-1:0] kl_idle;
-  reg  [   KLR*NCH-1:0] kl_own_reg;
+  wire                  kl_idle;
+  reg  [       NCH-1:0] kl_own_reg;
   // Observed by the bound checker: issue, builder input, staging room, lane
   // FIFOs, the DIR 2 path and the fault event grant
   wire [         NCH:0] ar_grant;
@@ -265,8 +260,7 @@ module nh_dma #(
       .CNT_W          (CNT_W),
       .NERR           (NERR),
       .FB_W           (FB_W),
-      .MAX_BURST_BEATS(MAX_BURST_BEATS),
-      .KLR            (KLR)
+      .MAX_BURST_BEATS(MAX_BURST_BEATS)
   ) u_ctl (
       .clk            (clk),
       .rst            (rst),
@@ -331,9 +325,7 @@ module nh_dma #(
       .klr_valid      (klr_valid),
       .klr_ready      (klr_ready),
       .klr_addr       (klr_addr),
-      .klr_chan       (klr_chan),
       .klr_rsp_valid  (klr_rsp_valid),
-      .klr_rsp_chan   (klr_rsp_chan),
       .klr_rsp_data   (dma_rsp_rdata[63:0]),
       .klr_rsp_poison (dma_rsp_poison[0]),
       .flt_valid      (flt_valid),
@@ -411,9 +403,7 @@ module nh_dma #(
       .klr_valid       (klr_valid),
       .klr_ready       (klr_ready),
       .klr_addr        (klr_addr),
-      .klr_chan        (klr_chan),
       .klr_rsp_valid   (klr_rsp_valid),
-      .klr_rsp_chan    (klr_rsp_chan),
       .dma_req_valid   (dma_req_valid),
       .dma_req_ready   (dma_req_ready),
       .dma_req_write   (dma_req_write),
@@ -484,88 +474,57 @@ module nh_dma #(
   );
 
   // ---------------------------------------------------------------------------
-  // Owners of the keep-list readers
+  // Shared keep-list reader
   // ---------------------------------------------------------------------------
-  // A channel whose queue head reads a keep-list slot requests a reader.
-  // While a reader is free, one requester that owns no reader is granted
-  // round robin, to the lowest free reader (kl_own_reg slice r, one-hot);
-  // the owner takes its descriptor in the first cycle of the grant and
-  // starts the reader, and the reader is free again once it has started,
-  // its owner's walk has ended and it is idle (its reads have returned).
-  // So two channels gather at once; a third channel's keep-list descriptor
-  // waits at its queue head while both readers are owned (its plain
-  // transfers go on). Abort frees both readers.
+  // A channel whose queue head reads a keep-list slot requests the reader;
+  // a free reader is granted round robin (kl_own_reg, one-hot), the owner
+  // takes its descriptor in the first cycle of the grant and starts the
+  // reader, and the reader is free again once it has started, the owner's
+  // walk has ended and the reader is idle (its reads have returned). Other
+  // channels' keep-list descriptors wait at their queue heads; their plain
+  // transfers go on. Abort frees the reader.
   wire [     NCH-1:0] kl_pick;
-  wire [     KLR-1:0] kl_free;
-  wire [     KLR-1:0] kl_release;
-  wire [     KLR-1:0] kl_take;
-  wire [     NCH-1:0] kl_owners;
-  reg  [     KLR-1:0] kl_started_reg;
-  reg  [   KLR*NCH-1:0] kl_own_next;
-  reg  [     NCH-1:0] kl_owners_or;
-  integer             ko;
-  integer             kn;
-  integer             ks;
+  wire                kl_free;
+  wire                kl_release;
+  reg                 kl_started_reg;
+  reg  [     NCH-1:0] kl_own_next;
 
-  always @* begin
-    kl_owners_or = {NCH{1'b0}};
-    for (ko = 0; ko < KLR; ko = ko + 1) begin
-      kl_owners_or = kl_owners_or | kl_own_reg[ko*NCH+:NCH];
-    end
-  end
-  assign kl_owners = kl_owners_or;
-
-  genvar gk;
-  generate
-    for (gk = 0; gk < KLR; gk = gk + 1) begin : g_kl_own
-      assign kl_free[gk] = (kl_own_reg[gk*NCH+:NCH] == {NCH{1'b0}});
-      assign kl_release[gk] = kl_started_reg[gk] && kl_idle[gk] &&
-          ((ch_kl_walk_busy & kl_own_reg[gk*NCH+:NCH]) == {NCH{1'b0}});
-      // The lowest free reader takes the grant.
-      if (gk == 0) begin : g_first
-        assign kl_take[gk] = kl_free[gk];
-      end else begin : g_next
-        assign kl_take[gk] = kl_free[gk] && (kl_free[gk-1:0] == {gk{1'b0}});
-      end
-    end
-  endgenerate
+  assign kl_free    = (kl_own_reg == {NCH{1'b0}});
+  assign kl_release = kl_started_reg && kl_idle && ((ch_kl_walk_busy & kl_own_reg) == {NCH{1'b0}});
 
   nh_arb_rr #(
       .N(NCH)
   ) u_kl_arb (
       .clk    (clk),
       .rst    (rst),
-      .req    (ch_kl_req & ~kl_owners & {NCH{kl_free != {KLR{1'b0}}}}),
+      .req    (ch_kl_req & {NCH{kl_free}}),
       .grant  (kl_pick),
-      .advance(kl_free != {KLR{1'b0}})
+      .advance(kl_free)
   );
 
   always @* begin
     kl_own_next = kl_own_reg;
-    for (kn = 0; kn < KLR; kn = kn + 1) begin
-      if (abort_req || kl_release[kn]) begin
-        kl_own_next[kn*NCH+:NCH] = {NCH{1'b0}};
-      end else if (kl_take[kn]) begin
-        kl_own_next[kn*NCH+:NCH] = kl_pick;
-      end
+    if (abort_req || kl_release) begin
+      kl_own_next = {NCH{1'b0}};
+    end else if (kl_free) begin
+      kl_own_next = kl_pick;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      kl_own_reg     <= {KLR * NCH{1'b0}};
-      kl_started_reg <= {KLR{1'b0}};
+      kl_own_reg     <= {NCH{1'b0}};
+      kl_started_reg <= 1'b0;
     end else begin
       kl_own_reg <= kl_own_next;
-      for (ks = 0; ks < KLR; ks = ks + 1) begin
-        if (abort_req || kl_release[ks]) begin
-          kl_started_reg[ks] <= 1'b0;
-        end else if ((ch_kl_start & kl_own_reg[ks*NCH+:NCH]) != {NCH{1'b0}}) begin
-          kl_started_reg[ks] <= 1'b1;
-        end
+      if (abort_req || kl_release) begin
+        kl_started_reg <= 1'b0;
+      end else if (ch_kl_start != {NCH{1'b0}}) begin
+        kl_started_reg <= 1'b1;
       end
     end
   end
+
 
   // ---------------------------------------------------------------------------
   // Quiesce and performance pulses
@@ -582,7 +541,7 @@ module nh_dma #(
       wr_beat_reg  <= 1'b0;
       ar_stall_reg <= 1'b0;
     end else begin
-      quiesced_reg <= abort_req && dp_idle && (kl_idle == {KLR{1'b1}}) && (ch_idle == {NCH{1'b1}});
+      quiesced_reg <= abort_req && dp_idle && kl_idle && (ch_idle == {NCH{1'b1}});
       rd_beat_reg  <= m_axi_rvalid & m_axi_rready;
       wr_beat_reg  <= m_axi_wvalid & m_axi_wready;
       ar_stall_reg <= m_axi_arvalid & ~m_axi_arready;

@@ -1,17 +1,15 @@
 // nh_dma_ctl: control side of the DMA. The four channels (nh_dma_chan:
 // queue, descriptor checks, walk, error order, completion), the routing of
-// the data paths' done and error reports to their channels, the KLR
-// keep-list readers (nh_dma_klist) with the start fields of each reader's
-// owner, the merge of their word reads onto one lane source (round robin,
-// tagged with the reader) and the fault events of the channels, one per
-// cycle round robin. The readers' owner registers are nh_dma's.
+// the data paths' done and error reports to their channels, the start
+// fields of the shared keep-list reader's owner and the reader itself
+// (nh_dma_klist), and the fault events of the channels, one per cycle
+// round robin. The reader's owner register is nh_dma's.
 // Latency: a channel's fault event to flt_valid 1 cycle (registered);
 // every other path is that of its instance.
 // Handshakes: engine issue ports as the unit interface specification;
 // ch_bst_*/ch_fill_* valid/ready per channel; reports are one-cycle pulses;
-// klr_valid/klr_ready scratchpad word reads of the keep-list readers (klr_chan
-// names the reader), answered in order by klr_rsp_valid with the reader in
-// klr_rsp_chan; ch_kl_req held until kl_own, ch_kl_start a pulse.
+// klr_valid/klr_ready scratchpad word reads of the keep-list reader, answered
+// in order by klr_rsp_valid; ch_kl_req held until kl_own, ch_kl_start a pulse.
 `include "nh_defs.vh"
 module nh_dma_ctl #(
     parameter integer AXI_DATA_W      = 256,
@@ -20,8 +18,7 @@ module nh_dma_ctl #(
     parameter integer CNT_W           = 10,
     parameter integer NERR            = 5,
     parameter integer FB_W            = 18,
-    parameter integer MAX_BURST_BEATS = 256,
-    parameter integer KLR             = 2
+    parameter integer MAX_BURST_BEATS = 256
 ) (
     // Clock, reset and abort
     input  wire                               clk,
@@ -38,13 +35,12 @@ module nh_dma_ctl #(
     // Keep-list slot location (registers KL_BASE, KL_SHIFT)
     input  wire [         SPAD_WADDR_W+2:0] kl_base,
     input  wire [                        4:0] kl_shift,
-    // Keep-list readers: requests, owners (nh_dma's registers, reader r's
-    // one-hot owner in bits 4r+3:4r), starts, walks, readers idle
+    // Shared keep-list reader: requests, owner (nh_dma's register), starts
     output wire [                        3:0] ch_kl_req,
-    input  wire [                    KLR*4-1:0] kl_own,
+    input  wire [                        3:0] kl_own,
     output wire [                        3:0] ch_kl_start,
     output wire [                        3:0] ch_kl_walk_busy,
-    output wire [                      KLR-1:0] kl_idle,
+    output wire                               kl_idle,
     // Bursts of the channels
     output wire [                        3:0] ch_bst_valid,
     input  wire [                        3:0] ch_bst_ready,
@@ -95,9 +91,7 @@ module nh_dma_ctl #(
     output wire                               klr_valid,
     input  wire                               klr_ready,
     output wire [               SPAD_WADDR_W-1:0] klr_addr,
-    output wire [                        1:0] klr_chan,
     input  wire                               klr_rsp_valid,
-    input  wire [                        1:0] klr_rsp_chan,
     input  wire [                       63:0] klr_rsp_data,
     input  wire                               klr_rsp_poison,
     // Fault event port; flt_grant is observed by the bound checker
@@ -116,8 +110,7 @@ module nh_dma_ctl #(
   localparam integer AW = `NH_AXI_ADDR_W;
   localparam integer ST_W = `NH_ST_W;
   generate
-    if (SPAD_WADDR_W < 4 || SBA_W > 32 || NERR != 5 || FB_W < 18 || KLR < 1 || KLR > 4)
-    begin : g_check_params
+    if (SPAD_WADDR_W < 4 || SBA_W > 32 || NERR != 5 || FB_W < 18) begin : g_check_params
       $fatal(1, "nh_dma_ctl: illegal parameters");
     end
   endgenerate
@@ -143,68 +136,16 @@ module nh_dma_ctl #(
   wire [  NCH*16-1:0] ch_kl_first;
   wire [  NCH*16-1:0] ch_kl_num;
   wire [     NCH-1:0] ch_kl_row_pop;
-  // Reader outputs, reader r in slice r
-  wire [     KLR-1:0] r_hdr_valid;
-  wire [     KLR-1:0] r_hdr_poison;
-  wire [  KLR*16-1:0] r_hdr_count;
-  wire [  KLR*16-1:0] r_hdr_rows;
-  wire [  KLR*16-1:0] r_hdr_mask;
-  wire [     KLR-1:0] r_row_valid;
-  wire [  KLR*AW-1:0] r_row_addr;
-  wire [     KLR-1:0] r_row_derr;
-  wire [     KLR-1:0] r_row_poison;
-  wire [KLR*SBA_W-1:0] r_poison_addr;
-  // Reader outputs seen by each channel: those of the reader it owns
-  reg  [     NCH-1:0] c_own;
-  reg  [     NCH-1:0] c_hdr_valid;
-  reg  [     NCH-1:0] c_hdr_poison;
-  reg  [  NCH*16-1:0] c_hdr_count;
-  reg  [  NCH*16-1:0] c_hdr_rows;
-  reg  [  NCH*16-1:0] c_hdr_mask;
-  reg  [     NCH-1:0] c_row_valid;
-  reg  [  NCH*AW-1:0] c_row_addr;
-  reg  [     NCH-1:0] c_row_derr;
-  reg  [     NCH-1:0] c_row_poison;
-  reg  [NCH*SBA_W-1:0] c_poison_addr;
-  reg  [     NCH-1:0] c_kl_idle;
-  integer             sc;
-  integer             sr;
-
-  // A channel owns at most one reader (the owner registers grant a channel
-  // that owns none), so each channel's view is a one-hot AND-OR over the
-  // readers; a channel that owns none sees nothing valid and an idle reader.
-  always @* begin
-    c_own         = {NCH{1'b0}};
-    c_hdr_valid   = {NCH{1'b0}};
-    c_hdr_poison  = {NCH{1'b0}};
-    c_hdr_count   = {NCH * 16{1'b0}};
-    c_hdr_rows    = {NCH * 16{1'b0}};
-    c_hdr_mask    = {NCH * 16{1'b0}};
-    c_row_valid   = {NCH{1'b0}};
-    c_row_addr    = {NCH * AW{1'b0}};
-    c_row_derr    = {NCH{1'b0}};
-    c_row_poison  = {NCH{1'b0}};
-    c_poison_addr = {NCH * SBA_W{1'b0}};
-    c_kl_idle     = {NCH{1'b1}};
-    for (sc = 0; sc < NCH; sc = sc + 1) begin
-      for (sr = 0; sr < KLR; sr = sr + 1) begin
-        if (kl_own[sr*NCH+sc]) begin
-          c_own[sc] = 1'b1;
-          c_hdr_valid[sc] = r_hdr_valid[sr];
-          c_hdr_poison[sc] = r_hdr_poison[sr];
-          c_hdr_count[sc*16+:16] = r_hdr_count[sr*16+:16];
-          c_hdr_rows[sc*16+:16] = r_hdr_rows[sr*16+:16];
-          c_hdr_mask[sc*16+:16] = r_hdr_mask[sr*16+:16];
-          c_row_valid[sc] = r_row_valid[sr];
-          c_row_addr[sc*AW+:AW] = r_row_addr[sr*AW+:AW];
-          c_row_derr[sc] = r_row_derr[sr];
-          c_row_poison[sc] = r_row_poison[sr];
-          c_poison_addr[sc*SBA_W+:SBA_W] = r_poison_addr[sr*SBA_W+:SBA_W];
-          c_kl_idle[sc] = kl_idle[sr];
-        end
-      end
-    end
-  end
+  wire                kl_hdr_valid;
+  wire                kl_hdr_poison;
+  wire [        15:0] kl_hdr_count;
+  wire [        15:0] kl_hdr_rows;
+  wire [        15:0] kl_hdr_mask;
+  wire                kl_row_valid;
+  wire [      AW-1:0] kl_row_addr;
+  wire                kl_row_derr;
+  wire                kl_row_poison;
+  wire [   SBA_W-1:0] kl_poison_addr;
 
   genvar gc;
   generate
@@ -275,7 +216,7 @@ module nh_dma_ctl #(
           .flt_job     (ch_flt_job[gc*8+:8]),
           .flt_info    (ch_flt_info[gc*AW+:AW]),
           .kl_req      (ch_kl_req[gc]),
-          .kl_gnt      (c_own[gc]),
+          .kl_gnt      (kl_own[gc]),
           .kl_start    (ch_kl_start[gc]),
           .kl_h_slot   (ch_kl_slot[gc*4+:4]),
           .kl_h_tokens (ch_kl_tokens[gc]),
@@ -289,156 +230,109 @@ module nh_dma_ctl #(
           .kl_h_first  (ch_kl_first[gc*16+:16]),
           .kl_h_num    (ch_kl_num[gc*16+:16]),
           .kl_walk_busy(ch_kl_walk_busy[gc]),
-          .kl_hdr_valid(c_hdr_valid[gc]),
-          .kl_hdr_poison(c_hdr_poison[gc]),
-          .kl_hdr_count(c_hdr_count[gc*16+:16]),
-          .kl_hdr_rows (c_hdr_rows[gc*16+:16]),
-          .kl_hdr_mask (c_hdr_mask[gc*16+:16]),
-          .kl_row_valid(c_row_valid[gc]),
+          .kl_hdr_valid(kl_hdr_valid && kl_own[gc]),
+          .kl_hdr_poison(kl_hdr_poison),
+          .kl_hdr_count(kl_hdr_count),
+          .kl_hdr_rows (kl_hdr_rows),
+          .kl_hdr_mask (kl_hdr_mask),
+          .kl_row_valid(kl_row_valid && kl_own[gc]),
           .kl_row_pop  (ch_kl_row_pop[gc]),
-          .kl_row_addr (c_row_addr[gc*AW+:AW]),
-          .kl_row_derr (c_row_derr[gc]),
-          .kl_row_poison(c_row_poison[gc]),
-          .kl_poison_addr(c_poison_addr[gc*SBA_W+:SBA_W]),
-          .kl_idle     (c_kl_idle[gc]),
+          .kl_row_addr (kl_row_addr),
+          .kl_row_derr (kl_row_derr),
+          .kl_row_poison(kl_row_poison),
+          .kl_poison_addr(kl_poison_addr),
+          .kl_idle     (kl_idle || !kl_own[gc]),
           .idle        (ch_idle[gc])
       );
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Keep-list readers: start fields of each owner, the readers, word reads
+  // Shared keep-list reader: start fields of the owner, the reader
   // ---------------------------------------------------------------------------
-  // Owner register r (nh_dma) grants reader r to one channel at a time; the
-  // owner takes its descriptor in the first cycle of the grant and starts
-  // the reader with the fields selected here.
-  wire [     KLR-1:0] r_rd_valid;
-  wire [     KLR-1:0] r_rd_ready;
-  wire [KLR*SPAD_WADDR_W-1:0] r_rd_addr;
-  wire [     KLR-1:0] r_rd_grant;
-  reg  [SPAD_WADDR_W-1:0] klr_addr_sel;
-  reg  [         1:0] klr_chan_sel;
-  integer             kr;
-
-  genvar gr;
-  generate
-    for (gr = 0; gr < KLR; gr = gr + 1) begin : g_reader
-      wire [NCH-1:0] own;
-      reg  [    3:0] s_slot;
-      reg            s_tokens;
-      reg            s_heads;
-      reg  [   15:0] s_rows;
-      reg  [   15:0] s_planes;
-      reg  [ AW-1:0] s_mem;
-      reg  [   31:0] s_mrs;
-      reg  [   31:0] s_mps;
-      reg            s_window;
-      reg  [   15:0] s_first;
-      reg  [   15:0] s_num;
-      integer        kc;
-
-      assign own = kl_own[gr*NCH+:NCH];
-
-      // Start fields of the owner (one-hot AND-OR; only the owner starts).
-      always @* begin
-        s_slot   = 4'd0;
-        s_tokens = 1'b0;
-        s_heads  = 1'b0;
-        s_rows   = 16'd0;
-        s_planes = 16'd0;
-        s_mem    = {AW{1'b0}};
-        s_mrs    = 32'd0;
-        s_mps    = 32'd0;
-        s_window = 1'b0;
-        s_first  = 16'd0;
-        s_num    = 16'd0;
-        for (kc = 0; kc < NCH; kc = kc + 1) begin
-          s_slot   = s_slot | (ch_kl_slot[kc*4+:4] & {4{own[kc]}});
-          s_tokens = s_tokens | (ch_kl_tokens[kc] & own[kc]);
-          s_heads  = s_heads | (ch_kl_heads[kc] & own[kc]);
-          s_rows   = s_rows | (ch_kl_rows[kc*16+:16] & {16{own[kc]}});
-          s_planes = s_planes | (ch_kl_planes[kc*16+:16] & {16{own[kc]}});
-          s_mem    = s_mem | (ch_kl_mem[kc*AW+:AW] & {AW{own[kc]}});
-          s_mrs    = s_mrs | (ch_kl_mrs[kc*32+:32] & {32{own[kc]}});
-          s_mps    = s_mps | (ch_kl_mps[kc*32+:32] & {32{own[kc]}});
-          s_window = s_window | (ch_kl_window[kc] & own[kc]);
-          s_first  = s_first | (ch_kl_first[kc*16+:16] & {16{own[kc]}});
-          s_num    = s_num | (ch_kl_num[kc*16+:16] & {16{own[kc]}});
-        end
-      end
-
-      nh_dma_klist #(
-          .SPAD_WADDR_W(SPAD_WADDR_W)
-      ) u_klist (
-          .clk         (clk),
-          .rst         (rst),
-          .abort_req   (abort_req),
-          .start       ((ch_kl_start & own) != {NCH{1'b0}}),
-          .stop        ((ch_kl_walk_busy & own) == {NCH{1'b0}}),
-          .h_slot      (s_slot),
-          .h_tokens    (s_tokens),
-          .h_heads     (s_heads),
-          .h_rows      (s_rows),
-          .h_planes    (s_planes),
-          .h_mem       (s_mem),
-          .h_mrs       (s_mrs),
-          .h_mps       (s_mps),
-          .h_window    (s_window),
-          .h_first     (s_first),
-          .h_num       (s_num),
-          .kl_base     (kl_base),
-          .kl_shift    (kl_shift),
-          .hdr_valid   (r_hdr_valid[gr]),
-          .hdr_poison  (r_hdr_poison[gr]),
-          .hdr_count   (r_hdr_count[gr*16+:16]),
-          .hdr_rows    (r_hdr_rows[gr*16+:16]),
-          .hdr_mask    (r_hdr_mask[gr*16+:16]),
-          .row_valid   (r_row_valid[gr]),
-          .row_pop     ((ch_kl_row_pop & own) != {NCH{1'b0}}),
-          .row_addr    (r_row_addr[gr*AW+:AW]),
-          .row_desc_err(r_row_derr[gr]),
-          .row_poison  (r_row_poison[gr]),
-          .poison_addr (r_poison_addr[gr*SBA_W+:SBA_W]),
-          .rd_valid    (r_rd_valid[gr]),
-          .rd_ready    (r_rd_ready[gr]),
-          .rd_addr     (r_rd_addr[gr*SPAD_WADDR_W+:SPAD_WADDR_W]),
-          .rsp_valid   (klr_rsp_valid && (klr_rsp_chan == gr)),
-          .rsp_data    (klr_rsp_data),
-          .rsp_poison  (klr_rsp_poison),
-          .idle        (kl_idle[gr])
-      );
-    end
-  endgenerate
-
-  // Word reads of the readers share lane 0's keep-list source: round robin
-  // over the requesting readers, the grant taken when the lane takes the
-  // read; the lane carries the reader in klr_chan through the scratchpad
-  // latency, so each response reaches the reader that asked for it. A
-  // reader holds its read until taken, and its responses return in order.
-  nh_arb_rr #(
-      .N(KLR)
-  ) u_klr_arb (
-      .clk    (clk),
-      .rst    (rst),
-      .req    (r_rd_valid),
-      .grant  (r_rd_grant),
-      .advance(klr_ready)
-  );
-
+  // The owner register (nh_dma) grants the reader to one channel at a time;
+  // the owner takes its descriptor in the first cycle of the grant and
+  // starts the reader with the fields selected here.
+  reg  [         3:0] kl_s_slot;
+  reg                 kl_s_tokens;
+  reg                 kl_s_heads;
+  reg  [        15:0] kl_s_rows;
+  reg  [        15:0] kl_s_planes;
+  reg  [      AW-1:0] kl_s_mem;
+  reg  [        31:0] kl_s_mrs;
+  reg  [        31:0] kl_s_mps;
+  reg                 kl_s_window;
+  reg  [        15:0] kl_s_first;
+  reg  [        15:0] kl_s_num;
+  integer             kc;
+  // Start fields of the owner (one-hot AND-OR; only the owner starts).
   always @* begin
-    klr_addr_sel = {SPAD_WADDR_W{1'b0}};
-    klr_chan_sel = 2'd0;
-    for (kr = 0; kr < KLR; kr = kr + 1) begin
-      klr_addr_sel = klr_addr_sel |
-          (r_rd_addr[kr*SPAD_WADDR_W+:SPAD_WADDR_W] & {SPAD_WADDR_W{r_rd_grant[kr]}});
-      klr_chan_sel = klr_chan_sel | (kr[1:0] & {2{r_rd_grant[kr]}});
+    kl_s_slot   = 4'd0;
+    kl_s_tokens = 1'b0;
+    kl_s_heads  = 1'b0;
+    kl_s_rows   = 16'd0;
+    kl_s_planes = 16'd0;
+    kl_s_mem    = {AW{1'b0}};
+    kl_s_mrs    = 32'd0;
+    kl_s_mps    = 32'd0;
+    kl_s_window = 1'b0;
+    kl_s_first  = 16'd0;
+    kl_s_num    = 16'd0;
+    for (kc = 0; kc < NCH; kc = kc + 1) begin
+      kl_s_slot   = kl_s_slot | (ch_kl_slot[kc*4+:4] & {4{kl_own[kc]}});
+      kl_s_tokens = kl_s_tokens | (ch_kl_tokens[kc] & kl_own[kc]);
+      kl_s_heads  = kl_s_heads | (ch_kl_heads[kc] & kl_own[kc]);
+      kl_s_rows   = kl_s_rows | (ch_kl_rows[kc*16+:16] & {16{kl_own[kc]}});
+      kl_s_planes = kl_s_planes | (ch_kl_planes[kc*16+:16] & {16{kl_own[kc]}});
+      kl_s_mem    = kl_s_mem | (ch_kl_mem[kc*AW+:AW] & {AW{kl_own[kc]}});
+      kl_s_mrs    = kl_s_mrs | (ch_kl_mrs[kc*32+:32] & {32{kl_own[kc]}});
+      kl_s_mps    = kl_s_mps | (ch_kl_mps[kc*32+:32] & {32{kl_own[kc]}});
+      kl_s_window = kl_s_window | (ch_kl_window[kc] & kl_own[kc]);
+      kl_s_first  = kl_s_first | (ch_kl_first[kc*16+:16] & {16{kl_own[kc]}});
+      kl_s_num    = kl_s_num | (ch_kl_num[kc*16+:16] & {16{kl_own[kc]}});
     end
   end
 
-  assign klr_valid  = (r_rd_valid != {KLR{1'b0}});
-  assign klr_addr   = klr_addr_sel;
-  assign klr_chan   = klr_chan_sel;
-  assign r_rd_ready = r_rd_grant & {KLR{klr_ready}};
+  nh_dma_klist #(
+      .SPAD_WADDR_W(SPAD_WADDR_W)
+  ) u_klist (
+      .clk         (clk),
+      .rst         (rst),
+      .abort_req   (abort_req),
+      .start       ((ch_kl_start & kl_own) != {NCH{1'b0}}),
+      .stop        ((ch_kl_walk_busy & kl_own) == {NCH{1'b0}}),
+      .h_slot      (kl_s_slot),
+      .h_tokens    (kl_s_tokens),
+      .h_heads     (kl_s_heads),
+      .h_rows      (kl_s_rows),
+      .h_planes    (kl_s_planes),
+      .h_mem       (kl_s_mem),
+      .h_mrs       (kl_s_mrs),
+      .h_mps       (kl_s_mps),
+      .h_window    (kl_s_window),
+      .h_first     (kl_s_first),
+      .h_num       (kl_s_num),
+      .kl_base     (kl_base),
+      .kl_shift    (kl_shift),
+      .hdr_valid   (kl_hdr_valid),
+      .hdr_poison  (kl_hdr_poison),
+      .hdr_count   (kl_hdr_count),
+      .hdr_rows    (kl_hdr_rows),
+      .hdr_mask    (kl_hdr_mask),
+      .row_valid   (kl_row_valid),
+      .row_pop     ((ch_kl_row_pop & kl_own) != {NCH{1'b0}}),
+      .row_addr    (kl_row_addr),
+      .row_desc_err(kl_row_derr),
+      .row_poison  (kl_row_poison),
+      .poison_addr (kl_poison_addr),
+      .rd_valid    (klr_valid),
+      .rd_ready    (klr_ready),
+      .rd_addr     (klr_addr),
+      .rsp_valid   (klr_rsp_valid),
+      .rsp_data    (klr_rsp_data),
+      .rsp_poison  (klr_rsp_poison),
+      .idle        (kl_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Fault events: one per cycle, round robin over the channels

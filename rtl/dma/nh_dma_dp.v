@@ -7,8 +7,8 @@
 // Latency: that of its instances (nh_dma: descriptor to the first ARVALID
 // 7 cycles, last R beat to the scratchpad request of its first beat 6).
 // Handshakes: ch_bst_*/ch_fill_* valid/ready per channel; reports are
-// one-cycle pulses; klr_valid/klr_ready keep-list word reads (klr_chan the
-// reader) answered in order by klr_rsp_valid (klr_rsp_chan); AXI4 and scratchpad ports as the unit interface
+// one-cycle pulses; klr_valid/klr_ready keep-list word reads answered in
+// order by klr_rsp_valid; AXI4 and scratchpad ports as the unit interface
 // specification. Outputs named after nh_dma's wires (ar_grant .. s2s_ready)
 // are observed by the DMA's bound checker only. idle: nothing in flight.
 `include "nh_defs.vh"
@@ -83,9 +83,7 @@ module nh_dma_dp #(
     input  wire                                      klr_valid,
     output wire                                      klr_ready,
     input  wire [                      SPAD_WADDR_W-1:0] klr_addr,
-    input  wire [                                 1:0] klr_chan,
     output wire                                      klr_rsp_valid,
-    output wire [                                 1:0] klr_rsp_chan,
     // Scratchpad DMA client port
     output wire [                   AXI_DATA_W/64-1:0] dma_req_valid,
     input  wire [                   AXI_DATA_W/64-1:0] dma_req_ready,
@@ -580,6 +578,7 @@ module nh_dma_dp #(
       .m_op_last(fl_op_last)
   );
 
+  wire [1:0] klr_rsp_chan;
 
   assign bld_rsp_valid = dma_rsp_valid & ~{{(DMA_LANES - 1) {1'b0}}, klr_rsp_valid};
 
@@ -621,7 +620,7 @@ module nh_dma_dp #(
       .s_klr_valid   (klr_valid),
       .s_klr_ready   (klr_ready),
       .s_klr_addr    (klr_addr),
-      .s_klr_chan    (klr_chan),
+      .s_klr_chan    (2'd0),
       .klr_rsp_valid (klr_rsp_valid),
       .klr_rsp_chan  (klr_rsp_chan),
       .dma_req_valid (dma_req_valid),
@@ -650,5 +649,5 @@ module nh_dma_dp #(
   // The builder's load pulse and the keep-list response channel are not
   // needed (one reader, responses in order).
   wire unused_dp;
-  assign unused_dp = ^{bl_load};
+  assign unused_dp = ^{bl_load, klr_rsp_chan};
 endmodule

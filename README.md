@@ -245,7 +245,7 @@ release's `.ci/run` (see "Build and test").
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,607 of 222,173); dense read-bus occupancy 60.8% (previous decode schedule; not run on the current one) | `test_attn_target` |
+| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,607 of 222,173); dense read-bus occupancy 60.8% | `test_attn_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -283,26 +283,17 @@ are reserved):
 - INT4 weights, FP8, 2:4 sparsity, page preselection, histogram selection
   and lockstep command processors (next release): codes reserved only.
 
-Failing tests (not yet listed in `dv/known_failures.txt`):
-- `attn/test_attn_seq_*` (the sequencer's eight unit tests): the bench's
-  expansion model follows the previous decode schedule (one ATTN_P2 over
-  the whole row, each PV after the previous one completed).
-- `test_attn_abort` (smallcell): the vector unit's checker
-  `a_rsp_expected` fires around the deadline expiry in the refetch phase
-  (not analyzed); the test passed with the previous schedule, whose timing
-  puts the expiry at another point of the command.
+Failing tests (also in `dv/known_failures.txt`):
+- None: every test of the suite passes (`dv/known_failures.txt` lists none).
 
 Targets, sign-off and flow:
-- Attention: with the previous decode schedule the dense single-query run
-  of the target kept the AXI read data bus 60.8% busy over the command
-  (222,173 cycles for 135,168 R beats), below the 80% the specification
-  asks of it (a "should"), and the pruned run met its targets (table
-  above). The decode schedule now runs P2 per chunk and the PV chunks back
-  to back, and the DMA has two keep-list readers; `test_attn_target` was
-  not run on this schedule, so the table's attention figures are those of
-  the previous one and the new dense occupancy (about 90%, computed) is
-  not measured (`doc/units/attn.rst`, "Targets"). The QK^T chunks still
-  meet about 2% bank conflicts.
+- Attention: the dense single-query run of the target keeps the AXI read
+  data bus 60.8% busy over the command (222,173 cycles for 135,168 R
+  beats), below the 80% the specification asks of it (a "should"): the
+  command's phases (pass 1 over K, then pass 2 and PV over V) are not
+  overlapped beyond the V prefetch, and the QK^T chunks still meet about
+  2% bank conflicts. The pruned run's figures meet the targets (table
+  above).
 - Macrocell synthesis (`make synth`) was run on the design before this
   release's last units (commit 14b241d: 4,203,632 cells, setup met, `clk`
   +179.9 ps on flop endpoints; `doc/synthesis.rst`). Not synthesized as
