@@ -483,8 +483,10 @@ and row ``q`` is the query of list position ``Q_POS0 + q``). Keys are the
 kept tokens in list order (position ``t`` is token ``t`` without KL_TOKENS,
 token ``i_t`` with it). With KL_TOKENS, ``Q_POS0 + NQ`` above COUNT is a
 descriptor error (found after the slot header read, before any
-sub-command); so a MANY command always has ``T' >= 1``. A long prompt runs
-as several ATTN commands with consecutive ``Q_POS0``.
+sub-command); so a MANY command always has ``T' >= 1``. Without KL_TOKENS
+``Q_POS0`` is not bounded: a query at or after position ``T - 1`` sees
+every key (``Q_POS0 + NQ`` above T is legal). A long prompt runs as
+several ATTN commands with consecutive ``Q_POS0``.
 
 Causal rule (CAUSAL): key position ``t`` is excluded from query ``q``
 (``s = -inf``) when ``t > p(q)``. Without KL_TOKENS this compares token
@@ -632,8 +634,10 @@ Issue rules (each a compare of counters of issued and completed
 sub-commands; "pair ``j - 2`` done" means its PV, its IMP and every
 sub-command of its refetch rows completed):
 
-* K(c) in order, from the command's start; V(c) once K(c) has been issued,
-  so K's bursts come first on the shared AXI read bus. No buffer is
+* K(c) in order, from the command's start; V(c) in order once every K
+  chunk has been issued, so K's bursts come first on the shared AXI read
+  bus (the first QK^T needs the block's keys; the first PV follows the
+  pair's passes, which hide V's fetch). No buffer is
   reused, so fetches need no other condition.
 * QK(j) when ``ceil(n_b / RC)`` K chunks have completed and, for ``j >= 2``,
   pair ``j - 2`` is done (slot ``s`` free). So QK(j+1) runs on the array
@@ -686,8 +690,9 @@ rows of the pair (P2 and PV without the flagged rows) and with later pairs:
   stride 0, M = D, K = ``(h + 1)*n_b``, P = the decode PV records, C = ``O +
   (q0 + r)*O_STRIDE``, C stride ``D*size``, the ATTN's output format,
   FP_PATH and, with IMP_EN, IMP_HEAD (its one column is head ``h``), when
-  P2R(j, r) and PV(j) completed (the row's zero output from PV(j) is
-  written first and replaced). With NIBBLE, ``H * T'`` above 65535 is a
+  P2R(j, r) completed and the last pair's PV has been issued (so the row's
+  zero output from PV(j) is written first and replaced, and the head
+  updates keep the order of "Numerics of MANY"). With NIBBLE, ``H * T'`` above 65535 is a
   descriptor error (K of PVR).
 
 A refetch sub-command that fails ends the command as in decode (REFETCH
@@ -713,10 +718,11 @@ The flag of a row uses its own ``l``. The orders of the importance updates:
   cs)`` (``D`` table updates per pair). With NIBBLE a flagged row adds
   ``+0`` in its pair's sums (its PV output is zero) and, when its PVR
   drains, one more update ``s_h[h] = fl(s_h[h] + cs_r)`` with ``cs_r`` the
-  sum from ``+0`` of ``|o(q, h, d)|`` over ``d`` ascending; the flagged rows'
-  updates follow the PV of their pair in refetch order, which the table
-  sees in that order because the ARRAY engine runs its sub-commands in issue
-  order.
+  sum from ``+0`` of ``|o(q, h, d)|`` over ``d`` ascending. The flagged
+  rows' updates come after the updates of every pair of the command, in
+  refetch order (pairs ascending, rows ascending): every PVR is issued
+  after the last pair's PV, and the ARRAY engine drains its sub-commands in
+  issue order, so the table sees this order whatever the timing.
 
 The reference model follows these definitions bit for bit.
 
@@ -736,9 +742,13 @@ and one write beat per vector), so the vector unit's about 2,850 cycles per
 pair bound the loop (the array needs about 2,300); K and V (64 KiB each)
 are read once, and QK(0) waits for all of K (about 2,200 cycles). Total
 about 2,200 + 8*2,850 + 1,200 = 26,200 cycles for ``8*2*524,288`` MACs:
-about 62% utilization. Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``,
-two chunks of K and V fetched, about 700 cycles per pair: about 6,500
-cycles, 25% of the causal-off run.
+about 62% utilization. Causal with Q_POS0 = 64: ``n_0 = 96``, ``n_1 =
+128``, four chunks of K and V fetched, about 1,400 and 1,700 cycles per
+pair of the two blocks: about 1,100 + 4*(1,400 + 1,700) + 700 = 14,200
+cycles, about 54% of the causal-off run (close to the target's 60%: the
+per-operation setup of the row groups does not shrink with the keys).
+Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``, about 6,500 cycles,
+25%.
 
 Ports
 -----
@@ -1056,14 +1066,36 @@ with the DMA's DESC_ERR); ``test_attn_target`` on the macrocell (below).
 All pass in this release's suite. The sequencer's unit bench
 (``dv/tests/unit/attn``, engine stubs and an independent expansion model
 of the sub-commands, ``KS`` included) passes its eight tests on both
-configurations.
+configurations (smallcell run with MANY in the design;
+``test_attn_seq_desc_errors`` checks the MANY descriptor errors of this
+release); the bench's expansion model has no MANY sub-commands.
+
+MANY, what was run (smallcell, every checker and the MANY cover points
+``nh_attn_many_cov`` bound): ``test_attn_many_random`` matches the model
+bit for bit on its MANY jobs without CAUSAL, NIBBLE and IMP_EN (dense and
+keep-list keys, Q_POS0, head masks, partial blocks, INT8 and BF16) and
+fails on the others, which end in DESC_ERR: the NIBBLE and IMP_EN ones
+by this page's release scope, the CAUSAL ones by the vector unit's
+descriptor check (its MANY fields are not in this release); it is a known
+failure, as are ``test_attn_many_abort``, ``test_attn_many_refetch_slverr``
+and ``test_attn_cascade_job`` (NIBBLE or IMP_EN). ``test_attn_cascade_decode``
+and the decode tests above pass with MANY in the design. The macrocell
+(``VR = 16``: two row groups per block) ran only ``test_attn_prefill_target``,
+whose causal runs need the vector unit's CAUSAL field (a known failure);
+section "Targets" says what it measured.
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
-17,336 cells, 2,420 um2, worst slack +160.8 ps at 2,500 ps (in2reg, from an
-engine's ``cmd_ready`` through the pick into the P register's head offset;
-reg2reg 923.8 ps; :doc:`../synthesis`). Before the K buffer row stride
-``KS`` the same target gave 17,283 cells and +274.4 ps (reg2reg 1,066.2 ps);
-the worst path does not pass through the stride's adder.
+with MANY 32,306 cells, 4,450 um2, worst slack +222.6 ps at 2,500 ps
+(in2reg, from the VECTOR engine's ``cmd_ready`` through the decode pick
+into a head set of the refetch queue; reg2reg +829.4 ps, the S_MUL
+multiplier into the O bound product; reg2out +1,175.0 ps, the scheduler
+select of ``att_cmd_desc``, one multiplexer after the two offer registers).
+Of the 14,970 cells MANY added, 1,598 are flops of ``nh_attn_many``
+(its slot table, pair walk, row-group walks, P and offer registers and
+completion FIFOs), the rest its pick, builder and counters and the
+multiplier and region logic in ``nh_attn``. Before MANY: 17,336 cells, 2,420 um2, worst slack
++160.8 ps (in2reg, from an engine's ``cmd_ready`` through the pick into the
+P register's head offset; reg2reg 923.8 ps; :doc:`../synthesis`).
 
 Release scope
 -------------
@@ -1098,11 +1130,13 @@ the other, only V's first chunks prefetched); the keep-list run takes
 113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
 targets met.
 
-Prefill (MANY), 64 queries with Q_POS0 = 0 over 256 tokens, 4 heads of
-dimension 64, INT8 keys, dense, NIBBLE and IMP_EN clear, memory latency
-100 cycles: with CAUSAL clear the MAC array utilization over the command
-(the MACs of QK^T and PV, ``2 * 64*256*64*4``, divided by 512 times the
-cycles from the ATTN's issue to its completion) is at least 50%; the same
-command with CAUSAL set takes at most 60% of the cycles of the run without
-it. Not measured in this release (section "Many queries (prefill)" gives
+Prefill (MANY), 64 queries over 256 tokens, 4 heads of dimension 64, INT8
+keys, dense, NIBBLE and IMP_EN clear, memory latency 100 cycles: with
+CAUSAL clear the MAC array utilization over the command (the MACs of QK^T
+and PV, ``2 * 64*256*64*4``, divided by 512 times the cycles from the
+ATTN's issue to its completion) is at least 50%; the same command with
+CAUSAL set and Q_POS0 = 64 (the second 64-query command of a 256-token
+prompt, queries at positions 64 to 127: ``n_0 = 96``, ``n_1 = 128``) takes
+at most 60% of the cycles of the run without it (``test_attn_prefill_target``
+also runs and reports Q_POS0 = 0). Not measured in this release (section "Many queries (prefill)" gives
 the computed figures).

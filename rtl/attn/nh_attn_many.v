@@ -290,7 +290,9 @@ module nh_attn_many #(
 
   wire [15:0] qk_prev = qk_i_reg - ONE;
   wire e_k = (k_i_reg < nf_reg);
-  wire e_v = (v_i_reg < nf_reg) & (v_i_reg < k_i_reg);
+  // V after every K chunk has been issued: the first QK^T needs the block's
+  // keys, PV only comes after the passes, so K gets the AXI read bus first.
+  wire e_v = (v_i_reg < nf_reg) & (k_i_reg == nf_reg);
   wire e_qk = ~it_done_reg & (settle_reg == 3'd0) & (k_c >= it_nk_reg) &
       ((qk_i_reg < 16'd2) | (pv_c >= qk_prev));
   wire e_p1 = (p1_j_reg < qk_c);
