@@ -528,6 +528,18 @@ The 32-lane unit of the macrocell (``make syn-block-vec_fnu
 SYN_PARAMS_vec_fnu=LANES=32 FLATTEN=0``) was not synthesized on this
 design; the earlier design's figure is in :doc:`units/vector`.
 
+After the function unit's abort input (the lane path and the row path
+both clearing on an abort, as built then; the row path's clearing was taken
+out again before the commit that lands, see :doc:`units/vector`, "Function
+evaluation unit") and the split of ``nh_vector`` and ``nh_vec_eng``, same
+flow and target: ``make syn-block-vec_fnu`` (4 lanes, 10%
+port delay): 68,783 cells, 10,700 um2, worst slack 673.1 ps (in2reg: from
+``abort_req`` to the enable latch of an evaluation register's clock gate;
+in2out 1,732.2, reg2out 1,753.6, reg2reg 716.8, clock gating 1,189.5),
+against 68,256 cells and 569.1 ps in the table above. The unit's structure
+and area are unchanged in this release; the vector page states the
+structure it should take.
+
 ``make syn-block-vector`` (the whole vector unit, smallcell parameters, 40%
 port delay) on this design: 295,889 cells, 2 macros, 40,900 um2, worst
 slack -217.0 ps (VIOLATED; in2reg from ``abort_req`` into the first stage

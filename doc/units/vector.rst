@@ -1837,11 +1837,13 @@ Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
 
 * ``clk``, ``rst`` (synchronous, active high).
 * ``abort_req``: the vector unit's abort. While it is high no lane vector
-  and no row request is taken, no register of either path loads (the valid
-  bits that are the registers' enables are masked) and every valid bit
-  clears, so nothing taken before an abort gives a result: ``out_valid``
-  and ``row_out_valid`` are low from the cycle after it rises, and
-  ``row_ready`` is low then too.
+  is taken, no register of the lane path loads (the valid bits that are the
+  registers' enables are masked) and the lane path's valid bits clear, so no
+  vector taken before an abort gives a result: ``out_valid`` is low from the
+  cycle after it rises. The row path answers every request it has taken,
+  an abort or not: its requesters (``nh_vec_rowp``, ``nh_vec_att_scl``)
+  hold a request through an abort and count the answers still due, which
+  they drop, so no row result computed across an abort is written.
 * Lane path: ``in_valid``, ``in_fn``, ``in_x`` (``LANES`` FP32 words, lane
   ``l`` in bits ``32l`` and up) to ``out_valid``, ``out_y`` exactly
   ``FNU_LAT`` cycles later; one vector per cycle, no back-pressure, no stall.
@@ -1984,12 +1986,12 @@ Hazards of the working set:
   it runs; if one were, ``ws_ready`` would fall and the refill would run
   again after the load.
 * Refills continue through an abort (they only read the table and hold
-  no command state). An abort clears the lane path's valid bits and the row
-  path's request, decode and evaluation valid bits in its first cycle, and
-  no register loads while it is high. No new row read is offered during an
-  abort; a row read granted before it still returns its word (the read
-  delay line's valid bits are not cleared, so the word is recognized as due)
-  and the word is dropped.
+  no command state). An abort clears the lane path's valid bits in its
+  first cycle, and no lane register loads while it is high. The row path
+  is not cleared: a request taken before an abort is answered, and its
+  requester drops the answer (it knows how many it is owed); clearing the
+  row path as well needs those requesters to clear their count at the
+  abort.
 
 Multiplexer choice and cost. Every lane needs one segment of its region per
 cycle, and for RSQRT of RSQRT_E or RSQRT_O by its own exponent's parity, so

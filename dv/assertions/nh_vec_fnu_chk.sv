@@ -73,11 +73,11 @@ module nh_vec_fnu_chk #(
       need_q2 <= 4'b0000;
       row_open <= 8'd0;
     end else begin
-      // An abort drops every vector and row request in flight.
+      // An abort drops every lane vector in flight.
       v_ref <= abort_req ? '0 : {v_ref[FNU_LAT-2:0], in_valid};
       need_q1 <= (in_valid && !abort_req) ? regions_of(in_fn) : 4'b0000;
       need_q2 <= need_q1;
-      row_open <= abort_req ? 8'd0 : row_open + 8'(row_valid && row_ready) - 8'(row_out_valid);
+      row_open <= row_open + 8'(row_valid && row_ready) - 8'(row_out_valid);
     end
   end
 
@@ -87,7 +87,7 @@ module nh_vec_fnu_chk #(
 
   // Lane path: regions held from acceptance to the segment read
   a_lane_held :
-  assert property (in_valid && !abort_req |-> (regions_of(in_fn) & ~ws_held) == 4'b0000);
+  assert property (in_valid |-> (regions_of(in_fn) & ~ws_held) == 4'b0000);
   a_lane_held_read :
   assert property ((need_q2 & ~ws_held) == 4'b0000);
   a_lane_latency :
@@ -97,11 +97,7 @@ module nh_vec_fnu_chk #(
 
   // Row path: requests held until accepted, one result per request
   a_row_hold :
-  assert property (row_valid && !row_ready && !abort_req |=> abort_req || (row_valid && $stable(
-      row_fn
-  ) && $stable(
-      row_x
-  )));
+  assert property (row_valid && !row_ready |=> row_valid && $stable(row_fn) && $stable(row_x));
   a_row_result :
   assert property (row_out_valid |-> row_open != 8'd0);
 
@@ -115,10 +111,7 @@ module nh_vec_fnu_chk #(
   a_rd_word :
   assert property (ft_rd_rvalid == (rf_due || row_due));
 
-  // Abort: nothing taken before it leaves, and no row request is taken
-  // in the cycle after it
+  // Abort: no lane vector taken before it leaves
   a_abort_lane :
   assert property (abort_req |=> !out_valid);
-  a_abort_row :
-  assert property (abort_req |=> !row_out_valid && !row_ready);
 endmodule

@@ -15,9 +15,9 @@
 // Latency: out_valid and out_y exactly FNU_LAT (NH_FNU_LAT = 11) cycles
 // after in_valid; row_out_valid 12 cycles after acceptance when its read is
 // granted at once; results in request order.
-// Abort: while abort_req is high no vector or row request is taken, no
-// register of either path loads and every valid bit clears: nothing taken
-// before it leaves. Refills go on (they only read the table).
+// Abort: while abort_req is high no lane vector is taken, no lane register
+// loads and the lane valid bits clear. The row path answers every request
+// taken (its requesters drop answers after an abort); refills go on.
 `include "nh_defs.vh"
 
 module nh_vec_fnu #(
@@ -169,7 +169,6 @@ module nh_vec_fnu #(
   nh_vec_fnu_row u_row (
       .clk          (clk),
       .rst          (rst),
-      .abort_req    (abort_req),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
       .row_fn       (row_fn),

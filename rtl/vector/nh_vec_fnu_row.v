@@ -12,17 +12,11 @@
 // with row_out_y, no back-pressure.
 // Latency: with the read granted at once, row_out_valid follows the
 // accepting cycle by 2 + NH_FTAB_RD_LAT + 8 = 12 cycles.
-// Abort: while abort_req is high no request is accepted and no read is
-// offered; every valid bit but the read delay line's clears and no register
-// loads, so no request taken before it gives a result. A read granted before
-// the abort still arrives (the delay line tracks it) and is dropped.
 `include "nh_defs.vh"
 
 module nh_vec_fnu_row (
     input wire clk,
     input wire rst,
-    // Abort of the vector unit
-    input wire abort_req,
     // Row requests
     input wire row_valid,
     output wire row_ready,
@@ -60,8 +54,8 @@ module nh_vec_fnu_row (
   reg v2_reg;
   reg v2_next;
   reg ready_reg;
-  wire accept = row_valid && ready_reg && !abort_req;
-  wire go = v2_reg && rd_grant && !abort_req;
+  wire accept = row_valid && ready_reg;
+  wire go = v2_reg && rd_grant;
   wire load2 = v1_reg && (!v2_reg || go);
 
   always @* begin
@@ -70,7 +64,7 @@ module nh_vec_fnu_row (
   end
 
   always @(posedge clk) begin
-    if (rst || abort_req) begin
+    if (rst) begin
       v1_reg <= 1'b0;
       v2_reg <= 1'b0;
       ready_reg <= 1'b0;
@@ -88,7 +82,7 @@ module nh_vec_fnu_row (
 
   nh_vec_fnu_dec u_dec (
       .clk   (clk),
-      .en    ({load2 && !abort_req, accept}),
+      .en    ({load2, accept}),
       .fn    (row_fn),
       .x     (row_x),
       .frac  (frac),
@@ -98,7 +92,7 @@ module nh_vec_fnu_row (
   );
 
   assign row_ready = ready_reg;
-  assign rd_valid = v2_reg && !abort_req;
+  assign rd_valid = v2_reg;
   assign rd_addr = {region, frac[22:TB]};
 
   // -------------------------------------------------------------------------
@@ -111,28 +105,16 @@ module nh_vec_fnu_row (
       .tau(tau_next)
   );
 
-  // dl_v_reg: a granted read is due (kept through an abort, so the word
-  // is recognized when it arrives); dl_ok_reg: its result is still wanted
-  // (cleared by an abort), as is ev_v_reg of the evaluation registers.
   reg [DL-1:0] dl_v_reg;
-  reg [DL-1:0] dl_ok_reg;
   reg [EVAL_REGS-1:0] ev_v_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       dl_v_reg <= {DL{1'b0}};
-    end else begin
-      dl_v_reg <= {dl_v_reg[DL-2:0], go};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      dl_ok_reg <= {DL{1'b0}};
       ev_v_reg <= {EVAL_REGS{1'b0}};
     end else begin
-      dl_ok_reg <= {dl_ok_reg[DL-2:0], go};
-      ev_v_reg <= {ev_v_reg[EVAL_REGS-2:0], dl_ok_reg[DL-1]};
+      dl_v_reg <= {dl_v_reg[DL-2:0], go};
+      ev_v_reg <= {ev_v_reg[EVAL_REGS-2:0], dl_v_reg[DL-1]};
     end
   end
 
@@ -141,7 +123,7 @@ module nh_vec_fnu_row (
   localparam integer DW = 32 + `NH_FNU_CLS_W + 32;
   wire [DL*DW-1:0] dl_q;
   wire [DL*DW-1:0] dl_in = {dl_q[(DL-1)*DW-1:0], tau_next, cls, aux};
-  wire [DL-1:0] dl_load = {dl_ok_reg[DL-2:0], go} & {DL{!abort_req}};
+  wire [DL-1:0] dl_load = {dl_v_reg[DL-2:0], go};
 
   genvar d;
   generate
@@ -166,7 +148,7 @@ module nh_vec_fnu_row (
   // -------------------------------------------------------------------------
   nh_vec_fnu_eval u_eval (
       .clk(clk),
-      .en ({ev_v_reg[EVAL_REGS-2:0], dl_ok_reg[DL-1]} & {EVAL_REGS{!abort_req}}),
+      .en ({ev_v_reg[EVAL_REGS-2:0], dl_v_reg[DL-1]}),
       .c0 (rd_data[31:0]),
       .c1 (rd_data[63:32]),
       .tau(dl_out[DW-1-:32]),
