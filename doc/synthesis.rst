@@ -539,6 +539,14 @@ in2out 1,732.2, reg2out 1,753.6, reg2reg 716.8, clock gating 1,189.5),
 against 68,256 cells and 569.1 ps in the table above. The unit's structure
 and area are unchanged in this release; the vector page states the
 structure it should take.
+``make syn-block-vec_eng`` on the same design (split into
+``nh_vec_eng``, ``nh_vec_eng_walk`` and ``nh_vec_eng_item``; the reduction
+unit's input selects by ``pr_sel``): 63,580 cells, 8,190 um2, worst slack
+717.7 ps (in2reg: from ``pr_sel`` into the first stage of a row-reduction
+lane adder; in2out 1,072.1, reg2out 1,005.5, reg2reg 794.3), against 62,835
+cells and 728.8 ps before. ``make syn-block-vector`` on this design was
+started but had not finished when this page was written: the whole unit's
+figure after these changes is not measured.
 
 ``make syn-block-vector`` (the whole vector unit, smallcell parameters, 40%
 port delay) on this design: 295,889 cells, 2 macros, 40,900 um2, worst
