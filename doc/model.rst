@@ -644,9 +644,9 @@ each over its block's positions. MANY's descriptor errors: ``Q_POS0 + NQ``
 above COUNT with KL_TOKENS, ``H * T'`` above 65535 with NIBBLE, the MANY
 work area outside the scratchpad. ``ModelConfig.attn_many`` says which MANY
 commands the configuration's sequencer runs: False (none: DESC_ERR once the
-checks have passed, the default of this release), ``"dense"`` (all but
-those with NIBBLE or IMP_EN, which the page's release refuses with
-DESC_ERR after the function-table check) or True (every MANY command, as
+checks have passed), ``"dense"`` (all but those with NIBBLE or IMP_EN,
+which the page's release refuses with DESC_ERR after the function-table
+check: the default, this release's sequencer) or True (every MANY command, as
 the page specifies it: the MANY top-level tests and
 ``dv/model/test_attn_many_model.py`` use it). The composed sub-commands of the page's
 NIBBLE sequence give the ATTN of "Numerics": the high-plane QK^T (an INT32

@@ -101,8 +101,9 @@ class ModelConfig:
     # MANY (prefill) as the attention sequencer page specifies it: False (no
     # MANY path built: a MANY ATTN that passes the checks completes with
     # DESC_ERR), "dense" (MANY built without NIBBLE and IMP_EN, which
-    # complete with DESC_ERR) or True (every MANY command)
-    attn_many: object = False
+    # complete with DESC_ERR: this release's sequencer) or True (every MANY
+    # command)
+    attn_many: object = "dense"
     # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
     # (False: every VECTOR command completes with NO_ENGINE)
     vector_table: bool = True
