@@ -1188,7 +1188,8 @@ Unit checkers (the comment above each statement in its checker says what it
 reaches):
 
 * ``nh_cmdproc_chk``: ``c_abort``, ``c_attn_running``, ``c_irq``,
-  ``c_pick_back_to_back``, ``c_requeue``, ``c_two_cpl``.
+  ``c_pick_back_to_back``, ``c_requeue``, ``c_two_cpl``;
+  ``nh_cp_queue_chk``: ``c_read_injected``.
 * ``nh_dma_chk``: ``c_ar_cap_burst``, ``c_aw_cap_burst``, ``c_ar_stall``,
   ``c_full_group``, ``c_kl_wait``, ``c_quiesce``; ``nh_dma_klist_chk``:
   ``c_full_lookahead``, ``c_failed_row``; ``nh_dma_walk_chk``:
@@ -1226,6 +1227,25 @@ beats with partial strobes (``w_partial_strobe``) and with WSTRB zero
 The cover properties are compiled into every build; ``make test`` does not
 collect their counts. The runner's ``--coverage`` mode reads them from the
 coverage database and lists the cover points hit and not hit.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of the SymbiYosys files in ``dv/formal``
+(k-induction prove tasks and cover tasks) and fails unless every task ends
+in ``PASS``; ``dv/formal/README.rst`` lists each property, its parameters
+and the matching concurrent assertion of the bound checkers. Proved: the
+common cells ``nh_fifo_flop``, ``nh_fifo_rf``, ``nh_rf_1r1w``,
+``nh_skid_buf``, ``nh_arb_rr``, ``nh_arb_prio_rr``, ``nh_cdc_req_ack``, the
+two views of ``nh_cg_reg``, and the injection control of the command queue
+storage ``nh_cp_queue`` (``inj_done`` one cycle after each injected write,
+an all-zero read select reads zero). Not proved, checked in simulation
+only: the read-back and parity of the command queue entries
+(``nh_cp_queue_chk``: ``a_read_data``, ``a_par_clean``,
+``a_par_injected``), the queue's pointers and occupancy in the scoreboard
+(``nh_cmdproc_chk``), the DMA burst ID pools and in-flight counts
+(``nh_axi4_chk``: ``a_ar_id_free``, ``a_aw_id_free``, ``a_rd_inflight``,
+``a_wr_inflight``) and the top-k partition FIFOs.
 
 Known failures
 --------------

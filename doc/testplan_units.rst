@@ -40,7 +40,8 @@ common-cell checkers (``nh_arb_rr_chk``, ``nh_arb_prio_rr_chk``,
 the same plus ``nh_dma_chk`` and ``nh_axi4_chk`` bound to ``nh_dma``
 (``nh_dma_binds.sv``) and ``nh_axi4_chk`` bound to the harness's AXI4
 manager port (``nh_dma_harness_binds.sv``); command processor bench
-``nh_cmdproc_chk`` (``nh_cmdproc_binds.sv``) and the common-cell checkers.
+``nh_cmdproc_chk`` and ``nh_cp_queue_chk`` (``nh_cmdproc_binds.sv``) and the
+common-cell checkers.
 
 Parameters: the ``unit.toml`` of the scratchpad and DMA benches build the
 scratchpad with ``OPB_LANES`` 1 (smallcell) and 2 (macrocell), one lane
@@ -281,8 +282,8 @@ processor port during an abort.
 Command processor bench
 -----------------------
 
-``nh_cmdproc`` alone (``unit.toml``: its nine modules, ``nh_cmdproc_chk``
-and the common-cell checkers). Environment (``dv/tests/unit/cmdproc``):
+``nh_cmdproc`` alone (``unit.toml``: its nine modules, ``nh_cmdproc_chk``,
+``nh_cp_queue_chk`` and the common-cell checkers). Environment (``dv/tests/unit/cmdproc``):
 
 * ``CpMemAgent``: the command processor memory port in the role of the DMA
   and memory: ``cp_rd_ready`` and ``cp_wr_ready`` from flops with random

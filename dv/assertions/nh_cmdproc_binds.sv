@@ -1,5 +1,6 @@
 // nh_cmdproc_binds: attaches the command processor checker to every
-// nh_cmdproc instance.
+// nh_cmdproc instance, and the command queue storage checker to every
+// nh_cp_queue instance.
 bind nh_cmdproc nh_cmdproc_chk #(
     .AXI_DATA_W (AXI_DATA_W),
     .ENG_PRESENT(ENG_PRESENT)
@@ -47,4 +48,20 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .q_attn          (u_sched.ent_attn_reg),
     .q_res           (u_sched.ent_res_reg),
     .q_eng           (u_sched.ent_eng_reg)
+);
+
+// Command queue storage: parity, injection and read-back of every entry.
+bind nh_cp_queue nh_cp_queue_chk u_nh_cp_queue_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .wr_valid  (wr_valid),
+    .wr_slot   (wr_slot),
+    .wr_desc   (wr_desc),
+    .inj_arm   (inj_arm),
+    .inj_word  (inj_word),
+    .inj_bit   (inj_bit),
+    .inj_done  (inj_done),
+    .rd_oh     (rd_oh),
+    .rd_desc   (rd_desc),
+    .rd_par_err(rd_par_err)
 );
