@@ -1130,6 +1130,55 @@ the other, only V's first chunks prefetched); the keep-list run takes
 113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
 targets met.
 
+Cycle breakdown of the dense command of this release's schedule. Phases,
+from the engine-port issue and completion cycles of the sub-commands:
+start (ATTN issue to the first K issue), pass 1 (to the completion of the
+last QK^T), the turn (to the first PV issue: P1 of the last chunk, FLAG,
+P2 over the whole row), pass 2 (to the last PV's completion) and the end;
+idle read cycles are the cycles of a phase without an R handshake at the
+AXI port. Measured on the smallcell only (4 heads of 16, 256 tokens, the
+same memory latency and seed scheme, the dense command as
+``test_attn_target`` builds it, in a measurement run of the top-level test
+environment outside the suite that checks O against the model; the bus is
+64 bits wide with 4 read bursts in flight, so each 64-byte K or V row is
+one short burst and the smallcell is bound by the read latency, not by the
+array):
+
+========== ================== ========================================
+Phase      cycles / R beats   where the idle read cycles are
+========== ================== ========================================
+start      59 / 0             slot and parameter reads, records
+pass 1     9,439 / 2,160      K latency: 4 bursts of 8 beats in flight
+turn       1,119 / 16         P1 of the last chunk and P2 of the whole
+                              row before the first PV
+pass 2     9,800 / 1,920      V latency, as pass 1
+end        4 / 0              completion
+whole      20,421 / 4,096     read-bus occupancy 20.1%
+========== ================== ========================================
+
+The macrocell breakdown was not measured. Its 87,005 idle read cycles of
+222,173 come, by the page's rates, from pass 2 not overlapping pass 1
+beyond the two V buffers, from P2 running over the whole row before the
+first PV, and from each PV chunk waiting for the previous one's completion
+(a PV start, drain and completion round trip per chunk). A schedule with P2
+per chunk and each PV issued once the previous one is issued (the vector
+unit orders the ACC_C reads), together with a second keep-list reader in
+the DMA, was built and is not part of this release: with it the
+sequencer's unit bench (whose expansion model follows the order above),
+``test_attn_abort`` (a vector-unit checker fired at a deadline expiry in the
+refetch phase) and ``test_gather_abort`` (a W beat presented before the
+abort was accepted one cycle after it) failed. It did not reach the bus
+rate either: a reduced dense command of the same shape on the macrocell
+(512 tokens, measured outside the suite) kept the read bus 60.1% busy
+(55,395 cycles, 33,280 R beats; pass 1 28,471 cycles with 10,001 idle read
+cycles, pass 2 26,186 with 11,402). A 1,024-beat K chunk took about 1,950
+cycles to arrive and a V chunk about 2,230, about half a beat per cycle per
+channel, and the array waited for the next chunk between QK^T and between
+PV sub-commands; the cause (bank contention between the DMA's scratchpad
+writes and the array's operand reads, one descriptor at a time per
+channel) is not analysed. Reaching 80% needs at least a third K and V
+buffer or a channel that overlaps consecutive descriptors.
+
 Prefill (MANY), 64 queries over 256 tokens, 4 heads of dimension 64, INT8
 keys, dense, NIBBLE and IMP_EN clear, memory latency 100 cycles: with
 CAUSAL clear the MAC array utilization over the command (the MACs of QK^T

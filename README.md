@@ -1,9 +1,10 @@
 # Nuthatch-NPU
 
 Nuthatch-NPU is a neural inference engine IP for base-station baseband SoCs:
-a 32x16 output-stationary MAC array (512 INT8 or 256 BF16 MACs per cycle)
-with implicit-im2col convolution, single-query attention with online
-softmax over key chunks and progressive-precision keys, a 512 KiB SECDED
+a 32x16 output-stationary MAC array (512 INT8, 1,024 INT4-weight or 256 BF16
+MACs per cycle) with implicit-im2col convolution, attention with online
+softmax over key chunks (single query with progressive-precision keys, and
+many queries with a causal mask), a 512 KiB SECDED
 scratchpad, a four-channel AXI4 DMA with keep-list gather and scatter, a
 descriptor-ring command processor, importance tables and a top-k selector
 for cascade token and head pruning, and fault supervision with per-job
@@ -75,6 +76,16 @@ and ml-dtypes transaction-level model and onnxruntime.
   the INT32 partial add of ACC_C (partial reads ordered after every earlier
   tile's stores), FP_PATH, and the per-head sums of IMP_HEAD on the head
   importance stream to the importance tables.
+- **Compute path, INT4 weights** (IN_FMT INT4): signed or unsigned 4-bit
+  weights packed two output channels per byte with 4-bit zero points,
+  INT8 activations, INT32 accumulation; every MATMUL layout, C_TRANS,
+  FP_PATH, CONV, DWCONV, the keep list and both head masks; each PE forms
+  two products per cycle from one activation into two accumulators (the
+  BF16 odd bank registers), so the array does 1,024 MACs per cycle in the
+  macrocell and 32 in the smallcell with the operand words per cycle of
+  INT8; an INT4 tile of 2 x ARRAY_COLS channels drains to the vector unit
+  as two ordinary tiles; the checksum covers INT4 tiles; DWCONV runs at the
+  INT8 rate (one activation per row and cycle).
 - **Compute path, BF16**: every ARRAY opcode and layout with two-byte
   elements; per PE pair one FP32 product former and FP32 adder (256 BF16
   MACs per cycle in the macrocell) at full rate (the B side runs one group
@@ -102,7 +113,8 @@ and ml-dtypes transaction-level model and onnxruntime.
   normalizer per row across chunks, with the low-plane rerun), ATT_FLAG
   (progressive-precision flags to the sequencer), ATT_P2 (probabilities as
   the PV operand) and ATT_IMP (token importance summed over heads, pair
-  beats on the token importance stream).
+  beats on the token importance stream, one +0 update per kept token when
+  no row takes part); the MANY and CAUSAL fields of ATT_P1 and ATT_P2.
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -117,6 +129,18 @@ and ml-dtypes transaction-level model and onnxruntime.
   performance counters, checksum fault injection (`CSUM_INJ`), C header and
   driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
   register slice.
+- **Attention with many queries** (MANY, prefill): per block of
+  ARRAY_ROWS queries and kept head one QK^T MATMUL over all the block's
+  keys (keys as rows, scores stored transposed), ATT_P1 and ATT_P2 per row
+  group, one PV MATMUL over all keys, two slots so that the array and the
+  vector unit work on different pairs; K and V of the kept tokens resident
+  in the work area, K fetched first; any query count (a partial last
+  block), keep lists (keys, and query rows as list positions), head masks,
+  INT8 or BF16 output; the **causal mask** with a programmable position of
+  the first query (Q_POS0), key chunks wholly after a block's last query
+  neither fetched nor computed, masked positions inside the VEC operations
+  (`nh_attn_many`, the MANY fields of ATT_P1 and ATT_P2). Not built with
+  MANY: NIBBLE and IMP_EN (DESC_ERR; see "Known issues").
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -254,13 +278,13 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 |---|---|---|
 | command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides | 69,570 cells flattened (69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 434.1 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with the B lead and every MATMUL mode-word field | 36,753 cells, slack 163.7 ps (39,776 with the hierarchy kept; 51,716 cells and 149.5 ps before the second area attempt: FIFOs as clock-gated register files, one byte rotation per corner-turn lane) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,590 cells, slack 88.4 ps (36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector | 34,970 cells, +211.5 ps; 16,828 cells, +158.8 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
-| PE pair with BF16; 4x4 array with BF16 (gated registers through `nh_cg_reg`) | 4,902 cells (7,133 before the second area attempt), 563.2 ps; 37,738 cells (54,742), 531.4 ps | `make syn-block-pe_pair`, `-array_small` |
+| PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 63,678 cells, 8,200 um2, 796.1 ps (62,840 cells, 626.3 ps before this release's last changes) | `make syn-block-vec_eng` |
-| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,256 cells, 569.1 ps (92,819 cells and 863.3 ps before the area change; its 32-lane figure, 582,408 cells, is of the design before it); 24,073 cells, 928.8 ps (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 17,336 cells, 2,420 um2, slack 160.8 ps; 155,576 cells, 20,700 um2, slack 561.6 ps | `make syn-block-attn`, `-vec_att` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 24,202 cells, 954.3 ps with abort-free adder enables (24,424 cells, 791.2 ps before, on the same machine) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 32,306 cells, 4,450 um2, slack +222.6 ps with the MANY scheduler (17,336 cells, 2,420 um2, +160.8 ps single query only); 155,576 cells, 20,700 um2, slack 561.6 ps | `make syn-block-attn`, `-vec_att` |
 | whole vector unit (smallcell, 40% port delay), with the attention VEC operations, before the function evaluation unit's area change and the VECTOR window's first-item logic were merged | 487,204 cells, 65,400 um2; -278.9 ps (VIOLATED, in2reg: `abort_req` through the function result's re-entry select into a lane adder of the row-reduction unit; reg2reg 536.3 ps) (290,306 cells, -53.1 ps before this release's last units) | `make syn-block-vector` |
 | whole smallcell (this release) | 853,797 cells (123,603 flops, 620 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 129,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 772.3 ps; flop endpoints +340.7 ps, from the attention VEC operations' opcode register into the parameter reader's address), `clk_reg` 5,753.0 ps (688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
@@ -275,13 +299,33 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention with many queries (MANY, prefill) and its causal mask: a MANY
-  ATTN that passes the descriptor checks completes with DESC_ERR. The
-  single-query path (decode) is built and enabled.
+- Attention with many queries: MANY with IMP_EN (token importance through
+  the delta buffer and its stream, head importance through a non-grouped
+  IMP_HEAD) and MANY with NIBBLE (the per-row low-plane refetch) complete
+  with DESC_ERR; the attention page specifies both in full. The vector
+  unit's ATT_IMP fields DELTA and STREAM are descriptor errors. So the
+  cascade-pruned job with MANY attention (`test_attn_cascade_job`) does not
+  run; its decode variant (`test_attn_cascade_decode`) passes.
+- MANY keeps K and V of every kept token resident in the work area, so the
+  kept tokens of one command are bounded by the scratchpad (about 880
+  tokens of 4 heads of dimension 64 in the macrocell), below the
+  configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
+  block, which is not built.
+- FP8 (E4M3, E5M2), 2:4 sparsity, page-level key preselection,
+  probability-mass token selection by histogram threshold and lockstep
+  command processors (next release): codes reserved only.
+- The vector unit's rework (one FP32 datapath per lane shared by the drain,
+  the VEC operations and the attention operations; one reduction tree; the
+  function table read at small cost; every operation at one vector per
+  cycle): specified in the vector unit page ("Lane datapath, reduction tree
+  and operation classes", "Planned: structure of the function evaluation
+  unit"), not built. Built of it: the split of `nh_vector` and
+  `nh_vec_eng` into modules within 600 lines of logic, the function
+  unit's abort input on its lane path, the reduction unit's abort-free
+  data selects, the ATT_IMP +0 updates.
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
-  row-major operands only (`test_matmul_keep`).
-- INT4 weights, FP8, 2:4 sparsity, page preselection, histogram selection
-  and lockstep command processors (next release): codes reserved only.
+  and INT4-weight row-major operands only (`test_matmul_keep`,
+  `test_int4_modes`).
 
 Failing tests (also in `dv/known_failures.txt`):
 - None: every test of the suite passes (`dv/known_failures.txt` lists none).
@@ -380,14 +424,18 @@ Weaknesses:
   cycles, at most four outstanding per engine; a flagged head makes V be
   read a second time (the late PV stream fetches whole V rows); after a
   failing sub-command one already picked sub-command may still issue.
-- The function evaluation unit has no abort input: lane vectors and row
-  requests already accepted still produce results after an abort (the
-  engine drops them).
+- The function evaluation unit's abort acts on its lane path only (no
+  vector taken, no register loaded, valid bits cleared while `abort_req` is
+  high); its row path still answers every request taken before an abort,
+  and the requesters (`nh_vec_rowp`, `nh_vec_att_scl`) drop the answers.
+  The unit's inputs, `abort_req` among them, are not registered at its
+  boundary.
 - SOFTMAX and LAYERNORM: pass 1 runs at one vector per cycle, passes 2 and
   3 loop through the lane's register 1 (five to six pipeline cycles per
   vector for INT8 and BF16 rows), and rows are not overlapped (about 100
-  to 120 cycles per row wait for the row's scalars); no test measures
-  their rate, and no test poisons a SOFTMAX or LAYERNORM operand. The
+  to 120 cycles per row wait for the row's scalars); `test_vec_rate`
+  measures it (a listed known failure), `test_vec_softmax_poison` poisons
+  their operands. The
   claim that the row-reduction unit's input is always free for a pass
   result rests on rows running strictly in order, asserted in
   `nh_vec_rowp_chk`, not proved.
@@ -408,14 +456,16 @@ Weaknesses:
   but not at its latch, so with zero cell delays the latch opens before
   the AND's clock falls and the gated clock pulses; ideal-clock timing does
   not report it. The whole-smallcell gate-level runs passed.
-- Attention VEC operations: ATT_IMP with no row taking part (every head
-  pruned, IMP_EN set) sends no token beats, where the specification asks
-  for one update of `+0` per kept token (the table differs only for a
-  stored `-0` or a NaN payload); their rates were measured in the
-  smallcell only (ATT_P1 over 4 rows of one chunk 159 cycles, a 256-position
-  rerun 584, ATT_P2 and ATT_IMP over 4 x 256 positions 962 and 656), the
-  macrocell rates are estimates; no test poisons the state buffer or the
-  keep list of an attention VEC operation.
+- Attention VEC operations: ATT_P1 from a stored state with one row's state
+  word poisoned writes the state of the other rows (`test_vec_att_state_poison`,
+  a listed known failure: the state words are read before the walks, so
+  nothing should be written); no test issues ATT_IMP with no row taking
+  part (the +0 updates are built, not tested); the MANY and CAUSAL fields
+  of ATT_P1 and ATT_P2 are not in the model's VEC operations
+  (`dv/model/nh_vec_att.py` rejects them), so they are checked only
+  through MANY ATTN commands at the top level; `nh_vec_att` accepts up to
+  max(MAX_HEADS, ARRAY_ROWS) rows with a 32-bit ROW_MASK, more than the
+  sequencer issues (row groups of at most MAX_HEADS rows).
 - The VECTOR window's 16-cycle bound for a VEC's first item assumes the
   first reads are granted when presented (no bank conflict with a
   higher-priority client, no parameter or ACC_C read and an idle head
@@ -435,9 +485,15 @@ Weaknesses:
   two pipeline cycles per vector; the VEC items' own FP32 path costs about
   6,600 cells per lane.
 - Past the coding standard's 600 lines of logic (non-comment lines):
-  `nh_vector` (1,478), `nh_npu_top` (1,277), `nh_vec_att` (858),
-  `nh_opseq` (836), `nh_vec_eng` (811); `nh_dma_dp` (597), `nh_dma_walk`
-  (587) and `nh_attn_seq` (576) are close to it.
+  `nh_npu_top` (about 1,300), `nh_attn` (about 840 lines with the MANY
+  checks and work area), `nh_vec_att` (796); `nh_vector` (450 after its
+  split into `nh_vec_seq`, `nh_vec_core`, `nh_vec_issue`, `nh_vec_pipe`,
+  `nh_vec_out`), `nh_vec_eng` (546 after its split) and `nh_opseq` (after
+  the split into `nh_opseq_datapath`) are within it; `nh_dma_dp` (597),
+  `nh_dma_walk` (587) and `nh_attn_seq` (576) are close to it.
+- The MANY scheduler (`nh_attn_many`) has its own pick, P and offer
+  registers beside those of the decode scheduler (one command runs at a
+  time, so one set could serve both).
 - `array_busy` stays high while a VEC item holds an output slot.
 - The B lead of the operand sequencer still leaves two bank-conflicting
   groups per tile of the BF16 target (2,040 empty cycles); a GROUPED column
@@ -453,7 +509,9 @@ Weaknesses:
 - For BF16 commands the parameter records' B zero-point byte is ignored
   instead of being the specification's descriptor error (it cannot be seen
   at acceptance); the model follows the specification and no test sets it.
-- The checksum unit covers INT8 tiles only; the checksum compare reports
+- The checksum unit covers INT8 and INT4-weight tiles (not BF16); no test
+  corrupts a drained INT4 sum, and INT4 checksum injection corrupts only
+  the even channel of the chosen PE. The checksum compare reports
   about nine cycles after a tile's last drained vector, so rows of a
   corrupted tile may already be in the scratchpad (the job aborts, no
   record is written). The macrocell synthesis reports only its five worst
