@@ -9,11 +9,10 @@
 #   make gls-reset, make gls-test  gate-level simulation of the synthesized smallcell
 #   make test-coverage  make test with the smallcell builds (top level and unit
 #               benches) as coverage builds, then the coverage report of those
-#               tests checked against the 90% goal (continuous integration's
-#               form of test and coverage: the tests run once)
+#               tests checked against the 90% goal (the tests run once)
 #   make mutants-ci     the stated subset of the mutants (CI_MUTANTS), each killed now
 #   make ci     lint, elab and test one after the other (.ci/run runs lint,
-#               test-coverage, formal and mutants-ci side by side, then elab)
+#               test, formal and mutants-ci side by side, then elab)
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
 FILELIST   := rtl/nh_npu.f

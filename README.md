@@ -202,16 +202,18 @@ make mutants-ci     # every mutant still applies; six fixed mutants each killed 
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 attention sequencer, protocol checkers) and the pytest suites of the model
 and the C header. Continuous integration (`.ci/run`) installs the pinned
-packages and runs six checks: `make test-coverage` (the suite, whose
-smallcell builds are coverage builds used by the tests themselves, so the
-tests run once; after it the smallcell line and branch coverage is checked
-against the 90% goal, `doc/coverage.rst`), with `make lint`, `make formal`
-and `make mutants-ci` (`doc/mutants.rst`, "What continuous integration
-runs") beside it, then `make elab` (whose macrocell run peaks near 14 GB of
-memory). It fails when a check fails, a tool is missing, a check's verdict
-line is missing, or the run reaches 60 minutes (then the checks still
-running are stopped). The macrocell coverage, the 24 other mutants and
-`make pnr` are not part of it. The macrocell top level is built with hierarchical Verilation:
+packages and runs five checks: `make test` (the suite), with `make lint`,
+`make formal` and `make mutants-ci` (`doc/mutants.rst`, "What continuous
+integration runs") beside it, then `make elab` (whose macrocell run peaks
+near 14 GB of memory). It fails when a check fails, a tool is missing, a
+check's verdict line is missing, or the run reaches 60 minutes (then the
+checks still running are stopped). Coverage (`make test-coverage`, the
+suite with its smallcell builds compiled for coverage, so the tests run
+once, then the 90% check of lines and branches; `make coverage` for both
+configurations), the 24 other mutants and `make pnr` are not part of it:
+the smallcell coverage build took 1,672 s on the 8-core machine in a
+rehearsal of this release's CI, against about 130 s for the plain build,
+and puts the run past its limit. The macrocell top level is built with hierarchical Verilation:
 `dv/env/nh_hier.vlt` makes the PE pair a hierarchical block, Verilated and
 compiled once, whose library serves all 256 pair positions (`python3
 dv/run_tests.py --flat` builds the macrocell as before; the smallcell, the
