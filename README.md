@@ -266,12 +266,14 @@ release's `.ci/run` (see "Build and test").
 |---|---|---|---|
 | INT8 256x256x256 matmul, operands resident, issue to completion | at most 38,000 cycles | 32,904 cycles (no empty k-step) | `test_matmul_target` |
 | BF16 256x256x256 matmul, same measure | reported beside INT8 (limit 76,000, the INT8 target times the MAC ratio) | 67,743 cycles (ideal 65,536; 2,040 empty k-step cycles in 255 gaps of 8, the two bank-conflicting groups of each tile) | `test_bf16_matmul_target` |
+| INT4-weight 256x256x256 matmul, operands resident, issue to completion | at most 19,000 cycles (16,384 ideal) | 16,536 cycles (no empty k-step) | `test_int4_matmul_target` |
 | 3-D DMA read, 68 KiB in 256-byte rows, unaligned, latency 100: R beats / cycles | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` |
 | gather of 1,024 of 2,048 rows of 1 KiB, latency 100: R beats / cycles | at least 90% | 99.2% (32,768 beats in 33,030 cycles) | `test_gather_target` |
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
 | pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,607 of 222,173); dense read-bus occupancy 60.8% | `test_attn_target` |
+| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 31.4% (52,125 cycles for 8,388,608 MACs): missed; 49.1% (25,603 cycles); Q_POS0 0: 28.0% (14,584 cycles) | `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -333,13 +335,42 @@ Failing tests (also in `dv/known_failures.txt`):
 - None: every test of the suite passes (`dv/known_failures.txt` lists none).
 
 Targets, sign-off and flow:
-- Attention: the dense single-query run of the target keeps the AXI read
-  data bus 60.8% busy over the command (222,173 cycles for 135,168 R
+- Release 1.0 sign-off is not complete, and no commit is named as the
+  release: `make synth` of both configurations was not run on this
+  release's design (the figures below are of earlier commits); `make pnr`
+  was started on the command processor (40,258 cells after the flow's
+  synthesis, on the design at the start of this release's work): global
+  routing finished with setup slack +386.8 ps at WC, detailed routing and
+  the WC/BC sign-off had not finished when this README was written; the
+  other units were not laid out; gate-level simulation, the macrocell half
+  of coverage, coverage in continuous integration (see "Build and test")
+  and a new draw of the 30 mutants on the release design were not run (CI
+  runs six of the present table's mutants); `nh_npu_top` (about 1,300
+  lines of logic) is not split. Formal: the command queue's injection and
+  empty-read properties are proved (`dv/formal/nh_cp_queue.sby`), its data
+  and parity read-back is checked in simulation only (`nh_cp_queue_chk`;
+  its induction did not finish); the DMA's burst ID pools and the top-k
+  selector's FIFOs are not proved (they are checked in simulation by
+  `nh_axi4_chk` and the selector's checkers).
+- Prefill attention: MAC utilization 31.4% with CAUSAL clear, below the
+  50% of the target (`test_attn_prefill_target`, a listed known failure);
+  the page's computed figure (about 62%) was wrong and the cause is not
+  analysed. The causal command meets its 60% (49.1% of the causal-off
+  cycles at Q_POS0 64).
+- Attention decode: the dense single-query run of the target keeps the AXI
+  read data bus 60.8% busy over the command (222,173 cycles for 135,168 R
   beats), below the 80% the specification asks of it (a "should"): the
   command's phases (pass 1 over K, then pass 2 and PV over V) are not
-  overlapped beyond the V prefetch, and the QK^T chunks still meet about
-  2% bank conflicts. The pruned run's figures meet the targets (table
-  above).
+  overlapped beyond the V prefetch, P2 runs over the whole row before the
+  first PV, each PV waits for the previous one's completion, and the QK^T
+  chunks still meet about 2% bank conflicts (the smallcell breakdown by
+  phase is in the attention page, "Targets"). One attempt (P2 per chunk,
+  PV chunks back to back, a second keep-list reader in the DMA) was built
+  and kept out of this release: it broke the sequencer's unit bench,
+  `test_attn_abort` and `test_gather_abort`, and a reduced macrocell run of
+  the same shape kept the bus only 60.1% busy with it (each 1,024-beat
+  chunk arrived at about half a beat per cycle per channel). The pruned
+  run's figures meet the targets (table above).
 - Macrocell synthesis (`make synth`) was run on the design before this
   release's last units (commit 14b241d: 4,203,632 cells, setup met, `clk`
   +179.9 ps on flop endpoints; `doc/synthesis.rst`). Not synthesized as
@@ -351,6 +382,14 @@ Targets, sign-off and flow:
   delay) misses 2,500 ps by 278.9 ps from `abort_req` (an input at 40% of
   the period there; a flop at the top level) through the function result's
   re-entry select into a lane adder of the row-reduction unit.
+- Vector unit rework (issue of area and rate): not built beyond the module
+  splits and the abort changes (see "Features not built"); the whole unit
+  was not synthesized again (`make syn-block-vector` did not finish on the
+  shared machine), so its last figure is the one below; `test_vec_rate`
+  (a listed known failure) gives the rates against one vector per cycle.
+- MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
+  above the 40,000 of the layout rule (37,738 before INT4): the 9x5
+  multiplier and the second 32-bit adder of each PE.
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
   the command processor (36,405 cells alone), the MAC array with BF16
   (37,738), the operand sequencer (36,753 after its second attempt) and
