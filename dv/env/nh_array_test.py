@@ -3,6 +3,7 @@
 from env.nh_array_case import NhArrayCase
 from env.nh_array_monitor import NhArrayMonitor
 from env.nh_base_test import NhBaseTest
+from model import nh_desc as D
 
 
 def _ceil_div(a, b):
@@ -173,3 +174,60 @@ class NhArrayTest(NhBaseTest):
                            f"first and last k-step; gaps {cmd.gaps[:4]}")
         self.logger.info(f"{len(cases)} commands, {checked} INT32 results checked")
         return mon
+
+    # ------------------------------------------------------------ matmul targets
+    async def run_matmul_target(self, fields, target, ideal, tag, what):
+        """The matmul target measure (architecture, "How the targets are
+        measured"): a first job loads the operands of a 256x256x256 MATMUL
+        (A [M][K], B [N][K], ``fields`` added to the case's choices) and the
+        parameter records; the second job holds only the MATMUL, with
+        per-channel requantized INT8 output to the scratchpad; a read-only
+        monitor of the ARRAY issue port gives the cycles from the command's
+        issue to its completion, which must be at most ``target``, and the
+        ARRAY busy-cycle counter must meet it too; a third job writes C
+        back, checked against the model and onnxruntime. Prints
+        "``tag``: ``what`` issue to completion ... cycles"."""
+        p = NhArrayCase.random_params("matmul", self.rng, self.cfg)
+        p.update(m=256, n=256, k=256, a_kmajor=False, b_kmajor=False, out_fmt="int8",
+                 clip=None, bias=True, **fields)
+        case = NhArrayCase("matmul", self.rng, p)
+        case.place(self.builder, 0, self.cfg.spad_bytes)
+        loads = case.descriptors(1)[:len(case.loads)]
+        d1, r1 = self.builder.job(1, loads)
+        d2, r2 = self.builder.job(2, [case.array_descriptor(2)])
+        d3, r3 = self.builder.job(3, [case.descriptors(3)[-1]])
+        await self.submit(0, d1)
+        await self.wait_ring(0)
+        await self.regs.wr(D.REG_PERF_CTRL, 0x1)
+        mon = self.start_monitor()
+        await self.submit(0, d2)
+        await self.wait_ring(0)
+        mon.stop()
+        busy = await self.regs.rd(D.REG_PERF_BUSY0 + 4 * D.ENG_ARRAY)
+        self.sb.expect(len(mon.commands) == 1, f"{len(mon.commands)} ARRAY commands seen")
+        cmd = mon.commands[0] if mon.commands else None
+        cycles = None
+        if cmd is not None and cmd.cpl is not None:
+            cycles = cmd.cpl - cmd.issue
+            self.check_command_shape(cmd, case, what)
+        await self.submit(0, d3)
+        await self.wait_ring(0)
+        await self.wait_quiet()
+        rec = self.mem.read_bytes(r2, D.REC_BYTES)
+        rec_cycles = int.from_bytes(rec[8:16], "little")
+        bubbles = cmd.bubbles if cmd is not None else None
+        print(f"{tag}: {what} issue to completion {cycles} cycles (target {target}, ideal "
+              f"{ideal}); PERF_BUSY {busy} cycles; job record {rec_cycles} cycles; {bubbles} "
+              "empty k-step cycles")
+        self.logger.info(f"{what}: {cycles} cycles, busy {busy}, record {rec_cycles} cycles; "
+                         f"{cmd.describe() if cmd else ''}")
+        self.sb.expect(cycles is not None, "the MATMUL's issue and completion were not seen")
+        self.sb.expect(cycles is not None and cycles <= target,
+                       f"{what} took {cycles} cycles, target {target}")
+        self.sb.expect(busy > 0, "ARRAY busy-cycle counter did not count")
+        self.sb.expect(busy <= target, f"PERF_BUSY {busy} cycles, target {target}")
+        self.sb.expect(rec_cycles >= busy, f"record cycle count {rec_cycles} below busy {busy}")
+        for rec_addr, job in ((r1, 1), (r2, 2), (r3, 3)):
+            self.check_record(rec_addr, job, D.ST_OK)
+        self.check_memory()
+        self.check_case_onnx(3, case)
