@@ -1187,8 +1187,9 @@ completes with NO_ENGINE), with the model's side of every job run.
        without GROUPED, A_GSTRIDE without A_GKMAJOR, A_GKMAJOR with A_PLANE,
        ACC and ACC_STRIDE alignment, reserved bits 9 and 15) and the VEC
        sub-operation rules (ROWS, COLS of ATT_FLAG, formats, B_MODE,
-       signedness, ATT_INIT and ATT_KLIST placement, ROW_MASK word, words
-       12, 14, 15, alignment): DESC_ERR records, outputs kept, DESC count; at
+       signedness, ATT_INIT and ATT_KLIST placement, ROW_MASK word, word 12
+       without CAUSAL, a reserved bit of word 14, word 15 without DELTA,
+       alignment): DESC_ERR records, outputs kept, DESC count; at
        abort severity one of each: ring halted, fault record.
      - model
    * - test_attn_decode_random (0xA77D)

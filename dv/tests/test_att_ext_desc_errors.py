@@ -12,8 +12,9 @@ or ACC_STRIDE not a multiple of 8; reserved mode bits 9 and 15. VEC rules:
 ROWS zero or above MAX_HEADS, ATT_FLAG with COLS 2, A_FMT other than INT32,
 ATT_P1 with B not INT32 or with OUT_FMT not matching B, ATT_P2 with B or
 with a signed output, ATT_INIT outside ATT_P1, ATT_KLIST outside ATT_IMP,
-ROW_MASK word bits 31:16, words 12, 14 and 15 nonzero, a misaligned A, P or
-stride. Part two restores the default severity: a bad MATMUL extension and
+ROW_MASK word bits 31:16 without MANY, word 12 without CAUSAL, word 15
+without DELTA, a reserved bit of word 14 (its bit 0, MANY, is a field of
+the attention sequencer page's MANY), a misaligned A, P or stride. Part two restores the default severity: a bad MATMUL extension and
 a bad ATT_P1 each abort their job (ring halted, the fault record of the
 model).
 """
@@ -83,7 +84,8 @@ def vec_errors(job, max_heads):
         ("ATT_KLIST on ATT_P1", _with(_p1(job), cw, 1 << 23, 1 << 23)),
         ("ROW_MASK word bit 16", _with(_p1(job), 13, 1 << 16, 1 << 16)),
         ("word 12 nonzero", _with(_p1(job), 12, 1)),
-        ("word 14 nonzero", _with(_p1(job), 14, 1)),
+        # Word 14 bit 0 is MANY, a legal field; bits 15:4 are reserved.
+        ("word 14 reserved bit 4", _with(_p1(job), 14, 1 << 4)),
         ("word 15 nonzero", _with(_p1(job), 15, 1)),
         ("A not a multiple of 8", _p1(job, a=A + 4)),
         ("A stride not a multiple of 8", _p1(job, a_stride=60)),
