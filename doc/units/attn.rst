@@ -1127,8 +1127,8 @@ dense run should keep the AXI read data bus at least 80% busy. Measured by
 222,173 cycles and reads 4,325,376 bytes (read-bus occupancy 60.8%, below
 the 80% asked of it: pass 1 over K and pass 2 with PV over V run one after
 the other, only V's first chunks prefetched); the keep-list run takes
-113,607 cycles (51.1% of dense) and reads 2,162,688 bytes (50.0%): both
-targets met.
+113,597 cycles (51.1% of dense; 113,607 in the earlier release's run) and
+reads 2,162,688 bytes (50.0%): both targets met.
 
 Cycle breakdown of the dense command of this release's schedule. Phases,
 from the engine-port issue and completion cycles of the sub-commands:

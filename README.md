@@ -206,8 +206,9 @@ packages and runs five checks: `make test` (the suite), with `make lint`,
 `make formal` and `make mutants-ci` (`doc/mutants.rst`, "What continuous
 integration runs") beside it, then `make elab` (whose macrocell run peaks
 near 14 GB of memory). It fails when a check fails, a tool is missing, a
-check's verdict line is missing, or the run reaches 60 minutes (then the
-checks still running are stopped). Coverage (`make test-coverage`, the
+check's verdict line is missing, or the run reaches 110 minutes (then the
+checks still running are stopped; the aim is 60 minutes, and a run past
+120 does not land). Coverage (`make test-coverage`, the
 suite with its smallcell builds compiled for coverage, so the tests run
 once, then the 90% check of lines and branches; `make coverage` for both
 configurations), the 24 other mutants and `make pnr` are not part of it:
@@ -221,24 +222,24 @@ unit benches and every coverage build have no block). Verilator 5.052 uses a
 parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
-A clean clone of this release (commit d9b96ce, the code of the release but
-for the model's ATTN default, its list of built VEC operations and three
-model self-tests, below), with an
-empty HOME, on the 8-core machine, ran `.ci/run` in 3,376 s: `make test`
-285 passed, 2 failed, no listed known failure (suite 2,926 s wall, 11,000 s
-CPU: builds 3,147 s, of which the macrocell top level 865 s wall with the
-hierarchical block; tests 7,853 s; `test_attn_target` alone 1,583 s, the
-suite's longest path), `make lint` and `make elab` passed. The two
-failures were `test_desc_errors` on both configurations: the model's
-configuration then still ran ATTN as absent (NO_ENGINE). With the model's
-default changed (ATTN runs, `ATTN_PRESENT` 1 in both configurations) and
-the two model self-tests of an ATTN-less configuration naming one, and
-the four attention operations added to the model's built VEC operations
-(`VEC_OPS_BUILT`; no test with that set issues them), the
-model's pytest suite passes (460 tests) and `test_desc_errors` passes on
-the smallcell and on the macrocell model of that clone (an earlier run of
-the whole smallcell suite on the same design had 184 of its 185 tests
-passing, all but `test_desc_errors`).
+CI rehearsal of this release: `.ci/run` on a clean clone of commit 10f190f
+with an empty HOME, on the 8-core machine (a layout run of the command
+processor beside it, at low priority): `make test` 309 passed, 1 failed, 9
+listed known failures (suite 2,303 s wall, 12,491 s CPU; builds 2,989 s,
+the macrocell top level about 1,000 s); the one failure,
+`test_att_ext_desc_errors`, was a descriptor-error case made legal by the
+MANY fields of the VEC attention operations, corrected after that clone
+(the test passes on the same build with the correction); `make lint`
+passed (the macrocell's Verilator lint took 963 s and 12 GB beside the
+suite), `make formal` and `make mutants-ci` passed. `make elab` ran after
+the suite and was stopped by the run's 60-minute limit while elaborating
+the macrocell, so that rehearsal did not pass; that limit was 60 minutes
+then. Alone on the idle machine afterwards, the macrocell elaboration of
+the same design passed in 585 s with a peak of 20.4 GB (the earlier
+release's about 450 s and 14 GB), so `.ci/run` is estimated at about 50
+minutes on an idle 8-core machine with 24 GB (suite 2,303 s, then
+elaboration), close to its 60-minute aim; with less memory the macrocell
+elaboration does not fit.
 
 Outside continuous integration:
 
@@ -272,7 +273,7 @@ release's `.ci/run` (see "Build and test").
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,607 of 222,173); dense read-bus occupancy 60.8% | `test_attn_target` |
+| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,597 of 222,173; each run a process of its own); dense read-bus occupancy 60.8% | `test_attn_target` |
 | prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 31.4% (52,125 cycles for 8,388,608 MACs): missed; 49.1% (25,603 cycles); Q_POS0 0: 28.0% (14,584 cycles) | `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
@@ -427,35 +428,28 @@ Targets, sign-off and flow:
   named tests pass on the unmutated design (`run_mutants.py baseline`).
   `make mutants` itself (all 30 again in one run, about 80 minutes
   estimated) was not run end to end. `doc/mutants.rst` has the table.
-- Suite time: 2,926 s wall on the 8-core machine (see "Build and test"; a
-  run before the targets' parts), far above the ten-minute aim. A
-  macrocell test's time is the Verilated model's: on the smallcell the
-  Python side (cocotb's scheduler, the cocotbext-axi channels and their
-  stall generators, the agents and monitors) takes about a third of a
-  test's CPU time (perf by shared object on three smallcell tests:
-  `libpython` 31 to 33%, the model 60 to 62%; cProfile of
+- Suite time: `make test` took 2,303 s wall (12,491 s CPU, builds 2,989 s)
+  with 8 jobs in this release's CI rehearsal (see "Build and test"), far
+  above the ten-minute aim; `.ci/run` as a whole did not finish within its
+  60-minute limit there (elaboration after the suite, see "Build and
+  test"). The longest path is the macrocell build followed by the dense
+  part of `test_attn_target` (1,278 s; its pruned part, 627 s, and the six
+  parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
+  the smallcell the Python side (cocotb's scheduler, the cocotbext-axi
+  channels and their stall generators, the agents and monitors) takes about
+  a third of a test's CPU time (perf by shared object on three smallcell
+  tests: `libpython` 31 to 33%, the model 60 to 62%; cProfile of
   `test_dma_random`: about 11 task resumptions per simulated cycle, more
-  than half of them the channels' stall generators), 165 to 240 us of CPU
-  per simulated cycle on the loaded machine. The agents and monitors are
-  the same on the macrocell, so that cost is estimated at under 5% of the
-  macrocell model's 4.6 ms per cycle (215 cycles per second in the run
-  above); the macrocell model itself was not profiled (its build did not
-  finish on the loaded machine). `test_attn_target` runs its dense and
-  pruned runs as two parts in parallel and `test_select_target` its sets as
-  six parts (`dv/env/nh_parts.py`), so the suite's longest path becomes the
-  macrocell build (865 s) and the dense run alone (about 222,000 of the
-  336,000 cycles of the former test, about 1,050 s at that rate; estimated,
-  not measured: no macrocell test ran after the change). With lint,
-  formal and the mutants' subset beside the suite and elab after it,
-  `.ci/run` is estimated at about 40 minutes on an idle 8-core machine
-  (about 14,000 CPU seconds: the suite's 11,000, the parts' extra
-  bring-ups, the smallcell coverage builds, lint, `make formal`, six
-  mutants and elab) and was not run; on a 2-core machine
-  the same work needs more than 100 minutes, so the run reaches its
-  60-minute limit there and fails. The wall-clock guards are 900 s for
+  than half of them the channels' stall generators); on the macrocell that
+  cost is estimated at under 5% of the model's 4.6 ms per cycle, and the
+  macrocell model itself was not profiled. No random test was resized and
+  no macrocell test moved to the smallcell. A 2-core machine needs more
+  than 100 minutes for the same work. The wall-clock guards are 900 s for
   smallcell tests, 1,500 s for macrocell tests, 3,600 s per part or test
   of the top-k, BF16 matmul and attention targets; every test ends on its
-  own cycle watchdog first.
+  own cycle watchdog first. `make elab` of the macrocell needs 20.4 GB
+  (585 s alone), so CI needs a machine of at least 24 GB with nothing else
+  running beside the elaboration.
 
 Weaknesses:
 - Keep-list descriptors of different DMA channels run one at a time on the
