@@ -259,9 +259,10 @@ its ASAP7 platform).
 ## Measured results
 
 Simulation figures come from the tests named (Verilator, assertions on);
-`make test` runs them and fails when a target is missed. Targets are the
-specification's. Every simulation figure below was measured by this
-release's `.ci/run` (see "Build and test").
+`make test` runs them and fails when a target is missed (a target listed
+as a known failure is counted apart). Targets are the specification's.
+Every simulation figure below was measured by this release's CI rehearsal
+(see "Build and test"), except the command processor bench's.
 
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
