@@ -262,7 +262,7 @@ Simulation figures come from the tests named (Verilator, assertions on);
 `make test` runs them and fails when a target is missed (a target listed
 as a known failure is counted apart). Targets are the specification's.
 Every simulation figure below was measured by this release's CI rehearsal
-(see "Build and test"), except the command processor bench's.
+(see "Build and test").
 
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
