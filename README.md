@@ -528,8 +528,11 @@ Weaknesses:
   the split into `nh_opseq_datapath`) are within it; `nh_dma_dp` (597),
   `nh_dma_walk` (587) and `nh_attn_seq` (576) are close to it.
 - The MANY scheduler (`nh_attn_many`) has its own pick, P and offer
-  registers beside those of the decode scheduler (one command runs at a
-  time, so one set could serve both).
+  registers beside those of the decode scheduler, and its descriptor
+  builder (`nh_attn_many_desc`) repeats field packing of `nh_attn_desc`
+  (one command runs at a time, so one set could serve both);
+  `test_attn_many_refetch_slverr` repeats about 30 lines of
+  `test_attn_refetch_slverr`.
 - `array_busy` stays high while a VEC item holds an output slot.
 - The B lead of the operand sequencer still leaves two bank-conflicting
   groups per tile of the BF16 target (2,040 empty cycles); a GROUPED column
