@@ -21,6 +21,12 @@ def ring_reg(ring, off):
     return D.REG_RING0 + ring * D.REG_RING_STRIDE + off
 
 
+def with_sev(word, src, sev):
+    """A FLT_SEV0 value ``word`` with fault source ``src``'s two-bit
+    severity field set to ``sev``."""
+    return (word & ~(0x3 << (2 * src))) | (sev << (2 * src))
+
+
 class NhBaseTest(pyuvm.uvm_test):
     """Builds the environment, brings the DUT out of reset (random initial
     state, assertions on), programs the rings and runs ``body``.

@@ -31,6 +31,7 @@ import numpy as np
 import pyuvm
 
 from env.nh_att_ext_test import NhAttExtTest, f32_bits
+from env.nh_base_test import with_sev
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 from model import nh_vec_att as VA
@@ -42,10 +43,6 @@ SEV_LOG = 0
 STRIDE = 64  # bytes between score rows: 16 positions
 COLS = 14
 P_STRIDE = 16
-
-
-def with_sev(word, src, sev):
-    return (word & ~(0x3 << (2 * src))) | (sev << (2 * src))
 
 
 @pyuvm.test()

@@ -39,6 +39,7 @@ import numpy as np
 import pyuvm
 
 from env.nh_att_ext_test import NhAttExtTest, f32_bits
+from env.nh_base_test import with_sev
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 from model import nh_vec_att as VA
@@ -51,10 +52,6 @@ COLS = 80
 STRIDE = 4 * COLS
 P_STRIDE = 80
 KL_POS = 40  # first position of the poisoned keep-list word
-
-
-def with_sev(word, src, sev):
-    return (word & ~(0x3 << (2 * src))) | (sev << (2 * src))
 
 
 @pyuvm.test()

@@ -28,6 +28,7 @@ import pyuvm
 
 from env.nh_array_case import NhArrayCase
 from env.nh_array_test import NhArrayTest
+from env.nh_base_test import with_sev
 from env.nh_mem_config import NhMemConfig
 from model import nh_desc as D
 
@@ -36,10 +37,6 @@ SEED_VEC_POISON = 0x7EC9
 INFO_CLIENT_LSB = 37
 SEV_LOG = 0
 SEV_ABORT = 1
-
-
-def with_sev(word, src, sev):
-    return (word & ~(0x3 << (2 * src))) | (sev << (2 * src))
 
 
 @pyuvm.test()

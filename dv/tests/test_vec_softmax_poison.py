@@ -43,6 +43,7 @@ import pyuvm
 from cocotb.triggers import FallingEdge
 
 from env.nh_att_ext_test import NhAttExtTest
+from env.nh_base_test import with_sev
 from env.nh_matmul_mode_test import NhMatmulModeTest
 from env.nh_mem_config import NhMemConfig
 from env.nh_spad_write_monitor import NhSpadWriteMonitor
@@ -58,10 +59,6 @@ ROWS = 6
 A_ADDR = 0x0000
 P_ADDR = 0x0800
 C_ADDR = 0x0C00
-
-
-def with_sev(word, src, sev):
-    return (word & ~(0x3 << (2 * src))) | (sev << (2 * src))
 
 
 @pyuvm.test()
