@@ -30,15 +30,19 @@ Block diagram
                   |            v
    m_axi <------->|  nh_dma (4 channels       nh_opseq --> nh_mac_array --> nh_accum
                   |  + command processor       |  (im2col,      32x16 PEs      | drain,
-                  |    memory port)            |   corner turn,                | tile sums
-                  |     |                      |   checksum) <-----------------+
+                  |    memory port,            |   corner turn,                | tile sums
+                  |    gather, scatter)        |   checksum) <-----------------+
                   |     |                      |                               v
-                  |     |                      |                          nh_vector
-                  |     |                      |                          (bias, requant,
-                  |     |                      |                           clip, store)
-                  |     v                      v                               |
+                  |     |   nh_select:         |                          nh_vector
+                  |     |   nh_imptab <--------|-------- token and head --(bias, requant,
+                  |     |   + nh_topk          |         importance        VEC operations,
+                  |     |     |                |                           attention ops)
+                  |     v     v                v                               |
                   |  nh_spad: 16 banks x 72-bit words, SECDED, per-bank arbiter, RMW,
                   |           forwarding, scrubber, error injection  <---------+
+                  |
+                  |  nh_attn: expands ATTN into DMA, ARRAY and VECTOR sub-commands
+                  |           on the issue ports of the engines it owns
 
 Units and folders
 -----------------
@@ -69,19 +73,26 @@ MAC array        rtl/array      32x16 PEs in pairs, each PE a multiplier
 accumulator      rtl/accum      drain of finished tiles, bank credits, sum
                                 of each drained tile for the checksum
 vector unit      rtl/vector     six-stage lanes: bias, requantization, clip,
-                                output store
+                                output store; VEC operations, function table,
+                                row reductions, attention operations
+importance tab.  rtl/imptab     FP32 token and head scores, not-pruned bits,
+                                IMP_CLEAR, IMP_STORE, IMP_LOAD, IMP_ADD
+top-k selector   rtl/topk       quick-select, compaction, keep-list write (with
+                                the importance tables the SELECT engine)
+attention seq.   rtl/attn       expansion of ATTN into DMA, ARRAY and VECTOR
+                                sub-commands, refetch queue
 top level        rtl/top        nh_npu_top and the configuration wrappers
 ================ ============== ==================================================
 
-The attention sequencer, the importance tables, the top-k selector, DMA
-gather and scatter, the BF16 datapath and the standalone vector operations
-(VEC, FTAB_LOAD and the function table) are not in this release; their issue
-classes, descriptor codes and fault sources are reserved, and the README
-lists them. The command processor completes SELECT, IMP_CLEAR and ATTN
-commands itself with NO_ENGINE; the vector unit completes VEC and FTAB_LOAD
-commands with NO_ENGINE. The checksum unit is built: the operand sequencer
-and the accumulator drain compare each INT32 output tile with the product
-of its operand sums (:doc:`units/accum`, "Checksum").
+Every issue class of the command processor has its engine in both
+configurations (``ENG_PRESENT`` 9'h1FF): SELECT and IMP_CLEAR go to the
+SELECT engine (``nh_select``: the importance tables and the top-k
+selector), ATTN to the attention sequencer, VEC and FTAB_LOAD to the vector
+unit. The checksum unit is built: the operand sequencer and the accumulator
+drain compare each INT32 output tile with the product of its operand sums
+(:doc:`units/accum`, "Checksum"). The features of the next release (FP8,
+2:4 sparsity, page preselection, histogram selection, lockstep command
+processors) have reserved codes only; the README lists them.
 
 Configurations
 --------------
@@ -128,6 +139,10 @@ Memory ordering
   semaphores and fences, plus the implicit resource hazards the command
   processor derives from the opcodes (keep-list slots, importance tables,
   function table).
+* Commands of one engine issue in order but may overlap: a command may read
+  its operands before an older command of the same engine has written its
+  results (ACC_C partial reads excepted), so a data dependency between
+  commands of one engine needs a FENCE or a semaphore, as between engines.
 * JOB_END is a fence: the completion record is written after every command
   of the job has completed, and the consumer index and ``irq_done`` follow the
   record's B response.

@@ -296,7 +296,7 @@ w2   23:16   A_ZP: zero point of A (per tensor), in A's signedness
 w2   31:24   OUT_ZP: output zero point, in the output's signedness
 w3   7:0     CLIP_LO, 15:8 CLIP_HI: clip bounds in the output's signedness
 w3   31:16   C_PITCH (CONV, DWCONV): bytes per input pixel, a multiple of 8, at
-             least C
+             least C elements (C*size bytes)
 w4           A address (scratchpad byte address)
 w5           B address
 w6           C (output) address
@@ -355,7 +355,8 @@ Operand definitions (``a(m,k)``, ``b(k,n)``, unsigned or signed per flag):
   ``(ky, kx, c)`` in row-major order over ``KH x KW x C``; ``a(m,k) =
   A[img*image_stride + (oy*SH + ky*DH)*A_stride + (ox*SW + kx*DW)*C_PITCH +
   c]``; weights are ``b(k,n) = B[n*B_stride + (ky*KW + kx)*C_PITCH + c]`` or,
-  B_KMAJOR, ``B[((ky*KW + kx)*C_PITCH + c)*B_stride + n]``.
+  B_KMAJOR, ``B[((ky*KW + kx)*(C_PITCH/size) + c)*B_stride + n]`` (the
+  pixel pitch in elements, ``size`` the element size in bytes).
 * DWCONV: output channel ``n`` uses input channel ``n`` only (N = C);
   ``acc(m,n) = sum over (ky,kx) of a(m,(ky,kx,n)) * w(ky,kx,n)`` with the
   input as CONV and ``w(ky,kx,n) = B[(ky*KW + kx)*B_stride + n]``.

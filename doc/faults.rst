@@ -17,9 +17,10 @@ Bit    Source         Default    Raised by
                                  opcode, a reserved field of a CTRL descriptor
                                  nonzero), failed job check, engine not present,
                                  semaphore overflow;
-                                 DMA, operand sequencer: a descriptor the engine
-                                 rejects; vector unit: every VEC and FTAB_LOAD
-                                 (not executed in this release)
+                                 DMA, operand sequencer, vector unit, SELECT
+                                 engine, attention sequencer: a descriptor the
+                                 engine rejects (for the vector unit a rejected
+                                 VEC or FTAB_LOAD)
 2      FETCH          abort      command processor: descriptor read error
 3      CPL_WRITE      abort      command processor: completion record write error
 4      DEADLINE       abort      command processor: job deadline expired
@@ -33,12 +34,13 @@ Bit    Source         Default    Raised by
 11     WATCHDOG       abort      fault manager: engine busy without progress
 12     CHECKSUM       abort      operand sequencer: a drained tile's sum differs from
                                  the checksum of its operands
-13     FTAB           abort      reserved: function table not loaded; not raised
+13     FTAB           abort      vector unit, attention sequencer: a function
+                                 table region that the command uses was never
+                                 loaded
 14     QUIESCE        fatal      command processor: engines did not quiesce within
                                  QUIESCE_LIMIT after an abort
 15     REFETCH        abort      attention sequencer: a low-plane refetch failed
-                                 (info: the head's low-plane address); not raised
-                                 while ATTN_PRESENT is 0
+                                 (info: the head's low-plane address)
 16     SW_ABORT       abort      command processor: software abort request
 ====== ============== ========== ==================================================
 
@@ -82,9 +84,10 @@ DESC           operand sequencer   check-bit vector, bits 8:0, one bit per faile
                                    (the operand sequencer's unit page lists the
                                    fields of each check)
 DESC           vector unit         opcode in bits 7:0, command queue slot
-                                   (``cmd_tag``) in bits 11:8; raised for every
-                                   VECTOR-class command (VEC, FTAB_LOAD), which
-                                   completes with NO_ENGINE in this release
+                                   (``cmd_tag``) in bits 11:8, for a VEC or
+                                   FTAB_LOAD that the vector unit rejects
+FTAB           vector unit,        missing regions in bits 3:0, opcode in bits
+               attention sequencer 15:8, command queue slot in bits 19:16
 FETCH          command processor   AxADDR of the failing descriptor burst
 CPL_WRITE      command processor   completion record address
 DEADLINE       command processor   0
@@ -149,6 +152,10 @@ after the drain. CMDQ_PARITY, FETCH, DEADLINE and SW_ABORT abort the job
 whatever their severity. An event while no job runs is recorded and
 counted; a queue parity or fetch error with no job running also halts the
 ring it came from.
+
+At log severity a CHECKSUM event changes no status: the tile is stored as
+drained and the command and the job's record say OK; the fault is in
+FLT_STATUS and the capture.
 
 Verification
 ------------

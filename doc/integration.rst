@@ -61,9 +61,10 @@ reset for several cycles of its own clock with the clock running (the
 tests hold the core reset for 24 core cycles and the register reset
 for 6 register cycles).
 
-Both resets must be asserted together (overlapping in time, each held for
-its own minimum), and the AXI4-Lite manager that drives ``s_axil_*`` must be
-reset with them. A reset of one domain alone is not supported. The register
+Both resets must be asserted together: each reset input low for at least
+three cycles of the slower clock while the other is low, so that the two
+synchronized resets overlap. The AXI4-Lite manager that drives
+``s_axil_*`` must be reset with them. A reset of one domain alone is not supported. The register
 bridge crosses each access with a request toggle and an acknowledge toggle
 (:doc:`units/regs`); a core reset alone returns the core side's toggles and
 synchronizers to zero while the register side keeps its own, so depending

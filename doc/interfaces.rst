@@ -55,7 +55,7 @@ MAX_TOKENS      4096      256       tokens
 MAX_HEADS       16        4         heads
 MAX_BURST_BEATS 256       16        longest DMA burst in beats (1..256); a DMA burst
                                     is at most min(MAX_LEN + 1, MAX_BURST_BEATS) beats
-ATTN_PRESENT    0         0         1: ATTN is issued to the attention sequencer
+ATTN_PRESENT    1         1         1: ATTN is issued to the attention sequencer
                                     (ENG_PRESENT bit ATTN); 0: it completes with
                                     NO_ENGINE and the sequencer stays idle
 =============== ========= ========= =================================================

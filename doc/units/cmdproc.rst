@@ -287,6 +287,8 @@ job). Up to nine completions per cycle may signal; a count that would pass
 255 saturates, the job status takes DESC_ERR (if still OK) and a DESC fault
 event is raised with the mask of the overflowed semaphores in its info
 field.
+A descriptor with a nonzero static status takes no semaphore: it does not
+wait for WAIT_SEM; with SIG_EN it signals at its completion.
 
 CTRL commands and jobs
 ----------------------
@@ -321,7 +323,8 @@ CTRL commands and jobs
   event port to be quiet; then it completes: the job ends, the entry
   retires and advances ``RING_CONS``, and ``cp_irq_done`` pulses when that
   entry retires if IRQ_EN was set. A JOB_END with a descriptor error inside
-  a job ends the job after the window without a record (status DESC_ERR).
+  a job ends the job after the window without a record (status DESC_ERR);
+  with IRQ_EN, ``cp_irq_done`` still pulses when it retires.
 * Commit point: from the cycle the record write is accepted on ``cp_wr``
   the job is no longer aborted by the deadline, ``flt_abort`` or
   ``sw_abort``, so a job with a record in memory is never reported aborted.

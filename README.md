@@ -333,8 +333,24 @@ are reserved):
   and INT4-weight row-major operands only (`test_matmul_keep`,
   `test_int4_modes`).
 
-Failing tests (also in `dv/known_failures.txt`):
-- None: every test of the suite passes (`dv/known_failures.txt` lists none).
+Failing tests (also in `dv/known_failures.txt`, which gives the same
+reasons; `make test` runs them and counts them apart):
+- `test_attn_many_random`: MANY with NIBBLE or IMP_EN is not built; those
+  jobs end with DESC_ERR, and the memory image differs from the model's
+  from the first of them on.
+- `test_attn_many_abort`: MANY with NIBBLE and IMP_EN is not built; the
+  reference run ends with a DESC fault.
+- `test_attn_many_refetch_slverr`: MANY with NIBBLE is not built (DESC
+  fault, no low-plane refetch).
+- `test_attn_prefill_target` (macrocell): MAC utilization with CAUSAL clear
+  0.314 (52,125 cycles), below the 0.5 of the target.
+- `test_attn_cascade_job`: MANY with IMP_EN is not built; the first layer's
+  ATTN completes with DESC_ERR.
+- `test_vec_att_state_poison`: ATT_P1 from a stored state with the state
+  word of row 2 poisoned writes the state of rows 1 to 3.
+- `test_vec_rate` (macrocell): cycles above the specification's bound for
+  EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX, LAYERNORM, transposed CVT and
+  ATT_P1 (the figures are in `dv/known_failures.txt`).
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
