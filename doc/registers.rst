@@ -27,9 +27,11 @@ Access rules
 * The port serves one access at a time: AW and W in either order, then one
   B; or AR, then one R. No AW, W or AR is accepted while an access is open
   (from its first handshake to its B or R handshake); when both a read and
-  a write are waiting, they alternate. A read takes about eight ``clk_reg``
-  cycles from the AR handshake to RVALID with a 100 MHz register clock and
-  a 400 MHz core clock (see :doc:`units/regs`).
+  a write are waiting, they alternate. At the port, a read takes 10 or 11
+  ``clk_reg`` cycles from the AR handshake on ``s_axil_*`` to RVALID with a
+  100 MHz register clock and a 400 MHz core clock, by the phase of the two
+  clocks, and a write as many from its last AW or W handshake to BVALID
+  (see :doc:`units/regs`; measured by ``test_reg_latency``).
 * A hardware event that sets a W1C bit in the same cycle as a software
   clear of that bit leaves the bit set.
 

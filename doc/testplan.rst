@@ -839,6 +839,14 @@ Faults, ECC, watchdogs and counters
        the last value written, an unmapped read answers SLVERR beside a
        write that lands.
      - register map
+   * - test_reg_latency (0x1A7E)
+     - s
+     - 32 reads of ID and 32 writes of INJ_ADDR on an idle port with the
+       register clock at a quarter of the core clock, no stalls, each
+       started at a different core-cycle offset: 10 or 11 ``clk_reg``
+       cycles from the AR handshake to RVALID and from the last AW or W
+       handshake to BVALID at ``s_axil_*``, ID data, OKAY responses.
+     - register map ("Access rules"); register unit page (latency count)
 
 Fault sources against tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -130,10 +130,13 @@ Latency of one access, counted from the registers on its path, with
 ``clk_reg`` edge launches the request (``req_valid_reg``) and one flips the
 request toggle; the core domain takes seven core cycles (two synchronizer
 stages and the edge detect, three register-file stages, the acknowledge
-toggle), about two ``clk_reg`` cycles depending on the phase of the two
+toggle), two or three ``clk_reg`` cycles depending on the phase of the two
 clocks; three ``clk_reg`` edges bring the acknowledge back (two
-synchronizer stages and ``s_ack``) and one more sets RVALID. That is about
-8 ``clk_reg`` cycles from the AR handshake to RVALID. A write takes the
+synchronizer stages and ``s_ack``) and one more sets RVALID. That is 8 or
+9 ``clk_reg`` cycles from the AR handshake at ``nh_axil_slave`` to RVALID.
+The port's input and output register slices add one ``clk_reg`` cycle
+each, so at ``s_axil_*`` a read takes 10 or 11 ``clk_reg`` cycles from the
+AR handshake to RVALID (``test_reg_latency`` checks it). A write takes the
 same from its last AW or W handshake to BVALID; an access that finds the
 offer on the other kind waits one more ``clk_reg`` cycle.
 
