@@ -314,8 +314,8 @@ Faults
 ~~~~~~
 
 A command that ends with a nonzero status raises its fault event: DESC for
-descriptor errors and NO_ENGINE (VEC, FTAB_LOAD and ATTN in this release;
-the SELECT engine is present), DMA_RD or DMA_WR for SLVERR and DECERR, DMA_TIMEOUT for
+descriptor errors and NO_ENGINE (an engine absent from the configuration,
+or a VEC whose OP is not in ``ModelConfig.vector_ops``), DMA_RD or DMA_WR for SLVERR and DECERR, DMA_TIMEOUT for
 timeouts, FETCH for descriptor reads, CPL_WRITE for record writes. An event
 whose severity is abort or fatal aborts the job: no record is written, the
 ring's consumer index is set to its producer index and the ring halts; the
@@ -570,8 +570,8 @@ Not modelled
 Attention
 ---------
 
-With ``ModelConfig.attn_engine`` (off by default: the attention sequencer
-is not in this release, and ATTN completes with NO_ENGINE) an ATTN runs as
+With ``ModelConfig.attn_engine`` (on by default, as in both
+configurations; off, ATTN completes with NO_ENGINE) an ATTN runs as
 the attention sequencer page, sections "Descriptor", "Numerics" and "Work
 area", defines it, bit for bit: every FP32 operation is one ``nh_fp``
 operation and exp, recip and max are ``nh_vec``'s evaluations on the loaded
