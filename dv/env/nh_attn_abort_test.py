@@ -4,9 +4,11 @@ low-plane read of the refetch, the first V read of pass 2 and PV, nine
 tenths of the command for the tail), then jobs aborted by software or by
 their deadline at each of those points, each checked against the model
 (fault record, no write of the job after the abort request, STATUS idle,
-ring state) and followed by a normal job. A test gives ``new_case`` (a
-placed case whose threshold flags every row) and the ``PHASES`` it aborts
-in; ``job_body`` is the IMP_CLEAR, the command and its output copies."""
+ring state; in the ``OUTSTANDING_PHASES`` a read burst of the command
+outstanding at the abort request) and followed by a normal job. A test
+gives ``new_case`` (a placed case; with NIBBLE one whose threshold flags
+every row) and the ``PHASES`` it aborts in; ``job_body`` is the
+IMP_CLEAR, the command and its output copies."""
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -21,6 +23,9 @@ class NhAttnAbortTest(NhAttnTest):
     """Abort and deadline during each phase of an ATTN command."""
 
     PHASES = PHASES
+    # Phases whose aborts must find at least one read burst of the command's
+    # K, low plane or V outstanding at the abort request.
+    OUTSTANDING_PHASES = ()
 
     def new_case(self):
         raise NotImplementedError
@@ -62,6 +67,16 @@ class NhAttnAbortTest(NhAttnTest):
         return {"pass 1": (c.k_mem, c.k_mem + c.t * c.k_ts),
                 "refetch": (c.klo_mem, c.klo_mem + c.t * c.k_ts),
                 "pass 2": (c.v_mem, c.v_mem + c.t * c.h * c.dim)}
+
+    def open_reads(self, c, first_rd, cycle):
+        """Read bursts (from ``first_rd`` of the read log on) of the case's
+        K, low plane or V whose address was taken by ``cycle`` and whose
+        last beat came after it."""
+        spans = list(self.ranges(c).values())
+        spans.append((c.v_mem, c.v_mem + c.t * c.h * c.dim))
+        return sum(1 for b in self.mem.rd_log[first_rd:]
+                   if any(lo <= b["addr"] < hi for lo, hi in spans)
+                   and b["ar_cycle"] <= cycle and (b["last_r"] is None or b["last_r"] > cycle))
 
     def phase_marks(self, c, first_rd, start):
         """Cycles of the phases' first events in a run that started at
@@ -140,6 +155,12 @@ class NhAttnAbortTest(NhAttnTest):
         self.sb.expect(self.abort_rise is not None, f"{what}: abort_req never rose")
         if self.abort_rise is not None:
             self.check_no_write_after(self.abort_rise, what, dsts)
+            open_reads = self.open_reads(c, first_rd, self.abort_rise)
+            self.logger.info(f"{what}: abort_req at {self.abort_rise}, {open_reads} read "
+                             "bursts of K, the low plane or V outstanding")
+            if phase in self.OUTSTANDING_PHASES:
+                self.sb.expect(open_reads > 0, f"{what}: no read burst outstanding at the "
+                               "abort request")
         self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
                        f"{what}: the aborted job wrote its completion record")
         await self.check_fault_record(f"fault record after the {what}")

@@ -1,8 +1,9 @@
 """Base class of the MANY (prefill) ATTN top-level tests: the model's prefill
-path on, cases of many queries (NQ rows of Q and O, Q_POS0, the causal mask),
-their placement, descriptors and output copies, the choice of a NIBBLE
-threshold that flags none, some or all of the (query, head) rows, and the
-MAC count of a command."""
+path on (the set of MANY commands that ``ATTN_MANY`` names), cases of many
+queries (NQ rows of Q and O, Q_POS0, the causal mask), their placement,
+descriptors and output copies, the choice of a NIBBLE threshold that flags
+none, some or all of the (query, head) rows, and the MAC count of a
+command."""
 
 import dataclasses
 
@@ -33,11 +34,18 @@ class ManyCase(AttnCase):
 
 
 class NhAttnManyTest(NhAttnTest):
-    """NhAttnTest with the model's MANY path on and helpers for MANY jobs."""
+    """NhAttnTest with the model's MANY path on and helpers for MANY jobs.
+
+    ``ATTN_MANY`` is the model's ``attn_many``: "dense" (the default) runs
+    MANY as this release's sequencer builds it (without NIBBLE and IMP_EN,
+    which complete with DESC_ERR), True every MANY command as the attention
+    sequencer page specifies it (a test of MANY with NIBBLE or IMP_EN)."""
+
+    ATTN_MANY = "dense"
 
     def make_model(self):
         model = super().make_model()
-        model.cfg = dataclasses.replace(model.cfg, attn_many=True)
+        model.cfg = dataclasses.replace(model.cfg, attn_many=self.ATTN_MANY)
         return model
 
     # ------------------------------------------------------------ operands
@@ -76,19 +84,21 @@ class NhAttnManyTest(NhAttnTest):
         """L_THR (FP32 bits) flagging no row ('none'), every row ('all') or
         about half of the rows ('some') of a NIBBLE case, from the high-plane
         normalizers of its (query, head) rows that have an unmasked key."""
+        return self.threshold_of(c, kind)[0]
+
+    def threshold_of(self, c, kind):
+        """(L_THR, the kind it gives): 'some' gives 'all' when the rows have
+        fewer than two distinct normalizers (one row, or equal rows)."""
         if kind == "none":
-            return 0x7F800000
+            return 0x7F800000, kind
         c.l_thr = 0x7F800000
         res = self.many_result(c)
         live = res.m_hi.reshape(-1) != am.NEG_INF
-        l_hi = res.l_hi.reshape(-1)[live].view(np.float32).astype(np.float64)
-        if kind == "all" or l_hi.size < 2:
-            return f32_bits(0.5)
-        vals = np.unique(l_hi)
-        if vals.size < 2:
-            return f32_bits(0.5)
+        vals = np.unique(res.l_hi.reshape(-1)[live].view(np.float32).astype(np.float64))
+        if kind == "all" or vals.size < 2:
+            return f32_bits(0.5), "all"
         mid = vals.size // 2
-        return f32_bits((vals[mid - 1] + vals[mid]) / 2)
+        return f32_bits((vals[mid - 1] + vals[mid]) / 2), kind
 
     def macs(self, c):
         """MACs of QK^T and PV over the kept tokens and heads, every query

@@ -40,6 +40,9 @@ class TestAttnCascadeJob(NhAttnCascadeTest):
 
     SEED = SEED_ATTN_CASCADE
     CYCLE_LIMIT = 2_000_000
+    # Every layer's ATTN is MANY with IMP_EN: the model runs it as the
+    # attention sequencer page specifies it.
+    ATTN_MANY = True
     SHAPES = {
         "smallcell": CascadeShape(t=24, h=2, dim=16, dm=16, f=32, layers=3, warmup=1,
                                   keep_t=(16, 10), keep_h=(1, 1)),

@@ -1,140 +1,39 @@
-"""MANY (prefill) ATTN on random shapes against the model.
+"""MANY (prefill) ATTN on random shapes against the model, as this release's
+attention sequencer builds it (no NIBBLE, no IMP_EN; the model runs that
+set too, so a job that ends with DESC_ERR fails).
 
 Each job runs one MANY ATTN command: random H, D and T, a random query count
 (partial query blocks of ARRAY_ROWS included), a random Q_POS0 (with a keep
 list a list position with Q_POS0 + NQ at most COUNT), the causal mask on or
 off, no keep list, a random keep list, every token or one token, head masks
-with pruned heads, INT8 keys or NIBBLE planes with a threshold that flags
-no row, about half of the (query, head) rows or every row, IMP_EN (an
-IMP_CLEAR before, the table image copied out after), INT8 and BF16 outputs,
-random zero points and K and V channels. The memory agent adds random
-latency, stalls, reordering and interleaving (R and B back-pressure
-included). O (every query row, with the bytes of pruned heads, which keep
-their previous content) and the table image are copied to memory and the
-whole memory image is compared with the model bit for bit. Jobs are drawn
-until the cycle budget is spent. DESC faults log only, so that every job
-runs whatever its status. The macrocell runs a smaller budget of small
-commands.
+with pruned heads, INT8 and BF16 outputs, random zero points and K and V
+channels. The memory agent adds random latency, stalls, reordering and
+interleaving (R and B back-pressure included). O (every query row, with the
+bytes of pruned heads, which keep their previous content) is copied to
+memory and the whole memory image is compared with the model bit for bit.
+Jobs are drawn until the cycle budget is spent. DESC faults log only, so
+that every job runs whatever its status. The macrocell runs a smaller
+budget of small commands. MANY with NIBBLE or IMP_EN is
+test_attn_many_nibble_imp's.
 """
 
 import pyuvm
 
-from env.nh_attn_many_test import NhAttnManyTest
-from model import nh_attn_model as am
-from model import nh_desc as D
+from env.nh_attn_many_random import NhAttnManyRandomTest
 
 CONFIGS = ("smallcell", "macrocell")
 SEED_ATTN_MANY = 0x3A4E
-# Core cycles of ATTN jobs per configuration (the test stops drawing jobs
-# once the jobs run so far have spent it).
-CYCLE_BUDGET = {"smallcell": 60_000, "macrocell": 30_000}
-MAX_JOBS = 24
-THRESHOLDS = ("none", "some", "all")
 
 
 @pyuvm.test()
-class TestAttnManyRandom(NhAttnManyTest):
+class TestAttnManyRandom(NhAttnManyRandomTest):
     """MANY attention: random shapes, query counts, causal mask, keep lists,
-    head masks, nibble planes."""
+    head masks, output formats."""
 
     SEED = SEED_ATTN_MANY
-    CLOCK_RATIO = None
-    CYCLE_LIMIT = 1_500_000
-
-    def tokens_of(self, kind, t):
-        rng = self.rng
-        if kind == 0:
-            return None
-        if kind == 1:
-            count = int(rng.integers(1, t + 1))
-            return sorted(int(i) for i in rng.choice(t, count, replace=False))
-        if kind == 2:
-            return list(range(t))
-        return [int(rng.integers(0, t))]
-
-    def draw(self, n):
-        """The n-th job's case and its threshold kind (None without NIBBLE);
-        ValueError: it does not fit, drawn again."""
-        rng, cfg = self.rng, self.cfg
-        macro = cfg.name == "macrocell"
-        h = int(rng.integers(1, (4 if macro else cfg.max_heads) + 1))
-        dim = int(rng.choice([16, 32] if macro else [16, 16, 32]))
-        t = int(rng.integers(1, (72 if macro else 40) + 1))
-        rows = cfg.array_rows
-        # Query counts around whole blocks: one row, a partial block, whole
-        # blocks, whole blocks and a partial one.
-        nq = int(rng.choice([1, int(rng.integers(2, rows + 1)), rows,
-                             int(rng.integers(rows + 1, 3 * rows))]))
-        nq = min(nq, 40 if macro else 10)
-        causal = bool(rng.random() < 0.5)
-        tokens = self.tokens_of(n % 4, t)
-        count = t if tokens is None else len(tokens)
-        # With a keep list the queries are list positions Q_POS0 + q, at
-        # most COUNT (a descriptor error otherwise); without one Q_POS0 is a
-        # token position, now and then past T (every key visible).
-        if tokens is not None:
-            nq = min(nq, count)
-            q_pos0 = int(rng.integers(0, count - nq + 1))
-        else:
-            q_pos0 = int(rng.integers(0, t + (t if n % 5 == 4 else 0)))
-        head_mask = int(rng.integers(0, 1 << h)) | 1 if n % 3 == 1 else None
-        nibble = bool(rng.random() < 0.4)
-        c = self.random_many_case(
-            h, dim, t, nq, tokens=tokens, head_mask=head_mask, nibble=nibble,
-            imp=bool(rng.random() < 0.4),
-            causal=causal, q_pos0=q_pos0, out_fmt="bf16" if n % 4 == 3 else "int8",
-            q_zp=int(rng.integers(-4, 5)), k_zp=0 if nibble else int(rng.integers(-4, 5)),
-            v_zp=int(rng.integers(-4, 5)), out_zp=int(rng.integers(-9, 9)))
-        kind = None
-        if nibble:
-            kind = THRESHOLDS[len(self.kinds) % 3]
-            c.l_thr = self.threshold(c, kind)
-        return self.place_many(c), kind
-
-    async def body(self):
-        rng, cfg = self.rng, self.cfg
-        await self.load_table()
-        await self.log_desc()
-        budget = CYCLE_BUDGET[cfg.name]
-        spent = 0
-        flagged = set()
-        self.kinds = []
-        n = redraws = 0
-        while spent < budget and n < MAX_JOBS and redraws < 4 * MAX_JOBS:
-            job = 0x20 + n
-            try:
-                c, kind = self.draw(n)
-            except ValueError as err:
-                self.logger.info(f"job {job:#x}: drawn again ({err})")
-                redraws += 1
-                continue
-            k_chan = int(rng.integers(0, 4))
-            v_chan = (k_chan + int(rng.integers(1, 4))) % 4
-            body = [D.imp_clear(job, c.t, c.h, 0)] if c.imp else []
-            body += self.many_descs(job, c, slot=n % 4, k_chan=k_chan, v_chan=v_chan)
-            body += self.many_outputs_out(job, c)
-            what = f"job {job:#x}: {self.describe(c)}, K on {k_chan}, V on {v_chan}"
-            self.logger.info(what)
-            t0 = self.cycle
-            self.model.attn_last = None
-            await self.run_attn_job(job, body, what)
-            spent += self.cycle - t0
-            res = self.attn_result()
-            if kind is not None:
-                self.kinds.append(kind)
-            if res is not None and c.nibble:
-                # A row without an unmasked kept key is never flagged (no
-                # MANY row is such a row: position 0 is never masked).
-                live = res.m_hi != am.NEG_INF
-                got = int(res.flags[live].sum())
-                flagged.add("none" if got == 0 else "all" if got == int(live.sum()) else "some")
-            if self.halted:
-                break
-            n += 1
-        self.logger.info(f"{n} MANY jobs in {spent} cycles; flagged row sets seen: {flagged}")
-        # Each threshold kind drawn gave its flagged set (some: neither none
-        # nor all rows of the command).
-        self.sb.expect(flagged == set(self.kinds), f"flagged row sets {flagged}, thresholds "
-                       f"drawn {sorted(set(self.kinds))}")
-        self.sb.expect(n >= 4, f"only {n} MANY jobs ran within the cycle budget")
-        self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
+    # Core cycles of ATTN jobs per configuration (the test stops drawing jobs
+    # once the jobs run so far have spent it, or after MAX_JOBS). Every job
+    # runs the whole command (none ends early with DESC_ERR): the smallcell's
+    # 24 jobs take about 53,000 cycles.
+    CYCLE_BUDGET = {"smallcell": 60_000, "macrocell": 42_000}
+    MAX_JOBS = 24

@@ -34,6 +34,9 @@ class TestAttnManyRefetchSlverr(NhAttnManyTest):
 
     SEED = SEED_ATTN_MANY_REFETCH
     CYCLE_LIMIT = 900_000
+    # MANY with NIBBLE and IMP_EN: the model runs it as the attention
+    # sequencer page specifies it.
+    ATTN_MANY = True
 
     def make_case(self):
         cfg = self.cfg

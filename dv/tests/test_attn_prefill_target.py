@@ -1,11 +1,11 @@
-"""The prefill attention target (macrocell): one MANY ATTN of 64 queries over
-256 tokens, 4 heads of dimension 64, INT8 keys, 100-cycle memory latency.
+"""The prefill attention target (macrocell), its causal part: one MANY ATTN
+of 64 queries over 256 tokens, 4 heads of dimension 64, INT8 keys,
+100-cycle memory latency, run with the causal mask off and on.
 
 Runs (each one ATTN job after a job that loads the function table; the
 cycles are the ATTN command's issue to its completion on the engine ports):
 
-* causal off: MAC utilization = (MACs of QK^T and PV, 2 * 64 * 256 * 4 * 64)
-  / (512 * cycles) at least 50%;
+* causal off: the reference of the two causal runs;
 * causal on, the same operands, Q_POS0 = 64: at most 60% of the causal-off
   run's cycles;
 * causal on, Q_POS0 = 0 (the command the attention sequencer page names for
@@ -24,70 +24,36 @@ would skip all but the diagonal chunks and Q_POS0 = 192 (the last) nothing
 (the causal-off run's work); a middle command measures the skip and the
 masked diagonal together.
 
-O of both runs is compared with the model (every byte, through the memory
-image). Prints one line "PREFILL TARGET ..." with the figures.
+O of the three runs is compared with the model (every byte, through the
+memory image). The MAC utilization of the causal-off run is
+test_attn_prefill_util's (the same command from the same seed). Prints one
+line "PREFILL TARGET ..." with the figures.
 """
-
-import dataclasses
 
 import pyuvm
 
-from env.nh_attn_many_test import NhAttnManyTest
-from env.nh_mem_config import NhMemConfig
-from model import nh_desc as D
+from env.nh_attn_prefill_test import Q_POS0_CAUSAL, NhAttnPrefillTest
 
 CONFIG = "macrocell"
 TIMEOUT_S = 3600
-SEED_PREFILL_TARGET = 0x9F11
-QUERIES, TOKENS, HEADS, DIM = 64, 256, 4, 64
-Q_POS0_CAUSAL = 64
-MACS_PER_CYCLE = 512
-UTIL_LIMIT = 0.50
 CAUSAL_LIMIT = 0.60
 
 
 @pyuvm.test()
-class TestAttnPrefillTarget(NhAttnManyTest):
-    """MANY attention: MAC utilization, and the causal run's cycles."""
-
-    SEED = SEED_PREFILL_TARGET
-    CYCLE_LIMIT = 2_000_000
-    INIT_LIMIT = 40_000
-
-    def mem_config(self):
-        return NhMemConfig.quiet(rd_lat=(100, 100), wr_lat=(10, 10))
-
-    async def run_once(self, job, c, what):
-        """Cycles of one ATTN job from the command's issue to its
-        completion, or None."""
-        body = self.many_descs(job, c, slot=0) + self.many_outputs_out(job, c)
-        self.engines.clear()
-        ok = await self.run_attn_job(job, body, what)
-        spans = self.engines.spans(D.ENG_ATTN)
-        if not ok or not spans:
-            self.sb.expect(bool(spans), f"{what}: no ATTN completion on the engine ports")
-            return None
-        issue, done, _, _ = spans[-1]
-        return done - issue
+class TestAttnPrefillTarget(NhAttnPrefillTest):
+    """MANY attention: O against the model, and the causal runs' cycles."""
 
     async def body(self):
         await self.load_table()
         await self.log_desc()
-        dense = self.place_many(self.random_many_case(HEADS, DIM, TOKENS, QUERIES))
-        causal = dataclasses.replace(dense, causal=True, q_pos0=Q_POS0_CAUSAL)
-        first = dataclasses.replace(dense, causal=True, q_pos0=0)
-        macs = self.macs(dense)
-        c0 = await self.run_once(0x11, dense, "the causal-off run")
+        dense, causal, first = self.cases()
+        c0 = await self.run_causal_off(dense)
         c1 = await self.run_once(0x12, causal, f"the causal run at Q_POS0 {Q_POS0_CAUSAL}")
         c2 = await self.run_once(0x13, first, "the causal run at Q_POS0 0")
         if c0 is None:
-            print("PREFILL TARGET: not measured (the causal-off run failed)")
+            print("PREFILL TARGET: causal runs not compared (the causal-off run failed)")
             return
-        util = macs / (MACS_PER_CYCLE * c0)
-        line = (f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
-                f"latency 100: causal off {c0} cycles, {macs} MACs, MAC utilization {util:.3f} "
-                f"(limit {UTIL_LIMIT})")
-        self.sb.expect(util >= UTIL_LIMIT, f"MAC utilization {util:.3f}, below {UTIL_LIMIT}")
+        line = self.figure_line(c0, self.macs(dense))
         for q0, cyc in ((Q_POS0_CAUSAL, c1), (0, c2)):
             if cyc is None:
                 line += f"; causal on, Q_POS0 {q0}: not measured (the run failed)"
