@@ -646,8 +646,9 @@ work area outside the scratchpad. ``ModelConfig.attn_many`` says which MANY
 commands the configuration's sequencer runs: False (none: DESC_ERR once the
 checks have passed), ``"dense"`` (all but those with NIBBLE or IMP_EN,
 which the page's release refuses with DESC_ERR after the function-table
-check: the default, this release's sequencer) or True (every MANY command, as
-the page specifies it: the MANY top-level tests and
+check: the default, this release's sequencer; the MANY top-level tests of
+that set use it) or True (every MANY command, as the page specifies it: the
+MANY top-level tests of NIBBLE or IMP_EN and
 ``dv/model/test_attn_many_model.py`` use it). The composed sub-commands of the page's
 NIBBLE sequence give the ATTN of "Numerics": the high-plane QK^T (an INT32
 MATMUL with A_PLANE 1, whose operands are 16 times the signed nibbles)

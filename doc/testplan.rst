@@ -1252,40 +1252,62 @@ completes with NO_ENGINE), with the model's side of every job run.
      - target of the requirements; model
    * - test_attn_many_random (0x3A4E)
      - s, m
-     - MANY ATTN drawn until a cycle budget is spent (60,000 smallcell,
-       30,000 macrocell cycles, at most 24 jobs): random H, D, T, query
-       counts of one row, a partial block, whole blocks and more, Q_POS0
-       (a list position with a keep list, Q_POS0 + NQ at most COUNT),
-       CAUSAL on and off, no list, random lists, every token, one token,
-       head masks, NIBBLE thresholds that flag no (query, head) row, about
-       half of them and every row, IMP_EN with the table image, INT8 and
-       BF16 outputs, random zero points and channels, stressed memory; every
-       threshold kind drawn gives its flagged set in the model.
+     - MANY ATTN as this release's sequencer builds it (no NIBBLE, no
+       IMP_EN; the model runs that set), drawn until a cycle budget is
+       spent (60,000 smallcell, 42,000 macrocell cycles, at most 24 jobs):
+       random H, D, T, query counts of one row, a partial block, whole
+       blocks and more, Q_POS0 (a list position with a keep list, Q_POS0 +
+       NQ at most COUNT), CAUSAL on and off, no list, random lists, every
+       token, one token, head masks, INT8 and BF16 outputs, random zero
+       points and channels, stressed memory.
+     - model (bit for bit)
+   * - test_attn_many_nibble_imp (0x3A4F)
+     - s, m
+     - The jobs of test_attn_many_random, each with NIBBLE, IMP_EN or both
+       in turn (the model runs MANY as the attention sequencer page
+       specifies it): NIBBLE thresholds that flag no (query, head) row,
+       about half of them and every row, each kind drawn giving its flagged
+       set in the model; IMP_EN with the table image.
      - model (bit for bit)
    * - test_attn_many_abort (0xAB3A)
      - s
-     - A MANY NIBBLE IMP_EN CAUSAL command over a keep list (two blocks and a
-       partial one, every row flagged): CTRL.abort and deadline expiry in
-       QK^T and pass 1, the refetch, pass 2 and PV, and the tail: ring
+     - A MANY CAUSAL command over a keep list (two blocks and a partial
+       one, INT8 keys, no NIBBLE or IMP_EN): CTRL.abort and deadline expiry
+       in the fetch (the first K read; the deadline at the reference run's
+       middle K read), QK^T and pass 1, pass 2 and PV, and the tail: ring
        halted, fault record, no write of the job after abort_req, STATUS
-       idle, restart and a correct MANY job.
+       idle, in the fetch a K or V read burst outstanding at abort_req
+       (aborts with gathered reads outstanding); restart and a correct MANY
+       job.
+     - model
+   * - test_attn_many_abort_nibble_imp (0xAB3B)
+     - s
+     - As test_attn_many_abort on a MANY NIBBLE IMP_EN CAUSAL command
+       (every row flagged), with the refetch and the importance pass as
+       phases too.
      - model
    * - test_attn_many_refetch_slverr (0x5E3A)
      - s
-     - SLVERR on one low-plane row of a MANY command whose rows are all
-       flagged: DMA_RD and REFETCH in FLT_STATUS and in the model's events
-       in that order, first-error capture with the job, no record, no write
-       after the failing burst, STATUS idle; restart and the same command
-       again correct.
+     - SLVERR on one low-plane row of a MANY NIBBLE IMP_EN command whose
+       rows are all flagged: DMA_RD and REFETCH in FLT_STATUS and in the
+       model's events in that order, first-error capture with the job, no
+       record, no write after the failing burst, STATUS idle; restart and
+       the same command again correct.
      - model; the AxADDR from the error region
    * - test_attn_prefill_target (0x9F11)
      - m
      - MANY, 64 queries over 256 tokens, 4 heads, D 64, INT8 keys, 100-cycle
-       latency: MAC utilization (MACs of QK^T and PV over 512 times the
-       command's cycles) at least 0.50 with CAUSAL clear; with CAUSAL at
-       Q_POS0 64 (a middle command of a 256-token prompt) and at Q_POS0 0
-       (the attention sequencer page's command) at most 0.60 of the
+       latency, CAUSAL clear, then CAUSAL at Q_POS0 64 (a middle command of
+       a 256-token prompt) and at Q_POS0 0 (the attention sequencer page's
+       command): O of the three runs; each causal run at most 0.60 of the
        causal-off cycles; figures printed ("PREFILL TARGET").
+     - target of the attention sequencer page; model
+   * - test_attn_prefill_util (0x9F11)
+     - m
+     - The causal-off command of test_attn_prefill_target (same operands
+       from the same seed): O, and MAC utilization (MACs of QK^T and PV
+       over 512 times the command's cycles) at least 0.50; figures printed
+       ("PREFILL TARGET").
      - target of the attention sequencer page; model
    * - test_attn_cascade_job (0xCA5C)
      - s, m
@@ -1404,7 +1426,8 @@ reaches):
   chunk of keys out), ``c_many_partial_block`` (a QK^T of fewer than
   ARRAY_ROWS queries), ``c_many_refetch_overlap`` (a QK^T or MANY PV taken
   by the ARRAY engine while the LA of a flagged row is outstanding on it);
-  reached by test_attn_many_random once the MANY path is built.
+  test_attn_many_random aims at the first two, test_attn_many_nibble_imp at
+  the third (MANY with NIBBLE, not built in this release).
 * ``nh_eng_port_chk``: ``c_ready_waited`` (a command taken on an engine's
   issue port after ``cmd_ready`` waited for it; one point summed over the
   engines' ports).
@@ -1466,14 +1489,15 @@ BF16 and the standalone vector operations are tested where the sections
 above say so. Attention, progressive precision and low-plane refetch errors
 have the tests of "Attention sub-commands and attention", which fail on this
 release's RTL (no attention sequencer): they are written and run, not
-verified. The MANY (prefill) tests (test_attn_many_random,
-test_attn_many_abort, test_attn_many_refetch_slverr,
-test_attn_prefill_target, test_attn_cascade_job) test the whole of the
-attention sequencer page's MANY; the sequencer builds MANY without NIBBLE
-and IMP_EN, and CAUSAL needs the vector unit's MANY fields, so those parts
-fail with DESC_ERR and are listed in ``dv/known_failures.txt``: the dense
-MANY path is verified by the random test's dense jobs, the MANY NIBBLE,
-IMP_EN and CAUSAL paths are written and run, not verified. The importance-table,
+verified. MANY (prefill) as the sequencer builds it (dense keys, keep
+lists, head masks, CAUSAL with Q_POS0, partial query blocks, INT8 and BF16
+output) is tested by test_attn_many_random, test_attn_many_abort and, in
+the macrocell, test_attn_prefill_target and test_attn_prefill_util, whose
+model runs that set. MANY with NIBBLE or IMP_EN, which the sequencer
+completes with DESC_ERR, is tested against the page's whole MANY by
+test_attn_many_nibble_imp, test_attn_many_abort_nibble_imp,
+test_attn_many_refetch_slverr and test_attn_cascade_job, listed in
+``dv/known_failures.txt``: written and run, not verified. The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
 verified only where those tests pass (see ``dv/known_failures.txt``). The checksum unit is built and

@@ -1072,17 +1072,19 @@ release); the bench's expansion model has no MANY sub-commands.
 
 MANY, what was run (smallcell, every checker and the MANY cover points
 ``nh_attn_many_cov`` bound): ``test_attn_many_random`` matches the model
-bit for bit on its MANY jobs without CAUSAL, NIBBLE and IMP_EN (dense and
-keep-list keys, Q_POS0, head masks, partial blocks, INT8 and BF16) and
-fails on the others, which end in DESC_ERR: the NIBBLE and IMP_EN ones
-by this page's release scope, the CAUSAL ones by the vector unit's
-descriptor check (its MANY fields are not in this release); it is a known
-failure, as are ``test_attn_many_abort``, ``test_attn_many_refetch_slverr``
-and ``test_attn_cascade_job`` (NIBBLE or IMP_EN). ``test_attn_cascade_decode``
-and the decode tests above pass with MANY in the design. The macrocell
-(``VR = 16``: two row groups per block) ran only ``test_attn_prefill_target``,
-whose causal runs need the vector unit's CAUSAL field (a known failure);
-section "Targets" says what it measured.
+bit for bit on 24 MANY jobs of the built set (dense and keep-list keys,
+Q_POS0, CAUSAL on and off, head masks, partial blocks, INT8 and BF16), and
+``test_attn_many_abort`` (software abort and deadline expiry of a CAUSAL
+command over a keep list in the fetch, QK^T, PV and the tail, with K or V
+read bursts outstanding at the fetch's aborts) passes.
+``test_attn_many_nibble_imp``, ``test_attn_many_abort_nibble_imp``,
+``test_attn_many_refetch_slverr`` and ``test_attn_cascade_job`` (NIBBLE or
+IMP_EN) end in DESC_ERR by this page's release scope and are known
+failures. ``test_attn_cascade_decode`` and the decode tests above pass with
+MANY in the design. The macrocell (``VR = 16``: two row groups per block)
+runs the prefill target in ``test_attn_prefill_target`` (O and the causal
+runs) and ``test_attn_prefill_util`` (the MAC utilization, a known
+failure); section "Targets" says what is measured.
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
 with MANY 32,306 cells, 4,450 um2, worst slack +222.6 ps at 2,500 ps
@@ -1186,6 +1188,8 @@ and PV, ``2 * 64*256*64*4``, divided by 512 times the cycles from the
 ATTN's issue to its completion) is at least 50%; the same command with
 CAUSAL set and Q_POS0 = 64 (the second 64-query command of a 256-token
 prompt, queries at positions 64 to 127: ``n_0 = 96``, ``n_1 = 128``) takes
-at most 60% of the cycles of the run without it (``test_attn_prefill_target``
-also runs and reports Q_POS0 = 0). Not measured in this release (section "Many queries (prefill)" gives
-the computed figures).
+at most 60% of the cycles of the run without it. ``test_attn_prefill_util``
+measures the utilization, ``test_attn_prefill_target`` the causal run (and
+reports Q_POS0 = 0 against the same limit), and both compare O with the
+model. Section "Many queries (prefill)" gives the computed figures, the
+README's "Measured results" the measured ones.

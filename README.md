@@ -275,7 +275,7 @@ Every simulation figure below was measured by this release's CI rehearsal
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
 | pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,597 of 222,173; each run a process of its own); dense read-bus occupancy 60.8% | `test_attn_target` |
-| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 31.4% (52,125 cycles for 8,388,608 MACs): missed; 49.1% (25,603 cycles); Q_POS0 0: 28.0% (14,584 cycles) | `test_attn_prefill_target` |
+| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 31.4% (52,125 cycles for 8,388,608 MACs): missed; 49.1% (25,603 cycles); Q_POS0 0: 28.0% (14,584 cycles) | `test_attn_prefill_util`; `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -309,9 +309,13 @@ are reserved):
   the delta buffer and its stream, head importance through a non-grouped
   IMP_HEAD) and MANY with NIBBLE (the per-row low-plane refetch) complete
   with DESC_ERR; the attention page specifies both in full. The vector
-  unit's ATT_IMP fields DELTA and STREAM are descriptor errors. So the
-  cascade-pruned job with MANY attention (`test_attn_cascade_job`) does not
-  run; its decode variant (`test_attn_cascade_decode`) passes.
+  unit's ATT_IMP fields DELTA and STREAM are descriptor errors. Their tests
+  (`test_attn_many_nibble_imp`, `test_attn_many_abort_nibble_imp`,
+  `test_attn_many_refetch_slverr`, and the cascade-pruned job with MANY
+  attention, `test_attn_cascade_job`) are listed known failures; the MANY
+  that is built is tested by `test_attn_many_random` and
+  `test_attn_many_abort`, and the cascade job's decode variant
+  (`test_attn_cascade_decode`) passes.
 - MANY keeps K and V of every kept token resident in the work area, so the
   kept tokens of one command are bounded by the scratchpad (about 880
   tokens of 4 heads of dimension 64 in the macrocell), below the
@@ -334,7 +338,9 @@ are reserved):
   `test_int4_modes`).
 
 Failing tests (also in `dv/known_failures.txt`):
-- None: every test of the suite passes (`dv/known_failures.txt` lists none).
+- The MANY tests of NIBBLE or IMP_EN and the prefill utilization (above
+  and below), `test_vec_att_state_poison` and `test_vec_rate` (below),
+  each with its reason in `dv/known_failures.txt`.
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
@@ -355,10 +361,11 @@ Targets, sign-off and flow:
   selector's FIFOs are not proved (they are checked in simulation by
   `nh_axi4_chk` and the selector's checkers).
 - Prefill attention: MAC utilization 31.4% with CAUSAL clear, below the
-  50% of the target (`test_attn_prefill_target`, a listed known failure);
+  50% of the target (`test_attn_prefill_util`, a listed known failure);
   the page's computed figure (about 62%) was wrong and the cause is not
   analysed. The causal command meets its 60% (49.1% of the causal-off
-  cycles at Q_POS0 64).
+  cycles at Q_POS0 64, `test_attn_prefill_target`, which also compares O
+  of its runs with the model).
 - Attention decode: the dense single-query run of the target keeps the AXI
   read data bus 60.8% busy over the command (222,173 cycles for 135,168 R
   beats), below the 80% the specification asks of it (a "should"): the
