@@ -125,6 +125,19 @@ adds one register cycle per channel: a write (AW and W in parallel, then
 B) or a read (AR, then R) takes two register cycles more than without the
 slice.
 
+In reset: the slice is reset by the synchronized register reset, which
+falls two ``clk_reg`` edges after ``rst_reg_n`` rises. ``AWREADY``,
+``WREADY`` and ``ARREADY`` (flops) are low from the second ``clk_reg``
+edge of that reset until one register cycle after it falls, so the port
+takes no handshake while its logic is in reset: a manager may drive
+``ARVALID``, ``AWVALID`` or ``WVALID`` from any edge after ``rst_reg_n``
+rises, and every access it offers is taken and answered. With
+``rst_reg_n`` rising just after a ``clk_reg`` edge, the earliest handshake
+is at the fourth edge after it (the reset synchronizer takes two edges, the
+ready flops one more). The same holds for the
+``m_axi_*`` slice on ``clk``: its ``BREADY`` and ``RREADY`` are low
+while the core reset is asserted and in the cycle after it.
+
 Interrupts and fatal fault
 --------------------------
 

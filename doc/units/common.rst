@@ -65,7 +65,11 @@ Queues and buffers
 
 ``nh_skid_buf`` (W)
    Output register plus skid register: one cycle of latency, full
-   throughput, ``s_ready`` is the inverted skid-valid register.
+   throughput. ``s_ready`` is a flop loaded with the inverse of the next
+   skid-valid value and cleared by the reset, so it is low in the cycle
+   after every reset cycle: from the second cycle of a reset, and in the
+   first cycle after the reset falls. No entry is taken while the cell is in
+   reset, and after it ``s_ready`` equals the inverted skid-valid register.
 
 ``nh_fifo_rf`` (W, DEPTH)
    The ports, timing and behavior of ``nh_fifo_flop`` as a flop register
@@ -85,8 +89,12 @@ Queues and buffers
    AXI4 and AXI4-Lite register slices: one ``nh_skid_buf`` per channel (AW,
    W, AR towards the manager side, B, R back), every output from a flop and
    every input into a skid buffer; one cycle per channel, full throughput,
-   no reordering. ``nh_npu_top`` places them between the DMA's manager
-   ports and ``m_axi_*`` and between ``s_axil_*`` and the register unit.
+   no reordering. Every ready output of a slice (AWREADY, WREADY and ARREADY
+   towards its subordinate side, BREADY and RREADY towards its manager side)
+   is a skid buffer's ``s_ready``, so it is low while the slice's reset is
+   asserted and in the cycle after it. ``nh_npu_top`` places them between
+   the DMA's manager ports and ``m_axi_*`` and between ``s_axil_*`` and the
+   register unit.
 
 Checkers of the three: no push when full (count at DEPTH implies
 ``s_ready`` low) and no pop when empty; ``s_ready`` and ``m_valid`` follow
@@ -94,7 +102,9 @@ the count; count moves by push minus pop and stays within DEPTH; an
 offered entry is held stable until taken, on both sides; the popped data
 equals the head of a reference queue kept in the checker; for
 ``nh_fifo_ram`` also that RAM data never enters a full output queue, and
-for ``nh_skid_buf`` that at most two entries are held.
+for ``nh_skid_buf`` that at most two entries are held and that ``s_ready``
+is low in the cycle after every reset cycle (``make formal`` proves the same
+property).
 
 Arbiters
 --------

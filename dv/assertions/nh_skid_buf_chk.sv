@@ -1,8 +1,9 @@
 // nh_skid_buf_chk: concurrent assertions for nh_skid_buf, attached with
 // bind. Checks the stability of offered data on both sides, that at most
 // two entries are held, that m_valid and s_ready follow the entries held,
-// that a reset empties the buffer, and the data order against a reference
-// queue. Every check starts at the first reset: before it the cell's
+// that a reset empties the buffer, that s_ready is low in the cycle after
+// every reset cycle (so while the reset is held and in the cycle after it),
+// and the data order against a reference queue. Every check starts at the first reset: before it the cell's
 // registers hold arbitrary values (a reset synchronizer may still be
 // filling).
 module nh_skid_buf_chk #(
@@ -32,9 +33,16 @@ module nh_skid_buf_chk #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen) s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
-  // s_ready low only while an entry waits behind a stalled output.
+  // s_ready low only while an entry waits behind a stalled output, or in the
+  // cycle after a reset.
   a_ready_low_means_full :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) !s_ready |-> m_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !s_ready |-> m_valid || $past(
+      rst
+  ));
+  // No entry is taken in reset: s_ready is low in the cycle after each reset
+  // cycle (from the second reset cycle on and in the first cycle after it).
+  a_ready_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> !s_ready);
 
   // The checks marked "from the first reset" start there: before it, the
   // cell's registers hold arbitrary values and rst_last is unknown.
@@ -75,10 +83,10 @@ module nh_skid_buf_chk #(
       ref_q.delete();
     end else begin
       // An entry held is offered; s_ready is low only with two entries held
-      // (from the first reset).
+      // or in the cycle after a reset (from the first reset).
       if (reset_seen) begin
         a_valid_level : assert (m_valid == (ref_q.size() != 0));
-        a_ready_level : assert (s_ready == (ref_q.size() < 2));
+        a_ready_level : assert (s_ready == ((ref_q.size() < 2) && !rst_last));
       end
       if (pop) begin
         if (reset_seen) begin

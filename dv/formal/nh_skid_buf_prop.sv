@@ -3,8 +3,9 @@
 // at any later cycle) and states its properties as single-expression
 // clocked assertions for SymbiYosys.
 // Interface properties: at most two entries are held (occupancy counted
-// here from the handshakes), m_valid and s_ready follow the occupancy, an
-// offered entry is held until popped, and a tracked entry (any data word,
+// here from the handshakes), m_valid and s_ready follow the occupancy,
+// s_ready is low in the cycle after every reset cycle, an offered entry is
+// held until popped, and a tracked entry (any data word,
 // pushed at a cycle picked by the free input track_pick) is offered after
 // exactly the entries that were ahead of it, with its data: no entry is
 // lost, duplicated or reordered.
@@ -56,17 +57,20 @@ module nh_skid_buf_prop #(
   // -------------------------------------------------------------------------
   logic init_reg;
   logic past_run_reg;
+  logic past_rst_reg;
 
   // Formal initial state of the base case; induction starts from any state.
   initial begin
     init_reg = 1'b1;
     past_run_reg = 1'b0;
+    past_rst_reg = 1'b0;
   end
 
   always @(posedge clk) begin
     init_reg     <= 1'b0;
     // The previous cycle was out of reset, so the carried values are valid.
     past_run_reg <= !rst;
+    past_rst_reg <= rst;
   end
 
   always_comb begin
@@ -135,9 +139,14 @@ module nh_skid_buf_prop #(
   // An entry held is offered, so a pop always takes an entry.
   a_valid_level :
   assert property (@(posedge clk) rst || m_valid == (occ_reg != '0));
-  // s_ready is low only with both entries held (full throughput otherwise).
+  // s_ready is low only with both entries held (full throughput otherwise)
+  // or in the cycle after a reset.
   a_ready_level :
-  assert property (@(posedge clk) rst || s_ready == (occ_reg != OCC_FULL));
+  assert property (@(posedge clk) rst || s_ready == ((occ_reg != OCC_FULL) && !past_rst_reg));
+  // No entry is taken in reset: s_ready is low in the cycle after each reset
+  // cycle, so from the second reset cycle on and in the first cycle after it.
+  a_ready_reset :
+  assert property (@(posedge clk) !past_rst_reg || !s_ready);
   // A reset empties the buffer.
   a_reset_empty :
   assert property (@(posedge clk) rst || past_run_reg || init_reg || !m_valid);
@@ -165,6 +174,9 @@ module nh_skid_buf_prop #(
                   past_run_reg && trk_in_skid_last_reg);
   c_stream :
   cover property (@(posedge clk) !rst && push && pop && past_run_reg && stream_last_reg);
+  // An entry offered in the cycle after a reset waits for s_ready.
+  c_refused_after_reset :
+  cover property (@(posedge clk) !rst && past_rst_reg && s_valid);
 
   // -------------------------------------------------------------------------
   // Lemmas on the cell's registers
@@ -174,6 +186,8 @@ module nh_skid_buf_prop #(
   l_occupancy :
   assert property (@(posedge clk) rst ||
                    occ_reg == OCC_W'(dut.out_valid_reg) + OCC_W'(dut.skid_valid_reg));
+  l_ready_flop :
+  assert property (@(posedge clk) rst || past_rst_reg || dut.s_ready_reg == !dut.skid_valid_reg);
   l_track_in_skid :
   assert property (@(posedge clk) rst || !trk_valid_reg || trk_ahead_reg == '0 ||
                    dut.skid_data_reg == trk_data_reg);

@@ -10,6 +10,9 @@
 // transfer order within each channel is kept (the slice never reorders or
 // merges), so AXI ordering rules hold unchanged. ar_stall counts AR stall
 // cycles of the manager side for the performance counters.
+// Reset: every ready output (AWREADY, WREADY, ARREADY to the DMA; BREADY,
+// RREADY to the interconnect) is low while rst is asserted and in the cycle
+// after it, so no transfer is taken while the slice is in reset.
 `include "nh_defs.vh"
 
 module nh_axi4_slice #(

@@ -7,6 +7,10 @@
 // Latency: one cycle per channel (AW, W, AR forward; B, R backward).
 // Throughput: one transfer per cycle on every channel. Handshakes: AXI4-Lite
 // valid/ready on both sides; order within each channel is kept.
+// Reset: every ready output (AWREADY, WREADY, ARREADY to the external
+// manager; BREADY, RREADY to the register port) is low while rst is asserted
+// and in the cycle after it, so no access is taken while the slice is in
+// reset.
 `include "nh_defs.vh"
 
 module nh_axil_slice #(

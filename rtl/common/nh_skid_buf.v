@@ -1,11 +1,15 @@
 // nh_skid_buf: two-entry skid buffer that registers a valid/ready channel in
 // both directions at full throughput.
 // Latency: one cycle from s to m. Throughput: one transfer per cycle.
-// Handshakes: s_valid/s_ready and m_valid/m_ready. s_ready is the inverse of
-// the skid-entry valid register, so it does not depend on m_ready in the
-// same cycle; m_valid and m_data come from the output registers. When m_ready
-// is low while an entry is accepted, the entry waits in the skid register and
-// moves to the output when the output empties.
+// Handshakes: s_valid/s_ready and m_valid/m_ready. s_ready comes from its
+// own flop, loaded with the inverse of the next skid-entry valid, so it does
+// not depend on m_ready in the same cycle; m_valid and m_data come from the
+// output registers. When m_ready is low while an entry is accepted, the entry
+// waits in the skid register and moves to the output when the output
+// empties.
+// Reset: the reset clears the s_ready flop, so s_ready is low from the first
+// edge at which rst is sampled high until the first edge without it has
+// passed (the cycle after the reset): no entry is taken in a reset cycle.
 `include "nh_defs.vh"
 
 module nh_skid_buf #(
@@ -39,10 +43,12 @@ module nh_skid_buf #(
   reg         load_out;
   reg         load_out_from_skid;
   reg         load_skid;
+  reg         s_ready_reg;
   wire        s_fire;
   wire        out_free;
 
-  assign s_fire   = s_valid & ~skid_valid_reg;
+  // Outside the cycle after a reset, s_ready_reg equals ~skid_valid_reg.
+  assign s_fire   = s_valid & s_ready_reg;
   // The output register can take a new entry when empty or being popped.
   assign out_free = ~out_valid_reg | m_ready;
 
@@ -81,9 +87,11 @@ module nh_skid_buf #(
     if (rst) begin
       out_valid_reg  <= 1'b0;
       skid_valid_reg <= 1'b0;
+      s_ready_reg    <= 1'b0;
     end else begin
       out_valid_reg  <= out_valid_next;
       skid_valid_reg <= skid_valid_next;
+      s_ready_reg    <= ~skid_valid_next;
     end
   end
 
@@ -101,7 +109,7 @@ module nh_skid_buf #(
     end
   end
 
-  assign s_ready = ~skid_valid_reg;
+  assign s_ready = s_ready_reg;
   assign m_valid = out_valid_reg;
   assign m_data  = out_data_reg;
 
