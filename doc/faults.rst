@@ -97,9 +97,11 @@ SPAD_SBE       scratchpad          client (``NH_SC_*``, the scrubber
 SPAD_DBE       scratchpad          as SPAD_SBE
 POISON         DMA                 AxADDR of the write burst that carried the
                                    poisoned data (its beat went out with WSTRB
-                                   zero); for a scratchpad-to-scratchpad
+                                   zero, unless an abort emptied the W buffer
+                                   before the AW); for a scratchpad-to-scratchpad
                                    descriptor the beat-aligned source scratchpad
-                                   byte address of that burst
+                                   byte address of that burst; raised also when
+                                   the job's abort drops the descriptor (below)
 CHECKSUM       operand sequencer   bits 31:0 scratchpad byte address of the tile's
                                    first output element (the tile information's
                                    ``ti_c_addr``), bit 32 the tile's accumulator
@@ -120,10 +122,20 @@ QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for
 SW_ABORT       command processor   0
 ============== =================== ==================================================
 
-A DMA descriptor raises at most one event, when it completes: its source
-and info are those of the first failing burst in burst order (an AXI error,
-a response timeout or poisoned data, whichever burst comes first), or
-DESC with the MEM field when the descriptor check failed and nothing moved.
+A DMA descriptor raises at most one event: when it completes, or when the
+job's abort drops it after one of its bursts failed. The event's source and
+info are those of the first failing burst in burst order (an AXI error, a
+response timeout or poisoned data, whichever burst comes first) among the
+failures reported to the channel before the abort reached it, or DESC with
+the MEM field when the descriptor check failed and nothing moved (such a
+descriptor, dropped by an abort before it completes, raises nothing). A
+poisoned word is consumed, and its burst has failed, once the DMA has built
+its beat with WSTRB zero (into the W buffer, or towards the scratchpad write
+for a scratchpad-to-scratchpad descriptor), which comes before the burst's
+AW; so a double-bit error that a DMA consumes always raises the channel's
+POISON event, also when the scratchpad's SPAD_DBE event for the same word
+aborts the job first. The event reaches the fault manager before the
+abort's drain ends.
 
 CHECKSUM covers INT8 tiles only (the drained sums of a BF16 tile are FP32
 values whose sum the operand checksum cannot predict). Its diagnostic is

@@ -265,13 +265,14 @@ Status                  Cause                             Fault source
                         ascending
 ======================= ================================= ====================
 
-Each failed descriptor raises exactly one fault event, when it completes,
-with ``flt_job`` the header JOB field and ``flt_info`` the ``AxADDR`` of the
-first failing burst in burst order (for DIR 2 the beat-aligned source
-scratchpad address of that burst; for ``DESC_ERR`` the ``MEM`` field). The
-four channels' events leave one per cycle through a round-robin arbiter and
-an output register; a channel with an event waiting does not complete its
-next failing descriptor until the event has left.
+Each failed descriptor raises exactly one fault event, with ``flt_job``
+the header JOB field and ``flt_info`` the ``AxADDR`` of the first failing
+burst in burst order (for DIR 2 the beat-aligned source scratchpad address
+of that burst; for ``DESC_ERR`` the ``MEM`` field): when it completes, or,
+when an abort drops it, as it is dropped (see "Abort"). The four channels'
+events leave one per cycle through a round-robin arbiter and an output
+register; a channel with an event waiting does not complete its next
+failing descriptor until the event has left.
 
 ``busy`` is high while the queue holds a descriptor or one is active;
 ``progress`` pulses when a burst or fill operation is handed over or a
@@ -647,7 +648,21 @@ While ``abort_req`` is high:
   never written, and read responses of the scratchpad that are still due
   are ignored;
 * once every W beat owed has been sent, the W buffer and the filled-burst
-  queue are emptied; a burst waiting at the builder input is dropped.
+  queue are emptied; a burst waiting at the builder input is dropped;
+* a channel whose active descriptor (one that passed its check) is dropped
+  keeps the failures reported to it up to the abort's first cycle (the data
+  paths' reports are registered, so those of the first cycle belong to
+  bursts that failed before the abort) and ignores every later one; two
+  cycles later, when those reports have been merged, it raises the event of
+  the first of them in burst order, if there is one, as it would have at
+  completion. A poisoned beat is reported when the builder delivers it (to
+  the W buffer with ``WSTRB`` zero, or to the R path for DIR 2), so a beat
+  built before the abort gives the ``POISON`` event whether or not its
+  burst's AW was issued. The channel takes no descriptor meanwhile, and it
+  does not count as idle for ``quiesced`` while that decision is pending or
+  any event of it waits for the arbiter, so the event reaches the fault
+  manager before the abort's drain ends. A descriptor without a failure, or
+  with ``DESC_ERR``, raises nothing when dropped.
 
 ``quiesced`` (the same value on all four engine bits) rises when the
 channels are idle, no read or write ID is allocated (every burst has its

@@ -1,20 +1,19 @@
 // nh_dma_chan: one DMA channel. A one-entry command queue, descriptor
 // checks, and the 3-D walk of the active descriptor: destination rows of
 // each plane (top pad rows, data rows with their left and right pads,
-// bottom pad rows), and each data row split into AXI-sized bursts that never
+// bottom pad rows), each data row split into AXI-sized bursts that never
 // cross 4 KiB and never exceed min(MAX_LEN + 1, MAX_BURST_BEATS) beats.
 // Bursts and fill operations leave through registered outputs, one per
 // cycle; the channel counts what is outstanding, keeps the first error in
-// burst order, and retires its descriptors in order. A descriptor that
-// reads a keep-list slot (gather, scatter, head mask) waits at the queue
-// head for the DMA's shared keep-list reader (nh_dma_klist: kl_req until
-// kl_gnt), starts it with its fields (kl_start) and takes the slot header
-// and row addresses from it ahead of the walk.
+// burst order and retires its descriptors in order, each with at most one
+// fault event: at completion, or as an abort drops it after a burst failed.
+// A keep-list descriptor (gather, scatter, head mask) waits at the queue
+// head for the shared keep-list reader (nh_dma_klist: kl_req until kl_gnt),
+// starts it (kl_start) and takes the slot header and row addresses from it.
 // Latency: five cycles from the queue head to the first burst; then one
-// burst per cycle, across row and plane boundaries, while m_bst_ready is
-// high (rows with halo pads take one extra cycle per pad operation). The
-// completion pulse follows the last outstanding event by three cycles
-// (error merge, drain check, completion register).
+// burst per cycle while m_bst_ready is high (a halo pad takes one more
+// cycle). Completion follows the last outstanding event by three cycles; a
+// dropped descriptor's event is in flt_valid three cycles after the abort.
 // Handshakes: s_cmd_valid/s_cmd_ready (ready from a flop); m_bst and m_fill
 // valid/ready with flop outputs; done and error inputs are pulses; the
 // fault event waits in flt_valid until flt_ready.
@@ -342,8 +341,13 @@ module nh_dma_chan #(
 
   // A keep-list descriptor is taken only with the shared reader granted to
   // the channel; a failed descriptor needs no reader.
-  assign kl_req = (state_reg == S_IDLE) && q_m_valid && !abort_req && !h_bad && h_klhdr;
-  assign take   = (state_reg == S_IDLE) && q_m_valid && !abort_req &&
+  // ab_busy: the event of a descriptor dropped by an abort is being decided
+  // or waits for the event register; no descriptor is taken meanwhile.
+  wire              ab_busy;
+
+  assign kl_req = (state_reg == S_IDLE) && q_m_valid && !abort_req && !h_bad && h_klhdr &&
+      !ab_busy;
+  assign take   = (state_reg == S_IDLE) && q_m_valid && !abort_req && !ab_busy &&
       (h_bad || !h_klhdr || kl_gnt);
   assign q_pop = take | (abort_req & q_m_valid);
 
@@ -440,8 +444,18 @@ module nh_dma_chan #(
   // takes the place of the failed row's first burst. Its fault info is the
   // MEM field (DESC_ERR) or the poisoned slot word's byte address (POISON).
   wire [AW-1:0] kl_err_addr;
+  wire          err_mask;
 
   assign kl_err_addr = kl_err_poison ? {{(AW - SBA_W) {1'b0}}, kl_poison_addr} : a_mem_reg;
+
+  // Failures count only if reported before the abort. The data paths'
+  // reports are flops, so a pulse in the abort's first cycle belongs to
+  // a burst that failed before it; from the next cycle until the dropped
+  // descriptor's event is out, reports are masked. The held failure is not
+  // cleared by the abort: the reports of the first cycle still reach it.
+  reg abort_seen_reg;
+
+  assign err_mask = (abort_req && abort_seen_reg) || ab_busy;
 
   nh_dma_err #(
       .SEQ_W(SEQ_W),
@@ -450,8 +464,8 @@ module nh_dma_chan #(
       .clk       (clk),
       .rst       (rst),
       .dir       (a_dir_reg),
-      .clear     (take || abort_req),
-      .err_valid ({kl_err_valid, err_valid}),
+      .clear     (take),
+      .err_valid ({kl_err_valid, err_valid} & {NERR_ALL{!err_mask}}),
       .err_seq   ({kl_err_seq, err_seq}),
       .err_status({kl_err_poison ? `NH_ST_POISON : `NH_ST_DESC_ERR, err_status}),
       .err_addr  ({kl_err_addr, err_addr}),
@@ -514,12 +528,42 @@ module nh_dma_chan #(
   reg  [    AW-1:0] flt_info_reg;
   reg               busy_reg;
   reg               progress_reg;
+  // Event of a descriptor dropped by an abort: the channel held an active
+  // descriptor without DESC_ERR in the abort's first cycle (ab1, ab2: the
+  // reports of that cycle reach the held failure in two cycles); ab_dec: the
+  // held failure is complete and one was reported; ab_pend: waiting for the
+  // event register.
+  reg               ab1_reg;
+  reg               ab2_reg;
+  reg               ab_pend_reg;
+  wire              ab_first;
+  wire              ab_dec;
+  wire              ab_fire;
 
   assign drained = !m_bst_valid && !m_fill_valid && (out_cnt_reg == {CNT_W{1'b0}}) &&
       (fill_cnt_reg == {CNT_W{1'b0}}) && wr_idle && kl_idle;
   assign final_status = a_bad_reg ? `NH_ST_DESC_ERR : (err_v ? err_st : `NH_ST_OK);
   assign cpl_fire = (state_reg == S_CPL) && !abort_req &&
       (!flt_valid_reg || (final_status == `NH_ST_OK));
+
+  assign ab_first = abort_req && !abort_seen_reg && (state_reg != S_IDLE) && !a_bad_reg;
+  assign ab_dec   = ab2_reg && err_v;
+  assign ab_fire  = (ab_dec || ab_pend_reg) && !flt_valid_reg;
+  assign ab_busy  = ab1_reg || ab2_reg || ab_pend_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abort_seen_reg <= 1'b0;
+      ab1_reg        <= 1'b0;
+      ab2_reg        <= 1'b0;
+      ab_pend_reg    <= 1'b0;
+    end else begin
+      abort_seen_reg <= abort_req;
+      ab1_reg        <= ab_first;
+      ab2_reg        <= ab1_reg;
+      ab_pend_reg    <= (ab_dec || ab_pend_reg) && !ab_fire;
+    end
+  end
 
   always @* begin
     state_next = state_reg;
@@ -560,7 +604,8 @@ module nh_dma_chan #(
     end
   end
 
-  // Fault source of a failing descriptor.
+  // Fault source of a failing descriptor (a dropped one: a_bad_reg is low and
+  // err_v high, so final_status is the held failure's).
   always @* begin
     case (final_status)
       `NH_ST_DESC_ERR:   flt_src_next = `NH_FLT_DESC;
@@ -572,7 +617,7 @@ module nh_dma_chan #(
 
   always @* begin
     flt_valid_next = flt_valid_reg;
-    if (cpl_fire && (final_status != `NH_ST_OK)) begin
+    if ((cpl_fire && (final_status != `NH_ST_OK)) || ab_fire) begin
       flt_valid_next = 1'b1;
     end else if (flt_ready) begin
       flt_valid_next = 1'b0;
@@ -596,9 +641,14 @@ module nh_dma_chan #(
   always @(posedge clk) begin
     if (cpl_fire) begin
       cpl_status_reg <= final_status;
-      flt_src_reg    <= flt_src_next;
-      flt_job_reg    <= a_job_reg;
-      flt_info_reg   <= a_bad_reg ? a_mem_reg : err_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_fire || ab_fire) begin
+      flt_src_reg  <= flt_src_next;
+      flt_job_reg  <= a_job_reg;
+      flt_info_reg <= a_bad_reg ? a_mem_reg : err_a;
     end
   end
 
@@ -610,7 +660,10 @@ module nh_dma_chan #(
   assign flt_src    = flt_src_reg;
   assign flt_job    = flt_job_reg;
   assign flt_info   = flt_info_reg;
-  assign idle       = (state_reg == S_IDLE) && !m_bst_valid && !m_fill_valid && kl_idle;
+  // Quiesce also waits for a dropped descriptor's event to leave the channel,
+  // so it reaches the fault manager before the abort ends.
+  assign idle       = (state_reg == S_IDLE) && !m_bst_valid && !m_fill_valid && kl_idle &&
+      !ab_busy && !flt_valid_reg;
 
 
   // CHAN (w2[1:0]) is routed by the command processor, and header word 1
