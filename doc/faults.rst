@@ -111,7 +111,13 @@ POISON         operand sequencer   scratchpad byte address of the first poisoned
                                    command)
 POISON         vector unit         scratchpad byte address of the poisoned word of
                                    the per-channel parameter table (one event per
-                                   tile)
+                                   tile); for a MATMUL with ACC_C, the scratchpad
+                                   byte address of the first poisoned INT32
+                                   partial word of the tile in drain order (the
+                                   tile's drain vectors in order, then the lowest
+                                   word address within a vector; one event per
+                                   tile). A tile with both raises both events,
+                                   the parameter one first
 WATCHDOG       fault manager       engine index ``NH_ENG_*`` (0..3 DMA channels,
                                    4 ARRAY, 5 VECTOR, 6 SELECT, 7 ATTN, 8 CTRL)
 QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for

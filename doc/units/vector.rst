@@ -986,8 +986,17 @@ read returns the stored word. The tile's own vectors enter only after its
 first reads, and each of its stores comes after the read of the same
 element. The cost is the pipeline and store latency (about 14 cycles) plus
 the read latency per ACC_C tile. A poisoned partial makes its vector write
-nothing and the command complete with POISON (no fault event of the unit:
-the scratchpad reports the word).
+nothing and the command complete with POISON. Each FIFO entry keeps the
+lowest word index (``i*L + j``) of its poisoned responses and its vector's
+base word; when the tile's first poisoned vector is complete at the head of
+the FIFO (vectors leave in drain order), one ``NH_FLT_POISON`` event is
+raised with the tile's job id and, as ``flt_info``, the scratchpad byte
+address of that word: the tile's first poisoned partial word in drain order
+(its vectors in order, then the lowest word address within the vector). A
+tile raises at most one such event; it is raised before the poisoned vector
+is taken, unless an abort comes first (then no event, as for every other
+event of the unit during an abort). The scratchpad's SPAD_DBE event names
+the same word.
 
 IMP_HEAD. ``nh_vec_imph`` sums ``|v|`` (the floating-point path's ``v`` from
 register 8 of each lane, before the output conversion) per column, over the
@@ -1151,12 +1160,21 @@ not built: the RAM is written only.
 Fault events
 ------------
 
-Two sources share the port: parameter poison (at most one event per tile
-load, and loads are at least ``NH_SPAD_RD_LAT`` cycles apart) and VECTOR
+Three sources share the port: parameter poison (at most one event per tile
+load, and loads are at least ``NH_SPAD_RD_LAT`` cycles apart), VECTOR
 command events (every token completion, and a poisoned table load; at least
-two cycles apart). Parameter poison goes first; a VECTOR event that meets one
-is held for one cycle, and by the rates above the holding register never holds
-two events (asserted by the checker).
+two cycles apart) and ACC_C partial poison (at most one event per tile; the
+partial reads of a tile start only after every earlier tile has left the
+pipeline and the output slots, then wait for the read latency, so these
+events are more than eight cycles apart). Parameter poison goes first; a VECTOR event that meets one is held for
+one cycle, and by the rates above the holding register never holds two events.
+A partial poison event goes last: it waits in its own register for a cycle
+with neither a parameter nor a VECTOR event, which the rates above give
+within eight cycles, so that register never holds two events either (both
+asserted by the checker). No event is dropped or merged. A tile whose
+parameter record and partial are both poisoned raises two POISON events:
+the parameter one when its load completes, before the tile is presented,
+and the partial one during its drain.
 
 Abort, busy and quiesce
 -----------------------

@@ -1,8 +1,9 @@
 // nh_vec_cmd_chk: concurrent assertions for nh_vec_cmd (bound in
 // nh_vector_binds.sv). Command handshake stability, the pipeline grant only
 // for a held command, token spacing and count, table loads held one at a
-// time, fault event hold rule and source, completions only for accepted
-// commands, abort rules.
+// time, fault event hold rules (the held VECTOR and partial poison events
+// are never overwritten, a held partial poison event leaves within eight
+// cycles) and source, completions only for accepted commands, abort rules.
 module nh_vec_cmd_chk #(
     parameter integer STAGES = 5,
     parameter integer VCNT_W = 3
@@ -28,6 +29,8 @@ module nh_vec_cmd_chk #(
     input logic [VCNT_W-1:0] vcnt,
     input logic pflt_valid,
     input logic vflt_pend,
+    input logic aflt_valid,
+    input logic aflt_pend,
     input logic flt_valid,
     input logic [4:0] flt_src
 );
@@ -94,6 +97,22 @@ module nh_vec_cmd_chk #(
   // Fault events: the held VECTOR event is never overwritten
   a_flt_hold :
   assert property (vflt_pend && pflt_valid |-> !vev_valid);
+  // The held partial poison event is never met by the next one, and a free
+  // cycle of the port comes within eight cycles
+  a_aflt_hold :
+  assert property (aflt_pend |-> !aflt_valid);
+  logic [3:0] aflt_wait;
+
+  always @(posedge clk) begin
+    if (rst || !aflt_pend) begin
+      aflt_wait <= 4'd0;
+    end else if (aflt_wait != 4'hF) begin
+      aflt_wait <= aflt_wait + 4'd1;
+    end
+  end
+
+  a_aflt_wait :
+  assert property (aflt_wait < 4'd8);
   a_flt_src :
   assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10 || flt_src == 5'd13);
 

@@ -103,6 +103,8 @@ bind nh_vec_cmd nh_vec_cmd_chk #(
     .vcnt(vcnt_reg),
     .pflt_valid(pflt_valid),
     .vflt_pend(vflt_pend_reg),
+    .aflt_valid(aflt_valid),
+    .aflt_pend(aflt_pend_reg),
     .flt_valid(flt_valid),
     .flt_src(flt_src)
 );

@@ -11,9 +11,11 @@
 // every earlier tile granted); the scratchpad applies a bank's accesses in
 // grant order, so each read sees those stores.
 // Handshakes: per lane ard_valid, taken by the store's request register
-// (ard_take) and issued at its grant (ard_grant); data returns
-// NH_SPAD_RD_LAT cycles after the grant (tag delay line), is registered and
-// written with the bias add one cycle later. pop: the head vector was taken.
+// (ard_take), issued at its grant (ard_grant); data returns NH_SPAD_RD_LAT
+// cycles after the grant (tag delay line), is registered and written with
+// the bias add a cycle later. pop: the head vector was taken. pev: the
+// tile's first complete poisoned head (one pulse per tile), pev_word its
+// lowest poisoned word.
 // Latency: a vector is complete NH_SPAD_RD_LAT + 2 cycles after the grant of
 // its last read.
 `include "nh_defs.vh"
@@ -53,6 +55,10 @@ module nh_vec_acc #(
     output wire head_poison,
     // The head vector is complete in the next cycle (registered drain ready)
     output wire nxt_head_valid,
+    // First poisoned vector of the tile complete at the head: its lowest
+    // poisoned word (pulse, at most one per tile)
+    output wire pev,
+    output wire [WADDR_W-1:0] pev_word,
     // Partial reads, one per scratchpad lane
     output wire [L-1:0] ard_valid,
     output wire [L*WADDR_W-1:0] ard_addr,
@@ -84,6 +90,8 @@ module nh_vec_acc #(
   // Tag of a read: entry, word index, half (row r0's half with RPV 1)
   localparam integer TAG_W = 1 + IT_W + 1;
   localparam [NV_W-1:0] NV_C = NV[NV_W-1:0];
+  // Word index i*L + j of a read within its vector (below ARRAY_COLS)
+  localparam integer WI_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1;
   localparam [I_W-1:0] NRD_C = NRD[I_W-1:0];
 
   generate
@@ -105,6 +113,9 @@ module nh_vec_acc #(
   reg [DEPTH-1:0] val_reg;
   reg [NEED_W-1:0] need_reg[0:DEPTH-1];
   reg [DEPTH-1:0] pois_reg;
+  // Per entry: the vector's base word and its lowest poisoned word index
+  reg [WADDR_W-1:0] ebase_reg[0:DEPTH-1];
+  reg [WI_W-1:0] pwi_reg[0:DEPTH-1];
   reg [WADDR_W-1:0] vbase_reg;
   reg [WADDR_W-1:0] step_reg;
   reg half_reg;
@@ -307,9 +318,16 @@ module nh_vec_acc #(
     end
   end
 
-  // Responses written per entry in this cycle (need counts down by them)
+  // Responses written per entry in this cycle (need counts down by them),
+  // and the lowest word index among this cycle's poisoned ones
   reg [NEED_W-1:0] dec[0:DEPTH-1];
   reg [DEPTH-1:0] pset;
+  reg [WI_W-1:0] pwi_cyc[0:DEPTH-1];
+  reg [WI_W-1:0] wi_k;
+  // Word index in integer arithmetic; only its low WI_W bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer wi_int;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer e;
   integer k;
 
@@ -317,9 +335,15 @@ module nh_vec_acc #(
     for (e = 0; e < DEPTH; e = e + 1) begin
       dec[e] = {NEED_W{1'b0}};
       pset[e] = 1'b0;
+      pwi_cyc[e] = {WI_W{1'b0}};
       for (k = 0; k < L; k = k + 1) begin
+        wi_int = rt_reg[k*TAG_W+1+:IT_W] * L + k;
+        wi_k = wi_int[WI_W-1:0];
         if (rv_reg[k] && (rt_reg[k*TAG_W+TAG_W-1] == e[0])) begin
           dec[e] = dec[e] + 1'b1;
+          if (rp_reg[k] && (!pset[e] || (wi_k < pwi_cyc[e]))) begin
+            pwi_cyc[e] = wi_k;
+          end
           pset[e] = pset[e] | rp_reg[k];
         end
       end
@@ -417,9 +441,55 @@ module nh_vec_acc #(
     end
   end
 
+  // Base word and lowest poisoned word index of each entry. Responses of a
+  // vector can return after the walk has moved on, so the base is kept per
+  // entry; a lane's reads return in order, but lanes return independently.
+  always @(posedge clk) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (alloc && (wptr_reg == e[0])) begin
+        ebase_reg[e] <= vbase_reg;
+      end
+      if (pset[e] && (!pois_reg[e] || (pwi_cyc[e] < pwi_reg[e]))) begin
+        pwi_reg[e] <= pwi_cyc[e];
+      end
+    end
+  end
+
   assign head_valid = val_reg[rptr_reg] && (need_reg[rptr_reg] == {NEED_W{1'b0}});
   assign nxt_head_valid = val_next[rptr_next] && (need_next[rptr_next] == {NEED_W{1'b0}});
   assign head_poison = pois_reg[rptr_reg];
+
+  // Tile poison event: vectors leave the FIFO in drain order, so the first
+  // complete and poisoned head holds the tile's first poisoned word in drain
+  // order (vector order, then word order within the vector).
+  reg pev_done_reg;
+  reg [WADDR_W-1:0] pev_off;
+  wire [WI_W-1:0] pwi_head = pwi_reg[rptr_reg];
+
+  assign pev = head_valid && head_poison && started_reg && !pev_done_reg && !abort_req;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      pev_done_reg <= 1'b0;
+    end else if (start) begin
+      pev_done_reg <= 1'b0;
+    end else if (pev) begin
+      pev_done_reg <= 1'b1;
+    end
+  end
+
+  always @* begin
+    pev_off = {WADDR_W{1'b0}};
+    for (p = 0; p < L; p = p + 1) begin
+      for (q = 0; q < NRD; q = q + 1) begin
+        if ({{(32 - WI_W) {1'b0}}, pwi_head} == (q * L + p)) begin
+          pev_off = off_reg[p][q];
+        end
+      end
+    end
+  end
+
+  assign pev_word = ebase_reg[rptr_reg] + pev_off;
 
   generate
     for (x = 0; x < VEC_LANES; x = x + 1) begin : g_head

@@ -8,7 +8,8 @@
 // FTAB (a region never loaded) or NO_ENGINE (an operation not built), each
 // with its fault event. The fault event port carries the parameter poison
 // events of nh_vec_param first; a VECTOR event that meets one is held for
-// one cycle.
+// one cycle; an ACC_C partial poison event waits in its own register for a
+// cycle with neither.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready from a flop, low while a command
 // is held, loading or running); vtok_inject is the owner's grant of vcmd_pend.
 // Latency: a token completes STAGES + 1 cycles after vtok_inject; a load one
@@ -71,6 +72,10 @@ module nh_vec_cmd #(
     input wire pflt_valid,
     input wire [7:0] pflt_job,
     input wire [`NH_FLT_INFO_W-1:0] pflt_info,
+    // ACC_C partial poison events of nh_vec_issue (one per tile)
+    input wire aflt_valid,
+    input wire [7:0] aflt_job,
+    input wire [`NH_FLT_INFO_W-1:0] aflt_info,
     // Fault event port of the vector unit
     output reg flt_valid,
     output reg [`NH_FLT_W-1:0] flt_src,
@@ -395,6 +400,13 @@ module nh_vec_cmd #(
   // poisoned load) that meets one is held for one cycle. VECTOR events are
   // at least two cycles apart and poison events at least NH_SPAD_RD_LAT
   // cycles apart, so the holding register never needs a second entry.
+  // A partial poison event goes last: it waits in its own register for a
+  // cycle without a parameter or VECTOR event. Those two sources leave a free
+  // cycle in every eight (at most one in two plus one in five, and the one
+  // held VECTOR event), and partial poison events are further apart than
+  // that (one per ACC_C tile, whose reads start only after every earlier
+  // tile has left the pipeline), so its register never needs a second entry
+  // either. No event is dropped or merged: each leaves as its own event.
   // -------------------------------------------------------------------------
   wire run_pois = run_fin && (veng_status == `NH_ST_POISON);
   wire vev_valid = vtok_done || (ld_fin && ld_poison) || run_pois;
@@ -407,6 +419,10 @@ module nh_vec_cmd #(
   reg [FLT_W-1:0] vflt_src_reg;
   reg [7:0] vflt_job_reg;
   reg [INFO_W-1:0] vflt_info_reg;
+  reg aflt_pend_reg;
+  reg aflt_pend_next;
+  reg [7:0] aflt_job_reg;
+  reg [INFO_W-1:0] aflt_info_reg;
   reg flt_valid_next;
   reg [FLT_W-1:0] flt_src_next;
   reg [7:0] flt_job_next;
@@ -418,6 +434,7 @@ module nh_vec_cmd #(
     flt_job_next = vev_job;
     flt_info_next = vev_info;
     vflt_pend_next = vflt_pend_reg;
+    aflt_pend_next = aflt_pend_reg || aflt_valid;
     if (pflt_valid) begin
       flt_valid_next = 1'b1;
       flt_src_next = `NH_FLT_POISON;
@@ -432,6 +449,18 @@ module nh_vec_cmd #(
       vflt_pend_next = vev_valid;
     end else if (vev_valid) begin
       flt_valid_next = 1'b1;
+    end else if (aflt_pend_reg) begin
+      flt_valid_next = 1'b1;
+      flt_src_next = `NH_FLT_POISON;
+      flt_job_next = aflt_job_reg;
+      flt_info_next = aflt_info_reg;
+      aflt_pend_next = aflt_valid;
+    end else if (aflt_valid) begin
+      flt_valid_next = 1'b1;
+      flt_src_next = `NH_FLT_POISON;
+      flt_job_next = aflt_job;
+      flt_info_next = aflt_info;
+      aflt_pend_next = 1'b0;
     end
   end
 
@@ -439,9 +468,11 @@ module nh_vec_cmd #(
     if (rst) begin
       flt_valid <= 1'b0;
       vflt_pend_reg <= 1'b0;
+      aflt_pend_reg <= 1'b0;
     end else begin
       flt_valid <= flt_valid_next;
       vflt_pend_reg <= vflt_pend_next;
+      aflt_pend_reg <= aflt_pend_next;
     end
   end
 
@@ -458,6 +489,13 @@ module nh_vec_cmd #(
       vflt_src_reg <= vev_src;
       vflt_job_reg <= vev_job;
       vflt_info_reg <= vev_info;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aflt_valid) begin
+      aflt_job_reg <= aflt_job;
+      aflt_info_reg <= aflt_info;
     end
   end
 

@@ -140,6 +140,10 @@ module nh_vec_core #(
     output wire pflt_valid,
     output wire [7:0] pflt_job,
     output wire [`NH_FLT_INFO_W-1:0] pflt_info,
+    // ACC_C partial poison events of nh_vec_issue
+    output wire aflt_valid,
+    output wire [7:0] aflt_job,
+    output wire [`NH_FLT_INFO_W-1:0] aflt_info,
     output wire vtok_inject,
     output wire vinj,
     output wire tbl_take,
@@ -215,6 +219,7 @@ module nh_vec_core #(
   wire [7:0] tile_out_lo;
   wire tile_last;
   wire tile_poison;
+  wire [7:0] tile_job;
   wire tile_desc_err;
   wire tile_ct;
   wire [ARRAY_COLS-1:0] tile_cmask;
@@ -299,6 +304,7 @@ module nh_vec_core #(
       .tile_out_lo      (tile_out_lo),
       .tile_last        (tile_last),
       .tile_poison      (tile_poison),
+      .tile_job         (tile_job),
       .tile_desc_err    (tile_desc_err),
       .tile_ct          (tile_ct),
       .tile_cmask       (tile_cmask),
@@ -423,6 +429,10 @@ module nh_vec_core #(
       .tile_out_lo(tile_out_lo),
       .tile_out_zp(tile_out_zp),
       .tile_poison(tile_poison),
+      .tile_job(tile_job),
+      .aflt_valid(aflt_valid),
+      .aflt_job(aflt_job),
+      .aflt_info(aflt_info),
       .tile_ready(tile_ready),
       .tile_rows(tile_rows),
       .tile_stride_word(tile_stride_word),

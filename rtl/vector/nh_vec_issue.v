@@ -88,6 +88,7 @@ module nh_vec_issue #(
     input wire [7:0] tile_out_lo,
     input wire [7:0] tile_out_zp,
     input wire tile_poison,
+    input wire [7:0] tile_job,
     input wire tile_ready,
     input wire [ROWS_W-1:0] tile_rows,
     input wire [WADDR_W-1:0] tile_stride_word,
@@ -113,7 +114,11 @@ module nh_vec_issue #(
     output wire [VEC_LANES*32-1:0] acc_head,
     output wire [META_W-1:0] meta_tile,
     output wire vinj,
-    output reg dr_ready
+    output reg dr_ready,
+    // ACC_C partial poison event (one per tile, to the fault event port)
+    output reg aflt_valid,
+    output reg [7:0] aflt_job,
+    output reg [`NH_FLT_INFO_W-1:0] aflt_info
 );
 
   generate
@@ -431,6 +436,28 @@ module nh_vec_issue #(
   wire [L-1:0] acc_rsp_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Partial poison event: the tile's first poisoned vector of partials is
+  // complete (nh_vec_acc); info is the byte address of its first poisoned
+  // word, the job that of the presented tile (the tile stays presented until
+  // its last vector is taken, which is no earlier than this head's).
+  wire acc_pev;
+  wire [WADDR_W-1:0] acc_pev_word;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aflt_valid <= 1'b0;
+    end else begin
+      aflt_valid <= acc_pev && !abort_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acc_pev) begin
+      aflt_job  <= tile_job;
+      aflt_info <= {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, acc_pev_word, 3'b000};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || abort_req) begin
       acc_tpois_reg <= 1'b0;
@@ -469,6 +496,8 @@ module nh_vec_issue #(
       .head_data           (acc_head),
       .head_poison         (acc_pois_w),
       .nxt_head_valid      (acc_nxt_ok),
+      .pev                 (acc_pev),
+      .pev_word            (acc_pev_word),
       .ard_valid           (ard_valid),
       .ard_addr            (ard_addr),
       .ard_take            (ard_take),

@@ -95,6 +95,8 @@ module nh_vec_param #(
     output wire [7:0] tile_out_lo,
     output wire tile_last,
     output wire tile_poison,
+    // Job of the presented tile (its ACC_C partial poison event)
+    output wire [7:0] tile_job,
     output wire tile_desc_err,
     output wire tile_ct,
     output wire [ARRAY_COLS-1:0] tile_cmask,
@@ -580,6 +582,7 @@ module nh_vec_param #(
   assign tile_out_lo = pb_out_lo_reg[use_reg];
   assign tile_last = pb_last_reg[use_reg];
   assign tile_poison = pb_poison_reg[use_reg] || pb_ppois_reg[use_reg];
+  assign tile_job = pb_job_reg[use_reg];
   assign tile_desc_err = pb_desc_err_reg[use_reg];
   assign tile_ct = pb_ct_reg[use_reg];
   assign tile_cmask = pb_cmask_reg[use_reg];

@@ -173,6 +173,9 @@ module nh_vector #(
   wire  pflt_valid;
   wire [7:0] pflt_job;
   wire [`NH_FLT_INFO_W-1:0] pflt_info;
+  wire  aflt_valid;
+  wire [7:0] aflt_job;
+  wire [`NH_FLT_INFO_W-1:0] aflt_info;
   wire  vcmd_pend;
   wire  it_valid;
   wire [1:0] k_fmt;
@@ -348,6 +351,9 @@ module nh_vector #(
       .pflt_valid(pflt_valid),
       .pflt_job(pflt_job),
       .pflt_info(pflt_info),
+      .aflt_valid(aflt_valid),
+      .aflt_job(aflt_job),
+      .aflt_info(aflt_info),
       .vtok_inject(vtok_inject),
       .vinj(vinj),
       .tbl_take(tbl_take),
@@ -426,6 +432,9 @@ module nh_vector #(
       .pflt_info(pflt_info),
       .pflt_job(pflt_job),
       .pflt_valid(pflt_valid),
+      .aflt_info(aflt_info),
+      .aflt_job(aflt_job),
+      .aflt_valid(aflt_valid),
       .pr_data(pr_data),
       .pr_last(pr_last),
       .pr_max(pr_max),

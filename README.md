@@ -478,8 +478,7 @@ Weaknesses:
 - Drain-side MATMUL extensions: an ACC_C tile's partial reads wait until
   no ARRAY item is in the pipeline and no output slot is used (so
   consecutive ACC_C tiles serialize, about 14 cycles plus the read latency
-  each); a poisoned partial gives POISON status but no fault event of the
-  vector unit; IMP_HEAD tiles drain at one vector per 4 x RPV cycles, head
+  each); IMP_HEAD tiles drain at one vector per 4 x RPV cycles, head
   indices at or above `MAX_HEADS` are not sent, and IMP_HEAD on the
   integer output path sends sums of +0. No test poisons a partial, holds
   the head stream or aborts during an ACC_C or IMP_HEAD command.
