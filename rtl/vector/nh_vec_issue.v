@@ -4,8 +4,9 @@
 // VEC items, with a reserved VECTOR cycle after 15 waiting and the first
 // item's reserved slots and cycle; counts free output slots (credits);
 // walks the rows of a drained tile (row addresses and enables, C_TRANS
-// row groups), reads ACC_C partials (nh_vec_acc) and forms the metadata
-// word of a drain vector (meta_tile, fields in nh_vec_meta.vh).
+// row groups), reads ACC_C partials (nh_vec_acc) with their poison event
+// (aflt_*, registered) and forms the metadata word of a drain vector
+// (meta_tile, fields in nh_vec_meta.vh).
 // Handshakes: dr_ready from a flop, high only with slot credit for the
 // vector presented next cycle; tile_release returns the tile to
 // nh_vec_param; it_valid is taken by vinj.
