@@ -50,6 +50,9 @@ Modules
 ``nh_dma_model``
     DMA 3-D transfers, halo padding, the burst split rule, gather and
     scatter rows and head-mask planes.
+``nh_ecc``
+    Double-bit errors of the scratchpad: the armed word-mode injection, the
+    poisoned words, the double-bit error count.
 ``nh_imp_model``
     SELECT-class commands: importance tables, the block's FP32 addition,
     the selection rule, the table image, keep-list slot reads and writes.
@@ -337,6 +340,45 @@ is not specified), the record address
 DMA_TIMEOUT) and
 zero (SW_ABORT).
 
+Double-bit errors
+~~~~~~~~~~~~~~~~~
+
+``ecc_inject(word)``, or a write of INJ_CTRL with arm, double and word mode
+after INJ_ADDR (``reg_write``), arms the injection: the next write that
+touches the word (a DMA from memory, an ARRAY command's output) stores it
+poisoned, and the injection disarms; a write of all eight bytes stores a
+clean word again. ``ecc.poisoned`` holds the poisoned words and
+``reg_read(ECC_DBE_COUNT)`` counts the reads of poisoned words. Each read
+of a poisoned word raises the scratchpad's SPAD_DBE event (client in bits
+39:37, word address below, the running job), in read order, before the
+consuming command's own event:
+
+* a DMA store (DIR 1): each beat that takes a byte of a poisoned word reads
+  it once (a word read by two beats counts twice) and leaves the memory
+  bytes of the whole beat as they were; the other beats and bursts are
+  written. The descriptor completes with POISON, its POISON event naming
+  the AxADDR of the first poisoned burst, unless a burst with an error
+  response comes first in burst order. The POISON event is raised also
+  when a SPAD_DBE of severity abort aborts the job (Fault sources, "Info
+  field"); the job then aborts as for any abort;
+* a MATMUL with ACC_C (row-major partial): each partial word of a kept
+  column and a row below M is read once, by the tile (``ARRAY_ROWS`` rows
+  of a column block) that holds its elements. Per tile that reads a
+  poisoned word the vector unit raises one POISON event with the byte
+  address of the tile's first poisoned word (info not specified when the
+  tile read more than one); the command completes with POISON and the
+  outputs of such a tile are not determined.
+
+Double-bit errors that the model does not follow raise ``NotModelled``:
+single-bit and bank-mode injection, a partial write of a poisoned word, a
+poisoned word read as an A or B operand or a parameter record, a transposed
+ACC_C partial, a poisoned partial with SPAD_DBE at abort severity (whether
+the vector unit's POISON is still raised is not specified), poisoned
+partials in several tiles with POISON at abort, a scratchpad-to-scratchpad
+DMA, a DMA store that meets a poisoned word in or after a burst with an
+error response, and any VECTOR, SELECT or ATTN command or keep-list read
+while a word is poisoned or an injection is armed.
+
 DMA transfers follow the row, plane and halo definitions byte for byte, with
 scratchpad addresses wrapping. The burst split rule gives each memory row's
 bursts (at most ``min(MAX_LEN + 1, MAX_BURST_BEATS)`` beats, the
@@ -553,18 +595,18 @@ Not modelled
   the model raises the deadline fault only for a job that can never end),
   watchdogs, response timeouts as timers (use ``axi_error(..., 'timeout')``),
   the quiesce limit and its fatal fault, and the performance counters.
-* Scratchpad ECC (single-bit correction, double-bit poison, scrubbing, error
-  injection), the checksum unit, and which queue entry the parity injection
-  register hits (the test names it with ``cmdq_parity``).
+* Scratchpad ECC beyond the double-bit errors of section "Double-bit
+  errors" (single-bit correction, scrubbing, bank-mode injection), the
+  checksum unit, and which queue entry the parity injection register hits
+  (the test names it with ``cmdq_parity``).
 * Features of a later release: the reserved formats and sparsity
   (descriptor errors). ATTN completes with NO_ENGINE unless
   ``ModelConfig.attn_engine`` is set (section "Attention"); without it the
   layer count ``L`` of the importance tables changes only by IMP_CLEAR and
   IMP_LOAD.
-* Poison of VEC operands and of function-table images (scratchpad ECC is
-  not modelled).
-* Poisoned words read by the SELECT engine or by a keep-list reader (no
-  ECC in the model); partial effects of a failing IMP_LOAD or IMP_ADD.
+* Poison of VEC operands and of function-table images, and poisoned words
+  read by the SELECT engine or by a keep-list reader (``NotModelled``, see
+  "Double-bit errors"); partial effects of a failing IMP_LOAD or IMP_ADD.
 * Registers other than those named above.
 
 Attention

@@ -51,6 +51,15 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   scoreboard made no check fails.
 * Interrupt monitor (``NhIrqMonitor``): time-stamps every change of
   ``irq_done``, ``irq_fault`` and ``fault_fatal``.
+* Fault event monitor (``NhFaultEventMonitor``, started by the tests that
+  use it): every event on the fault manager's input ports (source, job,
+  info), so that a test can check an event that is not the first-error
+  capture.
+* Edge-placed register driver (``NhAxilEdgeDriver``): drives ``s_axil_*``
+  itself, one access at a time, with VALID first sampled at a chosen
+  ``clk_reg`` edge after a reset release, and samples the port's READY
+  levels per edge; the register agent's channel drivers are held off the
+  port meanwhile (``NhRegAgent.release_bus``).
 * Watchdog (``NhWatchdog``): fails the test when it runs past its cycle
   limit; the runner also stops a test at a wall-clock limit.
 * Protocol checkers (``dv/assertions``): ``nh_axi4_chk`` on ``m_axi_*`` and
@@ -173,7 +182,9 @@ runs:
   ``dv/model/test_attn_model.py``, ``dv/model/test_ext_model.py``,
   ``dv/model/test_attn_mm_model.py``, ``dv/model/test_vec_att_model.py``,
   ``dv/model/test_attn_compose_model.py``,
-  ``dv/model/test_attn_compose_nibble_model.py`` and ``dv/checks/test_*.py``.
+  ``dv/model/test_attn_compose_nibble_model.py``,
+  ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
+  ``dv/model/test_ecc_model.py`` and ``dv/checks/test_*.py``.
 
 A top-level module may declare ``PARTS`` (names of independent
 measurements) and a ``combine`` function: each part then runs as a
@@ -370,6 +381,20 @@ and no stalls unless stated.
        engines idle, ring halted; after a restart a job with a generous
        deadline and one without complete.
      - model
+   * - test_reg_port_reset (0x29E5)
+     - s
+     - Both resets asserted together and released together at three points
+       of the register period, at register periods of 0.5 to 8 core periods
+       (random clk_reg phase per ratio); an ID read (AR) and a write (AW
+       and W together) with a read-back of RING1_BASE_LO, each with its
+       VALID first sampled at each of the edges 2 to 8 after the release
+       (edge 2 is the earliest AXI allows), placed by ``NhAxilEdgeDriver``:
+       every access answered within a bound (OKAY, ID 0x4E484E50, the
+       written value under the writable mask), the port's reset held for
+       exactly edges 1 and 2, ARREADY, AWREADY and WREADY low at those edges
+       and at the edge after, no handshake while the port is in reset.
+     - register map; integration page (resets, AXI4-Lite subordinate);
+       common cells (reset synchronizer)
    * - test_reset_traffic (0x4E5E)
      - s, m
      - Two resets of both domains in the middle of traffic (random point,
@@ -839,6 +864,31 @@ Faults, ECC, watchdogs and counters
        the last value written, an unmapped read answers SLVERR beside a
        write that lands.
      - register map
+   * - test_dma_poison_abort (0xD0A5)
+     - s
+     - The ECC injection (word mode, two bits) poisons word 133 as a DMA
+       stores 512 bytes at scratchpad 0x400; the next job's DMA reads the
+       region back to memory. At the default severities (SPAD_DBE's abort
+       reaches the channel first) and with SPAD_DBE at log and masked: the
+       job aborts, FLT_STATUS SPAD_DBE and POISON, FLT_COUNT9, FLT_COUNT10
+       and ECC_DBE_COUNT each rise by one, the events at the fault
+       manager's inputs (``NhFaultEventMonitor``) are exactly SPAD_DBE
+       (client DMA, the word) and POISON (AxADDR of the write burst of the
+       poisoned beat), the capture is one of them, a poisoned beat that went
+       out has WSTRB zero and belongs to that burst, nothing lands after
+       irq_fault, ring halted, no record; a clean job after the restart.
+     - model (``nh_ecc``); fault table
+   * - test_matmul_acc_c_poison (0xACC9)
+     - s
+     - SPAD_DBE and POISON at log; the ECC injection poisons the first word
+       of the INT32 partial of a GROUPED INT8 MATMUL with ACC_C (two row
+       tiles, row-major partial): record status POISON, FLT_STATUS SPAD_DBE
+       and POISON, each counter and ECC_DBE_COUNT up by one, the events at
+       the fault manager's inputs exactly SPAD_DBE (client VEC, the word)
+       and the vector unit's POISON (the word's byte address), capture one
+       of them, ring running; the memory image (the poisoned tile's outputs
+       not determined) and the other tile's INT8 outputs against NumPy.
+     - model (``nh_ecc``); fault table; ACC_C formula
 
 Fault sources against tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -874,12 +924,16 @@ SPAD_SBE     scratchpad        test_ecc_inject,            test_fault_sev_source
                                test_ecc_scrub_contend,
                                test_fault_mgr
 SPAD_DBE     scratchpad        test_ecc_poison (round 1),  test_ecc_poison (round 2),
-                               test_fault_sev_sources      test_array_ecc_swap
-POISON       DMA               test_fault_sev_sources      test_ecc_poison (round 1)
+                               test_fault_sev_sources,     test_array_ecc_swap,
+                               test_dma_poison_abort,      test_dma_poison_abort
+                               test_matmul_acc_c_poison    (round 1)
+POISON       DMA               test_fault_sev_sources      test_ecc_poison (round 1),
+                                                           test_dma_poison_abort
 POISON       operand sequencer not tested                  test_array_ecc_swap (the
                                                            capture is SPAD_DBE or
                                                            POISON)
-POISON       vector unit       test_vec_poison             test_vec_poison
+POISON       vector unit       test_vec_poison,            test_vec_poison
+                               test_matmul_acc_c_poison
 WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
                                                            latency test_watchdog_target
 CHECKSUM     operand sequencer not tested                  test_checksum_inj
@@ -1346,7 +1400,11 @@ blocks and their ``n_b``, list-position queries and the causal rule with a
 keep list, the token and head importance orders of the pairs against scalar
 float32 loops, the per-row NIBBLE recompute, the MANY work area, the MANY
 descriptor errors, the release's built set and a refetch error in pair
-order; ``dv/checks/test_sw_header.py`` checks
+order; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
+a poisoned word at three severity pairs: events, counts, WSTRB-zero beat,
+abort; a clean write clearing the poison; a poisoned ACC_C partial: events,
+status, the tile not determined) against expectations written out from the
+fault table; ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.

@@ -38,14 +38,27 @@ class NhRegAgent(pyuvm.uvm_component):
         self.stall = prob
         if max_len is not None:
             self.stall_len = max_len
-        chans = (self.master.write_if.aw_channel, self.master.write_if.w_channel,
-                 self.master.write_if.b_channel, self.master.read_if.ar_channel,
-                 self.master.read_if.r_channel)
-        for chan in chans:
+        for chan in self._channels():
             if prob > 0.0:
                 chan.set_pause_generator(NhPause(self.rng, prob, self.stall_len))
             else:
                 chan.clear_pause_generator()
+
+    def _channels(self):
+        return (self.master.write_if.aw_channel, self.master.write_if.w_channel,
+                self.master.write_if.b_channel, self.master.read_if.ar_channel,
+                self.master.read_if.r_channel)
+
+    def release_bus(self):
+        """Hold the master's five channel drivers in their reset (VALID and
+        READY low, nothing driven after), so that another driver can own the
+        port; ``take_bus`` lets them run again. Call both between accesses."""
+        for chan in self._channels():
+            chan.assert_reset(True)
+
+    def take_bus(self):
+        for chan in self._channels():
+            chan.assert_reset(False)
 
     async def read(self, off):
         rsp = await self.master.read(int(off), 4)

@@ -9,11 +9,12 @@ returns its status and the failing burst's AxADDR.  A descriptor that reads
 a keep-list slot carries it in ``f["keep"]`` (``nh_imp_model.KeepList``).
 """
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import nh_desc as d
+from .nh_checks import NotModelled
 
 PAGE_BYTES = 4096
 
@@ -61,6 +62,8 @@ class DmaResult:
     status: int = d.ST_OK
     fault_src: int = None
     info: int = 0
+    # Poisoned scratchpad words read (one entry per read, in read order).
+    dbe_words: list = field(default_factory=list)
 
 
 _ERR_STATUS = {
@@ -139,10 +142,11 @@ class _Spad:
     """Scratchpad image and its not-determined mask; byte addresses wrap
     modulo the scratchpad size."""
 
-    def __init__(self, array, undet):
+    def __init__(self, array, undet, poison=None):
         self.array = array
         self.undet = undet
         self.size = array.size
+        self.poison = poison
 
     def _index(self, addr, length):
         return (addr + np.arange(length, dtype=np.int64)) % self.size
@@ -155,12 +159,46 @@ class _Spad:
         index = self._index(addr, len(data))
         self.array[index] = data
         self.undet[index] = undet
+        if self.poison is not None:
+            self.poison.write(index)
 
     def mark(self, addr, length):
-        self.undet[self._index(addr, length)] = True
+        index = self._index(addr, length)
+        if self.poison is not None and self.poison.touches(index):
+            raise NotModelled("a write the model does not perform (after a failed burst) "
+                              "touches an armed or poisoned scratchpad word")
+        self.undet[index] = True
 
 
-def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beats=256):
+def direction_is_s2s(f):
+    return f["dir"] == d.DIR_S2S
+
+
+def store_beats(burst, dst, src, data, undet, mem, mem_undet, beat_bytes, sp, result):
+    """The beats of one DIR 1 burst with poisoned words in the scratchpad: a
+    beat that takes a byte of a poisoned word leaves memory as it is, the
+    others are written; every poisoned word a beat reads is appended to
+    ``result.dbe_words``. Returns True when a beat was poisoned."""
+    poisoned = False
+    for beat_lo in range(burst.axaddr, burst.axaddr + burst.beats * beat_bytes, beat_bytes):
+        lo = max(beat_lo, burst.lo)
+        hi = min(beat_lo + beat_bytes, burst.hi)
+        if hi <= lo:
+            continue
+        hit = sp.poison.hits(sp._index(src + lo - dst, hi - lo))
+        if hit:
+            poisoned = True
+            for word in hit:
+                sp.poison.read(word)
+                result.dbe_words.append(word)
+            continue
+        mem[lo:hi] = data[lo - dst:hi - dst]
+        mem_undet[lo:hi] = undet[lo - dst:hi - dst]
+    return poisoned
+
+
+def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beats=256,
+             poison=None):
     """Run one legal DMA descriptor ``f`` (decoded fields).
 
     ``mem``, ``spad``: uint8 NumPy arrays, changed in place; ``mem_undet``,
@@ -172,9 +210,20 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beat
     Bursts after the first failing one are not performed by the model: their
     destination bytes, and every pad byte of the descriptor, are marked not
     determined, and so are the bytes of a failing write burst.
+
+    ``poison`` (``nh_ecc.SpadPoison`` or None): scratchpad writes apply the
+    armed injection; a DIR 1 beat that takes a byte of a poisoned word is
+    sent with WSTRB zero (memory keeps its bytes), each poisoned word it
+    reads is one entry of ``dbe_words``, and the first failing burst in
+    burst order, poisoned or with an error response, gives the status
+    (POISON) and info (its AxADDR); the bursts after a poisoned one are
+    performed.
     """
     result = DmaResult()
-    sp = _Spad(spad, spad_undet)
+    sp = _Spad(spad, spad_undet, poison)
+    if poison is not None and poison.active and direction_is_s2s(f):
+        raise NotModelled("a scratchpad-to-scratchpad DMA with an armed injection or a "
+                          "poisoned word")
     direction = f["dir"]
     failed = False
 
@@ -200,9 +249,17 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beat
                 data, undet = sp.read(src, f["row_bytes"])
                 for burst in split_row(dst, f["row_bytes"], beat_bytes, f["max_len"], max_beats):
                     if failed:
+                        if poison is not None and poison.hits(
+                                sp._index(src + burst.lo - dst, burst.hi - burst.lo)):
+                            raise NotModelled("a poisoned word in a DMA store after a burst "
+                                              "with an error response")
                         mem_undet[burst.lo:burst.hi] = True
                         continue
                     kind = error_of(*burst.span(beat_bytes), True)
+                    if kind is not None and poison is not None and poison.hits(
+                            sp._index(src + burst.lo - dst, burst.hi - burst.lo)):
+                        raise NotModelled("a poisoned word in a DMA store burst with an "
+                                          "error response")
                     if kind is not None:
                         # A write answered with an error may or may not have
                         # updated memory.
@@ -212,8 +269,16 @@ def transfer(f, mem, mem_undet, spad, spad_undet, beat_bytes, error_of, max_beat
                         continue
                     off = burst.lo - dst
                     length = burst.hi - burst.lo
-                    mem[burst.lo:burst.hi] = data[off:off + length]
-                    mem_undet[burst.lo:burst.hi] = undet[off:off + length]
+                    if poison is None or not poison.poisoned:
+                        mem[burst.lo:burst.hi] = data[off:off + length]
+                        mem_undet[burst.lo:burst.hi] = undet[off:off + length]
+                        continue
+                    poisoned = store_beats(burst, dst, src, data, undet, mem, mem_undet,
+                                           beat_bytes, sp, result)
+                    if poisoned and result.status == d.ST_OK:
+                        result.status = d.ST_POISON
+                        result.fault_src = d.FLT_POISON
+                        result.info = burst.axaddr
         return result
 
     # DIR_RD: memory to scratchpad with halo padding.

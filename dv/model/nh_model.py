@@ -8,7 +8,8 @@ register map).  Commands execute one at a time, in an order the command
 processor may legally use: inside a job the oldest descriptor of a 16-entry
 queue that the ordering rules and the semaphores let issue, so a wait may be
 passed by the younger command that signals it.  Cycle counts, performance
-counters, watchdogs and ECC are not modelled.
+counters, watchdogs and the scratchpad's single-bit errors and scrubber
+are not modelled; double-bit errors are, as far as ``nh_ecc`` says.
 
 Typical use::
 
@@ -35,6 +36,7 @@ from . import nh_attn_model
 from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
+from . import nh_ecc
 from . import nh_fp
 from . import nh_imp_model
 from . import nh_numerics
@@ -294,6 +296,9 @@ class NpuModel:
         self._mem_indet = np.zeros(self.cfg.mem_size, dtype=bool)
         self._spad_indet = np.zeros(self.cfg.spad_bytes, dtype=bool)
         self.ftab = nh_vec.FunctionTable()  # regions not loaded after reset
+        # Armed word-mode double-bit injection and poisoned scratchpad words.
+        self.ecc = nh_ecc.SpadPoison(self.cfg.spad_bytes)
+        self._inj_addr = 0
         # The last ATT_FLAG's flags (the att_flag port) and the last IMP_HEAD
         # MATMUL's head sums {column: FP32 bits} (the head stream).
         self.att_flags = None
@@ -453,6 +458,12 @@ class NpuModel:
         specified.  ``cmdq_parity`` models a parity error exactly."""
         src = d.FLT_DEADLINE if src is None else src
         self._pending_aborts[job_id] = (src, info)
+
+    def ecc_inject(self, word):
+        """Arm the scratchpad's error injection in word mode with two bits
+        (INJ_ADDR = ``word``, INJ_CTRL arm and double): the next write that
+        touches the word stores it poisoned (module ``nh_ecc``)."""
+        self.ecc.arm(word)
 
     def cmdq_parity(self, ring, index):
         """The descriptor at ring index ``index`` of ring ``ring`` is stored
@@ -863,6 +874,10 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
+        if self.ecc.active and (opcode not in (d.OP_DMA, *ARRAY_OPS)
+                                or d.get_field(words, 1, d.HDR_KL_EN)):
+            raise NotModelled(f"{name} (or a keep-list read) while a scratchpad word is "
+                              "poisoned or an injection is armed")
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and (self.cfg.vector_ops
                                                      or self.cfg.vector_table):
             self._vector(ring, index, words, name, opcode)
@@ -982,9 +997,28 @@ class NpuModel:
             return
         result = nh_dma_model.transfer(f, self.mem_np, self._mem_indet, self.spad_np,
                                        self._spad_indet, self.cfg.beat_bytes, self._error_of,
-                                       self.cfg.max_burst_beats)
+                                       self.cfg.max_burst_beats, self.ecc)
+        # Each poisoned word read gives the scratchpad's SPAD_DBE event; the
+        # channel's POISON (the descriptor's one event) follows, also when a
+        # SPAD_DBE of severity abort aborts the job first (Fault sources,
+        # "Info field").
+        dbe_abort = self._spad_dbe_events(d.SC_DMA, result.dbe_words)
         self._complete(ring, index, words, "DMA", result.status, result.fault_src, result.info,
                        info_specified=True)
+        if dbe_abort:
+            self._abort_job()
+            raise _Abort()
+
+    def _spad_dbe_events(self, client, words):
+        """SPAD_DBE events of the running job for the poisoned words
+        ``words`` read by ``client``; True when one of them aborts."""
+        abort = False
+        for word in words:
+            severity = self.faults.spad_event(d.FLT_SPAD_DBE, nh_ecc.dbe_info(client, word),
+                                              self.job.job_id)
+            self._fault_irq(d.FLT_SPAD_DBE)
+            abort = abort or severity != d.SEV_LOG
+        return abort
 
     def _array(self, ring, index, words, desc, opcode, addr):
         f = d.decode(desc)
@@ -1014,6 +1048,7 @@ class NpuModel:
         if kind == "matmul" and f["imp_head"] and not nh_checks.fp_path(f):
             raise NotModelled("IMP_HEAD on the integer output path (the head sums are of the "
                               "floating-point path's v)")
+        partial_tiles = self._partial_poison(f, kind, n_keep)
         spad = self.spad_np
         v_fp = None
         if nh_checks.fp_path(f):
@@ -1060,15 +1095,82 @@ class NpuModel:
         else:
             rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
             index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
+        rows, cols = self.cfg.array_rows, self.cfg.array_cols
+        for (tr, tc), _ in partial_tiles:
+            # What a tile with a poisoned partial stores is not fixed.
+            undet = undet.copy()
+            lo = tc * cols * elem_bytes
+            undet[tr * rows:(tr + 1) * rows, lo:lo + cols * elem_bytes] = True
         if n_keep is not None:
             # Output columns of pruned heads are not written.
             cols = (n_keep[:, None] * elem_bytes + np.arange(elem_bytes)[None, :]).reshape(-1)
             index_arr, out, undet = index_arr[:, cols], out[:, cols], undet[:, cols]
+        self.ecc.write(index_arr)
         spad[index_arr.reshape(-1)] = out.reshape(-1)
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         if kind == "matmul" and f["imp_head"]:
             self._imp_head(f, v_fp, n_keep, undet)
-        self._complete(ring, index, words, name, d.ST_OK, None, None)
+        if not partial_tiles:
+            self._complete(ring, index, words, name, d.ST_OK, None, None)
+            return
+        # One POISON event of the vector unit per tile with a poisoned
+        # partial, after the SPAD_DBE of each poisoned word it read; the last
+        # is the command's completion event.
+        for n, (_, hit) in enumerate(partial_tiles):
+            self._spad_dbe_events(d.SC_VEC, hit)
+            if n + 1 < len(partial_tiles):
+                self.faults.event(d.FLT_POISON, self.job.job_id, hit[0] << 3, len(hit) == 1)
+                self._fault_irq(d.FLT_POISON)
+        last = partial_tiles[-1][1]
+        self._complete(ring, index, words, name, d.ST_POISON, d.FLT_POISON, last[0] << 3,
+                       info_specified=len(last) == 1)
+
+    def _partial_poison(self, f, kind, n_keep):
+        """Poisoned words among the operands of an ARRAY command: for a
+        MATMUL with ACC_C, [((row tile, column block), poisoned partial words
+        the tile reads, ascending)] of every tile that reads one; the other
+        cases of poisoned operands raise NotModelled. A partial word is read
+        once by the tile that holds its elements (row-major partials; the
+        transposed layout is not modelled)."""
+        ecc = self.ecc
+        if not ecc.poisoned:
+            return []
+        size = self.cfg.spad_bytes
+        if f["in_fmt"] != d.FMT_INT8:
+            raise NotModelled("a poisoned word with a BF16 or INT4 ARRAY command")
+        if kind == "matmul" and nh_numerics.mode_active(f, kind):
+            reads = [nh_numerics.mode_a_index(f), nh_numerics.mode_b_index(f)]
+        else:
+            reads = list(nh_numerics.operand_index(f, kind))
+        reads.append(f["p"] + np.arange(16 * f["n"], dtype=np.int64))
+        if any(ecc.hits(np.asarray(r, dtype=np.int64) % size) for r in reads):
+            raise NotModelled("a poisoned A, B or parameter-record word of an ARRAY command")
+        if kind != "matmul" or not f.get("acc_c"):
+            return []
+        if f["c_trans"]:
+            raise NotModelled("a poisoned transposed ACC_C partial")
+        if self.faults.sev[d.FLT_SPAD_DBE] != d.SEV_LOG:
+            raise NotModelled("a poisoned ACC_C partial with SPAD_DBE at abort severity")
+        words = (nh_numerics.acc_index(f) % size) // 8
+        kept = np.ones(f["n"], dtype=bool)
+        if n_keep is not None:
+            kept[:] = False
+            kept[np.asarray(n_keep, dtype=np.int64)] = True
+        rows, cols = self.cfg.array_rows, self.cfg.array_cols
+        tiles = []
+        for tc in range(-(-f["n"] // cols)):
+            for tr in range(-(-f["m"] // rows)):
+                block = words[tr * rows:(tr + 1) * rows, tc * cols:(tc + 1) * cols]
+                block = block[:, kept[tc * cols:(tc + 1) * cols]]
+                hit = ecc.hits(block * 8)
+                if hit:
+                    tiles.append(((tr, tc), hit))
+        if len(tiles) > 1 and self.faults.sev[d.FLT_POISON] != d.SEV_LOG:
+            raise NotModelled("poisoned ACC_C partials in several tiles with POISON at abort")
+        for _, hit in tiles:
+            for word in hit:
+                ecc.read(word)
+        return tiles
 
     def _imp_head(self, f, v_fp, n_keep, undet):
         """IMP_HEAD (attention sequencer page, "Extensions of other units"):
@@ -1170,6 +1272,7 @@ class NpuModel:
             d.REG_FLT_FIRST_HI: fm.first_info >> 32,
         }
         fixed[d.REG_KL_BASE] = self.kl_base
+        fixed[d.REG_ECC_DBE_COUNT] = self.ecc.dbe_count
         fixed[d.REG_KL_SHIFT] = self.kl_shift
         if offset in fixed:
             return fixed[offset]
@@ -1216,6 +1319,13 @@ class NpuModel:
                 fm.first_valid = False
         elif offset == d.REG_KL_BASE:
             self.kl_base = value & 0xFFFFFFC0
+        elif offset == d.REG_INJ_ADDR:
+            self._inj_addr = value
+        elif offset == d.REG_INJ_CTRL:
+            if value & 1:
+                if value & 0x6 != 0x4:
+                    raise NotModelled("ECC injection other than two bits in word mode")
+                self.ecc_inject(self._inj_addr)
         elif offset == d.REG_KL_SHIFT:
             self.kl_shift = min(max(value & 0x1F, d.KL_SHIFT_MIN), d.KL_SHIFT_MAX)
         else:

@@ -168,6 +168,12 @@ def dwconv_index(f):
 _INDEX = {"matmul": matmul_index, "conv": conv_index, "dwconv": dwconv_index}
 
 
+def operand_index(f, opcode_kind):
+    """Scratchpad byte addresses (unwrapped) of the A and B operands of an
+    INT8 ARRAY command without the mode word's layouts: (A, B) arrays."""
+    return _INDEX[opcode_kind](f)
+
+
 # ---------------------------------------------------------------------------
 # MATMUL mode word: grouped MATMUL and nibble-plane A (Descriptors, jobs and
 # numerics, ARRAY "MATMUL mode word")

@@ -1,0 +1,137 @@
+"""Self-tests of the model's double-bit errors (pytest): a poisoned word
+read by a DMA store and by the ACC_C partial read of a grouped MATMUL,
+against the expectations of Fault sources ("Info field") and the
+architecture ("Scratchpad") written out by hand."""
+
+import struct
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import nh_desc as d  # noqa: E402
+from model import nh_ecc, nh_model  # noqa: E402
+from model.nh_checks import NotModelled  # noqa: E402
+
+RING_BASE = 0x0010_0000
+REC_BASE = 0x0020_0000
+SRC = 0x0030_0000
+DST = 0x0031_0000
+SPAD = 0x400
+WORD = 133  # byte 0x428 of the scratchpad
+NBYTES = 512
+SEED_ECC_MODEL = 0xECC0
+
+
+def sev0(dbe, poison):
+    word = d.SEV0_RESET & ~(0x3 << (2 * d.FLT_SPAD_DBE)) & ~(0x3 << (2 * d.FLT_POISON))
+    return word | dbe << (2 * d.FLT_SPAD_DBE) | poison << (2 * d.FLT_POISON)
+
+
+def new_model():
+    return nh_model.NpuModel(nh_model.ModelConfig.smallcell(mem_size=4 << 20))
+
+
+def run(model, jobs):
+    view = d.Ring(RING_BASE, 64)
+    model.setup_ring(0, view.base, 64)
+    descs = []
+    for job, body, rec in jobs:
+        descs += [d.job_begin(job)] + list(body) + [d.job_end(job, rec)]
+    model.doorbell(0, view.push(model, descs))
+    model.run()
+
+
+def record(model, addr):
+    return struct.unpack("<II", model.read(addr, 8))
+
+
+def dma_case(dbe_sev, poison_sev):
+    rng = np.random.default_rng(SEED_ECC_MODEL)
+    model = new_model()
+    src = rng.integers(0, 256, NBYTES, dtype=np.uint8).tobytes()
+    old = rng.integers(0, 256, NBYTES, dtype=np.uint8).tobytes()
+    model.write(SRC, src)
+    model.write(DST, old)
+    model.reg_write(d.REG_FLT_SEV0, sev0(dbe_sev, poison_sev))
+    model.reg_write(d.REG_INJ_ADDR, WORD)
+    model.reg_write(d.REG_INJ_CTRL, 0x5 | 3 << 8 | 40 << 16)
+    run(model, [(1, [d.dma(1, 0, "rd", SRC, SPAD, NBYTES), d.fence(1)], REC_BASE),
+                (2, [d.dma(2, 1, "wr", DST, SPAD, NBYTES), d.fence(2)], REC_BASE + 16)])
+    return model, src, old
+
+
+@pytest.mark.parametrize("dbe_sev,poison_sev", [(1, 1), (0, 1), (0, 0)])
+def test_dma_store_of_a_poisoned_word(dbe_sev, poison_sev):
+    model, src, old = dma_case(dbe_sev, poison_sev)
+    fm = model.faults
+    assert fm.status == 1 << d.FLT_SPAD_DBE | 1 << d.FLT_POISON
+    assert fm.counts[d.FLT_SPAD_DBE] == 1 and fm.counts[d.FLT_POISON] == 1
+    assert model.reg_read(d.REG_ECC_DBE_COUNT) == 1
+    events = [(e.src, e.job, e.info) for e in fm.events]
+    # The 512-byte store splits into bursts of 16 beats (128 bytes): byte
+    # 0x28 of the region is in the first one.
+    assert events == [(d.FLT_SPAD_DBE, 2, nh_ecc.dbe_info(d.SC_DMA, WORD)),
+                      (d.FLT_POISON, 2, DST)]
+    assert record(model, REC_BASE) == (1, d.ST_OK)
+    off = WORD * 8 - SPAD
+    if dbe_sev == 0 and poison_sev == 0:
+        assert record(model, REC_BASE + 16) == (2, d.ST_POISON)
+        assert model.read(DST + off, 8) == old[off:off + 8]
+        assert model.read(DST, off) == src[:off]
+        assert model.read(DST + off + 8, NBYTES - off - 8) == src[off + 8:]
+        assert model.mem_care(DST, DST + NBYTES).all()
+    else:
+        assert model.rings[0].halted
+        assert record(model, REC_BASE + 16) == (0, 0)
+        assert not model.mem_care(DST, DST + NBYTES).any()
+
+
+def test_clean_write_clears_the_poison():
+    model, _, _ = dma_case(0, 0)
+    assert model.ecc.poisoned == {WORD}
+    run(model, [(3, [d.dma(3, 0, "rd", SRC, SPAD, NBYTES), d.fence(3)], REC_BASE + 32)])
+    assert not model.ecc.active
+
+
+def test_single_bit_injection_is_not_modelled():
+    model = new_model()
+    with pytest.raises(NotModelled):
+        model.reg_write(d.REG_INJ_CTRL, 0x1)
+
+
+def test_acc_c_partial_poison():
+    rows, cols = 4, 4
+    rng = np.random.default_rng(SEED_ECC_MODEL + 1)
+    model = new_model()
+    m, n, gk = 2 * rows, cols, 8
+    a_sp, b_sp, p_sp, acc_sp, c_sp = 0x000, 0x200, 0x300, 0x400, 0x600
+    a = rng.integers(0, 256, m * n * gk, dtype=np.uint8).tobytes()
+    b = rng.integers(0, 256, n * gk, dtype=np.uint8).tobytes()
+    recs = d.param_records([0] * n, [1 << 30] * n, [20] * n, [0] * n)
+    part = rng.integers(0, 256, m * 4 * n, dtype=np.uint8).tobytes()
+    base = 0x0030_0000
+    body = []
+    for i, (sp, data) in enumerate(((a_sp, a), (b_sp, b), (p_sp, recs), (acc_sp, part))):
+        model.write(base + 0x1000 * i, data)
+        body.append(d.dma(1, i, "rd", base + 0x1000 * i, sp, len(data)))
+    body.append(d.fence(1))
+    body.append(d.matmul(1, a_sp, b_sp, c_sp, p_sp, m, n, n * gk, n * gk, 0, 8,
+                         grouped=True, group_k=gk, acc=acc_sp, acc_stride=4 * n,
+                         fence=True))
+    body.append(d.dma(1, 0, "wr", 0x0038_0000, c_sp, 8 * m, fence=True))
+    model.reg_write(d.REG_FLT_SEV0, sev0(0, 0))
+    model.ecc_inject(acc_sp // 8)
+    run(model, [(1, body, REC_BASE)])
+    fm = model.faults
+    events = [(e.src, e.info) for e in fm.events]
+    assert events == [(d.FLT_SPAD_DBE, nh_ecc.dbe_info(d.SC_VEC, acc_sp // 8)),
+                      (d.FLT_POISON, acc_sp)]
+    assert record(model, REC_BASE) == (1, d.ST_POISON)
+    care = model.mem_care(0x0038_0000, 0x0038_0000 + 8 * m).reshape(m, 8)
+    # The outputs of tile 0 (rows 0..3) are not determined, those of tile 1
+    # are, and so are the bytes the MATMUL does not write.
+    assert not care[:rows, :n].any() and care[rows:, :n].all() and care[:, n:].all()
