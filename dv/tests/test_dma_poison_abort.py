@@ -145,6 +145,10 @@ class TestDmaPoisonAbort(NhBaseTest):
         # The beat of the poisoned word, if it went out.
         target = dst + offset
         poison_info = [e[2] for e in exp_events if e[0] == D.FLT_POISON]
+        sent = [b["addr"] for b in self.mem.wr_log[first_w:]
+                if any(addr <= target < addr + beat for _, addr, _ in b["w"])]
+        self.logger.info(f"{what}: {len(self.mem.wr_log) - first_w} write bursts of job "
+                         f"{job2:#x}; the poisoned beat went out in {sent}")
         for burst in self.mem.wr_log[first_w:]:
             for cyc, addr, strb in burst["w"]:
                 if addr <= target < addr + beat:
