@@ -1,5 +1,6 @@
 Test plan
-==
+=========
+
 This page lists the test suite of Nuthatch-NPU as ``make test`` runs it: the
 top-level tests, what each checks, its configurations, its fixed seed and
 where its expected values come from; the unit test benches (detailed in
@@ -871,7 +872,6 @@ Faults, ECC, watchdogs and counters
        cycles from the AR handshake to RVALID and from the last AW or W
        handshake to BVALID at ``s_axil_*``, ID data, OKAY responses.
      - register map ("Access rules"); register unit page (latency count)
-=======
    * - test_dma_poison_abort (0xD0A5)
      - s
      - The ECC injection (word mode, two bits) poisons word 133 as a DMA
