@@ -1040,8 +1040,8 @@ known failures fail as before). Not run: every macrocell test (among them
 ``test_matmul_ctrans_macro`` and the matmul target ``test_matmul_target``:
 no cycle was added to the drain path of a command without these fields,
 whose conditions above are all true, but its figure was not measured), and
-no test drives a poisoned partial, a held head stream or an abort during an
-ACC_C or IMP_HEAD command.
+no test drives a held head stream or an abort during an ACC_C or IMP_HEAD
+command (``test_matmul_acc_c_poison`` drives a poisoned partial).
 ``make syn-block-vector`` (smallcell parameters, 40% port delay, Yosys and
 OpenSTA on ASAP7, slow corner, 2,500 ps), run on the design before these
 fields and on this one: before 278,558 cells, 37,900 um2, worst slack

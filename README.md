@@ -506,8 +506,9 @@ Weaknesses:
   consecutive ACC_C tiles serialize, about 14 cycles plus the read latency
   each); IMP_HEAD tiles drain at one vector per 4 x RPV cycles, head
   indices at or above `MAX_HEADS` are not sent, and IMP_HEAD on the
-  integer output path sends sums of +0. No test poisons a partial, holds
-  the head stream or aborts during an ACC_C or IMP_HEAD command.
+  integer output path sends sums of +0. No test holds the head stream or
+  aborts during an ACC_C or IMP_HEAD command (`test_matmul_acc_c_poison`
+  poisons a partial).
 - `nh_cg_reg`'s two views agree when `en` and `d` come from logic on
   `clk`, which holds for every user (`make formal` proves the equivalence
   with a free clock); the suite simulates only the enable view, the
