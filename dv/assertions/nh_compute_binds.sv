@@ -58,7 +58,23 @@ bind nh_opseq nh_opseq_chk #(
     .cs_exp_valid (u_datapath.u_operands.u_csum.eq_valid),
     .dr_sum_valid (dr_sum_valid),
     .cs_err_valid (u_datapath.u_operands.cs_err_valid),
-    .cs_pend      (u_ti.cs_pend_reg)
+    .cs_pend      (u_ti.cs_pend_reg),
+    .in_run       (in_run),
+    .run_derr     (run_derr),
+    .drop         (drop),
+    .in_derr      (in_derr),
+    .rd_outstanding(opnd_outstanding),
+    .dim_n        (dim_n),
+    .hm_n         (kl_hm_n),
+    .head_n       (kl_head_n),
+    .nmask        (kl_nmask),
+    .zero_rows    (kl_zero),
+    .tl_state     (u_datapath.u_tile.state_reg),
+    .tl_n0        (u_datapath.u_tile.n0_reg),
+    .tl_head      (u_datapath.u_tile.head_reg),
+    .t_valid      (u_datapath.t_valid),
+    .t_cols       (u_datapath.t_cols),
+    .ti_push_cols (u_ti.ti_in_cols)
 );
 
 bind nh_mac_array nh_array_chk #(
@@ -179,7 +195,7 @@ bind nh_opseq_operands nh_opseq_pace_chk #(
 ) u_nh_opseq_pace_chk (
     .clk     (clk),
     .rst     (rst),
-    .flush   (flush),
+    .flush   (dflush),
     .pace    (pace),
     .lead    (pace_lead),
     .a_go    (u_fetch_a.slot_go),

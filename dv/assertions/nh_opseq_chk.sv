@@ -9,7 +9,15 @@
 // sum equals an independent sum of the E2 operands, the expected-sum FIFO
 // never overflows or underflows, and one pending checksum event at most.
 // The tile order FIFO (ACC_C partial address and first column per tile)
-// never refuses a push and holds an entry at every tile end.
+// never refuses a push and holds an entry at every tile end. Column head
+// mask (HM_N): the mask the column walk uses has no bit of a head without
+// columns, the tile loop never holds a column block at or past N and walks
+// only blocks of kept heads; a command without output rows (with HM_N: no
+// kept head that has columns) has tiles of no column and reads nothing of A,
+// B or the zero points. Early end (a BF16 record with a nonzero B zero point): the DESC
+// event in the next cycle, no read, tile start, tile end or tile
+// information push while the datapath is cleared, then the descriptor
+// error entry; responses of the ended command are not counted as poison.
 `include "nh_defs.vh"
 
 module nh_opseq_chk #(
@@ -78,7 +86,29 @@ module nh_opseq_chk #(
     input logic                      cs_exp_valid,
     input logic                      dr_sum_valid,
     input logic                      cs_err_valid,
-    input logic                      cs_pend
+    input logic                      cs_pend,
+    // Command state: running, early end (the cycle it is found, the clearing
+    // of the datapath), descriptor error entry; reads outstanding
+    input logic                      in_run,
+    input logic                      run_derr,
+    input logic                      drop,
+    input logic                      in_derr,
+    input logic                      rd_outstanding,
+    // Column head mask of the running command: N, HEAD_N, kept heads with
+    // columns, no output row, no output column
+    input logic [              15:0] dim_n,
+    input logic                      hm_n,
+    input logic [              15:0] head_n,
+    input logic [              15:0] nmask,
+    input logic                      zero_rows,
+    // Tile loop: state, first column and head of the current block, tile
+    // handoff and its column count; tile information entry columns
+    input logic [               2:0] tl_state,
+    input logic [              15:0] tl_n0,
+    input logic [               4:0] tl_head,
+    input logic                      t_valid,
+    input logic [  $clog2(COLS+1)-1:0] t_cols,
+    input logic [  $clog2(COLS+1)-1:0] ti_push_cols
 );
 
   localparam integer RD_LAT = `NH_SPAD_RD_LAT;
@@ -109,7 +139,8 @@ module nh_opseq_chk #(
   assert property (quiesced |-> $past(abort_req));
 
   // Tile information: held until taken; a descriptor error is the command's
-  // only and last entry.
+  // last entry (its only one, unless a BF16 record check ended the command
+  // after the entries of earlier column blocks).
   a_ti_stable :
   assert property (ti_valid && !ti_ready && !abort_req |=> abort_req || (ti_valid && $stable(
       ti_payload
@@ -128,8 +159,9 @@ module nh_opseq_chk #(
   // the next acceptance or an abort (responses during an abort are dropped).
   logic poisoned_reg;
   logic poison_now;
-  assign poison_now = !abort_req && ((|(opa_rsp_valid & opa_rsp_poison)) ||
-                                     (|(opb_rsp_valid & opb_rsp_poison)));
+  // Responses of a command that is being ended early are not consumed.
+  assign poison_now = !abort_req && !run_derr && !drop &&
+      ((|(opa_rsp_valid & opa_rsp_poison)) || (|(opb_rsp_valid & opb_rsp_poison)));
   always_ff @(posedge clk) begin
     if (rst || abort_req || (cmd_valid && cmd_ready)) begin
       poisoned_reg <= 1'b0;
@@ -277,5 +309,61 @@ module nh_opseq_chk #(
 
   a_bank_alternates :
   assert property (k_valid0 && k_first0 && !abort_req |-> k_bank0 == exp_bank_reg);
+
+  // Column head mask. States of nh_opseq_tile (WAIT, WALK, SKIP hold a
+  // column block of the running command).
+  localparam logic [2:0] TL_WAIT = 3'd1;
+  localparam logic [2:0] TL_WALK = 3'd2;
+  localparam logic [2:0] TL_SKIP = 3'd4;
+  logic tl_in_block;
+  assign tl_in_block = (tl_state == TL_WAIT) || (tl_state == TL_WALK) || (tl_state == TL_SKIP);
+
+  // The mask of the column walk holds no bit of a head h with h*HEAD_N >= N.
+  logic nmask_cols_ok;
+  always_comb begin
+    nmask_cols_ok = 1'b1;
+    for (int h = 0; h < 16; h++) begin
+      if (nmask[h] && (32'(h) * 32'(head_n) >= 32'(dim_n))) nmask_cols_ok = 1'b0;
+    end
+  end
+
+  a_nmask_has_columns :
+  assert property (in_run && hm_n |-> nmask_cols_ok);
+
+  a_block_below_n :
+  assert property (in_run && tl_in_block |-> tl_n0 < dim_n);
+
+  a_walk_kept_head :
+  assert property (in_run && hm_n && !zero_rows && (tl_state == TL_WALK) |->
+                   tl_head[4] || nmask[tl_head[3:0]]);
+
+  // A command without output rows (COUNT 0, a poisoned header, HM_N with no
+  // kept head that has columns) has tiles of no column only and reads
+  // nothing of A, B or the zero points.
+  a_no_cols_tile :
+  assert property (in_run && t_valid |-> ((t_cols == '0) == zero_rows));
+
+  a_no_cols_entry :
+  assert property (in_run && zero_rows && ti_push |-> ti_push_cols == '0);
+
+  a_no_cols_no_read :
+  assert property (in_run && zero_rows |-> (opa_req_valid == '0) && (opb_req_valid == '0));
+
+  c_no_cols_hm_n :
+  cover property (in_run && zero_rows && hm_n && t_valid);
+
+  // Early end of a command (BF16 record check).
+  a_early_end_event :
+  assert property (run_derr && !abort_req |=> flt_valid && (flt_src == `NH_FLT_DESC));
+
+  a_drop_quiet :
+  assert property (drop |-> (opa_req_valid == '0) && (opb_req_valid == '0) && !tile_start &&
+                   !tile_end && !ti_push);
+
+  a_drop_then_derr :
+  assert property (drop && !rd_outstanding && !abort_req |=> in_derr || abort_req);
+
+  c_early_end :
+  cover property (run_derr);
 
 endmodule

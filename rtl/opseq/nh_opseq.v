@@ -219,6 +219,7 @@ module nh_opseq #(
   wire [      15:0] kl_count;
   wire              kl_hm_n;
   wire [      15:0] kl_hmask;
+  wire [      15:0] kl_nmask;
   wire [      15:0] kl_head_n;
   wire              kl_hm_k;
   wire [      16:0] kl_head_kw;
@@ -234,6 +235,10 @@ module nh_opseq #(
   wire              kl_rsp_mine;
   wire              kl_inflight;
   wire              late_derr;
+  wire              zb_fail;
+  wire              run_derr;
+  wire              drop;
+  wire              opnd_outstanding;
 
   nh_opseq_cmd #(
       .BA_W       (BA_W),
@@ -255,6 +260,10 @@ module nh_opseq #(
       .kl_done   (kl_done),
       .kl_err    (kl_err),
       .late_derr (late_derr),
+      .zb_fail   (zb_fail),
+      .rd_outstanding(opnd_outstanding),
+      .run_derr  (run_derr),
+      .drop      (drop),
       .run_done  (run_done),
       .derr_taken(derr_taken),
       .tile_go   (tile_go),
@@ -345,6 +354,7 @@ module nh_opseq #(
       .count       (kl_count),
       .hm_n        (kl_hm_n),
       .hmask       (kl_hmask),
+      .nmask       (kl_nmask),
       .head_n      (kl_head_n),
       .hm_k        (kl_hm_k),
       .head_kw     (kl_head_kw),
@@ -405,7 +415,6 @@ module nh_opseq #(
   wire                      b_poison_valid;
   wire [        BA_W-1:0]   b_poison_addr;
   wire                      opnd_idle;
-  wire                      opnd_outstanding;
   wire                      opnd_progress;
   wire [             7:0]   cmd_job;
   wire                      cs_err_valid;
@@ -423,6 +432,7 @@ module nh_opseq #(
       .clk             (clk),
       .rst             (rst),
       .flush           (flush),
+      .drop            (drop),
       .tile_go         (tile_go),
       .conv            (conv),
       .dw              (dw),
@@ -473,6 +483,7 @@ module nh_opseq #(
       .kl_count        (kl_count),
       .kl_hm_n         (kl_hm_n),
       .kl_hmask        (kl_hmask),
+      .kl_nmask        (kl_nmask),
       .kl_head_n       (kl_head_n),
       .kl_hm_k         (kl_hm_k),
       .kl_head_kw      (kl_head_kw),
@@ -522,6 +533,7 @@ module nh_opseq #(
       .opnd_idle       (opnd_idle),
       .opnd_outstanding(opnd_outstanding),
       .opnd_progress   (opnd_progress),
+      .zb_fail         (zb_fail),
       .arr_a           (arr_a),
       .arr_a_valid     (arr_a_valid),
       .arr_k_valid     (arr_k_valid),
@@ -564,6 +576,7 @@ module nh_opseq #(
       .cmd_err       (cmd_err),
       .chk           (chk),
       .late_derr     (late_derr),
+      .run_derr      (run_derr),
       .zero_rows     (kl_zero),
       .in_run        (in_run),
       .in_derr       (in_derr),

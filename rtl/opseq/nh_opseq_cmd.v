@@ -12,7 +12,9 @@
 // derr_taken); a keep-list COUNT above the row count found in setup is a
 // descriptor error too (late_derr, check bit 9), and so is a GROUPED
 // MATMUL whose K differs from N*GROUP_K (a shift-and-add product in setup,
-// check bit 11). MATMUL word 13 is the mode word: GROUPED, A_PLANE, C_TRANS,
+// check bit 11), and, in the run, a BF16 record with a nonzero B zero point
+// (zb_fail; run_derr, check bit 4: drop clears the datapath until no read
+// is outstanding, then the descriptor error entry). MATMUL word 13 is the mode word: GROUPED, A_PLANE, C_TRANS,
 // A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD, GROUP_K; with GROUPED,
 // word 14 holds GROUP_SKIP and A_GSTRIDE, word 15 ACC, word 3 ACC_STRIDE.
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
@@ -48,6 +50,12 @@ module nh_opseq_cmd #(
     input  wire                  kl_done,
     input  wire                  kl_err,
     output wire                  late_derr,
+    // BF16 record check failed at a column block's start (datapath), reads
+    // outstanding; the early end of the command
+    input  wire                  zb_fail,
+    input  wire                  rd_outstanding,
+    output wire                  run_derr,
+    output wire                  drop,
     // Command state
     input  wire                  run_done,
     input  wire                  derr_taken,
@@ -109,10 +117,11 @@ module nh_opseq_cmd #(
 );
 
   // Command states
-  localparam [1:0] S_IDLE = 2'd0;
-  localparam [1:0] S_SETUP = 2'd1;
-  localparam [1:0] S_RUN = 2'd2;
-  localparam [1:0] S_DERR = 2'd3;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_SETUP = 3'd1;
+  localparam [2:0] S_RUN = 3'd2;
+  localparam [2:0] S_DERR = 3'd3;
+  localparam [2:0] S_DROP = 3'd4;
   // Descriptor checks: bit positions of the NH_FLT_DESC event's info field
   localparam integer CHK_OPCODE = 0;
   localparam integer CHK_ALIGN = 1;
@@ -282,8 +291,8 @@ module nh_opseq_cmd #(
   // -------------------------------------------------------------------------
   // Command state
   // -------------------------------------------------------------------------
-  reg  [        1:0] state_reg;
-  reg  [        1:0] state_next;
+  reg  [        2:0] state_reg;
+  reg  [        2:0] state_next;
   reg                setup_wait_reg;
   reg                busy_reg;
   reg  [       15:0] pitch16_reg;
@@ -316,6 +325,16 @@ module nh_opseq_cmd #(
       S_RUN: begin
         if (run_done) begin
           state_next = S_IDLE;
+        end else if (zb_fail) begin
+          state_next = S_DROP;
+        end
+      end
+      // The datapath is cleared while the reads of the ended command return
+      // (their responses are dropped), so nothing of it survives into the
+      // descriptor error entry or the next command.
+      S_DROP: begin
+        if (!rd_outstanding) begin
+          state_next = S_DERR;
         end
       end
       default: begin
@@ -526,12 +545,15 @@ module nh_opseq_cmd #(
   // -------------------------------------------------------------------------
   assign cmd_ready = (state_reg == S_IDLE) & ~flush;
   assign chk       = late_derr ? (({{(CHK_NUM - 1) {1'b0}}, kl_err} << CHK_KL) |
-      ({{(CHK_NUM - 1) {1'b0}}, gk_err} << CHK_GK)) : chk_v;
+      ({{(CHK_NUM - 1) {1'b0}}, gk_err} << CHK_GK)) :
+      (run_derr ? ({{(CHK_NUM - 1) {1'b0}}, 1'b1} << CHK_IN_FMT) : chk_v);
   assign busy      = busy_reg;
   assign tile_go   = setup_done & ~kl_err & ~gk_err;
   assign late_derr = setup_done & (kl_err | gk_err);
   assign in_run    = (state_reg == S_RUN);
   assign in_derr   = (state_reg == S_DERR);
+  assign run_derr  = (state_reg == S_RUN) & zb_fail;
+  assign drop      = (state_reg == S_DROP);
 
   // Header fields of the command processor, the job id (registered by the
   // tile information block) and address bits above the scratchpad size are

@@ -10,7 +10,10 @@
 // shared with the keep-list header read in nh_opseq); one bank credit per
 // accumulator bank (credit_ret); ti_ok admits a tile's last k-step; one
 // drained sum per tile (dr_sum_valid), in tile order.
-// Abort (flush): clears every loop, queue and FIFO of the path.
+// Abort (flush): clears every loop, queue and FIFO of the path. A command
+// ended early (drop: a BF16 record with a nonzero B zero point, zb_fail)
+// clears the same loops, queues and FIFOs but leaves the emitter's bank
+// credits, its pipeline and the checksum unit to the tiles already emitted.
 `include "nh_defs.vh"
 
 module nh_opseq_datapath #(
@@ -25,6 +28,8 @@ module nh_opseq_datapath #(
     input  wire                              clk,
     input  wire                              rst,
     input  wire                              flush,
+    // Early end of the running command: held until no read is outstanding
+    input  wire                              drop,
     // Registered command fields (nh_opseq_cmd)
     input  wire                              tile_go,
     input  wire                              conv,
@@ -77,6 +82,7 @@ module nh_opseq_datapath #(
     input  wire [                      15:0] kl_count,
     input  wire                              kl_hm_n,
     input  wire [                      15:0] kl_hmask,
+    input  wire [                      15:0] kl_nmask,
     input  wire [                      15:0] kl_head_n,
     input  wire                              kl_hm_k,
     input  wire [                      16:0] kl_head_kw,
@@ -133,6 +139,8 @@ module nh_opseq_datapath #(
     output wire                              opnd_idle,
     output wire                              opnd_outstanding,
     output wire                              opnd_progress,
+    // The emitter holds a column block whose BF16 records failed the check
+    output wire                              zb_fail,
     // MAC array edge
     output wire [          ARRAY_ROWS*9-1:0] arr_a,
     output wire [            ARRAY_ROWS-1:0] arr_a_valid,
@@ -163,6 +171,11 @@ module nh_opseq_datapath #(
   // k loop's tile and at most one per group of the emitter queue
   localparam integer TT_DEPTH = 8;
   localparam integer TT_W = BA_W + 16;
+  // The loops and queues of the path clear on an abort and on an early end
+  // of the command.
+  wire dflush;
+
+  assign dflush = flush | drop;
 
   generate
     if (ROWS < 4 || COLS < 4 || BA_W < 4) begin : g_check_params
@@ -223,7 +236,7 @@ module nh_opseq_datapath #(
   ) u_tile (
       .clk          (clk),
       .rst          (rst),
-      .flush        (flush),
+      .flush        (dflush),
       .start        (tile_go),
       .conv         (conv),
       .bf16         (bf16),
@@ -253,7 +266,7 @@ module nh_opseq_datapath #(
       .kl_rows      (kl_count),
       .zero_rows    (kl_zero),
       .hm_n         (kl_hm_n),
-      .hmask        (kl_hmask),
+      .hmask        (kl_nmask),
       .head_n       (kl_head_n),
       .done         (tile_done),
       .ta_wr_valid  (ta_wr_valid),
@@ -335,7 +348,7 @@ module nh_opseq_datapath #(
   ) u_kloop (
       .clk           (clk),
       .rst           (rst),
-      .flush         (flush),
+      .flush         (dflush),
       .conv          (conv),
       .dw            (dw),
       .i4            (i4),
@@ -433,6 +446,7 @@ module nh_opseq_datapath #(
       .clk           (clk),
       .rst           (rst),
       .flush         (flush),
+      .drop          (drop),
       .a_signed      (a_signed),
       .b_signed      (b_signed),
       .a_zp          (a_zp),
@@ -505,7 +519,7 @@ module nh_opseq_datapath #(
       .dim_n         (dim_n),
       .zero_rows     (kl_zero),
       .hm_n          (kl_hm_n),
-      .hmask         (kl_hmask),
+      .hmask         (kl_nmask),
       .head_n        (kl_head_n),
       .opa_req_valid (opa_req_valid),
       .opa_req_ready (opa_req_ready),
@@ -557,7 +571,8 @@ module nh_opseq_datapath #(
       .b_poison_addr (b_poison_addr),
       .idle          (opnd_idle),
       .outstanding   (opnd_outstanding),
-      .progress      (opnd_progress)
+      .progress      (opnd_progress),
+      .zb_fail       (zb_fail)
   );
 
   // -------------------------------------------------------------------------
@@ -581,7 +596,7 @@ module nh_opseq_datapath #(
       .DEPTH(TT_DEPTH)
   ) u_tt_fifo (
       .clk    (clk),
-      .rst    (rst | flush),
+      .rst    (rst | dflush),
       .s_valid(tt_push),
       .s_ready(tt_ready),
       .s_data ({t_acc_addr, t_n0}),

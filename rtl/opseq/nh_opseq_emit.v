@@ -16,6 +16,10 @@
 // INT4 weights (k_i4): each B byte gives two 5-bit weights {w1, w0}.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
+// A block whose BF16 records failed the B zero-point check (zb_err) is not
+// started: zb_fail is high while its first tile is at the head of the group
+// queue, and drop (the command's early end) then empties the queue; the bank
+// credits, the bank pointer and E1/E2 stay with the tiles already emitted.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
 // sides with the group's last k-step; one credit per accumulator bank.
 `include "nh_defs.vh"
@@ -33,6 +37,7 @@ module nh_opseq_emit #(
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            flush,
+    input  wire                            drop,
     // Command constants
     input  wire                            a_signed,
     input  wire                            b_signed,
@@ -78,7 +83,9 @@ module nh_opseq_emit #(
     output wire                            release_cur,
     input  wire [        ARRAY_COLS*8-1:0] zb_next,
     input  wire                            zb_full,
+    input  wire                            zb_err,
     output wire                            zb_take,
+    output wire                            zb_fail,
     // Bank credits from the drain
     input  wire                            credit_ret,
     // Tile start (bank credit) and tile end (tile information)
@@ -191,7 +198,7 @@ module nh_opseq_emit #(
       .DEPTH(EQ_DEPTH)
   ) u_grp_fifo (
       .clk    (clk),
-      .rst    (rst | flush),
+      .rst    (rst | flush | drop),
       .s_valid(ge_valid),
       .s_ready(ge_ready),
       .s_data ({
@@ -230,7 +237,7 @@ module nh_opseq_emit #(
   // A zero group (every K group of its tile pruned by the head mask) has no
   // operand words: it waits for neither side and releases neither.
   assign fire_sel = eq_valid & (hd_zero | (a_cur_valid & b_cur_valid)) & tile_ok;
-  assign fire     = fire_sel & ~flush;
+  assign fire     = fire_sel & ~flush & ~drop;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
   assign odd_m   = tstart ? hd_odd : cur_odd_reg;
@@ -252,7 +259,9 @@ module nh_opseq_emit #(
       bank_ptr_reg <= 1'b0;
     end else begin
       credit_reg <= credit_next;
-      if (fire) begin
+      if (drop) begin
+        j_reg <= 3'd0;
+      end else if (fire) begin
         j_reg <= glast ? 3'd0 : j_reg + 3'd1;
       end
       if (fire && tstart) begin
@@ -284,7 +293,10 @@ module nh_opseq_emit #(
   assign tile_end    = fire & tend;
   // The same without the abort term, for the push select of the tile
   // information FIFO (an abort empties it at the same edge).
-  assign tile_end_sel = fire_sel & tend;
+  assign tile_end_sel = fire_sel & tend & ~drop;
+  // The failing block's first tile waits at the head: every earlier tile has
+  // been emitted and has pushed its tile information.
+  assign zb_fail      = eq_valid & tstart & hd_bf & zb_err & ~flush & ~drop;
   assign ts_rows     = hd_rows;
   assign ts_cols     = hd_cols;
   assign ts_c_addr   = hd_c_addr;

@@ -4,10 +4,11 @@
 // OPA lane 0 (no operand read of the command exists yet), checks COUNT
 // against the descriptor's output row count (MATMUL M, CONV/DWCONV
 // BATCH*OH*OW by two shift-and-add products, OH*OW then times BATCH) and,
-// for a MATMUL head mask on the columns (HM_N), finds whether any head that
-// holds an output column is kept (16 cycles: h*HEAD_N by accumulation); for
-// a head mask on K (HM_K), in the same 16 cycles, the mask of kept heads
-// that hold K terms (h*HEAD_K < K, in the k loop's units: bytes for BF16).
+// for a MATMUL head mask on the columns (HM_N), builds the mask of kept
+// heads that hold output columns (16 cycles: h*HEAD_N < N by accumulation),
+// the only column mask the tile loop and the zero-point lane see; for a
+// head mask on K (HM_K), in the same 16 cycles, the mask of kept heads that
+// hold K terms (h*HEAD_K < K, in the k loop's units: bytes for BF16).
 // A GROUPED MATMUL with KL_HEADS takes the mask as one head per output
 // column (hm_g).
 // Latency: acceptance to the read request 2 cycles; the response
@@ -61,6 +62,7 @@ module nh_opseq_klhdr #(
     output wire [    15:0] count,
     output wire            hm_n,
     output wire [    15:0] hmask,
+    output wire [    15:0] nmask,
     output wire [    15:0] head_n,
     output wire            hm_k,
     output wire [    16:0] head_kw,
@@ -110,7 +112,7 @@ module nh_opseq_klhdr #(
   reg  [    15:0] head_n_reg;
   reg  [    19:0] hm_acc_reg;
   reg  [     3:0] hm_h_reg;
-  reg             hm_any_reg;
+  reg  [    15:0] nmask_reg;
   wire            rd_hs;
   wire            got;
   wire            m1_done;
@@ -191,19 +193,19 @@ module nh_opseq_klhdr #(
     end
   end
 
-  // Heads with output columns: h*HEAD_N < N, h = 0..15, one per cycle; heads
-  // at or above 16 are kept, so any column past 16*HEAD_N is kept.
+  // Kept heads with output columns: h*HEAD_N < N, h = 0..15, one per cycle.
+  // A HEAD_MASK bit of a head without columns never reaches a decision of
+  // the column walk (its block would lie at or past N). Heads at or above
+  // 16 are kept, so any column past 16*HEAD_N is kept.
   always @(posedge clk) begin
     if ((state_reg == K_WAIT) && got) begin
       hm_acc_reg <= 20'd0;
       hm_h_reg   <= 4'd0;
-      hm_any_reg <= 1'b0;
+      nmask_reg  <= 16'd0;
     end else if (state_reg == K_HM) begin
       hm_acc_reg <= hm_acc_reg + {4'd0, head_n_reg};
       hm_h_reg   <= hm_h_reg + 4'd1;
-      if ((hm_acc_reg < {4'd0, dim_n}) && hmask_reg[hm_h_reg]) begin
-        hm_any_reg <= 1'b1;
-      end
+      nmask_reg[hm_h_reg] <= (hm_acc_reg < {4'd0, dim_n}) && hmask_reg[hm_h_reg];
     end
   end
 
@@ -220,7 +222,10 @@ module nh_opseq_klhdr #(
     end
   end
 
-  assign hm_none = hm_n_reg && !hm_any_reg && ({4'd0, dim_n} <= {head_n_reg, 4'd0});
+  // HM_N with no kept head that has columns (a poisoned header runs no
+  // K_HM cycles and has no output row of its own).
+  assign hm_none = hm_n_reg && !poison_reg && (nmask_reg == 16'd0) &&
+      ({4'd0, dim_n} <= {head_n_reg, 4'd0});
 
   // Output row count of a CONV/DWCONV: OH*OW, then times BATCH. A product
   // OH*OW above 16 bits already exceeds every COUNT.
@@ -286,11 +291,13 @@ module nh_opseq_klhdr #(
   assign tokens       = tokens_reg;
   assign count        = count_reg;
   // No output row: a poisoned header, COUNT 0, or every head with columns
-  // pruned.
+  // pruned. Such a command reads nothing of A, B, the zero points or the
+  // parameter records.
   assign zero_rows    = (tokens_reg || hm_n_reg || hm_k_reg || hm_g_reg) &&
       (poison_reg || (tokens_reg && (count_reg == 16'd0)) || hm_none);
   assign hm_n         = hm_n_reg;
   assign hmask        = hmask_reg;
+  assign nmask        = nmask_reg;
   assign head_n       = head_n_reg;
   assign hm_k         = hm_k_reg;
   assign head_kw      = head_kw_reg;

@@ -412,13 +412,14 @@ module nh_opseq_kloop #(
     end
   end
 
-  // The zero group of a tile whose every K group is pruned. Control state:
-  // it selects which queues a push uses.
+  // The zero group of a tile whose every K group is pruned, or of a tile
+  // without columns (a command without output rows: no operand is read).
+  // Control state: it selects which queues a push uses.
   always @(posedge clk) begin
     if (rst || flush) begin
       zero_reg <= 1'b0;
     end else if (take_tile) begin
-      zero_reg <= grouped ? (cmask_d == {COLS{1'b0}}) : none_kept;
+      zero_reg <= grouped ? (cmask_d == {COLS{1'b0}}) : (none_kept | (t_cols == {CCNT_W{1'b0}}));
     end
   end
 

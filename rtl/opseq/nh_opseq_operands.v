@@ -14,6 +14,9 @@
 // Handshakes: ga/gb/ge valid/ready (group queues of the k-step loop);
 // scratchpad lanes as in the specification; one credit per accumulator
 // bank (credit_ret); ti_ok admits the last k-step of a tile.
+// Early end of a command (drop, a level until no read is outstanding): the
+// sides, the pacing and the zero-point lane clear as on an abort; the
+// emitter clears its group queue only (see nh_opseq_emit).
 `include "nh_defs.vh"
 
 module nh_opseq_operands #(
@@ -28,6 +31,7 @@ module nh_opseq_operands #(
     input  wire                                clk,
     input  wire                                rst,
     input  wire                                flush,
+    input  wire                                drop,
     // Command constants
     input  wire                                a_signed,
     input  wire                                b_signed,
@@ -105,8 +109,8 @@ module nh_opseq_operands #(
     input  wire                                zp_start,
     input  wire [                    BA_W-1:0] p_base,
     input  wire [                        15:0] dim_n,
-    // No output row (first column block only); MATMUL head mask on the
-    // columns: pruned heads' blocks are skipped
+    // No output row (nothing read); MATMUL head mask on the columns (kept
+    // heads with columns): pruned heads' blocks are skipped
     input  wire                                zero_rows,
     input  wire                                hm_n,
     input  wire [                        15:0] hmask,
@@ -167,7 +171,10 @@ module nh_opseq_operands #(
     output wire [                    BA_W-1:0] b_poison_addr,
     output wire                                idle,
     output wire                                outstanding,
-    output wire                                progress
+    output wire                                progress,
+    // The emitter holds the first tile of a column block whose BF16 records
+    // failed the B zero-point check
+    output wire                                zb_fail
 );
 
   localparam integer ROWS = ARRAY_ROWS;
@@ -194,6 +201,7 @@ module nh_opseq_operands #(
   wire [COLS*8-1:0]  zb_next;
   wire               zb_full;
   wire               zb_take;
+  wire               zb_err;
   wire               a_idle;
   wire               b_idle;
   wire               a_outstanding;
@@ -227,6 +235,11 @@ module nh_opseq_operands #(
   wire [COLS-1:0]    cs_bv;
   wire [COLS*OPD_W-1:0] cs_b;
   wire [  BA_W-1:0]  cs_c_addr;
+  // The sides, the pacing and the zero-point lane clear on an abort and on
+  // an early end of the command.
+  wire               dflush;
+
+  assign dflush = flush | drop;
 
   nh_opseq_fetch #(
       .LINES(ROWS),
@@ -235,7 +248,7 @@ module nh_opseq_operands #(
   ) u_fetch_a (
       .clk          (clk),
       .rst          (rst),
-      .flush        (flush),
+      .flush        (dflush),
       .tbl_wr_valid (ta_wr_valid),
       .tbl_wr_sel   (ta_wr_sel),
       .tbl_wr_idx   (ta_wr_idx),
@@ -282,7 +295,7 @@ module nh_opseq_operands #(
   ) u_fetch_b (
       .clk          (clk),
       .rst          (rst),
-      .flush        (flush),
+      .flush        (dflush),
       .tbl_wr_valid (tb_wr_valid),
       .tbl_wr_sel   (tb_wr_sel),
       .tbl_wr_idx   (tb_wr_idx),
@@ -330,6 +343,7 @@ module nh_opseq_operands #(
       .clk           (clk),
       .rst           (rst),
       .flush         (flush),
+      .drop          (drop),
       .a_signed      (a_signed),
       .b_signed      (b_signed),
       .a_zp          (a_zp),
@@ -371,7 +385,9 @@ module nh_opseq_operands #(
       .release_cur   (release_cur),
       .zb_next       (zb_next),
       .zb_full       (zb_full),
+      .zb_err        (zb_err),
       .zb_take       (zb_take),
+      .zb_fail       (zb_fail),
       .credit_ret    (credit_ret),
       .ti_ok         (ti_ok),
       .tile_start    (tile_start),
@@ -416,7 +432,7 @@ module nh_opseq_operands #(
   nh_opseq_pace u_pace (
       .clk        (clk),
       .rst        (rst),
-      .flush      (flush),
+      .flush      (dflush),
       .pace       (pace),
       .lead       (pace_lead),
       .a_self_ok  (a_self_ok),
@@ -439,11 +455,12 @@ module nh_opseq_operands #(
   ) u_zp (
       .clk          (clk),
       .rst          (rst),
-      .flush        (flush),
+      .flush        (dflush),
       .start        (zp_start),
       .p_base       (p_base),
       .dim_n        (dim_n),
       .i4           (i4),
+      .bf16         (bf16),
       .zero_rows    (zero_rows),
       .hm_n         (hm_n),
       .hmask        (hmask),
@@ -458,6 +475,7 @@ module nh_opseq_operands #(
       .rsp_poison   (opb_rsp_poison[ZL]),
       .zb_next      (zb_next),
       .zb_full      (zb_full),
+      .zb_err       (zb_err),
       .zb_take      (zb_take),
       .poison_valid (zp_poison_valid),
       .poison_addr  (zp_poison_addr),

@@ -5,7 +5,8 @@
 // command before it. The command's last entry waits in a hold register until
 // every read of the command has returned and every group has been emitted
 // (fetch_quiet). An illegal descriptor gives one entry with ti_desc_err and
-// ti_last. Raises NH_FLT_DESC at acceptance (info: the failed checks), one
+// ti_last (after the entries of the tiles already emitted when a BF16 record
+// check fails in the run). Raises NH_FLT_DESC (info: the failed checks), one
 // NH_FLT_POISON per command for its first poisoned word (info: the word's
 // byte address) and NH_FLT_CHECKSUM for each tile whose drained sum differs
 // from its operand checksum (info from nh_opseq_csum). Each entry carries
@@ -36,8 +37,12 @@ module nh_opseq_ti #(
     input  wire                            cmd_err,
     input  wire [               CHK_W-1:0] chk,
     input  wire                            late_derr,
-    // The command writes no row (keep list COUNT 0 or a poisoned header):
-    // its one tile computes row 0 and its entry has zero rows
+    // A BF16 record with a nonzero B zero point ends the running command
+    // (pulse; the descriptor error entry follows in_derr)
+    input  wire                            run_derr,
+    // The command writes no row (keep list COUNT 0, a poisoned header, or
+    // HM_N with every head that has columns pruned): its one tile reads and
+    // computes nothing and its entry has zero rows and zero columns
     input  wire                            zero_rows,
     input  wire                            in_run,
     input  wire                            in_derr,
@@ -223,6 +228,7 @@ module nh_opseq_ti #(
   reg  [ARRAY_COLS-1:0] up_cmask_reg;
   wire [      15:0] i4_left;
   wire              i4_wide;
+  wire              no_cols;
   wire [CCNT_W-1:0] lo_cols;
   wire [CCNT_W-1:0] hi_cols;
   wire [  BA_W-1:0] hi_c_addr;
@@ -233,10 +239,13 @@ module nh_opseq_ti #(
   reg  [ARRAY_COLS-1:0] hi_cmask;
   integer ci;
 
+  // A tile without columns (a command without output rows) has one entry
+  // of no column in every format.
+  assign no_cols   = (ts_cols == {CCNT_W{1'b0}});
   assign i4_left   = dim_n - ts_col0;
-  assign i4_wide   = i4 & (i4_left > COLS16);
-  assign lo_cols   = (i4 && !i4_wide) ? i4_left[CCNT_W-1:0] :
-      (i4 ? ARRAY_COLS[CCNT_W-1:0] : ts_cols);
+  assign i4_wide   = i4 & ~no_cols & (i4_left > COLS16);
+  assign lo_cols   = (i4 && !i4_wide && !no_cols) ? i4_left[CCNT_W-1:0] :
+      ((i4 && !no_cols) ? ARRAY_COLS[CCNT_W-1:0] : ts_cols);
   assign hi_cols   = (i4_left - COLS16 >= COLS16) ? ARRAY_COLS[CCNT_W-1:0] :
       i4_left[CCNT_W-1:0] - ARRAY_COLS[CCNT_W-1:0];
   assign hi_c_addr = ts_c_addr + (c_trans_reg ? (c_stride << CB_LOG) : (COLS_B << out_shift));
@@ -247,7 +256,7 @@ module nh_opseq_ti #(
   // counts packed columns); other tiles keep the k loop's mask.
   always @* begin
     for (ci = 0; ci < ARRAY_COLS; ci = ci + 1) begin
-      lo_cmask[ci] = i4 ? (ci < lo_cols) : ts_cmask[ci];
+      lo_cmask[ci] = (i4 | no_cols) ? (ci < lo_cols) : ts_cmask[ci];
       hi_cmask[ci] = ci < hi_cols;
     end
   end
@@ -418,8 +427,11 @@ module nh_opseq_ti #(
   reg  [               7:0] flt_job_reg;
   reg  [`NH_FLT_INFO_W-1:0] flt_info_reg;
 
-  // The keep-list header is read in setup, before any operand read.
-  assign poison_any      = (in_run & (a_poison_valid | b_poison_valid)) | kl_poison_valid;
+  // The keep-list header is read in setup, before any operand read. From
+  // the cycle a command is ended early (run_derr) its responses are not
+  // consumed: they set no poison and raise no event.
+  assign poison_any      = (in_run & ~run_derr & (a_poison_valid | b_poison_valid)) |
+      kl_poison_valid;
   assign poison_addr_any = kl_poison_valid ? kl_poison_addr :
       (a_poison_valid ? a_poison_addr : b_poison_addr);
 
@@ -449,8 +461,10 @@ module nh_opseq_ti #(
   wire [               7:0] cs_job_now;
 
   // A keep-list COUNT error is found in setup, after the header read
-  // (late_derr): no operand read of the command exists yet either.
-  assign ev_desc     = (accept & cmd_err) | late_derr;
+  // (late_derr): no operand read of the command exists yet either. A BF16
+  // record check fails while the command runs (run_derr), in a cycle whose
+  // responses raise no poison.
+  assign ev_desc     = (accept & cmd_err) | late_derr | run_derr;
   assign ev_poison   = poison_any & ~poison_reg;
   assign ev_cs       = (cs_err_valid | cs_pend_reg) & ~ev_desc & ~ev_poison;
   assign cs_info_now = cs_pend_reg ? cs_info_reg : cs_err_info;
@@ -482,7 +496,7 @@ module nh_opseq_ti #(
   always @(posedge clk) begin
     if (ev_desc) begin
       flt_src_reg  <= `NH_FLT_DESC;
-      flt_job_reg  <= late_derr ? job_reg : w0[`NH_HDR_JOB];
+      flt_job_reg  <= (late_derr || run_derr) ? job_reg : w0[`NH_HDR_JOB];
       flt_info_reg <= {{(`NH_FLT_INFO_W - CHK_W) {1'b0}}, chk};
     end else if (ev_poison) begin
       flt_src_reg  <= `NH_FLT_POISON;

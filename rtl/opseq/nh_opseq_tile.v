@@ -9,9 +9,11 @@
 // keep list (kl_rows_en) the output rows end after row kl_rows - 1 (MATMUL
 // row or conv pixel in row-major order); zero_rows makes the command one
 // tile of row 0 in the first column block, whose tile information entry
-// then has zero rows (nothing is written). With a MATMUL head mask on the
-// columns (hm_n) the column blocks of pruned heads are skipped, one block
-// per cycle in ST_SKIP, and the last kept block ends the command. With a
+// then has zero rows and no column: it starts no block and nothing of it is
+// read or written. With a MATMUL head
+// mask on the columns (hm_n; hmask: kept heads that hold columns) the blocks
+// of pruned heads are skipped, one per cycle in ST_SKIP, and the last kept
+// block ends the command. With a
 // transposed output (c_trans) output element (m, n) is at C + n*C_stride +
 // m*size, so the row walk steps the output address by the element size and
 // a column block by ARRAY_COLS*C_stride. The INT32 partial of ACC_C is
@@ -214,9 +216,9 @@ module nh_opseq_tile #(
   assign walk_end   = walk & (widx_reg == WIDX_LAST);
   assign row_wr     = walk & ({1'b0, widx_reg} < ROWS_W) & ~pix_end_reg;
   // m_reg counts the output rows of a column block in every mode.
-  assign last_pix   = kl_rows_en ? (zero_rows || (m_reg == kl_rows - 16'd1)) :
+  assign last_pix   = zero_rows || (kl_rows_en ? (m_reg == kl_rows - 16'd1) :
       (conv ? ((ox_reg == dim_ow - 16'd1) && (oy_reg == dim_oh - 16'd1) &&
-               (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1));
+               (img_reg == dim_batch - 16'd1)) : (m_reg == dim_m - 16'd1)));
   assign n_left     = dim_n - n0_reg;
   // Channels per block, and the packed B lines left (INT4: ceil(n_left/2))
   assign blk_n      = i4 ? {COLS16[14:0], 1'b0} : COLS16;
@@ -432,7 +434,7 @@ module nh_opseq_tile #(
     if (walk_end) begin
       hsel_reg  <= wsel_reg;
       hrows_reg <= rows_reg + {{(RCNT_W - 1) {1'b0}}, row_wr};
-      hcols_reg <= (n_pk <= COLS16) ? n_pk[CCNT_W-1:0] : COLS_C;
+      hcols_reg <= zero_rows ? {CCNT_W{1'b0}} : ((n_pk <= COLS16) ? n_pk[CCNT_W-1:0] : COLS_C);
       hodd_reg  <= i4 & (n_left < blk_n) & n_left[0];
       hn0_reg   <= n0_reg;
       hamb_reg  <= a_mb_reg + a_gblk_reg;
@@ -441,7 +443,7 @@ module nh_opseq_tile #(
       hc_reg    <= ctile_reg + c_noff_reg;
       hacc_reg  <= acctile_reg + acc_noff_reg;
       hlast_reg <= (pix_end_reg | (row_wr & last_pix)) & blk_last;
-      hbf_reg   <= blk_first_reg;
+      hbf_reg   <= blk_first_reg & ~zero_rows;
     end
   end
 

@@ -10,12 +10,15 @@
 // points, in the bank cycles the operand lanes leave free. With a column
 // head mask (hm_n) the blocks of pruned heads are passed without a read, one
 // per cycle, as the tile loop skips them; a command without output rows
-// (zero_rows) has the first block only, as in the tile loop. INT4 weights
-// (i4): blocks of 2*COLS channels, whose 4-bit zero points (bits 3:0 of
-// record byte 9) fill the register as 2*COLS nibbles.
+// (zero_rows) reads nothing. INT4 weights (i4): blocks of 2*COLS channels,
+// whose 4-bit zero points (bits 3:0 of record byte 9) fill the register as
+// 2*COLS nibbles. BF16 (bf16): the zero points are not applied, but a block whose
+// records hold a nonzero byte 9 (a word that arrives poisoned is not
+// checked) is not given to the emitter: zb_err instead of zb_full.
 // Latency: first read in the cycle after start; one read per cycle while
 // the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last grant.
-// Handshakes: start (pulse, with the command's fields stable); the lane
+// Handshakes: start (pulse, with the command's fields stable); zb_full or
+// zb_err is a level until zb_take or the flush; the lane
 // follows the scratchpad client rules (a request not granted may change;
 // responses have no back-pressure and are written on arrival).
 `include "nh_defs.vh"
@@ -35,7 +38,9 @@ module nh_opseq_zp #(
     input  wire [            BA_W-1:0] p_base,
     input  wire [                15:0] dim_n,
     input  wire                        i4,
+    input  wire                        bf16,
     input  wire                        zero_rows,
+    // Kept heads that hold columns (heads 0..15)
     input  wire                        hm_n,
     input  wire [                15:0] hmask,
     input  wire [                15:0] head_n,
@@ -52,6 +57,7 @@ module nh_opseq_zp #(
     // Zero points of the next column block
     output wire [          COLS*8-1:0] zb_next,
     output wire                        zb_full,
+    output wire                        zb_err,
     input  wire                        zb_take,
     // Status
     output wire                        poison_valid,
@@ -105,6 +111,9 @@ module nh_opseq_zp #(
   reg  [CCNT_W-1:0] cols_reg;
   reg  [CCNT_W-1:0] rcv_reg;
   reg  [    DL-1:0] dl_v_reg;
+  // A BF16 record of the block has a nonzero B zero point
+  reg               err_reg;
+  wire              bad_zp;
   reg  [  CB_W-1:0] dl_col_reg [0:DL-1];
   reg  [   7:0]     zb_reg     [0:COLS-1];
   wire              block_go;
@@ -150,7 +159,7 @@ module nh_opseq_zp #(
   assign blk_n       = i4 ? {COLS16[14:0], 1'b0} : COLS16;
   assign cih_step    = cih_reg + blk_n;
   assign head_end    = (cih_step == head_n);
-  assign kept        = ~hm_n | zero_rows | head_reg[4] | hmask[head_reg[3:0]];
+  assign kept        = ~hm_n | head_reg[4] | hmask[head_reg[3:0]];
   assign req_valid   = (state_reg == Z_ISSUE) & ~conflict & ~flush;
   assign launch      = req_valid & req_ready;
   assign last_issue  = launch & ({1'b0, col_reg} == cols_reg - 1'b1);
@@ -206,11 +215,22 @@ module nh_opseq_zp #(
   // Word 1 of record n is two words after that of record n-1, and only the
   // last block has fewer than COLS columns, so the word address runs on
   // from block to block.
+  // BF16 operands have no zero points: record byte 9 must be zero.
+  assign bad_zp = arrive & bf16 & ~rsp_poison & (rsp_rdata[15:8] != 8'd0);
+
+  always @(posedge clk) begin
+    if (rst || flush || block_go) begin
+      err_reg <= 1'b0;
+    end else if (bad_zp) begin
+      err_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || flush) begin
       nleft_reg <= 16'd0;
     end else if (start) begin
-      nleft_reg <= (zero_rows && (dim_n > blk_n)) ? blk_n : dim_n;
+      nleft_reg <= zero_rows ? 16'd0 : dim_n;
     end else if (step) begin
       nleft_reg <= (nleft_reg > blk_n) ? nleft_reg - blk_n : 16'd0;
     end
@@ -292,7 +312,8 @@ module nh_opseq_zp #(
     end
   endgenerate
 
-  assign zb_full      = (state_reg == Z_FULL);
+  assign zb_full      = (state_reg == Z_FULL) & ~err_reg;
+  assign zb_err       = (state_reg == Z_FULL) & err_reg;
   assign req_addr     = addr_reg;
   assign poison_valid = arrive & rsp_poison;
   assign poison_addr  = {base_reg + {{(WA_W - CB_W - 1) {1'b0}}, arr_col, 1'b0}, 3'b000};
