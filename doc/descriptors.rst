@@ -326,7 +326,13 @@ byte for an INT4 weight (section "INT4 weights" below); every
 address formula below counts elements, so a BF16 operand's byte offset is
 twice the element offset (``C_PITCH``, the strides and the image stride stay
 in bytes). BF16 operands have no zero points: A_ZP, the records' B zero
-points, A_SIGNED and B_SIGNED must be zero (descriptor error otherwise).
+points, A_SIGNED and B_SIGNED must be zero (descriptor error otherwise). A
+nonzero B zero point is found when the operand sequencer reads the records
+of a column block, before that block is computed: the command completes
+with DESC_ERR (the DESC event's info is check bit 4), the output columns of
+the earlier column blocks are written and those of that block and of the
+later blocks are not. The records of pruned heads (HM_N) and of a command
+without output rows are not read and so not checked.
 
 Keep list (KL_EN and KL_TOKENS, any ARRAY opcode): the command's output row
 count (MATMUL: M; CONV and DWCONV: ``BATCH*OH*OW``) is replaced by the slot's
@@ -338,10 +344,14 @@ the descriptor's row count is a descriptor error.
 Head mask (MATMUL with KL_EN and KL_HEADS): with HM_N, output columns
 ``[h*HEAD_N, (h+1)*HEAD_N)`` of a pruned head ``h`` (HEAD_MASK bit clear)
 are neither computed nor written, and their B rows and parameter records are
-not read; HEAD_N must be a nonzero multiple of ``ARRAY_COLS``. With HM_K, the
-terms ``k`` in ``[h*HEAD_K, (h+1)*HEAD_K)`` of a pruned head are left out of
-every sum (their A and B elements are not read); HEAD_K must be a nonzero
-multiple of 8. Heads at or above 16 are kept. KL_HEADS without HM_N or HM_K
+not read; HEAD_N must be a nonzero multiple of ``ARRAY_COLS``. Only heads
+with output columns (``h*HEAD_N < N``) take part: a HEAD_MASK bit of a head
+without columns is ignored. With HM_N and no kept head that has columns the
+command completes OK, writes nothing and reads no B row, zero point or
+parameter record. With HM_K, the terms ``k`` in ``[h*HEAD_K, (h+1)*HEAD_K)``
+of a pruned head are left out of every sum (their A and B elements are not
+read); HEAD_K must be a nonzero multiple of 8. Heads at or above 16 are
+kept. KL_HEADS without HM_N or HM_K
 (except on a GROUPED MATMUL, below), or HM_N or HM_K without KL_HEADS, is a
 descriptor error.
 

@@ -126,7 +126,9 @@ Command flow
        SH, SW, DH or DW
    4   IN_FMT is none of INT8, BF16 and INT4; or BF16 with a nonzero A_ZP,
        A_SIGNED or B_SIGNED, or with K (MATMUL) or C (CONV, DWCONV) above
-       32767 (section "BF16")
+       32767; or BF16 with a nonzero B zero point in a parameter record
+       (found when a column block's records are read, in the run; the event
+       and the entry follow the earlier blocks' tiles, section "BF16")
    5   SPARSE set
    6   not raised: every OUT_FMT code is defined (BF16 and FP32 outputs take
        the vector unit's floating-point output path)
@@ -191,26 +193,32 @@ shift-and-add products ``OH*OW`` and ``(OH*OW)*BATCH``, at most about 34
 cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
 ``COUNT``). Then:
 
-* with ``HM_N``: 16 more setup cycles find whether any head ``h < 16`` with
-  output columns (``h*HEAD_N < N``, by accumulating ``HEAD_N``) is kept, or
-  ``N`` exceeds ``16*HEAD_N`` (heads at or above 16 are kept); with
-  ``HM_K`` the same 16 cycles (both masks share them) build the mask of
-  kept heads ``h < 16`` that hold K terms (``h*HEAD_K < K`` by accumulating
-  the head length in k-loop units: ``HEAD_K`` for INT8, ``2*HEAD_K`` byte
-  steps for BF16), and note whether ``K`` exceeds 16 heads (a kept tail);
+* with ``HM_N``: 16 more setup cycles build the mask of kept heads ``h <
+  16`` that hold output columns (``h*HEAD_N < N``, by accumulating
+  ``HEAD_N``); heads at or above 16 are kept, so the columns past
+  ``16*HEAD_N`` (when ``N`` exceeds it) are kept. This mask is the only head
+  mask of the column walk: the tile loop, its last-block flag and the
+  zero-point lane see no bit of a head without output columns, so such a
+  HEAD_MASK bit changes nothing. With ``HM_K`` the same 16 cycles (both
+  masks share them) build the mask of kept heads ``h < 16`` that hold K
+  terms (``h*HEAD_K < K`` by accumulating the head length in k-loop units:
+  ``HEAD_K`` for INT8, ``2*HEAD_K`` byte steps for BF16), and note whether
+  ``K`` exceeds 16 heads (a kept tail);
 * a poisoned header word: one ``NH_FLT_POISON`` event with the word's byte
-  address (the command's poison event), and the command runs as one tile of
-  zero rows (below) whose entry carries ``ti_poison``, so it completes with
-  POISON and writes nothing;
+  address (the command's poison event), and the command runs as the one
+  tile of no row and no column below, whose entry carries ``ti_poison``, so
+  it completes with POISON and writes nothing;
 * ``COUNT`` above the output row count (MATMUL ``M``; CONV/DWCONV
   ``BATCH*OH*OW``): a descriptor error, ``NH_FLT_DESC`` with check bit 9 and
   the command's job, one tile information entry with ``ti_desc_err``;
-* ``COUNT`` 0 (``KL_TOKENS``), or ``HM_N`` with every head that holds an
-  output column pruned: nothing is written and the command completes OK. It
-  runs as
-  one tile of zero rows in the first column block (``ti_rows`` 0,
-  ``ti_last``): the A side reads nothing, the B side, zero-point and
-  parameter reads of that block happen, and the vector unit writes no row;
+* ``COUNT`` 0 (``KL_TOKENS``), or ``HM_N`` with no kept head that holds an
+  output column (every head below 16 with columns pruned and ``N`` at most
+  ``16*HEAD_N``): nothing is written and the command completes OK. It runs
+  as one tile of no row and no column (``ti_rows`` 0, ``ti_cols`` 0,
+  ``ti_last``) that starts no column block: the k loop pushes it as a zero
+  group (see below), so neither operand side reads, the zero-point lane
+  reads nothing, and the vector unit reads no parameter record and writes
+  nothing. Besides the header word, such a command reads nothing;
 * otherwise the output row count is ``COUNT``: the row walker counts output
   rows (``m``, in every mode) and stops after row ``COUNT - 1`` (MATMUL row
   ``m``, or the pixel ``(img, oy, ox)`` of row ``m`` in row-major order), so
@@ -220,8 +228,9 @@ cycles after acceptance; a product ``OH*OW`` above 65535 exceeds every
 Column head mask (MATMUL, ``KL_HEADS`` with ``HM_N``): the column block
 ``[n0, n0 + ARRAY_COLS)`` belongs to head ``n0 / HEAD_N``, found by counting
 blocks per head (``HEAD_N`` is a multiple of ``ARRAY_COLS``, so a block never
-straddles two heads). The tile loop skips every block of a pruned head
-(``HEAD_MASK`` bit clear, head below 16): a skipped block costs one cycle
+straddles two heads). The tile loop and the zero-point lane take the setup
+mask of kept heads with columns. The tile loop skips every block of a
+pruned head (bit clear, head below 16): a skipped block costs one cycle
 (state ST_SKIP: the B, parameter and C bases step by one block) and has no
 tile, no B read, no tile information entry and no write; the zero-point
 lane passes the same blocks without reading their parameter records, so the
@@ -464,7 +473,10 @@ every column's word has arrived the set is full; the emitter copies it into
 its current register with the block's first k-step (``zb_take``), and in
 the next cycle the lane starts the next block's reads. The reads of block
 j+1 therefore run while block j computes, independent of how far the k-step
-loop runs ahead.
+loop runs ahead. The blocks of pruned heads (``HM_N``) are passed without a
+read, and a command without output rows reads nothing. For a BF16 command
+the zero points are not applied, but the lane checks them (section "BF16",
+record check).
 
 Bank rule: the parameter lane requests a read only in a cycle in which no
 A or B operand lane of the sequencer requests the same bank (bank
@@ -815,9 +827,6 @@ Limitations
 * With ``HM_K``, the groups of pruned heads before the first kept head of
   a tile, and runs of pruned groups between kept heads longer than the
   group queues' lead, cost one cycle each at the array edge.
-* When every head with columns is pruned (``HM_N``), the zero-row tile of
-  the first column block reads that block's B rows and parameter records,
-  which the specification says pruned heads do not read.
 
 BF16
 ----
@@ -856,11 +865,34 @@ layout, and DWCONV in grouped mode.
 * Descriptor errors (check bit 4): a nonzero A_ZP, A_SIGNED or B_SIGNED,
   and K or C above 32767 (the byte count must fit in 16 bits). IN_FMT codes
   2..4 and above stay errors.
-* Zero points: A_ZP is zero (checked) and the emitter applies no B zero
-  point to a BF16 command (the parameter records' zero-point bytes are not
-  used: a descriptor check cannot see them at acceptance, and a record's
-  bytes 8..15 are read only by the vector unit's parameter path). With
-  A_SIGNED and B_SIGNED clear each byte reaches the array as ``{0, byte}``.
+* Zero points: A_ZP is zero (checked at acceptance) and the emitter
+  applies no B zero point to a BF16 command. With A_SIGNED and B_SIGNED
+  clear each byte reaches the array as ``{0, byte}``.
+* Record check (check bit 4): the zero-point lane reads word 1 of every
+  record of a column block, as for INT8 (section "Zero-point lane"), before
+  the block's first k-step, and checks byte 9 (the B zero point) of each.
+  When one is nonzero the block's set is not given to the emitter: the
+  emitter holds the block's first tile at the head of its group queue, when
+  every tile of the earlier blocks has been emitted and has pushed its tile
+  information entry. In that cycle the command raises ``NH_FLT_DESC`` with
+  check bit 4 and the command's job, and the sequencer clears the tile
+  loop, the k loop, both operand sides, their pacing, the zero-point lane,
+  the emitter's group queue and the tile order FIFO and holds them clear
+  until no read of the command is outstanding (responses arriving then are
+  dropped; nothing is read, no k-step is emitted and no entry is pushed).
+  The bank credits, the bank pointer, the emitter's E1/E2 registers and the
+  checksum unit are not cleared, so the earlier tiles complete their
+  k-steps, drains and checks. Then one tile information entry with
+  ``ti_desc_err`` and ``ti_last`` follows the earlier entries, the vector
+  unit completes the command with DESC_ERR after writing the earlier
+  blocks' tiles, and the next command is accepted. So the output tiles of
+  the earlier column blocks are written, and no tile of the failing block or
+  of a later block is (their B rows may have been read ahead). Records of
+  pruned heads (``HM_N``) and of a command without output rows are not read
+  and so not checked. A record word that arrives poisoned is not checked
+  (it raises the command's poison as any poisoned word); a poisoned response
+  that arrives in the cycle the check ends the command or later is not
+  consumed and raises no event.
 * Flags: every byte step of a BF16 command carries ``k_fp``; ``k_hi`` is
   bit 0 of its byte column (the high byte). ``k_first`` and ``k_last`` mark
   the first and last byte step of the tile, as for INT8. Both flags follow
@@ -1347,6 +1379,19 @@ word's element offset and the group's first byte column both leave the
 group inside one word; it covers a continued A_GKMAJOR group and a rotated
 B word. ``nh_opseq_chk`` asserts that the tile order FIFO never refuses a
 push and holds an entry at every tile end.
+
+``nh_opseq_chk`` also asserts, for the column head mask, that the setup
+mask has no bit of a head without output columns, that the tile loop never
+holds a column block at or past N (waiting, walking or skipping), and that
+it walks only blocks of kept heads; for a command without output rows, that
+its tiles have no column, its entries no column, and that it reads nothing
+of A, B or the zero points while it runs; and for the early end of a BF16
+command, that the DESC event follows in the next cycle, that no read, tile
+start, tile end or tile information push happens while the datapath is
+cleared, and that the descriptor error entry follows once no read is
+outstanding (responses during the clearing do not count as the command's
+poison). It covers a command without output rows under ``HM_N`` and an
+early end.
 
 ``nh_opseq_klhdr_chk`` (bound to ``nh_opseq``) asserts that the keep-list
 header read holds OPA lane 0 with a stable address until granted and only

@@ -494,7 +494,9 @@ more leaves only the product's sign, the byte is stored as 63 when it is 64
 or more (6 bits per column).
 
 Record reads: the tile needs ``2 * ti_cols`` words at ``ti_p_addr + 8w``
-(``w`` = 0, 1, ...; record ``n`` is words ``2n`` and ``2n + 1``). Lane ``j``
+(``w`` = 0, 1, ...; record ``n`` is words ``2n`` and ``2n + 1``); an entry
+with ``ti_cols`` 0 (the operand sequencer's one entry of a command without
+output rows) reads none and is ready at once. Lane ``j``
 reads the words ``w = j, j + L, j + 2L, ...``, so column ``n``'s first word
 always returns on lane ``(2n) mod L`` and its second on ``(2n + 1) mod L``:
 each parameter register has one fixed source lane and no crossbar. A lane's

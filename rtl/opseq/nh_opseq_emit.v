@@ -4,22 +4,18 @@
 // masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the k-step's
 // column), subtracts the A and per-column B zero points into 9-bit signed
 // operands and skews row r and column c by r and c cycles. A tile's first
-// k-step takes a bank credit (and a new block's B zero points); its last
-// pushes the tile information once every operand word of the tile is
-// loaded, so a poisoned word reaches the entry of the tile that used it.
-// The E2 registers are the checksum taps. BF16 commands emit byte steps
-// (low byte first) with k_fp, k_hi on the high byte, no zero points. An
-// armed CSUM_INJ is taken at the next INT8 tile start; that tile's first
-// and last k-step carry k_inj, which reaches only the chosen row. GROUPED
-// MATMUL groups feed one column each (ge_cb). Nibble-plane A: byte column
-// {ahi, e[2:1]}, nibble e[0]; operand 16 x signed (high) or unsigned (low).
-// INT4 weights (k_i4): each B byte gives two 5-bit weights {w1, w0}.
+// k-step takes a bank credit and a new block's B zero points (a block that
+// failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
+// tile information once every operand word of the tile is loaded. The E2
+// registers are the checksum taps. BF16 commands emit byte steps (low byte
+// first) with k_fp, k_hi on the high byte, no zero points. An armed
+// CSUM_INJ is taken at the next INT8 tile start; that tile's first and last
+// k-step carry k_inj. GROUPED MATMUL groups feed one column each (ge_cb).
+// Nibble-plane A: byte column {ahi, e[2:1]}, nibble e[0]. INT4 weights
+// (k_i4): each B byte gives two 5-bit weights {w1, w0}. drop (early end of
+// a command) empties the group queue only.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
-// A block whose BF16 records failed the B zero-point check (zb_err) is not
-// started: zb_fail is high while its first tile is at the head of the group
-// queue, and drop (the command's early end) then empties the queue; the bank
-// credits, the bank pointer and E1/E2 stay with the tiles already emitted.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
 // sides with the group's last k-step; one credit per accumulator bank.
 `include "nh_defs.vh"
@@ -295,7 +291,10 @@ module nh_opseq_emit #(
   // information FIFO (an abort empties it at the same edge).
   assign tile_end_sel = fire_sel & tend & ~drop;
   // The failing block's first tile waits at the head: every earlier tile has
-  // been emitted and has pushed its tile information.
+  // been emitted and has pushed its tile information. The command's early
+  // end (drop) then empties the group queue; the bank credits, the bank
+  // pointer and E1/E2 stay with the tiles already emitted, whose k-steps
+  // and drains complete as usual.
   assign zb_fail      = eq_valid & tstart & hd_bf & zb_err & ~flush & ~drop;
   assign ts_rows     = hd_rows;
   assign ts_cols     = hd_cols;

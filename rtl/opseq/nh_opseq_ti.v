@@ -4,16 +4,15 @@
 // entry's ti_poison covers every operand word of that tile and of the
 // command before it. The command's last entry waits in a hold register until
 // every read of the command has returned and every group has been emitted
-// (fetch_quiet). An illegal descriptor gives one entry with ti_desc_err and
-// ti_last (after the entries of the tiles already emitted when a BF16 record
-// check fails in the run). Raises NH_FLT_DESC (info: the failed checks), one
-// NH_FLT_POISON per command for its first poisoned word (info: the word's
-// byte address) and NH_FLT_CHECKSUM for each tile whose drained sum differs
-// from its operand checksum (info from nh_opseq_csum). Each entry carries
-// the command's C_TRANS (ti_c_trans) and the tile's written columns
-// (ti_col_mask: the kept columns of a GROUPED MATMUL's head mask and
-// GROUP_SKIP), the command's ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, and
-// the tile's partial address and first column; an INT4 tile is two entries.
+// (fetch_quiet). A descriptor error gives one entry with ti_desc_err and
+// ti_last (after the entries already pushed when a BF16 record check ends
+// the command in the run, run_derr). Raises NH_FLT_DESC (info: the failed
+// checks), one NH_FLT_POISON per command for its first poisoned word (info:
+// its byte address) and NH_FLT_CHECKSUM for each tile whose drained sum
+// differs from its operand checksum. Each entry carries the command's
+// C_TRANS, ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, the tile's written
+// columns (ti_col_mask), partial address and first column; an INT4 tile is
+// two entries.
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause); a checksum event that meets a
 // descriptor or poison event waits one cycle in a pending register.

@@ -8,18 +8,14 @@
 // k-step loop. Counters walk the strides: no multiply or divide. With a
 // keep list (kl_rows_en) the output rows end after row kl_rows - 1 (MATMUL
 // row or conv pixel in row-major order); zero_rows makes the command one
-// tile of row 0 in the first column block, whose tile information entry
-// then has zero rows and no column: it starts no block and nothing of it is
-// read or written. With a MATMUL head
+// tile of no row and no column that starts no block. With a MATMUL head
 // mask on the columns (hm_n; hmask: kept heads that hold columns) the blocks
 // of pruned heads are skipped, one per cycle in ST_SKIP, and the last kept
-// block ends the command. With a
-// transposed output (c_trans) output element (m, n) is at C + n*C_stride +
-// m*size, so the row walk steps the output address by the element size and
-// a column block by ARRAY_COLS*C_stride. The INT32 partial of ACC_C is
-// walked the same way (element size 4, ACC_STRIDE) into t_acc_addr. A
-// GROUPED A_GKMAJOR tile's A base adds n0*A_GSTRIDE (walked per block), a
-// B_GSTRIDE tile's B base is B + n0*B_stride.
+// block ends the command. C_TRANS: element (m, n) at C + n*C_stride +
+// m*size (row step size, block step ARRAY_COLS*C_stride); the ACC_C partial
+// is walked the same way (size 4, ACC_STRIDE) into t_acc_addr. A GROUPED
+// A_GKMAJOR tile's A base adds n0*A_GSTRIDE, a B_GSTRIDE tile's B base is
+// B + n0*B_stride.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides (or,
 // for a zero group, by the k loop).

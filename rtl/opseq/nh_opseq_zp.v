@@ -8,19 +8,16 @@
 // could otherwise delay an operand slot: a bubble at the array edge). The
 // reads of block j+1 start in the cycle after block j has taken its zero
 // points, in the bank cycles the operand lanes leave free. With a column
-// head mask (hm_n) the blocks of pruned heads are passed without a read, one
-// per cycle, as the tile loop skips them; a command without output rows
-// (zero_rows) reads nothing. INT4 weights (i4): blocks of 2*COLS channels,
-// whose 4-bit zero points (bits 3:0 of record byte 9) fill the register as
-// 2*COLS nibbles. BF16 (bf16): the zero points are not applied, but a block whose
-// records hold a nonzero byte 9 (a word that arrives poisoned is not
-// checked) is not given to the emitter: zb_err instead of zb_full.
+// head mask (hm_n) the blocks of pruned heads are passed without a read; a
+// command without output rows (zero_rows) reads nothing. INT4 (i4): blocks
+// of 2*COLS channels, 4-bit zero points. BF16: a block with a nonzero byte 9
+// in a record raises zb_err instead of zb_full.
 // Latency: first read in the cycle after start; one read per cycle while
 // the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last grant.
 // Handshakes: start (pulse, with the command's fields stable); zb_full or
-// zb_err is a level until zb_take or the flush; the lane
-// follows the scratchpad client rules (a request not granted may change;
-// responses have no back-pressure and are written on arrival).
+// zb_err is a level until zb_take or the flush; the lane follows the
+// scratchpad client rules (a request not granted may change; responses have
+// no back-pressure and are written on arrival).
 `include "nh_defs.vh"
 
 module nh_opseq_zp #(
@@ -215,7 +212,10 @@ module nh_opseq_zp #(
   // Word 1 of record n is two words after that of record n-1, and only the
   // last block has fewer than COLS columns, so the word address runs on
   // from block to block.
-  // BF16 operands have no zero points: record byte 9 must be zero.
+  // BF16 operands have no zero points: record byte 9 must be zero. The
+  // block's set is then not given to the emitter (zb_err instead of
+  // zb_full), which holds the block's first tile. A word that arrives
+  // poisoned is not checked (its bytes are not data; its poison is reported).
   assign bad_zp = arrive & bf16 & ~rsp_poison & (rsp_rdata[15:8] != 8'd0);
 
   always @(posedge clk) begin

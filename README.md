@@ -543,11 +543,6 @@ Weaknesses:
   previous result and the adder loop is 4 cycles); updates of different
   entries, also of one RAM word, run at one beat per cycle.
 - IMP_STORE writes about one word per 3 cycles in the smallcell.
-- With HM_N and every head pruned, the zero-row tile of the first column
-  block still reads that block's B rows and parameter records.
-- For BF16 commands the parameter records' B zero-point byte is ignored
-  instead of being the specification's descriptor error (it cannot be seen
-  at acceptance); the model follows the specification and no test sets it.
 - The checksum unit covers INT8 and INT4-weight tiles (not BF16); no test
   corrupts a drained INT4 sum, and INT4 checksum injection corrupts only
   the even channel of the chosen PE. The checksum compare reports
