@@ -798,6 +798,13 @@ the tile loop would take it off the path. The accumulator has no block of
 its own in the flow; it is timed only inside the whole configurations,
 which were not synthesized with INT4.
 
+With the column head mask of heads with columns only, the tile of no row
+and no column of a command without output rows and the BF16 record
+zero-point check with its early end (same target, same machine): 37,847
+cells, 5,950 um2, worst slack 215.9 ps (the same in2out path); the worst
+register path (298.4 ps) is the one above, from the tile order FIFO's read
+select to the tile information FIFO's clock-gate enable latch.
+
 Function table block (``make syn-block-vec_ftab``, ``nh_vec_ftab`` with
 the smallcell's 16 KiB scratchpad addresses, 10% port delay), run on the
 design that added it: worst slack 1,812.1 ps (in2reg 1,893.6, reg2reg

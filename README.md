@@ -284,7 +284,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 |---|---|---|
 | command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides | 69,570 cells flattened (69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 434.1 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,590 cells, slack 88.4 ps (36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector | 34,970 cells, +211.5 ps; 16,828 cells, +158.8 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
