@@ -1367,6 +1367,26 @@ zero head table), with no message from a bound checker; their logs were
 compared with those entries, not with a run of the earlier RTL. No
 macrocell test was run with these changes.
 
+Head mask and BF16 record check. With the setup mask of kept heads with
+columns, the tile of no row and no column of a command without output rows
+and the BF16 record check with its early end, the smallcell tests
+``test_matmul_keep``, ``test_int4_modes``, ``test_matmul_grouped``,
+``test_pruned_layers``, ``test_pruned_tokens``, ``test_bf16_gemm_random``,
+``test_bf16_conv_random``, ``test_gemm_random``, ``test_conv_random``,
+``test_ext_desc_errors``, ``test_desc_errors``, ``test_attn_decode_random``
+and ``test_attn_layers`` pass, and so do the smallcell ``test_abort_*``,
+``test_array_*``, ``test_bf16_*``, ``test_int4_*``, ``test_matmul_*`` and
+``test_requant_*`` tests, ``test_att_ext_desc_errors``,
+``test_attn_abort``, ``test_attn_cascade_decode``,
+``test_attn_keep_order``, ``test_attn_nibble``, ``test_checksum_inj``,
+``test_dwconv_random``, ``test_ecc_poison``, ``test_gemm_layouts``,
+``test_int8_fp_outputs``, ``test_vec_drain_race`` and
+``test_vector_during_drain``; ``test_attn_many_random`` fails as its
+known-failure entry states. No test of the suite sets a HEAD_MASK bit of a
+head without columns, prunes every head with ``HM_N`` or gives a BF16
+record a nonzero B zero point. No macrocell test was run with these
+changes.
+
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
 that a paired slot has the same slot index on both sides, that A issues
