@@ -1382,10 +1382,12 @@ and ``test_attn_layers`` pass, and so do the smallcell ``test_abort_*``,
 ``test_dwconv_random``, ``test_ecc_poison``, ``test_gemm_layouts``,
 ``test_int8_fp_outputs``, ``test_vec_drain_race`` and
 ``test_vector_during_drain``; ``test_attn_many_random`` fails as its
-known-failure entry states. No test of the suite sets a HEAD_MASK bit of a
-head without columns, prunes every head with ``HM_N`` or gives a BF16
-record a nonzero B zero point. No macrocell test was run with these
-changes.
+known-failure entry states. The tests of these cases,
+``test_matmul_head_mask_tail`` (HEAD_MASK bits of heads without columns),
+``test_matmul_heads_all_pruned`` (``HM_N`` with every head pruned) and
+``test_bf16_record_zero_point`` (the record check), pass in the smallcell
+and fail on the design before these changes. No macrocell test was run
+with these changes.
 
 ``nh_opseq_pace_chk`` (bound to ``nh_opseq_operands``) asserts that paced
 sides without the B lead issue their slots together and, with the B lead,
