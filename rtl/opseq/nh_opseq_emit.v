@@ -4,16 +4,16 @@
 // masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the k-step's
 // column), subtracts the A and per-column B zero points into 9-bit signed
 // operands and skews row r and column c by r and c cycles. A tile's first
-// k-step takes a bank credit (and a new block's B zero points); its last
-// pushes the tile information once every operand word of the tile is
-// loaded, so a poisoned word reaches the entry of the tile that used it.
-// The E2 registers are the checksum taps. BF16 commands emit byte steps
-// (low byte first) with k_fp, k_hi on the high byte, no zero points. An
-// armed CSUM_INJ is taken at the next INT8 tile start; that tile's first
-// and last k-step carry k_inj, which reaches only the chosen row. GROUPED
-// MATMUL groups feed one column each (ge_cb). Nibble-plane A: byte column
-// {ahi, e[2:1]}, nibble e[0]; operand 16 x signed (high) or unsigned (low).
-// INT4 weights (k_i4): each B byte gives two 5-bit weights {w1, w0}.
+// k-step takes a bank credit and a new block's B zero points (a block that
+// failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
+// tile information once every operand word of the tile is loaded. The E2
+// registers are the checksum taps. BF16 commands emit byte steps (low byte
+// first) with k_fp, k_hi on the high byte, no zero points. An armed
+// CSUM_INJ is taken at the next INT8 tile start; that tile's first and last
+// k-step carry k_inj. GROUPED MATMUL groups feed one column each (ge_cb).
+// Nibble-plane A: byte column {ahi, e[2:1]}, nibble e[0]. INT4 weights
+// (k_i4): each B byte gives two 5-bit weights {w1, w0}. drop (early end of
+// a command) empties the group queue only.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
@@ -33,6 +33,7 @@ module nh_opseq_emit #(
     input  wire                            clk,
     input  wire                            rst,
     input  wire                            flush,
+    input  wire                            drop,
     // Command constants
     input  wire                            a_signed,
     input  wire                            b_signed,
@@ -78,7 +79,9 @@ module nh_opseq_emit #(
     output wire                            release_cur,
     input  wire [        ARRAY_COLS*8-1:0] zb_next,
     input  wire                            zb_full,
+    input  wire                            zb_err,
     output wire                            zb_take,
+    output wire                            zb_fail,
     // Bank credits from the drain
     input  wire                            credit_ret,
     // Tile start (bank credit) and tile end (tile information)
@@ -191,7 +194,7 @@ module nh_opseq_emit #(
       .DEPTH(EQ_DEPTH)
   ) u_grp_fifo (
       .clk    (clk),
-      .rst    (rst | flush),
+      .rst    (rst | flush | drop),
       .s_valid(ge_valid),
       .s_ready(ge_ready),
       .s_data ({
@@ -230,7 +233,7 @@ module nh_opseq_emit #(
   // A zero group (every K group of its tile pruned by the head mask) has no
   // operand words: it waits for neither side and releases neither.
   assign fire_sel = eq_valid & (hd_zero | (a_cur_valid & b_cur_valid)) & tile_ok;
-  assign fire     = fire_sel & ~flush;
+  assign fire     = fire_sel & ~flush & ~drop;
   assign rows_m  = tstart ? hd_rows : cur_rows_reg;
   assign cols_m  = tstart ? hd_cols : cur_cols_reg;
   assign odd_m   = tstart ? hd_odd : cur_odd_reg;
@@ -252,7 +255,9 @@ module nh_opseq_emit #(
       bank_ptr_reg <= 1'b0;
     end else begin
       credit_reg <= credit_next;
-      if (fire) begin
+      if (drop) begin
+        j_reg <= 3'd0;
+      end else if (fire) begin
         j_reg <= glast ? 3'd0 : j_reg + 3'd1;
       end
       if (fire && tstart) begin
@@ -284,7 +289,13 @@ module nh_opseq_emit #(
   assign tile_end    = fire & tend;
   // The same without the abort term, for the push select of the tile
   // information FIFO (an abort empties it at the same edge).
-  assign tile_end_sel = fire_sel & tend;
+  assign tile_end_sel = fire_sel & tend & ~drop;
+  // The failing block's first tile waits at the head: every earlier tile has
+  // been emitted and has pushed its tile information. The command's early
+  // end (drop) then empties the group queue; the bank credits, the bank
+  // pointer and E1/E2 stay with the tiles already emitted, whose k-steps
+  // and drains complete as usual.
+  assign zb_fail      = eq_valid & tstart & hd_bf & zb_err & ~flush & ~drop;
   assign ts_rows     = hd_rows;
   assign ts_cols     = hd_cols;
   assign ts_c_addr   = hd_c_addr;
