@@ -417,6 +417,18 @@ partial sums run over k in increasing order from +0 and are added at the
 drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
 
+A BF16 command applies no B zero point; the operand sequencer checks byte 9
+of each parameter record it reads (operand sequencer page, "BF16"). The
+model walks the column blocks (``ARRAY_COLS`` columns each) in column
+order, leaves out the blocks of pruned heads (HM_N: their records are not
+read) and the records past ``N``, and at the first block with a nonzero
+byte 9 ends the command with DESC_ERR and a DESC event whose info is check
+bit 4 (``CHK_IN_FMT``): the output columns of the blocks before it are
+written, those of that block and of the later blocks are not.
+``dv/model/test_fp.py`` checks this in both configurations (a zero point in
+channel 0, in the second block, in a narrow last block, past ``N``, and in
+a pruned and a kept head's block).
+
 The VEC sub-operations of the attention sequencer (``nh_vec_att``, run
 with ``ModelConfig.vector_ops`` as the other VEC operations: True or a set
 that names them; otherwise they are the descriptor errors of the reserved OP
@@ -513,8 +525,10 @@ below, and a test that depends on one should say so:
   ``(ky*KW + kx)*(C_PITCH/2) + c``. For CONV and DWCONV, C_PITCH must be at
   least 2C bytes (CHK_PITCH).
 * A BF16 command with A_ZP, A_SIGNED or B_SIGNED set fails the IN_FMT
-  check (CHK_IN_FMT in the DESC info); one whose parameter records carry a
-  nonzero B zero point is a descriptor error whose info is not specified.
+  check (CHK_IN_FMT in the DESC info). A BF16 command with KL_TOKENS and
+  COUNT 0 completes OK whatever its records hold (COUNT 0 writes nothing and
+  completes OK), and a record byte 9 that the model does not determine in a
+  block the command reads raises ``NotModelled``.
 * The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
   of the channel.
 * OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
@@ -699,7 +713,11 @@ clear, on either side, halo rows included. An ARRAY command with KL_TOKENS
 computes the first COUNT output rows (COUNT above the descriptor's rows is
 DESC_ERR, COUNT 0 writes nothing); a MATMUL with KL_HEADS and HM_N writes
 no column of a pruned head, with HM_K leaves the K terms of pruned heads
-out of every sum (heads at or above 16 are kept). A reader of a slot byte
+out of every sum (heads at or above 16 are kept). Only heads with output
+columns (``h*HEAD_N < N``) or K terms (``h*HEAD_K < K``) take part, so a
+HEAD_MASK bit of a head without them changes nothing; with HM_N and no
+kept head that has columns the command completes OK, writes nothing and
+raises no event (operand sequencer page, "Keep list and head mask"). A reader of a slot byte
 that the model does not determine raises ``ModelError``. After an abort the
 whole slot of a SELECT of the job and the image of an IMP_STORE are not
 determined, and the tables are marked undetermined until the next
@@ -846,5 +864,7 @@ when fewer than ``k`` candidates beat it) over ties, equal, two-valued,
 sorted, reverse sorted, negative and NaN scores, every SELECT-class command
 and its descriptor errors through the model, the table image, gathers and
 scatters with head masks against a byte loop in both configurations,
-MATMUL keep lists and head masks against NumPy, and a select followed by a
-gather of its slot in one job.
+MATMUL keep lists and head masks against NumPy (in both configurations:
+HEAD_MASK bits of heads without columns, with KL_TOKENS and with HM_K, and
+HM_N with every head pruned), and a select followed by a gather of its slot
+in one job.

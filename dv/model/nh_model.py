@@ -1016,14 +1016,14 @@ class NpuModel:
                               "floating-point path's v)")
         spad = self.spad_np
         v_fp = None
+        zb_fail = self._bf16_zb_block(f, n_keep)
+        if zb_fail is not None:
+            # Output tiles of the column blocks before the failing one are
+            # written; that block and the later ones are not.
+            cols = np.arange(f["n"]) if n_keep is None else n_keep
+            n_keep = cols[cols < zb_fail]
         if nh_checks.fp_path(f):
-            out = self._array_fp(f, kind, k_keep)
-            if out is not None:
-                out, v_fp = out
-            if out is None:
-                self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, 0,
-                               info_specified=False)
-                return
+            out, v_fp = self._array_fp(f, kind, k_keep)
             elem_bytes = nh_checks.out_elem_bytes(f["out_fmt"])
             if nh_numerics.mode_active(f, kind):
                 # The floating-point path reads the bias (with BIAS_EN), the
@@ -1068,7 +1068,41 @@ class NpuModel:
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         if kind == "matmul" and f["imp_head"]:
             self._imp_head(f, v_fp, n_keep, undet)
+        if zb_fail is not None:
+            self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC,
+                           nh_checks.CHK_IN_FMT)
+            return
         self._complete(ring, index, words, name, d.ST_OK, None, None)
+
+    def _bf16_zb_block(self, f, n_keep):
+        """First column of the column block whose parameter records carry a
+        nonzero B zero point (byte 9) in a BF16 command, or None (operand
+        sequencer, BF16).  The records of a block are read, and checked,
+        before its first k-step; the blocks run in column order and a block
+        of pruned heads (HM_N) is not read, so its records are not checked.
+        Only the records of the command's columns (``n < N``) are read.
+        ``n_keep``: None or the kept output columns."""
+        if f["in_fmt"] != d.FMT_BF16:
+            return None
+        n = f["n"]
+        kept = np.ones(n, dtype=bool)
+        if n_keep is not None:
+            kept[:] = False
+            kept[np.asarray(n_keep, dtype=np.int64)] = True
+        rec9 = (f["p"] + 16 * np.arange(n, dtype=np.int64) + 9) % self.spad_np.size
+        zb = self.spad_np[rec9]
+        zb_undet = self._spad_indet[rec9]
+        block = self.cfg.array_cols
+        for n0 in range(0, n, block):
+            cols = slice(n0, min(n0 + block, n))
+            if not kept[cols].any():
+                continue
+            if zb_undet[cols].any():
+                raise NotModelled("a BF16 command reads a parameter record whose B zero "
+                                  "point the model does not determine")
+            if zb[cols].any():
+                return n0
+        return None
 
     def _imp_head(self, f, v_fp, n_keep, undet):
         """IMP_HEAD (attention sequencer page, "Extensions of other units"):
@@ -1115,16 +1149,13 @@ class NpuModel:
     def _array_fp(self, f, kind, k_keep=None):
         """(stored bytes [M, N*size], FP32 ``v`` [M, N]) of an ARRAY command on
         the floating-point output path (BF16 input, BF16 or FP32 output, or
-        a MATMUL with FP_PATH); ``None`` for a BF16
-        command whose records carry a nonzero B zero point (a descriptor
-        error whose reporting unit and info the specification leaves open).
+        a MATMUL with FP_PATH).  A BF16 command applies no B zero point (a
+        nonzero one is found by ``_bf16_zb_block``).
         ``k_keep``: None or the boolean mask over k of the terms taken."""
         spad = self.spad_np
         bias, scale, zb_raw = nh_fp.fp_params(spad, f["p"], f["n"])
         bf16_in = f["in_fmt"] == d.FMT_BF16
         if bf16_in:
-            if np.any(zb_raw != 0):
-                return None
             acc = nh_fp.bf16_accumulate(spad, f, kind, k_keep)
         else:
             b_zp = nh_numerics.b_zero_point(zb_raw, f)

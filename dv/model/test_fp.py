@@ -558,3 +558,92 @@ def test_paired_sum_skipped_terms():
             terms = [fp.bf16_mul(np.uint32(a[i, k]), np.uint32(b[k, j])) if keep[k] else None
                      for k in range(model_desc_k)]
             assert int(got[i, j]) == int(fp.paired_sum(terms, ()))
+
+
+# ---------------------------------------------------------------------------
+# BF16: the records' B zero point (operand sequencer, BF16)
+# ---------------------------------------------------------------------------
+
+ZB_A, ZB_B, ZB_P, ZB_C, ZB_KL = 0x0000, 0x0800, 0x1000, 0x1400, 0x3000
+ZB_FILL = 0x3C
+ZB_CONFIGS = {"smallcell": nh_model.ModelConfig.smallcell,
+              "macrocell": nh_model.ModelConfig.macrocell}
+
+
+def _zb_run(cfg_name, n, zb_col, mask=None):
+    """One BF16 MATMUL (M = ARRAY_ROWS, K = 16, FP32 output) whose records
+    are zero but for byte 9 of record ``zb_col`` (None: none), over a
+    filled output region; with ``mask`` a HM_N head mask (HEAD_N =
+    ARRAY_COLS). Returns (model, C stride, M)."""
+    model = nh_model.NpuModel(ZB_CONFIGS[cfg_name](mem_size=1 << 20))
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    model.reg_write(d.REG_KL_BASE, ZB_KL)
+    rows, cols = model.cfg.array_rows, model.cfg.array_cols
+    rng = np.random.default_rng(SEED_FP + 50)
+    m, k = rows, 16
+    a = _bf16_values(rng, (m, k))
+    b = _bf16_values(rng, (k, n))
+    model.spad_write(ZB_A, a.astype("<u2").tobytes())
+    model.spad_write(ZB_B, np.ascontiguousarray(b.T).astype("<u2").tobytes())
+    recs = bytearray(_records(n + 1, [0] * (n + 1), [bits(1.0)] * (n + 1)))
+    if zb_col is not None:
+        recs[16 * zb_col + 9] = 0x01
+    model.spad_write(ZB_P, bytes(recs))
+    c_st = 4 * n
+    model.spad_write(ZB_C, bytes([ZB_FILL] * (m * c_st)))
+    hm = {}
+    if mask is not None:
+        model.spad_write(ZB_KL, d.keep_slot([], mask))
+        hm = dict(kl=0, kl_heads=True, hm_n=True, head_n=cols)
+    desc = d.matmul(1, ZB_A, ZB_B, ZB_C, ZB_P, m, n, k, 2 * k, 2 * k, c_st, a_signed=False,
+                    b_signed=False, in_fmt="bf16", out_fmt="fp32", bias=False, **hm)
+    _run(model, [desc])
+    return model, c_st, m
+
+
+def _zb_columns(model, c_st, m, n):
+    raw = np.frombuffer(bytes(model.spad_read(ZB_C, m * c_st)), np.uint8).reshape(m, c_st)
+    return [raw[:, 4 * c:4 * c + 4].tobytes() for c in range(n)]
+
+
+@pytest.mark.parametrize("cfg_name", ["smallcell", "macrocell"])
+@pytest.mark.parametrize("where", ["first", "second_block", "narrow_last_block",
+                                   "past_n", "pruned_head", "kept_head"])
+def test_bf16_record_zero_point(cfg_name, where):
+    """A nonzero byte 9 in a record the command reads ends it with DESC_ERR
+    and an operand-sequencer DESC event with check bit 4; the column blocks
+    before the failing block are written as without the error, that block
+    and the later ones are not. Records past N and records of pruned heads
+    (HM_N) are not read, so not checked."""
+    cols = ZB_CONFIGS[cfg_name]().array_cols
+    n = 3 * cols if where in ("pruned_head", "kept_head") else 2 * cols + 2
+    mask = 0b101 if where in ("pruned_head", "kept_head") else None
+    zb_col, first_bad = {
+        "first": (0, 0),
+        "second_block": (cols + 1, cols),
+        "narrow_last_block": (2 * cols + 1, 2 * cols),
+        "past_n": (n, None),
+        "pruned_head": (cols + 1, None),
+        "kept_head": (2 * cols, 2 * cols),
+    }[where]
+    ref_model, c_st, m = _zb_run(cfg_name, n, None, mask)
+    assert ref_model.log[-2].status == d.ST_OK
+    ref = _zb_columns(ref_model, c_st, m, n)
+    model, _, _ = _zb_run(cfg_name, n, zb_col, mask)
+    got = _zb_columns(model, c_st, m, n)
+    fill = bytes([ZB_FILL] * (4 * m))
+    kept = [mask is None or mask >> (c // cols) & 1 for c in range(n)]
+    if first_bad is None:
+        assert model.log[-2].status == d.ST_OK
+        assert not model.faults.events
+        first_bad = n
+    else:
+        assert model.log[-2].status == d.ST_DESC_ERR
+        assert [(e.src, e.info, e.info_specified) for e in model.faults.events] == [
+            (d.FLT_DESC, 1 << 4, True)]
+        assert model.faults.first_info == 1 << 4  # check bit 4 (BF16 zero points)
+    for c in range(n):
+        if kept[c] and c < first_bad:
+            assert got[c] == ref[c] and ref[c] != fill, c
+        else:
+            assert got[c] == fill, c

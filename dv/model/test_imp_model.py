@@ -566,3 +566,101 @@ def test_select_then_gather_then_matmul_in_one_job():
     kept = ref_select(scores.view(np.uint32), np.ones(t, bool), 9)
     got = np.frombuffer(model.spad_read(0, 16 * 9), np.uint8).reshape(9, 16)
     assert np.array_equal(got, mem.reshape(t, 16)[kept])
+
+
+# ---------------------------------------------------------------------------
+# HM_N: HEAD_MASK bits of heads without output columns, every head pruned
+# ---------------------------------------------------------------------------
+
+HM_A, HM_B, HM_P, HM_C = 0x0000, 0x0800, 0x0C00, 0x1000  # scratchpad layout
+HM_FILL = 0x6B  # output-region fill that a column not written keeps
+CONFIGS = {"smallcell": nh_model.ModelConfig.smallcell, "macrocell": nh_model.ModelConfig.macrocell}
+
+
+def _hm_model(cfg_name):
+    return _model(CONFIGS[cfg_name](mem_size=4 << 20))
+
+
+def _hm_case(model, rng, m, n, k, mask, count=None, hm_k=False, b_zp_nonzero=False):
+    """A keep-list slot (COUNT ``count`` rows 0.. or none, HEAD_MASK ``mask``)
+    and one INT32 MATMUL with HM_N (HEAD_N = ARRAY_COLS) and, with ``hm_k``,
+    HM_K (HEAD_K = 8); returns (A, B [K][N], C stride, descriptor)."""
+    cols = model.cfg.array_cols
+    a = rng.integers(0, 256, (m, k)).astype(np.uint8)
+    b = rng.integers(-128, 128, (k, n)).astype(np.int8)
+    a_st = b_st = (k + 7) // 8 * 8
+    c_st = (4 * n + 7) // 8 * 8
+    for r in range(m):
+        model.spad_write(HM_A + r * a_st, a[r].tobytes())
+    for c in range(n):
+        model.spad_write(HM_B + c * b_st, b[:, c].tobytes())
+    model.spad_write(HM_P, d.param_records([0] * n, 0, 0, 0))
+    model.spad_write(KL_BASE, d.keep_slot(range(count or 0), mask))
+    model.spad_write(HM_C, bytes([HM_FILL] * (m * c_st)))
+    desc = d.matmul(21, HM_A, HM_B, HM_C, HM_P, m, n, k, a_st, b_st, c_st, out_fmt="int32",
+                    bias=False, kl=0, kl_tokens=count is not None, kl_heads=True, hm_n=True,
+                    hm_k=hm_k, head_n=cols, head_k=8 if hm_k else 0)
+    return a, b, c_st, desc
+
+
+def _hm_expect(model, a, b, c_st, mask, rows, hm_k):
+    """Rows below ``rows`` of the kept heads' columns hold the NumPy sums
+    (over the kept K ranges with ``hm_k``); every other output byte keeps
+    the fill."""
+    m, k = a.shape
+    n = b.shape[1]
+    head_n = model.cfg.array_cols
+    a64 = a.astype(np.int64)
+    if hm_k:
+        a64 = a64 * np.array([mask >> (kk // 8) & 1 for kk in range(k)], bool)[None, :]
+    ref = a64 @ b.astype(np.int64)
+    ref = ((ref + (1 << 31)) % (1 << 32)) - (1 << 31)
+    for r in range(m):
+        raw = model.spad_read(HM_C + r * c_st, 4 * n)
+        got = np.frombuffer(raw, "<i4")
+        for col in range(n):
+            if r < rows and mask >> (col // head_n) & 1:
+                assert got[col] == ref[r, col], (r, col)
+            else:
+                assert raw[4 * col:4 * col + 4] == bytes([HM_FILL] * 4), (r, col)
+
+
+@pytest.mark.parametrize("cfg_name", ["smallcell", "macrocell"])
+@pytest.mark.parametrize("variant", ["plain", "tokens", "hm_k"])
+def test_matmul_head_mask_bits_without_columns(cfg_name, variant):
+    """HM_N: a HEAD_MASK bit of a head without output columns (h*HEAD_N >=
+    N) is ignored: HEAD_MASK 0x0005 over N = 2*HEAD_N (head 0 kept, head 1
+    pruned, bit 2 set) computes and writes head 0's columns only, exactly as
+    HEAD_MASK 0x0001, with KL_TOKENS and with HM_K too (K = 2*HEAD_K, so
+    bit 2 names no K range either)."""
+    outputs = []
+    for mask in (0x0005, 0x0001):
+        model = _hm_model(cfg_name)
+        rows_cfg, cols = model.cfg.array_rows, model.cfg.array_cols
+        rng = np.random.default_rng(0x28 + len(variant))
+        m = rows_cfg if variant != "tokens" else rows_cfg + 3
+        count = rows_cfg + 1 if variant == "tokens" else None
+        k = 16  # two K ranges of 8 with HM_K: bit 2 names no K range either
+        a, b, c_st, desc = _hm_case(model, rng, m, 2 * cols, k, mask, count,
+                                    hm_k=variant == "hm_k")
+        assert _run(model, 21, [desc]) == (21, d.ST_OK)
+        assert model.faults.status == 0 and not model.faults.events
+        _hm_expect(model, a, b, c_st, mask, m if count is None else count, variant == "hm_k")
+        outputs.append(model.spad_read(HM_C, m * c_st))
+    assert outputs[0] == outputs[1]
+
+
+@pytest.mark.parametrize("cfg_name", ["smallcell", "macrocell"])
+@pytest.mark.parametrize("mask", [0x0000, 0xFFFC])
+def test_matmul_every_head_pruned(cfg_name, mask):
+    """HM_N with no kept head that has columns (HEAD_MASK 0, or only bits of
+    heads without columns set): the command completes OK, writes nothing
+    and raises no fault event."""
+    model = _hm_model(cfg_name)
+    rng = np.random.default_rng(0x30)
+    cols = model.cfg.array_cols
+    m = model.cfg.array_rows
+    a, b, c_st, desc = _hm_case(model, rng, m, 2 * cols, 16, mask)
+    assert _run(model, 21, [desc]) == (21, d.ST_OK)
+    assert model.faults.status == 0 and not model.faults.events
+    assert model.spad_read(HM_C, m * c_st) == bytes([HM_FILL] * (m * c_st))
