@@ -627,6 +627,14 @@ exactly and run as FP32 MatMul and Conv).
        completion, printed, at most 76,000 (the INT8 target times the MAC
        ratio of 2).
      - INT8 target of the requirements scaled; model; float64
+   * - test_bf16_record_zero_point (0xBF09)
+     - s, m
+     - BF16 MATMUL whose records carry a nonzero B zero point (byte 9), DESC
+       at log: in channel 0 (DESC_ERR, operand-sequencer DESC event with
+       check bit 4, nothing written); in the second column block (DESC_ERR,
+       the first block written, the others keep their fill); in a pruned
+       head's record with HM_N (OK, kept heads written).
+     - the specification's rule in the test; model (bit for bit)
    * - test_vec_ops (0x7E0A)
      - s, m
      - Every VEC OP over tensors with a partial last vector: CVT among the
@@ -857,8 +865,8 @@ Source       Raised by         Log                         Abort (fatal)
 ============ ================= =========================== ===========================
 CMDQ_PARITY  command processor test_fault_sev_sources      test_cmdq_parity
 DESC         command processor test_desc_errors            test_desc_errors
-DESC         DMA, operand seq. test_desc_errors            test_desc_errors (one
-                                                           descriptor)
+DESC         DMA, operand seq. test_desc_errors,           test_desc_errors (one
+                               test_bf16_record_zero_point descriptor)
 DESC         vector unit       test_desc_errors,           not tested
                                test_vector_during_drain
 FETCH        command processor test_fault_sev_sources      test_axi_errors
@@ -1006,6 +1014,24 @@ score descending, then index ascending). Each test is listed in
      - MATMUL with COUNT below M, COUNT = M (INT8), COUNT = 0, HM_N, HM_K,
        both with a keep list, COUNT above M (DESC_ERR).
      - NumPy INT32 in the test; model
+   * - test_matmul_head_mask_tail (0x4D28)
+     - s, m
+     - HM_N with HEAD_MASK bits of heads without output columns after a
+       pruned head (HEAD_MASK 0x0005 over N = 2*HEAD_N, M = ARRAY_ROWS,
+       K = 16, INT8 and INT32 outputs; 0x8009 over three heads with
+       KL_TOKENS; with HM_K), and HM_K with a bit of a head without K terms
+       after pruned ranges: completion OK, kept heads' columns computed,
+       every other output byte keeps its fill, no fault event; a B row of
+       the pruned head poisoned and not read. A command that does not
+       complete fails on the cycle watchdog.
+     - NumPy INT32 and the INT8 formula in the test; model
+   * - test_matmul_heads_all_pruned (0x4D30)
+     - s, m
+     - HM_N with no kept head that has columns (HEAD_MASK 0, 0xFFFC, and 0
+       with KL_TOKENS), SPAD_DBE, POISON and DESC at log, a word of a B row
+       or of a record of head 0 poisoned: completion OK, no fault event,
+       ECC_DBE_COUNT unchanged, nothing written.
+     - the specification's rule in the test; model
    * - test_pruned_tokens (0x9A7F)
      - s
      - The same job as test_pruned_layers without the QKV head mask: token
