@@ -632,8 +632,11 @@ exactly and run as FP32 MatMul and Conv).
      - BF16 MATMUL whose records carry a nonzero B zero point (byte 9), DESC
        at log: in channel 0 (DESC_ERR, operand-sequencer DESC event with
        check bit 4, nothing written); in the second column block (DESC_ERR,
-       the first block written, the others keep their fill); in a pruned
-       head's record with HM_N (OK, kept heads written).
+       the first block written, the others keep their fill); in the third
+       block with three row tiles per block (every tile of the first two
+       blocks written); in a pruned head's record with HM_N (OK, kept heads
+       written); with every head pruned and with KL_TOKENS COUNT 0 (no
+       record read: OK, nothing written).
      - the specification's rule in the test; model (bit for bit)
    * - test_vec_ops (0x7E0A)
      - s, m

@@ -20,7 +20,14 @@ with FP32 output, the output region copied back:
    the second column block: DESC_ERR, the first block's columns written
    (bit for bit as the model computes them), the others keep the fill;
 3. as 2 with HM_N (HEAD_N = ARRAY_COLS, HEAD_MASK 0x0005) and the nonzero
-   byte in a record of the pruned head 1: OK, heads 0 and 2 written.
+   byte in a record of the pruned head 1: OK, heads 0 and 2 written;
+4. M = 2*ARRAY_ROWS + 1 (three row tiles per block), N = 3*ARRAY_COLS,
+   K = 24, the nonzero byte in the third block: DESC_ERR, every row tile of
+   the first two blocks written;
+5. HM_N with HEAD_MASK 0 (every head pruned), the nonzero byte in
+   channel 0: no record is read, OK, nothing written;
+6. KL_TOKENS with COUNT 0, the nonzero byte in channel 0: COUNT 0 writes
+   nothing and completes OK.
 
 Each case checks the record, FLT_STATUS (DESC alone, or nothing), the
 first-error capture (source DESC, the job, info ``1 << 4``) and the DESC
@@ -58,9 +65,10 @@ class TestBf16RecordZeroPoint(NhSelectTest):
         exp = (127 + rng.integers(-3, 4, size=shape)).astype(np.uint16) << 7
         return sign | exp | rng.integers(0, 128, size=shape).astype(np.uint16)
 
-    async def run_case(self, job, name, m, n, k, zb_col, first_bad, mask=None):
+    async def run_case(self, job, name, m, n, k, zb_col, first_bad, mask=None, count=None):
         """One job (module text); ``first_bad``: first column of the failing
-        block (None: the command completes OK)."""
+        block (None: the command completes OK); ``mask``: HM_N with this
+        HEAD_MASK; ``count``: KL_TOKENS with this COUNT."""
         cols = self.cfg.array_cols
         a = self.bf16((m, k))
         b = self.bf16((n, k))
@@ -83,16 +91,18 @@ class TestBf16RecordZeroPoint(NhSelectTest):
                 self.bytes_in(job, 3, bytes(recs), sp),
                 self.bytes_in(job, 0, fill, sc)]
         hm = {}
-        if mask is not None:
-            body.insert(0, self.bytes_in(job, 0, D.keep_slot([], mask), self.slot_addr(SLOT)))
-            hm = dict(kl=SLOT, kl_heads=True, hm_n=True, head_n=cols)
+        if mask is not None or count is not None:
+            slot = D.keep_slot(range(count or 0), mask or 0)
+            body.insert(0, self.bytes_in(job, 0, slot, self.slot_addr(SLOT)))
+            hm = dict(kl=SLOT, kl_tokens=count is not None, kl_heads=mask is not None,
+                      hm_n=mask is not None, head_n=cols if mask is not None else 0)
         body += [D.fence(job),
                  D.matmul(job, sa, sb, sc, sp, m, n, k, a_st, b_st, c_st, a_signed=False,
                           b_signed=False, in_fmt="bf16", out_fmt="fp32", bias=False, **hm)]
         out, c_mem = self.spad_out(job, 1, sc, m * c_st, fence=True)
         body.append(out)
         name = f"{name} (record {zb_col} byte 9 = {zb:#04x})"
-        self.logger.info(f"{name}: M={m} N={n} K={k} HEAD_MASK={mask}")
+        self.logger.info(f"{name}: M={m} N={n} K={k} HEAD_MASK={mask} COUNT={count}")
         desc0 = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
         rec, state = await self.run_job(job, body)
         self.sb.expect(state != D.RING_ST_HALTED, f"{name}: the job halted its ring")
@@ -113,8 +123,9 @@ class TestBf16RecordZeroPoint(NhSelectTest):
             self.sb.expect(desc_count == 1, f"{name}: FLT_COUNT1 rose by {desc_count}")
         await self.check_fault_record(f"{name}: fault record against the model")
 
-        # Columns that must keep the fill: pruned heads, the failing block
-        # and every later block.
+        # Bytes that must keep the fill: rows past COUNT, columns of pruned
+        # heads, of the failing block and of every later block.
+        rows = m if count is None else count
         limit = n if first_bad is None else first_bad
         written = [c < limit and (mask is None or mask >> (c // cols) & 1) for c in range(n)]
         raw = np.frombuffer(self.mem.read_bytes(c_mem, m * c_st), np.uint8).reshape(m, c_st)
@@ -122,12 +133,12 @@ class TestBf16RecordZeroPoint(NhSelectTest):
         keep = np.ones((m, c_st), bool)
         for c in range(n):
             if written[c]:
-                keep[:, 4 * c:4 * c + 4] = False
+                keep[:rows, 4 * c:4 * c + 4] = False
         changed = int((raw[keep] != fill2[keep]).sum())
         self.sb.expect(changed == 0, f"{name}: {changed} output bytes of columns that must not "
                        "be written changed")
-        self.logger.info(f"{name}: {sum(written)} columns written, {n - sum(written)} kept "
-                         "their fill")
+        self.logger.info(f"{name}: {sum(written)} columns of {rows} rows written, "
+                         f"{int(keep.sum())} bytes kept their fill")
         self.check_all(f"memory after {name}")
         await self.clear_faults()
 
@@ -139,3 +150,8 @@ class TestBf16RecordZeroPoint(NhSelectTest):
         await self.run_case(0xE2, "second column block", rows, 3 * cols, 16, col, cols)
         col = cols + int(self.rng.integers(0, cols))
         await self.run_case(0xE3, "pruned head", rows, 3 * cols, 16, col, None, mask=0x0005)
+        col = 2 * cols + int(self.rng.integers(0, cols))
+        await self.run_case(0xE4, "third column block, three row tiles", 2 * rows + 1,
+                            3 * cols, 24, col, 2 * cols)
+        await self.run_case(0xE5, "every head pruned", rows, 2 * cols, 16, 0, None, mask=0x0000)
+        await self.run_case(0xE6, "keep list COUNT 0", rows, cols, 16, 0, None, count=0)
