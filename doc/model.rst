@@ -417,14 +417,16 @@ partial sums run over k in increasing order from +0 and are added at the
 drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
 
-A BF16 command applies no B zero point; the operand sequencer checks byte 9
-of each parameter record it reads (operand sequencer page, "BF16"). The
-model walks the column blocks (``ARRAY_COLS`` columns each) in column
-order, leaves out the blocks of pruned heads (HM_N: their records are not
-read) and the records past ``N``, and at the first block with a nonzero
-byte 9 ends the command with DESC_ERR and a DESC event whose info is check
-bit 4 (``CHK_IN_FMT``): the output columns of the blocks before it are
-written, those of that block and of the later blocks are not.
+A BF16 command applies no B zero point; a nonzero one (record byte 9) is
+found when the records of a column block are read (:doc:`descriptors`,
+"Element size"; operand sequencer page, "BF16"). The model walks the column
+blocks (``ARRAY_COLS`` columns each) in column order, leaves out the blocks
+of pruned heads (HM_N), the records past ``N`` and every record of a
+command without output rows (COUNT 0, or HM_N with no kept head that has
+columns), none of which is read, and at the first block with a nonzero byte
+9 ends the command with DESC_ERR and a DESC event whose info is check bit 4
+(``CHK_IN_FMT``): the output columns of the blocks before it are written,
+those of that block and of the later blocks are not.
 ``dv/model/test_fp.py`` checks this in both configurations (a zero point in
 channel 0, in the second block, in a narrow last block, past ``N``, and in
 a pruned and a kept head's block).
@@ -525,10 +527,8 @@ below, and a test that depends on one should say so:
   ``(ky*KW + kx)*(C_PITCH/2) + c``. For CONV and DWCONV, C_PITCH must be at
   least 2C bytes (CHK_PITCH).
 * A BF16 command with A_ZP, A_SIGNED or B_SIGNED set fails the IN_FMT
-  check (CHK_IN_FMT in the DESC info). A BF16 command with KL_TOKENS and
-  COUNT 0 completes OK whatever its records hold (COUNT 0 writes nothing and
-  completes OK), and a record byte 9 that the model does not determine in a
-  block the command reads raises ``NotModelled``.
+  check (CHK_IN_FMT in the DESC info). A record byte 9 that the model does
+  not determine in a block a BF16 command reads raises ``NotModelled``.
 * The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
   of the channel.
 * OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
