@@ -8,7 +8,11 @@ HEAD_K = 8 with HM_K, KL_TOKENS when a COUNT is given), and a DMA of the
 output region back to memory. Optionally the scratchpad's ECC injection
 flips two bits of one word while the loads write it (a B row word or a
 parameter record word), so that a read of that word by the MATMUL would
-raise SPAD_DBE and end the command with POISON.
+raise SPAD_DBE and end the command with POISON. B and the records are
+loaded from aligned memory, so that the DMA writes every word of them whole,
+and each case's operands and output take scratchpad bytes no earlier case
+of the test used: a partial write onto the poisoned word would itself raise
+SPAD_DBE.
 
 Checks per case: the completion record's status; INT32 or INT8 results of
 the computed rows and kept heads' columns against an independent NumPy
@@ -53,6 +57,20 @@ class NhHeadMaskTest(NhSelectTest):
     SLOT = 3
     RING_SIZES = (64, 16)
 
+    def build_phase(self):
+        super().build_phase()
+        # Each case takes fresh scratchpad bytes: a word poisoned by one
+        # case's injection is never written again, so no later partial
+        # write reads it.
+        self.spad_next = 0
+
+    def whole_words_in(self, job, chan, data, spad):
+        """DMA from a 64-byte aligned memory source: every scratchpad word is
+        written whole, so an armed injection poisons the word and no partial
+        write of the same DMA merges into it afterwards (a partial write
+        onto a poisoned word raises SPAD_DBE itself)."""
+        return D.dma(job, chan, "rd", self.builder.put(bytes(data)), spad, len(data))
+
     async def log_severities(self):
         sev0 = D.SEV0_RESET
         for src in (D.FLT_DESC, D.FLT_SPAD_DBE, D.FLT_POISON):
@@ -74,20 +92,21 @@ class NhHeadMaskTest(NhSelectTest):
         a_st = b_st = align(k, 8)
         elem = 4 if out_fmt == "int32" else 1
         c_st = align(elem * n, 8)
-        sa = 0
+        sa = align(self.spad_next)
         sb = align(sa + m * a_st)
         sp = align(sb + n * b_st)
         sc = align(sp + 16 * n)
         if sc + m * c_st > self.data_top:
             raise ValueError(f"{name}: the operands do not fit below the keep-list slots")
+        self.spad_next = sc + m * c_st
         head_n = cfg.array_cols if hm_n else 0
         head_k = HEAD_K if hm_k else 0
         fill = self.fill_random(m * c_st)
         slot_rows = range(count if count is not None else (slot_count or 0))
         body = [self.bytes_in(job, 0, D.keep_slot(slot_rows, mask), self.slot_addr(self.SLOT)),
                 self.bytes_in(job, 1, np.pad(a, ((0, 0), (0, a_st - k))).tobytes(), sa),
-                self.bytes_in(job, 2, np.pad(b, ((0, 0), (0, b_st - k))).tobytes(), sb),
-                self.bytes_in(job, 3, D.param_records(bias, mult, shift, 0), sp),
+                self.whole_words_in(job, 2, np.pad(b, ((0, 0), (0, b_st - k))).tobytes(), sb),
+                self.whole_words_in(job, 3, D.param_records(bias, mult, shift, 0), sp),
                 self.bytes_in(job, 0, fill, sc),
                 D.fence(job),
                 D.matmul(job, sa, sb, sc, sp, m, n, k, a_st, b_st, c_st, out_fmt=out_fmt,

@@ -20,9 +20,11 @@ Cases (keep-list slot 3, HEAD_N = ARRAY_COLS, one job each):
    no POISON);
 3. KL_TOKENS as well: M = 2*ARRAY_ROWS + 1, COUNT = ARRAY_ROWS + 2,
    N = 3*ARRAY_COLS, HEAD_MASK 0x8009 (head 0 kept, heads 1 and 2 pruned,
-   bits 3 and 15 for heads without columns);
+   bits 3 and 15 for heads without columns), a word of a B row of head 2
+   poisoned;
 4. HM_K as well (HEAD_K = 8, K = 32): HEAD_MASK 0x0005 over N = 2*HEAD_N
-   keeps the K ranges of heads 0 and 2 and leaves out those of 1 and 3;
+   keeps the K ranges of heads 0 and 2 and leaves out those of 1 and 3; the
+   second word (zero point) of a record of the pruned head 1 poisoned;
 5. HM_K alone, K = 32 in four ranges, HEAD_MASK 0x0013 (ranges 2 and 3
    pruned, bit 4 for a head without K terms), N = ARRAY_COLS + 1.
 
@@ -57,9 +59,11 @@ class TestMatmulHeadMaskTail(NhHeadMaskTest):
         col = cols + int(self.rng.integers(0, cols))
         await self.run_case(0xA2, "HEAD_MASK 0x0005, INT32 output", rows, 2 * cols, 16, 0x0005,
                             slot_count=4, inject=("b", col, int(self.rng.integers(0, 2))))
+        col = 2 * cols + int(self.rng.integers(0, cols))
         await self.run_case(0xA3, "keep list with HEAD_MASK 0x8009", 2 * rows + 1, 3 * cols, 16,
-                            0x8009, count=rows + 2)
+                            0x8009, count=rows + 2, inject=("b", col, 1))
+        col = cols + int(self.rng.integers(0, cols))
         await self.run_case(0xA4, "HM_N and HM_K with HEAD_MASK 0x0005", rows, 2 * cols, 32,
-                            0x0005, hm_k=True)
+                            0x0005, hm_k=True, inject=("p", col, 1))
         await self.run_case(0xA5, "HM_K with HEAD_MASK 0x0013", rows, cols + 1, 32, 0x0013,
                             hm_n=False, hm_k=True)
