@@ -1024,8 +1024,8 @@ score descending, then index ascending). Each test is listed in
        K = 16, INT8 and INT32 outputs; 0x8009 over three heads with
        KL_TOKENS; with HM_K), and HM_K with a bit of a head without K terms
        after pruned ranges: completion OK, kept heads' columns computed,
-       every other output byte keeps its fill, no fault event; a B row of
-       the pruned head poisoned and not read. A command that does not
+       every other output byte keeps its fill, no fault event; a B row or
+       record word of a pruned head poisoned and not read. A command that does not
        complete fails on the cycle watchdog.
      - NumPy INT32 and the INT8 formula in the test; model
    * - test_matmul_heads_all_pruned (0x4D30)
