@@ -5,7 +5,9 @@
 // unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
 // a CTRL opcode, NO_ENGINE for a command whose engine is absent from
 // ENG_PRESENT. A command with a nonzero static status is classed CTRL: it
-// never reaches an engine port. The resource mask (bit e for engine e)
+// never reaches an engine port and takes no semaphore: its WAIT_EN is
+// dropped here, its SIG_EN kept (it signals at its completion in the issue
+// stage). The resource mask (bit e for engine e)
 // names the engines an ATTN reserves (ARRAY, VECTOR, ATTN, K_CHAN, V_CHAN)
 // or an engine command's own engine; CTRL and error entries name none.
 // Latency: 0 cycles (used in the queue write stage). No handshake.
@@ -155,7 +157,10 @@ module nh_cp_decode #(
   // The job id is checked at issue against the running job.
   wire unused_job = ^w0[`NH_HDR_JOB];
 
-  assign wait_en = w0[`NH_HDR_WAIT_EN];
+  // A descriptor with a static error never waits: no other command's
+  // completion is needed to fail it, and a wait for a semaphore that nothing
+  // signals would hold the queue head.
+  assign wait_en = w0[`NH_HDR_WAIT_EN] & (st_static == `NH_ST_OK);
   assign wait_sem = w0[`NH_HDR_WAIT_SEM];
   assign sig_en = w0[`NH_HDR_SIG_EN];
   assign sig_sem = w0[`NH_HDR_SIG_SEM];
