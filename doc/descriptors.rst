@@ -46,7 +46,10 @@ w0   15:8     JOB: job id (JOB_BEGIN sets the job's id; other descriptors carry 
               for fault records and must match the running job)
 w0   19:16    WAIT_SEM: semaphore to wait on
 w0   20       WAIT_EN: issue only when WAIT_SEM's count is above zero; issuing
-              decrements it
+              decrements it. The signalling command must be older or among
+              the 15 descriptors after it in its ring, else the command ends
+              with DESC_ERR once the command queue is full and nothing can
+              issue (:doc:`units/cmdproc`, "Semaphores")
 w0   24:21    SIG_SEM: semaphore to signal
 w0   25       SIG_EN: increment SIG_SEM when the command completes
 w0   26       IRQ_EN (JOB_END): raise IRQ_STATUS.done when the job retires

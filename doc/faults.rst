@@ -16,7 +16,8 @@ Bit    Source         Default    Raised by
 1      DESC           abort      command processor: failed static check (unknown
                                  opcode, a reserved field of a CTRL descriptor
                                  nonzero), failed job check, engine not present,
-                                 semaphore overflow;
+                                 semaphore overflow, a wait that can never be
+                                 satisfied;
                                  DMA, operand sequencer, vector unit, SELECT
                                  engine, attention sequencer: a descriptor the
                                  engine rejects (for the vector unit a rejected

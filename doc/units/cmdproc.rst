@@ -32,7 +32,8 @@ nh_cp_decode    Combinational decode of a descriptor in the write stage:
                 issue class, ordering attributes, semaphore fields, static
                 status (DESC_ERR, NO_ENGINE).
 nh_cp_sched     Scoreboard: entry states, dependency matrices, pick,
-                completion stages, retirement, head and tail pointers.
+                completion stages, retirement, head and tail pointers,
+                detection of a wait that can never be satisfied.
 nh_cp_sem       The 16 counting semaphores.
 nh_cp_issue     Issue stage: parity and job checks, CTRL execution, the
                 shared offer register (``cmd_valid``, ``cmd_desc``,
@@ -200,11 +201,13 @@ every older entry ``j`` still in the queue (valid or speculative):
     and entries with a static error status nothing (the ATTN reservation,
     attention sequencer page, "Reservation").
 
-* ``dep_iss[j]`` is set when ``j`` has the same issue class and is not yet
-  picked (in order per engine).
+* ``dep_iss[j]`` is set when ``j`` has the same issue class and is neither
+  picked nor completed (in order per engine).
 
-A column clears when entry ``j`` completes (``dep_cpl``) or is picked
-(``dep_iss``), including in the cycle the row is written. An entry is ready
+A column clears when entry ``j`` completes (``dep_cpl``) or is picked or
+completes (``dep_iss``; an entry completes without a pick only when its
+wait can never be satisfied, see "Semaphores"), including in the cycle the
+row is written. An entry is ready
 when both rows are empty, its semaphore (if WAIT_EN) is available, its
 engine is free for a pick (see "Issue pipeline and latency") and, for
 JOB_BEGIN, the fault event port is quiet (see "Fault events"). The rules come only from the opcode and
@@ -289,6 +292,37 @@ event is raised with the mask of the overflowed semaphores in its info
 field.
 A descriptor with a nonzero static status takes no semaphore: it does not
 wait for WAIT_SEM; with SIG_EN it signals at its completion.
+
+Wait distance. Entries retire in queue order, so a waiting entry holds every
+younger entry behind it, and while it waits at most 15 younger descriptors
+of its ring are fetched. The command that signals a waiter must be older
+than the waiter or among the 15 descriptors after it in its ring, and a
+younger signaller must not be ordered after the waiter (by its issue class,
+since commands of one class are picked in order, by a FENCE or job marker
+between them, by its FENCE flag or by an implicit hazard). Otherwise the
+wait can never be satisfied, and the scheduler detects it once the queue is
+full: every queue entry is valid, no command is in flight (picked and not
+completed: in the issue stage, parked, offered, at an engine, in a
+completion stage, or a JOB_END with its record write), the fetch is idle, no
+entry is eligible for a pick (its dependency rows empty and its semaphore,
+if WAIT_EN, available), no abort runs and the unit's fault event port is
+quiet (see "Fault events"), for ``DL_CYCLES`` (16) consecutive cycles. In
+that state no semaphore can change and no entry can retire until an abort.
+The oldest entry, the queue head, then waits on a semaphore; it completes
+with DESC_ERR in the issue stage without being issued and without taking the
+semaphore (with SIG_EN it signals at its completion), and a DESC event is
+raised with its descriptor address. At the default severity (abort) the job
+aborts: no record, and the capture names DESC and the waiting descriptor's
+address. At log severity the job goes on: the entries behind the head run,
+and the job's completion record has status DESC_ERR. A waiting descriptor
+outside a job fails in the same way (a DESC event with its JOB field, no job
+to abort). The condition is taken from registers (the scheduler's reductions
+over the 16 entries), and ``DL_CYCLES`` is longer than an engine's fault
+event takes to return as ``flt_abort`` after the command's completion, so an
+abort already under way comes first. A wait that can never be satisfied
+while the queue is not full (the rings hold no more descriptors to fetch) is
+not detected: the job waits until its deadline, the watchdog or a software
+abort.
 
 CTRL commands and jobs
 ----------------------
@@ -401,7 +435,8 @@ Source       Cause                            flt_info
 ============ ================================ =====================================
 CMDQ_PARITY  parity mismatch at issue         descriptor address
 DESC         static or job check, NO_ENGINE,  descriptor address; semaphore mask
-             semaphore overflow               for an overflow
+             semaphore overflow, a wait that  for an overflow
+             can never be satisfied
 FETCH        RRESP not OKAY in a fetch burst  burst address (AxADDR)
 CPL_WRITE    BRESP not OKAY on the record     record address
 DEADLINE     deadline expiry                  0
@@ -505,8 +540,15 @@ present engine was quiesced and with no own transaction outstanding, fault
 sources, one-hot pick, picks and completions only of valid entries, writes
 only to free entries, exclusive local completion ports, no ring 1 JOB_BEGIN
 picked while ``hold_r1``, a requeue only with no job active and no entry
-picked, at most one ``cmd_valid`` at a time). Covers: abort, ``cp_irq_done``, two completions in one cycle, picks
-in consecutive cycles, requeue. The unit test bench in
+picked, at most one ``cmd_valid`` at a time, no entry with a static error
+status waits and no pick of one decrements a semaphore, the head of a wait
+that can never be satisfied is failed only while it waits, after a full
+queue with nothing in flight, no own read or write and no abort for
+``DL_CYCLES`` cycles, never beside a command in the issue stage, and then
+completes with DESC_ERR and a DESC event, and no other entry completes
+without a pick). Covers: abort, ``cp_irq_done``, two completions in one
+cycle, picks in consecutive cycles, requeue, a wait that can never be
+satisfied. The unit test bench in
 ``dv/tests/unit/cmdproc`` (both configurations, :doc:`../testplan_units`) and
 the top-level tests exercise the unit; the bench checks the issue rate
 (``test_cp_issue_rate``, see "Issue pipeline and latency"). ``make lint``

@@ -47,7 +47,19 @@ bind nh_cmdproc nh_cmdproc_chk #(
     .q_done          (u_sched.done_reg),
     .q_attn          (u_sched.ent_attn_reg),
     .q_res           (u_sched.ent_res_reg),
-    .q_eng           (u_sched.ent_eng_reg)
+    .q_eng           (u_sched.ent_eng_reg),
+    .q_st            (u_sched.ent_st_reg),
+    .q_wait_en       (u_sched.ent_wait_en_reg),
+    .sem_dec         (u_sched.u_sem.dec_valid),
+    .dl_valid        (dl_valid),
+    .q_head          (u_sched.head_slot),
+    .s2_valid        (s2_valid),
+    .r2_valid        (u_issue.r2_vld_reg),
+    .aborting        (aborting),
+    .abort_start     (abort_start),
+    .cpl_valid       (cpl_valid),
+    .lcpl_slot       (lcpl_slot),
+    .lcpl_status     (lcpl_status)
 );
 
 // Command queue storage: parity, injection and read-back of every entry.

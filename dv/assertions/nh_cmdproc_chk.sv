@@ -9,8 +9,15 @@
 // is picked while no job is active and ring 0 has work, and a requeue
 // flushes only entries that have not been picked. ATTN reservation: no
 // entry is picked while a picked, uncompleted entry whose resource mask
-// meets its own is an ATTN or while it is an ATTN itself. Covers: picks on
-// consecutive cycles (one command per cycle) and a requeue.
+// meets its own is an ATTN or while it is an ATTN itself. Semaphores: an
+// entry with a static error status never waits and its pick decrements
+// nothing. A wait that can never be satisfied: the head entry is failed
+// only after the queue was full with nothing in flight (no offer, no engine
+// completion, no entry picked and not completed, no own read or write, no
+// abort) for DL_CYCLES cycles, only while it still waits, never beside a
+// command in the issue stage, and it then completes with DESC_ERR and a
+// DESC event; no other entry completes without a pick. Covers: picks on
+// consecutive cycles (one command per cycle), a requeue and that failure.
 `include "nh_defs.vh"
 
 module nh_cmdproc_chk #(
@@ -65,7 +72,21 @@ module nh_cmdproc_chk #(
     input logic [                           15:0] q_done,
     input logic [                           15:0] q_attn,
     input logic [                `NH_ENG_NUM-2:0] q_res           [16],
-    input logic [                  `NH_ENG_W-1:0] q_eng           [16]
+    input logic [                  `NH_ENG_W-1:0] q_eng           [16],
+    // Semaphores: static status and WAIT_EN of the entries, decrement
+    input logic [                   `NH_ST_W-1:0] q_st            [16],
+    input logic [                           15:0] q_wait_en,
+    input logic                                   sem_dec,
+    // Wait that can never be satisfied
+    input logic                                   dl_valid,
+    input logic [                            3:0] q_head,
+    input logic                                   s2_valid,
+    input logic                                   r2_valid,
+    input logic                                   aborting,
+    input logic                                   abort_start,
+    input logic [                `NH_ENG_NUM-2:0] cpl_valid,
+    input logic [                            3:0] lcpl_slot,
+    input logic [                   `NH_ST_W-1:0] lcpl_status
 );
 
   localparam integer NE = `NH_ENG_NUM - 1;
@@ -265,6 +286,54 @@ module nh_cmdproc_chk #(
   a_attn_after_select :
   assert property (!imp_clash);
 
+  // -------------------------------------------------------------------
+  // Semaphores of entries with a static error status
+  // -------------------------------------------------------------------
+  logic [15:0] q_st_err;
+  always_comb begin
+    for (int i = 0; i < 16; i++) q_st_err[i] = (q_st[i] != `NH_ST_OK);
+  end
+  a_static_no_wait :
+  assert property ((q_valid & q_st_err & q_wait_en) == 16'd0);
+  a_static_no_take :
+  assert property (sem_dec |-> (pick_oh & q_st_err) == 16'd0);
+
+  // -------------------------------------------------------------------
+  // Wait that can never be satisfied
+  // -------------------------------------------------------------------
+  // The scheduler's cycle count; the checker counts its own consecutive
+  // cycles of a full queue with nothing in flight.
+  localparam int DL_CYCLES = 16;
+  logic dl_quiet;
+  int   dl_quiet_cnt;
+  assign dl_quiet = (q_valid == 16'hFFFF) && ((q_picked & ~q_done) == 16'd0) &&
+      (pick_oh == 16'd0) && (cmd_valid == '0) && (cpl_valid == '0) && !s2_valid && !r2_valid &&
+      !cp_rd_valid && !rd_out && !cp_wr_valid && !wr_out && !aborting && !abort_req;
+  always_ff @(posedge clk) begin
+    if (rst) dl_quiet_cnt <= 0;
+    else if (!dl_quiet) dl_quiet_cnt <= 0;
+    else if (dl_quiet_cnt < DL_CYCLES + 8) dl_quiet_cnt <= dl_quiet_cnt + 1;
+  end
+  a_dl_quiet :
+  assert property (dl_valid |-> dl_quiet && dl_quiet_cnt >= DL_CYCLES);
+  a_dl_head_waits :
+  assert property (dl_valid |-> q_wait_en[q_head] && !q_picked[q_head] && !q_done[q_head]);
+  a_dl_alone :
+  assert property (dl_valid |-> !s2_valid && !r2_valid && !lcpl_valid && !jcpl_valid);
+  a_dl_completes :
+  assert property ((dl_valid && !aborting && !abort_start) |=> lcpl_valid && lcpl_slot == $past(
+      q_head
+  ) && lcpl_status == `NH_ST_DESC_ERR);
+  a_dl_event :
+  assert property ((dl_valid && !aborting && !abort_start) |-> ##3 (flt_valid &&
+      flt_src == `NH_FLT_DESC));
+  a_cpl_unpicked :
+  assert property ((cpl_oh & ~q_picked) != 16'd0 |-> $past(
+      dl_valid
+  ) && cpl_oh == (16'd1 << $past(
+      q_head
+  )));
+
   // Coverage of the main scenarios
   c_attn_running :
   cover property (attn_running && pick_oh != 16'd0);
@@ -278,5 +347,7 @@ module nh_cmdproc_chk #(
   cover property ((pick_oh != 16'd0) && $past(pick_oh != 16'd0));
   c_requeue :
   cover property (requeue);
+  c_deadlock :
+  cover property (dl_valid);
 
 endmodule

@@ -270,6 +270,10 @@ module nh_cmdproc #(
   wire s2_is_je;
   wire s2_ring;
   wire [15:0] s2_idx;
+  wire dl_valid;
+  wire [3:0] dl_slot;
+  wire dl_ring;
+  wire [15:0] dl_idx;
   wire ovf_valid;
   wire [15:0] ovf_mask;
   wire st_valid;
@@ -401,6 +405,7 @@ module nh_cmdproc #(
       .eng_free      (eng_free),
       .flush         (flush),
       .aborting      (aborting),
+      .fetch_idle    (~fetch_busy),
       .hold_r1       (hold_r1),
       .requeue       (requeue),
       .q_head_r1     (q_head_r1),
@@ -413,6 +418,10 @@ module nh_cmdproc #(
       .s2_is_je      (s2_is_je),
       .s2_ring       (s2_ring),
       .s2_idx        (s2_idx),
+      .dl_valid      (dl_valid),
+      .dl_slot       (dl_slot),
+      .dl_ring       (dl_ring),
+      .dl_idx        (dl_idx),
       .cpl_valid     (cpl_valid_reg),
       .cpl_status    (cpl_status_reg),
       .lcpl_valid    (lcpl_valid),
@@ -445,6 +454,10 @@ module nh_cmdproc #(
       .s2_is_je   (s2_is_je),
       .s2_ring    (s2_ring),
       .s2_idx     (s2_idx),
+      .dl_valid   (dl_valid),
+      .dl_slot    (dl_slot),
+      .dl_ring    (dl_ring),
+      .dl_idx     (dl_idx),
       .rd_oh      (rd_oh),
       .rd_desc    (rd_desc),
       .rd_par_err (rd_par_err),

@@ -7,6 +7,8 @@
 // high), executes a CTRL command (NOP, FENCE, JOB_BEGIN complete here;
 // JOB_END goes to the job controller), or completes it with its error
 // status and a DESC event. A parity mismatch raises CMDQ_PARITY and the abort.
+// A head entry whose wait can never be satisfied (dl_valid, never picked)
+// completes here with DESC_ERR and a DESC event, without issue.
 // An engine command is offered only when its engine shows cmd_ready in the
 // issue stage, the offer register is free and no fault event of the unit is
 // in its answer window; otherwise it is parked (its slot per engine) and
@@ -32,6 +34,12 @@ module nh_cp_issue #(
     input  wire                              s2_is_je,
     input  wire                              s2_ring,
     input  wire [                      15:0] s2_idx,
+    // Head entry of a wait that can never be satisfied (from the scheduler;
+    // never in the same cycle as a pick in the stage or a retry)
+    input  wire                              dl_valid,
+    input  wire [                       3:0] dl_slot,
+    input  wire                              dl_ring,
+    input  wire [                      15:0] dl_idx,
     // Queue read port (one-hot slot select from a register)
     output wire [                      15:0] rd_oh,
     input  wire [            `NH_DESC_W-1:0] rd_desc,
@@ -109,7 +117,10 @@ module nh_cp_issue #(
   wire m_ring = r2_vld_reg ? r2_ring_reg : s2_ring;
   wire [15:0] m_idx = r2_vld_reg ? r2_idx_reg : s2_idx;
 
-  assign rd_oh = r2_vld_reg ? r2_oh_reg : s2_oh;
+  // The deadlock completion reads the head entry for its JOB field (the
+  // event's job outside a job).
+  wire [N-1:0] dl_oh = {{(N - 1) {1'b0}}, 1'b1} << dl_slot;
+  assign rd_oh = r2_vld_reg ? r2_oh_reg : (dl_valid ? dl_oh : s2_oh);
 
   // ---------------------------------------------------------------------
   // Issue decision
@@ -130,6 +141,8 @@ module nh_cp_issue #(
   wire je_go = (good & is_ctrl & m_is_je) | err_je;
   wire lcpl_go = (err_go & ~err_je) | (good & is_ctrl & ~m_is_je);
   wire eng_go = good & ~is_ctrl;
+  // An abort that starts in this cycle wins: its flush removes the entry.
+  wire dl_go = dl_valid & ~aborting & ~abort_start;
 
   // ---------------------------------------------------------------------
   // Registered stage outputs
@@ -164,12 +177,12 @@ module nh_cp_issue #(
       par_reg <= 1'b0;
       ev_vld_reg <= 1'b0;
     end else begin
-      lcpl_vld_reg <= lcpl_go;
+      lcpl_vld_reg <= lcpl_go | dl_go;
       sem_clr_reg <= jb_go;
       jb_vld_reg <= jb_go;
       je_vld_reg <= je_go;
       par_reg <= par_hit;
-      ev_vld_reg <= par_hit | err_go;
+      ev_vld_reg <= par_hit | err_go | dl_go;
     end
   end
 
@@ -191,6 +204,13 @@ module nh_cp_issue #(
       ev_job_reg <= job_active ? job_id : d_job;
       ev_ring_reg <= m_ring;
       ev_idx_reg <= m_idx;
+    end else if (dl_go) begin
+      lcpl_slot_reg <= dl_slot;
+      lcpl_st_reg <= `NH_ST_DESC_ERR;
+      ev_src_reg <= `NH_FLT_DESC;
+      ev_job_reg <= job_active ? job_id : d_job;
+      ev_ring_reg <= dl_ring;
+      ev_idx_reg <= dl_idx;
     end
   end
 

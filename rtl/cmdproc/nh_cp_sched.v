@@ -1,23 +1,23 @@
 // nh_cp_sched: scoreboard of the 16-entry command queue.
 // Per entry: issue state (written, committed, picked, completed), decoded
-// attributes and two dependency rows. dep_cpl[i][j]: entry i waits until
-// the older entry j completes (barriers, FENCE flag, keep-list slots,
-// SELECT after ATTN, VEC after FTAB_LOAD, the ATTN reservation of ARRAY,
-// VECTOR and its DMA channels in both directions); dep_iss[i][j]: entry i waits
-// until the older entry j of the same engine is picked (in order per
-// engine). Rows are built in the write stage and columns clear on pick and
-// completion, so no search over older entries happens at pick time.
-// Pick (1 cycle): the oldest ready entry from the head is picked when its
-// engine's issue register is free, its semaphore (if any) is above zero and
-// its rows are empty; it loads the issue stage registers (s2_*), and the
-// semaphore is decremented. Completions: engine cpl pulses (registered at
-// the unit input) find the oldest picked entry of their engine (C1) and
-// mark it completed with its semaphore signal (C2); local completions
-// (CTRL, errors, JOB_END) enter at C2. The head retires one completed entry
-// per cycle in queue order. While hold_r1 (no job, ring 0 has work) no ring
-// 1 JOB_BEGIN is picked; held at the head it is requeued (queue cleared;
-// nothing younger than a JOB_BEGIN has been picked). Latency: write to pick
-// 1 cycle; pick to cmd_valid 2 cycles; engine cpl to dependent pick 3.
+// attributes and two dependency rows. dep_cpl[i][j]: entry i waits until the
+// older entry j completes (barriers, FENCE flag, keep-list slots, SELECT after
+// ATTN, VEC after FTAB_LOAD, the ATTN reservation of ARRAY, VECTOR and its DMA
+// channels in both directions); dep_iss[i][j]: entry i waits until the older
+// entry j of the same engine is picked (in order per engine). Rows are built
+// in the write stage and columns clear on pick and completion, so no search
+// over older entries happens at pick time. Pick (1 cycle): the oldest ready
+// entry from the head (engine free, semaphore above zero if any, rows empty)
+// loads the issue stage registers (s2_*) and decrements its semaphore.
+// Completions: engine cpl pulses (registered at the unit input) find the
+// oldest picked entry of their engine (C1) and mark it completed with its
+// semaphore signal (C2); local completions (CTRL, errors, JOB_END) enter at
+// C2. The head retires one completed entry per cycle. While hold_r1 no ring 1
+// JOB_BEGIN is picked; held at the head it is requeued. A wait that can never
+// be satisfied (all entries valid, none in flight or eligible, DL_CYCLES
+// cycles) sends the head to the issue stage's error completion (dl_valid)
+// without a pick. Latency: write to pick 1 cycle; pick to cmd_valid 2 cycles;
+// engine cpl to dependent pick 3.
 `include "nh_defs.vh"
 
 module nh_cp_sched #(
@@ -51,6 +51,7 @@ module nh_cp_sched #(
     input  wire [      `NH_ENG_NUM-1:0] eng_free,
     input  wire                         flush,
     input  wire                         aborting,
+    input  wire                         fetch_idle,
     // Ring 0 priority at the job boundary
     input  wire                         hold_r1,
     input  wire                         requeue,
@@ -65,6 +66,12 @@ module nh_cp_sched #(
     output wire                         s2_is_je,
     output wire                         s2_ring,
     output wire [                 15:0] s2_idx,
+    // Head entry whose wait can never be satisfied: completed by the issue
+    // stage with DESC_ERR, without a pick (pulse)
+    output wire                         dl_valid,
+    output wire [                  3:0] dl_slot,
+    output wire                         dl_ring,
+    output wire [                 15:0] dl_idx,
     // Engine completions (registered at the unit input)
     input  wire [    `NH_ENG_NUM-2:0] cpl_valid,
     input  wire [(`NH_ENG_NUM-1)*8-1:0] cpl_status,
@@ -88,6 +95,20 @@ module nh_cp_sched #(
   localparam [4:0] Q_ENTRIES = N[4:0];
   localparam integer NE = `NH_ENG_NUM - 1;  // engines with an issue port
   localparam integer NP = NE + 1;  // completion ports: engines + local
+  // Consecutive cycles of the registered deadlock condition before the head
+  // entry is failed. Longer than an engine's fault event takes to come back
+  // as flt_abort after its completion, so that an abort already on its way
+  // comes first.
+  localparam integer DL_CYCLES = 16;
+  localparam integer DL_CNT_W = 4;
+  localparam integer DL_LAST_CNT = DL_CYCLES - 1;
+  localparam [DL_CNT_W-1:0] DL_LAST = DL_LAST_CNT[DL_CNT_W-1:0];
+
+  generate
+    if (DL_CYCLES < 2 || DL_CYCLES > (1 << DL_CNT_W)) begin : g_bad_dl
+      $fatal(1, "nh_cp_sched: DL_CYCLES must be 2..2**DL_CNT_W");
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // Decode of the descriptor in the write stage
@@ -195,11 +216,13 @@ module nh_cp_sched #(
           (d_attn & (ent_eng_reg[j] == `NH_ENG_SELECT)) |
           ((d_attn | ent_attn_reg[j]) & (|(ent_res_reg[j] & d_res))));
       new_dep_iss[j] = (valid_reg[j] | spec_reg[j]) & ~picked_reg[j] & ~pick_oh[j] &
-          (ent_eng_reg[j] == d_eng);
+          ~done_reg[j] & ~cpl_oh[j] & (ent_eng_reg[j] == d_eng);
     end
   end
 
   // Rows: the written row is loaded, every row loses the cleared columns.
+  // An in-order column also clears at completion: the head entry of a wait
+  // that can never be satisfied completes without a pick.
   genvar gi;
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_rows
@@ -209,7 +232,7 @@ module nh_cp_sched #(
           dep_iss_reg[gi] <= new_dep_iss;
         end else begin
           dep_cpl_reg[gi] <= dep_cpl_reg[gi] & ~cpl_oh;
-          dep_iss_reg[gi] <= dep_iss_reg[gi] & ~pick_oh;
+          dep_iss_reg[gi] <= dep_iss_reg[gi] & ~pick_oh & ~cpl_oh;
         end
       end
       // Attributes: loaded only when the entry is written, on a clock gated
@@ -270,6 +293,9 @@ module nh_cp_sched #(
   // Pick: oldest ready entry from the head
   // ---------------------------------------------------------------------
   wire [N-1:0] sem_nz;
+  // Eligible: nothing but the engine, the fault answer window and the
+  // job boundary holds the entry back (the deadlock detector's term).
+  reg [N-1:0] elig;
   reg [N-1:0] ready;
   // Ring 0 priority: a ring 1 JOB_BEGIN waits while hold_r1. Entries younger
   // than a JOB_BEGIN wait for it (barrier), so a held JOB_BEGIN at the head
@@ -280,9 +306,10 @@ module nh_cp_sched #(
   integer i;
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      ready[i] = pick_en & valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
+      elig[i] = valid_reg[i] & ~picked_reg[i] & ~done_reg[i] &
           ~(|dep_cpl_reg[i]) & ~(|dep_iss_reg[i]) &
-          (~ent_wait_en_reg[i] | sem_nz[ent_wait_sem_reg[i]]) & eng_free[ent_eng_reg[i]] &
+          (~ent_wait_en_reg[i] | sem_nz[ent_wait_sem_reg[i]]);
+      ready[i] = pick_en & elig[i] & eng_free[ent_eng_reg[i]] &
           (~ent_is_jb_reg[i] | boundary_ok) & ~(hold_r1 & ent_ring_reg[i] & ent_is_jb_reg[i]);
     end
   end
@@ -462,6 +489,73 @@ module nh_cp_sched #(
       .ovf_valid(ovf_valid),
       .ovf_mask (ovf_mask)
   );
+
+  // ---------------------------------------------------------------------
+  // Wait that can never be satisfied
+  // ---------------------------------------------------------------------
+  // Entries retire in queue order, so an entry waiting on a semaphore at
+  // the head holds all 16 entries once the queue is full, and the fetch
+  // cannot bring a younger signalling command. With every entry valid, no
+  // entry in flight (picked and not completed: issue stage, parked, offered,
+  // at an engine, in a completion stage, a JOB_END's record write), the
+  // fetch idle and no entry eligible, nothing can change a semaphore (only
+  // a completion increments, a pick decrements, a JOB_BEGIN's issue or the
+  // flush clears) or free an entry: the state stays so until an abort. The
+  // reductions are registered (one cycle behind the state); the counter
+  // restarts while an abort runs and while the unit's fault event port is
+  // not quiet, so the head's DESC event never meets an older event's answer
+  // window. The head then waits (it has no older entry, so no dependency).
+  reg dl_full_reg;
+  reg dl_busy_reg;
+  reg dl_elig_reg;
+  reg dl_head_reg;
+  reg dl_fetch_idle_reg;
+  reg [DL_CNT_W-1:0] dl_cnt_reg;
+  reg [DL_CNT_W-1:0] dl_cnt_next;
+  reg dl_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dl_full_reg <= 1'b0;
+      dl_busy_reg <= 1'b0;
+      dl_elig_reg <= 1'b0;
+      dl_head_reg <= 1'b0;
+      dl_fetch_idle_reg <= 1'b0;
+    end else begin
+      dl_full_reg <= &valid_reg;
+      dl_busy_reg <= |(picked_reg & ~done_reg);
+      dl_elig_reg <= |elig;
+      dl_head_reg <= ent_wait_en_reg[head_slot] & ~picked_reg[head_slot] & ~done_reg[head_slot];
+      dl_fetch_idle_reg <= fetch_idle;
+    end
+  end
+
+  wire dl_hold = dl_full_reg & ~dl_busy_reg & ~dl_elig_reg & dl_head_reg & dl_fetch_idle_reg &
+      boundary_ok & ~aborting & ~dl_valid_reg;
+  wire dl_fire = dl_hold & (dl_cnt_reg == DL_LAST);
+
+  always @* begin
+    dl_cnt_next = {DL_CNT_W{1'b0}};
+    if (dl_hold && !dl_fire) begin
+      dl_cnt_next = dl_cnt_reg + {{(DL_CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dl_cnt_reg <= {DL_CNT_W{1'b0}};
+      dl_valid_reg <= 1'b0;
+    end else begin
+      dl_cnt_reg <= dl_cnt_next;
+      dl_valid_reg <= dl_fire;
+    end
+  end
+
+  // The head does not move while the condition holds (nothing retires).
+  assign dl_valid = dl_valid_reg;
+  assign dl_slot = head_slot;
+  assign dl_ring = ent_ring_reg[head_slot];
+  assign dl_idx = ent_idx_reg[head_slot];
 
   // ---------------------------------------------------------------------
   // Retirement, commit, pointers
