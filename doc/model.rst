@@ -236,12 +236,25 @@ ring order (RING_CONS). The next descriptor enters the queue only when
 nothing in it can issue, so a program whose waits are all satisfied by older
 signals runs in ring order, and a wait whose signal comes from a younger
 command of another issue class is passed by that command, as in the
-hardware. When nothing can issue and nothing more can enter (the queue holds
-16 descriptors, or the job's JOB_END), the job is hung: with a deadline this
-is a deadline fault, which aborts the job; without one the job stays active
-with ``hung`` set until ``sw_abort()``. A queue that waits for descriptors
-software has not written yet makes ``run()`` return; the job goes on at the
-next ``run()``.
+hardware. A descriptor with a nonzero static status (the decode's checks of
+:doc:`units/cmdproc`, "CTRL commands and jobs": unknown opcode, reserved
+header bits, the CTRL opcodes' checks, and NO_ENGINE for ATTN without the
+attention sequencer) is of issue class CTRL and does not wait. When nothing
+can issue and the queue window is full (16 descriptors not retired, counting
+behind a fetched JOB_END the descriptors the fetch takes next: the next jobs
+of either ring, as "Rings, fetch and wrap" of that page selects them), the
+wait of the queue head can never be satisfied: the head completes with
+DESC_ERR without taking the count and raises a DESC event with its
+descriptor address, which aborts the job at abort severity and lets the
+job go on at log severity (its record then has status DESC_ERR). When
+nothing can issue, the window has room and nothing more can enter (the job's
+JOB_END is in the queue, or the fetch waits for descriptors), the job is
+hung: with a deadline this is a deadline fault, which aborts the job; without
+one the job stays active with ``hung`` set until ``sw_abort()``. A queue that
+waits for descriptors software has not written yet makes ``run()`` return;
+the job goes on at the next ``run()``. The cycles the command processor takes
+to see the full window are not modelled: a deadline that expires within them
+is outside the model.
 
 The model assumes that a job's result does not depend on which legal order
 the hardware takes: every two commands that touch the same bytes, one of
@@ -276,9 +289,13 @@ completes, whatever its status. A signal of a count at 255 saturates it, the
 job status takes DESC_ERR if it is still OK, and a DESC event with the mask
 of the overflowed semaphore (bits 15:0) and the running job's id is raised
 after the command's own event, if it has one; the command's own status is
-unchanged. WAIT_EN and SIG_EN also apply to descriptors outside a job, on
-the counts the last job left: a wait there on a zero count stops the command
-processor (``hung`` with no job active).
+unchanged. A descriptor with a nonzero static status takes no semaphore: it
+does not wait, and with SIG_EN it signals at its completion. WAIT_EN and
+SIG_EN also apply to descriptors outside a job, on the counts the last job
+left: a wait there on a zero count stops the command processor (``hung``
+with no job active) until the descriptors behind it fill the queue window;
+then it completes with DESC_ERR and a DESC event (its JOB field and
+descriptor address), and nothing is aborted.
 
 Rings and jobs
 ~~~~~~~~~~~~~~
@@ -473,9 +490,10 @@ below, and a test that depends on one should say so:
 * Zero M, N, K (MATMUL) or zero N, C, BATCH, OH or OW (CONV, DWCONV) is a
   descriptor error; so is a DWCONV with N different from C and a nonzero
   halo field on a DMA with DIR 1 or 2.
-* WAIT and SIGNAL apply to every descriptor whatever its status, descriptor
-  errors included (the command processor takes the semaphore fields from
-  the header at decode).
+* SIGNAL applies to every descriptor whatever its status; WAIT to every
+  descriptor without a static error, those that fail the job check or an
+  engine's field checks included (both come after the pick has taken the
+  count).
 * Reserved header bits of an engine opcode (``w0`` bits 31:28, ``w1`` bits
   31:7) are a descriptor error with the descriptor address as info
   (:doc:`descriptors`: a nonzero reserved field is a descriptor error),
@@ -744,8 +762,13 @@ errors, NO_ENGINE, semaphore hangs, deadline and software aborts, record
 and fetch errors, the register view and the determinacy masks; against the
 command processor unit page and the fault tables: the last job's id of a
 software abort without a job, the CMDQ_PARITY info, the semaphore overflow
-mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE, and
-waits passed by younger signals within the 16 queue entries.
+mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE,
+waits passed by younger signals within the 16 queue entries, static errors
+that take no semaphore (inside and outside a job, with WAIT_EN and SIG_EN),
+and the wait distance: signals 1 and 15 descriptors after the waiter, and 16
+and 24 ending the wait with DESC_ERR at both severities, a failed waiter's
+signal, the window counted across a JOB_END into the next jobs, and a
+waiter outside a job.
 
 ``dv/model/test_fp.py`` compares FP32 addition and multiplication bit for
 bit with ``fl_fraction`` over edge operands (signed zeros, smallest and

@@ -468,7 +468,9 @@ class NpuModel:
     @property
     def hung(self):
         """True when the running job waits on a semaphore nothing signals and
-        has no deadline: the hardware would wait until software aborts it."""
+        has no deadline, while the queue window still has room (a full one
+        ends the wait with DESC_ERR): the hardware would wait until software
+        aborts it or adds descriptors."""
         if self.job is None:
             return self._boundary_wait
         return self.job.hung
@@ -579,17 +581,30 @@ class NpuModel:
         """A descriptor at a job boundary: a JOB_BEGIN that passes its static
         check starts a job; anything else is a descriptor error outside a job
         (recorded and counted only, the descriptor is skipped).  WAIT_EN and
-        SIG_EN apply to the counts the previous job left; a wait on a zero
-        count stops the command processor (``hung``)."""
+        SIG_EN apply to the counts the previous job left, except that a
+        descriptor with a nonzero static status does not wait.  A wait on a
+        zero count stops the command processor (``hung``) while the queue
+        window has room; once the descriptors behind it would fill the
+        window, the wait can never be satisfied and the descriptor completes
+        with DESC_ERR without taking the semaphore."""
         words = d.words_of(desc)
         opcode = d.get_field(words, 0, d.HDR_OPCODE)
         job_id = d.get_field(words, 0, d.HDR_JOB)
         addr = self._desc_addr(ring, index)
-        if d.get_field(words, 0, d.HDR_WAIT_EN):
+        static = self._static_status(words)
+        if d.get_field(words, 0, d.HDR_WAIT_EN) and static == d.ST_OK:
             sem = d.get_field(words, 0, d.HDR_WAIT_SEM)
             if self.sems[sem] == 0:
-                self._boundary_wait = True
-                raise _Stall()
+                positions = [regs.cons for regs in self.rings]
+                positions[ring] = (index + 1) % self.rings[ring].size
+                if 1 + self._fetchable(positions, None, QUEUE_DEPTH - 1) < QUEUE_DEPTH:
+                    self._boundary_wait = True
+                    raise _Stall()
+                # The window is full behind the waiting head: it completes
+                # without issue, so no parity check and no count taken.
+                self._boundary_wait = False
+                self._outside_error(ring, index, words, job_id, addr)
+                return
             self.sems[sem] -= 1
         self._boundary_wait = False
         if (ring, index) in self._parity:
@@ -601,20 +616,8 @@ class NpuModel:
             self.log.append(CommandLog(ring, index, "PARITY", job_id, d.ST_ABORTED))
             self._halt(ring)
             return
-        if opcode != d.OP_JOB_BEGIN or not nh_checks.ctrl_ok(words):
-            self.faults.event(d.FLT_DESC, job_id, addr)
-            self._fault_irq(d.FLT_DESC)
-            name = nh_checks.op_name(opcode)
-            self.log.append(CommandLog(ring, index, name, job_id, d.ST_DESC_ERR))
-            if d.get_field(words, 0, d.HDR_SIG_EN):
-                sem = d.get_field(words, 0, d.HDR_SIG_SEM)
-                if self.sems[sem] >= SEM_MAX:
-                    # The job controller's event: the last job's id.
-                    self.faults.event(d.FLT_DESC, self.last_job, 1 << sem)
-                    self._fault_irq(d.FLT_DESC)
-                else:
-                    self.sems[sem] += 1
-            self._retire(ring)
+        if opcode != d.OP_JOB_BEGIN or static != d.ST_OK:
+            self._outside_error(ring, index, words, job_id, addr)
             return
         size = self.rings[ring].size
         self.sems[:] = [0] * SEMAPHORES
@@ -630,6 +633,78 @@ class NpuModel:
             self._fault(src, info or 0, specified, force_abort=True)
         self.log.append(CommandLog(ring, index, "JOB_BEGIN", job_id, d.ST_OK))
         self._retire(ring)
+
+    def _outside_error(self, ring, index, words, job_id, addr):
+        """A descriptor outside a job completes with DESC_ERR: a DESC event
+        with its JOB field and address (no job to abort), its signal, and
+        retirement."""
+        self.faults.event(d.FLT_DESC, job_id, addr)
+        self._fault_irq(d.FLT_DESC)
+        name = nh_checks.op_name(d.get_field(words, 0, d.HDR_OPCODE))
+        self.log.append(CommandLog(ring, index, name, job_id, d.ST_DESC_ERR))
+        if d.get_field(words, 0, d.HDR_SIG_EN):
+            sem = d.get_field(words, 0, d.HDR_SIG_SEM)
+            if self.sems[sem] >= SEM_MAX:
+                # The job controller's event: the last job's id.
+                self.faults.event(d.FLT_DESC, self.last_job, 1 << sem)
+                self._fault_irq(d.FLT_DESC)
+            else:
+                self.sems[sem] += 1
+        self._retire(ring)
+
+    def _static_status(self, words):
+        """The static status that the command processor's decode gives a
+        descriptor (command processor unit page, "CTRL commands and jobs",
+        static checks): DESC_ERR for an unknown opcode, nonzero reserved
+        header bits and the CTRL opcodes' checks, NO_ENGINE for an engine
+        absent from the configuration (ATTN without the attention
+        sequencer), OK otherwise.  Engine-level field checks are not
+        static."""
+        opcode = d.get_field(words, 0, d.HDR_OPCODE)
+        if opcode not in d.OPCODE_NAMES or not nh_checks.header_ok(words):
+            return d.ST_DESC_ERR
+        if opcode in CTRL_OPS and not nh_checks.ctrl_ok(words):
+            return d.ST_DESC_ERR
+        if opcode == d.OP_ATTN and not self.cfg.attn_engine:
+            return d.ST_NO_ENGINE
+        return d.ST_OK
+
+    def _fetch_eligible(self, ring, position):
+        regs = self.rings[ring]
+        return (self.ctrl_enable and regs.enable and not regs.halted and regs.size
+                and position != regs.prod)
+
+    def _fetchable(self, positions, job_ring, limit):
+        """How many more descriptors (at most ``limit``) the fetch can write
+        into the queue from the fetch positions ``positions`` (next ring
+        index per ring), following the command processor unit page, "Rings,
+        fetch and wrap": inside a job (``job_ring``, or after a JOB_BEGIN)
+        the fetch stays on that ring until it has taken a JOB_END; at a job
+        boundary it takes ring 0 when ring 0 has a descriptor to fetch, else
+        ring 1.  It stops at a ring with nothing to fetch inside a job, at
+        both rings empty at a boundary, and at a descriptor read error."""
+        pos = list(positions)
+        ring = job_ring
+        count = 0
+        while count < limit:
+            if job_ring is None:
+                ring = next((r for r in (0, 1) if self._fetch_eligible(r, pos[r])), None)
+                if ring is None:
+                    break
+            elif not self._fetch_eligible(ring, pos[ring]):
+                break
+            addr = self._desc_addr(ring, pos[ring])
+            if self._error_of(addr - addr % self.cfg.beat_bytes, addr + d.DESC_BYTES,
+                              False) is not None:
+                break
+            opcode = self.mem[addr]
+            pos[ring] = (pos[ring] + 1) % self.rings[ring].size
+            count += 1
+            if opcode == d.OP_JOB_BEGIN:
+                job_ring = ring
+            elif opcode == d.OP_JOB_END:
+                job_ring = None
+        return count
 
     def _fault(self, src, info, info_specified, force_abort=False):
         """Raise a fault event for the running job; abort it if its severity
@@ -719,15 +794,27 @@ class NpuModel:
         are taken into the queue only while nothing in it is ready, so a
         program whose waits never overtake their signals runs in ring order;
         a wait whose signal is younger is passed by the younger commands that
-        the ordering rules let issue.  Returns False when the job waits for
-        descriptors or is hung."""
+        the ordering rules let issue.  When nothing can issue and the queue
+        window is full (with the JOB_END fetched, counting the descriptors the
+        fetch takes behind it), the waiting head completes with DESC_ERR.
+        Returns False when the job waits for descriptors or is hung."""
         job = self.job
         while True:
             entry = self._pick(job)
             if entry is not None:
                 self._execute(entry)
                 return True
-            if job.end_fetched or len(job.queue) >= QUEUE_DEPTH:
+            room = QUEUE_DEPTH - len(job.queue)
+            if job.end_fetched and room > 0:
+                # Behind the JOB_END the fetch goes on with the next jobs'
+                # descriptors, which cannot issue before it.
+                positions = [regs.cons for regs in self.rings]
+                positions[job.ring] = job.fetch_index
+                room -= self._fetchable(positions, None, room)
+            if room <= 0:
+                self._wait_never_satisfied(job)
+                return True
+            if job.end_fetched:
                 return self._hang()
             regs = self.rings[job.ring]
             if job.fetch_index == regs.prod:
@@ -751,7 +838,10 @@ class NpuModel:
         words = d.words_of(desc)
         opcode = d.get_field(words, 0, d.HDR_OPCODE)
         kl_en = bool(d.get_field(words, 1, d.HDR_KL_EN))
-        if opcode in CTRL_OPS:
+        static_error = self._static_status(words) != d.ST_OK
+        if opcode in CTRL_OPS or static_error:
+            # A descriptor with a nonzero static status is classed CTRL and
+            # takes no semaphore: it does not wait (it still signals).
             issue_class = "CTRL"
         elif opcode == d.OP_DMA:
             issue_class = f"DMA{d.get_field(words, d.DMA_CTRL_WORD, d.DMA_CHAN)}"
@@ -764,9 +854,7 @@ class NpuModel:
         elif opcode == d.OP_ATTN and self.cfg.attn_engine:
             issue_class = "ATTN"
         else:
-            # Unknown opcodes and the engines absent in this release (SELECT,
-            # ATTN) complete in the issue stage: CTRL.
-            issue_class = "CTRL"
+            issue_class = "CTRL"  # ATTN without the sequencer: a static status above
         return _Entry(
             index=index,
             desc=desc,
@@ -775,7 +863,7 @@ class NpuModel:
             barrier=opcode in (d.OP_FENCE, d.OP_JOB_BEGIN, d.OP_JOB_END),
             fence=bool(d.get_field(words, 0, d.HDR_FENCE)),
             wait=d.get_field(words, 0, d.HDR_WAIT_SEM)
-            if d.get_field(words, 0, d.HDR_WAIT_EN) else None,
+            if d.get_field(words, 0, d.HDR_WAIT_EN) and not static_error else None,
             kl_rd=kl_en and (opcode == d.OP_DMA or opcode in ARRAY_OPS or opcode == d.OP_ATTN),
             kl_wr=kl_en and opcode == d.OP_SELECT,
             kl_slot=d.get_field(words, 1, d.HDR_KL_SLOT),
@@ -811,6 +899,24 @@ class NpuModel:
             if entry.opcode == d.OP_VEC and o.opcode == d.OP_FTAB_LOAD:
                 return False
         return entry.wait is None or job.sems[entry.wait] > 0
+
+    def _wait_never_satisfied(self, job):
+        """The queue window is full and no entry can issue (command processor
+        unit page, "Semaphores"): the head, which then waits on a semaphore,
+        completes with DESC_ERR without being issued and without taking the
+        count, with a DESC event naming its descriptor address; it signals
+        with SIG_EN.  At abort severity the job aborts; at log severity the
+        entries behind it go on."""
+        head = job.queue[0]
+        if head.done or head.wait is None or job.sems[head.wait] > 0:
+            raise ModelError("the queue window is full but its head does not wait on a "
+                             "semaphore")
+        job.hung = False
+        self._current = head
+        words = d.words_of(head.desc)
+        name = nh_checks.op_name(head.opcode)
+        self._complete(job.ring, head.index, words, name, d.ST_DESC_ERR, d.FLT_DESC,
+                       self._desc_addr(job.ring, head.index))
 
     def _hang(self):
         """Nothing in the queue can issue and nothing more can be fetched:

@@ -900,8 +900,9 @@ _CTRL_BAD = {
     "fence_kl": ([], d.fence(1, kl=0)),
     "nop_w1": ([], d.raw([d.OP_NOP | (1 << 8), 1 << 31])),  # any bit of w1
     "end_signal": ([], d.job_end(1, REC_BASE, signal=2)),
-    # The wait applies (it is taken before the check): a signal precedes it.
-    "end_wait": ([d.nop(1, signal=2)], d.job_end(1, REC_BASE, wait=2)),
+    # A static error takes no semaphore: nothing signals 2, the JOB_END does
+    # not wait for it.
+    "end_wait": ([], d.job_end(1, REC_BASE, wait=2)),
     "end_kl": ([], d.job_end(1, REC_BASE, kl=1)),
     "end_rec_lo": ([], d.job_end(1, REC_BASE + 8)),  # record address bits 3:0
     "end_rec_hi": ([], d.job_end(1, 1 << 40)),  # record address bits 63:40
@@ -955,17 +956,8 @@ def test_job_begin_static_error_starts_no_job(case):
     bad = _JB_BAD[case]
     tail = [d.nop(1), d.job_end(1, REC_BASE)] + _job(2, [], REC_BASE + 0x40)
     _run_jobs(model, [bad] + tail)
-    if case == "wait":
-        # The wait applies to the count the last job left (none after reset):
-        # the entry never issues.
-        assert model.hung and model.job is None and _ev(model) == [] and model.records == []
-        assert model.rings[0].cons == 0 and model.rings[0].state == d.RING_ST_RUNNING
-        # A count left by the previous job lets it issue.
-        model = _new_model()
-        _run_jobs(model, _job(7, [d.nop(7, signal=1)], REC_BASE + 0x80) + [bad] + tail)
-        assert not model.hung and [r.job for r in model.records] == [7, 2]
-        assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64 * i) for i in range(3, 6)]
-        return
+    # With WAIT_EN too: a static error does not wait (no count after reset).
+    assert not model.hung
     assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64 * i) for i in range(3)]
     assert [r.job for r in model.records] == [2]
     assert model.rings[0].state == d.RING_ST_IDLE
@@ -1006,24 +998,18 @@ def test_ring_state_is_register_view():
 
 def test_wait_overtaken_by_signal_within_queue():
     """A wait whose signal is younger holds only its own engine: younger
-    commands of other engines issue, up to the 16 queue entries."""
-    for nops, hung in ((14, False), (15, True)):
-        model = _new_model()
-        model.write(0x4000, bytes(range(64)))
-        body = [d.dma(1, 1, "wr", 0x5000, 0x200, 64, wait=0)]
-        body += [d.nop(1) for _ in range(nops)]
-        body += [d.dma(1, 0, "rd", 0x4000, 0x200, 64, signal=0)]
-        _run_jobs(model, _job(1, body), size=32)
-        assert model.hung == hung
-        if not hung:
-            assert _record(model, REC_BASE) == (1, d.ST_OK)
-            assert model.read(0x5000, 64) == bytes(range(64))
-            assert model.rings[0].cons == model.rings[0].prod
-        else:
-            # The queue is full of the wait and the NOPs behind it: RING_CONS
-            # stays at the waiting entry.
-            assert model.rings[0].cons == 1 and model.records == []
-            assert model.rings[0].state == d.RING_ST_RUNNING
+    commands of other engines issue, up to the 16 queue entries (a signal
+    among the 15 descriptors after the waiter)."""
+    model = _new_model()
+    model.write(0x4000, bytes(range(64)))
+    body = [d.dma(1, 1, "wr", 0x5000, 0x200, 64, wait=0)]
+    body += [d.nop(1) for _ in range(14)]
+    body += [d.dma(1, 0, "rd", 0x4000, 0x200, 64, signal=0)]
+    _run_jobs(model, _job(1, body), size=32)
+    assert not model.hung and _ev(model) == []
+    assert _record(model, REC_BASE) == (1, d.ST_OK)
+    assert model.read(0x5000, 64) == bytes(range(64))
+    assert model.rings[0].cons == model.rings[0].prod
 
 
 @pytest.mark.parametrize("body", [
@@ -1051,6 +1037,218 @@ def test_wait_that_cannot_be_overtaken_hangs(body):
     _run_jobs(model, [d.job_begin(1, deadline=500)] + body + [d.job_end(1, REC_BASE)])
     assert model.faults.first_src == d.FLT_DEADLINE and not model.hung
     assert model.rings[0].state == d.RING_ST_HALTED
+
+
+# Static errors and semaphores (command processor unit page, "Semaphores"):
+# a descriptor with a nonzero static status takes no semaphore; it does not
+# wait for WAIT_SEM and with SIG_EN signals at its completion.
+_STATIC_WAIT = {
+    "unknown_opcode": d.opcode_only(0x7E, 1, wait=5),
+    "dma_header_bit": d.raw([d.words_of(d.dma(1, 0, "rd", 0x4000, 0x300, 8, wait=5))[0]
+                             | 1 << 28] + d.words_of(d.dma(1, 0, "rd", 0x4000, 0x300, 8))[1:]),
+    "dma_w1_bit": d.raw(d.words_of(d.dma(1, 0, "rd", 0x4000, 0x300, 8, wait=5))[:1] + [1 << 7]
+                        + d.words_of(d.dma(1, 0, "rd", 0x4000, 0x300, 8))[2:]),
+    "nop_irq": d.nop(1, irq=True, wait=5),
+    "fence_irq": d.fence(1, irq=True, wait=5),
+    "nop_body": d.raw(d.words_of(d.nop(1, wait=5))[:2] + [0, 0, 1]),
+}
+
+
+def test_static_error_boundary_input_does_not_wait():
+    """JOB_BEGIN with WAIT_EN on semaphore 3 (nothing signals it), NOP,
+    JOB_END: the JOB_BEGIN completes with DESC_ERR and starts no job, the
+    NOP and the JOB_END complete with DESC_ERR outside a job; each raises a
+    DESC event with its JOB field and descriptor address; RING_CONS passes
+    them and the next job runs."""
+    for sev in (d.SEV_ABORT, d.SEV_LOG):
+        model = _new_model()
+        model.faults.sev[d.FLT_DESC] = sev
+        descs = [d.job_begin(0xF4, wait=3), d.nop(0xF4), d.job_end(0xF4, REC_BASE)]
+        _run_jobs(model, descs + _job(0xF6, [], REC_BASE + 0x40))
+        assert not model.hung and model.job is None
+        assert _ev(model) == [(d.FLT_DESC, 0xF4, RING_BASE + 64 * i) for i in range(3)]
+        assert [(x.op, x.status) for x in model.log[:3]] == [
+            ("JOB_BEGIN", d.ST_DESC_ERR), ("NOP", d.ST_DESC_ERR), ("JOB_END", d.ST_DESC_ERR)]
+        assert [(r.job, r.status) for r in model.records] == [(0xF6, d.ST_OK)]
+        assert model.rings[0].cons == 5 and model.rings[0].state == d.RING_ST_IDLE
+        assert model.sems == [0] * 16
+
+
+def test_boundary_wait_without_static_error_still_waits():
+    """A NOP with WAIT_EN outside a job has no static error: it waits for
+    its count (the job check is at issue) while the queue window has room."""
+    model = _new_model()
+    _run_jobs(model, [d.nop(1, wait=3), d.nop(1)])
+    assert model.hung and _ev(model) == [] and model.rings[0].cons == 0
+
+
+@pytest.mark.parametrize("case", sorted(_STATIC_WAIT))
+def test_static_error_in_job_takes_no_semaphore(case):
+    """Inside a job at log severity a static error with WAIT_EN completes
+    with DESC_ERR and a DESC event (its descriptor address) without waiting
+    and without taking the count: the one count of semaphore 5 is left for
+    the write that waits after it."""
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    model.write(0x4000, bytes(range(1, 33)))
+    body = [d.dma(1, 0, "rd", 0x4000, 0x100, 32, signal=5), _STATIC_WAIT[case],
+            d.dma(1, 1, "wr", 0x5000, 0x100, 32, wait=5)]
+    _run_jobs(model, _job(1, body))
+    assert not model.hung and _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 2 * 64)]
+    assert _record(model, REC_BASE) == (1, d.ST_DESC_ERR)
+    assert model.read(0x5000, 32) == bytes(range(1, 33))
+    # With nothing signalling semaphore 5 it still does not wait.
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    _run_jobs(model, _job(1, [_STATIC_WAIT[case]]))
+    assert not model.hung and _record(model, REC_BASE) == (1, d.ST_DESC_ERR)
+    # At the default severity it aborts the job instead of waiting.
+    model = _new_model()
+    _run_jobs(model, _job(1, [_STATIC_WAIT[case]]))
+    assert not model.hung and model.records == []
+    assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64)]
+    assert model.rings[0].state == d.RING_ST_HALTED
+
+
+def test_static_error_signals_and_is_classed_ctrl():
+    """A static error with SIG_EN signals at its completion, which lets a
+    younger waiter issue; a DMA opcode with a static error is classed CTRL,
+    so it is not held in order behind an older DMA0 command that waits for
+    its signal."""
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    model.write(0x4000, bytes(range(64)))
+    bad_dma = d.words_of(d.dma(1, 0, "rd", 0x4000, 0x200, 64, signal=6))
+    bad_dma[0] |= 1 << 29
+    body = [d.dma(1, 0, "rd", 0x4000, 0x200, 64),
+            d.dma(1, 0, "wr", 0x5000, 0x200, 64, wait=6),
+            d.raw(bad_dma),
+            d.opcode_only(0x7D, 1, wait=9, signal=7),
+            d.dma(1, 1, "wr", 0x6000, 0x200, 64, wait=7)]
+    _run_jobs(model, _job(1, body))
+    assert not model.hung
+    assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 3 * 64), (d.FLT_DESC, 1, RING_BASE + 4 * 64)]
+    assert _record(model, REC_BASE) == (1, d.ST_DESC_ERR)
+    assert model.read(0x5000, 64) == bytes(range(64)) == model.read(0x6000, 64)
+    assert [x.index for x in model.log if x.op == "DMA"][:3] == [1, 3, 2]
+
+
+# Wait distance (command processor unit page, "Semaphores"; descriptors,
+# WAIT_EN): the signal of a waiter must come from an older command or one of
+# the 15 descriptors after it; otherwise the full queue window with nothing
+# to issue ends the wait: the head completes with DESC_ERR and a DESC event
+# with its descriptor address.
+
+
+def _distance_job(distance, job=0xF5, rec=REC_BASE, waiter_signal=None):
+    """The wait-distance input: DMA0 write waiting on semaphore 7, NOPs, and
+    the DMA1 read signalling 7 ``distance`` descriptors after the waiter."""
+    body = [d.dma(job, 0, "wr", 0x5000, 0x100, 64, wait=7, signal=waiter_signal)]
+    body += [d.nop(job) for _ in range(distance - 1)]
+    body += [d.dma(job, 1, "rd", 0x4000, 0x100, 64, signal=7)]
+    return _job(job, body, rec)
+
+
+@pytest.mark.parametrize("distance", [1, 15, 16, 24])
+def test_wait_distance(distance):
+    """Distances up to 15 complete OK; from 16 on, at the default severity
+    the job aborts with the DESC capture naming the waiting DMA (ring index
+    1) and the ring halts; at log severity the waiting DMA completes with
+    DESC_ERR without moving data, the signaller runs and the record has
+    status DESC_ERR."""
+    waiter = RING_BASE + 64
+    for sev in (d.SEV_ABORT, d.SEV_LOG):
+        model = _new_model()
+        model.faults.sev[d.FLT_DESC] = sev
+        model.write(0x4000, bytes(range(64)))
+        model.write(0x5000, bytes([0xEE]) * 64)
+        view = _run_jobs(model, _distance_job(distance))
+        assert not model.hung and model.job is None
+        if distance <= 15:
+            assert _ev(model) == [] and _record(model, REC_BASE) == (0xF5, d.ST_OK)
+            assert model.read(0x5000, 64) == bytes(range(64))
+            continue
+        assert _ev(model) == [(d.FLT_DESC, 0xF5, waiter)]
+        assert (model.faults.first_src, model.faults.first_info) == (d.FLT_DESC, waiter)
+        if sev == d.SEV_ABORT:
+            assert model.records == [] and model.rings[0].state == d.RING_ST_HALTED
+            assert model.rings[0].cons == view.prod
+            continue
+        assert _record(model, REC_BASE) == (0xF5, d.ST_DESC_ERR)
+        assert [x.status for x in model.log if x.op == "DMA"] == [d.ST_DESC_ERR, d.ST_OK]
+        assert model.read(0x5000, 64) == bytes([0xEE]) * 64
+        assert model.mem_care(0x5000, 0x5040).all()
+        assert model.spad_read(0x100, 64) == bytes(range(64))
+        assert model.rings[0].cons == view.prod and model.rings[0].state == d.RING_ST_IDLE
+
+
+def test_wait_distance_failed_waiter_signals():
+    """The waiter that completes with DESC_ERR signals with SIG_EN, so a
+    later command waiting on that signal runs; two such waiters each fail
+    in turn as they reach the queue head."""
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    model.write(0x4000, bytes(range(64)))
+    descs = _distance_job(16, waiter_signal=8)
+    descs = descs[:-1] + [d.dma(0xF5, 2, "wr", 0x6000, 0x100, 64, wait=8)] + descs[-1:]
+    _run_jobs(model, descs)
+    assert model.read(0x6000, 64) == bytes(range(64))
+    assert _ev(model) == [(d.FLT_DESC, 0xF5, RING_BASE + 64)]
+    assert _record(model, REC_BASE) == (0xF5, d.ST_DESC_ERR)
+    model = _new_model()
+    model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+    body = [d.nop(3, wait=1), d.dma(3, 0, "wr", 0x5000, 0x100, 8, wait=2)]
+    body += [d.dma(3, 1, "rd", 0x4000, 0x100, 8) for _ in range(20)]
+    _run_jobs(model, _job(3, body))
+    assert _ev(model) == [(d.FLT_DESC, 3, RING_BASE + 64), (d.FLT_DESC, 3, RING_BASE + 128)]
+    assert _record(model, REC_BASE) == (3, d.ST_DESC_ERR) and not model.hung
+
+
+def test_wait_window_counts_next_jobs():
+    """Behind a fetched JOB_END the fetch takes the next jobs' descriptors
+    (which wait behind it): a waiter with nothing to signal it is ended once
+    they fill the window, and stays waiting while they do not."""
+    for tail, full in ((12, True), (11, False)):
+        model = _new_model()
+        model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+        descs = _job(1, [d.nop(1, wait=2)])
+        descs += _job(2, [d.nop(2) for _ in range(tail)], REC_BASE + 0x40)
+        _run_jobs(model, descs)
+        # Queue: the waiter, JOB_END, then JOB_BEGIN, NOPs and JOB_END of job 2.
+        assert model.hung != full
+        if full:
+            assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64)]
+            assert [(r.job, r.status) for r in model.records] == [(1, d.ST_DESC_ERR), (2, d.ST_OK)]
+        else:
+            assert _ev(model) == [] and model.records == []
+            # A job on ring 1 fills the window once it is there.
+            _run_jobs(model, _job(3, []), ring=1)
+            assert _ev(model) == [(d.FLT_DESC, 1, RING_BASE + 64)]
+            assert [r.job for r in model.records] == [1, 2, 3]
+
+
+def test_wait_window_at_job_boundary():
+    """Outside a job a waiting NOP (no static error) completes with DESC_ERR
+    once the 15 descriptors behind it fill the window; nothing is aborted."""
+    for behind, full in ((15, True), (14, False)):
+        model = _new_model()
+        descs = [d.nop(4, wait=3)] + [d.nop(4) for _ in range(behind - 1)] + [d.job_begin(5)]
+        _run_jobs(model, descs)
+        assert model.hung != full
+        if full:
+            assert _ev(model) == [(d.FLT_DESC, 4, RING_BASE + 64 * i) for i in range(behind)]
+            assert model.rings[0].cons == 1 + behind and model.job is not None
+        else:
+            assert _ev(model) == [] and model.rings[0].cons == 0
+
+
+def test_wait_hang_with_deadline_below_full_window():
+    """A wait nothing signals with room left in the window is not ended by
+    the command processor: the deadline ends it (or software)."""
+    model = _new_model()
+    _run_jobs(model, [d.job_begin(1, deadline=800), d.nop(1, wait=0)]
+              + [d.nop(1) for _ in range(10)] + [d.job_end(1, REC_BASE)])
+    assert _ev(model) == [(d.FLT_DEADLINE, 1, 0)] and model.records == []
 
 
 def test_abort_job_marks_whole_job():
