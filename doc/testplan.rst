@@ -360,6 +360,35 @@ and no stalls unless stated.
        signalled ahead of the read that signals it: the copy is correct
        only if the semaphores were cleared.
      - model; abort and semaphore rules of the architecture
+   * - test_static_err_wait (0x57A7)
+     - s
+     - A descriptor with a static error takes no semaphore. Default
+       severities: JOB_BEGIN with WAIT_EN on semaphore 3 (nothing signals
+       it), NOP, JOB_END complete with DESC_ERR outside a job within 20,000
+       cycles: RING_CONS past them, no job active, no record, three DESC
+       events, capture naming the JOB_BEGIN's descriptor address; a copy job
+       afterwards completes. DESC at log severity, inside jobs: an unknown
+       opcode, reserved header bit 28 on a DMA and IRQ_EN on a NOP, each with
+       WAIT_EN on a semaphore nothing signals; an unknown opcode waiting on
+       the one count a read signals, which the write behind it needs; a NOP
+       with IRQ_EN, WAIT_EN and SIG_EN whose signal a later write waits on:
+       records DESC_ERR, copies correct, DESC count. Default severity: a NOP
+       with IRQ_EN and WAIT_EN aborts its job (ring halted, capture naming
+       the NOP); a copy job after the restart completes.
+     - model; semaphore and static-check rules of the command processor
+       page
+   * - test_wait_distance (0x3A17)
+     - s
+     - Ring 0 of 64 entries, deadline 0, WDOG_LIMIT 0: a DMA0 write waiting
+       on semaphore 7 and the DMA1 read that signals it 15, 16 and 24
+       descriptors later (NOPs between). 15: record OK, copy in memory. 16
+       and 24 at the default severity: the job aborts within 20,000 cycles,
+       capture DESC of the job naming the waiting DMA's descriptor address,
+       ring halted, no record, destination untouched. 16 and 24 at DESC log
+       severity: record DESC_ERR, the waiting DMA wrote nothing, a check job
+       finds the signalling DMA's data in the scratchpad.
+     - model; wait-distance rule of the command processor page
+       ("Semaphores")
    * - test_deadline (0xDEAD)
      - s, m
      - A 2,000-cycle deadline on a job of 16 blocks of DMA traffic at 100 to
@@ -856,7 +885,9 @@ their log column shows that they still abort.
 Source       Raised by         Log                         Abort (fatal)
 ============ ================= =========================== ===========================
 CMDQ_PARITY  command processor test_fault_sev_sources      test_cmdq_parity
-DESC         command processor test_desc_errors            test_desc_errors
+DESC         command processor test_desc_errors,           test_desc_errors,
+                               test_static_err_wait,       test_static_err_wait,
+                               test_wait_distance          test_wait_distance
 DESC         DMA, operand seq. test_desc_errors            test_desc_errors (one
                                                            descriptor)
 DESC         vector unit       test_desc_errors,           not tested

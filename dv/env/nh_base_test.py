@@ -186,19 +186,28 @@ class NhBaseTest(pyuvm.uvm_test):
         state = await self.regs.rd(ring_reg(ring, D.RING_STATE))
         return cons & 0xFFFF, state & 0x3
 
-    async def wait_ring(self, ring, prod=None, poll=128, allow_halt=True):
+    async def wait_ring(self, ring, prod=None, poll=128, allow_halt=True, limit=None):
         """Wait until ring ``ring`` has retired up to ``prod`` (its producer
         index by default) and is not running, or is halted. Returns
-        (cons, state)."""
+        (cons, state). With ``limit`` (core cycles) a ring that has not got
+        there by then fails the test at once with its RING_CONS, RING_STATE
+        and STATUS."""
         if prod is None:
             prod = self.builder.rings[ring].prod
         self.env.watchdog.waiting_for = f"ring {ring} to retire up to index {prod}"
+        start = self.cycle
         while True:
             cons, state = await self.ring_state(ring)
             done = cons == prod and state != D.RING_ST_RUNNING
             if done or (allow_halt and state == D.RING_ST_HALTED):
                 self.builder.rings[ring].retire(cons)
                 return cons, state
+            if limit is not None and self.cycle - start > limit:
+                status = await self.regs.rd(D.REG_STATUS)
+                raise AssertionError(
+                    f"ring {ring} did not retire up to index {prod} within {limit} cycles: "
+                    f"RING_CONS {cons}, RING_STATE {RING_ST_NAMES.get(state, state)}, "
+                    f"STATUS {status:#x}")
             await self.cycles(poll)
 
     async def wait_quiet(self, cycles=64):
