@@ -386,7 +386,14 @@ and no stalls unless stated.
        capture DESC of the job naming the waiting DMA's descriptor address,
        ring halted, no record, destination untouched. 16 and 24 at DESC log
        severity: record DESC_ERR, the waiting DMA wrote nothing, a check job
-       finds the signalling DMA's data in the scratchpad.
+       finds the signalling DMA's data in the scratchpad. At log severity
+       also: a failed waiter with SIG_EN whose signal a fenced write waits
+       on; the signaller on the waiter's own channel right behind it with 14
+       NOPs after it; no signaller, the next job's 14 descriptors behind the
+       JOB_END filling the queue (that job completes OK); a NOP waiting
+       outside a job with 14 NOPs behind it waits 3,000 cycles with no fault,
+       then a following JOB_BEGIN fills the queue and the NOP fails with
+       DESC_ERR (capture naming it), the job completes.
      - model; wait-distance rule of the command processor page
        ("Semaphores")
    * - test_deadline (0xDEAD)

@@ -21,6 +21,17 @@ moved nothing, the signalling DMA ran (a check job copies scratchpad 0x100
 out). Every wait is bounded: a job that has not retired within
 RETIRE_LIMIT cycles fails the test. Memory, records, ring registers and
 fault records against the model.
+
+Part two, DESC at log severity, further forms of the rule: the failed
+waiter has SIG_EN and a fenced write waits on its signal (the write runs);
+the signaller is on the waiter's own DMA channel right behind it (in order
+per engine) with 14 NOPs after it; nothing signals the waiter and the next
+job's 14 descriptors behind its JOB_END fill the queue (that job completes
+OK, the waiter's record has DESC_ERR); a NOP waiting outside a job with 14
+NOPs behind it waits with no fault for OUTSIDE_WAIT_CYCLES cycles (the queue
+is not full), and a following job's JOB_BEGIN fills the queue: the NOP and
+the NOPs behind it complete with DESC_ERR (capture naming the waiting NOP)
+and the job completes.
 """
 
 import pyuvm
@@ -39,6 +50,8 @@ RING0_ENTRIES = 64
 # and NOPs; the command processor ends an unsatisfiable wait within a few
 # cycles of the queue filling).
 RETIRE_LIMIT = 20_000
+# Core cycles a waiter outside a job is watched with room left in the queue.
+OUTSIDE_WAIT_CYCLES = 3_000
 # (distance, DESC severity) of each case, in the order run.
 CASES = ((15, D.SEV_ABORT), (16, D.SEV_ABORT), (24, D.SEV_ABORT), (16, D.SEV_LOG),
          (24, D.SEV_LOG))
@@ -76,6 +89,11 @@ class TestWaitDistance(NhBaseTest):
 
     async def body(self):
         await self.reg_wr(D.REG_WDOG_LIMIT, 0)
+        await self.part_distances()
+        await self.part_forms()
+
+    async def part_distances(self):
+        """The defect's input at distances 15, 16 and 24."""
         ring0 = self.builder.rings[0]
         for n, (distance, sev) in enumerate(CASES):
             what = (f"distance {distance}, DESC "
@@ -119,3 +137,118 @@ class TestWaitDistance(NhBaseTest):
             self.check_record(rec, JOB, D.ST_DESC_ERR)
             await self.check_job(0x40 + n, data, what)
         await self.check_ring_regs()
+
+    async def run_form(self, descs, what, recs):
+        """Submit one input of part two, wait (bounded) for ring 0 and check
+        memory, the records ``recs`` [(address, job)] with the model's
+        status, the ring registers and the fault record."""
+        await self.clear_faults()
+        await self.submit(0, descs)
+        self.logger.info(what)
+        await self.wait_ring(0, limit=RETIRE_LIMIT)
+        await self.wait_status_idle(limit=RETIRE_LIMIT)
+        await self.wait_quiet(16)
+        self.check_memory(f"memory after {what}")
+        for rec, job in recs:
+            exp = next((r.status for r in self.model.records if r.addr == rec), None)
+            self.sb.expect(exp is not None, f"{what}: the model wrote no record for job {job:#x}")
+            if exp is not None:
+                self.check_record(rec, job, exp)
+        await self.check_ring_regs()
+        return await self.check_fault_record(f"fault record of {what}")
+
+    def expect_capture(self, got, job, addr, what):
+        self.sb.expect(got["valid"] == 1 and got["src"] == D.FLT_DESC and got["job"] == job
+                       and got["info"] == addr,
+                       f"{what}: capture {got}, expected DESC of job {job:#x} at {addr:#x}")
+
+    async def part_forms(self):
+        """Part two, DESC at log severity: a failed waiter's signal; a
+        signaller of the waiter's own issue class; the window filled by the
+        next job behind a JOB_END; a waiter outside a job, first with room
+        left in the window (it waits, nothing is raised), then filled."""
+        await self.reg_wr(D.REG_FLT_SEV0, with_sev(D.SEV0_RESET, D.FLT_DESC, D.SEV_LOG))
+        await self.form_waiter_signals()
+        await self.form_same_class()
+        await self.form_next_job()
+        await self.form_outside_job()
+
+    async def form_waiter_signals(self):
+        """The failed waiter signals semaphore 8 at its completion; a fenced
+        write waits on 8 and finds the signalling read's data."""
+        ring0 = self.builder.rings[0]
+        what = "a failed waiter with SIG_EN"
+        job = 0x50
+        data = self.fill_random(NBYTES)
+        src = self.builder.put(data)
+        dst = self.builder.put(self.fill_random(NBYTES), offset=3)
+        out = self.builder.alloc(NBYTES, offset=5)
+        rec = self.builder.rec_alloc()
+        waiter = ring0.slot_addr(ring0.prod + 1)
+        body = [D.dma(job, 0, "wr", dst, SPAD_ADDR, NBYTES, wait=SEM, signal=SEM + 1)]
+        body += [D.nop(job) for _ in range(15)]
+        body += [D.dma(job, 1, "rd", src, SPAD_ADDR, NBYTES, signal=SEM),
+                 D.dma(job, 2, "wr", out, SPAD_ADDR, NBYTES, wait=SEM + 1, fence=True)]
+        descs = [D.job_begin(job)] + body + [D.job_end(job, rec)]
+        got = await self.run_form(descs, what, [(rec, job)])
+        self.expect_capture(got, job, waiter, what)
+        self.sb.expect(self.mem.read_bytes(out, NBYTES) == bytes(data),
+                       f"{what}: the write waiting on its signal did not copy the read's data")
+
+    async def form_same_class(self):
+        """The signaller is on the waiter's own channel (in order per
+        engine), one descriptor behind it: 14 NOPs fill the queue."""
+        ring0 = self.builder.rings[0]
+        what = "a signaller of the waiter's issue class"
+        job = 0x51
+        src = self.builder.put(self.fill_random(NBYTES))
+        dst = self.builder.put(self.fill_random(NBYTES), offset=2)
+        rec = self.builder.rec_alloc()
+        waiter = ring0.slot_addr(ring0.prod + 1)
+        body = [D.dma(job, 0, "wr", dst, SPAD_ADDR, NBYTES, wait=SEM),
+                D.dma(job, 0, "rd", src, SPAD_ADDR, NBYTES, signal=SEM)]
+        body += [D.nop(job) for _ in range(14)]
+        descs = [D.job_begin(job)] + body + [D.job_end(job, rec)]
+        got = await self.run_form(descs, what, [(rec, job)])
+        self.expect_capture(got, job, waiter, what)
+
+    async def form_next_job(self):
+        """Nothing signals the waiter; behind its JOB_END the next job's 14
+        descriptors (which wait for that JOB_END) fill the queue."""
+        ring0 = self.builder.rings[0]
+        what = "the window filled by the next job"
+        job = 0x52
+        dst = self.builder.put(self.fill_random(NBYTES), offset=1)
+        rec = self.builder.rec_alloc()
+        waiter = ring0.slot_addr(ring0.prod + 1)
+        descs = [D.job_begin(job), D.dma(job, 0, "wr", dst, SPAD_ADDR, NBYTES, wait=SEM),
+                 D.job_end(job, rec)]
+        copy, rec2, _ = self.copy_job(job + 1, NBYTES)
+        copy = copy[:2] + [D.nop(job + 1) for _ in range(14 - len(copy))] + copy[2:]
+        got = await self.run_form(descs + copy, what, [(rec, job), (rec2, job + 1)])
+        self.expect_capture(got, job, waiter, what)
+
+    async def form_outside_job(self):
+        """A NOP waiting on semaphore 3 outside a job with 14 NOPs behind it:
+        the window has room, so it waits and nothing is raised; a JOB_BEGIN
+        added behind fills the window and the NOP completes with DESC_ERR
+        (the NOPs behind it too, outside a job) and the copy job runs."""
+        ring0 = self.builder.rings[0]
+        what = "a waiter outside a job"
+        job = 0x54
+        await self.clear_faults()
+        start = ring0.prod
+        waiter = ring0.slot_addr(start)
+        await self.submit(0, [D.nop(job, wait=3)] + [D.nop(job) for _ in range(14)])
+        await self.cycles(OUTSIDE_WAIT_CYCLES)
+        cons, state = await self.ring_state(0)
+        got = await self.fault_record()
+        self.sb.expect(cons == start and got["valid"] == 0 and self.model.hung,
+                       f"{what}, window not full: RING_CONS {cons} (waiter at {start}), "
+                       f"capture {got}, model hung {self.model.hung}")
+        copy, rec, _ = self.copy_job(job + 1, NBYTES)
+        got = await self.run_form(copy, f"{what}, then a copy job", [(rec, job + 1)])
+        self.expect_capture(got, job, waiter, what)
+        count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        exp = self.model.reg_read(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        self.sb.expect(count == exp, f"DESC count {count}, model {exp}")
