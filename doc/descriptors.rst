@@ -730,11 +730,11 @@ sub-command sequence are those of the attention sequencer page
 "Single query (decode)"); the field positions are the ``NH_ATTN_*``
 definitions. Summary of the body:
 
-==== ======= ====================================================================
-Word Bits    Field
-==== ======= ====================================================================
+============ ====================================================================
+Word         Fields (bits)
+============ ====================================================================
 w1           KL_SLOT, KL_EN, KL_TOKENS, KL_HEADS (keep-list slot read)
-w2   0       MANY; 1 CAUSAL; 2 NIBBLE; 3 IMP_EN; 5:4 OUT_FMT (INT8 or BF16);
+w2           0 MANY; 1 CAUSAL; 2 NIBBLE; 3 IMP_EN; 5:4 OUT_FMT (INT8 or BF16);
              6 OUT_SIGNED; 9:8 K_CHAN; 11:10 V_CHAN; 7 and 31:12 reserved
 w3           7:0 H; 15:8 D (16, 32, 64, 128); 31:16 T
 w4           15:0 NQ; 31:16 Q_POS0
@@ -744,7 +744,7 @@ w10 / w11    their bits 39:32; w11 bits 31:24 reserved
 w12          15:0 K_TSTRIDE; 31:16 V_TSTRIDE
 w13 / w14    WORK (64-byte aligned), PARAM (8-byte aligned)
 w15          reserved
-==== ======= ====================================================================
+============ ====================================================================
 
 While an ATTN runs, the ARRAY and VECTOR engines and its two DMA channels
 execute its sub-commands only: the command processor orders every command

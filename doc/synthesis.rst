@@ -717,23 +717,23 @@ in the environment, so that ``abc`` maps one module at a time and no logic
 is optimized across module ports; cells of one instance and of all
 instances:
 
-==============================  ======  ===========  ==========  ===========  ==========
-Module                          Inst.   Before/inst  Before      After/inst   After
-==============================  ======  ===========  ==========  ===========  ==========
-``nh_pe_mul`` (own)             16      890          14,240      79           1,264
-``nh_mul_csa`` (with its adder) 16      --           --          594          9,504
-``nh_pe_acc`` (own)             16      1,751        28,016      836          13,376
-``nh_add_bk`` (accumulator)     16      --           --          215          3,440
-``nh_pe_bf16`` (own)            8       680          5,440       350          2,800
-``nh_add_bk`` (exponent)        8       --           --          48           384
-``nh_fp32_add`` (own)           8       2,197        17,576      1,273        10,184
-``nh_add_bk`` (significand)     8       --           --          162          1,296
-``nh_add_bk`` (rounding)        8       --           --          189          1,512
-``nh_lzc``                      8       57           456         57           456
-``nh_clock_gate``               176     --           --          3            528
-``nh_mac_array`` (own)          1       144          144         712          712
-Total                                                65,872                   45,456
-==============================  ======  ===========  ==========  ===========  ==========
+================================  ======  ===========  ==========  ===========  ==========
+Module                            Inst.   Before/inst  Before      After/inst   After
+================================  ======  ===========  ==========  ===========  ==========
+``nh_pe_mul`` (own)               16      890          14,240      79           1,264
+``nh_mul_csa`` (with its adder)   16      --           --          594          9,504
+``nh_pe_acc`` (own)               16      1,751        28,016      836          13,376
+``nh_add_bk`` (accumulator)       16      --           --          215          3,440
+``nh_pe_bf16`` (own)              8       680          5,440       350          2,800
+``nh_add_bk`` (exponent)          8       --           --          48           384
+``nh_fp32_add`` (own)             8       2,197        17,576      1,273        10,184
+``nh_add_bk`` (significand)       8       --           --          162          1,296
+``nh_add_bk`` (rounding)          8       --           --          189          1,512
+``nh_lzc``                        8       57           456         57           456
+``nh_clock_gate``                 176     --           --          3            528
+``nh_mac_array`` (own)            1       144          144         712          712
+Total                                                  65,872                   45,456
+================================  ======  ===========  ==========  ===========  ==========
 
 With the hierarchy kept an adder with a constant operand (the rounding
 increment) keeps its full network, and the flat figures are lower. Worst
