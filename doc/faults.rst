@@ -111,7 +111,8 @@ CHECKSUM       operand sequencer   bits 31:0 scratchpad byte address of the tile
                                    bank; one event per mismatching tile
 POISON         operand sequencer   scratchpad byte address of the first poisoned
                                    operand word of the command (one event per
-                                   command)
+                                   command), also when the job's abort follows
+                                   (below)
 POISON         vector unit         scratchpad byte address of the poisoned word of
                                    the per-channel parameter table (one event per
                                    tile); for a MATMUL with ACC_C, the scratchpad
@@ -120,7 +121,11 @@ POISON         vector unit         scratchpad byte address of the poisoned word 
                                    tile's drain vectors in order, then the lowest
                                    word address within a vector; one event per
                                    tile). A tile with both raises both events,
-                                   the parameter one first
+                                   the parameter one first; for a VEC
+                                   operation, the byte address of the first
+                                   poisoned operand word (one event per
+                                   command); raised also when the job's abort
+                                   drops the tile or the VEC (below)
 WATCHDOG       fault manager       engine index ``NH_ENG_*`` (0..3 DMA channels,
                                    4 ARRAY, 5 VECTOR, 6 SELECT, 7 ATTN, 8 CTRL)
 QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for
@@ -146,6 +151,23 @@ POISON event, also when the scratchpad's SPAD_DBE event for the same word
 aborts the job first. The event reaches the fault manager before the
 abort's drain ends.
 
+The operand sequencer and the vector unit report poisoned data in the same
+way: a poisoned word is consumed once its read response has come back to the
+unit before the job's abort reached it (a response in the abort's first
+cycle or later raises nothing), and then the unit's POISON event is raised
+also when the abort comes before the event would have been: the operand
+sequencer raises its one event of the command in the cycle after that
+response; the vector unit raises, in the first cycles of the abort, the
+event of a parameter-record load, of an ACC_C tile and of a VEC that the
+abort drops, each with the info of the table above over the words returned
+before the abort (for an ACC_C tile the first poisoned partial word in drain
+order among them; for a VEC the first poisoned operand word returned, the
+lowest lane in a cycle). The per-unit limits stay (one event per command in
+the operand sequencer; one per tile for records and for partials, one per
+VEC in the vector unit). Neither unit reports quiesced before such an event
+has left its event port, so it reaches the fault manager before the abort's
+drain ends.
+
 CHECKSUM covers INT8 tiles only (the drained sums of a BF16 tile are FP32
 values whose sum the operand checksum cannot predict). Its diagnostic is
 checksum fault injection (:doc:`registers`, "Checksum fault injection"):
@@ -158,7 +180,8 @@ that tile's address and bank, exactly as for a real fault of the datapath
 The scratchpad's SPAD_DBE event names the poisoned word itself; the
 consumer's POISON event names where the data was going (DMA) or which word
 the command read (operand sequencer, vector unit), so both are recorded for
-one double-bit error that is consumed.
+one double-bit error that is consumed, at the default severities too (where
+SPAD_DBE aborts the job).
 
 Severity and abort
 ------------------

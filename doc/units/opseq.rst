@@ -567,6 +567,13 @@ has ``ti_poison`` and completes the command with POISON; the event's default
 severity (abort) aborts the job (:doc:`../faults`). A poisoned sum therefore
 never reaches the scratchpad, whatever the abort latency.
 
+The event is raised in the cycle after the poisoned response arrives, also
+when the job's abort (for example the scratchpad's SPAD_DBE event at its
+default severity) reaches the unit in between; a response that arrives in
+the abort's first cycle or later is dropped and raises nothing. The read is
+outstanding until its response, so ``quiesced`` rises only after the event
+has left the port.
+
 Abort
 -----
 

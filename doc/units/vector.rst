@@ -510,7 +510,8 @@ empty delay line; the buffer is READY two cycles after the last response.
 Poison: a response with ``vec_rsp_poison`` marks the tile; when its load
 completes, one ``NH_FLT_POISON`` event is raised with the tile's job id and, as
 ``flt_info``, the scratchpad byte address of the first poisoned word (the
-lowest lane in a cycle). A poisoned tile (``ti_poison`` or a poisoned record)
+lowest lane in a cycle); a load that an abort drops raises it too (section
+"Fault events"). A poisoned tile (``ti_poison`` or a poisoned record)
 still drains through the pipeline but writes nothing, and its command completes
 with ``NH_ST_POISON``; tiles of the same command stored before the poisoned
 one stay written. The job then aborts (``POISON`` has severity abort by
@@ -994,9 +995,8 @@ raised with the tile's job id and, as ``flt_info``, the scratchpad byte
 address of that word: the tile's first poisoned partial word in drain order
 (its vectors in order, then the lowest word address within the vector). A
 tile raises at most one such event; it is raised before the poisoned vector
-is taken, unless an abort comes first (then no event, as for every other
-event of the unit during an abort). The scratchpad's SPAD_DBE event names
-the same word.
+is taken, or, when an abort drops the tile first, as section "Fault events"
+states. The scratchpad's SPAD_DBE event names the same word.
 
 IMP_HEAD. ``nh_vec_imph`` sums ``|v|`` (the floating-point path's ``v`` from
 register 8 of each lane, before the output conversion) per column, over the
@@ -1176,6 +1176,26 @@ parameter record and partial are both poisoned raises two POISON events:
 the parameter one when its load completes, before the tile is presented,
 and the partial one during its drain.
 
+Poison at an abort. A poisoned word counts as consumed when its read
+response came back to the unit before the abort reached it (a response in
+the abort's first cycle or later is dropped and raises nothing). The abort
+drops the work in flight, and with it these events, which are raised
+instead in its first cycles: a parameter load with a poisoned response
+raises its event one cycle after the abort's first cycle (info: the first
+poisoned record word, as above); an ACC_C tile whose event is not out yet
+raises it two cycles after, if a partial response of its vectors in the
+FIFO was poisoned (info: the first poisoned partial word in drain order
+among those returned, head vector first); a VEC (stream engine or attention
+operation) with a poisoned operand response raises one POISON event with
+the byte address of the first poisoned operand word returned (the lowest
+lane in a cycle; ``nh_vec_seq`` keeps the word address of every operand
+read in a tag delay line per lane). The limits stay: one event per tile for
+records and for partials, one per VEC, none twice. These events share the
+port in the order above, the VEC one last from its own register; an abort
+stops every other source, so each leaves within a few cycles (the checker
+asserts eight), and ``quiesced`` stays low until every held or pending
+event has left the port.
+
 Abort, busy and quiesce
 -----------------------
 
@@ -1183,11 +1203,13 @@ While ``abort_req`` is high every buffer, the pipeline, the slots, the request
 registers, the held VECTOR command, the table load, the tokens and the credits
 return to their reset state in the first cycle, no request is presented (``vec_req_valid`` is
 gated in the cycle abort rises, so no write is granted after it), and no
-completion or new fault event is produced (a VECTOR event already held for the
-fault port is still reported in the next cycle); ``ti_ready``, ``dr_ready``
+completion is produced; the only fault events are those already held for
+the port and the poison events of the dropped work (section "Fault
+events"); ``ti_ready``, ``dr_ready``
 and ``cmd_ready`` are low from the next cycle (a handshake in the first cycle
 is dropped). The parameter and table read delay lines are not cleared: responses still
-due are ignored, and ``quiesced`` (a flop) rises once they are empty, at most
+due are ignored, and ``quiesced`` (a flop) rises once they are empty and
+those fault events have left the port, at most
 ``NH_SPAD_RD_LAT + 1`` cycles after abort rises (one cycle when the unit is
 idle); it falls the cycle after ``abort_req`` falls. ``array_busy`` is high
 while a buffer, a pipeline stage or a slot holds ARRAY work;

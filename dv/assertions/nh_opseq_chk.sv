@@ -5,7 +5,8 @@
 // operand lane requests, bank credit bounds and bank alternation at the
 // array edge, the fault event sources of the unit, poison (once a poisoned
 // response of a command has arrived, every later tile information entry of
-// the command carries ti_poison), and the checksum: each tile's expected
+// the command carries ti_poison; its first poisoned response before an abort
+// raises the POISON event before quiesced), and the checksum: each tile's expected
 // sum equals an independent sum of the E2 operands, the expected-sum FIFO
 // never overflows or underflows, and one pending checksum event at most.
 // The tile order FIFO (ACC_C partial address and first column per tile)
@@ -140,6 +141,22 @@ module nh_opseq_chk #(
 
   a_poison_sticky :
   assert property (ti_push && (poisoned_reg || poison_now) && !abort_req |-> ti_push_poison);
+
+  // The command's first poisoned response before an abort raises its POISON
+  // event in the next cycle, also when the abort rises meanwhile, and the
+  // unit does not report quiesced before that event is on the port.
+  logic cmd_pois_reg;
+  always_ff @(posedge clk) begin
+    if (rst || (cmd_valid && cmd_ready)) begin
+      cmd_pois_reg <= 1'b0;
+    end else if (poison_now) begin
+      cmd_pois_reg <= 1'b1;
+    end
+  end
+
+  a_poison_event :
+  assert property (poison_now && !cmd_pois_reg |=> flt_valid && (flt_src == `NH_FLT_POISON) &&
+                   !quiesced);
 
   a_flt_src :
   assert property (flt_valid |-> (flt_src == `NH_FLT_DESC) || (flt_src == `NH_FLT_POISON) ||

@@ -3,7 +3,9 @@
 // for a held command, token spacing and count, table loads held one at a
 // time, fault event hold rules (the held VECTOR and partial poison events
 // are never overwritten, a held partial poison event leaves within eight
-// cycles) and source, completions only for accepted commands, abort rules.
+// cycles, the event of a VEC dropped by an abort is never overwritten and
+// leaves within eight cycles, no event is lost under an abort) and source,
+// completions only for accepted commands, abort rules.
 module nh_vec_cmd_chk #(
     parameter integer STAGES = 5,
     parameter integer VCNT_W = 3
@@ -31,6 +33,9 @@ module nh_vec_cmd_chk #(
     input logic vflt_pend,
     input logic aflt_valid,
     input logic aflt_pend,
+    input logic vab_first,
+    input logic vab_pend,
+    input logic vps,
     input logic flt_valid,
     input logic [4:0] flt_src
 );
@@ -113,6 +118,29 @@ module nh_vec_cmd_chk #(
 
   a_aflt_wait :
   assert property (aflt_wait < 4'd8);
+  // The event of a VEC dropped by an abort: only for a running VEC with a
+  // poisoned response seen, never overwriting one still held, out within
+  // eight cycles (the abort stops every other source but the ones of its
+  // first cycles). Under an abort the held VECTOR event never meets another.
+  a_vab_run :
+  assert property (vab_first |-> vrun && vps && abort_req);
+  a_vab_hold :
+  assert property (vab_pend |-> !vab_first);
+  logic [3:0] vab_wait;
+
+  always @(posedge clk) begin
+    if (rst || !vab_pend) begin
+      vab_wait <= 4'd0;
+    end else if (vab_wait != 4'hF) begin
+      vab_wait <= vab_wait + 4'd1;
+    end
+  end
+
+  a_vab_wait :
+  assert property (vab_wait < 4'd8);
+  a_abort_no_vev :
+  assert property (abort_req |-> !vev_valid);
+
   a_flt_src :
   assert property (flt_valid |-> flt_src == 5'd1 || flt_src == 5'd10 || flt_src == 5'd13);
 

@@ -76,7 +76,15 @@ bind nh_vector nh_vector_chk #(
     .vec_req_ready(vec_req_ready),
     .prd_take(u_core.prd_take),
     .ard_take(u_core.u_issue.ard_take),
-    .ih_idle(u_core.ih_idle)
+    .ih_idle(u_core.ih_idle),
+    .ord_due(u_seq.ord_due),
+    .prm_ab_pois(u_core.u_param.pflt_abort),
+    .acc_pev_abort(u_core.u_issue.u_acc.pev_abort),
+    .acc_ab_pend(u_core.u_issue.u_acc.ab_reg),
+    .vab_first(u_seq.u_cmd.vab_first),
+    .ev_pend(u_seq.u_cmd.flt_pend),
+    .flt_valid(flt_valid),
+    .flt_src(flt_src)
 );
 bind nh_vec_cmd nh_vec_cmd_chk #(
     .STAGES(STAGES),
@@ -105,6 +113,9 @@ bind nh_vec_cmd nh_vec_cmd_chk #(
     .vflt_pend(vflt_pend_reg),
     .aflt_valid(aflt_valid),
     .aflt_pend(aflt_pend_reg),
+    .vab_first(vab_first),
+    .vab_pend(vab_pend_reg),
+    .vps(vps_reg),
     .flt_valid(flt_valid),
     .flt_src(flt_src)
 );

@@ -2,8 +2,9 @@
 // Handshake stability on the tile information and drain ports, drain order
 // against the fixed vector count of a tile, credit bounds, one pipeline
 // source per cycle, the VECTOR window and the first item's bound, and abort
-// rules. The VECTOR command port and the fault
-// event port are checked by nh_vec_cmd_chk.
+// rules, and the poison events of an abort raised before quiesced. The
+// VECTOR command port and the fault event port are checked by
+// nh_vec_cmd_chk.
 module nh_vector_chk #(
     parameter integer VEC_LANES = 32,
     parameter integer ROWS_W    = 6,
@@ -69,7 +70,18 @@ module nh_vector_chk #(
     input logic [L-1:0] vec_req_ready,
     input logic [L-1:0] prd_take,
     input logic [L-1:0] ard_take,
-    input logic ih_idle
+    input logic ih_idle,
+    // Poison events of an abort: operand responses due to the VEC (the
+    // unit's own address lines), a parameter load or ACC_C tile dropped
+    // with poison seen, the decisions and every event not yet on the port
+    input logic [L-1:0] ord_due,
+    input logic prm_ab_pois,
+    input logic acc_pev_abort,
+    input logic acc_ab_pend,
+    input logic vab_first,
+    input logic ev_pend,
+    input logic flt_valid,
+    input logic [4:0] flt_src
 );
 
   // State is meaningful only once a reset has been applied: the design starts
@@ -221,5 +233,18 @@ module nh_vector_chk #(
   assert property (quiesced |-> $past(abort_req));
   a_abort_no_ready :
   assert property (abort_req |=> !dr_ready && !ti_ready && !cmd_ready);
+
+  // The unit's address lines of the operand reads agree with the engines'
+  a_ord_due :
+  assert property (ord_due == eng_rsp_due);
+  // A poison event pending at an abort (a dropped parameter load, ACC_C tile
+  // or VEC that had a poisoned response before it, or an event held for the
+  // port) is raised before the unit reports quiesced, and each of the
+  // abort's poison decisions gives a POISON event within eight cycles.
+  a_pend_quiesced :
+  assert property (ev_pend || acc_ab_pend |-> !quiesced);
+  a_pend_raised :
+  assert property (prm_ab_pois || vab_first || acc_pev_abort |-> ##[1:8] flt_valid &&
+                   flt_src == 5'd10);
 
 endmodule

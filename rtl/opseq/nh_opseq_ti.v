@@ -14,8 +14,8 @@
 // GROUP_SKIP), the command's ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, and
 // the tile's partial address and first column; an INT4 tile is two entries.
 // Latency: an entry is visible on ti_* the cycle after its push; events are
-// registered (one cycle after the cause); a checksum event that meets a
-// descriptor or poison event waits one cycle in a pending register.
+// registered (one cycle after the cause, an abort meanwhile or not); a
+// checksum event that meets a descriptor or poison event waits one cycle.
 // Handshakes: ti_valid/ti_ready (nh_fifo_rf, four entries); ti_ok: room.
 // Abort (flush): empties the FIFO and the hold register, pushes nothing.
 `include "nh_defs.vh"
@@ -418,8 +418,13 @@ module nh_opseq_ti #(
   reg  [               7:0] flt_job_reg;
   reg  [`NH_FLT_INFO_W-1:0] flt_info_reg;
 
-  // The keep-list header is read in setup, before any operand read.
-  assign poison_any      = (in_run & (a_poison_valid | b_poison_valid)) | kl_poison_valid;
+  // The keep-list header is read in setup, before any operand read. A
+  // response from the abort's first cycle on counts as after the abort; one
+  // before it raises the event in the next cycle, whatever the abort, and
+  // quiesce waits at least until then (the read is outstanding until its
+  // response).
+  assign poison_any      = ((in_run & (a_poison_valid | b_poison_valid)) | kl_poison_valid) &
+      ~flush;
   assign poison_addr_any = kl_poison_valid ? kl_poison_addr :
       (a_poison_valid ? a_poison_addr : b_poison_addr);
 

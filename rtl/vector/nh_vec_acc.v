@@ -15,9 +15,9 @@
 // cycles after the grant (tag delay line), is registered and written with
 // the bias add a cycle later. pop: the head vector was taken. pev: the
 // tile's first complete poisoned head (one pulse per tile), pev_word its
-// lowest poisoned word.
-// Latency: a vector is complete NH_SPAD_RD_LAT + 2 cycles after the grant of
-// its last read.
+// lowest poisoned word; pev_abort instead for a tile that an abort drops
+// after a poisoned response (the cycle after the abort's first cycle).
+// Latency: a vector is complete NH_SPAD_RD_LAT + 2 cycles after its last grant.
 `include "nh_defs.vh"
 
 module nh_vec_acc #(
@@ -58,6 +58,7 @@ module nh_vec_acc #(
     // First poisoned vector of the tile complete at the head: its lowest
     // poisoned word (pulse, at most one per tile)
     output wire pev,
+    output wire pev_abort,
     output wire [WADDR_W-1:0] pev_word,
     // Partial reads, one per scratchpad lane
     output wire [L-1:0] ard_valid,
@@ -464,9 +465,44 @@ module nh_vec_acc #(
   // order (vector order, then word order within the vector).
   reg pev_done_reg;
   reg [WADDR_W-1:0] pev_off;
-  wire [WI_W-1:0] pwi_head = pwi_reg[rptr_reg];
+  // Entry whose poisoned word the event names: the head, or the one chosen
+  // for an abort
+  wire pev_ent;
+  wire [WI_W-1:0] pwi_head = pwi_reg[pev_ent];
 
   assign pev = head_valid && head_poison && started_reg && !pev_done_reg && !abort_req;
+
+  // Abort of a started tile whose event is not out yet. In the abort's first
+  // cycle the entries and the head are kept (ab_val, ab_rptr); the responses
+  // registered in that cycle (rv_reg: returned before the abort) reach
+  // pois_reg and pwi_reg at its end, while the responses of the abort's
+  // first cycle are dropped (rv_reg is cleared). One cycle later the first
+  // poisoned entry in drain order, head first, names the event. The abort
+  // clears started_reg, so ab_first holds in its first cycle only.
+  reg ab_reg;
+  reg [DEPTH-1:0] ab_val_reg;
+  reg ab_rptr_reg;
+  wire ab_first = abort_req && started_reg && !pev_done_reg;
+  wire ab_head_p = ab_val_reg[ab_rptr_reg] && pois_reg[ab_rptr_reg];
+  wire ab_next_p = ab_val_reg[!ab_rptr_reg] && pois_reg[!ab_rptr_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ab_reg <= 1'b0;
+    end else begin
+      ab_reg <= ab_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ab_first) begin
+      ab_val_reg <= val_reg;
+      ab_rptr_reg <= rptr_reg;
+    end
+  end
+
+  assign pev_abort = ab_reg && (ab_head_p || ab_next_p);
+  assign pev_ent = ab_reg ? (ab_head_p ? ab_rptr_reg : !ab_rptr_reg) : rptr_reg;
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
@@ -489,7 +525,7 @@ module nh_vec_acc #(
     end
   end
 
-  assign pev_word = ebase_reg[rptr_reg] + pev_off;
+  assign pev_word = ebase_reg[pev_ent] + pev_off;
 
   generate
     for (x = 0; x < VEC_LANES; x = x + 1) begin : g_head
@@ -497,6 +533,7 @@ module nh_vec_acc #(
     end
   endgenerate
 
-  assign acc_rd_pending = (|dl_busy) || (|rv_reg);
+  // Quiesce also waits for the abort's poison decision.
+  assign acc_rd_pending = (|dl_busy) || (|rv_reg) || ab_reg;
 
 endmodule

@@ -9,14 +9,14 @@
 // with its fault event. The fault event port carries the parameter poison
 // events of nh_vec_param first; a VECTOR event that meets one is held for
 // one cycle; an ACC_C partial poison event waits in its own register for a
-// cycle with neither.
+// cycle with neither, a dropped VEC's POISON event (abort) for all three.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready from a flop, low while a command
 // is held, loading or running); vtok_inject is the owner's grant of vcmd_pend.
 // Latency: a token completes STAGES + 1 cycles after vtok_inject; a load one
 // cycle after ld_done; a VEC one cycle after veng_done.
 // Abort: the held command, the load, the VEC and the tokens are dropped in
-// the first cycle, so no completion or new event follows; an event already
-// held for the fault port is still reported in the next cycle.
+// the first cycle (no completion); held events and those of work dropped
+// with poisoned data leave the port before vcmd_active falls.
 `include "nh_defs.vh"
 
 module nh_vec_cmd #(
@@ -68,6 +68,9 @@ module nh_vec_cmd #(
     input wire veng_done,
     input wire [`NH_ST_W-1:0] veng_status,
     input wire [`NH_FLT_INFO_W-1:0] veng_pois_info,
+    // A poisoned operand response of the running VEC, its byte address
+    input wire vrsp_pois,
+    input wire [`NH_FLT_INFO_W-1:0] vrsp_pois_info,
     // Parameter poison events of nh_vec_param
     input wire pflt_valid,
     input wire [7:0] pflt_job,
@@ -347,7 +350,10 @@ module nh_vec_cmd #(
   wire [FLT_W-1:0] done_src = done_pay[VDET_W+:FLT_W];
   wire [INFO_W-1:0] done_info = {{(INFO_W - VDET_W) {1'b0}}, done_pay[VDET_W-1:0]};
 
-  assign vcmd_active = vcmd_pend_reg || vld_busy_reg || vrun_reg || (|tok_valid_reg);
+  // Events still to leave the fault port count too (quiesce waits for them).
+  wire flt_pend;
+
+  assign vcmd_active = vcmd_pend_reg || vld_busy_reg || vrun_reg || (|tok_valid_reg) || flt_pend;
 
   // -------------------------------------------------------------------------
   // Completion, busy and progress. A load completes at least 64 cycles after
@@ -407,6 +413,10 @@ module nh_vec_cmd #(
   // that (one per ACC_C tile, whose reads start only after every earlier
   // tile has left the pipeline), so its register never needs a second entry
   // either. No event is dropped or merged: each leaves as its own event.
+  // An abort stops the VECTOR events and new poison events; the events of
+  // the abort's first cycles (at most one parameter, one partial and one
+  // VEC event) leave in the same order, the VEC one last from its own
+  // register, and quiesce waits for every register to be empty.
   // -------------------------------------------------------------------------
   wire run_pois = run_fin && (veng_status == `NH_ST_POISON);
   wire vev_valid = vtok_done || (ld_fin && ld_poison) || run_pois;
@@ -423,6 +433,15 @@ module nh_vec_cmd #(
   reg aflt_pend_next;
   reg [7:0] aflt_job_reg;
   reg [INFO_W-1:0] aflt_info_reg;
+  // Poisoned operand response of the running VEC, kept until it completes:
+  // the first one's byte address; an abort that drops the VEC raises it.
+  reg vps_reg;
+  reg [INFO_W-1:0] vps_info_reg;
+  wire vps_hit = vrun_reg && vrsp_pois && !abort_req;
+  // vrun_reg is cleared by the abort, so this holds in its first cycle only.
+  wire vab_first = abort_req && vrun_reg && vps_reg;
+  reg vab_pend_reg;
+  reg vab_pend_next;
   reg flt_valid_next;
   reg [FLT_W-1:0] flt_src_next;
   reg [7:0] flt_job_next;
@@ -435,6 +454,7 @@ module nh_vec_cmd #(
     flt_info_next = vev_info;
     vflt_pend_next = vflt_pend_reg;
     aflt_pend_next = aflt_pend_reg || aflt_valid;
+    vab_pend_next = vab_pend_reg || vab_first;
     if (pflt_valid) begin
       flt_valid_next = 1'b1;
       flt_src_next = `NH_FLT_POISON;
@@ -461,6 +481,12 @@ module nh_vec_cmd #(
       flt_job_next = aflt_job;
       flt_info_next = aflt_info;
       aflt_pend_next = 1'b0;
+    end else if (vab_pend_reg) begin
+      flt_valid_next = 1'b1;
+      flt_src_next = `NH_FLT_POISON;
+      flt_job_next = vcmd_job_reg;
+      flt_info_next = vps_info_reg;
+      vab_pend_next = 1'b0;
     end
   end
 
@@ -469,12 +495,27 @@ module nh_vec_cmd #(
       flt_valid <= 1'b0;
       vflt_pend_reg <= 1'b0;
       aflt_pend_reg <= 1'b0;
+      vab_pend_reg <= 1'b0;
+      vps_reg <= 1'b0;
     end else begin
       flt_valid <= flt_valid_next;
       vflt_pend_reg <= vflt_pend_next;
       aflt_pend_reg <= aflt_pend_next;
+      vab_pend_reg <= vab_pend_next;
+      vps_reg <= vrun_reg && (vps_reg || vps_hit);
     end
   end
+
+  // The first poisoned response's address, held through the abort's event
+  // (no command is accepted while abort_req is high, and quiesce waits for
+  // the event).
+  always @(posedge clk) begin
+    if (vps_hit && !vps_reg) begin
+      vps_info_reg <= vrsp_pois_info;
+    end
+  end
+
+  assign flt_pend = vflt_pend_reg || aflt_pend_reg || vab_pend_reg || pflt_valid || aflt_valid;
 
   always @(posedge clk) begin
     if (flt_valid_next) begin

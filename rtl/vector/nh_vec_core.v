@@ -10,7 +10,8 @@
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write.
 // Abort: every stage is dropped in the cycle abort_req is high; quiesced
-// rises once no read is outstanding and no stage holds work.
+// rises once no read is outstanding, no stage holds work and no poison
+// event of the abort is pending.
 `include "nh_defs.vh"
 
 module nh_vec_core #(

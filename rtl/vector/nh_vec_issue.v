@@ -441,20 +441,31 @@ module nh_vec_issue #(
   // complete (nh_vec_acc); info is the byte address of its first poisoned
   // word, the job that of the presented tile (the tile stays presented until
   // its last vector is taken, which is no earlier than this head's).
+  // The event of a tile dropped by an abort (acc_pev_abort, a cycle after the
+  // abort's first cycle, when the presented tile is gone) takes the job held
+  // from the last cycle before the abort.
   wire acc_pev;
+  wire acc_pev_abort;
   wire [WADDR_W-1:0] acc_pev_word;
+  reg [7:0] ab_job_reg;
+
+  always @(posedge clk) begin
+    if (!abort_req) begin
+      ab_job_reg <= tile_job;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       aflt_valid <= 1'b0;
     end else begin
-      aflt_valid <= acc_pev && !abort_req;
+      aflt_valid <= (acc_pev && !abort_req) || acc_pev_abort;
     end
   end
 
   always @(posedge clk) begin
-    if (acc_pev) begin
-      aflt_job  <= tile_job;
+    if (acc_pev || acc_pev_abort) begin
+      aflt_job  <= acc_pev_abort ? ab_job_reg : tile_job;
       aflt_info <= {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, acc_pev_word, 3'b000};
     end
   end
@@ -498,6 +509,7 @@ module nh_vec_issue #(
       .head_poison         (acc_pois_w),
       .nxt_head_valid      (acc_nxt_ok),
       .pev                 (acc_pev),
+      .pev_abort           (acc_pev_abort),
       .pev_word            (acc_pev_word),
       .ard_valid           (ard_valid),
       .ard_addr            (ard_addr),

@@ -14,7 +14,8 @@
 // when the owner has taken the presented tile.
 // Latency: a tile is ready 2 cycles after its last record word returns.
 // A poisoned record word raises one NH_FLT_POISON event per tile (the first
-// poisoned word's byte address) when the tile's load completes.
+// poisoned word's byte address) when the tile's load completes, or in the
+// cycle after the abort's first cycle when the abort drops the load.
 `include "nh_defs.vh"
 
 module nh_vec_param #(
@@ -544,16 +545,23 @@ module nh_vec_param #(
   wire [WADDR_W-1:0] ppois_word = pb_p_word_reg[ld_ptr_reg] +
       {{(WADDR_W - WIDX_W) {1'b0}}, ppois_widx_reg};
 
+  // A load that the abort drops raises its event if a response before the
+  // abort was poisoned: responses from the abort's first cycle on are not
+  // taken (rsp_hit), and the buffers are empty after that cycle, so
+  // ld_active with abort_req holds in the first cycle only.
+  wire pflt_abort = abort_req && ld_active && ppois_reg;
+  wire pflt_take = ld_done || (abort_req && ld_active);
+
   always @(posedge clk) begin
     if (rst) begin
       pflt_valid <= 1'b0;
     end else begin
-      pflt_valid <= ld_done && ppois_reg && !abort_req;
+      pflt_valid <= (ld_done && ppois_reg && !abort_req) || pflt_abort;
     end
   end
 
   always @(posedge clk) begin
-    if (ld_done) begin
+    if (pflt_take) begin
       pflt_job <= pb_job_reg[ld_ptr_reg];
       pflt_info <= {{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ppois_word, 3'b000};
     end

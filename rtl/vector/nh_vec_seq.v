@@ -12,7 +12,7 @@
 // enters (nh_vec_cmd's delay line).
 // Abort: every sub-unit clears its state in the cycle abort_req is high;
 // vcmd_active, eng_active and ftab_rd_pending stay high until no read is
-// outstanding.
+// outstanding, vcmd_active also until the abort's poison events have left.
 `include "nh_defs.vh"
 
 module nh_vec_seq #(
@@ -188,6 +188,10 @@ module nh_vec_seq #(
   wire [BADDR_W-1:0] ld_pois_addr;
   // VEC stream engine control
   wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
+  // A poisoned operand response of the running VEC (before an abort) and the
+  // byte address of its lowest poisoned lane
+  wire vrsp_pois;
+  wire [`NH_FLT_INFO_W-1:0] vrsp_pois_info;
   // A vector of an attention VEC entered nh_vec_att's datapath (progress)
   wire a_progress;
   // Table read port of the function evaluation unit
@@ -226,6 +230,8 @@ module nh_vec_seq #(
       .veng_done   (veng_done),
       .veng_status (veng_status),
       .veng_pois_info(veng_pois_info),
+      .vrsp_pois   (vrsp_pois),
+      .vrsp_pois_info(vrsp_pois_info),
       .pflt_valid  (pflt_valid),
       .pflt_job    (pflt_job),
       .pflt_info   (pflt_info),
@@ -481,6 +487,57 @@ module nh_vec_seq #(
   assign fnu_row_fn = k_att ? a_row_fn : e_row_fn;
   assign fnu_row_x = k_att ? a_row_x : e_row_x;
   assign veng_pois_info = k_att ? a_pois_info : e_pois_info;
+
+  // -------------------------------------------------------------------------
+  // Word address of each operand read response (ord_*: the reads of the
+  // stream engine and of nh_vec_att), so that a poisoned response is named
+  // even when an abort drops the VEC before its POISON item completes.
+  // -------------------------------------------------------------------------
+  wire [L-1:0] ord_due;
+  wire [L*WADDR_W-1:0] ord_due_word;
+  // In-flight and busy outputs of the lines: the engines' own lines track the
+  // same reads for quiesce
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L-1:0] ord_infl;
+  wire [L-1:0] ord_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [L-1:0] ord_pois = ord_due & vec_rsp_valid & vec_rsp_poison;
+  reg [WADDR_W-1:0] ord_pois_word;
+  integer pl;
+
+  genvar oj;
+  generate
+    for (oj = 0; oj < L; oj = oj + 1) begin : g_ord_dl
+      nh_rd_tag_dl #(
+          .TAG_W(WADDR_W),
+          .DL   (`NH_SPAD_RD_LAT)
+      ) u_ord_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .abort_req(abort_req),
+          .take     (ord_take[oj]),
+          .take_tag (ord_addr[oj*WADDR_W+:WADDR_W]),
+          .grant    (ord_grant[oj]),
+          .infl     (ord_infl[oj]),
+          .due      (ord_due[oj]),
+          .due_tag  (ord_due_word[oj*WADDR_W+:WADDR_W]),
+          .busy     (ord_busy[oj])
+      );
+    end
+  endgenerate
+
+  // Lowest poisoned lane of the cycle
+  always @* begin
+    ord_pois_word = ord_due_word[0+:WADDR_W];
+    for (pl = L - 1; pl >= 0; pl = pl - 1) begin
+      if (ord_pois[pl]) begin
+        ord_pois_word = ord_due_word[pl*WADDR_W+:WADDR_W];
+      end
+    end
+  end
+
+  assign vrsp_pois = |ord_pois;
+  assign vrsp_pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, ord_pois_word, 3'b000};
 
 
   // -------------------------------------------------------------------------

@@ -15,7 +15,8 @@
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write; a VECTOR token enters at most 16 cycles after acceptance.
 // Abort: every queue and pipeline stage is dropped and no request is presented
-// from the cycle abort_req rises; quiesced rises once no read is outstanding.
+// from the cycle abort_req rises; quiesced rises once no read is outstanding
+// and the poison events of the dropped work have left the fault port.
 `include "nh_defs.vh"
 
 module nh_vector #(

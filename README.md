@@ -601,6 +601,15 @@ Weaknesses:
 - The AXI register slices add one cycle per channel (two per round trip).
 - A reset of one clock domain alone is not supported: both resets must be
   asserted together (`doc/integration.rst` says why).
+- A poisoned word consumed before an abort raises the consumer's POISON
+  event also when the abort comes first for the DMA, the operand sequencer
+  and the vector unit's parameter records, ACC_C partials and VEC operands,
+  not for an FTAB_LOAD image word (a load dropped by an abort raises
+  nothing). For a VEC dropped by an abort the info is the first poisoned
+  operand word returned, not the first in item order when two words of one
+  VEC are poisoned. The vector unit's block figures are from before the
+  tag delay lines of its VEC operand reads (word address per lane) that
+  this takes; it was not synthesized again.
 - Not raised by any test: the operand sequencer's POISON and CHECKSUM at log
   severity, QUIESCE at a severity other than fatal. FTAB_LOAD with a
   poisoned image word and an abort during a table load are covered by
