@@ -367,17 +367,48 @@ consuming command's own event:
   poisoned word the vector unit raises one POISON event with the byte
   address of the tile's first poisoned word (info not specified when the
   tile read more than one); the command completes with POISON and the
-  outputs of such a tile are not determined.
+  outputs of such a tile are not determined;
+* an INT8 MATMUL without the mode word's layouts and without a keep list
+  whose A or B word is poisoned, each poisoned word read by one tile (A:
+  the tile's rows of A, once per column block; B: the block's columns of B,
+  once per row tile), client OPA or OPB: one POISON event of the operand
+  sequencer per command with the byte address of the first poisoned word
+  (not specified when it read more than one); the command completes with
+  POISON and its outputs are not determined (which tiles the poison
+  reaches is a matter of timing);
+* word 0 (bias and multiplier) of a parameter record of an INT8-output
+  MATMUL on the integer path without a head mask, ACC_C or IMP_HEAD: read
+  by the vector unit (client VEC) once per tile of the record's column
+  block; one POISON event per such tile with the word's byte address; the
+  command completes with POISON and those tiles' outputs are not
+  determined;
+* an elementwise VEC (OP below EXP, not transposed) with one poisoned A or
+  B (tensor) word read by one row: SPAD_DBE (client VEC), the completion
+  with POISON and the vector unit's event with the word's byte address;
+  the rows before the word's row are written, that row is not determined,
+  later rows keep their contents. A VEC that reads no poisoned word runs
+  as usual while a word is poisoned or an injection is armed, and its
+  writes poison or clean words as every write does.
+
+In every case the consumer's POISON events are raised also when a SPAD_DBE
+of severity abort aborts the job first (Fault sources, "Info field"); the
+job then aborts as for any abort. With SPAD_DBE or POISON at an abort
+severity, a case whose poisoned words meet more than one read unit (two
+tiles, two words of one command) raises ``NotModelled``, since the reads
+after the abort are a matter of timing.
 
 Double-bit errors that the model does not follow raise ``NotModelled``:
-single-bit and bank-mode injection, a partial write of a poisoned word, a
-poisoned word read as an A or B operand or a parameter record, a transposed
-ACC_C partial, a poisoned partial with SPAD_DBE at abort severity (whether
-the vector unit's POISON is still raised is not specified), poisoned
-partials in several tiles with POISON at abort, a scratchpad-to-scratchpad
-DMA, a DMA store that meets a poisoned word in or after a burst with an
-error response, and any VECTOR, SELECT or ATTN command or keep-list read
-while a word is poisoned or an injection is armed.
+single-bit and bank-mode injection, a partial write of a poisoned word,
+poisoned words of more than one kind (operand, record, partial) in one
+ARRAY command, a poisoned operand of a CONV, a DWCONV, a MATMUL with the
+mode word's layouts or a keep list, a word read by more than one tile,
+word 1 of a parameter record (the operand sequencer reads its B zero point
+too), a record of another command than the one above, a transposed ACC_C
+partial, a scratchpad-to-scratchpad DMA, a DMA store that meets a poisoned
+word in or after a burst with an error response, a VEC that reads more than
+one poisoned word or a poisoned P record or B row, a transposed VEC that
+reads one, and any other VECTOR command, SELECT or ATTN command or
+keep-list read while a word is poisoned or an injection is armed.
 
 DMA transfers follow the row, plane and halo definitions byte for byte, with
 scratchpad addresses wrapping. The burst split rule gives each memory row's
@@ -604,9 +635,10 @@ Not modelled
   ``ModelConfig.attn_engine`` is set (section "Attention"); without it the
   layer count ``L`` of the importance tables changes only by IMP_CLEAR and
   IMP_LOAD.
-* Poison of VEC operands and of function-table images, and poisoned words
-  read by the SELECT engine or by a keep-list reader (``NotModelled``, see
-  "Double-bit errors"); partial effects of a failing IMP_LOAD or IMP_ADD.
+* Poison of VEC operands beyond the elementwise case and of function-table
+  images, and poisoned words read by the SELECT engine or by a keep-list
+  reader (``NotModelled``, see "Double-bit errors"); partial effects of a
+  failing IMP_LOAD or IMP_ADD.
 * Registers other than those named above.
 
 Attention

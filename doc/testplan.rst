@@ -897,6 +897,22 @@ Faults, ECC, watchdogs and counters
        of them, ring running; the memory image (the poisoned tile's outputs
        not determined) and the other tile's INT8 outputs against NumPy.
      - model (``nh_ecc``); fault table; ACC_C formula
+   * - test_poison_default_sev (0x9D5E)
+     - s
+     - FLT_SEV0 and FLT_SEV1 at their reset values (SPAD_DBE and POISON
+       abort); the ECC injection poisons one word that the next job's
+       command reads once: an A word and a B word of an INT8 MATMUL of one
+       tile (operand sequencer), word 0 of a parameter record (vector unit),
+       the first INT32 partial word of a GROUPED MATMUL with ACC_C (vector
+       unit), an A word of a CVT and a B word of an ADD (vector unit). Each
+       round: the job aborts, the events at the fault manager's inputs are
+       exactly SPAD_DBE (client OPA, OPB or VEC, the word) and the
+       consumer's POISON (the word's byte address), as the model computes
+       them; FLT_STATUS SPAD_DBE and POISON, FLT_COUNT10 up by one,
+       FLT_COUNT9 and ECC_DBE_COUNT as the model, the capture one of the
+       two events, no AXI write after the job was submitted, ring halted, no
+       record, STATUS idle; a clean job after the restart.
+     - model (``nh_ecc``); fault table ("Info field")
 
 Fault sources against tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -934,14 +950,16 @@ SPAD_SBE     scratchpad        test_ecc_inject,            test_fault_sev_source
 SPAD_DBE     scratchpad        test_ecc_poison (round 1),  test_ecc_poison (round 2),
                                test_fault_sev_sources,     test_array_ecc_swap,
                                test_dma_poison_abort,      test_dma_poison_abort
-                               test_matmul_acc_c_poison    (round 1)
+                               test_matmul_acc_c_poison    (round 1),
+                                                           test_poison_default_sev
 POISON       DMA               test_fault_sev_sources      test_ecc_poison (round 1),
                                                            test_dma_poison_abort
 POISON       operand sequencer not tested                  test_array_ecc_swap (the
                                                            capture is SPAD_DBE or
-                                                           POISON)
-POISON       vector unit       test_vec_poison,            test_vec_poison
-                               test_matmul_acc_c_poison
+                                                           POISON),
+                                                           test_poison_default_sev
+POISON       vector unit       test_vec_poison,            test_vec_poison,
+                               test_matmul_acc_c_poison    test_poison_default_sev
 WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
                                                            latency test_watchdog_target
 CHECKSUM     operand sequencer not tested                  test_checksum_inj

@@ -10,6 +10,11 @@ of a poisoned word by a client counts one double-bit error
 (``ECC_DBE_COUNT``) and gives one SPAD_DBE event, whose info is the client
 in bits 39:37 and the word address below.
 
+``reads_of`` lists which read of a command meets which poisoned word; the
+consumers' POISON events that follow from those reads (Fault sources, "Info
+field": operand sequencer, vector unit and DMA, also when the job's abort
+reaches the consumer first) are the model's (``nh_model``).
+
 Single-bit injection, bank mode, the scrubber and a partial write of a
 poisoned word (a read-modify-write of a double-bit word) are not modelled:
 they raise ``NotModelled``.
@@ -21,6 +26,12 @@ from .nh_checks import NotModelled
 
 INFO_CLIENT_LSB = 37
 WORD_BYTES = 8
+
+
+def poison_info(word):
+    """POISON info of the operand sequencer and the vector unit: the
+    scratchpad byte address of the poisoned word."""
+    return word * WORD_BYTES
 
 
 def dbe_info(client, word):
@@ -87,3 +98,17 @@ class SpadPoison:
         index = np.asarray(byte_index, dtype=np.int64).reshape(-1)
         words = set((index // WORD_BYTES).tolist())
         return self.armed in words or bool(words & self.poisoned)
+
+    def reads_of(self, units):
+        """The reads of poisoned words among ``units``, a sequence of (client,
+        key, byte addresses): one read unit each (a tile's operand or record
+        reads, a VEC row), in the unit's read order. Returns [(client, key,
+        word)], one per unit and poisoned word it reads, in the order of
+        ``units`` and then of ascending words."""
+        if not self.poisoned:
+            return []
+        found = []
+        for client, key, index in units:
+            for word in self.hits(np.asarray(index, dtype=np.int64)):
+                found.append((client, key, word))
+        return found

@@ -874,7 +874,9 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
-        if self.ecc.active and (opcode not in (d.OP_DMA, *ARRAY_OPS)
+        vec_elementwise = (opcode == d.OP_VEC and self.cfg.vector_ops
+                           and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) < d.VOP_EXP)
+        if self.ecc.active and (opcode not in (d.OP_DMA, *ARRAY_OPS) and not vec_elementwise
                                 or d.get_field(words, 1, d.HDR_KL_EN)):
             raise NotModelled(f"{name} (or a keep-list read) while a scratchpad word is "
                               "poisoned or an injection is armed")
@@ -1048,7 +1050,7 @@ class NpuModel:
         if kind == "matmul" and f["imp_head"] and not nh_checks.fp_path(f):
             raise NotModelled("IMP_HEAD on the integer output path (the head sums are of the "
                               "floating-point path's v)")
-        partial_tiles = self._partial_poison(f, kind, n_keep)
+        poison_tiles, dbe_reads, poison_events = self._array_poison(f, kind, n_keep)
         spad = self.spad_np
         v_fp = None
         if nh_checks.fp_path(f):
@@ -1096,8 +1098,11 @@ class NpuModel:
             rows = f["c"] + np.arange(f["m"], dtype=np.int64) * f["c_stride"]
             index_arr = (rows[:, None] + np.arange(width, dtype=np.int64)[None, :]) % spad.size
         rows, cols = self.cfg.array_rows, self.cfg.array_cols
-        for (tr, tc), _ in partial_tiles:
-            # What a tile with a poisoned partial stores is not fixed.
+        if poison_tiles == "all":
+            # Which tiles an operand's poison reaches is a matter of timing.
+            undet = np.ones_like(undet)
+        for tr, tc in ([] if poison_tiles == "all" else poison_tiles):
+            # What a tile with a poisoned operand stores is not fixed.
             undet = undet.copy()
             lo = tc * cols * elem_bytes
             undet[tr * rows:(tr + 1) * rows, lo:lo + cols * elem_bytes] = True
@@ -1110,67 +1115,168 @@ class NpuModel:
         self._spad_indet[index_arr.reshape(-1)] = undet.reshape(-1)
         if kind == "matmul" and f["imp_head"]:
             self._imp_head(f, v_fp, n_keep, undet)
-        if not partial_tiles:
+        if not poison_events:
             self._complete(ring, index, words, name, d.ST_OK, None, None)
             return
-        # One POISON event of the vector unit per tile with a poisoned
-        # partial, after the SPAD_DBE of each poisoned word it read; the last
-        # is the command's completion event.
-        for n, (_, hit) in enumerate(partial_tiles):
-            self._spad_dbe_events(d.SC_VEC, hit)
-            if n + 1 < len(partial_tiles):
-                self.faults.event(d.FLT_POISON, self.job.job_id, hit[0] << 3, len(hit) == 1)
-                self._fault_irq(d.FLT_POISON)
-        last = partial_tiles[-1][1]
-        self._complete(ring, index, words, name, d.ST_POISON, d.FLT_POISON, last[0] << 3,
-                       info_specified=len(last) == 1)
+        # The scratchpad's SPAD_DBE of each poisoned word read, then the
+        # consumers' POISON events (operand sequencer: one per command;
+        # vector unit: one per tile); the last is the command's completion
+        # event. They are raised also when a SPAD_DBE of severity abort
+        # aborts the job first (Fault sources, "Info field").
+        dbe_abort = False
+        for client, word in dbe_reads:
+            dbe_abort = self._spad_dbe_events(client, [word]) or dbe_abort
+        for info, specified in poison_events[:-1]:
+            severity = self.faults.event(d.FLT_POISON, self.job.job_id, info, specified)
+            self._fault_irq(d.FLT_POISON)
+            dbe_abort = dbe_abort or severity != d.SEV_LOG
+        info, specified = poison_events[-1]
+        self._complete(ring, index, words, name, d.ST_POISON, d.FLT_POISON, info,
+                       info_specified=specified)
+        if dbe_abort:
+            self._abort_job()
+            raise _Abort()
 
-    def _partial_poison(self, f, kind, n_keep):
-        """Poisoned words among the operands of an ARRAY command: for a
-        MATMUL with ACC_C, [((row tile, column block), poisoned partial words
-        the tile reads, ascending)] of every tile that reads one; the other
-        cases of poisoned operands raise NotModelled. A partial word is read
-        once by the tile that holds its elements (row-major partials; the
-        transposed layout is not modelled)."""
+    def _array_poison(self, f, kind, n_keep):
+        """Poisoned words that an INT8 ARRAY command reads (module ``nh_ecc``):
+        ``(tiles, dbe, events)``. ``tiles`` lists the (row tile, column
+        block) pairs whose outputs are not determined, or is "all"; ``dbe``
+        the (client, word) of each read of a poisoned word, in read order;
+        ``events`` the consumers' POISON events (info, info specified), the
+        last one being the command's completion event. Modelled (Fault
+        sources, "Info field"; operand sequencer page, "Poison"; vector
+        unit page): poisoned A or B words of a MATMUL without the mode
+        word's layouts, each read by one tile (one operand-sequencer event
+        per command, its info the first poisoned word when only one is
+        read); word 0 (bias and multiplier) of a parameter record of an
+        INT8-output MATMUL without a head mask, read by the vector unit once
+        per tile of its column block (one event per such tile); ACC_C
+        partials (row-major), each read once by the tile that holds its
+        elements (one event per tile). Under an abort severity of SPAD_DBE
+        or POISON only one read unit may meet a poisoned word (the reads
+        after the abort are a matter of timing). Every other case raises
+        NotModelled."""
         ecc = self.ecc
         if not ecc.poisoned:
-            return []
+            return [], [], []
         size = self.cfg.spad_bytes
         if f["in_fmt"] != d.FMT_INT8:
             raise NotModelled("a poisoned word with a BF16 or INT4 ARRAY command")
-        if kind == "matmul" and nh_numerics.mode_active(f, kind):
-            reads = [nh_numerics.mode_a_index(f), nh_numerics.mode_b_index(f)]
+        rows, cols = self.cfg.array_rows, self.cfg.array_cols
+        row_tiles, col_blocks = -(-f["m"] // rows), -(-f["n"] // cols)
+        tiles = [(tr, tc) for tc in range(col_blocks) for tr in range(row_tiles)]
+        mode = kind == "matmul" and nh_numerics.mode_active(f, kind)
+        if mode:
+            operands = [nh_numerics.mode_a_index(f), nh_numerics.mode_b_index(f)]
         else:
-            reads = list(nh_numerics.operand_index(f, kind))
-        reads.append(f["p"] + np.arange(16 * f["n"], dtype=np.int64))
-        if any(ecc.hits(np.asarray(r, dtype=np.int64) % size) for r in reads):
-            raise NotModelled("a poisoned A, B or parameter-record word of an ARRAY command")
-        if kind != "matmul" or not f.get("acc_c"):
-            return []
+            operands = list(nh_numerics.operand_index(f, kind))
+        records = f["p"] + 16 * np.arange(f["n"], dtype=np.int64)
+        record_hits = ecc.hits(records[:, None] + np.arange(16, dtype=np.int64)[None, :])
+        operand_hits = [ecc.hits(np.asarray(r, dtype=np.int64) % size) for r in operands]
+        partial_hits = []
+        if kind == "matmul" and f.get("acc_c"):
+            partial_hits = ecc.hits(nh_numerics.acc_index(f)[..., None] % size
+                                    + np.arange(4, dtype=np.int64))
+        kinds = [bool(operand_hits[0] or operand_hits[1]), bool(record_hits),
+                 bool(partial_hits)]
+        if sum(kinds) == 0:
+            return [], [], []
+        if sum(kinds) > 1:
+            raise NotModelled("poisoned words of more than one kind (operand, parameter "
+                              "record, ACC_C partial) in one ARRAY command")
+        at_abort = (self.faults.sev[d.FLT_SPAD_DBE] != d.SEV_LOG
+                    or self.faults.sev[d.FLT_POISON] != d.SEV_LOG)
+        if kinds[0]:
+            return self._operand_poison(f, kind, mode, operands, tiles, at_abort)
+        if kinds[1]:
+            return self._record_poison(f, n_keep, records, tiles, at_abort)
+        return self._partial_poison(f, n_keep, tiles, at_abort)
+
+    def _operand_poison(self, f, kind, mode, operands, tiles, at_abort):
+        """A and B words of the operand sequencer (see ``_array_poison``)."""
+        if kind != "matmul" or mode or f.get("kl_tokens") or f.get("kl_heads"):
+            raise NotModelled("a poisoned operand word of a CONV, DWCONV, a MATMUL with the "
+                              "mode word's layouts or a keep list")
+        size = self.cfg.spad_bytes
+        rows, cols = self.cfg.array_rows, self.cfg.array_cols
+        a_idx, b_idx = (np.asarray(r, dtype=np.int64) % size for r in operands)
+        units = []
+        for tr, tc in tiles:
+            units.append((d.SC_OPA, (tr, tc), a_idx[tr * rows:(tr + 1) * rows]))
+            units.append((d.SC_OPB, (tr, tc), b_idx[:, tc * cols:(tc + 1) * cols]))
+        found = self.ecc.reads_of(units)
+        words = [w for _, _, w in found]
+        if len(set(words)) != len(words):
+            raise NotModelled("a poisoned operand word read by more than one tile or side")
+        if at_abort and len(found) > 1:
+            raise NotModelled("several poisoned operand words at an abort severity")
+        for _, _, word in found:
+            self.ecc.read(word)
+        # One event per command: the first poisoned word (its order among
+        # several is a matter of timing).
+        info = nh_ecc.poison_info(min(words))
+        return "all", [(c, w) for c, _, w in found], [(info, len(found) == 1)]
+
+    def _record_poison(self, f, n_keep, records, tiles, at_abort):
+        """Word 0 of parameter records, read by the vector unit per tile."""
+        if (n_keep is not None or f["out_fmt"] != d.OUT_INT8 or nh_checks.fp_path(f)
+                or f.get("acc_c") or f.get("imp_head")):
+            raise NotModelled("a poisoned parameter record of a command with a head mask, "
+                              "ACC_C, IMP_HEAD or an output other than INT8 on the integer path")
+        size = self.cfg.spad_bytes
+        cols = self.cfg.array_cols
+        record_words = (records % size) // 8
+        if self.ecc.hits(record_words * 8 + 8):
+            raise NotModelled("a poisoned word 1 of a parameter record (the operand "
+                              "sequencer reads its B zero point too)")
+        units = [(d.SC_VEC, tile, record_words[tile[1] * cols:(tile[1] + 1) * cols] * 8)
+                 for tile in tiles]
+        found = self.ecc.reads_of(units)
+        hit_tiles = sorted({t for _, t, _ in found}, key=tiles.index)
+        if at_abort and len(hit_tiles) > 1:
+            raise NotModelled("a poisoned parameter record read by several tiles at an abort "
+                              "severity")
+        events = []
+        for tile in hit_tiles:
+            words = [w for _, t, w in found if t == tile]
+            for word in words:
+                self.ecc.read(word)
+            events.append((nh_ecc.poison_info(words[0]), len(words) == 1))
+        return hit_tiles, [(c, w) for c, _, w in found], events
+
+    def _partial_poison(self, f, n_keep, tiles, at_abort):
+        """ACC_C partial words (row-major), each read once by the tile that
+        holds its elements; one vector-unit event per tile, also when the
+        job's abort comes first."""
+        ecc = self.ecc
+        size = self.cfg.spad_bytes
         if f["c_trans"]:
             raise NotModelled("a poisoned transposed ACC_C partial")
-        if self.faults.sev[d.FLT_SPAD_DBE] != d.SEV_LOG:
-            raise NotModelled("a poisoned ACC_C partial with SPAD_DBE at abort severity")
         words = (nh_numerics.acc_index(f) % size) // 8
         kept = np.ones(f["n"], dtype=bool)
         if n_keep is not None:
             kept[:] = False
             kept[np.asarray(n_keep, dtype=np.int64)] = True
         rows, cols = self.cfg.array_rows, self.cfg.array_cols
-        tiles = []
-        for tc in range(-(-f["n"] // cols)):
-            for tr in range(-(-f["m"] // rows)):
-                block = words[tr * rows:(tr + 1) * rows, tc * cols:(tc + 1) * cols]
-                block = block[:, kept[tc * cols:(tc + 1) * cols]]
-                hit = ecc.hits(block * 8)
-                if hit:
-                    tiles.append(((tr, tc), hit))
-        if len(tiles) > 1 and self.faults.sev[d.FLT_POISON] != d.SEV_LOG:
-            raise NotModelled("poisoned ACC_C partials in several tiles with POISON at abort")
-        for _, hit in tiles:
+        units = []
+        for tr, tc in sorted(tiles, key=lambda t: (t[1], t[0])):
+            block = words[tr * rows:(tr + 1) * rows, tc * cols:(tc + 1) * cols]
+            units.append((d.SC_VEC, (tr, tc), block[:, kept[tc * cols:(tc + 1) * cols]] * 8))
+        found = ecc.reads_of(units)
+        hit_tiles = []
+        for _, tile, _ in found:
+            if tile not in hit_tiles:
+                hit_tiles.append(tile)
+        if len(hit_tiles) > 1 and at_abort:
+            raise NotModelled("poisoned ACC_C partials in several tiles at an abort severity")
+        events = []
+        for tile in hit_tiles:
+            hit = [w for _, t, w in found if t == tile]
             for word in hit:
                 ecc.read(word)
-        return tiles
+            # Info not specified when the tile read more than one.
+            events.append((nh_ecc.poison_info(hit[0]), len(hit) == 1))
+        return hit_tiles, [(c, w) for c, _, w in found], events
 
     def _imp_head(self, f, v_fp, n_keep, undet):
         """IMP_HEAD (attention sequencer page, "Extensions of other units"):
@@ -1206,6 +1312,9 @@ class NpuModel:
             self._complete(ring, index, words, name, res.status, res.src, res.info,
                            info_specified=res.info_specified)
             return
+        if opcode == d.OP_VEC and self.ecc.active:
+            self._vec_poison(ring, index, words, name)
+            return
         if opcode == d.OP_VEC:
             res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
                                      self.cfg.vec_lanes, self.cfg.vector_ops)
@@ -1213,6 +1322,77 @@ class NpuModel:
             res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
         self._complete(ring, index, words, name, res.status, res.src, res.info,
                        info_specified=res.info_specified)
+
+    def _vec_poison(self, ring, index, words, name):
+        """An elementwise VEC (OP below EXP) while a word is poisoned or an
+        injection is armed (module ``nh_ecc``). Its writes store or clear
+        poison as every write does. A poisoned A or B word (VECTOR commands,
+        "Status and faults"; vector unit page, "Poison") is modelled when it
+        is the only poisoned word the command reads and one row reads it:
+        the scratchpad's SPAD_DBE (client VEC), then the completion with
+        POISON and the vector unit's POISON event with the word's byte
+        address, also when the SPAD_DBE's abort comes first (Fault sources,
+        "Info field"). Rows before the word's row are written, that row is
+        not determined (its vectors before the poisoned one are written),
+        later rows are not written. A poisoned P record, a B row
+        (B_MODE ROW, read for every row) or a transposed store raises
+        NotModelled."""
+        spad, undet = self.spad_np, self._spad_indet
+        f = nh_vec.decode_vec(words)
+        legal = nh_vec.check_vec(f) and not nh_vec.kl_reader_bits(words)
+        found = []
+        if legal:
+            rows, cols = f["rows"], f["cols"]
+            units = []
+            a_size = nh_vec.SIZES[f["a_fmt"]]
+            a_addr = nh_vec._addr(f["a"], f["a_stride"], rows, cols, a_size)
+            b_addr = None
+            if f["b_mode"] == d.VB_TENSOR:
+                b_size = nh_vec.SIZES[f["b_fmt"]]
+                b_addr = nh_vec._addr(f["b"], f["b_stride"], rows, cols, b_size)
+            for r in range(rows):
+                units.append((d.SC_VEC, r, (a_addr[r][:, None] + np.arange(a_size)) % spad.size))
+                if b_addr is not None:
+                    units.append((d.SC_VEC, r,
+                                  (b_addr[r][:, None] + np.arange(b_size)) % spad.size))
+            found = self.ecc.reads_of(units)
+            # The ranges after A, and after B unless B is a tensor: a B row
+            # or the P records.
+            other = nh_vec._read_ranges(f)[2 if f["b_mode"] == d.VB_TENSOR else 1:]
+            if any(self.ecc.hits((a[..., None] + np.arange(sz)) % spad.size)
+                   for a, sz in other):
+                raise NotModelled("a poisoned P record or B row of a VEC")
+            if found and (len(found) > 1 or f["transpose"]):
+                raise NotModelled("more than one read of a poisoned word by a VEC, or a "
+                                  "transposed VEC that reads one")
+        footprint = nh_vec.vec_footprint(f) if legal else []
+        out_idx = [(a + np.arange(n, dtype=np.int64)) % spad.size for a, n in footprint]
+        keep = [(idx, spad[idx].copy(), undet[idx].copy()) for idx in out_idx]
+        res = nh_vec.execute_vec(spad, undet, self.ftab, words, self.cfg.vec_lanes,
+                                 self.cfg.vector_ops)
+        if not found or res.status != d.ST_OK:
+            # A status found before any access (FTAB, NO_ENGINE) reads nothing.
+            if res.status == d.ST_OK:
+                for idx in out_idx:
+                    self.ecc.write(idx)
+            self._complete(ring, index, words, name, res.status, res.src, res.info,
+                           info_specified=res.info_specified)
+            return
+        _, row, word = found[0]
+        for r, (idx, old, old_undet) in enumerate(keep):
+            if r == row:
+                undet[idx] = True
+            elif r > row:
+                spad[idx], undet[idx] = old, old_undet
+        for idx in out_idx[:row + 1]:
+            self.ecc.write(idx)
+        self.ecc.read(word)
+        dbe_abort = self._spad_dbe_events(d.SC_VEC, [word])
+        self._complete(ring, index, words, name, d.ST_POISON, d.FLT_POISON,
+                       nh_ecc.poison_info(word))
+        if dbe_abort:
+            self._abort_job()
+            raise _Abort()
 
     def _array_fp(self, f, kind, k_keep=None):
         """(stored bytes [M, N*size], FP32 ``v`` [M, N]) of an ARRAY command on

@@ -1,8 +1,11 @@
 """Self-tests of the model's double-bit errors (pytest): a poisoned word
-read by a DMA store and by the ACC_C partial read of a grouped MATMUL,
-against the expectations of Fault sources ("Info field") and the
-architecture ("Scratchpad") written out by hand."""
+read by a DMA store, by the ACC_C partial read of a grouped MATMUL, and
+at the default severities by the operand sequencer (A, B) and the vector
+unit (parameter record, ACC_C partial, VEC operand), against the
+expectations of Fault sources ("Info field") and the architecture
+("Scratchpad") written out by hand."""
 
+import dataclasses
 import struct
 import sys
 from pathlib import Path
@@ -13,7 +16,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import nh_desc as d  # noqa: E402
-from model import nh_ecc, nh_model  # noqa: E402
+from model import nh_ecc, nh_model, nh_vec  # noqa: E402
 from model.nh_checks import NotModelled  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -135,3 +138,59 @@ def test_acc_c_partial_poison():
     # The outputs of tile 0 (rows 0..3) are not determined, those of tile 1
     # are, and so are the bytes the MATMUL does not write.
     assert not care[:rows, :n].any() and care[rows:, :n].all() and care[:, n:].all()
+
+
+def consumer_case(kind):
+    """A load job with the injection armed on one word, then a job whose
+    one command reads it, at the default severities. Returns (model,
+    poisoned word, client)."""
+    rng = np.random.default_rng(SEED_ECC_MODEL + 2)
+    cfg = nh_model.ModelConfig.smallcell(mem_size=4 << 20)
+    model = nh_model.NpuModel(dataclasses.replace(cfg, vector_ops=True))
+    m, n, k = 4, 4, 16
+    a_sp, b_sp, p_sp, c_sp, acc_sp = 0x000, 0x200, 0x300, 0x600, 0x400
+    recs = d.param_records([5] * n, [1 << 30] * n, [20] * n, [3] * n)
+    if kind == "cvt":
+        data = [(a_sp, rng.integers(0, 256, 4 * 16, dtype=np.uint8).tobytes())]
+        word, client = (a_sp + 32) // 8, d.SC_VEC
+        cmd = nh_vec.vec(2, "cvt", 4, 16, a_sp, 16, c_sp, 64, a_fmt="int8", out_fmt="fp32")
+    elif kind == "acc_c":
+        gk = 8
+        data = [(a_sp, rng.integers(0, 256, m * n * gk, dtype=np.uint8).tobytes()),
+                (b_sp, rng.integers(0, 256, n * gk, dtype=np.uint8).tobytes()),
+                (p_sp, recs), (acc_sp, rng.integers(0, 256, m * 4 * n, dtype=np.uint8).tobytes())]
+        word, client = acc_sp // 8, d.SC_VEC
+        cmd = d.matmul(2, a_sp, b_sp, c_sp, p_sp, m, n, n * gk, n * gk, 0, 8, grouped=True,
+                       group_k=gk, acc=acc_sp, acc_stride=4 * n)
+    else:
+        data = [(a_sp, rng.integers(0, 256, m * k, dtype=np.uint8).tobytes()),
+                (b_sp, rng.integers(0, 256, n * k, dtype=np.uint8).tobytes()), (p_sp, recs)]
+        word, client = {"a": ((a_sp + k) // 8, d.SC_OPA), "b": ((b_sp + 2 * k + 8) // 8, d.SC_OPB),
+                        "p": (p_sp // 8, d.SC_VEC)}[kind]
+        cmd = d.matmul(2, a_sp, b_sp, c_sp, p_sp, m, n, k, k, k, 8)
+    body = []
+    for i, (sp, blob) in enumerate(data):
+        model.write(SRC + 0x1000 * i, blob)
+        body.append(d.dma(1, i, "rd", SRC + 0x1000 * i, sp, len(blob)))
+    body.append(d.fence(1))
+    model.reg_write(d.REG_INJ_ADDR, word)
+    model.reg_write(d.REG_INJ_CTRL, 0x5 | 3 << 8 | 40 << 16)
+    run(model, [(1, body, REC_BASE),
+                (2, [cmd, d.dma(2, 1, "wr", DST, c_sp, 64, fence=True)], REC_BASE + 16)])
+    return model, word, client
+
+
+@pytest.mark.parametrize("kind", ["a", "b", "p", "acc_c", "cvt"])
+def test_consumer_poison_at_default_severities(kind):
+    """SPAD_DBE's abort comes first; the consumer's POISON is still raised
+    with the word's byte address (Fault sources, "Info field")."""
+    model, word, client = consumer_case(kind)
+    fm = model.faults
+    events = [(e.src, e.job, e.info) for e in fm.events]
+    assert events == [(d.FLT_SPAD_DBE, 2, nh_ecc.dbe_info(client, word)),
+                      (d.FLT_POISON, 2, 8 * word)]
+    assert fm.status == 1 << d.FLT_SPAD_DBE | 1 << d.FLT_POISON
+    assert model.reg_read(d.REG_ECC_DBE_COUNT) == 1
+    assert model.rings[0].halted
+    assert record(model, REC_BASE + 16) == (0, 0)
+    assert not model.mem_care(DST, DST + 64).any()

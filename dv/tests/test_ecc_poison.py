@@ -14,7 +14,11 @@ fence. The store reads the poisoned word. Two rounds:
 2. Default severities: the scratchpad's SPAD_DBE event aborts the job, which
    may stop the store before its burst is issued; the poisoned word still
    never lands (no W beat with a strobe on it), SPAD_DBE is recorded, and a
-   POISON event, if the DMA got that far, names the job and its burst.
+   POISON event, if the DMA got that far, names the job and its burst; when
+   a W beat carried the poisoned word (with WSTRB zero) the DMA consumed it,
+   so POISON is then required (Fault sources, "Info field": a consumed
+   double-bit error raises the consumer's POISON also when the SPAD_DBE
+   event's abort comes first).
 
 In both rounds: FLT_STATUS, FLT_COUNT9, FLT_COUNT10 and ECC_DBE_COUNT agree
 with the events; the job aborts (no completion record, ring 0 halted, the
@@ -121,11 +125,16 @@ class TestEccPoison(NhBaseTest):
         regs = self.regs
         status = await regs.rd(D.REG_FLT_STATUS)
         counts = {n: await regs.rd(D.REG_FLT_COUNT0 + 4 * n) - before[n] for n in before}
-        need = (1 << D.FLT_SPAD_DBE) | ((1 << D.FLT_POISON) if consumer_abort else 0)
+        # A W beat that carried the poisoned word means the DMA consumed it,
+        # and a consumed word raises the channel's POISON also when the
+        # SPAD_DBE event's abort comes first (Fault sources, "Info field").
+        poison_certain = consumer_abort or bool(carrying)
+        need = (1 << D.FLT_SPAD_DBE) | ((1 << D.FLT_POISON) if poison_certain else 0)
         allowed = (1 << D.FLT_SPAD_DBE) | (1 << D.FLT_POISON)
         self.sb.expect(status & need == need and status & ~allowed == 0,
                        f"{what}: FLT_STATUS {status:#x}, expected {need:#x}"
-                       + ("" if consumer_abort else " (POISON optional)"))
+                       + ("" if poison_certain else " (POISON optional: no W beat carried the "
+                          "poisoned word)"))
         for n, count in counts.items():
             self.sb.expect(count == (status >> n & 1), f"{what}: FLT_COUNT{n} rose by {count} "
                            f"with FLT_STATUS {status:#x}")
