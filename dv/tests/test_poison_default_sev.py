@@ -19,8 +19,9 @@ once by the command):
   or OPB, the operand sequencer's POISON with the word's byte address;
 * word 0 of a parameter record (column 0) of an INT8 MATMUL of one tile:
   client VEC, the vector unit's POISON with the word's byte address;
-* the first INT32 partial word of a GROUPED INT8 MATMUL with ACC_C of one
-  tile: client VEC, the vector unit's POISON with the word's byte address;
+* the first INT32 partial word, and the last word of the last row, of a
+  GROUPED INT8 MATMUL with ACC_C of one tile: client VEC, the vector unit's
+  POISON with the word's byte address;
 * an A word (row 2) of a CVT and a B word (row 1) of an ADD: client VEC,
   the vector unit's POISON with the word's byte address.
 
@@ -80,7 +81,8 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
         for name, case in (("MATMUL A word", lambda j: self.matmul_case(j, "a")),
                            ("MATMUL B word", lambda j: self.matmul_case(j, "b")),
                            ("parameter record word 0", lambda j: self.matmul_case(j, "p")),
-                           ("ACC_C partial word", self.acc_c_case),
+                           ("ACC_C partial word 0", lambda j: self.acc_c_case(j, False)),
+                           ("ACC_C partial, last word", lambda j: self.acc_c_case(j, True)),
                            ("CVT A word", lambda j: self.vec_case(j, "cvt")),
                            ("ADD B word", lambda j: self.vec_case(j, "add"))):
             await self.poison_round(name, job, *case(job + 1))
@@ -111,9 +113,10 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
                          a_signed=False, b_signed=True, out_fmt="int8", bias=True), out]
         return loads, word, client, work
 
-    def acc_c_case(self, job):
+    def acc_c_case(self, job, last):
         """A GROUPED INT8 MATMUL with ACC_C of one tile whose first partial
-        word is poisoned."""
+        word (``last`` False) or the last word of its last row is poisoned
+        (the last drain vector's partial: its event comes latest)."""
         m, n = self.cfg.array_rows, self.cfg.array_cols
         k = n * GROUP_K
         _, a_img, a_st, _, b_img, _ = self.operands(m, n, k, True, 0, False, True)
@@ -133,7 +136,8 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
         work = [D.matmul(job, self.SA, self.SB, self.SC, self.SP, m, n, k, a_st, 0, c_st,
                          a_signed=False, b_signed=True, out_fmt="int8", bias=True,
                          grouped=True, group_k=GROUP_K, acc=SACC, acc_stride=acc_st), out]
-        return loads, SACC >> 3, D.SC_VEC, work
+        word = (SACC + (m - 1) * acc_st + 4 * n - 8 if last else SACC) >> 3
+        return loads, word, D.SC_VEC, work
 
     def vec_case(self, job, op):
         """CVT of INT8 A to FP32 (A word of row 2 poisoned) or ADD of two
