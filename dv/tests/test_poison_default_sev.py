@@ -37,6 +37,8 @@ ring 0 halted, STATUS idle, no AXI write after job 2 was submitted and none
 lands after irq_fault. After RING_CTRL.restart a clean job completes.
 """
 
+import dataclasses
+
 import numpy as np
 import pyuvm
 
@@ -65,8 +67,6 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
     RING_SIZES = (32, 16)
 
     def make_model(self):
-        import dataclasses
-
         model = super().make_model()
         model.cfg = dataclasses.replace(model.cfg, vector_ops=True)
         return model
