@@ -109,6 +109,7 @@ class TestEccPoison(NhBaseTest):
         target = dst + offset
         carrying = [(b, cyc, strb) for b in self.mem.wr_log[first_w:]
                     for cyc, addr, strb in b["w"] if addr <= target < addr + beat]
+        self.logger.info(f"{what}: {len(carrying)} W beats carried the poisoned word")
         if consumer_abort:
             self.sb.expect(bool(carrying), f"{what}: no W beat was sent for the poisoned "
                            "word's address")
@@ -135,6 +136,7 @@ class TestEccPoison(NhBaseTest):
                        f"{what}: FLT_STATUS {status:#x}, expected {need:#x}"
                        + ("" if poison_certain else " (POISON optional: no W beat carried the "
                           "poisoned word)"))
+        self.logger.info(f"{what}: FLT_STATUS {status:#x}")
         for n, count in counts.items():
             self.sb.expect(count == (status >> n & 1), f"{what}: FLT_COUNT{n} rose by {count} "
                            f"with FLT_STATUS {status:#x}")
