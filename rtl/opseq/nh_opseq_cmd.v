@@ -6,15 +6,9 @@
 // products SH*A_stride, SW*C_PITCH, DH*A_stride, DW*C_PITCH and
 // C_PITCH*B_stride with five shift-and-add units. A BF16 command is run as
 // byte steps: its K (MATMUL) or C (CONV) is registered doubled, so every
-// address formula holds in bytes. Command states: idle, setup (products,
-// keep-list header), run (tiles until run_done), drop (the datapath cleared
-// after a BF16 record with a nonzero B zero point, zb_fail: run_derr, check
-// bit 4), descriptor error (one tile information entry until derr_taken);
-// a keep-list COUNT above the row count (check bit 9) and a GROUPED MATMUL
-// whose K differs from N*GROUP_K (check bit 11) are found in setup
-// (late_derr). MATMUL word 13 is the mode word (GROUPED, A_PLANE, C_TRANS,
-// A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD, GROUP_K); with GROUPED,
-// word 14 holds GROUP_SKIP and A_GSTRIDE, word 15 ACC, word 3 ACC_STRIDE.
+// byte steps: its K (MATMUL) or C (CONV) is registered doubled, so every
+// address formula holds in bytes. The command states and the fields of
+// MATMUL words 13 to 15 are listed below the ports.
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
 // command is accepted in the cycle after run_done or derr_taken.
 // Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
@@ -113,6 +107,16 @@ module nh_opseq_cmd #(
     output wire [      BA_W-1:0] dw_cp,
     output wire [      BA_W-1:0] cp_bs
 );
+
+  // Command states: idle, setup (products, keep-list header), run (tiles until
+  // run_done), drop (the datapath cleared after a BF16 record with a nonzero B
+  // zero point, zb_fail: run_derr, check bit 4), descriptor error (one tile
+  // information entry until derr_taken); a keep-list COUNT above the row count
+  // (check bit 9) and a GROUPED MATMUL whose K differs from N*GROUP_K (check bit
+  // 11) are found in setup (late_derr). MATMUL word 13 is the mode word
+  // (GROUPED, A_PLANE, C_TRANS, A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD,
+  // GROUP_K); with GROUPED, word 14 holds GROUP_SKIP and A_GSTRIDE, word 15 ACC,
+  // word 3 ACC_STRIDE.
 
   // Command states
   localparam [2:0] S_IDLE = 3'd0;

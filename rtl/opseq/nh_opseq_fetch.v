@@ -4,15 +4,8 @@
 // per lane and loads them into the load half of a double-buffered
 // corner-turn register of LINES x 8 bytes. The emitter reads byte column
 // emit_e of the current half; a release swaps the halves without a bubble
-// when the load half is complete. Group kinds: ROW (one word per line: eight
-// K-contiguous k-steps), COL (one word per 8 lines per k-step: K-major
-// vectors), BCAST (one word written to every line: depthwise scalars),
-// COL2 (K-major BF16: per element k-step two bytes per line, so two words
-// per 8 lines, or one word of four lines, per k-step; byte pair j of a word
-// fills byte columns e, e+1 of line j of its half). A BCAST word is
-// rotated so that the byte at the group's offset lands in byte column sb;
-// a COL group with g_cont starts at the running k-step address that the
-// previous group left (the next k-step of the same grouped column).
+// when the load half is complete. Group kinds ROW, COL, BCAST and COL2 are
+// described below the ports.
 // Latency: first read one cycle after the group is queued; a half is ready
 // NH_SPAD_RD_LAT + 2 cycles after its last read is granted.
 // Handshakes: g_valid/g_ready (group queue); lanes of one side issue a slot
@@ -76,6 +69,16 @@ module nh_opseq_fetch #(
     output wire                          outstanding,
     output wire                          progress
 );
+
+  // Group kinds: ROW (one word per line: eight K-contiguous k-steps), COL (one
+  // word per 8 lines per k-step: K-major vectors), BCAST (one word written to
+  // every line: depthwise scalars), COL2 (K-major BF16: per element k-step two
+  // bytes per line, so two words per 8 lines, or one word of four lines, per
+  // k-step; byte pair j of a word fills byte columns e, e+1 of line j of its
+  // half). A BCAST word is rotated so that the byte at the group's offset lands
+  // in byte column sb; a COL group with g_cont starts at the running k-step
+  // address that the previous group left (the next k-step of the same grouped
+  // column).
 
   // Group kinds (the k-step loop uses the same encoding)
   localparam [1:0] KIND_ROW = 2'd0;

@@ -12,19 +12,7 @@
 // (addresses advance) but pushed nowhere; the first and last flags go to
 // the first and last kept group, and a tile with no kept group pushes one
 // zero group (one k-step, two byte steps for BF16) to the emitter only.
-// GROUPED MATMUL: output column n sums k in [n*GROUP_K, (n+1)*GROUP_K); the
-// tile's columns are walked in order, each column's k range in groups that
-// end at a word boundary or at the column's end (ROW A, BCAST B at B + k,
-// one column per group); columns of pruned heads (hm_g) are skipped in one
-// cycle each, and so are the columns below 16 named by group_skip. A
-// nibble-plane A (a_nib) reads the word that holds element k at byte k/2
-// and tells the emitter which half of it the group uses. A_GKMAJOR: A is
-// K-major per group (COL groups from A + m0 + n*A_GSTRIDE; a group that
-// continues its column continues the A side's running k-step address).
-// B_GSTRIDE: the B element j of column n is at B + n*B_stride + j (BCAST of
-// that word, which the B side rotates to the group's byte column). A group
-// ends where a word of any side it reads ends: at a k word boundary (row-
-// major A or B at B + k) and at a j word boundary (B_GSTRIDE).
+// GROUPED MATMUL, nibble-plane A, A_GKMAJOR, B_GSTRIDE: below the ports.
 // Latency: one group per cycle while all three queues have room; a pruned
 // group takes one cycle and needs no queue room.
 // Handshakes: t_valid/t_ready (tile), ga/gb/ge valid/ready (group queues);
@@ -134,6 +122,20 @@ module nh_opseq_kloop #(
     output wire                            ge_ahi,
     output wire [          ARRAY_COLS-1:0] ge_cmask
 );
+
+  // GROUPED MATMUL: output column n sums k in [n*GROUP_K, (n+1)*GROUP_K); the
+  // tile's columns are walked in order, each column's k range in groups that
+  // end at a word boundary or at the column's end (ROW A, BCAST B at B + k, one
+  // column per group); columns of pruned heads (hm_g) are skipped in one cycle
+  // each, and so are the columns below 16 named by group_skip. A nibble-plane A
+  // (a_nib) reads the word that holds element k at byte k/2 and tells the
+  // emitter which half of it the group uses. A_GKMAJOR: A is K-major per group
+  // (COL groups from A + m0 + n*A_GSTRIDE; a group that continues its column
+  // continues the A side's running k-step address). B_GSTRIDE: the B element j
+  // of column n is at B + n*B_stride + j (BCAST of that word, which the B side
+  // rotates to the group's byte column). A group ends where a word of any side
+  // it reads ends: at a k word boundary (row-major A or B at B + k) and at a j
+  // word boundary (B_GSTRIDE).
 
   // Group kinds (same encoding as nh_opseq_fetch)
   localparam [1:0] KIND_ROW = 2'd0;

@@ -11,11 +11,7 @@
 // tile of no row and no column that starts no block. With a MATMUL head
 // mask on the columns (hm_n; hmask: kept heads that hold columns) the blocks
 // of pruned heads are skipped, one per cycle in ST_SKIP, and the last kept
-// block ends the command. C_TRANS: element (m, n) at C + n*C_stride +
-// m*size (row step size, block step ARRAY_COLS*C_stride); the ACC_C partial
-// is walked the same way (size 4, ACC_STRIDE) into t_acc_addr. A GROUPED
-// A_GKMAJOR tile's A base adds n0*A_GSTRIDE, a B_GSTRIDE tile's B base is
-// B + n0*B_stride.
+// block ends the command. C_TRANS and the GROUPED bases: below the ports.
 // Latency: max(ARRAY_ROWS, ARRAY_COLS) cycles per tile walk; the next walk
 // starts when the other table half is released by both operand sides (or,
 // for a zero group, by the k loop).
@@ -102,6 +98,11 @@ module nh_opseq_tile #(
     output wire                            t_last,
     output wire                            t_block_first
 );
+
+  // C_TRANS: element (m, n) at C + n*C_stride + m*size (row step size, block
+  // step ARRAY_COLS*C_stride); the ACC_C partial is walked the same way (size
+  // 4, ACC_STRIDE) into t_acc_addr. A GROUPED A_GKMAJOR tile's A base adds
+  // n0*A_GSTRIDE, a B_GSTRIDE tile's B base is B + n0*B_stride.
 
   localparam integer ROWS = ARRAY_ROWS;
   localparam integer COLS = ARRAY_COLS;

@@ -9,14 +9,9 @@
 // d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, then
 // t = y. x' is x, or -0 for x = -inf (the specified -0 result). Two FIFOs
 // (nh_ram_1r1w, DEPTH vectors) keep x and x' of every SILU or GELU item
-// from its first pass to the re-entries that take them. Row passes
-// (SOFTMAX, LAYERNORM; pass codes 6: pass 1, 4 and 5: pass 2, 0 to 2: pass
-// 3): SOFTMAX s = fl(x * SCALE) (6, to nh_vec_red from register 8); d =
-// fl(s - m) (4, 0: PASS), t = fl(d * LOG2E) (5, 1: EXP), e to nh_vec_red
-// from the fnu (5) or y = fl(e * rl) (2). LAYERNORM d = fl(x - mu) (4, 0:
-// PASS), q = fl(d * d) (5, to nh_vec_red), fl(d * rs) (1: PASS), fl(fl(a *
-// gamma) + beta) (2). A pass 3 item keeps its scalar (rl or rs) and gamma
-// and beta in the FIFOs (a third FIFO of one word for the scalar).
+// (nh_ram_1r1w, DEPTH vectors) keep x and x' of every SILU or GELU item
+// from its first pass to the re-entries that take them. The row passes of
+// SOFTMAX and LAYERNORM are listed below the ports.
 // Handshakes: inj_valid only while inj_room (every VEC item); a FIFO read is issued by
 // rn_valid in the cycle before the re-entry, whose operands are then valid.
 // Latency: re_m and re_a one cycle after rn_valid; fn8, re_pass and re_p1
@@ -78,6 +73,14 @@ module nh_vec_mpass #(
     output reg [LANES*32-1:0] re_m,
     output reg [LANES*32-1:0] re_a
 );
+
+  // Row passes (SOFTMAX, LAYERNORM; pass codes 6: pass 1, 4 and 5: pass 2,
+  // 0 to 2: pass 3): SOFTMAX s = fl(x * SCALE) (6, to nh_vec_red from register
+  // 8); d = fl(s - m) (4, 0: PASS), t = fl(d * LOG2E) (5, 1: EXP), e to
+  // nh_vec_red from the fnu (5) or y = fl(e * rl) (2). LAYERNORM d = fl(x - mu)
+  // (4, 0: PASS), q = fl(d * d) (5, to nh_vec_red), fl(d * rs) (1: PASS),
+  // fl(fl(a * gamma) + beta) (2). A pass 3 item keeps its scalar (rl or rs) and
+  // gamma and beta in the FIFOs (a third FIFO of one word for the scalar).
 
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
