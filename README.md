@@ -613,8 +613,10 @@ Weaknesses:
 - onnxruntime's CPU provider has no BF16 MatMul or Conv: the BF16 tests
   cross-check against its FP32 operators on exactly widened operands within
   a bound (the model is bit exact).
-- The model does not compare the SELECT engine's DESC info (queue slot), nor
-  model poisoned words or a partial IMP_LOAD/IMP_ADD; the pruned three-layer
+- The model does not compare the SELECT engine's DESC info (queue slot),
+  models poisoned words only in the cases of `doc/model.rst` ("Double-bit
+  errors"; the others raise NotModelled), and does not model a partial
+  IMP_LOAD/IMP_ADD; the pruned three-layer
   job (`test_pruned_layers`, smallcell) reads 95.4% of the dense job's bytes
   in 72.0% of its cycles, a small job dominated by weights and descriptors.
 - The gather target writes every gathered row to one scratchpad row (1 MiB
@@ -625,3 +627,25 @@ Weaknesses:
   in a two-state simulator.
 - The reference model runs one job at a time and cannot predict data races
   between engines or timing-dependent semaphore outcomes.
+- A semaphore wait that can never be satisfied is detected only with a full
+  queue (command processor page, "Semaphores"): while the rings hold no
+  more descriptors the job waits for its deadline, the watchdog or a
+  software abort. The detector reads the head entry's JOB field (for the
+  event of a waiter outside a job) without a parity check, and the
+  command processor's checker repeats the 16 cycles of `DL_CYCLES` as its
+  own constant. The model has no cycle timing, so a deadline that expires
+  within the detection window is not predicted.
+- A DMA beat built into the W buffer with poisoned data counts as consumed
+  (POISON is raised) also when the abort empties the buffer before its AW
+  is sent; errors of a dropped descriptor's bursts that arrive after the
+  abort's first cycle raise nothing; no checker asserts the channel's "one
+  event per descriptor" on the abort path.
+- The vector unit's POISON of an ACC_C partial on the abort path and a
+  poisoned attention-operation operand at the default severities are not
+  driven by any test (`test_poison_default_sev`'s ACC_C rounds see the
+  event leave before the abort; its operand-sequencer and ACC_C rounds
+  pass on the design before the abort change too).
+- `test_dma_poison_abort`, `test_reg_port_reset` and
+  `test_poison_default_sev` read internal signals of `nh_npu_top` (the
+  synchronized register reset and the fault event vectors), so a rename
+  there fails them.
