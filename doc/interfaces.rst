@@ -25,9 +25,10 @@ Conventions
   and the scratchpad request valids of the operand sequencer and the vector
   unit: they are request registers gated by ``abort_req`` (itself a
   register of the command processor), so that no request is presented in
-  the cycle the abort rises, and the operand sequencer's zero-point lane
-  also withdraws its request when one of the unit's own operand request
-  registers names the same bank.
+  the cycle the abort rises; the operand sequencer's requests are also
+  gated by its early end of a command (``drop``, a state register), and its
+  zero-point lane also withdraws its request when one of the unit's own
+  operand request registers names the same bank.
 * Multi-lane buses are packed: lane ``l`` of a bus of element width ``W`` is
   bits ``[l*W +: W]``.
 * Widths derived from parameters (``$clog2``) are computed in the module, and

@@ -386,7 +386,9 @@ expands a group into slots. In one slot every lane issues one word read:
 * BCAST: one slot, lane 0.
 
 Lanes of a side issue a slot together; a lane holds its request (address
-stable) until granted and the next slot waits for every lane. A slot issues
+stable) until granted, except that an abort and the early end of a command
+(``drop``) withdraw requests that are not granted (the scratchpad allows
+it), and the next slot waits for every lane. A slot issues
 only if every lane has a free entry in its response queue
 (``RSP_DEPTH = 16`` words per lane), counted from the slot's issue to the
 loader taking the word, so no response can find the queue full. A

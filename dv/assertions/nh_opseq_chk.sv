@@ -201,9 +201,11 @@ module nh_opseq_chk #(
   genvar l;
   generate
     for (l = 0; l < OPA_LANES; l = l + 1) begin : g_opa
+      // An abort and an early end of the command (drop) withdraw requests
+      // that are not granted, which the scratchpad allows.
       a_req_stable :
       assert property (opa_req_valid[l] && !opa_req_ready[l] && !abort_req |=> abort_req ||
-          (opa_req_valid[l] && $stable(
+          drop || (opa_req_valid[l] && $stable(
           opa_req_addr[l*WA_W+:WA_W]
       )));
       a_rsp_granted :
@@ -211,11 +213,12 @@ module nh_opseq_chk #(
     end
     for (l = 0; l < OPB_LANES; l = l + 1) begin : g_opb
       // The last lane (zero points) may withdraw a request that is not
-      // granted; the B operand lanes hold theirs.
+      // granted; the B operand lanes hold theirs except at an abort or an
+      // early end.
       if (l < OPB_LANES - 1) begin : g_hold
         a_req_stable :
         assert property (opb_req_valid[l] && !opb_req_ready[l] && !abort_req |=> abort_req ||
-            (opb_req_valid[l] && $stable(
+            drop || (opb_req_valid[l] && $stable(
             opb_req_addr[l*WA_W+:WA_W]
         )));
       end
