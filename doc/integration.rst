@@ -45,8 +45,19 @@ The only crossing between the two is the register access bridge
 (``nh_reg_bridge`` over ``nh_cdc_req_ack``): one access in flight, request
 and acknowledge through two-flop synchronizers (``nh_sync2``), address and
 data held stable in their source register while they cross. A CDC tool
-should find exactly these synchronizers; ``syn/nh_npu.sdc`` declares the
-clocks asynchronous. Any ratio of the two clocks works; the top-level tests
+should find exactly these synchronizers. The held words have no
+synchronizer of their own: the request word (``s_data_reg``, clk_reg, to
+``d_data_reg``, clk; 49 bits) and the response word (``d_ack_data_reg``,
+clk, to ``s_ack_data_reg``, clk_reg; 33 bits) of ``u_bridge/u_cdc`` are
+right only if they arrive before their toggle has passed the two
+synchronizer flops and the edge detect, about two destination periods.
+``syn/nh_npu.sdc`` therefore bounds every path between the two clocks
+(these words and the two toggles into their synchronizers) to one
+destination period of data path delay, without clock latency
+(``set_max_delay -ignore_clock_latency``, OpenSTA's form of
+``-datapath_only``: 2,500 ps into ``clk``, 10,000 ps into ``clk_reg``),
+and leaves hold unchecked across the crossing; an integrator's own
+constraints need the same bounds. Any ratio of the two clocks works; the top-level tests
 run register clock periods of 4 core periods by default and, in the tests
 that draw or change the ratio, between 0.5 and 8 core periods with a random
 phase (:doc:`testplan`).

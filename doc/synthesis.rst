@@ -30,14 +30,35 @@ Files
    group (``report_checks -path_delay max``), ``report_wns``,
    ``report_tns`` and the worst slack.
 ``syn/block.sdc``
-   Constraints of a block synthesized on its own: ``clk`` at 2,500 ps and
-   input and output delays on every other port (see below).
+   Constraints of a block synthesized on its own: ``clk`` at 2,500 ps,
+   ``clk_reg`` at 10,000 ps where the block has it (the register unit),
+   and input and output delays on every other port (see below).
 ``syn/nh_npu.sdc``
    Constraints of a whole configuration and of each unit laid out on its
    own: ``clk`` at 2,500 ps, ``clk_reg`` at 10,000 ps where the design has
-   that port, the two asynchronous to each other, 40% of the period as
-   input and output delay on every port of each domain, a two-times buffer
-   driving each input and about four gate loads on each output.
+   that port; every port in its domain (the register-port domain has
+   ``s_axil_*`` and its reset, ``rst_reg_n`` at the top level or the
+   synchronized ``rst_reg`` of the register unit laid out alone; an error
+   if such a port has no ``clk_reg``); as the latest arrival 40% of the
+   period as input and output delay, as the earliest (hold) a registered
+   neighbour: 0 ps of input delay (a flop's output changing at the edge)
+   and -35 ps of output delay (a flop's hold time at the fast corner, at
+   most about 32 ps); a two-times buffer driving each input and about four
+   gate loads on each output. Every path between the two clocks (the
+   register bridge's two toggles into their synchronizers and its two held
+   words, ``s_data_reg`` to ``d_data_reg`` and ``d_ack_data_reg`` to
+   ``s_ack_data_reg``) is bounded to one destination period of data path
+   delay (``set_max_delay -ignore_clock_latency``, OpenSTA's form of
+   ``-datapath_only``): 2,500 ps into ``clk``, 10,000 ps into
+   ``clk_reg``; hold is not checked across the crossing
+   (:doc:`integration`, "Clocks").
+``syn/unit_params.py``
+   Elaborates the smallcell with slang and prints every overridable
+   parameter of one instance (a path below ``nh_npu_smallcell``), as
+   ``NAME=VALUE`` for ``syn/synth.tcl`` or as the flow's
+   ``VERILOG_TOP_PARAMS``. The block targets and the unit layouts take
+   their parameters from it, so each builds the netlist that the smallcell
+   holds at that place.
 ``syn/preplace.sdc``
    Added to ``syn/nh_npu.sdc`` for timing before placement: paths from the
    reset synchronizers are not timed, because their nets are buffered only
@@ -118,7 +139,12 @@ Targets
    check reads the final database and its extracted parasitics and fails
    on a negative setup or hold slack at the WC or BC corner, on a signal
    net without routing, or on a violation left by the detailed router.
-   The configuration has ``SYNTH_HDL_FRONTEND = slang``,
+   Each unit gets the parameters of its instance in the smallcell from
+   ``syn/unit_params.py``, written to ``unit_params/<unit>.mk`` in the
+   work folder and made again when a source changes. The check also
+   prints the worst setup and hold paths from the register-domain inputs
+   and across the clock crossing at each corner, and lists the inputs from
+   which no path is checked. The configuration has ``SYNTH_HDL_FRONTEND = slang``,
    ``SYNTH_ARGS = -noabc``, ``CORNER = WC``, ``CORNERS = WC BC`` with the
    macro Liberty files in both corners, ``MACRO_PLACE_HALO = 2 2``, an
    empty ``ADDER_MAP_FILE``, the clock period for ``abc`` set directly (the
@@ -131,22 +157,33 @@ Targets
 Block constraints
 -----------------
 
-A unit (command processor, fault manager, DMA) has registered ports on
-both sides, as at the top level, and takes the top-level 40% of the period
-as input and output delay. The PE halves, the PE pair, the vector lane, the
-function table (``nh_vec_ftab``) and the scratchpad bank sit inside a unit with their ports wired to the unit's
-flops and take 10% (a flop's clock-to-output and local wiring); their port
-paths are timed again, with the logic around them, in ``make synth``. The
-synchronous reset of a block is not timed before placement: it is
-unbuffered until then.
+A unit (register unit, command processor, fault manager, DMA and the
+other blocks with 40% in ``syn/block.mk``) has registered ports on both
+sides, as at the top level, and takes the top-level 40% of the period of
+its domain as input and output delay. The PE halves, the PE pair, the
+vector lane, the function table (``nh_vec_ftab``) and the scratchpad bank
+sit inside a unit with their ports wired to the unit's flops and take 10%
+(a flop's clock-to-output and local wiring); their port paths are timed
+again, with the logic around them, in ``make synth``. The minimum port
+delays and the clock crossing bounds are those of ``syn/nh_npu.sdc``; the
+block report times setup only. The synchronous resets of a block (``rst``,
+and ``rst_reg`` of the register unit, which is classified with
+``clk_reg``) are not timed before placement: they are unbuffered until
+then; the layout times them.
 
-Block parameters: the PE halves (``nh_pe_mul``, ``nh_pe_acc``), the PE
-pair (``nh_pe_pair``) and the vector lane with their defaults; the
-scratchpad bank with the smallcell size (512 rows of 72 bits, five client
-lanes), its RAM mapped to six ``fakeram7_256x32`` macros; the command
-processor (64-bit AXI), the fault manager and the DMA (64-bit AXI, 3-bit
-ID, 4 read and 2 write bursts, 16 KiB scratchpad) with the smallcell
-parameters.
+Block parameters: each block has the parameters of its instance in the
+smallcell (``SYN_INST`` in ``syn/block.mk``), read by
+``syn/unit_params.py`` from the elaborated smallcell; a repeated block's
+instances all have the same parameters. ``SYN_PARAMS_B="NAME=VALUE ..."``
+on the command line replaces them (another configuration's block). The
+derived values differ from the block settings of earlier releases for the
+command processor (``ENG_PRESENT`` 9'h1FF, with the SELECT and ATTN
+engines, against the default 9'h13F), the fault manager and register unit
+(``FLT_PORTS`` 7, against 5), the vector unit (``MAX_HEADS`` 4 and
+``MAX_TOKENS`` 256, against the macrocell's 16 and 4,096), the scratchpad
+bank (six client lanes, against five) and the row-reduction unit
+(``TAG_W`` 1, against 8); block figures taken with the old values are not
+of the smallcell's netlists and are not kept below.
 
 Measured results
 ----------------

@@ -35,97 +35,105 @@ SYN_MACRO_LIBS := $(ASAP7_LIB)/fakeram7_256x32.lib \
 # The platform's DONT_USE_CELLS.
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Blocks: top module, parameter overrides, port delay in percent of the
-# period, and whether the RAM wrappers' macro arrays become SRAM macros.
-# Units (command processor, fault manager, DMA) have the smallcell
-# parameters and take the top-level 40% on their registered ports. The two
+# Blocks: top module, the instance of it in the smallcell (SYN_INST, a path
+# below nh_npu_smallcell), port delay in percent of the period, and whether
+# the RAM wrappers' macro arrays become SRAM macros. Each block is built
+# with the parameters of that instance: syn/unit_params.py elaborates the
+# smallcell with slang and reads every overridable parameter of the instance,
+# so the block is the netlist that the smallcell holds there (the values
+# nh_npu_top and the wrappers between derive, not a retyped copy). All
+# instances of a repeated block have the same parameters. SYN_PARAMS_B on
+# the command line replaces the derived parameters of block B ("NAME=VALUE
+# ...", for instance another configuration's).
+# Units (register unit, command processor, fault manager, DMA and the
+# others with 40%) take the top-level 40% on their registered ports. The two
 # halves of a PE (multiplier with the operand links, two-bank accumulator),
 # the PE pair, the vector lane, the function table and the scratchpad bank
 # sit inside a unit with their ports wired to the unit's flops, and take 10%
-# (a flop's clock-to-output and local wiring). The bank has the smallcell
-# size (512 rows, five client lanes) with its RAM as SRAM macros; the
-# function table has the smallcell scratchpad size (16 KiB).
+# (a flop's clock-to-output and local wiring). The bank's RAM and the
+# function table's are SRAM macros.
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
               vec_eng vec_att vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank \
-              cmdproc \
+              regs cmdproc \
               fault_mgr dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
-SYN_PARAMS_pe_mul      :=
+SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
 SYN_PORT_PCT_pe_mul    := 10
 SYN_TOP_pe_acc         := nh_pe_acc
-SYN_PARAMS_pe_acc      :=
+SYN_INST_pe_acc        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_acc
 SYN_PORT_PCT_pe_acc    := 10
 SYN_TOP_pe_pair        := nh_pe_pair
-SYN_PARAMS_pe_pair     :=
+SYN_INST_pe_pair       := u_top.u_array.g_row[0].g_pair[0].u_pair
 SYN_PORT_PCT_pe_pair   := 10
 SYN_TOP_array_small    := nh_mac_array
-SYN_PARAMS_array_small := ARRAY_ROWS=4 ARRAY_COLS=4 DR_ROWS=1
+SYN_INST_array_small   := u_top.u_array
 SYN_PORT_PCT_array_small := 10
 SYN_TOP_vec_lane       := nh_vec_lane
-SYN_PARAMS_vec_lane    :=
+SYN_INST_vec_lane      := u_top.u_vector.u_core.u_pipe.g_lane[0].u_lane
 SYN_PORT_PCT_vec_lane  := 10
 SYN_TOP_vec_ftab       := nh_vec_ftab
-SYN_PARAMS_vec_ftab    := SPAD_KB=16
+SYN_INST_vec_ftab      := u_top.u_vector.u_seq.u_ftab
 SYN_PORT_PCT_vec_ftab  := 10
 SYN_RAMS_vec_ftab      := 1
 SYN_TOP_vec_src        := nh_vec_src
-SYN_PARAMS_vec_src     := SPAD_KB=16 VEC_SP_LANES=1
+SYN_INST_vec_src       := u_top.u_vector.u_seq.u_eng.u_walk.g_walk[0].u_src
 SYN_PORT_PCT_vec_src   := 10
 SYN_TOP_vec_unpack     := nh_vec_unpack
-SYN_PARAMS_vec_unpack  := VEC_LANES=4 VEC_SP_LANES=1
+SYN_INST_vec_unpack    := u_top.u_vector.u_seq.u_eng.u_walk.g_walk[0].u_unpack
 SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
-SYN_PARAMS_vec_incvt   := VEC_LANES=4
+SYN_INST_vec_incvt     := u_top.u_vector.u_seq.u_eng.u_walk.g_cvt[0].u_incvt
 SYN_PORT_PCT_vec_incvt := 10
 SYN_TOP_vec_eng        := nh_vec_eng
-SYN_PARAMS_vec_eng     := ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_INST_vec_eng       := u_top.u_vector.u_seq.u_eng
 SYN_PORT_PCT_vec_eng   := 10
-# The whole vector unit, smallcell parameters, its function table as a
-# macro; it sits between registered unit ports, so 40% as for the units.
+# The whole vector unit, its function table as a macro; it sits between registered unit ports, so 40% as for the units.
 SYN_TOP_vector         := nh_vector
-SYN_PARAMS_vector      := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1
+SYN_INST_vector        := u_top.u_vector
 SYN_PORT_PCT_vector    := 40
 SYN_RAMS_vector        := 1
-# Function evaluation unit: the whole unit with the smallcell's 4 lanes, one
-# of its lanes and its working set (inside the vector unit: 10%).
+# Function evaluation unit: the whole unit, one of its lanes and its working
+# set (inside the vector unit: 10%).
 SYN_TOP_vec_fnu        := nh_vec_fnu
-SYN_PARAMS_vec_fnu     := LANES=4
+SYN_INST_vec_fnu       := u_top.u_vector.u_core.u_pipe.u_fnu
 SYN_PORT_PCT_vec_fnu   := 10
 SYN_TOP_vec_fnu_lane   := nh_vec_fnu_lane
-SYN_PARAMS_vec_fnu_lane :=
+SYN_INST_vec_fnu_lane  := u_top.u_vector.u_core.u_pipe.u_fnu.g_lane[0].u_lane
 SYN_PORT_PCT_vec_fnu_lane := 10
 SYN_TOP_vec_ftws       := nh_vec_ftws
-SYN_PARAMS_vec_ftws    :=
+SYN_INST_vec_ftws      := u_top.u_vector.u_core.u_pipe.u_fnu.u_ws
 SYN_PORT_PCT_vec_ftws  := 10
-# Multi-pass sequencing (SILU, GELU) with its two operand FIFOs, smallcell
-# lanes (inside the vector unit: 10%).
 # Attention VEC operations (readers, datapath, row scalars, token beats),
-# smallcell lanes, inside the vector unit.
+# inside the vector unit.
 SYN_TOP_vec_att        := nh_vec_att
-SYN_PARAMS_vec_att     := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 VEC_SP_LANES=1 \
-                          MAX_HEADS=4 TI_W=7
+SYN_INST_vec_att       := u_top.u_vector.u_seq.u_att
 SYN_PORT_PCT_vec_att   := 10
+# Multi-pass sequencing (SILU, GELU) with its two operand FIFOs (inside the
+# vector unit: 10%).
 SYN_TOP_vec_mpass      := nh_vec_mpass
-SYN_PARAMS_vec_mpass   := LANES=4
+SYN_INST_vec_mpass     := u_top.u_vector.u_core.u_pipe.u_mpass
 SYN_PORT_PCT_vec_mpass := 10
-# Row-reduction unit, smallcell lanes; the macrocell figure is the same block
-# with SYN_PARAMS_vec_red="LANES=32 TAG_W=8" on the command line.
+# Row-reduction unit of the VEC stream engine.
 SYN_TOP_vec_red        := nh_vec_red
-SYN_PARAMS_vec_red     := LANES=4 TAG_W=8
+SYN_INST_vec_red       := u_top.u_vector.u_seq.u_eng.u_red
 SYN_PORT_PCT_vec_red   := 10
 SYN_TOP_spad_bank      := nh_spad_bank
-SYN_PARAMS_spad_bank   := ROWS=512 LANES=5
+SYN_INST_spad_bank     := u_top.u_spad.g_bank[0].u_bank
 SYN_PORT_PCT_spad_bank := 10
 SYN_RAMS_spad_bank     := 1
+# Register unit: AXI4-Lite slave and the bridge's source side on clk_reg,
+# register file and fault manager on clk.
+SYN_TOP_regs           := nh_regs
+SYN_INST_regs          := u_top.u_regs
+SYN_PORT_PCT_regs      := 40
 SYN_TOP_cmdproc        := nh_cmdproc
-SYN_PARAMS_cmdproc     := AXI_DATA_W=64
+SYN_INST_cmdproc       := u_top.u_cmdproc
 SYN_PORT_PCT_cmdproc   := 40
 SYN_TOP_fault_mgr      := nh_fault_mgr
-SYN_PARAMS_fault_mgr   :=
+SYN_INST_fault_mgr     := u_top.u_regs.u_fault_mgr
 SYN_PORT_PCT_fault_mgr := 40
 SYN_TOP_dma            := nh_dma
-SYN_PARAMS_dma         := AXI_DATA_W=64 AXI_ID_W=3 RD_BURSTS=4 WR_BURSTS=2 SPAD_KB=16 \
-                          MAX_BURST_BEATS=16
+SYN_INST_dma           := u_top.u_dma
 SYN_PORT_PCT_dma       := 40
 SYN_RAMS_dma           := 1
 # SELECT engine units, smallcell parameters, RAMs as macros: the importance
@@ -133,28 +141,26 @@ SYN_RAMS_dma           := 1
 # (partition FIFOs, pivot ranking, keep-list writer) and the whole engine
 # (both, with the issue port and the descriptor checks).
 SYN_TOP_imptab         := nh_imptab
-SYN_PARAMS_imptab      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
+SYN_INST_imptab        := u_top.u_select.u_imptab
 SYN_PORT_PCT_imptab    := 40
 SYN_RAMS_imptab        := 1
 SYN_TOP_topk           := nh_topk
-SYN_PARAMS_topk        := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SAMPLES=8 WADDR_W=11
+SYN_INST_topk          := u_top.u_select.u_topk
 SYN_PORT_PCT_topk      := 40
 SYN_RAMS_topk          := 1
 # Operand sequencer, smallcell parameters (4 x 4 array, 16 KiB in 4 banks,
 # one A lane, one B lane and the parameter lane): all flops, no RAM.
 SYN_TOP_opseq          := nh_opseq
-SYN_PARAMS_opseq       := ARRAY_ROWS=4 ARRAY_COLS=4 VEC_LANES=4 SPAD_KB=16 SPAD_BANKS=4 \
-                          OPA_LANES=1 OPB_LANES=2
+SYN_INST_opseq         := u_top.u_opseq
 SYN_PORT_PCT_opseq     := 40
 SYN_TOP_select         := nh_select
-SYN_PARAMS_select      := SEL_CMPS=2 MAX_TOKENS=256 MAX_HEADS=4 SPAD_KB=16
+SYN_INST_select        := u_top.u_select
 SYN_PORT_PCT_select    := 40
 SYN_RAMS_select        := 1
 # Attention sequencer, smallcell parameters (no RAM): setup checks, slot and
 # record reads and writes, sub-command scheduler and descriptor builder.
 SYN_TOP_attn           := nh_attn
-SYN_PARAMS_attn        := ARRAY_ROWS=4 SPAD_KB=16 MAX_TOKENS=256 MAX_HEADS=4 WADDR_W=11 \
-                          BADDR_W=14
+SYN_INST_attn          := u_top.u_attn
 SYN_PORT_PCT_attn      := 40
 
 # Memory mapping settings of synth.tcl and the macro Liberty files of sta.tcl.
@@ -209,9 +215,13 @@ $(addprefix syn-block-,$(SYN_BLOCKS)): syn-block-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$*
 	@rm -f $(SYN_BUILD)/$*/summary.txt $(SYN_BUILD)/$*/sta.rpt $(SYN_BUILD)/$*/*.stat
-	@echo "synthesis: $* ($(SYN_TOP_$*) $(SYN_PARAMS_$*))"
+	@$(if $(filter command line,$(origin SYN_PARAMS_$*)), \
+	  echo "$(SYN_PARAMS_$*)", \
+	  python3 syn/unit_params.py --filelist $(SYN_FILELIST) '$(SYN_INST_$*)') \
+	  > $(SYN_BUILD)/$*/params.txt
+	@echo "synthesis: $* ($(SYN_TOP_$*) $$(cat $(SYN_BUILD)/$*/params.txt))"
 	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYN_TOP_$*) FILELIST=$(SYN_FILELIST) \
-	  PARAMS="$(SYN_PARAMS_$*)" $(SYN_RAM_ENV_$(SYN_RAMS_$*)) \
+	  PARAMS="$$(cat $(SYN_BUILD)/$*/params.txt)" $(SYN_RAM_ENV_$(SYN_RAMS_$*)) \
 	  DFF_LIB=$(SYN_DFF_LIB) LIBS="$(SYN_LIBS)" DONT_USE="$(SYN_DONT_USE)" \
 	  PERIOD=$(SYN_PERIOD) NETLIST=$(SYN_BUILD)/$*/$(SYN_TOP_$*).v \
 	  yosys -q -l $(SYN_BUILD)/$*/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \

@@ -1,46 +1,89 @@
 # Timing constraints of Nuthatch-NPU (ASAP7, times in picoseconds), for a
 # whole configuration and for each unit laid out on its own.
 # Core clock 400 MHz on port clk; register clock 100 MHz on port clk_reg where
-# the design has it (the whole configuration and the register port). The two
-# are asynchronous: the only crossing is the register access bridge, whose
-# two-flop synchronizers are the only paths between them.
+# the design has it (the whole configuration and the register unit).
 set core_period 2500
 set reg_period  10000
 create_clock -name clk -period $core_period [get_ports clk]
-if {[llength [get_ports -quiet clk_reg]] > 0} {
+set has_reg_clock [expr {[llength [get_ports -quiet clk_reg]] > 0}]
+if {$has_reg_clock} {
   create_clock -name clk_reg -period $reg_period [get_ports clk_reg]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks clk_reg]
 }
 
-# Port delays: 40% of the period on every input and output of each domain,
-# as a registered port on the far side leaves. The register-port domain has
-# rst_reg_n and s_axil_*; the core domain has every other data port.
+# Clock crossing. The two clocks are unrelated; the only paths between them
+# are those of the register access bridge (the request/acknowledge crossing
+# cell of nh_reg_bridge, u_bridge/u_cdc in the register unit):
+#   s_req_tgl_reg  -> u_sync_req (clk)      request toggle, two-flop synchronizer
+#   s_data_reg     -> d_data_reg (clk)      held request word, 49 bits
+#   d_ack_tgl_reg  -> u_sync_ack (clk_reg)  acknowledge toggle, two-flop synchronizer
+#   d_ack_data_reg -> s_ack_data_reg (clk_reg)  held response word, 33 bits
+# The held words have no synchronizer: they are right only if they arrive
+# before their toggle has passed the two synchronizer flops and the edge
+# detect, about two destination periods after the toggle's launch. Every
+# crossing path is therefore bounded to one destination period of data path
+# delay (clock latency left out, as OpenSTA's equivalent of
+# -datapath_only), which leaves a period of margin on the held words and
+# bounds the toggles' skew against them. Hold is not checked across the
+# crossing: the clocks have no phase relation, the toggles are resolved by
+# the synchronizers, and the held words do not change while captured.
+if {$has_reg_clock} {
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [get_clocks clk_reg] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $reg_period \
+    -from [get_clocks clk] -to [get_clocks clk_reg]
+  set_false_path -hold -from [get_clocks clk_reg] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks clk_reg]
+}
+
+# Port domains. The register-port domain has the AXI4-Lite port (s_axil_*)
+# and its reset: rst_reg_n at the top level, the synchronized rst_reg on the
+# register unit laid out alone. Every other data port is in the core domain.
+# A register-domain port on a design without clk_reg is an error.
+proc nh_reg_domain_port {name} {
+  return [expr {$name eq "rst_reg_n" || $name eq "rst_reg" || [string match s_axil_* $name]}]
+}
 set core_in  {}
 set reg_in   {}
 set core_out {}
 set reg_out  {}
 foreach port [all_inputs -no_clocks] {
-  set name [get_full_name $port]
-  if {$name eq "rst_reg_n" || [string match s_axil_* $name]} {
+  if {[nh_reg_domain_port [get_full_name $port]]} {
     lappend reg_in $port
   } else {
     lappend core_in $port
   }
 }
 foreach port [all_outputs] {
-  if {[string match s_axil_* [get_full_name $port]]} {
+  if {[nh_reg_domain_port [get_full_name $port]]} {
     lappend reg_out $port
   } else {
     lappend core_out $port
   }
 }
-set_input_delay  [expr 0.4 * $core_period] -clock clk $core_in
-set_output_delay [expr 0.4 * $core_period] -clock clk $core_out
+if {!$has_reg_clock && [llength [concat $reg_in $reg_out]] > 0} {
+  error "nh_npu.sdc: register-domain ports without a clk_reg port"
+}
+
+# Port delays. Latest arrival (-max): 40% of the period on every input and
+# output of each domain, as a registered port on the far side leaves with
+# its wiring. Earliest (-min), for hold: the neighbour is a flop of the same
+# clock. Its output is taken to change at the clock edge itself (0 ps, no
+# earlier than any flop's clock-to-output), and its input must be held for
+# a flop's hold time after the edge (the RVT flip-flop's hold at the fast
+# corner is at most about 32 ps: -35 ps of output delay).
+set in_min_delay  0
+set out_min_delay -35
+set_input_delay  -max [expr 0.4 * $core_period] -clock clk $core_in
+set_input_delay  -min $in_min_delay -clock clk $core_in
+set_output_delay -max [expr 0.4 * $core_period] -clock clk $core_out
+set_output_delay -min $out_min_delay -clock clk $core_out
 if {[llength $reg_in] > 0} {
-  set_input_delay [expr 0.4 * $reg_period] -clock clk_reg $reg_in
+  set_input_delay -max [expr 0.4 * $reg_period] -clock clk_reg $reg_in
+  set_input_delay -min $in_min_delay -clock clk_reg $reg_in
 }
 if {[llength $reg_out] > 0} {
-  set_output_delay [expr 0.4 * $reg_period] -clock clk_reg $reg_out
+  set_output_delay -max [expr 0.4 * $reg_period] -clock clk_reg $reg_out
+  set_output_delay -min $out_min_delay -clock clk_reg $reg_out
 }
 
 # Drive and load of the ports: a two-times buffer in the neighbouring block

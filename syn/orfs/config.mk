@@ -9,36 +9,36 @@
 # macros in the memory mapping step below; every other array is flops.
 NH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-# Units and their smallcell parameters (derived as nh_npu_top derives them).
+# Units: the module and its instance in the smallcell (a path below
+# nh_npu_smallcell). A unit is laid out with the parameters of that
+# instance, which syn/unit_params.py reads from the smallcell elaborated by
+# slang (every overridable parameter, as nh_npu_top derives and passes it)
+# into a make fragment of the flow's work folder; the fragment is made
+# again when a source file or the script changes.
 NH_TOP_regs       = nh_regs
-NH_PARAMS_regs    = ARRAY_ROWS 4 ARRAY_COLS 4 AXI_DATA_W 64 SPAD_KB 16 SPAD_BANKS 4 \
-                    RD_BURSTS 4 WR_BURSTS 2 SEL_CMPS 2 VEC_LANES 4 MAX_TOKENS 256 \
-                    MAX_HEADS 4 FLT_PORTS 5
+NH_INST_regs      = u_top.u_regs
 NH_TOP_cmdproc    = nh_cmdproc
-NH_PARAMS_cmdproc = AXI_DATA_W 64
+NH_INST_cmdproc   = u_top.u_cmdproc
 NH_TOP_dma        = nh_dma
-NH_PARAMS_dma     = AXI_DATA_W 64 AXI_ID_W 3 RD_BURSTS 4 WR_BURSTS 2 SPAD_KB 16 \
-                    MAX_BURST_BEATS 16
+NH_INST_dma       = u_top.u_dma
 NH_TOP_spad       = nh_spad
-NH_PARAMS_spad    = SPAD_KB 16 SPAD_BANKS 4 DMA_LANES 1 OPA_LANES 1 OPB_LANES 2 \
-                    VEC_SP_LANES 1
+NH_INST_spad      = u_top.u_spad
 NH_TOP_opseq      = nh_opseq
-NH_PARAMS_opseq   = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4 SPAD_KB 16 SPAD_BANKS 4 \
-                    OPA_LANES 1 OPB_LANES 2
+NH_INST_opseq     = u_top.u_opseq
 NH_TOP_array      = nh_mac_array
-NH_PARAMS_array   = ARRAY_ROWS 4 ARRAY_COLS 4 DR_ROWS 1
+NH_INST_array     = u_top.u_array
 NH_TOP_accum      = nh_accum
-NH_PARAMS_accum   = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4
+NH_INST_accum     = u_top.u_accum
 NH_TOP_vector     = nh_vector
-NH_PARAMS_vector  = ARRAY_ROWS 4 ARRAY_COLS 4 VEC_LANES 4 SPAD_KB 16 VEC_SP_LANES 1
+NH_INST_vector    = u_top.u_vector
 NH_TOP_select     = nh_select
-NH_PARAMS_select  = SEL_CMPS 2 MAX_TOKENS 256 MAX_HEADS 4 SPAD_KB 16
+NH_INST_select    = u_top.u_select
 NH_TOP_attn       = nh_attn
-NH_PARAMS_attn    = ARRAY_ROWS 4 SPAD_KB 16 MAX_TOKENS 256 MAX_HEADS 4 WADDR_W 11 BADDR_W 14
+NH_INST_attn      = u_top.u_attn
 # The fault manager, the largest part of the register unit, can also be laid
-# out on its own (it has the same parameters in both configurations).
-NH_TOP_fault_mgr    = nh_fault_mgr
-NH_PARAMS_fault_mgr = FLT_PORTS 5
+# out on its own.
+NH_TOP_fault_mgr  = nh_fault_mgr
+NH_INST_fault_mgr = u_top.u_regs.u_fault_mgr
 
 NH_UNIT ?=
 export PLATFORM        = asap7
@@ -52,7 +52,6 @@ $(error NH_UNIT=$(NH_UNIT) is not a unit of the smallcell)
 endif
 export DESIGN_NAME        = $(NH_TOP_$(NH_UNIT))
 export FLOW_VARIANT       = $(NH_UNIT)
-export VERILOG_TOP_PARAMS = $(NH_PARAMS_$(NH_UNIT))
 endif
 
 export SYNTH_HDL_FRONTEND   = slang
@@ -61,6 +60,18 @@ export VERILOG_FILES        = $(addprefix $(NH_ROOT)/, \
                                 $(filter %.v,$(shell cat $(NH_ROOT)/rtl/nh_npu.f)))
 export VERILOG_INCLUDE_DIRS = $(NH_ROOT)/rtl/include
 export SDC_FILE             = $(NH_ROOT)/syn/nh_npu.sdc
+
+# Parameters of the unit's instance (see above).
+ifneq ($(NH_UNIT),)
+NH_PARAMS_MK := $(abspath $(or $(WORK_HOME),.))/unit_params/$(NH_UNIT).mk
+$(NH_PARAMS_MK): $(VERILOG_FILES) $(wildcard $(NH_ROOT)/rtl/include/*.vh) \
+                 $(NH_ROOT)/syn/unit_params.py
+	@mkdir -p $(dir $@)
+	@cd $(NH_ROOT) && params=$$(python3 syn/unit_params.py --format dict \
+	  '$(NH_INST_$(NH_UNIT))') && \
+	  echo "export VERILOG_TOP_PARAMS = $$params" > $@
+include $(NH_PARAMS_MK)
+endif
 # The constraints set the period through a variable, which the flow's
 # period extraction does not read: the core clock period for abc.
 export ABC_CLOCK_PERIOD_IN_PS = 2500

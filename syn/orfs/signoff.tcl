@@ -1,8 +1,10 @@
 # Sign-off check of a finished layout, run by the OpenROAD flow's "run"
 # target after "finish": the final database with its extracted parasitics at
 # the slow (WC) and fast (BC) corners. Prints one line per corner, one for
-# routing and a verdict, which fails when a setup or hold slack is negative,
-# a signal net has no routing, or the detailed router left a violation.
+# the inputs without a checked path, one for routing and a verdict, which
+# fails when a setup or hold slack is negative, a signal net has no
+# routing, or the detailed router left a violation; the worst paths from
+# the register-domain inputs and across the clock crossing go to the log.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -22,6 +24,40 @@ foreach corner $::env(CORNERS) {
     set fail 1
   }
 }
+
+# Port and crossing paths, in the log: the worst setup and hold path from
+# the register-domain inputs (rst_reg, s_axil_*: clocked by clk_reg) and
+# the bounded clock-crossing paths of the register bridge, at each corner.
+# An input from which no path is checked is listed (an input that drives no
+# flop or output, such as an ignored AXI protection field, has none).
+set reg_in {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_full_name $port]
+  if {$name eq "rst_reg" || $name eq "rst_reg_n" || [string match s_axil_* $name]} {
+    lappend reg_in $port
+  }
+}
+foreach corner $::env(CORNERS) {
+  if {[llength $reg_in] > 0} {
+    puts "== register-domain inputs, corner $corner"
+    report_checks -corner $corner -from $reg_in -path_delay min_max -digits 1
+  }
+  if {[llength [all_clocks]] > 1} {
+    puts "== clock crossing, corner $corner"
+    report_checks -corner $corner -from [get_clocks clk_reg] -to [get_clocks clk] \
+      -digits 1
+    report_checks -corner $corner -from [get_clocks clk] -to [get_clocks clk_reg] \
+      -digits 1
+  }
+}
+set untimed {}
+foreach port [all_inputs -no_clocks] {
+  if {[llength [find_timing_paths -from $port -path_delay min_max]] == 0} {
+    lappend untimed [get_full_name $port]
+  }
+}
+puts "signoff: inputs [llength [all_inputs -no_clocks]], without a checked path\
+  [llength $untimed][expr {[llength $untimed] ? ": [join $untimed]" : ""}]"
 
 # A signal net that connects two or more pins and has no wire is unrouted.
 set unrouted 0
