@@ -191,6 +191,70 @@ Measured results
 This release
 ~~~~~~~~~~~~
 
+Unit blocks with the smallcell's parameters
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The blocks whose parameters changed when they were first derived from the
+smallcell (``syn/unit_params.py``), and the register unit, a block of its
+own since then, run one at a time with ``make syn-block-B`` (flattened,
+``nice -n 10``, ``TMPDIR=/tmp``) on the design of commit e64af59 with
+its constraints (the register-domain inputs on ``clk_reg``, the bounded
+crossing, the minimum port delays; the block report times setup only):
+
+============  ==============================  ==========  =======  ======  ==========
+Block         Derived parameters that changed Slack (ps)  Cells    Macros  Area (um2)
+============  ==============================  ==========  =======  ======  ==========
+cmdproc       ``ENG_PRESENT`` 511 (9'h1FF)    +453.9      38,729   0       7,420
+fault_mgr     ``FLT_PORTS`` 7                 +1,014.7    12,348   0       1,670
+regs          (new block; ``FLT_PORTS`` 7)    +1,058.5    18,714   0       2,620
+spad_bank     ``LANES`` 6                     +1,356.2    3,591    6       2,570
+vec_red       ``TAG_W`` 1                     +913.3      23,929   0       2,930
+============  ==============================  ==========  =======  ======  ==========
+
+Worst slack per path group (ps): cmdproc in2reg 453.9 (from an engine's
+``cmd_ready`` through the pick into the issue stage's ``s2_idx``),
+reg2reg 675.6 (a command queue entry's clock-gate enable), reg2out
+1,346.2, clock gating 1,189.5; fault_mgr in2reg 1,014.7, reg2reg
+1,810.4, reg2out 1,391.5; regs in2reg 1,058.5, reg2reg 1,816.8 (the
+crossing paths are in this group, each against its 2,500 or 10,000 ps
+bound), reg2out 1,389.6; spad_bank in2out 1,356.2, in2reg 1,436.9,
+reg2out 1,466.1, reg2reg 1,546.8; vec_red in2reg 975.7, reg2reg 913.3,
+reg2out 2,137.2. With its SELECT and ATTN issue logic the command
+processor stays under the 40,000 cells of the layout rule in this
+synthesis (the flow's own synthesis counts differently).
+
+The whole vector unit (``make syn-block-vector``, its parameters now
+``MAX_HEADS`` 4 and ``MAX_TOKENS`` 256 as in the smallcell, against the
+macrocell's 16 and 4,096 of every earlier figure of this block, which
+are therefore not kept) was first run flattened: it was stopped after 56
+minutes, 27 of them in ``abc``, without a result. Run again with the
+hierarchy kept (``FLATTEN=0 make syn-block-vector``, 10.5 minutes, 2.0 GB;
+logic is not optimized across module ports, so the figure is somewhat
+pessimistic): 532,050 cells, of them 63,155 flops and 186 clock-gate
+latches, 2 macros, 71,200 um2;
+worst slack -553.3 ps (VIOLATED, total negative slack -256.5 ns), in2reg:
+from the ``abort_req`` input (40% input delay, 103 loads unbuffered before
+placement: 234 ps) through the attention walk's start and idle terms, an
+operand reader's state (``u_att/u_rd/g_walk[1].u_src``), the order valid
+into the store's ``ord_take``, back into the attention sequencer's take
+and the row counter ``u_att/u_rows/r_reg``; in2out +122.5, reg2reg +241.4
+(from the attention operation register ``op_reg`` into the same row
+counter), reg2out +1,308.0, clock gating +885.2. Not fixed in the RTL;
+the unit is also thirteen times the 40,000 cells of the layout rule.
+
+The register unit's netlist timed with the top-level constraints
+(``syn/nh_npu.sdc``, OpenSTA, slow-corner libraries, ideal clocks): ``report_checks
+-from [get_ports rst_reg]`` reports a setup path (+5,814.6 ps, into the
+AXI4-Lite slave's ``busy_reg``) and a hold path (+38.3 ps) in the
+``clk_reg`` group, where the constraints before gave "No paths found";
+the held request word (``u_bridge.u_cdc.s_data_reg`` into the request
+registers on ``clk``) is checked against its 2,500 ps bound (+2,354.0
+ps), the response word (``d_ack_data_reg`` into ``axil_rsp_rdata`` on
+``clk_reg``) against 10,000 ps (+9,853.9 ps), and both toggles into their
+synchronizers likewise (+2,351.5 and +9,851.8 ps). Of the 533 inputs, ten
+have no checked path: the two low address bits and the three protection
+bits of each AXI4-Lite address channel, which the slave ignores.
+
 Whole configurations on the design of commit 14b241d (the function
 evaluation unit's area change, the attention VEC operations, the VECTOR
 window's first-item bound, the K buffer row stride and the split DMA and
@@ -222,11 +286,10 @@ netlists), run on clean copies of that commit with the targets' commands:
 
 Block figures of the later units are in their sections below and in the
 units' pages; the attention VEC operations (``make syn-block-vec_att``,
-smallcell lanes): 155,576 cells, 20,700 um2, +561.6 ps; the whole vector
-unit with them (``make syn-block-vector``, 40% port delay): 487,204 cells,
-65,400 um2, -278.9 ps (VIOLATED, in2reg from ``abort_req`` through the
-function result's re-entry select into a lane adder of the row-reduction
-unit; reg2reg +536.3 ps). Neither configuration was synthesized with them.
+smallcell lanes): 155,576 cells, 20,700 um2, +561.6 ps; neither
+configuration was synthesized with them. The unit blocks measured with the
+parameters of their smallcell instances are under "Unit blocks with the
+smallcell's parameters" below.
 
 Earlier runs of this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,13 +377,6 @@ clocks, no wire load); cells count every standard cell and macro, area
 includes the macros. "Before" is the design of commit ce2d5b8 (the queue
 of whole descriptors, per-engine issue registers, no AXI register slices),
 "after" this release.
-
-``make syn-block-cmdproc`` (the command processor alone, smallcell
-parameters, flattened): 77,222 cells and 11,000 um2 before (commit
-54a116e, the table below), 36,405 cells and 7,120 um2 after, worst slack
-359.4 ps (in2reg, from an engine's ``cmd_ready`` through the pick into the
-issue stage registers); reg2reg 687.4 ps, reg2out 1,358.7 ps, clock gating
-checks 1,189.5 ps.
 
 ``make syn-block-dma`` (the DMA alone, smallcell parameters, flattened):
 99,550 cells and 14,100 um2 before (commit 54a116e), 80,939 cells and
@@ -582,19 +638,7 @@ structure it should take.
 unit's input selects by ``pr_sel``): 63,580 cells, 8,190 um2, worst slack
 717.7 ps (in2reg: from ``pr_sel`` into the first stage of a row-reduction
 lane adder; in2out 1,072.1, reg2out 1,005.5, reg2reg 794.3), against 62,835
-cells and 728.8 ps before. ``make syn-block-vector`` on this design was
-started but had not finished when this page was written: the whole unit's
-figure after these changes is not measured.
-
-``make syn-block-vector`` (the whole vector unit, smallcell parameters, 40%
-port delay) on this design: 295,889 cells, 2 macros, 40,900 um2, worst
-slack -217.0 ps (VIOLATED; in2reg from ``abort_req`` into the first stage
-of a row-reduction lane adder, ``s1_small_al`` of ``nh_vec_red``'s
-``nh_vec_fpadd``; in2out -16.2 ps, ``abort_req`` to ``vec_req_valid``;
-reg2out 1,305.0, reg2reg 675.1, clock gating 1,057.8). Neither path passes
-through the function evaluation unit; the block was not run on the design
-before these changes, so the effect of the later VEC engine changes and of
-this one on that path is not separated.
+cells and 728.8 ps before.
 
 Vector unit datapath: attention operations and row reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -610,18 +654,11 @@ the pages record it:
 ============  ============================  ===========  =======  ===========
 Block         Design                        Slack (ps)   Cells    Area (um2)
 ============  ============================  ===========  =======  ===========
-vec_red       before                        791.2        24,424   3,026
-vec_red       after (abort-free enables)    954.3        24,202   2,970
 vec_att       before                        561.6        155,576  20,700
-vector        before (40% port delay)       -278.9       487,204  65,400
 ============  ============================  ===========  =======  ===========
 
-``make syn-block-vec_red`` after: in2reg 954.3, reg2reg 1,009.6, reg2out
-2,136.3 ps. ``make syn-block-vec_att`` was started on the changed design
-and ended without a result on the shared machine; ``make
-syn-block-vector`` on the changed design (before the split of
-``nh_vector``, which changes no logic) had not finished its mapping after
-an hour of wall time on the shared machine and has no figure here. Not run:
+``make syn-block-vec_att`` was started on the changed design and ended
+without a result on the shared machine. Not run:
 ``make syn-block-vec_lane`` (the lane is unchanged in this step), the
 macrocell parameters of any of these blocks. The aims of the review, the
 whole smallcell vector unit at most 120,000 cells with no sub-unit above
@@ -635,7 +672,9 @@ Earlier runs
 Measured on the design of commit 54a116e, ASAP7 slow corner (RVT, SS),
 2,500 ps core clock, before placement (ideal clocks, no wire load). Slack
 is the worst setup slack over all path groups; cells count every standard
-cell and macro; area includes the macros.
+cell and macro; area includes the macros. The rows of the scratchpad
+bank, the command processor and the fault manager of these runs, built
+with other parameters than their smallcell instances have, are left out.
 
 ``make syn-blocks`` (all blocks met timing; the target passed):
 
@@ -646,9 +685,6 @@ pe_mul        ``nh_pe_mul``                 1,632.8      894      0       109
 pe_acc        ``nh_pe_acc``                 1,688.5      775      0       96
 pe_pair       ``nh_pe_pair``                1,596.3      2,821    0       355
 vec_lane      ``nh_vec_lane``               831.8        8,667    0       1,080
-spad_bank     ``nh_spad_bank`` 512 rows     1,356.2      3,591    6       2,570
-cmdproc       ``nh_cmdproc`` smallcell      485.0        77,222   0       11,000
-fault_mgr     ``nh_fault_mgr``              1,024.6      10,535   0       1,450
 dma           ``nh_dma`` smallcell          568.6        99,550   0       14,100
 ============  ============================  ===========  =======  ======  ===========
 
@@ -671,9 +707,6 @@ pe_mul        2,131.6   1,632.8   2,133.1   --
 pe_acc        1,688.5   1,893.2   2,073.1   1,850.1
 pe_pair       1,992.1   1,596.3   2,075.1   1,819.9
 vec_lane      1,093.4   1,184.5   935.9     831.8
-spad_bank     1,436.9   1,546.8   1,466.1   1,356.2
-cmdproc       485.0     1,271.1   1,384.4   --
-fault_mgr     1,024.6   1,868.2   1,391.5   --
 dma           568.6     1,134.4   1,372.2   --
 ============  ========  ========  ========  ========
 
@@ -954,19 +987,6 @@ reg2out 1,424.0, reg2reg 896.3), 23,440 cells, 2,960 um2 (16,795 cells
 before the VEC path). The input conversion's INT32 rounding register and the
 readers' wider word counts were not rerun as blocks of their own.
 
-The whole vector unit as a block (``make syn-block-vector``, ``nh_vector``
-with the smallcell parameters, its function table as a macro, 40% port
-delay as for the units), run on this design: 290,306 cells, 2 macros,
-37,200 um2, worst slack -53.1 ps (VIOLATED, in2reg: from ``dr_valid``, 1,000
-ps after the edge, through register 1's data select into the 32-bit bias
-add of a lane; in2out 33.7, reg2out 1,315.8, reg2reg 698.9). Before the
-data selects were taken from ``dr_valid`` and ``dr_ready`` alone the same
-path started at ``abort_req`` and missed by 209.9 ps. At the top level
-``dr_valid`` leaves a flop of the accumulator, so the 40% input delay is the
-pessimistic bound of the block flow; the path is not fixed in the RTL (the
-drain's bias add ahead of the select, or a register on the drain input,
-would remove it).
-
 ``make synth SYNTH_TOP=nh_npu_smallcell`` (met timing; the target passed):
 334,217 cells, of them 52,912 flops and 24 ``fakeram7_256x32`` macros
 (the four scratchpad banks, six each), 54,731 um2. Worst setup slack:
@@ -978,24 +998,6 @@ maps the 1,024 PE halves of the 32x16 array one module at a time; it had
 not reached the end of ``abc`` after 40 minutes, when it was stopped; a
 flat run was stopped after more than half an hour in ``abc`` (see "This
 release" for the run with instance caching).
-
-``make pnr-fault_mgr`` (the fault manager on its own, 40% core
-utilization), on the design of commit 54a116e: 10,424 cells and 1,439 um2
-after the flow's synthesis. Every stage of the flow completed (synthesis,
-floorplan, placement, clock tree, global and detailed routing, finish;
-41 minutes on the shared machine), and the sign-off check passed:
-
-=======  ==================  =================
-Corner   Setup WNS (ps)      Hold WNS (ps)
-=======  ==================  =================
-WC       873.2               92.7
-BC       1,218.8             46.6
-=======  ==================  =================
-
-10,591 signal nets, none unrouted; no detailed-route violation and no
-antenna violation. An earlier run on commit d605a5d (before the capture
-registers of the fault manager were given a reset) passed as well (WC
-setup 775.5 ps and hold 93.6 ps, BC setup 1,200.8 ps and hold 43.8 ps).
 
 Failing paths
 -------------
@@ -1011,9 +1013,6 @@ margin for placement and wiring, are:
   decrement register ``dec_sem_reg``. The path of the earlier runs from
   the input ``m_axi_arready`` through the DMA's AR arbitration is gone:
   the AXI register slice captures the ready.
-- ``make syn-block-cmdproc``, in2reg, 359.4 ps: from an engine's
-  ``cmd_ready`` input (40% input delay) through the pick into the issue
-  stage registers.
 - Clock-gate enables that borrow into their latch (W-builder tag FIFO and
   staging buffer words of the DMA, from ``abort_req``): reported 0.0 ps
   against the latch's opening edge, about 1,025 ps at the gating check.
@@ -1029,14 +1028,19 @@ Not run
 - ``make syn-blocks`` as a whole: the blocks were run one at a time as
   their units changed (command processor, DMA, SELECT engine, PE pair and
   the 4x4 array, vector lane, function table and the three VEC read-side
-  blocks); the scratchpad bank and the fault manager rows are of commit
-  54a116e, and no block was run again on the final design. The DMA block
+  blocks). With the parameters derived from the smallcell, the blocks
+  whose parameters changed (command processor, fault manager, scratchpad
+  bank, row-reduction unit, whole vector unit) and the new register-unit
+  block were run ("Unit blocks with the smallcell's parameters"); the
+  other blocks, whose derived parameters equal their earlier settings,
+  were not run again. The DMA block
   was run again on its second area attempt (69,773 cells flattened, 76,135
   with the hierarchy kept, timing met; "DMA area, second attempt" above).
-- ``make pnr`` over all units: not run. Only the fault manager was laid
-  out; the command processor (36,405 cells alone) and the DMA (69,773)
-  were not started on the shared machine, and no layout has yet taken the
-  clock-gated register files through clock tree synthesis.
+- ``make pnr`` over all units: not run. With the smallcell parameters
+  and the minimum port delays, ``make pnr-regs`` was started (result
+  under "Unit blocks with the smallcell's parameters" when it has one);
+  no other unit was laid out, and no layout has yet taken the clock-gated
+  register files through clock tree synthesis.
 - Gate-level simulation of the synthesized smallcell netlist of this
   release (``make gls-reset``, ``make gls-test``): not run; the netlist now
   has clock-gate latches, for which ``dv/gls`` has a behavioral model.

@@ -282,19 +282,19 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 
 | what | measured | make target |
 |---|---|---|
-| command processor alone (smallcell) | 36,405 cells (77,222 before this release), slack 359.4 ps | `make syn-block-cmdproc` |
+| command processor alone, with the smallcell's parameters (SELECT and ATTN present, `ENG_PRESENT` 9'h1FF) | 38,729 cells, 7,420 um2, slack +453.9 ps (in2reg from an engine's `cmd_ready`) | `make syn-block-cmdproc` |
+| register unit alone (AXI4-Lite slave, bridge, register file, fault manager with 7 fault ports); fault manager alone | 18,714 cells, +1,058.5 ps (the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides | 69,570 cells flattened (69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 434.1 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
 | operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,590 cells, slack 88.4 ps (36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector | 34,970 cells, +211.5 ps; 16,828 cells, +158.8 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
-| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 24,202 cells, 954.3 ps with abort-free adder enables (24,424 cells, 791.2 ps before, on the same machine) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
+| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 23,929 cells, 913.3 ps with the smallcell's `TAG_W` 1 (the earlier 4-lane figures were of `TAG_W` 8) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
 | attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 32,306 cells, 4,450 um2, slack +222.6 ps with the MANY scheduler (17,336 cells, 2,420 um2, +160.8 ps single query only); 155,576 cells, 20,700 um2, slack 561.6 ps | `make syn-block-attn`, `-vec_att` |
-| whole vector unit (smallcell, 40% port delay), with the attention VEC operations, before the function evaluation unit's area change and the VECTOR window's first-item logic were merged | 487,204 cells, 65,400 um2; -278.9 ps (VIOLATED, in2reg: `abort_req` through the function result's re-entry select into a lane adder of the row-reduction unit; reg2reg 536.3 ps) (290,306 cells, -53.1 ps before this release's last units) | `make syn-block-vector` |
+| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 532,050 cells, 71,200 um2; -553.3 ps (VIOLATED, in2reg: `abort_req` through the attention walk, an operand reader and the store's take into the attention row counter; reg2reg +241.4 ps) | `FLATTEN=0 make syn-block-vector` |
 | whole smallcell (this release) | 853,797 cells (123,603 flops, 620 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 129,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 772.3 ps; flop endpoints +340.7 ps, from the attention VEC operations' opcode register into the parameter reader's address), `clk_reg` 5,753.0 ps (688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
-| fault manager placed and routed (first release) | every net routed, no DRC violation, WC setup +873 ps / hold +93 ps, BC setup +1,219 ps / hold +47 ps | `make pnr-fault_mgr` |
 
 
 ## Known issues
@@ -340,11 +340,9 @@ Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
   release: `make synth` of both configurations was not run on this
   release's design (the figures below are of earlier commits); `make pnr`
-  was started on the command processor (40,258 cells after the flow's
-  synthesis, on the design at the start of this release's work): global
-  routing finished with setup slack +386.8 ps at WC, detailed routing and
-  the WC/BC sign-off had not finished when this README was written; the
-  other units were not laid out; gate-level simulation, the macrocell half
+  with the units' smallcell parameters and the minimum port delays:
+  started on the register unit (`make pnr-regs`), without a
+  result yet; the other units were not laid out; gate-level simulation, the macrocell half
   of coverage, coverage in continuous integration (see "Build and test")
   and a new draw of the 30 mutants on the release design were not run (CI
   runs six of the present table's mutants); `nh_npu_top` (about 1,300
@@ -380,34 +378,37 @@ Targets, sign-off and flow:
   for the smallcell's four lanes, so several hundred thousand more in the
   macrocell), the function evaluation unit's area change, the VECTOR
   window's first-item logic, the K buffer stride and the module splits.
-  The whole vector unit as a block (`make syn-block-vector`, 40% port
-  delay) misses 2,500 ps by 278.9 ps from `abort_req` (an input at 40% of
-  the period there; a flop at the top level) through the function result's
-  re-entry select into a lane adder of the row-reduction unit.
+  The whole vector unit as a block with its smallcell parameters
+  (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
+  misses 2,500 ps by 553.3 ps (total negative slack -256.5 ns) from
+  `abort_req` (an input at 40% of the period there, unbuffered before
+  placement; a flop at the top level) through the attention walk, an
+  operand reader and the store's take into the attention row counter; the
+  flattened run did not finish in 56 minutes and has no figure.
 - Vector unit rework (issue of area and rate): not built beyond the module
-  splits and the abort changes (see "Features not built"); the whole unit
-  was not synthesized again (`make syn-block-vector` did not finish on the
-  shared machine), so its last figure is the one below; `test_vec_rate`
+  splits and the abort changes (see "Features not built"); the whole unit's
+  figure with its smallcell parameters is the one above; `test_vec_rate`
   (a listed known failure) gives the rates against one vector per cycle.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
   multiplier and the second 32-bit adder of each PE.
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
-  the command processor (36,405 cells alone), the MAC array with BF16
+  the command processor (38,729 cells alone with SELECT and ATTN present,
+  `ENG_PRESENT` 9'h1FF), the register unit (18,714), the MAC array with BF16
   (37,738), the operand sequencer (36,753 after its second attempt) and
   the attention sequencer (17,336) meet it; the DMA does not after two
   attempts (69,570 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
-  (487,204 cells with the attention VEC operations, `make
-  syn-block-vector`): the attention operations' datapath alone is 155,576
+  (532,050 cells with its smallcell parameters and the hierarchy kept,
+  `FLATTEN=0 make syn-block-vector`): the attention operations' datapath alone is 155,576
   cells (`make syn-block-vec_att`: its own FP32 adders, multipliers and a
   lane tree per lane instead of the lanes' VEC path and the row-reduction
   unit), the function evaluation unit 68,256 after its area change (92,819
   before: working-set words and stage registers as gated `nh_cg_reg`, one
-  128-word select per lane), the row-reduction unit 24,073. `make pnr` has
-  been run on the fault manager only (first release); no unit layout was
-  run on this release (a 60,000-cell layout needs about 18 GB, more than
-  the machine had free beside the builds).
+  128-word select per lane), the row-reduction unit 23,929 (`TAG_W` 1, as
+  in the smallcell). Layouts: see the sign-off item above (a 60,000-cell
+  layout needs about 18 GB, more than the machine had free beside the
+  builds).
 - Code coverage of this release was measured on the smallcell only (98.4%
   lines, 98.1% branches, 67 of 74 cover points; six files under 90%, each
   with its reason in `doc/coverage.rst`); the macrocell half was not run.
