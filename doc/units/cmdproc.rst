@@ -481,9 +481,9 @@ clock-gating cell replaces it in implementation (:doc:`../integration`,
 by a one-hot register of the issue stage (a binary select let synthesis
 build a much larger multiplexer), and the engine ports share the one offer
 register instead of holding a 512-bit descriptor register each. With the
-smallcell parameters (``make syn-block-cmdproc``, flattened) the unit went
-from 77,222 cells to 36,405 (see :doc:`../synthesis` for the run and the
-per-module figures inside the smallcell).
+parameters of its smallcell instance (``make syn-block-cmdproc``,
+flattened; ``ENG_PRESENT`` 9'h1FF, every engine present) the unit has
+38,729 cells (see :doc:`../synthesis` for the run).
 
 The offer register keeps a hold multiplexer: its load enable depends on
 ``cmd_ready`` and on the parity check of the same cycle, which as a clock

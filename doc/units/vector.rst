@@ -1033,7 +1033,9 @@ no cycle was added to the drain path of a command without these fields,
 whose conditions above are all true, but its figure was not measured), and
 no test drives a poisoned partial, a held head stream or an abort during an
 ACC_C or IMP_HEAD command.
-``make syn-block-vector`` (smallcell parameters, 40% port delay, Yosys and
+``make syn-block-vector`` (the smallcell's lanes and array but the
+macrocell's ``MAX_HEADS`` 16 and ``MAX_TOKENS`` 4,096, so not the
+smallcell's netlist; 40% port delay, Yosys and
 OpenSTA on ASAP7, slow corner, 2,500 ps), run on the design before these
 fields and on this one: before 278,558 cells, 37,900 um2, worst slack
 -78.5 ps (in2reg from ``dr_valid`` through register 1's data select into
@@ -2019,7 +2021,8 @@ syn-block-vec_red`` (4 lanes, ``TAG_W`` 8, 10% port delay, Yosys and
 OpenSTA on ASAP7 at the slow corner, 2,500 ps, before placement): 24,424
 cells, 3,026 um2, worst slack 791.2 ps (input to register, the element
 into the lane adder's alignment; register to register 939.4 ps, register
-to output 2,136.1 ps). One ``nh_vec_fpadd`` synthesized alone the same way is
+to output 2,136.1 ps); the smallcell's unit has ``TAG_W`` 1 (23,929 cells,
++913.3 ps, :doc:`../synthesis`). One ``nh_vec_fpadd`` synthesized alone the same way is
 2,465 cells, so the six adders are about 15,000 of them. The 32-lane unit (the same block with
 ``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`` on the command line): 183,048
 cells, 22,600 um2, worst slack 624.7 ps (input to register; register to
@@ -2038,7 +2041,8 @@ alone, without the abort term: a vector offered in the abort cycle loads
 the first adder register, and its cleared stage valid keeps it from going
 further, so ``abort_req``, which arrives late at the unit's port, reaches
 only control state and not the enables of the adders' alignment registers
-(``make syn-block-vec_red``: in to register 954.3 ps, against 791.2 ps).
+(``make syn-block-vec_red`` with ``TAG_W`` 8: in to register 954.3 ps,
+against 791.2 ps).
 
 Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
 held under back-pressure; ``in_first`` exactly when no row is open and
@@ -2693,11 +2697,14 @@ expects NO_ENGINE). ``make syn-block-vec_att`` (smallcell parameters, 10%
 port delay, 2,500 ps, before placement): 155,576 cells, 20,700 um2, no
 macro, worst slack +561.6 ps (input to register; register to register
 693.0 ps). ``make syn-block-vec_eng`` after the change: 62,835 cells, 8,090
-um2, +728.8 ps. ``make syn-block-vector`` (the whole unit, smallcell, 40%
+um2, +728.8 ps. ``make syn-block-vector`` (the whole unit, smallcell lanes
+with the macrocell's ``MAX_HEADS`` and ``MAX_TOKENS``, 40%
 port delay): 487,204 cells, 2 macros, 65,400 um2, worst slack -278.9 ps
 (VIOLATED, input to register: ``abort_req`` through the function result's
 re-entry select into a lane adder of the row-reduction unit; register to
 register +536.3 ps), against 290,306 cells, 37,200 um2 and -53.1 ps before.
+The whole unit with all of its smallcell parameters is in
+:doc:`../synthesis` ("Unit blocks with the smallcell's parameters").
 Not run: the macrocell simulations of these operations.
 
 Known weaknesses: the datapath has its own FP32 units per lane (three
