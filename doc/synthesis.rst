@@ -70,10 +70,15 @@ Files
 ``syn/block.mk``
    Makefile fragment with the targets below; the top-level Makefile
    includes it.
-``syn/orfs/config.mk``, ``syn/orfs/map_rams.tcl``, ``syn/orfs/signoff.tcl``
+``syn/orfs/config.mk``, ``syn/orfs/map_rams.tcl``, ``syn/orfs/signoff.tcl``, ``syn/orfs/hold_repair.tcl``
    OpenROAD flow configuration of the smallcell, whole or one unit at a
    time; the memory mapping step that it runs after reading the design;
-   and the check of a finished layout.
+   the check of a finished layout; and a hook of the clock tree and global
+   route steps that lets the timing repair insert buffers up to half the
+   instance count (the tool's default, 20%, stopped the register unit's
+   hold repair: the 0 ps minimum input delay, a neighbour whose clock is
+   taken as ideal, leaves every port-to-flop path short by about the
+   unit's clock insertion delay).
 
 Targets
 -------

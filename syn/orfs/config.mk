@@ -99,6 +99,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # No adder cell mapping: adders go through the carry-lookahead map and abc.
 export ADDER_MAP_FILE :=
 
+# Timing repair after clock tree synthesis and global routing may insert
+# buffers up to half the instance count (hold buffers on the port paths;
+# see the hook).
+export NH_HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL            = $(NH_ROOT)/syn/orfs/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(NH_ROOT)/syn/orfs/hold_repair.tcl
+
 # Floorplan and placement.
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
