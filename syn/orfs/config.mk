@@ -106,8 +106,12 @@ export NH_HOLD_BUFFER_PERCENT = 50
 export PRE_CTS_TCL            = $(NH_ROOT)/syn/orfs/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(NH_ROOT)/syn/orfs/hold_repair.tcl
 
-# Floorplan and placement.
-export CORE_UTILIZATION  = 40
+# Floorplan and placement. The register unit has about 1,000 ports on a
+# small core (about 2,600 um2 of cells): at 40% its input edge is congested
+# for the global router with the hold buffers of its port paths, so it
+# gets a larger core.
+NH_CORE_UTIL_regs = 20
+export CORE_UTILIZATION  = $(or $(NH_CORE_UTIL_$(NH_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
