@@ -149,7 +149,9 @@ Targets
    work folder and made again when a source changes. The check also
    prints the worst setup and hold paths from the register-domain inputs
    and across the clock crossing at each corner, and lists the inputs from
-   which no path is checked. The configuration has ``SYNTH_HDL_FRONTEND = slang``,
+   which no path is checked. The core utilization is 40%, 20% for the
+   register unit (about 1,000 ports on a small core). The configuration
+   has ``SYNTH_HDL_FRONTEND = slang``,
    ``SYNTH_ARGS = -noabc``, ``CORNER = WC``, ``CORNERS = WC BC`` with the
    macro Liberty files in both corners, ``MACRO_PLACE_HALO = 2 2``, an
    empty ``ADDER_MAP_FILE``, the clock period for ``abc`` set directly (the
@@ -246,6 +248,28 @@ and the row counter ``u_att/u_rows/r_reg``; in2out +122.5, reg2reg +241.4
 (from the attention operation register ``op_reg`` into the same row
 counter), reg2out +1,308.0, clock gating +885.2. Not fixed in the RTL;
 the unit is also thirteen times the 40,000 cells of the layout rule.
+
+Layout of the register unit (``make pnr-regs``, ``nice -n 10``, one
+layout at a time, on the design of commit e64af59 and the flow settings
+of the commits after it): the flow's synthesis gives 18,411 cells and
+2,590 um2. Not finished, so there is no sign-off result and it is not a
+pass. Three attempts:
+
+* 40% core utilization, the tool's buffer limit: floorplan and placement
+  completed; after clock tree synthesis 1,174 endpoints had hold
+  violations (worst -149 ps, the port-to-flop paths against the unit's
+  clock insertion delay, with the 0 ps minimum input delay), and the
+  repair stopped at the limit of 20% of the instances (3,927 hold
+  buffers, -68.9 ps left), which ended the flow.
+* The same with the limit at 50% (``syn/orfs/hold_repair.tcl``): hold met
+  after clock tree synthesis with 5,002 buffers; global routing ended
+  with congestion (overflow of one or two tracks along the input edge,
+  where the fault information inputs enter), which ended the flow.
+* 20% core utilization for this unit: floorplan, placement and clock
+  tree synthesis completed (1,441 hold endpoints, met with 5,709
+  buffers); global routing had not finished when this page was last
+  written, so detailed routing, the WC and BC sign-off and the route
+  completion and DRC counts were not reached.
 
 The register unit's netlist timed with the top-level constraints
 (``syn/nh_npu.sdc``, OpenSTA, slow-corner libraries, ideal clocks): ``report_checks
@@ -1042,10 +1066,13 @@ Not run
   was run again on its second area attempt (69,773 cells flattened, 76,135
   with the hierarchy kept, timing met; "DMA area, second attempt" above).
 - ``make pnr`` over all units: not run. With the smallcell parameters
-  and the minimum port delays, ``make pnr-regs`` was started (result
-  under "Unit blocks with the smallcell's parameters" when it has one);
-  no other unit was laid out, and no layout has yet taken the clock-gated
-  register files through clock tree synthesis.
+  and the minimum port delays only ``make pnr-regs`` was started, and it
+  did not finish (above: no sign-off figure); no other unit was laid
+  out (the fault manager and the command processor were not started),
+  and no layout has yet taken the clock-gated register files through
+  clock tree synthesis. Earlier layout figures (the fault manager of the
+  first release, with five fault ports) are not of the smallcell's
+  netlist and are not kept.
 - Gate-level simulation of the synthesized smallcell netlist of this
   release (``make gls-reset``, ``make gls-test``): not run; the netlist now
   has clock-gate latches, for which ``dv/gls`` has a behavioral model.
