@@ -252,8 +252,9 @@ the unit is also thirteen times the 40,000 cells of the layout rule.
 Layout of the register unit (``make pnr-regs``, ``nice -n 10``, one
 layout at a time, on the design of commit e64af59 and the flow settings
 of the commits after it): the flow's synthesis gives 18,411 cells and
-2,590 um2. Not finished, so there is no sign-off result and it is not a
-pass. Three attempts:
+2,590 um2. It did not reach detailed routing, so there is no sign-off
+result (route completion, DRC, setup and hold at WC and BC) and it is not
+a pass. Three attempts:
 
 * 40% core utilization, the tool's buffer limit: floorplan and placement
   completed; after clock tree synthesis 1,174 endpoints had hold
@@ -263,13 +264,19 @@ pass. Three attempts:
   buffers, -68.9 ps left), which ended the flow.
 * The same with the limit at 50% (``syn/orfs/hold_repair.tcl``): hold met
   after clock tree synthesis with 5,002 buffers; global routing ended
-  with congestion (overflow of one or two tracks along the input edge,
-  where the fault information inputs enter), which ended the flow.
-* 20% core utilization for this unit: floorplan, placement and clock
-  tree synthesis completed (1,441 hold endpoints, met with 5,709
-  buffers); global routing had not finished when this page was last
-  written, so detailed routing, the WC and BC sign-off and the route
-  completion and DRC counts were not reached.
+  with congestion (119 regions, 146 tracks of overflow in all, along the
+  input edge, where the fault information inputs enter), which ended the
+  flow.
+* 20% core utilization for this unit (core 12,933 um2): floorplan,
+  placement and clock tree synthesis completed (1,441 hold endpoints,
+  met with 5,709 buffers); global routing ended with congestion again
+  (43 regions, 54 tracks of overflow, all horizontal but one and all in
+  one corner of the left edge, x 5 to 8 um and y 85 to 95 um, among the
+  input pins and their hold buffers), which ended the flow. A larger
+  core does not remove it; spreading the pins along more of the edge
+  (the flow's pin placement settings) or fewer hold buffers (a minimum
+  input delay that includes the neighbour's clock insertion delay) might,
+  and neither was tried.
 
 The register unit's netlist timed with the top-level constraints
 (``syn/nh_npu.sdc``, OpenSTA, slow-corner libraries, ideal clocks): ``report_checks
