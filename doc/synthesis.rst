@@ -278,6 +278,16 @@ a pass. Three attempts:
   input delay that includes the neighbour's clock insertion delay) might,
   and neither was tried.
 
+The last attempt's database after clock tree synthesis (25,951 cells
+with the hold buffers), timed by OpenROAD with placement-estimated
+parasitics and propagated clocks, the flow's constraints of that step:
+setup +775.0 ps and hold +21.6 ps at WC, setup +1,191.8 ps and hold
++0.5 ps at BC; from ``rst_reg`` setup +5,841.3 ps and hold +48.9 ps at WC
+(+5,938.5 and +13.7 ps at BC); the held request word into ``d_data``
++2,343.9 ps against its 2,500 ps bound at WC, the response word into
+``s_ack_data`` +9,843.8 ps against 10,000 ps. These are estimates before
+routing, not the sign-off, which needs the routed and extracted layout.
+
 The register unit's netlist timed with the top-level constraints
 (``syn/nh_npu.sdc``, OpenSTA, slow-corner libraries, ideal clocks): ``report_checks
 -from [get_ports rst_reg]`` reports a setup path (+5,814.6 ps, into the

@@ -293,7 +293,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 23,929 cells, 913.3 ps with the smallcell's `TAG_W` 1 (the earlier 4-lane figures were of `TAG_W` 8) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
 | attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 32,306 cells, 4,450 um2, slack +222.6 ps with the MANY scheduler (17,336 cells, 2,420 um2, +160.8 ps single query only); 155,576 cells, 20,700 um2, slack 561.6 ps | `make syn-block-attn`, `-vec_att` |
 | whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 532,050 cells, 71,200 um2; -553.3 ps (VIOLATED, in2reg: `abort_req` through the attention walk, an operand reader and the store's take into the attention row counter; reg2reg +241.4 ps) | `FLATTEN=0 make syn-block-vector` |
-| register unit placed and routed with the minimum port delays (`make pnr-regs`) | not finished: placement and clock tree done (hold met after CTS with 5,709 buffers); global routing ended with congestion (43 regions, 54 tracks of overflow at 20% utilization); no sign-off figure | `make pnr-regs` |
+| register unit placed and routed with the minimum port delays (`make pnr-regs`) | not finished: placement and clock tree done (hold met after CTS with 5,709 buffers); global routing ended with congestion (43 regions, 54 tracks of overflow at 20% utilization); no sign-off figure (after clock tree synthesis, placement-estimated: WC setup +775.0 / hold +21.6 ps, BC setup +1,191.8 / hold +0.5 ps) | `make pnr-regs` |
 | whole smallcell (this release) | 853,797 cells (123,603 flops, 620 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 129,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 772.3 ps; flop endpoints +340.7 ps, from the attention VEC operations' opcode register into the parameter reader's address), `clk_reg` 5,753.0 ps (688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
 
