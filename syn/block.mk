@@ -87,7 +87,8 @@ SYN_PORT_PCT_vec_incvt := 10
 SYN_TOP_vec_eng        := nh_vec_eng
 SYN_INST_vec_eng       := u_top.u_vector.u_seq.u_eng
 SYN_PORT_PCT_vec_eng   := 10
-# The whole vector unit, its function table as a macro; it sits between registered unit ports, so 40% as for the units.
+# The whole vector unit, its function table as a macro; it sits between
+# registered unit ports, so 40% as for the units.
 SYN_TOP_vector         := nh_vector
 SYN_INST_vector        := u_top.u_vector
 SYN_PORT_PCT_vector    := 40
