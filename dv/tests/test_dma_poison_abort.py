@@ -33,6 +33,7 @@ import pyuvm
 from env.nh_base_test import NhBaseTest, with_sev
 from env.nh_fault_event_monitor import NhFaultEventMonitor
 from env.nh_mem_config import NhMemConfig
+from env.nh_poison_checks import NhPoisonChecks
 from model import nh_desc as D
 
 CONFIGS = ("smallcell", )
@@ -52,7 +53,7 @@ ROUNDS = (
 
 
 @pyuvm.test()
-class TestDmaPoisonAbort(NhBaseTest):
+class TestDmaPoisonAbort(NhPoisonChecks, NhBaseTest):
     """DMA store of a poisoned word: SPAD_DBE and POISON at both severities."""
 
     SEED = SEED_DMA_POISON_ABORT
@@ -73,21 +74,10 @@ class TestDmaPoisonAbort(NhBaseTest):
             job += 3
         self.flt.running = False
 
-    async def counts(self):
-        got = {n: await self.regs.rd(D.REG_FLT_COUNT0 + 4 * n)
-               for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = await self.regs.rd(D.REG_ECC_DBE_COUNT)
-        return got
-
-    def model_counts(self):
-        got = {n: self.model.faults.counts[n] for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = self.model.reg_read(D.REG_ECC_DBE_COUNT)
-        return got
-
     async def poison_round(self, what, job, spad, offset):
         word = (spad + offset) // 8
         beat = self.cfg.beat_bytes
-        before, model_before = await self.counts(), self.model_counts()
+        before, model_before = await self.poison_counts(), self.model_poison_counts()
         n_events = len(self.model.faults.events)
         await self.reg_wr(D.REG_INJ_ADDR, word)
         await self.reg_wr(D.REG_INJ_CTRL, 0x5 | 3 << 8 | 61 << 16)
@@ -122,25 +112,9 @@ class TestDmaPoisonAbort(NhBaseTest):
         self.model.run()
 
         # Fault state against the model.
-        exp_events = [(e.src, e.job, e.info) for e in self.model.faults.events[n_events:]]
-        self.logger.info(f"{what}: word {word}, model events {exp_events}, "
-                         f"monitor {self.flt.events}")
-        status = await self.regs.rd(D.REG_FLT_STATUS)
-        self.sb.expect(status == self.model.faults.status,
-                       f"{what}: FLT_STATUS {status:#x}, model {self.model.faults.status:#x}")
-        after, model_after = await self.counts(), self.model_counts()
-        for key in before:
-            rise, exp = after[key] - before[key], model_after[key] - model_before[key]
-            name = "ECC_DBE_COUNT" if key == "dbe" else f"FLT_COUNT{key}"
-            self.sb.expect(rise == exp, f"{what}: {name} rose by {rise}, model {exp}")
-        got = await self.fault_record()
-        fields = (got["valid"], got["src"], got["job"], got["info"])
-        self.sb.expect(fields in [(1, ) + e for e in exp_events],
-                       f"{what}: first-error capture {fields}, expected one of the model's "
-                       f"events {exp_events}")
-        seen = [(e["src"], e["job"], e["info"]) for e in self.flt.events]
-        self.sb.expect(sorted(seen) == sorted(exp_events),
-                       f"{what}: events at the fault manager {seen}, model {exp_events}")
+        self.logger.info(f"{what}: word {word}")
+        exp_events, _, _ = await self.check_poison_faults(what, n_events, before, model_before,
+                                                          self.flt)
 
         # The beat of the poisoned word, if it went out.
         target = dst + offset

@@ -31,6 +31,7 @@ import pyuvm
 from env.nh_base_test import with_sev
 from env.nh_fault_event_monitor import NhFaultEventMonitor
 from env.nh_matmul_mode_test import NhMatmulModeTest, requant_ref, round8, wrap32
+from env.nh_poison_checks import NhPoisonChecks
 from model import nh_desc as D
 
 CONFIGS = ("smallcell", )
@@ -41,7 +42,7 @@ SACC = 0x2000
 
 
 @pyuvm.test()
-class TestMatmulAccCPoison(NhMatmulModeTest):
+class TestMatmulAccCPoison(NhPoisonChecks, NhMatmulModeTest):
     """Poisoned ACC_C partial: status POISON, SPAD_DBE and the vector unit's POISON."""
 
     SEED = SEED_ACC_C_POISON
@@ -71,8 +72,8 @@ class TestMatmulAccCPoison(NhMatmulModeTest):
         c_bytes = m * c_st
         fill = self.fill_random(c_bytes)
         word = SACC // 8
-        before = await self.counts()
-        model_before = self.model_counts()
+        before = await self.poison_counts()
+        model_before = self.model_poison_counts()
         await self.reg_wr(D.REG_INJ_ADDR, word)
         await self.reg_wr(D.REG_INJ_CTRL, 0x5 | 9 << 8 | 40 << 16)
         body = [self.rows_in(job, 1, a_img, self.SA),
@@ -105,24 +106,7 @@ class TestMatmulAccCPoison(NhMatmulModeTest):
         self.sb.expect(state == exp_state, f"{what}: ring 0 state {state}, model {exp_state}")
 
         # Fault state against the model.
-        exp_events = [(e.src, e.job, e.info) for e in self.model.faults.events[n_events:]]
-        seen = [(e["src"], e["job"], e["info"]) for e in flt.events]
-        self.logger.info(f"{what}: model events {exp_events}, monitor {flt.events}")
-        self.sb.expect(sorted(seen) == sorted(exp_events),
-                       f"{what}: events at the fault manager {seen}, model {exp_events}")
-        status = await self.regs.rd(D.REG_FLT_STATUS)
-        self.sb.expect(status == self.model.faults.status,
-                       f"{what}: FLT_STATUS {status:#x}, model {self.model.faults.status:#x}")
-        after, model_after = await self.counts(), self.model_counts()
-        for key in before:
-            rise, exp = after[key] - before[key], model_after[key] - model_before[key]
-            name = "ECC_DBE_COUNT" if key == "dbe" else f"FLT_COUNT{key}"
-            self.sb.expect(rise == exp, f"{what}: {name} rose by {rise}, model {exp}")
-        got = await self.fault_record()
-        fields = (got["valid"], got["src"], got["job"], got["info"])
-        self.sb.expect(fields in [(1, ) + e for e in exp_events],
-                       f"{what}: first-error capture {fields}, expected one of the model's "
-                       f"events {exp_events}")
+        await self.check_poison_faults(what, n_events, before, model_before, flt)
         self.sb.expect(self.env.irq.level["irq_fault"] == 1, f"{what}: irq_fault low")
 
         # Outputs: the memory image against the model, the unpoisoned row
@@ -137,14 +121,3 @@ class TestMatmulAccCPoison(NhMatmulModeTest):
         bad = int((outs[rows] != ref[rows]).sum())
         self.sb.expect(bad == 0, f"{what}: {bad} INT8 outputs of the second row tile differ "
                        "from NumPy")
-
-    async def counts(self):
-        got = {n: await self.regs.rd(D.REG_FLT_COUNT0 + 4 * n)
-               for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = await self.regs.rd(D.REG_ECC_DBE_COUNT)
-        return got
-
-    def model_counts(self):
-        got = {n: self.model.faults.counts[n] for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = self.model.reg_read(D.REG_ECC_DBE_COUNT)
-        return got

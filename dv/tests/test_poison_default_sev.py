@@ -44,6 +44,7 @@ import pyuvm
 
 from env.nh_fault_event_monitor import NhFaultEventMonitor
 from env.nh_matmul_mode_test import NhMatmulModeTest, round8
+from env.nh_poison_checks import NhPoisonChecks
 from model import nh_desc as D
 from model import nh_ecc
 from model import nh_vec
@@ -59,7 +60,7 @@ VEC_ROWS = 4
 
 
 @pyuvm.test()
-class TestPoisonDefaultSev(NhMatmulModeTest):
+class TestPoisonDefaultSev(NhPoisonChecks, NhMatmulModeTest):
     """Operand sequencer and vector unit POISON with SPAD_DBE at abort."""
 
     SEED = SEED_POISON_DEFAULT_SEV
@@ -163,17 +164,6 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
         return loads, word, D.SC_VEC, [cmd, out]
 
     # ------------------------------------------------------------ one round
-    async def counts(self):
-        got = {n: await self.regs.rd(D.REG_FLT_COUNT0 + 4 * n)
-               for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = await self.regs.rd(D.REG_ECC_DBE_COUNT)
-        return got
-
-    def model_counts(self):
-        got = {n: self.model.faults.counts[n] for n in (D.FLT_SPAD_DBE, D.FLT_POISON)}
-        got["dbe"] = self.model.reg_read(D.REG_ECC_DBE_COUNT)
-        return got
-
     async def poison_round(self, what, job, loads, word, client, work):
         bit0 = int(self.rng.integers(0, 72))
         bit1 = int((bit0 + self.rng.integers(1, 72)) % 72)
@@ -195,7 +185,7 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
 
         # Job 2: the consuming command and the fenced store of its result.
         job2 = job + 1
-        before, model_before = await self.counts(), self.model_counts()
+        before, model_before = await self.poison_counts(), self.model_poison_counts()
         n_events = len(self.model.faults.events)
         descs, rec2 = self.builder.job(job2, work)
         self.env.irq.clear()
@@ -211,32 +201,16 @@ class TestPoisonDefaultSev(NhMatmulModeTest):
 
         # The model's events are the rule's: SPAD_DBE of the round's client
         # and word, the consumer's POISON with the word's byte address.
-        exp_events = [(e.src, e.job, e.info) for e in self.model.faults.events[n_events:]]
+        exp_events, status, after = await self.check_poison_faults(
+            what, n_events, before, model_before, self.flt)
         rule = [(D.FLT_SPAD_DBE, job2, nh_ecc.dbe_info(client, word)),
                 (D.FLT_POISON, job2, nh_ecc.poison_info(word))]
         self.sb.expect(sorted(exp_events) == sorted(rule),
                        f"{what}: model events {exp_events}, the case expects {rule}")
-        seen = [(e["src"], e["job"], e["info"]) for e in self.flt.events]
-        self.logger.info(f"{what}: model events {exp_events}, monitor {self.flt.events}")
-        self.sb.expect(sorted(seen) == sorted(exp_events),
-                       f"{what}: events at the fault manager {seen}, model {exp_events}")
-        status = await self.regs.rd(D.REG_FLT_STATUS)
         both = 1 << D.FLT_SPAD_DBE | 1 << D.FLT_POISON
-        self.sb.expect(status == self.model.faults.status == both,
-                       f"{what}: FLT_STATUS {status:#x}, model {self.model.faults.status:#x}, "
-                       f"expected {both:#x}")
-        after, model_after = await self.counts(), self.model_counts()
-        for key in before:
-            rise, exp = after[key] - before[key], model_after[key] - model_before[key]
-            name = "ECC_DBE_COUNT" if key == "dbe" else f"FLT_COUNT{key}"
-            self.sb.expect(rise == exp, f"{what}: {name} rose by {rise}, model {exp}")
+        self.sb.expect(status == both, f"{what}: FLT_STATUS {status:#x}, expected {both:#x}")
         rise = after[D.FLT_POISON] - before[D.FLT_POISON]
         self.sb.expect(rise == 1, f"{what}: FLT_COUNT{D.FLT_POISON} rose by {rise}, not one")
-        got = await self.fault_record()
-        fields = (got["valid"], got["src"], got["job"], got["info"])
-        self.sb.expect(fields in [(1, ) + e for e in exp_events],
-                       f"{what}: first-error capture {fields}, expected one of the model's "
-                       f"events {exp_events}")
 
         # The job aborted: nothing written to memory, ring halted.
         landed = [b for b in self.mem.wr_log if b["aw_cycle"] > submitted]
