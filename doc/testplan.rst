@@ -55,6 +55,9 @@ The test bench is pyuvm on cocotb with Verilator, in ``dv/``:
   use it): every event on the fault manager's input ports (source, job,
   info), so that a test can check an event that is not the first-error
   capture.
+* Double-bit error checks (``NhPoisonChecks``): the events at the fault
+  manager's inputs, FLT_STATUS, the SPAD_DBE, POISON and ECC_DBE_COUNT
+  rises and the first-error capture of one round against the model.
 * Edge-placed register driver (``NhAxilEdgeDriver``): drives ``s_axil_*``
   itself, one access at a time, with VALID first sampled at a chosen
   ``clk_reg`` edge after a reset release, and samples the port's READY
