@@ -205,7 +205,7 @@ and the C header. Continuous integration (`.ci/run`) installs the pinned
 packages and runs five checks: `make test` (the suite), with `make lint`,
 `make formal` and `make mutants-ci` (`doc/mutants.rst`, "What continuous
 integration runs") beside it, then `make elab` (whose macrocell run peaks
-near 14 GB of memory). It fails when a check fails, a tool is missing, a
+near 20 GB of memory). It fails when a check fails, a tool is missing, a
 check's verdict line is missing, or the run reaches 110 minutes (then the
 checks still running are stopped; the aim is 60 minutes, and a run past
 120 does not land). Coverage (`make test-coverage`, the
@@ -222,24 +222,18 @@ unit benches and every coverage build have no block). Verilator 5.052 uses a
 parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
-CI rehearsal of this release: `.ci/run` on a clean clone of commit 10f190f
-with an empty HOME, on the 8-core machine (a layout run of the command
-processor beside it, at low priority): `make test` 309 passed, 1 failed, 9
-listed known failures (suite 2,303 s wall, 12,491 s CPU; builds 2,989 s,
-the macrocell top level about 1,000 s); the one failure,
-`test_att_ext_desc_errors`, was a descriptor-error case made legal by the
-MANY fields of the VEC attention operations, corrected after that clone
-(the test passes on the same build with the correction); `make lint`
-passed (the macrocell's Verilator lint took 963 s and 12 GB beside the
-suite), `make formal` and `make mutants-ci` passed. `make elab` ran after
-the suite and was stopped by the run's 60-minute limit while elaborating
-the macrocell, so that rehearsal did not pass; that limit was 60 minutes
-then. Alone on the idle machine afterwards, the macrocell elaboration of
-the same design passed in 585 s with a peak of 20.4 GB (the earlier
-release's about 450 s and 14 GB), so `.ci/run` is estimated at about 50
-minutes on an idle 8-core machine with 24 GB (suite 2,303 s, then
-elaboration), close to its 60-minute aim; with less memory the macrocell
-elaboration does not fit.
+CI rehearsal of this release: `.ci/run` on a clean clone of commit
+bed812a with an empty HOME, on the 8-core machine with 23 GB (synthesis
+and layout runs of single units beside it), took 2,871 s: `make lint`,
+`make formal`, `make mutants-ci` and `make elab` passed; `make test` 327
+passed, 1 failed, 9 listed known failures (suite 2,271 s wall, 13,624 s
+CPU; builds 3,353 s, the macrocell top level 880 s). The one failure,
+`test_bf16_record_zero_point` on the macrocell, was the operand
+sequencer's checker (`a_req_stable` of `nh_opseq_chk`) firing at the
+early end of a command, which withdraws an ungranted B request as an abort
+does (the scratchpad allows it); the checker was corrected after that
+clone and the test passes on the macrocell with it. The macrocell
+elaboration peaked near 20 GB, so CI needs a machine of at least 24 GB.
 
 Outside continuous integration:
 
@@ -465,12 +459,13 @@ Targets, sign-off and flow:
   named tests pass on the unmutated design (`run_mutants.py baseline`).
   `make mutants` itself (all 30 again in one run, about 80 minutes
   estimated) was not run end to end. `doc/mutants.rst` has the table.
-- Suite time: `make test` took 2,303 s wall (12,491 s CPU, builds 2,989 s)
+- Suite time: `make test` took 2,271 s wall (13,624 s CPU, builds 3,353 s)
   with 8 jobs in this release's CI rehearsal (see "Build and test"), far
-  above the ten-minute aim; `.ci/run` as a whole did not finish within its
-  60-minute limit there (elaboration after the suite, see "Build and
-  test"). The longest path is the macrocell build followed by the dense
-  part of `test_attn_target` (1,278 s; its pruned part, 627 s, and the six
+  above the ten-minute aim and above the half hour that the requirements
+  aim at for CI once every unit runs at the top level; `.ci/run` as a
+  whole took 2,871 s there, within its 60-minute limit. The longest path
+  is the macrocell build followed by the dense
+  part of `test_attn_target` (1,289 s; its pruned part, 698 s, and the six
   parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
   the smallcell the Python side (cocotb's scheduler, the cocotbext-axi
   channels and their stall generators, the agents and monitors) takes about
