@@ -223,17 +223,18 @@ parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
 CI rehearsal of this release: `.ci/run` on a clean clone of commit
-bed812a with an empty HOME, on the 8-core machine with 23 GB (synthesis
-and layout runs of single units beside it), took 2,871 s: `make lint`,
-`make formal`, `make mutants-ci` and `make elab` passed; `make test` 327
-passed, 1 failed, 9 listed known failures (suite 2,271 s wall, 13,624 s
-CPU; builds 3,353 s, the macrocell top level 880 s). The one failure,
-`test_bf16_record_zero_point` on the macrocell, was the operand
-sequencer's checker (`a_req_stable` of `nh_opseq_chk`) firing at the
-early end of a command, which withdraws an ungranted B request as an abort
-does (the scratchpad allows it); the checker was corrected after that
-clone and the test passes on the macrocell with it. The macrocell
-elaboration peaked near 20 GB, so CI needs a machine of at least 24 GB.
+25669fe with an empty HOME, on the 8-core machine with 23 GB and nothing
+else running, passed in 2,486 s: `make lint`, `make formal`, `make
+mutants-ci` and `make elab` passed; `make test` 328 passed, 0 failed, 9
+listed known failures (suite 1,894 s wall, 12,639 s CPU; builds 2,983 s,
+the macrocell top level 707 s). An earlier rehearsal of commit bed812a
+(2,871 s, with unit synthesis and layout beside it) had one failure,
+`test_bf16_record_zero_point` on the macrocell: the operand sequencer's
+checker (`a_req_stable` of `nh_opseq_chk`) fired at the early end of a
+command, which withdraws an ungranted B request as an abort does (the
+scratchpad allows it); the checker was corrected before 25669fe. The
+macrocell elaboration peaks near 20 GB, so CI needs a machine of at least
+24 GB.
 
 Outside continuous integration:
 
@@ -459,13 +460,13 @@ Targets, sign-off and flow:
   named tests pass on the unmutated design (`run_mutants.py baseline`).
   `make mutants` itself (all 30 again in one run, about 80 minutes
   estimated) was not run end to end. `doc/mutants.rst` has the table.
-- Suite time: `make test` took 2,271 s wall (13,624 s CPU, builds 3,353 s)
+- Suite time: `make test` took 1,894 s wall (12,639 s CPU, builds 2,983 s)
   with 8 jobs in this release's CI rehearsal (see "Build and test"), far
   above the ten-minute aim and above the half hour that the requirements
   aim at for CI once every unit runs at the top level; `.ci/run` as a
-  whole took 2,871 s there, within its 60-minute limit. The longest path
+  whole took 2,486 s there, within its 60-minute limit. The longest path
   is the macrocell build followed by the dense
-  part of `test_attn_target` (1,289 s; its pruned part, 698 s, and the six
+  part of `test_attn_target` (1,062 s; its pruned part, 593 s, and the six
   parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
   the smallcell the Python side (cocotb's scheduler, the cocotbext-axi
   channels and their stall generators, the agents and monitors) takes about
