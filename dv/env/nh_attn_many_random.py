@@ -35,17 +35,6 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         """NIBBLE and IMP_EN of the n-th job (both clear: the built set)."""
         return False, False
 
-    def tokens_of(self, kind, t):
-        rng = self.rng
-        if kind == 0:
-            return None
-        if kind == 1:
-            count = int(rng.integers(1, t + 1))
-            return sorted(int(i) for i in rng.choice(t, count, replace=False))
-        if kind == 2:
-            return list(range(t))
-        return [int(rng.integers(0, t))]
-
     def draw(self, n):
         """The n-th job's case and its threshold kind (None without NIBBLE);
         ValueError: it does not fit, drawn again."""

@@ -102,6 +102,20 @@ class NhAttnTest(NhSelectTest):
         kw.setdefault("scale", float(np.float32(1.0 / (np.sqrt(dim) * 1500.0))))
         return AttnCase(h, dim, t, q, k, v, tokens=tokens, head_mask=head_mask, **kw)
 
+    def tokens_of(self, kind, t):
+        """A random job's keep list of t tokens by kind (drawn from the
+        test's generator): 0 none, 1 a random ascending subset, 2 every
+        token, 3 one token."""
+        rng = self.rng
+        if kind == 0:
+            return None
+        if kind == 1:
+            count = int(rng.integers(1, t + 1))
+            return sorted(int(i) for i in rng.choice(t, count, replace=False))
+        if kind == 2:
+            return list(range(t))
+        return [int(rng.integers(0, t))]
+
     def pass1_l(self, c):
         """High-plane normalizers ``l`` (as floats) of a NIBBLE case's rows,
         in kept-head order, from the model's numerics on the table image

@@ -29,17 +29,6 @@ class TestAttnDecodeRandom(NhAttnTest):
     CLOCK_RATIO = None
     CYCLE_LIMIT = 600_000
 
-    def tokens_of(self, kind, t):
-        rng = self.rng
-        if kind == 0:
-            return None
-        if kind == 1:
-            count = int(rng.integers(1, t + 1))
-            return sorted(int(i) for i in rng.choice(t, count, replace=False))
-        if kind == 2:
-            return list(range(t))
-        return [int(rng.integers(0, t))]
-
     async def body(self):
         rng, cfg = self.rng, self.cfg
         await self.load_table()
