@@ -22,7 +22,7 @@ Access rules
   data 0) and has no effect. Within the fault block the unlisted offsets
   0x124..0x13C and 0x1C0..0x1FC are unmapped, so are 0x018..0x01C,
   0x028..0x03C, 0x05C, 0x07C, 0x08C..0x0FC, 0x20C..0x23C, 0x260..0x27C,
-  0x28C..0x2FC, 0x324..0x33C and 0x354..0xFFC.
+  0x28C, 0x294..0x2FC, 0x324..0x33C and 0x354..0xFFC.
 * Reads have no side effects.
 * The port serves one access at a time: AW and W in either order, then one
   B; or AR, then one R. No AW, W or AR is accepted while an access is open
@@ -76,7 +76,7 @@ Offset Name               Access Reset        Meaning
 0x100  FLT_STATUS         W1C    0x00000000   sticky fault status per source
 0x104  FLT_MASK           RW     0xFFFFFFFF   fault interrupt enable per source
 0x108  FLT_SEV0           RW     0x65545555   severities of sources 0..15
-0x10C  FLT_SEV1           RW     0x00000001   severities of sources 16..31
+0x10C  FLT_SEV1           RW     0x00000009   severities of sources 16..31
 0x110  FLT_FIRST_SRC      RO     0x00000000   first-error capture: valid, source
 0x114  FLT_FIRST_JOB      RO     0x00000000   first-error capture: job id
 0x118  FLT_FIRST_LO       RO     0x00000000   first-error capture: info 31:0
@@ -97,6 +97,7 @@ Offset Name               Access Reset        Meaning
 0x280  CMDQ_INJ           RW/W1S 0x00000000   command queue parity injection
 0x284  CSUM_INJ           RW/W1S 0x00000000   checksum fault injection
 0x288  CSUM_INJ_MASK      RW     0x00000000   checksum injection XOR mask
+0x290  LS_INJ             RW/W1S config       lockstep comparator self-test
 0x300  PERF_BUSY0 + 4n    RO     0x00000000   busy cycles of engine n, n = 0..8
 0x340  PERF_AXI_RD        RO     0x00000000   AXI R beats
 0x344  PERF_AXI_WR        RO     0x00000000   AXI W beats
@@ -243,7 +244,7 @@ source ``n`` set IRQ_STATUS bit 1 (fault). The mask does not change status,
 counting, capture or severity handling.
 
 ``FLT_SEV0`` (0x108, RW, reset 0x65545555) and ``FLT_SEV1`` (0x10C, RW,
-reset 0x00000001): 2 bits per source; source ``n`` < 16 at FLT_SEV0 bits
+reset 0x00000009: SW_ABORT abort, LOCKSTEP fatal): 2 bits per source; source ``n`` < 16 at FLT_SEV0 bits
 ``2n+1:2n``, source ``n`` >= 16 at FLT_SEV1 bits ``2(n-16)+1:2(n-16)``.
 
 ===== ===================================================================
@@ -430,6 +431,80 @@ arm is taken no earlier than about ``ARRAY_ROWS + ARRAY_COLS`` cycles after
 the corrupted tile's last k-step. Software writes the mask and the fields
 first and the arm last (one write may do both: the target and the arm share
 byte 0). An abort does not clear an arm that has not been taken.
+
+Lockstep comparator self-test
+-----------------------------
+
+A production safety diagnostic of the command processor's lockstep pair
+(:doc:`units/cmdproc`, "Lockstep pair"): it makes the comparator see one
+compared bit of the shadow copy inverted for one compare, so that boot
+software can prove that the compare trees of every output group, the
+mismatch and event registers and the fault manager's LOCKSTEP path work.
+The two copies and the block's outputs are not changed.
+
+``LS_INJ`` (0x290):
+
+====== ====== ====== =======================================================
+Bits   Access Reset  Meaning
+====== ====== ====== =======================================================
+0      W1S    0      arm: writing 1 sends one ``ls_inj_arm`` pulse to the
+                     comparator and sets this bit; the comparator's
+                     ``ls_inj_done`` pulse (the inverted compare happened)
+                     clears it. Writing 0 has no effect. Without the pair
+                     (bit 31 reads 0) a write of 1 is ignored and the bit
+                     reads 0.
+10:8   RW     0      group (``NH_LS_GRP_*``): 0 ENG (``abort_req``), 1 RD
+                     (``cp_rd_valid``), 2 WR (``cp_wr_valid``), 3 FLT
+                     (``flt_valid``), 4 STATUS (``cp_busy``): the group whose
+                     self-test bit (in brackets) is inverted; 5..7 invert
+                     nothing (the arm is taken, no event)
+31     RO     config 1: the lockstep pair is built (``CP_LOCKSTEP`` = 1,
+                     both shipped configurations, so LS_INJ resets to
+                     0x80000000); 0: the command processor is a single copy
+====== ====== ====== =======================================================
+
+The group written together with the arm bit reaches the comparator with the
+``ls_inj_arm`` pulse (both share the write; the group is byte lane 1, so the
+write needs strobes 0 and 1). The arm is taken in the first cycle in which
+the comparator compares (from the second core cycle after reset release,
+which software cannot reach earlier), and the mismatch is recorded like any
+other: FLT_STATUS bit 17, FLT_COUNT17, the first-error capture (source 17,
+the job id shown by ``cp_job_id``, info bits 2:0 the group and bits 12:8
+the group's mask bit ``1 << group``), ``irq_fault`` when FLT_MASK bit 17
+and IRQ_MASK bit 1 are set, and the action of LOCKSTEP's severity. The
+event reaches FLT_STATUS 4 core cycles after the ``ls_inj_done`` pulse
+clears bit 0, well before a register read that follows the read that saw
+bit 0 low (one read takes at least 10 ``clk_reg`` cycles).
+
+Self-test sequence (boot software, no job running, or at any time with
+LOCKSTEP at log severity):
+
+#. Read LS_INJ. If bit 31 is 0, there is no pair: skip the test.
+#. Save FLT_SEV1 and write it with bits 3:2 (LOCKSTEP) cleared: log
+   severity, so the injected mismatch neither aborts a job nor sets
+   ``fault_fatal``.
+#. Write FLT_STATUS with bit 17 (W1C) and FLT_CLEAR with bit 0; read
+   FLT_COUNT17 as ``c``.
+#. For each group g = 0..4:
+
+   a. write LS_INJ = ``(g << 8) | 1``;
+   b. read LS_INJ until bit 0 reads 0 (a few core cycles; a poll budget
+      of a few reads suffices);
+   c. check FLT_STATUS bit 17 set, FLT_FIRST_SRC = 0x80000011 (valid,
+      source 17), FLT_FIRST_LO = ``(1 << (8 + g)) | g`` and FLT_COUNT17 =
+      ``c + g + 1`` (the counter saturates at 0xFFFF);
+   d. write FLT_STATUS with bit 17 and FLT_CLEAR with bit 0.
+
+#. Optionally write LS_INJ = ``(5 << 8) | 1``, wait for bit 0 low and check
+   that FLT_STATUS bit 17 stayed clear and FLT_COUNT17 did not change (no
+   false event).
+#. If FLT_MASK bit 17 and IRQ_MASK bit 1 were set, write IRQ_STATUS with
+   bit 1 (W1C) to clear the fault interrupt of the test.
+#. Restore FLT_SEV1 (LOCKSTEP fatal at its reset value).
+
+A failed check means the comparator cannot be trusted to detect a fault;
+the block should then not be used for safety-relevant jobs. The driver's
+``nh_npu_lockstep_selftest()`` (``sw/nh_npu.c``) runs this sequence.
 
 Performance counters
 --------------------

@@ -214,3 +214,68 @@ int nh_npu_ring_restart(struct nh_npu_ring *ring, uint32_t max_polls)
     }
     return NH_ERR_TIMEOUT;
 }
+
+/* Writes LS_INJ with the arm bit and group g and waits for the arm to clear. */
+static int lockstep_inject(uint32_t group, uint32_t max_polls)
+{
+    uint32_t i;
+
+    nh_reg_write32(NH_REG_LS_INJ, NH_LS_INJ_GRP(group) | NH_LS_INJ_ARM);
+    for (i = 0; i < max_polls; i++) {
+        if ((nh_reg_read32(NH_REG_LS_INJ) & NH_LS_INJ_ARM) == 0u) {
+            return NH_OK;
+        }
+    }
+    return NH_ERR_TIMEOUT;
+}
+
+int nh_npu_lockstep_selftest(uint32_t max_polls)
+{
+    const uint32_t bit = 1u << NH_FLT_LOCKSTEP;
+    const uint32_t sev_shift = 2u * (NH_FLT_LOCKSTEP - 16u);
+    uint32_t sev1;
+    uint32_t count;
+    uint32_t expect;
+    uint32_t g;
+    int rc = NH_OK;
+
+    if ((nh_reg_read32(NH_REG_LS_INJ) & NH_LS_INJ_PRESENT) == 0u) {
+        return NH_ERR_NO_PAIR;
+    }
+    sev1 = nh_reg_read32(NH_REG_FLT_SEV1);
+    nh_reg_write32(NH_REG_FLT_SEV1, sev1 & ~(0x3u << sev_shift));
+    nh_reg_write32(NH_REG_FLT_STATUS, bit);
+    nh_reg_write32(NH_REG_FLT_CLEAR, NH_FLT_CLEAR_FIRST);
+    count = nh_reg_read32(NH_FLT_COUNT_REG(NH_FLT_LOCKSTEP)) & NH_FLT_COUNT_MASK;
+    for (g = 0; g < NH_LS_GRP_NUM && rc == NH_OK; g++) {
+        rc = lockstep_inject(g, max_polls);
+        if (rc != NH_OK) {
+            break;
+        }
+        expect = count + g + 1u;
+        if (expect > NH_FLT_COUNT_MASK) {
+            expect = NH_FLT_COUNT_MASK;
+        }
+        if ((nh_reg_read32(NH_REG_FLT_STATUS) & bit) == 0u ||
+            nh_reg_read32(NH_REG_FLT_FIRST_SRC) != (NH_FLT_FIRST_VALID | NH_FLT_LOCKSTEP) ||
+            nh_reg_read32(NH_REG_FLT_FIRST_LO) != ((1u << (NH_LS_INFO_MASK_LSB + g)) | g) ||
+            (nh_reg_read32(NH_FLT_COUNT_REG(NH_FLT_LOCKSTEP)) & NH_FLT_COUNT_MASK) != expect) {
+            rc = NH_ERR_LOCKSTEP;
+        }
+        nh_reg_write32(NH_REG_FLT_STATUS, bit);
+        nh_reg_write32(NH_REG_FLT_CLEAR, NH_FLT_CLEAR_FIRST);
+    }
+    if (rc == NH_OK) {
+        /* A group code past the last group inverts nothing: no event. */
+        count = nh_reg_read32(NH_FLT_COUNT_REG(NH_FLT_LOCKSTEP)) & NH_FLT_COUNT_MASK;
+        rc = lockstep_inject(NH_LS_GRP_NUM, max_polls);
+        if (rc == NH_OK &&
+            ((nh_reg_read32(NH_REG_FLT_STATUS) & bit) != 0u ||
+             (nh_reg_read32(NH_FLT_COUNT_REG(NH_FLT_LOCKSTEP)) & NH_FLT_COUNT_MASK) != count)) {
+            rc = NH_ERR_LOCKSTEP;
+        }
+    }
+    nh_reg_write32(NH_REG_IRQ_STATUS, NH_IRQ_FAULT);
+    nh_reg_write32(NH_REG_FLT_SEV1, sev1);
+    return rc;
+}

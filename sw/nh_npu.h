@@ -33,6 +33,8 @@ uint32_t nh_reg_read32(uint32_t offset);
 #define NH_ERR_ARG        (-4) /* illegal argument (ring index, alignment, size) */
 #define NH_ERR_RING_FULL  (-5) /* no room for the descriptors in the ring */
 #define NH_ERR_FATAL      (-6) /* a fatal fault occurred; only a reset recovers */
+#define NH_ERR_LOCKSTEP   (-7) /* the lockstep comparator self-test failed */
+#define NH_ERR_NO_PAIR    (-8) /* the command processor is not a lockstep pair */
 
 #define NH_NUM_RINGS 2u
 
@@ -113,6 +115,19 @@ int nh_npu_abort(uint32_t max_polls);
  * software producer index with the hardware consumer index, which the
  * abort moved past the discarded descriptors. */
 int nh_npu_ring_restart(struct nh_npu_ring *ring, uint32_t max_polls);
+
+/*
+ * Self-test of the command processor's lockstep comparator (the register
+ * map's self-test sequence): with LOCKSTEP at log severity, injects a
+ * mismatch of each output group through LS_INJ and checks FLT_STATUS, the
+ * first-error capture and FLT_COUNT17 for each, then one injection with no
+ * group and no event; restores FLT_SEV1 and clears the test's fault state
+ * and fault interrupt. Run it while no job runs and no other fault event
+ * can arrive. Returns NH_OK, NH_ERR_LOCKSTEP on a failed check,
+ * NH_ERR_TIMEOUT when an arm bit stays set for max_polls reads, or
+ * NH_ERR_NO_PAIR when LS_INJ shows no pair.
+ */
+int nh_npu_lockstep_selftest(uint32_t max_polls);
 
 #ifdef __cplusplus
 }

@@ -119,6 +119,7 @@
 #define NH_FLT_QUIESCE     14u
 #define NH_FLT_REFETCH     15u
 #define NH_FLT_SW_ABORT    16u
+#define NH_FLT_LOCKSTEP    17u
 
 /*
  * Info field of the first-error capture, FLT_FIRST_HI:FLT_FIRST_LO (40 bits,
@@ -150,13 +151,19 @@
 #define NH_FLT_QUIESCE_FETCH       (1u << 8)
 #define NH_FLT_QUIESCE_REC_WRITE   (1u << 9)
 #define NH_FLT_QUIESCE_RETIRE      (1u << 10)
+/* LOCKSTEP: first differing output group NH_LS_GRP_* in bits 2:0, mask of
+ * the differing groups (bit g for group g) in bits 12:8 */
+#define NH_LS_INFO_GRP_LSB         0u
+#define NH_LS_INFO_MASK_LSB        8u
+#define NH_FLT_INFO_LS_GRP(i)      ((unsigned)((unsigned long long)(i) & 0x7u))
+#define NH_FLT_INFO_LS_MASK(i)     ((unsigned)(((unsigned long long)(i) >> 8) & 0x1Fu))
 
 /* Severities: 2 bits per source, source n at bits 2(n%16)+1:2(n%16) of SEV0/SEV1 */
 #define NH_SEV_LOG     0u
 #define NH_SEV_ABORT   1u
 #define NH_SEV_FATAL   2u
 #define NH_SEV0_RESET  0x65545555u
-#define NH_SEV1_RESET  0x00000001u
+#define NH_SEV1_RESET  0x00000009u
 
 /* Watchdogs and timers, in core cycles; 0 disables */
 #define NH_REG_WDOG_LIMIT    0x200u
@@ -218,6 +225,23 @@
 #define NH_CSUM_INJ_TGT_ACC    (1u << 1)
 #define NH_CSUM_INJ_ROW(r)     (((unsigned)(r) & 0x1Fu) << 8)
 #define NH_CSUM_INJ_COL(c)     (((unsigned)(c) & 0x1Fu) << 16)
+
+/* Lockstep comparator self-test of the command processor pair: LS_INJ arms
+ * the inversion of the chosen group's self-test bit on the shadow side of
+ * one compare (a LOCKSTEP event of that group); the arm bit clears itself
+ * when the compare happened. Bit 31 reads 1 when the pair is built. */
+#define NH_REG_LS_INJ 0x290u
+#define NH_LS_INJ_ARM          (1u << 0)
+#define NH_LS_INJ_GRP(g)       (((unsigned)(g) & 0x7u) << 8)
+#define NH_LS_INJ_PRESENT      (1u << 31)
+
+/* Lockstep output groups (LS_INJ group, LOCKSTEP info) */
+#define NH_LS_GRP_NUM    5u
+#define NH_LS_GRP_ENG    0u
+#define NH_LS_GRP_RD     1u
+#define NH_LS_GRP_WR     2u
+#define NH_LS_GRP_FLT    3u
+#define NH_LS_GRP_STATUS 4u
 
 /* Performance counters (RO, 32-bit wrapping) */
 #define NH_REG_PERF_BUSY0    0x300u

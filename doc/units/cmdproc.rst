@@ -17,7 +17,8 @@ Blocks
 Module          Function
 =============== ===============================================================
 nh_cmdproc      Top of the unit: input registers, status output registers,
-                instances. One module boundary (lockstep, see below).
+                instances. One module boundary (the lockstep pair repeats it,
+                see "Lockstep pair").
 nh_cp_fetch     Ring state (fetch index, consumer index, halted flag, ring
                 state), ring selection, ring 0 priority hold and requeue,
                 burst calculation, ``cp_rd_*`` requests, R beat assembly into
@@ -80,11 +81,13 @@ while a fetch error waits for its abort, or while a requeue waits (below).
 
 Ring selection: at a fetch boundary (after reset, an abort or a requeue,
 and after a burst whose last written descriptor is a JOB_END) the fetch
-takes ring 0 if eligible, else ring 1. A burst that wrote a JOB_BEGIN (and
-no JOB_END after it) leaves the boundary: the fetch then stays on that ring
-until it fetches a JOB_END, so a ring 0 job never starts inside a running
-ring 1 job. A descriptor outside a job (anything but JOB_BEGIN at the
-boundary) leaves the fetch at the boundary. The fetch runs ahead of
+takes ring 0 if eligible, else ring 1. A burst that wrote a JOB_BEGIN
+without a static error (and no JOB_END after it) leaves the boundary: the
+fetch then stays on that ring until it fetches a JOB_END, so a ring 0 job
+never starts inside a running ring 1 job. A descriptor outside a job
+(anything but a JOB_BEGIN without a static error at the boundary; a
+JOB_BEGIN with a static error starts no job) leaves the fetch at the
+boundary. The fetch runs ahead of
 execution across a job boundary: the next job's descriptors (possibly from
 ring 1) are prefetched while the current job runs. A ring that is disabled
 or empty in the middle of a job stalls the fetch until software adds
@@ -291,7 +294,23 @@ job). Up to nine completions per cycle may signal; a count that would pass
 event is raised with the mask of the overflowed semaphores in its info
 field.
 A descriptor with a nonzero static status takes no semaphore: it does not
-wait for WAIT_SEM; with SIG_EN it signals at its completion.
+wait for WAIT_SEM; with SIG_EN it signals at its completion. Nor does a
+descriptor outside a job, on either ring: one that the fetch takes at the
+job boundary and that is not a JOB_BEGIN without a static error, nor after
+one in its burst (see "Rings, fetch and wrap"; the descriptors behind a
+JOB_BEGIN that failed its static check are among them, since it starts no
+job and leaves the fetch at the boundary). No job is active when it reaches
+the issue stage (every older entry is at or before the last JOB_END or a
+JOB_BEGIN that failed its static check, both barriers), so the job
+check fails it: whatever WAIT_EN says it does not wait and decrements
+nothing, completes with DESC_ERR and a DESC event with its descriptor
+address and JOB field, is issued to no engine and retires, advancing its
+ring's ``RING_CONS``; no abort starts, and the next JOB_BEGIN starts its job
+normally. With SIG_EN it signals at that completion, on the counts the last
+job left (the next JOB_BEGIN clears them). The fetch marks such a
+descriptor in the queue write stage (``wr_outside``, with the decode's
+``wr_jb_ok`` of the written descriptor: a JOB_BEGIN without a static error)
+and the decode drops its WAIT_EN there, as it does for a static error.
 
 Wait distance. Entries retire in queue order, so a waiting entry holds every
 younger entry behind it, and while it waits at most 15 younger descriptors
@@ -314,9 +333,9 @@ semaphore (with SIG_EN it signals at its completion), and a DESC event is
 raised with its descriptor address. At the default severity (abort) the job
 aborts: no record, and the capture names DESC and the waiting descriptor's
 address. At log severity the job goes on: the entries behind the head run,
-and the job's completion record has status DESC_ERR. A waiting descriptor
-outside a job fails in the same way (a DESC event with its JOB field, no job
-to abort). The condition is taken from registers (the scheduler's reductions
+and the job's completion record has status DESC_ERR. A descriptor outside
+a job, behind a JOB_BEGIN that failed its static check included, never
+waits (above), so a waiting head is always inside a running job. The condition is taken from registers (the scheduler's reductions
 over the 16 entries), and ``DL_CYCLES`` is longer than an engine's fault
 event takes to return as ``flt_abort`` after the command's completion, so an
 abort already under way comes first. A wait that can never be satisfied
@@ -470,8 +489,8 @@ JOB_END writes its record no earlier than 8 cycles after its issue (covering
 events that engines raise with their completions). The fault manager must
 deliver ``flt_abort`` within 6 cycles of the ``flt_valid`` it answers.
 
-Registered boundary and lockstep
---------------------------------
+Registered boundary
+-------------------
 
 ``nh_cmdproc`` registers every input before use except ``cmd_ready``,
 ``cp_rd_ready`` and ``cp_wr_ready``, which enter the handshake and the pick
@@ -481,7 +500,209 @@ B response, completion status, the injection word and bit) are captured
 only with their valid or the arm pulse; control and configuration inputs
 are captured every cycle. Every output is driven from a flop. ``cpl_valid``
 of absent engines is ignored and their ``quiesced`` is taken as high. A
-second copy with the same inputs produces the same outputs cycle by cycle.
+second copy with the same inputs produces the same outputs cycle by cycle
+(see "Lockstep pair").
+
+Lockstep pair
+-------------
+
+With the ``nh_npu_top`` parameter ``CP_LOCKSTEP`` = 1 (both shipped
+configurations) the command processor is a lockstep pair,
+``nh_cp_lockstep``: the main copy ``u_main`` (``nh_cmdproc``), a shadow copy
+``u_shadow`` (``nh_cmdproc`` with the same parameters) and the comparator
+``u_cmp`` (``nh_cp_lscmp``). ``nh_cp_lockstep`` holds no logic besides the
+wiring. With ``CP_LOCKSTEP`` = 0 it holds the main copy only, the
+comparator's event port is tied off (``flt_valid`` 0) and ``ls_inj_done``
+is 0; the block then behaves exactly as before the pair existed.
+
+=============== ===============================================================
+Module          Function
+=============== ===============================================================
+nh_cp_lockstep  The pair: main copy, shadow copy, comparator. Parameters
+                ``AXI_DATA_W``, ``ENG_PRESENT`` (as ``nh_cmdproc``) and
+                ``LOCKSTEP`` (0 or 1, checked at elaboration).
+nh_cp_lscmp     Comparator: the shadow's input delay line and its stretched
+                reset, the delay line of the main copy's outputs, the
+                registered compare per output group, the fault event register
+                and the self-test injection.
+nh_cp_ls_dly    One delay line of ``DEPTH`` stages (``W`` bits): control lines
+                are reset and shift every cycle; payload lines have no reset
+                and each stage loads only when the valid travelling beside it
+                is high (datapath registers with enables).
+=============== ===============================================================
+
+Only the main copy drives the block: every output of ``nh_cp_lockstep``
+toward the engines, the DMA, the register file, the scratchpad and the
+fault manager is the main copy's output, unchanged and with no added
+delay, so the pair has the ports, latencies and cycle behaviour of
+``nh_cmdproc`` (this page and :doc:`../interfaces`) plus the self-test
+and event ports below. The shadow's outputs go only to the comparator.
+
+Delay (time diversity). The shadow runs the main copy's inputs
+``LS_DELAY`` = 2 cycles later (a local constant of ``nh_cp_lockstep``):
+every input of the main copy, ``cmd_ready``, ``cp_rd_ready`` and
+``cp_wr_ready`` included, passes ``LS_DELAY`` registers before it reaches
+the shadow, and the shadow's reset is the block reset stretched by the same
+cycles (high in cycle t when ``rst`` was high in any of the cycles t-2 and
+t-1). The shadow therefore reproduces in cycle t+2 the main copy's outputs
+of cycle t, bit for bit. The main copy's outputs pass ``LS_DELAY``
+registers in the comparator and are compared with the shadow's outputs of
+the same cycle. A disturbance that reaches both copies at once (a glitch
+on the shared clock, reset or supply, a particle that upsets a shared
+net) meets them two cycles apart in their computation, so it corrupts
+them differently and the outputs differ, as in commercial dual-core
+lockstep processors, which use the same two-cycle offset. One cycle would
+leave a disturbance that lasts across two clock edges able to hit both
+copies in the same state; every further cycle costs one more register per
+compared bit and per input bit and one more cycle of detection latency.
+
+Inputs of the shadow (all delayed by 2 cycles in ``nh_cp_lscmp``): the
+control and configuration inputs (``ctrl_enable``, ``sw_abort``,
+``ring_base``, ``ring_size``, ``ring_prod``, ``ring_enable``,
+``ring_restart``, ``cmdq_inj_arm``, ``quiesce_limit``, ``spad_init_done``,
+``cmd_ready``, ``cpl_valid``, ``quiesced``, ``flt_abort``, ``flt_fatal``,
+``cp_rd_ready``, ``cp_rd_data_valid``, ``cp_wr_ready``,
+``cp_wr_resp_valid``) on control lines; the payloads on payload lines, each
+qualified by its valid: ``cmdq_inj_word`` and ``cmdq_inj_bit`` by
+``cmdq_inj_arm``, ``cpl_status`` of engine e by ``cpl_valid[e]``,
+``cp_rd_data``, ``cp_rd_data_last`` and ``cp_rd_data_resp`` by
+``cp_rd_data_valid``, ``cp_wr_resp`` by ``cp_wr_resp_valid``. The main copy
+captures a payload only with its valid, so the shadow sees the same payload
+with the same valid two cycles later.
+
+Compared outputs. Every output of the command processor is compared in
+every cycle from reset release on, in five groups (``NH_LS_GRP_*``,
+``rtl/include/nh_defs.vh``). Control bits are compared in every cycle; a
+payload is compared in the cycles in which the main copy's (delayed) valid
+of that payload is high:
+
+===== ======== ======================================= ====================== ================
+Code  Group    Control bits, every cycle               Payload, while valid   Self-test bit
+===== ======== ======================================= ====================== ================
+0     ENG      ``cmd_valid`` (every port),             ``cmd_desc``,          ``abort_req``
+               ``abort_req``                           ``cmd_tag`` while any
+                                                       ``cmd_valid``
+1     RD       ``cp_rd_valid``                         ``cp_rd_addr``,        ``cp_rd_valid``
+                                                       ``cp_rd_len``
+2     WR       ``cp_wr_valid``                         ``cp_wr_addr``,        ``cp_wr_valid``
+                                                       ``cp_wr_len``,
+                                                       ``cp_wr_data``,
+                                                       ``cp_wr_strb``
+3     FLT      ``flt_valid``                           ``flt_src``,           ``flt_valid``
+                                                       ``flt_job``,
+                                                       ``flt_info``
+4     STATUS   ``ring_cons``, ``ring_state``,          none                   ``cp_busy``
+               ``cp_busy``, ``cp_job_active``,
+               ``cp_job_id``, ``cp_aborting``,
+               ``cp_irq_done``, ``cp_job_begin``,
+               ``cmdq_inj_done``, ``cp_progress``
+===== ======== ======================================= ====================== ================
+
+Not compared, and why:
+
+* A payload while its valid is low. The receivers ignore it then
+  (:doc:`../interfaces`), and it comes from datapath registers without
+  reset that each copy loads only with a valid, so after reset the two
+  copies may hold different values there without any fault.
+* ``cmd_desc`` and ``cmd_tag`` of every port but the lowest present one
+  (the lowest set bit of ``ENG_PRESENT``). The ports carry one offer
+  register (:doc:`../interfaces`, "Engine issue ports"): the other present
+  ports are wires of the same register, and an absent port's are constant
+  zeros.
+* The internal state. A corrupted register of one copy is found when it
+  changes an output; a corrupted queue entry, for example, when the entry
+  is issued. A corruption that never reaches an output does not change the
+  block's behaviour.
+* The inputs. They are common to both copies; a fault in a neighbour that
+  sends both copies the same wrong value is the neighbour's to detect. A
+  fault in the shadow's input delay line makes the shadow diverge and is
+  detected like a fault of the shadow.
+
+Comparator registers, all in ``nh_cp_lscmp``:
+
+* the shadow's input delay line (2 stages of every input bit, control lines
+  reset) and the stretched shadow reset (2 flops, set by the reset);
+* the main copy's output delay line (2 stages of every compared bit; the
+  control bits reset, the payloads loaded with their valid);
+* the compare enable (2 flops, cleared by the reset): high from cycle
+  t0+2 on, where t0 is the first cycle with ``rst`` low; the delay line
+  then presents the main copy's outputs of cycle t0 and the shadow is in
+  its first cycle out of reset;
+* the compare stage: one mismatch flag per group (``mm_reg``, reset) and the
+  main copy's ``cp_job_id`` of the compared cycle (``mm_job_reg``, loaded
+  with a mismatch); the compare of a group is one stage of XOR, valid
+  qualification and OR tree from registers to ``mm_reg``;
+* the event stage: the run flag (``run_reg``, a mismatch in the previous
+  cycle), the event valid and its job and info registers;
+* the self-test: the pending flag and the group of an armed injection and
+  the ``ls_inj_done`` register.
+
+A mismatch of any group in one cycle raises one LOCKSTEP event when the
+previous cycle had no mismatch: one event per run of consecutive
+mismatching cycles, so copies that have diverged for good raise one event,
+not one per cycle. Event port of the comparator (the fault manager's port
+``FP_LOCKSTEP``, :doc:`../interfaces`, "Fault event ports"):
+
+============ ==========================================================
+Field        Value
+============ ==========================================================
+flt_src      ``NH_FLT_LOCKSTEP`` (17)
+flt_job      the main copy's ``cp_job_id`` in the compared cycle (the
+             running or last job, as the command processor's job events)
+flt_info     bits 2:0: the first differing group, the lowest group code
+             whose compare failed in the run's first cycle
+             (``NH_LS_INFO_GRP_LSB``); bits 12:8: the mask of every group
+             whose compare failed in that cycle, bit g for group g
+             (``NH_LS_INFO_MASK_LSB``); the other bits 0
+============ ==========================================================
+
+Detection latency, counted from cycle t, the cycle in which an output of
+the main copy (or of the shadow's reproduction of it, two cycles later)
+differs:
+
+=========== ===============================================================
+Cycle       Action
+=========== ===============================================================
+t           the main copy's output register holds the value
+t+2         the delay line presents it; the shadow's output register holds
+            its value; the compare runs (combinational, one stage)
+t+3         ``mm_reg`` of the group set
+t+4         the comparator's ``flt_valid`` (fault manager port)
+t+7         FLT_STATUS bit 17, counter and capture updated; ``flt_abort``
+            and ``flt_fatal`` (at the default severity fatal)
+t+8         ``fault_fatal``; ``irq_fault`` when FLT_MASK bit 17 and
+            IRQ_MASK bit 1 are set
+=========== ===============================================================
+
+So a mismatch reaches the fault event port 4 cycles and ``fault_fatal`` 8
+cycles after the differing output. At the default severity (fatal) the
+command processor then drains the engines and stops (see "Abort
+sequence", ``flt_fatal``); both copies receive ``flt_fatal``, the shadow
+two cycles later.
+
+Self-test injection. ``ls_inj_arm`` (a pulse, LS_INJ bit 0 of
+:doc:`../registers`) with ``ls_inj_grp`` (3 bits, LS_INJ bits 10:8) inverts
+the self-test bit of the group (table above) on the shadow's side of one
+compare; the shadow itself, the main copy and the block's outputs are not
+touched. The comparator registers the arm and the group; in the first cycle
+after the arm in which the compare runs, the compare sees the inverted
+bit, and ``ls_inj_done`` pulses in the next cycle (it clears the LS_INJ arm
+bit). Timing from the arm pulse in cycle a: inverted compare in a+1,
+``ls_inj_done`` and ``mm_reg`` in a+2, the event in a+3 (as a mismatch
+whose differing output is in cycle a-1). The self-test bits are control
+bits, compared in every cycle, so every injection of a group 0..4 gives a
+mismatch of exactly that group (unless a real mismatch of the previous
+cycle merges it into its run). A group code 5..7 inverts nothing: the arm
+is taken and ``ls_inj_done`` pulses, and no event is raised. A second arm
+while one is pending merges with it (the later group is taken).
+The self-test sequence for software is in :doc:`../registers`
+("Lockstep comparator self-test").
+
+Area. The shadow has the cells of the main copy; the comparator adds the
+delay lines (two registers per input bit and per compared output bit) and
+the compare trees (:doc:`../synthesis`, blocks ``cmdproc`` and
+``cp_lscmp``). In the smallcell layout the two copies are one unit laid out
+once and the comparator is a unit of its own.
 
 Neighbour assumptions
 ---------------------
@@ -556,3 +777,40 @@ checks the unit inside the two shipped configurations (AXI_DATA_W 64 and 256,
 ENG_PRESENT ``9'h13F``); no target lints the other legal widths (128, 512) or
 other ENG_PRESENT values. The block synthesis of the flow includes the unit on
 its own (:doc:`../synthesis`).
+
+The lockstep comparator has the checker ``nh_cp_lscmp_chk``, bound to every
+``nh_cp_lscmp`` by ``nh_cp_lockstep_binds.sv``: an event only in the first
+cycle of a run of mismatches (``a_event_first_of_run``), with source
+LOCKSTEP, a nonzero group mask of the five groups, the lowest set bit of
+that mask as the first group and every other info bit zero
+(``a_event_info``); no mismatch flag while the compare is not enabled
+(``a_no_mm_before_enable``); ``ls_inj_done`` only for a pending arm
+(``a_done_pending``) and, for a group 0..4, with that group's mismatch flag
+in the same cycle (``a_inj_mismatch``); and, because a simulation has no
+hardware faults, no mismatch flag other than that of an injection
+(``a_copies_agree``, so every test that runs the pair checks that the two
+copies agree in every compared bit in every cycle; a test that corrupts one
+copy on purpose disables it with the plusarg ``+nh_ls_fault_test``).
+Covers: an injection of each group, an event. ``test_lockstep_selftest``
+drives the self-test of every group (log, abort and fatal severity, inside
+and outside a job, masked) and checks the detection latency above from the
+arm pulse; ``test_lockstep_traffic`` runs random jobs of several engines
+with aborts, deadlines, DMA errors and resets and requires that no LOCKSTEP
+event is ever raised; ``test_lockstep_upset`` inverts the register behind
+``cp_busy`` of either copy for one cycle (with ``+nh_ls_fault_test``) and
+checks one STATUS event in t+4 and ``fault_fatal`` in t+8
+(:doc:`../testplan`). No test corrupts a copy's internal state that reaches
+an output only later, nor an output of the ENG, RD, WR or FLT groups.
+Every top-level test builds the pair (both
+configurations set ``CP_LOCKSTEP`` 1) with ``a_copies_agree`` on; with the
+lockstep change, test_single_job, test_many_jobs, test_abort_sw,
+test_deadline, test_fault_mgr, test_fault_severity, test_fault_sev_sources
+and test_regs passed on the smallcell, and test_reg_map (typed on the
+previous register map) failed only on the changed register map (FLT_SEV1
+reset, LS_INJ at 0x290). With test_reg_map typed on this map, it,
+test_lockstep_selftest, test_lockstep_traffic and test_lockstep_upset
+passed on the smallcell, and so did 42 other top-level tests of the command
+processor, fault, abort, register and vector areas and the command
+processor's unit bench (14 tests, smallcell); on the macrocell
+test_lockstep_selftest, test_lockstep_traffic, test_lockstep_upset and
+test_regs passed.

@@ -14,8 +14,8 @@ nh_regfile     clk       registers of :doc:`../registers` except the fault
                          block; read mux; fault register sub-port
 nh_perf_cnt    clk       performance counters (inside nh_regfile)
 nh_reg_inj     clk       SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC counters,
-                         SPAD_PRIO, KL_BASE, KL_SHIFT, CMDQ_INJ (inside
-                         nh_regfile)
+                         SPAD_PRIO, KL_BASE, KL_SHIFT, CMDQ_INJ, CSUM_INJ,
+                         CSUM_INJ_MASK, LS_INJ (inside nh_regfile)
 nh_fault_mgr   clk       fault block registers, event ports, watchdogs
                          (see :doc:`fault`)
 ============== ========= ===================================================
@@ -24,8 +24,9 @@ Parameters of ``nh_regs``: the configuration parameters of ``nh_npu_top``
 (``ARRAY_ROWS``, ``ARRAY_COLS``, ``AXI_DATA_W``, ``SPAD_KB``,
 ``SPAD_BANKS``, ``RD_BURSTS``, ``WR_BURSTS``, ``SEL_CMPS``, ``VEC_LANES``,
 ``MAX_TOKENS``, ``MAX_HEADS``), read back through CFG0..CFG3 and checked at
-elaboration against their field widths, and ``FLT_PORTS``, the number of
-fault event ports.
+elaboration against their field widths, ``FLT_PORTS``, the number of
+fault event ports, and ``CP_LOCKSTEP`` (0 or 1, checked at elaboration),
+read back as LS_INJ bit 31.
 
 Ports
 -----
@@ -144,8 +145,11 @@ Control outputs
 ---------------
 
 Every output to the other units is a register. ``sw_abort``,
-``ring_restart``, ``inj_arm`` and ``cmdq_inj_arm`` are one-cycle pulses in
-the cycle after the stage-1 write. ``csum_inj_arm`` is the level of
+``ring_restart``, ``inj_arm``, ``cmdq_inj_arm`` and ``ls_inj_arm`` are
+one-cycle pulses in the cycle after the stage-1 write (``ls_inj_arm`` only
+with ``CP_LOCKSTEP`` = 1); ``ls_inj_grp`` is the LS_INJ group field, and
+the comparator's ``ls_inj_done`` pulse clears LS_INJ bit 0 (a write of 1 in
+the cycle of a done arms again). ``csum_inj_arm`` is the level of
 CSUM_INJ bit 0, set by a write of 1 and cleared by the operand sequencer's
 ``csum_inj_taken`` pulse (a write of 1 in the cycle of a take arms again);
 ``csum_inj_tgt``, ``csum_inj_row``, ``csum_inj_col`` and ``csum_inj_mask``

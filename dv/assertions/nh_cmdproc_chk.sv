@@ -11,7 +11,8 @@
 // entry is picked while a picked, uncompleted entry whose resource mask
 // meets its own is an ATTN or while it is an ATTN itself. Semaphores: an
 // entry with a static error status never waits and its pick decrements
-// nothing. A wait that can never be satisfied: the head entry is failed
+// nothing, nor does an entry outside a job, which finds no job active when
+// it reaches the issue stage. A wait that can never be satisfied: the head entry is failed
 // only after the queue was full with nothing in flight (no offer, no engine
 // completion, no entry picked and not completed, no own read or write, no
 // abort) for DL_CYCLES cycles, only while it still waits, never beside a
@@ -77,6 +78,10 @@ module nh_cmdproc_chk #(
     input logic [                   `NH_ST_W-1:0] q_st            [16],
     input logic [                           15:0] q_wait_en,
     input logic                                   sem_dec,
+    // Written descriptor outside a job (fetch), its WAIT_EN; issue stage slot
+    input logic                                   wr_outside,
+    input logic                                   wr_wait_en,
+    input logic [                            3:0] s2_slot,
     // Wait that can never be satisfied
     input logic                                   dl_valid,
     input logic [                            3:0] q_head,
@@ -298,6 +303,21 @@ module nh_cmdproc_chk #(
   a_static_no_take :
   assert property (sem_dec |-> (pick_oh & q_st_err) == 16'd0);
 
+  // Entries written outside a job (the checker's copy of the fetch's flag
+  // per slot): they never wait and take no semaphore, and when one reaches
+  // the issue stage no job is active, so the job check fails it.
+  logic [15:0] q_outside;
+  always_ff @(posedge clk) begin
+    if (rst) q_outside <= 16'd0;
+    else if (wr_valid) q_outside[wr_slot] <= wr_outside;
+  end
+  a_outside_no_wait :
+  assert property ((q_valid & q_outside & q_wait_en) == 16'd0);
+  a_outside_no_take :
+  assert property (sem_dec |-> (pick_oh & q_outside) == 16'd0);
+  a_outside_no_job :
+  assert property (s2_valid && q_outside[s2_slot] && !aborting |-> !job_active);
+
   // -------------------------------------------------------------------
   // Wait that can never be satisfied
   // -------------------------------------------------------------------
@@ -349,5 +369,7 @@ module nh_cmdproc_chk #(
   cover property (requeue);
   c_deadlock :
   cover property (dl_valid);
+  c_outside_wait_en :
+  cover property (wr_valid && wr_outside && wr_wait_en);
 
 endmodule

@@ -13,7 +13,14 @@ register clock to the core clock, with random AXI4-Lite back-pressure:
 * RO registers: a write answers OKAY and changes nothing;
 * W1 and W1S bits: FLT_CLEAR, RING_CTRL.restart and PERF_CTRL read 0;
   INJ_CTRL.arm, CMDQ_INJ.arm and CSUM_INJ.arm read 1 once armed (with targets that never
-  fire) and a later write of 0 leaves them armed;
+  fire) and a later write of 0 leaves them armed; LS_INJ.arm with each group
+  5..7 (which inverts nothing) is taken at once: it reads 0 at the next read,
+  the group field keeps the written group, bit 31 (the lockstep pair is
+  built) stays 1, and no LOCKSTEP event reaches the fault manager (FLT_STATUS
+  bit 17 clear, FLT_COUNT17 unchanged);
+* LS_INJ: reset 0x80000000 (bit 31 reads 1 in both shipped configurations),
+  bits 10:8 RW, bit 31 RO (a write of 0 leaves it 1); the random RW writes
+  keep bit 0 low (an arm of groups 0..4 is the self-test test's subject);
 * every unmapped word offset answers SLVERR with read data 0 on reads and
   on writes, and the writes change no register.
 
@@ -47,10 +54,17 @@ KL_SHIFT_MIN = 6
 KL_SHIFT_MAX = 16
 
 
+# LS_INJ bit 31: RO, 1 when the lockstep pair is built (both shipped
+# configurations).
+LS_INJ_PAIR = 0x80000000
+
+
 def _stored(name, value, mask):
     """Value a RW register holds after a write of value (whole word)."""
     if name == "KL_SHIFT":
         return min(max(value & mask, KL_SHIFT_MIN), KL_SHIFT_MAX)
+    if name == "LS_INJ":
+        return (value & mask) | LS_INJ_PAIR
     return value & mask
 
 
@@ -70,7 +84,7 @@ def _map(cfg):
         0x100: ("FLT_STATUS", 0, "W1C"),
         0x104: ("FLT_MASK", 0xFFFFFFFF, 0xFFFFFFFF),
         0x108: ("FLT_SEV0", 0x65545555, 0xFFFFFFFF),
-        0x10C: ("FLT_SEV1", 0x00000001, 0xFFFFFFFF),
+        0x10C: ("FLT_SEV1", 0x00000009, 0xFFFFFFFF),
         0x110: ("FLT_FIRST_SRC", 0, RO),
         0x114: ("FLT_FIRST_JOB", 0, RO),
         0x118: ("FLT_FIRST_LO", 0, RO),
@@ -90,6 +104,8 @@ def _map(cfg):
         0x280: ("CMDQ_INJ", 0, 0x000F1F00),
         0x284: ("CSUM_INJ", 0, 0x001F1F02),
         0x288: ("CSUM_INJ_MASK", 0, 0xFFFFFFFF),
+        # RW mask: the group field; bit 0 (W1S arm) and bit 31 (RO) apart.
+        0x290: ("LS_INJ", LS_INJ_PAIR, 0x00000700),
         0x340: ("PERF_AXI_RD", 0, RO),
         0x344: ("PERF_AXI_WR", 0, RO),
         0x348: ("PERF_AR_STALL", 0, RO),
@@ -115,7 +131,8 @@ def _map(cfg):
 # Unmapped ranges as the access rules list them (inclusive word offsets).
 UNMAPPED_RANGES = [(0x018, 0x01C), (0x028, 0x03C), (0x05C, 0x05C), (0x07C, 0x07C),
                    (0x08C, 0x0FC), (0x124, 0x13C), (0x1C0, 0x1FC), (0x20C, 0x23C),
-                   (0x260, 0x27C), (0x28C, 0x2FC), (0x324, 0x33C), (0x354, 0xFFC)]
+                   (0x260, 0x27C), (0x28C, 0x28C), (0x294, 0x2FC), (0x324, 0x33C),
+                   (0x354, 0xFFC)]
 
 # RW registers whose random values could start activity: written, checked
 # and restored with CTRL.enable and the ring enables low.
@@ -220,7 +237,7 @@ class TestRegMap(NhBaseTest):
             value = int(self.rng.integers(0, 1 << 32))
             if name == "CTRL" or name.endswith("_CTRL") and name.startswith("RING"):
                 value &= ~0x3
-            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ"):
+            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ", "LS_INJ"):
                 value &= ~0x1
             await regs.wr(off, value)
             self.shadow[off] = _stored(name, value, mask)
@@ -231,12 +248,12 @@ class TestRegMap(NhBaseTest):
             byte = int(self.rng.integers(0, 256))
             if name == "CTRL" or name.startswith("RING") and name.endswith("_CTRL"):
                 byte &= ~0x3 if lane == 0 else 0xFF
-            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ") and lane == 0:
+            if name in ("INJ_CTRL", "CMDQ_INJ", "CSUM_INJ", "LS_INJ") and lane == 0:
                 byte &= ~0x1
             resp = await regs.write(off + lane, byte, nbytes=1)
             self.sb.expect(resp == AxiResp.OKAY, f"byte write of {name} answered {resp}")
             exp = (self.shadow[off] & ~(0xFF << 8 * lane)) | ((byte << 8 * lane) & mask)
-            exp = _stored(name, exp, mask) if lane == 0 else exp & mask
+            exp = _stored(name, exp, mask) if lane == 0 or name == "LS_INJ" else exp & mask
             self.shadow[off] = exp
             self.expect_eq(await regs.rd(off), exp,
                            f"round {rnd}: {name} after writing byte {byte:#04x} in lane {lane}")
@@ -375,3 +392,28 @@ class TestRegMap(NhBaseTest):
         await regs.wr(D.REG_CSUM_INJ, 0x00000000)
         self.expect_eq(await regs.rd(D.REG_CSUM_INJ), 0x00000001,
                        "CSUM_INJ after a zero write (still armed)")
+        await self.ls_inj_no_event_groups()
+
+    async def ls_inj_no_event_groups(self):
+        """LS_INJ.arm with the groups 5..7: the comparator takes the arm in
+        the next compare and ``ls_inj_done`` clears bit 0, far sooner than
+        one register access, and no event is raised."""
+        regs = self.regs
+        status = await regs.rd(D.REG_FLT_STATUS)
+        count_off = D.REG_FLT_COUNT0 + 4 * D.FLT_LOCKSTEP
+        count = await regs.rd(count_off)
+        for group in (5, 6, 7):
+            await self.reg_wr(D.REG_LS_INJ, (group << 8) | 1)
+            exp = LS_INJ_PAIR | (group << 8)
+            self.expect_eq(await regs.rd(D.REG_LS_INJ), exp,
+                           f"LS_INJ after arming group {group} (arm taken, bit 0 clear)")
+            # A whole-word write of 0 clears the group, not bit 31.
+            await self.reg_wr(D.REG_LS_INJ, 0)
+            self.expect_eq(await regs.rd(D.REG_LS_INJ), LS_INJ_PAIR,
+                           f"LS_INJ after a zero write following group {group}")
+        await self.cycles(32)
+        got = await regs.rd(D.REG_FLT_STATUS)
+        self.sb.expect(not got >> D.FLT_LOCKSTEP & 1 and got == status,
+                       f"FLT_STATUS {got:#x} after LS_INJ arms of groups 5..7 (was {status:#x})")
+        self.expect_eq(await regs.rd(count_off), count,
+                       "FLT_COUNT17 after LS_INJ arms of groups 5..7")

@@ -28,10 +28,14 @@ the signaller is on the waiter's own DMA channel right behind it (in order
 per engine) with 14 NOPs after it; nothing signals the waiter and the next
 job's 14 descriptors behind its JOB_END fill the queue (that job completes
 OK, the waiter's record has DESC_ERR); a NOP waiting outside a job with 14
-NOPs behind it waits with no fault for OUTSIDE_WAIT_CYCLES cycles (the queue
-is not full), and a following job's JOB_BEGIN fills the queue: the NOP and
-the NOPs behind it complete with DESC_ERR (capture naming the waiting NOP)
-and the job completes.
+NOPs behind it (the queue not full) does not wait, since a descriptor
+outside a job takes no semaphore: the NOP and the NOPs behind it complete
+with DESC_ERR at once (capture naming the waiting NOP); then a JOB_BEGIN
+with a static error (reserved header bit 28), a NOP waiting on semaphore 3,
+12 NOPs and a JOB_END (the queue not full either): the JOB_BEGIN starts no
+job and leaves the fetch at the job boundary, so the waiting NOP is outside
+a job and does not wait, and all fifteen complete with DESC_ERR at once
+(capture naming the JOB_BEGIN); a following copy job completes.
 """
 
 import pyuvm
@@ -50,8 +54,8 @@ RING0_ENTRIES = 64
 # and NOPs; the command processor ends an unsatisfiable wait within a few
 # cycles of the queue filling).
 RETIRE_LIMIT = 20_000
-# Core cycles a waiter outside a job is watched with room left in the queue.
-OUTSIDE_WAIT_CYCLES = 3_000
+# The reserved header bit of the failed JOB_BEGIN of form_outside_job.
+HDR_RESERVED_BIT = 28
 # (distance, DESC severity) of each case, in the order run.
 CASES = ((15, D.SEV_ABORT), (16, D.SEV_ABORT), (24, D.SEV_ABORT), (16, D.SEV_LOG),
          (24, D.SEV_LOG))
@@ -165,8 +169,8 @@ class TestWaitDistance(NhBaseTest):
     async def part_forms(self):
         """Part two, DESC at log severity: a failed waiter's signal; a
         signaller of the waiter's own issue class; the window filled by the
-        next job behind a JOB_END; a waiter outside a job, first with room
-        left in the window (it waits, nothing is raised), then filled."""
+        next job behind a JOB_END; a waiter outside a job with room left in
+        the window (it does not wait)."""
         await self.reg_wr(D.REG_FLT_SEV0, with_sev(D.SEV0_RESET, D.FLT_DESC, D.SEV_LOG))
         await self.form_waiter_signals()
         await self.form_same_class()
@@ -230,25 +234,41 @@ class TestWaitDistance(NhBaseTest):
 
     async def form_outside_job(self):
         """A NOP waiting on semaphore 3 outside a job with 14 NOPs behind it:
-        the window has room, so it waits and nothing is raised; a JOB_BEGIN
-        added behind fills the window and the NOP completes with DESC_ERR
-        (the NOPs behind it too, outside a job) and the copy job runs."""
+        the window has room, but a descriptor outside a job takes no
+        semaphore, so the fifteen complete with DESC_ERR at once (capture
+        naming the waiting NOP, ring 0 past them). The same behind a
+        JOB_BEGIN with a static error (it starts no job), with its JOB_END
+        behind the NOPs. A copy job then runs."""
         ring0 = self.builder.rings[0]
         what = "a waiter outside a job"
         job = 0x54
-        await self.clear_faults()
         start = ring0.prod
         waiter = ring0.slot_addr(start)
-        await self.submit(0, [D.nop(job, wait=3)] + [D.nop(job) for _ in range(14)])
-        await self.cycles(OUTSIDE_WAIT_CYCLES)
-        cons, state = await self.ring_state(0)
-        got = await self.fault_record()
-        self.sb.expect(cons == start and got["valid"] == 0 and self.model.hung,
-                       f"{what}, window not full: RING_CONS {cons} (waiter at {start}), "
-                       f"capture {got}, model hung {self.model.hung}")
-        copy, rec, _ = self.copy_job(job + 1, NBYTES)
-        got = await self.run_form(copy, f"{what}, then a copy job", [(rec, job + 1)])
+        descs = [D.nop(job, wait=3)] + [D.nop(job) for _ in range(14)]
+        got = await self.run_form(descs, what, [])
+        cons, _ = await self.ring_state(0)
+        self.sb.expect(cons == (start + 15) % ring0.size and not self.model.hung,
+                       f"{what}: RING_CONS {cons} (waiter at {start}), model hung "
+                       f"{self.model.hung}")
         self.expect_capture(got, job, waiter, what)
         count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
         exp = self.model.reg_read(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
         self.sb.expect(count == exp, f"DESC count {count}, model {exp}")
+
+        what = "a waiter behind a failed JOB_BEGIN"
+        start = ring0.prod
+        failed = D.words_of(D.job_begin(job))
+        failed[0] |= 1 << HDR_RESERVED_BIT
+        descs = [D.raw(failed), D.nop(job, wait=3)] + [D.nop(job) for _ in range(12)]
+        descs.append(D.job_end(job, self.builder.rec_alloc(), irq=False))
+        got = await self.run_form(descs, what, [])
+        cons, _ = await self.ring_state(0)
+        self.sb.expect(cons == (start + 15) % ring0.size and not self.model.hung,
+                       f"{what}: RING_CONS {cons} (JOB_BEGIN at {start}), model hung "
+                       f"{self.model.hung}")
+        self.expect_capture(got, job, ring0.slot_addr(start), what)
+        count = await self.regs.rd(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        exp = self.model.reg_read(D.REG_FLT_COUNT0 + 4 * D.FLT_DESC)
+        self.sb.expect(count == exp, f"{what}: DESC count {count}, model {exp}")
+        copy, rec, _ = self.copy_job(job + 1, NBYTES)
+        await self.run_form(copy, f"{what}, then a copy job", [(rec, job + 1)])

@@ -238,6 +238,8 @@ module nh_cmdproc #(
   wire [`NH_DESC_W-1:0] wr_desc;
   wire wr_ring;
   wire [15:0] wr_idx;
+  wire wr_outside;
+  wire wr_jb_ok;
   wire commit_valid;
   wire commit_ok;
   wire [2:0] commit_n;
@@ -340,6 +342,8 @@ module nh_cmdproc #(
       .wr_desc         (wr_desc),
       .wr_ring         (wr_ring),
       .wr_idx          (wr_idx),
+      .wr_outside      (wr_outside),
+      .wr_jb_ok        (wr_jb_ok),
       .commit_valid    (commit_valid),
       .commit_ok       (commit_ok),
       .commit_n        (commit_n),
@@ -389,6 +393,8 @@ module nh_cmdproc #(
       .wr_desc       (wr_desc),
       .wr_ring       (wr_ring),
       .wr_idx        (wr_idx),
+      .wr_outside    (wr_outside),
+      .wr_jb_ok      (wr_jb_ok),
       .commit_valid  (commit_valid),
       .commit_ok     (commit_ok),
       .commit_n      (commit_n),

@@ -5,8 +5,9 @@
 // unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
 // a CTRL opcode, NO_ENGINE for a command whose engine is absent from
 // ENG_PRESENT. A command with a nonzero static status is classed CTRL: it
-// never reaches an engine port and takes no semaphore: its WAIT_EN is
-// dropped here, its SIG_EN kept (it signals at its completion in the issue
+// never reaches an engine port. It and a descriptor outside a job (the
+// fetch's outside flag; the job check fails it) take no semaphore: WAIT_EN
+// is dropped here, SIG_EN kept (it signals at its completion in the issue
 // stage). The resource mask (bit e for engine e)
 // names the engines an ATTN reserves (ARRAY, VECTOR, ATTN, K_CHAN, V_CHAN)
 // or an engine command's own engine; CTRL and error entries name none.
@@ -18,8 +19,10 @@ module nh_cp_decode #(
     // DMA0..DMA3, ARRAY, VECTOR and CTRL, without SELECT and ATTN.
     parameter [`NH_ENG_NUM-1:0] ENG_PRESENT = 9'h13F
 ) (
-    // Descriptor
+    // Descriptor, and outside a job (taken by the fetch at the job boundary
+    // and not a JOB_BEGIN that starts a job)
     input  wire [`NH_DESC_W-1:0] desc,
+    input  wire                  outside,
     // Issue class and ordering attributes
     output reg  [  `NH_ENG_W-1:0] eng,
     output wire                   is_jb,
@@ -157,10 +160,11 @@ module nh_cp_decode #(
   // The job id is checked at issue against the running job.
   wire unused_job = ^w0[`NH_HDR_JOB];
 
-  // A descriptor with a static error never waits: no other command's
-  // completion is needed to fail it, and a wait for a semaphore that nothing
-  // signals would hold the queue head.
-  assign wait_en = w0[`NH_HDR_WAIT_EN] & (st_static == `NH_ST_OK);
+  // A descriptor with a static error or outside a job never waits: no other
+  // command's completion is needed to fail it, and a wait for a semaphore
+  // that nothing signals (outside a job no job runs) would hold the queue
+  // head.
+  assign wait_en = w0[`NH_HDR_WAIT_EN] & (st_static == `NH_ST_OK) & ~outside;
   assign wait_sem = w0[`NH_HDR_WAIT_SEM];
   assign sig_en = w0[`NH_HDR_SIG_EN];
   assign sig_sem = w0[`NH_HDR_SIG_SEM];

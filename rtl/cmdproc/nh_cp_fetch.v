@@ -59,6 +59,12 @@ module nh_cp_fetch #(
     output wire [        `NH_DESC_W-1:0] wr_desc,
     output wire                      wr_ring,
     output wire [                  15:0] wr_idx,
+    // The written descriptor is outside a job: taken at the job boundary and
+    // neither a JOB_BEGIN that starts a job nor after one in its burst;
+    // wr_jb_ok, from the decode of the written descriptor (same cycle): it is
+    // a JOB_BEGIN without a static error, the only kind that starts a job
+    output wire                      wr_outside,
+    input  wire                      wr_jb_ok,
     output wire                      commit_valid,
     output wire                      commit_ok,
     output wire [                   2:0] commit_n,
@@ -399,7 +405,6 @@ module nh_cp_fetch #(
   // Queue write stage and commit
   // ---------------------------------------------------------------------
   wire stage_je = (stage_data[`NH_HDR_OPCODE] == `NH_OP_JOB_END);
-  wire stage_jb = (stage_data[`NH_HDR_OPCODE] == `NH_OP_JOB_BEGIN);
   wire wr_go = stage_vld_reg & ~drop_reg & ~aborting;
 
   always @* begin
@@ -419,7 +424,7 @@ module nh_cp_fetch #(
         drop_next = 1'b1;
         je_seen_next = 1'b1;
       end
-      if (stage_jb) begin
+      if (wr_jb_ok) begin
         jb_seen_next = 1'b1;
       end
     end
@@ -494,9 +499,10 @@ module nh_cp_fetch #(
         cons_next[retire_ring] = cons_reg[retire_ring] + 16'd1;
       end
     end
-    // The fetch leaves the boundary at a fetched JOB_BEGIN and returns to it
-    // at a fetched JOB_END (the last descriptor written from its burst); a
-    // descriptor outside a job leaves it at the boundary.
+    // The fetch leaves the boundary at a fetched JOB_BEGIN without a static
+    // error and returns to it at a fetched JOB_END (the last descriptor
+    // written from its burst); a descriptor outside a job, a JOB_BEGIN with a
+    // static error among them (it starts no job), leaves it at the boundary.
     if (cm_apply) begin
       if (cm_ok_reg) begin
         fidx_next[ring_reg] = fidx_wrap ? 16'd0 : fidx_adv;
@@ -601,6 +607,11 @@ module nh_cp_fetch #(
   assign wr_desc = stage_data;
   assign wr_ring = ring_reg;
   assign wr_idx = sel_fidx + {14'd0, stage_k_reg};
+  // The burst started at the boundary and no JOB_BEGIN that starts a job was
+  // written before this descriptor: the job check at issue fails it (no job
+  // can be active when it issues, since every older entry is at or before the
+  // last JOB_END or a JOB_BEGIN that failed its static check).
+  assign wr_outside = boundary_reg & ~jb_seen_reg & ~wr_jb_ok;
   assign commit_valid = cm_apply;
   assign commit_ok = cm_ok_reg;
   assign commit_n = cm_n_reg;

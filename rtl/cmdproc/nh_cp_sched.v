@@ -32,6 +32,10 @@ module nh_cp_sched #(
     input  wire [       `NH_DESC_W-1:0] wr_desc,
     input  wire                         wr_ring,
     input  wire [                 15:0] wr_idx,
+    input  wire                         wr_outside,
+    // The written descriptor is a JOB_BEGIN without a static error (to the
+    // fetch, same cycle: only such a JOB_BEGIN starts a job)
+    output wire                         wr_jb_ok,
     input  wire                         commit_valid,
     input  wire                         commit_ok,
     input  wire [                  2:0] commit_n,
@@ -136,6 +140,7 @@ module nh_cp_sched #(
       .ENG_PRESENT(ENG_PRESENT)
   ) u_decode (
       .desc     (wr_desc),
+      .outside  (wr_outside),
       .eng      (d_eng),
       .is_jb    (d_is_jb),
       .is_je    (d_is_je),
@@ -155,6 +160,8 @@ module nh_cp_sched #(
       .sig_sem  (d_sig_sem),
       .st_static(d_st)
   );
+
+  assign wr_jb_ok = d_is_jb & (d_st == `NH_ST_OK);
 
   // ---------------------------------------------------------------------
   // Entry state and attributes

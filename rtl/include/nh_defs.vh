@@ -335,7 +335,7 @@
 // nh_vec_meta.vh) from rows per vector, column-count width, word-address
 // width, element-count width, array columns and head-index width
 `define NH_VEC_META_W(RPV, CW, WW, TW, AC, HW) \
-  (`NH_ST_W + 80 + (RPV) * ((CW) + (WW) + 2) + (TW) + (WW) + 2 * (AC) + (HW))
+  (`NH_ST_W + 81 + (RPV) * ((CW) + (WW) + 2) + (TW) + (WW) + 2 * (AC) + (HW))
 // Result classes of a decoded argument (inside nh_vec_fnu)
 `define NH_FNU_CLS_W 3
 `define NH_FNU_CLS_NORM 3'd0    // scale2 of the table value
@@ -451,6 +451,7 @@
 `define NH_FLT_QUIESCE 5'd14
 `define NH_FLT_REFETCH 5'd15
 `define NH_FLT_SW_ABORT 5'd16
+`define NH_FLT_LOCKSTEP 5'd17
 
 `define NH_SEV_W 2
 `define NH_SEV_LOG 2'd0
@@ -459,7 +460,7 @@
 // Reset values of the severity registers, 2 bits per source, source 0 in
 // bits 1:0. Sources 0..15 and 16..31.
 `define NH_SEV0_RESET 32'h6554_5555
-`define NH_SEV1_RESET 32'h0000_0001
+`define NH_SEV1_RESET 32'h0000_0009
 
 // Fault event detail: 40-bit address or detail field.
 `define NH_FLT_INFO_W 40
@@ -467,6 +468,18 @@
 // for an event raised while no job runs (a port's flt_no_job).
 `define NH_FLT_JOB_W 9
 `define NH_FLT_NO_JOB 9'h100
+
+// Lockstep comparator of the command processor pair: output groups (flt_info
+// bits 2:0 the first differing group, bits 12:8 the mask of differing groups)
+`define NH_LS_GRP_W 3
+`define NH_LS_GRP_NUM 5
+`define NH_LS_GRP_ENG 3'd0   // cmd_valid, abort_req; cmd_desc, cmd_tag
+`define NH_LS_GRP_RD 3'd1   // cp_rd_valid; cp_rd_addr, cp_rd_len
+`define NH_LS_GRP_WR 3'd2   // cp_wr_valid; cp_wr_addr, cp_wr_len, cp_wr_data, cp_wr_strb
+`define NH_LS_GRP_FLT 3'd3   // flt_valid; flt_src, flt_job, flt_info
+`define NH_LS_GRP_STATUS 3'd4   // ring_cons, ring_state and the cp_* status outputs
+`define NH_LS_INFO_GRP_LSB 0
+`define NH_LS_INFO_MASK_LSB 8
 
 // ---------------------------------------------------------------------------
 // Scratchpad

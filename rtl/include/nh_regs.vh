@@ -74,6 +74,9 @@
 // product or accumulator is CSUM_INJ_MASK (nonzero)
 `define NH_REG_CSUM_INJ 12'h284
 `define NH_REG_CSUM_INJ_MASK 12'h288
+// Lockstep comparator self-test: bit0 arm (self-clearing when the inverted
+// compare happened), 10:8 group (NH_LS_GRP_*), bit31 RO the pair is built
+`define NH_REG_LS_INJ 12'h290
 // Performance counters (RO, 32-bit wrapping)
 `define NH_REG_PERF_BUSY0 12'h300   // busy cycles of engine n at +4n (NH_ENG_*)
 `define NH_REG_PERF_AXI_RD 12'h340   // AXI R beats

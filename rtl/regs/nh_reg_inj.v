@@ -1,15 +1,16 @@
 // nh_reg_inj: scratchpad ECC, scrubber, error injection, arbitration,
-// keep-list slot, command queue parity injection and checksum fault
-// injection registers (SCRUB_CTRL, INJ_CTRL, INJ_ADDR, ECC_SBE_COUNT,
-// ECC_DBE_COUNT, SPAD_PRIO, KL_BASE, KL_SHIFT, CMDQ_INJ, CSUM_INJ,
-// CSUM_INJ_MASK), a register group of nh_regfile. KL_SHIFT is clamped to
-// NH_KL_SHIFT_MIN..NH_KL_SHIFT_MAX when written.
+// keep-list slot, command queue parity injection, checksum fault injection
+// and lockstep self-test registers (SCRUB_CTRL, INJ_CTRL, INJ_ADDR,
+// ECC_SBE_COUNT, ECC_DBE_COUNT, SPAD_PRIO, KL_BASE, KL_SHIFT, CMDQ_INJ,
+// CSUM_INJ, CSUM_INJ_MASK, LS_INJ), a register group of nh_regfile. KL_SHIFT is
+// clamped to NH_KL_SHIFT_MIN..NH_KL_SHIFT_MAX when written.
 // Latency: writes come from stage 1 of nh_regfile (word address, byte-lane
 // mask and masked data) and take effect at the end of that cycle; rd_hit and
 // rd_data are combinational from the word address for the read mux.
-// Arm bits: a write of 1 sends one pulse (inj_arm, cmdq_inj_arm) in the
-// next cycle and sets the bit; the done pulse of the target clears it; an
-// arm in the same cycle as a done stays armed. CSUM_INJ's arm is a level
+// Arm bits: a write of 1 sends one pulse (inj_arm, cmdq_inj_arm, ls_inj_arm,
+// the last only with CP_LOCKSTEP 1) in the next cycle and sets the bit; the
+// done pulse of the target clears it; an arm in the same cycle as a done
+// stays armed. CSUM_INJ's arm is a level
 // (csum_inj_arm) that the operand sequencer takes at the start of the next
 // INT8 tile; its csum_inj_taken pulse clears it. The ECC counters count the
 // ecc_sbe and ecc_dbe pulses and saturate at all ones.
@@ -19,7 +20,9 @@
 
 module nh_reg_inj #(
     // Scratchpad byte address bits (kl_base width)
-    parameter integer SPAD_BADDR_W = 19
+    parameter integer SPAD_BADDR_W = 19,
+    // 1: the command processor is a lockstep pair (LS_INJ bit 31)
+    parameter integer CP_LOCKSTEP  = 1
 ) (
     // Clock and reset
     input  wire                      clk,
@@ -58,7 +61,11 @@ module nh_reg_inj #(
     output wire [               4:0] csum_inj_row,
     output wire [               4:0] csum_inj_col,
     output wire [              31:0] csum_inj_mask,
-    input  wire                      csum_inj_taken
+    input  wire                      csum_inj_taken,
+    // Lockstep comparator self-test
+    output wire                      ls_inj_arm,
+    output wire [  `NH_LS_GRP_W-1:0] ls_inj_grp,
+    input  wire                      ls_inj_done
 );
 
   // Field positions
@@ -81,6 +88,10 @@ module nh_reg_inj #(
   localparam integer CSUM_ROW_LSB = 8;
   localparam integer CSUM_COL_LSB = 16;
   localparam integer CSUM_PE_W = 5;
+  localparam integer LS_ARM = 0;
+  localparam integer LS_GRP_LSB = 8;
+  localparam integer LS_GRP_W = `NH_LS_GRP_W;
+  localparam integer LS_PRESENT = 31;
   // SPAD_PRIO: one priority field per scratchpad client (NH_SC_*).
   localparam integer SC_NUM = 6;
   localparam integer SC_PRIO_W = 2;
@@ -106,6 +117,9 @@ module nh_reg_inj #(
     if (SPAD_BADDR_W <= KL_BASE_LSB || SPAD_BADDR_W > 32) begin : g_bad_baddr_w
       $fatal(1, "nh_reg_inj: SPAD_BADDR_W must be 7..32");
     end
+    if (CP_LOCKSTEP != 0 && CP_LOCKSTEP != 1) begin : g_bad_lockstep
+      $fatal(1, "nh_reg_inj: CP_LOCKSTEP must be 0 or 1");
+    end
   endgenerate
 
   wire wr_scrub;
@@ -117,6 +131,7 @@ module nh_reg_inj #(
   wire wr_kl_shift;
   wire wr_csum_inj;
   wire wr_csum_mask;
+  wire wr_ls_inj;
 
   assign wr_scrub     = wr && (word_addr == `NH_REG_SCRUB_CTRL);
   assign wr_inj_ctrl  = wr && (word_addr == `NH_REG_INJ_CTRL);
@@ -127,6 +142,7 @@ module nh_reg_inj #(
   assign wr_kl_shift  = wr && (word_addr == `NH_REG_KL_SHIFT);
   assign wr_csum_inj  = wr && (word_addr == `NH_REG_CSUM_INJ);
   assign wr_csum_mask = wr && (word_addr == `NH_REG_CSUM_INJ_MASK);
+  assign wr_ls_inj    = wr && (word_addr == `NH_REG_LS_INJ);
 
   reg                   scrub_en_reg;
   reg                   scrub_en_next;
@@ -176,10 +192,33 @@ module nh_reg_inj #(
   wire                  inj_arm_set;
   wire                  cmdq_arm_set;
   wire                  csum_arm_set;
+  reg                   ls_armed_reg;
+  reg                   ls_armed_next;
+  reg                   ls_arm_reg;
+  reg [   LS_GRP_W-1:0] ls_grp_reg;
+  reg [   LS_GRP_W-1:0] ls_grp_next;
+  wire                  ls_arm_set;
 
   assign inj_arm_set  = wr_inj_ctrl && wbits[INJ_ARM];
   assign cmdq_arm_set = wr_cmdq_inj && wbits[CMDQ_ARM];
   assign csum_arm_set = wr_csum_inj && wbits[CSUM_ARM];
+  // Without the pair nothing would answer the arm, so it is not taken.
+  assign ls_arm_set   = wr_ls_inj && wbits[LS_ARM] && (CP_LOCKSTEP != 0);
+
+  // LS_INJ: the group (byte lane 1) and the arm flag; an arm in the cycle
+  // of the comparator's done stays armed.
+  always @* begin
+    ls_grp_next   = ls_grp_reg;
+    ls_armed_next = ls_armed_reg;
+    if (wr_ls_inj && wmask[LS_GRP_LSB]) begin
+      ls_grp_next = wbits[LS_GRP_LSB+:LS_GRP_W];
+    end
+    if (ls_arm_set) begin
+      ls_armed_next = 1'b1;
+    end else if (ls_inj_done) begin
+      ls_armed_next = 1'b0;
+    end
+  end
 
   // CSUM_INJ fields and mask. The target shares byte lane 0 with the arm.
   always @* begin
@@ -333,6 +372,9 @@ module nh_reg_inj #(
       csum_row_reg       <= {CSUM_PE_W{1'b0}};
       csum_col_reg       <= {CSUM_PE_W{1'b0}};
       csum_mask_reg      <= 32'd0;
+      ls_armed_reg       <= 1'b0;
+      ls_arm_reg         <= 1'b0;
+      ls_grp_reg         <= {LS_GRP_W{1'b0}};
       ecc_sbe_cnt_reg    <= 32'd0;
       ecc_dbe_cnt_reg    <= 32'd0;
     end else begin
@@ -357,6 +399,9 @@ module nh_reg_inj #(
       csum_row_reg       <= csum_row_next;
       csum_col_reg       <= csum_col_next;
       csum_mask_reg      <= csum_mask_next;
+      ls_armed_reg       <= ls_armed_next;
+      ls_arm_reg         <= ls_arm_set;
+      ls_grp_reg         <= ls_grp_next;
       ecc_sbe_cnt_reg    <= ecc_sbe_cnt_next;
       ecc_dbe_cnt_reg    <= ecc_dbe_cnt_next;
     end
@@ -396,6 +441,11 @@ module nh_reg_inj #(
         rd_data[CSUM_COL_LSB+:CSUM_PE_W]  = csum_col_reg;
       end
       `NH_REG_CSUM_INJ_MASK: rd_data = csum_mask_reg;
+      `NH_REG_LS_INJ: begin
+        rd_data[LS_ARM]                 = ls_armed_reg;
+        rd_data[LS_GRP_LSB+:LS_GRP_W]   = ls_grp_reg;
+        rd_data[LS_PRESENT]             = (CP_LOCKSTEP != 0);
+      end
       default:               rd_hit = 1'b0;
     endcase
   end
@@ -419,5 +469,7 @@ module nh_reg_inj #(
   assign csum_inj_row   = csum_row_reg;
   assign csum_inj_col   = csum_col_reg;
   assign csum_inj_mask  = csum_mask_reg;
+  assign ls_inj_arm     = ls_arm_reg;
+  assign ls_inj_grp     = ls_grp_reg;
 
 endmodule

@@ -29,7 +29,9 @@ module nh_regfile #(
     parameter integer MAX_TOKENS = 4096,
     parameter integer MAX_HEADS  = 16,
     // Scratchpad byte address bits (derived)
-    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024)
+    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024),
+    // 1: the command processor is a lockstep pair (LS_INJ)
+    parameter integer CP_LOCKSTEP  = 1
 ) (
     // Clock and reset
     input  wire                         clk,
@@ -81,6 +83,10 @@ module nh_regfile #(
     output wire [                  4:0] csum_inj_col,
     output wire [                 31:0] csum_inj_mask,
     input  wire                         csum_inj_taken,
+    // Lockstep comparator self-test
+    output wire ls_inj_arm,
+    output wire [`NH_LS_GRP_W-1:0] ls_inj_grp,
+    input  wire ls_inj_done,
     // DMA response timer
     output wire [                 31:0] axi_timeout,
     // Performance events
@@ -402,7 +408,8 @@ module nh_regfile #(
   wire [31:0] inj_rd_data;
 
   nh_reg_inj #(
-      .SPAD_BADDR_W(SPAD_BADDR_W)
+      .SPAD_BADDR_W(SPAD_BADDR_W),
+      .CP_LOCKSTEP (CP_LOCKSTEP)
   ) u_reg_inj (
       .clk           (clk),
       .rst           (rst),
@@ -435,7 +442,10 @@ module nh_regfile #(
       .csum_inj_row  (csum_inj_row),
       .csum_inj_col  (csum_inj_col),
       .csum_inj_mask (csum_inj_mask),
-      .csum_inj_taken(csum_inj_taken)
+      .csum_inj_taken(csum_inj_taken),
+      .ls_inj_arm(ls_inj_arm),
+      .ls_inj_grp(ls_inj_grp),
+      .ls_inj_done(ls_inj_done)
   );
 
   // -------------------------------------------------------------------------

@@ -27,7 +27,9 @@ module nh_regs #(
     parameter integer MAX_HEADS  = 16,
     parameter integer FLT_PORTS  = 5,
     // Scratchpad byte address bits (derived; checked in nh_regfile)
-    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024)
+    parameter integer SPAD_BADDR_W = $clog2(SPAD_KB * 1024),
+    // 1: the command processor is a lockstep pair (LS_INJ)
+    parameter integer CP_LOCKSTEP  = 1
 ) (
     // Core clock and reset
     input  wire                                 clk,
@@ -83,6 +85,10 @@ module nh_regs #(
     output wire [                         4:0]  csum_inj_col,
     output wire [                        31:0]  csum_inj_mask,
     input  wire                                 csum_inj_taken,
+    // Lockstep comparator self-test
+    output wire ls_inj_arm,
+    output wire [`NH_LS_GRP_W-1:0] ls_inj_grp,
+    input  wire ls_inj_done,
     // DMA response timer and performance pulses
     output wire [                        31:0]  axi_timeout,
     input  wire                                 axi_rd_beat,
@@ -224,7 +230,8 @@ module nh_regs #(
       .VEC_LANES (VEC_LANES),
       .MAX_TOKENS(MAX_TOKENS),
       .MAX_HEADS (MAX_HEADS),
-      .SPAD_BADDR_W(SPAD_BADDR_W)
+      .SPAD_BADDR_W(SPAD_BADDR_W),
+      .CP_LOCKSTEP (CP_LOCKSTEP)
   ) u_regfile (
       .clk           (clk),
       .rst           (rst),
@@ -270,6 +277,9 @@ module nh_regs #(
       .csum_inj_col  (csum_inj_col),
       .csum_inj_mask (csum_inj_mask),
       .csum_inj_taken(csum_inj_taken),
+      .ls_inj_arm(ls_inj_arm),
+      .ls_inj_grp(ls_inj_grp),
+      .ls_inj_done(ls_inj_done),
       .axi_timeout   (axi_timeout),
       .eng_busy      (eng_busy),
       .axi_rd_beat   (axi_rd_beat),
