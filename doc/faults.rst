@@ -6,7 +6,7 @@ Each source is one bit of ``FLT_STATUS`` (``NH_FLT_*`` in
 2 fatal, 3 treated as fatal), an interrupt mask bit, a saturating 16-bit
 counter and a part in the first-error capture (source, job id, 40-bit
 info). Default severities are the reset values of ``FLT_SEV0`` and
-``FLT_SEV1``. Sources 17..31 are unused: no unit raises them.
+``FLT_SEV1``. Sources 18..31 are unused: no unit raises them.
 
 ====== ============== ========== ==================================================
 Bit    Source         Default    Raised by
@@ -30,8 +30,15 @@ Bit    Source         Default    Raised by
 7      DMA_TIMEOUT    abort      DMA: per-burst response timer expired
 8      SPAD_SBE       log        scratchpad: corrected single-bit error
 9      SPAD_DBE       abort      scratchpad: double-bit error
-10     POISON         abort      DMA, operand sequencer, vector unit: data with a
-                                 double-bit error was consumed
+10     POISON         abort      data with a double-bit error was consumed by a
+                                 scratchpad client: DMA (W beats, keep-list header
+                                 and index words), operand sequencer (operand,
+                                 zero-point and record words, keep-list header),
+                                 vector unit (parameter records, ACC_C partials,
+                                 VEC and attention-operation operands, FTAB_LOAD
+                                 image words), SELECT engine (IMP_LOAD image and
+                                 IMP_ADD value words), attention sequencer (slot
+                                 header and parameter record words)
 11     WATCHDOG       abort      fault manager: engine busy without progress
 12     CHECKSUM       abort      operand sequencer: a drained tile's sum differs from
                                  the checksum of its operands
@@ -43,6 +50,11 @@ Bit    Source         Default    Raised by
 15     REFETCH        abort      attention sequencer: a low-plane refetch failed
                                  (info: the head's low-plane address)
 16     SW_ABORT       abort      command processor: software abort request
+17     LOCKSTEP       fatal      lockstep comparator of the command processor
+                                 pair: an output of the main copy differs from
+                                 the shadow copy's (or the self-test injection
+                                 of LS_INJ); the command processor's decisions
+                                 can no longer be trusted
 ====== ============== ========== ==================================================
 
 Info field
@@ -104,8 +116,10 @@ POISON         DMA                 AxADDR of the write burst that carried the
                                    zero, unless an abort emptied the W buffer
                                    before the AW); for a scratchpad-to-scratchpad
                                    descriptor the beat-aligned source scratchpad
-                                   byte address of that burst; raised also when
-                                   the job's abort drops the descriptor (below)
+                                   byte address of that burst; for a keep-list
+                                   header or index word, that word's scratchpad
+                                   byte address; raised also when the job's
+                                   abort drops the descriptor (below)
 CHECKSUM       operand sequencer   bits 31:0 scratchpad byte address of the tile's
                                    first output element (the tile information's
                                    ``ti_c_addr``), bit 32 the tile's accumulator
@@ -125,8 +139,20 @@ POISON         vector unit         scratchpad byte address of the poisoned word 
                                    the parameter one first; for a VEC
                                    operation, the byte address of the first
                                    poisoned operand word (one event per
-                                   command); raised also when the job's abort
-                                   drops the tile or the VEC (below)
+                                   command); for an FTAB_LOAD, the byte
+                                   address of the first poisoned image word
+                                   (one event per command); raised also when
+                                   the job's abort drops the tile, the VEC or
+                                   the load (below)
+POISON         SELECT engine       scratchpad byte address of the first poisoned
+                                   word of an IMP_LOAD image or of an IMP_ADD's
+                                   values (one event per command), also when
+                                   the job's abort drops the command (below)
+POISON         attention sequencer scratchpad byte address of the first poisoned
+                                   word of the slot header and the parameter
+                                   record (one event per command, single query
+                                   and MANY), also when the job's abort drops
+                                   the command (below)
 WATCHDOG       fault manager       engine index ``NH_ENG_*`` (0..3 DMA channels,
                                    4 ARRAY, 5 VECTOR, 6 SELECT, 7 ATTN, 8 CTRL)
 QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for
@@ -135,6 +161,14 @@ QUIESCE        command processor   bits 7:0 engines not quiesced (bit ``e`` for
                                    record write outstanding, bit 10 retirement
                                    not idle
 SW_ABORT       command processor   0
+LOCKSTEP       lockstep comparator bits 2:0 the first differing output group
+                                   (``NH_LS_GRP_*``: 0 ENG, 1 RD, 2 WR, 3 FLT,
+                                   4 STATUS; the lowest code in the first cycle of
+                                   the mismatch), bits 12:8 the mask of the groups
+                                   that differ in that cycle (bit g for group g);
+                                   job: the main copy's ``cp_job_id`` in the
+                                   compared cycle (:doc:`units/cmdproc`,
+                                   "Lockstep pair")
 ============== =================== ==================================================
 
 A DMA descriptor raises at most one event: when it completes, or when the
@@ -152,22 +186,29 @@ POISON event, also when the scratchpad's SPAD_DBE event for the same word
 aborts the job first. The event reaches the fault manager before the
 abort's drain ends.
 
-The operand sequencer and the vector unit report poisoned data in the same
-way: a poisoned word is consumed once its read response has come back to the
-unit before the job's abort reached it (a response in the abort's first
-cycle or later raises nothing), and then the unit's POISON event is raised
-also when the abort comes before the event would have been: the operand
-sequencer raises its one event of the command in the cycle after that
-response; the vector unit raises, in the first cycles of the abort, the
-event of a parameter-record load, of an ACC_C tile and of a VEC that the
-abort drops, each with the info of the table above over the words returned
-before the abort (for an ACC_C tile the first poisoned partial word in drain
-order among them; for a VEC the first poisoned operand word returned, the
-lowest lane in a cycle). The per-unit limits stay (one event per command in
-the operand sequencer; one per tile for records and for partials, one per
-VEC in the vector unit). Neither unit reports quiesced before such an event
-has left its event port, so it reaches the fault manager before the abort's
-drain ends.
+The operand sequencer, the vector unit, the SELECT engine and the attention
+sequencer report poisoned data in the same way: a poisoned word is consumed
+once its read response has come back to the unit before the job's abort
+reached it (a response in the abort's first cycle or later raises nothing),
+and then the unit's POISON event is raised also when the abort comes before
+the event would have been: the operand sequencer raises its one event of
+the command in the cycle after that response; the vector unit raises, in
+the first cycles of the abort, the event of a parameter-record load, of an
+ACC_C tile, of a VEC and of an FTAB_LOAD that the abort drops, each with
+the info of the table above over the words returned before the abort (for
+an ACC_C tile the first poisoned partial word in drain order among them;
+for a VEC the first poisoned operand word returned, the lowest lane in a
+cycle); the SELECT engine (IMP_LOAD, IMP_ADD) and the attention sequencer
+(slot header and parameter record, before any sub-command) raise the event
+of a command that the abort drops in the cycle after the abort's first,
+with the first poisoned word returned. The per-unit limits stay (one event
+per command in the operand sequencer, the SELECT engine and the attention
+sequencer; one per tile for records and for partials, one per VEC and one
+per FTAB_LOAD in the vector unit). No unit reports quiesced before such an
+event has left its event port, so it reaches the fault manager before the
+abort's drain ends. For a DMA keep-list index word the point of
+consumption is the walk's use of the row (DMA page, "Index checks"): an
+index word read ahead and not yet used when the abort comes raises nothing.
 
 CHECKSUM covers INT8 tiles only (the drained sums of a BF16 tile are FP32
 values whose sum the operand checksum cannot predict). Its diagnostic is
@@ -180,9 +221,9 @@ that tile's address and bank, exactly as for a real fault of the datapath
 
 The scratchpad's SPAD_DBE event names the poisoned word itself; the
 consumer's POISON event names where the data was going (DMA) or which word
-the command read (operand sequencer, vector unit), so both are recorded for
-one double-bit error that is consumed, at the default severities too (where
-SPAD_DBE aborts the job).
+the command read (operand sequencer, vector unit, SELECT engine, attention
+sequencer), so both are recorded for one double-bit error that is consumed,
+at the default severities too (where SPAD_DBE aborts the job).
 
 Severity and abort
 ------------------
@@ -194,6 +235,15 @@ after the drain. CMDQ_PARITY, FETCH, DEADLINE and SW_ABORT abort the job
 whatever their severity. An event while no job runs is recorded and
 counted; a queue parity or fetch error with no job running also halts the
 ring it came from.
+
+LOCKSTEP is fatal by default: after a mismatch one of the two copies is
+wrong and nothing tells which, so the command processor stops after the
+drain and only a reset recovers. Its diagnostic is the comparator
+self-test (:doc:`registers`, "Lockstep comparator self-test"), which boot
+software runs with LOCKSTEP at log severity. One event is raised per run of
+consecutive mismatching cycles. At log or abort severity the copies may
+stay diverged, and a later self-test injection that falls into such a run
+raises no event of its own.
 
 At log severity a CHECKSUM event changes no status: the tile is stored as
 drained and the command and the job's record say OK; the fault is in
@@ -209,8 +259,11 @@ counter, the capture (source, job, info), the interrupts, that nothing is
 written after an abort, that the engines and the ring return to idle, and
 that a following job completes. Not covered by any test: the operand
 sequencer's POISON and CHECKSUM at log severity, and QUIESCE at a severity
-other than fatal. CHECKSUM is raised through the checksum injection
-(``CSUM_INJ``, ``CSUM_INJ_MASK``). The no-job
+other than fatal. LOCKSTEP is raised through the self-test injection
+(``LS_INJ``, test_lockstep_selftest, at log, abort and fatal severity) and
+by a one-cycle upset of one copy's ``cp_busy`` register
+(test_lockstep_upset, at log and fatal severity). CHECKSUM is raised through the
+checksum injection (``CSUM_INJ``, ``CSUM_INJ_MASK``). The no-job
 value is tested by the scrubber tests (events between jobs) and the job id
 of scratchpad events inside a job by the ECC injection, poison and
 operand-swap tests.

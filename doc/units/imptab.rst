@@ -163,6 +163,14 @@ start pulse) and waits for ``done`` with a status.
   ends the command with POISON and the event, the values before it having
   been applied. Rate: one value per cycle. The command completes when its
   last update has been written.
+* Poison of IMP_LOAD and IMP_ADD: the first poisoned response of the
+  command is taken when it arrives (its word from the count of responses,
+  which return in read order), also for an IMP_ADD word that still waits in
+  the response buffer, and shown to the engine top (``cmd_pois_seen``,
+  ``cmd_poison_addr``), which raises the POISON event at the completion or,
+  when the job's abort drops the command, at the abort (:doc:`topk`,
+  "Completion, abort, busy"). A response in the abort's first cycle or
+  later is not taken.
 * ``L``: the attention sequencer's ``imp_layer_done`` pulse sets ``L =
   min(L + 1, 255)``.
 * JOB_BEGIN (``job_begin`` pulse from the command processor) clears the

@@ -188,7 +188,12 @@ the engine drops the command and every pass, gates its scratchpad request
 valid with ``abort_req`` (no request in the cycle it rises), lets the update
 pipeline drain (it is at most seven beats long and writes only the table
 RAM) and raises ``quiesced`` when nothing is outstanding: no scratchpad read
-without its response, the update pipeline empty.
+without its response, the update pipeline empty. An IMP_LOAD or IMP_ADD that
+the abort drops (in its first cycle, the command running) after a poisoned
+response came back raises its POISON event in the next cycle, with the
+first poisoned word's scratchpad byte address and the command's job, as its
+completion would have (:doc:`../faults`, "Info field"); it is the command's
+only event, and ``quiesced`` rises only after that cycle.
 
 Synthesis
 ---------

@@ -20,6 +20,8 @@ bind nh_select nh_select_chk #(
     .sel_req_wmask(sel_req_wmask),
     .imp_req_valid(imp_req_valid),
     .topk_req_valid(topk_req_valid),
+    .sel_rsp_valid(sel_rsp_valid),
+    .sel_rsp_poison(sel_rsp_poison),
     .flt_valid(flt_valid),
     .flt_src(flt_src)
 );

@@ -1,9 +1,12 @@
 // nh_select_chk: concurrent assertions for nh_select (bound in
 // nh_select_binds.sv). Issue port: ready only when idle, completions only
 // for held commands and none after an abort; fault events only with a
-// failing completion and of the engine's two sources; scratchpad lane: no
-// request while abort_req is high, a pending request held stable, the two
-// units never request together; quiesce only under abort.
+// failing completion or, under an abort, a POISON event in its second
+// cycle, at most one per command and of the engine's two sources; a
+// poisoned read response taken before the abort has its POISON event by
+// the command's completion or before quiesced; scratchpad lane: no request
+// while abort_req is high, a pending request held stable, the two units
+// never request together; quiesce only under abort.
 module nh_select_chk #(
     parameter integer WADDR_W = 16
 ) (
@@ -25,6 +28,8 @@ module nh_select_chk #(
     input logic [7:0] sel_req_wmask,
     input logic imp_req_valid,
     input logic topk_req_valid,
+    input logic sel_rsp_valid,
+    input logic sel_rsp_poison,
     input logic flt_valid,
     input logic [4:0] flt_src
 );
@@ -56,9 +61,17 @@ module nh_select_chk #(
   a_abort_no_cpl :
   assert property (abort_req |=> !cpl_valid);
 
-  // Fault events come with the completion of a failing command
+  // Fault events come with the completion of a failing command, or as the
+  // POISON event of a command dropped by the abort in its second cycle
+  logic ab_q;
+  logic ab_q2;
+  always_ff @(posedge clk) begin
+    ab_q  <= abort_req;
+    ab_q2 <= ab_q;
+  end
   a_flt_cpl :
-  assert property (flt_valid |-> cpl_valid && (cpl_status != 8'd0));
+  assert property (flt_valid |-> (cpl_valid && (cpl_status != 8'd0)) ||
+                   (ab_q && !ab_q2 && flt_src == 5'd10));
   a_cpl_flt :
   assert property (cpl_valid && (cpl_status != 8'd0) |-> flt_valid);
   a_flt_src :
@@ -73,6 +86,30 @@ module nh_select_chk #(
   )));
   a_one_unit :
   assert property (!(imp_req_valid && topk_req_valid));
+
+  // Poisoned data: the checker's own record, per command, of a poisoned
+  // response taken before the abort and of the events raised
+  logic pois_q;
+  logic evt_q;
+  logic evt_pois_q;
+  always_ff @(posedge clk) begin
+    if (rst || (cmd_valid && cmd_ready)) begin
+      pois_q <= 1'b0;
+      evt_q <= 1'b0;
+      evt_pois_q <= 1'b0;
+    end else begin
+      if (sel_rsp_valid && sel_rsp_poison && !abort_req) pois_q <= 1'b1;
+      if (flt_valid) evt_q <= 1'b1;
+      if (flt_valid && flt_src == 5'd10) evt_pois_q <= 1'b1;
+    end
+  end
+  a_one_event :
+  assert property (flt_valid |-> !evt_q);
+  a_pois_reported :
+  assert property ((cpl_valid || quiesced) && pois_q |-> evt_pois_q ||
+                   (flt_valid && flt_src == 5'd10));
+  c_pois_abort :
+  cover property (flt_valid && abort_req && flt_src == 5'd10);
 
   // Quiesce
   a_quiesced_abort :

@@ -3,7 +3,9 @@
 // stable until taken, one read in the request register at a time, reads
 // and responses within the load's word count, RAM writes only for a
 // response, no request under abort, loaded bits set only by a clean load's
-// end and cleared only by a load's start.
+// end and cleared only by a load's start; a load dropped by an abort after a
+// poisoned response (the checker's own flag) gives ld_ab_poison in the
+// abort's first cycle, and only then.
 module nh_vec_ftab_chk #(
     parameter integer WADDR_W = 16,
     parameter integer CNT_W   = 9
@@ -28,6 +30,8 @@ module nh_vec_ftab_chk #(
     input logic start,
     input logic fin,
     input logic poison,
+    input logic rsp_poison,
+    input logic ld_ab_poison,
     input logic [3:0] regions,
     input logic [3:0] loaded
 );
@@ -115,5 +119,25 @@ module nh_vec_ftab_chk #(
   assert property (loaded_rise != 4'b0000 |-> clean_end_q && (loaded_rise & ~regions) == 4'b0000);
   a_loaded_clear :
   assert property (loaded_fall != 4'b0000 |-> start_q);
+
+  // Poison at an abort: a response of the load taken before the abort was
+  // poisoned; the abort's first cycle is the one in which the load is busy.
+  logic pois_q;
+  logic ab_seen_q;
+  always @(posedge clk) begin
+    if (rst || start) begin
+      pois_q <= 1'b0;
+    end else if (active && rsp_valid && dl_last_valid && rsp_poison && !abort_req) begin
+      pois_q <= 1'b1;
+    end
+    ab_seen_q <= abort_req;
+  end
+
+  a_ab_poison :
+  assert property (ld_ab_poison == (abort_req && !ab_seen_q && ld_busy && pois_q));
+  a_ab_busy_first :
+  assert property (abort_req && ab_seen_q |-> !ld_busy);
+  c_ab_poison :
+  cover property (ld_ab_poison);
 
 endmodule

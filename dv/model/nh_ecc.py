@@ -12,8 +12,10 @@ in bits 39:37 and the word address below.
 
 ``reads_of`` lists which read of a command meets which poisoned word; the
 consumers' POISON events that follow from those reads (Fault sources, "Info
-field": operand sequencer, vector unit and DMA, also when the job's abort
-reaches the consumer first) are the model's (``nh_model``).
+field": operand sequencer, vector unit with its function-table load, DMA,
+SELECT engine with IMP_LOAD and IMP_ADD, attention sequencer with its slot
+header and parameter reads, also when the job's abort reaches the consumer
+first) are the model's (``nh_model``, ``nh_attn_model``).
 
 Single-bit injection, bank mode, the scrubber and a partial write of a
 poisoned word (a read-modify-write of a double-bit word) are not modelled:
@@ -29,8 +31,9 @@ WORD_BYTES = 8
 
 
 def poison_info(word):
-    """POISON info of the operand sequencer and the vector unit: the
-    scratchpad byte address of the poisoned word."""
+    """POISON info of the operand sequencer, the vector unit, the SELECT
+    engine and the attention sequencer: the scratchpad byte address of the
+    poisoned word."""
     return word * WORD_BYTES
 
 

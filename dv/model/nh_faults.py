@@ -7,6 +7,58 @@ from dataclasses import dataclass
 from . import nh_desc as d
 
 
+# Default severity of every raised source, typed from the Fault sources
+# table of the specification (the "Default" column). The reset values of
+# FLT_SEV0 and FLT_SEV1 follow from it (``default_sev_words``); the pytest
+# suite checks them against the headers' NH_SEV0_RESET and NH_SEV1_RESET.
+# Unlisted sources (18..31) reset to log.
+DEFAULT_SEVERITY = {
+    "CMDQ_PARITY": d.SEV_ABORT,
+    "DESC": d.SEV_ABORT,
+    "FETCH": d.SEV_ABORT,
+    "CPL_WRITE": d.SEV_ABORT,
+    "DEADLINE": d.SEV_ABORT,
+    "DMA_RD": d.SEV_ABORT,
+    "DMA_WR": d.SEV_ABORT,
+    "DMA_TIMEOUT": d.SEV_ABORT,
+    "SPAD_SBE": d.SEV_LOG,
+    "SPAD_DBE": d.SEV_ABORT,
+    "POISON": d.SEV_ABORT,
+    "WATCHDOG": d.SEV_ABORT,
+    "CHECKSUM": d.SEV_ABORT,
+    "FTAB": d.SEV_ABORT,
+    "QUIESCE": d.SEV_FATAL,
+    "REFETCH": d.SEV_ABORT,
+    "SW_ABORT": d.SEV_ABORT,
+    "LOCKSTEP": d.SEV_FATAL,
+}
+
+# Lockstep comparator output groups (command processor page, "Lockstep
+# pair"): codes 0..4; an injection of a code 5..7 inverts nothing.
+LS_GROUPS = ("ENG", "RD", "WR", "FLT", "STATUS")
+
+
+def default_sev_words():
+    """(FLT_SEV0, FLT_SEV1) reset values from DEFAULT_SEVERITY."""
+    codes = {name: src for src, name in d.FAULT_NAMES.items()}
+    words = [0, 0]
+    for name, sev in DEFAULT_SEVERITY.items():
+        src = codes[name]
+        words[src // 16] |= sev << (2 * (src % 16))
+    return tuple(words)
+
+
+def lockstep_info(first, mask):
+    """Info of a LOCKSTEP event: bits 2:0 the first differing group (the
+    lowest code in the run's first cycle), bits 12:8 the mask of the groups
+    that differed in that cycle (Fault sources, info table)."""
+    if not 0 <= first < len(LS_GROUPS) or not mask >> first & 1:
+        raise ValueError(f"lockstep_info: group {first} not in mask {mask:#x}")
+    if mask >> len(LS_GROUPS) or mask & ((1 << first) - 1):
+        raise ValueError(f"lockstep_info: group {first} is not the lowest of mask {mask:#x}")
+    return (first << d.LS_INFO_GRP_LSB) | (mask << d.LS_INFO_MASK_LSB)
+
+
 @dataclass
 class FaultEvent:
     """One fault event as the fault manager receives it.  ``info_specified``
@@ -36,7 +88,7 @@ class FaultManager:
 
     def __init__(self):
         self.sev = [0] * d.FLT_NUM
-        self.set_sev_words(d.SEV0_RESET, d.SEV1_RESET)
+        self.set_sev_words(*default_sev_words())
         self.mask = 0xFFFFFFFF
         self.status = 0
         self.first_valid = False

@@ -1,7 +1,9 @@
 """Self-tests of the model's double-bit errors (pytest): a poisoned word
 read by a DMA store, by the ACC_C partial read of a grouped MATMUL, and
-at the default severities by the operand sequencer (A, B) and the vector
-unit (parameter record, ACC_C partial, VEC operand), against the
+at the default severities by the operand sequencer (A, B), the vector
+unit (parameter record, ACC_C partial, VEC operand, function-table image),
+the SELECT engine (IMP_LOAD image, IMP_ADD values) and the attention
+sequencer (slot header, parameter record words), against the
 expectations of Fault sources ("Info field") and the architecture
 ("Scratchpad") written out by hand."""
 
@@ -16,6 +18,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import nh_desc as d  # noqa: E402
+from model import nh_attn_model as am  # noqa: E402
 from model import nh_ecc, nh_model, nh_vec  # noqa: E402
 from model.nh_checks import NotModelled  # noqa: E402
 
@@ -194,3 +197,96 @@ def test_consumer_poison_at_default_severities(kind):
     assert model.rings[0].halted
     assert record(model, REC_BASE + 16) == (0, 0)
     assert not model.mem_care(DST, DST + 64).any()
+
+
+def table_consumer_case(kind, pos, sev=(1, 1)):
+    """The consumers that the SELECT engine, the vector unit's table load
+    and the attention sequencer add: job 1 brings the data in, the
+    injection is armed on the target word, job 2 writes that word (it is
+    stored poisoned) and runs its consumer. ``kind``: 'ftab' (regions 0
+    and 1 from 0x0, image word ``pos``), 'imp_load' (image at 0x0, word
+    ``pos``), 'imp_add' (64 token values from 0x0, value word ``pos``),
+    'attn' (``pos`` 'slot', 'w0' or 'w1'). Returns (model, word,
+    client)."""
+    rng = np.random.default_rng(SEED_ECC_MODEL + 3)
+    model = new_model()
+    model.reg_write(d.REG_FLT_SEV0, sev0(*sev))
+    data = rng.integers(0, 256, 0x2000, dtype=np.uint8)
+    cmds = []
+    client = d.SC_SEL
+    if kind == "ftab":
+        word, client = pos, d.SC_VEC
+        cmds = [nh_vec.ftab_load(2, 0x3, 0x0)]
+    elif kind == "imp_load":
+        cfg = model.cfg
+        img = bytearray(d.image_bytes(cfg.max_tokens, cfg.max_heads))
+        img[0:4] = bytes([cfg.max_tokens & 0xFF, cfg.max_tokens >> 8, cfg.max_heads, 0])
+        data[:len(img)] = np.frombuffer(bytes(img), dtype=np.uint8)
+        word = pos
+        cmds = [d.imp_load(2, 0x0)]
+    elif kind == "imp_add":
+        data[:256] = np.frombuffer(np.float32(rng.random(64)).tobytes(), dtype=np.uint8)
+        word = pos
+        cmds = [d.imp_clear(2, 256, 4), d.imp_add(2, 0x0, 0, 64)]
+    else:
+        model.reg_write(d.REG_KL_BASE, 0x3000)
+        model.reg_write(d.REG_KL_SHIFT, 9)
+        slot = d.keep_slot([1, 2, 5, 6])
+        data[0x200:0x210] = np.frombuffer(d.attn_params(0.01, 0.0, 1.0 / 255), dtype=np.uint8)
+        word = {"slot": 0x3000 // 8, "w0": 0x200 // 8, "w1": 0x208 // 8}[pos]
+        cmds = [d.attn(2, 1, 16, 8, 0x300, 0x400, 16, SRC + 0x4000, SRC + 0x5000, 0x1000,
+                       0x200, kl=0, kl_tokens=True)]
+    model.write(SRC, data.tobytes())
+    body = [d.dma(1, 0, "rd", SRC, 0x0, 0x2000)]
+    if kind == "attn":
+        model.write(SRC + 0x3000, slot)
+        body.append(d.dma(1, 1, "rd", SRC + 0x3000, 0x3000, len(slot)))
+        # The function-table regions the command uses (contents unused).
+        body += [d.fence(1), nh_vec.ftab_load(1, am.REGIONS_USED, 0x1000)]
+    body.append(d.fence(1))
+    run(model, [(1, body, REC_BASE)])
+    model.reg_write(d.REG_INJ_ADDR, word)
+    model.reg_write(d.REG_INJ_CTRL, 0x5 | 3 << 8 | 40 << 16)
+    src = SRC + 0x3000 if word == 0x3000 // 8 else SRC + 8 * word
+    run(model, [(2, [d.dma(2, 2, "rd", src, 8 * word, 8), d.fence(2)] + cmds + [d.fence(2)],
+                 REC_BASE + 16)])
+    return model, word, client
+
+
+@pytest.mark.parametrize("kind,pos", [("ftab", 0), ("ftab", 77), ("ftab", 127),
+                                      ("imp_load", 0), ("imp_load", 70), ("imp_load", 135),
+                                      ("imp_add", 0), ("imp_add", 31),
+                                      ("attn", "slot"), ("attn", "w0"), ("attn", "w1")])
+def test_table_consumer_poison_at_default_severities(kind, pos):
+    """FTAB_LOAD, IMP_LOAD, IMP_ADD and the ATTN slot header and parameter
+    reads: SPAD_DBE of the reading client, then the consumer's POISON with
+    the word's byte address, the job aborted."""
+    model, word, client = table_consumer_case(kind, pos)
+    fm = model.faults
+    events = [(e.src, e.job, e.info) for e in fm.events]
+    assert events == [(d.FLT_SPAD_DBE, 2, nh_ecc.dbe_info(client, word)),
+                      (d.FLT_POISON, 2, 8 * word)]
+    assert fm.status == 1 << d.FLT_SPAD_DBE | 1 << d.FLT_POISON
+    assert model.reg_read(d.REG_ECC_DBE_COUNT) == 1
+    assert model.rings[0].halted
+    assert record(model, REC_BASE + 16) == (0, 0)
+
+
+def test_ftab_load_poison_at_log():
+    """At log severity a poisoned image word ends the load with POISON and
+    its regions stay not loaded: a later EXP finds them missing (FTAB)."""
+    model, word, _ = table_consumer_case("ftab", 5, sev=(0, 0))
+    assert record(model, REC_BASE + 16) == (2, d.ST_POISON)
+    assert model.ftab.loaded[:2] == [False, False]
+    assert [(e.src, e.info) for e in model.faults.events] == [
+        (d.FLT_SPAD_DBE, nh_ecc.dbe_info(d.SC_VEC, word)), (d.FLT_POISON, 8 * word)]
+
+
+def test_imp_add_poison_at_log_applies_the_values_before():
+    """At log severity an IMP_ADD with value word 10 poisoned applies the
+    20 values of words 0..9 and nothing after them."""
+    model, _, _ = table_consumer_case("imp_add", 10, sev=(0, 0))
+    assert record(model, REC_BASE + 16) == (2, d.ST_POISON)
+    values = np.frombuffer(model.spad_read(0x0, 256), dtype="<u4")
+    assert np.array_equal(model.imp.tok[:20], values[:20])
+    assert not model.imp.tok[20:].any()

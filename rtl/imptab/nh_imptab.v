@@ -59,6 +59,8 @@ module nh_imptab #(
     output reg                        cmd_done,
     output reg  [       `NH_ST_W-1:0] cmd_status,
     output reg  [        BADDR_W-1:0] cmd_poison_addr,
+    // A read response of the command was poisoned (before any abort)
+    output reg                        cmd_pois_seen,
     // Scratchpad client lane (granted to this unit by the engine top)
     output reg                        sp_req_valid,
     input  wire                       sp_req_ready,
@@ -174,7 +176,7 @@ module nh_imptab #(
   reg [`NH_ST_W-1:0] status_reg;
   reg [WA_W:0] cnt_reg;  // clear walk, store RAM read counter
   reg [IX_W-1:0] idx_reg;  // image word issued (store, load), add words issued
-  reg [IX_W-1:0] ridx_reg;  // image word answered (load)
+  reg [IX_W-1:0] ridx_reg;  // image word (load) or value word (add) answered
   reg [OUT_W-1:0] out_reg;  // scratchpad reads without a response
   reg [BADDR_W-1:0] base_reg;  // command scratchpad byte address
   reg [16:0] left_reg;  // IMP_ADD values left
@@ -500,14 +502,24 @@ module nh_imptab #(
     end
   end
 
-  // Poisoned word address: load, the answered image word; add, the buffered
-  // word (its address is the issue address of the oldest buffered word).
-  reg [16:0] add_rword_reg;  // IMP_ADD word answered or buffered, oldest first
+  // Poisoned word: the first poisoned response of the command, taken when it
+  // arrives (responses come in read order, so ridx_reg is its word index),
+  // before the buffered IMP_ADD word reaches the update: an abort that drops
+  // the command then still names it (the engine top raises the event).
+  wire add_rsp = sp_rsp_valid && (st_reg == ST_ADD);
+  wire pois_first = (ld_rsp || add_rsp) && sp_rsp_poison && !cmd_pois_seen && !abort_req;
+
   always @(posedge clk) begin
-    if (ld_poison) begin
+    if (rst || cmd_start) begin
+      cmd_pois_seen <= 1'b0;
+    end else if (pois_first) begin
+      cmd_pois_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pois_first) begin
       cmd_poison_addr <= {base_word + {{WADDR_W - IX_W{1'b0}}, ridx_reg}, 3'b000};
-    end else if (add_poison) begin
-      cmd_poison_addr <= {base_word + add_rword_reg[WADDR_W-1:0], 3'b000};
     end
   end
 
@@ -524,7 +536,6 @@ module nh_imptab #(
       left_reg <= {1'b0, cmd_count};
       entry_reg <= add_entry0[EI_W-1:0];
       nwords_reg <= (({16'd0, cmd_addr[2]} + {1'b0, cmd_count} - 17'd1) >> 1) + 17'd1;
-      add_rword_reg <= 17'd0;
       cmd_op_reg <= cmd_op;
     end else begin
       if (((st_reg == ST_CLEAR) && eng_own) || st_rd) begin
@@ -536,16 +547,13 @@ module nh_imptab #(
       if (st_take) begin
         sub_reg <= (sub_reg == SUB_LAST) ? {SUB_W{1'b0}} : (sub_reg + 1'b1);
       end
-      if (ld_rsp) begin
+      if (ld_rsp || add_rsp) begin
         ridx_reg <= ridx_reg + 1'b1;
       end
       if (add_take) begin
         left_reg <= left_reg - 17'd1;
         entry_reg <= entry_reg + 1'b1;
         half_reg <= ~half_reg;
-      end
-      if (af_valid && af_ready) begin
-        add_rword_reg <= add_rword_reg + 17'd1;
       end
     end
   end

@@ -3,9 +3,10 @@
 // on the importance tables (nh_imptab: IMP_CLEAR, IMP_STORE, IMP_LOAD,
 // IMP_ADD) or on the top-k selector (nh_topk: SELECT), completes it and
 // raises its fault event (DESC with the opcode and cmd_tag, POISON with the
-// scratchpad byte address). The scratchpad lane is shared by the two units;
-// only one of them has a command. The attention sequencer's importance
-// streams go to the tables.
+// scratchpad byte address; POISON also in the cycle after the abort's first
+// when the abort drops a table command that had a poisoned response). The
+// scratchpad lane is shared by the two units; only one of them has a
+// command. The attention sequencer's importance streams go to the tables.
 // Latency: acceptance to dispatch 2 cycles; a failed check completes 3
 // cycles after acceptance; unit completion to cpl_valid 1 cycle.
 // Handshakes: engine issue port (cmd_ready from registers, cpl_valid pulse),
@@ -176,6 +177,7 @@ module nh_select #(
   wire imp_done;
   wire [`NH_ST_W-1:0] imp_status;
   wire [BADDR_W-1:0] imp_poison_addr;
+  wire imp_pois_seen;
   wire topk_done;
 
   always @* begin
@@ -287,6 +289,7 @@ module nh_select #(
       .cmd_done       (imp_done),
       .cmd_status     (imp_status),
       .cmd_poison_addr(imp_poison_addr),
+      .cmd_pois_seen  (imp_pois_seen),
       .sp_req_valid   (imp_req_valid),
       .sp_req_ready   (sel_req_ready && imp_req_valid),
       .sp_req_write   (imp_req_write),
@@ -374,6 +377,11 @@ module nh_select #(
   wire fail_cpl = (st_reg == S_FAIL) && !abort_req;
   wire unit_cpl = (st_reg == S_RUN) && (imp_done || topk_done) && !abort_req;
   wire [`NH_ST_W-1:0] unit_status = topk_done ? `NH_ST_OK : imp_status;
+  // A table command dropped by the abort raises the POISON event of a
+  // poisoned response taken before it (its completion, which would have
+  // raised it, is dropped). S_RUN with abort_req holds in the abort's first
+  // cycle only; imp_pois_seen was cleared when this command started.
+  wire ab_pois = abort_req && (st_reg == S_RUN) && !op_sel && imp_pois_seen;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -383,9 +391,10 @@ module nh_select #(
       quiesced <= 1'b0;
     end else begin
       cpl_valid <= fail_cpl || unit_cpl;
-      flt_valid <= fail_cpl || (unit_cpl && (unit_status != `NH_ST_OK));
+      flt_valid <= fail_cpl || (unit_cpl && (unit_status != `NH_ST_OK)) || ab_pois;
       progress <= imp_progress || topk_progress || accept;
-      quiesced <= abort_req && imp_idle && topk_idle;
+      // Not before the abort's POISON event has left the port
+      quiesced <= abort_req && imp_idle && topk_idle && !ab_pois;
     end
   end
 
@@ -402,8 +411,13 @@ module nh_select #(
   always @(posedge clk) begin
     if (fail_cpl || unit_cpl) begin
       cpl_status <= fail_cpl ? `NH_ST_DESC_ERR : unit_status;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fail_cpl || unit_cpl || ab_pois) begin
       flt_job <= w0[`NH_HDR_JOB];
-      if (!fail_cpl && (unit_status == `NH_ST_POISON)) begin
+      if (ab_pois || (!fail_cpl && (unit_status == `NH_ST_POISON))) begin
         flt_src <= `NH_FLT_POISON;
         flt_info <= {{`NH_FLT_INFO_W - BADDR_W{1'b0}}, imp_poison_addr};
       end else begin

@@ -13,11 +13,11 @@
 // RAM write is due, and its word is on ft_rd_data with ft_rd_rvalid
 // NH_FTAB_RD_LAT cycles later (the RAM's read register, then an output
 // register). So reads never meet a load's writes.
-// Handshakes: ld_start only while idle (ld_busy low); tbl_take and tbl_grant
-// from the store's lane 0 request register.
-// Latency: ld_done follows the grant of the last read by NH_SPAD_RD_LAT + 2.
-// Abort: the load stops in the first cycle and its regions stay not loaded;
-// the delay line still shifts and rd_pending is high until it is empty.
+// Handshakes: ld_start only while idle (ld_busy low); tbl_take, tbl_grant
+// from lane 0's request register. Latency: ld_done follows the grant of the
+// last read by NH_SPAD_RD_LAT + 2. Abort: the load stops in the first cycle
+// (ld_ab_poison if a response was poisoned before it), its regions stay not
+// loaded; the delay line shifts on and rd_pending holds until it is empty.
 `include "nh_defs.vh"
 
 module nh_vec_ftab #(
@@ -37,6 +37,8 @@ module nh_vec_ftab #(
     output reg ld_done,
     output reg ld_poison,
     output reg [BADDR_W-1:0] ld_pois_addr,
+    // The abort's first cycle drops a load that had a poisoned response
+    output wire ld_ab_poison,
     // Regions whose last load completed without poison
     output wire [`NH_FTAB_REGIONS-1:0] loaded,
     // Image reads through lane 0 of nh_vec_store
@@ -362,5 +364,10 @@ module nh_vec_ftab #(
   end
 
   assign loaded = loaded_reg;
+  // A load dropped by the abort: ld_busy with abort_req holds only in the
+  // abort's first cycle (active_reg, fin_reg and ld_done are low after it),
+  // and that cycle drops the load's completion (ld_done is not taken under
+  // abort, nor is a response, so poison_reg names responses before it).
+  assign ld_ab_poison = abort_req && ld_busy && poison_reg;
 
 endmodule
