@@ -6,8 +6,8 @@ Status: built for the single-query path described below and enabled
 processor's reservation, the sequencer ``nh_attn`` in ``nh_npu_top``, and
 every sub-operation it issues to the DMA (the gather window), the operand
 sequencer and the vector unit (the MATMUL extensions and the four VEC
-sub-operations). MANY (prefill) is built in part (section "Release
-scope").
+sub-operations), and MANY (prefill) with NIBBLE and IMP_EN (section
+"Release scope").
 This page fixes the command, the sub-command sequence, the scratchpad work
 area, the numerics and the interfaces; the fields it needs from other units
 are collected in "Extensions of other units".
@@ -142,10 +142,7 @@ ends the command with POISON and an ``NH_FLT_POISON`` event (the word's
 scratchpad byte address) before any sub-command. MANY adds these
 descriptor errors: with KL_TOKENS, ``Q_POS0 + NQ`` above COUNT; with NIBBLE,
 ``H * T'`` above 65535; the MANY work area (section "Many queries
-(prefill)") outside the scratchpad. In this release a MANY command with
-NIBBLE or IMP_EN that passes the checks above completes with DESC_ERR and
-a DESC event before any sub-command (those two MANY paths are not built,
-see "Release scope").
+(prefill)") outside the scratchpad.
 The DESC event of the sequencer carries the opcode in ``flt_info[7:0]`` and
 the queue slot in ``flt_info[11:8]``, like the vector unit's.
 
@@ -516,8 +513,10 @@ Pairs. The sequencer walks the pairs ``(b, h)`` of a block ``b`` and a kept
 head ``h`` (``KM``), blocks ascending and, within a block, kept heads
 ascending; ``j`` is the pair's place in that walk (``j = 0, 1, ...``) and
 ``s = j mod 2`` its slot (the slot bit toggles per pair); with no kept head
-there is no pair, nothing is fetched or written, and the command completes
-OK. One pair is one
+there is no pair: nothing is fetched and no O row is written (the work
+area's records are), with IMP_EN the TS runs with VALID 0 (every kept
+token gets its ``+0`` update), and the command completes OK. One pair is
+one
 QK^T MATMUL over all ``n_b`` keys, the passes of its ``QB_b`` rows and one
 PV MATMUL over all ``n_b`` keys: the numeric chunk of ``R`` positions stays
 inside the VEC operations and the fetch chunk inside the DMA stream, so
@@ -570,10 +569,15 @@ keys fit. The work area's contents after the command are not specified.
 
 Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
 
-* K(c), DMA on K_CHAN, ``c < NF``: as decode's K(c) (dense or gather
-  window, dense or pruned form, ``ROWS = n_c`` dense), with SPAD = K region
-  ``+ c*RC*KS``.
-* V(c), DMA on V_CHAN: as decode's V(c), SPAD = V region ``+ c*RC*E``.
+* K(c), DMA on K_CHAN for an even ``c`` and on V_CHAN for an odd ``c``,
+  ``c < NF``: as decode's K(c) (dense or gather window, dense or pruned
+  form, ``ROWS = n_c`` dense, gather window NUM = ``n_c``), with SPAD = K
+  region ``+ c*RC*KS``.
+* V(c), DMA on V_CHAN for an even ``c`` and on K_CHAN for an odd ``c``: as
+  decode's V(c), SPAD = V region ``+ c*RC*E``. The chunks alternate
+  between the two channels so that two descriptors are in flight (a
+  channel runs its descriptors one at a time, each with a memory round
+  trip at its start and end).
 * QK(j), ARRAY MATMUL (plain, not GROUPED), rows = keys, columns = queries:
   ``w2`` A_SIGNED, B_SIGNED, OUT_FMT INT32, IN_FMT INT8, A_ZP = K_ZP; ``w4``
   A = K region ``+ h*DK`` (row-major: ``a(t, d)`` is key element ``d`` of
@@ -621,12 +625,15 @@ Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
   (section "Extensions of other units").
 * IMP(j) (IMP_EN), VEC ATT_IMP with DELTA: ROWS = ``QB_b``, COLS =
   ``n_b``, A = score slot ``s``, A stride ``4*TP``, P = state slot ``s``,
-  SCALE, MANY, CAUSAL, QPOS = ``QP_b``, ``w15`` the delta buffer, INIT_FROM
+  SCALE, ROW_MASK the ``QB_b`` rows, MANY, CAUSAL, QPOS = ``QP_b``, ``w15``
+  the delta buffer, INIT_FROM
   = ``n_(b-1)`` for the first kept head of block ``b`` (0 for ``b = 0``),
   ``n_b`` for the others (positions never accumulated before start from
   ``+0``).
-* TS (IMP_EN), VEC ATT_IMP with STREAM, once after the last IMP: ROWS 1,
-  COLS = ``T'``, A = the delta buffer, VALID = ``n_max``; with KL_TOKENS
+* TS (IMP_EN), VEC ATT_IMP with STREAM, once after the last IMP: ROWS 1
+  (ROW_MASK bit 0 set; STREAM does not use it),
+  COLS = ``T'``, A = the delta buffer, A stride ``4*TP`` (one row: not
+  used), VALID = ``n_max``; with KL_TOKENS
   ATT_KLIST and B = ``SLOT + 8``. Every kept token gets one update per
   command, ``+0`` for the positions no block reached.
 
@@ -638,18 +645,21 @@ sub-command of its refetch rows completed):
   chunk has been issued, so K's bursts come first on the shared AXI read
   bus (the first QK^T needs the block's keys; the first PV follows the
   pair's passes, which hide V's fetch). No buffer is
-  reused, so fetches need no other condition.
-* QK(j) when ``ceil(n_b / RC)`` K chunks have completed and, for ``j >= 2``,
-  pair ``j - 2`` is done (slot ``s`` free). So QK(j+1) runs on the array
-  while the vector unit runs the passes of pair j, and the array and the
-  vector unit work on different pairs.
+  reused, so fetches need no other condition. Each channel completes its
+  chunks in order, so with ``e`` even and ``o`` odd chunks of a stream
+  completed, its first ``min(2e, 2o + 1)`` chunks have completed; the
+  rules below count chunks that way.
+* QK(j) when the first ``ceil(n_b / RC)`` K chunks have completed and,
+  for ``j >= 2``, pair ``j - 2`` is done (slot ``s`` free). So QK(j+1)
+  runs on the array while the vector unit runs the passes of pair j, and
+  the array and the vector unit work on different pairs.
 * P1(j, g) when QK(j) completed; FLAG(j, g) when P1(j, g) completed;
   P2(j, g) when FLAG(j, g) completed (without NIBBLE: when P1(j, g)
   completed). ATT_P2 takes the groups in the order of ATT_P1, so this is a
   compare of the two operations' counts.
 * PV(j) when the ``G_j`` P2 groups of pair ``j`` completed (the P2
   completions reach the sum of ``G`` over the pairs up to ``j``) and
-  ``ceil(n_b / RC)`` V chunks completed.
+  the first ``ceil(n_b / RC)`` V chunks completed.
 * IMP(j) when the P2 groups of pair ``j`` completed, every refetch row of pair ``j`` has its R1
   completed, and IMP(j-1) completed (the delta buffer is updated in pair
   order). TS when the last pair's IMP completed.
@@ -657,7 +667,8 @@ sub-command of its refetch rows completed):
   IMP_EN and OK it pulses ``imp_layer_done``.
 
 Pick order of the scheduler: K, V, QK, PV, P1, FLAG, P2, the refetch
-sub-commands, IMP, TS; one sub-command per pick, as in decode.
+sub-commands (KL, LA, R1, P2R, PVR), IMP, TS; one sub-command per pick, as
+in decode.
 
 Progressive precision per row (NIBBLE). A flagged row ``(j, r)`` (bit ``r``
 of ``F_j``, query ``q0 + r`` of head ``h``) is recomputed on its own; the
@@ -668,20 +679,24 @@ rows of the pair (P2 and PV without the flagged rows) and with later pairs:
 * KL(j), DMA on K_CHAN, once per pair with ``F_j`` nonzero: head ``h``'s
   low plane of positions ``[0, n_b)`` into the low-plane buffer (MEM =
   ``K_LO + h*D/2``, ROW_BYTES ``D/2``, PLANES 1, SPAD row stride ``D/2``,
-  ``n_b`` rows in chunks of ``RC`` as K(c), one DMA sub-command per chunk),
-  when FLAG(j) completed and the previous flagged pair's last LA
-  completed (one low-plane buffer).
+  ``n_b`` rows in chunks of ``RC`` as K(c), one DMA sub-command per chunk,
+  with KL_TOKENS the gather window FIRST = ``c*RC``, NUM = ``n_c``), once
+  the flags of every row group of pair ``j`` have arrived on ``att_flag``
+  (each pulse precedes its FLAG's completion) and every LA of the previous
+  flagged pair completed (one low-plane buffer).
 * LA(j, r), ARRAY MATMUL as decode's LA with A = the low-plane buffer, B =
   ``Q + (q0 + r)*QS + h*D``, C = the low-score buffer, M = ``n_b``, when
   KL(j) completed and the previous refetch row's R1 completed.
 * R1(j, r), VEC ATT_P1 rerun of row ``r``: ROWS 1, COLS ``n_b``, A = C =
   score slot ``s`` ``+ r*4*TP`` (OUT_FMT INT32: the scores ``16*hi + lo``
-  replace ``16*hi``), B_MODE 1 with B = the low-score buffer, P = state slot
+  replace ``16*hi``), B_MODE 1 with B = the low-score buffer, A, B and C
+  strides ``4*TP`` (one row: not used), P = state slot
   ``s`` ``+ 8r``, ATT_INIT, MANY, CAUSAL, QPOS = ``QP_b + r``, when LA(j, r)
   completed.
 * P2R(j, r), VEC ATT_P2 of the row: ROWS 1, A as R1, P = state slot ``s``
   ``+ 8r``, C = P slot ``s`` ``+ r*TP``, MANY, CAUSAL, QPOS = ``QP_b + r``,
-  when R1(j, r) completed.
+  when R1(j, r) completed and PV(j) completed (P2R writes the row's
+  ``pq``, which PV(j) must read as the zeros of P2(j, g)).
 * PVR(j, r), ARRAY MATMUL, the row's output through the grouped form of
   decode's PV with one computed column: GROUPED, GROUP_K = ``n_b``, N =
   ``h + 1`` with GROUP_SKIP = the heads below ``h`` (column ``h`` is the
@@ -690,14 +705,22 @@ rows of the pair (P2 and PV without the flagged rows) and with later pairs:
   stride 0, M = D, K = ``(h + 1)*n_b``, P = the decode PV records, C = ``O +
   (q0 + r)*O_STRIDE``, C stride ``D*size``, the ATTN's output format,
   FP_PATH and, with IMP_EN, IMP_HEAD (its one column is head ``h``), when
-  P2R(j, r) completed and the last pair's PV has been issued (so the row's
-  zero output from PV(j) is written first and replaced, and the head
-  updates keep the order of "Numerics of MANY"). With NIBBLE, ``H * T'`` above 65535 is a
-  descriptor error (K of PVR).
+  P2R(j, r) completed (PV(j) has completed before it, so the row's zero
+  output from PV(j) is written first and replaced). With NIBBLE, ``H *
+  T'`` above 65535 is a descriptor error (K of PVR).
+* Head order: with one kept head (``H' = 1``, consecutive pairs are blocks
+  of the same head), PV(j) also waits until every PVR of pair ``j - 1``
+  has been issued; with more kept heads the next pair of the same head,
+  ``j + H' >= j + 2``, waits for pair ``j`` through the slot rule. So the
+  ARRAY engine, which drains its sub-commands in issue order, gives each
+  head's table updates the order of "Numerics of MANY" whatever the timing.
 
-A refetch sub-command that fails ends the command as in decode (REFETCH
-event with ``flt_info = K_LO + h*D/2``). A flagged row holds no other row,
-block or head: only pair ``j + 2`` waits for it, through slot ``s``.
+A refetch sub-command that fails ends the command as in decode: a failing
+KL (the low-plane read) raises the REFETCH event with ``flt_info = K_LO +
+h*D/2`` beside the DMA's own event; a failing LA, R1, P2R or PVR ends it
+with that engine's status and event only. A flagged row holds no other row,
+block or head of another pair but pair ``j + 2``, which waits for it
+through slot ``s``, and with one kept head PV(j + 1).
 
 Numerics of MANY. Section "Numerics" applies per row ``(q, h)`` with the
 row's positions ``[0, n_b)`` of its block in numeric chunks of ``R``
@@ -718,11 +741,11 @@ The flag of a row uses its own ``l``. The orders of the importance updates:
   cs)`` (``D`` table updates per pair). With NIBBLE a flagged row adds
   ``+0`` in its pair's sums (its PV output is zero) and, when its PVR
   drains, one more update ``s_h[h] = fl(s_h[h] + cs_r)`` with ``cs_r`` the
-  sum from ``+0`` of ``|o(q, h, d)|`` over ``d`` ascending. The flagged
-  rows' updates come after the updates of every pair of the command, in
-  refetch order (pairs ascending, rows ascending): every PVR is issued
-  after the last pair's PV, and the ARRAY engine drains its sub-commands in
-  issue order, so the table sees this order whatever the timing.
+  sum from ``+0`` of ``|o(q, h, d)|`` over ``d`` ascending. Per head, the
+  updates of a pair's flagged rows (rows ascending) follow that pair's
+  ``D`` updates and come before the next pair of the same head (the head
+  order rule of "Progressive precision per row"); updates of different
+  heads may interleave, which the tables do not see.
 
 The reference model follows these definitions bit for bit.
 
@@ -733,22 +756,74 @@ status once the issued sub-commands completed. O rows and importance
 updates of pairs not yet run are not written.
 
 Cycles of the prefill target (macrocell, 64 queries, 256 tokens, 4 heads,
-D = 64, INT8 keys, latency 100; computed from the rates of the array and
-vector pages, not measured): 8 pairs; QK(j) and PV(j) are ``32*256*64``
-MACs each, 1,024 array cycles plus about 130 of setup and drain; P1 over
-two groups of 16 rows of 256 positions reads 256 INT32 vectors at 4 beats
-each (about 1,300 cycles with the two setups), P2 about 1,550 (4 read beats
-and one write beat per vector), so the vector unit's about 2,850 cycles per
-pair bound the loop (the array needs about 2,300); K and V (64 KiB each)
-are read once, and QK(0) waits for all of K (about 2,200 cycles). Total
-about 2,200 + 8*2,850 + 1,200 = 26,200 cycles for ``8*2*524,288`` MACs:
-about 62% utilization. Causal with Q_POS0 = 64: ``n_0 = 96``, ``n_1 =
-128``, four chunks of K and V fetched, about 1,400 and 1,700 cycles per
-pair of the two blocks: about 1,100 + 4*(1,400 + 1,700) + 700 = 14,200
-cycles, about 54% of the causal-off run (close to the target's 60%: the
-per-operation setup of the row groups does not shrink with the keys).
-Causal with Q_POS0 = 0: ``n_0 = 32``, ``n_1 = 64``, about 6,500 cycles,
-25%.
+D = 64, INT8 keys, latency 100, CAUSAL clear: 8 pairs, each one QK^T and
+one PV of ``32*256*64`` MACs, 1,024 array cycles at the peak rate, and two
+ATT_P1 and two ATT_P2 of 16 rows of 256 positions). Measured on this
+release's design before the alternation of the fetch channels (below) by
+a run of the target's command (the operands and seed
+of ``test_attn_prefill_util``) in the top-level test environment outside
+the suite, from the engine-port issue and completion cycles of the ATTN
+and its sub-commands (cycles from the ATTN's issue): 48,634 cycles, MAC
+utilization 33.7%. In the suite on this release's design (its CI
+rehearsal, with the alternating channels and the vector unit's shared lane
+units) ``test_attn_prefill_util`` measures 50,956 cycles, 32.2%, and
+``test_attn_prefill_target`` the causal command at 25,421 cycles, 49.9%
+of it (limit 60%).
+
+============ ============== ===============================================
+Phase        cycles         what runs
+============ ============== ===============================================
+start        0 - 418        slot and parameter reads, region sizes, the
+                            ``2*(QB + D)`` record words
+K fetch      418 - 4,045    eight K chunks of 8 KiB on K_CHAN, one
+                            descriptor at a time (406 to 631 cycles each,
+                            the read bus about 56% busy); V follows on
+                            V_CHAN from 2,861 to 8,043
+QK(0)        4,048 - 6,416  the first QK^T (2,368 cycles)
+passes       6,419 - 47,123 the vector unit without a gap: 16 ATT_P1
+                            (1,152 to 1,736 cycles, mean 1,362) and 16
+                            ATT_P2 (877 to 1,655, mean 1,177), each issued
+                            two cycles after the previous one completed;
+                            the array beside it: QK^T 2,928 cycles on
+                            average (35% of its peak), PV 1,474 (69%),
+                            busy 35,223 cycles in all
+end          47,126 - 48,634 the last PV (1,504 cycles), completion
+============ ============== ===============================================
+
+The vector unit is the bound: 40,642 of the command's cycles are its
+passes, about 5,080 per pair against the array's 4,400. An ATT_P1 of 16
+rows of 256 positions takes 1,133 cycles alone in ``test_vec_rate``
+(against its bound of 671: the vector unit's ``l`` update of 8 cycles per
+chunk, a listed known failure of the vector unit), and both passes take up
+to 780 cycles more while the next pair's QK^T drains into the same vector
+unit (the drain has priority) and shares the scratchpad. Below the vector
+unit the QK^T rate is the next bound: 16 tiles of 64 k-steps each, about
+183 cycles per tile for 64 of MACs. The target (at most 32,768 cycles)
+needs the passes near their bound and QK^T near the PV's rate: with the
+passes at their bound (about 2,750 cycles per pair) the array's 4,400 per
+pair give about 43,000 cycles (38%); only with both does the command reach
+about 50%. Neither is in the sequencer. One sequencer change was built
+(a split slot rule, QK(j+2) once PV(j) is issued and ATT_P2 of pair ``j +
+2`` once PV(j) completed, with the older pair's ATT_P2 picked before
+ATT_P1), which adds array-side overlap; with the vector unit busy from the
+first pass to the last it cannot shorten this command, and it was taken
+out again (it was not measured on the macrocell; in the smallcell suite it
+stopped ``test_attn_many_abort`` on the vector unit's checker
+``a_ord_due``). A second change is built: the K and V chunks alternate
+between K_CHAN and V_CHAN (section "Sub-commands of MANY"), so that two
+descriptors are in flight and the start shrinks. It was measured on the
+smallcell only, on a command of the same form scaled to it (4 heads of
+dimension 16, 32 tokens, 8 queries: 8 pairs, latency 100, the same
+measurement outside the suite, O checked against the model): 6,659
+cycles before, 6,271 with it, the first QK^T issued at cycle 1,098
+instead of 1,501. On the macrocell it was not measured; from the table it
+takes the K fetch from 3,627 to about 2,100 cycles, about 47,100 cycles
+and 34.8% for the target. Not built, estimated from the table: ATT_P1 and
+ATT_P2 over the 32 rows of a block with MANY (one operation per pass and
+pair instead of two) would take about 2,000 cycles of the passes' setups
+off. The figures of the table above are of the design before the
+alternation. The causal runs of ``test_attn_prefill_target`` (Q_POS0 = 64
+and 0) were not measured on this release's design.
 
 Ports
 -----
@@ -811,8 +886,15 @@ nothing more, drops its state, and the owned engines drop their work in
 flight (their own abort behavior); nothing more is written. The
 sequencer's ``quiesced`` is a register that rises the cycle after
 ``abort_req`` once its scratchpad reads are answered (at most
-``NH_SPAD_RD_LAT + 1`` cycles); the command processor waits for every
-engine's ``quiesced``. ``progress`` pulses for each sub-command issued or
+``NH_SPAD_RD_LAT + 1`` cycles) and the POISON event below has left; the
+command processor waits for every engine's ``quiesced``. A poisoned slot
+header or parameter record word whose response came back before the abort
+(single query and MANY, which share these reads), in a command that the
+abort drops before its POISON event is out (in the header reads, the check
+after them or the end state), raises that event in the cycle after the
+abort's first, with the first poisoned word's scratchpad byte address: the
+command's only POISON event, as it would have been at its end. A response
+in the abort's first cycle or later is not taken. ``progress`` pulses for each sub-command issued or
 completed and each scratchpad access of the command's start. Faults:
 descriptor errors (``NH_FLT_DESC``), FTAB (``NH_FLT_FTAB``), a poisoned
 slot header or parameter word (``NH_FLT_POISON``), ``NH_FLT_REFETCH``
@@ -860,14 +942,13 @@ today's behavior is unchanged.
     ``ti_imp_head`` and ``ti_col0`` (the tile's first column, for the head
     index).
   * ``w13`` bit 8 IMP_HEAD without GROUPED (the PV of MANY): ``w14`` bits
-    7:0 IMP_HIDX, bits 31:8 zero, HM_N and HM_K clear (descriptor errors
-    otherwise); every column's sum (over the rows of its column block in
-    ascending order, each add ``fl`` from ``+0``) is sent as an update of
-    head IMP_HIDX, columns in ascending order; tile information
-    ``ti_imp_hidx`` and ``ti_imp_one`` (every column to one head). Not
-    built in this release (the operand sequencer's tile information and the
-    vector unit's parameter buffer do not carry the two fields yet), which
-    is why MANY with IMP_EN is refused.
+    7:0 IMP_HIDX, bits 31:8 zero, HM_N and HM_K clear and IN_FMT not INT4
+    (descriptor errors otherwise); every column's sum (over the rows of its
+    column block in ascending order, each add ``fl`` from ``+0``) is sent
+    as an update of head IMP_HIDX, columns in ascending order, and the
+    command completes after the last update is accepted, as for the grouped
+    form; tile information ``ti_imp_hidx`` and ``ti_imp_one`` (every column
+    to one head); the sequencer issues it for the PV of MANY with IMP_EN.
   * MANY needs no other MATMUL field: its QK^T is a plain MATMUL with
     A_PLANE (NIBBLE) and C_TRANS, its PV a plain MATMUL with B_KMAJOR and
     FP_PATH, its row recompute the grouped forms of decode (GROUP_SKIP
@@ -928,8 +1009,9 @@ sequencer sets MANY only on the operations that use one of the fields, so
 a MANY command without CAUSAL, NIBBLE and IMP_EN issues decode-form
 operations):
 
-* ``w14`` bit 0 MANY: rows are queries of one head (ROWS 1..MAX_HEADS
-  and ROW_MASK as without MANY). ATT_P2 with MANY writes ``pq = 0`` at the
+* ``w14`` bit 0 MANY: rows are queries of one head (ROWS 1..ARRAY_ROWS,
+  ATT_FLAG 1..MAX_HEADS, the width of ``att_flag``; ROW_MASK 32 bits,
+  rows 16 to 31 in ``w13`` bits 31:16). ATT_P2 with MANY writes ``pq = 0`` at the
   COLS positions of a row below ROWS that is outside ROW_MASK (its state
   is not read); the other operations leave such a row alone, as without
   MANY.
@@ -948,13 +1030,19 @@ operations):
   ATT_KLIST must be clear. Two positions share a word: the operation
   writes whole words (both positions of a pair, the odd position of a
   last odd COLS written as ``+0`` in the upper half), so COLS rounds up to
-  an even number of words written.
+  an even number of words written. Only the words of the positions below
+  ``min(INIT_FROM, COLS)`` are read. With no row taking part (every row
+  below ROWS outside ROW_MASK) the result of each position is its start
+  value: the words below INIT_FROM are written back unchanged and the
+  others become ``+0``.
 * ``w14`` bit 3 STREAM (ATT_IMP with MANY, DELTA clear, ROWS 1, CAUSAL
   clear, SCALE and P zero): no exp, no reciprocal; the value of position
   ``t`` is the FP32 word at ``A + 4t`` for ``t < VALID`` (``w14`` bits
   31:16) and ``+0`` (not read) for ``t >= VALID``; the values go out on
   ``imp_tok_*`` as ATT_IMP's sums do (pairs, ATT_KLIST tokens), and the
-  command completes after its last beat is accepted.
+  command completes after its last beat is accepted. ROW_MASK is not used
+  (any value; TS leaves it zero), and only the words of the positions below
+  ``min(VALID, COLS)`` are read.
 * ``w15`` is zero except with DELTA; ``w14`` bits 15:4 are zero, bits
   31:16 zero except with DELTA or STREAM. DELTA and STREAM together are a
   descriptor error. Regions used are those of the operation (STREAM:
@@ -982,12 +1070,20 @@ nh_attn_cpl       completion tracking: FIFOs of the issued types
                   counters, first failing status
 nh_attn_desc      descriptor builder (combinational, between the P register
                   and the offer register)
-nh_attn_many      MANY scheduler: setup (``n_max``, ``NF``), the pair walk of
-                  the QK^T stream and its pipelined block fields, the
-                  two-entry slot table, issue counters and rules, pick, P
-                  register, offer register, end of the command; its own
-                  ``nh_attn_cpl``
-nh_attn_many_desc descriptor builder of the MANY sub-commands
+nh_attn_many      MANY scheduler: setup (``n_max``, ``NF``), the K, V, QK^T,
+                  PV, IMP and TS streams, issue counters and rules, pick,
+                  end of the command; its own ``nh_attn_cpl``
+nh_attn_many_pair pair walk of the QK^T stream, its pipelined block fields
+                  and the two-entry slot table
+nh_attn_many_gw   row-group walk of one pass (ATT_P1, ATT_FLAG, ATT_P2),
+                  three instances
+nh_attn_many_rfq  refetch queue of the flagged rows (NIBBLE): flag masks
+                  per slot, the KL chunk walk, four row walkers, the
+                  refetch issue rules and the rules they add to the main
+                  stream
+nh_attn_many_rw   row walker of one refetch stage (LA, R1, P2R, PVR)
+nh_attn_many_desc P register, descriptor builder and offer register of the
+                  MANY sub-commands
 nh_attn_spmux     merge of the sequencer's scratchpad lane into the selector's
                   client port ``sel``, response owner shift register
 ================= =============================================================
@@ -1008,16 +1104,31 @@ on one 20 x 17 multiplier, for the K and V regions and the Q and O bounds)
 and writes ``2*(QB + D)`` record words instead of ``4*H``; its scheduler
 then spends three setup cycles (``n_max``, ``NF``) before the first pick.
 
-MANY scheduler (``nh_attn_many``): the pair walk holds the head, the
-remaining queries, ``QP_b`` and the Q and O row addresses of the block
-(each block step adds ``QB*H*D`` and ``QB*O_STRIDE``, no multiply); the
-block's ``QB_b``, ``QP_b + QB_b``, ``n_b`` and its chunk count follow in
-four register stages, and QK^T is not picked in the four cycles after a
-block step. At the pick of QK(j) the pair's fields go into entry ``j mod
-2`` of the slot table, which P1, P2 and PV of the pair read; the entry is
-rewritten only by QK(j+2), which waits for PV(j). The two passes walk
-the row groups with offset counters. P2 completions are the vector
-engine's completions minus the P1 ones (``nh_attn_cpl`` counts P1). The
+MANY scheduler (``nh_attn_many``): the pair walk (``nh_attn_many_pair``)
+holds the head, the remaining queries, ``QP_b`` and the Q and O row
+addresses of the block (each block step adds ``QB*H*D`` and
+``QB*O_STRIDE``, no multiply); the block's ``QB_b``, ``QP_b + QB_b``,
+``n_b`` and its chunk count follow in four register stages, and QK^T is
+not picked in the four cycles after a block step. At the pick of QK(j) the
+pair's fields go into entry ``j mod 2`` of the slot table (with INIT_FROM
+and the PVR's K ``(h + 1)*n_b``, a 5 x 16 product of registers), which
+every later sub-command of the pair reads; the entry is rewritten only by
+QK(j+2), which waits for pair ``j`` to be done. The three passes walk the
+row groups with offset counters (``nh_attn_many_gw``); ``nh_attn_cpl``
+counts the completions of every type in 16 bits, the K chunks completed on
+V_CHAN and the V chunks completed on K_CHAN (the odd chunks) apart. The refetch queue
+(``nh_attn_many_rfq``) ORs the ``att_flag`` pulses, one per FLAG in issue
+order, into the flag mask of the pair's slot (cleared at its QK) and marks
+a pair's flags final after its last row group's pulse. Each of the four
+row stages has a row walker (``nh_attn_many_rw``): at a pair whose flags
+are final it passes the pair in one cycle when no row is flagged, else
+scans the pair's rows one per cycle from row 0 (at most ``QB_b`` cycles
+per pair, against sub-commands of hundreds of cycles) and stops at each
+flagged row until it is picked, its offsets (the LA's Q row, ``r*4*TP``,
+``r*TP``, the PVR's O row) stepping by an add per row, no multiply. The
+KL chunks follow the LA walker's pair with a chunk counter and running
+memory and scratchpad addresses. For the slot rule the queue keeps, per
+slot, the count of PVRs picked when the PVR walker left the pair. The
 pick, P register and offer register are those of decode, in a second
 copy: the two schedulers never run at once, and ``nh_attn`` takes the
 offer and the descriptor of the running one.
@@ -1065,39 +1176,49 @@ a pruned layer) and ``test_attn_keep_order`` (a list descending across two chunk
 with the DMA's DESC_ERR); ``test_attn_target`` on the macrocell (below).
 All pass in this release's suite. The sequencer's unit bench
 (``dv/tests/unit/attn``, engine stubs and an independent expansion model
-of the sub-commands, ``KS`` included) passes its eight tests on both
-configurations (smallcell run with MANY in the design;
-``test_attn_seq_desc_errors`` checks the MANY descriptor errors of this
-release); the bench's expansion model has no MANY sub-commands.
+of the sub-commands, ``KS`` included, decode and MANY with NIBBLE and
+IMP_EN) passes its ten tests in both configurations, among them
+``test_attn_seq_many_nibble_imp`` (the MANY sub-commands word for word and
+their issue rules with no, one, every and several flagged rows, one kept
+head, a held, a failing and an aborted low-plane fetch) and
+``test_attn_seq_many_random`` (random MANY commands); the readings it
+takes where this page leaves a field open are listed in
+:doc:`../testplan_units` ("Attention sequencer bench").
 
 MANY, what was run (smallcell, every checker and the MANY cover points
 ``nh_attn_many_cov`` bound): ``test_attn_many_random`` matches the model
-bit for bit on 24 MANY jobs of the built set (dense and keep-list keys,
-Q_POS0, CAUSAL on and off, head masks, partial blocks, INT8 and BF16), and
+bit for bit on its MANY jobs (dense and keep-list keys, Q_POS0, CAUSAL on
+and off, head masks, partial blocks, INT8 and BF16), and
 ``test_attn_many_abort`` (software abort and deadline expiry of a CAUSAL
 command over a keep list in the fetch, QK^T, PV and the tail, with K or V
-read bursts outstanding at the fetch's aborts) passes.
-``test_attn_many_nibble_imp``, ``test_attn_many_abort_nibble_imp``,
-``test_attn_many_refetch_slverr`` and ``test_attn_cascade_job`` (NIBBLE or
-IMP_EN) end in DESC_ERR by this page's release scope and are known
-failures. ``test_attn_cascade_decode`` and the decode tests above pass with
-MANY in the design. The macrocell (``VR = 16``: two row groups per block)
-runs the prefill target in ``test_attn_prefill_target`` (O and the causal
-runs) and ``test_attn_prefill_util`` (the MAC utilization, a known
-failure); section "Targets" says what is measured.
+read bursts outstanding at the fetch's aborts) passes; the NIBBLE-only
+jobs of ``test_attn_many_nibble_imp`` (no, some and every row flagged)
+match the model bit for bit; with IMP_EN (the vector unit's ATT_IMP
+DELTA and STREAM and the non-grouped IMP_HEAD), ``test_attn_many_nibble_imp``,
+``test_attn_many_abort_nibble_imp``, ``test_attn_many_refetch_slverr`` and
+``test_attn_cascade_job`` match the model too, and
+``test_attn_cascade_decode`` and the decode tests above pass. The
+macrocell (``VR = 16``: two row groups per block) runs the prefill target
+in ``test_attn_prefill_target`` (O and the causal runs) and
+``test_attn_prefill_util`` (the MAC utilization, a known failure).
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
-with MANY 32,306 cells, 4,450 um2, worst slack +222.6 ps at 2,500 ps
-(in2reg, from the VECTOR engine's ``cmd_ready`` through the decode pick
-into a head set of the refetch queue; reg2reg +829.4 ps, the S_MUL
-multiplier into the O bound product; reg2out +1,175.0 ps, the scheduler
-select of ``att_cmd_desc``, one multiplexer after the two offer registers).
-Of the 14,970 cells MANY added, 1,598 are flops of ``nh_attn_many``
-(its slot table, pair walk, row-group walks, P and offer registers and
-completion FIFOs), the rest its pick, builder and counters and the
-multiplier and region logic in ``nh_attn``. Before MANY: 17,336 cells, 2,420 um2, worst slack
-+160.8 ps (in2reg, from an engine's ``cmd_ready`` through the pick into the
-P register's head offset; reg2reg 923.8 ps; :doc:`../synthesis`).
+with MANY, NIBBLE and IMP_EN 42,385 cells, 5,800 um2, worst slack +79.3 ps
+at 2,500 ps (in2reg, from the DMA channel's ``cmd_ready`` through the decode
+pick into the P register's head offset; reg2reg +844.9 ps, the region
+size adder into the work-area offset; reg2out +1,174.6 ps, the scheduler
+select of ``att_cmd_desc``), against 32,695 cells, 4,496 um2 and +97.7 ps
+for the MANY of the earlier release on the same machine (the earlier
+release's own run gave 32,306 cells and +222.6 ps; single query only:
+17,336 cells, 2,420 um2, +160.8 ps; :doc:`../synthesis`). Of the 9,690
+cells that NIBBLE, IMP_EN and the alternating fetch channels add, most are
+the refetch queue's four row walkers (two 32-bit offsets with their adders
+each), the wider completion counters of the two ``nh_attn_cpl`` and the
+builder's refetch and importance forms. The worst slack moved from +97.7
+to +79.3 ps on the same kind of path, through the decode scheduler's
+pick. The unit is past the about 40,000 cells per smallcell unit of the
+coding standard; the walkers' offsets could be scratchpad byte addresses
+(``BADDR_W`` bits) instead of 32 bits, which was not done.
 
 Release scope
 -------------
@@ -1109,9 +1230,11 @@ that never stalls other heads. MANY (prefill), section "Many queries
 lists (KL_TOKENS), head masks (KL_HEADS), CAUSAL with the chunk skipping,
 any NQ (partial last block) and INT8 or BF16 output: the MANY work area,
 records and bounds, the K and V fetches, QK^T, ATT_P1, ATT_P2 and PV with
-their issue rules. Not built: MANY with NIBBLE (the per-row refetch) or
-with IMP_EN (the delta buffer, the final stream and the non-grouped
-IMP_HEAD), which complete with DESC_ERR before any sub-command. The VEC
+their issue rules; NIBBLE with the per-row refetch queue (FLAG, KL, LA, R1,
+P2R, PVR) and IMP_EN (IMP into the delta buffer, the final stream TS and
+the PV's IMP_HEAD with IMP_HIDX). The vector unit's ATT_IMP fields DELTA
+and STREAM and the non-grouped IMP_HEAD are the vector unit's and the
+operand sequencer's (their pages say what they build). The VEC
 operations' MANY fields belong to the vector unit (its page says what it
 builds); without them a VEC that carries one (CAUSAL) fails with the
 vector unit's DESC_ERR,

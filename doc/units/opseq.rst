@@ -142,8 +142,9 @@ Command flow
    10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
        IN_FMT BF16; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16, HM_N or
        HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
-       nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE, ACC_C or
-       IMP_HEAD without GROUPED; a nonzero A_GSTRIDE without A_GKMAJOR;
+       nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE or ACC_C
+       without GROUPED; IMP_HEAD without GROUPED with word 14 bits 31:8
+       nonzero, HM_N, HM_K or IN_FMT INT4; a nonzero A_GSTRIDE without A_GKMAJOR;
        A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 (section
        "Attention extensions of the grouped MATMUL"); IN_FMT INT4 with
        GROUPED or a nonzero A_PLANE (section "INT4 weights")
@@ -1218,7 +1219,10 @@ k loop's take of a tile to the tile's end at the emitter in the tile order
 FIFO of ``nh_opseq_datapath`` (eight entries: the k loop holds one tile and the
 emitter queue the last groups of at most four more), and enter the tile
 information entry with the emitter's fields. ``ti_acc_en``,
-``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` are the command's.
+``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` are the command's;
+``ti_imp_head`` is set for IMP_HEAD with or without GROUPED, and without
+GROUPED ``ti_imp_one`` is set and ``ti_imp_hidx`` is word 14 bits 7:0
+(both zero otherwise).
 
 Cycles of the target's chunk (macrocell, 32 tokens, 16 heads, D = 64; from
 the attention sequencer page's sub-commands, computed from the rates above,

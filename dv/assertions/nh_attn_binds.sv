@@ -11,6 +11,7 @@ bind nh_attn nh_attn_chk #(
     .cpl_valid    (cpl_valid),
     .busy         (busy),
     .abort_req    (abort_req),
+    .quiesced     (quiesced),
     .att_own      (att_own),
     .att_cmd_valid(att_cmd_valid),
     .att_cmd_ready(att_cmd_ready),
@@ -21,6 +22,8 @@ bind nh_attn nh_attn_chk #(
     .att_req_addr (att_req_addr),
     .att_req_wdata(att_req_wdata),
     .att_req_wmask(att_req_wmask),
+    .att_rsp_valid(att_rsp_valid),
+    .att_rsp_poison(att_rsp_poison),
     .flt_valid    (flt_valid),
     .flt_src      (flt_src)
 );

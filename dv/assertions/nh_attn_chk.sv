@@ -4,8 +4,12 @@
 // offers (at most one, only to an owned engine, held stable until taken,
 // withdrawn while abort_req is high), scratchpad lane (pending request
 // stable, none while abort_req is high, only whole-word writes), ownership
-// only while busy, fault events only of the sequencer's sources. Covers:
-// a sub-command taken, a command completed, an offer waiting.
+// only while busy, fault events only of the sequencer's sources; under an
+// abort only a POISON event in its second cycle, at most one POISON event
+// per command, and a poisoned header or record response taken before the
+// abort has its event by the completion or before quiesced. Covers: a
+// sub-command taken, a command completed, an offer waiting, a POISON event
+// under an abort.
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
@@ -20,6 +24,7 @@ module nh_attn_chk #(
     input logic                      cpl_valid,
     input logic                      busy,
     input logic                      abort_req,
+    input logic                      quiesced,
     // Owned engine ports
     input logic [  `NH_AT_OWN_W-1:0] att_own,
     input logic [  `NH_AT_OWN_W-1:0] att_cmd_valid,
@@ -32,6 +37,8 @@ module nh_attn_chk #(
     input logic [       WADDR_W-1:0] att_req_addr,
     input logic [              63:0] att_req_wdata,
     input logic [               7:0] att_req_wmask,
+    input logic                      att_rsp_valid,
+    input logic                      att_rsp_poison,
     // Fault events
     input logic                      flt_valid,
     input logic [     `NH_FLT_W-1:0] flt_src
@@ -100,6 +107,37 @@ module nh_attn_chk #(
   a_flt_src :
   assert property (flt_valid |-> (flt_src == `NH_FLT_DESC || flt_src == `NH_FLT_FTAB ||
       flt_src == `NH_FLT_POISON || flt_src == `NH_FLT_REFETCH));
+
+  // Poisoned header and record words: the checker's own record, per
+  // command, of a poisoned response taken before the abort and of the
+  // POISON events raised
+  logic pois_q;
+  logic evt_pois_q;
+  always_ff @(posedge clk) begin
+    if (rst || (cmd_valid && cmd_ready)) begin
+      pois_q <= 1'b0;
+      evt_pois_q <= 1'b0;
+    end else begin
+      if (att_rsp_valid && att_rsp_poison && !abort_req) pois_q <= 1'b1;
+      if (flt_valid && flt_src == `NH_FLT_POISON) evt_pois_q <= 1'b1;
+    end
+  end
+  // The abort's first two cycles (abort_req one and two cycles before)
+  logic ab_q;
+  logic ab_q2;
+  always_ff @(posedge clk) begin
+    ab_q  <= abort_req;
+    ab_q2 <= ab_q;
+  end
+  a_flt_abort :
+  assert property (flt_valid && abort_req && ab_q |-> flt_src == `NH_FLT_POISON && !ab_q2);
+  a_one_poison :
+  assert property (flt_valid && flt_src == `NH_FLT_POISON |-> !evt_pois_q);
+  a_pois_reported :
+  assert property ((cpl_valid || quiesced) && pois_q |-> evt_pois_q ||
+                   (flt_valid && flt_src == `NH_FLT_POISON));
+  c_pois_abort :
+  cover property (flt_valid && abort_req && flt_src == `NH_FLT_POISON);
 
   c_sub_taken :
   cover property ((att_cmd_valid & att_cmd_ready) != '0);

@@ -605,9 +605,44 @@ def _spad_undet(model, idx):
     return bool(model._spad_indet[np.asarray(idx) % model.cfg.spad_bytes].any())
 
 
+def header_words(model, f):
+    """Scratchpad word addresses of the sequencer's reads before any
+    sub-command, in read order (attention sequencer page, "Implementation",
+    command steps): the slot header with KL_TOKENS or KL_HEADS, then the two
+    words of the parameter record."""
+    words = []
+    if f["kl_en"] and (f["kl_tokens"] or f["kl_heads"]):
+        words.append(model.slot_addr(f["kl_slot"]) // 8)
+    words += [f["param"] // 8, f["param"] // 8 + 1]
+    size = model.cfg.spad_bytes // 8
+    return [w % size for w in words]
+
+
+def header_poison(model, f):
+    """The poisoned word among the reads of ``header_words``, or None when
+    no word is poisoned and no injection is armed.  A poisoned slot header
+    or parameter word ends the command with POISON before any sub-command
+    (attention sequencer page, "Descriptor"); the model follows one such
+    word when no injection is armed and no other word is poisoned."""
+    ecc = model.ecc
+    if not ecc.active:
+        return None
+    reads = header_words(model, f)
+    hits = [w for w in reads if w in ecc.poisoned]
+    if ecc.armed is not None or len(hits) != 1 or len(ecc.poisoned) != 1:
+        raise NotModelled("an ATTN while an injection is armed, or a poisoned word other "
+                          "than one slot header or parameter word")
+    return hits[0]
+
+
 def execute(model, words):
     """One ATTN descriptor against ``model`` (an ``NpuModel``): returns
-    (status, fault source or None, info, info_specified)."""
+    (status, fault source or None, info, info_specified).  A poisoned slot
+    header or parameter word (``header_poison``) gives POISON with the
+    word's byte address; the caller raises the scratchpad's SPAD_DBE for
+    the read of that word.  The page does not order POISON against the
+    checks that follow those reads, so a command that would also fail one
+    of them raises NotModelled."""
     cfg = model.cfg
     f = decode(words)
     # The sequencer's DESC event: the opcode in flt_info[7:0], the queue
@@ -615,14 +650,22 @@ def execute(model, words):
     desc_err = (d.ST_DESC_ERR, d.FLT_DESC, d.OP_ATTN, False)
     if not check_static(f, cfg):
         return desc_err
+    poisoned = header_poison(model, f)
+
+    def failed(result):
+        if poisoned is not None:
+            raise NotModelled("a poisoned ATTN slot header or parameter word in a command "
+                              "that fails a later check")
+        return result
+
     par_raw = model.spad_read(f["param"], d.ATTN_PARAM_BYTES)
     if _spad_undet(model, f["param"] + np.arange(d.ATTN_PARAM_BYTES)):
         raise NotModelled("an ATTN parameter record the model does not determine")
     params = AttnParams.from_bytes(par_raw, f["out_signed"])
     if f["nibble"] and params.k_zp != 0:
-        return desc_err
+        return failed(desc_err)
     if f["imp"] and not model.imp.cleared:
-        return desc_err
+        return failed(desc_err)
     tokens = np.arange(f["t"], dtype=np.int64)
     head_mask = None
     if f["kl_en"] and (f["kl_tokens"] or f["kl_heads"]):
@@ -634,7 +677,7 @@ def execute(model, words):
             head_mask = mask
         if f["kl_tokens"]:
             if count > f["t"]:
-                return desc_err
+                return failed(desc_err)
             idx = slot + d.KL_HDR_BYTES + np.arange(2 * count)
             if _spad_undet(model, idx):
                 raise NotModelled("an ATTN keep list the model does not determine")
@@ -645,23 +688,25 @@ def execute(model, words):
                      dtype=np.int64)
     if f["many"] and f["kl_tokens"] and f["q_pos0"] + f["nq"] > tokens.size:
         # The queries are the kept tokens at list positions Q_POS0 + q.
-        return desc_err
+        return failed(desc_err)
     if f["many"] and f["nibble"] and f["h"] * tokens.size > 0xFFFF:
-        return desc_err
+        return failed(desc_err)
     wsize = work_bytes(f, cfg, tokens.size)
     if f["work"] + wsize > cfg.spad_bytes:
-        return desc_err
+        return failed(desc_err)
     table = model.ftab
     if any(REGIONS_USED >> g & 1 and table.unknown[g] for g in range(d.FTAB_REGIONS)):
         raise NotModelled("ATTN on a function-table region whose state an abort left unknown")
     missing = sum(1 << g for g in range(d.FTAB_REGIONS)
                   if REGIONS_USED >> g & 1 and not table.loaded[g])
     if missing:
-        return (d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False)
+        return failed((d.ST_FTAB, d.FLT_FTAB, missing | (d.OP_ATTN << 8), False))
     if f["many"] and not many_built(cfg, f):
         # A MANY path the configuration's sequencer does not build:
         # DESC_ERR once every check above has passed.
-        return desc_err
+        return failed(desc_err)
+    if poisoned is not None:
+        return (d.ST_POISON, d.FLT_POISON, 8 * poisoned, True)
     if tokens.size and (np.any(np.diff(tokens) <= 0) or tokens[-1] >= f["t"]):
         # Found by the DMA while it reads the list for a chunk: each chunk
         # is a gather window, which checks its own entries and, from chunk

@@ -226,7 +226,13 @@ ERRORS = {
     "A_GKMAJOR without GROUPED": dict(a_gkmajor=True),
     "B_GSTRIDE without GROUPED": dict(b_gstride=True),
     "ACC_C without GROUPED": dict(acc=SACC, acc_stride=8),
-    "IMP_HEAD without GROUPED": dict(imp_head=True, fp_path=True),
+    "IMP_HEAD without GROUPED, w14 bit 8": dict(imp_head=True, fp_path=True, w14=1 << 8),
+    "IMP_HEAD without GROUPED, w14 bit 31": dict(imp_head=True, fp_path=True, w14=1 << 31),
+    "IMP_HEAD without GROUPED with HM_N": dict(imp_head=True, fp_path=True, hm_n=True, head_n=4,
+                                               kl=0, kl_heads=True),
+    "IMP_HEAD without GROUPED with HM_K": dict(imp_head=True, fp_path=True, hm_k=True, head_k=8,
+                                               kl=0, kl_heads=True),
+    "IMP_HEAD without GROUPED with INT4": dict(imp_head=True, fp_path=True, in_fmt=d.FMT_INT4),
     "A_GSTRIDE without A_GKMAJOR": dict(G, a_gstride=8),
     "A_GKMAJOR with A_PLANE": dict(G, a_gkmajor=True, a_plane=1),
     "ACC not a multiple of 8": dict(G, acc=SACC + 4, acc_stride=8),
@@ -240,18 +246,29 @@ ERRORS = {
 def test_extension_descriptor_errors(name):
     model = new_model()
     model.spad_write(SC, bytes([FILL]) * 64)
-    assert run(model, [d.matmul(1, **dict(MM, **ERRORS[name]))]) == d.ST_DESC_ERR
+    kw = dict(MM, **ERRORS[name])
+    w14 = kw.pop("w14", None)
+    desc = d.matmul(1, **kw)
+    if w14 is not None:
+        words = d.words_of(desc)
+        words[14] = w14
+        desc = d.raw(words)
+    assert run(model, [desc]) == d.ST_DESC_ERR
     assert model.faults.events[-1].src == d.FLT_DESC
     assert model.spad_read(SC, 64) == bytes([FILL]) * 64
 
 
 def test_extension_legal_forms():
     """FP_PATH alone is legal without GROUPED; GROUP_SKIP sits in w14 only
-    with GROUPED (without it, w14 is HEAD_N and HEAD_K)."""
+    with GROUPED (without it, w14 is HEAD_N and HEAD_K, or IMP_HIDX with
+    IMP_HEAD); IMP_HEAD without GROUPED with any IMP_HIDX, INT8 or BF16."""
     model = new_model()
     legal = [dict(fp_path=True), dict(G, a_gkmajor=True, a_gstride=16),
              dict(G, b_gstride=True), dict(G, acc=SACC, acc_stride=8),
-             dict(G, group_skip=1), dict(G, fp_path=True, imp_head=True, out_fmt="bf16")]
+             dict(G, group_skip=1), dict(G, fp_path=True, imp_head=True, out_fmt="bf16"),
+             dict(fp_path=True, imp_head=True), dict(fp_path=True, imp_head=True, imp_hidx=3),
+             dict(imp_head=True, in_fmt=d.FMT_BF16, a_signed=False, b_signed=False,
+                  out_fmt="bf16", imp_hidx=0xFF)]
     for kw in legal:
         assert run(model, [d.matmul(1, **dict(MM, **kw))], clear=True) == d.ST_OK, kw
 
@@ -264,3 +281,55 @@ def test_fields_sit_where_the_page_puts_them():
     assert words[13] == 1 | (0x1F << 4) | (4 << 16)
     assert words[14] == 0x5 | (0x40 << 16)
     assert words[15] == 0x1230 and words[3] >> 16 == 0x88
+    one = d.words_of(d.matmul(1, 0, 0, 0, 0, 4, 2, 8, 8, 8, 8, fp_path=True, imp_head=True,
+                              imp_hidx=0xA5))
+    assert one[13] == (1 << 7) | (1 << 8) and one[14] == 0xA5
+
+
+@pytest.mark.parametrize("seed, m, n, k, hidx", [(31, 6, 6, 8, 2), (32, 9, 4, 16, 0),
+                                                 (33, 3, 10, 8, 4)])
+def test_imp_head_one_head(seed, m, n, k, hidx):
+    """IMP_HEAD without GROUPED: per column the sum of |v| over the rows in
+    ascending order from +0, then every column's sum, columns ascending,
+    added to head IMP_HIDX (``s_h = fl(s_h + sum_n)``); an IMP_HIDX at or
+    above MAX_HEADS (4 in the smallcell) updates nothing; the outputs are
+    those of the plain MATMUL on the floating-point path."""
+    rng = np.random.default_rng(seed)
+    a = rng.integers(0, 256, (m, k))
+    b = rng.integers(-128, 128, (k, n))
+    zb = rng.integers(-10, 10, n)
+    bias, scale, recs = records_fp(n, zb, rng)
+    scale[0] = -scale[0]
+    recs = b"".join(struct.pack("<ifBB6x", int(bias[i]), float(scale[i]), 0, int(zb[i]) & 0xFF)
+                    for i in range(n))
+    b_stride = 8 * ((n + 7) // 8)
+    c_stride = 8 * ((2 * n + 7) // 8)
+    model = new_model()
+    model.spad_write(SA, a.astype(np.uint8).tobytes())
+    model.spad_write(SB, np.pad((b & 0xFF).astype(np.uint8), ((0, 0), (0, b_stride - n)))
+                     .tobytes())
+    model.spad_write(SP, recs)
+    head0 = np.array([1.5, 0.25, 3.0, 0.0], dtype=np.float32)
+    model.imp.head[:4] = head0.view(np.uint32)
+    desc = d.matmul(1, SA, SB, SC, SP, m, n, k, k, b_stride, c_stride, a_signed=False,
+                    b_signed=True, b_kmajor=True, out_fmt="bf16", bias=True, fp_path=True,
+                    imp_head=True, imp_hidx=hidx)
+    assert run(model, [desc]) == d.ST_OK
+    acc = a.astype(np.int64) @ (b - zb[None, :])
+    v = (wrap32(acc + bias[None, :]).astype(np.float32) * scale[None, :]).astype(np.float32)
+    sums = []
+    for c in range(n):
+        acc_f = np.float32(0.0)
+        for r in range(m):
+            acc_f = np.float32(acc_f + np.float32(abs(v[r, c])))
+        sums.append(acc_f)
+    want = head0.copy()
+    if hidx < 4:
+        for x in sums:
+            want[hidx] = np.float32(want[hidx] + x)
+        assert model.imp_head_last == [(hidx, int(np.array([x], np.float32).view(np.uint32)[0]))
+                                       for x in sums]
+    else:
+        assert model.imp_head_last == []
+    assert np.array_equal(model.imp.head[:4], want.view(np.uint32))
+    assert not model.imp.tok.any()

@@ -11,9 +11,10 @@
 // while idle), scratchpad client rules (requests from flops, gated by
 // abort_req), fault events one per cycle. Abort: requests and offers are
 // withdrawn in the cycle abort_req rises, quiesced rises once the reads in
-// flight are answered. MANY commands run in nh_attn_many (its own work
-// area, records and bounds, four products in S_MUL); MANY with NIBBLE or
-// IMP_EN ends in DESC_ERR.
+// flight are answered and a poisoned header or record word's POISON event
+// (raised then if the abort dropped it) has left. MANY commands run in
+// nh_attn_many (its own work area, records and bounds, four products in
+// S_MUL).
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
@@ -82,7 +83,7 @@ module nh_attn #(
   localparam [16:0] RC_M1 = RC_M1_I[16:0];
   localparam [15:0] RC16 = RC[15:0];
   localparam integer LAT = `NH_SPAD_RD_LAT;
-  localparam integer NREG = 8;  // work-area regions
+  localparam integer NREG = 9;  // work-area regions (decode: 8)
   // MANY: query block of ARRAY_ROWS rows
   localparam integer QB = ARRAY_ROWS;
   localparam integer QBL = $clog2(QB);
@@ -251,10 +252,13 @@ module nh_attn #(
   reg wend_bad_reg;
 
   // Record words: decode H QK^T and H PV records; MANY QB QK^T and D PV
-  // records (its records region, base 5). Two words per record.
+  // records, with NIBBLE then H decode PV records (its records region, base
+  // 5). Two words per record.
   localparam integer QB_WORDS_I = QB * 2;
   localparam [8:0] QB_WORDS = QB_WORDS_I[8:0];
-  wire [8:0] n_rec_words = many ? (QB_WORDS + {dim, 1'b0}) : {1'b0, heads[5:0], 2'b00};
+  wire [8:0] many_pv_end = QB_WORDS + {dim, 1'b0};
+  wire [8:0] n_rec_words = many ? (many_pv_end + (nibble ? {heads, 1'b0} : 9'd0)) :
+      {1'b0, heads[5:0], 2'b00};
   wire [8:0] n_zero_words = (!many && nc_reg == 16'd0) ? {1'b0, heads} : 9'd0;
   wire [8:0] n_wr_words = n_rec_words + n_zero_words;
   wire in_rec = (wr_idx_reg < n_rec_words);
@@ -273,8 +277,9 @@ module nh_attn #(
   wire [31:0] l_thr = par0_reg[63:32];
   wire [31:0] out_scale = par1_reg[31:0];
   // QK^T record: B zero point Q_ZP in byte 9; PV record: FP32 scale in
-  // bytes 4..7, B zero point 0 (decode) or V_ZP (MANY, V is the B side).
-  wire [7:0] pv_zp = many ? v_zp : 8'd0;
+  // bytes 4..7, B zero point 0 (decode and the decode PV records of MANY
+  // with NIBBLE) or V_ZP (MANY, V is the B side).
+  wire [7:0] pv_zp = (many && wr_idx_reg < many_pv_end) ? v_zp : 8'd0;
   wire [63:0] rec_data = rec_pv ? (wr_idx_reg[0] ? {48'd0, pv_zp, 8'd0} : {out_scale, 32'd0}) :
       (wr_idx_reg[0] ? {48'd0, q_zp, 8'd0} : 64'd0);
   wire [63:0] wr_data_next = in_rec ? rec_data : 64'd0;
@@ -377,9 +382,9 @@ module nh_attn #(
 
   always @(posedge clk) begin
     if (state_reg == S_CHECK2) begin
-      // MANY: NIBBLE and IMP_EN are not built; with a keep list the
-      // queries are kept tokens, Q_POS0 + NQ at most COUNT.
-      check2_bad_reg <= (many & (nibble | imp_en)) | (nibble & (k_zp != 8'd0)) |
+      // MANY with a keep list: the queries are kept tokens, Q_POS0 + NQ at
+      // most COUNT.
+      check2_bad_reg <= (nibble & (k_zp != 8'd0)) |
           (imp_en & ~imp_cleared) | (kl_tok & (count > tokens)) |
           (many & kl_tok & (q_end_all > {1'b0, count}));
       kept_reg <= kept_next;
@@ -442,13 +447,16 @@ module nh_attn #(
   reg [31:0] reg_size;
   reg [31:0] reg_size_one;
   always @* begin
-    case (reg_idx_reg[2:0])
-      3'd0: reg_size = prod_k_reg;
-      3'd1: reg_size = prod_v_reg;
-      3'd2: reg_size = tp_reg << (QBL + 3);
-      3'd3: reg_size = QB_REC;
-      3'd4: reg_size = tp_reg << (QBL + 1);
-      3'd5: reg_size = QB_REC + {20'd0, dim, 4'd0};
+    case (reg_idx_reg)
+      4'd0: reg_size = prod_k_reg;
+      4'd1: reg_size = prod_v_reg;
+      4'd2: reg_size = tp_reg << (QBL + 3);
+      4'd3: reg_size = QB_REC;
+      4'd4: reg_size = tp_reg << (QBL + 1);
+      4'd5: reg_size = QB_REC + {20'd0, dim, 4'd0} + (nibble ? {20'd0, heads, 4'd0} : 32'd0);
+      4'd6: reg_size = imp_en ? {tp_reg[29:0], 2'b00} : 32'd0;
+      4'd7: reg_size = nibble ? (tp_reg << (dim_log - 3'd1)) : 32'd0;
+      4'd8: reg_size = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
       default: reg_size = 32'd0;
     endcase
     if (!many) begin
@@ -456,22 +464,31 @@ module nh_attn #(
     end
   end
   always @* begin
-    case (reg_idx_reg[2:0])
-      3'd0: reg_size_one = {16'd0, ks_bytes} << (RCL + 1);
-      3'd1: reg_size_one = {16'd0, e_bytes} << (RCL + 1);
-      3'd2: reg_size_one = {htp_reg[29:0], 2'b00};
-      3'd3: reg_size_one = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
-      3'd4: reg_size_one = {21'd0, heads, 3'b000};
-      3'd5: reg_size_one = htp_reg;
-      3'd6: reg_size_one = {14'd0, e_bytes, 2'b00};
-      default: reg_size_one = {19'd0, heads, 5'b00000};
+    case (reg_idx_reg)
+      4'd0: reg_size_one = {16'd0, ks_bytes} << (RCL + 1);
+      4'd1: reg_size_one = {16'd0, e_bytes} << (RCL + 1);
+      4'd2: reg_size_one = {htp_reg[29:0], 2'b00};
+      4'd3: reg_size_one = nibble ? {tp_reg[29:0], 2'b00} : 32'd0;
+      4'd4: reg_size_one = {21'd0, heads, 3'b000};
+      4'd5: reg_size_one = htp_reg;
+      4'd6: reg_size_one = {14'd0, e_bytes, 2'b00};
+      4'd7: reg_size_one = {19'd0, heads, 5'b00000};
+      default: reg_size_one = 32'd0;
     endcase
   end
 
-  // H * TP (TP at most MAX_TOKENS rounded up to the chunk, 17 bits)
-  wire [24:0] htp_w = {8'd0, tp_reg[16:0]} * {17'd0, heads};
+  // H * TP (TP at most MAX_TOKENS rounded up to the chunk, 17 bits) in the
+  // first cycle of S_SIZE, H * T' (MANY with NIBBLE: the PVR's K) in the
+  // second, on one multiplier
+  wire [16:0] htp_b = (reg_idx_reg == 4'd1) ? {1'b0, kept_reg} : tp_reg[16:0];
+  wire [24:0] htp_w = {8'd0, htp_b} * {17'd0, heads};
+  reg [24:0] ht_kept_reg;
   wire [31:0] size_r64 = (reg_size + 32'd63) & ~32'd63;
 
+  // Regions walked: the ninth (the low-score buffer) only with MANY and
+  // NIBBLE; every other command takes the eight cycles of decode.
+  localparam [3:0] NREG_END = NREG[3:0];
+  wire [3:0] reg_end = (many & nibble) ? NREG_END : (NREG_END - 4'd1);
   integer ri;
   always @(posedge clk) begin
     if (state_reg == S_CHECK2) begin
@@ -482,15 +499,18 @@ module nh_attn #(
       if (reg_idx_reg == 4'd0) begin
         htp_reg <= {7'd0, htp_w};
       end
+      if (reg_idx_reg == 4'd1) begin
+        ht_kept_reg <= htp_w;
+      end
       reg_idx_reg <= reg_idx_reg + 4'd1;
       // One region per cycle: its base, then the offset of the next one.
       // The product H*TP, taken in the first cycle, is used from the third.
       for (ri = 0; ri < NREG; ri = ri + 1) begin
-        if (reg_idx_reg[2:0] == ri[2:0] && reg_idx_reg[3] == 1'b0) begin
+        if (reg_idx_reg == ri[3:0]) begin
           base_reg[ri] <= work + off_reg;
         end
       end
-      if (reg_idx_reg[3] == 1'b0) begin
+      if (reg_idx_reg < reg_end) begin
         off_reg <= off_reg + size_r64;
         if (reg_size != 32'd0) begin
           wend_reg <= off_reg + reg_size;
@@ -508,6 +528,7 @@ module nh_attn #(
   reg [31:0] st1_reg;
   reg [31:0] pb1_reg;
   reg [31:0] recv_reg;
+  reg [31:0] recd_reg;
 
   always @(posedge clk) begin
     if (state_reg == S_CHECK3) begin
@@ -515,12 +536,14 @@ module nh_attn #(
       st1_reg <= base_reg[3] + QB_ST;
       pb1_reg <= base_reg[4] + (tp_reg << QBL);
       recv_reg <= base_reg[5] + QB_REC;
+      recd_reg <= base_reg[5] + QB_REC + {20'd0, dim, 4'd0};
     end
   end
 
   always @(posedge clk) begin
     if (state_reg == S_CHECK3) begin
-      wend_bad_reg <= (({1'b0, work} + {1'b0, wend_reg}) > SPAD_END) | (many & many_bound_bad);
+      wend_bad_reg <= (({1'b0, work} + {1'b0, wend_reg}) > SPAD_END) | (many & many_bound_bad) |
+          (many & nibble & (ht_kept_reg > 25'd65535));
       ftab_bad_reg <= ~ftab_loaded[`NH_FTAB_R_EXP2] | ~ftab_loaded[`NH_FTAB_R_RECIP];
     end
   end
@@ -532,8 +555,12 @@ module nh_attn #(
   // two runs a command; the other's offer and results stay low.
   wire dec_done;
   wire [`NH_ST_W-1:0] dec_status;
-  wire seq_refetch_err;
-  wire [`NH_AXI_ADDR_W-1:0] seq_refetch_info;
+  wire dec_refetch_err;
+  wire [`NH_AXI_ADDR_W-1:0] dec_refetch_info;
+  wire many_refetch_err;
+  wire [`NH_AXI_ADDR_W-1:0] many_refetch_info;
+  wire seq_refetch_err = dec_refetch_err | many_refetch_err;
+  wire [`NH_AXI_ADDR_W-1:0] seq_refetch_info = many ? many_refetch_info : dec_refetch_info;
   wire dec_progress;
   wire seq_running;
   wire [`NH_AT_OWN_W-1:0] dec_cmd_valid;
@@ -570,7 +597,7 @@ module nh_attn #(
       S_CHECK2: state_next = poison_reg ? S_END : (many ? S_MUL : S_SIZE);
       S_MUL: if (mul_idx_reg == 2'd3) state_next = S_SIZE;
       S_SIZE: if (check2_bad_reg) state_next = S_END;
-        else if (reg_idx_reg == 4'd8) state_next = S_CHECK3;
+        else if (reg_idx_reg == reg_end) state_next = S_CHECK3;
       S_CHECK3: state_next = S_WRITE;
       S_WRITE: if (wend_bad_reg || ftab_bad_reg) state_next = S_END;
         else if (wr_done) state_next = S_RUN;
@@ -624,10 +651,20 @@ module nh_attn #(
 
   // Fault events: the command's own event in its S_END cycle; a refetch
   // error when the sequencer reports it (earlier, never in an S_END cycle:
-  // the sequencer ends only after its last completion).
+  // the sequencer ends only after its last completion). A poisoned header
+  // or record response taken before the abort, whose POISON event the abort
+  // would drop (in S_READ, S_WAIT, S_CHECK2 or S_END: poison_reg leads
+  // straight to S_END, and S_CHECK still shows the last command's flag), is
+  // raised in the cycle after the abort's first; a busy state with abort_req
+  // holds in that first cycle only.
+  wire ab_pois = abort_req && poison_reg && ((state_reg == S_READ) ||
+      (state_reg == S_WAIT) || (state_reg == S_CHECK2) || (state_reg == S_END));
+
   always @(posedge clk) begin
-    if (rst || abort_req) begin
+    if (rst) begin
       flt_valid <= 1'b0;
+    end else if (abort_req) begin
+      flt_valid <= ab_pois;
     end else begin
       flt_valid <= (state_reg == S_END && ev_en_reg) || seq_refetch_err;
     end
@@ -635,7 +672,10 @@ module nh_attn #(
 
   always @(posedge clk) begin
     flt_job <= job;
-    if (seq_refetch_err) begin
+    if (ab_pois) begin
+      flt_src <= `NH_FLT_POISON;
+      flt_info <= {8'd0, poison_addr_reg};
+    end else if (seq_refetch_err) begin
       flt_src <= `NH_FLT_REFETCH;
       flt_info <= seq_refetch_info;
     end else begin
@@ -693,7 +733,8 @@ module nh_attn #(
       quiesced <= 1'b0;
     end else begin
       progress <= req_taken | seq_progress;
-      quiesced <= abort_req && (rd_pend_reg == {(LAT + 1) {1'b0}});
+      // Not before the abort's POISON event has left the port
+      quiesced <= abort_req && (rd_pend_reg == {(LAT + 1) {1'b0}}) && !ab_pois;
     end
   end
 
@@ -760,8 +801,8 @@ module nh_attn #(
       .att_flag      (att_flag),
       .done          (dec_done),
       .done_status   (dec_status),
-      .refetch_err   (seq_refetch_err),
-      .refetch_info  (seq_refetch_info),
+      .refetch_err   (dec_refetch_err),
+      .refetch_info  (dec_refetch_info),
       .progress      (dec_progress),
       .running       (seq_running)
   );
@@ -780,6 +821,8 @@ module nh_attn #(
       .kl_tok        (kl_tok),
       .pruned        (pruned_reg),
       .causal        (causal),
+      .nibble        (nibble),
+      .imp_en        (imp_en),
       .out_fmt       (out_fmt),
       .out_signed    (out_signed),
       .k_chan        (k_chan),
@@ -796,12 +839,16 @@ module nh_attn #(
       .v_tstride     (v_tstride),
       .k_addr        (k_addr),
       .v_addr        (v_addr),
+      .klo_addr      (klo_addr),
       .q_addr        (q_addr),
       .o_addr        (o_addr),
       .o_stride      (o_stride),
       .scale         (scale),
+      .l_thr         (l_thr),
       .k_zp          (k_zp),
+      .v_zp          (v_zp),
       .out_zp        (out_zp),
+      .slot_addr     (slot_addr),
       .kreg          (base_reg[0]),
       .vreg          (base_reg[1]),
       .sb0           (base_reg[2]),
@@ -812,6 +859,10 @@ module nh_attn #(
       .pb1           (pb1_reg),
       .recq          (base_reg[5]),
       .recv          (recv_reg),
+      .recd          (recd_reg),
+      .dlt           (base_reg[6]),
+      .lpb           (base_reg[7]),
+      .lsb           (base_reg[8]),
       .e_bytes       (e_bytes),
       .ek_bytes      (ek_bytes),
       .ks_bytes      (ks_bytes),
@@ -821,8 +872,12 @@ module nh_attn #(
       .att_cmd_desc  (many_cmd_desc),
       .att_cpl_valid (att_cpl_valid),
       .att_cpl_status(att_cpl_status),
+      .att_flag_valid(att_flag_valid),
+      .att_flag      (att_flag),
       .done          (many_done),
       .done_status   (many_status),
+      .refetch_err   (many_refetch_err),
+      .refetch_info  (many_refetch_info),
       .progress      (many_progress),
       .running       (many_running)
   );

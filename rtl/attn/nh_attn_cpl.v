@@ -2,11 +2,12 @@
 // (nh_fifo_flop, four entries) per owned engine of the command (K_CHAN,
 // V_CHAN, ARRAY, VECTOR) holds the type, last-chunk flag and head of each
 // sub-command issued to it; each engine completes in order, so its
-// cpl_valid pops the oldest entry, which names the completion counter that
-// advances. Also finds the first nonzero status of the cycle (lowest port
-// first) and whether it is a failed low-plane fetch. Latency: counters one
-// cycle after cpl_valid; the status outputs in the cpl_valid cycle.
-// Handshakes: push only with room (the scheduler picks only then).
+// cpl_valid pops the oldest entry, which names the 16-bit completion counter
+// of its type that advances. Also finds the first nonzero status of the
+// cycle (lowest port first) and whether it is a failed low-plane fetch.
+// Latency: counters one cycle after cpl_valid; the status outputs in the
+// cpl_valid cycle. Handshakes: push only with room (the scheduler picks
+// only then).
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
@@ -37,18 +38,23 @@ module nh_attn_cpl (
     output reg  [               15:0] k_c,
     output reg  [               15:0] kl_c,
     output reg  [               15:0] v_c,
+    // MANY: K chunks completed on V_CHAN and V chunks on K_CHAN (the odd
+    // chunks, which alternate between the two channels)
+    output reg  [               15:0] k2_c,
+    output reg  [               15:0] v2_c,
     output reg  [               15:0] vl_c,
     output reg  [               15:0] a_c,
     output reg  [               15:0] la_c,
     output reg  [               15:0] pv_c,
     output reg  [               15:0] pvl_c,
-    output reg  [                4:0] la_last_c,
+    output reg  [               15:0] la_last_c,
     output reg  [               15:0] p1_c,
-    output reg  [                4:0] r1_c,
-    output reg  [                4:0] p2h_c,
-    output reg                        flag_c,
-    output reg                        p2u_c,
-    output reg                        imp_c
+    output reg  [               15:0] r1_c,
+    output reg  [               15:0] p2h_c,
+    output reg  [               15:0] flag_c,
+    output reg  [               15:0] p2u_c,
+    output reg  [               15:0] imp_c,
+    output reg  [               15:0] ts_c
 );
 
   localparam integer TW = `NH_AT_TYPE_W;
@@ -139,26 +145,35 @@ module nh_attn_cpl (
       k_c <= 16'd0;
       kl_c <= 16'd0;
       v_c <= 16'd0;
+      k2_c <= 16'd0;
+      v2_c <= 16'd0;
       vl_c <= 16'd0;
       a_c <= 16'd0;
       la_c <= 16'd0;
       pv_c <= 16'd0;
       pvl_c <= 16'd0;
-      la_last_c <= 5'd0;
+      la_last_c <= 16'd0;
       p1_c <= 16'd0;
-      r1_c <= 5'd0;
-      p2h_c <= 5'd0;
-      flag_c <= 1'b0;
-      p2u_c <= 1'b0;
-      imp_c <= 1'b0;
+      r1_c <= 16'd0;
+      p2h_c <= 16'd0;
+      flag_c <= 16'd0;
+      p2u_c <= 16'd0;
+      imp_c <= 16'd0;
+      ts_c <= 16'd0;
     end else begin
       if (f_pop[PK]) begin
-        if (ty_k == `NH_AT_KL) kl_c <= kl_c + ONE;
-        else k_c <= k_c + ONE;
+        case (ty_k)
+          `NH_AT_KL: kl_c <= kl_c + ONE;
+          `NH_AT_V: v2_c <= v2_c + ONE;
+          default: k_c <= k_c + ONE;
+        endcase
       end
       if (f_pop[PV]) begin
-        if (ty_v == `NH_AT_VL) vl_c <= vl_c + ONE;
-        else v_c <= v_c + ONE;
+        case (ty_v)
+          `NH_AT_VL: vl_c <= vl_c + ONE;
+          `NH_AT_K: k2_c <= k2_c + ONE;
+          default: v_c <= v_c + ONE;
+        endcase
       end
       if (f_pop[PA]) begin
         case (ty_a)
@@ -168,15 +183,16 @@ module nh_attn_cpl (
           default: pvl_c <= pvl_c + ONE;
         endcase
       end
-      if (pop_la_last) la_last_c <= la_last_c + 5'd1;
+      if (pop_la_last) la_last_c <= la_last_c + ONE;
       if (f_pop[PE]) begin
         case (ty_e)
           `NH_AT_P1: p1_c <= p1_c + ONE;
-          `NH_AT_R1: r1_c <= r1_c + 5'd1;
-          `NH_AT_P2H: p2h_c <= p2h_c + 5'd1;
-          `NH_AT_FLAG: flag_c <= 1'b1;
-          `NH_AT_P2U: p2u_c <= 1'b1;
-          default: imp_c <= 1'b1;
+          `NH_AT_R1: r1_c <= r1_c + ONE;
+          `NH_AT_P2H: p2h_c <= p2h_c + ONE;
+          `NH_AT_FLAG: flag_c <= flag_c + ONE;
+          `NH_AT_P2U: p2u_c <= p2u_c + ONE;
+          `NH_AT_TS: ts_c <= ts_c + ONE;
+          default: imp_c <= imp_c + ONE;
         endcase
       end
     end

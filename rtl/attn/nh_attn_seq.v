@@ -130,8 +130,18 @@ module nh_attn_seq #(
   // Completion counters (nh_attn_cpl)
   wire [15:0] k_c_reg, a_c_reg, p1_c_reg, v_c_reg, pv_c_reg;
   wire [15:0] vl_c_reg, pvl_c_reg, kl_c_reg, la_c_reg;
-  wire [4:0] la_last_c_reg, r1_c_reg, p2h_c_reg;
-  wire flag_c_reg, p2u_c_reg, imp_c_reg;
+  wire [15:0] la_last_c_w, r1_c_w, p2h_c_w, flag_c_w, p2u_c_w, imp_c_w, ts_c_w;
+  // At most 16 heads: five bits of the per-head counts, and the single
+  // FLAG, P2U and IMP as completed bits.
+  wire [4:0] la_last_c_reg = la_last_c_w[4:0];
+  wire [4:0] r1_c_reg = r1_c_w[4:0];
+  wire [4:0] p2h_c_reg = p2h_c_w[4:0];
+  wire flag_c_reg = (flag_c_w != 16'd0);
+  wire p2u_c_reg = (p2u_c_w != 16'd0);
+  wire imp_c_reg = (imp_c_w != 16'd0);
+  // Decode fetches every K chunk on K_CHAN and every V chunk on V_CHAN.
+  wire [15:0] k2_c_w, v2_c_w;
+  wire unused_cpl_w = ^{la_last_c_w[15:5], r1_c_w[15:5], p2h_c_w[15:5], ts_c_w, k2_c_w, v2_c_w};
   reg [15:0] flags_reg;
   reg [15:0] rk_rem_reg, la_rem_reg, r1_rem_reg, p2h_rem_reg;
   reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg, vl_mem_reg, kl_mem_reg;
@@ -216,18 +226,21 @@ module nh_attn_seq #(
       .k_c           (k_c_reg),
       .kl_c          (kl_c_reg),
       .v_c           (v_c_reg),
+      .k2_c          (k2_c_w),
+      .v2_c          (v2_c_w),
       .vl_c          (vl_c_reg),
       .a_c           (a_c_reg),
       .la_c          (la_c_reg),
       .pv_c          (pv_c_reg),
       .pvl_c         (pvl_c_reg),
-      .la_last_c     (la_last_c_reg),
+      .la_last_c     (la_last_c_w),
       .p1_c          (p1_c_reg),
-      .r1_c          (r1_c_reg),
-      .p2h_c         (p2h_c_reg),
-      .flag_c        (flag_c_reg),
-      .p2u_c         (p2u_c_reg),
-      .imp_c         (imp_c_reg)
+      .r1_c          (r1_c_w),
+      .p2h_c         (p2h_c_w),
+      .flag_c        (flag_c_w),
+      .p2u_c         (p2u_c_w),
+      .imp_c         (imp_c_w),
+      .ts_c          (ts_c_w)
   );
 
   // ---------------------------------------------------------------------

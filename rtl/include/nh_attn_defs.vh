@@ -19,9 +19,10 @@
 `define NH_AT_KL 4'd8     // DMA: chunk of a flagged head's low plane
 `define NH_AT_LA 4'd9     // MATMUL: chunk low-plane scores of that head
 `define NH_AT_R1 4'd10    // VEC ATT_P1 rerun of a flagged head
-`define NH_AT_P2H 4'd11    // VEC ATT_P2 of a flagged head
+`define NH_AT_P2H 4'd11    // VEC ATT_P2 of a flagged head (MANY: P2R of a row)
 `define NH_AT_VL 4'd12    // DMA: chunk of V for the flagged heads
-`define NH_AT_PVL 4'd13    // MATMUL: chunk of PV, flagged heads
+`define NH_AT_PVL 4'd13    // MATMUL: chunk of PV, flagged heads (MANY: PVR of a row)
+`define NH_AT_TS 4'd14    // VEC ATT_IMP with STREAM (MANY: the token deltas)
 
 // DMA: gather/scatter window (w2 bit 6; w14 FIRST 15:0, NUM 31:16)
 `define NH_AT_DMA_WINDOW 6
@@ -39,6 +40,7 @@
 `define NH_AT_MM_GROUP_SKIP 15:0    // w14
 `define NH_AT_MM_A_GSTRIDE 31:16   // w14
 `define NH_AT_MM_ACC_STRIDE 31:16   // w3; w15 is the ACC address
+`define NH_AT_MM_IMP_HIDX 7:0     // w14, IMP_HEAD without GROUPED
 // Padding of a K buffer row in bytes (KS = EK + NH_AT_KS_PAD): one word
 `define NH_AT_KS_PAD 16'd8
 `define NH_AT_PLANE_INT8 2'd0

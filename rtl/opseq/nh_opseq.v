@@ -95,6 +95,8 @@ module nh_opseq #(
     output wire [     $clog2(SPAD_KB*128)+3-1:0]    ti_acc_stride,
     output wire                                     ti_fp_path,
     output wire                                     ti_imp_head,
+    output wire                                     ti_imp_one,
+    output wire [                             7:0]  ti_imp_hidx,
     output wire [                            15:0]  ti_col0,
     // Checksum fault injection (register file)
     input  wire                                     csum_inj_arm,
@@ -134,7 +136,7 @@ module nh_opseq #(
   // Tile information entry width: the bound checker compares whole entries
   /* verilator lint_off UNUSEDPARAM */
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 + COLS +
-      3 + 2 * BA_W + 16;
+      3 + 2 * BA_W + 16 + 9;
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 12;
   // OPA lane 0 (the keep-list header read)
@@ -636,6 +638,8 @@ module nh_opseq #(
       .ti_acc_stride (ti_acc_stride),
       .ti_fp_path    (ti_fp_path),
       .ti_imp_head   (ti_imp_head),
+      .ti_imp_one    (ti_imp_one),
+      .ti_imp_hidx   (ti_imp_hidx),
       .ti_col0       (ti_col0),
       .flt_valid     (flt_valid),
       .flt_src       (flt_src),

@@ -116,7 +116,8 @@ module nh_opseq_cmd #(
   // 11) are found in setup (late_derr). MATMUL word 13 is the mode word
   // (GROUPED, A_PLANE, C_TRANS, A_GKMAJOR, B_GSTRIDE, ACC_C, FP_PATH, IMP_HEAD,
   // GROUP_K); with GROUPED, word 14 holds GROUP_SKIP and A_GSTRIDE, word 15 ACC,
-  // word 3 ACC_STRIDE.
+  // word 3 ACC_STRIDE; with IMP_HEAD and without GROUPED, word 14 bits 7:0
+  // hold IMP_HIDX.
 
   // Command states
   localparam [2:0] S_IDLE = 3'd0;
@@ -235,10 +236,14 @@ module nh_opseq_cmd #(
       (d_acc_c & ((|w15[2:0]) | (|d_acc_stride[2:0]))));
   // GROUPED-only bits without GROUPED; A_GSTRIDE without A_GKMAJOR;
   // A_GKMAJOR with a nibble plane. ACC_C needs INT8 input, which GROUPED
-  // already requires.
-  wire              d_ext_bad = d_mm & ((~d_grouped & (d_a_gk | d_b_gs | d_acc_c | d_imp_head)) |
+  // already requires. IMP_HEAD without GROUPED (every column to head
+  // IMP_HIDX): word 14 bits 31:8 zero, no HM_N or HM_K, and not INT4 (whose
+  // two entries per tile interleave the column blocks).
+  wire              d_imp_one_bad = ~d_grouped & d_imp_head & ((|w14[31:8]) | d_i4 |
+      w2[`NH_AR_HM_N] | w2[`NH_AR_HM_K]);
+  wire              d_ext_bad = d_mm & ((~d_grouped & (d_a_gk | d_b_gs | d_acc_c)) |
       (d_grouped & ~d_a_gk & (d_a_gstride != 16'd0)) | (d_a_gk & (d_plane != 2'd0)) |
-      (d_acc_c & d_bf16));
+      (d_acc_c & d_bf16) | d_imp_one_bad);
   wire              d_mode_rsvd = d_mm & ((|w13[MODE_RSVD_HI:MODE_RSVD_LO]) |
       (d_plane == PLANE_RSVD));
   // A nibble plane: no A zero point, row-major A, INT8. GROUPED: a nonzero

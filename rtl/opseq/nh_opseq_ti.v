@@ -10,9 +10,9 @@
 // checks), one NH_FLT_POISON per command for its first poisoned word (info:
 // its byte address) and NH_FLT_CHECKSUM for each tile whose drained sum
 // differs from its operand checksum. Each entry carries the command's
-// C_TRANS, ACC_C, ACC_STRIDE, FP_PATH and IMP_HEAD, the tile's written
-// columns (ti_col_mask), partial address and first column; an INT4 tile is
-// two entries.
+// C_TRANS, ACC_C, ACC_STRIDE, FP_PATH, IMP_HEAD (and without GROUPED its
+// one head IMP_HIDX), the tile's written columns (ti_col_mask), partial
+// address and first column; an INT4 tile is two entries.
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause, an abort meanwhile or not); a
 // checksum event that meets a descriptor or poison event waits one cycle.
@@ -110,6 +110,8 @@ module nh_opseq_ti #(
     output wire [                BA_W-1:0] ti_acc_stride,
     output wire                            ti_fp_path,
     output wire                            ti_imp_head,
+    output wire                            ti_imp_one,
+    output wire [                     7:0] ti_imp_hidx,
     output wire [                    15:0] ti_col0,
     // Fault events
     output wire                            flt_valid,
@@ -121,7 +123,7 @@ module nh_opseq_ti #(
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 +
-      ARRAY_COLS + 3 + 2 * BA_W + 16;
+      ARRAY_COLS + 3 + 2 * BA_W + 16 + 9;
   localparam integer TI_DEPTH = 4;
   localparam [15:0] COLS16 = ARRAY_COLS[15:0];
   localparam integer CB_LOG = $clog2(ARRAY_COLS);
@@ -141,9 +143,11 @@ module nh_opseq_ti #(
   wire [31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
   wire [31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
   wire [31:0] w13 = cmd_desc[`NH_DW(`NH_AR_KERN_WORD)];
+  wire [31:0] w14 = cmd_desc[`NH_DW(`NH_AR_OUT_WORD)];
   // MATMUL mode word bit 3: C_TRANS (CONV and DWCONV have kernel fields there)
   localparam integer MODE_C_TRANS = 3;
-  // GROUPED MATMUL: ACC_C and IMP_HEAD; any MATMUL: FP_PATH
+  // GROUPED MATMUL: ACC_C; any MATMUL: FP_PATH and IMP_HEAD (without
+  // GROUPED every column is head IMP_HIDX, word 14 bits 7:0)
   localparam integer MODE_GROUPED = 0;
   localparam integer MODE_ACC_C = 6;
   localparam integer MODE_FP_PATH = 7;
@@ -155,6 +159,8 @@ module nh_opseq_ti #(
   reg         acc_en_reg;
   reg         fp_path_reg;
   reg         imp_head_reg;
+  reg         imp_one_reg;
+  reg  [ 7:0] imp_hidx_reg;
   reg  [BA_W-1:0] acc_stride_reg;
   reg         c_trans_reg;
   reg  [ 7:0] job_reg;
@@ -181,7 +187,9 @@ module nh_opseq_ti #(
       c_trans_reg    <= (w0[`NH_HDR_OPCODE] == `NH_OP_MATMUL) & w13[MODE_C_TRANS];
       acc_en_reg     <= d_grp & w13[MODE_ACC_C];
       fp_path_reg    <= d_mm & w13[MODE_FP_PATH];
-      imp_head_reg   <= d_grp & w13[MODE_IMP_HEAD];
+      imp_head_reg   <= d_mm & w13[MODE_IMP_HEAD];
+      imp_one_reg    <= d_mm & ~d_grp & w13[MODE_IMP_HEAD];
+      imp_hidx_reg   <= (d_mm & ~d_grp & w13[MODE_IMP_HEAD]) ? w14[7:0] : 8'd0;
       acc_stride_reg <= acc_stride_wide[BA_W-1:0];
     end
   end
@@ -360,6 +368,8 @@ module nh_opseq_ti #(
         acc_stride_reg,
         fp_path_reg,
         imp_head_reg,
+        imp_one_reg,
+        imp_hidx_reg,
         ti_in_col0,
         c_trans_reg,
         ti_in_cmask,
@@ -387,7 +397,8 @@ module nh_opseq_ti #(
       .count  (fifo_count)
   );
 
-  assign {ti_acc_en, ti_acc_addr, ti_acc_stride, ti_fp_path, ti_imp_head, ti_col0,
+  assign {ti_acc_en, ti_acc_addr, ti_acc_stride, ti_fp_path, ti_imp_head, ti_imp_one,
+          ti_imp_hidx, ti_col0,
           ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
           ti_cols, ti_out_fmt, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
           ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
@@ -520,7 +531,7 @@ module nh_opseq_ti #(
 
   // Other descriptor words are decoded by the command intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13) ^
+  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13) ^ (^w14) ^
       (^acc_stride_wide);
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -20,10 +20,15 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import attn_checks as chk
 from attn_bench import AttnBench
 from attn_params import AttnParams
-from attn_seq_model import AttnPlan
+from attn_seq_model import make_plan
 from model import nh_desc as D
 
 FTAB_NEEDED = 0b0011  # EXP2 and RECIP
+ABORT_HOLD = 24  # cycles abort_req stays high
+
+
+def _up8(x):
+    return (x + 7) // 8 * 8
 
 
 class AttnBaseTest(pyuvm.uvm_test):
@@ -76,7 +81,8 @@ class AttnBaseTest(pyuvm.uvm_test):
         self.expect(not missing, f"stimulus classes not hit: {missing}")
         self.expect_none(self.bench.protocol_errors, "protocol")
         self.logger.info(f"{self.commands} commands; cover {dict(self.cover)}; "
-                         f"{self.checks} checks")
+                         f"{self.checks} checks; matched by an accepted alternative: "
+                         f"{dict(self.bench.alt_taken)}")
         assert self.checks > 0, "the test made no check"
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
         self.drop_objection()
@@ -115,6 +121,29 @@ class AttnBaseTest(pyuvm.uvm_test):
                       work=work, param=param, nibble=nibble, imp=imp, out_fmt=out_fmt,
                       out_signed=out_signed, k_chan=k_chan, v_chan=v_chan, **hdr, **kw)
 
+    def many_desc(self, h, d, t, nq, job=1, q_pos0=0, causal=False, nibble=False, imp=False,
+                  slot=None, kl_tokens=False, kl_heads=False, out_fmt="int8", out_signed=True,
+                  k_chan=0, v_chan=1, k=0x12_3456_7000, v=0x03_0000_4000, k_lo=0x07_8000_0100,
+                  o_pad=0, **extra):
+        """A MANY ATTN: Q (``nq`` rows of ``h*d`` bytes), O (rows ``O_STRIDE``
+        apart, ``o_pad`` bytes past a row) and the work area packed from the
+        bottom of the scratchpad after the parameter record."""
+        size = 2 if out_fmt == "bf16" else 1
+        param = 0x40
+        q = 0x80
+        o_stride = _up8(h * d * size + o_pad)
+        o = q + (nq * h * d + 63) // 64 * 64
+        work = o + ((nq - 1) * o_stride + h * d * size + 63) // 64 * 64
+        hdr = {}
+        if slot is not None:
+            hdr = dict(kl=slot, kl_tokens=kl_tokens, kl_heads=kl_heads)
+        kw = dict(k_lo=k_lo if nibble else 0)
+        kw.update(extra)
+        return D.attn(job, h, d, t, q=q, o=o, o_stride=o_stride, k=k, v=v, work=work,
+                      param=param, nq=nq, q_pos0=q_pos0, many=True, causal=causal,
+                      nibble=nibble, imp=imp, out_fmt=out_fmt, out_signed=out_signed,
+                      k_chan=k_chan, v_chan=v_chan, **hdr, **kw)
+
     def param_record(self, q_zp=0, k_zp=0, v_zp=0, out_zp=0, scale=0.125, l_thr=3.5,
                      out_scale=0.01):
         return D.attn_params(scale, l_thr, out_scale, q_zp=q_zp, k_zp=k_zp, v_zp=v_zp,
@@ -132,16 +161,32 @@ class AttnBaseTest(pyuvm.uvm_test):
     def random_keep(self, t, count):
         return sorted(self.rng.choice(t, size=count, replace=False).tolist())
 
+    def stub_regime(self):
+        """Random stub behavior for one command: ready probabilities and
+        latency ranges per engine, the scratchpad grant rate and, on one
+        command in four, engines that drop a raised ready."""
+        r = self.rng
+        drops = r.random() < 0.25
+        self.cover["ready_drops"] += int(drops)
+        for stub in self.bench.stubs:
+            stub.drop_prob = 0.3 if drops else 0.0
+            stub.ready_prob = float(r.choice((0.3, 0.7, 1.0)))
+            lo = int(r.integers(1, 6))
+            stub.latency = (lo, lo + int(r.choice((3, 20, 80))))
+        self.bench.spad.ready_prob = float(r.choice((0.3, 0.7, 1.0)))
+
     # ------------------------------------------------------------ one command
     async def run_attn(self, desc, param=None, slot_count=0, slot_mask=0xFFFF, indices=None,
                        flags=0, errors=None, latency=None, tag=None, expect=None,
                        expect_event=None, poison=(), what="ATTN", timeout=200_000,
-                       ftab=0xF, imp_cleared=1, check=True):
+                       ftab=0xF, imp_cleared=1, check=True, flag_lead=None):
         """Issue one ATTN and check it against the plan. ``expect`` is the
         expected status for a command that fails before any sub-command
         (DESC_ERR, FTAB, POISON) with ``expect_event`` its (source, info);
         otherwise the status follows from ``errors`` ({key: status} of the
-        stubs). Returns (plan, start cycle, completion cycle, status)."""
+        stubs); ``flag_lead`` ({key: cycles}) moves an ATT_FLAG's flag pulse
+        that many cycles ahead of its completion. Returns (plan, start
+        cycle, completion cycle, status)."""
         b = self.bench
         tag = int(self.rng.integers(0, 16)) if tag is None else tag
         param = self.param_record() if param is None else param
@@ -159,7 +204,7 @@ class AttnBaseTest(pyuvm.uvm_test):
         b.imp_cleared = imp_cleared
         plan = None
         if expect in (None, "abort"):
-            plan = AttnPlan(self.p, desc, slot_count=len(idx) if indices is not None
+            plan = make_plan(self.p, desc, slot_count=len(idx) if indices is not None
                             else slot_count, slot_mask=slot_mask, param=param, flags=flags,
                             kl_base=self.kl_base, kl_shift=self.kl_shift)
             if plan.work_end > self.kl_base:
@@ -167,10 +212,12 @@ class AttnBaseTest(pyuvm.uvm_test):
                                  "bench's free scratchpad")
         errors = errors or {}
         latency = latency or {}
+        flag_lead = flag_lead or {}
         for stub in b.stubs:
             stub.status_of = lambda key, e=errors: e.get(key, 0)
             stub.latency_of = lambda key, lt=latency: lt.get(key)
-            stub.flags_of = lambda key, f=flags, p=plan: f & (p.km if p else 0xFFFF)
+            stub.flags_of = lambda key, p=plan: p.flag_reply(key) if p else 0
+            stub.flag_lead_of = lambda key, fl=flag_lead: fl.get(key)
         b.clear_logs()
         b.plan = plan
         b.pending_tag = tag
@@ -251,7 +298,7 @@ class AttnBaseTest(pyuvm.uvm_test):
         self.expect_none(chk.check_completion(plan, b, start, fstatus), what)
         self.expect_none(chk.check_failure(b, fcyc), what)
         if fkey[0] == "KL":
-            info = (plan.klo_mem + fkey[1] * plan.d // 2) & ((1 << D.FLT_INFO_W) - 1)
+            info = plan.refetch_info(fkey)
             want = [(D.FLT_REFETCH, job, info)]
         else:
             want = []
@@ -264,6 +311,63 @@ class AttnBaseTest(pyuvm.uvm_test):
             self.expect(ev_cyc and ev_cyc[0] >= fcyc,
                         f"{what}: REFETCH event at {ev_cyc[:1]} before the failing completion "
                         f"at {fcyc}")
+
+    async def abort_when(self, desc, cond, what, **kw):
+        """Issue ``desc``, raise ``abort_req`` in the first cycle in which
+        ``cond(bench)`` holds (within 20,000 cycles), hold it ABORT_HOLD
+        cycles and check what the page fixes about an abort: no offer from
+        the rise and none taken, no scratchpad access, ``att_own`` low from
+        the next cycle, ``quiesced`` in time and only after an outstanding
+        header read was answered, low after the fall, no completion, no
+        fault event, not busy."""
+        b = self.bench
+        plan, start, _, _ = await self.run_attn(desc, what=what, check=False, expect="abort",
+                                                **kw)
+        for _ in range(20_000):
+            await FallingEdge(self.dut.clk)
+            if cond(b):
+                break
+        else:
+            self.expect(False, f"{what}: the abort point was never reached")
+        b.abort = 1
+        while b.abort_rise is None or b.abort_rise < start:
+            await FallingEdge(self.dut.clk)
+        rise = b.abort_rise
+        await ClockCycles(self.dut.clk, ABORT_HOLD)
+        b.abort = 0
+        await ClockCycles(self.dut.clk, 6)
+        fall = b.abort_fall
+        self.cover[what] += 1
+        late = [(c, k) for c, e, k, w in b.issues if c >= rise]
+        self.expect(not late, f"{what}: sub-commands taken after abort_req rose at {rise}: "
+                    f"{late[:3]}")
+        self.expect(not b.offers_in_abort, f"{what}: offers while abort_req was high at "
+                    f"{b.offers_in_abort[:3]}")
+        spad = [c for c, *_ in b.spad.writes if c >= rise] + [c for c, _ in b.spad.reads
+                                                                if c >= rise]
+        self.expect(not spad, f"{what}: scratchpad accesses after abort_req rose: {spad[:3]}")
+        own = [o for c, o in b.own if c <= rise + 1]
+        self.expect(own and own[-1] == 0, f"{what}: att_own {own[-1:]} the cycle after "
+                    "abort_req rose")
+        q = [c for c in b.quiesced if c >= rise]
+        # abort_req driven in cycle ``rise`` is seen at the edge that ends it;
+        # quiesced, a register, is seen one cycle after the edge that sets it.
+        self.expect(q and q[0] <= rise + 1 + D.SPAD_RD_LAT + 1,
+                    f"{what}: quiesced first at {q[:1]}, abort_req rose at {rise}")
+        reads = [c for c, _ in b.spad.reads if c < rise]
+        if reads and q:
+            # A read granted in cycle g is answered in cycle g + NH_SPAD_RD_LAT;
+            # quiesced may rise only after that.
+            self.expect(q[0] >= reads[-1] + D.SPAD_RD_LAT + 1,
+                        f"{what}: quiesced at {q[0]} before the read granted at {reads[-1]} "
+                        "was answered")
+            self.cover["abort with a read outstanding"] += reads[-1] + D.SPAD_RD_LAT >= rise
+        self.expect(not [c for c in b.quiesced if c > fall],
+                    f"{what}: quiesced after abort_req fell at {fall}")
+        self.expect(not b.cpls, f"{what}: completion {b.cpls} of an aborted command")
+        self.expect(not b.faults, f"{what}: fault events {b.faults} of an aborted command")
+        self.expect(not int(self.dut.busy.value), f"{what}: busy after the abort")
+        self.logger.info(f"{what}: abort at {rise - start} cycles, {len(b.issues)} issued")
 
     async def run_ok(self, desc, what, **kw):
         plan, start, end, status = await self.run_attn(desc, what=what, **kw)

@@ -14,6 +14,8 @@ an offer or a scratchpad request while ``abort_req`` is high, a wrong
 ``att_cmd_tag``) are collected in ``protocol_errors``.
 """
 
+from collections import Counter
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
@@ -45,6 +47,7 @@ class AttnBench:
         self.kl_shift = 6
         self.pending = []
         self.plan = None
+        self.alt_taken = Counter()  # sub-command type -> matches by an accepted alternative
         self.clear_logs()
 
     @property
@@ -123,6 +126,8 @@ class AttnBench:
             if key not in self.consumed and e == eng and (w == words or words in alt.get(key,
                                                                                          [])):
                 self.consumed.add(key)
+                if w != words:
+                    self.alt_taken[(key[0], alt[key].index(words))] += 1
                 return key
         # Not exact: the nearest expected one of the same opcode (and VEC
         # operation) on this engine that differs in at most three words
@@ -188,6 +193,8 @@ class AttnBench:
                 if fv:
                     flag_valid, flag_bits = 1, fl
                     self.flag_pulses.append(now)
+                    if stub.flag_key in self.subs:
+                        self.subs[stub.flag_key]["flag"] = now
             d.att_cmd_ready.value = ready_vec
             d.att_cpl_valid.value = cpl_vec
             d.att_cpl_status.value = status_vec

@@ -53,6 +53,10 @@ def check_fields(plan, bench, complete=True):
     return errs
 
 
+_EVENT_FIELD = {"cpl": "cpl", "iss": "issue", "flag": "flag"}
+_EVENT_TEXT = {"cpl": "completed", "iss": "issued", "flag": "pulsed its flags"}
+
+
 def check_rules(plan, bench):
     """No sub-command offered before its prerequisites (each rule of the
     page as a compare of cycles)."""
@@ -62,9 +66,9 @@ def check_rules(plan, bench):
             continue
         for event, pre in plan.rules[key]:
             other = bench.subs.get(pre)
-            when = None if other is None else other["cpl" if event == "cpl" else "issue"]
+            when = None if other is None else other.get(_EVENT_FIELD[event])
             if when is None or not when < rec["offer"]:
-                what = "completed" if event == "cpl" else "issued"
+                what = _EVENT_TEXT[event]
                 errs.append(f"{_name(key)} offered at {rec['offer']} before {_name(pre)} "
                             f"{what} ({when})")
     return errs
@@ -120,6 +124,8 @@ def check_spad(plan, bench, start, first_offer, writes=True):
             errs.append(f"cycle {cyc}: write of word {waddr:#x} after the first sub-command "
                         f"offer ({first_offer})")
         got[waddr] = data
+    if getattr(plan, "records_optional", False) and not got:
+        exp = {}
     for waddr, data in got.items():
         if waddr not in exp:
             errs.append(f"write of word {waddr:#x} (byte {8 * waddr:#x}) outside the records")

@@ -24,7 +24,8 @@ class EngineStub:
     completion or its acceptance, whichever is later (the engine works one
     command at a time), with the status ``status_of(key)`` gives; the
     VECTOR stub pulses ``att_flag_valid`` with ``flags_of(key)`` two cycles
-    before the completion of an ATT_FLAG. ``latency`` is a (low, high)
+    (or ``flag_lead_of(key)`` cycles, at the earliest the cycle after the
+    acceptance) before the completion of an ATT_FLAG. ``latency`` is a (low, high)
     range or the value ``latency_of(key)`` returns for that command. With
     ``serial`` the latency counts from the previous completion (an engine
     that starts a command only when the previous one is done).
@@ -41,9 +42,11 @@ class EngineStub:
         self.latency_of = lambda key: None
         self.status_of = lambda key: 0
         self.flags_of = lambda key: 0
+        self.flag_lead_of = lambda key: None
         self.ready = 0
         self.jobs = []
         self.last_done = 0
+        self.flag_key = None
 
     def reset(self):
         self.ready = 0
@@ -54,6 +57,7 @@ class EngineStub:
         if abort:
             self.ready = 0
             self.jobs = []
+            self.last_done = 0
             return 0, None, 0, 0
         if not self.ready and len(self.jobs) < self.depth:
             self.ready = int(self.rng.random() < self.ready_prob)
@@ -63,9 +67,11 @@ class EngineStub:
         if self.jobs and self.jobs[0].done <= now:
             done = self.jobs.pop(0)
         flag_valid = flags = 0
+        self.flag_key = None
         for job in self.jobs:
             if job.flag_at == now:
                 flag_valid, flags = 1, job.flags
+                self.flag_key = job.key
         return self.ready, done, flag_valid, flags
 
     def accept(self, now, key, is_flag=False):
@@ -81,7 +87,8 @@ class EngineStub:
         self.last_done = done
         job = StubJob(key, done, int(self.status_of(key)))
         if is_flag:
-            job.flag_at = done - 2
+            lead = self.flag_lead_of(key) or 2
+            job.flag_at = max(now + 1, done - lead)
             job.flags = int(self.flags_of(key))
         self.jobs.append(job)
         return job

@@ -412,6 +412,15 @@ class AttnPlan:
             self._add(("IMP",), ENG_VECTOR, self.imp_desc(), rule)
 
     # ------------------------------------------------------------ queries
+    def flag_reply(self, key):
+        """Flags the VECTOR stub returns for an ATT_FLAG: the flagged kept
+        heads (ATT_FLAG's ROW_MASK is KM)."""
+        return self.flags
+
+    def refetch_info(self, key):
+        """``flt_info`` of the REFETCH event of the failing KL ``key``."""
+        return (self.klo_mem + key[1] * self.d // 2) & ((1 << D.FLT_INFO_W) - 1)
+
     def own_mask(self):
         return (1 << self.k_chan) | (1 << self.v_chan) | (1 << ENG_ARRAY) | (1 << ENG_VECTOR)
 
@@ -434,3 +443,11 @@ class AttnPlan:
             elif key[0] == "VL":
                 out.append((key, ("PVL", key[1]), key[1] % 2))
         return out
+
+
+def make_plan(cfg, desc, **kw):
+    """The plan of one ATTN: ``ManyPlan`` with MANY, ``AttnPlan`` without."""
+    if D.get_field(D.words_of(desc), D.ATTN_FLAGS_WORD, D.ATTN_MANY):
+        from attn_many_model import ManyPlan
+        return ManyPlan(cfg, desc, **kw)
+    return AttnPlan(cfg, desc, **kw)

@@ -6,17 +6,19 @@ Q, O or O_STRIDE misaligned; the work area, Q, O or PARAM outside the
 scratchpad (the work area also where it would fit without the eight bytes
 after each K buffer row); IMP_EN before the tables were cleared; a slot
 COUNT above T; MANY with KL_TOKENS and Q_POS0 + NQ above COUNT; the MANY
-work area outside the scratchpad; MANY with NIBBLE or IMP_EN, not built in
-this release) completes with DESC_ERR and one DESC event (opcode and
-queue slot) in the cycle of the completion, with no sub-command and no
-scratchpad write; a missing EXP2 or RECIP region completes with FTAB and
-its event; a poisoned slot header or parameter word with POISON and the
-word's byte address. A legal command after them must pass."""
+work area outside the scratchpad, also by the regions of NIBBLE or IMP_EN
+alone; with NIBBLE, H*T' above 65535, in the macrocell) completes with
+DESC_ERR and one DESC event (opcode and queue slot) in the cycle of the
+completion, with no sub-command and no scratchpad write; a missing EXP2
+or RECIP region completes with FTAB and its event; a poisoned slot header
+or parameter word with POISON and the word's byte address. A legal
+command after them must pass, and so must MANY commands with NIBBLE, with
+IMP_EN and with both, each expanded as the MANY model expects."""
 
 import pyuvm
 
 from attn_base_test import AttnBaseTest
-from attn_seq_model import AttnPlan
+from attn_seq_model import AttnPlan, make_plan
 from model import nh_desc as D
 
 SEED_ATTN_SEQ_DESC_ERRORS = 0xA814
@@ -92,11 +94,27 @@ class TestAttnSeqDescErrors(AttnBaseTest):
              dict(slot_count=5)),
             ("MANY work area outside", _set(self.attn_desc(many=True, nq=2, **base),
                                             D.ATTN_WORK_WORD, (31, 0), top - 64), {}),
-            ("MANY with NIBBLE (not built)", self.attn_desc(many=True, nq=2, nibble=True, **base),
-             {}),
-            ("MANY with IMP_EN (not built)", self.attn_desc(many=True, nq=2, imp=True, **base),
-             {}),
         ]
+        # MANY with NIBBLE and with IMP_EN: the work area inside the
+        # scratchpad without the regions they add (the decode PV records,
+        # the low-plane and low-score buffers; the delta buffer) but not
+        # with them.
+        for name, kw in (("MANY NIBBLE work area outside by its low-plane regions",
+                          dict(nibble=True)),
+                         ("MANY IMP_EN work area outside by the delta buffer", dict(imp=True))):
+            desc = self.attn_desc(many=True, nq=2, **kw, **base)
+            mp = make_plan(p, desc, param=self.param_record())
+            plain = mp.rec_pv + 16 * mp.d - mp.work
+            work = (top - plain) // 64 * 64
+            assert work + (mp.work_end - mp.work) > top, name
+            cases.append((name, _set(desc, D.ATTN_WORK_WORD, (31, 0), work), {}))
+        # NIBBLE with H * T' above 65535 (the K of a row's PVR): reachable
+        # only with the macrocell's 16 heads and 4,096 tokens, whose work
+        # area is outside the scratchpad as well.
+        if p.max_heads * p.max_tokens > 65535:
+            cases.append(("MANY NIBBLE with H * T' above 65535",
+                          self.attn_desc(h=p.max_heads, d=16, t=p.max_tokens, many=True, nq=2,
+                                         nibble=True), {}))
         job = 0x21
         for name, desc, kw in cases:
             tag = int(self.rng.integers(0, 16))
@@ -125,3 +143,12 @@ class TestAttnSeqDescErrors(AttnBaseTest):
                                 what=name, **kw)
         self.bench.spad.poisoned = set()
         await self.run_ok(self.attn_desc(**base), "legal command after the errors")
+        # MANY with NIBBLE and MANY with IMP_EN are built: accepted and
+        # expanded (every sub-command against the MANY model), OK.
+        nq = 2 * p.array_rows - 1
+        await self.run_ok(self.many_desc(nq=nq, nibble=True, job=job, **base), "MANY with NIBBLE",
+                          param=self.param_record(), flags={0: 0b1, 3: 0b10})
+        await self.run_ok(self.many_desc(nq=nq, imp=True, job=job, **base), "MANY with IMP_EN")
+        await self.run_ok(self.many_desc(nq=nq, nibble=True, imp=True, causal=True, job=job,
+                                         **base), "MANY with NIBBLE and IMP_EN",
+                          flags={1: 1 << (p.array_rows - 1), 2: 0b11})

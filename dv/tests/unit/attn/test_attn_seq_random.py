@@ -68,17 +68,6 @@ class TestAttnSeqRandom(AttnBaseTest):
             if plan.work_end <= self.kl_base:
                 return desc, param, idx, mask, flags, plan
 
-    def stub_regime(self):
-        r = self.rng
-        drops = r.random() < 0.25
-        self.cover["ready_drops"] += int(drops)
-        for stub in self.bench.stubs:
-            stub.drop_prob = 0.3 if drops else 0.0
-            stub.ready_prob = float(r.choice((0.3, 0.7, 1.0)))
-            lo = int(r.integers(1, 6))
-            stub.latency = (lo, lo + int(r.choice((3, 20, 80))))
-        self.bench.spad.ready_prob = float(r.choice((0.3, 0.7, 1.0)))
-
     async def body(self):
         r = self.rng
         for n in range(COMMANDS):
