@@ -68,7 +68,9 @@ nh_vec_param     tile information intake, two parameter buffers, per-tile
                  output constants, parameter record reads and their response
                  tracking
 nh_vec_lane      one lane's datapath, registers 1 to 10 and the output stage
-                 (``VEC_LANES`` instances): integer path, floating-point path
+                 (``VEC_LANES`` instances): integer path, one FP32 multiplier
+                 and one adder shared in AM and MA order, FP32 clip, output
+                 conversion
 nh_vec_fpadd     FP32 adder of the lane, also INT32 to FP32 conversion (four
                  registers)
 nh_vec_fpmul     FP32 multiplier of the lane (three registers)
@@ -77,8 +79,9 @@ nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
 nh_vec_store     output slots, store packing and byte masks (row-major and
                  transposed, column mask), VEC scratchpad request registers,
                  slot credits, ARRAY and VEC completion
-nh_vec_ctbuf     corner-turn buffer of transposed (C_TRANS) tiles: column
-                 words of a row group and their addresses
+nh_vec_ctbuf     corner-turn buffer of transposed (C_TRANS) tiles and of the
+                 transposed VEC store of whole words: column words of a row
+                 group and their addresses
 nh_vec_acc       ACC_C partial reads (ordered after earlier tiles' stores),
                  their FIFO and the bias add
 nh_vec_imph      IMP_HEAD head sums (one FP32 adder per column), send
@@ -87,10 +90,13 @@ nh_vec_eng       VEC stream engine: command fields, join, row passes,
                  row reductions (``nh_vec_red``), poison
 nh_vec_eng_walk  the walks of A, B and P (``nh_vec_src``, ``nh_vec_unpack``,
                  ``nh_vec_incvt``), their read port sharing, P gather
-nh_vec_eng_item  lane operands and store addresses of VEC items
+nh_vec_eng_ocfg  a VEC's output configuration: the output stage's constants,
+                 the FP32 clip bounds, the transposed store's mode
+nh_vec_eng_item  lane operands and store addresses of VEC items (row
+                 groups of the transposed store of whole words)
 nh_vec_rowp      row-pass controller of SOFTMAX and LAYERNORM (in
-                 ``nh_vec_eng``): pass of the next A vector, row scalars
-                 from the row results, the fnu's row-path requests
+                 ``nh_vec_eng``): rows of the two streams, two sets of row
+                 scalars from the row results, the fnu's row-path requests
 nh_vec_mpass     pass sequencing of the multi-pass items (SILU, GELU, the
                  row passes): fnu function per pass, re-entry operands,
                  operand FIFOs
@@ -105,8 +111,9 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
                  the integer (REQUANT)
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_rd``, ``nh_vec_att_walk``,
-                 ``nh_vec_att_dp``, ``nh_vec_att_scl``, ``nh_vec_att_item``
-                 and ``nh_vec_att_tok``; section "Attention VEC operations")
+                 ``nh_vec_att_dp``, ``nh_vec_att_scl``, ``nh_vec_att_isrc``,
+                 ``nh_vec_att_item``, ``nh_vec_att_imp`` and
+                 ``nh_vec_att_tok``; section "Attention VEC operations")
 ================ ==============================================================
 
 Parameters
@@ -159,8 +166,9 @@ Ports
   sequencer's ARRAY ``busy`` and ``progress`` at the top level).
 * Tile information: ``ti_valid``, ``ti_ready`` and the ``ti_*`` fields
   (the MATMUL mode fields ``ti_c_trans``, ``ti_col_mask``, ``ti_acc_en``,
-  ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head`` and
-  ``ti_col0`` included), with ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
+  ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``,
+  ``ti_imp_one``, ``ti_imp_hidx`` and ``ti_col0`` included), with
+  ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
   the fields of :doc:`../interfaces`: ``NH_FMT_BF16`` says that the tile's
   drained sums are FP32 values (the BF16 accumulation's ``acc = fl(E + O)``
   bit patterns), any other code that they are INT32 sums. The operand
@@ -246,14 +254,24 @@ Order hazard: an MA item entering register 1 in cycle ``c`` has the adder's
 first register in ``c + 4``, an AM item entering in ``c'`` in ``c' + 1``,
 and the multiplier's in ``c + 1`` and ``c' + 5``. So an AM item must not
 enter in ``c + 3`` after an MA item (the adder), nor an MA item in ``c' +
-4`` after an AM item (the multiplier). The source select keeps a four-bit
-history of the entries' orders: a VEC or attention item is not taken four
-cycles after a floating-point drain vector, and a floating-point drain
-vector is not accepted three cycles after an MA item (``dr_ready`` is
-computed a cycle ahead from the history, as for the re-entry cycles). The
-integer path's drain vectors use neither unit and are not held. Cost: a VEC
-item beside a streaming floating-point drain takes two drain cycles instead
-of one.
+4`` after an AM item (the multiplier); each unit's later registers follow
+its first, and the second operand (``m`` of AM, ``a`` of MA) travels in
+four registers beside the first unit. The source select (``nh_vec_issue``)
+keeps the orders of the last four entries (four bits of AM entries, three
+of MA entries): an MA item (a VEC or attention item of the floating-point
+path) is not taken four cycles after an AM entry, and an AM entry (a
+floating-point drain vector, a VEC item in AM order) is not taken three
+cycles after an MA entry nor four cycles before a re-entry (re-entries are
+MA and cannot move; the function loop's delay line says four and five
+cycles ahead that one is due). ``dr_ready`` is computed a cycle ahead from
+the history, the next tile's path and the re-entries, as for the re-entry
+cycles, and it is also low four cycles before the VECTOR slot while an MA
+item waits, so that the item enters in its slot. The integer path's drain
+vectors, the ARRAY and VECTOR tokens and the integer path's VEC items
+(REQUANT, the raw CVT word) use neither unit and are not held. Cost: an MA
+item beside a streaming floating-point drain takes three drain cycles
+instead of one (its own, the one four before it and the one three after
+it).
 
 INT8 requantization. The integer path (stage 1's bias add, the four 16 x
 16 partial products, the 48-bit product add, the rounding shifter and the
@@ -271,9 +289,10 @@ re-enters register 1 through the function evaluation unit's lane path
 (``FNU_LAT`` = 11 cycles, with PASS where no function is evaluated), as
 "Function evaluation and row reductions" describes: a loop costs one lane
 cycle (one entry into register 1) and ``8 + FNU_LAT`` = 19 cycles of
-latency. The lane cycles per vector of each operation below are its
-entries into register 1; the re-entry cycles are kept free of other
-sources.
+latency; a loop whose result is the item's result (EXP, RECIP, RSQRT)
+goes to stage 4 without an entry, ``FNU_LAT`` cycles of latency. The lane
+cycles per vector of each operation below are its entries into register
+1; the re-entry cycles are kept free of other sources.
 
 Reduction tree. ``nh_vec_red`` is the unit's only reduction: RMAX, RSUM,
 SOFTMAX (maximum, sum), LAYERNORM (both sums) and the attention chunk
@@ -293,8 +312,8 @@ subnormals (made ``+0``), so ``S_j = P_0`` and the tree is the pairwise
 tree of the page exactly for the chunk's ``e`` values, which the function
 unit returns flushed and never ``-0``; one-vector rows enter the tree at
 one per cycle. A row of more vectors takes the pair adders for 8 cycles
-(the steps of "Row reduction unit"); rows of one operation are combined in
-order, and a one-vector row waits for a multi-vector row's pair steps.
+(the steps of "Row reduction unit"); a command's rows are all one-vector
+rows or all take the pair steps (a command starts with the unit idle).
 
 Row scalars. One scalar FP32 multiplier and adder (``nh_vec_rowp``) form
 every row scalar: LAYERNORM's ``mu``, ``var`` and ``fl(var + EPS)``,
@@ -362,17 +381,19 @@ adder per lane, an element whose specified value needs ``k`` dependent
 multiplies (or adds) takes ``k`` entries into register 1, since each
 ``fl`` is its own rounding; such an operation's rate is ``k`` lane cycles
 per vector, for the reason given. The function unit's result of an
-operation's last loop goes to stage 4 (the clip) and the output conversion
-directly, with its metadata from the loop's delay line, without another
-entry into register 1. Target and built rates (lane cycles per vector; the
-built design is that of "Status in this release"):
+operation's last loop, when it is the item's result (EXP, RECIP, RSQRT;
+the last loop of SILU, GELU and the row passes is followed by a multiply),
+goes to stage 4 (the clip) and the output conversion directly, with its
+metadata from the loop's delay line, without another entry into register
+1 ("Function evaluation and row reductions"). Target and built rates (lane
+cycles per vector; the built design is that of "Status in this release"):
 
 ============== ======= ======= ================================================
 Class          Target  Built   Reason for a target above 1
 ============== ======= ======= ================================================
 drain, FP, INT 1       1
 elementwise    1       1
-EXP, RECIP,    1       2       (built: the result re-enters register 1)
+EXP, RECIP,    1       1
 RSQRT
 SILU           3       3       two table evaluations, a multiply after the
                                second (``fl(x * recip(d))``)
@@ -383,9 +404,12 @@ SOFTMAX pass 1 1       1
 SOFTMAX pass 2 2       2       ``fl(x * SCALE)`` and ``fl(d * LOG2E)``
 SOFTMAX pass 3 3       3       as pass 2, then ``fl(e * rl)``
 LAYERNORM 1    1       1       (no lane cycle)
-LAYERNORM 2    1       2       (built: a loop for ``d``); AM order with the
-                               multiplier's second operand the adder's result
-LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)``
+LAYERNORM 2    1       2       (built: the row-pass controller enters the
+                               pass in MA order, a loop for ``d``); AM order
+                               with the multiplier's second operand the
+                               adder's result (pass code 5)
+LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)`` (built: MA
+                               order, a loop for ``d``; AM: pass code 1)
 ATT_P1         3       1       ``fl(x * SCALE)`` before the chunk maximum, then
                                again with ``fl(d * LOG2E)`` (built: its own
                                datapath, ``nh_vec_att_dp``)
@@ -405,7 +429,8 @@ in that time adds ``D``): ``V`` vectors per row, ``N`` rows, ``k`` the lane
 cycles per vector of the operation (the sum over the passes for SOFTMAX and
 LAYERNORM), ``W`` the scratchpad words of one vector's reads and writes (A,
 B, P and C; INT8 and BF16 vectors are one beat of ``L`` words, INT32 and
-FP32 ``NB32`` beats, transposed stores ``2 * NB32``), ``Q = 8 + FNU_LAT`` =
+FP32 ``NB32`` beats, transposed stores of one element per word ``2 *
+NB32``, of whole words as row-major), ``Q = 8 + FNU_LAT`` =
 19 a loop's latency, ``T = 18 + 4 log2 VEC_LANES`` the tree's SUM
 latency (26 smallcell, 38 macrocell), ``J`` the loops of the operation:
 
@@ -443,30 +468,70 @@ adder, of the tree, of the row-scalar unit or of the function unit, in the
 specified order and with the specified operands, so the results are bit for
 bit those of the reference model; no order changes.
 
-Status in this release: built are the lane's integer path and the two
-floating-point paths of "Pipeline" and "VEC stream engine" (a drain path,
-add then multiply, and a VEC path, multiply then add: two FP32 multipliers
-and two adders per lane), the reduction unit of "Row reduction unit" (its
-tree on the scheduled pair adders), the row passes without overlap (rates
-of "Row operations"), and the attention operations on ``nh_vec_att_dp``
+Status in this release: built are the lane's integer path beside its one
+FP32 multiplier and one adder, shared by the drain's floating-point path
+(AM) and every VEC item and re-entry (MA) with the order hazard in the
+source select; the lane's AM order for a VEC item, with the multiplier's
+second operand the adder's result when named, entered by pass code
+(LAYERNORM pass 2 as code 5, pass 3 as code 1: "Row operations: SOFTMAX
+and LAYERNORM"), which the row-pass controller does not use yet (it enters
+those passes in MA order, so LAYERNORM pass 2 takes two lane cycles); the
+function unit's result of EXP, RECIP and RSQRT to stage 4 directly; the
+reduction unit of "Row reduction unit" (the pair adders, the pipelined
+tree levels and the one-vector rows, serving RMAX, RSUM, SOFTMAX and
+LAYERNORM); the two sets of row scalars with the next row's pass 1
+overlapped (rates and the waits that remain in "Row operations": the
+SOFTMAX and LAYERNORM bounds above are not met for short rows, since with
+two rows in flight the wait for a row's pass 3 scalar is hidden only by
+the next row's pass 1); the transposed VEC store of whole words through
+the corner-turn buffer where its rows are whole vectors (one element per
+word where they are not or its INT8 vectors are less than a beat: "VEC
+stream engine"); and the attention operations on ``nh_vec_att_dp``
 ("Attention VEC operations": its own conversion adder, two multipliers and
 subtract, the rescale adder and multiplier, a maximum tree and a sum tree,
 at one vector per cycle), with ATT_IMP's ``+0`` updates of a command in
-which no row takes part. Not built: the lane's single multiplier and adder
-with the order hazard, the pipelined tree levels, the two sets of row
-scalars, the attention operations on the lane path and the rates above;
-the figures of :doc:`../synthesis` are those of the built design. The
-order hazard also changes two statements of "Sources and credits" that the
-checker ``nh_vector_chk`` asserts: an item with its slot credit enters in
-the VECTOR slot and in its reserved first-item cycle, and the first item
-enters at most 15 cycles after acceptance. Four cycles after a
-floating-point drain vector the item cannot enter, so beside a
-floating-point drain both take up to four cycles more (the reserved cycle
-repeats, and the drain is not ready in it, so the item enters at the latest
-four cycles later); those statements and their properties are to be
-restated with the single multiplier and adder. ``nh_vec_att`` has 796
-lines of logic, above the coding standard's 600: its admission and its
-item sources are the next parts to move into modules of their own.
+which no row takes part. Not built: the attention operations on the lane
+path and on the reduction unit (ATT_P1's chunk maximum and sum stay on its
+own trees), and the rates above that the Built column does not reach; the
+figures of :doc:`../synthesis` are those named there. ``nh_vec_att`` has
+784 lines of logic with DELTA and STREAM, after its item sources moved
+into ``nh_vec_att_isrc`` (796 before both), above the coding standard's
+600: its admission is the next part to move into a module of its own.
+
+What was run on the shared multiplier and adder and the direct function
+results: Verilator ``-Wall``, slang and the format check on the smallcell;
+in the suite (smallcell, every checker bound) the tests named ``test_vec``,
+``test_bf16``, ``test_matmul``, ``test_attn``, ``test_gemm``,
+``test_conv``, ``test_dwconv``, ``test_int4``, ``test_requant``,
+``test_abort``, ``test_pruned``, ``test_poison``, ``test_desc_errors``,
+``test_int8_fp_outputs`` and ``test_vector_during_drain`` pass, but for
+the listed known failures; the shared units alone (without the direct
+results) passed the same ``test_vec``, ``test_bf16``, ``test_matmul`` and
+drain tests. The AM entries of LAYERNORM were run outside the suite (not a
+verification): a scratch copy of the row-pass controller entering passes 2
+and 3 as codes 5 and 1 passed ``test_vec_ops``, ``test_vec_ftab``,
+``test_vec_ftab_checks``, ``test_vec_ftab_bounds``, ``test_vec_abort``,
+``test_vec_abort_classes``, ``test_vec_softmax_poison`` and
+``test_vec_drain_race`` against the model, and with the square select
+broken in the lane ``test_vec_ops`` failed, so those entries took the AM
+path. Macrocell, under the machine's lock: ``test_matmul_target`` (32,904
+cycles, as before), ``test_attn_target`` (222,173 cycles dense, 113,597
+with the keep list, as before), ``test_vec_drain_wait`` and
+``test_bf16_macro`` pass;
+``test_vec_rate`` (a listed known failure) measured on this release's
+design in its CI rehearsal, issue to completion against its bound: EXP to
+INT8 333 cycles (374 before the direct function results, bound 304), RECIP
+to BF16 519 (647, 432), RSQRT to BF16 587 (715, 432), SILU 597 (323), GELU
+927 (380), SOFTMAX 1,729 (2,004 before the row overlap, 501), LAYERNORM
+1,891 (2,549, 1,013), ATT_P1 1,133 (671); the transposed CVT 265 (1,423
+before the whole-word store) and CVT, ADD, MUL, AFFINE, ATT_P2 and ATT_IMP
+within their bounds. The function operations' remaining excess was not
+analyzed; their working-set refill at the start (about 69 cycles per
+missing region) and, for BF16 outputs, the 16 output slots held over a
+function item's longer path (a credit loop of about 14 + ``FNU_LAT`` = 25
+cycles for two slots per vector: at most eight vectors in 25 cycles) are
+candidates. Not run: Verilator and slang on the macrocell (the one
+Verilator attempt was killed for memory), the rest of the suite.
 
 Tile information and parameter prefetch
 ---------------------------------------
@@ -658,7 +723,11 @@ specified, with NaN made canonical. An INT8 layer's sum goes through the
 same adder as an INT32 to FP32 conversion: the 32-bit magnitude enters
 register 3 with the exponent of bit 31, and registers 4 and 5 normalize and
 round it exactly as a sum. The scale travels in four registers beside the
-adder to meet ``f`` at the multiplier. Register 1 is shared; from register
+adder to meet ``f`` at the multiplier. The same adder and multiplier serve
+the VEC items in the other order (MA: the multiplier in registers 2 to 4,
+the adder in 5 to 8, the addend in the scale's registers; "VEC stream
+engine"), and the source select keeps the two orders from meeting in a
+unit ("Lane datapath, reduction tree and operation classes"). Register 1 is shared; from register
 2 on, the registers of the path that a vector does not take keep their
 contents (their enables are ANDed with the path bit of the vector entering
 them, from the metadata pipeline), so an INT8 layer does not toggle the
@@ -771,7 +840,14 @@ later)                                           (macrocell), ``max(a + 11 + R,
 
 So with ``R`` at most 4 the first item enters at most 15 cycles after its
 acceptance in the macrocell, and at most ``11 + R`` in the smallcell (13 for
-the CVT above), whatever the drain does. The slots: the drain vectors
+the CVT above), whatever the drain does, unless the order hazard of "Lane
+datapath, reduction tree and operation classes" holds it: an MA item (every
+first item of the floating-point path) is not taken four cycles after a
+floating-point drain vector, and the reserved cycle is known only one cycle
+ahead. The reserved cycle then repeats, the drain is not ready in it, and
+the item enters at the latest four cycles later: at most 19 cycles after
+its acceptance in the macrocell and ``15 + R`` in the smallcell beside a
+floating-point drain. The slots: the drain vectors
 accepted up to ``a + 1`` are the last ones that take credit before the
 item; each vector returns its slots from 14 cycles after its entry, one per
 cycle ("credit loop" below), so the worst case is a drain that starts from a
@@ -811,7 +887,8 @@ that did not enter is reserved, the drain and the ARRAY tokens leave the
 reserved slots; ``nh_vec_store_chk``: a lead read takes a free request
 register and no other kind is taken beside it) and the bound itself: an
 item of at most ``NB32`` slots that is valid by ``a + 14`` enters by ``a +
-15`` when every request of the lanes was granted at once, no parameter or
+15`` unless the order hazard holds it then, and by ``a + 19`` in any case,
+when every request of the lanes was granted at once, no parameter or
 ACC_C read was taken and the head stream was idle from ``a + 1``.
 
 The output slots are the only buffer after the pipeline, so an item enters
@@ -821,7 +898,11 @@ slot, a VECTOR token none (it writes no slot). ``credit`` counts the free slots 
 pipeline; it is decremented at entry and incremented by ``slot_free``.
 ``dr_ready`` is a flop computed from next-cycle state: the tile presented next
 cycle is READY and is not a descriptor-error entry, and next cycle's credit
-covers its vector and it is not the VECTOR slot; for an ACC_C tile its
+covers its vector and it is not the VECTOR slot, a reserved or re-entry
+cycle or the register-1 cycle of a direct function result ("Function
+evaluation and row reductions"), and for a floating-point tile the order
+hazard allows it ("Lane datapath, reduction tree and operation classes");
+for an ACC_C tile its
 partials are complete, for an IMP_HEAD tile the head adders' spacing and
 send buffer allow it (section "MATMUL mode fields of the drain"). From the register stages,
 the credit loop is 14 cycles when every write is granted in its first cycle
@@ -915,7 +996,8 @@ MATMUL mode fields of the drain
 The MATMUL mode word (:doc:`../descriptors`, "MATMUL mode word") reaches the
 unit in the tile information (``ti_c_trans``, ``ti_col_mask``,
 ``ti_acc_en``, ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``,
-``ti_imp_head``, ``ti_col0``; :doc:`../interfaces`, "Compute path"), which
+``ti_imp_head``, ``ti_imp_one``, ``ti_imp_hidx``, ``ti_col0``;
+:doc:`../interfaces`, "Compute path"), which
 ``nh_vec_param`` keeps per buffer beside the other fields. A command with
 every field zero (all columns kept) takes exactly the path of the sections
 above: the drain's register stages, credits and rate are unchanged, and none
@@ -939,7 +1021,9 @@ the ``ARRAY_COLS`` whole words at once into ``NBC = ARRAY_COLS / L`` slots
 address: the group's first word (``ti_c_addr / 8`` plus the group index)
 plus ``c * ti_c_stride / 8``, formed by constant multiples of the stride
 while the group's first vector is in register 9 and registered in the
-buffer. The earlier vectors of a group write no slot. A vector's credit is
+buffer. The buffer has ``VEC_LANES`` column words; a tile uses the first
+``ARRAY_COLS`` (the transposed VEC store of whole words all: "VEC stream
+engine"). The earlier vectors of a group write no slot. A vector's credit is
 its format's as for a row-major tile (1, ``NB16``, ``NB32``); the group's
 costs add up to ``NBC`` in both configurations (checked at elaboration), so
 the slots the group takes were reserved by its own vectors and the drain
@@ -1025,6 +1109,27 @@ its output register are empty and no such vector is in flight; so a move
 never meets a full buffer, and the drain waits when the head stream is
 held. The command's completion (the slot of its last vector) is freed only
 once its last head beat has been accepted.
+
+IMP_HEAD without GROUPED (``ti_imp_one``; the PV of many-query attention,
+columns = dimensions of one head). The sums, blocks, moves, rates and
+completion are those above; only the head index differs: every kept column
+of the block (``ti_col_mask``, below ``ti_cols``) is sent, in column order,
+as an update of head ``ti_imp_hidx``, and none is sent when ``ti_imp_hidx``
+is at or above ``MAX_HEADS``. ``nh_vec_param`` keeps the flag per buffer
+and presents ``ti_imp_hidx`` as the tile's head base in place of
+``ti_col0`` (which it still compares at intake to find the column blocks);
+the metadata word carries the flag (``M_IHO``) to ``nh_vec_imph``, which
+sends the base itself instead of base plus column. So a block of
+``ARRAY_COLS`` columns gives ``ARRAY_COLS`` updates of one head, the
+blocks in ascending ``n0``: ``D`` updates per PV of ``D`` columns, as the
+attention sequencer page's "Numerics of MANY" orders them. Tests of
+this form: ``test_matmul_imp_head_one`` (plain MATMULs with IMP_HEAD
+against the model, smallcell), the form's descriptor errors in
+``test_att_ext_desc_errors``, and the PV of the MANY commands with IMP_EN
+(``test_attn_many_nibble_imp``, ``test_attn_cascade_job``). ``make
+syn-block-opseq`` (smallcell parameters, 40% port delay): 37,694 cells,
+5,930 um2, +63.3 ps before; 37,716 cells, 5,950 um2, +88.0 ps with
+``ti_imp_one`` and ``ti_imp_hidx`` in its tile information FIFO.
 
 What was run on these fields (smallcell only): ``make lint-slang`` (both
 configurations), ``make lint-format``, Verilator ``-Wall`` on
@@ -1152,7 +1257,8 @@ Poison: the load goes on to its last word; it then completes with
 scratchpad byte address of the first poisoned image word, and its regions
 stay not loaded. Abort: the engine stops in the first cycle (no further
 read is offered, no RAM write is made) and the command's regions stay not
-loaded; the delay line is not cleared, so responses still due are recognized
+loaded; a load with a poisoned response before the abort raises its POISON
+event then (section "Fault events", "Poison at an abort"); the delay line is not cleared, so responses still due are recognized
 and ignored, and ``quiesced`` waits for it to empty as for the parameter
 reads. Contents and loaded bits persist across commands and jobs until reset
 or the next load of a region.
@@ -1193,8 +1299,13 @@ among those returned, head vector first); a VEC (stream engine or attention
 operation) with a poisoned operand response raises one POISON event with
 the byte address of the first poisoned operand word returned (the lowest
 lane in a cycle; ``nh_vec_seq`` keeps the word address of every operand
-read in a tag delay line per lane). The limits stay: one event per tile for
-records and for partials, one per VEC, none twice. These events share the
+read in a tag delay line per lane); an FTAB_LOAD with a poisoned image
+response raises one POISON event with the byte address of the first
+poisoned image word (``nh_vec_ftab`` flags the dropped load in the abort's
+first cycle, ``ld_ab_poison``, and the event leaves from the dropped VEC's
+register: a load and a VEC are never held together). The limits stay: one
+event per tile for records and for partials, one per VEC and per load, none
+twice. These events share the
 port in the order above, the VEC one last from its own register; an abort
 stops every other source, so each leaves within a few cycles (the checker
 asserts eight), and ``quiesced`` stays low until every held or pending
@@ -1270,8 +1381,20 @@ and the FP32 clip in front of the output conversion; same flow, run on this
 design): 23,440 cells, 2,960 um2, worst slack 841.5 ps (in to register;
 register to register 896.3 ps, register to out 1,424.0 ps, in to out
 1,297.2 ps), so the VEC path costs about 6,600 cells and 840 um2 per lane
-(4 lanes in the smallcell, 32 in the macrocell). The rest of the unit is
-timed inside the whole configuration.
+(4 lanes in the smallcell, 32 in the macrocell). With one multiplier and
+one adder shared in both orders and the direct function results (``make
+syn-block-vec_lane``, same flow and port delays, run on this design):
+18,591 cells, 2,320 um2, 1,172 flops, worst slack 678.6 ps (in to
+register: ``st_en[5]``, an input at 10% of the period, through the
+multiplier's operand select into its partial products; register to
+register 910.6 ps, register to out 1,467.8 ps, in to out 1,341.0 ps),
+against 23,633 cells, 2,974 um2, 1,630 flops and 820.5 ps for the design
+before it in the same series of runs (an earlier run gave the 23,440 cells
+above): 5,042 cells and 654 um2 less per lane. The whole unit with the
+smallcell's parameters (``FLATTEN=0 make syn-block-vector``) went from
+532,684 to 507,801 cells in the same series of runs; its worst path, outside the
+lanes, is in :doc:`../synthesis`. The rest of the unit is timed inside
+the whole configuration.
 
 Checkers
 --------
@@ -1296,8 +1419,14 @@ each item's slot count between 1 and ``NB32`` (``2 * NB32`` for a
 transposed VEC item). For the stream engine: one source per cycle among the
 drain, the ARRAY token, the VECTOR token, the VEC item and the function
 re-entry; a VECTOR token and a VEC item never wait together; in the VECTOR
-slot a waiting VEC item with slot credit enters; a re-entry cycle has no
-drain vector; every read response is due to exactly one of the parameter
+slot a waiting VEC item with slot credit enters unless the order hazard or
+a direct result's cycle holds it (an MA item never in its first VECTOR
+slot), and the slot then repeats; the order hazard itself (no AM entry
+three cycles after an MA entry, no MA entry four cycles after an AM entry,
+an item held by it only after an AM entry four cycles before); a direct
+function result enters register 9 only when register 8's vector or token
+leaves there, and its register-1 cycle admits only first passes; a
+re-entry cycle has no drain vector; every read response is due to exactly one of the parameter
 reads, the table reads and the engine's walks; one VECTOR command held,
 loading or running at a time, and a VEC never completes with a token. For the MATMUL mode fields:
 a vector of an ACC_C tile enters only with its partials complete and
@@ -1398,22 +1527,23 @@ AFFINE         SCALE, or the pair's s     BIAS, or the pair's b
 REQUANT        the record's multiplier    the record's bias (shift beside)
 ============== ========================== ===================================
 
-Datapath choice. The drain's floating-point path adds and then multiplies;
-AFFINE needs ``fl(fl(x * s) + b)``, the other order. The VEC items get a
-floating-point path of their own in each lane, beside registers 2 to 8:
-a multiplier ``nh_vec_fpmul`` (registers 2 to 4) and an adder
-``nh_vec_fpadd`` (registers 5 to 8), ``t = fl(fl(x * m) + a)``, with ``a``
-carried beside the multiplier. For every OP of the table the two ``fl``
-give exactly the specified result: ``x * 1.0`` and ``z + (-0)`` are exact
-(``-0 + -0 = -0``, ``+0 + -0 = +0``), and only NaN payloads change (to the
-canonical NaN). The path has the latency of the drain's, so every item
-still takes ten registers and the items leave in order. Its cost per lane is
-one more FP32 multiplier and adder and 96 bits of addend delay (see
-"Timing" for the lane's figures). REQUANT takes the integer path with the
-record's bias, multiplier and shift exactly as an ARRAY tile (the bias is
-always added); a CVT to FP32 without CLIP_EN stores ``x`` bit for bit (a
-NaN keeps its payload, as the model's ``t = x``), so it takes the integer
-path as an INT32 pass (multiplier 1) of the converted word.
+Datapath choice. The drain's floating-point path adds and then multiplies
+(AM); AFFINE needs ``fl(fl(x * s) + b)``, the other order (MA). The VEC
+items take the lane's one multiplier ``nh_vec_fpmul`` and adder
+``nh_vec_fpadd`` in MA order (the multiplier in registers 2 to 4, the
+adder in 5 to 8), ``t = fl(fl(x * m) + a)``, with ``a`` carried beside the
+multiplier in the registers that carry the drain's scale beside the adder;
+the source select keeps the two orders apart ("Lane datapath, reduction
+tree and operation classes", order hazard). For every OP of the table the
+two ``fl`` give exactly the specified result: ``x * 1.0`` and ``z + (-0)``
+are exact (``-0 + -0 = -0``, ``+0 + -0 = +0``), and only NaN payloads
+change (to the canonical NaN). Both orders end in register 8, so every
+item still takes ten registers and the items leave in order. REQUANT
+takes the integer path with the record's bias, multiplier and shift
+exactly as an ARRAY tile (the bias is always added); a CVT to FP32 without
+CLIP_EN stores ``x`` bit for bit (a NaN keeps its payload, as the model's
+``t = x``), so it takes the integer path as an INT32 pass (multiplier 1) of
+the converted word.
 
 FP32 clip. Between the adder's register 8 and the output conversion's
 register 9 (combinational, in front of its shifter): ``t1 = CLIP_LO`` when
@@ -1431,12 +1561,15 @@ Source and rates. Items enter register 1 in cycles that the drain and the
 ARRAY tokens leave free, against slot credits (1 slot INT8, ``NB16`` BF16,
 ``NB32`` INT32 and FP32, ``2 * NB32`` transposed), and the VECTOR window
 reserves one cycle in 16 for a waiting item as for a token: a VEC runs
-beside a streaming drain at one item per 16 cycles at least. The first item
-has its slots reserved from the cycle after acceptance and the cycle in
-which it becomes valid reserved, so it enters at most 15 cycles after
-acceptance when its operands need at most 4 words per lane and the
-scratchpad grants the lanes' requests at once (the worst case and all its
-assumptions in "Sources and credits"). The scratchpad
+beside a streaming drain at one item per 16 cycles at least (an MA item
+also keeps a floating-point drain vector out of the cycle four before its
+slot, and the one three after its entry, for the order hazard). The first
+item has its slots reserved from the cycle after acceptance and the cycle
+in which it becomes valid reserved, so it enters at most 15 cycles after
+acceptance (19 beside a floating-point drain) when its operands need at
+most 4 words per lane and the scratchpad grants the lanes' requests at
+once (the worst case and all its assumptions in "Sources and credits").
+The scratchpad
 lanes move reads and writes together, so a VEC runs at the rate of
 "Rates" of the VECTOR commands, less the cycles of the drain's writes:
 INT8 to INT8 one vector per two cycles, FP32 to FP32 one per ``2 * NB32``
@@ -1450,7 +1583,36 @@ per row since this release). ``c0 * size`` is a multiple of 8 except for
 INT8 in smallcell (4 lanes), whose odd vectors move to bytes 4..7 of the
 word (the store's half-word path of 4-column tiles).
 
-TRANSPOSE: element ``(r, c)`` at ``C_ADDR + c * C_STRIDE + r * size``. Each
+TRANSPOSE: element ``(r, c)`` at ``C_ADDR + c * C_STRIDE + r * size``, so
+one word of C holds ``GR = 8 / size`` consecutive rows of one column.
+
+Whole words (CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP and RSQRT, when
+COLS is a multiple of ``VEC_LANES`` and a vector of A, and of B for ADD and
+MUL, is at least one beat: every such case of the macrocell, and all but
+INT8 A or B in the smallcell; not SILU and GELU, whose items hold the 16
+entries of the operand FIFOs until their last pass, which the slot credits
+would no longer bound): the walks go in row groups of ``GR`` rows (INT8 ``min(8,
+VEC_LANES / L)``: 8 in the macrocell, 4 in the smallcell, whose INT8
+column words are half words at byte 0 or 4; BF16 4; INT32 and FP32 2): the
+first vector's words of each row of the group, then the next vector's, then
+the next group (``nh_vec_src``'s row groups: segments of one vector's words;
+P's pairs or records of that vector, B's at B's stride or stride 0). The
+``GR`` vectors of one column block of a group (fewer in a last group of
+fewer rows) pass the corner-turn buffer ``nh_vec_ctbuf`` of the C_TRANS
+tiles, widened to ``VEC_LANES`` column words (byte ``b`` of column word
+``c`` is row ``b / size`` of the group, element ``c`` of the vector of that
+row), and the group's last vector writes the ``VEC_LANES`` whole column
+words at ``C_ADDR / 8 + c0 * C_STRIDE / 8 + g0 * size / 8 + c * C_STRIDE / 8``
+(``c0`` the block's first column, ``g0`` the group's first row, the column
+offsets formed by constant multiples in the buffer) into ``2 * NB32``
+slots, one beat per ``8 / size`` vectors on average (one word per lane
+and cycle): the cost of a transposed item, taken by the group's last
+vector; the vectors before it cost no slot and write none. A poisoned word
+stops the walk as below: the column blocks written are those whose group's
+last vector came before it (earlier groups, and the group's earlier
+blocks), nothing of its block or after it.
+
+Otherwise (every other case, and RMAX, RSUM, SOFTMAX and LAYERNORM) each
 element of a vector is one word of its own, with the byte mask of its
 ``size`` bytes at byte ``(r * size) mod 8``: a transposed item takes ``2 *
 NB32`` slots (``VEC_LANES / L`` beats of ``L`` words), lane ``j`` of beat
@@ -1459,9 +1621,7 @@ C_STRIDE / 8``. The offsets ``k * C_STRIDE / 8`` (``k < VEC_LANES``) are
 formed once per command at start; ``base`` walks by ``VEC_LANES *
 C_STRIDE / 8`` per vector and, per row, by ``size`` bytes. Every word is a
 partial write (a read-modify-write in the bank), one element per lane and
-cycle: a transposed VEC runs at ``L`` elements per cycle, slower than the
-corner-turn buffer of "Planned: function table evaluation and VEC
-operations", which is not built.
+cycle: such a transposed VEC runs at ``L`` elements per cycle.
 
 Poison. A poisoned word stops its reader at that beat and arrives at the
 join as a vector with the poison flag. The first such item is not injected;
@@ -1488,26 +1648,29 @@ The function evaluation unit ``nh_vec_fnu`` and the row-reduction unit
 ``nh_vec_red`` have pages of their own sections below; this section is how
 the stream engine and the pipeline use them.
 
-EXP, RECIP, RSQRT. A function item takes two passes through register 1. The
-first pass forms the argument in the VEC floating-point path: EXP ``t =
-fl(x * LOG2E)`` (``m = LOG2E = 0x3FB8AA3B``, ``a = -0``), RECIP and RSQRT
-``x`` (``m = 1.0``, ``a = -0``; ``x * 1.0 + -0`` is ``x`` exactly, NaN made
-canonical, which the evaluation maps to NaN anyway). In register 8 the
-argument goes to ``nh_vec_fnu`` (``in_valid``, the command's function code)
-and the item leaves the pipeline (it writes no slot). Its metadata moves in
-a delay line of ``FNU_LAT`` registers (the unit's parameter), so when the
-unit's result comes out, exactly ``FNU_LAT`` cycles later, it re-enters
-register 1 as a second pass with that metadata: ``x = y``, ``m = 1.0``,
-``a = -0`` (so ``t = y``), then the FP32 clip and the output stage. That
-cycle is kept free: ``dr_ready`` is low in it (computed a cycle ahead from
-the delay line), and no ARRAY token, VECTOR token or VEC item enters in it.
-The output slots are reserved at the first pass and the second costs none,
-so no credit is needed at re-entry; items of one command leave in order
-(every first pass takes the same ``8 + FNU_LAT`` cycles to its re-entry).
-A function VEC therefore takes two pipeline cycles per vector (the
-scratchpad's words are the tighter bound in both configurations).
-``ws_req`` (with the command's regions: EXP 0001, RECIP 0010, RSQRT 1100)
-pulses when the engine starts, and items enter only while ``ws_ready`` is
+EXP, RECIP, RSQRT. A function item enters register 1 once. Its pass
+forms the argument in the lane's MA order: EXP ``t = fl(x * LOG2E)`` (``m
+= LOG2E = 0x3FB8AA3B``, ``a = -0``), RECIP and RSQRT ``x`` (``m = 1.0``,
+``a = -0``; ``x * 1.0 + -0`` is ``x`` exactly, NaN made canonical, which
+the evaluation maps to NaN anyway). In register 8 the argument goes to
+``nh_vec_fnu`` (``in_valid``, the command's function code) and the item
+leaves the lane registers. Its metadata moves in a delay line of
+``FNU_LAT`` registers (the unit's parameter), so when the unit's result
+comes out, exactly ``FNU_LAT`` cycles later, it enters register 9 with
+that metadata in place of register 8's word: the FP32 clip, the output
+conversion and the output stage, exactly as the item's value ``y`` (the
+unit's results are never subnormal and their NaN is canonical, so ``t = y``
+needs no ``x * 1.0 + -0``). Register 9 is free then when the vector in
+register 8 leaves there: the register-1 cycle eight cycles before the
+result (``dslot``) takes no drain vector (``dr_ready`` is low in it,
+computed a cycle ahead from the delay line), no ARRAY token and no VEC
+item that goes on to register 9; the command's own items are first passes
+and leave at register 8, so they enter in it and the items enter at one
+per cycle. The output slots are reserved at the pass; items of one command
+leave in order (every result reaches register 9 ``8 + FNU_LAT`` cycles
+after the entry, the output stage ``FNU_LAT`` cycles later than an item
+without a loop). ``ws_req`` (with the command's regions: EXP 0001, RECIP
+0010, RSQRT 1100) pulses when the engine starts, and items enter only while ``ws_ready`` is
 high; ``inv_valid`` pulses with each table load's start with its regions.
 The unit's table read port is wired to ``nh_vec_ftab``; its row path serves
 the row scalars of SOFTMAX and LAYERNORM (below). The POISON item of a function
@@ -1608,13 +1771,20 @@ fails as before (known failure). Not run: the macrocell simulations.
 Row operations: SOFTMAX and LAYERNORM
 -------------------------------------
 
-A is read three times per row, with no row buffer: the A reader
-``nh_vec_src`` walks each row three times in a row (``st_rep`` 2: row
-``r``'s words, then the same words again twice, before the row base steps
-by the stride), so the vectors reach the join as pass 1, pass 2 and pass
-3 of row 0, then of row 1, and so on. ``nh_vec_rowp`` counts the passes (a
-vector that ends its row ends the pass), holds the row scalars and says
-when the current pass may go on. Every ``fl`` of "Vector numerics" is one
+A is read three times per row, with no row buffer, in two streams: B's
+reader ``nh_vec_src`` (B is not an operand of a row operation) walks A's
+rows once (stream 1: pass 1 of row 0, of row 1, and so on), and A's reader
+walks each row twice in a row (stream 2, ``st_rep`` 1: row ``r``'s words
+for pass 2, then the same words again for pass 3, before the row base
+steps by the stride). ``nh_vec_rowp`` holds two sets of row scalars (set
+``r mod 2`` for row ``r``: the current row's and the next row's), counts
+the rows of stream 1 ahead of stream 2 and the passes of stream 2 (a vector
+that ends its row ends the pass), and says when each stream may go on:
+stream 1 while it is at most one row ahead of stream 2 and has not ended
+that row (the set of its row is then free: the row two before it has
+finished its pass 3), stream 2 when its row's scalars are ready. So the
+next row's pass 1 runs while the current row's passes 2 and 3 wait for or
+use their scalars. Every ``fl`` of "Vector numerics" is one
 operation of the VEC floating-point path ``t = fl(fl(x * m) + a)``, of
 ``nh_vec_red``, of the fnu or of ``nh_vec_rowp``'s own FP32 multiplier and
 adder, in the specified order:
@@ -1623,21 +1793,34 @@ adder, in the specified order:
 Pass      Code   Loop: ``t = fl(fl(x * m) + a)``, then  Specified value
 ========= ====== ===================================== =========================
 SOFTMAX 1 6      ``x * SCALE + -0``, register 8 to     ``s``; ``m = max(s)``
-                 ``nh_vec_red`` (MAX)
+                 ``nh_vec_red`` (MAX); stream 1
 SOFTMAX 2 4, 5   ``x * SCALE + (-m)``, fnu PASS;       ``fl(s - m)``; ``e =
                  ``d * LOG2E + -0``, fnu EXP, result    exp(fl(s - m))``; ``l =
                  to ``nh_vec_red`` (SUM)                sum(e)``
 SOFTMAX 3 0, 1,  as pass 2, then ``e * rl + -0``, clip  ``t = fl(e * rl)``
           2      and output stage
 LN 1      --     A's vectors to ``nh_vec_red`` (SUM)   ``mu = fl(sum(x) *
-                 after the input conversion             INV_N)``
+                 after the input conversion; stream 1   INV_N)``
 LN 2      4, 5   ``x * 1.0 + (-mu)``, fnu PASS; ``d *   ``d = fl(x - mu)``, ``q
-                 d + -0``, register 8 to ``nh_vec_red`` = fl(d * d)``; ``var =
-                 (SUM)                                  fl(sum(q) * INV_N)``
+                 d + -0``, register 8 to                = fl(d * d)``; ``var =
+                 ``nh_vec_red`` (SUM)                   fl(sum(q) * INV_N)``
 LN 3      0, 1,  ``x * 1.0 + (-mu)``, PASS; ``d * rs +  ``t = fl(fl(fl(d * rs) *
           2      -0``, PASS; ``a * gamma + beta``,      gamma) + beta)``
                  clip and output stage
 ========= ====== ===================================== =========================
+
+AM entries of LAYERNORM. The lane also takes a LAYERNORM item in AM order,
+``t = fl(fl(x + a) * m)``, selected by the pass code the item enters with
+(``nh_vec_mpass``; codes 5 and 1 reach register 1 otherwise only by
+re-entry): pass 2 as code 5 (``it_p1`` 0, ``x`` A's element, ``a =
+-mu``; the multiplier's second operand is the adder's result, so ``q =
+fl(d * d)`` in one entry, to ``nh_vec_red`` from register 8) and pass 3 as
+code 1 (``it_p1`` 1, ``x`` A's element, ``a = -mu``, ``m = rs``, gamma and
+beta on ``it_g`` and ``it_b`` as for code 0: ``fl(d * rs)``, fnu PASS, then
+code 2 ``a * gamma + beta``; the scalar FIFO is written and not read). That
+is one lane cycle per vector for pass 2 and two for pass 3, bit for bit the
+values of the table above. ``nh_vec_rowp`` of this release still enters
+passes 2 and 3 as codes 4 and 0 (the rates below).
 
 The row scalars: SOFTMAX ``-m`` is the MAX result with its sign flipped (the
 unit's results are flushed and canonical, so the flip is the exact
@@ -1674,23 +1857,36 @@ an item of this one. Every FIFO pointer restarts at 0 when a command starts
 (the FIFOs are empty then), so an OP that reads only some of the FIFOs
 leaves no pointer behind for the next command.
 
-Order and the reduction unit. A pass waits for its row's scalars (the join
-holds the vector; ``nh_vec_rowp``'s ``go``): pass 2 for ``-m`` or ``-mu``,
-pass 3 for ``rl`` or ``rs``. So a row's pass 3 enters only after its pass 2
-result has left ``nh_vec_red``, and the next row's pass 1 only after that:
-the unit holds at most one row of a row operation, and its input is always
-ready for the vectors that come from the pipeline (they cannot wait; the
+Order and the reduction unit. A pass of stream 2 waits for its row's
+scalars (the join holds the vector; ``nh_vec_rowp``'s ``go``): pass 2 for
+``-m`` or ``-mu``, pass 3 for ``rl`` or ``rs``. Row ``r`` uses set ``r mod 2``
+of ``nh_vec_red`` for both its reductions (the engine counts the rows of
+each pass that enter the unit; the tag is the pass), so stream 1's pass 1
+of row ``r + 1`` and stream 2's pass 2 of row ``r`` accumulate side by side
+in the two sets. A row's pass 2 starts after its pass 1 result has left the
+unit, and stream 1 starts row ``r + 2`` only after row ``r``'s pass 3,
+which waited for row ``r``'s pass 2 result: so the set of every row that
+comes from the pipeline is free, at most two rows are in the unit, and its
+input is ready for the vectors from the pipeline (they cannot wait; the
 checker ``nh_vec_rowp_chk`` asserts it). Those vectors arrive from register
 8 (SOFTMAX pass 1, LAYERNORM pass 2) or from the fnu's output (SOFTMAX pass
 2, which then does not re-enter, so that cycle is left to the other
-sources), never both in one cycle, with their element count (the item's
-``it_tcnt``) and row end in the metadata; they take the unit's input before
-A's vectors (LAYERNORM pass 1), which wait. The row result's tag (0 pass 1,
-1 pass 2) goes with it to ``nh_vec_rowp``, which takes every result at
-once. Passes 1 and 2 write nothing: their items cost no slot credit, leave
-the pipeline at register 8 and never reach the output stage; only pass 3
-items have row enables, and C's row address steps at the end of a pass 3
-row.
+sources), with their element count (the item's ``it_tcnt``; stream 1's
+items count their own columns) and row end in the metadata; they take the
+unit's input before stream 1's vectors of LAYERNORM pass 1, which wait. A
+SOFTMAX pass 2 item taken in cycle ``c`` gives its sum vector from the fnu
+in ``c + 2 FNU_LAT + 8`` and a pass 1 item taken in ``c'`` its maximum
+vector from register 8 in ``c' + 8``, so no pass 1 item is taken ``2
+FNU_LAT + 8`` = 30 cycles after a pass 2 item (a shift register of the
+pass 2 takes): the unit's input never gets two vectors in one cycle. When
+both streams have an item, stream 1's goes first (it writes no slot and is
+at most a row ahead). With every row of at most ``VEC_LANES`` columns the
+unit runs its one-vector rows (``in_one``). The row result's tag (0 pass 1,
+1 pass 2) goes with it to ``nh_vec_rowp``, which takes every result at once
+and finds its row from the count of that pass's results. Passes 1 and 2
+write nothing: their items cost no slot credit, leave the pipeline at
+register 8 and never reach the output stage; only pass 3 items have row
+enables, and C's row address steps at the end of a pass 3 row.
 
 Rates. Pipeline cycles per vector of a row: SOFTMAX 1 + 2 + 3 = 6,
 LAYERNORM 0 + 2 + 3 = 5 (every loop takes register 1 once). The
@@ -1700,58 +1896,77 @@ at ``L`` words per cycle, reads and writes together ("Rates" of the VECTOR
 commands). So FP32 to FP32 is bound by the scratchpad (16 cycles per vector
 in the macrocell, 8 in the smallcell, SOFTMAX), INT8 and BF16 rows by the
 pipeline (6 or 5 cycles per vector). Within a pass the items enter back to
-back; between passes a row waits for its scalar: from the pass's last item
-to the next pass's first about ``8 + 7 + log2 N + 2`` cycles (SOFTMAX pass
-1), ``2 * (8 + 11) + 18 + 4 log2 N + 14`` (SOFTMAX pass 2), ``18 + 4 log2 N +
-5`` (LAYERNORM pass 1) and ``8 + 11 + 8 + 18 + 4 log2 N + 22`` (LAYERNORM
-pass 2), ``N`` = ``VEC_LANES``. Rows are not overlapped, so a row costs
-about 6 (5) cycles per vector plus 100 (smallcell) to 120 (macrocell)
-cycles; long rows approach the per-vector rate, short rows are bound by
-these waits. The specification's "one vector per cycle per pass" is met by
-pass 1 only: passes 2 and 3 loop through register 1 two and three times.
-Reaching it would take a multiplier per lane between register 8 and the
-fnu (``fl(d * LOG2E)``, ``fl(d * d)``, ``fl(d * rs)``: one loop less in
-passes 2 and 3; 32 more FP32 multipliers in the macrocell) and overlapping
-the passes of consecutive rows (a second set of row scalars and two rows in
-the reduction unit); neither is built.
+back; a pass waits for its scalar, from the pass's last item to the next
+pass's first about ``T + 4`` cycles after pass 1 (``T = 18 + 4 log2 N``,
+``N`` = ``VEC_LANES``; plus the loop ``8`` for SOFTMAX, whose pass 1 result
+comes from register 8) and ``2 Q + T + 14`` after SOFTMAX pass 2 (``Q = 8 +
+FNU_LAT``), ``Q + 8 + T + 22`` after LAYERNORM pass 2. With the rows
+overlapped the wait after pass 1 is hidden behind the previous row's passes
+2 and 3 (stream 1 runs a row ahead) for every row but the first; the wait
+after pass 2 (about 78 cycles in the smallcell and 90 in the macrocell) is
+hidden only as far as stream 1's next row fills it, which for short rows
+is a few cycles: with two sets of scalars a row still costs its passes 2 and
+3 plus that wait (smallcell, rows of four INT8 vectors to BF16: about 95
+cycles a row measured, against about 110 without the overlap). So the
+bounds table's "waits count once" is not reached for rows shorter than
+about that wait. With two sets a row's pass 1 cannot start before the row
+two before it has finished its pass 3, so reordering the passes of stream
+2 only moves the wait; hiding it takes more rows in flight (more sets of
+scalars and of partials in the reduction unit), which is not built. The specification's "one vector per cycle per
+pass" is met by pass 1 only: passes 2 and 3 loop through register 1 two and
+three times. LAYERNORM pass 2 in one lane cycle needs the lane's AM control
+word (the multiplier's second operand the adder's result), which the lane
+does not have in this release.
 
-Poison. As for the other VEC operations: a poisoned word stops its walk,
-the vector that holds it is not injected (LAYERNORM pass 1: it closes its
-row in ``nh_vec_red``), the other walks are read to their end and dropped,
-and the POISON item enters once no item is in the loops or bound for the
-reduction unit and ``nh_vec_rowp`` has no row request open. Rows before the
-poisoned word's row are written; since every pass reads the whole row, a
-poisoned word of row ``r`` stops the command in pass 1 of row ``r``, so
-nothing of row ``r`` is written. The POISON item's take clears
-``nh_vec_red`` (its abort input), which may hold an open row.
+Poison. A poisoned word stops its walk, and the vector that holds it is not
+injected (nor, for LAYERNORM pass 1, sent to the reduction unit). Every pass
+reads the whole row and stream 1 reads each row before stream 2 does, so a
+poisoned word of row ``r`` is met in stream 1's pass 1 of row ``r``:
+admissions of stream 1 stop there (its later vectors are dropped), while
+stream 2 finishes the row before (row ``r - 1``'s passes 2 and 3, which
+completed their pass 1 without poison, are written); when stream 2 reaches
+row ``r`` (at once when it was already there) the command stops: the other
+walks are read to their end and dropped, and the POISON item enters once no
+item is in the loops or bound for the reduction unit and ``nh_vec_rowp`` has
+no row request open. So rows before ``r`` are written and nothing of row
+``r`` or later rows (a later row's pass 1 writes nothing). The POISON
+item's take clears ``nh_vec_red`` (its abort input), which may hold an open
+row of pass 1. A poisoned word met first by stream 2 (possible only if the
+word changed after stream 1 read it) stops the command at once.
 
-Abort. The pass counter, the scalars and ``nh_vec_rowp``'s FP32 pipeline
-clear in the first cycle, as the walks and the loops do; a row request
+Abort. The row and pass counters, the scalars and ``nh_vec_rowp``'s FP32
+pipeline clear in the first cycle, as the walks and the loops do; a row request
 already held for the fnu's row path stays until it is accepted (the row
 path has no abort and its request must be stable), and its result is
 dropped. ``eng_active`` includes a held or open row request, so
 ``quiesced`` waits for it.
 
-What was run with SOFTMAX and LAYERNORM: ``make lint`` (Verilator
-``-Wall`` and slang on both configurations, the format check); in the suite
-(smallcell, every checker of the suite bound, ``nh_vec_rowp_chk`` and the
-extended ``nh_vec_mpass_chk`` included) the tests named ``test_vec``
-(``test_vec_ops``, ``test_vec_ftab``, ``test_vec_abort``, ``test_vec_poison``,
-``test_vec_ftab_checks``, ``test_vec_ftab_bounds``,
-``test_vector_during_drain`` pass; ``test_vec_drain_wait`` and
-``test_vec_att_ops`` fail as listed), ``test_gemm`` (2), ``test_bf16`` (7),
-``test_int8_fp`` (1) and ``test_desc_errors`` pass. ``make
-syn-block-vec_eng`` (smallcell parameters, 10% port delay, Yosys and OpenSTA
-on ASAP7 at the slow corner, 2,500 ps, before placement): 62,840 cells,
-8,139 um2, no macro, worst slack 626.3 ps (in to register: ``pr_valid``
-through the reduction unit's input select into a lane adder's alignment;
-register to register 695.3 ps, register to output 888.9 ps, in to out
-1,764.5 ps), against 56,121 cells and 887.1 ps before (:doc:`../synthesis`);
-the difference is ``nh_vec_rowp``'s multiplier and adder and the input
-select. The input select adds to the path from ``rfirst_reg`` into the lane
-adders that the macrocell synthesis of :doc:`../synthesis` reports as its
-worst; the macrocell was not synthesized again. Not run: the macrocell
-simulations; no test measures the rates above.
+What was run with the overlapped rows (and the pipelined reduction tree,
+the whole-word transposed store): Verilator ``-Wall`` on the smallcell,
+slang on both configurations, the format check; in the suite (smallcell,
+every checker of the suite bound, ``nh_vec_rowp_chk`` and ``nh_vec_red_chk``
+rewritten for the two streams and the two sets) the tests named
+``test_vec``, ``test_matmul_ctrans``, ``test_attn_decode_random`` and
+``test_vector_during_drain``: 17 pass and ``test_vec_att_state_poison``
+fails as listed, as on the design before (the transposed CVT of
+``test_vec_abort_classes`` takes the whole-word path in the smallcell). A
+scratch copy of ``test_vec_ops`` (outside the suite: 6 rows of ``4 *
+VEC_LANES`` columns, every elementwise and function OP transposed, so that
+row groups end short, against the model bit for bit) passed in the
+smallcell, as did two more copies with rows of ``VEC_LANES - 1`` and
+``VEC_LANES`` columns (the reduction unit's one-vector rows for RMAX, RSUM,
+SOFTMAX and LAYERNORM). A scratch variant of that ``test_vec_rate`` copy
+with a transposed CVT of INT32 to INT32 (32 rows of ``4 * VEC_LANES``, the
+whole-word path in the smallcell) measured 1,139 cycles before and 517
+with the corner-turn store (the row-major CVT of the same tensor 516;
+bound 541), its result the model's. A scratch copy of
+``test_vec_rate`` run on the smallcell (outside the suite, the same cases
+and bounds with the smallcell's lanes, every result against the model)
+measured SOFTMAX 1,760 cycles before the overlap and 1,518 with it (bound
+349), LAYERNORM 2,047 and 1,522 (bound 573): 16 rows of four vectors, about
+95 cycles a row, the pass 2 wait of each row. ``make syn-block-vec_eng``:
+74,403 cells, 9,570 um2, worst slack 704.2 ps (in to register), against
+63,317 cells, 8,170 um2 and 671.5 ps before (:doc:`../synthesis`). Not run: the macrocell simulations.
 
 VEC operand reader, vector former and input conversion
 ------------------------------------------------------
@@ -1771,6 +1986,18 @@ is words ``BASE + r * STRIDE + w``, ``w < NWR``, modulo the scratchpad
 index and row-base address (one adder each, no multiply: the row base steps
 by the stride), so a lane held by a bank conflict does not stop the others. A
 lane with ``j >= NWR`` reads nothing.
+
+Row groups (``st_seg`` not zero: a transposed store of whole words). The
+rows form groups of ``st_grp`` rows (the last group may be shorter); each
+row's words are cut into segments of ``st_seg`` words (one vector's words,
+a multiple of ``L`` dividing ``NWR``), and the walk reads segment 0 of every
+row of the group, then segment 1, and so on, then the next group, whose
+base is the previous group's plus ``st_gstride`` (``st_grp`` times the row
+stride, formed by the owner with a shift). Lane ``j`` reads words ``j, j +
+L, ...`` of each segment with its own row, row-in-group, segment and group
+base counters (adders only); the beat walk follows the same order and ends
+the consumer's row at every segment, so the vector former makes one vector
+of each segment.
 
 Requests. The lane offers its next read (``srd_valid``, ``srd_addr``) under the
 handshake of the parameter reads: the store's request register takes it
@@ -1877,22 +2104,26 @@ Row reduction unit
 ``nh_vec_red`` forms one FP32 result per row of a VEC row operation: the
 row sum (RSUM, and the sums of SOFTMAX pass 2 and of both LAYERNORM passes)
 and the row maximum (RMAX, SOFTMAX pass 1), bit for bit in the order of
-"Vector numerics" of :doc:`../descriptors`. It is in the file list, linted,
-synthesized alone and carries a bound checker; the VEC stream engine
-instantiates it, and until it does no test of the suite reaches it.
+"Vector numerics" of :doc:`../descriptors`. The VEC stream engine
+instantiates it; its checker runs in every top-level test.
 
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_red       control: row walk, two sets of partial registers and their
-                 states, combination schedule, in-order results, output
-                 buffer, abort and idle; instances of the parts below
+nh_vec_red       control: row walk per set, two sets of partial registers and
+                 their states, combination steps, output buffer, abort and
+                 idle; instances of the parts below
 nh_vec_red_lane  one lane (``LANES`` instances): accumulation adder
                  (``nh_vec_fpadd``), two sets of four FP32 partial registers,
-                 bypass, running maximum, combination write and read ports
-nh_vec_red_cadd  one combination adder (``LANES / 2`` instances, one per lane
-                 pair): one-hot operand multiplexers of the schedule's steps,
-                 ``nh_vec_fpadd``, valid pipeline
+                 bypass, running maximum, hold write and read ports, the
+                 adder's output for one-vector rows
+nh_vec_red_cadd  one pair adder (``LANES / 2`` instances, one per lane pair):
+                 one-hot operand multiplexers of the combination steps and of
+                 level 1, ``nh_vec_fpadd``, valid pipeline
+nh_vec_red_tree  levels 2 to ``log2 N`` of the sum tree (``LANES / 2 - 1``
+                 adders, one register stage group per level), the comparator
+                 tree of the maximum (one register per level) and its delay to
+                 the sum's latency, the row token pipeline
 nh_vec_red_fmax  larger of two FP32 values (-0 < +0, NaN above everything)
 ================ ==============================================================
 
@@ -1902,54 +2133,56 @@ a power of two from 4 to 32, checked at elaboration) and ``TAG_W`` (at least
 
 * ``clk``, ``rst`` (synchronous, active high); ``abort_req`` (clears every
   control register in the first cycle) and ``idle`` (a flop: no row held,
-  no combination running, no result buffered), the owner's quiesce
-  condition.
-* Input: ``in_valid``, ``in_ready`` (a flop), ``in_op`` (0 SUM, 1 MAX,
-  taken with the row's first vector), ``in_first`` and ``in_last`` (first
-  and last vector of a row; a row of one vector has both), ``in_en``
-  (``LANES`` element enables: element ``e`` of vector ``v`` of the row is
-  column ``c = v * LANES + e``; a disabled element, past COLS, adds nothing),
-  ``in_data`` (``LANES * 32`` bits, element ``e`` in bits ``32e`` and up,
-  FP32 after input conversion) and ``in_tag`` (``TAG_W`` bits, taken with
-  the row's first vector and returned with its result).
+  no vector in the lane adders, no combination or tree step running, no
+  result buffered), the owner's quiesce condition.
+* Input: ``in_valid``, ``in_ready`` (two flops, one per set: set ``s`` takes
+  a vector), ``in_set`` (the set of the vector's row; the owner names it,
+  so two rows, one per set, may arrive interleaved), ``in_one`` (held for a
+  command: every row is one vector), ``in_op`` (0 SUM, 1 MAX, taken with the
+  row's first vector), ``in_first`` and ``in_last`` (first and last vector
+  of a row; a row of one vector has both), ``in_en`` (``LANES`` element
+  enables: element ``e`` of vector ``v`` of the row is column ``c = v *
+  LANES + e``; a disabled element, past COLS, adds nothing), ``in_data``
+  (``LANES * 32`` bits, element ``e`` in bits ``32e`` and up, FP32 after
+  input conversion) and ``in_tag`` (``TAG_W`` bits, taken with the row's
+  first vector and returned with its result).
 * Output: ``out_valid``, ``out_ready``, ``out_value`` (FP32) and ``out_tag``,
   all from flops (the head of a two-entry buffer); one result per row, in
-  row order.
+  the order in which the rows' combinations start (with ``in_one``, of
+  their vectors): the rows of one set, and rows of one operation taken one
+  after the other, in row order.
 
-``in_ready`` is high during every row; it is low only between rows, while
-the set that the next row would use still holds an earlier row (the
-end-of-row combination of short rows catching up, or results held by
-``out_ready``). A row's first vector is the vector after a last one (or
-after reset or abort); the checker asserts that ``in_first`` agrees. A
-row that has to end early (a poisoned read) ends with ``in_last`` on the
-vector in hand; its result still comes out in order, with its tag, for the
-owner to drop.
+``in_ready[s]`` is high during every row of set ``s``; between rows it is
+high while set ``s`` is free (with ``in_one``, while fewer than two rows are
+in flight and not taken from the output). A row's first vector is the
+vector of its set after a last one (or after reset or abort); the checker
+asserts that ``in_first`` agrees. A row that has to end early (a poisoned
+read) ends with ``in_last`` on the vector in hand; its result still comes
+out, with its tag, for the owner to drop. A vector offered and not taken
+may be withdrawn (the engine's pipeline results take the input first).
 
-Accumulation. A row uses one of two sets of partial registers (rows
-alternate). Lane ``j`` holds the partials ``P_j``, ``P_{j+N}``,
-``P_{j+2N}`` and ``P_{j+3N}`` (``N = LANES``) as partials 0 to 3 of the
-set. Vector ``v`` of a SUM row enters the lane adder as ``fl(P_k + x)``
-with ``k = v mod 4`` (``NH_VEC_RED_DEPTH`` = 4; a two-bit counter), with
-``+0`` in place of ``P_k`` for the first four vectors (the partials start at
-``+0``) and ``-0`` in place of a disabled element (``x + (-0) = x`` for
-every ``x``, so the partial is unchanged, and ``+0 + (-0) = +0``). The adder
-has four registers, so the result is written to the partial in cycle
-``t + 4``; the next vector of that partial is taken in ``t + 4`` at the
-earliest, and in that cycle it takes the adder output instead of the
-register (bypass). A gap in the input changes nothing: the partial of a
-vector is its index, not its cycle. The three operand selects of the lane
-adder (``+0`` in place of the partial, the bypass, and the partial index)
-are registers formed one cycle ahead from the unit's own row state (a
-row's first vector is the vector after a last one), so neither
+Accumulation. A row uses the set that its vectors name. Lane ``j`` holds the
+partials ``P_j``, ``P_{j+N}``, ``P_{j+2N}`` and ``P_{j+3N}`` (``N = LANES``)
+as partials 0 to 3 of the set. Vector ``v`` of a SUM row enters the lane
+adder as ``fl(P_k + x)`` with ``k = v mod 4`` (``NH_VEC_RED_DEPTH`` = 4; a
+two-bit counter per set), with ``+0`` in place of ``P_k`` for the first four
+vectors (the partials start at ``+0``) and ``-0`` in place of a disabled
+element (``x + (-0) = x`` for every ``x``, so the partial is unchanged, and
+``+0 + (-0) = +0``). The adder has four registers, so the result is written
+to the partial in cycle ``t + 4``; the next vector of that partial is taken
+in ``t + 4`` at the earliest, and in that cycle it takes the adder output
+instead of the register (bypass). A gap in the input, or vectors of the
+other set between, changes nothing: the partial of a vector is its index in
+its row, not its cycle. The three operand selects of the lane adder (``+0``
+in place of the partial, the bypass, and the partial index) are registers
+of each set, formed one cycle ahead from the set's own row state (a row's
+first vector is the vector of its set after a last one), and ``in_set``
+only picks between the two sets' registered selects, so neither
 ``in_first`` nor ``in_op`` reaches the adder's magnitude path (``in_op``
-sets only the sign of the zero operand): in the 32-lane unit with the
-hierarchy kept, as the macrocell maps it, the worst path went from
--398.0 ps to +466.1 ps (``make syn-block-vec_red
-SYN_PARAMS_vec_red="LANES=32 TAG_W=8" FLATTEN=0``, 10% port delay; +1.7 ps
-at 40%, from ``abort_req``). The partials that no vector reached
-(rows of fewer than four vectors) are left as they are and read as ``+0``
-by the combination (three used bits per set), so no register is cleared
-and none relies on its reset value.
+sets only the sign of the zero operand). The partials that no vector
+reached (rows of fewer than four vectors) are left as they are and read as
+``+0`` by the combination (three used bits per set), so no register is
+cleared and none relies on its reset value.
 
 For a MAX row the element passes the same adder as ``fl(-0 + x)`` (equal
 to ``fl(x + (-0))`` for every 32-bit ``x``): the result is the element
@@ -1961,23 +2194,21 @@ first vector of the row loads it), under the order of ``max`` in "Vector
 numerics": on the adder's results that order is the unsigned order of a
 key (sign set: all bits inverted; else the sign bit set), in which ``-0 <
 +0`` and the canonical NaN lies above ``+inf``, so one 32-bit compare per
-lane gives ``NaN if any element is NaN``. Because both kinds of row write
-their partials four cycles after the vector, the rows of one set are
-written in order whatever their kinds.
+lane gives ``NaN if any element is NaN``.
 
 Sets. Each set is FREE, ACC (its row accumulating: from the first vector),
 FULL (the last vector's result written; the row waits for the combination)
 or COMB (the combination reads it). A first vector is taken only into a FREE
-set, so the accumulating row and the combined row are always in different
-sets, and a partial write and a combination write never meet on a register
-(asserted). A SUM row's set is released after the pair step (step 11 below:
-the tree reads adder outputs only); a MAX row's set when its result is read.
+set, so a partial write (into an ACC set) and a hold write (into a COMB set)
+never meet on a register (asserted). A set is released after the level 1
+step of its combination (step 12 below); the tree reads adder and
+comparator outputs only. The combination starts with the oldest FULL set,
+in the cycle in which its last result is written at the earliest.
 
-Combination of a SUM row. ``LANES / 2`` adders; adder ``i`` serves lanes
-``a = 2i`` and ``b = 2i + 1`` of the row's set, and its operands come from
-one-hot multiplexers (five inputs for the first operand, six for the
-second) selected by the step. The schedule, in cycles after the start (step
-0), is fixed:
+Combination of a row of several vectors (and of any row without
+``in_one``). ``LANES / 2`` pair adders; adder ``i`` serves lanes ``a = 2i``
+and ``b = 2i + 1``, and its operands come from one-hot multiplexers
+selected by the step. The schedule, in cycles after the start (step 0):
 
 ======== ===================================================================
 Step     Operation of adder ``i``
@@ -1987,131 +2218,114 @@ Step     Operation of adder ``i``
 4, 5     X of lane a, then of lane b, written to partial 0 of its lane
 6, 7     ``S = fl(X + Y)`` of lane a, then of lane b (X from partial 0, Y the
          adder output of that cycle)
-10       S of lane a written to partial 0 of lane a
-11       ``fl(S_a + S_b)``: level 1 of the lane tree (``S'_i``)
-7 + 4l   level ``l`` of the tree (``l`` = 2 .. log2 N): adder ``i < N / 2^l``
-         adds the outputs of adders ``2i`` and ``2i + 1``
-11 + 4 * the result leaves adder 0 (step 19 for 4 lanes, 31 for 32)
-log2 N
+10, 11   S of lane a, then of lane b, written to partial 0 of its lane
+12       level 1: ``S'_i = fl(S_a + S_b)`` (both from partial 0); a MAX row
+         takes the larger of partial 0 of lanes a and b instead (level 1 of
+         the comparator tree)
 ======== ===================================================================
 
-These are exactly the adds of "Vector numerics": ``S_j = fl(fl(P_j +
-P_{j+N}) + fl(P_{j+2N} + P_{j+3N}))`` and the pairwise tree ``S'_i =
-fl(S_{2i} + S_{2i+1})`` level by level, each add with its operands in the
-specified roles. Every operand is a register (a partial or an adder
-output), so an add has only its operand multiplexer in front of the adder's
-first register.
+Levels 2 to ``log2 N`` (``nh_vec_red_tree``): adder ``i < N / 2^l`` of
+level ``l`` adds the outputs of adders ``2i`` and ``2i + 1`` of level ``l -
+1``, ``4 (l - 1)`` cycles after level 1, so a row leaves the last adder
+``4 log2 N`` cycles after level 1; a MAX row takes one comparator per node
+and one register per level, then a delay of ``3 log2 N`` registers, so
+that both leave at the same cycle and rows leave in the order of their
+level 1. These are exactly the adds of "Vector numerics": ``S_j =
+fl(fl(P_j + P_{j+N}) + fl(P_{j+2N} + P_{j+3N}))`` and the pairwise tree
+``S'_i = fl(S_{2i} + S_{2i+1})`` level by level, each add with its operands
+in the specified roles; every operand is a register (a partial or an adder
+output), so an add has only its operand multiplexer in front of the
+adder's first register. The pair adders issue at steps 0, 1, 2, 3, 6, 7 and
+12, so a SUM combination may start 8 cycles after the previous one, or 13
+and more, never 1 to 7 or 9 to 12 (the start waits): a multi-vector row
+takes the pair adders for 8 cycles of steps, and the tree, pipelined, takes
+a row per cycle. A MAX combination uses no pair adder and starts in any
+cycle. Both need a free output entry: a counter of rows started and not yet
+taken from the output is at most 2.
 
-Combination of a MAX row: the lane maxima are in partial 0 of the set; in
-each of the steps 0 to ``log2 N - 1`` the ``N / 2`` comparators write
-partial 0 of lane ``i`` with the larger of lanes ``2i`` and ``2i + 1``
-(all at once, in place), so after ``log2 N`` steps lane 0 holds the row
-maximum, which is read at step ``log2 N``. The maximum does not depend on
-order.
-
-Order and start. The sets are combined in row order. A step of the schedule
-is a token in a shift register (one for SUM, ``12 + 4 log2 N`` stages, one
-for MAX, ``1 + log2 N`` stages) that carries its set, so the step decode is
-the stage. A SUM combination starts when the row's set is FULL, the adders
-have issued the last tree level of the previous SUM (starts at least ``8 +
-4 log2 N`` cycles apart: 16 in smallcell, 28 in macrocell) and no MAX is in
-its comparator steps; a MAX starts when no MAX is in its comparator steps
-and at least ``12 + 3 log2 N`` cycles after the previous SUM started, so
-that its result follows every earlier SUM result. Both need a free output entry: a
-counter of rows started and not yet taken from the output is at most 2,
-which also bounds the row tags waiting beside the combination (a two-entry
-queue written at the start and read with the result) and keeps the output
-buffer from overflowing without stopping the schedule.
+One-vector rows (``in_one``): a row's only vector is its ``P_0``
+(``fl(+0 + x)``, or ``fl(-0 + x)`` for MAX); its partials 1 to 3 would be
+``+0``, and since ``P_0`` is never ``-0`` (``+0 + -0 = +0``, subnormals
+flushed), ``S_j = P_0`` exactly. So the lane adders' outputs enter level 1
+(the pair adders, or the comparators, with ``-inf`` for a disabled element)
+in the cycle they are written, without a set: one row per cycle, while
+fewer than two rows are in flight and not taken from the output (the
+counter counts these rows from their vector). The owner holds ``in_one``
+for a command whose rows have at most ``LANES`` columns; a command starts
+only with the unit idle, so a one-vector row never meets a combination on
+the pair adders (asserted).
 
 Rates and latency (from the schedule; ``V`` vectors per row, every vector
-offered at once, ``out_ready`` high):
+offered at once, ``out_ready`` high; measured in the scratch simulation
+below for 4 lanes):
 
 ============================================ =================================
 Event                                        Cycles
 ============================================ =================================
-vectors of one row                           one per cycle
-SUM row, last vector taken to ``out_valid``  ``18 + 4 log2 N``: 26 (4 lanes),
-                                             38 (32 lanes)
-MAX row, last vector taken to ``out_valid``  ``7 + log2 N``: 9, 12
-SUM rows in sequence, cycles per row         ``max(V, 8 + 4 log2 N, (V + 17) /
-                                             2)``: ``V`` from 17 vectors (4
-                                             lanes) and from 28 (32 lanes);
-                                             16 and 28 for shorter rows
-MAX rows in sequence, cycles per row         ``max(V, (V + 6 + log2 N) / 2)``:
-                                             ``V`` from 8 (4 lanes) and 11
-                                             (32 lanes) vectors; 4.5 and 6
-                                             for rows of one vector
+vectors of one row, or of two rows of the    one per cycle
+two sets interleaved
+row of several vectors (SUM or MAX), last    ``18 + 4 log2 N``: 26 (4 lanes),
+vector taken to ``out_valid``                38 (32 lanes)
+one-vector row (``in_one``), its vector      ``5 + 4 log2 N``: 13, 25
+taken to ``out_valid``
+rows in sequence, cycles per row             ``max(V, (V + 17) / 2)`` (a
+                                             set is free 18 cycles after its
+                                             row's last vector; 4 lanes, 16
+                                             rows: 10.3 per row for ``V`` 1
+                                             to 4, 16.4 for 16, ``V`` from 17)
+one-vector rows in sequence (``in_one``)     ``(5 + 4 log2 N) / 2``: 6.2 per
+                                             row measured (4 lanes); one per
+                                             cycle would need an output
+                                             buffer of the tree's depth
 ============================================ =================================
 
-The ``(V + 17) / 2`` and ``(V + 6 + log2 N) / 2`` terms are the two sets: a
-row's set is free again 18 (SUM) or ``7 + log2 N`` (MAX) cycles after its
-last vector, and the row after next waits for it. Rows longer than the
-combination therefore run at the input rate with the combination hidden
-behind the next row; a row of 128 columns in macrocell (4 vectors) gives one
-SUM result per 28 cycles. The input reaches one vector per cycle only for
-INT8 A; FP32 A arrives at one vector per ``NB32`` cycles ("Rates" of
-:doc:`../descriptors`), which hides the combination of shorter rows.
+Cost. Two sets of partial registers (``2 * 4 * LANES`` of 32 bits),
+``LANES`` lane adders, ``LANES / 2`` pair adders and ``LANES / 2 - 1``
+tree adders (``2 LANES - 1`` FP32 adders), ``LANES - 1`` comparators of the
+tree beside the lanes' running-maximum compares, and the maximum's delay
+(``3 log2 N`` registers of 32 bits). Synthesis figures in "What was run"
+below.
 
-Cost. The choice was between a second set of partial registers with one
-combination adder per lane and shared adders; the unit has the second set
-(``2 * 4 * LANES`` partial registers of 32 bits) and ``LANES / 2`` shared
-adders; the X and S values of the schedule are held in partial 0 of their
-lane, which the pair's adder has read by then, so there are no hold
-registers. One more adder per lane pair would shorten the schedule
-by two cycles only, the tree levels being the dependent chain. ``make
-syn-block-vec_red`` (4 lanes, ``TAG_W`` 8, 10% port delay, Yosys and
-OpenSTA on ASAP7 at the slow corner, 2,500 ps, before placement): 24,424
-cells, 3,026 um2, worst slack 791.2 ps (input to register, the element
-into the lane adder's alignment; register to register 939.4 ps, register
-to output 2,136.1 ps); the smallcell's unit has ``TAG_W`` 1 (23,929 cells,
-+913.3 ps, :doc:`../synthesis`). One ``nh_vec_fpadd`` synthesized alone the same way is
-2,465 cells, so the six adders are about 15,000 of them. The 32-lane unit (the same block with
-``SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`` on the command line): 183,048
-cells, 22,600 um2, worst slack 624.7 ps (input to register; register to
-register 737.7 ps, register to output 2,138.0 ps). Counted at the
-standalone adder's 2,465 cells, the 48 adders make about 118,000 of them;
-the 256 partial registers are 8,192 flops.
-
-Abort and idle. ``abort_req`` returns the row walk, the sets, the stage
+Abort and idle. ``abort_req`` returns the row walks, the sets, the stage
 valids, the tokens, the counters and the output buffer to reset in the first
 cycle (a handshake in that cycle is dropped; ``in_ready`` is low from the
 next cycle); the data registers are not cleared, and nothing reads them
 before a new row writes them (the used bits and the first-vector selects
 stand for the start values). ``idle`` is high from the cycle after abort
 rises. The lane adders' data registers load on ``in_valid`` and ``in_ready``
-alone, without the abort term: a vector offered in the abort cycle loads
-the first adder register, and its cleared stage valid keeps it from going
-further, so ``abort_req``, which arrives late at the unit's port, reaches
-only control state and not the enables of the adders' alignment registers
-(``make syn-block-vec_red`` with ``TAG_W`` 8: in to register 954.3 ps,
-against 791.2 ps).
+alone, without the abort term, so ``abort_req``, which arrives late at the
+unit's port, reaches only control state and not the enables of the adders'
+alignment registers.
 
-Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): input and output
-held under back-pressure; ``in_first`` exactly when no row is open and
-``in_ready`` high within a row; a first vector only into a FREE set, partial
-writes only into an ACC set, combination writes only into a COMB set and
-never from the adders and the comparators at once; at most one SUM token in
-the adders' steps and one MAX token; one result per cycle, always with room
-in the output buffer; never more results than rows, at most two rows in
-combination; ``idle`` only with nothing held; everything clear after abort.
-Since no module instantiates the unit, the checker runs in no test of the
-suite.
+Checker ``nh_vec_red_chk`` (bound by ``nh_vec_red_binds``): the output held
+under back-pressure; ``in_first`` exactly when no row is open in the
+vector's set, every ``in_one`` row one vector, ``in_ready`` high within a
+row; a first vector only into a FREE set, partial writes only into an ACC
+set, hold writes only into a COMB set; at most one operation of the pair
+adders per cycle (combination steps, level 1 and one-vector rows), no
+one-vector row beside a combination; a push always with room in the output
+buffer; never more results than rows; ``idle`` only with nothing held;
+everything clear after abort.
 
-What was run: Verilator ``-Wall`` and slang on the unit alone with 4 and 32
-lanes, the elaboration checks of ``make elab`` (no latch, loop, undriven or
-multiply driven net) on the unit alone with 4 and 32 lanes, ``make lint``
-and ``make elab`` (the configurations, which do not instantiate the unit),
-the block synthesis above, and the smallcell top-level test build with the
-checker bound to no instance: the smallcell tests named ``vec`` pass as
-before (the four VEC tests listed as known failures still fail: the
-operations are not wired). A scratch simulation outside the suite (random rows of 1
-to 120 vectors, SUM and MAX mixed, partial last vectors with junk under the
-disabled elements, signed zeros, subnormals, infinities and NaN, random
-input gaps and output back-pressure, aborts in the middle, both lane
-counts, with the checker bound) compared each result with the row sum and
-maximum of the reference model and measured the rates above; it is not part
-of the suite and is not a verification of the unit: the top-level tests of
-RMAX, RSUM, SOFTMAX and LAYERNORM check it once the stream engine is wired.
+What was run: Verilator ``-Wall`` on the unit alone with 4 and 32 lanes
+and on the smallcell configuration, slang on both configurations, the
+format check; ``make syn-block-vec_red`` (4 lanes, ``TAG_W`` 1, 10% port
+delay, Yosys and OpenSTA on ASAP7 at the slow corner, 2,500 ps, before
+placement): 28,253 cells, 3,550 um2, worst slack 813.4 ps (input to
+register: ``in_set`` through the set's operand selects into a lane adder's
+alignment; register to register 943.8 ps, register to output 2,137.3 ps),
+against 23,929 cells, 2,930 um2 and 913.3 ps for the unit before (the
+tree adder of the 4-lane unit, the comparator tree, the maximum's delay
+and the second set's selects); the 32-lane unit was not synthesized again.
+In the suite (smallcell, the checker bound) the tests named in "Row
+operations: SOFTMAX and LAYERNORM" pass. A scratch simulation outside the
+suite (random rows of 1 to 12 * LANES elements, SUM and MAX mixed, both
+sets interleaved at random, one-vector rows, partial last vectors with junk
+under the disabled elements, signed zeros, subnormals, infinities and NaN,
+random input gaps and output back-pressure, 4 and 32 lanes, the checker
+bound) compared each result with the reference model's row sum and maximum
+and measured the rates above; it is not part of the suite and no abort was
+driven in it.
 
 Function evaluation unit
 ------------------------
@@ -2467,9 +2681,9 @@ Not built in this release. The unit above costs 68,256 cells for four lanes
 cells, 8,192 flops, ``make syn-block-vec_ftws``) and per lane 13,123 cells
 (``make syn-block-vec_fnu_lane``): the 128-word select of 64 bits (2 x 64 x
 64 gated bits), the decode and the evaluation's own FP32 multiplier and
-adder (``nh_vec_fnu_eval``). A function item also
-passes register 1 twice (its argument pass and the re-entry of the result),
-so a function VEC takes two pipeline cycles per vector. The structure this
+adder (``nh_vec_fnu_eval``). A function item of EXP, RECIP or RSQRT
+passes register 1 once (its argument pass; the result goes to stage 4
+directly), so such a VEC takes one pipeline cycle per vector. The structure this
 specification recommends for the next step keeps the table contents, the
 segment index, ``tau`` and ``fl(c0 + fl(c1 * tau))`` bit exact, so the
 reference model and the bounds test stay as they are:
@@ -2482,7 +2696,14 @@ reference model and the bounds test stay as they are:
   lane's output stage, controlled by ``k`` and the class in the metadata.
   This removes ``LANES`` FP32 multipliers and adders (the arithmetic the
   lane already has) and shortens the loop from ``NH_FNU_LAT`` = 11 to the
-  three cycles of decode and select.
+  three cycles of decode and select. Its cost in rate against the built
+  design, where the table result goes to stage 4 without an entry: every
+  table evaluation takes one more entry into register 1 (EXP 2 lane cycles
+  per vector instead of 1, SILU 5 instead of 3, GELU 8 instead of 6,
+  SOFTMAX passes 2 and 3 one more each), and the source select's
+  look-ahead (re-entries five cycles ahead, a direct result's register-1
+  cycle nine ahead) needs a loop of at least 10 cycles, which
+  ``nh_vec_pipe`` checks at elaboration.
 * One pass for RECIP and RSQRT. Their argument needs no arithmetic, so the
   decode and select can sit in front of register 1 and the item enters the
   lanes once, at one vector per cycle. EXP needs ``fl(x * LOG2E)`` before
@@ -2526,7 +2747,9 @@ drain). Input conversion is a new first register (INT8 and BF16 widen
 exactly, INT32 through the adder's conversion). The store takes VEC items
 with their own row addresses: row-major as for tiles, or transposed through
 a corner-turn buffer of ``8 / size`` rows so that every written word is
-whole (one beat per ``8 / size`` vectors).
+whole (one beat per ``8 / size`` vectors): built, "VEC stream engine"
+(not for rows that are not whole vectors, nor INT8 A or B in the
+smallcell, nor SILU, GELU, the row reductions and operations).
 
 Row reductions. Built as the row reduction unit ``nh_vec_red`` ("Row
 reduction unit" above), which the stream engine instantiates. SOFTMAX and
@@ -2549,11 +2772,14 @@ formats per operation, every address a multiple of 8; with MANY, ``w14``
 bit 0, ROWS 1 to ``MANY_ROWS`` (its parameter, ``ARRAY_ROWS``; ATT_FLAG at
 most MAX_HEADS, the width of ``att_flag``), ``w13`` bits 31:16 the rows 16
 to 31 of ROW_MASK, CAUSAL, ``w14`` bit 1, with QPOS in ``w12`` bits 16:0
-and bits 31:17 zero; DELTA and STREAM, ``w14`` bits 2 and 3, are not built
-and are descriptor errors, as is any other bit of ``w14`` and ``w15``)
-compares their
+and bits 31:17 zero; on ATT_IMP, DELTA (``w14`` bit 2: ATT_KLIST clear,
+``w15`` a multiple of 8) or STREAM (bit 3: ROWS 1, CAUSAL clear, ``w10`` and
+``w11`` zero), not both and neither without MANY or on another operation,
+with ``w14`` bits 31:16 (INIT_FROM, VALID) zero without them; ``w14`` bits
+15:4 and, without DELTA, ``w15`` zero) compares their
 regions with the loaded bits (ATT_P1 EXP2; ATT_P2 and ATT_IMP EXP2 and
-RECIP; ATT_FLAG none) and holds a legal one while ``nh_vec_att`` runs it;
+RECIP, ATT_IMP with STREAM none; ATT_FLAG none) and holds a legal one while
+``nh_vec_att`` runs it;
 the stream engine samples the descriptor (its output constants) but is
 not started.
 
@@ -2561,21 +2787,27 @@ not started.
 Module           Function
 ================ ==============================================================
 nh_vec_att       command fields, phases, admission with credits, the causal
-                 mask, the items' sources (ATT_P2's ``pq = 0`` rows of
-                 MANY), poison
+                 mask, the copy form of DELTA and STREAM, poison
 nh_vec_att_rows  row bases, the rows taking part, the state reads on lane 0,
                  the recip requests and their results, ATT_FLAG's compare
 nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  ``nh_vec_unpack`` pairs for A, used in turn, one for B),
                  the state read on lane 0, their read-port sharing
-nh_vec_att_walk  walk generation and each A reader's walk information
+nh_vec_att_walk  walk generation (DELTA's delta-buffer walks on the B
+                 reader) and each A reader's walk information
+nh_vec_att_isrc  the item sources (completion, row states, ``a + b``, P,
+                 DELTA's sums and copies, the zero items of ATT_P2 with
+                 MANY and of DELTA's copy form), the item reservation
+                 count
 nh_vec_att_item  item store information (row-major groups) and the item
                  FIFO
-nh_vec_att_dp    the vector datapath (below), fixed latency, no stall
+nh_vec_att_dp    the vector datapath (below), fixed latency, no stall; the
+                 FIFO of DELTA's start vectors
 nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
                  per-chunk update of ``l``
-nh_vec_att_imp   ATT_IMP's result FIFO, the ``+0`` sums of a command in
-                 which no row takes part, the keep-list pairing
+nh_vec_att_imp   ATT_IMP's result FIFO (sums, STREAM's values), the ``+0``
+                 vectors of a command in which no row takes part and of
+                 STREAM past VALID, the keep-list pairing
 nh_vec_att_tok   ATT_IMP's token beats on ``imp_tok_*``
 ================ ==============================================================
 
@@ -2595,8 +2827,7 @@ travels seven registers beside the conversion and the multiplier); ATT_P2
 with MANY writes ``pq = 0`` at the COLS positions of each row below ROWS
 outside ROW_MASK, as items of ``+0`` after the command's other items
 (``fl(+0 * 255)`` gives 0). DELTA (``w14`` bit 2) and STREAM (bit 3) are
-not built (descriptor errors): the attention sequencer issues them only for
-MANY with IMP_EN, which it does not run in this release.
+built as section "DELTA and STREAM" below describes.
 
 Structure. While one of the four is loaded (``k_att``), ``nh_vector``
 takes the items, the operand read requests, the working-set request, the
@@ -2686,6 +2917,57 @@ them and for the readers' delay lines, so ``quiesced`` waits. The VECTOR
 ``progress`` pulses with each vector admitted to the datapath and each item
 entering the pipeline, so a long ATT_P2 or ATT_IMP keeps the watchdog fed.
 
+DELTA and STREAM (ATT_IMP with MANY: the attention sequencer's IMP(j) and
+TS). ``vr`` is ``min(INIT_FROM, COLS)`` (DELTA) or ``min(VALID, COLS)``
+(STREAM), the positions whose words are read, and ``vup`` is ``vr``
+rounded up to a multiple of ``VEC_LANES``.
+
+* DELTA with a row taking part: walks, datapath, spacing and row order are
+  ATT_IMP's. The B reader walks the delta buffer instead of a keep list:
+  per group of 8 vectors of positions one walk of the FP32 words at ``w15
+  + 4t`` below ``vr``, ahead of the sums as far as its buffers go. A vector
+  of the group's first row taking part that starts below ``vr`` is
+  admitted only with its delta vector (lanes past ``vr`` ``+0``), which
+  enters a FIFO of 8 vectors in ``nh_vec_att_dp`` with it; in the register
+  where that row's partial is ``+0`` (three registers after the exp) the
+  vector takes its delta vector instead, so the first add is ``fl(delta +
+  P)`` and the later rows add as before. The sums of a group's last row
+  are items (one per vector, reserved at admission as ATT_P2's), stored as
+  raw FP32 words at ``w15 + 4t``; an odd count of positions is stored with
+  ``+0`` in the next lane, so every word is whole. No token beat is sent.
+  A group's delta words are read before any of its sums is written, and
+  groups are whole words apart, so a read never meets a write of the same
+  command.
+* DELTA with no row taking part, and STREAM, take the *copy form*: each
+  position's result is its word, no vector enters the datapath. Row 0's A
+  walks (DELTA: at ``w15`` instead of A) read the ``vr`` positions in
+  groups of 8 vectors; each vector (lanes past ``vr`` ``+0``) is taken
+  past the datapath, DELTA's as an item written back unchanged (whole
+  words as above), STREAM's into the token unit's result FIFO as a sum
+  vector would be (against the same room count). Then the positions from
+  ``vup`` to COLS get ``+0``: DELTA's as items from the zero generator of
+  ATT_P2 with MANY (4-byte elements, after the walks), STREAM's as ``+0``
+  vectors of ``nh_vec_att_imp`` once every read vector is in its FIFO, so
+  the beats stay in position order; the keep list (ATT_KLIST) pairs them
+  as for any ATT_IMP. STREAM reads no state, asks for no recip and no
+  function-table working set, and does not use ROW_MASK (the sequencer's
+  TS leaves it zero).
+* Rates: DELTA adds ``NB32`` read beats per vector of the first row and
+  ``NB32`` write beats per vector of the last row (both on the VEC lanes),
+  so a group of ``N`` rows takes about ``(N + 2) NB32`` beats per vector
+  of positions instead of ``N NB32`` (the first row reads two vectors per
+  vector of positions; at that rate the FIFO of 8 start vectors covers the
+  datapath's latency of ``30 + log2 VEC_LANES`` cycles to the partial
+  in both configurations, so it does not slow the row; computed from the
+  structure, not measured). STREAM moves one
+  vector per ``max(NB32, VEC_LANES / 2)`` cycles (its reads, or its token
+  beats, two positions per beat).
+* Poison and abort: a poisoned delta-buffer word (B reader) or copied word
+  (A reader) stops the walks as any operand word does (rule above), and the
+  command completes with POISON and one ``NH_FLT_POISON`` event naming the
+  word, also when the abort comes first (section "Fault events"); the
+  FIFO of start vectors clears with the datapath at an abort.
+
 Ports (``nh_vector``): ``att_flag_valid`` (a flop, one pulse per ATT_FLAG,
 before its completion), ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit
 ``r``), ``ftab_loaded`` (the loaded bits of ``nh_vec_ftab``, flops), and the
@@ -2697,7 +2979,11 @@ Checker ``nh_vec_att_chk`` (``nh_vec_att_binds``): token beats held until
 accepted and never empty, one ATT_FLAG pulse per ATT_FLAG before its
 completion item, items held until taken, an A reader started only when its
 previous walk was read out, the chunk and item credits within their FIFOs,
-the ATT_IMP spacing of a partial index, the completion item last; the
+the ATT_IMP spacing of a partial index, the completion item last, no
+token beat with DELTA and its start-vector FIFO never read empty, an empty
+datapath during a copy-form command and no function or recip request
+during STREAM, nothing admitted and no item but the completion after a
+poisoned state word; the
 readers' and formers' own checkers are bound to the new instances too.
 
 Rates (cycles from the VEC's issue to its completion). The datapath
@@ -2749,10 +3035,39 @@ The whole unit with all of its smallcell parameters is in
 :doc:`../synthesis` ("Unit blocks with the smallcell's parameters").
 Not run: the macrocell simulations of these operations.
 
+What was run on DELTA and STREAM: Verilator ``-Wall`` and slang on both
+configurations (the macrocell's Verilator lint: 18 minutes, 12.4 GB), the
+format check, the macrocell tests ``test_vec_att_ops``, ``test_vec_ops`` and
+``test_matmul_ctrans_macro`` (pass),
+and in the suite (smallcell, every checker bound, the new properties of
+``nh_vec_att_chk`` included) the tests named ``test_vec``, ``test_attn``,
+``test_matmul``, ``test_imp``, ``test_pruned``, ``test_bf16``,
+``test_gemm``, ``test_int4``, ``test_select``, ``test_poison``,
+``test_ecc``, ``test_abort`` and ``test_desc_errors``: 69 pass, the listed
+known failures fail as before and ``test_att_ext_desc_errors`` fails on its
+IMP_HEAD case only (section "MATMUL mode fields of the drain"), its VEC
+rules passing. No test of the suite issues DELTA or
+STREAM, so their results are not yet checked against the model; the
+ATT_IMP of every test above runs through the changed walks, admission,
+token unit and zero generators with the fields clear. ``make
+syn-block-vec_att`` (smallcell parameters, 10% port delay, 2,500 ps,
+before placement; both runs on the shared machine in one series of runs):
+157,331 cells, 21,000 um2, worst slack +458.2 ps before; 165,658 cells,
+22,000 um2, +445.5 ps (input to register; register to register +534.7
+ps) with DELTA and STREAM and the item sources in ``nh_vec_att_isrc``
+(165,648 cells, +529.0 ps before that split: the same logic), about 1,000
+flops of it DELTA's FIFO of 8 start vectors. ``make syn-block-vec_eng``,
+whose output constants take ATT_IMP's items as raw words: 63,317 cells,
+8,170 um2, +671.5 ps before; 64,077 cells, 8,250 um2, +803.8 ps after (a
+one-term change of a load-time decode; the difference is the synthesis
+run's). Not run: ``make syn-block-vector`` (the whole unit) and every
+macrocell block.
+
 Known weaknesses: the datapath has its own FP32 units per lane (three
 adders, three multipliers) and a tree of ``VEC_LANES - 1`` adders instead of
 looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
-area (155,576 cells in the smallcell, about 2.5 times the stream engine)
+area (165,658 cells in the smallcell with DELTA and STREAM, about 2.6
+times the stream engine)
 is the cost of keeping one vector per cycle without touching the pipeline's
 loop schedule, and grows with ``VEC_LANES`` in the macrocell. ATT_IMP over ROWS rows none of
 which takes part sends one ``+0`` update per position (per kept token with

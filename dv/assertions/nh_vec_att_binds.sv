@@ -27,5 +27,17 @@ bind nh_vec_att nh_vec_att_chk #(
     .iocc          (iocc_reg),
     .adm           (adm),
     .op_imp        (op_imp),
-    .gi            (gi_reg)
+    .gi            (gi_reg),
+    .dlt           (dlt_reg),
+    .strm          (strm_reg),
+    .cp            (cp),
+    .running       (ph_reg != PH_IDLE),
+    .dq_pop        (u_dp.dq_pop),
+    .dq_valid      (u_dp.dq_valid),
+    .dp_busy       (dp_busy),
+    .fn_valid      (fn_valid),
+    .rcp_valid     (ext_valid),
+    .st_pois       (st_pois),
+    .i_push        (u_isrc.i_push),
+    .i_cpl         (u_isrc.i_cpl)
 );

@@ -3,7 +3,12 @@
 // pulses once per command, before its completion item; items are held
 // until taken; the two A readers are started only when free and in turn;
 // the chunk and item credits stay within their FIFOs; IMP vectors of one
-// partial index enter at least five cycles apart.
+// partial index enter at least five cycles apart; DELTA sends no token beat
+// and its FIFO of start vectors is never read empty; while a copy-form
+// command (STREAM, DELTA without a row) runs the datapath holds nothing, and
+// STREAM uses no function evaluation; after a poisoned state word
+// (read before any walk) no vector is admitted and no item but the
+// completion is pushed.
 module nh_vec_att_chk #(
     parameter integer TI_W   = 11,
     parameter integer CAP    = 8,
@@ -32,7 +37,19 @@ module nh_vec_att_chk #(
     input logic [ICNT_W-1:0] iocc,
     input logic adm,
     input logic op_imp,
-    input logic [GI_W-1:0] gi
+    input logic [GI_W-1:0] gi,
+    input logic dlt,
+    input logic strm,
+    input logic cp,
+    input logic running,
+    input logic dq_pop,
+    input logic dq_valid,
+    input logic dp_busy,
+    input logic fn_valid,
+    input logic rcp_valid,
+    input logic st_pois,
+    input logic i_push,
+    input logic i_cpl
 );
 
   logic rst_seen;
@@ -80,6 +97,16 @@ module nh_vec_att_chk #(
     end
   end
 
+  // A poisoned state word was returned in this command
+  logic st_pois_seen;
+  always @(posedge clk) begin
+    if (rst || abort_req || cpl_push) begin
+      st_pois_seen <= 1'b0;
+    end else if (st_pois) begin
+      st_pois_seen <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst || !rst_seen);
@@ -117,6 +144,25 @@ module nh_vec_att_chk #(
   // IMP: a partial index enters again only after five cycles
   a_imp_spacing :
   assert property (adm && op_imp |-> !gi_recent);
+  // DELTA: the sums go to the delta buffer, never to the token stream
+  a_delta_no_tok :
+  assert property (dlt && op_imp |-> !imp_tok_valid);
+  // DELTA: each start vector leaves its FIFO with its own vector, so the
+  // FIFO is never read empty
+  a_dq_pop :
+  assert property (dq_pop |-> dq_valid);
+  // The copy form bypasses the datapath (the previous command's vectors
+  // are out before it starts); STREAM asks for no exp and no recip
+  a_cp_no_dp :
+  assert property (running && cp && op_imp |-> !dp_busy);
+  a_strm_no_fn :
+  assert property (running && strm && op_imp |-> !fn_valid && !rcp_valid);
+  // The state words are read before the walks: after a poisoned one
+  // nothing is admitted and nothing but the completion is written
+  a_state_pois_adm :
+  assert property ((st_pois || st_pois_seen) |-> !adm);
+  a_state_pois_item :
+  assert property ((st_pois || st_pois_seen) && i_push |-> i_cpl);
   // A completion item comes only when no other item is waiting
   a_cpl_last :
   assert property (cpl_push |-> !it_valid || it_take);

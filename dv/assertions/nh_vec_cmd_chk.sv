@@ -3,8 +3,9 @@
 // for a held command, token spacing and count, table loads held one at a
 // time, fault event hold rules (the held VECTOR and partial poison events
 // are never overwritten, a held partial poison event leaves within eight
-// cycles, the event of a VEC dropped by an abort is never overwritten and
-// leaves within eight cycles, no event is lost under an abort) and source,
+// cycles, the event of a VEC or a table load dropped by an abort is never
+// overwritten and leaves within eight cycles, no event is lost under an
+// abort) and source,
 // completions only for accepted commands, abort rules.
 module nh_vec_cmd_chk #(
     parameter integer STAGES = 5,
@@ -34,6 +35,7 @@ module nh_vec_cmd_chk #(
     input logic aflt_valid,
     input logic aflt_pend,
     input logic vab_first,
+    input logic ld_ab_poison,
     input logic vab_pend,
     input logic vps,
     input logic flt_valid,
@@ -118,12 +120,15 @@ module nh_vec_cmd_chk #(
 
   a_aflt_wait :
   assert property (aflt_wait < 4'd8);
-  // The event of a VEC dropped by an abort: only for a running VEC with a
-  // poisoned response seen, never overwriting one still held, out within
-  // eight cycles (the abort stops every other source but the ones of its
-  // first cycles). Under an abort the held VECTOR event never meets another.
+  // The event of a VEC or a table load dropped by an abort: only for a
+  // running VEC with a poisoned response seen or a held load that had one,
+  // never overwriting one still held, out within eight cycles (the abort
+  // stops every other source but the ones of its first cycles). Under an
+  // abort the held VECTOR event never meets another.
   a_vab_run :
-  assert property (vab_first |-> vrun && vps && abort_req);
+  assert property (vab_first |-> abort_req && ((vrun && vps) || (vld_busy && ld_ab_poison)));
+  a_ld_ab_held :
+  assert property (ld_ab_poison |-> vld_busy && !vrun);
   a_vab_hold :
   assert property (vab_pend |-> !vab_first);
   logic [3:0] vab_wait;

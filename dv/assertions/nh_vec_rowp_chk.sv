@@ -1,23 +1,25 @@
 // nh_vec_rowp_chk: concurrent assertions for the row passes of SOFTMAX and
 // LAYERNORM in nh_vec_eng (bound in nh_vec_rowp_binds.sv). The pipeline's
-// row-pass results are always taken by the reduction unit and never meet
-// an A vector there; they come only for a row operation; a row result of
-// a row operation is the one its pass waits for (the pass 1 result while
-// pass 2 waits, the pass 2 result while pass 3 waits); row requests come
-// only for a row operation.
+// row-pass results are always taken by the reduction unit (in their set)
+// and never meet an operand vector there; they come only for a row
+// operation; stream 1 admits a vector only while its row's scalar set is
+// free and stream 2 only with its row's scalars ready, and never both in
+// one cycle; row requests come only for a row operation.
 module nh_vec_rowp_chk (
     input logic clk,
     input logic rst,
     input logic abort_req,
     input logic k_row,
     input logic run,
-    input logic pois,
-    input logic [1:0] rp_pass,
     input logic pr_valid,
-    input logic red_in_ready,
+    input logic red_set,
+    input logic [1:0] red_in_ready,
     input logic red_take,
-    input logic red_out_valid,
-    input logic red_out_tag,
+    input logic take1,
+    input logic take2,
+    input logic cr_ln_take,
+    input logic rp_go,
+    input logic rp_go1,
     input logic row_valid
 );
 
@@ -40,7 +42,7 @@ module nh_vec_rowp_chk (
 
   a_pr_taken :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
-      pr_valid |-> red_in_ready);
+      pr_valid |-> red_in_ready[red_set]);
 
   a_pr_alone :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
@@ -50,10 +52,16 @@ module nh_vec_rowp_chk (
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
       pr_valid |-> k_row && run);
 
-  a_rr_tag :
+  a_s1_go :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
-      k_row && run && !pois && red_out_valid |->
-      red_out_tag == (rp_pass == 2'd2) && rp_pass != 2'd0);
+      k_row && (take1 || cr_ln_take) |-> rp_go1);
+
+  a_s2_go :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
+      k_row && take2 |-> rp_go);
+
+  a_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req) !(take1 && take2));
 
   a_row_req :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req) $rose(

@@ -1,10 +1,11 @@
 // nh_vector_chk: concurrent assertions for nh_vector (bound in nh_vector_binds.sv).
 // Handshake stability on the tile information and drain ports, drain order
 // against the fixed vector count of a tile, credit bounds, one pipeline
-// source per cycle, the VECTOR window and the first item's bound, and abort
-// rules, and the poison events of an abort raised before quiesced. The
-// VECTOR command port and the fault event port are checked by
-// nh_vec_cmd_chk.
+// source per cycle, the order hazard of the lanes' one multiplier and adder,
+// the register-9 cycles of direct function results, the VECTOR window and
+// the first item's bound, and abort rules, and the poison events of an
+// abort raised before quiesced. The VECTOR command port and the fault event
+// port are checked by nh_vec_cmd_chk.
 module nh_vector_chk #(
     parameter integer VEC_LANES = 32,
     parameter integer ROWS_W    = 6,
@@ -67,6 +68,19 @@ module nh_vector_chk #(
     input logic vfslot,
     input logic [CRED_W-1:0] rsv,
     input logic mp_room,
+    // Order hazard: the presented tile's floating-point path, the VEC item's
+    // VEC floating-point path, AM order, first pass (leaves at register 8)
+    // and its hazard block; the direct function result cycles (register 1's
+    // and register 9's), register 8's vector or ARRAY token going on
+    input logic tile_fp,
+    input logic k_vf,
+    input logic inj_am,
+    input logic it_p1,
+    input logic it_ord_blk,
+    input logic dslot,
+    input logic dir9,
+    input logic cont8,
+    input logic katok8,
     input logic [L-1:0] vec_req_ready,
     input logic [L-1:0] prd_take,
     input logic [L-1:0] ard_take,
@@ -149,21 +163,52 @@ module nh_vector_chk #(
   a_dr_fp :
   assert property (dr_accept |-> dr_fp == tile_in_fp32);
 
+  // Order hazard of the lanes' one FP32 multiplier and adder: an AM entry
+  // (adder first: a floating-point drain vector, a VEC item in AM order)
+  // never comes three cycles after an MA entry (a VEC item of the VEC
+  // floating-point path, a re-entry), and an MA entry never four cycles
+  // after an AM entry, so no unit's first register takes two vectors.
+  wire ent_am = (dr_accept && tile_fp) || (vinj && k_vf && inj_am);
+  wire ent_ma = (vinj && k_vf && !inj_am) || reent;
+  a_ord_ma_am :
+  assert property (ent_ma && !abort_req ##1 !abort_req ##1 !abort_req |=> !ent_am);
+  a_ord_am_ma :
+  assert property (ent_am && !abort_req ##1 !abort_req ##1 !abort_req ##1 !abort_req |=> !ent_ma);
+  // An item waits for the hazard only after an entry of the other order
+  a_ord_blk_cause :
+  assert property (it_valid && it_ord_blk && k_vf && !inj_am |-> $past(ent_am, 4));
+  // A direct function result takes register 9 in a cycle in which register
+  // 8's item, if any, leaves there; its register-1 cycle admits only first
+  // passes (they leave at register 8)
+  a_dir_reg9 :
+  assert property (dir9 |-> !cont8 && !katok8);
+  a_dir_slot :
+  assert property (dslot |-> !dr_accept && !atok_inject && !(vinj && !it_p1));
+
   // VECTOR window: the reserved cycle has no drain vector and no ARRAY token,
   // so a held VECTOR command enters in it
   a_vec_slot :
   assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
-  // In the reserved cycle a VEC item with slot credit enters
+  // In the reserved cycle a VEC item with slot credit enters unless the
+  // order hazard (a floating-point drain vector four cycles before) or a
+  // function result's cycle holds it; the reserved cycle then repeats
   a_vec_slot_item :
-  assert property (vec_slot && it_valid && (credit_reg >= it_cost) && !reent && !abort_req |->
-                   vinj);
+  assert property (vec_slot && it_valid && (credit_reg >= it_cost) && mp_room && !reent &&
+                   !it_ord_blk && !(dslot && !it_p1) && !abort_req |-> vinj);
+  // An MA item is not held by the hazard in its first VECTOR slot (the
+  // floating-point drain was kept out of the cycle four before it)
+  a_vec_slot_ord :
+  assert property (vec_slot && !$past(vec_slot) && it_valid && k_vf && !inj_am |-> !it_ord_blk);
+  a_vec_slot_repeat :
+  assert property (vec_slot && it_valid && !vinj && !abort_req |=> vec_slot || abort_req);
   // First item of a VEC: its reserved cycle has no drain vector and no ARRAY
-  // token, and the item enters in it once its slots are free
+  // token, and the item enters in it once its slots are free and no
+  // floating-point drain vector entered four cycles before
   a_vf_slot_ready :
   assert property (vfslot |-> !dr_ready && !atok_inject);
   a_vf_slot_item :
   assert property (vfslot && vfirst && it_valid && (credit_reg >= it_cost) && mp_room &&
-                   !reent && !abort_req |-> vinj);
+                   !reent && !it_ord_blk && !abort_req |-> vinj);
   // A valid first item that did not enter has the next cycle reserved
   a_vf_wait :
   assert property (vfirst && it_valid && !vinj && !abort_req |=> vfslot || abort_req);
@@ -175,10 +220,13 @@ module nh_vector_chk #(
 
   // The bound of the first item ("Sources and credits", VECTOR window): an
   // item of at most NB32 slots that is valid by the 14th cycle after its
-  // command's acceptance enters by the 15th, provided every request of the
-  // VEC lanes was granted in the cycle it was presented, no parameter or
-  // ACC_C read was taken and the head stream was idle in those cycles.
-  // vf_age is the number of cycles since acceptance while vfirst is high.
+  // command's acceptance enters by the 15th unless the order hazard holds
+  // it then, and by the 19th in any case (the reserved cycles that follow
+  // admit no drain vector, so the hazard ends within four), provided every
+  // request of the VEC lanes was granted in the cycle it was presented, no
+  // parameter or ACC_C read was taken and the head stream was idle in
+  // those cycles. vf_age is the number of cycles since acceptance while
+  // vfirst is high.
   logic [4:0] vf_age;
   logic vf_clean;
   logic vf_rdy;
@@ -199,6 +247,9 @@ module nh_vector_chk #(
 
   a_vf_bound :
   assert property (vfirst && (vf_age == 5'd15) && vf_clean && !vf_stall && vf_rdy &&
+                   (it_cost <= CRED_W'(NB32)) && !it_ord_blk && !abort_req |-> vinj);
+  a_vf_bound_ord :
+  assert property (vfirst && (vf_age == 5'd19) && vf_clean && !vf_stall && vf_rdy &&
                    (it_cost <= CRED_W'(NB32)) && !abort_req |-> vinj);
 
   // A function result's re-entry cycle has no drain vector

@@ -18,6 +18,14 @@ A); ATT_P1 without B and ATT_IMP have OUT_FMT 0 (INT8 code) and ATT_P2
 OUT_FMT INT8 with OUT_SIGNED 0; the strides of operands an operation does
 not read are ignored, every address must be a multiple of 8; an ATT_IMP
 token at or above the tables' size is not modelled.
+
+The MANY fields are modelled for ATT_IMP (MANY, CAUSAL with QPOS, DELTA
+with INIT_FROM and the delta buffer, STREAM with VALID); ATT_P1, ATT_FLAG
+and ATT_P2 with MANY are descriptor errors here. Readings: with MANY, ROWS
+goes to ``max(MAX_HEADS, ARRAY_ROWS)`` and ROW_MASK is the whole of ``w13``
+(row ``r`` takes part when bit ``r`` is set; vector unit page, "Attention
+VEC operations"); STREAM involves no row, so it ignores ROW_MASK, and
+keeps A_FMT INT32 (the format of ATT_IMP) although A holds FP32 words.
 """
 
 from dataclasses import dataclass
@@ -40,15 +48,20 @@ REGIONS_USED = {
     d.VOP_ATT_P2: (1 << nh_vec.R_EXP2) | (1 << nh_vec.R_RECIP),
     d.VOP_ATT_IMP: (1 << nh_vec.R_EXP2) | (1 << nh_vec.R_RECIP),
 }
+QPOS_BITS = 17
 # w2 bits an ATT operation may set besides OP, the formats and B_MODE.
 _W2_OTHER = 0xFFFFFFFF & ~(0xFF | (0x3F << 8) | (0x3 << 17))
 
 
 def att_vec(job, op, rows, cols, a=0, a_stride=0, p=0, scale=1.0, row_mask=0xFFFF, b=None,
-            b_stride=0, c=0, c_stride=0, init=False, klist=False, **hdr):
+            b_stride=0, c=0, c_stride=0, init=False, klist=False, many=False, causal=False,
+            qpos=0, delta=None, init_from=0, stream=False, valid=0, **hdr):
     """An ATT_* VEC descriptor: ``op`` a name ('att_p1', ...) or code;
     ``b`` (ATT_P1: the low-plane scores, sets B_MODE 1 and OUT_FMT INT32;
-    ATT_IMP with ``klist``: the keep list); ``init`` ATT_INIT."""
+    ATT_IMP with ``klist``: the keep list); ``init`` ATT_INIT. MANY fields:
+    ``many``, ``causal`` with ``qpos``, ``delta`` (the delta buffer's
+    address: sets DELTA) with ``init_from``, ``stream`` with ``valid``;
+    ``row_mask`` is the whole of ``w13`` (bits 31:16 only with MANY)."""
     code = ATT_NAMES[op.lower()] if isinstance(op, str) else int(op)
     a_fmt = "int8" if code == d.VOP_ATT_FLAG else "int32"
     with_b = code == d.VOP_ATT_P1 and b is not None
@@ -61,7 +74,15 @@ def att_vec(job, op, rows, cols, a=0, a_stride=0, p=0, scale=1.0, row_mask=0xFFF
     d.set_field(w, d.VEC_CTRL_WORD, d.VEC_ATT_INIT, int(bool(init)))
     d.set_field(w, d.VEC_CTRL_WORD, d.VEC_ATT_KLIST, int(bool(klist)))
     w[d.VEC_BIAS_WORD] = 0
-    w[d.VEC_ROW_MASK_WORD] = row_mask & 0xFFFF
+    w[d.VEC_ROW_MASK_WORD] = row_mask & 0xFFFFFFFF
+    mw = d.VEC_MANY_WORD
+    d.set_field(w, mw, d.VEC_MANY, int(bool(many)))
+    d.set_field(w, mw, d.VEC_CAUSAL, int(bool(causal)))
+    d.set_field(w, mw, d.VEC_DELTA, int(delta is not None))
+    d.set_field(w, mw, d.VEC_STREAM, int(bool(stream)))
+    d.set_field(w, mw, d.VEC_MANY_COUNT, init_from if delta is not None else valid, "count")
+    d.set_field(w, d.VEC_QPOS_WORD, d.VEC_QPOS, qpos, "qpos")
+    w[d.VEC_DELTA_WORD] = 0 if delta is None else delta
     return d.raw(w)
 
 
@@ -82,24 +103,71 @@ class AttFields:
     init: bool
     klist: bool
     with_b: bool
+    many: bool = False
+    causal: bool = False
+    qpos: int = 0
+    delta: bool = False
+    stream: bool = False
+    count: int = 0  # INIT_FROM (DELTA) or VALID (STREAM)
+    delta_addr: int = 0
 
 
 def decode_att(words):
     f = nh_vec.decode_vec(words)
+    mw = d.VEC_MANY_WORD
+    many = bool(d.get_field(words, mw, d.VEC_MANY))
+    mask = words[d.VEC_ROW_MASK_WORD] if many else d.get_field(words, d.VEC_ROW_MASK_WORD,
+                                                                d.VEC_ROW_MASK)
     return AttFields(op=f["op"], rows=f["rows"], cols=f["cols"], a=f["a"],
                      a_stride=f["a_stride"], b=f["b"], b_stride=f["b_stride"], c=f["c"],
-                     c_stride=f["c_stride"], p=f["p"], scale=f["scale"],
-                     row_mask=d.get_field(words, d.VEC_ROW_MASK_WORD, d.VEC_ROW_MASK),
+                     c_stride=f["c_stride"], p=f["p"], scale=f["scale"], row_mask=mask,
                      init=bool(d.get_field(words, d.VEC_CTRL_WORD, d.VEC_ATT_INIT)),
                      klist=bool(d.get_field(words, d.VEC_CTRL_WORD, d.VEC_ATT_KLIST)),
-                     with_b=f["b_mode"] == d.VB_TENSOR)
+                     with_b=f["b_mode"] == d.VB_TENSOR, many=many,
+                     causal=bool(d.get_field(words, mw, d.VEC_CAUSAL)),
+                     qpos=d.get_field(words, d.VEC_QPOS_WORD, d.VEC_QPOS),
+                     delta=bool(d.get_field(words, mw, d.VEC_DELTA)),
+                     stream=bool(d.get_field(words, mw, d.VEC_STREAM)),
+                     count=d.get_field(words, mw, d.VEC_MANY_COUNT),
+                     delta_addr=words[d.VEC_DELTA_WORD])
 
 
-def check_att(words, max_heads):
+def many_ok(words, f):
+    """The MANY rules of ATT_IMP (``f`` decoded by ``decode_att``): CAUSAL
+    with QPOS in ``w12`` bits 16:0 (``w12`` zero without CAUSAL), DELTA and
+    STREAM not both, INIT_FROM or VALID only with them, ``w15`` only with
+    DELTA (a multiple of 8), DELTA without ATT_KLIST, STREAM with ROWS 1,
+    CAUSAL clear and SCALE and P zero, ``w14`` bits 15:4 zero."""
+    mw = d.VEC_MANY_WORD
+    if d.get_field(words, mw, d.VEC_MANY_RSVD):
+        return False
+    if f.causal:
+        if words[d.VEC_QPOS_WORD] >> QPOS_BITS:
+            return False
+    elif words[d.VEC_QPOS_WORD]:
+        return False
+    if f.delta and f.stream:
+        return False
+    if f.count and not (f.delta or f.stream):
+        return False
+    if f.delta:
+        if f.delta_addr % 8 or f.klist:
+            return False
+    elif words[d.VEC_DELTA_WORD]:
+        return False
+    if f.stream and (f.rows != 1 or f.causal or f.scale or f.p):
+        return False
+    return True
+
+
+def check_att(words, max_heads, many_rows=None):
     """True when an ATT_* VEC descriptor is legal (attention sequencer page,
-    "VEC sub-operations", and the readings of this module's header)."""
+    "VEC sub-operations", and the readings of this module's header);
+    ``many_rows`` bounds ROWS with MANY (``max(MAX_HEADS, ARRAY_ROWS)``;
+    MAX_HEADS when not given)."""
     f = nh_vec.decode_vec(words)
     op = f["op"]
+    many = bool(d.get_field(words, d.VEC_MANY_WORD, d.VEC_MANY))
     ctrl = words[d.VEC_CTRL_WORD]
     allowed = 0
     if op == d.VOP_ATT_P1:
@@ -108,9 +176,13 @@ def check_att(words, max_heads):
         allowed |= 1 << d.VEC_ATT_KLIST
     if ctrl & _W2_OTHER & ~allowed:
         return False
-    if not 1 <= f["rows"] <= max_heads or f["cols"] == 0:
+    if op == d.VOP_ATT_IMP and many:
+        if not many_ok(words, decode_att(words)):
+            return False
+        max_heads = max(max_heads, many_rows or max_heads)
+    elif words[d.VEC_ROW_MASK_WORD] >> 16 or words[12] or words[14] or words[15]:
         return False
-    if words[d.VEC_ROW_MASK_WORD] >> 16 or words[12] or words[14] or words[15]:
+    if not 1 <= f["rows"] <= max_heads or f["cols"] == 0:
         return False
     klist = bool(d.get_field(words, d.VEC_CTRL_WORD, d.VEC_ATT_KLIST))
     if op == d.VOP_ATT_FLAG:
@@ -152,7 +224,10 @@ class AttResult:
 
 
 def rows_taking_part(f):
-    """Row indices that take part (ROW_MASK bit set, or row 16 and above)."""
+    """Row indices that take part (ROW_MASK bit set, or row 16 and above;
+    with MANY the 32-bit ROW_MASK alone)."""
+    if f.many:
+        return [r for r in range(f.rows) if f.row_mask >> r & 1]
     return [r for r in range(f.rows) if r >= MASK_ROWS or f.row_mask >> r & 1]
 
 
@@ -199,10 +274,21 @@ def scores(si, scale):
     return fp.fp32_mul(fp.int_to_fp32(si), np.full(si.shape, scale, dtype=np.uint32))
 
 
-def probabilities(table, s, m, l_sum):
-    """(P, pq) of pass 2: a row with ``m = -inf`` gives +0."""
-    no_mask = np.zeros(s.shape, dtype=bool)
-    return am.pass2(table, s, m, l_sum, no_mask)
+def probabilities(table, s, m, l_sum, masked=None):
+    """(P, pq) of pass 2: a row with ``m = -inf`` and a ``masked`` position
+    (CAUSAL) give +0."""
+    if masked is None:
+        masked = np.zeros(s.shape, dtype=bool)
+    return am.pass2(table, s, m, l_sum, masked)
+
+
+def causal_masked(f, rows):
+    """[rows, COLS]: position ``t`` of row ``r`` masked when ``t > QPOS +
+    r`` (CAUSAL, MANY only)."""
+    ridx = np.asarray(rows, dtype=np.int64)
+    if not f.causal:
+        return np.zeros((ridx.size, f.cols), dtype=bool)
+    return np.arange(f.cols, dtype=np.int64)[None, :] > (f.qpos + ridx)[:, None]
 
 
 def execute_att(spad, undet, table, imp, words, cfg):
@@ -210,10 +296,11 @@ def execute_att(spad, undet, table, imp, words, cfg):
     mask), the function table and the importance tables ``imp``; returns an
     ``AttResult``.  ``cfg``: the model configuration (ARRAY_ROWS is ``R``,
     MAX_HEADS bounds ROWS)."""
-    if not check_att(words, cfg.max_heads) or nh_vec.kl_reader_bits(words):
+    if (not check_att(words, cfg.max_heads, max(cfg.max_heads, cfg.array_rows))
+            or nh_vec.kl_reader_bits(words)):
         return AttResult(d.ST_DESC_ERR, d.FLT_DESC, d.OP_VEC, info_specified=False)
     f = decode_att(words)
-    need = REGIONS_USED[f.op]
+    need = 0 if f.stream else REGIONS_USED[f.op]
     if any(need >> g & 1 and table.unknown[g] for g in range(d.FTAB_REGIONS)):
         raise NotModelled("VEC on a function-table region whose state an abort left unknown")
     missing = sum(1 << g for g in range(d.FTAB_REGIONS) if need >> g & 1 and not table.loaded[g])
@@ -234,6 +321,8 @@ def execute_att(spad, undet, table, imp, words, cfg):
     m0 = _words32(spad, state)
     l0 = _words32(spad, state + 4)
     st_bad = undet_of(np.concatenate([state, state + 4])) if rows else False
+    if f.stream:
+        return _stream(spad, undet, imp, f, bad_tab)
     if f.op == d.VOP_ATT_FLAG:
         thr = np.full(len(rows), f.scale, dtype=np.uint32)
         hit = am.fp32_gt(l0, thr) if rows else np.zeros(0, dtype=bool)
@@ -267,7 +356,7 @@ def execute_att(spad, undet, table, imp, words, cfg):
         return AttResult(d.ST_OK)
     bad = bad or st_bad
     if rows:
-        p, pq = probabilities(table, scores(a_val, f.scale), m0, l0)
+        p, pq = probabilities(table, scores(a_val, f.scale), m0, l0, causal_masked(f, rows))
     else:
         p = np.zeros((0, f.cols), dtype=np.uint32)
         pq = np.zeros((0, f.cols), dtype=np.uint8)
@@ -276,13 +365,44 @@ def execute_att(spad, undet, table, imp, words, cfg):
         spad[c_addr.reshape(-1)] = pq.reshape(-1)
         undet[c_addr.reshape(-1)] = bad
         return AttResult(d.ST_OK)
-    # ATT_IMP: per position, the sum over the rows in ascending order from +0.
+    # ATT_IMP: per position, the sum over the rows in ascending order from +0
+    # (DELTA: from the delta buffer's word below INIT_FROM).
     delta = np.zeros(f.cols, dtype=np.uint32)
+    if f.delta:
+        start = np.arange(min(f.count, f.cols), dtype=np.int64)
+        delta[:start.size] = _words32(spad, f.delta_addr + 4 * start)
+        bad = bad or undet_of(f.delta_addr + 4 * start)
     for i in range(len(rows)):
         delta = fp.fp32_add(delta, p[i])
+    if f.delta:
+        # Whole words: the odd position of an odd COLS is written +0.
+        out = np.zeros(2 * -(-f.cols // 2), dtype=np.uint32)
+        out[:f.cols] = delta
+        _put32(spad, undet, f.delta_addr + 4 * np.arange(out.size, dtype=np.int64), out, bad)
+        return AttResult(d.ST_OK)
+    return _token_updates(spad, undet, imp, f, delta, bad)
+
+
+def _stream(spad, undet, imp, f, bad):
+    """ATT_IMP with STREAM: position ``t`` carries the FP32 word at ``A +
+    4t`` below VALID and ``+0`` (not read) from VALID on, as token updates."""
+    values = np.zeros(f.cols, dtype=np.uint32)
+    idx = np.arange(min(f.count, f.cols), dtype=np.int64)
+    addr = f.a + 4 * idx
+    values[:idx.size] = _words32(spad, addr)
+    if idx.size:
+        bad = bad or bool(undet[(addr[:, None] + np.arange(4)) % spad.size].any())
+    return _token_updates(spad, undet, imp, f, values, bad)
+
+
+def _token_updates(spad, undet, imp, f, delta, bad):
+    """The token updates of ATT_IMP (and STREAM): position ``t`` updates
+    token ``t``, or with ATT_KLIST token ``B[t]``, ``s_t = fl(s_t +
+    delta(t))`` in position order."""
+    t_idx = np.arange(f.cols, dtype=np.int64)
     if f.klist:
         k_addr = f.b + 2 * t_idx
-        if undet_of(k_addr, 2):
+        if undet[(k_addr[:, None] + np.arange(2)) % spad.size].any():
             raise NotModelled("an ATT_IMP keep list the model does not determine")
         raw = spad[(k_addr[:, None] + np.arange(2)) % spad.size].astype(np.int64)
         tokens = raw[:, 0] | (raw[:, 1] << 8)
@@ -296,12 +416,14 @@ def execute_att(spad, undet, table, imp, words, cfg):
                      tables_undetermined=bool(bad))
 
 
-def att_footprint(words, max_heads):
+def att_footprint(words, max_heads, many_rows=None):
     """(address, length) ranges a legal ATT_* VEC may write, and whether it
     updates the importance tables."""
-    if not check_att(words, max_heads):
+    if not check_att(words, max_heads, many_rows):
         return [], False
     f = decode_att(words)
+    if f.delta:
+        return [(f.delta_addr, 8 * -(-f.cols // 2))], False
     out = [(f.p + 8 * r, 8) for r in range(f.rows)] if f.op == d.VOP_ATT_P1 else []
     if f.op == d.VOP_ATT_P1 and f.with_b:
         out += [(f.c + r * f.c_stride, 4 * f.cols) for r in range(f.rows)]

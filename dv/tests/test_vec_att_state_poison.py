@@ -30,9 +30,26 @@ Checks per case: the record's status is POISON; FLT_STATUS holds SPAD_DBE
 and POISON and nothing else; the POISON count rises; the first-error
 capture is the scratchpad's SPAD_DBE (client VEC, the word) or the vector
 unit's POISON (the job, the word's byte address); the outputs as listed;
-STATUS goes idle. The model has no poison: after these checks its memory
-image takes the bytes the design wrote. Last, the same three operations on
-clean operands match the model bit for bit (state, P buffer, token table).
+STATUS goes idle.
+
+ATT_P1's output is the state region itself, which holds the poisoned word:
+its DMA copy to memory sends each beat that takes a byte of that word with
+WSTRB zero (DMA page, "Write path", Poison), so memory keeps its own bytes
+in those beats (the neighbouring rows' bytes in them included) and every
+other byte of the copy is the state the job brought in. Two more copies
+take the state rows before and after the poisoned row, which read no
+poisoned word, so every other row is checked whole. A state written after
+the poison shows in those copies, and a rewritten poisoned row (a clean
+word) would be copied with its bytes written.
+
+The model follows the ATT_P1 and ATT_P2 cases (its injection is armed with
+the design's): the poisoned state word, the operation's POISON with
+nothing written, and the DMA copies with their WSTRB-zero beats; the memory
+image must match it. Where ATT_IMP's walks stop at a poisoned keep-list
+word is a matter of timing: the model does not follow that injection, and
+after the checks its memory image takes the bytes the design wrote. Last,
+the same three operations on clean operands match the model bit for bit
+(state, P buffer, token table).
 """
 
 import numpy as np
@@ -79,8 +96,12 @@ class TestVecAttStatePoison(NhAttExtTest):
     def klist(self):
         return self.slot_addr(2) + D.KL_HDR_BYTES
 
-    def job_body(self, job, op):
-        """(body, {output name: (spad, bytes, memory address)}, old output bytes)."""
+    def job_body(self, job, op, spare_row=None):
+        """(body, (spad, bytes, memory address) of the output copy, old
+        output bytes, keep list, [(spad, bytes, memory address)] of the
+        extra state copies). With ``spare_row`` (ATT_P1), two more copies
+        take the state rows before and after that row, so that they read
+        no word of it."""
         cfg = self.cfg
         rows = cfg.max_heads
         si = self.rng.integers(-12000, 12000, (rows, COLS)).astype("<i4")
@@ -116,7 +137,15 @@ class TestVecAttStatePoison(NhAttExtTest):
             desc, mem = self.image_out(job, 1, fence=True)
             outs = (self.img_addr, self.image_bytes, mem)
         body.append(desc)
-        return body, outs, old, keep
+        extra = []
+        if spare_row is not None:
+            for lo, hi in ((0, spare_row), (spare_row + 1, rows)):
+                if hi > lo:
+                    desc, mem = self.spad_out(job, 2, self.STATE + 8 * lo, 8 * (hi - lo),
+                                              fence=True)
+                    body.append(desc)
+                    extra.append((self.STATE + 8 * lo, 8 * (hi - lo), mem))
+        return body, outs, old, keep, extra
 
     async def poisoned(self, job, op, byte, what):
         rows = self.cfg.max_heads
@@ -126,9 +155,17 @@ class TestVecAttStatePoison(NhAttExtTest):
         word = byte >> 3
         bit0 = int(self.rng.integers(0, 72))
         bit1 = int((bit0 + self.rng.integers(1, 72)) % 72)
-        await self.regs.wr(D.REG_INJ_ADDR, word)
-        await self.regs.wr(D.REG_INJ_CTRL, 0x1 | 0x4 | bit0 << 8 | bit1 << 16)
-        body, (spad, nbytes, mem), old, keep = self.job_body(job, op)
+        # The model follows a poisoned state word of ATT_P1 and ATT_P2 (and
+        # the DMA copies of the state); where ATT_IMP's walks stop at a
+        # poisoned keep-list word is a matter of timing, so that case's
+        # injection is the design's alone.
+        follows = op != "att_imp"
+        inj_wr = self.reg_wr if follows else self.regs.wr
+        await inj_wr(D.REG_INJ_ADDR, word)
+        await inj_wr(D.REG_INJ_CTRL, 0x1 | 0x4 | bit0 << 8 | bit1 << 16)
+        spare = (byte - self.STATE) // 8 if op == "att_p1" else None
+        body, (spad, nbytes, mem), old, keep, extra = self.job_body(job, op, spare)
+        before = np.frombuffer(self.mem.read_bytes(mem, nbytes), np.uint8).copy()
         self.engines.clear()
         rec, state = await self.run_job(job, body)
         await self.wait_status_idle()
@@ -156,7 +193,32 @@ class TestVecAttStatePoison(NhAttExtTest):
                        f"{what}: capture {fields}, expected {dbe} or {poison}")
         self.logger.info(f"{what}: capture {fields}")
         dut = np.frombuffer(self.mem.read_bytes(mem, nbytes), np.uint8)
-        if op in ("att_p1", "att_p2"):
+        if op == "att_p1":
+            # The state region holds the poisoned word: the copy's beats that
+            # take a byte of it go with WSTRB zero (DMA page, "Write path"),
+            # so memory keeps its bytes there; every other byte is the state
+            # as the job brought it in, since ATT_P1 wrote no state.
+            beat = self.cfg.beat_bytes
+            lo = mem + (byte - self.STATE)
+            first, last = lo // beat * beat, (lo + 7) // beat * beat + beat
+            addr = mem + np.arange(nbytes)
+            held = (addr >= first) & (addr < last)
+            want = np.where(held, before, np.frombuffer(old, np.uint8))
+            diff = sorted({int(i) // 8 for i in np.nonzero(dut != want)[0]})
+            self.sb.expect(not diff, f"{what}: state copy differs in rows {diff} (bytes of the "
+                           "beats that take the poisoned word keep memory's bytes, the others "
+                           "the state brought in)")
+            for sp, n, m in extra:
+                got = np.frombuffer(self.mem.read_bytes(m, n), np.uint8)
+                off = sp - self.STATE
+                rows_bad = [off // 8 + r for r in range(n // 8)
+                            if not np.array_equal(got[8 * r:8 * r + 8],
+                                                  np.frombuffer(old, np.uint8)[
+                                                      off + 8 * r:off + 8 * r + 8])]
+                self.sb.expect(not rows_bad,
+                               f"{what}: state rows {rows_bad} written although the state "
+                               "words are read before any vector is admitted")
+        elif op == "att_p2":
             prev = np.frombuffer(old, np.uint8)
             stride = nbytes // rows
             changed = [r for r in range(rows)
@@ -176,10 +238,15 @@ class TestVecAttStatePoison(NhAttExtTest):
             ok = bool(np.all((tok == mod) | (tok == 0)))
             self.sb.expect(ok, f"{what}: a token score is neither the model's nor zero")
             self.sb.expect(bool(mod[keep].any()), f"{what}: the model's updates are missing")
-        # The model has no poison: it takes the design's bytes from here on.
-        self.model.write(mem, self.mem.read_bytes(mem, nbytes))
-        self.model.write(rec, self.mem.read_bytes(rec, D.REC_BYTES))
-        self.model.spad_write(spad, self.mem.read_bytes(mem, nbytes))
+        if follows:
+            exp = next((x.status for x in self.model.records if x.addr == rec), None)
+            self.sb.expect(exp == D.ST_POISON, f"{what}: model status {exp}, expected POISON")
+        else:
+            # The model does not follow this poison: it takes the design's
+            # bytes from here on.
+            self.model.write(mem, self.mem.read_bytes(mem, nbytes))
+            self.model.write(rec, self.mem.read_bytes(rec, D.REC_BYTES))
+            self.model.spad_write(spad, self.mem.read_bytes(mem, nbytes))
         self.check_memory(f"{what}: memory")
         await self.clear_faults()
         self.env.irq.clear()
@@ -203,7 +270,7 @@ class TestVecAttStatePoison(NhAttExtTest):
                             f"ATT_IMP: poisoned keep-list word of positions {KL_POS}.."
                             f"{KL_POS + 3}")
         for job, op in ((0x55, "att_p1"), (0x56, "att_p2"), (0x57, "att_imp")):
-            body, _, _, keep = self.job_body(job, op)
+            body, _, _, keep, _ = self.job_body(job, op)
             rec, state = await self.run_job(job, body)
             self.model.run()
             self.sb.expect(state != D.RING_ST_HALTED, f"clean {op}: ring 0 halted")

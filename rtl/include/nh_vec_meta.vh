@@ -45,7 +45,7 @@ localparam integer M_CMASK = M_CST + WADDR_W;
 // IMP_HEAD: head-sum item, a tile's first or last vector (gated), first
 // vector of a column block, first vector of a later block of the command
 // (the previous block's sums move), the command's last vector, valid rows,
-// kept columns (sent), first head index
+// kept columns (sent), first head index, every column to that one head
 localparam integer M_IH = M_CMASK + ARRAY_COLS;
 localparam integer M_IHG = M_IH + 1;
 localparam integer M_IHS = M_IHG + 1;
@@ -54,6 +54,7 @@ localparam integer M_IHE = M_IHF + 1;
 localparam integer M_IHR = M_IHE + 1;
 localparam integer M_IHK = M_IHR + RPV;
 localparam integer M_IHC = M_IHK + ARRAY_COLS;
-localparam integer M_PS = M_IHC + HI_W;
+localparam integer M_IHO = M_IHC + HI_W;
+localparam integer M_PS = M_IHO + 1;
 localparam integer M_P1 = M_PS + PS_W;
 /* verilator lint_on UNUSEDPARAM */

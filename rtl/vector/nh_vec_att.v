@@ -7,11 +7,12 @@
 // row on the row path. Then one walk per row (ATT_IMP: per group of GRP
 // vectors and row, column-block-major, so that the per-position sums of a
 // group interleave) through two A readers in turn and one B reader (low-plane
-// scores, keep list). Each A vector (a + b with B_MODE 1) enters
-// nh_vec_att_dp with nh_vec_att_scl's row scalars. Results leave as pipeline
-// items: ATT_P1 stores a + b and each row's state after its last chunk,
-// ATT_P2 its P vectors (the pipeline forms fl(P * 255) and the u8), ATT_IMP
-// its sums as token beats (nh_vec_att_tok); a last item completes the command.
+// scores, keep list, DELTA's start words). Each A vector (a + b with B_MODE
+// 1) enters nh_vec_att_dp with nh_vec_att_scl's row scalars; STREAM's and a
+// rowless DELTA's bypass it (copy form). Results leave as pipeline items
+// (nh_vec_att_isrc): ATT_P1's a + b and row states, ATT_P2's P vectors,
+// DELTA's sums; ATT_IMP's sums as token beats (nh_vec_att_tok); a last item
+// completes the command.
 // Handshakes: it_valid/it_take against slot credits; ord_valid/ord_take/
 // ord_grant per lane; imp_tok_valid/ready.
 // Latency: start to first A read about ROWS + 2 cycles (+ state reads).
@@ -154,6 +155,17 @@ module nh_vec_att #(
   reg init_reg;
   reg klist_reg;
   reg withb_reg;
+  // ATT_IMP with MANY: DELTA (sums from and to the delta buffer at d_word),
+  // STREAM (the A words themselves as the updates); INIT_FROM or VALID, and
+  // the positions read for it (vr = min(INIT_FROM or VALID, COLS), vup that
+  // rounded up to whole vectors)
+  reg dlt_reg;
+  reg strm_reg;
+  reg [15:0] vr_reg;
+  reg [15:0] vup_reg;
+  reg [WADDR_W-1:0] d_word_reg;
+  wire [15:0] d_lim = cmd_desc[14*32+16+:16];
+  wire [15:0] d_cols = w3[`NH_VEC_COLS];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,6 +195,16 @@ module nh_vec_att #(
       init_reg <= w2[22];
       klist_reg <= w2[23];
       withb_reg <= w2[`NH_VEC_B_MODE] == `NH_VB_TENSOR;
+      dlt_reg <= cmd_desc[14*32+2];
+      strm_reg <= cmd_desc[14*32+3];
+      vr_reg <= (d_lim < d_cols) ? d_lim : d_cols;
+      d_word_reg <= cmd_desc[15*32+3+:WADDR_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      vup_reg <= (vr_reg + VL16 - 16'd1) & ~(VL16 - 16'd1);
     end
   end
 
@@ -318,8 +340,17 @@ module nh_vec_att #(
   wire [NS-1:0] u_last;
   wire [NS-1:0] u_poison;
   wire [L-1:0] rd_due;
-  // Element sizes: INT32 scores (NH_VSZ 2), the u16 keep list (1)
-  wire [NS*2-1:0] s_sz = {op_p1 ? 2'd2 : 2'd1, 2'd2, 2'd2};
+  // Copy form of ATT_IMP (known from the base phase on): STREAM, or DELTA
+  // when no row takes part (each position's start value is its result).
+  // The A vectors of row 0 (DELTA: of the delta buffer) bypass the datapath
+  // as the updates or items of their positions; positions from vup on get
+  // +0. With rows taking part, DELTA's B walks read the delta words.
+  wire dcp = dlt_reg && !tp_any_reg;
+  wire cp = strm_reg || dcp;
+  wire dlt_n = dlt_reg && tp_any_reg;
+  // Element sizes: INT32 scores and FP32 delta words (NH_VSZ 2), the u16
+  // keep list (1)
+  wire [NS*2-1:0] s_sz = {(op_p1 || dlt_n) ? 2'd2 : 2'd1, 2'd2, 2'd2};
 
   nh_vec_att_rd #(
       .VEC_LANES   (VEC_LANES),
@@ -389,14 +420,17 @@ module nh_vec_att #(
       .op_p1     (op_p1),
       .op_imp    (op_imp),
       .withb     (withb_reg),
-      .klist     (klist_reg),
-      .rows      (rows_reg),
-      .cols      (cols_reg),
-      .b_word    (b_word_reg),
-      .tp        (tp_reg),
-      .tp_first  (tp_first_reg),
-      .tp_last   (tp_last_reg),
-      .abase     (abase_f),
+      .klist     (klist_reg || dlt_n),
+      .k32       (dlt_n),
+      .k_lim     (dlt_n ? vr_reg : cols_reg),
+      .nowalk    (cp && (vr_reg == 16'd0)),
+      .rows      (cp ? 16'd1 : rows_reg),
+      .cols      (cp ? vr_reg : cols_reg),
+      .b_word    (dlt_n ? d_word_reg : b_word_reg),
+      .tp        (cp ? {{(NR - 1) {1'b0}}, 1'b1} : tp_reg),
+      .tp_first  (cp ? {RW{1'b0}} : tp_first_reg),
+      .tp_last   (cp ? {RW{1'b0}} : tp_last_reg),
+      .abase     (dcp ? {abase_f[NR*WADDR_W-1:WADDR_W], d_word_reg} : abase_f),
       .bbase     (bbase_f),
       .s_idle    (s_idle),
       .u_pop     (u_pop),
@@ -433,7 +467,7 @@ module nh_vec_att #(
   reg [15:0] c0_reg;
   reg [GI_W-1:0] gi_reg;
   reg [CW:0] cif_reg;
-  reg [ICNT_W-1:0] iocc_reg;
+  wire [ICNT_W-1:0] iocc_reg;
   reg [GI_W:0] sp_reg[1:4];
   wire st_push;
   wire chunk_done;
@@ -447,20 +481,28 @@ module nh_vec_att #(
   wire av_pois = u_poison[asel2];
   wire [VL*32-1:0] av_data = u_data[acur_sel*VL*32+:VL*32];
   wire [VL-1:0] av_en = u_en[acur_sel*VL+:VL];
-  wire bv_need = op_p1 && withb_reg;
+  wire [15:0] av_pos = wi_pos0[acur_sel] + c0_reg;
+  // DELTA: a vector of the first row taking part below INIT_FROM takes the
+  // delta vector of its positions from the B reader into the datapath
+  wire d_room;
+  wire dneed = op_imp && dlt_n && wi_gfirst[acur_sel] && (av_pos < vr_reg);
+  wire bv_need = (op_p1 && withb_reg) || dneed;
   wire bv_ok = !bv_need || u_valid[2];
   wire bv_pois = bv_need && u_poison[2];
   wire av_cfirst = c0_reg == 16'd0;
   wire [15:0] av_left = wi_ncols[acur_sel] - c0_reg;
   wire [CW-1:0] av_cnt = (av_left >= VL16) ? VL_CW : av_left[CW-1:0];
   wire av_glast = wi_glast[acur_sel];
+  // Items per admitted vector: ATT_P2's P vector, ATT_P1's a + b and its
+  // row state after the last chunk, DELTA's sums of a group's last row
   wire [1:0] i_need = op_p2 ? 2'd1 : ((op_p1 && withb_reg) ? 2'd1 : 2'd0) +
-      ((op_p1 && av_last) ? 2'd1 : 2'd0);
+      ((op_p1 && av_last) ? 2'd1 : 2'd0) + ((op_imp && dlt_reg && av_glast) ? 2'd1 : 2'd0);
   wire [ICNT_W-1:0] i_need_w = {{(ICNT_W - 2) {1'b0}}, i_need};
   localparam [ICNT_W-1:0] IDEPTH_C = IDEPTH[ICNT_W-1:0];
   wire i_room = (iocc_reg + i_need_w) <= IDEPTH_C;
+  wire i_room1 = iocc_reg < IDEPTH_C;
   localparam [CW:0] CAP_C = CAP[CW:0];
-  wire r_room = !op_imp || !av_glast || imp_room;
+  wire r_room = !op_imp || dlt_reg || !av_glast || imp_room;
   wire c_room = !op_p1 || (cif_reg < CAP_C);
   reg sp_hit;
   integer sk;
@@ -474,13 +516,17 @@ module nh_vec_att #(
     end
   end
 
-  wire adm_base = (ph_reg == PH_MAIN) && !pois_reg && av_valid && bv_ok && ws_ready &&
+  wire adm_base = (ph_reg == PH_MAIN) && !pois_reg && av_valid && bv_ok && (cp || ws_ready) &&
       !abort_req;
   wire adm_pois = adm_base && (av_pois || bv_pois);
-  wire adm = adm_base && !av_pois && !bv_pois && i_room && r_room && c_room &&
-      !(op_imp && sp_hit) && !(op_p1 && st_push);
+  wire adm_ok = adm_base && !av_pois && !bv_pois;
+  wire adm = adm_ok && !cp && i_room && r_room && c_room && !(op_imp && sp_hit) &&
+      !(op_p1 && st_push) && (!dneed || d_room);
+  // The copy form takes a vector past the datapath: STREAM into the token
+  // unit's FIFO, DELTA as an item
+  wire adm_cp = adm_ok && cp && (strm_reg ? imp_room : i_room1);
   assign pois_hit = adm_pois || st_pois;
-  assign vec_progress = adm;
+  assign vec_progress = adm || adm_cp;
   assign pois_hit_word = st_pois ? st_pois_word :
       (av_pois ? s_pois_word[acur_sel*WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
 
@@ -490,8 +536,8 @@ module nh_vec_att #(
       // After a poisoned vector every walk is read to its end and dropped
       u_ready = {NS{1'b1}};
     end else begin
-      u_ready[0] = adm && !acur_sel;
-      u_ready[1] = adm && acur_sel;
+      u_ready[0] = (adm || adm_cp) && !acur_sel;
+      u_ready[1] = (adm || adm_cp) && acur_sel;
       // B: the low-plane scores with their A vector, the keep list with
       // the token beats of its sums
       u_ready[2] = (adm && bv_need) || kb_take;
@@ -503,7 +549,7 @@ module nh_vec_att #(
       acur_sel <= 1'b0;
       c0_reg <= 16'd0;
       gi_reg <= {GI_W{1'b0}};
-    end else if (adm || (pois_reg && u_valid[asel2])) begin
+    end else if (adm || adm_cp || (pois_reg && u_valid[asel2])) begin
       if (av_last) begin
         acur_sel <= !acur_sel;
         c0_reg <= 16'd0;
@@ -529,13 +575,16 @@ module nh_vec_att #(
     end
   end
 
-  // Scores: a, or a + b (wrapping) with B_MODE 1
+  // Scores: a, or a + b (wrapping) with ATT_P1's B_MODE 1. The B reader
+  // also carries DELTA's start words, which go to the datapath's start FIFO
+  // and are never added to a score.
+  wire b_add = op_p1 && withb_reg;
   reg [VL*32-1:0] av_si;
   integer e;
 
   always @* begin
     for (e = 0; e < VL; e = e + 1) begin
-      av_si[e*32+:32] = av_data[e*32+:32] + (bv_need ? u_data[2*VL*32+e*32+:32] : 32'd0);
+      av_si[e*32+:32] = av_data[e*32+:32] + (b_add ? u_data[2*VL*32+e*32+:32] : 32'd0);
     end
   end
 
@@ -543,8 +592,24 @@ module nh_vec_att #(
   wire [31:0] in_m = (op_p1 && init_reg) ? FP_NINF : row_m;
   // Bit 16: ATT_IMP the command's last vector, ATT_P1 the row's last chunk
   wire av_end = op_imp ? (wi_clast[acur_sel] && av_last) : av_last;
-  wire [15:0] av_pos = wi_pos0[acur_sel] + c0_reg;
   wire [TAG_W-1:0] in_tag = {av_row, av_cfirst, av_cnt, av_glast, av_end, av_pos};
+
+  // Lanes past the element count are +0: the delta words of the B reader
+  // past INIT_FROM, a copied vector's lanes past VALID or INIT_FROM
+  reg [VL*32-1:0] bv_d;
+  reg [VL*32-1:0] av_x;
+  integer be;
+
+  always @* begin
+    for (be = 0; be < VL; be = be + 1) begin
+      bv_d[be*32+:32] = u_en[2*VL+be] ? u_data[2*VL*32+be*32+:32] : 32'd0;
+      av_x[be*32+:32] = av_en[be] ? av_data[be*32+:32] : 32'd0;
+    end
+  end
+  // Positions of a copied vector within COLS (the token beats and items)
+  wire [15:0] cp_left = cols_reg - av_pos;
+  wire [CW-1:0] cp_cnt = (cp_left >= VL16) ? VL_CW : cp_left[CW-1:0];
+  wire cp_last = cp_left <= VL16;
 
   // CAUSAL (MANY): position t of row r is masked when t > QPOS + r, so lane
   // e of the vector at av_pos is masked when e > QPOS + r - av_pos (all
@@ -608,6 +673,9 @@ module nh_vec_att #(
       .in_cfirst(av_cfirst),
       .in_gi    (gi_reg),
       .in_gfirst(wi_gfirst[acur_sel]),
+      .in_dinit (dneed),
+      .in_d     (bv_d),
+      .d_room   (d_room),
       .in_tag   (in_tag),
       .fn_valid (fn_valid),
       .fn_x     (fn_x),
@@ -679,122 +747,63 @@ module nh_vec_att #(
   );
 
   // -------------------------------------------------------------------------
-  // Items: ATT_P1 a + b rows (at admission) and row states, ATT_P2 P
-  // vectors, the completion item; row-major, size 4 or 1 bytes
+  // Items (nh_vec_att_isrc): ATT_P1 a + b rows (at admission) and row
+  // states, ATT_P2 P vectors, DELTA's sums and copies, the zero items, the
+  // completion item; row-major, size 4 or 1 bytes
   // -------------------------------------------------------------------------
-  reg [15:0] oc0_reg;
-
-  // ATT_P2 with MANY: the rows below ROWS outside ROW_MASK get pq = 0 at
-  // their COLS positions, as items of +0 (the pipeline's fl(+0 * 255) and
-  // u8 give 0), after every other item of the command has been taken
   wire all_done;
-  reg [15:0] z2_row_reg;
-  reg [15:0] z2_c0_reg;
-  reg z2_go_reg;
-  reg z2_done_reg;
-  wire z2_due = op_p2 && many_reg && !pois_reg && !z2_done_reg;
-  wire [15:0] z2_left = cols_reg - z2_c0_reg;
-  wire [CW-1:0] z2_cnt = (z2_left >= VL16) ? VL_CW : z2_left[CW-1:0];
-  wire z2_skip = tp_reg[z2_row_reg[RW-1:0]] || (cols_reg == 16'd0);
-  wire z2_run = (ph_reg == PH_END) && z2_due && z2_go_reg;
-  wire z2_push = z2_run && !z2_skip && (iocc_reg < IDEPTH_C);
-  wire z2_rstep = (z2_run && z2_skip) || (z2_push && (z2_left <= VL16));
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      z2_row_reg <= 16'd0;
-      z2_c0_reg <= 16'd0;
-      z2_go_reg <= 1'b0;
-      z2_done_reg <= 1'b0;
-    end else begin
-      if ((ph_reg == PH_END) && all_done) begin
-        z2_go_reg <= 1'b1;
-      end
-      if (z2_rstep) begin
-        z2_row_reg <= z2_row_reg + 16'd1;
-        z2_c0_reg <= 16'd0;
-        z2_done_reg <= z2_row_reg == rows_reg - 16'd1;
-      end else if (z2_push) begin
-        z2_c0_reg <= z2_c0_reg + VL16;
-      end
-    end
-  end
-  reg i_push;
-  reg [VL*32-1:0] i_x;
-  reg [WADDR_W-1:0] i_base;
-  reg [15:0] i_c0;
-  reg [CW-1:0] i_cnt;
-  reg i_b1;
-  reg i_cpl;
-  reg [`NH_ST_W-1:0] i_st;
+  wire z2_due;
   reg cpl_push;
-  wire i_pop = it_take;
 
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      oc0_reg <= 16'd0;
-    end else if (p_valid) begin
-      oc0_reg <= (ot_cfirst ? 16'd0 : oc0_reg) + VL16;
-    end
-  end
-
-  always @* begin
-    i_push = 1'b0;
-    i_x = out_v;
-    i_base = cbase_f[ot_row*WADDR_W+:WADDR_W];
-    i_c0 = ot_cfirst ? 16'd0 : oc0_reg;
-    i_cnt = ot_cnt;
-    i_b1 = 1'b1;
-    i_cpl = 1'b0;
-    i_st = `NH_ST_OK;
-    if (cpl_push) begin
-      i_push = 1'b1;
-      i_cnt = {CW{1'b0}};
-      i_cpl = 1'b1;
-      i_st = pois_reg ? `NH_ST_POISON : `NH_ST_OK;
-    end else if (st_push) begin
-      i_push = 1'b1;
-      i_x = {{(VL * 32 - 64) {1'b0}}, st_l, st_m};
-      i_base = p_word_reg + {{(WADDR_W - RW) {1'b0}}, st_row};
-      i_c0 = 16'd0;
-      i_cnt = 2;
-      i_b1 = 1'b0;
-    end else if (adm && op_p1 && withb_reg) begin
-      i_push = 1'b1;
-      i_x = av_si;
-      i_base = cbase_f[av_row*WADDR_W+:WADDR_W];
-      i_c0 = c0_reg;
-      i_cnt = av_cnt;
-      i_b1 = 1'b0;
-    end else if (p_valid) begin
-      i_push = 1'b1;
-    end else if (z2_push) begin
-      i_push = 1'b1;
-      i_x = {(VL * 32) {1'b0}};
-      i_base = cbase_f[z2_row_reg[RW-1:0]*WADDR_W+:WADDR_W];
-      i_c0 = z2_c0_reg;
-      i_cnt = z2_cnt;
-    end
-  end
-
-  nh_vec_att_item #(
+  nh_vec_att_isrc #(
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES (VEC_LANES),
       .SPAD_KB   (SPAD_KB),
+      .NR        (NR),
+      .RW        (RW),
       .DEPTH     (IDEPTH)
-  ) u_item (
+  ) u_isrc (
       .clk        (clk),
       .rst        (rst || abort_req || eng_start),
-      .in_push    (i_push),
-      .in_x       (i_x),
-      .in_base    (i_base),
-      .in_c0      (i_c0),
-      .in_cnt     (i_cnt),
-      .in_b1      (i_b1),
-      .in_cpl     (i_cpl),
-      .in_status  (i_st),
+      .op_p2      (op_p2),
+      .many       (many_reg),
+      .dcp        (dcp),
+      .vup        (vup_reg),
+      .rows       (rows_reg),
+      .cols       (cols_reg),
+      .cbase      (cbase_f),
+      .tp         (tp_reg),
+      .p_word     (p_word_reg),
+      .d_word     (d_word_reg),
+      .pois       (pois_reg),
+      .ph_end     (ph_reg == PH_END),
+      .all_done   (all_done),
+      .cpl_push   (cpl_push),
+      .st_push    (st_push),
+      .st_row     (st_row),
+      .st_m       (st_m),
+      .st_l       (st_l),
+      .ab_push    (adm && op_p1 && withb_reg),
+      .ab_x       (av_si),
+      .av_row     (av_row),
+      .av_c0      (c0_reg),
+      .av_cnt     (av_cnt),
+      .p_valid    (p_valid),
+      .ds_push    (s_valid && ot_glast && dlt_reg),
+      .out_v      (out_v),
+      .ot_row     (ot_row),
+      .ot_cfirst  (ot_cfirst),
+      .ot_cnt     (ot_cnt),
+      .ot_pos0    (ot_pos0),
+      .dc_push    (adm_cp && dcp),
+      .dc_x       (av_x),
+      .dc_pos     (av_pos),
+      .dc_cnt     (cp_cnt),
+      .adm_need   (adm ? i_need_w : {ICNT_W{1'b0}}),
+      .iocc       (iocc_reg),
+      .z_due      (z2_due),
       .it_valid   (it_valid),
-      .it_take    (i_pop),
+      .it_take    (it_take),
       .it_x       (it_x),
       .it_row_word(it_row_word),
       .it_row_en  (it_row_en),
@@ -804,17 +813,6 @@ module nh_vec_att #(
       .it_status  (it_status)
   );
   assign it_m = op_p2 ? FP_255 : FP_ONE;
-
-  // Item slots reserved or held: admission reserves, a take frees
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      iocc_reg <= {ICNT_W{1'b0}};
-    end else begin
-      iocc_reg <= iocc_reg + (adm ? i_need_w : {ICNT_W{1'b0}}) +
-          {{(ICNT_W - 1) {1'b0}}, z2_push} -
-          ((i_pop && !it_cpl) ? {{(ICNT_W - 1) {1'b0}}, 1'b1} : {ICNT_W{1'b0}});
-    end
-  end
 
   always @(posedge clk) begin
     if (rst || abort_req || eng_start) begin
@@ -829,6 +827,10 @@ module nh_vec_att #(
   // token beats (keep-list tokens from the B reader)
   // -------------------------------------------------------------------------
   wire imp_busy;
+  // +0 updates: decode form with no row taking part (every position), STREAM
+  // past VALID once its copies are in the FIFO
+  wire z_go = (ph_reg == PH_MAIN) && op_imp && ((!tp_any_reg && !dlt_reg && !strm_reg) ||
+      (strm_reg && g_done_reg && (a_busy_reg == 2'b00)));
 
   nh_vec_att_imp #(
       .LANES(VEC_LANES),
@@ -839,19 +841,24 @@ module nh_vec_att #(
       .rst          (rst),
       .abort_req    (abort_req),
       .eng_start    (eng_start),
-      .main         (ph_reg == PH_MAIN),
       .k_imp        (op_imp),
       .k_klist      (klist_reg),
       .pois         (pois_reg),
-      .none_tp      (!tp_any_reg),
+      .z_go         (z_go),
+      .z_from       (strm_reg ? vup_reg : 16'd0),
       .cols         (cols_reg),
-      .adm_glast    (adm && op_imp && av_glast),
+      .adm_glast    (adm && op_imp && av_glast && !dlt_reg),
       .r_room       (imp_room),
-      .s_valid      (s_valid && ot_glast),
+      .s_valid      (s_valid && ot_glast && !dlt_reg),
       .s_v          (out_v),
       .s_cnt        (ot_cnt),
       .s_pos0       (ot_pos0),
       .s_last       (ot_last),
+      .c_push       (adm_cp && strm_reg),
+      .c_v          (av_x),
+      .c_cnt        (cp_cnt),
+      .c_pos0       (av_pos),
+      .c_last       (cp_last),
       .kb_valid     (u_valid[2]),
       .kb_poison    (u_poison[2]),
       .kb_data      (u_data[2*VL*32+:VL*32]),
@@ -879,7 +886,7 @@ module nh_vec_att #(
     cpl_push = 1'b0;
     case (ph_reg)
       PH_IDLE: if (eng_start && k_att) ph_next = PH_BASE;
-      PH_BASE: if (r_end) ph_next = (op_p1 && init_reg) ? PH_MAIN : PH_STATE;
+      PH_BASE: if (r_end) ph_next = ((op_p1 && init_reg) || strm_reg) ? PH_MAIN : PH_STATE;
       PH_STATE: begin
         if (pois_reg) begin
           ph_next = PH_END;
@@ -895,7 +902,7 @@ module nh_vec_att #(
           ph_next = PH_CPL;
         end
       end
-      PH_CPL: if (it_valid && i_pop) ph_next = PH_IDLE;
+      PH_CPL: if (it_valid && it_take) ph_next = PH_IDLE;
       default: ph_next = PH_IDLE;
     endcase
   end
@@ -930,7 +937,8 @@ module nh_vec_att #(
 
   // Function table working set: EXP2 (ATT_P1), EXP2 and RECIP (ATT_P2,
   // ATT_IMP); ATT_FLAG needs none
-  assign ws_req = eng_start && k_att && !op_flag;
+  // ATT_IMP with STREAM needs none (no exp or recip)
+  assign ws_req = eng_start && k_att && !op_flag && !strm_reg;
   assign ws_regions = op_p1 ? 4'b0001 : 4'b0011;
 
   assign eng_active = (ph_reg != PH_IDLE) || !(&s_idle) || dp_busy || scl_busy || !st_idle ||

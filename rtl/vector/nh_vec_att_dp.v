@@ -2,15 +2,15 @@
 // Function: per lane of an INT32 score vector, x = fl(a) (nh_vec_fpadd
 // conversion), s = fl(x * SCALE) (-inf at a causally masked position), d =
 // fl(s - m), t = fl(d * LOG2E), e = exp(t) on nh_vec_fnu's lane path. ATT_P1
-// (in_p1): m is the row's
-// running maximum m' = max(m, cm), cm the maximum of the enabled s (a tree
+// (in_p1): m is the row's running maximum m' = max(m, cm), cm the maximum of the enabled s (a tree
 // of nh_vec_red_fmax, one level per register), with the loop m' -> m of the
 // chunks of one row in one register; beside it dm = fl(m - m') and tm =
 // fl(dm * LOG2E) (the rescale argument) leave as a chunk record, and cs =
 // the pairwise tree sum of e (disabled positions +0; position 2i left of
 // 2i + 1) leaves later. ATT_P2 and ATT_IMP: P = fl(e * r) (+0 for a row
 // with m = -inf); ATT_IMP adds P to the position's partial sum of the
-// previous rows (acc = fl(acc + P), +0 before the first row).
+// previous rows (acc = fl(acc + P); before the first row +0 or, with DELTA,
+// the position's delta word, from a FIFO of GRP vectors filled at admission).
 // Latency: fixed, no stall: record at stage MP + 7, P at FO + 3, the IMP sum
 // at FO + 7 and cs at FO + 1 + 4 * log2(LANES) (MP = 8 + log2(LANES), FO = MP +
 // 7 + NH_FNU_LAT). Handshakes: none; the owner admits a vector only with
@@ -47,6 +47,11 @@ module nh_vec_att_dp #(
     input wire in_cfirst,
     input wire [GI_W-1:0] in_gi,
     input wire in_gfirst,
+    // DELTA: the first row's sums start from in_d (pushed at admission;
+    // d_room: the FIFO has room)
+    input wire in_dinit,
+    input wire [LANES*32-1:0] in_d,
+    output wire d_room,
     input wire [TAG_W-1:0] in_tag,
     // Function evaluation unit, lane path (EXP), result FNU_LAT later
     output wire fn_valid,
@@ -78,7 +83,7 @@ module nh_vec_att_dp #(
   localparam integer NSTX = (NST > FO + 7) ? NST : FO + 7;
   // Carried per vector: enables, m, recip, m = -inf, first chunk, partial
   // index, first row, tag
-  localparam integer CW = LANES + 32 + 32 + 1 + 1 + GI_W + 1 + TAG_W;
+  localparam integer CW = LANES + 32 + 32 + 1 + 1 + GI_W + 1 + 1 + TAG_W;
   localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
   localparam [31:0] FP_QNAN = 32'h7FC0_0000;
@@ -94,7 +99,7 @@ module nh_vec_att_dp #(
   // -------------------------------------------------------------------------
   reg [NSTX:1] v_reg;
   reg [CW-1:0] c_reg[1:NSTX];
-  wire [CW-1:0] c_in = {in_en, in_m, in_r, in_mninf, in_cfirst, in_gi, in_gfirst, in_tag};
+  wire [CW-1:0] c_in = {in_en, in_m, in_r, in_mninf, in_cfirst, in_gi, in_gfirst, in_dinit, in_tag};
   integer k;
 
   always @(posedge clk) begin
@@ -146,19 +151,23 @@ module nh_vec_att_dp #(
   endfunction
   function automatic f_mninf;
     input [CW-1:0] c;
-    f_mninf = c[TAG_W+GI_W+2];
+    f_mninf = c[TAG_W+GI_W+3];
   endfunction
   function automatic f_cfirst;
     input [CW-1:0] c;
-    f_cfirst = c[TAG_W+GI_W+1];
+    f_cfirst = c[TAG_W+GI_W+2];
   endfunction
   function automatic [GI_W-1:0] f_gi;
     input [CW-1:0] c;
-    f_gi = c[TAG_W+1+:GI_W];
+    f_gi = c[TAG_W+2+:GI_W];
   endfunction
   function automatic f_gfirst;
     input [CW-1:0] c;
-    f_gfirst = c[TAG_W];
+    f_gfirst = c[TAG_W+1];
+  endfunction
+  function automatic f_dinit;
+    input [CW-1:0] c;
+    f_dinit = c[TAG_W];
   endfunction
   function automatic [TAG_W-1:0] f_tag;
     input [CW-1:0] c;
@@ -431,12 +440,38 @@ module nh_vec_att_dp #(
   // partial of index gi is read in stage FO + 3 (+0 at the group's first
   // row) and written from stage FO + 7.
   // -------------------------------------------------------------------------
+  // DELTA: the delta vectors of the first row's vectors, in admission
+  // order; each leaves in stage FO + 3 of its vector
+  wire [LANES*32-1:0] dq_out;
+  wire dq_pop = v_reg[FO+3] && f_gfirst(c_reg[FO+3]) && f_dinit(c_reg[FO+3]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dq_valid;
+  wire [$clog2(GRP+1)-1:0] dq_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_fifo_flop #(
+      .W    (LANES * 32),
+      .DEPTH(GRP)
+  ) u_dq (
+      .clk    (clk),
+      .rst    (rst || abort_req),
+      .s_valid(in_valid && in_dinit),
+      .s_ready(d_room),
+      .s_data (in_d),
+      .m_valid(dq_valid),
+      .m_ready(dq_pop),
+      .m_data (dq_out),
+      .count  (dq_cnt)
+  );
+
   always @* begin
     acc_in = {(LANES * 32) {1'b0}};
     gi_q = f_gi(c_reg[FO+3]);
     gf_q = f_gfirst(c_reg[FO+3]);
     if (!gf_q) begin
       acc_in = acc_reg[gi_q];
+    end else if (f_dinit(c_reg[FO+3])) begin
+      acc_in = dq_out;
     end
   end
 

@@ -1,12 +1,12 @@
 // nh_vec_att_imp: ATT_IMP's per-position sums to token beats.
-// Function: the sum vectors of each group's last row taking part enter a
-// result FIFO of DEPTH vectors, whose room the owner reserves at the
-// admission of that row's vectors (r_room); nh_vec_att_tok turns each into
-// token beats in position order, with the keep list's tokens (the B
-// reader's vectors, one per sum vector) under ATT_KLIST. When no row takes
-// part the sums are +0: a generator pushes one vector of +0 per VEC_LANES
-// positions instead (COLS positions in all), so every position, or every
-// kept token with the keep list, still gets its +0 update.
+// Function: the sum vectors of each group's last row taking part (or, with
+// STREAM, the A vectors themselves, c_push) enter a result FIFO of DEPTH
+// vectors, whose room the owner reserves at the admission of those vectors
+// (r_room); nh_vec_att_tok turns each into token beats in position order,
+// with the keep list's tokens (the B reader's vectors, one per sum vector)
+// under ATT_KLIST. While z_go, a generator pushes one vector of +0 per
+// VEC_LANES positions from z_from to COLS (no row takes part; STREAM past
+// VALID), so every position, or every kept token, still gets its update.
 // Handshakes: sum vectors are pushed without ready (room reserved); the
 // keep-list vector is taken with its sum vector (kb_take); imp_tok_*.
 // Latency: a sum vector pushed in cycle t is offered from t + 1.
@@ -24,11 +24,12 @@ module nh_vec_att_imp #(
     input wire abort_req,
     input wire eng_start,
     // ATT_IMP is running its walks; keep list; poison stop; no row takes part
-    input wire main,
     input wire k_imp,
     input wire k_klist,
     input wire pois,
-    input wire none_tp,
+    // +0 vectors of the positions from z_from on (while z_go)
+    input wire z_go,
+    input wire [15:0] z_from,
     input wire [15:0] cols,
     // Room reservation: a group's last row's vector admitted
     input wire adm_glast,
@@ -39,6 +40,12 @@ module nh_vec_att_imp #(
     input wire [$clog2(LANES+1)-1:0] s_cnt,
     input wire [15:0] s_pos0,
     input wire s_last,
+    // STREAM: a value vector (room reserved by r_room)
+    input wire c_push,
+    input wire [LANES*32-1:0] c_v,
+    input wire [$clog2(LANES+1)-1:0] c_cnt,
+    input wire [15:0] c_pos0,
+    input wire c_last,
     // Keep-list vector (B reader): present, poisoned, tokens; taken
     input wire kb_valid,
     input wire kb_poison,
@@ -70,14 +77,16 @@ module nh_vec_att_imp #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // +0 sums when no row takes part: one vector per LANES positions
+  // +0 sums from z_from on: one vector per LANES positions
   // -------------------------------------------------------------------------
   reg [15:0] z_pos_reg;
   reg z_done_reg;
   reg [RO_W-1:0] rocc_reg;
-  wire [15:0] z_left = cols - z_pos_reg;
+  wire [15:0] z_p = z_from + z_pos_reg;
+  wire [15:0] z_left = cols - z_p;
+  wire z_none = z_p >= cols;
   wire z_room = rocc_reg < DEPTH_C;
-  wire z_push = main && k_imp && none_tp && !z_done_reg && !pois && z_room && !abort_req;
+  wire z_push = z_go && !z_done_reg && !z_none && !pois && z_room && !abort_req;
   wire [CW-1:0] z_cnt = (z_left >= VL16) ? VL_CW : z_left[CW-1:0];
   wire z_last = z_left <= VL16;
 
@@ -85,7 +94,7 @@ module nh_vec_att_imp #(
     if (rst || abort_req || eng_start) begin
       z_pos_reg <= 16'd0;
       z_done_reg <= 1'b0;
-    end else if (main && k_imp && none_tp && (cols == 16'd0)) begin
+    end else if (z_go && z_none) begin
       z_done_reg <= 1'b1;
     end else if (z_push) begin
       z_pos_reg <= z_pos_reg + VL16;
@@ -105,8 +114,8 @@ module nh_vec_att_imp #(
   wire rf_s_ready;
   wire [$clog2(DEPTH+1)-1:0] rf_cnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RFW-1:0] rf_in = z_push ? {{(LANES * 32) {1'b0}}, z_cnt, z_pos_reg, z_last} :
-      {s_v, s_cnt, s_pos0, s_last};
+  wire [RFW-1:0] rf_in = z_push ? {{(LANES * 32) {1'b0}}, z_cnt, z_p, z_last} :
+      (c_push ? {c_v, c_cnt, c_pos0, c_last} : {s_v, s_cnt, s_pos0, s_last});
 
   nh_fifo_flop #(
       .W    (RFW),
@@ -114,7 +123,7 @@ module nh_vec_att_imp #(
   ) u_res (
       .clk    (clk),
       .rst    (rst || abort_req || eng_start),
-      .s_valid((s_valid && !pois) || z_push),
+      .s_valid((s_valid && !pois) || z_push || c_push),
       .s_ready(rf_s_ready),
       .s_data (rf_in),
       .m_valid(rf_valid),
@@ -129,7 +138,7 @@ module nh_vec_att_imp #(
     if (rst || abort_req || eng_start) begin
       rocc_reg <= {RO_W{1'b0}};
     end else begin
-      rocc_reg <= rocc_reg + {{(RO_W - 1) {1'b0}}, adm_glast || z_push} -
+      rocc_reg <= rocc_reg + {{(RO_W - 1) {1'b0}}, adm_glast || z_push || c_push} -
           {{(RO_W - 1) {1'b0}}, rf_pop};
     end
   end
@@ -167,6 +176,6 @@ module nh_vec_att_imp #(
       .idle         (tok_idle)
   );
 
-  assign busy = rf_valid || !tok_idle || (k_imp && none_tp && main && !z_done_reg);
+  assign busy = rf_valid || !tok_idle || (z_go && !z_done_reg);
 
 endmodule

@@ -150,8 +150,11 @@ module nh_vec_att_rows #(
   assign st_pois = st_rsp && rsp0_poison;
   assign st_pois_word = p_word + {{(WADDR_W - RW) {1'b0}}, sdl_row_reg[DL]};
 
+  // Not cleared by abort: a state read granted before it is still answered,
+  // and st_idle (quiesce) waits for that response, so that it cannot reach
+  // a later command's reader on lane 0.
   always @(posedge clk) begin
-    if (rst || abort_req) begin
+    if (rst) begin
       sdl_v_reg <= {DL{1'b0}};
     end else begin
       sdl_v_reg <= {sdl_v_reg[DL-1:1], st_grant};

@@ -3,7 +3,8 @@
 // walk of the row with B_MODE 1); ATT_IMP one A walk per group of GRP
 // vectors of positions and row taking part, the rows of a group one after
 // the other (column-block-major), and with ATT_KLIST one B walk of the
-// keep list per group, ahead as far as the B reader's buffers go. A walks
+// keep list per group (DELTA: of the group's delta-buffer words below
+// k_lim), ahead as far as the B reader's buffers go. nowalk: no A walk. A walks
 // go to readers A0 and A1 in turn; a reader is started only while idle
 // and read out (its busy flag falls with its last vector). Each A reader
 // keeps its walk's row, column count, first position and whether the row
@@ -31,7 +32,13 @@ module nh_vec_att_walk #(
     input wire op_p1,
     input wire op_imp,
     input wire withb,
+    // B walks per group: keep list (u16), or with k32 the delta buffer's
+    // FP32 words, over positions below k_lim
     input wire klist,
+    input wire k32,
+    input wire [15:0] k_lim,
+    // No A walk at all (the copy of no position)
+    input wire nowalk,
     input wire [15:0] rows,
     input wire [15:0] cols,
     input wire [WADDR_W-1:0] b_word,
@@ -85,7 +92,7 @@ module nh_vec_att_walk #(
   wire g_lastgrp = !op_imp || (g_left <= GW16);
   wire g_tp = tp[g_r];
   wire g_rlast = g_row_reg == rows - 16'd1;
-  wire gen_on = main && !g_done_reg && !pois && !abort_req;
+  wire gen_on = main && !g_done_reg && !nowalk && !pois && !abort_req;
   wire need_bw = op_p1 && withb && g_tp;
   wire b_free = !b_busy && s_idle[2];
   wire [1:0] awk2 = {1'b0, awk_reg};
@@ -97,9 +104,9 @@ module nh_vec_att_walk #(
   // the B reader's buffers go
   reg [15:0] k_pos_reg;
   reg k_done_reg;
-  wire [15:0] k_left = cols - k_pos_reg;
+  wire [15:0] k_left = k_lim - k_pos_reg;
   wire [15:0] k_w = (k_left > GW16) ? GW16 : k_left;
-  wire start_kb = main && op_imp && klist && !k_done_reg && b_free &&
+  wire start_kb = main && op_imp && klist && !k_done_reg && (k_left != 16'd0) && b_free &&
       !pois && !abort_req;
   wire start_b = start_pb || start_kb;
   // Word offsets of a group's first position (bits above the address drop)
@@ -117,11 +124,12 @@ module nh_vec_att_walk #(
       k_done_reg <= k_left <= GW16;
     end
   end
-  // Words of the walk: INT32 A and B of ATT_P1; u16 keep list
+  // Words of the walk: INT32 A and B of ATT_P1, FP32 delta words; u16
+  // keep list
   wire [16:0] a_nwr = ({1'b0, g_w} + 17'd1) >> 1;
-  wire [16:0] k_nwr = ({1'b0, k_w} + 17'd3) >> 2;
+  wire [16:0] k_nwr = k32 ? (({1'b0, k_w} + 17'd1) >> 1) : (({1'b0, k_w} + 17'd3) >> 2);
   wire [WADDR_W-1:0] a_goff = gp32[WADDR_W:1];
-  wire [WADDR_W-1:0] k_goff = kp32[WADDR_W+1:2];
+  wire [WADDR_W-1:0] k_goff = k32 ? kp32[WADDR_W:1] : kp32[WADDR_W+1:2];
 
   wire [WADDR_W-1:0] a_word = abase[g_r*WADDR_W+:WADDR_W] + a_goff;
   assign s_start = {start_b, start_a && awk_reg, start_a && !awk_reg};
@@ -152,6 +160,9 @@ module nh_vec_att_walk #(
         end else begin
           g_row_reg <= g_row_reg + 16'd1;
         end
+      end
+      if (main && nowalk) begin
+        g_done_reg <= 1'b1;
       end
     end
   end

@@ -9,7 +9,8 @@
 // with its fault event. The fault event port carries the parameter poison
 // events of nh_vec_param first; a VECTOR event that meets one is held for
 // one cycle; an ACC_C partial poison event waits in its own register for a
-// cycle with neither, a dropped VEC's POISON event (abort) for all three.
+// cycle with neither, the POISON event of a VEC or a table load dropped by
+// an abort for all three.
 // Handshakes: cmd_valid/cmd_ready (cmd_ready from a flop, low while a command
 // is held, loading or running); vtok_inject is the owner's grant of vcmd_pend.
 // Latency: a token completes STAGES + 1 cycles after vtok_inject; a load one
@@ -59,6 +60,7 @@ module nh_vec_cmd #(
     input wire ld_done,
     input wire ld_poison,
     input wire [`NH_FLT_INFO_W-1:0] ld_pois_info,
+    input wire ld_ab_poison,
     // VEC stream engine: load the descriptor (acceptance), start, progress
     // (items entering the pipeline), completion with status and the poison
     // address
@@ -129,6 +131,9 @@ module nh_vec_cmd #(
   wire [1:0] a_fmt = w2[`NH_VEC_A_FMT];
   wire [1:0] out_fmt = w2[`NH_VEC_OUT_FMT];
   wire [1:0] b_mode = w2[`NH_VEC_B_MODE];
+  // ATT_IMP with MANY: DELTA and STREAM (w14 bits 2 and 3)
+  wire att_delta = cmd_desc[14*32+2];
+  wire att_stream = cmd_desc[14*32+3];
   reg vop_known;
   reg [NREG-1:0] vop_need;
 
@@ -145,7 +150,9 @@ module nh_vec_cmd #(
       `NH_VOP_RSQRT, `NH_VOP_LAYERNORM: vop_need = 4'b1100;
       `NH_VOP_ATT_P1: vop_need = 4'b0001;
       `NH_VOP_ATT_FLAG: ;
-      `NH_VOP_ATT_P2, `NH_VOP_ATT_IMP: vop_need = 4'b0011;
+      `NH_VOP_ATT_P2: vop_need = 4'b0011;
+      // ATT_IMP with STREAM (MANY, w14 bit 3) evaluates no function
+      `NH_VOP_ATT_IMP: vop_need = att_stream ? 4'b0000 : 4'b0011;
       default: vop_known = 1'b0;
     endcase
   end
@@ -181,9 +188,11 @@ module nh_vec_cmd #(
   // (ATT_P1) or ATT_KLIST (ATT_IMP); ROWS 1 to MAX_HEADS; w13 bits 31:16,
   // w12, w14 and w15 zero; every address a multiple of 8. MANY (w14 bit 0):
   // ROWS 1 to MANY_ROWS, w13 bits 31:16 rows 16..31 of ROW_MASK, CAUSAL
-  // (w14 bit 1) with QPOS in w12 bits 16:0 (w12 zero without it); DELTA and
-  // STREAM (w14 bits 2 and 3) are not built and are descriptor errors, as is
-  // every other bit of w14 and w15.
+  // (w14 bit 1) with QPOS in w12 bits 16:0 (w12 zero without it); on ATT_IMP
+  // DELTA (w14 bit 2; no ATT_KLIST; w15 the delta buffer) or STREAM (bit 3;
+  // ROWS 1, no CAUSAL, w10 and w11 zero), not both, with INIT_FROM or VALID
+  // in w14 bits 31:16 (zero otherwise); w14 bits 15:4 and, without DELTA,
+  // w15 zero.
   localparam [31:0] ATT_W2_FIXED = 32'hFFF9_C000;
   localparam [15:0] MAXH16 = MAX_HEADS[15:0];
   wire is_att = (vop == `NH_VOP_ATT_P1) || (vop == `NH_VOP_ATT_FLAG) ||
@@ -195,12 +204,21 @@ module nh_vec_cmd #(
   localparam [15:0] MANY16 = MANY_ROWS[15:0];
   wire att_many = cmd_desc[14*32];
   wire att_causal = cmd_desc[14*32+1];
+  // DELTA and STREAM: ATT_IMP with MANY, one of the two
+  wire att_dlt_bad = (att_delta || att_stream) && (!att_many || (vop != `NH_VOP_ATT_IMP) ||
+      (att_delta && att_stream));
+  wire att_dlt_fields_bad = (att_delta && (w2[23] || (|cmd_desc[15*32+:3]))) ||
+      (att_stream && ((w3[`NH_VEC_ROWS] != 16'd1) || att_causal ||
+                      (|cmd_desc[`NH_VEC_P_ADDR_WORD*32+:32]) ||
+                      (|cmd_desc[`NH_VEC_SCALE_WORD*32+:32])));
   wire [15:0] att_rmax = (att_many && (vop != `NH_VOP_ATT_FLAG)) ? MANY16 : MAXH16;
   wire att_size_bad = (w3[`NH_VEC_ROWS] == 16'd0) || (w3[`NH_VEC_ROWS] > att_rmax) ||
       (w3[`NH_VEC_COLS] == 16'd0);
   wire att_words_bad = (!att_many && (|cmd_desc[13*32+16+:16])) ||
       (att_causal ? (|cmd_desc[12*32+17+:15]) : (|cmd_desc[12*32+:32])) ||
-      (att_causal && !att_many) || (|cmd_desc[14*32+2+:30]) || (|cmd_desc[15*32+:32]);
+      (att_causal && !att_many) || (|cmd_desc[14*32+4+:12]) ||
+      (!att_delta && !att_stream && (|cmd_desc[14*32+16+:16])) ||
+      (!att_delta && (|cmd_desc[15*32+:32])) || att_dlt_bad || att_dlt_fields_bad;
   wire att_p1b = (vop == `NH_VOP_ATT_P1) && (b_mode == `NH_VB_TENSOR);
   reg att_fmt_bad;
 
@@ -438,8 +456,10 @@ module nh_vec_cmd #(
   reg vps_reg;
   reg [INFO_W-1:0] vps_info_reg;
   wire vps_hit = vrun_reg && vrsp_pois && !abort_req;
-  // vrun_reg is cleared by the abort, so this holds in its first cycle only.
-  wire vab_first = abort_req && vrun_reg && vps_reg;
+  // vrun_reg is cleared by the abort, so this holds in its first cycle only;
+  // so does ld_ab_poison, for a table load (never held beside a VEC), whose
+  // first poisoned image word is then taken into vps_info_reg.
+  wire vab_first = abort_req && ((vrun_reg && vps_reg) || ld_ab_poison);
   reg vab_pend_reg;
   reg vab_pend_next;
   reg flt_valid_next;
@@ -512,6 +532,8 @@ module nh_vec_cmd #(
   always @(posedge clk) begin
     if (vps_hit && !vps_reg) begin
       vps_info_reg <= vrsp_pois_info;
+    end else if (ld_ab_poison) begin
+      vps_info_reg <= ld_pois_info;
     end
   end
 

@@ -58,6 +58,8 @@ module nh_vec_core #(
     input wire [ARRAY_COLS-1:0] ti_col_mask,
     input wire ti_fp_path,
     input wire ti_imp_head,
+    input wire ti_imp_one,
+    input wire [7:0] ti_imp_hidx,
     // Tile information from the operand sequencer
     input wire ti_bias_en,
     input wire [BADDR_W-1:0] ti_c_addr,
@@ -228,6 +230,7 @@ module nh_vec_core #(
   wire [WADDR_W-1:0] tile_acc_word;
   wire [WADDR_W-1:0] tile_acc_stride_word;
   wire tile_imp_head;
+  wire tile_imp_one;
   wire [15:0] tile_col0;
   wire tile_blk_first;
   wire tile_blk_flush;
@@ -239,6 +242,7 @@ module nh_vec_core #(
   wire tile_release;
   wire nxt_tile_ready;
   wire [1:0] nxt_tile_fmt;
+  wire nxt_tile_fp;
   wire nxt_tile_desc_err;
   wire [L-1:0] prd_valid;
   wire [L*WADDR_W-1:0] prd_addr;
@@ -286,6 +290,8 @@ module nh_vec_core #(
       .ti_acc_stride    (ti_acc_stride),
       .ti_fp_path       (ti_fp_path),
       .ti_imp_head      (ti_imp_head),
+      .ti_imp_one       (ti_imp_one),
+      .ti_imp_hidx      (ti_imp_hidx),
       .ti_col0          (ti_col0),
       .tile_ready       (tile_ready),
       .tile_c_word      (tile_c_word),
@@ -313,6 +319,7 @@ module nh_vec_core #(
       .tile_acc_word    (tile_acc_word),
       .tile_acc_stride_word(tile_acc_stride_word),
       .tile_imp_head    (tile_imp_head),
+      .tile_imp_one     (tile_imp_one),
       .tile_col0        (tile_col0),
       .tile_blk_first   (tile_blk_first),
       .tile_blk_flush   (tile_blk_flush),
@@ -322,6 +329,7 @@ module nh_vec_core #(
       .tile_release     (tile_release),
       .nxt_tile_ready   (nxt_tile_ready),
       .nxt_tile_fmt     (nxt_tile_fmt),
+      .nxt_tile_fp      (nxt_tile_fp),
       .nxt_tile_desc_err(nxt_tile_desc_err),
       .nxt_tile_acc_en  (nxt_tile_acc_en),
       .nxt_tile_imp_head(nxt_tile_imp_head),
@@ -345,6 +353,12 @@ module nh_vec_core #(
   wire  dr_accept;
   wire  reent;
   wire  reent_next;
+  wire  inj_am;
+  wire  reent_in4;
+  wire  reent_in5;
+  wire  dslot;
+  wire  dslot_next;
+  wire  dir9;
   wire  vfirst_reg;
   wire  atok_inject;
   wire  mp_room;
@@ -404,6 +418,7 @@ module nh_vec_core #(
       .nxt_tile_acc_en(nxt_tile_acc_en),
       .nxt_tile_desc_err(nxt_tile_desc_err),
       .nxt_tile_fmt(nxt_tile_fmt),
+      .nxt_tile_fp(nxt_tile_fp),
       .nxt_tile_imp_head(nxt_tile_imp_head),
       .nxt_tile_ready(nxt_tile_ready),
       .tile_acc_en(tile_acc_en),
@@ -423,6 +438,7 @@ module nh_vec_core #(
       .tile_fmt(tile_fmt),
       .tile_fp(tile_fp),
       .tile_imp_head(tile_imp_head),
+      .tile_imp_one(tile_imp_one),
       .tile_in_fp32(tile_in_fp32),
       .tile_int32(tile_int32),
       .tile_last(tile_last),
@@ -446,6 +462,13 @@ module nh_vec_core #(
       .mp_room(mp_room),
       .reent(reent),
       .reent_next(reent_next),
+      .k_vf(k_vf),
+      .inj_am(inj_am),
+      .it_p1(it_p1),
+      .reent_in4(reent_in4),
+      .reent_in5(reent_in5),
+      .dslot(dslot),
+      .dslot_next(dslot_next),
       .tile_release(tile_release),
       .dr_accept(dr_accept),
       .vfirst_reg(vfirst_reg),
@@ -528,6 +551,12 @@ module nh_vec_core #(
       .reent(reent),
       .reent_next(reent_next),
       .mp_room(mp_room),
+      .inj_am(inj_am),
+      .reent_in4(reent_in4),
+      .reent_in5(reent_in5),
+      .dslot(dslot),
+      .dslot_next(dslot_next),
+      .dir9(dir9),
       .kvec_reg(kvec_reg),
       .katok_reg(katok_reg),
       .stage_valid(stage_valid),
@@ -630,7 +659,7 @@ module nh_vec_core #(
     if (rst || abort_req) begin
       kvv_reg <= {STAGES{1'b0}};
     end else begin
-      kvv_reg <= {kvv_reg[STAGES-1:1], vinj || reent};
+      kvv_reg <= {kvv_reg[STAGES-1:9], kvv_reg[8] || dir9, kvv_reg[7:1], vinj || reent};
     end
   end
 

@@ -7,9 +7,9 @@
 // per lane x and m, a of t = fl(fl(x * m) + a) (a function's first pass:
 // its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
 // nh_vec_red and each row result is an item of one element. SOFTMAX,
-// LAYERNORM: A is walked three times per row; nh_vec_rowp names the pass
-// and forms the row scalars from the row results. Items carry row addresses,
-// column counts (or the transposed base) and completion. The walks share each
+// LAYERNORM: B's reader walks A once (pass 1), A's twice (passes 2, 3);
+// nh_vec_rowp holds two rows' scalars. Items carry row addresses, column
+// counts (or the transposed base or row group) and completion. The walks share each
 // lane's operand read port of nh_vec_store in turns. A poisoned word stops the
 // items: the other walks are read to their end and dropped, then an item with
 // no row enabled completes with POISON.
@@ -75,6 +75,15 @@ module nh_vec_eng #(
     output wire [2:0] it_boff,
     output wire [TC_W-1:0] it_tcnt,
     output wire [VEC_LANES*WADDR_W-1:0] t_koff,
+    // Transposed store of whole words (corner-turn buffer): the item is a
+    // vector of a row group, its index in the group, group first and last,
+    // valid rows of the group, C's column stride in words
+    output wire it_ct,
+    output wire [2:0] it_ctk,
+    output wire it_ctf,
+    output wire it_cte,
+    output wire [3:0] it_ctv,
+    output wire [WADDR_W-1:0] it_cst,
     output wire it_cpl,
     output wire [`NH_ST_W-1:0] it_status,
     // Function item (EXP, RECIP, RSQRT): its first pass forms the argument
@@ -91,16 +100,16 @@ module nh_vec_eng #(
     output reg k_vf,
     output reg k_pass,
     output reg [1:0] k_fmt,
-    output reg [7:0] k_zp,
-    output reg [10:0] k_thr_hi,
-    output reg [10:0] k_thr_lo,
-    output reg [7:0] k_out_hi,
-    output reg [7:0] k_out_lo,
-    output reg k_clip,
-    output reg [31:0] k_clip_lo,
-    output reg [31:0] k_clip_hi,
-    output reg k_clip_inv,
-    output reg k_trans,
+    output wire [7:0] k_zp,
+    output wire [10:0] k_thr_hi,
+    output wire [10:0] k_thr_lo,
+    output wire [7:0] k_out_hi,
+    output wire [7:0] k_out_lo,
+    output wire k_clip,
+    output wire [31:0] k_clip_lo,
+    output wire [31:0] k_clip_hi,
+    output wire k_clip_inv,
+    output wire k_trans,
     output reg k_fn,
     output reg [`NH_FNU_FN_W-1:0] k_fnc,
     // Multi-pass function items: SILU (three passes), GELU (six passes)
@@ -138,6 +147,7 @@ module nh_vec_eng #(
 );
 
   localparam integer VL = VEC_LANES;
+  localparam [15:0] VL_COLS = VL[15:0];
   // P vectors per A vector: two for FP32 pairs, four for ARRAY records
   localparam integer NPV = 4;
   // Operand readers: A, B and P
@@ -159,7 +169,6 @@ module nh_vec_eng #(
   // The reserved bits are nh_vec_cmd's
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] w2 = cmd_desc[2*32+:32];
-  wire [31:0] w15 = cmd_desc[`NH_VEC_Q_WORD*32+:32];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] w3 = cmd_desc[3*32+:32];
   wire [7:0] d_op = w2[`NH_VEC_OP];
@@ -174,7 +183,8 @@ module nh_vec_eng #(
   // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
   // to FP32 without the clip
   // ATT_P1 items (nh_vec_att) store raw 32-bit words the same way.
-  wire d_att_p1 = d_op == `NH_VOP_ATT_P1;
+  // ATT_P1 (scores, states) and ATT_IMP (DELTA's sums) store raw words
+  wire d_att_p1 = (d_op == `NH_VOP_ATT_P1) || (d_op == `NH_VOP_ATT_IMP);
   wire d_pass = (((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en) ||
       d_att_p1;
 
@@ -200,22 +210,28 @@ module nh_vec_eng #(
   reg k_red;
   reg k_rmax;
   reg k_row;
+  // Every row is one vector (the reduction unit's one-vector path)
+  reg one_reg;
 
   always @(posedge clk) begin
     if (eng_load) begin
       op_reg <= d_op;
       a_fmt_reg <= w2[`NH_VEC_A_FMT];
-      b_fmt_reg <= w2[`NH_VEC_B_FMT];
+      // The row operations walk A a second time in B's reader: pass 1
+      b_fmt_reg <= d_row ? w2[`NH_VEC_A_FMT] : w2[`NH_VEC_B_FMT];
       a_sgn_reg <= w2[`NH_VEC_A_SIGNED];
-      b_sgn_reg <= w2[`NH_VEC_B_SIGNED];
-      b_row_reg <= w2[`NH_VEC_B_MODE] == `NH_VB_ROW;
+      b_sgn_reg <= d_row ? w2[`NH_VEC_A_SIGNED] : w2[`NH_VEC_B_SIGNED];
+      b_row_reg <= !d_row && (w2[`NH_VEC_B_MODE] == `NH_VB_ROW);
       pcol_reg <= w2[`NH_VEC_PCOL];
       rows_reg <= w3[`NH_VEC_ROWS];
       cols_reg <= w3[`NH_VEC_COLS];
       a_word_reg <= cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W];
       a_stride_reg <= cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W];
-      b_word_reg <= cmd_desc[`NH_VEC_B_ADDR_WORD*32+3+:WADDR_W];
-      b_stride_reg <= cmd_desc[`NH_VEC_B_STRIDE_WORD*32+3+:WADDR_W];
+      b_word_reg <= d_row ? cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W] :
+          cmd_desc[`NH_VEC_B_ADDR_WORD*32+3+:WADDR_W];
+      b_stride_reg <= d_row ? cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W] :
+          cmd_desc[`NH_VEC_B_STRIDE_WORD*32+3+:WADDR_W];
+      one_reg <= w3[`NH_VEC_COLS] <= VL_COLS;
       c_word_reg <= cmd_desc[`NH_VEC_C_ADDR_WORD*32+3+:WADDR_W];
       c_stride_reg <= cmd_desc[`NH_VEC_C_STRIDE_WORD*32+3+:WADDR_W];
       p_word_reg <= cmd_desc[`NH_VEC_P_ADDR_WORD*32+3+:WADDR_W];
@@ -229,43 +245,34 @@ module nh_vec_eng #(
   wire op_aff = op_reg == `NH_VOP_AFFINE;
   wire op_exp = op_reg == `NH_VOP_EXP;
   wire use_b = op_add || op_mul;
+  // B's reader runs: B joined with A, or pass 1 of a row operation
+  wire use_bw = use_b || k_row;
   wire use_p = (op_aff && pcol_reg) || k_rq || k_lnorm;
 
-  // Output stage constants (as nh_vec_param forms them for a tile): values in
-  // the output's signedness, 10 bits; thresholds 2 * (HI - ZP) + 1 and
-  // 2 * (LO - ZP) - 1; LO above HI yields HI (upper threshold least value).
-  // REQUANT clips with the byte bounds; every other OP saturates only.
-  localparam integer THR_W = 11;
-  localparam integer OV_W = THR_W - 1;
-  localparam [THR_W-1:0] THR_MIN = {1'b1, {(THR_W - 1) {1'b0}}};
-  localparam [OV_W-1:0] SAT_LO_S = -128;
-  localparam [OV_W-1:0] SAT_HI_S = 127;
-  localparam [OV_W-1:0] SAT_LO_U = 0;
-  localparam [OV_W-1:0] SAT_HI_U = 255;
-  wire d_osgn = w2[`NH_VEC_OUT_SIGNED];
-  wire [7:0] d_zp8 = w15[`NH_VEC_OUT_ZP];
-  wire [7:0] d_qlo8 = w15[`NH_VEC_QCLIP_LO];
-  wire [7:0] d_qhi8 = w15[`NH_VEC_QCLIP_HI];
-  wire [OV_W-1:0] d_zp = {{(OV_W - 8) {d_osgn && d_zp8[7]}}, d_zp8};
-  wire [OV_W-1:0] d_qlo = {{(OV_W - 8) {d_osgn && d_qlo8[7]}}, d_qlo8};
-  wire [OV_W-1:0] d_qhi = {{(OV_W - 8) {d_osgn && d_qhi8[7]}}, d_qhi8};
-  wire d_qclip = d_rq && d_clip_en;
-  wire [OV_W-1:0] d_lo = d_qclip ? d_qlo : (d_osgn ? SAT_LO_S : SAT_LO_U);
-  wire [OV_W-1:0] d_hi = d_qclip ? d_qhi : (d_osgn ? SAT_HI_S : SAT_HI_U);
-  wire d_inv = $signed(d_lo) > $signed(d_hi);
-  wire [OV_W-1:0] d_hi_diff = d_hi - d_zp;
-  wire [OV_W-1:0] d_lo_diff = d_lo + ~d_zp;
+  // Output stage constants, FP32 clip and the transposed store's mode
+  wire k_tct;
+  wire [1:0] k_glg;
 
-  // FP32 clip bounds: zero exponent fields are zeros; CLIP_LO above CLIP_HI
-  // (neither NaN) is precomputed for the lanes' second compare.
-  wire [31:0] d_clo = cmd_desc[`NH_VEC_CLIP_LO_WORD*32+:32];
-  wire [31:0] d_chi = cmd_desc[`NH_VEC_CLIP_HI_WORD*32+:32];
-  wire [31:0] d_clo_z = (d_clo[30:23] == 8'd0) ? {d_clo[31], 31'd0} : d_clo;
-  wire [31:0] d_chi_z = (d_chi[30:23] == 8'd0) ? {d_chi[31], 31'd0} : d_chi;
-  wire d_clo_nan = (d_clo_z[30:23] == 8'hFF) && (d_clo_z[22:0] != 23'd0);
-  wire d_chi_nan = (d_chi_z[30:23] == 8'hFF) && (d_chi_z[22:0] != 23'd0);
-  wire [31:0] d_key_lo = d_clo_z[31] ? ~d_clo_z : {1'b1, d_clo_z[30:0]};
-  wire [31:0] d_key_hi = d_chi_z[31] ? ~d_chi_z : {1'b1, d_chi_z[30:0]};
+  nh_vec_eng_ocfg #(
+      .VEC_LANES   (VEC_LANES),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_ocfg (
+      .clk       (clk),
+      .cmd_desc  (cmd_desc),
+      .eng_load  (eng_load),
+      .k_zp      (k_zp),
+      .k_thr_hi  (k_thr_hi),
+      .k_thr_lo  (k_thr_lo),
+      .k_out_hi  (k_out_hi),
+      .k_out_lo  (k_out_lo),
+      .k_clip    (k_clip),
+      .k_clip_lo (k_clip_lo),
+      .k_clip_hi (k_clip_hi),
+      .k_clip_inv(k_clip_inv),
+      .k_trans   (k_trans),
+      .k_tct     (k_tct),
+      .k_glg     (k_glg)
+  );
 
   always @(posedge clk) begin
     if (eng_load) begin
@@ -275,16 +282,6 @@ module nh_vec_eng #(
       k_pass <= d_pass;
       k_rq <= d_rq;
       k_fmt <= d_att_p1 ? `NH_VF_FP32 : d_out_fmt;
-      k_zp <= d_zp8;
-      k_thr_hi <= d_inv ? THR_MIN : {d_hi_diff, 1'b1};
-      k_thr_lo <= {d_lo_diff, 1'b1};
-      k_out_hi <= d_hi[7:0];
-      k_out_lo <= d_lo[7:0];
-      k_clip <= d_clip_en && !d_rq;
-      k_clip_lo <= d_clo;
-      k_clip_hi <= d_chi;
-      k_clip_inv <= !d_clo_nan && !d_chi_nan && (d_key_lo > d_key_hi);
-      k_trans <= w2[`NH_VEC_TRANSPOSE];
       k_fn <= d_fn;
       k_fnc <= (d_op == `NH_VOP_EXP) ? `NH_FNU_EXP :
           ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);
@@ -350,10 +347,12 @@ module nh_vec_eng #(
       .k_fmt(k_fmt),
       .k_row(k_row),
       .k_rq(k_rq),
+      .k_tct(k_tct),
+      .grp_lg(k_glg),
       .p_pop(p_pop),
       .p_word_reg(p_word_reg),
       .rows_reg(rows_reg),
-      .use_b(use_b),
+      .use_b(use_bw),
       .use_p(use_p),
       .s_idle(s_idle),
       .s_pois_word(s_pois_word),
@@ -372,33 +371,42 @@ module nh_vec_eng #(
       .o_sz(o_sz),
       .ord_valid(ord_valid),
       .ord_addr(ord_addr),
-      .rsp_due(rsp_due)
+      .rsp_due(rsp_due),
+      .k_smax(k_smax),
+      .first_due(first_due)
   );
 
 
   // -------------------------------------------------------------------------
-  // Row passes (SOFTMAX, LAYERNORM): the pass of the next A vector, whether
-  // its row scalars are ready, and the scalars
+  // Row passes (SOFTMAX, LAYERNORM): B's reader walks A once (stream 1:
+  // pass 1 of each row), A's reader twice (stream 2: passes 2 and 3);
+  // nh_vec_rowp holds two rows' scalars, so stream 1 runs a row ahead.
   // -------------------------------------------------------------------------
-  localparam [1:0] RP1 = 2'd0;
   localparam [1:0] RP3 = 2'd2;
   localparam [2:0] PS_ROW_P1 = 3'd6;
   localparam [2:0] PS_ROW_P2 = 3'd4;
   localparam [2:0] PS_ROW_P3 = 3'd0;
+  // A SOFTMAX pass 2 item taken in cycle c gives its sum vector to the
+  // reduction unit from the fnu in c + 2 NH_FNU_LAT + 8 (two loops); a pass 1
+  // item taken in c' gives its maximum vector from register 8 in c' + 8. The
+  // unit has one input, so a pass 1 item is not taken 2 NH_FNU_LAT + 8
+  // cycles after a pass 2 item.
+  localparam integer PR_GAP = 2 * `NH_FNU_LAT + 8;
   wire [1:0] rp_pass;
   wire rp_go;
+  wire rp_go1;
+  wire rp_same;
   wire [31:0] rp_neg_c;
-  wire rp_adv;
+  wire rp_adv1;
+  wire rp_adv2;
   wire rp_busy;
   wire red_out_valid;
   wire [31:0] red_out_value;
   wire red_out_tag;
   reg run_reg;
   reg pois_reg;
-  // LAYERNORM's pass 1 goes to the reduction unit; every other pass is items
-  wire rp_red = k_lnorm && (rp_pass == RP1);
-  // The item writes slots: every OP but the row passes 1 and 2
-  wire it_wr = !k_row || (rp_pass == RP3);
+  // Stream 1 met a poisoned word: its row and later rows are not admitted
+  reg s1_pois_reg;
 
   nh_vec_rowp u_rowp (
       .clk          (clk),
@@ -409,10 +417,13 @@ module nh_vec_eng #(
       .k_lnorm      (k_lnorm),
       .k_inv_n      (scale_reg),
       .k_eps        (bias_reg),
-      .adv          (rp_adv),
+      .adv1         (rp_adv1),
+      .adv2         (rp_adv2),
       .stop         (pois_reg),
+      .go1          (rp_go1),
       .pass         (rp_pass),
       .go           (rp_go),
+      .same_row     (rp_same),
       .neg_c        (rp_neg_c),
       .s_row        (it_s),
       .rr_valid     (k_row && red_out_valid),
@@ -428,10 +439,14 @@ module nh_vec_eng #(
   );
 
   // -------------------------------------------------------------------------
-  // Join: one item per A vector with its B vector and its P vectors
+  // Join: one item per A vector with its B vector and its P vectors; for a
+  // row operation stream 2's items (A) and SOFTMAX's pass 1 items (B)
   // -------------------------------------------------------------------------
   reg [NS-1:0] end_reg;
   reg [WADDR_W-1:0] pois_word_reg;
+  // The item writes slots: every OP but the row passes 1 and 2
+  wire it_s1;
+  wire it_wr = !k_row || (!it_s1 && (rp_pass == RP3));
   // P pairs with LAYERNORM's pass 3 only
   wire p_now = use_p && (!k_row || (rp_pass == RP3));
   wire a_v = c_valid[0];
@@ -441,38 +456,68 @@ module nh_vec_eng #(
   wire b_p = use_b && c_poison[1];
   wire p_p = p_now && ppois_reg;
   // A function item waits for the working set of its regions, a row pass
-  // for its row scalars.
+  // for its row scalars; stream 2 stops at the row whose pass 1 was
+  // poisoned.
   wire ws_ok = !(k_fn || k_row) || ws_ready;
-  wire join_v = run_reg && !pois_reg && !k_red && !rp_red && a_v && b_v && p_v && ws_ok &&
-      (!k_row || rp_go);
+  wire s2_ok = !k_row || (rp_go && !(s1_pois_reg && rp_same));
+  wire join_v = run_reg && !pois_reg && !k_red && a_v && b_v && p_v && ws_ok && s2_ok;
   wire join_pois = a_p || b_p || p_p;
   wire pois_hit_j = join_v && join_pois && !abort_req;
+  // Stream 1 (pass 1 of the row operations): B's vectors while the row's
+  // scalar set is free; SOFTMAX items away from a pass 2 result's cycle
+  reg [PR_GAP:1] gap_reg;
+  wire s1_v = run_reg && !pois_reg && !s1_pois_reg && k_row && c_valid[1] && rp_go1;
+  wire s1_pois_hit = s1_v && c_poison[1] && !abort_req;
+  wire s1_item_v = s1_v && !c_poison[1] && k_smax && ws_ok && !gap_reg[PR_GAP];
   // The item that ends the command with POISON (for RMAX and RSUM once the
   // rows before the poisoned one have left the reduction unit)
   wire it_end;
   wire take_n = it_take && !it_end && !abort_req;
   wire take_end = it_take && it_end && !abort_req;
+  wire take1 = take_n && it_s1;
+  wire take2 = take_n && !it_s1;
+  assign it_s1 = s1_item_v && !it_end;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      gap_reg <= {PR_GAP{1'b0}};
+    end else begin
+      gap_reg <= {gap_reg[PR_GAP-1:1], take2 && k_smax && (rp_pass != RP3)};
+    end
+  end
 
   // -------------------------------------------------------------------------
-  // Row reductions (RMAX, RSUM, LAYERNORM's pass 1): A's vectors go to
-  // nh_vec_red; RMAX and RSUM row results are the items (one element, column
-  // 0 of C). A poisoned vector closes its row in the unit; that row's result
-  // is dropped. The row passes' pipeline results (pr_*) take the unit's
-  // input before A: rows are in order and the unit holds one row at a time
-  // then, so its input is ready for them (asserted).
+  // Row reductions (RMAX, RSUM from A; LAYERNORM's pass 1 from B): the
+  // vectors go to nh_vec_red; RMAX and RSUM row results are the items (one
+  // element, column 0 of C), their rows alternating between the unit's two
+  // sets. A poisoned vector closes its RMAX or RSUM row in the unit; that
+  // row's result is dropped. The row passes' pipeline results (pr_*) take
+  // the unit's input first. Row r uses set r mod 2 (the rows of each pass
+  // are in order; the tag is the pass); a row's pass 2 starts after its
+  // pass 1 result and the row two later only after its pass 3, so the set
+  // is free and the input ready for them (asserted).
   // -------------------------------------------------------------------------
-  reg rfirst_reg;
+  reg [1:0] rfirst_reg;
+  // Row parity of the next row into the unit, per pass (0: pass 1, RMAX,
+  // RSUM; 1: pass 2)
+  reg [1:0] ipar_reg;
   reg [15:0] rfed_reg;
   reg [15:0] rres_reg;
   reg [15:0] prow_reg;
   wire red_idle;
-  wire red_in_ready;
-  wire cr_valid = run_reg && (k_red || rp_red) && !pois_reg && c_valid[0];
+  wire [1:0] red_in_ready;
+  wire cr_ln = s1_v && !c_poison[1] && k_lnorm;
+  wire cr_valid = (run_reg && k_red && !pois_reg && c_valid[0]) || cr_ln;
   wire red_in_valid = pr_valid || cr_valid;
-  wire red_take = cr_valid && !pr_valid && red_in_ready && !abort_req;
-  wire red_row_end = c_row_end[0] || c_poison[0];
-  wire pois_hit_r = red_take && c_poison[0];
-  wire pois_hit = pois_hit_j || pois_hit_r;
+  wire red_pass = pr_sel && !pr_max;
+  wire red_set = ipar_reg[red_pass];
+  wire red_take = cr_valid && !pr_valid && red_in_ready[ipar_reg[0]] && !abort_req;
+  wire red_row_end = k_row ? c_row_end[1] : (c_row_end[0] || c_poison[0]);
+  wire pois_hit_r = red_take && k_red && c_poison[0];
+  // Row operations: the POISON stop comes when stream 2 reaches the row of
+  // stream 1's poisoned word (at once when it is on that row)
+  wire pois_hit_s = k_row && run_reg && s1_pois_reg && rp_same && !pois_reg && !abort_req;
+  wire pois_hit = pois_hit_j || pois_hit_r || pois_hit_s;
   wire red_pre = k_red && run_reg && red_out_valid && (!pois_reg || (rres_reg < prow_reg));
   wire red_drop = k_red && pois_reg && red_out_valid && (rres_reg == prow_reg) && !abort_req;
   wire red_out_ready = (take_n && k_red) || red_drop || k_row;
@@ -489,6 +534,10 @@ module nh_vec_eng #(
     end
   end
 
+  // The operand vectors of a reduction: A's (RMAX, RSUM) or B's (pass 1)
+  wire [VL-1:0] cr_en = k_row ? c_en[VL+:VL] : c_en[0+:VL];
+  wire [VL*32-1:0] cr_data = k_row ? c_data[VL*32+:VL*32] : c_data[0+:VL*32];
+
   nh_vec_red #(
       .LANES(VEC_LANES),
       .TAG_W(1)
@@ -499,12 +548,14 @@ module nh_vec_eng #(
       .idle     (red_idle),
       .in_valid (red_in_valid),
       .in_ready (red_in_ready),
+      .in_set   (red_set),
+      .in_one   (one_reg),
       .in_op    (pr_sel ? pr_max : k_rmax),
-      .in_first (rfirst_reg),
+      .in_first (rfirst_reg[red_set]),
       .in_last  (pr_sel ? pr_last : red_row_end),
-      .in_en    (pr_sel ? pr_en : c_en[0+:VL]),
-      .in_data  (pr_sel ? pr_data : c_data[0+:VL*32]),
-      .in_tag   (pr_valid && !pr_max),
+      .in_en    (pr_sel ? pr_en : cr_en),
+      .in_data  (pr_sel ? pr_data : cr_data),
+      .in_tag   (red_pass),
       .out_valid(red_out_valid),
       .out_ready(red_out_ready),
       .out_value(red_out_value),
@@ -512,14 +563,25 @@ module nh_vec_eng #(
   );
 
   wire pr_take = pr_valid && !abort_req;
+  integer rs;
 
   always @(posedge clk) begin
     if (rst || abort_req || eng_start || red_clr) begin
-      rfirst_reg <= 1'b1;
-    end else if (pr_take) begin
-      rfirst_reg <= pr_last;
-    end else if (red_take) begin
-      rfirst_reg <= red_row_end;
+      rfirst_reg <= 2'b11;
+      ipar_reg <= 2'b00;
+    end else begin
+      for (rs = 0; rs < 2; rs = rs + 1) begin
+        if (pr_take && (red_set == rs[0])) begin
+          rfirst_reg[rs] <= pr_last;
+        end else if (red_take && (red_set == rs[0])) begin
+          rfirst_reg[rs] <= red_row_end;
+        end
+      end
+      if (pr_take && pr_last) begin
+        ipar_reg[red_pass] <= !ipar_reg[red_pass];
+      end else if (red_take && red_row_end) begin
+        ipar_reg[0] <= !ipar_reg[0];
+      end
     end
   end
 
@@ -540,19 +602,24 @@ module nh_vec_eng #(
   always @(posedge clk) begin
     if (pois_hit_r) begin
       prow_reg <= rfed_reg;
-    end else if (pois_hit_j) begin
+    end else if (pois_hit_j || pois_hit_s) begin
       prow_reg <= 16'd0;
     end
   end
 
-  // The A vector that ends a pass-row: an item's, or LAYERNORM pass 1's
-  assign rp_adv = k_row && ((take_n && c_row_end[0]) || (red_take && red_row_end));
+  // The vectors that end a row of stream 1 (SOFTMAX items, LAYERNORM
+  // reductions) and a pass-row of stream 2
+  wire cr_ln_take = red_take && k_row;
+  assign rp_adv1 = k_row && (take1 || cr_ln_take) && c_row_end[1];
+  assign rp_adv2 = k_row && take2 && c_row_end[0];
 
-  // After a poisoned item every walk is read to its end and dropped.
+  // After a poisoned item every walk is read to its end and dropped; stream
+  // 1's poisoned vector is dropped at once.
   wire [NS-1:0] s_have = {pfull_reg, c_valid[1], c_valid[0]};
   wire [NS-1:0] drain_pop = {NS{pois_reg}} & ~end_reg & s_have;
-  wire [NS-1:0] pop = ({NS{(take_n && !k_red) || pois_hit_j}} & {p_now, use_b, 1'b1}) |
-      {2'b00, red_take} | (drain_pop & {NS{!abort_req}});
+  wire [NS-1:0] pop = ({NS{take2 && !k_red || pois_hit_j}} & {p_now, use_b, 1'b1}) |
+      {1'b0, take1 || cr_ln_take || s1_pois_hit, red_take && k_red} |
+      (drain_pop & {NS{!abort_req}});
   wire [NS-1:0] pop_last = {plast_reg, c_last[1], c_last[0]};
   assign p_pop = pop[2];
 
@@ -564,11 +631,13 @@ module nh_vec_eng #(
     if (rst || abort_req) begin
       run_reg <= 1'b0;
       pois_reg <= 1'b0;
+      s1_pois_reg <= 1'b0;
       end_reg <= {NS{1'b1}};
     end else if (eng_start) begin
       run_reg <= 1'b1;
       pois_reg <= 1'b0;
-      end_reg <= {!use_p, !use_b, 1'b0};
+      s1_pois_reg <= 1'b0;
+      end_reg <= {!use_p, !use_bw, 1'b0};
     end else begin
       if ((take_n && it_cpl) || take_end) begin
         run_reg <= 1'b0;
@@ -578,58 +647,42 @@ module nh_vec_eng #(
       end else if (take_end) begin
         pois_reg <= 1'b0;
       end
+      if (s1_pois_hit) begin
+        s1_pois_reg <= 1'b1;
+      end
       end_reg <= end_reg | (pop & pop_last);
     end
   end
 
-  // Word address of the first poisoned word: A's, else B's, else P's
+  // Word address of the first poisoned word: stream 1's, else A's, else
+  // B's, else P's
   always @(posedge clk) begin
-    if (pois_hit) begin
+    if (s1_pois_hit) begin
+      pois_word_reg <= s_pois_word[WADDR_W+:WADDR_W];
+    end else if ((pois_hit_j || pois_hit_r) && !s1_pois_reg) begin
       pois_word_reg <= a_p ? s_pois_word[0+:WADDR_W] :
           (b_p ? s_pois_word[WADDR_W+:WADDR_W] : s_pois_word[2*WADDR_W+:WADDR_W]);
     end
   end
 
-  // First-item prediction: the first vector of A passes from its former to
-  // its conversion in cycle x (both conversion registers are empty at the
-  // start, so it reaches the second register at x + 2); first_due is high
-  // in x + 1. Only the first vector of a command is flagged.
-  reg a_first_reg;
-  reg first_due_reg;
-  wire a_move = u_valid[0] && u_ready[0] && !abort_req;
-
-  always @(posedge clk) begin
-    if (rst || abort_req) begin
-      a_first_reg <= 1'b0;
-      first_due_reg <= 1'b0;
-    end else begin
-      if (eng_start) begin
-        a_first_reg <= 1'b1;
-      end else if (a_move) begin
-        a_first_reg <= 1'b0;
-      end
-      first_due_reg <= a_first_reg && a_move && !eng_start;
-    end
-  end
-
-  assign first_due = first_due_reg;
 
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
   assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy && !rp_busy) :
-      (k_red ? red_pre : (join_v && !join_pois)));
-  assign it_p1 = !it_end && (k_row ? (rp_pass != RP1) : k_fn);
-  assign it_pass = (!k_row || it_end) ? PS_ROW_P3 : ((rp_pass == RP1) ? PS_ROW_P1 :
+      (k_red ? red_pre : (s1_item_v || (join_v && !join_pois))));
+  assign it_p1 = !it_end && (k_row ? !it_s1 : k_fn);
+  assign it_pass = (!k_row || it_end) ? PS_ROW_P3 : (it_s1 ? PS_ROW_P1 :
       ((rp_pass == RP3) ? PS_ROW_P3 : PS_ROW_P2));
-  assign it_nowr = !it_end && !it_wr;
-  assign it_rend = c_row_end[0];
+  // A transposed group's vectors before its last write no slot (the last
+  // writes the group's 2 NB32 slots, the cost of a transposed item)
+  assign it_nowr = !it_end && (!it_wr || (it_ct && !it_cte));
+  assign it_rend = it_s1 ? c_row_end[1] : c_row_end[0];
   assign ws_req = eng_start && (k_fn || k_row);
   assign ws_regions = (k_silu || k_gelu) ? 4'b0011 : ((op_exp || k_smax) ? 4'b0001 :
       (k_lnorm ? 4'b0000 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100)));
   assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : (c_last[0] && it_wr));
   assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
   assign eng_active = run_reg || !(&s_idle) || !red_idle || rp_busy;
-
-
+  assign it_cst = c_stride_reg;
   nh_vec_eng_item #(
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES(VEC_LANES),
@@ -661,7 +714,7 @@ module nh_vec_eng #(
       .pcol_reg(pcol_reg),
       .red_out_value(red_out_value),
       .rp_neg_c(rp_neg_c),
-      .rp_pass(rp_pass),
+      .it_s1(it_s1),
       .scale_reg(scale_reg),
       .take_n(take_n),
       .c_data(c_data),
@@ -679,6 +732,14 @@ module nh_vec_eng #(
       .it_boff(it_boff),
       .it_tcnt(it_tcnt),
       .t_koff(t_koff),
+      .k_tct(k_tct),
+      .k_glg(k_glg),
+      .rows_reg(rows_reg),
+      .it_ct(it_ct),
+      .it_ctk(it_ctk),
+      .it_ctf(it_ctf),
+      .it_cte(it_cte),
+      .it_ctv(it_ctv),
       .it_g(it_g),
       .it_b(it_b)
   );

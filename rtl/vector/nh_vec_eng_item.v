@@ -43,7 +43,8 @@ module nh_vec_eng_item #(
     input wire pcol_reg,
     input wire [31:0] red_out_value,
     input wire [31:0] rp_neg_c,
-    input wire [1:0] rp_pass,
+    // The item is a SOFTMAX pass 1 item of stream 1 (B's vector)
+    input wire it_s1,
     input wire [31:0] scale_reg,
     input wire take_n,
     // Multi-pass function items: SILU (three passes), GELU (six passes)
@@ -79,7 +80,17 @@ module nh_vec_eng_item #(
     // below it_tcnt
     output wire [2:0] it_boff,
     output wire [TC_W-1:0] it_tcnt,
-    output reg [VEC_LANES*WADDR_W-1:0] t_koff
+    output reg [VEC_LANES*WADDR_W-1:0] t_koff,
+    // Transposed store of whole words: row groups of 2^k_glg rows, ROWS;
+    // the item's group fields (corner-turn buffer)
+    input wire k_tct,
+    input wire [1:0] k_glg,
+    input wire [15:0] rows_reg,
+    output wire it_ct,
+    output wire [2:0] it_ctk,
+    output wire it_ctf,
+    output wire it_cte,
+    output wire [3:0] it_ctv
 );
 
   localparam integer AC = ARRAY_COLS;
@@ -92,19 +103,19 @@ module nh_vec_eng_item #(
   localparam [1:0] SZ1 = 2'd0;
   localparam [1:0] SZ2 = 2'd1;
   localparam [CC_W-1:0] VL_CC = VL[CC_W-1:0];
-  localparam [1:0] RP1 = 2'd0;
   // -------------------------------------------------------------------------
   // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
   // record (bias, multiplier, shift)
   // -------------------------------------------------------------------------
   // SOFTMAX: s = fl(x * SCALE), then fl(s - m); LAYERNORM: fl(x - mu)
   wire [31:0] row_m = k_smax ? scale_reg : FP_ONE;
-  wire [31:0] row_a = (k_smax && (rp_pass == RP1)) ? FP_NZERO : rp_neg_c;
+  wire [31:0] row_a = it_s1 ? FP_NZERO : rp_neg_c;
   integer e;
 
   always @* begin
     for (e = 0; e < VL; e = e + 1) begin
-      it_x[e*32+:32] = (k_red && (e == 0)) ? red_out_value : c_data[e*32+:32];
+      it_x[e*32+:32] = (k_red && (e == 0)) ? red_out_value :
+          (it_s1 ? c_data[VL*32+e*32+:32] : c_data[e*32+:32]);
       it_shift[e*6+:6] = (|pflat[(4*e+2)*32+6+:2]) ? 6'd63 : pflat[(4*e+2)*32+:6];
       it_g[e*32+:32] = pflat[(2*e)*32+:32];
       it_b[e*32+:32] = pflat[(2*e+1)*32+:32];
@@ -157,7 +168,7 @@ module nh_vec_eng_item #(
       crow_reg <= c_word_reg;
       ccol_reg <= {CC_W{1'b0}};
       cbyte_reg <= {CB_W{1'b0}};
-    end else if (take_n) begin
+    end else if (take_n && !it_s1) begin
       // Every pass-row walks the columns; only written rows step C's row.
       if (c_row_end[0] || k_red) begin
         if (it_wr) begin
@@ -175,7 +186,6 @@ module nh_vec_eng_item #(
   // A row result is one element (column 0)
   wire [15:0] cols_eff = k_red ? 16'd1 : cols_reg;
   wire [CC_W-1:0] rem = {1'b0, cols_eff} - ccol_reg;
-  assign it_c_half = cbyte_reg[2] && !k_trans;
 
   // Transposed: C row of column c0 (tcol), byte r * size within it (trow);
   // the offsets k * C_STRIDE of the vector's elements are formed once at
@@ -199,7 +209,7 @@ module nh_vec_eng_item #(
     if (eng_start) begin
       tcol_reg <= c_word_reg;
       trow_reg <= {CB_W{1'b0}};
-    end else if (take_n) begin
+    end else if (take_n && !it_s1) begin
       if (c_row_end[0] || k_red) begin
         tcol_reg <= c_word_reg;
         if (it_wr) begin
@@ -212,8 +222,70 @@ module nh_vec_eng_item #(
   end
 
   wire [WADDR_W-1:0] t_base = tcol_reg + trow_reg[3+:WADDR_W];
+
+  // Transposed store of whole words: items come as vector k of rows g0 + k
+  // of the group, then the group's next vector (its first column by
+  // VEC_LANES), then the next group. The group's column words start at
+  // C + c0 * C_STRIDE + g0 * size (c0 the vector's first column).
+  reg [2:0] tk_reg;
+  reg [15:0] tg0_reg;
+  reg [CB_W-1:0] tg0b_reg;
+  reg [WADDR_W-1:0] tblk_reg;
+  reg [CC_W-1:0] tc0_reg;
+  wire [3:0] t_grp = 4'd1 << k_glg;
+  wire [15:0] t_left = rows_reg - tg0_reg;
+  wire [3:0] t_rows = (t_left >= {12'd0, t_grp}) ? t_grp : t_left[3:0];
+  wire tk_last = {1'b0, tk_reg} == t_rows - 4'd1;
+  wire tblk_last = tc0_reg + VL_CC >= {1'b0, cols_reg};
+  wire [CB_W-1:0] t_gbytes = {{(CB_W - 4) {1'b0}}, t_grp} << o_sz;
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      tk_reg <= 3'd0;
+      tg0_reg <= 16'd0;
+      tg0b_reg <= {CB_W{1'b0}};
+      tblk_reg <= {WADDR_W{1'b0}};
+      tc0_reg <= {CC_W{1'b0}};
+    end else if (take_n && k_tct) begin
+      if (!tk_last) begin
+        tk_reg <= tk_reg + 3'd1;
+      end else begin
+        tk_reg <= 3'd0;
+        if (!tblk_last) begin
+          tc0_reg <= tc0_reg + VL_CC;
+          tblk_reg <= tblk_reg + (c_stride_reg << VL_LOG);
+        end else begin
+          tc0_reg <= {CC_W{1'b0}};
+          tblk_reg <= {WADDR_W{1'b0}};
+          tg0_reg <= tg0_reg + {12'd0, t_grp};
+          tg0b_reg <= tg0b_reg + t_gbytes;
+        end
+      end
+    end
+  end
+
+  wire [WADDR_W-1:0] ct_base = c_word_reg + tblk_reg + tg0b_reg[3+:WADDR_W];
+  assign it_ct = k_tct && !it_end;
+  assign it_ctk = tk_reg;
+  assign it_ctf = tk_reg == 3'd0;
+  assign it_cte = tk_last;
+  assign it_ctv = t_rows;
+  assign it_c_half = k_tct ? tg0b_reg[2] : (cbyte_reg[2] && !k_trans);
   assign it_boff = trow_reg[2:0];
-  assign it_tcnt = (rem >= {{(CC_W - TC_W) {1'b0}}, VL_TC}) ? VL_TC : rem[TC_W-1:0];
+  // Stream 1's columns (SOFTMAX pass 1 items: their element count only)
+  reg [CC_W-1:0] ccol1_reg;
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      ccol1_reg <= {CC_W{1'b0}};
+    end else if (take_n && it_s1) begin
+      ccol1_reg <= c_row_end[1] ? {CC_W{1'b0}} : ccol1_reg + VL_CC;
+    end
+  end
+
+  wire [CC_W-1:0] rem1 = {1'b0, cols_reg} - ccol1_reg;
+  wire [CC_W-1:0] rem_t = it_s1 ? rem1 : rem;
+  assign it_tcnt = (rem_t >= {{(CC_W - TC_W) {1'b0}}, VL_TC}) ? VL_TC : rem_t[TC_W-1:0];
 
   genvar r;
   generate
@@ -231,7 +303,8 @@ module nh_vec_eng_item #(
       wire [CC_W-1:0] r_rem = rem - R_LO;
       /* verilator lint_on UNUSEDSIGNAL */
       if (r == 0) begin : g_r0
-        assign it_row_word[0+:WADDR_W] = k_trans ? t_base : crow_reg + r_byte[3+:WADDR_W];
+        assign it_row_word[0+:WADDR_W] = k_tct ? ct_base : (k_trans ? t_base :
+            crow_reg + r_byte[3+:WADDR_W]);
       end else begin : g_rk
         assign it_row_word[r*WADDR_W+:WADDR_W] = crow_reg + r_byte[3+:WADDR_W];
       end

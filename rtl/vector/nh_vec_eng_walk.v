@@ -51,6 +51,10 @@ module nh_vec_eng_walk #(
     input wire [15:0] cols_reg,
     input wire k_row,
     input wire k_rq,
+    // Transposed store of whole words: walks in row groups of 2^grp_lg rows,
+    // one vector's words of each row, then the next vector
+    input wire k_tct,
+    input wire [1:0] grp_lg,
     input wire p_pop,
     input wire [WADDR_W-1:0] p_word_reg,
     input wire [15:0] rows_reg,
@@ -74,7 +78,11 @@ module nh_vec_eng_walk #(
     output wire [2*VL*32-1:0] c_data,
     output wire [1:0] c_row_end,
     output wire [NPV*VL*32-1:0] pflat,
-    output wire [1:0] o_sz
+    output wire [1:0] o_sz,
+    // A's first vector of the command (SOFTMAX: B's, its pass 1) enters its
+    // conversion's second register in the next cycle
+    input wire k_smax,
+    output reg first_due
 );
 
   generate
@@ -124,6 +132,14 @@ module nh_vec_eng_walk #(
   wire [16:0] p_nwr = k_rq ? {cols_reg, 1'b0} : {1'b0, cols_reg};
   wire [NS*17-1:0] s_nwr = {p_nwr, row_words(cols_reg, b_fmt_reg), row_words(cols_reg, a_fmt_reg)};
   wire [NS*2-1:0] s_sz = {SZ4, fmt_sz(b_fmt_reg), fmt_sz(a_fmt_reg)};
+  // Row groups: the words of one vector (P: its pairs or records), rows per
+  // group, group strides
+  localparam [15:0] VL_C = VL[15:0];
+  wire [16:0] p_seg = k_rq ? {VL_C, 1'b0} : {1'b0, VL_C};
+  wire [NS*17-1:0] s_seg = k_tct ? {p_seg, row_words(VL_C, b_fmt_reg), row_words(VL_C, a_fmt_reg)} :
+      {(NS * 17) {1'b0}};
+  wire [3:0] s_grp = 4'd1 << grp_lg;
+  wire [NS*WADDR_W-1:0] s_gstride = {{WADDR_W{1'b0}}, b_stride << grp_lg, a_stride_reg << grp_lg};
   wire [17:0] p_cols = k_rq ? {cols_reg, 2'b00} : {1'b0, cols_reg, 1'b0};
   wire [NS*18-1:0] s_cols = {p_cols, 2'b00, cols_reg, 2'b00, cols_reg};
   wire [NS*L-1:0] s_srd_valid;
@@ -167,7 +183,10 @@ module nh_vec_eng_walk #(
           .st_stride    (s_stride[si*WADDR_W+:WADDR_W]),
           .st_rows      (rows_reg),
           .st_nwr       (s_nwr[si*17+:17]),
-          .st_rep       ((si == 0) && k_row ? 2'd2 : 2'd0),
+          .st_rep       (((si == 0) && k_row) ? 2'd1 : 2'd0),
+          .st_seg       (s_seg[si*17+:17]),
+          .st_grp       (s_grp),
+          .st_gstride   (s_gstride[si*WADDR_W+:WADDR_W]),
           .idle         (s_idle[si]),
           .srd_valid    (s_srd_valid[si*L+:L]),
           .srd_addr     (s_srd_addr[si*L*WADDR_W+:L*WADDR_W]),
@@ -365,5 +384,30 @@ module nh_vec_eng_walk #(
   assign pflat = {pbuf_reg[3], pbuf_reg[2], pbuf_reg[1], pbuf_reg[0]};
 
   assign o_sz = fmt_sz(k_fmt);
+
+  // First-item prediction: the first vector of A (SOFTMAX: of B, whose
+  // pass 1 item is the first) passes from its former to its conversion in
+  // cycle x (both conversion registers are empty at the start, so it
+  // reaches the second register at x + 2); first_due is high in x + 1.
+  // Only the first vector of a command is flagged.
+  reg a_first_reg;
+  wire a_move = (k_smax ? (u_valid[1] && u_ready[1]) : (u_valid[0] && u_ready[0])) &&
+      !abort_req;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      a_first_reg <= 1'b0;
+      first_due <= 1'b0;
+    end else begin
+      if (eng_start) begin
+        a_first_reg <= 1'b1;
+      end else if (a_move) begin
+        a_first_reg <= 1'b0;
+      end
+      first_due <= a_first_reg && a_move && !eng_start;
+    end
+  end
+
+
 
 endmodule

@@ -7,8 +7,9 @@
 // these tiles that far apart). A block's sums move to the send buffer when
 // the next block of the command starts (in_flush with its first vector) or
 // when the command's last vector has finished its adds (in_end); the send
-// buffer then offers each kept column (n, sum) in column order on
-// imp_head_*. Invalid rows add +0, which leaves every sum unchanged.
+// buffer then offers each kept column (head, sum) in column order on
+// imp_head_*, the head col0 + c or, for a MATMUL without GROUPED (in_one),
+// col0 for every column. Invalid rows add +0, leaving every sum unchanged.
 // The owner accepts a vector that can cause a move only while the send
 // buffer is empty and no such vector is in flight (flush_free), so a move
 // never meets a full send buffer; idle is low from an end vector's arrival
@@ -37,9 +38,11 @@ module nh_vec_imph #(
     input wire in_flush,
     // Last vector of the command: move the sums when its adds are done
     input wire in_end,
-    // The block's kept columns (to be sent) and its first head index
+    // The block's kept columns (to be sent) and its first head index; with
+    // in_one every column's sum goes to head in_col0
     input wire [ARRAY_COLS-1:0] in_kept,
     input wire [HI_W-1:0] in_col0,
+    input wire in_one,
     // A vector that can cause a move was accepted (owner) / passes here
     input wire gate_take,
     input wire in_gated,
@@ -159,6 +162,8 @@ module nh_vec_imph #(
   // -------------------------------------------------------------------------
   reg [ARRAY_COLS-1:0] kept_reg;
   reg [HI_W-1:0] col0_reg;
+  reg one_reg;
+  reg snd_one_reg;
   reg [ARRAY_COLS-1:0] snd_reg;
   reg [ARRAY_COLS*32-1:0] snd_sum_reg;
   reg [HI_W-1:0] snd_col0_reg;
@@ -171,6 +176,7 @@ module nh_vec_imph #(
     if (iss0 && in_start) begin
       kept_reg <= in_kept;
       col0_reg <= in_col0;
+      one_reg <= in_one;
     end
   end
 
@@ -178,6 +184,7 @@ module nh_vec_imph #(
     if (move) begin
       snd_sum_reg <= fwd;
       snd_col0_reg <= col0_reg;
+      snd_one_reg <= one_reg;
     end
   end
 
@@ -236,7 +243,7 @@ module nh_vec_imph #(
 
   always @(posedge clk) begin
     if (send) begin
-      imp_head_index <= snd_col0_reg + pick_hi;
+      imp_head_index <= snd_one_reg ? snd_col0_reg : snd_col0_reg + pick_hi;
       imp_head_data <= snd_sum_reg[pick*32+:32];
     end
   end

@@ -2,7 +2,9 @@
 // Function: picks the source of register 1 each cycle: function re-entry
 // (nh_vec_pipe), the drain, ARRAY descriptor-error tokens, VECTOR tokens,
 // VEC items, with a reserved VECTOR cycle after 15 waiting and the first
-// item's reserved slots and cycle; counts free output slots (credits);
+// item's reserved slots and cycle, the order hazard of the lanes' shared
+// multiplier and adder (AM and MA entries) and the register-1 cycles of
+// direct function results; counts free output slots (credits);
 // walks the rows of a drained tile (row addresses and enables, C_TRANS
 // row groups), reads ACC_C partials (nh_vec_acc) with their poison event
 // (aflt_*, registered) and forms the metadata word of a drain vector
@@ -63,6 +65,7 @@ module nh_vec_issue #(
     input wire nxt_tile_acc_en,
     input wire nxt_tile_desc_err,
     input wire [1:0] nxt_tile_fmt,
+    input wire nxt_tile_fp,
     input wire nxt_tile_imp_head,
     input wire nxt_tile_ready,
     input wire tile_acc_en,
@@ -82,6 +85,8 @@ module nh_vec_issue #(
     input wire [1:0] tile_fmt,
     input wire tile_fp,
     input wire tile_imp_head,
+    // The head sums of every column go to the one head tile_col0
+    input wire tile_imp_one,
     input wire tile_in_fp32,
     input wire tile_int32,
     input wire tile_last,
@@ -110,6 +115,16 @@ module nh_vec_issue #(
     input wire mp_room,
     input wire reent,
     input wire reent_next,
+    // Order hazard of the lanes' multiplier and adder: the VEC item's path
+    // and order, whether it leaves at register 8 (a first pass), re-entries
+    // four and five cycles ahead, the cycles of the direct function results
+    input wire k_vf,
+    input wire inj_am,
+    input wire it_p1,
+    input wire reent_in4,
+    input wire reent_in5,
+    input wire dslot,
+    input wire dslot_next,
     output wire dr_accept,
     output wire atok_inject,
     output wire [VEC_LANES*32-1:0] acc_head,
@@ -248,14 +263,50 @@ module nh_vec_issue #(
       (vf_op != `NH_VOP_LAYERNORM);
   // The item's slots (none for SOFTMAX's first, a row pass)
   wire [CRED_W-1:0] rsv = vfirst_reg ? it_cost : {CRED_W{1'b0}};
+  // Order hazard: each lane has one FP32 multiplier and one adder. An AM
+  // entry (adder first) takes the adder one cycle after register 1 and the
+  // multiplier five cycles after; an MA entry the multiplier one cycle
+  // after and the adder four. So an AM entry must not come three cycles
+  // after an MA entry nor four before one, and an MA entry not four cycles
+  // after an AM entry. Re-entries (MA) cannot move, so the AM sources look
+  // ahead at them. am_hist_reg[k] and ma_hist_reg[k]: an entry of that
+  // order k cycles ago. The integer path's entries take neither unit.
+  reg [4:1] am_hist_reg;
+  reg [3:1] ma_hist_reg;
+  // The VEC item's own hazard (it waits; a reserved cycle then repeats)
+  wire it_ord_blk = k_vf && (inj_am ? (ma_hist_reg[3] || reent_in4) : am_hist_reg[4]);
+  // A direct function result takes register 9 eight cycles after this
+  // cycle's entry: only an entry that leaves at register 8 may enter.
   assign atok_inject = tile_ready && tile_desc_err && (credit_reg > rsv) && !vec_slot &&
-      !vfslot_reg && !reent && !abort_req;
+      !vfslot_reg && !reent && !dslot && !abort_req;
   assign vtok_inject = vcmd_pend && !dr_accept && !atok_inject && !reent && !abort_req;
   // A VEC item enters in a cycle the drain and the ARRAY token leave free,
   // against slot credits; the window reserves a cycle for it as for a token.
   // A SILU or GELU item also needs an entry in the multi-pass FIFOs.
   assign vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !reent &&
-      !abort_req && mp_room;
+      !abort_req && mp_room && !it_ord_blk && !(dslot && !it_p1);
+  wire ent_am = (dr_accept && tile_fp) || (vinj && k_vf && inj_am);
+  wire ent_ma = (vinj && k_vf && !inj_am) || reent;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      am_hist_reg <= 4'd0;
+      ma_hist_reg <= 3'd0;
+    end else begin
+      am_hist_reg <= {am_hist_reg[3:1], ent_am};
+      ma_hist_reg <= {ma_hist_reg[2:1], ent_ma};
+    end
+  end
+
+  // A floating-point drain vector (AM) in the next cycle: no MA entry three
+  // cycles before it and no re-entry four cycles after it. A waiting MA item
+  // also keeps it out of the cycle four before the VECTOR slot, so that the
+  // item can enter in its slot.
+  localparam integer VWAIT_PRE_I = VEC_WIN - 5;
+  localparam [VWAIT_W-1:0] VWAIT_PRE = VWAIT_PRE_I[VWAIT_W-1:0];
+  wire it_ma = it_valid && k_vf && !inj_am;
+  wire dr_ord_blk_next = nxt_tile_fp && (ma_hist_reg[2] || reent_in5 ||
+      (it_ma && (vwait_next == VWAIT_PRE)));
   wire vwant = vcmd_pend || it_valid;
 
   always @* begin
@@ -419,7 +470,8 @@ module nh_vec_issue #(
   always @* begin
     dr_ready_next = !abort_req && nxt_tile_ready && !nxt_tile_desc_err &&
         (credit_next >= nxt_need) && (vwait_next != VWAIT_LAST) && !vfslot_next &&
-        !reent_next && (!nxt_tile_acc_en || acc_nxt_ok) && ih_ok_next;
+        !reent_next && !dslot_next && !dr_ord_blk_next && (!nxt_tile_acc_en || acc_nxt_ok) &&
+        ih_ok_next;
   end
 
   // -------------------------------------------------------------------------
@@ -601,12 +653,13 @@ module nh_vec_issue #(
       localparam [16:0] MAXH_W = MAX_HEADS[16:0];
       localparam [COLS_W-1:0] HC_C = hc;
       assign ih_kept[hc] = tile_cmask[hc] && (HC_C < tile_cols) &&
-          (({1'b0, tile_col0} + HC_W) < MAXH_W);
+          (({1'b0, tile_col0} + (tile_imp_one ? 17'd0 : HC_W)) < MAXH_W);
     end
   endgenerate
   assign meta_tile = {
     1'b0,
     {PS_W{1'b0}},
+    tile_imp_one,
     tile_col0[HI_W-1:0],
     ih_kept,
     in_row_ok,

@@ -1,23 +1,21 @@
-// nh_vec_lane: one lane of the vector unit's drain post-processing pipeline.
+// nh_vec_lane: one lane of the vector unit's pipeline.
 // Function: the integer path (bias add with INT32 wrap, exact 64-bit product
 // INT32 x Q31 multiplier, rounding shift by 31 + shift with ties toward
 // +infinity, zero point, saturation to int8 or uint8 and clip, or the biased
-// INT32 sum) and the floating-point path (f = fl(acc + bias) for FP32 sums
-// or f = fl(wrap32(acc + bias)) for INT32 sums, v = fl(f * scale), then
-// FP32, BF16, INT32 or INT8 output). VEC items take the integer path
-// (REQUANT, and the raw word of a CVT to FP32) or the VEC floating-point
-// path: t = fl(fl(x * m) + a) in a multiplier and an adder of their own,
-// the FP32 clip, then the output conversion shared with the drain.
-// Latency: ten registers; the output stage is the combinational result
-// out_result, which the store captures into its output slots. Integer path:
-// registers 1 to 5, then four delay registers and register 10 (the output
-// register of nh_vec_fpcvt, which takes the integer word as a bypass).
-// Floating-point path: register 1, adder (fl(acc + bias) or fl(v)) 2 to 5,
-// multiplier 6 to 8, output conversion 9 and 10. VEC floating-point path:
-// register 1, multiplier 2 to 4, adder 5 to 8, clip and conversion 9, 10.
-// Handshakes: none. Register k loads when st_en[k-1] is high (the stage
-// holds a data vector); there is no stall. Per-vector configuration comes
-// from the owner's metadata pipeline, aligned by stage.
+// INT32 sum) and one FP32 multiplier and one FP32 adder shared by every
+// floating-point item in one of two orders: AM, t = fl(fl(x + a) * m) (the
+// drain's f = fl(acc + bias) or fl(v), then fl(f * scale); a VEC item's
+// fl(fl(x + a) * m), m optionally the adder's result itself), or MA,
+// t = fl(fl(x * m) + a) (VEC items and function re-entries); then the FP32
+// clip of VEC items and the output conversion. A function result may enter
+// at the clip (register 9) directly.
+// Latency: ten registers; the output stage is the combinational out_result.
+// Integer path: registers 1 to 5, four delay registers, register 10 (the
+// conversion's output register, bypass). AM: adder in 2 to 5, multiplier in
+// 6 to 8; MA: multiplier in 2 to 4, adder in 5 to 8; conversion 9 and 10.
+// Handshakes: none. Register k loads when st_en[k-1] is high; there is no
+// stall. The owner never lets two items take a unit's first register in one
+// cycle (the order hazard of AM after MA and MA after AM).
 `include "nh_defs.vh"
 
 module nh_vec_lane (
@@ -27,8 +25,16 @@ module nh_vec_lane (
     // (the other path's registers of that stage hold, saving their toggles)
     input wire [9:0] st_en,
     input wire [9:0] st_fp,
-    // The vector entering register k takes the VEC floating-point path
-    input wire [9:0] st_vf,
+    // The vector entering register k is a VEC item or re-entry of the
+    // floating-point units (its clip and output conversion follow), and
+    // whether a floating-point vector entering register k is in AM order
+    // (adder first: every floating-point drain vector and the VEC items so
+    // marked); the other floating-point vectors are in MA order
+    input wire [8:1] st_vf,
+    input wire [8:1] st_am,
+    // The AM vector entering register 6 multiplies the adder's result by
+    // itself (m = fl(x + a))
+    input wire s6_sq,
     // Register 1 operands. The drain's sum and its addend (the column's bias,
     // or with ACC_C the element's partial plus bias) have an adder of their
     // own, so that the drain select (from dr_valid, late) follows the add:
@@ -60,6 +66,10 @@ module nh_vec_lane (
     input wire [1:0] s9_fmt,
     input wire [1:0] s10_fmt,
     input wire s10_int,
+    // A function result enters register 9 (through the clip) in place of
+    // register 8's word, and that result
+    input wire s9_dir,
+    input wire [31:0] dir_y,
     // FP32 clip of the VEC item in register 8 (entering register 9) and the
     // command's bounds (held for the whole command)
     input wire s9_clip,
@@ -78,10 +88,10 @@ module nh_vec_lane (
     input wire [10:0] out_thr_lo,
     input wire [7:0] out_hi,
     input wire [7:0] out_lo,
-    // VEC floating-point path result of register 8 (before the clip): the
-    // reduced argument of a function item, for the function evaluation unit
+    // Result of register 8 (before the clip): the multiplier's for an AM
+    // vector, else the adder's (a function argument, a row-pass result)
     output wire [31:0] vf_result,
-    // Floating-point output path's v (register 8, before the conversion)
+    // The multiplier's result (register 8 for an AM vector: the drain's v)
     output wire [31:0] fp_result,
     // Output stage result: the word (INT32, FP32, BF16 in bits 15:0), or
     // the output byte in bits 7:0 (bits 31:8 are then not used)
@@ -261,85 +271,65 @@ module nh_vec_lane (
   end
 
   // -------------------------------------------------------------------------
-  // Floating-point path: f (registers 2 to 5), v (6 to 8), output word (9,
-  // 10; register 10 also takes the integer path's word)
+  // Floating-point units. One adder and one multiplier serve both orders:
+  // AM takes the adder's first register one cycle after register 1 and the
+  // multiplier's five cycles after it, MA the multiplier's one cycle after
+  // and the adder's four cycles after. The source select keeps an AM vector
+  // from entering three cycles after an MA vector and an MA vector four
+  // cycles after an AM vector, so each unit's first register takes one
+  // vector per cycle and the later registers follow it. The second operand
+  // (AM: m, MA: a) travels in four registers beside the first unit.
   // -------------------------------------------------------------------------
-  wire [31:0] fp_f;
-  wire [31:0] fp_v;
-  wire [31:0] word10;
-
-  nh_vec_fpadd u_fpadd (
-      .clk(clk),
-      .en (st_en[4:1] & st_fp[4:1]),
-      .a  (v_reg),
-      .b  (fbias_reg),
-      .cvt(s2_cvt),
-      .s  (fp_f)
-  );
-
-  // The scale travels beside the adder from register 1 to the multiplier.
-  reg [31:0] scale_reg[0:3];
+  // Floating-point vector entering register k, in AM or in MA order
+  wire [8:1] st_fpu = st_fp[8:1] | st_vf[8:1];
+  wire [7:1] use_am = st_en[7:1] & st_fpu[7:1] & st_am[7:1];
+  wire [7:1] use_ma = st_en[7:1] & st_fpu[7:1] & ~st_am[7:1];
+  wire [31:0] add_s;
+  wire [31:0] mul_p;
+  reg [31:0] opb_reg[0:3];
   integer k;
 
   always @(posedge clk) begin
-    if (st_en[1] && st_fp[1]) begin
-      scale_reg[0] <= mult_reg;
+    if (st_en[1] && st_fpu[1]) begin
+      opb_reg[0] <= st_am[1] ? mult_reg : fbias_reg;
     end
     for (k = 1; k < 4; k = k + 1) begin
-      if (st_en[1+k] && st_fp[1+k]) begin
-        scale_reg[k] <= scale_reg[k-1];
+      if (st_en[1+k] && st_fpu[1+k]) begin
+        opb_reg[k] <= opb_reg[k-1];
       end
     end
   end
+
+  // Adder: register 1's x and a (AM; the INT32 sum converted), or the
+  // product of register 4 and its addend (MA)
+  wire add_from_mul = use_ma[4];
+
+  nh_vec_fpadd u_fpadd (
+      .clk(clk),
+      .en (use_am[4:1] | use_ma[7:4]),
+      .a  (add_from_mul ? mul_p : v_reg),
+      .b  (add_from_mul ? opb_reg[2] : fbias_reg),
+      .cvt(s2_cvt && !add_from_mul),
+      .s  (add_s)
+  );
+
+  // Multiplier: register 1's x and m (MA), or the sum of register 5 and its
+  // scale, or the sum itself (AM)
+  wire mul_from_add = use_am[5];
 
   nh_vec_fpmul u_fpmul (
       .clk(clk),
-      .en (st_en[7:5] & st_fp[7:5]),
-      .a  (fp_f),
-      .b  (scale_reg[3]),
-      .p  (fp_v)
+      .en (use_ma[3:1] | use_am[7:5]),
+      .a  (mul_from_add ? add_s : v_reg),
+      .b  (mul_from_add ? (s6_sq ? add_s : opb_reg[3]) : mult_reg),
+      .p  (mul_p)
   );
 
-  // -------------------------------------------------------------------------
-  // VEC floating-point path: t = fl(fl(x * m) + a); x in v_reg, m in
-  // mult_reg, a in fbias_reg (register 1). The addend travels beside the
-  // multiplier (registers 2 to 4) to meet the product at the adder.
-  // -------------------------------------------------------------------------
-  wire [31:0] vf_p;
-  wire [31:0] vf_t;
-  reg [31:0] vadd_reg[0:2];
-  integer q;
-
-  nh_vec_fpmul u_vf_mul (
-      .clk(clk),
-      .en (st_en[3:1] & st_vf[3:1]),
-      .a  (v_reg),
-      .b  (mult_reg),
-      .p  (vf_p)
-  );
-
-  always @(posedge clk) begin
-    if (st_en[1] && st_vf[1]) begin
-      vadd_reg[0] <= fbias_reg;
-    end
-    for (q = 1; q < 3; q = q + 1) begin
-      if (st_en[1+q] && st_vf[1+q]) begin
-        vadd_reg[q] <= vadd_reg[q-1];
-      end
-    end
-  end
-
-  nh_vec_fpadd u_vf_add (
-      .clk(clk),
-      .en (st_en[7:4] & st_vf[7:4]),
-      .a  (vf_p),
-      .b  (vadd_reg[2]),
-      .cvt(1'b0),
-      .s  (vf_t)
-  );
+  // Word of register 8: the multiplier's for an AM vector, else the adder's
+  wire [31:0] vf_t = st_am[8] ? mul_p : add_s;
 
   assign vf_result = vf_t;
-  assign fp_result = fp_v;
+  assign fp_result = mul_p;
 
   // FP32 clip: t1 = lo if t < lo else t; then hi if t1 > hi else t1, under
   // the order with -0 < +0, a comparison with NaN false. t is a lane result
@@ -349,19 +339,22 @@ module nh_vec_lane (
   // parallel ahead of the conversion's shifter.
   wire [31:0] lo_z = (clip_lo[30:23] == 8'd0) ? {clip_lo[31], 31'd0} : clip_lo;
   wire [31:0] hi_z = (clip_hi[30:23] == 8'd0) ? {clip_hi[31], 31'd0} : clip_hi;
-  wire t_nan = (vf_t[30:23] == 8'hFF) && (vf_t[22:0] != 23'd0);
+  // A direct function result takes register 8's place at the clip.
+  wire [31:0] c_t = s9_dir ? dir_y : vf_t;
+  wire t_nan = (c_t[30:23] == 8'hFF) && (c_t[22:0] != 23'd0);
   wire lo_nan = (lo_z[30:23] == 8'hFF) && (lo_z[22:0] != 23'd0);
   wire hi_nan = (hi_z[30:23] == 8'hFF) && (hi_z[22:0] != 23'd0);
   // Order keys: unsigned compare of the keys is the FP32 order
-  wire [31:0] key_t = vf_t[31] ? ~vf_t : {1'b1, vf_t[30:0]};
+  wire [31:0] key_t = c_t[31] ? ~c_t : {1'b1, c_t[30:0]};
   wire [31:0] key_lo = lo_z[31] ? ~lo_z : {1'b1, lo_z[30:0]};
   wire [31:0] key_hi = hi_z[31] ? ~hi_z : {1'b1, hi_z[30:0]};
   wire t_below = !t_nan && !lo_nan && (key_t < key_lo);
   wire t_above = !t_nan && !hi_nan && (key_t > key_hi);
   reg [31:0] vf_clip;
+  wire [31:0] word10;
 
   always @* begin
-    vf_clip = vf_t;
+    vf_clip = c_t;
     if (s9_clip) begin
       if (t_below ? clip_inv : t_above) begin
         vf_clip = hi_z;
@@ -373,8 +366,8 @@ module nh_vec_lane (
 
   nh_vec_fpcvt u_fpcvt (
       .clk     (clk),
-      .en      ({st_en[9], st_en[8] && (st_fp[8] || st_vf[8])}),
-      .v       (st_vf[8] ? vf_clip : fp_v),
+      .en      ({st_en[9], st_en[8] && st_fpu[8]}),
+      .v       (vf_clip),
       .s1_fmt  (s9_fmt),
       .s2_fmt  (s10_fmt),
       .s2_byp  (s10_int),

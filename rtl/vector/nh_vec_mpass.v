@@ -6,10 +6,10 @@
 // t = fl(fl(x * m) + a) with x the fnu's result. SILU: t = fl(x * -LOG2E)
 // (EXP), d = fl(e + 1) (RECIP), y = fl(r * x'). GELU: q = fl(x * x), a =
 // fl(fl(q * C2) + C1), z = fl(a * x) (each PASS), t = fl(z * -LOG2E) (EXP),
-// d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, then
-// t = y. x' is x, or -0 for x = -inf (the specified -0 result). Two FIFOs
-// (nh_ram_1r1w, DEPTH vectors) keep x and x' of every SILU or GELU item
-// (nh_ram_1r1w, DEPTH vectors) keep x and x' of every SILU or GELU item
+// d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, the
+// result to the clip directly (k_dir). x' is x, or -0 for x = -inf (the
+// specified -0 result). Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
+// x' of every SILU or GELU item
 // from its first pass to the re-entries that take them. The row passes of
 // SOFTMAX and LAYERNORM are listed below the ports.
 // Handshakes: inj_valid only while inj_room (every VEC item); a FIFO read is issued by
@@ -46,21 +46,28 @@ module nh_vec_mpass #(
     input wire [LANES*32-1:0] inj_g,
     input wire [LANES*32-1:0] inj_b,
     output wire inj_room,
+    // The entering item's order is AM (LAYERNORM passes 2 and 3 entered as
+    // codes 5 and 1), and it multiplies the adder's result by itself (code 5)
+    output wire inj_am,
+    output wire inj_sq,
+    // The OP's items take one loop and the fnu's result is the item's result
+    // (EXP, RECIP, RSQRT): it goes to the clip directly, not into register 1
+    output wire k_dir,
     // Pass of the item in register 8, its fnu function, and whether it leaves
     // there for the reduction unit
     input wire [PS_W-1:0] p8_pass,
     output reg [`NH_FNU_FN_W-1:0] fn8,
     output wire red8,
+    // The fnu's result of the item in register 8 goes to the reduction unit
+    output wire redf8,
     // The entering item, and the re-entering one, leave at register 8 for
     // the reduction unit
     output wire inj_red8,
     output wire re_red8,
-    // Pass of the item at the fnu's output, and of the one a cycle before it:
-    // its result goes to the reduction unit instead of re-entering
+    // Pass of the item at the fnu's output: its result goes to the reduction
+    // unit instead of re-entering
     input wire [PS_W-1:0] fo_pass,
-    input wire [PS_W-1:0] fp_pass,
     output wire redf,
-    output wire redf_next,
     // The fnu's result (LAYERNORM's q = fl(d * d) takes d as m too)
     input wire [LANES*32-1:0] re_y,
     // Re-entry due in the next cycle, with the pass of the item that loops
@@ -81,6 +88,13 @@ module nh_vec_mpass #(
   // (4, 0: PASS), q = fl(d * d) (5, to nh_vec_red), fl(d * rs) (1: PASS),
   // fl(fl(a * gamma) + beta) (2). A pass 3 item keeps its scalar (rl or rs) and
   // gamma and beta in the FIFOs (a third FIFO of one word for the scalar).
+  // LAYERNORM's passes may also enter in AM order, t = fl(fl(x + a) * m):
+  // pass 2 as code 5 with a = -mu and m the sum itself (q = fl(d * d) to
+  // nh_vec_red from register 8, one entry), pass 3 as code 1 with a = -mu
+  // and m = rs (fl(d * rs), PASS, then code 2; gamma and beta kept as for
+  // code 0, the scalar FIFO not read). Codes 5 and 1 enter register 1 only
+  // in that order (the MA passes enter as 4 and 0 and reach 5 and 1 by
+  // re-entry), so the entering code selects the order.
 
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
@@ -116,7 +130,10 @@ module nh_vec_mpass #(
   assign inj_red8 = (k_row && (inj_pass == PS_6)) || (k_lnorm && (inj_pass == PS_5));
   assign re_red8 = (k_row && (re_pass == PS_6)) || (k_lnorm && (re_pass == PS_5));
   assign redf = k_smax && (fo_pass == PS_5);
-  assign redf_next = k_smax && (fp_pass == PS_5);
+  assign redf8 = k_smax && (p8_pass == PS_5);
+  assign k_dir = !k_silu && !k_gelu && !k_row;
+  assign inj_am = k_lnorm && ((inj_pass == PS_5) || (inj_pass == PS_1));
+  assign inj_sq = k_lnorm && (inj_pass == PS_5);
 
   // fnu function of the pass in register 8
   always @* begin
@@ -157,7 +174,8 @@ module nh_vec_mpass #(
   wire rd_x = rn_valid && (k_gelu || k_lnorm) && (rn_next == PS_2);
   wire rd_xl = rn_valid && (k_silu || k_gelu || k_row) && (rn_next == last_pass);
   wire rd_s = rn_valid && ((k_smax && (rn_next == PS_2)) || (k_lnorm && (rn_next == PS_1)));
-  wire inj_w = inj_valid && (k_silu || k_gelu || (k_row && (inj_pass == PS_0)));
+  wire inj_w = inj_valid && (k_silu || k_gelu || (k_row && (inj_pass == PS_0)) ||
+      (k_lnorm && (inj_pass == PS_1)));
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rx_ptr_reg;
   reg [PTR_W-1:0] rl_ptr_reg;

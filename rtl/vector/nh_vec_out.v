@@ -157,6 +157,7 @@ module nh_vec_out #(
       .in_end        (m8[M_IHE]),
       .in_kept       (m8[M_IHK+:ARRAY_COLS]),
       .in_col0       (m8[M_IHC+:HI_W]),
+      .in_one        (m8[M_IHO]),
       .gate_take     (ih_gate_take),
       .in_gated      (m8[M_IHG]),
       .flush_free    (ih_flush_free),
@@ -175,8 +176,8 @@ module nh_vec_out #(
   wire m5_ct = m5[M_CT] && kvec_reg[STAGES];
   wire m5_cte = m5[M_CTE];
   wire wr_valid = (kvec_reg[STAGES] && (!m5_ct || m5_cte)) || katok_reg[STAGES];
-  wire [ARRAY_COLS*`NH_SPAD_WORD_W-1:0] ct_words;
-  wire [ARRAY_COLS*WADDR_W-1:0] ct_addr;
+  wire [VEC_LANES*`NH_SPAD_WORD_W-1:0] ct_words;
+  wire [VEC_LANES*WADDR_W-1:0] ct_addr;
 
   nh_vec_ctbuf #(
       .ARRAY_ROWS  (ARRAY_ROWS),
@@ -190,6 +191,7 @@ module nh_vec_out #(
       .ld_gbase (m9[M_ROW_WORD+:WADDR_W]),
       .ld_stride(m9[M_CST+:WADDR_W]),
       .in_valid (m5_ct),
+      .in_vec   (m5_vec),
       .in_sz    (m5_sz),
       .in_k     (m5[M_CTK+:3]),
       .in_result(lane_result),
@@ -217,7 +219,7 @@ module nh_vec_out #(
       .wr_cols         (m5_cols),
       .wr_cpl          (m5_cpl),
       .wr_vec          (m5_vec),
-      .wr_trans        (m5_trans && kvec_reg[STAGES]),
+      .wr_trans        (m5_trans && !m5[M_CT] && kvec_reg[STAGES]),
       .wr_boff         (m5_boff),
       .wr_tcnt         (m5_tcnt),
       .t_koff          (t_koff),

@@ -73,6 +73,9 @@ module nh_vec_param #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire ti_fp_path,
     input wire ti_imp_head,
+    // IMP_HEAD without GROUPED: every column's sum goes to head ti_imp_hidx
+    input wire ti_imp_one,
+    input wire [7:0] ti_imp_hidx,
     input wire [15:0] ti_col0,
     // Presented tile (oldest ready buffer)
     output wire tile_ready,
@@ -105,6 +108,9 @@ module nh_vec_param #(
     output wire [WADDR_W-1:0] tile_acc_word,
     output wire [WADDR_W-1:0] tile_acc_stride_word,
     output wire tile_imp_head,
+    // Head index base of the sums: the tile's first column (head of column
+    // c: tile_col0 + c) or, with tile_imp_one, the one head of every column
+    output wire tile_imp_one,
     output wire [15:0] tile_col0,
     // The tile starts a column block (first tile of a command or a new n0),
     // and a block of the same command ends before it
@@ -117,6 +123,8 @@ module nh_vec_param #(
     // Next-cycle view of the presented tile (for the registered drain ready)
     output wire nxt_tile_ready,
     output wire [1:0] nxt_tile_fmt,
+    // The tile presented next cycle takes the floating-point path
+    output wire nxt_tile_fp,
     output wire nxt_tile_desc_err,
     output wire nxt_tile_acc_en,
     output wire nxt_tile_imp_head,
@@ -214,6 +222,7 @@ module nh_vec_param #(
   reg [WADDR_W-1:0] pb_acc_stride_reg[0:1];
   reg pb_fp_path_reg[0:1];
   reg pb_imp_head_reg[0:1];
+  reg pb_imp_one_reg[0:1];
   reg [15:0] pb_col0_reg[0:1];
   reg pb_blk_first_reg[0:1];
   reg pb_blk_flush_reg[0:1];
@@ -350,7 +359,8 @@ module nh_vec_param #(
       pb_acc_stride_reg[fill_reg] <= ti_acc_stride[BADDR_W-1:3];
       pb_fp_path_reg[fill_reg] <= ti_fp_path;
       pb_imp_head_reg[fill_reg] <= ti_imp_head;
-      pb_col0_reg[fill_reg] <= ti_col0;
+      pb_imp_one_reg[fill_reg] <= ti_imp_one;
+      pb_col0_reg[fill_reg] <= ti_imp_one ? {8'd0, ti_imp_hidx} : ti_col0;
       pb_blk_first_reg[fill_reg] <= !prev_open_reg || in_new_col;
       pb_blk_flush_reg[fill_reg] <= prev_open_reg && in_new_col;
     end
@@ -598,12 +608,15 @@ module nh_vec_param #(
   assign tile_acc_word = pb_acc_word_reg[use_reg];
   assign tile_acc_stride_word = pb_acc_stride_reg[use_reg];
   assign tile_imp_head = pb_imp_head_reg[use_reg];
+  assign tile_imp_one = pb_imp_one_reg[use_reg];
   assign tile_col0 = pb_col0_reg[use_reg];
   assign tile_blk_first = pb_blk_first_reg[use_reg];
   assign tile_blk_flush = pb_blk_flush_reg[use_reg];
 
   assign nxt_tile_ready = state_next[use_next] == ST_READY;
   assign nxt_tile_fmt = pb_fmt_reg[use_next];
+  assign nxt_tile_fp = pb_in_fp32_reg[use_next] || pb_fmt_reg[use_next][1] ||
+      pb_fp_path_reg[use_next];
   assign nxt_tile_desc_err = pb_desc_err_reg[use_next];
   assign nxt_tile_acc_en = pb_acc_en_reg[use_next];
   assign nxt_tile_imp_head = pb_imp_head_reg[use_next];

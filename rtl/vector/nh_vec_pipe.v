@@ -2,14 +2,17 @@
 // Function: the metadata pipeline (the configuration and store information
 // of each item beside its lane data, registers 1 to 10), register 1's data
 // selects (drain, function re-entry, VEC item), VEC_LANES lanes
-// (nh_vec_lane), the function loop (a function item's first pass leaves in
-// register 8 for nh_vec_fnu and its result re-enters register 1 NH_FNU_LAT
-// cycles later with its metadata; nh_vec_mpass holds the operands of
-// multi-pass items) and the row-pass results for the reduction unit.
+// (nh_vec_lane), the order of each item in the lanes' multiplier and adder,
+// the function loop (a function item's first pass leaves in register 8 for
+// nh_vec_fnu; NH_FNU_LAT cycles later its result re-enters register 1 with
+// its metadata, or goes to register 9 (the clip) directly when it is the
+// item's result; nh_vec_mpass holds the operands of multi-pass items) and
+// the row-pass results for the reduction unit.
 // Handshakes: none inside; every source enters only with its slots reserved
-// (nh_vec_issue), and the re-entry cycle is kept free (reent_next).
-// Latency: register 1 to the output stage, ten cycles; a function loop
-// NH_FNU_LAT cycles more per pass.
+// and its order hazard and cycle clear (nh_vec_issue, from reent_next,
+// reent_in4/5 and dslot_next).
+// Latency: register 1 to the output stage, ten cycles; 8 + NH_FNU_LAT more
+// per re-entering loop, NH_FNU_LAT more for a direct result.
 // Abort: the stage valid bits and the function delay line clear in the
 // cycle abort_req is high; no re-entry or row result leaves while it is.
 `include "nh_defs.vh"
@@ -105,6 +108,17 @@ module nh_vec_pipe #(
     output wire reent,
     output wire reent_next,
     output wire mp_room,
+    // Order hazard (nh_vec_issue): the entering VEC item's order is AM;
+    // re-entries due four and five cycles ahead; a direct function result
+    // takes register 9 eight cycles ahead (this cycle's entry must leave at
+    // register 8) and nine cycles ahead (next cycle's)
+    output wire inj_am,
+    output wire reent_in4,
+    output wire reent_in5,
+    output wire dslot,
+    output wire dslot_next,
+    // A direct function result enters register 9 (a VEC item there)
+    output wire dir9,
     // Head sums, corner turn and stores (nh_vec_out)
     output reg [STAGES:1] kvec_reg,
     output reg [STAGES:1] katok_reg,
@@ -140,7 +154,11 @@ module nh_vec_pipe #(
       $fatal(1, "nh_vec_pipe: META_W does not match the metadata fields");
     end
   endgenerate
+  localparam integer FNU_LAT = `NH_FNU_LAT;
   wire sel_fn;
+  // A direct function result (k_dir) enters register 9
+  wire k_dir;
+  wire dir_sel;
   // -------------------------------------------------------------------------
   // Metadata pipeline: the configuration and store information of each item,
   // aligned with the lane registers of stages 1 to 5.
@@ -152,9 +170,11 @@ module nh_vec_pipe #(
   // Item kind per stage register (control, reset): data vector or ARRAY
   // token. VECTOR tokens move in nh_vec_cmd's delay line.
   wire data_inject = dr_accept || vinj || reent;
-  // The item in register 8 leaves for the reduction unit (nh_vec_mpass)
+  // The item in register 8 leaves for the reduction unit (nh_vec_mpass);
+  // a data vector of register 8 that goes on to register 9
   wire red8;
   reg [META_W-1:0] meta_reg[1:STAGES];
+  wire cont8 = kvec_reg[8] && !meta_reg[8][M_P1] && !red8;
   integer st;
 
   always @(posedge clk) begin
@@ -164,9 +184,11 @@ module nh_vec_pipe #(
     end else begin
       // A first pass leaves after register 8 (the fnu takes its argument),
       // as does a row pass's result for the reduction unit.
+      // A direct function result takes register 9 in a cycle whose item in
+      // register 8, if any, leaves there (nh_vec_issue keeps it so).
       kvec_reg <= {
         kvec_reg[STAGES-1:9],
-        kvec_reg[8] && !meta_reg[8][M_P1] && !red8,
+        cont8 || dir_sel,
         kvec_reg[7:1],
         data_inject
       };
@@ -177,12 +199,21 @@ module nh_vec_pipe #(
   assign stage_valid = kvec_reg | katok_reg;
   wire item_inject = data_inject || atok_inject;
 
+  // Metadata of the item entering register 9: a direct function result's
+  // is its first pass's, from the loop's delay line
+  wire [META_W-1:0] fdl_last;
+  wire [META_W-1:0] meta_9in = dir_sel ? fdl_last : meta_reg[8];
+
   always @(posedge clk) begin
     if (item_inject) begin
       meta_reg[1] <= meta_in;
     end
     for (st = 2; st <= STAGES; st = st + 1) begin
-      if (stage_valid[st-1]) begin
+      if (st == 9) begin
+        if (stage_valid[8] || dir_sel) begin
+          meta_reg[9] <= meta_9in;
+        end
+      end else if (stage_valid[st-1]) begin
         meta_reg[st] <= meta_reg[st-1];
       end
     end
@@ -191,10 +222,10 @@ module nh_vec_pipe #(
   // Fields used by the lanes, per register, and of the last register
   wire m1_cvt = meta_reg[1][M_CVT];
   wire m4_int32 = meta_reg[4][M_INT32];
-  wire [1:0] m8_fmt = meta_reg[8][M_FMT+:2];
+  wire [1:0] m8_fmt = meta_9in[M_FMT+:2];
   wire [1:0] m9_fmt = meta_reg[9][M_FMT+:2];
   wire m9_int = !meta_reg[9][M_FP] && !meta_reg[9][M_VF];
-  wire m8_clip = meta_reg[8][M_CLIP];
+  wire m8_clip = meta_9in[M_CLIP];
   assign m5 = meta_reg[STAGES];
   wire [7:0] m5_out_lo = m5[M_OUT_LO+:8];
   wire [7:0] m5_out_hi = m5[M_OUT_HI+:8];
@@ -216,15 +247,45 @@ module nh_vec_pipe #(
   // Floating-point output path's v of register 8 (head sums)
   // Path of the vector entering each lane register: register 1 takes the
   // presented tile's, register k the one held in register k - 1.
+  // Order of the floating-point units per register: the drain's vectors are
+  // AM, VEC items MA unless entered as AM (vam_reg), re-entries MA; vsq_reg
+  // marks the AM items whose multiplier squares the adder's result.
   wire [STAGES-1:0] st_fp;
-  wire [STAGES-1:0] st_vf;
+  wire [8:1] st_vf;
+  wire [8:1] st_am;
+  wire inj_sq;
+  reg [8:1] vam_reg;
+  reg [5:1] vsq_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      vam_reg <= 8'd0;
+      vsq_reg <= 5'd0;
+    end else begin
+      vam_reg <= {vam_reg[7:1], vinj && k_vf && inj_am};
+      vsq_reg <= {vsq_reg[4:1], vinj && k_vf && inj_sq};
+    end
+  end
+
   assign st_fp[0] = tile_fp && !vinj;
-  assign st_vf[0] = (k_vf && vinj) || reent;
   genvar sr;
   generate
     for (sr = 1; sr < STAGES; sr = sr + 1) begin : g_st_fp
-      assign st_fp[sr] = meta_reg[sr][M_FP];
-      assign st_vf[sr] = meta_reg[sr][M_VF];
+      if (sr == 8) begin : g_s8
+        // Register 9 takes a direct function result (a VEC item) or the
+        // word of register 8
+        assign st_fp[sr] = meta_9in[M_FP];
+      end else begin : g_sk
+        assign st_fp[sr] = meta_reg[sr][M_FP];
+      end
+    end
+    for (sr = 1; sr <= 8; sr = sr + 1) begin : g_st_vf
+      if (sr == 8) begin : g_s8
+        assign st_vf[sr] = meta_9in[M_VF];
+      end else begin : g_sk
+        assign st_vf[sr] = meta_reg[sr][M_VF];
+      end
+      assign st_am[sr] = meta_reg[sr][M_FP] || vam_reg[sr];
     end
   endgenerate
   // Register 1 configuration of a VEC item: REQUANT adds the record's bias
@@ -258,9 +319,13 @@ module nh_vec_pipe #(
       localparam integer COL = ln % ARRAY_COLS;
       nh_vec_lane u_lane (
           .clk       (clk),
-          .st_en     ({kvec_reg[STAGES-1:1], data_inject}),
+          .st_en     ({kvec_reg[STAGES-1:9], kvec_reg[8] || dir_sel, kvec_reg[7:1], data_inject}),
           .st_fp     (st_fp),
           .st_vf     (st_vf),
+          .st_am     (st_am),
+          .s6_sq     (vsq_reg[5]),
+          .s9_dir    (dir_sel),
+          .dir_y     (fnu_y[ln*32+:32]),
           .s1_sel_d  (sel_drain),
           .d_acc     (dr_data[ln*32+:32]),
           .d_bias    (tile_acc_en ? acc_head[ln*32+:32] : tile_bias[COL*32+:32]),
@@ -303,7 +368,6 @@ module nh_vec_pipe #(
   // first pass's metadata (its slots were reserved at the first pass); that
   // cycle is kept free of every other source (dr_ready is low in it).
   // -------------------------------------------------------------------------
-  localparam integer FNU_LAT = `NH_FNU_LAT;
   wire fnu_in = kvec_reg[8] && meta_reg[8][M_P1] && !abort_req;
   reg [FNU_LAT:1] fdl_valid_reg;
   // Next pass of the re-entering item, whether it loops again, and the fnu
@@ -319,22 +383,30 @@ module nh_vec_pipe #(
   wire inj_red8;
   wire re_red8;
   wire redf;
-  wire redf_next;
   integer fd;
 
+  // The looping item's result re-enters register 1 (not a direct result and
+  // not a SOFTMAX pass 2 sum for the reduction unit)
+  reg [FNU_LAT:1] fre_reg;
+  wire redf8;
+
+  // The order hazard looks five cycles ahead for re-entries and the direct
+  // results nine cycles ahead for register 1's entries.
   generate
-    if (FNU_LAT < 2) begin : g_fnu_check
-      $fatal(1, "nh_vector: the function evaluation latency must be at least 2");
+    if (FNU_LAT < 10) begin : g_fnu_check
+      $fatal(1, "nh_vec_pipe: the function evaluation latency must be at least 10");
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
       fdl_valid_reg <= {FNU_LAT{1'b0}};
+      fre_reg <= {FNU_LAT{1'b0}};
       p1_reg <= 8'd0;
       r8_reg <= 8'd0;
     end else begin
       fdl_valid_reg <= {fdl_valid_reg[FNU_LAT-1:1], fnu_in};
+      fre_reg <= {fre_reg[FNU_LAT-1:1], fnu_in && !redf8 && !k_dir};
       p1_reg <= {p1_reg[7:1], (vinj && it_p1) || (reent && re_p1)};
       r8_reg <= {r8_reg[7:1], (vinj && inj_red8) || (reent && re_red8)};
     end
@@ -353,13 +425,23 @@ module nh_vec_pipe #(
 
   // Metadata of the item at the fnu's output and of the one a cycle before it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [META_W-1:0] fdl_last = fdl_meta_reg[FNU_LAT];
+  assign fdl_last = fdl_meta_reg[FNU_LAT];
   wire [META_W-1:0] fdl_prev = fdl_meta_reg[FNU_LAT-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  // A SOFTMAX pass 2 result goes to the reduction unit and does not re-enter.
-  assign sel_fn = fdl_valid_reg[FNU_LAT] && !redf;
+  // A SOFTMAX pass 2 result goes to the reduction unit and a direct result
+  // to register 9; the others re-enter register 1.
+  assign sel_fn = fre_reg[FNU_LAT];
   assign reent = sel_fn && !abort_req;
-  assign reent_next = fdl_valid_reg[FNU_LAT-1] && !redf_next;
+  assign reent_next = fre_reg[FNU_LAT-1];
+  assign reent_in4 = fre_reg[FNU_LAT-4];
+  assign reent_in5 = fre_reg[FNU_LAT-5];
+  // Direct results: every result of a one-loop OP (EXP, RECIP, RSQRT; k_dir
+  // holds for the whole command, and the loop holds only its items). An
+  // entry eight cycles before reaches register 8 with the result.
+  assign dir_sel = fdl_valid_reg[FNU_LAT] && k_dir;
+  assign dir9 = dir_sel && !abort_req;
+  assign dslot = fdl_valid_reg[FNU_LAT-8] && k_dir;
+  assign dslot_next = fdl_valid_reg[FNU_LAT-9] && k_dir;
   assign fn_busy = (|p1_reg) || (|fdl_valid_reg) || (|r8_reg);
   // Row pass results to the reduction unit: from register 8 (SOFTMAX pass
   // 1, LAYERNORM pass 2) or from the fnu (SOFTMAX pass 2); never both in a
@@ -397,15 +479,17 @@ module nh_vec_pipe #(
       .inj_g     (it_g),
       .inj_b     (it_b),
       .inj_room  (mp_room),
+      .inj_am    (inj_am),
+      .inj_sq    (inj_sq),
+      .k_dir     (k_dir),
       .p8_pass   (meta_reg[8][M_PS+:PS_W]),
       .fn8       (fn8),
       .red8      (red8),
+      .redf8     (redf8),
       .inj_red8  (inj_red8),
       .re_red8   (re_red8),
       .fo_pass   (fdl_last[M_PS+:PS_W]),
-      .fp_pass   (fdl_prev[M_PS+:PS_W]),
       .redf      (redf),
-      .redf_next (redf_next),
       .re_y      (fnu_y),
       .rn_valid  (reent_next),
       .rn_pass   (fdl_prev[M_PS+:PS_W]),

@@ -3,19 +3,20 @@
 // Function: SUM is the row sum of "Vector numerics" (4 * LANES partial sums,
 // vector v of a row into partial v mod 4 of each lane, the lane combination
 // fl(fl(P0 + P1) + fl(P2 + P3)) and the pairwise tree over the lanes); MAX
-// is the row maximum (-0 < +0, NaN if any element is NaN). Rows alternate
-// between two sets of partial registers: one row accumulates while the
-// previous one is combined by LANES / 2 shared adders (nh_vec_red_cadd) or,
-// for MAX, by an in-place comparator tree.
-// Handshakes: in_valid/in_ready (in_ready is a flop; it is low only between
-// rows, while the set of the next row is still held by its earlier row),
-// out_valid/out_ready (registered head of a two-entry output buffer).
-// Latency: last vector accepted to out_valid: SUM 18 + 4 * log2(LANES)
-// cycles, MAX 7 + log2(LANES), when the combination starts at once. Rate:
-// one vector per cycle within a row; SUM combinations start at most one
-// per 8 + 4 * log2(LANES) cycles (28 for 32 lanes, 16 for 4).
-// Abort: every control register returns to reset in the first cycle; idle
-// is a flop, high when no row is held and no result is buffered.
+// is the row maximum (-0 < +0, NaN if any element is NaN). A row uses the
+// set of partial registers that the owner names (in_set), so two rows may
+// accumulate interleaved; LANES / 2 pair adders (nh_vec_red_cadd) combine a
+// row's partials in 8 cycles of steps and add level 1 of the tree, whose
+// further levels are pipelined (nh_vec_red_tree); a MAX row takes a
+// comparator tree with the same latency. With in_one (every row is one
+// vector) the lane adders' outputs enter level 1 directly, one row a cycle.
+// Handshakes: in_valid/in_ready (in_ready[s] is a flop: set s takes a
+// vector), out_valid/out_ready (registered head of a two-entry buffer);
+// at most two rows are in the combination or the tree (with in_one:
+// admitted) and not yet taken from the output.
+// Latency: last vector to out_valid 18 + 4 * log2(LANES) cycles (SUM and
+// MAX), 5 + 4 * log2(LANES) with in_one; SUM starts 8 or 13+ cycles apart.
+// Abort: control registers reset in the first cycle; idle is a flop.
 `include "nh_defs.vh"
 
 module nh_vec_red #(
@@ -27,16 +28,20 @@ module nh_vec_red #(
     // Abort (engine issue port) and quiesce
     input wire abort_req,
     output reg idle,
-    // Row vectors (FP32 elements after input conversion)
+    // Row vectors (FP32 elements after input conversion): the set of the
+    // row (its first vector finds it free), every row one vector (in_one:
+    // held for a command)
     input wire in_valid,
-    output reg in_ready,
+    output reg [1:0] in_ready,
+    input wire in_set,
+    input wire in_one,
     input wire in_op,
     input wire in_first,
     input wire in_last,
     input wire [LANES-1:0] in_en,
     input wire [LANES*32-1:0] in_data,
     input wire [TAG_W-1:0] in_tag,
-    // Row results, in row order
+    // Row results, in the order in which the rows' combinations started
     output reg out_valid,
     input wire out_ready,
     output reg [31:0] out_value,
@@ -52,23 +57,19 @@ module nh_vec_red #(
   localparam [1:0] SET_COMB = 2'd3;  // combination reading the set
   localparam integer LOG2N = $clog2(LANES);
   localparam integer PAIRS = LANES / 2;
-  // Combination schedule of a SUM row, in cycles after its start (step 0):
-  // X of lanes a and b at steps 0 and 1, Y at 2 and 3; X held in partial 0
-  // at 4 and 5; S = X + Y at 6 and 7; S of lane a held at 10; the pair sum
-  // at 11; tree level l (2 .. LOG2N) at 7 + 4 * l; the result leaves the
-  // adder of pair 0 at step PUSH_SUM.
+  // Combination steps, in cycles after the start (step 0): X of lanes a and
+  // b at steps 0 and 1, Y at 2 and 3; X held in partial 0 at 4 and 5; S = X
+  // + Y at 6 and 7; S held in partial 0 at 10 and 11; level 1 (SUM: S_a +
+  // S_b; MAX: the lane pair maxima of partial 0) at step 12. The pair
+  // adders issue at steps 0, 1, 2, 3, 6, 7 and 12, so two SUM starts 8
+  // cycles apart, or 13 and more, never meet on an adder.
   localparam integer ST_HOLD_XA = 4;
   localparam integer ST_HOLD_XB = 5;
   localparam integer ST_SA = 6;
   localparam integer ST_SB = 7;
   localparam integer ST_HOLD_SA = 10;
-  localparam integer ST_PAIR = 11;
-  localparam integer SUM_LAST_ISSUE = 7 + 4 * LOG2N;
-  localparam integer PUSH_SUM = 11 + 4 * LOG2N;
-  // MAX: comparator tree steps 0 .. LOG2N - 1, result read at PUSH_MAX
-  localparam integer PUSH_MAX = LOG2N;
-  // A MAX result must leave after every earlier SUM result.
-  localparam integer MAX_AFTER_SUM = PUSH_SUM - PUSH_MAX;
+  localparam integer ST_HOLD_SB = 11;
+  localparam integer ST_L1 = 12;
   localparam [1:0] OUT_DEPTH = 2'd2;
 
   generate
@@ -85,106 +86,101 @@ module nh_vec_red #(
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
-  reg             in_ready_next;
-  reg             idle_next;
-  // Row walk
-  reg             row_open_reg;
-  reg             row_open_next;
-  reg             acc_set_reg;
-  reg             acc_set_next;
-  reg  [     1:0] vk_reg;
-  reg  [     1:0] vk_next;
-  reg             vfu_reg;
-  reg             vfu_next;
-  reg             row_max_reg;
-  reg             row_max_next;
-  // Operand selects of the next vector's lane adds (from the next state)
-  reg             zero_reg;
-  reg             zero_next;
-  reg             byp_reg;
-  reg             byp_next;
+  reg [1:0] in_ready_next;
+  reg idle_next;
+  // Row walk per set
+  reg [1:0] open_reg;
+  reg [1:0] open_next;
+  reg [1:0] vk_reg[0:1];
+  reg [1:0] vk_next[0:1];
+  reg [1:0] vfu_reg;
+  reg [1:0] vfu_next;
+  reg [1:0] rmax_reg;
+  reg [1:0] rmax_next;
+  // Operand selects of a set's next vector (formed from the next state)
+  reg [1:0] zero_reg;
+  reg [1:0] zero_next;
+  reg [1:0] byp_reg;
+  reg [1:0] byp_next;
   // Sets
-  reg  [     1:0] set_st_reg     [0:1];
-  reg  [     1:0] set_st_next    [0:1];
-  // Partials 1 to 3 used by the row (partial 0 always is)
-  reg  [     3:1] set_used_reg   [0:1];
-  reg  [     3:1] set_used_next  [0:1];
-  reg  [TAG_W-1:0] set_tag_reg   [0:1];
-  reg             set_max_reg    [0:1];
-  // Accumulation stages 1 to 4: valid and {set, k, max, first, last}
-  reg  [     4:1] st_v_reg;
-  reg  [     4:1] st_v_next;
-  reg  [     5:0] st_c_reg       [1:4];
-  // Combination
-  reg             cset_reg;
-  reg             cset_next;
-  reg  [PUSH_SUM:0] sum_tok_reg;
-  reg  [PUSH_SUM:0] sum_tok_next;
-  reg  [ ST_PAIR:0] sum_tset_reg;  // set of a SUM row, up to its release
-  reg  [PUSH_MAX:0] max_tok_reg;
-  reg  [PUSH_MAX:0] max_tok_next;
-  reg  [PUSH_MAX:0] max_tset_reg;
-  reg  [     1:0] resv_reg;
-  reg  [     1:0] resv_next;
-  // Tags of the rows in combination, in row order (at most two)
-  reg  [TAG_W-1:0] ctag_reg      [0:1];
-  reg             ctag_wp_reg;
-  reg             ctag_wp_next;
-  reg             ctag_rp_reg;
-  reg             ctag_rp_next;
+  reg [1:0] set_st_reg[0:1];
+  reg [1:0] set_st_next[0:1];
+  reg [3:1] set_used_reg[0:1];
+  reg [3:1] set_used_next[0:1];
+  reg [TAG_W-1:0] set_tag_reg[0:1];
+  reg set_max_reg[0:1];
+  // The older of two full sets
+  reg old_reg;
+  reg old_next;
+  // Accumulation stages 1 to 4: valid and {one, set, k, max, first, last}
+  reg [4:1] st_v_reg;
+  reg [4:1] st_v_next;
+  reg [6:0] st_c_reg[1:4];
+  // Combination steps 0 .. ST_L1: valid (control), {set, max} and tag
+  reg [ST_L1:0] tok_reg;
+  reg [ST_L1:0] tok_next;
+  reg [ST_L1:0] tok_set_reg;
+  reg [ST_L1:0] tok_max_reg;
+  reg [TAG_W-1:0] tok_tag_reg[0:ST_L1];
+  // Rows admitted and not yet taken from the output
+  reg [1:0] resv_reg;
+  reg [1:0] resv_next;
   // Output buffer: head (the out_* ports) and one spare entry
-  reg             out_valid_next;
-  reg             sp_valid_reg;
-  reg             sp_valid_next;
-  reg  [    31:0] sp_value_reg;
-  reg  [TAG_W-1:0] sp_tag_reg;
+  reg out_valid_next;
+  reg sp_valid_reg;
+  reg sp_valid_next;
+  reg [31:0] sp_value_reg;
+  reg [TAG_W-1:0] sp_tag_reg;
 
   // -------------------------------------------------------------------------
   // Accumulation: vector taken, its partial and first use, bypass
   // -------------------------------------------------------------------------
-  // A vector is a row's first exactly when no row is open (the checker
-  // compares in_first with it), so the row state stands for in_first: the
-  // lane operand selects then come from registers, formed a cycle ahead from
-  // the next state, and in_first (a port driving every lane) is not on the
-  // path into the lane adders.
+  // A vector is its row's first exactly when no row is open in its set (the
+  // checker compares in_first with it). The lane operand selects of each
+  // set come from registers formed a cycle ahead from the next state, so
+  // in_first does not reach the lane adders; in_set picks between the sets'
+  // registered selects.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire            unused_first = in_first;
+  wire unused_first = in_first;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire            take = in_valid && in_ready && !abort_req;
+  wire take = in_valid && in_ready[in_set] && !abort_req;
   // The lane adders' data registers load without the abort term (a vector
   // taken in the abort cycle loads them, and its cleared stage valids keep
   // it from going further), so abort_req, late at the unit's port, drives
   // only control state and not the adders' enables.
-  wire            take_data = in_valid && in_ready;
-  wire            first = !row_open_reg;
-  wire            in_max = in_op == OP_MAX;
-  wire            acc_max = first ? in_max : row_max_reg;
-  wire [     1:0] acc_k = first ? 2'd0 : vk_reg;
-  wire            acc_fu = first || vfu_reg;
+  wire take_data = in_valid && in_ready[in_set];
+  wire first = !open_reg[in_set];
+  wire in_max = in_op == OP_MAX;
+  wire acc_max = first ? in_max : rmax_reg[in_set];
+  wire [1:0] acc_k = first ? 2'd0 : vk_reg[in_set];
+  wire acc_fu = first || vfu_reg[in_set];
+  wire take_first = take && first;
   // Stage 4 fields
-  wire            wr_v = st_v_reg[4];
-  wire            wr_set = st_c_reg[4][5];
-  wire [     1:0] wr_k = st_c_reg[4][4:3];
-  wire            wr_max = st_c_reg[4][2];
-  wire            wr_first = st_c_reg[4][1];
-  wire            wr_last = st_c_reg[4][0];
+  wire wr_v = st_v_reg[4];
+  wire wr_one = st_c_reg[4][6];
+  wire wr_set = st_c_reg[4][5];
+  wire [1:0] wr_k = st_c_reg[4][4:3];
+  wire wr_max = st_c_reg[4][2];
+  wire wr_first = st_c_reg[4][1];
+  wire wr_last = st_c_reg[4][0];
+  // Partial writes (a one-vector row with in_one leaves the partials alone)
+  wire wr_part = wr_v && !wr_one;
 
   always @* begin
-    row_open_next = row_open_reg;
-    acc_set_next = acc_set_reg;
-    vk_next = vk_reg;
-    vfu_next = vfu_reg;
-    row_max_next = row_max_reg;
-    if (take) begin
-      row_open_next = !in_last;
-      acc_set_next = acc_set_reg ^ in_last;
-      vk_next = acc_k + 2'd1;
-      vfu_next = acc_fu && (acc_k != 2'd3);
-      row_max_next = acc_max;
-    end
-    if (abort_req) begin
-      row_open_next = 1'b0;
-      acc_set_next = 1'b0;
+    for (i = 0; i < 2; i = i + 1) begin
+      open_next[i] = open_reg[i];
+      vk_next[i] = vk_reg[i];
+      vfu_next[i] = vfu_reg[i];
+      rmax_next[i] = rmax_reg[i];
+      if (take && (in_set == i[0]) && !in_one) begin
+        open_next[i] = !in_last;
+        vk_next[i] = acc_k + 2'd1;
+        vfu_next[i] = acc_fu && (acc_k != 2'd3);
+        rmax_next[i] = acc_max;
+      end
+      if (abort_req) begin
+        open_next[i] = 1'b0;
+      end
     end
   end
 
@@ -195,73 +191,90 @@ module nh_vec_red #(
     end
   end
 
-  // Selects of the vector taken in the next cycle. Its first operand is a
-  // zero (+0 or -0 by acc_max) for a MAX row and a first use, and for a SUM
-  // vector past its first use the adder output when the vector entering
-  // stage 4 writes the partial it reads (a set holds one row, so the same
-  // set means the same row); the partial is then vk_next, since a first
-  // vector never reads it.
+  // Selects of each set's next vector: a zero first operand (+0 or -0 by
+  // the row's operation) for a MAX row, a first use or a one-vector row; for
+  // a SUM vector past its first use the adder output when the vector
+  // entering stage 4 writes the partial it reads.
   always @* begin
-    zero_next = !row_open_next || vfu_next || row_max_next;
-    byp_next = st_v_next[4] && !st_c_reg[3][2] && (st_c_reg[3][5] == acc_set_next) &&
-        (st_c_reg[3][4:3] == vk_next);
-  end
-
-  // -------------------------------------------------------------------------
-  // Combination start: the sets are combined in row order (cset), a SUM
-  // once the adders have issued the last tree step of the previous SUM, a
-  // MAX once the comparator tree is free and so late that its result
-  // follows every earlier SUM result; both need a free output entry.
-  // -------------------------------------------------------------------------
-  wire            sum_busy = (|sum_tok_reg[SUM_LAST_ISSUE-1:0]) || (|max_tok_reg[PUSH_MAX-1:0]);
-  wire            max_busy = (|max_tok_reg[PUSH_MAX-1:0]) || (|sum_tok_reg[MAX_AFTER_SUM-1:0]);
-  wire            cand = set_st_reg[cset_reg] == SET_FULL;
-  wire            cand_max = set_max_reg[cset_reg];
-  wire            out_room = resv_reg < OUT_DEPTH;
-  wire            start = cand && out_room && !(cand_max ? max_busy : sum_busy) && !abort_req;
-
-  always @* begin
-    cset_next = cset_reg ^ start;
-    sum_tok_next = {sum_tok_reg[PUSH_SUM-1:0], start && !cand_max};
-    max_tok_next = {max_tok_reg[PUSH_MAX-1:0], start && cand_max};
-    if (abort_req) begin
-      cset_next = 1'b0;
-      sum_tok_next = {(PUSH_SUM + 1) {1'b0}};
-      max_tok_next = {(PUSH_MAX + 1) {1'b0}};
+    for (i = 0; i < 2; i = i + 1) begin
+      zero_next[i] = !open_next[i] || vfu_next[i] || rmax_next[i];
+      byp_next[i] = st_v_next[4] && !st_c_reg[3][6] && !st_c_reg[3][2] &&
+          (st_c_reg[3][5] == i[0]) && (st_c_reg[3][4:3] == vk_next[i]);
     end
   end
 
-  // Set of the SUM row in its partial-reading steps (0 to 11) and of the
-  // MAX row in its comparator and result steps; at most one row each.
+  // -------------------------------------------------------------------------
+  // Combination start: the oldest full set (one becoming full in this cycle
+  // counts, so its steps read the partials from the next cycle). A SUM
+  // start needs the pair adders: no combination 1 to 7 or 9 to 12 cycles
+  // ahead of it.
+  // -------------------------------------------------------------------------
+  reg [1:0] full_now;
+  reg [1:0] full_eff;
+
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      full_now[i] = wr_part && wr_last && (wr_set == i[0]);
+      full_eff[i] = (set_st_reg[i] == SET_FULL) || full_now[i];
+    end
+  end
+
+  wire cset = (&full_eff) ? old_reg : full_eff[1];
+  wire cand = |full_eff;
+  wire cand_max = set_max_reg[cset];
+  wire pa_busy = (|(tok_reg[6:0] & ~tok_max_reg[6:0])) ||
+      (|(tok_reg[11:8] & ~tok_max_reg[11:8]));
+  wire out_room = resv_reg < OUT_DEPTH;
+  wire start = cand && out_room && (cand_max || !pa_busy) && !abort_req;
+
+  always @* begin
+    tok_next = {tok_reg[ST_L1-1:0], start};
+    old_next = old_reg;
+    if (full_now[0] && (set_st_reg[1] == SET_FULL)) begin
+      old_next = 1'b1;
+    end else if (full_now[1] && (set_st_reg[0] == SET_FULL)) begin
+      old_next = 1'b0;
+    end else if (full_now[0] || full_now[1]) begin
+      old_next = full_now[1];
+    end
+    if (abort_req) begin
+      tok_next = {(ST_L1 + 1) {1'b0}};
+    end
+  end
+
+  // Steps of the SUM row in the pair adders' read steps (0 .. 3, 6, 7, 12:
+  // at most one), of the MAX row at level 1
+  wire [ST_L1:0] tok_sum = tok_reg & ~tok_max_reg;
   reg rs_sum;
-  reg rs_max;
 
   always @* begin
     rs_sum = 1'b0;
-    for (i = 0; i <= ST_PAIR; i = i + 1) begin
-      rs_sum = rs_sum | (sum_tok_reg[i] & sum_tset_reg[i]);
-    end
-    rs_max = 1'b0;
-    for (i = 0; i <= PUSH_MAX; i = i + 1) begin
-      rs_max = rs_max | (max_tok_reg[i] & max_tset_reg[i]);
+    for (i = 0; i <= ST_L1; i = i + 1) begin
+      if ((i < 4 || i == ST_SA || i == ST_SB || i == ST_L1) && tok_sum[i]) begin
+        rs_sum = tok_set_reg[i];
+      end
     end
   end
 
   // -------------------------------------------------------------------------
-  // Results: push in row order, output buffer, reservations
+  // Level 1 into the tree: a combined row at step 12, or a one-vector row
+  // (in_one) at its partial write cycle
   // -------------------------------------------------------------------------
-  wire [    31:0] s_pair0;
-  wire [    31:0] q_max0;
-  wire            push_sum = sum_tok_reg[PUSH_SUM];
-  wire            push_max = max_tok_reg[PUSH_MAX];
-  wire            push = push_sum || push_max;
-  wire [    31:0] push_value = push_sum ? s_pair0 : q_max0;
-  wire [TAG_W-1:0] push_tag = ctag_reg[ctag_rp_reg];
-  wire            pop = out_valid && out_ready;
+  wire l1_comb = tok_reg[ST_L1];
+  wire l1_one = wr_v && wr_one;
+  wire l1_valid = (l1_comb || l1_one) && !abort_req;
+  wire l1_max = l1_one ? wr_max : tok_max_reg[ST_L1];
+  wire [TAG_W-1:0] wr_tag;
+  wire [TAG_W-1:0] l1_tag = l1_one ? wr_tag : tok_tag_reg[ST_L1];
+  wire rs_max = tok_set_reg[ST_L1];
+  wire push;
+  wire [31:0] push_value;
+  wire [TAG_W-1:0] push_tag;
+  wire pop = out_valid && out_ready;
   // Head and spare load (data registers)
-  reg             head_load;
-  reg             head_from_sp;
-  reg             sp_load;
+  reg head_load;
+  reg head_from_sp;
+  reg sp_load;
 
   always @* begin
     out_valid_next = out_valid;
@@ -291,48 +304,40 @@ module nh_vec_red #(
     end
   end
 
-  // resv counts the rows started and not yet taken from the output, so
-  // the output never overflows and at most two tags wait in ctag.
+  // resv counts the rows started in the combination (with in_one: admitted,
+  // since a one-vector row cannot wait) and not yet taken from the output,
+  // so the output buffer never overflows.
+  wire resv_inc = in_one ? take_first : start;
+
   always @* begin
-    resv_next = resv_reg + {1'b0, start} - {1'b0, pop};
-    ctag_wp_next = ctag_wp_reg ^ start;
-    ctag_rp_next = ctag_rp_reg ^ push;
+    resv_next = resv_reg + {1'b0, resv_inc} - {1'b0, pop};
     if (abort_req) begin
       resv_next = 2'd0;
-      ctag_wp_next = 1'b0;
-      ctag_rp_next = 1'b0;
     end
   end
 
-  // A SUM row's set is last read in the pair step (the tree reads adder
-  // outputs only) and is released after it; a MAX row's set when its result
-  // is read.
-  wire rel_sum = sum_tok_reg[ST_PAIR];
-  wire rel_sum_set = sum_tset_reg[ST_PAIR];
-  wire rel_max = max_tok_reg[PUSH_MAX];
-  wire rel_max_set = max_tset_reg[PUSH_MAX];
-
   // -------------------------------------------------------------------------
-  // Set states, used partials, row tag and operation
+  // Set states, used partials, row tag and operation; a set is released
+  // after its level 1 step
   // -------------------------------------------------------------------------
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
       set_st_next[i] = set_st_reg[i];
       set_used_next[i] = set_used_reg[i];
-      if (take && (acc_set_reg == i[0])) begin
+      if (take && (in_set == i[0]) && !in_one) begin
         set_used_next[i] = (first ? 3'd0 : set_used_reg[i]) |
             {acc_k == 2'd3, acc_k == 2'd2, acc_k == 2'd1};
         if (first) begin
           set_st_next[i] = SET_ACC;
         end
       end
-      if (wr_v && wr_last && (wr_set == i[0])) begin
+      if (full_now[i]) begin
         set_st_next[i] = SET_FULL;
       end
-      if (start && (cset_reg == i[0])) begin
+      if (start && (cset == i[0])) begin
         set_st_next[i] = SET_COMB;
       end
-      if ((rel_sum && (rel_sum_set == i[0])) || (rel_max && (rel_max_set == i[0]))) begin
+      if (l1_comb && (tok_set_reg[ST_L1] == i[0])) begin
         set_st_next[i] = SET_FREE;
       end
       if (abort_req) begin
@@ -342,12 +347,18 @@ module nh_vec_red #(
   end
 
   // -------------------------------------------------------------------------
-  // Input ready (next row's set free) and idle
+  // Input ready (row open in the set, or the set free and room for a row)
+  // and idle
   // -------------------------------------------------------------------------
+  wire room_next = resv_next < OUT_DEPTH;
+
   always @* begin
-    in_ready_next = !abort_req && (row_open_next || (set_st_next[acc_set_next] == SET_FREE));
+    for (i = 0; i < 2; i = i + 1) begin
+      in_ready_next[i] = !abort_req && (open_next[i] ||
+          (in_one ? room_next : (set_st_next[i] == SET_FREE)));
+    end
     idle_next = (set_st_next[0] == SET_FREE) && (set_st_next[1] == SET_FREE) &&
-        !(|sum_tok_next) && !(|max_tok_next) && !out_valid_next && !sp_valid_next;
+        !(|st_v_next) && !(|tok_next) && (resv_next == 2'd0);
   end
 
   // -------------------------------------------------------------------------
@@ -355,49 +366,41 @@ module nh_vec_red #(
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      in_ready <= 1'b0;
+      in_ready <= 2'b00;
       idle <= 1'b1;
-      row_open_reg <= 1'b0;
-      acc_set_reg <= 1'b0;
-      vk_reg <= 2'd0;
-      vfu_reg <= 1'b1;
-      row_max_reg <= 1'b0;
-      zero_reg <= 1'b1;
-      byp_reg <= 1'b0;
+      open_reg <= 2'b00;
+      vfu_reg <= 2'b11;
+      rmax_reg <= 2'b00;
+      zero_reg <= 2'b11;
+      byp_reg <= 2'b00;
       st_v_reg <= 4'd0;
-      cset_reg <= 1'b0;
-      sum_tok_reg <= {(PUSH_SUM + 1) {1'b0}};
-      max_tok_reg <= {(PUSH_MAX + 1) {1'b0}};
+      old_reg <= 1'b0;
+      tok_reg <= {(ST_L1 + 1) {1'b0}};
       resv_reg <= 2'd0;
-      ctag_wp_reg <= 1'b0;
-      ctag_rp_reg <= 1'b0;
       out_valid <= 1'b0;
       sp_valid_reg <= 1'b0;
       for (i = 0; i < 2; i = i + 1) begin
-        set_st_reg[i]   <= SET_FREE;
+        vk_reg[i] <= 2'd0;
+        set_st_reg[i] <= SET_FREE;
         set_used_reg[i] <= 3'd0;
       end
     end else begin
       in_ready <= in_ready_next;
       idle <= idle_next;
-      row_open_reg <= row_open_next;
-      acc_set_reg <= acc_set_next;
-      vk_reg <= vk_next;
+      open_reg <= open_next;
       vfu_reg <= vfu_next;
-      row_max_reg <= row_max_next;
+      rmax_reg <= rmax_next;
       zero_reg <= zero_next;
       byp_reg <= byp_next;
       st_v_reg <= st_v_next;
-      cset_reg <= cset_next;
-      sum_tok_reg <= sum_tok_next;
-      max_tok_reg <= max_tok_next;
+      old_reg <= old_next;
+      tok_reg <= tok_next;
       resv_reg <= resv_next;
-      ctag_wp_reg <= ctag_wp_next;
-      ctag_rp_reg <= ctag_rp_next;
       out_valid <= out_valid_next;
       sp_valid_reg <= sp_valid_next;
       for (i = 0; i < 2; i = i + 1) begin
-        set_st_reg[i]   <= set_st_next[i];
+        vk_reg[i] <= vk_next[i];
+        set_st_reg[i] <= set_st_next[i];
         set_used_reg[i] <= set_used_next[i];
       end
     end
@@ -406,35 +409,35 @@ module nh_vec_red #(
   // -------------------------------------------------------------------------
   // Data registers (enables; meaningful only under their valid or state)
   // -------------------------------------------------------------------------
+  // The tag of a one-vector row travels beside the lane adders.
+  reg [TAG_W-1:0] st_tag_reg[1:4];
+  assign wr_tag = st_tag_reg[4];
+
   always @(posedge clk) begin
     if (take && first) begin
-      set_tag_reg[acc_set_reg] <= in_tag;
-      set_max_reg[acc_set_reg] <= in_max;
+      set_tag_reg[in_set] <= in_tag;
+      set_max_reg[in_set] <= in_max;
     end
     if (take) begin
-      st_c_reg[1] <= {acc_set_reg, acc_k, acc_max, first, in_last};
+      st_c_reg[1] <= {in_one, in_set, acc_k, acc_max, first, in_last};
+      st_tag_reg[1] <= in_tag;
     end
     for (i = 2; i <= 4; i = i + 1) begin
       if (st_v_reg[i-1]) begin
         st_c_reg[i] <= st_c_reg[i-1];
+        st_tag_reg[i] <= st_tag_reg[i-1];
       end
     end
     if (start) begin
-      ctag_reg[ctag_wp_reg] <= set_tag_reg[cset_reg];
-      if (cand_max) begin
-        max_tset_reg[0] <= cset_reg;
-      end else begin
-        sum_tset_reg[0] <= cset_reg;
-      end
+      tok_set_reg[0] <= cset;
+      tok_max_reg[0] <= cand_max;
+      tok_tag_reg[0] <= set_tag_reg[cset];
     end
-    for (i = 1; i <= ST_PAIR; i = i + 1) begin
-      if (sum_tok_reg[i-1]) begin
-        sum_tset_reg[i] <= sum_tset_reg[i-1];
-      end
-    end
-    for (i = 1; i <= PUSH_MAX; i = i + 1) begin
-      if (max_tok_reg[i-1]) begin
-        max_tset_reg[i] <= max_tset_reg[i-1];
+    for (i = 1; i <= ST_L1; i = i + 1) begin
+      if (tok_reg[i-1]) begin
+        tok_set_reg[i] <= tok_set_reg[i-1];
+        tok_max_reg[i] <= tok_max_reg[i-1];
+        tok_tag_reg[i] <= tok_tag_reg[i-1];
       end
     end
     if (head_load) begin
@@ -448,21 +451,20 @@ module nh_vec_red #(
   end
 
   // -------------------------------------------------------------------------
-  // Lanes, combination adders and the comparator tree
+  // Lanes, pair adders and the tree
   // -------------------------------------------------------------------------
   wire [4*32-1:0] q_sum[0:LANES-1];
-  wire [    31:0] q_max[0:LANES-1];
-  wire [    31:0] s_pair[0:PAIRS-1];
-  wire [    31:0] max_y[0:PAIRS-1];
-  wire            cw_sum_set_a = sum_tok_reg[ST_HOLD_XA] ? sum_tset_reg[ST_HOLD_XA] :
-      sum_tset_reg[ST_HOLD_SA];
-  wire            hold_a = sum_tok_reg[ST_HOLD_XA] || sum_tok_reg[ST_HOLD_SA];
-  wire            hold_b = sum_tok_reg[ST_HOLD_XB];
-  // MAX comparator steps: the set of the row in steps 0 .. LOG2N - 1
-  wire            max_wr = |max_tok_reg[PUSH_MAX-1:0];
-
-  assign s_pair0 = s_pair[0];
-  assign q_max0  = q_max[0];
+  wire [31:0] q_max[0:LANES-1];
+  wire [31:0] q_acc[0:LANES-1];
+  wire [31:0] q_accm[0:LANES-1];
+  wire [PAIRS*32-1:0] s_pair_flat;
+  wire [LANES*32-1:0] l1_lane;
+  // Held sums: X at steps 4 (lane a) and 5 (lane b), S at 10 and 11
+  wire hold_a = tok_sum[ST_HOLD_XA] || tok_sum[ST_HOLD_SA];
+  wire hold_b = tok_sum[ST_HOLD_XB] || tok_sum[ST_HOLD_SB];
+  wire hold_a_set = tok_sum[ST_HOLD_XA] ? tok_set_reg[ST_HOLD_XA] : tok_set_reg[ST_HOLD_SA];
+  wire hold_b_set = tok_sum[ST_HOLD_XB] ? tok_set_reg[ST_HOLD_XB] : tok_set_reg[ST_HOLD_SB];
+  wire sel_one = l1_one && !wr_max;
 
   genvar l;
   genvar p;
@@ -470,88 +472,75 @@ module nh_vec_red #(
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       localparam integer PAIR = l / 2;
       localparam integer ODD = l % 2;
-      wire        cw_hold = (ODD == 0) ? hold_a : hold_b;
-      wire        cw_hold_set = (ODD == 0) ? cw_sum_set_a : sum_tset_reg[ST_HOLD_XB];
-      wire        cw_max = (l < PAIRS) && max_wr;
-      wire [31:0] cw_max_data;
-      if (l < PAIRS) begin : g_max_src
-        assign cw_max_data = max_y[l];
-      end else begin : g_no_max_src
-        assign cw_max_data = 32'd0;
-      end
+      wire cw_hold = (ODD == 0) ? hold_a : hold_b;
+      wire cw_hold_set = (ODD == 0) ? hold_a_set : hold_b_set;
       nh_vec_red_lane u_lane (
           .clk     (clk),
           .take    (take_data),
           .acc_max (acc_max),
-          .acc_set (acc_set_reg),
-          .acc_k   (vk_reg),
-          .acc_zero(zero_reg),
-          .acc_byp (byp_reg),
+          .acc_set (in_set),
+          .acc_k   (vk_reg[in_set]),
+          .acc_zero(zero_reg[in_set] || in_one),
+          .acc_byp (byp_reg[in_set] && !in_one),
           .in_en   (in_en[l]),
           .in_data (in_data[l*32+:32]),
           .st_v    (st_v_reg[3:1]),
-          .wr_v    (wr_v),
+          .wr_v    (wr_part),
           .wr_max  (wr_max),
           .wr_set  (wr_set),
           .wr_k    (wr_k),
           .wr_first(wr_first),
-          .cw_en   (cw_hold || cw_max),
-          .cw_set  (cw_hold ? cw_hold_set : rs_max),
-          .cw_data (cw_hold ? s_pair[PAIR] : cw_max_data),
+          .cw_en   (cw_hold),
+          .cw_set  (cw_hold_set),
+          .cw_data (s_pair_flat[PAIR*32+:32]),
           .rs_sum  (rs_sum),
           .q_sum   (q_sum[l]),
           .rs_max  (rs_max),
-          .q_max   (q_max[l])
+          .q_max   (q_max[l]),
+          .q_acc   (q_acc[l]),
+          .q_accm  (q_accm[l])
       );
+      assign l1_lane[l*32+:32] = l1_one ? q_accm[l] : q_max[l];
     end
 
     for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
-      // Tree level lv (2 .. LOG2N) uses the adders of pairs below
-      // LANES >> lv, at step 7 + 4 * lv.
-      reg sel_tree;
-      integer lv;
-      always @* begin
-        sel_tree = 1'b0;
-        for (lv = 2; lv <= LOG2N; lv = lv + 1) begin
-          if (p < (LANES >> lv)) begin
-            sel_tree = sel_tree | sum_tok_reg[7+4*lv];
-          end
-        end
-      end
-      wire [31:0] tree_a;
-      wire [31:0] tree_b;
-      if (2 * p + 1 < PAIRS) begin : g_tree_src
-        assign tree_a = s_pair[2*p];
-        assign tree_b = s_pair[2*p+1];
-      end else begin : g_no_tree_src
-        assign tree_a = 32'd0;
-        assign tree_b = 32'd0;
-      end
       nh_vec_red_cadd u_cadd (
           .clk      (clk),
           .rst      (rst),
           .abort_req(abort_req),
-          .sel_xa   (sum_tok_reg[0]),
-          .sel_xb   (sum_tok_reg[1]),
-          .sel_ya   (sum_tok_reg[2]),
-          .sel_yb   (sum_tok_reg[3]),
-          .sel_sa   (sum_tok_reg[ST_SA]),
-          .sel_sb   (sum_tok_reg[ST_SB]),
-          .sel_pair (sum_tok_reg[ST_PAIR]),
-          .sel_tree (sel_tree),
+          .sel_xa   (tok_sum[0]),
+          .sel_xb   (tok_sum[1]),
+          .sel_ya   (tok_sum[2]),
+          .sel_yb   (tok_sum[3]),
+          .sel_sa   (tok_sum[ST_SA]),
+          .sel_sb   (tok_sum[ST_SB]),
+          .sel_pair (tok_sum[ST_L1]),
+          .sel_one  (sel_one),
           .q_a      (q_sum[2*p]),
           .q_b      (q_sum[2*p+1]),
           .used     (set_used_reg[rs_sum]),
-          .tree_a   (tree_a),
-          .tree_b   (tree_b),
-          .s        (s_pair[p])
-      );
-      nh_vec_red_fmax u_fmax (
-          .a(q_max[2*p]),
-          .b(q_max[2*p+1]),
-          .y(max_y[p])
+          .one_a    (q_acc[2*p]),
+          .one_b    (q_acc[2*p+1]),
+          .s        (s_pair_flat[p*32+:32])
       );
     end
   endgenerate
+
+  nh_vec_red_tree #(
+      .LANES(LANES),
+      .TAG_W(TAG_W)
+  ) u_tree (
+      .clk       (clk),
+      .rst       (rst),
+      .abort_req (abort_req),
+      .l1_valid  (l1_valid),
+      .l1_max    (l1_max),
+      .l1_tag    (l1_tag),
+      .l1_sum    (s_pair_flat),
+      .l1_lane   (l1_lane),
+      .push      (push),
+      .push_value(push_value),
+      .push_tag  (push_tag)
+  );
 
 endmodule

@@ -25,15 +25,15 @@ module nh_vec_red_cadd (
     input wire sel_sa,
     input wire sel_sb,
     input wire sel_pair,
-    input wire sel_tree,
+    input wire sel_one,
     // Partials of lanes a and b (set of the combined row) and the partials
     // 1 to 3 used by that row (bit k: partial k received a vector)
     input wire [4*32-1:0] q_a,
     input wire [4*32-1:0] q_b,
     input wire [3:1] used,
-    // Tree operands: outputs of the adders of pairs 2i and 2i + 1
-    input wire [31:0] tree_a,
-    input wire [31:0] tree_b,
+    // One-vector row: accumulation adder outputs of lanes a and b
+    input wire [31:0] one_a,
+    input wire [31:0] one_b,
     // Result (adder register 4)
     output wire [31:0] s
 );
@@ -51,14 +51,15 @@ module nh_vec_red_cadd (
   wire [31:0] qb2 = used[2] ? q_b[64+:32] : FP32_PZERO;
   wire [31:0] qb3 = used[3] ? q_b[96+:32] : FP32_PZERO;
 
-  wire issue = sel_xa || sel_xb || sel_ya || sel_yb || sel_sa || sel_sb || sel_pair || sel_tree;
+  wire issue = sel_xa || sel_xb || sel_ya || sel_yb || sel_sa || sel_sb || sel_pair || sel_one;
 
   // One-hot AND-OR operand multiplexers
   wire [31:0] op_a = ({32{sel_xa || sel_sa || sel_pair}} & qa0) |
       ({32{sel_xb || sel_sb}} & qb0) | ({32{sel_ya}} & qa2) | ({32{sel_yb}} & qb2) |
-      ({32{sel_tree}} & tree_a);
+      ({32{sel_one}} & one_a);
   wire [31:0] op_b = ({32{sel_xa}} & qa1) | ({32{sel_xb}} & qb1) | ({32{sel_ya}} & qa3) |
-      ({32{sel_yb}} & qb3) | ({32{sel_sa || sel_sb || sel_pair}} & s) | ({32{sel_tree}} & tree_b);
+      ({32{sel_yb}} & qb3) | ({32{sel_sa || sel_sb}} & s) | ({32{sel_pair}} & qb0) |
+      ({32{sel_one}} & one_b);
 
   // Valid pipeline of the adder registers 1 to 3 (control state)
   reg [2:0] v_reg;

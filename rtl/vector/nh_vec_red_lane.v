@@ -7,8 +7,8 @@
 // subnormal to zero and makes a NaN canonical, and partial 0 keeps the
 // larger of it and its value (the first vector of the row loads it; a
 // disabled element leaves it, or loads -inf in the first vector). The
-// combination writes partial 0 of a set (held sums, maximum tree) and reads
-// either set through two read ports.
+// combination writes partial 0 of a set (held sums) and reads either set
+// through two read ports; a one-vector row bypasses the partials (q_acc).
 // Latency: the adder has four registers; partial k is written in cycle t + 4
 // for a vector taken in cycle t, and the next vector of that partial, taken
 // in t + 4 at the earliest, reads the adder output (bypass) in that cycle.
@@ -47,7 +47,11 @@ module nh_vec_red_lane (
     input wire rs_sum,
     output wire [4*32-1:0] q_sum,
     input wire rs_max,
-    output wire [31:0] q_max
+    output wire [31:0] q_max,
+    // Accumulation adder output of cycle t + 4 (a one-vector row's P_0),
+    // and its MAX value (-inf for a disabled element)
+    output wire [31:0] q_acc,
+    output wire [31:0] q_accm
 );
 
   localparam integer DEPTH = 4;
@@ -153,5 +157,7 @@ module nh_vec_red_lane (
   assign q_sum[64+:32] = part_reg[{rs_sum, 2'd2}];
   assign q_sum[96+:32] = part_reg[{rs_sum, 2'd3}];
   assign q_max = part_reg[{rs_max, 2'd0}];
+  assign q_acc = sum;
+  assign q_accm = en_d_reg[3] ? sum : FP32_NINF;
 
 endmodule

@@ -186,6 +186,7 @@ module nh_vec_seq #(
   wire ld_done;
   wire ld_poison;
   wire [BADDR_W-1:0] ld_pois_addr;
+  wire ld_ab_poison;
   // VEC stream engine control
   wire [`NH_FLT_INFO_W-1:0] veng_pois_info;
   // A poisoned operand response of the running VEC (before an abort) and the
@@ -224,6 +225,7 @@ module nh_vec_seq #(
       .ld_done     (ld_done),
       .ld_poison   (ld_poison),
       .ld_pois_info({{(`NH_FLT_INFO_W - BADDR_W) {1'b0}}, ld_pois_addr}),
+      .ld_ab_poison(ld_ab_poison),
       .veng_load   (veng_load),
       .veng_start  (veng_start),
       .veng_progress(vinj || a_progress),
@@ -257,6 +259,13 @@ module nh_vec_seq #(
   wire it_c_half;
   wire [2:0] it_boff;
   wire [TC_W-1:0] it_tcnt;
+  // Transposed store of whole words (the corner-turn buffer's fields)
+  wire it_ct;
+  wire [2:0] it_ctk;
+  wire it_ctf;
+  wire it_cte;
+  wire [3:0] it_ctv;
+  wire [WADDR_W-1:0] it_cst;
   // The function code is the fnu's per vector; k_fn only selects it_p1.
   /* verilator lint_off UNUSEDSIGNAL */
   wire k_fn;
@@ -332,6 +341,12 @@ module nh_vec_seq #(
       .it_c_half     (e_it_c_half),
       .it_boff       (it_boff),
       .it_tcnt       (it_tcnt),
+      .it_ct         (it_ct),
+      .it_ctk        (it_ctk),
+      .it_ctf        (it_ctf),
+      .it_cte        (it_cte),
+      .it_ctv        (it_ctv),
+      .it_cst        (it_cst),
       .t_koff        (t_koff),
       .it_cpl        (e_it_cpl),
       .it_status     (e_it_status),
@@ -557,6 +572,7 @@ module nh_vec_seq #(
       .ld_done      (ld_done),
       .ld_poison    (ld_poison),
       .ld_pois_addr (ld_pois_addr),
+      .ld_ab_poison (ld_ab_poison),
       .loaded       (ftab_loaded),
       .tbl_valid    (tbl_valid),
       .tbl_addr     (tbl_addr),
@@ -579,17 +595,18 @@ module nh_vec_seq #(
   assign meta_vec = {
     it_p1,
     it_pass,
+    1'b0,
     {HI_W{1'b0}},
     {ARRAY_COLS{1'b0}},
     {RPV{1'b0}},
     5'd0,
     {ARRAY_COLS{1'b1}},
-    {WADDR_W{1'b0}},
-    4'd0,
-    1'b0,
-    1'b0,
-    3'd0,
-    1'b0,
+    it_cst,
+    it_ctv,
+    it_cte,
+    it_ctf,
+    it_ctk,
+    it_ct && !k_att,
     it_rend,
     it_tcnt,
     it_boff,

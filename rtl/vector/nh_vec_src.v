@@ -1,7 +1,7 @@
 // nh_vec_src: operand reader of the VEC stream engine (one operand tensor).
 // Function: walks ROWS rows of NWR scratchpad words each (row r starts at
 // word BASE + r*STRIDE, modulo the scratchpad), each row REP + 1 times in a
-// row (the row passes of SOFTMAX and LAYERNORM), through the L VEC lanes:
+// row (passes 2 and 3 of SOFTMAX and LAYERNORM), through the L VEC lanes:
 // lane j reads words j, j + L, j + 2L, ... of every row with its own row and
 // word counters, so a lane held by a bank conflict does not stop the others.
 // Each lane's responses go into a DEPTH-entry FIFO; a lane takes a read only
@@ -40,8 +40,14 @@ module nh_vec_src #(
     input wire [WADDR_W-1:0] st_stride,
     input wire [15:0] st_rows,
     input wire [16:0] st_nwr,
-    // Reads of each row minus one (0: once; 2: the three row passes)
+    // Reads of each row minus one (0: once; 1: passes 2 and 3 of a row operation)
     input wire [1:0] st_rep,
+    // Row groups (a transposed store of whole words; 0: off): segment words
+    // (a multiple of L dividing NWR), rows per group, the group stride
+    // (rows per group times the row stride)
+    input wire [16:0] st_seg,
+    input wire [3:0] st_grp,
+    input wire [WADDR_W-1:0] st_gstride,
     // No walk, no taken read, no read in flight
     output wire idle,
     // Read requests into the store's request registers, per lane
@@ -89,7 +95,7 @@ module nh_vec_src #(
   generate
     if (L < 1 || DEPTH < DL + 2 || WADDR_W != $clog2(
             SPAD_KB * 128
-        ) || WADDR_W > 32 || L != VEC_SP_LANES) begin : g_param_check
+        ) || WADDR_W > WIX_W || L != VEC_SP_LANES) begin : g_param_check
       $fatal(1, "nh_vec_src: illegal VEC_SP_LANES, DEPTH or WADDR_W");
     end
   endgenerate
@@ -103,6 +109,9 @@ module nh_vec_src #(
   reg [15:0] rows_reg;
   reg [WIX_W-1:0] nwr_reg;
   reg [1:0] rep_reg;
+  reg [WIX_W-1:0] seg_reg;
+  reg [3:0] grp_reg;
+  reg [WADDR_W-1:0] gstride_reg;
   wire go = start && idle && !abort_req;
   wire pop;
   wire pop_end;
@@ -112,6 +121,12 @@ module nh_vec_src #(
   wire [WIX_W-1:0] nwr_c = go ? {1'b0, st_nwr} : nwr_reg;
   wire [1:0] rep_c = go ? st_rep : rep_reg;
   wire [WADDR_W-1:0] stride_c = go ? st_stride : stride_reg;
+  wire [WIX_W-1:0] seg_c = go ? {1'b0, st_seg} : seg_reg;
+  wire [3:0] grp_c = go ? st_grp : grp_reg;
+  wire [WADDR_W-1:0] gstride_c = go ? st_gstride : gstride_reg;
+  // Row-group walk: the rows of a group of GRP rows read one segment of
+  // SEG words each, then the next segment; then the next group
+  wire gmode_c = seg_c != {WIX_W{1'b0}};
 
   always @* begin
     act_next = act_reg;
@@ -139,6 +154,9 @@ module nh_vec_src #(
       rows_reg <= st_rows;
       nwr_reg <= {1'b0, st_nwr};
       rep_reg <= st_rep;
+      seg_reg <= {1'b0, st_seg};
+      grp_reg <= st_grp;
+      gstride_reg <= st_gstride;
     end
   end
 
@@ -148,11 +166,22 @@ module nh_vec_src #(
   reg [15:0] crow_reg;
   reg [WIX_W-1:0] cbeat_reg;
   reg [1:0] crep_reg;
+  reg [WIX_W-1:0] csidx_reg;
+  reg [3:0] cgrow_reg;
+  reg [15:0] cg0_reg;
+  wire gmode = seg_reg != {WIX_W{1'b0}};
   wire [WIX_W-1:0] cbeat_end = cbeat_reg + L_WIX;
-  wire crow_end = cbeat_end >= nwr_reg;
+  // Row groups: a segment ends the unpacker's row; the group's last row,
+  // the row's last segment
+  wire cseg_end = cbeat_end >= csidx_reg + seg_reg;
+  wire crow_last = crow_reg == rows_reg - ROW_ONE;
+  wire cgrp_last = (cgrow_reg == grp_reg - 4'd1) || crow_last;
+  wire cblk_last = csidx_reg + seg_reg >= nwr_reg;
+  wire crow_end = gmode ? cseg_end : (cbeat_end >= nwr_reg);
   // The row steps after its last repetition.
   wire crep_last = crep_reg == rep_reg;
-  wire clast = crow_end && crep_last && (crow_reg == rows_reg - ROW_ONE);
+  wire clast = gmode ? (cseg_end && cblk_last && crow_last) :
+      (crow_end && crep_last && crow_last);
 
   wire [L-1:0] lane_in_beat;
   wire [L-1:0] fifo_has;
@@ -170,6 +199,28 @@ module nh_vec_src #(
       crow_reg <= 16'd0;
       cbeat_reg <= {WIX_W{1'b0}};
       crep_reg <= 2'd0;
+      csidx_reg <= {WIX_W{1'b0}};
+      cgrow_reg <= 4'd0;
+      cg0_reg <= 16'd0;
+    end else if (pop && gmode) begin
+      if (!cseg_end) begin
+        cbeat_reg <= cbeat_end;
+      end else if (!cgrp_last) begin
+        crow_reg <= crow_reg + ROW_ONE;
+        cgrow_reg <= cgrow_reg + 4'd1;
+        cbeat_reg <= csidx_reg;
+      end else if (!cblk_last) begin
+        crow_reg <= cg0_reg;
+        cgrow_reg <= 4'd0;
+        csidx_reg <= csidx_reg + seg_reg;
+        cbeat_reg <= csidx_reg + seg_reg;
+      end else begin
+        crow_reg <= crow_reg + ROW_ONE;
+        cg0_reg <= crow_reg + ROW_ONE;
+        cgrow_reg <= 4'd0;
+        csidx_reg <= {WIX_W{1'b0}};
+        cbeat_reg <= {WIX_W{1'b0}};
+      end
     end else if (pop) begin
       crow_reg <= (crow_end && crep_last) ? crow_reg + ROW_ONE : crow_reg;
       cbeat_reg <= crow_end ? {WIX_W{1'b0}} : cbeat_end;
@@ -236,6 +287,12 @@ module nh_vec_src #(
       reg [WIX_W-1:0] widx_reg;
       reg [WADDR_W-1:0] rbase_reg;
       reg [WADDR_W-1:0] addr_reg;
+      // Row groups: segment start, row in the group, group's first row and
+      // base address
+      reg [WIX_W-1:0] sidx_reg;
+      reg [3:0] grow_reg;
+      reg [15:0] g0_reg;
+      reg [WADDR_W-1:0] gbase_reg;
       reg [CNT_W-1:0] cnt_reg;
       reg [CNT_W-1:0] cnt_next;
       // Taken read in flight and the tag delay line (tag: the word address)
@@ -255,8 +312,18 @@ module nh_vec_src #(
       wire [WADDR_W-1:0] rbase_c = go ? st_word : rbase_reg;
       wire [WADDR_W-1:0] addr_c = go ? st_word + J_ADDR : addr_reg;
       wire [CNT_W-1:0] cnt_c = go ? {CNT_W{1'b0}} : cnt_reg;
+      wire [WIX_W-1:0] sidx_c = go ? {WIX_W{1'b0}} : sidx_reg;
+      wire [3:0] grow_c = go ? 4'd0 : grow_reg;
+      wire [15:0] g0_c = go ? 16'd0 : g0_reg;
+      wire [WADDR_W-1:0] gbase_c = go ? st_word : gbase_reg;
       wire [WIX_W-1:0] widx_step = widx_c + L_WIX;
       wire end_row = widx_step >= nwr_c;
+      // Row groups: end of the lane's words of the segment, the group's
+      // last row, the row's last segment
+      wire seg_end = widx_step >= sidx_c + seg_c;
+      wire grp_last = (grow_c == grp_c - 4'd1) || (row_c == rows_c - ROW_ONE);
+      wire blk_last = sidx_c + seg_c >= nwr_c;
+      wire [WIX_W-1:0] sidx_nx = sidx_c + seg_c;
       // The row base steps after the row's last repetition.
       wire lrep_last = lrep_c == rep_c;
       wire step_row = end_row && lrep_last;
@@ -292,6 +359,34 @@ module nh_vec_src #(
           row_reg <= 16'd0;
           lrep_reg <= 2'd0;
           widx_reg <= {WIX_W{1'b0}};
+          sidx_reg <= {WIX_W{1'b0}};
+          grow_reg <= 4'd0;
+          g0_reg <= 16'd0;
+        end else if (srd_take[j] && gmode_c) begin
+          // A read taken in the start cycle steps from the start values.
+          lrep_reg <= 2'd0;
+          row_reg <= row_c;
+          grow_reg <= grow_c;
+          g0_reg <= g0_c;
+          sidx_reg <= sidx_c;
+          if (!seg_end) begin
+            widx_reg <= widx_step;
+          end else if (!grp_last) begin
+            row_reg <= row_c + ROW_ONE;
+            grow_reg <= grow_c + 4'd1;
+            widx_reg <= sidx_c + J_WIX;
+          end else if (!blk_last) begin
+            row_reg <= g0_c;
+            grow_reg <= 4'd0;
+            sidx_reg <= sidx_nx;
+            widx_reg <= sidx_nx + J_WIX;
+          end else begin
+            row_reg <= row_c + ROW_ONE;
+            g0_reg <= row_c + ROW_ONE;
+            grow_reg <= 4'd0;
+            sidx_reg <= {WIX_W{1'b0}};
+            widx_reg <= J_WIX;
+          end
         end else if (srd_take[j]) begin
           row_reg <= step_row ? row_c + ROW_ONE : row_c;
           widx_reg <= end_row ? J_WIX : widx_step;
@@ -304,11 +399,30 @@ module nh_vec_src #(
           row_reg <= 16'd0;
           lrep_reg <= 2'd0;
           widx_reg <= J_WIX;
+          sidx_reg <= {WIX_W{1'b0}};
+          grow_reg <= 4'd0;
+          g0_reg <= 16'd0;
         end
       end
 
       always @(posedge clk) begin
-        if (srd_take[j]) begin
+        if (srd_take[j] && gmode_c) begin
+          rbase_reg <= rbase_c;
+          gbase_reg <= gbase_c;
+          if (!seg_end) begin
+            addr_reg <= addr_c + L_ADDR;
+          end else if (!grp_last) begin
+            rbase_reg <= rbase_c + stride_c;
+            addr_reg <= rbase_c + stride_c + sidx_c[WADDR_W-1:0] + J_ADDR;
+          end else if (!blk_last) begin
+            rbase_reg <= gbase_c;
+            addr_reg <= gbase_c + sidx_nx[WADDR_W-1:0] + J_ADDR;
+          end else begin
+            rbase_reg <= gbase_c + gstride_c;
+            gbase_reg <= gbase_c + gstride_c;
+            addr_reg <= gbase_c + gstride_c + J_ADDR;
+          end
+        end else if (srd_take[j]) begin
           rbase_reg <= step_row ? rbase_c + stride_c : rbase_c;
           if (step_row) begin
             addr_reg <= rbase_c + stride_c + J_ADDR;
@@ -319,6 +433,7 @@ module nh_vec_src #(
           end
         end else if (go) begin
           rbase_reg <= st_word;
+          gbase_reg <= st_word;
           addr_reg <= st_word + J_ADDR;
         end
       end

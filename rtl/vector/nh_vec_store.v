@@ -5,10 +5,10 @@
 // with no word; a transposed VEC item NBT = 2 NB32 slots, one element per
 // word (element k at word base + k * C_STRIDE, byte offset boff); a C_TRANS
 // tile's row group (wr_ct) NBC = ARRAY_COLS / L slots of whole column words
-// (nh_vec_ctbuf), each word with its own address. Lane j walks the slots in
-// order with its own pointer, builds word address and byte mask (rows and
-// columns past the item's counts or not kept are not written; a word with no
-// byte is skipped) and issues the word through its request register.
+// (a VEC row group NBT; nh_vec_ctbuf), each word with its own address.
+// Lane j walks the slots with its own pointer, builds word address and byte
+// mask (rows and columns past the item's counts or not kept are not
+// written; a word with no byte is skipped), issues it through its request.
 // While ord_lead, a lane's first LEAD_RD operand reads go first; then parameter
 // reads, ACC_C partial reads; table reads (lane 0) and VEC operand reads take
 // turns with the output writes. A slot frees when all its writes were granted
@@ -61,8 +61,8 @@ module nh_vec_store #(
     // Transposed tile group end: column words and their addresses, valid
     // rows of the group; kept columns of the item (ARRAY items)
     input wire wr_ct,
-    input wire [ARRAY_COLS*WORD_W-1:0] wr_ct_words,
-    input wire [ARRAY_COLS*WADDR_W-1:0] wr_ct_addr,
+    input wire [VEC_LANES*WORD_W-1:0] wr_ct_words,
+    input wire [VEC_LANES*WADDR_W-1:0] wr_ct_addr,
     input wire [3:0] wr_ct_vrows,
     input wire [ARRAY_COLS-1:0] wr_cmask,
     // The item's completion waits for the head stream (IMP_HEAD command):
@@ -179,7 +179,8 @@ module nh_vec_store #(
   reg [PTR_W-1:0] wr_ptr_next;
   reg [PTR_W-1:0] base_ptr_reg;
   reg [PTR_W-1:0] base_ptr_next;
-  wire [PTR_W-1:0] wr_nb = wr_ct ? NBC_PTR : (wr_trans ? NBT_PTR : ((wr_sz == SZ1) ? ONE_PTR :
+  wire [PTR_W-1:0] wr_nb = wr_ct ? (wr_vec ? NBT_PTR : NBC_PTR) : (wr_trans ? NBT_PTR :
+      ((wr_sz == SZ1) ? ONE_PTR :
       ((wr_sz == SZ2) ? NB16_PTR : NB32_PTR)));
 
   always @* begin
@@ -255,14 +256,10 @@ module nh_vec_store #(
         assign beatt[i][w*WORD_W+:WORD_W] = {32'd0, wr_result[(i*L+w)*32+:32]};
       end
     end
+    // Drain tiles use the first NBC beats, VEC groups all NBT
     for (i = 0; i < NBT; i = i + 1) begin : g_beatc
-      if (i < NBC) begin : g_used
-        assign beatc[i] = wr_ct_words[i*BEAT_DW+:BEAT_DW];
-        assign addrc[i] = wr_ct_addr[i*L*WADDR_W+:L*WADDR_W];
-      end else begin : g_unused
-        assign beatc[i] = {BEAT_DW{1'b0}};
-        assign addrc[i] = {(L * WADDR_W) {1'b0}};
-      end
+      assign beatc[i] = wr_ct_words[i*BEAT_DW+:BEAT_DW];
+      assign addrc[i] = wr_ct_addr[i*L*WADDR_W+:L*WADDR_W];
     end
     for (i = 0; i < NB16_TAB; i = i + 1) begin : g_beat16
       genvar h;
@@ -395,10 +392,12 @@ module nh_vec_store #(
       for (t = 0; t < NBT; t = t + 1) begin : g_ctab
         localparam integer KC = t * L + j;
         localparam [COLS_W:0] KC_C = KC[COLS_W:0];
+        // A VEC group's rows are whole vectors: every column is written.
         if (KC < ARRAY_COLS) begin : g_col
-          assign kc_on[t] = cur_cmask[KC] && (KC_C < {1'b0, slot_cols_reg[cur][COLS_W-1:0]});
+          assign kc_on[t] = slot_vec_reg[cur] ||
+              (cur_cmask[KC] && (KC_C < {1'b0, slot_cols_reg[cur][COLS_W-1:0]}));
         end else begin : g_none
-          assign kc_on[t] = 1'b0;
+          assign kc_on[t] = slot_vec_reg[cur];
         end
       end
       wire cur_con = kc_on[cur_beatt];

@@ -86,6 +86,8 @@ module nh_vector #(
     input wire [BADDR_W-1:0] ti_acc_stride,
     input wire ti_fp_path,
     input wire ti_imp_head,
+    input wire ti_imp_one,
+    input wire [7:0] ti_imp_hidx,
     input wire [15:0] ti_col0,
     // Accumulator drain
     input wire dr_valid,
@@ -286,6 +288,8 @@ module nh_vector #(
       .ti_desc_err(ti_desc_err),
       .ti_fp_path(ti_fp_path),
       .ti_imp_head(ti_imp_head),
+      .ti_imp_hidx(ti_imp_hidx),
+      .ti_imp_one(ti_imp_one),
       .ti_in_fmt(ti_in_fmt),
       .ti_job(ti_job),
       .ti_last(ti_last),
