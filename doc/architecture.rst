@@ -90,9 +90,11 @@ SELECT engine (``nh_select``: the importance tables and the top-k
 selector), ATTN to the attention sequencer, VEC and FTAB_LOAD to the vector
 unit. The checksum unit is built: the operand sequencer and the accumulator
 drain compare each INT32 output tile with the product of its operand sums
-(:doc:`units/accum`, "Checksum"). The features of the next release (FP8,
-2:4 sparsity, page preselection, histogram selection, lockstep command
-processors) have reserved codes only; the README lists them.
+(:doc:`units/accum`, "Checksum"). The command processor is a lockstep pair
+in both configurations (a shadow copy two cycles behind, its outputs
+compared with the main copy's; :doc:`units/cmdproc`, "Lockstep pair"). The
+other features of the next release (FP8, 2:4 sparsity, page preselection,
+histogram selection) have reserved codes only; the README lists them.
 
 Configurations
 --------------

@@ -23,7 +23,8 @@ fetched), idle otherwise, halted
 Job selection: at each job boundary (no job active) the command processor
 takes ring 0 if it has a pending descriptor and is enabled and not halted,
 else ring 1. A job runs from JOB_BEGIN to JOB_END; descriptors outside a job
-(anything other than JOB_BEGIN at a job boundary) are descriptor errors.
+(anything other than a JOB_BEGIN that passes its static check, at a job
+boundary) are descriptor errors; they take no semaphore.
 There is no preemption inside a job: a ring 0 job waits for the running ring 1
 job to end.
 
@@ -49,7 +50,10 @@ w0   20       WAIT_EN: issue only when WAIT_SEM's count is above zero; issuing
               decrements it. The signalling command must be older or among
               the 15 descriptors after it in its ring, else the command ends
               with DESC_ERR once the command queue is full and nothing can
-              issue (:doc:`units/cmdproc`, "Semaphores")
+              issue (:doc:`units/cmdproc`, "Semaphores"). A descriptor
+              outside a job, or with an error that the command processor
+              finds before issue, does not wait: it completes at once with
+              its error status
 w0   24:21    SIG_SEM: semaphore to signal
 w0   25       SIG_EN: increment SIG_SEM when the command completes
 w0   26       IRQ_EN (JOB_END): raise IRQ_STATUS.done when the job retires
@@ -390,20 +394,23 @@ w13  4       A_GKMAJOR (GROUPED only): A is K-major per group
 w13  5       B_GSTRIDE (GROUPED only): group ``n`` of B starts ``n*B_stride``
 w13  6       ACC_C (GROUPED only): the drain adds an INT32 partial to ``acc``
 w13  7       FP_PATH: INT8 and INT32 outputs take the floating-point output path
-w13  8       IMP_HEAD (GROUPED only): column sums of ``|v|`` as head scores
+w13  8       IMP_HEAD: column sums of ``|v|`` as head scores
 w13  15:9    reserved (zero; descriptor error otherwise)
 w13  31:16   GROUP_K: k-steps per group, 1..65535 (GROUPED only)
 w14  15:0    GROUP_SKIP (GROUPED): group ``n < 16`` with bit ``n`` set is skipped
 w14  31:16   A_GSTRIDE (GROUPED): bytes between the groups of a K-major A
              (zero without A_GKMAJOR)
+w14  7:0     IMP_HIDX (IMP_HEAD without GROUPED): the head of every column's
+             sum; bits 31:8 zero
 w15          ACC (ACC_C): scratchpad byte address of the INT32 partial
 w3   31:16   ACC_STRIDE (ACC_C): bytes between the partial's rows (C_TRANS:
              columns)
 ==== ======= ===================================================================
 
 With GROUPED, word 14 holds GROUP_SKIP and A_GSTRIDE instead of HEAD_N and
-HEAD_K (HM_N and HM_K are errors there); word 15 and word 3 bits 31:16 have
-no other use in a MATMUL.
+HEAD_K (HM_N and HM_K are errors there), and so does IMP_HIDX with IMP_HEAD
+without GROUPED; word 15 and word 3 bits 31:16 have no other use in a
+MATMUL.
 
 * GROUPED: ``acc(m,n) = sum over k in [n*GROUP_K, (n+1)*GROUP_K) of
   (a(m,k) - A_ZP) * (B[k] - zb(n))``: B is one vector of ``N*GROUP_K``
@@ -451,10 +458,18 @@ no other use in a MATMUL.
 * IMP_HEAD: the vector unit sums ``|v|`` (the FP32 ``v`` of the
   floating-point output path) of each column not skipped, over the rows in
   ascending order, each add ``fl`` from ``+0``, and sends the column's sum
-  as the score of head ``n`` once its last row tile has drained.
+  as the score of head ``n`` once its last row tile has drained. Without
+  GROUPED (the PV of many-query attention, where the columns are the
+  dimensions of one head) every column's sum, over the rows of its column
+  block, is sent as an update of head IMP_HIDX, columns in ascending
+  order. Word 14 bits 31:8 must then be zero and HM_N, HM_K and IN_FMT INT4
+  are descriptor errors (an INT4 tile drains as two tiles of alternating
+  column blocks). A head index at or above ``MAX_HEADS`` is not sent, in
+  both forms. The command completes after its last head update has been
+  accepted.
 
-A_GKMAJOR, B_GSTRIDE, ACC_C and IMP_HEAD without GROUPED are descriptor
-errors. ACC_C needs INT8 input, which GROUPED requires already. The
+A_GKMAJOR, B_GSTRIDE and ACC_C without GROUPED are descriptor errors. ACC_C
+needs INT8 input, which GROUPED requires already. The
 operand sequencer implements A_GKMAJOR, B_GSTRIDE and GROUP_SKIP and passes
 ACC_C, FP_PATH and IMP_HEAD to the vector unit in the tile information
 (:doc:`interfaces`, "Compute path").

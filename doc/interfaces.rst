@@ -59,6 +59,10 @@ MAX_BURST_BEATS 256       16        longest DMA burst in beats (1..256); a DMA b
 ATTN_PRESENT    1         1         1: ATTN is issued to the attention sequencer
                                     (ENG_PRESENT bit ATTN); 0: it completes with
                                     NO_ENGINE and the sequencer stays idle
+CP_LOCKSTEP     1         1         1: the command processor is a lockstep pair with a
+                                    shadow copy and a comparator (command processor
+                                    page, "Lockstep pair"); 0: a single copy; other
+                                    values stop elaboration
 =============== ========= ========= =================================================
 
 Derived: ``SPAD_WORDS = SPAD_KB*128`` (64-bit words), ``SPAD_WADDR_W =
@@ -211,8 +215,11 @@ Fault event ports (units to the fault manager)
 
 One port per unit: command processor, DMA, scratchpad, operand sequencer
 (which also carries the checksum unit's events), vector unit, SELECT engine
-(selector and importance tables) and attention sequencer. The fault manager's
-watchdogs feed it through an internal port of their own.
+(selector and importance tables), attention sequencer and the lockstep
+comparator of the command processor pair (ports 0 to 7 in this order,
+``FP_*`` in ``nh_npu_top``; the comparator's port raises only LOCKSTEP and is
+always quiet with ``CP_LOCKSTEP`` = 0). The fault manager's watchdogs feed it
+through an internal port of their own.
 
 ============ ====== ============================================================
 Signal       Width  Meaning
@@ -347,7 +354,10 @@ pulses), ``cmdq_inj_arm`` (pulse), ``cmdq_inj_word`` (4), ``cmdq_inj_bit`` (5),
 ``cp_irq_done`` (pulse: a JOB_END with IRQ_EN retired), ``cp_progress``
 (pulse: a command issued, a descriptor retired or a fetched descriptor
 written into the queue; the CTRL engine's watchdog progress), ``cmdq_inj_done``
-(pulse). The register file also gives ``axi_timeout`` (32) to the DMA and
+(pulse). Lockstep comparator self-test (to the pair, not to either copy):
+``ls_inj_arm`` (pulse, LS_INJ bit 0) and ``ls_inj_grp`` (3, LS_INJ bits
+10:8, a level); back ``ls_inj_done`` (pulse: the inverted compare happened;
+it clears LS_INJ bit 0). The register file also gives ``axi_timeout`` (32) to the DMA and
 ``wdog_limit`` (32) to the fault manager, and counts the performance pulses
 ``axi_rd_beat`` and ``axi_wr_beat`` from the DMA, ``axi_ar_stall`` from the
 AXI4 register slice (AR stall cycles at the ``m_axi_*`` port; the DMA's own
@@ -413,15 +423,21 @@ ti_acc_stride  SPAD_BADDR_W    the command's ACC_STRIDE (bytes between partial
                                rows, or columns with ``ti_c_trans``)
 ti_fp_path     1               the command's FP_PATH (MATMUL): an INT8 or INT32
                                output takes the floating-point output path
-ti_imp_head    1               the command's IMP_HEAD (GROUPED MATMUL): the
-                               column sums of ``|v|`` go out as head scores
+ti_imp_head    1               the command's IMP_HEAD (MATMUL): the column
+                               sums of ``|v|`` go out as head scores
+ti_imp_one     1               IMP_HEAD without GROUPED: every column's sum is
+                               an update of head ``ti_imp_hidx``
+ti_imp_hidx    8               the command's IMP_HIDX with ``ti_imp_one``,
+                               else 0
 ti_col0        16              the tile's first output column ``n0`` (the head
-                               of column c is ``ti_col0 + c``)
+                               of column c is ``ti_col0 + c`` without
+                               ``ti_imp_one``)
 ============== =============== ================================================
 
 With ti_desc_err, ``ti_acc_addr`` and ``ti_col0`` are zero; ``ti_acc_en``,
-``ti_acc_stride``, ``ti_fp_path`` and ``ti_imp_head`` carry the descriptor's
-fields there and mean nothing (no tile follows).
+``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``, ``ti_imp_one`` and
+``ti_imp_hidx`` carry the descriptor's fields there and mean nothing (no
+tile follows).
 
 Accumulator drain to vector unit (valid/ready; the drain waits, the array
 never does):

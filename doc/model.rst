@@ -185,7 +185,10 @@ of the modelled memory at address 0. ``NpuModel(cfg)`` holds:
   RING_CTRL.restart.
 * ``last_job``: the running or last job's id (STATUS.job_id, 0 after
   reset); ``sems``: the 16 semaphore counts.
-* ``faults``: severity per source from the reset values, mask, sticky
+* ``faults``: severity per source from the reset values (the default
+  column of the fault table, typed in ``nh_faults.DEFAULT_SEVERITY``; a
+  self-test compares them with the headers' ``NH_SEV0_RESET`` and
+  ``NH_SEV1_RESET``), mask, sticky
   status, first-error capture (``first_valid``, ``first_src``,
   ``first_job``, ``first_info``), 16-bit saturating ``counts``, ``fatal``,
   and the list of ``events`` (source, job, info, severity,
@@ -212,8 +215,16 @@ CMDQ_PARITY, whose info names the failed descriptor, it is marked not
 specified). ``cmdq_parity(ring, index)`` models a command queue parity
 error (CMDQ_INJ) on the descriptor at that ring index: at its issue it is
 not executed, CMDQ_PARITY is raised with its descriptor address and the job
-aborts. ``hung`` tells that the running job (or, with no job active, the
-descriptor at the job boundary) waits on a semaphore forever.
+aborts. ``lockstep_inject(group)`` is an LS_INJ arm of the lockstep
+comparator's self-test (also by ``reg_write`` of LS_INJ with bit 0, which
+reads back as 0; bit 31 is ``ModelConfig.cp_lockstep``): a group 0..4 raises
+one LOCKSTEP event with the last (or running) job's id and the info of that
+group alone (``nh_faults.lockstep_info``), handled at LOCKSTEP's severity;
+a group 5..7 raises nothing. ``lockstep_in_job(job_id, group)`` places the
+same event inside the next job of that id (at log severity the job goes on,
+at abort or fatal it aborts, at fatal the model then stops). ``hung``
+tells that the running job waits on a semaphore forever (with no job
+active it is false: nothing waits outside a job).
 ``ModelError`` is raised for requests outside the specification (a memory
 access outside ``mem_size`` by the test) and ``NotModelled`` for features
 of a later release that a descriptor asks for.
@@ -245,9 +256,10 @@ header bits, the CTRL opcodes' checks, and NO_ENGINE for ATTN without the
 attention sequencer) is of issue class CTRL and does not wait. When nothing
 can issue and the queue window is full (16 descriptors not retired, counting
 behind a fetched JOB_END the descriptors the fetch takes next: the next jobs
-of either ring, as "Rings, fetch and wrap" of that page selects them), the
-wait of the queue head can never be satisfied: the head completes with
-DESC_ERR without taking the count and raises a DESC event with its
+of either ring, as "Rings, fetch and wrap" of that page selects them, the
+fetch staying at the boundary after a JOB_BEGIN that fails its static
+check), the wait of the queue head can never be satisfied: the head
+completes with DESC_ERR without taking the count and raises a DESC event with its
 descriptor address, which aborts the job at abort severity and lets the
 job go on at log severity (its record then has status DESC_ERR). When
 nothing can issue, the window has room and nothing more can enter (the job's
@@ -279,9 +291,7 @@ predict:
   status (the first nonzero status in completion order) when two commands
   fail; and the events that follow an abort-severity event of the same job
   (the model raises none after it, apart from a semaphore overflow of the
-  same command);
-* a wait outside a job that only a younger descriptor outside a job would
-  satisfy (at the job boundary the model takes descriptors in ring order).
+  same command).
 
 Semaphores
 ~~~~~~~~~~
@@ -293,12 +303,12 @@ job status takes DESC_ERR if it is still OK, and a DESC event with the mask
 of the overflowed semaphore (bits 15:0) and the running job's id is raised
 after the command's own event, if it has one; the command's own status is
 unchanged. A descriptor with a nonzero static status takes no semaphore: it
-does not wait, and with SIG_EN it signals at its completion. WAIT_EN and
-SIG_EN also apply to descriptors outside a job, on the counts the last job
-left: a wait there on a zero count stops the command processor (``hung``
-with no job active) until the descriptors behind it fill the queue window;
-then it completes with DESC_ERR and a DESC event (its JOB field and
-descriptor address), and nothing is aborted.
+does not wait, and with SIG_EN it signals at its completion. A descriptor
+outside a job takes no semaphore either: it does not wait for its WAIT_SEM
+(it completes at once with DESC_ERR and a DESC event, its JOB field and
+descriptor address, and nothing is aborted); its SIG_EN signals on the
+counts the last job left. A JOB_BEGIN that fails its static check starts no
+job, so the descriptors behind it are outside a job too.
 
 Rings and jobs
 ~~~~~~~~~~~~~~
@@ -309,10 +319,17 @@ preemption. A JOB_BEGIN that passes its static check starts the job; any
 other descriptor at a job boundary, a JOB_BEGIN that fails its static check
 included, is a descriptor error outside a job: as for every event while no
 job runs, it is recorded with the descriptor's JOB field and counted only,
-and the descriptor is skipped. CTRL descriptors follow the static checks of
-:doc:`units/cmdproc` ("CTRL commands and jobs"): header bits 31:28, IRQ_EN
-except on JOB_END, any bit of ``w1`` (KL_SLOT, KL_EN), WAIT_EN or SIG_EN on
-JOB_BEGIN and JOB_END, the body words the opcode does not define and the
+and the descriptor is skipped. A JOB_BEGIN that fails its static check
+starts no job and leaves the fetch at the job boundary, so every descriptor
+behind it up to the next JOB_BEGIN that passes is outside a job (it takes
+no semaphore, above) and the next descriptor is taken from ring 0 first
+(the hardware takes it at its next fetch burst; the model has no bursts,
+so it does not predict the order of the two rings' descriptors when ring 0
+gets work while a burst of ring 1 is under way).
+CTRL descriptors follow the static checks of :doc:`units/cmdproc` ("CTRL
+commands and jobs"): header bits 31:28, IRQ_EN except on JOB_END, any bit
+of ``w1`` (KL_SLOT, KL_EN), WAIT_EN or SIG_EN on JOB_BEGIN and JOB_END, the
+body words the opcode does not define and the
 reserved bits of the record address are descriptor errors. A JOB_END writes
 the record (job id, status of the first failing command or OK, cycle count
 written as zero and marked don't care), raises IRQ_STATUS.done if IRQ_EN
@@ -405,7 +422,33 @@ consuming command's own event:
   the rows before the word's row are written, that row is not determined,
   later rows keep their contents. A VEC that reads no poisoned word runs
   as usual while a word is poisoned or an injection is armed, and its
-  writes poison or clean words as every write does.
+  writes poison or clean words as every write does;
+* an attention VEC operation (ATT_P1 without ATT_INIT, ATT_P2, ATT_IMP
+  other than STREAM) with exactly one poisoned word among the state words
+  ``(m, l)`` of its rows taking part, which it reads before any walk, and no
+  other poisoned word among its reads (client VEC): SPAD_DBE, then the
+  completion with POISON and the vector unit's event with the word's byte
+  address; no vector is admitted, so nothing is written (state, P bytes,
+  delta words) and no token update is sent. An attention VEC operation that
+  reads and writes no poisoned word while no injection is armed runs as
+  usual;
+* a legal FTAB_LOAD whose image holds a poisoned word (client VEC): the
+  load reads every image word in order; it completes with POISON, the
+  vector unit's event naming the first poisoned image word's byte address,
+  and its regions are not loaded;
+* a legal IMP_LOAD or IMP_ADD that reads one poisoned word (client SEL;
+  IMP_LOAD reads its header word first, then the image in address order,
+  IMP_ADD its values in order): it completes with POISON, the SELECT
+  engine's event naming the word's byte address; after an IMP_LOAD the
+  tables are not determined (the cleared flag is not set), an IMP_ADD has
+  applied the values of the words before the poisoned one;
+* an ATTN that passes its static checks while exactly one word is
+  poisoned and no injection is armed, that word being its slot header
+  (with KL_TOKENS or KL_HEADS) or a word of its parameter record (client
+  SEL, the three reads in that order): it completes with POISON before any
+  sub-command, the attention sequencer's event naming the word's byte
+  address; a command that would also fail one of the checks after those
+  reads raises ``NotModelled`` (the page does not order them).
 
 In every case the consumer's POISON events are raised also when a SPAD_DBE
 of severity abort aborts the job first (Fault sources, "Info field"); the
@@ -424,8 +467,12 @@ too), a record of another command than the one above, a transposed ACC_C
 partial, a scratchpad-to-scratchpad DMA, a DMA store that meets a poisoned
 word in or after a burst with an error response, a VEC that reads more than
 one poisoned word or a poisoned P record or B row, a transposed VEC that
-reads one, and any other VECTOR command, SELECT or ATTN command or
-keep-list read while a word is poisoned or an injection is armed.
+reads one, an attention VEC operation while an injection is armed, with a
+poisoned A, B, keep-list or delta word, several poisoned state words, a
+poisoned state word of ATT_FLAG or a write to a poisoned word, an IMP_LOAD or IMP_ADD that reads more than one, an FTAB_LOAD
+that reads more than one at an abort severity, an ATTN other than the one
+above, and any other VECTOR command, SELECT-class command or keep-list read
+while a word is poisoned or an injection is armed.
 
 DMA transfers follow the row, plane and halo definitions byte for byte, with
 scratchpad addresses wrapping. The burst split rule gives each memory row's
@@ -471,17 +518,22 @@ partial before it writes, so C may be the partials themselves; FP_PATH
 takes the floating-point output path for INT8 and INT32 outputs; GROUP_SKIP
 (word 14 bits 15:0) skips group ``n < 16`` as KL_HEADS does, both combined;
 IMP_HEAD sums ``|v|`` of each column not skipped over the rows in ascending
-order from +0 and applies ``s_h[n] = fl(s_h[n] + sum)`` to the head table
-(``model.imp_head_last`` keeps the last sums). Descriptor errors: A_GKMAJOR,
-B_GSTRIDE, ACC_C or IMP_HEAD without GROUPED, A_GSTRIDE nonzero without
-A_GKMAJOR, A_GKMAJOR with A_PLANE, ACC or ACC_STRIDE not a multiple of 8
-with ACC_C, word 13 bits 15:9. Readings: with GROUPED, word 14 is
-GROUP_SKIP and A_GSTRIDE (HEAD_N and HEAD_K mean nothing without HM_N and
-HM_K); without ACC_C, ACC and ACC_STRIDE are ignored, as the unused words of
-MATMUL are; FP_PATH with a BF16 or FP32 output changes nothing; IMP_HEAD on
-the integer output path (INT8 or INT32 output without FP_PATH) has no
-``v`` and raises ``NotModelled``, as does a head column at or above the
-head table's size.
+order from +0 and applies ``s_h[n] = fl(s_h[n] + sum)`` to the head table;
+without GROUPED (word 14 bits 7:0 IMP_HIDX) every column's sum, columns
+ascending, is applied to the one head IMP_HIDX, ``s_h[IMP_HIDX] =
+fl(s_h[IMP_HIDX] + sum_n)``; a head index at or above the head table's
+size is not sent, in both forms (``model.imp_head_last`` keeps the last
+sums sent: ``{column: sum}`` with GROUPED, ``[(IMP_HIDX, sum)]`` in column
+order without). Descriptor errors: A_GKMAJOR, B_GSTRIDE or ACC_C without
+GROUPED; IMP_HEAD without GROUPED with word 14 bits 31:8 nonzero, HM_N,
+HM_K or IN_FMT INT4; A_GSTRIDE nonzero without A_GKMAJOR, A_GKMAJOR with
+A_PLANE, ACC or ACC_STRIDE not a multiple of 8 with ACC_C, word 13 bits
+15:9. Readings: with GROUPED, word 14 is GROUP_SKIP and A_GSTRIDE (HEAD_N
+and HEAD_K mean nothing without HM_N and HM_K); without ACC_C, ACC and
+ACC_STRIDE are ignored, as the unused words of MATMUL are; FP_PATH with a
+BF16 or FP32 output changes nothing; IMP_HEAD on the integer output path
+(INT8 or INT32 output without FP_PATH) has no ``v`` and raises
+``NotModelled``.
 
 INT4 weights (IN_FMT INT4, "INT4 weights") take the INT8 formulas with the
 packed channel ``n >> 1`` in B's address and nibble ``n & 1`` of the byte
@@ -539,7 +591,17 @@ PCOL, CLIP_EN, TRANSPOSE, B_FMT without B) are zero; ATT_FLAG has A_FMT
 and OUT_FMT 0; ATT_P1 without B and ATT_IMP have OUT_FMT 0; ATT_P2 has
 OUT_FMT INT8 and OUT_SIGNED 0; every address and the strides of the
 operands read are multiples of 8; an ATT_IMP token at or above the token
-table's size raises ``NotModelled``. ``nh_attn_subcmds`` builds the
+table's size raises ``NotModelled``. The MANY fields are modelled for
+ATT_IMP only (ATT_P1, ATT_FLAG and ATT_P2 with MANY are descriptor errors
+in the model): MANY (ROWS up to ``max(MAX_HEADS, ARRAY_ROWS)``, ROW_MASK
+the whole of ``w13``), CAUSAL with QPOS (a masked position adds ``P =
++0``), DELTA (the sum of position ``t`` starts from the delta buffer's word
+``w15 + 4t`` below INIT_FROM and from +0 at and after it; the result is
+written there as whole words, an odd COLS's last word with +0 in its upper
+half; no token update) and STREAM (position ``t`` carries the word at ``A +
+4t`` below VALID and +0 from VALID on, as ATT_IMP's token updates; no
+function-table region; ROW_MASK plays no part, since the sequencer's TS
+leaves it zero; A_FMT INT32 as for ATT_IMP). ``nh_attn_subcmds`` builds the
 sub-commands of the page's single-query sequence as ordinary descriptors
 for the composition self-tests.
 
@@ -855,8 +917,11 @@ errors, NO_ENGINE, semaphore hangs, deadline and software aborts, record
 and fetch errors, the register view and the determinacy masks; against the
 command processor unit page and the fault tables: the last job's id of a
 software abort without a job, the CMDQ_PARITY info, the semaphore overflow
-mask, the CTRL static checks, a JOB_BEGIN that fails them, RING_STATE,
-waits passed by younger signals within the 16 queue entries, static errors
+mask, the CTRL static checks, a JOB_BEGIN that fails them (each kind of
+static error, with WAIT_EN descriptors and a JOB_END behind it outside a
+job on either ring; ring 0 taken behind one on ring 1; the window counted
+past one into ring 1), RING_STATE, waits passed by younger signals within
+the 16 queue entries, static errors
 that take no semaphore (inside and outside a job, with WAIT_EN and SIG_EN),
 and the wait distance: signals 1 and 15 descriptors after the waiter, and 16
 and 24 ending the wait with DESC_ERR at both severities, a failed waiter's

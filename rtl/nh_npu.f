@@ -39,6 +39,9 @@ rtl/cmdproc/nh_cp_job.v
 rtl/cmdproc/nh_cp_queue.v
 rtl/cmdproc/nh_cp_sched.v
 rtl/cmdproc/nh_cp_sem.v
+rtl/cmdproc/nh_cp_ls_dly.v
+rtl/cmdproc/nh_cp_lscmp.v
+rtl/cmdproc/nh_cp_lockstep.v
 rtl/dma/nh_dma.v
 rtl/dma/nh_dma_axi_arb.v
 rtl/dma/nh_dma_chan.v
@@ -109,15 +112,18 @@ rtl/vector/nh_vec_incvt.v
 rtl/vector/nh_vec_red_fmax.v
 rtl/vector/nh_vec_red_lane.v
 rtl/vector/nh_vec_red_cadd.v
+rtl/vector/nh_vec_red_tree.v
 rtl/vector/nh_vec_red.v
 rtl/vector/nh_vec_rowp.v
 rtl/vector/nh_vec_eng_walk.v
+rtl/vector/nh_vec_eng_ocfg.v
 rtl/vector/nh_vec_eng_item.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v
 rtl/vector/nh_vec_att_rd.v
+rtl/vector/nh_vec_att_isrc.v
 rtl/vector/nh_vec_att_item.v
 rtl/vector/nh_vec_att_rows.v
 rtl/vector/nh_vec_att_imp.v
@@ -150,6 +156,10 @@ rtl/attn/nh_attn_cpl.v
 rtl/attn/nh_attn_seq.v
 rtl/attn/nh_attn_many.v
 rtl/attn/nh_attn_many_desc.v
+rtl/attn/nh_attn_many_rw.v
+rtl/attn/nh_attn_many_rfq.v
+rtl/attn/nh_attn_many_pair.v
+rtl/attn/nh_attn_many_gw.v
 rtl/attn/nh_attn.v
 rtl/top/nh_npu_top.v
 rtl/top/nh_npu_macrocell.v

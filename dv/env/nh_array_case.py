@@ -325,7 +325,12 @@ class NhArrayCase:
         Without ``sems`` the ARRAY command and the DMA-out carry the FENCE
         flag. With ``sems`` = (s_in, s_out) every load signals s_in, the ARRAY
         command is preceded by NOPs that each wait for one load, and the
-        DMA-out waits on s_out, which the ARRAY command signals.
+        DMA-out waits on s_out, which the ARRAY command signals. The NOPs do
+        not hold the ARRAY command (CTRL and ARRAY issue independently), so
+        it may start before the loads complete: a caller that needs the
+        order takes the loads and the DMA-out of this list and builds NOPs
+        of its own, the last signalling a semaphore that the ARRAY command
+        waits on (test_semaphores, test_lockstep_traffic).
         """
         descs = []
         for i, ld in enumerate(self.loads):

@@ -152,7 +152,9 @@ def mode_ok(f):
     """The MATMUL mode word's own rules (Descriptors, jobs and numerics,
     ARRAY "MATMUL mode word", and the attention sequencer page, "Extensions
     of other units"): reserved bits 15:9 zero, A_PLANE not 3; A_GKMAJOR,
-    B_GSTRIDE, ACC_C and IMP_HEAD only with GROUPED; A_GSTRIDE zero without
+    B_GSTRIDE and ACC_C only with GROUPED; IMP_HEAD without GROUPED with
+    word 14 bits 31:8 zero (bits 7:0 IMP_HIDX), HM_N and HM_K clear and
+    IN_FMT not INT4; A_GSTRIDE zero without
     A_GKMAJOR; A_GKMAJOR without A_PLANE; ACC and ACC_STRIDE multiples of 8
     with ACC_C;
     GROUPED with GROUP_K nonzero, K = N*GROUP_K, A_KMAJOR clear, INT8
@@ -163,7 +165,7 @@ def mode_ok(f):
         return True
     if f["mode_rsvd"] or f["a_plane"] == 3:
         return False
-    grouped_only = f["a_gkmajor"] or f["b_gstride"] or f["acc_c"] or f["imp_head"]
+    grouped_only = f["a_gkmajor"] or f["b_gstride"] or f["acc_c"]
     if f["grouped"]:
         if f["group_k"] == 0 or f["k"] != f["n"] * f["group_k"]:
             return False
@@ -180,6 +182,12 @@ def mode_ok(f):
         if f["a_gstride"] % 8:
             return False
     elif f["group_k"] or grouped_only:
+        return False
+    elif f["imp_head"] and (f["imp_hidx_rsvd"] or f["hm_n"] or f["hm_k"]
+                            or f["in_fmt"] == d.FMT_INT4):
+        # IMP_HEAD without GROUPED: word 14 is IMP_HIDX, so it holds no
+        # HEAD_N or HEAD_K; an INT4 tile drains as two tiles of alternating
+        # column blocks.
         return False
     if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
         return False

@@ -91,7 +91,8 @@ _REQUIRED = (
     "NH_ATTN_V_TSTRIDE NH_ATTN_WORK_WORD NH_ATTN_PARAM_WORD NH_ATTN_WORK_ALIGN "
     "NH_ATTN_PARAM_ALIGN NH_ATTN_PARAM_BYTES NH_ATTN_PAR_SCALE NH_ATTN_PAR_L_THR "
     "NH_ATTN_PAR_OUT_SCALE NH_ATTN_PAR_Q_ZP NH_ATTN_PAR_K_ZP NH_ATTN_PAR_V_ZP "
-    "NH_ATTN_PAR_OUT_ZP"
+    "NH_ATTN_PAR_OUT_ZP "
+    "NH_FLT_LOCKSTEP NH_REG_LS_INJ NH_LS_GRP_NUM NH_LS_INFO_GRP_LSB NH_LS_INFO_MASK_LSB"
 ).split()
 
 _DEFINE_RE = re.compile(r"^\s*`define\s+(NH_\w+)\s+(.*)$")
@@ -194,6 +195,10 @@ _EXTENSION_FIELDS = {
     "AR_GRP_WORD": 14,
     "AR_GROUP_SKIP": (15, 0),
     "AR_A_GSTRIDE": (31, 16),
+    # IMP_HEAD without GROUPED: w14 bits 7:0 the one head of every column's
+    # sum, bits 31:8 zero.
+    "AR_IMP_HIDX": (7, 0),
+    "AR_IMP_HIDX_RSVD": (31, 8),
     "AR_ACC_WORD": 15,
     "AR_ACC_STRIDE_WORD": 3,
     "AR_ACC_STRIDE": (31, 16),
@@ -203,6 +208,18 @@ _EXTENSION_FIELDS = {
     "VEC_ATT_KLIST": 23,
     "VEC_ROW_MASK_WORD": 13,
     "VEC_ROW_MASK": (15, 0),
+    # Their MANY fields: w12 QPOS, w14 MANY, CAUSAL, DELTA, STREAM and
+    # INIT_FROM or VALID, w15 the delta buffer.
+    "VEC_QPOS_WORD": 12,
+    "VEC_QPOS": (16, 0),
+    "VEC_MANY_WORD": 14,
+    "VEC_MANY": 0,
+    "VEC_CAUSAL": 1,
+    "VEC_DELTA": 2,
+    "VEC_STREAM": 3,
+    "VEC_MANY_RSVD": (15, 4),
+    "VEC_MANY_COUNT": (31, 16),
+    "VEC_DELTA_WORD": 15,
     "A_PLANE_INT8": 0,
     "A_PLANE_HI": 1,
     "A_PLANE_LO": 2,
@@ -516,6 +533,7 @@ def matmul(
     fp_path=False,
     imp_head=False,
     group_skip=0,
+    imp_hidx=0,
     **hdr,
 ):
     """MATMUL C[m][n] = sum_k (a(m,k) - a_zp) * (b(k,n) - zb(n)), post-processed.
@@ -529,7 +547,8 @@ def matmul(
     descriptor-error tests); the attention extensions ``a_gkmajor`` with
     ``a_gstride`` (w14 31:16), ``b_gstride``, ``acc`` (None, or the ACC
     address: sets ACC_C and w15) with ``acc_stride`` (w3 31:16),
-    ``fp_path``, ``imp_head`` and ``group_skip`` (w14 15:0).
+    ``fp_path``, ``imp_head`` and ``group_skip`` (w14 15:0); ``imp_hidx``
+    (w14 7:0, IMP_HEAD without GROUPED: the head of every column's sum).
     """
     words = _header(OP_MATMUL, job, **hdr)
     _array_common(
@@ -558,6 +577,8 @@ def matmul(
     if a_gstride or group_skip:
         set_field(words, AR_GRP_WORD, AR_A_GSTRIDE, a_gstride, "a_gstride")
         set_field(words, AR_GRP_WORD, AR_GROUP_SKIP, group_skip, "group_skip")
+    if imp_hidx:
+        set_field(words, AR_GRP_WORD, AR_IMP_HIDX, imp_hidx, "imp_hidx")
     if acc is not None:
         words[AR_ACC_WORD] = acc
     if acc_stride:
@@ -1028,13 +1049,15 @@ def decode(desc):
                 imp_head=get_field(words, AR_MODE_WORD, AR_IMP_HEAD),
                 group_skip=get_field(words, AR_GRP_WORD, AR_GROUP_SKIP),
                 a_gstride=get_field(words, AR_GRP_WORD, AR_A_GSTRIDE),
+                imp_hidx=get_field(words, AR_GRP_WORD, AR_IMP_HIDX),
+                imp_hidx_rsvd=get_field(words, AR_GRP_WORD, AR_IMP_HIDX_RSVD),
                 acc=words[AR_ACC_WORD],
                 acc_stride=get_field(words, AR_ACC_STRIDE_WORD, AR_ACC_STRIDE),
             )
         else:
             out.update(grouped=0, group_k=0, a_plane=0, c_trans=0, mode_rsvd=0, a_gkmajor=0,
                        b_gstride=0, acc_c=0, fp_path_bit=0, imp_head=0, group_skip=0,
-                       a_gstride=0, acc=0, acc_stride=0)
+                       a_gstride=0, imp_hidx=0, imp_hidx_rsvd=0, acc=0, acc_stride=0)
     elif opcode == OP_SELECT:
         out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC))
     elif opcode == OP_IMP_CLEAR:

@@ -27,6 +27,7 @@ must match), which also mark the cycle-count bytes of completion records as
 don't care.
 """
 
+import copy
 import struct
 from dataclasses import dataclass, field
 
@@ -37,6 +38,7 @@ from . import nh_checks
 from . import nh_desc as d
 from . import nh_dma_model
 from . import nh_ecc
+from . import nh_faults
 from . import nh_fp
 from . import nh_imp_model
 from . import nh_numerics
@@ -109,6 +111,9 @@ class ModelConfig:
     # VEC and FTAB_LOAD descriptor checks, FTAB_LOAD and the FTAB status
     # (False: every VECTOR command completes with NO_ENGINE)
     vector_table: bool = True
+    # The command processor is a lockstep pair (CP_LOCKSTEP 1, both shipped
+    # configurations): LS_INJ bit 31 reads 1 and its arm raises LOCKSTEP
+    cp_lockstep: bool = True
 
     def __post_init__(self):
         if not isinstance(self.vector_ops, bool):
@@ -286,8 +291,9 @@ class NpuModel:
         # The 16 semaphores: cleared at reset, when a JOB_BEGIN issues and at
         # the abort flush; a JOB_END leaves them as they are.
         self.sems = [0] * SEMAPHORES
-        self._boundary_wait = False  # a descriptor outside a job waits forever
         self._pending_aborts = {}
+        self._pending_events = {}  # job id -> (source, info) raised inside the job
+        self.ls_inj_grp = 0  # LS_INJ bits 10:8
         self._parity = set()  # (ring, ring index) of entries with a parity error
         self._current = None  # the queue entry being executed
         # Not-determined bytes: set by aborts, failing bursts and record
@@ -300,7 +306,8 @@ class NpuModel:
         self.ecc = nh_ecc.SpadPoison(self.cfg.spad_bytes)
         self._inj_addr = 0
         # The last ATT_FLAG's flags (the att_flag port) and the last IMP_HEAD
-        # MATMUL's head sums {column: FP32 bits} (the head stream).
+        # MATMUL's head sums sent on the head stream: {column: FP32 bits}
+        # (GROUPED) or [(IMP_HIDX, FP32 bits)] in column order (without).
         self.att_flags = None
         self.imp_head_last = None
         self._reset_select()
@@ -459,6 +466,40 @@ class NpuModel:
         src = d.FLT_DEADLINE if src is None else src
         self._pending_aborts[job_id] = (src, info)
 
+    def lockstep_inject(self, group):
+        """LS_INJ arm with ``group`` (command processor page, "Lockstep
+        pair", self-test injection) at a point where the model stands: a
+        group 0..4 raises one LOCKSTEP event with the main copy's
+        ``cp_job_id`` (the running or the last job) and the info of a
+        mismatch of that group alone, handled at LOCKSTEP's severity; a
+        group 5..7 raises nothing. Returns the event's severity or None.
+        For an arm while a job runs in the hardware use ``lockstep_in_job``
+        (the model executes jobs without timing)."""
+        if not self.cfg.cp_lockstep or group >= len(nh_faults.LS_GROUPS):
+            return None
+        info = nh_faults.lockstep_info(group, 1 << group)
+        if self.job is None:
+            severity = self.faults.event(d.FLT_LOCKSTEP, self.last_job, info)
+            self._fault_irq(d.FLT_LOCKSTEP)
+            return severity
+        severity = self.faults.sev[d.FLT_LOCKSTEP]
+        try:
+            self._fault(d.FLT_LOCKSTEP, info, True)
+        except _Abort:
+            pass
+        return severity
+
+    def lockstep_in_job(self, job_id, group):
+        """A LOCKSTEP self-test injection of ``group`` while the next job
+        with id ``job_id`` runs: the event carries the job's id; at log
+        severity the job goes on and completes as without it, at abort or
+        fatal severity the job aborts (everything it could write becomes not
+        determined) and at fatal the command processor stops."""
+        if not self.cfg.cp_lockstep or group >= len(nh_faults.LS_GROUPS):
+            return
+        self._pending_events[job_id] = (d.FLT_LOCKSTEP,
+                                        nh_faults.lockstep_info(group, 1 << group))
+
     def ecc_inject(self, word):
         """Arm the scratchpad's error injection in word mode with two bits
         (INJ_ADDR = ``word``, INJ_CTRL arm and double): the next write that
@@ -483,7 +524,7 @@ class NpuModel:
         ends the wait with DESC_ERR): the hardware would wait until software
         aborts it or adds descriptors."""
         if self.job is None:
-            return self._boundary_wait
+            return False  # nothing waits while no job runs
         return self.job.hung
 
     @property
@@ -591,33 +632,19 @@ class NpuModel:
     def _boundary(self, ring, index, desc):
         """A descriptor at a job boundary: a JOB_BEGIN that passes its static
         check starts a job; anything else is a descriptor error outside a job
-        (recorded and counted only, the descriptor is skipped).  WAIT_EN and
-        SIG_EN apply to the counts the previous job left, except that a
-        descriptor with a nonzero static status does not wait.  A wait on a
-        zero count stops the command processor (``hung``) while the queue
-        window has room; once the descriptors behind it would fill the
-        window, the wait can never be satisfied and the descriptor completes
-        with DESC_ERR without taking the semaphore."""
+        (recorded and counted only, the descriptor is skipped).  No
+        descriptor outside a job takes a semaphore: it does not wait for its
+        WAIT_SEM (command processor unit page, "Semaphores").  A JOB_BEGIN
+        that fails its static check starts no job and leaves the fetch at
+        the job boundary, so the descriptors behind it, up to the next
+        JOB_BEGIN that passes, are outside a job too, and the next
+        descriptor is taken from ring 0 first.  WAIT_EN on a JOB_BEGIN is a
+        static error.  SIG_EN applies to the counts the previous job left."""
         words = d.words_of(desc)
         opcode = d.get_field(words, 0, d.HDR_OPCODE)
         job_id = d.get_field(words, 0, d.HDR_JOB)
         addr = self._desc_addr(ring, index)
         static = self._static_status(words)
-        if d.get_field(words, 0, d.HDR_WAIT_EN) and static == d.ST_OK:
-            sem = d.get_field(words, 0, d.HDR_WAIT_SEM)
-            if self.sems[sem] == 0:
-                positions = [regs.cons for regs in self.rings]
-                positions[ring] = (index + 1) % self.rings[ring].size
-                if 1 + self._fetchable(positions, None, QUEUE_DEPTH - 1) < QUEUE_DEPTH:
-                    self._boundary_wait = True
-                    raise _Stall()
-                # The window is full behind the waiting head: it completes
-                # without issue, so no parity check and no count taken.
-                self._boundary_wait = False
-                self._outside_error(ring, index, words, job_id, addr)
-                return
-            self.sems[sem] -= 1
-        self._boundary_wait = False
         if (ring, index) in self._parity:
             # The issue stage finds the parity error first; without a job the
             # abort halts the ring of the failed entry.
@@ -642,6 +669,9 @@ class NpuModel:
             src, info = self._pending_aborts.pop(job_id)
             specified = info is not None or src != d.FLT_CMDQ_PARITY
             self._fault(src, info or 0, specified, force_abort=True)
+        if job_id in self._pending_events:
+            src, info = self._pending_events.pop(job_id)
+            self._fault(src, info, True)
         self.log.append(CommandLog(ring, index, "JOB_BEGIN", job_id, d.ST_OK))
         self._retire(ring)
 
@@ -689,8 +719,9 @@ class NpuModel:
         """How many more descriptors (at most ``limit``) the fetch can write
         into the queue from the fetch positions ``positions`` (next ring
         index per ring), following the command processor unit page, "Rings,
-        fetch and wrap": inside a job (``job_ring``, or after a JOB_BEGIN)
-        the fetch stays on that ring until it has taken a JOB_END; at a job
+        fetch and wrap": inside a job (``job_ring``, or after a JOB_BEGIN
+        that passes its static check; one that fails starts no job) the
+        fetch stays on that ring until it has taken a JOB_END; at a job
         boundary it takes ring 0 when ring 0 has a descriptor to fetch, else
         ring 1.  It stops at a ring with nothing to fetch inside a job, at
         both rings empty at a boundary, and at a descriptor read error."""
@@ -708,10 +739,11 @@ class NpuModel:
             if self._error_of(addr - addr % self.cfg.beat_bytes, addr + d.DESC_BYTES,
                               False) is not None:
                 break
-            opcode = self.mem[addr]
+            desc = bytes(self.mem[addr:addr + d.DESC_BYTES])
+            opcode = desc[0]
             pos[ring] = (pos[ring] + 1) % self.rings[ring].size
             count += 1
-            if opcode == d.OP_JOB_BEGIN:
+            if opcode == d.OP_JOB_BEGIN and self._static_status(d.words_of(desc)) == d.ST_OK:
                 job_ring = ring
             elif opcode == d.OP_JOB_END:
                 job_ring = None
@@ -781,7 +813,8 @@ class NpuModel:
         elif (opcode == d.OP_VEC
               and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) in nh_vec_att.ATT_OPS
               and self.cfg.vec_op_built(d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP))):
-            ranges, tables = nh_vec_att.att_footprint(words, self.cfg.max_heads)
+            ranges, tables = nh_vec_att.att_footprint(
+                words, self.cfg.max_heads, max(self.cfg.max_heads, self.cfg.array_rows))
             for addr, length in ranges:
                 self._mark_spad(addr, length)
             if tables:
@@ -980,10 +1013,20 @@ class NpuModel:
         if not (nh_checks.header_ok(words) and job_ok):
             self._complete(ring, index, words, name, d.ST_DESC_ERR, d.FLT_DESC, addr)
             return
+        vec_op = d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP)
         vec_elementwise = (opcode == d.OP_VEC and self.cfg.vector_ops
-                           and d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP) < d.VOP_EXP)
-        if self.ecc.active and (opcode not in (d.OP_DMA, *ARRAY_OPS) and not vec_elementwise
-                                or d.get_field(words, 1, d.HDR_KL_EN)):
+                           and (vec_op < d.VOP_EXP or vec_op in nh_vec_att.ATT_OPS
+                                and self.cfg.vec_op_built(vec_op)))
+        # Commands whose reads of poisoned words the model follows: the
+        # DMA, the ARRAY commands, elementwise VECs, the attention VEC
+        # operations (``_att_poison``), FTAB_LOAD, IMP_LOAD, IMP_ADD and
+        # IMP_CLEAR (which reads nothing), and ATTN up to its slot header
+        # and parameter reads (``nh_attn_model.header_poison``).
+        poison_ops = (d.OP_DMA, *ARRAY_OPS, d.OP_FTAB_LOAD, d.OP_IMP_LOAD, d.OP_IMP_ADD,
+                      d.OP_IMP_CLEAR)
+        if self.ecc.active and opcode != d.OP_ATTN and (
+                opcode not in poison_ops and not vec_elementwise
+                or d.get_field(words, 1, d.HDR_KL_EN)):
             raise NotModelled(f"{name} (or a keep-list read) while a scratchpad word is "
                               "poisoned or an injection is armed")
         if opcode in (d.OP_VEC, d.OP_FTAB_LOAD) and (self.cfg.vector_ops
@@ -998,7 +1041,18 @@ class NpuModel:
             return
         if opcode == d.OP_ATTN and self.cfg.attn_engine:
             self.attn_abort = False
-            self._complete(ring, index, words, name, *nh_attn_model.execute(self, words))
+            result = nh_attn_model.execute(self, words)
+            dbe_abort = False
+            if result[0] == d.ST_POISON:
+                # The slot header or parameter read through the SELECT
+                # engine's client port found the poisoned word.
+                word = result[2] // nh_ecc.WORD_BYTES
+                self.ecc.read(word)
+                dbe_abort = self._spad_dbe_events(d.SC_SEL, [word])
+            self._complete(ring, index, words, name, *result)
+            if dbe_abort:
+                self._abort_job()
+                raise _Abort()
             if self.attn_abort:
                 # A failed refetch raises the DMA's event before the
                 # sequencer's: the job aborts by the severity of either.
@@ -1422,27 +1476,40 @@ class NpuModel:
         """IMP_HEAD (attention sequencer page, "Extensions of other units"):
         per column not skipped, the sum of ``|v|`` over the rows in
         ascending order from +0, each add ``fl``; the head stream then
-        updates ``s_h[n] = fl(s_h[n] + sum)``."""
+        updates ``s_h[n] = fl(s_h[n] + sum)``. Without GROUPED every
+        column's sum, columns ascending, updates the one head IMP_HIDX,
+        ``s_h[IMP_HIDX] = fl(s_h[IMP_HIDX] + sum_n)``. A head index at or
+        above MAX_HEADS is not sent, in both forms."""
         cols = np.arange(f["n"]) if n_keep is None else n_keep
         mag = (np.asarray(v_fp, dtype=np.uint32) & 0x7FFFFFFF).astype(np.uint32)
         total = np.zeros(f["n"], dtype=np.uint32)
         for m in range(f["m"]):
             total = nh_fp.fp32_add(total, mag[m])
         imp = self.imp
-        for c in cols:
-            c = int(c)
-            if c >= imp.max_heads:
-                raise NotModelled("an IMP_HEAD column at or above the head table's size")
-            imp.head[c] = nh_fp.fp32_add(imp.head[c:c + 1], total[c:c + 1])[0]
         if undet.any():
             self.imp_undet = True
-        self.imp_head_last = {int(c): int(total[int(c)]) for c in cols}
+        if not f["grouped"]:
+            hidx = f["imp_hidx"]
+            sent = [(hidx, int(total[int(c)])) for c in sorted(int(c) for c in cols)]
+            if hidx >= imp.max_heads:
+                sent = []
+            for head, value in sent:
+                imp.head[head] = nh_fp.fp32_add(imp.head[head:head + 1],
+                                                np.array([value], dtype=np.uint32))[0]
+            self.imp_head_last = sent
+            return
+        sent = [int(c) for c in cols if int(c) < imp.max_heads]
+        for c in sent:
+            imp.head[c] = nh_fp.fp32_add(imp.head[c:c + 1], total[c:c + 1])[0]
+        self.imp_head_last = {c: int(total[c]) for c in sent}
 
     def _vector(self, ring, index, words, name, opcode):
         """A VEC or FTAB_LOAD command (VECTOR commands, Function table)."""
         words_op = d.get_field(words, d.VEC_CTRL_WORD, d.VEC_OP)
         if opcode == d.OP_VEC and words_op in nh_vec_att.ATT_OPS and self.cfg.vec_op_built(
                 words_op):
+            if self.ecc.active and self._att_poison(ring, index, words, name):
+                return
             res = nh_vec_att.execute_att(self.spad_np, self._spad_indet, self.ftab, self.imp,
                                          words, self.cfg)
             if res.flags is not None:
@@ -1459,9 +1526,179 @@ class NpuModel:
             res = nh_vec.execute_vec(self.spad_np, self._spad_indet, self.ftab, words,
                                      self.cfg.vec_lanes, self.cfg.vector_ops)
         else:
+            if self.ecc.poisoned and self._ftab_poison(ring, index, words, name):
+                return
             res = nh_vec.execute_ftab_load(self.spad_np, self._spad_indet, self.ftab, words)
         self._complete(ring, index, words, name, res.status, res.src, res.info,
                        info_specified=res.info_specified)
+
+    def _att_poison(self, ring, index, words, name):
+        """An attention VEC operation (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP) while
+        a word is poisoned or an injection is armed (module ``nh_ecc``).
+        Returns True when the command was completed here, False when it runs
+        as usual (it reads and writes no poisoned word, or it ends before
+        any access: DESC_ERR, FTAB).
+
+        Modelled (vector unit page, "Attention VEC operations", Poison; the
+        attention sequencer page, "VEC sub-operations"): exactly one
+        poisoned word among the state words ``(m, l)`` at ``P + 8r`` of the
+        rows taking part, which ATT_P1 without ATT_INIT, ATT_P2 and ATT_IMP
+        (not STREAM) read before any walk, and no other poisoned word among
+        the command's reads. No vector is admitted, so nothing is written
+        (ATT_P1's state, ATT_P2's P bytes, DELTA's words) and no token
+        update is sent; the scratchpad's SPAD_DBE (client VEC), then the
+        completion with POISON and the vector unit's event with the word's
+        byte address, also when the SPAD_DBE's abort comes first. An armed
+        injection, a poisoned A, B, keep-list or delta word (where the walks
+        stop is a matter of timing), several poisoned state words, a
+        poisoned state word of ATT_FLAG (the page does not say whether its
+        flags go out) and a write that would touch a poisoned word raise
+        NotModelled."""
+        cfg = self.cfg
+        many_rows = max(cfg.max_heads, cfg.array_rows)
+        if not nh_vec_att.check_att(words, cfg.max_heads, many_rows) or nh_vec.kl_reader_bits(
+                words):
+            return False
+        f = nh_vec_att.decode_att(words)
+        need = 0 if f.stream else nh_vec_att.REGIONS_USED[f.op]
+        if any(need >> g & 1 and not self.ftab.loaded[g] for g in range(d.FTAB_REGIONS)):
+            return False
+        if self.ecc.armed is not None:
+            raise NotModelled("an attention VEC operation while an injection is armed")
+        size = self.spad_np.size
+        rows = nh_vec_att.rows_taking_part(f)
+
+        def span(addr, length):
+            return (int(addr) + np.arange(int(length), dtype=np.int64)) % size
+
+        reads_state = bool(rows) and not f.stream and not (f.op == d.VOP_ATT_P1 and f.init)
+        state = [span(f.p + 8 * r, 8) for r in rows] if reads_state else []
+        other = []
+        if f.stream:
+            other.append(span(f.a, 4 * min(f.count, f.cols)))
+        elif f.op != d.VOP_ATT_FLAG:
+            other += [span(f.a + r * f.a_stride, 4 * f.cols) for r in rows]
+            if f.op == d.VOP_ATT_P1 and f.with_b:
+                other += [span(f.b + r * f.b_stride, 4 * f.cols) for r in rows]
+            if f.delta:
+                other.append(span(f.delta_addr, 4 * min(f.count, f.cols)))
+        if f.op == d.VOP_ATT_IMP and f.klist:
+            other.append(span(f.b, 2 * f.cols))
+        state_hits = self.ecc.hits(np.concatenate(state)) if state else []
+        other_hits = self.ecc.hits(np.concatenate(other)) if other else []
+        if other_hits:
+            raise NotModelled("a poisoned A, B, keep-list or delta word of an attention VEC "
+                              "operation")
+        if not state_hits:
+            ranges, _ = nh_vec_att.att_footprint(words, cfg.max_heads, many_rows)
+            if any(self.ecc.hits(span(a, n)) for a, n in ranges):
+                raise NotModelled("an attention VEC operation that writes a poisoned word")
+            return False
+        if f.op == d.VOP_ATT_FLAG or len(state_hits) > 1:
+            raise NotModelled("a poisoned state word of ATT_FLAG, or several poisoned state "
+                              "words of an attention VEC operation")
+        self._consumer_poison(ring, index, words, name, d.SC_VEC, state_hits)
+        return True
+
+    def _consumer_poison(self, ring, index, words, name, client, found):
+        """Completion of a command that read the poisoned words ``found``
+        (ascending, in the order the unit receives them) through ``client``:
+        one SPAD_DBE per word read, then the command's POISON status and its
+        one POISON event naming the first word's byte address, also when
+        the SPAD_DBE's abort reaches the unit first (rules of the faults
+        page, "Info field": the event of a word consumed before the
+        abort)."""
+        for word in found:
+            self.ecc.read(word)
+        dbe_abort = self._spad_dbe_events(client, found)
+        self._complete(ring, index, words, name, d.ST_POISON, d.FLT_POISON,
+                       nh_ecc.poison_info(found[0]))
+        if dbe_abort:
+            self._abort_job()
+            raise _Abort()
+
+    def _poison_at_abort(self):
+        """True when SPAD_DBE or POISON does not have log severity: an abort
+        then stops the unit's reads, so how many poisoned words it reads
+        depends on timing."""
+        sev = self.faults.sev
+        return sev[d.FLT_SPAD_DBE] != d.SEV_LOG or sev[d.FLT_POISON] != d.SEV_LOG
+
+    def _ftab_poison(self, ring, index, words, name):
+        """A legal FTAB_LOAD whose image holds a poisoned word (vector unit
+        page, "Function table"): the load reads every image word in order
+        and completes with POISON, the event naming the first poisoned image
+        word; its regions stay not loaded (their loaded bits cleared when
+        the load started). Returns False when the image holds no poisoned
+        word (the load runs as usual). With an abort severity only one
+        poisoned word is modelled."""
+        regions = nh_vec.ftab_load_regions(words)
+        if not regions:
+            return False
+        count = bin(regions).count("1")
+        addr = words[d.FTL_ADDR_WORD]
+        idx = (addr + np.arange(8 * d.FTAB_SEGS * count, dtype=np.int64)) % self.cfg.spad_bytes
+        found = [w for w in dict.fromkeys((idx // nh_ecc.WORD_BYTES).tolist())
+                 if w in self.ecc.poisoned]
+        if not found:
+            return False
+        if len(found) > 1 and self._poison_at_abort():
+            raise NotModelled("several poisoned FTAB_LOAD image words at an abort severity")
+        for g in range(d.FTAB_REGIONS):
+            if regions >> g & 1:
+                self.ftab.loaded[g] = False
+                self.ftab.indet[g] = False
+                self.ftab.unknown[g] = False
+        self._consumer_poison(ring, index, words, name, d.SC_VEC, found)
+        return True
+
+    def _select_poison(self, ring, index, words, opcode, name):
+        """An IMP_LOAD or IMP_ADD that reads a poisoned word (importance
+        tables page, "Commands"): it ends with POISON and the SELECT
+        engine's event naming the word's byte address. IMP_LOAD reads the
+        image header word first (a bad count ends it with DESC_ERR before
+        any other read) and then the image in address order; the fields
+        loaded before the word are not modelled (the tables become not
+        determined) and the cleared flag is not set. IMP_ADD reads its
+        values in order; the values of the words before the poisoned one
+        are applied. Returns False when the command reads no poisoned word
+        or fails a check before its reads. One poisoned word read is
+        modelled."""
+        imp = self.imp
+        trial = copy.deepcopy(imp)
+        status = nh_imp_model.execute(trial, opcode, words, self.spad_read, lambda a, x: None,
+                                      self.kl_base, self.kl_shift)
+        addr = words[d.IMP_ADDR_WORD]
+        size = self.cfg.spad_bytes
+        if opcode == d.OP_IMP_LOAD:
+            nbytes = imp.image_bytes
+            header = (addr % size) // nh_ecc.WORD_BYTES
+            if status != d.ST_OK and header in self.ecc.poisoned:
+                raise NotModelled("a poisoned IMP_LOAD header word in a command that fails a "
+                                  "check")
+        else:
+            nbytes = 4 * d.get_field(words, d.IMPA_WORD, d.IMPA_COUNT)
+        if status != d.ST_OK:
+            return False
+        idx = (addr + np.arange(nbytes, dtype=np.int64)) % size
+        order = list(dict.fromkeys((idx // nh_ecc.WORD_BYTES).tolist()))
+        found = [w for w in order if w in self.ecc.poisoned]
+        if not found:
+            return False
+        if len(found) > 1:
+            raise NotModelled(f"several poisoned words read by one {name}")
+        if opcode == d.OP_IMP_LOAD:
+            self.imp_undet = True
+        else:
+            src = d.get_field(words, d.SEL_WORD, d.SEL_SRC)
+            first = d.get_field(words, d.IMPA_WORD, d.IMPA_FIRST)
+            applied = int(np.count_nonzero(idx[::4] // nh_ecc.WORD_BYTES < found[0]))
+            if applied:
+                values = np.frombuffer(self.spad_read(addr, 4 * applied), dtype="<u4")
+                imp.add(src, first, values.astype(np.uint32))
+                self.imp_undet = self.imp_undet or self._spad_undet_any(addr, 4 * applied)
+        self._consumer_poison(ring, index, words, name, d.SC_SEL, found)
+        return True
 
     def _vec_poison(self, ring, index, words, name):
         """An elementwise VEC (OP below EXP) while a word is poisoned or an
@@ -1591,6 +1828,9 @@ class NpuModel:
         fixed[d.REG_KL_BASE] = self.kl_base
         fixed[d.REG_ECC_DBE_COUNT] = self.ecc.dbe_count
         fixed[d.REG_KL_SHIFT] = self.kl_shift
+        # LS_INJ: bit 0 reads 0 (the comparator takes an arm within cycles),
+        # bit 31 says whether the pair is built.
+        fixed[d.REG_LS_INJ] = (int(self.cfg.cp_lockstep) << 31) | (self.ls_inj_grp << 8)
         if offset in fixed:
             return fixed[offset]
         if d.REG_FLT_COUNT0 <= offset < d.REG_FLT_COUNT0 + 4 * d.FLT_NUM and offset % 4 == 0:
@@ -1645,6 +1885,10 @@ class NpuModel:
                 self.ecc_inject(self._inj_addr)
         elif offset == d.REG_KL_SHIFT:
             self.kl_shift = min(max(value & 0x1F, d.KL_SHIFT_MIN), d.KL_SHIFT_MAX)
+        elif offset == d.REG_LS_INJ:
+            self.ls_inj_grp = (value >> 8) & 0x7
+            if value & 1:
+                self.lockstep_inject(self.ls_inj_grp)
         else:
             for ring, regs in enumerate(self.rings):
                 rel = offset - (d.REG_RING0 + ring * d.REG_RING_STRIDE)
@@ -1691,6 +1935,9 @@ class NpuModel:
         not fixed by the specification."""
         name = nh_checks.op_name(opcode)
         imp = self.imp
+        if (self.ecc.poisoned and opcode in (d.OP_IMP_LOAD, d.OP_IMP_ADD)
+                and self._select_poison(ring, index, words, opcode, name)):
+            return
         if opcode == d.OP_IMP_LOAD:
             addr = words[d.IMP_ADDR_WORD]
             undet = self._spad_undet_any(addr, imp.image_bytes)

@@ -1074,12 +1074,27 @@ def test_static_error_boundary_input_does_not_wait():
         assert model.sems == [0] * 16
 
 
-def test_boundary_wait_without_static_error_still_waits():
-    """A NOP with WAIT_EN outside a job has no static error: it waits for
-    its count (the job check is at issue) while the queue window has room."""
-    model = _new_model()
-    _run_jobs(model, [d.nop(1, wait=3), d.nop(1)])
-    assert model.hung and _ev(model) == [] and model.rings[0].cons == 0
+def test_outside_job_wait_takes_no_semaphore():
+    """Descriptors outside a job take no semaphore (command processor unit
+    page, "Semaphores"): a DMA, a NOP and a MATMUL with WAIT_EN on
+    semaphores nothing signals, before a JOB_BEGIN, on either ring, at
+    either DESC severity, complete at once with DESC_ERR and a DESC event
+    (their JOB field, their descriptor address); nothing waits, nothing is
+    aborted, the ring passes them and the next job writes its record."""
+    outside = [d.dma(0x49, 0, "wr", 0x8000, 0x100, 64, wait=2),
+               d.nop(0x49, wait=9),
+               d.matmul(0x49, 0x0, 0x400, 0x800, 0xC00, 4, 4, 8, 8, 8, 8, wait=15)]
+    for ring in (0, 1):
+        for sev in (d.SEV_ABORT, d.SEV_LOG):
+            model = _new_model()
+            model.faults.sev[d.FLT_DESC] = sev
+            view = _run_jobs(model, outside + _job(0x4A, [d.nop(0x4A)]), ring=ring)
+            assert not model.hung and model.job is None
+            assert _ev(model) == [(d.FLT_DESC, 0x49, view.base + 64 * i) for i in range(3)]
+            assert [(r.job, r.status) for r in model.records] == [(0x4A, d.ST_OK)]
+            assert model.rings[ring].cons == 6
+            assert model.rings[ring].state == d.RING_ST_IDLE
+            assert model.sems == [0] * 16
 
 
 @pytest.mark.parametrize("case", sorted(_STATIC_WAIT))
@@ -1227,19 +1242,111 @@ def test_wait_window_counts_next_jobs():
             assert [r.job for r in model.records] == [1, 2, 3]
 
 
-def test_wait_window_at_job_boundary():
-    """Outside a job a waiting NOP (no static error) completes with DESC_ERR
-    once the 15 descriptors behind it fill the window; nothing is aborted."""
-    for behind, full in ((15, True), (14, False)):
+def test_outside_job_wait_with_queue_room():
+    """A NOP waiting outside a job with 14 NOPs behind it (room left in the
+    queue) does not wait either: all fifteen complete with DESC_ERR at once
+    and the JOB_BEGIN behind them starts its job."""
+    model = _new_model()
+    descs = [d.nop(4, wait=3)] + [d.nop(4) for _ in range(14)] + [d.job_begin(5)]
+    _run_jobs(model, descs)
+    assert not model.hung
+    assert _ev(model) == [(d.FLT_DESC, 4, RING_BASE + 64 * i) for i in range(15)]
+    assert model.rings[0].cons == 16 and model.job is not None
+
+
+def test_no_wait_behind_a_failed_job_begin():
+    """A JOB_BEGIN that failed its static check (WAIT_EN on it) starts no job
+    and leaves the fetch at the job boundary: a NOP with WAIT_EN behind it
+    is outside a job too and does not wait; both complete with DESC_ERR and
+    the job after them runs."""
+    model = _new_model()
+    descs = [d.job_begin(4, wait=2), d.nop(4, wait=3), d.nop(4)]
+    _run_jobs(model, descs + _job(5, [], REC_BASE))
+    assert not model.hung
+    assert _ev(model) == [(d.FLT_DESC, 4, RING_BASE + 64 * i) for i in range(3)]
+    assert [(r.job, r.status) for r in model.records] == [(5, d.ST_OK)]
+    assert model.rings[0].cons == 5
+
+
+def _failed_job_begin(kind, job):
+    """A JOB_BEGIN of job ``job`` with one kind of static error."""
+    if kind == "wait_en":
+        return d.job_begin(job, wait=2)
+    if kind == "sig_en":
+        return d.job_begin(job, signal=9)
+    if kind == "irq_en":
+        return d.job_begin(job, irq=True)
+    words = d.words_of(d.job_begin(job, deadline=0))
+    word, bit = {"w0_bit28": (0, 28), "w0_bit31": (0, 31), "w1_kl_slot": (1, 0),
+                 "w1_kl_en": (1, 4), "w1_bit7": (1, 7), "w1_bit31": (1, 31),
+                 "w3": (3, 0), "w15": (15, 31)}[kind]
+    words[word] |= 1 << bit
+    return d.raw(words)
+
+
+_JB_STATIC_ERRORS = ("w0_bit28", "w0_bit31", "w1_kl_slot", "w1_kl_en", "w1_bit7", "w1_bit31",
+                     "irq_en", "wait_en", "sig_en", "w3", "w15")
+
+
+@pytest.mark.parametrize("kind", _JB_STATIC_ERRORS)
+def test_wait_behind_a_failed_job_begin(kind):
+    """A JOB_BEGIN that fails its static check starts no job and leaves the
+    fetch at the job boundary: the descriptors behind it up to the next
+    JOB_BEGIN that passes are outside a job, so a NOP and a DMA with WAIT_EN
+    there take no semaphore (on either ring); with the JOB_END after them
+    all complete at once with DESC_ERR and a DESC event (JOB field,
+    descriptor address), nothing is aborted, and the next job runs."""
+    for ring in (0, 1):
         model = _new_model()
-        descs = [d.nop(4, wait=3)] + [d.nop(4) for _ in range(behind - 1)] + [d.job_begin(5)]
-        _run_jobs(model, descs)
+        descs = [_failed_job_begin(kind, 4), d.nop(4, wait=3),
+                 d.dma(4, 1, "wr", 0x8000, 0x100, 64, wait=7), d.job_end(4, REC_BASE)]
+        view = _run_jobs(model, descs + _job(5, [d.nop(5)], REC_BASE + 0x40), ring=ring)
+        assert not model.hung and model.job is None
+        assert _ev(model) == [(d.FLT_DESC, 4, view.base + 64 * i) for i in range(4)]
+        assert [(r.job, r.status) for r in model.records] == [(5, d.ST_OK)]
+        assert model.rings[ring].cons == 7 and model.rings[ring].state == d.RING_ST_IDLE
+        assert model.mem_care(0x8000, 0x8040).all()
+
+
+def test_ring0_taken_behind_a_failed_job_begin_on_ring1():
+    """A JOB_BEGIN on ring 1 that fails its static check leaves the fetch at
+    the job boundary with nothing more on ring 1: a job then put on ring 0
+    runs (ring 0 is taken first at the boundary), and ring 1's JOB_END and
+    job added later complete as outside descriptors and a job."""
+    model = _new_model()
+    ring1 = _run_jobs(model, [d.job_begin(6, wait=1), d.nop(6, wait=3)], ring=1)
+    assert not model.hung and model.rings[1].cons == 2
+    _run_jobs(model, _job(7, [d.nop(7, signal=2), d.nop(7, wait=2)]), ring=0)
+    assert [(r.job, r.status, r.ring) for r in model.records] == [(7, d.ST_OK, 0)]
+    model.doorbell(1, ring1.push(model, [d.job_end(6, REC_BASE + 0x80)]
+                                 + _job(8, [], REC_BASE + 0x40)))
+    model.run()
+    assert _ev(model) == [(d.FLT_DESC, 6, ring1.base + 64 * i) for i in (0, 1, 2)]
+    assert [(r.job, r.ring) for r in model.records] == [(7, 0), (8, 1)]
+
+
+def test_wait_window_behind_a_failed_job_begin():
+    """Behind a JOB_END the fetch counts a JOB_BEGIN that fails its static
+    check as a descriptor outside a job: it stays at the boundary, so with
+    ring 0 empty behind it the fetch goes on with ring 1, and ring 1's
+    descriptors fill the queue window of a waiter that nothing signals."""
+    for tail, full in ((11, True), (10, False)):
+        model = _new_model()
+        model.faults.sev[d.FLT_DESC] = d.SEV_LOG
+        ring1 = d.Ring(RING_BASE + 0x10000, 64)
+        model.setup_ring(1, ring1.base, 64)
+        _run_jobs(model, _job(1, [d.nop(1, wait=2)]) + [d.job_begin(2, irq=True)])
+        # Queue: the waiter, JOB_END and the failed JOB_BEGIN: 13 left.
+        assert model.hung and _ev(model) == []
+        model.doorbell(1, ring1.push(model, _job(3, [d.nop(3) for _ in range(tail)],
+                                                 REC_BASE + 0x40)))
+        model.run()
         assert model.hung != full
         if full:
-            assert _ev(model) == [(d.FLT_DESC, 4, RING_BASE + 64 * i) for i in range(behind)]
-            assert model.rings[0].cons == 1 + behind and model.job is not None
-        else:
-            assert _ev(model) == [] and model.rings[0].cons == 0
+            assert _ev(model)[:2] == [(d.FLT_DESC, 1, RING_BASE + 64),
+                                      (d.FLT_DESC, 2, RING_BASE + 192)]
+            assert [(r.job, r.status) for r in model.records] == [(1, d.ST_DESC_ERR),
+                                                                   (3, d.ST_OK)]
 
 
 def test_wait_hang_with_deadline_below_full_window():
@@ -1310,6 +1417,128 @@ def test_register_view():
     assert model.reg_read(0xFFC) is None
     model.reg_write(d.REG_FLT_SEV0, 0)
     assert model.faults.sev[d.FLT_DESC] == d.SEV_LOG
+
+
+# ---------------------------------------------------------------------------
+# Lockstep comparator source (Fault sources; command processor page,
+# "Lockstep pair"; registers page, "Lockstep comparator self-test")
+# ---------------------------------------------------------------------------
+
+LS_INFO = {0: 0x100, 1: 0x201, 2: 0x402, 3: 0x803, 4: 0x1004}  # (1 << (8 + g)) | g
+
+
+def test_lockstep_source_constants():
+    """Source 17, fatal by default; FLT_SEV1 resets to 0x00000009 (SW_ABORT
+    abort, LOCKSTEP fatal); the severity reset values of the headers are
+    those of the Fault sources table."""
+    from model import nh_faults
+
+    assert d.FLT_LOCKSTEP == 17 and d.FAULT_NAMES[17] == "LOCKSTEP"
+    assert d.REG_LS_INJ == 0x290 and d.LS_GRP_NUM == 5
+    assert d.LS_INFO_GRP_LSB == 0 and d.LS_INFO_MASK_LSB == 8
+    assert nh_faults.default_sev_words() == (0x65545555, 0x00000009)
+    assert nh_faults.default_sev_words() == (d.SEV0_RESET, d.SEV1_RESET)
+    fm = nh_faults.FaultManager()
+    assert fm.sev[d.FLT_LOCKSTEP] == d.SEV_FATAL and fm.sev[d.FLT_SW_ABORT] == d.SEV_ABORT
+    assert all(fm.sev[src] == d.SEV_LOG for src in range(18, 32))
+    for g, info in LS_INFO.items():
+        assert nh_faults.lockstep_info(g, 1 << g) == info
+    assert nh_faults.lockstep_info(1, 0b11010) == 0x1A01
+    for first, mask in ((5, 1 << 5), (2, 0b0001), (2, 0b0110), (0, 0x20 | 1)):
+        with pytest.raises(ValueError):
+            nh_faults.lockstep_info(first, mask)
+
+
+def test_lockstep_selftest_sequence_at_log():
+    """The registers page's self-test sequence on the model: LS_INJ reads
+    0x80000000 after reset; at log severity each group g raises one event
+    (source 17, job 0 after reset, info (1 << (8 + g)) | g), FLT_COUNT17
+    counts c + g + 1, the capture takes it after FLT_CLEAR, no abort and no
+    fatal; a group 5..7 raises nothing; the interrupt follows FLT_MASK."""
+    model = _new_model()
+    assert model.reg_read(d.REG_LS_INJ) == 0x80000000
+    model.reg_write(d.REG_IRQ_MASK, 3)
+    model.reg_write(d.REG_FLT_SEV1, model.reg_read(d.REG_FLT_SEV1) & ~0xC)
+    assert model.faults.sev[d.FLT_LOCKSTEP] == d.SEV_LOG
+    count = d.REG_FLT_COUNT0 + 4 * 17
+    for g in range(5):
+        model.reg_write(d.REG_LS_INJ, (g << 8) | 1)
+        assert model.reg_read(d.REG_LS_INJ) == 0x80000000 | (g << 8)
+        assert model.reg_read(d.REG_FLT_STATUS) == 1 << 17
+        assert model.reg_read(d.REG_FLT_FIRST_SRC) == 0x80000011
+        assert model.reg_read(d.REG_FLT_FIRST_JOB) == 0
+        assert model.reg_read(d.REG_FLT_FIRST_LO) == LS_INFO[g]
+        assert model.reg_read(d.REG_FLT_FIRST_HI) == 0
+        assert model.reg_read(count) == g + 1
+        assert model.irq_fault and not model.faults.fatal
+        model.reg_write(d.REG_FLT_STATUS, 1 << 17)
+        model.reg_write(d.REG_FLT_CLEAR, 1)
+        model.reg_write(d.REG_IRQ_STATUS, 2)
+    for g in (5, 6, 7):
+        model.reg_write(d.REG_LS_INJ, (g << 8) | 1)
+    assert model.reg_read(d.REG_FLT_STATUS) == 0 and model.reg_read(count) == 5
+    assert len(model.faults.events) == 5 and not model.irq_fault
+    # Masked: recorded and counted, no interrupt.
+    model.reg_write(d.REG_FLT_MASK, ~(1 << 17) & 0xFFFFFFFF)
+    model.reg_write(d.REG_LS_INJ, (3 << 8) | 1)
+    assert model.reg_read(d.REG_FLT_STATUS) == 1 << 17 and model.reg_read(count) == 6
+    assert not model.irq_fault
+    # A job after the self-test runs normally.
+    _run_jobs(model, _job(0x31, []))
+    assert _record(model, REC_BASE) == (0x31, d.ST_OK)
+
+
+def test_lockstep_default_fatal_outside_job():
+    """At the reset severity (fatal) an injection with no job running sets
+    STATUS.fatal; the event carries the last job's id; the command processor
+    then starts no job until reset."""
+    model = _new_model()
+    _run_jobs(model, _job(0x12, []))
+    model.reg_write(d.REG_LS_INJ, (2 << 8) | 1)
+    assert _ev(model) == [(d.FLT_LOCKSTEP, 0x12, LS_INFO[2])]
+    assert model.faults.fatal and model.reg_read(d.REG_STATUS) & 4
+    _run_jobs(model, _job(0x13, [], rec=REC_BASE + 0x100), ring=1)
+    assert [r.job for r in model.records] == [0x12]
+    model.reset()
+    assert not model.faults.fatal and model.reg_read(d.REG_FLT_SEV1) == 0x9
+
+
+@pytest.mark.parametrize("sev", [d.SEV_LOG, d.SEV_ABORT, d.SEV_FATAL])
+def test_lockstep_in_job(sev):
+    """An injection while a job runs: the event names the running job; at
+    log severity the job completes as without it, at abort severity it
+    aborts (ring halted, no record, its writes not determined), at fatal
+    severity it aborts and the command processor stops."""
+    model = _new_model()
+    model.write(0x4000, bytes(range(64)))
+    model.faults.sev[d.FLT_LOCKSTEP] = sev
+    model.lockstep_in_job(0x44, 4)
+    model.lockstep_in_job(0x45, 6)  # a group 5..7: nothing
+    _run_jobs(model, _job(0x44, [d.dma(0x44, 0, "rd", 0x4000, 0, 64),
+                                 d.dma(0x44, 1, "wr", 0x6000, 0, 64, fence=True)]))
+    assert _ev(model) == [(d.FLT_LOCKSTEP, 0x44, LS_INFO[4])]
+    assert model.faults.first_job == 0x44
+    if sev == d.SEV_LOG:
+        assert _record(model, REC_BASE) == (0x44, d.ST_OK)
+        assert model.read(0x6000, 64) == bytes(range(64))
+        assert model.rings[0].state == d.RING_ST_IDLE
+    else:
+        assert model.records == [] and model.rings[0].state == d.RING_ST_HALTED
+        assert not model.mem_care(0x6000, 0x6040).any()
+    assert model.faults.fatal == (sev == d.SEV_FATAL)
+    _run_jobs(model, _job(0x45, [], rec=REC_BASE + 0x100), ring=1)
+    ran = [r.job for r in model.records]
+    assert (0x45 in ran) == (sev != d.SEV_FATAL) and len(model.faults.events) == 1
+
+
+def test_lockstep_absent_pair():
+    """Without the pair (CP_LOCKSTEP 0) LS_INJ reads 0 and an arm raises
+    nothing."""
+    cfg = dataclasses.replace(nh_model.ModelConfig.smallcell(mem_size=4 << 20), cp_lockstep=False)
+    model = _new_model(cfg)
+    assert model.reg_read(d.REG_LS_INJ) == 0
+    model.reg_write(d.REG_LS_INJ, 0x101)
+    assert model.faults.events == [] and not model.faults.fatal
 
 
 def test_onnx_reference_exact_at_extremes():

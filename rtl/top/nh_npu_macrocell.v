@@ -92,7 +92,8 @@ module nh_npu_macrocell (
       .MAX_TOKENS(4096),
       .MAX_HEADS (16),
       .MAX_BURST_BEATS(256),
-      .ATTN_PRESENT(1)
+      .ATTN_PRESENT(1),
+      .CP_LOCKSTEP(1)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

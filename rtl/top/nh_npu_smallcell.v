@@ -92,7 +92,8 @@ module nh_npu_smallcell (
       .MAX_TOKENS(256),
       .MAX_HEADS (4),
       .MAX_BURST_BEATS(16),
-      .ATTN_PRESENT(1)
+      .ATTN_PRESENT(1),
+      .CP_LOCKSTEP(1)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),

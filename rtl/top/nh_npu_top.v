@@ -1,9 +1,10 @@
 // nh_npu_top: Nuthatch-NPU inference engine. Instantiates and connects the
 // register port (clk_reg) with its bridge into the core domain, the fault
-// manager, the command processor, the four-channel DMA with its AXI4
-// manager, the SECDED scratchpad, the operand sequencer, the MAC array, the
-// accumulator drain with the checksum compare, the vector unit and the
-// SELECT engine (importance tables and top-k selector). Every
+// manager, the command processor (a lockstep pair with CP_LOCKSTEP), the
+// four-channel DMA with its AXI4 manager, the SECDED scratchpad, the
+// operand sequencer, the MAC array, the accumulator drain with the checksum
+// compare, the vector unit and the SELECT engine (importance tables and
+// top-k selector). Every
 // unit boundary is a registered valid/ready or pulse interface of the
 // specification's unit interfaces; this module holds no logic besides the
 // reset synchronizers and the wiring.
@@ -31,7 +32,10 @@ module nh_npu_top #(
     parameter integer MAX_BURST_BEATS = 256,
     // 1: the command processor issues ATTN to the attention sequencer;
     // 0: ATTN completes with NO_ENGINE (the sequencer is wired but idle)
-    parameter integer ATTN_PRESENT = 0
+    parameter integer ATTN_PRESENT = 0,
+    // 1: the command processor is a lockstep pair (shadow copy and
+    // comparator); 0: a single copy
+    parameter integer CP_LOCKSTEP = 1
 ) (
 
     // Clocks and resets
@@ -119,7 +123,7 @@ module nh_npu_top #(
   localparam integer VEC_SP_LANES = (VEC_LANES >= 8) ? VEC_LANES / 8 : 1;
   localparam integer DR_ROWS = VEC_LANES / ARRAY_COLS;
   localparam integer ENG_PORTS = `NH_ENG_NUM - 1;
-  localparam integer FLT_PORTS = 7;
+  localparam integer FLT_PORTS = 8;
   // Fault event port indices
   localparam integer FP_CMDPROC = 0;
   localparam integer FP_DMA = 1;
@@ -128,6 +132,7 @@ module nh_npu_top #(
   localparam integer FP_VECTOR = 4;
   localparam integer FP_SELECT = 5;
   localparam integer FP_ATTN = 6;
+  localparam integer FP_LOCKSTEP = 7;
   // Engine indices (NH_ENG_*) as integers for constant part-selects
   localparam integer E_DMA0 = {28'd0, `NH_ENG_DMA0};
   localparam integer E_DMA3 = {28'd0, `NH_ENG_DMA3};
@@ -160,6 +165,9 @@ module nh_npu_top #(
     end
     if (SEL_CMPS < 1 || MAX_TOKENS < 1 || MAX_HEADS < 1) begin : g_bad_sel
       $fatal(1, "SEL_CMPS, MAX_TOKENS and MAX_HEADS must be positive");
+    end
+    if (CP_LOCKSTEP != 0 && CP_LOCKSTEP != 1) begin : g_bad_lockstep
+      $fatal(1, "CP_LOCKSTEP must be 0 or 1");
     end
   endgenerate
 
@@ -405,6 +413,10 @@ module nh_npu_top #(
   wire                                 cp_irq_done;
   wire                                 cmdq_inj_done;
   wire                                 cp_progress;
+  // Lockstep comparator self-test
+  wire                                 ls_inj_arm;
+  wire [             `NH_LS_GRP_W-1:0] ls_inj_grp;
+  wire                                 ls_inj_done;
   // Fault manager
   wire [                FLT_PORTS-1:0] flt_valid;
   wire [      FLT_PORTS*`NH_FLT_W-1:0] flt_src;
@@ -618,6 +630,8 @@ module nh_npu_top #(
   wire [               SPAD_BADDR_W-1:0] ti_acc_stride;
   wire                                 ti_fp_path;
   wire                                 ti_imp_head;
+  wire                                 ti_imp_one;
+  wire [                          7:0] ti_imp_hidx;
   wire [                          15:0] ti_col0;
   wire                                 csum_inj_arm;
   wire                                 csum_inj_tgt;
@@ -690,7 +704,8 @@ module nh_npu_top #(
       .MAX_TOKENS(MAX_TOKENS),
       .MAX_HEADS (MAX_HEADS),
       .FLT_PORTS (FLT_PORTS),
-      .SPAD_BADDR_W(SPAD_BADDR_W)
+      .SPAD_BADDR_W(SPAD_BADDR_W),
+      .CP_LOCKSTEP (CP_LOCKSTEP)
   ) u_regs (
       .clk           (clk),
       .rst           (rst),
@@ -740,6 +755,9 @@ module nh_npu_top #(
       .csum_inj_col  (csum_inj_col),
       .csum_inj_mask (csum_inj_mask),
       .csum_inj_taken(csum_inj_taken),
+      .ls_inj_arm    (ls_inj_arm),
+      .ls_inj_grp    (ls_inj_grp),
+      .ls_inj_done   (ls_inj_done),
       .axi_timeout   (axi_timeout),
       .axi_rd_beat   (axi_rd_beat),
       .axi_wr_beat   (axi_wr_beat),
@@ -774,11 +792,12 @@ module nh_npu_top #(
   );
 
   // -------------------------------------------------------------------------
-  // Command processor
+  // Command processor (lockstep pair)
   // -------------------------------------------------------------------------
-  nh_cmdproc #(
+  nh_cp_lockstep #(
       .AXI_DATA_W (AXI_DATA_W),
-      .ENG_PRESENT(ENG_PRESENT)
+      .ENG_PRESENT(ENG_PRESENT),
+      .LOCKSTEP   (CP_LOCKSTEP)
   ) u_cmdproc (
       .clk             (clk),
       .rst             (rst),
@@ -803,6 +822,9 @@ module nh_npu_top #(
       .cp_job_begin    (cp_job_begin),
       .cmdq_inj_done   (cmdq_inj_done),
       .cp_progress     (cp_progress),
+      .ls_inj_arm      (ls_inj_arm),
+      .ls_inj_grp      (ls_inj_grp),
+      .ls_inj_done     (ls_inj_done),
       .spad_init_done  (spad_init_done),
       .cmd_valid       (cp_cmd_valid),
       .cmd_ready       (cp_cmd_ready),
@@ -818,6 +840,10 @@ module nh_npu_top #(
       .flt_info        (flt_info[FP_CMDPROC*`NH_FLT_INFO_W+:`NH_FLT_INFO_W]),
       .flt_abort       (flt_abort),
       .flt_fatal       (flt_fatal),
+      .ls_flt_valid    (flt_valid[FP_LOCKSTEP]),
+      .ls_flt_src      (flt_src[FP_LOCKSTEP*`NH_FLT_W+:`NH_FLT_W]),
+      .ls_flt_job      (flt_job[FP_LOCKSTEP*8+:8]),
+      .ls_flt_info     (flt_info[FP_LOCKSTEP*`NH_FLT_INFO_W+:`NH_FLT_INFO_W]),
       .cp_rd_valid     (cp_rd_valid),
       .cp_rd_ready     (cp_rd_ready),
       .cp_rd_addr      (cp_rd_addr),
@@ -1085,6 +1111,8 @@ module nh_npu_top #(
       .ti_acc_stride (ti_acc_stride),
       .ti_fp_path    (ti_fp_path),
       .ti_imp_head   (ti_imp_head),
+      .ti_imp_one    (ti_imp_one),
+      .ti_imp_hidx   (ti_imp_hidx),
       .ti_col0       (ti_col0),
       .csum_inj_arm  (csum_inj_arm),
       .csum_inj_tgt  (csum_inj_tgt),
@@ -1234,6 +1262,8 @@ module nh_npu_top #(
       .ti_acc_stride   (ti_acc_stride),
       .ti_fp_path      (ti_fp_path),
       .ti_imp_head     (ti_imp_head),
+      .ti_imp_one      (ti_imp_one),
+      .ti_imp_hidx     (ti_imp_hidx),
       .ti_col0         (ti_col0),
       .dr_valid        (dr_valid),
       .dr_ready        (dr_ready),
