@@ -10,9 +10,9 @@
 #   make test-coverage  make test with the smallcell builds (top level and unit
 #               benches) as coverage builds, then the coverage report of those
 #               tests checked against the 90% goal (the tests run once)
-#   make mutants-ci     the stated subset of the mutants (CI_MUTANTS), each killed now
+#   make mutants-ci     every mutant in use (or those of CI_MUTANTS), each killed now
 #   make ci     lint, elab and test one after the other (.ci/run runs lint,
-#               test, formal and mutants-ci side by side, then elab)
+#               test-coverage, formal and mutants-ci side by side, then elab)
 
 CONFIGS    ?= nh_npu_smallcell nh_npu_macrocell
 FILELIST   := rtl/nh_npu.f

@@ -74,26 +74,107 @@ The last line of the run says ``coverage (smallcell): PASS`` or ``FAIL``;
 What was run of this form: the runner's ``--coverage-in smallcell`` on the
 command processor and scratchpad unit benches alone (``python3
 dv/run_tests.py --config smallcell -k spad/ -k cmdproc/ --no-pytest --jobs 3
---coverage-in smallcell``: 25 passed, their data merged, 97.4% of the
-lines and 97.0% of the branches of the files those benches contain,
-``coverage (smallcell): PASS``). The whole suite in this form (``make
-test-coverage``) was not run: its smallcell coverage build did not finish
-on the loaded machine.
+--coverage-in smallcell``), before and after the build change below
+(Build time). After it: 25 passed, 0 failed, the data of the 25 runs
+merged, 96.8% of the lines (1,232 of 1,273) and 96.3% of the branches (494
+of 513) of the files those benches contain, ``coverage (smallcell):
+PASS`` (342 s with 3 jobs on the shared machine at a load of about 36;
+both unit coverage builds took 268 s there). With two scratchpad tests
+only (``-k spad/test_spad_ecc_bits -k spad/test_spad_rmw_races``), the
+check fails as it must: 92.1% of the lines and 89.8% of the branches of
+the files the bench contains, ``coverage (smallcell): FAIL``. The whole
+suite in this form (``make test-coverage``, and so ``.ci/run`` with
+coverage) was not run with this change: its first measure is the next
+rehearsal of continuous integration.
+
+Build time
+----------
+
+A coverage build of the smallcell top level used to take about 13 times as
+long as the plain build (1,672 s against about 130 s in a rehearsal of
+continuous integration). Verilator's output is not the cause: the coverage
+build's C++ is 1.5 times the plain build's (30 MB of evaluation code
+against 20 MB, functions of about 10,000 lines in both, and a 10 MB
+constructor file that registers the 22,385 points). The time went into
+gcc: every coverage point is a counter increment, a store, inside the long
+evaluation functions, and gcc's value numbering (part of its redundancy
+elimination, on at ``-Os``, Verilator's level for the evaluation code)
+walks the stores before each load it examines, up to 1,000 alias queries
+per access (``--param sccvn-max-alias-queries-per-access``, default
+1,000). One generated file of the smallcell top level
+(``Vtop___024root__9.cpp``, 1 MB) took 316 s of CPU, 78% of it in "alias
+stmt walking" and 18% in "tree PRE" (``-ftime-report``).
+
+Measured candidates, each on that file or on the smallcell top-level
+coverage build alone (the runner's Verilator command with the option
+added, then the generated ``make`` with 3 jobs; CPU seconds of the
+compilers; a shared 8-core machine at a load of 25 to 40, so the
+wall-clock figures are long):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Measured
+   * - plain build, for comparison (no coverage, one file per compiler run)
+     - 706 s CPU
+   * - coverage, as before (``-Os``, output groups of the make jobs)
+     - 1,498 s CPU; make 1,713 s; its two largest groups 1,527 and 1,641 s
+   * - ``-fno-tree-pre`` (one file)
+     - 248 s CPU against 316 s: code hoisting still runs the same walk
+   * - value-numbering limit 100 (one file; whole build)
+     - 48 s CPU; whole build 1,078 s CPU, make 1,357 s (output groups of
+       about 12 MB each still took 440 to 1,240 s)
+   * - value-numbering limit 20 (a 1.8 MB file)
+     - 30 s CPU (62 s at limit 100); ``-O1``: 24 s
+   * - value-numbering limit 20 and one file per compiler run (kept)
+     - 720 s CPU, Verilation 77 s, make 831 s; last file the 10 MB
+       constructor at ``-O0``
+
+Kept: ``-CFLAGS --param=sccvn-max-alias-queries-per-access=20`` and
+``--output-groups 0`` on every coverage build (``COVERAGE_CXX_ARGS`` in
+``dv/run_tests.py``). The optimization level stays ``-Os``; only the depth
+of one analysis is bounded, and the counts are the simulation's, so the
+figures do not depend on it. The same test on the old and the new coverage
+build at the same time took 51 s and 49 s of CPU
+(``test_array_contention``; 31 s on the plain build): the limit does not
+slow the simulation, and a coverage build simulates about 1.6 times as
+slowly as a plain one. The measured points, the exclusions file and the
+90% goal are unchanged. Not changed: the number of make jobs (the runner's
+``--jobs``) and output splitting (``--output-split-cfuncs``; the 10 MB
+constructor file, compiled without optimization, is the build's last file).
+The exclusions file holds no rule, so it plays no part in the build time.
+The largest unit bench's coverage build (the DMA on the smallcell, with
+these options) took 272 s with 3 make jobs at a load of about 28 (its plain
+build: 139 s in the suite's last recorded times, ``dv/test_times.txt``).
+
+The commands: the runner's build command (its ``build.log`` names it) with
+the options of the row added, for example::
+
+    verilator -cc --exe ... --coverage-line --coverage-user dv/coverage/nh_coverage.vlt \
+        -CFLAGS --param=sccvn-max-alias-queries-per-access=20 --output-groups 0 -j 3 ...
+    make -j 3 -C <build folder>/sim_build -f Vtop.mk
+
+and, for one file, the compile command of the generated makefile with
+``-ftime-report`` and the option of the row.
+
 
 Build and collection
 --------------------
 
 * Every build whose sources include RTL (the top level of both
-  configurations and the command processor, DMA and scratchpad unit test
-  benches on each configuration they list) is compiled with Verilator's
-  ``--coverage-line --coverage-user`` and the exclusion file
-  ``dv/coverage/nh_coverage.vlt``, on top of the options of ``make test``:
+  configurations and the attention sequencer, command processor, DMA,
+  scratchpad and SELECT engine unit test benches on each configuration they
+  list) is compiled with Verilator's ``--coverage-line --coverage-user``,
+  the exclusion file ``dv/coverage/nh_coverage.vlt`` and the C++ options
+  of Build time, on top of the options of ``make test``:
   assertions on, X values randomized on the same fixed seed per
   configuration, the same cocotb seed per test. Toggle, expression and FSM
   coverage are not enabled.
-* The protocol-checker self-test benches (``axi4_chk``, ``axil_chk``) hold no
-  RTL and are built and run without coverage: they drive the checkers
-  directly, so their cover points say nothing about the design.
+* The protocol-checker self-test benches (``axi4_chk``, ``axil_chk``,
+  ``port_chk``) hold no RTL and are built and run without coverage: they
+  drive the checkers directly, so their cover points say nothing about the
+  design.
 * Each test writes ``coverage.dat`` in its test folder when its simulation
   ends. Only tests that pass contribute: a failing test, a test that timed
   out and a listed known failure add no data, and the runner names them.

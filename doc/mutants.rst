@@ -36,7 +36,7 @@ Files
 ``dv/mutants/eqy/<id>.eqy``
     The eqy proof of each survivor shown to be equivalent (M12).
 ``dv/mutants/mutants.mk``
-    The ``mutants`` and ``mutants-baseline`` make targets.
+    The ``mutants``, ``mutants-baseline`` and ``mutants-ci`` make targets.
 
 Running
 -------
@@ -46,8 +46,13 @@ Running
 ``make -f Makefile -f dv/mutants/mutants.mk mutants``) runs every mutant of
 the table but those marked ``line changed`` or ``waived``, two at a time,
 and writes each result back into the table (``run_mutants.py check`` only
-checks that every old text still matches exactly one place). For one mutant
-the script:
+checks that every old text still matches exactly one place). First, for
+each build that the table's tests run on (the smallcell top level and the
+DMA, command processor and scratchpad unit benches), the script builds an
+unmutated copy of ``rtl/`` and ``dv/`` under ``build/mutants/base/`` and runs
+every test the table names for that build there (the baseline: a named test
+that fails on the unmutated design kills nothing, and the target then
+fails). Then, for one mutant, the script:
 
 #. copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` and replaces the
    old text by the new text in the copy; an old text that matches no place
@@ -55,10 +60,10 @@ the script:
    an error;
 #. runs the copy's own test runner on the one named test and configuration,
    ``python3 dv/run_tests.py --config smallcell -k <test> --jobs 1
-   --no-pytest --build-root build/mutants/<id>/build`` from the copy (with
-   ``--no-units`` for a top-level test), so that unit test benches, whose
-   source lists are relative to the repository root, build the mutated copy
-   too;
+   --no-pytest --ccache --build-root build/mutants/<id>/build`` from the copy
+   (with ``--no-units`` for a top-level test), so that unit test benches,
+   whose source lists are relative to the repository root, build the
+   mutated copy too;
 #. classifies the runner's result line: ``killed`` when the test fails (an
    assertion of a bound checker, a scoreboard error, or the testbench's
    cycle watchdog), ``survived`` when it passes, ``build error`` when the
@@ -69,40 +74,64 @@ the script:
    unmutated copy of ``rtl/`` as gold and the mutant copy as gate; the
    result is ``equivalent`` when eqy proves the designs equivalent.
 
-The target fails unless every mutant in use is killed, proved equivalent or
-waived, at most two are waived, and the kinds are split 15 and 15.
-``make mutants-baseline`` runs every named test once on an unmutated copy:
-a test that fails there cannot kill anything.
+A mutant starts once the baseline build of its build is done, so that its
+own build finds the unchanged files in the compiler cache (below). The
+top-level mutants, the longest, are taken before the unit-bench ones,
+which fill the slots while the top-level baseline builds.
+
+The target fails unless every named test passes on the unmutated design,
+every mutant in use is killed, proved equivalent or waived, at most two are
+waived, and the kinds are split 15 and 15. ``make mutants-baseline``
+(``run_mutants.py baseline``) runs the baseline alone.
+
+Compiler cache
+~~~~~~~~~~~~~~
+
+Every build of the script (baselines and mutants) is made with the runner's
+``--ccache``: Verilator runs from the copy's root with every source named
+relative to it (a file list, ``sources.f`` in the build's log folder), the
+C++ files are compiled one per compiler run (``--output-groups 0``), and
+each compile goes through ccache (Verilator's ``OBJCACHE``) with the cache
+in ``build/mutants/ccache``. Verilator writes the source file names into
+the generated C++ (the messages of assertions and ``$stop``), so with the
+copies' absolute paths no two copies would have had one file in common.
+With relative names, a mutant's generated C++ differs from the baseline's
+only in the files whose code its line changes: for M19 (``nh_vec_store.v``)
+2 of the 41 files of the smallcell top level, and 46 of its 48 compiles
+came from the cache. A mutant's build is then its Verilation, the
+compilation of those few files and the link. The cache changes no result:
+ccache keys each object by the preprocessed source, the compiler and its
+options. Without ccache on the path the runner builds as usual (each
+mutant then compiles the whole model).
 
 What continuous integration runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make mutants-ci`` (``run_mutants.py ci``), not ``make
-mutants``: the whole table costs about 80 minutes of two slots (see Run
-time), more than the run's budget. ``make mutants-ci``
+``.ci/run`` runs ``make mutants-ci`` (``run_mutants.py ci`` with the ids
+of ``CI_MUTANTS``), three at a time (two on a machine of fewer than eight
+cores), beside the suite. ``make mutants-ci``
 
 #. checks that the old text of every one of the 30 mutants in use still
    matches exactly one place of its file (``run_mutants.py check``): a
    changed drawn line fails the run until its row is re-targeted;
-#. runs a fixed subset of six mutants, the same in every run
-   (``CI_MUTANTS`` in ``dv/mutants/mutants.mk``): M17, M18 and M25 (command
-   processor, control) and M06, M16 and M29 (SECDED encoder and scratchpad
-   bank, datapath), three at a time (two on a machine of fewer than eight
-   cores), each against its named unit-bench test
-   on the smallcell, exactly as ``make mutants`` runs it;
-#. fails unless each of the six is killed (or proved equivalent) in this
-   run. It does not write the table: the result column stays that of the
-   last full run.
+#. runs the baselines (one unmutated build per build the named mutants
+   need, every named test on it): a named test that fails there fails the
+   run;
+#. runs the named mutants exactly as ``make mutants`` runs them, each
+   against its named test on the smallcell, and fails unless each is killed
+   (or proved equivalent, M12) in this run. It does not write the table:
+   the result column stays that of the last full run.
 
-The six are the mutants whose named tests are unit benches with the
-shortest builds (the command processor and scratchpad benches, 63 to
-152 s each in the last full run), half control and half datapath. The
-form was run on two of them (``python3 dv/mutants/run_mutants.py ci M29
-M18 --jobs 2``: both killed, 96 and 102 s, ``mutants (ci): pass``); the
-whole ``make mutants-ci`` was not run. The
-other 24 mutants, among them every mutant of a top-level test (a
-smallcell top-level copy to build each), run only in ``make mutants``,
-outside continuous integration.
+``CI_MUTANTS`` (``dv/mutants/mutants.mk``) names 16 of the 30, 8 control
+(M05, M07, M08, M17, M18, M25, M26, M31) and 8 datapath (M01, M02, M03,
+M06, M10, M16, M22, M29): the mutants whose builds the compiler cache
+serves. A rehearsal of ``.ci/run`` with all 30 (``CI_MUTANTS`` empty)
+passed every check, the mutants 29 killed and M12 equivalent in 2,400 s
+beside the suite, but the whole run took 3,759 s, past the 60 minutes it
+must stay under; the nine top-level mutants that change the model's root
+header (M04, M09, M11, M15, M21, M23, M27, M28, M30) rebuild every C++ file
+and took 340 to 735 s each there. ``make mutants`` runs all 30 outside
+continuous integration.
 
 The draw
 --------
@@ -379,11 +408,60 @@ No mutant is waived.
 Run time
 --------
 
-This release, on an 8-core machine shared with other builds (load 4 to
-28), two mutants at a time: a unit-bench mutant takes 63 to 340 s and a
-top-level mutant 320 to 620 s, of which the smallcell top-level build at
-one make job is 325 to 400 s. The run of 22 mutants took 5,241 s, with one
-of its two slots held for 34 min by M12's stopped proof; the run of nine
-took 1,276 s, and the baseline about 15 min beside it. A full ``make
-mutants`` (18 top-level and 12 unit-bench mutants) at this load would take
-about 80 minutes at two at a time (estimated from these runs; not run).
+Before the compiler cache (the runs under Results), on an 8-core machine
+shared with other builds (load 4 to 28), two mutants at a time: a
+unit-bench mutant took 63 to 340 s and a top-level mutant 320 to 620 s, of
+which the smallcell top-level build at one make job was 325 to 400 s. The
+run of 22 mutants took 5,241 s, with one of its two slots held for 34 min
+by M12's stopped proof; the run of nine took 1,276 s, and the baseline
+about 15 min beside it.
+
+With the compiler cache and ``-O1``, measured on the same kind of machine
+at a load of 25 to 40 (so every wall-clock figure is long), with the
+``ci`` form on a few mutants at a time:
+
+* ``run_mutants.py ci M19 M17 M06 M12 --jobs 3`` (``-Os``, the cache
+  already holding the unmutated objects): 243 s. Baselines: smallcell top
+  level 109 s, command processor 67 s, scratchpad 60 s; M06 24 s, M17
+  22 s, M19 101 s (46 of 48 compiles from the cache), M12 150 s with its
+  eqy proof.
+* ``run_mutants.py ci M01 M22 M04 M09 M30 M21 --jobs 2`` from an empty
+  cache (``-Os``): 2,381 s, all killed. Baselines: DMA bench 228 s,
+  smallcell top level 888 s (its build 718 s at 3 make jobs). M01 175 s,
+  M22 92 s, M09 823 s, M04 1,029 s (its test 262 s, to the cycle
+  watchdog), M21 626 s, M30 668 s; 50 of 309 compiles came from the
+  cache. Each of the four top-level mutants rebuilt the whole model (see
+  below).
+* The same plain smallcell top level compiled at ``-Os``, ``-O1`` and
+  ``-O0`` of the fast-path files: about 600 s, 230 s and 125 s of compiler
+  CPU; ``test_array_contention`` on the three builds at the same time:
+  25, 24 and 49 s of CPU. The mutant builds use ``-O1`` (the runner's
+  ``--ccache``): a third of the compile at the test speed of ``-Os``.
+* ``run_mutants.py ci M10 M06 M08 --jobs 2`` with ``-O1`` from an empty
+  cache: 340 s. Baselines: smallcell top level 244 s (two named tests
+  included), scratchpad 51 s; M06 16 s, M10 70 s, M08 92 s.
+* ``make mutants-ci CI_MUTANTS="M24 M12" MUTANTS_JOBS=2`` (the make
+  target, ``-O1``, the cache holding the unmutated objects): 270 s,
+  ``mutants (ci): pass``; baseline 86 s, M12 equivalent in 118 s with its
+  proof, M24 killed in 193 s (its test 115 s).
+
+What a top-level mutant costs depends on its line. Verilating every
+top-level mutant of the table and comparing the generated C++ with the
+unmutated copy's: for M12 no file differs (the lint sink drives nothing),
+for M03, M08, M10, M14, M19, M20, M24 and M31 one to eight of the 41
+files differ and the model's root header (``Vtop___024root.h``, included
+by every file) is unchanged; M04, M09, M11, M15, M21, M23, M27, M28 and
+M30 (nine of the 18) change the root header (a variable added or removed),
+so every file of their build misses the cache and the build is a whole
+compile (about 230 s of CPU at ``-O1``). Each top-level mutant also pays its own Verilation (54 s for
+the smallcell top level on a lightly loaded machine) and link. A
+unit-bench mutant costs its bench's Verilation and a few files.
+
+Whole table, estimated from these runs (not run end to end with the
+cache): about 5,400 s of CPU for the 30 mutants and their baselines (18
+top-level mutants about 4,000 s, of which half are whole compiles; 12
+unit-bench mutants about 500 s; baselines about 800 s; M12's proof),
+against about 600 s (estimated) for the six mutants that continuous
+integration ran before. Beside the suite on an 8-core machine, three at a time, that is
+about 10 minutes more of the run's wall clock when the machine is
+otherwise full (estimated; the run's figure is the next rehearsal's).

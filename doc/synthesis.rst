@@ -129,8 +129,10 @@ Targets
    The stock OpenROAD flow on the smallcell. The smallcell synthesizes to
    far more than 40,000 cells (see below), so each unit, a child of
    ``nh_npu_top`` with the smallcell parameters (``PNR_UNITS``: regs,
-   cmdproc, dma, spad, opseq, array, accum, vector, select, attn; none is
-   repeated), is
+   cmdproc, cp_lscmp, dma, spad, opseq, array, accum, vector, select, attn;
+   the command processor's lockstep pair is laid out as its parts: one
+   ``nh_cmdproc`` copy, laid out once for the two identical copies, and the
+   comparator ``nh_cp_lscmp``; no other unit is repeated), is
    laid out on its own from the one configuration and the one constraint
    file, then checked by ``syn/orfs/signoff.tcl``::
 
@@ -218,6 +220,27 @@ spad_bank     ``LANES`` 6                     +1,356.2    3,591    6       2,570
 vec_red       ``TAG_W`` 1                     +913.3      23,929   0       2,930
 ============  ==============================  ==========  =======  ======  ==========
 
+Lockstep pair (``make syn-block-cp_lscmp``, smallcell parameters
+``AXI_DATA_W`` 64, ``DELAY`` 2, flattened, ``TMPDIR=/tmp``, on the design
+of the lockstep change): the comparator with the shadow's input delay lines
+has 8,744 cells (2,497 flops), 1,510 um2, slack +983.6 ps (in2reg; reg2reg
++1,884.5, the one-stage compare from the delay-line and shadow output
+registers to the mismatch flags; reg2out +1,390.7). The block ``cmdproc``
+is now the main copy (``u_top.u_cmdproc.u_main``, the same module and
+parameters as the figure in the table); on the design of the lockstep
+change it has 37,974 cells, 7,360 um2, slack +359.8 ps (in2reg; reg2reg
++607.7, reg2out +1,345.5, clock gating +1,189.5). The table's figure is
+of an earlier ``nh_cmdproc`` (before the wait-distance detector); the
+lockstep change does not touch ``nh_cmdproc``, and the difference was not
+traced further. The shadow copy is the same netlist. The pair is
+therefore about 2 x 37,974 + 8,744 = 84,692 cells and 2 x 7,360 + 1,510 =
+16,230 um2 in the smallcell, 2.2 times the single command processor (the
+sum of the block figures; the whole pair was not synthesized as one
+block). The register
+unit and the fault manager now have eight fault event ports (``FLT_PORTS``
+8, the comparator's port) and the register unit the LS_INJ register; their
+figures in the table are of seven ports and were not measured again.
+
 Worst slack per path group (ps): cmdproc in2reg 453.9 (from an engine's
 ``cmd_ready`` through the pick into the issue stage's ``s2_idx``),
 reg2reg 675.6 (a command queue entry's clock-gate enable), reg2out
@@ -249,44 +272,112 @@ and the row counter ``u_att/u_rows/r_reg``; in2out +122.5, reg2reg +241.4
 counter), reg2out +1,308.0, clock gating +885.2. Not fixed in the RTL;
 the unit is also thirteen times the 40,000 cells of the layout rule.
 
-Layout of the register unit (``make pnr-regs``, ``nice -n 10``, one
-layout at a time, on the design of commit e64af59 and the flow settings
-of the commits after it): the flow's synthesis gives 18,411 cells and
-2,590 um2. It did not reach detailed routing, so there is no sign-off
-result (route completion, DRC, setup and hold at WC and BC) and it is not
-a pass. Three attempts:
+Vector lane with one FP32 multiplier and adder
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* 40% core utilization, the tool's buffer limit: floorplan and placement
-  completed; after clock tree synthesis 1,174 endpoints had hold
-  violations (worst -149 ps, the port-to-flop paths against the unit's
-  clock insertion delay, with the 0 ps minimum input delay), and the
-  repair stopped at the limit of 20% of the instances (3,927 hold
-  buffers, -68.9 ps left), which ended the flow.
-* The same with the limit at 50% (``syn/orfs/hold_repair.tcl``): hold met
-  after clock tree synthesis with 5,002 buffers; global routing ended
-  with congestion (119 regions, 146 tracks of overflow in all, along the
-  input edge, where the fault information inputs enter), which ended the
-  flow.
-* 20% core utilization for this unit (core 12,933 um2): floorplan,
-  placement and clock tree synthesis completed (1,441 hold endpoints,
-  met with 5,709 buffers); global routing ended with congestion again
-  (43 regions, 54 tracks of overflow, all horizontal but one and all in
-  one corner of the left edge, x 5 to 8 um and y 85 to 95 um, among the
-  input pins and their hold buffers), which ended the flow. A larger
-  core does not remove it; spreading the pins along more of the edge
-  (the flow's pin placement settings) or fewer hold buffers (a minimum
-  input delay that includes the neighbour's clock insertion delay) might,
-  and neither was tried.
+The lane's drain path (add, then multiply) and the VEC items (multiply,
+then add) share one FP32 multiplier and one adder per lane, and the
+function results of EXP, RECIP and RSQRT enter the clip directly (the
+vector unit page, "Lane datapath, reduction tree and operation classes").
+Both designs were run in the same series of runs (flattened, ``nice``,
+``TMPDIR=/tmp``), the one before this change on an exported copy of its
+commit:
 
-The last attempt's database after clock tree synthesis (25,951 cells
-with the hold buffers), timed by OpenROAD with placement-estimated
-parasitics and propagated clocks, the flow's constraints of that step:
-setup +775.0 ps and hold +21.6 ps at WC, setup +1,191.8 ps and hold
-+0.5 ps at BC; from ``rst_reg`` setup +5,841.3 ps and hold +48.9 ps at WC
-(+5,938.5 and +13.7 ps at BC); the held request word into ``d_data``
-+2,343.9 ps against its 2,500 ps bound at WC, the response word into
-``s_ack_data`` +9,843.8 ps against 10,000 ps. These are estimates before
-routing, not the sign-off, which needs the routed and extracted layout.
+===========================  =============================  ==========  ======  =====  ==========
+Target                       Design                         Slack (ps)  Cells   Flops  Area (um2)
+===========================  =============================  ==========  ======  =====  ==========
+``make syn-block-vec_lane``  before (the VEC items' own     +820.5      23,633  1,630  2,974
+                             multiplier and adder)
+``make syn-block-vec_lane``  one multiplier and adder       +678.6      18,591  1,172  2,320
+===========================  =============================  ==========  ======  =====  ==========
+
+``FLATTEN=0 make syn-block-vector`` (the whole unit with the smallcell's
+parameters, hierarchy kept, 40% port delay, its function table as two
+macros), same series of runs: before, 532,684 cells, 71,300 um2, worst slack
+-484.4 ps (VIOLATED, total negative slack -210.7 ns); after, 507,801
+cells (24,883 fewer), 68,100 um2, worst slack -584.1 ps (VIOLATED, total
+negative slack -269.4 ns). In both the worst path is the one of the
+earlier run above, outside the lanes: in2reg from ``abort_req`` through
+the attention walk, an operand reader, the store's ``ord_take`` and back
+into the attention row counter ``u_att/u_rows/r_reg``; the 100 ps between
+the two runs lie in ``nh_vec_store``, which this change does not touch
+(its module was mapped to 14,175 and 14,193 cells). reg2reg +302.2 and
++213.8 (``u_att/op_reg`` into the same row counter), in2out +82.8 and
++81.8, reg2out +1,323.3 and +1,304.5, clock gating +887.0 and +871.8.
+The runs took 66 and 27 minutes on the loaded machine.
+
+The whole unit on this release's design (the shared lane multiplier and
+adder, the direct function results, the overlapped row passes, the
+pipelined reduction tree, the whole-word transposed store, ATT_IMP's DELTA
+and STREAM and the one-head IMP_HEAD together; ``FLATTEN=0 make
+syn-block-vector``, 21 minutes of Yosys wall time, 0.5 GB): 536,863 cells,
+71,800 um2, worst slack -532.8 ps (VIOLATED, total negative slack
+-387.1 ns), in2reg from ``abort_req`` through the attention walk into the
+attention row counter ``u_att/u_rows/r_reg`` as above; in2out +174.4,
+reg2out +1,304.5, reg2reg +198.3, clock gating +907.1. Of the cells, the
+attention VEC operations with their own datapath are still the largest
+part (``make syn-block-vec_att``: 169,623 cells, 22,500 um2, +541.8 ps on
+this release's design). On the same design ``make syn-block-cmdproc`` (the
+pair's main copy) gives 37,843 cells, 7,350 um2, +417.0 ps, and ``make
+syn-block-regs`` (LS_INJ, eight fault ports) 19,379 cells, 2,700 um2,
++1,090.0 ps.
+
+Worst slack per path group (ps), before: in2out 1,297.2, in2reg 820.5
+(``clip_lo`` into the conversion's sticky bit), reg2out 1,424.0, reg2reg
+950.8; after: in2out 1,341.0, in2reg 678.6 (``st_en[5]``, an input at
+10% of the period, through the multiplier's operand select into its
+partial products), reg2out 1,467.8, reg2reg 910.6. The lane is 5,042
+cells and 654 um2 smaller: 20,168 cells for the smallcell's four lanes,
+161,344 for the macrocell's 32.
+
+Layout of the register unit (``make pnr-regs``, on the design of commit
+01c5e6f with the port constraints below; the fault manager with seven fault
+ports is inside it): the flow's synthesis gives 18,411 cells and 2,592 um2;
+the core is at 20% utilization (``NH_CORE_UTIL_regs``). Result: ``regs
+signoff: result PASS`` (``syn/orfs/signoff.tcl`` on the routed, extracted
+database):
+
+* WC: setup +716.7 ps, hold +27.3 ps; BC: setup +1,098.0 ps, hold +10.5 ps;
+* 19,187 signal nets, none unrouted, no detailed-route violation (the
+  detailed router's eighth iteration ended with 0 from 4,703 after its
+  first);
+* of the 533 inputs, ten have no checked path: the two low address bits
+  and the three protection bits of each AXI4-Lite address channel, which
+  the slave ignores;
+* 257 hold buffers after clock tree synthesis (231 endpoints), and the
+  flow's 523 input and 399 output buffers;
+* wall time 3 hours 18 minutes on the shared, heavily loaded machine
+  (detailed routing 2 hours 31 minutes), detailed routing's peak memory
+  9.4 GB.
+
+The port delays are taken from the clock arrival at a reference leaf of the
+unit's own tree (``nh_npu.sdc``, ``-reference_pin``): the neighbouring unit's
+flop is a leaf of the same balanced tree at the top level, so its edge
+comes with the same insertion delay as the unit's own leaves. The earlier
+attempts of this layout took the port delays from the ideal clock edge, so
+that after clock tree synthesis each input had to be held past the unit's
+whole insertion delay: about 5,000 to 5,700 hold buffers (1,174 to 1,441
+endpoints, worst -149 ps before repair) crowded the input edge, and global
+routing ended with congestion at 40% and at 20% utilization in all three
+attempts.
+
+Layout of the accumulator (``make pnr-accum``, the same flow and
+constraints, 40% utilization; the unit is unchanged since the register
+unit's run): the flow's synthesis gives 12,592 cells and 1,684 um2.
+Result: ``accum signoff: result PASS``: WC setup +804.6 ps, hold +22.0 ps;
+BC setup +1,134.4 ps, hold +7.8 ps; 12,734 signal nets, none unrouted, no
+detailed-route violation; every one of the 264 inputs has a checked path;
+no hold violation after clock tree synthesis (no hold buffer); 51 minutes
+of wall time, detailed routing's peak memory 6.1 GB.
+
+Layout of the lockstep comparator (``make pnr-cp_lscmp``, the same flow and
+constraints, 40% utilization, on this release's design): the flow's
+synthesis gives 9,111 cells and 1,536 um2. Result: ``cp_lscmp signoff:
+result PASS``: WC setup +810.4 ps, hold +15.0 ps; BC setup +1,165.8 ps,
+hold +0.8 ps; 13,103 signal nets, none unrouted, no detailed-route
+violation; every one of the 2,105 inputs has a checked path; no hold
+violation after clock tree synthesis; 39 minutes of wall time, detailed
+routing's peak memory 5.8 GB.
 
 The register unit's netlist timed with the top-level constraints
 (``syn/nh_npu.sdc``, OpenSTA, slow-corner libraries, ideal clocks): ``report_checks
@@ -332,10 +423,48 @@ netlists), run on clean copies of that commit with the targets' commands:
 
 Block figures of the later units are in their sections below and in the
 units' pages; the attention VEC operations (``make syn-block-vec_att``,
-smallcell lanes): 155,576 cells, 20,700 um2, +561.6 ps; neither
+smallcell lanes): 165,658 cells, 22,000 um2, +445.5 ps with ATT_IMP's
+DELTA and STREAM (157,331 cells, 21,000 um2, +458.2 ps before them; the
+vector unit page, "Attention VEC operations"); neither
 configuration was synthesized with them. The unit blocks measured with the
 parameters of their smallcell instances are under "Unit blocks with the
 smallcell's parameters" below.
+
+Row operations overlapped, pipelined reduction tree, transposed VEC store
+of whole words: the blocks these change, with the smallcell's parameters
+(10% port delay, flattened, ``TMPDIR=/tmp``), run on the design before
+these changes and on this one, each on a loaded machine:
+
+=========  ===================================  ===================================  ============================
+Block      Before (cells, um2, worst slack)     After (cells, um2, worst slack)      Make target
+=========  ===================================  ===================================  ============================
+vec_red    23,929, 2,930, +913.3 ps (reg2reg)   28,253, 3,550, +813.4 ps (in2reg)    ``make syn-block-vec_red``
+vec_src    5,088, 716, +1,405.0 ps (in2out)     7,143, 967, +1,184.0 ps (in2out)     ``make syn-block-vec_src``
+vec_eng    63,317, 8,170, +671.5 ps (in2reg)    74,403, 9,570, +704.2 ps (in2reg)    ``make syn-block-vec_eng``
+=========  ===================================  ===================================  ============================
+
+The reduction unit grows by its tree adder (one for four lanes), the
+comparator tree and the maximum's delay to the sum's latency, and the
+second set's operand selects (its worst path: ``in_set`` through the
+selects into a lane adder's alignment); the operand reader by the row-group
+walk's counters; the stream engine (which holds three readers and the
+reduction unit) by these, the row-pass controller's second set of scalars
+and the group fields of the items. The whole vector unit with the hierarchy
+kept (``FLATTEN=0 make syn-block-vector``, smallcell parameters, 40% port
+delay), on the same two designs: before 532,684 cells, 71,300 um2, worst
+slack -484.4 ps (VIOLATED, in2reg from ``abort_req``; reg2reg +302.2 ps,
+TNS -210.7 ns); after 549,845 cells, 73,400 um2, -632.1 ps (VIOLATED,
+in2reg from ``abort_req`` into a lane of the attention reader's
+``nh_vec_src``; reg2reg +77.6 ps, from the attention operations' opcode
+register through that reader's request and the store's take back into
+its row counter; TNS -459.2 ns). Both worst paths run through the
+attention reader's copy of ``nh_vec_src``, whose row-group inputs are tied
+to zero: with the hierarchy kept those constants are not propagated into
+it, so its row-group walk stays in the netlist; the flat syntheses of the
+configurations would remove it, and were not run. In the smallcell
+``VEC_LANES`` equals ``ARRAY_COLS``, so the corner-turn buffer keeps its
+size; in the macrocell it doubles to 32 column words (1,024 more flops).
+The 32-lane reduction unit was not synthesized again.
 
 Earlier runs of this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -951,7 +1080,12 @@ an owned engine's ``cmd_ready`` through the pick into a head set of the
 refetch queue), reg2reg 1,022.4 ps, reg2out 1,268.1 ps, in2out 375.5 ps;
 17,287 cells, 2,420 um2. The command fields (one 512-bit register), the offer
 register (512 bits) and the descriptor builder's word multiplexers are most
-of it. The macrocell parameters were not synthesized as a block.
+of it. The macrocell parameters were not synthesized as a block. With
+MANY, NIBBLE and IMP_EN (this release): 42,385 cells, 5,800 um2, worst
+slack +79.3 ps (in2reg, a DMA channel's ``cmd_ready`` into the decode P
+register's head offset), reg2reg 844.9 ps, reg2out 1,174.6 ps, in2out
+387.4 ps; the earlier release's MANY on the same machine 32,695 cells,
+4,496 um2, +97.7 ps.
 
 Operand sequencer block (``make syn-block-opseq``, ``nh_opseq`` with the
 smallcell parameters: 4 x 4 array, 16 KiB in four banks, one A lane, one B
@@ -1089,14 +1223,13 @@ Not run
   were not run again. The DMA block
   was run again on its second area attempt (69,773 cells flattened, 76,135
   with the hierarchy kept, timing met; "DMA area, second attempt" above).
-- ``make pnr`` over all units: not run. With the smallcell parameters
-  and the minimum port delays only ``make pnr-regs`` was started, and it
-  did not finish (above: no sign-off figure); no other unit was laid
-  out (the fault manager and the command processor were not started),
-  and no layout has yet taken the clock-gated register files through
-  clock tree synthesis. Earlier layout figures (the fault manager of the
-  first release, with five fault ports) are not of the smallcell's
-  netlist and are not kept.
+- ``make pnr`` over all units: not run. With the smallcell parameters,
+  the minimum port delays and the reference-leaf port constraints, the
+  register unit, the accumulator and the lockstep comparator pass their
+  sign-off (``make pnr-regs``, ``make pnr-accum``, ``make pnr-cp_lscmp``,
+  above); no other unit has been laid out to sign-off. Earlier layout figures (the fault
+  manager of the first release, with five fault ports) are not of the
+  smallcell's netlist and are not kept.
 - Gate-level simulation of the synthesized smallcell netlist of this
   release (``make gls-reset``, ``make gls-test``): not run; the netlist now
   has clock-gate latches, for which ``dv/gls`` has a behavioral model.

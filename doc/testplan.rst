@@ -320,7 +320,9 @@ and no stalls unless stated.
      - s
      - Every register's reset value straight out of reset, RW fields with
        byte strobes, RO, W1, W1S and W1C behaviour and every unmapped offset
-       at three register clock ratios with back-pressure.
+       at three register clock ratios with back-pressure; LS_INJ (reset
+       0x80000000, group field RW, bit 31 RO, an arm of groups 5..7 taken at
+       once with no event) and FLT_SEV1 reset 0x00000009.
      - register map
    * - test_cmdq_parity (0xC0DE)
      - s, m
@@ -405,11 +407,41 @@ and no stalls unless stated.
        on; the signaller on the waiter's own channel right behind it with 14
        NOPs after it; no signaller, the next job's 14 descriptors behind the
        JOB_END filling the queue (that job completes OK); a NOP waiting
-       outside a job with 14 NOPs behind it waits 3,000 cycles with no fault,
-       then a following JOB_BEGIN fills the queue and the NOP fails with
-       DESC_ERR (capture naming it), the job completes.
+       outside a job with 14 NOPs behind it (the queue not full) does not
+       wait: it and the NOPs behind it complete with DESC_ERR at once
+       (capture naming it, RING_CONS past them); a JOB_BEGIN with reserved
+       header bit 28, a NOP waiting on semaphore 3, 12 NOPs and a JOB_END
+       (the queue not full either) complete with DESC_ERR at once, since
+       the failed JOB_BEGIN starts no job and leaves the fetch at the job
+       boundary (capture naming the JOB_BEGIN, RING_CONS past them, DESC
+       count); then a copy job completes.
      - model; wait-distance rule of the command processor page
        ("Semaphores")
+   * - test_wait_outside_job (0x0A49)
+     - s, m
+     - A descriptor outside a job takes no semaphore. Default severities,
+       rings of 64 entries; before job 0x4A (JOB_BEGIN, NOP, JOB_END with a
+       record and IRQ_EN), descriptors of job 0x49 with WAIT_EN on
+       semaphores nothing signals: a DMA0 write of 64 bytes from scratchpad
+       0x100 right after reset and the zero sweep on ring 0, the same on
+       ring 1, two DMAs (channels 2 and 3), a NOP, a FENCE (ring 1), a
+       MATMUL, an IMP_CLEAR (ring 1), a VEC CVT, a NOP fetched behind the
+       JOB_END of a running copy job, and on ring 0 and on ring 1 a JOB_BEGIN
+       of job 0x49 with each kind of static error (header bits 28 and 31 of
+       w0; KL_SLOT, KL_EN, bits 7 and 31 of w1; IRQ_EN; WAIT_EN; SIG_EN;
+       w3; w15) followed by a NOP and a DMA1 write with WAIT_EN and a
+       JOB_END, all outside a job since the failed JOB_BEGIN starts none.
+       Ring 1 left behind a failed JOB_BEGIN and a NOP (without, then with
+       WAIT_EN) with nothing more on it: a copy job on ring 0 (its write
+       waiting on the read's signal) runs; ring 1 then gets a waiting DMA
+       and the JOB_END (outside a job) and job 0x4A. Each case within
+       20,000 cycles: RING_CONS past everything and the ring idle, both
+       rings' registers, STATUS, the events at the fault manager's inputs
+       exactly one DESC per outside descriptor (its JOB field, its
+       descriptor address), FLT_STATUS, the DESC count, the capture, job
+       0x4A's record OK and irq_done (and the copy jobs' records), no engine
+       issue but the copy jobs', abort_req never high, the memory image.
+     - model; job check and semaphore rules of the command processor page
    * - test_deadline (0xDEAD)
      - s, m
      - A 2,000-cycle deadline on a job of 16 blocks of DMA traffic at 100 to
@@ -782,6 +814,30 @@ exactly and run as FP32 MatMul and Conv).
        FP32 against a LAYERNORM; drain vectors accepted while the VEC ran
        (printed); both results bit for bit.
      - model; onnxruntime; float64
+   * - test_vec_fp_drain_mix (0x7EF5)
+     - s, m
+     - Floating-point drains (BF16 MATMULs with FP32, BF16 or INT8 output,
+       an INT8 MATMUL with FP_PATH and INT8 or INT32 output, K 1 to 8) with
+       VEC commands of every class on their own data in the same job:
+       elementwise (CVT, ADD, MUL, AFFINE, REQUANT), EXP, RECIP, RSQRT,
+       SILU, GELU, SOFTMAX, LAYERNORM, RMAX, RSUM, ATT_P1, ATT_FLAG, ATT_P2,
+       ATT_IMP; four batches submitted at shares of the drain plus 0 to 15
+       cycles; half the jobs with back-pressure (DMA scratchpad reads at the
+       highest priority, the vector unit at the lowest). Every output, the
+       attention state, the P buffer and the importance-table image bit for
+       bit; every VEC status OK; every drain vector delivered; a VEC of
+       every class accepted while the drain streamed; lane items entering 1
+       to 8 cycles after and before a drain vector (``progress`` against
+       ``dr_valid`` and ``dr_ready``) at every distance 1..8 (histogram
+       printed). Cost of the order hazard as a bound: beside a streaming
+       BF16 drain (K 1) an AFFINE started at offsets 0, 3 and 7 holds the
+       drain at most 3 cycles plus its read and write beats per item
+       entered, plus the command's reserved cycle, 2 * NB32 write cycles
+       behind the lead reads and 4 repeats of the first item's reserved
+       cycle, plus the held cycles of the drain alone.
+     - model; vector unit page ("Lane datapath, reduction tree and
+       operation classes", order hazard and its cost; "Sources and
+       credits")
 
 Faults, ECC, watchdogs and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -963,6 +1019,80 @@ Faults, ECC, watchdogs and counters
        two events, no AXI write after the job was submitted, ring halted, no
        record, STATUS idle; a clean job after the restart.
      - model (``nh_ecc``); fault table ("Info field")
+   * - test_poison_consumers_default_sev (0x9C05)
+     - s, m
+     - FLT_SEV0 and FLT_SEV1 at their reset values. Each round one job: 8
+       KiB of data into scratchpad 0x0 (and for ATTN a keep-list slot),
+       FENCE, retired; then the ECC injection armed on the target word, a
+       DMA of that word's 8 bytes (stored poisoned), FENCE, the consumer:
+       FTAB_LOAD of regions 0 and 1 from 0x0 with image word 0, 21, 63, 64,
+       100, 126 or 127 poisoned (client VEC); IMP_LOAD of a legal image at
+       0x0 with its header, head-bits, token-bits, head-score, token-score
+       or last word poisoned, IMP_CLEAR and IMP_ADD of 64 token values with
+       value word 0, 15 or 31 poisoned (client SEL); the function-table load,
+       FENCE and a single-query ATTN (H 1, D 16, T 8, KL_TOKENS on slot 0,
+       record at 0x200), and the same as MANY with two queries, with the
+       slot header word, the record's word 0x200 or 0x208 poisoned (client
+       SEL). Each round: the job aborts, the
+       events at the fault manager's inputs are exactly SPAD_DBE and the
+       consumer's POISON (the word's byte address), as the model computes
+       them, the POISON event no later than the cycle in which
+       ``cp_aborting`` falls; FLT_STATUS 0x600, FLT_COUNT10 up by one,
+       FLT_COUNT9 and ECC_DBE_COUNT as the model, the capture one of the two
+       events, no AXI write after the second part was submitted, ring
+       halted, no record, STATUS idle; a clean job after the restart.
+     - model (``nh_ecc``, ``nh_model``, ``nh_attn_model``); fault table
+       ("Info field")
+   * - test_lockstep_selftest (0x15E1)
+     - s, m
+     - LS_INJ and FLT_SEV1 reset values; the registers page's self-test
+       sequence with no job running at log severity (each group 0..4: the
+       poll of LS_INJ bit 0, FLT_STATUS bit 17, FLT_FIRST_SRC 0x80000011,
+       job, FLT_FIRST_LO, FLT_COUNT17, IRQ_STATUS; groups 5..7 raise
+       nothing), one event per arm on the comparator's fault port (source,
+       job, info); the cycles from the ``ls_inj_arm`` pulse (a):
+       ``ls_inj_done`` a+2, event a+3, ``flt_abort`` and ``flt_fatal`` a+6
+       where the severity asks for them, ``irq_fault`` and ``fault_fatal``
+       a+7; masked at log (recorded, no interrupt); inside a job at log (the
+       job completes), at abort (job aborted, nothing written after
+       irq_fault, ring halted, restart and a clean job) and at the reset
+       severity fatal (job aborted, fault_fatal and STATUS.fatal held
+       through W1C, FLT_CLEAR and 4,000 cycles, no job started, reset, a
+       clean job); fatal with no job and FLT_MASK bit 17 clear (no
+       irq_fault); each arm's cycle against ``cp_job_active``.
+     - model (``lockstep_inject``, ``lockstep_in_job``); command processor
+       page ("Lockstep pair": self-test injection, detection latency);
+       registers page ("Lockstep comparator self-test"); fault manager
+       latencies
+   * - test_lockstep_traffic (0x15E2)
+     - s, m
+     - Random jobs (INT8 MATMUL with semaphore-ordered loads and store, a
+       CVT VEC, DMA copies ordered by semaphores, FENCE) on ring 0 with short
+       copy jobs on ring 1; each round completes, or takes CTRL.abort, a
+       deadline expiry, an SLVERR on a copy's read or both resets at a random
+       cycle inside the job (12 rounds smallcell, 6 macrocell). No LOCKSTEP
+       event in the whole test: the comparator's fault port never rises,
+       FLT_STATUS bit 17 clear and FLT_COUNT17 zero after every round and
+       before every reset, fault_fatal never rises; records, memory image,
+       ring registers, each abort's fault record, no write of an aborted job
+       after irq_fault, the register reset values after a reset (LS_INJ
+       among them), onnxruntime for every completed MATMUL.
+     - model; onnxruntime; command processor page ("Lockstep pair")
+   * - test_lockstep_upset (0x15E3)
+     - s, m
+     - One-cycle upsets of the register behind ``cp_busy`` (STATUS group) of
+       one copy, with the checker's ``a_copies_agree`` turned off
+       (``+nh_ls_fault_test``): shadow and main copy with no job running and
+       inside a job at log severity, the main copy inside a job at the reset
+       severity; each gives exactly one LOCKSTEP event (info STATUS, mask
+       STATUS alone, the running or last job) in t+4 of the differing output
+       (t the upset cycle of the main copy, two cycles before the shadow's),
+       and at fatal ``fault_fatal`` in t+8; FLT_STATUS, FLT_COUNT17 and the
+       capture as the model's; at log the job completes (record, memory
+       image); at fatal it aborts (no record, nothing written after
+       irq_fault), fault_fatal holds, a clean job follows the reset.
+     - model (``lockstep_inject``, ``lockstep_in_job``); command processor
+       page ("Lockstep pair", detection latency)
 
 Fault sources against tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -982,7 +1112,8 @@ Source       Raised by         Log                         Abort (fatal)
 CMDQ_PARITY  command processor test_fault_sev_sources      test_cmdq_parity
 DESC         command processor test_desc_errors,           test_desc_errors,
                                test_static_err_wait,       test_static_err_wait,
-                               test_wait_distance          test_wait_distance
+                               test_wait_distance          test_wait_distance,
+                                                           test_wait_outside_job
 DESC         DMA, operand seq. test_desc_errors,           test_desc_errors (one
                                test_bf16_record_zero_point descriptor)
 DESC         vector unit       test_desc_errors,           not tested
@@ -1003,7 +1134,8 @@ SPAD_DBE     scratchpad        test_ecc_poison (round 1),  test_ecc_poison (roun
                                test_fault_sev_sources,     test_array_ecc_swap,
                                test_dma_poison_abort,      test_dma_poison_abort
                                test_matmul_acc_c_poison    (round 1),
-                                                           test_poison_default_sev
+                                                           test_poison_default_sev,
+                                                           test_poison_consumers_default_sev
 POISON       DMA               test_fault_sev_sources      test_ecc_poison (round 1),
                                                            test_dma_poison_abort
 POISON       operand sequencer not tested                  test_array_ecc_swap (the
@@ -1011,7 +1143,12 @@ POISON       operand sequencer not tested                  test_array_ecc_swap (
                                                            POISON),
                                                            test_poison_default_sev
 POISON       vector unit       test_vec_poison,            test_vec_poison,
-                               test_matmul_acc_c_poison    test_poison_default_sev
+                               test_matmul_acc_c_poison    test_poison_default_sev,
+                                                           test_poison_consumers_default_sev
+                                                           (FTAB_LOAD)
+POISON       SELECT engine     not tested                  test_select_poison,
+                                                           test_poison_consumers_default_sev
+POISON       attention seq.    not tested                  test_poison_consumers_default_sev
 WATCHDOG     fault manager     test_watchdog_progress      test_fault_sev_sources;
                                                            latency test_watchdog_target
 CHECKSUM     operand sequencer not tested                  test_checksum_inj
@@ -1023,6 +1160,11 @@ SW_ABORT     command processor test_fault_sev_sources      test_abort_sw,
                                                            test_abort_halo
 FTAB         (not raised)      no test                     no test
 REFETCH      attention seq.    no test                     test_attn_refetch_slverr
+LOCKSTEP     lockstep          test_lockstep_selftest      test_lockstep_selftest
+             comparator        (self-test injection, with  (abort, and fatal at the
+                               and without a job),         reset severity),
+                               test_lockstep_upset (one    test_lockstep_upset
+                               copy upset for a cycle)     (fatal)
 ============ ================= =========================== ===========================
 
 Fatal severity (fault_fatal and STATUS.fatal held through W1C, FLT_CLEAR and
@@ -1282,6 +1424,19 @@ completes with NO_ENGINE), with the model's side of every job run.
        and a KL_HEADS mask (no update for skipped heads), sums accumulating
        in the head table; token table untouched; table image copied out.
      - float32 sums of ``|v|`` in row order; model (the two compared too)
+   * - test_matmul_imp_head_one (0x6C1E)
+     - s
+     - IMP_HEAD without GROUPED (word 14 IMP_HIDX) after IMP_CLEAR, M over
+       several row tiles and N over several column blocks (partial ones
+       included): the PV shape of MANY (u8 A, B_KMAJOR with a zero point,
+       FP_PATH to INT8 with OUT_ZP, two MATMULs onto one head), row-major
+       B with C_TRANS and bias to BF16 onto the last head, BF16 inputs to
+       FP32, FP_PATH to INT32 with KL_TOKENS (M = COUNT), IMP_HIDX 4 and
+       0x80 (no update); every column's sum onto the one head, columns
+       ascending; token table untouched; outputs and table image copied
+       out.
+     - float32 sums of ``|v|`` (for BF16 inputs of the model's FP32
+       outputs) and NumPy outputs; model (the two compared too)
    * - test_vec_att_ops (0x7EA7)
      - s, m
      - ATT_P1 with ATT_INIT then from the stored state (ROW_MASK with a
@@ -1291,6 +1446,20 @@ completes with NO_ENGINE), with the model's side of every job run.
        and table image copied out.
      - model (bit for bit); ``a + b``, untouched rows and columns in the
        test
+   * - test_vec_att_delta (0x7EAD)
+     - s
+     - ATT_IMP with MANY, one job per case at DESC log severity, after
+       ATT_P1 with ATT_INIT over random INT32 scores: DELTA over 4 rows and
+       13 positions (INIT_FROM 0, odd COLS), 3 rows with INIT_FROM 7,
+       CAUSAL QPOS 3 and ROW_MASK 0b101, 4 rows with INIT_FROM = COLS and
+       CAUSAL QPOS 0, 2 rows with INIT_FROM above COLS, ROW_MASK 0; two
+       heads' DELTA in the sequencer's INIT_FROM order, then STREAM of the
+       buffer with ATT_KLIST; STREAM without ATT_KLIST (VALID = COLS,
+       ROW_MASK 0), with ATT_KLIST (VALID 5 of 12, pairs and lone tokens),
+       with ATT_KLIST after an IMP_ADD (ROW_MASK 1), VALID 0. Per case the
+       record OK as the model, the delta buffer (its guard words kept), the
+       state and the token table image against the model.
+     - model (bit for bit)
    * - test_vec_att_errors (0x7EA8)
      - s
      - One job per case at log severity: FTAB of ATT_P1, ATT_P2 and ATT_IMP
@@ -1328,19 +1497,28 @@ completes with NO_ENGINE), with the model's side of every job run.
        word of positions 40 to 43 of an ATT_IMP with ATT_KLIST, POISON at
        log: POISON record, FLT_STATUS, POISON count, capture SPAD_DBE or
        POISON with the word; no state and no P byte written (the state is
-       read before any vector); no token score of the later groups, every
-       other the model's or zero; clean operations after.
-     - model for the written scores; poison rules of the vector unit page
+       read before any vector): ATT_P1's copy of the state region keeps
+       memory's bytes in the beats that take the poisoned word (WSTRB
+       zero) and the state elsewhere, and two copies of the other rows
+       (which read no poisoned word) show them unchanged; no token score of
+       the later groups, every other the model's or zero; clean operations
+       after.
+     - model (ATT_P1 and ATT_P2 cases with their poison, the DMA copies'
+       WSTRB-zero beats; ATT_IMP for the written scores); poison rules of
+       the vector unit and DMA pages
    * - test_att_ext_desc_errors (0xDE5A)
      - s
      - At log severity: the MATMUL extension rules (GROUPED-only bits
-       without GROUPED, A_GSTRIDE without A_GKMAJOR, A_GKMAJOR with A_PLANE,
-       ACC and ACC_STRIDE alignment, reserved bits 9 and 15) and the VEC
+       without GROUPED, IMP_HEAD without GROUPED with word 14 bit 8 or 31,
+       HM_N, HM_K or INT4, A_GSTRIDE without A_GKMAJOR, A_GKMAJOR with
+       A_PLANE, ACC and ACC_STRIDE alignment, reserved bits 9 and 15) and the VEC
        sub-operation rules (ROWS, COLS of ATT_FLAG, formats, B_MODE,
        signedness, ATT_INIT and ATT_KLIST placement, ROW_MASK word, word 12
        without CAUSAL, a reserved bit of word 14, word 15 without DELTA,
-       alignment): DESC_ERR records, outputs kept, DESC count; at
-       abort severity one of each: ring halted, fault record.
+       alignment): DESC_ERR records, outputs kept, DESC count; the legal
+       IMP_HEAD without GROUPED (IMP_HIDX 1 and 3) against the model with
+       its table image; at abort severity one of each: ring halted, fault
+       record.
      - model
    * - test_attn_decode_random (0xA77D)
      - s

@@ -457,16 +457,17 @@ Attention sequencer bench
 
 ``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the
 sequencer's modules ``nh_attn``, ``nh_attn_seq``, ``nh_attn_cpl``,
-``nh_attn_desc`` and ``nh_fifo_flop``; compiled in: ``nh_attn_chk``
-through ``nh_attn_binds.sv`` and the common-cell checkers). The two configurations
+``nh_attn_desc``, the MANY scheduler ``nh_attn_many`` with
+``nh_attn_many_pair``, ``_gw``, ``_rfq``, ``_rw`` and ``_desc``, and
+``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through ``nh_attn_binds.sv``
+and the common-cell checkers). The two configurations
 are the array heights, scratchpad sizes and token and head counts of the
 shipped designs (smallcell: 4 rows, 16 KiB, 256 tokens, 4 heads; macrocell:
-32 rows, 512 KiB, 4,096 tokens, 16 heads). The sequencer is wired into
-``nh_npu_top`` with ``ATTN_PRESENT`` 0, so this bench is the only place an
-ATTN command runs through it. It is written from the attention sequencer
-page (Descriptor, Terms, Work area, Single query (decode), Order and
-overlap, Progressive precision (refetch queue), Ports, Abort, faults and
-watchdog, Extensions of other units, VEC sub-operations), the ATTN section
+32 rows, 512 KiB, 4,096 tokens, 16 heads). It is written from the
+attention sequencer page (Descriptor, Terms, Work area, Single query
+(decode), Order and overlap, Progressive precision (refetch queue), Many
+queries (prefill), Ports, Abort, faults and watchdog, Extensions of other
+units, VEC sub-operations), the ATTN section
 of :doc:`descriptors` and :doc:`interfaces`; the RTL is read only for its
 port and parameter names.
 
@@ -489,9 +490,10 @@ Environment:
   acceptance order after a random latency (or one chosen per sub-command,
   or counted from the previous completion for an engine that runs one
   command at a time), with a chosen status per sub-command; the VECTOR stub
-  pulses ``att_flag_valid`` with the chosen flags (masked by the kept
-  heads, as ATT_FLAG's ROW_MASK does) two cycles before the ATT_FLAG
-  completes. Stubs drop their work on ``abort_req``.
+  pulses ``att_flag_valid`` with the chosen flags (decode: masked by the
+  kept heads, as ATT_FLAG's ROW_MASK does; MANY: the rows of the row group)
+  two cycles, or a chosen number of cycles, before the ATT_FLAG completes.
+  Stubs drop their work on ``abort_req``.
 * ``AttnSpad``: the sequencer's scratchpad lane, a byte image with a random
   grant per cycle, read data exactly ``NH_SPAD_RD_LAT`` cycles after the
   grant, poisoned words on demand, logs of granted reads and writes.
@@ -501,8 +503,18 @@ Environment:
   all sixteen words (the fields the page lists, the unlisted ones zero),
   the sub-commands that may or may not be issued, the order rules as
   (sub-command, prerequisite issued or completed) pairs, and the record
-  words. ``attn_checks.py`` holds the checks; ``AttnBaseTest`` issues one
-  ATTN and applies them.
+  words. ``ManyPlan`` (``attn_many_model.py``) does the same for MANY
+  (section "Many queries (prefill)"): blocks, pairs and row groups, the
+  MANY work area and records, K and V chunks on alternating channels,
+  QK, P1, FLAG, P2, PV, with NIBBLE the per-row refetch (KL per pair and
+  chunk, LA, R1, P2R, PVR per flagged row) and with IMP_EN IMP(j) with
+  INIT_FROM and TS; its rules add the flag pulse of an ATT_FLAG as an
+  event (KL may follow the pulse), the in-order walk of every stream, the
+  slot rule (QK(j) after every sub-command of pair ``j - 2``) and, with one
+  kept head, PV(j) after the PVRs of pair ``j - 1``. ``attn_checks.py``
+  holds the checks; ``AttnBaseTest`` issues one ATTN and applies them, and
+  logs how many sub-commands matched an accepted alternative (below) and
+  which.
 
 Checks of every command that reaches the scheduler: each offered
 sub-command is one of the expected ones, exact in every word, on the
@@ -555,79 +567,141 @@ model):
   optional, no K, QK^T, pass 1, FLAG, P2 or IMP.
 * Every DMA sub-command with KL_EN names KL_SLOT too.
 
-========================== ======== ========================================== ====================
-Test                       Seed     Checks                                     Requirement
-========================== ======== ========================================== ====================
-test_attn_seq_dense        0xA7D0   one chunk, several with a short last       attention sequence,
-                                    chunk, INT8 and BF16 output, IMP_EN, K and overlap of fetch and
-                                    V on all four channels; with a             compute
-                                    one-at-a-time array (latency 60) K(c+1)
-                                    offered before A(c) completes
-test_attn_seq_keep         0xA7E1   keep lists (gather with the chunk          pruned rows and
-                                    windows), pruned heads (pruned-form        heads never fetched
-                                    fetches, GROUP_SKIP ROW_MASK), both, a
-                                    mask keeping every head, IMP_EN with the
-                                    list address, COUNT = 0
-test_attn_seq_nibble       0xA7F2   flags none, some, all, with a keep list,   progressive
-                                    one chunk; a refetch held 4,000 cycles     precision without
-                                    while the unflagged heads' P2 and every    stalling other heads
-                                    main PV issue
-test_attn_seq_refetch_err  0xA803   SLVERR, DECERR, TIMEOUT on the first and   a low-plane refetch
-                                    later chunks and the second flagged head   that returns SLVERR
-                                    (REFETCH event, nothing issued, DMA
-                                    status); errors of K, QK^T, pass 1, V, PV,
-                                    FLAG; a clean command after each
-test_attn_seq_desc_errors  0xA814   every descriptor error of the page (34:    descriptor errors,
-                                    a work area outside also by the eight      poisoned data
-                                    bytes after each K buffer row alone),
-                                    FTAB with EXP2, RECIP or both missing,
-                                    POISON of the slot header and of each
-                                    parameter word, then a legal command
-test_attn_seq_abort        0xA825   abort during the header reads, the record  abort drains every
-                                    writes, pass 1, pass 2, the refetch queue  engine
-                                    and with a QK^T held; no offer or grant
-                                    from the rise, att_own low, quiesced in
-                                    time and only after an outstanding header
-                                    read was answered, no completion or event;
-                                    a clean command after each
-test_attn_seq_reset        0xA847   rst during the header reads, pass 1,       reset under traffic
-                                    pass 2 and the refetch queue: no offer, no
-                                    access, att_own low, not busy, no
-                                    completion; a clean keep-list command
-                                    after each
-test_attn_seq_random       0xA836   240 random commands: H, D, T, keep lists,  all of the above
-                                    masks, flags, IMP_EN, formats, channels,
-                                    strides, stub latencies and readies,
-                                    grants, engines dropping a raised ready
-                                    (offers wait) on one command in four, an
-                                    error on one command in eight
-========================== ======== ========================================== ====================
+MANY (``ManyPlan``):
 
-Run (both configurations, ``python3 dv/run_tests.py --config all -k
-attn/test_attn_seq --jobs 2 --no-pytest``): dense, keep, desc_errors and
-reset pass; nibble, refetch_err, abort and random fail on two fields only, on
-every NIBBLE command, and are listed in ``dv/known_failures.txt``: the
-ATT_FLAG sub-command carries A = the score buffer and A stride ``4*TP``
-(the page lists no A for it, so both are zero), and LA sets A_SIGNED (not
-listed; the low plane is unsigned). Every other check of those tests
-passes, the refetch error path and the held-refetch check included. The
-random test hits every stimulus class it names (keep lists, pruned heads,
-no, some and all heads flagged, IMP_EN, BF16, refetch and other errors, an
-odd chunk count with a refetch, one chunk). Not covered here: the numerics
+* K(c) and V(c) with a keep list: the gather window of decode's K(c)
+  (NUM = RC), or NUM = ``n_c`` of the fetch chunk; the design uses
+  ``n_c`` in the last chunk.
+* MANY bit of P1, P2, R1 and P2R: set with CAUSAL (their MANY field); of
+  P2 also when a row of its group is flagged; a P2 of a group without
+  flagged rows in a pair with some is accepted with MANY set too. R1 and
+  P2R without CAUSAL are accepted with MANY set as well. The design sets
+  MANY on R1 and P2R with CAUSAL only, and on P2 by the group's flags.
+* FLAG: ROW_MASK the group's rows, COLS 1, no A (as decode's FLAG), MANY
+  clear.
+* R1, P2R and TS (one-row operations): the row strides (zero, the page
+  lists none for R1 and TS; ``4*TP`` and ``TP`` as the passes) are both
+  accepted. The design gives R1 and TS the A stride ``4*TP``.
+* IMP(j): ROW_MASK every row of the pair (the page lists none), in the
+  macrocell with more than 16 rows also the 16-bit mask (rows at or above
+  16 always take part).
+* No kept head: no sub-command, the records written or not, and with
+  IMP_EN one TS with VALID 0 (the page's ``VALID = n_max`` would read
+  delta words no IMP wrote; "every kept token gets one update per command"
+  asks for the TS; the reference model adds the +0 updates too). The
+  design writes the records and issues this TS.
+* A failing LA, R1, P2R or PVR raises no event of the sequencer (the
+  page's REFETCH event is decode's, of a failing low-plane fetch); the
+  design does the same.
+
+============================== ======== ======================================= ====================
+Test                           Seed     Checks                                  Requirement
+============================== ======== ======================================= ====================
+test_attn_seq_dense            0xA7D0   one chunk, several with a short last    attention sequence,
+                                        chunk, INT8 and BF16 output, IMP_EN, K  overlap of fetch and
+                                        and V on all four channels; with a      compute
+                                        one-at-a-time array (latency 60) K(c+1)
+                                        offered before A(c) completes
+test_attn_seq_keep             0xA7E1   keep lists (gather with the chunk       pruned rows and
+                                        windows), pruned heads (pruned-form     heads never fetched
+                                        fetches, GROUP_SKIP ROW_MASK), both, a
+                                        mask keeping every head, IMP_EN with
+                                        the list address, COUNT = 0
+test_attn_seq_nibble           0xA7F2   flags none, some, all, with a keep      progressive
+                                        list, one chunk; a refetch held 4,000   precision without
+                                        cycles while the unflagged heads' P2    stalling other heads
+                                        and every main PV issue
+test_attn_seq_refetch_err      0xA803   SLVERR, DECERR, TIMEOUT on the first    a low-plane refetch
+                                        and later chunks and the second flagged that returns SLVERR
+                                        head (REFETCH event, nothing issued,
+                                        DMA status); errors of K, QK^T, pass 1,
+                                        V, PV, FLAG; a clean command after each
+test_attn_seq_desc_errors      0xA814   every descriptor error of the page (37, descriptor errors,
+                                        38 in the macrocell: a work area        poisoned data
+                                        outside also by the eight bytes after
+                                        each K buffer row alone, a MANY work
+                                        area outside by NIBBLE's or IMP_EN's
+                                        regions alone, NIBBLE with ``H*T'``
+                                        above 65535 in the macrocell), FTAB
+                                        with EXP2, RECIP or both missing,
+                                        POISON of the slot header and of each
+                                        parameter word, then a legal command
+                                        and MANY with NIBBLE, IMP_EN and both,
+                                        expanded
+test_attn_seq_abort            0xA825   abort during the header reads, the      abort drains every
+                                        record writes, pass 1, pass 2, the      engine
+                                        refetch queue and with a QK^T held; no
+                                        offer or grant from the rise, att_own
+                                        low, quiesced in time and only after an
+                                        outstanding header read was answered,
+                                        no completion or event; a clean command
+                                        after each
+test_attn_seq_reset            0xA847   rst during the header reads, pass 1,    reset under traffic
+                                        pass 2 and the refetch queue: no offer,
+                                        no access, att_own low, not busy, no
+                                        completion; a clean keep-list command
+                                        after each
+test_attn_seq_random           0xA836   240 random commands: H, D, T, keep      all of the above
+                                        lists, masks, flags, IMP_EN, formats,
+                                        channels, strides, stub latencies and
+                                        readies, grants, engines dropping a
+                                        raised ready (offers wait) on one
+                                        command in four, an error on one
+                                        command in eight
+test_attn_seq_many_nibble_imp  0xA858   MANY with NIBBLE and IMP_EN, every      progressive
+                                        sub-command word for word and the issue precision per row,
+                                        rules: flags none, one row, every row,  importance of
+                                        several pairs with the first pair's row prefill, a refetch
+                                        and flag pulses 200 cycles ahead of     that returns SLVERR,
+                                        their ATT_FLAG's completion, one kept   abort
+                                        head, keep list with CAUSAL, head mask
+                                        and BF16, each alone, no kept head; a
+                                        held refetch (the other pair's QK^T,
+                                        passes and PV and its own PV issued
+                                        meanwhile, QK(2) after it); failing KL
+                                        (REFETCH event), LA, R1, PVR; an abort
+                                        with a KL outstanding; a clean command
+                                        after each
+test_attn_seq_many_random      0xA869   80 random MANY commands: H, D, T, NQ,   all of the above for
+                                        Q_POS0, CAUSAL, keep lists, head masks, MANY
+                                        flags per pair, IMP_EN, formats,
+                                        channels, strides, stub regimes, errors
+============================== ======== ======================================= ====================
+
+Run (each configuration, ``python3 dv/run_tests.py --config smallcell -k
+attn/ --jobs 3 --no-pytest`` and the same with ``--config macrocell``): all
+ten tests pass in both. The random tests hit every stimulus class they
+name (decode: keep lists, pruned heads, no, some and all heads flagged,
+IMP_EN, BF16, refetch and other errors, an odd chunk count with a
+refetch, one chunk; MANY: keep lists, pruned heads, CAUSAL, partial
+blocks, no, some and every row of a pair flagged, one kept head with two
+flagged pairs, IMP_EN with and without flags, BF16, refetch and other
+errors, engines dropping ready, and in the macrocell two row groups per
+block; the smallcell has one, ``VR = ARRAY_ROWS = 4``). Sub-commands
+matched by an accepted alternative in those runs: R1 and TS with the A
+stride ``4*TP``, and K and V of the last keep-list chunk with NUM =
+``n_c`` (no other alternative was taken). Not covered here: the numerics
 (the stubs compute nothing; that is the reference model's and the other
-units' part), MANY beyond its DESC_ERR, the scratchpad mux ``nh_attn_spmux``
-and the top-level routing (not in this bench). A coverage run
-(``python3 dv/run_tests.py --config smallcell -k attn/ --coverage``)
-merged the four passing tests (dense, keep, desc_errors, reset; the
-listed failures contribute no data): ``rtl/attn`` 573 of 636 lines
-(90.1%) and 355 of 389 branches (91.3%). The cover point of a waiting
-offer (``nh_attn_chk``) was not hit: in those tests every engine takes an
-offer at once; offers wait only in the random test (engines that drop
-ready), a listed failure, which is not in the merge. The macrocell bench
-was not run with coverage. Measured, not checked (the page says "about
-``22 + 4*H``" cycles from the acceptance to the first sub-command offer with every scratchpad access
-granted at once): 35, 43, 59 and 155 cycles for H = 1, 2, 4 and 16, that
-is ``27 + 8*H``, with every stub and grant ready in every cycle (a one-off
-run of the dense case at T = 20). The checks were seen to fail
-when the model was given a wrong expected field (ATT_INIT on the wrong
-chunk) and a tightened order rule (V(0) after the last pass 1).
+units' part), the scheduler's pick order among eligible sub-commands (not
+checked: the checks are the page's issue rules), the scratchpad mux
+``nh_attn_spmux`` and the top-level routing (not in this bench). A coverage
+run of the ten tests (``python3 dv/run_tests.py --config smallcell -k
+attn/ --coverage``): ``rtl/attn`` 1,292 of 1,302 lines (99.2%) and 722 of
+730 branches (98.9%); below 90% only ``nh_attn_many_gw`` (11 of 14 lines),
+whose steps to a second row group of a block do not exist in the
+smallcell. Cover points: the three of ``nh_attn_many_cov`` (a causal chunk
+skip, a partial block, a QK^T or PV taken with an LA outstanding) and the
+waiting offer of ``nh_attn_chk`` are hit; ``nh_attn_chk``'s poisoned
+header word with an abort is not. The macrocell bench was not run with
+coverage. Measured, not checked (the page says "about ``22 + 4*H``"
+cycles from the acceptance to the first sub-command offer with every
+scratchpad access granted at once): 35, 43, 59 and 155 cycles for H = 1, 2,
+4 and 16, that is ``27 + 8*H``, with every stub and grant ready in every
+cycle (a one-off run of the dense case at T = 20 on an earlier design).
+The checks were seen to fail when the model was given a wrong expected
+field (ATT_INIT on the wrong chunk; INIT_FROM of the first head of a
+block; the PVR's GROUP_SKIP one head too far) and a tightened order rule
+(V(0) after the last pass 1; KL after its ATT_FLAG's completion instead
+of the flag pulse; QK(j) after pair ``j - 1`` instead of ``j - 2``; with
+one kept head PV(j) after the PVRs of pair ``j - 1`` completed instead of
+issued; IMP(j) after PV(j)): each run of the MANY tests failed.

@@ -21,9 +21,11 @@ A test module names its configurations with a module-level tuple
 CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
 top-level tests default to smallcell, unit tests to every configuration of
 their unit.toml. A module may set TIMEOUT_S, its wall-clock limit in seconds
-(default 900, 1,500 for a top-level test on the macrocell), and EXPECT_LOG, a
+(default 900, 1,500 for a top-level test on the macrocell), EXPECT_LOG, a
 text its simulation log must contain to pass (a checker's self-test names the
-assertion it expects to fire).
+assertion it expects to fire), and PLUSARGS, a tuple of plusargs given to
+its simulations (a test that corrupts a copy of the lockstep pair on purpose
+turns off the checker rule that the copies agree).
 
 A top-level module may also set PARTS, a tuple of part names (or
 tuple(SOME_DICT) of a module-level dict literal), and define combine(): its
@@ -43,6 +45,10 @@ Verilated and compiled once, as a library that every instance of it uses
 (--flat builds it without blocks, every instance in the top model's own
 code, as the smallcell top level, the unit benches and every coverage build
 are always built).
+Unit bench builds compile through ccache when it is on the path
+(BUILD_ROOT/ccache, or CCACHE_DIR), so that Verilator's run-time library
+is compiled once per set of options; --ccache (the mutant runs) puts every
+build through it, Verilated from the root with relative file names.
 Each top-level configuration and each unit configuration is built once and
 shared by all its tests. Each test runs in its own simulator process on
 fixed seeds. Builds run two at a time, the two top levels first and then
@@ -104,6 +110,7 @@ import json
 import os
 import re
 import resource
+import shutil
 import signal
 import subprocess
 import sys
@@ -189,6 +196,18 @@ COVERAGE_ARGS = [
     "--coverage-user",
     str(COVERAGE_DIR / "nh_coverage.vlt"),
 ]
+# C++ of the coverage builds. Each coverage point adds a counter increment, a
+# store, to the model's long evaluation functions (about 10,000 lines each),
+# and gcc's value numbering (its redundancy elimination at -Os) walks the
+# stores before each load it examines, up to 1,000 alias queries per access:
+# that walk took most of a coverage build's compile time (doc/coverage.rst,
+# "Build time"). A limit of 20 queries leaves every optimization on; the
+# counts are the simulation's and do not depend on it. One C++ file per
+# compiler run (no output groups) lets the make jobs share the files evenly.
+COVERAGE_CXX_ARGS = [
+    "-CFLAGS", "--param=sccvn-max-alias-queries-per-access=20",
+    "--output-groups", "0",
+]
 
 
 # ---------------------------------------------------------------- discovery
@@ -224,7 +243,7 @@ def assertion_sources(folder):
 
 
 def module_settings(path):
-    """CONFIG, CONFIGS, TIMEOUT_S, EXPECT_LOG and PARTS assignments of a test
+    """CONFIG, CONFIGS, TIMEOUT_S, EXPECT_LOG, PLUSARGS and PARTS assignments of a test
     module, read without importing it (PARTS may also be a tuple() of a
     dict's keys)."""
     found = {}
@@ -233,7 +252,7 @@ def module_settings(path):
             continue
         for tgt in node.targets:
             if isinstance(tgt, ast.Name) and tgt.id in ("CONFIG", "CONFIGS", "TIMEOUT_S",
-                                                         "EXPECT_LOG", "PARTS"):
+                                                         "EXPECT_LOG", "PLUSARGS", "PARTS"):
                 try:
                     found[tgt.id] = ast.literal_eval(node.value)
                 except ValueError:
@@ -419,6 +438,7 @@ def discover(args, build_root):
             spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
                             build_root / cfg / name)
             spec["expect_log"] = settings.get("EXPECT_LOG")
+            spec["plusargs"] = list(settings.get("PLUSARGS") or ())
             items.append(Item(name, "top", cfg, builds[key], spec, cfg_timeout))
 
     # Unit test benches.
@@ -457,6 +477,7 @@ def discover(args, build_root):
                 spec = sim_spec(path.stem, cfg, toplevel, folder, builds[key],
                                 build_root / "unit" / unit / cfg / path.stem)
                 spec["expect_log"] = settings.get("EXPECT_LOG")
+                spec["plusargs"] = list(settings.get("PLUSARGS") or ())
                 items.append(Item(ident, "unit", cfg, builds[key], spec, timeout))
 
     # Pytest suites (no configuration).
@@ -481,6 +502,7 @@ def part_items(name, cfg, tests_dir, build, build_root, parts, settings, timeout
         spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, build,
                         build_root / cfg / name / part)
         spec["expect_log"] = settings.get("EXPECT_LOG")
+        spec["plusargs"] = list(settings.get("PLUSARGS") or ())
         spec["part"] = part
         spec["part_file"] = str(build_root / cfg / name / part / "part.json")
         item = Item(f"{name}[{part}]", "top", cfg, build, spec, timeout)
@@ -545,11 +567,56 @@ def write_times(path, durations):
 
 
 # ---------------------------------------------------------------- building
-def build_one(build, jobs, flat=False):
-    """Build one configuration; sets build.ok and build.message."""
+def root_relative(path):
+    """``path`` relative to the repository root when it lies under it."""
+    resolved = Path(path).resolve()
+    try:
+        return resolved.relative_to(ROOT).as_posix()
+    except ValueError:
+        return str(resolved)
+
+
+def shared_sources(build, args):
+    """(sources, includes, build arguments) of a build whose C++ is to be
+    shared between copies of the repository: every source and include folder
+    under the root is named relative to it in a file list, and every file
+    argument under the root likewise. Verilator writes the file names into
+    the generated code (assertion and $stop messages), so only then is the
+    C++ of an unchanged module the same in two copies."""
+    names = [f"+incdir+{root_relative(i)}" for i in build.includes]
+    names += [root_relative(s) for s in build.sources]
+    file_list = build.log_dir / "sources.f"
+    file_list.write_text("\n".join(names) + "\n")
+    rel_args = [root_relative(a) if Path(a).is_absolute() and Path(a).is_file() else a
+                for a in args]
+    return [], [], rel_args + ["-f", str(file_list)]
+
+
+def cache_env(build_root):
+    """Environment of a build compiled through ccache (Verilator's makefile
+    puts OBJCACHE before each compiler call), or None without ccache. The
+    cache is CCACHE_DIR when set (the mutant runs share one), else the build
+    root's."""
+    if not shutil.which("ccache"):
+        return None
+    return {"OBJCACHE": "ccache",
+            "CCACHE_DIR": os.environ.get("CCACHE_DIR") or str(Path(build_root) / "ccache")}
+
+
+def build_one(build, jobs, flat=False, ccache=False, build_root=BUILD_ROOT):
+    """Build one configuration; sets build.ok and build.message.
+
+    Unit benches compile through ccache when it is on the path: the
+    Verilator run-time library (verilated.cpp and its companions, about 37 s
+    of CPU per build) is then compiled once per set of options for all of
+    them. With ``ccache`` (the mutant runs) every build does, Verilated from
+    the repository root with relative file names and one C++ file per
+    compiler run (no output groups), and compiled at -O1: another copy of
+    the repository whose RTL differs in one module then compiles only the
+    files that module changed."""
     import cocotb_tools.runner as cr
 
-    extra = COVERAGE_ARGS if build.coverage else []
+    extra = COVERAGE_ARGS + COVERAGE_CXX_ARGS if build.coverage else []
     if build.key[0] == "top":
         # Only the signals the testbench touches are public (the wrapper,
         # nh_npu_top and the bound protocol checkers): with every signal
@@ -573,18 +640,48 @@ def build_one(build, jobs, flat=False):
         # every merged build saw the same sources.
         (build.log_dir / "rtl_sources.json").write_text(json.dumps(rtl_digest(), indent=0))
     log_file = build.log_dir / "build.log"
+    args = BUILD_ARGS + extra + ["-j", str(jobs)]
+    sources, includes, cwd = build.sources, build.includes, None
+    if ccache:
+        sources, includes, args = shared_sources(build, args + ["--output-groups", "0"])
+        cwd = ROOT
     runner = cr.get_runner("verilator")
+    env = cache_env(build_root) if ccache or build.key[0] != "top" else None
+    if env:
+        # The runner copies os.environ into its own environment as build()
+        # starts; the cache variables are added to that copy, not to
+        # os.environ, which the other build thread's runner reads too.
+        set_env = runner._set_env_build
+
+        def set_env_cached():
+            set_env()
+            runner.env.update(env)
+
+        runner._set_env_build = set_env_cached
+    if ccache:
+        # The mutant runs compile the evaluation code at -O1 instead of -Os:
+        # about a third of the compiler time, at the same test speed on the
+        # smallcell (doc/mutants.rst, "Run time"). Added to the make command,
+        # it sets only the fast-path files' level (the others stay -O0).
+        build_command = runner._build_command
+
+        def build_command_o1():
+            return [cmd + ["OPT_FAST=-O1"] if Path(cmd[0]).name == "make" else cmd
+                    for cmd in build_command()]
+
+        runner._build_command = build_command_o1
     try:
         runner.build(
-            sources=build.sources,
-            includes=build.includes,
+            sources=sources,
+            includes=includes,
             parameters=build.parameters,
             hdl_toplevel=build.toplevel,
             build_dir=build.build_dir,
-            build_args=BUILD_ARGS + extra + ["-j", str(jobs)],
+            build_args=args,
             timescale=("1ps", "1ps"),
             always=True,
             log_file=log_file,
+            cwd=cwd,
         )
     except (subprocess.CalledProcessError, SystemExit, Exception) as err:  # noqa: BLE001
         build.ok, build.message = False, f"build failed ({type(err).__name__}); see {log_file}"
@@ -606,6 +703,7 @@ def child_main(spec):
         # Written when the simulation ends (a simulation stopped by an
         # assertion aborts and writes none).
         plusargs.append(f"+verilator+coverage+file+{spec['coverage']}")
+    plusargs += [str(p) for p in spec.get("plusargs") or ()]
     # The runner passes this process's sys.path to the simulator as PYTHONPATH.
     sys.path[0:0] = [str(spec["tests_dir"]), str(DV_DIR)]
     env = {
@@ -883,7 +981,8 @@ class Scheduler:
                     build.ok, build.message = True, "reused"
                 else:
                     t0 = time.time()
-                    build_one(build, self.args.jobs, self.args.flat)
+                    build_one(build, self.args.jobs, self.args.flat, self.args.ccache,
+                              self.build_root)
                     build.secs = time.time() - t0
                     self.report(f"BUILD {build.key[0]} {build.cfg}: {build.message} "
                                 f"({build.secs:.0f} s)")
@@ -957,6 +1056,13 @@ def main():
     ap.add_argument("--flat", action="store_true",
                     help="build the macrocell top level without hierarchical Verilation "
                     "(dv/env/nh_hier.vlt)")
+    ap.add_argument("--ccache", action="store_true",
+                    help="Verilate from the repository root with relative file names and "
+                    "compile every build through ccache (CCACHE_DIR, default BUILD_ROOT/"
+                    "ccache) at -O1, so that copies of the repository share the objects "
+                    "of unchanged files (the mutant runs); without ccache on the path the "
+                    "builds compile without it (unit benches use ccache without this "
+                    "option)")
     ap.add_argument("--no-units", action="store_true", help="leave out the unit test benches")
     ap.add_argument("--no-pytest", action="store_true", help="leave out the pytest suites")
     ap.add_argument("--coverage", action="store_true",
@@ -1018,6 +1124,8 @@ def main():
         except nh_coverage.CoverageError as err:
             print(f"coverage cannot be measured: {err}")
             return 2
+    if args.ccache and not shutil.which("ccache"):
+        print("ccache is not on PATH: the builds compile without it")
     known = read_known()
     builds, items = discover(args, build_root)
     if args.coverage:

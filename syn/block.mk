@@ -54,7 +54,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # function table's are SRAM macros.
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
               vec_eng vec_att vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank \
-              regs cmdproc \
+              regs cmdproc cp_lscmp \
               fault_mgr dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
@@ -127,9 +127,15 @@ SYN_RAMS_spad_bank     := 1
 SYN_TOP_regs           := nh_regs
 SYN_INST_regs          := u_top.u_regs
 SYN_PORT_PCT_regs      := 40
+# The command processor: one copy of the lockstep pair (the main copy; the
+# shadow is the same module with the same parameters), and the pair's
+# comparator with the shadow's input delay lines, a unit of its own.
 SYN_TOP_cmdproc        := nh_cmdproc
-SYN_INST_cmdproc       := u_top.u_cmdproc
+SYN_INST_cmdproc       := u_top.u_cmdproc.u_main
 SYN_PORT_PCT_cmdproc   := 40
+SYN_TOP_cp_lscmp       := nh_cp_lscmp
+SYN_INST_cp_lscmp      := u_top.u_cmdproc.g_lockstep.u_cmp
+SYN_PORT_PCT_cp_lscmp  := 40
 SYN_TOP_fault_mgr      := nh_fault_mgr
 SYN_INST_fault_mgr     := u_top.u_regs.u_fault_mgr
 SYN_PORT_PCT_fault_mgr := 40
@@ -265,13 +271,15 @@ synth:
 
 # Layout of the smallcell with the stock OpenROAD flow (outside the
 # per-landing checks). The smallcell synthesizes to about 300,000 cells, far
-# past the 40,000 of a whole-design layout, so each unit (PNR_UNITS, the children of nh_npu_top; none is repeated) is
-# laid out on its own from syn/orfs/config.mk and syn/nh_npu.sdc, and then
+# past the 40,000 of a whole-design layout, so each unit (PNR_UNITS, the
+# children of nh_npu_top; the command processor pair as its two parts, one
+# copy of nh_cmdproc, laid out once for both identical copies, and the
+# comparator cp_lscmp) is laid out on its own from syn/orfs/config.mk and syn/nh_npu.sdc, and then
 # checked by syn/orfs/signoff.tcl: setup and hold at the WC and BC corners on
 # extracted parasitics, every signal net routed, no detailed-route violation.
 # make pnr-U runs one unit U; make pnr-fault_mgr lays out the fault manager,
 # the largest part of the register unit, on its own.
-PNR_UNITS ?= regs cmdproc dma spad opseq array accum vector select attn
+PNR_UNITS ?= regs cmdproc cp_lscmp dma spad opseq array accum vector select attn
 PNR_WORK  ?= $(abspath $(BUILD)/orfs)
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/orfs/config.mk) WORK_HOME=$(PNR_WORK)

@@ -71,19 +71,46 @@ if {!$has_reg_clock && [llength [concat $reg_in $reg_out]] > 0} {
 # earlier than any flop's clock-to-output), and its input must be held for
 # a flop's hold time after the edge (the RVT flip-flop's hold at the fast
 # corner is at most about 32 ps: -35 ps of output delay).
+# The edge is the one at the neighbour's clock pin. The neighbour is a leaf
+# of the same balanced clock tree, so its clock arrives with the insertion
+# delay of this design's own leaves: every port delay is taken from the
+# clock arrival at a reference leaf, a flop whose clock pin is on the clock
+# port's net (no clock gate in between). Before clock tree synthesis the
+# clocks are ideal and the reference adds nothing; after it, an input is
+# not required to be held past a neighbour's edge that this design's own
+# tree delays, and an output is checked against the neighbour's delayed
+# edge.
+proc nh_reference_leaf {clock_port} {
+  foreach pin [get_pins -quiet -of_objects [get_nets -quiet $clock_port]] {
+    if {[get_property $pin direction] ne "input"} {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property [get_lib_cells -of_objects $cell] name]]} {
+      return $pin
+    }
+  }
+  error "nh_npu.sdc: no flop clocked straight from $clock_port"
+}
 set in_min_delay  0
 set out_min_delay -35
-set_input_delay  -max [expr 0.4 * $core_period] -clock clk $core_in
-set_input_delay  -min $in_min_delay -clock clk $core_in
-set_output_delay -max [expr 0.4 * $core_period] -clock clk $core_out
-set_output_delay -min $out_min_delay -clock clk $core_out
+set core_ref [nh_reference_leaf clk]
+set core_io  [list -clock clk -reference_pin $core_ref]
+set_input_delay  -max [expr 0.4 * $core_period] {*}$core_io $core_in
+set_input_delay  -min $in_min_delay {*}$core_io $core_in
+set_output_delay -max [expr 0.4 * $core_period] {*}$core_io $core_out
+set_output_delay -min $out_min_delay {*}$core_io $core_out
+if {[llength [concat $reg_in $reg_out]] > 0} {
+  set reg_ref [nh_reference_leaf clk_reg]
+  set reg_io  [list -clock clk_reg -reference_pin $reg_ref]
+}
 if {[llength $reg_in] > 0} {
-  set_input_delay -max [expr 0.4 * $reg_period] -clock clk_reg $reg_in
-  set_input_delay -min $in_min_delay -clock clk_reg $reg_in
+  set_input_delay -max [expr 0.4 * $reg_period] {*}$reg_io $reg_in
+  set_input_delay -min $in_min_delay {*}$reg_io $reg_in
 }
 if {[llength $reg_out] > 0} {
-  set_output_delay -max [expr 0.4 * $reg_period] -clock clk_reg $reg_out
-  set_output_delay -min $out_min_delay -clock clk_reg $reg_out
+  set_output_delay -max [expr 0.4 * $reg_period] {*}$reg_io $reg_out
+  set_output_delay -min $out_min_delay {*}$reg_io $reg_out
 }
 
 # Drive and load of the ports: a two-times buffer in the neighbouring block

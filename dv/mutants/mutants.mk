@@ -8,15 +8,22 @@
 #                           control logic and 15 in datapath
 #   make mutants-baseline   run every named test on an unmutated copy
 #   make mutants-ci         continuous integration's form: every mutant in use
-#                           still applies, and the mutants of CI_MUTANTS (three
-#                           control, three datapath, on the command processor
-#                           and scratchpad unit benches) are each killed in
-#                           this run; the table is not written
+#                           still applies, every named test passes on an
+#                           unmutated copy, and the mutants of CI_MUTANTS
+#                           (empty: every mutant in use) are each killed or
+#                           proved equivalent in this run; the table is not
+#                           written. CI_MUTANTS is 16 of the 30 (8 control, 8
+#                           datapath), those whose builds the compiler cache
+#                           serves; with all 30 the CI run took 62.7 minutes,
+#                           past its 60 (doc/mutants.rst)
+# Every build goes through ccache (build/mutants/ccache): an unmutated copy
+# of each build fills the cache, and a mutant compiles only the files its
+# line changes.
 # Include this file from the top-level Makefile, or run it on its own with
 # make -f Makefile -f dv/mutants/mutants.mk mutants from the repository root.
 
 MUTANTS_JOBS ?= 2
-CI_MUTANTS   ?= M17 M18 M25 M06 M16 M29
+CI_MUTANTS   ?= M05 M07 M08 M17 M18 M25 M26 M31 M01 M02 M03 M06 M10 M16 M22 M29
 
 .PHONY: mutants mutants-baseline mutants-ci
 
@@ -24,7 +31,7 @@ mutants:
 	python3 dv/mutants/run_mutants.py run --jobs $(MUTANTS_JOBS)
 
 mutants-baseline:
-	python3 dv/mutants/run_mutants.py baseline
+	python3 dv/mutants/run_mutants.py baseline --jobs $(MUTANTS_JOBS)
 
 mutants-ci:
 	python3 dv/mutants/run_mutants.py ci $(CI_MUTANTS) --jobs $(MUTANTS_JOBS)

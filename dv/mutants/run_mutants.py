@@ -12,11 +12,13 @@ applied to a copy of the design and run against the test that should catch it.
   run_mutants.py baseline          run every named test once on one unmutated
                                    copy (a test that fails there kills nothing)
   run_mutants.py summary           count the results of the table
-  run_mutants.py ci IDS...         the continuous-integration form: check that
+  run_mutants.py ci [IDS...]       the continuous-integration form: check that
                                    every mutant in use still applies, run the
-                                   IDS given, write nothing back, and fail
-                                   unless each of them is killed (or proved
-                                   equivalent) in this run
+                                   IDS given (all in use without IDS), write
+                                   nothing back, and fail unless each of them
+                                   is killed (or proved equivalent) in this
+                                   run and each named test passes on the
+                                   unmutated design
 
 For each mutant the repository's rtl/ and dv/ are copied to
 build/mutants/<id>/, the old text is replaced by the new text in the copy
@@ -25,6 +27,15 @@ compared without their indentation; a '\\n' in the table separates lines of
 a fragment), and the copy's own dv/run_tests.py builds and runs the one
 named test on the named configuration, so that unit test benches, whose
 sources are relative to the repository root, read the mutated copy too.
+
+Every build goes through ccache (the runner's --ccache: sources named
+relative to the copy's root, one C++ file per compiler run, the cache in
+build/mutants/ccache), so a mutant recompiles only the generated files that
+its one changed line alters; the rest come from the cache. The cache is
+filled by the baseline runs: before the mutants of a build (the smallcell top
+level, or one unit bench) start, an unmutated copy builds it once and runs
+every test the table names for it (run and ci). A named test that fails
+there kills nothing, and run and ci then fail.
 
 Results: 'killed' (the test failed: assertion, checker, scoreboard or the
 testbench's cycle watchdog), 'survived' (the test passed), 'build error'
@@ -43,8 +54,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -59,6 +70,12 @@ COLUMNS = ("id", "file", "old", "new", "kind", "config", "test", "result", "note
 # inside and is unchanged.
 MUTANT_LIMIT_S = 3600
 KEEP_RESULTS = ("waived",)
+# The compiler cache of every mutant and baseline build: one cache serves all
+# copies, so only the C++ files that a mutant's line changes are compiled.
+CCACHE_DIR = WORK / "ccache"
+# Make jobs of a baseline build (it compiles the whole model into the cache);
+# a mutant's build compiles a few files and uses one.
+BASE_BUILD_JOBS = 3
 # Process groups of the runs in progress (each runner and eqy in a session
 # of its own): a terminated script terminates them, and a runner then stops
 # its simulators.
@@ -192,16 +209,28 @@ def copy_tree(dest):
         shutil.copytree(ROOT / sub, dest / sub, ignore=ignore)
 
 
-def run_runner(copy, cfg, test, log_path):
-    """Run the copy's runner on one test; (result line or None, timed out)."""
-    unit = "/" in test
-    cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--config", cfg, "-k", test,
-           "--jobs", "1", "--no-pytest", "--build-root", str(copy / "build")]
+def build_key(row):
+    """The build a mutant's test runs on: (configuration, 'top' or the unit)."""
+    test = row["test"]
+    return row["config"], test.split("/")[0] if "/" in test else "top"
+
+
+def run_runner(copy, cfg, tests, log_path, jobs=1, build_root=None):
+    """Run the copy's runner on the tests (one build: the top level or one
+    unit bench); ({test: result line}, timed out). A test whose line is
+    missing or repeated, or any other test's line, gives 'SETUP ...'."""
+    unit = "/" in tests[0]
+    cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--config", cfg,
+           "--jobs", str(jobs), "--no-pytest", "--ccache",
+           "--build-root", str(build_root or copy / "build")]
+    for test in tests:
+        cmd += ["-k", test]
     if not unit:
         cmd.append("--no-units")
+    env = dict(os.environ, CCACHE_DIR=str(CCACHE_DIR))
     with open(log_path, "w") as log:
         proc = subprocess.Popen(cmd, cwd=str(copy), stdout=log, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+                                start_new_session=True, env=env)
         RUNNING.add(proc.pid)
         try:
             proc.wait(timeout=MUTANT_LIMIT_S)
@@ -211,18 +240,22 @@ def run_runner(copy, cfg, test, log_path):
             time.sleep(2)
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return None, True
+            return {}, True
         finally:
             RUNNING.discard(proc.pid)
-    text = Path(log_path).read_text(errors="replace")
-    ident = test
-    results = [ln for ln in text.splitlines()
-               if re.match(rf"^(PASS|FAIL|KNOWN) {cfg} {re.escape(ident)} ", ln)]
-    others = [ln for ln in text.splitlines()
-              if re.match(r"^(PASS|FAIL|KNOWN) ", ln) and ln not in results]
-    if len(results) != 1 or others:
-        return f"SETUP {len(results)} results of {ident}, {len(others)} others", False
-    return results[0], False
+    lines = [ln for ln in Path(log_path).read_text(errors="replace").splitlines()
+             if re.match(r"^(PASS|FAIL|KNOWN) ", ln)]
+    found = {}
+    used = set()
+    for test in tests:
+        results = [ln for ln in lines if re.match(rf"^(PASS|FAIL|KNOWN) {cfg} {re.escape(test)} ",
+                                                  ln)]
+        used.update(results)
+        found[test] = results[0] if len(results) == 1 else f"SETUP {len(results)} results of {test}"
+    others = [ln for ln in lines if ln not in used]
+    if others:
+        found = {t: f"SETUP {len(others)} results of other tests" for t in tests}
+    return found, False
 
 
 def classify(line, timed_out):
@@ -249,7 +282,8 @@ def run_mutant(row):
     if hits != 1:
         result = "line changed" if hits == 0 else f"old text matches {hits} times"
         return row, result, "", time.time() - t0
-    line, timed_out = run_runner(copy, row["config"], row["test"], copy / "runner.log")
+    found, timed_out = run_runner(copy, row["config"], [row["test"]], copy / "runner.log")
+    line = found.get(row["test"])
     # The simulator builds take about 200 MB each; the logs stay.
     for build in sorted((copy / "build").glob("**/sim_build")):
         shutil.rmtree(build, ignore_errors=True)
@@ -290,6 +324,136 @@ def prove_equivalent(copy, proof):
     return code == 0 and "Successfully proved designs equivalent" in text
 
 
+class Baseline:
+    """The unmutated build of one key (configuration and top level or unit):
+    built once, which fills the cache, and every test the table names for it
+    run on it."""
+
+    def __init__(self, key, tests):
+        self.key = key
+        self.tests = tests
+        self.built = threading.Event()
+        self.results = {}
+        self.secs = 0.0
+
+    def failures(self):
+        """The named tests that do not pass on the unmutated design."""
+        return [t for t in self.tests if self.results.get(t, "").split(" ")[0] != "passes"]
+
+
+def run_baseline(base, copy):
+    """Build the key's unmutated copy and run its named tests. The mutants of
+    the key may start as soon as the build is in the cache: the runner
+    prints its BUILD line when the build ends, before the tests."""
+    cfg, name = base.key
+    log_path = copy / f"runner_{cfg}_{name}.log"
+    t0 = time.time()
+    done = threading.Event()
+
+    def watch():
+        while not done.wait(2):
+            try:
+                text = log_path.read_text(errors="replace")
+            except OSError:
+                continue
+            if re.search(r"^BUILD ", text, re.M):
+                base.built.set()
+                return
+
+    watcher = threading.Thread(target=watch, daemon=True)
+    watcher.start()
+    try:
+        found, timed_out = run_runner(copy, cfg, base.tests, log_path, jobs=BASE_BUILD_JOBS,
+                                      build_root=copy / "build" / cfg / name)
+    finally:
+        done.set()
+        base.built.set()
+    for test in base.tests:
+        line = found.get(test) or ""
+        result = classify(line, timed_out)
+        base.results[test] = ("passes" if result == "survived" else result) + \
+            (f"  {line}" if line else "  wall-clock limit")
+    base.secs = time.time() - t0
+
+
+def schedule(rows, bases, jobs, report):
+    """Run the baselines and the mutants on ``jobs`` worker threads. A
+    mutant starts once its key's baseline build is done (so that its build
+    finds the unchanged files in the cache); until then the workers take
+    other work. ``report`` is called with each finished task."""
+    copy = WORK / "base"
+    copy_tree(copy)
+    # Top-level mutants (a Verilation and often a whole compile each) go
+    # before the unit-bench ones, which are short and fill the slots while
+    # the top-level baseline builds and at the end of the run.
+    ordered = sorted(rows, key=lambda r: build_key(r)[1] != "top")
+    tasks = [("base", b) for b in bases.values()] + [("mutant", r) for r in ordered]
+    cond = threading.Condition()
+
+    def ready(task):
+        kind, what = task
+        return kind == "base" or bases[build_key(what)].built.is_set()
+
+    def worker():
+        while True:
+            with cond:
+                while True:
+                    if not tasks:
+                        return
+                    task = next((t for t in tasks if ready(t)), None)
+                    if task is not None:
+                        tasks.remove(task)
+                        break
+                    cond.wait(timeout=2)
+            kind, what = task
+            if kind == "base":
+                run_baseline(what, copy)
+                report(kind, what)
+            else:
+                report(kind, run_mutant(what))
+            with cond:
+                cond.notify_all()
+
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, jobs))]
+    for t in threads:
+        t.start()
+    for t in threads:
+        t.join()
+    for build in sorted((copy / "build").glob("**/sim_build")):
+        shutil.rmtree(build, ignore_errors=True)
+
+
+def baselines_of(rows):
+    """{key: Baseline} of the rows' builds, the smallcell top level first (its
+    build is the longest), each with its named tests in table order."""
+    bases = {}
+    for row in sorted(rows, key=lambda r: build_key(r)[1] != "top"):
+        base = bases.setdefault(build_key(row), Baseline(build_key(row), []))
+        if row["test"] not in base.tests:
+            base.tests.append(row["test"])
+    return bases
+
+
+def print_base(base):
+    cfg, name = base.key
+    print(f"baseline {cfg} {name}: {len(base.tests)} named tests, {base.secs:.0f} s", flush=True)
+    for test in base.tests:
+        print(f"  {test}: {base.results.get(test, 'not run')}", flush=True)
+
+
+def print_mutant(res):
+    row, result, line, secs = res
+    print(f"{row['id']:>4} {result:<13} {secs:5.0f} s  {row['test']}  {line}", flush=True)
+
+
+def baseline_failures(bases):
+    failed = [t for b in bases.values() for t in b.failures()]
+    if failed:
+        print(f"named tests that do not pass on the unmutated design (they kill nothing): "
+              f"{' '.join(failed)}")
+    return failed
+
+
 def cmd_run(args):
     rows = read_table()
     chosen = [r for r in rows if (r["id"] in args.ids if args.ids else
@@ -301,51 +465,70 @@ def cmd_run(args):
             return 2
     WORK.mkdir(parents=True, exist_ok=True)
     t0 = time.time()
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, r) for r in chosen]
-        for fut in futures:
-            row, result, line, secs = fut.result()
-            print(f"{row['id']:>4} {result:<13} {secs:5.0f} s  {row['test']}  {line}",
-                  flush=True)
+    bases = baselines_of(chosen)
+    lock = threading.Lock()
+
+    def report(kind, what):
+        with lock:
+            if kind == "base":
+                print_base(what)
+                return
+            print_mutant(what)
+            row, result = what[0], what[1]
             row["result"] = result
             write_table(rows)
+
+    schedule(chosen, bases, args.jobs, report)
     print(f"wall time {time.time() - t0:.0f} s")
-    return cmd_summary(args)
+    failed = baseline_failures(bases)
+    rc = cmd_summary(args)
+    return rc or (1 if failed else 0)
 
 
 def cmd_ci(args):
-    """Every mutant in use still applies (check), then the named mutants run
-    and each must be killed or proved equivalent now; the table is not
-    written (its results are those of the last full run)."""
-    rows = {r["id"]: r for r in read_table()}
-    bad = [i for i in args.ids if i not in rows]
+    """Every mutant in use still applies (check), then the named mutants (all
+    in use when none is named) run and each must be killed or proved
+    equivalent now, and every named test must pass on the unmutated design;
+    the table is not written (its results are those of the last full run)."""
+    table = read_table()
+    rows = {r["id"]: r for r in table}
+    ids = args.ids or [r["id"] for r in table
+                       if r["result"] not in KEEP_RESULTS + ("line changed",)]
+    bad = [i for i in ids if i not in rows]
     if bad:
         print(f"no such mutant: {' '.join(bad)}")
         return 2
-    unusable = [i for i in args.ids if rows[i]["result"] in KEEP_RESULTS + ("line changed",)]
+    unusable = [i for i in ids if rows[i]["result"] in KEEP_RESULTS + ("line changed",)]
     if unusable:
         print(f"mutants not in use (waived or line changed): {' '.join(unusable)}")
         return 2
     check_rc = cmd_check(args)
     WORK.mkdir(parents=True, exist_ok=True)
     t0 = time.time()
+    chosen = [rows[i] for i in ids]
+    bases = baselines_of(chosen)
     failed = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, rows[i]) for i in args.ids]
-        for fut in futures:
-            row, result, line, secs = fut.result()
-            print(f"{row['id']:>4} {result:<13} {secs:5.0f} s  {row['test']}  {line}",
-                  flush=True)
-            if result not in ("killed", "equivalent"):
-                failed.append(row["id"])
+    lock = threading.Lock()
+
+    def report(kind, what):
+        with lock:
+            if kind == "base":
+                print_base(what)
+                return
+            print_mutant(what)
+            if what[1] not in ("killed", "equivalent"):
+                failed.append(what[0]["id"])
+
+    schedule(chosen, bases, args.jobs, report)
     kinds = {}
-    for i in args.ids:
+    for i in ids:
         kinds[rows[i]["kind"]] = kinds.get(rows[i]["kind"], 0) + 1
     print(f"wall time {time.time() - t0:.0f} s; run: " + ", ".join(
         f"{v} {k}" for k, v in sorted(kinds.items())))
     if failed:
-        print(f"not killed in this run: {' '.join(failed)}")
-    ok = not failed and check_rc == 0
+        print(f"not killed in this run: {' '.join(sorted(failed))}")
+    base_failed = baseline_failures(bases)
+    ok = not failed and not base_failed and check_rc == 0
     print("mutants (ci): " + ("pass" if ok else "FAIL"))
     return 0 if ok else 1
 
@@ -365,24 +548,21 @@ def cmd_check(_args):
 
 
 def cmd_baseline(args):
-    """Every (configuration, test) of the table once, on one unmutated copy:
-    the first test of each build builds it, the others reuse it."""
-    copy = WORK / "base"
-    copy_tree(copy)
-    failed = 0
-    seen = []
-    for row in read_table():
-        key = (row["config"], row["test"])
-        if key in seen:
-            continue
-        seen.append(key)
-        line, timed_out = run_runner(copy, row["config"], row["test"],
-                                     copy / f"runner_{len(seen)}.log")
-        result = classify(line or "", timed_out)
-        failed += result != "survived"
-        print(f"{row['config']} {row['test']}: "
-              f"{'passes' if result == 'survived' else result}  {line}", flush=True)
-    print(f"{failed} of {len(seen)} named tests do not pass on the unmutated design")
+    """Every (configuration, test) of the table once on an unmutated copy:
+    one build per configuration and top level or unit bench, all its named
+    tests on it."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    bases = baselines_of(read_table())
+    lock = threading.Lock()
+
+    def report(_kind, base):
+        with lock:
+            print_base(base)
+
+    schedule([], bases, args.jobs, report)
+    failed = baseline_failures(bases)
+    total = sum(len(b.tests) for b in bases.values())
+    print(f"{len(failed)} of {total} named tests do not pass on the unmutated design")
     return 1 if failed else 0
 
 
@@ -427,10 +607,11 @@ def main():
     p.add_argument("ids", nargs="*")
     p.add_argument("--jobs", type=int, default=2, help="mutants at once (default 2)")
     p = sub.add_parser("ci")
-    p.add_argument("ids", nargs="+")
+    p.add_argument("ids", nargs="*")
     p.add_argument("--jobs", type=int, default=2, help="mutants at once (default 2)")
     sub.add_parser("check")
-    sub.add_parser("baseline")
+    p = sub.add_parser("baseline")
+    p.add_argument("--jobs", type=int, default=2, help="builds at once (default 2)")
     sub.add_parser("summary")
     args = ap.parse_args()
     if args.cmd == "list":

@@ -17,8 +17,12 @@ NH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 # again when a source file or the script changes.
 NH_TOP_regs       = nh_regs
 NH_INST_regs      = u_top.u_regs
+# The command processor is a lockstep pair of two identical copies: one copy
+# is laid out once (the main copy's parameters), the comparator apart.
 NH_TOP_cmdproc    = nh_cmdproc
-NH_INST_cmdproc   = u_top.u_cmdproc
+NH_INST_cmdproc   = u_top.u_cmdproc.u_main
+NH_TOP_cp_lscmp   = nh_cp_lscmp
+NH_INST_cp_lscmp  = u_top.u_cmdproc.g_lockstep.u_cmp
 NH_TOP_dma        = nh_dma
 NH_INST_dma       = u_top.u_dma
 NH_TOP_spad       = nh_spad
@@ -107,9 +111,8 @@ export PRE_CTS_TCL            = $(NH_ROOT)/syn/orfs/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(NH_ROOT)/syn/orfs/hold_repair.tcl
 
 # Floorplan and placement. The register unit has about 1,000 ports on a
-# small core (about 2,600 um2 of cells): at 40% its input edge is congested
-# for the global router with the hold buffers of its port paths, so it
-# gets a larger core.
+# small core (about 2,600 um2 of cells); its sign-off layout was made at
+# 20% utilization, which leaves room along the input edge.
 NH_CORE_UTIL_regs = 20
 export CORE_UTILIZATION  = $(or $(NH_CORE_UTIL_$(NH_UNIT)),40)
 export CORE_ASPECT_RATIO = 1

@@ -46,7 +46,10 @@ and ml-dtypes transaction-level model and onnxruntime.
   commands, the function table, the ATTN reservation of the array, the
   vector unit and two DMA channels), fences, jobs with deadline, completion
   records after every older B response, abort with quiesce, ring halt and
-  restart, descriptor faults.
+  restart, descriptor faults; a **lockstep pair** (`CP_LOCKSTEP`, both
+  configurations): a shadow copy runs the same inputs two cycles later and a
+  comparator checks every output group of the two copies in every cycle
+  (LOCKSTEP fault, fatal by default; self-test injection `LS_INJ`).
 - **DMA**: four channels on one AXI4 manager, 3-D strided transfers with any
   alignment, halo padding, bursts split at 4 KiB and the burst limit, 16/8
   read/write IDs with out-of-order and interleaved data, read staging so that
@@ -75,7 +78,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   through a corner-turn buffer), the written-column mask of pruned heads,
   the INT32 partial add of ACC_C (partial reads ordered after every earlier
   tile's stores), FP_PATH, and the per-head sums of IMP_HEAD on the head
-  importance stream to the importance tables.
+  importance stream to the importance tables (GROUPED: one head per column;
+  without GROUPED, the PV of many-query attention: every column's sum to
+  the one head IMP_HIDX).
 - **Compute path, INT4 weights** (IN_FMT INT4): signed or unsigned 4-bit
   weights packed two output channels per byte with 4-bit zero points,
   INT8 activations, INT32 accumulation; every MATMUL layout, C_TRANS,
@@ -95,26 +100,38 @@ and ml-dtypes transaction-level model and onnxruntime.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
   saturation, clip, INT8 and INT32 outputs); the floating-point output path
   (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
-  BF16 layers); a VECTOR token, and the first item of a VEC operation,
-  enters within 16 cycles of its acceptance behind a streaming drain; the
+  BF16 layers); one FP32 multiplier and one adder per lane, shared by the
+  drain (add then multiply) and the VEC items (multiply then add) with the
+  order hazard kept by the source select; a VECTOR token, and the first
+  item of a VEC operation, enters within 16 cycles of its acceptance
+  behind a streaming drain (a first item of the floating-point path behind
+  a floating-point drain up to four cycles later); EXP, RECIP and RSQRT at one lane cycle per vector (the
+  function unit's result to the clip directly); the
   function table RAM with FTAB_LOAD; the **VEC stream engine** (operand
   walks of A, B and the per-column records, poison stops, abort) with every
   VEC operation: **CVT, ADD, MUL, AFFINE, REQUANT, EXP, RECIP, RSQRT, SILU,
   GELU, RMAX, RSUM, SOFTMAX, LAYERNORM** in every format and with
-  **TRANSPOSE** stores (SILU and GELU as multi-pass items through the lane
-  and the function unit; SOFTMAX and LAYERNORM as three row passes under
-  the row-pass controller, with the row scalars from the reduction unit and
-  the function unit's row path); the **function
+  **TRANSPOSE** stores (whole words through the corner-turn buffer when
+  the rows are whole vectors; SILU and GELU as multi-pass items through the
+  lane and the function unit; SOFTMAX and LAYERNORM as three row passes
+  under the row-pass controller, two sets of row scalars so that the next
+  row's pass 1 runs beside the current row's passes 2 and 3, with the row
+  scalars from the reduction unit and the function unit's row path); the
+  **function
   evaluation unit** (exp, reciprocal, rsqrt from the loaded table at one
   vector per cycle, two regions held in a flop working set, a row path for
   one scalar per request) and the **row-reduction unit** (sums in the
-  specified order of 4N partials, lane combination and pairwise tree; max);
+  specified order of 4N partials, lane combination and pairwise tree with
+  pipelined levels, two rows interleaved in two sets, one-vector rows
+  straight into the tree; max through a comparator tree);
   the four **attention VEC operations** ATT_P1 (pass 1: running maximum and
   normalizer per row across chunks, with the low-plane rerun), ATT_FLAG
   (progressive-precision flags to the sequencer), ATT_P2 (probabilities as
   the PV operand) and ATT_IMP (token importance summed over heads, pair
   beats on the token importance stream, one +0 update per kept token when
-  no row takes part); the MANY and CAUSAL fields of ATT_P1 and ATT_P2.
+  no row takes part); the MANY and CAUSAL fields of ATT_P1, ATT_P2 and
+  ATT_IMP, and ATT_IMP's DELTA (per-position sums from and back to the
+  delta buffer) and STREAM (the delta buffer's words as token updates).
 - **SELECT engine**: importance tables (FP32 token and head scores in one
   RAM, not-pruned bits in flops) with IMP_CLEAR, IMP_STORE, IMP_LOAD and
   IMP_ADD through a pipelined FP32 read-modify-write with forwarding; the
@@ -126,8 +143,8 @@ and ml-dtypes transaction-level model and onnxruntime.
 - **Registers and faults**: AXI4-Lite port on its own clock behind register
   slices, per-source status, mask, severity, counters, first-error capture
   (source, job, address), watchdogs on every engine, `fault_fatal`,
-  performance counters, checksum fault injection (`CSUM_INJ`), C header and
-  driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
+  performance counters, checksum fault injection (`CSUM_INJ`), the lockstep
+  comparator's self-test (`LS_INJ`), C header and driver in `sw/`. Every AXI4 input and output of `m_axi_*` passes a
   register slice.
 - **Attention with many queries** (MANY, prefill): per block of
   ARRAY_ROWS queries and kept head one QK^T MATMUL over all the block's
@@ -139,8 +156,21 @@ and ml-dtypes transaction-level model and onnxruntime.
   INT8 or BF16 output; the **causal mask** with a programmable position of
   the first query (Q_POS0), key chunks wholly after a block's last query
   neither fetched nor computed, masked positions inside the VEC operations
-  (`nh_attn_many`, the MANY fields of ATT_P1 and ATT_P2). Not built with
-  MANY: NIBBLE and IMP_EN (DESC_ERR; see "Known issues").
+  (`nh_attn_many`, the MANY fields of ATT_P1 and ATT_P2); **progressive
+  precision per row** (NIBBLE: FLAG per row group, the refetch queue of
+  flagged rows one row at a time, low-plane fetch, recompute, pass 2 and a
+  grouped PV of the row, while the other rows, blocks and heads go on) and
+  **importance** (IMP_EN: ATT_IMP into the delta buffer per pair, one token
+  stream per command, head sums of the PV through IMP_HEAD with IMP_HIDX)
+  in the sequencer (`nh_attn_many_rfq`, `nh_attn_many_rw`), with the
+  vector unit's ATT_IMP DELTA and STREAM and the non-grouped IMP_HEAD of
+  the vector unit and the operand sequencer; run at the top level against
+  the model in the smallcell (`test_attn_many_nibble_imp`,
+  `test_attn_many_abort_nibble_imp`, `test_attn_many_refetch_slverr`,
+  `test_attn_cascade_job`, `test_vec_att_delta`,
+  `test_matmul_imp_head_one`). The sequencer's unit bench checks every MANY sub-command, with NIBBLE and
+  IMP_EN, and its issue rules against its own expansion model
+  (`attn/test_attn_seq_many_nibble_imp`, `attn/test_attn_seq_many_random`).
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -163,6 +193,7 @@ and ml-dtypes transaction-level model and onnxruntime.
 | selector comparators | 8 | 2 |
 | vector lanes | 32 | 4 |
 | tokens / heads | 4096 / 16 | 256 / 4 |
+| command processor | lockstep pair | lockstep pair |
 
 ## Layout
 
@@ -195,26 +226,39 @@ make test      # the self-checking test suite; last line 'N passed, N failed'
 make ci        # all three, one after the other
 make formal    # SymbiYosys proofs of common cells (FIFOs, register files, arbiters, CDC, nh_cg_reg)
 make test-coverage  # make test with the smallcell builds compiled for coverage, then the 90% check
-make mutants-ci     # every mutant still applies; six fixed mutants each killed in this run
+make mutants-ci     # every mutant still applies; the 16 of CI_MUTANTS are each killed in this run
 ```
 
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 attention sequencer, protocol checkers) and the pytest suites of the model
 and the C header. Continuous integration (`.ci/run`) installs the pinned
-packages and runs five checks: `make test` (the suite), with `make lint`,
-`make formal` and `make mutants-ci` (`doc/mutants.rst`, "What continuous
-integration runs") beside it, then `make elab` (whose macrocell run peaks
+packages and ccache and runs six checks: `make test-coverage` (the suite,
+with the smallcell builds compiled for coverage, so that the suite runs
+once and its smallcell tests give the coverage; it checks the suite's
+`N passed, 0 failed` and `coverage (smallcell): PASS`, 90% of the lines
+and branches of `rtl/`), with `make lint`, `make formal` and `make
+mutants-ci` (16 of the 30 mutants in use, 8 control and 8 datapath,
+`doc/mutants.rst`, "What continuous integration runs") beside it, then `make elab` (whose macrocell run peaks
 near 20 GB of memory). It fails when a check fails, a tool is missing, a
 check's verdict line is missing, or the run reaches 110 minutes (then the
 checks still running are stopped; the aim is 60 minutes, and a run past
-120 does not land). Coverage (`make test-coverage`, the
-suite with its smallcell builds compiled for coverage, so the tests run
-once, then the 90% check of lines and branches; `make coverage` for both
-configurations), the 24 other mutants and `make pnr` are not part of it:
-the smallcell coverage build took 1,672 s on the 8-core machine in a
-rehearsal of this release's CI, against about 130 s for the plain build,
-and puts the run past its limit. The macrocell top level is built with hierarchical Verilation:
+120 does not land). Not part of it: the macrocell half of coverage (`make
+coverage` runs both configurations) and `make pnr`.
+
+The smallcell coverage build took 1,672 s in an earlier rehearsal (about
+130 s plain): gcc's value numbering walked the coverage counters' stores at
+every load of the long evaluation functions. Coverage builds now limit that
+walk (`--param=sccvn-max-alias-queries-per-access=20`) and compile one C++
+file per compiler run: the smallcell top-level coverage build alone took
+720 s of compiler CPU with 3 make jobs, as the plain build (706 s), against
+1,498 s before (`doc/coverage.rst`, "Build time"). A coverage build
+simulates about 1.6 times as slowly as a plain one. The mutant builds
+compile through ccache with sources named relative to each copy's root, so
+that a mutant compiles only the files its line changes (`doc/mutants.rst`,
+"Compiler cache" and "Run time").
+
+The macrocell top level is built with hierarchical Verilation:
 `dv/env/nh_hier.vlt` makes the PE pair a hierarchical block, Verilated and
 compiled once, whose library serves all 256 pair positions (`python3
 dv/run_tests.py --flat` builds the macrocell as before; the smallcell, the
@@ -222,19 +266,32 @@ unit benches and every coverage build have no block). Verilator 5.052 uses a
 parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
-CI rehearsal of this release: `.ci/run` on a clean clone of commit
-25669fe with an empty HOME, on the 8-core machine with 23 GB and nothing
-else running, passed in 2,486 s: `make lint`, `make formal`, `make
-mutants-ci` and `make elab` passed; `make test` 328 passed, 0 failed, 9
-listed known failures (suite 1,894 s wall, 12,639 s CPU; builds 2,983 s,
-the macrocell top level 707 s). An earlier rehearsal of commit bed812a
-(2,871 s, with unit synthesis and layout beside it) had one failure,
-`test_bf16_record_zero_point` on the macrocell: the operand sequencer's
-checker (`a_req_stable` of `nh_opseq_chk`) fired at the early end of a
-command, which withdraws an ungranted B request as an abort does (the
-scratchpad allows it); the checker was corrected before 25669fe. The
-macrocell elaboration peaks near 20 GB, so CI needs a machine of at least
-24 GB.
+CI rehearsals of this release, each `.ci/run` on a clean clone with an
+empty HOME on the 8-core machine with 23 GB and nothing else running:
+
+- Commit 6ff7c99, with all 30 mutants in `make mutants-ci`: every check
+  passed, in 3,759 s, past the 60 minutes the run must stay under. `make
+  test-coverage`: 353 passed, 0 failed, 2 listed known failures
+  (`test_vec_rate` and `test_attn_prefill_util` on the macrocell); suite
+  3,196 s wall, 16,657 s CPU (builds 3,672 s); `coverage (smallcell):
+  PASS`, 98.8% of the lines and 98.6% of the branches of `rtl/` (98.6% and
+  98.2% at the top level alone), 83 of 88 cover points hit, seven files
+  under 90% (`doc/coverage.rst`). `make mutants-ci`: the 30 mutants in use
+  ran in 2,400 s beside the suite, 29 killed and M12 equivalent. `make
+  lint`, `make formal` and `make elab` passed. So CI now runs the 16
+  mutants of `CI_MUTANTS`, whose builds the compiler cache serves (the nine
+  top-level mutants that change the model's root header rebuild every file
+  and took 340 to 735 s each); `make mutants` runs all 30.
+- Commit f7269d6 (`CI_MUTANTS` 16 of the 30; only documents and one
+  comment follow it): every check passed in 3,210 s, under the 60 minutes
+  and above the 30-minute aim. `make test-coverage`: 353 passed, 0 failed,
+  the same 2 listed known failures; suite 2,713 s wall, 17,197 s CPU
+  (builds 3,741 s); `coverage (smallcell): PASS` with the same figures.
+  `make mutants-ci`: the 16 killed in 489 s. `make lint`, `make formal`
+  and `make elab` passed.
+
+The macrocell elaboration peaks near 20 GB, so CI needs a machine of at
+least 24 GB.
 
 Outside continuous integration:
 
@@ -270,25 +327,28 @@ Every simulation figure below was measured by this release's CI rehearsal
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
 | pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,597 of 222,173; each run a process of its own); dense read-bus occupancy 60.8% | `test_attn_target` |
-| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 31.4% (52,125 cycles for 8,388,608 MACs): missed; 49.1% (25,603 cycles); Q_POS0 0: 28.0% (14,584 cycles) | `test_attn_prefill_util`; `test_attn_prefill_target` |
+| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 32.2% (50,956 cycles for 8,388,608 MACs, this release's design in its CI rehearsal): missed; causal 49.9% of it (25,421 cycles): met; earlier release 31.4% (52,125), causal 49.1% (25,603 cycles) | `test_attn_prefill_util`; `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
 
 | what | measured | make target |
 |---|---|---|
-| command processor alone, with the smallcell's parameters (SELECT and ATTN present, `ENG_PRESENT` 9'h1FF) | 38,729 cells, 7,420 um2, slack +453.9 ps (in2reg from an engine's `cmd_ready`), measured before the wait-distance detector (which changed the block by -65 cells under the earlier parameters: 36,764 to 36,699) | `make syn-block-cmdproc` |
-| register unit alone (AXI4-Lite slave, bridge, register file, fault manager with 7 fault ports); fault manager alone | 18,714 cells, +1,058.5 ps (the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps | `make syn-block-regs`, `-fault_mgr` |
+| command processor alone (the pair's main copy), with the smallcell's parameters (SELECT and ATTN present, `ENG_PRESENT` 9'h1FF) | 37,843 cells, 7,350 um2, slack +417.0 ps (in2reg) on this release's design (38,729 cells, +453.9 ps in the earlier release figure) | `make syn-block-cmdproc` |
+| lockstep comparator of the command processor pair (smallcell: shadow input delay lines, main output delay lines, compare, event, self-test); the pair | 8,744 cells, 1,510 um2, slack +983.6 ps (in2reg; the compare reg2reg +1,884.5 ps); one copy (`make syn-block-cmdproc`, the main copy, on this design) 37,974 cells, 7,360 um2, +359.8 ps; the pair about 84,700 cells and 16,230 um2 (two copies plus the comparator, not synthesized as one block) | `make syn-block-cp_lscmp`, `-cmdproc` |
+| register unit alone (AXI4-Lite slave, bridge, register file with LS_INJ, fault manager with 8 fault ports); fault manager alone | 19,379 cells, 2,700 um2, +1,090.0 ps on this release's design (18,714 cells, +1,058.5 ps with 7 fault ports; the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps with 7 fault ports (not run again) | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector | 34,970 cells, +211.5 ps; 16,828 cells, +158.8 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
-| vector lane with the FP32 path and the VEC path; function-table load engine | 23,440 cells (16,795 without the VEC path, 8,667 INT8 only), 841.5 ps; 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
-| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 23,929 cells, 913.3 ps with the smallcell's `TAG_W` 1 (the earlier 4-lane figures were of `TAG_W` 8) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 32,306 cells, 4,450 um2, slack +222.6 ps with the MANY scheduler (17,336 cells, 2,420 um2, +160.8 ps single query only); 155,576 cells, 20,700 um2, slack 561.6 ps | `make syn-block-attn`, `-vec_att` |
-| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 532,050 cells, 71,200 um2; -553.3 ps (VIOLATED, in2reg: `abort_req` through the attention walk, an operand reader and the store's take into the attention row counter; reg2reg +241.4 ps) | `FLATTEN=0 make syn-block-vector` |
-| register unit placed and routed with the minimum port delays (`make pnr-regs`) | not finished: placement and clock tree done (hold met after CTS with 5,709 buffers); global routing ended with congestion (43 regions, 54 tracks of overflow at 20% utilization); no sign-off figure (after clock tree synthesis, placement-estimated: WC setup +775.0 / hold +21.6 ps, BC setup +1,191.8 / hold +0.5 ps) | `make pnr-regs` |
+| vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 42,385 cells, 5,800 um2, slack +79.3 ps with MANY, NIBBLE and IMP_EN (32,695 cells, +97.7 ps on the same machine for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
+| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
+| register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
+| accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
+| lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
 | whole smallcell (this release) | 853,797 cells (123,603 flops, 620 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 129,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 772.3 ps; flop endpoints +340.7 ps, from the attention VEC operations' opcode register into the parameter reader's address), `clk_reg` 5,753.0 ps (688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
 
@@ -301,92 +361,91 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- Attention with many queries: MANY with IMP_EN (token importance through
-  the delta buffer and its stream, head importance through a non-grouped
-  IMP_HEAD) and MANY with NIBBLE (the per-row low-plane refetch) complete
-  with DESC_ERR; the attention page specifies both in full. The vector
-  unit's ATT_IMP fields DELTA and STREAM are descriptor errors. Their tests
-  (`test_attn_many_nibble_imp`, `test_attn_many_abort_nibble_imp`,
-  `test_attn_many_refetch_slverr`, and the cascade-pruned job with MANY
-  attention, `test_attn_cascade_job`) are listed known failures; the MANY
-  that is built is tested by `test_attn_many_random` and
-  `test_attn_many_abort`, and the cascade job's decode variant
-  (`test_attn_cascade_decode`) passes.
 - MANY keeps K and V of every kept token resident in the work area, so the
   kept tokens of one command are bounded by the scratchpad (about 880
   tokens of 4 heads of dimension 64 in the macrocell), below the
   configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
   block, which is not built.
-- FP8 (E4M3, E5M2), 2:4 sparsity, page-level key preselection,
-  probability-mass token selection by histogram threshold and lockstep
-  command processors (next release): codes reserved only.
-- The vector unit's rework (one FP32 datapath per lane shared by the drain,
-  the VEC operations and the attention operations; one reduction tree; the
-  function table read at small cost; every operation at one vector per
-  cycle): specified in the vector unit page ("Lane datapath, reduction tree
-  and operation classes", "Planned: structure of the function evaluation
-  unit"), not built. Built of it: the split of `nh_vector` and
-  `nh_vec_eng` into modules within 600 lines of logic, the function
-  unit's abort input on its lane path, the reduction unit's abort-free
-  data selects, the ATT_IMP +0 updates.
+- FP8 (E4M3, E5M2), 2:4 sparsity, page-level key preselection and
+  probability-mass token selection by histogram threshold (next release):
+  codes reserved only.
+- The vector unit's rework is built in part: the lane's one FP32
+  multiplier and adder shared by the drain and the VEC items with the order
+  hazard, the lane's AM order for VEC items (LAYERNORM passes 2 and 3 as
+  pass codes 5 and 1; the row-pass controller does not use them yet, so
+  LAYERNORM pass 2 still takes two lane cycles), the results of EXP, RECIP
+  and RSQRT to the clip directly, the reduction tree's pipelined levels,
+  the two sets of row scalars of SOFTMAX and LAYERNORM and the transposed
+  VEC store of whole words (rows that are whole vectors; INT8 A or B in the
+  smallcell, SILU, GELU and the row reductions and operations still store
+  one element per word). Not built: the attention VEC operations on the
+  lane path and on the reduction unit (they keep their own datapath,
+  `nh_vec_att_dp`, with its own FP32 adders, multipliers and trees: the
+  attention operations are 169,623 cells of the smallcell's 536,863 for the
+  whole unit), the table
+  evaluation in the lane ("Planned: structure of the function evaluation
+  unit"), and every operation at its rate (`test_vec_rate`, a listed known
+  failure).
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   and INT4-weight row-major operands only (`test_matmul_keep`,
   `test_int4_modes`).
 
 Failing tests (also in `dv/known_failures.txt`, which gives the same
 reasons; `make test` runs them and counts them apart):
-- `test_attn_many_nibble_imp`: MANY with NIBBLE or IMP_EN is not built;
-  every job of the test has one of them and completes with DESC_ERR where
-  the model completes it OK.
-- `test_attn_many_abort_nibble_imp`: MANY with NIBBLE and IMP_EN is not
-  built; the reference run's ATTN completes with DESC_ERR and its DESC
-  fault aborts the job, so no abort phase runs.
-- `test_attn_many_refetch_slverr`: MANY with NIBBLE is not built; the
-  command completes with DESC_ERR before any sub-command, so no low-plane
-  read (no SLVERR, no REFETCH fault) is made.
 - `test_attn_prefill_util` (macrocell): MAC utilization with CAUSAL clear
-  0.314 (52,125 cycles), below the 0.5 of the target.
-- `test_attn_cascade_job`: MANY with IMP_EN is not built; the first
-  layer's ATTN completes with DESC_ERR and aborts the job, so none of its
-  later commands runs.
-- `test_vec_att_state_poison`: ATT_P1 from a stored state with the state
-  word of row 2 poisoned writes the state of rows 1 to 3 (nothing may be
-  written).
+  below the 0.5 of the target (0.322, 50,956 cycles, in this release's CI
+  rehearsal; 0.314 in the earlier release).
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
-  LAYERNORM, transposed CVT and ATT_P1 (figures in
-  `dv/known_failures.txt`).
+  LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
+  SOFTMAX 1,729 cycles against 501 and LAYERNORM 1,891 against 1,013,
+  from 2,004 and 2,549 before the row overlap); the transposed CVT now
+  meets its bound (265 cycles against 285; 1,423 before the whole-word
+  store).
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
   release: `make synth` of both configurations was not run on this
   release's design (the figures below are of earlier commits); `make pnr`
-  with the units' smallcell parameters and the minimum port delays:
-  started on the register unit only (`make pnr-regs`, 18,411 cells after
-  the flow's synthesis) and not finished, so no unit has a sign-off result:
-  the 0 ps minimum input delay against the unit's clock tree needs about
-  5,700 hold buffers after clock tree synthesis (more than the tool's
-  default limit of 20% of the instances, now raised to 50%), and global
-  routing ended with congestion at 40% and at 20% core utilization
-  (best: 43 regions, 54 tracks of overflow, in one corner of the input
-  edge), so detailed routing and the WC/BC sign-off were never reached;
-  the fault manager and the other units were not laid out;
+  with the units' smallcell parameters and the minimum port delays: the
+  register unit passes its sign-off (`make pnr-regs`, with the fault
+  manager inside; on the design of 01c5e6f, before the lockstep
+  comparator's fault port and LS_INJ), the port delays taken from the
+  clock arrival at a leaf of the unit's own tree (`syn/nh_npu.sdc`), and
+  so do the accumulator and the lockstep comparator (`make pnr-accum`,
+  `make pnr-cp_lscmp`); the other units (command processor, DMA,
+  scratchpad, operand sequencer, MAC array, vector unit, SELECT engine,
+  attention sequencer) were not laid out;
   gate-level simulation, the macrocell half
-  of coverage, coverage in continuous integration (see "Build and test")
-  and a new draw of the 30 mutants on the release design were not run (CI
-  runs six of the present table's mutants); `nh_npu_top` (about 1,300
-  lines of logic) is not split. Formal: the command queue's injection and
-  empty-read properties are proved (`dv/formal/nh_cp_queue.sby`), its data
+  of coverage and a new draw of the 30 mutants on the release design were
+  not run; continuous integration runs 16 of the 30 mutants (with all 30
+  its rehearsal took 3,759 s, past the 60 minutes; with the 16, 3,210 s;
+  see "Build and test");
+  `nh_npu_top` (about 1,300 lines of logic) is not split. Formal: the
+  command queue's injection and empty-read properties are proved (`dv/formal/nh_cp_queue.sby`), its data
   and parity read-back is checked in simulation only (`nh_cp_queue_chk`;
   its induction did not finish); the DMA's burst ID pools and the top-k
   selector's FIFOs are not proved (they are checked in simulation by
   `nh_axi4_chk` and the selector's checkers).
-- Prefill attention: MAC utilization 31.4% with CAUSAL clear, below the
-  50% of the target (`test_attn_prefill_util`, a listed known failure);
-  the page's computed figure (about 62%) was wrong and the cause is not
-  analysed. The causal command meets its 60% (49.1% of the causal-off
-  cycles at Q_POS0 64, `test_attn_prefill_target`, which also compares O
-  of its runs with the model).
+- Prefill attention: MAC utilization with CAUSAL clear below the 50% of
+  the target (`test_attn_prefill_util`, a listed known failure): 32.2%
+  (50,956 cycles) on this release's design in its CI rehearsal; 33.7%
+  (48,634 cycles) on the sequencer before its alternating fetch channels
+  and before the vector unit's shared lane units, measured outside the
+  suite on the target's command, where the phases were taken. The vector
+  unit bounds it: its 32 passes run
+  without a gap for 40,642 of the cycles (ATT_P1 of 16 rows of 256
+  positions 1,152 to 1,736 cycles, ATT_P2 877 to 1,655, slower while the
+  next QK^T drains into the same vector unit), and below it QK^T runs at
+  35% of the array's peak (16 tiles of 64 k-steps); the attention page,
+  "Many queries (prefill)", has the phases. A split slot rule in the
+  sequencer was built and taken out (no gain with the vector unit busy
+  throughout); the K and V chunks now alternate between the two DMA
+  channels (smallcell, a command of the same form: 6,659 to 6,271 cycles),
+  estimated at about 34.8% for the target, not measured on the
+  macrocell. The causal command met its 60% in the earlier release
+  (49.1% at Q_POS0 64, `test_attn_prefill_target`); it was not run on
+  this design.
 - Attention decode: the dense single-query run of the target keeps the AXI
   read data bus 60.8% busy over the command (222,173 cycles for 135,168 R
   beats), below the 80% the specification asks of it (a "should"): the
@@ -410,27 +469,32 @@ Targets, sign-off and flow:
   window's first-item logic, the K buffer stride and the module splits.
   The whole vector unit as a block with its smallcell parameters
   (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
-  misses 2,500 ps by 553.3 ps (total negative slack -256.5 ns) from
-  `abort_req` (an input at 40% of the period there, unbuffered before
+  misses 2,500 ps by 532.8 ps on this release's design (536,863 cells,
+  total negative slack -387.1 ns; -584.1 ps with the shared lane
+  multiplier and adder alone and -484.4 ps before it, in one earlier
+  series of runs) from `abort_req` (an input at 40% of the period there, unbuffered before
   placement; a flop at the top level) through the attention walk, an
   operand reader and the store's take into the attention row counter; the
   flattened run did not finish in 56 minutes and has no figure.
-- Vector unit rework (issue of area and rate): not built beyond the module
-  splits and the abort changes (see "Features not built"); the whole unit's
-  figure with its smallcell parameters is the one above; `test_vec_rate`
-  (a listed known failure) gives the rates against one vector per cycle.
+- Vector unit rework (area and rate): built as far as "Features not
+  built" says; the whole unit's figure with its smallcell parameters is the
+  one above (the shared lane multiplier and adder saved 24,883 cells, the
+  row overlap, pipelined tree and whole-word transposed store added about
+  17,000, DELTA and STREAM about 8,000); `test_vec_rate` (a listed known
+  failure) gives the rates against one vector per cycle.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
   multiplier and the second 32-bit adder of each PE.
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
-  the command processor (38,729 cells alone with SELECT and ATTN present,
-  `ENG_PRESENT` 9'h1FF), the register unit (18,714), the MAC array with BF16
+  the command processor (37,843 cells alone with SELECT and ATTN present,
+  `ENG_PRESENT` 9'h1FF), the register unit (19,379), the MAC array with BF16
   (37,738), the operand sequencer (37,847) and
-  the attention sequencer (17,336) meet it; the DMA does not after two
+  the attention sequencer does not with MANY, NIBBLE and IMP_EN (42,385
+  cells, `make syn-block-attn`; 32,695 before them); the DMA does not after two
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
-  (532,050 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations' datapath alone is 155,576
+  (536,863 cells with its smallcell parameters and the hierarchy kept,
+  `FLATTEN=0 make syn-block-vector`): the attention operations alone are 169,623
   cells (`make syn-block-vec_att`: its own FP32 adders, multipliers and a
   lane tree per lane instead of the lanes' VEC path and the row-reduction
   unit), the function evaluation unit 68,256 after its area change (92,819
@@ -439,9 +503,13 @@ Targets, sign-off and flow:
   in the smallcell). Layouts: see the sign-off item above (a 60,000-cell
   layout needs about 18 GB, more than the machine had free beside the
   builds).
-- Code coverage of this release was measured on the smallcell only (98.4%
-  lines, 98.1% branches, 67 of 74 cover points; six files under 90%, each
-  with its reason in `doc/coverage.rst`); the macrocell half was not run.
+- Code coverage of this release is measured on the smallcell only, in
+  continuous integration (98.8% of the lines, 98.6% of the branches, 83 of
+  88 cover points in the rehearsal of 6ff7c99; seven files under 90%:
+  `nh_cp_lockstep` and `nh_secded_enc` with no line hit in their
+  coverage-counted parts, `nh_attn_many_gw`, `nh_opseq_pace`,
+  `nh_opseq_klhdr`, `nh_mul_csa`, `nh_vec_fnu_eval`); the macrocell half
+  was not run.
   Gate-level simulation of the smallcell netlist (14b241d): `make
   gls-reset` and `make gls-test GLS_INIT=x` pass; the random-start
   `make gls-test` was not run (its build grows with the square of the flop
@@ -458,13 +526,18 @@ Targets, sign-off and flow:
   pairs black boxes (the mutant changes no file of them); the proof of the
   whole flattened array no longer ends within the script's limit. All 21
   named tests pass on the unmutated design (`run_mutants.py baseline`).
-  `make mutants` itself (all 30 again in one run, about 80 minutes
-  estimated) was not run end to end. `doc/mutants.rst` has the table.
-- Suite time: `make test` took 1,894 s wall (12,639 s CPU, builds 2,983 s)
-  with 8 jobs in this release's CI rehearsal (see "Build and test"), far
-  above the ten-minute aim and above the half hour that the requirements
-  aim at for CI once every unit runs at the top level; `.ci/run` as a
-  whole took 2,486 s there, within its 60-minute limit. The longest path
+  All 30 ran again in one run in the CI rehearsal of 6ff7c99 (`make
+  mutants-ci` with every mutant, 2,400 s beside the suite): 29 killed, M12
+  equivalent. Continuous integration now runs 16 of them (8 control, 8
+  datapath); the comparator of the lockstep pair and the other lines of
+  this release are not in the draw (the mutants were not drawn again on
+  this release's design). `doc/mutants.rst` has the table.
+- Suite time: `make test-coverage` took 3,196 s wall (16,657 s CPU, builds
+  3,672 s) with 8 jobs in this release's CI rehearsal with all 30 mutants
+  beside it (see "Build and test"; 1,894 s in the earlier release's, without
+  coverage and with six mutants), far above the ten-minute aim and above
+  the half hour that the requirements aim at for CI once every unit runs at
+  the top level. The longest path
   is the macrocell build followed by the dense
   part of `test_attn_target` (1,062 s; its pruned part, 593 s, and the six
   parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
@@ -485,6 +558,43 @@ Targets, sign-off and flow:
   running beside the elaboration.
 
 Weaknesses:
+- Lockstep command processors (a feature of the next release, built):
+  `test_lockstep_selftest` drives the
+  comparator's self-test (`LS_INJ`) of every output group at log, abort and
+  fatal severity, inside and outside a job and masked, and checks the
+  detection latencies of the command processor page from the arm pulse;
+  `test_lockstep_traffic` requires that no LOCKSTEP event is raised under
+  random jobs of several engines with aborts, deadlines, DMA errors and
+  resets; `test_lockstep_upset` inverts the register behind `cp_busy` of
+  either copy for one cycle and checks the one STATUS event in t+4 and
+  `fault_fatal` in t+8. No test corrupts internal state of a copy or an
+  output of the other four groups, and the upset test reads `busy_reg` of
+  `nh_cmdproc` (a rename fails it); the FLT_STATUS update at t+7 is
+  checked by register reads, not to the cycle; the driver's
+  `nh_npu_lockstep_selftest()` is compiled only. Every other top-level test
+  runs with the pair and its checker's `a_copies_agree` (the copies agree
+  in every compared bit in every cycle).
+  The pair doubles the command processor (see "Measured results"); the
+  comparator's lines are not yet in the mutant candidates. With the pair,
+  Verilator -Wall and slang ran on the smallcell and on `nh_cp_lockstep`
+  alone at AXI_DATA_W 64, 128 and 256 (LOCKSTEP 0 and 1), not on the whole
+  macrocell.
+- `test_vec_fp_drain_mix` checks the cost of the vector unit's order hazard
+  (three drain cycles per MA item beside a streaming floating-point drain)
+  as a bound on the drain's held cycles in the window of one AFFINE, with
+  the item's scratchpad beats and the per-command costs of "Sources and
+  credits" added and the held cycles of the same drain alone; the page
+  states no total, so the bound is the test's sum of the page's costs (a
+  first form without the scratchpad beats failed on the macrocell: 253 held
+  cycles against 195, on the unchanged vector unit of this release). In the smallcell no drain
+  streams: a 4x4 tile's drain, INT8 or floating-point, is accepted at about
+  one vector per four cycles (a 128x16 MATMUL with K 1 drains 512 vectors in
+  about 2,040 cycles, the vector unit holding it in 56% of them), so there
+  the bound is dominated by the drain's own holds and is weak. Only items
+  that enter register 1 once (elementwise VECs) are counted: re-entries of
+  the function loops and the row passes do not show at the top level. The
+  lane items' entry cycles are the VECTOR engine's `progress` pulses less
+  one.
 - Keep-list descriptors of different DMA channels run one at a time on the
   shared reader (the attention's K and V gathers serialize); a sparse
   smallcell gather issues one row per bit length of the index gap.
@@ -498,15 +608,27 @@ Weaknesses:
   and the requesters (`nh_vec_rowp`, `nh_vec_att_scl`) drop the answers.
   The unit's inputs, `abort_req` among them, are not registered at its
   boundary.
+- Transposed VEC stores of whole words (the corner-turn path): a poisoned
+  operand word leaves written the column blocks of its row group that came
+  before it in the walk, rows after the poisoned row included (nothing of
+  its block or later); no test drives poison on this path. The macrocell's
+  whole-word path (32 column words, `RPV` 2) and the overlapped rows were
+  not simulated in the macrocell: `test_vec_rate`, which measures them, was
+  not run on this design, so its figures in `dv/known_failures.txt` are of
+  the design before.
 - SOFTMAX and LAYERNORM: pass 1 runs at one vector per cycle, passes 2 and
   3 loop through the lane's register 1 (five to six pipeline cycles per
-  vector for INT8 and BF16 rows), and rows are not overlapped (about 100
-  to 120 cycles per row wait for the row's scalars); `test_vec_rate`
-  measures it (a listed known failure), `test_vec_softmax_poison` poisons
-  their operands. The
-  claim that the row-reduction unit's input is always free for a pass
-  result rests on rows running strictly in order, asserted in
-  `nh_vec_rowp_chk`, not proved.
+  vector for INT8 and BF16 rows); the next row's pass 1 is overlapped with
+  the current row's passes 2 and 3 (two sets of row scalars), but each
+  row still waits for its pass 3 scalar after its pass 2 (about 78 cycles
+  in the smallcell, 90 in the macrocell), which two rows in flight cannot
+  hide for short rows, so the specification's SOFTMAX and LAYERNORM bounds
+  are missed; `test_vec_rate` measures it (a listed known failure),
+  `test_vec_softmax_poison` poisons their operands. The claim that the
+  row-reduction unit's input is always free for a pass result rests on the
+  order of the two streams, asserted in `nh_vec_rowp_chk`, not proved; the
+  reduction unit admits at most two rows in flight, so one-vector rows run
+  at two per tree latency, not one per cycle.
 - Drain-side MATMUL extensions: an ACC_C tile's partial reads wait until
   no ARRAY item is in the pipeline and no output slot is used (so
   consecutive ACC_C tiles serialize, about 14 cycles plus the read latency
@@ -514,7 +636,9 @@ Weaknesses:
   indices at or above `MAX_HEADS` are not sent, and IMP_HEAD on the
   integer output path sends sums of +0. No test holds the head stream or
   aborts during an ACC_C or IMP_HEAD command (`test_matmul_acc_c_poison`
-  poisons a partial).
+  poisons a partial). IMP_HEAD without GROUPED (every column to head
+  IMP_HIDX) runs in `test_matmul_imp_head_one` and in the PV of the MANY
+  tests with IMP_EN, in the smallcell only.
 - `nh_cg_reg`'s two views agree when `en` and `d` come from logic on
   `clk`, which holds for every user (`make formal` proves the equivalence
   with a free clock); the suite simulates only the enable view, the
@@ -524,10 +648,7 @@ Weaknesses:
   but not at its latch, so with zero cell delays the latch opens before
   the AND's clock falls and the gated clock pulses; ideal-clock timing does
   not report it. The whole-smallcell gate-level runs passed.
-- Attention VEC operations: ATT_P1 from a stored state with one row's state
-  word poisoned writes the state of the other rows (`test_vec_att_state_poison`,
-  a listed known failure: the state words are read before the walks, so
-  nothing should be written); no test issues ATT_IMP with no row taking
+- Attention VEC operations: no test issues ATT_IMP with no row taking
   part (the +0 updates are built, not tested); the MANY and CAUSAL fields
   of ATT_P1 and ATT_P2 are not in the model's VEC operations
   (`dv/model/nh_vec_att.py` rejects them), so they are checked only
@@ -549,16 +670,35 @@ Weaknesses:
 - M12's equivalence proof makes the PE pairs black boxes; it is sound
   because the mutant changes `nh_mac_array.v` only, which the mutant
   runner guarantees and the proof file does not check.
-- Transposed VEC stores write one element per word; a function VEC takes
-  two pipeline cycles per vector; the VEC items' own FP32 path costs about
-  6,600 cells per lane.
+- One FP32 multiplier and adder per lane: an item of the VEC floating-point
+  path (multiply first) beside a streaming floating-point drain (add
+  first) costs the drain three cycles instead of one (its own, the one
+  four cycles before and the one three after it), and a VEC's first item
+  beside a floating-point drain enters up to four cycles later than the
+  VECTOR window's 16 (the reserved cycle repeats until the hazard has
+  passed). LAYERNORM's AM entries would meet the same hazard against their
+  own re-entries (not measured: the row-pass controller does not use them).
+- EXP, RECIP and RSQRT take one lane cycle per vector, but `test_vec_rate`
+  still measures them above their bounds (EXP to INT8 333 cycles against
+  304, RECIP and RSQRT to BF16 519 and 587 against 432): not analyzed; the
+  working-set refill at the start and, for outputs of more than one slot,
+  the 16 output slots over a function item's longer credit loop (about 25
+  cycles) are the candidates.
 - Past the coding standard's 600 lines of logic (non-comment lines):
   `nh_npu_top` (about 1,300), `nh_attn` (about 840 lines with the MANY
-  checks and work area), `nh_vec_att` (796); `nh_vector` (450 after its
+  checks and work area), `nh_attn_many` (813, of them 278 lines of port
+  connections of its seven submodule instances, after the split into
+  `nh_attn_many_pair`, `_gw`, `_rfq`, `_rw` and `_desc`), `nh_vec_att` (796); `nh_vector` (450 after its
   split into `nh_vec_seq`, `nh_vec_core`, `nh_vec_issue`, `nh_vec_pipe`,
   `nh_vec_out`), `nh_vec_eng` (546 after its split) and `nh_opseq` (after
   the split into `nh_opseq_datapath`) are within it; `nh_dma_dp` (597),
   `nh_dma_walk` (587) and `nh_attn_seq` (576) are close to it.
+- MANY's refetch walkers scan a pair's rows one per cycle (at most
+  ARRAY_ROWS cycles per pair and stage); with one kept head PV(j) waits
+  for the PVRs of pair j - 1 (the head-table order); the split slot rule
+  that would let QK^T of pair j + 2 follow PV(j) without waiting for its
+  completion is not built (no gain while the vector unit bounds the
+  passes).
 - The MANY scheduler (`nh_attn_many`) has its own pick, P and offer
   registers beside those of the decode scheduler, and its descriptor
   builder (`nh_attn_many_desc`) repeats field packing of `nh_attn_desc`
@@ -602,19 +742,18 @@ Weaknesses:
 - The AXI register slices add one cycle per channel (two per round trip).
 - A reset of one clock domain alone is not supported: both resets must be
   asserted together (`doc/integration.rst` says why).
-- A poisoned word consumed before an abort raises the consumer's POISON
-  event also when the abort comes first for the DMA, the operand sequencer
-  and the vector unit's parameter records, ACC_C partials and VEC operands,
-  not for an FTAB_LOAD image word (a load dropped by an abort raises
-  nothing). For a VEC dropped by an abort the info is the first poisoned
-  operand word returned, not the first in item order when two words of one
-  VEC are poisoned. The vector unit's block figures are from before the
+- A DMA keep-list index word counts as consumed when the walk uses its row
+  (every other poisoned word that a scratchpad client has received before
+  an abort raises the client's POISON event also when the abort comes
+  first): an index word read ahead and not yet used when the abort comes
+  raises nothing. For a VEC dropped by an abort the info is the first
+  poisoned operand word returned, not the first in item order when two
+  words of one VEC are poisoned. The vector unit's block figures are from before the
   tag delay lines of its VEC operand reads (word address per lane) that
   this takes; it was not synthesized again.
 - Not raised by any test: the operand sequencer's POISON and CHECKSUM at log
-  severity, QUIESCE at a severity other than fatal. FTAB_LOAD with a
-  poisoned image word and an abort during a table load are covered by
-  checkers only. The scrubber tests run on the smallcell only (a macrocell
+  severity, QUIESCE at a severity other than fatal. An abort during a
+  table load without a poisoned word is covered by checkers only. The scrubber tests run on the smallcell only (a macrocell
   walk is 65,536 words).
 - onnxruntime's CPU provider has no BF16 MatMul or Conv: the BF16 tests
   cross-check against its FP32 operators on exactly widened operands within
@@ -637,7 +776,7 @@ Weaknesses:
   queue (command processor page, "Semaphores"): while the rings hold no
   more descriptors the job waits for its deadline, the watchdog or a
   software abort. The detector reads the head entry's JOB field (for the
-  event of a waiter outside a job) without a parity check, and the
+  event of a waiter while no job is active) without a parity check, and the
   command processor's checker repeats the 16 cycles of `DL_CYCLES` as its
   own constant. The model has no cycle timing, so a deadline that expires
   within the detection window is not predicted.
