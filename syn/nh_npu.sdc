@@ -81,14 +81,30 @@ if {!$has_reg_clock && [llength [concat $reg_in $reg_out]] > 0} {
 # tree delays, and an output is checked against the neighbour's delayed
 # edge.
 proc nh_reference_leaf {clock_port} {
-  foreach pin [get_pins -quiet -of_objects [get_nets -quiet $clock_port]] {
-    if {[get_property $pin direction] ne "input"} {
-      continue
+  # Breadth first through the hierarchy of a netlist that keeps it (make
+  # synth): a pin of a hierarchical instance continues on the net of the
+  # same name inside that instance.
+  set nets [list [get_nets -quiet $clock_port]]
+  while {[llength $nets] > 0} {
+    set inner {}
+    foreach net $nets {
+      foreach pin [get_pins -quiet -of_objects $net] {
+        if {[get_property $pin direction] ne "input"} {
+          continue
+        }
+        # A hierarchical instance has no library cell (OpenSTA gives NULL).
+        set lib [get_lib_cells -quiet -of_objects [get_cells -of_objects $pin]]
+        if {[llength $lib] == 0 || $lib eq "NULL"} {
+          set net_in [get_nets -quiet [get_full_name $pin]]
+          if {[llength $net_in] > 0} {
+            lappend inner $net_in
+          }
+        } elseif {[string match DFF* [get_property $lib name]]} {
+          return $pin
+        }
+      }
     }
-    set cell [get_cells -of_objects $pin]
-    if {[string match DFF* [get_property [get_lib_cells -of_objects $cell] name]]} {
-      return $pin
-    }
+    set nets $inner
   }
   error "nh_npu.sdc: no flop clocked straight from $clock_port"
 }
