@@ -3,15 +3,8 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from env.nh_sample import uint as _int
 from model import nh_desc as D
-
-
-def _int(handle):
-    """Value of a signal as an unsigned integer, 0 while it is unknown."""
-    try:
-        return int(handle.value)
-    except ValueError:
-        return 0
 
 
 class NhArrayCommand:
@@ -128,21 +121,26 @@ class NhArrayMonitor:
     async def _run(self):
         s = self._sig
         eng = 1 << D.ENG_ARRAY
+        edge = RisingEdge(self.clk)
+        read_only = ReadOnly()
+        cmd_valid = s["eng_cmd_valid"]
+        cmd_ready = s["eng_cmd_ready"]
+        cpl_valid = s["array_cpl_valid"]
         while True:
-            await RisingEdge(self.clk)
-            await ReadOnly()
+            await edge
+            await read_only
             cycle = self.clocks.cycle
             self.cycles += 1
-            valid = _int(s["eng_cmd_valid"]) & eng
+            valid = _int(cmd_valid) & eng
             if valid and not self._valid_prev:
                 self._issue_cycle = cycle
-            if valid and _int(s["eng_cmd_ready"]) & eng:
+            if valid and _int(cmd_ready) & eng:
                 cmd = NhArrayCommand(self._issue_cycle, cycle)
                 self.commands.append(cmd)
                 self._pending.append(cmd)
             self._valid_prev = valid
             self._edge(cycle)
-            if _int(s["array_cpl_valid"]):
+            if _int(cpl_valid):
                 if self._cpl_next < len(self.commands):
                     cmd = self.commands[self._cpl_next]
                     cmd.cpl = cycle
@@ -188,9 +186,14 @@ class NhArrayMonitor:
             self._gap += 1
 
     def _lanes(self, cycle):
+        # A ready, write or address vector is read only when a request
+        # valid makes it matter: the values recorded are those of reading
+        # every vector in every cycle.
         s = self._sig
         for side in ("opa", "opb"):
             valid = _int(s[side + "_req_valid"])
+            if not valid:
+                continue
             ready = _int(s[side + "_req_ready"])
             if valid & ~ready:
                 self.lost_cycles.append((cycle, side))
@@ -198,7 +201,9 @@ class NhArrayMonitor:
                     self.opa_lost += 1
                 else:
                     self.opb_lost += 1
-            granted = valid & ready & ~_int(s[side + "_req_write"])
+            granted = valid & ready
+            if granted:
+                granted &= ~_int(s[side + "_req_write"])
             if granted and self.watch_words:
                 addrs = _int(s[side + "_req_addr"])
                 mask = (1 << self._waddr_w) - 1
@@ -209,9 +214,15 @@ class NhArrayMonitor:
                         if word in self.watch_words:
                             self.word_reads.append((cycle, side, word))
                     lane += 1
-        dma = _int(s["dma_req_valid"]) & _int(s["dma_req_ready"])
-        self._dma_since_k += bin(dma).count("1")
-        vec = _int(s["vec_req_valid"]) & _int(s["vec_req_ready"]) & _int(s["vec_req_write"])
+        dma = _int(s["dma_req_valid"])
+        if dma:
+            dma &= _int(s["dma_req_ready"])
+            self._dma_since_k += bin(dma).count("1")
+        vec = _int(s["vec_req_valid"])
+        if vec:
+            vec &= _int(s["vec_req_ready"])
+        if vec:
+            vec &= _int(s["vec_req_write"])
         if vec:
             self.vec_write_cycles.append(cycle)
             addrs = _int(s["vec_req_addr"])

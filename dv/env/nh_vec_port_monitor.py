@@ -3,14 +3,8 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from env.nh_sample import uint as _int
 from model import nh_desc as D
-
-
-def _int(handle):
-    try:
-        return int(handle.value)
-    except ValueError:
-        return 0
 
 
 class NhVecPortMonitor:
@@ -59,21 +53,30 @@ class NhVecPortMonitor:
         top = self.top
         eng = D.ENG_VECTOR
         st_mask = (1 << D.ST_W) - 1
+        edge = RisingEdge(self.clk)
+        read_only = ReadOnly()
+        dr_valid = top.dr_valid
+        dr_ready = top.dr_ready
+        cmd_valid = top.eng_cmd_valid
+        cmd_ready = top.eng_cmd_ready
+        cpl_valid = top.eng_cpl_valid
+        cpl_status = top.eng_cpl_status
+        progress = top.eng_progress
         while True:
-            await RisingEdge(self.clk)
-            await ReadOnly()
+            await edge
+            await read_only
             cycle = self.clocks.cycle
             if self.clocks.in_reset:
                 continue
-            valid = _int(top.dr_valid)
-            ready = _int(top.dr_ready)
-            if valid and ready:
-                self.drain.append(cycle)
-            elif valid:
-                self.held.append(cycle)
-            if _int(top.eng_cmd_valid) >> eng & 1 and _int(top.eng_cmd_ready) >> eng & 1:
+            # dr_ready is read only with dr_valid high, as it matters only then.
+            if _int(dr_valid):
+                if _int(dr_ready):
+                    self.drain.append(cycle)
+                else:
+                    self.held.append(cycle)
+            if _int(cmd_valid) >> eng & 1 and _int(cmd_ready) >> eng & 1:
                 self.accept.append(cycle)
-            if _int(top.eng_cpl_valid) >> eng & 1:
-                self.cpl.append((cycle, _int(top.eng_cpl_status) >> (eng * D.ST_W) & st_mask))
-            if _int(top.eng_progress) >> eng & 1:
+            if _int(cpl_valid) >> eng & 1:
+                self.cpl.append((cycle, _int(cpl_status) >> (eng * D.ST_W) & st_mask))
+            if _int(progress) >> eng & 1:
                 self.progress.append(cycle)
