@@ -214,14 +214,19 @@ measured (:doc:`coverage`, Results), so no test could be shown to qualify.
 No test or case was dropped or shortened for suite time; the targets'
 independent measurements run in parallel as parts instead.
 
-Builds run one after another with ``--jobs`` make jobs while the tests of
-finished builds already run, ``--jobs`` at a time, longest first (by the CPU
-time each took in the previous run). The runner prints one line per test and
-configuration (PASS, FAIL, or KNOWN for a failure listed in
-``dv/known_failures.txt``), the number of listed failures that ran and still
-fail, each listed test that now passes, each listed name that matches no
-test, the wall-clock and CPU time of the run, and ``N passed, N failed``; it
-exits non-zero when a failure not listed occurs. A test that crashes, times
+Builds run two at a time, the two top levels first, each with ``--jobs``
+make jobs, while the tests of finished builds already run, ``--jobs`` at a
+time, longest first: by the CPU time each took in the previous run in the
+same build folder, or on a clean clone by ``dv/test_times.txt`` (written by
+``--save-times``: from a full run, or, for the tests a partial run ran to
+their end, merged into the file); a failed run does not lower a test's
+expected time, and a test without one counts as 30 s. The runner prints
+one line per test and configuration (PASS, FAIL, or KNOWN for a failure
+listed in ``dv/known_failures.txt``), the number of listed failures that ran
+and still fail, each listed test that now passes, each listed name that
+matches no test, the wall-clock and CPU time of the run, and ``N passed, N
+failed``; it exits non-zero when a failure not listed occurs. A test that
+crashes, times
 out (900 s of wall clock unless its module sets ``TIMEOUT_S``), reports no
 result or cannot be built is a failure. Known-failure lines name the
 top-level module (``test_deadline``), the unit and module

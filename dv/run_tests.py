@@ -56,9 +56,12 @@ the unit benches, each group by its build time plus its longest test,
 largest first (the macrocell top level starts at once beside the
 smallcell), while the tests of finished builds already run, --jobs at a
 time, longest first. Expected times are
-those of the previous run, kept in the build folder; where the build folder
-has none (a clean clone), those of dv/test_times.txt, which --save-times
-writes from a full run.
+those of the previous run, kept in the build folder (a failed run does not
+lower a test's expected time: it may have stopped early); where the build
+folder has none (a clean clone), those of dv/test_times.txt, which
+--save-times writes from a full run (a partial run with --save-times
+replaces the lines of the tests that ran to their end and of the builds it
+built). A test with no expected time counts as 30 s.
 
 The runner prints one line per test and configuration (PASS, FAIL, or KNOWN
 for a failure listed in dv/known_failures.txt), a line counting the listed
@@ -554,11 +557,13 @@ def read_times(path):
 
 
 def write_times(path, durations):
-    """dv/test_times.txt from the durations of a full run."""
+    """dv/test_times.txt from the durations of a run."""
     lines = ["# Expected times of the suite: CPU seconds of each test (MODULE:CONFIG,",
              "# unit/MODULE:CONFIG or the pytest suite's path) and wall seconds of each",
              "# build (build:KIND:CONFIG), written by",
-             "# 'python3 dv/run_tests.py --config all --save-times' from a full run.",
+             "# 'python3 dv/run_tests.py --config all --save-times' from a full run; a",
+             "# run with -k or one configuration and --save-times replaces the lines of",
+             "# the tests that ran to their end and of the builds it built.",
              "# The runner orders builds and tests by them on a clean clone (a build",
              "# folder's durations.json takes precedence); they change no result."]
     for label in sorted(durations):
@@ -1079,7 +1084,9 @@ def main():
                     "measured, plus 4 when a total is below the goal); may be repeated")
     ap.add_argument("--save-times", action="store_true",
                     help="after a full run (--config all, no -k), write its CPU times to "
-                    "dv/test_times.txt, the expected times of a clean clone")
+                    "dv/test_times.txt, the expected times of a clean clone; after a "
+                    "partial run, replace the lines of the tests that passed or failed "
+                    "as listed in dv/known_failures.txt and of the builds it built")
     ap.add_argument("--child", default=None, help=argparse.SUPPRESS)
     ap.add_argument("--combine", default=None, help=argparse.SUPPRESS)
     args = ap.parse_args()
@@ -1138,6 +1145,13 @@ def main():
         durations.update(json.loads(durations_file.read_text()))
     except (OSError, ValueError):
         pass
+    # A test without an expected time is started among the shortest; if it
+    # is long, it ends the run late. Named here so that its time gets saved.
+    unknown = sorted(i.label for i in items if i.kind != "combine" and i.label not in durations)
+    if unknown:
+        print(f"expected times: {len(unknown)} test(s) without one, counted as 30 s "
+              f"(--save-times records them): {', '.join(unknown[:8])}"
+              + (", ..." if len(unknown) > 8 else ""), flush=True)
 
     lock = threading.Lock()
     counts = {"passed": 0, "failed": 0, "known": 0}
@@ -1187,19 +1201,33 @@ def main():
         CHILDREN.kill_all()
         raise
 
+    # A failed test may have stopped early: its time does not lower the
+    # expected one (the next run would start it late, and it may then run
+    # to its end).
+    ended = {}
     for item in items:
         if item.status is not None and item.secs > 0:
-            durations[item.label] = round(item.cpu or item.secs, 1)
+            secs = round(item.cpu or item.secs, 1)
+            if item.status != "PASS":
+                secs = max(secs, durations.get(item.label, 0.0))
+            durations[item.label] = secs
+            if item.status == "PASS" or known_reason(item)[0]:
+                ended[item.label] = secs
     for build in builds:
         if build.ok and build.secs > 0:
             durations[f"build:{build.key[0]}:{build.cfg}"] = round(build.secs, 1)
+            ended[f"build:{build.key[0]}:{build.cfg}"] = round(build.secs, 1)
     try:
         durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
     except OSError:
         pass
-    if (args.save_times and not args.patterns and args.config == "all" and not args.coverage
-            and not args.coverage_in):
-        write_times(TIMES_FILE, durations)
+    if args.save_times and not args.coverage and not args.coverage_in:
+        if not args.patterns and args.config == "all":
+            write_times(TIMES_FILE, durations)
+        else:
+            saved = read_times(TIMES_FILE)
+            saved.update(ended)
+            write_times(TIMES_FILE, saved)
 
     idents = {i.ident for i in items} | {i.label for i in items}
     print(f"known failures: {counts['known']} (listed in dv/known_failures.txt, run and "
