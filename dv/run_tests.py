@@ -722,6 +722,13 @@ def child_main(spec):
     if spec.get("part"):
         env["NH_PART"] = spec["part"]
         env["NH_PART_FILE"] = spec["part_file"]
+    # cocotb's runner lets this process's environment override extra_env:
+    # the same values are set here (and a part's names removed for a run
+    # without parts), so that a variable left in the caller's shell cannot
+    # change a test's configuration, part or hash seed.
+    for name in ("NH_PART", "NH_PART_FILE"):
+        os.environ.pop(name, None)
+    os.environ.update(env)
     runner.test(
         test_module=spec["module"],
         hdl_toplevel=spec["toplevel"],
