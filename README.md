@@ -546,10 +546,24 @@ Targets, sign-off and flow:
   a third of a test's CPU time (perf by shared object on three smallcell
   tests: `libpython` 31 to 33%, the model 60 to 62%; cProfile of
   `test_dma_random`: about 11 task resumptions per simulated cycle, more
-  than half of them the channels' stall generators); on the macrocell that
-  cost is estimated at under 5% of the model's 4.6 ms per cycle, and the
-  macrocell model itself was not profiled. No random test was resized and
-  no macrocell test moved to the smallcell. A 2-core machine needs more
+  than half of them the channels' stall generators); on the macrocell the
+  model takes 85 to 90% (perf by shared object: `test_attn_target[dense]`
+  90% the model and 5.5% `libpython`, `test_array_contention` 85% and 10%;
+  a cProfile of the latter put half of its Python time in the array
+  monitor, then reading every signal in every cycle). About a fifth of
+  the macrocell model's time is spent in the calls into the PE pair's
+  hierarchical block (per instance and evaluation: the DPI wrappers'
+  conversions, the block's own evaluation loop and message-queue lock, for
+  each of the 256 pairs; perf symbols of the dense run) and about 5% in
+  the sampled values of the pair's bound checker. The model's C++ stays
+  at `-Os`: at `-O2` the smallcell's main C++ file alone took over 900 s
+  of compiler CPU (461 s for the whole `-Os` build) and its build was
+  stopped; the PE pair's library alone at
+  `-O2` or `-O3` (11 s of compiler CPU) ran `test_matmul_target` in 298 and
+  300 s of CPU against 279 and 250 s at `-Os`, each pair of runs side by
+  side on the loaded machine, so no gain was shown. No random test was
+  resized and no macrocell test moved to the smallcell. A 2-core machine
+  needs more
   than 100 minutes for the same work. The wall-clock guards are 900 s for
   smallcell tests, 1,500 s for macrocell tests, 3,600 s per part or test
   of the top-k, BF16 matmul and attention targets; every test ends on its
