@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from env.nh_sample import value as _value
 from model import nh_desc as D
 
 
@@ -42,17 +43,19 @@ class NhFaultEventMonitor:
         edge = FallingEdge(self.dut.clk)
         src_mask = (1 << D.FLT_W) - 1
         info_mask = (1 << D.FLT_INFO_W) - 1
+        top = self.top
+        flt_valid = top.flt_valid
         while self.running:
             await edge
             if self.clocks.in_reset:
                 continue
-            valid = int(self.top.flt_valid.value)
+            valid = _value(flt_valid)
             if not valid:
                 continue
-            src = int(self.top.flt_src.value)
-            job = int(self.top.flt_job.value)
-            no_job = int(self.top.flt_no_job.value)
-            info = int(self.top.flt_info.value)
+            src = _value(top.flt_src)
+            job = _value(top.flt_job)
+            no_job = _value(top.flt_no_job)
+            info = _value(top.flt_info)
             for port in range(self.ports):
                 if valid >> port & 1:
                     self.events.append({

@@ -3,6 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from env.nh_sample import value as _value
+
 # Fault event port of the lockstep comparator (interfaces page, "Fault event
 # ports": command processor, DMA, scratchpad, operand sequencer, vector
 # unit, SELECT engine, attention sequencer, comparator = ports 0 to 7).
@@ -34,15 +36,14 @@ class NhLockstepProbe:
         self._task = None
 
     def start(self):
+        self._handles = ([(name, getattr(self.top, name)) for name in self.TOP]
+                         + [(name, getattr(self.dut, name)) for name in self.PORTS])
+        self._flt_valid = self.top.flt_valid
         self._task = cocotb.start_soon(self._run())
 
     def _sample(self):
-        out = {}
-        for name in self.TOP:
-            out[name] = int(getattr(self.top, name).value)
-        for name in self.PORTS:
-            out[name] = int(getattr(self.dut, name).value)
-        out["ls_event"] = int(self.top.flt_valid.value) >> FP_LOCKSTEP & 1
+        out = {name: _value(handle) for name, handle in self._handles}
+        out["ls_event"] = _value(self._flt_valid) >> FP_LOCKSTEP & 1
         return out
 
     async def _run(self):

@@ -4,6 +4,8 @@ the DMA, vector and selector clients."""
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from env.nh_sample import value as _value
+
 
 class NhSpadWriteMonitor:
     """Samples the scratchpad request ports of the top level (``<client>_req_
@@ -46,8 +48,15 @@ class NhSpadWriteMonitor:
             if self.clocks.in_reset:
                 continue
             cycle = self.clocks.cycle - 1
+            # ready and write are read only with valid high: only then do
+            # they decide whether the cycle had an accepted write.
             for c, (valid, ready, write) in self.handles.items():
-                if int(valid.value) & int(ready.value) & int(write.value):
+                v = _value(valid)
+                if v:
+                    v &= _value(ready)
+                if v:
+                    v &= _value(write)
+                if v:
                     self.writes[c].append(cycle)
 
     def after(self, cycle, until=None):

@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from env.nh_sample import value as _value
 from model import nh_desc as D
 
 
@@ -47,6 +48,8 @@ class NhWdogMonitor:
 
     async def _run(self):
         edge = FallingEdge(self.dut.clk)
+        busy_h = self.top.eng_busy
+        prog_h = self.top.eng_progress
         while self.running:
             await edge
             if self.clocks.in_reset:
@@ -54,8 +57,8 @@ class NhWdogMonitor:
                 self.last = [0] * self.eng_num
                 continue
             cycle = self.clocks.cycle - 1
-            busy = int(self.top.eng_busy.value)
-            prog = int(self.top.eng_progress.value)
+            busy = _value(busy_h)
+            prog = _value(prog_h)
             for e in self.engines:
                 b = busy >> e & 1
                 p = int(prog != 0) if e == D.ENG_CTRL else prog >> e & 1
