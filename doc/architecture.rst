@@ -93,8 +93,10 @@ drain compare each INT32 output tile with the product of its operand sums
 (:doc:`units/accum`, "Checksum"). The command processor is a lockstep pair
 in both configurations (a shadow copy two cycles behind, its outputs
 compared with the main copy's; :doc:`units/cmdproc`, "Lockstep pair"). The
-other features of the next release (FP8, 2:4 sparsity, page preselection,
-histogram selection) have reserved codes only; the README lists them.
+FP8 inputs (E4M3, E5M2) of the ARRAY commands are built, widened to BF16 in
+the operand sequencer (:doc:`units/opseq`, "FP8"). The other features of the
+next release (2:4 sparsity, page preselection, histogram selection) have
+reserved codes only; the README lists them.
 
 Configurations
 --------------

@@ -101,9 +101,9 @@ JOB_BEGIN   0x01   CTRL      job start, deadline
 JOB_END     0x02   CTRL      fence, completion record
 FENCE       0x03   CTRL      wait for every older command
 DMA         0x10   DMA0..3   3-D transfer, halo, gather, scatter, head mask
-MATMUL      0x20   ARRAY     INT8, INT4 weights or BF16, keep list, head mask
-CONV        0x21   ARRAY     INT8, INT4 weights or BF16, keep list
-DWCONV      0x22   ARRAY     INT8, INT4 weights or BF16, keep list
+MATMUL      0x20   ARRAY     INT8, INT4 weights, BF16 or FP8, keep list, head mask
+CONV        0x21   ARRAY     INT8, INT4 weights, BF16 or FP8, keep list
+DWCONV      0x22   ARRAY     INT8, INT4 weights, BF16 or FP8, keep list
 VEC         0x30   VECTOR    standalone vector operation (vector unit page)
 FTAB_LOAD   0x31   VECTOR    function table load (vector unit page)
 SELECT      0x40   SELECT    top-k of token or head scores into a keep-list slot
@@ -292,8 +292,8 @@ w2   5:4     OUT_FMT: 0 INT8, 1 INT32, 2 BF16, 3 FP32
 w2   6       BIAS_EN
 w2   7       CLIP_EN (INT8 output)
 w2   11:8    IN_FMT: 0 INT8; 1 BF16; 2 INT4 weights (INT8 A, INT4 B,
-             section "INT4 weights"); 3 FP8 E4M3, 4 FP8 E5M2 reserved
-             (descriptor error); 5..15 descriptor error
+             section "INT4 weights"); 3 FP8 E4M3, 4 FP8 E5M2 (A and B,
+             section "FP8 inputs"); 5..15 descriptor error
 w2   12      SPARSE: 2:4 structured sparsity, reserved for the next release
 w2   13      OUT_SIGNED: INT8 output is int8 (else uint8)
 w2   14      HM_N (MATMUL with KL_HEADS): skip the output columns of pruned
@@ -328,12 +328,12 @@ multiples of 8 bytes, and C_PITCH is a multiple of 8 (a descriptor error
 otherwise). Edge tiles of any M, N and K are masked in the array, never padded
 in memory. Unused fields of an opcode are ignored.
 
-Element size: one byte for INT8, two bytes (little endian) for BF16, half a
-byte for an INT4 weight (section "INT4 weights" below); every
+Element size: one byte for INT8 and FP8, two bytes (little endian) for
+BF16, half a byte for an INT4 weight (section "INT4 weights" below); every
 address formula below counts elements, so a BF16 operand's byte offset is
 twice the element offset (``C_PITCH``, the strides and the image stride stay
-in bytes). BF16 operands have no zero points: A_ZP, the records' B zero
-points, A_SIGNED and B_SIGNED must be zero (descriptor error otherwise). A
+in bytes). BF16 and FP8 operands have no zero points: A_ZP, the records' B
+zero points, A_SIGNED and B_SIGNED must be zero (descriptor error otherwise). A
 nonzero B zero point is found when the operand sequencer reads the records
 of a column block, before that block is computed: the command completes
 with DESC_ERR (the DESC event's info is check bit 4), the output columns of
@@ -417,7 +417,7 @@ MATMUL.
   elements at ``B`` (B_KMAJOR and the B stride are ignored) and ``a(m,k)``
   is row-major (``A[m*A_stride + k]``, the group's elements contiguous in
   the row). K must equal ``N*GROUP_K``. Descriptor errors: GROUP_K zero,
-  A_KMAJOR, IN_FMT BF16 or INT4, HM_N or HM_K set, or K different from
+  A_KMAJOR, IN_FMT BF16, FP8 or INT4, HM_N or HM_K set, or K different from
   ``N*GROUP_K``; a nonzero GROUP_K without GROUPED. With KL_EN and
   KL_HEADS (no HM_N or HM_K), the slot's HEAD_MASK holds one head per output
   column: the group of a pruned head ``n`` (bit ``n`` clear, ``n < 16``;
@@ -532,6 +532,72 @@ A_ZP, both A layouts); B holds 4-bit weights, two per byte.
   ``C_PITCH`` and the A side are unchanged. Rates per mode are in the
   operand sequencer page ("INT4 weights").
 
+FP8 inputs
+----------
+
+IN_FMT = 3 (``NH_FMT_FP8E4M3``) and IN_FMT = 4 (``NH_FMT_FP8E5M2``): A and B
+are both 8-bit floating-point elements of the command's IN_FMT (the two
+formats are not mixed in one command), in the OCP 8-bit floating-point
+formats:
+
+* E4M3: sign bit 7, exponent bits 6:3 (bias 7), mantissa bits 2:0; no
+  infinities; ``S.1111.111`` (``0x7F`` and ``0xFF``) is NaN; the largest
+  finite magnitude is 448; exponent field 0 holds the subnormals ``m *
+  2^-9`` (``m`` = 1..7) and the zeros. This is ``ml_dtypes.float8_e4m3fn``.
+* E5M2: sign bit 7, exponent bits 6:2 (bias 15), mantissa bits 1:0;
+  exponent field 31 is infinity with mantissa 0 and NaN otherwise;
+  exponent field 0 holds the subnormals ``m * 2^-16`` (``m`` = 1..3) and
+  the zeros. This is ``ml_dtypes.float8_e5m2``.
+
+Widening: every element is widened exactly to BF16 before the array. Every
+finite E4M3 and E5M2 value, subnormals included, is a BF16 value, and a
+widened subnormal is a BF16 normal number (the smallest, ``2^-16``, is far
+above ``2^-126``), so the DAZ rule of the BF16 path does not touch it.
+``+0`` and ``-0`` widen to BF16 ``+0`` and ``-0``; E5M2 infinities to BF16
+infinities of their sign; every NaN of either format, of either sign, to
+the canonical BF16 NaN ``0x7FC0``.
+
+Numerics: from the widened operands on, the command is computed exactly as
+the BF16 command on them ("Floating-point conventions", "BF16
+accumulation", "Floating-point output path": exact product rounded to FP32,
+partial sums ``E`` and ``O``, ``acc = fl(E + O)``, the FP32 bias and scale
+of the parameter record, every OUT_FMT, FP_PATH). An FP8 command's output is
+therefore bit for bit the output of the BF16 command with the same fields
+whose A and B hold the widened elements at the same element positions (the
+BF16 command's byte offsets are twice those of this section, its C_PITCH and
+strides twice as large).
+
+Storage: one byte per element. Every address formula of this section's
+opcodes is the INT8 one (element size 1): ``a(m,k)`` and ``b(k,n)`` of
+"Operand definitions" are bytes at the INT8 offsets, a K-contiguous row
+holds eight elements per 64-bit word, a K-major side one byte per element
+per line, a K-major CONV weight row is ``(ky*KW + kx)*C_PITCH + c``, and
+``C_PITCH`` must be at least ``C`` bytes. The alignment rules are those of
+INT8.
+
+Checks, as for BF16 (check bit 4 of the operand sequencer's DESC event):
+A_ZP, A_SIGNED or B_SIGNED nonzero, and K (MATMUL) or C (CONV, DWCONV)
+above 32767 (the limit of BF16) are descriptor errors; a parameter record
+with a nonzero B zero point (byte 9) fails the command at its column block
+exactly as a BF16 command does (section "ARRAY: MATMUL, CONV, DWCONV",
+element size paragraph). SPARSE stays reserved (descriptor error) and
+IN_FMT 5..15 stay descriptor errors.
+
+Modes: every opcode and layout of a BF16 command: MATMUL with either A and
+either B layout, C_TRANS, FP_PATH and IMP_HEAD as BF16 allows them, CONV
+(any stride, dilation, kernel, batch, either B layout), DWCONV, the keep
+list (KL_TOKENS) and both head masks (HM_N, HM_K; HEAD_K counts elements).
+What BF16 refuses FP8 refuses with the same check bit: GROUPED (and the
+fields that need it: A_GKMAJOR, B_GSTRIDE, ACC_C, GROUP_SKIP) and a nonzero
+A_PLANE are descriptor errors (check bit 10).
+
+Output: OUT_FMT as for BF16 (INT8 and INT32 through the floating-point
+output path, BF16, FP32). FP8 output formats are not built (OUT_FMT has no
+code for them). The checksum is not compared for FP8 tiles, as for every
+floating-point tile. Rates per mode are in the operand sequencer page
+("FP8"): those of BF16, with half the operand words (eight elements per
+64-bit word).
+
 Numerics
 --------
 
@@ -573,14 +639,15 @@ output ``(m,n)`` keeps two FP32 partial sums, ``E`` over the even ``k`` and
 ``k`` as ``E = fl(E + p(k))``; the drained sum is ``acc = fl(E + O)``.
 Skipped terms (HM_K) leave their partial sum unchanged.
 
-Floating-point output path: taken when IN_FMT is BF16 or OUT_FMT is BF16 or
-FP32. The record's bytes 0..3 are the bias (INT32 for INT8 inputs, FP32 for
-BF16 inputs) and bytes 4..7 an FP32 scale; the shift byte is ignored and the
-B zero point (byte 9) applies to INT8 inputs as on the integer path.
+Floating-point output path: taken when IN_FMT is BF16 or FP8 or OUT_FMT is
+BF16 or FP32. The record's bytes 0..3 are the bias (INT32 for INT8 inputs,
+FP32 for BF16 and FP8 inputs) and bytes 4..7 an FP32 scale; the shift byte
+is ignored and the B zero point (byte 9) applies to INT8 inputs as on the
+integer path.
 
 * ``f = fl(wrap32(acc + bias))`` (INT8 inputs; ``bias`` is 0 without
-  BIAS_EN) or ``f = fl(acc + bias)`` (BF16 inputs with BIAS_EN; ``f = acc``
-  without);
+  BIAS_EN) or ``f = fl(acc + bias)`` (BF16 and FP8 inputs with BIAS_EN;
+  ``f = acc`` without);
 * ``v = fl(f * scale)``;
 * OUT_FMT FP32 stores ``v`` (4 bytes), BF16 stores ``bf16(v)`` (2 bytes),
   INT32 stores ``int32(v)``, INT8 takes ``r = int32(v) + OUT_ZP``, saturates

@@ -91,7 +91,9 @@ DESC           operand sequencer   check-bit vector, bits 8:0, one bit per faile
                                    1 an address or stride not a multiple of 8;
                                    2 CONV/DWCONV C_PITCH not a multiple of 8 or
                                    below C; 3 a zero size, kernel, stride or
-                                   dilation field; 4 IN_FMT not INT8; 5 SPARSE set;
+                                   dilation field; 4 IN_FMT not INT8, BF16, INT4
+                                   or FP8, or a BF16 or FP8 field rule broken;
+                                   5 SPARSE set;
                                    6 OUT_FMT neither INT8 nor INT32; 7 DWCONV with
                                    N different from C; 8 a reserved field nonzero
                                    (the operand sequencer's unit page lists the

@@ -398,9 +398,10 @@ ti_last        1               last tile of the command
 ti_poison      1               an operand of this command had a double-bit error
 ti_job         8               job id
 ti_desc_err    1               the command's descriptor is illegal: no data
-ti_in_fmt      4               the command's IN_FMT (NH_FMT_INT8 or NH_FMT_BF16)
                                follows; the vector unit completes the command
                                with DESC_ERR (ti_last is 1)
+ti_in_fmt      4               the command's IN_FMT (NH_FMT_INT8, NH_FMT_BF16 or
+                               NH_FMT_INT4; an FP8 command gives NH_FMT_BF16)
 ti_c_trans     1               the command's C_TRANS (MATMUL mode word): element
                                (r, c) of the tile is at ``ti_c_addr +
                                c*ti_c_stride + r*size``; the vector unit stores

@@ -118,7 +118,9 @@ BF16 and the PE pair
 --------------------
 
 BF16 inputs (IN_FMT = 1) run on the same array, links and edge ports as
-INT8. Each PE pair shares one FP32 product former and one FP32 adder, so the
+INT8. FP8 inputs (IN_FMT 3 and 4) reach the array as BF16: the operand
+sequencer widens each element to BF16 and emits the two beats below
+(:doc:`opseq`, "FP8"), so the array is unchanged for FP8. Each PE pair shares one FP32 product former and one FP32 adder, so the
 array does one BF16 multiply-accumulate per pair per cycle: 256 per cycle in
 macrocell, 8 in smallcell. The numerics are those of :doc:`../descriptors`
 ("Floating-point conventions", "BF16 accumulation"): exact product rounded to

@@ -46,7 +46,11 @@ nh_opseq_zp        B zero points of each column block on the last OPB lane
                    (the parameter lane), read in banks the operand lanes
                    leave free, into the next-block zero-point register.
 nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
-                   credits, masks, zero-point subtraction and the edge skew.
+                   credits, masks, zero-point subtraction, the FP8 widening
+                   and the edge skew.
+nh_opseq_widen     FP8 (E4M3 or E5M2) to BF16 widening of one byte; one
+                   instance per array row and per array column in
+                   nh_opseq_emit (section "FP8").
 nh_opseq_csum      Operand side of the checksum unit: per k-step the product
                    of the A and B operand sums, per tile their sum, the FIFO
                    of expected sums and the compare with the drained sums
@@ -89,7 +93,7 @@ arr_k_valid      ROWS            a k-step passes row r's edge (skewed flags)
 arr_k_first      ROWS            first k-step of a tile: start a new sum
 arr_k_last       ROWS            last k-step of a tile
 arr_k_bank       ROWS            accumulator bank of the tile
-arr_k_fp         ROWS            BF16 byte step
+arr_k_fp         ROWS            BF16 byte step (BF16 and FP8 commands)
 arr_k_hi         ROWS            BF16: high byte; INT4: the tile has an upper
                                  half (section "INT4 weights")
 arr_k_i4         ROWS            INT4 k-step: B holds two 5-bit weights
@@ -124,11 +128,12 @@ Command flow
    2   CONV/DWCONV: C_PITCH not a multiple of 8, or below C
    3   a zero N or K/C; MATMUL: zero M; CONV/DWCONV: zero BATCH, OH, OW, KH, KW,
        SH, SW, DH or DW
-   4   IN_FMT is none of INT8, BF16 and INT4; or BF16 with a nonzero A_ZP,
-       A_SIGNED or B_SIGNED, or with K (MATMUL) or C (CONV, DWCONV) above
-       32767; or BF16 with a nonzero B zero point in a parameter record
-       (found when a column block's records are read, in the run; the event
-       and the entry follow the earlier blocks' tiles, section "BF16")
+   4   IN_FMT is none of INT8, BF16, INT4, FP8 E4M3 and FP8 E5M2; or BF16
+       or FP8 with a nonzero A_ZP, A_SIGNED or B_SIGNED, or with K (MATMUL)
+       or C (CONV, DWCONV) above 32767; or BF16 or FP8 with a nonzero B zero
+       point in a parameter record (found when a column block's records are
+       read, in the run; the event and the entry follow the earlier blocks'
+       tiles, section "BF16")
    5   SPARSE set
    6   not raised: every OUT_FMT code is defined (BF16 and FP32 outputs take
        the vector unit's floating-point output path)
@@ -140,12 +145,12 @@ Command flow
    9   keep list: ``COUNT`` above the output row count (found in setup, after
        the header read; the event follows setup, not acceptance)
    10  MATMUL mode word: A_PLANE nonzero with a nonzero A_ZP, A_KMAJOR or
-       IN_FMT BF16; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16, HM_N or
-       HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
+       IN_FMT BF16 or FP8; GROUPED with GROUP_K zero, A_KMAJOR, IN_FMT BF16
+       or FP8, HM_N or HM_K; GROUP_K nonzero without GROUPED (section "Grouped MATMUL,
        nibble-plane A, transposed output"); A_GKMAJOR, B_GSTRIDE or ACC_C
        without GROUPED; IMP_HEAD without GROUPED with word 14 bits 31:8
        nonzero, HM_N, HM_K or IN_FMT INT4; a nonzero A_GSTRIDE without A_GKMAJOR;
-       A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 (section
+       A_GKMAJOR with A_PLANE nonzero; ACC_C with IN_FMT BF16 or FP8 (section
        "Attention extensions of the grouped MATMUL"); IN_FMT INT4 with
        GROUPED or a nonzero A_PLANE (section "INT4 weights")
    11  GROUPED: K different from ``N*GROUP_K`` (a shift-and-add product in
@@ -641,6 +646,11 @@ INT4 MATMUL, CONV (any         1,024         32            as the INT8 row (two
 layout), and their last                                    MACs per PE and k-step);
 groups                                                     section "INT4 weights"
 INT4 DWCONV                    32            4             as INT8 DWCONV
+BF16 and FP8 MATMUL, CONV      256           8             two byte steps per
+(any layout)                                               k-step; sections "BF16"
+                                                           and "FP8" (short groups)
+BF16 and FP8 DWCONV            16            2             one column per k-step, two
+                                                           byte steps each
 ============================== ============= ============= ==========================
 
 Per tile, the first k-step waits for a bank credit (tile t+2 after the drain
@@ -874,7 +884,7 @@ layout, and DWCONV in grouped mode.
   own channel's k-step.
 * Descriptor errors (check bit 4): a nonzero A_ZP, A_SIGNED or B_SIGNED,
   and K or C above 32767 (the byte count must fit in 16 bits). IN_FMT codes
-  2..4 and above stay errors.
+  5 and above stay errors.
 * Zero points: A_ZP is zero (checked at acceptance) and the emitter
   applies no B zero point to a BF16 command. With A_SIGNED and B_SIGNED
   clear each byte reaches the array as ``{0, byte}``.
@@ -928,6 +938,100 @@ layout, and DWCONV in grouped mode.
   banks; the B side runs one group ahead of the A side there (the B lead,
   section "Operand sides, lanes and the corner-turn register"), which
   leaves a bank conflict in two of the 64 groups of a row.
+
+FP8
+---
+
+With IN_FMT = FP8 E4M3 or FP8 E5M2 (:doc:`../descriptors`, "FP8 inputs")
+every element is widened to BF16 in the emitter, after the operand sides:
+the tile loop, the k loop, both operand sides, the zero-point lane and the
+corner-turn register handle an FP8 command as an INT8 command, and the
+emitter turns each k-step into the two byte steps of the widened BF16
+element, so that the array, the drain and the vector unit see a BF16
+command. Every ARRAY opcode and layout that runs in BF16 runs in FP8:
+MATMUL with either A and either B layout, C_TRANS, FP_PATH and IMP_HEAD,
+CONV (any stride, dilation, kernel, batch and channels) with either B
+layout, DWCONV in grouped mode, the keep list and both head masks.
+
+* Acceptance: K (MATMUL) or C (CONV, DWCONV) is registered as it is, in
+  elements (not doubled as for BF16); C_PITCH must be at least ``C``. The
+  checks of check bit 4 are those of BF16: a nonzero A_ZP, A_SIGNED or
+  B_SIGNED, and K or C above 32767. What BF16 refuses with check bit 10
+  (GROUPED and its fields, A_PLANE) FP8 refuses in the same way.
+* Walk and reads: element k of a line is byte k, so the groups, ``len``,
+  ``sb``, the kinds (ROW, COL, BCAST; never COL2), the address formulas of
+  "k-step loop and address formulas" and the slots per group are those of
+  INT8: a group is up to eight element k-steps in one 64-bit word per line
+  (ROW), one byte per element per line (COL), and a K-major CONV weight row
+  is ``(ky*KW + kx)*C_PITCH + c`` (a kernel position advances by
+  ``C_PITCH*B_stride``). So an FP8 command reads the words of the INT8
+  command of the same shape, half the words of the BF16 command.
+* K-range head mask: the head length is ``HEAD_K`` k-loop units (element
+  k-steps, as INT8). A tile whose every K group is pruned pushes a zero
+  group of one k-step, which the emitter turns into two byte steps without
+  operands, as the zero group of a BF16 tile.
+* Zero points: A_ZP is zero (checked at acceptance) and the emitter applies
+  no B zero point. The zero-point lane checks byte 9 of every record of a
+  column block as for BF16 (section "BF16", record check), with the same
+  early end of the command at the failing block.
+* Emission: each k-step of a group is emitted twice from the same byte
+  column ``sb + j`` of both corner-turn halves: beat 0 (low byte, ``k_hi``
+  = 0) and then beat 1 (high byte, ``k_hi`` = 1), both with ``k_fp``. A
+  group of ``len`` k-steps is therefore emitted in ``2*len`` cycles, and
+  both halves are released with the group's last beat. ``k_first`` is on
+  beat 0 of the tile's first k-step, ``k_last`` on beat 1 of its last, the
+  bank credit and the zero-point take at beat 0 of the tile's first
+  k-step, the tile information push at beat 1 of its last. Only the
+  conditions of a tile's first and last beat can hold a beat back, so a
+  bubble can separate the two beats of a k-step only before the last beat
+  of a tile (the array allows it, :doc:`array`, "BF16 and the PE pair").
+  DWCONV: k-step j of a group feeds column ``cb + j`` (one channel per
+  k-step, as INT8) on both its beats.
+* Widening (``nh_opseq_widen``, one instance per array row and per array
+  column): in E2 the byte of each row and column that E1 registered is
+  widened to its BF16 value ``w`` and the beat selects ``w[7:0]`` (beat 0)
+  or ``w[15:8]`` (beat 1) as the byte that the BF16 path carries, ``{0,
+  byte}`` on the 9-bit operand; rows and columns without a valid operand
+  are masked as for every format. Each row's and each column's element is
+  widened once per beat by its own instance and reaches every PE of its
+  row or column through the skew, so no conversion is repeated per PE.
+  With ``x = {s, e, m}``:
+
+  ===================== ================================= ==================================
+  Input                 E4M3 (e 4 bits, m 3 bits)         E5M2 (e 5 bits, m 2 bits)
+  ===================== ================================= ==================================
+  zero (e = 0, m = 0)   ``{s, 15'b0}``                    ``{s, 15'b0}``
+  subnormal (e = 0)     ``{s, 118 + p, (m << (7-p))       ``{s, 111 + p, (m << (7-p))
+                        [6:0]}``, p the leading one of m  [6:0]}``, p the leading one of m
+  normal                ``{s, e + 120, m, 4'b0}``         ``{s, e + 112, m, 5'b0}``
+  e all ones            NaN if m = 7: ``0x7FC0``; else    infinity if m = 0: ``{s, 8'hFF,
+                        normal                            7'b0}``; NaN otherwise: ``0x7FC0``
+  ===================== ================================= ==================================
+
+* Flags and tile information: the E1 and E2 format flags of an FP8 k-step
+  are those of a BF16 byte step (``k_fp``), so the array computes the
+  BF16 product and sums of the widened elements (:doc:`array`, "BF16 and
+  the PE pair"). ``ti_in_fmt`` of an FP8 command is ``NH_FMT_BF16``: the
+  drain and the vector unit handle the tiles as BF16 tiles (FP32 drain,
+  floating-point output path, FP32 bias), and neither changes for FP8.
+  ``ti_c_addr`` follows OUT_FMT as for every input format.
+* Checksum: the taps see the widened bytes with the format flag of a BF16
+  tile, so the expected sum is popped with its drained sum and not
+  compared; CSUM_INJ is not taken at an FP8 tile's start (as for BF16).
+* Rate: one element k-step every two cycles per row edge, as BF16: 256
+  MACs per cycle in macrocell and 8 in smallcell for MATMUL and CONV, and
+  ``ARRAY_ROWS/2`` per cycle in DWCONV. The operand sides load a group in
+  the slots of an INT8 group (eight in macrocell for ROW, ``len`` for
+  COL) while the emitter spends ``2*len`` cycles on it, so a side has
+  twice the time it needs for a full group and a bank conflict of a slot
+  costs no k-step then; a short last group of ``L < 4`` k-steps on a ROW
+  side takes the eight slots of a full group against its ``2L`` emission
+  cycles (macrocell). A command takes about the cycles of the BF16
+  command of the same shape and reads half its words. The pacing of the
+  sides (same-cycle slots, or the B lead for row strides that are a
+  multiple of 512 bytes) is chosen by the INT8 rules.
+* Not built: FP8 outputs (OUT_FMT has no FP8 code), the SPARSE bit (still
+  reserved).
 
 INT4 weights
 ------------

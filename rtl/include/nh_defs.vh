@@ -214,8 +214,8 @@
 `define NH_FMT_INT8 4'd0
 `define NH_FMT_BF16 4'd1
 `define NH_FMT_INT4 4'd2    // INT4 weights (B), INT8 activations
-`define NH_FMT_FP8E4M3 4'd3    // reserved, next release
-`define NH_FMT_FP8E5M2 4'd4    // reserved, next release
+`define NH_FMT_FP8E4M3 4'd3    // FP8 E4M3 A and B (OCP, no infinities), widened to BF16
+`define NH_FMT_FP8E5M2 4'd4    // FP8 E5M2 A and B (OCP, IEEE-like), widened to BF16
 `define NH_OUT_INT8 2'd0
 `define NH_OUT_INT32 2'd1
 `define NH_OUT_BF16 2'd2
