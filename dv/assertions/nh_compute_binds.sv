@@ -186,6 +186,25 @@ bind nh_opseq_kloop nh_opseq_kloop_chk #(
     .cur_kept (cur_kept)
 );
 
+// FP8 beats of the k-step emitter
+bind nh_opseq_emit nh_opseq_emit_chk u_nh_opseq_emit_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .flush      (flush),
+    .drop       (drop),
+    .f8         (f8),
+    .f8_e5      (f8_e5),
+    .fire       (fire),
+    .beat_reg   (beat_reg),
+    .j_reg      (j_reg),
+    .tile_start (tile_start),
+    .tile_end   (tile_end),
+    .release_cur(release_cur),
+    .e1_kv_reg  (e1_kv_reg),
+    .e1_fp_reg  (e1_fp_reg),
+    .e1_f8_reg  (e1_f8_reg)
+);
+
 // Slot pacing of the operand sides (B lead)
 // (slot index of eight slots, group queue count of four entries on both
 // sides)

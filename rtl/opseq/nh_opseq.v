@@ -170,6 +170,8 @@ module nh_opseq #(
   wire              conv;
   wire              dw;
   wire              bf16;
+  wire              f8;
+  wire              f8_e5;
   wire              i4;
   wire              a_signed;
   wire              b_signed;
@@ -274,6 +276,8 @@ module nh_opseq #(
       .conv      (conv),
       .dw        (dw),
       .bf16      (bf16),
+      .f8        (f8),
+      .f8_e5     (f8_e5),
       .i4        (i4),
       .a_signed  (a_signed),
       .b_signed  (b_signed),
@@ -439,6 +443,8 @@ module nh_opseq #(
       .conv            (conv),
       .dw              (dw),
       .bf16            (bf16),
+      .f8              (f8),
+      .f8_e5           (f8_e5),
       .i4              (i4),
       .a_signed        (a_signed),
       .b_signed        (b_signed),

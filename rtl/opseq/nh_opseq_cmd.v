@@ -6,9 +6,9 @@
 // products SH*A_stride, SW*C_PITCH, DH*A_stride, DW*C_PITCH and
 // C_PITCH*B_stride with five shift-and-add units. A BF16 command is run as
 // byte steps: its K (MATMUL) or C (CONV) is registered doubled, so every
-// byte steps: its K (MATMUL) or C (CONV) is registered doubled, so every
-// address formula holds in bytes. The command states and the fields of
-// MATMUL words 13 to 15 are listed below the ports.
+// address formula holds in bytes. An FP8 command (f8) keeps K or C in
+// elements (one byte each, the INT8 walk) and the BF16 checks. The command
+// states and the fields of MATMUL words 13 to 15 are listed below the ports.
 // Latency: tile_go pulses at most 17 cycles after acceptance; the next
 // command is accepted in the cycle after run_done or derr_taken.
 // Handshakes: cmd_valid/cmd_ready (ready in the idle state without abort);
@@ -58,6 +58,9 @@ module nh_opseq_cmd #(
     output reg                   conv,
     output reg                   dw,
     output reg                   bf16,
+    // FP8 A and B: E4M3, or E5M2 with f8_e5
+    output reg                   f8,
+    output reg                   f8_e5,
     output reg                   i4,
     output reg                   a_signed,
     output reg                   b_signed,
@@ -199,8 +202,12 @@ module nh_opseq_cmd #(
   wire [      15:0] d_head_k = w14[`NH_AR_HEAD_K];
   // BF16 (every ARRAY opcode and layout): elements of two
   // bytes, no zero points, K or C below 2^15 so that the byte count fits.
+  // FP8 (E4M3, E5M2): one byte per element, the BF16 checks and modes.
   wire              d_bf16 = (w2[`NH_AR_IN_FMT] == `NH_FMT_BF16);
-  wire              d_bf16_bad = d_bf16 & ((w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] |
+  wire              d_f8e5 = (w2[`NH_AR_IN_FMT] == `NH_FMT_FP8E5M2);
+  wire              d_f8 = (w2[`NH_AR_IN_FMT] == `NH_FMT_FP8E4M3) | d_f8e5;
+  wire              d_fpin = d_bf16 | d_f8;
+  wire              d_fp_bad = d_fpin & ((w2[`NH_AR_A_ZP] != 8'd0) | w2[`NH_AR_A_SIGNED] |
       w2[`NH_AR_B_SIGNED] | d_k[15]);
   wire [      15:0] d_kb = d_bf16 ? {d_k[14:0], 1'b0} : d_k;
   // INT4 weights: not with GROUPED (whose B is an activation) or a nibble
@@ -243,14 +250,14 @@ module nh_opseq_cmd #(
       w2[`NH_AR_HM_N] | w2[`NH_AR_HM_K]);
   wire              d_ext_bad = d_mm & ((~d_grouped & (d_a_gk | d_b_gs | d_acc_c)) |
       (d_grouped & ~d_a_gk & (d_a_gstride != 16'd0)) | (d_a_gk & (d_plane != 2'd0)) |
-      (d_acc_c & d_bf16) | d_imp_one_bad);
+      (d_acc_c & d_fpin) | d_imp_one_bad);
   wire              d_mode_rsvd = d_mm & ((|w13[MODE_RSVD_HI:MODE_RSVD_LO]) |
       (d_plane == PLANE_RSVD));
   // A nibble plane: no A zero point, row-major A, INT8. GROUPED: a nonzero
   // GROUP_K, row-major A, INT8, no HM_N or HM_K; GROUP_K only with GROUPED.
   wire              d_mode_bad = ((d_plane != 2'd0) & ((w2[`NH_AR_A_ZP] != 8'd0) |
-      w2[`NH_AR_A_KMAJOR] | d_bf16)) |
-      (d_grouped & ((d_group_k == 16'd0) | w2[`NH_AR_A_KMAJOR] | d_bf16 | w2[`NH_AR_HM_N] |
+      w2[`NH_AR_A_KMAJOR] | d_fpin)) |
+      (d_grouped & ((d_group_k == 16'd0) | w2[`NH_AR_A_KMAJOR] | d_fpin | w2[`NH_AR_HM_N] |
                     w2[`NH_AR_HM_K])) | (~d_grouped & (d_group_k != 16'd0)) | d_ext_bad;
   reg  [CHK_NUM-1:0] chk_v;
   integer q;
@@ -270,7 +277,8 @@ module nh_opseq_cmd #(
         chk_v[CHK_ZERO] = 1'b1;
       end
     end
-    chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16 & ~d_i4) | d_bf16_bad;
+    chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16 & ~d_i4 & ~d_f8) |
+        d_fp_bad;
     chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
     // Every OUT_FMT code is defined (BF16 and FP32 take the vector unit's
     // floating-point output path); the check bit stays for the info layout.
@@ -380,6 +388,8 @@ module nh_opseq_cmd #(
       conv      <= d_conv;
       dw        <= d_dw;
       bf16      <= d_bf16;
+      f8        <= d_f8;
+      f8_e5     <= d_f8e5;
       i4        <= d_i4;
       a_signed  <= w2[`NH_AR_A_SIGNED];
       b_signed  <= w2[`NH_AR_B_SIGNED];

@@ -35,6 +35,9 @@ module nh_opseq_datapath #(
     input  wire                              conv,
     input  wire                              dw,
     input  wire                              bf16,
+    // FP8 A and B (E5M2 with f8_e5): the INT8 walk, widened in the emitter
+    input  wire                              f8,
+    input  wire                              f8_e5,
     input  wire                              i4,
     input  wire                              a_signed,
     input  wire                              b_signed,
@@ -452,6 +455,8 @@ module nh_opseq_datapath #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .f8            (f8),
+      .f8_e5         (f8_e5),
       .i4            (i4),
       .grouped       (grouped),
       .a_nib         (a_nib),

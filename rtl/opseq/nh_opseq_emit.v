@@ -8,9 +8,11 @@
 // failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
 // tile information once every operand word of the tile is loaded. The E2
 // registers are the checksum taps. BF16 commands emit byte steps (low byte
-// first) with k_fp, k_hi on the high byte, no zero points. An armed
-// CSUM_INJ is taken at the next INT8 tile start; that tile's first and last
-// k-step carry k_inj. GROUPED MATMUL groups feed one column each (ge_cb).
+// first) with k_fp, k_hi on the high byte, no zero points. FP8 commands
+// (f8) emit each k-step twice, low then high byte of its BF16 widening
+// (nh_opseq_widen in E2, one per row and column), as BF16 byte steps. An
+// armed CSUM_INJ is taken at the next integer tile start; that tile's first
+// and last k-step carry k_inj. GROUPED MATMUL groups feed one column each.
 // Nibble-plane A: byte column {ahi, e[2:1]}, nibble e[0]. INT4 weights
 // (k_i4): each B byte gives two 5-bit weights {w1, w0}. drop (early end of
 // a command) empties the group queue only.
@@ -40,6 +42,9 @@ module nh_opseq_emit #(
     input  wire [                     7:0] a_zp,
     input  wire                            dw,
     input  wire                            bf16,
+    // FP8 A and B (E5M2 with f8_e5, else E4M3): two beats per k-step
+    input  wire                            f8,
+    input  wire                            f8_e5,
     input  wire                            i4,
     input  wire                            grouped,
     input  wire                            a_nib,
@@ -169,6 +174,8 @@ module nh_opseq_emit #(
   wire              hd_ahi;
   wire [  COLS-1:0] hd_cmask;
   reg  [       2:0] j_reg;
+  // FP8: the k-step's second (high byte) beat
+  reg               beat_reg;
   reg  [       1:0] credit_reg;
   reg  [       1:0] credit_next;
   reg               bank_ptr_reg;
@@ -223,8 +230,8 @@ module nh_opseq_emit #(
   assign {hd_sb, hd_len, hd_cb, hd_tfirst, hd_tlast, hd_rows, hd_cols, hd_odd, hd_c_addr,
           hd_p_addr, hd_cmd_last, hd_bf, hd_zero, hd_ahi, hd_cmask} = eq_data;
 
-  assign tstart  = hd_tfirst & (j_reg == 3'd0);
-  assign glast   = (j_reg == hd_len[2:0] - 3'd1);
+  assign tstart  = hd_tfirst & (j_reg == 3'd0) & ~beat_reg;
+  assign glast   = (j_reg == hd_len[2:0] - 3'd1) & (~f8 | beat_reg);
   assign tend    = hd_tlast & glast;
   // A tile starts only with a free bank and, for a new column block, the
   // block's zero points loaded; it ends only when its tile information can
@@ -248,17 +255,25 @@ module nh_opseq_emit #(
     end
   end
 
+  // An FP8 k-step fires twice: its low beat keeps j, its high beat steps it.
   always @(posedge clk) begin
     if (rst || flush) begin
       j_reg        <= 3'd0;
+      beat_reg     <= 1'b0;
       credit_reg   <= 2'd2;
       bank_ptr_reg <= 1'b0;
     end else begin
       credit_reg <= credit_next;
       if (drop) begin
-        j_reg <= 3'd0;
+        j_reg    <= 3'd0;
+        beat_reg <= 1'b0;
       end else if (fire) begin
-        j_reg <= glast ? 3'd0 : j_reg + 3'd1;
+        beat_reg <= f8 & ~beat_reg;
+        if (glast) begin
+          j_reg <= 3'd0;
+        end else if (!f8 || beat_reg) begin
+          j_reg <= j_reg + 3'd1;
+        end
       end
       if (fire && tstart) begin
         bank_ptr_reg <= ~bank_ptr_reg;
@@ -315,7 +330,7 @@ module nh_opseq_emit #(
   wire            inj_take;
   wire            inj_step;
 
-  assign inj_take = fire & tstart & ~bf16 & csum_inj_arm & ~inj_tile_reg &
+  assign inj_take = fire & tstart & ~bf16 & ~f8 & csum_inj_arm & ~inj_tile_reg &
       (inj_hold_reg == {IH_W{1'b0}});
   // The injected tile's first and last k-step (one k-step when both).
   assign inj_step = fire & ((tstart & inj_take) | (tend & (inj_tile_reg | inj_take)));
@@ -362,6 +377,8 @@ module nh_opseq_emit #(
   reg              e1_bank_reg;
   reg              e1_fp_reg;
   reg              e1_hi_reg;
+  reg              e1_f8_reg;
+  reg              e1_e5_reg;
   reg              e1_inj_reg;
   reg              e1_i4_reg;
   reg              e1_nsel_reg;
@@ -413,10 +430,13 @@ module nh_opseq_emit #(
       e1_first_reg <= tstart;
       e1_last_reg  <= tend;
       e1_bank_reg  <= k_bank;
-      e1_fp_reg    <= bf16;
-      // BF16: the high byte; INT4: the tile has an upper half (channels n0 +
-      // ARRAY_COLS and above), more than COLS/2 packed columns
-      e1_hi_reg    <= bf16 ? emit_e[0] : (i4 & (cols_m > HALF_C[CCNT_W-1:0]));
+      e1_fp_reg    <= bf16 | f8;
+      // BF16: the high byte; FP8: the high beat; INT4: the tile has an upper
+      // half (channels n0 + ARRAY_COLS and above), more than COLS/2 packed
+      // columns
+      e1_hi_reg    <= bf16 ? emit_e[0] : (f8 ? beat_reg : (i4 & (cols_m > HALF_C[CCNT_W-1:0])));
+      e1_f8_reg    <= f8;
+      e1_e5_reg    <= f8_e5;
       e1_inj_reg   <= inj_step;
       e1_i4_reg    <= i4;
       e1_w1v_reg   <= w1v_next;
@@ -471,10 +491,13 @@ module nh_opseq_emit #(
   reg  [           3:0] a_nibble;
   reg  [           7:0] a_elem;
   wire                  a_sgn;
+  // Bytes of E1 after the FP8 widening (the bytes themselves otherwise)
+  wire [    ROWS*8-1:0] a_wide;
+  wire [    COLS*8-1:0] b_wide;
 
-  // BF16 bytes are unsigned with no zero point (A_ZP and the signed flags
-  // are zero by the descriptor check; the records' B zero points are not
-  // applied).
+  // BF16 bytes and widened FP8 bytes are unsigned with no zero point (A_ZP
+  // and the signed flags are zero by the descriptor check; the records' B
+  // zero points are not applied).
   assign a_zp9  = {a_signed & a_zp[7], a_zp};
   // A nibble plane has no zero point (A_ZP is zero by the descriptor check):
   // the high plane's nibble takes bits 7:4 of a signed byte (16 times its
@@ -483,11 +506,35 @@ module nh_opseq_emit #(
   assign a_sgn  = a_nib ? a_nib_signed : a_signed;
   assign zb_eff = e1_fp_reg ? {COLS * 8{1'b0}} : zb_cur_reg;
 
+  // FP8: each row's and each column's element is widened once per beat here
+  // and reaches every PE of its row or column through the skew.
+  genvar wg;
+  generate
+    for (wg = 0; wg < ROWS; wg = wg + 1) begin : g_widen_a
+      nh_opseq_widen u_widen (
+          .x (e1_a_reg[wg*8+:8]),
+          .en(e1_f8_reg),
+          .e5(e1_e5_reg),
+          .hi(e1_hi_reg),
+          .q (a_wide[wg*8+:8])
+      );
+    end
+    for (wg = 0; wg < COLS; wg = wg + 1) begin : g_widen_b
+      nh_opseq_widen u_widen (
+          .x (e1_b_reg[wg*8+:8]),
+          .en(e1_f8_reg),
+          .e5(e1_e5_reg),
+          .hi(e1_hi_reg),
+          .q (b_wide[wg*8+:8])
+      );
+    end
+  endgenerate
+
   always @* begin
     for (r = 0; r < ROWS; r = r + 1) begin
       a_nibble = e1_nsel_reg ? e1_a_reg[r*8+4+:4] : e1_a_reg[r*8+:4];
       if (!a_nib) begin
-        a_elem = e1_a_reg[r*8+:8];
+        a_elem = a_wide[r*8+:8];
       end else if (a_nib_signed) begin
         a_elem = {a_nibble, 4'b0000};
       end else begin
@@ -496,7 +543,7 @@ module nh_opseq_emit #(
       a9_next[r*OPD_W+:OPD_W] = {a_sgn & a_elem[7], a_elem} - a_zp9;
     end
     for (c = 0; c < COLS; c = c + 1) begin
-      b9_next[c*OPD_W+:OPD_W] = {b_signed & e1_b_reg[c*8+7], e1_b_reg[c*8+:8]} -
+      b9_next[c*OPD_W+:OPD_W] = {b_signed & b_wide[c*8+7], b_wide[c*8+:8]} -
           {b_signed & zb_eff[c*8+7], zb_eff[c*8+:8]};
       // INT4: channel n0+2c in bits 3:0, n0+2c+1 in bits 7:4, each less its
       // 4-bit zero point (nibbles 2c and 2c+1 of the zero-point register)

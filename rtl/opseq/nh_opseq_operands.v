@@ -38,6 +38,9 @@ module nh_opseq_operands #(
     input  wire [                         7:0] a_zp,
     input  wire                                dw,
     input  wire                                bf16,
+    // FP8 A and B (E5M2 with f8_e5, else E4M3), widened in the emitter
+    input  wire                                f8,
+    input  wire                                f8_e5,
     input  wire                                i4,
     input  wire                                grouped,
     input  wire                                a_nib,
@@ -349,6 +352,8 @@ module nh_opseq_operands #(
       .a_zp          (a_zp),
       .dw            (dw),
       .bf16          (bf16),
+      .f8            (f8),
+      .f8_e5         (f8_e5),
       .i4            (i4),
       .grouped       (grouped),
       .a_nib         (a_nib),
@@ -444,6 +449,9 @@ module nh_opseq_operands #(
       .b_go_ok    (b_go_ok)
   );
 
+  // BF16 and FP8 commands: the records' B zero points are checked, not applied.
+  wire fp_in = bf16 | f8;
+
   // B zero points on the parameter lane. It reads only in cycles in which
   // no A or B operand lane requests the same bank, so it never takes a
   // grant from an operand slot.
@@ -460,7 +468,7 @@ module nh_opseq_operands #(
       .p_base       (p_base),
       .dim_n        (dim_n),
       .i4           (i4),
-      .bf16         (bf16),
+      .fp_in        (fp_in),
       .zero_rows    (zero_rows),
       .hm_n         (hm_n),
       .hmask        (hmask),

@@ -177,7 +177,11 @@ module nh_opseq_ti #(
     if (accept) begin
       job_reg        <= w0[`NH_HDR_JOB];
       out_fmt_reg    <= w2[`NH_AR_OUT_FMT];
-      in_fmt_reg     <= w2[`NH_AR_IN_FMT];
+      // An FP8 command is widened to BF16 before the array, so the drain
+      // and the vector unit take its tiles as BF16 tiles.
+      in_fmt_reg     <= ((w2[`NH_AR_IN_FMT] == `NH_FMT_FP8E4M3) ||
+                         (w2[`NH_AR_IN_FMT] == `NH_FMT_FP8E5M2)) ? `NH_FMT_BF16 :
+          w2[`NH_AR_IN_FMT];
       out_signed_reg <= w2[`NH_AR_OUT_SIGNED];
       bias_en_reg    <= w2[`NH_AR_BIAS_EN];
       clip_en_reg    <= w2[`NH_AR_CLIP_EN];

@@ -10,8 +10,8 @@
 // points, in the bank cycles the operand lanes leave free. With a column
 // head mask (hm_n) the blocks of pruned heads are passed without a read; a
 // command without output rows (zero_rows) reads nothing. INT4 (i4): blocks
-// of 2*COLS channels, 4-bit zero points. BF16: a block with a nonzero byte 9
-// in a record raises zb_err instead of zb_full.
+// of 2*COLS channels, 4-bit zero points. BF16 or FP8 (fp_in): a block with a
+// nonzero byte 9 in a record raises zb_err instead of zb_full.
 // Latency: first read in the cycle after start; one read per cycle while
 // the bank is free; zb_full NH_SPAD_RD_LAT cycles after a block's last grant.
 // Handshakes: start (pulse, with the command's fields stable); zb_full or
@@ -35,7 +35,7 @@ module nh_opseq_zp #(
     input  wire [            BA_W-1:0] p_base,
     input  wire [                15:0] dim_n,
     input  wire                        i4,
-    input  wire                        bf16,
+    input  wire                        fp_in,
     input  wire                        zero_rows,
     // Kept heads that hold columns (heads 0..15)
     input  wire                        hm_n,
@@ -212,11 +212,11 @@ module nh_opseq_zp #(
   // Word 1 of record n is two words after that of record n-1, and only the
   // last block has fewer than COLS columns, so the word address runs on
   // from block to block.
-  // BF16 operands have no zero points: record byte 9 must be zero. The
+  // BF16 and FP8 operands have no zero points: record byte 9 must be zero. The
   // block's set is then not given to the emitter (zb_err instead of
   // zb_full), which holds the block's first tile. A word that arrives
   // poisoned is not checked (its bytes are not data; its poison is reported).
-  assign bad_zp = arrive & bf16 & ~rsp_poison & (rsp_rdata[15:8] != 8'd0);
+  assign bad_zp = arrive & fp_in & ~rsp_poison & (rsp_rdata[15:8] != 8'd0);
 
   always @(posedge clk) begin
     if (rst || flush || block_go) begin
