@@ -416,6 +416,7 @@ module nh_opseq #(
   wire [        COLS-1:0]   ts_cmask;
   wire [        BA_W-1:0]   ts_acc_addr;
   wire [            15:0]   ts_col0;
+  wire                      ts_past;
   wire                      a_poison_valid;
   wire [        BA_W-1:0]   a_poison_addr;
   wire                      b_poison_valid;
@@ -531,6 +532,7 @@ module nh_opseq #(
       .ts_cmask        (ts_cmask),
       .ts_acc_addr     (ts_acc_addr),
       .ts_col0         (ts_col0),
+      .ts_past         (ts_past),
       .a_poison_valid  (a_poison_valid),
       .a_poison_addr   (a_poison_addr),
       .b_poison_valid  (b_poison_valid),
@@ -607,6 +609,7 @@ module nh_opseq #(
       .ts_cmask      (ts_cmask),
       .ts_acc_addr   (ts_acc_addr),
       .ts_col0       (ts_col0),
+      .ts_past       (ts_past),
       .ti_ok         (ti_ok),
       .a_poison_valid(a_poison_valid),
       .a_poison_addr (a_poison_addr),

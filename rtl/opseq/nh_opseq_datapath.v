@@ -130,6 +130,9 @@ module nh_opseq_datapath #(
     output wire [            ARRAY_COLS-1:0] ts_cmask,
     output wire [                  BA_W-1:0] ts_acc_addr,
     output wire [                      15:0] ts_col0,
+    // The tile's channels reach past n0 + ARRAY_COLS (N - n0 > ARRAY_COLS:
+    // an INT4 tile with an upper half), formed when the k loop takes it
+    output wire                              ts_past,
     // Poisoned operand responses and checksum mismatches
     output wire                              a_poison_valid,
     output wire [                  BA_W-1:0] a_poison_addr,
@@ -173,7 +176,8 @@ module nh_opseq_datapath #(
   // Tiles between the k loop's take and the tile's end at the emitter: the
   // k loop's tile and at most one per group of the emitter queue
   localparam integer TT_DEPTH = 8;
-  localparam integer TT_W = BA_W + 16;
+  localparam integer TT_W = BA_W + 16 + 1;
+  localparam [15:0] COLS16 = ARRAY_COLS[15:0];
   // The loops and queues of the path clear on an abort and on an early end
   // of the command.
   wire dflush;
@@ -581,8 +585,11 @@ module nh_opseq_datapath #(
   );
 
   // -------------------------------------------------------------------------
-  // Tile order FIFO: the ACC_C partial address and the first column of each
-  // tile, from the k loop's take to the tile's end at the emitter. Tiles
+  // Tile order FIFO: the ACC_C partial address, the first column of each
+  // tile and whether N reaches past its first ARRAY_COLS channels, from the
+  // k loop's take to the tile's end at the emitter. The last bit is formed
+  // here, at the push, so that the tile end's room check in the tile
+  // information does not wait for the subtraction. Tiles
   // end in the order the k loop takes them, one end per tile; the k loop
   // holds one tile and the emitter queue (four groups) the ends of at most
   // four more, so TT_DEPTH entries never refuse a push (the checker
@@ -593,8 +600,10 @@ module nh_opseq_datapath #(
   wire            tt_valid;
   wire [TT_W-1:0] tt_data;
   wire [$clog2(TT_DEPTH+1)-1:0] tt_count;
+  wire            t_past;
 
   assign tt_push = t_valid & t_ready;
+  assign t_past  = (dim_n - t_n0) > COLS16;
 
   nh_fifo_rf #(
       .W    (TT_W),
@@ -604,14 +613,14 @@ module nh_opseq_datapath #(
       .rst    (rst | dflush),
       .s_valid(tt_push),
       .s_ready(tt_ready),
-      .s_data ({t_acc_addr, t_n0}),
+      .s_data ({t_acc_addr, t_n0, t_past}),
       .m_valid(tt_valid),
       .m_ready(tile_end),
       .m_data (tt_data),
       .count  (tt_count)
   );
 
-  assign {ts_acc_addr, ts_col0} = tt_data;
+  assign {ts_acc_addr, ts_col0, ts_past} = tt_data;
 
 
   // The tile order FIFO's status feeds the bound checker only.

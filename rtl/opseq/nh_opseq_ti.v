@@ -69,6 +69,8 @@ module nh_opseq_ti #(
     input  wire [          ARRAY_COLS-1:0] ts_cmask,
     input  wire [                BA_W-1:0] ts_acc_addr,
     input  wire [                    15:0] ts_col0,
+    // N - ts_col0 above ARRAY_COLS (formed with the tile order entry)
+    input  wire                            ts_past,
     output wire                            ti_ok,
     // Poisoned responses of the operand sides
     input  wire                            a_poison_valid,
@@ -254,7 +256,7 @@ module nh_opseq_ti #(
   // of no column in every format.
   assign no_cols   = (ts_cols == {CCNT_W{1'b0}});
   assign i4_left   = dim_n - ts_col0;
-  assign i4_wide   = i4 & ~no_cols & (i4_left > COLS16);
+  assign i4_wide   = i4 & ~no_cols & ts_past;
   assign lo_cols   = (i4 && !i4_wide && !no_cols) ? i4_left[CCNT_W-1:0] :
       ((i4 && !no_cols) ? ARRAY_COLS[CCNT_W-1:0] : ts_cols);
   assign hi_cols   = (i4_left - COLS16 >= COLS16) ? ARRAY_COLS[CCNT_W-1:0] :
