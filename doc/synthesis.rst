@@ -272,6 +272,19 @@ and the row counter ``u_att/u_rows/r_reg``; in2out +122.5, reg2reg +241.4
 counter), reg2out +1,308.0, clock gating +885.2. Not fixed in the RTL;
 the unit is also thirteen times the 40,000 cells of the layout rule.
 
+Operand sequencer with FP8 inputs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make syn-block-opseq`` (smallcell parameters, flattened, 40% port
+delays), one run each on the same machine: the design before FP8 37,716
+cells, 5,950 um2, +88.0 ps (in2out, ``abort_req`` to ``csum_inj_taken``);
+with the FP8 emitter 38,604 cells, 6,033 um2, -6.7 ps (VIOLATED, the same
+in2out path through the tile information's INT4 upper-half test); with the
+FP8 emitter and that test formed with the tile order entry 38,499 cells,
+6,020 um2, +94.2 ps (the same in2out path; in2reg 583.2, reg2out 645.4,
+reg2reg 446.8, clock gating 1,189.5). :doc:`units/opseq`, "Timing", has
+the paths.
+
 Vector lane with one FP32 multiplier and adder
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

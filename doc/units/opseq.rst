@@ -760,12 +760,31 @@ in ``nh_opseq_fetch``: the line-table multiplexer and the address add into
 the request register, and the grant-to-slot-issue path of the paced sides,
 which starts at the scratchpad's combinational grant.
 
+With FP8 (same target, same machine, one run each): the design before FP8
+gave 37,716 cells, 5,950 um2, worst slack +88.0 ps (in2out, the
+``abort_req`` to ``csum_inj_taken`` path; in2reg 571.9, reg2out 421.8,
+reg2reg 385.3, clock gating 1,189.5). The FP8 emitter alone gave 38,604
+cells, 6,033 um2 and -6.7 ps on the same in2out path, which then ran
+through the tile information's room check (``ti_ok``) and its INT4
+upper-half test ``N - n0 > ARRAY_COLS`` (a 16-bit subtraction and compare on
+the tile order FIFO's output). That test is now formed when the k loop takes
+the tile and travels in the tile order FIFO as one bit (``ts_past``), the
+change that the earlier runs named (:doc:`../synthesis`, "INT4 weights at
+double rate"); the unit with FP8 and that change gives 38,499 cells,
+6,020 um2, worst slack +94.2 ps (the same in2out path), in2reg 583.2,
+reg2out 645.4, reg2reg 446.8 (from the emitter's group queue read select
+into a clock-gate enable latch of the tile information FIFO), clock gating
+1,189.5. The FP8 widening in E2 is not on a reported worst path. No
+cycle of an INT8, INT4 or BF16 command changes with either change.
+
 Area
 ----
 
 The layout rule of the requirements is at most 40,000 cells per unit
-(smallcell). ``make syn-block-opseq`` (flattened, as the layout flow
-synthesizes a unit) gives 36,753 cells; with the hierarchy kept
+(smallcell). ``make syn-block-opseq`` with FP8 gives 38,499 cells (37,716
+before FP8, section "Timing"). The figures
+that follow are of an earlier design. ``make syn-block-opseq`` (flattened,
+as the layout flow synthesizes a unit) gives 36,753 cells; with the hierarchy kept
 (``FLATTEN=0 make syn-block-opseq SYN_BUILD=<folder>``, one section per
 module in ``<folder>/opseq/nh_opseq.v.stat``) 39,776, of them 16,811 in
 the two operand sides (2,321 in each response queue), 3,593 in the command

@@ -97,6 +97,14 @@ and ml-dtypes transaction-level model and onnxruntime.
   ahead of A for 512-byte row strides, so the BF16 matmul's reads fall in
   different banks), even and odd partial sums combined in the drain, DAZ,
   flush to zero, round to nearest even, canonical NaN.
+- **Compute path, FP8 inputs** (IN_FMT FP8 E4M3 and FP8 E5M2, A and B):
+  one byte per element with the INT8 address formulas and reads (half the
+  operand words of BF16), each element widened exactly to BF16 in the
+  operand sequencer's emitter (subnormals to BF16 normals, E5M2 infinities
+  kept, every NaN to the canonical NaN), then computed exactly as the BF16
+  command on the widened operands at the BF16 rate; every ARRAY opcode and
+  layout that BF16 runs, every OUT_FMT; the tiles reach the drain and the
+  vector unit as BF16 tiles.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
   saturation, clip, INT8 and INT32 outputs); the floating-point output path
   (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
@@ -338,7 +346,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | lockstep comparator of the command processor pair (smallcell: shadow input delay lines, main output delay lines, compare, event, self-test); the pair | 8,744 cells, 1,510 um2, slack +983.6 ps (in2reg; the compare reg2reg +1,884.5 ps); one copy (`make syn-block-cmdproc`, the main copy, on this design) 37,974 cells, 7,360 um2, +359.8 ps; the pair about 84,700 cells and 16,230 um2 (two copies plus the comparator, not synthesized as one block) | `make syn-block-cp_lscmp`, `-cmdproc` |
 | register unit alone (AXI4-Lite slave, bridge, register file with LS_INJ, fault manager with 8 fault ports); fault manager alone | 19,379 cells, 2,700 um2, +1,090.0 ps on this release's design (18,714 cells, +1,058.5 ps with 7 fault ports; the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps with 7 fault ports (not run again) | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector | 34,970 cells, +211.5 ps; 16,828 cells, +158.8 ps; 16,117 cells, +142.1 ps | `make syn-block-select`, `-imptab`, `-topk` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
@@ -366,9 +374,9 @@ are reserved):
   tokens of 4 heads of dimension 64 in the macrocell), below the
   configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
   block, which is not built.
-- FP8 (E4M3, E5M2), 2:4 sparsity, page-level key preselection and
-  probability-mass token selection by histogram threshold (next release):
-  codes reserved only.
+- FP8 outputs (OUT_FMT has no FP8 code), 2:4 sparsity, page-level key
+  preselection and probability-mass token selection by histogram threshold
+  (next release): codes reserved only.
 - The vector unit's rework is built in part: the lane's one FP32
   multiplier and adder shared by the drain and the VEC items with the order
   hazard, the lane's AM order for VEC items (LAYERNORM passes 2 and 3 as
