@@ -782,7 +782,11 @@ Area
 
 The layout rule of the requirements is at most 40,000 cells per unit
 (smallcell). ``make syn-block-opseq`` with FP8 gives 38,499 cells (37,716
-before FP8, section "Timing"). The figures
+before FP8, section "Timing"); with the hierarchy kept (``FLATTEN=0``, one
+run) 42,289 cells, of them 68 in each of the eight ``nh_opseq_widen``
+instances (544, with each instance's byte selects) and 2,447 in the
+emitter's own logic (the hierarchy-kept run of the design before FP8 was
+not repeated, so the emitter's own difference is not measured). The figures
 that follow are of an earlier design. ``make syn-block-opseq`` (flattened,
 as the layout flow synthesizes a unit) gives 36,753 cells; with the hierarchy kept
 (``FLATTEN=0 make syn-block-opseq SYN_BUILD=<folder>``, one section per
@@ -1051,6 +1055,32 @@ layout, DWCONV in grouped mode, the keep list and both head masks.
   multiple of 512 bytes) is chosen by the INT8 rules.
 * Not built: FP8 outputs (OUT_FMT has no FP8 code), the SPARSE bit (still
   reserved).
+
+Verification status of FP8. The widening was compared with
+``ml_dtypes.float8_e4m3fn`` and ``float8_e5m2`` on all 256 codes of each
+format, both beats and the bypass (a directed bench of ``nh_opseq_widen``
+that is not part of the repository): no difference. The suite's FP8 tests
+(``test_fp8_matmul_random``, ``test_fp8_conv_random``, ``test_fp8_modes``,
+``test_fp8_desc_errors``, ``test_fp8_abort_drain``, ``test_fp8_imp_head``,
+written from the specification against the model) and the model's and the
+environment's FP8 self-tests pass on this design in the smallcell
+(``python3 dv/run_tests.py --config smallcell -k fp8 --jobs 2``). The
+smallcell tests of the earlier formats that run the operand sequencer
+(every test named with ``bf16``, ``matmul``, ``conv``, ``gemm``,
+``int4``, ``int8``, ``requant``, ``array``, ``checksum``,
+``desc_errors``, ``abort_drain``, ``attn_decode``, ``pruned`` and
+``vec_drain``, 47 tests) pass on it as well. In the macrocell,
+``test_fp8_modes``, ``test_fp8_matmul_rate`` and ``test_bf16_macro`` pass
+on the design before the INT4 upper-half change (which changes no cycle
+of a command), and ``test_fp8_matmul_rate`` measures the 256x256x256
+matmul with A [M][K] and B [N][K] resident at 65,695 cycles from issue to
+completion for each format, with no empty k-step between the first and
+the last (65,536 ideal; the BF16 command of the same shape takes 67,743,
+its bank conflicts at 512-byte rows cost 2,040 cycles, which the FP8
+command with its 256-byte rows and twice the time per loaded group does
+not meet). Not run on this design: the other macrocell FP8 tests
+(``test_fp8_matmul_random``, ``test_fp8_conv_random``,
+``test_fp8_desc_errors``) and every other macrocell test.
 
 INT4 weights
 ------------

@@ -328,6 +328,7 @@ Every simulation figure below was measured by this release's CI rehearsal
 |---|---|---|---|
 | INT8 256x256x256 matmul, operands resident, issue to completion | at most 38,000 cycles | 32,904 cycles (no empty k-step) | `test_matmul_target` |
 | BF16 256x256x256 matmul, same measure | reported beside INT8 (limit 76,000, the INT8 target times the MAC ratio) | 67,743 cycles (ideal 65,536; 2,040 empty k-step cycles in 255 gaps of 8, the two bank-conflicting groups of each tile) | `test_bf16_matmul_target` |
+| FP8 (E4M3 and E5M2) 256x256x256 matmul, same measure | at most 76,000 cycles (the BF16 bound; 65,536 ideal) | 65,695 cycles for each format (no empty k-step), on the design before the INT4 upper-half change of the operand sequencer, not in a CI rehearsal | `test_fp8_matmul_rate` |
 | INT4-weight 256x256x256 matmul, operands resident, issue to completion | at most 19,000 cycles (16,384 ideal) | 16,536 cycles (no empty k-step) | `test_int4_matmul_target` |
 | 3-D DMA read, 68 KiB in 256-byte rows, unaligned, latency 100: R beats / cycles | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` |
 | gather of 1,024 of 2,048 rows of 1 KiB, latency 100: R beats / cycles | at least 90% | 99.2% (32,768 beats in 33,030 cycles) | `test_gather_target` |
