@@ -7,15 +7,13 @@
 // k-step takes a bank credit and a new block's B zero points (a block that
 // failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
 // tile information once every operand word of the tile is loaded. The E2
-// registers are the checksum taps. BF16 commands emit byte steps (low byte
-// first) with k_fp, k_hi on the high byte, no zero points. FP8 commands
-// (f8) emit each k-step twice, low then high byte of its BF16 widening
-// (nh_opseq_widen in E2, one per row and column), as BF16 byte steps. An
-// armed CSUM_INJ is taken at the next integer tile start; that tile's first
-// and last k-step carry k_inj. GROUPED MATMUL groups feed one column each.
-// Nibble-plane A: byte column {ahi, e[2:1]}, nibble e[0]. INT4 weights
-// (k_i4): each B byte gives two 5-bit weights {w1, w0}. drop (early end of
-// a command) empties the group queue only.
+// registers are the checksum taps. BF16: byte steps (low byte first), k_fp,
+// k_hi on the high byte, no zero points; FP8 (f8): each k-step twice, low
+// then high byte of its BF16 widening (nh_opseq_widen per row and column in
+// E2). CSUM_INJ is taken at an integer tile start (k_inj on its first and
+// last k-step). GROUPED groups feed one column each. Nibble-plane A: byte
+// {ahi, e[2:1]}, nibble e[0]. INT4 (k_i4): each B byte gives two 5-bit
+// weights {w1, w0}. drop (early end of a command) empties the group queue.
 // Latency: byte select (E1), subtraction (E2), then r (or c) skew registers:
 // a k-step emitted in cycle t reaches row r in cycle t+2+r.
 // Handshakes: ge valid/ready (group queue, inside); release_cur to both
