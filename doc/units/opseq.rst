@@ -1069,18 +1069,18 @@ smallcell tests of the earlier formats that run the operand sequencer
 (every test named with ``bf16``, ``matmul``, ``conv``, ``gemm``,
 ``int4``, ``int8``, ``requant``, ``array``, ``checksum``,
 ``desc_errors``, ``abort_drain``, ``attn_decode``, ``pruned`` and
-``vec_drain``, 47 tests) pass on it as well. In the macrocell,
-``test_fp8_modes``, ``test_fp8_matmul_rate`` and ``test_bf16_macro`` pass
-on the design before the INT4 upper-half change (which changes no cycle
-of a command), and ``test_fp8_matmul_rate`` measures the 256x256x256
+``vec_drain``, 47 tests) pass on it as well. In the macrocell, every FP8
+test of the suite that runs there (``test_fp8_matmul_random``,
+``test_fp8_conv_random``, ``test_fp8_modes``, ``test_fp8_desc_errors`` and
+``test_fp8_matmul_rate``) and ``test_bf16_macro`` pass on the design
+before the INT4 upper-half change (which changes no cycle of a command),
+and ``test_fp8_matmul_rate`` measures the 256x256x256
 matmul with A [M][K] and B [N][K] resident at 65,695 cycles from issue to
 completion for each format, with no empty k-step between the first and
 the last (65,536 ideal; the BF16 command of the same shape takes 67,743,
 its bank conflicts at 512-byte rows cost 2,040 cycles, which the FP8
 command with its 256-byte rows and twice the time per loaded group does
-not meet). Not run on this design: the other macrocell FP8 tests
-(``test_fp8_matmul_random``, ``test_fp8_conv_random``,
-``test_fp8_desc_errors``) and every other macrocell test.
+not meet). Not run on this design: every other macrocell test.
 
 INT4 weights
 ------------
