@@ -170,6 +170,8 @@ module nh_opseq #(
   wire              conv;
   wire              dw;
   wire              bf16;
+  wire              f8;
+  wire              f8_e5;
   wire              i4;
   wire              a_signed;
   wire              b_signed;
@@ -274,6 +276,8 @@ module nh_opseq #(
       .conv      (conv),
       .dw        (dw),
       .bf16      (bf16),
+      .f8        (f8),
+      .f8_e5     (f8_e5),
       .i4        (i4),
       .a_signed  (a_signed),
       .b_signed  (b_signed),
@@ -412,6 +416,7 @@ module nh_opseq #(
   wire [        COLS-1:0]   ts_cmask;
   wire [        BA_W-1:0]   ts_acc_addr;
   wire [            15:0]   ts_col0;
+  wire                      ts_past;
   wire                      a_poison_valid;
   wire [        BA_W-1:0]   a_poison_addr;
   wire                      b_poison_valid;
@@ -439,6 +444,8 @@ module nh_opseq #(
       .conv            (conv),
       .dw              (dw),
       .bf16            (bf16),
+      .f8              (f8),
+      .f8_e5           (f8_e5),
       .i4              (i4),
       .a_signed        (a_signed),
       .b_signed        (b_signed),
@@ -525,6 +532,7 @@ module nh_opseq #(
       .ts_cmask        (ts_cmask),
       .ts_acc_addr     (ts_acc_addr),
       .ts_col0         (ts_col0),
+      .ts_past         (ts_past),
       .a_poison_valid  (a_poison_valid),
       .a_poison_addr   (a_poison_addr),
       .b_poison_valid  (b_poison_valid),
@@ -601,6 +609,7 @@ module nh_opseq #(
       .ts_cmask      (ts_cmask),
       .ts_acc_addr   (ts_acc_addr),
       .ts_col0       (ts_col0),
+      .ts_past       (ts_past),
       .ti_ok         (ti_ok),
       .a_poison_valid(a_poison_valid),
       .a_poison_addr (a_poison_addr),
