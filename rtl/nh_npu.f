@@ -160,6 +160,10 @@ rtl/attn/nh_attn_many_rw.v
 rtl/attn/nh_attn_many_rfq.v
 rtl/attn/nh_attn_many_pair.v
 rtl/attn/nh_attn_many_gw.v
+rtl/attn/nh_attn_many_pick.v
+rtl/attn/nh_attn_status.v
+rtl/attn/nh_attn_sched.v
+rtl/attn/nh_attn_setup.v
 rtl/attn/nh_attn.v
 rtl/top/nh_npu_top.v
 rtl/top/nh_npu_macrocell.v

@@ -1,27 +1,26 @@
-// nh_attn_many_desc: issue stage of the MANY (prefill) sub-commands: the P
-// register, the descriptor build and the offer register. From the picked
-// sub-command of nh_attn_many (type, fetch chunk, pair, row group or flagged
-// row fields, slot), held in the P register, and the command's fields it
-// forms the 64-byte DMA, MATMUL or VEC descriptor of the attention sequencer
-// page, "Many queries (prefill)": K, V and the low-plane chunks KL; QK^T
-// (plain, keys as A rows, C_TRANS, A_PLANE with NIBBLE), PV (plain,
-// B_KMAJOR, FP_PATH, IMP_HEAD with IMP_HIDX), LA and PVR (the grouped forms
-// of decode); ATT_P1, ATT_FLAG, ATT_P2 per row group, R1 and P2R of a row,
-// ATT_IMP with DELTA and with STREAM; and the owned engine it goes to (0..3
-// a DMA channel, 4 ARRAY, 5 VECTOR). The VEC MANY field (w14 bit 0) is set
-// only where a MANY field is used (p_many). Latency: pick to offer two
-// cycles. Handshakes: a pick only while p_valid and offer_valid are low;
-// the offer (att_cmd_valid one-hot) is held until the engine takes it,
-// withdrawn in the cycle abort_req rises; clear empties both registers.
+// nh_attn_many_desc: P register and descriptor build of the MANY (prefill)
+// sub-commands. From the picked sub-command of nh_attn_many_pick (type,
+// fetch chunk, pair, row group or flagged row fields, slot), held in the P
+// register, and the command's fields it forms the 64-byte DMA, MATMUL or
+// VEC descriptor of the attention sequencer page, "Many queries (prefill)":
+// K, V and the low-plane chunks KL; QK^T (plain, keys as A rows, C_TRANS,
+// A_PLANE with NIBBLE), PV (plain, B_KMAJOR, FP_PATH, IMP_HEAD with
+// IMP_HIDX), LA and PVR (the grouped forms of decode); ATT_P1, ATT_FLAG,
+// ATT_P2 per row group, R1 and P2R of a row, ATT_IMP with DELTA and with
+// STREAM; and the owned engine it goes to (0..3 a DMA channel, 4 ARRAY, 5
+// VECTOR). The VEC MANY field (w14 bit 0) is set only where a MANY field
+// is used (p_many). Latency: pick to P register one cycle; the descriptor
+// is combinational from the P register (into the shared offer register of
+// nh_attn_sched). Handshakes: a pick only while p_valid and the offer are
+// low; clear empties the P register.
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
 module nh_attn_many_desc (
-    // Clock, reset, clear at a command start or an abort, abort
+    // Clock, reset, clear at a command start or an abort
     input  wire                      clk,
     input  wire                      rst,
     input  wire                      clear,
-    input  wire                      abort_req,
     // Picked sub-command (into the P register)
     input  wire                      pick,
     input  wire [ `NH_AT_TYPE_W-1:0] pick_type,
@@ -89,15 +88,11 @@ module nh_attn_many_desc (
     input  wire [              15:0] ek_bytes,
     input  wire [              15:0] ks_bytes,
     input  wire [              31:0] tp,
-    // Offer to the owned engines, P and offer register state
-    output wire [  `NH_AT_OWN_W-1:0] att_cmd_valid,
-    input  wire [  `NH_AT_OWN_W-1:0] att_cmd_ready,
-    output wire [    `NH_DESC_W-1:0] att_cmd_desc,
+    // P register state, descriptor and its engine
     output reg                       p_valid,
-    output reg                       offer_valid
+    output reg  [    `NH_DESC_W-1:0] desc,
+    output reg  [               2:0] eng
 );
-
-  localparam integer NOWN = `NH_AT_OWN_W;
 
   // ---------------------------------------------------------------------
   // P register
@@ -121,8 +116,6 @@ module nh_attn_many_desc (
   reg [31:0] p_rmask;
   reg p_many;
   reg [15:0] p_aux;
-  reg [`NH_DESC_W-1:0] desc;
-  reg [2:0] eng;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -442,35 +435,5 @@ module nh_attn_many_desc (
       eng = ENG_VECTOR;
     end
   end
-
-  // ---------------------------------------------------------------------
-  // Offer register
-  // ---------------------------------------------------------------------
-  reg [`NH_DESC_W-1:0] offer_desc_reg;
-  reg [NOWN-1:0] offer_oh_reg;
-  wire offer_taken = |(att_cmd_valid & att_cmd_ready);
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      offer_valid <= 1'b0;
-      offer_oh_reg <= {NOWN{1'b0}};
-    end else if (p_valid) begin
-      offer_valid <= 1'b1;
-      offer_oh_reg <= {{(NOWN - 1) {1'b0}}, 1'b1} << eng;
-    end else if (offer_taken) begin
-      offer_valid <= 1'b0;
-      offer_oh_reg <= {NOWN{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p_valid) begin
-      offer_desc_reg <= desc;
-    end
-  end
-
-  // The offer is withdrawn in the cycle abort_req rises.
-  assign att_cmd_valid = offer_oh_reg & {NOWN{offer_valid & ~abort_req}};
-  assign att_cmd_desc = offer_desc_reg;
 
 endmodule

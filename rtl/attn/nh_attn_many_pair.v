@@ -7,14 +7,18 @@
 // stages, so the walk is ready (it_ready) four cycles after a block step.
 // At the pick of QK(j) the pair's fields go into slot table entry j mod 2,
 // which the later sub-commands of the pair read; the entry is rewritten
-// only by QK(j+2). Latency: fields registered; ready SETTLE cycles after a
-// start or a block step. Abort: the walk ends (it_done), nothing pending.
+// only by QK(j+2). The Q and O row addresses are scratchpad byte addresses
+// of SA_W bits (zero-extended to 32). Latency: fields registered; ready
+// SETTLE cycles after a start or a block step. Abort: the walk ends
+// (it_done), nothing pending.
 `include "nh_defs.vh"
 
 module nh_attn_many_pair #(
     parameter integer QB  = 32,
     parameter integer VRL = 4,
-    parameter integer RCL = 5
+    parameter integer RCL = 5,
+    // Scratchpad byte address width, the scratchpad's end included
+    parameter integer SA_W = 20
 ) (
     // Clock, reset, abort, command start
     input  wire        clk,
@@ -78,7 +82,8 @@ module nh_attn_many_pair #(
   localparam [2:0] SETTLE = 3'd4;
 
   generate
-    if ((1 << QBL) != QB || QB > 32 || QB < 4 || VR > QB || RCL < 3) begin : g_check_params
+    if ((1 << QBL) != QB || QB > 32 || QB < 4 || VR > QB || RCL < 3 || SA_W > 31 ||
+        SA_W < 8) begin : g_check_params
       $fatal(1, "nh_attn_many_pair: power-of-two blocks of 4..32 rows, groups of at most QB");
     end
   endgenerate
@@ -96,8 +101,8 @@ module nh_attn_many_pair #(
   reg [3:0] it_h_reg;
   reg [15:0] it_rem_reg;
   reg [16:0] it_qp_reg;
-  reg [31:0] it_qrow_reg;
-  reg [31:0] it_orow_reg;
+  reg [SA_W-1:0] it_qrow_reg;
+  reg [SA_W-1:0] it_orow_reg;
   reg it_done_reg;
   reg [2:0] settle_reg;
   reg [5:0] it_qb_reg;
@@ -124,7 +129,7 @@ module nh_attn_many_pair #(
   assign it_qp = it_qp_reg;
   assign it_nb = it_nb_reg;
   assign it_nk = it_nk_reg;
-  assign it_qrow = it_qrow_reg;
+  assign it_qrow = {{(32 - SA_W) {1'b0}}, it_qrow_reg};
 
   // Block fields: rows QB_b, end position QP_b + QB_b, keys n_b and the
   // fetch chunks they need, one register stage each.
@@ -161,16 +166,16 @@ module nh_attn_many_pair #(
       it_h_reg <= first_head;
       it_rem_reg <= nq;
       it_qp_reg <= {1'b0, q_pos0};
-      it_qrow_reg <= q_addr;
-      it_orow_reg <= o_addr;
+      it_qrow_reg <= q_addr[SA_W-1:0];
+      it_orow_reg <= o_addr[SA_W-1:0];
       it_nprev_reg <= 16'd0;
     end else if (pick_qk) begin
       it_h_reg <= next_head;
       if (head_wrap) begin
         it_rem_reg <= it_rem_reg - QB17[15:0];
         it_qp_reg <= it_qp_reg + QB17;
-        it_qrow_reg <= it_qrow_reg + q_blk_step;
-        it_orow_reg <= it_orow_reg + o_blk_step;
+        it_qrow_reg <= it_qrow_reg + q_blk_step[SA_W-1:0];
+        it_orow_reg <= it_orow_reg + o_blk_step[SA_W-1:0];
         it_nprev_reg <= it_nb_reg;
       end
     end
@@ -184,8 +189,8 @@ module nh_attn_many_pair #(
   reg [16:0] sl_qp_reg[0:1];
   reg [15:0] sl_nb_reg[0:1];
   reg [15:0] sl_nk_reg[0:1];
-  reg [31:0] sl_qrow_reg[0:1];
-  reg [31:0] sl_orow_reg[0:1];
+  reg [SA_W-1:0] sl_qrow_reg[0:1];
+  reg [SA_W-1:0] sl_orow_reg[0:1];
   reg [15:0] sl_init_reg[0:1];
   reg [15:0] sl_kpvr_reg[0:1];
   wire [20:0] kpvr_w = {16'd0, {1'b0, it_h_reg} + 5'd1} * {5'd0, it_nb_reg};
@@ -218,16 +223,17 @@ module nh_attn_many_pair #(
   assign sl_nb1 = sl_nb_reg[1];
   assign sl_nk0 = sl_nk_reg[0];
   assign sl_nk1 = sl_nk_reg[1];
-  assign sl_qrow0 = sl_qrow_reg[0];
-  assign sl_qrow1 = sl_qrow_reg[1];
-  assign sl_orow0 = sl_orow_reg[0];
-  assign sl_orow1 = sl_orow_reg[1];
+  assign sl_qrow0 = {{(32 - SA_W) {1'b0}}, sl_qrow_reg[0]};
+  assign sl_qrow1 = {{(32 - SA_W) {1'b0}}, sl_qrow_reg[1]};
+  assign sl_orow0 = {{(32 - SA_W) {1'b0}}, sl_orow_reg[0]};
+  assign sl_orow1 = {{(32 - SA_W) {1'b0}}, sl_orow_reg[1]};
   assign sl_init0 = sl_init_reg[0];
   assign sl_init1 = sl_init_reg[1];
   assign sl_kpvr0 = sl_kpvr_reg[0];
   assign sl_kpvr1 = sl_kpvr_reg[1];
 
   wire unused_fields = ^{nk_rc[RCL-1:0], nk_shift[16], it_qend_reg[16], ng_round[VRL-1:0],
-                         kpvr_w[20:16]};
+                         kpvr_w[20:16], q_addr[31:SA_W], o_addr[31:SA_W],
+                         q_blk_step[31:SA_W], o_blk_step[31:SA_W]};
 
 endmodule

@@ -15,7 +15,9 @@
 module nh_attn_many_rfq #(
     parameter integer QB  = 32,
     parameter integer VR  = 16,
-    parameter integer RCL = 5
+    parameter integer RCL = 5,
+    // Scratchpad byte address width, the scratchpad's end included
+    parameter integer SA_W = 20
 ) (
     // Clock, reset, clear at a command start or an abort
     input  wire                      clk,
@@ -112,7 +114,8 @@ module nh_attn_many_rfq #(
   localparam [15:0] RC16 = 16'd1 << RCL;
 
   generate
-    if (VR > QB || VR * GN != QB || VR > 16 || VR < 1 || RCL < 3) begin : g_check_params
+    if (VR > QB || VR * GN != QB || VR > 16 || VR < 1 || RCL < 3 || SA_W > 31 ||
+        SA_W < 8) begin : g_check_params
       $fatal(1, "nh_attn_many_rfq: row groups of at most 16 rows dividing the block");
     end
   endgenerate
@@ -176,7 +179,8 @@ module nh_attn_many_rfq #(
   wire [31:0] la_init = (la_s ? sl_qrow1 : sl_qrow0) + ({28'd0, la_h} << dim_log);
 
   nh_attn_many_rw #(
-      .QB(QB)
+      .QB  (QB),
+      .SA_W(SA_W)
   ) u_la (
       .clk   (clk),
       .rst   (rst),
@@ -198,7 +202,8 @@ module nh_attn_many_rfq #(
   );
 
   nh_attn_many_rw #(
-      .QB(QB)
+      .QB  (QB),
+      .SA_W(SA_W)
   ) u_r1 (
       .clk   (clk),
       .rst   (rst),
@@ -220,7 +225,8 @@ module nh_attn_many_rfq #(
   );
 
   nh_attn_many_rw #(
-      .QB(QB)
+      .QB  (QB),
+      .SA_W(SA_W)
   ) u_p2r (
       .clk   (clk),
       .rst   (rst),
@@ -242,7 +248,8 @@ module nh_attn_many_rfq #(
   );
 
   nh_attn_many_rw #(
-      .QB(QB)
+      .QB  (QB),
+      .SA_W(SA_W)
   ) u_pvr (
       .clk   (clk),
       .rst   (rst),
@@ -277,7 +284,7 @@ module nh_attn_many_rfq #(
   reg [15:0] kl_pair_reg;
   reg [15:0] kl_ch_reg;
   reg [`NH_AXI_ADDR_W-1:0] kl_mem_reg;
-  reg [31:0] kl_spad_reg;
+  reg [SA_W-1:0] kl_spad_reg;
   reg [15:0] pvr_end_reg[0:1];
 
   always @(posedge clk) begin
@@ -323,7 +330,7 @@ module nh_attn_many_rfq #(
   assign kl_slot = la_s;
   assign kl_head = la_h;
   assign kl_mem = (kl_tok | ~kl_this) ? kl_head_base : kl_mem_reg;
-  assign kl_spad = kl_this ? kl_spad_reg : lpb;
+  assign kl_spad = kl_this ? {{(32 - SA_W) {1'b0}}, kl_spad_reg} : lpb;
   assign kl_first = kl_ch << RCL;
   assign kl_n = (kl_last && kl_nlow != 16'd0) ? kl_nlow : RC16;
 
@@ -340,7 +347,7 @@ module nh_attn_many_rfq #(
       kl_pair_reg <= la_j;
       kl_ch_reg <= kl_ch + ONE;
       kl_mem_reg <= kl_mem + kl_step;
-      kl_spad_reg <= kl_spad + kl_spad_step;
+      kl_spad_reg <= kl_spad[SA_W-1:0] + kl_spad_step[SA_W-1:0];
     end
   end
 
@@ -367,6 +374,7 @@ module nh_attn_many_rfq #(
   assign imp_ok = ~nibble | ((r1_j > imp_i) & (r1_c == r1_i_reg));
   assign rf_done = ~nibble | ((pvr_j == qk_i) & (pvr_c == pvr_i_reg));
 
-  wire unused_rw = ^{la_r, pvr_r, la_o1, r1_o1, la_leave, r1_leave, p2r_leave, la_nb[15:RCL]};
+  wire unused_rw = ^{la_r, pvr_r, la_o1, r1_o1, la_leave, r1_leave, p2r_leave, la_nb[15:RCL],
+                     kl_spad_step[31:SA_W]};
 
 endmodule

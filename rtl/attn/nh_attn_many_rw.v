@@ -8,11 +8,15 @@
 // off0 and off1 start at init0 and init1 for row 0 of a pair. Latency: a
 // row is valid the cycle after the scan reaches it. Handshakes: take only
 // while valid. leave pulses for one cycle as the walker moves past a pair.
-// Abort and command start: clear returns it to pair 0, waiting.
+// The offsets are scratchpad byte addresses or offsets inside the work
+// area, SA_W bits (zero-extended to 32). Abort and command start: clear
+// returns it to pair 0, waiting.
 `include "nh_defs.vh"
 
 module nh_attn_many_rw #(
-    parameter integer QB = 32
+    parameter integer QB   = 32,
+    // Scratchpad byte address width, the scratchpad's end included
+    parameter integer SA_W = 20
 ) (
     // Clock, reset, clear at a command start or an abort
     input  wire          clk,
@@ -42,8 +46,8 @@ module nh_attn_many_rw #(
   localparam integer QBL = $clog2(QB);
 
   generate
-    if ((1 << QBL) != QB || QB > 32 || QB < 4) begin : g_check_params
-      $fatal(1, "nh_attn_many_rw: blocks of 4..32 rows, a power of two");
+    if ((1 << QBL) != QB || QB > 32 || QB < 4 || SA_W > 31 || SA_W < 8) begin : g_check_params
+      $fatal(1, "nh_attn_many_rw: blocks of 4..32 rows, a power of two; SA_W 8..31");
     end
   endgenerate
 
@@ -54,8 +58,8 @@ module nh_attn_many_rw #(
   reg [1:0] st_reg;
   reg [15:0] j_reg;
   reg [5:0] r_reg;
-  reg [31:0] off0_reg;
-  reg [31:0] off1_reg;
+  reg [SA_W-1:0] off0_reg;
+  reg [SA_W-1:0] off1_reg;
 
   wire final_j = (fin_j > j_reg);
   wire no_flags = (f_mask == {QB{1'b0}});
@@ -68,8 +72,8 @@ module nh_attn_many_rw #(
   assign valid = (st_reg == W_STOP);
   assign j = j_reg;
   assign r = r_reg;
-  assign off0 = off0_reg;
-  assign off1 = off1_reg;
+  assign off0 = {{(32 - SA_W) {1'b0}}, off0_reg};
+  assign off1 = {{(32 - SA_W) {1'b0}}, off1_reg};
   assign leave = move_on;
 
   // Walk state: wait for the pair's flags, scan its rows, stop at a flagged
@@ -99,13 +103,16 @@ module nh_attn_many_rw #(
   always @(posedge clk) begin
     if (st_reg == W_WAIT) begin
       r_reg <= 6'd0;
-      off0_reg <= init0;
-      off1_reg <= init1;
+      off0_reg <= init0[SA_W-1:0];
+      off1_reg <= init1[SA_W-1:0];
     end else if (step_row) begin
       r_reg <= r_reg + 6'd1;
-      off0_reg <= off0_reg + step0;
-      off1_reg <= off1_reg + step1;
+      off0_reg <= off0_reg + step0[SA_W-1:0];
+      off1_reg <= off1_reg + step1[SA_W-1:0];
     end
   end
+
+  // Offsets and steps above the scratchpad's address range
+  wire unused_hi = ^{init0[31:SA_W], init1[31:SA_W], step0[31:SA_W], step1[31:SA_W]};
 
 endmodule
