@@ -161,6 +161,7 @@ rtl/attn/nh_attn_many_rfq.v
 rtl/attn/nh_attn_many_pair.v
 rtl/attn/nh_attn_many_gw.v
 rtl/attn/nh_attn_many_pick.v
+rtl/attn/nh_attn_fetch.v
 rtl/attn/nh_attn_status.v
 rtl/attn/nh_attn_sched.v
 rtl/attn/nh_attn_setup.v

@@ -44,9 +44,6 @@ module nh_attn_many #(
     input  wire [               15:0] nq,
     input  wire [               15:0] q_pos0,
     input  wire [               15:0] k_tstride,
-    input  wire [               15:0] v_tstride,
-    input  wire [ `NH_AXI_ADDR_W-1:0] k_addr,
-    input  wire [ `NH_AXI_ADDR_W-1:0] v_addr,
     input  wire [ `NH_AXI_ADDR_W-1:0] klo_addr,
     input  wire [               31:0] q_addr,
     input  wire [               31:0] o_addr,
@@ -58,6 +55,14 @@ module nh_attn_many #(
     input  wire [               15:0] e_bytes,
     input  wire [               15:0] ks_bytes,
     input  wire [               31:0] tp,
+    // K and V chunk streams (nh_attn_fetch): chunks issued, memory address
+    // of the next chunk, chunks taken
+    input  wire [               15:0] k_i,
+    input  wire [               15:0] v_i,
+    input  wire [ `NH_AXI_ADDR_W-1:0] k_mem,
+    input  wire [ `NH_AXI_ADDR_W-1:0] v_mem,
+    output wire                       take_k,
+    output wire                       take_v,
     // Owned engines' ready
     input  wire [   `NH_AT_OWN_W-1:0] att_cmd_ready,
     // Flags of ATT_FLAG from the vector unit
@@ -246,11 +251,10 @@ module nh_attn_many #(
   // ---------------------------------------------------------------------
   // Streams: issue counters, row-group walks, slot table
   // ---------------------------------------------------------------------
-  reg [15:0] k_i_reg, v_i_reg, pv_i_reg, imp_i_reg;
+  reg [15:0] pv_i_reg, imp_i_reg;
   reg ts_i_reg;
   // PV and IMP count the row groups of the pairs before their own.
   reg [15:0] pv_base_reg, imp_base_reg;
-  reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg;
   reg [SA_W-1:0] k_spad_reg, v_spad_reg;
   // Refetch queue (NIBBLE)
   wire rf_e_kl, rf_e_la, rf_e_r1, rf_e_p2r, rf_e_pvr;
@@ -275,10 +279,10 @@ module nh_attn_many #(
   wire [16:0] v_odd2 = {v2_c, 1'b1};
   wire [16:0] v_pre = (v_even2 < v_odd2) ? v_even2 : v_odd2;
   wire [15:0] qk_prev = qk_i_reg - ONE;
-  wire e_k = (k_i_reg < nf_reg);
+  wire e_k = (k_i < nf_reg);
   // V after every K chunk has been issued: the first QK^T needs the block's
   // keys, PV only comes after the passes, so K gets the AXI read bus first.
-  wire e_v = (v_i_reg < nf_reg) & (k_i_reg == nf_reg);
+  wire e_v = (v_i < nf_reg) & (k_i == nf_reg);
   // QK(j) for j >= 2: pair j - 2 done (its PV, IMP and refetch rows).
   wire pair_done = (pv_c >= qk_prev) & (~imp_en | (imp_c >= qk_prev)) & rf_qk_ok;
   wire e_qk = ~it_done & it_ready & (k_pre >= {1'b0, it_nk}) &
@@ -326,22 +330,19 @@ module nh_attn_many #(
       .qk_c         (qk_c),
       .p1_c         (p1_c),
       .flag_c       (flag_c),
-      .kl_tok       (kl_tok),
       .causal       (causal),
       .nibble       (nibble),
       .k_chan       (k_chan),
       .v_chan       (v_chan),
       .dim_log      (dim_log),
       .kept         (kept),
-      .k_addr       (k_addr),
-      .v_addr       (v_addr),
       .tp           (tp),
-      .k_i          (k_i_reg),
-      .v_i          (v_i_reg),
+      .k_i          (k_i),
+      .v_i          (v_i),
       .nf           (nf_reg),
       .nflast       (nflast_reg),
-      .k_mem        (k_mem_reg),
-      .v_mem        (v_mem_reg),
+      .k_mem        (k_mem),
+      .v_mem        (v_mem),
       .k_spad       ({{(32 - SA_W) {1'b0}}, k_spad_reg}),
       .v_spad       ({{(32 - SA_W) {1'b0}}, v_spad_reg}),
       .nmax         (nmax_reg),
@@ -414,8 +415,8 @@ module nh_attn_many #(
   // ---------------------------------------------------------------------
   // Counters and running addresses: issue at the pick
   // ---------------------------------------------------------------------
-  wire pick_k = pick & (pick_type == `NH_AT_K);
-  wire pick_v = pick & (pick_type == `NH_AT_V);
+  assign take_k = pick & (pick_type == `NH_AT_K);
+  assign take_v = pick & (pick_type == `NH_AT_V);
   assign pick_qk = pick & (pick_type == `NH_AT_A);
   wire pick_pv = pick & (pick_type == `NH_AT_PV);
   wire pick_imp = pick & (pick_type == `NH_AT_IMP);
@@ -423,15 +424,11 @@ module nh_attn_many #(
 
   always @(posedge clk) begin
     if (rst || abort_req || start) begin
-      k_i_reg <= 16'd0;
-      v_i_reg <= 16'd0;
       qk_i_reg <= 16'd0;
       pv_i_reg <= 16'd0;
       imp_i_reg <= 16'd0;
       ts_i_reg <= 1'b0;
     end else begin
-      if (pick_k) k_i_reg <= k_i_reg + ONE;
-      if (pick_v) v_i_reg <= v_i_reg + ONE;
       if (pick_qk) qk_i_reg <= qk_i_reg + ONE;
       if (pick_pv) pv_i_reg <= pv_i_reg + ONE;
       if (pick_imp) imp_i_reg <= imp_i_reg + ONE;
@@ -449,25 +446,17 @@ module nh_attn_many #(
     end
   end
 
-  // Dense fetches walk memory by RC tokens per chunk; both regions are
-  // filled chunk after chunk (rows KS or E apart).
+  // Both regions are filled chunk after chunk (rows KS or E apart); the
+  // memory addresses of the chunks are nh_attn_fetch's.
   wire [31:0] ks_chunk = {16'd0, ks_bytes} << RCL;
   wire [31:0] e_chunk = {16'd0, e_bytes} << RCL;
   always @(posedge clk) begin
     if (start) begin
-      k_mem_reg <= k_addr;
-      v_mem_reg <= v_addr;
       k_spad_reg <= kreg[SA_W-1:0];
       v_spad_reg <= vreg[SA_W-1:0];
     end else begin
-      if (pick_k) begin
-        k_mem_reg <= k_mem_reg + ({24'd0, k_tstride} << RCL);
-        k_spad_reg <= k_spad_reg + ks_chunk[SA_W-1:0];
-      end
-      if (pick_v) begin
-        v_mem_reg <= v_mem_reg + ({24'd0, v_tstride} << RCL);
-        v_spad_reg <= v_spad_reg + e_chunk[SA_W-1:0];
-      end
+      if (take_k) k_spad_reg <= k_spad_reg + ks_chunk[SA_W-1:0];
+      if (take_v) v_spad_reg <= v_spad_reg + e_chunk[SA_W-1:0];
     end
   end
 
@@ -564,7 +553,7 @@ module nh_attn_many #(
   // ---------------------------------------------------------------------
   // Run, error and end of the command
   // ---------------------------------------------------------------------
-  wire all_done = it_done & (pv_c == qk_i_reg) & (k_i_reg == nf_reg) & (v_i_reg == nf_reg) &
+  wire all_done = it_done & (pv_c == qk_i_reg) & (k_i == nf_reg) & (v_i == nf_reg) &
       (~imp_en | ((imp_c == qk_i_reg) & (ts_c != 16'd0))) & rf_done;
   wire quiet = ~outstanding & ~p_valid & ~offer_valid;
   assign finish = run_reg & (setup_reg == 2'd0) & quiet & (err | all_done);

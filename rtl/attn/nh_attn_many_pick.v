@@ -47,18 +47,16 @@ module nh_attn_many_pick #(
     input  wire [              15:0] p1_c,
     input  wire [              15:0] flag_c,
     // Command fields (stable while running)
-    input  wire                      kl_tok,
     input  wire                      causal,
     input  wire                      nibble,
     input  wire [               1:0] k_chan,
     input  wire [               1:0] v_chan,
     input  wire [               2:0] dim_log,
     input  wire [              15:0] kept,
-    input  wire [ `NH_AXI_ADDR_W-1:0] k_addr,
-    input  wire [ `NH_AXI_ADDR_W-1:0] v_addr,
     input  wire [              31:0] tp,
-    // Fetch streams: chunks issued, chunk count and last length, running
-    // memory and scratchpad addresses; keys fetched for the command
+    // Fetch streams: chunks issued, chunk count and last length, memory
+    // addresses (nh_attn_fetch) and scratchpad addresses of the next chunks;
+    // keys fetched for the command
     input  wire [              15:0] k_i,
     input  wire [              15:0] v_i,
     input  wire [              15:0] nf,
@@ -361,8 +359,7 @@ module nh_attn_many_pick #(
     pick_slot = 1'b0;
     pick_first = f_idx << RCL;
     pick_n = f_last ? nflast : RC16;
-    pick_mem = (pick_type == `NH_AT_K) ? (kl_tok ? k_addr : k_mem) :
-        (kl_tok ? v_addr : v_mem);
+    pick_mem = (pick_type == `NH_AT_K) ? k_mem : v_mem;
     pick_spad = (pick_type == `NH_AT_K) ? k_spad : v_spad;
     pick_rows = 6'd1;
     pick_r0 = 6'd0;

@@ -3,13 +3,15 @@
 // and the MANY scheduler (nh_attn_many with nh_attn_many_desc), which never
 // run at once, and the parts they share: one completion tracking
 // (nh_attn_cpl; the running scheduler pushes the types it issues and reads
-// the completion counters), one error state and end of the command
-// (nh_attn_status) and one offer register (att_cmd_valid one-hot and
-// att_cmd_desc, loaded from the P register stage of the running scheduler). Latency: pick to offer two cycles; the offer is taken in its
-// first cycle when the engine's ready was high at the pick. Handshakes:
-// owned engine issue ports (the offer is held until taken and withdrawn in
-// the cycle abort_req rises); done pulses once per started command. Abort
-// and command start clear the completion tracking and the offer.
+// the completion counters), the K and V chunk streams (nh_attn_fetch), one
+// error state and end of the command (nh_attn_status) and one offer
+// register (att_cmd_valid one-hot and att_cmd_desc, loaded from the P
+// register stage of the running scheduler). Latency: pick to offer two
+// cycles; the offer is taken in its first cycle when the engine's ready was
+// high at the pick. Handshakes: owned engine issue ports (the offer is held
+// until taken and withdrawn in the cycle abort_req rises); done pulses once
+// per started command. Abort and command start clear the completion
+// tracking, the chunk streams and the offer.
 `include "nh_defs.vh"
 `include "nh_attn_defs.vh"
 
@@ -164,6 +166,35 @@ module nh_attn_sched #(
   );
 
   // ---------------------------------------------------------------------
+  // Shared K and V chunk streams
+  // ---------------------------------------------------------------------
+  wire [15:0] k_i;
+  wire [15:0] v_i;
+  wire [`NH_AXI_ADDR_W-1:0] k_mem;
+  wire [`NH_AXI_ADDR_W-1:0] v_mem;
+  wire dec_take_k, dec_take_v, many_take_k, many_take_v;
+
+  nh_attn_fetch #(
+      .RCL(RCL)
+  ) u_fetch (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .start    (dec_start | many_start),
+      .kl_tok   (kl_tok),
+      .k_tstride(k_tstride),
+      .v_tstride(v_tstride),
+      .k_addr   (k_addr),
+      .v_addr   (v_addr),
+      .take_k   (dec_take_k | many_take_k),
+      .take_v   (dec_take_v | many_take_v),
+      .k_i      (k_i),
+      .v_i      (v_i),
+      .k_mem    (k_mem),
+      .v_mem    (v_mem)
+  );
+
+  // ---------------------------------------------------------------------
   // Decode scheduler and its descriptor builder
   // ---------------------------------------------------------------------
   wire offer_valid;
@@ -204,10 +235,15 @@ module nh_attn_sched #(
       .kept_heads    (kept_heads),
       .k_tstride     (k_tstride),
       .v_tstride     (v_tstride),
-      .k_addr        (k_addr),
       .v_addr        (v_addr),
       .klo_addr      (klo_addr),
       .tp            (tp),
+      .k_i           (k_i),
+      .v_i           (v_i),
+      .k_mem         (k_mem),
+      .v_mem         (v_mem),
+      .take_k        (dec_take_k),
+      .take_v        (dec_take_v),
       .att_cmd_ready (att_cmd_ready),
       .att_flag_valid(att_flag_valid),
       .att_flag      (att_flag),
@@ -358,9 +394,6 @@ module nh_attn_sched #(
       .nq            (nq),
       .q_pos0        (q_pos0),
       .k_tstride     (k_tstride),
-      .v_tstride     (v_tstride),
-      .k_addr        (k_addr),
-      .v_addr        (v_addr),
       .klo_addr      (klo_addr),
       .q_addr        (q_addr),
       .o_addr        (o_addr),
@@ -371,6 +404,12 @@ module nh_attn_sched #(
       .e_bytes       (e_bytes),
       .ks_bytes      (ks_bytes),
       .tp            (tp),
+      .k_i           (k_i),
+      .v_i           (v_i),
+      .k_mem         (k_mem),
+      .v_mem         (v_mem),
+      .take_k        (many_take_k),
+      .take_v        (many_take_v),
       .att_cmd_ready (att_cmd_ready),
       .att_flag_valid(att_flag_valid),
       .att_flag      (att_flag),

@@ -38,10 +38,17 @@ module nh_attn_seq #(
     input  wire [               15:0] kept_heads,
     input  wire [               15:0] k_tstride,
     input  wire [               15:0] v_tstride,
-    input  wire [ `NH_AXI_ADDR_W-1:0] k_addr,
     input  wire [ `NH_AXI_ADDR_W-1:0] v_addr,
     input  wire [ `NH_AXI_ADDR_W-1:0] klo_addr,
     input  wire [               31:0] tp,
+    // K and V chunk streams (nh_attn_fetch): chunks issued, memory address
+    // of the next chunk, chunks taken
+    input  wire [               15:0] k_i,
+    input  wire [               15:0] v_i,
+    input  wire [ `NH_AXI_ADDR_W-1:0] k_mem,
+    input  wire [ `NH_AXI_ADDR_W-1:0] v_mem,
+    output wire                       take_k,
+    output wire                       take_v,
     // Owned engines' ready
     input  wire [   `NH_AT_OWN_W-1:0] att_cmd_ready,
     // Flags of ATT_FLAG from the vector unit
@@ -114,7 +121,7 @@ module nh_attn_seq #(
   assign running = run_reg;
 
   // Issue and completion counters of the streams
-  reg [15:0] k_i_reg, a_i_reg, p1_i_reg, v_i_reg, pv_i_reg;
+  reg [15:0] a_i_reg, p1_i_reg, pv_i_reg;
   reg [15:0] vl_i_reg, pvl_i_reg, kl_i_reg, la_i_reg;
   reg [15:0] rk_ch_reg, la_ch_reg;
   reg [4:0] la_hd_reg, r1_i_reg, p2h_i_reg;
@@ -131,7 +138,7 @@ module nh_attn_seq #(
   wire unused_cpl = ^{la_last_c[15:5], r1_c[15:5], p2h_c[15:5]};
   reg [15:0] flags_reg;
   reg [15:0] rk_rem_reg, la_rem_reg, r1_rem_reg, p2h_rem_reg;
-  reg [`NH_AXI_ADDR_W-1:0] k_mem_reg, v_mem_reg, vl_mem_reg, kl_mem_reg;
+  reg [`NH_AXI_ADDR_W-1:0] vl_mem_reg, kl_mem_reg;
 
   // Chunk shape
   wire no_tok = (nchunks == 16'd0);
@@ -177,14 +184,14 @@ module nh_attn_seq #(
   // ---------------------------------------------------------------------
   // Eligibility of each stream (counter compares)
   // ---------------------------------------------------------------------
-  wire [15:0] k_prev = k_i_reg - ONE;
-  wire [15:0] v_prev = v_i_reg - ONE;
+  wire [15:0] k_prev = k_i - ONE;
+  wire [15:0] v_prev = v_i - ONE;
   wire [15:0] vl_prev = vl_i_reg - ONE;
   wire [15:0] kl_prev = kl_i_reg - ONE;
-  wire e_k = (k_i_reg < nchunks) & ((k_i_reg < TWO) | (a_c >= k_prev));
+  wire e_k = (k_i < nchunks) & ((k_i < TWO) | (a_c >= k_prev));
   wire e_a = (a_i_reg < nchunks) & (k_c > a_i_reg);
   wire e_p1 = (p1_i_reg < nchunks) & (a_c > p1_i_reg);
-  wire e_v = (v_i_reg < nchunks) & ((v_i_reg < TWO) ? (k_i_reg == nchunks) :
+  wire e_v = (v_i < nchunks) & ((v_i < TWO) ? (k_i == nchunks) :
       (flags_ready & (unfl != 16'd0) & (pv_c >= v_prev)));
   wire e_flag = nibble & ~no_tok & ~flag_i_reg & (p1_c == nchunks);
   wire e_p2u = ~no_tok & flags_ready & (unfl != 16'd0) & ~p2u_i_reg;
@@ -195,7 +202,7 @@ module nh_attn_seq #(
   wire e_la = late & (la_i_reg < kl_c) & ((la_ch_reg != 16'd0) | (r1_n == la_hd_reg));
   wire e_r1 = late & (r1_i_reg < la_last_n);
   wire e_p2h = late & (p2h_i_reg < r1_n);
-  wire e_vl = late & (vl_i_reg < nchunks) & main_done & (v_c == v_i_reg) &
+  wire e_vl = late & (vl_i_reg < nchunks) & main_done & (v_c == v_i) &
       ((vl_i_reg < TWO) | (pvl_c >= vl_prev));
   wire e_pvl = late & (pvl_i_reg < nchunks) & (vl_c > pvl_i_reg) & p2h_all &
       ((pvl_i_reg == 16'd0) | (pvl_c == pvl_i_reg));
@@ -277,14 +284,14 @@ module nh_attn_seq #(
     pick_set = unfl;
     case (pick_type)
       `NH_AT_K: begin
-        pick_chunk = k_i_reg;
-        pick_mem = kl_tok ? k_addr : k_mem_reg;
+        pick_chunk = k_i;
+        pick_mem = k_mem;
       end
       `NH_AT_A: pick_chunk = a_i_reg;
       `NH_AT_P1: pick_chunk = p1_i_reg;
       `NH_AT_V: begin
-        pick_chunk = v_i_reg;
-        pick_mem = kl_tok ? v_addr : v_mem_reg;
+        pick_chunk = v_i;
+        pick_mem = v_mem;
       end
       `NH_AT_PV: pick_chunk = pv_i_reg;
       `NH_AT_KL: begin
@@ -360,16 +367,15 @@ module nh_attn_seq #(
   // ---------------------------------------------------------------------
   // Counters: issue at the pick, completion at the FIFO pop
   // ---------------------------------------------------------------------
-  wire is_pick_k = pick & (pick_type == `NH_AT_K);
+  assign take_k = pick & (pick_type == `NH_AT_K);
+  assign take_v = pick & (pick_type == `NH_AT_V);
   wire is_pick_kl = pick & (pick_type == `NH_AT_KL);
   wire is_pick_la = pick & (pick_type == `NH_AT_LA);
 
   always @(posedge clk) begin
     if (rst || abort_req || start) begin
-      k_i_reg <= 16'd0;
       a_i_reg <= 16'd0;
       p1_i_reg <= 16'd0;
-      v_i_reg <= 16'd0;
       pv_i_reg <= 16'd0;
       vl_i_reg <= 16'd0;
       pvl_i_reg <= 16'd0;
@@ -385,10 +391,8 @@ module nh_attn_seq #(
       imp_i_reg <= 1'b0;
     end else if (pick) begin
       case (pick_type)
-        `NH_AT_K: k_i_reg <= k_i_reg + ONE;
         `NH_AT_A: a_i_reg <= a_i_reg + ONE;
         `NH_AT_P1: p1_i_reg <= p1_i_reg + ONE;
-        `NH_AT_V: v_i_reg <= v_i_reg + ONE;
         `NH_AT_PV: pv_i_reg <= pv_i_reg + ONE;
         `NH_AT_VL: vl_i_reg <= vl_i_reg + ONE;
         `NH_AT_PVL: pvl_i_reg <= pvl_i_reg + ONE;
@@ -406,7 +410,7 @@ module nh_attn_seq #(
           la_ch_reg <= pick_last_k ? 16'd0 : la_ch_reg + ONE;
           la_hd_reg <= la_hd_reg + {4'd0, pick_last_k};
         end
-        default: k_i_reg <= k_i_reg;
+        default: a_i_reg <= a_i_reg;
       endcase
     end
   end
@@ -447,17 +451,14 @@ module nh_attn_seq #(
     end
   end
 
-  // Running memory addresses of the dense fetches (one chunk further per
-  // issue).
+  // Running memory addresses of the late V stream and of the low-plane
+  // chunks (one chunk further per issue); those of K and V are
+  // nh_attn_fetch's.
   always @(posedge clk) begin
     if (start) begin
-      k_mem_reg <= k_addr;
-      v_mem_reg <= v_addr;
       vl_mem_reg <= v_addr;
       kl_mem_reg <= klo_addr;
     end else begin
-      if (is_pick_k) k_mem_reg <= k_mem_reg + k_step;
-      if (pick && pick_type == `NH_AT_V) v_mem_reg <= v_mem_reg + v_step;
       if (pick && pick_type == `NH_AT_VL) vl_mem_reg <= vl_mem_reg + v_step;
       if (is_pick_kl) kl_mem_reg <= pick_mem + k_step;
     end
