@@ -108,6 +108,13 @@ module nh_attn_sched #(
   localparam integer FW = TW + 1 + 4;  // completion FIFO entry: type, last, head
   localparam integer NOWN = `NH_AT_OWN_W;
 
+  generate
+    if (ARRAY_ROWS < 4 || ARRAY_ROWS > 32 || RCL < 3 || MAX_HEADS < 1 || MAX_HEADS > 16 ||
+        SA_W < 8 || SA_W > 31) begin : g_check_params
+      $fatal(1, "nh_attn_sched: 4..32 array rows, RC >= 8, 1..16 heads, SA_W 8..31");
+    end
+  endgenerate
+
   // ---------------------------------------------------------------------
   // Shared completion tracking
   // ---------------------------------------------------------------------
