@@ -277,6 +277,10 @@ module nh_attn_seq #(
   reg [15:0] pick_set;
   wire [`NH_AXI_ADDR_W-1:0] kl_head_base = klo_addr +
       ({{(`NH_AXI_ADDR_W - 4) {1'b0}}, rk_h} << (dim_log - 3'd1));
+  // Memory address of the next low-plane chunk (the head's plane at its
+  // first chunk or with a keep list, else the running address); the next
+  // running address is formed from it, apart from the pick.
+  wire [`NH_AXI_ADDR_W-1:0] kl_mem = (kl_tok | (rk_ch_reg == 16'd0)) ? kl_head_base : kl_mem_reg;
   always @* begin
     pick_chunk = 16'd0;
     pick_head = 4'd0;
@@ -297,7 +301,7 @@ module nh_attn_seq #(
       `NH_AT_KL: begin
         pick_chunk = rk_ch_reg;
         pick_head = rk_h;
-        pick_mem = (kl_tok | (rk_ch_reg == 16'd0)) ? kl_head_base : kl_mem_reg;
+        pick_mem = kl_mem;
       end
       `NH_AT_LA: begin
         pick_chunk = la_ch_reg;
@@ -460,7 +464,7 @@ module nh_attn_seq #(
       kl_mem_reg <= klo_addr;
     end else begin
       if (pick && pick_type == `NH_AT_VL) vl_mem_reg <= vl_mem_reg + v_step;
-      if (is_pick_kl) kl_mem_reg <= pick_mem + k_step;
+      if (is_pick_kl) kl_mem_reg <= kl_mem + k_step;
     end
   end
 
