@@ -456,11 +456,13 @@ Attention sequencer bench
 -------------------------
 
 ``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the
-sequencer's modules ``nh_attn``, ``nh_attn_seq``, ``nh_attn_cpl``,
-``nh_attn_desc``, the MANY scheduler ``nh_attn_many`` with
-``nh_attn_many_pair``, ``_gw``, ``_rfq``, ``_rw`` and ``_desc``, and
-``nh_fifo_flop``; compiled in: ``nh_attn_chk`` through ``nh_attn_binds.sv``
-and the common-cell checkers). The two configurations
+sequencer's modules ``nh_attn``, ``nh_attn_setup``, ``nh_attn_sched``,
+``nh_attn_cpl``, ``nh_attn_fetch``, ``nh_attn_status``, the decode
+scheduler ``nh_attn_seq`` with ``nh_attn_desc``, the MANY scheduler
+``nh_attn_many`` with ``nh_attn_many_pick``, ``_pair``, ``_gw``, ``_rfq``,
+``_rw`` and ``_desc``, and ``nh_fifo_flop``; compiled in:
+``nh_attn_chk`` through ``nh_attn_binds.sv`` and the common-cell
+checkers). The two configurations
 are the array heights, scratchpad sizes and token and head counts of the
 shipped designs (smallcell: 4 rows, 16 KiB, 256 tokens, 4 heads; macrocell:
 32 rows, 512 KiB, 4,096 tokens, 16 heads). It is written from the
@@ -686,8 +688,9 @@ units' part), the scheduler's pick order among eligible sub-commands (not
 checked: the checks are the page's issue rules), the scratchpad mux
 ``nh_attn_spmux`` and the top-level routing (not in this bench). A coverage
 run of the ten tests (``python3 dv/run_tests.py --config smallcell -k
-attn/ --coverage``): ``rtl/attn`` 1,292 of 1,302 lines (99.2%) and 722 of
-730 branches (98.9%); below 90% only ``nh_attn_many_gw`` (11 of 14 lines),
+attn/ --coverage``, on the sequencer split into the modules above):
+``rtl/attn`` 1,258 of 1,267 lines (99.3%) and 707 of 714 branches
+(99.0%); below 90% only ``nh_attn_many_gw`` (11 of 14 lines),
 whose steps to a second row group of a block do not exist in the
 smallcell. Cover points: the three of ``nh_attn_many_cov`` (a causal chunk
 skip, a partial block, a QK^T or PV taken with an LA outstanding) and the

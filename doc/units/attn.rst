@@ -1058,21 +1058,37 @@ Implementation
 ================= =============================================================
 Module            Function
 ================= =============================================================
-nh_attn           ATTN issue port, command fields, static checks, slot header
-                  and parameter reads, the checks that depend on them, region
-                  sizes and bases, column record writes, status, fault events,
-                  ownership, completion and ``imp_layer_done``
-nh_attn_seq       decode sub-command scheduler: issue counters of each stream and the
-                  issue rules, head sets of the refetch queue, pick, P
-                  register, offer register, end of the command
+nh_attn           ATTN issue port, command fields, static checks, command
+                  states, status, fault events, ownership, completion and
+                  ``imp_layer_done``
+nh_attn_setup     the setup steps of a command: slot header and parameter
+                  reads through the scratchpad lane (one request register,
+                  the first poisoned word), the checks that depend on them,
+                  the chunk shape, the products on one multiplier, region
+                  sizes and bases, the work-area, MANY and function-table
+                  checks, column record writes
+nh_attn_sched     issue of the sub-commands: the decode and the MANY
+                  scheduler with their descriptor builders, and the parts
+                  they share: one ``nh_attn_cpl``, one ``nh_attn_fetch``, one
+                  ``nh_attn_status`` and one offer register
 nh_attn_cpl       completion tracking: FIFOs of the issued types
                   (``nh_fifo_flop``, four entries per owned engine), completion
                   counters, first failing status
-nh_attn_desc      descriptor builder (combinational, between the P register
-                  and the offer register)
+nh_attn_fetch     the K and V fetch streams' chunk counters and memory
+                  addresses (the running address adds ``TSTRIDE << log2(RC)``
+                  per chunk)
+nh_attn_status    error state and end of the running scheduler's command:
+                  first failing status, ``done``, the REFETCH fault's
+                  address, ``progress``
+nh_attn_seq       decode sub-command scheduler: issue counters of each stream
+                  and the issue rules, head sets of the refetch queue, pick,
+                  P register, run state
+nh_attn_desc      decode descriptor builder (combinational, between the P
+                  register and the offer register)
 nh_attn_many      MANY scheduler: setup (``n_max``, ``NF``), the K, V, QK^T,
-                  PV, IMP and TS streams, issue counters and rules, pick,
-                  end of the command; its own ``nh_attn_cpl``
+                  PV, IMP and TS streams, issue counters and rules, run state
+nh_attn_many_pick pick of the MANY scheduler: the page's order, the fields of
+                  the picked sub-command, the row-group walks of the passes
 nh_attn_many_pair pair walk of the QK^T stream, its pipelined block fields
                   and the two-entry slot table
 nh_attn_many_gw   row-group walk of one pass (ATT_P1, ATT_FLAG, ATT_P2),
@@ -1082,8 +1098,8 @@ nh_attn_many_rfq  refetch queue of the flagged rows (NIBBLE): flag masks
                   refetch issue rules and the rules they add to the main
                   stream
 nh_attn_many_rw   row walker of one refetch stage (LA, R1, P2R, PVR)
-nh_attn_many_desc P register, descriptor builder and offer register of the
-                  MANY sub-commands
+nh_attn_many_desc P register and descriptor builder of the MANY
+                  sub-commands
 nh_attn_spmux     merge of the sequencer's scratchpad lane into the selector's
                   client port ``sel``, response owner shift register
 ================= =============================================================
@@ -1094,8 +1110,9 @@ reads (slot header with KL_TOKENS or KL_HEADS, the two words of the
 parameter record), one request register, responses in order; the checks on
 COUNT, K_ZP, IMP_EN and MANY with the chunk shape (``T'``, ``NC``, the last
 chunk's length, ``TP``, ``KM``, pruned form) in one cycle; the region bases,
-one region per cycle with one adder (``H*TP`` from a 17 x 8 product in the
-first cycle); the work-area bound and the function-table check; ``4*H``
+one region per cycle with one adder (``H*TP`` in the first cycle and, for
+the NIBBLE bound of MANY, ``H*T'`` in the second, on the multiplier of the
+MANY products); the work-area bound and the function-table check; ``4*H``
 record words (and ``H`` zero words with ``T' = 0``); then the scheduler.
 From acceptance to the first sub-command offer: about ``22 + 4*H`` cycles
 with every scratchpad access granted at once. A MANY command adds four
@@ -1103,6 +1120,14 @@ cycles of products (``TP*KS``, ``TP*E``, ``NQ*E`` and ``(NQ-1)*O_STRIDE``
 on one 20 x 17 multiplier, for the K and V regions and the Q and O bounds)
 and writes ``2*(QB + D)`` record words instead of ``4*H``; its scheduler
 then spends three setup cycles (``n_max``, ``NF``) before the first pick.
+The region bases, the second buffers and slots, and the scratchpad
+addresses that the schedulers keep (the Q and O rows of the pair walk and
+the slot table, the offsets of the row-group walks and of the row walkers,
+the running scratchpad addresses of the fetches) are ``BADDR_W + 1`` bits
+wide (the scratchpad's end included), and ``T'``, ``NC`` and ``TP`` are as
+wide as ``MAX_TOKENS`` needs: they are read only by a command that has
+passed the bounds and range checks, whose every such address and count
+fits. The descriptors carry them zero-extended to their 32-bit fields.
 
 MANY scheduler (``nh_attn_many``): the pair walk (``nh_attn_many_pair``)
 holds the head, the remaining queries, ``QP_b`` and the Q and O row
@@ -1129,9 +1154,16 @@ flagged row until it is picked, its offsets (the LA's Q row, ``r*4*TP``,
 KL chunks follow the LA walker's pair with a chunk counter and running
 memory and scratchpad addresses. For the slot rule the queue keeps, per
 slot, the count of PVRs picked when the PVR walker left the pair. The
-pick, P register and offer register are those of decode, in a second
-copy: the two schedulers never run at once, and ``nh_attn`` takes the
-offer and the descriptor of the running one.
+pick (``nh_attn_many_pick``) and the P register (``nh_attn_many_desc``)
+are MANY's own. The two schedulers never run at once and share, in
+``nh_attn_sched``, one completion tracking (``nh_attn_cpl``: the running
+scheduler pushes the types it issues and reads its counters), the K and V
+chunk counters and memory addresses (``nh_attn_fetch``: both schedulers
+fetch the chunks of K and of V in order; the MANY scheduler keeps the
+scratchpad addresses of its resident regions and the decode scheduler the
+late V and the low-plane addresses), one error state and end of the
+command (``nh_attn_status``) and one offer register, which takes the
+descriptor of the running scheduler's P register stage.
 
 Scheduler: each cycle in which nothing is in the P or offer register, the
 first eligible sub-command in the order K, KL, V, VL, A, LA, PV, PVL, P1,
@@ -1202,23 +1234,42 @@ macrocell (``VR = 16``: two row groups per block) runs the prefill target
 in ``test_attn_prefill_target`` (O and the causal runs) and
 ``test_attn_prefill_util`` (the MAC utilization, a known failure).
 ``make lint`` and ``make elab`` check the unit in both configurations;
-``make syn-block-attn`` synthesizes it alone with the smallcell parameters:
-with MANY, NIBBLE and IMP_EN 42,385 cells, 5,800 um2, worst slack +79.3 ps
-at 2,500 ps (in2reg, from the DMA channel's ``cmd_ready`` through the decode
-pick into the P register's head offset; reg2reg +844.9 ps, the region
-size adder into the work-area offset; reg2out +1,174.6 ps, the scheduler
-select of ``att_cmd_desc``), against 32,695 cells, 4,496 um2 and +97.7 ps
-for the MANY of the earlier release on the same machine (the earlier
-release's own run gave 32,306 cells and +222.6 ps; single query only:
-17,336 cells, 2,420 um2, +160.8 ps; :doc:`../synthesis`). Of the 9,690
-cells that NIBBLE, IMP_EN and the alternating fetch channels add, most are
-the refetch queue's four row walkers (two 32-bit offsets with their adders
-each), the wider completion counters of the two ``nh_attn_cpl`` and the
-builder's refetch and importance forms. The worst slack moved from +97.7
-to +79.3 ps on the same kind of path, through the decode scheduler's
-pick. The unit is past the about 40,000 cells per smallcell unit of the
-coding standard; the walkers' offsets could be scratchpad byte addresses
-(``BADDR_W`` bits) instead of 32 bits, which was not done.
+``make syn-block-attn`` synthesizes it alone with the smallcell parameters
+(flattened): 31,842 cells, 4,300 um2, worst slack +295.5 ps at 2,500 ps
+(in2reg, an owned engine's ``cmd_ready`` through the decode pick into a
+head set of the refetch queue; reg2reg +803.1 ps, a command field through
+the MANY products' multiplier into a product register; reg2out +1,217.3
+ps, the scratchpad request; in2out +344.3 ps, ``abort_req`` to
+``att_cmd_valid``; 4,042 flops), below the about 40,000 cells per
+smallcell unit of the coding standard. The same command on this release's design before the split into
+the modules above gave 42,355 cells, 5,790 um2 and +104.2 ps on the same
+machine (42,385 cells and +79.3 ps in the release's own run; 32,695 cells
+for the MANY of the earlier release, before NIBBLE, IMP_EN and the
+alternating fetch channels; single query only 17,336 cells, 2,420 um2,
++160.8 ps; :doc:`../synthesis`). Where the cells went, each run with
+everything before it: one completion tracking, one error state and one
+offer register for the two schedulers instead of one each (the second
+copies of ``nh_attn_cpl`` and of the 512-bit offer register, and the
+scheduler select of ``att_cmd_desc``), ``H*TP`` and ``H*T'`` on the
+multiplier of the MANY products instead of a 17 x 8 multiplier of their
+own, the region bases, second buffers and slots and the schedulers'
+scratchpad addresses and offsets at ``BADDR_W + 1`` bits instead of 32 and
+``T'``, ``NC``, ``TP`` at the widths ``MAX_TOKENS`` needs: 32,512 cells,
+4,410 um2, +183.5 ps (flops 5,622 to 4,214); the K and V chunk counters
+and running memory addresses shared by the two schedulers: 31,752 cells,
+4,280 um2, +7.8 ps (in2reg, an owned engine's ``cmd_ready`` through the
+decode pick into the running low-plane address); that address formed from
+the low-plane chunk's own address instead of the picked one (the same
+value, off the pick's path): the figures above. With the hierarchy kept
+(``FLATTEN=0``, no constant propagated across module ports, so larger) the
+design before the split gave 53,810 cells and the design with the shared
+chunk streams 43,869; each module's own cells there: ``nh_attn`` 2,843,
+``nh_attn_setup`` 7,898, ``nh_attn_sched`` 2,874 (the offer register),
+``nh_attn_cpl`` 1,542 and four FIFOs of 247, ``nh_attn_fetch`` 948,
+``nh_attn_status`` 452, ``nh_attn_seq`` 5,131, ``nh_attn_desc`` 3,573,
+``nh_attn_many`` 2,128, ``nh_attn_many_pick`` 1,795 and three row-group
+walks of 533, ``nh_attn_many_pair`` 2,133, ``nh_attn_many_rfq`` 2,903 and
+four row walkers of 513, ``nh_attn_many_desc`` 5,010.
 
 Release scope
 -------------
