@@ -149,9 +149,9 @@ module nh_attn_setup #(
   localparam [31:0] QB_ST = QB_ST_I[31:0];
 
   generate
-    if (BADDR_W != WADDR_W + 3 || SA_W > 31 || (1 << RCL) != RC || (1 << QBL) != QB ||
-        MAX_TOKENS > 65535 || MAX_TOKENS < 1) begin : g_check_params
-      $fatal(1, "nh_attn_setup: BADDR_W = WADDR_W + 3 below 31, power-of-two chunk and block");
+    if (BADDR_W != WADDR_W + 3 || SA_W > 31 || SA_W < 13 || (1 << RCL) != RC ||
+        (1 << QBL) != QB || MAX_TOKENS > 65535 || MAX_TOKENS < 1) begin : g_check_params
+      $fatal(1, "nh_attn_setup: BADDR_W = WADDR_W + 3 in 12..30, power-of-two chunk and block");
     end
   endgenerate
 
