@@ -163,6 +163,7 @@ rtl/attn/nh_attn_many_gw.v
 rtl/attn/nh_attn_many_pick.v
 rtl/attn/nh_attn_fetch.v
 rtl/attn/nh_attn_status.v
+rtl/attn/nh_attn_offer.v
 rtl/attn/nh_attn_sched.v
 rtl/attn/nh_attn_setup.v
 rtl/attn/nh_attn.v

@@ -227,8 +227,23 @@ module nh_attn #(
   // Function-table regions that the command needs and are not loaded
   wire [3:0] ftab_need = (4'd1 << `NH_FTAB_R_EXP2) | (4'd1 << `NH_FTAB_R_RECIP);
   wire [3:0] ftab_missing = ~ftab_loaded & ftab_need;
-  wire [31:0] base0, base1, base2, base3, base4, base5, base6, base7, base8;
-  wire [31:0] kb1, vb1, recv_dec, sb1, st1, pb1, recv_many, recd;
+  wire [31:0] base0;
+  wire [31:0] base1;
+  wire [31:0] base2;
+  wire [31:0] base3;
+  wire [31:0] base4;
+  wire [31:0] base5;
+  wire [31:0] base6;
+  wire [31:0] base7;
+  wire [31:0] base8;
+  wire [31:0] kb1;
+  wire [31:0] vb1;
+  wire [31:0] recv_dec;
+  wire [31:0] sb1;
+  wire [31:0] st1;
+  wire [31:0] pb1;
+  wire [31:0] recv_many;
+  wire [31:0] recd;
 
   nh_attn_setup #(
       .ARRAY_ROWS(ARRAY_ROWS),

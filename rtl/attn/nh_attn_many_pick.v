@@ -183,11 +183,30 @@ module nh_attn_many_pick #(
   // P offsets); FLAG and ATT_P2 also count their groups (the sequence of
   // ATT_P1)
   // ---------------------------------------------------------------------
-  wire [15:0] p1_j, p1_ops, fl_j, fl_ops, p2_j, p2_ops;
-  wire p1_s, fl_s, p2_s;
-  wire [5:0] p1_rows, fl_rows, p2_rows, p1_r0, fl_r0, p2_r0;
-  wire [31:0] p1_soff, p2_soff, p2_poff, p1_poff, fl_soff, fl_poff;
-  wire p1_last, fl_last, p2_last;
+  wire [15:0] p1_j;
+  wire [15:0] p1_ops;
+  wire [15:0] fl_j;
+  wire [15:0] fl_ops;
+  wire [15:0] p2_j;
+  wire [15:0] p2_ops;
+  wire p1_s;
+  wire fl_s;
+  wire p2_s;
+  wire [5:0] p1_rows;
+  wire [5:0] fl_rows;
+  wire [5:0] p2_rows;
+  wire [5:0] p1_r0;
+  wire [5:0] fl_r0;
+  wire [5:0] p2_r0;
+  wire [31:0] p1_soff;
+  wire [31:0] p2_soff;
+  wire [31:0] p2_poff;
+  wire [31:0] p1_poff;
+  wire [31:0] fl_soff;
+  wire [31:0] fl_poff;
+  wire p1_last;
+  wire fl_last;
+  wire p2_last;
   wire [31:0] g_soff_step = tp << (VRL + 2);
   wire [31:0] g_poff_step = tp << VRL;
   wire pick_p1 = pick & (pick_type == `NH_AT_P1);

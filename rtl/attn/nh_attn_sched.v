@@ -5,8 +5,8 @@
 // (nh_attn_cpl; the running scheduler pushes the types it issues and reads
 // the completion counters), the K and V chunk streams (nh_attn_fetch), one
 // error state and end of the command (nh_attn_status) and one offer
-// register (att_cmd_valid one-hot and att_cmd_desc, loaded from the P
-// register stage of the running scheduler). Latency: pick to offer two
+// register (nh_attn_offer: att_cmd_valid one-hot and att_cmd_desc, loaded
+// from the P register stage of the running scheduler). Latency: pick to offer two
 // cycles; the offer is taken in its first cycle when the engine's ready was
 // high at the pick. Handshakes: owned engine issue ports (the offer is held
 // until taken and withdrawn in the cycle abort_req rises); done pulses once
@@ -106,7 +106,6 @@ module nh_attn_sched #(
 
   localparam integer TW = `NH_AT_TYPE_W;
   localparam integer FW = TW + 1 + 4;  // completion FIFO entry: type, last, head
-  localparam integer NOWN = `NH_AT_OWN_W;
 
   generate
     if (ARRAY_ROWS < 4 || ARRAY_ROWS > 32 || RCL < 3 || MAX_HEADS < 1 || MAX_HEADS > 16 ||
@@ -115,9 +114,7 @@ module nh_attn_sched #(
     end
   endgenerate
 
-  // ---------------------------------------------------------------------
   // Shared completion tracking
-  // ---------------------------------------------------------------------
   wire dec_run;
   wire many_run;
   wire [3:0] dec_push;
@@ -131,8 +128,24 @@ module nh_attn_sched #(
   wire [`NH_ST_W-1:0] first_st;
   wire kl_axi_err;
   wire [3:0] err_head;
-  wire [15:0] k_c, kl_c, v_c, k2_c, v2_c, vl_c, a_c, la_c, pv_c, pvl_c, la_last_c;
-  wire [15:0] p1_c, r1_c, p2h_c, flag_c, p2u_c, imp_c, ts_c;
+  wire [15:0] k_c;
+  wire [15:0] kl_c;
+  wire [15:0] v_c;
+  wire [15:0] k2_c;
+  wire [15:0] v2_c;
+  wire [15:0] vl_c;
+  wire [15:0] a_c;
+  wire [15:0] la_c;
+  wire [15:0] pv_c;
+  wire [15:0] pvl_c;
+  wire [15:0] la_last_c;
+  wire [15:0] p1_c;
+  wire [15:0] r1_c;
+  wire [15:0] p2h_c;
+  wire [15:0] flag_c;
+  wire [15:0] p2u_c;
+  wire [15:0] imp_c;
+  wire [15:0] ts_c;
 
   nh_attn_cpl u_cpl (
       .clk           (clk),
@@ -172,14 +185,15 @@ module nh_attn_sched #(
       .ts_c          (ts_c)
   );
 
-  // ---------------------------------------------------------------------
   // Shared K and V chunk streams
-  // ---------------------------------------------------------------------
   wire [15:0] k_i;
   wire [15:0] v_i;
   wire [`NH_AXI_ADDR_W-1:0] k_mem;
   wire [`NH_AXI_ADDR_W-1:0] v_mem;
-  wire dec_take_k, dec_take_v, many_take_k, many_take_v;
+  wire dec_take_k;
+  wire dec_take_v;
+  wire many_take_k;
+  wire many_take_v;
 
   nh_attn_fetch #(
       .RCL(RCL)
@@ -201,9 +215,7 @@ module nh_attn_sched #(
       .v_mem    (v_mem)
   );
 
-  // ---------------------------------------------------------------------
   // Decode scheduler and its descriptor builder
-  // ---------------------------------------------------------------------
   wire offer_valid;
   wire err;
   wire dec_finish;
@@ -351,9 +363,7 @@ module nh_attn_sched #(
       .eng       (dec_eng)
   );
 
-  // ---------------------------------------------------------------------
   // MANY scheduler and its P register and descriptor builder
-  // ---------------------------------------------------------------------
   wire many_finish;
   wire many_pick;
   wire many_p_valid;
@@ -539,43 +549,25 @@ module nh_attn_sched #(
       .eng        (many_eng)
   );
 
-  // ---------------------------------------------------------------------
   // Offer register: one sub-command of the running scheduler at a time
-  // ---------------------------------------------------------------------
-  reg offer_valid_reg;
-  reg [NOWN-1:0] offer_oh_reg;
-  reg [`NH_DESC_W-1:0] offer_desc_reg;
-  wire p_valid = dec_p_valid | many_p_valid;
-  wire [2:0] p_eng = many_p_valid ? many_eng : dec_eng;
-  wire offer_taken = |(att_cmd_valid & att_cmd_ready);
+  nh_attn_offer u_offer (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .clear        (abort_req | dec_start | many_start),
+      .dec_valid    (dec_p_valid),
+      .dec_desc     (dec_desc),
+      .dec_eng      (dec_eng),
+      .many_valid   (many_p_valid),
+      .many_desc    (many_desc),
+      .many_eng     (many_eng),
+      .offer_valid  (offer_valid),
+      .att_cmd_valid(att_cmd_valid),
+      .att_cmd_ready(att_cmd_ready),
+      .att_cmd_desc (att_cmd_desc)
+  );
 
-  always @(posedge clk) begin
-    if (rst || abort_req || dec_start || many_start) begin
-      offer_valid_reg <= 1'b0;
-      offer_oh_reg <= {NOWN{1'b0}};
-    end else if (p_valid) begin
-      offer_valid_reg <= 1'b1;
-      offer_oh_reg <= {{(NOWN - 1) {1'b0}}, 1'b1} << p_eng;
-    end else if (offer_taken) begin
-      offer_valid_reg <= 1'b0;
-      offer_oh_reg <= {NOWN{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p_valid) begin
-      offer_desc_reg <= many_p_valid ? many_desc : dec_desc;
-    end
-  end
-
-  assign offer_valid = offer_valid_reg;
-  // The offer is withdrawn in the cycle abort_req rises.
-  assign att_cmd_valid = offer_oh_reg & {NOWN{offer_valid_reg & ~abort_req}};
-  assign att_cmd_desc = offer_desc_reg;
-
-  // ---------------------------------------------------------------------
   // Error state and end of the running scheduler's command
-  // ---------------------------------------------------------------------
   nh_attn_status u_status (
       .clk         (clk),
       .rst         (rst),
