@@ -1089,10 +1089,10 @@ register's head offset), reg2reg 844.9 ps, reg2out 1,174.6 ps, in2out
 with one completion tracking, error state, offer register and K and V
 chunk stream shared by the decode and the MANY scheduler, ``H*TP`` on the
 MANY multiplier and the scratchpad addresses at ``BADDR_W + 1`` bits
-(attention sequencer page, "Implementation"): 31,842 cells, 4,300 um2,
-worst slack +295.5 ps (in2reg, an owned engine's ``cmd_ready`` through the
-decode pick into a head set of the refetch queue), reg2reg 803.1 ps,
-reg2out 1,217.3 ps, in2out 344.3 ps; the design before the split gave
+(attention sequencer page, "Implementation"): 31,278 cells, 4,230 um2,
+worst slack +252.8 ps (in2reg, an owned engine's ``cmd_ready`` through the
+decode pick into a head set of the refetch queue), reg2reg 676.0 ps,
+reg2out 1,224.2 ps, in2out 374.7 ps; the design before the split gave
 42,355 cells, 5,790 um2 and +104.2 ps in the same series of runs.
 
 Operand sequencer block (``make syn-block-opseq``, ``nh_opseq`` with the

@@ -457,7 +457,8 @@ Attention sequencer bench
 
 ``dv/tests/unit/attn`` runs ``nh_attn`` alone (``unit.toml``: the
 sequencer's modules ``nh_attn``, ``nh_attn_setup``, ``nh_attn_sched``,
-``nh_attn_cpl``, ``nh_attn_fetch``, ``nh_attn_status``, the decode
+``nh_attn_cpl``, ``nh_attn_fetch``, ``nh_attn_status``,
+``nh_attn_offer``, the decode
 scheduler ``nh_attn_seq`` with ``nh_attn_desc``, the MANY scheduler
 ``nh_attn_many`` with ``nh_attn_many_pick``, ``_pair``, ``_gw``, ``_rfq``,
 ``_rw`` and ``_desc``, and ``nh_fifo_flop``; compiled in:
@@ -689,7 +690,7 @@ checked: the checks are the page's issue rules), the scratchpad mux
 ``nh_attn_spmux`` and the top-level routing (not in this bench). A coverage
 run of the ten tests (``python3 dv/run_tests.py --config smallcell -k
 attn/ --coverage``, on the sequencer split into the modules above):
-``rtl/attn`` 1,258 of 1,267 lines (99.3%) and 707 of 714 branches
+``rtl/attn`` 1,259 of 1,268 lines (99.3%) and 707 of 714 branches
 (99.0%); below 90% only ``nh_attn_many_gw`` (11 of 14 lines),
 whose steps to a second row group of a block do not exist in the
 smallcell. Cover points: the three of ``nh_attn_many_cov`` (a causal chunk

@@ -1070,7 +1070,7 @@ nh_attn_setup     the setup steps of a command: slot header and parameter
 nh_attn_sched     issue of the sub-commands: the decode and the MANY
                   scheduler with their descriptor builders, and the parts
                   they share: one ``nh_attn_cpl``, one ``nh_attn_fetch``, one
-                  ``nh_attn_status`` and one offer register
+                  ``nh_attn_status`` and one ``nh_attn_offer``
 nh_attn_cpl       completion tracking: FIFOs of the issued types
                   (``nh_fifo_flop``, four entries per owned engine), completion
                   counters, first failing status
@@ -1080,6 +1080,9 @@ nh_attn_fetch     the K and V fetch streams' chunk counters and memory
 nh_attn_status    error state and end of the running scheduler's command:
                   first failing status, ``done``, the REFETCH fault's
                   address, ``progress``
+nh_attn_offer     the offer register: the descriptor and engine of the
+                  running scheduler's P register stage, offered one-hot and
+                  held until taken
 nh_attn_seq       decode sub-command scheduler: issue counters of each stream
                   and the issue rules, head sets of the refetch queue, pick,
                   P register, run state
@@ -1162,8 +1165,8 @@ chunk counters and memory addresses (``nh_attn_fetch``: both schedulers
 fetch the chunks of K and of V in order; the MANY scheduler keeps the
 scratchpad addresses of its resident regions and the decode scheduler the
 late V and the low-plane addresses), one error state and end of the
-command (``nh_attn_status``) and one offer register, which takes the
-descriptor of the running scheduler's P register stage.
+command (``nh_attn_status``) and one offer register (``nh_attn_offer``),
+which takes the descriptor of the running scheduler's P register stage.
 
 Scheduler: each cycle in which nothing is in the P or offer register, the
 first eligible sub-command in the order K, KL, V, VL, A, LA, PV, PVL, P1,
@@ -1235,11 +1238,11 @@ in ``test_attn_prefill_target`` (O and the causal runs) and
 ``test_attn_prefill_util`` (the MAC utilization, a known failure).
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters
-(flattened): 31,842 cells, 4,300 um2, worst slack +295.5 ps at 2,500 ps
+(flattened): 31,278 cells, 4,230 um2, worst slack +252.8 ps at 2,500 ps
 (in2reg, an owned engine's ``cmd_ready`` through the decode pick into a
-head set of the refetch queue; reg2reg +803.1 ps, a command field through
-the MANY products' multiplier into a product register; reg2out +1,217.3
-ps, the scratchpad request; in2out +344.3 ps, ``abort_req`` to
+head set of the refetch queue; reg2reg +676.0 ps, a command field through
+the MANY products' multiplier into a product register; reg2out +1,224.2
+ps, the scratchpad request; in2out +374.7 ps, ``abort_req`` to
 ``att_cmd_valid``; 4,042 flops), below the about 40,000 cells per
 smallcell unit of the coding standard. The same command on this release's design before the split into
 the modules above gave 42,355 cells, 5,790 um2 and +104.2 ps on the same
@@ -1260,11 +1263,13 @@ and running memory addresses shared by the two schedulers: 31,752 cells,
 4,280 um2, +7.8 ps (in2reg, an owned engine's ``cmd_ready`` through the
 decode pick into the running low-plane address); that address formed from
 the low-plane chunk's own address instead of the picked one (the same
-value, off the pick's path): the figures above. With the hierarchy kept
+value, off the pick's path): 31,842 cells, 4,300 um2, +295.5 ps; the offer
+register in a module of its own (the same logic): the figures above. With the hierarchy kept
 (``FLATTEN=0``, no constant propagated across module ports, so larger) the
 design before the split gave 53,810 cells and the design with the shared
 chunk streams 43,869; each module's own cells there: ``nh_attn`` 2,843,
-``nh_attn_setup`` 7,898, ``nh_attn_sched`` 2,874 (the offer register),
+``nh_attn_setup`` 7,898, ``nh_attn_sched`` 2,874 (the offer register,
+since then ``nh_attn_offer``),
 ``nh_attn_cpl`` 1,542 and four FIFOs of 247, ``nh_attn_fetch`` 948,
 ``nh_attn_status`` 452, ``nh_attn_seq`` 5,131, ``nh_attn_desc`` 3,573,
 ``nh_attn_many`` 2,128, ``nh_attn_many_pick`` 1,795 and three row-group
