@@ -1250,16 +1250,17 @@ machine (42,385 cells and +79.3 ps in the release's own run; 32,695 cells
 for the MANY of the earlier release, before NIBBLE, IMP_EN and the
 alternating fetch channels; single query only 17,336 cells, 2,420 um2,
 +160.8 ps; :doc:`../synthesis`). Where the cells went, each run with
-everything before it: one completion tracking, one error state and one
-offer register for the two schedulers instead of one each (the second
-copies of ``nh_attn_cpl`` and of the 512-bit offer register, and the
-scheduler select of ``att_cmd_desc``), ``H*TP`` and ``H*T'`` on the
+everything before it: one completion tracking and one offer register for
+the two schedulers instead of one each (the second copies of
+``nh_attn_cpl`` and of the 512-bit offer register, and the scheduler
+select of ``att_cmd_desc``), ``H*TP`` and ``H*T'`` on the
 multiplier of the MANY products instead of a 17 x 8 multiplier of their
 own, the region bases, second buffers and slots and the schedulers'
 scratchpad addresses and offsets at ``BADDR_W + 1`` bits instead of 32 and
 ``T'``, ``NC``, ``TP`` at the widths ``MAX_TOKENS`` needs: 32,512 cells,
-4,410 um2, +183.5 ps (flops 5,622 to 4,214); the K and V chunk counters
-and running memory addresses shared by the two schedulers: 31,752 cells,
+4,410 um2, +183.5 ps (flops 5,622 to 4,214); one error state and end of
+the command (``nh_attn_status``) and the K and V chunk counters and
+running memory addresses shared by the two schedulers: 31,752 cells,
 4,280 um2, +7.8 ps (in2reg, an owned engine's ``cmd_ready`` through the
 decode pick into the running low-plane address); that address formed from
 the low-plane chunk's own address instead of the picked one (the same
