@@ -106,7 +106,7 @@ CONV        0x21   ARRAY     INT8, INT4 weights or BF16, keep list
 DWCONV      0x22   ARRAY     INT8, INT4 weights or BF16, keep list
 VEC         0x30   VECTOR    standalone vector operation (vector unit page)
 FTAB_LOAD   0x31   VECTOR    function table load (vector unit page)
-SELECT      0x40   SELECT    top-k of token or head scores into a keep-list slot
+SELECT      0x40   SELECT    top-k or probability-mass select into a keep-list slot
 IMP_CLEAR   0x41   SELECT    clear the importance tables, set counts and warm-up
 IMP_STORE   0x42   SELECT    write the table image to the scratchpad
 IMP_LOAD    0x43   SELECT    load the table image from the scratchpad
@@ -949,24 +949,92 @@ fl(s[i] + v)``; updates of one entry are applied in the order they are
 produced, each rounded, whatever their spacing. Updates of pruned entries are
 applied too (they no longer take part in a select).
 
-SELECT: ``w2`` K (15:0, 1..65535; 0 is a descriptor error) and SRC (bit 16:
-0 tokens, 1 heads); KL_EN names the written slot (KL_EN clear, or KL_TOKENS or
-KL_HEADS set, is a descriptor error). The candidates are the entries with
-their not-pruned bit set (which implies index ``< T`` or ``< H``); ``c`` is
-their number.
+SELECT: ``w2`` K (15:0, 1..65535; 0 is a descriptor error), SRC (bit 16:
+0 tokens, 1 heads) and MASS (bit 17: 0 top-k selection, 1 probability-mass
+selection); ``w3`` P (16:0, MASS set only: 1..65536, the fraction
+``P / 65536`` of the candidates' mass); KL_EN names the written slot. The
+candidates are the entries with their not-pruned bit set (which implies
+index ``< T`` or ``< H``); ``c`` is their number. SRC selects the token or
+the head table in both modes.
+
+Descriptor errors of SELECT (DESC_ERR): KL_EN clear, or KL_TOKENS or
+KL_HEADS set; K = 0; ``w2`` bits 31:18 nonzero; the tables not cleared in
+this job; with MASS clear, ``w3`` nonzero; with MASS set, P = 0, P above
+65536 (bit 16 set with any of bits 15:0), or ``w3`` bits 31:17 nonzero;
+words 4..15 nonzero.
+
+The order. Scores compare as unsigned 32-bit integers of their bit patterns
+(non-negative FP32 values order the same way; the update path adds only
+non-negative values to ``+0``, so negative scores arise only from IMP_LOAD
+or IMP_ADD of negative values, which rank above every non-negative one, and
+a NaN ``0x7FC00000`` ranks above ``+inf``). The order of the candidates is
+score descending, index ascending: the lower index wins every tie. Both
+modes keep a leading part of this order.
+
+Top-k selection (MASS clear):
 
 * Warm-up: while ``L < W`` every candidate is kept.
-* Otherwise, with ``k >= c`` every candidate is kept; else exactly ``k`` are
-  kept: scores compare as unsigned 32-bit integers of their bit patterns
-  (non-negative FP32 values order the same way; the update path adds only
-  non-negative values to ``+0``, so negative scores arise only from
-  IMP_LOAD or IMP_ADD of negative values, which rank above every
-  non-negative one, and a NaN ``0x7FC00000`` ranks above ``+inf``), and the
-  kept set is the first ``k`` of the candidates in the order (score
-  descending, index ascending): the lower index wins every tie.
+* Otherwise, with ``K >= c`` every candidate is kept; else exactly ``K``
+  are kept: the first ``K`` candidates in the order.
+
+Probability-mass selection (MASS set). K is a cap: at most K candidates are
+kept. With ``x`` a candidate's score (bit pattern), ``e = x[30:23]`` and
+``f = x[22:0]``:
+
+* Warm-up: while ``L < W`` every candidate is kept (as with MASS clear).
+* Special candidates: sign bit set (negative values, ``-0``) or ``e = 255``
+  (infinities, NaN). They rank above every other candidate in the order and
+  have no mass; ``n_sp`` is their number. The other candidates are the
+  finite non-negative ones.
+* Key: ``key(x) = x[30:21]`` (10 bits: the exponent and the top two fraction
+  bits). ``K_max`` is the largest key of a finite non-negative candidate (0
+  when there is none); ``E_max = K_max >> 2`` is the exponent of the largest
+  finite non-negative candidate score.
+* Mass (an integer, exact): significand ``m(x) = 2^23 + f`` when ``e > 0``
+  and ``m(x) = f`` when ``e = 0``; ``e' = max(e, 1)``, ``E' = max(E_max,
+  1)``; ``mass(x) = floor(m(x) / 2^(E' - e'))``, the significand shifted
+  right by the exponent difference (0 once the difference is 24 or more). So
+  ``mass(x) < 2^24``, the largest score has a mass of at least ``2^23``
+  (unless it is a subnormal or zero), and a mass is the value in units of
+  ``2^(E' - 150)`` truncated to an integer. Sums of masses are exact
+  integers (no rounding, independent of the order).
+* Bins: ``NB = 64`` bins (both configurations). A finite non-negative
+  candidate falls in bin ``bin(x) = min(K_max - key(x), NB - 1)``: bin 0
+  holds the scores whose key equals the largest's, bin ``b < NB - 1`` the
+  scores of key ``K_max - b`` (a bin is a quarter of an octave), bin
+  ``NB - 1`` every score 63 keys or more below the largest, zeros included.
+  Bin ``b`` has the count ``N_b`` and the mass ``M_b`` (sum of the masses)
+  of its candidates.
+* ``S = M_0 + ... + M_(NB-1)``, the total mass (``S < c * 2^24``).
+* Target ``T = ceil(P * S / 65536)`` (exact integer arithmetic;
+  ``T <= S``).
+* Threshold bin ``b*``: the smallest ``b`` with ``M_0 + ... + M_b >= T``
+  (it exists, as the sum over every bin is ``S >= T``). When ``S = 0`` (every
+  finite non-negative score zero, or none), ``T = 0`` and ``b* = 0``.
+* ``n* = n_sp + N_0 + ... + N_(b*)``.
+* Kept set: the first ``min(n*, K)`` candidates in the order. When ``n* <=
+  K`` these are every special candidate and every finite non-negative
+  candidate of a bin at or above ``b*`` (``bin(x) <= b*``): a value
+  threshold, all candidates of a score are kept or dropped together. When
+  ``n* > K`` exactly ``K`` are kept, as a top-k selection with ``k = K``
+  (ties broken by index).
+
+Example (MASS set, ``L >= W``, P = 49,152, that is 0.75, K = 5): candidate
+scores 4.0, 3.0, 1.0, 0.5 and +0 (``0x40800000``, ``0x40400000``,
+``0x3F800000``, ``0x3F000000``, ``0``) have keys 516, 514, 508, 504 and 0,
+``K_max`` = 516, ``E_max`` = 129, masses 8,388,608, 6,291,456, 2,097,152,
+1,048,576 and 0, bins 0, 2, 8, 12 and 63; ``S`` = 17,825,792, ``T`` =
+13,369,344; the cumulative mass is 8,388,608 after bin 0 and 14,680,064
+after bin 2, so ``b*`` = 2, ``n*`` = 2, and the scores 4.0 and 3.0 are kept
+(COUNT 2). With K = 1 only 4.0 is kept.
+
+In both modes:
+
 * The not-pruned bit of every candidate not kept is cleared.
 * The slot gets COUNT = kept entries, the kept indices ascending, and
   HEAD_MASK = the head not-pruned bits after the select.
+* Completion, abort, poison, busy, progress and the watchdog are the same
+  for both modes (SELECT engine page).
 
 ATTN updates ``L`` (``L = min(L + 1, 255)``) when it completes with its
 importance flag set (attention sequencer page).

@@ -7,8 +7,9 @@ issue order on the importance tables (``nh_imptab``, :doc:`imptab`) or on
 the top-k selector (``nh_topk``), and reports completions and fault events.
 The selector finds the ``k`` highest scores of the token or head table by a
 streaming quick-select (cascade pruning and the top-k engine of "Cascade
-Token Pruning in SpAtten", sections 2 and 3.1) and writes the keep list into
-a keep-list slot. Command formats and semantics: :doc:`../descriptors`
+Token Pruning in SpAtten", sections 2 and 3.1), or (MASS set) the leading
+set of scores that holds a programmed fraction of the score mass by a
+histogram of the scores, and writes the keep list into a keep-list slot. Command formats and semantics: :doc:`../descriptors`
 ("Keep-list slots", "SELECT-class commands"); ports: :doc:`../interfaces`
 ("Engine issue ports", "SELECT engine", "Importance update streams").
 
@@ -22,9 +23,14 @@ nh_select        engine top: issue register, descriptor checks, dispatch,
                  completion, busy, progress, quiesce, fault event port,
                  scratchpad port shared by the table commands and the selector
 nh_topk          selector control: sampling read, partition passes, pass
-                 decision, pivot choice, final pass; table RAM reads
+                 decision, pivot choice, maximum and histogram passes of a
+                 mass select, final pass; table RAM reads
 nh_topk_part     one side of a partition: compaction of the side's scores,
-                 append into the side's FIFO RAM, sample buffer
+                 append into the side's FIFO RAM (``SEL_CMPS/2`` slices with
+                 their own address ports), sample buffer
+nh_topk_hist     mass select: largest key and special count, bin and mass
+                 of each lane, histogram read-modify-writes into the FIFO
+                 slices, the two bin scans, ``P * S``, ``b*`` and ``n*``
 nh_topk_pivot    rank selection among the samples (two stages)
 nh_topk_emit     final-pass keep decision, index compaction, index buffer,
                  scratchpad writes of the list and the slot header
@@ -36,9 +42,12 @@ Parameters
 ``SEL_CMPS`` (comparators: scores compared per cycle; 8 macrocell, 2
 smallcell), ``MAX_TOKENS``, ``MAX_HEADS``, ``SPAD_KB``. ``SAMPLES =
 max(8, 2*SEL_CMPS)`` (16 macrocell, 8 smallcell) is the sample buffer size
-of each side. Elaboration stops unless ``SEL_CMPS`` is a power of two of at
-least 2 dividing ``MAX_TOKENS`` and ``MAX_HEADS``, and ``MAX_TOKENS`` is at
-most 65,536 (indices are u16).
+of each side. ``HIST_BINS`` (``NB``, 64 in both configurations, the
+``NH_MASS_BINS`` define) is the bin count of a mass select. Elaboration
+stops unless ``SEL_CMPS`` is a power of two of at least 2 dividing
+``MAX_TOKENS`` and ``MAX_HEADS``, ``MAX_TOKENS`` is at most 65,536 (indices
+are u16), and ``HIST_BINS`` is a power of two from 32 to the FIFO depth
+``MAX_TOKENS / SEL_CMPS``.
 
 Descriptor checks
 -----------------
@@ -51,8 +60,9 @@ reports. Errors:
 * every SELECT-class opcode: ``w1`` bits 5 and 6 (KL_TOKENS, KL_HEADS) set;
   KL_EN on IMP_CLEAR, IMP_STORE, IMP_LOAD or IMP_ADD (they name no slot);
   a nonzero bit of a body word the opcode does not define;
-* SELECT: KL_EN clear; K = 0; ``w2`` bits 31:17 nonzero; words 3..15
-  nonzero;
+* SELECT: KL_EN clear; K = 0; ``w2`` bits 31:18 nonzero; MASS (``w2``
+  bit 17) clear and ``w3`` nonzero; MASS set and P (``w3`` bits 16:0) 0 or
+  above 65,536, or ``w3`` bits 31:17 nonzero; words 4..15 nonzero;
 * IMP_CLEAR: TOKENS 0 or above ``MAX_TOKENS``, HEADS 0 or above
   ``MAX_HEADS``; words 3..15 nonzero;
 * IMP_STORE, IMP_LOAD: ``w2`` nonzero, address bits 2:0 nonzero, words
@@ -71,12 +81,19 @@ Selection
 ---------
 
 Candidates are the entries whose not-pruned bit is set; ``c`` (the
-candidate count of the tables) and ``k`` decide the mode:
+candidate count of the tables) and ``k`` (the command's K) decide the mode
+of a top-k select (MASS clear):
 
 * keep-all when ``L < W`` or ``k >= c``: no partition pass, the final pass
   keeps every candidate;
 * otherwise quick-select of the ``k``-th value ``V`` and the number ``G`` of
   candidates above it, then the final pass.
+
+A mass select (MASS set) is keep-all when ``L < W``; otherwise it runs the
+maximum and histogram passes and the bin scans first (section
+"Probability-mass selection"), then the final pass with a value threshold
+(``n* <= K``) or the quick-select with ``k = K`` and its final pass
+(``n* > K``).
 
 Scores are compared as unsigned 32-bit integers (:doc:`../descriptors`).
 Every cycle of a pass reads one word of ``SEL_CMPS`` scores and compares
@@ -139,6 +156,82 @@ for all equal, two values, four values, sorted ascending and descending
 scores and 511 scores above a tie block; a pass-count estimate gave about
 1,500. A select is about 25 cycles of sampling read, 520 of pass 1, 8 to 12
 smaller passes, about 530 of final pass, and the header write.
+
+Probability-mass selection
+--------------------------
+
+The definitions (key, mass, bins, ``S``, ``T``, ``b*``, ``n*``, the kept
+set) are those of :doc:`../descriptors` ("SELECT-class commands"). A mass
+select that is not in warm-up runs, after the table ownership:
+
+1. Maximum pass: reads the table words ``0 .. ceil(n / SEL_CMPS) - 1`` (``n``
+   = ``T`` or ``H``) at one word per cycle, the not-pruned bits as lane
+   valids, and finds ``K_max`` (a tree of ``SEL_CMPS - 1`` 10-bit key
+   comparisons and one with the running maximum, over the finite
+   non-negative candidates) and ``n_sp`` (a population count of the special
+   candidates). In the same cycles ``nh_topk_hist`` writes zero into the
+   ``NB`` histogram entries of every FIFO slice, one address per cycle. The
+   pass lasts ``max(ceil(n / SEL_CMPS), NB)`` cycles and a drain of about 4.
+2. Histogram pass: reads the same words again at one word per cycle
+   (``SEL_CMPS`` scores per cycle, the rate of a partition pass). Every lane
+   ``l`` computes the bin (a 10-bit subtraction from ``K_max``, clamped to
+   ``NB - 1``) and the mass (the significand through a 24-bit right shifter
+   by ``E' - e'``) of its score and adds count 1 and the mass into its own
+   copy of the histogram (a lane-partial histogram; the histogram is the sum
+   of the ``SEL_CMPS`` copies). The update rate is one score per lane per
+   cycle: the histogram is at full rate.
+3. Scan 1: reads bins ``0 .. NB - 1`` of every copy (one bin per cycle),
+   sums the ``SEL_CMPS`` partial entries of the bin in a pipelined adder tree
+   (``log2(SEL_CMPS)`` stages, one adder level per stage) and accumulates
+   ``S``.
+4. Product: ``P * S`` by a shift-and-add multiply, one bit of ``P`` per
+   cycle (17 cycles, one adder of ``24 + log2(MAX_TOKENS) + 1`` bits), then
+   ``T = ceil(P * S / 65536)`` (the product's bits above 15, plus one when
+   bits 15:0 are not all zero). No divider.
+5. Scan 2: reads the bins again from bin 0 through the same tree and
+   accumulates the cumulative mass and count; the first bin at which the
+   cumulative mass is at least ``T`` is ``b*`` and ``n* = n_sp +`` the
+   cumulative count there. The scan stops issuing reads when it finds
+   ``b*``.
+6. Decision: when ``n* <= K`` the final pass runs with the value threshold
+   ``V_t = (K_max - b*) << 21``: a candidate is kept when its score is at
+   least ``V_t`` as an unsigned 32-bit integer, which holds exactly for the
+   special candidates and the finite non-negative candidates with ``bin(x)
+   <= b*`` (the selector's comparators compare with ``V_t - 1`` and no tie
+   is taken); ``b* = NB - 1`` or ``V_t = 0`` is keep-all. When ``n* > K``
+   the selector runs the top-k search of "Selection" with ``k = K`` (the
+   sampling read, the partition passes on the FIFOs, whose histogram
+   contents are no longer used) and its final pass.
+
+Histogram structure. There is no histogram RAM of its own: the copies live
+in the two partition FIFO RAMs, idle until the decision. Each FIFO RAM is
+built of ``SEL_CMPS / 2`` slices of ``MAX_TOKENS / SEL_CMPS`` words of 64
+bits (two FIFO lanes each, one ``nh_ram_1r1w`` per slice; one slice, the
+RAM of a top-k-only selector, in the smallcell). A FIFO pass drives the same
+address into every slice; the histogram gives each slice its own read and
+write addresses. Lane ``l`` keeps its copy in slice ``l`` of FIFO A for ``l
+< SEL_CMPS / 2`` and in slice ``l - SEL_CMPS / 2`` of FIFO B otherwise,
+entry of bin ``b`` at address ``b``: the count in bits ``CNW - 1 .. 0``
+(``CNW = log2(MAX_TOKENS) + 1``) and the mass in the next ``MW = 24 +
+log2(MAX_TOKENS)`` bits (the masses of every candidate fit: ``S <
+MAX_TOKENS * 2^24``; the smallcell's entry is 9 + 32 bits, the
+macrocell's 13 + 36). Each lane updates its copy by a read-modify-write
+pipeline: read issue of the bin's entry, add of the entry (or of a newer
+value in flight) and the lane's count and mass, write two cycles after the
+read. An update whose bin equals that of one of the two updates before it in
+the lane takes the newer sum from the pipeline (the RAM returns the old word
+on a read of the address written in the same cycle), so back-to-back
+updates of one bin never lose a count. The smallcell keeps its eight RAMs.
+
+Cycles (estimate from the pass structure; the measured figures are in the
+test plan's results when run): with ``w = ceil(n / SEL_CMPS)`` table words,
+about ``max(w, NB) + w + NB + b* + 45`` cycles from the start to the
+decision, then a final pass of about ``w + 10`` cycles and the header write
+(``n* <= K``) or the top-k search and its final pass (``n* > K``). For 4,096
+tokens in the macrocell (``w`` = 512, ``NB`` = 64) that is about 1,150
+cycles before the decision and about 1,700 in all when ``n* <= K``, against
+the 2,000 of the top-k target; with ``n* > K`` the top-k search adds about
+1,000.
 
 Final pass
 ----------

@@ -350,6 +350,16 @@
 `define NH_SEL_WORD 2
 `define NH_SEL_K 15:0    // SELECT: entries to keep, 1..65535
 `define NH_SEL_SRC 16      // SELECT, IMP_ADD: 0 token scores, 1 head scores
+`define NH_SEL_MASS 17      // SELECT: 0 top-k, 1 probability-mass selection
+`define NH_SEL_P_WORD 3
+`define NH_SEL_P 16:0    // SELECT with MASS: mass fraction P/65536, 1..65536
+`define NH_SEL_P_ONE 17'h10000  // P of the whole mass (65536)
+// Probability-mass selection: key of a finite non-negative score (exponent
+// and top two fraction bits), significand width, histogram bins
+`define NH_MASS_KEY 30:21
+`define NH_MASS_KEY_W 10
+`define NH_MASS_SIG_W 24
+`define NH_MASS_BINS 64
 `define NH_IMPC_WORD 2
 `define NH_IMPC_TOKENS 15:0    // IMP_CLEAR: valid tokens, 1..MAX_TOKENS
 `define NH_IMPC_HEADS 23:16   // IMP_CLEAR: valid heads, 1..MAX_HEADS
