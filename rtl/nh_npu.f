@@ -148,6 +148,8 @@ rtl/topk/nh_topk_compact.v
 rtl/topk/nh_topk_part.v
 rtl/topk/nh_topk_pivot.v
 rtl/topk/nh_topk_emit.v
+rtl/topk/nh_topk_hlane.v
+rtl/topk/nh_topk_hist.v
 rtl/topk/nh_topk.v
 rtl/topk/nh_select.v
 rtl/attn/nh_attn_spmux.v

@@ -154,6 +154,11 @@ module nh_select #(
   // Field checks (the unit page lists them)
   wire [15:0] sel_k = w2[`NH_SEL_K];
   wire sel_src = w2[`NH_SEL_SRC];
+  wire sel_mass = w2[`NH_SEL_MASS];
+  wire [16:0] sel_p = w3[`NH_SEL_P];
+  // MASS: P in 1..65536, w3 bits 31:17 zero; otherwise w3 zero
+  wire bad_p = (sel_p == 17'd0) || (sel_p > `NH_SEL_P_ONE) || (|w3[31:17]);
+  wire bad_w3 = sel_mass ? bad_p : (|w3);
   wire [15:0] clr_t = w2[`NH_IMPC_TOKENS];
   wire [7:0] clr_h = w2[`NH_IMPC_HEADS];
   wire [15:0] add_first = w4[`NH_IMPA_FIRST];
@@ -161,7 +166,8 @@ module nh_select #(
   wire [16:0] add_end = {1'b0, add_first} + {1'b0, add_count};
   wire add_src = w2[`NH_SEL_SRC];
   wire slot_bits = w1[`NH_HDR_KL_TOKENS] | w1[`NH_HDR_KL_HEADS];
-  wire bad_sel = !kl_en || (sel_k == 16'd0) || (|w2[31:17]) || rsvd_w3up || !cleared;
+  wire bad_sel = !kl_en || (sel_k == 16'd0) || (|w2[31:18]) || bad_w3 || rsvd_w4up ||
+      !cleared;
   wire bad_clr = kl_en || (clr_t == 16'd0) || ({1'b0, clr_t} > TOK_MAX) ||
       (clr_h == 8'd0) || ({9'd0, clr_h} > HEAD_MAX) || rsvd_w3up;
   wire bad_stld = kl_en || (|w2) || (|w3[2:0]) || rsvd_w4up || (op_st && !cleared);
@@ -218,9 +224,10 @@ module nh_select #(
     end
   end
 
-  // Keep-all for a select: warm-up not done, or k at least the candidates
+  // Keep-all for a select: warm-up not done, or (top-k) k at least the
+  // candidates; a mass select with k at least the candidates keeps n*
   wire [16:0] c_sel = sel_src ? {12'd0, head_cand} : tok_cand;
-  wire keep_all = (tab_layers < tab_warmup) || ({1'b0, sel_k} >= c_sel);
+  wire keep_all = (tab_layers < tab_warmup) || (!sel_mass && ({1'b0, sel_k} >= c_sel));
   // Slot word address: KL_BASE + (KL_SLOT << KL_SHIFT), wrapping
   wire [BADDR_W+15:0] slot_off = {{BADDR_W + 12{1'b0}}, w1[`NH_HDR_KL_SLOT]} << kl_shift;
   wire [BADDR_W-1:0] slot_byte = kl_base + slot_off[BADDR_W-1:0];
@@ -336,6 +343,8 @@ module nh_select #(
       .src_heads(sel_src),
       .k        (sel_k),
       .keep_all (keep_all),
+      .mass     (sel_mass),
+      .p        (sel_p),
       .tokens   (tab_tokens),
       .heads    (tab_heads),
       .cand     (c_sel),

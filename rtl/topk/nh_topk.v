@@ -8,7 +8,10 @@
 // to exactly k, clears the not-pruned bits of the dropped candidates, and
 // hands the kept lanes to nh_topk_emit, which writes the keep list and the
 // slot header. Keep-all mode (warm-up, or k at least the candidates) runs
-// the final pass alone. Pivot rule and pass bound: the selector's unit page.
+// the final pass alone. A mass select first runs the maximum and histogram
+// passes of nh_topk_hist (state S_MASS, the reader issuing for it), then the
+// final pass with its value threshold (n* <= k) or the quick-select with k.
+// Pivot rule and pass bound: the selector's unit page.
 // Pipeline of a pass: R (read issue), D (data, compare), C (counts,
 // partition or keep decision), F (final pass: kept lanes to the emitter).
 // Latency: one table or FIFO word per cycle per pass, about 14 cycles
@@ -22,6 +25,7 @@ module nh_topk #(
     parameter integer MAX_HEADS  = 16,
     parameter integer SAMPLES    = 16,
     parameter integer WADDR_W    = 16,
+    parameter integer HIST_BINS  = `NH_MASS_BINS,
     // Derived: table RAM words and address width
     parameter integer WORDS      = (MAX_TOKENS + MAX_HEADS) / SEL_CMPS,
     parameter integer WA_W       = $clog2(WORDS)
@@ -35,6 +39,8 @@ module nh_topk #(
     input  wire                     src_heads,
     input  wire [             15:0] k,
     input  wire                     keep_all,
+    input  wire                     mass,
+    input  wire [             16:0] p,
     input  wire [             15:0] tokens,
     input  wire [              7:0] heads,
     input  wire [             16:0] cand,
@@ -105,6 +111,10 @@ module nh_topk #(
   localparam [3:0] S_FDRAIN = 4'd12;
   localparam [3:0] S_EMIT = 4'd13;
   localparam [3:0] S_PWAIT = 4'd14;
+  localparam [3:0] S_MASS = 4'd15;
+  localparam [1:0] MODE_MASS = 2'd3;
+  localparam integer SL = SEL_CMPS / 2;
+  localparam integer FA_W = $clog2(MAX_TOKENS / SEL_CMPS);
 
   generate
     if (SEL_CMPS < 2 || (SEL_CMPS & (SEL_CMPS - 1)) != 0 || MAX_TOKENS % SEL_CMPS != 0 ||
@@ -121,6 +131,7 @@ module nh_topk #(
   reg [3:0] st_next;
   reg src_h_reg;
   reg keep_all_reg;
+  reg mass_reg;
   reg [16:0] k_reg;
   reg [WA_W:0] words_reg;  // words of the region (tokens or heads)
   reg [3:0] sh_reg;  // sampling read stride 2^sh words
@@ -166,11 +177,16 @@ module nh_topk #(
   wire in_smp = (st_reg == S_SMP);
   wire in_pass = (st_reg == S_PASS);
   wire in_fin = (st_reg == S_FIN);
+  wire in_mass = (st_reg == S_MASS);
+  wire h_rd_req;
+  wire h_rd_rst;
+  wire h_done;
   // Sampling read i: word i << sh, lane i mod SEL_CMPS
   wire [16:0] smp_word = rw_reg << sh_reg;
   wire [16:0] words_ext = {{16 - WA_W{1'b0}}, words_reg};
   wire smp_issue = in_smp && own && (rw_reg < {12'd0, SMP_C}) && (smp_word < words_ext);
-  wire rd_issue = (in_pass || (in_fin && room)) && own && (rw_reg < nrd_reg) && !abort_req;
+  wire rd_issue = (in_pass || (in_fin && room) || (in_mass && h_rd_req)) && own &&
+      (rw_reg < nrd_reg) && !abort_req;
   wire r_go = smp_issue || rd_issue;
   wire [16:0] r_word = in_smp ? smp_word : rw_reg;
   wire [WA_W-1:0] r_ram_addr = r_word[WA_W-1:0] + (src_h_reg ? HEAD_WORD0 : {WA_W{1'b0}});
@@ -223,7 +239,7 @@ module nh_topk #(
 
   always @(posedge clk) begin
     if (r_go) begin
-      d_mode_reg <= in_smp ? MODE_SMP : (in_fin ? MODE_FIN : MODE_PASS);
+      d_mode_reg <= in_smp ? MODE_SMP : (in_fin ? MODE_FIN : (in_mass ? MODE_MASS : MODE_PASS));
       d_src_reg <= in_smp ? SRC_RAM : src_reg;
       d_mask_reg <= r_mask;
       d_lane_reg <= rw_reg[LN_W-1:0];
@@ -266,7 +282,7 @@ module nh_topk #(
     if (rst || abort_req) begin
       c_valid_reg <= 1'b0;
     end else begin
-      c_valid_reg <= d_valid_reg && (d_mode_reg != MODE_SMP);
+      c_valid_reg <= d_valid_reg && (d_mode_reg != MODE_SMP) && (d_mode_reg != MODE_MASS);
     end
   end
 
@@ -370,6 +386,12 @@ module nh_topk #(
   wire [SAMPLES*32-1:0] b_smp;
   wire [SAMPLES-1:0] b_smp_valid;
   wire [3:0] b_smp_st;
+  wire [SEL_CMPS-1:0] h_rd_en;
+  wire [SEL_CMPS*FA_W-1:0] h_rd_addr;
+  wire [SEL_CMPS-1:0] h_wr_en;
+  wire [SEL_CMPS*FA_W-1:0] h_wr_addr;
+  wire [SEL_CMPS*64-1:0] h_wr_data;
+  // Histogram copies: lanes 0..SL-1 in FIFO A's slices, the others in B's
 
   nh_topk_part #(
       .SEL_CMPS  (SEL_CMPS),
@@ -386,6 +408,11 @@ module nh_topk #(
       .in_mask  (c_gt_reg),
       .rd_en    (rd_a),
       .rd_data  (a_rd_data),
+      .h_rd_en  (h_rd_en[SL-1:0]),
+      .h_rd_addr(h_rd_addr[SL*FA_W-1:0]),
+      .h_wr_en  (h_wr_en[SL-1:0]),
+      .h_wr_addr(h_wr_addr[SL*FA_W-1:0]),
+      .h_wr_data(h_wr_data[SL*64-1:0]),
       .smp_wr   (smp_wr),
       .smp_idx  (smp_cnt_reg[SMP_LOG-1:0]),
       .smp_val  (smp_val),
@@ -411,6 +438,11 @@ module nh_topk #(
       .in_mask  (c_lt_reg),
       .rd_en    (rd_b),
       .rd_data  (b_rd_data),
+      .h_rd_en  (h_rd_en[SEL_CMPS-1:SL]),
+      .h_rd_addr(h_rd_addr[SEL_CMPS*FA_W-1:SL*FA_W]),
+      .h_wr_en  (h_wr_en[SEL_CMPS-1:SL]),
+      .h_wr_addr(h_wr_addr[SEL_CMPS*FA_W-1:SL*FA_W]),
+      .h_wr_data(h_wr_data[SEL_CMPS*64-1:SL*64]),
       .smp_wr   (1'b0),
       .smp_idx  ({SMP_LOG{1'b0}}),
       .smp_val  (32'd0),
@@ -481,6 +513,55 @@ module nh_topk #(
   );
 
   // -------------------------------------------------------------------------
+  // Mass select: maximum and histogram passes, scans, n* and the threshold
+  // -------------------------------------------------------------------------
+  wire [16:0] h_nstar;
+  wire [31:0] h_thr;
+  wire h_thr_all;
+  wire h_busy;
+  wire h_progress;
+  wire h_go = (st_reg == S_OWN) && own && mass_reg && !keep_all_reg;
+  wire h_rd_all = (rw_reg >= nrd_reg);
+
+  nh_topk_hist #(
+      .SEL_CMPS  (SEL_CMPS),
+      .MAX_TOKENS(MAX_TOKENS),
+      .NB        (HIST_BINS),
+      .AW        (FA_W)
+  ) u_hist (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .cmd_start(start),
+      .p        (p),
+      .go       (h_go),
+      .rd_req   (h_rd_req),
+      .rd_rst   (h_rd_rst),
+      .rd_all   (h_rd_all),
+      .in_valid (d_valid_reg && (d_mode_reg == MODE_MASS)),
+      .in_data  (d_data),
+      .in_mask  (d_mask_reg),
+      .s_rd_en  (h_rd_en),
+      .s_rd_addr(h_rd_addr),
+      .s_rd_data({b_rd_data, a_rd_data}),
+      .s_wr_en  (h_wr_en),
+      .s_wr_addr(h_wr_addr),
+      .s_wr_data(h_wr_data),
+      .done     (h_done),
+      .nstar    (h_nstar),
+      .thr      (h_thr),
+      .thr_all  (h_thr_all),
+      .busy     (h_busy),
+      .progress (h_progress)
+  );
+
+  // n* <= k: the final pass keeps the scores at or above the threshold
+  // (compare with thr - 1, no tie budget); otherwise the quick-select runs
+  // with k
+  wire mass_end = in_mass && h_done && !abort_req;
+  wire mass_thr = mass_end && (h_nstar <= k_reg);
+
+  // -------------------------------------------------------------------------
   // Pass decision (from the counts of the finished pass)
   // -------------------------------------------------------------------------
   wire [16:0] n_ge = ngt_reg + neq_reg;
@@ -498,7 +579,8 @@ module nh_topk #(
     st_next = st_reg;
     case (st_reg)
       S_IDLE: if (start) st_next = S_OWN;
-      S_OWN: if (own) st_next = keep_all_reg ? S_FSTART : S_SMP;
+      S_OWN: if (own) st_next = keep_all_reg ? S_FSTART : (mass_reg ? S_MASS : S_SMP);
+      S_MASS: if (h_done) st_next = mass_thr ? S_FSTART : S_SMP;
       S_SMP: if (!smp_issue) st_next = S_SMPW;
       S_SMPW: if (!d_valid_reg) st_next = S_PIV;
       S_PIV: st_next = use_mid ? S_PSTART : S_PWAIT;
@@ -536,7 +618,10 @@ module nh_topk #(
     if (start) begin
       src_h_reg <= src_heads;
       keep_all_reg <= keep_all;
+      mass_reg <= mass;
       k_reg <= {1'b0, k};
+    end else if (mass_thr) begin
+      keep_all_reg <= h_thr_all;
     end
     if (st_reg == S_OWN) begin
       words_reg <= n_words[WA_W:0];
@@ -546,13 +631,14 @@ module nh_topk #(
 
   // Reader counters per phase
   always @(posedge clk) begin
-    if (st_reg == S_OWN || st_reg == S_PSTART || st_reg == S_FSTART) begin
+    if (st_reg == S_OWN || st_reg == S_PSTART || st_reg == S_FSTART || h_rd_rst || mass_end) begin
       rw_reg <= 17'd0;
     end else if (r_go) begin
       rw_reg <= rw_reg + 17'd1;
     end
     if (st_reg == S_OWN) begin
       src_reg <= SRC_RAM;
+      nrd_reg <= {{16 - WA_W{1'b0}}, n_words[WA_W:0]};
     end else if (st_reg == S_PSTART) begin
       src_reg <= first_reg ? SRC_RAM : (side_b_reg ? SRC_B : SRC_A);
       nrd_reg <= first_reg ? words_ext :
@@ -590,6 +676,9 @@ module nh_topk #(
       piv_reg <= mid_sum[32:1];
     end else if (st_reg == S_PWAIT && piv_done) begin
       piv_reg <= piv_out;
+    end else if (mass_thr) begin
+      g_reg <= k_reg;
+      lo_reg <= h_thr - 32'd1;
     end else if (st_reg == S_PSTART) begin
       first_reg <= 1'b0;
     end else if (st_reg == S_DECIDE && !a_busy && !b_busy) begin
@@ -636,8 +725,8 @@ module nh_topk #(
   assign cnt_head = src_h_reg;
   assign cnt = emit_kept;
   assign idle = (st_reg == S_IDLE) && !req_valid;
-  assign progress = r_go || a_wrote || b_wrote || emit_progress;
+  assign progress = r_go || a_wrote || b_wrote || emit_progress || h_progress;
 
-  wire unused_bits = (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
+  wire unused_bits = h_busy ^ (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
 
 endmodule

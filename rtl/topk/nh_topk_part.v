@@ -1,8 +1,10 @@
 // nh_topk_part: one side (above or below the pivot) of a partition pass of
 // the top-k selector. Compacts the side's scores of each group of SEL_CMPS
 // (nh_topk_compact), appends them behind a staging register and writes
-// every full word of SEL_CMPS scores into the side's FIFO RAM (nh_ram_1r1w,
-// MAX_TOKENS/SEL_CMPS words, circular). Keeps the side's sample buffer:
+// every full word of SEL_CMPS scores into the side's FIFO RAM (MAX_TOKENS /
+// SEL_CMPS words, circular; SEL_CMPS/2 slices of 64 bits, one nh_ram_1r1w
+// each). The h_* ports give each slice its own read and write for the
+// histogram of a mass select (no FIFO pass then). Keeps the sample buffer:
 // the score at each side position that is a multiple of 2^st (the first of
 // the cycle's group), every other sample dropped and st incremented when
 // the buffer fills.
@@ -32,6 +34,12 @@ module nh_topk_part #(
     // FIFO read of the readable generation
     input  wire                     rd_en,
     output wire [SEL_CMPS*32-1:0]   rd_data,
+    // Histogram access, per slice
+    input  wire [SEL_CMPS/2-1:0]    h_rd_en,
+    input  wire [SEL_CMPS/2*$clog2(MAX_TOKENS/SEL_CMPS)-1:0] h_rd_addr,
+    input  wire [SEL_CMPS/2-1:0]    h_wr_en,
+    input  wire [SEL_CMPS/2*$clog2(MAX_TOKENS/SEL_CMPS)-1:0] h_wr_addr,
+    input  wire [SEL_CMPS*32-1:0]   h_wr_data,
     // Samples (a direct write port fills them for the sampling read)
     input  wire                     smp_wr,
     input  wire [$clog2(SAMPLES)-1:0] smp_idx,
@@ -48,6 +56,7 @@ module nh_topk_part #(
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CW = $clog2(SEL_CMPS + 1);
   localparam integer DW = SEL_CMPS * 32;
+  localparam integer SL = SEL_CMPS / 2;
   localparam integer SC_W = $clog2(SAMPLES + 1);
   localparam integer SEL_I = SEL_CMPS;
   localparam [CW:0] SEL_C = SEL_I[CW:0];
@@ -173,19 +182,31 @@ module nh_topk_part #(
     end
   end
 
-  nh_ram_1r1w #(
-      .WORDS(DEPTH),
-      .W    (DW)
-  ) u_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .wr_en  (w_valid_reg),
-      .wr_addr(wr_ptr_reg),
-      .wr_data(w_data_reg),
-      .rd_en  (rd_en),
-      .rd_addr(rd_ptr_reg),
-      .rd_data(rd_data)
-  );
+  // Slices: a FIFO pass drives one address into all of them
+  genvar gs;
+  generate
+    for (gs = 0; gs < SL; gs = gs + 1) begin : g_slice
+      wire h_rd = h_rd_en[gs];
+      wire h_wr = h_wr_en[gs];
+      wire [PTR_W-1:0] s_rd_addr = h_rd ? h_rd_addr[gs*PTR_W+:PTR_W] : rd_ptr_reg;
+      wire [PTR_W-1:0] s_wr_addr = h_wr ? h_wr_addr[gs*PTR_W+:PTR_W] : wr_ptr_reg;
+      wire [63:0] s_wr_data = h_wr ? h_wr_data[gs*64+:64] : w_data_reg[gs*64+:64];
+
+      nh_ram_1r1w #(
+          .WORDS(DEPTH),
+          .W    (64)
+      ) u_fifo (
+          .clk    (clk),
+          .rst    (rst),
+          .wr_en  (w_valid_reg || h_wr),
+          .wr_addr(s_wr_addr),
+          .wr_data(s_wr_data),
+          .rd_en  (rd_en || h_rd),
+          .rd_addr(s_rd_addr),
+          .rd_data(rd_data[gs*64+:64])
+      );
+    end
+  endgenerate
 
   // -------------------------------------------------------------------------
   // Samples
