@@ -10,7 +10,9 @@
 // bins from bin 0 until the cumulative mass reaches T: b*, n* and the value
 // threshold (K_max - b*) << 21. One adder serves the accumulations, the
 // product and T. The table reads are the selector's (rd_req asks for them,
-// rd_rst restarts the reader, rd_all says every word was issued).
+// rd_rst restarts the reader, rd_all says every word was issued); a word
+// read comes with in_valid (the selector's D stage) and its scores and lane
+// valids one cycle later from the selector's C-stage registers.
 // Latency: maximum pass max(words, NB) + 4 cycles, histogram pass words + 6,
 // scan 1 NB + log2(SEL_CMPS) + 3, product 18, scan 2 b* + log2(SEL_CMPS) + 4.
 // Handshakes: go and done pulses; the table words arrive with in_valid.
@@ -26,17 +28,17 @@ module nh_topk_hist #(
     input  wire                     clk,
     input  wire                     rst,
     input  wire                     abort_req,
-    // Select start (P is taken) and the start of the mass passes
-    input  wire                     cmd_start,
+    // P (held by the engine for the command) and the start of the passes
     input  wire [             16:0] p,
     input  wire                     go,
-    // Table reads of the selector and the words read (D stage)
+    // Table reads of the selector: a word in the D stage (in_valid), its
+    // scores and lane valids in the next cycle (C-stage registers)
     output wire                     rd_req,
     output wire                     rd_rst,
     input  wire                     rd_all,
     input  wire                     in_valid,
-    input  wire [SEL_CMPS*32-1:0]   in_data,
-    input  wire [   SEL_CMPS-1:0]   in_mask,
+    input  wire [SEL_CMPS*32-1:0]   c_data,
+    input  wire [   SEL_CMPS-1:0]   c_mask,
     // FIFO slices, one per lane
     output wire [   SEL_CMPS-1:0]   s_rd_en,
     output wire [SEL_CMPS*AW-1:0]   s_rd_addr,
@@ -46,7 +48,7 @@ module nh_topk_hist #(
     output wire [SEL_CMPS*64-1:0]   s_wr_data,
     // Result: n*, the value threshold (keep scores >= thr), keep-all
     output reg                      done,
-    output reg  [             16:0] nstar,
+    output wire [             16:0] nstar,
     output wire [             31:0] thr,
     output wire                     thr_all,
     // Status
@@ -88,33 +90,19 @@ module nh_topk_hist #(
 
   reg [3:0] ph_reg;
   reg [3:0] ph_next;
-  reg [16:0] p_reg;
-
-  always @(posedge clk) begin
-    if (cmd_start) begin
-      p_reg <= p;
-    end
-  end
 
   // -------------------------------------------------------------------------
-  // I stage: the table word, lane classes
+  // I stage: the table word (the selector's C-stage registers), lane classes
   // -------------------------------------------------------------------------
   reg i_valid_reg;
-  reg [N*32-1:0] i_data_reg;
-  reg [N-1:0] i_mask_reg;
+  wire [N*32-1:0] i_data = c_data;
+  wire [N-1:0] i_mask = c_mask;
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
       i_valid_reg <= 1'b0;
     end else begin
       i_valid_reg <= in_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_valid) begin
-      i_data_reg <= in_data;
-      i_mask_reg <= in_mask;
     end
   end
 
@@ -125,9 +113,9 @@ module nh_topk_hist #(
   integer li;
   always @* begin
     for (li = 0; li < N; li = li + 1) begin
-      lane_sp[li] = i_mask_reg[li] &&
-          (i_data_reg[li*32+31] || (i_data_reg[li*32+23+:8] == 8'hFF));
-      lane_fn[li] = i_mask_reg[li] && !lane_sp[li];
+      lane_sp[li] = i_mask[li] &&
+          (i_data[li*32+31] || (i_data[li*32+23+:8] == 8'hFF));
+      lane_fn[li] = i_mask[li] && !lane_sp[li];
     end
   end
 
@@ -143,7 +131,7 @@ module nh_topk_hist #(
   generate
     for (g = 0; g < N; g = g + 1) begin : g_key
       // A lane without a finite non-negative score takes key 0 (K_max >= 0)
-      assign kt[0][g*10+:10] = lane_fn[g] ? i_data_reg[g*32+21+:10] : 10'd0;
+      assign kt[0][g*10+:10] = lane_fn[g] ? i_data[g*32+21+:10] : 10'd0;
     end
     for (gl = 1; gl <= LV; gl = gl + 1) begin : g_klvl
       for (g = 0; g < N; g = g + 1) begin : g_kent
@@ -219,7 +207,7 @@ module nh_topk_hist #(
           .rst      (rst),
           .flush    (abort_req),
           .in_valid (i_hist && lane_fn[g]),
-          .in_score (i_data_reg[g*32+:32]),
+          .in_score (i_data[g*32+:32]),
           .kmax     (kmax_reg),
           .clr_en   (clr_en),
           .clr_addr (clr_addr),
@@ -313,7 +301,7 @@ module nh_topk_hist #(
     case (ph_reg)
       P_MUL: begin
         add_a = {{ACW - MW{1'b0}}, acc_reg[MW-1:0]};
-        add_b = p_reg[mul_i_reg] ? {{ACW - MW{1'b0}}, s_reg} : {ACW{1'b0}};
+        add_b = p[mul_i_reg] ? {{ACW - MW{1'b0}}, s_reg} : {ACW{1'b0}};
       end
       P_TGT: begin
         add_a = {{ACW - MW - 1{1'b0}}, acc_reg[MW-1:0], lo_reg[16]};
@@ -381,7 +369,6 @@ module nh_topk_hist #(
             if (reach) begin
               found_reg <= 1'b1;
               bstar_reg <= sum_bin;
-              nstar <= cnt_sum;
             end
           end
           if (scan_go) begin
@@ -390,7 +377,6 @@ module nh_topk_hist #(
           // Not reachable (the bins hold S >= T): the last bin, every count
           if (scan2_end && !found_reg) begin
             bstar_reg <= LAST_BIN;
-            nstar <= cnt_reg;
           end
         end
         default: begin
@@ -441,6 +427,8 @@ module nh_topk_hist #(
   wire kmax_small = ({{10 - BW{1'b0}}, bstar_reg} >= kmax_reg);
   wire [9:0] thr_key = kmax_reg - {{10 - BW{1'b0}}, bstar_reg};
   assign thr = {1'b0, thr_key, 21'd0};
+  // The count stops at b*: n*
+  assign nstar = cnt_reg;
   assign thr_all = (bstar_reg == LAST_BIN) || kmax_small;
   assign rd_req = (ph_reg == P_MAX) || (ph_reg == P_HIST);
   assign rd_rst = (ph_reg == P_HSTART);

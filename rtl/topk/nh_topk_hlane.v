@@ -3,14 +3,14 @@
 // largest key, clamped to NB - 1) and its mass (significand shifted right by
 // E' - e'), and adds count 1 and the mass into the lane's copy of the
 // histogram, one entry per bin in a FIFO RAM slice, by a read-modify-write:
-// U (bin and mass registered), R (entry read issued), A (entry plus the
-// update, registered), W (entry written). The RAM returns the old word when
-// the address is written in the same cycle, so an update in A takes the sum
-// of an update of the same bin in W (written this cycle) or in W2 (written
-// last cycle, after this update's read) instead of the RAM word.
+// R (bin and mass computed, entry read issued), A (entry plus the update,
+// written). The RAM returns the old word when the address is written in
+// the same cycle, so an update in A takes the registered sum of the
+// previous update when it has the same bin (written in the cycle of this
+// update's read) instead of the RAM word.
 // Also passes the clearing writes and the scan reads of nh_topk_hist to the
 // slice. Entry: count in bits CNW-1:0, mass in bits CNW+MW-1:CNW.
-// Latency: score in cycle t, entry written in cycle t + 3. Handshakes: none;
+// Latency: score in cycle t, entry written in cycle t + 1. Handshakes: none;
 // the controller keeps sweeps, updates and scans apart.
 `include "nh_defs.vh"
 
@@ -59,7 +59,7 @@ module nh_topk_hlane #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // U stage: bin and mass
+  // R stage: bin (the entry's address) and mass
   // -------------------------------------------------------------------------
   wire [9:0] key = in_score[`NH_MASS_KEY];
   wire [7:0] exp_x = in_score[30:23];
@@ -73,87 +73,59 @@ module nh_topk_hlane #(
   wire [9:0] key_dist = kmax - key;
   wire [BW-1:0] bin_x = (key_dist >= LAST_BIN) ? LAST_BIN[BW-1:0] : key_dist[BW-1:0];
 
-  reg u_valid_reg;
-  reg [BW-1:0] u_bin_reg;
-  reg [23:0] u_mass_reg;
+  // -------------------------------------------------------------------------
+  // A stage: entry plus the update, written; the last sum kept for the next
+  // -------------------------------------------------------------------------
+  reg a_valid_reg;
+  reg [BW-1:0] a_bin_reg;
+  reg [23:0] a_mass_reg;
+  reg l_valid_reg;
+  reg [BW-1:0] l_bin_reg;
+  reg [EW-1:0] l_ent_reg;
 
   always @(posedge clk) begin
     if (rst || flush) begin
-      u_valid_reg <= 1'b0;
+      a_valid_reg <= 1'b0;
+      l_valid_reg <= 1'b0;
     end else begin
-      u_valid_reg <= in_valid;
+      a_valid_reg <= in_valid;
+      l_valid_reg <= a_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (in_valid) begin
-      u_bin_reg <= bin_x;
-      u_mass_reg <= mass_x;
+      a_bin_reg <= bin_x;
+      a_mass_reg <= mass_x;
     end
   end
 
-  // -------------------------------------------------------------------------
-  // R, A, W stages: read-modify-write with forwarding
-  // -------------------------------------------------------------------------
-  reg a_valid_reg;
-  reg [BW-1:0] a_bin_reg;
-  reg [23:0] a_mass_reg;
-  reg w_valid_reg;
-  reg [BW-1:0] w_bin_reg;
-  reg [EW-1:0] w_ent_reg;
-  reg w2_valid_reg;
-  reg [BW-1:0] w2_bin_reg;
-  reg [EW-1:0] w2_ent_reg;
-
-  always @(posedge clk) begin
-    if (rst || flush) begin
-      a_valid_reg <= 1'b0;
-      w_valid_reg <= 1'b0;
-      w2_valid_reg <= 1'b0;
-    end else begin
-      a_valid_reg <= u_valid_reg;
-      w_valid_reg <= a_valid_reg;
-      w2_valid_reg <= w_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (u_valid_reg) begin
-      a_bin_reg <= u_bin_reg;
-      a_mass_reg <= u_mass_reg;
-    end
-  end
-
-  // Newest value of the entry: W (written this cycle), then W2 (written
-  // after the read), then the RAM word
-  wire fwd_w = w_valid_reg && (w_bin_reg == a_bin_reg);
-  wire fwd_w2 = w2_valid_reg && (w2_bin_reg == a_bin_reg);
-  wire [EW-1:0] base = fwd_w ? w_ent_reg : (fwd_w2 ? w2_ent_reg : rd_data[EW-1:0]);
+  // The previous update of the lane was written in the cycle of this one's
+  // read, which returned the old word: its sum is taken instead.
+  wire fwd = l_valid_reg && (l_bin_reg == a_bin_reg);
+  wire [EW-1:0] base = fwd ? l_ent_reg : rd_data[EW-1:0];
   wire [CNW-1:0] cnt_new = base[CNW-1:0] + {{CNW - 1{1'b0}}, 1'b1};
   wire [MW-1:0] mass_new = base[EW-1:CNW] + {{MW - 24{1'b0}}, a_mass_reg};
+  wire [EW-1:0] ent_new = {mass_new, cnt_new};
 
   always @(posedge clk) begin
     if (a_valid_reg) begin
-      w_bin_reg <= a_bin_reg;
-      w_ent_reg <= {mass_new, cnt_new};
-    end
-    if (w_valid_reg) begin
-      w2_bin_reg <= w_bin_reg;
-      w2_ent_reg <= w_ent_reg;
+      l_bin_reg <= a_bin_reg;
+      l_ent_reg <= ent_new;
     end
   end
 
   // -------------------------------------------------------------------------
   // Slice port
   // -------------------------------------------------------------------------
-  wire [AW-1:0] u_addr = {{AW - BW{1'b0}}, u_bin_reg};
-  wire [AW-1:0] w_addr = {{AW - BW{1'b0}}, w_bin_reg};
-  assign rd_en = u_valid_reg || scan_en;
-  assign rd_addr = scan_en ? scan_addr : u_addr;
-  assign wr_en = w_valid_reg || clr_en;
-  assign wr_addr = clr_en ? clr_addr : w_addr;
-  assign wr_data = clr_en ? 64'd0 : {{64 - EW{1'b0}}, w_ent_reg};
-  assign busy = u_valid_reg || a_valid_reg || w_valid_reg;
+  wire [AW-1:0] r_addr = {{AW - BW{1'b0}}, bin_x};
+  wire [AW-1:0] a_addr = {{AW - BW{1'b0}}, a_bin_reg};
+  assign rd_en = in_valid || scan_en;
+  assign rd_addr = scan_en ? scan_addr : r_addr;
+  assign wr_en = a_valid_reg || clr_en;
+  assign wr_addr = clr_en ? clr_addr : a_addr;
+  assign wr_data = clr_en ? 64'd0 : {{64 - EW{1'b0}}, ent_new};
+  assign busy = a_valid_reg;
 
   wire unused_bits = (^rd_data[63:EW]) ^ in_score[31];
 
