@@ -68,3 +68,38 @@ bind nh_topk nh_topk_chk #(
     .f_valid(f_valid_reg),
     .done(done)
 );
+bind nh_topk nh_topk_hist_chk #(
+    .SL(SEL_CMPS / 2)
+) u_nh_topk_hist_chk (
+    .clk(clk),
+    .rst(rst),
+    .abort_req(abort_req),
+    .start(start),
+    .h_go(h_go),
+    .h_idle(u_hist.ph_reg == 4'd0),
+    .in_mass(in_mass),
+    .h_rd_req(h_rd_req),
+    .rd_en(rd_en),
+    .h_rd_en_a(h_rd_en[SEL_CMPS/2-1:0]),
+    .h_rd_en_b(h_rd_en[SEL_CMPS-1:SEL_CMPS/2]),
+    .h_wr_en_a(h_wr_en[SEL_CMPS/2-1:0]),
+    .h_wr_en_b(h_wr_en[SEL_CMPS-1:SEL_CMPS/2]),
+    .fifo_rd_a(rd_a),
+    .fifo_rd_b(rd_b),
+    .fifo_wr_a(u_side_a.w_valid_reg),
+    .fifo_wr_b(u_side_b.w_valid_reg),
+    .lane_upd(u_hist.i_hist),
+    .clr_done(u_hist.clr_done),
+    .scan_go(u_hist.scan_go),
+    .lanes_idle(u_hist.lanes_idle),
+    .scan1_end(u_hist.scan1_end),
+    .cnt_total(u_hist.cnt_reg),
+    .cand(n_reg),
+    .scan2_end(u_hist.scan2_end),
+    .found(u_hist.found_reg),
+    .h_done(h_done),
+    .mass_thr(mass_thr),
+    .nstar(h_nstar),
+    .done(done),
+    .kept(emit_kept)
+);
