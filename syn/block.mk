@@ -55,7 +55,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
               vec_eng vec_att vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank \
               regs cmdproc cp_lscmp \
-              fault_mgr dma imptab topk select attn opseq
+              fault_mgr dma imptab topk topk_hist select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
 SYN_PORT_PCT_pe_mul    := 10
@@ -155,6 +155,13 @@ SYN_TOP_topk           := nh_topk
 SYN_INST_topk          := u_top.u_select.u_topk
 SYN_PORT_PCT_topk      := 40
 SYN_RAMS_topk          := 1
+# The selector's mass-select histogram (lanes, scans, product), inside the
+# selector: its inputs come from the selector's flops and the FIFO slices'
+# read data, its outputs go to the selector's flops and the slices' ports
+# (10%; the whole selector's run covers the RAM paths with the macros).
+SYN_TOP_topk_hist      := nh_topk_hist
+SYN_INST_topk_hist     := u_top.u_select.u_topk.u_hist
+SYN_PORT_PCT_topk_hist := 10
 # Operand sequencer, smallcell parameters (4 x 4 array, 16 KiB in 4 banks,
 # one A lane, one B lane and the parameter lane): all flops, no RAM.
 SYN_TOP_opseq          := nh_opseq
