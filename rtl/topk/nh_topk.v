@@ -386,12 +386,12 @@ module nh_topk #(
   wire [SAMPLES*32-1:0] b_smp;
   wire [SAMPLES-1:0] b_smp_valid;
   wire [3:0] b_smp_st;
+  // Histogram copies: lanes 0..SL-1 in FIFO A's slices, the others in B's
   wire [SEL_CMPS-1:0] h_rd_en;
   wire [SEL_CMPS*FA_W-1:0] h_rd_addr;
   wire [SEL_CMPS-1:0] h_wr_en;
   wire [SEL_CMPS*FA_W-1:0] h_wr_addr;
   wire [SEL_CMPS*64-1:0] h_wr_data;
-  // Histogram copies: lanes 0..SL-1 in FIFO A's slices, the others in B's
 
   nh_topk_part #(
       .SEL_CMPS  (SEL_CMPS),
@@ -723,9 +723,9 @@ module nh_topk #(
   assign own_req = (st_reg != S_IDLE);
   assign cnt_head = src_h_reg;
   assign cnt = emit_kept;
-  assign idle = (st_reg == S_IDLE) && !req_valid;
+  assign idle = (st_reg == S_IDLE) && !req_valid && !h_busy;
   assign progress = r_go || a_wrote || b_wrote || emit_progress || h_progress;
 
-  wire unused_bits = h_busy ^ (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
+  wire unused_bits = (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
 
 endmodule

@@ -13,8 +13,8 @@
 // rd_rst restarts the reader, rd_all says every word was issued); a word
 // read comes with in_valid (the selector's D stage) and its scores and lane
 // valids one cycle later from the selector's C-stage registers.
-// Latency: maximum pass max(words, NB) + 4 cycles, histogram pass words + 6,
-// scan 1 NB + log2(SEL_CMPS) + 3, product 18, scan 2 b* + log2(SEL_CMPS) + 4.
+// Latency (about): maximum pass max(words, NB) + 3 cycles, histogram pass words + 3,
+// scan 1 NB + log2(SEL_CMPS) + 2, product 18, scan 2 b* + log2(SEL_CMPS) + 4.
 // Handshakes: go and done pulses; the table words arrive with in_valid.
 `include "nh_defs.vh"
 
