@@ -28,9 +28,11 @@ nh_topk          selector control: sampling read, partition passes, pass
 nh_topk_part     one side of a partition: compaction of the side's scores,
                  append into the side's FIFO RAM (``SEL_CMPS/2`` slices with
                  their own address ports), sample buffer
-nh_topk_hist     mass select: largest key and special count, bin and mass
-                 of each lane, histogram read-modify-writes into the FIFO
-                 slices, the two bin scans, ``P * S``, ``b*`` and ``n*``
+nh_topk_hist     mass select: largest key and special count, clearing of the
+                 histogram entries, the two bin scans through an adder tree,
+                 ``P * S``, ``T``, ``b*``, ``n*`` and the value threshold
+nh_topk_hlane    one lane of the histogram: bin and mass of the lane's score,
+                 read-modify-write of its entry in the lane's FIFO slice
 nh_topk_pivot    rank selection among the samples (two stages)
 nh_topk_emit     final-pass keep decision, index compaction, index buffer,
                  scratchpad writes of the list and the slot header
@@ -179,7 +181,9 @@ select that is not in warm-up runs, after the table ownership:
    by ``E' - e'``) of its score and adds count 1 and the mass into its own
    copy of the histogram (a lane-partial histogram; the histogram is the sum
    of the ``SEL_CMPS`` copies). The update rate is one score per lane per
-   cycle: the histogram is at full rate.
+   cycle: the histogram is at full rate. The word's scores come from the
+   selector's C-stage registers (the copy of the read word the partition
+   passes use), so the histogram adds no register for the word.
 3. Scan 1: reads bins ``0 .. NB - 1`` of every copy (one bin per cycle),
    sums the ``SEL_CMPS`` partial entries of the bin in a pipelined adder tree
    (``log2(SEL_CMPS)`` stages, one adder level per stage) and accumulates
@@ -215,23 +219,33 @@ entry of bin ``b`` at address ``b``: the count in bits ``CNW - 1 .. 0``
 (``CNW = log2(MAX_TOKENS) + 1``) and the mass in the next ``MW = 24 +
 log2(MAX_TOKENS)`` bits (the masses of every candidate fit: ``S <
 MAX_TOKENS * 2^24``; the smallcell's entry is 9 + 32 bits, the
-macrocell's 13 + 36). Each lane updates its copy by a read-modify-write
-pipeline: read issue of the bin's entry, add of the entry (or of a newer
-value in flight) and the lane's count and mass, write two cycles after the
-read. An update whose bin equals that of one of the two updates before it in
-the lane takes the newer sum from the pipeline (the RAM returns the old word
-on a read of the address written in the same cycle), so back-to-back
-updates of one bin never lose a count. The smallcell keeps its eight RAMs.
+macrocell's 13 + 36). Each lane updates its copy by a two-stage
+read-modify-write: in the first cycle the bin and the mass are computed and
+the entry's read is issued; in the second the entry plus count 1 and the
+mass is written back and kept in a register. The RAM returns the old word
+on a read of the address written in the same cycle, so an update whose bin
+equals that of the lane's previous update takes the kept sum instead of the
+RAM word: back-to-back updates of one bin never lose a count (the
+checker compares the counts plus the special count with the candidates at
+the end of scan 1). The smallcell keeps its eight RAMs.
 
-Cycles (estimate from the pass structure; the measured figures are in the
-test plan's results when run): with ``w = ceil(n / SEL_CMPS)`` table words,
-about ``max(w, NB) + w + NB + b* + 45`` cycles from the start to the
-decision, then a final pass of about ``w + 10`` cycles and the header write
-(``n* <= K``) or the top-k search and its final pass (``n* > K``). For 4,096
-tokens in the macrocell (``w`` = 512, ``NB`` = 64) that is about 1,150
-cycles before the decision and about 1,700 in all when ``n* <= K``, against
-the 2,000 of the top-k target; with ``n* > K`` the top-k search adds about
-1,000.
+Cycles. With ``w = ceil(n / SEL_CMPS)`` table words, about ``max(w, NB) +
+w + NB + b* + 45`` cycles from the start to the decision (estimate from the
+pass structure), then a final pass of about ``w + 10`` cycles and the header
+write (``n* <= K``; a list of ``n*`` indices takes at least ``n* / 4``
+scratchpad write cycles) or the top-k search and its final pass (``n* >
+K``). For 4,096 tokens in the macrocell (``w`` = 512, ``NB`` = 64) that is
+about 1,150 cycles before the decision. Directed runs on the SELECT engine
+unit bench with the macrocell parameters (4,096 uniformly random scores in
+[0, 1), the scratchpad lane granting every cycle, four sets per row; these
+runs are not part of the suite, whose cycles test is the top-level test of
+the test plan) measured from issue to completion: P = 0.5 with K = 65,535
+(about 1,550 kept) 1,660 to 1,662 cycles; P = 0.9 with K = 65,535 (2,780 to
+3,060 kept) 1,848 to 1,919; P = 0.5 with K = 512 (``n* > K``: the top-k
+search follows) 2,480 to 3,542, mean 2,853; P = 1.0 with K = 512 2,488 to
+2,886. Against the 2,000 cycles of the top-k target (which has no mass
+counterpart in the requirements), the threshold path is below it and the
+capped path above it by the histogram's 1,150 cycles.
 
 Final pass
 ----------
@@ -301,6 +315,18 @@ cells, 4 register-file macros (two for the table RAM, two FIFOs), 5,870
 um2, worst slack +211.5 ps (``abort_req`` to ``cmd_ready``), register to
 register +1,035 ps. The macrocell parameters (8 comparators, 16 samples)
 were not synthesized as blocks.
+
+With the probability-mass select (same flow, same parameters, ``HIST_BINS``
+64): ``make syn-block-topk`` 19,709 cells (+3,592), 2 register-file macros
+(the FIFO slices, one per side in the smallcell), 3,250 um2, worst slack
++204.8 ps (input to output), register to register +1,238.8 ps; ``make
+syn-block-topk_hist`` (the histogram alone: lanes, scans, product; 10%
+port delays) 3,934 cells, 506 um2, +1,137.1 ps (4,563 cells with a write
+stage after the adder and two forwarded sums per lane); ``make
+syn-block-select`` 38,722 cells (+3,752), 4 register-file
+macros, 6,364 um2, worst slack +214.2 ps, register to register +946.3 ps.
+The select figure was taken before the selector's idle output also waited
+for the histogram (one gate).
 
 Not done in this release
 ------------------------
