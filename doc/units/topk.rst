@@ -45,11 +45,19 @@ Parameters
 smallcell), ``MAX_TOKENS``, ``MAX_HEADS``, ``SPAD_KB``. ``SAMPLES =
 max(8, 2*SEL_CMPS)`` (16 macrocell, 8 smallcell) is the sample buffer size
 of each side. ``HIST_BINS`` (``NB``, 64 in both configurations, the
-``NH_MASS_BINS`` define) is the bin count of a mass select. Elaboration
-stops unless ``SEL_CMPS`` is a power of two of at least 2 dividing
-``MAX_TOKENS`` and ``MAX_HEADS``, ``MAX_TOKENS`` is at most 65,536 (indices
-are u16), and ``HIST_BINS`` is a power of two from 32 to the FIFO depth
-``MAX_TOKENS / SEL_CMPS``.
+``NH_MASS_BINS`` define) is the bin count of a mass select. The bins live
+in the partition FIFO RAMs (section "Probability-mass selection"), so a bin
+costs no flop or adder: ``NB`` is bounded by the FIFO depth (128 words in
+the smallcell) and costs scan cycles (about ``NB + b*``). 64 bins of a
+quarter octave resolve 15.75 octaves below the largest score; 32, the
+least allowed, would resolve 7.75, and 128 would fill the smallcell's
+FIFO and add 64 cycles to scan 1 to resolve scores below ``2^-15.75`` of
+the largest (the last bin's masses are below ``2^9``, the largest score's
+at least ``2^23`` when it is normal). Elaboration stops unless
+``SEL_CMPS`` is a power of two of at least 2 dividing ``MAX_TOKENS`` and
+``MAX_HEADS``, ``MAX_TOKENS`` is at most 65,536 (indices are u16), and
+``HIST_BINS`` is a power of two from 32 to the FIFO depth ``MAX_TOKENS /
+SEL_CMPS``.
 
 Descriptor checks
 -----------------
