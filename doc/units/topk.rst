@@ -197,9 +197,10 @@ select that is not in warm-up runs, after the table ownership:
    (``log2(SEL_CMPS)`` stages, one adder level per stage) and accumulates
    ``S``.
 4. Product: ``P * S`` by a shift-and-add multiply, one bit of ``P`` per
-   cycle (17 cycles, one adder of ``24 + log2(MAX_TOKENS) + 1`` bits), then
-   ``T = ceil(P * S / 65536)`` (the product's bits above 15, plus one when
-   bits 15:0 are not all zero). No divider.
+   cycle (17 cycles; the adder of ``24 + log2(MAX_TOKENS) + 2`` bits that the
+   scans accumulate with), then ``T = ceil(P * S / 65536)`` (the product's
+   bits above 15, plus one when bits 15:0 are not all zero, through the same
+   adder). No divider.
 5. Scan 2: reads the bins again from bin 0 through the same tree and
    accumulates the cumulative mass and count; the first bin at which the
    cumulative mass is at least ``T`` is ``b*`` and ``n* = n_sp +`` the
