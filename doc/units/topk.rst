@@ -332,10 +332,10 @@ With the probability-mass select (same flow, same parameters, ``HIST_BINS``
 syn-block-topk_hist`` (the histogram alone: lanes, scans, product; 10%
 port delays) 3,934 cells, 506 um2, +1,137.1 ps (4,563 cells with a write
 stage after the adder and two forwarded sums per lane); ``make
-syn-block-select`` 38,722 cells (+3,752), 4 register-file
-macros, 6,364 um2, worst slack +214.2 ps, register to register +946.3 ps.
-The select figure was taken before the selector's idle output also waited
-for the histogram (one gate).
+syn-block-select`` 38,846 cells (+3,876), 4 register-file macros, 6,370
+um2, worst slack +219.7 ps (input to output), register to register +936.6
+ps (38,722 cells, +214.2 ps before the selector's idle output also waited
+for the histogram, one gate; the difference is mostly the mapping's).
 
 Not done in this release
 ------------------------
