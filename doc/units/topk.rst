@@ -326,9 +326,9 @@ register +1,035 ps. The macrocell parameters (8 comparators, 16 samples)
 were not synthesized as blocks.
 
 With the probability-mass select (same flow, same parameters, ``HIST_BINS``
-64): ``make syn-block-topk`` 19,709 cells (+3,592), 2 register-file macros
-(the FIFO slices, one per side in the smallcell), 3,250 um2, worst slack
-+204.8 ps (input to output), register to register +1,238.8 ps; ``make
+64): ``make syn-block-topk`` 19,613 cells (+3,496), 2 register-file macros
+(the FIFO slices, one per side in the smallcell), 3,230 um2, worst slack
++185.8 ps (input to output), register to register +1,234.6 ps; ``make
 syn-block-topk_hist`` (the histogram alone: lanes, scans, product; 10%
 port delays) 3,934 cells, 506 um2, +1,137.1 ps (4,563 cells with a write
 stage after the adder and two forwarded sums per lane); ``make
