@@ -252,9 +252,15 @@ the test plan) measured from issue to completion: P = 0.5 with K = 65,535
 (about 1,550 kept) 1,660 to 1,662 cycles; P = 0.9 with K = 65,535 (2,780 to
 3,060 kept) 1,848 to 1,919; P = 0.5 with K = 512 (``n* > K``: the top-k
 search follows) 2,480 to 3,542, mean 2,853; P = 1.0 with K = 512 2,488 to
-2,886. Against the 2,000 cycles of the top-k target (which has no mass
-counterpart in the requirements), the threshold path is below it and the
-capped path above it by the histogram's 1,150 cycles.
+2,886. The test plan's macrocell cycles test (``test_select_mass_cycles``:
+eight sets of 4,096 random scores, P from 0.5 to 0.95, the top-level
+engine port), run on this design, measured 1,726 cycles on average with K
+= 65,535 (``n* <= K``; 1,661 to 1,932) and 2,633 with K = 256 (``n* > K``;
+2,365 to 2,968). Against the 2,000 cycles of the top-k target (which has no
+mass counterpart in the requirements), the threshold path is below it and
+the capped path above it by about the histogram's 1,150 cycles; the
+top-level target test of the top-k select, run on this design, measured
+its 1,607 cycles as before.
 
 Final pass
 ----------

@@ -435,10 +435,10 @@ Targets, sign-off and flow:
 - Probability-mass SELECT: the bins and masses are relative to the largest
   score, so a maximum pass over the table precedes the histogram pass; a
   mass select of 4,096 scores in the macrocell spends about 1,150 cycles
-  before its keep decision (directed runs on the SELECT engine unit bench:
-  1,660 to 1,919 cycles in all when n* <= K; 2,480 to 3,542 when n* > K
-  and the top-k search follows, above the 2,000 of the top-k target, which
-  does not apply to it). The macrocell's partition FIFOs are built of four
+  before its keep decision (`test_select_mass_cycles` on this design:
+  average 1,726 cycles when n* <= K, 2,633 when n* > K and the top-k search
+  follows, above the 2,000 of the top-k target, which does not apply to
+  it). The macrocell's partition FIFOs are built of four
   64-bit RAM slices per side (eight RAM instances of the same bits instead
   of two); the macrocell was not synthesized with them.
 - Prefill attention: MAC utilization with CAUSAL clear below the 50% of
