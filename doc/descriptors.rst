@@ -1002,7 +1002,9 @@ kept. With ``x`` a candidate's score (bit pattern), ``e = x[30:23]`` and
   candidate falls in bin ``bin(x) = min(K_max - key(x), NB - 1)``: bin 0
   holds the scores whose key equals the largest's, bin ``b < NB - 1`` the
   scores of key ``K_max - b`` (a bin is a quarter of an octave), bin
-  ``NB - 1`` every score 63 keys or more below the largest, zeros included.
+  ``NB - 1`` every score 63 keys or more below the largest. A zero (key 0)
+  is in bin ``min(K_max, NB - 1)``: the last bin when ``K_max >= 63``,
+  otherwise bin ``K_max`` (the formula decides).
   Bin ``b`` has the count ``N_b`` and the mass ``M_b`` (sum of the masses)
   of its candidates.
 * ``S = M_0 + ... + M_(NB-1)``, the total mass (``S < c * 2^24``).
