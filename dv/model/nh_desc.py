@@ -223,6 +223,18 @@ _EXTENSION_FIELDS = {
     "A_PLANE_INT8": 0,
     "A_PLANE_HI": 1,
     "A_PLANE_LO": 2,
+    # Probability-mass SELECT (Descriptors, jobs and numerics,
+    # "SELECT-class commands"): w2 bit 17 MASS, w3 P (16:0, 1..65536); the
+    # key of a finite non-negative score (exponent and top two fraction
+    # bits), the significand width of a mass and the bin count.
+    "SEL_MASS": 17,
+    "SEL_P_WORD": 3,
+    "SEL_P": (16, 0),
+    "SEL_P_ONE": 0x10000,
+    "MASS_KEY": (30, 21),
+    "MASS_KEY_W": 10,
+    "MASS_SIG_W": 24,
+    "MASS_BINS": 64,
 }
 for _name, _value in _EXTENSION_FIELDS.items():
     globals()[_name] = DEFS.setdefault("NH_" + _name, _value)
@@ -761,14 +773,25 @@ def _src_code(src):
     return int(src)
 
 
-def select(job, slot, k, src="tokens", **hdr):
+def select(job, slot, k, src="tokens", mass=False, p=None, **hdr):
     """SELECT: keep the top ``k`` token (or head) scores, write the keep
     list into keep-list slot ``slot`` (KL_EN; pass ``slot=None`` to build
-    the illegal form without it)."""
+    the illegal form without it).  ``mass=True`` sets MASS
+    (probability-mass selection, ``k`` the cap) and ``p`` the fraction
+    ``P`` (w3 bits 16:0; given without MASS it builds the illegal form)."""
     words = _header(OP_SELECT, job, kl=slot, **hdr)
     set_field(words, SEL_WORD, SEL_K, k, "k")
     set_field(words, SEL_WORD, SEL_SRC, _src_code(src), "src")
+    set_field(words, SEL_WORD, SEL_MASS, int(bool(mass)), "mass")
+    if p is not None:
+        set_field(words, SEL_P_WORD, SEL_P, p, "p")
     return _words_to_bytes(words)
+
+
+def select_mass(job, slot, k, p, src="tokens", **hdr):
+    """SELECT with MASS: keep the smallest leading set of candidates whose
+    mass reaches ``p / 65536`` of the candidates' mass, at most ``k``."""
+    return select(job, slot, k, src=src, mass=True, p=p, **hdr)
 
 
 def imp_clear(job, tokens, heads, warmup=0, **hdr):
@@ -1059,7 +1082,9 @@ def decode(desc):
                        b_gstride=0, acc_c=0, fp_path_bit=0, imp_head=0, group_skip=0,
                        a_gstride=0, imp_hidx=0, imp_hidx_rsvd=0, acc=0, acc_stride=0)
     elif opcode == OP_SELECT:
-        out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC))
+        out.update(k=get_field(words, SEL_WORD, SEL_K), src=get_field(words, SEL_WORD, SEL_SRC),
+                   mass=get_field(words, SEL_WORD, SEL_MASS),
+                   p=get_field(words, SEL_P_WORD, SEL_P))
     elif opcode == OP_IMP_CLEAR:
         out.update(tokens=get_field(words, IMPC_WORD, IMPC_TOKENS),
                    heads=get_field(words, IMPC_WORD, IMPC_HEADS),

@@ -8,7 +8,11 @@ and a scratchpad image and returns the command status.  ``fp32_add`` is the
 block's FP32 addition (round to nearest even, inputs with a zero exponent
 field taken as zero, results below 2^-126 flushed to zero, canonical NaN).
 ``top_k`` is the selection rule, written as a stable sort so that it does
-not share an algorithm with the selector's quick-select.
+not share an algorithm with the selector's quick-select.  ``mass_select``
+is the probability-mass selection (MASS set): key, mass, bins, ``S``,
+``T``, ``b*`` and ``n*`` as the specification defines them, written with
+NumPy histograms over exact integers; its kept set is the first
+``min(n*, K)`` candidates of the same order, taken by ``top_k``.
 """
 
 import struct
@@ -75,6 +79,91 @@ def top_k(scores, candidates, k):
     key = -np.asarray(scores, dtype=np.int64)[idx]
     order = np.argsort(key, kind="stable")
     return np.sort(idx[order[:k]])
+
+
+def is_special(bits):
+    """Scores without mass in a probability-mass selection: sign bit set
+    (negative values, -0) or exponent field 255 (infinities, NaN)."""
+    bits = np.asarray(bits, dtype=np.uint32)
+    return ((bits & _SIGN) != 0) | ((bits & _EXP_MASK) == _EXP_MASK)
+
+
+def mass_key(bits):
+    """Key of a finite non-negative score: bits 30:21 (the exponent and the
+    top two fraction bits)."""
+    hi, lo = d.MASS_KEY
+    return (np.asarray(bits, dtype=np.uint32).astype(np.int64) >> lo) & ((1 << (hi - lo + 1)) - 1)
+
+
+def mass_of(bits, k_max):
+    """Mass of finite non-negative scores relative to the largest key
+    ``k_max``: the significand (implicit one when the exponent is nonzero)
+    shifted right by ``max(E_max, 1) - max(e, 1)``."""
+    bits = np.asarray(bits, dtype=np.uint32).astype(np.int64)
+    e = (bits >> 23) & 0xFF
+    f = bits & 0x7FFFFF
+    sig_w = d.MASS_SIG_W
+    m = np.where(e > 0, f | (1 << (sig_w - 1)), f)
+    shift = max(int(k_max) >> (d.MASS_KEY_W - 8), 1) - np.maximum(e, 1)
+    if np.any(shift < 0):
+        raise ValueError("a score above the largest key")
+    return np.where(shift >= sig_w, 0, m >> np.minimum(shift, 62))
+
+
+@dataclass
+class MassTrace:
+    """The quantities of one probability-mass selection (for tests and
+    logs): specials, largest key, bin counts and masses, S, T, b*, n*."""
+
+    n_sp: int
+    k_max: int
+    counts: object
+    masses: object
+    s: int
+    t: int
+    b_star: int
+    n_star: int
+    kept: int
+
+
+def mass_trace(scores, candidates, k, p, nb=None):
+    """Probability-mass selection over ``scores`` (uint32 bit patterns) and
+    the boolean ``candidates``, cap ``k`` (1..65535) and fraction ``p``
+    (1..65536): returns the MassTrace (warm-up is the caller's)."""
+    nb = d.MASS_BINS if nb is None else nb
+    x = np.asarray(scores, dtype=np.uint32)[np.flatnonzero(candidates)]
+    special = is_special(x)
+    n_sp = int(special.sum())
+    fin = x[~special]
+    keys = mass_key(fin)
+    k_max = int(keys.max()) if fin.size else 0
+    bins = np.minimum(k_max - keys, nb - 1)
+    masses = mass_of(fin, k_max)
+    counts = np.bincount(bins, minlength=nb).astype(np.int64)
+    # Exact integer sums: Python ints, no float accumulation.
+    bin_mass = [0] * nb
+    for b, m in zip(bins.tolist(), masses.tolist()):
+        bin_mass[b] += int(m)
+    s = sum(bin_mass)
+    t = -((-int(p) * s) >> 16)  # ceil(P * S / 65536)
+    cum = 0
+    b_star = 0
+    if s > 0:
+        for b in range(nb):
+            cum += bin_mass[b]
+            if cum >= t:
+                b_star = b
+                break
+    n_star = n_sp + int(counts[:b_star + 1].sum())
+    return MassTrace(n_sp, k_max, counts, bin_mass, s, t, b_star, n_star, min(n_star, int(k)))
+
+
+def mass_select(scores, candidates, k, p, nb=None):
+    """Indices kept by a probability-mass selection (ascending): the first
+    ``min(n*, k)`` candidates in the order (score descending as unsigned
+    bit patterns, index ascending)."""
+    trace = mass_trace(scores, candidates, k, p, nb)
+    return top_k(scores, candidates, trace.kept)
 
 
 @dataclass
@@ -161,9 +250,10 @@ class ImpTables:
         sl = slice(first, first + len(values))
         table[sl] = fp32_add(table[sl], values)
 
-    def select(self, src, k):
-        """A select: returns the kept indices (ascending) and updates the
-        not-pruned bits."""
+    def select(self, src, k, p=None):
+        """A select (top-k, or probability-mass with fraction ``p`` and cap
+        ``k`` when ``p`` is given): returns the kept indices (ascending) and
+        updates the not-pruned bits."""
         if src:
             scores, np_bits, valid = self.head, self.head_np, self.h
         else:
@@ -171,7 +261,7 @@ class ImpTables:
         cand = np_bits & (np.arange(np_bits.size) < valid)  # the bits imply it
         if self.l < self.w:
             return np.flatnonzero(cand)
-        kept = top_k(scores, cand, k)
+        kept = top_k(scores, cand, k) if p is None else mass_select(scores, cand, k, p)
         new = np.zeros_like(np_bits)
         new[kept] = True
         np_bits[:] = new
@@ -258,14 +348,23 @@ def execute(tables, opcode, words, spad_read, spad_write, kl_base, kl_shift):
         tables.add(src, first, values)
         return d.ST_OK
     if opcode == d.OP_SELECT:
-        used = {d.SEL_WORD: _mask(d.SEL_K) | _mask(d.SEL_SRC)}
+        used = {d.SEL_WORD: _mask(d.SEL_K) | _mask(d.SEL_SRC) | _mask(d.SEL_MASS)}
         k = _field(words, d.SEL_K, d.SEL_WORD)
         src = _field(words, d.SEL_SRC, d.SEL_WORD)
+        mass = _field(words, d.SEL_MASS, d.SEL_WORD)
+        p = None
+        if mass:
+            # w3: P in bits 16:0, 1..65536; bits 31:17 are reserved (and
+            # with MASS clear the whole word is).
+            used[d.SEL_P_WORD] = _mask(d.SEL_P)
+            p = _field(words, d.SEL_P, d.SEL_P_WORD)
+            if not 1 <= p <= d.SEL_P_ONE:
+                return d.ST_DESC_ERR
         if not _reserved_ok(words, used) or k == 0 or not kl_en:
             return d.ST_DESC_ERR
         if not tables.cleared:
             return d.ST_DESC_ERR
-        kept = tables.select(src, k)
+        kept = tables.select(src, k, p)
         slot = d.get_field(words, 1, d.HDR_KL_SLOT)
         write_slot(spad_write, slot_addr(kl_base, kl_shift, slot), kept, tables.head_bits())
         return d.ST_OK
