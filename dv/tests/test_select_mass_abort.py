@@ -1,0 +1,170 @@
+"""Software abort during a probability-mass SELECT (MASS set).
+
+A first job writes known lists into keep-list slots 0..3. A second job
+clears the tables, adds random scores and runs four MASS SELECTs into the
+four slots (the first two with a cap below n*, so that the quick-select
+runs after the histogram; the last two keeping n* under a cap of 65535);
+software sets CTRL.abort as soon as the first SELECT is issued to the
+SELECT engine. The same is done a second time with the abort a random
+number of cycles (0 to 300) after that issue, so that it falls in a
+different pass of the mass select. Checks: the first SELECT was in flight
+(issued, not completed) when abort_req rose; no scratchpad write by the
+selector, the DMA or the vector unit after abort_req (plus the grace of
+the memory check) until the engines are idle; STATUS idle; ring 0 halted,
+no completion record, the fault record matches the model (SW_ABORT, the
+job's id). After RING_CTRL.restart a job copies the slots out: each holds
+either its old list or the complete list of its select (the model's rule
+applied in order), never a mix, and at least one still holds its old
+list. A later job clears the tables, runs a MASS select and a top-k
+select and matches the model.
+"""
+
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.triggers import FallingEdge
+
+from env.nh_select_test import NhSelectTest, rank_select
+from env.nh_spad_write_monitor import NhSpadWriteMonitor
+from model import nh_desc as D
+from model import nh_imp_model
+
+CONFIGS = ("smallcell",)
+SEED_SEL_MASS_ABORT = 0xAB55
+P_ONE = 0x10000
+
+
+@pyuvm.test()
+class TestSelectMassAbort(NhSelectTest):
+    """CTRL.abort while a MASS select runs."""
+
+    SEED = SEED_SEL_MASS_ABORT
+    CYCLE_LIMIT = 500_000
+
+    async def watch_abort(self):
+        edge = FallingEdge(self.dut.clk)
+        while self.abort_rise is None:
+            await edge
+            if int(self.dut.u_top.abort_req.value):
+                self.abort_rise = self.env.clocks.cycle - 1
+
+    def selects(self, t):
+        """(K, P) of the four selects of the aborted job."""
+        return [(t // 3, 60000), (t // 5, P_ONE), (65535, 40000), (65535, 20000)]
+
+    async def aborted_job(self, job, scores, delay, old):
+        cfg = self.cfg
+        t = cfg.max_tokens
+        spad_mon = NhSpadWriteMonitor(self.dut, self.env.clocks).start()
+        self.abort_rise = None
+        watcher = cocotb.start_soon(self.watch_abort())
+        sel = self.selects(t)
+        body = [D.imp_clear(job, t, 1, 0), self.f32_in(job, 0, scores, 0x000), D.fence(job),
+                D.imp_add(job, 0x000, 0, t)]
+        body += [D.select_mass(job, s, k, p) for s, (k, p) in enumerate(sel)]
+        descs, rec = self.builder.job(job, body)
+        self.model.abort_job(job, src=D.FLT_SW_ABORT)
+        self.engines.clear()
+        await self.submit(0, descs)
+        eng = D.ENG_SELECT
+        for _ in range(20000):
+            if any(op == D.OP_SELECT for _, op in self.engines.issues[eng]):
+                break
+            await self.cycles(1)
+        if delay:
+            await self.cycles(delay)
+        await self.regs.wr(D.REG_CTRL, 0x3)
+        cons, state = await self.wait_ring(0)
+        self.sb.expect(state == D.RING_ST_HALTED, f"job {job}: ring 0 state {state} after the "
+                       f"abort")
+        await self.wait_status_idle()
+        idle = self.cycle
+        await self.wait_quiet()
+        watcher.cancel()
+        self.model.run()
+        rise = self.abort_rise
+        self.sb.expect(rise is not None, f"job {job}: abort_req never rose")
+        rise = rise if rise is not None else idle
+        issued = [c for c, op in self.engines.issues[eng] if op == D.OP_SELECT]
+        spans = self.engines.spans(eng)
+        done_before = [c for i, c, op, _ in spans if op == D.OP_SELECT and c < rise]
+        self.logger.info(f"job {job}: first SELECT issued at {issued[:1]}, abort_req at {rise} "
+                         f"(delay {delay}), selects completed before it: {len(done_before)}")
+        if delay == 0:
+            self.sb.expect(bool(issued) and issued[0] < rise and len(done_before) == 0,
+                           f"the first SELECT was not in flight at the abort (issued {issued}, "
+                           f"completed before it {done_before}, abort_req at {rise})")
+        else:
+            self.sb.expect(bool(issued) and issued[0] < rise
+                           and len(done_before) < len(sel),
+                           f"job {job}: no SELECT in flight at the abort (issued {issued}, "
+                           f"completed before it {done_before}, abort_req at {rise})")
+        late = spad_mon.after(rise + self.ABORT_GRACE, idle)
+        self.sb.expect(not any(late.values()), f"job {job}: scratchpad writes after the abort: "
+                       + ", ".join(f"{c} {len(v)} (first {v[:1]})" for c, v in late.items() if v))
+        spad_mon.stop()
+        self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
+                       f"job {job}: the aborted job wrote its completion record")
+        await self.check_fault_record(f"fault record after the abort of job {job}")
+        await self.check_ring_regs()
+        self.check_memory(f"memory after the abort of job {job}")
+        await self.clear_faults()
+        await self.restart_ring(0)
+
+        # The slots: each old or complete.
+        job2 = job + 1
+        outs = [self.slot_out(job2, s, s) for s in range(4)]
+        await self.run_job(job2, [o[0] for o in outs])
+        bits = scores.view(np.uint32)
+        cand = np.ones(t, bool)
+        still_old = 0
+        for s, (_, addr) in enumerate(outs):
+            k, p = sel[s]
+            new = nh_imp_model.mass_select(bits, cand, k, p).tolist()
+            cand = np.zeros(t, bool)
+            cand[new] = True
+            count, mask, zero, idx = self.read_slot_mem(addr)
+            is_old = (count, mask, idx) == (len(old[s]), 0x5, old[s])
+            is_new = (count, mask, idx) == (len(new), 1, new)
+            still_old += is_old
+            self.sb.expect(is_old or is_new, f"job {job}: slot {s} after the abort holds "
+                           f"neither its old list nor its select's list: COUNT {count}, "
+                           f"HEAD_MASK {mask:#x} (select keeps {len(new)})")
+        self.sb.expect(still_old > 0, f"job {job}: every select completed: the abort stopped "
+                       f"nothing")
+
+    async def body(self):
+        cfg, rng = self.cfg, self.rng
+        t = cfg.max_tokens
+        old = [sorted(int(i) for i in rng.choice(t, 5 + s, replace=False)) for s in range(4)]
+        setup = [self.bytes_in(0xE0, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
+                 for s in range(4)]
+        await self.run_job(0xE0, setup)
+        self.check_all("memory after the slot set-up")
+        scores = rng.random(t).astype(np.float32)
+        await self.aborted_job(0xE1, scores, 0, old)
+
+        # Second abort: the slots are set up again, the abort comes later.
+        setup = [self.bytes_in(0xE3, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
+                 for s in range(4)]
+        await self.run_job(0xE3, setup)
+        scores2 = (rng.exponential(1.0, t) ** 2).astype(np.float32)
+        await self.aborted_job(0xE4, scores2, int(rng.integers(1, 300)), old)
+
+        # A clean job after the aborts.
+        job = 0xE6
+        k, p = t // 4, 50000
+        body = [D.imp_clear(job, t, 1, 0), self.f32_in(job, 0, scores, 0x000), D.fence(job),
+                D.imp_add(job, 0x000, 0, t), D.select_mass(job, 0, k, p),
+                D.select(job, 1, k // 2)]
+        d0, a0 = self.slot_out(job, 1, 0, fence=True)
+        d1, a1 = self.slot_out(job, 2, 1, fence=True)
+        rec, state = await self.run_job(job, body + [d0, d1])
+        self.sb.expect(state != D.RING_ST_HALTED, "the job after the aborts halted its ring")
+        kept = nh_imp_model.mass_select(scores.view(np.uint32), np.ones(t, bool), k, p).tolist()
+        self.expect_slot(a0, kept, 1, "MASS select after the aborts")
+        cand = np.zeros(t, bool)
+        cand[kept] = True
+        self.expect_slot(a1, rank_select(scores.view(np.uint32), cand, k // 2), 1,
+                         "top-k select after the aborts")
+        self.check_all("memory after the aborts")
