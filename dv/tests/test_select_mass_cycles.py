@@ -66,7 +66,7 @@ def combine(figures):
           f"{min(thr, default=0)}, max {max(thr, default=0)}); with K = {CAP} (n* > K): "
           f"average {avg(cap):.0f} (min {min(cap, default=0)}, max {max(cap, default=0)}); "
           f"no target (the top-k target is {TOPK_TARGET})")
-    print("MASS CYCLES per set (set, P, n*, cycles K=65535, cycles K=256): "
+    print(f"MASS CYCLES per set (set, P, n*, cycles K=65535, cycles K={CAP}): "
           + "; ".join(f"{n} {r[0]} {r[1]} {r[2]} {r[3]}" for n, r in sorted(rows.items())))
     return failures
 
