@@ -55,7 +55,8 @@ Modules
     poisoned words, the double-bit error count.
 ``nh_imp_model``
     SELECT-class commands: importance tables, the block's FP32 addition,
-    the selection rule, the table image, keep-list slot reads and writes.
+    the selection rules (top-k and probability-mass), the table image,
+    keep-list slot reads and writes.
 ``nh_attn_model``
     ATTN: descriptor fields, the parameter record, the work-area layout, the
     numerics (``compute``: scores, chunked pass 1, nibble flags and
@@ -103,9 +104,14 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``opcode_only(opcode, job)``
     A header-only descriptor (VEC, ATTN and the other opcodes of a later
     release).
-``select(job, slot, k, src='tokens')``
+``select(job, slot, k, src='tokens', mass=False, p=None)``
     SELECT into keep-list slot ``slot``; ``src`` is 'tokens' or 'heads' (or
-    0, 1); ``slot=None`` builds the illegal form without KL_EN.
+    0, 1); ``slot=None`` builds the illegal form without KL_EN; ``mass``
+    sets MASS and ``p`` writes P into ``w3`` bits 16:0 (also without MASS,
+    the illegal form).
+``select_mass(job, slot, k, p, src='tokens')``
+    SELECT with MASS: probability-mass selection of the fraction
+    ``p / 65536`` with the cap ``k``.
 ``imp_clear(job, tokens, heads, warmup=0)``, ``imp_store(job, addr)``, ``imp_load(job, addr)``
     The table commands IMP_CLEAR, IMP_STORE and IMP_LOAD.
 ``imp_add(job, addr, first, count, src='tokens')``
@@ -859,6 +865,30 @@ KL_SHIFT)`` (registers ``REG_KL_BASE``, ``REG_KL_SHIFT`` through
 ``reg_write``; KL_SHIFT clamped to 6..16); bytes past the list are not
 written. IMP_LOAD loads not-pruned bits at or above the counts as zero.
 
+A select with MASS set (probability-mass selection, ``mass_trace`` and
+``mass_select``) keeps every candidate while ``L < W``; otherwise it
+takes the candidates' scores as bit patterns, counts the special ones
+(sign bit set or exponent 255: ``n_sp``), and over the finite
+non-negative ones forms the key (bits 30:21), ``K_max`` (0 when there is
+none), the mass (the significand, with the implicit one when the exponent
+is nonzero, shifted right by ``max(K_max >> 2, 1) - max(e, 1)`` and zero
+from a shift of 24), the bin ``min(K_max - key, 63)`` of the 64 bins and
+each bin's count and mass as Python integers (exact, no floating-point
+sum). Then ``S`` is the sum of the bins' masses, ``T = ceil(P * S / 65536)``
+in integers, ``b*`` the first bin from bin 0
+whose cumulative mass is at least ``T`` (0 when ``S = 0``), ``n* = n_sp``
+plus the counts of bins 0 to ``b*``, and the kept set is the first
+``min(n*, K)`` candidates of the top-k order (the top-k rule with ``k =
+min(n*, K)``, so the same tie rule and the same slot, not-pruned-bit and
+HEAD_MASK updates as a top-k select). The descriptor checks of MASS are
+those of Descriptors, jobs and numerics: ``w2`` bits 31:18 nonzero, ``w3``
+nonzero with MASS clear, with MASS set P = 0 or above 65536 or ``w3`` bits
+31:17 nonzero, words 4..15 nonzero, besides the checks of every SELECT.
+The field positions (``SEL_MASS``, ``SEL_P_WORD``, ``SEL_P``) and the key,
+significand and bin constants (``MASS_KEY``, ``MASS_KEY_W``,
+``MASS_SIG_W``, ``MASS_BINS``) are taken from the Verilog header when it
+defines them and otherwise are those of the descriptor format.
+
 Readers: a DMA with KL_TOKENS (gather or scatter) takes the slot's COUNT
 (at most ``ROWS``) and strictly ascending indices below ``ROWS``, checked
 before anything moves in the model (the hardware may have moved the rows
@@ -1031,3 +1061,21 @@ MATMUL keep lists and head masks against NumPy (in both configurations:
 HEAD_MASK bits of heads without columns, with KL_TOKENS and with HM_K, and
 HM_N with every head pruned), and a select followed by a gather of its slot
 in one job.
+
+``dv/model/test_mass_model.py`` checks the probability-mass selection
+against a second formulation of its definitions over exact rationals (a
+score's value as a fraction, its key found as the quarter of the octave
+that holds the value, its mass as the value in units of ``2^(E' - 150)``
+truncated, ``T`` by a rational ceiling, ``b*`` as the smallest bin whose
+cumulative mass reaches ``T``, the kept set as a prefix of the candidates
+sorted in the order, and, when ``n* <= K``, that this prefix is the value
+threshold): the worked example of Descriptors, jobs and numerics with its
+stated figures, small hand-worked cases, all-zero and all-equal scores,
+special scores (negative, ``-0``, infinities, NaN, a cap below their
+number, only specials), P = 65536 with zero-mass candidates, a cap below
+``n*``, bin edges (62, 63 and more keys below, ``K_max`` below 63 so that
+a zero is in bin ``K_max``), subnormal scores, the rounding of ``T``, and
+200 random sets of eight kinds with random P, K and candidates; through
+the model the encoding, a token, a head and a second token select with
+the slots and the stored not-pruned bits, warm-up, and each MASS
+descriptor error followed by a legal select.

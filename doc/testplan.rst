@@ -187,7 +187,8 @@ runs:
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py``,
   ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
-  ``dv/model/test_ecc_model.py`` and ``dv/checks/test_*.py``.
+  ``dv/model/test_ecc_model.py``, ``dv/model/test_mass_model.py`` and
+  ``dv/checks/test_*.py``.
 
 A top-level module may declare ``PARTS`` (names of independent
 measurements) and a ``combine`` function: each part then runs as a
@@ -1235,6 +1236,32 @@ score descending, then index ascending). Each test is listed in
        it, ring halted, fault record; each slot old or complete, at least one
        old; a select after the restart.
      - model; rank rule in the test
+   * - test_select_mass_random (0x3A55)
+     - s, m
+     - MASS selects of tokens and heads with random P (1, 65536, between)
+       and cap K (1, 65535, below and above the candidates) after IMP_ADD of
+       uniform, exponential, tied, mostly zero, special (negative, +inf,
+       -inf, NaN), any-bit-pattern and narrow scores, a second select (MASS
+       or top-k) among the kept tokens, two IMP_LOAD images (subnormal, -0,
+       NaN scores, random not-pruned bits, one in warm-up): slots, HEAD_MASK,
+       the stored image's not-pruned bits, records.
+     - model (probability-mass rule); rank rule in the test
+   * - test_select_mass_errors (0xE55A)
+     - s
+     - DESC at log severity: MASS with P = 0, 65,537, all ones, ``w3`` bit 17
+       or 31, ``w3`` nonzero without MASS, ``w2`` bit 18, K = 0, no KL_EN,
+       KL_HEADS, words 4 or 15 nonzero, before IMP_CLEAR: records DESC_ERR,
+       the slot untouched, the next MASS select of the job correct,
+       FLT_COUNT, a clean job.
+     - model
+   * - test_select_mass_abort (0xAB55)
+     - s
+     - CTRL.abort once the first of four MASS selects (two capped below
+       ``n*``) is issued, and again 1 to 300 cycles later: in flight at
+       abort_req, no scratchpad write after it, STATUS idle, ring halted,
+       fault record; each slot old or complete, at least one old; a MASS and
+       a top-k select after the restarts.
+     - model; rank rule in the test
    * - test_select_poison (0x9015)
      - s
      - Two flipped bits injected in a word of the table image (IMP_LOAD) and
@@ -1317,6 +1344,15 @@ score descending, then index ascending). Each test is listed in
        adversarial sets each, one simulator process each); the average is
        taken over all sixteen sets by the module's combine step.
      - target of the requirements; rank rule
+   * - test_select_mass_cycles (0xC7C1)
+     - m
+     - MASS select of 4,096 scores (six uniform and two squared-exponential
+       sets, P from 0.5 to 0.95) with K = 65,535 (``n* <= K``) and K = 256
+       (``n* > K``): slots against the model, issue-to-completion cycles of
+       both paths printed with their averages (no target; reported against
+       the top-k target of 2,000), WDOG_LIMIT 4,096 with no WATCHDOG event.
+       Two parts of four sets, combined.
+     - model (probability-mass rule)
    * - test_gather_target (0x9A40)
      - m
      - Gather of 1,024 of 2,048 rows of 1 KiB at 100-cycle latency: R beats
@@ -1674,7 +1710,11 @@ written in the bench, and asserts that its stimulus classes were hit.
 encoders, ring and job execution, DMA transfers and numerics (the INT32
 accumulators against onnxruntime); ``dv/model/test_imp_model.py`` its
 SELECT-class commands, FP32 additions, selection rule, gathers, scatters,
-head masks and keep-list matmuls; ``dv/model/test_attn_model.py`` the ATTN
+head masks and keep-list matmuls; ``dv/model/test_mass_model.py`` the
+probability-mass selection against an exact-rational formulation of its
+definitions (the specification's example, hand-worked cases, all-zero,
+all-equal and special scores, P = 65536, a cap below ``n*``, bin edges,
+subnormals, random sets) and its descriptor errors through the model; ``dv/model/test_attn_model.py`` the ATTN
 numerics against float64 within the page's bound, keep lists, importance
 orders, descriptor errors and refetch errors; ``dv/model/test_ext_model.py``
 the gather and scatter window row by row, the grouped MATMUL against an
