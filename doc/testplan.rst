@@ -1246,6 +1246,16 @@ score descending, then index ascending). Each test is listed in
        NaN scores, random not-pruned bits, one in warm-up): slots, HEAD_MASK,
        the stored image's not-pruned bits, records.
      - model (probability-mass rule); rank rule in the test
+   * - test_select_mass_edges (0xED6E)
+     - s
+     - Loaded images, token and head MASS selects: the specification's
+       example, all zero, all equal, only specials, a cap below them, no
+       candidate (COUNT 0), P = 65536 with zero-mass candidates, b* = 63,
+       K_max below 63 with the zeros kept in bin K_max, b* = 62 between
+       61, 62 and 63 keys below, subnormals only, one candidate, n* = K and
+       K + 1, T met exactly and missed by one, pruned best scores: slots,
+       HEAD_MASK, stored not-pruned bits.
+     - model (probability-mass rule)
    * - test_select_mass_errors (0xE55A)
      - s
      - DESC at log severity: MASS with P = 0, 65,537, all ones, ``w3`` bit 17
