@@ -1253,8 +1253,9 @@ score descending, then index ascending). Each test is listed in
        candidate (COUNT 0), P = 65536 with zero-mass candidates, b* = 63,
        K_max below 63 with the zeros kept in bin K_max, b* = 62 between
        61, 62 and 63 keys below, subnormals only, one candidate, n* = K and
-       K + 1, T met exactly and missed by one, pruned best scores: slots,
-       HEAD_MASK, stored not-pruned bits.
+       K + 1, T met exactly and missed by one, T's rounding up moving b*, a
+       subnormal of mass 1 under the smallest normal, pruned best scores:
+       slots, HEAD_MASK, stored not-pruned bits.
      - model (probability-mass rule)
    * - test_select_mass_errors (0xE55A)
      - s

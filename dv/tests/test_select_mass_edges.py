@@ -12,7 +12,10 @@ b* = 63 and the zeros of that bin are kept, K_max below 63 (the zeros in
 bin K_max, with a subnormal of mass in that bin so that they are kept),
 scores exactly 61, 62 and 63 keys below the largest with b* = 62, subnormal
 scores only, one candidate, n* equal to K and one above, T met exactly by
-a bin's cumulative mass (P = 32768) and missed by one (P = 32769), pruned
+a bin's cumulative mass (P = 32768) and missed by one (P = 32769), P * S
+just above a multiple of 65536 so that the rounding up of T moves b*, a
+subnormal whose mass is 1 only with ``E' - e'`` (not ``E_max - e``) under
+the smallest normal score, pruned
 entries with the best scores. Checks: every slot (COUNT, indices,
 HEAD_MASK) against the model's probability-mass rule, the table image's
 not-pruned bits after both selects (IMP_STORE), every record OK and the
@@ -67,6 +70,10 @@ CASES = [
     ("T met exactly", f32([2.0, 1.0, 1.0]), 65535, 32768, (), f32([2.0, 1.0, 1.0]), 65535, 32768),
     ("T missed by one", f32([2.0, 1.0, 1.0]), 65535, 32769, (), f32([2.0, 1.0, 1.0]), 65535,
      32769),
+    ("T rounded up decides b*", [ONE, 0x3F108DE7, 0], 65535, 41885, (),
+     [ONE, 0x3E017334, 0, 0], 65535, 58181),
+    ("subnormal of mass 1 under the smallest normal", [0x00800000, 0x00000001, 0, 0], 65535,
+     P_ONE, (), [0x00800000, 0x00000001, 0], 65535, P_ONE),
     ("pruned best scores", f32([9.0, 8.0, 1.0, 0.9, 0.8, 0.1]), 65535, 60000, (0, 1),
      f32([5.0, 1.0, 0.9, 0.2]), 65535, 60000),
 ]
