@@ -1243,8 +1243,10 @@ score descending, then index ascending). Each test is listed in
        uniform, exponential, tied, mostly zero, special (negative, +inf,
        -inf, NaN), any-bit-pattern and narrow scores, a second select (MASS
        or top-k) among the kept tokens, two IMP_LOAD images (subnormal, -0,
-       NaN scores, random not-pruned bits, one in warm-up): slots, HEAD_MASK,
-       the stored image's not-pruned bits, records.
+       NaN scores, random not-pruned bits, one in warm-up); every kind twice
+       in the smallcell, four kinds in the macrocell: slots, HEAD_MASK, the
+       stored image's not-pruned bits, records; a cap below n*, a value
+       threshold and special scores hit.
      - model (probability-mass rule); rank rule in the test
    * - test_select_mass_edges (0xED6E)
      - s

@@ -11,14 +11,18 @@ into slot 1 with random P (1, 65536 or any value between) and random cap K
 the kept tokens into slot 2 (MASS or top-k, in turn), stores the table
 image and copies the slots and the image to memory. Two jobs load an image
 built here instead (IMP_LOAD): subnormal, -0 and NaN scores, random
-not-pruned bits, one of them in warm-up (L < W). Checks: every slot (COUNT,
+not-pruned bits, one of them in warm-up (L < W). The smallcell runs every
+kind twice, the macrocell four kinds. Checks: every slot (COUNT,
 indices, HEAD_MASK) against the model's probability-mass rule over the
 scores the tables hold, the not-pruned bits of the stored image against
 the kept set of the last token select and the head select, every record
-OK and the memory image against the model; no irq_fault.
+OK and the memory image against the model; no irq_fault; the selects hit
+a cap below n*, a value threshold below the candidate count and special
+scores (counted from the model's figures).
 """
 
 import struct
+from collections import Counter
 
 import numpy as np
 import pyuvm
@@ -93,6 +97,15 @@ class TestSelectMassRandom(NhSelectTest):
             else:
                 kept = nh_imp_model.mass_select(scores, cand, k, p).tolist()
                 tr = nh_imp_model.mass_trace(scores, cand, k, p)
+                c = int(cand.sum())
+                self.classes[("cap below n*" if tr.n_star > k else
+                              "value threshold" if tr.n_star < c else "every candidate")] += 1
+                if tr.n_sp:
+                    self.classes["special scores"] += 1
+                if tr.s == 0:
+                    self.classes["S = 0"] += 1
+                if tr.b_star >= 8:
+                    self.classes["b* of 8 or more"] += 1
                 self.logger.info(f"job {job} {name}: K={k} P={p} c={int(cand.sum())} "
                                  f"n_sp={tr.n_sp} K_max={tr.k_max} S={tr.s} T={tr.t} "
                                  f"b*={tr.b_star} n*={tr.n_star} kept {len(kept)}")
@@ -194,14 +207,19 @@ class TestSelectMassRandom(NhSelectTest):
         await self.run_checked(job, body, tables, selects)
 
     async def body(self):
+        self.classes = Counter()
         macro = self.cfg.name == "macrocell"
-        kinds = ("uniform", "special", "ties", "zeros") if macro else KINDS + KINDS[:3]
+        kinds = ("uniform", "special", "ties", "zeros") if macro else KINDS + KINDS
         for n, kind in enumerate(kinds):
             await self.add_job(0x20 + n, kind, second_mass=n % 2 == 0)
         await self.load_job(0x40, warm=False)
         if not macro:
             await self.load_job(0x41, warm=True)
         self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
+        self.logger.info(f"MASS select classes: {dict(self.classes)}")
+        missing = [c for c in ("cap below n*", "value threshold", "special scores")
+                   if not self.classes[c]]
+        self.sb.expect(not missing, f"stimulus classes not hit: {missing}")
         spans = self.select_spans()
         self.logger.info(f"{len(spans)} SELECT-engine commands, cycles issue to completion: "
                          f"{[c - i for i, c, op, _ in spans if op == D.OP_SELECT]}")
