@@ -1244,7 +1244,9 @@ score descending, then index ascending). Each test is listed in
        -inf, NaN), any-bit-pattern and narrow scores, a second select (MASS
        or top-k) among the kept tokens, two IMP_LOAD images (subnormal, -0,
        NaN scores, random not-pruned bits, one in warm-up); every kind twice
-       in the smallcell, four kinds in the macrocell: slots, HEAD_MASK, the
+       in the smallcell, four kinds in the macrocell; four (two) jobs of long
+       runs of a few values with P at the largest fraction whose T is at most
+       a bin's cumulative mass and K = n* - 1 or n*: slots, HEAD_MASK, the
        stored image's not-pruned bits, records; a cap below n*, a value
        threshold and special scores hit.
      - model (probability-mass rule); rank rule in the test

@@ -12,7 +12,12 @@ the kept tokens into slot 2 (MASS or top-k, in turn), stores the table
 image and copies the slots and the image to memory. Two jobs load an image
 built here instead (IMP_LOAD): subnormal, -0 and NaN scores, random
 not-pruned bits, one of them in warm-up (L < W). The smallcell runs every
-kind twice, the macrocell four kinds. Checks: every slot (COUNT,
+kind twice, the macrocell four kinds. Then four jobs (two in the
+macrocell) with every token valid in long runs of a few values (the same
+bin in every lane on back-to-back cycles) take P and K at the edges of the
+model's figures: P the largest fraction whose T is at most the cumulative
+mass through a random bin, so that one unit of mass lost in those bins
+moves b*, and K = n* - 1 or K = n*. Checks: every slot (COUNT,
 indices, HEAD_MASK) against the model's probability-mass rule over the
 scores the tables hold, the not-pruned bits of the stored image against
 the kept set of the last token select and the head select, every record
@@ -171,6 +176,50 @@ class TestSelectMassRandom(NhSelectTest):
         self.logger.info(f"job {job}: kind {kind}, T={t} H={h}")
         await self.run_checked(job, body, tables, selects)
 
+    def boundary_pk(self, scores, cand, cut):
+        """P and K at the edges of the model's figures: P the largest value
+        whose T is at most the cumulative mass through a random bin ``b``
+        that holds mass (so one unit of mass less in bins 0..b moves b*),
+        and K = n* - 1 (``cut``: the top-k path, one entry short of n*) or
+        K = n* (the value threshold, no entry to spare)."""
+        tr = nh_imp_model.mass_trace(scores, cand, 65535, P_ONE)
+        if tr.s == 0:
+            return P_ONE, 65535
+        bins = [b for b in range(len(tr.masses)) if tr.masses[b]]
+        b = int(self.rng.choice(bins))
+        p = max(1, sum(tr.masses[:b + 1]) * P_ONE // tr.s)
+        n_star = nh_imp_model.mass_trace(scores, cand, 65535, p).n_star
+        return p, max(1, min(65535, n_star - 1 if cut else n_star))
+
+    async def boundary_job(self, job, cut):
+        """Every token, long runs of a few values (back-to-back updates of
+        one bin in every lane) and some random ones; P and K from
+        ``boundary_pk``."""
+        cfg, rng = self.cfg, self.rng
+        t, h = cfg.max_tokens, cfg.max_heads
+        levels = (rng.random(6) * 2.0 ** rng.integers(-8, 1, 6)).astype(np.float32)
+        tok = levels[rng.integers(0, 6, t)]
+        runs = rng.random(t) < 0.2
+        tok[runs] = rng.random(int(runs.sum())).astype(np.float32)
+        tok = np.sort(tok) if rng.random() < 0.5 else tok
+        tok = tok.view(np.uint32).copy()
+        head = rng.random(h).astype(np.float32).view(np.uint32).copy()
+        tok_s = nh_imp_model.fp32_add(np.zeros(t, np.uint32), tok)
+        head_s = nh_imp_model.fp32_add(np.zeros(h, np.uint32), head)
+        tok_p, tok_k = self.boundary_pk(tok_s, np.ones(t, bool), cut)
+        head_p, head_k = self.boundary_pk(head_s, np.ones(h, bool), not cut)
+        tail, selects, img = self.select_tail(job, tok_p, tok_k, head_p, head_k,
+                                              (self.draw_k(t // 2 + 1), None))
+        body = [D.imp_clear(job, t, h, 0),
+                self.f32_in(job, 0, tok, 0x000, fence=True),
+                self.f32_in(job, 1, head, 4 * cfg.max_tokens, fence=True),
+                D.imp_add(job, 0x000, 0, t, fence=True),
+                D.imp_add(job, 4 * cfg.max_tokens, 0, h, src="heads")] + tail
+        tables = {0: (tok_s, np.ones(t, bool)), 1: (head_s, np.ones(h, bool)),
+                  "warm": False, "img_out": img}
+        self.logger.info(f"job {job}: boundary P and K (cut {cut}), T={t} H={h}")
+        await self.run_checked(job, body, tables, selects)
+
     def make_image(self, warm):
         """A table image with subnormal, -0, NaN and ordinary scores."""
         cfg, rng = self.cfg, self.rng
@@ -215,6 +264,8 @@ class TestSelectMassRandom(NhSelectTest):
         await self.load_job(0x40, warm=False)
         if not macro:
             await self.load_job(0x41, warm=True)
+        for n in range(2 if macro else 4):
+            await self.boundary_job(0x50 + n, cut=n % 2 == 0)
         self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
         self.logger.info(f"MASS select classes: {dict(self.classes)}")
         missing = [c for c in ("cap below n*", "value threshold", "special scores")
