@@ -1272,7 +1272,8 @@ score descending, then index ascending). Each test is listed in
    * - test_select_mass_abort (0xAB55)
      - s
      - CTRL.abort once the first of four MASS selects (two capped below
-       ``n*``) is issued, and again 1 to 300 cycles later: in flight at
+       ``n*``) is issued, and seven more times 40 to 1,100 cycles later (the
+       passes of a mass select): in flight at
        abort_req, no scratchpad write after it, STATUS idle, ring halted,
        fault record; each slot old or complete, at least one old; a MASS and
        a top-k select after the restarts.

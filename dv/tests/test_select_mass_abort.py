@@ -5,9 +5,9 @@ clears the tables, adds random scores and runs four MASS SELECTs into the
 four slots (the first two with a cap below n*, so that the quick-select
 runs after the histogram; the last two keeping n* under a cap of 65535);
 software sets CTRL.abort as soon as the first SELECT is issued to the
-SELECT engine. The same is done a second time with the abort a random
-number of cycles (0 to 300) after that issue, so that it falls in a
-different pass of the mass select. Checks: the first SELECT was in flight
+SELECT engine. The same is done seven more times with the CTRL.abort
+write 40 to 1,100 cycles after that issue, so that the abort falls in
+the different passes of a mass select. Checks: the first SELECT was in flight
 (issued, not completed) when abort_req rose; no scratchpad write by the
 selector, the DMA or the vector unit after abort_req (plus the grace of
 the memory check) until the engines are idle; STATUS idle; ring 0 halted,
@@ -32,6 +32,9 @@ from model import nh_imp_model
 CONFIGS = ("smallcell",)
 SEED_SEL_MASS_ABORT = 0xAB55
 P_ONE = 0x10000
+# Cycles from the first SELECT's issue to the CTRL.abort write of the later
+# aborts.
+DELAYS = (40, 120, 230, 330, 450, 700, 1100)
 
 
 @pyuvm.test()
@@ -121,6 +124,9 @@ class TestSelectMassAbort(NhSelectTest):
         for s, (_, addr) in enumerate(outs):
             k, p = sel[s]
             new = nh_imp_model.mass_select(bits, cand, k, p).tolist()
+            if s == 0:
+                self.logger.info(f"job {job}: the first select keeps {len(new)} of {t} (K={k}, "
+                                 f"P={p}, n*={nh_imp_model.mass_trace(bits, cand, k, p).n_star})")
             cand = np.zeros(t, bool)
             cand[new] = True
             count, mask, zero, idx = self.read_slot_mem(addr)
@@ -144,12 +150,17 @@ class TestSelectMassAbort(NhSelectTest):
         scores = rng.random(t).astype(np.float32)
         await self.aborted_job(0xE1, scores, 0, old)
 
-        # Second abort: the slots are set up again, the abort comes later.
-        setup = [self.bytes_in(0xE3, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
-                 for s in range(4)]
-        await self.run_job(0xE3, setup)
-        scores2 = (rng.exponential(1.0, t) ** 2).astype(np.float32)
-        await self.aborted_job(0xE4, scores2, int(rng.integers(1, 300)), old)
+        # Later aborts: the slots are set up again each time, the abort comes
+        # a given number of cycles after the first SELECT's issue, so that it
+        # falls in the maximum pass, the histogram pass, the scans, the
+        # final pass and the quick-select of the capped selects.
+        for n, delay in enumerate(DELAYS):
+            job = 0xC0 + 3 * n
+            setup = [self.bytes_in(job, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
+                     for s in range(4)]
+            await self.run_job(job, setup)
+            vec = (rng.exponential(1.0, t) ** 2 if n % 2 else rng.random(t)).astype(np.float32)
+            await self.aborted_job(job + 1, vec, delay, old)
 
         # A clean job after the aborts.
         job = 0xE6
