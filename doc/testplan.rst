@@ -1888,7 +1888,11 @@ test_attn_many_refetch_slverr and test_attn_cascade_job, listed in
 ``dv/known_failures.txt``: written and run, not verified. The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
-verified only where those tests pass (see ``dv/known_failures.txt``). The checksum unit is built and
+verified only where those tests pass (see ``dv/known_failures.txt``). The
+probability-mass SELECT tests (test_select_mass_random, _edges, _errors,
+_abort and _cycles) are written against the model's reading of the
+specification; on an RTL without MASS they fail and are listed in
+``dv/known_failures.txt``. The checksum unit is built and
 bound to its checkers (``nh_opseq_chk``, ``nh_accum_chk``) in every compute
 test, and each of those tests compares the final FLT_STATUS with the model,
 which raises no CHECKSUM event, so a false checksum event fails them.
