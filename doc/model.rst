@@ -884,10 +884,8 @@ HEAD_MASK updates as a top-k select). The descriptor checks of MASS are
 those of Descriptors, jobs and numerics: ``w2`` bits 31:18 nonzero, ``w3``
 nonzero with MASS clear, with MASS set P = 0 or above 65536 or ``w3`` bits
 31:17 nonzero, words 4..15 nonzero, besides the checks of every SELECT.
-Where the bins' wording ("bin ``NB - 1`` every score 63 keys or more
-below the largest, zeros included") and their formula differ, when
-``K_max`` is below 63, the model follows the formula: a zero is in bin
-``min(K_max, 63)``. The field positions (``SEL_MASS``, ``SEL_P_WORD``, ``SEL_P``) and the key,
+A zero (key 0) is in bin ``min(K_max, 63)``, as the bin formula gives:
+the last bin only when ``K_max`` is at least 63. The field positions (``SEL_MASS``, ``SEL_P_WORD``, ``SEL_P``) and the key,
 significand and bin constants (``MASS_KEY``, ``MASS_KEY_W``,
 ``MASS_SIG_W``, ``MASS_BINS``) are taken from the Verilog header when it
 defines them and otherwise are those of the descriptor format.
