@@ -4,6 +4,12 @@ the command status, OK or DESC_ERR."""
 
 from . import nh_desc as d
 
+# Floating-point input formats (Descriptors, jobs and numerics, ARRAY "Element
+# size"; FP8 inputs are widened to BF16 and computed as BF16 commands).
+FP_IN_FMTS = (d.FMT_BF16, d.FMT_FP8E4M3, d.FMT_FP8E5M2)
+IN_FMTS = (d.FMT_INT8, d.FMT_BF16, d.FMT_INT4, d.FMT_FP8E4M3, d.FMT_FP8E5M2)
+FP_K_MAX = 32767  # BF16 and FP8: the byte-step count 2K must fit 16 bits
+
 
 class ModelError(Exception):
     """The model was asked to do something the specification does not define."""
@@ -169,7 +175,7 @@ def mode_ok(f):
     if f["grouped"]:
         if f["group_k"] == 0 or f["k"] != f["n"] * f["group_k"]:
             return False
-        if f["a_kmajor"] or f["in_fmt"] == d.FMT_BF16 or f["hm_n"] or f["hm_k"]:
+        if f["a_kmajor"] or f["in_fmt"] in FP_IN_FMTS or f["hm_n"] or f["hm_k"]:
             return False
         # With GROUPED, w14 is GROUP_SKIP and A_GSTRIDE (HEAD_N and HEAD_K
         # have no meaning without HM_N and HM_K).
@@ -210,18 +216,20 @@ def array_check_bits(f, words, opcode):
         aligned.append("img_stride")
     if any(f[name] % 8 for name in aligned):
         bits |= CHK_ALIGN
-    bf16 = f["in_fmt"] == d.FMT_BF16
-    elem = 2 if bf16 else 1
+    fp_in = f["in_fmt"] in FP_IN_FMTS
+    elem = 2 if f["in_fmt"] == d.FMT_BF16 else 1
     if conv and (f["c_pitch"] % 8 or f["c_pitch"] < elem * f["k"]):
         bits |= CHK_PITCH
     sizes = ["n", "k"]
     sizes += ["batch", "oh", "ow", "kh", "kw", "sh", "sw", "dh", "dw"] if conv else ["m"]
     if any(f[name] == 0 for name in sizes):
         bits |= CHK_ZERO
-    if f["in_fmt"] not in (d.FMT_INT8, d.FMT_BF16, d.FMT_INT4):
-        bits |= CHK_IN_FMT  # FP8: reserved
-    if bf16 and (f["a_zp"] or f["a_signed"] or f["b_signed"]):
-        bits |= CHK_IN_FMT  # BF16 operands have no zero points or signedness flags
+    if f["in_fmt"] not in IN_FMTS:
+        bits |= CHK_IN_FMT  # codes 5..15: reserved
+    if fp_in and (f["a_zp"] or f["a_signed"] or f["b_signed"]):
+        bits |= CHK_IN_FMT  # BF16 and FP8 operands have no zero points or signedness flags
+    if fp_in and f["k"] > FP_K_MAX:
+        bits |= CHK_IN_FMT  # K (MATMUL) or C (CONV, DWCONV) above the byte-step limit
     if f["sparse"]:
         bits |= CHK_SPARSE
     if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32):
@@ -288,8 +296,9 @@ def check_array(f, words, opcode, array_cols=None):
     ``array_cols`` None the keep-list rules are left out."""
     if array_check_bits(f, words, opcode) or not mode_ok(f):
         return d.ST_DESC_ERR
-    if f["opcode"] == d.OP_MATMUL and f["a_plane"] and f["in_fmt"] == d.FMT_BF16:
-        raise NotModelled("a nibble-plane A with BF16 input (not defined by the mode word)")
+    if f["opcode"] == d.OP_MATMUL and f["a_plane"] and f["in_fmt"] in FP_IN_FMTS:
+        raise NotModelled("a nibble-plane A with BF16 or FP8 input (not defined by the mode "
+                          "word)")
     if array_cols is not None and not array_keep_ok(f, words, opcode, array_cols):
         return d.ST_DESC_ERR
     return d.ST_OK
@@ -310,7 +319,8 @@ def out_elem_bytes(out_fmt):
 
 
 def fp_path(f):
-    """True when an ARRAY command takes the floating-point output path (a
-    MATMUL with FP_PATH takes it for INT8 and INT32 outputs too)."""
-    return (f["in_fmt"] == d.FMT_BF16 or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)
+    """True when an ARRAY command takes the floating-point output path (BF16
+    or FP8 inputs; a MATMUL with FP_PATH takes it for INT8 and INT32 outputs
+    too)."""
+    return (f["in_fmt"] in FP_IN_FMTS or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)
             or bool(f.get("fp_path_bit")))

@@ -11,6 +11,14 @@ Every operation returns the specified bits:
 * an input whose exponent field is zero is taken as zero of its sign;
 * every NaN result is the canonical quiet NaN 0x7FC00000 (BF16 0x7FC0).
 
+FP8 inputs (IN_FMT FP8 E4M3 and FP8 E5M2) are widened exactly to BF16 before
+the array (``fp8_to_bf16``): every finite value, subnormals included, is a
+BF16 value and its widened form a BF16 normal (or zero), so the BF16 path's
+treatment of zero exponent fields never touches it; E5M2 infinities become
+BF16 infinities and every NaN the canonical 0x7FC0.  From there an FP8
+command is the BF16 command on the widened operands, one byte per element in
+the scratchpad.
+
 No result relies on a double rounding.  Products and integer conversions are
 formed exactly in float64 (a 24 x 24-bit product has at most 48 significant
 bits and an exponent inside float64's normal range; an integer below 2^53 is
@@ -28,6 +36,7 @@ rounded identically by both.  ``fl_fraction`` is an independent evaluation of
 
 from fractions import Fraction
 
+import ml_dtypes
 import numpy as np
 
 from . import nh_desc as d
@@ -113,6 +122,33 @@ def bf16_to_fp32(b16):
 def bf16_mul(a16, b16):
     """``fl`` of the exact product of two BF16 values, as FP32 bits."""
     return fp32_mul(bf16_to_fp32(a16), bf16_to_fp32(b16))
+
+
+FP8_DTYPES = {d.FMT_FP8E4M3: ml_dtypes.float8_e4m3fn, d.FMT_FP8E5M2: ml_dtypes.float8_e5m2}
+FP_IN_FMTS = (d.FMT_BF16, d.FMT_FP8E4M3, d.FMT_FP8E5M2)
+
+
+def fp_input(f):
+    """True when an ARRAY command's operands are floating point (BF16 or
+    FP8): no zero points, FP32 bias, the BF16 accumulation."""
+    return f.get("in_fmt") in FP_IN_FMTS
+
+
+def in_elem_bytes(f):
+    """Bytes per operand element of an ARRAY command: two for BF16, one for
+    INT8 and FP8 (INT4 weights are addressed by their packed byte)."""
+    return 2 if f.get("in_fmt") == d.FMT_BF16 else 1
+
+
+def fp8_to_bf16(codes, in_fmt):
+    """FP8 codes (bytes) of IN_FMT ``in_fmt`` widened to BF16 bits: the
+    value through ml_dtypes' exact conversion to float32, whose low 16 bits
+    are then zero; every NaN to 0x7FC0, +-0 and E5M2 +-inf kept."""
+    codes = np.asarray(codes, dtype=np.uint8)
+    vals = codes.view(FP8_DTYPES[in_fmt]).astype(np.float32)
+    f32 = vals.view(np.uint32)
+    out = (f32 >> 16).astype(np.uint16)
+    return np.where(np.isnan(vals), BF16_QNAN, out).astype(np.uint16)
 
 
 def fp32_to_bf16(bits):
@@ -210,10 +246,6 @@ def paired_sum(products, shape=()):
 # ------------------------------------------------------------ ARRAY floating-point path
 
 
-def _elem_bytes(in_fmt_bf16):
-    return 2 if in_fmt_bf16 else 1
-
-
 def array_index(f, kind, elem):
     """Scratchpad byte addresses (unwrapped) of the operands of an ARRAY
     command whose elements are ``elem`` bytes: MATMUL and CONV give a(m,k)
@@ -281,17 +313,27 @@ def read_bf16(spad, index):
     return (lo | (hi << 8)).astype(np.uint16)
 
 
+def read_fp_operand(spad, index, in_fmt):
+    """BF16 bits of the elements at byte addresses ``index`` of an operand
+    in ``in_fmt``: BF16 little endian, or FP8 bytes widened to BF16."""
+    if in_fmt == d.FMT_BF16:
+        return read_bf16(spad, index)
+    return fp8_to_bf16(spad[index % spad.size], in_fmt)
+
+
 def bf16_accumulate(spad, f, kind, k_keep=None):
-    """FP32 accumulator bits acc(m, n) of a BF16 ARRAY command: exact
+    """FP32 accumulator bits acc(m, n) of a BF16 or FP8 ARRAY command: exact
     products rounded by ``fl`` and the even/odd partial sums of ``paired_sum``
     over k (MATMUL: k; CONV: (ky, kx, c) in row-major order; DWCONV: the taps
     (ky, kx) of channel n in row-major order). ``f["m"]`` rows are computed
     (the first rows of the descriptor's); ``k_keep``: None or a boolean mask
     over k of the terms taken (a skipped term keeps its partial sum, and the
-    parity of the others stays that of their k)."""
-    a_index, b_index = array_index(f, kind, 2)
-    a = read_bf16(spad, a_index[:f["m"]])
-    b = read_bf16(spad, b_index)
+    parity of the others stays that of their k).  FP8 operands are one byte
+    per element, widened to BF16 by ``fp8_to_bf16`` as they are read."""
+    fmt = f.get("in_fmt", d.FMT_BF16)  # callers without the field mean BF16
+    a_index, b_index = array_index(f, kind, 2 if fmt == d.FMT_BF16 else 1)
+    a = read_fp_operand(spad, a_index[:f["m"]], fmt)
+    b = read_fp_operand(spad, b_index, fmt)
     taken = (lambda k: True) if k_keep is None else (lambda k: bool(k_keep[k]))
     if kind == "dwconv":
         prods = (bf16_mul(a[:, t, :], b[t][None, :]) if taken(t) else None
@@ -316,7 +358,9 @@ def fp_params(spad, p_addr, n_count):
 def fp_output(acc, bf16_in, bias_en, bias, scale):
     """``v`` of the floating-point output path, FP32 bits [M, N].
 
-    ``acc``: FP32 bits (BF16 inputs) or int32 values as int64 (INT8 inputs);
+    ``bf16_in``: floating-point inputs (BF16 or FP8: an FP32 accumulator and
+    an FP32 bias); ``acc``: FP32 bits (BF16 and FP8 inputs) or int32 values
+    as int64 (INT8 inputs);
     ``bias`` and ``scale``: per-column uint32 words of the records."""
     if bf16_in:
         f_val = fp32_add(acc, bias[None, :]) if bias_en else np.asarray(acc, dtype=np.uint32)
@@ -354,10 +398,9 @@ def store_bytes(v, out_fmt, out_zp, out_signed, clip_en, clip_lo, clip_hi, fmt_c
     return (r & 0xFF).astype(np.uint8)
 
 
-def fp_undetermined(undet, f, kind, bf16_in, out_elem_bytes):
+def fp_undetermined(undet, f, kind, elem, out_elem_bytes):
     """Boolean [M, N*size]: output bytes that depend on a not-determined
-    operand or used parameter byte."""
-    elem = _elem_bytes(bf16_in)
+    operand or used parameter byte; ``elem`` the operand element size."""
     a_index, b_index = array_index(f, kind, elem)
     a_index = a_index[:f["m"]]
     size = undet.size

@@ -1233,7 +1233,7 @@ class NpuModel:
                 undet = np.repeat(undet, elem_bytes, axis=1)
             else:
                 undet = nh_fp.fp_undetermined(self._spad_indet, f, kind,
-                                              f["in_fmt"] == d.FMT_BF16, elem_bytes)
+                                              nh_fp.in_elem_bytes(f), elem_bytes)
         else:
             bias, mult, shift, b_zp = nh_numerics.params(spad, f["p"], f["n"], f["b_signed"], f)
             acc = nh_numerics.accumulate(spad, f, kind, b_zp, k_keep)
@@ -1325,7 +1325,7 @@ class NpuModel:
             return [], [], []
         size = self.cfg.spad_bytes
         if f["in_fmt"] != d.FMT_INT8:
-            raise NotModelled("a poisoned word with a BF16 or INT4 ARRAY command")
+            raise NotModelled("a poisoned word with a BF16, FP8 or INT4 ARRAY command")
         rows, cols = self.cfg.array_rows, self.cfg.array_cols
         row_tiles, col_blocks = -(-f["m"] // rows), -(-f["n"] // cols)
         tiles = [(tr, tc) for tc in range(col_blocks) for tr in range(row_tiles)]
@@ -1444,13 +1444,14 @@ class NpuModel:
 
     def _bf16_zb_block(self, f, n_keep):
         """First column of the column block whose parameter records carry a
-        nonzero B zero point (byte 9) in a BF16 command, or None (operand
-        sequencer, BF16).  The records of a block are read, and checked,
-        before its first k-step; the blocks run in column order and a block
+        nonzero B zero point (byte 9) in a BF16 or FP8 command, or None
+        (operand sequencer, BF16; an FP8 command is checked as BF16).  The
+        records of a block are read, and checked, before its first k-step;
+        the blocks run in column order and a block
         of pruned heads (HM_N) is not read, so its records are not checked.
         Only the records of the command's columns (``n < N``) are read.
         ``n_keep``: None or the kept output columns."""
-        if f["in_fmt"] != d.FMT_BF16:
+        if not nh_fp.fp_input(f):
             return None
         n = f["n"]
         kept = np.ones(n, dtype=bool)
@@ -1466,7 +1467,7 @@ class NpuModel:
             if not kept[cols].any():
                 continue
             if zb_undet[cols].any():
-                raise NotModelled("a BF16 command reads a parameter record whose B zero "
+                raise NotModelled("a BF16 or FP8 command reads a parameter record whose B zero "
                                   "point the model does not determine")
             if zb[cols].any():
                 return n0
@@ -1773,13 +1774,14 @@ class NpuModel:
 
     def _array_fp(self, f, kind, k_keep=None):
         """(stored bytes [M, N*size], FP32 ``v`` [M, N]) of an ARRAY command on
-        the floating-point output path (BF16 input, BF16 or FP32 output, or
-        a MATMUL with FP_PATH).  A BF16 command applies no B zero point (a
-        nonzero one is found by ``_bf16_zb_block``).
+        the floating-point output path (BF16 or FP8 input, BF16 or FP32
+        output, or a MATMUL with FP_PATH).  A BF16 or FP8 command applies no
+        B zero point (a nonzero one is found by ``_bf16_zb_block``); FP8
+        operands are widened to BF16 and take the BF16 accumulation.
         ``k_keep``: None or the boolean mask over k of the terms taken."""
         spad = self.spad_np
         bias, scale, zb_raw = nh_fp.fp_params(spad, f["p"], f["n"])
-        bf16_in = f["in_fmt"] == d.FMT_BF16
+        bf16_in = nh_fp.fp_input(f)
         if bf16_in:
             acc = nh_fp.bf16_accumulate(spad, f, kind, k_keep)
         else:

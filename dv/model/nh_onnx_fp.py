@@ -13,6 +13,9 @@ Nothing here uses the reference model.
 * ``dwconv_f32(x, w, strides, dilations)``: x NHWC, w [KH, KW, C], group C;
   returns [B, OH, OW, C].
 * ``widen_bf16(bits)``: float32 values of BF16 bit patterns.
+* ``widen_fp8(codes, name)``: float32 values of FP8 codes ('e4m3': ONNX
+  FLOAT8E4M3FN, 'e5m2': FLOAT8E5M2) by onnxruntime's own Cast to FLOAT, so
+  that FP8 layers get a decoding independent of ml_dtypes and of the model.
 """
 
 import numpy as np
@@ -25,6 +28,32 @@ _OPSET = 13
 
 def widen_bf16(bits):
     return (np.asarray(bits, dtype=np.uint32) << 16).view(np.float32)
+
+
+_FP8_TYPES = {"e4m3": TensorProto.FLOAT8E4M3FN, "e5m2": TensorProto.FLOAT8E5M2}
+_FP8_OPSET = 19  # the first opset with the FP8 tensor types in Cast
+
+
+def widen_fp8(codes, name):
+    codes = np.ascontiguousarray(np.asarray(codes, dtype=np.uint8))
+    if codes.size == 0:
+        return np.zeros(codes.shape, dtype=np.float32)
+    init = helper.make_tensor("c", _FP8_TYPES[name], [codes.size], codes.tobytes(), raw=True)
+    node = helper.make_node("Cast", ["c"], ["y"], to=TensorProto.FLOAT)
+    graph = helper.make_graph(
+        [node], "nh_fp8_widen", [],
+        [helper.make_tensor_value_info("y", TensorProto.FLOAT, [codes.size])],
+        initializer=[init])  # yapf: disable
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", _FP8_OPSET)])
+    model.ir_version = min(model.ir_version, 9)
+    onnx.checker.check_model(model)
+    options = ort.SessionOptions()
+    options.intra_op_num_threads = 1
+    options.inter_op_num_threads = 1
+    options.log_severity_level = 3
+    sess = ort.InferenceSession(model.SerializeToString(), options,
+                                providers=["CPUExecutionProvider"])
+    return sess.run(["y"], {})[0].reshape(codes.shape)
 
 
 def _run(node, inputs, out_shape):
