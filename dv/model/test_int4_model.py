@@ -6,7 +6,7 @@ checked against onnxruntime's MatMulInteger and ConvInteger on the weights
 and zero points widened to int8 or uint8, and against a NumPy evaluation on
 the unpacked weights. The descriptor rules of INT4 (GROUPED and A_PLANE
 refused, the HM_N head width a multiple of twice the array columns, the
-reserved FP8 codes) are checked against the status the specification gives.
+reserved IN_FMT codes 5..15) are checked against the status the specification gives.
 """
 
 import struct
@@ -227,14 +227,15 @@ def _plain_matmul(**kw):
                     out_fmt="int32", **kw)
 
 
-@pytest.mark.parametrize("case", ["fp8_e4m3", "fp8_e5m2", "grouped", "a_plane", "head_n"])
+@pytest.mark.parametrize("case", ["in_fmt_5", "in_fmt_15", "grouped", "a_plane", "head_n"])
 def test_int4_descriptor_errors(case):
     model = _model()
     model.spad_write(0x3800, d.param_records(0, 0, 0, [0] * 32))
     cols = model.cfg.array_cols
     fields = {
-        "fp8_e4m3": dict(in_fmt=d.FMT_INT4 + 1),
-        "fp8_e5m2": dict(in_fmt=d.FMT_INT4 + 2),
+        # IN_FMT 3 and 4 are FP8 (test_fp8_model.py); 5..15 stay reserved.
+        "in_fmt_5": dict(in_fmt=5),
+        "in_fmt_15": dict(in_fmt=15),
         # GROUPED with K = N*GROUP_K: a legal grouped shape with INT8 input.
         "grouped": dict(in_fmt="int4", grouped=True, group_k=1),
         "a_plane": dict(in_fmt="int4", a_plane="hi"),

@@ -682,7 +682,7 @@ def test_no_engine_and_descriptor_errors():
     d.dma(1, 0, "wr", 0, 0, 1, pad=(1, 0, 0, 0)),  # halo on a write
     d.dma(1, 0, "rd", 0, 0, 1, gather=True),  # gather is reserved this release
     d.matmul(1, 4, 8, 16, 24, 1, 1, 1, 8, 8, 8),  # A address not 8-aligned
-    d.matmul(1, 0, 8, 16, 24, 1, 1, 1, 8, 8, 8, in_fmt=3),  # FP8 E4M3 input: reserved
+    d.matmul(1, 0, 8, 16, 24, 1, 1, 1, 8, 8, 8, in_fmt=5),  # IN_FMT 5: reserved
     d.nop(2),  # job id differs from the running job
 ])
 def test_descriptor_error_aborts(desc):
@@ -853,9 +853,9 @@ def test_engine_descriptor_error_info():
     model.faults.sev[d.FLT_DESC] = d.SEV_LOG
     body = [
         d.dma(1, 2, "rd", 0x12_3456_789A, 0, 0),  # zero ROW_BYTES
-        d.matmul(1, 4, 8, 16, 24, 0, 1, 1, 8, 8, 8, in_fmt=4),  # align, zero M, FP8 E5M2
+        d.matmul(1, 4, 8, 16, 24, 0, 1, 1, 8, 8, 8, in_fmt=15),  # align, zero M, IN_FMT 15
         d.conv(1, 0, 8, 16, 24, n=2, cin=16, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
-               b_stride=8, c_stride=8, img_stride=8, c_pitch=8, in_fmt=3),  # pitch, FP8
+               b_stride=8, c_stride=8, img_stride=8, c_pitch=8, in_fmt=6),  # pitch, IN_FMT 6
         d.dwconv(1, 0, 8, 16, 24, ch=2, batch=1, oh=1, ow=1, kh=1, kw=1, a_stride=8,
                  b_stride=8, c_stride=8, img_stride=8, c_pitch=8, n=3),  # N differs from C
         d.opcode_only(d.OP_VEC, 1),
