@@ -165,7 +165,8 @@ def mode_ok(f):
     with ACC_C;
     GROUPED with GROUP_K nonzero, K = N*GROUP_K, A_KMAJOR clear, INT8
     input, HM_N and HM_K clear; GROUP_K zero without GROUPED; A_PLANE
-    nonzero with A_ZP zero and A_KMAJOR clear.  True for CONV and DWCONV,
+    nonzero with A_ZP zero, A_KMAJOR clear and an integer input (not BF16
+    or FP8).  True for CONV and DWCONV,
     whose word 13 is the kernel word."""
     if f["opcode"] != d.OP_MATMUL:
         return True
@@ -195,7 +196,9 @@ def mode_ok(f):
         # HEAD_N or HEAD_K; an INT4 tile drains as two tiles of alternating
         # column blocks.
         return False
-    if f["a_plane"] and (f["a_zp"] or f["a_kmajor"]):
+    if f["a_plane"] and (f["a_zp"] or f["a_kmajor"] or f["in_fmt"] in FP_IN_FMTS):
+        # A nibble plane is an INT8 operand form (operand sequencer page,
+        # check bit 10: A_PLANE with IN_FMT BF16 or FP8).
         return False
     if f["in_fmt"] == d.FMT_INT4 and (f["grouped"] or f["a_plane"]):
         # GROUPED takes an activation vector as B, and A_PLANE is an INT8
@@ -296,9 +299,6 @@ def check_array(f, words, opcode, array_cols=None):
     ``array_cols`` None the keep-list rules are left out."""
     if array_check_bits(f, words, opcode) or not mode_ok(f):
         return d.ST_DESC_ERR
-    if f["opcode"] == d.OP_MATMUL and f["a_plane"] and f["in_fmt"] in FP_IN_FMTS:
-        raise NotModelled("a nibble-plane A with BF16 or FP8 input (not defined by the mode "
-                          "word)")
     if array_cols is not None and not array_keep_ok(f, words, opcode, array_cols):
         return d.ST_DESC_ERR
     return d.ST_OK

@@ -23,8 +23,8 @@ tests here check:
   subnormals, -0) against a scalar evaluation of the BF16 accumulation on
   exact fractions;
 * the descriptor checks: A_ZP, A_SIGNED and B_SIGNED nonzero, a record B
-  zero point, IN_FMT 5..15, SPARSE, GROUPED, K above 32767, and the C_PITCH
-  of one-byte elements.
+  zero point, IN_FMT 5..15, SPARSE, GROUPED, A_PLANE, K above 32767, and
+  the C_PITCH of one-byte elements.
 """
 
 import struct
@@ -580,11 +580,16 @@ def test_fp8_record_zero_point(name):
 @pytest.mark.parametrize("name", sorted(FMTS))
 def test_fp8_refusals_of_bf16(name):
     """What BF16 refuses, FP8 refuses: GROUPED (and so ACC_C, A_GKMAJOR,
-    B_GSTRIDE), K above 32767; C_PITCH counts one byte per element."""
+    B_GSTRIDE), a nibble-plane A, K above 32767; C_PITCH counts one byte per
+    element."""
     in_fmt = FMTS[name]
     for fmt in (d.FMT_BF16, in_fmt):
         st, info = _err_run(in_fmt=fmt, grouped=True, group_k=2)
         assert st == d.ST_DESC_ERR, fmt
+        # A nibble-plane A (operand sequencer page, check bit 10); the same
+        # descriptor with INT8 input is legal.
+        assert _err_run(in_fmt=fmt, a_plane="hi")[0] == d.ST_DESC_ERR, fmt
+    assert _err_run(in_fmt=d.FMT_INT8, a_plane="hi") == (d.ST_OK, [])
     for k, want in ((32767, 0), (32768, nh_checks.CHK_IN_FMT)):
         desc = d.matmul(1, 0, 0x100, 0x400, 0x200, 1, 1, k, 32768, 32768, 8, a_signed=False,
                         b_signed=False, in_fmt=in_fmt, out_fmt="fp32")
