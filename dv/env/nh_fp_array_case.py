@@ -140,7 +140,7 @@ class NhFpArrayCase(NhArrayCase):
         operands minus their zero points."""
         p = self.p
         if self.bf16_in:
-            conv = lambda bits: nh_fp.to_f64(nh_fp.bf16_to_fp32(bits))
+            conv = self._operand_f64
             zp_a, zp_b = 0.0, np.zeros(p["n"])
         else:
             conv = lambda vals: np.asarray(vals, dtype=np.float64)
@@ -159,6 +159,15 @@ class NhFpArrayCase(NhArrayCase):
             w = conv(self.wt).reshape(p["n"], -1).T - zp_b[None, :]
             return patches.reshape(patches.shape[0], -1), w
         return patches, conv(self.wt).reshape(len(taps), p["c"]) - zp_b[None, :]
+
+    def _operand_f64(self, bits):
+        """float64 values of floating-point operand elements (BF16 bits)."""
+        return nh_fp.to_f64(nh_fp.bf16_to_fp32(bits))
+
+    def _operand_f32(self, bits):
+        """float32 values of floating-point operand elements for onnxruntime
+        (BF16 widened exactly)."""
+        return nh_onnx_fp.widen_bf16(bits)
 
     def f64_acc(self, absolute=False):
         a, b = self.f64_operands()
@@ -212,7 +221,7 @@ class NhFpArrayCase(NhArrayCase):
                 acc = nh_onnx_ref.dwconv_integer(self.xp, self.wt, p["a_zp"], self.b_zp,
                                                  (p["sh"], p["sw"]), (p["dh"], p["dw"]))
             return np.asarray(acc, dtype=np.float64).reshape(self.m_rows, p["n"])
-        w = nh_onnx_fp.widen_bf16
+        w = self._operand_f32
         if self.kind == "matmul":
             acc = nh_onnx_fp.matmul_f32(w(self.a), w(self.b))
         elif self.kind == "conv":
