@@ -49,8 +49,8 @@ class TestDescErrors(NhBaseTest):
             ("DMA zero row bytes", D.raw(D.words_of(D.dma(job, **dma_ok))[:6] + [0])),
             ("MATMUL unaligned A", D.matmul(job, **dict(mm, a=4))),
             ("CONV zero stride", D.conv(job, **cv, sh=0)),
-            # IN_FMT 3 (FP8 E4M3) is reserved; INT4 (2) is a legal format.
-            ("MATMUL reserved input format", D.matmul(job, in_fmt=D.FMT_INT4 + 1, **mm)),
+            # IN_FMT 5 is reserved; INT4 (2) and FP8 (3, 4) are legal formats.
+            ("MATMUL reserved input format", D.matmul(job, in_fmt=D.FMT_FP8E5M2 + 1, **mm)),
             ("SELECT not present", D.opcode_only(D.OP_SELECT, job)),
             ("wrong job id", D.dma((job + 1) & 0xFF, **dma_ok)),
             ("JOB_BEGIN inside a job", D.job_begin(job)),

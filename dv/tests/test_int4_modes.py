@@ -5,7 +5,7 @@ Descriptors, jobs and numerics, "INT4 weights": every MATMUL mode that takes
 INT8 weights takes INT4 weights (the keep list, HM_N with a head width that
 is a multiple of 2*ARRAY_COLS, HM_K, C_TRANS, FP_PATH and the BF16 and
 FP32 outputs); GROUPED, A_PLANE, HM_N with HEAD_N = ARRAY_COLS and the
-reserved FP8 codes are descriptor errors. Each case writes a keep-list slot
+reserved IN_FMT codes (5..15) are descriptor errors. Each case writes a keep-list slot
 by DMA, loads A, the packed B, the parameter records (4-bit zero points,
 random bits 7:4 of byte 9) and a random fill of the output region, runs
 one MATMUL and copies the output region back. INT32 results are checked
@@ -122,7 +122,7 @@ class TestInt4Modes(NhSelectTest):
         # A nibble plane needs A_ZP 0: with it, only INT4 makes this an error.
         await self.run_case(0xDB, "A_PLANE", 4, cols, 16, a_plane="hi", a_zp=0,
                             status=D.ST_DESC_ERR)
-        for code, name in ((D.FMT_INT4 + 1, "IN_FMT 3 (FP8 E4M3, reserved)"),
-                           (D.FMT_INT4 + 2, "IN_FMT 4 (FP8 E5M2, reserved)")):
-            await self.run_case(0xDC + code - D.FMT_INT4, name, 4, cols, 16, in_fmt=code,
+        # IN_FMT 3 and 4 are the FP8 formats; 5..15 stay reserved.
+        for job, code in ((0xDC, 5), (0xDD, 15)):
+            await self.run_case(job, f"IN_FMT {code} (reserved)", 4, cols, 16, in_fmt=code,
                                 status=D.ST_DESC_ERR)
