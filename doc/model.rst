@@ -36,8 +36,8 @@ Modules
 ``nh_fp``
     FP32 and BF16 numerics (rounding to FP32, inputs with a zero exponent
     field, flush to zero, canonical NaN, BF16 and integer conversions), the
-    BF16 accumulation order and the floating-point output path of ARRAY
-    commands.
+    widening of FP8 E4M3 and E5M2 elements to BF16, the BF16 accumulation
+    order and the floating-point output path of ARRAY commands.
 ``nh_vec``
     VEC and FTAB_LOAD: their encoders (``vec(job, op, rows, cols, a,
     a_stride, c, c_stride, ...)`` with the keywords ``a_fmt, b_fmt, out_fmt``
@@ -543,7 +543,7 @@ bits 3:0 of record byte 9 (``nh_numerics.b_channel``, ``b_values``,
 layout, convolution, depthwise convolution, keep list and head mask, on the
 integer and the floating-point output path. GROUPED, A_PLANE and HM_N with
 a HEAD_N that is not a multiple of ``2*ARRAY_COLS`` are descriptor errors
-with INT4 weights; the FP8 codes stay reserved. ``nh_desc.pack_int4`` packs
+with INT4 weights. ``nh_desc.pack_int4`` packs
 weights as software stores them. ``dv/model/test_int4_model.py`` checks the
 accumulators against onnxruntime's MatMulInteger and ConvInteger on the
 weights widened to int8 or uint8 and against NumPy.
@@ -558,6 +558,22 @@ are zero or normal, so a sum below 2^-126 is exact and flushed). The E and O
 partial sums run over k in increasing order from +0 and are added at the
 drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
+
+FP8 inputs (IN_FMT FP8 E4M3 and FP8 E5M2, :doc:`descriptors`, "FP8
+inputs"): A and B are bytes at the INT8 addresses (``nh_fp.array_index``
+with element size 1: K-contiguous rows of K bytes, K-major sides one byte
+per element, the K-major CONV weight row ``(ky*KW + kx)*C_PITCH + c``).
+``nh_fp.fp8_to_bf16`` widens each code to BF16 through ml_dtypes'
+conversion of ``float8_e4m3fn`` or ``float8_e5m2`` to float32, exact and
+with the low 16 bits zero for every finite value, and replaces every NaN by
+``0x7FC0`` (+-0 and the E5M2 infinities keep their sign); from there the
+command is the model's BF16 command on the widened elements (the same
+products, E and O, FP32 bias and scale, every OUT_FMT, FP_PATH, keep list
+and head masks). The checks are BF16's (``nh_checks.FP_IN_FMTS``): A_ZP,
+A_SIGNED, B_SIGNED and K (MATMUL) or C (CONV, DWCONV) above 32767 set
+``CHK_IN_FMT``, a nonzero record B zero point ends the command at its
+column block as above, GROUPED and a nonzero A_PLANE are mode-word errors,
+C_PITCH must be at least C bytes; IN_FMT 5 to 15 set ``CHK_IN_FMT``.
 
 A BF16 command applies no B zero point; a nonzero one (record byte 9) is
 found when the records of a column block are read (:doc:`descriptors`,
@@ -670,18 +686,23 @@ below, and a test that depends on one should say so:
   gather); the index checks are limited to the moved entries and entry
   FIRST-1.
 * The descriptor errors of the MATMUL mode word have no check bit in the
-  operand sequencer's DESC info yet: a MATMUL that fails one of them has
-  its info marked not specified. A nibble-plane A with BF16 input is not
-  defined by the mode word (neither an error nor a meaning) and raises
-  ``NotModelled``.
+  model's DESC info (the operand sequencer page gives them check bits 10
+  and 11): a MATMUL that fails one of them has its info marked not
+  specified. A nibble-plane A with BF16 or FP8 input is one of them (the
+  operand sequencer page, check bit 10).
 * BF16 element addressing: every bare element index (k, m, n, c) of the
   operand formulas is doubled, and C_PITCH, the strides and the image stride
   stay in bytes; the row index of a B_KMAJOR CONV weight is
   ``(ky*KW + kx)*(C_PITCH/2) + c``. For CONV and DWCONV, C_PITCH must be at
   least 2C bytes (CHK_PITCH).
-* A BF16 command with A_ZP, A_SIGNED or B_SIGNED set fails the IN_FMT
-  check (CHK_IN_FMT in the DESC info). A record byte 9 that the model does
-  not determine in a block a BF16 command reads raises ``NotModelled``.
+* A BF16 or FP8 command with A_ZP, A_SIGNED or B_SIGNED set, or with K
+  (MATMUL) or C (CONV, DWCONV) above 32767, fails the IN_FMT check
+  (CHK_IN_FMT in the DESC info). A record byte 9 that the model does not
+  determine in a block a BF16 or FP8 command reads raises ``NotModelled``,
+  and so does a poisoned word read by a BF16, FP8 or INT4 command.
+* FP8 element addressing: the INT8 formulas (element size 1), C_PITCH at
+  least C bytes; the widening happens as the elements are read, so a
+  scratchpad byte is one FP8 element.
 * The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
   of the channel.
 * OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
@@ -941,6 +962,27 @@ the model against float64 NumPy within the bound of the summation order
 one rounding per later step), and bit for bit against a scalar evaluation on
 fractions; INT8 layers with FP32 and BF16 outputs; BF16 with INT32 and INT8
 outputs; special operands; and the BF16 descriptor errors.
+
+``dv/model/test_fp8_model.py`` checks the widening of all 256 codes of both
+FP8 formats against a decoding written there from the format definitions
+(sign, biased exponent, mantissa, subnormals, the NaN and infinity codes,
+values exact in BF16 by fractions), against ml_dtypes' conversions to
+float32 and to BF16 and against onnxruntime's Cast of the ONNX FP8 types,
+and that every finite widened value is a BF16 normal or zero; the special
+codes of the rule sheet (NaN only at ``S.1111.111`` in E4M3, 448, 57344,
+the subnormal ranges, the E5M2 infinities, signed zeros); that the FP8
+operand addresses equal the INT8 ones (every MATMUL layout, CONV with
+either weight layout, DWCONV); that FP8 MATMULs (four layouts, every
+output format, codes drawn from all 256 or finite with special codes),
+CONV and DWCONV are bit for bit the BF16 commands on the widened operands
+stored as BF16; random finite FP8 matmuls against float64 NumPy on the
+ml_dtypes values within the bound of the even/odd order, and that this
+bound rejects a widening that flushes the subnormals; the special values
+of a K = 2 MATMUL against the fraction evaluation of the rules (FP32 and
+BF16 outputs, biases -0, +inf, NaN); and the descriptor checks (A_ZP,
+A_SIGNED, B_SIGNED, SPARSE, IN_FMT 5 to 15, a record B zero point in the
+second column block, GROUPED and A_PLANE as for BF16, K 32767 legal and
+32768 not, C_PITCH of C bytes legal for FP8 and not for BF16).
 
 ``dv/model/test_vec.py`` checks that the committed function-table image is
 the generator's output; each table primitive over every 23-bit fraction and

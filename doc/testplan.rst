@@ -187,7 +187,8 @@ runs:
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py``,
   ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
-  ``dv/model/test_ecc_model.py`` and ``dv/checks/test_*.py``.
+  ``dv/model/test_fp8_model.py``, ``dv/model/test_ecc_model.py`` and
+  ``dv/checks/test_*.py``.
 
 A top-level module may declare ``PARTS`` (names of independent
 measurements) and a ``combine`` function: each part then runs as a
@@ -334,7 +335,7 @@ and no stalls unless stated.
      - s, m
      - DESC at log severity: jobs each with one illegal descriptor
        (unknown opcode, GATHER bit, zero row bytes, unaligned A, zero stride,
-       BF16 input, SELECT, VEC not present, wrong job id, JOB_BEGIN inside a
+       the reserved IN_FMT 5, SELECT, VEC not present, wrong job id, JOB_BEGIN inside a
        job, and ATTN as the configuration has it: not present, or fourteen
        ATTN descriptor errors of the attention sequencer page, one a work
        area that fits only without the K buffer rows' padding, each with its
@@ -556,7 +557,7 @@ Compute path
      - INT4 weights with a keep list (COUNT below M, INT8 output), HM_N with
        HEAD_N = 2*ARRAY_COLS, HM_K, both together, C_TRANS, FP_PATH, FP32 and
        BF16 outputs; descriptor errors: HM_N with HEAD_N = ARRAY_COLS,
-       GROUPED, A_PLANE, the reserved FP8 codes.
+       GROUPED, A_PLANE, the reserved IN_FMT codes 5 and 15.
      - model; INT32 against NumPy on the unpacked weights
    * - test_int4_abort_drain (0xAD84)
      - s
@@ -657,7 +658,14 @@ terms (partial sums E and O of ceil(K/2) terms, E + O, bias and scale),
 plus half an ulp of the output format; "onnxruntime FP32" adds
 ``K * 2^-24`` of that sum for onnxruntime's own order (its CPU provider has
 no BF16 MatMul or Conv kernel: the BF16 operands are widened to FP32
-exactly and run as FP32 MatMul and Conv).
+exactly and run as FP32 MatMul and Conv). For FP8 inputs the float64
+operands are decoded by ml_dtypes and the onnxruntime operands by
+onnxruntime's own Cast of the ONNX types FLOAT8E4M3FN and FLOAT8E5M2 to
+FLOAT (neither through the model); the products of two FP8 values are exact
+in FP32, so the bound is that of BF16. A result whose float64 reference is
+not finite (a NaN or infinity operand reached it) must be a NaN where the
+reference is a NaN and the same infinity where it is one (INT32 and INT8
+outputs: the conversion of NaN to 0, or the saturated value).
 
 .. list-table::
    :header-rows: 1
@@ -734,6 +742,62 @@ exactly and run as FP32 MatMul and Conv).
        written); with every head pruned and with KL_TOKENS COUNT 0 (no
        record read: OK, nothing written).
      - the specification's rule in the test; model (bit for bit)
+   * - test_fp8_matmul_random (0xF8A1)
+     - s, m
+     - FP8 E4M3 and E5M2 MATMULs, each format in the four layouts (A [M][K]
+       or [K][M], B [N][K] or [K][N]) with random M, N, K (edge tiles), one
+       byte per element, random finite codes (a narrow or the whole exponent
+       range), OUT_FMT FP32, BF16, INT32 and INT8 (zero point, saturation,
+       clip), FP32 bias and scale; in half of the cases special codes (NaN of
+       both signs, E5M2 infinities, the largest finite value, subnormals, -0)
+       in A and B, and at least one result of a non-finite reference;
+       stressed memory; no fault event. Then per format a job of two K = 2
+       MATMULs over rows of special and boundary codes against four B
+       columns (FP32 output without bias; BF16 output with biases -0, +inf,
+       NaN and 1; a -1 scale column).
+     - model (bit for bit); float64; onnxruntime FP32 (FP8 Cast); the rules
+       evaluated on fractions (format definitions written in the model's
+       self-tests, not the model's widening) for the special-value job
+   * - test_fp8_conv_random (0xF8C0)
+     - s, m
+     - Per format five CONVs (stride 2, dilation 2 and both pinned, then
+       random kernels, strides, dilations, batches; halos by the DMA with
+       pad byte 0x00 or padded inputs at a pitch of C rounded up to 8
+       bytes; both weight layouts, the K-major row ``(ky*KW + kx)*C_PITCH +
+       c``) and three DWCONVs (one dilated), random output formats, special
+       codes in the input of some cases; stressed memory.
+     - model; float64; onnxruntime FP32 Conv (FP8 Cast)
+   * - test_fp8_modes (0xF83D)
+     - s, m
+     - FP8 MATMULs with KL_TOKENS (COUNT below M), HM_N (HEAD_N =
+       ARRAY_COLS), HM_K (HEAD_K = 8 elements, special codes in A), both
+       head masks with a keep list (BF16 output), C_TRANS with BF16 and FP32
+       outputs: record OK, rows at or past COUNT and columns of pruned heads
+       keep their fill.
+     - model; float64 on the kept terms
+   * - test_fp8_desc_errors (0xF8DE)
+     - s, m
+     - DESC at log severity, one job per case, each with the failing command
+       and then a legal FP8 MATMUL of the same operands: for each format
+       A_ZP, A_SIGNED, B_SIGNED, K = 32768, CONV with A_ZP and DWCONV with
+       B_SIGNED (check bit 4), SPARSE (check bit 5), GROUPED (info not fixed
+       by the model), a record with a nonzero B zero point in the second
+       column block (check bit 4, the first block written); IN_FMT 5 to 15
+       (check bit 4). Each: job record DESC_ERR, first-error capture (DESC,
+       the job, info, FLT_STATUS), one DESC event, the failing command's
+       columns keep their fill, the legal MATMUL's output written. Default
+       severity: an FP8 MATMUL with A_SIGNED aborts its job and halts ring
+       0 (fault record, ring registers); after the restart a job with an
+       E4M3 and an E5M2 MATMUL completes OK.
+     - the FP8 rules in the test; model (bit for bit)
+   * - test_fp8_matmul_rate (0xF838)
+     - m
+     - FP8 E4M3 and E5M2 256x256x256 with operands resident (K-contiguous,
+       BF16 output): cycles from issue to completion, printed, at most the
+       BF16 target test's bound for the same shape (its INT8 target times
+       the MAC ratio, 76,000; read from that test's constants), as FP8 runs
+       at the BF16 rate.
+     - BF16 bound; model; float64
    * - test_vec_ops (0x7E0A)
      - s, m
      - Every VEC OP over tensors with a partial last vector: CVT among the
