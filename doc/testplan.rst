@@ -1764,7 +1764,14 @@ order; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
 a poisoned word at three severity pairs: events, counts, WSTRB-zero beat,
 abort; a clean write clearing the poison; a poisoned ACC_C partial: events,
 status, the tile not determined) against expectations written out from the
-fault table; ``dv/checks/test_sw_header.py`` checks
+fault table; ``dv/model/test_fp8_model.py`` the FP8 widening of every
+code against the format definitions, ml_dtypes and onnxruntime, FP8
+commands against the BF16 commands on the widened operands and against
+float64, special values and the FP8 descriptor checks (:doc:`model`, "Self-tests");
+``dv/checks/test_fp8_env_cases.py`` that the FP8 cases of the environment
+pass their float64 and onnxruntime checks on the model's results and fail
+them on a model with a wrong widening (formats swapped, E4M3 subnormals
+flushed, NaN taken as a number); ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.
