@@ -754,7 +754,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        stressed memory; no fault event. Then per format a job of two K = 2
        MATMULs over rows of special and boundary codes against four B
        columns (FP32 output without bias; BF16 output with biases -0, +inf,
-       NaN and 1; a -1 scale column).
+       NaN and 1; a -1 scale column). Two long-K cases: K = 512 (rows of 512
+       bytes) and K = 777 with both sides K-major.
      - model (bit for bit); float64; onnxruntime FP32 (FP8 Cast); the rules
        evaluated on fractions (format definitions written in the model's
        self-tests, not the model's widening) for the special-value job
@@ -790,6 +791,13 @@ outputs: the conversion of NaN to 0, or the saturated value).
        0 (fault record, ring registers); after the restart a job with an
        E4M3 and an E5M2 MATMUL completes OK.
      - the FP8 rules in the test; model (bit for bit)
+   * - test_fp8_abort_drain (0xF8AB)
+     - s
+     - CTRL.abort after a quarter of an E4M3 MATMUL's drain vectors (64
+       tiles, later tiles still emitted): no write after the abort, ring
+       halted, fault record, no record; then an E5M2 MATMUL, an E4M3 CONV
+       and an E5M2 DWCONV run clean.
+     - model; float64; onnxruntime FP32 (FP8 Cast)
    * - test_fp8_matmul_rate (0xF838)
      - m
      - FP8 E4M3 and E5M2 256x256x256 with operands resident (K-contiguous,

@@ -14,7 +14,8 @@ random finite codes (a narrow or the whole exponent range) and an OUT_FMT
 cycling through FP32, BF16, INT32 and INT8 (zero point, saturation, clip);
 in half of the cases special codes (NaN of both signs, E5M2 infinities,
 the largest finite value, subnormals, -0) replace a few elements of A and
-B. The memory agent adds random latency, stalls, reordering and
+B; then two long-K cases (K = 512, rows of 512 bytes, and K = 777 with both
+sides K-major). The memory agent adds random latency, stalls, reordering and
 interleaving. Each job's record must be OK, the memory image must match
 the model bit for bit, and each result must lie within the bound of the
 even/odd order around float64 NumPy (operands decoded by ml_dtypes) and
@@ -79,6 +80,15 @@ class TestFp8MatmulRandom(NhFpTest):
                 p = NhFp8ArrayCase.fp8_params("matmul", self.rng, self.cfg, fmt, **fields)
                 cases.append(NhFp8ArrayCase("matmul", self.rng, p))
                 i += 1
+        # Long K: rows of 512 bytes (the row-stride multiple of 512 of the
+        # sides' pacing rule) and a K-major pair with a short last group.
+        for fmt, k, a_kmajor, b_kmajor in (("e4m3", 512, False, False),
+                                           ("e5m2", 777, True, True)):
+            p = NhFp8ArrayCase.fp8_params("matmul", self.rng, self.cfg, fmt, k=k,
+                                          a_kmajor=a_kmajor, b_kmajor=b_kmajor,
+                                          out_fmt="fp32", clip=None, specials=0,
+                                          limits={"m": 12, "n": 10})
+            cases.append(NhFp8ArrayCase("matmul", self.rng, p))
         jobs = await self.run_fp_cases(cases)
         self.sb.expect(jobs == len(cases), f"{jobs} of {len(cases)} jobs ran")
         special = sum(c.non_finite_results() for c in cases)
