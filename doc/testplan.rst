@@ -776,6 +776,13 @@ outputs: the conversion of NaN to 0, or the saturated value).
        outputs: record OK, rows at or past COUNT and columns of pruned heads
        keep their fill.
      - model; float64 on the kept terms
+   * - test_fp8_imp_head (0xF81E)
+     - s
+     - IMP_HEAD without GROUPED on FP8 MATMULs (E4M3 onto head 0 over three
+       row tiles and two column blocks; E5M2 with a negative scale column
+       onto the last head), FP32 output: head scores, token scores zero.
+     - float32 sums of ``|v|`` of the stored outputs in the test; model;
+       float64
    * - test_fp8_desc_errors (0xF8DE)
      - s, m
      - DESC at log severity, one job per case, each with the failing command
