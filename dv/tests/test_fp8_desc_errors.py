@@ -121,6 +121,8 @@ class TestFp8DescErrors(NhSelectTest):
         want = {"valid": 1, "src": D.FLT_DESC, "job": job, "status": 1 << D.FLT_DESC}
         if info is not None:
             want["info"] = info
+        else:
+            self.logger.info(f"{what}: DESC info {got['info']:#x} (not fixed by the model)")
         fields = {key: got[key] for key in want}
         self.sb.expect(fields == want, f"{what}: fault record {fields}, expected {want}")
         await self.check_fault_record(f"{what}: fault record against the model")
