@@ -82,12 +82,14 @@ class TestFp8MatmulRandom(NhFpTest):
                 i += 1
         # Long K: rows of 512 bytes (the row-stride multiple of 512 of the
         # sides' pacing rule) and a K-major pair with a short last group.
+        # M and N stay within 8 so that the K-major pair (K lines of 8 bytes
+        # per side) fits the smallcell's scratchpad.
         for fmt, k, a_kmajor, b_kmajor in (("e4m3", 512, False, False),
                                            ("e5m2", 777, True, True)):
             p = NhFp8ArrayCase.fp8_params("matmul", self.rng, self.cfg, fmt, k=k,
                                           a_kmajor=a_kmajor, b_kmajor=b_kmajor,
                                           out_fmt="fp32", clip=None, specials=0,
-                                          limits={"m": 12, "n": 10})
+                                          limits={"m": 8, "n": 8})
             cases.append(NhFp8ArrayCase("matmul", self.rng, p))
         jobs = await self.run_fp_cases(cases)
         self.sb.expect(jobs == len(cases), f"{jobs} of {len(cases)} jobs ran")
