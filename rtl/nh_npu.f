@@ -119,12 +119,12 @@ rtl/vector/nh_vec_eng_walk.v
 rtl/vector/nh_vec_eng_ocfg.v
 rtl/vector/nh_vec_eng_item.v
 rtl/vector/nh_vec_eng.v
-rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v
 rtl/vector/nh_vec_att_rd.v
 rtl/vector/nh_vec_att_isrc.v
 rtl/vector/nh_vec_att_item.v
+rtl/vector/nh_vec_att_lane.v
 rtl/vector/nh_vec_att_rows.v
 rtl/vector/nh_vec_att_imp.v
 rtl/vector/nh_vec_att_walk.v

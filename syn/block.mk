@@ -53,7 +53,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # (a flop's clock-to-output and local wiring). The bank's RAM and the
 # function table's are SRAM macros.
 SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_unpack vec_incvt \
-              vec_eng vec_att vector vec_fnu vec_fnu_lane vec_ftws vec_red vec_mpass spad_bank \
+              vec_eng vec_att vec_att_lane vector vec_fnu vec_fnu_lane vec_ftws vec_red \
+              vec_mpass spad_bank \
               regs cmdproc cp_lscmp \
               fault_mgr dma imptab topk select attn opseq
 SYN_TOP_pe_mul         := nh_pe_mul
@@ -109,6 +110,11 @@ SYN_PORT_PCT_vec_ftws  := 10
 SYN_TOP_vec_att        := nh_vec_att
 SYN_INST_vec_att       := u_top.u_vector.u_seq.u_att
 SYN_PORT_PCT_vec_att   := 10
+# ATT_P2 and ATT_IMP on the lanes: input conversion, lane items, ATT_IMP's
+# partials (inside nh_vec_att).
+SYN_TOP_vec_att_lane   := nh_vec_att_lane
+SYN_INST_vec_att_lane  := u_top.u_vector.u_seq.u_att.u_lane
+SYN_PORT_PCT_vec_att_lane := 10
 # Multi-pass sequencing (SILU, GELU) with its two operand FIFOs (inside the
 # vector unit: 10%).
 SYN_TOP_vec_mpass      := nh_vec_mpass

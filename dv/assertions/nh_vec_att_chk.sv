@@ -2,13 +2,16 @@
 // Token beats are held until accepted and never empty; ATT_FLAG's result
 // pulses once per command, before its completion item; items are held
 // until taken; the two A readers are started only when free and in turn;
-// the chunk and item credits stay within their FIFOs; IMP vectors of one
-// partial index enter at least five cycles apart; DELTA sends no token beat
+// the chunk and item credits stay within their FIFOs; ATT_IMP items of one
+// partial index enter the lanes at least eleven cycles apart (a partial is
+// read 37 cycles after its item's entry and written 46 after); DELTA sends
+// no token beat
 // and its FIFO of start vectors is never read empty; while a copy-form
 // command (STREAM, DELTA without a row) runs the datapath holds nothing, and
 // STREAM uses no function evaluation; after a poisoned state word
 // (read before any walk) no vector is admitted and no item but the
-// completion is pushed.
+// completion is pushed; ATT_P1's -m' is formed before its chunk's
+// re-entry takes it.
 module nh_vec_att_chk #(
     parameter integer TI_W   = 11,
     parameter integer CAP    = 8,
@@ -38,6 +41,8 @@ module nh_vec_att_chk #(
     input logic adm,
     input logic op_imp,
     input logic [GI_W-1:0] gi,
+    input logic ent,
+    input logic [GI_W-1:0] ent_gi,
     input logic dlt,
     input logic strm,
     input logic cp,
@@ -46,6 +51,7 @@ module nh_vec_att_chk #(
     input logic dq_valid,
     input logic dp_busy,
     input logic fn_valid,
+    input logic mq_late,
     input logic rcp_valid,
     input logic st_pois,
     input logic i_push,
@@ -79,21 +85,22 @@ module nh_vec_att_chk #(
     end
   end
 
-  // Partial indices of the IMP vectors admitted in the last four cycles
-  logic [GI_W:0] gi_hist[1:4];
+  // Partial indices of the ATT_IMP items that entered the lanes in the last
+  // ten cycles
+  logic [GI_W:0] gi_hist[1:10];
   always @(posedge clk) begin
     if (rst || abort_req) begin
-      for (int i = 1; i <= 4; i++) gi_hist[i] <= '0;
+      for (int i = 1; i <= 10; i++) gi_hist[i] <= '0;
     end else begin
-      gi_hist[1] <= {adm && op_imp, gi};
-      for (int i = 2; i <= 4; i++) gi_hist[i] <= gi_hist[i-1];
+      gi_hist[1] <= {ent, ent_gi};
+      for (int i = 2; i <= 10; i++) gi_hist[i] <= gi_hist[i-1];
     end
   end
   logic gi_recent;
   always_comb begin
     gi_recent = 1'b0;
-    for (int i = 1; i <= 4; i++) begin
-      if (gi_hist[i][GI_W] && (gi_hist[i][GI_W-1:0] == gi)) gi_recent = 1'b1;
+    for (int i = 1; i <= 10; i++) begin
+      if (gi_hist[i][GI_W] && (gi_hist[i][GI_W-1:0] == ent_gi)) gi_recent = 1'b1;
     end
   end
 
@@ -141,9 +148,9 @@ module nh_vec_att_chk #(
   assert property (cif <= CAP);
   a_iocc :
   assert property (iocc <= IDEPTH);
-  // IMP: a partial index enters again only after five cycles
+  // ATT_IMP: a partial index enters the lanes again only after ten cycles
   a_imp_spacing :
-  assert property (adm && op_imp |-> !gi_recent);
+  assert property (ent && op_imp |-> !gi_recent);
   // DELTA: the sums go to the delta buffer, never to the token stream
   a_delta_no_tok :
   assert property (dlt && op_imp |-> !imp_tok_valid);
@@ -163,6 +170,9 @@ module nh_vec_att_chk #(
   assert property ((st_pois || st_pois_seen) |-> !adm);
   a_state_pois_item :
   assert property ((st_pois || st_pois_seen) && i_push |-> i_cpl);
+  // ATT_P1: a chunk's -m' is formed before its re-entry takes it
+  a_p1_mq :
+  assert property (!mq_late);
   // A completion item comes only when no other item is waiting
   a_cpl_last :
   assert property (cpl_push |-> !it_valid || it_take);

@@ -6,6 +6,9 @@
 // multi-pass command; the pass numbers stay within the OP's passes. Row
 // passes (SOFTMAX, LAYERNORM): only pass 3 items are written, gamma (x) and
 // beta (x') are read together and the scalar FIFO is read only by them.
+// ATT_P1, ATT_P2 and ATT_IMP on the lanes: only their pass 0 items are
+// written, ATT_P2 and ATT_IMP read only the scalar FIFO (r), ATT_P1 none;
+// they end at pass 3 (ATT_P1, ATT_P2) or 2.
 module nh_vec_mpass_chk #(
     parameter integer DEPTH = 16,
     parameter integer PS_W  = 3
@@ -17,6 +20,9 @@ module nh_vec_mpass_chk #(
     input logic k_gelu,
     input logic k_smax,
     input logic k_lnorm,
+    input logic k_att_p1,
+    input logic k_att_p2,
+    input logic k_att_imp,
     input logic inj_valid,
     input logic inj_room,
     input logic rd_x,
@@ -62,7 +68,8 @@ module nh_vec_mpass_chk #(
 
   a_inj_mp :
   assert property (@(posedge clk) disable iff (!rst_seen || rst)
-      inj_valid |-> k_silu || k_gelu || k_smax || k_lnorm);
+      inj_valid |-> k_silu || k_gelu || k_smax || k_lnorm || k_att_p1 || k_att_p2 ||
+      k_att_imp);
 
   a_cnt_max :
   assert property (@(posedge clk) disable iff (!rst_seen || rst) cnt <= CNT_W'(DEPTH));
@@ -94,7 +101,16 @@ module nh_vec_mpass_chk #(
 
   a_rd_mp :
   assert property (@(posedge clk) disable iff (!rst_seen || rst)
-      (rd_x || rd_xl) |-> rn_valid && (k_silu || k_gelu || k_smax || k_lnorm));
+      (rd_x || rd_xl) |-> rn_valid &&
+      (k_silu || k_gelu || k_smax || k_lnorm || k_att_p1 || k_att_p2 || k_att_imp));
+
+  // ATT_P2 and ATT_IMP read no x FIFO entry (the count ends at the last pass)
+  a_rd_att :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst)
+      k_att_p1 || k_att_p2 || k_att_imp |-> !rd_x);
+  // ATT_P1 reads no scalar FIFO entry
+  a_rd_s_p1 :
+  assert property (@(posedge clk) disable iff (!rst_seen || rst) k_att_p1 |-> !rd_s);
 
   // LAYERNORM reads gamma and beta of an item in one cycle.
   a_rd_gb :
@@ -102,11 +118,11 @@ module nh_vec_mpass_chk #(
 
   a_rd_s :
   assert property (@(posedge clk) disable iff (!rst_seen || rst)
-      rd_s |-> rn_valid && (k_smax || k_lnorm));
+      rd_s |-> rn_valid && (k_smax || k_lnorm || k_att_p2 || k_att_imp));
 
   // The re-entry after a read of x' is the OP's last pass.
   a_pass_range :
   assert property (@(posedge clk) disable iff (!rst_seen || rst)
-      rd_xl |=> re_pass == (k_gelu ? PS_W'(5) : PS_W'(2)));
+      rd_xl |=> re_pass == (k_gelu ? PS_W'(5) : ((k_att_p1 || k_att_p2) ? PS_W'(3) : PS_W'(2))));
 
 endmodule

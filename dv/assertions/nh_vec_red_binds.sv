@@ -13,6 +13,7 @@ bind nh_vec_red nh_vec_red_chk #(
     .in_ready(in_ready),
     .in_set(in_set),
     .in_one(in_one),
+    .in_free(in_free),
     .in_op(in_op),
     .in_first(in_first),
     .in_last(in_last),

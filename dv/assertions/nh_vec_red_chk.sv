@@ -5,7 +5,8 @@
 // only into an accumulating set and the held sums only into a combining
 // set; the pair adders take at most one operation per cycle and a
 // one-vector row never meets a combination; one result per cycle, in room
-// of the output buffer; no more results than rows admitted; idle and abort.
+// of the output buffer; no more results than rows admitted (at most four
+// held, or with in_free every result taken as it comes); idle and abort.
 module nh_vec_red_chk #(
     parameter integer LANES = 32,
     parameter integer TAG_W = 8,
@@ -19,6 +20,7 @@ module nh_vec_red_chk #(
     input logic [1:0] in_ready,
     input logic in_set,
     input logic in_one,
+    input logic in_free,
     input logic in_op,
     input logic in_first,
     input logic in_last,
@@ -45,7 +47,7 @@ module nh_vec_red_chk #(
     input logic push,
     input logic pop,
     input logic sp_valid,
-    input logic [1:0] resv
+    input logic [5:0] resv
 );
 
   localparam logic [1:0] SET_FREE = 2'd0;
@@ -70,13 +72,13 @@ module nh_vec_red_chk #(
   end
 
   // Rows admitted (first vector taken) and not yet taken from the output
-  logic [3:0] rows_held;
+  logic [5:0] rows_held;
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
-      rows_held <= 4'd0;
+      rows_held <= 6'd0;
     end else begin
-      rows_held <= rows_held + {3'd0, take && in_first} - {3'd0, pop};
+      rows_held <= rows_held + {5'd0, take && in_first} - {5'd0, pop};
     end
   end
 
@@ -131,11 +133,16 @@ module nh_vec_red_chk #(
   a_sp_head :
   assert property (sp_valid |-> out_valid);
   a_resv :
-  assert property (resv <= 2'd2);
+  assert property (!in_free |-> resv <= 6'd2);
   a_pop_row :
-  assert property (pop |-> rows_held != 4'd0);
+  assert property (pop |-> rows_held != 6'd0);
   a_rows_bound :
-  assert property (rows_held <= 4'd4);
+  assert property (!in_free |-> rows_held <= 6'd4);
+  // in_free: one-vector rows only, and every result taken as it comes
+  a_free_one :
+  assert property (in_free |-> in_one);
+  a_free_taken :
+  assert property (in_free && out_valid |-> out_ready);
 
   // Idle and abort
   a_idle :

@@ -5,6 +5,7 @@ bind nh_vec_eng nh_vec_rowp_chk u_nh_vec_rowp_chk (
     .rst         (rst),
     .abort_req   (abort_req),
     .k_row       (k_row),
+    .k_att_p1    (k_att_p1),
     .run         (run_reg),
     .pr_valid    (pr_valid),
     .red_set     (red_set),

@@ -2,14 +2,16 @@
 // LAYERNORM in nh_vec_eng (bound in nh_vec_rowp_binds.sv). The pipeline's
 // row-pass results are always taken by the reduction unit (in their set)
 // and never meet an operand vector there; they come only for a row
-// operation; stream 1 admits a vector only while its row's scalar set is
-// free and stream 2 only with its row's scalars ready, and never both in
-// one cycle; row requests come only for a row operation.
+// operation or ATT_P1 (nh_vec_att's chunks); stream 1 admits a vector
+// only while its row's scalar set is free and stream 2 only with its row's
+// scalars ready, and never both in one cycle; row requests come only for a
+// row operation.
 module nh_vec_rowp_chk (
     input logic clk,
     input logic rst,
     input logic abort_req,
     input logic k_row,
+    input logic k_att_p1,
     input logic run,
     input logic pr_valid,
     input logic red_set,
@@ -50,7 +52,7 @@ module nh_vec_rowp_chk (
 
   a_pr_row :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)
-      pr_valid |-> k_row && run);
+      pr_valid |-> (k_row && run) || k_att_p1);
 
   a_s1_go :
   assert property (@(posedge clk) disable iff (!rst_seen || rst || abort_req)

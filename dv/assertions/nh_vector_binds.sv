@@ -73,6 +73,7 @@ bind nh_vector nh_vector_chk #(
     .vfslot(u_core.u_issue.vfslot_reg),
     .rsv(u_core.u_issue.rsv),
     .mp_room(u_core.u_issue.mp_room),
+    .it_blk(u_core.u_issue.it_blk),
     .tile_fp(u_core.u_issue.tile_fp),
     .k_vf(u_core.u_issue.k_vf),
     .inj_am(u_core.u_issue.inj_am),

@@ -68,6 +68,9 @@ module nh_vector_chk #(
     input logic vfslot,
     input logic [CRED_W-1:0] rsv,
     input logic mp_room,
+    // The VEC item is held in this cycle (an ATT_P1 item whose result would
+    // meet another's at the reduction unit's input)
+    input logic it_blk,
     // Order hazard: the presented tile's floating-point path, the VEC item's
     // VEC floating-point path, AM order, first pass (leaves at register 8)
     // and its hazard block; the direct function result cycles (register 1's
@@ -190,11 +193,15 @@ module nh_vector_chk #(
   a_vec_slot :
   assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
   // In the reserved cycle a VEC item with slot credit enters unless the
-  // order hazard (a floating-point drain vector four cycles before) or a
-  // function result's cycle holds it; the reserved cycle then repeats
+  // order hazard (a floating-point drain vector four cycles before), a
+  // function result's cycle or ATT_P1's entry spacing holds it; the reserved
+  // cycle then repeats
   a_vec_slot_item :
   assert property (vec_slot && it_valid && (credit_reg >= it_cost) && mp_room && !reent &&
-                   !it_ord_blk && !(dslot && !it_p1) && !abort_req |-> vinj);
+                   !it_ord_blk && !(dslot && !it_p1) && !it_blk && !abort_req |-> vinj);
+  // ATT_P1's spacing never holds the first item of a VEC
+  a_vf_no_blk :
+  assert property (vfirst |-> !it_blk);
   // An MA item is not held by the hazard in its first VECTOR slot (the
   // floating-point drain was kept out of the cycle four before it)
   a_vec_slot_ord :

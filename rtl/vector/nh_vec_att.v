@@ -8,8 +8,11 @@
 // vectors and row, column-block-major, so that the per-position sums of a
 // group interleave) through two A readers in turn and one B reader (low-plane
 // scores, keep list, DELTA's start words). Each A vector (a + b with B_MODE
-// 1) enters nh_vec_att_dp with nh_vec_att_scl's row scalars; STREAM's and a
-// rowless DELTA's bypass it (copy form). Results leave as pipeline items
+// 1) is converted and leaves as an item whose control words loop through
+// the lanes (nh_vec_att_lane), with ATT_P1's chunk maximum and sum on the
+// stream engine's nh_vec_red and its row scalars in nh_vec_att_scl (on
+// nh_vec_rowp's multiplier and adder); STREAM's and a rowless DELTA's
+// vectors bypass the lanes (copy form). Results leave as pipeline items
 // (nh_vec_att_isrc): ATT_P1's a + b and row states, ATT_P2's P vectors,
 // DELTA's sums; ATT_IMP's sums as token beats (nh_vec_att_tok); a last item
 // completes the command.
@@ -48,6 +51,12 @@ module nh_vec_att #(
     input wire eng_start,
     // An attention VEC is loaded (the item selects), and work or reads due
     output reg k_att,
+    // The loaded operation's items are computed on the lanes
+    output wire k_att_p1,
+    output wire k_att_p2,
+    output wire k_att_imp,
+    // Items of the pipeline still loop through the function unit
+    input wire fn_busy,
     output wire eng_active,
     // A vector entered the datapath (progress of the VECTOR engine)
     output wire vec_progress,
@@ -60,24 +69,52 @@ module nh_vec_att #(
     input wire [L*`NH_SPAD_WORD_W-1:0] vec_rsp_rdata,
     input wire [L-1:0] vec_rsp_poison,
     output wire [L-1:0] rsp_due,
-    // Items (row-major store; m and a constant per operation)
+    // Items (row-major store): lane operands x, m and a of t = fl(fl(x * m)
+    // + a), the row scalar of a later pass, whether the item loops (its
+    // first pass code)
     output wire it_valid,
     input wire it_take,
     output wire [VEC_LANES*32-1:0] it_x,
-    output wire [31:0] it_m,
+    output wire [VEC_LANES*32-1:0] it_m,
+    output wire [31:0] it_a,
+    output wire [31:0] it_s,
+    output wire it_p1,
+    output wire [2:0] it_pass,
+    output wire it_nowr,
+    // Element count and row end of the item (ATT_P1's chunk to the
+    // reduction unit); the item may not enter in this cycle
+    output wire [$clog2(VEC_LANES+1)-1:0] it_tcnt,
+    output wire it_rend,
+    output wire it_blk,
     output wire [RPV*WADDR_W-1:0] it_row_word,
     output wire [RPV-1:0] it_row_en,
     output wire [RPV*COLS_W-1:0] it_cols,
     output wire it_c_half,
     output wire it_cpl,
     output wire [`NH_ST_W-1:0] it_status,
+    // ATT_IMP on the lanes: the next re-entry takes acc_v; the items'
+    // results of register 8
+    input wire acc_rd,
+    output wire [VEC_LANES*32-1:0] acc_v,
+    input wire pr_valid,
+    input wire [VEC_LANES*32-1:0] pr_data,
     // Function evaluation unit: working set, lane path, row path
     output wire ws_req,
     output wire [`NH_FTAB_REGIONS-1:0] ws_regions,
     input wire ws_ready,
-    output wire fn_valid,
-    output wire [VEC_LANES*32-1:0] fn_x,
-    input wire [VEC_LANES*32-1:0] fn_y,
+    // ATT_P1: the reduction unit's results (tag 0 MAX, 1 SUM) and
+    // nh_vec_rowp's multiplier and adder
+    input wire ar_valid,
+    input wire [31:0] ar_value,
+    input wire ar_tag,
+    output wire [2:0] xm_en,
+    output wire [31:0] xm_a,
+    output wire [31:0] xm_b,
+    output wire [3:0] xa_en,
+    output wire [31:0] xa_a,
+    output wire [31:0] xa_b,
+    input wire [31:0] x_p,
+    input wire [31:0] x_s,
     output wire row_valid,
     input wire row_ready,
     output wire [`NH_FNU_FN_W-1:0] row_fn,
@@ -111,9 +148,9 @@ module nh_vec_att #(
   localparam integer TAG_W = RW + 1 + CW + 1 + 1 + 16;
   localparam integer ICNT_W = $clog2(IDEPTH + 1) + 1;
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
-  localparam [31:0] FP_NINF = 32'hFF80_0000;
   localparam [31:0] FP_ONE = 32'h3F80_0000;
   localparam [31:0] FP_255 = 32'h437F_0000;
+  localparam [31:0] FP_NZERO = 32'h8000_0000;
   localparam [15:0] VL16 = VL[15:0];
   localparam [CW-1:0] VL_CW = VL[CW-1:0];
 
@@ -468,7 +505,6 @@ module nh_vec_att #(
   reg [GI_W-1:0] gi_reg;
   reg [CW:0] cif_reg;
   wire [ICNT_W-1:0] iocc_reg;
-  reg [GI_W:0] sp_reg[1:4];
   wire st_push;
   wire chunk_done;
   wire imp_room;
@@ -485,6 +521,9 @@ module nh_vec_att #(
   // DELTA: a vector of the first row taking part below INIT_FROM takes the
   // delta vector of its positions from the B reader into the datapath
   wire d_room;
+  // Room in the lane items (ATT_P2, ATT_IMP) and ATT_IMP's item information
+  wire l_room;
+  wire li_room;
   wire dneed = op_imp && dlt_n && wi_gfirst[acur_sel] && (av_pos < vr_reg);
   wire bv_need = (op_p1 && withb_reg) || dneed;
   wire bv_ok = !bv_need || u_valid[2];
@@ -495,7 +534,8 @@ module nh_vec_att #(
   wire av_glast = wi_glast[acur_sel];
   // Items per admitted vector: ATT_P2's P vector, ATT_P1's a + b and its
   // row state after the last chunk, DELTA's sums of a group's last row
-  wire [1:0] i_need = op_p2 ? 2'd1 : ((op_p1 && withb_reg) ? 2'd1 : 2'd0) +
+  // (ATT_P2's and ATT_IMP's own items wait in the lane item FIFO)
+  wire [1:0] i_need = ((op_p1 && withb_reg) ? 2'd1 : 2'd0) +
       ((op_p1 && av_last) ? 2'd1 : 2'd0) + ((op_imp && dlt_reg && av_glast) ? 2'd1 : 2'd0);
   wire [ICNT_W-1:0] i_need_w = {{(ICNT_W - 2) {1'b0}}, i_need};
   localparam [ICNT_W-1:0] IDEPTH_C = IDEPTH[ICNT_W-1:0];
@@ -504,24 +544,12 @@ module nh_vec_att #(
   localparam [CW:0] CAP_C = CAP[CW:0];
   wire r_room = !op_imp || dlt_reg || !av_glast || imp_room;
   wire c_room = !op_p1 || (cif_reg < CAP_C);
-  reg sp_hit;
-  integer sk;
-
-  always @* begin
-    sp_hit = 1'b0;
-    for (sk = 1; sk <= 4; sk = sk + 1) begin
-      if (sp_reg[sk][GI_W] && (sp_reg[sk][GI_W-1:0] == gi_reg)) begin
-        sp_hit = 1'b1;
-      end
-    end
-  end
-
   wire adm_base = (ph_reg == PH_MAIN) && !pois_reg && av_valid && bv_ok && (cp || ws_ready) &&
       !abort_req;
   wire adm_pois = adm_base && (av_pois || bv_pois);
   wire adm_ok = adm_base && !av_pois && !bv_pois;
-  wire adm = adm_ok && !cp && i_room && r_room && c_room && !(op_imp && sp_hit) &&
-      !(op_p1 && st_push) && (!dneed || d_room);
+  wire adm = adm_ok && !cp && i_room && r_room && c_room && l_room &&
+      (op_p2 || li_room) && !(op_p1 && st_push) && (!dneed || d_room);
   // The copy form takes a vector past the datapath: STREAM into the token
   // unit's FIFO, DELTA as an item
   wire adm_cp = adm_ok && cp && (strm_reg ? imp_room : i_room1);
@@ -561,19 +589,6 @@ module nh_vec_att #(
     end
   end
 
-  integer sq;
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      for (sq = 1; sq <= 4; sq = sq + 1) begin
-        sp_reg[sq] <= {(GI_W + 1) {1'b0}};
-      end
-    end else begin
-      sp_reg[1] <= {adm, gi_reg};
-      for (sq = 2; sq <= 4; sq = sq + 1) begin
-        sp_reg[sq] <= sp_reg[sq-1];
-      end
-    end
-  end
 
   // Scores: a, or a + b (wrapping) with ATT_P1's B_MODE 1. The B reader
   // also carries DELTA's start words, which go to the datapath's start FIFO
@@ -588,8 +603,6 @@ module nh_vec_att #(
     end
   end
 
-  wire [31:0] row_m = st_m_f[av_row*32+:32];
-  wire [31:0] in_m = (op_p1 && init_reg) ? FP_NINF : row_m;
   // Bit 16: ATT_IMP the command's last vector, ATT_P1 the row's last chunk
   wire av_end = op_imp ? (wi_clast[acur_sel] && av_last) : av_last;
   wire [TAG_W-1:0] in_tag = {av_row, av_cfirst, av_cnt, av_glast, av_end, av_pos};
@@ -629,21 +642,13 @@ module nh_vec_att #(
   // Datapath and row scalars
   // -------------------------------------------------------------------------
   wire rec_valid;
+  wire [RW-1:0] rec_row;
+  wire rec_cfirst;
+  wire rec_clast;
   wire [31:0] rec_m;
   wire [31:0] rec_mp;
-  wire [31:0] rec_tm;
-  wire [TAG_W-1:0] rec_tag;
   wire cs_valid;
   wire [31:0] cs_value;
-  wire p_valid;
-  wire s_valid;
-  wire [VL*32-1:0] out_v;
-  // Element enables of the results: the tag's counts are used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VL-1:0] out_en;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [TAG_W-1:0] out_tag;
-  wire dp_busy;
   wire scl_busy;
   wire [RW-1:0] lq_row;
   wire [RW-1:0] st_row;
@@ -651,61 +656,119 @@ module nh_vec_att #(
   wire [31:0] st_l;
   wire [31:0] lq_l = init_reg ? 32'd0 : st_l_f[lq_row*32+:32];
 
-  nh_vec_att_dp #(
-      .LANES(VEC_LANES),
-      .TAG_W(TAG_W),
-      .GRP  (GRP),
-      .GI_W (GI_W)
-  ) u_dp (
-      .clk      (clk),
-      .rst      (rst),
-      .abort_req(abort_req),
-      .k_p1     (op_p1),
-      .k_imp    (op_imp),
-      .k_scale  (scale_reg),
-      .in_valid (adm),
-      .in_a     (av_si),
-      .in_en    (av_en),
-      .in_cmask (av_cmask),
-      .in_m     (in_m),
-      .in_r     (st_r_f[av_row*32+:32]),
-      .in_mninf (row_m == FP_NINF),
-      .in_cfirst(av_cfirst),
-      .in_gi    (gi_reg),
-      .in_gfirst(wi_gfirst[acur_sel]),
-      .in_dinit (dneed),
-      .in_d     (bv_d),
-      .d_room   (d_room),
-      .in_tag   (in_tag),
-      .fn_valid (fn_valid),
-      .fn_x     (fn_x),
-      .fn_y     (fn_y),
-      .rec_valid(rec_valid),
-      .rec_m    (rec_m),
-      .rec_mp   (rec_mp),
-      .rec_tm   (rec_tm),
-      .rec_tag  (rec_tag),
-      .cs_valid (cs_valid),
-      .cs_value (cs_value),
-      .p_valid  (p_valid),
-      .s_valid  (s_valid),
-      .out_v    (out_v),
-      .out_en   (out_en),
-      .out_tag  (out_tag),
-      .busy     (dp_busy)
+  // -------------------------------------------------------------------------
+  // The lanes (nh_vec_att_lane): converted score vectors as items that loop
+  // through the lanes, ATT_P1's chunk maxima and records, ATT_IMP's partials
+  // and results of register 8
+  // -------------------------------------------------------------------------
+  wire l_valid;
+  wire l_take;
+  wire [VL*32-1:0] l_x;
+  wire [VL*32-1:0] l_m;
+  wire [31:0] l_a;
+  wire [31:0] l_s;
+  wire [RPV*WADDR_W-1:0] l_row_word;
+  wire [RPV-1:0] l_row_en;
+  wire [RPV*COLS_W-1:0] l_cols;
+  wire l_c_half;
+  wire [CW-1:0] l_tcnt;
+  wire l_blk;
+  wire ls_valid;
+  wire [VL*32-1:0] ls_v;
+  wire [TAG_W-1:0] ls_tag;
+  wire l_busy;
+  // Checker signals: an ATT_IMP item's entry and its partial index
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire l_ent;
+  wire [GI_W-1:0] l_ent_gi;
+  wire dq_pop;
+  wire dq_valid;
+  wire mq_late;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_vec_att_lane #(
+      .ARRAY_COLS(ARRAY_COLS),
+      .VEC_LANES (VEC_LANES),
+      .SPAD_KB   (SPAD_KB),
+      .NR        (NR),
+      .RW        (RW),
+      .TAG_W     (TAG_W),
+      .GRP       (GRP),
+      .GI_W      (GI_W)
+  ) u_lane (
+      .clk        (clk),
+      .rst        (rst),
+      .abort_req  (abort_req),
+      .eng_start  (eng_start),
+      .k_p1       (op_p1),
+      .k_imp      (op_imp),
+      .k_init     (init_reg),
+      .k_scale    (scale_reg),
+      .cbase      (cbase_f),
+      .row_m      (st_m_f),
+      .row_r      (st_r_f),
+      .in_valid   (adm),
+      .in_a       (av_si),
+      .in_en      (av_en),
+      .in_cmask   (av_cmask),
+      .in_tag     (in_tag),
+      .in_gi      (gi_reg),
+      .in_gfirst  (wi_gfirst[acur_sel]),
+      .in_dinit   (dneed),
+      .in_d       (bv_d),
+      .l_room     (l_room),
+      .i_room     (li_room),
+      .d_room     (d_room),
+      .li_valid   (l_valid),
+      .li_take    (l_take),
+      .li_x       (l_x),
+      .li_m       (l_m),
+      .li_a       (l_a),
+      .li_s       (l_s),
+      .li_row_word(l_row_word),
+      .li_row_en  (l_row_en),
+      .li_cols    (l_cols),
+      .li_c_half  (l_c_half),
+      .li_tcnt    (l_tcnt),
+      .li_blk     (l_blk),
+      .acc_rd     (acc_rd),
+      .acc_v      (acc_v),
+      .pr_valid   (pr_valid),
+      .pr_data    (pr_data),
+      .ar_valid   (ar_valid),
+      .ar_value   (ar_value),
+      .ar_tag     (ar_tag),
+      .rec_valid  (rec_valid),
+      .rec_row    (rec_row),
+      .rec_cfirst (rec_cfirst),
+      .rec_clast  (rec_clast),
+      .rec_m      (rec_m),
+      .rec_mp     (rec_mp),
+      .cs_valid   (cs_valid),
+      .cs_value   (cs_value),
+      .s_valid    (ls_valid),
+      .s_v        (ls_v),
+      .s_tag      (ls_tag),
+      .ent        (l_ent),
+      .ent_gi     (l_ent_gi),
+      .dq_pop     (dq_pop),
+      .dq_valid   (dq_valid),
+      .mq_empty_rd(mq_late),
+      .busy       (l_busy)
   );
+
+  // ATT_IMP's sums of a group's last row: to the token unit, or DELTA's
+  // items (their row and first-vector bits are not needed)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_W-1:0] r_tag = ls_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tag fields: row, first vector of the walk, element count, last row of a
   // group, the command's last vector, position of lane 0
-  wire [RW-1:0] rt_row = rec_tag[TAG_W-1-:RW];
-  wire rt_cfirst = rec_tag[TAG_W-RW-1];
-  wire [CW-1:0] ot_cnt = out_tag[TAG_W-RW-2-:CW];
-  wire rt_clast = rec_tag[16];
-  wire [RW-1:0] ot_row = out_tag[TAG_W-1-:RW];
-  wire ot_cfirst = out_tag[TAG_W-RW-1];
-  wire ot_glast = out_tag[17];
-  wire ot_last = out_tag[16];
-  wire [15:0] ot_pos0 = out_tag[15:0];
+  wire [CW-1:0] ot_cnt = r_tag[TAG_W-RW-2-:CW];
+  wire ot_glast = r_tag[17];
+  wire ot_last = r_tag[16];
+  wire [15:0] ot_pos0 = r_tag[15:0];
 
   nh_vec_att_scl #(
       .RW (RW),
@@ -716,12 +779,11 @@ module nh_vec_att #(
       .abort_req    (abort_req),
       .k_p1         (op_p1),
       .rec_valid    (rec_valid),
-      .rec_row      (rt_row),
-      .rec_cfirst   (rt_cfirst),
-      .rec_clast    (rt_clast),
+      .rec_row      (rec_row),
+      .rec_cfirst   (rec_cfirst),
+      .rec_clast    (rec_clast),
       .rec_m        (rec_m),
       .rec_mp       (rec_mp),
-      .rec_tm       (rec_tm),
       .cs_valid     (cs_valid),
       .cs_value     (cs_value),
       .lq_row       (lq_row),
@@ -743,7 +805,15 @@ module nh_vec_att #(
       .row_x        (row_x),
       .row_out_valid(row_out_valid),
       .row_out_y    (row_out_y),
-      .busy         (scl_busy)
+      .busy         (scl_busy),
+      .xm_en        (xm_en),
+      .xm_a         (xm_a),
+      .xm_b         (xm_b),
+      .xa_en        (xa_en),
+      .xa_a         (xa_a),
+      .xa_b         (xa_b),
+      .x_p          (x_p),
+      .x_s          (x_s)
   );
 
   // -------------------------------------------------------------------------
@@ -754,6 +824,15 @@ module nh_vec_att #(
   wire all_done;
   wire z2_due;
   reg cpl_push;
+  wire i_valid;
+  wire i_take;
+  wire [VL*32-1:0] i_x;
+  wire [RPV*WADDR_W-1:0] i_row_word;
+  wire [RPV-1:0] i_row_en;
+  wire [RPV*COLS_W-1:0] i_cols;
+  wire i_c_half;
+  wire i_cpl;
+  wire [`NH_ST_W-1:0] i_status;
 
   nh_vec_att_isrc #(
       .ARRAY_COLS(ARRAY_COLS),
@@ -788,11 +867,8 @@ module nh_vec_att #(
       .av_row     (av_row),
       .av_c0      (c0_reg),
       .av_cnt     (av_cnt),
-      .p_valid    (p_valid),
-      .ds_push    (s_valid && ot_glast && dlt_reg),
-      .out_v      (out_v),
-      .ot_row     (ot_row),
-      .ot_cfirst  (ot_cfirst),
+      .ds_push    (ls_valid && ot_glast && dlt_reg),
+      .out_v      (ls_v),
       .ot_cnt     (ot_cnt),
       .ot_pos0    (ot_pos0),
       .dc_push    (adm_cp && dcp),
@@ -802,17 +878,57 @@ module nh_vec_att #(
       .adm_need   (adm ? i_need_w : {ICNT_W{1'b0}}),
       .iocc       (iocc_reg),
       .z_due      (z2_due),
-      .it_valid   (it_valid),
-      .it_take    (it_take),
-      .it_x       (it_x),
-      .it_row_word(it_row_word),
-      .it_row_en  (it_row_en),
-      .it_cols    (it_cols),
-      .it_c_half  (it_c_half),
-      .it_cpl     (it_cpl),
-      .it_status  (it_status)
+      .it_valid   (i_valid),
+      .it_take    (i_take),
+      .it_x       (i_x),
+      .it_row_word(i_row_word),
+      .it_row_en  (i_row_en),
+      .it_cols    (i_cols),
+      .it_c_half  (i_c_half),
+      .it_cpl     (i_cpl),
+      .it_status  (i_status)
   );
-  assign it_m = op_p2 ? FP_255 : FP_ONE;
+
+  // Items to the pipeline: a lane item (its pass code 0 loops) or an item of
+  // nh_vec_att_isrc, which passes its word, fl(fl(x * m) + -0) with m =
+  // 255.0 for ATT_P2's zero items (pq = 0) and 1.0 for every raw word. An
+  // item offered and not taken stays offered (sel_reg).
+  reg sel_reg;
+  reg sel_hold_reg;
+  wire sel_l = sel_hold_reg ? sel_reg : l_valid;
+  assign it_valid = sel_l ? l_valid : i_valid;
+  assign l_take = it_take && sel_l;
+  assign i_take = it_take && !sel_l;
+
+  always @(posedge clk) begin
+    if (rst || abort_req || eng_start) begin
+      sel_hold_reg <= 1'b0;
+      sel_reg <= 1'b0;
+    end else begin
+      sel_hold_reg <= it_valid && !it_take;
+      sel_reg <= sel_l;
+    end
+  end
+
+  assign it_x = sel_l ? l_x : i_x;
+  assign it_m = sel_l ? l_m : {VL{op_p2 ? FP_255 : FP_ONE}};
+  assign it_a = sel_l ? l_a : FP_NZERO;
+  assign it_s = l_s;
+  assign it_p1 = sel_l;
+  assign it_pass = 3'd0;
+  assign it_nowr = sel_l && (op_imp || op_p1);
+  assign it_tcnt = sel_l ? l_tcnt : {CW{1'b0}};
+  assign it_rend = sel_l;
+  assign it_blk = sel_l && l_blk;
+  assign it_row_word = sel_l ? l_row_word : i_row_word;
+  assign it_row_en = sel_l ? l_row_en : i_row_en;
+  assign it_cols = sel_l ? l_cols : i_cols;
+  assign it_c_half = sel_l ? l_c_half : i_c_half;
+  assign it_cpl = !sel_l && i_cpl;
+  assign it_status = sel_l ? `NH_ST_OK : i_status;
+  assign k_att_p1 = k_att && op_p1;
+  assign k_att_p2 = k_att && op_p2;
+  assign k_att_imp = k_att && op_imp;
 
   always @(posedge clk) begin
     if (rst || abort_req || eng_start) begin
@@ -849,8 +965,8 @@ module nh_vec_att #(
       .cols         (cols_reg),
       .adm_glast    (adm && op_imp && av_glast && !dlt_reg),
       .r_room       (imp_room),
-      .s_valid      (s_valid && ot_glast && !dlt_reg),
-      .s_v          (out_v),
+      .s_valid      (ls_valid && ot_glast && !dlt_reg),
+      .s_v          (ls_v),
       .s_cnt        (ot_cnt),
       .s_pos0       (ot_pos0),
       .s_last       (ot_last),
@@ -877,8 +993,8 @@ module nh_vec_att #(
   // Phase control
   // -------------------------------------------------------------------------
   wire walks_idle = (&s_idle) && (a_busy_reg == 2'b00) && !b_busy_reg;
-  assign all_done = walks_idle && !dp_busy && !scl_busy && !it_valid && (iocc_reg == 0) &&
-      !imp_busy && st_idle;
+  assign all_done = walks_idle && !scl_busy && !it_valid && (iocc_reg == 0) &&
+      !imp_busy && st_idle && !l_busy;
   assign flag_go = (ph_reg == PH_STATE) && op_flag && sissue_done_reg && st_idle && !pois_reg;
 
   always @* begin
@@ -897,7 +1013,8 @@ module nh_vec_att #(
       PH_RCP: if (rcp_done && !scl_busy) ph_next = PH_MAIN;
       PH_MAIN: if (pois_reg || (g_done_reg && all_done)) ph_next = PH_END;
       PH_END: begin
-        if (all_done && !z2_due) begin
+        // The completion follows every item still looping on the lanes
+        if (all_done && !z2_due && !fn_busy) begin
           cpl_push = 1'b1;
           ph_next = PH_CPL;
         end
@@ -941,7 +1058,7 @@ module nh_vec_att #(
   assign ws_req = eng_start && k_att && !op_flag && !strm_reg;
   assign ws_regions = op_p1 ? 4'b0001 : 4'b0011;
 
-  assign eng_active = (ph_reg != PH_IDLE) || !(&s_idle) || dp_busy || scl_busy || !st_idle ||
-      imp_busy;
+  assign eng_active = (ph_reg != PH_IDLE) || !(&s_idle) || scl_busy || !st_idle ||
+      imp_busy || l_busy;
 
 endmodule

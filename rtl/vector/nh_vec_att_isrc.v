@@ -1,8 +1,8 @@
 // nh_vec_att_isrc: item sources of the attention VEC operations.
 // Function: selects, one per cycle, the item of nh_vec_att's sources in
 // priority order (the completion, ATT_P1's row state, ATT_P1's a + b at
-// admission, ATT_P2's P vector, DELTA's sums of a group's last row, a
-// DELTA copy vector, a zero item) into nh_vec_att_item; counts the item
+// admission, DELTA's sums of a group's last row, a DELTA copy vector, a
+// zero item; ATT_P2's vectors are nh_vec_att_lane's items) into nh_vec_att_item; counts the item
 // slots reserved at admission or taken by a push and freed by a take
 // (iocc); and generates the zero items in the end phase once every other
 // item was out (all_done): pq = 0 at the COLS positions of ATT_P2's rows
@@ -60,12 +60,9 @@ module nh_vec_att_isrc #(
     input wire [RW-1:0] av_row,
     input wire [15:0] av_c0,
     input wire [CW-1:0] av_cnt,
-    // Datapath results: ATT_P2's P, DELTA's sums of a group's last row
-    input wire p_valid,
+    // DELTA's sums of a group's last row (the lanes' results)
     input wire ds_push,
     input wire [VEC_LANES*32-1:0] out_v,
-    input wire [RW-1:0] ot_row,
-    input wire ot_cfirst,
     input wire [CW-1:0] ot_cnt,
     input wire [15:0] ot_pos0,
     // DELTA copy vector (lanes past the read positions +0) and its count
@@ -167,7 +164,6 @@ module nh_vec_att_isrc #(
   // Source select (at most one source pushes in a cycle but the completion,
   // which the owner pushes only when every other item is out)
   // -------------------------------------------------------------------------
-  reg [15:0] oc0_reg;
   reg i_push;
   reg [VL*32-1:0] i_x;
   reg [WADDR_W-1:0] i_base;
@@ -176,21 +172,16 @@ module nh_vec_att_isrc #(
   reg i_b1;
   reg i_cpl;
   reg [`NH_ST_W-1:0] i_st;
-
-  // Column of ATT_P2's P vectors within their row
-  always @(posedge clk) begin
-    if (rst) begin
-      oc0_reg <= 16'd0;
-    end else if (p_valid) begin
-      oc0_reg <= (ot_cfirst ? 16'd0 : oc0_reg) + VL16;
-    end
-  end
+  // The FIFO's owner field is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire it_aux;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     i_push = 1'b0;
     i_x = out_v;
-    i_base = cbase[ot_row*WADDR_W+:WADDR_W];
-    i_c0 = ot_cfirst ? 16'd0 : oc0_reg;
+    i_base = d_word;
+    i_c0 = ot_pos0;
     i_cnt = ot_cnt;
     i_b1 = 1'b1;
     i_cpl = 1'b0;
@@ -214,8 +205,6 @@ module nh_vec_att_isrc #(
       i_c0 = av_c0;
       i_cnt = av_cnt;
       i_b1 = 1'b0;
-    end else if (p_valid) begin
-      i_push = 1'b1;
     end else if (ds_push) begin
       // DELTA: a group's last row's sums, FP32 words at the delta buffer
       i_push = 1'b1;
@@ -257,6 +246,7 @@ module nh_vec_att_isrc #(
       .in_b1      (i_b1),
       .in_cpl     (i_cpl),
       .in_status  (i_st),
+      .in_aux     (1'b0),
       .it_valid   (it_valid),
       .it_take    (it_take),
       .it_x       (it_x),
@@ -265,7 +255,8 @@ module nh_vec_att_isrc #(
       .it_cols    (it_cols),
       .it_c_half  (it_c_half),
       .it_cpl     (it_cpl),
-      .it_status  (it_status)
+      .it_status  (it_status),
+      .it_aux     (it_aux)
   );
 
   // Item slots reserved or held: admission reserves, a copy or zero item

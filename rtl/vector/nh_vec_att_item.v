@@ -3,7 +3,8 @@
 // RPV groups of ARRAY_COLS elements at byte (c0 + k * ARRAY_COLS) * size of
 // the row, size 1 or 4 bytes, each with its column count and row enable;
 // the INT8 half-word flag for 4-lane vectors) and holds the items in a FIFO
-// of DEPTH until the pipeline takes them.
+// of DEPTH until the pipeline takes them, with AUX_W bits of the owner's
+// (the row and partial index of an item computed on the lanes).
 // Handshakes: in_push has no ready (the owner reserves room before it
 // admits the work that pushes); it_valid/it_take.
 // Latency: an item pushed in cycle t is offered from t + 1.
@@ -15,6 +16,7 @@ module nh_vec_att_item #(
     parameter integer VEC_LANES  = 32,
     parameter integer SPAD_KB    = 512,
     parameter integer DEPTH      = 16,
+    parameter integer AUX_W      = 1,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W    = $clog2(SPAD_KB * 128),
     parameter integer COLS_W     = $clog2(ARRAY_COLS + 1),
@@ -33,6 +35,8 @@ module nh_vec_att_item #(
     input wire in_b1,
     input wire in_cpl,
     input wire [`NH_ST_W-1:0] in_status,
+    // Owner's information of the item
+    input wire [AUX_W-1:0] in_aux,
     // Item to the pipeline
     output wire it_valid,
     input wire it_take,
@@ -42,16 +46,18 @@ module nh_vec_att_item #(
     output wire [RPV*COLS_W-1:0] it_cols,
     output wire it_c_half,
     output wire it_cpl,
-    output wire [`NH_ST_W-1:0] it_status
+    output wire [`NH_ST_W-1:0] it_status,
+    output wire [AUX_W-1:0] it_aux
 );
 
   localparam integer VL = VEC_LANES;
   localparam integer AC = ARRAY_COLS;
-  localparam integer IW = VL * 32 + RPV * (WADDR_W + 1 + COLS_W) + 2 + `NH_ST_W;
+  localparam integer IW = VL * 32 + RPV * (WADDR_W + 1 + COLS_W) + 2 + `NH_ST_W + AUX_W;
   localparam integer WADDR_EXP = $clog2(SPAD_KB * 128);
 
   generate
-    if (RPV * ARRAY_COLS != VEC_LANES || WADDR_W != WADDR_EXP || DEPTH < 2) begin : g_param_check
+    if (RPV * ARRAY_COLS != VEC_LANES || WADDR_W != WADDR_EXP || DEPTH < 2 ||
+        AUX_W < 1) begin : g_param_check
       $fatal(1, "nh_vec_att_item: illegal lane, column or depth parameters");
     end
   endgenerate
@@ -97,19 +103,21 @@ module nh_vec_att_item #(
       .rst    (rst),
       .s_valid(in_push),
       .s_ready(if_s_ready),
-      .s_data ({in_x, i_rw, i_ren, i_cols, i_half, in_cpl, in_status}),
+      .s_data ({in_x, i_rw, i_ren, i_cols, i_half, in_cpl, in_status, in_aux}),
       .m_valid(it_valid),
       .m_ready(it_take),
       .m_data (if_out),
       .count  (if_cnt)
   );
 
-  assign it_status = if_out[`NH_ST_W-1:0];
-  assign it_cpl = if_out[`NH_ST_W];
-  assign it_c_half = if_out[`NH_ST_W+1];
-  assign it_cols = if_out[`NH_ST_W+2+:RPV*COLS_W];
-  assign it_row_en = if_out[`NH_ST_W+2+RPV*COLS_W+:RPV];
-  assign it_row_word = if_out[`NH_ST_W+2+RPV*COLS_W+RPV+:RPV*WADDR_W];
+  localparam integer O_ST = AUX_W;
+  assign it_aux = if_out[AUX_W-1:0];
+  assign it_status = if_out[O_ST+:`NH_ST_W];
+  assign it_cpl = if_out[O_ST+`NH_ST_W];
+  assign it_c_half = if_out[O_ST+`NH_ST_W+1];
+  assign it_cols = if_out[O_ST+`NH_ST_W+2+:RPV*COLS_W];
+  assign it_row_en = if_out[O_ST+`NH_ST_W+2+RPV*COLS_W+:RPV];
+  assign it_row_word = if_out[O_ST+`NH_ST_W+2+RPV*COLS_W+RPV+:RPV*WADDR_W];
   assign it_x = if_out[IW-1-:VL*32];
 
 endmodule

@@ -1,20 +1,20 @@
 // nh_vec_att_scl: row scalars of the attention VEC operations.
 // Function: owns the function evaluation unit's row path for the engine.
-// ATT_P1: each chunk record of nh_vec_att_dp (row, m, m', tm) waits in a
-// FIFO for its row request exp(tm) (the rescale factor), then in a second
-// FIFO for that result and the chunk's sum cs; the update l = fl(fl(l *
-// rescale) + cs) runs one chunk at a time (a multiplier and an adder, eight
-// cycles a chunk), l taken from the previous chunk of the row or, at a
-// row's first chunk, from the owner (the stored l or +0). A chunk whose m'
-// is -inf leaves m and l as they were. After a row's last chunk the row's
-// state (m, l) is given out. ATT_P2 and ATT_IMP: the owner's requests
-// (recip of each row's l) pass to the row path and their results come back
-// in order on rs_*.
+// ATT_P1: each chunk record (row, m, m') of nh_vec_att_lane gets its
+// rescale argument tm = fl(fl(m + (-m')) * LOG2E) and then exp(tm) from the
+// row path; with that and the chunk's sum cs the update l = fl(fl(l *
+// rescale) + cs) runs one chunk at a time, l taken from the previous chunk
+// of the row or, at a row's first chunk, from the owner (the stored l or
+// +0). A chunk whose m' is -inf leaves m and l as they were. Every add and
+// multiply runs on nh_vec_rowp's adder and multiplier (x_*), each taking one
+// operation per cycle. After a row's last chunk its state (m, l) is given
+// out. ATT_P2 and ATT_IMP: the owner's requests (recip of each row's l) pass
+// to the row path and their results come back in order on rs_*.
 // Handshakes: rec_* and cs_* pushes have no ready (the owner admits at most
 // CAP chunks in flight); ext_valid/ext_ready; the row request is held in a
 // register until the row path accepts it, also through an abort.
-// Latency: a chunk's update starts once its three inputs are present and
-// ends 8 cycles later (st_valid); a row request, 12 cycles or more.
+// Latency: tm 7 cycles after its record; an update starts once its three
+// inputs are present and ends 8 cycles later; a row request 12 or more.
 // Abort: the FIFOs and the update clear; row results still due for requests
 // made before the abort are dropped (counted), and busy stays high for them.
 `include "nh_defs.vh"
@@ -27,14 +27,13 @@ module nh_vec_att_scl #(
     input wire rst,
     input wire abort_req,
     input wire k_p1,
-    // Chunk records and sums of nh_vec_att_dp
+    // Chunk records and sums of nh_vec_att_lane
     input wire rec_valid,
     input wire [RW-1:0] rec_row,
     input wire rec_cfirst,
     input wire rec_clast,
     input wire [31:0] rec_m,
     input wire [31:0] rec_mp,
-    input wire [31:0] rec_tm,
     input wire cs_valid,
     input wire [31:0] cs_value,
     // l of a row's first chunk, asked for the row of the next update
@@ -61,13 +60,25 @@ module nh_vec_att_scl #(
     input wire row_out_valid,
     input wire [31:0] row_out_y,
     // Work in flight or row results still due
-    output wire busy
+    output wire busy,
+    // nh_vec_rowp's multiplier and adder: register enables, first operands,
+    // results
+    output wire [2:0] xm_en,
+    output wire [31:0] xm_a,
+    output wire [31:0] xm_b,
+    output wire [3:0] xa_en,
+    output wire [31:0] xa_a,
+    output wire [31:0] xa_b,
+    input wire [31:0] x_p,
+    input wire [31:0] x_s
 );
 
-  localparam integer RECW = RW + 2 + 96;
+  localparam integer RECW = RW + 2 + 64;
   localparam integer CNT_W = $clog2(CAP + 2) + 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
+  localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
+  localparam [31:0] SIGN = 32'h8000_0000;
 
   generate
     if (RW < 1 || CAP < 2) begin : g_param_check
@@ -76,8 +87,9 @@ module nh_vec_att_scl #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // FIFOs: records waiting for their request (r), waiting for the update
-  // (q), rescale factors (e), chunk sums (c)
+  // FIFOs: records waiting for their rescale argument (r), waiting for the
+  // update (q), rescale arguments waiting for their request (t), rescale
+  // factors (e), chunk sums (c)
   // -------------------------------------------------------------------------
   wire fifo_clr = rst || abort_req;
   wire r_valid;
@@ -111,7 +123,7 @@ module nh_vec_att_scl #(
       .rst    (fifo_clr),
       .s_valid(rec_valid),
       .s_ready(r_s_ready),
-      .s_data ({rec_row, rec_cfirst, rec_clast, rec_m, rec_mp, rec_tm}),
+      .s_data ({rec_row, rec_cfirst, rec_clast, rec_m, rec_mp}),
       .m_valid(r_valid),
       .m_ready(r_ready),
       .m_data (r_data),
@@ -143,9 +155,10 @@ module nh_vec_att_scl #(
   wire res_in = row_out_valid;
   wire res_keep = res_in && (skip_reg == {CNT_W{1'b0}});
   // A new request is loaded only while none is held
-  wire p1_load = k_p1 && !row_valid && r_valid && q_in_ready && !abort_req;
+  wire t_valid;
+  wire [31:0] t_data;
+  wire p1_load = k_p1 && !row_valid && t_valid && !abort_req;
   wire ext_load = !k_p1 && !row_valid && ext_valid && !abort_req;
-  assign r_ready = p1_load;
   assign ext_ready = !k_p1 && !row_valid && !abort_req;
 
   always @(posedge clk) begin
@@ -161,7 +174,7 @@ module nh_vec_att_scl #(
   always @(posedge clk) begin
     if (p1_load) begin
       row_fn <= `NH_FNU_EXP;
-      row_x <= r_data[31:0];
+      row_x <= t_data;
     end else if (ext_load) begin
       row_fn <= ext_fn;
       row_x <= ext_x;
@@ -231,6 +244,15 @@ module nh_vec_att_scl #(
   // -------------------------------------------------------------------------
   reg [7:1] u_reg;
   reg ubusy_reg;
+  // Rescale argument: dm = fl(m + (-m')) on the adder (four registers), then
+  // tm = fl(dm * LOG2E) on the multiplier (three); an operation enters a
+  // unit only in a cycle that the update leaves free (the update's add
+  // enters in u_reg[3], its multiply with upd_start, which waits for tm_go)
+  reg [4:1] dmv_reg;
+  reg [3:1] tmv_reg;
+  wire dm_go = r_valid && q_in_ready && !u_reg[3] && !abort_req;
+  wire tm_go = dmv_reg[4] && !abort_req;
+  assign r_ready = dm_go;
   reg [31:0] lrun_reg;
   reg [31:0] lin_reg;
   reg [31:0] cs_reg;
@@ -242,7 +264,38 @@ module nh_vec_att_scl #(
   wire q_cfirst = q_data[RECW-RW-1];
   wire [31:0] l_in = q_cfirst ? lq_l : lrun_reg;
   assign lq_row = q_row;
-  assign upd_start = q_valid && e_valid && c_valid && !ubusy_reg && !abort_req;
+  assign upd_start = q_valid && e_valid && c_valid && !ubusy_reg && !tm_go && !abort_req;
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      dmv_reg <= 4'd0;
+      tmv_reg <= 3'd0;
+    end else begin
+      dmv_reg <= {dmv_reg[3:1], dm_go};
+      tmv_reg <= {tmv_reg[2:1], tm_go};
+    end
+  end
+
+  // Rescale arguments in chunk order (at most CAP chunks in flight)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire t_s_ready;
+  wire [$clog2(CAP+1)-1:0] t_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_fifo_flop #(
+      .W    (32),
+      .DEPTH(CAP)
+  ) u_t (
+      .clk    (clk),
+      .rst    (fifo_clr),
+      .s_valid(tmv_reg[3] && !abort_req),
+      .s_ready(t_s_ready),
+      .s_data (x_p),
+      .m_valid(t_valid),
+      .m_ready(p1_load),
+      .m_data (t_data),
+      .count  (t_cnt)
+  );
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
@@ -266,27 +319,21 @@ module nh_vec_att_scl #(
     end
   end
 
-  wire [31:0] lm;
-  wire [31:0] lsum;
-  nh_vec_fpmul u_mul (
-      .clk(clk),
-      .en ({u_reg[2:1], upd_start}),
-      .a  (l_in),
-      .b  (e_data),
-      .p  (lm)
-  );
-  nh_vec_fpadd u_add (
-      .clk(clk),
-      .en (u_reg[6:3]),
-      .a  (lm),
-      .b  (cs_reg),
-      .cvt(1'b0),
-      .s  (lsum)
-  );
+  // The shared units: lm = fl(l * rescale) and tm on the multiplier, dm and
+  // l' = fl(lm + cs) on the adder
+  wire [31:0] lsum = x_s;
+  assign xm_en = {u_reg[2] || tmv_reg[2], u_reg[1] || tmv_reg[1], upd_start || tm_go};
+  assign xm_a = tm_go ? x_s : l_in;
+  assign xm_b = tm_go ? FP_LOG2E : e_data;
+  assign xa_en = {
+    u_reg[6] || dmv_reg[3], u_reg[5] || dmv_reg[2], u_reg[4] || dmv_reg[1], u_reg[3] || dm_go
+  };
+  assign xa_a = dm_go ? r_data[63:32] : x_p;
+  assign xa_b = dm_go ? (r_data[31:0] ^ SIGN) : cs_reg;
 
-  wire [31:0] u_m = urec_reg[95:64];
-  wire [31:0] u_mp = urec_reg[63:32];
-  wire u_clast = urec_reg[96];
+  wire [31:0] u_m = urec_reg[63:32];
+  wire [31:0] u_mp = urec_reg[31:0];
+  wire u_clast = urec_reg[64];
   wire u_live = u_mp != FP_NINF;
   wire [31:0] l_fin = u_live ? lsum : lin_reg;
   wire [31:0] m_fin = u_live ? u_mp : u_m;
@@ -317,6 +364,6 @@ module nh_vec_att_scl #(
   end
 
   assign busy = r_valid || q_valid || e_valid || c_valid || ubusy_reg || st_valid ||
-      row_valid || (due_reg != {CNT_W{1'b0}});
+      row_valid || (due_reg != {CNT_W{1'b0}}) || (|dmv_reg) || (|tmv_reg) || t_valid;
 
 endmodule

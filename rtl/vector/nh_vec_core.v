@@ -91,8 +91,6 @@ module nh_vec_core #(
     output wire [L*`NH_SPAD_WORD_W-1:0] vec_req_wdata,
     output wire [L*`NH_SPAD_MASK_W-1:0] vec_req_wmask,
     // VECTOR commands, stream engine and function table (nh_vec_seq)
-    input wire a_fn_valid,
-    input wire [VEC_LANES*32-1:0] a_fn_x,
     input wire eng_active,
     input wire first_due,
     input wire [`NH_FNU_FN_W-1:0] fnu_row_fn,
@@ -112,8 +110,13 @@ module nh_vec_core #(
     input wire [31:0] it_s,
     input wire [VEC_LANES*6-1:0] it_shift,
     input wire it_valid,
+    input wire it_blk,
     input wire [VEC_LANES*32-1:0] it_x,
-    input wire k_att,
+    input wire k_att_p1,
+    input wire k_att_p2,
+    input wire k_att_imp,
+    input wire [VEC_LANES*32-1:0] att_acc,
+    output wire acc_rd,
     input wire [31:0] k_clip_hi,
     input wire k_clip_inv,
     input wire [31:0] k_clip_lo,
@@ -168,7 +171,6 @@ module nh_vec_core #(
     output wire fnu_row_ready,
     output wire fnu_row_out_valid,
     output wire [31:0] fnu_row_out_y,
-    output wire [VEC_LANES*32-1:0] fnu_y,
     // ARRAY engine completion and status (drain post-processing part)
     output wire array_cpl_valid,
     output wire [`NH_ST_W-1:0] array_cpl_status,
@@ -406,6 +408,7 @@ module nh_vec_core #(
       .first_due(first_due),
       .it_nowr(it_nowr),
       .it_valid(it_valid),
+      .it_blk(it_blk),
       .k_fmt(k_fmt),
       .k_trans(k_trans),
       .rst(rst),
@@ -496,8 +499,6 @@ module nh_vec_core #(
       .HI_W(HI_W)
   ) u_pipe (
       .clk(clk),
-      .a_fn_valid(a_fn_valid),
-      .a_fn_x(a_fn_x),
       .abort_req(abort_req),
       .dr_data(dr_data),
       .dr_valid(dr_valid),
@@ -516,7 +517,11 @@ module nh_vec_core #(
       .it_s(it_s),
       .it_shift(it_shift),
       .it_x(it_x),
-      .k_att(k_att),
+      .k_att_p1(k_att_p1),
+      .k_att_p2(k_att_p2),
+      .k_att_imp(k_att_imp),
+      .att_acc(att_acc),
+      .acc_rd(acc_rd),
       .k_clip_hi(k_clip_hi),
       .k_clip_inv(k_clip_inv),
       .k_clip_lo(k_clip_lo),
@@ -578,8 +583,7 @@ module nh_vec_core #(
       .pr_max(pr_max),
       .fnu_row_ready(fnu_row_ready),
       .fnu_row_out_valid(fnu_row_out_valid),
-      .fnu_row_out_y(fnu_row_out_y),
-      .fnu_y(fnu_y)
+      .fnu_row_out_y(fnu_row_out_y)
   );
 
 

@@ -143,7 +143,22 @@ module nh_vec_eng #(
     input wire row_out_valid,
     input wire [31:0] row_out_y,
     // Byte address of the first poisoned word (valid with a POISON item)
-    output wire [`NH_FLT_INFO_W-1:0] pois_info
+    output wire [`NH_FLT_INFO_W-1:0] pois_info,
+    // ATT_P1 (nh_vec_att) runs: the pipeline results are its chunk vectors
+    // (one-vector rows, every result taken: ar_*), and the row-pass
+    // controller's multiplier and adder serve its row scalars (x_*)
+    input wire k_att_p1,
+    output wire ar_valid,
+    output wire [31:0] ar_value,
+    output wire ar_tag,
+    input wire [2:0] xm_en,
+    input wire [31:0] xm_a,
+    input wire [31:0] xm_b,
+    input wire [3:0] xa_en,
+    input wire [31:0] xa_a,
+    input wire [31:0] xa_b,
+    output wire [31:0] x_p,
+    output wire [31:0] x_s
 );
 
   localparam integer VL = VEC_LANES;
@@ -435,7 +450,16 @@ module nh_vec_eng #(
       .row_x        (row_x),
       .row_out_valid(row_out_valid),
       .row_out_y    (row_out_y),
-      .busy         (rp_busy)
+      .busy         (rp_busy),
+      .x_sel        (k_att_p1),
+      .xm_en        (xm_en),
+      .xm_a         (xm_a),
+      .xm_b         (xm_b),
+      .xa_en        (xa_en),
+      .xa_a         (xa_a),
+      .xa_b         (xa_b),
+      .x_p          (x_p),
+      .x_s          (x_s)
   );
 
   // -------------------------------------------------------------------------
@@ -520,7 +544,7 @@ module nh_vec_eng #(
   wire pois_hit = pois_hit_j || pois_hit_r || pois_hit_s;
   wire red_pre = k_red && run_reg && red_out_valid && (!pois_reg || (rres_reg < prow_reg));
   wire red_drop = k_red && pois_reg && red_out_valid && (rres_reg == prow_reg) && !abort_req;
-  wire red_out_ready = (take_n && k_red) || red_drop || k_row;
+  wire red_out_ready = (take_n && k_red) || red_drop || k_row || k_att_p1;
   assign it_end = pois_reg && (!k_red || (rres_reg > prow_reg));
   // A poisoned row operation leaves rows open in the unit: it is cleared
   // when the POISON item is taken (its in-flight items have left by then).
@@ -549,7 +573,8 @@ module nh_vec_eng #(
       .in_valid (red_in_valid),
       .in_ready (red_in_ready),
       .in_set   (red_set),
-      .in_one   (one_reg),
+      .in_one   (one_reg || k_att_p1),
+      .in_free  (k_att_p1),
       .in_op    (pr_sel ? pr_max : k_rmax),
       .in_first (rfirst_reg[red_set]),
       .in_last  (pr_sel ? pr_last : red_row_end),
@@ -563,6 +588,9 @@ module nh_vec_eng #(
   );
 
   wire pr_take = pr_valid && !abort_req;
+  assign ar_valid = red_out_valid && k_att_p1;
+  assign ar_value = red_out_value;
+  assign ar_tag = red_out_tag;
   integer rs;
 
   always @(posedge clk) begin

@@ -49,6 +49,9 @@ module nh_vec_issue #(
     input wire first_due,
     input wire it_nowr,
     input wire it_valid,
+    // The VEC item may not enter in this cycle (an ATT_P1 item whose result
+    // would meet another's at the reduction unit's input); it stays offered
+    input wire it_blk,
     input wire [1:0] k_fmt,
     input wire k_trans,
     input wire vcmd_pend,
@@ -284,7 +287,7 @@ module nh_vec_issue #(
   // against slot credits; the window reserves a cycle for it as for a token.
   // A SILU or GELU item also needs an entry in the multi-pass FIFOs.
   assign vinj = it_valid && (credit_reg >= it_cost) && !dr_accept && !atok_inject && !reent &&
-      !abort_req && mp_room && !it_ord_blk && !(dslot && !it_p1);
+      !abort_req && mp_room && !it_ord_blk && !(dslot && !it_p1) && !it_blk;
   wire ent_am = (dr_accept && tile_fp) || (vinj && k_vf && inj_am);
   wire ent_ma = (vinj && k_vf && !inj_am) || reent;
 

@@ -8,7 +8,14 @@
 // fl(fl(q * C2) + C1), z = fl(a * x) (each PASS), t = fl(z * -LOG2E) (EXP),
 // d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, the
 // result to the clip directly (k_dir). x' is x, or -0 for x = -inf (the
-// specified -0 result). Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
+// specified -0 result). ATT_P2 (k_att_p2): d = fl(x * SCALE + (-m)) (PASS),
+// t = fl(d * LOG2E) (EXP), P = fl(e * r) (PASS), fl(P * 255) to the output
+// stage, r kept in the scalar FIFO; ATT_IMP (k_att_imp) as ATT_P2 to e,
+// then fl(fl(e * r) + acc) (acc the owner's partial, att_acc) out of
+// register 8 to the owner; ATT_P1 (k_att_p1) s = fl(x * SCALE) to the
+// reduction unit from register 8 and looping (PASS, then PASS again while
+// m' is formed), d = fl(s * 1.0 + (-m')) (att_acc), t = fl(d * LOG2E),
+// e = exp(t) to the reduction unit from the fnu. Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
 // x' of every SILU or GELU item
 // from its first pass to the re-entries that take them. The row passes of
 // SOFTMAX and LAYERNORM are listed below the ports.
@@ -37,6 +44,13 @@ module nh_vec_mpass #(
     input wire [`NH_FNU_FN_W-1:0] k_fnc,
     input wire k_smax,
     input wire k_lnorm,
+    // ATT_P2 and ATT_IMP (nh_vec_att) on the lanes; ATT_IMP's partial for
+    // the re-entry announced by acc_rd in the cycle before
+    input wire k_att_p1,
+    input wire k_att_p2,
+    input wire k_att_imp,
+    input wire [LANES*32-1:0] att_acc,
+    output wire acc_rd,
     // An item entering register 1 with its pass code and x, the row scalar,
     // gamma and beta (a SILU or GELU item, or a row pass 3 item, is written)
     input wire inj_valid,
@@ -56,6 +70,9 @@ module nh_vec_mpass #(
     // Pass of the item in register 8, its fnu function, and whether it leaves
     // there for the reduction unit
     input wire [PS_W-1:0] p8_pass,
+    // The item in register 8 is a first pass (it loops): ATT_P1's raw-word
+    // items have pass 0 too and go on to the store
+    input wire p8_p1,
     output reg [`NH_FNU_FN_W-1:0] fn8,
     output wire red8,
     // The fnu's result of the item in register 8 goes to the reduction unit
@@ -106,6 +123,7 @@ module nh_vec_mpass #(
   localparam [31:0] FP_NLOG2E = 32'hBFB8_AA3B;
   localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
+  localparam [31:0] FP_255 = 32'h437F_0000;
   localparam [PS_W-1:0] PS_1 = 1;
   localparam [PS_W-1:0] PS_2 = 2;
   localparam [PS_W-1:0] PS_3 = 3;
@@ -122,16 +140,21 @@ module nh_vec_mpass #(
 
   // Last pass of the OP (the one that goes on to the output stage)
   wire k_row = k_smax || k_lnorm;
-  wire [PS_W-1:0] last_pass = k_gelu ? PS_5 : ((k_silu || k_row) ? PS_2 : PS_1);
+  wire k_att = k_att_p1 || k_att_p2 || k_att_imp;
+  wire [PS_W-1:0] last_pass = k_gelu ? PS_5 : ((k_att_p1 || k_att_p2) ? PS_3 :
+      ((k_silu || k_row || k_att_imp) ? PS_2 : PS_1));
 
   // Row passes: items that leave at register 8 or at the fnu's output for
   // the reduction unit
-  assign red8 = (k_row && (p8_pass == PS_6)) || (k_lnorm && (p8_pass == PS_5));
-  assign inj_red8 = (k_row && (inj_pass == PS_6)) || (k_lnorm && (inj_pass == PS_5));
-  assign re_red8 = (k_row && (re_pass == PS_6)) || (k_lnorm && (re_pass == PS_5));
-  assign redf = k_smax && (fo_pass == PS_5);
-  assign redf8 = k_smax && (p8_pass == PS_5);
-  assign k_dir = !k_silu && !k_gelu && !k_row;
+  assign red8 = (k_row && (p8_pass == PS_6)) || (k_lnorm && (p8_pass == PS_5)) ||
+      (k_att_imp && (p8_pass == PS_2)) || (k_att_p1 && p8_p1 && (p8_pass == PS_0));
+  assign inj_red8 = (k_row && (inj_pass == PS_6)) || (k_lnorm && (inj_pass == PS_5)) ||
+      (k_att_p1 && inj_valid && (inj_pass == PS_0));
+  assign re_red8 = (k_row && (re_pass == PS_6)) || (k_lnorm && (re_pass == PS_5)) ||
+      (k_att_imp && (re_pass == PS_2));
+  assign redf = (k_smax && (fo_pass == PS_5)) || (k_att_p1 && (fo_pass == PS_3));
+  assign redf8 = (k_smax && (p8_pass == PS_5)) || (k_att_p1 && (p8_pass == PS_3));
+  assign k_dir = !k_silu && !k_gelu && !k_row && !k_att;
   assign inj_am = k_lnorm && ((inj_pass == PS_5) || (inj_pass == PS_1));
   assign inj_sq = k_lnorm && (inj_pass == PS_5);
 
@@ -143,6 +166,8 @@ module nh_vec_mpass #(
       if (k_smax && ((p8_pass == PS_1) || (p8_pass == PS_5))) begin
         fn8 = `NH_FNU_EXP;
       end
+    end else if (k_att) begin
+      fn8 = (p8_pass == (k_att_p1 ? PS_3 : PS_1)) ? `NH_FNU_EXP : `NH_FNU_PASS;
     end else if (k_silu) begin
       fn8 = (p8_pass == {PS_W{1'b0}}) ? `NH_FNU_EXP : `NH_FNU_RECIP;
     end else if (k_gelu) begin
@@ -157,8 +182,10 @@ module nh_vec_mpass #(
 
   assign re_pass = re_pass_in + PS_1;
   // Row passes loop again after passes 1 (to 2) and SOFTMAX 5 (to the
-  // reduction unit)
-  assign re_p1 = k_row ? ((re_pass == PS_1) || (k_smax && (re_pass == PS_5))) :
+  // reduction unit); ATT_P2 after passes 1 and 2, ATT_IMP after pass 1,
+  // ATT_P1 after every pass (its last to the reduction unit)
+  assign re_p1 = k_att ? (k_att_p1 || (re_pass != last_pass)) :
+      k_row ? ((re_pass == PS_1) || (k_smax && (re_pass == PS_5))) :
       (re_pass != last_pass);
 
   // -------------------------------------------------------------------------
@@ -172,10 +199,14 @@ module nh_vec_mpass #(
   // A row pass 3 item reads gamma (x) and beta (x') at its last re-entry,
   // its scalar at the re-entry that takes it (LAYERNORM 1, SOFTMAX 2).
   wire rd_x = rn_valid && (k_gelu || k_lnorm) && (rn_next == PS_2);
-  wire rd_xl = rn_valid && (k_silu || k_gelu || k_row) && (rn_next == last_pass);
-  wire rd_s = rn_valid && ((k_smax && (rn_next == PS_2)) || (k_lnorm && (rn_next == PS_1)));
-  wire inj_w = inj_valid && (k_silu || k_gelu || (k_row && (inj_pass == PS_0)) ||
+  // ATT_P2 reads its r (scalar FIFO) at the re-entry of pass 2; its last
+  // pass ends the item's entry in the count.
+  wire rd_xl = rn_valid && (k_silu || k_gelu || k_row || k_att) && (rn_next == last_pass);
+  wire rd_s = rn_valid && (((k_smax || k_att_p2 || k_att_imp) && (rn_next == PS_2)) ||
+      (k_lnorm && (rn_next == PS_1)));
+  wire inj_w = inj_valid && (k_silu || k_gelu || ((k_row || k_att) && (inj_pass == PS_0)) ||
       (k_lnorm && (inj_pass == PS_1)));
+  assign acc_rd = rn_valid && (k_att_imp || k_att_p1) && (rn_next == PS_2);
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rx_ptr_reg;
   reg [PTR_W-1:0] rl_ptr_reg;
@@ -254,10 +285,10 @@ module nh_vec_mpass #(
   ) u_xl_fifo (
       .clk    (clk),
       .rst    (rst),
-      .wr_en  (inj_w && !k_smax),
+      .wr_en  (inj_w && !k_smax && !k_att),
       .wr_addr(wr_ptr_reg),
       .wr_data(xl_wd),
-      .rd_en  (rd_xl && !k_smax),
+      .rd_en  (rd_xl && !k_smax && !k_att),
       .rd_addr(rl_ptr_reg),
       .rd_data(xl_rd)
   );
@@ -268,7 +299,7 @@ module nh_vec_mpass #(
   ) u_s_fifo (
       .clk    (clk),
       .rst    (rst),
-      .wr_en  (inj_w && k_row),
+      .wr_en  (inj_w && (k_row || k_att)),
       .wr_addr(wr_ptr_reg),
       .wr_data(inj_s),
       .rd_en  (rd_s),
@@ -283,7 +314,22 @@ module nh_vec_mpass #(
   always @* begin
     re_m = {LANES{FP_ONE}};
     re_a = {LANES{FP_NZERO}};
-    if (k_row) begin
+    if (k_att_p1) begin
+      if (re_pass == PS_2) begin
+        re_a = att_acc;
+      end else if (re_pass == PS_3) begin
+        re_m = {LANES{FP_LOG2E}};
+      end
+    end else if (k_att) begin
+      if (re_pass == PS_2) begin
+        re_m = {LANES{s_rd}};
+        re_a = k_att_imp ? att_acc : {LANES{FP_NZERO}};
+      end else if (re_pass == PS_3) begin
+        re_m = {LANES{FP_255}};
+      end else begin
+        re_m = {LANES{FP_LOG2E}};
+      end
+    end else if (k_row) begin
       if (re_pass == PS_2) begin
         re_m = k_lnorm ? x_rd : {LANES{s_rd}};
         re_a = k_lnorm ? xl_rd : {LANES{FP_NZERO}};

@@ -37,8 +37,6 @@ module nh_vec_pipe #(
     input wire abort_req,
     input wire rst,
     // VECTOR commands, stream engine and function table (nh_vec_seq)
-    input wire a_fn_valid,
-    input wire [VEC_LANES*32-1:0] a_fn_x,
     input wire [`NH_FNU_FN_W-1:0] fnu_row_fn,
     input wire fnu_row_valid,
     input wire [31:0] fnu_row_x,
@@ -54,7 +52,17 @@ module nh_vec_pipe #(
     input wire [31:0] it_s,
     input wire [VEC_LANES*6-1:0] it_shift,
     input wire [VEC_LANES*32-1:0] it_x,
-    input wire k_att,
+    // The loaded attention operation (ATT_P2 below; ATT_P1, ATT_IMP) runs
+    // on the lanes: its items loop through nh_vec_mpass
+    input wire k_att_p2,
+    // ATT_P1 on the lanes: its chunk vectors to the reduction unit (s from
+    // register 8 as MAX, e from the fnu as SUM)
+    input wire k_att_p1,
+    // ATT_IMP on the lanes: its partials for the re-entries announced by
+    // acc_rd; its results leave at register 8 (pr_*)
+    input wire k_att_imp,
+    input wire [VEC_LANES*32-1:0] att_acc,
+    output wire acc_rd,
     input wire [31:0] k_clip_hi,
     input wire k_clip_inv,
     input wire [31:0] k_clip_lo,
@@ -85,7 +93,6 @@ module nh_vec_pipe #(
     output wire fnu_row_ready,
     output wire fnu_row_out_valid,
     output wire [31:0] fnu_row_out_y,
-    output wire [VEC_LANES*32-1:0] fnu_y,
     // Accumulator drain
     input wire [VEC_LANES*32-1:0] dr_data,
     input wire dr_valid,
@@ -155,6 +162,8 @@ module nh_vec_pipe #(
     end
   endgenerate
   localparam integer FNU_LAT = `NH_FNU_LAT;
+  // The function evaluation unit's lane results
+  wire [VEC_LANES*32-1:0] fnu_y;
   wire sel_fn;
   // A direct function result (k_dir) enters register 9
   wire k_dir;
@@ -454,7 +463,7 @@ module nh_vec_pipe #(
   assign pr_data = pr_r8_sel ? lane_vf : fnu_y;
   assign pr_tcnt = pr_r8_sel ? meta_reg[8][M_TCNT+:TC_W] : fdl_last[M_TCNT+:TC_W];
   assign pr_last = pr_r8_sel ? meta_reg[8][M_REND] : fdl_last[M_REND];
-  assign pr_max = pr_r8_sel && k_smax;
+  assign pr_max = pr_r8_sel && (k_smax || k_att_p1);
   // The re-entry takes the next pass and loops again unless it is the last.
   assign meta_fn = {re_p1, re_pass, fdl_last[M_PS-1:0]};
 
@@ -472,6 +481,11 @@ module nh_vec_pipe #(
       .k_fnc     (k_fnc),
       .k_smax    (k_smax),
       .k_lnorm   (k_lnorm),
+      .k_att_p1  (k_att_p1),
+      .k_att_p2  (k_att_p2),
+      .k_att_imp (k_att_imp),
+      .att_acc   (att_acc),
+      .acc_rd    (acc_rd),
       .inj_valid (vinj && it_p1),
       .inj_pass  (it_pass),
       .inj_x     (it_x),
@@ -483,6 +497,7 @@ module nh_vec_pipe #(
       .inj_sq    (inj_sq),
       .k_dir     (k_dir),
       .p8_pass   (meta_reg[8][M_PS+:PS_W]),
+      .p8_p1     (meta_reg[8][M_P1]),
       .fn8       (fn8),
       .red8      (red8),
       .redf8     (redf8),
@@ -511,9 +526,9 @@ module nh_vec_pipe #(
       .clk          (clk),
       .rst          (rst),
       .abort_req    (abort_req),
-      .in_valid     (fnu_in || a_fn_valid),
-      .in_fn        (k_att ? `NH_FNU_EXP : fn8),
-      .in_x         (k_att ? a_fn_x : lane_vf),
+      .in_valid     (fnu_in),
+      .in_fn        (fn8),
+      .in_x         (lane_vf),
       .out_valid    (fnu_out_valid),
       .out_y        (fnu_y),
       .row_valid    (fnu_row_valid),

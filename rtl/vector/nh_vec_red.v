@@ -13,7 +13,9 @@
 // Handshakes: in_valid/in_ready (in_ready[s] is a flop: set s takes a
 // vector), out_valid/out_ready (registered head of a two-entry buffer);
 // at most two rows are in the combination or the tree (with in_one:
-// admitted) and not yet taken from the output.
+// admitted) and not yet taken from the output, unless in_free (with
+// in_one: the owner takes every result as it comes, so rows enter every
+// cycle).
 // Latency: last vector to out_valid 18 + 4 * log2(LANES) cycles (SUM and
 // MAX), 5 + 4 * log2(LANES) with in_one; SUM starts 8 or 13+ cycles apart.
 // Abort: control registers reset in the first cycle; idle is a flop.
@@ -35,6 +37,7 @@ module nh_vec_red #(
     output reg [1:0] in_ready,
     input wire in_set,
     input wire in_one,
+    input wire in_free,
     input wire in_op,
     input wire in_first,
     input wire in_last,
@@ -70,7 +73,10 @@ module nh_vec_red #(
   localparam integer ST_HOLD_SA = 10;
   localparam integer ST_HOLD_SB = 11;
   localparam integer ST_L1 = 12;
-  localparam [1:0] OUT_DEPTH = 2'd2;
+  // Rows held: up to the unit's latency with in_free
+  localparam integer RESV_W = 6;
+  localparam [RESV_W-1:0] OUT_DEPTH = 2;
+  localparam [RESV_W-1:0] RESV_ONE = 1;
 
   generate
     if ((LANES < 4) || (LANES > 32) || ((1 << LOG2N) != LANES)) begin : g_lanes_check
@@ -123,8 +129,8 @@ module nh_vec_red #(
   reg [ST_L1:0] tok_max_reg;
   reg [TAG_W-1:0] tok_tag_reg[0:ST_L1];
   // Rows admitted and not yet taken from the output
-  reg [1:0] resv_reg;
-  reg [1:0] resv_next;
+  reg [RESV_W-1:0] resv_reg;
+  reg [RESV_W-1:0] resv_next;
   // Output buffer: head (the out_* ports) and one spare entry
   reg out_valid_next;
   reg sp_valid_reg;
@@ -310,9 +316,10 @@ module nh_vec_red #(
   wire resv_inc = in_one ? take_first : start;
 
   always @* begin
-    resv_next = resv_reg + {1'b0, resv_inc} - {1'b0, pop};
+    resv_next = resv_reg + (resv_inc ? RESV_ONE : {RESV_W{1'b0}}) -
+        (pop ? RESV_ONE : {RESV_W{1'b0}});
     if (abort_req) begin
-      resv_next = 2'd0;
+      resv_next = {RESV_W{1'b0}};
     end
   end
 
@@ -355,10 +362,10 @@ module nh_vec_red #(
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
       in_ready_next[i] = !abort_req && (open_next[i] ||
-          (in_one ? room_next : (set_st_next[i] == SET_FREE)));
+          (in_one ? (room_next || in_free) : (set_st_next[i] == SET_FREE)));
     end
     idle_next = (set_st_next[0] == SET_FREE) && (set_st_next[1] == SET_FREE) &&
-        !(|st_v_next) && !(|tok_next) && (resv_next == 2'd0);
+        !(|st_v_next) && !(|tok_next) && (resv_next == {RESV_W{1'b0}});
   end
 
   // -------------------------------------------------------------------------
@@ -376,7 +383,7 @@ module nh_vec_red #(
       st_v_reg <= 4'd0;
       old_reg <= 1'b0;
       tok_reg <= {(ST_L1 + 1) {1'b0}};
-      resv_reg <= 2'd0;
+      resv_reg <= {RESV_W{1'b0}};
       out_valid <= 1'b0;
       sp_valid_reg <= 1'b0;
       for (i = 0; i < 2; i = i + 1) begin

@@ -7,7 +7,8 @@
 // row results of nh_vec_red: SOFTMAX -m (pass 1 maximum) and rl = recip(l)
 // (pass 2 sum, through the function evaluation unit's row path); LAYERNORM
 // -mu, mu = fl(sum * INV_N) (pass 1) and rs = rsqrt(fl(fl(sum * INV_N) +
-// EPS)) (pass 2), with one FP32 multiplier and one adder of its own.
+// EPS)) (pass 2), with one FP32 multiplier and one adder of its own, which
+// serve ATT_P1's row scalars (nh_vec_att_scl) while x_sel is high.
 // Handshakes: adv1 (a stream 1 vector that ends its row was consumed), adv2
 // (a stream 2 vector that ends its pass-row); rr_valid (a row result, always
 // taken; pass 1 and pass 2 results each in row order); row_valid/row_ready
@@ -57,7 +58,18 @@ module nh_vec_rowp (
     input wire row_out_valid,
     input wire [31:0] row_out_y,
     // Scalar work or a row request in flight (quiesce, the POISON item)
-    output wire busy
+    output wire busy,
+    // The multiplier and the adder serve the owner of x_* (held for a
+    // command): register enables and first operands, results
+    input wire x_sel,
+    input wire [2:0] xm_en,
+    input wire [31:0] xm_a,
+    input wire [31:0] xm_b,
+    input wire [3:0] xa_en,
+    input wire [31:0] xa_a,
+    input wire [31:0] xa_b,
+    output wire [31:0] x_p,
+    output wire [31:0] x_s
 );
 
   localparam [1:0] P2 = 2'd1;
@@ -201,20 +213,23 @@ module nh_vec_rowp (
 
   nh_vec_fpmul u_mul (
       .clk(clk),
-      .en ({mv_reg[2:1], m_in}),
-      .a  (rr_value),
-      .b  (k_inv_n),
+      .en (x_sel ? xm_en : {mv_reg[2:1], m_in}),
+      .a  (x_sel ? xm_a : rr_value),
+      .b  (x_sel ? xm_b : k_inv_n),
       .p  (mul_p)
   );
 
   nh_vec_fpadd u_add (
       .clk(clk),
-      .en ({av_reg[3:1], mv_reg[3] && mk_reg[3]}),
-      .a  (mul_p),
-      .b  (k_eps),
+      .en (x_sel ? xa_en : {av_reg[3:1], mv_reg[3] && mk_reg[3]}),
+      .a  (x_sel ? xa_a : mul_p),
+      .b  (x_sel ? xa_b : k_eps),
       .cvt(1'b0),
       .s  (add_s)
   );
+
+  assign x_p = mul_p;
+  assign x_s = add_s;
 
   // -m (SOFTMAX) or -mu (LAYERNORM); the results are flushed and canonical,
   // so the sign flip is the exact negation.

@@ -64,7 +64,6 @@ module nh_vec_seq #(
     input wire fnu_row_out_valid,
     input wire [31:0] fnu_row_out_y,
     input wire fnu_row_ready,
-    input wire [VEC_LANES*32-1:0] fnu_y,
     input wire [`NH_FTAB_ADDR_W-1:0] ft_rd_addr,
     input wire ft_rd_valid,
     input wire [L-1:0] ord_grant,
@@ -133,9 +132,15 @@ module nh_vec_seq #(
     output wire [31:0] k_clip_lo,
     output wire [31:0] k_clip_hi,
     output wire k_clip_inv,
-    output wire k_att,
-    output wire a_fn_valid,
-    output wire [VEC_LANES*32-1:0] a_fn_x,
+    // The loaded attention operation runs on the lanes (ATT_P1, ATT_P2,
+    // ATT_IMP); the operand (ATT_P1 -m', ATT_IMP the partials) of their
+    // re-entries announced by acc_rd; the item may not enter (it_blk)
+    output wire k_att_p1,
+    output wire k_att_p2,
+    output wire k_att_imp,
+    output wire [VEC_LANES*32-1:0] att_acc,
+    input wire acc_rd,
+    output wire it_blk,
     output wire [META_W-1:0] meta_vec,
     // Attention sequencer: ATT_FLAG result and the loaded table regions
     output wire att_flag_valid,
@@ -306,6 +311,31 @@ module nh_vec_seq #(
   wire [`NH_FNU_FN_W-1:0] e_row_fn;
   wire [31:0] e_row_x;
   wire [`NH_FLT_INFO_W-1:0] e_pois_info;
+  wire e_it_p1;
+  // The command's path; an attention item computed on the lanes (its first
+  // pass loops) takes the VEC floating-point path whatever the command's
+  // raw-word items take
+  wire e_k_vf;
+  wire e_k_pass;
+  wire [TC_W-1:0] e_it_tcnt;
+  wire e_it_rend;
+  // An attention VEC is loaded; ATT_P1's reduction results and the row-pass
+  // controller's multiplier and adder for its row scalars
+  wire k_att;
+  wire ar_valid;
+  wire [31:0] ar_value;
+  wire ar_tag;
+  wire [2:0] xm_en;
+  wire [31:0] xm_a;
+  wire [31:0] xm_b;
+  wire [3:0] xa_en;
+  wire [31:0] xa_a;
+  wire [31:0] xa_b;
+  wire [31:0] x_p;
+  wire [31:0] x_s;
+  wire e_it_nowr;
+  wire [2:0] e_it_pass;
+  wire [31:0] e_it_s;
 
   nh_vec_eng #(
       .ARRAY_COLS  (ARRAY_COLS),
@@ -340,7 +370,7 @@ module nh_vec_seq #(
       .it_cols       (e_it_cols),
       .it_c_half     (e_it_c_half),
       .it_boff       (it_boff),
-      .it_tcnt       (it_tcnt),
+      .it_tcnt       (e_it_tcnt),
       .it_ct         (it_ct),
       .it_ctk        (it_ctk),
       .it_ctf        (it_ctf),
@@ -350,13 +380,13 @@ module nh_vec_seq #(
       .t_koff        (t_koff),
       .it_cpl        (e_it_cpl),
       .it_status     (e_it_status),
-      .it_p1         (it_p1),
+      .it_p1         (e_it_p1),
       .ws_regions    (e_ws_regions),
       .ws_req        (e_ws_req),
       .ws_ready      (ws_ready),
       .fn_busy       (fn_busy),
-      .k_vf          (k_vf),
-      .k_pass        (k_pass),
+      .k_vf          (e_k_vf),
+      .k_pass        (e_k_pass),
       .k_fmt         (k_fmt),
       .k_zp          (k_zp),
       .k_thr_hi      (k_thr_hi),
@@ -374,14 +404,14 @@ module nh_vec_seq #(
       .k_gelu        (k_gelu),
       .k_smax        (k_smax),
       .k_lnorm       (k_lnorm),
-      .it_pass       (it_pass),
-      .it_nowr       (it_nowr),
-      .it_rend       (it_rend),
-      .it_s          (it_s),
+      .it_pass       (e_it_pass),
+      .it_nowr       (e_it_nowr),
+      .it_rend       (e_it_rend),
+      .it_s          (e_it_s),
       .it_g          (it_g),
       .it_b          (it_b),
-      .pr_valid      (pr_valid),
-      .pr_sel        (pr_sel),
+      .pr_valid      (pr_valid && (!k_att || k_att_p1)),
+      .pr_sel        (pr_sel && (!k_att || k_att_p1)),
       .pr_data       (pr_data),
       .pr_tcnt       (pr_tcnt),
       .pr_last       (pr_last),
@@ -392,7 +422,19 @@ module nh_vec_seq #(
       .row_x         (e_row_x),
       .row_out_valid (fnu_row_out_valid && !k_att),
       .row_out_y     (fnu_row_out_y),
-      .pois_info     (e_pois_info)
+      .pois_info     (e_pois_info),
+      .k_att_p1      (k_att_p1),
+      .ar_valid      (ar_valid),
+      .ar_value      (ar_value),
+      .ar_tag        (ar_tag),
+      .xm_en         (xm_en),
+      .xm_a          (xm_a),
+      .xm_b          (xm_b),
+      .xa_en         (xa_en),
+      .xa_a          (xa_a),
+      .xa_b          (xa_b),
+      .x_p           (x_p),
+      .x_s           (x_s)
   );
 
   // -------------------------------------------------------------------------
@@ -408,7 +450,15 @@ module nh_vec_seq #(
   wire [L-1:0] a_rsp_due;
   wire a_it_valid;
   wire [VEC_LANES*32-1:0] a_it_x;
-  wire [31:0] a_it_m;
+  wire [VEC_LANES*32-1:0] a_it_m;
+  wire [31:0] a_it_a;
+  wire [31:0] a_it_s;
+  wire a_it_p1;
+  wire [2:0] a_it_pass;
+  wire a_it_nowr;
+  wire [TC_W-1:0] a_it_tcnt;
+  wire a_it_rend;
+  wire a_it_blk;
   wire [RPV*WADDR_W-1:0] a_it_row_word;
   wire [RPV-1:0] a_it_row_en;
   wire [RPV*COLS_W-1:0] a_it_cols;
@@ -438,6 +488,24 @@ module nh_vec_seq #(
       .eng_load      (veng_load),
       .eng_start     (veng_start),
       .k_att         (k_att),
+      .k_att_p1      (k_att_p1),
+      .k_att_p2      (k_att_p2),
+      .k_att_imp     (k_att_imp),
+      .it_blk        (a_it_blk),
+      .it_tcnt       (a_it_tcnt),
+      .it_rend       (a_it_rend),
+      .ar_valid      (ar_valid),
+      .ar_value      (ar_value),
+      .ar_tag        (ar_tag),
+      .xm_en         (xm_en),
+      .xm_a          (xm_a),
+      .xm_b          (xm_b),
+      .xa_en         (xa_en),
+      .xa_a          (xa_a),
+      .xa_b          (xa_b),
+      .x_p           (x_p),
+      .x_s           (x_s),
+      .fn_busy       (fn_busy),
       .eng_active    (a_eng_active),
       .vec_progress  (a_progress),
       .ord_valid     (a_ord_valid),
@@ -452,6 +520,15 @@ module nh_vec_seq #(
       .it_take       (vinj && k_att),
       .it_x          (a_it_x),
       .it_m          (a_it_m),
+      .it_a          (a_it_a),
+      .it_s          (a_it_s),
+      .it_p1         (a_it_p1),
+      .it_pass       (a_it_pass),
+      .it_nowr       (a_it_nowr),
+      .acc_rd        (acc_rd),
+      .acc_v         (att_acc),
+      .pr_valid      (pr_valid && k_att),
+      .pr_data       (pr_data),
       .it_row_word   (a_it_row_word),
       .it_row_en     (a_it_row_en),
       .it_cols       (a_it_cols),
@@ -461,9 +538,6 @@ module nh_vec_seq #(
       .ws_req        (a_ws_req),
       .ws_regions    (a_ws_regions),
       .ws_ready      (ws_ready),
-      .fn_valid      (a_fn_valid),
-      .fn_x          (a_fn_x),
-      .fn_y          (fnu_y),
       .row_valid     (a_row_valid),
       .row_ready     (fnu_row_ready && k_att),
       .row_fn        (a_row_fn),
@@ -488,8 +562,17 @@ module nh_vec_seq #(
   assign eng_rsp_due = e_rsp_due | a_rsp_due;
   assign it_valid = k_att ? a_it_valid : e_it_valid;
   assign it_x = k_att ? a_it_x : e_it_x;
-  assign it_m = k_att ? {VEC_LANES{a_it_m}} : e_it_m;
-  assign it_a = k_att ? {VEC_LANES{32'h8000_0000}} : e_it_a;
+  assign it_m = k_att ? a_it_m : e_it_m;
+  assign it_a = k_att ? {VEC_LANES{a_it_a}} : e_it_a;
+  assign it_s = k_att ? a_it_s : e_it_s;
+  assign it_p1 = k_att ? a_it_p1 : e_it_p1;
+  assign it_pass = k_att ? a_it_pass : e_it_pass;
+  assign it_nowr = k_att ? a_it_nowr : e_it_nowr;
+  assign it_tcnt = k_att ? a_it_tcnt : e_it_tcnt;
+  assign it_rend = k_att ? a_it_rend : e_it_rend;
+  assign it_blk = k_att && a_it_blk;
+  assign k_vf = e_k_vf || (k_att && a_it_p1);
+  assign k_pass = e_k_pass && !(k_att && a_it_p1);
   assign it_row_word = k_att ? a_it_row_word : e_it_row_word;
   assign it_row_en = k_att ? a_it_row_en : e_it_row_en;
   assign it_cols = k_att ? a_it_cols : e_it_cols;

@@ -245,10 +245,12 @@ module nh_vector #(
   wire [31:0] k_clip_lo;
   wire [31:0] k_clip_hi;
   wire  k_clip_inv;
-  wire  k_att;
-  wire [VEC_LANES*32-1:0] fnu_y;
-  wire  a_fn_valid;
-  wire [VEC_LANES*32-1:0] a_fn_x;
+  wire  k_att_p1;
+  wire  k_att_p2;
+  wire  it_blk;
+  wire  k_att_imp;
+  wire [VEC_LANES*32-1:0] att_acc;
+  wire  acc_rd;
   wire [META_W-1:0] meta_vec;
 
   nh_vec_core #(
@@ -304,8 +306,6 @@ module nh_vector #(
       .vec_rsp_poison(vec_rsp_poison),
       .vec_rsp_rdata(vec_rsp_rdata),
       .vec_rsp_valid(vec_rsp_valid),
-      .a_fn_valid(a_fn_valid),
-      .a_fn_x(a_fn_x),
       .eng_active(eng_active),
       .first_due(first_due),
       .fnu_row_fn(fnu_row_fn),
@@ -326,7 +326,12 @@ module nh_vector #(
       .it_shift(it_shift),
       .it_valid(it_valid),
       .it_x(it_x),
-      .k_att(k_att),
+      .k_att_p1(k_att_p1),
+      .k_att_p2(k_att_p2),
+      .k_att_imp(k_att_imp),
+      .att_acc(att_acc),
+      .acc_rd(acc_rd),
+      .it_blk(it_blk),
       .k_clip_hi(k_clip_hi),
       .k_clip_inv(k_clip_inv),
       .k_clip_lo(k_clip_lo),
@@ -380,7 +385,6 @@ module nh_vector #(
       .fnu_row_ready(fnu_row_ready),
       .fnu_row_out_valid(fnu_row_out_valid),
       .fnu_row_out_y(fnu_row_out_y),
-      .fnu_y(fnu_y),
       .quiesced(quiesced),
       .array_cpl_valid(array_cpl_valid),
       .array_cpl_status(array_cpl_status),
@@ -429,7 +433,6 @@ module nh_vector #(
       .fnu_row_out_valid(fnu_row_out_valid),
       .fnu_row_out_y(fnu_row_out_y),
       .fnu_row_ready(fnu_row_ready),
-      .fnu_y(fnu_y),
       .ft_rd_addr(ft_rd_addr),
       .ft_rd_valid(ft_rd_valid),
       .ord_grant(ord_grant),
@@ -498,9 +501,12 @@ module nh_vector #(
       .k_clip_lo(k_clip_lo),
       .k_clip_hi(k_clip_hi),
       .k_clip_inv(k_clip_inv),
-      .k_att(k_att),
-      .a_fn_valid(a_fn_valid),
-      .a_fn_x(a_fn_x),
+      .k_att_p1(k_att_p1),
+      .k_att_p2(k_att_p2),
+      .k_att_imp(k_att_imp),
+      .att_acc(att_acc),
+      .acc_rd(acc_rd),
+      .it_blk(it_blk),
       .meta_vec(meta_vec),
       .cmd_ready(cmd_ready),
       .cpl_valid(cpl_valid),
