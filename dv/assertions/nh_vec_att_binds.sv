@@ -4,7 +4,7 @@ bind nh_vec_att nh_vec_att_chk #(
     .CAP   (CAP),
     .IDEPTH(IDEPTH),
     .GI_W  (GI_W),
-    .CIF_W (CW + 1),
+    .CIF_W (CIF_W),
     .ICNT_W(ICNT_W)
 ) u_nh_vec_att_chk (
     .clk           (clk),

@@ -52,9 +52,9 @@ module nh_vec_att #(
     // An attention VEC is loaded (the item selects), and work or reads due
     output reg k_att,
     // The loaded operation's items are computed on the lanes
-    output wire k_att_p1,
-    output wire k_att_p2,
-    output wire k_att_imp,
+    output reg k_att_p1,
+    output reg k_att_p2,
+    output reg k_att_imp,
     // Items of the pipeline still loop through the function unit
     input wire fn_busy,
     output wire eng_active,
@@ -141,7 +141,11 @@ module nh_vec_att #(
   localparam integer RW = (NR > 1) ? $clog2(NR) : 1;
   localparam integer GRP = 8;
   localparam integer GI_W = 3;
-  localparam integer CAP = 8;
+  // ATT_P1 chunks in flight (admission to the update of l): a chunk's sum
+  // comes about 90 (smallcell) to 100 (macrocell) cycles after its entry,
+  // so 16 cover the update's 8 cycles a chunk
+  localparam integer CAP = 16;
+  localparam integer CIF_W = $clog2(CAP + 1);
   localparam integer IDEPTH = 16;
   localparam integer RDEPTH = 8;
   localparam integer CW = $clog2(VL + 1);
@@ -209,6 +213,20 @@ module nh_vec_att #(
       k_att <= 1'b0;
     end else if (eng_load) begin
       k_att <= d_att;
+    end
+  end
+
+  // The operations on the lanes, as flops: they select the pipeline's
+  // re-entry operands and the reduction unit's input
+  always @(posedge clk) begin
+    if (rst) begin
+      k_att_p1 <= 1'b0;
+      k_att_p2 <= 1'b0;
+      k_att_imp <= 1'b0;
+    end else if (eng_load) begin
+      k_att_p1 <= d_att && (d_op[1:0] == 2'd0);
+      k_att_p2 <= d_att && (d_op[1:0] == 2'd2);
+      k_att_imp <= d_att && (d_op[1:0] == 2'd3);
     end
   end
 
@@ -503,7 +521,7 @@ module nh_vec_att #(
   reg acur_sel;
   reg [15:0] c0_reg;
   reg [GI_W-1:0] gi_reg;
-  reg [CW:0] cif_reg;
+  reg [CIF_W-1:0] cif_reg;
   wire [ICNT_W-1:0] iocc_reg;
   wire st_push;
   wire chunk_done;
@@ -541,7 +559,7 @@ module nh_vec_att #(
   localparam [ICNT_W-1:0] IDEPTH_C = IDEPTH[ICNT_W-1:0];
   wire i_room = (iocc_reg + i_need_w) <= IDEPTH_C;
   wire i_room1 = iocc_reg < IDEPTH_C;
-  localparam [CW:0] CAP_C = CAP[CW:0];
+  localparam [CIF_W-1:0] CAP_C = CAP[CIF_W-1:0];
   wire r_room = !op_imp || dlt_reg || !av_glast || imp_room;
   wire c_room = !op_p1 || (cif_reg < CAP_C);
   wire adm_base = (ph_reg == PH_MAIN) && !pois_reg && av_valid && bv_ok && (cp || ws_ready) &&
@@ -926,15 +944,13 @@ module nh_vec_att #(
   assign it_c_half = sel_l ? l_c_half : i_c_half;
   assign it_cpl = !sel_l && i_cpl;
   assign it_status = sel_l ? `NH_ST_OK : i_status;
-  assign k_att_p1 = k_att && op_p1;
-  assign k_att_p2 = k_att && op_p2;
-  assign k_att_imp = k_att && op_imp;
 
   always @(posedge clk) begin
     if (rst || abort_req || eng_start) begin
-      cif_reg <= {(CW + 1) {1'b0}};
+      cif_reg <= {CIF_W{1'b0}};
     end else begin
-      cif_reg <= cif_reg + {{CW{1'b0}}, adm && op_p1} - {{CW{1'b0}}, chunk_done};
+      cif_reg <= cif_reg + {{(CIF_W - 1) {1'b0}}, adm && op_p1} -
+          {{(CIF_W - 1) {1'b0}}, chunk_done};
     end
   end
 

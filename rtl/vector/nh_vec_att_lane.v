@@ -124,7 +124,9 @@ module nh_vec_att_lane #(
   localparam [31:0] FP_ONE = 32'h3F80_0000;
   localparam [31:0] FP_NZERO = 32'h8000_0000;
   localparam [31:0] FP_QNAN = 32'h7FC0_0000;
-  localparam integer MDEPTH = 8;
+  // -m' of the ATT_P1 chunks between their maximum and their re-entry (at
+  // most the owner's 16 chunks in flight)
+  localparam integer MDEPTH = 16;
   // An ATT_P1 item's SUM leaves the fnu 3 * (8 + NH_FNU_LAT) + NH_FNU_LAT
   // cycles after its entry, its MAX register 8 eight cycles after: no item
   // enters P1_GAP cycles after another, so the two never meet
