@@ -111,9 +111,11 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
                  the integer (REQUANT)
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_rd``, ``nh_vec_att_walk``,
-                 ``nh_vec_att_dp``, ``nh_vec_att_scl``, ``nh_vec_att_isrc``,
-                 ``nh_vec_att_item``, ``nh_vec_att_imp`` and
-                 ``nh_vec_att_tok``; section "Attention VEC operations")
+                 ``nh_vec_att_lane``, ``nh_vec_att_scl``,
+                 ``nh_vec_att_isrc``, ``nh_vec_att_item``,
+                 ``nh_vec_att_imp`` and ``nh_vec_att_tok``; section
+                 "Attention VEC operations"): control only, their
+                 arithmetic on the lanes, ``nh_vec_red`` and ``nh_vec_rowp``
 ================ ==============================================================
 
 Parameters
@@ -410,12 +412,12 @@ LAYERNORM 2    1       2       (built: the row-pass controller enters the
                                adder's result (pass code 5)
 LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)`` (built: MA
                                order, a loop for ``d``; AM: pass code 1)
-ATT_P1         3       1       ``fl(x * SCALE)`` before the chunk maximum, then
-                               again with ``fl(d * LOG2E)`` (built: its own
-                               datapath, ``nh_vec_att_dp``)
-ATT_P2         4       1       ``SCALE``, ``LOG2E``, ``r`` and 255 (built: as
-                               ATT_P1)
-ATT_IMP        3       1       ``SCALE``, ``LOG2E``, ``r`` (built: as ATT_P1)
+ATT_P1         3       4       ``fl(x * SCALE)`` before the chunk maximum, then
+                               again with ``fl(d * LOG2E)`` (built: ``s``
+                               loops instead of ``x`` re-entering, one loop
+                               more while ``m'`` forms)
+ATT_P2         4       4       ``SCALE``, ``LOG2E``, ``r`` and 255
+ATT_IMP        3       3       ``SCALE``, ``LOG2E``, ``r``
 ============== ======= ======= ================================================
 
 In the macrocell an INT32 vector is four beats of the scratchpad, so the
@@ -486,17 +488,21 @@ two rows in flight the wait for a row's pass 3 scalar is hidden only by
 the next row's pass 1); the transposed VEC store of whole words through
 the corner-turn buffer where its rows are whole vectors (one element per
 word where they are not or its INT8 vectors are less than a beat: "VEC
-stream engine"); and the attention operations on ``nh_vec_att_dp``
-("Attention VEC operations": its own conversion adder, two multipliers and
-subtract, the rescale adder and multiplier, a maximum tree and a sum tree,
-at one vector per cycle), with ATT_IMP's ``+0`` updates of a command in
-which no row takes part. Not built: the attention operations on the lane
-path and on the reduction unit (ATT_P1's chunk maximum and sum stay on its
-own trees), and the rates above that the Built column does not reach; the
+stream engine"); and the attention operations ATT_P1, ATT_P2 and ATT_IMP
+as control words through the lanes ("Attention VEC operations", "Lane
+items": the input conversion an ``nh_vec_incvt`` of ``nh_vec_att_lane``,
+ATT_P1's chunk maximum and sum as one-vector rows of the stream engine's
+``nh_vec_red``, its rescale argument and update of ``l`` on
+``nh_vec_rowp``'s multiplier and adder, ``recip`` and the rescale ``exp`` on
+the function unit's row path, ``max(m, cm)`` a compare in
+``nh_vec_att_lane``), with ATT_IMP's ``+0`` updates of a command in which no
+row takes part. Not built: ATT_P1 at the table's three lane cycles (built
+four), and the rates above that the Built column does not reach; the
 figures of :doc:`../synthesis` are those named there. ``nh_vec_att`` has
-784 lines of logic with DELTA and STREAM, after its item sources moved
-into ``nh_vec_att_isrc`` (796 before both), above the coding standard's
-600: its admission is the next part to move into a module of its own.
+872 lines of logic (784 before its operations moved to the lanes: the new
+ports and the select between its two item FIFOs), above the coding
+standard's 600: its admission is the next part to move into a module of its
+own.
 
 What was run on the shared multiplier and adder and the direct function
 results: Verilator ``-Wall``, slang and the format check on the smallcell;
@@ -2801,10 +2807,14 @@ nh_vec_att_isrc  the item sources (completion, row states, ``a + b``, P,
                  count
 nh_vec_att_item  item store information (row-major groups) and the item
                  FIFO
-nh_vec_att_dp    the vector datapath (below), fixed latency, no stall; the
-                 FIFO of DELTA's start vectors
+nh_vec_att_lane  the input conversion of the admitted scores (an
+                 ``nh_vec_incvt``), the lane items of ATT_P1, ATT_P2 and
+                 ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
+                 and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
+                 and the FIFO of DELTA's start vectors
 nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
-                 per-chunk update of ``l``
+                 rescale argument and per-chunk update of ``l`` on
+                 ``nh_vec_rowp``'s multiplier and adder
 nh_vec_att_imp   ATT_IMP's result FIFO (sums, STREAM's values), the ``+0``
                  vectors of a command in which no row takes part and of
                  STREAM past VALID, the keep-list pairing
@@ -2819,11 +2829,10 @@ it; its default ``MAX_HEADS`` is what ``nh_vector`` passes in this release,
 which equals ``ARRAY_ROWS`` in the smallcell); CAUSAL (``w14`` bit 1, QPOS
 in ``w12`` bits 16:0) masks lane ``e`` of a vector at position ``p`` of row
 ``r`` when ``p + e > QPOS + r`` (one 19-bit difference per vector and a
-compare per lane at admission), and the datapath puts ``-inf`` in place of
-``s`` at a masked lane in the register that holds ``fl(x * SCALE)``, before
-the chunk maximum and the subtraction, so ``d = -inf``, ``e = exp(-inf) =
-+0``, ``P = +0`` follow from the same operations (a mask bit per lane
-travels seven registers beside the conversion and the multiplier); ATT_P2
+compare per lane at admission), and a masked lane enters the lanes as ``x
+= -inf`` with the multiplier ``1.0``, so ``s = -inf`` before the chunk
+maximum and the subtraction, and ``d = -inf``, ``e = exp(-inf) = +0``, ``P
+= +0`` follow from the same operations ("Lane items"); ATT_P2
 with MANY writes ``pq = 0`` at the COLS positions of each row below ROWS
 outside ROW_MASK, as items of ``+0`` after the command's other items
 (``fl(+0 * 255)`` gives 0). DELTA (``w14`` bit 2) and STREAM (bit 3) are
@@ -2832,19 +2841,25 @@ built as section "DELTA and STREAM" below describes.
 Structure. While one of the four is loaded (``k_att``), ``nh_vector``
 takes the items, the operand read requests, the working-set request, the
 row-path requests and the poison address from ``nh_vec_att`` instead of the
-stream engine, and the lane path of ``nh_vec_fnu`` takes its vectors (no
-function item of the pipeline is in flight then; the drain never uses the
-unit). ``R = ARRAY_ROWS`` equals ``VEC_LANES`` in both configurations
-(checked at elaboration), so one numeric chunk of ATT_P1 is one lane
-vector. The phases of a command: the row bases of A, B and C (one row per
-cycle, one adder each, no multiply) with the rows taking part (ROW_MASK)
-and the first and last of them; the state words ``(m, l)`` of the rows
-taking part, one 64-bit word per row at ``P + 8r``, read on scratchpad
-lane 0 (not for ATT_P1 with ATT_INIT); ATT_P2 and ATT_IMP then ask the row
-path for ``recip(l)`` of each row; then the walks. A row outside ROW_MASK is
-neither read nor written. ATT_FLAG compares ``l`` with L_THR (FP32, zeros
-equal, false with a NaN) after the state reads, pulses ``att_flag_valid``
-with ``att_flag`` and completes.
+stream engine. Its arithmetic is that of "Lane datapath, reduction tree and
+operation classes": the items of ATT_P1, ATT_P2 and ATT_IMP loop through the
+lanes' multiplier and adder and the function unit's lane path under
+``nh_vec_mpass`` (``k_att_p1``, ``k_att_p2``, ``k_att_imp``); ATT_P1's chunk
+maximum and sum are one-vector rows of the stream engine's ``nh_vec_red``
+(``in_one`` with ``in_free``: every result is taken as it comes, so a row
+enters every cycle) and its row scalars use ``nh_vec_rowp``'s multiplier and
+adder (``x_sel``); the stream engine itself is not started. ``R =
+ARRAY_ROWS`` equals ``VEC_LANES`` in both configurations (checked at
+elaboration), so one numeric chunk of ATT_P1 is one lane vector. The
+phases of a command: the row bases of A, B and C (one row per cycle, one
+adder each, no multiply) with the rows taking part (ROW_MASK) and the first
+and last of them; the state words ``(m, l)`` of the rows taking part, one
+64-bit word per row at ``P + 8r``, read on scratchpad lane 0 (not for ATT_P1
+with ATT_INIT); ATT_P2 and ATT_IMP then ask the row path for ``recip(l)`` of
+each row; then the walks. A row outside ROW_MASK is neither read nor
+written. ATT_FLAG compares ``l`` with L_THR (FP32, zeros equal, false with a
+NaN) after the state reads, pulses ``att_flag_valid`` with ``att_flag`` and
+completes.
 
 Walks. One A walk per row taking part (ATT_IMP: per group of 8 vectors of
 positions and per row, so the walk is column-block-major: the rows of one
@@ -2855,55 +2870,81 @@ reads the B row with each A row; ATT_IMP with ATT_KLIST reads the keep list
 of each group (u16 elements) on the B reader, ahead of the sums as far as
 its buffers go.
 
-Datapath (``nh_vec_att_dp``, per lane; registers in brackets): ``x =
-fl(a)`` (``nh_vec_fpadd`` conversion, 4), ``s = fl(x * SCALE)``
-(``nh_vec_fpmul``, 3), the chunk maximum ``cm`` of the enabled ``s`` (a tree
-of ``nh_vec_red_fmax``, one level per register; positions past COLS are
-``-inf``), ``m' = max(m, cm)`` (1; ``m`` the stored ``m`` made canonical at a
-row's first chunk or ``-inf`` with ATT_INIT, else the previous chunk's
-``m'``, so chunks of one row loop in one register), ``d = fl(s + (-m'))``
-(4), ``t = fl(d * LOG2E)`` (3), ``e = exp(t)`` on the lane path of
-``nh_vec_fnu`` (``NH_FNU_LAT``). Beside ``d`` and ``t`` the same adder and
-multiplier form ATT_P1's rescale argument ``fl(fl(m + (-m')) * LOG2E)`` of
-the chunk. ATT_P1 then sums ``e`` in a pairwise tree (positions past COLS
-``+0``; ``log2 VEC_LANES`` levels of adders, 4 registers each): ``cs``.
-ATT_P2 and ATT_IMP take ``m`` as stored and ``P = fl(e * recip(l))`` (3;
-``+0`` for a row with ``m = -inf``); ATT_IMP adds ``P`` to the position's
-partial sum, ``fl(acc + P)`` (4) with ``acc = +0`` at the first row taking
-part, in one partial register per vector of the group. So every ``fl`` of
-the page is one operation of these units, in the specified order.
+Lane items (``nh_vec_att_lane``). Each admitted vector's INT32 scores
+(``a + b`` with B_MODE 1) pass the input conversion, ``x = fl(fp32(a))``
+(two registers, never stalled), into a FIFO of 8 items, reserved at
+admission. A causally masked lane and a lane past the element count get
+``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
+exactly, in place of ``s`` as the attention sequencer page specifies. An
+item enters register 1 with pass code 0 and loops (``nh_vec_mpass``; every
+loop 19 cycles):
+
+* ATT_P1: ``s = fl(fl(x * SCALE) + -0)`` leaves register 8 for
+  ``nh_vec_red`` (MAX, the element count as the enables: ``cm``) and loops
+  (PASS); the re-entry ``fl(fl(s * 1.0) + -0)`` loops again (PASS) while
+  ``m' = max(m, cm)`` forms (``nh_vec_red_fmax``; ``m`` the stored ``m``
+  made canonical at a row's first chunk or ``-inf`` with ATT_INIT, else the
+  previous chunk's ``m'``); ``d = fl(fl(s * 1.0) + (-m'))`` (PASS), ``t =
+  fl(fl(d * LOG2E) + -0)`` (EXP), and the function unit's ``e`` goes to
+  ``nh_vec_red`` (SUM: ``cs``). ``s * 1.0`` and ``+ -0`` are exact, so every
+  ``fl`` is the page's. Four lane cycles per vector: the one loop more than
+  the table's three waits for ``m'``, which forms 34 cycles after the
+  entry in the macrocell (register 8, the tree's 25 cycles, the compare)
+  and is taken 37 cycles after it (asserted). The MAX leaves register 8
+  eight cycles after the entry and the SUM the function unit 76 cycles
+  after it, so an item does not enter 68 cycles after another
+  (``it_blk``: it stays offered) and the two never meet at the tree's one
+  input.
+* ATT_P2: ``d = fl(fl(x * SCALE) + (-m))`` (PASS), ``t = fl(fl(d * LOG2E)
+  + -0)`` (EXP), ``P = fl(fl(e * r) + -0)`` (PASS, ``r = recip(l)`` kept
+  in ``nh_vec_mpass``'s scalar FIFO), ``fl(fl(P * 255) + -0)`` to the INT8
+  output stage (OUT_SIGNED 0, OUT_ZP 0: round to nearest even, saturation
+  to [0, 255], NaN to 0), stored as u8 at the row's columns: four lane
+  cycles, one slot.
+* ATT_IMP: as ATT_P2 up to ``e``, then ``fl(fl(e * r) + acc)`` leaves
+  register 8 (no slot): ``acc`` is the position's partial, read in the cycle
+  before the re-entry (37 cycles after the entry) from one partial vector
+  per vector of the group, ``+0`` at the group's first row taking part (or
+  DELTA's start vector), and written with the result (46 cycles after the
+  entry): three lane cycles.
+* A row with ``m = -inf`` (ATT_P2, ATT_IMP) enters as ``fl(fl(+0 * +0) +
+  -inf) = -inf`` with ``r = +0``, so ``P = +0`` and an add of ``+0``.
 
 Row scalars (``nh_vec_att_scl``, ATT_P1). Each chunk's record ``(row, m,
-m', rescale argument)`` asks the row path for ``exp`` (requests held in a
-register until accepted, one per two cycles), and with its result and the
-chunk's ``cs`` the update ``l = fl(fl(l * rescale) + cs)`` runs, one chunk
-at a time (one multiplier and one adder, 8 cycles a chunk), ``l`` taken from
-the previous chunk of the row or, at a row's first chunk, the stored ``l``
-(``+0`` with ATT_INIT). A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
-as they were. After a row's last chunk the row's state is an item.
+m')`` gets ``dm = fl(m + (-m'))`` and ``tm = fl(dm * LOG2E)``, asks the row
+path for ``exp(tm)`` (requests held in a register until accepted), and with
+its result and the chunk's ``cs`` the update ``l = fl(fl(l * rescale) +
+cs)`` runs, one chunk at a time (8 cycles a chunk), ``l`` taken from the
+previous chunk of the row or, at a row's first chunk, the stored ``l``
+(``+0`` with ATT_INIT). The four operations run on ``nh_vec_rowp``'s
+multiplier and adder, one operation entering each per cycle (the update
+first). A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l`` as they
+were. After a row's last chunk the row's state is an item.
 
 Items. Results leave through the pipeline as VEC items against slot
 credits, as the stream engine's do: ATT_P1 stores ``a + b`` (B_MODE 1) and
 each row's state ``(m, l)`` as raw 32-bit words (the INT32 pass of CVT to
-FP32); ATT_P2 gives each ``P`` vector with ``m = 255.0``, ``a = -0``, so the
-lane forms ``fl(P * 255)`` and the INT8 output stage (OUT_SIGNED 0, OUT_ZP
-0) rounds to nearest even, saturates to [0, 255] and maps NaN to 0; the
-command's last item has no row and carries the completion (OK or
-POISON). Items wait in a FIFO of 16; a vector is admitted only with room
-reserved for its items (ATT_P1 also at most 8 chunks in flight, ATT_IMP
-room for its group's sums in a FIFO of 8), since the datapath does not
-stall. ATT_IMP's sums of a group's last row go to ``nh_vec_att_tok``, which
-walks the positions in order: two consecutive positions with tokens ``2p``
-and ``2p + 1`` are one beat with mask ``2'b11``, any other token a beat of
-its own (a vector's last position with an even token waits for the next
+FP32); ATT_P2's lane items are its u8 stores; the command's last item has no
+row and carries the completion (OK or POISON), after every item still in a
+loop. Raw-word items wait in a FIFO of 16 (``nh_vec_att_isrc``), lane items
+in their FIFO of 8; an item offered and not taken stays offered. A vector is
+admitted only with room reserved for its items (ATT_P1 also at most 16
+chunks from admission to their update of ``l``, which covers the about 100
+cycles from a chunk's entry to its ``cs``, ATT_P1 to its maximum and ATT_IMP
+to its last result at most 16 vectors, ATT_IMP room for its group's sums in
+a FIFO of 8).
+ATT_IMP's sums of a group's last row go to ``nh_vec_att_tok``, which walks
+the positions in order: two consecutive positions with tokens ``2p`` and
+``2p + 1`` are one beat with mask ``2'b11``, any other token a beat of its
+own (a vector's last position with an even token waits for the next
 vector's first); the token is the position or, with ATT_KLIST, the list's
 entry. The completion item follows the last accepted beat.
 
-Hazard of ATT_IMP: a vector reads its partial three registers after the
-exp and writes it four later; two vectors of the same partial are admitted
-at least five cycles apart (a four-entry history of the admitted indices;
-a group of fewer than five vectors waits), so every read sees the previous
-row's sum.
+Hazard of ATT_IMP: an item reads its partial 37 cycles after its entry and
+writes it 46 cycles after; an item of the same partial index enters 11
+cycles after the previous one at the earliest (a ten-entry history of the
+entered indices; the item waits at the head of its FIFO), so every read
+sees the previous row's sum.
 
 Poison. A poisoned state word, A, B or keep-list word stops the walks: no
 vector is admitted after it, the other walks are read to their end and
@@ -2928,10 +2969,10 @@ rounded up to a multiple of ``VEC_LANES``.
   + 4t`` below ``vr``, ahead of the sums as far as its buffers go. A vector
   of the group's first row taking part that starts below ``vr`` is
   admitted only with its delta vector (lanes past ``vr`` ``+0``), which
-  enters a FIFO of 8 vectors in ``nh_vec_att_dp`` with it; in the register
-  where that row's partial is ``+0`` (three registers after the exp) the
-  vector takes its delta vector instead, so the first add is ``fl(delta +
-  P)`` and the later rows add as before. The sums of a group's last row
+  enters a FIFO of 8 vectors in ``nh_vec_att_lane`` with it; where that
+  row's partial is ``+0`` the item takes its delta vector instead, so the
+  first add is ``fl(fl(e * r) + delta)`` and the later rows add as
+  before. The sums of a group's last row
   are items (one per vector, reserved at admission as ATT_P2's), stored as
   raw FP32 words at ``w15 + 4t``; an odd count of positions is stored with
   ``+0`` in the next lane, so every word is whole. No token beat is sent.
@@ -2939,10 +2980,10 @@ rounded up to a multiple of ``VEC_LANES``.
   groups are whole words apart, so a read never meets a write of the same
   command.
 * DELTA with no row taking part, and STREAM, take the *copy form*: each
-  position's result is its word, no vector enters the datapath. Row 0's A
+  position's result is its word, no vector enters the lanes. Row 0's A
   walks (DELTA: at ``w15`` instead of A) read the ``vr`` positions in
   groups of 8 vectors; each vector (lanes past ``vr`` ``+0``) is taken
-  past the datapath, DELTA's as an item written back unchanged (whole
+  past the lanes, DELTA's as an item written back unchanged (whole
   words as above), STREAM's into the token unit's result FIFO as a sum
   vector would be (against the same room count). Then the positions from
   ``vup`` to COLS get ``+0``: DELTA's as items from the zero generator of
@@ -2956,17 +2997,16 @@ rounded up to a multiple of ``VEC_LANES``.
   ``NB32`` write beats per vector of the last row (both on the VEC lanes),
   so a group of ``N`` rows takes about ``(N + 2) NB32`` beats per vector
   of positions instead of ``N NB32`` (the first row reads two vectors per
-  vector of positions; at that rate the FIFO of 8 start vectors covers the
-  datapath's latency of ``30 + log2 VEC_LANES`` cycles to the partial
-  in both configurations, so it does not slow the row; computed from the
-  structure, not measured). STREAM moves one
+  vector of positions; the FIFO of 8 start vectors holds them from
+  admission to the partial read 37 cycles after the item's entry;
+  computed from the structure, not measured). STREAM moves one
   vector per ``max(NB32, VEC_LANES / 2)`` cycles (its reads, or its token
   beats, two positions per beat).
 * Poison and abort: a poisoned delta-buffer word (B reader) or copied word
   (A reader) stops the walks as any operand word does (rule above), and the
   command completes with POISON and one ``NH_FLT_POISON`` event naming the
   word, also when the abort comes first (section "Fault events"); the
-  FIFO of start vectors clears with the datapath at an abort.
+  FIFO of start vectors clears with the lane items at an abort.
 
 Ports (``nh_vector``): ``att_flag_valid`` (a flop, one pulse per ATT_FLAG,
 before its completion), ``att_flag`` (``MAX_HEADS`` bits, row ``r`` in bit
@@ -2979,99 +3019,83 @@ Checker ``nh_vec_att_chk`` (``nh_vec_att_binds``): token beats held until
 accepted and never empty, one ATT_FLAG pulse per ATT_FLAG before its
 completion item, items held until taken, an A reader started only when its
 previous walk was read out, the chunk and item credits within their FIFOs,
-the ATT_IMP spacing of a partial index, the completion item last, no
-token beat with DELTA and its start-vector FIFO never read empty, an empty
-datapath during a copy-form command and no function or recip request
-during STREAM, nothing admitted and no item but the completion after a
-poisoned state word; the
-readers' and formers' own checkers are bound to the new instances too.
+the ATT_IMP spacing of a partial index at the lanes' entry, the completion
+item last, no token beat with DELTA and its start-vector FIFO never read
+empty, no lane item during a copy-form command and no function or recip
+request during STREAM, nothing admitted and no item but the completion
+after a poisoned state word, ATT_P1's ``-m'`` present when its re-entry
+takes it; the readers' and formers' own checkers are bound to the new
+instances too.
 
-Rates (cycles from the VEC's issue to its completion). The datapath
-takes one vector per cycle; its latency from admission is ``16 + log2
-VEC_LANES`` cycles to the chunk record, ``27 + log2 VEC_LANES`` to ``e``,
-``30 + log2 VEC_LANES`` to ``P`` and ``28 + 5 log2 VEC_LANES`` to ``cs``. An
-INT32 vector is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A
-is read at one vector per ``NB32`` cycles at best; ATT_P2's u8 items take one
-slot and one write each. Measured in the smallcell (4 lanes, one scratchpad
-lane, every operation checked against the model bit for bit; a simulation
-outside the suite): ATT_P1 over 4 rows of one chunk with ATT_INIT, 159
-cycles; ATT_P1 over one row of 256 positions (64 chunks), 584 cycles (about
-9 cycles per chunk: the update loop); ATT_P2 over 4 rows of 256 positions,
-962 cycles (256 vectors; the one lane moves 3 words per vector); ATT_IMP over
-the same rows, 656 cycles. Macrocell, estimated from the same structure and
-not measured: ATT_P1 over one chunk of 16 rows about 300 cycles (16 cycles
-of row bases, about 25 of state reads, the 16 vectors at one per 4 cycles,
-about 90 of latency and 8 cycles per chunk update), well under the 1,024
-cycles of the next chunk's K fetch; a single-row ATT_P1 of 2,048 positions
-(the refetch rerun) about 600 cycles (64 chunks, 8 cycles each); ATT_P2 over
-16 rows of 2,048 positions about 5,100 cycles (1,024 vectors of 4 read beats
-and one write beat); ATT_IMP about 4,500 (the same reads, the token beats of
-a group overlapping the next group's reads).
+Rates (cycles from the VEC's issue to its completion). ATT_P1 takes four
+lane cycles per vector, ATT_P2 four and ATT_IMP three (the operation
+classes table and its rates table); an entry's results come 46 (ATT_IMP),
+57 + 10 (ATT_P2's store) and 76 cycles (ATT_P1's ``e``; ``cs`` 13 and 25
+cycles later in the smallcell and the macrocell) after it. An INT32 vector
+is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
+one vector per ``NB32`` cycles at best, and the lanes bound the rate in the
+smallcell; ATT_P2's u8 items take one slot and one write each. ATT_P1's
+update of ``l`` takes 8 cycles a chunk, one chunk at a time. Measured in
+the smallcell only, with the cases of the VEC rate test run outside the
+suite on the smallcell build (32 vectors each, issue to completion, this
+design against the one before it on its own build): ATT_P1 with ATT_INIT
+388 cycles (330 before), ATT_P2 241 (185), ATT_IMP 214 (178): the loops'
+latency (57 to 76 cycles from an entry) and, in the smallcell, ATT_P1's
+four lane cycles against two read beats; every other class of the test
+took the same cycles as before. Macrocell (``test_vec_rate``, 128 vectors
+each, 16 rows of 256 positions): ATT_P1 with ATT_INIT 1,186 cycles (1,133
+before, bound 671: its update of ``l``), ATT_P2 890 and ATT_IMP 888 (bound
+959 each), every other class the figure it had before.
 
-What was run: Verilator ``-Wall`` and slang on ``nh_vec_att`` with the
-smallcell and the macrocell parameters; ``make lint`` and ``make elab`` on
-``nh_npu_smallcell`` (the format check included); in the suite (smallcell,
-every checker bound, ATTN_PRESENT 1), besides the tests named conv,
-requant, int8, pruned, abort, watchdog, perf and array and
-``test_ext_desc_errors``, ``test_att_ext_desc_errors`` and
-``test_select_desc_errors``, which pass:
-the tests named ``test_vec`` (``test_vec_att_ops`` fails only on its own
-check that the rerun stores ``16*a + b``, where the attention sequencer page
-and the model store ``a + b``; its memory image and token table match the
-model), ``test_attn`` (the six smallcell ATTN tests pass),
-``test_matmul``, ``test_bf16``, ``test_gemm``, ``test_select``, ``test_imp``,
-``test_desc_errors`` (fails only in its case "ATTN not present", which
-expects NO_ENGINE). ``make syn-block-vec_att`` (smallcell parameters, 10%
-port delay, 2,500 ps, before placement): 155,576 cells, 20,700 um2, no
-macro, worst slack +561.6 ps (input to register; register to register
-693.0 ps). ``make syn-block-vec_eng`` after the change: 62,835 cells, 8,090
-um2, +728.8 ps. ``make syn-block-vector`` (the whole unit, smallcell lanes
-with the macrocell's ``MAX_HEADS`` and ``MAX_TOKENS``, 40%
-port delay): 487,204 cells, 2 macros, 65,400 um2, worst slack -278.9 ps
-(VIOLATED, input to register: ``abort_req`` through the function result's
-re-entry select into a lane adder of the row-reduction unit; register to
-register +536.3 ps), against 290,306 cells, 37,200 um2 and -53.1 ps before.
-The whole unit with all of its smallcell parameters is in
-:doc:`../synthesis` ("Unit blocks with the smallcell's parameters").
-Not run: the macrocell simulations of these operations.
+What was run on the attention operations on the lanes: Verilator ``-Wall``,
+slang and the format check on the smallcell; in the suite (smallcell, every
+checker bound, the new properties included) the selection of the names
+vec, attn, softmax, layernorm, imp, cascade, prefill and decode, 46 tests,
+passes: the 36 top-level tests named ``test_vec``, ``test_attn``,
+``test_imp``, ``test_matmul_imp_head`` and ``test_vector_during_drain``,
+among them ``test_vec_att_ops``, ``test_vec_att_delta`` (DELTA and
+STREAM), ``test_vec_att_errors``, ``test_vec_att_poison``,
+``test_vec_att_state_poison``, ``test_vec_att_abort``,
+``test_vec_fp_drain_mix`` (every class beside a streaming floating-point
+drain) and the ATTN tests with MANY, CAUSAL, NIBBLE, importance, abort and
+refetch, and the ten of the attention sequencer's unit bench (``attn/``).
+``make syn-block-vec_att`` (smallcell parameters, 10% port delay, 2,500
+ps, before placement): 107,516 cells, 14,500 um2, worst slack +1,065.9 ps
+(169,613 cells, 22,500 um2, +495.0 ps before, in one series of runs on the
+shared machine); ``make syn-block-vec_att_lane``: 29,300 cells, 3,950 um2,
++1,017.4 ps; ``FLATTEN=0 make syn-block-vector`` (the whole unit,
+smallcell parameters, 40% port delay): 443,666 cells, 2 macros, 60,200
+um2 (536,998 cells and 71,800 um2 before, in the same series), worst slack
+-731.0 ps, input to register from ``abort_req`` through the attention
+walk's start and the store's operand read port into ``nh_vec_att_rows``'s
+row counter (-518.6 ps before, on the same path into a reader's register;
+this change leaves the walk, the readers, the rows and the store as they
+were, and the path was not worked on), register to register +31.4 ps
+(+198.3 before: the reduction unit's input select, now also by
+``k_att_p1``). Macrocell, the top level built under the machine's lock:
+``test_vec_rate`` (a listed known failure) fails only on the bounds of the
+classes listed with it, its memory images and token table matching the
+model; ``test_attn_many_random`` and ``test_attn_cascade_job`` pass;
+``test_attn_prefill_util`` (a listed known failure) fails only on its
+utilization, 0.330 with CAUSAL clear (49,720 cycles; 0.322 and 50,956
+before). Not run: the rest of the suite, the macrocell lint and the
+macrocell blocks.
 
-What was run on DELTA and STREAM: Verilator ``-Wall`` and slang on both
-configurations (the macrocell's Verilator lint: 18 minutes, 12.4 GB), the
-format check, the macrocell tests ``test_vec_att_ops``, ``test_vec_ops`` and
-``test_matmul_ctrans_macro`` (pass),
-and in the suite (smallcell, every checker bound, the new properties of
-``nh_vec_att_chk`` included) the tests named ``test_vec``, ``test_attn``,
-``test_matmul``, ``test_imp``, ``test_pruned``, ``test_bf16``,
-``test_gemm``, ``test_int4``, ``test_select``, ``test_poison``,
-``test_ecc``, ``test_abort`` and ``test_desc_errors``: 69 pass, the listed
-known failures fail as before and ``test_att_ext_desc_errors`` fails on its
-IMP_HEAD case only (section "MATMUL mode fields of the drain"), its VEC
-rules passing. No test of the suite issues DELTA or
-STREAM, so their results are not yet checked against the model; the
-ATT_IMP of every test above runs through the changed walks, admission,
-token unit and zero generators with the fields clear. ``make
-syn-block-vec_att`` (smallcell parameters, 10% port delay, 2,500 ps,
-before placement; both runs on the shared machine in one series of runs):
-157,331 cells, 21,000 um2, worst slack +458.2 ps before; 165,658 cells,
-22,000 um2, +445.5 ps (input to register; register to register +534.7
-ps) with DELTA and STREAM and the item sources in ``nh_vec_att_isrc``
-(165,648 cells, +529.0 ps before that split: the same logic), about 1,000
-flops of it DELTA's FIFO of 8 start vectors. ``make syn-block-vec_eng``,
-whose output constants take ATT_IMP's items as raw words: 63,317 cells,
-8,170 um2, +671.5 ps before; 64,077 cells, 8,250 um2, +803.8 ps after (a
-one-term change of a load-time decode; the difference is the synthesis
-run's). Not run: ``make syn-block-vector`` (the whole unit) and every
-macrocell block.
-
-Known weaknesses: the datapath has its own FP32 units per lane (three
-adders, three multipliers) and a tree of ``VEC_LANES - 1`` adders instead of
-looping through the lanes' VEC floating-point path and ``nh_vec_red``; its
-area (165,658 cells in the smallcell with DELTA and STREAM, about 2.6
-times the stream engine)
-is the cost of keeping one vector per cycle without touching the pipeline's
-loop schedule, and grows with ``VEC_LANES`` in the macrocell. ATT_IMP over ROWS rows none of
-which takes part sends one ``+0`` update per position (per kept token with
-ATT_KLIST), in position order: ``nh_vec_att_imp`` pushes one vector of
-``+0`` per ``VEC_LANES`` positions into the result FIFO (against its room
-count, as the admitted sums), and the token unit pairs them with the keep
-list as it does the sums.
+Known weaknesses: ATT_P1 takes four lane cycles per vector, one more than
+the table (``s`` loops while ``m'`` forms, instead of ``x`` re-entering
+from a buffer), which in the smallcell is above its two read beats per
+vector; ``m'`` forms three cycles before its re-entry takes it in the
+macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
+more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
+``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
+stream engine's two are idle while an attention VEC runs but sit in its
+walks); ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
+ATT_IMP partial index enters the lanes 11 cycles after the previous row's
+at the earliest, so the rows of a group of fewer than 11 vectors may wait;
+the reduction unit takes ATT_P1's rows without its output reservation
+(``in_free``: every result is taken as it comes, asserted). ATT_IMP over
+ROWS rows none of which takes part sends one ``+0`` update per position
+(per kept token with ATT_KLIST), in position order: ``nh_vec_att_imp``
+pushes one vector of ``+0`` per ``VEC_LANES`` positions into the result
+FIFO (against its room count, as the admitted sums), and the token unit
+pairs them with the keep list as it does the sums.
