@@ -80,17 +80,46 @@ if {!$has_reg_clock && [llength [concat $reg_in $reg_out]] > 0} {
 # not required to be held past a neighbour's edge that this design's own
 # tree delays, and an output is checked against the neighbour's delayed
 # edge.
-proc nh_reference_leaf {clock_port} {
-  foreach pin [get_pins -quiet -of_objects [get_nets -quiet $clock_port]] {
+# The first flop clock pin among pins; pins of hierarchical instances (no
+# library cell: NULL) are passed over.
+proc nh_flop_clock_pin {pins} {
+  foreach pin $pins {
     if {[get_property $pin direction] ne "input"} {
       continue
     }
-    set cell [get_cells -of_objects $pin]
-    if {[string match DFF* [get_property [get_lib_cells -of_objects $cell] name]]} {
+    set lib_cell [get_lib_cells -quiet -of_objects [get_cells -of_objects $pin]]
+    if {[llength $lib_cell] == 0 || $lib_cell eq "NULL"} {
+      continue
+    }
+    if {[string match DFF* [get_property $lib_cell name]]} {
       return $pin
     }
   }
-  error "nh_npu.sdc: no flop clocked straight from $clock_port"
+  return ""
+}
+# A laid-out unit is flat: the flop is on the clock port's net. In a netlist
+# with the hierarchy kept (make synth) the net's pins on the top level are
+# those of hierarchical instances, and the flop is found among the leaf pins
+# that the net reaches through them.
+proc nh_reference_leaf {clock_port} {
+  set net [get_nets -quiet $clock_port]
+  set leaf [nh_flop_clock_pin [get_pins -quiet -of_objects $net]]
+  if {$leaf eq "" && $net ne ""} {
+    set pins {}
+    set iter [$net connected_pin_iterator]
+    while {[$iter has_next]} {
+      set pin [$iter next]
+      if {[$pin is_leaf]} {
+        lappend pins $pin
+      }
+    }
+    $iter finish
+    set leaf [nh_flop_clock_pin $pins]
+  }
+  if {$leaf eq ""} {
+    error "nh_npu.sdc: no flop clocked straight from $clock_port"
+  }
+  return $leaf
 }
 set in_min_delay  0
 set out_min_delay -35
