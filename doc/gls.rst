@@ -34,8 +34,9 @@ Files
    written at the same edge is X, and an unknown enable or address makes
    every word it may have written X. Contents start X.
 ``dv/gls/DFFHQx4_ASAP7_75t_R.v``
-   Behavioral model of the flop cell of the netlist (102,300 instances in
-   this release's smallcell, 53,074 in the first release's), for the test
+   Behavioral model of the flop cell of the netlist (144,215 instances in
+   this release's smallcell at commit ``157a8ba``, 102,300 at commit
+   ``14b241d``, 53,074 in the first release's), for the test
    run from random state: with
    ``+gls_random_init`` each instance starts at a pseudo-random 0 or 1
    (Icarus's ``$urandom``, the same sequence in every run), without it at
@@ -138,7 +139,7 @@ Commands
 
 Outputs are under ``build/gls`` (``BUILD/gls``; ``GLS_BUILD`` overrides
 it). Synthesis of the smallcell takes several minutes, and gate-level
-simulation of its 688,156 cells (this release) is slow, so both targets
+simulation of its 958,065 cells (this release, commit ``157a8ba``) is slow, so both targets
 reuse a netlist that is newer than the RTL. To reuse one that is older (the RTL changed
 after it was synthesized), name it an old file:
 ``make -o build/syn/nh_npu_smallcell/nh_npu_smallcell.v gls-reset``.
@@ -149,9 +150,52 @@ Results
 This release
 ~~~~~~~~~~~~
 
-Measured on commit ``14b241d`` (this release's RTL) on a shared 8-core
-machine, with ``BUILD`` set to a folder of its own; ``FLOW_HOME`` the
-OpenROAD flow, ``TMPDIR=/tmp``.
+Measured on commit ``157a8ba`` (this release's RTL) on the shared 8-core
+machine under heavy load (load average about 35 through the runs, so wall
+times are long against CPU times), with ``BUILD`` set to a folder of its
+own; ``FLOW_HOME`` the OpenROAD flow, ``TMPDIR=/tmp``.
+
+Netlist: ``make synth SYNTH_TOP=nh_npu_smallcell``. Yosys finished (7,853 s
+wall, 1,380 s CPU, 1.9 GB peak), but the target then stopped in its timing
+step: the constraints' search for a reference leaf flop of ``clk`` met the
+pins of hierarchical instances, which have no library cell, and OpenSTA
+ended with an error (``get_property -object_type must be specified``).
+With the constraints corrected to look through the hierarchy (commit
+``0931b02``, no change to any delay or bound), the target's timing and
+summary commands were run on the same netlist (6 min 53 s, 3.4 GB):
+958,065 cells, of them 144,215 flops (all ``DFFHQx4_ASAP7_75t_R``), 676
+clock-gate latches (``DLLx1_ASAP7_75t_R``) and 30 macros (24
+``fakeram7_256x32``, 6 ``fakeregfile_128x64``), 145,000 um2; timing met
+(:doc:`synthesis`, "Sign-off runs").
+
+``make -o <netlist> gls-reset``: **passed**, 46 min 20 s wall (892 s CPU,
+9.2 GB peak), compilation included. All 13 control outputs were 0 or 1 at
+every sample, from 38,750 ps (inside the reset) to 2,048 core cycles after
+the release at 205,000 ps. All 24 payload outputs were X at every sample
+(VALIDs low), as at commit ``14b241d``. Self-test (``vvp -n
+<reset build>/sim.vvp +no_reset +check_cycles=64`` on the same compiled
+simulation, 7 min wall, 4.0 GB): **failed as it must**, naming 11 control
+outputs, all but ``m_axi_bready`` and ``m_axi_rready``. ``+payload_x`` was
+not run.
+
+``make -o <netlist> gls-test GLS_INIT=x`` (every flop starts X):
+**passed**, 47 min 9 s wall, of which 706 s build and 2,121 s simulation
+for 7,917 ns (9.2 GB peak): 3 read and 3 write bursts, the memory image,
+the completion record and the registers as the reference model expects,
+and 3,079 core and 536 register cycles checked by the unknown-value monitor
+with no unknown sample. No RTL change was needed for either check.
+
+``make gls-test`` with the default ``GLS_INIT=random``: **not run** on this
+netlist. Its build time grows with the square of the number of behavioral
+flop instances (1,140 s for 53,074); extrapolated, not measured, the build
+for 144,215 would take about 8,400 s, past the time available.
+
+Commit 14b241d
+~~~~~~~~~~~~~~
+
+An earlier design of this release, measured on commit ``14b241d`` on a
+shared 8-core machine, with ``BUILD`` set to a folder of its own;
+``FLOW_HOME`` the OpenROAD flow, ``TMPDIR=/tmp``.
 
 Netlist: ``make synth SYNTH_TOP=nh_npu_smallcell`` in 24 min 17 s wall
 (1,427 s CPU, 2.4 GB peak): 688,156 cells, of them 102,300 flops (all
@@ -274,9 +318,11 @@ Not run or not covered
   and passed on the second, after the DMA change (see Results); on the
   second netlist the reset check and the test from random state were not
   run.
-- This release: the reset check and the test from all-X state passed; the
-  test from random state and the reset check's ``+no_reset`` and
-  ``+payload_x`` variants were not run (see Results).
+- This release (commit ``157a8ba``): the reset check, its ``+no_reset``
+  self-test (failing as it must) and the test from all-X state were run
+  and behaved as required; the test from random state and the reset
+  check's ``+payload_x`` variant were not run (see Results). On commit
+  ``14b241d`` the reset check and the test from all-X state passed.
 - ``make synth`` fails when the netlist misses timing, and with it the
   netlist step of both targets; a netlist from a failed timing run can be
   used with ``make -o``.

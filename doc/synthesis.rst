@@ -200,6 +200,64 @@ Measured results
 This release
 ~~~~~~~~~~~~
 
+Sign-off runs
+^^^^^^^^^^^^^
+
+Run on the design of commit ``157a8ba`` on the shared 8-core machine under
+heavy load (load average about 35), with ``BUILD`` set to a folder of its
+own and ``TMPDIR=/tmp``; each figure names the make target that measured it.
+
+Whole smallcell, ``make synth SYNTH_TOP=nh_npu_smallcell``. Yosys finished
+(7,853 s wall, 1,380 s CPU, 1.9 GB peak); the target then failed in its
+timing step, because the constraints' search for a reference leaf flop of
+``clk`` stopped with an error on the pins of hierarchical instances (the
+target keeps the hierarchy). With ``syn/nh_npu.sdc`` corrected to look
+through the hierarchy (commit ``0931b02``; the delays, bounds and the flop
+chosen on a flat netlist are unchanged), the target's timing and summary
+commands were run on their own on the same netlist (6 min 53 s, 3.4 GB), and
+the summary line passed the target's check: 958,065 cells, of them 144,215
+flops, 676 clock-gate latches and 30 SRAM macros (24 ``fakeram7_256x32``,
+6 ``fakeregfile_128x64``), 145,000 um2; total negative slack 0. Worst
+slack per path group: ``clk`` 0.0 ps (met: the latch borrow of the DMA W
+builder's tag FIFO clock-gate enables, from the command processor's
+``abort_req`` register; 489.0 ps borrowed of 1,231.6 ps allowed), gated
+clock checks 729.8 ps, the bounded clock crossing (``path delay``)
+2,351.8 ps, ``clk_reg`` 5,796.5 ps. On flop endpoints of ``clk``
+(OpenSTA on the same netlist, libraries and constraints, ``report_checks
+-path_delay max -to [all_registers -edge_triggered -data_pins]``) the worst
+slack is +140.7 ps: from the attention VEC operations' opcode register
+(``u_vector/u_seq/u_att/op_reg``) through the attention walk's start, an
+operand reader's valid and the store's order take into the row register of
+another operand reader (``u_att/u_rd/g_walk[0].u_src``). The earlier figure
+(853,797 cells, +340.7 ps on flop endpoints) is of an earlier design.
+
+Gate-level simulation of this netlist (:doc:`gls`, "Results"): ``make
+gls-reset`` passed (every control output known from inside the reset to
+2,048 core cycles after it; its ``+no_reset`` self-test failed as it
+must), ``make gls-test GLS_INIT=x`` passed; ``make gls-test`` from random
+state was not run. No RTL change was needed.
+
+Layout of the command processor (``make pnr-cmdproc``, one copy of the
+lockstep pair, 40% utilization): the flow's
+synthesis gives 41,130 cells and 7,586 um2, above the 40,000 cells of the
+layout rule in the flow's count (37,843 in ``make syn-block-cmdproc``).
+Floorplan, placement (357 input and 4,406 output buffers), clock tree
+synthesis and global routing finished. After clock tree synthesis (521
+hold buffers, 43,726 instances): worst setup +137.5 ps, hold +0.0 ps
+after repair. After global routing, on the global route's estimated
+parasitics: worst setup +85.2 ps (WC, from the ``cmd_ready[4]`` input
+through the scheduler's pick, 20 cell levels, into ``u_sched.s2_is_je``),
+worst hold +2.0 ps (BC, the input ``ring_base[54]`` into its register), no
+setup or hold violation; no overflow in the congestion report (19.6% of
+the routing resources used); 43,073 nets. Detailed routing was ended by a
+termination signal from outside the flow after 42 min 43 s, in its first
+iteration (80% of it done, 8,750 violations open), with 17.8 GB
+resident, far above the 5.8 to 9.4 GB of the three layouts above. There is therefore no final database and no sign-off check
+(result: not reached). Wall time to that point 3 h 23 min (global routing
+1 h 46 min, of it 1 h 27 min in the router's pin access). The run was not
+repeated: its detailed routing needs more memory than the shared machine
+had free, and a run takes more than three hours here.
+
 Unit blocks with the smallcell's parameters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1227,12 +1285,17 @@ Not run
   the minimum port delays and the reference-leaf port constraints, the
   register unit, the accumulator and the lockstep comparator pass their
   sign-off (``make pnr-regs``, ``make pnr-accum``, ``make pnr-cp_lscmp``,
-  above); no other unit has been laid out to sign-off. Earlier layout figures (the fault
+  above); no other unit has been laid out to sign-off. The command
+  processor's layout (``make pnr-cmdproc``) was started on commit
+  ``157a8ba`` and did not reach its sign-off check ("Sign-off runs"
+  above); the SELECT engine and the operand sequencer (``make
+  pnr-select``, ``make pnr-opseq``) were not started. Earlier layout figures (the fault
   manager of the first release, with five fault ports) are not of the
   smallcell's netlist and are not kept.
-- Gate-level simulation of the synthesized smallcell netlist of this
-  release (``make gls-reset``, ``make gls-test``): not run; the netlist now
-  has clock-gate latches, for which ``dv/gls`` has a behavioral model.
+- Gate-level simulation of the synthesized smallcell netlist of commit
+  ``157a8ba``: ``make gls-reset`` and ``make gls-test GLS_INIT=x`` pass;
+  ``make gls-test`` from random state (the default) was not run (its build
+  grows with the square of the flop count; :doc:`gls`).
 - Hold timing before placement: not meaningful with ideal clocks; hold is
   checked only by the layout's sign-off check.
 - The layout's DRC with KLayout (the flow's ``drc`` target): not run; the

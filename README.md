@@ -349,7 +349,8 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
 | accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
 | lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
-| whole smallcell (this release) | 853,797 cells (123,603 flops, 620 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 129,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 772.3 ps; flop endpoints +340.7 ps, from the attention VEC operations' opcode register into the parameter reader's address), `clk_reg` 5,753.0 ps (688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
+| whole smallcell (this release, commit 157a8ba) | 958,065 cells (144,215 flops, 676 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 145,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 729.8 ps; flop endpoints +140.7 ps, from the attention VEC operations' opcode register into an operand reader's row register), `clk_reg` 5,796.5 ps; the target's timing step needs the constraints' hierarchy fix of 0931b02 (853,797 cells and +340.7 ps on flop endpoints on an earlier design; 688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
+| gate-level simulation of that netlist (commit 157a8ba) | `make gls-reset`: PASS (13 control outputs known at every sample through reset and 2,048 core cycles after it; the `+no_reset` self-test fails as it must); `make gls-test GLS_INIT=x`: PASS (3 read and 3 write bursts, no unknown sample in 3,079 core cycles); `make gls-test` from random state: not run | `make gls-reset`, `make gls-test` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
 
 
@@ -405,18 +406,25 @@ reasons; `make test` runs them and counts them apart):
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
-  release: `make synth` of both configurations was not run on this
-  release's design (the figures below are of earlier commits); `make pnr`
+  release: `make synth` of the macrocell was not run on this release's
+  design (the figures below are of earlier commits); the smallcell's
+  (commit 157a8ba) meets timing, with the constraints' fix of 0931b02 for
+  the target's timing step; `make pnr`
   with the units' smallcell parameters and the minimum port delays: the
   register unit passes its sign-off (`make pnr-regs`, with the fault
   manager inside; on the design of 01c5e6f, before the lockstep
   comparator's fault port and LS_INJ), the port delays taken from the
   clock arrival at a leaf of the unit's own tree (`syn/nh_npu.sdc`), and
   so do the accumulator and the lockstep comparator (`make pnr-accum`,
-  `make pnr-cp_lscmp`); the other units (command processor, DMA,
+  `make pnr-cp_lscmp`); the command processor's layout (`make
+  pnr-cmdproc`, commit 157a8ba) did not reach its sign-off check
+  (global routing reached with WC setup +85.2 ps and BC hold +2.0 ps on
+  estimated parasitics; detailed routing was ended by a termination signal
+  in its first iteration with 17.8 GB resident; 41,130 cells in the flow's
+  synthesis); the other units (DMA,
   scratchpad, operand sequencer, MAC array, vector unit, SELECT engine,
   attention sequencer) were not laid out;
-  gate-level simulation, the macrocell half
+  gate-level simulation from random state (`make gls-test`), the macrocell half
   of coverage and a new draw of the 30 mutants on the release design were
   not run; continuous integration runs 16 of the 30 mutants (with all 30
   its rehearsal took 3,759 s, past the 60 minutes; with the 16, 3,210 s;
@@ -510,8 +518,8 @@ Targets, sign-off and flow:
   coverage-counted parts, `nh_attn_many_gw`, `nh_opseq_pace`,
   `nh_opseq_klhdr`, `nh_mul_csa`, `nh_vec_fnu_eval`); the macrocell half
   was not run.
-  Gate-level simulation of the smallcell netlist (14b241d): `make
-  gls-reset` and `make gls-test GLS_INIT=x` pass; the random-start
+  Gate-level simulation of the smallcell netlist (157a8ba, and 14b241d
+  before it): `make gls-reset` and `make gls-test GLS_INIT=x` pass; the random-start
   `make gls-test` was not run (its build grows with the square of the flop
   count). `make formal` proves the register-file cells and the equivalence
   of `nh_cg_reg`'s two views besides the earlier cells.
