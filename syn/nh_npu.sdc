@@ -80,33 +80,46 @@ if {!$has_reg_clock && [llength [concat $reg_in $reg_out]] > 0} {
 # not required to be held past a neighbour's edge that this design's own
 # tree delays, and an output is checked against the neighbour's delayed
 # edge.
+# The first flop clock pin among pins; pins of hierarchical instances (no
+# library cell: NULL) are passed over.
+proc nh_flop_clock_pin {pins} {
+  foreach pin $pins {
+    if {[get_property $pin direction] ne "input"} {
+      continue
+    }
+    set lib_cell [get_lib_cells -quiet -of_objects [get_cells -of_objects $pin]]
+    if {[llength $lib_cell] == 0 || $lib_cell eq "NULL"} {
+      continue
+    }
+    if {[string match DFF* [get_property $lib_cell name]]} {
+      return $pin
+    }
+  }
+  return ""
+}
+# A laid-out unit is flat: the flop is on the clock port's net. In a netlist
+# with the hierarchy kept (make synth) the net's pins on the top level are
+# those of hierarchical instances, and the flop is found among the leaf pins
+# that the net reaches through them.
 proc nh_reference_leaf {clock_port} {
-  # Breadth first through the hierarchy of a netlist that keeps it (make
-  # synth): a pin of a hierarchical instance continues on the net of the
-  # same name inside that instance.
-  set nets [list [get_nets -quiet $clock_port]]
-  while {[llength $nets] > 0} {
-    set inner {}
-    foreach net $nets {
-      foreach pin [get_pins -quiet -of_objects $net] {
-        if {[get_property $pin direction] ne "input"} {
-          continue
-        }
-        # A hierarchical instance has no library cell (OpenSTA gives NULL).
-        set lib [get_lib_cells -quiet -of_objects [get_cells -of_objects $pin]]
-        if {[llength $lib] == 0 || $lib eq "NULL"} {
-          set net_in [get_nets -quiet [get_full_name $pin]]
-          if {[llength $net_in] > 0} {
-            lappend inner $net_in
-          }
-        } elseif {[string match DFF* [get_property $lib name]]} {
-          return $pin
-        }
+  set net [get_nets -quiet $clock_port]
+  set leaf [nh_flop_clock_pin [get_pins -quiet -of_objects $net]]
+  if {$leaf eq "" && $net ne ""} {
+    set pins {}
+    set iter [$net connected_pin_iterator]
+    while {[$iter has_next]} {
+      set pin [$iter next]
+      if {[$pin is_leaf]} {
+        lappend pins $pin
       }
     }
-    set nets $inner
+    $iter finish
+    set leaf [nh_flop_clock_pin $pins]
   }
-  error "nh_npu.sdc: no flop clocked straight from $clock_port"
+  if {$leaf eq ""} {
+    error "nh_npu.sdc: no flop clocked straight from $clock_port"
+  }
+  return $leaf
 }
 set in_min_delay  0
 set out_min_delay -35
