@@ -393,14 +393,15 @@ are reserved):
   the two sets of row scalars of SOFTMAX and LAYERNORM and the transposed
   VEC store of whole words (rows that are whole vectors; INT8 A or B in the
   smallcell, SILU, GELU and the row reductions and operations still store
-  one element per word). Not built: the attention VEC operations on the
-  lane path and on the reduction unit (they keep their own datapath,
-  `nh_vec_att_dp`, with its own FP32 adders, multipliers and trees: the
-  attention operations are 169,623 cells of the smallcell's 536,863 for the
-  whole unit), the table
-  evaluation in the lane ("Planned: structure of the function evaluation
-  unit"), and every operation at its rate (`test_vec_rate`, a listed known
-  failure).
+  one element per word), and the attention VEC operations as control
+  words through the lanes' multiplier and adder and the function unit's
+  loop (ATT_P1 4 lane cycles per vector against the page's 3, ATT_P2 4,
+  ATT_IMP 3), with ATT_P1's chunk maximum and sum on the row-reduction unit
+  and its row scalars on the row-pass controller's multiplier and adder
+  (`nh_vec_att_dp` and the attention row unit's own FP32 units are
+  removed). Not built: the table evaluation in the lane ("Planned:
+  structure of the function evaluation unit"), and every operation at its
+  rate (`test_vec_rate`, a listed known failure).
 - The MATMUL K-range head mask (HM_K) is built; the suite runs it on INT8
   and INT4-weight row-major operands only (`test_matmul_keep`,
   `test_int4_modes`).
@@ -408,11 +409,14 @@ are reserved):
 Failing tests (also in `dv/known_failures.txt`, which gives the same
 reasons; `make test` runs them and counts them apart):
 - `test_attn_prefill_util` (macrocell): MAC utilization with CAUSAL clear
-  below the 0.5 of the target (0.322, 50,956 cycles, in this release's CI
-  rehearsal; 0.314 in the earlier release).
+  below the 0.5 of the target (0.330, 49,720 cycles, on this release's
+  design with the attention VEC operations on the lanes; 0.314 in the
+  earlier release).
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
   LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
+  ATT_P1 1,186 cycles against 671 with the operation on the lanes, 1,133
+  on its own datapath before; ATT_P2 890 and ATT_IMP 888 meet their 959;
   SOFTMAX 1,729 cycles against 501 and LAYERNORM 1,891 against 1,013,
   from 2,004 and 2,549 before the row overlap); the transposed CVT now
   meets its bound (265 cycles against 285; 1,423 before the whole-word
@@ -420,9 +424,13 @@ reasons; `make test` runs them and counts them apart):
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
-  release: `make synth` of the macrocell was not run on this release's
-  design (the figures below are of earlier commits); the smallcell's
-  (commit 157a8ba) meets timing, with the constraints' fix of 0931b02 for
+  release: `make synth` of the macrocell ran on commit 157a8ba to the end
+  of Yosys (about two hours), but its timing step has no figure (it first
+  failed on the constraints' reference-leaf search in a netlist with
+  hierarchy, then, with that fixed, was stopped at 18.7 GB of memory
+  beside other runs), so the macrocell figures below are of an earlier
+  commit; the smallcell's (commit 157a8ba, before this release's FP8,
+  probability-mass, attention-split and vector changes) meets timing, with the constraints' fix of 0931b02 for
   the target's timing step; `make pnr`
   with the units' smallcell parameters and the minimum port delays: the
   register unit passes its sign-off (`make pnr-regs`, with the fault
@@ -433,9 +441,10 @@ Targets, sign-off and flow:
   `make pnr-cp_lscmp`); the command processor's layout (`make
   pnr-cmdproc`, commit 157a8ba) did not reach its sign-off check
   (global routing reached with WC setup +85.2 ps and BC hold +2.0 ps on
-  estimated parasitics; detailed routing was ended by a termination signal
-  in its first iteration with 17.8 GB resident; 41,130 cells in the flow's
-  synthesis); the other units (DMA,
+  estimated parasitics; detailed routing was stopped in its first
+  iteration, at 80% with 8,750 violations open and 17.8 GB resident,
+  after 3 h 23 min, to free memory for other runs; 41,130 cells in the
+  flow's synthesis, above the 40,000 of the layout rule); the other units (DMA,
   scratchpad, operand sequencer, MAC array, vector unit, SELECT engine,
   attention sequencer) were not laid out;
   gate-level simulation from random state (`make gls-test`), the macrocell half
@@ -500,19 +509,28 @@ Targets, sign-off and flow:
   window's first-item logic, the K buffer stride and the module splits.
   The whole vector unit as a block with its smallcell parameters
   (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
-  misses 2,500 ps by 532.8 ps on this release's design (536,863 cells,
-  total negative slack -387.1 ns; -584.1 ps with the shared lane
-  multiplier and adder alone and -484.4 ps before it, in one earlier
-  series of runs) from `abort_req` (an input at 40% of the period there, unbuffered before
-  placement; a flop at the top level) through the attention walk, an
-  operand reader and the store's take into the attention row counter; the
-  flattened run did not finish in 56 minutes and has no figure.
+  misses 2,500 ps by 731.0 ps on this release's design with the attention
+  VEC operations on the lanes (443,666 cells; register to register +31.4
+  ps, through the row-reduction unit's input select); before that change,
+  in the same series of runs, 536,998 cells and -518.6 ps (register to
+  register +198.3 ps). The worst path runs from `abort_req` (an input at
+  40% of the period there, unbuffered before placement; a flop at the top
+  level) through the attention walk, an operand reader and the store's
+  take into the attention row counter `u_att/u_rows/r_reg`, logic that
+  the change did not edit (its 212 ps are the added load on `abort_req`);
+  not fixed in the RTL. The flattened run did not finish in 56 minutes
+  and has no figure.
 - Vector unit rework (area and rate): built as far as "Features not
   built" says; the whole unit's figure with its smallcell parameters is the
   one above (the shared lane multiplier and adder saved 24,883 cells, the
   row overlap, pipelined tree and whole-word transposed store added about
-  17,000, DELTA and STREAM about 8,000); `test_vec_rate` (a listed known
-  failure) gives the rates against one vector per cycle.
+  17,000, DELTA and STREAM about 8,000, the attention operations on the
+  lanes saved 93,332); `test_vec_rate` (a listed known failure) gives the
+  rates against one vector per cycle. The attention operations' lane
+  interface (`nh_vec_att_lane`) has an INT32-to-FP32 input conversion of
+  its own beside the stream engine's, and ATT_P1's `max(m, cm)` is a
+  compare there, not on the row-pass controller as the vector unit page
+  describes it.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
   multiplier and the second 32-bit adder of each PE.
@@ -525,11 +543,11 @@ Targets, sign-off and flow:
   meet it; the DMA does not after two
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
-  (536,863 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations alone are 169,623
-  cells (`make syn-block-vec_att`: its own FP32 adders, multipliers and a
-  lane tree per lane instead of the lanes' VEC path and the row-reduction
-  unit), the function evaluation unit 68,256 after its area change (92,819
+  (443,666 cells with its smallcell parameters and the hierarchy kept,
+  `FLATTEN=0 make syn-block-vector`): the attention operations are 107,516
+  cells (`make syn-block-vec_att`, of them 29,300 their lane interface,
+  `make syn-block-vec_att_lane`; 169,623 with their own datapath before),
+  the function evaluation unit 68,256 after its area change (92,819
   before: working-set words and stage registers as gated `nh_cg_reg`, one
   128-word select per lane), the row-reduction unit 23,929 (`TAG_W` 1, as
   in the smallcell). Layouts: see the sign-off item above (a 60,000-cell
@@ -641,6 +659,25 @@ Weaknesses:
   the function loops and the row passes do not show at the top level. The
   lane items' entry cycles are the VECTOR engine's `progress` pulses less
   one.
+- FP8 inputs: no test poisons an FP8 operand word (the model raises
+  NotModelled for it), injects a checksum error on an FP8 tile (the
+  checksum does not cover floating-point tiles) or runs HM_K on K-major
+  FP8 operands; the FP8 rate is measured on rows of 256 bytes only (not on
+  the 512-byte strides where the B side runs a group ahead); every INT8
+  byte passes the FP8 bypass select in the emitter's E2 stage, and the
+  operand sequencer's worst path has +94.2 ps; the FP8 macrocell runs
+  were made on the design before the INT4 upper-half change of the
+  operand sequencer (the smallcell ones after it).
+- Probability-mass SELECT: its second bin scan reads the histogram entries
+  of the FIFO RAM in bin order, one per cycle, until the cumulative mass
+  reaches T (at most 64 reads, a bounded pass over a fixed-size table, not
+  a prefix-sum structure, which would cost about 8,000 flop cells); the
+  maximum pass adds a tree of 10-bit key compares beside the selector's
+  32-bit comparators; the top-level MASS tests take their expected values
+  from the model (its exact-fraction second formulation is in the model's
+  self-tests only), and their boundary cases detect mass errors of about
+  one P step, not of one mass unit; no MASS case runs in the SELECT unit
+  bench.
 - Keep-list descriptors of different DMA channels run one at a time on the
   shared reader (the attention's K and V gathers serialize); a sparse
   smallcell gather issues one row per bit length of the index gap.
@@ -731,24 +768,33 @@ Weaknesses:
   the 16 output slots over a function item's longer credit loop (about 25
   cycles) are the candidates.
 - Past the coding standard's 600 lines of logic (non-comment lines):
-  `nh_npu_top` (about 1,300), `nh_attn` (about 840 lines with the MANY
-  checks and work area), `nh_attn_many` (813, of them 278 lines of port
-  connections of its seven submodule instances, after the split into
-  `nh_attn_many_pair`, `_gw`, `_rfq`, `_rw` and `_desc`), `nh_vec_att` (796); `nh_vector` (450 after its
-  split into `nh_vec_seq`, `nh_vec_core`, `nh_vec_issue`, `nh_vec_pipe`,
-  `nh_vec_out`), `nh_vec_eng` (546 after its split) and `nh_opseq` (after
-  the split into `nh_opseq_datapath`) are within it; `nh_dma_dp` (597),
-  `nh_dma_walk` (587) and `nh_attn_seq` (576) are close to it.
+  `nh_vec_att` (872), `nh_opseq_emit` (613 with the FP8 widening) and
+  `nh_topk` (610 with the probability-mass passes). `nh_npu_top` has 1,457
+  lines, of them 793 named port connections of its unit instances and 309
+  wire declarations, and 22 statements of logic (assignments and always
+  blocks); it is not split. The attention sequencer is within it after its
+  split (`nh_attn` 599, `nh_attn_sched` 594, `nh_attn_many` 581,
+  `nh_attn_setup` 573, `nh_attn_many_pick` 499, `nh_attn_seq` 489); so are
+  `nh_vector` (450 after its split into `nh_vec_seq`, `nh_vec_core`,
+  `nh_vec_issue`, `nh_vec_pipe`, `nh_vec_out`), `nh_vec_eng` (546) and
+  `nh_opseq`; `nh_dma_dp` (597) and `nh_dma_walk` (587) are close to it.
+  Some moved code of the attention sequencer (`nh_attn_many`,
+  `nh_attn_seq`, `nh_attn_many_rfq`) still declares several names in one
+  statement.
 - MANY's refetch walkers scan a pair's rows one per cycle (at most
   ARRAY_ROWS cycles per pair and stage); with one kept head PV(j) waits
   for the PVRs of pair j - 1 (the head-table order); the split slot rule
   that would let QK^T of pair j + 2 follow PV(j) without waiting for its
   completion is not built (no gain while the vector unit bounds the
   passes).
-- The MANY scheduler (`nh_attn_many`) has its own pick, P and offer
-  registers beside those of the decode scheduler, and its descriptor
-  builder (`nh_attn_many_desc`) repeats field packing of `nh_attn_desc`
-  (one command runs at a time, so one set could serve both);
+- The MANY scheduler's pick (`nh_attn_many_pick`) is its own beside the
+  decode scheduler's (the completion tracking, error state, offer register,
+  K and V chunk counters and memory addresses are shared since the split),
+  and its descriptor builder (`nh_attn_many_desc`) repeats field packing
+  of `nh_attn_desc` (one command runs at a time, so one set could serve
+  both); the attention sequencer's narrowed scratchpad and count widths
+  (`BADDR_W + 1` bits) are exact because the setup checks refuse every
+  command out of range;
   `test_attn_many_refetch_slverr` repeats about 30 lines of
   `test_attn_refetch_slverr`.
 - `array_busy` stays high while a VEC item holds an output slot.
