@@ -268,15 +268,15 @@ own since then, run one at a time with ``make syn-block-B`` (flattened,
 its constraints (the register-domain inputs on ``clk_reg``, the bounded
 crossing, the minimum port delays; the block report times setup only):
 
-============  ==============================  ==========  =======  ======  ==========
-Block         Derived parameters that changed Slack (ps)  Cells    Macros  Area (um2)
-============  ==============================  ==========  =======  ======  ==========
-cmdproc       ``ENG_PRESENT`` 511 (9'h1FF)    +453.9      38,729   0       7,420
-fault_mgr     ``FLT_PORTS`` 7                 +1,014.7    12,348   0       1,670
-regs          (new block; ``FLT_PORTS`` 7)    +1,058.5    18,714   0       2,620
-spad_bank     ``LANES`` 6                     +1,356.2    3,591    6       2,570
-vec_red       ``TAG_W`` 1                     +913.3      23,929   0       2,930
-============  ==============================  ==========  =======  ======  ==========
+============  ===============================  ==========  =======  ======  ==========
+Block         Derived parameters that changed  Slack (ps)  Cells    Macros  Area (um2)
+============  ===============================  ==========  =======  ======  ==========
+cmdproc       ``ENG_PRESENT`` 511 (9'h1FF)     +453.9      38,729   0       7,420
+fault_mgr     ``FLT_PORTS`` 7                  +1,014.7    12,348   0       1,670
+regs          (new block; ``FLT_PORTS`` 7)     +1,058.5    18,714   0       2,620
+spad_bank     ``LANES`` 6                      +1,356.2    3,591    6       2,570
+vec_red       ``TAG_W`` 1                      +913.3      23,929   0       2,930
+============  ===============================  ==========  =======  ======  ==========
 
 Lockstep pair (``make syn-block-cp_lscmp``, smallcell parameters
 ``AXI_DATA_W`` 64, ``DELAY`` 2, flattened, ``TMPDIR=/tmp``, on the design
@@ -392,6 +392,35 @@ this release's design). On the same design ``make syn-block-cmdproc`` (the
 pair's main copy) gives 37,843 cells, 7,350 um2, +417.0 ps, and ``make
 syn-block-regs`` (LS_INJ, eight fault ports) 19,379 cells, 2,700 um2,
 +1,090.0 ps.
+
+The attention VEC operations as control words through the lanes (their
+own datapath ``nh_vec_att_dp`` and the row unit's own FP32 units removed;
+:doc:`units/vector`, "Lane datapath, reduction tree and operation
+classes"), one series of runs on the loaded machine, the design before the
+change (commit 157a8ba) and after it:
+
+===================================  ======  ===================  ==========
+Target                               Design  Cells, area          Slack (ps)
+===================================  ======  ===================  ==========
+``FLATTEN=0 make syn-block-vector``  before  536,998, 71,800 um2  -518.6
+``FLATTEN=0 make syn-block-vector``  after   443,666, 60,200 um2  -731.0
+``make syn-block-vec_att``           before  169,613              +495.0
+``make syn-block-vec_att``           after   107,516              +1,065.9
+``make syn-block-vec_att_lane``      after   29,300               +1,017.4
+===================================  ======  ===================  ==========
+
+The whole unit is 93,332 cells (17.4%) smaller. Its worst path is the
+in2reg path above (from ``abort_req`` at 40% of the period through the
+attention walk into ``u_att/u_rows/r_reg``), 212 ps worse with the added
+load on ``abort_req``; reg2reg fell from +198.3 to +31.4 ps (the
+row-reduction unit's input select). The per-module statistics of the
+before run (hierarchy kept, cells of each instance with its submodules)
+put the attention datapath ``u_att/u_dp`` at 123,272 cells (thirteen FP32
+multipliers and sixteen FP32 adders), the function evaluation unit at
+85,306 (four lanes of 16,848, the 128-word working set 9,121), the four
+lanes at 77,812, the multi-pass sequencer at 26,804 (its two operand FIFOs
+in flops, 22,138), the stream engine's walks at 38,821 and the attention
+operations' own readers at 27,220.
 
 Worst slack per path group (ps), before: in2out 1,297.2, in2reg 820.5
 (``clip_lo`` into the conversion's sticky bit), reg2out 1,424.0, reg2reg
@@ -909,7 +938,7 @@ without a result on the shared machine. Not run:
 macrocell parameters of any of these blocks. The aims of the review, the
 whole smallcell vector unit at most 120,000 cells with no sub-unit above
 40,000 and the 2,500 ps period met, are not reached: the lane's two FP32
-paths and the attention datapath's own units (``nh_vec_att_dp``) are still
+paths and the attention datapath's own units (``nh_vec_att_dp``, since removed) were still
 built side by side (:doc:`units/vector`, "Status in this release").
 
 Earlier runs
