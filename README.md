@@ -303,6 +303,18 @@ empty HOME on the 8-core machine with 23 GB and nothing else running:
   (builds 3,741 s); `coverage (smallcell): PASS` with the same figures.
   `make mutants-ci`: the 16 killed in 489 s. `make lint`, `make formal`
   and `make elab` passed.
+- Commit 7ce3851 (FP8 inputs, the probability-mass select, the attention
+  sequencer's split, the attention VEC operations on the lanes, the
+  runner's expected times; only documents and the constraints' reference
+  search follow it), run on the same machine while two other builds and
+  tests ran beside it (load average about 20): every check passed, in
+  4,414 s, past the 60 minutes on that loaded machine. `make
+  test-coverage`: 375 passed, 0 failed, the same 2 listed known failures;
+  suite 3,812 s wall, 17,416 s CPU (builds 2,694 s); `coverage
+  (smallcell): PASS`, 98.9% of the lines and 98.7% of the branches of
+  `rtl/`, 87 of 93 cover points, seven files under 90%. `make mutants-ci`:
+  the 16 killed in 460 s. `make lint`, `make formal` and `make elab`
+  passed.
 
 The macrocell elaboration peaks near 20 GB, so CI needs a machine of at
 least 24 GB.
