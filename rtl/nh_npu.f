@@ -74,6 +74,7 @@ rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_datapath.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_widen.v
+rtl/opseq/nh_opseq_skew.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v
 rtl/opseq/nh_opseq_operands.v

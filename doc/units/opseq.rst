@@ -47,7 +47,10 @@ nh_opseq_zp        B zero points of each column block on the last OPB lane
                    leave free, into the next-block zero-point register.
 nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
                    credits, masks, zero-point subtraction, the FP8 widening
-                   and the edge skew.
+                   and the edge skew instance.
+nh_opseq_skew      Edge skew of the emitter: the row and column delay
+                   registers and the shared chain of k-step flags (section
+                   "Emitter, zero points and skew").
 nh_opseq_widen     FP8 (E4M3 or E5M2) to BF16 widening of one byte; one
                    instance per array row and per array column in
                    nh_opseq_emit (section "FP8").
@@ -527,9 +530,9 @@ Pipeline: E1 registers the selected bytes, the masks (rows below
 the flags (first, last, bank); E2 subtracts the zero points into 9-bit signed
 operands, ``{s & a[7], a} - {s & A_ZP[7], A_ZP}`` and the same for B with
 ``zb(n)``, each difference exact (:doc:`../descriptors`, "Numerics"). Row r
-is then delayed by r registers and column c by c registers; the k-step flags
-follow the rows through one shared register chain whose stage r drives row
-r. A k-step emitted in cycle t reaches row r at t+2+r and PE (r,c) at
+is then delayed by r registers and column c by c registers
+(``nh_opseq_skew``); the k-step flags follow the rows through one shared
+register chain whose stage r drives row r. A k-step emitted in cycle t reaches row r at t+2+r and PE (r,c) at
 t+3+r+c.
 
 Banks alternate per tile from bank 0 after reset or abort; the emitter

@@ -3,9 +3,9 @@
 // k-steps one per cycle (byte column emit_e of both corner-turn halves),
 // masks rows >= ti_rows and columns >= ti_cols (DWCONV: only the k-step's
 // column), subtracts the A and per-column B zero points into 9-bit signed
-// operands and skews row r and column c by r and c cycles. A tile's first
-// k-step takes a bank credit and a new block's B zero points (a block that
-// failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
+// operands and skews row r and column c by r and c cycles (nh_opseq_skew).
+// A tile's first k-step takes a bank credit and a new block's B zero points
+// (a block that failed the BF16 check, zb_err, is held: zb_fail); its last pushes the
 // tile information once every operand word of the tile is loaded. The E2
 // registers are the checksum taps. BF16: byte steps (low byte first), k_fp,
 // k_hi on the high byte, no zero points; FP8 (f8): each k-step twice, low
@@ -589,139 +589,42 @@ module nh_opseq_emit #(
   end
 
   // -------------------------------------------------------------------------
-  // Skew: row r is delayed by r registers, column c by c registers; the
-  // k-step flags follow the rows through one shared chain. An abort clears
-  // E1 and E2 only: k-steps already in the skew drain into the array, which
-  // the drain control waits out before it reports quiesced.
+  // Skew (nh_opseq_skew): row r and column c delayed by r and c registers
   // -------------------------------------------------------------------------
-  reg [ROWS-1:0] fl_kv_reg;
-  reg [ROWS-1:0] fl_first_reg;
-  reg [ROWS-1:0] fl_last_reg;
-  reg [ROWS-1:0] fl_bank_reg;
-  reg [ROWS-1:0] fl_fp_reg;
-  reg [ROWS-1:0] fl_hi_reg;
-  reg [ROWS-1:0] fl_inj_reg;
-  reg [ROWS-1:0] fl_i4_reg;
-
-  always @* begin
-    fl_kv_reg[0]    = e2_kv_reg;
-    fl_first_reg[0] = e2_first_reg;
-    fl_last_reg[0]  = e2_last_reg;
-    fl_bank_reg[0]  = e2_bank_reg;
-    fl_fp_reg[0]    = e2_fp_reg;
-    fl_hi_reg[0]    = e2_hi_reg;
-    fl_inj_reg[0]   = e2_inj_reg;
-    fl_i4_reg[0]    = e2_i4_reg;
-  end
-
-  genvar g;
-  generate
-    for (g = 1; g < ROWS; g = g + 1) begin : g_flag_chain
-      always @(posedge clk) begin
-        if (rst) begin
-          fl_kv_reg[g] <= 1'b0;
-        end else begin
-          fl_kv_reg[g] <= fl_kv_reg[g-1];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (fl_kv_reg[g-1]) begin
-          fl_first_reg[g] <= fl_first_reg[g-1];
-          fl_last_reg[g]  <= fl_last_reg[g-1];
-          fl_bank_reg[g]  <= fl_bank_reg[g-1];
-          fl_fp_reg[g]    <= fl_fp_reg[g-1];
-          fl_hi_reg[g]    <= fl_hi_reg[g-1];
-          fl_inj_reg[g]   <= fl_inj_reg[g-1];
-          fl_i4_reg[g]    <= fl_i4_reg[g-1];
-        end
-      end
-    end
-
-    for (g = 0; g < ROWS; g = g + 1) begin : g_row_skew
-      localparam integer RIDX_I = g;
-      localparam [4:0] RIDX = RIDX_I[4:0];
-      if (g == 0) begin : g_direct
-        assign a_edge[0+:OPD_W] = e2_a_reg[0+:OPD_W];
-        assign a_valid_edge[0]  = e2_av_reg[0];
-      end else begin : g_delay
-        reg [OPD_W-1:0] sk_a_reg[0:g-1];
-        reg [      g-1:0] sk_v_reg;
-        wire [     g-1:0] sk_v_shift;
-        integer i;
-        if (g == 1) begin : g_one
-          assign sk_v_shift = e2_av_reg[g];
-        end else begin : g_more
-          assign sk_v_shift = {sk_v_reg[g-2:0], e2_av_reg[g]};
-        end
-        always @(posedge clk) begin
-          if (rst) begin
-            sk_v_reg <= {g{1'b0}};
-          end else begin
-            sk_v_reg <= sk_v_shift;
-          end
-        end
-        always @(posedge clk) begin
-          if (e2_av_reg[g]) begin
-            sk_a_reg[0] <= e2_a_reg[g*OPD_W+:OPD_W];
-          end
-          for (i = 1; i < g; i = i + 1) begin
-            if (sk_v_reg[i-1]) begin
-              sk_a_reg[i] <= sk_a_reg[i-1];
-            end
-          end
-        end
-        assign a_edge[g*OPD_W+:OPD_W] = sk_a_reg[g-1];
-        assign a_valid_edge[g]        = sk_v_reg[g-1];
-      end
-      assign k_valid_edge[g] = fl_kv_reg[g];
-      assign k_first_edge[g] = fl_first_reg[g];
-      assign k_last_edge[g]  = fl_last_reg[g];
-      assign k_bank_edge[g]  = fl_bank_reg[g];
-      assign k_fp_edge[g]    = fl_fp_reg[g];
-      assign k_hi_edge[g]    = fl_hi_reg[g];
-      assign k_i4_edge[g]    = fl_i4_reg[g];
-      // The injection row is held from the injected tile's start until its
-      // last k-step has left the array (INJ_HOLD).
-      assign k_inj_edge[g]   = fl_inj_reg[g] & (inj_row_reg == RIDX);
-    end
-
-    for (g = 0; g < COLS; g = g + 1) begin : g_col_skew
-      if (g == 0) begin : g_direct
-        assign b_edge[0+:BOPD_W] = e2_b_reg[0+:BOPD_W];
-        assign b_valid_edge[0]  = e2_bv_reg[0];
-      end else begin : g_delay
-        reg [BOPD_W-1:0] sk_b_reg[0:g-1];
-        reg [      g-1:0] sk_v_reg;
-        wire [     g-1:0] sk_v_shift;
-        integer i;
-        if (g == 1) begin : g_one
-          assign sk_v_shift = e2_bv_reg[g];
-        end else begin : g_more
-          assign sk_v_shift = {sk_v_reg[g-2:0], e2_bv_reg[g]};
-        end
-        always @(posedge clk) begin
-          if (rst) begin
-            sk_v_reg <= {g{1'b0}};
-          end else begin
-            sk_v_reg <= sk_v_shift;
-          end
-        end
-        always @(posedge clk) begin
-          if (e2_bv_reg[g]) begin
-            sk_b_reg[0] <= e2_b_reg[g*BOPD_W+:BOPD_W];
-          end
-          for (i = 1; i < g; i = i + 1) begin
-            if (sk_v_reg[i-1]) begin
-              sk_b_reg[i] <= sk_b_reg[i-1];
-            end
-          end
-        end
-        assign b_edge[g*BOPD_W+:BOPD_W] = sk_b_reg[g-1];
-        assign b_valid_edge[g]        = sk_v_reg[g-1];
-      end
-    end
-  endgenerate
+  nh_opseq_skew #(
+      .ARRAY_ROWS(ROWS),
+      .ARRAY_COLS(COLS),
+      .OPD_W     (OPD_W),
+      .BOPD_W    (BOPD_W)
+  ) u_skew (
+      .clk         (clk),
+      .rst         (rst),
+      .e2_kv       (e2_kv_reg),
+      .e2_first    (e2_first_reg),
+      .e2_last     (e2_last_reg),
+      .e2_bank     (e2_bank_reg),
+      .e2_fp       (e2_fp_reg),
+      .e2_hi       (e2_hi_reg),
+      .e2_inj      (e2_inj_reg),
+      .e2_i4       (e2_i4_reg),
+      .e2_av       (e2_av_reg),
+      .e2_a        (e2_a_reg),
+      .e2_bv       (e2_bv_reg),
+      .e2_b        (e2_b_reg),
+      .inj_row     (inj_row_reg),
+      .a_edge      (a_edge),
+      .a_valid_edge(a_valid_edge),
+      .k_valid_edge(k_valid_edge),
+      .k_first_edge(k_first_edge),
+      .k_last_edge (k_last_edge),
+      .k_bank_edge (k_bank_edge),
+      .k_fp_edge   (k_fp_edge),
+      .k_hi_edge   (k_hi_edge),
+      .k_inj_edge  (k_inj_edge),
+      .k_i4_edge   (k_i4_edge),
+      .b_edge      (b_edge),
+      .b_valid_edge(b_valid_edge)
+  );
 
   assign cs_kv     = e2_kv_reg;
   assign cs_first  = e2_first_reg;
