@@ -149,6 +149,7 @@ rtl/imptab/nh_imptab.v
 rtl/topk/nh_topk_compact.v
 rtl/topk/nh_topk_part.v
 rtl/topk/nh_topk_pivot.v
+rtl/topk/nh_topk_search.v
 rtl/topk/nh_topk_emit.v
 rtl/topk/nh_topk_hlane.v
 rtl/topk/nh_topk_hist.v

@@ -22,9 +22,12 @@ Module           Function
 nh_select        engine top: issue register, descriptor checks, dispatch,
                  completion, busy, progress, quiesce, fault event port,
                  scratchpad port shared by the table commands and the selector
-nh_topk          selector control: sampling read, partition passes, pass
-                 decision, pivot choice, maximum and histogram passes of a
-                 mass select, final pass; table RAM reads
+nh_topk          selector control: sampling read, partition passes,
+                 maximum and histogram passes of a mass select, final pass;
+                 table RAM reads
+nh_topk_search   search state of the quick-select: pass counts, pass
+                 decision, pivot index, midpoint fallback and the bounds of
+                 the value interval; holds ``nh_topk_pivot``
 nh_topk_part     one side of a partition: compaction of the side's scores,
                  append into the side's FIFO RAM (``SEL_CMPS/2`` slices with
                  their own address ports), sample buffer
@@ -140,7 +143,8 @@ the next pass is, in the chosen side's samples sorted by descending score
 (ties by position), the one at index ``q = ((r - 1) >> st) + 1`` when ``2r
 <= n`` (pivot probably just below the wanted value: the next set is the
 small top part) and ``q = (r - 1) >> st`` otherwise, clamped to the sample
-count; ``nh_topk_pivot`` ranks the samples with ``SAMPLES*(SAMPLES-1)/2``
+count (``nh_topk_search`` holds the rank, the set size, the interval and the
+bad-pass count); ``nh_topk_pivot`` ranks the samples with ``SAMPLES*(SAMPLES-1)/2``
 comparators in two pipeline stages. Fallback: after three passes in a row
 that did not halve the set, the next pivot is the midpoint ``(lo + hi) >>
 1`` of the value interval ``[lo, hi]`` known to hold the set (initially

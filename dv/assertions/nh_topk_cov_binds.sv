@@ -15,7 +15,7 @@ bind nh_topk nh_topk_cov #(
     .keep_all(keep_all),
     .st      (st_reg),
     .src     (src_reg),
-    .bad     (bad_reg),
+    .bad     (u_search.bad_reg),
     .c_fin   (c_fin),
     .c_eq    (c_eq_reg),
     .keep_eq (keep_eq),

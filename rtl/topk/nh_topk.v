@@ -11,7 +11,8 @@
 // the final pass alone. A mass select first runs the maximum and histogram
 // passes of nh_topk_hist (state S_MASS, the reader issuing for it), then the
 // final pass with its value threshold (n* <= k) or the quick-select with k.
-// Pivot rule and pass bound: the selector's unit page.
+// Pass counts, pass decision and pivot choice: nh_topk_search. Pivot rule
+// and pass bound: the selector's unit page.
 // Pipeline of a pass: R (read issue), D (data, compare), C (counts,
 // partition or keep decision), F (final pass: kept lanes to the emitter).
 // Latency: one table or FIFO word per cycle per pass, about 14 cycles
@@ -82,8 +83,6 @@ module nh_topk #(
   localparam integer SH_MAX = (WA_W > SMP_LOG) ? WA_W - SMP_LOG : 0;
   localparam integer TW_I = TW;
   localparam [WA_W-1:0] HEAD_WORD0 = TW_I[WA_W-1:0];
-  localparam integer LN_I = LN_W;
-  localparam [4:0] LN_C = LN_I[4:0];
   localparam integer SEL_I = SEL_CMPS;
   localparam [16:0] SEL_17 = SEL_I[16:0];
   localparam integer SMP_I = SAMPLES;
@@ -135,19 +134,17 @@ module nh_topk #(
   reg [16:0] k_reg;
   reg [WA_W:0] words_reg;  // words of the region (tokens or heads)
   reg [3:0] sh_reg;  // sampling read stride 2^sh words
-  reg [16:0] r_reg;  // rank of the wanted value within the set
-  reg [16:0] n_reg;  // set size
-  reg [16:0] g_reg;  // candidates above the set
-  reg [31:0] lo_reg;
-  reg [31:0] hi_reg;
-  reg [31:0] piv_reg;
-  reg [1:0] bad_reg;
-  reg side_b_reg;  // side of the next pass: 0 A, 1 B
-  reg first_reg;  // next pass is pass 1 (table source)
-  reg [16:0] ngt_reg;
-  reg [16:0] neq_reg;
-  reg [16:0] nlt_reg;
   reg [16:0] erem_reg;  // ties still kept in the final pass
+  // Search state (nh_topk_search)
+  wire [31:0] piv;
+  wire [31:0] lo;
+  wire [16:0] set_n;  // set size
+  wire [16:0] set_g;  // candidates above the set
+  wire side_b;  // side of the next pass: 0 A, 1 B
+  wire first;  // next pass is pass 1 (table source)
+  wire use_mid;
+  wire piv_done;
+  wire dec_found;
 
   wire [15:0] region_n = src_h_reg ? {8'd0, heads} : tokens;
 
@@ -249,7 +246,7 @@ module nh_topk #(
 
   wire [DW-1:0] d_data = (d_src_reg == SRC_A) ? a_rd_data :
       ((d_src_reg == SRC_B) ? b_rd_data : rd_data);
-  wire [31:0] cmp_val = (d_mode_reg == MODE_FIN) ? lo_reg : piv_reg;
+  wire [31:0] cmp_val = (d_mode_reg == MODE_FIN) ? lo : piv;
   reg [SEL_CMPS-1:0] d_gt;
   reg [SEL_CMPS-1:0] d_eq;
   integer cl;
@@ -368,13 +365,13 @@ module nh_topk #(
   assign np_head = src_h_reg;
 
   // -------------------------------------------------------------------------
-  // Partition sides, pivot choice, emitter
+  // Partition sides, emitter
   // -------------------------------------------------------------------------
   wire pstart = (st_reg == S_PSTART);
-  wire a_clear = pstart && (first_reg || side_b_reg);
-  wire b_clear = pstart && (first_reg || !side_b_reg);
-  wire a_next = pstart && !first_reg && !side_b_reg;
-  wire b_next = pstart && !first_reg && side_b_reg;
+  wire a_clear = pstart && (first || side_b);
+  wire b_clear = pstart && (first || !side_b);
+  wire a_next = pstart && !first && !side_b;
+  wire b_next = pstart && !first && side_b;
   wire flush = (st_reg == S_PFLUSH);
   wire a_busy;
   wire b_busy;
@@ -451,34 +448,6 @@ module nh_topk #(
       .smp_st   (b_smp_st),
       .busy     (b_busy),
       .wrote    (b_wrote)
-  );
-
-  // Pivot index: q = ((r - 1) >> st) + 1 when 2r <= n, else (r - 1) >> st;
-  // st of the sampling read is sh + log2(SEL_CMPS) (entries per sample).
-  wire [SAMPLES*32-1:0] x_smp = side_b_reg ? b_smp : a_smp;
-  wire [SAMPLES-1:0] x_smp_valid = side_b_reg ? b_smp_valid : a_smp_valid;
-  wire [4:0] x_st = first_reg ? ({1'b0, sh_reg} + LN_C) : {1'b0, (side_b_reg ? b_smp_st : a_smp_st)};
-  wire [16:0] r_m1 = r_reg - 17'd1;
-  wire [16:0] q_base = r_m1 >> x_st;
-  wire [16:0] q_full = q_base + (({r_reg, 1'b0} <= {1'b0, n_reg}) ? 17'd1 : 17'd0);
-  wire [15:0] q_sel = (q_full > 17'd65535) ? 16'hFFFF : q_full[15:0];
-  wire use_mid = (bad_reg >= BAD_LIMIT) || (x_smp_valid == {SAMPLES{1'b0}});
-  wire piv_start = (st_reg == S_PIV) && !use_mid;
-  wire piv_done;
-  wire [31:0] piv_out;
-  wire [32:0] mid_sum = {1'b0, lo_reg} + {1'b0, hi_reg};
-
-  nh_topk_pivot #(
-      .S(SAMPLES)
-  ) u_pivot (
-      .clk      (clk),
-      .rst      (rst),
-      .start    (piv_start),
-      .smp      (x_smp),
-      .smp_valid(x_smp_valid),
-      .q        (q_sel),
-      .done     (piv_done),
-      .pivot    (piv_out)
   );
 
   wire [MAX_HEADS+15:0] head_mask16 = {16'd0, head_np};
@@ -561,13 +530,45 @@ module nh_topk #(
   wire mass_thr = mass_end && (h_nstar <= k_reg);
 
   // -------------------------------------------------------------------------
-  // Pass decision (from the counts of the finished pass)
+  // Search state: pass counts, pass decision, pivot choice
   // -------------------------------------------------------------------------
-  wire [16:0] n_ge = ngt_reg + neq_reg;
-  wire dec_a = (r_reg <= ngt_reg);
-  wire dec_found = !dec_a && (r_reg <= n_ge);
-  wire [16:0] dec_n = dec_a ? ngt_reg : nlt_reg;
-  wire dec_halved = ({dec_n, 1'b0} <= {1'b0, n_reg});
+  nh_topk_search #(
+      .SEL_CMPS (SEL_CMPS),
+      .SAMPLES  (SAMPLES),
+      .BAD_LIMIT(BAD_LIMIT)
+  ) u_search (
+      .clk        (clk),
+      .rst        (rst),
+      .load       (st_reg == S_OWN),
+      .piv_pick   (st_reg == S_PIV),
+      .piv_wait   (st_reg == S_PWAIT),
+      .pass_start (pstart),
+      .decide     ((st_reg == S_DECIDE) && !a_busy && !b_busy),
+      .k          (k_reg),
+      .cand       (cand),
+      .sh         (sh_reg),
+      .mass_thr   (mass_thr),
+      .thr        (h_thr),
+      .a_smp      (a_smp),
+      .a_smp_valid(a_smp_valid),
+      .a_smp_st   (a_smp_st),
+      .b_smp      (b_smp),
+      .b_smp_valid(b_smp_valid),
+      .b_smp_st   (b_smp_st),
+      .c_pass     (c_pass),
+      .c_gt       (c_gt_reg),
+      .c_eq       (c_eq_reg),
+      .c_lt       (c_lt_reg),
+      .piv        (piv),
+      .lo         (lo),
+      .n          (set_n),
+      .g          (set_g),
+      .side_b     (side_b),
+      .first      (first),
+      .use_mid    (use_mid),
+      .piv_done   (piv_done),
+      .dec_found  (dec_found)
+  );
 
   // -------------------------------------------------------------------------
   // State machine
@@ -639,10 +640,10 @@ module nh_topk #(
       src_reg <= SRC_RAM;
       nrd_reg <= {{16 - WA_W{1'b0}}, n_words[WA_W:0]};
     end else if (st_reg == S_PSTART) begin
-      src_reg <= first_reg ? SRC_RAM : (side_b_reg ? SRC_B : SRC_A);
-      nrd_reg <= first_reg ? words_ext :
-          ((n_reg + SEL_17 - 17'd1) >> LN_W);
-      rem_reg <= n_reg;
+      src_reg <= first ? SRC_RAM : (side_b ? SRC_B : SRC_A);
+      nrd_reg <= first ? words_ext :
+          ((set_n + SEL_17 - 17'd1) >> LN_W);
+      rem_reg <= set_n;
     end else if (st_reg == S_FSTART) begin
       src_reg <= SRC_RAM;
       nrd_reg <= words_ext;
@@ -660,61 +661,11 @@ module nh_topk #(
     end
   end
 
-  // Search state
-  always @(posedge clk) begin
-    if (st_reg == S_OWN) begin
-      r_reg <= k_reg;
-      n_reg <= cand;
-      g_reg <= 17'd0;
-      lo_reg <= 32'd0;
-      hi_reg <= 32'hFFFF_FFFF;
-      bad_reg <= 2'd0;
-      side_b_reg <= 1'b0;
-      first_reg <= 1'b1;
-    end else if (st_reg == S_PIV && use_mid) begin
-      piv_reg <= mid_sum[32:1];
-    end else if (st_reg == S_PWAIT && piv_done) begin
-      piv_reg <= piv_out;
-    end else if (mass_thr) begin
-      g_reg <= k_reg;
-      lo_reg <= h_thr - 32'd1;
-    end else if (st_reg == S_PSTART) begin
-      first_reg <= 1'b0;
-    end else if (st_reg == S_DECIDE && !a_busy && !b_busy) begin
-      if (dec_a) begin
-        n_reg <= ngt_reg;
-        lo_reg <= piv_reg + 32'd1;
-        side_b_reg <= 1'b0;
-      end else if (dec_found) begin
-        g_reg <= g_reg + ngt_reg;
-        lo_reg <= piv_reg;
-      end else begin
-        r_reg <= r_reg - n_ge;
-        g_reg <= g_reg + n_ge;
-        n_reg <= nlt_reg;
-        hi_reg <= piv_reg - 32'd1;
-        side_b_reg <= 1'b1;
-      end
-      if (!dec_found) begin
-        bad_reg <= dec_halved ? 2'd0 : ((bad_reg == BAD_LIMIT) ? BAD_LIMIT : bad_reg + 2'd1);
-      end
-    end
-  end
-
   // The final pass compares with lo, which holds the k-th value once found
   // (keep-all ignores the compare).
   always @(posedge clk) begin
-    if (st_reg == S_PSTART) begin
-      ngt_reg <= 17'd0;
-      neq_reg <= 17'd0;
-      nlt_reg <= 17'd0;
-    end else if (c_pass) begin
-      ngt_reg <= ngt_reg + {{17 - CW{1'b0}}, pop(c_gt_reg)};
-      neq_reg <= neq_reg + {{17 - CW{1'b0}}, pop(c_eq_reg)};
-      nlt_reg <= nlt_reg + {{17 - CW{1'b0}}, pop(c_lt_reg)};
-    end
     if (st_reg == S_FSTART) begin
-      erem_reg <= k_reg - g_reg;
+      erem_reg <= k_reg - set_g;
     end else if (c_fin) begin
       erem_reg <= erem_reg - {{17 - CW{1'b0}}, ties_taken};
     end
@@ -726,6 +677,6 @@ module nh_topk #(
   assign idle = (st_reg == S_IDLE) && !req_valid && !h_busy;
   assign progress = r_go || a_wrote || b_wrote || emit_progress || h_progress;
 
-  wire unused_bits = (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ mid_sum[0] ^ (^tokens) ^ (^heads);
+  wire unused_bits = (^k_reg[16]) ^ (^c_word_reg) ^ (^head_mask16) ^ (^tokens) ^ (^heads);
 
 endmodule
