@@ -768,8 +768,9 @@ Weaknesses:
   the 16 output slots over a function item's longer credit loop (about 25
   cycles) are the candidates.
 - Past the coding standard's 600 lines of logic (non-comment lines):
-  `nh_vec_att` (872), `nh_opseq_emit` (613 with the FP8 widening) and
-  `nh_topk` (610 with the probability-mass passes). `nh_npu_top` has 1,457
+  `nh_vec_att` (872). `nh_opseq_emit` (526 since its edge skew is
+  `nh_opseq_skew`, 164) and `nh_topk` (564 since its search state is
+  `nh_topk_search`, 157) are within it. `nh_npu_top` has 1,457
   lines, of them 793 named port connections of its unit instances and 309
   wire declarations, and 22 statements of logic (assignments and always
   blocks); it is not split. The attention sequencer is within it after its
