@@ -74,6 +74,7 @@ rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_datapath.v
 rtl/opseq/nh_opseq_emit.v
 rtl/opseq/nh_opseq_widen.v
+rtl/opseq/nh_opseq_skew.v
 rtl/opseq/nh_opseq_fetch.v
 rtl/opseq/nh_opseq_kloop.v
 rtl/opseq/nh_opseq_operands.v
@@ -148,6 +149,7 @@ rtl/imptab/nh_imptab.v
 rtl/topk/nh_topk_compact.v
 rtl/topk/nh_topk_part.v
 rtl/topk/nh_topk_pivot.v
+rtl/topk/nh_topk_search.v
 rtl/topk/nh_topk_emit.v
 rtl/topk/nh_topk_hlane.v
 rtl/topk/nh_topk_hist.v
