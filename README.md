@@ -378,6 +378,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
 | whole smallcell (this release, commit 157a8ba) | 958,065 cells (144,215 flops, 676 clock-gate latches), 30 SRAM macros (the eight RAMs, tiled), 145,000 um2; `clk` met (the summary's 0.0 ps is the borrow of late clock-gate enables into their latch, gating checks 729.8 ps; flop endpoints +140.7 ps, from the attention VEC operations' opcode register into an operand reader's row register), `clk_reg` 5,796.5 ps; the target's timing step needs the constraints' hierarchy fix of 0931b02 (853,797 cells and +340.7 ps on flop endpoints on an earlier design; 688,156 cells before the attention VEC operations and the function evaluation unit's area change) | `make synth SYNTH_TOP=nh_npu_smallcell` |
 | gate-level simulation of that netlist (commit 157a8ba) | `make gls-reset`: PASS (13 control outputs known at every sample through reset and 2,048 core cycles after it; the `+no_reset` self-test fails as it must); `make gls-test GLS_INIT=x`: PASS (3 read and 3 write bursts, no unknown sample in 3,079 core cycles); `make gls-test` from random state: not run | `make gls-reset`, `make gls-test` |
+| whole macrocell (commit 157a8ba, this release before its FP8, probability-mass, attention-split and vector changes) | 5,797,652 cells (547,943 flops, 6,986 clock-gate latches), 168 SRAM macros, 990,000 um2; `clk` VIOLATED: -878.5 ps (from the accumulator's drain bank register, 2,097 loads unbuffered before placement, through the drain select into `vin_data_reg`), gated-clock checks -34.0 ps, `clk_reg` +5,796.5 ps | `make synth` |
 | whole macrocell (commit 14b241d: before the attention VEC operations, the function evaluation unit's area change, the VECTOR window's first-item logic and the K buffer stride) | 4,203,632 cells (400,803 flops), 168 SRAM macros, 792,156 um2; `clk` met: +179.9 ps on flop endpoints (from `abort_req` into the operand sequencer's A-side group FIFO), latch borrow as above, gating checks 404.3 ps; `clk_reg` 5,753.0 ps (4,052,669 cells and -181.7 ps before the row-reduction unit's registered operand selects) | `make synth` |
 
 
@@ -436,12 +437,21 @@ reasons; `make test` runs them and counts them apart):
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
-  release: `make synth` of the macrocell ran on commit 157a8ba to the end
-  of Yosys (about two hours), but its timing step has no figure (it first
-  failed on the constraints' reference-leaf search in a netlist with
-  hierarchy, then, with that fixed, was stopped at 18.7 GB of memory
-  beside other runs), so the macrocell figures below are of an earlier
-  commit; the smallcell's (commit 157a8ba, before this release's FP8,
+  release: `make synth` of the macrocell on commit 157a8ba (before this
+  release's FP8, probability-mass, attention-split and vector changes)
+  misses the 2,500 ps: 5,797,652 cells (547,943 flops, 6,986 clock-gate
+  latches), 168 SRAM macros, 990,000 um2; `clk` -878.5 ps (total
+  negative slack -9,576 ns), from the accumulator's drain bank register
+  `arr_dr_bank[0]` (one flop driving 2,097 loads, 2,350 ps on that net
+  alone before placement buffers it) through the array's drain select into
+  the accumulator's `vin_data_reg`; the gated-clock checks -34.0 ps (the
+  accumulator banks' clock-gate enables in the MAC array, borrowing the
+  whole half period into their latch); `clk_reg` +5,796.5 ps. Not fixed in
+  the RTL (a register copy of the bank select per column group would cut
+  the fanout). Its timing step first failed on the constraints'
+  reference-leaf search in a netlist with hierarchy (fixed in
+  `syn/nh_npu.sdc`, then run by the target's commands on the same
+  netlist, 18.7 GB of memory); the smallcell's (commit 157a8ba, before this release's FP8,
   probability-mass, attention-split and vector changes) meets timing, with the constraints' fix of 0931b02 for
   the target's timing step; `make pnr`
   with the units' smallcell parameters and the minimum port delays: the
