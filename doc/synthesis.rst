@@ -492,6 +492,24 @@ synchronizers likewise (+2,351.5 and +9,851.8 ps). Of the 533 inputs, ten
 have no checked path: the two low address bits and the three protection
 bits of each AXI4-Lite address channel, which the slave ignores.
 
+``make synth`` (macrocell) on the design of commit 157a8ba (this release
+before its FP8 inputs, probability-mass select, attention sequencer split
+and the attention VEC operations on the lanes): Yosys finished in about
+two hours on the loaded machine; the target's timing step first stopped
+on the constraints' reference-leaf search, which did not descend into a
+netlist with hierarchy (fixed in ``syn/nh_npu.sdc``), and was then run by
+the target's commands on the same netlist (OpenSTA, 18.7 GB). Result:
+5,797,652 cells, of them 547,943 flops and 6,986 clock-gate latches, 168
+SRAM macros (64 ``fakeram7_2048x39``, 104 ``fakeregfile_128x64``),
+990,000 um2. Setup VIOLATED: ``clk`` -878.5 ps (total negative slack
+-9,576 ns), from the accumulator's drain bank register
+``u_accum/arr_dr_bank[0]``, one flop with 2,097 loads (2,350 ps on that
+net before placement buffers it), through the array's drain select
+``dr_data`` into the accumulator's ``vin_data_reg``; gated-clock checks
+-34.0 ps (the clock-gate enables of the accumulator banks in the MAC
+array, borrowing the half period into their latch); ``clk_reg``
++5,796.5 ps; the crossing paths +2,351.3 ps. Not fixed in the RTL.
+
 Whole configurations on the design of commit 14b241d (the function
 evaluation unit's area change, the attention VEC operations, the VECTOR
 window's first-item bound, the K buffer row stride and the split DMA and
