@@ -508,7 +508,10 @@ net before placement buffers it), through the array's drain select
 ``dr_data`` into the accumulator's ``vin_data_reg``; gated-clock checks
 -34.0 ps (the clock-gate enables of the accumulator banks in the MAC
 array, borrowing the half period into their latch); ``clk_reg``
-+5,796.5 ps; the crossing paths +2,351.3 ps. Not fixed in the RTL.
++5,796.5 ps; the crossing paths +2,351.3 ps. Not fixed: the RTL holds one
+copy of the bank select per column (``shift_bank_reg``, ``ARRAY_COLS``
+flops of one value), which Yosys merges into one flop with every load; a
+layout would buffer the net, this synthesis does not.
 
 Whole configurations on the design of commit 14b241d (the function
 evaluation unit's area change, the attention VEC operations, the VECTOR

@@ -446,9 +446,10 @@ Targets, sign-off and flow:
   alone before placement buffers it) through the array's drain select into
   the accumulator's `vin_data_reg`; the gated-clock checks -34.0 ps (the
   accumulator banks' clock-gate enables in the MAC array, borrowing the
-  whole half period into their latch); `clk_reg` +5,796.5 ps. Not fixed in
-  the RTL (a register copy of the bank select per column group would cut
-  the fanout). Its timing step first failed on the constraints'
+  whole half period into their latch); `clk_reg` +5,796.5 ps. Not fixed:
+  the RTL holds one copy of the bank select per column (`shift_bank_reg`),
+  which Yosys merges into one flop; the layout flow would buffer the net,
+  the whole-configuration synthesis does not. Its timing step first failed on the constraints'
   reference-leaf search in a netlist with hierarchy (fixed in
   `syn/nh_npu.sdc`, then run by the target's commands on the same
   netlist, 18.7 GB of memory); the smallcell's (commit 157a8ba, before this release's FP8,
