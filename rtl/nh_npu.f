@@ -129,6 +129,9 @@ rtl/vector/nh_vec_att_lane.v
 rtl/vector/nh_vec_att_rows.v
 rtl/vector/nh_vec_att_imp.v
 rtl/vector/nh_vec_att_walk.v
+rtl/vector/nh_vec_att_ctl.v
+rtl/vector/nh_vec_att_adm.v
+rtl/vector/nh_vec_att_out.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v

@@ -110,12 +110,14 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
                  BF16 and FP32 elements to FP32 operands, INT32 to FP32 or
                  the integer (REQUANT)
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
-                 ATT_IMP (with ``nh_vec_att_rd``, ``nh_vec_att_walk``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_scl``,
-                 ``nh_vec_att_isrc``, ``nh_vec_att_item``,
-                 ``nh_vec_att_imp`` and ``nh_vec_att_tok``; section
-                 "Attention VEC operations"): control only, their
-                 arithmetic on the lanes, ``nh_vec_red`` and ``nh_vec_rowp``
+                 ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
+                 ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
+                 ``nh_vec_att_walk``, ``nh_vec_att_lane``,
+                 ``nh_vec_att_out``, ``nh_vec_att_isrc``,
+                 ``nh_vec_att_item``, ``nh_vec_att_imp`` and
+                 ``nh_vec_att_tok``; section "Attention VEC operations"):
+                 control only, their arithmetic on the lanes,
+                 ``nh_vec_red`` and ``nh_vec_rowp``
 ================ ==============================================================
 
 Parameters
@@ -498,11 +500,14 @@ the function unit's row path, ``max(m, cm)`` a compare in
 ``nh_vec_att_lane``), with ATT_IMP's ``+0`` updates of a command in which no
 row takes part. Not built: ATT_P1 at the table's three lane cycles (built
 four), and the rates above that the Built column does not reach; the
-figures of :doc:`../synthesis` are those named there. ``nh_vec_att`` has
-872 lines of logic (784 before its operations moved to the lanes: the new
-ports and the select between its two item FIFOs), above the coding
-standard's 600: its admission is the next part to move into a module of its
-own.
+figures of :doc:`../synthesis` are those named there. ``nh_vec_att``
+(872 lines of logic before) is split by function into
+``nh_vec_att_ctl`` (command fields, phases, poison; 400 lines of logic),
+``nh_vec_att_adm`` (admission, causal mask, copy form; 332),
+``nh_vec_att_out`` (the item select and the token unit; 260) and its own
+ports and wiring (591), within the coding standard's 600; its outputs are
+those of the design before the split cycle for cycle in the tests named in
+"Attention VEC operations".
 
 What was run on the shared multiplier and adder and the direct function
 results: Verilator ``-Wall``, slang and the format check on the smallcell;
@@ -2792,29 +2797,42 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       command fields, phases, admission with credits, the causal
-                 mask, the copy form of DELTA and STREAM, poison
+nh_vec_att       the ports and the wiring of the four modules below it
+                 (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
+                 ``nh_vec_att_lane``, ``nh_vec_att_out``)
+nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
+                 word's address, the stop), the working-set request and
+                 ``eng_active``; holds ``nh_vec_att_rows`` and
+                 ``nh_vec_att_scl``
 nh_vec_att_rows  row bases, the rows taking part, the state reads on lane 0,
                  the recip requests and their results, ATT_FLAG's compare
+nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
+                 rescale argument and per-chunk update of ``l`` on
+                 ``nh_vec_rowp``'s multiplier and adder
+nh_vec_att_adm   admission of A vectors with the credits of their items,
+                 lane items, chunks and results, the causal mask, DELTA's
+                 start vectors, the copy form of DELTA and STREAM, the drop
+                 of the walks after a poisoned vector; holds
+                 ``nh_vec_att_rd`` and ``nh_vec_att_walk``
 nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  ``nh_vec_unpack`` pairs for A, used in turn, one for B),
                  the state read on lane 0, their read-port sharing
 nh_vec_att_walk  walk generation (DELTA's delta-buffer walks on the B
                  reader) and each A reader's walk information
+nh_vec_att_lane  the input conversion of the admitted scores (an
+                 ``nh_vec_incvt``), the lane items of ATT_P1, ATT_P2 and
+                 ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
+                 and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
+                 and the FIFO of DELTA's start vectors
+nh_vec_att_out   the select of the items to the pipeline between the lane
+                 items and those of ``nh_vec_att_isrc``; holds
+                 ``nh_vec_att_isrc`` and ``nh_vec_att_imp``
 nh_vec_att_isrc  the item sources (completion, row states, ``a + b``, P,
                  DELTA's sums and copies, the zero items of ATT_P2 with
                  MANY and of DELTA's copy form), the item reservation
                  count
 nh_vec_att_item  item store information (row-major groups) and the item
                  FIFO
-nh_vec_att_lane  the input conversion of the admitted scores (an
-                 ``nh_vec_incvt``), the lane items of ATT_P1, ATT_P2 and
-                 ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
-                 and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
-                 and the FIFO of DELTA's start vectors
-nh_vec_att_scl   the row path of ``nh_vec_fnu`` for the engine; ATT_P1's
-                 rescale argument and per-chunk update of ``l`` on
-                 ``nh_vec_rowp``'s multiplier and adder
 nh_vec_att_imp   ATT_IMP's result FIFO (sums, STREAM's values), the ``+0``
                  vectors of a command in which no row takes part and of
                  STREAM past VALID, the keep-list pairing
@@ -3080,6 +3098,57 @@ model; ``test_attn_many_random`` and ``test_attn_cascade_job`` pass;
 utilization, 0.330 with CAUSAL clear (49,720 cycles; 0.322 and 50,956
 before). Not run: the rest of the suite, the macrocell lint and the
 macrocell blocks.
+
+What was run on the split of ``nh_vec_att`` into ``nh_vec_att_ctl``,
+``nh_vec_att_adm`` and ``nh_vec_att_out`` (no change of behaviour
+intended): every output of ``nh_vec_att`` was recorded in each cycle (a
+recorder bound to the module for this comparison only) in the smallcell
+tests ``test_vec_att_delta``, ``test_vec_att_state_poison``,
+``test_attn_many_random``, ``test_attn_cascade_job``,
+``test_attn_decode_random``, ``test_vec_att_abort``,
+``test_vec_abort_classes``, ``test_vec_att_poison`` and
+``test_vec_att_ops``, on the design before the split and after it, and the
+two records were compared cycle by cycle: the control outputs (``k_att*``,
+``eng_active``, ``vec_progress``, ``ord_valid``, ``rsp_due``, ``it_valid``,
+``ws_req``, ``xm_en``, ``xa_en``, ``row_valid``, ``att_flag_valid``,
+``imp_tok_valid``, ``acc_v``) from the second cycle of the reset on, and
+each data output in the cycles its valid is high (``ord_addr`` with
+``ord_valid``, the ``it_*`` fields with ``it_valid``, ``ws_regions`` with
+``ws_req``, the multiplier's and adder's operands with their first enable,
+``row_fn`` and ``row_x`` with ``row_valid``, ``att_flag`` with its pulse,
+the token fields with ``imp_tok_valid``, ``pois_info`` with a POISON
+completion item). They are equal in every such cycle but two kinds, both
+values of registers never written in the command, whose random initial
+values (the simulator's X randomization) differ
+between the two builds: ``it_s`` on ATT_P1's lane items (``recip(l)`` of
+the item's row, which ATT_P1 neither computes nor uses) and ``row_x`` of
+the recip requests of rows outside ROW_MASK (``l`` of a row whose state
+word is not read; its result is not used). In the suite (smallcell, every
+checker bound, the checker's signals taken from the new modules) the
+selection of the names vec, attn, softmax, layernorm, imp, cascade,
+prefill and decode, 47 tests, passes. Verilator ``-Wall``, slang and the
+format check pass on the smallcell. ``make syn-block-vec_att``: 107,877
+cells, 14,500 um2, worst slack +1,025.7 ps (107,516 cells, +1,065.9 ps
+before, in the same series of runs). ``FLATTEN=0 make syn-block-vector``:
+441,354 cells, 59,900 um2 (443,666 and 60,200 before), worst slack
+-683.2 ps (-731.0 before), input to register on the path of the run
+before: ``abort_req`` through the attention walk's start (its
+``!abort_req`` term), an A reader's start-cycle request
+(``nh_vec_src``: the start, gated with ``abort_req`` again, selects the
+start values of every walk field, about 600 ps of buffering of that
+select), its ``srd_valid`` and ``ord_valid``, the store's ``ord_take``
+(``nh_vec_store``, about 300 ps), back into a reader's registers
+(``u_att/u_adm/u_rd/g_walk[0].u_src``; the state-read row counter
+``u_rows/r_reg``, the endpoint before, is on the same path). The same path
+also ends in the stream engine's readers (their ``ord_take`` is the
+store's, masked with ``k_att``). Register to register +198.0 ps (from the
+DELTA field register into the same reader). The path was not changed:
+without the walk's ``!abort_req`` term (the readers gate their start with
+``abort_req`` themselves, and every register of the walk that the start
+sets is cleared by the abort in the same cycle) and with the state-read
+row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
+-399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
+``nh_vec_store``; that copy was not simulated.
 
 Known weaknesses: ATT_P1 takes four lane cycles per vector, one more than
 the table (``s`` loops while ``m'`` forms, instead of ``x`` re-entering
