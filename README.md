@@ -532,16 +532,22 @@ Targets, sign-off and flow:
   window's first-item logic, the K buffer stride and the module splits.
   The whole vector unit as a block with its smallcell parameters
   (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
-  misses 2,500 ps by 731.0 ps on this release's design with the attention
-  VEC operations on the lanes (443,666 cells; register to register +31.4
-  ps, through the row-reduction unit's input select); before that change,
+  misses 2,500 ps by 683.2 ps on this release's design (441,354 cells
+  after the split of `nh_vec_att`; 443,666 cells and -731.0 ps with the
+  attention VEC operations on the lanes before the split, register to
+  register +31.4 ps through the row-reduction unit's input select, +198.0
+  ps after it); before that change,
   in the same series of runs, 536,998 cells and -518.6 ps (register to
   register +198.3 ps). The worst path runs from `abort_req` (an input at
   40% of the period there, unbuffered before placement; a flop at the top
   level) through the attention walk, an operand reader and the store's
-  take into the attention row counter `u_att/u_rows/r_reg`, logic that
-  the change did not edit (its 212 ps are the added load on `abort_req`);
-  not fixed in the RTL. The flattened run did not finish in 56 minutes
+  take into the attention row counter (now `u_att/u_ctl/u_rows/r_reg`),
+  logic that the change did not edit (its 212 ps are the added load on
+  `abort_req`); not fixed in the RTL. A change that drops the walk's own
+  `abort_req` term (the readers gate their start with it) and narrows that
+  row counter gave -399.7 ps with identical traces of nine tests; it is not
+  in this design, and the rest of the path lies in the operand reader
+  (`nh_vec_src`) and the store (`nh_vec_store`). The flattened run did not finish in 56 minutes
   and has no figure.
 - Vector unit rework (area and rate): built as far as "Features not
   built" says; the whole unit's figure with its smallcell parameters is the
@@ -790,21 +796,21 @@ Weaknesses:
   working-set refill at the start and, for outputs of more than one slot,
   the 16 output slots over a function item's longer credit loop (about 25
   cycles) are the candidates.
-- Past the coding standard's 600 lines of logic (non-comment lines):
-  `nh_vec_att` (872). `nh_opseq_emit` (526 since its edge skew is
-  `nh_opseq_skew`, 164) and `nh_topk` (564 since its search state is
-  `nh_topk_search`, 157) are within it. `nh_npu_top` has 1,457
-  lines, of them 793 named port connections of its unit instances and 309
-  wire declarations, and 22 statements of logic (assignments and always
-  blocks); it is not split. The attention sequencer is within it after its
-  split (`nh_attn` 599, `nh_attn_sched` 594, `nh_attn_many` 581,
-  `nh_attn_setup` 573, `nh_attn_many_pick` 499, `nh_attn_seq` 489); so are
-  `nh_vector` (450 after its split into `nh_vec_seq`, `nh_vec_core`,
-  `nh_vec_issue`, `nh_vec_pipe`, `nh_vec_out`), `nh_vec_eng` (546) and
-  `nh_opseq`; `nh_dma_dp` (597) and `nh_dma_walk` (587) are close to it.
-  Some moved code of the attention sequencer (`nh_attn_many`,
-  `nh_attn_seq`, `nh_attn_many_rfq`) still declares several names in one
-  statement.
+- Lines of logic (lines that are neither blank nor comments, port and
+  wire declarations included) against the coding standard's "about 600":
+  `nh_vec_core` 637, `nh_vec_eng` 624, `nh_vec_seq` 622 and `nh_opseq`
+  615 are just past it and not split; `nh_npu_top` has 1,312 such lines,
+  of them 793 named port connections of its unit instances and 309 wire
+  declarations, and 22 statements of logic (assignments and always
+  blocks), and is not split. Within it after this release's splits:
+  `nh_vec_att` 595 (872 before; its control, admission and item select
+  are `nh_vec_att_ctl`, `_adm` and `_out`), `nh_opseq_emit` 526 (its edge
+  skew is `nh_opseq_skew`), `nh_topk` 564 (its search state is
+  `nh_topk_search`) and the attention sequencer (`nh_attn` 599,
+  `nh_attn_sched` 594, `nh_attn_many` 581, `nh_attn_setup` 573); `nh_dma_dp`
+  (597) and `nh_dma_walk` (587) are close to it. Some moved code of the
+  attention sequencer (`nh_attn_many`, `nh_attn_seq`, `nh_attn_many_rfq`)
+  still declares several names in one statement.
 - MANY's refetch walkers scan a pair's rows one per cycle (at most
   ARRAY_ROWS cycles per pair and stage); with one kept head PV(j) waits
   for the PVRs of pair j - 1 (the head-table order); the split slot rule
