@@ -707,6 +707,12 @@ Weaknesses:
   self-tests only), and their boundary cases detect mass errors of about
   one P step, not of one mass unit; no MASS case runs in the SELECT unit
   bench.
+- Repeated code: the row and column skew chains of `nh_opseq_skew` are
+  the same delay-line structure written twice (one shared delay-line
+  module would serve both); `test_fp8_abort_drain` repeats the drain
+  counter and the abort sequence of `test_bf16_abort_drain`, and
+  `test_select_mass_abort` parts of `test_select_abort`, instead of
+  sharing them through `dv/env`.
 - Keep-list descriptors of different DMA channels run one at a time on the
   shared reader (the attention's K and V gathers serialize); a sparse
   smallcell gather issues one row per bit length of the index gap.
