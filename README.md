@@ -303,6 +303,16 @@ empty HOME on the 8-core machine with 23 GB and nothing else running:
   (builds 3,741 s); `coverage (smallcell): PASS` with the same figures.
   `make mutants-ci`: the 16 killed in 489 s. `make lint`, `make formal`
   and `make elab` passed.
+- Commit cb6c16a (this release's last code commit before documents: the
+  splits of `nh_vec_att`, `nh_opseq_emit` and `nh_topk` and the expected
+  times of the FP8 and probability-mass tests after 7ce3851), with nothing
+  else running: every check passed in 3,478 s, under the 60 minutes and
+  above the 30-minute aim. `make test-coverage`: 375 passed, 0 failed, the
+  same 2 listed known failures; suite 2,891 s wall, 20,028 s CPU (builds
+  3,582 s); `coverage (smallcell): PASS`, 98.9% of the lines and 98.7% of
+  the branches of `rtl/`, 87 of 93 cover points hit, seven files under
+  90%. `make mutants-ci`, `make lint`, `make formal` and `make elab`
+  passed.
 - Commit 7ce3851 (FP8 inputs, the probability-mass select, the attention
   sequencer's split, the attention VEC operations on the lanes, the
   runner's expected times; only documents and the constraints' reference
@@ -583,8 +593,8 @@ Targets, sign-off and flow:
   layout needs about 18 GB, more than the machine had free beside the
   builds).
 - Code coverage of this release is measured on the smallcell only, in
-  continuous integration (98.8% of the lines, 98.6% of the branches, 83 of
-  88 cover points in the rehearsal of 6ff7c99; seven files under 90%:
+  continuous integration (98.9% of the lines, 98.7% of the branches, 87 of
+  93 cover points in the rehearsal of cb6c16a; seven files under 90%:
   `nh_cp_lockstep` and `nh_secded_enc` with no line hit in their
   coverage-counted parts, `nh_attn_many_gw`, `nh_opseq_pace`,
   `nh_opseq_klhdr`, `nh_mul_csa`, `nh_vec_fnu_eval`); the macrocell half
@@ -611,12 +621,14 @@ Targets, sign-off and flow:
   datapath); the comparator of the lockstep pair and the other lines of
   this release are not in the draw (the mutants were not drawn again on
   this release's design). `doc/mutants.rst` has the table.
-- Suite time: `make test-coverage` took 3,196 s wall (16,657 s CPU, builds
-  3,672 s) with 8 jobs in this release's CI rehearsal with all 30 mutants
-  beside it (see "Build and test"; 1,894 s in the earlier release's, without
-  coverage and with six mutants), far above the ten-minute aim and above
-  the half hour that the requirements aim at for CI once every unit runs at
-  the top level. The longest path
+- Suite time: `make test-coverage` took 2,891 s wall (20,028 s CPU, builds
+  3,582 s) with 8 jobs in the CI rehearsal of cb6c16a, and the whole CI run
+  3,478 s (see "Build and test"; the suite 3,196 s in an earlier rehearsal
+  of this release with all 30 mutants beside it, 1,894 s in the earlier
+  release's, without coverage and with six mutants), far above the
+  ten-minute aim and above the half hour that the requirements aim at for
+  CI once every unit runs at the top level; the run is within two minutes
+  of its 60-minute limit. The longest path
   is the macrocell build followed by the dense
   part of `test_attn_target` (1,062 s; its pruned part, 593 s, and the six
   parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
