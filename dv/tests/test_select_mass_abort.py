@@ -19,13 +19,11 @@ list. A later job clears the tables, runs a MASS select and a top-k
 select and matches the model.
 """
 
-import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import FallingEdge
 
-from env.nh_select_test import NhSelectTest, rank_select
-from env.nh_spad_write_monitor import NhSpadWriteMonitor
+from env.nh_select_abort_test import NhSelectAbortTest
+from env.nh_select_test import rank_select
 from model import nh_desc as D
 from model import nh_imp_model
 
@@ -38,18 +36,11 @@ DELAYS = (40, 120, 230, 330, 450, 700, 1100)
 
 
 @pyuvm.test()
-class TestSelectMassAbort(NhSelectTest):
+class TestSelectMassAbort(NhSelectAbortTest):
     """CTRL.abort while a MASS select runs."""
 
     SEED = SEED_SEL_MASS_ABORT
     CYCLE_LIMIT = 500_000
-
-    async def watch_abort(self):
-        edge = FallingEdge(self.dut.clk)
-        while self.abort_rise is None:
-            await edge
-            if int(self.dut.u_top.abort_req.value):
-                self.abort_rise = self.env.clocks.cycle - 1
 
     def selects(self, t):
         """(K, P) of the four selects of the aborted job."""
@@ -58,70 +49,31 @@ class TestSelectMassAbort(NhSelectTest):
     async def aborted_job(self, job, scores, delay, old):
         cfg = self.cfg
         t = cfg.max_tokens
-        spad_mon = NhSpadWriteMonitor(self.dut, self.env.clocks).start()
-        self.abort_rise = None
-        watcher = cocotb.start_soon(self.watch_abort())
         sel = self.selects(t)
         body = [D.imp_clear(job, t, 1, 0), self.f32_in(job, 0, scores, 0x000), D.fence(job),
                 D.imp_add(job, 0x000, 0, t)]
         body += [D.select_mass(job, s, k, p) for s, (k, p) in enumerate(sel)]
-        descs, rec = self.builder.job(job, body)
-        self.model.abort_job(job, src=D.FLT_SW_ABORT)
-        self.engines.clear()
-        await self.submit(0, descs)
-        eng = D.ENG_SELECT
-        for _ in range(20000):
-            if any(op == D.OP_SELECT for _, op in self.engines.issues[eng]):
-                break
-            await self.cycles(1)
-        if delay:
-            await self.cycles(delay)
-        await self.regs.wr(D.REG_CTRL, 0x3)
-        cons, state = await self.wait_ring(0)
-        self.sb.expect(state == D.RING_ST_HALTED, f"job {job}: ring 0 state {state} after the "
-                       f"abort")
-        await self.wait_status_idle()
-        idle = self.cycle
-        await self.wait_quiet()
-        watcher.cancel()
-        self.model.run()
-        rise = self.abort_rise
-        self.sb.expect(rise is not None, f"job {job}: abort_req never rose")
-        rise = rise if rise is not None else idle
-        issued = [c for c, op in self.engines.issues[eng] if op == D.OP_SELECT]
-        spans = self.engines.spans(eng)
-        done_before = [c for i, c, op, _ in spans if op == D.OP_SELECT and c < rise]
-        self.logger.info(f"job {job}: first SELECT issued at {issued[:1]}, abort_req at {rise} "
-                         f"(delay {delay}), selects completed before it: {len(done_before)}")
-        if delay == 0:
-            self.sb.expect(bool(issued) and issued[0] < rise and len(done_before) == 0,
-                           f"the first SELECT was not in flight at the abort (issued {issued}, "
-                           f"completed before it {done_before}, abort_req at {rise})")
-        else:
-            self.sb.expect(bool(issued) and issued[0] < rise
-                           and len(done_before) < len(sel),
-                           f"job {job}: no SELECT in flight at the abort (issued {issued}, "
-                           f"completed before it {done_before}, abort_req at {rise})")
-        late = spad_mon.after(rise + self.ABORT_GRACE, idle)
-        self.sb.expect(not any(late.values()), f"job {job}: scratchpad writes after the abort: "
-                       + ", ".join(f"{c} {len(v)} (first {v[:1]})" for c, v in late.items() if v))
-        spad_mon.stop()
-        self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
-                       f"job {job}: the aborted job wrote its completion record")
-        await self.check_fault_record(f"fault record after the abort of job {job}")
-        await self.check_ring_regs()
-        self.check_memory(f"memory after the abort of job {job}")
+
+        def in_flight(issued, done_before, rise):
+            if delay == 0:
+                return (bool(issued) and issued[0] < rise and len(done_before) == 0,
+                        f"the first SELECT was not in flight at the abort (issued {issued}, "
+                        f"completed before it {done_before}, abort_req at {rise})")
+            return (bool(issued) and issued[0] < rise and len(done_before) < len(sel),
+                    f"job {job}: no SELECT in flight at the abort (issued {issued}, "
+                    f"completed before it {done_before}, abort_req at {rise})")
+
+        await self.aborted_selects(job, body, delay, in_flight, tag=f"job {job}: ",
+                                   of_job=f" of job {job}")
         await self.clear_faults()
         await self.restart_ring(0)
 
         # The slots: each old or complete.
-        job2 = job + 1
-        outs = [self.slot_out(job2, s, s) for s in range(4)]
-        await self.run_job(job2, [o[0] for o in outs])
+        addrs = await self.slots_out(job + 1)
         bits = scores.view(np.uint32)
         cand = np.ones(t, bool)
-        still_old = 0
-        for s, (_, addr) in enumerate(outs):
+        kept = []
+        for s in range(4):
             k, p = sel[s]
             new = nh_imp_model.mass_select(bits, cand, k, p).tolist()
             if s == 0:
@@ -129,23 +81,14 @@ class TestSelectMassAbort(NhSelectTest):
                                  f"P={p}, n*={nh_imp_model.mass_trace(bits, cand, k, p).n_star})")
             cand = np.zeros(t, bool)
             cand[new] = True
-            count, mask, zero, idx = self.read_slot_mem(addr)
-            is_old = (count, mask, idx) == (len(old[s]), 0x5, old[s])
-            is_new = (count, mask, idx) == (len(new), 1, new)
-            still_old += is_old
-            self.sb.expect(is_old or is_new, f"job {job}: slot {s} after the abort holds "
-                           f"neither its old list nor its select's list: COUNT {count}, "
-                           f"HEAD_MASK {mask:#x} (select keeps {len(new)})")
-        self.sb.expect(still_old > 0, f"job {job}: every select completed: the abort stopped "
-                       f"nothing")
+            kept.append(new)
+        self.check_slots(addrs, old, kept, tag=f"job {job}: ", keeps=True)
 
     async def body(self):
         cfg, rng = self.cfg, self.rng
         t = cfg.max_tokens
-        old = [sorted(int(i) for i in rng.choice(t, 5 + s, replace=False)) for s in range(4)]
-        setup = [self.bytes_in(0xE0, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
-                 for s in range(4)]
-        await self.run_job(0xE0, setup)
+        old = self.old_lists()
+        await self.set_up_slots(0xE0, old)
         self.check_all("memory after the slot set-up")
         scores = rng.random(t).astype(np.float32)
         await self.aborted_job(0xE1, scores, 0, old)
@@ -156,9 +99,7 @@ class TestSelectMassAbort(NhSelectTest):
         # final pass and the quick-select of the capped selects.
         for n, delay in enumerate(DELAYS):
             job = 0xC0 + 3 * n
-            setup = [self.bytes_in(job, s, D.keep_slot(old[s], 0x5), self.slot_addr(s))
-                     for s in range(4)]
-            await self.run_job(job, setup)
+            await self.set_up_slots(job, old)
             vec = (rng.exponential(1.0, t) ** 2 if n % 2 else rng.random(t)).astype(np.float32)
             await self.aborted_job(job + 1, vec, delay, old)
 
