@@ -200,7 +200,14 @@ part failed or left no figures; otherwise the module's ``combine`` takes
 every part's figures, prints the TARGET lines and returns the figures
 missed, each a failure (``dv/env/nh_parts.py``). Run without ``NH_PART``,
 the module runs its parts one after the other in one process and checks the
-same figures. ``--coverage-in smallcell`` (``make test-coverage``, run by
+same figures. A module with ``PARTS`` may also declare ``PARTS_OF``, the
+name of another module whose parts of those names run the same command from
+the same seed with the same checks: the runner then runs each such part
+once, as a part of the other module (report line ``OTHER[PART]``), and the
+module's own line is its combine step over those parts' figures, beside the
+other module's. A part that two modules share is a failure unless both list
+it as a known failure; the module whose line is only a combine step fails
+when the shared part fails, as if it had run the part itself. ``--coverage-in smallcell`` (``make test-coverage``, run by
 continuous integration) runs the suite as ``make test`` with the smallcell
 builds compiled for coverage, so that the coverage comes from the tests of
 the suite's own run (:doc:`coverage`).
@@ -1764,14 +1771,20 @@ completes with NO_ENGINE), with the model's side of every job run.
        latency, CAUSAL clear, then CAUSAL at Q_POS0 64 (a middle command of
        a 256-token prompt) and at Q_POS0 0 (the attention sequencer page's
        command): O of the three runs; each causal run at most 0.60 of the
-       causal-off cycles; figures printed ("PREFILL TARGET").
+       causal-off cycles; figures printed ("PREFILL TARGET"). Two parts,
+       ``off`` (the causal-off run) and ``causal`` (the two causal runs),
+       one simulator process each after reset and the function-table load,
+       same operands from the same seed; the combine step compares the
+       causal runs' cycles with the causal-off run's.
      - target of the attention sequencer page; model
    * - test_attn_prefill_util (0x9F11)
      - m
      - The causal-off command of test_attn_prefill_target (same operands
        from the same seed): O, and MAC utilization (MACs of QK^T and PV
        over 512 times the command's cycles) at least 0.50; figures printed
-       ("PREFILL TARGET").
+       ("PREFILL TARGET"). Its run is the part ``off`` of
+       test_attn_prefill_target (``PARTS_OF``), run once for both modules;
+       this module's line is the combine step that checks the utilization.
      - target of the attention sequencer page; model
    * - test_attn_cascade_job (0xCA5C)
      - s, m
