@@ -39,6 +39,14 @@ and otherwise runs combine({part: figures}) in a fresh process, which
 prints the module's TARGET lines and returns the failures (dv/env/nh_parts.py).
 A part's wall-clock limit is the module's TIMEOUT_S.
 
+A module with PARTS may also set PARTS_OF, the name of another top-level
+module whose parts of those names measure what it needs (the same command
+from the same seed): the runner then runs those parts once, as parts of the
+other module (report line OTHER[PART]), and the module's line is only its
+combine step over their figures, run when they have ended, beside the other
+module's own. A part shared so is a failure unless every module it serves
+lists it in dv/known_failures.txt.
+
 Every build has assertions on, X values randomized on a fixed seed per
 configuration, and runs with --jobs make jobs. The macrocell top level is
 Verilated hierarchically: each block of dv/env/nh_hier.vlt (the PE pair) is
@@ -249,16 +257,17 @@ def assertion_sources(folder):
 
 
 def module_settings(path):
-    """CONFIG, CONFIGS, TIMEOUT_S, EXPECT_LOG, PLUSARGS and PARTS assignments of a test
-    module, read without importing it (PARTS may also be a tuple() of a
-    dict's keys)."""
+    """CONFIG, CONFIGS, TIMEOUT_S, EXPECT_LOG, PLUSARGS, PARTS and PARTS_OF assignments
+    of a test module, read without importing it (PARTS may also be a tuple()
+    of a dict's keys)."""
     found = {}
     for node in ast.parse(path.read_text()).body:
         if not isinstance(node, ast.Assign):
             continue
         for tgt in node.targets:
             if isinstance(tgt, ast.Name) and tgt.id in ("CONFIG", "CONFIGS", "TIMEOUT_S",
-                                                         "EXPECT_LOG", "PLUSARGS", "PARTS"):
+                                                         "EXPECT_LOG", "PLUSARGS", "PARTS",
+                                                         "PARTS_OF"):
                 try:
                     found[tgt.id] = ast.literal_eval(node.value)
                 except ValueError:
@@ -349,11 +358,16 @@ class Item:
         self.cpu = 0.0
         self.detail = ""
         self.results_lines = []
-        # A part of a module with PARTS: its name and the module's combine
-        # item; a combine item: its parts.
+        # A part of a module with PARTS: its name and the combine items it
+        # serves (its module's, and those of modules with PARTS_OF naming
+        # it); a combine item: its parts, its module and whether it has been
+        # queued.
         self.part = None
-        self.parent = None
+        self.parents = []
         self.parts = []
+        self.module = None
+        self.tests_dir = None
+        self.queued = False
 
     @property
     def label(self):
@@ -409,6 +423,11 @@ def discover(args, build_root):
     # Top-level tests.
     tests_dir = Path(args.tests_dir).resolve()
     top_sources = None
+    # (module, configuration, part) -> part item; modules whose PARTS_OF
+    # names another module, with their settings and timeout, resolved once
+    # every selected module has its items.
+    part_index = {}
+    borrowers = []
     for path in sorted(tests_dir.glob("test_*.py")):
         name = path.stem
         if not selected(name):
@@ -437,15 +456,26 @@ def discover(args, build_root):
                                                              for p in parts)):
                 items.append(Item(name, "top", cfg, error=f"PARTS unreadable: {parts!r}"))
                 continue
+            if parts and settings.get("PARTS_OF"):
+                borrowers.append((name, cfg, builds[key], settings))
+                continue
             if parts:
-                items += part_items(name, cfg, tests_dir, builds[key], build_root, parts,
-                                    settings, cfg_timeout)
+                found = part_items(name, cfg, tests_dir, builds[key], build_root, parts,
+                                   settings, cfg_timeout)
+                for item in found:
+                    if item.part is not None:
+                        part_index[(name, cfg, item.part)] = item
+                items += found
                 continue
             spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, builds[key],
                             build_root / cfg / name)
             spec["expect_log"] = settings.get("EXPECT_LOG")
             spec["plusargs"] = list(settings.get("PLUSARGS") or ())
             items.append(Item(name, "top", cfg, builds[key], spec, cfg_timeout))
+
+    for name, cfg, build, settings in borrowers:
+        items += borrowed_parts(name, cfg, tests_dir, build, build_root, settings, part_index,
+                                cfg == "macrocell")
 
     # Unit test benches.
     for toml_path in sorted(UNIT_DIR.glob("*/unit.toml")) if not args.no_units else []:
@@ -497,12 +527,16 @@ def discover(args, build_root):
     return list(builds.values()), items
 
 
-def part_items(name, cfg, tests_dir, build, build_root, parts, settings, timeout):
+def part_items(name, cfg, tests_dir, build, build_root, parts, settings, timeout,
+               with_combine=True):
     """One simulator item per part of a module with PARTS (same module seed,
     so the same stimulus; NH_PART names the part) and the module's combine
-    item, which runs when every part has ended."""
+    item, which runs when every part has ended (without it: the part items
+    alone, for a module that another one's PARTS_OF names)."""
     combine = Item(name, "combine", cfg, build, None, PYTEST_TIMEOUT_S)
     combine.spec_dir = build_root / cfg / name
+    combine.module = name
+    combine.tests_dir = tests_dir
     found = []
     for part in parts:
         spec = sim_spec(name, cfg, TOPLEVEL[cfg], tests_dir, build,
@@ -513,10 +547,48 @@ def part_items(name, cfg, tests_dir, build, build_root, parts, settings, timeout
         spec["part_file"] = str(build_root / cfg / name / part / "part.json")
         item = Item(f"{name}[{part}]", "top", cfg, build, spec, timeout)
         item.part = part
-        item.parent = combine
+        if with_combine:
+            item.parents.append(combine)
         combine.parts.append(item)
         found.append(item)
-    return found + [combine]
+    return found + [combine] if with_combine else found
+
+
+def borrowed_parts(name, cfg, tests_dir, build, build_root, settings, part_index, macro):
+    """The combine item of a module whose PARTS_OF names another module,
+    over that module's parts of the same names (created here, without the
+    other module's combine item, when it is not selected), and those new
+    part items."""
+    other = settings["PARTS_OF"]
+    parts = settings["PARTS"]
+    path = tests_dir / f"{other}.py"
+    if not isinstance(other, str) or not path.is_file():
+        return [Item(name, "top", cfg, error=f"PARTS_OF names no test module: {other!r}")]
+    other_settings = module_settings(path)
+    missing = [p for p in parts if p not in (other_settings.get("PARTS") or ())]
+    if missing:
+        return [Item(name, "top", cfg, error=f"{other} has no part(s) {', '.join(missing)}")]
+    if cfg not in test_configs(other_settings, ("smallcell",)):
+        return [Item(name, "top", cfg, error=f"{other} does not run on {cfg}")]
+    new = []
+    if any((other, cfg, p) not in part_index for p in parts):
+        timeout = int(other_settings.get("TIMEOUT_S") or DEFAULT_TIMEOUT_S)
+        if macro and not other_settings.get("TIMEOUT_S"):
+            timeout = MACRO_DEFAULT_TIMEOUT_S
+        wanted = tuple(p for p in parts if (other, cfg, p) not in part_index)
+        for item in part_items(other, cfg, tests_dir, build, build_root, wanted,
+                               other_settings, timeout, with_combine=False):
+            part_index[(other, cfg, item.part)] = item
+            new.append(item)
+    combine = Item(name, "combine", cfg, build, None, PYTEST_TIMEOUT_S)
+    combine.spec_dir = build_root / cfg / name
+    combine.module = name
+    combine.tests_dir = tests_dir
+    for part in parts:
+        item = part_index[(other, cfg, part)]
+        item.parents.append(combine)
+        combine.parts.append(item)
+    return new + [combine]
 
 
 def build_order(builds, items, durations):
@@ -902,8 +974,7 @@ def run_combine(item):
         os.unlink(result)
     except OSError:
         pass
-    first = item.parts[0].spec
-    job = {"module": first["module"], "tests_dir": first["tests_dir"], "cfg": item.cfg,
+    job = {"module": item.module, "tests_dir": str(item.tests_dir), "cfg": item.cfg,
            "parts": {p.part: p.spec["part_file"] for p in item.parts},
            "result": str(result)}
     log = out_dir / "combine.log"
@@ -1020,10 +1091,12 @@ class Scheduler:
             self.report(item)
             with self.cond:
                 # A module's combine step runs once every part has ended
-                # (passed or not: it reports the failed ones).
-                parent = item.parent
-                if parent is not None and all(p.status is not None for p in parent.parts):
-                    self._push(parent)
+                # (passed or not: it reports the failed ones), queued once
+                # (two parts may end at the same time).
+                for parent in item.parents:
+                    if not parent.queued and all(p.status is not None for p in parent.parts):
+                        parent.queued = True
+                        self._push(parent)
                 self.cond.notify_all()
 
     def run(self):
@@ -1068,6 +1141,10 @@ def main():
                     help="folder of the bound checkers of the top level (default dv/assertions)")
     ap.add_argument("--no-build", action="store_true",
                     help="reuse the existing builds where they exist")
+    ap.add_argument("--build-only", action="store_true",
+                    help="build what the selected tests need (one build at a time, --jobs "
+                    "make jobs) and run no test: a large build under a memory lock, its "
+                    "tests later with --no-build; exit status 1 when a build failed")
     ap.add_argument("--flat", action="store_true",
                     help="build the macrocell top level without hierarchical Verilation "
                     "(dv/env/nh_hier.vlt)")
@@ -1168,12 +1245,14 @@ def main():
     now_passing = []
 
     def known_reason(item):
-        keys = [item.label, item.ident]
-        if item.parent is not None:
-            keys += [item.parent.label, item.parent.ident]
-        for key in keys:
+        for key in (item.label, item.ident):
             if key in known:
                 return key, known[key]
+        # A part is a listed failure when every module it serves is listed
+        # (a part shared with a module that is not listed must pass).
+        found = [known_reason(parent) for parent in item.parents]
+        if found and all(key for key, _ in found):
+            return found[0]
         return None, None
 
     def report(entry):
@@ -1204,6 +1283,8 @@ def main():
 
     t0 = time.time()
     builds = build_order(builds, items, durations)
+    if args.build_only:
+        return build_only(builds, args, build_root)
     sched = Scheduler(builds, items, args, build_root, durations, report)
     try:
         sched.run()
@@ -1283,6 +1364,22 @@ def main():
         print(f"coverage ({want}): {'FAIL' if failures else 'PASS'}")
         return rc | (4 if failures else 0)
     return rc
+
+
+def build_only(builds, args, build_root):
+    """--build-only: each build in turn; a line per build with its wall and
+    compiler CPU seconds; 1 when one failed."""
+    failed = 0
+    for build in builds:
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
+        t0 = time.time()
+        build_one(build, args.jobs, args.flat, args.ccache, build_root)
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
+        print(f"BUILD {build.key[0]} {build.cfg}: {build.message} ({time.time() - t0:.0f} s, "
+              f"CPU {cpu:.0f} s)", flush=True)
+        failed += not build.ok
+    return 1 if failed else 0
 
 
 def coverage_report(items, build_root, nh_coverage, results=None):

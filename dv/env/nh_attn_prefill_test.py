@@ -10,7 +10,9 @@ model. The runs: causal off; causal on at Q_POS0 = 64 (the second 64-query
 command of a 256-token prompt whose K and V are all projected: queries at
 positions 64 to 127); causal on at Q_POS0 = 0 (the command the attention
 sequencer page names for its target). ``figure_line`` gives the text of a
-"PREFILL TARGET" line."""
+"PREFILL TARGET" line; ``measure`` runs one part of the target's
+measurements (env.nh_parts): ``off`` the causal-off run, ``causal`` the two
+causal runs."""
 
 import dataclasses
 
@@ -22,6 +24,12 @@ SEED_PREFILL_TARGET = 0x9F11
 QUERIES, TOKENS, HEADS, DIM = 64, 256, 4, 64
 Q_POS0_CAUSAL = 64
 MACS_PER_CYCLE = 512
+
+
+def figure_line(cycles, macs):
+    """The start of the "PREFILL TARGET" line of a causal-off run."""
+    return (f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
+            f"latency 100: causal off {cycles} cycles, {macs} MACs")
 
 
 class NhAttnPrefillTest(NhAttnManyTest):
@@ -59,5 +67,24 @@ class NhAttnPrefillTest(NhAttnManyTest):
         return await self.run_once(0x11, dense, "the causal-off run")
 
     def figure_line(self, cycles, macs):
-        return (f"PREFILL TARGET: {QUERIES} queries, {TOKENS} tokens, {HEADS} heads, D {DIM}, "
-                f"latency 100: causal off {cycles} cycles, {macs} MACs")
+        return figure_line(cycles, macs)
+
+    async def measure(self, part, cases):
+        """The figures of one part, None when a run failed: ``off``, the
+        causal-off run's cycles and MACs; ``causal``, the cycles of the
+        causal runs at Q_POS0 64 and 0 (in that order)."""
+        dense, causal, first = cases
+        if part == "off":
+            c0 = await self.run_causal_off(dense)
+            if c0 is None:
+                print("PREFILL TARGET: the causal-off run not measured (it failed)")
+                return None
+            return {"cycles": c0, "macs": self.macs(dense)}
+        if part == "causal":
+            c1 = await self.run_once(0x12, causal, f"the causal run at Q_POS0 {Q_POS0_CAUSAL}")
+            c2 = await self.run_once(0x13, first, "the causal run at Q_POS0 0")
+            if c1 is None or c2 is None:
+                print("PREFILL TARGET: a causal run not measured (it failed)")
+                return None
+            return {"q64": c1, "q0": c2}
+        raise ValueError(f"unknown part {part!r}")

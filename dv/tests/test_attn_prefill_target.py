@@ -25,18 +25,42 @@ would skip all but the diagonal chunks and Q_POS0 = 192 (the last) nothing
 masked diagonal together.
 
 O of the three runs is compared with the model (every byte, through the
-memory image). The MAC utilization of the causal-off run is
-test_attn_prefill_util's (the same command from the same seed). Prints one
-line "PREFILL TARGET ..." with the figures.
+memory image). The runs are the module's parts (env.nh_parts): ``off``,
+the causal-off run, and ``causal``, the two causal runs, each in a
+simulation of its own after reset and the function-table load (same seed,
+same operands); ``combine`` compares the causal runs' cycles with the
+causal-off run's and prints one line "PREFILL TARGET ..." with the
+figures. test_attn_prefill_util takes the MAC utilization from the same
+part ``off`` (the runner runs it once for both modules).
 """
 
 import pyuvm
 
-from env.nh_attn_prefill_test import Q_POS0_CAUSAL, NhAttnPrefillTest
+from env import nh_parts
+from env.nh_attn_prefill_test import Q_POS0_CAUSAL, NhAttnPrefillTest, figure_line
 
 CONFIG = "macrocell"
 TIMEOUT_S = 3600
 CAUSAL_LIMIT = 0.60
+PARTS = ("off", "causal")
+
+
+def combine(figures):
+    """The causal runs' cycles against the causal-off run's; prints the
+    result line and returns the failures."""
+    off, causal = figures["off"], figures["causal"]
+    c0 = off["cycles"]
+    line = figure_line(c0, off["macs"])
+    failures = []
+    for q0, cyc in ((Q_POS0_CAUSAL, causal["q64"]), (0, causal["q0"])):
+        ratio = cyc / c0
+        line += (f"; causal on, Q_POS0 {q0}: {cyc} cycles ({ratio:.3f} of causal off, "
+                 f"limit {CAUSAL_LIMIT})")
+        if not ratio <= CAUSAL_LIMIT:
+            failures.append(f"causal run at Q_POS0 {q0}: {ratio:.3f} of the causal-off "
+                            f"cycles, above {CAUSAL_LIMIT}")
+    print(line)
+    return failures
 
 
 @pyuvm.test()
@@ -46,21 +70,8 @@ class TestAttnPrefillTarget(NhAttnPrefillTest):
     async def body(self):
         await self.load_table()
         await self.log_desc()
-        dense, causal, first = self.cases()
-        c0 = await self.run_causal_off(dense)
-        c1 = await self.run_once(0x12, causal, f"the causal run at Q_POS0 {Q_POS0_CAUSAL}")
-        c2 = await self.run_once(0x13, first, "the causal run at Q_POS0 0")
-        if c0 is None:
-            print("PREFILL TARGET: causal runs not compared (the causal-off run failed)")
-            return
-        line = self.figure_line(c0, self.macs(dense))
-        for q0, cyc in ((Q_POS0_CAUSAL, c1), (0, c2)):
-            if cyc is None:
-                line += f"; causal on, Q_POS0 {q0}: not measured (the run failed)"
-                continue
-            ratio = cyc / c0
-            line += (f"; causal on, Q_POS0 {q0}: {cyc} cycles ({ratio:.3f} of causal off, "
-                     f"limit {CAUSAL_LIMIT})")
-            self.sb.expect(ratio <= CAUSAL_LIMIT, f"causal run at Q_POS0 {q0}: {ratio:.3f} of "
-                           f"the causal-off cycles, above {CAUSAL_LIMIT}")
-        print(line)
+        cases = self.cases()
+        figures = {}
+        for part in nh_parts.selected(PARTS):
+            figures[part] = await self.measure(part, cases)
+        nh_parts.finish(self, figures, combine)
