@@ -1,6 +1,7 @@
 # Nuthatch-NPU build entry points.
 #   make lint   Verilator -Wall and slang on each configuration, Verible format check
 #   make elab   Yosys (read_slang) elaboration checks on each configuration
+#               (make elab-CONFIG: one of them)
 #   make test   the self-checking test suite (dv/run_tests.py)
 #   make formal SymbiYosys proofs of the FIFO, register-file, skid buffer, arbiter and CDC
 #               cells and of the clock-gated register's two views
@@ -53,12 +54,16 @@ lint-format:
 	@verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify --inplace $(FORMAT_SRCS)
 
 elab:
-	@mkdir -p $(BUILD)/elab
 	@for top in $(CONFIGS); do \
-	  echo "yosys elaboration: $$top"; \
-	  TOP=$$top FILELIST=$(FILELIST) yosys -q -l $(BUILD)/elab/$$top.log \
-	    -c lint/elab.tcl || exit 1; \
+	  $(MAKE) --no-print-directory elab-$$top || exit 1; \
 	done
+
+# One configuration: make elab-nh_npu_smallcell (continuous integration runs
+# each on its own).
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elaboration: $*"
+	@TOP=$* FILELIST=$(FILELIST) yosys -q -l $(BUILD)/elab/$*.log -c lint/elab.tcl
 
 model-test:
 	python3 -m pytest -q dv/model/test_model.py
