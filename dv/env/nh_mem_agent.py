@@ -11,6 +11,7 @@ from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource, AxiRSo
 from cocotbext.axi.constants import AxiResp
 
 from env.nh_pause import NhPause
+from env.nh_pause_group import NhPauseGroup
 
 _RESP = {None: AxiResp.OKAY, "slverr": AxiResp.SLVERR, "decerr": AxiResp.DECERR}
 
@@ -75,18 +76,22 @@ class NhMemAgent(pyuvm.uvm_component):
         self.aw.queue_occupancy_limit = 2
         self.w.queue_occupancy_limit = 4
         self.beat_bytes = len(bus.read.r.rdata) // 8
+        self.pauses = NhPauseGroup(clk)
         self.apply_stalls()
 
     def apply_stalls(self):
-        """(Re)install the pause generators from the current configuration."""
+        """(Re)install the stall patterns from the current configuration,
+        one task for the five channels (env.nh_pause_group)."""
         cfg = self.cfg
+        pairs = []
         for chan, prob in ((self.ar, cfg.ar_stall), (self.r, cfg.r_stall),
                            (self.aw, cfg.aw_stall), (self.w, cfg.w_stall),
                            (self.b, cfg.b_stall)):
             if prob > 0.0:
-                chan.set_pause_generator(NhPause(self.rng, prob, cfg.stall_len))
+                pairs.append((chan, NhPause(self.rng, prob, cfg.stall_len)))
             else:
                 chan.clear_pause_generator()
+        self.pauses.set(pairs)
 
     async def run_phase(self):
         cocotb.start_soon(self._ar_loop())

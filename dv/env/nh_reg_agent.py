@@ -5,6 +5,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from cocotbext.axi.constants import AxiResp
 
 from env.nh_pause import NhPause
+from env.nh_pause_group import NhPauseGroup
 
 
 class NhRegError(Exception):
@@ -32,17 +33,21 @@ class NhRegAgent(pyuvm.uvm_component):
         bus = AxiLiteBus.from_prefix(self.dut, "s_axil")
         self.master = AxiLiteMaster(bus, self.dut.clk_reg, self.dut.rst_reg_n,
                                     reset_active_level=False)
+        # One task drives the five channels' stall patterns (env.nh_pause_group).
+        self.pauses = NhPauseGroup(self.dut.clk_reg)
         self.set_stall(self.stall)
 
     def set_stall(self, prob, max_len=None):
         self.stall = prob
         if max_len is not None:
             self.stall_len = max_len
+        pairs = []
         for chan in self._channels():
             if prob > 0.0:
-                chan.set_pause_generator(NhPause(self.rng, prob, self.stall_len))
+                pairs.append((chan, NhPause(self.rng, prob, self.stall_len)))
             else:
                 chan.clear_pause_generator()
+        self.pauses.set(pairs)
 
     def _channels(self):
         return (self.master.write_if.aw_channel, self.master.write_if.w_channel,
