@@ -236,6 +236,7 @@ Python 3.11 with the packages of `dv/requirements.txt`.
 python3 -m pip install -r dv/requirements.txt
 make lint      # Verilator -Wall and slang on both configurations, Verible format check
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make elab-nh_npu_smallcell  # the same for one configuration
 make test      # the self-checking test suite; last line 'N passed, N failed'
 make ci        # all three, one after the other
 make formal    # SymbiYosys proofs of common cells (FIFOs, register files, arbiters, CDC, nh_cg_reg)
@@ -246,15 +247,25 @@ make mutants-ci     # every mutant still applies; the 16 of CI_MUTANTS are each 
 `make test` runs the top-level tests on the configurations each declares,
 the unit benches (command processor, DMA, scratchpad, SELECT engine,
 attention sequencer, protocol checkers) and the pytest suites of the model
-and the C header. Continuous integration (`.ci/run`) installs the pinned
+and the C header. A module's independent measurements may run as parts in
+simulator processes of their own (`PARTS`), and a module whose command is
+one of another module's parts names them (`PARTS_OF`), so that the
+command runs once for both: `test_attn_prefill_util` is the combine step
+over the part `off` (the causal-off run) of `test_attn_prefill_target`,
+whose parts are `off` and `causal` (test plan, "Running"). A
+build that needs the memory lock can be made alone with
+`python3 dv/run_tests.py ... --build-only` and its tests run later with
+`--no-build`. Continuous integration (`.ci/run`) installs the pinned
 packages and ccache and runs six checks: `make test-coverage` (the suite,
 with the smallcell builds compiled for coverage, so that the suite runs
 once and its smallcell tests give the coverage; it checks the suite's
 `N passed, 0 failed` and `coverage (smallcell): PASS`, 90% of the lines
 and branches of `rtl/`), with `make lint`, `make formal` and `make
 mutants-ci` (16 of the 30 mutants in use, 8 control and 8 datapath,
-`doc/mutants.rst`, "What continuous integration runs") beside it, then `make elab` (whose macrocell run peaks
-near 20 GB of memory). It fails when a check fails, a tool is missing, a
+`doc/mutants.rst`, "What continuous integration runs") and the smallcell
+elaboration beside it, then the macrocell elaboration (`make
+elab-nh_npu_macrocell`, more than 11 GB of memory, so never beside the
+macrocell build or lint). It fails when a check fails, a tool is missing, a
 check's verdict line is missing, or the run reaches 110 minutes (then the
 checks still running are stopped; the aim is 60 minutes, and a run past
 120 does not land). Not part of it: the macrocell half of coverage (`make
@@ -326,8 +337,29 @@ empty HOME on the 8-core machine with 23 GB and nothing else running:
   the 16 killed in 460 s. `make lint`, `make formal` and `make elab`
   passed.
 
-The macrocell elaboration peaks near 20 GB, so CI needs a machine of at
-least 24 GB.
+The elaboration (`lint/elab.tcl`) checks the PE pair once, as a module of
+its own with the parameters of its instances, and each configuration with
+every pair instance as a box (its ports only): the flat macrocell netlist
+is mostly the 256 pairs (2,479,592 of its cells are the MAC array's, 9,637
+per pair), and Yosys's latch pass grows faster than linearly with the size
+of one module (the flat MAC array alone had passed 17 GB and 25 minutes in
+it when it was stopped, on a loaded machine). The pair's run fails on any
+combinational path from one of its inputs to one of its outputs, so no
+loop of the whole design can pass through a pair; nets between the pairs
+and the rest are checked in the configuration's run (box inputs count as
+used, box outputs as drivers), and every pair instance must have the
+parameters of the pair's run. On the smallcell it takes 43 s of CPU and
+0.94 GB (48 s and 1.09 GB flat), and each of five planted faults in copies
+of the RTL fails it: a latch in the pair, an input-to-output path through
+the pair, a pair input without a driver, a second driver on a pair output
+net and a loop in the array's logic. The macrocell run with the pairs as
+boxes was not completed: under the shared memory lock on a machine at a
+load of about 40, with the page cache thrashing, it had reached 11.3 GB
+still inside `read_slang` (slang's own elaboration: `slang` alone on the
+macrocell used about 11 GB) when its 25-minute guard stopped it after 74 s
+of CPU. The flat macrocell run took 585 s and 20.4 GB in the CI rehearsal
+of cb6c16a; so CI still needs a machine of at least 24 GB, and the
+macrocell elaboration cannot run beside the suite.
 
 Outside continuous integration:
 
@@ -658,9 +690,36 @@ Targets, sign-off and flow:
   than 100 minutes for the same work. The wall-clock guards are 900 s for
   smallcell tests, 1,500 s for macrocell tests, 3,600 s per part or test
   of the top-k, BF16 matmul and attention targets; every test ends on its
-  own cycle watchdog first. `make elab` of the macrocell needs 20.4 GB
-  (585 s alone), so CI needs a machine of at least 24 GB with nothing else
-  running beside the elaboration.
+  own cycle watchdog first. `make elab` of the macrocell needed 20.4 GB
+  (585 s alone) as a flat netlist, so CI needs a machine of at least 24 GB
+  with nothing else running beside the elaboration.
+  Where the run's time goes (cb6c16a): the suite's 20,028 s of CPU and
+  the other checks' kept the eight cores busy for nearly all of its 2,891
+  s; the macrocell tests (12,589 s of CPU in `dv/test_times.txt`) can start
+  only after the macrocell build, and 12,589 s on eight cores is about
+  1,570 s, which with a build of about 1,300 s under that load is the
+  suite's wall time; the elaboration then added 585 s alone. So the
+  run's time falls with the CPU time of the macrocell tests and builds,
+  with the macrocell build's own time, and with whatever runs after the
+  suite. Changes of this round, each measured on its own (the shared
+  machine was at a load of 25 to 40 throughout, so the figures are CPU
+  seconds): the smallcell elaboration runs beside the other checks from
+  the start (43 s of CPU, 0.94 GB, with the pair checked apart; 48 s and
+  1.09 GB flat), and only the macrocell's runs after them; the
+  causal-off prefill command runs once for `test_attn_prefill_util` and
+  `test_attn_prefill_target` instead of twice (298 s of CPU in the last
+  expected times; see "Build and test"); one task drives the five stall
+  patterns of each AXI agent (identical simulation logs; 0 to about 10%
+  less CPU on the smallcell tests with stalls: `test_dma_random` 23 and 25
+  s against 24 and 28 s). Measured and not adopted: the smallcell
+  coverage build at `-O1` instead of `-Os` took 494 s of compiler and
+  Verilator CPU against 937 s, but its tests ran 11% slower (four tests
+  side by side on the two builds: 277 s against 250 s of CPU), so the
+  saving is spent again in the smallcell tests (about 4,000 s of CPU in
+  the coverage run). Not measured in this round (the macrocell builds need
+  the memory lock, which other work held for most of it): the macrocell
+  model with `--threads`, the macrocell build at `-O1`, and the macrocell
+  elaboration with the pairs as boxes to its end (see "Build and test").
 
 Weaknesses:
 - Lockstep command processors (a feature of the next release, built):
@@ -721,10 +780,10 @@ Weaknesses:
   bench.
 - Repeated code: the row and column skew chains of `nh_opseq_skew` are
   the same delay-line structure written twice (one shared delay-line
-  module would serve both); `test_fp8_abort_drain` repeats the drain
-  counter and the abort sequence of `test_bf16_abort_drain`, and
-  `test_select_mass_abort` parts of `test_select_abort`, instead of
-  sharing them through `dv/env`.
+  module would serve both). (`test_fp8_abort_drain` and
+  `test_bf16_abort_drain` now share their drain counter and abort sequence
+  through `dv/env`, and `test_select_mass_abort` and `test_select_abort`
+  their abort and slot checks.)
 - Keep-list descriptors of different DMA channels run one at a time on the
   shared reader (the attention's K and V gathers serialize); a sparse
   smallcell gather issues one row per bit length of the index gap.
