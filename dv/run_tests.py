@@ -1116,6 +1116,10 @@ class Scheduler:
             w.start()
         for b in builders:
             b.join()
+        # Continuous integration starts the macrocell elaboration beside the
+        # remaining tests once no build is running (.ci/run).
+        built = sum(1 for b in self.builds if b.ok)
+        self.report(f"BUILDS done: {built} of {len(self.builds)} built")
         for w in workers:
             w.join()
 
