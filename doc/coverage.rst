@@ -171,6 +171,15 @@ Build and collection
   assertions on, X values randomized on the same fixed seed per
   configuration, the same cocotb seed per test. Toggle, expression and FSM
   coverage are not enabled.
+* The bound checkers of ``dv/assertions`` carry no line or branch points in
+  a coverage build (the rule of ``dv/coverage/nh_coverage_checkers.vlt``):
+  the figures count the line and branch points of ``rtl/`` only, so the
+  checkers' own counters were never read; their cover points (Verilator's
+  user points) are kept with the same counts. Measured on the smallcell
+  top level (the runner's coverage build with and without the rule, four
+  top-level tests on each): every ``rtl/`` point and every cover point of
+  each test's data equal, 1,409 checker line and branch points fewer,
+  and the four tests 171 s of CPU against 185 s.
 * The protocol-checker self-test benches (``axi4_chk``, ``axil_chk``,
   ``port_chk``) hold no RTL and are built and run without coverage: they
   drive the checkers directly, so their cover points say nothing about the
