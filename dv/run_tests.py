@@ -204,10 +204,14 @@ TOP_HIER_ARGS = [
     str(DV_DIR / "env" / "nh_hier_params.vlt"),
 ]
 # Line points (blocks, case items) with the if/else and ?: branch points, and
-# the cover property statements; toggle coverage is left off.
+# the cover property statements; toggle coverage is left off. The bound
+# checkers of dv/assertions get no line or branch points
+# (nh_coverage_checkers.vlt, before the sources): the report counts those of
+# rtl/ and the checkers' cover points only, which stay (doc/coverage.rst).
 COVERAGE_ARGS = [
     "--coverage-line",
     "--coverage-user",
+    str(COVERAGE_DIR / "nh_coverage_checkers.vlt"),
     str(COVERAGE_DIR / "nh_coverage.vlt"),
 ]
 # C++ of the coverage builds. Each coverage point adds a counter increment, a
