@@ -263,9 +263,12 @@ once and its smallcell tests give the coverage; it checks the suite's
 and branches of `rtl/`), with `make lint`, `make formal` and `make
 mutants-ci` (16 of the 30 mutants in use, 8 control and 8 datapath,
 `doc/mutants.rst`, "What continuous integration runs") and the smallcell
-elaboration beside it, then the macrocell elaboration (`make
-elab-nh_npu_macrocell`, more than 11 GB of memory, so never beside the
-macrocell build or lint). It fails when a check fails, a tool is missing, a
+elaboration beside it; the macrocell elaboration (`make
+elab-nh_npu_macrocell`, more than 13.9 GB of memory, so never beside the
+macrocell build or lint) starts beside the rest of the suite once lint,
+formal and the mutants have ended and the suite prints `BUILDS done`, if
+the machine then has `CI_ELAB_MEM_KB` (22,000,000 kB) available, and
+otherwise after the other checks. It fails when a check fails, a tool is missing, a
 check's verdict line is missing, or the run reaches 110 minutes (then the
 checks still running are stopped; the aim is 60 minutes, and a run past
 120 does not land). Not part of it: the macrocell half of coverage (`make
@@ -353,13 +356,19 @@ parameters of the pair's run. On the smallcell it takes 43 s of CPU and
 of the RTL fails it: a latch in the pair, an input-to-output path through
 the pair, a pair input without a driver, a second driver on a pair output
 net and a loop in the array's logic. The macrocell run with the pairs as
-boxes was not completed: under the shared memory lock on a machine at a
-load of about 40, with the page cache thrashing, it had reached 11.3 GB
-still inside `read_slang` (slang's own elaboration: `slang` alone on the
-macrocell used about 11 GB) when its 25-minute guard stopped it after 74 s
-of CPU. The flat macrocell run took 585 s and 20.4 GB in the CI rehearsal
-of cb6c16a; so CI still needs a machine of at least 24 GB, and the
-macrocell elaboration cannot run beside the suite.
+boxes was not completed: twice under the shared memory lock, with other
+work using about 11 GB of the machine, it was stopped inside `read_slang`
+(slang's own elaboration; `slang` alone on the macrocell used about 11
+GB), once by its 25-minute guard at 11.3 GB after 74 s of CPU (the page
+cache thrashing) and once at 13.9 GB after 85 s of CPU, to keep the
+machine from running out of memory. The flat macrocell run took 585 s and
+20.4 GB in the CI rehearsal of cb6c16a; so CI still needs a machine of at
+least 24 GB, and the macrocell elaboration must not meet the macrocell
+build (its compilers) or lint. A macrocell simulation holds only 0.13 to
+0.14 GB (the prefill target's parts) and the hierarchical macrocell
+Verilation 1.4 GB (1,821 s of CPU for the whole build, 540 s of it the
+top model's Verilation, on the loaded machine), so once the builds are
+done the elaboration fits beside the remaining simulations.
 
 Outside continuous integration:
 
@@ -707,11 +716,22 @@ Targets, sign-off and flow:
   the start (43 s of CPU, 0.94 GB, with the pair checked apart; 48 s and
   1.09 GB flat), and only the macrocell's runs after them; the
   causal-off prefill command runs once for `test_attn_prefill_util` and
-  `test_attn_prefill_target` instead of twice (298 s of CPU in the last
-  expected times; see "Build and test"); one task drives the five stall
-  patterns of each AXI agent (identical simulation logs; 0 to about 10%
-  less CPU on the smallcell tests with stalls: `test_dma_random` 23 and 25
-  s against 24 and 28 s). Measured and not adopted: the smallcell
+  `test_attn_prefill_target` instead of twice (see "Build and test"): the
+  two parts took 282 and 250 s of CPU on the macrocell, against 543 s for
+  the whole former target module run beside them and 298 s for the
+  utilization module in the last expected times; the causal-off run's
+  49,720 cycles and the causal run at Q_POS0 0 (15,520) are unchanged,
+  the causal run at Q_POS0 64 takes 26,062 cycles in its own simulation
+  against 26,117 after the causal-off run (0.524 and 0.525 of causal off,
+  limit 0.60); the macrocell elaboration can start beside the last phase
+  of the suite (see "Build and test"); one task drives the five stall
+  patterns of each AXI agent (identical simulation logs of twelve
+  smallcell tests; 0 to about 10% less CPU on those with stalls:
+  `test_dma_random` 23 and 25 s against 24 and 28 s); the coverage builds
+  put no line or branch points in the bound checkers, which the report
+  never counted (`doc/coverage.rst`, "Build and collection"; four
+  smallcell tests 171 s of CPU against 185 s on the coverage build, every
+  `rtl/` point and cover point of their data unchanged). Measured and not adopted: the smallcell
   coverage build at `-O1` instead of `-Os` took 494 s of compiler and
   Verilator CPU against 937 s, but its tests ran 11% slower (four tests
   side by side on the two builds: 277 s against 250 s of CPU), so the
@@ -720,6 +740,11 @@ Targets, sign-off and flow:
   the memory lock, which other work held for most of it): the macrocell
   model with `--threads`, the macrocell build at `-O1`, and the macrocell
   elaboration with the pairs as boxes to its end (see "Build and test").
+  A multi-threaded model would add CPU time to a run that is CPU-bound to
+  its end: the macrocell top-level tests of `dv/test_times.txt` (11,758 s
+  of CPU with the prefill parts) scheduled longest first on eight free
+  cores end 16 s after their CPU time divided by eight (1,486 s against
+  1,470 s), so there is no idle tail for threads to use.
 
 Weaknesses:
 - Lockstep command processors (a feature of the next release, built):
