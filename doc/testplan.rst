@@ -229,7 +229,11 @@ time, longest first: by the CPU time each took in the previous run in the
 same build folder, or on a clean clone by ``dv/test_times.txt`` (written by
 ``--save-times``: from a full run, or, for the tests a partial run ran to
 their end, merged into the file); a failed run does not lower a test's
-expected time, and a test without one counts as 30 s. The runner prints
+expected time, and a test without one counts as 30 s. ``--build-only``
+makes the builds and runs no test (a build under the memory lock, its
+tests later with ``--no-build``). The runner prints ``BUILDS done: N of M
+built`` once no build is running (continuous integration starts the
+macrocell elaboration after it) and
 one line per test and configuration (PASS, FAIL, or KNOWN for a failure
 listed in ``dv/known_failures.txt``), the number of listed failures that ran
 and still fail, each listed test that now passes, each listed name that
