@@ -43,13 +43,14 @@ Modules
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core`` (wiring only)
+nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core``, the abort's boundary
+                 register ``abort_q``, the boundary gates and ``quiesced``
 nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
                  ``nh_vec_att`` and the select between their items,
                  ``nh_vec_ftab``; the metadata word of a VEC item
 nh_vec_core      drain path and pipeline: ``nh_vec_param``,
                  ``nh_vec_issue``, ``nh_vec_pipe``, ``nh_vec_out``; busy,
-                 progress and quiesce
+                 progress and the idle terms of quiesce
 nh_vec_issue     pipeline sources and credits, the VECTOR window and the
                  first item's reservation, tile walk (row addresses), ACC_C
                  reads (``nh_vec_acc``), C_TRANS row groups, the metadata
@@ -190,9 +191,15 @@ Ports
   (:doc:`../interfaces`, "Importance update streams").
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
-Every output is driven from a flop, with one exception: ``vec_req_valid`` is
-the lane's request register valid ANDed with the inverse of ``abort_req``, so
-that no request is presented in the cycle abort rises.
+``abort_req`` is registered at the unit's boundary: ``nh_vector`` holds
+``abort_q``, ``abort_req`` one cycle later (reset low), and every sub-unit
+takes ``abort_q`` as its abort (section "Abort, busy and quiesce"). Every
+output is driven from a flop, with these exceptions, none of which an input
+other than ``abort_req`` reaches: ``vec_req_valid`` is the lane's request
+register valid ANDed with the inverse of ``abort_req``, so that no request
+is presented in the cycle abort rises; ``ti_ready``, ``dr_ready``,
+``cmd_ready``, ``cpl_valid`` and ``array_cpl_valid`` are their flops ANDed
+with the inverse of ``abort_q``.
 
 Dataflow
 --------
@@ -1298,8 +1305,10 @@ the parameter one when its load completes, before the tile is presented,
 and the partial one during its drain.
 
 Poison at an abort. A poisoned word counts as consumed when its read
-response came back to the unit before the abort reached it (a response in
-the abort's first cycle or later is dropped and raises nothing). The abort
+response came back to the unit before the abort reached it, that is in the
+cycle ``abort_req`` rises or before (a response in the abort's first cycle,
+the one after, or later is dropped and raises nothing; section "Abort,
+busy and quiesce"). The abort
 drops the work in flight, and with it these events, which are raised
 instead in its first cycles: a parameter load with a poisoned response
 raises its event one cycle after the abort's first cycle (info: the first
@@ -1325,22 +1334,47 @@ event has left the port.
 Abort, busy and quiesce
 -----------------------
 
-While ``abort_req`` is high every buffer, the pipeline, the slots, the request
-registers, the held VECTOR command, the table load, the tokens and the credits
-return to their reset state in the first cycle, no request is presented (``vec_req_valid`` is
-gated in the cycle abort rises, so no write is granted after it), and no
-completion is produced; the only fault events are those already held for
-the port and the poison events of the dropped work (section "Fault
-events"); ``ti_ready``, ``dr_ready``
-and ``cmd_ready`` are low from the next cycle (a handshake in the first cycle
-is dropped). The parameter and table read delay lines are not cleared: responses still
-due are ignored, and ``quiesced`` (a flop) rises once they are empty and
-those fault events have left the port, at most
-``NH_SPAD_RD_LAT + 1`` cycles after abort rises (one cycle when the unit is
-idle); it falls the cycle after ``abort_req`` falls. ``array_busy`` is high
-while a buffer, a pipeline stage or a slot holds ARRAY work;
-``array_progress`` pulses for each accepted drain vector and each granted
-output write.
+Boundary register. Call ``A0`` the cycle in which ``abort_req`` rises and
+``F`` the first cycle in which it is low again. ``abort_q`` is high from
+``A1 = A0 + 1`` through ``F``; inside the unit the abort acts from ``A1``
+(the abort's first cycle) to ``F``, and wherever this page names the abort
+or ``abort_req`` of a sub-unit (nh_vec_core, nh_vec_seq and every module
+below them), that input is ``abort_q``. No path runs from the ``abort_req``
+input into the unit's logic; it reaches only the gates at the boundary
+named here, each one gate in front of an output or of the ``quiesced``
+flop, so the abort's fan-out starts at a flop.
+
+In ``A0`` the unit works as in any other cycle, except at its boundary: no
+scratchpad request is presented (``vec_req_valid`` is gated with
+``abort_req`` itself) and no request counts as granted (the lanes'
+``vec_req_ready`` reach the unit ANDed with the inverse of ``abort_req``,
+so the request registers hold their requests and no read enters a delay
+line that the scratchpad did not see). A handshake of ``ti_*`` or ``dr_*``
+in ``A0`` enters the unit and is dropped in ``A1`` with the rest;
+``cmd_valid`` is withdrawn in ``A0`` (:doc:`../interfaces`, engine issue
+ports). Read responses in ``A0`` are taken as in any cycle, so a poisoned
+one counts as consumed (section "Fault events").
+
+From ``A1`` while ``abort_q`` is high every buffer, the pipeline, the slots,
+the request registers, the held VECTOR command, the table load, the tokens
+and the credits return to their reset state (in ``A1``), no request is
+presented, and no completion is produced; the only fault events are those
+already held for the port, those of ``A0``'s work and the poison events of
+the dropped work (section "Fault events"). ``ti_ready``, ``dr_ready``,
+``cmd_ready``, ``cpl_valid`` and ``array_cpl_valid`` are low from ``A1``
+through ``F`` (their flops ANDed with the inverse of ``abort_q``); the flops
+themselves load low while ``abort_q`` is high, so the readies rise at
+``F + 2`` at the earliest. The parameter and table read delay lines are not
+cleared: responses still due are ignored, and ``quiesced`` (a flop) rises
+once they are empty, no stage holds work and those fault events have left
+the port, at most ``NH_SPAD_RD_LAT + 2`` cycles after abort rises (one
+cycle when the unit is idle in ``A0`` and no handshake takes place there;
+``quiesced`` loads ``abort_req`` ANDed with these conditions, and in
+``A0`` also with "no handshake of ``ti_*``, ``dr_*`` or ``cmd_*``", so
+that it never rises before work that entered in ``A0`` is dropped); it
+falls the cycle after ``abort_req`` falls. ``array_busy`` is high while a
+buffer, a pipeline stage or a slot holds ARRAY work; ``array_progress``
+pulses for each accepted drain vector and each granted output write.
 
 Latency
 -------
@@ -1359,7 +1393,7 @@ VECTOR token command accepted to ``cpl_valid``          7 (6 from token entry); 
 FTAB_LOAD of ``n`` regions accepted to ``cpl_valid``    ``64n + NH_SPAD_RD_LAT + 5``
                                                         with every read granted at
                                                         once (266 for four regions)
-abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 1``
+abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 2``
 ======================================================= ==============================
 
 Throughput at the top level is measured by the matmul target test
@@ -2381,7 +2415,8 @@ Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
 ``RSQRT`` 2, ``PASS`` 3):
 
 * ``clk``, ``rst`` (synchronous, active high).
-* ``abort_req``: the vector unit's abort. While it is high no lane vector
+* ``abort_req``: the vector unit's abort (its boundary register ``abort_q``,
+  section "Abort, busy and quiesce"). While it is high no lane vector
   is taken, no register of the lane path loads (the valid bits that are the
   registers' enables are masked) and the lane path's valid bits clear, so no
   vector taken before an abort gives a result: ``out_valid`` is low from the
