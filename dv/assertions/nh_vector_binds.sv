@@ -41,6 +41,7 @@ bind nh_vector nh_vector_chk #(
     .dr_row0(dr_row0),
     .dr_last(dr_last),
     .abort_req(abort_req),
+    .abort_q(abort_q),
     .quiesced(quiesced),
     .vec_req_valid(vec_req_valid),
     .dr_accept(u_core.u_issue.dr_accept),

@@ -29,6 +29,8 @@ module nh_vector_chk #(
     input logic [ROW0_W-1:0] dr_row0,
     input logic dr_last,
     input logic abort_req,
+    // The unit's boundary register of abort_req: the abort of its logic
+    input logic abort_q,
     input logic quiesced,
     input logic [L-1:0] vec_req_valid,
     // Internal state
@@ -174,9 +176,9 @@ module nh_vector_chk #(
   wire ent_am = (dr_accept && tile_fp) || (vinj && k_vf && inj_am);
   wire ent_ma = (vinj && k_vf && !inj_am) || reent;
   a_ord_ma_am :
-  assert property (ent_ma && !abort_req ##1 !abort_req ##1 !abort_req |=> !ent_am);
+  assert property (ent_ma && !abort_q ##1 !abort_q ##1 !abort_q |=> !ent_am);
   a_ord_am_ma :
-  assert property (ent_am && !abort_req ##1 !abort_req ##1 !abort_req ##1 !abort_req |=> !ent_ma);
+  assert property (ent_am && !abort_q ##1 !abort_q ##1 !abort_q ##1 !abort_q |=> !ent_ma);
   // An item waits for the hazard only after an entry of the other order
   a_ord_blk_cause :
   assert property (it_valid && it_ord_blk && k_vf && !inj_am |-> $past(ent_am, 4));
@@ -191,14 +193,14 @@ module nh_vector_chk #(
   // VECTOR window: the reserved cycle has no drain vector and no ARRAY token,
   // so a held VECTOR command enters in it
   a_vec_slot :
-  assert property (vec_slot && vcmd_pend && !abort_req |-> vtok_inject);
+  assert property (vec_slot && vcmd_pend && !abort_q |-> vtok_inject);
   // In the reserved cycle a VEC item with slot credit enters unless the
   // order hazard (a floating-point drain vector four cycles before), a
   // function result's cycle or ATT_P1's entry spacing holds it; the reserved
   // cycle then repeats
   a_vec_slot_item :
   assert property (vec_slot && it_valid && (credit_reg >= it_cost) && mp_room && !reent &&
-                   !it_ord_blk && !(dslot && !it_p1) && !it_blk && !abort_req |-> vinj);
+                   !it_ord_blk && !(dslot && !it_p1) && !it_blk && !abort_q |-> vinj);
   // ATT_P1's spacing never holds the first item of a VEC
   a_vf_no_blk :
   assert property (vfirst |-> !it_blk);
@@ -207,7 +209,7 @@ module nh_vector_chk #(
   a_vec_slot_ord :
   assert property (vec_slot && !$past(vec_slot) && it_valid && k_vf && !inj_am |-> !it_ord_blk);
   a_vec_slot_repeat :
-  assert property (vec_slot && it_valid && !vinj && !abort_req |=> vec_slot || abort_req);
+  assert property (vec_slot && it_valid && !vinj && !abort_q |=> vec_slot || abort_q);
   // First item of a VEC: its reserved cycle has no drain vector and no ARRAY
   // token, and the item enters in it once its slots are free and no
   // floating-point drain vector entered four cycles before
@@ -215,10 +217,10 @@ module nh_vector_chk #(
   assert property (vfslot |-> !dr_ready && !atok_inject);
   a_vf_slot_item :
   assert property (vfslot && vfirst && it_valid && (credit_reg >= it_cost) && mp_room &&
-                   !reent && !it_ord_blk && !abort_req |-> vinj);
+                   !reent && !it_ord_blk && !abort_q |-> vinj);
   // A valid first item that did not enter has the next cycle reserved
   a_vf_wait :
-  assert property (vfirst && it_valid && !vinj && !abort_req |=> vfslot || abort_req);
+  assert property (vfirst && it_valid && !vinj && !abort_q |=> vfslot || abort_q);
   // The drain and the ARRAY tokens leave the first item's slots
   a_vf_rsv_drain :
   assert property (dr_accept && $past(vfirst && !vinj) |-> credit_reg >= tile_cost + $past(rsv));
@@ -237,11 +239,12 @@ module nh_vector_chk #(
   logic [4:0] vf_age;
   logic vf_clean;
   logic vf_rdy;
+  // In the cycle abort_req rises no request is granted inside the unit.
   wire vf_stall = ((vec_req_valid & ~vec_req_ready) != '0) || (prd_take != '0) ||
-      (ard_take != '0) || !ih_idle;
+      (ard_take != '0) || !ih_idle || abort_req;
 
   always @(posedge clk) begin
-    if (rst || abort_req || !vfirst) begin
+    if (rst || abort_q || !vfirst) begin
       vf_age <= 5'd1;
       vf_clean <= 1'b1;
       vf_rdy <= 1'b0;
@@ -254,10 +257,10 @@ module nh_vector_chk #(
 
   a_vf_bound :
   assert property (vfirst && (vf_age == 5'd15) && vf_clean && !vf_stall && vf_rdy &&
-                   (it_cost <= CRED_W'(NB32)) && !it_ord_blk && !abort_req |-> vinj);
+                   (it_cost <= CRED_W'(NB32)) && !it_ord_blk && !abort_q |-> vinj);
   a_vf_bound_ord :
   assert property (vfirst && (vf_age == 5'd19) && vf_clean && !vf_stall && vf_rdy &&
-                   (it_cost <= CRED_W'(NB32)) && !abort_req |-> vinj);
+                   (it_cost <= CRED_W'(NB32)) && !abort_q |-> vinj);
 
   // A function result's re-entry cycle has no drain vector
   a_reent_no_drain :

@@ -9,9 +9,9 @@
 // Latency: a drain vector accepted in cycle t is in an output slot at t + 11;
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write.
-// Abort: every stage is dropped in the cycle abort_req is high; quiesced
-// rises once no read is outstanding, no stage holds work and no poison
-// event of the abort is pending.
+// Abort: every stage is dropped in the cycle abort_req (the unit's boundary
+// register) is high; qs_idle, the idle terms of quiesced, is high once no
+// read is outstanding, no stage holds work and no poison event is pending.
 `include "nh_defs.vh"
 
 module nh_vec_core #(
@@ -39,7 +39,8 @@ module nh_vec_core #(
     input wire rst,
     // VECTOR engine issue port
     input wire [`NH_DESC_W-1:0] cmd_desc,
-    output reg quiesced,
+    // Idle terms of quiesced (nh_vector)
+    output wire qs_idle,
     // Accumulator drain
     input wire [VEC_LANES*32-1:0] dr_data,
     input wire dr_valid,
@@ -677,14 +678,14 @@ module nh_vec_core #(
     if (rst) begin
       array_busy <= 1'b0;
       array_progress <= 1'b0;
-      quiesced <= 1'b0;
     end else begin
       array_busy <= prm_busy || pipe_array || st_busy || !ih_idle;
       array_progress <= dr_accept || st_progress;
-      quiesced <= abort_req && !prm_rd_pending && !acc_rd_pending && !ftab_rd_pending &&
-          !prm_busy && !pipe_array && !pipe_vec && !st_busy && !vcmd_active && !eng_active;
     end
   end
+
+  assign qs_idle = !prm_rd_pending && !acc_rd_pending && !ftab_rd_pending && !prm_busy &&
+      !pipe_array && !pipe_vec && !st_busy && !vcmd_active && !eng_active;
 
 
 endmodule

@@ -14,9 +14,11 @@
 // Latency: a drain vector accepted in cycle t is in an output slot at t + 11;
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write; a VECTOR token enters at most 16 cycles after acceptance.
-// Abort: every queue and pipeline stage is dropped and no request is presented
-// from the cycle abort_req rises; quiesced rises once no read is outstanding
-// and the poison events of the dropped work have left the fault port.
+// Abort: abort_req is registered here (abort_q), and the sub-units drop every
+// queue and pipeline stage from the cycle after it rises; no request is
+// presented or granted from the cycle abort_req rises, the readies and
+// completions are low from the next; quiesced rises once no read is
+// outstanding and the poison events of the dropped work have left the port.
 `include "nh_defs.vh"
 
 module nh_vector #(
@@ -253,6 +255,56 @@ module nh_vector #(
   wire  acc_rd;
   wire [META_W-1:0] meta_vec;
 
+  // -------------------------------------------------------------------------
+  // Abort boundary. Every sub-unit takes abort_q, so the abort's fan-out
+  // starts at a flop. abort_req itself reaches only the request gates (no
+  // request presented or granted in the cycle it rises: the delay lines see
+  // exactly the reads the scratchpad saw) and the quiesced flop. The readies
+  // and completions are masked while abort_q is high, as the sub-units clear
+  // them only from that cycle.
+  // -------------------------------------------------------------------------
+  reg abort_q;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_req;
+    end
+  end
+
+  wire [L-1:0] req_valid_int;
+  wire [L-1:0] req_ready_int = vec_req_ready & ~{L{abort_req}};
+  wire ti_ready_int;
+  wire dr_ready_int;
+  wire cmd_ready_int;
+  wire cpl_valid_int;
+  wire array_cpl_valid_int;
+  wire qs_idle;
+  reg quiesced_reg;
+
+  assign vec_req_valid = req_valid_int & ~{L{abort_req}};
+  assign ti_ready = ti_ready_int && !abort_q;
+  assign dr_ready = dr_ready_int && !abort_q;
+  assign cmd_ready = cmd_ready_int && !abort_q;
+  assign cpl_valid = cpl_valid_int && !abort_q;
+  assign array_cpl_valid = array_cpl_valid_int && !abort_q;
+
+  // Work that enters in the cycle abort_req rises is dropped one cycle later:
+  // quiesced does not rise on the idle terms of that cycle then.
+  wire hs_in = (ti_valid && ti_ready_int) || (dr_valid && dr_ready_int) ||
+      (cmd_valid && cmd_ready_int);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiesced_reg <= 1'b0;
+    end else begin
+      quiesced_reg <= abort_req && qs_idle && (abort_q || !hs_in);
+    end
+  end
+
+  assign quiesced = quiesced_reg;
+
   nh_vec_core #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .ARRAY_COLS(ARRAY_COLS),
@@ -268,7 +320,7 @@ module nh_vector #(
       .HI_W(HI_W)
   ) u_core (
       .clk(clk),
-      .abort_req(abort_req),
+      .abort_req(abort_q),
       .cmd_desc(cmd_desc),
       .dr_data(dr_data),
       .dr_valid(dr_valid),
@@ -302,7 +354,7 @@ module nh_vector #(
       .ti_poison(ti_poison),
       .ti_rows(ti_rows),
       .ti_valid(ti_valid),
-      .vec_req_ready(vec_req_ready),
+      .vec_req_ready(req_ready_int),
       .vec_rsp_poison(vec_rsp_poison),
       .vec_rsp_rdata(vec_rsp_rdata),
       .vec_rsp_valid(vec_rsp_valid),
@@ -385,14 +437,14 @@ module nh_vector #(
       .fnu_row_ready(fnu_row_ready),
       .fnu_row_out_valid(fnu_row_out_valid),
       .fnu_row_out_y(fnu_row_out_y),
-      .quiesced(quiesced),
-      .array_cpl_valid(array_cpl_valid),
+      .qs_idle(qs_idle),
+      .array_cpl_valid(array_cpl_valid_int),
       .array_cpl_status(array_cpl_status),
       .array_busy(array_busy),
       .array_progress(array_progress),
-      .ti_ready(ti_ready),
-      .dr_ready(dr_ready),
-      .vec_req_valid(vec_req_valid),
+      .ti_ready(ti_ready_int),
+      .dr_ready(dr_ready_int),
+      .vec_req_valid(req_valid_int),
       .vec_req_write(vec_req_write),
       .vec_req_addr(vec_req_addr),
       .vec_req_wdata(vec_req_wdata),
@@ -420,7 +472,7 @@ module nh_vector #(
       .TI_W(TI_W)
   ) u_seq (
       .clk(clk),
-      .abort_req(abort_req),
+      .abort_req(abort_q),
       .cmd_desc(cmd_desc),
       .cmd_tag(cmd_tag),
       .cmd_valid(cmd_valid),
@@ -508,8 +560,8 @@ module nh_vector #(
       .acc_rd(acc_rd),
       .it_blk(it_blk),
       .meta_vec(meta_vec),
-      .cmd_ready(cmd_ready),
-      .cpl_valid(cpl_valid),
+      .cmd_ready(cmd_ready_int),
+      .cpl_valid(cpl_valid_int),
       .cpl_status(cpl_status),
       .busy(busy),
       .progress(progress),
