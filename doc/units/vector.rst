@@ -499,7 +499,8 @@ the corner-turn buffer where its rows are whole vectors (one element per
 word where they are not or its INT8 vectors are less than a beat: "VEC
 stream engine"); and the attention operations ATT_P1, ATT_P2 and ATT_IMP
 as control words through the lanes ("Attention VEC operations", "Lane
-items": the input conversion an ``nh_vec_incvt`` of ``nh_vec_att_lane``,
+items": the input conversion the stream engine's conversion of B, which
+``nh_vec_att_lane`` borrows while an attention VEC is loaded,
 ATT_P1's chunk maximum and sum as one-vector rows of the stream engine's
 ``nh_vec_red``, its rescale argument and update of ``l`` on
 ``nh_vec_rowp``'s multiplier and adder, ``recip`` and the rescale ``exp`` on
@@ -2050,7 +2051,11 @@ handshake of the parameter reads: the store's request register takes it
 delay line of ``NH_SPAD_RD_LAT`` stages at the grant and its last stage is
 valid in the cycle of the response. A lane takes a read only while its reads
 taken and not yet popped are fewer than ``DEPTH`` (8), the entries of its
-response FIFO, so a response (which cannot be held back) always finds space;
+response FIFO (data and poison flag), so a response (which cannot be held
+back) always finds space; the word address of the lane's first poisoned
+response since the start is held in one register beside the FIFO (the
+beat that holds it ends the walk, so no later poisoned word of the lane
+is reported, and the FIFO entries carry no address);
 ``DEPTH`` at least ``NH_SPAD_RD_LAT + 2`` covers the read latency, so the
 lane sustains one read per cycle. The request side of the store (a third
 kind of request register load beside the parameter and table reads, and the
@@ -2854,8 +2859,9 @@ nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  the state read on lane 0, their read-port sharing
 nh_vec_att_walk  walk generation (DELTA's delta-buffer walks on the B
                  reader) and each A reader's walk information
-nh_vec_att_lane  the input conversion of the admitted scores (an
-                 ``nh_vec_incvt``), the lane items of ATT_P1, ATT_P2 and
+nh_vec_att_lane  the input conversion of the admitted scores (on the
+                 stream engine's ``nh_vec_incvt`` of B, ``cx_*`` and
+                 ``cv_*``), the lane items of ATT_P1, ATT_P2 and
                  ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
                  and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
                  and the FIFO of DELTA's start vectors
@@ -2926,7 +2932,14 @@ its buffers go.
 Lane items (``nh_vec_att_lane``). Each admitted vector's INT32 scores
 (``a + b`` with B_MODE 1) pass the input conversion, ``x = fl(fp32(a))``
 (two registers, never stalled), into a FIFO of 8 items, reserved at
-admission. A causally masked lane and a lane past the element count get
+admission. The conversion is the stream engine's ``nh_vec_incvt`` of B
+(``nh_vec_eng_walk``): while an attention VEC is loaded (``k_att``, held
+for the command) no walk of the stream engine runs, so that conversion
+takes the admitted vectors instead of B's former (signed INT32 to
+``fl(value)``, the output never held) and its output goes to
+``nh_vec_att_lane`` instead of the join; the stream engine sees no valid B
+vector then. An attention VEC starts only after the previous VEC
+completed, so the conversion is empty at every change of ``k_att``. A causally masked lane and a lane past the element count get
 ``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
 exactly, in place of ``s`` as the attention sequencer page specifies. An
 item enters register 1 with pass code 0 and loops (``nh_vec_mpass``; every
@@ -3191,9 +3204,7 @@ from a buffer), which in the smallcell is above its two read beats per
 vector; ``m'`` forms three cycles before its re-entry takes it in the
 macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
 more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
-``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
-stream engine's two are idle while an attention VEC runs but sit in its
-walks); ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
+``nh_vec_rowp``; ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
 ATT_IMP partial index enters the lanes 11 cycles after the previous row's
 at the earliest, so the rows of a group of fewer than 11 vectors may wait;
 the reduction unit takes ATT_P1's rows without its output reservation
