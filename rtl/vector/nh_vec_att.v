@@ -123,7 +123,15 @@ module nh_vec_att #(
     output wire [1:0] imp_tok_mask,
     output wire [63:0] imp_tok_data,
     // Byte address of the first poisoned word (with a POISON completion)
-    output wire [`NH_FLT_INFO_W-1:0] pois_info
+    output wire [`NH_FLT_INFO_W-1:0] pois_info,
+    // The lanes' INT32-to-FP32 input conversion, in the stream engine
+    // (nh_vec_att_lane): its input and output
+    output wire cx_valid,
+    output wire [VEC_LANES*32-1:0] cx_data,
+    output wire [VEC_LANES-1:0] cx_en,
+    input wire cv_valid,
+    input wire [VEC_LANES*32-1:0] cv_data,
+    input wire [VEC_LANES-1:0] cv_en
 );
 
   localparam integer VL = VEC_LANES;
@@ -555,6 +563,12 @@ module nh_vec_att #(
       .dq_pop     (dq_pop),
       .dq_valid   (dq_valid),
       .mq_empty_rd(mq_late),
+      .cx_valid   (cx_valid),
+      .cx_data    (cx_data),
+      .cx_en      (cx_en),
+      .cv_valid   (cv_valid),
+      .cv_data    (cv_data),
+      .cv_en      (cv_en),
       .busy       (l_busy)
   );
 

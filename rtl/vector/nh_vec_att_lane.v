@@ -1,6 +1,7 @@
 // nh_vec_att_lane: ATT_P1, ATT_P2 and ATT_IMP on the lanes (nh_vec_att).
 // Function: converts each admitted INT32 score vector, x = fl(fp32(a))
-// (nh_vec_incvt; a causally masked lane or one past the count gets x =
+// (the stream engine's nh_vec_incvt of B, through cx_* and cv_*; a
+// causally masked lane or one past the count gets x =
 // -inf, and multiplies by 1.0, so s = -inf), and holds it as an item whose
 // control words loop through the lanes and nh_vec_fnu (nh_vec_mpass). ATT_P1:
 // s = fl(x * SCALE) to nh_vec_red (MAX: cm), m' = max(m, cm) here, then d =
@@ -106,6 +107,15 @@ module nh_vec_att_lane #(
     output wire dq_pop,
     output wire dq_valid,
     output wire mq_empty_rd,
+    // Input conversion (INT32 to FP32) of the admitted vector, in the stream
+    // engine: its input (every admitted vector, no ready: the conversion is
+    // never stalled) and its output two cycles later
+    output wire cx_valid,
+    output wire [VEC_LANES*32-1:0] cx_data,
+    output wire [VEC_LANES-1:0] cx_en,
+    input wire cv_valid,
+    input wire [VEC_LANES*32-1:0] cv_data,
+    input wire [VEC_LANES-1:0] cv_en,
     // Work in flight
     output wire busy
 );
@@ -146,45 +156,15 @@ module nh_vec_att_lane #(
   // -------------------------------------------------------------------------
   // Input conversion (never stalled) with the tag and partial index beside
   // -------------------------------------------------------------------------
+  // The conversion is the stream engine's B conversion (nh_vec_incvt in
+  // nh_vec_eng_walk), which is idle while an attention operation is loaded:
+  // INT32 to fl(value), never stalled, two cycles.
   reg [2:1] cvv_reg;
   reg [TAG_W+GI_W-1:0] cvt_reg[1:2];
-  wire cv_valid;
-  wire [VL*32-1:0] cv_data;
-  wire [VL-1:0] cv_en;
-  // The conversion's other outputs carry nothing here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire cv_ready;
-  wire cv_int;
-  wire cv_rend;
-  wire cv_last;
-  wire cv_pois;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  nh_vec_incvt #(
-      .VEC_LANES(VEC_LANES)
-  ) u_cvt (
-      .clk        (clk),
-      .rst        (rst),
-      .abort_req  (abort_req),
-      .fmt        (`NH_VF_INT32),
-      .sgn        (1'b1),
-      .int_raw    (1'b0),
-      .in_valid   (in_valid),
-      .in_ready   (cv_ready),
-      .in_data    (in_a),
-      .in_en      (in_en & ~in_cmask),
-      .in_row_end (1'b0),
-      .in_last    (1'b0),
-      .in_poison  (1'b0),
-      .out_valid  (cv_valid),
-      .out_ready  (1'b1),
-      .out_data   (cv_data),
-      .out_int    (cv_int),
-      .out_en     (cv_en),
-      .out_row_end(cv_rend),
-      .out_last   (cv_last),
-      .out_poison (cv_pois)
-  );
+  assign cx_valid = in_valid;
+  assign cx_data = in_a;
+  assign cx_en = in_en & ~in_cmask;
 
   always @(posedge clk) begin
     if (clr) begin

@@ -158,7 +158,18 @@ module nh_vec_eng #(
     input wire [31:0] xa_a,
     input wire [31:0] xa_b,
     output wire [31:0] x_p,
-    output wire [31:0] x_s
+    output wire [31:0] x_s,
+    // The attention lanes' input conversion (nh_vec_att_lane) on B's
+    // conversion while an attention operation is loaded (cx_sel, held for
+    // the command; the walks are idle then): INT32 to fl(value), never
+    // stalled, two cycles
+    input wire cx_sel,
+    input wire cx_valid,
+    input wire [VEC_LANES*32-1:0] cx_data,
+    input wire [VEC_LANES-1:0] cx_en,
+    output wire cv_valid,
+    output wire [VEC_LANES*32-1:0] cv_data,
+    output wire [VEC_LANES-1:0] cv_en
 );
 
   localparam integer VL = VEC_LANES;
@@ -388,7 +399,14 @@ module nh_vec_eng #(
       .ord_addr(ord_addr),
       .rsp_due(rsp_due),
       .k_smax(k_smax),
-      .first_due(first_due)
+      .first_due(first_due),
+      .cx_sel(cx_sel),
+      .cx_valid(cx_valid),
+      .cx_data(cx_data),
+      .cx_en(cx_en),
+      .cv_valid(cv_valid),
+      .cv_data(cv_data),
+      .cv_en(cv_en)
   );
 
 

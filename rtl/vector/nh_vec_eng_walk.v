@@ -82,7 +82,17 @@ module nh_vec_eng_walk #(
     // A's first vector of the command (SOFTMAX: B's, its pass 1) enters its
     // conversion's second register in the next cycle
     input wire k_smax,
-    output reg first_due
+    output reg first_due,
+    // B's conversion serves the attention lanes while cx_sel is high (an
+    // attention operation is loaded, no walk runs): INT32 to fl(value),
+    // the output never held
+    input wire cx_sel,
+    input wire cx_valid,
+    input wire [VL*32-1:0] cx_data,
+    input wire [VL-1:0] cx_en,
+    output wire cv_valid,
+    output wire [VL*32-1:0] cv_data,
+    output wire [VL-1:0] cv_en
 );
 
   generate
@@ -238,11 +248,28 @@ module nh_vec_eng_walk #(
   // Input conversion of A (REQUANT keeps the INT32 value) and B
   // B's rows end with A's
   // Element enables of B (B's columns are A's)
+  // While cx_sel is high B's conversion takes the attention lanes' vectors
+  // (signed INT32 to fl(value)); its output then goes to them and not to
+  // the join.
   wire [1:0] c_fmt[0:1];
-  wire [1:0] c_sgn = {b_sgn_reg, a_sgn_reg};
+  wire [1:0] c_sgn = {b_sgn_reg || cx_sel, a_sgn_reg};
   wire [1:0] c_raw = {1'b0, k_rq};
   assign c_fmt[0] = a_fmt_reg;
-  assign c_fmt[1] = b_fmt_reg;
+  assign c_fmt[1] = cx_sel ? `NH_VF_INT32 : b_fmt_reg;
+  wire [1:0] ci_valid = {cx_sel ? cx_valid : u_valid[1], u_valid[0]};
+  wire [2*VL*32-1:0] ci_data = {cx_sel ? cx_data : u_data[VL*32+:VL*32], u_data[0+:VL*32]};
+  wire [2*VL-1:0] ci_en = {cx_sel ? cx_en : u_en[VL+:VL], u_en[0+:VL]};
+  wire [1:0] co_valid;
+  wire [1:0] co_ready = {c_ready[1] || cx_sel, c_ready[0]};
+  wire [2*VL*32-1:0] co_data;
+  wire [2*VL-1:0] co_en;
+
+  assign c_valid = {co_valid[1] && !cx_sel, co_valid[0]};
+  assign c_data = co_data;
+  assign c_en = co_en;
+  assign cv_valid = co_valid[1] && cx_sel;
+  assign cv_data = co_data[VL*32+:VL*32];
+  assign cv_en = co_en[VL+:VL];
 
   genvar ci;
   generate
@@ -260,18 +287,18 @@ module nh_vec_eng_walk #(
           .fmt        (c_fmt[ci]),
           .sgn        (c_sgn[ci]),
           .int_raw    (c_raw[ci]),
-          .in_valid   (u_valid[ci]),
+          .in_valid   (ci_valid[ci]),
           .in_ready   (u_ready[ci]),
-          .in_data    (u_data[ci*VL*32+:VL*32]),
-          .in_en      (u_en[ci*VL+:VL]),
+          .in_data    (ci_data[ci*VL*32+:VL*32]),
+          .in_en      (ci_en[ci*VL+:VL]),
           .in_row_end (u_row_end[ci]),
           .in_last    (u_last[ci]),
           .in_poison  (u_poison[ci]),
-          .out_valid  (c_valid[ci]),
-          .out_ready  (c_ready[ci]),
-          .out_data   (c_data[ci*VL*32+:VL*32]),
+          .out_valid  (co_valid[ci]),
+          .out_ready  (co_ready[ci]),
+          .out_data   (co_data[ci*VL*32+:VL*32]),
           .out_int    (c_int),
-          .out_en     (c_en[ci*VL+:VL]),
+          .out_en     (co_en[ci*VL+:VL]),
           .out_row_end(c_row_end[ci]),
           .out_last   (c_last[ci]),
           .out_poison (c_poison[ci])

@@ -337,6 +337,15 @@ module nh_vec_seq #(
   wire [2:0] e_it_pass;
   wire [31:0] e_it_s;
 
+  // The attention lanes' input conversion: the stream engine's conversion
+  // of B (idle while k_att)
+  wire cx_valid;
+  wire [VEC_LANES*32-1:0] cx_data;
+  wire [VEC_LANES-1:0] cx_en;
+  wire cv_valid;
+  wire [VEC_LANES*32-1:0] cv_data;
+  wire [VEC_LANES-1:0] cv_en;
+
   nh_vec_eng #(
       .ARRAY_COLS  (ARRAY_COLS),
       .VEC_LANES   (VEC_LANES),
@@ -434,7 +443,14 @@ module nh_vec_seq #(
       .xa_a          (xa_a),
       .xa_b          (xa_b),
       .x_p           (x_p),
-      .x_s           (x_s)
+      .x_s           (x_s),
+      .cx_sel        (k_att),
+      .cx_valid      (cx_valid),
+      .cx_data       (cx_data),
+      .cx_en         (cx_en),
+      .cv_valid      (cv_valid),
+      .cv_data       (cv_data),
+      .cv_en         (cv_en)
   );
 
   // -------------------------------------------------------------------------
@@ -551,7 +567,13 @@ module nh_vec_seq #(
       .imp_tok_pair  (imp_tok_pair),
       .imp_tok_mask  (imp_tok_mask),
       .imp_tok_data  (imp_tok_data),
-      .pois_info     (a_pois_info)
+      .pois_info     (a_pois_info),
+      .cx_valid      (cx_valid),
+      .cx_data       (cx_data),
+      .cx_en         (cx_en),
+      .cv_valid      (cv_valid),
+      .cv_data       (cv_data),
+      .cv_en         (cv_en)
   );
 
   // Selects between the stream engine and nh_vec_att (k_att changes only

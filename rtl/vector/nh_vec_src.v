@@ -82,7 +82,10 @@ module nh_vec_src #(
   localparam integer WIX_W = 18;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
-  localparam integer ENT_W = 1 + WADDR_W + WORD_W;
+  // FIFO entry: poison flag and data. The word address of a lane's first
+  // poisoned response is held beside the FIFO (the walk ends at the beat
+  // that holds it, so no later poisoned entry of the lane is ever reported).
+  localparam integer ENT_W = 1 + WORD_W;
   localparam integer PTR_LAST_I = DEPTH - 1;
   localparam [PTR_W-1:0] PTR_LAST = PTR_LAST_I[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = 1;
@@ -301,6 +304,9 @@ module nh_vec_src #(
       wire [WADDR_W-1:0] due_word;
       wire dl_busy;
       reg [ENT_W-1:0] mem_reg[0:DEPTH-1];
+      // Word address of the lane's first poisoned response of the walk
+      reg fpw_seen_reg;
+      reg [WADDR_W-1:0] fpw_reg;
       reg [PTR_W-1:0] wp_reg;
       reg [PTR_W-1:0] rp_reg;
       reg [CNT_W-1:0] fcnt_reg;
@@ -334,16 +340,17 @@ module nh_vec_src #(
       wire fifo_empty = fcnt_reg == {CNT_W{1'b0}};
       // A response that finds the FIFO empty is popped in its own cycle
       // (it is written and read at the same pointer, which both step).
-      wire [ENT_W-1:0] ent = fifo_empty ? {
-        vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]
-      } : mem_reg[rp_reg];
+      wire [ENT_W-1:0] ent = fifo_empty ? {vec_rsp_poison[j], vec_rsp_rdata[j*WORD_W+:WORD_W]} :
+          mem_reg[rp_reg];
 
       assign srd_valid[j] = (act_reg || go) && !lane_done && (cnt_c != CNT_FULL);
       assign srd_addr[j*WADDR_W+:WADDR_W] = addr_c;
       assign lane_in_beat[j] = (cbeat_reg + J_WIX) < nwr_reg;
       assign fifo_has[j] = !fifo_empty || push;
       assign ent_pois[j] = ent[ENT_W-1];
-      assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
+      // A poisoned head entry is the lane's first poisoned response: from the
+      // register, or from the response itself when it passes an empty FIFO.
+      assign ent_word[j*WADDR_W+:WADDR_W] = fifo_empty ? due_word : fpw_reg;
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
       assign lane_infl[j] = infl;
       assign lane_due[j] = due;
@@ -515,7 +522,21 @@ module nh_vec_src #(
 
       always @(posedge clk) begin
         if (push) begin
-          mem_reg[wp_reg] <= {vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]};
+          mem_reg[wp_reg] <= {vec_rsp_poison[j], vec_rsp_rdata[j*WORD_W+:WORD_W]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || abort_req || go) begin
+          fpw_seen_reg <= 1'b0;
+        end else if (push && vec_rsp_poison[j]) begin
+          fpw_seen_reg <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push && vec_rsp_poison[j] && !fpw_seen_reg) begin
+          fpw_reg <= due_word;
         end
       end
     end
