@@ -2033,8 +2033,11 @@ index and row-base address (one adder each, no multiply: the row base steps
 by the stride), so a lane held by a bank conflict does not stop the others. A
 lane with ``j >= NWR`` reads nothing.
 
-Row groups (``st_seg`` not zero: a transposed store of whole words). The
-rows form groups of ``st_grp`` rows (the last group may be shorter); each
+Row groups (``st_seg`` not zero: a transposed store of whole words; built
+only with the parameter ``GROUPS`` 1, the stream engine's three readers: the
+attention operations' readers, which read row by row, have ``GROUPS`` 0 and
+no row-group counters, their ``st_seg``, ``st_grp`` and ``st_gstride``
+ignored). The rows form groups of ``st_grp`` rows (the last group may be shorter); each
 row's words are cut into segments of ``st_seg`` words (one vector's words,
 a multiple of ``L`` dividing ``NWR``), and the walk reads segment 0 of every
 row of the group, then segment 1, and so on, then the next group, whose
