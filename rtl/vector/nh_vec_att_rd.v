@@ -92,7 +92,8 @@ module nh_vec_att_rd #(
 
       nh_vec_src #(
           .SPAD_KB     (SPAD_KB),
-          .VEC_SP_LANES(VEC_SP_LANES)
+          .VEC_SP_LANES(VEC_SP_LANES),
+          .GROUPS      (0)
       ) u_src (
           .clk           (clk),
           .rst           (rst),

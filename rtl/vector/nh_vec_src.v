@@ -25,6 +25,9 @@ module nh_vec_src #(
     parameter integer VEC_SP_LANES = 4,
     // Response FIFO entries per lane (covers the read latency at full rate)
     parameter integer DEPTH        = 8,
+    // 1: row groups (st_seg, st_grp, st_gstride) are built; 0: not built,
+    // those inputs are ignored and every walk is row by row
+    parameter integer GROUPS       = 1,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer L            = VEC_SP_LANES
@@ -96,7 +99,7 @@ module nh_vec_src #(
   localparam [15:0] ROW_ONE = 16'd1;
 
   generate
-    if (L < 1 || DEPTH < DL + 2 || WADDR_W != $clog2(
+    if (L < 1 || DEPTH < DL + 2 || (GROUPS != 0 && GROUPS != 1) || WADDR_W != $clog2(
             SPAD_KB * 128
         ) || WADDR_W > WIX_W || L != VEC_SP_LANES) begin : g_param_check
       $fatal(1, "nh_vec_src: illegal VEC_SP_LANES, DEPTH or WADDR_W");
@@ -129,7 +132,7 @@ module nh_vec_src #(
   wire [WADDR_W-1:0] gstride_c = go ? st_gstride : gstride_reg;
   // Row-group walk: the rows of a group of GRP rows read one segment of
   // SEG words each, then the next segment; then the next group
-  wire gmode_c = seg_c != {WIX_W{1'b0}};
+  wire gmode_c = (GROUPS != 0) && (seg_c != {WIX_W{1'b0}});
 
   always @* begin
     act_next = act_reg;
@@ -172,7 +175,7 @@ module nh_vec_src #(
   reg [WIX_W-1:0] csidx_reg;
   reg [3:0] cgrow_reg;
   reg [15:0] cg0_reg;
-  wire gmode = seg_reg != {WIX_W{1'b0}};
+  wire gmode = (GROUPS != 0) && (seg_reg != {WIX_W{1'b0}});
   wire [WIX_W-1:0] cbeat_end = cbeat_reg + L_WIX;
   // Row groups: a segment ends the unpacker's row; the group's last row,
   // the row's last segment
