@@ -48,9 +48,11 @@ nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core``, the abort's boundary
 nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
                  ``nh_vec_att`` and the select between their items,
                  ``nh_vec_ftab``; the metadata word of a VEC item
-nh_vec_core      drain path and pipeline: ``nh_vec_param``,
-                 ``nh_vec_issue``, ``nh_vec_pipe``, ``nh_vec_out``; busy,
-                 progress and the idle terms of quiesce
+nh_vec_core      drain path and pipeline: ``nh_vec_intake``,
+                 ``nh_vec_pipe``, ``nh_vec_out``; busy, progress and the
+                 idle terms of quiesce
+nh_vec_intake    the drain path's intake: ``nh_vec_param`` and
+                 ``nh_vec_issue`` (wiring only)
 nh_vec_issue     pipeline sources and credits, the VECTOR window and the
                  first item's reservation, tile walk (row addresses), ACC_C
                  reads (``nh_vec_acc``), C_TRANS row groups, the metadata
