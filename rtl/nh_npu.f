@@ -140,6 +140,7 @@ rtl/vector/nh_vec_imph.v
 rtl/vector/nh_vec_store.v
 rtl/vector/nh_vec_seq.v
 rtl/vector/nh_vec_issue.v
+rtl/vector/nh_vec_intake.v
 rtl/vector/nh_vec_pipe.v
 rtl/vector/nh_vec_out.v
 rtl/vector/nh_vec_core.v

@@ -205,151 +205,23 @@ module nh_vec_core #(
     end
   endgenerate
   // -------------------------------------------------------------------------
-  // Parameter prefetch and tile information
+  // Intake: tile information, parameter prefetch, pipeline sources, credits
   // -------------------------------------------------------------------------
-  wire tile_ready;
-  wire [WADDR_W-1:0] tile_c_word;
-  wire tile_c_half;
-  wire [WADDR_W-1:0] tile_stride_word;
-  wire [ROWS_W-1:0] tile_rows;
-  wire [COLS_W-1:0] tile_cols;
   wire tile_int32;
-  wire [1:0] tile_fmt;
   wire tile_fp;
   wire tile_in_fp32;
   wire tile_bias_en;
-  wire [7:0] tile_out_zp;
-  wire [10:0] tile_thr_hi;
-  wire [10:0] tile_thr_lo;
-  wire [7:0] tile_out_hi;
-  wire [7:0] tile_out_lo;
-  wire tile_last;
-  wire tile_poison;
-  wire [7:0] tile_job;
-  wire tile_desc_err;
-  wire tile_ct;
-  wire [ARRAY_COLS-1:0] tile_cmask;
   wire tile_acc_en;
-  wire [WADDR_W-1:0] tile_acc_word;
-  wire [WADDR_W-1:0] tile_acc_stride_word;
   wire tile_imp_head;
-  wire tile_imp_one;
-  wire [15:0] tile_col0;
-  wire tile_blk_first;
-  wire tile_blk_flush;
-  wire nxt_tile_acc_en;
-  wire nxt_tile_imp_head;
   wire [ARRAY_COLS*32-1:0] tile_bias;
   wire [ARRAY_COLS*32-1:0] tile_mult;
   wire [ARRAY_COLS*6-1:0] tile_shift;
-  wire tile_release;
-  wire nxt_tile_ready;
-  wire [1:0] nxt_tile_fmt;
-  wire nxt_tile_fp;
-  wire nxt_tile_desc_err;
   wire [L-1:0] prd_valid;
   wire [L*WADDR_W-1:0] prd_addr;
   wire [L-1:0] prd_take;
   wire [L-1:0] prd_grant;
   wire prm_busy;
   wire prm_rd_pending;
-  // Read responses due, per lane (checker)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [L-1:0] prm_dl_last;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nh_vec_param #(
-      .ARRAY_ROWS  (ARRAY_ROWS),
-      .ARRAY_COLS  (ARRAY_COLS),
-      .SPAD_KB     (SPAD_KB),
-      .VEC_SP_LANES(VEC_SP_LANES)
-  ) u_param (
-      .clk              (clk),
-      .rst              (rst),
-      .abort_req        (abort_req),
-      .ti_valid         (ti_valid),
-      .ti_ready         (ti_ready),
-      .ti_c_addr        (ti_c_addr),
-      .ti_c_stride      (ti_c_stride),
-      .ti_p_addr        (ti_p_addr),
-      .ti_rows          (ti_rows),
-      .ti_cols          (ti_cols),
-      .ti_out_fmt       (ti_out_fmt),
-      .ti_in_fmt        (ti_in_fmt),
-      .ti_out_signed    (ti_out_signed),
-      .ti_bias_en       (ti_bias_en),
-      .ti_clip_en       (ti_clip_en),
-      .ti_out_zp        (ti_out_zp),
-      .ti_clip_lo       (ti_clip_lo),
-      .ti_clip_hi       (ti_clip_hi),
-      .ti_last          (ti_last),
-      .ti_poison        (ti_poison),
-      .ti_job           (ti_job),
-      .ti_desc_err      (ti_desc_err),
-      .ti_c_trans       (ti_c_trans),
-      .ti_col_mask      (ti_col_mask),
-      .ti_acc_en        (ti_acc_en),
-      .ti_acc_addr      (ti_acc_addr),
-      .ti_acc_stride    (ti_acc_stride),
-      .ti_fp_path       (ti_fp_path),
-      .ti_imp_head      (ti_imp_head),
-      .ti_imp_one       (ti_imp_one),
-      .ti_imp_hidx      (ti_imp_hidx),
-      .ti_col0          (ti_col0),
-      .tile_ready       (tile_ready),
-      .tile_c_word      (tile_c_word),
-      .tile_c_half      (tile_c_half),
-      .tile_stride_word (tile_stride_word),
-      .tile_rows        (tile_rows),
-      .tile_cols        (tile_cols),
-      .tile_int32       (tile_int32),
-      .tile_fmt         (tile_fmt),
-      .tile_fp          (tile_fp),
-      .tile_in_fp32     (tile_in_fp32),
-      .tile_bias_en     (tile_bias_en),
-      .tile_out_zp      (tile_out_zp),
-      .tile_thr_hi      (tile_thr_hi),
-      .tile_thr_lo      (tile_thr_lo),
-      .tile_out_hi      (tile_out_hi),
-      .tile_out_lo      (tile_out_lo),
-      .tile_last        (tile_last),
-      .tile_poison      (tile_poison),
-      .tile_job         (tile_job),
-      .tile_desc_err    (tile_desc_err),
-      .tile_ct          (tile_ct),
-      .tile_cmask       (tile_cmask),
-      .tile_acc_en      (tile_acc_en),
-      .tile_acc_word    (tile_acc_word),
-      .tile_acc_stride_word(tile_acc_stride_word),
-      .tile_imp_head    (tile_imp_head),
-      .tile_imp_one     (tile_imp_one),
-      .tile_col0        (tile_col0),
-      .tile_blk_first   (tile_blk_first),
-      .tile_blk_flush   (tile_blk_flush),
-      .tile_bias        (tile_bias),
-      .tile_mult        (tile_mult),
-      .tile_shift       (tile_shift),
-      .tile_release     (tile_release),
-      .nxt_tile_ready   (nxt_tile_ready),
-      .nxt_tile_fmt     (nxt_tile_fmt),
-      .nxt_tile_fp      (nxt_tile_fp),
-      .nxt_tile_desc_err(nxt_tile_desc_err),
-      .nxt_tile_acc_en  (nxt_tile_acc_en),
-      .nxt_tile_imp_head(nxt_tile_imp_head),
-      .prd_valid        (prd_valid),
-      .prd_addr         (prd_addr),
-      .prd_take         (prd_take),
-      .prd_grant        (prd_grant),
-      .vec_rsp_valid    (vec_rsp_valid),
-      .vec_rsp_rdata    (vec_rsp_rdata),
-      .vec_rsp_poison   (vec_rsp_poison),
-      .pflt_valid       (pflt_valid),
-      .pflt_job         (pflt_job),
-      .pflt_info        (pflt_info),
-      .prm_busy         (prm_busy),
-      .prm_rd_pending   (prm_rd_pending),
-      .prm_dl_last      (prm_dl_last)
-  );
 
   // cross-module wires
   wire  slot_free;
@@ -389,7 +261,7 @@ module nh_vec_core #(
   wire  st_busy;
   wire  st_progress;
 
-  nh_vec_issue #(
+  nh_vec_intake #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES(VEC_LANES),
@@ -397,97 +269,111 @@ module nh_vec_core #(
       .VEC_SP_LANES(VEC_SP_LANES),
       .MAX_HEADS(MAX_HEADS),
       .WADDR_W(WADDR_W),
+      .BADDR_W(BADDR_W),
       .ROWS_W(ROWS_W),
       .COLS_W(COLS_W),
       .L(L),
       .HI_W(HI_W)
-  ) u_issue (
-      .clk(clk),
+  ) u_intake (
       .abort_req(abort_req),
-      .cmd_desc(cmd_desc),
-      .dr_valid(dr_valid),
-      .first_due(first_due),
-      .it_nowr(it_nowr),
-      .it_valid(it_valid),
-      .it_blk(it_blk),
-      .k_fmt(k_fmt),
-      .k_trans(k_trans),
+      .clk(clk),
       .rst(rst),
-      .vcmd_pend(vcmd_pend),
+      .ti_acc_addr(ti_acc_addr),
+      .ti_acc_en(ti_acc_en),
+      .ti_acc_stride(ti_acc_stride),
+      .ti_bias_en(ti_bias_en),
+      .ti_c_addr(ti_c_addr),
+      .ti_c_stride(ti_c_stride),
+      .ti_c_trans(ti_c_trans),
+      .ti_clip_en(ti_clip_en),
+      .ti_clip_hi(ti_clip_hi),
+      .ti_clip_lo(ti_clip_lo),
+      .ti_col0(ti_col0),
+      .ti_col_mask(ti_col_mask),
+      .ti_cols(ti_cols),
+      .ti_desc_err(ti_desc_err),
+      .ti_fp_path(ti_fp_path),
+      .ti_imp_head(ti_imp_head),
+      .ti_imp_hidx(ti_imp_hidx),
+      .ti_imp_one(ti_imp_one),
+      .ti_in_fmt(ti_in_fmt),
+      .ti_job(ti_job),
+      .ti_last(ti_last),
+      .ti_out_fmt(ti_out_fmt),
+      .ti_out_signed(ti_out_signed),
+      .ti_out_zp(ti_out_zp),
+      .ti_p_addr(ti_p_addr),
+      .ti_poison(ti_poison),
+      .ti_ready(ti_ready),
+      .ti_rows(ti_rows),
+      .ti_valid(ti_valid),
+      .dr_accept(dr_accept),
+      .dr_ready(dr_ready),
+      .dr_valid(dr_valid),
       .vec_rsp_poison(vec_rsp_poison),
       .vec_rsp_rdata(vec_rsp_rdata),
       .vec_rsp_valid(vec_rsp_valid),
-      .veng_load(veng_load),
-      .acc_order_ok(acc_order_ok),
-      .nxt_tile_acc_en(nxt_tile_acc_en),
-      .nxt_tile_desc_err(nxt_tile_desc_err),
-      .nxt_tile_fmt(nxt_tile_fmt),
-      .nxt_tile_fp(nxt_tile_fp),
-      .nxt_tile_imp_head(nxt_tile_imp_head),
-      .nxt_tile_ready(nxt_tile_ready),
-      .tile_acc_en(tile_acc_en),
-      .tile_acc_stride_word(tile_acc_stride_word),
-      .tile_acc_word(tile_acc_word),
-      .tile_bias(tile_bias),
-      .tile_bias_en(tile_bias_en),
-      .tile_blk_first(tile_blk_first),
-      .tile_blk_flush(tile_blk_flush),
-      .tile_c_half(tile_c_half),
-      .tile_c_word(tile_c_word),
-      .tile_cmask(tile_cmask),
-      .tile_col0(tile_col0),
-      .tile_cols(tile_cols),
-      .tile_ct(tile_ct),
-      .tile_desc_err(tile_desc_err),
-      .tile_fmt(tile_fmt),
-      .tile_fp(tile_fp),
-      .tile_imp_head(tile_imp_head),
-      .tile_imp_one(tile_imp_one),
-      .tile_in_fp32(tile_in_fp32),
-      .tile_int32(tile_int32),
-      .tile_last(tile_last),
-      .tile_out_hi(tile_out_hi),
-      .tile_out_lo(tile_out_lo),
-      .tile_out_zp(tile_out_zp),
-      .tile_poison(tile_poison),
-      .tile_job(tile_job),
-      .aflt_valid(aflt_valid),
-      .aflt_job(aflt_job),
-      .aflt_info(aflt_info),
-      .tile_ready(tile_ready),
-      .tile_rows(tile_rows),
-      .tile_stride_word(tile_stride_word),
-      .tile_thr_hi(tile_thr_hi),
-      .tile_thr_lo(tile_thr_lo),
+      .acc_rd_pending(acc_rd_pending),
+      .ard_addr(ard_addr),
       .ard_grant(ard_grant),
       .ard_take(ard_take),
-      .ih_free(ih_free),
-      .slot_free(slot_free),
-      .mp_room(mp_room),
-      .reent(reent),
-      .reent_next(reent_next),
-      .k_vf(k_vf),
-      .inj_am(inj_am),
-      .it_p1(it_p1),
-      .reent_in4(reent_in4),
-      .reent_in5(reent_in5),
+      .ard_valid(ard_valid),
+      .prd_addr(prd_addr),
+      .prd_grant(prd_grant),
+      .prd_take(prd_take),
+      .prd_valid(prd_valid),
+      .prm_busy(prm_busy),
+      .prm_rd_pending(prm_rd_pending),
+      .aflt_info(aflt_info),
+      .aflt_job(aflt_job),
+      .aflt_valid(aflt_valid),
+      .pflt_info(pflt_info),
+      .pflt_job(pflt_job),
+      .pflt_valid(pflt_valid),
+      .acc_head(acc_head),
+      .last_vec(last_vec),
+      .meta_tile(meta_tile),
+      .tile_acc_en(tile_acc_en),
+      .tile_bias(tile_bias),
+      .tile_bias_en(tile_bias_en),
+      .tile_first(tile_first),
+      .tile_fp(tile_fp),
+      .tile_imp_head(tile_imp_head),
+      .tile_in_fp32(tile_in_fp32),
+      .tile_int32(tile_int32),
+      .tile_mult(tile_mult),
+      .tile_shift(tile_shift),
+      .acc_order_ok(acc_order_ok),
+      .atok_inject(atok_inject),
+      .cmd_desc(cmd_desc),
       .dslot(dslot),
       .dslot_next(dslot_next),
-      .tile_release(tile_release),
-      .dr_accept(dr_accept),
+      .first_due(first_due),
+      .ih_free(ih_free),
+      .inj_am(inj_am),
+      .it_blk(it_blk),
+      .it_nowr(it_nowr),
+      .it_p1(it_p1),
+      .it_valid(it_valid),
+      .k_fmt(k_fmt),
+      .k_trans(k_trans),
+      .k_vf(k_vf),
+      .mp_room(mp_room),
+      .reent(reent),
+      .reent_in4(reent_in4),
+      .reent_in5(reent_in5),
+      .reent_next(reent_next),
+      .slot_free(slot_free),
+      .vcmd_pend(vcmd_pend),
+      .veng_load(veng_load),
       .vfirst_reg(vfirst_reg),
-      .atok_inject(atok_inject),
-      .last_vec(last_vec),
-      .tile_first(tile_first),
-      .acc_head(acc_head),
-      .acc_rd_pending(acc_rd_pending),
-      .ard_valid(ard_valid),
-      .ard_addr(ard_addr),
-      .meta_tile(meta_tile),
-      .vtok_inject(vtok_inject),
       .vinj(vinj),
-      .dr_ready(dr_ready)
+      .vtok_inject(vtok_inject)
   );
+
+
+
+
 
 
   nh_vec_pipe #(
