@@ -273,6 +273,22 @@ module nh_vec_store #(
     end
   endgenerate
 
+  // The incoming vector's beats and row words in slot order, formed once for
+  // every slot: slot s takes entry s - wr_ptr (one NBT-way select per slot).
+  wire [BEAT_DW-1:0] wbeat[0:NBT-1];
+  wire [NAW*WADDR_W-1:0] wrow[0:NBT-1];
+
+  generate
+    for (i = 0; i < NBT; i = i + 1) begin : g_wbeat
+      localparam integer I16 = i % NB16_TAB;
+      localparam integer I32 = i % NB32;
+      assign wbeat[i] = wr_ct ? beatc[i] : (wr_trans ? beatt[i] : ((wr_sz == SZ1) ? beat8 :
+          ((wr_sz == SZ2) ? beat16[I16] : beat32[I32])));
+      assign wrow[i] = wr_ct ? {{((NAW - L) * WADDR_W) {1'b0}}, addrc[i]} :
+          {{((NAW - RPV) * WADDR_W) {1'b0}}, wr_row_word};
+    end
+  endgenerate
+
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -286,10 +302,8 @@ module nh_vec_store #(
 
       always @(posedge clk) begin
         if (we) begin
-          slot_data_reg[s] <= wr_ct ? beatc[beat] : (wr_trans ? beatt[beat] : ((wr_sz == SZ1) ?
-              beat8 : ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat[BEAT_W-1:0]])));
-          slot_row_word_reg[s] <= wr_ct ? {{((NAW - L) * WADDR_W) {1'b0}}, addrc[beat]} :
-              {{((NAW - RPV) * WADDR_W) {1'b0}}, wr_row_word};
+          slot_data_reg[s] <= wbeat[beat];
+          slot_row_word_reg[s] <= wrow[beat];
           slot_ct_reg[s] <= wr_ct;
           slot_ctv_reg[s] <= wr_ct_vrows;
           slot_cmask_reg[s] <= wr_cmask;
