@@ -1349,10 +1349,16 @@ flop, so the abort's fan-out starts at a flop.
 
 In ``A0`` the unit works as in any other cycle, except at its boundary: no
 scratchpad request is presented (``vec_req_valid`` is gated with
-``abort_req`` itself) and no request counts as granted (the lanes'
-``vec_req_ready`` reach the unit ANDed with the inverse of ``abort_req``,
-so the request registers hold their requests and no read enters a delay
-line that the scratchpad did not see). A handshake of ``ti_*`` or ``dr_*``
+``abort_req`` itself) and no request counts as granted outside the request
+registers: ``nh_vec_store`` masks its grants to the readers (parameter,
+table, ACC_C partial and operand reads) and its count of granted writes
+with ``abort_req`` (input ``abort_now``), so no read enters a delay line
+that the scratchpad did not see and no write counts as progress. A request
+register whose request the scratchpad's ready would have granted in ``A0``
+takes the next request as after a grant; both are dropped in ``A1``. These
+masks sit at the end of the grant logic, in front of the delay lines'
+first registers, so ``abort_req`` does not reach the request registers'
+take logic. A handshake of ``ti_*`` or ``dr_*``
 in ``A0`` enters the unit and is dropped in ``A1`` with the rest;
 ``cmd_valid`` is withdrawn in ``A0`` (:doc:`../interfaces`, engine issue
 ports). Read responses in ``A0`` are taken as in any cycle, so a poisoned
