@@ -36,6 +36,9 @@ module nh_vec_core #(
     // Clock, reset and abort
     input wire clk,
     input wire abort_req,
+    // abort_req itself, unregistered (nh_vector): masks the store's grants in
+    // the cycle it rises
+    input wire abort_now,
     input wire rst,
     // VECTOR engine issue port
     input wire [`NH_DESC_W-1:0] cmd_desc,
@@ -488,6 +491,7 @@ module nh_vec_core #(
   ) u_out (
       .clk(clk),
       .abort_req(abort_req),
+      .abort_now(abort_now),
       .imp_head_ready(imp_head_ready),
       .ord_addr(ord_addr),
       .ord_valid(ord_valid),

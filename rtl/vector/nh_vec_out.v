@@ -31,6 +31,8 @@ module nh_vec_out #(
     // Clock, reset and abort
     input wire clk,
     input wire abort_req,
+    // abort_req itself (unregistered): masks the store's grants as it rises
+    input wire abort_now,
     input wire rst,
     // Head importance stream (IMP_HEAD tiles) to the importance tables
     input wire imp_head_ready,
@@ -210,6 +212,7 @@ module nh_vec_out #(
       .clk             (clk),
       .rst             (rst),
       .abort_req       (abort_req),
+      .abort_now       (abort_now),
       .wr_valid        (wr_valid && !abort_req),
       .wr_sz           (wr_sz),
       .wr_c_half       (m5_c_half),

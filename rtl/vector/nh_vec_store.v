@@ -36,8 +36,11 @@ module nh_vec_store #(
 ) (
     input wire clk,
     input wire rst,
-    // Abort (engine issue port)
+    // Abort: the unit's boundary register of abort_req, and abort_req itself,
+    // which only masks the grants in the cycle it rises (the request is not
+    // presented then, so no read enters a delay line and no write counts)
     input wire abort_req,
+    input wire abort_now,
     // Stage 6 results and store information
     input wire wr_valid,
     // Output element size: NH_VSZ_1 (INT8), NH_VSZ_2 (BF16), NH_VSZ_4
@@ -464,6 +467,9 @@ module nh_vec_store #(
       end
 
       wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
+      // A request granted in the cycle abort_req rises was not presented: the
+      // register frees (the abort drops it), the reader sees no grant.
+      wire grant_ext = grant && !abort_now;
       wire r_free = !r_valid_reg || grant;
       wire tbl_want = (j == 0) && tbl_valid;
       // Lead reads of a newly started VEC: ahead of every other kind, at most
@@ -565,16 +571,16 @@ module nh_vec_store #(
       assign lane_lead[j] = lead;
       assign lane_rfree[j] = r_free && !abort_req;
       assign prd_take[j] = take_param;
-      assign prd_grant[j] = grant && r_param_reg;
+      assign prd_grant[j] = grant_ext && r_param_reg;
       wire r_read = r_param_reg || r_tbl_reg || r_ord_reg || r_acc_reg;
       assign ard_take[j] = take_acc;
-      assign ard_grant[j] = grant && r_acc_reg;
-      assign store_grant[j] = grant && !r_read;
+      assign ard_grant[j] = grant_ext && r_acc_reg;
+      assign store_grant[j] = grant_ext && !r_read;
       assign ord_take[j] = take_ord;
-      assign ord_grant[j] = grant && r_ord_reg;
+      assign ord_grant[j] = grant_ext && r_ord_reg;
       if (j == 0) begin : g_tbl
         assign tbl_take = take_tbl;
-        assign tbl_grant = grant && r_tbl_reg;
+        assign tbl_grant = grant_ext && r_tbl_reg;
       end
       // Lane j has granted every word of the base slot.
       assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;

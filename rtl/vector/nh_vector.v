@@ -257,11 +257,12 @@ module nh_vector #(
 
   // -------------------------------------------------------------------------
   // Abort boundary. Every sub-unit takes abort_q, so the abort's fan-out
-  // starts at a flop. abort_req itself reaches only the request gates (no
-  // request presented or granted in the cycle it rises: the delay lines see
-  // exactly the reads the scratchpad saw) and the quiesced flop. The readies
-  // and completions are masked while abort_q is high, as the sub-units clear
-  // them only from that cycle.
+  // starts at a flop. abort_req itself reaches only the request valids (no
+  // request presented in the cycle it rises), the store's grants to the
+  // readers (masked then, so the delay lines see exactly the reads the
+  // scratchpad saw) and the quiesced flop. The readies and completions are
+  // masked while abort_q is high, as the sub-units clear them only from
+  // that cycle.
   // -------------------------------------------------------------------------
   reg abort_q;
 
@@ -274,7 +275,6 @@ module nh_vector #(
   end
 
   wire [L-1:0] req_valid_int;
-  wire [L-1:0] req_ready_int = vec_req_ready & ~{L{abort_req}};
   wire ti_ready_int;
   wire dr_ready_int;
   wire cmd_ready_int;
@@ -321,6 +321,7 @@ module nh_vector #(
   ) u_core (
       .clk(clk),
       .abort_req(abort_q),
+      .abort_now(abort_req),
       .cmd_desc(cmd_desc),
       .dr_data(dr_data),
       .dr_valid(dr_valid),
@@ -354,7 +355,7 @@ module nh_vector #(
       .ti_poison(ti_poison),
       .ti_rows(ti_rows),
       .ti_valid(ti_valid),
-      .vec_req_ready(req_ready_int),
+      .vec_req_ready(vec_req_ready),
       .vec_rsp_poison(vec_rsp_poison),
       .vec_rsp_rdata(vec_rsp_rdata),
       .vec_rsp_valid(vec_rsp_valid),
