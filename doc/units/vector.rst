@@ -2947,9 +2947,12 @@ admission. The conversion is the stream engine's ``nh_vec_incvt`` of B
 (``nh_vec_eng_walk``): while an attention VEC is loaded (``k_att``, held
 for the command) no walk of the stream engine runs, so that conversion
 takes the admitted vectors instead of B's former (signed INT32 to
-``fl(value)``, the output never held) and its output goes to
+``fl(value)``, the output never held) and its output data go to
 ``nh_vec_att_lane`` instead of the join; the stream engine sees no valid B
-vector then. An attention VEC starts only after the previous VEC
+vector then. ``nh_vec_att_lane`` keeps each admitted vector's valid bit,
+element enables, tag and partial index in its own two registers beside the
+conversion, whose output is valid exactly when its second one is (both
+clear on an abort). An attention VEC starts only after the previous VEC
 completed, so the conversion is empty at every change of ``k_att``. A causally masked lane and a lane past the element count get
 ``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
 exactly, in place of ``s`` as the attention sequencer page specifies. An
