@@ -128,10 +128,7 @@ module nh_vec_att #(
     // (nh_vec_att_lane): its input and output
     output wire cx_valid,
     output wire [VEC_LANES*32-1:0] cx_data,
-    output wire [VEC_LANES-1:0] cx_en,
-    input wire cv_valid,
-    input wire [VEC_LANES*32-1:0] cv_data,
-    input wire [VEC_LANES-1:0] cv_en
+    input wire [VEC_LANES*32-1:0] cv_data
 );
 
   localparam integer VL = VEC_LANES;
@@ -565,10 +562,7 @@ module nh_vec_att #(
       .mq_empty_rd(mq_late),
       .cx_valid   (cx_valid),
       .cx_data    (cx_data),
-      .cx_en      (cx_en),
-      .cv_valid   (cv_valid),
       .cv_data    (cv_data),
-      .cv_en      (cv_en),
       .busy       (l_busy)
   );
 

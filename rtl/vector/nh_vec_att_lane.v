@@ -109,13 +109,10 @@ module nh_vec_att_lane #(
     output wire mq_empty_rd,
     // Input conversion (INT32 to FP32) of the admitted vector, in the stream
     // engine: its input (every admitted vector, no ready: the conversion is
-    // never stalled) and its output two cycles later
+    // never stalled) and its output exactly two cycles later
     output wire cx_valid,
     output wire [VEC_LANES*32-1:0] cx_data,
-    output wire [VEC_LANES-1:0] cx_en,
-    input wire cv_valid,
     input wire [VEC_LANES*32-1:0] cv_data,
-    input wire [VEC_LANES-1:0] cv_en,
     // Work in flight
     output wire busy
 );
@@ -158,13 +155,15 @@ module nh_vec_att_lane #(
   // -------------------------------------------------------------------------
   // The conversion is the stream engine's B conversion (nh_vec_incvt in
   // nh_vec_eng_walk), which is idle while an attention operation is loaded:
-  // INT32 to fl(value), never stalled, two cycles.
+  // INT32 to fl(value), never stalled, two cycles, cleared by abort as
+  // cvv_reg is (and empty at eng_start), so its output is valid exactly
+  // when cvv_reg[2] is. The element enables wait beside it.
   reg [2:1] cvv_reg;
   reg [TAG_W+GI_W-1:0] cvt_reg[1:2];
+  reg [VL-1:0] cven_reg[1:2];
 
   assign cx_valid = in_valid;
   assign cx_data = in_a;
-  assign cx_en = in_en & ~in_cmask;
 
   always @(posedge clk) begin
     if (clr) begin
@@ -177,9 +176,11 @@ module nh_vec_att_lane #(
   always @(posedge clk) begin
     if (in_valid) begin
       cvt_reg[1] <= {in_tag, in_gi};
+      cven_reg[1] <= in_en & ~in_cmask;
     end
     if (cvv_reg[1]) begin
       cvt_reg[2] <= cvt_reg[1];
+      cven_reg[2] <= cven_reg[1];
     end
   end
 
@@ -188,7 +189,7 @@ module nh_vec_att_lane #(
 
   always @* begin
     for (ce = 0; ce < VL; ce = ce + 1) begin
-      cv_x[ce*32+:32] = cv_en[ce] ? cv_data[ce*32+:32] : FP_NINF;
+      cv_x[ce*32+:32] = cven_reg[2][ce] ? cv_data[ce*32+:32] : FP_NINF;
     end
   end
 
@@ -198,7 +199,7 @@ module nh_vec_att_lane #(
   wire [RW-1:0] cv_row = cv_tag[TAG_W-1-:RW];
   wire cv_cfirst = cv_tag[TAG_W-RW-1];
   wire [CW-1:0] cv_cnt = cv_tag[TAG_W-RW-2-:CW];
-  wire cv_push = cvv_reg[2] && cv_valid && !abort_req;
+  wire cv_push = cvv_reg[2] && !abort_req;
 
   // Column of an ATT_P2 vector within its row (the row's vectors in order)
   reg [15:0] oc0_reg;

@@ -166,10 +166,7 @@ module nh_vec_eng #(
     input wire cx_sel,
     input wire cx_valid,
     input wire [VEC_LANES*32-1:0] cx_data,
-    input wire [VEC_LANES-1:0] cx_en,
-    output wire cv_valid,
-    output wire [VEC_LANES*32-1:0] cv_data,
-    output wire [VEC_LANES-1:0] cv_en
+    output wire [VEC_LANES*32-1:0] cv_data
 );
 
   localparam integer VL = VEC_LANES;
@@ -403,10 +400,7 @@ module nh_vec_eng #(
       .cx_sel(cx_sel),
       .cx_valid(cx_valid),
       .cx_data(cx_data),
-      .cx_en(cx_en),
-      .cv_valid(cv_valid),
-      .cv_data(cv_data),
-      .cv_en(cv_en)
+      .cv_data(cv_data)
   );
 
 

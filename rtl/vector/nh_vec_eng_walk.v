@@ -89,10 +89,7 @@ module nh_vec_eng_walk #(
     input wire cx_sel,
     input wire cx_valid,
     input wire [VL*32-1:0] cx_data,
-    input wire [VL-1:0] cx_en,
-    output wire cv_valid,
-    output wire [VL*32-1:0] cv_data,
-    output wire [VL-1:0] cv_en
+    output wire [VL*32-1:0] cv_data
 );
 
   generate
@@ -258,7 +255,8 @@ module nh_vec_eng_walk #(
   assign c_fmt[1] = cx_sel ? `NH_VF_INT32 : b_fmt_reg;
   wire [1:0] ci_valid = {cx_sel ? cx_valid : u_valid[1], u_valid[0]};
   wire [2*VL*32-1:0] ci_data = {cx_sel ? cx_data : u_data[VL*32+:VL*32], u_data[0+:VL*32]};
-  wire [2*VL-1:0] ci_en = {cx_sel ? cx_en : u_en[VL+:VL], u_en[0+:VL]};
+  // The attention lanes delay their element enables beside the conversion.
+  wire [2*VL-1:0] ci_en = {cx_sel ? {VL{1'b1}} : u_en[VL+:VL], u_en[0+:VL]};
   wire [1:0] co_valid;
   wire [1:0] co_ready = {c_ready[1] || cx_sel, c_ready[0]};
   wire [2*VL*32-1:0] co_data;
@@ -267,9 +265,7 @@ module nh_vec_eng_walk #(
   assign c_valid = {co_valid[1] && !cx_sel, co_valid[0]};
   assign c_data = co_data;
   assign c_en = co_en;
-  assign cv_valid = co_valid[1] && cx_sel;
   assign cv_data = co_data[VL*32+:VL*32];
-  assign cv_en = co_en[VL+:VL];
 
   genvar ci;
   generate

@@ -341,10 +341,7 @@ module nh_vec_seq #(
   // of B (idle while k_att)
   wire cx_valid;
   wire [VEC_LANES*32-1:0] cx_data;
-  wire [VEC_LANES-1:0] cx_en;
-  wire cv_valid;
   wire [VEC_LANES*32-1:0] cv_data;
-  wire [VEC_LANES-1:0] cv_en;
 
   nh_vec_eng #(
       .ARRAY_COLS  (ARRAY_COLS),
@@ -447,10 +444,7 @@ module nh_vec_seq #(
       .cx_sel        (k_att),
       .cx_valid      (cx_valid),
       .cx_data       (cx_data),
-      .cx_en         (cx_en),
-      .cv_valid      (cv_valid),
-      .cv_data       (cv_data),
-      .cv_en         (cv_en)
+      .cv_data       (cv_data)
   );
 
   // -------------------------------------------------------------------------
@@ -570,10 +564,7 @@ module nh_vec_seq #(
       .pois_info     (a_pois_info),
       .cx_valid      (cx_valid),
       .cx_data       (cx_data),
-      .cx_en         (cx_en),
-      .cv_valid      (cv_valid),
-      .cv_data       (cv_data),
-      .cv_en         (cv_en)
+      .cv_data       (cv_data)
   );
 
   // Selects between the stream engine and nh_vec_att (k_att changes only

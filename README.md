@@ -566,10 +566,11 @@ Targets, sign-off and flow:
   17,000, DELTA and STREAM about 8,000, the attention operations on the
   lanes saved 93,332); `test_vec_rate` (a listed known failure) gives the
   rates against one vector per cycle. The attention operations' lane
-  interface (`nh_vec_att_lane`) has an INT32-to-FP32 input conversion of
-  its own beside the stream engine's, and ATT_P1's `max(m, cm)` is a
-  compare there, not on the row-pass controller as the vector unit page
-  describes it.
+  interface (`nh_vec_att_lane`) converts its INT32 scores on the stream
+  engine's conversion of B (idle while an attention VEC is loaded; it had
+  a conversion of its own before), and ATT_P1's `max(m, cm)` is a compare
+  there, not on the row-pass controller as the vector unit page describes
+  it.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
   multiplier and the second 32-bit adder of each PE.
@@ -736,8 +737,20 @@ Weaknesses:
   vector taken, no register loaded, valid bits cleared while `abort_req` is
   high); its row path still answers every request taken before an abort,
   and the requesters (`nh_vec_rowp`, `nh_vec_att_scl`) drop the answers.
-  The unit's inputs, `abort_req` among them, are not registered at its
-  boundary.
+  Its abort input is the vector unit's boundary register `abort_q`; its
+  other inputs (register 8's vector and metadata, the row-path request
+  registers) are not registered again at its boundary.
+- The vector unit registers `abort_req` at its boundary (`abort_q`), so its
+  logic drops its work one cycle after `abort_req` rises: a handshake of
+  `ti_*` or `dr_*` and a read response in that first cycle are taken (and
+  dropped in the next), a poisoned response then counts as consumed, and
+  `quiesced` rises at most `NH_SPAD_RD_LAT + 2` cycles after the abort
+  (`NH_SPAD_RD_LAT + 1` before); in that first cycle no request is
+  presented and the store's grants to the readers are masked with
+  `abort_req` itself, and the readies and completions are masked with
+  `abort_q` from the next (vector unit page, "Abort, busy and quiesce").
+  Abort tests therefore run a cycle differently after the abort; no test
+  measures the abort-to-quiesced latency of the vector unit itself.
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
@@ -816,8 +829,10 @@ Weaknesses:
   cycles) are the candidates.
 - Lines of logic (lines that are neither blank nor comments, port and
   wire declarations included) against the coding standard's "about 600":
-  `nh_vec_core` 637, `nh_vec_eng` 624, `nh_vec_seq` 622 and `nh_opseq`
-  615 are just past it and not split; `nh_npu_top` has 1,312 such lines,
+  `nh_vec_eng` 638 (with the ports of the shared input conversion),
+  `nh_vec_seq` 630 and `nh_opseq` 615 are just past it and not split
+  (`nh_vec_core` is 520 after the split of `nh_vec_intake`, 355, its
+  parameter prefetch and issue); `nh_npu_top` has 1,312 such lines,
   of them 793 named port connections of its unit instances and 309 wire
   declarations, and 22 statements of logic (assignments and always
   blocks), and is not split. Within it after this release's splits:
