@@ -430,6 +430,59 @@ partial products), reg2out 1,467.8, reg2reg 910.6. The lane is 5,042
 cells and 654 um2 smaller: 20,168 cells for the smallcell's four lanes,
 161,344 for the macrocell's 32.
 
+Vector unit: abort boundary register and shared reads
+------------------------------------------------------
+
+The vector unit registers ``abort_req`` at its boundary (``abort_q``,
+:doc:`units/vector`, "Abort, busy and quiesce"); the attention lanes
+convert on the stream engine's conversion of B; the attention operations'
+three operand readers are built without the row-group walk (``nh_vec_src``
+parameter ``GROUPS`` 0); every operand reader keeps one poisoned word
+address per lane instead of one per FIFO entry; the store forms the
+incoming vector's beats once for all slots. Smallcell parameters,
+flattened blocks, one series of runs on the loaded machine (before: this
+release's design; the figures marked * are those of :doc:`units/vector`
+and the known issues, measured on the same design in an earlier series):
+
+====================================  ======  =======  ==========
+Target                                Design  Cells    Slack (ps)
+====================================  ======  =======  ==========
+``make syn-block-vec_src``            before  7,143    +1,184.0
+``make syn-block-vec_src``            after   6,659    +1,177.8
+``make syn-block-vec_src`` GROUPS 0   after   4,740    +1,339.0
+``nh_vec_store`` (as a block, 10%)    before  14,238   +1,504.4
+``nh_vec_store`` (as a block, 10%)    after   13,072   +1,492.9
+``make syn-block-vec_att_lane``       before  29,300*  +1,017.4*
+``make syn-block-vec_att_lane``       after   26,058   +1,092.7
+``make syn-block-vec_att``            before  107,516* +1,065.9*
+``make syn-block-vec_att``            after   98,126   +1,044.7
+``make syn-block-vec_eng``            before  74,403*  not rerun
+``make syn-block-vec_eng``            after   73,697   +667.8
+====================================  ======  =======  ==========
+
+``nh_vec_store`` has no block target: it was run as the ``vec_src`` block
+with ``SYN_TOP_vec_src=nh_vec_store`` and its instance's parameters
+(``SYN_PARAMS_vec_src``, from ``syn/unit_params.py``), 10% port delay.
+The stream engine gains the select in front of its conversion of B (the
+attention lanes' scores) and loses the readers' per-entry addresses; the
+attention operations lose one conversion and the row-group walks of their
+three readers. The function evaluation unit is unchanged (68,256 cells,
+``make syn-block-vec_fnu``, not rerun). Every sub-unit stays above the
+40,000 of the layout rule except the attention lanes' interface.
+
+The whole unit's hierarchical run of this release's design
+(``FLATTEN=0 make syn-block-vector``, rerun in this series: 441,354 cells,
+-683.2 ps, in2reg from ``abort_req``; reg2reg +198.0 ps) gives this
+breakdown (cells of each instance with its submodules): the drain path
+and pipeline ``u_core`` 238,696 (the pipeline ``u_pipe`` 199,559: the
+function evaluation unit 84,022, the four lanes 77,384, the multi-pass
+sequencer 27,027 with its operand FIFOs in flops 24,017, the pipeline's
+own metadata and selects 11,126; the output stage 28,570; intake 10,517),
+the VECTOR side ``u_seq`` 202,115 (the attention operations 113,373:
+their lane interface 30,856, admission and readers 30,423, control 27,355,
+item select 24,739; the stream engine 84,032: walks 37,369, the reduction
+unit 31,844, the row-pass controller 7,972).
+
 Layout of the register unit (``make pnr-regs``, on the design of commit
 01c5e6f with the port constraints below; the fault manager with seven fault
 ports is inside it): the flow's synthesis gives 18,411 cells and 2,592 um2;

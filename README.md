@@ -584,15 +584,23 @@ Targets, sign-off and flow:
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
   (443,666 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations are 107,516
-  cells (`make syn-block-vec_att`, of them 29,300 their lane interface,
-  `make syn-block-vec_att_lane`; 169,623 with their own datapath before),
-  the function evaluation unit 68,256 after its area change (92,819
-  before: working-set words and stage registers as gated `nh_cg_reg`, one
-  128-word select per lane), the row-reduction unit 23,929 (`TAG_W` 1, as
-  in the smallcell). Layouts: see the sign-off item above (a 60,000-cell
-  layout needs about 18 GB, more than the machine had free beside the
-  builds).
+  `FLATTEN=0 make syn-block-vector`): the attention operations are 98,126
+  cells after the shared input conversion and the readers without row
+  groups (`make syn-block-vec_att`; 107,516 before, of them 29,300 their
+  lane interface, now 26,058, `make syn-block-vec_att_lane`; 169,623 with
+  their own datapath before that), the stream engine 73,697 (`make
+  syn-block-vec_eng`; 74,403 before), the function evaluation unit 68,256
+  after its area change (92,819 before: working-set words and stage
+  registers as gated `nh_cg_reg`, one 128-word select per lane), the
+  row-reduction unit 23,929 (`TAG_W` 1, as in the smallcell). What is left
+  is mostly arithmetic and storage the specification fixes (the per-lane
+  128-word selects and FP32 units of the function evaluation unit, the
+  lanes' integer and FP32 paths, the attention operations' own readers
+  beside the stream engine's, the multi-pass sequencer's operand FIFOs in
+  flops); the synthesis page, "Vector unit: abort boundary register and
+  shared reads", has the per-module breakdown. Layouts: see the sign-off
+  item above (a 60,000-cell layout needs about 18 GB, more than the
+  machine had free beside the builds).
 - Code coverage of this release is measured on the smallcell only, in
   continuous integration (98.9% of the lines, 98.7% of the branches, 87 of
   93 cover points in the rehearsal of cb6c16a; seven files under 90%:
