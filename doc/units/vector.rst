@@ -1455,7 +1455,10 @@ Checkers
 
 ``nh_vector_chk``, ``nh_vec_cmd_chk``, ``nh_vec_param_chk``,
 ``nh_vec_store_chk`` and ``nh_vec_ftab_chk`` are bound to every instance and
-run in every top-level test: handshake stability of the tile information, drain and command ports;
+run in every top-level test (``nh_vector_chk`` checks the abort's port
+rules on ``abort_req`` and the pipeline's rules, the VECTOR window and the
+first item's bound on the boundary register ``abort_q``, the abort of the
+logic; the other checkers take their module's abort input, ``abort_q``): handshake stability of the tile information, drain and command ports;
 drain order against the fixed vector count of a tile; credit bounds and one
 pipeline source per cycle; the output slots per vector (1, ``NB16`` or
 ``NB32``) within the credit; the VECTOR window (the reserved cycle has no
