@@ -1,8 +1,9 @@
 // nh_vec_eng_walk: operand walks of the VEC stream engine.
 // Function: reads A, B and the per-column records P with one nh_vec_src each,
-// forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt),
-// shares each lane's operand read port among the walks in turns and
-// gathers the P vectors of one A vector (pflat).
+// forms lane vectors (nh_vec_unpack), converts A and B (nh_vec_incvt; B's
+// conversion takes the attention lanes' scores while an attention VEC is
+// loaded, cx_sel), shares each lane's operand read port among the walks in
+// turns and gathers the P vectors of one A vector (pflat).
 // Handshakes: ord_valid/ord_take/ord_grant per lane; the joined vectors
 // c_valid/c_ready (A and B) and P by p_pop.
 // Latency: read grant to c_valid at least NH_SPAD_RD_LAT + 4 cycles.
