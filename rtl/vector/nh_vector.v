@@ -14,10 +14,10 @@
 // Latency: a drain vector accepted in cycle t is in an output slot at t + 11;
 // array_cpl_valid pulses two cycles after the grant of a command's last
 // write; a VECTOR token enters at most 16 cycles after acceptance.
-// Abort: registered here (abort_q): the sub-units drop all work from the cycle
-// after abort_req rises, no request is presented or granted from that cycle,
-// readies and completions are low from the next; quiesced rises once no read
-// is outstanding and the dropped work's poison events have left the port.
+// Abort: registered here (abort_q). No request is presented or granted from
+// the cycle abort_req rises; from the next, the sub-units drop all work and
+// the readies and completions are low; quiesced rises once no read is
+// outstanding and the dropped work's poison events have left the port.
 `include "nh_defs.vh"
 
 module nh_vector #(
