@@ -757,8 +757,12 @@ Weaknesses:
   presented and the store's grants to the readers are masked with
   `abort_req` itself, and the readies and completions are masked with
   `abort_q` from the next (vector unit page, "Abort, busy and quiesce").
-  Abort tests therefore run a cycle differently after the abort; no test
-  measures the abort-to-quiesced latency of the vector unit itself.
+  Of the 48 smallcell top-level tests selected by `-k vec -k attn -k abort
+  -k poison -k softmax -k layernorm -k drain`, 46 log the same transactions
+  in the same cycles as before this change; `test_poison_default_sev` and
+  `test_poison_consumers_default_sev` log the POISON event of the work an
+  abort dropped one cycle later. No test measures the vector unit's
+  abort-to-quiesced latency itself.
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
