@@ -444,21 +444,37 @@ flattened blocks, one series of runs on the loaded machine (before: this
 release's design; the figures marked * are those of :doc:`units/vector`
 and the known issues, measured on the same design in an earlier series):
 
-====================================  ======  =======  ==========
-Target                                Design  Cells    Slack (ps)
-====================================  ======  =======  ==========
-``make syn-block-vec_src``            before  7,143    +1,184.0
-``make syn-block-vec_src``            after   6,659    +1,177.8
-``make syn-block-vec_src`` GROUPS 0   after   4,740    +1,339.0
-``nh_vec_store`` (as a block, 10%)    before  14,238   +1,504.4
-``nh_vec_store`` (as a block, 10%)    after   13,072   +1,492.9
-``make syn-block-vec_att_lane``       before  29,300*  +1,017.4*
-``make syn-block-vec_att_lane``       after   26,058   +1,092.7
-``make syn-block-vec_att``            before  107,516* +1,065.9*
-``make syn-block-vec_att``            after   98,126   +1,044.7
-``make syn-block-vec_eng``            before  74,403*  not rerun
-``make syn-block-vec_eng``            after   73,697   +667.8
-====================================  ======  =======  ==========
+===================================  ======  ========  ==========
+Target                               Design  Cells     Slack (ps)
+===================================  ======  ========  ==========
+``make syn-block-vec_src``           before  7,143     +1,184.0
+``make syn-block-vec_src``           after   6,659     +1,177.8
+``make syn-block-vec_src`` GROUPS 0  after   4,740     +1,339.0
+``nh_vec_store`` (as a block, 10%)   before  14,238    +1,504.4
+``nh_vec_store`` (as a block, 10%)   after   13,072    +1,492.9
+``make syn-block-vec_att_lane``      before  29,300*   +1,017.4*
+``make syn-block-vec_att_lane``      after   26,058    +1,092.7
+``make syn-block-vec_att``           before  107,516*  +1,065.9*
+``make syn-block-vec_att``           after   98,126    +1,044.7
+``make syn-block-vec_eng``           before  74,403*   not rerun
+``make syn-block-vec_eng``           after   73,697    +667.8
+``FLATTEN=0 make syn-block-vector``  before  441,354   -683.2
+``FLATTEN=0 make syn-block-vector``  after   426,237   +148.2
+===================================  ======  ========  ==========
+
+The whole unit (hierarchy kept, 40% port delay) meets 2,500 ps after the
+change: worst slack +148.2 ps (reg2reg, from the stream engine's
+``k_lnorm`` register into an adder register of a reduction lane,
+``u_seq/u_eng/u_red``, logic this change did not edit; +198.0 ps before),
+in2reg +278.3 ps (from ``dr_data`` into a lane's register 1), in2out
++436.9 ps (``abort_req`` to ``vec_req_valid``, the one gate of the
+request valid), reg2out +1,124.7 ps, gated clocks +1,189.5 ps; 58,100 um2
+(59,900 before). Before, the worst path (-683.2 ps) ran from
+``abort_req`` through the attention walk, an operand reader and the
+store's take into the attention row counter. ``abort_req`` now drives only
+the boundary gates (the request valid, the store's grants into the
+readers' delay lines, the ``quiesced`` flop), so no in2reg path from it is
+among the worst; the rest of the unit takes ``abort_q``.
 
 ``nh_vec_store`` has no block target: it was run as the ``vec_src`` block
 with ``SYN_TOP_vec_src=nh_vec_store`` and its instance's parameters
@@ -467,21 +483,45 @@ The stream engine gains the select in front of its conversion of B (the
 attention lanes' scores) and loses the readers' per-entry addresses; the
 attention operations lose one conversion and the row-group walks of their
 three readers. The function evaluation unit is unchanged (68,256 cells,
-``make syn-block-vec_fnu``, not rerun). Every sub-unit stays above the
-40,000 of the layout rule except the attention lanes' interface.
+``make syn-block-vec_fnu``, not rerun). The three sub-units that the aim
+of about 40,000 cells per sub-unit names stay above it: the attention
+operations (98,126), the stream engine (73,697) and the function
+evaluation unit (68,256).
 
-The whole unit's hierarchical run of this release's design
-(``FLATTEN=0 make syn-block-vector``, rerun in this series: 441,354 cells,
--683.2 ps, in2reg from ``abort_req``; reg2reg +198.0 ps) gives this
-breakdown (cells of each instance with its submodules): the drain path
-and pipeline ``u_core`` 238,696 (the pipeline ``u_pipe`` 199,559: the
-function evaluation unit 84,022, the four lanes 77,384, the multi-pass
-sequencer 27,027 with its operand FIFOs in flops 24,017, the pipeline's
-own metadata and selects 11,126; the output stage 28,570; intake 10,517),
-the VECTOR side ``u_seq`` 202,115 (the attention operations 113,373:
-their lane interface 30,856, admission and readers 30,423, control 27,355,
-item select 24,739; the stream engine 84,032: walks 37,369, the reduction
-unit 31,844, the row-pass controller 7,972).
+The whole unit's hierarchical runs (``FLATTEN=0 make syn-block-vector``,
+the ``.stat`` file of each run; cells of each instance with its
+submodules) per sub-unit:
+
+==============================================  =======  =======
+Instance                                        Before   After
+==============================================  =======  =======
+``u_core`` drain path and pipeline              238,696  236,445
+``u_core/u_pipe`` lane pipeline                 199,559  198,713
+``u_core/u_pipe/u_fnu`` function evaluation     84,022   83,408
+``u_core/u_pipe/g_lane`` four lanes             77,384   77,180
+``u_core/u_pipe/u_mpass`` (its FIFOs: 25,000)   27,027   26,999
+``u_core/u_out`` head sums, corner turn, store  28,570   27,280
+``u_core`` parameter prefetch and issue         10,517   10,404
+``u_seq`` VECTOR side                           202,115  189,234
+``u_seq/u_att`` attention operations            113,373  101,644
+``u_seq/u_att/u_lane`` lane interface           30,856   25,911
+``u_seq/u_att/u_adm`` admission and readers     30,423   23,688
+``u_seq/u_att/u_ctl`` control and row scalars   27,355   27,286
+``u_seq/u_att/u_out`` item select, tokens       24,739   24,759
+``u_seq/u_eng`` stream engine                   84,032   82,857
+``u_seq/u_eng/u_walk`` walks and conversions    37,369   37,344
+``u_seq/u_eng/u_red`` reduction unit            31,844   30,799
+==============================================  =======  =======
+
+Figures of instances this change did not edit (the function evaluation
+unit, the reduction unit) differ between the runs by a few hundred cells.
+Of the reduction, most is in the attention operations (-11,729: the
+conversion, the readers' row groups and per-entry addresses); what keeps
+the sub-units above the aim is mostly arithmetic and storage the
+specification fixes (the function evaluation unit's per-lane 128-word
+selects and FP32 units, the lanes' integer and FP32 paths, the attention
+operations' own readers beside the stream engine's, the multi-pass
+sequencer's operand FIFOs).
 
 Layout of the register unit (``make pnr-regs``, on the design of commit
 01c5e6f with the port constraints below; the fault manager with seven fault

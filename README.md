@@ -542,23 +542,17 @@ Targets, sign-off and flow:
   window's first-item logic, the K buffer stride and the module splits.
   The whole vector unit as a block with its smallcell parameters
   (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
-  misses 2,500 ps by 683.2 ps on this release's design (441,354 cells
-  after the split of `nh_vec_att`; 443,666 cells and -731.0 ps with the
-  attention VEC operations on the lanes before the split, register to
-  register +31.4 ps through the row-reduction unit's input select, +198.0
-  ps after it); before that change,
-  in the same series of runs, 536,998 cells and -518.6 ps (register to
-  register +198.3 ps). The worst path runs from `abort_req` (an input at
-  40% of the period there, unbuffered before placement; a flop at the top
-  level) through the attention walk, an operand reader and the store's
-  take into the attention row counter (now `u_att/u_ctl/u_rows/r_reg`),
-  logic that the change did not edit (its 212 ps are the added load on
-  `abort_req`); not fixed in the RTL. A change that drops the walk's own
-  `abort_req` term (the readers gate their start with it) and narrows that
-  row counter gave -399.7 ps with identical traces of nine tests; it is not
-  in this design, and the rest of the path lies in the operand reader
-  (`nh_vec_src`) and the store (`nh_vec_store`). The flattened run did not finish in 56 minutes
-  and has no figure.
+  meets 2,500 ps after the boundary register of `abort_req`: 426,237
+  cells, worst slack +148.2 ps (register to register, from the stream
+  engine's `k_lnorm` into a reduction lane's adder; in to register +278.3
+  ps from `dr_data`); before it, on this release's design in the same
+  series of runs, 441,354 cells and -683.2 ps, in to register from
+  `abort_req` (an input at 40% of the period) through the attention walk,
+  an operand reader and the store's take into the attention row counter
+  (earlier: 443,666 cells and -731.0 ps before the split of `nh_vec_att`,
+  536,998 cells and -518.6 ps before the attention operations moved onto
+  the lanes). The flattened run of the whole unit has no figure (it did
+  not finish in 56 minutes earlier and was not run again).
 - Vector unit rework (area and rate): built as far as "Features not
   built" says; the whole unit's figure with its smallcell parameters is the
   one above (the shared lane multiplier and adder saved 24,883 cells, the
@@ -583,8 +577,9 @@ Targets, sign-off and flow:
   meet it; the DMA does not after two
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
-  (443,666 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations are 98,126
+  (426,237 cells with its smallcell parameters and the hierarchy kept,
+  `FLATTEN=0 make syn-block-vector`; 441,354 before the changes below):
+  the attention operations are 98,126
   cells after the shared input conversion and the readers without row
   groups (`make syn-block-vec_att`; 107,516 before, of them 29,300 their
   lane interface, now 26,058, `make syn-block-vec_att_lane`; 169,623 with
