@@ -379,10 +379,10 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,697 cells, 9,480 um2, 667.8 ps with B's conversion shared with the attention lanes and the readers' single poisoned-word registers (74,403 cells before); 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
-| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them); 98,126 cells, 13,300 um2, +1,044.7 ps with the shared input conversion and readers without row groups (107,516 cells, +1,065.9 ps before, on the lanes) | `make syn-block-attn`, `-vec_att` |
+| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 426,237 cells, 58,100 um2; MET +148.2 ps (reg2reg in the reduction unit; in2reg +278.3 ps) with `abort_req` registered at the unit's boundary, the shared input conversion, the readers without row groups and the store's shared beat select (441,354 cells, -683.2 ps in2reg from `abort_req` before, same series of runs); 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
 | register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
 | accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
 | lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
