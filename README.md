@@ -756,8 +756,10 @@ Weaknesses:
   -k poison -k softmax -k layernorm -k drain`, 46 log the same transactions
   in the same cycles as before this change; `test_poison_default_sev` and
   `test_poison_consumers_default_sev` log the POISON event of the work an
-  abort dropped one cycle later. No test measures the vector unit's
-  abort-to-quiesced latency itself.
+  abort dropped one cycle later. In the macrocell `test_abort_drain`,
+  `test_vector_during_drain` and `test_vec_fp_drain_mix` pass and
+  `test_vec_rate` gives the figures of its known failure unchanged. No
+  test measures the vector unit's abort-to-quiesced latency itself.
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
