@@ -43,13 +43,16 @@ Modules
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core`` (wiring only)
+nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core``, the abort's boundary
+                 register ``abort_q``, the boundary gates and ``quiesced``
 nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
                  ``nh_vec_att`` and the select between their items,
                  ``nh_vec_ftab``; the metadata word of a VEC item
-nh_vec_core      drain path and pipeline: ``nh_vec_param``,
-                 ``nh_vec_issue``, ``nh_vec_pipe``, ``nh_vec_out``; busy,
-                 progress and quiesce
+nh_vec_core      drain path and pipeline: ``nh_vec_intake``,
+                 ``nh_vec_pipe``, ``nh_vec_out``; busy, progress and the
+                 idle terms of quiesce
+nh_vec_intake    the drain path's intake: ``nh_vec_param`` and
+                 ``nh_vec_issue`` (wiring only)
 nh_vec_issue     pipeline sources and credits, the VECTOR window and the
                  first item's reservation, tile walk (row addresses), ACC_C
                  reads (``nh_vec_acc``), C_TRANS row groups, the metadata
@@ -190,9 +193,15 @@ Ports
   (:doc:`../interfaces`, "Importance update streams").
 * Fault event port: ``flt_valid``, ``flt_src``, ``flt_job``, ``flt_info``.
 
-Every output is driven from a flop, with one exception: ``vec_req_valid`` is
-the lane's request register valid ANDed with the inverse of ``abort_req``, so
-that no request is presented in the cycle abort rises.
+``abort_req`` is registered at the unit's boundary: ``nh_vector`` holds
+``abort_q``, ``abort_req`` one cycle later (reset low), and every sub-unit
+takes ``abort_q`` as its abort (section "Abort, busy and quiesce"). Every
+output is driven from a flop, with these exceptions, none of which an input
+other than ``abort_req`` reaches: ``vec_req_valid`` is the lane's request
+register valid ANDed with the inverse of ``abort_req``, so that no request
+is presented in the cycle abort rises; ``ti_ready``, ``dr_ready``,
+``cmd_ready``, ``cpl_valid`` and ``array_cpl_valid`` are their flops ANDed
+with the inverse of ``abort_q``.
 
 Dataflow
 --------
@@ -492,7 +501,8 @@ the corner-turn buffer where its rows are whole vectors (one element per
 word where they are not or its INT8 vectors are less than a beat: "VEC
 stream engine"); and the attention operations ATT_P1, ATT_P2 and ATT_IMP
 as control words through the lanes ("Attention VEC operations", "Lane
-items": the input conversion an ``nh_vec_incvt`` of ``nh_vec_att_lane``,
+items": the input conversion the stream engine's conversion of B, which
+``nh_vec_att_lane`` borrows while an attention VEC is loaded,
 ATT_P1's chunk maximum and sum as one-vector rows of the stream engine's
 ``nh_vec_red``, its rescale argument and update of ``l`` on
 ``nh_vec_rowp``'s multiplier and adder, ``recip`` and the rescale ``exp`` on
@@ -1298,8 +1308,10 @@ the parameter one when its load completes, before the tile is presented,
 and the partial one during its drain.
 
 Poison at an abort. A poisoned word counts as consumed when its read
-response came back to the unit before the abort reached it (a response in
-the abort's first cycle or later is dropped and raises nothing). The abort
+response came back to the unit before the abort reached it, that is in the
+cycle ``abort_req`` rises or before (a response in the abort's first cycle,
+the one after, or later is dropped and raises nothing; section "Abort,
+busy and quiesce"). The abort
 drops the work in flight, and with it these events, which are raised
 instead in its first cycles: a parameter load with a poisoned response
 raises its event one cycle after the abort's first cycle (info: the first
@@ -1325,22 +1337,53 @@ event has left the port.
 Abort, busy and quiesce
 -----------------------
 
-While ``abort_req`` is high every buffer, the pipeline, the slots, the request
-registers, the held VECTOR command, the table load, the tokens and the credits
-return to their reset state in the first cycle, no request is presented (``vec_req_valid`` is
-gated in the cycle abort rises, so no write is granted after it), and no
-completion is produced; the only fault events are those already held for
-the port and the poison events of the dropped work (section "Fault
-events"); ``ti_ready``, ``dr_ready``
-and ``cmd_ready`` are low from the next cycle (a handshake in the first cycle
-is dropped). The parameter and table read delay lines are not cleared: responses still
-due are ignored, and ``quiesced`` (a flop) rises once they are empty and
-those fault events have left the port, at most
-``NH_SPAD_RD_LAT + 1`` cycles after abort rises (one cycle when the unit is
-idle); it falls the cycle after ``abort_req`` falls. ``array_busy`` is high
-while a buffer, a pipeline stage or a slot holds ARRAY work;
-``array_progress`` pulses for each accepted drain vector and each granted
-output write.
+Boundary register. Call ``A0`` the cycle in which ``abort_req`` rises and
+``F`` the first cycle in which it is low again. ``abort_q`` is high from
+``A1 = A0 + 1`` through ``F``; inside the unit the abort acts from ``A1``
+(the abort's first cycle) to ``F``, and wherever this page names the abort
+or ``abort_req`` of a sub-unit (nh_vec_core, nh_vec_seq and every module
+below them), that input is ``abort_q``. No path runs from the ``abort_req``
+input into the unit's logic; it reaches only the gates at the boundary
+named here, each one gate in front of an output or of the ``quiesced``
+flop, so the abort's fan-out starts at a flop.
+
+In ``A0`` the unit works as in any other cycle, except at its boundary: no
+scratchpad request is presented (``vec_req_valid`` is gated with
+``abort_req`` itself) and no request counts as granted outside the request
+registers: ``nh_vec_store`` masks its grants to the readers (parameter,
+table, ACC_C partial and operand reads) and its count of granted writes
+with ``abort_req`` (input ``abort_now``), so no read enters a delay line
+that the scratchpad did not see and no write counts as progress. A request
+register whose request the scratchpad's ready would have granted in ``A0``
+takes the next request as after a grant; both are dropped in ``A1``. These
+masks sit at the end of the grant logic, in front of the delay lines'
+first registers, so ``abort_req`` does not reach the request registers'
+take logic. A handshake of ``ti_*`` or ``dr_*``
+in ``A0`` enters the unit and is dropped in ``A1`` with the rest;
+``cmd_valid`` is withdrawn in ``A0`` (:doc:`../interfaces`, engine issue
+ports). Read responses in ``A0`` are taken as in any cycle, so a poisoned
+one counts as consumed (section "Fault events").
+
+From ``A1`` while ``abort_q`` is high every buffer, the pipeline, the slots,
+the request registers, the held VECTOR command, the table load, the tokens
+and the credits return to their reset state (in ``A1``), no request is
+presented, and no completion is produced; the only fault events are those
+already held for the port, those of ``A0``'s work and the poison events of
+the dropped work (section "Fault events"). ``ti_ready``, ``dr_ready``,
+``cmd_ready``, ``cpl_valid`` and ``array_cpl_valid`` are low from ``A1``
+through ``F`` (their flops ANDed with the inverse of ``abort_q``); the flops
+themselves load low while ``abort_q`` is high, so the readies rise at
+``F + 2`` at the earliest. The parameter and table read delay lines are not
+cleared: responses still due are ignored, and ``quiesced`` (a flop) rises
+once they are empty, no stage holds work and those fault events have left
+the port, at most ``NH_SPAD_RD_LAT + 2`` cycles after abort rises (one
+cycle when the unit is idle in ``A0`` and no handshake takes place there;
+``quiesced`` loads ``abort_req`` ANDed with these conditions, and in
+``A0`` also with "no handshake of ``ti_*``, ``dr_*`` or ``cmd_*``", so
+that it never rises before work that entered in ``A0`` is dropped); it
+falls the cycle after ``abort_req`` falls. ``array_busy`` is high while a
+buffer, a pipeline stage or a slot holds ARRAY work; ``array_progress``
+pulses for each accepted drain vector and each granted output write.
 
 Latency
 -------
@@ -1359,7 +1402,7 @@ VECTOR token command accepted to ``cpl_valid``          7 (6 from token entry); 
 FTAB_LOAD of ``n`` regions accepted to ``cpl_valid``    ``64n + NH_SPAD_RD_LAT + 5``
                                                         with every read granted at
                                                         once (266 for four regions)
-abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 1``
+abort to ``quiesced``                                   1 to ``NH_SPAD_RD_LAT + 2``
 ======================================================= ==============================
 
 Throughput at the top level is measured by the matmul target test
@@ -1412,7 +1455,10 @@ Checkers
 
 ``nh_vector_chk``, ``nh_vec_cmd_chk``, ``nh_vec_param_chk``,
 ``nh_vec_store_chk`` and ``nh_vec_ftab_chk`` are bound to every instance and
-run in every top-level test: handshake stability of the tile information, drain and command ports;
+run in every top-level test (``nh_vector_chk`` checks the abort's port
+rules on ``abort_req`` and the pipeline's rules, the VECTOR window and the
+first item's bound on the boundary register ``abort_q``, the abort of the
+logic; the other checkers take their module's abort input, ``abort_q``): handshake stability of the tile information, drain and command ports;
 drain order against the fixed vector count of a tile; credit bounds and one
 pipeline source per cycle; the output slots per vector (1, ``NB16`` or
 ``NB32``) within the credit; the VECTOR window (the reserved cycle has no
@@ -1998,8 +2044,11 @@ index and row-base address (one adder each, no multiply: the row base steps
 by the stride), so a lane held by a bank conflict does not stop the others. A
 lane with ``j >= NWR`` reads nothing.
 
-Row groups (``st_seg`` not zero: a transposed store of whole words). The
-rows form groups of ``st_grp`` rows (the last group may be shorter); each
+Row groups (``st_seg`` not zero: a transposed store of whole words; built
+only with the parameter ``GROUPS`` 1, the stream engine's three readers: the
+attention operations' readers, which read row by row, have ``GROUPS`` 0 and
+no row-group counters, their ``st_seg``, ``st_grp`` and ``st_gstride``
+ignored). The rows form groups of ``st_grp`` rows (the last group may be shorter); each
 row's words are cut into segments of ``st_seg`` words (one vector's words,
 a multiple of ``L`` dividing ``NWR``), and the walk reads segment 0 of every
 row of the group, then segment 1, and so on, then the next group, whose
@@ -2016,7 +2065,11 @@ handshake of the parameter reads: the store's request register takes it
 delay line of ``NH_SPAD_RD_LAT`` stages at the grant and its last stage is
 valid in the cycle of the response. A lane takes a read only while its reads
 taken and not yet popped are fewer than ``DEPTH`` (8), the entries of its
-response FIFO, so a response (which cannot be held back) always finds space;
+response FIFO (data and poison flag), so a response (which cannot be held
+back) always finds space; the word address of the lane's first poisoned
+response since the start is held in one register beside the FIFO (the
+beat that holds it ends the walk, so no later poisoned word of the lane
+is reported, and the FIFO entries carry no address);
 ``DEPTH`` at least ``NH_SPAD_RD_LAT + 2`` covers the read latency, so the
 lane sustains one read per cycle. The request side of the store (a third
 kind of request register load beside the parameter and table reads, and the
@@ -2381,7 +2434,8 @@ Ports (``NH_FNU_FN_W`` = 2-bit function codes ``NH_FNU_EXP`` 0, ``RECIP`` 1,
 ``RSQRT`` 2, ``PASS`` 3):
 
 * ``clk``, ``rst`` (synchronous, active high).
-* ``abort_req``: the vector unit's abort. While it is high no lane vector
+* ``abort_req``: the vector unit's abort (its boundary register ``abort_q``,
+  section "Abort, busy and quiesce"). While it is high no lane vector
   is taken, no register of the lane path loads (the valid bits that are the
   registers' enables are masked) and the lane path's valid bits clear, so no
   vector taken before an abort gives a result: ``out_valid`` is low from the
@@ -2819,8 +2873,9 @@ nh_vec_att_rd    the A and B readers (two ``nh_vec_src`` and
                  the state read on lane 0, their read-port sharing
 nh_vec_att_walk  walk generation (DELTA's delta-buffer walks on the B
                  reader) and each A reader's walk information
-nh_vec_att_lane  the input conversion of the admitted scores (an
-                 ``nh_vec_incvt``), the lane items of ATT_P1, ATT_P2 and
+nh_vec_att_lane  the input conversion of the admitted scores (on the
+                 stream engine's ``nh_vec_incvt`` of B, ``cx_*`` and
+                 ``cv_*``), the lane items of ATT_P1, ATT_P2 and
                  ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
                  and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
                  and the FIFO of DELTA's start vectors
@@ -2891,7 +2946,17 @@ its buffers go.
 Lane items (``nh_vec_att_lane``). Each admitted vector's INT32 scores
 (``a + b`` with B_MODE 1) pass the input conversion, ``x = fl(fp32(a))``
 (two registers, never stalled), into a FIFO of 8 items, reserved at
-admission. A causally masked lane and a lane past the element count get
+admission. The conversion is the stream engine's ``nh_vec_incvt`` of B
+(``nh_vec_eng_walk``): while an attention VEC is loaded (``k_att``, held
+for the command) no walk of the stream engine runs, so that conversion
+takes the admitted vectors instead of B's former (signed INT32 to
+``fl(value)``, the output never held) and its output data go to
+``nh_vec_att_lane`` instead of the join; the stream engine sees no valid B
+vector then. ``nh_vec_att_lane`` keeps each admitted vector's valid bit,
+element enables, tag and partial index in its own two registers beside the
+conversion, whose output is valid exactly when its second one is (both
+clear on an abort). An attention VEC starts only after the previous VEC
+completed, so the conversion is empty at every change of ``k_att``. A causally masked lane and a lane past the element count get
 ``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
 exactly, in place of ``s`` as the attention sequencer page specifies. An
 item enters register 1 with pass code 0 and loops (``nh_vec_mpass``; every
@@ -3156,9 +3221,7 @@ from a buffer), which in the smallcell is above its two read beats per
 vector; ``m'`` forms three cycles before its re-entry takes it in the
 macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
 more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
-``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
-stream engine's two are idle while an attention VEC runs but sit in its
-walks); ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
+``nh_vec_rowp``; ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
 ATT_IMP partial index enters the lanes 11 cycles after the previous row's
 at the earliest, so the rows of a group of fewer than 11 vectors may wait;
 the reduction unit takes ATT_P1's rows without its output reservation

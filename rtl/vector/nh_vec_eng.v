@@ -158,7 +158,15 @@ module nh_vec_eng #(
     input wire [31:0] xa_a,
     input wire [31:0] xa_b,
     output wire [31:0] x_p,
-    output wire [31:0] x_s
+    output wire [31:0] x_s,
+    // The attention lanes' input conversion (nh_vec_att_lane) on B's
+    // conversion while an attention operation is loaded (cx_sel, held for
+    // the command; the walks are idle then): INT32 to fl(value), never
+    // stalled, two cycles
+    input wire cx_sel,
+    input wire cx_valid,
+    input wire [VEC_LANES*32-1:0] cx_data,
+    output wire [VEC_LANES*32-1:0] cv_data
 );
 
   localparam integer VL = VEC_LANES;
@@ -388,7 +396,11 @@ module nh_vec_eng #(
       .ord_addr(ord_addr),
       .rsp_due(rsp_due),
       .k_smax(k_smax),
-      .first_due(first_due)
+      .first_due(first_due),
+      .cx_sel(cx_sel),
+      .cx_valid(cx_valid),
+      .cx_data(cx_data),
+      .cv_data(cv_data)
   );
 
 

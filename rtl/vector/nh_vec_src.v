@@ -25,6 +25,9 @@ module nh_vec_src #(
     parameter integer VEC_SP_LANES = 4,
     // Response FIFO entries per lane (covers the read latency at full rate)
     parameter integer DEPTH        = 8,
+    // 1: row groups (st_seg, st_grp, st_gstride) are built; 0: not built,
+    // those inputs are ignored and every walk is row by row
+    parameter integer GROUPS       = 1,
     // Derived widths (checked at elaboration; not to be overridden)
     parameter integer WADDR_W      = $clog2(SPAD_KB * 128),
     parameter integer L            = VEC_SP_LANES
@@ -82,7 +85,10 @@ module nh_vec_src #(
   localparam integer WIX_W = 18;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
-  localparam integer ENT_W = 1 + WADDR_W + WORD_W;
+  // FIFO entry: poison flag and data. The word address of a lane's first
+  // poisoned response is held beside the FIFO (the walk ends at the beat
+  // that holds it, so no later poisoned entry of the lane is ever reported).
+  localparam integer ENT_W = 1 + WORD_W;
   localparam integer PTR_LAST_I = DEPTH - 1;
   localparam [PTR_W-1:0] PTR_LAST = PTR_LAST_I[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = 1;
@@ -93,7 +99,7 @@ module nh_vec_src #(
   localparam [15:0] ROW_ONE = 16'd1;
 
   generate
-    if (L < 1 || DEPTH < DL + 2 || WADDR_W != $clog2(
+    if (L < 1 || DEPTH < DL + 2 || (GROUPS != 0 && GROUPS != 1) || WADDR_W != $clog2(
             SPAD_KB * 128
         ) || WADDR_W > WIX_W || L != VEC_SP_LANES) begin : g_param_check
       $fatal(1, "nh_vec_src: illegal VEC_SP_LANES, DEPTH or WADDR_W");
@@ -126,7 +132,7 @@ module nh_vec_src #(
   wire [WADDR_W-1:0] gstride_c = go ? st_gstride : gstride_reg;
   // Row-group walk: the rows of a group of GRP rows read one segment of
   // SEG words each, then the next segment; then the next group
-  wire gmode_c = seg_c != {WIX_W{1'b0}};
+  wire gmode_c = (GROUPS != 0) && (seg_c != {WIX_W{1'b0}});
 
   always @* begin
     act_next = act_reg;
@@ -169,7 +175,7 @@ module nh_vec_src #(
   reg [WIX_W-1:0] csidx_reg;
   reg [3:0] cgrow_reg;
   reg [15:0] cg0_reg;
-  wire gmode = seg_reg != {WIX_W{1'b0}};
+  wire gmode = (GROUPS != 0) && (seg_reg != {WIX_W{1'b0}});
   wire [WIX_W-1:0] cbeat_end = cbeat_reg + L_WIX;
   // Row groups: a segment ends the unpacker's row; the group's last row,
   // the row's last segment
@@ -301,6 +307,9 @@ module nh_vec_src #(
       wire [WADDR_W-1:0] due_word;
       wire dl_busy;
       reg [ENT_W-1:0] mem_reg[0:DEPTH-1];
+      // Word address of the lane's first poisoned response of the walk
+      reg fpw_seen_reg;
+      reg [WADDR_W-1:0] fpw_reg;
       reg [PTR_W-1:0] wp_reg;
       reg [PTR_W-1:0] rp_reg;
       reg [CNT_W-1:0] fcnt_reg;
@@ -334,16 +343,17 @@ module nh_vec_src #(
       wire fifo_empty = fcnt_reg == {CNT_W{1'b0}};
       // A response that finds the FIFO empty is popped in its own cycle
       // (it is written and read at the same pointer, which both step).
-      wire [ENT_W-1:0] ent = fifo_empty ? {
-        vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]
-      } : mem_reg[rp_reg];
+      wire [ENT_W-1:0] ent = fifo_empty ? {vec_rsp_poison[j], vec_rsp_rdata[j*WORD_W+:WORD_W]} :
+          mem_reg[rp_reg];
 
       assign srd_valid[j] = (act_reg || go) && !lane_done && (cnt_c != CNT_FULL);
       assign srd_addr[j*WADDR_W+:WADDR_W] = addr_c;
       assign lane_in_beat[j] = (cbeat_reg + J_WIX) < nwr_reg;
       assign fifo_has[j] = !fifo_empty || push;
       assign ent_pois[j] = ent[ENT_W-1];
-      assign ent_word[j*WADDR_W+:WADDR_W] = ent[WORD_W+:WADDR_W];
+      // A poisoned head entry is the lane's first poisoned response: from the
+      // register, or from the response itself when it passes an empty FIFO.
+      assign ent_word[j*WADDR_W+:WADDR_W] = fifo_empty ? due_word : fpw_reg;
       assign ent_data[j*WORD_W+:WORD_W] = ent[WORD_W-1:0];
       assign lane_infl[j] = infl;
       assign lane_due[j] = due;
@@ -515,7 +525,21 @@ module nh_vec_src #(
 
       always @(posedge clk) begin
         if (push) begin
-          mem_reg[wp_reg] <= {vec_rsp_poison[j], due_word, vec_rsp_rdata[j*WORD_W+:WORD_W]};
+          mem_reg[wp_reg] <= {vec_rsp_poison[j], vec_rsp_rdata[j*WORD_W+:WORD_W]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || abort_req || go) begin
+          fpw_seen_reg <= 1'b0;
+        end else if (push && vec_rsp_poison[j]) begin
+          fpw_seen_reg <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push && vec_rsp_poison[j] && !fpw_seen_reg) begin
+          fpw_reg <= due_word;
         end
       end
     end

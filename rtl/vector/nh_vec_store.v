@@ -36,8 +36,11 @@ module nh_vec_store #(
 ) (
     input wire clk,
     input wire rst,
-    // Abort (engine issue port)
+    // Abort: the unit's boundary register of abort_req, and abort_req itself,
+    // which only masks the grants in the cycle it rises (the request is not
+    // presented then, so no read enters a delay line and no write counts)
     input wire abort_req,
+    input wire abort_now,
     // Stage 6 results and store information
     input wire wr_valid,
     // Output element size: NH_VSZ_1 (INT8), NH_VSZ_2 (BF16), NH_VSZ_4
@@ -273,6 +276,22 @@ module nh_vec_store #(
     end
   endgenerate
 
+  // The incoming vector's beats and row words in slot order, formed once for
+  // every slot: slot s takes entry s - wr_ptr (one NBT-way select per slot).
+  wire [BEAT_DW-1:0] wbeat[0:NBT-1];
+  wire [NAW*WADDR_W-1:0] wrow[0:NBT-1];
+
+  generate
+    for (i = 0; i < NBT; i = i + 1) begin : g_wbeat
+      localparam integer I16 = i % NB16_TAB;
+      localparam integer I32 = i % NB32;
+      assign wbeat[i] = wr_ct ? beatc[i] : (wr_trans ? beatt[i] : ((wr_sz == SZ1) ? beat8 :
+          ((wr_sz == SZ2) ? beat16[I16] : beat32[I32])));
+      assign wrow[i] = wr_ct ? {{((NAW - L) * WADDR_W) {1'b0}}, addrc[i]} :
+          {{((NAW - RPV) * WADDR_W) {1'b0}}, wr_row_word};
+    end
+  endgenerate
+
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -286,10 +305,8 @@ module nh_vec_store #(
 
       always @(posedge clk) begin
         if (we) begin
-          slot_data_reg[s] <= wr_ct ? beatc[beat] : (wr_trans ? beatt[beat] : ((wr_sz == SZ1) ?
-              beat8 : ((wr_sz == SZ2) ? beat16[beat[BEAT16_W-1:0]] : beat32[beat[BEAT_W-1:0]])));
-          slot_row_word_reg[s] <= wr_ct ? {{((NAW - L) * WADDR_W) {1'b0}}, addrc[beat]} :
-              {{((NAW - RPV) * WADDR_W) {1'b0}}, wr_row_word};
+          slot_data_reg[s] <= wbeat[beat];
+          slot_row_word_reg[s] <= wrow[beat];
           slot_ct_reg[s] <= wr_ct;
           slot_ctv_reg[s] <= wr_ct_vrows;
           slot_cmask_reg[s] <= wr_cmask;
@@ -450,6 +467,9 @@ module nh_vec_store #(
       end
 
       wire grant = r_valid_reg && vec_req_ready[j] && !abort_req;
+      // A request granted in the cycle abort_req rises was not presented: the
+      // register frees (the abort drops it), the reader sees no grant.
+      wire grant_ext = grant && !abort_now;
       wire r_free = !r_valid_reg || grant;
       wire tbl_want = (j == 0) && tbl_valid;
       // Lead reads of a newly started VEC: ahead of every other kind, at most
@@ -551,16 +571,16 @@ module nh_vec_store #(
       assign lane_lead[j] = lead;
       assign lane_rfree[j] = r_free && !abort_req;
       assign prd_take[j] = take_param;
-      assign prd_grant[j] = grant && r_param_reg;
+      assign prd_grant[j] = grant_ext && r_param_reg;
       wire r_read = r_param_reg || r_tbl_reg || r_ord_reg || r_acc_reg;
       assign ard_take[j] = take_acc;
-      assign ard_grant[j] = grant && r_acc_reg;
-      assign store_grant[j] = grant && !r_read;
+      assign ard_grant[j] = grant_ext && r_acc_reg;
+      assign store_grant[j] = grant_ext && !r_read;
       assign ord_take[j] = take_ord;
-      assign ord_grant[j] = grant && r_ord_reg;
+      assign ord_grant[j] = grant_ext && r_ord_reg;
       if (j == 0) begin : g_tbl
         assign tbl_take = take_tbl;
-        assign tbl_grant = grant && r_tbl_reg;
+        assign tbl_grant = grant_ext && r_tbl_reg;
       end
       // Lane j has granted every word of the base slot.
       assign lane_fp[j*PTR_W+:PTR_W] = fp_reg;

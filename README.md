@@ -420,10 +420,10 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,697 cells, 9,480 um2, 667.8 ps with B's conversion shared with the attention lanes and the readers' single poisoned-word registers (74,403 cells before); 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
-| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them); 98,126 cells, 13,300 um2, +1,044.7 ps with the shared input conversion and readers without row groups (107,516 cells, +1,065.9 ps before, on the lanes) | `make syn-block-attn`, `-vec_att` |
+| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 426,237 cells, 58,100 um2; MET +148.2 ps (reg2reg in the reduction unit; in2reg +278.3 ps) with `abort_req` registered at the unit's boundary, the shared input conversion, the readers without row groups and the store's shared beat select (441,354 cells, -683.2 ps in2reg from `abort_req` before, same series of runs); 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
 | register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
 | accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
 | lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
@@ -583,23 +583,17 @@ Targets, sign-off and flow:
   window's first-item logic, the K buffer stride and the module splits.
   The whole vector unit as a block with its smallcell parameters
   (`FLATTEN=0 make syn-block-vector`, hierarchy kept, 40% port delay)
-  misses 2,500 ps by 683.2 ps on this release's design (441,354 cells
-  after the split of `nh_vec_att`; 443,666 cells and -731.0 ps with the
-  attention VEC operations on the lanes before the split, register to
-  register +31.4 ps through the row-reduction unit's input select, +198.0
-  ps after it); before that change,
-  in the same series of runs, 536,998 cells and -518.6 ps (register to
-  register +198.3 ps). The worst path runs from `abort_req` (an input at
-  40% of the period there, unbuffered before placement; a flop at the top
-  level) through the attention walk, an operand reader and the store's
-  take into the attention row counter (now `u_att/u_ctl/u_rows/r_reg`),
-  logic that the change did not edit (its 212 ps are the added load on
-  `abort_req`); not fixed in the RTL. A change that drops the walk's own
-  `abort_req` term (the readers gate their start with it) and narrows that
-  row counter gave -399.7 ps with identical traces of nine tests; it is not
-  in this design, and the rest of the path lies in the operand reader
-  (`nh_vec_src`) and the store (`nh_vec_store`). The flattened run did not finish in 56 minutes
-  and has no figure.
+  meets 2,500 ps after the boundary register of `abort_req`: 426,237
+  cells, worst slack +148.2 ps (register to register, from the stream
+  engine's `k_lnorm` into a reduction lane's adder; in to register +278.3
+  ps from `dr_data`); before it, on this release's design in the same
+  series of runs, 441,354 cells and -683.2 ps, in to register from
+  `abort_req` (an input at 40% of the period) through the attention walk,
+  an operand reader and the store's take into the attention row counter
+  (earlier: 443,666 cells and -731.0 ps before the split of `nh_vec_att`,
+  536,998 cells and -518.6 ps before the attention operations moved onto
+  the lanes). The flattened run of the whole unit has no figure (it did
+  not finish in 56 minutes earlier and was not run again).
 - Vector unit rework (area and rate): built as far as "Features not
   built" says; the whole unit's figure with its smallcell parameters is the
   one above (the shared lane multiplier and adder saved 24,883 cells, the
@@ -607,10 +601,11 @@ Targets, sign-off and flow:
   17,000, DELTA and STREAM about 8,000, the attention operations on the
   lanes saved 93,332); `test_vec_rate` (a listed known failure) gives the
   rates against one vector per cycle. The attention operations' lane
-  interface (`nh_vec_att_lane`) has an INT32-to-FP32 input conversion of
-  its own beside the stream engine's, and ATT_P1's `max(m, cm)` is a
-  compare there, not on the row-pass controller as the vector unit page
-  describes it.
+  interface (`nh_vec_att_lane`) converts its INT32 scores on the stream
+  engine's conversion of B (idle while an attention VEC is loaded; it had
+  a conversion of its own before), and ATT_P1's `max(m, cm)` is a compare
+  there, not on the row-pass controller as the vector unit page describes
+  it.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
   multiplier and the second 32-bit adder of each PE.
@@ -623,16 +618,25 @@ Targets, sign-off and flow:
   meet it; the DMA does not after two
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
-  (443,666 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations are 107,516
-  cells (`make syn-block-vec_att`, of them 29,300 their lane interface,
-  `make syn-block-vec_att_lane`; 169,623 with their own datapath before),
-  the function evaluation unit 68,256 after its area change (92,819
-  before: working-set words and stage registers as gated `nh_cg_reg`, one
-  128-word select per lane), the row-reduction unit 23,929 (`TAG_W` 1, as
-  in the smallcell). Layouts: see the sign-off item above (a 60,000-cell
-  layout needs about 18 GB, more than the machine had free beside the
-  builds).
+  (426,237 cells with its smallcell parameters and the hierarchy kept,
+  `FLATTEN=0 make syn-block-vector`; 441,354 before the changes below):
+  the attention operations are 98,126
+  cells after the shared input conversion and the readers without row
+  groups (`make syn-block-vec_att`; 107,516 before, of them 29,300 their
+  lane interface, now 26,058, `make syn-block-vec_att_lane`; 169,623 with
+  their own datapath before that), the stream engine 73,697 (`make
+  syn-block-vec_eng`; 74,403 before), the function evaluation unit 68,256
+  after its area change (92,819 before: working-set words and stage
+  registers as gated `nh_cg_reg`, one 128-word select per lane), the
+  row-reduction unit 23,929 (`TAG_W` 1, as in the smallcell). What is left
+  is mostly arithmetic and storage the specification fixes (the per-lane
+  128-word selects and FP32 units of the function evaluation unit, the
+  lanes' integer and FP32 paths, the attention operations' own readers
+  beside the stream engine's, the multi-pass sequencer's operand FIFOs in
+  flops); the synthesis page, "Vector unit: abort boundary register and
+  shared reads", has the per-module breakdown. Layouts: see the sign-off
+  item above (a 60,000-cell layout needs about 18 GB, more than the
+  machine had free beside the builds).
 - Code coverage of this release is measured on the smallcell only, in
   continuous integration (98.9% of the lines, 98.7% of the branches, 87 of
   93 cover points in the rehearsal of cb6c16a; seven files under 90%:
@@ -820,8 +824,26 @@ Weaknesses:
   vector taken, no register loaded, valid bits cleared while `abort_req` is
   high); its row path still answers every request taken before an abort,
   and the requesters (`nh_vec_rowp`, `nh_vec_att_scl`) drop the answers.
-  The unit's inputs, `abort_req` among them, are not registered at its
-  boundary.
+  Its abort input is the vector unit's boundary register `abort_q`; its
+  other inputs (register 8's vector and metadata, the row-path request
+  registers) are not registered again at its boundary.
+- The vector unit registers `abort_req` at its boundary (`abort_q`), so its
+  logic drops its work one cycle after `abort_req` rises: a handshake of
+  `ti_*` or `dr_*` and a read response in that first cycle are taken (and
+  dropped in the next), a poisoned response then counts as consumed, and
+  `quiesced` rises at most `NH_SPAD_RD_LAT + 2` cycles after the abort
+  (`NH_SPAD_RD_LAT + 1` before); in that first cycle no request is
+  presented and the store's grants to the readers are masked with
+  `abort_req` itself, and the readies and completions are masked with
+  `abort_q` from the next (vector unit page, "Abort, busy and quiesce").
+  Of the 48 smallcell top-level tests selected by `-k vec -k attn -k abort
+  -k poison -k softmax -k layernorm -k drain`, 46 log the same transactions
+  in the same cycles as before this change; `test_poison_default_sev` and
+  `test_poison_consumers_default_sev` log the POISON event of the work an
+  abort dropped one cycle later. In the macrocell `test_abort_drain`,
+  `test_vector_during_drain` and `test_vec_fp_drain_mix` pass and
+  `test_vec_rate` gives the figures of its known failure unchanged. No
+  test measures the vector unit's abort-to-quiesced latency itself.
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
@@ -900,8 +922,10 @@ Weaknesses:
   cycles) are the candidates.
 - Lines of logic (lines that are neither blank nor comments, port and
   wire declarations included) against the coding standard's "about 600":
-  `nh_vec_core` 637, `nh_vec_eng` 624, `nh_vec_seq` 622 and `nh_opseq`
-  615 are just past it and not split; `nh_npu_top` has 1,312 such lines,
+  `nh_vec_eng` 638 (with the ports of the shared input conversion),
+  `nh_vec_seq` 630 and `nh_opseq` 615 are just past it and not split
+  (`nh_vec_core` is 520 after the split of `nh_vec_intake`, 355, its
+  parameter prefetch and issue); `nh_npu_top` has 1,312 such lines,
   of them 793 named port connections of its unit instances and 309 wire
   declarations, and 22 statements of logic (assignments and always
   blocks), and is not split. Within it after this release's splits:
