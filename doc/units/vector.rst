@@ -2929,15 +2929,31 @@ loop 19 cycles):
   -inf) = -inf`` with ``r = +0``, so ``P = +0`` and an add of ``+0``.
 
 Row scalars (``nh_vec_att_scl``, ATT_P1). Each chunk's record ``(row, m,
-m')`` gets ``dm = fl(m + (-m'))`` and ``tm = fl(dm * LOG2E)``, asks the row
-path for ``exp(tm)`` (requests held in a register until accepted), and with
-its result and the chunk's ``cs`` the update ``l = fl(fl(l * rescale) +
-cs)`` runs, one chunk at a time (8 cycles a chunk), ``l`` taken from the
-previous chunk of the row or, at a row's first chunk, the stored ``l``
-(``+0`` with ATT_INIT). The four operations run on ``nh_vec_rowp``'s
-multiplier and adder, one operation entering each per cycle (the update
-first). A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l`` as they
-were. After a row's last chunk the row's state is an item.
+m')`` gets ``dm = fl(m + (-m'))`` and ``tm = fl(dm * LOG2E)`` and asks the
+row path for ``exp(tm)`` (requests held in a register until accepted). The
+records, the rescale factors ``exp(tm)`` and the chunk sums ``cs`` arrive
+in chunk order and are joined in that order: a chunk whose three are
+present moves, with the stored ``l`` of its row when it is the row's first
+chunk (``+0`` with ATT_INIT), into the queue (four chunks) of one of two
+update chains. The rows of the walk take the chains in turn (a row's first
+chunk goes to the other chain than the previous row's chunks), so that the
+updates of two consecutive rows overlap. A chain runs the update ``l =
+fl(fl(l * rescale) + cs)`` of its chunks in queue order, one chunk in
+flight: the multiply (three registers), then the add (four), and the
+chain's next chunk starts in the cycle its previous result leaves the
+adder, with that result as its ``l`` (forwarded), so a chain takes 7 cycles
+a chunk and two chains with a row each 3.5 cycles a chunk; ``l`` is the
+previous chunk's result or, at a row's first chunk, the joined stored
+``l``. The chunks of one row are on one chain and updated in chunk order,
+so every row's order of operations is the page's; only the rows' updates
+interleave. The four operations run on ``nh_vec_rowp``'s multiplier and
+adder, one operation entering each per cycle (at the multiplier ``tm``
+before an update's start, at the adder an update's add before ``dm``); of
+the two chains' heads one starts per cycle, the other chain's after a
+start of the first. A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
+as they were. After a row's last chunk the row's state is an item (the
+rows of two chains may complete out of row order; each state item has its
+row's address ``P + 8r``).
 
 Items. Results leave through the pipeline as VEC items against slot
 credits, as the stream engine's do: ATT_P1 stores ``a + b`` (B_MODE 1) and
@@ -2946,9 +2962,11 @@ FP32); ATT_P2's lane items are its u8 stores; the command's last item has no
 row and carries the completion (OK or POISON), after every item still in a
 loop. Raw-word items wait in a FIFO of 16 (``nh_vec_att_isrc``), lane items
 in their FIFO of 8; an item offered and not taken stays offered. A vector is
-admitted only with room reserved for its items (ATT_P1 also at most 16
-chunks from admission to their update of ``l``, which covers the about 100
-cycles from a chunk's entry to its ``cs``, ATT_P1 to its maximum and ATT_IMP
+admitted only with room reserved for its items (ATT_P1 also at most 32
+chunks from admission to their join into an update chain, which covers the
+about 105 cycles from a chunk's admission to its ``cs`` in the macrocell,
+26 chunks at four read beats a vector; the join waits only for room in its
+chain's queue, ATT_P1 to its maximum and ATT_IMP
 to its last result at most 16 vectors, ATT_IMP room for its group's sums in
 a FIFO of 8).
 ATT_IMP's sums of a group's last row go to ``nh_vec_att_tok``, which walks
@@ -3053,7 +3071,11 @@ cycles later in the smallcell and the macrocell) after it. An INT32 vector
 is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
 one vector per ``NB32`` cycles at best, and the lanes bound the rate in the
 smallcell; ATT_P2's u8 items take one slot and one write each. ATT_P1's
-update of ``l`` takes 8 cycles a chunk, one chunk at a time. Measured in
+update of ``l`` takes 7 cycles a chunk on each of its two chains, so with
+two or more rows taking part it keeps up with 3.5 cycles a vector and a
+command of one row taking part is bound by it at 7 cycles a vector. The
+figures below up to the next paragraph are of the design with one update
+at a time (8 cycles a chunk). Measured in
 the smallcell only, with the cases of the VEC rate test run outside the
 suite on the smallcell build (32 vectors each, issue to completion, this
 design against the one before it on its own build): ATT_P1 with ATT_INIT
@@ -3158,7 +3180,10 @@ macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
 more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
 ``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
 stream engine's two are idle while an attention VEC runs but sit in its
-walks); ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
+walks); ATT_P1 updates ``l`` on two chains of 7 cycles a chunk, so a
+command of one row taking part (the refetch rows' R1) runs at 7 cycles a
+vector, and a row of more chunks than its chain's queue and the chunk
+credit hold lets the next row's chain overlap it only at its end; an
 ATT_IMP partial index enters the lanes 11 cycles after the previous row's
 at the earliest, so the rows of a group of fewer than 11 vectors may wait;
 the reduction unit takes ATT_P1's rows without its output reservation
