@@ -408,12 +408,10 @@ SOFTMAX pass 1 1       1
 SOFTMAX pass 2 2       2       ``fl(x * SCALE)`` and ``fl(d * LOG2E)``
 SOFTMAX pass 3 3       3       as pass 2, then ``fl(e * rl)``
 LAYERNORM 1    1       1       (no lane cycle)
-LAYERNORM 2    1       2       (built: the row-pass controller enters the
-                               pass in MA order, a loop for ``d``); AM order
-                               with the multiplier's second operand the
-                               adder's result (pass code 5)
-LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)`` (built: MA
-                               order, a loop for ``d``; AM: pass code 1)
+LAYERNORM 2    1       1       (AM order with the multiplier's second
+                               operand the adder's result: pass code 5)
+LAYERNORM 3    2       2       ``fl(d * rs)`` then ``fl(a * gamma)`` (AM order:
+                               pass code 1)
 ATT_P1         3       4       ``fl(x * SCALE)`` before the chunk maximum, then
                                again with ``fl(d * LOG2E)`` (built: ``s``
                                loops instead of ``x`` re-entering, one loop
@@ -478,8 +476,7 @@ FP32 multiplier and one adder, shared by the drain's floating-point path
 source select; the lane's AM order for a VEC item, with the multiplier's
 second operand the adder's result when named, entered by pass code
 (LAYERNORM pass 2 as code 5, pass 3 as code 1: "Row operations: SOFTMAX
-and LAYERNORM"), which the row-pass controller does not use yet (it enters
-those passes in MA order, so LAYERNORM pass 2 takes two lane cycles); the
+and LAYERNORM"), which the stream engine uses for those two passes; the
 function unit's result of EXP, RECIP and RSQRT to stage 4 directly; the
 reduction unit of "Row reduction unit" (the pair adders, the pipelined
 tree levels and the one-vector rows, serving RMAX, RSUM, SOFTMAX and
@@ -1830,8 +1827,11 @@ code 1 (``it_p1`` 1, ``x`` A's element, ``a = -mu``, ``m = rs``, gamma and
 beta on ``it_g`` and ``it_b`` as for code 0: ``fl(d * rs)``, fnu PASS, then
 code 2 ``a * gamma + beta``; the scalar FIFO is written and not read). That
 is one lane cycle per vector for pass 2 and two for pass 3, bit for bit the
-values of the table above. ``nh_vec_rowp`` of this release still enters
-passes 2 and 3 as codes 4 and 0 (the rates below).
+values of the table above. The stream engine enters LAYERNORM's passes 2
+and 3 this way (``it_pass`` 5 with ``it_p1`` 0, and 1 with ``m = rs`` on
+every lane, the row scalar of stream 2's row); SOFTMAX's passes stay in MA
+order. The codes 4 and 0 of the table remain the lane's MA forms of the
+same passes (not entered for LAYERNORM).
 
 The row scalars: SOFTMAX ``-m`` is the MAX result with its sign flipped (the
 unit's results are flushed and canonical, so the flip is the exact
