@@ -113,7 +113,7 @@ nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
                  ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
                  ``nh_vec_att_walk``, ``nh_vec_att_lane``,
-                 ``nh_vec_att_out``, ``nh_vec_att_isrc``,
+                 ``nh_vec_att_p1w``, ``nh_vec_att_out``, ``nh_vec_att_isrc``,
                  ``nh_vec_att_item``, ``nh_vec_att_imp`` and
                  ``nh_vec_att_tok``; section "Attention VEC operations"):
                  control only, their arithmetic on the lanes,
@@ -412,10 +412,8 @@ LAYERNORM 2    1       1       (AM order with the multiplier's second
                                operand the adder's result: pass code 5)
 LAYERNORM 3    2       2       ``fl(d * rs)`` then ``fl(a * gamma)`` (AM order:
                                pass code 1)
-ATT_P1         3       4       ``fl(x * SCALE)`` before the chunk maximum, then
-                               again with ``fl(d * LOG2E)`` (built: ``s``
-                               loops instead of ``x`` re-entering, one loop
-                               more while ``m'`` forms)
+ATT_P1         3       3       ``fl(x * SCALE)`` before the chunk maximum, then
+                               again with ``-m'`` and ``fl(d * LOG2E)``
 ATT_P2         4       4       ``SCALE``, ``LOG2E``, ``r`` and 255
 ATT_IMP        3       3       ``SCALE``, ``LOG2E``, ``r``
 ============== ======= ======= ================================================
@@ -495,8 +493,7 @@ ATT_P1's chunk maximum and sum as one-vector rows of the stream engine's
 ``nh_vec_rowp``'s multiplier and adder, ``recip`` and the rescale ``exp`` on
 the function unit's row path, ``max(m, cm)`` a compare in
 ``nh_vec_att_lane``), with ATT_IMP's ``+0`` updates of a command in which no
-row takes part. Not built: ATT_P1 at the table's three lane cycles (built
-four), and the rates above that the Built column does not reach; the
+row takes part. Not built: the rates above that the Built column does not reach; the
 figures of :doc:`../synthesis` are those named there. ``nh_vec_att``
 (872 lines of logic before) is split by function into
 ``nh_vec_att_ctl`` (command fields, phases, poison; 400 lines of logic),
@@ -2797,9 +2794,10 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       the ports and the wiring of the four modules below it
+nh_vec_att       the ports and the wiring of the five modules below it
                  (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_out``)
+                 ``nh_vec_att_lane``, ``nh_vec_att_p1w``,
+                 ``nh_vec_att_out``)
 nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
                  word's address, the stop), the working-set request and
                  ``eng_active``; holds ``nh_vec_att_rows`` and
@@ -2824,9 +2822,14 @@ nh_vec_att_lane  the input conversion of the admitted scores (an
                  ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
                  and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
                  and the FIFO of DELTA's start vectors
-nh_vec_att_out   the select of the items to the pipeline between the lane
-                 items and those of ``nh_vec_att_isrc``; holds
-                 ``nh_vec_att_isrc`` and ``nh_vec_att_imp``
+nh_vec_att_p1w   ATT_P1's second entries: the ``x`` of each chunk from its
+                 first entry to its second (a FIFO of 16 vectors in
+                 ``nh_fifo_ram``), the chunks' ``-m'`` in chunk order, the
+                 spacing of first entries after second ones
+nh_vec_att_out   the select of the items to the pipeline between ATT_P1's
+                 second entries, the lane items and those of
+                 ``nh_vec_att_isrc``; holds ``nh_vec_att_isrc`` and
+                 ``nh_vec_att_imp``
 nh_vec_att_isrc  the item sources (completion, row states, ``a + b``, P,
                  DELTA's sums and copies, the zero items of ATT_P2 with
                  MANY and of DELTA's copy form), the item reservation
@@ -2894,25 +2897,30 @@ Lane items (``nh_vec_att_lane``). Each admitted vector's INT32 scores
 admission. A causally masked lane and a lane past the element count get
 ``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
 exactly, in place of ``s`` as the attention sequencer page specifies. An
-item enters register 1 with pass code 0 and loops (``nh_vec_mpass``; every
-loop 19 cycles):
+ATT_P2 or ATT_IMP item enters register 1 with pass code 0 and loops
+(``nh_vec_mpass``; every loop 19 cycles); an ATT_P1 chunk enters twice:
 
-* ATT_P1: ``s = fl(fl(x * SCALE) + -0)`` leaves register 8 for
-  ``nh_vec_red`` (MAX, the element count as the enables: ``cm``) and loops
-  (PASS); the re-entry ``fl(fl(s * 1.0) + -0)`` loops again (PASS) while
-  ``m' = max(m, cm)`` forms (``nh_vec_red_fmax``; ``m`` the stored ``m``
-  made canonical at a row's first chunk or ``-inf`` with ATT_INIT, else the
-  previous chunk's ``m'``); ``d = fl(fl(s * 1.0) + (-m'))`` (PASS), ``t =
-  fl(fl(d * LOG2E) + -0)`` (EXP), and the function unit's ``e`` goes to
-  ``nh_vec_red`` (SUM: ``cs``). ``s * 1.0`` and ``+ -0`` are exact, so every
-  ``fl`` is the page's. Four lane cycles per vector: the one loop more than
-  the table's three waits for ``m'``, which forms 34 cycles after the
-  entry in the macrocell (register 8, the tree's 25 cycles, the compare)
-  and is taken 37 cycles after it (asserted). The MAX leaves register 8
-  eight cycles after the entry and the SUM the function unit 76 cycles
-  after it, so an item does not enter 68 cycles after another
-  (``it_blk``: it stays offered) and the two never meet at the tree's one
-  input.
+* ATT_P1: the first entry (pass code 6, ``it_p1`` 0: no loop) forms ``s =
+  fl(fl(x * SCALE) + -0)``, which leaves register 8 for ``nh_vec_red``
+  (MAX, the element count as the enables: ``cm``); ``m' = max(m, cm)``
+  forms at the MAX result (``nh_vec_red_fmax``; ``m`` the stored ``m`` made
+  canonical at a row's first chunk or ``-inf`` with ATT_INIT, else the
+  previous chunk's ``m'``). The chunk's ``x`` and element count wait from
+  the first entry in ``nh_vec_att_p1w`` (a FIFO of 16 vectors; a first
+  entry is offered only with room in it), and ``-m'`` joins them in chunk
+  order; with both present the chunk is offered again as the second entry
+  (pass code 2, ``it_p1`` 1, the same ``x`` and multipliers, ``a = -m'``):
+  ``d = fl(fl(x * SCALE) + (-m'))`` (PASS), its re-entry ``t = fl(fl(d *
+  LOG2E) + -0)`` (EXP), and the function unit's ``e`` goes to
+  ``nh_vec_red`` (SUM: ``cs``). ``fl(x * SCALE)`` is ``s`` exactly (``s *
+  1.0`` and ``+ -0`` are exact), so ``d`` is the page's ``fl(s - m')``:
+  three lane cycles per vector, the table's. Second entries are offered
+  before first entries and lane items of other chunks, raw-word items
+  last. A first entry's MAX leaves register 8 eight cycles after it, a
+  second entry's SUM the function unit ``8 + 2 NH_FNU_LAT`` = 30 cycles
+  after that entry plus eight, so a first entry does not enter 30 cycles
+  after a second entry (``it_blk``: it stays offered) and the two never
+  meet at the tree's one input.
 * ATT_P2: ``d = fl(fl(x * SCALE) + (-m))`` (PASS), ``t = fl(fl(d * LOG2E)
   + -0)`` (EXP), ``P = fl(fl(e * r) + -0)`` (PASS, ``r = recip(l)`` kept
   in ``nh_vec_mpass``'s scalar FIFO), ``fl(fl(P * 255) + -0)`` to the INT8
@@ -2934,25 +2942,24 @@ row path for ``exp(tm)`` (requests held in a register until accepted). The
 records, the rescale factors ``exp(tm)`` and the chunk sums ``cs`` arrive
 in chunk order and are joined in that order: a chunk whose three are
 present moves, with the stored ``l`` of its row when it is the row's first
-chunk (``+0`` with ATT_INIT), into the queue (four chunks) of one of two
+chunk (``+0`` with ATT_INIT), into the queue (four chunks) of one of three
 update chains. The rows of the walk take the chains in turn (a row's first
-chunk goes to the other chain than the previous row's chunks), so that the
-updates of two consecutive rows overlap. A chain runs the update ``l =
+chunk goes to the next chain after the previous row's), so that the updates
+of three consecutive rows overlap. A chain runs the update ``l =
 fl(fl(l * rescale) + cs)`` of its chunks in queue order, one chunk in
 flight: the multiply (three registers), then the add (four), and the
 chain's next chunk starts in the cycle its previous result leaves the
 adder, with that result as its ``l`` (forwarded), so a chain takes 7 cycles
-a chunk and two chains with a row each 3.5 cycles a chunk; ``l`` is the
+a chunk and three chains with a row each about 2.3 cycles a chunk; ``l`` is the
 previous chunk's result or, at a row's first chunk, the joined stored
 ``l``. The chunks of one row are on one chain and updated in chunk order,
 so every row's order of operations is the page's; only the rows' updates
 interleave. The four operations run on ``nh_vec_rowp``'s multiplier and
 adder, one operation entering each per cycle (at the multiplier ``tm``
 before an update's start, at the adder an update's add before ``dm``); of
-the two chains' heads one starts per cycle, the other chain's after a
-start of the first. A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
+the chains' heads one starts per cycle, the lowest-numbered chain first. A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
 as they were. After a row's last chunk the row's state is an item (the
-rows of two chains may complete out of row order; each state item has its
+rows of three chains may complete out of row order; each state item has its
 row's address ``P + 8r``).
 
 Items. Results leave through the pipeline as VEC items against slot
@@ -3059,21 +3066,25 @@ the ATT_IMP spacing of a partial index at the lanes' entry, the completion
 item last, no token beat with DELTA and its start-vector FIFO never read
 empty, no lane item during a copy-form command and no function or recip
 request during STREAM, nothing admitted and no item but the completion
-after a poisoned state word, ATT_P1's ``-m'`` present when its re-entry
-takes it; the readers' and formers' own checkers are bound to the new
+after a poisoned state word, ATT_P1's wait buffer and ``-m'`` FIFO never
+pushed full and a second entry offered only with its ``x`` and ``-m'``,
+no first entry 30 cycles after a second entry; the readers' and formers' own checkers are bound to the new
 instances too.
 
-Rates (cycles from the VEC's issue to its completion). ATT_P1 takes four
+Rates (cycles from the VEC's issue to its completion). ATT_P1 takes three
 lane cycles per vector, ATT_P2 four and ATT_IMP three (the operation
 classes table and its rates table); an entry's results come 46 (ATT_IMP),
-57 + 10 (ATT_P2's store) and 76 cycles (ATT_P1's ``e``; ``cs`` 13 and 25
-cycles later in the smallcell and the macrocell) after it. An INT32 vector
+57 + 10 (ATT_P2's store) and, for ATT_P1, 38 cycles after its second entry
+(``e``; ``cs`` 13 and 25 cycles later in the smallcell and the
+macrocell), the second entry at the earliest the cycle after ``m'``, which
+forms 34 cycles after the first in the macrocell. An INT32 vector
 is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
 one vector per ``NB32`` cycles at best, and the lanes bound the rate in the
 smallcell; ATT_P2's u8 items take one slot and one write each. ATT_P1's
-update of ``l`` takes 7 cycles a chunk on each of its two chains, so with
-two or more rows taking part it keeps up with 3.5 cycles a vector and a
-command of one row taking part is bound by it at 7 cycles a vector. The
+update of ``l`` takes 7 cycles a chunk on each of its three chains, so
+with three or more rows taking part it keeps up with about 2.3 cycles a
+vector, with two 3.5, and a command of one row taking part is bound by it
+at 7 cycles a vector. The
 figures below up to the next paragraph are of the design with one update
 at a time (8 cycles a chunk). Measured in
 the smallcell only, with the cases of the VEC rate test run outside the
@@ -3172,15 +3183,14 @@ row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
 -399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
 ``nh_vec_store``; that copy was not simulated.
 
-Known weaknesses: ATT_P1 takes four lane cycles per vector, one more than
-the table (``s`` loops while ``m'`` forms, instead of ``x`` re-entering
-from a buffer), which in the smallcell is above its two read beats per
-vector; ``m'`` forms three cycles before its re-entry takes it in the
-macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
-more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
+Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
+35 cycles in a FIFO of 16 vectors (a RAM of ``16 * VEC_LANES * 32`` bits
+and the FIFO's three output registers of a vector); ``nh_vec_att_lane``
+still holds the FIFO of ``-m'`` of the earlier design, pushed and never
+read (the second entries take their own); ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
 ``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
 stream engine's two are idle while an attention VEC runs but sit in its
-walks); ATT_P1 updates ``l`` on two chains of 7 cycles a chunk, so a
+walks); ATT_P1 updates ``l`` on three chains of 7 cycles a chunk, so a
 command of one row taking part (the refetch rows' R1) runs at 7 cycles a
 vector, and a row of more chunks than its chain's queue and the chunk
 credit hold lets the next row's chain overlap it only at its end; an
