@@ -401,6 +401,9 @@ module nh_vec_eng #(
   localparam [2:0] PS_ROW_P1 = 3'd6;
   localparam [2:0] PS_ROW_P2 = 3'd4;
   localparam [2:0] PS_ROW_P3 = 3'd0;
+  // LAYERNORM's passes 2 and 3 enter in AM order (nh_vec_mpass)
+  localparam [2:0] PS_LN_P2 = 3'd5;
+  localparam [2:0] PS_LN_P3 = 3'd1;
   // A SOFTMAX pass 2 item taken in cycle c gives its sum vector to the
   // reduction unit from the fnu in c + 2 NH_FNU_LAT + 8 (two loops); a pass 1
   // item taken in c' gives its maximum vector from register 8 in c' + 8. The
@@ -697,9 +700,12 @@ module nh_vec_eng #(
   assign pois_info = {{(`NH_FLT_INFO_W - WADDR_W - 3) {1'b0}}, pois_word_reg, 3'b000};
   assign it_valid = run_reg && (it_end ? ((&end_reg) && !fn_busy && !rp_busy) :
       (k_red ? red_pre : (s1_item_v || (join_v && !join_pois))));
-  assign it_p1 = !it_end && (k_row ? !it_s1 : k_fn);
+  // LAYERNORM's pass 2 item (code 5) leaves register 8 for the reduction
+  // unit without a loop
+  assign it_p1 = !it_end && (k_row ? (!it_s1 && !(k_lnorm && (rp_pass != RP3))) : k_fn);
   assign it_pass = (!k_row || it_end) ? PS_ROW_P3 : (it_s1 ? PS_ROW_P1 :
-      ((rp_pass == RP3) ? PS_ROW_P3 : PS_ROW_P2));
+      (k_lnorm ? ((rp_pass == RP3) ? PS_LN_P3 : PS_LN_P2) :
+      ((rp_pass == RP3) ? PS_ROW_P3 : PS_ROW_P2)));
   // A transposed group's vectors before its last write no slot (the last
   // writes the group's 2 NB32 slots, the cost of a transposed item)
   assign it_nowr = !it_end && (!it_wr || (it_ct && !it_cte));
@@ -742,6 +748,7 @@ module nh_vec_eng #(
       .pcol_reg(pcol_reg),
       .red_out_value(red_out_value),
       .rp_neg_c(rp_neg_c),
+      .rp_s(it_s),
       .it_s1(it_s1),
       .scale_reg(scale_reg),
       .take_n(take_n),

@@ -43,6 +43,8 @@ module nh_vec_eng_item #(
     input wire pcol_reg,
     input wire [31:0] red_out_value,
     input wire [31:0] rp_neg_c,
+    // Row scalar of stream 2's row (LAYERNORM's rs: the m of its AM pass 3)
+    input wire [31:0] rp_s,
     // The item is a SOFTMAX pass 1 item of stream 1 (B's vector)
     input wire it_s1,
     input wire [31:0] scale_reg,
@@ -107,8 +109,10 @@ module nh_vec_eng_item #(
   // Lane operands: x, and m and a of t = fl(fl(x * m) + a), or the REQUANT
   // record (bias, multiplier, shift)
   // -------------------------------------------------------------------------
-  // SOFTMAX: s = fl(x * SCALE), then fl(s - m); LAYERNORM: fl(x - mu)
-  wire [31:0] row_m = k_smax ? scale_reg : FP_ONE;
+  // SOFTMAX: s = fl(x * SCALE), then fl(s - m); LAYERNORM in AM order:
+  // fl(x - mu) squared (pass 2, the multiplier's second operand the sum) or
+  // times rs (pass 3, the item that writes)
+  wire [31:0] row_m = k_smax ? scale_reg : (it_wr ? rp_s : FP_ONE);
   wire [31:0] row_a = it_s1 ? FP_NZERO : rp_neg_c;
   integer e;
 
