@@ -132,6 +132,7 @@ rtl/vector/nh_vec_att_imp.v
 rtl/vector/nh_vec_att_walk.v
 rtl/vector/nh_vec_att_ctl.v
 rtl/vector/nh_vec_att_adm.v
+rtl/vector/nh_vec_att_p1w.v
 rtl/vector/nh_vec_att_out.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v

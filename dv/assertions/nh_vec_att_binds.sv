@@ -5,7 +5,8 @@ bind nh_vec_att nh_vec_att_chk #(
     .IDEPTH(IDEPTH),
     .GI_W  (GI_W),
     .CIF_W ($clog2(CAP + 1)),
-    .ICNT_W(ICNT_W)
+    .ICNT_W(ICNT_W),
+    .B_GAP (8 + 2 * `NH_FNU_LAT)
 ) u_nh_vec_att_chk (
     .clk           (clk),
     .rst           (rst),
@@ -39,6 +40,9 @@ bind nh_vec_att nh_vec_att_chk #(
     .dp_busy       (l_busy),
     .fn_valid      (l_busy),
     .mq_late       (mq_late),
+    .scl_lost      (u_ctl.u_scl.push_lost || u_out.w_lost),
+    .p1_first      (op_p1 && it_take && (it_pass == 3'd6)),
+    .p1_second     (op_p1 && it_take && (it_pass == 3'd2)),
     .rcp_valid     (u_ctl.ext_valid),
     .st_pois       (u_ctl.st_pois),
     .i_push        (u_out.u_isrc.i_push),

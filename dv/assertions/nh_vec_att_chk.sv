@@ -11,14 +11,19 @@
 // STREAM uses no function evaluation; after a poisoned state word
 // (read before any walk) no vector is admitted and no item but the
 // completion is pushed; ATT_P1's -m' is formed before its chunk's
-// re-entry takes it.
+// re-entry takes it; no FIFO of ATT_P1's row scalars or of its second
+// entries refuses a push, a second entry is taken only when offered, and no
+// first entry enters B_GAP cycles after a second entry.
 module nh_vec_att_chk #(
     parameter integer TI_W   = 11,
     parameter integer CAP    = 8,
     parameter integer IDEPTH = 16,
     parameter integer GI_W   = 3,
     parameter integer CIF_W  = 4,
-    parameter integer ICNT_W = 6
+    parameter integer ICNT_W = 6,
+    // ATT_P1: a second entry's sum leaves the fnu this many cycles after it
+    // plus eight, a first entry's maximum register 8 eight after it
+    parameter integer B_GAP  = 30
 ) (
     input logic clk,
     input logic rst,
@@ -52,6 +57,9 @@ module nh_vec_att_chk #(
     input logic dp_busy,
     input logic fn_valid,
     input logic mq_late,
+    input logic scl_lost,
+    input logic p1_first,
+    input logic p1_second,
     input logic rcp_valid,
     input logic st_pois,
     input logic i_push,
@@ -173,6 +181,24 @@ module nh_vec_att_chk #(
   // ATT_P1: a chunk's -m' is formed before its re-entry takes it
   a_p1_mq :
   assert property (!mq_late);
+  // ATT_P1's row scalars: the chunk credit bounds the FIFOs that have no
+  // ready (rescale arguments and factors, sums) and the record FIFO in
+  // front of dm never fills; the second entries' buffer and -m' FIFO take
+  // every push
+  a_scl_push :
+  assert property (!scl_lost);
+  // ATT_P1: no first entry B_GAP cycles after a second entry (the two would
+  // meet at the reduction unit's one input)
+  logic [B_GAP-1:0] p1_b_hist;
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      p1_b_hist <= '0;
+    end else begin
+      p1_b_hist <= {p1_b_hist[B_GAP-2:0], p1_second};
+    end
+  end
+  a_p1_gap :
+  assert property (p1_first |-> !p1_b_hist[B_GAP-1]);
   // A completion item comes only when no other item is waiting
   a_cpl_last :
   assert property (cpl_push |-> !it_valid || it_take);

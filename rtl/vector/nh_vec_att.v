@@ -133,10 +133,10 @@ module nh_vec_att #(
   localparam integer RW = (NR > 1) ? $clog2(NR) : 1;
   localparam integer GRP = 8;
   localparam integer GI_W = 3;
-  // ATT_P1 chunks in flight (admission to the update of l): a chunk's sum
-  // comes about 90 (smallcell) to 100 (macrocell) cycles after its entry,
-  // so 16 cover the update's 8 cycles a chunk
-  localparam integer CAP = 16;
+  // ATT_P1 chunks in flight (admission to their join into an update chain of
+  // nh_vec_att_scl): a chunk's sum comes about 105 cycles after its
+  // admission in the macrocell, 26 chunks at four read beats a vector
+  localparam integer CAP = 32;
   localparam integer IDEPTH = 16;
   localparam integer RDEPTH = 8;
   localparam integer CW = $clog2(VL + 1);
@@ -211,6 +211,8 @@ module nh_vec_att #(
   wire [ICNT_W-1:0] iocc;
   wire imp_busy;
   wire l_busy;
+  // ATT_P1's second-entry buffer holds work
+  wire w_busy;
   wire z2_due;
   wire all_done;
   wire cpl_push;
@@ -315,7 +317,7 @@ module nh_vec_att #(
       .it_take       (it_take),
       .iocc_zero     (iocc == 0),
       .imp_busy      (imp_busy),
-      .l_busy        (l_busy),
+      .l_busy        (l_busy || w_busy),
       .z_due         (z2_due),
       .fn_busy       (fn_busy),
       .all_done      (all_done),
@@ -487,6 +489,9 @@ module nh_vec_att #(
   wire mq_late;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ATT_P1's FIFO of -m' in the lane unit is read as each chunk's second
+  // entry (code 2, nh_vec_att_p1w) is taken, so it stays in step with the
+  // chunks (mq_late: a read found it empty)
   nh_vec_att_lane #(
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES (VEC_LANES),
@@ -532,7 +537,7 @@ module nh_vec_att #(
       .li_c_half  (l_c_half),
       .li_tcnt    (l_tcnt),
       .li_blk     (l_blk),
-      .acc_rd     (acc_rd),
+      .acc_rd     (acc_rd || (op_p1 && it_take && (it_pass == 3'd2))),
       .acc_v      (acc_v),
       .pr_valid   (pr_valid),
       .pr_data    (pr_data),
@@ -629,6 +634,10 @@ module nh_vec_att #(
       .l_c_half     (l_c_half),
       .l_tcnt       (l_tcnt),
       .l_blk        (l_blk),
+      .k_scale      (scale),
+      .mp_valid     (rec_valid),
+      .mp_value     (rec_mp),
+      .w_busy       (w_busy),
       .ls_valid     (ls_valid),
       .ls_v         (ls_v),
       .ls_tag       (ls_tag),

@@ -1,6 +1,8 @@
 // nh_vec_att_out: results of the attention VEC operations.
-// Function: the items to the pipeline, a lane item of nh_vec_att_lane (its
-// pass code 0 loops) or an item of nh_vec_att_isrc (ATT_P1's a + b at
+// Function: the items to the pipeline, ATT_P1's second entry of a chunk
+// (nh_vec_att_p1w), a lane item of nh_vec_att_lane (its pass code 0 loops;
+// ATT_P1's first entry, code 6, does not) or an item of nh_vec_att_isrc
+// (ATT_P1's a + b at
 // admission and row states, DELTA's sums and copies, the zero items, the
 // completion item; a raw word passes as fl(fl(x * m) + -0) with m = 255.0
 // for ATT_P2's zero items and 1.0 for every other); and ATT_IMP's sums of a
@@ -103,6 +105,11 @@ module nh_vec_att_out #(
     input wire l_c_half,
     input wire [CW-1:0] l_tcnt,
     input wire l_blk,
+    // ATT_P1: SCALE, each chunk's m' in chunk order (second entries)
+    input wire [31:0] k_scale,
+    input wire mp_valid,
+    input wire [31:0] mp_value,
+    output wire w_busy,
     // ATT_IMP's sums of the lanes with their tags
     input wire ls_valid,
     input wire [VEC_LANES*32-1:0] ls_v,
@@ -240,43 +247,97 @@ module nh_vec_att_out #(
       .it_status  (i_status)
   );
 
-  // Items to the pipeline: a lane item (its pass code 0 loops) or an item of
-  // nh_vec_att_isrc, which passes its word, fl(fl(x * m) + -0) with m =
-  // 255.0 for ATT_P2's zero items (pq = 0) and 1.0 for every raw word. An
-  // item offered and not taken stays offered (sel_reg).
-  reg sel_reg;
+  // -------------------------------------------------------------------------
+  // ATT_P1's second entries: x from the first entry, -m' of the chunk
+  // -------------------------------------------------------------------------
+  wire w_room;
+  wire w_blk;
+  wire b_valid;
+  wire b_take;
+  wire [VL*32-1:0] b_x;
+  wire [VL*32-1:0] b_m;
+  wire [31:0] b_a;
+  wire [CW-1:0] b_cnt;
+  // A refused push, for the checker (nh_vec_att_chk)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire w_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nh_vec_att_p1w #(
+      .VEC_LANES(VEC_LANES)
+  ) u_p1w (
+      .clk      (clk),
+      .rst      (rst),
+      .abort_req(abort_req),
+      .eng_start(eng_start),
+      .k_scale  (k_scale),
+      .a_room   (w_room),
+      .a_take   (l_take && op_p1),
+      .a_x      (l_x),
+      .a_cnt    (l_tcnt),
+      .a_blk    (w_blk),
+      .mp_valid (mp_valid && op_p1),
+      .mp_value (mp_value),
+      .b_valid  (b_valid),
+      .b_take   (b_take),
+      .b_x      (b_x),
+      .b_m      (b_m),
+      .b_a      (b_a),
+      .b_cnt    (b_cnt),
+      .lost     (w_lost),
+      .busy     (w_busy)
+  );
+
+  // Items to the pipeline: ATT_P1's second entry (code 2, loops), a lane
+  // item (code 0 loops; ATT_P1's first entry code 6, to the chunk maximum
+  // only, no loop, offered with room for its x) or an item of nh_vec_att_isrc, which
+  // passes its word, fl(fl(x * m) + -0) with m = 255.0 for ATT_P2's zero
+  // items (pq = 0) and 1.0 for every raw word; in that order. An item
+  // offered and not taken stays offered (sel_*_reg).
+  localparam [2:0] PS_P1_FIRST = 3'd6;
+  localparam [2:0] PS_P1_SECOND = 3'd2;
+  reg selb_reg;
+  reg sell_reg;
   reg sel_hold_reg;
-  wire sel_l = sel_hold_reg ? sel_reg : l_valid;
-  assign it_valid = sel_l ? l_valid : i_valid;
+  wire l_ok = l_valid && (!op_p1 || w_room);
+  wire sel_b = sel_hold_reg ? selb_reg : b_valid;
+  wire sel_l = sel_hold_reg ? sell_reg : (!b_valid && l_ok);
+  assign it_valid = sel_b ? b_valid : (sel_l ? l_valid : i_valid);
+  assign b_take = it_take && sel_b;
   assign l_take = it_take && sel_l;
-  assign i_take = it_take && !sel_l;
+  assign i_take = it_take && !sel_l && !sel_b;
 
   always @(posedge clk) begin
     if (rst || abort_req || eng_start) begin
       sel_hold_reg <= 1'b0;
-      sel_reg <= 1'b0;
+      selb_reg <= 1'b0;
+      sell_reg <= 1'b0;
     end else begin
       sel_hold_reg <= it_valid && !it_take;
-      sel_reg <= sel_l;
+      selb_reg <= sel_b;
+      sell_reg <= sel_l;
     end
   end
 
-  assign it_x = sel_l ? l_x : i_x;
-  assign it_m = sel_l ? l_m : {VL{op_p2 ? FP_255 : FP_ONE}};
-  assign it_a = sel_l ? l_a : FP_NZERO;
+  wire sel_bl = sel_b || sel_l;
+  assign it_x = sel_b ? b_x : (sel_l ? l_x : i_x);
+  assign it_m = sel_b ? b_m : (sel_l ? l_m : {VL{op_p2 ? FP_255 : FP_ONE}});
+  assign it_a = sel_b ? b_a : (sel_l ? l_a : FP_NZERO);
   assign it_s = l_s;
-  assign it_p1 = sel_l;
-  assign it_pass = 3'd0;
-  assign it_nowr = sel_l && (op_imp || op_p1);
-  assign it_tcnt = sel_l ? l_tcnt : {CW{1'b0}};
-  assign it_rend = sel_l;
-  assign it_blk = sel_l && l_blk;
-  assign it_row_word = sel_l ? l_row_word : i_row_word;
-  assign it_row_en = sel_l ? l_row_en : i_row_en;
-  assign it_cols = sel_l ? l_cols : i_cols;
-  assign it_c_half = sel_l ? l_c_half : i_c_half;
-  assign it_cpl = !sel_l && i_cpl;
-  assign it_status = sel_l ? `NH_ST_OK : i_status;
+  // ATT_P1's first entry takes the floating-point path too (it_p1); its
+  // fnu result is dropped (nh_vec_mpass), so it does not loop
+  assign it_p1 = sel_bl;
+  assign it_pass = sel_b ? PS_P1_SECOND : ((sel_l && op_p1) ? PS_P1_FIRST : 3'd0);
+  assign it_nowr = sel_bl && (op_imp || op_p1);
+  assign it_tcnt = sel_b ? b_cnt : (sel_l ? l_tcnt : {CW{1'b0}});
+  assign it_rend = sel_bl;
+  assign it_blk = sel_l && (l_blk || (op_p1 && w_blk));
+  assign it_row_word = sel_bl ? l_row_word : i_row_word;
+  assign it_row_en = sel_bl ? l_row_en : i_row_en;
+  assign it_cols = sel_bl ? l_cols : i_cols;
+  assign it_c_half = sel_bl ? l_c_half : i_c_half;
+  assign it_cpl = !sel_bl && i_cpl;
+  assign it_status = sel_bl ? `NH_ST_OK : i_status;
 
   // -------------------------------------------------------------------------
   // ATT_IMP: sums of a group's last row (or +0 when no row takes part) to

@@ -1,22 +1,23 @@
 // nh_vec_att_scl: row scalars of the attention VEC operations.
 // Function: owns the function evaluation unit's row path for the engine.
 // ATT_P1: each chunk record (row, m, m') of nh_vec_att_lane gets its
-// rescale argument tm = fl(fl(m + (-m')) * LOG2E) and then exp(tm) from the
-// row path; with that and the chunk's sum cs the update l = fl(fl(l *
-// rescale) + cs) runs one chunk at a time, l taken from the previous chunk
-// of the row or, at a row's first chunk, from the owner (the stored l or
-// +0). A chunk whose m' is -inf leaves m and l as they were. Every add and
-// multiply runs on nh_vec_rowp's adder and multiplier (x_*), each taking one
-// operation per cycle. After a row's last chunk its state (m, l) is given
-// out. ATT_P2 and ATT_IMP: the owner's requests (recip of each row's l) pass
-// to the row path and their results come back in order on rs_*.
+// rescale argument tm = fl(fl(m + (-m')) * LOG2E), then exp(tm) from the row
+// path; records, rescale factors and chunk sums cs are joined in chunk order
+// (a row's first chunk with the owner's stored l or +0) into the queue of one
+// of three update chains, rows taking the chains in turn. A chain runs l =
+// fl(fl(l * rescale) + cs) for its chunks in order, one in flight, the next
+// starting as the previous result leaves the adder (forwarded). A chunk whose
+// m' is -inf leaves m and l as they were. Adds and multiplies run on
+// nh_vec_rowp's adder and multiplier (x_*), one operation entering each per
+// cycle. After a row's last chunk its state (m, l) is given out. ATT_P2 and
+// ATT_IMP: the owner's requests (recip of each row's l) pass to the row path
+// and their results come back in order on rs_*.
 // Handshakes: rec_* and cs_* pushes have no ready (the owner admits at most
-// CAP chunks in flight); ext_valid/ext_ready; the row request is held in a
-// register until the row path accepts it, also through an abort.
-// Latency: tm 7 cycles after its record; an update starts once its three
-// inputs are present and ends 8 cycles later; a row request 12 or more.
-// Abort: the FIFOs and the update clear; row results still due for requests
-// made before the abort are dropped (counted), and busy stays high for them.
+// CAP chunks from admission to the join); ext_valid/ext_ready; the row
+// request is held in a register until the row path accepts it.
+// Latency: tm 7 cycles after its record; an update 7 cycles from its start;
+// a row request 12 or more. Abort: FIFOs, chains and the update clear; row
+// results still due are dropped (counted), and busy stays high for them.
 `include "nh_defs.vh"
 
 module nh_vec_att_scl #(
@@ -73,7 +74,24 @@ module nh_vec_att_scl #(
     input wire [31:0] x_s
 );
 
+  // Record (row, first and last chunk, m, m'); after dm the record waiting
+  // for its join (row, first and last chunk, m' not -inf, the final m);
+  // a joined chunk adds its rescale factor, sum and starting l
   localparam integer RECW = RW + 2 + 64;
+  localparam integer QW = RW + 2 + 1 + 32;
+  localparam integer JW = QW + 96;
+  // Records wait in u_r only while dm finds the adder taken by an update's
+  // add (at most three cycles in seven): eight entries never fill (asserted)
+  localparam integer RDEPTH = 8;
+  // Update chains, each with a queue of JDEPTH joined chunks
+  localparam integer NCH = 3;
+  localparam integer CH_W = 2;
+  localparam integer CH_LAST_I = NCH - 1;
+  localparam [CH_W-1:0] CH_LAST = CH_LAST_I[CH_W-1:0];
+  localparam [CH_W-1:0] CH_ONE = 1;
+  localparam [NCH-1:0] CH1 = 1;
+  localparam integer JDEPTH = 4;
+  localparam integer JC_W = $clog2(JDEPTH + 1);
   localparam integer CNT_W = $clog2(CAP + 2) + 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
@@ -81,14 +99,14 @@ module nh_vec_att_scl #(
   localparam [31:0] SIGN = 32'h8000_0000;
 
   generate
-    if (RW < 1 || CAP < 2) begin : g_param_check
-      $fatal(1, "nh_vec_att_scl: RW and CAP out of range");
+    if (RW < 1 || CAP < 2 || NCH < 2 || (1 << CH_W) < NCH) begin : g_param_check
+      $fatal(1, "nh_vec_att_scl: RW, CAP or the chains out of range");
     end
   endgenerate
 
   // -------------------------------------------------------------------------
   // FIFOs: records waiting for their rescale argument (r), waiting for the
-  // update (q), rescale arguments waiting for their request (t), rescale
+  // join (q), rescale arguments waiting for their request (t), rescale
   // factors (e), chunk sums (c)
   // -------------------------------------------------------------------------
   wire fifo_clr = rst || abort_req;
@@ -97,27 +115,29 @@ module nh_vec_att_scl #(
   wire [RECW-1:0] r_data;
   wire q_in_ready;
   wire q_valid;
-  wire [RECW-1:0] q_data;
+  wire [QW-1:0] q_data;
   wire e_valid;
   wire [31:0] e_data;
   wire c_valid;
   wire [31:0] c_data;
-  wire upd_start;
+  wire jn_pop;
   wire row_acc = row_valid && row_ready;
   // Count outputs of the FIFOs are not used: the owner's credit bounds them
+  // (push_lost, for the checker, says that one refused a push)
   /* verilator lint_off UNUSEDSIGNAL */
   wire r_s_ready;
   wire e_s_ready;
   wire c_s_ready;
-  wire [$clog2(CAP+1)-1:0] r_cnt;
+  wire [$clog2(RDEPTH+1)-1:0] r_cnt;
   wire [$clog2(CAP+1)-1:0] q_cnt;
   wire [$clog2(CAP+1)-1:0] e_cnt;
   wire [$clog2(CAP+1)-1:0] c_cnt;
+  wire push_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nh_fifo_flop #(
       .W    (RECW),
-      .DEPTH(CAP)
+      .DEPTH(RDEPTH)
   ) u_r (
       .clk    (clk),
       .rst    (fifo_clr),
@@ -130,17 +150,21 @@ module nh_vec_att_scl #(
       .count  (r_cnt)
   );
 
-  nh_fifo_flop #(
-      .W    (RECW),
+  wire [31:0] r_m = r_data[63:32];
+  wire [31:0] r_mp = r_data[31:0];
+  wire r_live = r_mp != FP_NINF;
+
+  nh_fifo_rf #(
+      .W    (QW),
       .DEPTH(CAP)
   ) u_q (
       .clk    (clk),
       .rst    (fifo_clr),
       .s_valid(r_ready),
       .s_ready(q_in_ready),
-      .s_data (r_data),
+      .s_data ({r_data[RECW-1-:RW+2], r_live, r_live ? r_mp : r_m}),
       .m_valid(q_valid),
-      .m_ready(upd_start),
+      .m_ready(jn_pop),
       .m_data (q_data),
       .count  (q_cnt)
   );
@@ -208,7 +232,7 @@ module nh_vec_att_scl #(
   assign rs_valid = res_keep && !k_p1 && !abort_req;
   assign rs_y = row_out_y;
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (32),
       .DEPTH(CAP)
   ) u_e (
@@ -218,12 +242,12 @@ module nh_vec_att_scl #(
       .s_ready(e_s_ready),
       .s_data (row_out_y),
       .m_valid(e_valid),
-      .m_ready(upd_start),
+      .m_ready(jn_pop),
       .m_data (e_data),
       .count  (e_cnt)
   );
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (32),
       .DEPTH(CAP)
   ) u_c (
@@ -233,38 +257,23 @@ module nh_vec_att_scl #(
       .s_ready(c_s_ready),
       .s_data (cs_value),
       .m_valid(c_valid),
-      .m_ready(upd_start),
+      .m_ready(jn_pop),
       .m_data (c_data),
       .count  (c_cnt)
   );
 
   // -------------------------------------------------------------------------
-  // Update of one chunk: lm = fl(l * rescale) (3 registers), l' = fl(lm +
-  // cs) (4 registers); the next chunk starts after the result is taken.
+  // Rescale argument: dm = fl(m + (-m')) on the adder (four registers), then
+  // tm = fl(dm * LOG2E) on the multiplier (three). dm enters the adder only
+  // in a cycle that no update's add takes (u_reg[3]); tm enters the
+  // multiplier before any update start.
   // -------------------------------------------------------------------------
   reg [7:1] u_reg;
-  reg ubusy_reg;
-  // Rescale argument: dm = fl(m + (-m')) on the adder (four registers), then
-  // tm = fl(dm * LOG2E) on the multiplier (three); an operation enters a
-  // unit only in a cycle that the update leaves free (the update's add
-  // enters in u_reg[3], its multiply with upd_start, which waits for tm_go)
   reg [4:1] dmv_reg;
   reg [3:1] tmv_reg;
   wire dm_go = r_valid && q_in_ready && !u_reg[3] && !abort_req;
   wire tm_go = dmv_reg[4] && !abort_req;
   assign r_ready = dm_go;
-  reg [31:0] lrun_reg;
-  reg [31:0] lin_reg;
-  reg [31:0] cs_reg;
-  // The update uses the row, m, m' and the last-chunk flag of its record
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [RECW-1:0] urec_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RW-1:0] q_row = q_data[RECW-1-:RW];
-  wire q_cfirst = q_data[RECW-RW-1];
-  wire [31:0] l_in = q_cfirst ? lq_l : lrun_reg;
-  assign lq_row = q_row;
-  assign upd_start = q_valid && e_valid && c_valid && !ubusy_reg && !tm_go && !abort_req;
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
@@ -276,13 +285,13 @@ module nh_vec_att_scl #(
     end
   end
 
-  // Rescale arguments in chunk order (at most CAP chunks in flight)
+  // Rescale arguments in chunk order (at most CAP chunks before the join)
   /* verilator lint_off UNUSEDSIGNAL */
   wire t_s_ready;
   wire [$clog2(CAP+1)-1:0] t_cnt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  nh_fifo_flop #(
+  nh_fifo_rf #(
       .W    (32),
       .DEPTH(CAP)
   ) u_t (
@@ -297,73 +306,178 @@ module nh_vec_att_scl #(
       .count  (t_cnt)
   );
 
+  // -------------------------------------------------------------------------
+  // Join in chunk order: record, rescale factor and sum into the queue of
+  // the row's chain; a row's first chunk takes the chain after the previous
+  // row's and carries the row's starting l
+  // -------------------------------------------------------------------------
+  wire [RW-1:0] q_row = q_data[QW-1-:RW];
+  wire q_cfirst = q_data[QW-RW-1];
+  reg [CH_W-1:0] jsel_reg;
+  wire [CH_W-1:0] jsel_nx = (jsel_reg == CH_LAST) ? {CH_W{1'b0}} : jsel_reg + CH_ONE;
+  wire [CH_W-1:0] jsel = q_cfirst ? jsel_nx : jsel_reg;
+  wire [NCH-1:0] jq_ready;
+  wire [NCH-1:0] jq_valid;
+  wire [NCH*JW-1:0] jq_data;
+  wire jn_go = q_valid && e_valid && c_valid && jq_ready[jsel] && !abort_req;
+  wire [JW-1:0] jn_data = {q_data, e_data, c_data, lq_l};
+  assign lq_row = q_row;
+  assign jn_pop = jn_go;
+  wire [NCH-1:0] h_go;
+  // Fill levels of the chain queues are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NCH*JC_W-1:0] jq_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst || abort_req) begin
+      jsel_reg <= CH_LAST;
+    end else if (jn_go) begin
+      jsel_reg <= jsel;
+    end
+  end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_chain
+      nh_fifo_flop #(
+          .W    (JW),
+          .DEPTH(JDEPTH)
+      ) u_jq (
+          .clk    (clk),
+          .rst    (fifo_clr),
+          .s_valid(jn_go && (jsel == gc)),
+          .s_ready(jq_ready[gc]),
+          .s_data (jn_data),
+          .m_valid(jq_valid[gc]),
+          .m_ready(h_go[gc]),
+          .m_data (jq_data[gc*JW+:JW]),
+          .count  (jq_cnt[gc*JC_W+:JC_W])
+      );
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Update chains: lm = fl(l * rescale) (3 registers from the start), l' =
+  // fl(lm + cs) (4 registers from u_reg[3]); one chunk of a chain in flight,
+  // its next chunk starting in the cycle the result is in u_reg[7]. Of the
+  // chains ready, the lowest-numbered starts (a chain starts at most once
+  // in seven cycles, so each waits at most NCH - 1 cycles for the others).
+  // -------------------------------------------------------------------------
+  reg [NCH-1:0] inf_reg;
+  reg [31:0] lrun_reg[0:NCH-1];
+  reg [31:0] lin_reg[0:NCH-1];
+  reg [31:0] cs_reg[0:NCH-1];
+  reg [QW-1:0] urec_reg[0:NCH-1];
+  reg [CH_W-1:0] uch_reg[1:7];
+  wire u_done = u_reg[7] && !abort_req;
+  wire [CH_W-1:0] dch = uch_reg[7];
+  reg [NCH-1:0] done_c;
+  reg [CH_W-1:0] pick;
+  integer ci;
+
+  always @* begin
+    for (ci = 0; ci < NCH; ci = ci + 1) begin
+      done_c[ci] = u_done && (dch == ci[CH_W-1:0]);
+    end
+  end
+
+  wire [NCH-1:0] can = jq_valid & (~inf_reg | done_c);
+
+  always @* begin
+    pick = {CH_W{1'b0}};
+    for (ci = NCH - 1; ci >= 0; ci = ci - 1) begin
+      if (can[ci]) begin
+        pick = ci[CH_W-1:0];
+      end
+    end
+  end
+
+  wire upd_start = (can != {NCH{1'b0}}) && !tm_go && !abort_req;
+  assign h_go = upd_start ? (CH1 << pick) : {NCH{1'b0}};
+  wire [JW-1:0] h_data = jq_data[pick*JW+:JW];
+  wire [QW-1:0] h_rec = h_data[JW-1-:QW];
+  wire h_cfirst = h_rec[QW-RW-1];
+  wire [31:0] h_e = h_data[95:64];
+  wire [31:0] h_cs = h_data[63:32];
+  wire [31:0] h_l0 = h_data[31:0];
+  // Result of the chunk in u_reg[7]: l' unless its m' is -inf (its
+  // first-chunk flag is not used)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QW-1:0] d_rec = urec_reg[dch];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire d_live = d_rec[32];
+  wire [31:0] l_fin = d_live ? x_s : lin_reg[dch];
+  wire [31:0] m_fin = d_rec[31:0];
+  wire [31:0] l_in = h_cfirst ? h_l0 : (done_c[pick] ? l_fin : lrun_reg[pick]);
+  integer us;
+
   always @(posedge clk) begin
     if (rst || abort_req) begin
       u_reg <= 7'd0;
-      ubusy_reg <= 1'b0;
+      inf_reg <= {NCH{1'b0}};
     end else begin
       u_reg <= {u_reg[6:1], upd_start};
-      if (upd_start) begin
-        ubusy_reg <= 1'b1;
-      end else if (u_reg[7]) begin
-        ubusy_reg <= 1'b0;
-      end
+      inf_reg <= (inf_reg & ~done_c) | h_go;
+    end
+  end
+
+  // The chain of each update in flight (read only with its u_reg bit)
+  always @(posedge clk) begin
+    uch_reg[1] <= pick;
+    for (us = 2; us <= 7; us = us + 1) begin
+      uch_reg[us] <= uch_reg[us-1];
     end
   end
 
   always @(posedge clk) begin
     if (upd_start) begin
-      lin_reg <= l_in;
-      cs_reg <= c_data;
-      urec_reg <= q_data;
+      lin_reg[pick] <= l_in;
+      cs_reg[pick] <= h_cs;
+      urec_reg[pick] <= h_rec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_done) begin
+      lrun_reg[dch] <= l_fin;
     end
   end
 
   // The shared units: lm = fl(l * rescale) and tm on the multiplier, dm and
   // l' = fl(lm + cs) on the adder
-  wire [31:0] lsum = x_s;
   assign xm_en = {u_reg[2] || tmv_reg[2], u_reg[1] || tmv_reg[1], upd_start || tm_go};
   assign xm_a = tm_go ? x_s : l_in;
-  assign xm_b = tm_go ? FP_LOG2E : e_data;
+  assign xm_b = tm_go ? FP_LOG2E : h_e;
   assign xa_en = {
     u_reg[6] || dmv_reg[3], u_reg[5] || dmv_reg[2], u_reg[4] || dmv_reg[1], u_reg[3] || dm_go
   };
   assign xa_a = dm_go ? r_data[63:32] : x_p;
-  assign xa_b = dm_go ? (r_data[31:0] ^ SIGN) : cs_reg;
-
-  wire [31:0] u_m = urec_reg[63:32];
-  wire [31:0] u_mp = urec_reg[31:0];
-  wire u_clast = urec_reg[64];
-  wire u_live = u_mp != FP_NINF;
-  wire [31:0] l_fin = u_live ? lsum : lin_reg;
-  wire [31:0] m_fin = u_live ? u_mp : u_m;
-  wire u_done = u_reg[7] && !abort_req;
-
-  always @(posedge clk) begin
-    if (u_done) begin
-      lrun_reg <= l_fin;
-    end
-  end
+  assign xa_b = dm_go ? (r_data[31:0] ^ SIGN) : cs_reg[uch_reg[3]];
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
       st_valid <= 1'b0;
       chunk_done <= 1'b0;
     end else begin
-      st_valid <= u_done && u_clast;
-      chunk_done <= u_done;
+      st_valid <= u_done && d_rec[33];
+      chunk_done <= jn_go;
     end
   end
 
   always @(posedge clk) begin
     if (u_done) begin
-      st_row <= urec_reg[RECW-1-:RW];
+      st_row <= d_rec[QW-1-:RW];
       st_m <= m_fin;
       st_l <= l_fin;
     end
   end
 
-  assign busy = r_valid || q_valid || e_valid || c_valid || ubusy_reg || st_valid ||
-      row_valid || (due_reg != {CNT_W{1'b0}}) || (|dmv_reg) || (|tmv_reg) || t_valid;
+  assign push_lost = (rec_valid && !r_s_ready) || (res_keep && k_p1 && !e_s_ready) ||
+      (cs_valid && !c_s_ready) || (tmv_reg[3] && !t_s_ready);
+
+  assign busy = r_valid || q_valid || e_valid || c_valid || (|jq_valid) || (|inf_reg) ||
+      st_valid || row_valid || (due_reg != {CNT_W{1'b0}}) || (|dmv_reg) || (|tmv_reg) ||
+      t_valid;
 
 endmodule

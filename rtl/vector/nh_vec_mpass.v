@@ -12,10 +12,10 @@
 // t = fl(d * LOG2E) (EXP), P = fl(e * r) (PASS), fl(P * 255) to the output
 // stage, r kept in the scalar FIFO; ATT_IMP (k_att_imp) as ATT_P2 to e,
 // then fl(fl(e * r) + acc) (acc the owner's partial, att_acc) out of
-// register 8 to the owner; ATT_P1 (k_att_p1) s = fl(x * SCALE) to the
-// reduction unit from register 8 and looping (PASS, then PASS again while
-// m' is formed), d = fl(s * 1.0 + (-m')) (att_acc), t = fl(d * LOG2E),
-// e = exp(t) to the reduction unit from the fnu. Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
+// register 8 to the owner; ATT_P1 (k_att_p1) enters twice: code 6, s =
+// fl(x * SCALE) to the reduction unit from register 8 (no loop), then code
+// 2, d = fl(x * SCALE + (-m')) (PASS), t = fl(d * LOG2E), e = exp(t) to
+// the reduction unit from the fnu. Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
 // x' of every SILU or GELU item
 // from its first pass to the re-entries that take them. The row passes of
 // SOFTMAX and LAYERNORM are listed below the ports.
@@ -70,12 +70,15 @@ module nh_vec_mpass #(
     // Pass of the item in register 8, its fnu function, and whether it leaves
     // there for the reduction unit
     input wire [PS_W-1:0] p8_pass,
-    // The item in register 8 is a first pass (it loops): ATT_P1's raw-word
-    // items have pass 0 too and go on to the store
+    // The item in register 8 is a first pass (it loops); not used since the
+    // pass codes tell ATT_P1's entries from its raw-word items (pass 0)
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire p8_p1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg [`NH_FNU_FN_W-1:0] fn8,
     output wire red8,
-    // The fnu's result of the item in register 8 goes to the reduction unit
+    // The fnu's result of the item in register 8 does not re-enter (it goes
+    // to the reduction unit, or ATT_P1's first entry's is dropped)
     output wire redf8,
     // The entering item, and the re-entering one, leave at register 8 for
     // the reduction unit
@@ -146,14 +149,17 @@ module nh_vec_mpass #(
 
   // Row passes: items that leave at register 8 or at the fnu's output for
   // the reduction unit
-  assign red8 = (k_row && (p8_pass == PS_6)) || (k_lnorm && (p8_pass == PS_5)) ||
-      (k_att_imp && (p8_pass == PS_2)) || (k_att_p1 && p8_p1 && (p8_pass == PS_0));
-  assign inj_red8 = (k_row && (inj_pass == PS_6)) || (k_lnorm && (inj_pass == PS_5)) ||
-      (k_att_p1 && inj_valid && (inj_pass == PS_0));
+  assign red8 = ((k_row || k_att_p1) && (p8_pass == PS_6)) || (k_lnorm && (p8_pass == PS_5)) ||
+      (k_att_imp && (p8_pass == PS_2));
+  assign inj_red8 = ((k_row || k_att_p1) && (inj_pass == PS_6)) ||
+      (k_lnorm && (inj_pass == PS_5));
   assign re_red8 = (k_row && (re_pass == PS_6)) || (k_lnorm && (re_pass == PS_5)) ||
       (k_att_imp && (re_pass == PS_2));
   assign redf = (k_smax && (fo_pass == PS_5)) || (k_att_p1 && (fo_pass == PS_3));
-  assign redf8 = (k_smax && (p8_pass == PS_5)) || (k_att_p1 && (p8_pass == PS_3));
+  // ATT_P1's first entry (code 6) passes the fnu without a loop: its result
+  // neither re-enters nor goes to the reduction unit (redf)
+  assign redf8 = (k_smax && (p8_pass == PS_5)) ||
+      (k_att_p1 && ((p8_pass == PS_3) || (p8_pass == PS_6)));
   assign k_dir = !k_silu && !k_gelu && !k_row && !k_att;
   assign inj_am = k_lnorm && ((inj_pass == PS_5) || (inj_pass == PS_1));
   assign inj_sq = k_lnorm && (inj_pass == PS_5);
@@ -183,7 +189,7 @@ module nh_vec_mpass #(
   assign re_pass = re_pass_in + PS_1;
   // Row passes loop again after passes 1 (to 2) and SOFTMAX 5 (to the
   // reduction unit); ATT_P2 after passes 1 and 2, ATT_IMP after pass 1,
-  // ATT_P1 after every pass (its last to the reduction unit)
+  // ATT_P1 after passes 2 and 3 (its last to the reduction unit)
   assign re_p1 = k_att ? (k_att_p1 || (re_pass != last_pass)) :
       k_row ? ((re_pass == PS_1) || (k_smax && (re_pass == PS_5))) :
       (re_pass != last_pass);
@@ -204,9 +210,12 @@ module nh_vec_mpass #(
   wire rd_xl = rn_valid && (k_silu || k_gelu || k_row || k_att) && (rn_next == last_pass);
   wire rd_s = rn_valid && (((k_smax || k_att_p2 || k_att_imp) && (rn_next == PS_2)) ||
       (k_lnorm && (rn_next == PS_1)));
-  wire inj_w = inj_valid && (k_silu || k_gelu || ((k_row || k_att) && (inj_pass == PS_0)) ||
-      (k_lnorm && (inj_pass == PS_1)));
-  assign acc_rd = rn_valid && (k_att_imp || k_att_p1) && (rn_next == PS_2);
+  // ATT_P1's looping entry is its second (code 2); it leaves the count with
+  // its last re-entry as every other item
+  wire inj_w = inj_valid && (k_silu || k_gelu ||
+      ((k_row || k_att_p2 || k_att_imp) && (inj_pass == PS_0)) ||
+      (k_lnorm && (inj_pass == PS_1)) || (k_att_p1 && (inj_pass == PS_2)));
+  assign acc_rd = rn_valid && k_att_imp && (rn_next == PS_2);
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rx_ptr_reg;
   reg [PTR_W-1:0] rl_ptr_reg;
@@ -315,11 +324,8 @@ module nh_vec_mpass #(
     re_m = {LANES{FP_ONE}};
     re_a = {LANES{FP_NZERO}};
     if (k_att_p1) begin
-      if (re_pass == PS_2) begin
-        re_a = att_acc;
-      end else if (re_pass == PS_3) begin
-        re_m = {LANES{FP_LOG2E}};
-      end
+      // The only re-entry of ATT_P1 is pass 3: t = fl(fl(d * LOG2E) + -0)
+      re_m = {LANES{FP_LOG2E}};
     end else if (k_att) begin
       if (re_pass == PS_2) begin
         re_m = {LANES{s_rd}};
