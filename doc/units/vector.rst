@@ -2823,9 +2823,10 @@ nh_vec_att_lane  the input conversion of the admitted scores (an
                  and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
                  and the FIFO of DELTA's start vectors
 nh_vec_att_p1w   ATT_P1's second entries: the ``x`` of each chunk from its
-                 first entry to its second (a FIFO of 16 vectors in
-                 ``nh_fifo_ram``), the chunks' ``-m'`` in chunk order, the
-                 spacing of first entries after second ones
+                 first entry to its second (a buffer of 16 vectors in an
+                 ``nh_ram_1r1w``, read ahead into a head register), the
+                 chunks' ``-m'`` in chunk order, the spacing of first
+                 entries after second ones
 nh_vec_att_out   the select of the items to the pipeline between ATT_P1's
                  second entries, the lane items and those of
                  ``nh_vec_att_isrc``; holds ``nh_vec_att_isrc`` and
@@ -3183,12 +3184,41 @@ row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
 -399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
 ``nh_vec_store``; that copy was not simulated.
 
+What was run on ATT_P1's three lane cycles (``nh_vec_att_p1w``, the pass
+codes 6 and 2 of ``nh_vec_mpass``) and its update of ``l`` on three chains
+(``nh_vec_att_scl``, 32 chunk credits), together with LAYERNORM's AM
+entries ("Row operations"): Verilator ``-Wall``, slang and the format
+check on the smallcell pass; in the suite (smallcell, every checker bound,
+with the new properties ``a_scl_push`` and ``a_p1_gap``) the selection of
+the names vec, attn, softmax and layernorm, 49 tests (the top-level tests
+named ``test_vec``, ``test_attn`` and ``test_vector_during_drain``, the
+attention sequencer's unit bench ``attn/`` and the model suites of those
+names), passes; ``run_mutants.py check``: every mutant in use still
+applies. A scratch copy of ``test_vec_rate`` with its configuration set to
+the smallcell (outside the suite; the same cases with the smallcell's
+lanes, every memory image and the token table against the model, which
+matched in both runs; its bounds are the macrocell test's formulas and
+are not the specification's figures for the smallcell), on the design
+before these changes and after them, each on its own smallcell build:
+ATT_P1 with ATT_INIT (4 rows of 8 chunks) 388 cycles before, 259 after;
+LAYERNORM (16 rows of four vectors) 1,522 and 1,270; every other class the
+same cycles in both (CVT 235, ADD 263, MUL 260, AFFINE 235, EXP 304, RECIP
+293, RSQRT 361, SILU 608, GELU 938, SOFTMAX 1,518, transposed CVT 609,
+ATT_P2 241, ATT_IMP 214).
+
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
-35 cycles in a FIFO of 16 vectors (a RAM of ``16 * VEC_LANES * 32`` bits
-and the FIFO's three output registers of a vector); ``nh_vec_att_lane``
-still holds the FIFO of ``-m'`` of the earlier design, pushed and never
-read (the second entries take their own); ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
-``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
+35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +
+CW)`` bits, flops in the smallcell, and a head register of a vector);
+``nh_vec_att_lane``'s FIFO of ``-m'`` of the earlier design is kept and
+read as each second entry is taken (so ``a_p1_mq`` still checks it),
+beside ``nh_vec_att_p1w``'s own FIFO of the same values, and its spacing
+of first entries 68 cycles apart (``li_blk``) still holds though the two
+results it kept apart no longer meet; a first entry's pass through the
+function unit (its result dropped) costs the unit's power but no lane
+cycle; the chunks of a row are updated on one chain, 7 cycles a chunk, so
+the last row of a command ends about 7 cycles a chunk after its first
+sum, past its reads when its chunks come faster; ``max(m, cm)`` is a
+compare of ``nh_vec_att_lane``, not of ``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
 stream engine's two are idle while an attention VEC runs but sit in its
 walks); ATT_P1 updates ``l`` on three chains of 7 cycles a chunk, so a
 command of one row taking part (the refetch rows' R1) runs at 7 cycles a

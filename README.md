@@ -409,19 +409,21 @@ are reserved):
   preselection (next release): codes reserved only.
 - The vector unit's rework is built in part: the lane's one FP32
   multiplier and adder shared by the drain and the VEC items with the order
-  hazard, the lane's AM order for VEC items (LAYERNORM passes 2 and 3 as
-  pass codes 5 and 1; the row-pass controller does not use them yet, so
-  LAYERNORM pass 2 still takes two lane cycles), the results of EXP, RECIP
-  and RSQRT to the clip directly, the reduction tree's pipelined levels,
+  hazard, the lane's AM order for VEC items (LAYERNORM passes 2 and 3
+  entered as pass codes 5 and 1: one and two lane cycles), the results of
+  EXP, RECIP and RSQRT to the clip directly, the reduction tree's pipelined
+  levels,
   the two sets of row scalars of SOFTMAX and LAYERNORM and the transposed
   VEC store of whole words (rows that are whole vectors; INT8 A or B in the
   smallcell, SILU, GELU and the row reductions and operations still store
   one element per word), and the attention VEC operations as control
   words through the lanes' multiplier and adder and the function unit's
-  loop (ATT_P1 4 lane cycles per vector against the page's 3, ATT_P2 4,
-  ATT_IMP 3), with ATT_P1's chunk maximum and sum on the row-reduction unit
-  and its row scalars on the row-pass controller's multiplier and adder
-  (`nh_vec_att_dp` and the attention row unit's own FP32 units are
+  loop (ATT_P1 3 lane cycles per vector, a chunk's scores waiting for its
+  maximum in a FIFO before their second entry; ATT_P2 4, ATT_IMP 3), with
+  ATT_P1's chunk maximum and sum on the row-reduction unit and its row
+  scalars on the row-pass controller's multiplier and adder
+  (the update of `l` on three chains of rows, 7 cycles a chunk each;
+  `nh_vec_att_dp` and the attention row unit's own FP32 units are
   removed). Not built: the table evaluation in the lane ("Planned:
   structure of the function evaluation unit"), and every operation at its
   rate (`test_vec_rate`, a listed known failure).
