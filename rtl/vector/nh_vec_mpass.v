@@ -1,29 +1,22 @@
 // nh_vec_mpass: pass sequencing of the multi-pass VEC function items.
 // Function: a function item loops from register 8 through nh_vec_fnu back to
-// register 1; this block gives each loop its operands. For the pass p of
-// an item in register 8 it names the fnu function, and for the re-entry it
-// gives pass p + 1, whether that pass loops again, and m and a of
-// t = fl(fl(x * m) + a) with x the fnu's result. SILU: t = fl(x * -LOG2E)
-// (EXP), d = fl(e + 1) (RECIP), y = fl(r * x'). GELU: q = fl(x * x), a =
-// fl(fl(q * C2) + C1), z = fl(a * x) (each PASS), t = fl(z * -LOG2E) (EXP),
-// d = fl(e + 1) (RECIP), y = fl(r * x'). EXP, RECIP, RSQRT: one loop, the
-// result to the clip directly (k_dir). x' is x, or -0 for x = -inf (the
-// specified -0 result). ATT_P2 (k_att_p2): d = fl(x * SCALE + (-m)) (PASS),
-// t = fl(d * LOG2E) (EXP), P = fl(e * r) (PASS), fl(P * 255) to the output
-// stage, r kept in the scalar FIFO; ATT_IMP (k_att_imp) as ATT_P2 to e,
-// then fl(fl(e * r) + acc) (acc the owner's partial, att_acc) out of
-// register 8 to the owner; ATT_P1 (k_att_p1) enters twice: code 6, s =
-// fl(x * SCALE) to the reduction unit from register 8 (no loop), then code
-// 2, d = fl(x * SCALE + (-m')) (PASS), t = fl(d * LOG2E), e = exp(t) to
-// the reduction unit from the fnu. Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and
-// x' of every SILU or GELU item
-// from its first pass to the re-entries that take them. The row passes of
-// SOFTMAX and LAYERNORM are listed below the ports.
-// Handshakes: inj_valid only while inj_room (every VEC item); a FIFO read is issued by
-// rn_valid in the cycle before the re-entry, whose operands are then valid.
+// register 1; for the pass p in register 8 this block names the fnu
+// function, and for the re-entry pass p + 1, whether it loops again, and m
+// and a of t = fl(fl(x * m) + a), x the fnu's result. SILU: fl(x * -LOG2E)
+// (EXP), fl(e + 1) (RECIP), fl(r * x'); GELU: fl(x * x), fl(fl(q * C2) + C1),
+// fl(a * x) (PASS), fl(z * -LOG2E) (EXP), fl(e + 1) (RECIP), fl(r * x'), x'
+// = x or -0 for x = -inf; EXP, RECIP, RSQRT one loop, result to the clip
+// (k_dir). ATT_P2: fl(x * SCALE + (-m)) (PASS), fl(d * LOG2E) (EXP), fl(e *
+// r) (PASS), fl(P * 255) out, r in the scalar FIFO; ATT_IMP as ATT_P2 to e,
+// then fl(fl(e * r) + acc) (att_acc) out of register 8; ATT_P1 enters twice:
+// code 6 (s to the reduction unit from register 8, no loop), code 2 (d =
+// fl(x * SCALE + (-m')), PASS; fl(d * LOG2E), EXP; e to the reduction unit).
+// Two FIFOs (nh_ram_1r1w, DEPTH vectors) keep x and x' of SILU and GELU
+// items to their re-entries; the row passes are listed below the ports.
+// Handshakes: inj_valid only while inj_room (every VEC item); a FIFO read is
+// issued by rn_valid in the cycle before the re-entry that takes it.
 // Latency: re_m and re_a one cycle after rn_valid; fn8, re_pass and re_p1
-// combinational from flops.
-// Abort: the FIFOs empty in the first cycle.
+// combinational from flops. Abort: the FIFOs empty in the first cycle.
 `include "nh_defs.vh"
 
 module nh_vec_mpass #(
