@@ -2953,7 +2953,18 @@ chain's next chunk starts in the cycle its previous result leaves the
 adder, with that result as its ``l`` (forwarded), so a chain takes 7 cycles
 a chunk and three chains with a row each about 2.3 cycles a chunk; ``l`` is the
 previous chunk's result or, at a row's first chunk, the joined stored
-``l``. The chunks of one row are on one chain and updated in chunk order,
+``l``. Where the rescale factor is exactly ``1.0`` (``m' = m``, the
+function unit's ``exp(+0)``) and ``l`` is a normal number, a zero, an
+infinity or the canonical NaN ``0x7FC00000``, ``fl(l * 1.0)`` is ``l``
+itself under the lane's conventions (only a subnormal, which is taken as
+zero, and another NaN change), so that update skips the multiplier: its
+add enters the adder at the start (in a cycle no update's add takes) and
+the chunk is done 4 cycles later, bit for bit the same ``l``. Such a start
+takes ``l`` from the chain's register (or the joined stored ``l``, whose
+class is found at the join), not forwarded, so a chain of these takes 5
+cycles a chunk. Adder results are never subnormal nor another NaN, so
+every ``l`` a chain forms qualifies; a chunk whose ``m'`` is ``-inf``
+keeps its ``l`` and its class. The chunks of one row are on one chain and updated in chunk order,
 so every row's order of operations is the page's; only the rows' updates
 interleave. The four operations run on ``nh_vec_rowp``'s multiplier and
 adder, one operation entering each per cycle (at the multiplier ``tm``
@@ -3082,10 +3093,11 @@ forms 34 cycles after the first in the macrocell. An INT32 vector
 is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
 one vector per ``NB32`` cycles at best, and the lanes bound the rate in the
 smallcell; ATT_P2's u8 items take one slot and one write each. ATT_P1's
-update of ``l`` takes 7 cycles a chunk on each of its three chains, so
-with three or more rows taking part it keeps up with about 2.3 cycles a
-vector, with two 3.5, and a command of one row taking part is bound by it
-at 7 cycles a vector. The
+update of ``l`` takes 7 cycles a chunk on each of its three chains (5
+where the rescale factor is 1.0, the chunks whose maximum does not raise
+the row's ``m``), so with three or more rows taking part it keeps up with
+about 2.3 cycles a vector, with two 3.5, and a command of one row taking
+part is bound by it at 5 to 7 cycles a vector. The
 figures below up to the next paragraph are of the design with one update
 at a time (8 cycles a chunk). Measured in
 the smallcell only, with the cases of the VEC rate test run outside the
@@ -3221,8 +3233,8 @@ sum, past its reads when its chunks come faster; ``max(m, cm)`` is a
 compare of ``nh_vec_att_lane``, not of ``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
 stream engine's two are idle while an attention VEC runs but sit in its
 walks); ATT_P1 updates ``l`` on three chains of 7 cycles a chunk, so a
-command of one row taking part (the refetch rows' R1) runs at 7 cycles a
-vector, and a row of more chunks than its chain's queue and the chunk
+command of one row taking part (the refetch rows' R1) runs at 5 to 7
+cycles a vector, and a row of more chunks than its chain's queue and the chunk
 credit hold lets the next row's chain overlap it only at its end; an
 ATT_IMP partial index enters the lanes 11 cycles after the previous row's
 at the earliest, so the rows of a group of fewer than 11 vectors may wait;
