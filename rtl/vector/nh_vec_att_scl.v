@@ -6,18 +6,18 @@
 // (a row's first chunk with the owner's stored l or +0) into the queue of one
 // of three update chains, rows taking the chains in turn. A chain runs l =
 // fl(fl(l * rescale) + cs) for its chunks in order, one in flight, the next
-// starting as the previous result leaves the adder (forwarded). A chunk whose
-// m' is -inf leaves m and l as they were. Adds and multiplies run on
-// nh_vec_rowp's adder and multiplier (x_*), one operation entering each per
-// cycle. After a row's last chunk its state (m, l) is given out. ATT_P2 and
-// ATT_IMP: the owner's requests (recip of each row's l) pass to the row path
-// and their results come back in order on rs_*.
+// starting as the previous result leaves the adder (forwarded); where
+// fl(l * 1.0) = l the multiply is skipped. A chunk whose m' is -inf leaves m
+// and l as they were. Adds and multiplies run on nh_vec_rowp's adder and
+// multiplier (x_*), one entering each per cycle. After a row's last chunk
+// its state (m, l) is given out. ATT_P2, ATT_IMP: the owner's recip requests
+// pass to the row path, their results come back in order on rs_*.
 // Handshakes: rec_* and cs_* pushes have no ready (the owner admits at most
 // CAP chunks from admission to the join); ext_valid/ext_ready; the row
 // request is held in a register until the row path accepts it.
-// Latency: tm 7 cycles after its record; an update 7 cycles from its start;
-// a row request 12 or more. Abort: FIFOs, chains and the update clear; row
-// results still due are dropped (counted), and busy stays high for them.
+// Latency: tm 7 cycles after its record; an update 7 cycles (4 without the
+// multiply); a row request 12 or more. Abort: FIFOs, chains and the update
+// clear; row results still due are dropped (counted), busy high for them.
 `include "nh_defs.vh"
 
 module nh_vec_att_scl #(
@@ -79,7 +79,7 @@ module nh_vec_att_scl #(
   // a joined chunk adds its rescale factor, sum and starting l
   localparam integer RECW = RW + 2 + 64;
   localparam integer QW = RW + 2 + 1 + 32;
-  localparam integer JW = QW + 96;
+  localparam integer JW = QW + 2 + 96;
   // Records wait in u_r only while dm finds the adder taken by an update's
   // add (at most three cycles in seven): eight entries never fill (asserted)
   localparam integer RDEPTH = 8;
@@ -96,6 +96,8 @@ module nh_vec_att_scl #(
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [31:0] FP_NINF = 32'hFF80_0000;
   localparam [31:0] FP_LOG2E = 32'h3FB8_AA3B;
+  localparam [31:0] FP_ONE = 32'h3F80_0000;
+  localparam [31:0] FP_QNAN = 32'h7FC0_0000;
   localparam [31:0] SIGN = 32'h8000_0000;
 
   generate
@@ -103,6 +105,21 @@ module nh_vec_att_scl #(
       $fatal(1, "nh_vec_att_scl: RW, CAP or the chains out of range");
     end
   endgenerate
+
+  // fl(l * 1.0) is l under the lane's conventions unless l is a subnormal
+  // (taken as zero) or a NaN other than the canonical one
+  function automatic l_keeps;
+    input [31:0] l;
+    begin
+      if (l[30:23] == 8'd0) begin
+        l_keeps = l[22:0] == 23'd0;
+      end else if (l[30:23] == 8'hFF) begin
+        l_keeps = (l[22:0] == 23'd0) || (l == FP_QNAN);
+      end else begin
+        l_keeps = 1'b1;
+      end
+    end
+  endfunction
 
   // -------------------------------------------------------------------------
   // FIFOs: records waiting for their rescale argument (r), waiting for the
@@ -265,13 +282,16 @@ module nh_vec_att_scl #(
   // -------------------------------------------------------------------------
   // Rescale argument: dm = fl(m + (-m')) on the adder (four registers), then
   // tm = fl(dm * LOG2E) on the multiplier (three). dm enters the adder only
-  // in a cycle that no update's add takes (u_reg[3]); tm enters the
+  // in a cycle that no update's add takes (add_go); tm enters the
   // multiplier before any update start.
   // -------------------------------------------------------------------------
-  reg [7:1] u_reg;
+  // Updates in the multiplier (mv_reg) and in the adder (av_reg)
+  reg [3:1] mv_reg;
+  reg [4:1] av_reg;
   reg [4:1] dmv_reg;
   reg [3:1] tmv_reg;
-  wire dm_go = r_valid && q_in_ready && !u_reg[3] && !abort_req;
+  wire add_go;
+  wire dm_go = r_valid && q_in_ready && !add_go && !abort_req;
   wire tm_go = dmv_reg[4] && !abort_req;
   assign r_ready = dm_go;
 
@@ -320,7 +340,8 @@ module nh_vec_att_scl #(
   wire [NCH-1:0] jq_valid;
   wire [NCH*JW-1:0] jq_data;
   wire jn_go = q_valid && e_valid && c_valid && jq_ready[jsel] && !abort_req;
-  wire [JW-1:0] jn_data = {q_data, e_data, c_data, lq_l};
+  // The factor is exactly 1.0; the starting l is kept by fl(l * 1.0)
+  wire [JW-1:0] jn_data = {q_data, e_data == FP_ONE, l_keeps(lq_l), e_data, c_data, lq_l};
   assign lq_row = q_row;
   assign jn_pop = jn_go;
   wire [NCH-1:0] h_go;
@@ -359,20 +380,28 @@ module nh_vec_att_scl #(
 
   // -------------------------------------------------------------------------
   // Update chains: lm = fl(l * rescale) (3 registers from the start), l' =
-  // fl(lm + cs) (4 registers from u_reg[3]); one chunk of a chain in flight,
-  // its next chunk starting in the cycle the result is in u_reg[7]. Of the
-  // chains ready, the lowest-numbered starts (a chain starts at most once
-  // in seven cycles, so each waits at most NCH - 1 cycles for the others).
+  // fl(lm + cs) (4 registers from add_go); one chunk of a chain in flight,
+  // its next chunk starting in the cycle the result is in av_reg[4]. A chunk
+  // whose factor is 1.0 and whose l is kept by fl(l * 1.0) skips the
+  // multiply: its add enters at its start (a bypass start, in a cycle no
+  // multiplied update's add takes, with l from the chain's register, not
+  // forwarded) and it is done 4 cycles later. Of the chains ready, the
+  // lowest-numbered starts (a chain starts at most once in four cycles).
   // -------------------------------------------------------------------------
   reg [NCH-1:0] inf_reg;
+  reg [NCH-1:0] lk_reg;
+  reg [NCH-1:0] link_reg;
   reg [31:0] lrun_reg[0:NCH-1];
   reg [31:0] lin_reg[0:NCH-1];
   reg [31:0] cs_reg[0:NCH-1];
   reg [QW-1:0] urec_reg[0:NCH-1];
-  reg [CH_W-1:0] uch_reg[1:7];
-  wire u_done = u_reg[7] && !abort_req;
-  wire [CH_W-1:0] dch = uch_reg[7];
+  reg [CH_W-1:0] mch_reg[1:3];
+  reg [CH_W-1:0] ach_reg[1:4];
+  wire u_done = av_reg[4] && !abort_req;
+  wire [CH_W-1:0] dch = ach_reg[4];
   reg [NCH-1:0] done_c;
+  reg [NCH-1:0] rdy_b;
+  reg [NCH-1:0] rdy_m;
   reg [CH_W-1:0] pick;
   integer ci;
 
@@ -382,7 +411,31 @@ module nh_vec_att_scl #(
     end
   end
 
-  wire [NCH-1:0] can = jq_valid & (~inf_reg | done_c);
+  // Result of the chunk in av_reg[4]: l' unless its m' is -inf (its
+  // first-chunk flag is not used); an adder result is always kept by
+  // fl(l * 1.0)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QW-1:0] d_rec = urec_reg[dch];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire d_live = d_rec[32];
+  wire [31:0] l_fin = d_live ? x_s : lin_reg[dch];
+  wire d_keeps = d_live || link_reg[dch];
+  wire [31:0] m_fin = d_rec[31:0];
+
+  // Each chain's head: a bypass start while the chain is idle and the adder
+  // free (its l then in the chain's register), else a multiplied start,
+  // with forwarding, unless the head qualifies for a bypass
+  always @* begin
+    for (ci = 0; ci < NCH; ci = ci + 1) begin
+      rdy_b[ci] = jq_valid[ci] && !inf_reg[ci] && !mv_reg[3] && jq_data[ci*JW+97] &&
+          (jq_data[ci*JW+JW-RW-1] ? jq_data[ci*JW+96] : lk_reg[ci]);
+      rdy_m[ci] = jq_valid[ci] && (!inf_reg[ci] || done_c[ci]) && !tm_go &&
+          !(jq_data[ci*JW+97] && (jq_data[ci*JW+JW-RW-1] ? jq_data[ci*JW+96] :
+          (done_c[ci] ? d_keeps : lk_reg[ci])));
+    end
+  end
+
+  wire [NCH-1:0] can = rdy_b | rdy_m;
 
   always @* begin
     pick = {CH_W{1'b0}};
@@ -393,46 +446,53 @@ module nh_vec_att_scl #(
     end
   end
 
-  wire upd_start = (can != {NCH{1'b0}}) && !tm_go && !abort_req;
+  wire upd_start = (can != {NCH{1'b0}}) && !abort_req;
+  wire byp_start = upd_start && rdy_b[pick];
+  wire mul_start = upd_start && !rdy_b[pick];
+  assign add_go = mv_reg[3] || byp_start;
   assign h_go = upd_start ? (CH1 << pick) : {NCH{1'b0}};
+  // The head's factor-is-1.0 bit is read per chain (rdy_*)
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [JW-1:0] h_data = jq_data[pick*JW+:JW];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [QW-1:0] h_rec = h_data[JW-1-:QW];
   wire h_cfirst = h_rec[QW-RW-1];
+  wire h_l0k = h_data[96];
   wire [31:0] h_e = h_data[95:64];
   wire [31:0] h_cs = h_data[63:32];
   wire [31:0] h_l0 = h_data[31:0];
-  // Result of the chunk in u_reg[7]: l' unless its m' is -inf (its
-  // first-chunk flag is not used)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [QW-1:0] d_rec = urec_reg[dch];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire d_live = d_rec[32];
-  wire [31:0] l_fin = d_live ? x_s : lin_reg[dch];
-  wire [31:0] m_fin = d_rec[31:0];
-  wire [31:0] l_in = h_cfirst ? h_l0 : (done_c[pick] ? l_fin : lrun_reg[pick]);
+  wire fwd = done_c[pick] && !h_cfirst;
+  wire [31:0] l_in = h_cfirst ? h_l0 : (fwd ? l_fin : lrun_reg[pick]);
+  wire l_in_k = h_cfirst ? h_l0k : (fwd ? d_keeps : lk_reg[pick]);
   integer us;
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
-      u_reg <= 7'd0;
+      mv_reg <= 3'd0;
+      av_reg <= 4'd0;
       inf_reg <= {NCH{1'b0}};
     end else begin
-      u_reg <= {u_reg[6:1], upd_start};
+      mv_reg <= {mv_reg[2:1], mul_start};
+      av_reg <= {av_reg[3:1], add_go};
       inf_reg <= (inf_reg & ~done_c) | h_go;
     end
   end
 
-  // The chain of each update in flight (read only with its u_reg bit)
+  // The chain of each update in flight (read only with its valid bit)
   always @(posedge clk) begin
-    uch_reg[1] <= pick;
-    for (us = 2; us <= 7; us = us + 1) begin
-      uch_reg[us] <= uch_reg[us-1];
+    mch_reg[1] <= pick;
+    mch_reg[2] <= mch_reg[1];
+    mch_reg[3] <= mch_reg[2];
+    ach_reg[1] <= byp_start ? pick : mch_reg[3];
+    for (us = 2; us <= 4; us = us + 1) begin
+      ach_reg[us] <= ach_reg[us-1];
     end
   end
 
   always @(posedge clk) begin
     if (upd_start) begin
       lin_reg[pick] <= l_in;
+      link_reg[pick] <= l_in_k;
       cs_reg[pick] <= h_cs;
       urec_reg[pick] <= h_rec;
     end
@@ -441,19 +501,20 @@ module nh_vec_att_scl #(
   always @(posedge clk) begin
     if (u_done) begin
       lrun_reg[dch] <= l_fin;
+      lk_reg[dch] <= d_keeps;
     end
   end
 
   // The shared units: lm = fl(l * rescale) and tm on the multiplier, dm and
   // l' = fl(lm + cs) on the adder
-  assign xm_en = {u_reg[2] || tmv_reg[2], u_reg[1] || tmv_reg[1], upd_start || tm_go};
+  assign xm_en = {mv_reg[2] || tmv_reg[2], mv_reg[1] || tmv_reg[1], mul_start || tm_go};
   assign xm_a = tm_go ? x_s : l_in;
   assign xm_b = tm_go ? FP_LOG2E : h_e;
   assign xa_en = {
-    u_reg[6] || dmv_reg[3], u_reg[5] || dmv_reg[2], u_reg[4] || dmv_reg[1], u_reg[3] || dm_go
+    av_reg[3] || dmv_reg[3], av_reg[2] || dmv_reg[2], av_reg[1] || dmv_reg[1], add_go || dm_go
   };
-  assign xa_a = dm_go ? r_data[63:32] : x_p;
-  assign xa_b = dm_go ? (r_data[31:0] ^ SIGN) : cs_reg[uch_reg[3]];
+  assign xa_a = dm_go ? r_data[63:32] : (byp_start ? l_in : x_p);
+  assign xa_b = dm_go ? (r_data[31:0] ^ SIGN) : (byp_start ? h_cs : cs_reg[mch_reg[3]]);
 
   always @(posedge clk) begin
     if (rst || abort_req) begin
@@ -477,6 +538,7 @@ module nh_vec_att_scl #(
       (cs_valid && !c_s_ready) || (tmv_reg[3] && !t_s_ready);
 
   assign busy = r_valid || q_valid || e_valid || c_valid || (|jq_valid) || (|inf_reg) ||
+      (|mv_reg) || (|av_reg) ||
       st_valid || row_valid || (due_reg != {CNT_W{1'b0}}) || (|dmv_reg) || (|tmv_reg) ||
       t_valid;
 
