@@ -3212,11 +3212,14 @@ lanes, every memory image and the token table against the model, which
 matched in both runs; its bounds are the macrocell test's formulas and
 are not the specification's figures for the smallcell), on the design
 before these changes and after them, each on its own smallcell build:
-ATT_P1 with ATT_INIT (4 rows of 8 chunks) 388 cycles before, 259 after;
-LAYERNORM (16 rows of four vectors) 1,522 and 1,270; every other class the
-same cycles in both (CVT 235, ADD 263, MUL 260, AFFINE 235, EXP 304, RECIP
-293, RSQRT 361, SILU 608, GELU 938, SOFTMAX 1,518, transposed CVT 609,
-ATT_P2 241, ATT_IMP 214).
+ATT_P1 with ATT_INIT (4 rows of 8 chunks) 388 cycles before, 259 with the
+three lane cycles and the chains, 245 with the updates that skip the
+multiply as well; LAYERNORM (16 rows of four vectors) 1,522 and 1,270;
+every other class the same cycles in all three (CVT 235, ADD 263, MUL 260,
+AFFINE 235, EXP 304, RECIP 293, RSQRT 361, SILU 608, GELU 938, SOFTMAX
+1,518, transposed CVT 609, ATT_P2 241, ATT_IMP 214). The suite selection
+above was run on the design with the chains before the skipped multiply
+and again on the final design (results below).
 
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
 35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +
@@ -3227,9 +3230,10 @@ beside ``nh_vec_att_p1w``'s own FIFO of the same values, and its spacing
 of first entries 68 cycles apart (``li_blk``) still holds though the two
 results it kept apart no longer meet; a first entry's pass through the
 function unit (its result dropped) costs the unit's power but no lane
-cycle; the chunks of a row are updated on one chain, 7 cycles a chunk, so
-the last row of a command ends about 7 cycles a chunk after its first
-sum, past its reads when its chunks come faster; ``max(m, cm)`` is a
+cycle; the chunks of a row are updated on one chain, 5 to 7 cycles a
+chunk, so the last row of a command ends that many cycles a chunk after its
+first sum, past its reads when its chunks come faster (the recurrence of
+``l`` is serial); ``max(m, cm)`` is a
 compare of ``nh_vec_att_lane``, not of ``nh_vec_rowp``; the input conversion is an ``nh_vec_incvt`` of its own (the
 stream engine's two are idle while an attention VEC runs but sit in its
 walks); ATT_P1 updates ``l`` on three chains of 7 cycles a chunk, so a
