@@ -3219,7 +3219,18 @@ every other class the same cycles in all three (CVT 235, ADD 263, MUL 260,
 AFFINE 235, EXP 304, RECIP 293, RSQRT 361, SILU 608, GELU 938, SOFTMAX
 1,518, transposed CVT 609, ATT_P2 241, ATT_IMP 214). The suite selection
 above was run on the design with the chains before the skipped multiply
-and again on the final design (results below).
+and again on the final design: 49 tests, every one passes both times.
+``make syn-block-vec_att`` (smallcell parameters, 10% port delay, 2,500
+ps, before placement, on the shared machine the same evening): 123,636
+cells, 17,700 um2, worst slack +230.6 ps (input to register: ``abort_req``
+through the record FIFO's push, which waits for the adder, into an entry's
+clock-gate enable of ``nh_vec_att_scl``'s FIFO of records; register to
+register +292.9 ps), against 107,877 cells, 14,500 um2 and +1,025.7 ps on
+the design before these changes (124,090 cells, 17,800 um2, +483.9 ps
+before the skipped multiply): the 32 chunk credits' FIFOs, the three
+chains and the second entries' buffer, in the smallcell flops.
+``make syn-block-vec_eng`` (the LAYERNORM entries): 73,819 cells, 9,540
+um2, +594.8 ps (74,095, 9,570 um2 and +596.9 ps before).
 
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
 35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +
