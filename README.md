@@ -585,9 +585,11 @@ Targets, sign-off and flow:
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
   (443,666 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`): the attention operations are 107,516
-  cells (`make syn-block-vec_att`, of them 29,300 their lane interface,
-  `make syn-block-vec_att_lane`; 169,623 with their own datapath before),
+  `FLATTEN=0 make syn-block-vector`): the attention operations are 123,636
+  cells (`make syn-block-vec_att`, with ATT_P1 at three lane cycles and
+  its chains of `l` updates; 107,877 before them, of those 29,300 the lane
+  interface, `make syn-block-vec_att_lane`; 169,623 with their own
+  datapath before that),
   the function evaluation unit 68,256 after its area change (92,819
   before: working-set words and stage registers as gated `nh_cg_reg`, one
   128-word select per lane), the row-reduction unit 23,929 (`TAG_W` 1, as
