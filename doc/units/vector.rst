@@ -3231,6 +3231,20 @@ before the skipped multiply): the 32 chunk credits' FIFOs, the three
 chains and the second entries' buffer, in the smallcell flops.
 ``make syn-block-vec_eng`` (the LAYERNORM entries): 73,819 cells, 9,540
 um2, +594.8 ps (74,095, 9,570 um2 and +596.9 ps before).
+Macrocell, the top level built under the machine's lock from the design
+with the three lane cycles, the chains and the LAYERNORM entries but
+before the skipped multiply: ``test_vec_rate`` (a listed known failure)
+fails only on the bounds of the classes listed with it, every memory image
+and the token table matching the model: ATT_P1 with ATT_INIT 852 cycles
+(1,186 before, bound 671), LAYERNORM 1,626 (1,891, bound 1,013), every
+other class the figure it had (EXP 333, RECIP 519, RSQRT 587, SILU 597,
+GELU 927, SOFTMAX 1,729, ATT_P2 890, ATT_IMP 888; CVT 260, ADD 402, MUL
+516, AFFINE 260, transposed CVT 265 within their bounds);
+``test_attn_prefill_util`` (a listed known failure) fails only on its
+utilization, 0.341 with CAUSAL clear (48,052 cycles; 0.330 and 49,720
+before). ATT_P1's excess over its four read beats a vector (about 5.4
+cycles a vector beyond the allowance) was not analysed; the final design
+(the skipped multiply) was not run on the macrocell.
 
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
 35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +

@@ -434,18 +434,22 @@ are reserved):
 Failing tests (also in `dv/known_failures.txt`, which gives the same
 reasons; `make test` runs them and counts them apart):
 - `test_attn_prefill_util` (macrocell): MAC utilization with CAUSAL clear
-  below the 0.5 of the target (0.330, 49,720 cycles, on this release's
-  design with the attention VEC operations on the lanes; 0.314 in the
+  below the 0.5 of the target (0.341, 48,052 cycles, with ATT_P1 at three
+  lane cycles and its chains of `l` updates, measured before the update
+  skipped its multiply for a rescale factor of 1.0; 0.330, 49,720 cycles,
+  with the attention VEC operations on the lanes before that; 0.314 in the
   earlier release).
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
   LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
-  ATT_P1 1,186 cycles against 671 with the operation on the lanes, 1,133
-  on its own datapath before; ATT_P2 890 and ATT_IMP 888 meet their 959;
-  SOFTMAX 1,729 cycles against 501 and LAYERNORM 1,891 against 1,013,
-  from 2,004 and 2,549 before the row overlap); the transposed CVT now
-  meets its bound (265 cycles against 285; 1,423 before the whole-word
-  store).
+  ATT_P1 852 cycles against 671 at three lane cycles with its chains of
+  `l` updates, measured before the update skipped its multiply for a
+  rescale factor of 1.0, 1,186 at four lane cycles with one update at a
+  time, 1,133 on its own datapath before; ATT_P2 890 and ATT_IMP 888 meet
+  their 959; SOFTMAX 1,729 cycles against 501 and LAYERNORM 1,626 against
+  1,013 with its AM entries, 1,891 before them, from 2,004 and 2,549
+  before the row overlap); the transposed CVT meets its bound (265 cycles
+  against 285; 1,423 before the whole-word store).
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
