@@ -3242,9 +3242,10 @@ GELU 927, SOFTMAX 1,729, ATT_P2 890, ATT_IMP 888; CVT 260, ADD 402, MUL
 516, AFFINE 260, transposed CVT 265 within their bounds);
 ``test_attn_prefill_util`` (a listed known failure) fails only on its
 utilization, 0.341 with CAUSAL clear (48,052 cycles; 0.330 and 49,720
-before). ATT_P1's excess over its four read beats a vector (about 5.4
-cycles a vector beyond the allowance) was not analysed; the final design
-(the skipped multiply) was not run on the macrocell.
+before). ATT_P1 takes about 5.4 cycles a vector once the bound's latency
+allowance is taken off, against its four read beats and three lane
+cycles; that excess was not analysed. The final design (the skipped
+multiply) was not run on the macrocell.
 
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
 35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +
