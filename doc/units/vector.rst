@@ -3242,7 +3242,11 @@ GELU 927, SOFTMAX 1,729, ATT_P2 890, ATT_IMP 888; CVT 260, ADD 402, MUL
 516, AFFINE 260, transposed CVT 265 within their bounds);
 ``test_attn_prefill_util`` (a listed known failure) fails only on its
 utilization, 0.341 with CAUSAL clear (48,052 cycles; 0.330 and 49,720
-before). ATT_P1 takes about 5.4 cycles a vector once the bound's latency
+before); ``test_attn_prefill_target`` passes (causal, Q_POS0 64: 24,562
+cycles, 0.511 of the causal-off command's 48,052, limit 0.6; Q_POS0 0:
+15,092, 0.314) and ``test_attn_target`` passes (dense 222,068 cycles, with
+the keep list of 1,024 113,507, 0.511 of dense, limit 0.6; 222,173 and
+113,597 before). ATT_P1 takes about 5.4 cycles a vector once the bound's latency
 allowance is taken off, against its four read beats and three lane
 cycles; that excess was not analysed. The final design (the skipped
 multiply) was not run on the macrocell.
