@@ -116,7 +116,7 @@ nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
                  ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
                  ``nh_vec_att_walk``, ``nh_vec_att_lane``,
-                 ``nh_vec_att_out``, ``nh_vec_att_isrc``,
+                 ``nh_vec_att_p1w``, ``nh_vec_att_out``, ``nh_vec_att_isrc``,
                  ``nh_vec_att_item``, ``nh_vec_att_imp`` and
                  ``nh_vec_att_tok``; section "Attention VEC operations"):
                  control only, their arithmetic on the lanes,
@@ -417,16 +417,12 @@ SOFTMAX pass 1 1       1
 SOFTMAX pass 2 2       2       ``fl(x * SCALE)`` and ``fl(d * LOG2E)``
 SOFTMAX pass 3 3       3       as pass 2, then ``fl(e * rl)``
 LAYERNORM 1    1       1       (no lane cycle)
-LAYERNORM 2    1       2       (built: the row-pass controller enters the
-                               pass in MA order, a loop for ``d``); AM order
-                               with the multiplier's second operand the
-                               adder's result (pass code 5)
-LAYERNORM 3    2       3       ``fl(d * rs)`` then ``fl(a * gamma)`` (built: MA
-                               order, a loop for ``d``; AM: pass code 1)
-ATT_P1         3       4       ``fl(x * SCALE)`` before the chunk maximum, then
-                               again with ``fl(d * LOG2E)`` (built: ``s``
-                               loops instead of ``x`` re-entering, one loop
-                               more while ``m'`` forms)
+LAYERNORM 2    1       1       (AM order with the multiplier's second
+                               operand the adder's result: pass code 5)
+LAYERNORM 3    2       2       ``fl(d * rs)`` then ``fl(a * gamma)`` (AM order:
+                               pass code 1)
+ATT_P1         3       3       ``fl(x * SCALE)`` before the chunk maximum, then
+                               again with ``-m'`` and ``fl(d * LOG2E)``
 ATT_P2         4       4       ``SCALE``, ``LOG2E``, ``r`` and 255
 ATT_IMP        3       3       ``SCALE``, ``LOG2E``, ``r``
 ============== ======= ======= ================================================
@@ -487,8 +483,7 @@ FP32 multiplier and one adder, shared by the drain's floating-point path
 source select; the lane's AM order for a VEC item, with the multiplier's
 second operand the adder's result when named, entered by pass code
 (LAYERNORM pass 2 as code 5, pass 3 as code 1: "Row operations: SOFTMAX
-and LAYERNORM"), which the row-pass controller does not use yet (it enters
-those passes in MA order, so LAYERNORM pass 2 takes two lane cycles); the
+and LAYERNORM"), which the stream engine uses for those two passes; the
 function unit's result of EXP, RECIP and RSQRT to stage 4 directly; the
 reduction unit of "Row reduction unit" (the pair adders, the pipelined
 tree levels and the one-vector rows, serving RMAX, RSUM, SOFTMAX and
@@ -508,8 +503,7 @@ ATT_P1's chunk maximum and sum as one-vector rows of the stream engine's
 ``nh_vec_rowp``'s multiplier and adder, ``recip`` and the rescale ``exp`` on
 the function unit's row path, ``max(m, cm)`` a compare in
 ``nh_vec_att_lane``), with ATT_IMP's ``+0`` updates of a command in which no
-row takes part. Not built: ATT_P1 at the table's three lane cycles (built
-four), and the rates above that the Built column does not reach; the
+row takes part. Not built: the rates above that the Built column does not reach; the
 figures of :doc:`../synthesis` are those named there. ``nh_vec_att``
 (872 lines of logic before) is split by function into
 ``nh_vec_att_ctl`` (command fields, phases, poison; 400 lines of logic),
@@ -1876,8 +1870,11 @@ code 1 (``it_p1`` 1, ``x`` A's element, ``a = -mu``, ``m = rs``, gamma and
 beta on ``it_g`` and ``it_b`` as for code 0: ``fl(d * rs)``, fnu PASS, then
 code 2 ``a * gamma + beta``; the scalar FIFO is written and not read). That
 is one lane cycle per vector for pass 2 and two for pass 3, bit for bit the
-values of the table above. ``nh_vec_rowp`` of this release still enters
-passes 2 and 3 as codes 4 and 0 (the rates below).
+values of the table above. The stream engine enters LAYERNORM's passes 2
+and 3 this way (``it_pass`` 5 with ``it_p1`` 0, and 1 with ``m = rs`` on
+every lane, the row scalar of stream 2's row); SOFTMAX's passes stay in MA
+order. The codes 4 and 0 of the table remain the lane's MA forms of the
+same passes (not entered for LAYERNORM).
 
 The row scalars: SOFTMAX ``-m`` is the MAX result with its sign flipped (the
 unit's results are flushed and canonical, so the flip is the exact
@@ -2851,9 +2848,10 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       the ports and the wiring of the four modules below it
+nh_vec_att       the ports and the wiring of the five modules below it
                  (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_out``)
+                 ``nh_vec_att_lane``, ``nh_vec_att_p1w``,
+                 ``nh_vec_att_out``)
 nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
                  word's address, the stop), the working-set request and
                  ``eng_active``; holds ``nh_vec_att_rows`` and
@@ -2879,9 +2877,15 @@ nh_vec_att_lane  the input conversion of the admitted scores (on the
                  ATT_IMP (a FIFO of 8) and their operands, ATT_P1's ``m'``
                  and the FIFO of ``-m'``, ATT_IMP's partials, entry spacing
                  and the FIFO of DELTA's start vectors
-nh_vec_att_out   the select of the items to the pipeline between the lane
-                 items and those of ``nh_vec_att_isrc``; holds
-                 ``nh_vec_att_isrc`` and ``nh_vec_att_imp``
+nh_vec_att_p1w   ATT_P1's second entries: the ``x`` of each chunk from its
+                 first entry to its second (a buffer of 16 vectors in an
+                 ``nh_ram_1r1w``, read ahead into a head register), the
+                 chunks' ``-m'`` in chunk order, the spacing of first
+                 entries after second ones
+nh_vec_att_out   the select of the items to the pipeline between ATT_P1's
+                 second entries, the lane items and those of
+                 ``nh_vec_att_isrc``; holds ``nh_vec_att_isrc`` and
+                 ``nh_vec_att_imp``
 nh_vec_att_isrc  the item sources (completion, row states, ``a + b``, P,
                  DELTA's sums and copies, the zero items of ATT_P2 with
                  MANY and of DELTA's copy form), the item reservation
@@ -2959,25 +2963,30 @@ clear on an abort). An attention VEC starts only after the previous VEC
 completed, so the conversion is empty at every change of ``k_att``. A causally masked lane and a lane past the element count get
 ``x = -inf`` and the multiplier ``1.0``, so ``s = fl(-inf * 1.0) = -inf``
 exactly, in place of ``s`` as the attention sequencer page specifies. An
-item enters register 1 with pass code 0 and loops (``nh_vec_mpass``; every
-loop 19 cycles):
+ATT_P2 or ATT_IMP item enters register 1 with pass code 0 and loops
+(``nh_vec_mpass``; every loop 19 cycles); an ATT_P1 chunk enters twice:
 
-* ATT_P1: ``s = fl(fl(x * SCALE) + -0)`` leaves register 8 for
-  ``nh_vec_red`` (MAX, the element count as the enables: ``cm``) and loops
-  (PASS); the re-entry ``fl(fl(s * 1.0) + -0)`` loops again (PASS) while
-  ``m' = max(m, cm)`` forms (``nh_vec_red_fmax``; ``m`` the stored ``m``
-  made canonical at a row's first chunk or ``-inf`` with ATT_INIT, else the
-  previous chunk's ``m'``); ``d = fl(fl(s * 1.0) + (-m'))`` (PASS), ``t =
-  fl(fl(d * LOG2E) + -0)`` (EXP), and the function unit's ``e`` goes to
-  ``nh_vec_red`` (SUM: ``cs``). ``s * 1.0`` and ``+ -0`` are exact, so every
-  ``fl`` is the page's. Four lane cycles per vector: the one loop more than
-  the table's three waits for ``m'``, which forms 34 cycles after the
-  entry in the macrocell (register 8, the tree's 25 cycles, the compare)
-  and is taken 37 cycles after it (asserted). The MAX leaves register 8
-  eight cycles after the entry and the SUM the function unit 76 cycles
-  after it, so an item does not enter 68 cycles after another
-  (``it_blk``: it stays offered) and the two never meet at the tree's one
-  input.
+* ATT_P1: the first entry (pass code 6, ``it_p1`` 0: no loop) forms ``s =
+  fl(fl(x * SCALE) + -0)``, which leaves register 8 for ``nh_vec_red``
+  (MAX, the element count as the enables: ``cm``); ``m' = max(m, cm)``
+  forms at the MAX result (``nh_vec_red_fmax``; ``m`` the stored ``m`` made
+  canonical at a row's first chunk or ``-inf`` with ATT_INIT, else the
+  previous chunk's ``m'``). The chunk's ``x`` and element count wait from
+  the first entry in ``nh_vec_att_p1w`` (a FIFO of 16 vectors; a first
+  entry is offered only with room in it), and ``-m'`` joins them in chunk
+  order; with both present the chunk is offered again as the second entry
+  (pass code 2, ``it_p1`` 1, the same ``x`` and multipliers, ``a = -m'``):
+  ``d = fl(fl(x * SCALE) + (-m'))`` (PASS), its re-entry ``t = fl(fl(d *
+  LOG2E) + -0)`` (EXP), and the function unit's ``e`` goes to
+  ``nh_vec_red`` (SUM: ``cs``). ``fl(x * SCALE)`` is ``s`` exactly (``s *
+  1.0`` and ``+ -0`` are exact), so ``d`` is the page's ``fl(s - m')``:
+  three lane cycles per vector, the table's. Second entries are offered
+  before first entries and lane items of other chunks, raw-word items
+  last. A first entry's MAX leaves register 8 eight cycles after it, a
+  second entry's SUM the function unit ``8 + 2 NH_FNU_LAT`` = 30 cycles
+  after that entry plus eight, so a first entry does not enter 30 cycles
+  after a second entry (``it_blk``: it stays offered) and the two never
+  meet at the tree's one input.
 * ATT_P2: ``d = fl(fl(x * SCALE) + (-m))`` (PASS), ``t = fl(fl(d * LOG2E)
   + -0)`` (EXP), ``P = fl(fl(e * r) + -0)`` (PASS, ``r = recip(l)`` kept
   in ``nh_vec_mpass``'s scalar FIFO), ``fl(fl(P * 255) + -0)`` to the INT8
@@ -2994,15 +3003,41 @@ loop 19 cycles):
   -inf) = -inf`` with ``r = +0``, so ``P = +0`` and an add of ``+0``.
 
 Row scalars (``nh_vec_att_scl``, ATT_P1). Each chunk's record ``(row, m,
-m')`` gets ``dm = fl(m + (-m'))`` and ``tm = fl(dm * LOG2E)``, asks the row
-path for ``exp(tm)`` (requests held in a register until accepted), and with
-its result and the chunk's ``cs`` the update ``l = fl(fl(l * rescale) +
-cs)`` runs, one chunk at a time (8 cycles a chunk), ``l`` taken from the
-previous chunk of the row or, at a row's first chunk, the stored ``l``
-(``+0`` with ATT_INIT). The four operations run on ``nh_vec_rowp``'s
-multiplier and adder, one operation entering each per cycle (the update
-first). A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l`` as they
-were. After a row's last chunk the row's state is an item.
+m')`` gets ``dm = fl(m + (-m'))`` and ``tm = fl(dm * LOG2E)`` and asks the
+row path for ``exp(tm)`` (requests held in a register until accepted). The
+records, the rescale factors ``exp(tm)`` and the chunk sums ``cs`` arrive
+in chunk order and are joined in that order: a chunk whose three are
+present moves, with the stored ``l`` of its row when it is the row's first
+chunk (``+0`` with ATT_INIT), into the queue (four chunks) of one of three
+update chains. The rows of the walk take the chains in turn (a row's first
+chunk goes to the next chain after the previous row's), so that the updates
+of three consecutive rows overlap. A chain runs the update ``l =
+fl(fl(l * rescale) + cs)`` of its chunks in queue order, one chunk in
+flight: the multiply (three registers), then the add (four), and the
+chain's next chunk starts in the cycle its previous result leaves the
+adder, with that result as its ``l`` (forwarded), so a chain takes 7 cycles
+a chunk and three chains with a row each about 2.3 cycles a chunk; ``l`` is the
+previous chunk's result or, at a row's first chunk, the joined stored
+``l``. Where the rescale factor is exactly ``1.0`` (``m' = m``, the
+function unit's ``exp(+0)``) and ``l`` is a normal number, a zero, an
+infinity or the canonical NaN ``0x7FC00000``, ``fl(l * 1.0)`` is ``l``
+itself under the lane's conventions (only a subnormal, which is taken as
+zero, and another NaN change), so that update skips the multiplier: its
+add enters the adder at the start (in a cycle no update's add takes) and
+the chunk is done 4 cycles later, bit for bit the same ``l``. Such a start
+takes ``l`` from the chain's register (or the joined stored ``l``, whose
+class is found at the join), not forwarded, so a chain of these takes 5
+cycles a chunk. Adder results are never subnormal nor another NaN, so
+every ``l`` a chain forms qualifies; a chunk whose ``m'`` is ``-inf``
+keeps its ``l`` and its class. The chunks of one row are on one chain and updated in chunk order,
+so every row's order of operations is the page's; only the rows' updates
+interleave. The four operations run on ``nh_vec_rowp``'s multiplier and
+adder, one operation entering each per cycle (at the multiplier ``tm``
+before an update's start, at the adder an update's add before ``dm``); of
+the chains' heads one starts per cycle, the lowest-numbered chain first. A chunk whose ``m'`` is ``-inf`` leaves ``m`` and ``l``
+as they were. After a row's last chunk the row's state is an item (the
+rows of three chains may complete out of row order; each state item has its
+row's address ``P + 8r``).
 
 Items. Results leave through the pipeline as VEC items against slot
 credits, as the stream engine's do: ATT_P1 stores ``a + b`` (B_MODE 1) and
@@ -3011,9 +3046,11 @@ FP32); ATT_P2's lane items are its u8 stores; the command's last item has no
 row and carries the completion (OK or POISON), after every item still in a
 loop. Raw-word items wait in a FIFO of 16 (``nh_vec_att_isrc``), lane items
 in their FIFO of 8; an item offered and not taken stays offered. A vector is
-admitted only with room reserved for its items (ATT_P1 also at most 16
-chunks from admission to their update of ``l``, which covers the about 100
-cycles from a chunk's entry to its ``cs``, ATT_P1 to its maximum and ATT_IMP
+admitted only with room reserved for its items (ATT_P1 also at most 32
+chunks from admission to their join into an update chain, which covers the
+about 105 cycles from a chunk's admission to its ``cs`` in the macrocell,
+26 chunks at four read beats a vector; the join waits only for room in its
+chain's queue, ATT_P1 to its maximum and ATT_IMP
 to its last result at most 16 vectors, ATT_IMP room for its group's sums in
 a FIFO of 8).
 ATT_IMP's sums of a group's last row go to ``nh_vec_att_tok``, which walks
@@ -3106,19 +3143,28 @@ the ATT_IMP spacing of a partial index at the lanes' entry, the completion
 item last, no token beat with DELTA and its start-vector FIFO never read
 empty, no lane item during a copy-form command and no function or recip
 request during STREAM, nothing admitted and no item but the completion
-after a poisoned state word, ATT_P1's ``-m'`` present when its re-entry
-takes it; the readers' and formers' own checkers are bound to the new
+after a poisoned state word, ATT_P1's wait buffer and ``-m'`` FIFO never
+pushed full and a second entry offered only with its ``x`` and ``-m'``,
+no first entry 30 cycles after a second entry; the readers' and formers' own checkers are bound to the new
 instances too.
 
-Rates (cycles from the VEC's issue to its completion). ATT_P1 takes four
+Rates (cycles from the VEC's issue to its completion). ATT_P1 takes three
 lane cycles per vector, ATT_P2 four and ATT_IMP three (the operation
 classes table and its rates table); an entry's results come 46 (ATT_IMP),
-57 + 10 (ATT_P2's store) and 76 cycles (ATT_P1's ``e``; ``cs`` 13 and 25
-cycles later in the smallcell and the macrocell) after it. An INT32 vector
+57 + 10 (ATT_P2's store) and, for ATT_P1, 38 cycles after its second entry
+(``e``; ``cs`` 13 and 25 cycles later in the smallcell and the
+macrocell), the second entry at the earliest the cycle after ``m'``, which
+forms 34 cycles after the first in the macrocell. An INT32 vector
 is ``NB32`` beats (4 in the macrocell, 2 in the smallcell), so A is read at
 one vector per ``NB32`` cycles at best, and the lanes bound the rate in the
 smallcell; ATT_P2's u8 items take one slot and one write each. ATT_P1's
-update of ``l`` takes 8 cycles a chunk, one chunk at a time. Measured in
+update of ``l`` takes 7 cycles a chunk on each of its three chains (5
+where the rescale factor is 1.0, the chunks whose maximum does not raise
+the row's ``m``), so with three or more rows taking part it keeps up with
+about 2.3 cycles a vector, with two 3.5, and a command of one row taking
+part is bound by it at 5 to 7 cycles a vector. The
+figures below up to the next paragraph are of the design with one update
+at a time (8 cycles a chunk). Measured in
 the smallcell only, with the cases of the VEC rate test run outside the
 suite on the smallcell build (32 vectors each, issue to completion, this
 design against the one before it on its own build): ATT_P1 with ATT_INIT
@@ -3215,13 +3261,78 @@ row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
 -399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
 ``nh_vec_store``; that copy was not simulated.
 
-Known weaknesses: ATT_P1 takes four lane cycles per vector, one more than
-the table (``s`` loops while ``m'`` forms, instead of ``x`` re-entering
-from a buffer), which in the smallcell is above its two read beats per
-vector; ``m'`` forms three cycles before its re-entry takes it in the
-macrocell (``a_p1_mq``), so a longer reduction latency would need one loop
-more; ``max(m, cm)`` is a compare of ``nh_vec_att_lane``, not of
-``nh_vec_rowp``; ATT_P1 updates ``l`` one chunk at a time (8 cycles a chunk) and an
+What was run on ATT_P1's three lane cycles (``nh_vec_att_p1w``, the pass
+codes 6 and 2 of ``nh_vec_mpass``) and its update of ``l`` on three chains
+(``nh_vec_att_scl``, 32 chunk credits), together with LAYERNORM's AM
+entries ("Row operations"): Verilator ``-Wall``, slang and the format
+check on the smallcell pass; in the suite (smallcell, every checker bound,
+with the new properties ``a_scl_push`` and ``a_p1_gap``) the selection of
+the names vec, attn, softmax and layernorm, 49 tests (the top-level tests
+named ``test_vec``, ``test_attn`` and ``test_vector_during_drain``, the
+attention sequencer's unit bench ``attn/`` and the model suites of those
+names), passes; ``run_mutants.py check``: every mutant in use still
+applies. A scratch copy of ``test_vec_rate`` with its configuration set to
+the smallcell (outside the suite; the same cases with the smallcell's
+lanes, every memory image and the token table against the model, which
+matched in both runs; its bounds are the macrocell test's formulas and
+are not the specification's figures for the smallcell), on the design
+before these changes and after them, each on its own smallcell build:
+ATT_P1 with ATT_INIT (4 rows of 8 chunks) 388 cycles before, 259 with the
+three lane cycles and the chains, 245 with the updates that skip the
+multiply as well; LAYERNORM (16 rows of four vectors) 1,522 and 1,270;
+every other class the same cycles in all three (CVT 235, ADD 263, MUL 260,
+AFFINE 235, EXP 304, RECIP 293, RSQRT 361, SILU 608, GELU 938, SOFTMAX
+1,518, transposed CVT 609, ATT_P2 241, ATT_IMP 214). The suite selection
+above was run on the design with the chains before the skipped multiply
+and again on the final design: 49 tests, every one passes both times.
+``make syn-block-vec_att`` (smallcell parameters, 10% port delay, 2,500
+ps, before placement, on the shared machine the same evening): 123,636
+cells, 17,700 um2, worst slack +230.6 ps (input to register: ``abort_req``
+through the record FIFO's push, which waits for the adder, into an entry's
+clock-gate enable of ``nh_vec_att_scl``'s FIFO of records; register to
+register +292.9 ps), against 107,877 cells, 14,500 um2 and +1,025.7 ps on
+the design before these changes (124,090 cells, 17,800 um2, +483.9 ps
+before the skipped multiply): the 32 chunk credits' FIFOs, the three
+chains and the second entries' buffer, in the smallcell flops.
+``make syn-block-vec_eng`` (the LAYERNORM entries): 73,819 cells, 9,540
+um2, +594.8 ps (74,095, 9,570 um2 and +596.9 ps before).
+Macrocell, the top level built under the machine's lock from the design
+with the three lane cycles, the chains and the LAYERNORM entries but
+before the skipped multiply: ``test_vec_rate`` (a listed known failure)
+fails only on the bounds of the classes listed with it, every memory image
+and the token table matching the model: ATT_P1 with ATT_INIT 852 cycles
+(1,186 before, bound 671), LAYERNORM 1,626 (1,891, bound 1,013), every
+other class the figure it had (EXP 333, RECIP 519, RSQRT 587, SILU 597,
+GELU 927, SOFTMAX 1,729, ATT_P2 890, ATT_IMP 888; CVT 260, ADD 402, MUL
+516, AFFINE 260, transposed CVT 265 within their bounds);
+``test_attn_prefill_util`` (a listed known failure) fails only on its
+utilization, 0.341 with CAUSAL clear (48,052 cycles; 0.330 and 49,720
+before); ``test_attn_prefill_target`` passes (causal, Q_POS0 64: 24,562
+cycles, 0.511 of the causal-off command's 48,052, limit 0.6; Q_POS0 0:
+15,092, 0.314) and ``test_attn_target`` passes (dense 222,068 cycles, with
+the keep list of 1,024 113,507, 0.511 of dense, limit 0.6; 222,173 and
+113,597 before). ATT_P1 takes about 5.4 cycles a vector once the bound's latency
+allowance is taken off, against its four read beats and three lane
+cycles; that excess was not analysed. The final design (the skipped
+multiply) was not run on the macrocell.
+
+Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
+35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +
+CW)`` bits, flops in the smallcell, and a head register of a vector);
+``nh_vec_att_lane``'s FIFO of ``-m'`` of the earlier design is kept and
+read as each second entry is taken (so ``a_p1_mq`` still checks it),
+beside ``nh_vec_att_p1w``'s own FIFO of the same values, and its spacing
+of first entries 68 cycles apart (``li_blk``) still holds though the two
+results it kept apart no longer meet; a first entry's pass through the
+function unit (its result dropped) costs the unit's power but no lane
+cycle; the chunks of a row are updated on one chain, 5 to 7 cycles a
+chunk, so the last row of a command ends that many cycles a chunk after its
+first sum, past its reads when its chunks come faster (the recurrence of
+``l`` is serial); ``max(m, cm)`` is a
+compare of ``nh_vec_att_lane``, not of ``nh_vec_rowp``; ATT_P1 updates ``l`` on three chains of 7 cycles a chunk, so a
+command of one row taking part (the refetch rows' R1) runs at 5 to 7
+cycles a vector, and a row of more chunks than its chain's queue and the chunk
+credit hold lets the next row's chain overlap it only at its end; an
 ATT_IMP partial index enters the lanes 11 cycles after the previous row's
 at the earliest, so the rows of a group of fewer than 11 vectors may wait;
 the reduction unit takes ATT_P1's rows without its output reservation
