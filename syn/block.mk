@@ -57,6 +57,10 @@ SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_un
               vec_mpass spad_bank \
               regs cmdproc cp_lscmp \
               fault_mgr dma imptab topk topk_hist select attn opseq
+# Blocks of the macrocell's parameters, run one at a time on request (make
+# syn-block-B), not by syn-blocks: each needs more memory and time than the
+# smallcell blocks (run under the shared memory lock).
+SYN_BLOCKS_MACRO := array_macro
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
 SYN_PORT_PCT_pe_mul    := 10
@@ -182,6 +186,21 @@ SYN_RAMS_select        := 1
 SYN_TOP_attn           := nh_attn
 SYN_INST_attn          := u_top.u_attn
 SYN_PORT_PCT_attn      := 40
+# The macrocell's MAC array with its drain control (nh_array_accum, a block
+# wrapper connecting nh_mac_array and nh_accum as nh_npu_top does), so that
+# the drain select's paths from the drain control through the array back
+# into it are timed. Its parameters are the macrocell's own
+# (nh_npu_macrocell sets them on nh_npu_top, which passes them unchanged);
+# they are given here because the slang elaboration of the whole macrocell
+# that syn/unit_params.py runs takes about half an hour and 11 GB. The
+# hierarchy is kept, as make synth keeps it (the pair is mapped once); the
+# array's ports come from the sequencer's skew registers and the drain's
+# go to the vector unit's registers (10%).
+SYN_TOP_array_macro    := nh_array_accum
+SYN_FILES_array_macro  := syn/blocks/array_macro.f
+SYN_FIXED_PARAMS_array_macro := ARRAY_ROWS=32 ARRAY_COLS=16 VEC_LANES=32
+SYN_FLATTEN_array_macro := 0
+SYN_PORT_PCT_array_macro := 10
 
 # Memory mapping settings of synth.tcl and the macro Liberty files of sta.tcl.
 SYN_RAM_ENV = MACRO_LIBS="$(SYN_MACRO_LIBS)" RAM_LIB=syn/asap7/fakeram.lib.txt \
@@ -221,7 +240,7 @@ SYN_SUMMARY = awk -v blk=$(2) ' \
     printf "%-16s slack %8.1f ps %-8s cells %7d  macros %3d  area %8.0f um2  TNS %.1f ps |%s\n", \
       blk, ws, (ws < 0 ? "VIOLATED" : "MET"), cells, macros, area, tns, groups }' $(1) $(3)
 
-.PHONY: syn-blocks $(addprefix syn-block-,$(SYN_BLOCKS))
+.PHONY: syn-blocks $(addprefix syn-block-,$(SYN_BLOCKS) $(SYN_BLOCKS_MACRO))
 
 syn-blocks: $(addprefix syn-block-,$(SYN_BLOCKS))
 	@echo "== block timing at $(SYN_PERIOD) ps, ASAP7 slow corner"
@@ -231,16 +250,24 @@ syn-blocks: $(addprefix syn-block-,$(SYN_BLOCKS))
 	  grep -q -e VIOLATED -e ERROR $(SYN_BUILD)/$$b/summary.txt && fail=1; \
 	done; exit $$fail
 
-$(addprefix syn-block-,$(SYN_BLOCKS)): syn-block-%:
+# A block's sources are SYN_FILELIST unless it names its own (SYN_FILES_B);
+# its parameters are derived from its smallcell instance unless it gives
+# them (SYN_FIXED_PARAMS_B) or the command line does (SYN_PARAMS_B);
+# SYN_FLATTEN_B 0 keeps its hierarchy.
+$(addprefix syn-block-,$(SYN_BLOCKS) $(SYN_BLOCKS_MACRO)): syn-block-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/$*
 	@rm -f $(SYN_BUILD)/$*/summary.txt $(SYN_BUILD)/$*/sta.rpt $(SYN_BUILD)/$*/*.stat
 	@$(if $(filter command line,$(origin SYN_PARAMS_$*)), \
 	  echo "$(SYN_PARAMS_$*)", \
-	  python3 syn/unit_params.py --filelist $(SYN_FILELIST) '$(SYN_INST_$*)') \
+	  $(if $(SYN_FIXED_PARAMS_$*), \
+	  echo "$(SYN_FIXED_PARAMS_$*)", \
+	  python3 syn/unit_params.py --filelist $(SYN_FILELIST) '$(SYN_INST_$*)')) \
 	  > $(SYN_BUILD)/$*/params.txt
 	@echo "synthesis: $* ($(SYN_TOP_$*) $$(cat $(SYN_BUILD)/$*/params.txt))"
-	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYN_TOP_$*) FILELIST=$(SYN_FILELIST) \
+	@TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) TOP=$(SYN_TOP_$*) \
+	  FILELIST=$(or $(SYN_FILES_$*),$(SYN_FILELIST)) \
+	  $(if $(SYN_FLATTEN_$*),FLATTEN=$(SYN_FLATTEN_$*)) \
 	  PARAMS="$$(cat $(SYN_BUILD)/$*/params.txt)" $(SYN_RAM_ENV_$(SYN_RAMS_$*)) \
 	  DFF_LIB=$(SYN_DFF_LIB) LIBS="$(SYN_LIBS)" DONT_USE="$(SYN_DONT_USE)" \
 	  PERIOD=$(SYN_PERIOD) NETLIST=$(SYN_BUILD)/$*/$(SYN_TOP_$*).v \
