@@ -655,6 +655,10 @@ nh_fifo_ram          (W, DEPTH) same ports as nh_fifo_flop, storage in
 nh_skid_buf (W)      ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``,
                      ``m_data``; full throughput, ``s_ready`` from a flop
 nh_clock_gate        ``clk``, ``en``, ``test_en``, ``gclk`` (latch-based model)
+nh_dup_reg           (COPIES, W, RESET) ``en``, ``d`` (COPIES*W), ``q``
+                     (COPIES*W): a register per copy, each kept as its own flop
+nh_delay_line        (W, DEPTH) ``in_valid``, ``in_data`` (W), ``out_valid``,
+                     ``out_data``: DEPTH registers, data loaded with its valid
 nh_fifo_rf           (W, DEPTH) same ports as nh_fifo_flop; gated entry clocks,
                      one-hot head pointer
 nh_rf_1r1w           (WORDS, W) same ports as nh_ram_1r1w; up to 4,096 bits a

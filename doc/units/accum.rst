@@ -41,7 +41,8 @@ tile_done_fp     1               that tile is BF16 (two FP32 partial sums)
 tile_done_i4     1               that tile is INT4 (two outputs per PE)
 tile_done_wide   1               INT4: the tile's upper half holds outputs
 arr_dr_shift     ARRAY_COLS      one register copy per column: shift one step
-arr_dr_bank      ARRAY_COLS      one register copy per column: bank being shifted
+arr_dr_bank      ARRAY_COLS      one register copy per column: bank being
+                                 shifted (each copy of both a flop of its own)
 arr_dr_data      VEC_LANES*32    rows 0..DR_ROWS-1 of that bank
 arr_dr_data_odd  VEC_LANES*32    BF16: the odd partial sums of those rows
 credit_ret       1               pulse to the sequencer: one bank drained
@@ -58,8 +59,11 @@ Operation
   reset or abort). At most two tiles are held, one per bank; a counter keeps
   the tiles waiting to be shifted.
 * A shift step is issued (``shift_next``) when a tile waits and the output
-  FIFO has a free entry; the step is registered into the per-column
-  ``arr_dr_shift`` copies and applied at the next edge, when the same edge
+  FIFO has a free entry; the step and its bank are registered into the
+  per-column ``arr_dr_shift`` and ``arr_dr_bank`` copies (``nh_dup_reg``:
+  one flop per copy, kept apart in synthesis, so each drives one column of
+  the array and not the whole array) and applied at the next edge, when
+  the same edge
   writes rows 0..DR_ROWS-1 (the vector) into the FIFO with its ``dr_row0``
   and ``dr_last``. A tile takes ``ARRAY_ROWS/DR_ROWS`` steps (16 in
   macrocell, 4 in smallcell), in row order.

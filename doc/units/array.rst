@@ -96,8 +96,15 @@ select of the drained vector is in the array at those rows (column c's
 copy of ``dr_bank``), so no PE has a bank multiplexer on its drain
 output. The operand sequencer's credits
 guarantee that a bank being shifted receives no k-step (checked by
-``nh_array_chk``). ``dr_shift`` comes as one register copy per column from
-the drain control, which keeps its fan-out per copy at ``ARRAY_ROWS``.
+``nh_array_chk``). ``dr_shift`` and ``dr_bank`` come as one register copy
+per column from the drain control, each copy a flop of its own
+(``nh_dup_reg``, which synthesis does not merge with the equal copies of
+the other columns): a copy drives the bank registers' clock-gate enables
+of the ``ARRAY_ROWS`` PEs of its column and, for ``dr_bank``, that
+column's ``2*DR_ROWS`` words of the drained-vector select, so no drain
+signal reaches the whole array from one flop. Both are registered in the
+cycle before the step they apply, so the enables reach the clock gates'
+latches early in the cycle of the step.
 
 Tile completion
 ---------------

@@ -167,6 +167,31 @@ Combinational cells
    power of two with ones below bit 0. ``count`` (clog2(W+1) bits) is W and
    ``all_zero`` is 1 for a zero word.
 
+Fan-out copies and delay lines
+------------------------------
+
+``nh_dup_reg`` (COPIES, W, RESET)
+   ``COPIES`` registers of ``W`` bits, copy i loaded from slice i of ``d``
+   at a rising edge of ``clk`` where ``en`` is high; with ``RESET`` 1 a
+   synchronous ``rst`` clears every copy, with ``RESET`` 0 there is no
+   reset (the user defines ``q`` before it reads it). Each copy drives one
+   share of the loads of a signal with a wide fan-out. Synthesis merges
+   registers of equal inputs into one flop, which would put every load back
+   on one net; each copy's register carries the ``keep`` attribute, so it
+   stays a flop of its own. Used by the drain control for its per-column
+   drain shift and bank select (:doc:`accum`).
+
+``nh_delay_line`` (W, DEPTH)
+   ``DEPTH`` registers in a line: ``in_valid`` and ``in_data`` come out on
+   ``out_valid`` and ``out_data`` ``DEPTH`` cycles later (``DEPTH`` 0: the
+   inputs themselves). The valid bits are control state, cleared by
+   ``rst``; a data stage loads only when the stage before it holds a valid
+   entry (the first stage: when ``in_valid`` is high), so the data of a
+   bubble is not moved. Used for the operand sequencer's row and column
+   skew (:doc:`opseq`, "Emitter, zero points and skew"), one instance per
+   array row (``OPD_W`` bits, depth r) and per column (the B link's bits,
+   depth c).
+
 Clock gate
 ----------
 

@@ -49,8 +49,9 @@ nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
                    credits, masks, zero-point subtraction, the FP8 widening
                    and the edge skew instance.
 nh_opseq_skew      Edge skew of the emitter: the row and column delay
-                   registers and the shared chain of k-step flags (section
-                   "Emitter, zero points and skew").
+                   lines (``nh_delay_line`` of :doc:`common`, one per row
+                   and per column) and the shared chain of k-step flags
+                   (section "Emitter, zero points and skew").
 nh_opseq_widen     FP8 (E4M3 or E5M2) to BF16 widening of one byte; one
                    instance per array row and per array column in
                    nh_opseq_emit (section "FP8").
