@@ -16,10 +16,13 @@ Blocks
 ================== ============================================================
 Module             Function
 ================== ============================================================
-nh_opseq           Top: command intake and keep-list header instances,
-                   the sharing of OPA lane 0, the tile information
-                   instance, issue port status (``quiesced``,
+nh_opseq           Top: the command intake, datapath and tile information
+                   instances, issue port status (``quiesced``,
                    ``progress``), the scratchpad write fields tied to zero.
+nh_opseq_intake    Command intake: the command (``nh_opseq_cmd``) and
+                   keep-list header (``nh_opseq_klhdr``) instances and the
+                   sharing of OPA lane 0 between the header read and the A
+                   side.
 nh_opseq_datapath  Tile walk and operand path: the tile loop, the k-step
                    loop and the operand path instances, the tile order
                    FIFO (section "Tile information").
