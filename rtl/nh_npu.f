@@ -6,6 +6,8 @@ rtl/common/nh_axi4_slice.v
 rtl/common/nh_axil_slice.v
 rtl/common/nh_cdc_req_ack.v
 rtl/common/nh_clock_gate.v
+rtl/common/nh_delay_line.v
+rtl/common/nh_dup_reg.v
 rtl/common/nh_cg_reg.v
 rtl/common/nh_fifo_flop.v
 rtl/common/nh_fifo_rf.v

@@ -104,10 +104,12 @@ module nh_accum #(
   reg  [   FREE_W-1:0] free_reg;
   reg  [   FREE_W-1:0] free_next;
   reg                  shift_next;
-  reg  [     COLS-1:0] shift_reg;
-  // One copy of the bank select per column, like the shift: the select fans
-  // out to every accumulator of its column.
-  reg  [     COLS-1:0] shift_bank_reg;
+  // One copy of the shift and of the bank select per column, each a flop
+  // of its own (nh_dup_reg): a copy drives the bank clock-gate enables of
+  // its column's accumulators and (bank) its words of the drained-vector
+  // select, so no drain signal reaches the whole array from one flop.
+  wire [     COLS-1:0] shift_q;
+  wire [     COLS-1:0] shift_bank_q;
   reg                  shift_fp_reg;
   // The applied step: valid (control), and its INT4 half and tile end
   reg                  applied_reg;
@@ -240,7 +242,6 @@ module nh_accum #(
       iss_bank_reg <= 1'b0;
       iss_half_reg <= 1'b0;
       free_reg     <= FREE_ALL;
-      shift_reg    <= {COLS{1'b0}};
       applied_reg  <= 1'b0;
       push_row_reg <= {ROW_W{1'b0}};
       credit_reg   <= 1'b0;
@@ -252,7 +253,6 @@ module nh_accum #(
       iss_bank_reg <= iss_bank_next;
       iss_half_reg <= iss_half_next;
       free_reg     <= free_next;
-      shift_reg    <= {COLS{shift_next}} & shift_cols;
       applied_reg  <= shift_next;
       push_row_reg <= push_row_next;
       credit_reg   <= credit_next;
@@ -263,10 +263,35 @@ module nh_accum #(
     end
   end
 
+  // Per-column copies of the step (cleared by reset and abort, like the
+  // other control registers) and of its bank (loaded with the step).
+  nh_dup_reg #(
+      .COPIES(COLS),
+      .W     (1),
+      .RESET (1)
+  ) u_shift_cp (
+      .clk(clk),
+      .rst(rst | abort_req),
+      .en (1'b1),
+      .d  ({COLS{shift_next}} & shift_cols),
+      .q  (shift_q)
+  );
+
+  nh_dup_reg #(
+      .COPIES(COLS),
+      .W     (1),
+      .RESET (0)
+  ) u_bank_cp (
+      .clk(clk),
+      .rst(1'b0),
+      .en (shift_next),
+      .d  ({COLS{iss_bank_reg}}),
+      .q  (shift_bank_q)
+  );
+
   // The bank select and format travel with the shift they belong to.
   always @(posedge clk) begin
     if (shift_next) begin
-      shift_bank_reg  <= {COLS{iss_bank_reg}};
       shift_fp_reg    <= step_fp;
       shift_i4_reg    <= step_i4;
       shift_half_reg  <= iss_half_reg;
@@ -499,8 +524,8 @@ module nh_accum #(
   assign dr_sum_valid = dsum_valid_reg;
   assign dr_sum       = dsum_reg;
 
-  assign arr_dr_shift = shift_reg;
-  assign arr_dr_bank  = shift_bank_reg;
+  assign arr_dr_shift = shift_q;
+  assign arr_dr_bank  = shift_bank_q;
   assign credit_ret   = credit_reg;
   assign quiesced     = quiesced_reg;
   assign dr_data      = fifo_m_data[DATA_W-1:0];
