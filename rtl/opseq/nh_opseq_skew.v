@@ -1,8 +1,9 @@
 // nh_opseq_skew: edge skew of the k-step emitter.
 // Function: delays the E2 operands of array row r by r registers and those
-// of column c by c registers, so that a k-step meets every PE on the
-// wavefront; the k-step flags follow the rows through one shared chain
-// (row 0 takes the E2 flags directly). The injection row's k_inj follows
+// of column c by c registers (one nh_delay_line per row and per column), so
+// that a k-step meets every PE on the wavefront; the k-step flags follow
+// the rows through one shared chain (row 0 takes the E2 flags directly).
+// The injection row's k_inj follows
 // inj_row, which the emitter holds from the injected tile's start until its
 // last k-step has left the array. Only reset clears the valid chains: an
 // abort clears E1 and E2 in the emitter, and k-steps already in the skew
@@ -107,42 +108,21 @@ module nh_opseq_skew #(
       end
     end
 
+    // Row r's A operand: a delay line of r stages (row 0 direct).
     for (g = 0; g < ROWS; g = g + 1) begin : g_row_skew
       localparam integer RIDX_I = g;
       localparam [4:0] RIDX = RIDX_I[4:0];
-      if (g == 0) begin : g_direct
-        assign a_edge[0+:OPD_W] = e2_a[0+:OPD_W];
-        assign a_valid_edge[0]  = e2_av[0];
-      end else begin : g_delay
-        reg [OPD_W-1:0] sk_a_reg[0:g-1];
-        reg [      g-1:0] sk_v_reg;
-        wire [     g-1:0] sk_v_shift;
-        integer i;
-        if (g == 1) begin : g_one
-          assign sk_v_shift = e2_av[g];
-        end else begin : g_more
-          assign sk_v_shift = {sk_v_reg[g-2:0], e2_av[g]};
-        end
-        always @(posedge clk) begin
-          if (rst) begin
-            sk_v_reg <= {g{1'b0}};
-          end else begin
-            sk_v_reg <= sk_v_shift;
-          end
-        end
-        always @(posedge clk) begin
-          if (e2_av[g]) begin
-            sk_a_reg[0] <= e2_a[g*OPD_W+:OPD_W];
-          end
-          for (i = 1; i < g; i = i + 1) begin
-            if (sk_v_reg[i-1]) begin
-              sk_a_reg[i] <= sk_a_reg[i-1];
-            end
-          end
-        end
-        assign a_edge[g*OPD_W+:OPD_W] = sk_a_reg[g-1];
-        assign a_valid_edge[g]        = sk_v_reg[g-1];
-      end
+      nh_delay_line #(
+          .W    (OPD_W),
+          .DEPTH(g)
+      ) u_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .in_valid (e2_av[g]),
+          .in_data  (e2_a[g*OPD_W+:OPD_W]),
+          .out_valid(a_valid_edge[g]),
+          .out_data (a_edge[g*OPD_W+:OPD_W])
+      );
       assign k_valid_edge[g] = fl_kv_reg[g];
       assign k_first_edge[g] = fl_first_reg[g];
       assign k_last_edge[g]  = fl_last_reg[g];
@@ -155,40 +135,19 @@ module nh_opseq_skew #(
       assign k_inj_edge[g]   = fl_inj_reg[g] & (inj_row == RIDX);
     end
 
+    // Column c's B operand: a delay line of c stages (column 0 direct).
     for (g = 0; g < COLS; g = g + 1) begin : g_col_skew
-      if (g == 0) begin : g_direct
-        assign b_edge[0+:BOPD_W] = e2_b[0+:BOPD_W];
-        assign b_valid_edge[0]  = e2_bv[0];
-      end else begin : g_delay
-        reg [BOPD_W-1:0] sk_b_reg[0:g-1];
-        reg [      g-1:0] sk_v_reg;
-        wire [     g-1:0] sk_v_shift;
-        integer i;
-        if (g == 1) begin : g_one
-          assign sk_v_shift = e2_bv[g];
-        end else begin : g_more
-          assign sk_v_shift = {sk_v_reg[g-2:0], e2_bv[g]};
-        end
-        always @(posedge clk) begin
-          if (rst) begin
-            sk_v_reg <= {g{1'b0}};
-          end else begin
-            sk_v_reg <= sk_v_shift;
-          end
-        end
-        always @(posedge clk) begin
-          if (e2_bv[g]) begin
-            sk_b_reg[0] <= e2_b[g*BOPD_W+:BOPD_W];
-          end
-          for (i = 1; i < g; i = i + 1) begin
-            if (sk_v_reg[i-1]) begin
-              sk_b_reg[i] <= sk_b_reg[i-1];
-            end
-          end
-        end
-        assign b_edge[g*BOPD_W+:BOPD_W] = sk_b_reg[g-1];
-        assign b_valid_edge[g]        = sk_v_reg[g-1];
-      end
+      nh_delay_line #(
+          .W    (BOPD_W),
+          .DEPTH(g)
+      ) u_dl (
+          .clk      (clk),
+          .rst      (rst),
+          .in_valid (e2_bv[g]),
+          .in_data  (e2_b[g*BOPD_W+:BOPD_W]),
+          .out_valid(b_valid_edge[g]),
+          .out_data (b_edge[g*BOPD_W+:BOPD_W])
+      );
     end
   endgenerate
 
