@@ -71,6 +71,7 @@ rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
+rtl/opseq/nh_opseq_intake.v
 rtl/opseq/nh_opseq_klhdr.v
 rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_datapath.v

@@ -1,5 +1,5 @@
 // nh_compute_binds: attaches the compute path checkers to every nh_opseq,
-// nh_mac_array and nh_accum instance.
+// nh_opseq_intake, nh_mac_array and nh_accum instance.
 bind nh_opseq nh_opseq_chk #(
     .OPA_LANES (OPA_LANES),
     .OPB_LANES (OPB_LANES),
@@ -124,14 +124,14 @@ bind nh_accum nh_accum_chk #(
     .dr_sum        (dr_sum)
 );
 
-// Keep-list header read of the operand sequencer
-bind nh_opseq nh_opseq_klhdr_chk #(
+// Keep-list header read of the operand sequencer (in its command intake)
+bind nh_opseq_intake nh_opseq_klhdr_chk #(
     .OPA_LANES(OPA_LANES),
     .WA_W     (WA_W)
 ) u_nh_opseq_klhdr_chk (
     .clk         (clk),
     .rst         (rst),
-    .abort_req   (abort_req),
+    .abort_req   (flush),
     .kl_rd_valid (kl_rd_valid),
     .kl_rd_ready (opa_req_ready[0]),
     .kl_rd_addr  (kl_rd_addr),

@@ -1,7 +1,7 @@
 // nh_opseq_klhdr_chk: concurrent assertions of the operand sequencer's
-// keep-list header read, bound to nh_opseq: the read holds OPA lane 0 with a
-// stable address until granted (outside abort) and only while the A side
-// requests nothing on that lane; its response is a lane-0 response and never
+// keep-list header read, bound to nh_opseq_intake: the read holds OPA lane
+// 0 with a stable address until granted (outside abort) and only while the
+// A side requests nothing on that lane; its response is a lane-0 response and never
 // reaches the A side; no tile starts before the header check is done.
 // Cover points: a header read, a command without output rows.
 `include "nh_defs.vh"

@@ -1,6 +1,7 @@
 // nh_opseq: operand sequencer, the ARRAY engine's issue port.
-// Function: takes MATMUL, CONV and DWCONV descriptors (nh_opseq_cmd: checks,
-// command fields, stride products) and its keep-list header (nh_opseq_klhdr);
+// Function: takes MATMUL, CONV and DWCONV descriptors and their keep-list
+// header (nh_opseq_intake: checks, command fields and stride products in
+// nh_opseq_cmd, the header read on OPA lane 0 in nh_opseq_klhdr);
 // its datapath (nh_opseq_datapath) walks output tiles (nh_opseq_tile) and
 // k-step groups (nh_opseq_kloop), fetches A and B through the OPA and OPB
 // lanes into double-buffered corner-turn registers (nh_opseq_fetch) and the
@@ -139,8 +140,6 @@ module nh_opseq #(
       3 + 2 * BA_W + 16 + 9;
   /* verilator lint_on UNUSEDPARAM */
   localparam integer CHK_W = 12;
-  // OPA lane 0 (the keep-list header read)
-  localparam [OPA_LANES-1:0] OPA_LANE0 = 1;
   localparam integer OPA_EXP = (ROWS >= 8) ? ROWS / 8 : 1;
   // B operand lanes plus the parameter lane of the B zero points.
   localparam integer OPB_EXP = ((COLS >= 8) ? COLS / 8 : 1) + 1;
@@ -217,8 +216,8 @@ module nh_opseq #(
 
   assign flush = abort_req;
 
-  // Keep-list header read (KL_TOKENS) during setup, on OPA lane 0.
-  wire              kl_done;
+  // Keep-list header read (KL_TOKENS) during setup, on OPA lane 0, in the
+  // command intake.
   wire              kl_tokens;
   wire [      15:0] kl_count;
   wire              kl_hm_n;
@@ -231,12 +230,8 @@ module nh_opseq #(
   wire              kl_k_tail;
   wire              kl_hm_g;
   wire              kl_zero;
-  wire              kl_err;
   wire              kl_poison_valid;
   wire [  BA_W-1:0] kl_poison_addr;
-  wire              kl_rd_valid;
-  wire [  WA_W-1:0] kl_rd_addr;
-  wire              kl_rsp_mine;
   wire              kl_inflight;
   wire              late_derr;
   wire              zb_fail;
@@ -244,159 +239,117 @@ module nh_opseq #(
   wire              drop;
   wire              opnd_outstanding;
 
-  nh_opseq_cmd #(
-      .BA_W       (BA_W),
-      .CHK_W      (CHK_W),
-      .A_ROW_SLOTS(ROWS / OPA_LANES),
-      .B_ROW_SLOTS(COLS / (OPB_LANES - 1)),
-      .ARRAY_COLS (COLS)
-  ) u_cmd (
-      .clk       (clk),
-      .rst       (rst),
-      .flush     (flush),
-      .cmd_valid (cmd_valid),
-      .cmd_ready (cmd_ready),
-      .cmd_desc  (cmd_desc),
-      .accept    (accept),
-      .cmd_err   (cmd_err),
-      .chk       (chk),
-      .busy      (busy),
-      .kl_done   (kl_done),
-      .kl_err    (kl_err),
-      .late_derr (late_derr),
-      .zb_fail   (zb_fail),
-      .rd_outstanding(opnd_outstanding),
-      .run_derr  (run_derr),
-      .drop      (drop),
-      .run_done  (run_done),
-      .derr_taken(derr_taken),
-      .tile_go   (tile_go),
-      .in_run    (in_run),
-      .in_derr   (in_derr),
-      .conv      (conv),
-      .dw        (dw),
-      .bf16      (bf16),
-      .f8        (f8),
-      .f8_e5     (f8_e5),
-      .i4        (i4),
-      .a_signed  (a_signed),
-      .b_signed  (b_signed),
-      .a_kmajor  (a_kmajor),
-      .b_kmajor  (b_kmajor),
-      .pace      (pace),
-      .pace_lead (pace_lead),
-      .grouped   (grouped),
-      .a_plane   (a_plane),
-      .c_trans   (c_trans),
-      .group_k   (group_k),
-      .a_gkmajor (a_gkmajor),
-      .a_gstride (a_gstride),
-      .b_gstride (b_gstride),
-      .group_skip(group_skip),
-      .acc_en    (acc_en),
-      .acc_base  (acc_base),
-      .acc_stride(acc_stride),
-      .out_shift (out_shift),
-      .a_zp      (a_zp),
-      .a_base    (a_base),
-      .b_base    (b_base),
-      .c_base    (c_base),
-      .p_base    (p_base),
-      .a_stride  (a_stride),
-      .b_stride  (b_stride),
-      .c_stride  (c_stride),
-      .img_stride(img_stride),
-      .c_pitch   (c_pitch),
-      .dim_m     (dim_m),
-      .dim_n     (dim_n),
-      .dim_k     (dim_k),
-      .dim_batch (dim_batch),
-      .dim_oh    (dim_oh),
-      .dim_ow    (dim_ow),
-      .dim_kh    (dim_kh),
-      .dim_kw    (dim_kw),
-      .sh_as     (sh_as),
-      .sw_cp     (sw_cp),
-      .dh_as     (dh_as),
-      .dw_cp     (dw_cp),
-      .cp_bs     (cp_bs)
-  );
-
-  nh_opseq_klhdr #(
-      .BA_W(BA_W)
-  ) u_klhdr (
-      .clk         (clk),
-      .rst         (rst),
-      .flush       (flush),
-      .accept      (accept),
-      .cmd_err     (cmd_err),
-      .d_w1        (cmd_desc[`NH_DW(1)]),
-      .conv        (conv),
-      .dim_m       (dim_m),
-      .dim_batch   (dim_batch),
-      .dim_oh      (dim_oh),
-      .dim_ow      (dim_ow),
-      .dim_n       (dim_n),
-      .d_hm_n      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_N]),
-      .d_head_n    (cmd_desc[`NH_AR_OUT_WORD*32+:16]),
-      .d_hm_k      (cmd_desc[`NH_AR_FLAGS_WORD*32+`NH_AR_HM_K]),
-      .d_grouped   ((cmd_desc[`NH_HDR_OPCODE] == `NH_OP_MATMUL) &
-                    cmd_desc[`NH_AR_KERN_WORD*32]),
-      .d_head_k    (cmd_desc[`NH_AR_OUT_WORD*32+16+:16]),
-      .bf16        (bf16),
-      .dim_k       (dim_k),
-      .kl_base     (kl_base),
-      .kl_shift    (kl_shift),
-      .rd_valid    (kl_rd_valid),
-      .rd_ready    (opa_req_ready[0]),
-      .rd_addr     (kl_rd_addr),
-      .rsp_valid   (opa_rsp_valid[0]),
-      .rsp_data    (opa_rsp_rdata[31:0]),
-      .rsp_poison  (opa_rsp_poison[0]),
-      .rsp_mine    (kl_rsp_mine),
-      .inflight    (kl_inflight),
-      .done        (kl_done),
-      .tokens      (kl_tokens),
-      .count       (kl_count),
-      .hm_n        (kl_hm_n),
-      .hmask       (kl_hmask),
-      .nmask       (kl_nmask),
-      .head_n      (kl_head_n),
-      .hm_k        (kl_hm_k),
-      .head_kw     (kl_head_kw),
-      .kmask       (kl_kmask),
-      .k_tail      (kl_k_tail),
-      .hm_g        (kl_hm_g),
-      .zero_rows   (kl_zero),
-      .count_err   (kl_err),
-      .poison_valid(kl_poison_valid),
-      .poison_addr (kl_poison_addr)
-  );
-
-  // -------------------------------------------------------------------------
-  // OPA lane 0 carries the keep-list header read in setup, when the A side
-  // has no read; its response is not the A side's.
-  // -------------------------------------------------------------------------
+  // OPA lanes of the A side; lane 0 is shared with the keep-list header
+  // read in nh_opseq_intake.
   wire [OPA_LANES-1:0]      op_a_req_valid;
   wire [OPA_LANES-1:0]      op_a_req_ready;
   wire [OPA_LANES*WA_W-1:0] op_a_req_addr;
   wire [OPA_LANES-1:0]      op_a_rsp_valid;
 
-  assign opa_req_valid  = op_a_req_valid | (OPA_LANE0 & {OPA_LANES{kl_rd_valid}});
-  assign op_a_req_ready = opa_req_ready & ~(OPA_LANE0 & {OPA_LANES{kl_rd_valid}});
-  assign op_a_rsp_valid = opa_rsp_valid & ~(OPA_LANE0 & {OPA_LANES{kl_rsp_mine}});
-
-  // Lane 0 address: the header read while it is requested.
-  genvar ga;
-  generate
-    for (ga = 0; ga < OPA_LANES; ga = ga + 1) begin : g_opa_addr
-      if (ga == 0) begin : g_lane0
-        assign opa_req_addr[WA_W-1:0] = kl_rd_valid ? kl_rd_addr : op_a_req_addr[WA_W-1:0];
-      end else begin : g_lane
-        assign opa_req_addr[ga*WA_W+:WA_W] = op_a_req_addr[ga*WA_W+:WA_W];
-      end
-    end
-  endgenerate
+  nh_opseq_intake #(
+      .ARRAY_ROWS(ROWS),
+      .ARRAY_COLS(COLS),
+      .OPA_LANES (OPA_LANES),
+      .OPB_LANES (OPB_LANES),
+      .WA_W      (WA_W),
+      .BA_W      (BA_W),
+      .CHK_W     (CHK_W)
+  ) u_intake (
+      .clk            (clk),
+      .rst            (rst),
+      .flush          (flush),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd_desc       (cmd_desc),
+      .busy           (busy),
+      .kl_base        (kl_base),
+      .kl_shift       (kl_shift),
+      .opa_req_valid  (opa_req_valid),
+      .opa_req_ready  (opa_req_ready),
+      .opa_req_addr   (opa_req_addr),
+      .opa_rsp_valid  (opa_rsp_valid),
+      .opa_rsp_rdata0 (opa_rsp_rdata[31:0]),
+      .opa_rsp_poison0(opa_rsp_poison[0]),
+      .op_a_req_valid (op_a_req_valid),
+      .op_a_req_ready (op_a_req_ready),
+      .op_a_req_addr  (op_a_req_addr),
+      .op_a_rsp_valid (op_a_rsp_valid),
+      .accept         (accept),
+      .cmd_err        (cmd_err),
+      .chk            (chk),
+      .late_derr      (late_derr),
+      .zb_fail        (zb_fail),
+      .rd_outstanding (opnd_outstanding),
+      .run_derr       (run_derr),
+      .drop           (drop),
+      .run_done       (run_done),
+      .derr_taken     (derr_taken),
+      .tile_go        (tile_go),
+      .in_run         (in_run),
+      .in_derr        (in_derr),
+      .conv           (conv),
+      .dw             (dw),
+      .bf16           (bf16),
+      .f8             (f8),
+      .f8_e5          (f8_e5),
+      .i4             (i4),
+      .a_signed       (a_signed),
+      .b_signed       (b_signed),
+      .a_kmajor       (a_kmajor),
+      .b_kmajor       (b_kmajor),
+      .pace           (pace),
+      .pace_lead      (pace_lead),
+      .grouped        (grouped),
+      .a_plane        (a_plane),
+      .c_trans        (c_trans),
+      .group_k        (group_k),
+      .a_gkmajor      (a_gkmajor),
+      .a_gstride      (a_gstride),
+      .b_gstride      (b_gstride),
+      .group_skip     (group_skip),
+      .acc_en         (acc_en),
+      .acc_base       (acc_base),
+      .acc_stride     (acc_stride),
+      .out_shift      (out_shift),
+      .a_zp           (a_zp),
+      .a_base         (a_base),
+      .b_base         (b_base),
+      .c_base         (c_base),
+      .p_base         (p_base),
+      .a_stride       (a_stride),
+      .b_stride       (b_stride),
+      .c_stride       (c_stride),
+      .img_stride     (img_stride),
+      .c_pitch        (c_pitch),
+      .dim_m          (dim_m),
+      .dim_n          (dim_n),
+      .dim_k          (dim_k),
+      .dim_batch      (dim_batch),
+      .dim_oh         (dim_oh),
+      .dim_ow         (dim_ow),
+      .dim_kh         (dim_kh),
+      .dim_kw         (dim_kw),
+      .sh_as          (sh_as),
+      .sw_cp          (sw_cp),
+      .dh_as          (dh_as),
+      .dw_cp          (dw_cp),
+      .cp_bs          (cp_bs),
+      .kl_tokens      (kl_tokens),
+      .kl_count       (kl_count),
+      .kl_hm_n        (kl_hm_n),
+      .kl_hmask       (kl_hmask),
+      .kl_nmask       (kl_nmask),
+      .kl_head_n      (kl_head_n),
+      .kl_hm_k        (kl_hm_k),
+      .kl_head_kw     (kl_head_kw),
+      .kl_kmask       (kl_kmask),
+      .kl_k_tail      (kl_k_tail),
+      .kl_hm_g        (kl_hm_g),
+      .kl_zero        (kl_zero),
+      .kl_poison_valid(kl_poison_valid),
+      .kl_poison_addr (kl_poison_addr),
+      .kl_inflight    (kl_inflight)
+  );
 
 
   // -------------------------------------------------------------------------
