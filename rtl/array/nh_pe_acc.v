@@ -74,10 +74,7 @@ module nh_pe_acc #(
   reg  [ACC_W-1:0] sum_term;
   reg  [ACC_W-1:0] sum_base;
   reg  [ACC_W-1:0] sum_new;
-  wire [      1:0] ev_sel;
-  wire [      1:0] od_sel;
-  wire [ACC_W-1:0] ev_rd;
-  wire [ACC_W-1:0] od_rd;
+  wire [      3:0] rd_sel;
   wire [ACC_W-1:0] wr_data;
   wire [ACC_W-1:0] sum_add;
   // The carry out of the add is dropped: sums wrap modulo 2^32.
@@ -103,30 +100,25 @@ module nh_pe_acc #(
   assign inj_acc  = prod_k_valid & prod_k_inj & prod_k_last & inj_sel & inj_tgt;
   assign acc_step = prod_k_valid & (prod_k_first | prod_valid | inj_acc);
 
-  // Two bank reads serve the three formats, each an AND-OR select with
-  // one-hot terms: the even read (bank registers E) and the odd read (odd
-  // bank registers O). In an integer step they are the bases of the INT8
-  // adder and of the INT4 second adder, E and O of the k-step's bank
-  // (nothing on the tile's first k-step, whose bases are zero); otherwise
-  // at most one of them selects, and their OR is the FP32 adder's partial
+  // One bank read serves both formats, an AND-OR select with one-hot
+  // terms: in an INT8 step the INT8 adder's bank (nothing on the tile's
+  // first k-step, whose base is zero), otherwise the FP32 adder's partial
   // sum (E or O of bank rd_bank, or nothing). No BF16 read falls in an
-  // integer step (the format changes only between commands); the pair uses
+  // INT8 step (the format changes only between commands); the pair uses
   // rd_data only for an FP32 addition.
-  assign ev_sel = prod_k_valid ? {~prod_k_first & prod_k_bank, ~prod_k_first & ~prod_k_bank} :
-      {rd_en & ~rd_odd & rd_bank, rd_en & ~rd_odd & ~rd_bank};
-  assign od_sel = prod_k_valid ? {~prod_k_first & prod_k_bank, ~prod_k_first & ~prod_k_bank} :
-      {rd_en & rd_odd & rd_bank, rd_en & rd_odd & ~rd_bank};
-  assign ev_rd = (g_bank[0].even_reg & {ACC_W{ev_sel[0]}}) |
-      (g_bank[1].even_reg & {ACC_W{ev_sel[1]}});
-  assign od_rd = (g_bank[0].odd_reg & {ACC_W{od_sel[0]}}) |
-      (g_bank[1].odd_reg & {ACC_W{od_sel[1]}});
-  assign rd_data = ev_rd | od_rd;
+  assign rd_sel = prod_k_valid ?
+      {2'b00, ~prod_k_first & prod_k_bank, ~prod_k_first & ~prod_k_bank} :
+      {rd_en & rd_odd & rd_bank, rd_en & rd_odd & ~rd_bank, rd_en & ~rd_odd & rd_bank,
+       rd_en & ~rd_odd & ~rd_bank};
+  assign rd_data = (g_bank[0].even_reg & {ACC_W{rd_sel[0]}}) |
+      (g_bank[1].even_reg & {ACC_W{rd_sel[1]}}) | (g_bank[0].odd_reg & {ACC_W{rd_sel[2]}}) |
+      (g_bank[1].odd_reg & {ACC_W{rd_sel[3]}});
 
   // One 32-bit add. The first k-step of a tile replaces the bank's sum;
   // later k-steps add their product modulo 2^32.
   always @* begin
     sum_term = prod_valid ? {{(ACC_W - PROD_W) {prod[PROD_W-1]}}, prod} : {ACC_W{1'b0}};
-    sum_base = ev_rd;
+    sum_base = rd_data;
   end
 
   // Both injection targets XOR the mask into the sum the k-step writes: on
@@ -160,7 +152,8 @@ module nh_pe_acc #(
   // valid product it adds zero. No BF16 write falls in an INT4 step (the
   // format changes only between commands).
   assign i4_step   = acc_step & prod_k_i4;
-  assign sum1_base = od_rd;
+  assign sum1_base = prod_k_first ? {ACC_W{1'b0}} :
+      (prod_k_bank ? g_bank[1].odd_reg : g_bank[0].odd_reg);
 
   always @* begin
     sum1_term = prod_valid ? {{(ACC_W - PROD1_W) {prod1[PROD1_W-1]}}, prod1} : {ACC_W{1'b0}};
