@@ -1150,6 +1150,33 @@ carry-save multiplier with its 14-bit adder, the 32-bit Brent-Kung adder,
 40,000 cells of the layout rule: with INT4 the smallcell array is not
 within that rule, and it has not been laid out.
 
+Sharing between the INT8, INT4 and BF16 paths of the pair, one attempt in
+two forms, each measured with ``make syn-block-pe_pair`` (flattened, 10%
+port delay) on the same loaded machine against the design without it
+(5,942 cells, 644.0 ps, measured again in the same series):
+
+* The two bank reads of a PE as two AND-OR selects, the even registers'
+  (the INT8 adder's base) and the odd registers' (the INT4 second adder's
+  base), with their OR as the FP32 adder's partial-sum read, in place of
+  the four-way read and the INT4 base multiplexer: 6,008 cells, 652.9 ps
+  (66 more).
+* The FP32 adder's 28-bit significand add done by the left PE's INT4
+  second adder (idle in BF16 steps), with 2:1 multiplexers on that adder's
+  operands: 6,096 cells, 685.8 ps (154 more).
+
+Neither is in the design: the multiplexers that let one adder serve two
+formats cost more cells than the adder they save. Stand-alone with the
+same script (flattened, not flow targets): a 32-bit Brent-Kung add of an
+18-bit sign-extended product maps to 169 cells, the 9x9 carry-save
+multiplier to 523 and the 9x5 one to 279; a merged 9x10 multiplier that
+forms a x w0 and a x w1 in INT4 steps and a x b otherwise was estimated,
+not built, at about the cells of the two it would replace (its INT8 mode
+needs a 4:2 stage and gating after the two row groups). The INT4 array
+therefore stays at 46,715 cells (``make syn-block-array_small``, not run
+again on this design, whose pair is unchanged), above the 40,000 of the
+layout rule; the second product and sum per PE are what 1,024 MACs per
+cycle ask for, so the rule is not met by sharing within the pair.
+
 Operand sequencer (``make syn-block-opseq SYN_BUILD=<folder>``, smallcell
 parameters, 40% port delay), before and after INT4 on the same machine:
 36,247 cells, 5,760 um2, worst slack 158.9 ps (in2out, ``abort_req`` to

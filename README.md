@@ -377,7 +377,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
 | operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
-| PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
+| PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4; the same again in this release's area attempt, whose two forms gave 6,008 and 6,096 cells and are not in the design); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
@@ -572,7 +572,12 @@ Targets, sign-off and flow:
   describes it.
 - MAC array with INT4 weights: `make syn-block-array_small` 46,715 cells,
   above the 40,000 of the layout rule (37,738 before INT4): the 9x5
-  multiplier and the second 32-bit adder of each PE.
+  multiplier and the second 32-bit adder of each PE. One attempt at
+  sharing between the pair's INT8, INT4 and BF16 paths, in two forms, made
+  the pair larger (`make syn-block-pe_pair`: 6,008 and 6,096 cells against
+  5,942: shared bank reads; the FP32 significand add on a PE's INT4 adder)
+  and is not in the design (synthesis page, "INT4 weights at double
+  rate"); the rule is not met by sharing within the pair.
 - Area of the smallcell units that `make pnr` lays out (aim 40,000 cells):
   the command processor (37,843 cells alone with SELECT and ATTN present,
   `ENG_PRESENT` 9'h1FF), the register unit (19,379), the MAC array with BF16
@@ -719,9 +724,7 @@ Weaknesses:
   self-tests only), and their boundary cases detect mass errors of about
   one P step, not of one mass unit; no MASS case runs in the SELECT unit
   bench.
-- Repeated code: the row and column skew chains of `nh_opseq_skew` are
-  the same delay-line structure written twice (one shared delay-line
-  module would serve both); `test_fp8_abort_drain` repeats the drain
+- Repeated code: `test_fp8_abort_drain` repeats the drain
   counter and the abort sequence of `test_bf16_abort_drain`, and
   `test_select_mass_abort` parts of `test_select_abort`, instead of
   sharing them through `dv/env`.
@@ -816,15 +819,17 @@ Weaknesses:
   cycles) are the candidates.
 - Lines of logic (lines that are neither blank nor comments, port and
   wire declarations included) against the coding standard's "about 600":
-  `nh_vec_core` 637, `nh_vec_eng` 624, `nh_vec_seq` 622 and `nh_opseq`
-  615 are just past it and not split; `nh_npu_top` has 1,312 such lines,
+  `nh_vec_core` 637, `nh_vec_eng` 624 and `nh_vec_seq` 622 are just past
+  it and not split; `nh_npu_top` has 1,312 such lines,
   of them 793 named port connections of its unit instances and 309 wire
   declarations, and 22 statements of logic (assignments and always
   blocks), and is not split. Within it after this release's splits:
   `nh_vec_att` 595 (872 before; its control, admission and item select
   are `nh_vec_att_ctl`, `_adm` and `_out`), `nh_opseq_emit` 526 (its edge
   skew is `nh_opseq_skew`), `nh_topk` 564 (its search state is
-  `nh_topk_search`) and the attention sequencer (`nh_attn` 599,
+  `nh_topk_search`), `nh_opseq` 573 (615 before; its command intake,
+  the command and keep-list header instances with the OPA lane 0 sharing,
+  is `nh_opseq_intake`, 260) and the attention sequencer (`nh_attn` 599,
   `nh_attn_sched` 594, `nh_attn_many` 581, `nh_attn_setup` 573); `nh_dma_dp`
   (597) and `nh_dma_walk` (587) are close to it. Some moved code of the
   attention sequencer (`nh_attn_many`, `nh_attn_seq`, `nh_attn_many_rfq`)
