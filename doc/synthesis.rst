@@ -508,10 +508,54 @@ net before placement buffers it), through the array's drain select
 ``dr_data`` into the accumulator's ``vin_data_reg``; gated-clock checks
 -34.0 ps (the clock-gate enables of the accumulator banks in the MAC
 array, borrowing the half period into their latch); ``clk_reg``
-+5,796.5 ps; the crossing paths +2,351.3 ps. Not fixed: the RTL holds one
-copy of the bank select per column (``shift_bank_reg``, ``ARRAY_COLS``
-flops of one value), which Yosys merges into one flop with every load; a
-layout would buffer the net, this synthesis does not.
++5,796.5 ps; the crossing paths +2,351.3 ps. The RTL of that design held
+one copy of the bank select per column (``shift_bank_reg``, ``ARRAY_COLS``
+flops of one value), which Yosys merged into one flop with every load; a
+layout would buffer the net, this synthesis does not (fixed since, below).
+
+Drain select of the macrocell array, fixed in the RTL: the drain control
+now registers its per-column copies of the drain shift and bank select as
+flops of their own (``nh_dup_reg``, a ``keep`` attribute on each copy's
+register, so synthesis does not merge equal copies), and each copy drives
+one column of the array: the bank clock-gate enables of that column's 32
+PEs and, for the bank select, that column's four 32-bit words of the
+drained-vector select (:doc:`units/accum`, :doc:`units/array`). The cycle
+behaviour is unchanged. The block ``array_macro`` (``nh_array_accum``: the
+array and the drain control connected as ``nh_npu_top`` connects them,
+macrocell parameters ``ARRAY_ROWS=32 ARRAY_COLS=16 VEC_LANES=32``,
+hierarchy kept as ``make synth`` keeps it, 10% port delay) times the path
+from the drain control through the array back into the drain control::
+
+   make syn-block-array_macro SYN_PATHS=10
+
+=======  =========  ===========  ===========  ===========  ==============
+Design   Cells      reg2reg      gated clock  in2reg       TNS
+=======  =========  ===========  ===========  ===========  ==============
+before   1,948,027  -893.7 ps    -34.0 ps     0.0 ps       -6,833,101.5 ps
+after    1,948,094  +723.1 ps    +699.0 ps    0.0 ps       0.0 ps
+=======  =========  ===========  ===========  ===========  ==============
+
+Before: the design of this release before the change (the same run
+reproduces the whole macrocell's failing paths): from
+``u_accum/arr_dr_bank[0]``, one flop with 2,097 loads (2,350.1 ps on its
+net), through the array's drain select into an entry of the drain
+control's output FIFO (the whole macrocell's report ends the same path in
+``vin_data_reg``, -878.5 ps there); the gated-clock check -34.0 ps at the
+bank registers' clock gates. After: every reported reg2reg path is the PE
+pair's second BF16 clock stage (from the FP32 adder's stage register into
+a bank register, +723.1 ps); the gated-clock checks keep 699.0 ps; the
+in2reg 0.0 ps is a latch borrow (584.9 ps) of a bank clock-gate enable
+from the injection column input ``inj_col`` through the array's
+per-column injection decode (224 loads per decoded column before
+placement, in2reg at 10% of the period here; in the configurations
+``inj_col`` is a held register of the operand sequencer), reg2out
++1,853.9 ps. reg2out and in2reg are the same before and after. Before,
+the merge had left three flops for the 32 copies (one bank select for the
+whole array, one shift for each half of the columns); the 16 bank-select
+and 16 shift flops after are 29 more (67 cells in all). Yosys took about 17 minutes (hierarchy
+kept, the pair mapped once), OpenSTA about 20 minutes and about 6 GB on
+the shared machine. The whole macrocell (``make synth``) was not
+synthesized with the change.
 
 Whole configurations on the design of commit 14b241d (the function
 evaluation unit's area change, the attention VEC operations, the VECTOR

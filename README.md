@@ -378,6 +378,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4; the same again in this release's area attempt, whose two forms gave 6,008 and 6,096 cells and are not in the design); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
+| MAC array with its drain control, the macrocell's parameters (32x16, 32 lanes), hierarchy kept as `make synth` keeps it | 1,948,094 cells, 246,000 um2; reg2reg +723.1 ps, gated clock +699.0 ps (the 0.0 ps worst is an in2reg latch borrow) with the drain shift and bank copies as flops of their own (1,948,027 cells, -893.7 ps and -34.0 ps before, from the merged bank-select flop's 2,097 loads) | `make syn-block-array_macro SYN_PATHS=10` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
@@ -456,10 +457,15 @@ Targets, sign-off and flow:
   alone before placement buffers it) through the array's drain select into
   the accumulator's `vin_data_reg`; the gated-clock checks -34.0 ps (the
   accumulator banks' clock-gate enables in the MAC array, borrowing the
-  whole half period into their latch); `clk_reg` +5,796.5 ps. Not fixed:
-  the RTL holds one copy of the bank select per column (`shift_bank_reg`),
-  which Yosys merges into one flop; the layout flow would buffer the net,
-  the whole-configuration synthesis does not. Its timing step first failed on the constraints'
+  whole half period into their latch); `clk_reg` +5,796.5 ps. Fixed in
+  the RTL since, not measured on the whole macrocell: the drain control's
+  per-column copies of the drain shift and bank select are flops of their
+  own (`nh_dup_reg`, not merged by synthesis), and the block of the
+  macrocell's array with its drain control (`make syn-block-array_macro
+  SYN_PATHS=10`, hierarchy kept) goes from -893.7 ps (reg2reg, the same
+  2,097-load net) and -34.0 ps (gated clock) to +723.1 ps and +699.0 ps,
+  total negative slack from -6,833 ns to 0 (synthesis page, "Drain select
+  of the macrocell array"). Its timing step first failed on the constraints'
   reference-leaf search in a netlist with hierarchy (fixed in
   `syn/nh_npu.sdc`, then run by the target's commands on the same
   netlist, 18.7 GB of memory); the smallcell's (commit 157a8ba, before this release's FP8,
