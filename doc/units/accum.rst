@@ -258,8 +258,12 @@ Timing
 ------
 
 One 32-bit adder per stage in the drain-side tree and in the tile sum. The
-unit is not among the blocks that the synthesis flow times on its own; it is
-timed inside the whole configuration (:doc:`../synthesis`).
+unit has no block of its own in the synthesis flow; with the macrocell's
+MAC array it is the block ``array_macro`` (``make syn-block-array_macro``,
+the drain select's path from the per-column copies through the array into
+the output FIFO and the checksum input register), and it is timed inside
+the whole configurations (:doc:`../synthesis`, "Drain select of the
+macrocell array").
 
 Verification status
 -------------------

@@ -415,9 +415,10 @@ networks rather than the Kogge-Stone map the flow gives to ``+``: each of
 these stages has the slack for the deeper network, and it has about half
 the cells. The synthesis flow times ``nh_pe_mul``, ``nh_pe_acc`` and
 ``nh_pe_pair`` as blocks of their own, and the smallcell array as
-``array_small`` (``make syn-blocks``, port delays 10% of the period);
-their results and the whole-configuration runs are in
-:doc:`../synthesis`.
+``array_small`` (``make syn-blocks``, port delays 10% of the period); the
+macrocell array with the drain control is ``array_macro`` (``make
+syn-block-array_macro``, hierarchy kept, run on its own); their results
+and the whole-configuration runs are in :doc:`../synthesis`.
 
 Verification status
 -------------------
