@@ -549,12 +549,16 @@ from the injection column input ``inj_col`` through the array's
 per-column injection decode (224 loads per decoded column before
 placement, in2reg at 10% of the period here; in the configurations
 ``inj_col`` is a held register of the operand sequencer), reg2out
-+1,853.9 ps. reg2out and in2reg are the same before and after. Before,
++1,853.9 ps. reg2out and in2reg are the same before and after. The worst
+path into the checksum input register ``vin_data_reg`` after the change is
++1,477.9 ps, from a lane's FP32 adder (``report_checks -to`` that register
+on the same netlist), so the drain select's path into it has at least
+that slack. Before,
 the merge had left three flops for the 32 copies (one bank select for the
 whole array, one shift for each half of the columns); the 16 bank-select
 and 16 shift flops after are 29 more (67 cells in all). Yosys took about 17 minutes (hierarchy
-kept, the pair mapped once), OpenSTA about 20 minutes and about 6 GB on
-the shared machine. The whole macrocell (``make synth``) was not
+kept, the pair mapped once), OpenSTA 21 minutes and 6.7 GB at its peak
+on the shared machine. The whole macrocell (``make synth``) was not
 synthesized with the change.
 
 Whole configurations on the design of commit 14b241d (the function

@@ -60,8 +60,8 @@ SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_un
 # Blocks of the macrocell's parameters, run one at a time on request (make
 # syn-block-B), not by syn-blocks: each takes far longer than the smallcell
 # blocks (array_macro: about 20 minutes of Yosys on a loaded machine, then
-# OpenSTA of about 1.9 million cells with about 6 GB; keep SYN_PATHS at 10
-# or below there).
+# OpenSTA of about 1.9 million cells, 21 minutes and 6.7 GB peak with
+# SYN_PATHS 10).
 SYN_BLOCKS_MACRO := array_macro
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
