@@ -1497,6 +1497,22 @@ cases fail only because the vector unit writes the pruned columns
 (``ti_col_mask`` is not taken there); the transposed-output test fails
 because the vector unit stores C_TRANS tiles row-major.
 
+Command intake module, skew delay lines and drain copies. With
+``nh_opseq_intake`` split from ``nh_opseq``, the edge skew on
+``nh_delay_line`` and the drain control's per-column copies as
+``nh_dup_reg`` (:doc:`accum`), the 40 smallcell tests that ``-k matmul -k
+conv -k bf16 -k int4 -k fp8 -k csum -k drain -k array`` selects pass
+(``python3 dv/run_tests.py --config smallcell``, the same 40 pass on the
+design before). Each of those tests was also run on both designs with a
+tracer bound to every ``nh_opseq`` and ``nh_accum`` instance (a
+verification aid that is not part of the repository), which wrote every
+change of the sequencer's outputs (issue port, OPA and OPB requests, fault
+events, tile information, array edge) and of the drain's outputs with its
+cycle; with each data field masked by its valid bit, the traces of the
+two designs are identical from the end of reset in all 40 tests, among
+them every smallcell ``test_matmul_*`` test. The macrocell tests were not
+run on this design in this series.
+
 Attention extensions. With A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the new
 tile information in place, the smallcell tests ``test_desc_errors``,
 ``test_ext_desc_errors``, ``test_gemm_random``, ``test_gemm_layouts``,
