@@ -553,7 +553,13 @@ placement, in2reg at 10% of the period here; in the configurations
 path into the checksum input register ``vin_data_reg`` after the change is
 +1,477.9 ps, from a lane's FP32 adder (``report_checks -to`` that register
 on the same netlist), so the drain select's path into it has at least
-that slack. Before,
+that slack. From the copies (``report_checks -from`` their flops on the same
+netlist): a bank-select copy drives 132 loads (244.2 ps on its net) and
+its worst path is a bank register's clock-gate enable, at the latch at
+371.0 ps, +879.0 ps before the latch opens (no time borrowed); a shift
+copy drives 97 loads (182.4 ps), its worst enable at 307.8 ps, +942.2 ps.
+Before, the enables from the merged bank flop borrowed the whole half
+period. Before,
 the merge had left three flops for the 32 copies (one bank select for the
 whole array, one shift for each half of the columns); the 16 bank-select
 and 16 shift flops after are 29 more (67 cells in all). Yosys took about 17 minutes (hierarchy
