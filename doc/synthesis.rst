@@ -1312,6 +1312,14 @@ field through the acceptance-cycle checks into the fault info register.
 In the smallcell the B lead is constant off (its ROW sides are not paced),
 so synthesis removes its logic; the macrocell was not synthesized again.
 
+With the command intake moved into ``nh_opseq_intake`` and the edge skew
+on ``nh_delay_line`` (the same logic; the block is flattened), the same
+target on this release's design, both runs in one series on the loaded
+machine: 38,244 cells, 6,000 um2, worst slack 127.0 ps (in2out, the same
+``abort_req`` path; in2reg 441.7, reg2out 739.2, reg2reg 564.2) against
+38,444 cells, 6,020 um2, 108.8 ps (in2reg 497.1, reg2out 622.2, reg2reg
+509.0) before; the differences are those of the mapping, not of the logic.
+
 Operand sequencer area, second attempt (commit 13a839e against the design
 of commit 320fb4c, which has the attention extensions). ``make
 syn-block-opseq`` (flattened, 40% port delays): 51,716 cells and 6,980 um2

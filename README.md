@@ -375,7 +375,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | lockstep comparator of the command processor pair (smallcell: shadow input delay lines, main output delay lines, compare, event, self-test); the pair | 8,744 cells, 1,510 um2, slack +983.6 ps (in2reg; the compare reg2reg +1,884.5 ps); one copy (`make syn-block-cmdproc`, the main copy, on this design) 37,974 cells, 7,360 um2, +359.8 ps; the pair about 84,700 cells and 16,230 um2 (two copies plus the comparator, not synthesized as one block) | `make syn-block-cp_lscmp`, `-cmdproc` |
 | register unit alone (AXI4-Lite slave, bridge, register file with LS_INJ, fault manager with 8 fault ports); fault manager alone | 19,379 cells, 2,700 um2, +1,090.0 ps on this release's design (18,714 cells, +1,058.5 ps with 7 fault ports; the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps with 7 fault ports (not run again) | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,244 cells, 6,000 um2, slack +127.0 ps after the command intake's split into `nh_opseq_intake` and the skew's delay lines (38,444 cells, +108.8 ps before them in the same series); 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4; the same again in this release's area attempt, whose two forms gave 6,008 and 6,096 cells and are not in the design); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | MAC array with its drain control, the macrocell's parameters (32x16, 32 lanes), hierarchy kept as `make synth` keeps it | 1,948,094 cells, 246,000 um2; reg2reg +723.1 ps, gated clock +699.0 ps (the 0.0 ps worst is an in2reg latch borrow) with the drain shift and bank copies as flops of their own (1,948,027 cells, -893.7 ps and -34.0 ps before, from the merged bank-select flop's 2,097 loads) | `make syn-block-array_macro SYN_PATHS=10` |
