@@ -562,9 +562,11 @@ Before, the enables from the merged bank flop borrowed the whole half
 period. Before,
 the merge had left three flops for the 32 copies (one bank select for the
 whole array, one shift for each half of the columns); the 16 bank-select
-and 16 shift flops after are 29 more (67 cells in all). Yosys took about 17 minutes (hierarchy
-kept, the pair mapped once), OpenSTA 21 minutes and 6.7 GB at its peak
-on the shared machine. The whole macrocell (``make synth``) was not
+and 16 shift flops after are 29 more (67 cells in all). Yosys took 17
+minutes (before) and 24 minutes (after) with the hierarchy kept (the pair
+mapped once), OpenSTA about 10 minutes with ``SYN_PATHS=10``; a separate
+OpenSTA run on the after netlist with wider reports peaked at 6.7 GB, on
+the shared machine. The whole macrocell (``make synth``) was not
 synthesized with the change.
 
 Whole configurations on the design of commit 14b241d (the function

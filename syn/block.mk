@@ -59,9 +59,9 @@ SYN_BLOCKS := pe_mul pe_acc pe_pair array_small vec_lane vec_ftab vec_src vec_un
               fault_mgr dma imptab topk topk_hist select attn opseq
 # Blocks of the macrocell's parameters, run one at a time on request (make
 # syn-block-B), not by syn-blocks: each takes far longer than the smallcell
-# blocks (array_macro: about 20 minutes of Yosys on a loaded machine, then
-# OpenSTA of about 1.9 million cells, 21 minutes and 6.7 GB peak with
-# SYN_PATHS 10).
+# blocks (array_macro: 17 to 24 minutes of Yosys on a loaded machine, then
+# OpenSTA of about 1.9 million cells, about 10 minutes with SYN_PATHS 10;
+# OpenSTA on that netlist peaked at 6.7 GB in a run with wider reports).
 SYN_BLOCKS_MACRO := array_macro
 SYN_TOP_pe_mul         := nh_pe_mul
 SYN_INST_pe_mul        := u_top.u_array.g_row[0].g_pair[0].u_pair.g_pe[0].u_mul
