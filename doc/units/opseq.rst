@@ -1510,8 +1510,12 @@ change of the sequencer's outputs (issue port, OPA and OPB requests, fault
 events, tile information, array edge) and of the drain's outputs with its
 cycle; with each data field masked by its valid bit, the traces of the
 two designs are identical from the end of reset in all 40 tests, among
-them every smallcell ``test_matmul_*`` test. The macrocell tests were not
-run on this design in this series.
+them every smallcell ``test_matmul_*`` test. In the macrocell
+(``--config macrocell``) ``test_matmul_target`` (32,904 cycles),
+``test_bf16_matmul_target`` (67,743), ``test_int4_matmul_target``
+(16,536), ``test_abort_drain`` and ``test_array_contention`` pass on this
+design, the three targets with the figures of the design before; no
+macrocell trace was taken.
 
 Attention extensions. With A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the new
 tile information in place, the smallcell tests ``test_desc_errors``,
