@@ -601,10 +601,66 @@ net before placement buffers it), through the array's drain select
 ``dr_data`` into the accumulator's ``vin_data_reg``; gated-clock checks
 -34.0 ps (the clock-gate enables of the accumulator banks in the MAC
 array, borrowing the half period into their latch); ``clk_reg``
-+5,796.5 ps; the crossing paths +2,351.3 ps. Not fixed: the RTL holds one
-copy of the bank select per column (``shift_bank_reg``, ``ARRAY_COLS``
-flops of one value), which Yosys merges into one flop with every load; a
-layout would buffer the net, this synthesis does not.
++5,796.5 ps; the crossing paths +2,351.3 ps. The RTL of that design held
+one copy of the bank select per column (``shift_bank_reg``, ``ARRAY_COLS``
+flops of one value), which Yosys merged into one flop with every load; a
+layout would buffer the net, this synthesis does not (fixed since, below).
+
+Drain select of the macrocell array, fixed in the RTL: the drain control
+now registers its per-column copies of the drain shift and bank select as
+flops of their own (``nh_dup_reg``, a ``keep`` attribute on each copy's
+register, so synthesis does not merge equal copies), and each copy drives
+one column of the array: the bank clock-gate enables of that column's 32
+PEs and, for the bank select, that column's four 32-bit words of the
+drained-vector select (:doc:`units/accum`, :doc:`units/array`). The cycle
+behaviour is unchanged. The block ``array_macro`` (``nh_array_accum``: the
+array and the drain control connected as ``nh_npu_top`` connects them,
+macrocell parameters ``ARRAY_ROWS=32 ARRAY_COLS=16 VEC_LANES=32``,
+hierarchy kept as ``make synth`` keeps it, 10% port delay) times the path
+from the drain control through the array back into the drain control::
+
+   make syn-block-array_macro SYN_PATHS=10
+
+=======  =========  ===========  ===========  ===========  ==============
+Design   Cells      reg2reg      gated clock  in2reg       TNS
+=======  =========  ===========  ===========  ===========  ==============
+before   1,948,027  -893.7 ps    -34.0 ps     0.0 ps       -6,833,101.5 ps
+after    1,948,094  +723.1 ps    +699.0 ps    0.0 ps       0.0 ps
+=======  =========  ===========  ===========  ===========  ==============
+
+Before: the design of this release before the change (the same run
+reproduces the whole macrocell's failing paths): from
+``u_accum/arr_dr_bank[0]``, one flop with 2,097 loads (2,350.1 ps on its
+net), through the array's drain select into an entry of the drain
+control's output FIFO (the whole macrocell's report ends the same path in
+``vin_data_reg``, -878.5 ps there); the gated-clock check -34.0 ps at the
+bank registers' clock gates. After: every reported reg2reg path is the PE
+pair's second BF16 clock stage (from the FP32 adder's stage register into
+a bank register, +723.1 ps); the gated-clock checks keep 699.0 ps; the
+in2reg 0.0 ps is a latch borrow (584.9 ps) of a bank clock-gate enable
+from the injection column input ``inj_col`` through the array's
+per-column injection decode (224 loads per decoded column before
+placement, in2reg at 10% of the period here; in the configurations
+``inj_col`` is a held register of the operand sequencer), reg2out
++1,853.9 ps. reg2out and in2reg are the same before and after. The worst
+path into the checksum input register ``vin_data_reg`` after the change is
++1,477.9 ps, from a lane's FP32 adder (``report_checks -to`` that register
+on the same netlist), so the drain select's path into it has at least
+that slack. From the copies (``report_checks -from`` their flops on the same
+netlist): a bank-select copy drives 132 loads (244.2 ps on its net) and
+its worst path is a bank register's clock-gate enable, at the latch at
+371.0 ps, +879.0 ps before the latch opens (no time borrowed); a shift
+copy drives 97 loads (182.4 ps), its worst enable at 307.8 ps, +942.2 ps.
+Before, the enables from the merged bank flop borrowed the whole half
+period. Before,
+the merge had left three flops for the 32 copies (one bank select for the
+whole array, one shift for each half of the columns); the 16 bank-select
+and 16 shift flops after are 29 more (67 cells in all). Yosys took 17
+minutes (before) and 24 minutes (after) with the hierarchy kept (the pair
+mapped once), OpenSTA about 10 minutes with ``SYN_PATHS=10``; a separate
+OpenSTA run on the after netlist with wider reports peaked at 6.7 GB, on
+the shared machine. The whole macrocell (``make synth``) was not
+synthesized with the change.
 
 Whole configurations on the design of commit 14b241d (the function
 evaluation unit's area change, the attention VEC operations, the VECTOR
@@ -1243,6 +1299,33 @@ carry-save multiplier with its 14-bit adder, the 32-bit Brent-Kung adder,
 40,000 cells of the layout rule: with INT4 the smallcell array is not
 within that rule, and it has not been laid out.
 
+Sharing between the INT8, INT4 and BF16 paths of the pair, one attempt in
+two forms, each measured with ``make syn-block-pe_pair`` (flattened, 10%
+port delay) on the same loaded machine against the design without it
+(5,942 cells, 644.0 ps, measured again in the same series):
+
+* The two bank reads of a PE as two AND-OR selects, the even registers'
+  (the INT8 adder's base) and the odd registers' (the INT4 second adder's
+  base), with their OR as the FP32 adder's partial-sum read, in place of
+  the four-way read and the INT4 base multiplexer: 6,008 cells, 652.9 ps
+  (66 more).
+* The FP32 adder's 28-bit significand add done by the left PE's INT4
+  second adder (idle in BF16 steps), with 2:1 multiplexers on that adder's
+  operands: 6,096 cells, 685.8 ps (154 more).
+
+Neither is in the design: the multiplexers that let one adder serve two
+formats cost more cells than the adder they save. Stand-alone with the
+same script (flattened, not flow targets): a 32-bit Brent-Kung add of an
+18-bit sign-extended product maps to 169 cells, the 9x9 carry-save
+multiplier to 523 and the 9x5 one to 279; a merged 9x10 multiplier that
+forms a x w0 and a x w1 in INT4 steps and a x b otherwise was estimated,
+not built, at about the cells of the two it would replace (its INT8 mode
+needs a 4:2 stage and gating after the two row groups). The INT4 array
+therefore stays at 46,715 cells (``make syn-block-array_small``, not run
+again on this design, whose pair is unchanged), above the 40,000 of the
+layout rule; the second product and sum per PE are what 1,024 MACs per
+cycle ask for, so the rule is not met by sharing within the pair.
+
 Operand sequencer (``make syn-block-opseq SYN_BUILD=<folder>``, smallcell
 parameters, 40% port delay), before and after INT4 on the same machine:
 36,247 cells, 5,760 um2, worst slack 158.9 ps (in2out, ``abort_req`` to
@@ -1323,6 +1406,14 @@ with 20% of the period; the worst input-to-register path is a descriptor
 field through the acceptance-cycle checks into the fault info register.
 In the smallcell the B lead is constant off (its ROW sides are not paced),
 so synthesis removes its logic; the macrocell was not synthesized again.
+
+With the command intake moved into ``nh_opseq_intake`` and the edge skew
+on ``nh_delay_line`` (the same logic; the block is flattened), the same
+target on this release's design, both runs in one series on the loaded
+machine: 38,244 cells, 6,000 um2, worst slack 127.0 ps (in2out, the same
+``abort_req`` path; in2reg 441.7, reg2out 739.2, reg2reg 564.2) against
+38,444 cells, 6,020 um2, 108.8 ps (in2reg 497.1, reg2out 622.2, reg2reg
+509.0) before; the differences are those of the mapping, not of the logic.
 
 Operand sequencer area, second attempt (commit 13a839e against the design
 of commit 320fb4c, which has the attention extensions). ``make

@@ -6,6 +6,8 @@ rtl/common/nh_axi4_slice.v
 rtl/common/nh_axil_slice.v
 rtl/common/nh_cdc_req_ack.v
 rtl/common/nh_clock_gate.v
+rtl/common/nh_delay_line.v
+rtl/common/nh_dup_reg.v
 rtl/common/nh_cg_reg.v
 rtl/common/nh_fifo_flop.v
 rtl/common/nh_fifo_rf.v
@@ -69,6 +71,7 @@ rtl/spad/nh_spad_rsp.v
 rtl/spad/nh_spad_scrub.v
 rtl/opseq/nh_opseq.v
 rtl/opseq/nh_opseq_cmd.v
+rtl/opseq/nh_opseq_intake.v
 rtl/opseq/nh_opseq_klhdr.v
 rtl/opseq/nh_opseq_csum.v
 rtl/opseq/nh_opseq_datapath.v

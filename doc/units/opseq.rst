@@ -16,10 +16,13 @@ Blocks
 ================== ============================================================
 Module             Function
 ================== ============================================================
-nh_opseq           Top: command intake and keep-list header instances,
-                   the sharing of OPA lane 0, the tile information
-                   instance, issue port status (``quiesced``,
+nh_opseq           Top: the command intake, datapath and tile information
+                   instances, issue port status (``quiesced``,
                    ``progress``), the scratchpad write fields tied to zero.
+nh_opseq_intake    Command intake: the command (``nh_opseq_cmd``) and
+                   keep-list header (``nh_opseq_klhdr``) instances and the
+                   sharing of OPA lane 0 between the header read and the A
+                   side.
 nh_opseq_datapath  Tile walk and operand path: the tile loop, the k-step
                    loop and the operand path instances, the tile order
                    FIFO (section "Tile information").
@@ -49,8 +52,9 @@ nh_opseq_emit      Group queue of the emitter, k-step sequencing, bank
                    credits, masks, zero-point subtraction, the FP8 widening
                    and the edge skew instance.
 nh_opseq_skew      Edge skew of the emitter: the row and column delay
-                   registers and the shared chain of k-step flags (section
-                   "Emitter, zero points and skew").
+                   lines (``nh_delay_line`` of :doc:`common`, one per row
+                   and per column) and the shared chain of k-step flags
+                   (section "Emitter, zero points and skew").
 nh_opseq_widen     FP8 (E4M3 or E5M2) to BF16 widening of one byte; one
                    instance per array row and per array column in
                    nh_opseq_emit (section "FP8").
@@ -1492,6 +1496,26 @@ grouped case matches NumPy in its kept rows and columns, and the head-mask
 cases fail only because the vector unit writes the pruned columns
 (``ti_col_mask`` is not taken there); the transposed-output test fails
 because the vector unit stores C_TRANS tiles row-major.
+
+Command intake module, skew delay lines and drain copies. With
+``nh_opseq_intake`` split from ``nh_opseq``, the edge skew on
+``nh_delay_line`` and the drain control's per-column copies as
+``nh_dup_reg`` (:doc:`accum`), the 40 smallcell tests that ``-k matmul -k
+conv -k bf16 -k int4 -k fp8 -k csum -k drain -k array`` selects pass
+(``python3 dv/run_tests.py --config smallcell``, the same 40 pass on the
+design before). Each of those tests was also run on both designs with a
+tracer bound to every ``nh_opseq`` and ``nh_accum`` instance (a
+verification aid that is not part of the repository), which wrote every
+change of the sequencer's outputs (issue port, OPA and OPB requests, fault
+events, tile information, array edge) and of the drain's outputs with its
+cycle; with each data field masked by its valid bit, the traces of the
+two designs are identical from the end of reset in all 40 tests, among
+them every smallcell ``test_matmul_*`` test. In the macrocell
+(``--config macrocell``) ``test_matmul_target`` (32,904 cycles),
+``test_bf16_matmul_target`` (67,743), ``test_int4_matmul_target``
+(16,536), ``test_abort_drain`` and ``test_array_contention`` pass on this
+design, the three targets with the figures of the design before; no
+macrocell trace was taken.
 
 Attention extensions. With A_GKMAJOR, B_GSTRIDE, GROUP_SKIP and the new
 tile information in place, the smallcell tests ``test_desc_errors``,
