@@ -64,9 +64,12 @@ w1   4        KL_EN: the command names KL_SLOT
 w1   5        KL_TOKENS: a reader takes the slot's token keep list (count and
               indices)
 w1   6        KL_HEADS: a reader takes the slot's head keep mask
+w1   7        OUT_F8 (MATMUL, CONV, DWCONV, VEC): the command's OUT_FMT selects
+              an FP8 output format (section "FP8 outputs")
 ==== ======== ====================================================================
 
-Header bits 31:28 and ``w1`` bits 31:7 are reserved for every opcode:
+Header bits 31:28 and ``w1`` bits 31:8 are reserved for every opcode, and
+``w1`` bit 7 (OUT_F8) for every opcode but MATMUL, CONV, DWCONV and VEC:
 nonzero is a descriptor error (DESC_ERR), found by the command processor
 before issue. KL_TOKENS or KL_HEADS without KL_EN, or on an opcode that does
 not read a slot, is a descriptor error of the engine that receives the
@@ -288,7 +291,9 @@ w2   0       A_SIGNED: A elements are int8 (else uint8)
 w2   1       B_SIGNED
 w2   2       B_KMAJOR: B stored [K][N] (else [N][K], K contiguous)
 w2   3       A_KMAJOR: A stored [K][M] (MATMUL only; else [M][K])
-w2   5:4     OUT_FMT: 0 INT8, 1 INT32, 2 BF16, 3 FP32
+w2   5:4     OUT_FMT: 0 INT8, 1 INT32, 2 BF16, 3 FP32; with OUT_F8 (``w1``
+             bit 7): 0 FP8 E4M3, 1 FP8 E5M2, 2 and 3 descriptor error
+             (section "FP8 outputs")
 w2   6       BIAS_EN
 w2   7       CLIP_EN (INT8 output)
 w2   11:8    IN_FMT: 0 INT8; 1 BF16; 2 INT4 weights (INT8 A, INT4 B,
@@ -592,11 +597,63 @@ fields that need it: A_GKMAJOR, B_GSTRIDE, ACC_C, GROUP_SKIP) and a nonzero
 A_PLANE are descriptor errors (check bit 10).
 
 Output: OUT_FMT as for BF16 (INT8 and INT32 through the floating-point
-output path, BF16, FP32). FP8 output formats are not built (OUT_FMT has no
-code for them). The checksum is not compared for FP8 tiles, as for every
-floating-point tile. Rates per mode are in the operand sequencer page
-("FP8"): those of BF16, with half the operand words (eight elements per
-64-bit word).
+output path, BF16, FP32, and with OUT_FMT and OUT_F8 the FP8 output formats
+of section "FP8 outputs"). The checksum is not compared for tiles of FP8
+inputs, as for every floating-point tile. Rates per mode are in the operand
+sequencer page ("FP8"): those of BF16, with half the operand words (eight
+elements per 64-bit word).
+
+FP8 outputs
+-----------
+
+The output formats FP8 E4M3 and FP8 E5M2 are the formats of section "FP8
+inputs" (OCP 8-bit floating point; E4M3: bias 7, no infinities, NaN only
+``S.1111.111``, largest finite magnitude 448, smallest subnormal ``2^-9``;
+E5M2: bias 15, infinities and NaNs as IEEE 754, largest finite magnitude
+57344, smallest subnormal ``2^-16``). They are selected by OUT_F8 (header
+``w1`` bit 7) together with OUT_FMT of the command:
+
+======= ======= =========================================================
+OUT_F8  OUT_FMT Output format
+======= ======= =========================================================
+0       0..3    INT8, INT32, BF16, FP32 (as without this section)
+1       0       FP8 E4M3 (``NH_OUT_F8_E4M3``)
+1       1       FP8 E5M2 (``NH_OUT_F8_E5M2``)
+1       2, 3    reserved: descriptor error
+======= ======= =========================================================
+
+Commands: MATMUL, CONV and DWCONV (drain post-processing, every IN_FMT:
+INT8, INT4 weights, BF16, FP8 E4M3 and E5M2) and VEC with the OPs listed
+in "VECTOR commands" below. On any other opcode OUT_F8 is a reserved header
+bit (a static descriptor error of the command processor, above); ATTN's own
+OUT_FMT (its PV output) stays INT8 or BF16, and the sub-commands of an ATTN
+never set OUT_F8.
+
+Value: an FP8 output takes the floating-point output path whatever IN_FMT
+(as BF16 output does): the stored byte is ``fp8(v)`` of the FP32 ``v`` of
+"Floating-point output path" below (the same ``v`` that OUT_FMT FP32
+stores and BF16 rounds), with ``fp8`` the conversion of "Floating-point
+conventions" for the selected format. A VEC stores ``fp8(t)`` of its output
+stage. With an FP8 output OUT_SIGNED, OUT_ZP, CLIP_EN, CLIP_LO and CLIP_HI
+of an ARRAY command are ignored (as with BF16 output); FP_PATH is allowed
+and changes nothing (the path is the floating-point one already);
+BIAS_EN and the parameter record are those of the floating-point output
+path; IMP_HEAD sums ``|v|`` as for every floating-point output.
+
+Storage: one byte per element, exactly as INT8 output: output element
+``n`` of row ``m`` at ``C + m*C_stride + n`` (C_TRANS: ``C + n*C_stride +
+m``), VEC element ``(r, c)`` at ``C_ADDR + r*C_STRIDE + c`` (TRANSPOSE:
+``C_ADDR + c*C_STRIDE + r``), with the alignment rules, the strides, the
+column masks, the transposed stores and the rates of INT8 output. The
+checksum compare depends on the input format only: it is made for INT8 and
+INT4-weight inputs whatever OUT_FMT (their sums are INT32), and not for BF16
+and FP8 inputs, with an FP8 output as with any other.
+
+Descriptor errors: OUT_F8 with OUT_FMT 2 or 3 is a descriptor error of the
+operand sequencer for MATMUL, CONV and DWCONV (check bit 6, OUT_FMT, of its
+DESC event's info field; the command writes nothing) and of the vector unit
+for VEC (its DESC event, "VECTOR commands"). Every other check is unchanged
+by OUT_F8.
 
 Numerics
 --------
@@ -631,6 +688,28 @@ Floating-point conventions (every FP32 and BF16 operation of the block):
 * FP32 to BF16: round to nearest even on bit 16, overflow to infinity, NaN to
   ``0x7FC0``. FP32 to INT8 or INT32: round to nearest, ties to even, then
   saturate to the range; NaN converts to 0. INT32 to FP32: ``fl``.
+* FP32 to FP8 (``fp8``: E4M3 or E5M2, section "FP8 outputs"): the FP32 value
+  ``x`` is rounded once, directly to the FP8 format (never through BF16),
+  to nearest with ties to even, with the format's subnormals (no flush to
+  zero):
+
+  * ``+0`` and ``-0`` give ``0x00`` and ``0x80``; an FP32 input with a zero
+    exponent field (a subnormal) is a zero of its sign here too (rounding
+    it would also give that zero);
+  * ``0 < |x| <= 2^-10`` (E4M3) or ``|x| <= 2^-17`` (E5M2), half the
+    smallest subnormal, gives zero of the sign of ``x`` (exactly half rounds
+    to even, that is to zero); above it the result is the nearest value of
+    the format's subnormals and normals, ties to the even code (mantissa
+    bit 0 clear);
+  * saturation: a finite ``|x|`` whose rounded value would exceed the
+    largest finite magnitude (448 for E4M3, 57344 for E5M2), and ``+-inf``,
+    give the largest finite value of the sign of ``x``: E4M3 ``0x7E`` and
+    ``0xFE``, E5M2 ``0x7B`` and ``0xFB`` (so E4M3 never yields its NaN
+    codes from a number and E5M2 never an infinity);
+  * every NaN gives ``0x7F`` in both formats (sign clear).
+
+  The result is the byte of the format: sign bit 7, then the exponent and
+  mantissa fields of section "FP8 inputs".
 
 BF16 accumulation: the product of two BF16 values is formed exactly and
 rounded to FP32 (``fl``: only overflow and flush to zero can change it). Each
@@ -639,8 +718,8 @@ output ``(m,n)`` keeps two FP32 partial sums, ``E`` over the even ``k`` and
 ``k`` as ``E = fl(E + p(k))``; the drained sum is ``acc = fl(E + O)``.
 Skipped terms (HM_K) leave their partial sum unchanged.
 
-Floating-point output path: taken when IN_FMT is BF16 or FP8 or OUT_FMT is
-BF16 or FP32. The record's bytes 0..3 are the bias (INT32 for INT8 inputs,
+Floating-point output path: taken when IN_FMT is BF16 or FP8, OUT_FMT is
+BF16 or FP32, OUT_F8 is set (an FP8 output format) or FP_PATH is set. The record's bytes 0..3 are the bias (INT32 for INT8 inputs,
 FP32 for BF16 and FP8 inputs) and bytes 4..7 an FP32 scale; the shift byte
 is ignored and the B zero point (byte 9) applies to INT8 inputs as on the
 integer path.
@@ -651,11 +730,12 @@ integer path.
 * ``v = fl(f * scale)``;
 * OUT_FMT FP32 stores ``v`` (4 bytes), BF16 stores ``bf16(v)`` (2 bytes),
   INT32 stores ``int32(v)``, INT8 takes ``r = int32(v) + OUT_ZP``, saturates
-  it to the output range and clips it as the integer path does.
+  it to the output range and clips it as the integer path does; FP8 E4M3 and
+  FP8 E5M2 (OUT_F8) store ``fp8(v)`` (1 byte).
 
-Output element sizes: INT8 1 byte, BF16 2, INT32 and FP32 4; output element
-``n`` of row ``m`` is at ``C + m*C_stride + n*size`` (MATMUL with C_TRANS:
-``C + n*C_stride + m*size``).
+Output element sizes: INT8, FP8 E4M3 and FP8 E5M2 1 byte, BF16 2, INT32 and
+FP32 4; output element ``n`` of row ``m`` is at ``C + m*C_stride + n*size``
+(MATMUL with C_TRANS: ``C + n*C_stride + m*size``).
 
 Statuses
 --------
@@ -673,7 +753,8 @@ VEC (opcode ``0x30``) runs one operation of the vector unit over a tensor of
 ``ROWS`` rows of ``COLS`` elements in the scratchpad: elementwise operations
 of one or two operands, row reductions and the two normalizations. Element
 ``(r, c)`` of an operand X is at ``X_ADDR + r*X_STRIDE + c*size`` (``size``
-= 1 for INT8, 2 for BF16, 4 for INT32 and FP32, little endian).
+= 1 for INT8 and the FP8 output formats, 2 for BF16, 4 for INT32 and FP32,
+little endian).
 
 ==== ======= ===================================================================
 Word Bits    Field
@@ -682,7 +763,9 @@ w2   7:0     OP: operation (table below)
 w2   9:8     A_FMT: element format of A (``NH_VF_*``: 0 INT8, 1 INT32, 2 BF16,
              3 FP32, the codes of OUT_FMT)
 w2   11:10   B_FMT: element format of B
-w2   13:12   OUT_FMT: element format of the result C
+w2   13:12   OUT_FMT: element format of the result C; with OUT_F8 (``w1`` bit
+             7): 0 FP8 E4M3, 1 FP8 E5M2, 2 and 3 descriptor error (section
+             "FP8 outputs")
 w2   14      A_SIGNED: INT8 A is int8 (else uint8)
 w2   15      B_SIGNED: INT8 B is int8 (else uint8)
 w2   16      OUT_SIGNED: INT8 C is int8 (else uint8)
@@ -747,9 +830,16 @@ nonzero reserved field, ROWS or COLS zero, B_MODE 3, B_MODE 0 with ADD or MUL
 or nonzero with any other OP, PCOL on any OP but AFFINE, REQUANT with A_FMT
 other than INT32 or OUT_FMT other than INT8, an A, B, C or P address or an A,
 B or C stride that is not a multiple of 8 (the strides of operands not used
-are ignored), KL_TOKENS or KL_HEADS set (VEC reads no keep-list slot). The
+are ignored), KL_TOKENS or KL_HEADS set (VEC reads no keep-list slot),
+OUT_F8 with OUT_FMT 2 or 3, OUT_F8 on REQUANT (whose C is INT8) or on an
+attention sub-operation (ATT_P1, ATT_FLAG, ATT_P2, ATT_IMP). The
 DESC event carries the opcode in ``flt_info[7:0]`` and the queue slot in
 ``flt_info[11:8]``.
+
+FP8 output (OUT_F8, section "FP8 outputs"): CVT, ADD, MUL, AFFINE, EXP,
+GELU, SILU, RECIP, RSQRT, RMAX, RSUM, SOFTMAX and LAYERNORM, with every
+A_FMT, B_FMT and B_MODE they allow and with TRANSPOSE; C has one-byte
+elements (the addresses, strides and rates of INT8 C).
 
 Input conversion (A and B): INT8 is its value in its signedness, converted to
 FP32 exactly; INT32 is ``fl(value)``; BF16 is widened to FP32 (a zero
@@ -762,7 +852,9 @@ FP32 order with ``-0 < +0``, a comparison with a NaN operand being false (a
 NaN ``t`` stays NaN, a NaN bound never replaces ``t``, CLIP_LO above CLIP_HI
 gives CLIP_HI); then OUT_FMT FP32 stores ``t``, BF16
 ``bf16(t)``, INT32 ``int32(t)``, INT8 ``r = int32(t) + OUT_ZP`` (an exact sum)
-saturated to [-128, 127] (OUT_SIGNED) or [0, 255], with the conversions of
+saturated to [-128, 127] (OUT_SIGNED) or [0, 255], FP8 E4M3 and E5M2
+(OUT_F8) ``fp8(t)`` (OUT_ZP and OUT_SIGNED are ignored; the FP32 clip
+applies before the conversion as for every format), with the conversions of
 "Floating-point conventions".
 
 REQUANT: ``v = wrap32(x + bias(c))``; then exactly the integer path's INT8

@@ -387,7 +387,13 @@ ti_c_stride    SPAD_BADDR_W    bytes between output rows (``ti_c_trans``: betwee
 ti_p_addr      SPAD_BADDR_W    parameter record of the tile's column 0
 ti_rows        clog2(ROWS+1)   valid rows, 1..ARRAY_ROWS
 ti_cols        clog2(COLS+1)   valid columns, 1..ARRAY_COLS
-ti_out_fmt     2               NH_OUT_*
+ti_out_fmt     2               NH_OUT_*: the element format; ``NH_OUT_INT8``
+                               (one byte) for an FP8 output
+ti_out_f8      1               FP8 output (the command's OUT_F8): the tile's
+                               elements are ``fp8(v)`` of the floating-point
+                               output path, stored as INT8 elements
+ti_out_e5      1               with ``ti_out_f8``: FP8 E5M2 (else E4M3); 0
+                               without it
 ti_out_signed  1
 ti_bias_en     1
 ti_clip_en     1

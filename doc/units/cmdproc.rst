@@ -352,7 +352,8 @@ CTRL commands and jobs
   a DESC event. A descriptor outside a job does not start or abort anything
   by itself (there is no job to abort).
 * Static checks (decode): unknown opcode; for every opcode, nonzero header
-  bits 31:28 of ``w0`` or 31:7 of ``w1``; for CTRL opcodes, IRQ_EN except on JOB_END, any bit of ``w1``, WAIT_EN or SIG_EN
+  bits 31:28 of ``w0`` or 31:8 of ``w1``, and ``w1`` bit 7 (OUT_F8) on every
+  opcode but MATMUL, CONV, DWCONV and VEC; for CTRL opcodes, IRQ_EN except on JOB_END, any bit of ``w1``, WAIT_EN or SIG_EN
   on JOB_BEGIN and JOB_END, and every body word the opcode does not define
   (NOP and FENCE: ``w2``..``w15``; JOB_BEGIN: ``w3``..``w15``; JOB_END:
   ``w2`` bits 3:0, ``w3`` bits 31:8, ``w4``..``w15``). DESC_ERR. A command

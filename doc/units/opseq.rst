@@ -138,8 +138,10 @@ Command flow
        read, in the run; the event and the entry follow the earlier blocks'
        tiles, section "BF16")
    5   SPARSE set
-   6   not raised: every OUT_FMT code is defined (BF16 and FP32 outputs take
-       the vector unit's floating-point output path)
+   6   OUT_F8 (header ``w1`` bit 7) with OUT_FMT 2 or 3 (the reserved
+       combinations of :doc:`../descriptors`, "FP8 outputs"); without OUT_F8
+       every OUT_FMT code is defined (BF16 and FP32 outputs take the vector
+       unit's floating-point output path)
    7   DWCONV with N different from C
    8   a reserved field is nonzero (CONV/DWCONV word 13 bits 31:24; MATMUL
        mode word bits 15:9, or A_PLANE 3), or a keep-list flag combination is
@@ -944,10 +946,13 @@ layout, and DWCONV in grouped mode.
   the first and last byte step of the tile, as for INT8. Both flags follow
   the rows through the shared flag chain.
 * Output element size: the tile's ``ti_c_addr`` is ``C + m0*C_stride +
-  n0*size`` with size 1 (INT8), 2 (BF16) or 4 (INT32, FP32) bytes. Every
-  OUT_FMT code is accepted (check bit 6 no longer fires); the vector unit's
-  floating-point output path serves BF16 and FP32 outputs and every BF16
-  input.
+  n0*size`` with size 1 (INT8, FP8 E4M3, FP8 E5M2), 2 (BF16) or 4 (INT32,
+  FP32) bytes. Every OUT_FMT code is accepted without OUT_F8; with OUT_F8,
+  OUT_FMT 0 and 1 are FP8 E4M3 and FP8 E5M2 and 2 and 3 fail check bit 6.
+  The vector unit's floating-point output path serves BF16, FP32 and FP8
+  outputs and every BF16 input. An FP8 output's tile information has
+  ``ti_out_fmt`` INT8 (its element size), ``ti_out_f8`` set and
+  ``ti_out_e5`` for E5M2.
 * Tile information: ``ti_in_fmt`` is the command's IN_FMT.
 * Checksum: the expected-sum FIFO entries carry the format; for a BF16 tile
   the drained sum is popped with its entry and not compared.

@@ -5,8 +5,8 @@ Vector unit (drain post-processing)
 stored outputs of ARRAY commands (MATMUL, CONV, DWCONV). Its lanes have two
 paths: the integer path (bias, fixed-point requantization with rounding and
 saturation, clip, INT8 or INT32 output) and the floating-point output path
-(bias INT32 or FP32, FP32 scale, BF16, FP32, INT32 or INT8 output, from INT32
-sums of INT8 layers and FP32 sums of BF16 layers). It stores the results
+(bias INT32 or FP32, FP32 scale, BF16, FP32, INT32, INT8, FP8 E4M3 or FP8
+E5M2 output, from INT32 sums of INT8 layers and FP32 sums of BF16 layers). It stores the results
 row-major into the scratchpad, completes ARRAY commands and owns the VECTOR
 engine issue port. The numerics are those of "Numerics" and "Floating-point
 output path" in :doc:`../descriptors`; the ports are those of
@@ -74,8 +74,10 @@ nh_vec_lane      one lane's datapath, registers 1 to 10 and the output stage
 nh_vec_fpadd     FP32 adder of the lane, also INT32 to FP32 conversion (four
                  registers)
 nh_vec_fpmul     FP32 multiplier of the lane (three registers)
-nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32 or
-                 the INT8 pre-value (two registers)
+nh_vec_fpcvt     output conversion of an FP32 value to FP32, BF16, INT32,
+                 FP8 E4M3 or FP8 E5M2 or the INT8 pre-value (two registers;
+                 the FP8 rounding shares the INT32 conversion's shifter,
+                 guard and sticky logic and its rounding add)
 nh_vec_store     output slots, store packing and byte masks (row-major and
                  transposed, column mask), VEC scratchpad request registers,
                  slot credits, ARRAY and VEC completion
@@ -91,7 +93,8 @@ nh_vec_eng       VEC stream engine: command fields, join, row passes,
 nh_vec_eng_walk  the walks of A, B and P (``nh_vec_src``, ``nh_vec_unpack``,
                  ``nh_vec_incvt``), their read port sharing, P gather
 nh_vec_eng_ocfg  a VEC's output configuration: the output stage's constants,
-                 the FP32 clip bounds, the transposed store's mode
+                 the FP32 clip bounds, the transposed store's mode, the
+                 FP8 output format (OUT_F8)
 nh_vec_eng_item  lane operands and store addresses of VEC items (row
                  groups of the transposed store of whole words)
 nh_vec_rowp      row-pass controller of SOFTMAX and LAYERNORM (in
@@ -162,8 +165,8 @@ Ports
 * Clock and reset: ``clk``, ``rst`` (synchronous, active high).
 * VECTOR engine issue port: ``cmd_valid``, ``cmd_ready``, ``cmd_desc``,
   ``cmd_tag``, ``cpl_valid``, ``cpl_status``, ``busy``, ``progress``,
-  ``abort_req``, ``quiesced``. Of the descriptor the header, ``w1`` bits 6:5
-  (KL_TOKENS, KL_HEADS) and the VEC or FTAB_LOAD body are used; ``cmd_tag``
+  ``abort_req``, ``quiesced``. Of the descriptor the header, ``w1`` bits 7:5
+  (OUT_F8, KL_TOKENS, KL_HEADS) and the VEC or FTAB_LOAD body are used; ``cmd_tag``
   only goes into the fault detail (completions are in order).
 * ARRAY completion and status: ``array_cpl_valid``, ``array_cpl_status``,
   ``array_busy``, ``array_progress`` (the last two are ORed with the operand
@@ -173,7 +176,8 @@ Ports
   ``ti_acc_addr``, ``ti_acc_stride``, ``ti_fp_path``, ``ti_imp_head``,
   ``ti_imp_one``, ``ti_imp_hidx`` and ``ti_col0`` included), with
   ``ti_in_fmt`` (4 bits, the command's IN_FMT, ``NH_FMT_*``) added to
-  the fields of :doc:`../interfaces`: ``NH_FMT_BF16`` says that the tile's
+  the fields of :doc:`../interfaces` (``ti_out_f8`` and ``ti_out_e5``, the
+  FP8 output format, are among those fields): ``NH_FMT_BF16`` says that the tile's
   drained sums are FP32 values (the BF16 accumulation's ``acc = fl(E + O)``
   bit patterns), any other code that they are INT32 sums. The operand
   sequencer carries it in its tile information FIFO beside ``ti_out_fmt``.
@@ -238,7 +242,8 @@ Stage Function                       Registers    Unit
       maximum against a row scalar   (in front of
                                      stage 5)
 5     output conversion: FP32,       2            ``nh_vec_fpcvt``
-      BF16, INT32, INT8 pre-value
+      BF16, INT32, FP8, INT8
+      pre-value
 6     output stage: INT8 byte,       --           8-bit add, two 11-bit compares
       zero point, saturation         (output)
 ===== ============================== ============ ================================
@@ -618,9 +623,9 @@ processes row ``r0 + l / ARRAY_COLS`` and column ``l mod ARRAY_COLS`` (a
 wiring constant per lane), with that column's parameters.
 
 The path is a per-tile choice: the floating-point path when the tile's
-``ti_in_fmt`` is BF16, its ``ti_out_fmt`` is BF16 or FP32 or its
-``ti_fp_path`` is set, else the integer path (INT8 layers with INT8 or
-INT32 output). The architecture's six
+``ti_in_fmt`` is BF16, its ``ti_out_fmt`` is BF16 or FP32, its
+``ti_out_f8`` (an FP8 output) or its ``ti_fp_path`` is set, else the
+integer path (INT8 layers with INT8 or INT32 output). The architecture's six
 stages are those of the integer path; the floating-point path needs ten
 (an FP32 add over four registers, a multiply over three, a conversion over
 two), and the integer path's result waits in four delay registers so that
@@ -718,14 +723,19 @@ Reg  Operation (per lane)                     Register and width
 8    normalize by one bit, round to nearest   ``v`` 32
      even, overflow, flush, specials
 9    output: BF16 rounding on bit 16, or      word 32, guard, sticky, sign,
-     the significand shifted right by         saturation
+     the significand shifted right by         saturation, NaN (FP8)
      ``158 - e`` into an integer with guard
-     and sticky bits (64-bit shifter)
+     and sticky bits (64-bit shifter); FP8:
+     the same shifter by the format's shift
+     (below), the exponent field beside
 10   INT32: ``m + inc`` or ``~m + !inc``      word 32: FP32 ``v``, BF16 in bits
-     (negative) in one add, saturation;       15:0, ``int32(v)``, or the INT8
-     INT8: ``u = 2 * int32(v)`` clamped to    ``u`` sign-extended
-     [-1024, 1022]
-out  as the integer path                      combinational
+     (negative) in one add, saturation;       15:0, ``int32(v)``, the FP8
+     INT8: ``u = 2 * int32(v)`` clamped to    byte in bits 7:0, or the INT8
+     [-1024, 1022]; FP8: ``m + inc`` in the   ``u`` sign-extended
+     same add, saturation to the largest
+     finite value, NaN, sign
+out  as the integer path; FP8: the byte       combinational
+     passes (as an INT32 or BF16 word)
 ==== ======================================== ======================================
 
 Without BIAS_EN the FP32 adder adds ``-0`` to the BF16 layer's sum:
@@ -765,6 +775,40 @@ reference model must round the same way. FP32 to INT32 rounds to nearest
 even and saturates at ``2^31`` and above (``-2^31`` itself is exact), NaN
 gives 0; BF16 rounding of a value already rounded to FP32 cannot produce a
 subnormal, and overflow to infinity falls out of the 16-bit increment.
+
+FP8 output of the floating-point path (``fp8`` of "Floating-point
+conventions" in :doc:`../descriptors`; ``e`` the biased FP32 exponent of
+``v``, ``M`` the format's mantissa bits, 3 for E4M3 and 2 for E5M2, ``B``
+the format's bias, 7 or 15, ``e_min = 127 - B + 1`` the FP32 exponent of the
+format's smallest normal, 121 or 113). The conversion is the INT32
+conversion's with another shift: register 9 shifts the 32-bit significand
+``1.f`` right by ``sh = 31 - M`` (28 or 29) when ``e >= e_min`` and by ``sh = (e_min + 31 -
+M) - e`` (149 - e or 142 - e, capped at 63 as the INT32 shift) when ``e <
+e_min``, so the integer part
+``N`` holds the format's significand in units of its last place (a normal
+``1.mmm`` as ``N`` in 8..15 for E4M3, 4..7 for E5M2; a subnormal's
+``N`` below those) with the guard bit and the sticky OR of the bits below
+it, exactly as the INT32 conversion holds ``int32``'s integer. The word of
+register 9 is ``{E_f, N[M-1:0]}`` with ``E_f = e - e_min + 1`` (the format's
+exponent field) for a normal and ``N`` itself (``E_f = 0``) for a subnormal.
+Register 10 adds the rounding increment (guard and, sticky or the word's
+bit 0: nearest even) in the INT32 conversion's add, with the sign kept
+apart (the FP8 byte is sign and magnitude); a carry out of the mantissa
+field moves the value to the next exponent, and a subnormal that rounds up
+to ``2^(M)`` units becomes the smallest normal, both by the same add.
+Register 10 then saturates a magnitude above the largest finite code
+(E4M3 ``0x7E``, E5M2 ``0x7B``) to it, and so does a value whose exponent is
+above the format's largest exponent field (``e >= 136`` for E4M3, ``e >=
+143`` for E5M2) or an infinity (register 9's saturation flag); a NaN gives
+``0x7F``; the sign is bit 7 (a zero keeps its sign).
+Values at or below half the smallest subnormal shift to ``N = 0`` with the
+guard at most at the half (``sh`` at least 32), so they round to zero of
+their sign; FP32 inputs with a zero exponent field are zeros. The output
+stage passes the byte (as it passes an INT32, BF16 or FP32 word); the
+store packs FP8 results exactly as INT8 results (one byte per element), so
+the tile's element size, credits, transposed row groups and masks are
+those of INT8 output. No FP8 value goes through BF16: the one rounding is
+that of register 10.
 
 Timing split of the floating-point path: the alignment (31-bit magnitude
 compare, swap, 8-bit exponent difference, 27-bit shifter), the significand
@@ -1193,7 +1237,8 @@ one is held). At acceptance it decodes the descriptor:
   bits of ``w2`` or ``w15``, ROWS or COLS zero, B_MODE 3 or not matching the
   OP, PCOL off AFFINE, REQUANT formats, an A, B, C or P address or an A or
   C stride not a multiple of 8, the B stride only with B_MODE 1, KL_TOKENS or
-  KL_HEADS). Then the regions of the OP ("Regions used") are compared with
+  KL_HEADS, OUT_F8 of the header with OUT_FMT 2 or 3, with REQUANT or with
+  an attention operation). Then the regions of the OP ("Regions used") are compared with
   the loaded bits at acceptance; the VEC waits for every older FTAB_LOAD in
   the command processor, and a load sets its bits two cycles before its
   completion, so the bits seen are those of every older load. A legal VEC

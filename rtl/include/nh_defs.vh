@@ -47,7 +47,10 @@
 // list (rows) and/or the head keep mask of the slot header.
 `define NH_HDR_KL_TOKENS 5
 `define NH_HDR_KL_HEADS 6
-`define NH_HDR_W1_RSVD_LSB 7   // w1 bits 31:7 reserved for every opcode
+// FP8 output (MATMUL, CONV, DWCONV, VEC): OUT_FMT selects NH_OUT_F8_*; on
+// every other opcode the bit is reserved (a static descriptor error).
+`define NH_HDR_OUT_F8 7
+`define NH_HDR_W1_RSVD_LSB 8   // w1 bits 31:8 reserved for every opcode
 
 // ---------------------------------------------------------------------------
 // Keep-list slots: slot s is at scratchpad byte address
@@ -220,6 +223,11 @@
 `define NH_OUT_INT32 2'd1
 `define NH_OUT_BF16 2'd2
 `define NH_OUT_FP32 2'd3
+// OUT_FMT codes with the header's OUT_F8 set (2 and 3 are reserved): FP8
+// outputs in the OCP formats of the FP8 inputs, saturating, stored as one
+// byte per element
+`define NH_OUT_F8_E4M3 2'd0
+`define NH_OUT_F8_E5M2 2'd1
 // Canonical quiet NaN of the floating-point results
 `define NH_FP32_QNAN 32'h7FC0_0000
 `define NH_BF16_QNAN 16'h7FC0
