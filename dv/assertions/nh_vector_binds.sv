@@ -9,7 +9,7 @@ bind nh_vector nh_vector_chk #(
     .SLOTS(16),
     .NB32(VEC_LANES / (2 * L)),
     .L(L),
-    .TI_W(3 * BADDR_W + ROWS_W + COLS_W + 44)
+    .TI_W(3 * BADDR_W + ROWS_W + COLS_W + 46)
 ) u_nh_vector_chk (
     .clk(clk),
     .rst(rst),
@@ -23,6 +23,8 @@ bind nh_vector nh_vector_chk #(
       ti_rows,
       ti_cols,
       ti_out_fmt,
+      ti_out_f8,
+      ti_out_e5,
       ti_in_fmt,
       ti_out_signed,
       ti_bias_en,

@@ -2,8 +2,9 @@
 // Combinational. Maps a 64-byte descriptor to its issue class (NH_ENG_*),
 // its ordering attributes (barrier, fence flag, keep-list slot use, table
 // hazards), its semaphore fields and its static status: DESC_ERR for an
-// unknown opcode, nonzero header bits 31:28 or a nonzero reserved field of
-// a CTRL opcode, NO_ENGINE for a command whose engine is absent from
+// unknown opcode, nonzero header bits 31:28, a reserved bit of w1 (OUT_F8
+// off MATMUL, CONV, DWCONV and VEC) or a nonzero reserved field of a CTRL
+// opcode, NO_ENGINE for a command whose engine is absent from
 // ENG_PRESENT. A command with a nonzero static status is classed CTRL: it
 // never reaches an engine port. It and a descriptor outside a job (the
 // fetch's outside flag; the job check fails it) take no semaphore: WAIT_EN
@@ -108,9 +109,11 @@ module nh_cp_decode #(
       (is_jb & ((|w3) | rsvd_w4up)) |
       (is_je & ((|w2[REC_ALIGN_W-1:0]) | (|w3[31:REC_HI_W]) | rsvd_w4up));
   wire ctrl_rsvd = op_ctrl & (rsvd_hdr | rsvd_body);
-  // Header bits 31:28 of w0 and bits 31:7 of w1 are reserved for every
-  // opcode.
-  wire hdr_rsvd = (|w0[31:HDR_RSVD_LSB]) | (|w1[31:`NH_HDR_W1_RSVD_LSB]);
+  // Header bits 31:28 of w0 and bits 31:8 of w1 are reserved for every
+  // opcode, w1 bit 7 (OUT_F8, an FP8 output) for every opcode but the
+  // ARRAY opcodes and VEC.
+  wire hdr_rsvd = (|w0[31:HDR_RSVD_LSB]) | (|w1[31:`NH_HDR_W1_RSVD_LSB]) |
+      (w1[`NH_HDR_OUT_F8] & ~op_array & ~is_vec);
 
   always @* begin
     st_static = `NH_ST_OK;

@@ -343,7 +343,7 @@
 // nh_vec_meta.vh) from rows per vector, column-count width, word-address
 // width, element-count width, array columns and head-index width
 `define NH_VEC_META_W(RPV, CW, WW, TW, AC, HW) \
-  (`NH_ST_W + 81 + (RPV) * ((CW) + (WW) + 2) + (TW) + (WW) + 2 * (AC) + (HW))
+  (`NH_ST_W + 83 + (RPV) * ((CW) + (WW) + 2) + (TW) + (WW) + 2 * (AC) + (HW))
 // Result classes of a decoded argument (inside nh_vec_fnu)
 `define NH_FNU_CLS_W 3
 `define NH_FNU_CLS_NORM 3'd0    // scale2 of the table value

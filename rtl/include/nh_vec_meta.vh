@@ -18,7 +18,9 @@ localparam integer M_ZP = M_THR_HI + 11;
 localparam integer M_INT32 = M_ZP + 8;
 localparam integer M_C_HALF = M_INT32 + 1;
 localparam integer M_FMT = M_C_HALF + 1;
-localparam integer M_FP = M_FMT + 2;
+// FP8 output {E5M2, FP8} (M_FMT then NH_OUT_INT8, the element size)
+localparam integer M_F8 = M_FMT + 2;
+localparam integer M_FP = M_F8 + 2;
 localparam integer M_CVT = M_FP + 1;
 // VEC item, its VEC floating-point path, its FP32 clip
 localparam integer M_VEC = M_CVT + 1;

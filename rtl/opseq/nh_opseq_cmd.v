@@ -213,7 +213,12 @@ module nh_opseq_cmd #(
   // INT4 weights: not with GROUPED (whose B is an activation) or a nibble
   // plane; with HM_N a block of 2*ARRAY_COLS channels lies in one head.
   wire              d_i4 = (w2[`NH_AR_IN_FMT] == `NH_FMT_INT4);
-  // log2 of the output element size: INT8 1 byte, BF16 2, INT32 and FP32 4
+  // FP8 output (header OUT_F8): OUT_FMT E4M3 or E5M2, 2 and 3 reserved
+  wire              d_out_f8 = w1[`NH_HDR_OUT_F8];
+  wire              d_f8_fmt_bad = d_out_f8 & (w2[`NH_AR_OUT_FMT] != `NH_OUT_F8_E4M3) &
+      (w2[`NH_AR_OUT_FMT] != `NH_OUT_F8_E5M2);
+  // log2 of the output element size: INT8 and FP8 1 byte, BF16 2, INT32 and
+  // FP32 4
   reg  [       1:0] out_shift_d;
 
   always @* begin
@@ -222,6 +227,9 @@ module nh_opseq_cmd #(
       `NH_OUT_BF16: out_shift_d = 2'd1;
       default:      out_shift_d = 2'd2;
     endcase
+    if (d_out_f8) begin
+      out_shift_d = 2'd0;
+    end
   end
   wire [      23:0] d_kern = w13[23:0];
   // MATMUL mode word (CONV and DWCONV keep the kernel fields in word 13)
@@ -280,9 +288,9 @@ module nh_opseq_cmd #(
     chk_v[CHK_IN_FMT] = ((w2[`NH_AR_IN_FMT] != `NH_FMT_INT8) & ~d_bf16 & ~d_i4 & ~d_f8) |
         d_fp_bad;
     chk_v[CHK_SPARSE] = w2[`NH_AR_SPARSE];
-    // Every OUT_FMT code is defined (BF16 and FP32 take the vector unit's
-    // floating-point output path); the check bit stays for the info layout.
-    chk_v[CHK_OUT_FMT] = 1'b0;
+    // Without OUT_F8 every OUT_FMT code is defined (BF16 and FP32 take the
+    // vector unit's floating-point output path); with it, E4M3 and E5M2.
+    chk_v[CHK_OUT_FMT] = d_f8_fmt_bad;
     chk_v[CHK_DW_N] = d_dw & (d_n != d_k);
     // Keep-list flags: KL_TOKENS or KL_HEADS only with KL_EN; KL_HEADS only on
     // a MATMUL and with HM_N or HM_K, HM_N only with KL_HEADS and a HEAD_N

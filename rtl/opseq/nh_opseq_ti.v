@@ -11,8 +11,9 @@
 // its byte address) and NH_FLT_CHECKSUM for each tile whose drained sum
 // differs from its operand checksum. Each entry carries the command's
 // C_TRANS, ACC_C, ACC_STRIDE, FP_PATH, IMP_HEAD (and without GROUPED its
-// one head IMP_HIDX), the tile's written columns (ti_col_mask), partial
-// address and first column; an INT4 tile is two entries.
+// one head IMP_HIDX), the FP8 output format (ti_out_fmt INT8 with it), the
+// tile's written columns (ti_col_mask), partial address and first column;
+// an INT4 tile is two entries.
 // Latency: an entry is visible on ti_* the cycle after its push; events are
 // registered (one cycle after the cause, an abort meanwhile or not); a
 // checksum event that meets a descriptor or poison event waits one cycle.
@@ -94,6 +95,8 @@ module nh_opseq_ti #(
     output wire [$clog2(ARRAY_ROWS+1)-1:0] ti_rows,
     output wire [$clog2(ARRAY_COLS+1)-1:0] ti_cols,
     output wire [                     1:0] ti_out_fmt,
+    output wire                            ti_out_f8,
+    output wire                            ti_out_e5,
     output wire                            ti_out_signed,
     output wire                            ti_bias_en,
     output wire                            ti_clip_en,
@@ -125,7 +128,7 @@ module nh_opseq_ti #(
   localparam integer RCNT_W = $clog2(ARRAY_ROWS + 1);
   localparam integer CCNT_W = $clog2(ARRAY_COLS + 1);
   localparam integer TI_W = 4 + 3 * BA_W + RCNT_W + CCNT_W + 2 + 3 + 24 + 2 + 8 + 1 + 1 +
-      ARRAY_COLS + 3 + 2 * BA_W + 16 + 9;
+      ARRAY_COLS + 3 + 2 * BA_W + 16 + 9 + 2;
   localparam integer TI_DEPTH = 4;
   localparam [15:0] COLS16 = ARRAY_COLS[15:0];
   localparam integer CB_LOG = $clog2(ARRAY_COLS);
@@ -142,6 +145,7 @@ module nh_opseq_ti #(
   // Command fields carried by every entry
   // -------------------------------------------------------------------------
   wire [31:0] w0 = cmd_desc[`NH_DW(0)];
+  wire [31:0] w1 = cmd_desc[`NH_DW(1)];
   wire [31:0] w2 = cmd_desc[`NH_DW(`NH_AR_FLAGS_WORD)];
   wire [31:0] w3 = cmd_desc[`NH_DW(`NH_AR_CLIP_WORD)];
   wire [31:0] w13 = cmd_desc[`NH_DW(`NH_AR_KERN_WORD)];
@@ -167,6 +171,8 @@ module nh_opseq_ti #(
   reg         c_trans_reg;
   reg  [ 7:0] job_reg;
   reg  [ 1:0] out_fmt_reg;
+  reg         out_f8_reg;
+  reg         out_e5_reg;
   reg  [ 3:0] in_fmt_reg;
   reg         out_signed_reg;
   reg         bias_en_reg;
@@ -178,7 +184,10 @@ module nh_opseq_ti #(
   always @(posedge clk) begin
     if (accept) begin
       job_reg        <= w0[`NH_HDR_JOB];
-      out_fmt_reg    <= w2[`NH_AR_OUT_FMT];
+      // An FP8 output is stored as INT8 elements (one byte each).
+      out_fmt_reg    <= w1[`NH_HDR_OUT_F8] ? `NH_OUT_INT8 : w2[`NH_AR_OUT_FMT];
+      out_f8_reg     <= w1[`NH_HDR_OUT_F8];
+      out_e5_reg     <= w1[`NH_HDR_OUT_F8] & (w2[`NH_AR_OUT_FMT] == `NH_OUT_F8_E5M2);
       // An FP8 command is widened to BF16 before the array, so the drain
       // and the vector unit take its tiles as BF16 tiles.
       in_fmt_reg     <= ((w2[`NH_AR_IN_FMT] == `NH_FMT_FP8E4M3) ||
@@ -386,6 +395,8 @@ module nh_opseq_ti #(
         ti_in_rows,
         ti_in_cols,
         out_fmt_reg,
+        out_f8_reg,
+        out_e5_reg,
         out_signed_reg,
         bias_en_reg,
         clip_en_reg,
@@ -406,7 +417,7 @@ module nh_opseq_ti #(
   assign {ti_acc_en, ti_acc_addr, ti_acc_stride, ti_fp_path, ti_imp_head, ti_imp_one,
           ti_imp_hidx, ti_col0,
           ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
-          ti_cols, ti_out_fmt, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
+          ti_cols, ti_out_fmt, ti_out_f8, ti_out_e5, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
           ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
 
   // Hold register for the command's last tile information entry.
@@ -537,8 +548,8 @@ module nh_opseq_ti #(
 
   // Other descriptor words are decoded by the command intake.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w2) ^ (^w3) ^ (^w13) ^ (^w14) ^
-      (^acc_stride_wide);
+  wire unused_ok = (^cmd_desc) ^ (^fifo_count) ^ (^w0) ^ (^w1) ^ (^w2) ^ (^w3) ^ (^w13) ^
+      (^w14) ^ (^acc_stride_wide);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -609,6 +609,8 @@ module nh_npu_top #(
   wire [  $clog2(ARRAY_ROWS+1)-1:0]    ti_rows;
   wire [  $clog2(ARRAY_COLS+1)-1:0]    ti_cols;
   wire [                        1:0]   ti_out_fmt;
+  wire                                 ti_out_f8;
+  wire                                 ti_out_e5;
   wire                                 ti_out_signed;
   wire                                 ti_bias_en;
   wire                                 ti_clip_en;
@@ -1093,6 +1095,8 @@ module nh_npu_top #(
       .ti_rows       (ti_rows),
       .ti_cols       (ti_cols),
       .ti_out_fmt    (ti_out_fmt),
+      .ti_out_f8     (ti_out_f8),
+      .ti_out_e5     (ti_out_e5),
       .ti_out_signed (ti_out_signed),
       .ti_bias_en    (ti_bias_en),
       .ti_clip_en    (ti_clip_en),
@@ -1244,6 +1248,8 @@ module nh_npu_top #(
       .ti_rows         (ti_rows),
       .ti_cols         (ti_cols),
       .ti_out_fmt      (ti_out_fmt),
+      .ti_out_f8       (ti_out_f8),
+      .ti_out_e5       (ti_out_e5),
       .ti_in_fmt       (ti_in_fmt),
       .ti_out_signed   (ti_out_signed),
       .ti_bias_en      (ti_bias_en),

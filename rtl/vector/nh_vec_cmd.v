@@ -126,6 +126,9 @@ module nh_vec_cmd #(
   wire is_ftl = opcode == `NH_OP_FTAB_LOAD;
   // VEC reads no keep-list slot, nor does FTAB_LOAD.
   wire kl_bad = cmd_desc[32+`NH_HDR_KL_TOKENS] || cmd_desc[32+`NH_HDR_KL_HEADS];
+  // FP8 output (header OUT_F8): OUT_FMT E4M3 or E5M2 (2 and 3 reserved),
+  // not on REQUANT (INT8 C), the attention operations or FTAB_LOAD
+  wire out_f8 = cmd_desc[32+`NH_HDR_OUT_F8];
 
   wire [7:0] vop = w2[`NH_VEC_OP];
   wire [1:0] a_fmt = w2[`NH_VEC_A_FMT];
@@ -178,6 +181,8 @@ module nh_vec_cmd #(
   wire vec_pcol_bad = w2[`NH_VEC_PCOL] && (vop != `NH_VOP_AFFINE);
   wire vec_rq_bad = (vop == `NH_VOP_REQUANT) &&
       ((a_fmt != `NH_VF_INT32) || (out_fmt != `NH_VF_INT8));
+  wire f8_fmt_ok = (out_fmt == `NH_OUT_F8_E4M3) || (out_fmt == `NH_OUT_F8_E5M2);
+  wire vec_f8_bad = out_f8 && (!f8_fmt_ok || (vop == `NH_VOP_REQUANT));
   // Every address is checked; the B stride only when B is a tensor.
   wire vec_align_bad = (|w_a) || (|w_b) || (|w_c) || (|w_p) ||
       (|w_as) || (|w_cs) || ((b_mode == `NH_VB_TENSOR) && (|w_bs));
@@ -243,15 +248,15 @@ module nh_vec_cmd #(
   end
 
   wire att_err = att_w2_bad || att_size_bad || att_words_bad || att_fmt_bad || (|w_a) ||
-      (|w_b) || (|w_c) || (|w_p) || kl_bad;
+      (|w_b) || (|w_c) || (|w_p) || kl_bad || out_f8;
   wire gen_err = !vop_known || vec_rsvd_bad || vec_size_bad || vec_b_bad || vec_pcol_bad ||
-      vec_rq_bad || vec_align_bad || kl_bad;
+      vec_rq_bad || vec_f8_bad || vec_align_bad || kl_bad;
   wire vec_err = is_att ? att_err : gen_err;
   wire [NREG-1:0] vec_missing = vop_need & ~ftab_loaded;
 
   wire [NREG-1:0] ftl_regions = w2[`NH_FTL_REGIONS];
   wire ftl_err = (ftl_regions == {NREG{1'b0}}) || (|w2[31:`NH_FTL_CTRL_RSVD_LSB]) ||
-      (|w3[2:0]) || kl_bad;
+      (|w3[2:0]) || kl_bad || out_f8;
   wire ftl_go = is_ftl && !ftl_err;
   wire vec_go = !is_ftl && !vec_err && (vec_missing == {NREG{1'b0}}) && vop_built;
 

@@ -73,6 +73,8 @@ module nh_vec_core #(
     input wire [7:0] ti_job,
     input wire ti_last,
     input wire [1:0] ti_out_fmt,
+    input wire ti_out_f8,
+    input wire ti_out_e5,
     input wire ti_out_signed,
     input wire [7:0] ti_out_zp,
     input wire [BADDR_W-1:0] ti_p_addr,
@@ -214,6 +216,7 @@ module nh_vec_core #(
   wire [COLS_W-1:0] tile_cols;
   wire tile_int32;
   wire [1:0] tile_fmt;
+  wire [1:0] tile_f8;
   wire tile_fp;
   wire tile_in_fp32;
   wire tile_bias_en;
@@ -274,6 +277,8 @@ module nh_vec_core #(
       .ti_rows          (ti_rows),
       .ti_cols          (ti_cols),
       .ti_out_fmt       (ti_out_fmt),
+      .ti_out_f8        (ti_out_f8),
+      .ti_out_e5        (ti_out_e5),
       .ti_in_fmt        (ti_in_fmt),
       .ti_out_signed    (ti_out_signed),
       .ti_bias_en       (ti_bias_en),
@@ -303,6 +308,7 @@ module nh_vec_core #(
       .tile_cols        (tile_cols),
       .tile_int32       (tile_int32),
       .tile_fmt         (tile_fmt),
+      .tile_f8          (tile_f8),
       .tile_fp          (tile_fp),
       .tile_in_fp32     (tile_in_fp32),
       .tile_bias_en     (tile_bias_en),
@@ -439,6 +445,7 @@ module nh_vec_core #(
       .tile_ct(tile_ct),
       .tile_desc_err(tile_desc_err),
       .tile_fmt(tile_fmt),
+      .tile_f8(tile_f8),
       .tile_fp(tile_fp),
       .tile_imp_head(tile_imp_head),
       .tile_imp_one(tile_imp_one),

@@ -100,6 +100,8 @@ module nh_vec_eng #(
     output reg k_vf,
     output reg k_pass,
     output reg [1:0] k_fmt,
+    // FP8 output {E5M2, FP8}: k_fmt is then NH_VF_INT8 (one byte)
+    output wire [1:0] k_f8,
     output wire [7:0] k_zp,
     output wire [10:0] k_thr_hi,
     output wire [10:0] k_thr_lo,
@@ -188,6 +190,8 @@ module nh_vec_eng #(
   wire [31:0] w3 = cmd_desc[3*32+:32];
   wire [7:0] d_op = w2[`NH_VEC_OP];
   wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
+  // An FP8 output (header OUT_F8) is stored as one-byte elements
+  wire d_out_f8 = cmd_desc[32+`NH_HDR_OUT_F8];
   wire d_clip_en = w2[`NH_VEC_CLIP_EN];
   wire d_rq = d_op == `NH_VOP_REQUANT;
   wire d_mp = (d_op == `NH_VOP_SILU) || (d_op == `NH_VOP_GELU);
@@ -275,6 +279,7 @@ module nh_vec_eng #(
       .clk       (clk),
       .cmd_desc  (cmd_desc),
       .eng_load  (eng_load),
+      .k_f8      (k_f8),
       .k_zp      (k_zp),
       .k_thr_hi  (k_thr_hi),
       .k_thr_lo  (k_thr_lo),
@@ -296,7 +301,7 @@ module nh_vec_eng #(
       k_rmax <= d_op == `NH_VOP_RMAX;
       k_pass <= d_pass;
       k_rq <= d_rq;
-      k_fmt <= d_att_p1 ? `NH_VF_FP32 : d_out_fmt;
+      k_fmt <= d_att_p1 ? `NH_VF_FP32 : (d_out_f8 ? `NH_VF_INT8 : d_out_fmt);
       k_fn <= d_fn;
       k_fnc <= (d_op == `NH_VOP_EXP) ? `NH_FNU_EXP :
           ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);

@@ -1,8 +1,10 @@
 // nh_vec_eng_ocfg: output configuration of a VEC command (VEC stream engine).
 // Function: decodes, at acceptance, the output stage's constants of the
 // command (as nh_vec_param forms them for a tile: zero point, saturation or
-// REQUANT byte-clip bounds and the two thresholds), the FP32 clip bounds
-// with their order, and the transposed store's mode: whole words through
+// REQUANT byte-clip bounds and the two thresholds), the FP8 output format
+// (header OUT_F8 with OUT_FMT E4M3 or E5M2; stored as one-byte elements),
+// the FP32 clip bounds with their order, and the transposed store's mode:
+// whole words through
 // the corner-turn buffer (CVT to REQUANT, EXP, RECIP or RSQRT whose rows are
 // whole vectors and whose A and B vectors are whole beats) in row groups of
 // 2^k_glg rows, else one element per word.
@@ -20,6 +22,8 @@ module nh_vec_eng_ocfg #(
     input wire [`NH_DESC_W-1:0] cmd_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire eng_load,
+    // FP8 output {E5M2, FP8}
+    output reg [1:0] k_f8,
     // Output stage: zero point, thresholds, bounds; FP32 clip
     output reg [7:0] k_zp,
     output reg [10:0] k_thr_hi,
@@ -49,6 +53,7 @@ module nh_vec_eng_ocfg #(
 
   // Reserved bits and the other fields are nh_vec_cmd's and nh_vec_eng's
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] w1 = cmd_desc[1*32+:32];
   wire [31:0] w2 = cmd_desc[2*32+:32];
   wire [31:0] w3 = cmd_desc[3*32+:32];
   wire [31:0] w15 = cmd_desc[`NH_VEC_Q_WORD*32+:32];
@@ -57,6 +62,10 @@ module nh_vec_eng_ocfg #(
   wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
   wire d_clip_en = w2[`NH_VEC_CLIP_EN];
   wire d_rq = d_op == `NH_VOP_REQUANT;
+  // FP8 output: a one-byte element (the INT8 size) of the floating-point
+  // output stage; never on the attention operations (a descriptor error)
+  wire d_f8 = w1[`NH_HDR_OUT_F8] && (d_op < `NH_VOP_ATT_P1);
+  wire d_f8_e5 = d_out_fmt == `NH_OUT_F8_E5M2;
 
   // Output stage constants: values in the output's signedness, 10 bits;
   // thresholds 2 * (HI - ZP) + 1 and 2 * (LO - ZP) - 1; LO above HI yields
@@ -111,11 +120,12 @@ module nh_vec_eng_ocfg #(
   wire d_b_used = (d_op == `NH_VOP_ADD) || (d_op == `NH_VOP_MUL);
   wire d_whole = (w3[`NH_VEC_COLS] & (VL_COLS - 16'd1)) == 16'd0;
   wire d_tct = w2[`NH_VEC_TRANSPOSE] && d_ew && d_whole && d_a_ok && (d_b_ok || !d_b_used);
-  wire [1:0] d_glg = (d_out_fmt == `NH_VF_INT8) ? GLG8 :
+  wire [1:0] d_glg = ((d_out_fmt == `NH_VF_INT8) || d_f8) ? GLG8 :
       ((d_out_fmt == `NH_VF_BF16) ? 2'd2 : 2'd1);
 
   always @(posedge clk) begin
     if (eng_load) begin
+      k_f8 <= {d_f8 && d_f8_e5, d_f8};
       k_zp <= d_zp8;
       k_thr_hi <= d_inv ? THR_MIN : {d_hi_diff, 1'b1};
       k_thr_lo <= {d_lo_diff, 1'b1};

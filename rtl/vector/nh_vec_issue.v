@@ -86,6 +86,8 @@ module nh_vec_issue #(
     input wire tile_ct,
     input wire tile_desc_err,
     input wire [1:0] tile_fmt,
+    // FP8 output {E5M2, FP8} (tile_fmt INT8)
+    input wire [1:0] tile_f8,
     input wire tile_fp,
     input wire tile_imp_head,
     // The head sums of every column go to the one head tile_col0
@@ -687,6 +689,7 @@ module nh_vec_issue #(
     1'b0,
     !tile_in_fp32,
     tile_fp,
+    tile_f8,
     tile_fmt,
     tile_c_half,
     tile_int32,

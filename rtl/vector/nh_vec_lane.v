@@ -61,10 +61,13 @@ module nh_vec_lane (
     input wire s2_cvt,
     // Integer path stage 5 configuration (vector held in register 4)
     input wire s5_int32,
-    // Output formats (NH_OUT_*) of the vectors in registers 8 and 9, and
-    // whether the vector in register 9 took the integer path
+    // Output formats (NH_OUT_*) and FP8 outputs ({E5M2, FP8}) of the vectors
+    // in registers 8 and 9, and whether the vector in register 9 took the
+    // integer path
     input wire [1:0] s9_fmt,
+    input wire [1:0] s9_f8,
     input wire [1:0] s10_fmt,
+    input wire [1:0] s10_f8,
     input wire s10_int,
     // A function result enters register 9 (through the clip) in place of
     // register 8's word, and that result
@@ -78,7 +81,7 @@ module nh_vec_lane (
     // The command's CLIP_LO lies above CLIP_HI in the FP32 order (neither NaN)
     input wire clip_inv,
     // Output stage configuration (vector held in register 10): pass the word
-    // whole (INT32, BF16, FP32), output zero point, the thresholds of u at
+    // whole (INT32, BF16, FP32, the FP8 byte), output zero point, the thresholds of u at
     // and above which the result is the upper bound and below which it is
     // the lower bound, and the bounds (saturation range, or the clip bounds
     // when CLIP_EN)
@@ -93,8 +96,8 @@ module nh_vec_lane (
     output wire [31:0] vf_result,
     // The multiplier's result (register 8 for an AM vector: the drain's v)
     output wire [31:0] fp_result,
-    // Output stage result: the word (INT32, FP32, BF16 in bits 15:0), or
-    // the output byte in bits 7:0 (bits 31:8 are then not used)
+    // Output stage result: the word (INT32, FP32, BF16 in bits 15:0, FP8 in
+    // bits 7:0), or the output byte in bits 7:0 (bits 31:8 are then not used)
     output wire [31:0] out_result
 );
 
@@ -369,7 +372,9 @@ module nh_vec_lane (
       .en      ({st_en[9], st_en[8] && st_fpu[8]}),
       .v       (vf_clip),
       .s1_fmt  (s9_fmt),
+      .s1_f8   (s9_f8),
       .s2_fmt  (s10_fmt),
+      .s2_f8   (s10_f8),
       .s2_byp  (s10_int),
       .byp_word(dly_reg[DLY-1]),
       .res     (word10)

@@ -49,6 +49,9 @@ module nh_vec_param #(
     input wire [ROWS_W-1:0] ti_rows,
     input wire [COLS_W-1:0] ti_cols,
     input wire [1:0] ti_out_fmt,
+    // FP8 output (ti_out_fmt INT8, the element size) and its format E5M2
+    input wire ti_out_f8,
+    input wire ti_out_e5,
     // Input format of the command (NH_FMT_*): BF16 layers drain FP32 sums
     input wire [3:0] ti_in_fmt,
     input wire ti_out_signed,
@@ -87,6 +90,7 @@ module nh_vec_param #(
     output wire tile_int32,
     // Output format (NH_OUT_*), floating-point path, FP32 sums (BF16 layer)
     output wire [1:0] tile_fmt,
+    output wire [1:0] tile_f8,
     output wire tile_fp,
     output wire tile_in_fp32,
     output wire tile_bias_en,
@@ -204,6 +208,8 @@ module nh_vec_param #(
   reg [ROWS_W-1:0] pb_rows_reg[0:1];
   reg [COLS_W-1:0] pb_cols_reg[0:1];
   reg [1:0] pb_fmt_reg[0:1];
+  // FP8 output: {E5M2, FP8}
+  reg [1:0] pb_f8_reg[0:1];
   reg pb_in_fp32_reg[0:1];
   reg pb_bias_en_reg[0:1];
   reg [7:0] pb_out_zp_reg[0:1];
@@ -220,6 +226,8 @@ module nh_vec_param #(
   reg pb_acc_en_reg[0:1];
   reg [WADDR_W-1:0] pb_acc_word_reg[0:1];
   reg [WADDR_W-1:0] pb_acc_stride_reg[0:1];
+  // Floating-point path of INT8 and INT32 elements: FP_PATH, or an FP8
+  // output (stored as INT8 elements)
   reg pb_fp_path_reg[0:1];
   reg pb_imp_head_reg[0:1];
   reg pb_imp_one_reg[0:1];
@@ -341,6 +349,7 @@ module nh_vec_param #(
       pb_rows_reg[fill_reg] <= ti_rows;
       pb_cols_reg[fill_reg] <= ti_cols;
       pb_fmt_reg[fill_reg] <= ti_out_fmt;
+      pb_f8_reg[fill_reg] <= {ti_out_e5, ti_out_f8};
       pb_in_fp32_reg[fill_reg] <= ti_in_fmt == `NH_FMT_BF16;
       pb_bias_en_reg[fill_reg] <= ti_bias_en;
       pb_out_zp_reg[fill_reg] <= ti_out_zp;
@@ -357,7 +366,7 @@ module nh_vec_param #(
       pb_acc_en_reg[fill_reg] <= ti_acc_en;
       pb_acc_word_reg[fill_reg] <= ti_acc_addr[BADDR_W-1:3];
       pb_acc_stride_reg[fill_reg] <= ti_acc_stride[BADDR_W-1:3];
-      pb_fp_path_reg[fill_reg] <= ti_fp_path;
+      pb_fp_path_reg[fill_reg] <= ti_fp_path || ti_out_f8;
       pb_imp_head_reg[fill_reg] <= ti_imp_head;
       pb_imp_one_reg[fill_reg] <= ti_imp_one;
       pb_col0_reg[fill_reg] <= ti_imp_one ? {8'd0, ti_imp_hidx} : ti_col0;
@@ -588,9 +597,10 @@ module nh_vec_param #(
   assign tile_cols = pb_cols_reg[use_reg];
   assign tile_int32 = pb_fmt_reg[use_reg] == `NH_OUT_INT32;
   assign tile_fmt = pb_fmt_reg[use_reg];
+  assign tile_f8 = pb_f8_reg[use_reg];
   assign tile_in_fp32 = pb_in_fp32_reg[use_reg];
   // The floating-point path serves BF16 layers, BF16 or FP32 outputs and,
-  // with FP_PATH, INT8 and INT32 outputs.
+  // with FP_PATH, INT8 and INT32 outputs, and FP8 outputs.
   assign tile_fp = pb_in_fp32_reg[use_reg] || pb_fmt_reg[use_reg][1] || pb_fp_path_reg[use_reg];
   assign tile_bias_en = pb_bias_en_reg[use_reg];
   assign tile_out_zp = pb_out_zp_reg[use_reg];

@@ -233,6 +233,8 @@ module nh_vec_pipe #(
   wire m4_int32 = meta_reg[4][M_INT32];
   wire [1:0] m8_fmt = meta_9in[M_FMT+:2];
   wire [1:0] m9_fmt = meta_reg[9][M_FMT+:2];
+  wire [1:0] m8_f8 = meta_9in[M_F8+:2];
+  wire [1:0] m9_f8 = meta_reg[9][M_F8+:2];
   wire m9_int = !meta_reg[9][M_FP] && !meta_reg[9][M_VF];
   wire m8_clip = meta_9in[M_CLIP];
   assign m5 = meta_reg[STAGES];
@@ -242,7 +244,8 @@ module nh_vec_pipe #(
   wire [10:0] m5_thr_hi = m5[M_THR_HI+:11];
   wire [7:0] m5_zp = m5[M_ZP+:8];
   assign m5_fmt = m5[M_FMT+:2];
-  wire m5_pass = m5_fmt != `NH_OUT_INT8;
+  // The FP8 byte passes as the wider words do
+  wire m5_pass = (m5_fmt != `NH_OUT_INT8) || m5[M_F8];
 
   // Metadata of registers 8 and 9 (head sums, corner turn)
   assign m8 = meta_reg[8];
@@ -350,7 +353,9 @@ module nh_vec_pipe #(
           .s2_cvt    (m1_cvt),
           .s5_int32  (m4_int32),
           .s9_fmt    (m8_fmt),
+          .s9_f8     (m8_f8),
           .s10_fmt   (m9_fmt),
+          .s10_f8    (m9_f8),
           .s10_int   (m9_int),
           .s9_clip   (m8_clip),
           .clip_lo   (k_clip_lo),

@@ -282,6 +282,7 @@ module nh_vec_seq #(
   // the fnu's row path
   wire it_rend;
   wire [7:0] k_zp;
+  wire [1:0] k_f8;
   wire [10:0] k_thr_hi;
   wire [10:0] k_thr_lo;
   wire [7:0] k_out_hi;
@@ -388,6 +389,7 @@ module nh_vec_seq #(
       .k_vf          (e_k_vf),
       .k_pass        (e_k_pass),
       .k_fmt         (k_fmt),
+      .k_f8          (k_f8),
       .k_zp          (k_zp),
       .k_thr_hi      (k_thr_hi),
       .k_thr_lo      (k_thr_lo),
@@ -699,6 +701,7 @@ module nh_vec_seq #(
     1'b1,
     1'b0,
     1'b0,
+    k_f8,
     k_fmt,
     it_c_half,
     k_pass,

@@ -67,6 +67,9 @@ module nh_vector #(
     input wire [ROWS_W-1:0] ti_rows,
     input wire [COLS_W-1:0] ti_cols,
     input wire [1:0] ti_out_fmt,
+    // FP8 output (ti_out_fmt INT8) and its format E5M2 (else E4M3)
+    input wire ti_out_f8,
+    input wire ti_out_e5,
     input wire [3:0] ti_in_fmt,
     input wire ti_out_signed,
     input wire ti_bias_en,
@@ -296,6 +299,8 @@ module nh_vector #(
       .ti_job(ti_job),
       .ti_last(ti_last),
       .ti_out_fmt(ti_out_fmt),
+      .ti_out_f8(ti_out_f8),
+      .ti_out_e5(ti_out_e5),
       .ti_out_signed(ti_out_signed),
       .ti_out_zp(ti_out_zp),
       .ti_p_addr(ti_p_addr),
