@@ -1452,6 +1452,23 @@ smallcell's parameters (``FLATTEN=0 make syn-block-vector``) went from
 lanes, is in :doc:`../synthesis`. The rest of the unit is timed inside
 the whole configuration.
 
+With the FP8 output conversion (``make syn-block-vec_lane``, same flow and
+port delays, run on this design, the design before it on an exported copy
+of its commit in the same series of runs): 18,419 cells, 2,310 um2, 1,174
+flops, worst slack 634.0 ps (in to register, ``st_en[5]`` through the
+multiplier's operand select as before; register to register 856.6 ps,
+from the multiplier's result register through the clip and the
+conversion's shift select and shifter into its sticky register; register
+to out 1,468.5 ps, in to out 1,341.0 ps), against 18,591 cells, 2,320 um2,
+1,172 flops and 678.6 ps (register to register 910.6 ps, the same path)
+before it. The FP8 shift and word selects cost about 54 ps on that path
+and two flops; the cell count moved by less than synthesis varies between
+runs (172 fewer), so no separate FP8 datapath shows. ``make
+syn-block-vec_eng`` (its output configuration holds the FP8 format): 73,652
+cells, 9,530 um2, 567.1 ps (in to register, in the reduction unit's adder,
+not a path of this change), against 74,095 cells, 9,570 um2, 596.9 ps before
+it in the same series of runs.
+
 Checkers
 --------
 

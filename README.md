@@ -105,9 +105,22 @@ and ml-dtypes transaction-level model and onnxruntime.
   command on the widened operands at the BF16 rate; every ARRAY opcode and
   layout that BF16 runs, every OUT_FMT; the tiles reach the drain and the
   vector unit as BF16 tiles.
+- **FP8 outputs** (OUT_F8, header word 1 bit 7, with OUT_FMT 0 E4M3 or 1
+  E5M2): MATMUL, CONV and DWCONV from every IN_FMT and the VEC operations
+  with an output stage (not REQUANT) store `fp8(v)` of the
+  floating-point output path, rounded once from FP32 to nearest even with
+  the formats' subnormals, saturating to the largest finite value (448,
+  57344) for overflow and infinities, every NaN to 0x7F; one byte per
+  element stored exactly as INT8 output (C_TRANS, TRANSPOSE, column
+  masks, rates); the lane's one output conversion (`nh_vec_fpcvt`) rounds
+  FP8 on its INT32 shifter, guard and sticky logic and rounding add; OUT_F8
+  with OUT_FMT 2 or 3, on REQUANT, on the attention operations and on
+  other opcodes is a descriptor error; the FP8-output tests
+  (`test_fp8_out_matmul`, `_conv`, `_ctrans`, `_vec`, `_desc_errors`,
+  `_abort_drain`) compare it with the model in the smallcell.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
   saturation, clip, INT8 and INT32 outputs); the floating-point output path
-  (FP32 bias and scale; FP32, BF16, INT32 and INT8 outputs from INT8 and
+  (FP32 bias and scale; FP32, BF16, INT32, INT8 and FP8 outputs from INT8 and
   BF16 layers); one FP32 multiplier and one adder per lane, shared by the
   drain (add then multiply) and the VEC items (multiply then add) with the
   order hazard kept by the source select; a VECTOR token, and the first
@@ -378,7 +391,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
-| vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
+| vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,419 cells, 634.0 ps with the FP8 output conversion (reg2reg 856.6 ps through the conversion's shift select; 18,591 cells, 678.6 ps, reg2reg 910.6 ps before it in the same series of runs); 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
 | attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
@@ -405,8 +418,8 @@ are reserved):
   tokens of 4 heads of dimension 64 in the macrocell), below the
   configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
   block, which is not built.
-- FP8 outputs (OUT_FMT has no FP8 code), 2:4 sparsity and page-level key
-  preselection (next release): codes reserved only.
+- 2:4 sparsity and page-level key preselection (next release): codes
+  reserved only.
 - The vector unit's rework is built in part: the lane's one FP32
   multiplier and adder shared by the drain and the VEC items with the order
   hazard, the lane's AM order for VEC items (LAYERNORM passes 2 and 3 as
@@ -709,6 +722,16 @@ Weaknesses:
   operand sequencer's worst path has +94.2 ps; the FP8 macrocell runs
   were made on the design before the INT4 upper-half change of the
   operand sequencer (the smallcell ones after it).
+- FP8 outputs: OUT_F8 is a header bit (word 1 bit 7) because the ARRAY
+  flags word has no free bit (its one reserved bit is SPARSE); no register
+  tells software that FP8 outputs exist (VERSION is unchanged). ATTN's
+  OUT_FMT is not extended (INT8 or BF16). The conversion's shift select
+  costs about 54 ps on the lane's conversion path (reg2reg 856.6 ps
+  against 910.6 ps, `make syn-block-vec_lane`); the whole vector unit and
+  the macrocell were not synthesized with it, and the macrocell was not
+  simulated with FP8 outputs in this change. The checksum of an INT8 or
+  INT4-weight layer with an FP8 output is compared as for any output of
+  those inputs (its sums are INT32).
 - Probability-mass SELECT: its second bin scan reads the histogram entries
   of the FIFO RAM in bin order, one per cycle, until the cumulative mass
   reaches T (at most 64 reads, a bounded pass over a fixed-size table, not
@@ -816,8 +839,8 @@ Weaknesses:
   cycles) are the candidates.
 - Lines of logic (lines that are neither blank nor comments, port and
   wire declarations included) against the coding standard's "about 600":
-  `nh_vec_core` 637, `nh_vec_eng` 624, `nh_vec_seq` 622 and `nh_opseq`
-  615 are just past it and not split; `nh_npu_top` has 1,312 such lines,
+  `nh_vec_core` 644, `nh_vec_eng` 627, `nh_vec_seq` 625 and `nh_opseq`
+  619 are just past it and not split; `nh_npu_top` has 1,312 such lines,
   of them 793 named port connections of its unit instances and 309 wire
   declarations, and 22 statements of logic (assignments and always
   blocks), and is not split. Within it after this release's splits:
