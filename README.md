@@ -116,8 +116,9 @@ and ml-dtypes transaction-level model and onnxruntime.
   FP8 on its INT32 shifter, guard and sticky logic and rounding add; OUT_F8
   with OUT_FMT 2 or 3, on REQUANT, on the attention operations and on
   other opcodes is a descriptor error; the FP8-output tests
-  (`test_fp8_out_matmul`, `_conv`, `_ctrans`, `_vec`, `_desc_errors`,
-  `_abort_drain`) compare it with the model in the smallcell.
+  (`test_fp8_out_matmul`, `_conv`, `_ctrans`, `_vec`, `_modes`,
+  `_sweep`, `_drain_mix`, `_desc_errors`, `_abort_drain`) compare it with
+  the model in the smallcell.
 - **Vector unit**: INT8 lanes (bias, Q31 requantization, zero point,
   saturation, clip, INT8 and INT32 outputs); the floating-point output path
   (FP32 bias and scale; FP32, BF16, INT32, INT8 and FP8 outputs from INT8 and
@@ -384,15 +385,15 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 
 | what | measured | make target |
 |---|---|---|
-| command processor alone (the pair's main copy), with the smallcell's parameters (SELECT and ATTN present, `ENG_PRESENT` 9'h1FF) | 37,843 cells, 7,350 um2, slack +417.0 ps (in2reg) on this release's design (38,729 cells, +453.9 ps in the earlier release figure) | `make syn-block-cmdproc` |
+| command processor alone (the pair's main copy), with the smallcell's parameters (SELECT and ATTN present, `ENG_PRESENT` 9'h1FF) | 37,843 cells, 7,350 um2, slack +417.0 ps (in2reg) with OUT_F8's header check, the same figures as the design before it in the same series of runs; 37,843 cells, 7,350 um2, slack +417.0 ps (in2reg) on this release's design (38,729 cells, +453.9 ps in the earlier release figure) | `make syn-block-cmdproc` |
 | lockstep comparator of the command processor pair (smallcell: shadow input delay lines, main output delay lines, compare, event, self-test); the pair | 8,744 cells, 1,510 um2, slack +983.6 ps (in2reg; the compare reg2reg +1,884.5 ps); one copy (`make syn-block-cmdproc`, the main copy, on this design) 37,974 cells, 7,360 um2, +359.8 ps; the pair about 84,700 cells and 16,230 um2 (two copies plus the comparator, not synthesized as one block) | `make syn-block-cp_lscmp`, `-cmdproc` |
 | register unit alone (AXI4-Lite slave, bridge, register file with LS_INJ, fault manager with 8 fault ports); fault manager alone | 19,379 cells, 2,700 um2, +1,090.0 ps on this release's design (18,714 cells, +1,058.5 ps with 7 fault ports; the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps with 7 fault ports (not run again) | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,310 cells, 6,020 um2, slack +73.2 ps with the FP8 output decode (worst path `abort_req` to `csum_inj_taken`, not of that change; 38,444 cells, +108.8 ps on the same path before it in the same series of runs); 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,419 cells, 634.0 ps with the FP8 output conversion (reg2reg 856.6 ps through the conversion's shift select; 18,591 cells, 678.6 ps, reg2reg 910.6 ps before it in the same series of runs); 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,652 cells, 9,530 um2, 567.1 ps with the FP8 output format (74,095 cells, 9,570 um2, 596.9 ps before it in the same series of runs; the worst paths are not of that change); 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
 | attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
 | whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
