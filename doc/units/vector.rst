@@ -810,6 +810,21 @@ the tile's element size, credits, transposed row groups and masks are
 those of INT8 output. No FP8 value goes through BF16: the one rounding is
 that of register 10.
 
+What was run for the FP8 outputs (smallcell only; the macrocell was not
+linted, built or simulated with them here): Verilator ``-Wall``, slang and
+the format check; ``make syn-block-vec_lane``, ``-vec_eng``, ``-opseq`` and
+``-cmdproc`` ("Timing"); the whole smallcell top-level suite (141 tests
+passed, none failed), the command processor's, the DMA's and the attention
+sequencer's descriptor-error unit benches, the model and check suites, and
+the FP8-output tests (``test_fp8_out_*`` and their model self-tests, all
+passing). A scratch simulation outside the suite (not a verification)
+drove ``nh_vec_fpcvt`` alone with 28,068 FP32 values (every FP8 code and
+its neighbours, every midpoint between adjacent codes and its neighbours,
+the specials, random values of every exponent) in both FP8 formats
+against an exact rational rounding of the rules, with no difference, and
+found the FP32, BF16, INT32 and INT8 results of the same values equal to
+those of the converter before this change.
+
 Timing split of the floating-point path: the alignment (31-bit magnitude
 compare, swap, 8-bit exponent difference, 27-bit shifter), the significand
 add, the normalization (32-bit leading-zero count and shifter), the rounding
