@@ -417,8 +417,8 @@ module nh_opseq_ti #(
   assign {ti_acc_en, ti_acc_addr, ti_acc_stride, ti_fp_path, ti_imp_head, ti_imp_one,
           ti_imp_hidx, ti_col0,
           ti_c_trans, ti_col_mask, ti_in_fmt, ti_c_addr, ti_c_stride, ti_p_addr, ti_rows,
-          ti_cols, ti_out_fmt, ti_out_f8, ti_out_e5, ti_out_signed, ti_bias_en, ti_clip_en, ti_out_zp, ti_clip_lo,
-          ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
+          ti_cols, ti_out_fmt, ti_out_f8, ti_out_e5, ti_out_signed, ti_bias_en, ti_clip_en,
+          ti_out_zp, ti_clip_lo, ti_clip_hi, ti_last, ti_poison, ti_job, ti_desc_err} = fifo_out;
 
   // Hold register for the command's last tile information entry.
   always @(posedge clk) begin
