@@ -4,10 +4,9 @@
 // REQUANT byte-clip bounds and the two thresholds), the FP8 output format
 // (header OUT_F8 with OUT_FMT E4M3 or E5M2; stored as one-byte elements),
 // the FP32 clip bounds with their order, and the transposed store's mode:
-// whole words through
-// the corner-turn buffer (CVT to REQUANT, EXP, RECIP or RSQRT whose rows are
-// whole vectors and whose A and B vectors are whole beats) in row groups of
-// 2^k_glg rows, else one element per word.
+// whole words through the corner-turn buffer (CVT to REQUANT, EXP, RECIP or
+// RSQRT whose rows are whole vectors and whose A and B vectors are whole
+// beats) in row groups of 2^k_glg rows, else one element per word.
 // Latency: the registers load with eng_load (the acceptance cycle) and hold
 // until the next command. Handshakes: none.
 `include "nh_defs.vh"
