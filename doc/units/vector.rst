@@ -616,7 +616,8 @@ stage, which follows register 10, nine cycles later; no stage ever stalls.
 Every item takes the same ten registers whatever its path, so items leave in
 the order they entered and the output slots see one item per cycle at most.
 Each item carries its configuration and store information in a metadata
-pipeline aligned with the lane registers: output format, path, input format,
+pipeline aligned with the lane registers: output format (with the FP8
+output format, ``M_F8``), path, input format,
 the output constants, the row addresses and row enables of its rows,
 ``ti_cols``, the completion flag and status. The lane of index ``l``
 processes row ``r0 + l / ARRAY_COLS`` and column ``l mod ARRAY_COLS`` (a
