@@ -53,6 +53,9 @@ module nh_vec_intake #(
     input wire [7:0] ti_job,
     input wire ti_last,
     input wire [1:0] ti_out_fmt,
+    // FP8 output (ti_out_fmt INT8, the element size) and its format E5M2
+    input wire ti_out_f8,
+    input wire ti_out_e5,
     input wire ti_out_signed,
     input wire [7:0] ti_out_zp,
     input wire [BADDR_W-1:0] ti_p_addr,
@@ -170,6 +173,7 @@ module nh_vec_intake #(
   wire tile_ct;
   wire tile_desc_err;
   wire [1:0] tile_fmt;
+  wire [1:0] tile_f8;
   wire tile_imp_one;
   wire [7:0] tile_job;
   wire tile_last;
@@ -201,6 +205,8 @@ module nh_vec_intake #(
       .ti_rows          (ti_rows),
       .ti_cols          (ti_cols),
       .ti_out_fmt       (ti_out_fmt),
+      .ti_out_f8        (ti_out_f8),
+      .ti_out_e5        (ti_out_e5),
       .ti_in_fmt        (ti_in_fmt),
       .ti_out_signed    (ti_out_signed),
       .ti_bias_en       (ti_bias_en),
@@ -230,6 +236,7 @@ module nh_vec_intake #(
       .tile_cols        (tile_cols),
       .tile_int32       (tile_int32),
       .tile_fmt         (tile_fmt),
+      .tile_f8          (tile_f8),
       .tile_fp          (tile_fp),
       .tile_in_fp32     (tile_in_fp32),
       .tile_bias_en     (tile_bias_en),
@@ -328,6 +335,7 @@ module nh_vec_intake #(
       .tile_ct(tile_ct),
       .tile_desc_err(tile_desc_err),
       .tile_fmt(tile_fmt),
+      .tile_f8(tile_f8),
       .tile_fp(tile_fp),
       .tile_imp_head(tile_imp_head),
       .tile_imp_one(tile_imp_one),
