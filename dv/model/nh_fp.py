@@ -159,6 +159,52 @@ def fp32_to_bf16(bits):
     return np.where(is_nan(bits), BF16_QNAN, rounded).astype(np.uint16)
 
 
+# FP8 output formats: (exponent bits, mantissa bits, bias, code of the
+# largest finite magnitude). Both formats store any NaN as 0x7F.
+FP8_OUT_LAYOUT = {"e4m3": (4, 3, 7, 0x7E), "e5m2": (5, 2, 15, 0x7B)}
+FP8_OUT_NAN = 0x7F
+
+
+def fp32_to_fp8(bits, fmt):
+    """FP32 bits to FP8 codes of ``fmt`` ('e4m3' or 'e5m2'), the FP8 output
+    conversion: round to nearest, ties to even, directly from the FP32
+    value (no intermediate BF16 rounding); subnormal results kept, a value
+    at or below half the smallest subnormal a zero of its sign; a value
+    that would round above the largest finite magnitude, and an infinity,
+    the largest finite value of its sign (saturation); any NaN 0x7F; an
+    FP32 input with a zero exponent field a zero of its sign (such a value
+    is far below half the smallest FP8 subnormal in both formats).
+
+    Integer arithmetic on the fields: the 24-bit significand ``s`` of an
+    FP32 normal with unbiased exponent ``e`` is divided by the quantum of
+    the FP8 binade ``max(e, emin)`` (``emin = 1 - bias``) with one round to
+    nearest even; the code is then ``(max(e, emin) - emin) << M`` plus the
+    rounded quotient, so that a quotient that rounds up to the next binade
+    carries into the exponent field and a subnormal's quotient is its code."""
+    ebits, mbits, bias, max_code = FP8_OUT_LAYOUT[fmt]
+    bits = _u32(bits).astype(np.int64)
+    sign = np.where(bits & FP32_SIGN, 0x80, 0)
+    exp_field = (bits >> 23) & 0xFF
+    sig = (bits & FP32_MAN) | (1 << 23)
+    emin = 1 - bias
+    e = exp_field - 127
+    binade = np.maximum(e, emin)
+    # quotient = sig / 2^shift; shift >= 23 - M; past 26 the quotient is
+    # below 1/4 whatever the shift, so 26 rounds it to zero as well.
+    shift = np.minimum(binade - mbits - (e - 23), 26)
+    quo = sig >> shift
+    rem = sig & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    up = (rem > half) | ((rem == half) & (quo & 1 == 1))
+    mag = ((binade - emin) << mbits) + quo + up
+    mag = np.minimum(mag, max_code)
+    mag = np.where(exp_field == 0, 0, mag)  # zeros and FP32 subnormals
+    mag = np.where(exp_field == 0xFF, max_code, mag)  # infinities saturate
+    out = sign | mag
+    out = np.where(is_nan(bits), FP8_OUT_NAN, out)
+    return out.astype(np.uint8)
+
+
 def fp32_to_int(bits, lo=INT32_MIN, hi=INT32_MAX):
     """FP32 to an integer range: round to nearest, ties to even, then
     saturate; NaN converts to 0 (int64 array)."""
