@@ -15,8 +15,8 @@ The suite has three parts:
   dv/model/test_vec_att_model.py, dv/model/test_attn_compose_model.py,
   dv/model/test_attn_compose_nibble_model.py, dv/model/test_attn_many_model.py,
   dv/model/test_int4_model.py, dv/model/test_fp8_model.py,
-  dv/model/test_ecc_model.py, dv/model/test_mass_model.py and
-  dv/checks/test_*.py.
+  dv/model/test_fp8_out_model.py, dv/model/test_ecc_model.py,
+  dv/model/test_mass_model.py and dv/checks/test_*.py.
 
 A test module names its configurations with a module-level tuple
 CONFIGS = ("smallcell", "macrocell") or a single CONFIG = "macrocell";
@@ -134,8 +134,8 @@ PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test
                  "dv/model/test_vec_att_model.py", "dv/model/test_attn_compose_model.py",
                  "dv/model/test_attn_compose_nibble_model.py",
                  "dv/model/test_attn_many_model.py", "dv/model/test_int4_model.py",
-                 "dv/model/test_fp8_model.py", "dv/model/test_ecc_model.py",
-                 "dv/model/test_mass_model.py",
+                 "dv/model/test_fp8_model.py", "dv/model/test_fp8_out_model.py",
+                 "dv/model/test_ecc_model.py", "dv/model/test_mass_model.py",
                  "dv/checks/test_*.py")
 KNOWN_FILE = DV_DIR / "known_failures.txt"
 TIMES_FILE = DV_DIR / "test_times.txt"
