@@ -8,6 +8,9 @@ from . import nh_desc as d
 # size"; FP8 inputs are widened to BF16 and computed as BF16 commands).
 FP_IN_FMTS = (d.FMT_BF16, d.FMT_FP8E4M3, d.FMT_FP8E5M2)
 IN_FMTS = (d.FMT_INT8, d.FMT_BF16, d.FMT_INT4, d.FMT_FP8E4M3, d.FMT_FP8E5M2)
+# Effective output formats of an ARRAY command (OUT_FMT with OUT_F8 folded
+# in, ``nh_desc.effective_out_fmt``).
+OUT_FMTS = (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32, d.OUT_E4M3, d.OUT_E5M2)
 FP_K_MAX = 32767  # BF16 and FP8: the byte-step count 2K must fit 16 bits
 
 
@@ -42,9 +45,16 @@ def kl_flags(words):
             bool(d.get_field(words, 1, d.HDR_KL_HEADS)))
 
 
+_W1_OUT_F8 = _field_mask(d.HDR_OUT_F8)
+
+
 def header_ok(words):
-    """Reserved header bits are zero."""
-    return not (words[0] & ~_W0_USED & 0xFFFFFFFF) and not (words[1] & ~_W1_USED & 0xFFFFFFFF)
+    """Reserved header bits are zero (OUT_F8 is a used bit of MATMUL, CONV,
+    DWCONV and VEC only)."""
+    used = _W1_USED
+    if d.get_field(words, 0, d.HDR_OPCODE) in d.OUT_F8_OPS:
+        used |= _W1_OUT_F8
+    return not (words[0] & ~_W0_USED & 0xFFFFFFFF) and not (words[1] & ~used & 0xFFFFFFFF)
 
 
 _CTRL_W0_RSVD = 0xF0000000  # header bits 31:28
@@ -235,8 +245,8 @@ def array_check_bits(f, words, opcode):
         bits |= CHK_IN_FMT  # K (MATMUL) or C (CONV, DWCONV) above the byte-step limit
     if f["sparse"]:
         bits |= CHK_SPARSE
-    if f["out_fmt"] not in (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32):
-        bits |= CHK_OUT_FMT
+    if f["out_fmt"] not in OUT_FMTS:
+        bits |= CHK_OUT_FMT  # OUT_F8 with OUT_FMT 2 or 3
     if opcode == d.OP_DWCONV and f["n"] != f["k"]:
         bits |= CHK_DW_N
     used = _AR_W2_USED if conv else _AR_W2_USED | _AR_HM_BITS
@@ -315,12 +325,14 @@ def array_out_shape(f, opcode):
 
 def out_elem_bytes(out_fmt):
     """Bytes of one output element of an OUT_FMT code."""
-    return {d.OUT_INT8: 1, d.OUT_INT32: 4, d.OUT_BF16: 2, d.OUT_FP32: 4}[out_fmt]
+    return {d.OUT_INT8: 1, d.OUT_INT32: 4, d.OUT_BF16: 2, d.OUT_FP32: 4, d.OUT_E4M3: 1,
+            d.OUT_E5M2: 1}[out_fmt]
 
 
 def fp_path(f):
     """True when an ARRAY command takes the floating-point output path (BF16
-    or FP8 inputs; a MATMUL with FP_PATH takes it for INT8 and INT32 outputs
-    too)."""
-    return (f["in_fmt"] in FP_IN_FMTS or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32)
+    or FP8 inputs, BF16, FP32 or FP8 outputs; a MATMUL with FP_PATH takes it
+    for INT8 and INT32 outputs too)."""
+    return (f["in_fmt"] in FP_IN_FMTS
+            or f["out_fmt"] in (d.OUT_BF16, d.OUT_FP32, d.OUT_E4M3, d.OUT_E5M2)
             or bool(f.get("fp_path_bit")))

@@ -235,9 +235,26 @@ _EXTENSION_FIELDS = {
     "MASS_KEY_W": 10,
     "MASS_SIG_W": 24,
     "MASS_BINS": 64,
+    # FP8 outputs (Descriptors, jobs and numerics, "FP8 outputs"): header
+    # w1 bit 7 OUT_F8 (MATMUL, CONV, DWCONV, VEC) makes OUT_FMT 0 FP8 E4M3
+    # and 1 FP8 E5M2 (2 and 3 a descriptor error).
+    "HDR_OUT_F8": 7,
+    "OUT_F8_E4M3": 0,
+    "OUT_F8_E5M2": 1,
 }
 for _name, _value in _EXTENSION_FIELDS.items():
     globals()[_name] = DEFS.setdefault("NH_" + _name, _value)
+
+# The model's effective output format of an ARRAY or VEC command: the OUT_FMT
+# code without OUT_F8, and OUT_FMT plus OUT_F8_FLAG with it (so OUT_E4M3,
+# OUT_E5M2, or a reserved combination that equals no format).
+OUT_F8_FLAG = 0x100
+OUT_E4M3 = OUT_F8_FLAG | OUT_F8_E4M3
+OUT_E5M2 = OUT_F8_FLAG | OUT_F8_E5M2
+OUT_FP8_FMTS = (OUT_E4M3, OUT_E5M2)
+OUT_FP8_NAMES = {OUT_E4M3: "e4m3", OUT_E5M2: "e5m2"}
+# Opcodes on which OUT_F8 is defined; elsewhere it is a reserved header bit.
+OUT_F8_OPS = (OP_MATMUL, OP_CONV, OP_DWCONV, OP_VEC)
 
 # ---------------------------------------------------------------------------
 # Field access
@@ -303,7 +320,7 @@ def words_of(desc):
 
 
 def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False,
-            kl_tokens=False, kl_heads=False):
+            kl_tokens=False, kl_heads=False, out_f8=False):
     words = [0] * DESC_WORDS
     set_field(words, 0, HDR_OPCODE, opcode, "opcode")
     set_field(words, 0, HDR_JOB, job, "job")
@@ -320,6 +337,7 @@ def _header(opcode, job, wait=None, signal=None, fence=False, kl=None, irq=False
         set_field(words, 1, HDR_KL_EN, 1)
     set_field(words, 1, HDR_KL_TOKENS, _flag(kl_tokens))
     set_field(words, 1, HDR_KL_HEADS, _flag(kl_heads))
+    set_field(words, 1, HDR_OUT_F8, _flag(out_f8))
     return words
 
 
@@ -443,16 +461,42 @@ def dma(
 # ARRAY: MATMUL, CONV, DWCONV
 # ---------------------------------------------------------------------------
 
-_OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16, "fp32": OUT_FP32}
+_OUT_FMT_NAMES = {"int8": OUT_INT8, "int32": OUT_INT32, "bf16": OUT_BF16, "fp32": OUT_FP32,
+                  "e4m3": OUT_E4M3, "e5m2": OUT_E5M2, "fp8e4m3": OUT_E4M3,
+                  "fp8e5m2": OUT_E5M2}
 _IN_FMT_NAMES = {"int8": FMT_INT8, "bf16": FMT_BF16, "int4": FMT_INT4, "fp8e4m3": FMT_FP8E4M3,
                  "fp8e5m2": FMT_FP8E5M2, "e4m3": FMT_FP8E4M3, "e5m2": FMT_FP8E5M2}
 
 
 def out_fmt_code(fmt):
-    """OUT_FMT code from an int or 'int8' / 'int32' / 'bf16' / 'fp32'."""
+    """Effective output format from an int or 'int8' / 'int32' / 'bf16' /
+    'fp32' / 'e4m3' / 'e5m2' (an FP8 format is ``OUT_F8_FLAG`` plus its
+    OUT_FMT code; an int with ``OUT_F8_FLAG`` sets OUT_F8 with any OUT_FMT,
+    the reserved combinations included)."""
     if isinstance(fmt, str):
         return _OUT_FMT_NAMES[fmt.lower()]
     return int(fmt)
+
+
+def set_out_fmt(words, word, rng, fmt):
+    """Write an effective output format: OUT_FMT (field ``rng`` of ``word``)
+    and, for an FP8 format, the header's OUT_F8 (a header keyword
+    ``out_f8=True`` with another format gives a reserved combination or
+    the FP8 format of that code, for descriptor-error tests)."""
+    code = out_fmt_code(fmt)
+    set_field(words, word, rng, code & ~OUT_F8_FLAG, "out_fmt")
+    if code & OUT_F8_FLAG:
+        set_field(words, 1, HDR_OUT_F8, 1)
+
+
+def out_f8(words):
+    """The header's OUT_F8 bit."""
+    return get_field(words, 1, HDR_OUT_F8)
+
+
+def effective_out_fmt(words, word, rng):
+    """OUT_FMT of field ``rng`` of ``word`` with OUT_F8 folded in."""
+    return get_field(words, word, rng) | (OUT_F8_FLAG if out_f8(words) else 0)
 
 
 def _array_common(
@@ -482,7 +526,7 @@ def _array_common(
     set_field(words, w, AR_B_SIGNED, _flag(b_signed))
     set_field(words, w, AR_B_KMAJOR, _flag(b_kmajor))
     set_field(words, w, AR_A_KMAJOR, _flag(a_kmajor))
-    set_field(words, w, AR_OUT_FMT, out_fmt_code(out_fmt), "out_fmt")
+    set_out_fmt(words, w, AR_OUT_FMT, out_fmt)
     set_field(words, w, AR_BIAS_EN, _flag(bias))
     set_field(words, w, AR_CLIP_EN, _flag(clip is not None))
     if isinstance(in_fmt, str):
@@ -982,6 +1026,7 @@ def decode(desc):
         "kl": get_field(words, 1, HDR_KL_SLOT) if get_field(words, 1, HDR_KL_EN) else None,
         "kl_tokens": bool(get_field(words, 1, HDR_KL_TOKENS)),
         "kl_heads": bool(get_field(words, 1, HDR_KL_HEADS)),
+        "out_f8": bool(get_field(words, 1, HDR_OUT_F8)),
         "words": words,
     }
     if opcode == OP_JOB_BEGIN:
@@ -1023,7 +1068,7 @@ def decode(desc):
             b_signed=get_field(words, w, AR_B_SIGNED),
             b_kmajor=get_field(words, w, AR_B_KMAJOR),
             a_kmajor=get_field(words, w, AR_A_KMAJOR),
-            out_fmt=get_field(words, w, AR_OUT_FMT),
+            out_fmt=effective_out_fmt(words, w, AR_OUT_FMT),
             bias_en=get_field(words, w, AR_BIAS_EN),
             clip_en=get_field(words, w, AR_CLIP_EN),
             in_fmt=get_field(words, w, AR_IN_FMT),

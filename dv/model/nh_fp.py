@@ -421,9 +421,15 @@ def fp_output(acc, bf16_in, bias_en, bias, scale):
 
 
 def store_bytes(v, out_fmt, out_zp, out_signed, clip_en, clip_lo, clip_hi, fmt_codes):
-    """Stored bytes [M, N*size] of the output path's ``v`` (FP32 bits)."""
-    int8, int32, bf16, fp32 = fmt_codes
+    """Stored bytes [M, N*size] of the output path's ``v`` (FP32 bits);
+    ``fmt_codes``: the codes of INT8, INT32, BF16 and FP32 and optionally a
+    dict of FP8 output codes to 'e4m3' or 'e5m2' (one byte ``fp8(v)``, the
+    zero point, signedness and clip ignored)."""
+    int8, int32, bf16, fp32 = fmt_codes[:4]
+    fp8_names = fmt_codes[4] if len(fmt_codes) > 4 else {}
     rows = v.shape[0]
+    if out_fmt in fp8_names:
+        return fp32_to_fp8(v, fp8_names[out_fmt]).reshape(rows, -1)
     if out_fmt == fp32:
         return np.ascontiguousarray(v.astype("<u4")).view(np.uint8).reshape(rows, -1)
     if out_fmt == bf16:

@@ -1792,7 +1792,8 @@ class NpuModel:
         v = nh_fp.fp_output(acc, bf16_in, f["bias_en"], bias, scale)
         return nh_fp.store_bytes(v, f["out_fmt"], f["out_zp"], f["out_signed"], f["clip_en"],
                                  f["clip_lo"], f["clip_hi"],
-                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32)), v
+                                 (d.OUT_INT8, d.OUT_INT32, d.OUT_BF16, d.OUT_FP32,
+                                  d.OUT_FP8_NAMES)), v
 
     # -- register file view ------------------------------------------------------
 

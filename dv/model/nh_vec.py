@@ -21,6 +21,10 @@ from . import nh_numerics
 ONE = 0x3F800000
 SIZES = {d.VF_INT8: 1, d.VF_INT32: 4, d.VF_BF16: 2, d.VF_FP32: 4}
 FMT_NAMES = {"int8": d.VF_INT8, "int32": d.VF_INT32, "bf16": d.VF_BF16, "fp32": d.VF_FP32}
+# Output formats: the four element formats and, with OUT_F8, FP8 E4M3 and
+# E5M2 (one byte; the effective codes of ``nh_desc.effective_out_fmt``).
+OUT_SIZES = {**SIZES, d.OUT_E4M3: 1, d.OUT_E5M2: 1}
+OUT_FMT_NAMES = dict(FMT_NAMES, e4m3=d.OUT_E4M3, e5m2=d.OUT_E5M2)
 OP_NAMES = {
     "cvt": d.VOP_CVT, "add": d.VOP_ADD, "mul": d.VOP_MUL, "affine": d.VOP_AFFINE,
     "requant": d.VOP_REQUANT, "exp": d.VOP_EXP, "gelu": d.VOP_GELU, "silu": d.VOP_SILU,
@@ -74,7 +78,7 @@ def vec(job, op, rows, cols, a, a_stride, c, c_stride, a_fmt="fp32", out_fmt="fp
     d.set_field(w, cw, d.VEC_OP, _code(op, OP_NAMES), "op")
     d.set_field(w, cw, d.VEC_A_FMT, _code(a_fmt, FMT_NAMES), "a_fmt")
     d.set_field(w, cw, d.VEC_B_FMT, _code(b_fmt, FMT_NAMES), "b_fmt")
-    d.set_field(w, cw, d.VEC_OUT_FMT, _code(out_fmt, FMT_NAMES), "out_fmt")
+    d.set_out_fmt(w, cw, d.VEC_OUT_FMT, _code(out_fmt, OUT_FMT_NAMES))
     d.set_field(w, cw, d.VEC_A_SIGNED, int(bool(a_signed)))
     d.set_field(w, cw, d.VEC_B_SIGNED, int(bool(b_signed)))
     d.set_field(w, cw, d.VEC_OUT_SIGNED, int(bool(out_signed)))
@@ -118,7 +122,8 @@ def decode_vec(words):
     g = lambda rng: d.get_field(words, d.VEC_CTRL_WORD, rng)
     q = lambda rng: d.get_field(words, d.VEC_Q_WORD, rng)
     return dict(
-        op=g(d.VEC_OP), a_fmt=g(d.VEC_A_FMT), b_fmt=g(d.VEC_B_FMT), out_fmt=g(d.VEC_OUT_FMT),
+        op=g(d.VEC_OP), a_fmt=g(d.VEC_A_FMT), b_fmt=g(d.VEC_B_FMT),
+        out_fmt=d.effective_out_fmt(words, d.VEC_CTRL_WORD, d.VEC_OUT_FMT),
         a_signed=g(d.VEC_A_SIGNED), b_signed=g(d.VEC_B_SIGNED), out_signed=g(d.VEC_OUT_SIGNED),
         b_mode=g(d.VEC_B_MODE), pcol=g(d.VEC_PCOL), clip_en=g(d.VEC_CLIP_EN),
         transpose=g(d.VEC_TRANSPOSE), ctrl_rsvd=cw >> d.VEC_CTRL_RSVD_LSB,
@@ -155,7 +160,9 @@ def check_vec(f):
     if f["pcol"] and op != d.VOP_AFFINE:
         return False
     if op == d.VOP_REQUANT and (f["a_fmt"] != d.VF_INT32 or f["out_fmt"] != d.VF_INT8):
-        return False
+        return False  # also OUT_F8 on REQUANT
+    if f["out_fmt"] not in OUT_SIZES:
+        return False  # OUT_F8 with OUT_FMT 2 or 3
     if any(f[name] % 8 for name in ("a", "b", "c", "p", "a_stride", "c_stride")):
         return False
     if f["b_mode"] == d.VB_TENSOR and f["b_stride"] % 8:
@@ -165,7 +172,7 @@ def check_vec(f):
 
 def vec_footprint(f):
     """(address, length) ranges a legal VEC may write."""
-    size = SIZES[f["out_fmt"]]
+    size = OUT_SIZES[f["out_fmt"]]
     cols = 1 if f["op"] in (d.VOP_RMAX, d.VOP_RSUM) else f["cols"]
     rows = f["rows"]
     if f["transpose"]:
@@ -421,6 +428,9 @@ def output_bytes(t, f):
         vals, size = fp.fp32_to_bf16(t).astype(np.int64), 2
     elif fmt == d.VF_INT32:
         vals, size = fp.fp32_to_int(t) & 0xFFFFFFFF, 4
+    elif fmt in d.OUT_FP8_NAMES:
+        # OUT_F8: fp8(t), one byte (OUT_ZP and OUT_SIGNED ignored).
+        vals, size = fp.fp32_to_fp8(t, d.OUT_FP8_NAMES[fmt]).astype(np.int64), 1
     else:
         zp = nh_numerics.byte_value(f["out_zp"], f["out_signed"])
         lo, hi = (-128, 127) if f["out_signed"] else (0, 255)
