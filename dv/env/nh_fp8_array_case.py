@@ -25,6 +25,7 @@ integer) where it is an infinity.
 import ml_dtypes
 import numpy as np
 
+from env import nh_fp8_out
 from env.nh_array_case import NhArrayCase
 from env.nh_fp_array_case import FP_OUTS, NhFpArrayCase
 from model import nh_desc, nh_onnx_fp
@@ -174,6 +175,12 @@ class NhFp8ArrayCase(NhFpArrayCase):
         if p["out_fmt"] in ("fp32", "bf16"):
             bad |= nan & ~np.isnan(got)
             bad |= inf & (got != v)
+        elif nh_fp8_out.is_fp8_out(p["out_fmt"]):
+            # FP8 output: a NaN reference stores the NaN code, an infinity the
+            # largest finite value of its sign, a finite one no NaN.
+            bad |= nan & ~np.isnan(got)
+            bad |= inf & (got != np.sign(v) * nh_fp8_out.FP8_MAX[p["out_fmt"]])
+            bad |= finite & np.isnan(got)
         else:
             zlo, zhi = self.expected_range(np.zeros_like(v), np.zeros_like(v))
             bad |= nan & ((got < zlo) | (got > zhi))

@@ -16,11 +16,12 @@ import math
 
 import numpy as np
 
+from env import nh_fp8_out
 from env.nh_array_case import NhArrayCase, _round_up
 from model import nh_desc, nh_fp, nh_onnx_fp, nh_onnx_ref
 
 U = 2.0**-24
-OUT_SIZE = {"int8": 1, "int32": 4, "bf16": 2, "fp32": 4}
+OUT_SIZE = {"int8": 1, "int32": 4, "bf16": 2, "fp32": 4, "e4m3": 1, "e5m2": 1}
 FP_OUTS = ("fp32", "bf16", "int32", "int8")
 
 
@@ -122,6 +123,9 @@ class NhFpArrayCase(NhArrayCase):
         p = self.p
         n = p["n"]
         mag = np.maximum(np.abs(self.f64_acc()).max(axis=0), 1e-3)
+        if nh_fp8_out.is_fp8_out(p["out_fmt"]):
+            self._fp8_out_records(mag)
+            return
         if p["out_fmt"] in ("int8", "int32"):
             target = 60.0 if p["out_fmt"] == "int8" else 1e4
             scale = target / mag * self.rng.uniform(0.5, 2.0, size=n)
@@ -131,6 +135,35 @@ class NhFpArrayCase(NhArrayCase):
         self.scale_bits = f32_bits(scale)
         if self.bf16_in:
             self.bias_bits = f32_bits(self.rng.normal(size=n) * mag * 0.3)
+        self.shift_byte = self.rng.integers(0, 256, size=n)
+
+    def _fp8_out_records(self, mag):
+        """Records of an FP8 output: per column a range for the largest
+        ``|v|``, chosen in turn: four times the largest finite value (many
+        results saturate), just below it, around the smallest normal (the
+        subnormal results and the results that round to zero) and around 1;
+        a power-of-two scale in most columns and a power-of-two bias (BF16
+        and FP8 inputs), so that results keep few significant bits and
+        some land on rounding ties; a few negative scales; the shift byte
+        random (ignored)."""
+        p = self.p
+        n = p["n"]
+        fmt = p["out_fmt"]
+        top = nh_fp8_out.FP8_MAX[fmt]
+        tiny = 2.0**nh_fp8_out.FP8_EMIN[fmt]
+        first = int(self.rng.integers(0, 4))
+        regimes = [(first + c) % 4 for c in range(n)]
+        target = np.array([(4 * top, 0.8 * top, 2 * tiny, 2.0)[r] for r in regimes])
+        target *= self.rng.uniform(0.7, 1.4, size=n)
+        scale = target / mag
+        exact = self.rng.integers(0, 4, size=n) != 0
+        scale = np.where(exact, np.exp2(np.round(np.log2(scale))), scale)
+        scale *= np.where(self.rng.integers(0, 5, size=n) == 0, -1.0, 1.0)
+        self.scale_bits = f32_bits(scale)
+        if self.bf16_in:
+            b = self.rng.normal(size=n) * mag * 0.3
+            b = np.where(np.abs(b) > 0, np.sign(b) * np.exp2(np.round(np.log2(np.abs(b)))), 0.0)
+            self.bias_bits = f32_bits(b)
         self.shift_byte = self.rng.integers(0, 256, size=n)
 
     # ------------------------------------------------------------ references
@@ -243,6 +276,8 @@ class NhFpArrayCase(NhArrayCase):
             vals = nh_fp.to_f64(nh_fp.bf16_to_fp32(data.view("<u2")))
         elif fmt == "int32":
             vals = data.view("<i4").astype(np.float64)
+        elif nh_fp8_out.is_fp8_out(fmt):
+            vals = nh_fp8_out.fp8_out_values(data, fmt)
         else:
             vals = (data.view(np.int8) if p["out_signed"] else data).astype(np.float64)
         return vals.reshape(self.m_rows, p["n"])
@@ -257,6 +292,8 @@ class NhFpArrayCase(NhArrayCase):
             return lo, hi
         if fmt == "bf16":
             return lo - 2.0**-8 * np.abs(lo), hi + 2.0**-8 * np.abs(hi)
+        if nh_fp8_out.is_fp8_out(fmt):
+            return nh_fp8_out.fp8_out_range(lo, hi, fmt)
         lo, hi = np.floor(lo - 0.5), np.ceil(hi + 0.5)
         lo = np.clip(lo, -2.0**31, 2.0**31 - 1)
         hi = np.clip(hi, -2.0**31, 2.0**31 - 1)
@@ -272,11 +309,15 @@ class NhFpArrayCase(NhArrayCase):
         return lo, hi
 
     def check_output(self, raw, onnx=False):
-        """Number of stored values outside the reference's range."""
+        """Number of stored values outside the reference's range (an FP8
+        output: a NaN is outside every finite range)."""
         got = self.decode_output(raw)
         v, bound = self.reference(onnx)
         lo, hi = self.expected_range(v, bound)
-        return int(((got < lo) | (got > hi)).sum())
+        bad = (got < lo) | (got > hi)
+        if nh_fp8_out.is_fp8_out(self.p["out_fmt"]):
+            bad |= np.isnan(got)
+        return int(bad.sum())
 
     # ------------------------------------------------------------ placement
     def out_width(self):
