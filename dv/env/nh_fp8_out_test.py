@@ -5,7 +5,9 @@ Each case is an ``NhFpArrayCase`` (INT8 or BF16 inputs) or an
 one job with its FP32 twin: the loads, the command with the FP8 output, the
 same command with OUT_FMT FP32 into a second region (the same ``v``,
 Descriptors, jobs and numerics, "FP8 outputs"), and both regions copied
-back. A case with ``p["c_trans"]`` (MATMUL) stores both outputs transposed;
+back whole (the spare bytes of each C stride too, which the commands must
+not write). A case with ``p["c_trans"]`` (MATMUL) stores both outputs
+transposed;
 one with ``p["ignored_clip"]`` = (lo, hi) sets CLIP_EN and the clip bounds
 in the FP8 command, which an FP8 output ignores (as it ignores OUT_ZP and
 OUT_SIGNED, which the random cases set). Checks of every case:
@@ -117,20 +119,21 @@ class NhFp8OutTest(NhFpTest):
             nxt[0] = _round_up(addr + rows * stride, 64)
             if nxt[0] > self.cfg.spad_bytes:
                 raise ValueError("case does not fit the scratchpad")
-            return addr, stride, self.builder.alloc(rows * cols * size)
+            return addr, stride, self.builder.alloc(rows * stride)
 
-        if trans:
-            case.c_spad, case.c_stride, case.c_mem = region(1)
+        # Both outputs in regions of their own, copied back whole (the
+        # spare bytes of each stride too, which the command must not write).
+        case.c_spad, case.c_stride, case.c_mem = region(1)
         case.out_rows, case.out_cols = rows, cols
         twin = copy.copy(case)
         twin.p = dict(p, out_fmt="fp32", clip=None)
         twin.c_spad, twin.c_stride, twin.c_mem = region(4)
         case.twin = twin
 
-    def _out_dma(self, job, case, chan, size):
-        width = case.out_cols * size
-        return D.dma(job, chan, "wr", case.c_mem, case.c_spad, width, rows=case.out_rows,
-                     mem_rs=width, spad_rs=case.c_stride, fence=True)
+    def _out_dma(self, job, case, chan):
+        return D.dma(job, chan, "wr", case.c_mem, case.c_spad, case.c_stride,
+                     rows=case.out_rows, mem_rs=case.c_stride, spad_rs=case.c_stride,
+                     fence=True)
 
     def twin_descriptors(self, case, job):
         descs = case.descriptors(job)[:len(case.loads)]
@@ -145,14 +148,15 @@ class NhFp8OutTest(NhFpTest):
                 D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_LO, lo & 0xFF)
                 D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_HI, hi & 0xFF)
             descs.append(D.raw(words))
-        descs.append(self._out_dma(job, case, 3, 1))
-        descs.append(self._out_dma(job, case.twin, 2, 4))
+        descs.append(self._out_dma(job, case, 3))
+        descs.append(self._out_dma(job, case.twin, 2))
         return descs
 
     def read_out(self, case, size):
         """Stored output as [M, N*size] bytes (row-major whatever C_TRANS)."""
-        raw = np.frombuffer(self.mem.read_bytes(case.c_mem, case.out_rows * case.out_cols * size),
-                            np.uint8).reshape(case.out_rows, case.out_cols, size)
+        raw = np.frombuffer(self.mem.read_bytes(case.c_mem, case.out_rows * case.c_stride),
+                            np.uint8).reshape(case.out_rows, case.c_stride)
+        raw = raw[:, :case.out_cols * size].reshape(case.out_rows, case.out_cols, size)
         if case.p.get("c_trans"):
             raw = raw.transpose(1, 0, 2)
         return np.ascontiguousarray(raw).reshape(raw.shape[0], -1)
@@ -200,18 +204,17 @@ class NhFp8OutTest(NhFpTest):
         return totals
 
     def check_fp_case(self, job, case, onnx=True):
-        if case.p.get("c_trans"):
-            size = 1 if nh_fp8_out.is_fp8_out(case.p["out_fmt"]) else 4
-            raw = self.read_out(case, size).tobytes()
-            bad = case.check_output(raw)
-            self.sb.expect(bad == 0, f"job {job}: {bad} transposed results outside the float64 "
-                           f"bound ({case.describe()})")
-            if onnx:
-                bad = case.check_output(raw, onnx=True)
-                self.sb.expect(bad == 0, f"job {job}: {bad} transposed results outside the "
-                               "bound against onnxruntime")
-            return
-        super().check_fp_case(job, case, onnx)
+        """The float64 and onnxruntime bounds of one stored output (FP8 or
+        its FP32 twin), read through ``read_out``."""
+        size = 1 if nh_fp8_out.is_fp8_out(case.p["out_fmt"]) else 4
+        raw = self.read_out(case, size).tobytes()
+        bad = case.check_output(raw)
+        self.sb.expect(bad == 0, f"job {job}: {bad} {case.p['out_fmt']} results outside the "
+                       f"float64 bound ({case.describe()})")
+        if onnx:
+            bad = case.check_output(raw, onnx=True)
+            self.sb.expect(bad == 0, f"job {job}: {bad} {case.p['out_fmt']} results outside "
+                           "the bound against onnxruntime")
 
     # ------------------------------------------------------------ directed job
     async def directed_job(self, job, in_name, fmt):

@@ -1,0 +1,66 @@
+"""CONV and DWCONV with FP8 E4M3 and E5M2 outputs (OUT_F8) from INT8, BF16
+and FP8 inputs, against the model, the conversion rules and float64 NumPy.
+
+Descriptors, jobs and numerics, "FP8 outputs": the drain post-processing of
+CONV and DWCONV stores ``fp8(v)`` of the floating-point output path's ``v``
+for every IN_FMT, one byte per element at ``C + m*C_stride + n`` as INT8
+output. Cases: for each input format (INT8, BF16, FP8 E4M3, FP8 E5M2) a
+CONV (random kernel, stride, dilation, batch, halo inserted by the DMA or a
+padded image, either weight layout) and a DWCONV (grouped mode, N = C),
+the FP8 output format alternating, per-column scales and biases that send
+columns into saturation, the subnormals, near the largest value and near
+1; special codes (NaN, infinities, the largest value, subnormals, -0) in
+the input of the FP8 cases. Each runs with its FP32 twin (the same command
+with OUT_FMT FP32) as one job under memory latency and stalls
+(``NhFp8OutTest``). Checks: every record OK, the memory image against the
+model bit for bit, each FP8 result against the table conversion of the
+stored FP32 twin, each result within the float64 and onnxruntime bounds,
+and saturated, subnormal and NaN results reached.
+"""
+
+import pyuvm
+
+from env import nh_fp8_out
+from env.nh_fp8_array_case import NhFp8ArrayCase
+from env.nh_fp8_out_test import NhFp8OutTest
+from env.nh_fp_array_case import NhFpArrayCase
+from env.nh_mem_config import NhMemConfig
+
+CONFIGS = ("smallcell", "macrocell")
+SEED_FP8_OUT_CONV = 0xF80C
+INPUTS = ("int8", "bf16", "e4m3", "e5m2")
+
+
+@pyuvm.test()
+class TestFp8OutConv(NhFp8OutTest):
+    """FP8-output CONV and DWCONV from every input format."""
+
+    SEED = SEED_FP8_OUT_CONV
+    CYCLE_LIMIT = 1_500_000
+    INIT_LIMIT = 40_000
+
+    def mem_config(self):
+        return NhMemConfig.stressed()
+
+    async def body(self):
+        cases = []
+        for i, in_name in enumerate(INPUTS):
+            for j, kind in enumerate(("conv", "dwconv")):
+                fmt = nh_fp8_out.FP8_OUTS[(i + j) % 2]
+                fields = dict(out_fmt=fmt, clip=None)
+                if kind == "conv":
+                    fields["b_kmajor"] = bool(i % 2)
+                if in_name in ("int8", "bf16"):
+                    p = NhFpArrayCase.fp_params(kind, self.rng, self.cfg, in_fmt=in_name,
+                                                limits={"c": 12}, **fields)
+                    cases.append(NhFpArrayCase(kind, self.rng, p))
+                else:
+                    fields["specials"] = int(self.rng.integers(1, 4))
+                    p = NhFp8ArrayCase.fp8_params(kind, self.rng, self.cfg, in_name,
+                                                  limits={"c": 12}, **fields)
+                    cases.append(NhFp8ArrayCase(kind, self.rng, p))
+        classes = await self.run_twin_cases(cases)
+        self.logger.info(f"{len(cases)} FP8-output convolutions: {classes}")
+        for key in ("saturated", "subnormal", "nan"):
+            self.sb.expect(classes.get(key, 0) > 0,
+                           f"no result in class {key}: the stimulus missed it")
