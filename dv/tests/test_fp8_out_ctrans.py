@@ -11,9 +11,8 @@ BF16 and FP8 inputs, both FP8 formats; each with its FP32 twin, also
 transposed (``NhFp8OutTest``), each output region copied back whole with
 the spare bytes of its C stride. Checks: every record OK, the memory image
 against the model bit for bit (spare bytes unchanged), each FP8 result
-against the
-table conversion of the stored FP32 twin, and each result within the
-float64 and onnxruntime bounds.
+against the table conversion of the stored FP32 twin, and each result
+within the float64 and onnxruntime bounds.
 """
 
 import pyuvm
