@@ -1,5 +1,5 @@
 """Base class of the tests that abort a MATMUL in the middle of a tile's drain
-under drain back-pressure (the INT8 and the INT4-weight variants)."""
+under drain back-pressure (the INT8, INT4-weight and FP8-output variants)."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -37,6 +37,12 @@ class NhAbortDrainTest(NhArrayTest):
         rows, cols = self.cfg.array_rows, self.cfg.array_cols
         return dict(m=8 * rows, n=2 * cols, k=8, a_kmajor=False, b_kmajor=False,
                     out_fmt="int32", in_fmt=self.IN_FMT)
+
+    def abort_case(self):
+        """The MATMUL that is aborted (a variant may return another case
+        class with the same placement and descriptor methods)."""
+        p = NhArrayCase.params("matmul", self.rng, self.cfg, **self.shape())
+        return NhArrayCase("matmul", self.rng, p)
 
     async def body(self):
         await self.reg_wr(D.REG_SPAD_PRIO, SPAD_PRIO_DMA_FIRST)
@@ -83,8 +89,8 @@ class NhAbortDrainTest(NhArrayTest):
 
     # ------------------------------------------------------------ one abort
     async def aborted_run(self, rnd, job):
-        p = NhArrayCase.params("matmul", self.rng, self.cfg, **self.shape())
-        case = NhArrayCase("matmul", self.rng, p)
+        case = self.abort_case()
+        p = case.p
         free = case.place(self.builder, 0, self.cfg.spad_bytes)
         spad_lo = (free + 63) // 64 * 64
         loads = case.descriptors(job)[:len(case.loads)]
