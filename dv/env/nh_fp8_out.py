@@ -73,6 +73,23 @@ def table_codes(v_bits, fmt):
     return table_fp8(np.asarray(v_bits, dtype=np.uint32), fmt)
 
 
+def fp8_out_classes_mask(v_bits, fmt):
+    """Per element: True where the FP32 value is a rounding tie of the
+    format (finite, inside the range, exactly halfway between two
+    neighbouring FP8 values or between zero and the smallest subnormal)."""
+    bits = np.asarray(v_bits, dtype=np.uint32)
+    with np.errstate(invalid="ignore", over="ignore"):
+        x = bits.view(np.float32).astype(np.float64)
+    mag = np.where(np.isnan(x), 0.0, np.abs(x))
+    emin, mbits = FP8_EMIN[fmt], FP8_MBITS[fmt]
+    with np.errstate(divide="ignore", invalid="ignore"):
+        e = np.floor(np.log2(np.where(mag > 0, mag, 1.0)))
+        quantum = np.exp2(np.maximum(e, emin) - mbits)
+        frac = mag / quantum - np.floor(mag / quantum)
+    inside = (mag > 0) & (mag <= FP8_MAX[fmt]) & np.isfinite(mag)
+    return inside & (frac == 0.5)
+
+
 def fp8_out_classes(v_bits, fmt):
     """Counts of the boundary classes of FP32 values ``v_bits``: 'saturated'
     (an infinity or a finite value above the largest finite magnitude,
@@ -87,13 +104,8 @@ def fp8_out_classes(v_bits, fmt):
     mag = np.where(nan, 0.0, np.abs(x))
     top = FP8_MAX[fmt]
     sat = mag > top
-    emin, mbits = FP8_EMIN[fmt], FP8_MBITS[fmt]
-    with np.errstate(divide="ignore", invalid="ignore"):
-        e = np.floor(np.log2(np.where(mag > 0, mag, 1.0)))
-        quantum = np.exp2(np.maximum(e, emin) - mbits)
-        frac = mag / quantum - np.floor(mag / quantum)
-    inside = (mag > 0) & ~sat & ~nan & np.isfinite(mag)
-    tie = inside & (frac == 0.5)
+    mbits = FP8_MBITS[fmt]
+    tie = fp8_out_classes_mask(bits, fmt)
     codes = table_codes(bits, fmt)
     mag_code = codes & 0x7F
     sub = ~nan & (mag_code != 0) & ((mag_code >> mbits) == 0)

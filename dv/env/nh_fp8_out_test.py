@@ -100,66 +100,72 @@ def fraction_v(a_bits, b_bits, bias_word, scale_word, int_in):
     return ref_binary("mul", f_val, scale_word)
 
 
+def place_twin(builder, spad_bytes, case):
+    """Place the case and the output regions of its FP8 result and of its
+    FP32 twin (``case.twin``); C_TRANS cases get transposed regions."""
+    p = case.p
+    end = case.place(builder, 0, spad_bytes)
+    trans = bool(p.get("c_trans"))
+    rows, cols = (p["n"], case.m_rows) if trans else (case.m_rows, p["n"])
+    nxt = [_round_up(end, 64)]
+
+    def region(size):
+        stride = _round_up(cols * size, 8)
+        addr = nxt[0]
+        nxt[0] = _round_up(addr + rows * stride, 64)
+        if nxt[0] > spad_bytes:
+            raise ValueError("case does not fit the scratchpad")
+        return addr, stride, builder.alloc(rows * stride)
+
+    # Both outputs in regions of their own, copied back whole (the spare
+    # bytes of each stride too, which the command must not write).
+    case.c_spad, case.c_stride, case.c_mem = region(1)
+    case.out_rows, case.out_cols = rows, cols
+    twin = copy.copy(case)
+    twin.p = dict(p, out_fmt="fp32", clip=None)
+    twin.c_spad, twin.c_stride, twin.c_mem = region(4)
+    case.twin = twin
+
+
+def _out_dma(job, case, chan):
+    return D.dma(job, chan, "wr", case.c_mem, case.c_spad, case.c_stride, rows=case.out_rows,
+                 mem_rs=case.c_stride, spad_rs=case.c_stride, fence=True)
+
+
+def twin_descriptors(case, job):
+    """The loads, the FP8-output command, its FP32 twin and both copies."""
+    descs = case.descriptors(job)[:len(case.loads)]
+    for c in (case, case.twin):
+        words = D.words_of(c.array_descriptor(job, fence=True))
+        if c.p.get("c_trans"):
+            D.set_field(words, D.AR_MODE_WORD, D.AR_C_TRANS, 1)
+        if c is case and c.p.get("ignored_clip") is not None:
+            # CLIP_EN and bounds, which an FP8 output ignores.
+            lo, hi = c.p["ignored_clip"]
+            D.set_field(words, D.AR_FLAGS_WORD, D.AR_CLIP_EN, 1)
+            D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_LO, lo & 0xFF)
+            D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_HI, hi & 0xFF)
+        descs.append(D.raw(words))
+    descs.append(_out_dma(job, case, 3))
+    descs.append(_out_dma(job, case.twin, 2))
+    return descs
+
+
+def read_out(mem, case, size):
+    """Stored output as [M, N*size] bytes (row-major whatever C_TRANS)."""
+    raw = np.frombuffer(mem.read_bytes(case.c_mem, case.out_rows * case.c_stride),
+                        np.uint8).reshape(case.out_rows, case.c_stride)
+    raw = raw[:, :case.out_cols * size].reshape(case.out_rows, case.out_cols, size)
+    if case.p.get("c_trans"):
+        raw = raw.transpose(1, 0, 2)
+    return np.ascontiguousarray(raw).reshape(raw.shape[0], -1)
+
+
 class NhFp8OutTest(NhFpTest):
     """NhFpTest with the FP8-output runner (see the module text)."""
 
-    # ------------------------------------------------------------ one case
-    def place_twin(self, case):
-        """Place the case and its FP32 twin's output region; C_TRANS cases
-        get transposed regions for both outputs."""
-        p = case.p
-        end = case.place(self.builder, 0, self.cfg.spad_bytes)
-        trans = bool(p.get("c_trans"))
-        rows, cols = (p["n"], case.m_rows) if trans else (case.m_rows, p["n"])
-        nxt = [_round_up(end, 64)]
-
-        def region(size):
-            stride = _round_up(cols * size, 8)
-            addr = nxt[0]
-            nxt[0] = _round_up(addr + rows * stride, 64)
-            if nxt[0] > self.cfg.spad_bytes:
-                raise ValueError("case does not fit the scratchpad")
-            return addr, stride, self.builder.alloc(rows * stride)
-
-        # Both outputs in regions of their own, copied back whole (the
-        # spare bytes of each stride too, which the command must not write).
-        case.c_spad, case.c_stride, case.c_mem = region(1)
-        case.out_rows, case.out_cols = rows, cols
-        twin = copy.copy(case)
-        twin.p = dict(p, out_fmt="fp32", clip=None)
-        twin.c_spad, twin.c_stride, twin.c_mem = region(4)
-        case.twin = twin
-
-    def _out_dma(self, job, case, chan):
-        return D.dma(job, chan, "wr", case.c_mem, case.c_spad, case.c_stride,
-                     rows=case.out_rows, mem_rs=case.c_stride, spad_rs=case.c_stride,
-                     fence=True)
-
-    def twin_descriptors(self, case, job):
-        descs = case.descriptors(job)[:len(case.loads)]
-        for c in (case, case.twin):
-            words = D.words_of(c.array_descriptor(job, fence=True))
-            if c.p.get("c_trans"):
-                D.set_field(words, D.AR_MODE_WORD, D.AR_C_TRANS, 1)
-            if c is case and c.p.get("ignored_clip") is not None:
-                # CLIP_EN and bounds, which an FP8 output ignores.
-                lo, hi = c.p["ignored_clip"]
-                D.set_field(words, D.AR_FLAGS_WORD, D.AR_CLIP_EN, 1)
-                D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_LO, lo & 0xFF)
-                D.set_field(words, D.AR_CLIP_WORD, D.AR_CLIP_HI, hi & 0xFF)
-            descs.append(D.raw(words))
-        descs.append(self._out_dma(job, case, 3))
-        descs.append(self._out_dma(job, case.twin, 2))
-        return descs
-
     def read_out(self, case, size):
-        """Stored output as [M, N*size] bytes (row-major whatever C_TRANS)."""
-        raw = np.frombuffer(self.mem.read_bytes(case.c_mem, case.out_rows * case.c_stride),
-                            np.uint8).reshape(case.out_rows, case.c_stride)
-        raw = raw[:, :case.out_cols * size].reshape(case.out_rows, case.out_cols, size)
-        if case.p.get("c_trans"):
-            raw = raw.transpose(1, 0, 2)
-        return np.ascontiguousarray(raw).reshape(raw.shape[0], -1)
+        return read_out(self.mem, case, size)
 
     async def run_twin_cases(self, cases, first_job=1, ring=0, onnx=True):
         """Run each case with its twin as its own job; check every record,
@@ -169,8 +175,8 @@ class NhFp8OutTest(NhFpTest):
         jobs = []
         for i, case in enumerate(cases):
             job = (first_job + i) & 0xFF
-            self.place_twin(case)
-            descs, rec = self.builder.job(job, self.twin_descriptors(case, job))
+            place_twin(self.builder, self.cfg.spad_bytes, case)
+            descs, rec = self.builder.job(job, twin_descriptors(case, job))
             await self.submit(ring, descs)
             self.logger.info(f"job {job}: {case.describe()}")
             _, state = await self.wait_ring(ring)
