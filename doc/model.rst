@@ -36,12 +36,14 @@ Modules
 ``nh_fp``
     FP32 and BF16 numerics (rounding to FP32, inputs with a zero exponent
     field, flush to zero, canonical NaN, BF16 and integer conversions), the
-    widening of FP8 E4M3 and E5M2 elements to BF16, the BF16 accumulation
-    order and the floating-point output path of ARRAY commands.
+    widening of FP8 E4M3 and E5M2 elements to BF16, the FP32 to FP8 output
+    conversion (``fp32_to_fp8``), the BF16 accumulation order and the
+    floating-point output path of ARRAY commands.
 ``nh_vec``
     VEC and FTAB_LOAD: their encoders (``vec(job, op, rows, cols, a,
     a_stride, c, c_stride, ...)`` with the keywords ``a_fmt, b_fmt, out_fmt``
-    ('int8', 'int32', 'bf16', 'fp32'), ``b, b_stride, b_mode`` (None,
+    ('int8', 'int32', 'bf16', 'fp32'; ``out_fmt`` also 'e4m3' and 'e5m2',
+    which set OUT_F8), ``b, b_stride, b_mode`` (None,
     'tensor', 'row'), ``p, pcol, clip=(lo, hi), transpose, scale, bias,
     out_zp, qclip`` and the signedness flags; ``ftab_load(job, regions,
     addr)``), the function table with its loaded bits, table lookup, exp,
@@ -93,7 +95,9 @@ value fits its field and nothing else, so tests can build descriptors that
 the hardware must reject; ``raw(words)`` builds one from up to sixteen
 explicit words. Every encoder takes the header keywords ``wait=None|sem``,
 ``signal=None|sem``, ``fence=False``, ``kl=None|slot`` (KL_SLOT and KL_EN),
-``kl_tokens=False`` and ``kl_heads=False``.
+``kl_tokens=False``, ``kl_heads=False`` and ``out_f8=False`` (OUT_F8, header
+``w1`` bit 7; on an opcode other than MATMUL, CONV, DWCONV and VEC the
+reserved bit, for descriptor-error tests).
 
 ``nop(job)``, ``fence(job)``
     NOP and FENCE.
@@ -135,8 +139,10 @@ explicit words. Every encoder takes the header keywords ``wait=None|sem``,
     bias=True, clip=None, a_zp=0, out_zp=0, in_fmt=0, sparse=False,
     hm_n=False, hm_k=False, head_n=0, head_k=0`` and the mode word's
     ``grouped=False, group_k=0, a_plane=0`` (0, 1 or 'hi', 2 or 'lo', 3),
-    ``c_trans=False, mode_rsvd=0`` (bits 15:4). ``out_fmt`` is 'int8', 'int32' or a code; ``clip`` is ``None`` or (lo,
-    hi) in the output's signedness; zero points are given in their
+    ``c_trans=False, mode_rsvd=0`` (bits 15:4). ``out_fmt`` is 'int8',
+    'int32', 'bf16', 'fp32', 'e4m3' or 'e5m2' (the FP8 formats set OUT_F8
+    with OUT_FMT 0 or 1) or an effective code (below); ``clip`` is ``None``
+    or (lo, hi) in the output's signedness; zero points are given in their
     operand's signedness.
 ``conv(job, a, b, c, p, n, cin, batch, oh, ow, kh, kw, ...)``
     CONV, then ``a_stride, b_stride, c_stride, img_stride, c_pitch``, the
@@ -565,6 +571,31 @@ partial sums run over k in increasing order from +0 and are added at the
 drain. ``fl_fraction`` evaluates ``fl`` on exact fractions for the
 self-tests.
 
+FP8 outputs (OUT_F8 with OUT_FMT 0 or 1, :doc:`descriptors`, "FP8
+outputs"): the decoded ``out_fmt`` of an ARRAY or VEC descriptor is an
+effective code, the OUT_FMT field with ``nh_desc.OUT_F8_FLAG`` (0x100) added
+when OUT_F8 is set, so ``nh_desc.OUT_E4M3`` (0x100) and ``OUT_E5M2``
+(0x101), and 0x102 and 0x103 for the reserved combinations, which equal no
+format (``nh_desc.set_out_fmt`` and ``effective_out_fmt`` write and read
+it). An FP8 output takes the floating-point output path for every IN_FMT
+(``nh_checks.fp_path``) and stores ``nh_fp.fp32_to_fp8(v)``, one byte per
+element at the INT8 addresses (C_TRANS too); OUT_ZP, OUT_SIGNED and the
+clip are not used. A VEC with OUT_F8 stores ``fp32_to_fp8(t)`` of its output
+stage after the FP32 clip (``nh_vec.output_bytes``, ``OUT_SIZES``). The
+conversion works on the FP32 fields with integer arithmetic: the 24-bit
+significand is divided by the quantum of the FP8 binade ``max(e, 1 -
+bias)`` with one round to nearest even (the shift capped at 26, past which
+every quotient is below a quarter), the exponent field and the rounded
+quotient are added so that a carry moves to the next binade and a
+subnormal's quotient is its code, then the magnitude is capped at the
+largest finite code (0x7E, 0x7B), an infinity gives that code, a zero or an
+FP32 input with a zero exponent field a zero of its sign, and every NaN
+0x7F; no value goes through BF16. Descriptor checks: OUT_F8 with OUT_FMT 2
+or 3 sets ``CHK_OUT_FMT`` (check bit 6) on MATMUL, CONV and DWCONV and is a
+VEC descriptor error, as are OUT_F8 on REQUANT and on the attention VEC
+operations; OUT_F8 on any other opcode fails ``nh_checks.header_ok`` (the
+command processor's static DESC_ERR, info the descriptor's address).
+
 FP8 inputs (IN_FMT FP8 E4M3 and FP8 E5M2, :doc:`descriptors`, "FP8
 inputs"): A and B are bytes at the INT8 addresses (``nh_fp.array_index``
 with element size 1: K-contiguous rows of K bytes, K-major sides one byte
@@ -711,7 +742,8 @@ below, and a test that depends on one should say so:
   scratchpad byte is one FP8 element.
 * The k of DWCONV's even/odd partial sums is the kernel tap ``ky*KW + kx``
   of the channel.
-* OUT_FMT has no illegal code, so CHK_OUT_FMT is never set.
+* CHK_OUT_FMT is set only by OUT_F8 with OUT_FMT 2 or 3 (without OUT_F8
+  every OUT_FMT code is legal).
 * VEC: every address (A, B, C, P) is checked for alignment, used or not; a
   stride only when its operand is used (B_STRIDE with B_MODE 1). The DESC
   event of a VEC or FTAB_LOAD carries the opcode with the queue slot not
@@ -1014,6 +1046,30 @@ BF16 outputs, biases -0, +inf, NaN); and the descriptor checks (A_ZP,
 A_SIGNED, B_SIGNED, SPARSE, IN_FMT 5 to 15, a record B zero point in the
 second column block, GROUPED and A_PLANE as for BF16, K 32767 legal and
 32768 not, C_PITCH of C bytes legal for FP8 and not for BF16).
+
+``dv/model/test_fp8_out_model.py`` checks the FP8 output conversion
+against an independent formulation written there (the 256 codes of each
+format decoded by the format definition to exact values, the nearest code
+chosen by exact comparison with the midpoints between neighbours, a tie to
+the even mantissa, saturation at the largest finite value): over every FP32
+upper half with low halves that place the guard and sticky bits in every
+deciding way, every FP8 value and midpoint with their FP32 neighbours (both
+signs), 2^20 random FP32 patterns and values around each format's range;
+monotonicity; the directed boundaries of both formats (ties among normals
+and subnormals, a value above a tie whose BF16 rounding is the tie, half the
+smallest subnormal and beside it, the subnormal/normal border, 448 and
+57344 with the ties above them, infinities, every kind of NaN, signed zeros,
+FP32 subnormals); and against ml_dtypes' casts where they are finite, with
+the saturated value where ml_dtypes overflows to NaN or infinity. Through
+the model: the OUT_F8 encoding of ARRAY and VEC descriptors; MATMUL from
+every IN_FMT (INT8, INT4 weights, BF16, both FP8 formats), CONV and DWCONV
+(FP8 and INT8 inputs), whose FP8 outputs must equal the table conversion of
+the same command's FP32 output (with C_TRANS, and with OUT_ZP, OUT_SIGNED,
+the clip and FP_PATH set, which change nothing); every VEC operation with an
+output stage, row-major and transposed, against the table conversion of
+its FP32 output; and the descriptor errors (OUT_F8 with OUT_FMT 2 and 3 on
+ARRAY commands with check bit 6 and on VEC, on REQUANT, on the attention VEC
+operations, and on NOP, DMA, SELECT, IMP_CLEAR, FTAB_LOAD and ATTN).
 
 ``dv/model/test_vec.py`` checks that the committed function-table image is
 the generator's output; each table primitive over every 23-bit fraction and

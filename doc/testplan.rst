@@ -187,8 +187,8 @@ runs:
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py``,
   ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
-  ``dv/model/test_fp8_model.py``, ``dv/model/test_ecc_model.py``,
-  ``dv/model/test_mass_model.py`` and
+  ``dv/model/test_fp8_model.py``, ``dv/model/test_fp8_out_model.py``,
+  ``dv/model/test_ecc_model.py``, ``dv/model/test_mass_model.py`` and
   ``dv/checks/test_*.py``.
 
 A top-level module may declare ``PARTS`` (names of independent
@@ -819,6 +819,83 @@ outputs: the conversion of NaN to 0, or the saturated value).
        the MAC ratio, 76,000; read from that test's constants), as FP8 runs
        at the BF16 rate.
      - BF16 bound; model; float64
+   * - test_fp8_out_matmul (0xF80A)
+     - s, m
+     - FP8 E4M3 and E5M2 outputs (OUT_F8 with OUT_FMT 0 and 1): per input
+       format (INT8, BF16, FP8 E4M3, FP8 E5M2) and output format one random
+       MATMUL (edge tiles, the four layouts in turn, columns scaled into
+       saturation, the subnormals, near the largest value and near 1,
+       mostly power-of-two scales and biases; special FP8 codes in half of
+       the FP8-input cases; CLIP_EN and bounds set in some, random OUT_ZP
+       and OUT_SIGNED, all ignored), each with its FP32 twin (the same
+       command with OUT_FMT FP32) in one job, output regions copied back
+       with their spare bytes, stressed memory; saturated, subnormal,
+       rounding-to-zero and NaN results reached. Then per input and output
+       format a K = 2 MATMUL whose row 0 gives ``v`` equal to each boundary
+       value of both formats (ties to even among normals and subnormals, a
+       value above a tie whose BF16 rounding is the tie, half the smallest
+       subnormal and beside it, the subnormal/normal border, the largest
+       value and the tie above it, huge values, infinities, NaN, signed
+       zeros) and whose other rows move them by exact factors or give
+       specials (signed zeros, NaN, infinity or the largest value).
+     - model (bit for bit); the table conversion of the model's self-tests
+       applied to the stored FP32 twin; float64; onnxruntime FP32; the
+       rules evaluated on fractions for the boundary jobs
+   * - test_fp8_out_conv (0xF80C)
+     - s, m
+     - Per input format (INT8, BF16, FP8 E4M3, FP8 E5M2) a CONV (random
+       kernel, stride, dilation, batch, halo by the DMA or padded input,
+       either weight layout) and a DWCONV with an FP8 output (formats
+       alternating), columns scaled as in test_fp8_out_matmul, special
+       codes in the FP8 inputs, each with its FP32 twin; stressed memory;
+       saturated, subnormal and NaN results reached.
+     - model; table conversion of the twin; float64; onnxruntime FP32 Conv
+   * - test_fp8_out_ctrans (0xF8C7)
+     - s, m
+     - C_TRANS with FP8 outputs (element ``(m, n)`` at ``C + n*C_stride +
+       m``): M and N with edge tiles in both directions, one row, one
+       column, three tile rows, from INT8, BF16 and both FP8 inputs, both
+       FP8 formats, each with a transposed FP32 twin; the regions copied
+       back whole (spare bytes of each column unchanged).
+     - model; table conversion of the twin; float64; onnxruntime FP32
+   * - test_fp8_out_vec (0xF87E)
+     - s, m
+     - One job per FP8 format: every VEC OP with an output stage (CVT from
+       FP32, BF16, int8, uint8 and INT32; ADD with a tensor B and MUL with a
+       row-broadcast B in mixed formats; AFFINE with clip and with
+       per-column pairs and TRANSPOSE; EXP, GELU, SILU, RECIP, RSQRT, RMAX,
+       RSUM transposed, SOFTMAX, LAYERNORM; transposed CVTs of a partial
+       tensor and of whole vectors; AFFINE of the whole-vector tensor) with
+       OUT_F8, OUT_ZP and OUT_SIGNED set (ignored), each followed by its
+       FP32 twin; FP32 inputs from 2^-24 to 2^20 with NaN, infinities, zeros,
+       an FP32 subnormal and rounding ties of both formats; saturated,
+       subnormal, rounding-to-zero and NaN results reached.
+     - model (bit for bit); table conversion of the twin
+   * - test_fp8_out_desc_errors (0xF8D0)
+     - s, m
+     - DESC at log severity, one job per case, each with the failing
+       descriptor and then a legal FP8-output command: MATMUL with OUT_F8
+       and OUT_FMT 2 (INT8 input) and 3 (BF16), CONV with 2 (E4M3), DWCONV
+       with 3 (E5M2), all check bit 6; VEC CVT with OUT_F8 and OUT_FMT 2 and
+       3 and VEC REQUANT with OUT_F8 (DESC info opcode VEC); OUT_F8 on NOP,
+       DMA, IMP_CLEAR, FTAB_LOAD and ATTN (the command processor's static
+       error). Each: record DESC_ERR, first-error capture against the model
+       (DESC, the job, the info where fixed), one DESC event, the failing
+       command's region keeps its fill, the next command's region written.
+       Default severity: a VEC with OUT_F8 and OUT_FMT 3 aborts its job and
+       halts ring 0; after the restart an FP8-output MATMUL and CVT
+       complete OK.
+     - the specification's rules in the test; model (bit for bit)
+   * - test_fp8_out_abort_drain (0xAD8F)
+     - s, m
+     - The rounds of test_abort_drain with INT8 inputs and an FP8 E4M3
+       output (every tile through the floating-point path's FP8
+       conversion), CTRL.abort at a random point under drain back-pressure:
+       SW_ABORT record, ring halted, no completion record, no vector-unit
+       scratchpad write and no result write after the abort, an abort
+       inside a tile's drain in at least one round; after each restart an
+       FP8 E4M3-input MATMUL with an E5M2 output and its FP32 twin.
+     - model; table conversion of the twin; float64
    * - test_vec_ops (0x7E0A)
      - s, m
      - Every VEC OP over tensors with a partial last vector: CVT among the
@@ -1847,7 +1924,16 @@ float64, special values and the FP8 descriptor checks (:doc:`model`, "Self-tests
 ``dv/checks/test_fp8_env_cases.py`` that the FP8 cases of the environment
 pass their float64 and onnxruntime checks on the model's results and fail
 them on a model with a wrong widening (formats swapped, E4M3 subnormals
-flushed, NaN taken as a number); ``dv/checks/test_sw_header.py`` checks
+flushed, NaN taken as a number); ``dv/model/test_fp8_out_model.py`` the FP8
+output conversion against a table of all codes with the nearest-even choice
+by exact comparison and the FP8 outputs of ARRAY and VEC commands through
+the model (:doc:`model`, "Self-tests"); ``dv/checks/test_fp8_out_env_cases.py``
+that the FP8-output cases with their FP32 twins pass their checks on the
+model's results (row-major and C_TRANS) and that the twin check and the
+float64 bound fail on a model whose conversion overflows to NaN or
+infinity or flushes subnormals, and that the directed boundary values tell
+apart each of those, a rounding through BF16, ties away from zero and a
+signed NaN; ``dv/checks/test_sw_header.py`` checks
 the C register header against the Verilog definitions and
 ``dv/checks/test_sw_driver.py`` compiles the C driver with warnings as
 errors.
