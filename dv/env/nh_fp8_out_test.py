@@ -10,7 +10,8 @@ not write). A case with ``p["c_trans"]`` (MATMUL) stores both outputs
 transposed;
 one with ``p["ignored_clip"]`` = (lo, hi) sets CLIP_EN and the clip bounds
 in the FP8 command, which an FP8 output ignores (as it ignores OUT_ZP and
-OUT_SIGNED, which the random cases set). Checks of every case:
+OUT_SIGNED, which the random cases set); a MATMUL with ``p["fp_path"]``
+sets FP_PATH in the FP8 command (allowed, no effect). Checks of every case:
 
 * the completion record and the whole memory image against the model, bit
   for bit (both outputs);
@@ -26,7 +27,8 @@ results, results that round to zero, NaN, -0) are counted over all cases,
 so that a test can require that its stimulus reached them.
 
 ``directed_job`` runs the boundary values of ``nh_fp8_out.fp8_targets``
-through a K = 2 MATMUL of each input format: row 0 of A is zero, B is one
+through a K = 2 MATMUL of an input format (INT8, INT4 weights, BF16, FP8
+E4M3 or E5M2): row 0 of A is zero, B is one
 and the records hold bias 1 and the targets as scales, so that ``v`` of
 row 0 is each target itself; the other rows (signed zeros, one, NaN,
 infinity or the largest value, small values) move the targets by exact
@@ -47,7 +49,7 @@ from model import nh_fp as fp
 from model.test_fp import ref_binary
 from model.test_fp8_model import bf16_of, decode_fp8
 
-IN_CODES = {"int8": D.FMT_INT8, "bf16": D.FMT_BF16, "e4m3": D.FMT_FP8E4M3,
+IN_CODES = {"int8": D.FMT_INT8, "int4": D.FMT_INT4, "bf16": D.FMT_BF16, "e4m3": D.FMT_FP8E4M3,
             "e5m2": D.FMT_FP8E5M2}
 ONE_F32 = 0x3F800000
 # Rows of the directed job per input format, as float pairs (A's K = 2
@@ -139,6 +141,9 @@ def twin_descriptors(case, job):
         words = D.words_of(c.array_descriptor(job, fence=True))
         if c.p.get("c_trans"):
             D.set_field(words, D.AR_MODE_WORD, D.AR_C_TRANS, 1)
+        if c is case and c.p.get("fp_path"):
+            # FP_PATH: allowed with an FP8 output, which changes nothing.
+            D.set_field(words, D.AR_MODE_WORD, D.AR_FP_PATH, 1)
         if c is case and c.p.get("ignored_clip") is not None:
             # CLIP_EN and bounds, which an FP8 output ignores.
             lo, hi = c.p["ignored_clip"]
@@ -229,14 +234,16 @@ class NhFp8OutTest(NhFpTest):
         Returns the boundary-class counts of the twin's values."""
         targets = nh_fp8_out.fp8_targets().view(np.uint32)
         n = len(targets)
-        int_in = in_name == "int8"
+        int_in = in_name in ("int8", "int4")
         rows = DIRECTED_ROWS["int8" if int_in else "fp"]
         m, k = len(rows), 2
         elem = 2 if in_name == "bf16" else 1
         a_st = b_st = 8
         dtype = "<u2" if elem == 2 else np.uint8
         a_img = np.zeros((m, a_st // elem), dtype)
-        b_img = np.zeros((n, b_st // elem), dtype)
+        # INT4 weights: channels 2p and 2p+1 share the bytes of row p.
+        b_rows = -(-n // 2) if in_name == "int4" else n
+        b_img = np.zeros((b_rows, b_st // elem), dtype)
         a_f32 = []
         for i, pair in enumerate(rows):
             if int_in:
@@ -247,7 +254,7 @@ class NhFp8OutTest(NhFpTest):
                 a_img[i, :k] = [b for b, _ in bits]
                 a_f32.append([w for _, w in bits])
         if int_in:
-            b_img[:, :k] = 1
+            b_img[:, :k] = 0x11 if in_name == "int4" else 1  # weight 1 in every channel
             b_f32, bias_word = (1, 1), 1
         else:
             one, one_f32 = _fp_operand_bits(1.0, in_name)
@@ -257,7 +264,7 @@ class NhFp8OutTest(NhFpTest):
         recs = D.param_records([to_i32(bias_word)] * n, [to_i32(t) for t in targets], 0, 0)
         c8_st, c32_st = _round_up(n, 8), 4 * n
         sp = {"a": 0, "b": 64}
-        sp["p"] = _round_up(sp["b"] + n * b_st, 64)
+        sp["p"] = _round_up(sp["b"] + b_rows * b_st, 64)
         sp["c8"] = _round_up(sp["p"] + len(recs), 64)
         sp["c32"] = _round_up(sp["c8"] + m * c8_st, 64)
         loads = []

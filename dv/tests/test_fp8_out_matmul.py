@@ -15,15 +15,16 @@ the four A and B layouts in turn, per-column FP32 scale and bias or INT32
 bias chosen so that columns saturate, reach the subnormals, stay near the
 largest value or near 1, mostly power-of-two scales so that some results
 are rounding ties; special FP8 codes in half of the FP8-input cases; the
-clip fields set in some cases, random OUT_ZP and OUT_SIGNED), each run with
-its FP32 twin (the same command with OUT_FMT FP32), under memory latency,
-stalls and reordering. Part 2: per input and output format the directed
-boundary job (``NhFp8OutTest.directed_job``: ties to even among normals and
-subnormals, the value above a tie whose BF16 rounding is the tie, half the
-smallest subnormal, the subnormal/normal border, the largest value and the
-tie above it, huge values, infinities, NaN, signed zeros, through rows
-with signed zeros, NaN, infinity or the largest value). Checks: every
-record OK, the memory image against the model bit for bit, each FP8 result
+clip fields set in some cases, FP_PATH in some, random OUT_ZP and
+OUT_SIGNED), each run with its FP32 twin (the same command with OUT_FMT
+FP32), under memory latency, stalls and reordering. Part 2: per input
+format (and INT4 weights) and output format the directed boundary job
+(``NhFp8OutTest.directed_job``: ties to even among normals and subnormals,
+the value above a tie whose BF16 rounding is the tie, half the smallest
+subnormal, the subnormal/normal border, the largest value and the tie
+above it, huge values, infinities, NaN, signed zeros, through rows with
+signed zeros, NaN, infinity or the largest value). Checks: every record
+OK, the memory image against the model bit for bit, each FP8 result
 against the table conversion of the stored FP32 twin, each result within
 the float64 and onnxruntime bounds, every directed result against the
 rules on exact fractions, and the boundary classes reached: saturated,
@@ -69,6 +70,7 @@ class TestFp8OutMatmul(NhFp8OutTest):
         if i % 3 == 1:
             case.p["ignored_clip"] = (int(self.rng.integers(-100, -50)),
                                       int(self.rng.integers(50, 100)))
+        case.p["fp_path"] = i % 4 == 2
         return case
 
     async def body(self):
@@ -83,7 +85,7 @@ class TestFp8OutMatmul(NhFp8OutTest):
                            f"no random result in class {key}: the stimulus missed it")
         job = 0x40
         directed = {}
-        for in_name in INPUTS:
+        for in_name in INPUTS + ("int4", ):
             for fmt in nh_fp8_out.FP8_OUTS:
                 nh_fp8_out.add_classes(directed, await self.directed_job(job, in_name, fmt))
                 job += 1
