@@ -27,6 +27,7 @@ class NhAbortDrainTest(NhArrayTest):
     weights, whose tiles drain in two halves)."""
 
     IN_FMT = "int8"
+    ROUNDS = ROUNDS
     CYCLE_LIMIT = 400_000
     RING_SIZES = (32, 16)
 
@@ -48,11 +49,11 @@ class NhAbortDrainTest(NhArrayTest):
         await self.reg_wr(D.REG_SPAD_PRIO, SPAD_PRIO_DMA_FIRST)
         job = 0x21
         mid_tile = 0
-        for rnd in range(ROUNDS):
+        for rnd in range(self.ROUNDS):
             job, hit = await self.aborted_run(rnd, job)
             mid_tile += hit
             job = await self.clean_run(job)
-        self.logger.info(f"abort between two vectors of one tile in {mid_tile} of {ROUNDS} "
+        self.logger.info(f"abort between two vectors of one tile in {mid_tile} of {self.ROUNDS} "
                          "rounds")
         self.sb.expect(mid_tile > 0, "no abort reached the vector unit inside a tile's drain: "
                        "the stimulus did not cover the case")

@@ -15,7 +15,8 @@ with OUT_FMT FP32) as one job under memory latency and stalls
 (``NhFp8OutTest``). Checks: every record OK, the memory image against the
 model bit for bit, each FP8 result against the table conversion of the
 stored FP32 twin, each result within the float64 and onnxruntime bounds,
-and saturated, subnormal and NaN results reached.
+and saturated, subnormal and NaN results reached. The macrocell runs two
+of the cases (``MACRO_CASES``).
 """
 
 import pyuvm
@@ -29,6 +30,8 @@ from env.nh_mem_config import NhMemConfig
 CONFIGS = ("smallcell", "macrocell")
 SEED_FP8_OUT_CONV = 0xF80C
 INPUTS = ("int8", "bf16", "e4m3", "e5m2")
+# The macrocell runs a CONV and a DWCONV (E4M3 and E5M2 outputs).
+MACRO_CASES = (("int8", "conv"), ("e4m3", "dwconv"))
 
 
 @pyuvm.test()
@@ -43,9 +46,12 @@ class TestFp8OutConv(NhFp8OutTest):
         return NhMemConfig.stressed()
 
     async def body(self):
+        macro = self.cfg.name == "macrocell"
         cases = []
         for i, in_name in enumerate(INPUTS):
             for j, kind in enumerate(("conv", "dwconv")):
+                if macro and (in_name, kind) not in MACRO_CASES:
+                    continue
                 fmt = nh_fp8_out.FP8_OUTS[(i + j) % 2]
                 fields = dict(out_fmt=fmt, clip=None)
                 if kind == "conv":
@@ -55,7 +61,7 @@ class TestFp8OutConv(NhFp8OutTest):
                                                 limits={"c": 12}, **fields)
                     cases.append(NhFpArrayCase(kind, self.rng, p))
                 else:
-                    fields["specials"] = int(self.rng.integers(1, 4))
+                    fields["specials"] = 4 if macro else int(self.rng.integers(1, 4))
                     p = NhFp8ArrayCase.fp8_params(kind, self.rng, self.cfg, in_name,
                                                   limits={"c": 12}, **fields)
                     cases.append(NhFp8ArrayCase(kind, self.rng, p))

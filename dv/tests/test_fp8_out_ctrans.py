@@ -12,7 +12,8 @@ transposed (``NhFp8OutTest``), each output region copied back whole with
 the spare bytes of its C stride. Checks: every record OK, the memory image
 against the model bit for bit (spare bytes unchanged), each FP8 result
 against the table conversion of the stored FP32 twin, and each result
-within the float64 and onnxruntime bounds.
+within the float64 and onnxruntime bounds. The macrocell runs the first and the last
+shape.
 """
 
 import pyuvm
@@ -43,6 +44,8 @@ class TestFp8OutCtrans(NhFp8OutTest):
                                                               "e5m2"),
                   (1, 5, 16, "e4m3", "e4m3"), (7, 1, 40, "e5m2", "e5m2"),
                   (3 * rows + 1, 2 * cols + 1, 8, "e4m3", "e5m2")]
+        if self.cfg.name == "macrocell":
+            shapes = [shapes[0], shapes[-1]]  # edge tiles; three tile rows
         cases = []
         for m, n, k, in_name, fmt in shapes:
             fields = dict(m=m, n=n, k=k, out_fmt=fmt, clip=None)

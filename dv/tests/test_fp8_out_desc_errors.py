@@ -25,7 +25,8 @@ and the memory image against the model. Part two, at the default (abort)
 severity: a VEC with OUT_F8 and OUT_FMT 3 aborts its job and halts ring 0
 (fault record and ring registers against the model); after a restart a
 job with an FP8-output MATMUL and VEC completes OK with the model's
-result.
+result. The macrocell runs the first case of each group of part one and
+part two.
 """
 
 import numpy as np
@@ -125,12 +126,14 @@ class TestFp8OutDescErrors(NhVecTest):
                        f"{name}: the command after the error wrote nothing")
 
     async def body(self):
+        # The macrocell runs the first case of each group and part two.
+        self.macro = self.cfg.name == "macrocell"
         await self.reg_wr(D.REG_FLT_SEV0, D.SEV0_RESET & ~(0x3 << (2 * D.FLT_DESC)) |
                           (SEV_LOG << (2 * D.FLT_DESC)))
         job = 0x10
         arr = [("matmul", D.FMT_INT8, 2, "e4m3"), ("matmul", D.FMT_BF16, 3, "e5m2"),
                ("conv", D.FMT_FP8E4M3, 2, "e5m2"), ("dwconv", D.FMT_FP8E5M2, 3, "e4m3")]
-        for kind, in_fmt, code, ok_fmt in arr:
+        for kind, in_fmt, code, ok_fmt in arr[:1] if self.macro else arr:
             await self.run_case(
                 job, f"{kind.upper()} OUT_F8 with OUT_FMT {code}",
                 lambda j, k=kind, f=in_fmt, c=code: self.array_cmd(j, k, f, F8 | c, SP_C, 8 * (
@@ -144,7 +147,7 @@ class TestFp8OutDescErrors(NhVecTest):
                    ("VEC REQUANT with OUT_F8",
                     lambda j: self.cvt(j, "int8", SP_C, op="requant", a_fmt="int32", p=SP_P,
                                        out_f8=True))]
-        for name, bad in vec_bad:
+        for name, bad in vec_bad[:1] if self.macro else vec_bad:
             # The vector unit's DESC info holds the opcode in bits 7:0 (and
             # the queue slot, which the model does not fix).
             await self.run_case(job, name, bad,
@@ -163,7 +166,7 @@ class TestFp8OutDescErrors(NhVecTest):
              lambda j: D.attn(j, h=1, dim=8, t=8, q=SP_A, o=SP_C, o_stride=8, k=SP_B, v=SP_B,
                               work=0x1000, param=SP_P, out_f8=True)),
         ]
-        for name, bad in static:
+        for name, bad in static[:1] if self.macro else static:
             await self.run_case(job, name, bad, lambda j: self.cvt(j, "e4m3", SP_OK,
                                                                    fence=True))
             job += 1

@@ -29,7 +29,9 @@ against the table conversion of the stored FP32 twin, each result within
 the float64 and onnxruntime bounds, every directed result against the
 rules on exact fractions, and the boundary classes reached: saturated,
 subnormal results, results rounding to zero and NaN by the random cases,
-and those, ties and -0 by the directed jobs.
+and those, ties and -0 by the directed jobs. The macrocell runs three of
+the random cases and three of the directed jobs (``MACRO_RANDOM``,
+``MACRO_DIRECTED``).
 """
 
 import pyuvm
@@ -44,6 +46,10 @@ CONFIGS = ("smallcell", "macrocell")
 SEED_FP8_OUT_MATMUL = 0xF80A
 LAYOUTS = ((False, False), (True, False), (False, True), (True, True))
 INPUTS = ("int8", "bf16", "e4m3", "e5m2")
+# The macrocell runs a subset (its simulation is slower; the conversion is
+# the same per lane): three random cases and three directed jobs.
+MACRO_RANDOM = (("int8", "e4m3"), ("bf16", "e5m2"), ("e4m3", "e5m2"))
+MACRO_DIRECTED = (("int8", "e4m3"), ("e5m2", "e5m2"), ("int4", "e4m3"))
 
 
 @pyuvm.test()
@@ -74,10 +80,12 @@ class TestFp8OutMatmul(NhFp8OutTest):
         return case
 
     async def body(self):
+        macro = self.cfg.name == "macrocell"
         cases = []
-        for in_name in INPUTS:
-            for fmt in nh_fp8_out.FP8_OUTS:
-                cases.append(self.make_case(len(cases), in_name, fmt))
+        combos = [(in_name, fmt) for in_name in INPUTS for fmt in nh_fp8_out.FP8_OUTS]
+        for i, (in_name, fmt) in enumerate(combos):
+            if not macro or (in_name, fmt) in MACRO_RANDOM:
+                cases.append(self.make_case(i, in_name, fmt))
         random_classes = await self.run_twin_cases(cases)
         self.logger.info(f"{len(cases)} random FP8-output matmuls: {random_classes}")
         for key in ("saturated", "subnormal", "to_zero", "nan"):
@@ -87,6 +95,8 @@ class TestFp8OutMatmul(NhFp8OutTest):
         directed = {}
         for in_name in INPUTS + ("int4", ):
             for fmt in nh_fp8_out.FP8_OUTS:
+                if macro and (in_name, fmt) not in MACRO_DIRECTED:
+                    continue
                 nh_fp8_out.add_classes(directed, await self.directed_job(job, in_name, fmt))
                 job += 1
         self.logger.info(f"directed jobs: {directed}")

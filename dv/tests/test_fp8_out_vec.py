@@ -27,7 +27,8 @@ CVTs of the partial and of the whole-vector tensor; OUT_ZP and OUT_SIGNED
 set in the FP8 commands. A fenced DMA writes every output back. Checks:
 the record and the whole memory image against the model bit for bit, and
 every FP8 result against the table conversion of its FP32 twin's stored
-value; saturated, subnormal and NaN results must be among them.
+value; saturated, subnormal and NaN results must be among them. The
+macrocell runs the E5M2 job.
 """
 
 import numpy as np
@@ -94,7 +95,9 @@ class TestFp8OutVec(NhVecTest):
 
     async def body(self):
         totals = {}
-        for n, fmt in enumerate(nh_fp8_out.FP8_OUTS):
+        # The macrocell (32 lanes) runs the E5M2 job only.
+        fmts = ("e5m2", ) if self.cfg.name == "macrocell" else nh_fp8_out.FP8_OUTS
+        for n, fmt in enumerate(fmts):
             nh_fp8_out.add_classes(totals, await self.run_format(1 + n, fmt))
         self.logger.info(f"FP8 VEC results: {totals}")
         for key in ("saturated", "subnormal", "nan", "to_zero"):
