@@ -5,17 +5,17 @@ INT8 inputs and OUT_F8 with OUT_FMT FP8 E4M3, so every tile drains through
 the floating-point output path and its lanes' FP8 conversion (Descriptors,
 jobs and numerics, "FP8 outputs"), one byte per element as INT8 output,
 under drain back-pressure from DMA traffic with the higher scratchpad
-priority (the INT32 sums of INT8 inputs keep their checksum compare, so
-a false checksum fault would show in the fault record). CTRL.abort comes at a random point of the command's k-steps and drain; the
-checks are those of the INT8 test (``NhAbortDrainTest``): the SW_ABORT
-record, ring 0 halted, no completion record, no vector-unit scratchpad
-write and no AXI write of the result after the abort, the memory image
-against the model where it is determined, an abort inside a tile's drain
-in at least one round. After each restart a clean MATMUL with FP8 E4M3
-inputs and an FP8 E5M2 output runs with its FP32 twin (``NhFp8OutTest``):
-record OK, memory against the model, the FP8 result against the table
-conversion of the twin and within the float64 bound. Six rounds on the
-smallcell, three on the macrocell.
+priority (the INT32 sums of INT8 inputs keep their checksum compare, so a
+false checksum fault would show in the fault record). CTRL.abort comes at
+a random point of the command's k-steps and drain; the checks are those of
+the INT8 test (``NhAbortDrainTest``): the SW_ABORT record, ring 0 halted,
+no completion record, no vector-unit scratchpad write and no AXI write of
+the result after the abort, the memory image against the model where it
+is determined, an abort inside a tile's drain in at least one round. After
+each restart a clean MATMUL with FP8 E4M3 inputs and an FP8 E5M2 output
+runs with its FP32 twin (``NhFp8OutTest``): record OK, memory against the
+model, the FP8 result against the table conversion of the twin and within
+the float64 bound. Six rounds on the smallcell, three on the macrocell.
 """
 
 import pyuvm
