@@ -14,10 +14,10 @@ FP8 output format, one random MATMUL (random M, N and K with edge tiles,
 the four A and B layouts in turn, per-column FP32 scale and bias or INT32
 bias chosen so that columns saturate, reach the subnormals, stay near the
 largest value or near 1, mostly power-of-two scales so that some results
-are rounding ties; special FP8 codes in half of the FP8-input cases; the
-clip fields set in some cases, FP_PATH in some, random OUT_ZP and
-OUT_SIGNED), each run with its FP32 twin (the same command with OUT_FMT
-FP32), under memory latency, stalls and reordering. Part 2: per input
+are rounding ties; special FP8 codes, a NaN among them, in half of the
+FP8-input cases; the clip fields set in some cases, FP_PATH in some,
+random OUT_ZP and OUT_SIGNED), each run with its FP32 twin (the same
+command with OUT_FMT FP32), under memory latency, stalls and reordering. Part 2: per input
 format (and INT4 weights) and output format the directed boundary job
 (``NhFp8OutTest.directed_job``: ties to even among normals and subnormals,
 the value above a tie whose BF16 rounding is the tie, half the smallest
@@ -44,6 +44,7 @@ from env.nh_mem_config import NhMemConfig
 
 CONFIGS = ("smallcell", "macrocell")
 SEED_FP8_OUT_MATMUL = 0xF80A
+NAN_CODE = 0x7F  # NaN in both FP8 formats
 LAYOUTS = ((False, False), (True, False), (False, True), (True, True))
 INPUTS = ("int8", "bf16", "e4m3", "e5m2")
 # The macrocell runs a subset (its simulation is slower; the conversion is
@@ -73,6 +74,10 @@ class TestFp8OutMatmul(NhFp8OutTest):
             fields["specials"] = int(self.rng.integers(2, 6)) if i % 2 else 0
             p = NhFp8ArrayCase.fp8_params("matmul", self.rng, self.cfg, in_name, **fields)
             case = NhFp8ArrayCase("matmul", self.rng, p)
+            if fields["specials"]:
+                # At least one NaN code among the special codes of A.
+                flat = case.a.reshape(-1)
+                flat[int(self.rng.integers(0, flat.size))] = NAN_CODE
         if i % 3 == 1:
             case.p["ignored_clip"] = (int(self.rng.integers(-100, -50)),
                                       int(self.rng.integers(50, 100)))
