@@ -858,6 +858,18 @@ outputs: the conversion of NaN to 0, or the saturated value).
        FP8 formats, each with a transposed FP32 twin; the regions copied
        back whole (spare bytes of each column unchanged).
      - model; table conversion of the twin; float64; onnxruntime FP32
+   * - test_fp8_out_modes (0xF83E)
+     - s, m
+     - FP8-output MATMULs with their FP32 twins under one keep-list slot:
+       COUNT below M (E4M3 input, E4M3 output), HM_N with two of four heads
+       kept (INT8 input, E5M2 output), HM_K over five K ranges (E5M2 input
+       with special codes, E4M3 output), a keep list with HM_N and C_TRANS
+       (BF16 input, E5M2 output); both output regions filled with random
+       bytes first, so that the rows at or past COUNT and the columns of
+       pruned heads must keep the fill. The macrocell runs the HM_N and the
+       transposed case.
+     - model (bit for bit); table conversion of the twin (written results);
+       float64 and onnxruntime FP32 except with HM_K
    * - test_fp8_out_vec (0xF87E)
      - s, m
      - One job per FP8 format: every VEC OP with an output stage (CVT from

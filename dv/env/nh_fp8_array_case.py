@@ -159,10 +159,11 @@ class NhFp8ArrayCase(NhFpArrayCase):
         return np.asarray(values).astype(np.uint8)
 
     # ------------------------------------------------------------ references
-    def check_output(self, raw, onnx=False):
+    def check_output(self, raw, onnx=False, mask=None):
         """Number of stored values outside the reference's range; results of
         a non-finite reference must be NaN (a NaN reference; INT outputs: the
-        conversion of NaN, 0) or the same infinity (or its saturation)."""
+        conversion of NaN, 0) or the same infinity (or its saturation);
+        ``mask``: None or the boolean [M, N] of the results to count."""
         p = self.p
         got = self.decode_output(raw)
         with np.errstate(invalid="ignore", over="ignore"):
@@ -189,6 +190,8 @@ class NhFp8ArrayCase(NhFpArrayCase):
             bad |= inf & ((got < slo) | (got > shi))
         # A non-finite bound with a finite reference (an infinite term that
         # cancelled): nothing to compare against; the model checks the bits.
+        if mask is not None:
+            bad &= mask
         return int(bad.sum())
 
     def non_finite_results(self):

@@ -11,7 +11,13 @@ transposed;
 one with ``p["ignored_clip"]`` = (lo, hi) sets CLIP_EN and the clip bounds
 in the FP8 command, which an FP8 output ignores (as it ignores OUT_ZP and
 OUT_SIGNED, which the random cases set); a MATMUL with ``p["fp_path"]``
-sets FP_PATH in the FP8 command (allowed, no effect). Checks of every case:
+sets FP_PATH in the FP8 command (allowed, no effect). A case may carry
+``case.hdr`` (header and mode fields of both commands: keep list, head
+masks) and ``case.written`` (the boolean [M, N] of the results the commands
+write): both output regions are then filled with random bytes first, and
+only the written results are compared with the conversion and the bounds
+(``p["f64"]`` False leaves the bounds out, for head masks over K). Checks of
+every case:
 
 * the completion record and the whole memory image against the model, bit
   for bit (both outputs);
@@ -134,11 +140,15 @@ def _out_dma(job, case, chan):
                  mem_rs=case.c_stride, spad_rs=case.c_stride, fence=True)
 
 
-def twin_descriptors(case, job):
-    """The loads, the FP8-output command, its FP32 twin and both copies."""
-    descs = case.descriptors(job)[:len(case.loads)]
+def twin_descriptors(case, job, fills=()):
+    """The loads, the FP8-output command, its FP32 twin and both copies;
+    ``fills``: DMA descriptors to run after the loads (random fills of the
+    output regions); ``case.hdr`` (optional): header and mode fields of both
+    commands (keep list, head masks)."""
+    descs = case.descriptors(job)[:len(case.loads)] + list(fills)
+    hdr = dict(getattr(case, "hdr", {}))
     for c in (case, case.twin):
-        words = D.words_of(c.array_descriptor(job, fence=True))
+        words = D.words_of(c.array_descriptor(job, fence=True, **hdr))
         if c.p.get("c_trans"):
             D.set_field(words, D.AR_MODE_WORD, D.AR_C_TRANS, 1)
         if c is case and c.p.get("fp_path"):
@@ -169,8 +179,25 @@ def read_out(mem, case, size):
 class NhFp8OutTest(NhFpTest):
     """NhFpTest with the FP8-output runner (see the module text)."""
 
+    # Highest scratchpad byte the cases may use (a test with keep-list
+    # slots lowers it).
+    def spad_top(self):
+        return self.cfg.spad_bytes
+
     def read_out(self, case, size):
         return read_out(self.mem, case, size)
+
+    def fill_descriptors(self, case, job):
+        """DMAs of random bytes into both output regions (whole strides),
+        for a case with ``case.written``: the results it must not write keep
+        them, which the memory image against the model shows."""
+        descs = []
+        for c in (case, case.twin):
+            data = self.fill_random(c.out_rows * c.c_stride).tobytes()
+            descs.append(D.dma(job, 1, "rd", self.builder.put(data), c.c_spad, len(data),
+                               fence=not descs))
+        descs.append(D.fence(job))
+        return descs
 
     async def run_twin_cases(self, cases, first_job=1, ring=0, onnx=True):
         """Run each case with its twin as its own job; check every record,
@@ -180,8 +207,10 @@ class NhFp8OutTest(NhFpTest):
         jobs = []
         for i, case in enumerate(cases):
             job = (first_job + i) & 0xFF
-            place_twin(self.builder, self.cfg.spad_bytes, case)
-            descs, rec = self.builder.job(job, twin_descriptors(case, job))
+            place_twin(self.builder, self.spad_top(), case)
+            written = getattr(case, "written", None)
+            fills = self.fill_descriptors(case, job) if written is not None else ()
+            descs, rec = self.builder.job(job, twin_descriptors(case, job, fills))
             await self.submit(ring, descs)
             self.logger.info(f"job {job}: {case.describe()}")
             _, state = await self.wait_ring(ring)
@@ -201,29 +230,36 @@ class NhFp8OutTest(NhFpTest):
             codes = self.read_out(case, 1)
             v32 = self.read_out(case.twin, 4).view("<u4")
             want = nh_fp8_out.table_codes(v32, fmt)
+            written = getattr(case, "written", None)
+            if written is not None:
+                # Only the written results (the others hold the fills).
+                want = np.where(written, want, codes)
+                v32 = v32[written]
             wrong = np.argwhere(codes != want)
             self.sb.expect(wrong.size == 0, f"job {job}: {len(wrong)} FP8 results differ from "
                            f"the conversion of the FP32 twin ({case.describe()})")
             for m, n in wrong[:8]:
                 self.logger.error(f"job {job}: row {m} column {n}: FP32 {int(v32[m, n]):#010x}, "
                                   f"FP8 {int(codes[m, n]):#04x}, expected {int(want[m, n]):#04x}")
-            self.check_fp_case(job, case, onnx)
-            self.check_fp_case(job, case.twin, onnx)
+            if case.p.get("f64", True):
+                self.check_fp_case(job, case, onnx, written)
+                self.check_fp_case(job, case.twin, onnx, written)
             nh_fp8_out.add_classes(totals, nh_fp8_out.fp8_out_classes(v32, fmt))
         self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
         self.sb.expect(len(jobs) == len(cases), f"{len(jobs)} of {len(cases)} jobs ran")
         return totals
 
-    def check_fp_case(self, job, case, onnx=True):
+    def check_fp_case(self, job, case, onnx=True, mask=None):
         """The float64 and onnxruntime bounds of one stored output (FP8 or
-        its FP32 twin), read through ``read_out``."""
+        its FP32 twin), read through ``read_out``; ``mask``: the results to
+        check (None: all)."""
         size = 1 if nh_fp8_out.is_fp8_out(case.p["out_fmt"]) else 4
         raw = self.read_out(case, size).tobytes()
-        bad = case.check_output(raw)
+        bad = case.check_output(raw, mask=mask)
         self.sb.expect(bad == 0, f"job {job}: {bad} {case.p['out_fmt']} results outside the "
                        f"float64 bound ({case.describe()})")
         if onnx:
-            bad = case.check_output(raw, onnx=True)
+            bad = case.check_output(raw, onnx=True, mask=mask)
             self.sb.expect(bad == 0, f"job {job}: {bad} {case.p['out_fmt']} results outside "
                            "the bound against onnxruntime")
 

@@ -308,15 +308,18 @@ class NhFpArrayCase(NhArrayCase):
             hi = np.minimum(np.maximum(hi, c_lo), c_hi)
         return lo, hi
 
-    def check_output(self, raw, onnx=False):
+    def check_output(self, raw, onnx=False, mask=None):
         """Number of stored values outside the reference's range (an FP8
-        output: a NaN is outside every finite range)."""
+        output: a NaN is outside every finite range); ``mask``: None or the
+        boolean [M, N] of the results to count."""
         got = self.decode_output(raw)
         v, bound = self.reference(onnx)
         lo, hi = self.expected_range(v, bound)
         bad = (got < lo) | (got > hi)
         if nh_fp8_out.is_fp8_out(self.p["out_fmt"]):
             bad |= np.isnan(got)
+        if mask is not None:
+            bad &= mask
         return int(bad.sum())
 
     # ------------------------------------------------------------ placement
