@@ -870,6 +870,17 @@ outputs: the conversion of NaN to 0, or the saturated value).
        transposed case.
      - model (bit for bit); table conversion of the twin (written results);
        float64 and onnxruntime FP32 except with HM_K
+   * - test_fp8_out_sweep (0xF85E)
+     - s, m
+     - The lanes' FP32-to-FP8 conversion over 18,688 FP32 values by VEC CVT
+       to E4M3 and to E5M2: both signs, every exponent from 2^-18 to 2^17,
+       every value of the seven mantissa bits below the exponent, each with
+       the low 16 bits zero (exact ties: 252 of E4M3, 246 of E5M2) and with
+       bit 0 set, then zeros, FP32 subnormals, the largest FP32 values,
+       infinities and NaNs with payloads; jobs of 2,048 values (smallcell)
+       or 16,384 (macrocell).
+     - model (bit for bit); table conversion of the model's self-tests of
+       each input value
    * - test_fp8_out_vec (0xF87E)
      - s, m
      - One job per FP8 format: every VEC OP with an output stage (CVT from
