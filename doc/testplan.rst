@@ -837,7 +837,9 @@ outputs: the conversion of NaN to 0, or the saturated value).
        subnormal and beside it, the subnormal/normal border, the largest
        value and the tie above it, huge values, infinities, NaN, signed
        zeros) and whose other rows move them by exact factors or give
-       specials (signed zeros, NaN, infinity or the largest value).
+       specials (signed zeros, NaN, infinity or the largest value); INT4
+       weights too. The macrocell runs three random cases and three
+       boundary jobs.
      - model (bit for bit); the table conversion of the model's self-tests
        applied to the stored FP32 twin; float64; onnxruntime FP32; the
        rules evaluated on fractions for the boundary jobs
@@ -848,7 +850,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        either weight layout) and a DWCONV with an FP8 output (formats
        alternating), columns scaled as in test_fp8_out_matmul, special
        codes in the FP8 inputs, each with its FP32 twin; stressed memory;
-       saturated, subnormal and NaN results reached.
+       saturated, subnormal and NaN results reached. The macrocell runs an
+       INT8 CONV and an E4M3 DWCONV.
      - model; table conversion of the twin; float64; onnxruntime FP32 Conv
    * - test_fp8_out_ctrans (0xF8C7)
      - s, m
@@ -856,7 +859,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        m``): M and N with edge tiles in both directions, one row, one
        column, three tile rows, from INT8, BF16 and both FP8 inputs, both
        FP8 formats, each with a transposed FP32 twin; the regions copied
-       back whole (spare bytes of each column unchanged).
+       back whole (spare bytes of each column unchanged). The macrocell runs
+       the first and the last shape.
      - model; table conversion of the twin; float64; onnxruntime FP32
    * - test_fp8_out_modes (0xF83E)
      - s, m
@@ -892,7 +896,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        OUT_F8, OUT_ZP and OUT_SIGNED set (ignored), each followed by its
        FP32 twin; FP32 inputs from 2^-24 to 2^20 with NaN, infinities, zeros,
        an FP32 subnormal and rounding ties of both formats; saturated,
-       subnormal, rounding-to-zero and NaN results reached.
+       subnormal, rounding-to-zero and NaN results reached. The macrocell
+       runs the E5M2 job.
      - model (bit for bit); table conversion of the twin
    * - test_fp8_out_desc_errors (0xF8D0)
      - s, m
@@ -907,7 +912,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        command's region keeps its fill, the next command's region written.
        Default severity: a VEC with OUT_F8 and OUT_FMT 3 aborts its job and
        halts ring 0; after the restart an FP8-output MATMUL and CVT
-       complete OK.
+       complete OK. The macrocell runs the first case of each group and the
+       abort.
      - the specification's rules in the test; model (bit for bit)
    * - test_fp8_out_abort_drain (0xAD8F)
      - s, m
@@ -917,7 +923,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        SW_ABORT record, ring halted, no completion record, no vector-unit
        scratchpad write and no result write after the abort, an abort
        inside a tile's drain in at least one round; after each restart an
-       FP8 E4M3-input MATMUL with an E5M2 output and its FP32 twin.
+       FP8 E4M3-input MATMUL with an E5M2 output and its FP32 twin. Six
+       rounds (smallcell), three (macrocell).
      - model; table conversion of the twin; float64
    * - test_vec_ops (0x7E0A)
      - s, m
