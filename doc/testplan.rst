@@ -905,7 +905,8 @@ outputs: the conversion of NaN to 0, or the saturated value).
        descriptor and then a legal FP8-output command: MATMUL with OUT_F8
        and OUT_FMT 2 (INT8 input) and 3 (BF16), CONV with 2 (E4M3), DWCONV
        with 3 (E5M2), all check bit 6; VEC CVT with OUT_F8 and OUT_FMT 2 and
-       3 and VEC REQUANT with OUT_F8 (DESC info opcode VEC); OUT_F8 on NOP,
+       3, VEC REQUANT and ATT_P2 with OUT_F8 (DESC info opcode VEC); OUT_F8
+       on NOP,
        DMA, IMP_CLEAR, FTAB_LOAD and ATTN (the command processor's static
        error). Each: record DESC_ERR, first-error capture against the model
        (DESC, the job, the info where fixed), one DESC event, the failing

@@ -15,8 +15,8 @@ region, FENCE, the failing descriptor, then a legal command of the same
 kind with an FP8 output (or, for the static cases, a legal FP8-output CVT)
 into the second region, FENCE, both regions copied back. Cases: MATMUL with
 OUT_FMT 2 and 3 (INT8 and BF16 inputs), CONV with 2 (FP8 E4M3 input),
-DWCONV with 3 (FP8 E5M2 input), VEC CVT with 2 and 3, VEC REQUANT with
-OUT_F8, and OUT_F8 on NOP, DMA (a copy that must not happen), IMP_CLEAR,
+DWCONV with 3 (FP8 E5M2 input), VEC CVT with 2 and 3, VEC REQUANT and the
+attention operation ATT_P2 with OUT_F8, and OUT_F8 on NOP, DMA (a copy that must not happen), IMP_CLEAR,
 FTAB_LOAD and ATTN. Each case checks the job's record (DESC_ERR), the
 first-error capture against the model and its source, job and (where the
 specification fixes it) info, the DESC count (one event), that the failing
@@ -35,6 +35,7 @@ import pyuvm
 from env.nh_vec_test import NhVecTest
 from model import nh_desc as D
 from model import nh_vec as V
+from model import nh_vec_att as att
 
 CONFIGS = ("smallcell", "macrocell")
 SEED_FP8_OUT_DESC = 0xF8D0
@@ -146,7 +147,10 @@ class TestFp8OutDescErrors(NhVecTest):
                    ("VEC CVT OUT_F8 with OUT_FMT 3", lambda j: self.cvt(j, F8 | 3, SP_C)),
                    ("VEC REQUANT with OUT_F8",
                     lambda j: self.cvt(j, "int8", SP_C, op="requant", a_fmt="int32", p=SP_P,
-                                       out_f8=True))]
+                                       out_f8=True)),
+                   ("VEC ATT_P2 with OUT_F8",
+                    lambda j: att.att_vec(j, "att_p2", 2, 8, a=SP_SRC, a_stride=32, c=SP_C,
+                                          c_stride=8, out_f8=True))]
         for name, bad in vec_bad[:1] if self.macro else vec_bad:
             # The vector unit's DESC info holds the opcode in bits 7:0 (and
             # the queue slot, which the model does not fix).
