@@ -819,6 +819,18 @@ outputs: the conversion of NaN to 0, or the saturated value).
        the MAC ratio, 76,000; read from that test's constants), as FP8 runs
        at the BF16 rate.
      - BF16 bound; model; float64
+   * - test_fp8_out_drain_mix (0xF8D8)
+     - s, m
+     - Per round one job: an FP8-output MATMUL (BF16 or INT8 input, K of 1
+       to 4, E4M3 and E5M2 in turn) and, right after it without a fence,
+       six VEC CVTs from FP32 (wide exponents and specials) to E5M2, E4M3,
+       FP32, BF16, INT8 and E5M2 transposed in a random order, then the
+       MATMUL's FP32 twin; at least one VEC issued before the MATMUL's
+       completion in every round (engine-port issue and completion cycles;
+       two or three per round in the last run). Four rounds (smallcell), two
+       (macrocell).
+     - model (bit for bit); table conversion of the twin and of each CVT's
+       input
    * - test_fp8_out_matmul (0xF80A)
      - s, m
      - FP8 E4M3 and E5M2 outputs (OUT_F8 with OUT_FMT 0 and 1): per input
