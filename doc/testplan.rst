@@ -894,7 +894,7 @@ outputs: the conversion of NaN to 0, or the saturated value).
        the low 16 bits zero (exact ties: 252 of E4M3, 246 of E5M2) and with
        bit 0 set, then zeros, FP32 subnormals, the largest FP32 values,
        infinities and NaNs with payloads; jobs of 2,048 values (smallcell)
-       or 16,384 (macrocell).
+       or 8,192 (macrocell).
      - model (bit for bit); table conversion of the model's self-tests of
        each input value
    * - test_fp8_out_vec (0xF87E)
@@ -937,7 +937,7 @@ outputs: the conversion of NaN to 0, or the saturated value).
        scratchpad write and no result write after the abort, an abort
        inside a tile's drain in at least one round; after each restart an
        FP8 E4M3-input MATMUL with an E5M2 output and its FP32 twin. Six
-       rounds (smallcell), three (macrocell).
+       rounds.
      - model; table conversion of the twin; float64
    * - test_vec_ops (0x7E0A)
      - s, m

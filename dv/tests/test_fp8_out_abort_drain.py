@@ -15,7 +15,7 @@ is determined, an abort inside a tile's drain in at least one round. After
 each restart a clean MATMUL with FP8 E4M3 inputs and an FP8 E5M2 output
 runs with its FP32 twin (``NhFp8OutTest``): record OK, memory against the
 model, the FP8 result against the table conversion of the twin and within
-the float64 bound. Six rounds on the smallcell, three on the macrocell.
+the float64 bound. Six rounds, as the INT8 test.
 """
 
 import pyuvm
@@ -34,11 +34,6 @@ class TestFp8OutAbortDrain(NhAbortDrainTest, NhFp8OutTest):
     """CTRL.abort during an FP8-output tile's drain, then a clean FP8 job."""
 
     SEED = SEED_FP8_OUT_ABORT_DRAIN
-
-    @property
-    def ROUNDS(self):  # noqa: N802 (the base class's round count)
-        """Six rounds on the smallcell, three on the macrocell."""
-        return 3 if self.cfg.name == "macrocell" else 6
 
     def shape(self):
         shape = super().shape()

@@ -10,7 +10,8 @@ padded image, either weight layout) and a DWCONV (grouped mode, N = C),
 the FP8 output format alternating, per-column scales and biases that send
 columns into saturation, the subnormals, near the largest value and near
 1; special codes (NaN, infinities, the largest value, subnormals, -0) in
-the input of the FP8 cases. Each runs with its FP32 twin (the same command
+the input of the FP8 cases and a NaN weight at tap (0, 0) of their output
+channel 0. Each runs with its FP32 twin (the same command
 with OUT_FMT FP32) as one job under memory latency and stalls
 (``NhFp8OutTest``). Checks: every record OK, the memory image against the
 model bit for bit, each FP8 result against the table conversion of the
@@ -30,6 +31,7 @@ from env.nh_mem_config import NhMemConfig
 CONFIGS = ("smallcell", "macrocell")
 SEED_FP8_OUT_CONV = 0xF80C
 INPUTS = ("int8", "bf16", "e4m3", "e5m2")
+NAN_CODE = 0x7F  # NaN in both FP8 formats
 # The macrocell runs a CONV and a DWCONV (E4M3 and E5M2 outputs).
 MACRO_CASES = (("int8", "conv"), ("e4m3", "dwconv"))
 
@@ -64,7 +66,11 @@ class TestFp8OutConv(NhFp8OutTest):
                     fields["specials"] = 4 if macro else int(self.rng.integers(1, 4))
                     p = NhFp8ArrayCase.fp8_params(kind, self.rng, self.cfg, in_name,
                                                   limits={"c": 12}, **fields)
-                    cases.append(NhFp8ArrayCase(kind, self.rng, p))
+                    case = NhFp8ArrayCase(kind, self.rng, p)
+                    # A NaN weight at tap (0, 0) of channel 0, which every
+                    # output of output channel 0 uses.
+                    case.wt.reshape(-1)[0] = NAN_CODE
+                    cases.append(case)
         classes = await self.run_twin_cases(cases)
         self.logger.info(f"{len(cases)} FP8-output convolutions: {classes}")
         for key in ("saturated", "subnormal", "nan"):

@@ -57,7 +57,7 @@ class TestFp8OutSweep(NhVecTest):
 
     async def body(self):
         vals = sweep_values()
-        chunk = 2048 if self.cfg.name == "smallcell" else 16384
+        chunk = 2048 if self.cfg.name == "smallcell" else 8192
         rows = chunk // COLS
         a_sp, e4_sp = 0, 4 * chunk
         e5_sp = e4_sp + chunk
