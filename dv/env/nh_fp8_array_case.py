@@ -25,6 +25,7 @@ integer) where it is an infinity.
 import ml_dtypes
 import numpy as np
 
+from env import nh_fp8_out
 from env.nh_array_case import NhArrayCase
 from env.nh_fp_array_case import FP_OUTS, NhFpArrayCase
 from model import nh_desc, nh_onnx_fp
@@ -158,10 +159,11 @@ class NhFp8ArrayCase(NhFpArrayCase):
         return np.asarray(values).astype(np.uint8)
 
     # ------------------------------------------------------------ references
-    def check_output(self, raw, onnx=False):
+    def check_output(self, raw, onnx=False, mask=None):
         """Number of stored values outside the reference's range; results of
         a non-finite reference must be NaN (a NaN reference; INT outputs: the
-        conversion of NaN, 0) or the same infinity (or its saturation)."""
+        conversion of NaN, 0) or the same infinity (or its saturation);
+        ``mask``: None or the boolean [M, N] of the results to count."""
         p = self.p
         got = self.decode_output(raw)
         with np.errstate(invalid="ignore", over="ignore"):
@@ -174,6 +176,12 @@ class NhFp8ArrayCase(NhFpArrayCase):
         if p["out_fmt"] in ("fp32", "bf16"):
             bad |= nan & ~np.isnan(got)
             bad |= inf & (got != v)
+        elif nh_fp8_out.is_fp8_out(p["out_fmt"]):
+            # FP8 output: a NaN reference stores the NaN code, an infinity the
+            # largest finite value of its sign, a finite one no NaN.
+            bad |= nan & ~np.isnan(got)
+            bad |= inf & (got != np.sign(v) * nh_fp8_out.FP8_MAX[p["out_fmt"]])
+            bad |= finite & np.isnan(got)
         else:
             zlo, zhi = self.expected_range(np.zeros_like(v), np.zeros_like(v))
             bad |= nan & ((got < zlo) | (got > zhi))
@@ -182,6 +190,8 @@ class NhFp8ArrayCase(NhFpArrayCase):
             bad |= inf & ((got < slo) | (got > shi))
         # A non-finite bound with a finite reference (an infinite term that
         # cancelled): nothing to compare against; the model checks the bits.
+        if mask is not None:
+            bad &= mask
         return int(bad.sum())
 
     def non_finite_results(self):
