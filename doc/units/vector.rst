@@ -811,8 +811,8 @@ the tile's element size, credits, transposed row groups and masks are
 those of INT8 output. No FP8 value goes through BF16: the one rounding is
 that of register 10.
 
-What was run for the FP8 outputs (smallcell only; the macrocell was not
-linted, built or simulated with them here): Verilator ``-Wall``, slang and
+What was run for the FP8 outputs (the macrocell only linted, not built or
+simulated with them): Verilator ``-Wall`` and slang on both configurations,
 the format check; ``make syn-block-vec_lane``, ``-vec_eng``, ``-opseq`` and
 ``-cmdproc`` ("Timing"); the whole smallcell top-level suite (141 tests
 passed, none failed), the command processor's, the DMA's and the attention
