@@ -117,8 +117,8 @@ module nh_cp_issue #(
   wire m_ring = r2_vld_reg ? r2_ring_reg : s2_ring;
   wire [15:0] m_idx = r2_vld_reg ? r2_idx_reg : s2_idx;
 
-  // The deadlock completion reads the head entry for its JOB field (the
-  // event's job outside a job).
+  // The deadlock completion reads the head entry: the event's job is the
+  // entry's JOB field.
   wire [N-1:0] dl_oh = {{(N - 1) {1'b0}}, 1'b1} << dl_slot;
   assign rd_oh = r2_vld_reg ? r2_oh_reg : (dl_valid ? dl_oh : s2_oh);
 

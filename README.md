@@ -1061,8 +1061,8 @@ Weaknesses:
 - A semaphore wait that can never be satisfied is detected only with a full
   queue (command processor page, "Semaphores"): while the rings hold no
   more descriptors the job waits for its deadline, the watchdog or a
-  software abort. The detector reads the head entry's JOB field (for the
-  event of a waiter while no job is active) without a parity check, and the
+  software abort. The detector takes its event's job from the head entry's
+  JOB field, read without a parity check, and the
   command processor's checker repeats the 16 cycles of `DL_CYCLES` as its
   own constant. The model has no cycle timing, so a deadline that expires
   within the detection window is not predicted.
