@@ -278,10 +278,10 @@ and branches of `rtl/`), with `make lint`, `make formal` and `make
 mutants-ci` (16 of the 30 mutants in use, 8 control and 8 datapath,
 `doc/mutants.rst`, "What continuous integration runs") and the smallcell
 elaboration beside it; the macrocell elaboration (`make
-elab-nh_npu_macrocell`, more than 13.9 GB of memory, so never beside the
-macrocell build or lint) starts beside the rest of the suite once lint,
+elab-nh_npu_macrocell`, 238 s and a 15.0 GB peak alone, so never
+beside the macrocell build or lint) starts beside the rest of the suite once lint,
 formal and the mutants have ended and the suite prints `BUILDS done`, if
-the machine then has `CI_ELAB_MEM_KB` (22,000,000 kB) available, and
+the machine then has `CI_ELAB_MEM_KB` (16,500,000 kB) available, and
 otherwise after the other checks. It fails when a check fails, a tool is missing, a
 check's verdict line is missing, or the run reaches 110 minutes (then the
 checks still running are stopped; the aim is 60 minutes, and a run past
