@@ -817,7 +817,9 @@ Word         Fields (bits)
 ============ ====================================================================
 w1           KL_SLOT, KL_EN, KL_TOKENS, KL_HEADS (keep-list slot read)
 w2           0 MANY; 1 CAUSAL; 2 NIBBLE; 3 IMP_EN; 5:4 OUT_FMT (INT8 or BF16);
-             6 OUT_SIGNED; 9:8 K_CHAN; 11:10 V_CHAN; 7 and 31:12 reserved
+             6 OUT_SIGNED; 9:8 K_CHAN; 11:10 V_CHAN; 12 KV_STREAM (MANY
+             only: K and V streamed through per-chunk buffers); 7 and 31:13
+             reserved
 w3           7:0 H; 15:8 D (16, 32, 64, 128); 31:16 T
 w4           15:0 NQ; 31:16 Q_POS0
 w5 / w6 / w7 Q, O (scratchpad, 8-byte aligned), O_STRIDE (multiple of 8)

@@ -78,6 +78,9 @@ w2   5:4     OUT_FMT: 0 INT8, 2 BF16 (others: descriptor error)
 w2   6       OUT_SIGNED (INT8 output)
 w2   9:8     K_CHAN: DMA channel of the K (and low-plane) fetches
 w2   11:10   V_CHAN: DMA channel of the V fetches (differs from K_CHAN)
+w2   12      KV_STREAM (MANY only): keys and values streamed through
+             per-chunk buffers instead of resident (section "Streamed keys
+             and values (KV_STREAM)")
 w3   7:0     H: heads, 1..MAX_HEADS
 w3   15:8    D: head dimension, 16, 32, 64 or 128
 w3   31:16   T: tokens of the sequence, 1..MAX_TOKENS
@@ -115,7 +118,7 @@ signedness of their tensors: Q, K and V are int8).
 Descriptor errors (found before any sub-command): H, D, T or NQ out of range
 (NQ 0 included); NQ above 1 without MANY; CAUSAL without MANY; NIBBLE with
 K_ZP nonzero or K_LO zero; K_CHAN equal to V_CHAN; a reserved OUT_FMT; a
-nonzero reserved bit (word 2 bits 7 and 31:12, word 11 bits 31:24, word 15);
+nonzero reserved bit (word 2 bits 7 and 31:13, word 11 bits 31:24, word 15);
 KL_TOKENS or KL_HEADS without KL_EN; WORK not 64-byte, PARAM not 8-byte, or
 Q, O or O_STRIDE not 8-byte aligned (the array's operand and output
 addresses are whole words); a work area, Q, O or PARAM outside the
@@ -142,7 +145,11 @@ ends the command with POISON and an ``NH_FLT_POISON`` event (the word's
 scratchpad byte address) before any sub-command. MANY adds these
 descriptor errors: with KL_TOKENS, ``Q_POS0 + NQ`` above COUNT; with NIBBLE,
 ``H * T'`` above 65535; the MANY work area (section "Many queries
-(prefill)") outside the scratchpad.
+(prefill)") outside the scratchpad. KV_STREAM without MANY, and
+KV_STREAM with NIBBLE or with IMP_EN (not built in the streamed form), are
+descriptor errors; with KV_STREAM the streamed work area (section
+"Streamed keys and values (KV_STREAM)") replaces the MANY work area in the
+bound.
 The DESC event of the sequencer carries the opcode in ``flt_info[7:0]`` and
 the queue slot in ``flt_info[11:8]``, like the vector unit's.
 
@@ -563,8 +570,10 @@ B zero point V_ZP; the decode PV records (NIBBLE) are those of decode. The
 work area must lie inside the scratchpad (a descriptor error otherwise,
 with the regions above): the resident K and V regions bound ``T'`` by the
 scratchpad, for example about 880 tokens of 4 heads of dimension 64 in the
-macrocell (``T' * (KS + E) + 40*QB*TP`` bytes within 512 KiB), and software
-runs a longer sequence in query groups of several commands only when its
+macrocell (``T' * (KS + E) + 40*QB*TP`` bytes within 512 KiB); a longer
+sequence runs with KV_STREAM (section "Streamed keys and values
+(KV_STREAM)"), whose work area does not depend on ``T'``, or, resident, in
+query groups of several commands only when its
 keys fit. The work area's contents after the command are not specified.
 
 Sub-commands of MANY (``QS = H*D``, the bytes of a Q row):
@@ -824,6 +833,209 @@ pair instead of two) would take about 2,000 cycles of the passes' setups
 off. The figures of the table above are of the design before the
 alternation. The causal runs of ``test_attn_prefill_target`` (Q_POS0 = 64
 and 0) were not measured on this release's design.
+
+Streamed keys and values (KV_STREAM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With KV_STREAM (``w2`` bit 12, MANY only) the command computes exactly
+the MANY command above without it (every byte written outside the work
+area, the status and every fault event; section "Numerics of MANY"), but
+no key or value stays resident: each pair reads the chunks of K and V of
+its head that its block needs into per-chunk buffers, K once per pass
+(pass 1 over the scores for ``m`` and ``l``, pass 2 over the scores
+again for ``P`` and the PV) and V once, so the work area does not depend
+on ``T'`` and ``T'`` up to MAX_TOKENS fits the scratchpad. Queries,
+positions, the causal rule, blocks ``b``, ``QB_b``, ``QP_b``, ``n_b``,
+row groups ``VR`` and ``G_j`` and the pairs ``(b, h)`` in walk order are
+those of section "Many queries (prefill)"; the slot bit is not used.
+
+Not built in the streamed form (descriptor errors, found before any
+sub-command): KV_STREAM with NIBBLE, KV_STREAM with IMP_EN. The head
+importance of MANY sums ``|o(q, h, d)|`` over the block's queries per
+dimension, which needs the PV with rows = queries and the INT32 partial
+of the earlier chunks added in its drain; the MATMUL adds a partial
+(ACC_C) only in the grouped form, whose rows are the dimensions. The
+streamed form below uses the grouped form for its PV and so has no head
+sums in the order of MANY.
+
+Terms of the streamed form (per pair ``j = (b, h)``):
+
+* ``N_b = ceil(n_b / RC)`` chunks, chunk ``c`` holding positions
+  ``[c*RC, c*RC + n_c)``, ``n_c = min(RC, n_b - c*RC)`` (counted by
+  subtracting ``RC``); the chunks at or after ``n_b`` are not read for
+  the block.
+* Steps of a pass: the VEC operations of a pass run per step; step ``i``
+  is chunk ``i``, except that with CAUSAL, ``N_b >= 2`` and ``(N_b -
+  1)*RC > QP_b`` (merge) the last step holds the last two chunks
+  ``N_b - 2`` and ``N_b - 1``. ``NS_b = N_b - merge`` steps per pass.
+  Every step starts at a position ``cs*RC`` (``cs`` its first chunk) at
+  or below ``QP_b``, so the VEC operation's ``QPOS = QP_b + r0 - cs*RC``
+  is never negative; a step is a whole number of numeric chunks of ``R``
+  positions from position 0 (``RC`` is a multiple of ``R``), so ATT_P1
+  over the steps in order, each from the state the previous one stored,
+  runs the same numeric chunks in the same order as the resident ATT_P1
+  over ``[0, n_b)``, and ATT_P2 computes each position on its own.
+  ``L_i`` is the step's length (``RC``, the last chunk's ``n_c``, or
+  ``RC + n_c`` of the last chunk for a merged step).
+* Chunk sequence of a pair: ``u = 0 .. 2*N_b - 1``, ``u = c`` in pass 1
+  and ``u = N_b + c`` in pass 2 (chunk ``c``).
+* Score offset of ``u`` (positions): ``o(u) = (u mod 2)*RC``, except
+  ``2*RC`` for the last chunk of a pass in a merged step when ``u`` is
+  even; so a merged step's two chunks are adjacent in ascending order
+  (``[RC, 3*RC)`` or ``[0, 2*RC)``). A step's offset is that of its first
+  chunk.
+* ``SW = 3*RC``: positions per row of the score and P buffers; ``KR = D
+  + 8``: row stride of the K buffers (one scratchpad word more than a
+  row, as ``KS``).
+
+Streamed work area (regions in this order, each starting at the next
+multiple of 64 bytes from WORK; sizes in bytes):
+
+================ ================================= ==============================
+Region           Size (bytes)                      Use
+================ ================================= ==============================
+K buffers        ``2*RC*KR``                       K chunks of one head
+                                                   ``[t][d]``, rows ``KR`` apart,
+                                                   buffer ``u mod 2`` at
+                                                   ``(u mod 2)*RC*KR``
+V buffers        ``2*RC*D``                        V chunks of one head
+                                                   ``[t][d]``, rows ``D`` apart,
+                                                   buffer ``c mod 2`` at
+                                                   ``(c mod 2)*RC*D``
+score buffer     ``4*QB*SW``                       INT32 scores ``[q][o]`` of
+                                                   the pair's chunks in flight,
+                                                   rows ``4*SW`` apart
+state buffer     ``8*QB``                          ``m``, ``l`` of row ``r`` at
+                                                   ``8r``
+P buffer         ``QB*SW``                         u8 ``pq`` ``[q][o]``, rows
+                                                   ``SW`` apart
+records          ``32*QB``                         QK^T records (``QB``), then
+                                                   PV records (``QB``)
+O partial        ``4*QB*D``                        INT32 PV sums ``[q][d]`` of
+                                                   the chunks so far, rows
+                                                   ``4*D`` apart
+================ ================================= ==============================
+
+So the work area ends ``W_s = 2*RC*KR + 2*RC*D + 12*QB*RC + 8*QB +
+3*QB*RC + 32*QB + 4*QB*D`` bytes from WORK, each term but the last
+rounded up to a multiple of 64 (it depends on ``D``, ``RC`` and ``QB``
+only: not on ``H``, ``T'`` or NQ; NIBBLE and IMP_EN are not built). With
+D = 64 it is 33,536 bytes in the macrocell and 3,904 in the smallcell,
+and with D = 128 49,920 and 6,976. The bound is that of MANY with ``W_s``
+in place of the MANY work area (WORK + ``W_s`` at or below the
+scratchpad's end; Q, O and PARAM as for MANY). Records (written before
+the first sub-command, two scratchpad words each): each QK^T record as
+in MANY (B zero point Q_ZP), each PV record bias 0, bytes 4..7
+OUT_SCALE, B zero point 0 (the decode PV record; in the grouped PV the
+record of column ``n`` is that of query ``n``). The work area's contents
+after the command are not specified.
+
+Sub-commands of pair ``j = (b, h)`` (``QS = H*D``; the fields not listed
+are zero; job id, tag and no semaphore fields as in MANY):
+
+* K(j, u), DMA on K_CHAN, chunk ``c`` of head ``h``'s keys for the
+  sequence entry ``u`` (``c = u`` in pass 1, ``u - N_b`` in pass 2): ``w2``
+  CHAN = K_CHAN, DIR 0, MAX_LEN 255; ROW_BYTES = ``D``, PLANES 1, MEM row
+  stride K_TSTRIDE, SPAD = K buffer ``u mod 2``, SPAD row stride ``KR``
+  (the last 8 bytes of each row are not written); without KL_TOKENS MEM
+  = ``K + h*D + c*RC*K_TSTRIDE`` and ROWS = ``n_c``; with KL_TOKENS
+  GATHER and WINDOW (``w14`` FIRST = ``c*RC``, NUM = ``n_c``; ``w1``
+  KL_EN, KL_TOKENS, KL_SLOT), MEM = ``K + h*D`` and ROWS = T.
+* V(j, c), DMA on V_CHAN, chunk ``c`` of head ``h``'s values: as K(j, u)
+  with V, V_TSTRIDE, SPAD = V buffer ``c mod 2``, SPAD row stride ``D``.
+* QK(j, u), ARRAY MATMUL (plain), rows = the chunk's keys, columns =
+  queries: ``w2`` A_SIGNED, B_SIGNED, OUT_FMT INT32, IN_FMT INT8, A_ZP =
+  K_ZP; ``w4`` A = K buffer ``u mod 2``, ``w8`` A stride ``KR``; ``w5``
+  B = ``Q + q0*QS + h*D``, ``w9`` B stride ``QS``; ``w7`` P = the QK^T
+  records; ``w6`` C = score buffer ``+ 4*o(u)``, ``w10`` C stride
+  ``4*SW``; ``w11`` M = ``n_c``, N = ``QB_b``; ``w12`` K = ``D``; ``w13``
+  C_TRANS (score ``(t, q)`` at ``C + q*4*SW + 4t``). The same scores as
+  the resident QK(j) for these positions.
+* P1(j, i, g), VEC ATT_P1 of step ``i`` of pass 1 and row group ``g``:
+  ROWS = ``VR_g``, COLS = ``L_i``, A = score buffer ``+ r0*4*SW +
+  4*o``, A stride ``4*SW``, P = state buffer ``+ 8*r0``, SCALE, ATT_INIT
+  for ``i = 0`` only, ROW_MASK the ``VR_g`` rows; with CAUSAL the MANY
+  bit, CAUSAL and QPOS = ``QP_b + r0 - cs*RC``; without CAUSAL the decode
+  form (MANY clear).
+* P2(j, i, g), VEC ATT_P2 of step ``i`` of pass 2: ROWS = ``VR_g``, COLS =
+  ``L_i``, A and P as P1, C = P buffer ``+ r0*SW + o``, C stride ``SW``,
+  SCALE, ROW_MASK the group's rows; CAUSAL, MANY and QPOS as P1.
+* PV(j, c), ARRAY MATMUL, the grouped form with one group per query
+  (rows = dimensions, column ``n`` = query ``q0 + n``): ``w2`` A_SIGNED,
+  A_ZP = V_ZP, B_SIGNED 0 (``pq`` is u8), IN_FMT INT8; ``w13`` GROUPED,
+  GROUP_K = ``n_c``, C_TRANS, A_GKMAJOR, B_GSTRIDE, ACC_C for ``c > 0``;
+  ``w4`` A = V buffer ``c mod 2``, ``w8`` A stride ``D``, ``w14``
+  A_GSTRIDE 0 (every group reads the same V rows: ``a(d, n*n_c + t) =
+  v(c*RC + t, h, d)``) and GROUP_SKIP 0; ``w5`` B = P buffer ``+ o(N_b +
+  c)``, ``w9`` B stride ``SW`` (``b(n*n_c + t, n) = pq(q0 + n, c*RC +
+  t)``); ``w7`` P = the PV records; ``w11`` M = ``D``, N = ``QB_b``;
+  ``w12`` K = ``QB_b*n_c``; ``w15`` ACC = the O partial, ``w3``
+  ACC_STRIDE ``4*D`` (C_TRANS: the partial of ``(d, n)`` at ``ACC +
+  n*4*D + 4d``). For ``c < N_b - 1``: OUT_FMT INT32 (the integer path:
+  the INT32 sum plus bias 0), C = the O partial, C stride ``4*D``; for
+  ``c = N_b - 1``: the ATTN's OUT_FMT, OUT_SIGNED and OUT_ZP, FP_PATH, C
+  = ``O + q0*O_STRIDE + h*D*size``, C stride O_STRIDE (element ``(d,
+  n)`` at ``C + n*O_STRIDE + d*size``). So ``oi`` is the exact (wrapping)
+  INT32 sum over all ``n_b`` positions, as the resident PV's, and the
+  last chunk applies OUT_SCALE and the output format as it does.
+
+Issue rules within a pair (counters of the pair's issued and completed
+sub-commands of each type; every condition is a compare):
+
+* K(j, u) in order, when ``u < 2`` or QK(j, u-2) completed (K buffer
+  free).
+* V(j, c) in order, when ``c < 2`` or PV(j, c-2) completed (V buffer
+  free).
+* QK(j, u) in order, when K(j, u) completed and, for ``u >= 2``, every
+  VEC operation of the step holding ``u - 2`` completed (its score
+  offset free; ``o(u) = o(u-2)`` or the otherwise unused ``2*RC``).
+* The VEC operations in order (the steps of pass 1, then those of pass
+  2, each step's groups ascending): P1(j, i, g) when every QK of step
+  ``i``'s chunks completed; P2(j, i, g) when every QK of its chunks
+  completed, every P1 of the pair completed (the state is final), and
+  PV(j, c) completed for the chunks ``c`` up to ``c_l - 2`` (``c_l`` the
+  step's last chunk: the P buffer offsets it writes are free).
+* PV(j, c) in order, when V(j, c) completed, the P2 operations of the
+  step holding ``c`` completed, and PV(j, c-1) completed (the ACC_C read
+  of chunk ``c`` sees the partial of chunk ``c - 1``).
+* Pair ``j + 1`` issues its first sub-command once every sub-command of
+  pair ``j`` completed (pairs run one after the other; with no kept head
+  there is no pair). The command completes when the last pair's
+  sub-commands completed.
+* Pick order within a pair: K, V, QK, PV, VEC; one sub-command per pick,
+  at most one every three cycles, as in MANY.
+
+Traffic (what the DMA reads): for each pair ``(b, h)`` and each chunk
+``c < N_b``, the rows of head ``h`` of the positions ``[c*RC, c*RC +
+n_c)`` of K twice (pass 1 and pass 2) and of V once; each row is ``D``
+bytes at ``K + token*K_TSTRIDE + h*D`` (V: ``V + token*V_TSTRIDE +
+h*D``), ``token`` the position (KL_TOKENS: the list entry ``i_t``). So
+the command reads ``2*D*H'*S`` bytes of K and ``D*H'*S`` of V, with
+``H'`` the kept heads and ``S`` the sum of ``n_b`` over the blocks: each
+block reads every key of its kept heads below ``n_b`` twice and every
+value once, and with CAUSAL no position at or after ``n_b`` for that
+block (the AXI bursts carry these rows; a row that does not start or
+end on a bus-beat boundary is carried by whole beats).
+
+Faults and abort of the streamed form: as MANY. A chunk fetch (K or V)
+that completes with SLVERR, DECERR or TIMEOUT fails the command with
+that status, the DMA raising its own event; a failing QK, VEC or PV
+likewise; after a failing completion nothing more is issued and the
+command completes with the first nonzero status once the issued
+sub-commands completed; a poisoned word of the work area read by a
+sub-command ends it with POISON and that engine's event. O rows of pairs
+whose last PV has not drained are not written (a pair's earlier PVs
+write only the O partial). Abort and deadline expiry as in "Abort,
+faults and watchdog": nothing is issued or written after the abort and
+the sequencer returns to idle.
+
+Cycles of the streamed form: not a target of this page. Its PV runs in
+the grouped mode (``ARRAY_ROWS`` MACs per cycle, :doc:`opseq`, section
+"Grouped MATMUL, nibble-plane A, transposed output"), so a pair's PV takes about
+``QB_b * n_b * D / ARRAY_ROWS`` array cycles instead of the resident
+plain PV's ``QB_b * n_b * D / (ARRAY_ROWS * ARRAY_COLS)``, its QK^T runs
+twice, and pairs do not overlap; the measured figures are in the README's
+"Measured results".
 
 Ports
 -----
@@ -1289,7 +1501,12 @@ any NQ (partial last block) and INT8 or BF16 output: the MANY work area,
 records and bounds, the K and V fetches, QK^T, ATT_P1, ATT_P2 and PV with
 their issue rules; NIBBLE with the per-row refetch queue (FLAG, KL, LA, R1,
 P2R, PVR) and IMP_EN (IMP into the delta buffer, the final stream TS and
-the PV's IMP_HEAD with IMP_HIDX). The vector unit's ATT_IMP fields DELTA
+the PV's IMP_HEAD with IMP_HIDX). MANY with KV_STREAM (section "Streamed
+keys and values (KV_STREAM)"): dense keys, keep lists, head masks, CAUSAL,
+any NQ and both output formats, with its work area, records and bound, the
+per-pair K and V chunk fetches, QK^T per chunk, ATT_P1 and ATT_P2 per step
+and row group, and the grouped PV per chunk with ACC_C; NIBBLE and IMP_EN
+with KV_STREAM are not built (descriptor errors). The vector unit's ATT_IMP fields DELTA
 and STREAM and the non-grouped IMP_HEAD are the vector unit's and the
 operand sequencer's (their pages say what they build). The VEC
 operations' MANY fields belong to the vector unit (its page says what it
