@@ -169,6 +169,9 @@ rtl/attn/nh_attn_many_rfq.v
 rtl/attn/nh_attn_many_pair.v
 rtl/attn/nh_attn_many_gw.v
 rtl/attn/nh_attn_many_pick.v
+rtl/attn/nh_attn_kvs_desc.v
+rtl/attn/nh_attn_kvs.v
+rtl/attn/nh_attn_mq.v
 rtl/attn/nh_attn_fetch.v
 rtl/attn/nh_attn_status.v
 rtl/attn/nh_attn_offer.v

@@ -140,6 +140,7 @@ module nh_attn #(
   wire causal = w2[`NH_ATTN_CAUSAL];
   wire nibble = w2[`NH_ATTN_NIBBLE];
   wire imp_en = w2[`NH_ATTN_IMP_EN];
+  wire kvs = w2[`NH_ATTN_KV_STREAM];
   wire [1:0] out_fmt = w2[`NH_ATTN_OUT_FMT];
   wire out_signed = w2[`NH_ATTN_OUT_SIGNED];
   wire [1:0] k_chan = w2[`NH_ATTN_K_CHAN];
@@ -176,10 +177,10 @@ module nh_attn #(
   // ---------------------------------------------------------------------
   // Static checks (registered in S_CHECK)
   // ---------------------------------------------------------------------
-  wire rsvd = w2[`NH_ATTN_FLAGS_RSVD7] | (|w2[`NH_ATTN_FLAGS_RSVD]) | (|w11[31:24]) | (|w15);
+  wire rsvd = w2[`NH_ATTN_FLAGS_RSVD7] | (|w2[`NH_ATTN_FLAGS_RSVD_KVS]) | (|w11[31:24]) | (|w15);
   wire range_bad = (heads == 8'd0) | ({24'd0, heads} > MAX_HEADS) | ~d_ok |
       (tokens == 16'd0) | ({16'd0, tokens} > MAX_TOKENS) | (nq == 16'd0) |
-      (~many & (nq != 16'd1)) | (causal & ~many);
+      (~many & (nq != 16'd1)) | (causal & ~many) | (kvs & (~many | nibble | imp_en));
   wire field_bad = (nibble & (klo_addr == {`NH_AXI_ADDR_W{1'b0}})) | (k_chan == v_chan) |
       ((out_fmt != `NH_OUT_INT8) & (out_fmt != `NH_OUT_BF16)) |
       ((kl_tok | kl_head) & ~kl_en);
@@ -264,6 +265,7 @@ module nh_attn #(
       .st_write      (state_reg == S_WRITE),
       .static_bad    (static_bad_reg),
       .many          (many),
+      .kvs           (kvs),
       .nibble        (nibble),
       .imp_en        (imp_en),
       .kl_slot       (kl_slot),
@@ -522,6 +524,7 @@ module nh_attn #(
       .abort_req     (abort_req),
       .dec_start     (dec_start),
       .many_start    (many_start),
+      .kvs           (kvs),
       .job           (job),
       .kl_slot       (kl_slot),
       .kl_tok        (kl_tok),

@@ -1,7 +1,7 @@
 // nh_attn_sched: sub-command issue of the attention sequencer. Holds the
 // decode scheduler (nh_attn_seq with its descriptor builder nh_attn_desc)
-// and the MANY scheduler (nh_attn_many with nh_attn_many_desc), which never
-// run at once, and the parts they share: one completion tracking
+// and the MANY schedulers (nh_attn_mq: resident, or streamed with
+// KV_STREAM), which never run at once, and the parts they share: one completion tracking
 // (nh_attn_cpl; the running scheduler pushes the types it issues and reads
 // the completion counters), the K and V chunk streams (nh_attn_fetch), one
 // error state and end of the command (nh_attn_status) and one offer
@@ -29,6 +29,8 @@ module nh_attn_sched #(
     // Command start (decode or MANY) and fields (stable while running)
     input  wire                       dec_start,
     input  wire                       many_start,
+    // MANY with K and V streamed (KV_STREAM)
+    input  wire                       kvs,
     input  wire [                7:0] job,
     input  wire [                3:0] kl_slot,
     input  wire                       kl_tok,
@@ -363,62 +365,74 @@ module nh_attn_sched #(
       .eng       (dec_eng)
   );
 
-  // MANY scheduler and its P register and descriptor builder
+  // MANY schedulers (resident and streamed) with their P registers and
+  // descriptor builders
   wire many_finish;
   wire many_pick;
   wire many_p_valid;
-  wire [TW-1:0] pick_type;
-  wire [15:0] pick_first;
-  wire pick_alt;
-  wire [15:0] pick_n;
-  wire [`NH_AXI_ADDR_W-1:0] pick_mem;
-  wire [31:0] pick_spad;
-  wire pick_slot;
-  wire [5:0] pick_rows;
-  wire [5:0] pick_r0;
-  wire [31:0] pick_soff;
-  wire [31:0] pick_poff;
-  wire [16:0] pick_qp;
-  wire [3:0] pick_head;
-  wire [31:0] pick_head_d;
-  wire [31:0] pick_qrow;
-  wire [31:0] pick_orow;
-  wire [31:0] pick_rmask;
-  wire pick_many;
-  wire [15:0] pick_aux;
   wire [`NH_DESC_W-1:0] many_desc;
   wire [2:0] many_eng;
 
-  nh_attn_many #(
+  nh_attn_mq #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .RCL       (RCL),
       .MAX_HEADS (MAX_HEADS),
       .SA_W      (SA_W)
-  ) u_many (
+  ) u_mq (
       .clk           (clk),
       .rst           (rst),
       .abort_req     (abort_req),
       .start         (many_start),
+      .kvs           (kvs),
+      .job           (job),
+      .kl_slot       (kl_slot),
       .kl_tok        (kl_tok),
+      .pruned        (pruned),
       .causal        (causal),
       .nibble        (nibble),
       .imp_en        (imp_en),
+      .out_fmt       (out_fmt),
+      .out_signed    (out_signed),
       .k_chan        (k_chan),
       .v_chan        (v_chan),
+      .heads         (heads),
+      .dim           (dim),
       .dim_log       (dim_log),
+      .tokens        (tokens),
       .kept          (kept),
       .kept_heads    (kept_heads),
       .nq            (nq),
       .q_pos0        (q_pos0),
       .k_tstride     (k_tstride),
+      .v_tstride     (v_tstride),
+      .k_addr        (k_addr),
+      .v_addr        (v_addr),
       .klo_addr      (klo_addr),
       .q_addr        (q_addr),
       .o_addr        (o_addr),
       .o_stride      (o_stride),
-      .kreg          (base0),
-      .vreg          (base1),
-      .lpb           (base7),
+      .scale         (scale),
+      .l_thr         (l_thr),
+      .k_zp          (k_zp),
+      .v_zp          (v_zp),
+      .out_zp        (out_zp),
+      .slot_addr     (slot_addr),
+      .base0         (base0),
+      .base1         (base1),
+      .base2         (base2),
+      .base3         (base3),
+      .base4         (base4),
+      .base5         (base5),
+      .base6         (base6),
+      .base7         (base7),
+      .base8         (base8),
+      .sb1           (sb1),
+      .st1           (st1),
+      .pb1           (pb1),
+      .recv_many     (recv_many),
+      .recd          (recd),
       .e_bytes       (e_bytes),
+      .ek_bytes      (ek_bytes),
       .ks_bytes      (ks_bytes),
       .tp            (tp),
       .k_i           (k_i),
@@ -440,113 +454,25 @@ module nh_attn_sched #(
       .v_c           (v_c),
       .k2_c          (k2_c),
       .v2_c          (v2_c),
-      .qk_c          (a_c),
+      .a_c           (a_c),
       .la_c          (la_c),
       .pv_c          (pv_c),
-      .pvr_c         (pvl_c),
+      .pvl_c         (pvl_c),
       .p1_c          (p1_c),
       .r1_c          (r1_c),
-      .p2r_c         (p2h_c),
+      .p2h_c         (p2h_c),
       .flag_c        (flag_c),
-      .p2_c          (p2u_c),
+      .p2u_c         (p2u_c),
       .imp_c         (imp_c),
       .ts_c          (ts_c),
-      .p_valid       (many_p_valid),
       .offer_valid   (offer_valid),
+      .p_valid       (many_p_valid),
+      .desc          (many_desc),
+      .eng           (many_eng),
       .pick          (many_pick),
-      .pick_type     (pick_type),
-      .pick_first    (pick_first),
-      .pick_alt      (pick_alt),
-      .pick_n        (pick_n),
-      .pick_mem      (pick_mem),
-      .pick_spad     (pick_spad),
-      .pick_slot     (pick_slot),
-      .pick_rows     (pick_rows),
-      .pick_r0       (pick_r0),
-      .pick_soff     (pick_soff),
-      .pick_poff     (pick_poff),
-      .pick_qp       (pick_qp),
-      .pick_head     (pick_head),
-      .pick_head_d   (pick_head_d),
-      .pick_qrow     (pick_qrow),
-      .pick_orow     (pick_orow),
-      .pick_rmask    (pick_rmask),
-      .pick_many     (pick_many),
-      .pick_aux      (pick_aux),
       .err           (err),
       .running       (many_run),
       .finish        (many_finish)
-  );
-
-  nh_attn_many_desc u_many_desc (
-      .clk        (clk),
-      .rst        (rst),
-      .clear      (abort_req | many_start),
-      .pick       (many_pick),
-      .pick_type  (pick_type),
-      .pick_first (pick_first),
-      .pick_alt   (pick_alt),
-      .pick_n     (pick_n),
-      .pick_mem   (pick_mem),
-      .pick_spad  (pick_spad),
-      .pick_slot  (pick_slot),
-      .pick_rows  (pick_rows),
-      .pick_r0    (pick_r0),
-      .pick_soff  (pick_soff),
-      .pick_poff  (pick_poff),
-      .pick_qp    (pick_qp),
-      .pick_head  (pick_head),
-      .pick_head_d(pick_head_d),
-      .pick_qrow  (pick_qrow),
-      .pick_orow  (pick_orow),
-      .pick_rmask (pick_rmask),
-      .pick_many  (pick_many),
-      .pick_aux   (pick_aux),
-      .job        (job),
-      .kl_slot    (kl_slot),
-      .kl_tok     (kl_tok),
-      .pruned     (pruned),
-      .causal     (causal),
-      .nibble     (nibble),
-      .imp_en     (imp_en),
-      .out_fmt    (out_fmt),
-      .out_signed (out_signed),
-      .k_chan     (k_chan),
-      .v_chan     (v_chan),
-      .heads      (heads),
-      .dim        (dim),
-      .tokens     (tokens),
-      .kept       (kept),
-      .k_tstride  (k_tstride),
-      .v_tstride  (v_tstride),
-      .o_stride   (o_stride),
-      .scale      (scale),
-      .l_thr      (l_thr),
-      .k_zp       (k_zp),
-      .v_zp       (v_zp),
-      .out_zp     (out_zp),
-      .slot_addr  (slot_addr),
-      .kreg       (base0),
-      .vreg       (base1),
-      .sb0        (base2),
-      .sb1        (sb1),
-      .st0        (base3),
-      .st1        (st1),
-      .pb0        (base4),
-      .pb1        (pb1),
-      .recq       (base5),
-      .recv       (recv_many),
-      .recd       (recd),
-      .dlt        (base6),
-      .lpb        (base7),
-      .lsb        (base8),
-      .e_bytes    (e_bytes),
-      .ek_bytes   (ek_bytes),
-      .ks_bytes   (ks_bytes),
-      .tp         (tp),
-      .p_valid    (many_p_valid),
-      .desc       (many_desc),
-      .eng        (many_eng)
   );
 
   // Offer register: one sub-command of the running scheduler at a time

@@ -39,6 +39,7 @@ module nh_attn_setup #(
     input  wire                        static_bad,
     // Command fields (stable from acceptance)
     input  wire                        many,
+    input  wire                        kvs,
     input  wire                        nibble,
     input  wire                        imp_en,
     input  wire [                 3:0] kl_slot,
@@ -201,10 +202,10 @@ module nh_attn_setup #(
 
   // Record words: decode H QK^T and H PV records; MANY QB QK^T and D PV
   // records, with NIBBLE then H decode PV records (its records region, base
-  // 5). Two words per record.
+  // 5); KV_STREAM QB QK^T and QB decode-form PV records. Two words each.
   localparam integer QB_WORDS_I = QB * 2;
   localparam [8:0] QB_WORDS = QB_WORDS_I[8:0];
-  wire [8:0] many_pv_end = QB_WORDS + {dim, 1'b0};
+  wire [8:0] many_pv_end = QB_WORDS + (kvs ? QB_WORDS : {dim, 1'b0});
   wire [8:0] n_rec_words = many ? (many_pv_end + (nibble ? {heads, 1'b0} : 9'd0)) :
       {1'b0, heads[5:0], 2'b00};
   wire [8:0] n_zero_words = (!many && nchunks == 16'd0) ? {1'b0, heads} : 9'd0;
@@ -227,7 +228,7 @@ module nh_attn_setup #(
   // QK^T record: B zero point Q_ZP in byte 9; PV record: FP32 scale in
   // bytes 4..7, B zero point 0 (decode and the decode PV records of MANY
   // with NIBBLE) or V_ZP (MANY, V is the B side).
-  wire [7:0] pv_zp = (many && wr_idx_reg < many_pv_end) ? v_zp : 8'd0;
+  wire [7:0] pv_zp = (many && !kvs && wr_idx_reg < many_pv_end) ? v_zp : 8'd0;
   wire [63:0] rec_data = rec_pv ? (wr_idx_reg[0] ? {48'd0, pv_zp, 8'd0} : {out_scale, 32'd0}) :
       (wr_idx_reg[0] ? {48'd0, q_zp, 8'd0} : 64'd0);
   wire [63:0] wr_data_next = in_rec ? rec_data : 64'd0;
@@ -425,6 +426,7 @@ module nh_attn_setup #(
   // state and P slots, records)
   reg [31:0] reg_size;
   reg [31:0] reg_size_one;
+  reg [31:0] reg_size_kvs;
   always @* begin
     case (reg_idx_reg)
       4'd0: reg_size = prod_k_reg;
@@ -440,7 +442,27 @@ module nh_attn_setup #(
     endcase
     if (!many) begin
       reg_size = reg_size_one;
+    end else if (kvs) begin
+      reg_size = reg_size_kvs;
     end
+  end
+  // KV_STREAM: K and V buffers of one head (rows D + 8 and D bytes), score
+  // and P buffers of 3*RC positions per row, state, records, O partial
+  localparam integer KVS_SB_I = 12 * QB * RC;
+  localparam integer KVS_PB_I = 3 * QB * RC;
+  localparam [31:0] KVS_SB = KVS_SB_I[31:0];
+  localparam [31:0] KVS_PB = KVS_PB_I[31:0];
+  always @* begin
+    case (reg_idx_reg)
+      4'd0: reg_size_kvs = ({24'd0, dim} + 32'd8) << (RCL + 1);
+      4'd1: reg_size_kvs = {24'd0, dim} << (RCL + 1);
+      4'd2: reg_size_kvs = KVS_SB;
+      4'd3: reg_size_kvs = QB_ST;
+      4'd4: reg_size_kvs = KVS_PB;
+      4'd5: reg_size_kvs = {QB_REC[30:0], 1'b0};
+      4'd6: reg_size_kvs = {24'd0, dim} << (QBL + 2);
+      default: reg_size_kvs = 32'd0;
+    endcase
   end
   always @* begin
     case (reg_idx_reg)

@@ -6,6 +6,11 @@
 `ifndef NH_ATTN_DEFS_VH
 `define NH_ATTN_DEFS_VH
 
+// ATTN descriptor w2 bit 12 KV_STREAM (MANY only): K and V streamed through
+// per-chunk buffers; w2 bits 31:13 (and 7) stay reserved
+`define NH_ATTN_KV_STREAM 12
+`define NH_ATTN_FLAGS_RSVD_KVS 31:13
+
 // Sub-command types of the sequencer
 `define NH_AT_TYPE_W 4
 `define NH_AT_K 4'd0     // DMA: chunk of K (or the high plane)
