@@ -1279,9 +1279,9 @@ nh_attn_setup     the setup steps of a command: slot header and parameter
                   the chunk shape, the products on one multiplier, region
                   sizes and bases, the work-area, MANY and function-table
                   checks, column record writes
-nh_attn_sched     issue of the sub-commands: the decode and the MANY
-                  scheduler with their descriptor builders, and the parts
-                  they share: one ``nh_attn_cpl``, one ``nh_attn_fetch``, one
+nh_attn_sched     issue of the sub-commands: the decode scheduler with its
+                  descriptor builder, the MANY schedulers (``nh_attn_mq``),
+                  and the parts they share: one ``nh_attn_cpl``, one ``nh_attn_fetch``, one
                   ``nh_attn_status`` and one ``nh_attn_offer``
 nh_attn_cpl       completion tracking: FIFOs of the issued types
                   (``nh_fifo_flop``, four entries per owned engine), completion
@@ -1314,6 +1314,17 @@ nh_attn_many_rfq  refetch queue of the flagged rows (NIBBLE): flag masks
                   stream
 nh_attn_many_rw   row walker of one refetch stage (LA, R1, P2R, PVR)
 nh_attn_many_desc P register and descriptor builder of the MANY
+                  sub-commands
+nh_attn_mq        the two MANY schedulers (resident ``nh_attn_many`` with
+                  ``nh_attn_many_desc``; with KV_STREAM ``nh_attn_kvs``
+                  with ``nh_attn_kvs_desc``) and the select of the running
+                  one's pushes, P register stage, pick, run and end
+nh_attn_kvs       scheduler of MANY with KV_STREAM: the pair walk
+                  (``nh_attn_many_pair``, one pair at a time), per pair the
+                  chunk sequence of K, QK^T, V and PV, the VEC steps with
+                  the causal merge, completion counts of the pair, the
+                  issue rules, pick
+nh_attn_kvs_desc  P register and descriptor builder of the KV_STREAM
                   sub-commands
 nh_attn_spmux     merge of the sequencer's scratchpad lane into the selector's
                   client port ``sel``, response owner shift register

@@ -517,6 +517,7 @@ module nh_attn #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .RCL       (RCL),
       .MAX_HEADS (MAX_HEADS),
+      .MAX_TOKENS(MAX_TOKENS),
       .SA_W      (BADDR_W + 1)
   ) u_sched (
       .clk           (clk),

@@ -18,6 +18,7 @@ module nh_attn_kvs #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer RCL        = 5,
     parameter integer MAX_HEADS  = 16,
+    parameter integer MAX_TOKENS = 4096,
     // Scratchpad byte address width, the scratchpad's end included
     parameter integer SA_W       = 20
 ) (
@@ -91,8 +92,13 @@ module nh_attn_kvs #(
   localparam integer VRL = $clog2(VR_MAX + 1) - 1;
   localparam integer VR = 1 << VRL;
   localparam integer RC = 1 << RCL;
-  localparam [15:0] ONE = 16'd1;
-  localparam [15:0] TWO = 16'd2;
+  // Widths of the pair's chunk counts (the sequence u < 2*N_b, N_b at most
+  // ceil(MAX_TOKENS / RC)) and of its VEC operation counts (G_j per step)
+  localparam integer NCMAX = (MAX_TOKENS + RC - 1) / RC;
+  localparam integer CW = $clog2(2 * NCMAX + 2);
+  localparam integer EW = $clog2((NCMAX + 1) * (QB / VR) + 1) + 1;
+  localparam [CW-1:0] ONE = 1;
+  localparam [CW-1:0] TWO = 2;
   localparam [15:0] RC16 = RC[15:0];
   localparam [5:0] VR6 = VR[5:0];
   localparam [2:0] P_SETTLE = 3'd3;
@@ -110,7 +116,8 @@ module nh_attn_kvs #(
 
   generate
     if ((1 << QBL) != QB || QB > 32 || QB < 4 || RCL < QBL || RCL < 3 || MAX_HEADS > 16 ||
-        MAX_HEADS < 1 || SA_W > 31 || SA_W < 8) begin : g_check_params
+        MAX_HEADS < 1 || SA_W > 31 || SA_W < 8 || MAX_TOKENS < 1 || MAX_TOKENS > 65535 ||
+        CW > 15 || EW > 15) begin : g_check_params
       $fatal(1, "nh_attn_kvs: power-of-two blocks of 4..32 rows, RC >= blocks, 1..16 heads");
     end
   endgenerate
@@ -214,57 +221,59 @@ module nh_attn_kvs #(
   // Pair fields: chunks N_b, the merged last step, the last chunk's
   // length, the heads' memory blocks (two register stages after the step)
   // ---------------------------------------------------------------------
-  reg [15:0] nch_reg;
-  reg [15:0] nm1_reg;
-  reg [15:0] n2_reg;
-  reg [15:0] nsm1_reg;
+  reg [CW-1:0] nch_reg;
+  reg [CW-1:0] nm1_reg;
+  reg [CW-1:0] n2_reg;
+  reg [CW-1:0] nsm1_reg;
   reg [15:0] nlast_reg;
   reg merge_reg;
-  reg [31:0] hd_reg;
+  // h*D: at most 15*128
+  reg [10:0] hd_reg;
   reg [`NH_AXI_ADDR_W-1:0] khb_reg;
   reg [`NH_AXI_ADDR_W-1:0] vhb_reg;
-  wire [15:0] nm1_sh = nm1_reg << RCL;
-  wire merge_next = causal & (nm1_reg != 16'd0) & ({1'b0, nm1_sh} > sl_qp0);
+  wire [15:0] nm1_sh = {{(16 - CW) {1'b0}}, nm1_reg} << RCL;
+  wire merge_next = causal & (nm1_reg != {CW{1'b0}}) & ({1'b0, nm1_sh} > sl_qp0);
 
   always @(posedge clk) begin
     if (psettle_reg == P_SETTLE) begin
-      nch_reg <= sl_nk0;
-      nm1_reg <= sl_nk0 - ONE;
-      n2_reg <= {sl_nk0[14:0], 1'b0};
-      hd_reg <= {28'd0, sl_h0} << dim_log;
+      nch_reg <= sl_nk0[CW-1:0];
+      nm1_reg <= sl_nk0[CW-1:0] - ONE;
+      n2_reg <= {sl_nk0[CW-2:0], 1'b0};
+      hd_reg <= {7'd0, sl_h0} << dim_log;
     end
     if (psettle_reg == P_SETTLE - 3'd1) begin
       merge_reg <= merge_next;
       nsm1_reg <= merge_next ? (nm1_reg - ONE) : nm1_reg;
       nlast_reg <= sl_nb0 - nm1_sh;
-      khb_reg <= k_addr + {{(`NH_AXI_ADDR_W - 32) {1'b0}}, hd_reg};
-      vhb_reg <= v_addr + {{(`NH_AXI_ADDR_W - 32) {1'b0}}, hd_reg};
+      khb_reg <= k_addr + {{(`NH_AXI_ADDR_W - 11) {1'b0}}, hd_reg};
+      vhb_reg <= v_addr + {{(`NH_AXI_ADDR_W - 11) {1'b0}}, hd_reg};
     end
   end
 
   // Completion counts of the pair: counters minus their values at the
   // pair's start (every earlier sub-command had completed then)
-  reg [15:0] k_base_reg;
-  reg [15:0] v_base_reg;
-  reg [15:0] qk_base_reg;
-  reg [15:0] p1_base_reg;
-  reg [15:0] p2_base_reg;
-  reg [15:0] pv_base_reg;
-  wire [15:0] kd = k_c - k_base_reg;
-  wire [15:0] vd = v_c - v_base_reg;
-  wire [15:0] qd = qk_c - qk_base_reg;
-  wire [15:0] p1d = p1_c - p1_base_reg;
-  wire [15:0] p2d = p2_c - p2_base_reg;
-  wire [15:0] pvd = pv_c - pv_base_reg;
+  // (modulo 2^CW or 2^EW: a pair completes fewer of each type)
+  reg [CW-1:0] k_base_reg;
+  reg [CW-1:0] v_base_reg;
+  reg [CW-1:0] qk_base_reg;
+  reg [EW-1:0] p1_base_reg;
+  reg [EW-1:0] p2_base_reg;
+  reg [CW-1:0] pv_base_reg;
+  wire [CW-1:0] kd = k_c[CW-1:0] - k_base_reg;
+  wire [CW-1:0] vd = v_c[CW-1:0] - v_base_reg;
+  wire [CW-1:0] qd = qk_c[CW-1:0] - qk_base_reg;
+  wire [EW-1:0] p1d = p1_c[EW-1:0] - p1_base_reg;
+  wire [EW-1:0] p2d = p2_c[EW-1:0] - p2_base_reg;
+  wire [CW-1:0] pvd = pv_c[CW-1:0] - pv_base_reg;
 
   always @(posedge clk) begin
     if (pair_go) begin
-      k_base_reg <= k_c;
-      v_base_reg <= v_c;
-      qk_base_reg <= qk_c;
-      p1_base_reg <= p1_c;
-      p2_base_reg <= p2_c;
-      pv_base_reg <= pv_c;
+      k_base_reg <= k_c[CW-1:0];
+      v_base_reg <= v_c[CW-1:0];
+      qk_base_reg <= qk_c[CW-1:0];
+      p1_base_reg <= p1_c[EW-1:0];
+      p2_base_reg <= p2_c[EW-1:0];
+      pv_base_reg <= pv_c[CW-1:0];
     end
   end
 
@@ -272,26 +281,26 @@ module nh_attn_kvs #(
   // Stream state of the pair (issue counts, chunk of the next entry,
   // running memory addresses)
   // ---------------------------------------------------------------------
-  reg [15:0] ku_reg;
-  reg [15:0] kc_reg;
+  reg [CW-1:0] ku_reg;
+  reg [CW-1:0] kc_reg;
   reg [`NH_AXI_ADDR_W-1:0] kmem_reg;
-  reg [15:0] vc_reg;
+  reg [CW-1:0] vc_reg;
   reg [`NH_AXI_ADDR_W-1:0] vmem_reg;
-  reg [15:0] qu_reg;
-  reg [15:0] qc_reg;
-  reg [15:0] wc_reg;
+  reg [CW-1:0] qu_reg;
+  reg [CW-1:0] qc_reg;
+  reg [CW-1:0] wc_reg;
   reg wpass_reg;
-  reg [15:0] es_reg;
+  reg [CW-1:0] es_reg;
   reg [5:0] eg_reg;
   reg [5:0] er0_reg;
   reg epass_reg;
   reg edone_reg;
-  reg [15:0] pc_reg;
+  reg [CW-1:0] pc_reg;
   // Steps of each pass whose VEC operations all completed
-  reg [15:0] sd1_reg;
-  reg [15:0] sd2_reg;
-  reg [15:0] thr1_reg;
-  reg [15:0] thr2_reg;
+  reg [CW-1:0] sd1_reg;
+  reg [CW-1:0] sd2_reg;
+  reg [EW-1:0] thr1_reg;
+  reg [EW-1:0] thr2_reg;
 
   wire pick_k;
   wire pick_v;
@@ -306,32 +315,32 @@ module nh_attn_kvs #(
   wire w_wrap = (wc_reg == nm1_reg);
   wire e_lastg = ({1'b0, er0_reg} + {1'b0, VR6}) >= {1'b0, sl_qb0};
   wire e_laststep = (es_reg == nsm1_reg);
-  wire [15:0] ng16 = {10'd0, sl_ng0};
-  wire [15:0] nsteps = nsm1_reg + ONE;
+  wire [EW-1:0] ng_e = {{(EW - 6) {1'b0}}, sl_ng0};
+  wire [CW-1:0] nsteps = nsm1_reg + ONE;
 
   // Chunk sequence and stream counters
   always @(posedge clk) begin
     if (pair_go) begin
-      ku_reg <= 16'd0;
-      kc_reg <= 16'd0;
-      vc_reg <= 16'd0;
-      qu_reg <= 16'd0;
-      qc_reg <= 16'd0;
-      wc_reg <= 16'd0;
+      ku_reg <= {CW{1'b0}};
+      kc_reg <= {CW{1'b0}};
+      vc_reg <= {CW{1'b0}};
+      qu_reg <= {CW{1'b0}};
+      qc_reg <= {CW{1'b0}};
+      wc_reg <= {CW{1'b0}};
       wpass_reg <= 1'b0;
-      pc_reg <= 16'd0;
+      pc_reg <= {CW{1'b0}};
     end else begin
       if (pick_k) begin
         ku_reg <= ku_reg + ONE;
-        kc_reg <= k_wrap ? 16'd0 : kc_reg + ONE;
+        kc_reg <= k_wrap ? {CW{1'b0}} : kc_reg + ONE;
       end
       if (pick_v) vc_reg <= vc_reg + ONE;
       if (pick_qk) begin
         qu_reg <= qu_reg + ONE;
-        qc_reg <= q_wrap ? 16'd0 : qc_reg + ONE;
+        qc_reg <= q_wrap ? {CW{1'b0}} : qc_reg + ONE;
         // The entry u - 2 whose step frees the score offset of u
         if (qu_reg >= ONE) begin
-          wc_reg <= (qu_reg == ONE) ? 16'd0 : (w_wrap ? 16'd0 : wc_reg + ONE);
+          wc_reg <= (qu_reg == ONE) ? {CW{1'b0}} : (w_wrap ? {CW{1'b0}} : wc_reg + ONE);
           wpass_reg <= (qu_reg == ONE) ? 1'b0 : (wpass_reg | w_wrap);
         end
       end
@@ -343,8 +352,8 @@ module nh_attn_kvs #(
   // the first chunk of a pass, plus TSTRIDE << log2(RC) per chunk
   always @(posedge clk) begin
     if (psettle_reg == P_SETTLE - 3'd1) begin
-      kmem_reg <= k_addr + {{(`NH_AXI_ADDR_W - 32) {1'b0}}, hd_reg};
-      vmem_reg <= v_addr + {{(`NH_AXI_ADDR_W - 32) {1'b0}}, hd_reg};
+      kmem_reg <= k_addr + {{(`NH_AXI_ADDR_W - 11) {1'b0}}, hd_reg};
+      vmem_reg <= v_addr + {{(`NH_AXI_ADDR_W - 11) {1'b0}}, hd_reg};
     end else begin
       if (pick_k) kmem_reg <= k_wrap ? khb_reg : kmem_reg + kstep;
       if (pick_v) vmem_reg <= vmem_reg + vstep;
@@ -354,7 +363,7 @@ module nh_attn_kvs #(
   // VEC walk: steps of pass 1, then of pass 2; row groups within a step
   always @(posedge clk) begin
     if (pair_go) begin
-      es_reg <= 16'd0;
+      es_reg <= {CW{1'b0}};
       eg_reg <= 6'd0;
       er0_reg <= 6'd0;
       epass_reg <= 1'b0;
@@ -363,7 +372,7 @@ module nh_attn_kvs #(
       if (e_lastg) begin
         eg_reg <= 6'd0;
         er0_reg <= 6'd0;
-        es_reg <= e_laststep ? 16'd0 : es_reg + ONE;
+        es_reg <= e_laststep ? {CW{1'b0}} : es_reg + ONE;
         epass_reg <= epass_reg | e_laststep;
         edone_reg <= epass_reg & e_laststep;
       end else begin
@@ -377,18 +386,18 @@ module nh_attn_kvs #(
   // completed (the vector unit completes in order)
   always @(posedge clk) begin
     if (psettle_reg == P_SETTLE - 3'd1) begin
-      sd1_reg <= 16'd0;
-      sd2_reg <= 16'd0;
-      thr1_reg <= ng16;
-      thr2_reg <= ng16;
+      sd1_reg <= {CW{1'b0}};
+      sd2_reg <= {CW{1'b0}};
+      thr1_reg <= ng_e;
+      thr2_reg <= ng_e;
     end else begin
       if (p1d >= thr1_reg && sd1_reg != nsteps) begin
         sd1_reg <= sd1_reg + ONE;
-        thr1_reg <= thr1_reg + ng16;
+        thr1_reg <= thr1_reg + ng_e;
       end
       if (p2d >= thr2_reg && sd2_reg != nsteps) begin
         sd2_reg <= sd2_reg + ONE;
-        thr2_reg <= thr2_reg + ng16;
+        thr2_reg <= thr2_reg + ng_e;
       end
     end
   end
@@ -398,12 +407,12 @@ module nh_attn_kvs #(
   // ---------------------------------------------------------------------
   // Step of a chunk: the chunk itself, the last chunk of a merged pass in
   // the step of the chunk before it
-  wire [15:0] w_step = (merge_reg & w_wrap) ? (wc_reg - ONE) : wc_reg;
+  wire [CW-1:0] w_step = (merge_reg & w_wrap) ? (wc_reg - ONE) : wc_reg;
   wire v_last_pv = (pc_reg == nm1_reg);
-  wire [15:0] pv_step = (merge_reg & v_last_pv) ? (pc_reg - ONE) : pc_reg;
-  wire [15:0] e_lastc = (merge_reg & e_laststep) ? nm1_reg : es_reg;
+  wire [CW-1:0] pv_step = (merge_reg & v_last_pv) ? (pc_reg - ONE) : pc_reg;
+  wire [CW-1:0] e_lastc = (merge_reg & e_laststep) ? nm1_reg : es_reg;
   wire w_free = wpass_reg ? (sd2_reg > w_step) : (sd1_reg > w_step);
-  wire [15:0] e_qneed = epass_reg ? (nch_reg + e_lastc) : e_lastc;
+  wire [CW-1:0] e_qneed = epass_reg ? (nch_reg + e_lastc) : e_lastc;
 
   wire e_k = (ku_reg < n2_reg) & ((ku_reg < TWO) | ((qd + ONE) >= ku_reg));
   wire e_v = (vc_reg < nch_reg) & ((vc_reg < TWO) | ((pvd + ONE) >= vc_reg));
@@ -441,7 +450,7 @@ module nh_attn_kvs #(
   wire [1:0] e_off = (es_reg[0] ^ (epass_reg & nch_reg[0])) ? OFF_RC : OFF_0;
   wire [15:0] e_len = e_laststep ? (merge_reg ? (RC16 + nlast_reg) : nlast_reg) : RC16;
   wire [5:0] e_left = sl_qb0 - er0_reg;
-  wire [16:0] cs_pos = {1'b0, es_reg} << RCL;
+  wire [16:0] cs_pos = {{(17 - CW) {1'b0}}, es_reg} << RCL;
 
   always @* begin
     pick_type = `NH_AT_P1;
@@ -453,30 +462,30 @@ module nh_attn_kvs #(
     pick_rows = sl_qb0;
     if (s_k) begin
       pick_type = `NH_AT_K;
-      pick_c = kc_reg;
+      pick_c = {{(16 - CW) {1'b0}}, kc_reg};
       pick_n = k_wrap ? nlast_reg : RC16;
       pick_buf = ku_reg[0];
     end else if (s_v) begin
       pick_type = `NH_AT_V;
-      pick_c = vc_reg;
+      pick_c = {{(16 - CW) {1'b0}}, vc_reg};
       pick_n = v_last ? nlast_reg : RC16;
       pick_buf = vc_reg[0];
       pick_mem = kl_tok ? vhb_reg : vmem_reg;
     end else if (s_qk) begin
       pick_type = `NH_AT_A;
-      pick_c = qc_reg;
+      pick_c = {{(16 - CW) {1'b0}}, qc_reg};
       pick_n = q_wrap ? nlast_reg : RC16;
       pick_buf = qu_reg[0];
       pick_off = q_off;
     end else if (s_pv) begin
       pick_type = `NH_AT_PV;
-      pick_c = pc_reg;
+      pick_c = {{(16 - CW) {1'b0}}, pc_reg};
       pick_n = v_last_pv ? nlast_reg : RC16;
       pick_buf = pc_reg[0];
       pick_off = pv_off;
     end else begin
       pick_type = epass_reg ? `NH_AT_P2U : `NH_AT_P1;
-      pick_c = es_reg;
+      pick_c = {{(16 - CW) {1'b0}}, es_reg};
       pick_n = e_len;
       pick_off = e_off;
       pick_rows = e_lastg ? e_left : VR6;
@@ -485,12 +494,12 @@ module nh_attn_kvs #(
 
   assign pick_r0 = er0_reg;
   assign pick_qpos = causal ? (sl_qp0 + {11'd0, er0_reg} - cs_pos) : 17'd0;
-  assign pick_init = ~epass_reg & (es_reg == 16'd0);
+  assign pick_init = ~epass_reg & (es_reg == {CW{1'b0}});
   assign pick_last = v_last_pv;
-  assign pick_acc = (pc_reg != 16'd0);
-  assign pick_qrow = sl_qrow0 + hd_reg;
+  assign pick_acc = (pc_reg != {CW{1'b0}});
+  assign pick_qrow = sl_qrow0 + {21'd0, hd_reg};
   assign pick_orow = sl_orow0;
-  assign pick_head_d = hd_reg;
+  assign pick_head_d = {21'd0, hd_reg};
 
   wire [1:0] pick_port = s_k ? PK[1:0] : (s_v ? PV[1:0] : ((s_qk | s_pv) ? PA[1:0] : PE[1:0]));
   assign push_data = {pick_type, 1'b0, 4'd0};
@@ -529,6 +538,7 @@ module nh_attn_kvs #(
   // Walk outputs of the next pair and the second slot: not used here
   wire unused_walk = ^{it_h, it_qb, it_qp, it_nb, it_nk, it_qrow, sl_h1, sl_qb1, sl_ng1, sl_qp1,
                        sl_nb1, sl_nk1, sl_qrow1, sl_orow1, sl_init0, sl_init1, sl_kpvr0,
-                       sl_kpvr1, eg_reg};
+                       sl_kpvr1, eg_reg, sl_nk0[15:CW], k_c[15:CW], v_c[15:CW],
+                       qk_c[15:CW], pv_c[15:CW], p1_c[15:EW], p2_c[15:EW]};
 
 endmodule

@@ -19,6 +19,7 @@ module nh_attn_sched #(
     parameter integer ARRAY_ROWS = 32,
     parameter integer RCL        = 5,
     parameter integer MAX_HEADS  = 16,
+    parameter integer MAX_TOKENS = 4096,
     // Scratchpad byte address width, the scratchpad's end included
     parameter integer SA_W       = 20
 ) (
@@ -377,6 +378,7 @@ module nh_attn_sched #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .RCL       (RCL),
       .MAX_HEADS (MAX_HEADS),
+      .MAX_TOKENS(MAX_TOKENS),
       .SA_W      (SA_W)
   ) u_mq (
       .clk           (clk),
