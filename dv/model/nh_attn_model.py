@@ -24,7 +24,11 @@ with FTAB. The single query's work area is the page's section "Work area"
 MANY follows the page's section "Many queries (prefill)" (query blocks,
 the positions ``[0, n_b)`` of each block, per-row refetch, the importance
 orders of the pairs) as far as the configuration's ``attn_many`` builds it;
-the rest completes with DESC_ERR.
+the rest completes with DESC_ERR. MANY with KV_STREAM (section "Streamed
+keys and values (KV_STREAM)") computes the same numerics; only its work
+area (``stream_regions``), its descriptor errors (KV_STREAM without MANY,
+with NIBBLE or with IMP_EN) and its failing chunk fetches
+(``stream_fetch_error``: pairs run one after the other) differ.
 """
 
 import struct
@@ -82,10 +86,19 @@ def decode(words):
         "work": words[d.ATTN_WORK_WORD],
         "param": words[d.ATTN_PARAM_WORD],
     }
+    f["kv_stream"] = bool(g(words, fw, d.ATTN_KV_STREAM))
     f["rsvd"] = bool(
-        g(words, fw, d.ATTN_FLAGS_RSVD) or g(words, fw, d.ATTN_FLAGS_RSVD7)
-        or (words[d.ATTN_ADDR_HI_WORD] >> 24) or words[15])
+        (words[fw] & _flags_rsvd_mask()) or (words[d.ATTN_ADDR_HI_WORD] >> 24) or words[15])
     return f
+
+
+def _flags_rsvd_mask():
+    """Reserved bits of word 2 (bits 7 and 31:13): the header's reserved
+    ranges less KV_STREAM, which lies in the range of a header written
+    before the streamed form."""
+    lo, width = d.field_bits(d.ATTN_FLAGS_RSVD)
+    mask = ((1 << width) - 1) << lo | 1 << d.ATTN_FLAGS_RSVD7
+    return mask & ~(1 << d.ATTN_KV_STREAM)
 
 
 @dataclass
@@ -154,6 +167,8 @@ def work_regions(f, cfg, n_kept, h_kept=None):
     T); every per-head region has a row for each of the H heads, pruned or
     not, so ``h_kept`` does not enter (kept for the callers' signature).
     MANY has a work area of its own (``many_regions``)."""
+    if f["many"] and f.get("kv_stream"):
+        return stream_regions(f, cfg)
     if f["many"]:
         return many_regions(f, cfg, n_kept)
     rc = fetch_rows(cfg)
@@ -215,6 +230,33 @@ def many_regions(f, cfg, n_kept):
     ])
 
 
+def stream_width(cfg):
+    """``SW = 3*RC``: positions per row of the streamed form's score and P
+    buffers (two chunks in flight and the third offset of a merged causal
+    step)."""
+    return 3 * fetch_rows(cfg)
+
+
+def stream_regions(f, cfg):
+    """(name, offset, size) of the streamed work area of MANY with KV_STREAM
+    (attention sequencer page, "Streamed keys and values (KV_STREAM)"),
+    offsets from WORK, each at the next multiple of 64 bytes, in the page's
+    order: it depends on D, RC and QB only (``KR = D + 8``)."""
+    rc = fetch_rows(cfg)
+    qb = query_block(cfg)
+    dim = f["dim"]
+    sw = stream_width(cfg)
+    return _layout([
+        ("k", 2 * rc * (dim + K_ROW_PAD)),
+        ("v", 2 * rc * dim),
+        ("score", 4 * qb * sw),
+        ("state", 8 * qb),
+        ("p", qb * sw),
+        ("records", 32 * qb),
+        ("o_partial", 4 * qb * dim),
+    ])
+
+
 def work_bytes(f, cfg, n_kept, h_kept=None):
     """Bytes from WORK to the end of the last region."""
     regions = work_regions(f, cfg, n_kept, h_kept)
@@ -235,7 +277,10 @@ def check_static(f, cfg):
         return False
     if not 1 <= f["t"] <= cfg.max_tokens or f["nq"] == 0:
         return False
-    if not f["many"] and (f["nq"] > 1 or f["causal"]):
+    if not f["many"] and (f["nq"] > 1 or f["causal"] or f.get("kv_stream")):
+        return False
+    if f.get("kv_stream") and (f["nibble"] or f["imp"]):
+        # Not built in the streamed form: descriptor errors.
         return False
     if f["nibble"] and f["k_lo"] == 0:
         return False
@@ -716,6 +761,10 @@ def execute(model, words):
         # is the DMA's (its MEM field, K or V: which fetch fails first is
         # not fixed, so the info is not specified).
         model._mark_spad(f["work"], wsize)
+        if f["many"] and f["kv_stream"]:
+            # Streamed: the pairs before the one whose fetch reads the bad
+            # entry may have written their O rows.
+            _mark_o_rows(model, f)
         return (d.ST_DESC_ERR, d.FLT_DESC, f["k"], False)
     h, dim = f["h"], f["dim"]
     row = h * dim
@@ -744,10 +793,11 @@ def execute(model, words):
         keys = {"k": mem[idx_k].view(np.int8).astype(np.int64).reshape(f["t"], h, dim)}
         reads.append(idx_k[fetched])
     idx_v = f["v"] + np.arange(f["t"])[:, None] * f["v_tstride"] + np.arange(row)[None, :]
+    stream = f["many"] and f["kv_stream"]
     for base, tstride, width in ((f["k"], f["k_tstride"], row // (2 if f["nibble"] else 1)),
                                  (f["v"], f["v_tstride"], row)):
-        if tokens.size and model._error_of(base, base + (f["t"] - 1) * tstride + width,
-                                           False) is not None:
+        if not stream and tokens.size and model._error_of(
+                base, base + (f["t"] - 1) * tstride + width, False) is not None:
             raise NotModelled("an AXI error on an ATTN fetch")
     low_plane_error = f["nibble"] and tokens.size and model._error_of(
         f["k_lo"], f["k_lo"] + (f["t"] - 1) * f["k_tstride"] + row // 2, False) is not None
@@ -766,15 +816,18 @@ def execute(model, words):
         failed = refetch_error(model, f, tokens, heads, res)
         if failed is not None:
             return failed
-    size = out_size(f)
     out = store_bytes(res.o, f["out_fmt"], f["out_signed"], params.out_zp)  # [H', NQ, D*size]
-    spad = model.spad_np
+    if stream:
+        fail = stream_fetch_error(model, f, tokens, heads)
+        if fail is not None:
+            pairs_done, result = fail
+            for _, q0, qbb, _, i, _ in pairs_done:
+                _store_o(model, f, out, i, heads[i], range(q0, q0 + qbb))
+            if wsize:
+                model._mark_spad(f["work"], wsize)
+            return result
     for i, hh in enumerate(heads):
-        for qq in range(f["nq"]):
-            idx = (f["o"] + qq * f["o_stride"] + hh * dim * size
-                   + np.arange(dim * size, dtype=np.int64)) % cfg.spad_bytes
-            spad[idx] = out[i, qq]
-            model._spad_indet[idx] = False
+        _store_o(model, f, out, i, hh, range(f["nq"]))
     if wsize:
         # The work area's final contents are not specified.
         model._mark_spad(f["work"], wsize)
@@ -793,6 +846,87 @@ def execute(model, words):
         imp.l = min(imp.l + 1, 255)
     model.attn_last = res
     return (d.ST_OK, None, None, True)
+
+
+def _store_o(model, f, out, i, head, queries):
+    """O rows ``queries`` of kept head ``head`` (index ``i`` of ``out``)."""
+    size = out_size(f)
+    dim = f["dim"]
+    for qq in queries:
+        idx = (f["o"] + qq * f["o_stride"] + head * dim * size
+               + np.arange(dim * size, dtype=np.int64)) % model.cfg.spad_bytes
+        model.spad_np[idx] = out[i, qq]
+        model._spad_indet[idx] = False
+
+
+def _mark_o_rows(model, f):
+    row = f["h"] * f["dim"] * out_size(f)
+    for qq in range(f["nq"]):
+        model._mark_spad(f["o"] + qq * f["o_stride"], row)
+
+
+def stream_pairs(f, cfg, n_kept, heads):
+    """The pairs of a MANY command in walk order (blocks ascending, kept
+    heads ascending within a block): (b, q0, QB_b, n_b, i, h) with ``i``
+    the index of kept head ``h``."""
+    blocks = many_blocks(f["nq"], n_kept, f["q_pos0"], f["causal"], query_block(cfg))
+    return [(b, q0, qbb, nb, i, int(hh)) for b, (q0, qbb, nb) in enumerate(blocks)
+            for i, hh in enumerate(heads)]
+
+
+def stream_fetch_rows(f, cfg, tokens, heads):
+    """Memory rows the streamed form reads, per pair in walk order (attention
+    sequencer page, "Streamed keys and values (KV_STREAM)", Traffic): for
+    pair ``(b, h)`` the dictionary ``k`` (pass 1) and ``v`` of lists of
+    (address, D) rows of head ``h`` at the positions ``[0, n_b)``, position
+    ``t`` at ``K + token*K_TSTRIDE + h*D`` (V alike), ``token`` the position
+    or, with KL_TOKENS, the list entry; pass 2 reads the ``k`` rows again.
+    Returns [(pair, rows)]."""
+    tokens = np.asarray(tokens, dtype=np.int64)
+    dim = f["dim"]
+    out = []
+    for pair in stream_pairs(f, cfg, tokens.size, heads):
+        nb, hh = pair[3], pair[5]
+        toks = tokens[:nb]
+        out.append((pair, {
+            "k": [(f["k"] + int(t) * f["k_tstride"] + hh * dim, dim) for t in toks],
+            "v": [(f["v"] + int(t) * f["v_tstride"] + hh * dim, dim) for t in toks]}))
+    return out
+
+
+def stream_fetch_error(model, f, tokens, heads):
+    """The failing chunk fetch of a streamed MANY command, or None when every
+    burst answers OKAY.  Pairs run one after the other, so the first pair in
+    walk order with a failing row fails the command, and every earlier pair
+    has written its O rows; that pair's last PV never drains, so its O rows
+    and those of the later pairs are not written.  Returns (the earlier
+    pairs, (status, fault source, AxADDR, True)): the DMA's event carries
+    the failing burst's AxADDR.  Within the failing pair the bursts of K and
+    V chunks run on two channels at once, so a pair with more than one
+    failing burst is not modelled."""
+    cfg = model.cfg
+    beat = cfg.beat_bytes
+    statuses = {"slverr": (d.ST_AXI_SLVERR, d.FLT_DMA_RD),
+                "decerr": (d.ST_AXI_DECERR, d.FLT_DMA_RD),
+                "timeout": (d.ST_AXI_TIMEOUT, d.FLT_DMA_TIMEOUT)}
+    done = []
+    for pair, rows in stream_fetch_rows(f, cfg, tokens, heads):
+        bad = {}
+        for addr, nbytes in rows["k"] + rows["v"]:
+            for burst in nh_dma_model.split_row(addr, nbytes, beat, 255, cfg.max_burst_beats):
+                kind = model._error_of(*burst.span(beat), False)
+                if kind is not None:
+                    bad[burst.axaddr] = kind
+        if not bad:
+            done.append(pair)
+            continue
+        if len(bad) != 1:
+            raise NotModelled("more than one failing burst in the chunk fetches of one pair "
+                              "of a streamed MANY command")
+        (axaddr, kind), = bad.items()
+        status, src = statuses[kind]
+        return done, (status, src, axaddr & ((1 << d.FLT_INFO_W) - 1), True)
+    return None
 
 
 def refetch_bursts(model, f, tokens, head):

@@ -235,6 +235,10 @@ _EXTENSION_FIELDS = {
     "MASS_KEY_W": 10,
     "MASS_SIG_W": 24,
     "MASS_BINS": 64,
+    # ATTN w2 bit 12 KV_STREAM (attention sequencer page, "Descriptor" and
+    # "Streamed keys and values (KV_STREAM)"): MANY with K and V streamed
+    # through per-chunk buffers; word 2 bits 7 and 31:13 stay reserved.
+    "ATTN_KV_STREAM": 12,
 }
 for _name, _value in _EXTENSION_FIELDS.items():
     globals()[_name] = DEFS.setdefault("NH_" + _name, _value)
@@ -851,14 +855,15 @@ _ATTN_OUT_NAMES = {"int8": OUT_INT8, "bf16": OUT_BF16}
 
 def attn(job, h, dim, t, q, o, o_stride, k, v, work, param, nq=1, q_pos0=0, many=False,
          causal=False, nibble=False, imp=False, out_fmt="int8", out_signed=True, k_chan=0,
-         v_chan=1, k_lo=0, k_tstride=None, v_tstride=None, **hdr):
+         v_chan=1, k_lo=0, k_tstride=None, v_tstride=None, kv_stream=False, **hdr):
     """ATTN: one attention layer step over ``h`` heads of dimension ``dim``
     and ``t`` tokens.  ``q``, ``o``, ``work`` and ``param`` are scratchpad
     byte addresses, ``k``, ``v`` and ``k_lo`` 40-bit memory addresses; the
     token strides default to ``h * dim`` bytes (``h * dim / 2`` for the
     nibble planes).  ``out_fmt`` is 'int8', 'bf16' or a raw 2-bit code; the
     keep list comes from the header keywords ``kl``, ``kl_tokens`` and
-    ``kl_heads``."""
+    ``kl_heads``; ``kv_stream`` sets KV_STREAM (MANY with K and V
+    streamed)."""
     words = _header(OP_ATTN, job, **hdr)
     fmt = _ATTN_OUT_NAMES[out_fmt.lower()] if isinstance(out_fmt, str) else int(out_fmt)
     w = ATTN_FLAGS_WORD
@@ -866,6 +871,7 @@ def attn(job, h, dim, t, q, o, o_stride, k, v, work, param, nq=1, q_pos0=0, many
     set_field(words, w, ATTN_CAUSAL, _flag(causal))
     set_field(words, w, ATTN_NIBBLE, _flag(nibble))
     set_field(words, w, ATTN_IMP_EN, _flag(imp))
+    set_field(words, w, ATTN_KV_STREAM, _flag(kv_stream))
     set_field(words, w, ATTN_OUT_FMT, fmt, "out_fmt")
     set_field(words, w, ATTN_OUT_SIGNED, _flag(out_signed))
     set_field(words, w, ATTN_K_CHAN, k_chan, "k_chan")
