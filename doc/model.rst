@@ -859,8 +859,33 @@ status; the job aborts by the severity of either event; the output rows,
 the work area and (IMP_EN) the tables are not determined. An error on a
 low-plane row that no flagged head reads is never seen. The order of the
 two events at the fault manager is the model's reading: the first-error
-capture may hold either. An AXI error on a K or V fetch, and operands or
-slots the model does not determine, raise ``NotModelled``.
+capture may hold either. An AXI error on a K or V fetch (but for
+KV_STREAM, below), and operands or slots the model does not determine,
+raise ``NotModelled``.
+
+MANY with KV_STREAM (word 2 bit 12, the page's section "Streamed keys and
+values (KV_STREAM)") computes exactly the numerics of MANY above
+(``compute_many``, unchanged); what the bit changes in the model: the
+descriptor errors of KV_STREAM without MANY, with NIBBLE and with IMP_EN
+(checked with the other static fields, before the slot header and the
+parameter record are read), word 2 bits 7 and 31:13 reserved; the streamed
+work area (``stream_regions``: K buffers ``2*RC*(D + 8)``, V buffers
+``2*RC*D``, score buffer ``4*QB*SW``, state buffer ``8*QB``, P buffer
+``QB*SW``, records ``32*QB``, O partial ``4*QB*D``, ``SW = 3*RC``, each at
+the next multiple of 64 bytes) in place of the MANY one in the bound, so a
+command that the resident form refuses for size runs; the memory rows the
+command reads (``stream_fetch_rows``: per pair in walk order the ``D``-byte
+rows of the pair's head at the block's positions ``[0, n_b)``, K twice and
+V once, which the tests turn into AXI read bytes with the burst split
+rule); and a failing K or V chunk fetch (``stream_fetch_error``): pairs run
+one after the other, so the first pair in walk order with a row whose burst
+answers an error fails the command with the DMA's status and event (DMA_RD
+or DMA_TIMEOUT with the burst's AxADDR), the O rows of every earlier pair
+are written, those of the failing and later pairs are not, and the work
+area is not determined; a pair with more than one failing burst raises
+``NotModelled`` (its K and V fetches run on two channels at once). A keep
+list found bad by a streamed command's fetch leaves the O rows not
+determined (earlier pairs may have written theirs).
 
 SELECT engine, keep lists, gather and scatter
 ---------------------------------------------
@@ -1075,6 +1100,22 @@ rows (pruned head untouched), token and head tables and the work area not
 determined; the MANY descriptor errors; the built sets of ``attn_many``;
 and a refetch SLVERR found in pair order, an error on a position no block
 fetches never seen.
+
+``dv/model/test_attn_stream_model.py`` checks KV_STREAM: the bit's
+position and the reserved bits beside it; the streamed work area against
+the page's figures (33,536 and 3,904 bytes with D = 64, 49,920 and 6,976
+with D = 128, macrocell and smallcell) and its independence of H, T' and
+NQ, and that MAX_TOKENS with MAX_HEADS and D = 64 fits both scratchpads
+with Q and O of one block; its descriptor errors (without MANY, with
+NIBBLE, with IMP_EN, bit 13, the work area past the scratchpad by 64
+bytes) and the legal work area at the scratchpad's end; the same commands
+with and without KV_STREAM giving the same status, O bytes and events;
+a command the resident form refuses for size running streamed with the
+``compute_many`` result; the traffic rows of the page's formula (``2*D*H'*S``
+bytes of K and ``D*H'*S`` of V); and a SLVERR on a K and on a V row first
+read by a middle pair (the DMA event with the burst's AxADDR, the earlier
+pairs' O rows written, the others not), an error on a row no pair reads
+never seen.
 
 ``dv/model/test_ext_model.py`` checks the window and mode-word encoders
 against the bit positions of the formats; gathers and scatters with random

@@ -186,7 +186,8 @@ runs:
   ``dv/model/test_attn_mm_model.py``, ``dv/model/test_vec_att_model.py``,
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py``,
-  ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
+  ``dv/model/test_attn_many_model.py``, ``dv/model/test_attn_stream_model.py``,
+  ``dv/model/test_int4_model.py``,
   ``dv/model/test_fp8_model.py``, ``dv/model/test_ecc_model.py``,
   ``dv/model/test_mass_model.py`` and
   ``dv/checks/test_*.py``.

@@ -14,7 +14,8 @@ The suite has three parts:
   dv/model/test_ext_model.py, dv/model/test_attn_mm_model.py,
   dv/model/test_vec_att_model.py, dv/model/test_attn_compose_model.py,
   dv/model/test_attn_compose_nibble_model.py, dv/model/test_attn_many_model.py,
-  dv/model/test_int4_model.py, dv/model/test_fp8_model.py,
+  dv/model/test_attn_stream_model.py, dv/model/test_int4_model.py,
+  dv/model/test_fp8_model.py,
   dv/model/test_ecc_model.py, dv/model/test_mass_model.py and
   dv/checks/test_*.py.
 
@@ -133,7 +134,8 @@ PYTEST_SUITES = ("dv/model/test_model.py", "dv/model/test_fp.py", "dv/model/test
                  "dv/model/test_ext_model.py", "dv/model/test_attn_mm_model.py",
                  "dv/model/test_vec_att_model.py", "dv/model/test_attn_compose_model.py",
                  "dv/model/test_attn_compose_nibble_model.py",
-                 "dv/model/test_attn_many_model.py", "dv/model/test_int4_model.py",
+                 "dv/model/test_attn_many_model.py", "dv/model/test_attn_stream_model.py",
+                 "dv/model/test_int4_model.py",
                  "dv/model/test_fp8_model.py", "dv/model/test_ecc_model.py",
                  "dv/model/test_mass_model.py",
                  "dv/checks/test_*.py")

@@ -35,6 +35,27 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         """NIBBLE and IMP_EN of the n-th job (both clear: the built set)."""
         return False, False
 
+    def draw_tokens(self, n):
+        """T of the n-th job."""
+        macro = self.cfg.name == "macrocell"
+        return int(self.rng.integers(1, (72 if macro else 40) + 1))
+
+    def nq_limit(self, n):
+        """The n-th job's largest query count."""
+        return 40 if self.cfg.name == "macrocell" else 10
+
+    def finish_case(self, n, c):
+        """The n-th job's case before its placement (KV_STREAM clear here)."""
+        return c
+
+    def expected_status(self, c):
+        """The completion status the test expects of the case's ATTN."""
+        return D.ST_OK
+
+    def job_done(self, job, c, first_rd):
+        """Checks of a finished job (read bursts from ``first_rd`` of the
+        memory agent's read log on); none here."""
+
     def draw(self, n):
         """The n-th job's case and its threshold kind (None without NIBBLE);
         ValueError: it does not fit, drawn again."""
@@ -42,13 +63,13 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         macro = cfg.name == "macrocell"
         h = int(rng.integers(1, (4 if macro else cfg.max_heads) + 1))
         dim = int(rng.choice([16, 32] if macro else [16, 16, 32]))
-        t = int(rng.integers(1, (72 if macro else 40) + 1))
+        t = self.draw_tokens(n)
         rows = cfg.array_rows
         # Query counts around whole blocks: one row, a partial block, whole
         # blocks, whole blocks and a partial one.
         nq = int(rng.choice([1, int(rng.integers(2, rows + 1)), rows,
                              int(rng.integers(rows + 1, 3 * rows))]))
-        nq = min(nq, 40 if macro else 10)
+        nq = min(nq, self.nq_limit(n))
         causal = bool(rng.random() < 0.5)
         tokens = self.tokens_of(n % 4, t)
         count = t if tokens is None else len(tokens)
@@ -67,8 +88,9 @@ class NhAttnManyRandomTest(NhAttnManyTest):
             causal=causal, q_pos0=q_pos0, out_fmt="bf16" if n % 4 == 3 else "int8",
             q_zp=int(rng.integers(-4, 5)), k_zp=0 if nibble else int(rng.integers(-4, 5)),
             v_zp=int(rng.integers(-4, 5)), out_zp=int(rng.integers(-9, 9)))
+        c = self.finish_case(n, c)
         kind = None
-        if nibble:
+        if nibble and self.expected_status(c) == D.ST_OK:
             c.l_thr, kind = self.threshold_of(c, THRESHOLDS[len(self.kinds) % 3])
         return self.place_many(c), kind
 
@@ -98,8 +120,10 @@ class NhAttnManyRandomTest(NhAttnManyTest):
             self.logger.info(what)
             t0 = self.cycle
             self.model.attn_last = None
-            await self.run_attn_job(job, body, what)
+            first_rd = len(self.mem.rd_log)
+            await self.run_attn_job(job, body, what, expect=self.expected_status(c))
             spent += self.cycle - t0
+            self.job_done(job, c, first_rd)
             res = self.attn_result()
             if kind is not None:
                 self.kinds.append(kind)

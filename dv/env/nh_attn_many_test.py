@@ -10,6 +10,7 @@ import dataclasses
 import numpy as np
 
 from env.nh_attn_test import AttnCase, NhAttnTest, f32_bits
+from env.nh_axi_read_counter import NhAxiReadCounter
 from env.nh_vec_test import image_words
 from model import nh_attn_model as am
 from model import nh_desc as D
@@ -24,13 +25,16 @@ class ManyCase(AttnCase):
     q_pos0: int = 0
     causal: bool = False
     many: bool = True
+    kv_stream: bool = False  # KV_STREAM: K and V streamed (MANY only)
 
     def fields(self):
         """The decoded-descriptor fields the model's helpers take."""
         return dict(many=self.many, nq=self.nq, h=self.h, dim=self.dim, nibble=self.nibble,
                     imp=self.imp, t=self.t, causal=self.causal, q_pos0=self.q_pos0,
                     kl_tokens=self.tokens is not None, kl_heads=self.head_mask is not None,
-                    out_fmt=D.OUT_BF16 if self.out_fmt == "bf16" else D.OUT_INT8)
+                    out_fmt=D.OUT_BF16 if self.out_fmt == "bf16" else D.OUT_INT8,
+                    kv_stream=self.kv_stream, k=self.k_mem, v=self.v_mem, k_tstride=self.k_ts,
+                    v_tstride=self.h * self.dim)
 
 
 class NhAttnManyTest(NhAttnTest):
@@ -135,12 +139,54 @@ class NhAttnManyTest(NhAttnTest):
                              "the scratchpad")
         return c
 
+    # ------------------------------------------------------------ KV_STREAM
+    def resident_fits(self, c):
+        """True when the same command without KV_STREAM fits below the
+        scratchpad's data top at the case's WORK (Q, parameters and O
+        after its work area, as ``place_many`` lays them out)."""
+        f = dict(c.fields(), kv_stream=False)
+        size = am.work_bytes(f, self.model.cfg, c.kept_tokens, c.kept_heads)
+        q_sp = -(-(c.work + size) // 64) * 64
+        o_sp = q_sp + -(-(c.nq * c.h * c.dim) // 8) * 8 + 16
+        return o_sp + c.nq * c.o_stride <= self.attn_top
+
+    def check_reads(self, c, first_rd, what, ok=True):
+        """K and V read bytes and bursts (read bursts from ``first_rd`` of
+        the memory agent's log on) of a command with KV_STREAM against the
+        attention sequencer page's traffic formula (section "Streamed keys
+        and values (KV_STREAM)": for each pair (block b, kept head h) the
+        D-byte rows of head h of the positions [0, n_b) of K twice and of V
+        once, each row in the bursts of the burst split rule); none when
+        ``ok`` is False (a command that fails its descriptor checks)."""
+        cfg = self.cfg
+        counter = NhAxiReadCounter(self.mem, cfg.beat_bytes, self.model.cfg.max_burst_beats)
+        beat = cfg.beat_bytes
+        # From the beat holding the tensor's first byte (memory allocations
+        # are 64-byte aligned, so no other tensor shares that beat).
+        ranges = {"K": (c.k_mem - c.k_mem % beat, c.k_mem + c.t * c.k_ts),
+                  "V": (c.v_mem - c.v_mem % beat, c.v_mem + c.t * c.h * c.dim)}
+        got = counter.count(ranges, start=first_rd)
+        want = {"K": (0, 0), "V": (0, 0)}
+        if ok:
+            tokens, heads = self.kept(c)
+            k_rows, v_rows = [], []
+            for _, rows in am.stream_fetch_rows(c.fields(), self.model.cfg, tokens, heads):
+                k_rows += rows["k"] * 2
+                v_rows += rows["v"]
+            want = {"K": counter.expect_rows(k_rows), "V": counter.expect_rows(v_rows)}
+        for name in ("K", "V"):
+            self.sb.expect(got[name] == want[name], f"{what}: {name} read (bytes, bursts) "
+                           f"{got[name]}, the traffic formula gives {want[name]}")
+        return got
+
     # ------------------------------------------------------------ descriptors
     def many_descs(self, job, c, slot=0, k_chan=0, v_chan=1, fill_o=True, write_slot=True,
                    q_in=True):
         """Descriptors that bring Q (unless ``q_in`` is False: an earlier
         command wrote it), the parameter record and (unless ``write_slot``
-        is False) the keep-list slot in and run the MANY ATTN."""
+        is False) the keep-list slot in and run the MANY ATTN; ``fill_o``
+        True fills the O rows with random bytes first, given as bytes with
+        those bytes."""
         row = c.h * c.dim
         body = []
         if write_slot and (c.tokens is not None or c.head_mask is not None):
@@ -152,8 +198,9 @@ class NhAttnManyTest(NhAttnTest):
             body.append(self.bytes_in(job, 3, (c.q.reshape(-1) & 0xFF).astype(np.uint8).tobytes(),
                                       c.q_sp))
         body.append(self.bytes_in(job, 2, par, c.par_sp))
-        if fill_o:
-            body.append(self.bytes_in(job, 3, self.fill_random(c.nq * c.o_stride), c.o_sp))
+        if fill_o is not False:
+            fill = self.fill_random(c.nq * c.o_stride) if fill_o is True else fill_o
+            body.append(self.bytes_in(job, 3, fill, c.o_sp))
         body.append(D.fence(job))
         body.append(self.many_attn(job, c, slot, k_chan, v_chan))
         return body
@@ -166,7 +213,7 @@ class NhAttnManyTest(NhAttnTest):
                       c.work, c.par_sp, nq=c.nq, q_pos0=c.q_pos0, many=True, causal=c.causal,
                       nibble=c.nibble, imp=c.imp, out_fmt=c.out_fmt, k_chan=k_chan,
                       v_chan=v_chan, k_lo=c.klo_mem, k_tstride=c.k_ts, v_tstride=c.h * c.dim,
-                      **hdr)
+                      kv_stream=c.kv_stream, **hdr)
 
     def many_outputs_out(self, job, c, imp=None):
         """Fenced copies of the NQ rows of O and, with IMP_EN, of the table
@@ -185,4 +232,4 @@ class NhAttnManyTest(NhAttnTest):
     def describe(self, c):
         return (f"H={c.h} D={c.dim} T={c.t} NQ={c.nq} Q_POS0={c.q_pos0} causal={int(c.causal)} "
                 f"kept {c.kept_tokens} tokens, {c.kept_heads} heads, NIBBLE={int(c.nibble)} "
-                f"IMP_EN={int(c.imp)} {c.out_fmt}")
+                f"IMP_EN={int(c.imp)} KV_STREAM={int(c.kv_stream)} {c.out_fmt}")

@@ -11,7 +11,9 @@ def subcmd_kind(engine, words):
     """Kind of a sub-command of MANY (attention sequencer page, "Many
     queries (prefill)"): 'qk' (the plain MATMUL with C_TRANS), 'pv' (the
     plain MATMUL with B_KMAJOR and FP_PATH), 'la' (the grouped MATMUL of the
-    low plane), 'imp' (VEC ATT_IMP), or None."""
+    low plane), 'gpv' (the grouped MATMUL with A_GKMAJOR: the PV of a
+    refetched row, or of a chunk with KV_STREAM), 'imp' (VEC ATT_IMP), or
+    None."""
     g = D.get_field
     if engine == D.ENG_ARRAY and g(words, 0, D.HDR_OPCODE) == D.OP_MATMUL:
         grouped = g(words, D.AR_MODE_WORD, D.AR_GROUPED)
@@ -22,6 +24,8 @@ def subcmd_kind(engine, words):
             return "pv"
         if grouped and g(words, D.AR_MODE_WORD, D.AR_A_PLANE) == D.A_PLANE_LO:
             return "la"
+        if grouped and g(words, D.AR_MODE_WORD, D.AR_A_GKMAJOR):
+            return "gpv"
     if engine == D.ENG_VECTOR and g(words, 0, D.HDR_OPCODE) == D.OP_VEC:
         if g(words, D.VEC_CTRL_WORD, D.VEC_OP) == D.VOP_ATT_IMP:
             return "imp"
