@@ -1759,6 +1759,71 @@ completes with NO_ENGINE), with the model's side of every job run.
        record, no write after the failing burst, STATUS idle; restart and
        the same command again correct.
      - model; the AxADDR from the error region
+   * - test_attn_many_stream_random (0x3A5E)
+     - s
+     - MANY with KV_STREAM (keys and values streamed), drawn until a cycle
+       budget is spent (250,000 cycles, at most 16 jobs): T up to
+       MAX_TOKENS (every fourth job 256; at least two jobs whose kept
+       tokens the resident MANY work area cannot hold, one keeping 256),
+       random H and D, query counts of one row, a partial block, whole
+       blocks and more, Q_POS0, CAUSAL on and off, no list, random lists,
+       every token, one token, head masks, INT8 and BF16 outputs, zero
+       points and channels, stressed memory; NIBBLE and IMP_EN drawn on
+       some jobs (not built in the streamed form: DESC_ERR, no K or V
+       read). The K and V read bytes and bursts of every job against the
+       attention sequencer page's traffic formula (per pair the D-byte rows
+       of the head below ``n_b``, K twice and V once, in the bursts of the
+       burst split rule).
+     - model (bit for bit); the AXI read record
+   * - test_attn_many_stream_both (0x3A5F)
+     - s
+     - Random commands that the resident MANY work area holds (T up to 48),
+       each run without and with KV_STREAM on the same operands,
+       placement, O fill and channels: both against the model, the two O
+       copies equal byte for byte, the streamed run's read bytes against
+       the traffic formula.
+     - model; the two forms against each other
+   * - test_attn_many_stream_slverr (0x5E5A)
+     - s
+     - SLVERR on one D-byte row of K, then of V, first read by the seventh
+       pair (block 1, head 2) of a streamed CAUSAL command over a keep list
+       (three blocks, four heads), stressed memory: at the default
+       severities ring halted, DMA_RD in FLT_STATUS and the first-error
+       capture with the job and the burst's AxADDR, the model's fault
+       record, no record, no write after the failing burst, STATUS idle,
+       restart and the command again correct; with DMA_RD at log severity
+       the command completes with SLVERR and the O copy shows the six
+       earlier pairs' rows written and the others' fill.
+     - model; the AxADDR from the error region
+   * - test_attn_many_stream_abort (0xAB3C)
+     - s
+     - As test_attn_many_abort on a streamed command (CAUSAL, keep list,
+       three blocks, four heads): CTRL.abort and deadline expiry at the
+       first K read (the deadline at the reference run's middle K read, in
+       a middle pair), the first QK^T, the first grouped PV and the tail;
+       ring halted, fault record, no write of the job after abort_req,
+       STATUS idle, a K or V read outstanding at the fetch aborts; restart
+       and a correct streamed job.
+     - model
+   * - test_attn_many_stream_desc_errors (0xDE5B)
+     - s
+     - DESC at log severity: KV_STREAM without MANY (the same single-query
+       command runs without it), with word 2 bit 13 or bit 7, with NIBBLE,
+       with IMP_EN, the streamed work area 64 bytes past the scratchpad:
+       DESC_ERR, O keeps its fill, no K or V read, the DESC count; the
+       work area ending at the scratchpad's end runs, O and read bytes
+       checked; a head mask keeping no head: OK, nothing read or written.
+     - model
+   * - test_attn_many_stream_macro (0x9F12)
+     - m
+     - One streamed command beyond the resident bound: 16 heads of D 32, a
+       keep list of 400 of 440 tokens (the resident work area, 563,968
+       bytes, is larger than the scratchpad), KL_HEADS keeping two heads,
+       8 queries at list positions 377 to 384 with CAUSAL (13 chunks of
+       32, the causal merge of the last two), BF16 output, stressed memory:
+       O, read bytes against the traffic formula; cycles printed ("STREAM
+       MACRO").
+     - model; the AXI read record
    * - test_attn_prefill_target (0x9F11)
      - m
      - MANY, 64 queries over 256 tokens, 4 heads, D 64, INT8 keys, 100-cycle
@@ -1837,7 +1902,11 @@ blocks and their ``n_b``, list-position queries and the causal rule with a
 keep list, the token and head importance orders of the pairs against scalar
 float32 loops, the per-row NIBBLE recompute, the MANY work area, the MANY
 descriptor errors, the release's built set and a refetch error in pair
-order; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
+order; ``dv/model/test_attn_stream_model.py`` MANY with KV_STREAM: the bit
+and the reserved bits beside it, the streamed work area against the
+attention page's figures and its independence of H, T' and NQ, its
+descriptor errors and bound, the same results with and without the bit,
+the traffic rows and a failing chunk fetch in a middle pair; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
 a poisoned word at three severity pairs: events, counts, WSTRB-zero beat,
 abort; a clean write clearing the poison; a poisoned ACC_C partial: events,
 status, the tile not determined) against expectations written out from the

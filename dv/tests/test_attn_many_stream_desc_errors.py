@@ -11,7 +11,9 @@ IMP_EN job clears the tables first), word 2 bit 13 and bit 7 set beside
 KV_STREAM (reserved), and a streamed work area that ends 64 bytes past the
 scratchpad (WORK plus the streamed size ``W_s``). Then the legal
 boundary: the same command with its work area ending at the scratchpad's
-last byte runs and its O matches the model. Checked: each record's status,
+last byte runs and its O matches the model, and a streamed command whose
+head mask keeps no head completes OK with nothing read or written.
+Checked: each record's status,
 the DESC fault count against the model's, the memory image (O copies)
 and the K and V read bytes (none for a bad command, the traffic formula's
 for the legal one).
@@ -109,4 +111,11 @@ class TestAttnManyStreamDescErrors(NhAttnManyTest):
                              expect=D.ST_OK)
         self.sb.expect(got["K"][0] > 0 and got["V"][0] > 0,
                        f"the legal command read K {got['K']} and V {got['V']}")
+        job += 1
+        # No kept head: no pair, nothing read or written, OK.
+        none = self.case(head_mask=0)
+        got = await self.one(job, none, self.many_attn(job, none), "KV_STREAM with no kept head",
+                             expect=D.ST_OK)
+        self.sb.expect(got["K"][0] == 0 and got["V"][0] == 0,
+                       f"no kept head: K {got['K']} and V {got['V']} read")
         await self.check_ring_regs()
