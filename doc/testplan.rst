@@ -1798,7 +1798,7 @@ completes with NO_ENGINE), with the model's side of every job run.
    * - test_attn_many_stream_abort (0xAB3C)
      - s
      - As test_attn_many_abort on a streamed command (CAUSAL, keep list,
-       three blocks, four heads): CTRL.abort and deadline expiry at the
+       three blocks, two heads): CTRL.abort and deadline expiry at the
        first K read (the deadline at the reference run's middle K read, in
        a middle pair), the first QK^T, the first grouped PV and the tail;
        ring halted, fault record, no write of the job after abort_req,
@@ -2046,7 +2046,15 @@ model runs that set. MANY with NIBBLE or IMP_EN, which the sequencer
 completes with DESC_ERR, is tested against the page's whole MANY by
 test_attn_many_nibble_imp, test_attn_many_abort_nibble_imp,
 test_attn_many_refetch_slverr and test_attn_cascade_job, listed in
-``dv/known_failures.txt``: written and run, not verified. The importance-table,
+``dv/known_failures.txt``: written and run, not verified. MANY with
+KV_STREAM is tested by test_attn_many_stream_random, _both, _slverr,
+_abort and _desc_errors (smallcell) and test_attn_many_stream_macro
+(macrocell) against the model's MANY numerics with the streamed work area;
+the streamed form has no NIBBLE and no IMP_EN (descriptor errors, tested
+as such), so the low-plane refetch and the importance updates are not
+tested with KV_STREAM; the read bytes are checked on the K and V tensors'
+address ranges only (a read elsewhere during the command is not
+attributed). The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
 verified only where those tests pass (see ``dv/known_failures.txt``). The

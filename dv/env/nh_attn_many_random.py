@@ -142,4 +142,10 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         self.sb.expect(flagged == set(self.kinds), f"flagged row sets {flagged}, thresholds "
                        f"drawn {sorted(set(self.kinds))}")
         self.sb.expect(n >= 4, f"only {n} MANY jobs ran within the cycle budget")
-        self.sb.expect(len(self.env.irq.rises("irq_fault")) == 0, "irq_fault rose")
+        # irq_fault rises exactly when the model raised a fault interrupt
+        # (none in a run of legal commands; a drawn descriptor error's DESC
+        # event raises it).
+        want = bool(self.model.irq_status & self.model.IRQ_FAULT)
+        rose = len(self.env.irq.rises("irq_fault")) > 0
+        self.sb.expect(rose == want, f"irq_fault {'rose' if rose else 'never rose'}, the model "
+                       f"{'raised' if want else 'raised no'} fault interrupt")

@@ -2,7 +2,7 @@
 KV_STREAM (keys and values streamed) in each phase, against the model.
 
 The command: the causal mask on, two query blocks and a partial one, a keep
-list (K and V gathered per chunk and pair), four heads of dimension 16,
+list (K and V gathered per chunk and pair), two heads of dimension 16,
 KV_STREAM. A reference run gives the cycles, from the job's start, of the
 first K read (the first pair's pass-1 fetch), the first QK^T sub-command
 taken by the ARRAY engine, the first grouped PV of a chunk (pass 2 of the
@@ -27,6 +27,9 @@ from env.nh_attn_many_abort_test import NhAttnManyAbortTest
 CONFIGS = ("smallcell",)
 SEED_ATTN_MANY_STREAM_ABORT = 0xAB3C
 TOKENS = 40
+# Two heads: six pairs, so that the eight aborted jobs and their reruns stay
+# within a few minutes of CPU (pairs run one after the other).
+HEADS = 2
 
 
 @pyuvm.test()
@@ -43,6 +46,6 @@ class TestAttnManyStreamAbort(NhAttnManyAbortTest):
         cfg = self.cfg
         tokens = sorted(int(i) for i in self.rng.choice(TOKENS, TOKENS - 8, replace=False))
         nq = 2 * cfg.array_rows + 1
-        c = self.random_many_case(cfg.max_heads, 16, TOKENS, nq, tokens=tokens, causal=True,
+        c = self.random_many_case(HEADS, 16, TOKENS, nq, tokens=tokens, causal=True,
                                   q_pos0=len(tokens) - nq - 3, kv_stream=True)
         return self.place_many(c)
