@@ -60,6 +60,7 @@ class TestAttnManyStreamDescErrors(NhAttnManyTest):
         body += self.many_outputs_out(job, c)
         first_rd = len(self.mem.rd_log)
         await self.run_attn_job(job, body, what, expect=expect)
+        self.logger.info(f"job {job:#x}: {what}, expected status {expect}")
         if reads:
             return self.check_reads(c, first_rd, what, ok=expect == D.ST_OK)
         return None
