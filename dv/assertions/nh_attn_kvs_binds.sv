@@ -1,0 +1,41 @@
+// nh_attn_kvs_binds: attaches the streamed MANY scheduler's checker to
+// every nh_attn_kvs instance.
+bind nh_attn_kvs nh_attn_kvs_chk #(
+    .CW(CW)
+) u_nh_attn_kvs_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .abort_req  (abort_req),
+    .pick_k     (pick_k),
+    .pick_v     (pick_v),
+    .pick_qk    (pick_qk),
+    .pick_pv    (pick_pv),
+    .pick_vec   (pick_vec),
+    .p_valid    (p_valid),
+    .offer_valid(offer_valid),
+    .push       (push),
+    .room       (room),
+    .err        (err),
+    .any_err    (any_err),
+    .quiet      (quiet),
+    .finish     (finish),
+    .pair_go    (pair_go),
+    .pair_reg   (pair_reg),
+    .psettle_reg(psettle_reg),
+    .merge_reg  (merge_reg),
+    .nch_reg    (nch_reg),
+    .n2_reg     (n2_reg),
+    .nsteps     (nsteps),
+    .ku_reg     (ku_reg),
+    .qu_reg     (qu_reg),
+    .vc_reg     (vc_reg),
+    .pc_reg     (pc_reg),
+    .sd1_reg    (sd1_reg),
+    .sd2_reg    (sd2_reg),
+    .kd         (kd),
+    .vd         (vd),
+    .qd         (qd),
+    .pvd        (pvd),
+    .pick_off   (pick_off),
+    .pick_acc   (pick_acc)
+);
