@@ -969,9 +969,9 @@ are zero; job id, tag and no semaphore fields as in MANY):
   v(c*RC + t, h, d)``) and GROUP_SKIP 0; ``w5`` B = P buffer ``+ o(N_b +
   c)``, ``w9`` B stride ``SW`` (``b(n*n_c + t, n) = pq(q0 + n, c*RC +
   t)``); ``w7`` P = the PV records; ``w11`` M = ``D``, N = ``QB_b``;
-  ``w12`` K = ``QB_b*n_c``; ``w15`` ACC = the O partial, ``w3``
-  ACC_STRIDE ``4*D`` (C_TRANS: the partial of ``(d, n)`` at ``ACC +
-  n*4*D + 4d``). For ``c < N_b - 1``: OUT_FMT INT32 (the integer path:
+  ``w12`` K = ``QB_b*n_c``; with ACC_C (``c > 0``) ``w15`` ACC = the O
+  partial and ``w3`` ACC_STRIDE ``4*D`` (C_TRANS: the partial of ``(d,
+  n)`` at ``ACC + n*4*D + 4d``), both zero for ``c = 0``. For ``c < N_b - 1``: OUT_FMT INT32 (the integer path:
   the INT32 sum plus bias 0), C = the O partial, C stride ``4*D``; for
   ``c = N_b - 1``: the ATTN's OUT_FMT, OUT_SIGNED and OUT_ZP, FP_PATH, C
   = ``O + q0*O_STRIDE + h*D*size``, C stride O_STRIDE (element ``(d,

@@ -185,6 +185,24 @@ and ml-dtypes transaction-level model and onnxruntime.
   `test_matmul_imp_head_one`). The sequencer's unit bench checks every MANY sub-command, with NIBBLE and
   IMP_EN, and its issue rules against its own expansion model
   (`attn/test_attn_seq_many_nibble_imp`, `attn/test_attn_seq_many_random`).
+  **K and V streamed** (KV_STREAM, ATTN `w2` bit 12, `nh_attn_kvs`): the
+  work area holds per-chunk K and V buffers of one head, a score and a P
+  buffer of three chunks, the state, the records and an INT32 O partial,
+  so its size depends on D only and any T' up to MAX_TOKENS runs; per pair
+  (block, kept head), one pair after the other, K is read twice (pass 1
+  with ATT_P1 per chunk, pass 2 with ATT_P2) and V once, chunks at or
+  after the block's n_b never; QK^T per chunk, with CAUSAL the last two
+  chunks in one VEC step when the last starts after the block's first
+  query, and the PV per chunk as the grouped MATMUL (one group per query)
+  with ACC_C; O equal to the resident form's. Dense keys, keep lists, head
+  masks, CAUSAL, partial blocks, INT8 and BF16; NIBBLE and IMP_EN with
+  KV_STREAM are not built (descriptor errors). Run against the model on the
+  smallcell: `test_attn_many_stream_random` (T' up to MAX_TOKENS, K and V
+  read bytes against the page's traffic formula), `test_attn_many_stream_both`
+  (the same commands resident and streamed, equal O),
+  `test_attn_many_stream_slverr`, `test_attn_many_stream_abort` and
+  `test_attn_many_stream_desc_errors` pass; the macrocell test
+  `test_attn_many_stream_macro` KVS_MACRO_STATUS.
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -400,11 +418,23 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- MANY keeps K and V of every kept token resident in the work area, so the
-  kept tokens of one command are bounded by the scratchpad (about 880
-  tokens of 4 heads of dimension 64 in the macrocell), below the
-  configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
-  block, which is not built.
+- MANY without KV_STREAM keeps K and V of every kept token resident in
+  the work area, so its kept tokens are bounded by the scratchpad (about
+  880 tokens of 4 heads of dimension 64 in the macrocell); with KV_STREAM
+  the bound is MAX_TOKENS, but NIBBLE and IMP_EN are not built in that form
+  (descriptor errors): the head importance of MANY needs the PV with rows =
+  queries plus the INT32 partial of earlier chunks, and the MATMUL adds a
+  partial (ACC_C) only in the grouped form.
+- MANY with KV_STREAM is slower than the resident form of the same command:
+  its PV runs in the grouped mode (one column per k-step, ARRAY_ROWS MACs
+  per cycle), QK^T runs twice, and pairs run one after the other (a pair's
+  fetches start when the previous pair has completed). Smallcell, 4 heads
+  of dimension 16, 32 tokens, 8 queries, latency 100 (a scratch run of the
+  top-level environment outside the suite, O checked against the model in
+  both forms): 7,564 cycles resident, 25,282 streamed (4,096 and 12,288 K
+  and V read bytes); CAUSAL at Q_POS0 8: 4,320 and 14,483. KVS_MACRO_RATE
+  An ACC_C on the plain MATMUL (operand sequencer and vector unit) would
+  give the PV the plain rate and the head sums of IMP_EN.
 - FP8 outputs (OUT_FMT has no FP8 code), 2:4 sparsity and page-level key
   preselection (next release): codes reserved only.
 - The vector unit's rework is built in part: the lane's one FP32
