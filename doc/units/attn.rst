@@ -1037,6 +1037,18 @@ plain PV's ``QB_b * n_b * D / (ARRAY_ROWS * ARRAY_COLS)``, its QK^T runs
 twice, and pairs do not overlap; the measured figures are in the README's
 "Measured results".
 
+What was run (smallcell, every checker bound, the streamed scheduler's
+``nh_attn_kvs_chk`` included): ``test_attn_many_stream_random``,
+``test_attn_many_stream_both``, ``test_attn_many_stream_slverr``,
+``test_attn_many_stream_abort`` and ``test_attn_many_stream_desc_errors``
+pass, and so do the earlier attention tests (``-k attn``, the sequencer's
+unit bench included) and ``test_pruned_layers``; the resident form's
+``test_attn_many_random``, ``test_attn_many_nibble_imp`` and
+``test_attn_cascade_job`` end in the same simulated cycle as on the
+design before the streamed form (a build of that design's RTL with the
+same tests). The sequencer's unit bench has no expansion model of the
+streamed sub-commands.
+
 Ports
 -----
 
