@@ -320,7 +320,7 @@ module nh_attn_kvs #(
 
   // Chunk sequence and stream counters
   always @(posedge clk) begin
-    if (pair_go) begin
+    if (rst || pair_go) begin
       ku_reg <= {CW{1'b0}};
       kc_reg <= {CW{1'b0}};
       vc_reg <= {CW{1'b0}};
@@ -362,7 +362,7 @@ module nh_attn_kvs #(
 
   // VEC walk: steps of pass 1, then of pass 2; row groups within a step
   always @(posedge clk) begin
-    if (pair_go) begin
+    if (rst || pair_go) begin
       es_reg <= {CW{1'b0}};
       eg_reg <= 6'd0;
       er0_reg <= 6'd0;
@@ -385,7 +385,12 @@ module nh_attn_kvs #(
   // Steps done: a step of a pass is done once G_j more of its operations
   // completed (the vector unit completes in order)
   always @(posedge clk) begin
-    if (psettle_reg == P_SETTLE - 3'd1) begin
+    if (rst) begin
+      sd1_reg <= {CW{1'b0}};
+      sd2_reg <= {CW{1'b0}};
+      thr1_reg <= {EW{1'b0}};
+      thr2_reg <= {EW{1'b0}};
+    end else if (psettle_reg == P_SETTLE - 3'd1) begin
       sd1_reg <= {CW{1'b0}};
       sd2_reg <= {CW{1'b0}};
       thr1_reg <= ng_e;
