@@ -202,7 +202,8 @@ and ml-dtypes transaction-level model and onnxruntime.
   (the same commands resident and streamed, equal O),
   `test_attn_many_stream_slverr`, `test_attn_many_stream_abort` and
   `test_attn_many_stream_desc_errors` pass; the macrocell test
-  `test_attn_many_stream_macro` KVS_MACRO_STATUS.
+  `test_attn_many_stream_macro` was not run (no macrocell build of this
+  design was made).
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -432,7 +433,11 @@ are reserved):
   of dimension 16, 32 tokens, 8 queries, latency 100 (a scratch run of the
   top-level environment outside the suite, O checked against the model in
   both forms): 7,564 cycles resident, 25,282 streamed (4,096 and 12,288 K
-  and V read bytes); CAUSAL at Q_POS0 8: 4,320 and 14,483. KVS_MACRO_RATE
+  and V read bytes); CAUSAL at Q_POS0 8: 4,320 and 14,483. The macrocell
+  figures (the command of `test_attn_prefill_util` streamed) were not
+  measured; from the grouped PV's rate alone (`QB*n_b*D/ARRAY_ROWS` =
+  16,384 array cycles per pair, 8 pairs) that command streamed takes at
+  least about 131,000 cycles against 50,956 resident.
   An ACC_C on the plain MATMUL (operand sequencer and vector unit) would
   give the PV the plain rate and the head sums of IMP_EN.
 - FP8 outputs (OUT_FMT has no FP8 code), 2:4 sparsity and page-level key
