@@ -1474,13 +1474,14 @@ in ``test_attn_prefill_target`` (O and the causal runs) and
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters
 (flattened). With the streamed form (``nh_attn_mq``, ``nh_attn_kvs``,
-``nh_attn_kvs_desc``): 37,602 cells, 5,060 um2, worst slack +254.1 ps at
+``nh_attn_kvs_desc``): 37,483 cells, 5,040 um2, worst slack +301.3 ps at
 2,500 ps (in2reg, an owned engine's ``cmd_ready`` through the decode pick
-into a row count of the decode refetch queue; reg2reg +786.7 ps, a command
-field through the MANY products' multiplier; reg2out +1,257.4 ps; in2out
-+375.2 ps; 4,735 flops); with its chunk and operation counters 16 bits
-wide instead of the widths MAX_TOKENS needs it gave 40,065 cells and
-+187.8 ps. Before the streamed form: 31,278 cells, 4,230 um2, worst slack +252.8 ps at 2,500 ps
+into the decode P register's head offset; reg2reg +605.1 ps, a command
+field through the MANY products' multiplier; reg2out +1,224.4 ps; in2out
++376.7 ps; 4,735 flops); the same design without the reset of the
+streamed pair's counters gave 37,602 cells and +254.1 ps, and with its
+chunk and operation counters 16 bits wide instead of the widths
+MAX_TOKENS needs 40,065 cells and +187.8 ps. Before the streamed form: 31,278 cells, 4,230 um2, worst slack +252.8 ps at 2,500 ps
 (in2reg, an owned engine's ``cmd_ready`` through the decode pick into a
 head set of the refetch queue; reg2reg +676.0 ps, a command field through
 the MANY products' multiplier into a product register; reg2out +1,224.2
