@@ -1046,8 +1046,14 @@ unit bench included) and ``test_pruned_layers``; the resident form's
 ``test_attn_many_random``, ``test_attn_many_nibble_imp`` and
 ``test_attn_cascade_job`` end in the same simulated cycle as on the
 design before the streamed form (a build of that design's RTL with the
-same tests). The sequencer's unit bench has no expansion model of the
-streamed sub-commands.
+same tests). The sequencer's unit bench (its ten tests, which check the
+resident MANY and the decode sub-commands word for word) passes in both
+configurations; it has no expansion model of the streamed sub-commands.
+Not run: the macrocell top level with this design
+(``test_attn_many_stream_macro``, ``test_attn_prefill_util``,
+``test_attn_prefill_target``, ``test_attn_many_random``), so the streamed
+form with more than one column block in its grouped PV (``QB_b`` above
+ARRAY_COLS) has not been simulated.
 
 Ports
 -----
