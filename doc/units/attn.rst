@@ -1053,7 +1053,9 @@ Not run: the macrocell top level with this design
 (``test_attn_many_stream_macro``, ``test_attn_prefill_util``,
 ``test_attn_prefill_target``, ``test_attn_many_random``), so the streamed
 form with more than one column block in its grouped PV (``QB_b`` above
-ARRAY_COLS) has not been simulated.
+ARRAY_COLS) has not been simulated; grouped ACC_C chains of the form of
+``test_matmul_acc_c`` with 8, 10 and 7 columns (two and three column
+blocks of the smallcell's 4) matched in a run outside the suite.
 
 Ports
 -----
