@@ -44,6 +44,12 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         """The n-th job's largest query count."""
         return 40 if self.cfg.name == "macrocell" else 10
 
+    def nq_kind(self, n):
+        """The n-th job's kind of query count (0 one row, 1 a partial
+        block, 2 a whole block, 3 whole blocks and a partial one), or None:
+        drawn."""
+        return None
+
     def finish_case(self, n, c):
         """The n-th job's case before its placement (KV_STREAM clear here)."""
         return c
@@ -67,8 +73,10 @@ class NhAttnManyRandomTest(NhAttnManyTest):
         rows = cfg.array_rows
         # Query counts around whole blocks: one row, a partial block, whole
         # blocks, whole blocks and a partial one.
-        nq = int(rng.choice([1, int(rng.integers(2, rows + 1)), rows,
-                             int(rng.integers(rows + 1, 3 * rows))]))
+        options = [1, int(rng.integers(2, rows + 1)), rows, int(rng.integers(rows + 1, 3 * rows))]
+        nq = int(rng.choice(options))
+        if self.nq_kind(n) is not None:
+            nq = options[self.nq_kind(n)]
         nq = min(nq, self.nq_limit(n))
         causal = bool(rng.random() < 0.5)
         tokens = self.tokens_of(n % 4, t)

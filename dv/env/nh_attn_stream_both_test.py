@@ -22,9 +22,12 @@ class NhAttnStreamBothTest(NhAttnStreamRandomTest):
         return int(self.rng.integers(1, 49))
 
     def finish_case(self, n, c):
-        # KV_STREAM clear: the case is placed with the resident form's work
-        # area (``place_many`` raises ValueError when it does not fit), which
-        # is larger than the streamed one, so both forms run the placement.
+        # The streamed draw's Q_POS0 (causal merges), then KV_STREAM clear:
+        # the case is placed with the resident form's work area
+        # (``place_many`` raises ValueError when it does not fit), which is
+        # larger than the streamed one, so both forms run the placement.
+        c = super().finish_case(n, c)
+        c.kv_stream = False
         return c
 
     def draw_both(self, n):

@@ -8,13 +8,21 @@ traffic formula.
 
 Every fourth job (from the first) has T = MAX_TOKENS; the others draw T
 up to MAX_TOKENS or, now and then, a small T that the resident form also
-takes. NIBBLE and IMP_EN, not built in the streamed form, are drawn on a
-few jobs: those must complete with DESC_ERR and read no K or V. The page's
+takes. The query counts cycle through several blocks, a partial block,
+a whole block and one row, and every other causal job puts Q_POS0 one
+below a chunk boundary, so that blocks end in a chunk that starts after
+their first query (the page's causal merge of the last two chunks); the
+legal jobs must together exercise the merge, partial blocks, several
+blocks with growing n_b, CAUSAL on and off, keep lists, pruned heads and
+both output formats. NIBBLE and IMP_EN, not built in the streamed form,
+are drawn on a few jobs: those must complete with DESC_ERR and read no K
+or V. The page's
 traffic: for each pair (block b, kept head h) the D-byte rows of head h of
 the positions [0, n_b) of K twice and of V once, each row carried by the
 bursts of the burst split rule (``NhAxiReadCounter.expect_rows``)."""
 
 from env.nh_attn_many_random import NhAttnManyRandomTest
+from model import nh_attn_model as am
 from model import nh_desc as D
 
 
@@ -41,9 +49,47 @@ class NhAttnStreamRandomTest(NhAttnManyRandomTest):
             return int(self.rng.integers(1, 41))
         return int(self.rng.integers(41, cfg.max_tokens + 1))
 
+    # Query-count kinds in turn (``nq_kind``): mostly several blocks, so
+    # that n_b grows from block to block under CAUSAL.
+    NQ_KINDS = (3, 1, 3, 2, 0, 3, 1, 3)
+
+    def nq_kind(self, n):
+        return self.NQ_KINDS[n % len(self.NQ_KINDS)]
+
     def finish_case(self, n, c):
         c.kv_stream = True
+        rc = am.fetch_rows(self.model.cfg)
+        if c.causal and n % 2 == 1:
+            # Q_POS0 one below a chunk boundary: a block of two or more
+            # queries there ends in the next chunk, whose start is after the
+            # block's first query, so its passes merge the last two chunks.
+            q_pos0 = c.q_pos0 // rc * rc + rc - 1
+            if c.tokens is None or q_pos0 + c.nq <= len(c.tokens):
+                c.q_pos0 = q_pos0
         return c
+
+    def features(self, c):
+        """The streamed-form features a legal job exercises."""
+        rc = am.fetch_rows(self.model.cfg)
+        blocks = am.many_blocks(c.nq, c.kept_tokens, c.q_pos0, c.causal, self.cfg.array_rows)
+        out = set()
+        for q0, qbb, nb in blocks:
+            n_chunks = -(-nb // rc)
+            if c.causal and n_chunks >= 2 and (n_chunks - 1) * rc > c.q_pos0 + q0:
+                out.add("causal merge")
+            if qbb < self.cfg.array_rows:
+                out.add("partial block")
+        if len(blocks) > 1:
+            out.add("several blocks")
+            if len({nb for _, _, nb in blocks}) > 1:
+                out.add("n_b growing")
+        out.add("causal" if c.causal else "no causal")
+        if c.tokens is not None:
+            out.add("keep list")
+        if c.kept_heads < c.h:
+            out.add("pruned head")
+        out.add(c.out_fmt)
+        return out
 
     def expected_status(self, c):
         return D.ST_DESC_ERR if c.nibble or c.imp else D.ST_OK
@@ -53,6 +99,8 @@ class NhAttnStreamRandomTest(NhAttnManyRandomTest):
                                ok=self.expected_status(c) == D.ST_OK)
         beyond = not self.resident_fits(c)
         self.beyond += int(beyond and self.expected_status(c) == D.ST_OK)
+        if self.expected_status(c) == D.ST_OK:
+            self.seen |= self.features(c)
         self.most_kept = max(self.most_kept, c.kept_tokens if not (c.nibble or c.imp) else 0)
         self.logger.info(f"job {job:#x}: K {got['K']}, V {got['V']} (bytes, bursts); resident "
                          f"form {'refused' if beyond else 'fits'}")
@@ -60,7 +108,13 @@ class NhAttnStreamRandomTest(NhAttnManyRandomTest):
     async def body(self):
         self.beyond = 0
         self.most_kept = 0
+        self.seen = set()
         await super().body()
+        want = {"causal merge", "partial block", "several blocks", "n_b growing", "causal",
+                "no causal", "keep list", "pruned head", "int8", "bf16"}
+        self.logger.info(f"features of the legal jobs: {sorted(self.seen)}")
+        self.sb.expect(want <= self.seen, f"features no legal job exercised: "
+                       f"{sorted(want - self.seen)}")
         self.logger.info(f"{self.beyond} streamed jobs beyond the resident bound, at most "
                          f"{self.most_kept} kept tokens")
         self.sb.expect(self.beyond >= self.MIN_BEYOND, f"only {self.beyond} jobs kept more "
