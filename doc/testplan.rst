@@ -1765,15 +1765,19 @@ completes with NO_ENGINE), with the model's side of every job run.
        budget is spent (250,000 cycles, at most 16 jobs): T up to
        MAX_TOKENS (every fourth job 256; at least two jobs whose kept
        tokens the resident MANY work area cannot hold, one keeping 256),
-       random H and D, query counts of one row, a partial block, whole
-       blocks and more, Q_POS0, CAUSAL on and off, no list, random lists,
+       random H and D, query counts of several blocks, a partial block, a
+       whole block and one row in turn, Q_POS0 (on every other causal job
+       one below a chunk boundary: the causal merge of the last two
+       chunks), CAUSAL on and off, no list, random lists,
        every token, one token, head masks, INT8 and BF16 outputs, zero
        points and channels, stressed memory; NIBBLE and IMP_EN drawn on
        some jobs (not built in the streamed form: DESC_ERR, no K or V
        read). The K and V read bytes and bursts of every job against the
        attention sequencer page's traffic formula (per pair the D-byte rows
        of the head below ``n_b``, K twice and V once, in the bursts of the
-       burst split rule).
+       burst split rule). The legal jobs must together exercise the causal
+       merge, partial blocks, several blocks with growing ``n_b``, CAUSAL
+       on and off, keep lists, pruned heads and both output formats.
      - model (bit for bit); the AXI read record
    * - test_attn_many_stream_both (0x3A5F)
      - s
