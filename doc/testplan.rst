@@ -1789,7 +1789,8 @@ completes with NO_ENGINE), with the model's side of every job run.
      - model; the two forms against each other
    * - test_attn_many_stream_slverr (0x5E5A)
      - s
-     - SLVERR on one D-byte row of K, then of V, first read by the seventh
+     - SLVERR on one D-byte row of K, then of V, then DECERR on one of K,
+       each first read by the seventh
        pair (block 1, head 2) of a streamed CAUSAL command over a keep list
        (three blocks, four heads), stressed memory: at the default
        severities ring halted, DMA_RD in FLT_STATUS and the first-error

@@ -1,6 +1,7 @@
-"""SLVERR on a K chunk and on a V chunk in the middle of a MANY (prefill)
-ATTN with KV_STREAM (keys and values streamed), against the model, with
-back-pressure and reordering on every memory channel.
+"""SLVERR on a K chunk and on a V chunk, and DECERR on a K chunk, in the
+middle of a MANY (prefill) ATTN with KV_STREAM (keys and values streamed),
+against the model, with back-pressure and reordering on every memory
+channel.
 
 The command: four heads of dimension 16, a keep list of 48 of 60 tokens,
 two query blocks and a partial one, the causal mask on (so the blocks read
@@ -11,8 +12,9 @@ other, so the six earlier pairs have written their O rows and the failing
 pair and the later ones write none (attention sequencer page, "Streamed
 keys and values (KV_STREAM)", faults).
 
-* K chunk and V chunk, default severities (DMA_RD aborts the job): ring 0
-  halted with the model's consumer index; FLT_STATUS holds DMA_RD, the
+* SLVERR on a K chunk and on a V chunk, DECERR on a K chunk, default
+  severities (DMA_RD aborts the job): ring 0 halted with the model's
+  consumer index; FLT_STATUS holds DMA_RD, the
   first-error capture is DMA_RD with the job's id and the failing burst's
   AxADDR; the model's last event DMA_RD; no completion record; no write of
   the job after the failing burst's last beat; STATUS idle; then the error
@@ -83,10 +85,10 @@ class TestAttnManyStreamSlverr(NhAttnManyTest):
     def job_body(self, job, c, fill):
         return self.many_descs(job, c, slot=0, fill_o=fill) + self.many_outputs_out(job, c)
 
-    async def aborted(self, job, c, tensor):
+    async def aborted(self, job, c, tensor, kind="slverr"):
         lo, hi = self.bad_row(c, tensor)
-        self.inject_axi_error(lo, hi, "slverr", "read")
-        what = f"SLVERR on a {tensor} chunk"
+        self.inject_axi_error(lo, hi, kind, "read")
+        what = f"{kind.upper()} on a {tensor} chunk"
         descs, rec = self.builder.job(job, self.job_body(job, c, True))
         dsts = [(rec, rec + D.REC_BYTES)] + list(self.out_ranges)
         first_rd = len(self.mem.rd_log)
@@ -114,8 +116,8 @@ class TestAttnManyStreamSlverr(NhAttnManyTest):
         self.sb.expect(self.mem.read_bytes(rec, D.REC_BYTES) == bytes(D.REC_BYTES),
                        f"{what}: the aborted job wrote its completion record")
         self.sb.expect(self.env.irq.level["irq_fault"] == 1, f"{what}: irq_fault not raised")
-        failing = [b for b in self.mem.rd_log[first_rd:] if b["kind"] == "slverr"]
-        self.sb.expect(len(failing) >= 1, f"{what}: no burst answered SLVERR")
+        failing = [b for b in self.mem.rd_log[first_rd:] if b["kind"] == kind]
+        self.sb.expect(len(failing) >= 1, f"{what}: no burst answered {kind.upper()}")
         if failing:
             self.check_no_write_after(failing[0]["last_r"] + 200, what, dsts)
         await self.check_ring_regs()
@@ -148,4 +150,5 @@ class TestAttnManyStreamSlverr(NhAttnManyTest):
         await self.load_table()
         await self.aborted(0x41, self.make_case(), "K")
         await self.aborted(0x43, self.make_case(), "V")
-        await self.logged(0x45, self.make_case())
+        await self.aborted(0x45, self.make_case(), "K", kind="decerr")
+        await self.logged(0x47, self.make_case())
