@@ -1049,13 +1049,15 @@ design before the streamed form (a build of that design's RTL with the
 same tests). The sequencer's unit bench (its ten tests, which check the
 resident MANY and the decode sub-commands word for word) passes in both
 configurations; it has no expansion model of the streamed sub-commands.
-Not run: the macrocell top level with this design
-(``test_attn_many_stream_macro``, ``test_attn_prefill_util``,
-``test_attn_prefill_target``, ``test_attn_many_random``), so the streamed
-form with more than one column block in its grouped PV (``QB_b`` above
-ARRAY_COLS) has not been simulated; grouped ACC_C chains of the form of
-``test_matmul_acc_c`` with 8, 10 and 7 columns (two and three column
-blocks of the smallcell's 4) matched in a run outside the suite.
+On the macrocell: ``test_attn_many_stream_macro`` passes (8 queries, a
+partial block, so its grouped PV has one column block of the array's 16;
+a streamed PV of more than 16 queries, two column blocks, has not been
+simulated on the macrocell; grouped ACC_C chains of the form of
+``test_matmul_acc_c`` with 8, 10 and 7 columns, two and three column
+blocks of the smallcell's 4, matched in a run outside the suite), and the
+resident form's ``test_attn_many_random`` and ``test_attn_prefill_target``
+pass and ``test_attn_prefill_util`` measures 49,720 cycles, the listed
+known failure's figure of the design before the streamed form.
 
 Ports
 -----

@@ -201,9 +201,10 @@ and ml-dtypes transaction-level model and onnxruntime.
   read bytes against the page's traffic formula), `test_attn_many_stream_both`
   (the same commands resident and streamed, equal O),
   `test_attn_many_stream_slverr`, `test_attn_many_stream_abort` and
-  `test_attn_many_stream_desc_errors` pass; the macrocell test
-  `test_attn_many_stream_macro` was not run (no macrocell build of this
-  design was made).
+  `test_attn_many_stream_desc_errors` pass; on the macrocell
+  `test_attn_many_stream_macro` (400 kept tokens of 440, beyond the
+  resident bound, 2 of 16 heads, CAUSAL with the merged last step) passes:
+  22,330 cycles, K 86,144 and V 49,280 read bytes.
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
