@@ -1057,7 +1057,11 @@ simulated on the macrocell; grouped ACC_C chains of the form of
 blocks of the smallcell's 4, matched in a run outside the suite), and the
 resident form's ``test_attn_many_random`` and ``test_attn_prefill_target``
 pass and ``test_attn_prefill_util`` measures 49,720 cycles, the listed
-known failure's figure of the design before the streamed form.
+known failure's figure of the design before the streamed form. Runs
+outside the suite on the macrocell found the streamed O wrong when a
+block has more than 16 queries (two row groups and two column blocks;
+NQ = 16 matched, NQ = 17 and 32 did not, nor the prefill target's command
+of 64 queries): not analysed, a known defect of this release.
 
 Ports
 -----

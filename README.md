@@ -427,6 +427,15 @@ are reserved):
   (descriptor errors): the head importance of MANY needs the PV with rows =
   queries plus the INT32 partial of earlier chunks, and the MATMUL adds a
   partial (ACC_C) only in the grouped form.
+- MANY with KV_STREAM gives a wrong O on the macrocell when a block has
+  more than 16 queries (`QB_b` above 16: two row groups of the VEC passes
+  and two column blocks of the grouped PV): in runs outside the suite (1
+  head of dimension 64, 64 tokens, latency 100, O against the model) NQ =
+  16 matched, NQ = 17 had 1,011 and NQ = 32 3,030 bytes of the memory image
+  different, and the command of `test_attn_prefill_util` streamed (64
+  queries) 16,242. Not analysed. No suite test covers it
+  (`test_attn_many_stream_macro` has 8 queries; the smallcell's blocks have
+  4), so none fails.
 - MANY with KV_STREAM is slower than the resident form of the same command:
   its PV runs in the grouped mode (one column per k-step, ARRAY_ROWS MACs
   per cycle), QK^T runs twice, and pairs run one after the other (a pair's
@@ -435,10 +444,11 @@ are reserved):
   top-level environment outside the suite, O checked against the model in
   both forms): 7,564 cycles resident, 25,282 streamed (4,096 and 12,288 K
   and V read bytes); CAUSAL at Q_POS0 8: 4,320 and 14,483. The macrocell
-  figures (the command of `test_attn_prefill_util` streamed) were not
-  measured; from the grouped PV's rate alone (`QB*n_b*D/ARRAY_ROWS` =
-  16,384 array cycles per pair, 8 pairs) that command streamed takes at
-  least about 131,000 cycles against 50,956 resident.
+  command of `test_attn_prefill_util` streamed took 215,165 cycles against
+  49,720 resident (557,056 read bytes), but its O was wrong (the item
+  above), so that figure is not of a working command; from the grouped
+  PV's rate alone (`QB*n_b*D/ARRAY_ROWS` = 16,384 array cycles per pair, 8
+  pairs) it takes at least about 131,000.
   An ACC_C on the plain MATMUL (operand sequencer and vector unit) would
   give the PV the plain rate and the head sums of IMP_EN.
 - FP8 outputs (OUT_FMT has no FP8 code), 2:4 sparsity and page-level key
