@@ -1061,7 +1061,8 @@ known failure's figure of the design before the streamed form. Runs
 outside the suite on the macrocell found the streamed O wrong when a
 block has more than 16 queries (two row groups and two column blocks;
 NQ = 16 matched, NQ = 17 and 32 did not, nor the prefill target's command
-of 64 queries): not analysed, a known defect of this release.
+of 64 queries; with one chunk NQ = 17 and 32 matched): not analysed, a
+known defect of this release.
 
 Ports
 -----

@@ -433,7 +433,12 @@ are reserved):
   head of dimension 64, 64 tokens, latency 100, O against the model) NQ =
   16 matched, NQ = 17 had 1,011 and NQ = 32 3,030 bytes of the memory image
   different, and the command of `test_attn_prefill_util` streamed (64
-  queries) 16,242. Not analysed. No suite test covers it
+  queries) 16,242; with 32 tokens (one chunk: one step per pass, no ACC_C)
+  NQ = 17 and 32 matched. Not analysed; a candidate is the ATT_P1 state
+  chain across steps when two row groups interleave (step s+1 of group 0
+  issued while group 1's step s is in the vector unit), which a rule
+  "ATT_P1 of step s+1 once every ATT_P1 of step s completed" would
+  remove. No suite test covers it
   (`test_attn_many_stream_macro` has 8 queries; the smallcell's blocks have
   4), so none fails.
 - MANY with KV_STREAM is slower than the resident form of the same command:
