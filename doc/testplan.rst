@@ -1829,6 +1829,16 @@ completes with NO_ENGINE), with the model's side of every job run.
        O, read bytes against the traffic formula; cycles printed ("STREAM
        MACRO").
      - model; the AXI read record
+   * - test_attn_many_stream_macro_cols (0x9F12)
+     - m
+     - The command of test_attn_many_stream_macro with 24 queries at list
+       positions 183 to 206: a block of more queries than ARRAY_COLS (two
+       column tiles of QK^T, two column blocks of the grouped PV, two row
+       groups of the passes; 7 chunks of 32, the causal merge of the last
+       two): O (the differing (query, head) rows named), read bytes
+       against the traffic formula; "STREAM MACRO" printed. A listed known
+       failure.
+     - model; the AXI read record
    * - test_attn_prefill_target (0x9F11)
      - m
      - MANY, 64 queries over 256 tokens, 4 heads, D 64, INT8 keys, 100-cycle
@@ -2054,7 +2064,9 @@ test_attn_many_refetch_slverr and test_attn_cascade_job, listed in
 ``dv/known_failures.txt``: written and run, not verified. MANY with
 KV_STREAM is tested by test_attn_many_stream_random, _both, _slverr,
 _abort and _desc_errors (smallcell) and test_attn_many_stream_macro
-(macrocell) against the model's MANY numerics with the streamed work area;
+and _macro_cols (macrocell) against the model's MANY numerics with the
+streamed work area (_macro_cols, a block of more queries than ARRAY_COLS,
+is a listed known failure);
 the streamed form has no NIBBLE and no IMP_EN (descriptor errors, tested
 as such), so the low-plane refetch and the importance updates are not
 tested with KV_STREAM; the read bytes are checked on the K and V tensors'

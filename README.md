@@ -435,6 +435,16 @@ reasons; `make test` runs them and counts them apart):
   below the 0.5 of the target (0.330, 49,720 cycles, on this release's
   design with the attention VEC operations on the lanes; 0.314 in the
   earlier release).
+- `test_attn_many_stream_macro_cols` (macrocell): MANY with KV_STREAM
+  whose block has more queries than ARRAY_COLS (24: two column tiles of
+  QK^T, two column blocks of the grouped PV, two row groups of the passes)
+  writes O that differs from the model in every (query, kept head) row;
+  the read bytes match the traffic formula. The same command with 8
+  queries (`test_attn_many_stream_macro`) matches; in a run outside the
+  suite of `test_attn_many_stream_both`'s commands on the macrocell the
+  resident form matched and the streamed form differed for blocks of 32
+  queries, matched for blocks of 13 or fewer. The smallcell (blocks of at
+  most 4 queries, ARRAY_COLS 4) cannot show it.
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
   LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
