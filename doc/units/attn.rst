@@ -968,7 +968,10 @@ are zero; job id, tag and no semaphore fields as in MANY):
   A_GSTRIDE 0 (every group reads the same V rows: ``a(d, n*n_c + t) =
   v(c*RC + t, h, d)``) and GROUP_SKIP 0; ``w5`` B = P buffer ``+ o(N_b +
   c)``, ``w9`` B stride ``SW`` (``b(n*n_c + t, n) = pq(q0 + n, c*RC +
-  t)``); ``w7`` P = the PV records; ``w11`` M = ``D``, N = ``QB_b``;
+  t)``; B starts at the P buffer's row 0, the block's first query, for
+  every PV: the row group ``r0`` offsets only the VEC operations' A, P
+  and C, whichever group the VEC walk of the pair is at when the PV
+  issues); ``w7`` P = the PV records; ``w11`` M = ``D``, N = ``QB_b``;
   ``w12`` K = ``QB_b*n_c``; with ACC_C (``c > 0``) ``w15`` ACC = the O
   partial and ``w3`` ACC_STRIDE ``4*D`` (C_TRANS: the partial of ``(d,
   n)`` at ``ACC + n*4*D + 4d``), both zero for ``c = 0``. For ``c < N_b - 1``: OUT_FMT INT32 (the integer path:
@@ -994,7 +997,13 @@ sub-commands of each type; every condition is a compare):
   ``i``'s chunks completed; P2(j, i, g) when every QK of its chunks
   completed, every P1 of the pair completed (the state is final), and
   PV(j, c) completed for the chunks ``c`` up to ``c_l - 2`` (``c_l`` the
-  step's last chunk: the P buffer offsets it writes are free).
+  step's last chunk: the P buffer offsets it writes are free). P1(j, i,
+  g) needs no compare with P1(j, i-1, g), whose stored ``m`` and ``l``
+  it reads: the VEC operations go to the vector unit in order, which
+  holds one VEC at a time and completes it only once every store of it
+  has been granted (vector unit page, sections "VECTOR commands" and
+  "Completion"), so the state read of a later VEC sees the state that
+  an earlier one stored, whatever the row group between them.
 * PV(j, c) in order, when V(j, c) completed, the P2 operations of the
   step holding ``c`` completed, and PV(j, c-1) completed (the ACC_C read
   of chunk ``c`` sees the partial of chunk ``c - 1``).
