@@ -37,5 +37,6 @@ bind nh_attn_kvs nh_attn_kvs_chk #(
     .qd         (qd),
     .pvd        (pvd),
     .pick_off   (pick_off),
+    .pick_r0    (pick_r0),
     .pick_acc   (pick_acc)
 );

@@ -4,9 +4,10 @@
 // the engine, never after a failing completion, only inside a settled
 // pair; a pair starts only when nothing is outstanding; the pair's
 // completed counts never pass its issued counts; QK^T after its K chunk,
-// each PV after the previous one completed; steps done at most the steps
-// of a pass; the end only when quiet. Covers: a merged last step, a chunk
-// at the third score offset, a PV with ACC_C, a pair start.
+// each PV after the previous one completed; a row group only on a VEC
+// pick; steps done at most the steps of a pass; the end only when quiet.
+// Covers: a merged last step, a chunk at the third score offset, a PV with
+// ACC_C, a pair start.
 `include "nh_defs.vh"
 
 module nh_attn_kvs_chk #(
@@ -48,6 +49,7 @@ module nh_attn_kvs_chk #(
     input logic [CW-1:0] qd,
     input logic [CW-1:0] pvd,
     input logic [   1:0] pick_off,
+    input logic [   5:0] pick_r0,
     input logic          pick_acc
 );
 
@@ -94,6 +96,10 @@ module nh_attn_kvs_chk #(
   assert property (pick_qk |-> kd > qu_reg);
   a_pv_chain :
   assert property (pick_pv |-> pvd == pc_reg && vd > pc_reg);
+  // Only a VEC operation carries a row group: the PV's B and every other
+  // sub-command's addresses start at the block's first query
+  a_r0_vec_only :
+  assert property (pick && !pick_vec |-> pick_r0 == 6'd0);
   a_steps_bound :
   assert property (settled |-> sd1_reg <= nsteps && sd2_reg <= nsteps);
   a_finish_quiet :

@@ -497,7 +497,9 @@ module nh_attn_kvs #(
     end
   end
 
-  assign pick_r0 = er0_reg;
+  // The row group is the VEC walk's: a PV picked while the walk is at a
+  // later group still reads the P buffer from the block's first query
+  assign pick_r0 = s_vec ? er0_reg : 6'd0;
   assign pick_qpos = causal ? (sl_qp0 + {11'd0, er0_reg} - cs_pos) : 17'd0;
   assign pick_init = ~epass_reg & (es_reg == {CW{1'b0}});
   assign pick_last = v_last_pv;
