@@ -1836,8 +1836,7 @@ completes with NO_ENGINE), with the model's side of every job run.
        column tiles of QK^T, two column blocks of the grouped PV, two row
        groups of the passes; 7 chunks of 32, the causal merge of the last
        two): O (the differing (query, head) rows named), read bytes
-       against the traffic formula; "STREAM MACRO" printed. A listed known
-       failure.
+       against the traffic formula; "STREAM MACRO" printed.
      - model; the AXI read record
    * - test_attn_prefill_target (0x9F11)
      - m

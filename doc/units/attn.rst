@@ -1058,20 +1058,35 @@ design before the streamed form (a build of that design's RTL with the
 same tests). The sequencer's unit bench (its ten tests, which check the
 resident MANY and the decode sub-commands word for word) passes in both
 configurations; it has no expansion model of the streamed sub-commands.
-On the macrocell: ``test_attn_many_stream_macro`` passes (8 queries, a
-partial block, so its grouped PV has one column block of the array's 16;
-a streamed PV of more than 16 queries, two column blocks, has not been
-simulated on the macrocell; grouped ACC_C chains of the form of
-``test_matmul_acc_c`` with 8, 10 and 7 columns, two and three column
-blocks of the smallcell's 4, matched in a run outside the suite), and the
-resident form's ``test_attn_many_random`` and ``test_attn_prefill_target``
-pass and ``test_attn_prefill_util`` measures 49,720 cycles, the listed
-known failure's figure of the design before the streamed form. Runs
-outside the suite on the macrocell found the streamed O wrong when a
-block has more than 16 queries (two row groups and two column blocks;
-NQ = 16 matched, NQ = 17 and 32 did not, nor the prefill target's command
-of 64 queries; with one chunk NQ = 17 and 32 matched): not analysed, a
-known defect of this release.
+On the macrocell: ``test_attn_many_stream_macro`` (8 queries) and
+``test_attn_many_stream_macro_cols`` (24 queries: two column tiles of
+QK^T, two column blocks of the grouped PV, two row groups of the passes,
+7 chunks with the causal merge) pass, O bit for bit against the model
+(26,757 cycles for the 24 queries, 22,330 for the 8, "STREAM MACRO");
+grouped ACC_C chains of the streamed PV's shape (one V chunk read by
+every group, C_TRANS, INT32 partials, BF16 last chunk) with 24 queries
+over two chunks and 16 over two, and 24 queries in one chunk, matched the
+model in a run outside the suite; the resident form's
+``test_attn_many_random`` and ``test_attn_prefill_target`` passed and
+``test_attn_prefill_util`` measured 49,720 cycles (the listed known
+failure's figure) on the design before the correction below, and were not
+rerun after it. The correction: the streamed O was wrong on the
+macrocell when a block had more than 16 queries and two or more chunks,
+because the P register took the VEC walk's row group ``r0`` with every
+pick and a PV picked while the walk stood at the second group read its B
+at ``16*SW`` bytes into the P buffer (a record of the engine-port
+descriptors of ``test_attn_many_stream_macro_cols``: the PVs of chunks 0
+and 1 at P buffer ``+ 16*SW + o``); the row group now goes only with a
+VEC pick (``nh_attn_kvs``, and ``nh_attn_kvs_chk`` asserts it). With one
+group ``r0`` is always 0, and with one chunk the PV is picked after the
+walk's end, which is why those commands matched. The ATT_P1 state chain
+was not the cause: the same record shows each VEC operation issued only
+after the previous one completed. After the correction, on the
+smallcell, ``test_attn_many_stream_random``, ``_both``, ``_slverr``,
+``_abort``, ``_desc_errors``, ``test_attn_many_random`` and the
+sequencer's unit bench (its ten tests) pass; the runs outside the suite
+with NQ = 17, 32 and the prefill target's 64 queries streamed were not
+repeated.
 
 Ports
 -----

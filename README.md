@@ -204,7 +204,10 @@ and ml-dtypes transaction-level model and onnxruntime.
   `test_attn_many_stream_desc_errors` pass; on the macrocell
   `test_attn_many_stream_macro` (400 kept tokens of 440, beyond the
   resident bound, 2 of 16 heads, CAUSAL with the merged last step) passes:
-  22,330 cycles, K 86,144 and V 49,280 read bytes.
+  22,330 cycles, K 86,144 and V 49,280 read bytes; and
+  `test_attn_many_stream_macro_cols` (the same command with a block of 24
+  queries: two column blocks of the grouped PV, two row groups of the
+  passes) passes: 26,757 cycles, K 52,992 and V 13,248 read bytes.
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -427,20 +430,6 @@ are reserved):
   (descriptor errors): the head importance of MANY needs the PV with rows =
   queries plus the INT32 partial of earlier chunks, and the MATMUL adds a
   partial (ACC_C) only in the grouped form.
-- MANY with KV_STREAM gives a wrong O on the macrocell when a block has
-  more than 16 queries (`QB_b` above 16: two row groups of the VEC passes
-  and two column blocks of the grouped PV): in runs outside the suite (1
-  head of dimension 64, 64 tokens, latency 100, O against the model) NQ =
-  16 matched, NQ = 17 had 1,011 and NQ = 32 3,030 bytes of the memory image
-  different, and the command of `test_attn_prefill_util` streamed (64
-  queries) 16,242; with 32 tokens (one chunk: one step per pass, no ACC_C)
-  NQ = 17 and 32 matched. Not analysed; a candidate is the ATT_P1 state
-  chain across steps when two row groups interleave (step s+1 of group 0
-  issued while group 1's step s is in the vector unit), which a rule
-  "ATT_P1 of step s+1 once every ATT_P1 of step s completed" would
-  remove. No suite test covers it
-  (`test_attn_many_stream_macro` has 8 queries; the smallcell's blocks have
-  4), so none fails.
 - MANY with KV_STREAM is slower than the resident form of the same command:
   its PV runs in the grouped mode (one column per k-step, ARRAY_ROWS MACs
   per cycle), QK^T runs twice, and pairs run one after the other (a pair's
@@ -486,16 +475,6 @@ reasons; `make test` runs them and counts them apart):
   below the 0.5 of the target (0.330, 49,720 cycles, on this release's
   design with the attention VEC operations on the lanes; 0.314 in the
   earlier release).
-- `test_attn_many_stream_macro_cols` (macrocell): MANY with KV_STREAM
-  whose block has more queries than ARRAY_COLS (24: two column tiles of
-  QK^T, two column blocks of the grouped PV, two row groups of the passes)
-  writes O that differs from the model in every (query, kept head) row;
-  the read bytes match the traffic formula. The same command with 8
-  queries (`test_attn_many_stream_macro`) matches; in a run outside the
-  suite of `test_attn_many_stream_both`'s commands on the macrocell the
-  resident form matched and the streamed form differed for blocks of 32
-  queries, matched for blocks of 13 or fewer. The smallcell (blocks of at
-  most 4 queries, ARRAY_COLS 4) cannot show it.
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
   LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
