@@ -1215,6 +1215,13 @@ worst slack +252.8 ps (in2reg, an owned engine's ``cmd_ready`` through the
 decode pick into a head set of the refetch queue), reg2reg 676.0 ps,
 reg2out 1,224.2 ps, in2out 374.7 ps; the design before the split gave
 42,355 cells, 5,790 um2 and +104.2 ps in the same series of runs.
+With MANY's KV_STREAM form (its first run: 37,483 cells, 5,040 um2, worst
+slack +301.3 ps) and the streamed scheduler's row-group correction (the
+row group goes only with a VEC pick): 37,358 cells, 5,040 um2, 4,735
+flops, worst slack +289.4 ps (in2reg, the ``cmd_ready`` of DMA channel 2
+into the MANY scheduler's pass-2 count ``p2h_rem_reg``), reg2reg 867.5
+ps, reg2out 1,227.0 ps, in2out 376.7 ps (one run of ``make
+syn-block-attn``).
 
 Operand sequencer block (``make syn-block-opseq``, ``nh_opseq`` with the
 smallcell parameters: 4 x 4 array, 16 KiB in four banks, one A lane, one B

@@ -1513,7 +1513,12 @@ in ``test_attn_prefill_target`` (O and the causal runs) and
 ``make lint`` and ``make elab`` check the unit in both configurations;
 ``make syn-block-attn`` synthesizes it alone with the smallcell parameters
 (flattened). With the streamed form (``nh_attn_mq``, ``nh_attn_kvs``,
-``nh_attn_kvs_desc``): 37,483 cells, 5,040 um2, worst slack +301.3 ps at
+``nh_attn_kvs_desc``), after the row-group correction (section "Streamed
+keys and values (KV_STREAM)"): 37,358 cells, 5,040 um2, worst slack
++289.4 ps (in2reg, a DMA channel's ``cmd_ready`` into the MANY
+scheduler's pass-2 count; reg2reg +867.5 ps, reg2out +1,227.0 ps, in2out
++376.7 ps; 4,735 flops). Its first run: 37,483 cells, 5,040 um2, worst
+slack +301.3 ps at
 2,500 ps (in2reg, an owned engine's ``cmd_ready`` through the decode pick
 into the decode P register's head offset; reg2reg +605.1 ps, a command
 field through the MANY products' multiplier; reg2out +1,224.4 ps; in2out
