@@ -186,7 +186,8 @@ runs:
   ``dv/model/test_attn_mm_model.py``, ``dv/model/test_vec_att_model.py``,
   ``dv/model/test_attn_compose_model.py``,
   ``dv/model/test_attn_compose_nibble_model.py``,
-  ``dv/model/test_attn_many_model.py``, ``dv/model/test_int4_model.py``,
+  ``dv/model/test_attn_many_model.py``, ``dv/model/test_attn_stream_model.py``,
+  ``dv/model/test_int4_model.py``,
   ``dv/model/test_fp8_model.py``, ``dv/model/test_fp8_out_model.py``,
   ``dv/model/test_ecc_model.py``, ``dv/model/test_mass_model.py`` and
   ``dv/checks/test_*.py``.
@@ -1889,6 +1890,85 @@ completes with NO_ENGINE), with the model's side of every job run.
        record, no write after the failing burst, STATUS idle; restart and
        the same command again correct.
      - model; the AxADDR from the error region
+   * - test_attn_many_stream_random (0x3A5E)
+     - s
+     - MANY with KV_STREAM (keys and values streamed), drawn until a cycle
+       budget is spent (250,000 cycles, at most 16 jobs): T up to
+       MAX_TOKENS (every fourth job 256; at least two jobs whose kept
+       tokens the resident MANY work area cannot hold, one keeping 256),
+       random H and D, query counts of several blocks, a partial block, a
+       whole block and one row in turn, Q_POS0 (on every other causal job
+       one below a chunk boundary: the causal merge of the last two
+       chunks), CAUSAL on and off, no list, random lists,
+       every token, one token, head masks, INT8 and BF16 outputs, zero
+       points and channels, stressed memory; NIBBLE and IMP_EN drawn on
+       some jobs (not built in the streamed form: DESC_ERR, no K or V
+       read). The K and V read bytes and bursts of every job against the
+       attention sequencer page's traffic formula (per pair the D-byte rows
+       of the head below ``n_b``, K twice and V once, in the bursts of the
+       burst split rule). The legal jobs must together exercise the causal
+       merge, partial blocks, several blocks with growing ``n_b``, CAUSAL
+       on and off, keep lists, pruned heads and both output formats.
+     - model (bit for bit); the AXI read record
+   * - test_attn_many_stream_both (0x3A5F)
+     - s
+     - Random commands that the resident MANY work area holds (T up to 48),
+       each run without and with KV_STREAM on the same operands,
+       placement, O fill and channels: both against the model, the two O
+       copies equal byte for byte, the streamed run's read bytes against
+       the traffic formula.
+     - model; the two forms against each other
+   * - test_attn_many_stream_slverr (0x5E5A)
+     - s
+     - SLVERR on one D-byte row of K, then of V, then DECERR on one of K,
+       each first read by the seventh
+       pair (block 1, head 2) of a streamed CAUSAL command over a keep list
+       (three blocks, four heads), stressed memory: at the default
+       severities ring halted, DMA_RD in FLT_STATUS and the first-error
+       capture with the job and the burst's AxADDR, the model's fault
+       record, no record, no write after the failing burst, STATUS idle,
+       restart and the command again correct; with DMA_RD at log severity
+       the command completes with SLVERR and the O copy shows the six
+       earlier pairs' rows written and the others' fill.
+     - model; the AxADDR from the error region
+   * - test_attn_many_stream_abort (0xAB3C)
+     - s
+     - As test_attn_many_abort on a streamed command (CAUSAL, keep list,
+       three blocks, two heads): CTRL.abort and deadline expiry at the
+       first K read (the deadline at the reference run's middle K read, in
+       a middle pair), the first QK^T, the first grouped PV and the tail;
+       ring halted, fault record, no write of the job after abort_req,
+       STATUS idle, a K or V read outstanding at the fetch aborts; restart
+       and a correct streamed job.
+     - model
+   * - test_attn_many_stream_desc_errors (0xDE5B)
+     - s
+     - DESC at log severity: KV_STREAM without MANY (the same single-query
+       command runs without it), with word 2 bit 13 or bit 7, with NIBBLE,
+       with IMP_EN, the streamed work area 64 bytes past the scratchpad:
+       DESC_ERR, O keeps its fill, no K or V read, the DESC count; the
+       work area ending at the scratchpad's end runs, O and read bytes
+       checked; a head mask keeping no head: OK, nothing read or written.
+     - model
+   * - test_attn_many_stream_macro (0x9F12)
+     - m
+     - One streamed command beyond the resident bound: 16 heads of D 32, a
+       keep list of 400 of 440 tokens (the resident work area, 563,968
+       bytes, is larger than the scratchpad), KL_HEADS keeping two heads,
+       8 queries at list positions 377 to 384 with CAUSAL (13 chunks of
+       32, the causal merge of the last two), BF16 output, stressed memory:
+       O, read bytes against the traffic formula; cycles printed ("STREAM
+       MACRO").
+     - model; the AXI read record
+   * - test_attn_many_stream_macro_cols (0x9F12)
+     - m
+     - The command of test_attn_many_stream_macro with 24 queries at list
+       positions 183 to 206: a block of more queries than ARRAY_COLS (two
+       column tiles of QK^T, two column blocks of the grouped PV, two row
+       groups of the passes; 7 chunks of 32, the causal merge of the last
+       two): O (the differing (query, head) rows named), read bytes
+       against the traffic formula; "STREAM MACRO" printed.
+     - model; the AXI read record
    * - test_attn_prefill_target (0x9F11)
      - m
      - MANY, 64 queries over 256 tokens, 4 heads, D 64, INT8 keys, 100-cycle
@@ -1973,7 +2053,11 @@ blocks and their ``n_b``, list-position queries and the causal rule with a
 keep list, the token and head importance orders of the pairs against scalar
 float32 loops, the per-row NIBBLE recompute, the MANY work area, the MANY
 descriptor errors, the release's built set and a refetch error in pair
-order; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
+order; ``dv/model/test_attn_stream_model.py`` MANY with KV_STREAM: the bit
+and the reserved bits beside it, the streamed work area against the
+attention page's figures and its independence of H, T' and NQ, its
+descriptor errors and bound, the same results with and without the bit,
+the traffic rows and a failing chunk fetch in a middle pair; ``dv/model/test_ecc_model.py`` the double-bit errors (a DMA store of
 a poisoned word at three severity pairs: events, counts, WSTRB-zero beat,
 abort; a clean write clearing the poison; a poisoned ACC_C partial: events,
 status, the tile not determined) against expectations written out from the
@@ -2122,7 +2206,17 @@ model runs that set. MANY with NIBBLE or IMP_EN, which the sequencer
 completes with DESC_ERR, is tested against the page's whole MANY by
 test_attn_many_nibble_imp, test_attn_many_abort_nibble_imp,
 test_attn_many_refetch_slverr and test_attn_cascade_job, listed in
-``dv/known_failures.txt``: written and run, not verified. The importance-table,
+``dv/known_failures.txt``: written and run, not verified. MANY with
+KV_STREAM is tested by test_attn_many_stream_random, _both, _slverr,
+_abort and _desc_errors (smallcell) and test_attn_many_stream_macro
+and _macro_cols (macrocell) against the model's MANY numerics with the
+streamed work area (_macro_cols, a block of more queries than ARRAY_COLS,
+is a listed known failure);
+the streamed form has no NIBBLE and no IMP_EN (descriptor errors, tested
+as such), so the low-plane refetch and the importance updates are not
+tested with KV_STREAM; the read bytes are checked on the K and V tensors'
+address ranges only (a read elsewhere during the command is not
+attributed). The importance-table,
 selector, gather and keep-list tests above are written; ties at the k-th
 score, the keep-list race and aborts with gathered reads outstanding are
 verified only where those tests pass (see ``dv/known_failures.txt``). The

@@ -199,6 +199,29 @@ and ml-dtypes transaction-level model and onnxruntime.
   `test_matmul_imp_head_one`). The sequencer's unit bench checks every MANY sub-command, with NIBBLE and
   IMP_EN, and its issue rules against its own expansion model
   (`attn/test_attn_seq_many_nibble_imp`, `attn/test_attn_seq_many_random`).
+  **K and V streamed** (KV_STREAM, ATTN `w2` bit 12, `nh_attn_kvs`): the
+  work area holds per-chunk K and V buffers of one head, a score and a P
+  buffer of three chunks, the state, the records and an INT32 O partial,
+  so its size depends on D only and any T' up to MAX_TOKENS runs; per pair
+  (block, kept head), one pair after the other, K is read twice (pass 1
+  with ATT_P1 per chunk, pass 2 with ATT_P2) and V once, chunks at or
+  after the block's n_b never; QK^T per chunk, with CAUSAL the last two
+  chunks in one VEC step when the last starts after the block's first
+  query, and the PV per chunk as the grouped MATMUL (one group per query)
+  with ACC_C; O equal to the resident form's. Dense keys, keep lists, head
+  masks, CAUSAL, partial blocks, INT8 and BF16; NIBBLE and IMP_EN with
+  KV_STREAM are not built (descriptor errors). Run against the model on the
+  smallcell: `test_attn_many_stream_random` (T' up to MAX_TOKENS, K and V
+  read bytes against the page's traffic formula), `test_attn_many_stream_both`
+  (the same commands resident and streamed, equal O),
+  `test_attn_many_stream_slverr`, `test_attn_many_stream_abort` and
+  `test_attn_many_stream_desc_errors` pass; on the macrocell
+  `test_attn_many_stream_macro` (400 kept tokens of 440, beyond the
+  resident bound, 2 of 16 heads, CAUSAL with the merged last step) passes:
+  22,330 cycles, K 86,144 and V 49,280 read bytes; and
+  `test_attn_many_stream_macro_cols` (the same command with a block of 24
+  queries: two column blocks of the grouped PV, two row groups of the
+  passes) passes: 26,757 cycles, K 52,992 and V 13,248 read bytes.
 - **Attention** (ATTN, single query): the sequencer `nh_attn` with
   descriptor checks, slot header and parameter reads, work area, column
   records, and the sub-command scheduler (double-buffered K and V chunks
@@ -437,7 +460,7 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,419 cells, 634.0 ps with the FP8 output conversion (reg2reg 856.6 ps through the conversion's shift select; 18,591 cells, 678.6 ps, reg2reg 910.6 ps before it in the same series of runs); 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
 | VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,697 cells, 9,480 um2, 667.8 ps with B's conversion shared with the attention lanes and the readers' single poisoned-word registers (74,403 cells before); 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them); 98,126 cells, 13,300 um2, +1,044.7 ps with the shared input conversion and readers without row groups (107,516 cells, +1,065.9 ps before, on the lanes) | `make syn-block-attn`, `-vec_att` |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 37,358 cells, 5,040 um2, slack +289.4 ps with MANY's KV_STREAM form and its row-group correction (37,483 cells, +301.3 ps before the correction); 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
 | whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 426,237 cells, 58,100 um2; MET +148.2 ps (reg2reg in the reduction unit; in2reg +278.3 ps) with `abort_req` registered at the unit's boundary, the shared input conversion, the readers without row groups and the store's shared beat select (441,354 cells, -683.2 ps in2reg from `abort_req` before, same series of runs); 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
 | register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
 | accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
@@ -456,11 +479,29 @@ built or a known weakness. Failing tests are listed with their reasons in
 
 Features not built (their opcodes, issue classes, registers and fault codes
 are reserved):
-- MANY keeps K and V of every kept token resident in the work area, so the
-  kept tokens of one command are bounded by the scratchpad (about 880
-  tokens of 4 heads of dimension 64 in the macrocell), below the
-  configuration's MAX_TOKENS; a longer sequence needs K/V streaming per
-  block, which is not built.
+- MANY without KV_STREAM keeps K and V of every kept token resident in
+  the work area, so its kept tokens are bounded by the scratchpad (about
+  880 tokens of 4 heads of dimension 64 in the macrocell); with KV_STREAM
+  the bound is MAX_TOKENS, but NIBBLE and IMP_EN are not built in that form
+  (descriptor errors): the head importance of MANY needs the PV with rows =
+  queries plus the INT32 partial of earlier chunks, and the MATMUL adds a
+  partial (ACC_C) only in the grouped form.
+- MANY with KV_STREAM is slower than the resident form of the same command:
+  its PV runs in the grouped mode (one column per k-step, ARRAY_ROWS MACs
+  per cycle), QK^T runs twice, and pairs run one after the other (a pair's
+  fetches start when the previous pair has completed). Smallcell, 4 heads
+  of dimension 16, 32 tokens, 8 queries, latency 100 (a scratch run of the
+  top-level environment outside the suite, O checked against the model in
+  both forms): 7,564 cycles resident, 25,282 streamed (4,096 and 12,288 K
+  and V read bytes); CAUSAL at Q_POS0 8: 4,320 and 14,483. The macrocell
+  command of `test_attn_prefill_util` streamed took 215,165 cycles against
+  49,720 resident (557,056 read bytes), on a design whose streamed PV read
+  a wrong B address (since corrected), so that figure is not of a working
+  command and was not taken again; from the grouped
+  PV's rate alone (`QB*n_b*D/ARRAY_ROWS` = 16,384 array cycles per pair, 8
+  pairs) it takes at least about 131,000.
+  An ACC_C on the plain MATMUL (operand sequencer and vector unit) would
+  give the PV the plain rate and the head sums of IMP_EN.
 - 2:4 sparsity and page-level key preselection (next release): codes
   reserved only.
 - The vector unit's rework is built in part: the lane's one FP32
@@ -644,8 +685,9 @@ Targets, sign-off and flow:
   the command processor (37,843 cells alone with SELECT and ATTN present,
   `ENG_PRESENT` 9'h1FF), the register unit (19,379), the MAC array with BF16
   (37,738), the operand sequencer (37,847) and the attention sequencer
-  (31,278 with MANY, NIBBLE and IMP_EN after its split into modules and the
-  sharing between its two schedulers, `make syn-block-attn`; 42,385 before)
+  (37,358 with MANY's KV_STREAM form, 31,278 before it with MANY, NIBBLE
+  and IMP_EN after its split into modules and the sharing between its two
+  schedulers, `make syn-block-attn`; 42,385 before the split)
   meet it; the DMA does not after two
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
