@@ -91,8 +91,20 @@ nh_vec_acc       ACC_C partial reads (ordered after earlier tiles' stores),
                  their FIFO and the bias add
 nh_vec_imph      IMP_HEAD head sums (one FP32 adder per column), send
                  buffer and the ``imp_head_*`` stream
-nh_vec_eng       VEC stream engine: command fields, join, row passes,
-                 row reductions (``nh_vec_red``), poison
+nh_vec_eng       VEC stream engine: join, stream 1 of the row passes,
+                 run and poison control, the items' pass codes and
+                 completion; holds ``nh_vec_eng_kfld``,
+                 ``nh_vec_eng_walk``, ``nh_vec_rowp``, ``nh_vec_eng_rred``
+                 and ``nh_vec_eng_item``
+nh_vec_eng_kfld  a VEC's command fields sampled at acceptance (operand
+                 formats, addresses, strides, sizes, scale and bias) and the
+                 command constants (path, output format, function and
+                 operation flags); holds ``nh_vec_eng_ocfg``
+nh_vec_eng_rred  row reductions of the stream engine: ``nh_vec_red``, the
+                 select of its input (pipeline results first, then A's or
+                 B's vectors), the row sets and first flags, the counts of
+                 rows fed and results taken, the poisoned row and the gate
+                 of the POISON item
 nh_vec_eng_walk  the walks of A, B and P (``nh_vec_src``, ``nh_vec_unpack``,
                  ``nh_vec_incvt``), their read port sharing, P gather
 nh_vec_eng_ocfg  a VEC's output configuration: the output stage's constants,
@@ -118,7 +130,7 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
                  ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
-                 ``nh_vec_att_walk``, ``nh_vec_att_lane``,
+                 ``nh_vec_att_walk``, ``nh_vec_att_dp``, ``nh_vec_att_lane``,
                  ``nh_vec_att_p1w``, ``nh_vec_att_out``, ``nh_vec_att_isrc``,
                  ``nh_vec_att_item``, ``nh_vec_att_imp`` and
                  ``nh_vec_att_tok``; section "Attention VEC operations"):
@@ -2926,10 +2938,11 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       the ports and the wiring of the five modules below it
-                 (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_p1w``,
-                 ``nh_vec_att_out``)
+nh_vec_att       the ports and the wiring of ``nh_vec_att_ctl``,
+                 ``nh_vec_att_adm`` and ``nh_vec_att_dp``
+nh_vec_att_dp    the item datapath: the wiring of ``nh_vec_att_lane``
+                 and ``nh_vec_att_out`` (lane items, their scalars and the
+                 items to the pipeline)
 nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
                  word's address, the stop), the working-set request and
                  ``eng_active``; holds ``nh_vec_att_rows`` and
