@@ -123,6 +123,8 @@ rtl/vector/nh_vec_rowp.v
 rtl/vector/nh_vec_eng_walk.v
 rtl/vector/nh_vec_eng_ocfg.v
 rtl/vector/nh_vec_eng_item.v
+rtl/vector/nh_vec_eng_kfld.v
+rtl/vector/nh_vec_eng_rred.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v

@@ -6,8 +6,8 @@
 // nh_vec_eng_item forms the lane operands. Elementwise: one item per A vector,
 // per lane x and m, a of t = fl(fl(x * m) + a) (a function's first pass:
 // its argument) or the REQUANT record. RMAX, RSUM: A's vectors go to
-// nh_vec_red and each row result is an item of one element. SOFTMAX,
-// LAYERNORM: B's reader walks A once (pass 1), A's twice (passes 2, 3);
+// nh_vec_red (nh_vec_eng_rred); each row result is an item of one element.
+// SOFTMAX, LAYERNORM: B's reader walks A once (pass 1), A's twice (2, 3);
 // nh_vec_rowp holds two rows' scalars. Items carry row addresses, column
 // counts (or the transposed base or row group) and completion. The walks share each
 // lane's operand read port of nh_vec_store in turns. A poisoned word stops the
@@ -97,9 +97,9 @@ module nh_vec_eng #(
     input wire fn_busy,
     // Command constants (held from eng_load to the completion): path, output
     // format and the output stage's constants, FP32 clip
-    output reg k_vf,
-    output reg k_pass,
-    output reg [1:0] k_fmt,
+    output wire k_vf,
+    output wire k_pass,
+    output wire [1:0] k_fmt,
     // FP8 output {E5M2, FP8}: k_fmt is then NH_VF_INT8 (one byte)
     output wire [1:0] k_f8,
     output wire [7:0] k_zp,
@@ -112,16 +112,16 @@ module nh_vec_eng #(
     output wire [31:0] k_clip_hi,
     output wire k_clip_inv,
     output wire k_trans,
-    output reg k_fn,
-    output reg [`NH_FNU_FN_W-1:0] k_fnc,
+    output wire k_fn,
+    output wire [`NH_FNU_FN_W-1:0] k_fnc,
     // Multi-pass function items: SILU (three passes), GELU (six passes)
-    output reg k_silu,
-    output reg k_gelu,
+    output wire k_silu,
+    output wire k_gelu,
     // Row operations: SOFTMAX, LAYERNORM; an item's pass code (nh_vec_mpass),
     // whether it writes no slot (passes 1 and 2), and the operands of its
     // re-entries: the row scalar (rl or rs) and LAYERNORM's gamma and beta
-    output reg k_smax,
-    output reg k_lnorm,
+    output wire k_smax,
+    output wire k_lnorm,
     output wire [2:0] it_pass,
     output wire it_nowr,
     output wire it_rend,
@@ -172,7 +172,6 @@ module nh_vec_eng #(
 );
 
   localparam integer VL = VEC_LANES;
-  localparam [15:0] VL_COLS = VL[15:0];
   // P vectors per A vector: two for FP32 pairs, four for ARRAY records
   localparam integer NPV = 4;
   // Operand readers: A, B and P
@@ -189,83 +188,91 @@ module nh_vec_eng #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Command fields, sampled at acceptance
+  // Command fields and constants, sampled at acceptance (nh_vec_eng_kfld)
   // -------------------------------------------------------------------------
-  // The reserved bits are nh_vec_cmd's
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] w2 = cmd_desc[2*32+:32];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] w3 = cmd_desc[3*32+:32];
-  wire [7:0] d_op = w2[`NH_VEC_OP];
-  wire [1:0] d_out_fmt = w2[`NH_VEC_OUT_FMT];
-  // An FP8 output (header OUT_F8) is stored as one-byte elements
-  wire d_out_f8 = cmd_desc[32+`NH_HDR_OUT_F8];
-  wire d_clip_en = w2[`NH_VEC_CLIP_EN];
-  wire d_rq = d_op == `NH_VOP_REQUANT;
-  wire d_mp = (d_op == `NH_VOP_SILU) || (d_op == `NH_VOP_GELU);
-  wire d_fn = (d_op == `NH_VOP_EXP) || (d_op == `NH_VOP_RECIP) || (d_op == `NH_VOP_RSQRT) ||
-      d_mp;
-  wire d_red = (d_op == `NH_VOP_RMAX) || (d_op == `NH_VOP_RSUM);
-  wire d_row = (d_op == `NH_VOP_SOFTMAX) || (d_op == `NH_VOP_LAYERNORM);
-  // The word itself is stored (a NaN keeps its payload): CVT, RMAX and RSUM
-  // to FP32 without the clip
-  // ATT_P1 items (nh_vec_att) store raw 32-bit words the same way.
-  // ATT_P1 (scores, states) and ATT_IMP (DELTA's sums) store raw words
-  wire d_att_p1 = (d_op == `NH_VOP_ATT_P1) || (d_op == `NH_VOP_ATT_IMP);
-  wire d_pass = (((d_op == `NH_VOP_CVT) || d_red) && (d_out_fmt == `NH_VF_FP32) && !d_clip_en) ||
-      d_att_p1;
-
-  reg [7:0] op_reg;
-  reg [1:0] a_fmt_reg;
-  reg [1:0] b_fmt_reg;
-  reg a_sgn_reg;
-  reg b_sgn_reg;
-  reg b_row_reg;
-  reg pcol_reg;
-  reg [15:0] rows_reg;
-  reg [15:0] cols_reg;
-  reg [WADDR_W-1:0] a_word_reg;
-  reg [WADDR_W-1:0] a_stride_reg;
-  reg [WADDR_W-1:0] b_word_reg;
-  reg [WADDR_W-1:0] b_stride_reg;
-  reg [WADDR_W-1:0] c_word_reg;
-  reg [WADDR_W-1:0] c_stride_reg;
-  reg [WADDR_W-1:0] p_word_reg;
-  reg [31:0] scale_reg;
-  reg [31:0] bias_reg;
-  reg k_rq;
-  reg k_red;
-  reg k_rmax;
-  reg k_row;
+  wire [7:0] op_reg;
+  wire [1:0] a_fmt_reg;
+  wire [1:0] b_fmt_reg;
+  wire a_sgn_reg;
+  wire b_sgn_reg;
+  wire b_row_reg;
+  wire pcol_reg;
+  wire [15:0] rows_reg;
+  wire [15:0] cols_reg;
   // Every row is one vector (the reduction unit's one-vector path)
-  reg one_reg;
+  wire one_reg;
+  wire [WADDR_W-1:0] a_word_reg;
+  wire [WADDR_W-1:0] a_stride_reg;
+  wire [WADDR_W-1:0] b_word_reg;
+  wire [WADDR_W-1:0] b_stride_reg;
+  wire [WADDR_W-1:0] c_word_reg;
+  wire [WADDR_W-1:0] c_stride_reg;
+  wire [WADDR_W-1:0] p_word_reg;
+  wire [31:0] scale_reg;
+  wire [31:0] bias_reg;
+  wire k_rq;
+  wire k_red;
+  wire k_rmax;
+  wire k_row;
+  // Transposed store's mode (nh_vec_eng_ocfg)
+  wire k_tct;
+  wire [1:0] k_glg;
 
-  always @(posedge clk) begin
-    if (eng_load) begin
-      op_reg <= d_op;
-      a_fmt_reg <= w2[`NH_VEC_A_FMT];
-      // The row operations walk A a second time in B's reader: pass 1
-      b_fmt_reg <= d_row ? w2[`NH_VEC_A_FMT] : w2[`NH_VEC_B_FMT];
-      a_sgn_reg <= w2[`NH_VEC_A_SIGNED];
-      b_sgn_reg <= d_row ? w2[`NH_VEC_A_SIGNED] : w2[`NH_VEC_B_SIGNED];
-      b_row_reg <= !d_row && (w2[`NH_VEC_B_MODE] == `NH_VB_ROW);
-      pcol_reg <= w2[`NH_VEC_PCOL];
-      rows_reg <= w3[`NH_VEC_ROWS];
-      cols_reg <= w3[`NH_VEC_COLS];
-      a_word_reg <= cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W];
-      a_stride_reg <= cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W];
-      b_word_reg <= d_row ? cmd_desc[`NH_VEC_A_ADDR_WORD*32+3+:WADDR_W] :
-          cmd_desc[`NH_VEC_B_ADDR_WORD*32+3+:WADDR_W];
-      b_stride_reg <= d_row ? cmd_desc[`NH_VEC_A_STRIDE_WORD*32+3+:WADDR_W] :
-          cmd_desc[`NH_VEC_B_STRIDE_WORD*32+3+:WADDR_W];
-      one_reg <= w3[`NH_VEC_COLS] <= VL_COLS;
-      c_word_reg <= cmd_desc[`NH_VEC_C_ADDR_WORD*32+3+:WADDR_W];
-      c_stride_reg <= cmd_desc[`NH_VEC_C_STRIDE_WORD*32+3+:WADDR_W];
-      p_word_reg <= cmd_desc[`NH_VEC_P_ADDR_WORD*32+3+:WADDR_W];
-      scale_reg <= cmd_desc[`NH_VEC_SCALE_WORD*32+:32];
-      bias_reg <= cmd_desc[`NH_VEC_BIAS_WORD*32+:32];
-    end
-  end
+  nh_vec_eng_kfld #(
+      .VEC_LANES   (VEC_LANES),
+      .SPAD_KB     (SPAD_KB),
+      .VEC_SP_LANES(VEC_SP_LANES)
+  ) u_kfld (
+      .clk         (clk),
+      .cmd_desc    (cmd_desc),
+      .eng_load    (eng_load),
+      .op_reg      (op_reg),
+      .a_fmt_reg   (a_fmt_reg),
+      .b_fmt_reg   (b_fmt_reg),
+      .a_sgn_reg   (a_sgn_reg),
+      .b_sgn_reg   (b_sgn_reg),
+      .b_row_reg   (b_row_reg),
+      .pcol_reg    (pcol_reg),
+      .rows_reg    (rows_reg),
+      .cols_reg    (cols_reg),
+      .one_reg     (one_reg),
+      .a_word_reg  (a_word_reg),
+      .a_stride_reg(a_stride_reg),
+      .b_word_reg  (b_word_reg),
+      .b_stride_reg(b_stride_reg),
+      .c_word_reg  (c_word_reg),
+      .c_stride_reg(c_stride_reg),
+      .p_word_reg  (p_word_reg),
+      .scale_reg   (scale_reg),
+      .bias_reg    (bias_reg),
+      .k_vf        (k_vf),
+      .k_pass      (k_pass),
+      .k_rq        (k_rq),
+      .k_red       (k_red),
+      .k_rmax      (k_rmax),
+      .k_row       (k_row),
+      .k_fmt       (k_fmt),
+      .k_fn        (k_fn),
+      .k_fnc       (k_fnc),
+      .k_silu      (k_silu),
+      .k_gelu      (k_gelu),
+      .k_smax      (k_smax),
+      .k_lnorm     (k_lnorm),
+      .k_f8        (k_f8),
+      .k_zp        (k_zp),
+      .k_thr_hi    (k_thr_hi),
+      .k_thr_lo    (k_thr_lo),
+      .k_out_hi    (k_out_hi),
+      .k_out_lo    (k_out_lo),
+      .k_clip      (k_clip),
+      .k_clip_lo   (k_clip_lo),
+      .k_clip_hi   (k_clip_hi),
+      .k_clip_inv  (k_clip_inv),
+      .k_trans     (k_trans),
+      .k_tct       (k_tct),
+      .k_glg       (k_glg)
+  );
+
 
   wire op_add = op_reg == `NH_VOP_ADD;
   wire op_mul = op_reg == `NH_VOP_MUL;
@@ -276,50 +283,6 @@ module nh_vec_eng #(
   wire use_bw = use_b || k_row;
   wire use_p = (op_aff && pcol_reg) || k_rq || k_lnorm;
 
-  // Output stage constants, FP32 clip and the transposed store's mode
-  wire k_tct;
-  wire [1:0] k_glg;
-
-  nh_vec_eng_ocfg #(
-      .VEC_LANES   (VEC_LANES),
-      .VEC_SP_LANES(VEC_SP_LANES)
-  ) u_ocfg (
-      .clk       (clk),
-      .cmd_desc  (cmd_desc),
-      .eng_load  (eng_load),
-      .k_f8      (k_f8),
-      .k_zp      (k_zp),
-      .k_thr_hi  (k_thr_hi),
-      .k_thr_lo  (k_thr_lo),
-      .k_out_hi  (k_out_hi),
-      .k_out_lo  (k_out_lo),
-      .k_clip    (k_clip),
-      .k_clip_lo (k_clip_lo),
-      .k_clip_hi (k_clip_hi),
-      .k_clip_inv(k_clip_inv),
-      .k_trans   (k_trans),
-      .k_tct     (k_tct),
-      .k_glg     (k_glg)
-  );
-
-  always @(posedge clk) begin
-    if (eng_load) begin
-      k_vf <= !d_rq && !d_pass;
-      k_red <= d_red;
-      k_rmax <= d_op == `NH_VOP_RMAX;
-      k_pass <= d_pass;
-      k_rq <= d_rq;
-      k_fmt <= d_att_p1 ? `NH_VF_FP32 : (d_out_f8 ? `NH_VF_INT8 : d_out_fmt);
-      k_fn <= d_fn;
-      k_fnc <= (d_op == `NH_VOP_EXP) ? `NH_FNU_EXP :
-          ((d_op == `NH_VOP_RECIP) ? `NH_FNU_RECIP : `NH_FNU_RSQRT);
-      k_silu <= d_op == `NH_VOP_SILU;
-      k_gelu <= d_op == `NH_VOP_GELU;
-      k_smax <= d_op == `NH_VOP_SOFTMAX;
-      k_lnorm <= d_op == `NH_VOP_LAYERNORM;
-      k_row <= d_row;
-    end
-  end
   // cross-module wires
   wire [NS-1:0] s_idle;
   wire [NS*WADDR_W-1:0] s_pois_word;
@@ -532,128 +495,67 @@ module nh_vec_eng #(
 
   // -------------------------------------------------------------------------
   // Row reductions (RMAX, RSUM from A; LAYERNORM's pass 1 from B): the
-  // vectors go to nh_vec_red; RMAX and RSUM row results are the items (one
-  // element, column 0 of C), their rows alternating between the unit's two
-  // sets. A poisoned vector closes its RMAX or RSUM row in the unit; that
-  // row's result is dropped. The row passes' pipeline results (pr_*) take
-  // the unit's input first. Row r uses set r mod 2 (the rows of each pass
-  // are in order; the tag is the pass); a row's pass 2 starts after its
-  // pass 1 result and the row two later only after its pass 3, so the set
-  // is free and the input ready for them (asserted).
+  // vectors go to nh_vec_red (nh_vec_eng_rred); RMAX and RSUM row results
+  // are the items (one element, column 0 of C), their rows alternating
+  // between the unit's two sets. A poisoned vector closes its RMAX or RSUM
+  // row in the unit; that row's result is dropped. The row passes' pipeline
+  // results (pr_*) take the unit's input first.
   // -------------------------------------------------------------------------
-  reg [1:0] rfirst_reg;
-  // Row parity of the next row into the unit, per pass (0: pass 1, RMAX,
-  // RSUM; 1: pass 2)
-  reg [1:0] ipar_reg;
-  reg [15:0] rfed_reg;
-  reg [15:0] rres_reg;
-  reg [15:0] prow_reg;
   wire red_idle;
-  wire [1:0] red_in_ready;
-  wire cr_ln = s1_v && !c_poison[1] && k_lnorm;
-  wire cr_valid = (run_reg && k_red && !pois_reg && c_valid[0]) || cr_ln;
-  wire red_in_valid = pr_valid || cr_valid;
-  wire red_pass = pr_sel && !pr_max;
-  wire red_set = ipar_reg[red_pass];
-  wire red_take = cr_valid && !pr_valid && red_in_ready[ipar_reg[0]] && !abort_req;
-  wire red_row_end = k_row ? c_row_end[1] : (c_row_end[0] || c_poison[0]);
-  wire pois_hit_r = red_take && k_red && c_poison[0];
+  wire red_take;
+  wire pois_hit_r;
+  wire red_pre;
+  wire red_last;
   // Row operations: the POISON stop comes when stream 2 reaches the row of
   // stream 1's poisoned word (at once when it is on that row)
   wire pois_hit_s = k_row && run_reg && s1_pois_reg && rp_same && !pois_reg && !abort_req;
   wire pois_hit = pois_hit_j || pois_hit_r || pois_hit_s;
-  wire red_pre = k_red && run_reg && red_out_valid && (!pois_reg || (rres_reg < prow_reg));
-  wire red_drop = k_red && pois_reg && red_out_valid && (rres_reg == prow_reg) && !abort_req;
-  wire red_out_ready = (take_n && k_red) || red_drop || k_row || k_att_p1;
-  assign it_end = pois_reg && (!k_red || (rres_reg > prow_reg));
-  // A poisoned row operation leaves rows open in the unit: it is cleared
-  // when the POISON item is taken (its in-flight items have left by then).
-  wire red_clr = take_end && k_row;
-  reg [VL-1:0] pr_en;
-  integer pe;
 
-  always @* begin
-    for (pe = 0; pe < VL; pe = pe + 1) begin
-      pr_en[pe] = pe < pr_tcnt;
-    end
-  end
-
-  // The operand vectors of a reduction: A's (RMAX, RSUM) or B's (pass 1)
-  wire [VL-1:0] cr_en = k_row ? c_en[VL+:VL] : c_en[0+:VL];
-  wire [VL*32-1:0] cr_data = k_row ? c_data[VL*32+:VL*32] : c_data[0+:VL*32];
-
-  nh_vec_red #(
-      .LANES(VEC_LANES),
-      .TAG_W(1)
-  ) u_red (
-      .clk      (clk),
-      .rst      (rst),
-      .abort_req(abort_req || red_clr),
-      .idle     (red_idle),
-      .in_valid (red_in_valid),
-      .in_ready (red_in_ready),
-      .in_set   (red_set),
-      .in_one   (one_reg || k_att_p1),
-      .in_free  (k_att_p1),
-      .in_op    (pr_sel ? pr_max : k_rmax),
-      .in_first (rfirst_reg[red_set]),
-      .in_last  (pr_sel ? pr_last : red_row_end),
-      .in_en    (pr_sel ? pr_en : cr_en),
-      .in_data  (pr_sel ? pr_data : cr_data),
-      .in_tag   (red_pass),
-      .out_valid(red_out_valid),
-      .out_ready(red_out_ready),
-      .out_value(red_out_value),
-      .out_tag  (red_out_tag)
+  nh_vec_eng_rred #(
+      .VEC_LANES(VEC_LANES)
+  ) u_rred (
+      .clk          (clk),
+      .rst          (rst),
+      .abort_req    (abort_req),
+      .eng_start    (eng_start),
+      .k_row        (k_row),
+      .k_red        (k_red),
+      .k_rmax       (k_rmax),
+      .k_lnorm      (k_lnorm),
+      .k_att_p1     (k_att_p1),
+      .k_one        (one_reg),
+      .rows         (rows_reg),
+      .run          (run_reg),
+      .pois         (pois_reg),
+      .s1_v         (s1_v),
+      .take_n       (take_n),
+      .take_end     (take_end),
+      .pois_other   (pois_hit_j || pois_hit_s),
+      .a_valid      (c_valid[0]),
+      .c_data       (c_data),
+      .c_en         (c_en),
+      .c_row_end    (c_row_end),
+      .c_poison     (c_poison),
+      .pr_valid     (pr_valid),
+      .pr_sel       (pr_sel),
+      .pr_data      (pr_data),
+      .pr_tcnt      (pr_tcnt),
+      .pr_last      (pr_last),
+      .pr_max       (pr_max),
+      .red_take     (red_take),
+      .pois_hit_r   (pois_hit_r),
+      .red_pre      (red_pre),
+      .it_end       (it_end),
+      .red_last     (red_last),
+      .red_out_valid(red_out_valid),
+      .red_out_value(red_out_value),
+      .red_out_tag  (red_out_tag),
+      .red_idle     (red_idle)
   );
 
-  wire pr_take = pr_valid && !abort_req;
   assign ar_valid = red_out_valid && k_att_p1;
   assign ar_value = red_out_value;
   assign ar_tag = red_out_tag;
-  integer rs;
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start || red_clr) begin
-      rfirst_reg <= 2'b11;
-      ipar_reg <= 2'b00;
-    end else begin
-      for (rs = 0; rs < 2; rs = rs + 1) begin
-        if (pr_take && (red_set == rs[0])) begin
-          rfirst_reg[rs] <= pr_last;
-        end else if (red_take && (red_set == rs[0])) begin
-          rfirst_reg[rs] <= red_row_end;
-        end
-      end
-      if (pr_take && pr_last) begin
-        ipar_reg[red_pass] <= !ipar_reg[red_pass];
-      end else if (red_take && red_row_end) begin
-        ipar_reg[0] <= !ipar_reg[0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || abort_req || eng_start) begin
-      rfed_reg <= 16'd0;
-      rres_reg <= 16'd0;
-    end else begin
-      if (red_take && red_row_end && !c_poison[0]) begin
-        rfed_reg <= rfed_reg + 16'd1;
-      end
-      if (red_out_valid && red_out_ready) begin
-        rres_reg <= rres_reg + 16'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pois_hit_r) begin
-      prow_reg <= rfed_reg;
-    end else if (pois_hit_j || pois_hit_s) begin
-      prow_reg <= 16'd0;
-    end
-  end
 
   // The vectors that end a row of stream 1 (SOFTMAX items, LAYERNORM
   // reductions) and a pass-row of stream 2
@@ -730,7 +632,7 @@ module nh_vec_eng #(
   assign ws_req = eng_start && (k_fn || k_row);
   assign ws_regions = (k_silu || k_gelu) ? 4'b0011 : ((op_exp || k_smax) ? 4'b0001 :
       (k_lnorm ? 4'b0000 : ((k_fnc == `NH_FNU_RECIP) ? 4'b0010 : 4'b1100)));
-  assign it_cpl = it_end || (k_red ? (rres_reg == rows_reg - 16'd1) : (c_last[0] && it_wr));
+  assign it_cpl = it_end || (k_red ? red_last : (c_last[0] && it_wr));
   assign it_status = it_end ? `NH_ST_POISON : `NH_ST_OK;
   assign eng_active = run_reg || !(&s_idle) || !red_idle || rp_busy;
   assign it_cst = c_stride_reg;
