@@ -130,7 +130,7 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
                  ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
-                 ``nh_vec_att_walk``, ``nh_vec_att_lane``,
+                 ``nh_vec_att_walk``, ``nh_vec_att_dp``, ``nh_vec_att_lane``,
                  ``nh_vec_att_p1w``, ``nh_vec_att_out``, ``nh_vec_att_isrc``,
                  ``nh_vec_att_item``, ``nh_vec_att_imp`` and
                  ``nh_vec_att_tok``; section "Attention VEC operations"):
@@ -2938,10 +2938,11 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       the ports and the wiring of the five modules below it
-                 (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_p1w``,
-                 ``nh_vec_att_out``)
+nh_vec_att       the ports and the wiring of ``nh_vec_att_ctl``,
+                 ``nh_vec_att_adm`` and ``nh_vec_att_dp``
+nh_vec_att_dp    the item datapath: the wiring of ``nh_vec_att_lane``
+                 and ``nh_vec_att_out`` (lane items, their scalars and the
+                 items to the pipeline)
 nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
                  word's address, the stop), the working-set request and
                  ``eng_active``; holds ``nh_vec_att_rows`` and
