@@ -139,6 +139,7 @@ rtl/vector/nh_vec_att_ctl.v
 rtl/vector/nh_vec_att_adm.v
 rtl/vector/nh_vec_att_p1w.v
 rtl/vector/nh_vec_att_out.v
+rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v

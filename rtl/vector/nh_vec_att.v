@@ -6,10 +6,11 @@
 // stop; nh_vec_att_adm the A and B readers with their walks (one per row;
 // ATT_IMP per group of GRP vectors and row, column-block-major) and the
 // admission of A vectors with its credits, the causal mask and the copy
-// form of DELTA and STREAM; nh_vec_att_lane the converted score vectors as
-// items that loop through the lanes (ATT_P1's chunk maximum and sum on the
-// stream engine's nh_vec_red); nh_vec_att_out the items to the pipeline
-// and ATT_IMP's token beats. A last item completes the command.
+// form of DELTA and STREAM; nh_vec_att_dp holds nh_vec_att_lane (the
+// converted score vectors as items that loop through the lanes, ATT_P1's
+// chunk maximum and sum on the stream engine's nh_vec_red) and
+// nh_vec_att_out (the items to the pipeline and ATT_IMP's token beats). A
+// last item completes the command.
 // Handshakes: it_valid/it_take against slot credits; ord_valid/ord_take/
 // ord_grant per lane; row_valid/row_ready; imp_tok_valid/ready.
 // Latency: start to first A read about ROWS + 2 cycles (+ state reads).
@@ -466,38 +467,12 @@ module nh_vec_att #(
   assign vec_progress = adm || adm_cp;
 
   // -------------------------------------------------------------------------
-  // The lanes (nh_vec_att_lane): converted score vectors as items that loop
-  // through the lanes, ATT_P1's chunk maxima and records, ATT_IMP's partials
-  // and results of register 8
+  // Item datapath (nh_vec_att_dp): the lanes (nh_vec_att_lane) with the
+  // converted score vectors as items that loop through the lanes, ATT_P1's
+  // chunk maxima and records, ATT_IMP's partials and results of register 8;
+  // the results (nh_vec_att_out): items to the pipeline, token beats
   // -------------------------------------------------------------------------
-  wire l_valid;
-  wire l_take;
-  wire [VL*32-1:0] l_x;
-  wire [VL*32-1:0] l_m;
-  wire [31:0] l_a;
-  wire [31:0] l_s;
-  wire [RPV*WADDR_W-1:0] l_row_word;
-  wire [RPV-1:0] l_row_en;
-  wire [RPV*COLS_W-1:0] l_cols;
-  wire l_c_half;
-  wire [CW-1:0] l_tcnt;
-  wire l_blk;
-  wire ls_valid;
-  wire [VL*32-1:0] ls_v;
-  wire [TAG_W-1:0] ls_tag;
-  // Checker signals: an ATT_IMP item's entry and its partial index
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire l_ent;
-  wire [GI_W-1:0] l_ent_gi;
-  wire dq_pop;
-  wire dq_valid;
-  wire mq_late;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ATT_P1's FIFO of -m' in the lane unit is read as each chunk's second
-  // entry (code 2, nh_vec_att_p1w) is taken, so it stays in step with the
-  // chunks (mq_late: a read found it empty)
-  nh_vec_att_lane #(
+  nh_vec_att_dp #(
       .ARRAY_COLS(ARRAY_COLS),
       .VEC_LANES (VEC_LANES),
       .SPAD_KB   (SPAD_KB),
@@ -505,85 +480,11 @@ module nh_vec_att #(
       .RW        (RW),
       .TAG_W     (TAG_W),
       .GRP       (GRP),
-      .GI_W      (GI_W)
-  ) u_lane (
-      .clk        (clk),
-      .rst        (rst),
-      .abort_req  (abort_req),
-      .eng_start  (eng_start),
-      .k_p1       (op_p1),
-      .k_imp      (op_imp),
-      .k_init     (init),
-      .k_scale    (scale),
-      .cbase      (cbase),
-      .row_m      (row_m),
-      .row_r      (row_r),
-      .in_valid   (adm),
-      .in_a       (av_si),
-      .in_en      (av_en),
-      .in_cmask   (av_cmask),
-      .in_tag     (in_tag),
-      .in_gi      (gi),
-      .in_gfirst  (av_gfirst),
-      .in_dinit   (dneed),
-      .in_d       (bv_d),
-      .l_room     (l_room),
-      .i_room     (li_room),
-      .d_room     (d_room),
-      .li_valid   (l_valid),
-      .li_take    (l_take),
-      .li_x       (l_x),
-      .li_m       (l_m),
-      .li_a       (l_a),
-      .li_s       (l_s),
-      .li_row_word(l_row_word),
-      .li_row_en  (l_row_en),
-      .li_cols    (l_cols),
-      .li_c_half  (l_c_half),
-      .li_tcnt    (l_tcnt),
-      .li_blk     (l_blk),
-      .acc_rd     (acc_rd || (op_p1 && it_take && (it_pass == 3'd2))),
-      .acc_v      (acc_v),
-      .pr_valid   (pr_valid),
-      .pr_data    (pr_data),
-      .ar_valid   (ar_valid),
-      .ar_value   (ar_value),
-      .ar_tag     (ar_tag),
-      .rec_valid  (rec_valid),
-      .rec_row    (rec_row),
-      .rec_cfirst (rec_cfirst),
-      .rec_clast  (rec_clast),
-      .rec_m      (rec_m),
-      .rec_mp     (rec_mp),
-      .cs_valid   (cs_valid),
-      .cs_value   (cs_value),
-      .s_valid    (ls_valid),
-      .s_v        (ls_v),
-      .s_tag      (ls_tag),
-      .ent        (l_ent),
-      .ent_gi     (l_ent_gi),
-      .dq_pop     (dq_pop),
-      .dq_valid   (dq_valid),
-      .mq_empty_rd(mq_late),
-      .cx_valid   (cx_valid),
-      .cx_data    (cx_data),
-      .cv_data    (cv_data),
-      .busy       (l_busy)
-  );
-
-  // -------------------------------------------------------------------------
-  // Results (nh_vec_att_out): items to the pipeline, token beats
-  // -------------------------------------------------------------------------
-  nh_vec_att_out #(
-      .ARRAY_COLS(ARRAY_COLS),
-      .VEC_LANES (VEC_LANES),
-      .SPAD_KB   (SPAD_KB),
-      .NR        (NR),
-      .RW        (RW),
+      .GI_W      (GI_W),
       .TI_W      (TI_W),
       .IDEPTH    (IDEPTH),
       .RDEPTH    (RDEPTH)
-  ) u_out (
+  ) u_dp (
       .clk          (clk),
       .rst          (rst),
       .abort_req    (abort_req),
@@ -591,6 +492,8 @@ module nh_vec_att #(
       .op_p1        (op_p1),
       .op_p2        (op_p2),
       .op_imp       (op_imp),
+      .init         (init),
+      .scale        (scale),
       .withb        (withb),
       .many         (many),
       .klist        (klist),
@@ -609,46 +512,58 @@ module nh_vec_att #(
       .all_done     (all_done),
       .cpl_push     (cpl_push),
       .pois         (pois),
-      .g_done       (g_done),
-      .a_idle       (a_idle),
+      .row_m        (row_m),
+      .row_r        (row_r),
       .st_push      (st_push),
       .st_row       (st_row),
       .st_m         (st_m),
       .st_l         (st_l),
       .adm          (adm),
       .av_si        (av_si),
+      .av_en        (av_en),
+      .av_cmask     (av_cmask),
+      .in_tag       (in_tag),
+      .gi           (gi),
+      .av_gfirst    (av_gfirst),
+      .dneed        (dneed),
+      .bv_d         (bv_d),
       .av_row       (av_row),
       .c0           (c0),
       .av_cnt       (av_cnt),
       .av_glast     (av_glast),
+      .av_pos       (av_pos),
       .adm_need     (adm_need),
-      .iocc         (iocc),
-      .z_due        (z2_due),
       .dcp          (dcp),
       .adm_cp       (adm_cp),
       .av_x         (av_x),
-      .av_pos       (av_pos),
       .cp_cnt       (cp_cnt),
       .cp_last      (cp_last),
-      .l_valid      (l_valid),
-      .l_take       (l_take),
-      .l_x          (l_x),
-      .l_m          (l_m),
-      .l_a          (l_a),
-      .l_s          (l_s),
-      .l_row_word   (l_row_word),
-      .l_row_en     (l_row_en),
-      .l_cols       (l_cols),
-      .l_c_half     (l_c_half),
-      .l_tcnt       (l_tcnt),
-      .l_blk        (l_blk),
-      .k_scale      (scale),
-      .mp_valid     (rec_valid),
-      .mp_value     (rec_mp),
-      .w_busy       (w_busy),
-      .ls_valid     (ls_valid),
-      .ls_v         (ls_v),
-      .ls_tag       (ls_tag),
+      .g_done       (g_done),
+      .a_idle       (a_idle),
+      .l_room       (l_room),
+      .li_room      (li_room),
+      .d_room       (d_room),
+      .imp_room     (imp_room),
+      .iocc         (iocc),
+      .z2_due       (z2_due),
+      .kb_valid     (kb_valid),
+      .kb_poison    (kb_poison),
+      .kb_data      (kb_data),
+      .kb_take      (kb_take),
+      .kl_pois      (kl_pois),
+      .pr_valid     (pr_valid),
+      .pr_data      (pr_data),
+      .ar_valid     (ar_valid),
+      .ar_value     (ar_value),
+      .ar_tag       (ar_tag),
+      .rec_valid    (rec_valid),
+      .rec_row      (rec_row),
+      .rec_cfirst   (rec_cfirst),
+      .rec_clast    (rec_clast),
+      .rec_m        (rec_m),
+      .rec_mp       (rec_mp),
+      .cs_valid     (cs_valid),
+      .cs_value     (cs_value),
       .it_valid     (it_valid),
       .it_take      (it_take),
       .it_x         (it_x),
@@ -667,18 +582,19 @@ module nh_vec_att #(
       .it_c_half    (it_c_half),
       .it_cpl       (it_cpl),
       .it_status    (it_status),
-      .imp_room     (imp_room),
-      .kb_valid     (kb_valid),
-      .kb_poison    (kb_poison),
-      .kb_data      (kb_data),
-      .kb_take      (kb_take),
-      .kl_pois      (kl_pois),
-      .imp_busy     (imp_busy),
+      .acc_rd       (acc_rd),
+      .acc_v        (acc_v),
       .imp_tok_valid(imp_tok_valid),
       .imp_tok_ready(imp_tok_ready),
       .imp_tok_pair (imp_tok_pair),
       .imp_tok_mask (imp_tok_mask),
-      .imp_tok_data (imp_tok_data)
+      .imp_tok_data (imp_tok_data),
+      .l_busy       (l_busy),
+      .w_busy       (w_busy),
+      .imp_busy     (imp_busy),
+      .cx_valid     (cx_valid),
+      .cx_data      (cx_data),
+      .cv_data      (cv_data)
   );
 
 endmodule
