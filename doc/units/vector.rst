@@ -45,9 +45,13 @@ Module           Function
 ================ ==============================================================
 nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core``, the abort's boundary
                  register ``abort_q``, the boundary gates and ``quiesced``
-nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
-                 ``nh_vec_att`` and the select between their items,
-                 ``nh_vec_ftab``; the metadata word of a VEC item
+nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_vops``,
+                 ``nh_vec_ftab``, the word address of each operand read
+                 response; the metadata word of a VEC item
+nh_vec_vops      VEC operations: ``nh_vec_eng``, ``nh_vec_att`` and the
+                 select between their items, operand reads, working-set
+                 and row-path requests and poison address (wiring and
+                 selects only)
 nh_vec_core      drain path and pipeline: ``nh_vec_intake``,
                  ``nh_vec_pipe``, ``nh_vec_out``; busy, progress and the
                  idle terms of quiesce
