@@ -145,6 +145,7 @@ rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v
 rtl/vector/nh_vec_imph.v
 rtl/vector/nh_vec_store.v
+rtl/vector/nh_vec_vops.v
 rtl/vector/nh_vec_seq.v
 rtl/vector/nh_vec_issue.v
 rtl/vector/nh_vec_intake.v

@@ -66,7 +66,7 @@ bind nh_vector nh_vector_chk #(
     .vec_rsp_valid(vec_rsp_valid),
     .prm_dl_last(u_core.u_intake.prm_dl_last),
     .ftab_dl_last(u_seq.ftab_dl_last),
-    .eng_rsp_due(u_seq.eng_rsp_due),
+    .eng_rsp_due(u_seq.u_vops.eng_rsp_due),
     .acc_rsp_due(u_core.u_intake.u_issue.acc_rsp_due),
     .tile_acc_en(u_core.u_intake.u_issue.tile_acc_en),
     .acc_head_valid(u_core.u_intake.u_issue.acc_head_valid),
