@@ -83,16 +83,16 @@ SYN_INST_vec_ftab      := u_top.u_vector.u_seq.u_ftab
 SYN_PORT_PCT_vec_ftab  := 10
 SYN_RAMS_vec_ftab      := 1
 SYN_TOP_vec_src        := nh_vec_src
-SYN_INST_vec_src       := u_top.u_vector.u_seq.u_eng.u_walk.g_walk[0].u_src
+SYN_INST_vec_src       := u_top.u_vector.u_seq.u_vops.u_eng.u_walk.g_walk[0].u_src
 SYN_PORT_PCT_vec_src   := 10
 SYN_TOP_vec_unpack     := nh_vec_unpack
-SYN_INST_vec_unpack    := u_top.u_vector.u_seq.u_eng.u_walk.g_walk[0].u_unpack
+SYN_INST_vec_unpack    := u_top.u_vector.u_seq.u_vops.u_eng.u_walk.g_walk[0].u_unpack
 SYN_PORT_PCT_vec_unpack := 10
 SYN_TOP_vec_incvt      := nh_vec_incvt
-SYN_INST_vec_incvt     := u_top.u_vector.u_seq.u_eng.u_walk.g_cvt[0].u_incvt
+SYN_INST_vec_incvt     := u_top.u_vector.u_seq.u_vops.u_eng.u_walk.g_cvt[0].u_incvt
 SYN_PORT_PCT_vec_incvt := 10
 SYN_TOP_vec_eng        := nh_vec_eng
-SYN_INST_vec_eng       := u_top.u_vector.u_seq.u_eng
+SYN_INST_vec_eng       := u_top.u_vector.u_seq.u_vops.u_eng
 SYN_PORT_PCT_vec_eng   := 10
 # The whole vector unit, its function table as a macro; it sits between
 # registered unit ports, so 40% as for the units.
@@ -114,12 +114,12 @@ SYN_PORT_PCT_vec_ftws  := 10
 # Attention VEC operations (readers, datapath, row scalars, token beats),
 # inside the vector unit.
 SYN_TOP_vec_att        := nh_vec_att
-SYN_INST_vec_att       := u_top.u_vector.u_seq.u_att
+SYN_INST_vec_att       := u_top.u_vector.u_seq.u_vops.u_att
 SYN_PORT_PCT_vec_att   := 10
 # ATT_P2 and ATT_IMP on the lanes: input conversion, lane items, ATT_IMP's
 # partials (inside nh_vec_att).
 SYN_TOP_vec_att_lane   := nh_vec_att_lane
-SYN_INST_vec_att_lane  := u_top.u_vector.u_seq.u_att.u_lane
+SYN_INST_vec_att_lane  := u_top.u_vector.u_seq.u_vops.u_att.u_dp.u_lane
 SYN_PORT_PCT_vec_att_lane := 10
 # Multi-pass sequencing (SILU, GELU) with its two operand FIFOs (inside the
 # vector unit: 10%).
@@ -128,7 +128,7 @@ SYN_INST_vec_mpass     := u_top.u_vector.u_core.u_pipe.u_mpass
 SYN_PORT_PCT_vec_mpass := 10
 # Row-reduction unit of the VEC stream engine.
 SYN_TOP_vec_red        := nh_vec_red
-SYN_INST_vec_red       := u_top.u_vector.u_seq.u_eng.u_red
+SYN_INST_vec_red       := u_top.u_vector.u_seq.u_vops.u_eng.u_rred.u_red
 SYN_PORT_PCT_vec_red   := 10
 SYN_TOP_spad_bank      := nh_spad_bank
 SYN_INST_spad_bank     := u_top.u_spad.g_bank[0].u_bank
