@@ -3356,6 +3356,22 @@ row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
 -399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
 ``nh_vec_store``; that copy was not simulated.
 
+What was run on the splits of ``nh_vec_eng`` (``nh_vec_eng_kfld``,
+``nh_vec_eng_rred``), ``nh_vec_att`` (``nh_vec_att_dp``) and ``nh_vec_seq``
+(``nh_vec_vops``), which move registers, logic and instances into modules
+of their own with no change of behaviour intended: Verilator ``-Wall``,
+slang and the format check pass on the smallcell; ``run_mutants.py
+check``: every mutant in use still applies (none is in the moved lines).
+In the suite (smallcell, every checker bound, the checkers' signals taken
+from the new instances) the selection of the names vec, attn, softmax,
+layernorm, drain and fp8_out, 64 tests (55 simulations and nine model
+suites), passes on the design before the splits and after them, and each
+simulation ends at the same simulated time with the same cycle figures in
+its log (198 log lines that name a cycle count, compared line by line).
+This compares end times and logged figures, not every output in every
+cycle. Not run: the rest of the suite, the macrocell lint and tests, the
+formal checks.
+
 What was run on ATT_P1's three lane cycles (``nh_vec_att_p1w``, the pass
 codes 6 and 2 of ``nh_vec_mpass``) and its update of ``l`` on three chains
 (``nh_vec_att_scl``, 32 chunk credits), together with LAYERNORM's AM
