@@ -88,20 +88,23 @@ module nh_vec_att_dp #(
     input wire cp_last,
     input wire g_done,
     input wire a_idle,
-    // Credits of the admission: lane items, partials, start vectors, result entries, items in flight, a zero item due
+    // Room for the admission (lane items, partials, start vectors, a group's
+    // sums), the result entries in use, zero items still to generate
     output wire l_room,
     output wire li_room,
     output wire d_room,
     output wire imp_room,
     output wire [ICNT_W-1:0] iocc,
     output wire z2_due,
-    // ATT_IMP's key-list beats (K_LIST) and their poison
+    // ATT_IMP's keep list (the B reader's vectors) and a poisoned keep-list
+    // word
     input wire kb_valid,
     input wire kb_poison,
     input wire [VEC_LANES*32-1:0] kb_data,
     output wire kb_take,
     output wire kl_pois,
-    // ATT_P1: register 8's results, the reduction unit's results, the chunk records and sums to nh_vec_att_ctl
+    // Register 8's results, the reduction unit's results (ATT_P1) and the
+    // chunk records and sums to nh_vec_att_ctl
     input wire pr_valid,
     input wire [VEC_LANES*32-1:0] pr_data,
     input wire ar_valid,
