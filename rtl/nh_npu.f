@@ -123,6 +123,8 @@ rtl/vector/nh_vec_rowp.v
 rtl/vector/nh_vec_eng_walk.v
 rtl/vector/nh_vec_eng_ocfg.v
 rtl/vector/nh_vec_eng_item.v
+rtl/vector/nh_vec_eng_kfld.v
+rtl/vector/nh_vec_eng_rred.v
 rtl/vector/nh_vec_eng.v
 rtl/vector/nh_vec_att_scl.v
 rtl/vector/nh_vec_att_tok.v
@@ -137,11 +139,13 @@ rtl/vector/nh_vec_att_ctl.v
 rtl/vector/nh_vec_att_adm.v
 rtl/vector/nh_vec_att_p1w.v
 rtl/vector/nh_vec_att_out.v
+rtl/vector/nh_vec_att_dp.v
 rtl/vector/nh_vec_att.v
 rtl/vector/nh_vec_ctbuf.v
 rtl/vector/nh_vec_acc.v
 rtl/vector/nh_vec_imph.v
 rtl/vector/nh_vec_store.v
+rtl/vector/nh_vec_vops.v
 rtl/vector/nh_vec_seq.v
 rtl/vector/nh_vec_issue.v
 rtl/vector/nh_vec_intake.v

@@ -45,9 +45,13 @@ Module           Function
 ================ ==============================================================
 nh_vector        top: ``nh_vec_seq`` and ``nh_vec_core``, the abort's boundary
                  register ``abort_q``, the boundary gates and ``quiesced``
-nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_eng``,
-                 ``nh_vec_att`` and the select between their items,
-                 ``nh_vec_ftab``; the metadata word of a VEC item
+nh_vec_seq       VECTOR command side: ``nh_vec_cmd``, ``nh_vec_vops``,
+                 ``nh_vec_ftab``, the word address of each operand read
+                 response; the metadata word of a VEC item
+nh_vec_vops      VEC operations: ``nh_vec_eng``, ``nh_vec_att`` and the
+                 select between their items, operand reads, working-set
+                 and row-path requests and poison address (wiring and
+                 selects only)
 nh_vec_core      drain path and pipeline: ``nh_vec_intake``,
                  ``nh_vec_pipe``, ``nh_vec_out``; busy, progress and the
                  idle terms of quiesce
@@ -91,8 +95,20 @@ nh_vec_acc       ACC_C partial reads (ordered after earlier tiles' stores),
                  their FIFO and the bias add
 nh_vec_imph      IMP_HEAD head sums (one FP32 adder per column), send
                  buffer and the ``imp_head_*`` stream
-nh_vec_eng       VEC stream engine: command fields, join, row passes,
-                 row reductions (``nh_vec_red``), poison
+nh_vec_eng       VEC stream engine: join, stream 1 of the row passes,
+                 run and poison control, the items' pass codes and
+                 completion; holds ``nh_vec_eng_kfld``,
+                 ``nh_vec_eng_walk``, ``nh_vec_rowp``, ``nh_vec_eng_rred``
+                 and ``nh_vec_eng_item``
+nh_vec_eng_kfld  a VEC's command fields sampled at acceptance (operand
+                 formats, addresses, strides, sizes, scale and bias) and the
+                 command constants (path, output format, function and
+                 operation flags); holds ``nh_vec_eng_ocfg``
+nh_vec_eng_rred  row reductions of the stream engine: ``nh_vec_red``, the
+                 select of its input (pipeline results first, then A's or
+                 B's vectors), the row sets and first flags, the counts of
+                 rows fed and results taken, the poisoned row and the gate
+                 of the POISON item
 nh_vec_eng_walk  the walks of A, B and P (``nh_vec_src``, ``nh_vec_unpack``,
                  ``nh_vec_incvt``), their read port sharing, P gather
 nh_vec_eng_ocfg  a VEC's output configuration: the output stage's constants,
@@ -118,7 +134,7 @@ nh_vec_incvt     VEC input conversion (A and B in ``nh_vec_eng_walk``): INT8,
 nh_vec_att       the attention VEC operations ATT_P1, ATT_FLAG, ATT_P2 and
                  ATT_IMP (with ``nh_vec_att_ctl``, ``nh_vec_att_rows``,
                  ``nh_vec_att_scl``, ``nh_vec_att_adm``, ``nh_vec_att_rd``,
-                 ``nh_vec_att_walk``, ``nh_vec_att_lane``,
+                 ``nh_vec_att_walk``, ``nh_vec_att_dp``, ``nh_vec_att_lane``,
                  ``nh_vec_att_p1w``, ``nh_vec_att_out``, ``nh_vec_att_isrc``,
                  ``nh_vec_att_item``, ``nh_vec_att_imp`` and
                  ``nh_vec_att_tok``; section "Attention VEC operations"):
@@ -2926,10 +2942,11 @@ not started.
 ================ ==============================================================
 Module           Function
 ================ ==============================================================
-nh_vec_att       the ports and the wiring of the five modules below it
-                 (``nh_vec_att_ctl``, ``nh_vec_att_adm``,
-                 ``nh_vec_att_lane``, ``nh_vec_att_p1w``,
-                 ``nh_vec_att_out``)
+nh_vec_att       the ports and the wiring of ``nh_vec_att_ctl``,
+                 ``nh_vec_att_adm`` and ``nh_vec_att_dp``
+nh_vec_att_dp    the item datapath: the wiring of ``nh_vec_att_lane``
+                 and ``nh_vec_att_out`` (lane items, their scalars and the
+                 items to the pipeline)
 nh_vec_att_ctl   command fields, phases, poison tracking (the first poisoned
                  word's address, the stop), the working-set request and
                  ``eng_active``; holds ``nh_vec_att_rows`` and
@@ -3338,6 +3355,22 @@ sets is cleared by the abort in the same cycle) and with the state-read
 row counter ``RW + 1`` bits wide, the same run on an unsaved copy gave
 -399.7 ps on the rest of the path, which lies in ``nh_vec_src`` and
 ``nh_vec_store``; that copy was not simulated.
+
+What was run on the splits of ``nh_vec_eng`` (``nh_vec_eng_kfld``,
+``nh_vec_eng_rred``), ``nh_vec_att`` (``nh_vec_att_dp``) and ``nh_vec_seq``
+(``nh_vec_vops``), which move registers, logic and instances into modules
+of their own with no change of behaviour intended: Verilator ``-Wall``,
+slang and the format check pass on the smallcell; ``run_mutants.py
+check``: every mutant in use still applies (none is in the moved lines).
+In the suite (smallcell, every checker bound, the checkers' signals taken
+from the new instances) the selection of the names vec, attn, softmax,
+layernorm, drain and fp8_out, 64 tests (55 simulations and nine model
+suites), passes on the design before the splits and after them, and each
+simulation ends at the same simulated time with the same cycle figures in
+its log (198 log lines that name a cycle count, compared line by line).
+This compares end times and logged figures, not every output in every
+cycle. Not run: the rest of the suite, the macrocell lint and tests, the
+formal checks.
 
 What was run on ATT_P1's three lane cycles (``nh_vec_att_p1w``, the pass
 codes 6 and 2 of ``nh_vec_mpass``) and its update of ``l`` on three chains
