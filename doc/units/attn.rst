@@ -767,17 +767,17 @@ updates of pairs not yet run are not written.
 Cycles of the prefill target (macrocell, 64 queries, 256 tokens, 4 heads,
 D = 64, INT8 keys, latency 100, CAUSAL clear: 8 pairs, each one QK^T and
 one PV of ``32*256*64`` MACs, 1,024 array cycles at the peak rate, and two
-ATT_P1 and two ATT_P2 of 16 rows of 256 positions). Measured on this
-release's design before the alternation of the fetch channels (below) by
-a run of the target's command (the operands and seed
-of ``test_attn_prefill_util``) in the top-level test environment outside
-the suite, from the engine-port issue and completion cycles of the ATTN
-and its sub-commands (cycles from the ATTN's issue): 48,634 cycles, MAC
-utilization 33.7%. In the suite on this release's design (its CI
-rehearsal, with the alternating channels and the vector unit's shared lane
-units) ``test_attn_prefill_util`` measures 50,956 cycles, 32.2%, and
-``test_attn_prefill_target`` the causal command at 25,421 cycles, 49.9%
-of it (limit 60%).
+ATT_P1 and two ATT_P2 of 16 rows of 256 positions). In the suite on this
+design (the CI rehearsal of @REH@) ``test_attn_prefill_util`` measures
+47,967 cycles, MAC utilization 34.2%, and ``test_attn_prefill_target``
+the causal command at 24,559 cycles with Q_POS0 = 64 (51.2% of it, limit
+60%) and 15,083 with Q_POS0 = 0. The phases below were taken on an earlier
+design of this release (before the alternation of the fetch channels, the
+vector unit's shared lane units and ATT_P1's three lane cycles) by a run of
+the target's command (the operands and seed of ``test_attn_prefill_util``)
+in the top-level test environment outside the suite, from the engine-port
+issue and completion cycles of the ATTN and its sub-commands (cycles from
+the ATTN's issue): 48,634 cycles, 33.7%. They were not taken again.
 
 ============ ============== ===============================================
 Phase        cycles         what runs
@@ -801,9 +801,9 @@ end          47,126 - 48,634 the last PV (1,504 cycles), completion
 
 The vector unit is the bound: 40,642 of the command's cycles are its
 passes, about 5,080 per pair against the array's 4,400. An ATT_P1 of 16
-rows of 256 positions takes 1,133 cycles alone in ``test_vec_rate``
-(against its bound of 671: the vector unit's ``l`` update of 8 cycles per
-chunk, a listed known failure of the vector unit), and both passes take up
+rows of 256 positions takes 823 cycles alone in ``test_vec_rate`` on this
+design (against its bound of 671, a listed known failure of the vector
+unit; 1,133 on the design of the table), and both passes take up
 to 780 cycles more while the next pair's QK^T drains into the same vector
 unit (the drain has priority) and shares the scratchpad. Below the vector
 unit the QK^T rate is the next bound: 16 tiles of 64 k-steps each, about
@@ -825,14 +825,11 @@ smallcell only, on a command of the same form scaled to it (4 heads of
 dimension 16, 32 tokens, 8 queries: 8 pairs, latency 100, the same
 measurement outside the suite, O checked against the model): 6,659
 cycles before, 6,271 with it, the first QK^T issued at cycle 1,098
-instead of 1,501. On the macrocell it was not measured; from the table it
-takes the K fetch from 3,627 to about 2,100 cycles, about 47,100 cycles
-and 34.8% for the target. Not built, estimated from the table: ATT_P1 and
-ATT_P2 over the 32 rows of a block with MANY (one operation per pass and
-pair instead of two) would take about 2,000 cycles of the passes' setups
-off. The figures of the table above are of the design before the
-alternation. The causal runs of ``test_attn_prefill_target`` (Q_POS0 = 64
-and 0) were not measured on this release's design.
+instead of 1,501; on the macrocell it is part of the design that the
+suite's figures above measure. Not built, estimated from the table: ATT_P1
+and ATT_P2 over the 32 rows of a block with MANY (one operation per pass
+and pair instead of two) would take about 2,000 cycles of the passes'
+setups off.
 
 Streamed keys and values (KV_STREAM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

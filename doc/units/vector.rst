@@ -492,6 +492,17 @@ in row ``r + 1``'s pass 1 stops admissions of row ``r + 1`` only, so that
 row ``r``'s later passes complete and are written before the POISON
 completion.
 
+Measured on this design (``test_vec_rate``, macrocell, 128 vectors per
+class and 64 for SOFTMAX and LAYERNORM, issue to completion, in the CI
+rehearsal of @REH@; a listed known failure): EXP to INT8 333 cycles (bound
+304), RECIP to BF16 519 (432), RSQRT to BF16 587 (432), SILU 597 (323),
+GELU 927 (380), SOFTMAX to BF16 1,729 (501), LAYERNORM to BF16 1,626
+(1,013) and ATT_P1 with ATT_INIT 823 (671) above their bounds; CVT 260
+(285), ADD 402 (413), MUL 516 (541), AFFINE 260 (285), the transposed CVT
+265 (285), ATT_P2 890 (959) and ATT_IMP 888 (959) within them. Figures
+given with a change's record further down ("What was run on ...") are of
+the design of that change.
+
 Numerics. Every ``fl`` of "Vector numerics" and of the attention
 sequencer page's "Numerics" is one operation of the lane's multiplier or
 adder, of the tree, of the row-scalar unit or of the function unit, in the
@@ -554,8 +565,9 @@ path. Macrocell, under the machine's lock: ``test_matmul_target`` (32,904
 cycles, as before), ``test_attn_target`` (222,173 cycles dense, 113,597
 with the keep list, as before), ``test_vec_drain_wait`` and
 ``test_bf16_macro`` pass;
-``test_vec_rate`` (a listed known failure) measured on this release's
-design in its CI rehearsal, issue to completion against its bound: EXP to
+``test_vec_rate`` (a listed known failure) measured on the design of
+that change in a CI rehearsal of it, issue to completion against its
+bound: EXP to
 INT8 333 cycles (374 before the direct function results, bound 304), RECIP
 to BF16 519 (647, 432), RSQRT to BF16 587 (715, 432), SILU 597 (323), GELU
 927 (380), SOFTMAX 1,729 (2,004 before the row overlap, 501), LAYERNORM
@@ -3424,8 +3436,9 @@ cycles, 0.511 of the causal-off command's 48,052, limit 0.6; Q_POS0 0:
 the keep list of 1,024 113,507, 0.511 of dense, limit 0.6; 222,173 and
 113,597 before). ATT_P1 takes about 5.4 cycles a vector once the bound's latency
 allowance is taken off, against its four read beats and three lane
-cycles; that excess was not analysed. The final design (the skipped
-multiply) was not run on the macrocell.
+cycles; that excess was not analysed. The design with the skipped
+multiply is this one: its macrocell figures are those given after the
+table of bounds above ("Measured on this design").
 
 Known weaknesses: ATT_P1's second entries hold a chunk's ``x`` for about
 35 cycles in a buffer of 16 vectors (a RAM of ``16 * (VEC_LANES * 32 +

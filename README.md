@@ -442,7 +442,7 @@ Every simulation figure below was measured by this release's CI rehearsal
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
 | pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,597 of 222,173; each run a process of its own); dense read-bus occupancy 60.8% | `test_attn_target` |
-| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 32.2% (50,956 cycles for 8,388,608 MACs, this release's design in its CI rehearsal): missed; causal 49.9% of it (25,421 cycles): met; earlier release 31.4% (52,125), causal 49.1% (25,603 cycles) | `test_attn_prefill_util`; `test_attn_prefill_target` |
+| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 34.2% (47,967 cycles for 8,388,608 MACs): missed; causal at Q_POS0 64 51.2% of it (24,559 cycles): met (both in the CI rehearsal of @REH@) | `test_attn_prefill_util`; `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -531,22 +531,16 @@ are reserved):
 Failing tests (also in `dv/known_failures.txt`, which gives the same
 reasons; `make test` runs them and counts them apart):
 - `test_attn_prefill_util` (macrocell): MAC utilization with CAUSAL clear
-  below the 0.5 of the target (0.341, 48,052 cycles, with ATT_P1 at three
-  lane cycles and its chains of `l` updates, measured before the update
-  skipped its multiply for a rescale factor of 1.0; 0.330, 49,720 cycles,
-  with the attention VEC operations on the lanes before that; 0.314 in the
-  earlier release).
+  below the 0.5 of the target: 0.342 (47,967 cycles) in the CI rehearsal
+  of @REH@ (see "Prefill attention" below).
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
-  LAYERNORM and ATT_P1 (figures and causes in `dv/known_failures.txt`;
-  ATT_P1 852 cycles against 671 at three lane cycles with its chains of
-  `l` updates, measured before the update skipped its multiply for a
-  rescale factor of 1.0, 1,186 at four lane cycles with one update at a
-  time, 1,133 on its own datapath before; ATT_P2 890 and ATT_IMP 888 meet
-  their 959; SOFTMAX 1,729 cycles against 501 and LAYERNORM 1,626 against
-  1,013 with its AM entries, 1,891 before them, from 2,004 and 2,549
-  before the row overlap); the transposed CVT meets its bound (265 cycles
-  against 285; 1,423 before the whole-word store).
+  LAYERNORM and ATT_P1; in the CI rehearsal of @REH@: EXP 333 cycles
+  (bound 304), RECIP 519 (432), RSQRT 587 (432), SILU 597 (323), GELU 927
+  (380), SOFTMAX 1,729 (501), LAYERNORM 1,626 (1,013), ATT_P1 823 (671);
+  CVT, ADD, MUL, AFFINE, the transposed CVT, ATT_P2 and ATT_IMP within
+  their bounds (causes in `dv/known_failures.txt` and the vector unit
+  page).
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
@@ -609,24 +603,16 @@ Targets, sign-off and flow:
   64-bit RAM slices per side (eight RAM instances of the same bits instead
   of two); the macrocell was not synthesized with them.
 - Prefill attention: MAC utilization with CAUSAL clear below the 50% of
-  the target (`test_attn_prefill_util`, a listed known failure): 32.2%
-  (50,956 cycles) on this release's design in its CI rehearsal; 33.7%
-  (48,634 cycles) on the sequencer before its alternating fetch channels
-  and before the vector unit's shared lane units, measured outside the
-  suite on the target's command, where the phases were taken. The vector
-  unit bounds it: its 32 passes run
-  without a gap for 40,642 of the cycles (ATT_P1 of 16 rows of 256
-  positions 1,152 to 1,736 cycles, ATT_P2 877 to 1,655, slower while the
-  next QK^T drains into the same vector unit), and below it QK^T runs at
-  35% of the array's peak (16 tiles of 64 k-steps); the attention page,
-  "Many queries (prefill)", has the phases. A split slot rule in the
-  sequencer was built and taken out (no gain with the vector unit busy
-  throughout); the K and V chunks now alternate between the two DMA
-  channels (smallcell, a command of the same form: 6,659 to 6,271 cycles),
-  estimated at about 34.8% for the target, not measured on the
-  macrocell. The causal command met its 60% in the earlier release
-  (49.1% at Q_POS0 64, `test_attn_prefill_target`); it was not run on
-  this design.
+  the target (`test_attn_prefill_util`, a listed known failure): 34.2%
+  (47,967 cycles) in the CI rehearsal of @REH@; the causal command meets
+  its 60% there (`test_attn_prefill_target`: 24,559 cycles at Q_POS0 64,
+  51.2% of it; 15,083 at Q_POS0 0). The vector unit bounds it: its passes
+  run without a gap for most of the command, and below it QK^T runs at
+  about a third of the array's peak (16 tiles of 64 k-steps); the
+  attention page, "Many queries (prefill)", has the phases, taken on an
+  earlier design of this release outside the suite. A split slot rule in
+  the sequencer was built and taken out (no gain with the vector unit busy
+  throughout).
 - Attention decode: the dense single-query run of the target keeps the AXI
   read data bus 60.8% busy over the command (222,173 cycles for 135,168 R
   beats), below the 80% the specification asks of it (a "should"): the
@@ -796,11 +782,10 @@ Targets, sign-off and flow:
   `test_attn_prefill_target` instead of twice (see "Build and test"): the
   two parts took 282 and 250 s of CPU on the macrocell, against 543 s for
   the whole former target module run beside them and 298 s for the
-  utilization module in the last expected times; the causal-off run's
-  49,720 cycles and the causal run at Q_POS0 0 (15,520) are unchanged,
-  the causal run at Q_POS0 64 takes 26,062 cycles in its own simulation
-  against 26,117 after the causal-off run (0.524 and 0.525 of causal off,
-  limit 0.60); the macrocell elaboration can start beside the last phase
+  utilization module in the last expected times, with the same cycle
+  figures for the causal-off run and the causal run at Q_POS0 0 (the
+  causal run at Q_POS0 64, now a simulation of its own, ends 55 cycles
+  earlier); the macrocell elaboration can start beside the last phase
   of the suite (see "Build and test"); one task drives the five stall
   patterns of each AXI agent (identical simulation logs of twelve
   smallcell tests; 0 to about 10% less CPU on those with stalls:
@@ -924,11 +909,10 @@ Weaknesses:
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
-  its block or later); no test drives poison on this path. The macrocell's
-  whole-word path (32 column words, `RPV` 2) and the overlapped rows were
-  not simulated in the macrocell: `test_vec_rate`, which measures them, was
-  not run on this design, so its figures in `dv/known_failures.txt` are of
-  the design before.
+  its block or later); no test drives poison on this path. In the
+  macrocell the whole-word path (32 column words, `RPV` 2) and the
+  overlapped rows run in `test_vec_rate` only (the transposed CVT and the
+  row operations of its cases).
 - SOFTMAX and LAYERNORM: pass 1 runs at one vector per cycle, passes 2 and
   3 loop through the lane's register 1 (five to six pipeline cycles per
   vector for INT8 and BF16 rows); the next row's pass 1 is overlapped with
