@@ -3372,8 +3372,11 @@ This compares end times and logged figures, not every output in every
 cycle. ``make syn-block-vec_eng`` (smallcell parameters, flattened):
 73,401 cells, 9,450 um2, worst slack +685.7 ps (in2reg) after the splits;
 73,264 cells, 9,440 um2, +676.5 ps on the design before them, in the same
-series of runs on a loaded machine. Not run: the rest of the suite, the
-macrocell lint and tests, the formal checks, the other blocks' synthesis.
+series of runs on a loaded machine. ``make syn-block-vec_att``: 115,132
+cells, 16,600 um2, worst slack +223.3 ps (in2reg) after the splits; not
+run on the design before them, so not compared. Not run: the rest of the
+suite, the macrocell lint and tests, the formal checks, the other blocks'
+synthesis.
 
 What was run on ATT_P1's three lane cycles (``nh_vec_att_p1w``, the pass
 codes 6 and 2 of ``nh_vec_mpass``) and its update of ``l`` on three chains
