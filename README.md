@@ -983,24 +983,13 @@ Weaknesses:
   cycles) are the candidates.
 - Lines of logic (lines that are neither blank nor comments, port and
   wire declarations included) against the coding standard's "about 600":
-  `nh_vec_eng` 638 (with the ports of the shared input conversion) and
-  `nh_vec_seq` 630 are just past it and not split (`nh_vec_core` is 520
-  after the split of `nh_vec_intake`, 355, its parameter prefetch and
-  issue; `nh_opseq` 573 after the split of `nh_opseq_intake`, 260, its
-  command intake); `nh_npu_top` has 1,312 such lines,
-  of them 793 named port connections of its unit instances and 309 wire
-  declarations, and 22 statements of logic (assignments and always
-  blocks), and is not split. Within it after this release's splits:
-  `nh_vec_att` 595 (872 before; its control, admission and item select
-  are `nh_vec_att_ctl`, `_adm` and `_out`), `nh_opseq_emit` 526 (its edge
-  skew is `nh_opseq_skew`), `nh_topk` 564 (its search state is
-  `nh_topk_search`), `nh_opseq` 573 (615 before; its command intake,
-  the command and keep-list header instances with the OPA lane 0 sharing,
-  is `nh_opseq_intake`, 260) and the attention sequencer (`nh_attn` 599,
-  `nh_attn_sched` 594, `nh_attn_many` 581, `nh_attn_setup` 573); `nh_dma_dp`
-  (597) and `nh_dma_walk` (587) are close to it. Some moved code of the
-  attention sequencer (`nh_attn_many`, `nh_attn_seq`, `nh_attn_many_rfq`)
-  still declares several names in one statement.
+  every module but `nh_npu_top` is below it (the largest `nh_dma_dp` 597,
+  `nh_dma_walk` 587, `nh_opseq` 573, `nh_topk` 564, `nh_vec_eng` 555);
+  `nh_npu_top` has 1,316 such lines, most of them named port connections
+  of its unit instances and wire declarations, with few statements of
+  logic, and is not split. Some moved code of the attention sequencer
+  (`nh_attn_many`, `nh_attn_seq`, `nh_attn_many_rfq`) still declares
+  several names in one statement.
 - MANY's refetch walkers scan a pair's rows one per cycle (at most
   ARRAY_ROWS cycles per pair and stage); with one kept head PV(j) waits
   for the PVRs of pair j - 1 (the head-table order); the split slot rule
