@@ -453,15 +453,15 @@ placement; commands and per-module tables in `doc/synthesis.rst`):
 | lockstep comparator of the command processor pair (smallcell: shadow input delay lines, main output delay lines, compare, event, self-test); the pair | 8,744 cells, 1,510 um2, slack +983.6 ps (in2reg; the compare reg2reg +1,884.5 ps); one copy (`make syn-block-cmdproc`, the main copy, on this design) 37,974 cells, 7,360 um2, +359.8 ps; the pair about 84,700 cells and 16,230 um2 (two copies plus the comparator, not synthesized as one block) | `make syn-block-cp_lscmp`, `-cmdproc` |
 | register unit alone (AXI4-Lite slave, bridge, register file with LS_INJ, fault manager with 8 fault ports); fault manager alone | 19,379 cells, 2,700 um2, +1,090.0 ps on this release's design (18,714 cells, +1,058.5 ps with 7 fault ports; the bridge's crossing paths checked against one destination period); 12,348 cells, +1,014.7 ps with 7 fault ports (not run again) | `make syn-block-regs`, `-fault_mgr` |
 | DMA alone (smallcell), shared keep-list reader, window, split into control and data sides, event of a descriptor dropped by an abort | 70,202 cells flattened (69,570 without the dropped descriptor's event, 69,773 before the split, 76,135 with hierarchy; 123,210 before the second area attempt), timing met (reg2reg 469.6 ps; the 0.0 ps summary is a latch borrow) | `make syn-block-dma` |
-| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,244 cells, 6,000 um2, slack +127.0 ps after the command intake's split into `nh_opseq_intake` and the skew's delay lines (38,444 cells, +108.8 ps before them in the same series); 38,499 cells, 6,020 um2, slack +94.2 ps with FP8 inputs and the INT4 upper-half test carried with the tile order entry (37,716 cells, 5,950 um2, +88.0 ps before both in the same series of runs); 37,716 cells, 5,950 um2, slack +88.0 ps with IMP_HEAD's one-head form (two tile-information fields; 37,694 cells, 5,930 um2, +63.3 ps before it in the same series of runs); 37,847 cells, slack 215.9 ps with the head-mask and BF16 zero-point check of this release (37,590 cells, 88.4 ps before them; 36,247 cells, 158.9 ps before INT4 on the same machine; 36,753 cells, 163.7 ps in the earlier release figure) | `make syn-block-opseq` |
+| operand sequencer alone (smallcell), with INT4 weights (two tile entries per INT4 tile, 4-bit zero points, nibble selection) and the split into `nh_opseq_datapath` | 38,267 cells, 6,010 um2, slack +77.8 ps on this design (FP8 outputs, the command intake's split into `nh_opseq_intake` and the skew's delay lines; 38,499 cells, +94.2 ps in the earlier figure of this release) | `make syn-block-opseq` |
 | SELECT engine (smallcell): whole, importance tables (after their split), selector, the selector's probability-mass histogram | 38,846 cells, +219.7 ps with the probability-mass select (34,970 cells, +211.5 ps before it); 16,828 cells, +158.8 ps (not run again); 19,613 cells, +185.8 ps (16,117 cells, +142.1 ps before); 3,934 cells, +1,137.1 ps (10% port delays) | `make syn-block-select`, `-imptab`, `-topk`, `-topk_hist` |
 | PE pair with BF16 and INT4 weights (a 9x5 multiplier and a second 32-bit adder per PE); 4x4 array with both | 5,942 cells, 644.0 ps (4,902 cells, 563.2 ps before INT4; the same again in this release's area attempt, whose two forms gave 6,008 and 6,096 cells and are not in the design); 46,715 cells, 493.4 ps (37,738 cells, 531.4 ps before INT4: above the 40,000 of the layout rule) | `make syn-block-pe_pair`, `-array_small` |
 | MAC array with its drain control, the macrocell's parameters (32x16, 32 lanes), hierarchy kept as `make synth` keeps it | 1,948,094 cells, 246,000 um2; reg2reg +723.1 ps, gated clock +699.0 ps (the 0.0 ps worst is an in2reg latch borrow) with the drain shift and bank copies as flops of their own (1,948,027 cells, -893.7 ps and -34.0 ps before, from the merged bank-select flop's 2,097 loads) | `make syn-block-array_macro SYN_PATHS=10` |
 | vector lane with one FP32 multiplier and adder shared by the drain and the VEC items; function-table load engine | 18,419 cells, 634.0 ps with the FP8 output conversion (reg2reg 856.6 ps through the conversion's shift select; 18,591 cells, 678.6 ps, reg2reg 910.6 ps before it in the same series of runs); 18,591 cells, 678.6 ps (23,633 cells, 820.5 ps with the VEC items' own multiplier and adder; 16,795 without the VEC path, 8,667 INT8 only); 560 cells, 1,812.1 ps | `make syn-block-vec_lane`, `-vec_ftab` |
-| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,697 cells, 9,480 um2, 667.8 ps with B's conversion shared with the attention lanes and the readers' single poisoned-word registers (74,403 cells before); 74,403 cells, 9,570 um2, 704.2 ps with the overlapped row passes, the pipelined reduction tree and the row-group walks of the whole-word transposed store (63,317 cells, 671.5 ps on the design before them, the same day); 63,580 cells, 8,190 um2, 717.7 ps after the split into `nh_vec_eng_walk` and `nh_vec_eng_item` and the abort-free reduction selects (63,678 cells, 796.1 ps before; measured on the function unit's first abort change, the final one differs only in the function unit) | `make syn-block-vec_eng` |
+| VEC stream engine (smallcell: walks, formers, conversions, row-reduction unit, row-pass controller of SOFTMAX and LAYERNORM, the VECTOR window's first-item reads) | 73,401 cells, 9,450 um2, +685.7 ps on this design (the FP8 output format, LAYERNORM's AM entries, B's conversion shared with the attention lanes, the split into `nh_vec_eng_kfld` and `nh_vec_eng_rred`; 74,403 cells, 704.2 ps in the earlier figure of this release) | `make syn-block-vec_eng` |
 | function evaluation unit, 4 lanes (gated working set and stage registers through `nh_cg_reg`); row-reduction unit, 4 lanes (32 lanes flat; 32 lanes with the hierarchy kept, as the macrocell maps it) | 68,783 cells, 10,700 um2, 673.1 ps with the abort input (68,256 cells, 569.1 ps before; 92,819 cells and 863.3 ps before the earlier area change; its 32-lane figure, 582,408 cells, is of the design before it; measured on the first form of the abort input, which also cleared the row path); 28,253 cells, 813.4 ps with the pipelined tree levels, two interleaved rows and one-vector rows (23,929 cells, 913.3 ps before them, with the smallcell's `TAG_W` 1; the earlier 4-lane figures were of `TAG_W` 8; the 32-lane figures that follow are of the unit before the pipelined tree) (186,556 cells, 804.6 ps; 204,932 cells, 466.1 ps, which was -398.0 ps before the operand selects became registers) | `make syn-block-vec_fnu`, `-vec_red` (`SYN_PARAMS_vec_red="LANES=32 TAG_W=8"`, `FLATTEN=0`) |
-| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 37,358 cells, 5,040 um2, slack +289.4 ps with MANY's KV_STREAM form and its row-group correction (37,483 cells, +301.3 ps before the correction); 31,278 cells, 4,230 um2, slack +252.8 ps with MANY, NIBBLE and IMP_EN, split into modules with the parts of its two schedulers shared (42,355 cells, +104.2 ps before the split in the same series of runs, 42,385 cells, +79.3 ps in the release's run; 32,695 cells, +97.7 ps for the earlier release's MANY; 17,336 cells, 2,420 um2, +160.8 ps single query only); 169,623 cells, 22,500 um2, slack +541.8 ps on this release's design with DELTA and STREAM (155,576 cells, +561.6 ps before them) | `make syn-block-attn`, `-vec_att` |
-| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 426,237 cells, 58,100 um2; MET +148.2 ps (reg2reg in the reduction unit; in2reg +278.3 ps) with `abort_req` registered at the unit's boundary, the shared input conversion, the readers without row groups and the store's shared beat select (441,354 cells, -683.2 ps in2reg from `abort_req` before, same series of runs); 536,863 cells, 71,800 um2; -532.8 ps (VIOLATED, in2reg: `abort_req` through the attention walk into the attention row counter `u_att/u_rows/r_reg`; reg2reg +198.3 ps) on this release's design with the shared lane multiplier and adder, the row overlap, the pipelined tree, the whole-word transposed store, DELTA and STREAM (each alone on the design before them: 507,801 cells, -584.1 ps with the shared lane units; 549,845 cells, -632.1 ps with the row work; 532,684 cells, -484.4 ps before both) | `FLATTEN=0 make syn-block-vector` |
+| attention sequencer alone (smallcell); the attention VEC operations (smallcell lanes) | 37,358 cells, 5,040 um2, slack +289.4 ps on this design with MANY's KV_STREAM form (31,278 cells, +252.8 ps before it); 115,132 cells, 16,600 um2, +223.3 ps on this design with ATT_P1's three lane cycles (its buffers and chains of `l` updates), the shared input conversion and the readers without row groups (107,516 cells, +1,065.9 ps in the earlier figure of this release) | `make syn-block-attn`, `-vec_att` |
+| whole vector unit with the smallcell's parameters (`MAX_HEADS` 4, `MAX_TOKENS` 256), hierarchy kept (the flat run did not finish in 56 minutes) | 426,237 cells, 58,100 um2; MET +148.2 ps (reg2reg in the reduction unit; in2reg +278.3 ps) with `abort_req` registered at the unit's boundary, the shared input conversion, the readers without row groups and the store's shared beat select (441,354 cells, -683.2 ps in2reg from `abort_req` before, same series of runs); not run again with ATT_P1's three lane cycles (about 16,000 cells more in `make syn-block-vec_att`), the FP8 outputs and the splits | `FLATTEN=0 make syn-block-vector` |
 | register unit placed and routed with the minimum port delays (`make pnr-regs`, design of 01c5e6f, seven fault ports) | sign-off PASS: WC setup +716.7 / hold +27.3 ps, BC setup +1,098.0 / hold +10.5 ps; 19,187 nets routed, no detailed-route violation; 18,411 cells from the flow's synthesis, 257 hold buffers | `make pnr-regs` |
 | accumulator placed and routed with the minimum port delays (`make pnr-accum`) | sign-off PASS: WC setup +804.6 / hold +22.0 ps, BC setup +1,134.4 / hold +7.8 ps; 12,734 nets routed, no detailed-route violation; 12,592 cells from the flow's synthesis, no hold buffer | `make pnr-accum` |
 | lockstep comparator placed and routed with the minimum port delays (`make pnr-cp_lscmp`) | sign-off PASS: WC setup +810.4 / hold +15.0 ps, BC setup +1,165.8 / hold +0.8 ps; 13,103 nets routed, no detailed-route violation; 9,111 cells from the flow's synthesis, no hold buffer | `make pnr-cp_lscmp` |
@@ -579,9 +579,16 @@ Targets, sign-off and flow:
   estimated parasitics; detailed routing was stopped in its first
   iteration, at 80% with 8,750 violations open and 17.8 GB resident,
   after 3 h 23 min, to free memory for other runs; 41,130 cells in the
-  flow's synthesis, above the 40,000 of the layout rule); the other units (DMA,
-  scratchpad, operand sequencer, MAC array, vector unit, SELECT engine,
-  attention sequencer) were not laid out;
+  flow's synthesis, above the 40,000 of the layout rule); the attention
+  sequencer's layout (`make pnr-attn`, on commit 384595c, before this
+  round's streamed MANY form) did not reach its sign-off check either:
+  31,383 instances placed, clock tree built and global routing done with
+  WC setup +11.4 ps and no negative slack on estimated parasitics, but its
+  detailed routing was stopped twice by the machine's out-of-memory
+  handler at about 10.9 GB (beside other builds, in the first iteration,
+  at 80% with 5,143 violations open); the other units (DMA, scratchpad,
+  operand sequencer, MAC array, vector unit, SELECT engine) were not laid
+  out;
   gate-level simulation from random state (`make gls-test`), the macrocell half
   of coverage and a new draw of the 30 mutants on the release design were
   not run; continuous integration runs 16 of the 30 mutants (with all 30
@@ -646,7 +653,9 @@ Targets, sign-off and flow:
   (earlier: 443,666 cells and -731.0 ps before the split of `nh_vec_att`,
   536,998 cells and -518.6 ps before the attention operations moved onto
   the lanes). The flattened run of the whole unit has no figure (it did
-  not finish in 56 minutes earlier and was not run again).
+  not finish in 56 minutes earlier and was not run again). These whole-unit
+  figures are of the design before ATT_P1's three lane cycles, the FP8
+  outputs and the last splits, which were synthesized as blocks only.
 - Vector unit rework (area and rate): built as far as "Features not
   built" says; the whole unit's figure with its smallcell parameters is the
   one above (the shared lane multiplier and adder saved 24,883 cells, the
@@ -678,13 +687,14 @@ Targets, sign-off and flow:
   attempts (70,202 cells flattened after the split into control and data
   sides; 123,210 before the first attempt); the vector unit does not
   (426,237 cells with its smallcell parameters and the hierarchy kept,
-  `FLATTEN=0 make syn-block-vector`; 441,354 before the changes below):
-  the attention operations are 98,126
-  cells after the shared input conversion and the readers without row
-  groups (`make syn-block-vec_att`; 107,516 before, of them 29,300 their
-  lane interface, now 26,058, `make syn-block-vec_att_lane`; 169,623 with
-  their own datapath before that), the stream engine 73,697 (`make
-  syn-block-vec_eng`; 74,403 before), the function evaluation unit 68,256
+  `FLATTEN=0 make syn-block-vector`, on the design before ATT_P1's three
+  lane cycles; 441,354 before the changes below): the attention operations
+  are 115,132 cells on this design (`make syn-block-vec_att`; 98,126 after
+  the shared input conversion and the readers without row groups, then
+  about 16,000 more for ATT_P1's second-entry buffer and chains of `l`
+  updates; their lane interface 26,058, `make syn-block-vec_att_lane`),
+  the stream engine 73,401 (`make syn-block-vec_eng`), the function
+  evaluation unit 68,256
   after its area change (92,819 before: working-set words and stage
   registers as gated `nh_cg_reg`, one 128-word select per lane), the
   row-reduction unit 23,929 (`TAG_W` 1, as in the smallcell). What is left
