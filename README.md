@@ -871,8 +871,11 @@ Weaknesses:
   OUT_FMT is not extended (INT8 or BF16). The conversion's shift select
   costs about 54 ps on the lane's conversion path (reg2reg 856.6 ps
   against 910.6 ps, `make syn-block-vec_lane`); the whole vector unit and
-  the macrocell were not synthesized with it, and the macrocell was not
-  simulated with FP8 outputs in this change. The checksum of an INT8 or
+  the macrocell were not synthesized with it. The macrocell runs a subset
+  of the `test_fp8_out_*` cases (the smallcell all of them); in
+  `test_fp8_out_abort_drain` on the macrocell only one of its six aborts
+  lands inside a tile's drain, so that case has little margin. The
+  checksum of an INT8 or
   INT4-weight layer with an FP8 output is compared as for any output of
   those inputs (its sums are INT32).
 - Probability-mass SELECT: its second bin scan reads the histogram entries
