@@ -1013,8 +1013,10 @@ Weaknesses:
   decode scheduler's (the completion tracking, error state, offer register,
   K and V chunk counters and memory addresses are shared since the split),
   and its descriptor builder (`nh_attn_many_desc`) repeats field packing
-  of `nh_attn_desc` (one command runs at a time, so one set could serve
-  both); the attention sequencer's narrowed scratchpad and count widths
+  of `nh_attn_desc`, as the streamed form's `nh_attn_kvs_desc` and its
+  scheduler `nh_attn_kvs` repeat parts of both (the descriptor assembly,
+  the DMA chunk fields, the pick and the counters of issued and completed
+  sub-commands; one command runs at a time, so one set could serve all); the attention sequencer's narrowed scratchpad and count widths
   (`BADDR_W + 1` bits) are exact because the setup checks refuse every
   command out of range;
   `test_attn_many_refetch_slverr` repeats about 30 lines of
