@@ -274,7 +274,7 @@ M04    vector       control   test_gemm_random               killed (cycle watch
 M05    DMA          control   dma/test_dma_four_channels     killed (a_w_len)           143 s
 M06    common       datapath  spad/test_spad_random_traffic  killed (scoreboard)         66 s
 M07    DMA          control   dma/test_dma_halo              killed (scoreboard)        215 s
-M08    vector       control   test_abort_drain               killed (a_dr_last)         364 s
+M08    vector       control   test_int4_abort_drain          killed (a_dr_row0)          15 s
 M09    registers    datapath  test_reg_map                   killed (INJ_CTRL read)     440 s
 M10    registers    datapath  test_ecc_poison                killed (scoreboard)        403 s
 M11    cmdproc      datapath  test_fault_severity            killed (record status)     414 s
@@ -362,8 +362,16 @@ time-out came from the same channel) and is killed by
 channel 2's B responses arrive up to the time-out (on this release the
 DMA_TIMEOUT event came 1,404 cycles after the AW, limit 1,200); M08
 survived ``test_array_ecc_swap`` (abort with the drain row counter at zero)
-and is killed by ``test_abort_drain``, which aborts between two vectors of
-one tile; M24 survived ``dma/test_dma_abort`` (no halo) and is killed by
+and was killed by ``test_abort_drain``, which aborts between two vectors of
+one tile; since the vector unit's abort acts one cycle after ``abort_req``
+(its boundary register) M08 survives ``test_abort_drain`` too (in the
+continuous-integration rehearsal of this design: the one smallcell round
+that the test counts as inside a tile has the tile's last vector accepted
+in the cycle ``abort_req`` rises, which the vector unit still takes; with
+that cycle counted as the vector unit counts it, none of 16 smallcell
+rounds lands inside a tile), and is killed by ``test_int4_abort_drain``
+(``a_dr_row0``, the same mutant build; also by ``test_fp8_out_abort_drain``
+and ``test_attn_many_abort``, ``a_dr_last``); M24 survived ``dma/test_dma_abort`` (no halo) and is killed by
 ``test_abort_halo``, which aborts with halo fill operations queued; M09
 (``inj_double_next`` cleared when not written) survived
 ``test_ecc_poison`` and is killed by ``test_reg_map``, which reads INJ_CTRL

@@ -919,6 +919,17 @@ Weaknesses:
   `test_vector_during_drain` and `test_vec_fp_drain_mix` pass and
   `test_vec_rate` gives the figures of its known failure unchanged. No
   test measures the vector unit's abort-to-quiesced latency itself.
+- `test_abort_drain` and its INT4, BF16, FP8 and FP8-output variants
+  (`dv/env/nh_abort_drain.py`) count an abort as inside a tile from the
+  cycle `abort_req` rises, while the vector unit's abort acts one cycle
+  later (a drain vector accepted in that cycle still enters): a round can
+  count as inside a tile when for the vector unit the tile had ended. In
+  the smallcell `test_abort_drain`'s one such round is of that kind (with
+  the cycle counted as the vector unit counts it, none of 16 rounds lands
+  inside a tile), so it no longer kills mutant M08 (the drain row counter
+  not cleared by the abort), which `test_int4_abort_drain`,
+  `test_fp8_out_abort_drain` and `test_attn_many_abort` kill; the
+  detection and the stimulus are not yet corrected.
 - Transposed VEC stores of whole words (the corner-turn path): a poisoned
   operand word leaves written the column blocks of its row group that came
   before it in the walk, rows after the poisoned row included (nothing of
