@@ -768,7 +768,7 @@ Cycles of the prefill target (macrocell, 64 queries, 256 tokens, 4 heads,
 D = 64, INT8 keys, latency 100, CAUSAL clear: 8 pairs, each one QK^T and
 one PV of ``32*256*64`` MACs, 1,024 array cycles at the peak rate, and two
 ATT_P1 and two ATT_P2 of 16 rows of 256 positions). In the suite on this
-design (the CI rehearsal of @REH@) ``test_attn_prefill_util`` measures
+design (the CI rehearsal of ff07400) ``test_attn_prefill_util`` measures
 47,967 cycles, MAC utilization 34.2%, and ``test_attn_prefill_target``
 the causal command at 24,559 cycles with Q_POS0 = 64 (51.2% of it, limit
 60%) and 15,083 with Q_POS0 = 0. The phases below were taken on an earlier

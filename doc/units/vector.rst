@@ -494,7 +494,7 @@ completion.
 
 Measured on this design (``test_vec_rate``, macrocell, 128 vectors per
 class and 64 for SOFTMAX and LAYERNORM, issue to completion, in the CI
-rehearsal of @REH@; a listed known failure): EXP to INT8 333 cycles (bound
+rehearsal of ff07400; a listed known failure): EXP to INT8 333 cycles (bound
 304), RECIP to BF16 519 (432), RSQRT to BF16 587 (432), SILU 597 (323),
 GELU 927 (380), SOFTMAX to BF16 1,729 (501), LAYERNORM to BF16 1,626
 (1,013) and ATT_P1 with ATT_INIT 823 (671) above their bounds; CVT 260

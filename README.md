@@ -331,51 +331,22 @@ unit benches and every coverage build have no block). Verilator 5.052 uses a
 parameterized block's library in the top model only when it is given a
 parameter file (`dv/env/nh_hier_params.vlt`, which declares nothing).
 
-CI rehearsals of this release, each `.ci/run` on a clean clone with an
-empty HOME on the 8-core machine with 23 GB and nothing else running:
-
-- Commit 6ff7c99, with all 30 mutants in `make mutants-ci`: every check
-  passed, in 3,759 s, past the 60 minutes the run must stay under. `make
-  test-coverage`: 353 passed, 0 failed, 2 listed known failures
-  (`test_vec_rate` and `test_attn_prefill_util` on the macrocell); suite
-  3,196 s wall, 16,657 s CPU (builds 3,672 s); `coverage (smallcell):
-  PASS`, 98.8% of the lines and 98.6% of the branches of `rtl/` (98.6% and
-  98.2% at the top level alone), 83 of 88 cover points hit, seven files
-  under 90% (`doc/coverage.rst`). `make mutants-ci`: the 30 mutants in use
-  ran in 2,400 s beside the suite, 29 killed and M12 equivalent. `make
-  lint`, `make formal` and `make elab` passed. So CI now runs the 16
-  mutants of `CI_MUTANTS`, whose builds the compiler cache serves (the nine
-  top-level mutants that change the model's root header rebuild every file
-  and took 340 to 735 s each); `make mutants` runs all 30.
-- Commit f7269d6 (`CI_MUTANTS` 16 of the 30; only documents and one
-  comment follow it): every check passed in 3,210 s, under the 60 minutes
-  and above the 30-minute aim. `make test-coverage`: 353 passed, 0 failed,
-  the same 2 listed known failures; suite 2,713 s wall, 17,197 s CPU
-  (builds 3,741 s); `coverage (smallcell): PASS` with the same figures.
-  `make mutants-ci`: the 16 killed in 489 s. `make lint`, `make formal`
-  and `make elab` passed.
-- Commit cb6c16a (this release's last code commit before documents: the
-  splits of `nh_vec_att`, `nh_opseq_emit` and `nh_topk` and the expected
-  times of the FP8 and probability-mass tests after 7ce3851), with nothing
-  else running: every check passed in 3,478 s, under the 60 minutes and
-  above the 30-minute aim. `make test-coverage`: 375 passed, 0 failed, the
-  same 2 listed known failures; suite 2,891 s wall, 20,028 s CPU (builds
-  3,582 s); `coverage (smallcell): PASS`, 98.9% of the lines and 98.7% of
-  the branches of `rtl/`, 87 of 93 cover points hit, seven files under
-  90%. `make mutants-ci`, `make lint`, `make formal` and `make elab`
-  passed.
-- Commit 7ce3851 (FP8 inputs, the probability-mass select, the attention
-  sequencer's split, the attention VEC operations on the lanes, the
-  runner's expected times; only documents and the constraints' reference
-  search follow it), run on the same machine while two other builds and
-  tests ran beside it (load average about 20): every check passed, in
-  4,414 s, past the 60 minutes on that loaded machine. `make
-  test-coverage`: 375 passed, 0 failed, the same 2 listed known failures;
-  suite 3,812 s wall, 17,416 s CPU (builds 2,694 s); `coverage
-  (smallcell): PASS`, 98.9% of the lines and 98.7% of the branches of
-  `rtl/`, 87 of 93 cover points, seven files under 90%. `make mutants-ci`:
-  the 16 killed in 460 s. `make lint`, `make formal` and `make elab`
-  passed.
+CI rehearsal of this design: `.ci/run` on a clean clone of ff07400 (only
+documents and the mutant table's named test for M08 follow it) with an
+empty HOME on the 8-core machine with 23 GB, a smallcell build and a few
+tests of the mutant M08 running beside it for about 15 minutes: 4,042 s,
+past the 60 minutes the run must stay under (listed). `make
+test-coverage`: 405 passed, 0 failed, 2 listed known failures
+(`test_vec_rate` and `test_attn_prefill_util` on the macrocell); suite
+3,986 s wall, 23,581 s CPU (builds 3,615 s, the macrocell top level 1,795
+s of them); `coverage (smallcell): PASS`, 98.8% of the lines and 98.6% of
+the branches of `rtl/`, 91 of 97 cover points hit, seven files under 90%
+(`doc/coverage.rst`). The macrocell elaboration ran beside the end of the
+suite (22.4 GB available). `make lint`, `make formal` and `make elab`
+passed. `make mutants-ci` failed: 15 of its 16 mutants killed, M08 not
+(its named test was `test_abort_drain`; see "Known issues"); with M08
+named with `test_int4_abort_drain` (92d9e02), `make mutants-ci` on a clean
+clone: @MUT@.
 
 The elaboration (`lint/elab.tcl`) checks the PE pair once, as a module of
 its own with the parameters of its instances, and each configuration with
@@ -398,9 +369,9 @@ work using about 11 GB of the machine, it was stopped inside `read_slang`
 (slang's own elaboration; `slang` alone on the macrocell used about 11
 GB), once by its 25-minute guard at 11.3 GB after 74 s of CPU (the page
 cache thrashing) and once at 13.9 GB after 85 s of CPU, to keep the
-machine from running out of memory. The flat macrocell run took 585 s and
-20.4 GB in the CI rehearsal of cb6c16a; so CI still needs a machine of at
-least 24 GB, and the macrocell elaboration must not meet the macrocell
+machine from running out of memory. Run alone on this design it passed in
+238 s with a 15.0 GB peak (585 s and 20.4 GB flat); so CI still needs a
+machine of at least 24 GB, and the macrocell elaboration must not meet the macrocell
 build (its compilers) or lint. A macrocell simulation holds only 0.13 to
 0.14 GB (the prefill target's parts) and the hierarchical macrocell
 Verilation 1.4 GB (1,821 s of CPU for the whole build, 540 s of it the
@@ -427,22 +398,22 @@ its ASAP7 platform).
 Simulation figures come from the tests named (Verilator, assertions on);
 `make test` runs them and fails when a target is missed (a target listed
 as a known failure is counted apart). Targets are the specification's.
-Every simulation figure below was measured by this release's CI rehearsal
+Every simulation figure below was measured by the CI rehearsal of ff07400
 (see "Build and test").
 
 | what (macrocell) | target | measured | test |
 |---|---|---|---|
 | INT8 256x256x256 matmul, operands resident, issue to completion | at most 38,000 cycles | 32,904 cycles (no empty k-step) | `test_matmul_target` |
 | BF16 256x256x256 matmul, same measure | reported beside INT8 (limit 76,000, the INT8 target times the MAC ratio) | 67,743 cycles (ideal 65,536; 2,040 empty k-step cycles in 255 gaps of 8, the two bank-conflicting groups of each tile) | `test_bf16_matmul_target` |
-| FP8 (E4M3 and E5M2) 256x256x256 matmul, same measure | at most 76,000 cycles (the BF16 bound; 65,536 ideal) | 65,695 cycles for each format (no empty k-step), on the design before the INT4 upper-half change of the operand sequencer, not in a CI rehearsal | `test_fp8_matmul_rate` |
+| FP8 (E4M3 and E5M2) 256x256x256 matmul, same measure | at most 76,000 cycles (the BF16 bound; 65,536 ideal) | 65,695 cycles for each format (no empty k-step) | `test_fp8_matmul_rate` |
 | INT4-weight 256x256x256 matmul, operands resident, issue to completion | at most 19,000 cycles (16,384 ideal) | 16,536 cycles (no empty k-step) | `test_int4_matmul_target` |
 | 3-D DMA read, 68 KiB in 256-byte rows, unaligned, latency 100: R beats / cycles | at least 90% | 96.0% (2,448 beats in 2,550 cycles) | `test_dma_target` |
 | gather of 1,024 of 2,048 rows of 1 KiB, latency 100: R beats / cycles | at least 90% | 99.2% (32,768 beats in 33,030 cycles) | `test_gather_target` |
 | top-512 of 4,096 random FP32 scores, SELECT issue to completion, mean of 16 sets | at most 2,000 cycles | 1,607 cycles (16 sets: 1,188 to 2,032; worst of six adversarial sets 1,526) | `test_select_target` |
 | watchdog expiry to `irq_fault` | at most 16 cycles | 5 cycles | `test_watchdog_target` |
 | command issue rate across engines (command processor bench) | 1 per cycle | 12 commands in 12 cycles | `cmdproc/test_cp_issue_rate` |
-| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,597 of 222,173; each run a process of its own); dense read-bus occupancy 60.8% | `test_attn_target` |
-| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 34.2% (47,967 cycles for 8,388,608 MACs): missed; causal at Q_POS0 64 51.2% of it (24,559 cycles): met (both in the CI rehearsal of @REH@) | `test_attn_prefill_util`; `test_attn_prefill_target` |
+| pruned single-query attention (2,048 tokens, 16 heads, D 64, latency 100): keep list of 1,024 against dense | at most 52% bytes, 60% cycles | 50.0% of the read bytes (2,162,688 of 4,325,376) in 51.1% of the cycles (113,509 of 222,015; each run a process of its own); dense read-bus occupancy 60.9% | `test_attn_target` |
+| prefill attention (MANY, 64 queries, 256 tokens, 4 heads, D 64, latency 100): MAC utilization with CAUSAL clear; causal command (Q_POS0 64) against it | at least 50%; at most 60% of the cycles | 34.2% (47,967 cycles for 8,388,608 MACs): missed; causal at Q_POS0 64 51.2% of it (24,559 cycles): met (both in the CI rehearsal of ff07400) | `test_attn_prefill_util`; `test_attn_prefill_target` |
 
 Synthesis (Yosys and OpenSTA, ASAP7 slow corner, 2,500 ps, before
 placement; commands and per-module tables in `doc/synthesis.rst`):
@@ -532,10 +503,10 @@ Failing tests (also in `dv/known_failures.txt`, which gives the same
 reasons; `make test` runs them and counts them apart):
 - `test_attn_prefill_util` (macrocell): MAC utilization with CAUSAL clear
   below the 0.5 of the target: 0.342 (47,967 cycles) in the CI rehearsal
-  of @REH@ (see "Prefill attention" below).
+  of ff07400 (see "Prefill attention" below).
 - `test_vec_rate` (macrocell): cycles from issue to completion above the
   specification's bound for EXP, RECIP, RSQRT, SILU, GELU, SOFTMAX,
-  LAYERNORM and ATT_P1; in the CI rehearsal of @REH@: EXP 333 cycles
+  LAYERNORM and ATT_P1; in the CI rehearsal of ff07400: EXP 333 cycles
   (bound 304), RECIP 519 (432), RSQRT 587 (432), SILU 597 (323), GELU 927
   (380), SOFTMAX 1,729 (501), LAYERNORM 1,626 (1,013), ATT_P1 823 (671);
   CVT, ADD, MUL, AFFINE, the transposed CVT, ATT_P2 and ATT_IMP within
@@ -611,7 +582,7 @@ Targets, sign-off and flow:
   of two); the macrocell was not synthesized with them.
 - Prefill attention: MAC utilization with CAUSAL clear below the 50% of
   the target (`test_attn_prefill_util`, a listed known failure): 34.2%
-  (47,967 cycles) in the CI rehearsal of @REH@; the causal command meets
+  (47,967 cycles) in the CI rehearsal of ff07400; the causal command meets
   its 60% there (`test_attn_prefill_target`: 24,559 cycles at Q_POS0 64,
   51.2% of it; 15,083 at Q_POS0 0). The vector unit bounds it: its passes
   run without a gap for most of the command, and below it QK^T runs at
@@ -621,7 +592,7 @@ Targets, sign-off and flow:
   the sequencer was built and taken out (no gain with the vector unit busy
   throughout).
 - Attention decode: the dense single-query run of the target keeps the AXI
-  read data bus 60.8% busy over the command (222,173 cycles for 135,168 R
+  read data bus 60.9% busy over the command (222,015 cycles for 135,168 R
   beats), below the 80% the specification asks of it (a "should"): the
   command's phases (pass 1 over K, then pass 2 and PV over V) are not
   overlapped beyond the V prefetch, P2 runs over the whole row before the
@@ -707,11 +678,11 @@ Targets, sign-off and flow:
   item above (a 60,000-cell layout needs about 18 GB, more than the
   machine had free beside the builds).
 - Code coverage of this release is measured on the smallcell only, in
-  continuous integration (98.9% of the lines, 98.7% of the branches, 87 of
-  93 cover points in the rehearsal of cb6c16a; seven files under 90%:
+  continuous integration (98.8% of the lines, 98.6% of the branches, 91 of
+  97 cover points in the rehearsal of ff07400; seven files under 90%:
   `nh_cp_lockstep` and `nh_secded_enc` with no line hit in their
   coverage-counted parts, `nh_attn_many_gw`, `nh_opseq_pace`,
-  `nh_opseq_klhdr`, `nh_mul_csa`, `nh_vec_fnu_eval`); the macrocell half
+  `nh_opseq_klhdr`, `nh_mul_csa`, `nh_dup_reg`); the macrocell half
   was not run.
   Gate-level simulation of the smallcell netlist (157a8ba, and 14b241d
   before it): `make gls-reset` and `make gls-test GLS_INIT=x` pass; the random-start
@@ -735,16 +706,18 @@ Targets, sign-off and flow:
   datapath); the comparator of the lockstep pair and the other lines of
   this release are not in the draw (the mutants were not drawn again on
   this release's design). `doc/mutants.rst` has the table.
-- Suite time: `make test-coverage` took 2,891 s wall (20,028 s CPU, builds
-  3,582 s) with 8 jobs in the CI rehearsal of cb6c16a, and the whole CI run
-  3,478 s (see "Build and test"; the suite 3,196 s in an earlier rehearsal
-  of this release with all 30 mutants beside it, 1,894 s in the earlier
-  release's, without coverage and with six mutants), far above the
-  ten-minute aim and above the half hour that the requirements aim at for
-  CI once every unit runs at the top level; the run is within two minutes
-  of its 60-minute limit. The longest path
+- Suite time: `make test-coverage` took 3,986 s wall (23,581 s CPU, builds
+  3,615 s, the macrocell top level 1,795 s of them) with 8 jobs in the CI
+  rehearsal of ff07400, and the whole CI run 4,042 s (see "Build and
+  test"; 3,478 s in the earlier rehearsal of this release, before this
+  round's tests of the FP8 outputs and the streamed MANY form), far above
+  the ten-minute aim and the half hour that the requirements aim at for CI
+  once every unit runs at the top level, and past the 60 minutes the run
+  must stay under. The longest path
   is the macrocell build followed by the dense
-  part of `test_attn_target` (1,062 s; its pruned part, 593 s, and the six
+  part of `test_attn_target` (in the rehearsal of ff07400 a 1,795 s build
+  and a 1,580 s dense part, 3,375 of the suite's 3,986 s; its pruned part,
+  897 s, and the six
   parts of `test_select_target` run beside it, `dv/env/nh_parts.py`). On
   the smallcell the Python side (cocotb's scheduler, the cocotbext-axi
   channels and their stall generators, the agents and monitors) takes about
