@@ -294,19 +294,19 @@ class NhBaseTest(pyuvm.uvm_test):
         return self.rng.integers(0, 256, size=int(nbytes), dtype=np.uint8)
 
     # ------------------------------------------------------------ array cases
-    async def run_array_cases(self, cases, first_job=1, ring=0):
-        """Run each NhArrayCase as its own job (operands DMAed in, the ARRAY
-        command, the result DMAed out), then check every record, the memory
-        image against the model and every INT32 result bit for bit against
-        onnxruntime. Returns the number of INT32 results checked."""
+    async def run_case_jobs(self, cases, first_job, ring, prepare):
+        """Run each case as its own job on ``ring``: ``prepare(case, job)``
+        places the case and returns its descriptors. Checks that no job halts
+        the ring, the memory image against the model after each job and at the
+        end, and every completion record; returns the (job, record, case) of
+        the jobs that ran."""
         jobs = []
         for i, case in enumerate(cases):
             job = (first_job + i) & 0xFF
-            case.place(self.builder, 0, self.cfg.spad_bytes)
-            descs, rec = self.builder.job(job, case.descriptors(job))
+            descs, rec = self.builder.job(job, prepare(case, job))
             await self.submit(ring, descs)
             self.logger.info(f"job {job}: {case.describe()}")
-            cons, state = await self.wait_ring(ring)
+            _, state = await self.wait_ring(ring)
             jobs.append((job, rec, case))
             if state == D.RING_ST_HALTED:
                 flt = await self.fault_record()
@@ -318,6 +318,20 @@ class NhBaseTest(pyuvm.uvm_test):
         for job, rec, case in jobs:
             self.check_record(rec, job, D.ST_OK)
         self.check_memory()
+        return jobs
+
+    def place_case(self, case, job):
+        """The default ``prepare`` of run_case_jobs: the case at the bottom of
+        the scratchpad, its own descriptors."""
+        case.place(self.builder, 0, self.cfg.spad_bytes)
+        return case.descriptors(job)
+
+    async def run_array_cases(self, cases, first_job=1, ring=0):
+        """Run each NhArrayCase as its own job (operands DMAed in, the ARRAY
+        command, the result DMAed out), then check every record, the memory
+        image against the model and every INT32 result bit for bit against
+        onnxruntime. Returns the number of INT32 results checked."""
+        jobs = await self.run_case_jobs(cases, first_job, ring, self.place_case)
         checked = 0
         for job, rec, case in jobs:
             checked += self.check_case_onnx(job, case)

@@ -204,27 +204,13 @@ class NhFp8OutTest(NhFpTest):
         the memory image, the table conversion of the twin and the float64
         and onnxruntime bounds. Returns the boundary-class counts."""
         totals = {}
-        jobs = []
-        for i, case in enumerate(cases):
-            job = (first_job + i) & 0xFF
+        def prepare(case, job):
             place_twin(self.builder, self.spad_top(), case)
             written = getattr(case, "written", None)
             fills = self.fill_descriptors(case, job) if written is not None else ()
-            descs, rec = self.builder.job(job, twin_descriptors(case, job, fills))
-            await self.submit(ring, descs)
-            self.logger.info(f"job {job}: {case.describe()}")
-            _, state = await self.wait_ring(ring)
-            jobs.append((job, rec, case))
-            if state == D.RING_ST_HALTED:
-                flt = await self.fault_record()
-                self.sb.expect(False, f"job {job} halted ring {ring}: fault record {flt}")
-                break
-            await self.wait_quiet(16)
-            self.check_memory(f"memory after job {job}")
-        await self.wait_quiet()
-        for job, rec, case in jobs:
-            self.check_record(rec, job, D.ST_OK)
-        self.check_memory()
+            return twin_descriptors(case, job, fills)
+
+        jobs = await self.run_case_jobs(cases, first_job, ring, prepare)
         for job, rec, case in jobs:
             fmt = case.p["out_fmt"]
             codes = self.read_out(case, 1)

@@ -13,25 +13,7 @@ class NhFpTest(NhArrayTest):
     specified accumulation order and roundings."""
 
     async def run_fp_cases(self, cases, first_job=1, ring=0, onnx=True, no_fault=True):
-        jobs = []
-        for i, case in enumerate(cases):
-            job = (first_job + i) & 0xFF
-            case.place(self.builder, 0, self.cfg.spad_bytes)
-            descs, rec = self.builder.job(job, case.descriptors(job))
-            await self.submit(ring, descs)
-            self.logger.info(f"job {job}: {case.describe()}")
-            _, state = await self.wait_ring(ring)
-            jobs.append((job, rec, case))
-            if state == D.RING_ST_HALTED:
-                flt = await self.fault_record()
-                self.sb.expect(False, f"job {job} halted ring {ring}: fault record {flt}")
-                break
-            await self.wait_quiet(16)
-            self.check_memory(f"memory after job {job}")
-        await self.wait_quiet()
-        for job, rec, case in jobs:
-            self.check_record(rec, job, D.ST_OK)
-        self.check_memory()
+        jobs = await self.run_case_jobs(cases, first_job, ring, self.place_case)
         for job, rec, case in jobs:
             self.check_fp_case(job, case, onnx)
         if no_fault:
