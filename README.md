@@ -346,7 +346,8 @@ suite (22.4 GB available). `make lint`, `make formal` and `make elab`
 passed. `make mutants-ci` failed: 15 of its 16 mutants killed, M08 not
 (its named test was `test_abort_drain`; see "Known issues"); with M08
 named with `test_int4_abort_drain` (92d9e02), `make mutants-ci` on a clean
-clone: @MUT@.
+clone with an empty HOME: the 16 killed (M08 by `test_int4_abort_drain`,
+`a_dr_row0`), 425 s, `mutants (ci): pass`.
 
 The elaboration (`lint/elab.tcl`) checks the PE pair once, as a module of
 its own with the parameters of its instances, and each configuration with
