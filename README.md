@@ -512,7 +512,10 @@ reasons; `make test` runs them and counts them apart):
   (380), SOFTMAX 1,729 (501), LAYERNORM 1,626 (1,013), ATT_P1 823 (671);
   CVT, ADD, MUL, AFFINE, the transposed CVT, ATT_P2 and ATT_IMP within
   their bounds (causes in `dv/known_failures.txt` and the vector unit
-  page).
+  page). The test's bounds for SOFTMAX, SILU and GELU may count fewer lane
+  cycles than the vector unit page's own rates (SOFTMAX 1 + 2 + 3 = 6 by
+  the page); the bounds were not reviewed against the page and are
+  unchanged.
 
 Targets, sign-off and flow:
 - Release 1.0 sign-off is not complete, and no commit is named as the
