@@ -349,6 +349,16 @@ named with `test_int4_abort_drain` (92d9e02), `make mutants-ci` on a clean
 clone with an empty HOME: the 16 killed (M08 by `test_int4_abort_drain`,
 `a_dr_row0`), 425 s, `mutants (ci): pass`.
 
+`.ci/run` on a clean clone of a3518d4 (the same code with the shared job
+loop of the test environment; only README text follows it), with an empty
+HOME and nothing else running: every check passed in 2,856 s, under the
+60 minutes and above the 30-minute aim. `make test-coverage`: 405 passed,
+0 failed, the same 2 listed known failures, the same target figures;
+suite 2,814 s wall, 18,978 s CPU (builds 3,141 s, the macrocell top level
+1,329 s); `coverage (smallcell): PASS` with the figures above. `make
+mutants-ci`: the 16 killed in 686 s. `make lint`, `make formal` and `make
+elab` passed (the macrocell elaboration beside the end of the suite).
+
 The elaboration (`lint/elab.tcl`) checks the PE pair once, as a module of
 its own with the parameters of its instances, and each configuration with
 every pair instance as a box (its ports only): the flat macrocell netlist
@@ -717,7 +727,9 @@ Targets, sign-off and flow:
   round's tests of the FP8 outputs and the streamed MANY form), far above
   the ten-minute aim and the half hour that the requirements aim at for CI
   once every unit runs at the top level, and past the 60 minutes the run
-  must stay under. The longest path
+  must stay under on that machine with another build beside it; on the
+  idle machine the rehearsal of a3518d4 took 2,856 s (suite 2,814 s wall,
+  18,978 s CPU), under the 60 minutes. The longest path
   is the macrocell build followed by the dense
   part of `test_attn_target` (in the rehearsal of ff07400 a 1,795 s build
   and a 1,580 s dense part, 3,375 of the suite's 3,986 s; its pruned part,
